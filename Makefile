@@ -1,0 +1,159 @@
+BUILD ?= build
+JOBS ?= $(shell nproc 2>/dev/null || echo 2)
+SEED ?= 1
+TEST_TIMEOUT ?= 900
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+RESULTS := $(BUILD)/results
+
+# VERILATOR SIMULATION
+VERILATOR_BUILD_JOBS ?= 2
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal \
+	--x-assign unique --x-initial unique \
+	--build-jobs $(VERILATOR_BUILD_JOBS) \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+SIM_PLUSARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# BUILDS
+# rtl/<top>.f lints and elaborates <top>. rtl/common.f holds a library, so
+# every module in it is taken as its own top.
+BUILD_LISTS := $(sort $(wildcard rtl/*.f))
+CHECKER_LISTS := $(sort $(wildcard rtl/chk/*.f))
+LIBRARY_LISTS := rtl/common.f
+list_tops = $(basename $(notdir $(filter-out %_pkg.sv,$(filter %.sv,$(shell cat $(1))))))
+BUILD_TOPS := $(foreach list,$(filter-out $(LIBRARY_LISTS),$(BUILD_LISTS)),$(basename $(notdir $(list)))__$(basename $(notdir $(list)))) \
+	$(foreach list,$(filter $(LIBRARY_LISTS),$(wildcard $(LIBRARY_LISTS))),$(foreach top,$(call list_tops,$(list)),$(basename $(notdir $(list)))__$(top)))
+stem_list = rtl/$(word 1,$(subst __, ,$(1))).f
+stem_top = $(word 2,$(subst __, ,$(1)))
+
+# Macro-mapped RAM wrappers, checked at a tiled size against the macro models
+MACRO_TOPS := sfl_ram_1p sfl_ram_1r1w
+MACRO_FLAGS := +define+SFL_ASAP7_MACROS dv/macros/fakeram7_256x256.sv dv/macros/fakeregfile_128x64.sv
+MACRO_PARAMS := -GDEPTH=600 -GWIDTH=300
+
+# UNIT TESTS
+# Every dv/unit/<unit>/<test>.f is one Verilator test. A folder with its own
+# test.mk runs that instead and writes <name>.result files into RESULTS.
+# UNITS="fifo ram" restricts the run to those folders.
+UNITS ?= *
+UNIT_MK := $(sort $(wildcard $(patsubst %,dv/unit/%/test.mk,$(UNITS))))
+UNIT_MK_DIRS := $(patsubst %/test.mk,%,$(UNIT_MK))
+UNIT_LISTS := $(filter-out $(addsuffix /%,$(UNIT_MK_DIRS)),$(sort $(wildcard $(patsubst %,dv/unit/%/*.f,$(UNITS)))))
+UNIT_RESULTS := $(patsubst dv/unit/%.f,$(RESULTS)/unit/%.result,$(UNIT_LISTS))
+UNIT_MK_RUNS := $(patsubst dv/unit/%/test.mk,$(RESULTS)/unit/%.mkrun,$(UNIT_MK))
+
+.PHONY: all lint elab test test-unit model mutants tools FORCE
+.DELETE_ON_ERROR:
+
+all: lint elab test
+
+tools:
+	@for tool in $(VERILATOR) $(SLANG) $(YOSYS); do \
+	  command -v $$tool >/dev/null || { echo "ERROR: $$tool not found on PATH"; exit 1; }; \
+	done
+
+# LINT
+lint: tools
+	@test -n "$(BUILD_TOPS)" || { echo "ERROR: no rtl/*.f build found"; exit 1; }
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILD_TOPS) $(addprefix macro__,$(MACRO_TOPS))))
+	@echo "lint: $(words $(BUILD_TOPS) $(MACRO_TOPS)) tops clean"
+
+$(BUILD)/lint/macro__%.ok: FORCE
+	@mkdir -p $(@D)
+	@echo "lint $* (macro-mapped)"
+	@$(VERILATOR) --lint-only --quiet -Wall --assert rtl/lint/verilator.vlt -f rtl/common.f \
+	  $(addprefix -f ,$(CHECKER_LISTS)) $(MACRO_FLAGS) $(MACRO_PARAMS) --top-module $*
+	@$(SLANG) -q -Wextra -Werror --allow-dup-initial-drivers -f rtl/common.f \
+	  $(addprefix -f ,$(CHECKER_LISTS)) $(MACRO_FLAGS) $(MACRO_PARAMS) --top $*
+	@touch $@
+
+# slang: the RAM simulation models start from random contents in an initial
+# block, which writes the array that always_ff writes.
+$(BUILD)/lint/%.ok: FORCE
+	@mkdir -p $(@D)
+	@echo "lint $(call stem_top,$*) ($(call stem_list,$*))"
+	@$(VERILATOR) --lint-only --quiet -Wall --assert rtl/lint/verilator.vlt -f $(call stem_list,$*) \
+	  $(addprefix -f ,$(CHECKER_LISTS)) --top-module $(call stem_top,$*)
+	@$(SLANG) -q -Wextra -Werror --allow-dup-initial-drivers -f $(call stem_list,$*) \
+	  $(addprefix -f ,$(CHECKER_LISTS)) --top $(call stem_top,$*)
+	@touch $@
+
+# ELABORATION
+# check -assert finds multiple drivers and combinational loops, select finds
+# latches left by proc, and undriven.awk finds the x ties that read_slang puts
+# on undriven bits, which check does not report.
+ELAB_LATCHES := t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$_DLATCH_* t:\$$_DLATCHSR_*
+
+elab: tools
+	@test -n "$(BUILD_TOPS)" || { echo "ERROR: no rtl/*.f build found"; exit 1; }
+	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(BUILD_TOPS) $(addprefix macro__,$(MACRO_TOPS))))
+	@echo "elab: $(words $(BUILD_TOPS) $(MACRO_TOPS)) tops clean"
+
+$(BUILD)/elab/macro__%.ok: FORCE
+	@mkdir -p $(@D)
+	@echo "elab $* (macro-mapped)"
+	@$(YOSYS) -q -l $(BUILD)/elab/macro__$*.log -p "\
+	  read_slang -f rtl/common.f $(MACRO_FLAGS) $(subst -G,-G ,$(MACRO_PARAMS)) --top $* \
+	    --blackboxed-module fakeram7_256x256 --blackboxed-module fakeregfile_128x64; \
+	  hierarchy -check -top $*; proc; write_rtlil $(BUILD)/elab/macro__$*.il; flatten; \
+	  select -assert-none $(ELAB_LATCHES); check -assert"
+	@awk -f rtl/lint/undriven.awk $(BUILD)/elab/macro__$*.il
+	@touch $@
+
+$(BUILD)/elab/%.ok: FORCE
+	@mkdir -p $(@D)
+	@echo "elab $(call stem_top,$*) ($(call stem_list,$*))"
+	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "\
+	  read_slang -f $(call stem_list,$*) --top $(call stem_top,$*); \
+	  hierarchy -check -top $(call stem_top,$*); proc; write_rtlil $(BUILD)/elab/$*.il; flatten; \
+	  select -assert-none $(ELAB_LATCHES); check -assert"
+	@awk -f rtl/lint/undriven.awk $(BUILD)/elab/$*.il
+	@touch $@
+
+# TESTS
+test:
+	@rm -rf $(RESULTS)
+	@mkdir -p $(RESULTS)/unit $(RESULTS)/top
+	@$(MAKE) --no-print-directory -j$(JOBS) test-unit
+	@if [ -f dv/top/top.mk ]; then \
+	  $(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD)/top RESULTS=$(RESULTS)/top \
+	    SEED=$(SEED) JOBS=$(JOBS) VERILATOR=$(VERILATOR) || echo FAIL > $(RESULTS)/top/top_mk.result; \
+	fi
+	@passed=$$(find $(RESULTS) -name '*.result' -exec grep -lx PASS {} + | wc -l); \
+	failed=$$(find $(RESULTS) -name '*.result' -exec grep -Lx PASS {} + | wc -l); \
+	echo "$$passed passed, $$failed failed"; \
+	test $$failed -eq 0 && test $$passed -gt 0
+
+test-unit: $(UNIT_RESULTS) $(UNIT_MK_RUNS)
+
+$(RESULTS)/unit/%.result: FORCE
+	@mkdir -p $(@D) $(BUILD)/unit/$*
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$*.f --Mdir $(BUILD)/unit/$* -o sim \
+	    > $(BUILD)/unit/$*/build.log 2>&1 \
+	  && timeout $(TEST_TIMEOUT) $(BUILD)/unit/$*/sim $(SIM_PLUSARGS) > $(BUILD)/unit/$*/run.log 2>&1 \
+	  && grep -q '^PASS' $(BUILD)/unit/$*/run.log; then \
+	  echo PASS > $@; echo "PASS unit/$*"; \
+	else \
+	  echo FAIL > $@; echo "FAIL unit/$* (logs in $(BUILD)/unit/$*)"; \
+	fi
+
+$(RESULTS)/unit/%.mkrun: FORCE
+	@mkdir -p $(RESULTS)/unit/$* $(BUILD)/unit/$*
+	@$(MAKE) --no-print-directory -f dv/unit/$*/test.mk BUILD=$(BUILD)/unit/$* \
+	  RESULTS=$(RESULTS)/unit/$* SEED=$(SEED) VERILATOR=$(VERILATOR) \
+	  || echo FAIL > $(RESULTS)/unit/$*/test_mk.result
+
+# MODEL CHECKING AND MUTANTS
+model:
+	@test -d dv/murphi || { echo "ERROR: dv/murphi is missing"; exit 1; }
+	$(MAKE) -C dv/murphi BUILD=$(abspath $(BUILD))/murphi
+
+mutants:
+	@test -f dv/mutants/run_mutants.py || { echo "ERROR: dv/mutants/run_mutants.py is missing"; exit 1; }
+	BUILD=$(BUILD) $(PYTHON) dv/mutants/run_mutants.py
+
+FORCE:
