@@ -1,0 +1,200 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, by working concrete cases
+through it. Every fault found is listed below with its failing case, its
+severity, the fix now in the design, and the test or run that covers it. The
+second table holds the cases found in a later review of the reset, quota,
+maintenance and fill rules.
+
+None of the covering tests exists yet. Each row names the test we plan to
+write, and the row is updated when the test runs in CI.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 12 28 24
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A partial write matches MSHR m at P1. In the same cycle m's fill
+       finishes and a miss to another line reallocates m. At P3 the write sees
+       a pending MSHR, joins it and writes its bytes into the wrong line.
+     - data corruption
+     - P3 joins only if the entry is still pending and still holds the same
+       line address
+     - planned: top-level test ``dr1_mshr_realloc``; not yet written
+   * - DR-2
+     - A write joins MSHR m in the cycle the fill engine reads m's target
+       count. The engine walks one target fewer and frees m, so the write is
+       lost or never answered.
+     - lost write or hang
+     - the fill engine claims the MSHR one cycle before it reads the targets,
+       and P3 treats a claimed entry as closed
+     - planned: top-level test ``dr2_join_vs_claim`` sweeping the join cycle
+       against the R beat, and the pipeline Murphi model; not yet written
+   * - DR-3
+     - Every read held a response slot from issue, and a miss kept it for the
+       whole round trip. With 16 slots only 16 misses were outstanding, about
+       8 bytes per cycle.
+     - miss bandwidth
+     - P3 releases the slot unless the request hit. The fill engine takes
+       slots in its own fill-response queue before it pops the R FIFO.
+     - planned: top-level test ``perf_stream_miss``; not yet written
+   * - DR-4
+     - A read hit in P5 and a single-target fill write the response buffer in
+       the same cycle, and one response is lost.
+     - lost or wrong response
+     - separate hit-response and fill-response queues that meet at the port.
+       The fill engine yields the write-data buffer read port to the pipeline.
+     - planned: top-level test ``dr4_hit_fill_mix``; not yet written
+   * - DR-5
+     - A reuse distance of 127 shifted right by 3 gives 15, which the 4-bit
+       signed ETR reads as -1, so a dead line looks like near reuse.
+     - replacement quality
+     - the stored ETR is clamped at +7 and the bypass value at 8
+     - planned: predictor unit test ``dr5_etr_clamp`` at distances 56, 64, 72
+       and 127, and replacement test ``quality_stream``; not yet written
+   * - DR-6
+     - A partial write joins a fetch as first target and is completed. The
+       fetch returns SLVERR. The write gets a second completion, and its fully
+       written granules are poisoned.
+     - duplicate response, lost data
+     - error status goes to read targets only. Granules fully written by a
+       merged write are not poisoned.
+     - planned: top-level test ``dr6_axi_rd_err_targets``; not yet written
+   * - DR-7
+     - Partition q is one line above its minimum. The operation in P3 evicts
+       a q line while the next one, in another set, reads the old count in P2
+       and evicts a second q line.
+     - quota broken, ineligible victim
+     - P2 sees the occupancy counters with the P3 change forwarded
+     - planned: top-level test ``dr7_quota_boundary`` with the victim
+       eligibility checker bound; not yet written
+   * - DR-8
+     - An enable of way w arrives while w is being flushed. A write miss fills
+       w behind the walk, and the final step disables w with a dirty line in
+       it.
+     - dirty line lost
+     - one cache command at a time, and a command written while one runs is
+       refused
+     - planned: register test ``dr8_enable_mid_flush``; not yet written
+   * - DR-9
+     - Two stuck bits in one tag word make every access to the set see an
+       uncorrectable error and decrement the same occupancy counter. Disabling
+       the way does not stop it.
+     - counter underflow, interrupt storm
+     - disabled ways are left out of tag checks, hit and victim search. The
+       decrement needs the raw valid bit and saturates at zero.
+     - planned: top-level test ``dr9_stuck_tag_then_disable``; not yet written
+   * - DR-10
+     - A training update reads an entry before a predictor flush of its group
+       and writes it after, leaving a stale value in a flushed group.
+     - stale predictor state
+     - a training update is dropped if the flush of its group ran at any time
+       between its read and its write
+     - planned: top-level test ``dr10_flush_during_training``; not yet written
+   * - DR-11
+     - The scrubber checks invalid lines after reset, whose data is random,
+       and logs false errors.
+     - false error records
+     - the scrubber skips invalid, reserved and disabled ways
+     - planned: top-level test ``dr11_scrub_after_reset``; not yet written
+   * - DR-12
+     - Write-back entries were held until the B response. Dirty-victim
+       streams ran near 16 bytes per cycle, and flush-and-disable missed its
+       budget above about a 34% traffic miss rate.
+     - miss bandwidth, flush time
+     - write-back entries hold data until the W handshake, and a 64-entry
+       write tracker holds address and ID until B. Maintenance keeps 8
+       tracker and 4 write-back entries while it has work.
+     - planned: top-level tests ``perf_stream_dirty`` and
+       ``perf_way_disable``; not yet written
+   * - DR-13
+     - The issue stage did a same-set compare, an oldest-ready pick over 32
+       entries and a set mux ahead of the RAM address, and P5 did decode,
+       correction, merge and re-encode. Neither fits 1,876 ps.
+     - timing
+     - a pick stage fed by a same-set matrix built at acceptance, and
+       re-encode in P6 with the array write in P7
+     - planned: ``make synth`` timing report and top-level test
+       ``perf_read_hit_latency``; not yet run
+   * - DR-14
+     - A sampler entry replaced as oldest trained nothing, and with a stream
+       taking half the accesses its entries never reached age 127. The
+       stream's signature never learned that it has no reuse.
+     - replacement quality
+     - an entry replaced as oldest trains its index with 127
+     - planned: sampler unit test ``dr14_oldest_trains`` and replacement test
+       ``quality_stream``; not yet written
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 12 24 18
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Clean ends before traffic write-backs land
+     - Line X is dirty when a clean starts. Traffic evicts X just before the
+       walk reaches it, so the walk finds nothing to do and the clean reports
+       done while X's write-back still waits for its B. Software reads memory
+       and sees old data.
+     - stale memory after a completed clean
+     - when the walk ends the engine snapshots every live write tracker
+       entry, traffic's included, and reports done after each has its B
+     - planned: top-level test ``rr_clean_vs_evict``; not yet written
+   * - Oldest miss starved of resources
+     - The oldest request retries for lack of an MSHR. Every MSHR that frees
+       is taken by a younger miss that issues first, so the oldest request
+       never completes.
+     - hang
+     - the next entry of that class that frees (MSHR, write-back entry or
+       tracker entry) is reserved for the oldest retrying request, and
+       younger ones see one entry fewer until it commits
+     - planned: top-level test ``rr_oldest_starvation`` and the ingress
+       Murphi model; not yet written
+   * - Minimum quota outside the owner's mask
+     - A commit removes way 3 from partition q's mask while q sits at its
+       minimum. Its lines in way 3 stay protected for good, so the partition
+       given way 3 can never allocate there.
+     - reconfiguration never takes effect
+     - minimum-quota protection applies only to lines inside their owner's
+       current mask
+     - planned: top-level test ``rr_min_quota_mask``; not yet written
+   * - Requester over its maximum quota
+     - A partition at its maximum still took invalid ways and other
+       partitions' lines in its mask, so its occupancy grew past the maximum.
+     - quota broken
+     - at or above its maximum a partition may replace only its own lines. With
+       none, a read is bypassed and a write or stash is written through.
+     - planned: top-level test ``rr_max_quota``; not yet written
+   * - Fill engine starved of the write-data port
+     - The fill engine waited for a cycle the pipeline left free on the
+       write-data buffer read port. Under back-to-back write hits no such cycle
+       came, fills with write targets never landed and the MSHRs ran out.
+     - hang
+     - after waiting 16 cycles the fill engine stalls the pipeline for one
+       cycle and takes the port
+     - planned: top-level test ``rr_fill_port_starvation``; not yet written
+   * - Stale AXI responses after a mid-traffic reset
+     - The slice is reset with reads outstanding while the interconnect keeps
+       their R beats. After reset the slice reuses the same IDs and takes a
+       stale beat as the data of a new fetch.
+     - data corruption
+     - the reset of the slice also resets its mesh and AXI interface ports,
+       and every outstanding transaction is discarded by both sides. The AXI
+       master drops and records any R or B beat whose ID is not in flight.
+     - planned: top-level tests ``rr_reset_mid_traffic`` and
+       ``rr_stray_beat``; not yet written
