@@ -46,7 +46,7 @@ UNIT_LISTS := $(filter-out $(addsuffix /%,$(UNIT_MK_DIRS)),$(sort $(wildcard $(p
 UNIT_RESULTS := $(patsubst dv/unit/%.f,$(RESULTS)/unit/%.result,$(UNIT_LISTS))
 UNIT_MK_RUNS := $(patsubst dv/unit/%/test.mk,$(RESULTS)/unit/%.mkrun,$(UNIT_MK))
 
-.PHONY: all lint elab test test-unit model mutants tools FORCE
+.PHONY: all lint elab test test-unit model mutants tools print-sim-flags print-sim-plusargs FORCE
 .DELETE_ON_ERROR:
 
 all: lint elab test
@@ -119,14 +119,18 @@ test:
 	@rm -rf $(RESULTS)
 	@mkdir -p $(RESULTS)/unit $(RESULTS)/top
 	@$(MAKE) --no-print-directory -j$(JOBS) test-unit
+	@mkdir -p $(RESULTS)/model
+	@if $(MAKE) --no-print-directory -C dv/model test BUILD=$(abspath $(BUILD))/model \
+	    > $(RESULTS)/model/selftest.log 2>&1; then \
+	  echo PASS > $(RESULTS)/model/selftest.result; echo "PASS model/selftest"; \
+	else \
+	  echo FAIL > $(RESULTS)/model/selftest.result; echo "FAIL model/selftest (log in $(RESULTS)/model)"; \
+	fi
 	@if [ -f dv/top/top.mk ]; then \
 	  $(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD)/top RESULTS=$(RESULTS)/top \
 	    SEED=$(SEED) JOBS=$(JOBS) VERILATOR=$(VERILATOR) || echo FAIL > $(RESULTS)/top/top_mk.result; \
 	fi
-	@passed=$$(find $(RESULTS) -name '*.result' -exec grep -lx PASS {} + | wc -l); \
-	failed=$$(find $(RESULTS) -name '*.result' -exec grep -Lx PASS {} + | wc -l); \
-	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0 && test $$passed -gt 0
+	@$(PYTHON) dv/summarize_results.py $(RESULTS) dv/known_issues.txt
 
 test-unit: $(UNIT_RESULTS) $(UNIT_MK_RUNS)
 
@@ -157,3 +161,10 @@ mutants:
 	BUILD=$(BUILD) $(PYTHON) dv/mutants/run_mutants.py
 
 FORCE:
+
+# Simulation flags for scripts that build one test on their own
+print-sim-flags:
+	@echo '$(VERILATOR_SIM_FLAGS)'
+
+print-sim-plusargs:
+	@echo '$(SIM_PLUSARGS)'
