@@ -22,7 +22,8 @@ SIM_PLUSARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 # rtl/<top>.f lints and elaborates <top>. rtl/common.f holds a library, so
 # every module in it is taken as its own top.
 BUILD_LISTS := $(sort $(wildcard rtl/*.f))
-CHECKER_LISTS := $(sort $(wildcard rtl/chk/*.f))
+# rtl/chk/<build>_chk.f holds the bound checkers of rtl/<build>.f
+checker_list = $(wildcard rtl/chk/$(basename $(notdir $(1)))_chk.f)
 LIBRARY_LISTS := rtl/common.f
 list_tops = $(basename $(notdir $(filter-out %_pkg.sv,$(filter %.sv,$(shell cat $(1))))))
 BUILD_TOPS := $(foreach list,$(filter-out $(LIBRARY_LISTS),$(BUILD_LISTS)),$(basename $(notdir $(list)))__$(basename $(notdir $(list)))) \
@@ -66,9 +67,9 @@ $(BUILD)/lint/macro__%.ok: FORCE
 	@mkdir -p $(@D)
 	@echo "lint $* (macro-mapped)"
 	@$(VERILATOR) --lint-only --quiet -Wall --assert rtl/lint/verilator.vlt -f rtl/common.f \
-	  $(addprefix -f ,$(CHECKER_LISTS)) $(MACRO_FLAGS) $(MACRO_PARAMS) --top-module $*
+	  -f rtl/chk/common_chk.f $(MACRO_FLAGS) $(MACRO_PARAMS) --top-module $*
 	@$(SLANG) -q -Wextra -Werror --allow-dup-initial-drivers -f rtl/common.f \
-	  $(addprefix -f ,$(CHECKER_LISTS)) $(MACRO_FLAGS) $(MACRO_PARAMS) --top $*
+	  -f rtl/chk/common_chk.f $(MACRO_FLAGS) $(MACRO_PARAMS) --top $*
 	@touch $@
 
 # slang: the RAM simulation models start from random contents in an initial
@@ -77,9 +78,9 @@ $(BUILD)/lint/%.ok: FORCE
 	@mkdir -p $(@D)
 	@echo "lint $(call stem_top,$*) ($(call stem_list,$*))"
 	@$(VERILATOR) --lint-only --quiet -Wall --assert rtl/lint/verilator.vlt -f $(call stem_list,$*) \
-	  $(addprefix -f ,$(CHECKER_LISTS)) --top-module $(call stem_top,$*)
+	  $(addprefix -f ,$(call checker_list,$(call stem_list,$*))) --top-module $(call stem_top,$*)
 	@$(SLANG) -q -Wextra -Werror --allow-dup-initial-drivers -f $(call stem_list,$*) \
-	  $(addprefix -f ,$(CHECKER_LISTS)) --top $(call stem_top,$*)
+	  $(addprefix -f ,$(call checker_list,$(call stem_list,$*))) --top $(call stem_top,$*)
 	@touch $@
 
 # ELABORATION

@@ -302,6 +302,7 @@ package sfl_pkg;
     logic        valid;
     set_t        set;
     way_t        way;
+    line_addr_t  addr;           // line held in set and way, for error records
     logic        read_line;      // P4 reads the data line
     logic        use_wdb;        // P4 reads the write-data buffer entry
     wdb_index_t  wdb_index;
@@ -504,10 +505,14 @@ package sfl_pkg;
     set_t                  set;       // predictor errors carry the predictor index here
     way_t                  way;
     logic [TxnIdBits-1:0]  id;        // AXI ID or transaction ID
-    logic [7:0]            detail;    // granule mask, response code, opcode or channel
+    logic [7:0]            detail;    // see below
     logic                  dirty_loss;
     logic                  occ_suspect;
   } err_event_t;
+
+  // detail field by kind: ERR_DATA_UE the granule mask; ERR_AXI_* {channel, resp}
+  // in bits 2:0 (channel 0 R, 1 B); ERR_MESH_OPCODE and ERR_MESH_REQ_CREDIT the
+  // opcode in bits 2:0
 
   // error event sources
   localparam int unsigned ErrSrcIngress = 0;
