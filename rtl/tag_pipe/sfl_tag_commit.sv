@@ -1,0 +1,543 @@
+// Commit decision of the operation in P3: outcome, resources and every command.
+module sfl_tag_commit
+  import sfl_pkg::*;
+  import sfl_tag_pipe_pkg::*;
+(
+    // Stage records and neighbour results arrive whole, and each unit reads its
+    // own fields.
+    // verilator lint_off UNUSEDSIGNAL
+    input stage_p3_t stage_p3,
+    input logic commit_fire_p3,  // P3 holds an op and the pipe moves
+    input victim_result_t victim_pipe_result_p3,
+    // verilator lint_on UNUSEDSIGNAL
+    input freed_seen_t freed_seen_p3,
+    input logic mshr_pipe_join_ok_p3,
+    input mshr_index_t mshr_pipe_free_index,
+    input logic [MshrBits:0] mshr_pipe_free_count,
+    input wbb_free_t wbb_pipe_free,
+    input logic maint_busy_p3,
+    input logic slot_available_p3,  // a hit-response slot can be reserved now
+    input starve_state_t starve_state,
+    output mshr_check_t pipe_mshr_check_p3,
+    output req_outcome_t pipe_ingress_outcome_p3,
+    output maint_outcome_t pipe_maint_outcome_p3,
+    output mshr_cmd_t pipe_mshr_cmd_p3,
+    output wb_alloc_t pipe_wbb_alloc_p3,
+    output data_cmd_t pipe_data_cmd_p3,
+    output occupancy_update_t pipe_part_update_p3,
+    output sampler_access_t pipe_sampler_access_p3,
+    output logic pipe_rsp_slot_release_p3,
+    output err_event_t pipe_err_event,
+    output tag_op_write_t commit_tag_write_p3,
+    output tag_repair_t commit_repair_p3,
+    output repl_op_t commit_repl_op_p3,
+    output way_mask_t commit_way_valid_p3,
+    output logic commit_starve_mshr_p3,  // oldest entry short of an MSHR
+    output logic commit_starve_wb_p3,  // oldest entry short of write-back entries
+    output logic commit_done_p3,  // a mesh request leaves the table
+    output logic commit_init_p3  // whole set written invalid
+);
+
+  // verilator lint_off UNUSEDSIGNAL
+  stage_p2_t s2;
+  // verilator lint_on UNUSEDSIGNAL
+  stage_p1_t s1;
+  pipe_op_t  op;
+  req_kind_t kind;
+  logic      mesh;
+  logic      maint;
+  logic      is_write;
+
+  assign s2 = stage_p3.base;
+  assign s1 = s2.base;
+  assign op = s1.op;
+  assign kind = s1.kind;
+  assign mesh = op.valid && !op.is_maint;
+  assign maint = op.valid && op.is_maint;
+  assign is_write = kind.write_full || kind.write_partial || kind.stash;
+
+  // WAY STATE
+  way_mask_t way_valid;
+  logic      hit;
+  way_t      hit_way;
+  tag_word_t hit_word;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      way_valid[w] = s2.checked[w] && !s2.ue[w] && s2.word[w].valid;
+    end
+  end
+
+  assign hit = s2.match != '0;
+  assign hit_way = lowest_way(s2.match);
+  assign hit_word = s2.word[hit_way];
+  assign commit_way_valid_p3 = way_valid;
+
+  // VICTIM
+  way_t      victim_way;
+  // verilator lint_off UNUSEDSIGNAL
+  tag_word_t victim_word;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      victim_alloc;
+  logic      victim_valid;
+  logic      victim_dirty;
+  tag_word_t install_word;
+
+  assign victim_way   = victim_pipe_result_p3.way;
+  assign victim_word  = s2.word[victim_way];
+  assign victim_alloc = victim_pipe_result_p3.found && !victim_pipe_result_p3.bypass;
+  assign victim_valid = way_valid[victim_way];
+  assign victim_dirty = victim_valid && victim_word.dirty;
+
+  always_comb begin
+    install_word = '0;
+    install_word.tag = s1.tag;
+    install_word.valid = 1'b1;
+    install_word.dirty = is_write;
+    install_word.partition = s2.part;
+    install_word.prefetched = kind.read && op.req.prefetch;
+    install_word.reused = 1'b0;
+  end
+
+  // MAINTENANCE TARGET
+  way_t      maint_way;
+  tag_word_t maint_word;
+
+  assign maint_way  = (op.maint.kind == MOP_ADDR) ? hit_way : op.maint.way;
+  assign maint_word = s2.word[maint_way];
+
+  // RESOURCES
+  logic                 mshr_short_resv;
+  logic                 wb_short_resv;
+  logic [     WbBits:0] wb_floor;
+  logic [TrackerBits:0] tracker_floor;
+  logic                 mshr_ok;
+  logic                 wb_ok;
+
+  assign mshr_short_resv = starve_state.mshr.valid &&
+                           !(mesh && op.entry == starve_state.mshr.entry);
+  assign wb_short_resv = starve_state.wb.valid && !(mesh && op.entry == starve_state.wb.entry);
+  assign wb_floor = ((mesh && maint_busy_p3) ? (WbBits + 1)'(MaintWbKeep) : '0) +
+                    (WbBits + 1)'(wb_short_resv);
+  assign tracker_floor = ((mesh && maint_busy_p3) ? (TrackerBits + 1)'(MaintTrackerKeep) : '0) +
+                         (TrackerBits + 1)'(wb_short_resv);
+  assign mshr_ok = mshr_pipe_free_count > (MshrBits + 1)'(mshr_short_resv);
+  assign wb_ok = (wbb_pipe_free.wb_free > wb_floor) && (wbb_pipe_free.tracker_free > tracker_floor);
+
+  // MSHR RECHECK
+  always_comb begin
+    pipe_mshr_check_p3 = '0;
+    pipe_mshr_check_p3.index = s2.mshr.index;
+    pipe_mshr_check_p3.addr = op.req.addr;
+    pipe_mshr_check_p3.is_write = is_write;
+  end
+
+  // DECISION
+  logic                done;
+  logic                retry;
+  wait_kind_e          wait_kind;
+  logic          [5:0] wait_index;
+  logic                mshr_alloc;
+  logic                mshr_join;
+  logic                mshr_bypass;
+  logic                wb_take;
+  line_addr_t          wb_addr;
+  logic                read_line;
+  logic                use_wdb;
+  logic                merge;
+  logic                write_line;
+  logic                to_writeback;
+  logic                write_through;
+  logic                scrub;
+  logic                respond;
+  rsp_header_t         rsp;
+  way_t                data_way;
+  tag_op_write_t       tag_write;
+  repl_kind_e          repl_kind;
+  way_t                repl_way;
+  logic                occ_inc;
+  logic                occ_dec;
+  part_t               occ_dec_part;
+  logic                miss;
+  logic                opcode_error;
+  logic                found;
+  logic                starve_mshr;
+  logic                starve_wb;
+  logic                need_mshr;
+  logic                need_wb;
+
+  always_comb begin
+    done = 1'b0;
+    retry = 1'b0;
+    wait_kind = WAIT_NONE;
+    wait_index = '0;
+    mshr_alloc = 1'b0;
+    mshr_join = 1'b0;
+    mshr_bypass = 1'b0;
+    wb_take = 1'b0;
+    wb_addr = op.req.addr;
+    read_line = 1'b0;
+    use_wdb = 1'b0;
+    merge = 1'b0;
+    write_line = 1'b0;
+    to_writeback = 1'b0;
+    write_through = 1'b0;
+    scrub = 1'b0;
+    respond = 1'b0;
+    rsp.opcode = RSP_COMPLETION;
+    rsp.txn_id = op.req.txn_id;
+    rsp.status = STATUS_OK;
+    data_way = hit_way;
+    tag_write = '0;
+    repl_kind = REPL_NONE;
+    repl_way = hit_way;
+    occ_inc = 1'b0;
+    occ_dec = 1'b0;
+    occ_dec_part = victim_word.partition;
+    miss = 1'b0;
+    opcode_error = 1'b0;
+    found = 1'b0;
+    starve_mshr = 1'b0;
+    starve_wb = 1'b0;
+    need_mshr = 1'b0;
+    need_wb = 1'b0;
+
+    if (mesh) begin
+      if (!s1.slot_ok) begin
+        retry = 1'b1;
+        // A slot freed while the op was in P1 or P2 sent its pulse too early
+        // for this entry, so with a slot free now the entry is ready at once.
+        wait_kind = slot_available_p3 ? WAIT_NONE : WAIT_HIT_SLOT;
+
+      end else if (kind.unknown) begin
+        // UNKNOWN OPCODE
+        done = 1'b1;
+        respond = 1'b1;
+        rsp.status = STATUS_ERROR;
+        opcode_error = 1'b1;
+
+      end else if (s2.tracker.hit) begin
+        retry = 1'b1;
+        wait_kind = WAIT_TRACKER;
+        wait_index = 6'(s2.tracker.index);
+
+      end else if (s2.mshr.hit) begin
+        // JOIN A PENDING MISS
+        if (mshr_pipe_join_ok_p3) begin
+          done = 1'b1;
+          mshr_join = 1'b1;
+          repl_kind = REPL_ACCESS;
+          if (is_write) begin
+            respond = 1'b1;
+            if (hit) begin
+              tag_write.valid = 1'b1;
+              tag_write.way = hit_way;
+              tag_write.word = hit_word;
+              tag_write.word.dirty = 1'b1;
+            end
+          end
+        end else begin
+          retry = 1'b1;
+          wait_kind = WAIT_MSHR;
+          wait_index = 6'(s2.mshr.index);
+        end
+
+      end else if (hit) begin
+        // HIT
+        done = 1'b1;
+        respond = 1'b1;
+        repl_kind = REPL_HIT;
+        tag_write.way = hit_way;
+        tag_write.word = hit_word;
+        tag_write.word.reused = 1'b1;
+        if (kind.read) begin
+          read_line = 1'b1;
+          rsp.opcode = RSP_READ_DATA;
+          tag_write.valid = !hit_word.reused;
+        end else begin
+          use_wdb = 1'b1;
+          write_line = 1'b1;
+          merge = kind.write_partial;
+          read_line = kind.write_partial;
+          tag_write.valid = 1'b1;
+          tag_write.word.dirty = 1'b1;
+        end
+
+      end else begin
+        // MISS
+        need_mshr = kind.read || (kind.write_partial && victim_alloc);
+        need_wb   = victim_alloc ? victim_dirty : !kind.read;
+        if (need_mshr && !mshr_ok) begin
+          retry = 1'b1;
+          wait_kind = WAIT_ANY_MSHR;
+          starve_mshr = op.oldest;
+        end else if (need_wb && !wb_ok) begin
+          retry = 1'b1;
+          wait_kind = WAIT_ANY_WB;
+          starve_wb = op.oldest;
+        end else begin
+          done = 1'b1;
+          miss = 1'b1;
+          mshr_alloc = need_mshr;
+          mshr_bypass = kind.read && !victim_alloc;
+          respond = is_write;
+          repl_kind = REPL_ACCESS;
+          if (victim_alloc) begin
+            // INSTALL IN THE VICTIM WAY
+            data_way = victim_way;
+            tag_write.valid = 1'b1;
+            tag_write.way = victim_way;
+            tag_write.word = install_word;
+            repl_kind = REPL_INSTALL;
+            repl_way = victim_way;
+            occ_inc = 1'b1;
+            occ_dec = victim_valid;
+            if (victim_dirty) begin
+              wb_take = 1'b1;
+              wb_addr = line_from_tag(victim_word.tag, s1.set);
+              read_line = 1'b1;
+              to_writeback = 1'b1;
+            end
+            if (kind.write_full || kind.stash) begin
+              use_wdb = 1'b1;
+              write_line = 1'b1;
+            end
+          end else if (is_write) begin
+            // WRITE-THROUGH
+            wb_take = 1'b1;
+            use_wdb = 1'b1;
+            to_writeback = 1'b1;
+            write_through = 1'b1;
+          end
+        end
+      end
+
+    end else if (maint) begin
+      case (op.maint.kind)
+        MOP_INIT: begin
+          done = 1'b1;
+        end
+
+        MOP_SCRUB: begin
+          done = 1'b1;
+          data_way = op.maint.way;
+          found = way_valid[op.maint.way];
+          if (way_valid[op.maint.way] && !s2.mshr.reserved_ways[op.maint.way]) begin
+            scrub = 1'b1;
+            read_line = 1'b1;
+          end
+        end
+
+        default: begin
+          // CLEAN AND INVALIDATE
+          data_way = maint_way;
+          if (op.maint.kind == MOP_ADDR && s2.mshr.hit && hit) begin
+            retry = 1'b1;
+            wait_kind = WAIT_MSHR;
+            wait_index = 6'(s2.mshr.index);
+          end else if (op.maint.kind != MOP_ADDR && s2.checked[maint_way] &&
+                       s2.mshr.reserved_ways[maint_way]) begin
+            retry = 1'b1;
+            wait_kind = s2.mshr.hit ? WAIT_MSHR : WAIT_ANY_MSHR;
+            wait_index = 6'(s2.mshr.index);
+          end else if (op.maint.kind == MOP_ADDR ? !hit : !way_valid[maint_way]) begin
+            done = 1'b1;
+          end else begin
+            need_wb = op.maint.clean && maint_word.dirty;
+            if (need_wb && !wb_ok) begin
+              retry = 1'b1;
+              wait_kind = WAIT_ANY_WB;
+            end else begin
+              done  = 1'b1;
+              found = 1'b1;
+              if (need_wb) begin
+                wb_take = 1'b1;
+                wb_addr = line_from_tag(maint_word.tag, s1.set);
+                read_line = 1'b1;
+                to_writeback = 1'b1;
+              end
+              if (op.maint.invalidate) begin
+                tag_write.valid = 1'b1;
+                tag_write.way = maint_way;
+                tag_write.word = '0;
+                occ_dec = 1'b1;
+                occ_dec_part = maint_word.partition;
+              end else if (need_wb) begin
+                tag_write.valid = 1'b1;
+                tag_write.way = maint_way;
+                tag_write.word = maint_word;
+                tag_write.word.dirty = 1'b0;
+              end
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // ECC REPAIR AND ERROR EVENT
+  logic      ue_any;
+  way_t      ue_way;
+  // verilator lint_off UNUSEDSIGNAL
+  tag_word_t ue_word;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      ce_any;
+  way_t      ce_way;
+
+  assign ue_any  = s2.ue != '0;
+  assign ue_way  = lowest_way(s2.ue);
+  assign ue_word = s2.word[ue_way];
+  assign ce_any  = s2.ce != '0;
+  assign ce_way  = lowest_way(s2.ce);
+
+  always_comb begin
+    commit_repair_p3.correct = commit_fire_p3 ? s2.ce : '0;
+    commit_repair_p3.drop_valid = commit_fire_p3 && ue_any;
+    commit_repair_p3.drop_way = ue_way;
+  end
+
+  always_comb begin
+    pipe_err_event = '0;
+    pipe_err_event.set = s1.set;
+    if (ue_any) begin
+      pipe_err_event.valid = commit_fire_p3;
+      pipe_err_event.kind = ERR_TAG_UE;
+      pipe_err_event.addr = line_from_tag(ue_word.tag, s1.set);
+      pipe_err_event.way = ue_way;
+      pipe_err_event.dirty_loss = ue_word.valid;
+    end else if (ce_any) begin
+      pipe_err_event.valid = commit_fire_p3;
+      pipe_err_event.kind  = ERR_TAG_CE;
+      pipe_err_event.addr  = line_from_tag(s2.word[ce_way].tag, s1.set);
+      pipe_err_event.way   = ce_way;
+    end else begin
+      pipe_err_event.valid = commit_fire_p3 && opcode_error;
+      pipe_err_event.kind  = ERR_MESH_OPCODE;
+      pipe_err_event.addr  = op.req.addr;
+    end
+  end
+
+  // OUTCOMES
+  wait_kind_e wait_kind_out;
+
+  always_comb begin
+    wait_kind_out = wait_kind;
+    if ((wait_kind == WAIT_MSHR && freed_seen_p3.mshr) ||
+        (wait_kind == WAIT_TRACKER && freed_seen_p3.tracker)) begin
+      wait_kind_out = WAIT_NONE;
+    end
+  end
+
+  always_comb begin
+    pipe_ingress_outcome_p3 = '0;
+    pipe_ingress_outcome_p3.valid = commit_fire_p3 && mesh;
+    pipe_ingress_outcome_p3.entry = op.entry;
+    pipe_ingress_outcome_p3.outcome.valid = commit_fire_p3 && mesh;
+    pipe_ingress_outcome_p3.outcome.retry = retry;
+    pipe_ingress_outcome_p3.outcome.wait_kind = wait_kind_out;
+    pipe_ingress_outcome_p3.outcome.wait_index = wait_index;
+
+    pipe_maint_outcome_p3 = '0;
+    pipe_maint_outcome_p3.valid = commit_fire_p3 && maint;
+    pipe_maint_outcome_p3.outcome.valid = commit_fire_p3 && maint;
+    pipe_maint_outcome_p3.outcome.retry = retry;
+    pipe_maint_outcome_p3.outcome.wait_kind = wait_kind_out;
+    pipe_maint_outcome_p3.outcome.wait_index = wait_index;
+    pipe_maint_outcome_p3.wrote_back = wb_take;
+    pipe_maint_outcome_p3.tracker = wbb_pipe_free.tracker_index;
+    pipe_maint_outcome_p3.found = found;
+  end
+
+  assign pipe_rsp_slot_release_p3 = commit_fire_p3 && mesh && s1.slot_ok && (retry || !respond);
+  assign commit_done_p3 = commit_fire_p3 && mesh && done;
+  assign commit_starve_mshr_p3 = commit_fire_p3 && starve_mshr;
+  assign commit_starve_wb_p3 = commit_fire_p3 && starve_wb;
+  assign commit_init_p3 = commit_fire_p3 && maint && op.maint.kind == MOP_INIT;
+
+  // MSHR COMMAND
+  always_comb begin
+    pipe_mshr_cmd_p3 = '0;
+    pipe_mshr_cmd_p3.valid = commit_fire_p3 && (mshr_alloc || mshr_join);
+    pipe_mshr_cmd_p3.allocate = mshr_alloc;
+    pipe_mshr_cmd_p3.index = mshr_alloc ? mshr_pipe_free_index : s2.mshr.index;
+    pipe_mshr_cmd_p3.addr = op.req.addr;
+    pipe_mshr_cmd_p3.set = s1.set;
+    pipe_mshr_cmd_p3.way = victim_way;
+    pipe_mshr_cmd_p3.bypass = mshr_bypass;
+    pipe_mshr_cmd_p3.target.is_write = is_write;
+    pipe_mshr_cmd_p3.target.txn_id = op.req.txn_id;
+    pipe_mshr_cmd_p3.target.wdb_index = op.req.wdb_index;
+  end
+
+  // WRITE-BACK RESERVATION
+  always_comb begin
+    pipe_wbb_alloc_p3 = '0;
+    pipe_wbb_alloc_p3.valid = commit_fire_p3 && wb_take;
+    pipe_wbb_alloc_p3.for_maint = maint;
+    pipe_wbb_alloc_p3.wb_index = wbb_pipe_free.wb_index;
+    pipe_wbb_alloc_p3.tracker = wbb_pipe_free.tracker_index;
+    pipe_wbb_alloc_p3.addr = wb_addr;
+  end
+
+  // DATA COMMAND
+  always_comb begin
+    pipe_data_cmd_p3 = '0;
+    pipe_data_cmd_p3.valid = commit_fire_p3 && done &&
+                             (read_line || use_wdb || respond || scrub || write_line);
+    pipe_data_cmd_p3.set = s1.set;
+    pipe_data_cmd_p3.way = data_way;
+    pipe_data_cmd_p3.addr = line_from_tag(s2.word[data_way].tag, s1.set);
+    pipe_data_cmd_p3.read_line = read_line;
+    pipe_data_cmd_p3.use_wdb = use_wdb;
+    pipe_data_cmd_p3.wdb_index = op.req.wdb_index;
+    pipe_data_cmd_p3.free_wdb = use_wdb;
+    pipe_data_cmd_p3.merge = merge;
+    pipe_data_cmd_p3.write_line = write_line;
+    pipe_data_cmd_p3.to_writeback = to_writeback;
+    pipe_data_cmd_p3.write_through = write_through;
+    pipe_data_cmd_p3.wb_index = wbb_pipe_free.wb_index;
+    pipe_data_cmd_p3.scrub = scrub;
+    pipe_data_cmd_p3.respond = respond;
+    pipe_data_cmd_p3.rsp = rsp;
+  end
+
+  // COUNTERS
+  always_comb begin
+    pipe_part_update_p3 = '0;
+    pipe_part_update_p3.inc_valid = commit_fire_p3 && occ_inc;
+    pipe_part_update_p3.inc_part = s2.part;
+    pipe_part_update_p3.dec_valid = commit_fire_p3 && occ_dec;
+    pipe_part_update_p3.dec_part = occ_dec_part;
+    pipe_part_update_p3.dec2_valid = commit_fire_p3 && ue_any && ue_word.valid;
+    pipe_part_update_p3.dec2_part = ue_word.partition;
+    pipe_part_update_p3.miss_valid = commit_fire_p3 && miss;
+    pipe_part_update_p3.miss_part = s2.part;
+    pipe_part_update_p3.leader_learned = commit_fire_p3 && miss && stage_p3.leader_learned;
+    pipe_part_update_p3.leader_srrip = commit_fire_p3 && miss && stage_p3.leader_srrip;
+  end
+
+  // SAMPLER
+  always_comb begin
+    pipe_sampler_access_p3 = '0;
+    pipe_sampler_access_p3.valid = commit_fire_p3 && mesh && done && !kind.unknown;
+    pipe_sampler_access_p3.set = s1.set;
+    pipe_sampler_access_p3.tag = s1.tag;
+    pipe_sampler_access_p3.index =
+        pred_index(s2.group, hit && !s2.mshr.hit, op.req.signature, op.req.prefetch);
+  end
+
+  // TAG AND REPLACEMENT WRITES
+  always_comb begin
+    commit_tag_write_p3 = tag_write;
+    commit_tag_write_p3.valid = commit_fire_p3 && done && tag_write.valid;
+
+    commit_repl_op_p3 = '0;
+    commit_repl_op_p3.valid = commit_fire_p3 && done &&
+                              ((mesh && !kind.unknown) || (maint && op.maint.kind == MOP_INIT));
+    commit_repl_op_p3.init = maint;
+    commit_repl_op_p3.kind = repl_kind;
+    commit_repl_op_p3.way = repl_way;
+    commit_repl_op_p3.srrip_age = victim_pipe_result_p3.srrip_age;
+  end
+
+endmodule

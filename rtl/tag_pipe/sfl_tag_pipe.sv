@@ -1,0 +1,450 @@
+// Tag pipeline: P0 launch, P1 tag check, P2 resolve and P3 commit.
+module sfl_tag_pipe
+  import sfl_pkg::*;
+  import sfl_tag_pipe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // CONFIGURATION AND STATUS
+    input  cfg_t          cfg,
+    input  logic          regs_pipe_commit_req,
+    output logic          pipe_regs_commit_ack,
+    // verilator lint_off UNUSEDSIGNAL
+    input  maint_status_t maint_status,          // disabled, disabling and busy only
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic          pred_srrip_force,
+
+    // ISSUE SLOT AND OUTCOMES
+    input  pipe_op_t       ingress_pipe_op_p0,
+    output req_outcome_t   pipe_ingress_outcome_p3,
+    output maint_outcome_t pipe_maint_outcome_p3,
+    output logic           pipe_ingress_hold,
+
+    // STALL
+    input  logic data_pipe_stall_req,
+    input  logic ingress_pipe_stall_req,
+    output logic pipe_stall,
+
+    // RESPONSE UNIT
+    output logic  [OpcodeBits-1:0] pipe_rsp_opcode_p1,
+    output part_t                  pipe_rsp_partition_p1,
+    input  part_t                  rsp_pipe_partition_p1,
+    output logic                   pipe_rsp_slot_reserve_p0,
+    output logic                   pipe_rsp_slot_release_p3,
+    input  logic                   rsp_pipe_slot_available,
+
+    // MSHRS
+    output lookup_t                   pipe_mshr_lookup_p1,
+    input  mshr_lookup_t              mshr_pipe_lookup_p1,
+    output mshr_check_t               pipe_mshr_check_p3,
+    input  logic                      mshr_pipe_join_ok_p3,
+    output mshr_cmd_t                 pipe_mshr_cmd_p3,
+    input  mshr_index_t               mshr_pipe_free_index,
+    input  logic         [MshrBits:0] mshr_pipe_free_count,
+
+    // WRITE-BACK BUFFER AND TRACKER
+    output lookup_t         pipe_wbb_lookup_p1,
+    input  tracker_lookup_t wbb_pipe_lookup_p1,
+    input  wbb_free_t       wbb_pipe_free,
+    output wb_alloc_t       pipe_wbb_alloc_p3,
+
+    // DATA ARRAY
+    output data_cmd_t pipe_data_cmd_p3,
+
+    // VICTIM SELECTOR AND PARTITIONS
+    output victim_req_t       pipe_victim_req_p2,
+    input  victim_result_t    victim_pipe_result_p3,
+    output occupancy_update_t pipe_part_update_p3,
+    input  partition_flags_t  part_flags,
+
+    // PREDICTOR AND SAMPLER
+    output pred_lookup_t    pipe_pred_lookup_p1,
+    input  pred_row_data_t  pred_pipe_row_p2,
+    output sampler_access_t pipe_sampler_access_p3,
+
+    // RETRY WAKE-UP EVENTS
+    // verilator lint_off UNUSEDSIGNAL
+    input wake_t wake,  // freed pulses only
+    // verilator lint_on UNUSEDSIGNAL
+
+    // ERRORS
+    output err_event_t pipe_err_event
+);
+
+  // STALL
+  logic pipe_advance;
+
+  assign pipe_stall   = data_pipe_stall_req || ingress_pipe_stall_req;
+  assign pipe_advance = !pipe_stall;
+
+  // P0 LAUNCH
+  pipe_op_t   op_p0;
+  line_addr_t addr_p0;
+  set_t       set_p0;
+  logic       mesh_p0;
+  stage_p1_t  stage_p1_d;
+  stage_p1_t  stage_p1_q;
+
+  assign op_p0 = ingress_pipe_op_p0;
+  assign mesh_p0 = op_p0.valid && !op_p0.is_maint;
+  assign addr_p0 = op_p0.is_maint ? op_p0.maint.addr : op_p0.req.addr;
+  assign set_p0 = (op_p0.is_maint && op_p0.maint.kind != MOP_ADDR) ? op_p0.maint.set : line_set(
+      addr_p0
+  );
+
+  assign pipe_rsp_slot_reserve_p0 = mesh_p0 && pipe_advance && rsp_pipe_slot_available;
+
+  always_comb begin
+    stage_p1_d = '0;
+    stage_p1_d.op = op_p0;
+    stage_p1_d.set = set_p0;
+    stage_p1_d.tag = line_tag(addr_p0);
+    stage_p1_d.kind = mesh_p0 ? decode_kind(op_p0.req.opcode) : '0;
+    stage_p1_d.slot_ok = pipe_rsp_slot_reserve_p0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_p1_q <= '0;
+    end else if (pipe_advance) begin
+      stage_p1_q <= stage_p1_d;
+    end
+  end
+
+  // TAG AND REPLACEMENT RAMS
+  logic                       ram_rd_en_p0;
+  tag_row_t                   tag_ram_rd_data_p1;
+  logic                       tag_ram_wr_en_p3;
+  logic      [TagRowBits-1:0] tag_ram_wr_mask_p3;
+  tag_row_t                   tag_ram_wr_data_p3;
+  repl_row_t                  repl_ram_rd_data_p1;
+  logic                       repl_ram_wr_en_p3;
+  repl_row_t                  repl_ram_wr_data_p3;
+  set_t                       ram_wr_set_p3;
+
+  assign ram_rd_en_p0 = op_p0.valid && pipe_advance;
+
+  sfl_ram_1r1w #(
+      .DEPTH(Sets),
+      .WIDTH(TagRowBits)
+  ) u_tag_ram (
+      .clk    (clk),
+      .rd_en  (ram_rd_en_p0),
+      .rd_addr(set_p0),
+      .rd_data(tag_ram_rd_data_p1),
+      .wr_en  (tag_ram_wr_en_p3),
+      .wr_addr(ram_wr_set_p3),
+      .wr_mask(tag_ram_wr_mask_p3),
+      .wr_data(tag_ram_wr_data_p3)
+  );
+
+  sfl_ram_1r1w #(
+      .DEPTH(Sets),
+      .WIDTH(ReplRowBits)
+  ) u_repl_ram (
+      .clk    (clk),
+      .rd_en  (ram_rd_en_p0),
+      .rd_addr(set_p0),
+      .rd_data(repl_ram_rd_data_p1),
+      .wr_en  (repl_ram_wr_en_p3),
+      .wr_addr(ram_wr_set_p3),
+      .wr_mask({ReplRowBits{1'b1}}),
+      .wr_data(repl_ram_wr_data_p3)
+  );
+
+  // P1 TAG CHECK
+  // verilator lint_off UNUSEDSIGNAL
+  pipe_op_t   op_p1;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       mesh_known_p1;
+  logic       maint_check_p1;
+  way_mask_t  check_mask_p1;
+  tag_words_t fixed_word_p1;
+  way_mask_t  ce_p1;
+  way_mask_t  ue_p1;
+  way_mask_t  match_p1;
+  line_addr_t maint_lookup_addr_p1;
+  part_t      part_p1;
+  stage_p2_t  stage_p2_d;
+  stage_p2_t  stage_p2_q;
+
+  assign op_p1 = stage_p1_q.op;
+  assign mesh_known_p1 = op_p1.valid && !op_p1.is_maint && !stage_p1_q.kind.unknown;
+  assign maint_check_p1 = op_p1.valid && op_p1.is_maint && op_p1.maint.kind != MOP_INIT;
+  assign check_mask_p1 = (mesh_known_p1 || maint_check_p1) ? ~maint_status.disabled : '0;
+
+  sfl_tag_ecc u_tag_ecc (
+      .tag_ram_row_p1   (tag_ram_rd_data_p1),
+      .req_tag_p1       (stage_p1_q.tag),
+      .check_mask_p1    (check_mask_p1),
+      .ecc_fixed_word_p1(fixed_word_p1),
+      .ecc_ce_p1        (ce_p1),
+      .ecc_ue_p1        (ue_p1),
+      .ecc_match_p1     (match_p1)
+  );
+
+  // set and way operations look up the line held in their way
+  assign maint_lookup_addr_p1 = (op_p1.maint.kind == MOP_ADDR) ? op_p1.maint.addr : line_from_tag(
+      tag_ram_rd_data_p1[op_p1.maint.way].word.tag, stage_p1_q.set
+  );
+
+  always_comb begin
+    pipe_mshr_lookup_p1 = '0;
+    pipe_mshr_lookup_p1.valid = mesh_known_p1 || maint_check_p1;
+    pipe_mshr_lookup_p1.addr = op_p1.is_maint ? maint_lookup_addr_p1 : op_p1.req.addr;
+    pipe_mshr_lookup_p1.set = stage_p1_q.set;
+
+    pipe_wbb_lookup_p1 = '0;
+    pipe_wbb_lookup_p1.valid = mesh_known_p1;
+    pipe_wbb_lookup_p1.addr = op_p1.req.addr;
+    pipe_wbb_lookup_p1.set = stage_p1_q.set;
+  end
+
+  // stash partition override in the response unit
+  assign pipe_rsp_opcode_p1 = op_p1.req.opcode;
+  assign pipe_rsp_partition_p1 = op_p1.req.partition;
+  assign part_p1 = rsp_pipe_partition_p1;
+
+  // predictor row, read only when the row moves into P2 with its op
+  always_comb begin
+    pipe_pred_lookup_p1 = '0;
+    pipe_pred_lookup_p1.valid = mesh_known_p1 && pipe_advance;
+    pipe_pred_lookup_p1.row = {
+      cfg.part_group[part_p1], pred_fold(op_p1.req.signature, op_p1.req.prefetch)
+    };
+  end
+
+  always_comb begin
+    stage_p2_d = '0;
+    stage_p2_d.base = stage_p1_q;
+    stage_p2_d.part = part_p1;
+    stage_p2_d.group = cfg.part_group[part_p1];
+    stage_p2_d.checked = check_mask_p1;
+    stage_p2_d.disabling = maint_status.disabling;
+    stage_p2_d.word = fixed_word_p1;
+    stage_p2_d.ce = ce_p1;
+    stage_p2_d.ue = ue_p1;
+    stage_p2_d.match = match_p1;
+    if (pipe_mshr_lookup_p1.valid) stage_p2_d.mshr = mshr_pipe_lookup_p1;
+    if (pipe_wbb_lookup_p1.valid) stage_p2_d.tracker = wbb_pipe_lookup_p1;
+    stage_p2_d.repl = repl_ram_rd_data_p1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_p2_q <= '0;
+    end else if (pipe_advance) begin
+      stage_p2_q <= stage_p2_d;
+    end
+  end
+
+  // P2 RESOLVE
+  typedef struct packed {
+    logic           fresh;  // first cycle of the op in P2
+    pred_row_data_t row;
+  } pred_hold_t;
+
+  pred_hold_t     pred_hold_q;
+  pred_hold_t     pred_hold_d;
+  pred_row_data_t pred_row_p2;
+  logic           learned_p2;
+  logic           leader_learned_p2;
+  logic           leader_srrip_p2;
+  stage_p3_t      stage_p3_d;
+  stage_p3_t      stage_p3_q;
+
+  // the predictor answers in the first P2 cycle only, so a stalled op keeps
+  // its own copy of the row
+  assign pred_row_p2 = pred_hold_q.fresh ? pred_pipe_row_p2 : pred_hold_q.row;
+  assign pred_hold_d.fresh = pipe_advance;
+  assign pred_hold_d.row = pred_row_p2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pred_hold_q <= '0;
+    end else if (pred_hold_q.fresh || pipe_advance) begin
+      pred_hold_q <= pred_hold_d;
+    end
+  end
+
+  sfl_tag_resolve u_tag_resolve (
+      .stage_p2                 (stage_p2_q),
+      .pred_row_p2              (pred_row_p2),
+      .cfg                      (cfg),
+      .pred_srrip_force         (pred_srrip_force),
+      .part_flags               (part_flags),
+      .resolve_learned_p2       (learned_p2),
+      .resolve_leader_learned_p2(leader_learned_p2),
+      .resolve_leader_srrip_p2  (leader_srrip_p2),
+      .pipe_victim_req_p2       (pipe_victim_req_p2)
+  );
+
+  always_comb begin
+    stage_p3_d = '0;
+    stage_p3_d.base = stage_p2_q;
+    stage_p3_d.learned = learned_p2;
+    stage_p3_d.leader_learned = leader_learned_p2;
+    stage_p3_d.leader_srrip = leader_srrip_p2;
+    stage_p3_d.pred = pred_row_p2;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_p3_q <= '0;
+    end else if (pipe_advance) begin
+      stage_p3_q <= stage_p3_d;
+    end
+  end
+
+  // WAKE-UPS BETWEEN LOOKUP AND COMMIT
+  // An MSHR or tracker entry matched at P1 can be freed before P3. Its pulse
+  // then comes too early for the entry to see it, so the retry goes out
+  // without a wait.
+  freed_seen_t freed_p2_q;
+  freed_seen_t freed_p2_d;
+  freed_seen_t freed_p3_q;
+  freed_seen_t freed_p3_d;
+  freed_seen_t freed_seen_p3;
+
+  always_comb begin
+    if (pipe_advance) begin
+      freed_p2_d.mshr = wake.mshr_freed[mshr_pipe_lookup_p1.index];
+      freed_p2_d.tracker = wake.tracker_freed[wbb_pipe_lookup_p1.index];
+      freed_p3_d.mshr = freed_p2_q.mshr || wake.mshr_freed[stage_p2_q.mshr.index];
+      freed_p3_d.tracker = freed_p2_q.tracker || wake.tracker_freed[stage_p2_q.tracker.index];
+    end else begin
+      freed_p2_d.mshr = freed_p2_q.mshr || wake.mshr_freed[stage_p2_q.mshr.index];
+      freed_p2_d.tracker = freed_p2_q.tracker || wake.tracker_freed[stage_p2_q.tracker.index];
+      freed_p3_d.mshr = freed_p3_q.mshr || wake.mshr_freed[stage_p3_q.base.mshr.index];
+      freed_p3_d.tracker = freed_p3_q.tracker || wake.tracker_freed[stage_p3_q.base.tracker.index];
+    end
+    freed_seen_p3.mshr = freed_p3_q.mshr || wake.mshr_freed[stage_p3_q.base.mshr.index];
+    freed_seen_p3.tracker = freed_p3_q.tracker || wake.tracker_freed[stage_p3_q.base.tracker.index];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      freed_p2_q <= '0;
+      freed_p3_q <= '0;
+    end else begin
+      freed_p2_q <= freed_p2_d;
+      freed_p3_q <= freed_p3_d;
+    end
+  end
+
+  // P3 COMMIT
+  logic          commit_fire_p3;
+  starve_state_t starve_q;
+  starve_state_t starve_d;
+  tag_op_write_t tag_write_p3;
+  tag_repair_t   repair_p3;
+  repl_op_t      repl_op_p3;
+  way_mask_t     way_valid_p3;
+  logic          starve_mshr_p3;
+  logic          starve_wb_p3;
+  logic          done_p3;
+  logic          init_p3;
+
+  assign commit_fire_p3 = stage_p3_q.base.base.op.valid && pipe_advance;
+  assign ram_wr_set_p3  = stage_p3_q.base.base.set;
+
+  sfl_tag_commit u_tag_commit (
+      .stage_p3                (stage_p3_q),
+      .commit_fire_p3          (commit_fire_p3),
+      .victim_pipe_result_p3   (victim_pipe_result_p3),
+      .freed_seen_p3           (freed_seen_p3),
+      .mshr_pipe_join_ok_p3    (mshr_pipe_join_ok_p3),
+      .mshr_pipe_free_index    (mshr_pipe_free_index),
+      .mshr_pipe_free_count    (mshr_pipe_free_count),
+      .wbb_pipe_free           (wbb_pipe_free),
+      .maint_busy_p3           (maint_status.busy),
+      .slot_available_p3       (rsp_pipe_slot_available),
+      .starve_state            (starve_q),
+      .pipe_mshr_check_p3      (pipe_mshr_check_p3),
+      .pipe_ingress_outcome_p3 (pipe_ingress_outcome_p3),
+      .pipe_maint_outcome_p3   (pipe_maint_outcome_p3),
+      .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
+      .pipe_wbb_alloc_p3       (pipe_wbb_alloc_p3),
+      .pipe_data_cmd_p3        (pipe_data_cmd_p3),
+      .pipe_part_update_p3     (pipe_part_update_p3),
+      .pipe_sampler_access_p3  (pipe_sampler_access_p3),
+      .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
+      .pipe_err_event          (pipe_err_event),
+      .commit_tag_write_p3     (tag_write_p3),
+      .commit_repair_p3        (repair_p3),
+      .commit_repl_op_p3       (repl_op_p3),
+      .commit_way_valid_p3     (way_valid_p3),
+      .commit_starve_mshr_p3   (starve_mshr_p3),
+      .commit_starve_wb_p3     (starve_wb_p3),
+      .commit_done_p3          (done_p3),
+      .commit_init_p3          (init_p3)
+  );
+
+  sfl_tag_update u_tag_update (
+      .tag_word_p3    (stage_p3_q.base.word),
+      .tag_write_p3   (tag_write_p3),
+      .tag_repair_p3  (repair_p3),
+      .tag_init_p3    (init_p3),
+      .tag_ram_wr_en  (tag_ram_wr_en_p3),
+      .tag_ram_wr_mask(tag_ram_wr_mask_p3),
+      .tag_ram_wr_data(tag_ram_wr_data_p3)
+  );
+
+  sfl_repl_update u_repl_update (
+      .repl_old_p3 (stage_p3_q.base.repl),
+      .way_valid_p3(way_valid_p3),
+      .repl_op_p3  (repl_op_p3),
+      .pred_row_p3 (stage_p3_q.pred),
+      .repl_new_p3 (repl_ram_wr_data_p3)
+  );
+
+  assign repl_ram_wr_en_p3 = repl_op_p3.valid;
+
+  // STARVATION RESERVATION
+  req_index_t entry_p3;
+
+  assign entry_p3 = stage_p3_q.base.base.op.entry;
+
+  always_comb begin
+    starve_d = starve_q;
+    if (done_p3 && starve_q.mshr.valid && starve_q.mshr.entry == entry_p3) begin
+      starve_d.mshr.valid = 1'b0;
+    end
+    if (done_p3 && starve_q.wb.valid && starve_q.wb.entry == entry_p3) begin
+      starve_d.wb.valid = 1'b0;
+    end
+    if (starve_mshr_p3 && !starve_q.mshr.valid) begin
+      starve_d.mshr.valid = 1'b1;
+      starve_d.mshr.entry = entry_p3;
+    end
+    if (starve_wb_p3 && !starve_q.wb.valid) begin
+      starve_d.wb.valid = 1'b1;
+      starve_d.wb.entry = entry_p3;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      starve_q <= '0;
+    end else if (starve_d != starve_q) begin
+      starve_q <= starve_d;
+    end
+  end
+
+  // COMMIT DRAIN
+  logic pipe_busy_p1_p3;
+
+  assign pipe_busy_p1_p3 = stage_p1_q.op.valid || stage_p2_q.base.op.valid ||
+                           stage_p3_q.base.base.op.valid;
+
+  sfl_commit_drain u_commit_drain (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_pipe_commit_req(regs_pipe_commit_req),
+      .pipe_busy_p1_p3     (pipe_busy_p1_p3),
+      .pipe_ingress_hold   (pipe_ingress_hold),
+      .pipe_regs_commit_ack(pipe_regs_commit_ack)
+  );
+
+endmodule

@@ -1,0 +1,131 @@
+// Stage records and helpers private to the tag pipeline.
+package sfl_tag_pipe_pkg;
+
+  import sfl_pkg::*;
+
+  // TAG RAM CODE WORD
+  typedef logic [TagCheckBits-1:0] tag_check_t;
+
+  typedef struct packed {
+    tag_word_t  word;
+    tag_check_t check;
+  } tag_code_t;
+
+  typedef tag_code_t [Ways-1:0] tag_row_t;
+  typedef tag_word_t [Ways-1:0] tag_words_t;
+
+  localparam int unsigned TagRowBits = $bits(tag_row_t);
+  localparam int unsigned ReplRowBits = $bits(repl_row_t);
+
+  // REQUEST CLASS
+  typedef struct packed {
+    logic read;
+    logic write_full;
+    logic write_partial;
+    logic stash;
+    logic unknown;
+  } req_kind_t;
+
+  // P1 STAGE
+  typedef struct packed {
+    pipe_op_t  op;
+    set_t      set;
+    tag_t      tag;
+    req_kind_t kind;
+    logic      slot_ok;  // hit-response slot reserved at P0
+  } stage_p1_t;
+
+  // P2 STAGE
+  typedef struct packed {
+    stage_p1_t       base;
+    part_t           part;       // effective partition after the stash override
+    group_t          group;
+    way_mask_t       checked;    // ways under ECC check and hit search
+    way_mask_t       disabling;
+    tag_words_t      word;       // corrected tag words
+    way_mask_t       ce;
+    way_mask_t       ue;
+    way_mask_t       match;      // valid, tag equal, checked, no uncorrectable error
+    mshr_lookup_t    mshr;
+    tracker_lookup_t tracker;
+    repl_row_t       repl;
+  } stage_p2_t;
+
+  // P3 STAGE
+  typedef struct packed {
+    stage_p2_t      base;
+    logic           learned;
+    logic           leader_learned;
+    logic           leader_srrip;
+    pred_row_data_t pred;
+  } stage_p3_t;
+
+  // FREED SINCE THE P1 LOOKUP
+  typedef struct packed {
+    logic mshr;
+    logic tracker;
+  } freed_seen_t;
+
+  // STARVATION RESERVATION
+  typedef struct packed {
+    logic       valid;
+    req_index_t entry;
+  } starve_resv_t;
+
+  typedef struct packed {
+    starve_resv_t mshr;
+    starve_resv_t wb;    // one write-back entry and one tracker entry
+  } starve_state_t;
+
+  // P3 TAG AND REPLACEMENT WRITES
+  typedef struct packed {
+    logic      valid;
+    way_t      way;
+    tag_word_t word;
+  } tag_op_write_t;
+
+  typedef enum logic [1:0] {
+    REPL_NONE    = 2'd0,
+    REPL_HIT     = 2'd1,
+    REPL_INSTALL = 2'd2,
+    REPL_ACCESS  = 2'd3   // access count only
+  } repl_kind_e;
+
+  typedef struct packed {
+    logic       valid;
+    logic       init;
+    repl_kind_e kind;
+    way_t       way;
+    rrpv_t      srrip_age;
+  } repl_op_t;
+
+  // P3 ECC REPAIR
+  typedef struct packed {
+    way_mask_t correct;     // ways rewritten with the corrected word
+    logic      drop_valid;  // one way rewritten invalid
+    way_t      drop_way;
+  } tag_repair_t;
+
+  function automatic req_kind_t decode_kind(logic [OpcodeBits-1:0] opcode);
+    req_kind_t kind;
+    kind = '0;
+    case (opcode)
+      OP_READ:          kind.read = 1'b1;
+      OP_WRITE_FULL:    kind.write_full = 1'b1;
+      OP_WRITE_PARTIAL: kind.write_partial = 1'b1;
+      OP_STASH:         kind.stash = 1'b1;
+      default:          kind.unknown = 1'b1;
+    endcase
+    return kind;
+  endfunction
+
+  function automatic way_t lowest_way(way_mask_t mask);
+    way_t way;
+    way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (mask[w]) way = way_t'(w);
+    end
+    return way;
+  endfunction
+
+endpackage
