@@ -1,0 +1,10 @@
+--top-module tb_sfl_data_array
+rtl/lint/verilator.vlt
+rtl/sfl_pkg.sv
+-f rtl/common.f
+-f rtl/chk/common_chk.f
+rtl/data/sfl_data_line_enc.sv
+rtl/data/sfl_data_line_dec.sv
+rtl/data/sfl_data_array.sv
+rtl/chk/sfl_data_array_chk.sv
+dv/unit/data_array/tb_sfl_data_array.sv

@@ -1,0 +1,3 @@
+rtl/data/sfl_data_line_enc.sv
+rtl/data/sfl_data_line_dec.sv
+rtl/data/sfl_data_array.sv

@@ -1,0 +1,331 @@
+// Data array with its P4 to P7 stages and the fill write port.
+module sfl_data_array
+  import sfl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // TAG PIPELINE
+    input  logic      pipe_stall,
+    input  data_cmd_t pipe_data_cmd_p3,
+    output logic      data_pipe_stall_req,
+
+    // WRITE-DATA BUFFER
+    output wdb_ref_t  data_ingress_wdb_read_p4,
+    input  wdb_data_t ingress_wdb_rdata,
+    output wdb_ref_t  data_ingress_wdb_free_p5,
+
+    // HIT RESPONSES AND WRITE-BACK DATA
+    output logic     data_rsp_push_valid_p5,
+    output rsp_t     data_rsp_push_p5,
+    output wb_data_t data_wbb_data_p5,
+
+    // FILLS
+    input  fill_write_t mshr_data_fill,
+    output logic        data_mshr_fill_ready,
+
+    // ERRORS
+    output err_event_t data_err_event
+);
+
+  localparam int unsigned ByteBits = 8;
+  localparam int unsigned GranuleBytes = GranuleBits / ByteBits;
+  localparam int unsigned WaitBits = $clog2(StarveCycles);
+
+  typedef logic [DataWordBits-1:0] data_word_t;
+
+  typedef struct packed {
+    logic write;
+    set_t set;
+    way_t way;
+  } bank_write_t;
+
+  typedef struct packed {
+    line_data_t data;
+    poison_t    poison;
+  } line_t;
+
+  typedef struct packed {
+    logic                starve;      // stall requested until the fill is written
+    logic [WaitBits-1:0] wait_count;  // cycles the fill has waited
+  } fill_state_t;
+
+  // STAGE REGISTERS
+  data_cmd_t   stage_p4_q;
+  data_cmd_t   stage_p5_q;
+  data_cmd_t   stage_p5_d;
+  bank_write_t stage_p6_q;
+  bank_write_t stage_p6_d;
+  line_t       line_p6_q;
+  line_t       line_p6_d;
+  bank_write_t stage_p7_q;
+  data_word_t  word_p7_q;
+  data_word_t  word_p6;
+  err_event_t  err_event_q;
+  err_event_t  err_event_d;
+  fill_state_t fill_q;
+  fill_state_t fill_d;
+
+  // P4 READ
+  logic        read_now_p4;
+
+  assign read_now_p4 = stage_p4_q.valid && stage_p4_q.read_line && !pipe_stall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_p4_q <= '0;
+    else if (!pipe_stall) stage_p4_q <= pipe_data_cmd_p3;
+  end
+
+  always_comb begin
+    data_ingress_wdb_read_p4.valid = stage_p4_q.valid && stage_p4_q.use_wdb && !pipe_stall;
+    data_ingress_wdb_read_p4.index = stage_p4_q.wdb_index;
+  end
+
+  // BANK CONFLICT AND FILL STALL
+  logic conflict_p4;
+
+  assign conflict_p4 = stage_p4_q.valid && stage_p4_q.read_line && stage_p7_q.write &&
+                       stage_p4_q.way == stage_p7_q.way;
+  assign data_pipe_stall_req = conflict_p4 || fill_q.starve;
+
+  // FILL PORT
+  // A stall keeps P4 off the bank but not P7, so the starvation stall is held
+  // until the fill is written. P7 is empty after at most three stall cycles.
+  logic       fill_blocked;
+  data_word_t fill_word;
+
+  assign fill_blocked = (read_now_p4 && stage_p4_q.way == mshr_data_fill.way) ||
+                        (stage_p7_q.write && stage_p7_q.way == mshr_data_fill.way);
+  assign data_mshr_fill_ready = mshr_data_fill.valid && !fill_blocked;
+
+  always_comb begin
+    fill_d = fill_q;
+    if (!mshr_data_fill.valid || data_mshr_fill_ready) begin
+      fill_d = '0;
+    end else if (!fill_q.starve) begin
+      if (fill_q.wait_count == WaitBits'(StarveCycles - 1)) begin
+        fill_d.starve = 1'b1;
+        fill_d.wait_count = '0;
+      end else begin
+        fill_d.wait_count = fill_q.wait_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_q <= '0;
+    else if (mshr_data_fill.valid || fill_q != '0) fill_q <= fill_d;
+  end
+
+  sfl_data_line_enc u_fill_enc (
+      .data  (mshr_data_fill.data),
+      .poison(mshr_data_fill.poison),
+      .word  (fill_word)
+  );
+
+  // WAY BANKS
+  logic       [Ways-1:0] read_hit_p4;
+  logic       [Ways-1:0] write_hit_p7;
+  logic       [Ways-1:0] fill_hit;
+  logic       [Ways-1:0] bank_en;
+  logic       [Ways-1:0] bank_we;
+  set_t       [Ways-1:0] bank_addr;
+  data_word_t [Ways-1:0] bank_wdata;
+  data_word_t [Ways-1:0] bank_rdata;
+
+  for (genvar w = 0; w < Ways; w++) begin : g_bank
+    assign read_hit_p4[w] = read_now_p4 && stage_p4_q.way == way_t'(w);
+    assign write_hit_p7[w] = stage_p7_q.write && stage_p7_q.way == way_t'(w);
+    assign fill_hit[w] = data_mshr_fill_ready && mshr_data_fill.way == way_t'(w);
+
+    assign bank_en[w] = read_hit_p4[w] || write_hit_p7[w] || fill_hit[w];
+    assign bank_we[w] = write_hit_p7[w] || fill_hit[w];
+    assign bank_addr[w] = write_hit_p7[w] ? stage_p7_q.set :
+                          fill_hit[w] ? mshr_data_fill.set : stage_p4_q.set;
+    assign bank_wdata[w] = write_hit_p7[w] ? word_p7_q : fill_word;
+
+    sfl_ram_1p #(
+        .DEPTH(Sets),
+        .WIDTH(DataWordBits)
+    ) u_bank (
+        .clk  (clk),
+        .en   (bank_en[w]),
+        .we   (bank_we[w]),
+        .addr (bank_addr[w]),
+        .wdata(bank_wdata[w]),
+        .rdata(bank_rdata[w])
+    );
+  end
+
+  // P5 STAGE
+  always_comb begin
+    stage_p5_d = stage_p4_q;
+    stage_p5_d.valid = stage_p4_q.valid && !pipe_stall;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_p5_q <= '0;
+    else if (stage_p5_d.valid || stage_p5_q.valid) stage_p5_q <= stage_p5_d;
+  end
+
+  // P5 DECODE
+  logic       line_read_p5;
+  line_data_t line_fixed_p5;
+  poison_t    dec_corrected_p5;
+  poison_t    dec_uncorrectable_p5;
+  poison_t    dec_poisoned_p5;
+  poison_t    corrected_p5;
+  poison_t    line_poison_p5;
+  poison_t    data_ue_p5;
+
+  sfl_data_line_dec u_dec (
+      .word         (bank_rdata[stage_p5_q.way]),
+      .data         (line_fixed_p5),
+      .corrected    (dec_corrected_p5),
+      .uncorrectable(dec_uncorrectable_p5),
+      .poisoned     (dec_poisoned_p5)
+  );
+
+  assign line_read_p5 = stage_p5_q.valid && stage_p5_q.read_line;
+  assign corrected_p5 = line_read_p5 ? dec_corrected_p5 : '0;
+  assign line_poison_p5 = line_read_p5 ? dec_uncorrectable_p5 : '0;
+  assign data_ue_p5 = line_read_p5 ? dec_uncorrectable_p5 & ~dec_poisoned_p5 : '0;
+
+  // P5 MERGE
+  wdb_data_t  wdb_p5;
+  line_data_t merged_data_p5;
+  poison_t    merged_poison_p5;
+  poison_t    wdb_granule_used_p5;
+
+  assign wdb_p5 = ingress_wdb_rdata;
+
+  always_comb begin
+    for (int unsigned b = 0; b < LineBytes; b++) begin
+      merged_data_p5[b*ByteBits+:ByteBits] = wdb_p5.byte_en[b] ? wdb_p5.data[b*ByteBits+:ByteBits]
+                                                                 : line_fixed_p5[b*ByteBits+:ByteBits];
+    end
+    for (int unsigned g = 0; g < Granules; g++) begin
+      logic [GranuleBytes-1:0] granule_en;
+      granule_en = wdb_p5.byte_en[g*GranuleBytes+:GranuleBytes];
+      wdb_granule_used_p5[g] = |granule_en;
+      if (&granule_en) merged_poison_p5[g] = wdb_p5.poison[g];
+      else merged_poison_p5[g] = line_poison_p5[g] || (wdb_granule_used_p5[g] && wdb_p5.poison[g]);
+    end
+  end
+
+  // P5 LINE TO WRITE
+  logic rewrite_p5;
+  logic write_p5;
+
+  // A read hit or scrub that found an error writes the line back in place.
+  assign rewrite_p5 = line_read_p5 &&
+                      (stage_p5_q.scrub || (!stage_p5_q.write_line && !stage_p5_q.to_writeback)) &&
+                      (corrected_p5 != '0 || data_ue_p5 != '0);
+  assign write_p5 = stage_p5_q.valid && (stage_p5_q.write_line || rewrite_p5);
+
+  always_comb begin
+    if (stage_p5_q.merge) begin
+      line_p6_d.data   = merged_data_p5;
+      line_p6_d.poison = merged_poison_p5;
+    end else if (stage_p5_q.use_wdb) begin
+      line_p6_d.data   = wdb_p5.data;
+      line_p6_d.poison = wdb_p5.poison;
+    end else begin
+      line_p6_d.data   = line_fixed_p5;
+      line_p6_d.poison = line_poison_p5;
+    end
+  end
+
+  // P5 RESPONSE
+  logic read_data_p5;
+
+  assign read_data_p5 = stage_p5_q.rsp.opcode == RSP_READ_DATA;
+  assign data_rsp_push_valid_p5 = stage_p5_q.valid && stage_p5_q.respond;
+
+  always_comb begin
+    data_rsp_push_p5.header = stage_p5_q.rsp;
+    data_rsp_push_p5.data   = read_data_p5 ? line_fixed_p5 : '0;
+    data_rsp_push_p5.poison = read_data_p5 ? line_poison_p5 : '0;
+  end
+
+  // P5 WRITE-BACK DATA
+  always_comb begin
+    data_wbb_data_p5.valid    = stage_p5_q.valid && stage_p5_q.to_writeback;
+    data_wbb_data_p5.wb_index = stage_p5_q.wb_index;
+    if (stage_p5_q.write_through) begin
+      data_wbb_data_p5.data    = wdb_p5.data;
+      data_wbb_data_p5.byte_en = wdb_p5.byte_en;
+      data_wbb_data_p5.poison  = wdb_p5.poison & wdb_granule_used_p5;
+    end else begin
+      data_wbb_data_p5.data    = line_fixed_p5;
+      data_wbb_data_p5.byte_en = '1;
+      data_wbb_data_p5.poison  = line_poison_p5;
+    end
+  end
+
+  // P5 WRITE-DATA BUFFER FREE
+  always_comb begin
+    data_ingress_wdb_free_p5.valid = stage_p5_q.valid && stage_p5_q.free_wdb;
+    data_ingress_wdb_free_p5.index = stage_p5_q.wdb_index;
+  end
+
+  // P5 ERROR EVENT
+  // One event per line: an uncorrectable granule takes precedence over a
+  // corrected one in the same line.
+  always_comb begin
+    err_event_d      = '0;
+    err_event_d.set  = stage_p5_q.set;
+    err_event_d.addr = stage_p5_q.addr;
+    err_event_d.way  = stage_p5_q.way;
+    if (data_ue_p5 != '0) begin
+      err_event_d.valid  = 1'b1;
+      err_event_d.kind   = ERR_DATA_UE;
+      err_event_d.detail = 8'(data_ue_p5);
+    end else if (corrected_p5 != '0) begin
+      err_event_d.valid  = 1'b1;
+      err_event_d.kind   = ERR_DATA_CE;
+      err_event_d.detail = 8'(corrected_p5);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) err_event_q <= '0;
+    else if (err_event_d.valid || err_event_q.valid) err_event_q <= err_event_d;
+  end
+
+  assign data_err_event = err_event_q;
+
+  // P6 STAGE
+  always_comb begin
+    stage_p6_d.write = write_p5;
+    stage_p6_d.set   = stage_p5_q.set;
+    stage_p6_d.way   = stage_p5_q.way;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_p6_q <= '0;
+    else if (write_p5 || stage_p6_q.write) stage_p6_q <= stage_p6_d;
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_p5) line_p6_q <= line_p6_d;
+  end
+
+  // P6 ENCODE
+  sfl_data_line_enc u_enc (
+      .data  (line_p6_q.data),
+      .poison(line_p6_q.poison),
+      .word  (word_p6)
+  );
+
+  // P7 STAGE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_p7_q <= '0;
+    else if (stage_p6_q.write || stage_p7_q.write) stage_p7_q <= stage_p6_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage_p6_q.write) word_p7_q <= word_p6;
+  end
+
+endmodule
