@@ -1,0 +1,2 @@
+rtl/rsp/sfl_rsp_queue.sv
+rtl/rsp/sfl_stash_rsp.sv
