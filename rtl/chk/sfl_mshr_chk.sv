@@ -1,0 +1,221 @@
+// Handshake, allocation and entry-state assertions for sfl_mshr.
+// The checker watches whole port structs and reads only some fields.
+// verilator lint_off UNUSEDSIGNAL
+module sfl_mshr_chk
+  import sfl_pkg::*;
+  import sfl_mshr_pkg::*;
+(
+    input logic                       clk,
+    input logic                       rst_n,
+    input lookup_t                    pipe_mshr_lookup_p1,
+    input mshr_lookup_t               mshr_pipe_lookup_p1,
+    input mshr_check_t                pipe_mshr_check_p3,
+    input logic                       mshr_pipe_join_ok_p3,
+    input mshr_cmd_t                  pipe_mshr_cmd_p3,
+    input mshr_index_t                mshr_pipe_free_index,
+    input logic          [MshrBits:0] mshr_pipe_free_count,
+    input logic                       mshr_axi_read_req_valid,
+    input axi_read_req_t              mshr_axi_read_req,
+    input logic                       axi_mshr_read_req_ready,
+    input logic                       axi_mshr_read_rsp_valid,
+    input axi_read_rsp_t              axi_mshr_read_rsp,
+    input logic                       mshr_axi_read_rsp_ready,
+    input wdb_ref_t                   mshr_ingress_wdb_read,
+    input logic                       ingress_mshr_wdb_grant,
+    input wdb_ref_t                   mshr_ingress_wdb_free,
+    input fill_write_t                mshr_data_fill,
+    input logic                       data_mshr_fill_ready,
+    input logic                       mshr_rsp_fill_push_valid,
+    input logic                       rsp_mshr_fill_freed,
+    input logic          [ Mshrs-1:0] mshr_freed,
+    input logic                       mshr_any_free,
+    input mshr_entry_t   [ Mshrs-1:0] table_fill_entries,
+    input mshr_event_t                fill_table_claim_f0,
+    input mshr_event_t                fill_table_write_f3,
+    input mshr_event_t                fill_table_release_f5
+);
+
+  localparam int unsigned PushCountBits = $clog2(FillRspEntries + 2);
+
+  // HELPERS
+  logic [Mshrs-1:0] entry_live;
+  logic [Mshrs-1:0] line_match;
+  logic [Mshrs-1:0] cmd_line_match;
+  logic [Mshrs-1:0] cmd_way_match;
+  logic [MshrBits:0] idle_count;
+  mshr_entry_t check_entry;
+  mshr_entry_t cmd_entry;
+  mshr_entry_t head_entry;
+  logic [PushCountBits-1:0] push_outstanding_q;
+
+  for (genvar i = 0; i < Mshrs; i++) begin : g_entry
+    assign entry_live[i] = table_fill_entries[i].state != MSHR_IDLE;
+    assign line_match[i] = entry_live[i] && table_fill_entries[i].addr == pipe_mshr_lookup_p1.addr;
+    assign cmd_line_match[i] = entry_live[i] && table_fill_entries[i].addr == pipe_mshr_cmd_p3.addr;
+    assign cmd_way_match[i] = entry_live[i] && !table_fill_entries[i].bypass &&
+        table_fill_entries[i].set == pipe_mshr_cmd_p3.set &&
+        table_fill_entries[i].way == pipe_mshr_cmd_p3.way;
+  end
+
+  assign idle_count  = (MshrBits + 1)'(Mshrs - $countones(entry_live));
+  assign check_entry = table_fill_entries[pipe_mshr_check_p3.index];
+  assign cmd_entry   = table_fill_entries[pipe_mshr_cmd_p3.index];
+  assign head_entry  = table_fill_entries[axi_mshr_read_rsp.tag];
+
+  // fill-response pushes not yet given back by the queue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) push_outstanding_q <= '0;
+    else if (mshr_rsp_fill_push_valid || rsp_mshr_fill_freed) begin
+      push_outstanding_q <= push_outstanding_q + PushCountBits'(mshr_rsp_fill_push_valid) -
+          PushCountBits'(rsp_mshr_fill_freed);
+    end
+  end
+
+  // HANDSHAKES
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_axi_read_req_valid && !axi_mshr_read_req_ready |=>
+      mshr_axi_read_req_valid && $stable(
+      mshr_axi_read_req
+  ))
+  else $error("sfl_mshr: AXI read request dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_data_fill.valid && !data_mshr_fill_ready |=> mshr_data_fill.valid && $stable(
+      mshr_data_fill
+  ))
+  else $error("sfl_mshr: fill write dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_ingress_wdb_read.valid && !ingress_mshr_wdb_grant |=>
+      mshr_ingress_wdb_read.valid && $stable(
+      mshr_ingress_wdb_read.index
+  ))
+  else $error("sfl_mshr: write-data read dropped or changed before grant");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_axi_read_req_valid |-> table_fill_entries[mshr_axi_read_req.tag].state == MSHR_PENDING &&
+      table_fill_entries[mshr_axi_read_req.tag].addr == mshr_axi_read_req.addr)
+  else $error("sfl_mshr: AXI read request for an entry that is not pending on that line");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_mshr_read_rsp_valid && mshr_axi_read_rsp_ready |->
+      head_entry.state == MSHR_PENDING || head_entry.state == MSHR_DRAINING)
+  else $error("sfl_mshr: R beat popped for an entry that is not fetching");
+
+  // FILL-RESPONSE CREDITS
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(push_outstanding_q) <= FillRspEntries)
+  else $error("sfl_mshr: more fill responses than fill-response queue entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_mshr_fill_freed |-> push_outstanding_q != '0 || mshr_rsp_fill_push_valid)
+  else $error("sfl_mshr: fill-response slot freed that was never pushed");
+
+  // COMMANDS FROM P3
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate |->
+      cmd_entry.state == MSHR_IDLE && cmd_line_match == '0 &&
+      (pipe_mshr_cmd_p3.bypass || cmd_way_match == '0))
+  else $error("sfl_mshr: allocation of a busy entry, a fetched line or a reserved way");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_mshr_cmd_p3.valid && !pipe_mshr_cmd_p3.allocate |->
+      cmd_entry.state == MSHR_PENDING && cmd_entry.addr == pipe_mshr_cmd_p3.addr &&
+      32'(cmd_entry.targets) < MshrTargets &&
+      !(cmd_entry.bypass && pipe_mshr_cmd_p3.target.is_write) &&
+      !(fill_table_claim_f0.valid && fill_table_claim_f0.index == pipe_mshr_cmd_p3.index))
+  else $error("sfl_mshr: join of an entry that does not take targets");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_pipe_join_ok_p3 |-> check_entry.state == MSHR_PENDING &&
+      check_entry.addr == pipe_mshr_check_p3.addr)
+  else $error("sfl_mshr: join accepted for a closed entry or another line");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_table_claim_f0.valid && fill_table_claim_f0.index == pipe_mshr_check_p3.index |->
+      !mshr_pipe_join_ok_p3)
+  else $error("sfl_mshr: join accepted in the claim cycle");
+
+  // CAMS AND FREE LIST
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(line_match))
+  else $error("sfl_mshr: two entries hold one line");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pipe_mshr_lookup_p1.valid |-> !mshr_pipe_lookup_p1.hit &&
+      mshr_pipe_lookup_p1.reserved_ways == '0)
+  else $error("sfl_mshr: lookup result without a lookup");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_pipe_free_count == idle_count)
+  else $error("sfl_mshr: free count disagrees with the idle entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_pipe_free_count != '0 |-> table_fill_entries[mshr_pipe_free_index].state == MSHR_IDLE)
+  else $error("sfl_mshr: free index names a busy entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_any_free == (mshr_pipe_free_count != '0))
+  else $error("sfl_mshr: any-free level disagrees with the free count");
+
+  // ENTRY STATE ORDER
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_table_claim_f0.valid |->
+      table_fill_entries[fill_table_claim_f0.index].state == MSHR_PENDING)
+  else $error("sfl_mshr: claim of an entry that is not pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_table_write_f3.valid |->
+      table_fill_entries[fill_table_write_f3.index].state == MSHR_DRAINING)
+  else $error("sfl_mshr: walk finished on an entry that was not draining");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_table_release_f5.valid |->
+      table_fill_entries[fill_table_release_f5.index].state == MSHR_WRITING)
+  else $error("sfl_mshr: release of an entry that was not writing");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mshr_freed))
+  else $error("sfl_mshr: more than one entry freed in a cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_freed != '0 |-> fill_table_release_f5.valid &&
+      mshr_freed[fill_table_release_f5.index])
+  else $error("sfl_mshr: freed pulse without its release");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_ingress_wdb_free.valid |=> !mshr_ingress_wdb_free.valid ||
+      mshr_ingress_wdb_free.index != $past(
+      mshr_ingress_wdb_free.index
+  ))
+  else $error("sfl_mshr: write-data entry freed twice in a row");
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind sfl_mshr sfl_mshr_chk u_sfl_mshr_chk (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .pipe_mshr_lookup_p1     (pipe_mshr_lookup_p1),
+    .mshr_pipe_lookup_p1     (mshr_pipe_lookup_p1),
+    .pipe_mshr_check_p3      (pipe_mshr_check_p3),
+    .mshr_pipe_join_ok_p3    (mshr_pipe_join_ok_p3),
+    .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
+    .mshr_pipe_free_index    (mshr_pipe_free_index),
+    .mshr_pipe_free_count    (mshr_pipe_free_count),
+    .mshr_axi_read_req_valid (mshr_axi_read_req_valid),
+    .mshr_axi_read_req       (mshr_axi_read_req),
+    .axi_mshr_read_req_ready (axi_mshr_read_req_ready),
+    .axi_mshr_read_rsp_valid (axi_mshr_read_rsp_valid),
+    .axi_mshr_read_rsp       (axi_mshr_read_rsp),
+    .mshr_axi_read_rsp_ready (mshr_axi_read_rsp_ready),
+    .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
+    .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),
+    .mshr_ingress_wdb_free   (mshr_ingress_wdb_free),
+    .mshr_data_fill          (mshr_data_fill),
+    .data_mshr_fill_ready    (data_mshr_fill_ready),
+    .mshr_rsp_fill_push_valid(mshr_rsp_fill_push_valid),
+    .rsp_mshr_fill_freed     (rsp_mshr_fill_freed),
+    .mshr_freed              (mshr_freed),
+    .mshr_any_free           (mshr_any_free),
+    .table_fill_entries      (table_fill_entries),
+    .fill_table_claim_f0     (fill_table_claim_f0),
+    .fill_table_write_f3     (fill_table_write_f3),
+    .fill_table_release_f5   (fill_table_release_f5)
+);

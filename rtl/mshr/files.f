@@ -1,0 +1,4 @@
+rtl/mshr/sfl_mshr_pkg.sv
+rtl/mshr/sfl_mshr_table.sv
+rtl/mshr/sfl_fill_engine.sv
+rtl/mshr/sfl_mshr.sv

@@ -1,0 +1,166 @@
+// MSHR file: 64 outstanding line fetches with their targets, AXI read requests and the fill engine.
+module sfl_mshr
+  import sfl_pkg::*;
+  import sfl_mshr_pkg::*;
+(
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  lookup_t                    pipe_mshr_lookup_p1,
+    output mshr_lookup_t               mshr_pipe_lookup_p1,
+    input  mshr_check_t                pipe_mshr_check_p3,
+    output logic                       mshr_pipe_join_ok_p3,
+    input  mshr_cmd_t                  pipe_mshr_cmd_p3,
+    output mshr_index_t                mshr_pipe_free_index,
+    output logic          [MshrBits:0] mshr_pipe_free_count,
+    output logic                       mshr_axi_read_req_valid,
+    output axi_read_req_t              mshr_axi_read_req,
+    input  logic                       axi_mshr_read_req_ready,
+    input  logic                       axi_mshr_read_rsp_valid,
+    input  axi_read_rsp_t              axi_mshr_read_rsp,
+    output logic                       mshr_axi_read_rsp_ready,
+    output wdb_ref_t                   mshr_ingress_wdb_read,
+    input  logic                       ingress_mshr_wdb_grant,
+    input  wdb_data_t                  ingress_wdb_rdata,
+    output wdb_ref_t                   mshr_ingress_wdb_free,
+    output fill_write_t                mshr_data_fill,
+    input  logic                       data_mshr_fill_ready,
+    output logic                       mshr_rsp_fill_push_valid,
+    output rsp_t                       mshr_rsp_fill_push,
+    input  logic                       rsp_mshr_fill_freed,
+    output logic          [ Mshrs-1:0] mshr_freed,
+    output logic                       mshr_any_free
+);
+
+  localparam int unsigned ReadReqBits = $bits(axi_read_req_t);
+
+  typedef struct packed {
+    logic         valid;
+    target_addr_t addr;
+    mshr_target_t target;
+  } target_write_t;
+
+  mshr_entry_t   [Mshrs-1:0] table_fill_entries;
+  mshr_event_t               fill_table_head_f0;
+  mshr_event_t               fill_table_claim_f0;
+  mshr_event_t               fill_table_write_f3;
+  mshr_event_t               fill_table_release_f5;
+  logic                      fill_target_read_en_f1;
+  target_addr_t              fill_target_read_addr_f1;
+  mshr_target_t              target_fill_data_f2;
+  logic                      cmd_allocate_p3;
+  target_slot_t              cmd_slot_p3;
+  target_write_t             target_write_p4_q;
+  target_write_t             target_write_p4_d;
+  logic                      target_write_p4_en;
+  axi_read_req_t             cmd_read_req_p3;
+  logic                      read_queue_pop;
+  logic                      read_queue_empty;
+
+  // STATE TABLE AND CAMS
+  sfl_mshr_table u_table (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pipe_mshr_lookup_p1  (pipe_mshr_lookup_p1),
+      .mshr_pipe_lookup_p1  (mshr_pipe_lookup_p1),
+      .pipe_mshr_check_p3   (pipe_mshr_check_p3),
+      .mshr_pipe_join_ok_p3 (mshr_pipe_join_ok_p3),
+      .pipe_mshr_cmd_p3     (pipe_mshr_cmd_p3),
+      .mshr_pipe_free_index (mshr_pipe_free_index),
+      .mshr_pipe_free_count (mshr_pipe_free_count),
+      .mshr_any_free        (mshr_any_free),
+      .fill_table_head_f0   (fill_table_head_f0),
+      .fill_table_claim_f0  (fill_table_claim_f0),
+      .fill_table_write_f3  (fill_table_write_f3),
+      .fill_table_release_f5(fill_table_release_f5),
+      .table_fill_entries   (table_fill_entries)
+  );
+
+  // TARGET LISTS
+  // One RAM row per target place. The write is registered to take the late P3 command off the
+  // RAM inputs. The walk reads a list no earlier than two cycles after its last join, because
+  // a join is refused in the claim cycle and the walk starts the cycle after it.
+  assign cmd_slot_p3 = pipe_mshr_cmd_p3.allocate ? '0 :
+      target_slot_t'(table_fill_entries[pipe_mshr_cmd_p3.index].targets);
+
+  always_comb begin
+    target_write_p4_d.valid  = pipe_mshr_cmd_p3.valid;
+    target_write_p4_d.addr   = {pipe_mshr_cmd_p3.index, cmd_slot_p3};
+    target_write_p4_d.target = pipe_mshr_cmd_p3.target;
+  end
+
+  assign target_write_p4_en = pipe_mshr_cmd_p3.valid || target_write_p4_q.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) target_write_p4_q <= '0;
+    else if (target_write_p4_en) target_write_p4_q <= target_write_p4_d;
+  end
+
+  sfl_ram_1r1w #(
+      .DEPTH(TargetSlots),
+      .WIDTH(TargetWordBits)
+  ) u_targets (
+      .clk    (clk),
+      .rd_en  (fill_target_read_en_f1),
+      .rd_addr(fill_target_read_addr_f1),
+      .rd_data(target_fill_data_f2),
+      .wr_en  (target_write_p4_q.valid),
+      .wr_addr(target_write_p4_q.addr),
+      .wr_mask('1),
+      .wr_data(target_write_p4_q.target)
+  );
+
+  // AXI READ REQUESTS
+  // Every allocation fetches its line, in allocation order.
+  assign cmd_allocate_p3 = pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate;
+  assign cmd_read_req_p3.tag = pipe_mshr_cmd_p3.index;
+  assign cmd_read_req_p3.addr = pipe_mshr_cmd_p3.addr;
+  assign read_queue_pop = mshr_axi_read_req_valid && axi_mshr_read_req_ready;
+
+  // Fullness is never needed: at most one request per MSHR is queued.
+  // verilator lint_off PINCONNECTEMPTY
+  sfl_fifo #(
+      .DEPTH(Mshrs),
+      .WIDTH(ReadReqBits)
+  ) u_read_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (cmd_allocate_p3),
+      .push_data(cmd_read_req_p3),
+      .pop      (read_queue_pop),
+      .pop_data (mshr_axi_read_req),
+      .full     (),
+      .empty    (read_queue_empty),
+      .count    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  assign mshr_axi_read_req_valid = !read_queue_empty;
+
+  // FILL ENGINE
+  sfl_fill_engine u_fill_engine (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .axi_mshr_read_rsp_valid (axi_mshr_read_rsp_valid),
+      .axi_mshr_read_rsp       (axi_mshr_read_rsp),
+      .mshr_axi_read_rsp_ready (mshr_axi_read_rsp_ready),
+      .table_fill_entries      (table_fill_entries),
+      .fill_table_head_f0      (fill_table_head_f0),
+      .fill_table_claim_f0     (fill_table_claim_f0),
+      .fill_table_write_f3     (fill_table_write_f3),
+      .fill_table_release_f5   (fill_table_release_f5),
+      .fill_target_read_en_f1  (fill_target_read_en_f1),
+      .fill_target_read_addr_f1(fill_target_read_addr_f1),
+      .target_fill_data_f2     (target_fill_data_f2),
+      .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
+      .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),
+      .ingress_wdb_rdata       (ingress_wdb_rdata),
+      .mshr_ingress_wdb_free   (mshr_ingress_wdb_free),
+      .mshr_data_fill          (mshr_data_fill),
+      .data_mshr_fill_ready    (data_mshr_fill_ready),
+      .mshr_rsp_fill_push_valid(mshr_rsp_fill_push_valid),
+      .mshr_rsp_fill_push      (mshr_rsp_fill_push),
+      .rsp_mshr_fill_freed     (rsp_mshr_fill_freed),
+      .mshr_freed              (mshr_freed)
+  );
+
+endmodule

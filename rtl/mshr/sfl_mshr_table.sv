@@ -1,0 +1,145 @@
+// MSHR state table with the address and set CAMs and the P3 join check.
+module sfl_mshr_table
+  import sfl_pkg::*;
+  import sfl_mshr_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  lookup_t                   pipe_mshr_lookup_p1,
+    output mshr_lookup_t              mshr_pipe_lookup_p1,
+    input  mshr_check_t               pipe_mshr_check_p3,
+    output logic                      mshr_pipe_join_ok_p3,
+    input  mshr_cmd_t                 pipe_mshr_cmd_p3,
+    output mshr_index_t               mshr_pipe_free_index,
+    output logic         [MshrBits:0] mshr_pipe_free_count,
+    output logic                      mshr_any_free,
+    input  mshr_event_t               fill_table_head_f0,
+    input  mshr_event_t               fill_table_claim_f0,
+    input  mshr_event_t               fill_table_write_f3,
+    input  mshr_event_t               fill_table_release_f5,
+    output mshr_entry_t  [ Mshrs-1:0] table_fill_entries
+);
+
+  typedef struct packed {
+    logic [MshrBits:0] idle;  // entries in MSHR_IDLE
+  } free_state_t;
+
+  mshr_entry_t   [Mshrs-1:0] entry_q;
+  mshr_entry_t   [Mshrs-1:0] entry_d;
+  logic          [Mshrs-1:0] entry_en;
+  free_state_t               free_q;
+  free_state_t               free_d;
+  logic                      free_en;
+  logic          [Mshrs-1:0] entry_idle;
+  logic          [Mshrs-1:0] lookup_addr_match;
+  logic          [Mshrs-1:0] lookup_set_match;
+  mshr_state_e               check_state;
+  line_addr_t                check_addr;
+  target_count_t             check_targets;
+  logic                      check_bypass;
+  logic                      cmd_allocate_p3;
+  logic                      cmd_is_read_p3;
+
+  assign cmd_allocate_p3 = pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate;
+  assign cmd_is_read_p3  = !pipe_mshr_cmd_p3.target.is_write;
+
+  // ENTRY UPDATES
+  for (genvar i = 0; i < Mshrs; i++) begin : g_entry
+    logic cmd_hit;
+    logic claim_hit;
+    logic write_hit;
+    logic release_hit;
+
+    assign cmd_hit = pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.index == MshrBits'(i);
+    assign claim_hit = fill_table_claim_f0.valid && fill_table_claim_f0.index == MshrBits'(i);
+    assign write_hit = fill_table_write_f3.valid && fill_table_write_f3.index == MshrBits'(i);
+    assign release_hit = fill_table_release_f5.valid && fill_table_release_f5.index == MshrBits'(i);
+
+    always_comb begin
+      entry_d[i] = entry_q[i];
+      if (cmd_hit && pipe_mshr_cmd_p3.allocate) begin
+        entry_d[i].state   = MSHR_PENDING;
+        entry_d[i].addr    = pipe_mshr_cmd_p3.addr;
+        entry_d[i].set     = pipe_mshr_cmd_p3.set;
+        entry_d[i].way     = pipe_mshr_cmd_p3.way;
+        entry_d[i].bypass  = pipe_mshr_cmd_p3.bypass;
+        entry_d[i].targets = target_count_t'(1);
+        entry_d[i].reads   = target_count_t'(cmd_is_read_p3);
+      end else if (cmd_hit) begin
+        entry_d[i].targets = entry_q[i].targets + 1'b1;
+        entry_d[i].reads   = entry_q[i].reads + target_count_t'(cmd_is_read_p3);
+      end
+      if (claim_hit) entry_d[i].state = MSHR_DRAINING;
+      if (write_hit) entry_d[i].state = MSHR_WRITING;
+      if (release_hit) entry_d[i].state = MSHR_IDLE;
+    end
+
+    assign entry_en[i] = cmd_hit || claim_hit || write_hit || release_hit;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) entry_q[i] <= '0;
+      else if (entry_en[i]) entry_q[i] <= entry_d[i];
+    end
+
+    assign entry_idle[i] = entry_q[i].state == MSHR_IDLE;
+  end
+
+  assign table_fill_entries = entry_q;
+
+  // FREE COUNT AND INDEX
+  always_comb begin
+    free_d.idle = free_q.idle;
+    if (cmd_allocate_p3 && !fill_table_release_f5.valid) free_d.idle = free_q.idle - 1'b1;
+    if (!cmd_allocate_p3 && fill_table_release_f5.valid) free_d.idle = free_q.idle + 1'b1;
+  end
+
+  assign free_en = cmd_allocate_p3 || fill_table_release_f5.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) free_q <= '{idle: (MshrBits + 1)'(Mshrs)};
+    else if (free_en) free_q <= free_d;
+  end
+
+  always_comb begin
+    mshr_pipe_free_index = '0;
+    for (int i = Mshrs - 1; i >= 0; i--) begin
+      if (entry_idle[i]) mshr_pipe_free_index = MshrBits'(i);
+    end
+  end
+
+  assign mshr_pipe_free_count = free_q.idle;
+  assign mshr_any_free = |entry_idle;
+
+  // ADDRESS AND SET CAMS
+  for (genvar i = 0; i < Mshrs; i++) begin : g_cam
+    assign lookup_addr_match[i] = !entry_idle[i] && entry_q[i].addr == pipe_mshr_lookup_p1.addr;
+    assign lookup_set_match[i] = !entry_idle[i] && !entry_q[i].bypass &&
+        entry_q[i].set == pipe_mshr_lookup_p1.set;
+  end
+
+  always_comb begin
+    mshr_pipe_lookup_p1 = '0;
+    mshr_pipe_lookup_p1.hit = pipe_mshr_lookup_p1.valid && |lookup_addr_match;
+    for (int unsigned i = 0; i < Mshrs; i++) begin
+      if (lookup_addr_match[i]) mshr_pipe_lookup_p1.index |= MshrBits'(i);
+      if (pipe_mshr_lookup_p1.valid && lookup_set_match[i]) begin
+        mshr_pipe_lookup_p1.reserved_ways[entry_q[i].way] = 1'b1;
+      end
+    end
+  end
+
+  // P3 JOIN CHECK
+  // The entry whose R beat is at the engine head is claimed in this cycle if it still reads
+  // pending, so the check closes it from the head alone and skips the state mux.
+  assign check_state = entry_q[pipe_mshr_check_p3.index].state;
+  assign check_addr = entry_q[pipe_mshr_check_p3.index].addr;
+  assign check_targets = entry_q[pipe_mshr_check_p3.index].targets;
+  assign check_bypass = entry_q[pipe_mshr_check_p3.index].bypass;
+
+  assign mshr_pipe_join_ok_p3 = check_state == MSHR_PENDING &&
+      check_addr == pipe_mshr_check_p3.addr &&
+      check_targets < target_count_t'(MshrTargets) &&
+      !(check_bypass && pipe_mshr_check_p3.is_write) &&
+      !(fill_table_head_f0.valid && fill_table_head_f0.index == pipe_mshr_check_p3.index);
+
+endmodule
