@@ -1,0 +1,1 @@
+rtl/wbb/sfl_wbb.sv
