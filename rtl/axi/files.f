@@ -1,0 +1,1 @@
+rtl/axi/sfl_axi_master.sv

@@ -1,0 +1,483 @@
+// AXI4 master for line fetches and write-backs with per-channel ID pools.
+
+module sfl_axi_master
+  import sfl_pkg::*;
+#(
+    parameter int unsigned AxiIdBits = AxiIdBitsDefault
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // MSHR READS
+    input  logic          mshr_axi_read_req_valid,
+    input  axi_read_req_t mshr_axi_read_req,
+    output logic          axi_mshr_read_req_ready,
+    output logic          axi_mshr_read_rsp_valid,
+    output axi_read_rsp_t axi_mshr_read_rsp,
+    input  logic          mshr_axi_read_rsp_ready,
+
+    // WRITE-BACK BUFFER WRITES
+    input  logic           wbb_axi_write_req_valid,
+    input  axi_write_req_t wbb_axi_write_req,
+    output logic           axi_wbb_write_req_ready,
+    output logic           axi_wbb_write_rsp_valid,
+    output axi_write_rsp_t axi_wbb_write_rsp,
+
+    // AXI4 READ ADDRESS
+    output logic                    axi_arvalid,
+    input  logic                    axi_arready,
+    output logic [   AxiIdBits-1:0] axi_arid,
+    output logic [PhysAddrBits-1:0] axi_araddr,
+    output logic [             7:0] axi_arlen,
+    output logic [             2:0] axi_arsize,
+    output logic [             1:0] axi_arburst,
+    output logic [             3:0] axi_arcache,
+    output logic [             2:0] axi_arprot,
+
+    // AXI4 READ DATA
+    input  logic                 axi_rvalid,
+    output logic                 axi_rready,
+    input  logic [AxiIdBits-1:0] axi_rid,
+    input  logic [ LineBits-1:0] axi_rdata,
+    input  logic [          1:0] axi_rresp,
+    input  logic                 axi_rlast,
+    input  logic [ Granules-1:0] axi_ruser,
+
+    // AXI4 WRITE ADDRESS
+    output logic                    axi_awvalid,
+    input  logic                    axi_awready,
+    output logic [   AxiIdBits-1:0] axi_awid,
+    output logic [PhysAddrBits-1:0] axi_awaddr,
+    output logic [             7:0] axi_awlen,
+    output logic [             2:0] axi_awsize,
+    output logic [             1:0] axi_awburst,
+    output logic [             3:0] axi_awcache,
+    output logic [             2:0] axi_awprot,
+
+    // AXI4 WRITE DATA
+    output logic                 axi_wvalid,
+    input  logic                 axi_wready,
+    output logic [ LineBits-1:0] axi_wdata,
+    output logic [LineBytes-1:0] axi_wstrb,
+    output logic                 axi_wlast,
+    output logic [ Granules-1:0] axi_wuser,
+
+    // AXI4 WRITE RESPONSE
+    input  logic                 axi_bvalid,
+    output logic                 axi_bready,
+    input  logic [AxiIdBits-1:0] axi_bid,
+    input  logic [          1:0] axi_bresp,
+
+    // ERRORS
+    output err_event_t axi_read_err_event,
+    output err_event_t axi_write_err_event
+);
+
+  localparam int unsigned Ids = 1 << AxiIdBits;
+  localparam int unsigned ReadFifoDepth = 4;
+  localparam int unsigned ReadCountBits = $clog2(ReadFifoDepth + 1);
+
+  // The error event carries the AXI ID in its set field and the response
+  // with the channel (0 R, 1 B) in its way field.
+  localparam logic ChannelRead = 1'b0;
+  localparam logic ChannelWrite = 1'b1;
+
+  typedef logic [AxiIdBits-1:0] axi_id_t;
+  typedef logic [Ids-1:0] id_vector_t;
+
+  typedef struct packed {
+    logic    any;
+    axi_id_t id;
+  } id_pick_t;
+
+  typedef struct packed {
+    id_vector_t busy;    // allocated to a request
+    id_vector_t issued;  // address phase done, a response is expected
+    id_pick_t   next;    // lowest free ID
+  } id_pool_t;
+
+  typedef struct packed {
+    logic       valid;
+    axi_id_t    id;
+    line_addr_t addr;
+  } ar_slot_t;
+
+  typedef struct packed {
+    logic    active;
+    axi_id_t id;
+    logic    aw_done;
+    logic    w_done;
+  } write_slot_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       stray;
+    axi_id_t    id;
+    logic [1:0] resp;
+  } beat_stage_t;
+
+  typedef struct packed {
+    line_data_t data;
+    poison_t    user;
+  } read_beat_t;
+
+  typedef struct packed {
+    mshr_index_t tag;
+    line_addr_t  addr;
+  } read_entry_t;
+
+  typedef struct packed {
+    tracker_index_t tag;
+    line_addr_t     addr;
+  } write_entry_t;
+
+  localparam int unsigned ReadEntryBits = $bits(read_entry_t);
+  localparam int unsigned WriteEntryBits = $bits(write_entry_t);
+  localparam int unsigned ReadRspBits = $bits(axi_read_rsp_t);
+
+  function automatic id_pick_t lowest_id(id_vector_t free);
+    id_pick_t pick;
+    pick = '0;
+    for (int i = Ids - 1; i >= 0; i--) begin
+      if (free[i]) begin
+        pick.any = 1'b1;
+        pick.id  = axi_id_t'(i);
+      end
+    end
+    return pick;
+  endfunction
+
+  function automatic id_vector_t id_onehot(logic enable, axi_id_t id);
+    id_vector_t vector;
+    vector = '0;
+    vector[id] = enable;
+    return vector;
+  endfunction
+
+  function automatic err_event_t axi_event(logic valid, logic stray, err_kind_e kind,
+                                           line_addr_t addr, axi_id_t id, logic channel,
+                                           logic [1:0] resp);
+    err_event_t event_out;
+    event_out = '0;
+    event_out.valid = valid;
+    event_out.kind = stray ? ERR_AXI_STRAY : kind;
+    event_out.addr = stray ? '0 : addr;
+    event_out.id = TxnIdBits'(id);
+    event_out.detail = {5'b00000, channel, resp};
+    return event_out;
+  endfunction
+
+  // INTERFACE ENABLE
+  // Ready outputs come up one cycle after reset so nothing is taken in reset.
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) active_q <= 1'b0;
+    else if (!active_q) active_q <= 1'b1;
+  end
+
+  // READ ID POOL
+  ar_slot_t ar_q;
+  ar_slot_t ar_d;
+  logic ar_en;
+  id_pool_t read_pool_q;
+  id_pool_t read_pool_d;
+  logic read_pool_en;
+  logic read_accept;
+  logic ar_fire;
+  logic r_accept;
+  logic r_in_flight;
+  id_vector_t read_clear;
+  id_vector_t read_free;
+
+  assign axi_mshr_read_req_ready = read_pool_q.next.any && (!ar_q.valid || axi_arready);
+  assign read_accept = mshr_axi_read_req_valid && axi_mshr_read_req_ready;
+  assign ar_fire = axi_arvalid && axi_arready;
+  assign r_accept = axi_rvalid && axi_rready;
+  assign r_in_flight = read_pool_q.issued[axi_rid];
+  assign read_clear = id_onehot(r_accept && r_in_flight, axi_rid);
+  assign read_free = ~read_pool_q.busy | read_clear;
+
+  always_comb begin
+    read_pool_d.busy = (read_pool_q.busy |
+                        id_onehot(read_accept, read_pool_q.next.id)) & ~read_clear;
+    read_pool_d.issued = (read_pool_q.issued | id_onehot(ar_fire, ar_q.id)) & ~read_clear;
+    read_pool_d.next = read_accept ? lowest_id(read_free & ~id_onehot(1'b1, read_pool_q.next.id)) :
+        lowest_id(read_free);
+  end
+
+  assign read_pool_en = read_accept || ar_fire || r_accept || !read_pool_q.next.any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_pool_q <= '0;
+    else if (read_pool_en) read_pool_q <= read_pool_d;
+  end
+
+  // AR CHANNEL
+  always_comb begin
+    ar_d = ar_q;
+    if (read_accept) begin
+      ar_d.valid = 1'b1;
+      ar_d.id    = read_pool_q.next.id;
+      ar_d.addr  = mshr_axi_read_req.addr;
+    end else if (ar_fire) begin
+      ar_d.valid = 1'b0;
+    end
+  end
+
+  assign ar_en = read_accept || ar_fire;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ar_q <= '0;
+    else if (ar_en) ar_q <= ar_d;
+  end
+
+  assign axi_arvalid = ar_q.valid;
+  assign axi_arid = ar_q.id;
+  assign axi_araddr = {ar_q.addr, LineOffsetBits'(0)};
+  assign axi_arlen = AxiLen;
+  assign axi_arsize = AxiSize;
+  assign axi_arburst = AxiBurstIncr;
+  assign axi_arcache = AxiCache;
+  assign axi_arprot = AxiProt;
+
+  // READ ID TABLE
+  read_entry_t read_table_wdata;
+  read_entry_t read_table_rdata;
+
+  assign read_table_wdata.tag  = mshr_axi_read_req.tag;
+  assign read_table_wdata.addr = mshr_axi_read_req.addr;
+
+  sfl_ram_1r1w #(
+      .DEPTH(Ids),
+      .WIDTH(ReadEntryBits)
+  ) u_read_table (
+      .clk    (clk),
+      .rd_en  (r_accept),
+      .rd_addr(axi_rid),
+      .rd_data(read_table_rdata),
+      .wr_en  (read_accept),
+      .wr_addr(read_pool_q.next.id),
+      .wr_mask({ReadEntryBits{1'b1}}),
+      .wr_data(read_table_wdata)
+  );
+
+  // R STAGE
+  // The beat is registered while the ID table is read. RREADY counts the
+  // staged beat against the FIFO so a staged beat always finds room.
+  beat_stage_t r_stage_q;
+  beat_stage_t r_stage_d;
+  read_beat_t r_beat_q;
+  logic r_stage_en;
+  logic [ReadCountBits-1:0] read_fifo_count;
+  logic [ReadCountBits:0] read_fifo_claimed;
+
+  assign r_stage_d.valid = r_accept;
+  assign r_stage_d.stray = !r_in_flight;
+  assign r_stage_d.id = axi_rid;
+  assign r_stage_d.resp = axi_rresp;
+  assign r_stage_en = r_accept || r_stage_q.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) r_stage_q <= '0;
+    else if (r_stage_en) r_stage_q <= r_stage_d;
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_accept) begin
+      r_beat_q.data <= axi_rdata;
+      r_beat_q.user <= axi_ruser;
+    end
+  end
+
+  assign read_fifo_claimed = (ReadCountBits + 1)'(read_fifo_count) +
+      (ReadCountBits + 1)'(r_stage_q.valid);
+  assign axi_rready = active_q && (read_fifo_claimed < (ReadCountBits + 1)'(ReadFifoDepth));
+
+  // R FIFO
+  axi_read_rsp_t read_fifo_push_data;
+  logic read_fifo_push;
+  logic read_fifo_pop;
+  logic read_fifo_full;
+  logic read_fifo_empty;
+  logic [ReadRspBits-1:0] read_fifo_pop_data;
+
+  assign read_fifo_push = r_stage_q.valid && !r_stage_q.stray;
+  assign read_fifo_push_data.tag = read_table_rdata.tag;
+  assign read_fifo_push_data.data = r_beat_q.data;
+  assign read_fifo_push_data.poison = r_beat_q.user;
+  assign read_fifo_push_data.error = r_stage_q.resp != AxiRespOkay;
+  assign read_fifo_pop = axi_mshr_read_rsp_valid && mshr_axi_read_rsp_ready;
+
+  sfl_fifo #(
+      .DEPTH(ReadFifoDepth),
+      .WIDTH(ReadRspBits)
+  ) u_read_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (read_fifo_push),
+      .push_data(read_fifo_push_data),
+      .pop      (read_fifo_pop),
+      .pop_data (read_fifo_pop_data),
+      .full     (read_fifo_full),
+      .empty    (read_fifo_empty),
+      .count    (read_fifo_count)
+  );
+
+  assign axi_mshr_read_rsp_valid = !read_fifo_empty;
+  assign axi_mshr_read_rsp = axi_read_rsp_t'(read_fifo_pop_data);
+
+  // READ ERRORS
+  assign axi_read_err_event = axi_event(
+      r_stage_q.valid && (r_stage_q.stray || r_stage_q.resp != AxiRespOkay),
+      r_stage_q.stray,
+      ERR_AXI_READ,
+      read_table_rdata.addr,
+      r_stage_q.id,
+      ChannelRead,
+      r_stage_q.resp
+  );
+
+  // WRITE ID POOL
+  id_pool_t write_pool_q;
+  id_pool_t write_pool_d;
+  logic write_pool_en;
+  write_slot_t write_slot_q;
+  write_slot_t write_slot_d;
+  logic write_can_issue;
+  logic write_start;
+  logic write_done;
+  logic aw_fire;
+  logic w_fire;
+  axi_id_t write_id;
+  logic b_accept;
+  logic b_in_flight;
+  id_vector_t write_clear;
+  id_vector_t write_free;
+
+  assign write_can_issue = wbb_axi_write_req_valid &&
+      (write_slot_q.active || write_pool_q.next.any);
+  assign write_start = write_can_issue && !write_slot_q.active;
+  assign write_id = write_slot_q.active ? write_slot_q.id : write_pool_q.next.id;
+  assign aw_fire = axi_awvalid && axi_awready;
+  assign w_fire = axi_wvalid && axi_wready;
+  assign write_done = write_can_issue && (write_slot_q.aw_done || aw_fire) &&
+      (write_slot_q.w_done || w_fire);
+  assign axi_wbb_write_req_ready = write_done;
+
+  assign b_accept = axi_bvalid && axi_bready;
+  assign b_in_flight = write_pool_q.issued[axi_bid];
+  assign write_clear = id_onehot(b_accept && b_in_flight, axi_bid);
+  assign write_free = ~write_pool_q.busy | write_clear;
+
+  always_comb begin
+    write_pool_d.busy = (write_pool_q.busy |
+                         id_onehot(write_start, write_pool_q.next.id)) & ~write_clear;
+    write_pool_d.issued = (write_pool_q.issued | id_onehot(write_done, write_id)) & ~write_clear;
+    write_pool_d.next = write_start ?
+        lowest_id(write_free & ~id_onehot(1'b1, write_pool_q.next.id)) : lowest_id(write_free);
+  end
+
+  assign write_pool_en = write_start || write_done || b_accept || !write_pool_q.next.any;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_pool_q <= '0;
+    else if (write_pool_en) write_pool_q <= write_pool_d;
+  end
+
+  // WRITE SLOT
+  // AW and W are driven straight from the write-back buffer's held request.
+  // The ID picked in the first cycle is kept until both handshakes are done.
+  always_comb begin
+    write_slot_d = write_slot_q;
+    if (write_done) begin
+      write_slot_d = '0;
+    end else begin
+      write_slot_d.active  = 1'b1;
+      write_slot_d.id      = write_id;
+      write_slot_d.aw_done = write_slot_q.aw_done || aw_fire;
+      write_slot_d.w_done  = write_slot_q.w_done || w_fire;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_slot_q <= '0;
+    else if (write_can_issue) write_slot_q <= write_slot_d;
+  end
+
+  // AW CHANNEL
+  assign axi_awvalid = write_can_issue && !write_slot_q.aw_done;
+  assign axi_awid = write_id;
+  assign axi_awaddr = {wbb_axi_write_req.addr, LineOffsetBits'(0)};
+  assign axi_awlen = AxiLen;
+  assign axi_awsize = AxiSize;
+  assign axi_awburst = AxiBurstIncr;
+  assign axi_awcache = AxiCache;
+  assign axi_awprot = AxiProt;
+
+  // W CHANNEL
+  assign axi_wvalid = write_can_issue && !write_slot_q.w_done;
+  assign axi_wdata = wbb_axi_write_req.data;
+  assign axi_wstrb = wbb_axi_write_req.strobe;
+  assign axi_wlast = 1'b1;
+  assign axi_wuser = wbb_axi_write_req.poison;
+
+  // WRITE ID TABLE
+  write_entry_t write_table_wdata;
+  write_entry_t write_table_rdata;
+
+  assign write_table_wdata.tag  = wbb_axi_write_req.tag;
+  assign write_table_wdata.addr = wbb_axi_write_req.addr;
+
+  sfl_ram_1r1w #(
+      .DEPTH(Ids),
+      .WIDTH(WriteEntryBits)
+  ) u_write_table (
+      .clk    (clk),
+      .rd_en  (b_accept),
+      .rd_addr(axi_bid),
+      .rd_data(write_table_rdata),
+      .wr_en  (write_start),
+      .wr_addr(write_pool_q.next.id),
+      .wr_mask({WriteEntryBits{1'b1}}),
+      .wr_data(write_table_wdata)
+  );
+
+  // B STAGE
+  beat_stage_t b_stage_q;
+  beat_stage_t b_stage_d;
+  logic b_stage_en;
+
+  assign axi_bready = active_q;
+  assign b_stage_d.valid = b_accept;
+  assign b_stage_d.stray = !b_in_flight;
+  assign b_stage_d.id = axi_bid;
+  assign b_stage_d.resp = axi_bresp;
+  assign b_stage_en = b_accept || b_stage_q.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) b_stage_q <= '0;
+    else if (b_stage_en) b_stage_q <= b_stage_d;
+  end
+
+  assign axi_wbb_write_rsp_valid = b_stage_q.valid && !b_stage_q.stray;
+  assign axi_wbb_write_rsp.tag = write_table_rdata.tag;
+  assign axi_wbb_write_rsp.error = b_stage_q.resp != AxiRespOkay;
+
+  // WRITE ERRORS
+  assign axi_write_err_event = axi_event(
+      b_stage_q.valid && (b_stage_q.stray || b_stage_q.resp != AxiRespOkay),
+      b_stage_q.stray,
+      ERR_AXI_WRITE,
+      write_table_rdata.addr,
+      b_stage_q.id,
+      ChannelWrite,
+      b_stage_q.resp
+  );
+
+  // UNUSED
+  // RLAST is always high for single-beat bursts and is not checked.
+  logic unused_inputs;
+  assign unused_inputs = ^{axi_rlast, read_fifo_full};
+
+endmodule
