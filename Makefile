@@ -2,6 +2,7 @@ BUILD ?= build
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 SEED ?= 1
 TEST_TIMEOUT ?= 900
+TOP_TESTS ?= 1
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -127,7 +128,7 @@ test:
 	else \
 	  echo FAIL > $(RESULTS)/model/selftest.result; echo "FAIL model/selftest (log in $(RESULTS)/model)"; \
 	fi
-	@if [ -f dv/top/top.mk ]; then \
+	@if [ "$(TOP_TESTS)" = 1 ] && [ -f dv/top/top.mk ]; then \
 	  $(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD)/top RESULTS=$(RESULTS)/top \
 	    SEED=$(SEED) JOBS=$(JOBS) VERILATOR=$(VERILATOR) || echo FAIL > $(RESULTS)/top/top_mk.result; \
 	fi

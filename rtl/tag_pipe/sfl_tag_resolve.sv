@@ -49,8 +49,9 @@ module sfl_tag_resolve
     end
   end
 
-  assign resolve_leader_learned_p2 = learned_leader;
-  assign resolve_leader_srrip_p2   = srrip_leader;
+  // selectors stand still while the predictor ECC force holds SRRIP
+  assign resolve_leader_learned_p2 = learned_leader && !pred_srrip_force;
+  assign resolve_leader_srrip_p2   = srrip_leader && !pred_srrip_force;
 
   // VICTIM REQUEST
   always_comb begin

@@ -215,6 +215,7 @@ module tb_sfl_tag_pipe;
     group_t          group;
     logic            learned;
     pred_row_data_t  pred;
+    logic            srrip_force;    // predictor force seen at P2
     logic            mshr_freed;     // its MSHR freed since the P1 lookup
     logic            tracker_freed;  // its tracker entry freed since the P1 lookup
   } rec_t;
@@ -624,8 +625,8 @@ module tb_sfl_tag_pipe;
           done = 1;
           exp_part.miss_valid = 1;
           exp_part.miss_part = r.part;
-          exp_part.leader_learned = is_learned_leader(r.set, r.part);
-          exp_part.leader_srrip = is_srrip_leader(r.set, r.part);
+          exp_part.leader_learned = is_learned_leader(r.set, r.part) && !r.srrip_force;
+          exp_part.leader_srrip = is_srrip_leader(r.set, r.part) && !r.srrip_force;
           repl_kind = 3;
           if (need_mshr) begin
             exp_mshr.valid = 1;
@@ -1117,6 +1118,7 @@ module tb_sfl_tag_pipe;
         // P2 TO P3
         if (st_p2.valid) begin
           st_p2.pred = pred_q;
+          st_p2.srrip_force = pred_srrip_force;
           check_victim_req(st_p2);
         end
         vres_q <= pick_victim(pipe_victim_req_p2);
