@@ -1,0 +1,1 @@
+rtl/partition/sfl_partition_ctrl.sv
