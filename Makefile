@@ -156,7 +156,8 @@ $(RESULTS)/unit/%.mkrun: FORCE
 # MODEL CHECKING AND MUTANTS
 model:
 	@test -d dv/murphi || { echo "ERROR: dv/murphi is missing"; exit 1; }
-	$(MAKE) -C dv/murphi BUILD=$(abspath $(BUILD))/murphi
+	@command -v rumur >/dev/null || { echo "ERROR: rumur not found (Debian package rumur)"; exit 1; }
+	$(MAKE) -C dv/murphi OUT=$(abspath $(BUILD))/murphi all bugs
 
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "ERROR: dv/mutants/run_mutants.py is missing"; exit 1; }
