@@ -475,6 +475,7 @@ package sfl_pkg;
     logic      wb_error;      // a B response the command waited on was an error
     way_mask_t disabled;
     way_mask_t disabling;
+    logic [SetBits-7:0] sampler_key;  // rotations since reset
   } maint_status_t;
 
   // ERROR EVENTS
@@ -498,11 +499,14 @@ package sfl_pkg;
   // status and interrupt-enable bit n is error kind n, bit 0 unused
   localparam int unsigned ErrKinds = 14;
 
+  localparam int unsigned ErrIndexBits = (SetBits > PredIndexBits) ? SetBits : PredIndexBits;
+  typedef logic [ErrIndexBits-1:0] err_index_t;
+
   typedef struct packed {
     logic                  valid;
     err_kind_e             kind;
     line_addr_t            addr;
-    set_t                  set;       // predictor errors carry the predictor index here
+    err_index_t            set;       // set index, or the predictor index of a predictor error
     way_t                  way;
     logic [TxnIdBits-1:0]  id;        // AXI ID or transaction ID
     logic [7:0]            detail;    // see below
@@ -522,7 +526,8 @@ package sfl_pkg;
   localparam int unsigned ErrSrcAxiRead = 4;
   localparam int unsigned ErrSrcAxiWrite = 5;
   localparam int unsigned ErrSrcRsp = 6;
-  localparam int unsigned ErrSources = 7;
+  localparam int unsigned ErrSrcIngressReq = 7;
+  localparam int unsigned ErrSources = 8;
 
   // SMALL BUNDLES BETWEEN UNITS
   typedef struct packed {
@@ -563,7 +568,7 @@ package sfl_pkg;
     logic                  valid;
     err_kind_e             kind;
     line_addr_t            addr;
-    set_t                  set;
+    err_index_t            set;
     way_t                  way;
     logic [TxnIdBits-1:0]  id;
     logic [7:0]            detail;
@@ -582,6 +587,8 @@ package sfl_pkg;
   typedef struct packed {
     logic [ErrKinds-1:0] status_clear;  // write-one-to-clear pulses
     logic                record_clear;
+    logic                tag_ce_clear;  // a write to the counter clears it
+    logic                data_ce_clear;
     logic [ErrKinds-1:0] irq_enable;
   } err_ctrl_t;
 

@@ -25,7 +25,10 @@ module sfl_age_matrix #(
   logic [N-1:0] alloc_onehot;
   logic [N-1:0] request_valid;
 
-  assign alloc_onehot = alloc ? (N'(1) << alloc_index) : '0;
+  always_comb begin
+    alloc_onehot = '0;
+    alloc_onehot[alloc_index] = alloc;
+  end
 
   // NEXT STATE
   always_comb begin

@@ -9,3 +9,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*'rst_n'*"
 // some of their bits.
 lint_off -rule UNUSEDPARAM -file "*/sfl_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/sfl_pkg.sv"
+
+// The synchronizer's last flop drives every asynchronous reset of the slice,
+// which is the purpose of the reset synchronizer.
+lint_off -rule SYNCASYNCNET -file "*/sfl_rst_sync.sv"
