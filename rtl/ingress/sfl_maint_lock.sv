@@ -1,0 +1,136 @@
+// Set interlock between maintenance operations and request-table entries from pick to P3.
+module sfl_maint_lock
+  import sfl_pkg::*;
+(
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic                        pipe_stall,
+    // PRESENTED OPERATION
+    input  logic                        maint_ingress_op_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    input  maint_op_t                   maint_ingress_op,            // kind, address and set used
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                        issue_lock_maint_pick,
+    output logic                        lock_issue_maint_ready,
+    // REQUEST TABLE
+    input  logic                        ingress_table_accept,
+    input  req_index_t                  table_ingress_accept_index,
+    input  set_t                        ingress_lock_accept_set,
+    input  logic       [ReqEntries-1:0] table_issue_valid,
+    input  logic       [ReqEntries-1:0] table_lock_in_flight_next,
+    input  set_t       [ReqEntries-1:0] table_lock_set,
+    output logic       [ReqEntries-1:0] lock_table_block_next
+);
+
+  localparam int unsigned N = ReqEntries;
+  localparam int unsigned Stages = 4;  // P0 to P3
+
+  typedef struct packed {
+    logic         valid;
+    set_t         set;
+    logic [N-1:0] block;  // table entries of the same set
+  } stage_t;
+
+  typedef struct packed {
+    logic present;     // operation seen last cycle and not taken
+    logic blocked;     // presented operation meets a set in flight
+    logic table_idle;  // no request-table entry in flight
+  } slot_t;
+
+  stage_t [Stages-1:0] stage_q;
+  stage_t [Stages-1:0] stage_d;
+  logic                stage_en;
+  slot_t               slot_q;
+  slot_t               slot_d;
+  logic                slot_en;
+  set_t                maint_set;
+  logic   [     N-1:0] accept_onehot;
+  logic   [     N-1:0] match;
+  logic                stage_hit;
+  logic                advance;
+
+  assign maint_set = (maint_ingress_op.kind == MOP_ADDR) ? line_set(
+      maint_ingress_op.addr
+  ) : maint_ingress_op.set;
+  assign accept_onehot = ingress_table_accept ? ({{(N-1){1'b0}}, 1'b1} << table_ingress_accept_index) : '0;
+  assign advance = !pipe_stall;
+
+  // OPERATIONS IN FLIGHT
+  always_comb begin
+    stage_d = stage_q;
+    if (advance) begin
+      for (int k = Stages - 1; k > 0; k--) stage_d[k] = stage_q[k-1];
+      stage_d[0] = '0;
+      if (issue_lock_maint_pick) begin
+        stage_d[0].valid = 1'b1;
+        stage_d[0].set   = maint_set;
+        stage_d[0].block = match & table_issue_valid;
+      end
+    end
+
+    // A new entry compares against every operation in flight.
+    for (int k = 0; k < Stages; k++) begin
+      for (int i = 0; i < N; i++) begin
+        if (accept_onehot[i]) begin
+          stage_d[k].block[i] = stage_d[k].valid && (stage_d[k].set == ingress_lock_accept_set);
+        end
+      end
+    end
+  end
+
+  assign stage_en = advance || ingress_table_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_q <= '0;
+    else if (stage_en) stage_q <= stage_d;
+  end
+
+  always_comb begin
+    lock_table_block_next = '0;
+    for (int k = 0; k < Stages; k++) begin
+      if (stage_d[k].valid) lock_table_block_next |= stage_d[k].block;
+    end
+  end
+
+  // PRESENTED OPERATION
+  // The table compare of a waiting operation is registered and used from its second cycle. In its
+  // first cycle an operation may go only while no table entry is in flight, which needs just the
+  // four compares against maintenance operations in flight. That keeps the initialization sweep
+  // at one operation per cycle. The engine holds an operation unchanged until it is taken.
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      match[i] = accept_onehot[i] ? (ingress_lock_accept_set == maint_set)
+          : (table_lock_set[i] == maint_set);
+    end
+  end
+
+  always_comb begin
+    stage_hit = 1'b0;
+    for (int k = 0; k < Stages; k++) begin
+      stage_hit |= stage_q[k].valid && (stage_q[k].set == maint_set);
+    end
+  end
+
+  always_comb begin
+    logic stage_hit_next;
+    stage_hit_next = 1'b0;
+    for (int k = 0; k < Stages; k++) begin
+      stage_hit_next |= stage_d[k].valid && (stage_d[k].set == maint_set);
+    end
+    slot_d.present = maint_ingress_op_valid && !issue_lock_maint_pick;
+    slot_d.blocked = stage_hit_next || ((match & table_lock_in_flight_next) != '0);
+    slot_d.table_idle = table_lock_in_flight_next == '0;
+  end
+
+  assign slot_en = maint_ingress_op_valid || slot_q.present
+      || (slot_d.table_idle != slot_q.table_idle);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) slot_q <= '0;
+    else if (slot_en) slot_q <= slot_d;
+  end
+
+  assign lock_issue_maint_ready = maint_ingress_op_valid
+      && (slot_q.present ? !slot_q.blocked : (slot_q.table_idle && !stage_hit));
+
+endmodule

@@ -1,0 +1,215 @@
+// Request table: accepted mesh requests, same-line and same-set order, retry waits and the ready vector.
+module sfl_req_table
+  import sfl_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic maint_ingress_init_done,
+    // ACCEPTANCE
+    input logic ingress_table_accept,
+    input mesh_req_t ingress_table_req,
+    input logic ingress_table_accept_data,  // its flit pairs this cycle
+    output logic table_ingress_space,
+    output req_index_t table_ingress_accept_index,
+    // WRITE-DATA PAIRING
+    input logic ingress_table_pair,
+    input req_index_t ingress_table_pair_entry,
+    input wdb_index_t ingress_table_pair_wdb,
+    // ISSUE
+    input logic [ReqEntries-1:0] issue_table_pick,
+    input logic [ReqEntries-1:0] lock_table_block_next,  // same set as a maintenance op in flight
+    output logic [ReqEntries-1:0] table_issue_ready,
+    output logic [ReqEntries-1:0] table_issue_valid,
+    output logic [ReqEntries-1:0] table_issue_free,
+    output logic [ReqEntries-1:0] table_lock_in_flight_next,
+    output set_t [ReqEntries-1:0] table_lock_set,
+    input req_index_t issue_table_read_entry,
+    output mesh_req_t table_issue_read_req,
+    // OUTCOME AND WAKE-UP
+    input req_outcome_t pipe_ingress_outcome_p3,
+    input wake_t wake,
+    output logic table_credit_free
+);
+
+  localparam int unsigned N = ReqEntries;
+
+  typedef struct packed {
+    logic       valid;
+    logic       in_flight;   // picked, outcome not yet back
+    logic       data_ready;  // holds no write waiting for its flit
+    logic       waiting;     // retried, event not yet seen
+    wait_kind_e wait_kind;
+    logic [5:0] wait_index;
+    logic       ready;
+  } entry_t;
+
+  typedef struct packed {
+    logic [N-1:0][N-1:0] line_dep;  // line_dep[i][j]: older entry j holds the line of entry i
+    logic [N-1:0][N-1:0] same_set;  // symmetric, zero diagonal
+  } order_t;
+
+  entry_t    [N-1:0] entry_q;
+  entry_t    [N-1:0] entry_d;
+  logic      [N-1:0] entry_en;
+  order_t            order_q;
+  order_t            order_d;
+  logic              order_en;
+  mesh_req_t         req_q         [N];
+  set_t              set_q         [N];
+
+  logic      [N-1:0] valid_q;
+  logic      [N-1:0] in_flight_d;
+  logic      [N-1:0] accept_onehot;
+  logic      [N-1:0] done_onehot;
+  logic      [N-1:0] retry_onehot;
+  logic      [N-1:0] pair_onehot;
+  logic      [N-1:0] line_match;
+  logic      [N-1:0] set_match;
+  logic              retry_woken;
+  set_t              accept_set;
+
+  // WAKE-UP EVENTS
+  function automatic logic wait_done(wait_kind_e kind, logic [5:0] index, wake_t events);
+    case (kind)
+      WAIT_MSHR:     return events.mshr_freed[index];
+      WAIT_TRACKER:  return events.tracker_freed[index];
+      WAIT_ANY_MSHR: return events.any_mshr_free;
+      WAIT_ANY_WB:   return events.any_wb_free;
+      WAIT_HIT_SLOT: return events.hit_slot_freed;
+      default:       return 1'b1;
+    endcase
+  endfunction
+
+  assign retry_woken = wait_done(
+      pipe_ingress_outcome_p3.outcome.wait_kind, pipe_ingress_outcome_p3.outcome.wait_index, wake
+  );
+
+  // DECODE
+  for (genvar i = 0; i < N; i++) begin : g_valid
+    assign valid_q[i] = entry_q[i].valid;
+  end
+
+  always_comb begin
+    table_ingress_accept_index = '0;
+    for (int i = N - 1; i >= 0; i--) begin
+      if (!valid_q[i]) table_ingress_accept_index = req_index_t'(i);
+    end
+  end
+
+  assign table_ingress_space = !(&valid_q);
+  assign accept_onehot = ingress_table_accept ? ({{(N-1){1'b0}}, 1'b1} << table_ingress_accept_index) : '0;
+  assign pair_onehot = ingress_table_pair ? ({{(N-1){1'b0}}, 1'b1} << ingress_table_pair_entry) : '0;
+  assign done_onehot = (pipe_ingress_outcome_p3.valid && !pipe_ingress_outcome_p3.outcome.retry)
+      ? ({{(N-1){1'b0}}, 1'b1} << pipe_ingress_outcome_p3.entry) : '0;
+  assign retry_onehot = (pipe_ingress_outcome_p3.valid && pipe_ingress_outcome_p3.outcome.retry)
+      ? ({{(N-1){1'b0}}, 1'b1} << pipe_ingress_outcome_p3.entry) : '0;
+
+  // ACCEPTANCE COMPARES
+  assign accept_set = line_set(ingress_table_req.addr);
+
+  always_comb begin
+    for (int j = 0; j < N; j++) begin
+      line_match[j] = valid_q[j] && !done_onehot[j] && (req_q[j].addr == ingress_table_req.addr);
+      set_match[j]  = valid_q[j] && !done_onehot[j] && (set_q[j] == accept_set);
+    end
+  end
+
+  // ORDER MATRICES
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        if (accept_onehot[i]) begin
+          order_d.line_dep[i][j] = line_match[j];
+          order_d.same_set[i][j] = set_match[j];
+        end else if (accept_onehot[j]) begin
+          order_d.line_dep[i][j] = 1'b0;
+          order_d.same_set[i][j] = set_match[i];
+        end else begin
+          order_d.line_dep[i][j] = order_q.line_dep[i][j] && !done_onehot[j];
+          order_d.same_set[i][j] = order_q.same_set[i][j] && !done_onehot[j] && !done_onehot[i];
+        end
+      end
+    end
+  end
+
+  assign order_en = ingress_table_accept || (done_onehot != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) order_q <= '0;
+    else if (order_en) order_q <= order_d;
+  end
+
+  // ENTRY STATE
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      in_flight_d[i] = (entry_q[i].in_flight && !done_onehot[i] && !retry_onehot[i])
+          || issue_table_pick[i];
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      logic set_busy;
+      entry_d[i] = entry_q[i];
+
+      if (accept_onehot[i]) begin
+        entry_d[i].valid = 1'b1;
+        entry_d[i].data_ready = !ingress_table_req.has_data || ingress_table_accept_data;
+        entry_d[i].waiting = 1'b0;
+        entry_d[i].wait_kind = WAIT_NONE;
+        entry_d[i].wait_index = '0;
+      end else if (done_onehot[i]) begin
+        entry_d[i].valid = 1'b0;
+      end
+
+      if (pair_onehot[i] && !accept_onehot[i]) entry_d[i].data_ready = 1'b1;
+      entry_d[i].in_flight = in_flight_d[i];
+
+      // An event in the outcome cycle counts, so the entry never sleeps through it.
+      if (retry_onehot[i]) begin
+        entry_d[i].waiting = !retry_woken;
+        entry_d[i].wait_kind = pipe_ingress_outcome_p3.outcome.wait_kind;
+        entry_d[i].wait_index = pipe_ingress_outcome_p3.outcome.wait_index;
+      end else if (entry_q[i].waiting && wait_done(
+              entry_q[i].wait_kind, entry_q[i].wait_index, wake
+          )) begin
+        entry_d[i].waiting = 1'b0;
+      end
+
+      set_busy = |(order_d.same_set[i] & in_flight_d);
+      entry_d[i].ready = maint_ingress_init_done && entry_d[i].valid && !entry_d[i].in_flight
+          && entry_d[i].data_ready && !entry_d[i].waiting && (order_d.line_dep[i] == '0)
+          && !set_busy && !lock_table_block_next[i];
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_entry
+    assign entry_en[i] = (entry_q[i] != entry_d[i]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) entry_q[i] <= '0;
+      else if (entry_en[i]) entry_q[i] <= entry_d[i];
+    end
+
+    // CONTENTS
+    always_ff @(posedge clk) begin
+      if (accept_onehot[i]) begin
+        req_q[i] <= ingress_table_req;
+        set_q[i] <= accept_set;
+      end else if (pair_onehot[i]) begin
+        req_q[i].wdb_index <= ingress_table_pair_wdb;
+      end
+    end
+
+    assign table_issue_ready[i] = entry_q[i].ready;
+    assign table_lock_set[i] = set_q[i];
+  end
+
+  // OUTPUTS
+  assign table_issue_valid = valid_q;
+  assign table_issue_free = done_onehot;
+  assign table_lock_in_flight_next = in_flight_d;
+  assign table_issue_read_req = req_q[issue_table_read_entry];
+  assign table_credit_free = done_onehot != '0;
+
+endmodule
