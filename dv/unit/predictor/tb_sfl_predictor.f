@@ -1,0 +1,7 @@
+--top-module tb_sfl_predictor
+-f rtl/common.f
+-f rtl/chk/common_chk.f
+rtl/sfl_pkg.sv
+rtl/repl/sfl_predictor.sv
+rtl/chk/sfl_predictor_chk.sv
+dv/unit/predictor/tb_sfl_predictor.sv

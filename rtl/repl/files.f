@@ -1,0 +1,3 @@
+rtl/repl/sfl_victim_sel.sv
+rtl/repl/sfl_predictor.sv
+rtl/repl/sfl_sampler.sv
