@@ -1,0 +1,216 @@
+// Sticky error status, first-error record, correctable-error counters and the interrupt.
+module sfl_err_rec
+  import sfl_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  err_event_t  [ErrSources-1:0] err_events,
+    output err_status_t                  err_regs_status,
+    input  err_ctrl_t                    regs_err_ctrl,
+    output logic                         slice_irq
+);
+
+  localparam int unsigned CountBits = 16;
+  localparam int unsigned StepBits = 6;  // seven sources of up to eight each
+
+  typedef logic [CountBits-1:0] count_t;
+  typedef logic [StepBits-1:0] step_t;
+
+  typedef struct packed {
+    logic addr;
+    logic set;
+    logic way;
+    logic id;
+    logic detail;
+    logic tag_flags;
+  } field_use_t;
+
+  typedef struct packed {
+    logic [ErrKinds-1:0] status;
+    err_record_t         record;
+    count_t              tag_ce_count;
+    count_t              data_ce_count;
+    logic                irq;
+  } state_t;
+
+  // Fields each recorded kind keeps, the rest read as zero.
+  function automatic field_use_t field_use(err_kind_e kind);
+    field_use_t use_fields;
+    use_fields = '0;
+    case (kind)
+      ERR_TAG_UE: begin
+        use_fields.set = 1'b1;
+        use_fields.way = 1'b1;
+        use_fields.tag_flags = 1'b1;
+      end
+      ERR_DATA_UE: begin
+        use_fields.addr = 1'b1;
+        use_fields.set = 1'b1;
+        use_fields.way = 1'b1;
+        use_fields.detail = 1'b1;
+      end
+      ERR_AXI_READ, ERR_AXI_WRITE, ERR_MESH_OPCODE, ERR_MESH_REQ_CREDIT: begin
+        use_fields.addr = 1'b1;
+        use_fields.id = 1'b1;
+        use_fields.detail = 1'b1;
+      end
+      ERR_AXI_STRAY: begin
+        use_fields.id = 1'b1;
+        use_fields.detail = 1'b1;
+      end
+      ERR_PRED_ECC: use_fields.set = 1'b1;
+      ERR_MESH_WDATA, ERR_MESH_ID: use_fields.id = 1'b1;
+      default: use_fields = '0;
+    endcase
+    return use_fields;
+  endfunction
+
+  function automatic logic is_recorded(err_kind_e kind);
+    return kind != ERR_NONE && kind != ERR_TAG_CE && kind != ERR_DATA_CE && int'(kind) < ErrKinds;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic err_record_t make_record(err_event_t source);
+    field_use_t  use_fields;
+    err_record_t record;
+    use_fields = field_use(source.kind);
+    record = '0;
+    record.valid = 1'b1;
+    record.kind = source.kind;
+    if (use_fields.addr) record.addr = source.addr;
+    if (use_fields.set) record.set = source.set;
+    if (use_fields.way) record.way = source.way;
+    if (use_fields.id) record.id = source.id;
+    if (use_fields.detail) record.detail = source.detail;
+    if (use_fields.tag_flags) begin
+      record.dirty_loss  = source.dirty_loss;
+      record.occ_suspect = source.occ_suspect;
+    end
+    return record;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // A correctable event counts the set bits of its detail field, at least one.
+  function automatic step_t ce_step(logic [7:0] detail);
+    step_t ones;
+    ones = '0;
+    for (int b = 0; b < 8; b++) ones += step_t'(detail[b]);
+    return (ones == '0) ? step_t'(1) : ones;
+  endfunction
+
+  function automatic count_t saturating_add(count_t count, step_t step);
+    logic [CountBits:0] sum;
+    sum = {1'b0, count} + (CountBits + 1)'(step);
+    return sum[CountBits] ? '1 : sum[CountBits-1:0];
+  endfunction
+
+  state_t                       state_q;
+  state_t                       state_d;
+  logic                         state_en;
+
+  // EVENT DECODE
+  logic        [  ErrKinds-1:0] kind_seen;
+  logic        [ErrSources-1:0] recorded;
+  logic                         tag_ce_valid;
+  logic                         data_ce_valid;
+  step_t                        tag_ce_step;
+  step_t                        data_ce_step;
+  logic                         record_free;
+  logic                         record_take;
+  logic                         record_extra;
+  err_record_t                  record_new;
+
+  always_comb begin
+    kind_seen = '0;
+    recorded = '0;
+    tag_ce_valid = 1'b0;
+    data_ce_valid = 1'b0;
+    tag_ce_step = '0;
+    data_ce_step = '0;
+    for (int i = 0; i < ErrSources; i++) begin
+      if (err_events[i].valid && int'(err_events[i].kind) < ErrKinds) begin
+        kind_seen[err_events[i].kind] = 1'b1;
+      end
+      recorded[i] = err_events[i].valid && is_recorded(err_events[i].kind);
+    end
+
+    // Several sources may report correctable errors of one kind in a cycle, so the steps add.
+    for (int i = 0; i < ErrSources; i++) begin
+      if (err_events[i].valid && err_events[i].kind == ERR_TAG_CE) begin
+        tag_ce_valid = 1'b1;
+        tag_ce_step  = tag_ce_step + ce_step(err_events[i].detail);
+      end
+      if (err_events[i].valid && err_events[i].kind == ERR_DATA_CE) begin
+        data_ce_valid = 1'b1;
+        data_ce_step  = data_ce_step + ce_step(err_events[i].detail);
+      end
+    end
+  end
+
+  // FIRST-ERROR RECORD
+  // The lowest source index wins. Events of the same cycle that lose are counted as overflow.
+  always_comb begin
+    logic found;
+    found = 1'b0;
+    record_extra = 1'b0;
+    record_new = '0;
+    for (int i = 0; i < ErrSources; i++) begin
+      if (recorded[i]) begin
+        if (found) record_extra = 1'b1;
+        else record_new = make_record(err_events[i]);
+        found = 1'b1;
+      end
+    end
+    record_take = found;
+  end
+
+  assign record_free = !state_q.record.valid || regs_err_ctrl.record_clear;
+
+  // NEXT STATE
+  always_comb begin
+    state_d = state_q;
+
+    state_d.status = ((state_q.status & ~regs_err_ctrl.status_clear) | kind_seen) & ~ErrKinds'(1);
+
+    if (regs_err_ctrl.record_clear) state_d.record = '0;
+    if (record_take) begin
+      if (record_free) begin
+        state_d.record = record_new;
+        state_d.record.overflow = record_extra;
+      end else begin
+        state_d.record.overflow = 1'b1;
+      end
+    end
+
+    // a clear takes effect first, so errors of the same cycle still count
+    if (regs_err_ctrl.tag_ce_clear) state_d.tag_ce_count = '0;
+    if (regs_err_ctrl.data_ce_clear) state_d.data_ce_count = '0;
+    if (tag_ce_valid) state_d.tag_ce_count = saturating_add(state_d.tag_ce_count, tag_ce_step);
+    if (data_ce_valid) begin
+      state_d.data_ce_count = saturating_add(state_d.data_ce_count, data_ce_step);
+    end
+
+    state_d.irq = (state_d.status & regs_err_ctrl.irq_enable) != '0;
+  end
+
+  assign state_en = (kind_seen != '0) || (regs_err_ctrl.status_clear != '0) ||
+      regs_err_ctrl.record_clear || regs_err_ctrl.tag_ce_clear || regs_err_ctrl.data_ce_clear ||
+      (state_q.irq != state_d.irq);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) state_q <= '0;
+    else if (state_en) state_q <= state_d;
+  end
+
+  // OUTPUTS
+  always_comb begin
+    err_regs_status = '0;
+    err_regs_status.status = state_q.status;
+    err_regs_status.record = state_q.record;
+    err_regs_status.tag_ce_count = state_q.tag_ce_count;
+    err_regs_status.data_ce_count = state_q.data_ce_count;
+  end
+
+  assign slice_irq = state_q.irq;
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/sfl_pkg.sv
+-f rtl/common.f
+rtl/regs/sfl_err_rec.sv
