@@ -25,6 +25,7 @@ module sfl_wbb
     // TRACKER STATUS
     output logic [TrackerEntries-1:0] wbb_tracker_busy,
     output logic [TrackerEntries-1:0] wbb_tracker_freed,
+    output logic [TrackerEntries-1:0] wbb_tracker_error,
     output logic                      wbb_any_free
 );
 
@@ -43,6 +44,7 @@ module sfl_wbb
   typedef struct packed {
     tracker_vector_t live;   // reserved at P3, until B
     tracker_vector_t freed;  // one-cycle pulse after B
+    tracker_vector_t error;  // with freed, the B response was an error
   } tracker_state_t;
 
   typedef struct packed {
@@ -145,6 +147,7 @@ module sfl_wbb
     tracker_release[axi_wbb_write_rsp.tag] = write_rsp;
     tracker_d.live = (tracker_q.live | tracker_alloc) & ~tracker_release;
     tracker_d.freed = tracker_release;
+    tracker_d.error = axi_wbb_write_rsp.error ? tracker_release : '0;
   end
 
   assign tracker_en = alloc || write_rsp || tracker_q.freed != '0;
@@ -308,15 +311,13 @@ module sfl_wbb
   // TRACKER STATUS
   assign wbb_tracker_busy = tracker_q.live;
   assign wbb_tracker_freed = tracker_q.freed;
+  assign wbb_tracker_error = tracker_q.error;
 
   // UNUSED
-  // The write error is recorded by the AXI master, and the entry is freed
-  // either way.
   logic unused_inputs;
   assign unused_inputs = ^{
       pipe_wbb_lookup_p1.set,
       pipe_wbb_alloc_p3.for_maint,
-      axi_wbb_write_rsp.error,
       send_queue_full,
       send_queue_count
   };

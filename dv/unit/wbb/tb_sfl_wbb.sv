@@ -38,6 +38,7 @@ module tb_sfl_wbb;
   axi_write_rsp_t axi_wbb_write_rsp;
   logic [TrackerEntries-1:0] wbb_tracker_busy;
   logic [TrackerEntries-1:0] wbb_tracker_freed;
+  logic [TrackerEntries-1:0] wbb_tracker_error;
   logic wbb_any_free;
 
   sfl_wbb u_dut (
@@ -55,6 +56,7 @@ module tb_sfl_wbb;
       .axi_wbb_write_rsp      (axi_wbb_write_rsp),
       .wbb_tracker_busy       (wbb_tracker_busy),
       .wbb_tracker_freed      (wbb_tracker_freed),
+      .wbb_tracker_error      (wbb_tracker_error),
       .wbb_any_free           (wbb_any_free)
   );
 
@@ -75,6 +77,7 @@ module tb_sfl_wbb;
   bit tracker_sent[TrackerEntries];
   line_addr_t tracker_addr[TrackerEntries];
   logic [TrackerEntries-1:0] freed_expect;
+  logic [TrackerEntries-1:0] error_expect;
   fill_due_t fill_queue[$];
   int send_order[$];
   b_due_t b_queue[$];
@@ -164,6 +167,7 @@ module tb_sfl_wbb;
     tracker_free = count_free_tracker();
     if (wbb_tracker_busy !== live_vector) fail("tracker busy vector mismatch");
     if (wbb_tracker_freed !== freed_expect) fail("tracker freed pulses mismatch");
+    if (wbb_tracker_error !== error_expect) fail("tracker error pulses mismatch");
     if (int'(wbb_pipe_free.wb_free) != wb_free) fail("write-back free count mismatch");
     if (int'(wbb_pipe_free.tracker_free) != tracker_free) fail("tracker free count mismatch");
     if (wb_free > 0 && int'(wbb_pipe_free.wb_index) != lowest_free_wb())
@@ -267,6 +271,7 @@ module tb_sfl_wbb;
     end
 
     freed_expect = '0;
+    error_expect = '0;
 
     // write request taken by the AXI master
     if (wbb_axi_write_req_valid && axi_wbb_write_req_ready) begin
@@ -306,6 +311,7 @@ module tb_sfl_wbb;
       tracker_live[tracker] = 1'b0;
       tracker_sent[tracker] = 1'b0;
       freed_expect[tracker] = 1'b1;
+      error_expect[tracker] = axi_wbb_write_rsp.error;
       recent_free.push_back(tracker_addr[tracker]);
       if (recent_free.size() > 16) void'(recent_free.pop_front());
       frees++;
@@ -388,6 +394,7 @@ module tb_sfl_wbb;
       tracker_sent[j] = 1'b0;
     end
     freed_expect = '0;
+    error_expect = '0;
     fill_queue.delete();
     send_order.delete();
     b_queue.delete();

@@ -1,0 +1,2 @@
+-f rtl/chk/common_chk.f
+rtl/chk/sfl_maint_chk.sv

@@ -1,0 +1,3 @@
+rtl/sfl_pkg.sv
+-f rtl/common.f
+-f rtl/maint/files.f
