@@ -390,6 +390,17 @@ module sfl_tag_commit
   assign ce_any  = s2.ce != '0;
   assign ce_way  = lowest_way(s2.ce);
 
+  // corrected words as a run of ones, at most eight, for the error counter
+  logic [7:0] ce_count_code;
+
+  always_comb begin
+    int unsigned corrected;
+    corrected = 0;
+    for (int w = 0; w < Ways; w++) corrected += 32'(s2.ce[w]);
+    ce_count_code = '0;
+    for (int b = 0; b < 8; b++) ce_count_code[b] = corrected > 32'(b);
+  end
+
   always_comb begin
     commit_repair_p3.correct = commit_fire_p3 ? s2.ce : '0;
     commit_repair_p3.drop_valid = commit_fire_p3 && ue_any;
@@ -398,22 +409,26 @@ module sfl_tag_commit
 
   always_comb begin
     pipe_err_event = '0;
-    pipe_err_event.set = s1.set;
+    pipe_err_event.set = err_index_t'(s1.set);
     if (ue_any) begin
       pipe_err_event.valid = commit_fire_p3;
       pipe_err_event.kind = ERR_TAG_UE;
       pipe_err_event.addr = line_from_tag(ue_word.tag, s1.set);
       pipe_err_event.way = ue_way;
-      pipe_err_event.dirty_loss = ue_word.valid;
+      pipe_err_event.dirty_loss = ue_word.valid || ue_word.dirty;
+      pipe_err_event.occ_suspect = ue_word.valid;
     end else if (ce_any) begin
-      pipe_err_event.valid = commit_fire_p3;
-      pipe_err_event.kind  = ERR_TAG_CE;
-      pipe_err_event.addr  = line_from_tag(s2.word[ce_way].tag, s1.set);
-      pipe_err_event.way   = ce_way;
+      pipe_err_event.valid  = commit_fire_p3;
+      pipe_err_event.kind   = ERR_TAG_CE;
+      pipe_err_event.addr   = line_from_tag(s2.word[ce_way].tag, s1.set);
+      pipe_err_event.way    = ce_way;
+      pipe_err_event.detail = ce_count_code;
     end else begin
-      pipe_err_event.valid = commit_fire_p3 && opcode_error;
-      pipe_err_event.kind  = ERR_MESH_OPCODE;
-      pipe_err_event.addr  = op.req.addr;
+      pipe_err_event.valid  = commit_fire_p3 && opcode_error;
+      pipe_err_event.kind   = ERR_MESH_OPCODE;
+      pipe_err_event.addr   = op.req.addr;
+      pipe_err_event.id     = op.req.txn_id;
+      pipe_err_event.detail = 8'(op.req.opcode);
     end
   end
 

@@ -865,7 +865,8 @@ module tb_sfl_tag_pipe;
       check(pipe_err_event.valid && pipe_err_event.kind == ERR_TAG_UE, "tag UE event");
       check(pipe_err_event.way == way_t'(uw) && pipe_err_event.set == r.set, "tag UE place");
       check(pipe_err_event.addr == line_from_tag(raw.tag, r.set), "tag UE address");
-      check(pipe_err_event.dirty_loss == raw.valid, "tag UE dirty loss");
+      check(pipe_err_event.dirty_loss == (raw.valid || raw.dirty), "tag UE dirty loss");
+      check(pipe_err_event.occ_suspect == raw.valid, "tag UE occupancy suspect");
       exp_part.dec2_valid = raw.valid;
       exp_part.dec2_part  = raw.partition;
       count_outcome["tag_ue"]++;
@@ -875,10 +876,14 @@ module tb_sfl_tag_pipe;
       check(pipe_err_event.valid && pipe_err_event.kind == ERR_TAG_CE, "tag CE event");
       check(pipe_err_event.way == way_t'(cw) && pipe_err_event.set == r.set, "tag CE place");
       check(pipe_err_event.addr == line_from_tag(model_word[s][cw].tag, r.set), "tag CE address");
+      check($countones(pipe_err_event.detail) == (($countones(ce) > 8) ? 8 : $countones(ce)),
+            "tag CE count");
       count_outcome["tag_ce"]++;
     end else if (unknown && done) begin
       check(pipe_err_event.valid && pipe_err_event.kind == ERR_MESH_OPCODE, "opcode error event");
       check(pipe_err_event.addr == r.op.req.addr, "opcode error address");
+      check(pipe_err_event.id == r.op.req.txn_id, "opcode error transaction ID");
+      check(pipe_err_event.detail == 8'(r.op.req.opcode), "opcode error opcode");
     end else begin
       check(!pipe_err_event.valid, $sformatf("%s: unexpected error event", name));
     end
