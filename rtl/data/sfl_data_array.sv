@@ -274,7 +274,7 @@ module sfl_data_array
   // corrected one in the same line.
   always_comb begin
     err_event_d      = '0;
-    err_event_d.set  = stage_p5_q.set;
+    err_event_d.set  = err_index_t'(stage_p5_q.set);
     err_event_d.addr = stage_p5_q.addr;
     err_event_d.way  = stage_p5_q.way;
     if (data_ue_p5 != '0) begin
