@@ -1,0 +1,327 @@
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "sfl_data_checker.h"
+#include "sfl_ref_model.h"
+#include "sfl_trace_gen.h"
+
+class Vsfl_slice;
+class VerilatedContext;
+
+namespace sfl {
+
+constexpr unsigned kRequestCredits = 32;
+constexpr unsigned kWriteDataCredits = 32;
+constexpr unsigned kAxiIds = 64;
+constexpr unsigned kAgentIdBits = 9;  // transaction IDs per agent
+constexpr unsigned kDirectAgent = 7;  // ID space of directed requests
+
+struct MeshRequest {
+  uint8_t opcode = kOpRead;
+  uint64_t line_addr = 0;
+  uint16_t txn_id = 0;
+  uint8_t partition = 0;
+  bool prefetch = false;
+  uint16_t signature = 0;
+  LineData wdata;
+  uint64_t byte_en = kAllBytes;
+  int agent = -1;
+};
+
+struct MeshResponse {
+  uint8_t opcode = 0;
+  uint16_t txn_id = 0;
+  LineData data;
+  bool error = false;
+  uint64_t cycle = 0;
+  uint64_t accept_cycle = 0;
+};
+
+struct AxiWrite {
+  uint64_t line_addr = 0;
+  LineData data;
+  uint64_t strobe = 0;
+  bool error = false;
+};
+
+// Traffic of one requester or of the stash agent. The generator fills in
+// everything but the transaction ID.
+struct Agent {
+  std::string name;
+  double rate = 1.0;
+  unsigned max_outstanding = 64;
+  std::function<void(Rng&, MeshRequest&)> generate;
+  unsigned outstanding = 0;
+  uint64_t issued = 0;
+  uint64_t limit = ~0ull;
+  std::vector<uint16_t> free_ids;
+};
+
+struct MemoryTiming {
+  unsigned latency_min = 80;
+  unsigned latency_max = 400;
+  double ar_ready = 0.8;
+  double aw_ready = 0.8;
+  double w_ready = 0.8;
+  double r_stall = 0.1;
+  double b_stall = 0.1;
+  double read_error = 0.0;
+  double write_error = 0.0;
+};
+
+// Fixed 120-cycle round trip with no backpressure, as the bandwidth target states
+MemoryTiming fixed_memory();
+MemoryTiming busy_memory();
+
+class TopTb {
+ public:
+  TopTb(const std::string& name, uint64_t seed, unsigned verilator_seed);
+  ~TopTb();
+
+  // CLOCK AND RESET
+  void step(unsigned cycles = 1);
+  // rst_n low for the given cycles, then the two synchronizer cycles. Returns
+  // with the next step being the first cycle after reset.
+  void reset(unsigned low_cycles, bool in_flight_traffic);
+  uint64_t cycle() const { return cycle_; }
+  uint64_t reset_end() const { return reset_end_; }
+  bool wait_init(uint64_t limit = 6000);
+  bool wait_idle(uint64_t limit = 60000);
+  bool wait_quiet(unsigned quiet_cycles, uint64_t limit = 60000);
+  bool idle() const;
+
+  // MESH
+  void add_agent(Agent agent);
+  void clear_agents() { agents_.clear(); }
+  Agent& agent(size_t index) { return agents_[index]; }
+  size_t agents() const { return agents_.size(); }
+  bool agents_done() const;
+  void send(const MeshRequest& request) { direct_.push_back(request); }
+  size_t direct_pending() const { return direct_.size(); }
+  void set_rsp_withhold(double probability) { rsp_withhold_ = probability; }
+  void set_wdata_delay(double probability) { wdata_delay_ = probability; }
+  // Protocol errors of the mesh
+  void corrupt_next_wdata_id() { corrupt_wdata_id_ = true; }
+  void grant_rsp_credits(unsigned count) { rsp_owed_ += count; }
+  unsigned req_credits() const { return req_credits_; }
+  unsigned wdata_credits() const { return wdata_credits_; }
+  size_t outstanding() const { return outstanding_.size(); }
+  uint64_t accepted() const { return accepted_; }
+  uint64_t responses() const { return responses_; }
+  uint64_t first_credit_cycle() const { return first_credit_cycle_; }
+  bool req_valid_now() const { return req_valid_now_; }
+
+  // AXI MEMORY
+  MemoryTiming& timing() { return timing_; }
+  LineData memory_line(uint64_t line_addr) const;
+  void force_read_error(uint64_t line_addr) { forced_read_errors_.insert(line_addr); }
+  void force_write_error(uint64_t line_addr) { forced_write_errors_.insert(line_addr); }
+  void inject_stray_r(unsigned id) { stray_r_.push_back(id); }
+  void inject_stray_b(unsigned id) { stray_b_.push_back(id); }
+  size_t axi_in_flight() const;
+  uint64_t ar_count() const { return ar_count_; }
+  uint64_t aw_count() const { return aw_count_; }
+  uint64_t read_errors_sent() const { return read_errors_sent_; }
+  uint64_t write_errors_sent() const { return write_errors_sent_; }
+  const std::vector<std::pair<uint64_t, unsigned>>& error_reads() const { return error_reads_; }
+
+  // Logs for exact comparison, cleared by the test
+  std::vector<uint64_t> ar_log;
+  std::vector<AxiWrite> write_log;
+  std::vector<MeshResponse> rsp_log;
+  bool keep_logs = false;
+
+  // APB
+  uint32_t read_reg(uint32_t addr, bool* slverr = nullptr);
+  bool write_reg(uint32_t addr, uint32_t data, uint8_t strobe = 0xf);
+  void apb_post(bool write, uint32_t addr, uint32_t data, uint8_t strobe,
+                std::function<void(uint32_t, bool)> done);
+  bool apb_busy() const { return !apb_.empty(); }
+  bool irq() const;
+
+  // CHECKING
+  DataChecker& checker() { return checker_; }
+  void fail(const std::string& text);
+  bool ok() const { return failures_ == 0 && checker_.failures() == 0; }
+  uint64_t failures() const { return failures_; }
+  Rng& rng() { return rng_; }
+  void set_watchdog(uint64_t cycles) { watchdog_ = cycles; }
+  void set_max_request_age(uint64_t cycles) { max_request_age_ = cycles; }
+  uint64_t credit_starved_cycles() const { return credit_starved_cycles_; }
+  uint64_t wdata_starved_cycles() const { return wdata_starved_cycles_; }
+  void figure(const std::string& name, double value, const std::string& target);
+  // Prints checker messages and the summary, true on pass
+  bool finish();
+
+ private:
+  void drive();
+  void sample();
+  void check_reset_quiet();
+  void drive_mesh();
+  void sample_mesh();
+  void drive_axi();
+  void sample_axi();
+  void drive_apb();
+  void sample_apb();
+  unsigned latency();
+  void pair_writes();
+  uint16_t take_id(unsigned agent_index);
+
+  struct Read {
+    unsigned id = 0;
+    uint64_t line_addr = 0;
+    uint64_t due = 0;
+    bool error = false;
+    bool stray = false;
+  };
+  struct WriteAddress {
+    unsigned id = 0;
+    uint64_t line_addr = 0;
+  };
+  struct WriteBeat {
+    LineData data;
+    uint64_t strobe = 0;
+  };
+  struct WriteResponse {
+    unsigned id = 0;
+    uint64_t line_addr = 0;
+    uint64_t due = 0;
+    bool error = false;
+    bool stray = false;
+  };
+  struct Pending {
+    MeshRequest request;
+    uint64_t accept_cycle = 0;
+  };
+  struct ApbOp {
+    bool write = false;
+    uint32_t addr = 0;
+    uint32_t data = 0;
+    uint8_t strobe = 0xf;
+    std::function<void(uint32_t, bool)> done;
+  };
+
+  std::string name_;
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vsfl_slice> dut_;
+  Rng rng_;
+  DataChecker checker_;
+  uint64_t cycle_ = 0;
+  uint64_t reset_end_ = 0;
+  bool in_reset_ = true;
+  unsigned reset_sync_ = 0;
+  uint64_t failures_ = 0;
+  uint64_t watchdog_ = 8000;
+  uint64_t last_progress_ = 0;
+  uint64_t max_request_age_ = 30000;
+  uint64_t credit_starved_cycles_ = 0;
+  uint64_t wdata_starved_cycles_ = 0;
+
+  // mesh station
+  std::vector<Agent> agents_;
+  size_t agent_next_ = 0;
+  std::deque<MeshRequest> direct_;
+  std::vector<uint16_t> direct_ids_;
+  std::deque<MeshRequest> wdata_queue_;
+  std::unordered_map<uint16_t, Pending> outstanding_;
+  unsigned req_credits_ = 0;
+  unsigned wdata_credits_ = 0;
+  unsigned req_credit_pulses_ = 0;
+  unsigned wdata_credit_pulses_ = 0;
+  unsigned rsp_owed_ = kRequestCredits;
+  unsigned rsp_held_ = 0;
+  double rsp_withhold_ = 0.0;
+  double wdata_delay_ = 0.0;
+  bool corrupt_wdata_id_ = false;
+  bool req_valid_now_ = false;
+  bool wdata_valid_now_ = false;
+  bool rsp_credit_now_ = false;
+  MeshRequest req_now_;
+  uint64_t accepted_ = 0;
+  uint64_t responses_ = 0;
+  uint64_t first_credit_cycle_ = 0;
+
+  // AXI slave
+  MemoryTiming timing_;
+  std::unordered_map<uint64_t, LineData> memory_;
+  std::vector<Read> reads_;
+  bool r_active_ = false;
+  Read r_current_;
+  LineData r_data_;
+  std::deque<WriteAddress> aw_queue_;
+  std::deque<WriteBeat> w_queue_;
+  std::vector<WriteResponse> bresps_;
+  bool b_active_ = false;
+  WriteResponse b_current_;
+  std::set<unsigned> read_ids_;
+  std::set<unsigned> write_ids_;
+  std::multiset<uint64_t> busy_lines_;
+  std::set<uint64_t> forced_read_errors_;
+  std::set<uint64_t> forced_write_errors_;
+  std::deque<unsigned> stray_r_;
+  std::deque<unsigned> stray_b_;
+  bool ar_ready_now_ = false;
+  bool aw_ready_now_ = false;
+  bool w_ready_now_ = false;
+  bool ar_held_ = false;
+  bool aw_held_ = false;
+  bool w_held_ = false;
+  uint64_t ar_held_addr_ = 0;
+  unsigned ar_held_id_ = 0;
+  uint64_t aw_held_addr_ = 0;
+  unsigned aw_held_id_ = 0;
+  uint64_t w_held_strobe_ = 0;
+  uint64_t ar_count_ = 0;
+  uint64_t aw_count_ = 0;
+  uint64_t read_errors_sent_ = 0;
+  uint64_t write_errors_sent_ = 0;
+  std::vector<std::pair<uint64_t, unsigned>> error_reads_;  // line, AXI ID
+
+  // APB master
+  std::deque<ApbOp> apb_;
+  enum class ApbPhase { kIdle, kSetup, kAccess } apb_phase_ = ApbPhase::kIdle;
+};
+
+// Reference-model runner for requests that are each alone in the slice
+class ExactRunner {
+ public:
+  ExactRunner(TopTb& tb, RefModel& model) : tb_(tb), model_(model) {}
+
+  // Sends the request alone and compares response, AXI reads and AXI writes
+  bool access(const Request& request);
+  // Writes the arguments and the command, waits for done and compares the write-backs
+  bool maintain(const MaintCommand& command);
+  // OCCUPANCY, MISS_COUNT and DUEL_SEL of every partition
+  bool compare_counters();
+  // Shadow registers from the model's shadow configuration, then a commit
+  void commit();
+  uint64_t hits() const { return hits_; }
+  uint64_t misses() const { return misses_; }
+  uint64_t bypasses() const { return bypasses_; }
+  uint64_t write_throughs() const { return write_throughs_; }
+  uint64_t victims_dirty() const { return victims_dirty_; }
+
+ private:
+  TopTb& tb_;
+  RefModel& model_;
+  uint64_t hits_ = 0;
+  uint64_t misses_ = 0;
+  uint64_t bypasses_ = 0;
+  uint64_t write_throughs_ = 0;
+  uint64_t victims_dirty_ = 0;
+};
+
+LineData random_line(Rng& rng, double poison_probability = 0.0);
+uint64_t random_byte_en(Rng& rng);
+std::string hex64(uint64_t value);
+
+}  // namespace sfl

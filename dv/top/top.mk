@@ -1,0 +1,69 @@
+BUILD ?= build/top
+RESULTS ?= $(BUILD)/results
+SEED ?= 1
+JOBS ?= 2
+VERILATOR ?= verilator
+TOP_TIMEOUT ?= 300
+
+TOP_LIST ?= rtl/sfl_slice.f
+TOP_CHECKERS ?= $(wildcard rtl/chk/sfl_slice_chk.f)
+KNOWN_ISSUES := dv/known_issues.txt
+
+TOP_SOURCES := dv/top/sfl_top_tb.cpp dv/top/sfl_top_cases.cpp dv/model/sfl_ref_model.cpp \
+	dv/model/sfl_data_checker.cpp dv/model/sfl_trace_gen.cpp
+TOP_INCLUDES := dv/top dv/model sw/include
+TOP_CASES := $(shell sed -n 's/^ *{"\([a-z0-9_]*\)", 0x[0-9a-f]*, [a-z0-9_]*},$$/\1/p' dv/top/sfl_top_cases.cpp)
+TOP_RESULTS := $(addprefix $(RESULTS)/,$(addsuffix .result,$(TOP_CASES)))
+
+# Assertions on, random flop and RAM start-up, plain -O2 for any host
+TOP_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert -Wno-fatal \
+	--x-assign unique --x-initial unique \
+	-CFLAGS "-O2 -std=c++17 $(addprefix -I,$(abspath $(TOP_INCLUDES)))" \
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+
+.PHONY: all
+.DELETE_ON_ERROR:
+
+all:
+	@mkdir -p $(BUILD) $(RESULTS)
+	@test -n "$(TOP_CASES)" || { echo "ERROR: no top-level case found"; exit 1; }
+	@$(MAKE) --no-print-directory -f dv/top/top.mk -j$(JOBS) $(TOP_RESULTS)
+	@pass=0; fail=0; known=0; \
+	for name in $(TOP_CASES); do \
+	  if [ "$$(cat $(RESULTS)/$$name.result 2>/dev/null)" = PASS ]; then pass=$$((pass + 1)); \
+	  elif grep -q "^top/$$name " $(KNOWN_ISSUES) 2>/dev/null; then known=$$((known + 1)); \
+	    echo "KNOWN ISSUE top/$$name"; \
+	  else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "top: $$known known issues failed as listed"; \
+	echo "$$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# BUILD
+# A missing file list or a failed build fails every case.
+$(BUILD)/build.status: $(TOP_SOURCES) dv/top/sfl_top_tb.h FORCE
+	@mkdir -p $(BUILD)
+	@if [ ! -f $(TOP_LIST) ]; then \
+	  echo "ERROR: $(TOP_LIST) not found, the top level cannot be built"; echo FAIL > $@; \
+	elif $(VERILATOR) $(TOP_FLAGS) -f $(TOP_LIST) $(addprefix -f ,$(TOP_CHECKERS)) \
+	    --top-module sfl_slice --Mdir $(BUILD)/obj -o sfl_top $(abspath $(TOP_SOURCES)) \
+	    > $(BUILD)/build.log 2>&1; then \
+	  echo PASS > $@; \
+	else \
+	  echo "ERROR: top-level build failed (log in $(BUILD)/build.log)"; echo FAIL > $@; \
+	fi
+
+# CASES
+$(RESULTS)/%.result: $(BUILD)/build.status
+	@mkdir -p $(@D)
+	@if [ "$$(cat $(BUILD)/build.status)" = PASS ] \
+	  && timeout $(TOP_TIMEOUT) $(BUILD)/obj/sfl_top --case $* --seed $(SEED) > $(BUILD)/$*.log 2>&1 \
+	  && grep -q '^PASS $*$$' $(BUILD)/$*.log; then \
+	  echo PASS > $@; echo "PASS top/$*"; \
+	else \
+	  echo FAIL > $@; echo "FAIL top/$* (log in $(BUILD)/$*.log)"; \
+	fi
+	@sed -n 's/^FIGURE /  top\/$*: /p' $(BUILD)/$*.log 2>/dev/null || true
+
+.PHONY: FORCE
+FORCE:
