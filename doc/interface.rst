@@ -321,11 +321,13 @@ From the first cycle after reset:
   transfer takes two cycles with no wait state.
 - ``mesh_rsp_credit`` pulses are counted. The slice holds no response credit
   until the mesh grants some.
-- ``axi_rready`` and ``axi_bready`` may be high. Any beat taken before the
-  slice has issued a transaction is a stray beat.
+- ``axi_rready`` and ``axi_bready`` are still low. They may be high from the
+  second cycle after reset. Any beat taken before the slice has issued a
+  transaction is a stray beat.
 - The initialization sweep starts. It writes every tag and replacement-state
-  word to invalid with good ECC, every predictor entry to
-  ``PRED_RESET_VALUE``, and clears the sampler. It takes at most 2^S + 256
+  word to invalid with good ECC, one set per cycle, while every predictor
+  entry is written to ``PRED_RESET_VALUE`` (1,024 rows, one per cycle) and the
+  sampler is cleared beside it. It takes at most max(2^S, 1,024) + 256
   cycles. At its end ``STATUS.INIT_DONE`` is set, and then the slice returns
   32 request credits and 32 write-data credits as pulses, at most one per
   cycle on each output.
@@ -427,7 +429,8 @@ request to the same line, until its flit has arrived.
 - A flit whose ``mesh_wdata_txn_id`` differs from its request's ID is recorded
   as ``MESH_WDATA_ID``. Its data is used as if the ID matched.
 - A flit with no write request waiting for it, or sent without a write-data
-  credit, is dropped and recorded as ``MESH_WDATA_ORPHAN``.
+  credit, is dropped and recorded as ``MESH_WDATA_ORPHAN``. If it spent a
+  credit, that credit is returned at once.
 
 A write whose flit never arrives is never completed. That is a protocol
 violation of the mesh, and the slice does not detect it.
@@ -632,9 +635,9 @@ At most one AXI transaction per line is outstanding at a time, read or write.
 
    * - Event
      - Effect
-   * - ``RRESP`` nonzero
+   * - ``RRESP`` nonzero, ``EXOKAY`` included
      - read error, see Poison and ECC, recorded as ``AXI_RD_ERR``
-   * - ``BRESP`` nonzero
+   * - ``BRESP`` nonzero, ``EXOKAY`` included
      - write error, recorded as ``AXI_WR_ERR``. The tracker entry is freed and
        the data is not retried.
    * - R or B beat whose ID is not outstanding
@@ -668,17 +671,24 @@ models. The visible effects are:
    * - Error
      - Effect
    * - correctable tag
-     - corrected word used and rewritten, ``CE_TAG_COUNT`` incremented by one
-       per corrected word, ``ERR_STATUS.TAG_CE`` set
+     - corrected word used and rewritten, ``CE_TAG_COUNT`` incremented by the
+       number of corrected ways of the operation, at most 8,
+       ``ERR_STATUS.TAG_CE`` set
    * - uncorrectable tag
-     - the way counts as invalid and is rewritten invalid. If its raw valid bit
+     - the way counts as invalid. The lowest such way of the operation is
+       rewritten invalid and recorded as ``TAG_UE``, and if its raw valid bit
        was set, the occupancy of the partition in its raw partition field is
-       decremented, saturating at zero. Recorded as ``TAG_UE`` with set and way.
+       decremented, saturating at zero. Other uncorrectable ways of the set
+       are handled by later accesses in the same way.
    * - correctable data
-     - corrected data used and rewritten, ``CE_DATA_COUNT`` incremented by one
-       per corrected granule, ``ERR_STATUS.DATA_CE`` set
+     - corrected data used, ``CE_DATA_COUNT`` incremented by one per corrected
+       granule, ``ERR_STATUS.DATA_CE`` set. The line is rewritten corrected
+       when it stays in place after a read hit or a scrub, and a write hit
+       writes it corrected with its bytes. A line read for a write-back (a
+       dirty victim or a clean) is not rewritten.
    * - uncorrectable data
-     - the granule is returned and kept poisoned, recorded as ``DATA_UE``
+     - the granule is returned poisoned and recorded as ``DATA_UE``. It is
+       rewritten poisoned under the same rule, so it stays poisoned.
    * - AXI read error
      - every read target of the fetch gets status 1. Write targets were
        completed when they joined and get nothing more. If the fetch allocates,
@@ -690,6 +700,12 @@ models. The visible effects are:
    * - predictor error, correctable or not
      - sets the sticky ``STATUS.SRRIP_FORCE``, recorded as ``PRED_ECC``. A
        lookup that meets an uncorrectable entry uses ``PRED_RESET_VALUE``.
+
+An operation reports at most one tag error and one data error event. An
+uncorrectable tag word takes precedence over correctable ones in the same
+operation, and an uncorrectable granule over correctable ones in the same
+line. The correctable words or granules are then corrected but neither counted
+nor reported.
 
 Disabled ways are left out of every tag check, hit search and victim search.
 Clearing ``SRRIP_FORCE`` does not repair the predictor. Software is expected to
@@ -840,8 +856,10 @@ where the age of an entry is ``(T - time) mod 256``.
    last written, so a stream teaches its signature that it has no reuse.
 #. The timestamp becomes T + 1 modulo 256.
 
-Training updates of one access are applied in the order above. Under load the
-slice may drop training updates. With one request in flight it drops none.
+Training updates of one access are applied in the order above. An access
+makes at most two, because an entry that expires leaves a place free and no
+oldest entry is then replaced. Under load the slice may drop training updates.
+With one request in flight it drops none.
 
 A rotation, by command or every ``SAMPLER_INTERVAL`` cycles when that is
 nonzero, increments the key, clears every entry and zeroes every timestamp.
@@ -940,7 +958,8 @@ The done bit is set when it completes.
    * - 0xC
      - ``PRED_FLUSH``
      - the 512 entries of group ``MAINT_ARG.GROUP`` are set to
-       ``PRED_RESET_VALUE`` (predictor class)
+       ``PRED_RESET_VALUE`` (predictor class). While the flush runs, lookups
+       in that group return ``PRED_RESET_VALUE``.
    * - 0xD
      - ``SAMPLER_ROTATE``
      - rotation as in Sampler (predictor class)
@@ -968,15 +987,17 @@ Completion rules:
 - ``WAY_ENABLE``, ``PRED_FLUSH`` and ``SAMPLER_ROTATE`` complete when their
   update is done.
 
-If any B response awaited by a cache command carries an error,
-``MAINT_STATUS.WB_ERROR`` is set. The command still completes.
+``MAINT_STATUS.WB_ERROR`` is set when any write to memory, traffic's
+included, gets an error B response while a clean (any clean code or
+``WAY_DISABLE``) runs. The command still completes. The bit is cleared when a
+cache command is accepted and by writing 1.
 
 The engine gets at least every other issue slot while it has work, so traffic
 cannot starve it.
 
 The scrubber runs when ``SCRUB_INTERVAL`` is nonzero and issues one scrub
 operation per interval. An operation checks all tag words of one set and the
-data of one way there, corrects single-bit errors in place and records what it
+data line of its current way only, corrects single-bit errors in place and records what it
 finds. It moves through the sets first and then through the ways. It skips
 invalid, reserved and disabled ways, so a scrub pass right after reset records
 nothing.
@@ -988,8 +1009,14 @@ Every error sets its bit in ``ERR_STATUS``, which stays set until written with
 1. ``slice_irq`` is high while any bit of ``ERR_STATUS AND IRQ_ENABLE`` is set.
 Errors other than ``TAG_CE`` and ``DATA_CE`` also go to the error record. The
 record captures the first such error while ``ERR_INFO.VALID`` is clear. A
-later error sets ``ERR_INFO.OVERFLOW`` and changes nothing else. Writing 1 to
-``ERR_INFO.VALID`` clears the record and the overflow flag.
+later error sets ``ERR_INFO.OVERFLOW`` and changes nothing else. When several
+recorded errors come in one cycle, one of them is recorded and ``OVERFLOW`` is
+set. Which one is recorded is not specified. Writing 1 to ``ERR_INFO.VALID``
+clears the record and the overflow flag.
+
+The record fields are ``ERR_INFO``, ``ERR_ADDR_LO`` and ``ERR_ADDR_HI`` (line
+address), ``ERR_SET`` and ``ERR_ID``. The table names the fields each type
+fills.
 
 .. list-table::
    :header-rows: 1
@@ -1003,38 +1030,40 @@ later error sets ``ERR_INFO.OVERFLOW`` and changes nothing else. Writing 1 to
      - counted only
    * - 2
      - ``TAG_UE``
-     - set, way, ``DIRTY_LOSS`` when the raw valid or dirty bit was set,
-       ``OCC_SUSPECT`` when the raw valid bit was set
+     - ``ERR_SET``, ``WAY``, ``DIRTY_LOSS`` when the raw valid or dirty bit
+       was set, ``OCC_SUSPECT`` when the raw valid bit was set
    * - 3
      - ``DATA_CE``
      - counted only
    * - 4
      - ``DATA_UE``
-     - line address, set, way, granule mask
+     - line address, ``ERR_SET``, ``WAY``, ``GRANULES`` with bit g set for
+       each uncorrectable granule g
    * - 5
      - ``AXI_RD_ERR``
-     - line address, AXI ID, ``RRESP``
+     - line address, AXI ID in ``ERR_ID``, ``RRESP`` in ``RESP``
    * - 6
      - ``AXI_WR_ERR``
-     - line address, AXI ID, ``BRESP``
+     - line address, AXI ID in ``ERR_ID``, ``BRESP`` in ``RESP``
    * - 7
      - ``AXI_STRAY``
-     - AXI ID, channel (0 R, 1 B), response field
+     - AXI ID in ``ERR_ID``, ``CHANNEL`` (0 R, 1 B), the beat's response in
+       ``RESP``
    * - 8
      - ``PRED_ECC``
-     - predictor index in the set field
+     - predictor index in ``ERR_SET``
    * - 9
      - ``MESH_OPCODE``
-     - line address, transaction ID, opcode
+     - line address, transaction ID in ``ERR_ID``, opcode in ``OPCODE``
    * - 10
      - ``MESH_REQ_CREDIT``
-     - line address, transaction ID, opcode
+     - line address, transaction ID in ``ERR_ID``, opcode in ``OPCODE``
    * - 11
      - ``MESH_WDATA_ORPHAN``
-     - flit's transaction ID
+     - flit's transaction ID in ``ERR_ID``
    * - 12
      - ``MESH_WDATA_ID``
-     - flit's transaction ID
+     - flit's transaction ID in ``ERR_ID``
    * - 13
      - ``MESH_RSP_CREDIT``
      - no further fields
@@ -1219,8 +1248,9 @@ Access codes: RO read-only, RW read-write, W1C write 1 to clear, WO write-only
      - 0x00000200
      - [9:0] dueling selector of p
 
-In the 256-set build ``PARAMS`` reads 0x06401008 and ``MAINT_ARG.SET`` and
-``ERR_SET`` use bits [7:0]. The index p runs from 0 to 15. Every other address
+In the 256-set build ``PARAMS`` reads 0x06401008 and ``MAINT_ARG.SET`` uses
+bits [7:0]. ``ERR_SET`` keeps all 11 bits in both builds, so a predictor index
+is never cut. The index p runs from 0 to 15. Every other address
 is unmapped.
 
 ``ERR_INFO`` counts as writable because of its W1C bit, so a write to it
@@ -1245,9 +1275,11 @@ spent one in the cycle after the response, and returns request credits at once.
      - Conditions
    * - hit throughput
      - at least 0.95 accepted requests per cycle
-     - four requesters, random addresses over a set of lines resident before
-       the window, two reads per write with writes split evenly between
-       full-line and partial, every request a hit
+     - four requesters, random addresses over lines resident before the
+       window, two reads per write with writes split evenly between full-line
+       and partial, every request a hit. Measured twice, with 4,096 resident
+       lines and with every way of every set resident. Both figures are
+       reported.
    * - idle read-hit latency
      - at most 14 cycles
      - from acceptance to the cycle ``slice_rsp_valid`` is high with the data,
@@ -1258,8 +1290,9 @@ spent one in the cycle after the response, and returns request credits at once.
        beat 120 cycles after its AR handshake with no backpressure
    * - commit cost
      - at most 4 issue bubbles per commit
-     - saturating hit traffic. Measured at the ports as accepted requests lost
-       in a window against the same run without the commit.
+     - saturating hit traffic. Measured at the ports against the same run
+       without the commit, both as accepted requests lost and as responses
+       lost per commit.
    * - way flush-and-disable
      - at most 10,000 cycles
      - from the ``MAINT_CMD`` write to ``CACHE_DONE``, full cache with a third

@@ -12,75 +12,109 @@ describe how the slice gets there.
 Units
 -----
 
+The top level ``sfl_slice`` (``rtl/sfl_slice.sv``) holds the reset
+synchronizer and one instance of each unit below, connected by name. Each unit
+folder has a ``files.f``, and ``rtl/<unit>.f`` builds the unit on its own with
+the package and the common library.
+
 .. list-table::
    :header-rows: 1
-   :widths: 26 22 52
+   :widths: 22 18 26 34
 
    * - Unit
-     - Module
+     - Folder
+     - Modules
      - Job
    * - Ingress arbiter
-     - ``sfl_ingress``
-     - request and write-data credits, the 32-entry request table, the
-       write-data buffer, same-line order, retry wake-up, the pick stage
+     - ``ingress``
+     - ``sfl_ingress``, ``sfl_req_table``, ``sfl_ingress_issue``,
+       ``sfl_maint_lock``, ``sfl_wdb``, ``sfl_credit_return``
+     - request and write-data credits, the 32-entry request table with its
+       same-line and same-set order, retry waits, the pick stage, the set
+       interlock for maintenance, the write-data buffer and its read port
    * - Tag pipeline
-     - ``sfl_tag_pipe``
-     - tag and replacement-state RAMs, tag SECDED, hit and resource decisions,
-       the set interlock
-   * - Data array
-     - ``sfl_data_array``
-     - 16 way banks, SECDED per granule, partial-write merge, poison
-   * - MSHR file
-     - ``sfl_mshr``
-     - 64 fetches with up to 8 targets each, the fill engine
-   * - Write-back buffer
-     - ``sfl_wbb``
-     - 32 write-back entries holding data until the W handshake, and the
-       64-entry write tracker holding address and ID until B
-   * - AXI4 master
-     - ``sfl_axi_master``
-     - read and write ID pools, AR, AW and W issue, R and B matching, stray
-       beat filter
+     - ``tag_pipe``
+     - ``sfl_tag_pipe``, ``sfl_tag_ecc``, ``sfl_tag_resolve``,
+       ``sfl_tag_commit``, ``sfl_tag_update``, ``sfl_repl_update``,
+       ``sfl_commit_drain``
+     - P0 to P3, tag and replacement-state RAMs, tag SECDED and hit search,
+       policy choice, the P3 decision, tag and replacement-state writes, the
+       starvation holds, the commit drain
    * - Victim selector
+     - ``repl``
      - ``sfl_victim_sel``
-     - eligibility classes, SRRIP and learned ranking, bypass decision
+     - eligibility classes and rank matrix in P2, class pick, ranking and
+       bypass in P3
    * - Predictor
+     - ``repl``
      - ``sfl_predictor``
-     - two copies of the reuse-distance table, lookup and training ports,
-       flush
+     - lookup and training copies of the reuse-distance table, the reset and
+       flush sweeps, the SRRIP force
    * - Sampler
+     - ``repl``
      - ``sfl_sampler``
-     - 64 sampled sets of 32 entries, expiry, match and replacement, training
-       requests
+     - 64 sampled sets of 32 entries, expiry, match and replacement, the
+       training queue
    * - Partition controller
+     - ``partition``
      - ``sfl_partition_ctrl``
-     - active masks and quotas, occupancy and miss counters, dueling
-       selectors
-   * - Maintenance engine
-     - ``sfl_maint``
-     - initialization sweep, clean and invalidate walks, way disable and
-       enable, predictor flush, sampler rotation, scrubber
+     - occupancy, miss and dueling counters, quota flags forwarded to P2
+   * - Data array
+     - ``data``
+     - ``sfl_data_array``, ``sfl_data_line_enc``, ``sfl_data_line_dec``
+     - P4 to P7, 16 way banks, SECDED per granule, byte merge, poison, the fill
+       write port
+   * - MSHR file
+     - ``mshr``
+     - ``sfl_mshr``, ``sfl_mshr_table``, ``sfl_fill_engine``
+     - 64 fetches with up to 8 targets each, address and set CAMs, the P3 join
+       check, the AR request queue, the fill engine F0 to F5
+   * - Write-back buffer
+     - ``wbb``
+     - ``sfl_wbb``
+     - 32 write-back entries holding data until the W handshake, the 64-entry
+       write tracker holding the line address until B, the tracker CAM
+   * - AXI4 master
+     - ``axi``
+     - ``sfl_axi_master``
+     - read and write ID pools and ID tables, AR, AW and W issue, the R FIFO,
+       R and B matching, stray beat filter
    * - Stash and response unit
-     - ``sfl_stash_rsp``
-     - stash partition override, hit-response and fill-response queues,
-       response credits
+     - ``rsp``
+     - ``sfl_stash_rsp``, ``sfl_rsp_queue``
+     - stash partition override, hit-response slots, hit-response and
+       fill-response queues, response credits
+   * - Maintenance engine
+     - ``maint``
+     - ``sfl_maint``, ``sfl_maint_issue``, ``sfl_maint_timer``
+     - initialization sweep, clean and invalidate walks, way disable and
+       enable, predictor flush, sampler rotation, scrubber, the maintenance
+       status
    * - Registers
+     - ``regs``
      - ``sfl_regs``
-     - APB4 slave, shadow and active configuration, commit, status
+     - APB4 slave, shadow, active and live configuration, commit request,
+       maintenance command
    * - Error records
+     - ``regs``
      - ``sfl_err_rec``
      - error status, first-error record, correctable counters, interrupt
 
-Shared pieces have their own files: the package of line-state and operation
-structs, the SECDED encoder and decoder, FIFOs, arbiters, the RAM wrappers
-``sfl_ram_1p`` and ``sfl_ram_1r1w``, and the reset synchronizer.
+Shared pieces are in ``rtl/common``: the SECDED encoder and decoder, the FIFO,
+the age matrix, the round-robin arbiter, the RAM wrappers ``sfl_ram_1p`` and
+``sfl_ram_1r1w``, and the reset synchronizer. ``rtl/sfl_pkg.sv`` holds the
+sizes and the structs that cross unit boundaries, and the tag pipeline and MSHR
+file have private packages for their stage records. Assertions are in bound
+checkers under ``rtl/chk``, one per unit and one per common module.
 
 Pipeline
 --------
 
 Operations that take the issue slot are mesh requests from the request table,
 maintenance and walk operations, scrub operations and initialization writes.
-Fills never take it.
+Fills never take it. The maintenance engine takes the slot whenever it has an
+operation ready, unless it took the previous slot and a request is ready, so it
+gets at least every other slot while it has work.
 
 .. list-table::
    :header-rows: 1
@@ -89,97 +123,147 @@ Fills never take it.
    * - Stage
      - Work
    * - I
-     - the arbiter picks one operation from a registered ready vector and
-       registers the grant
+     - the arbiter picks the oldest entry of the registered ready vector, or
+       the maintenance operation, and registers the grant with a flag that
+       tells whether the entry is the oldest in the table
    * - P0
-     - reads the picked request table entry, reserves a hit-response slot if
-       the operation may answer from a hit, drives the tag and
-       replacement-state read addresses
+     - reads the granted request table entry, reserves a hit-response slot for
+       every mesh request, drives the tag and replacement-state read addresses
    * - P1
-     - 16 tag words come out, syndromes and raw tag compare, MSHR line and set
-       CAMs, write tracker CAM, stash override, predictor row read by group
-       and folded signature
+     - 16 tag words come out, SECDED check and tag compare (``sfl_tag_ecc``),
+       MSHR line and set CAMs, write tracker CAM, stash override, predictor row
+       read by group and folded signature
    * - P2
-     - hit way with its ECC result, predictor row out, policy for this set and
-       partition, eligibility mask from the forwarded occupancy, first half of
-       the ranking
+     - policy and leader set (``sfl_tag_resolve``), predictor row decoded,
+       eligibility classes from the forwarded quota flags and the pairwise rank
+       matrix, registered
    * - P3
-     - victim and bypass final, MSHR, write-back and tracker check and
-       reservation, tag and replacement-state writes, counters, outcome back to
-       ingress, write completion, hit-response slot released unless the
-       operation hit
+     - class pick, ranking and bypass, MSHR join check, resource check and
+       reservation, decision (``sfl_tag_commit``), tag and replacement-state
+       writes, counter and sampler updates, outcome back to ingress or
+       maintenance, hit-response slot released unless the operation responds
    * - P4
      - data array read of the hit line, the dirty victim or the line to clean
+       or scrub, write-data buffer read
    * - P5
-     - SECDED decode and correction, byte merge of write data, read data into
-       the hit-response queue, victim data into its write-back entry
+     - SECDED decode and correction, byte merge of write data, response into
+       the hit-response queue, victim or write-through data into its
+       write-back entry, write-data buffer entry freed, data error event
    * - P6
      - SECDED encode of the line to be written
    * - P7
-     - data array write for merged writes, full-line write misses and scrub
-       corrections
+     - data array write for write hits, full-line write misses, stashes and
+       in-place corrections
 
 P3 is the single point of decision. An operation either commits everything it
 changes there or retries with nothing changed, and later stages only move
 data. Configuration is read only in P1 to P3, so an operation sees one
-configuration epoch.
+configuration epoch. A stall holds I to P4 together, while P5 to P7 keep
+draining.
 
-We measured no numbers yet. The plan puts an idle read hit at about 11 cycles
-from acceptance to the first data beat, against a limit of 14.
+Measured latency and throughput are given in the README.
 
 Stalls and bypasses
 -------------------
 
-The pipeline has exactly these, and the Murphi pipeline model has the same
-set.
+The pipeline has exactly these.
 
 - Set interlock. Two operations to one set are never between I and P3 at
-  once. There is no tag or replacement-state forwarding, and none is needed:
-  the younger operation reads tags after the older one wrote them, and reaches
-  P4 after the older one's P7 write.
-- Bank conflict. A P4 read and an older P7 write to the same way bank in one
-  cycle hold P4 and everything behind it for one cycle.
-- Fill port bound. Fills write a bank and read the write-data buffer only in
-  cycles the pipeline leaves free. A fill that has waited 16 cycles for either
-  stalls the pipeline for one cycle and takes it. Without the bound, a stream
-  of write hits would keep fills with write targets out for good.
-- Commit drain. A commit stops issue until P1 to P3 are empty, then swaps
+  once. An entry of the set becomes ready in the cycle the older operation is
+  in P3, so it is picked one cycle later at the earliest. There is no tag or
+  replacement-state forwarding, and none is needed. The younger operation
+  reads tags after the older one wrote them, and reaches P4 after the older
+  one's P7 write. ``sfl_maint_lock`` applies the same rule between
+  maintenance operations and table entries.
+- Bank conflict. A P4 read and a P7 write to the same way bank in one cycle
+  stall the pipeline for that cycle.
+- Fill port bound. Fills write a way bank only in cycles that neither P4 nor
+  P7 uses it. Once a fill has waited 16 cycles, the data array requests a
+  stall until the fill is written. That takes at most 4 cycles, because P5 to
+  P7 still drain during the stall and a P7 write may hold the bank. The
+  architecture gave the stall as exactly one cycle, which is not enough for
+  the same reason.
+- Write-data buffer port bound. The data path owns the buffer's read port
+  whenever P4 reads it, and the fill engine gets it otherwise. A fill engine
+  read that has waited 16 cycles stalls the pipeline for one cycle, in which
+  P4 is held and the fill engine is served. Without these bounds a stream of
+  write hits would keep fills with write targets out for good.
+- Commit drain. A commit stops issue until P1 to P3 are empty, then copies
   shadow into active configuration in one cycle, for at most 4 bubbles.
-- Occupancy forwarding. The quota checks in P2 add the change the P3 operation
-  commits in the same cycle, so two back-to-back misses in different sets
-  cannot both take the last line above a minimum.
+- Occupancy forwarding. The quota flags that P2 uses already include the
+  change the P3 operation commits in the same cycle, so two back-to-back
+  misses in different sets cannot both take the last line above a minimum.
+  The partition controller precomputes the quota compares for every count
+  the next update can produce, so the P3 update only selects among registered
+  results.
 
 Ordering and retry
 ------------------
 
 The request table holds every accepted request until its P3 outcome. Entries
 for one line leave in acceptance order, because an entry becomes ready only
-when no older entry for its line is left in the table. A write also waits for
-its write-data flit. Across lines the arbiter takes the oldest ready entry.
-The ready vector comes from a same-set matrix built at acceptance, so the pick
-stage needs no set compare.
+when no older entry for its line is left in the table. A write is not ready
+until its write-data flit is in the buffer, because there is no stall at P5
+for missing data. Across lines the arbiter takes the oldest ready entry. The
+ready vector comes from same-line and same-set matrices built at acceptance,
+so the pick stage needs no address compare.
 
-A retried entry keeps its age and sleeps until a named event: a given MSHR
-freed, a given tracker entry freed by its B, any MSHR free, any write-back or
-tracker entry free, or a hit-response slot. The wait is registered against the
-resource state in the same cycle the decision is made, so an event that fires
-between P1 and P3 still wakes the entry. A sleeping entry still blocks younger
-entries for its line.
+A retried entry keeps its age and sleeps until its wait event. The events are:
+
+- a given MSHR freed (a pulse)
+- a given tracker entry freed by its B response (a pulse)
+- a hit-response slot freed (a pulse)
+- any MSHR free (a level)
+- any write-back entry and tracker entry free (a level)
+
+The any-free events are levels, so a sleeper also wakes when a starvation hold
+is released. The wait is judged in the P3 cycle, and an event in that cycle
+counts, so an entry never sleeps through it. A sleeping entry still blocks
+younger entries for its line.
+
+Pulses can come before P3 sees them. An MSHR's freed pulse comes the cycle
+after the data array accepts its fill line, while the entry is still in the
+writing state, and the entry is idle the cycle after. A tracker entry's freed
+pulse comes the cycle after its B response, when the entry is already free and
+a lookup misses it. The tag pipeline watches the freed pulses of the MSHR and
+tracker entry it matched at P1 until the operation reaches P3. If the entry
+was freed in that time, the retry carries no wait and the entry is ready at
+once. This covers an MSHR that was freed and reallocated to another line, and
+a stale tracker match from P1, which P3 does not recheck. In the same way, an
+operation that found no hit-response slot at P0 retries ready at once if a
+slot is free at P3.
 
 Retry causes:
 
-- the line's MSHR no longer takes targets, its target list is full, or it is
-  a bypass and the request writes
+- no hit-response slot was free at P0
 - the line is in the write tracker, a write that has no B yet
+- the line's MSHR fails the P3 join check (see MSHRs and fills)
 - a miss finds no free MSHR
-- a dirty victim or a write-through finds no free write-back or tracker entry
-- a maintenance operation meets a way reserved by an MSHR
+- a dirty victim or a write-through finds no free write-back entry and
+  tracker entry
+- a maintenance operation meets a way reserved by an MSHR, or a dirty line
+  finds no write-back entry
 
-Starvation rule. When the oldest entry of the table retries for lack of an
-MSHR, a write-back entry or a tracker entry, the next entry of that class that
-frees is held for it. Younger operations see one entry fewer of that class
-until the oldest entry commits. Without the hold, younger misses that issue
-ahead of it can take every freed entry indefinitely.
+Starvation rule. There is one hold per class, one for MSHRs and one for
+write-back entries together with tracker entries. When the operation flagged
+oldest at pick retries for lack of an entry of a class, the hold is set with
+its table index. While it is set, every other operation sees one entry fewer
+of that class, and the hold clears when the holding entry commits. Without
+the hold, younger misses that issue ahead of it can take every freed entry
+indefinitely.
+
+Writes and write-throughs are completed at P3. A write that joins an MSHR
+leaves its data in the write-data buffer, and the same P3 sets the dirty bit
+in the reserved way, so every tag write stays in P3 and the fill engine writes
+only the data array. A write miss installs its tag dirty. A write-through's
+order is fixed at P3, because later requests for the line match its tracker
+entry and retry until its B response.
+
+MSHRs, write-back entries and tracker entries are allocated lowest free index
+first.
+
+The ordering and retry rules were model-checked in Murphi, see doc: Protocol
+model. That model has no stall beyond the set interlock.
 
 MSHRs and fills
 ---------------
@@ -199,32 +283,58 @@ MSHR states:
 
    * - State
      - Meaning
-   * - free
+   * - idle
      - no line
    * - pending
-     - fetch issued or waiting for AR, takes new targets
+     - fetch queued for AR or issued, takes new targets
    * - draining
      - claimed by the fill engine, targets being walked
    * - writing
-     - merged line on its way into the data array
+     - merged line on its way into the data array, until the cycle of the
+       freed pulse
 
-Claim rule. The fill engine moves an MSHR from pending to draining one cycle
-before it reads the target count, and P3 treats an MSHR claimed in that cycle
-as closed. P3 joins a request to an MSHR only if, in P3, the entry is still
+Every allocation queues its AR request in allocation order. Each MSHR keeps up
+to 8 targets in arrival order in the target RAM, the first being the request
+that missed. Target writes are registered one cycle after P3.
+
+Join check. P3 joins a request to an MSHR only if, in P3, the entry is still
 pending, still holds the same line (it may have been freed and reallocated
-since P1), is not being claimed and has a free target place. Otherwise the
-request retries.
+since P1), is not being claimed, has a free target place, and is not a bypass
+fetch when the request writes. Otherwise the request retries.
 
-Each MSHR keeps up to 8 targets in arrival order, the first being the request
-that missed. Writes are completed when they join. On the R beat the engine
-walks the targets. A read gets the line as merged so far, and a write merges
-its bytes from the write-data buffer. Before it pops the R FIFO the engine
-takes a slot in the fill-response queue for each read target, so it never
-competes with P5 for the hit-response queue. The line then goes to the data
-array with fresh ECC, and only after that write is the MSHR freed, so its CAM
-covers the line until the data is in place. A fill with one read target takes
-one cycle, so the engine sustains a fill per cycle. R beats wait in a small
-FIFO while the engine stalls, and RREADY falls when it is full.
+The fill engine has six stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - F0
+     - R beat at the head of the R FIFO. The entry is claimed in the first
+       cycle its beat is at the head, and the join check treats the head entry
+       as closed in that cycle, so the target count read here is final. The
+       beat is popped once the fill-response queue has a place for every read
+       target and F1 is free.
+   * - F1
+     - target walk, one target RAM read per cycle
+   * - F2
+     - target out of the RAM, write-data buffer read for a write target
+   * - F3
+     - merge of a write target's bytes, or a read response with the line as
+       merged so far. A write target frees its write-data buffer entry.
+   * - F4
+     - after the last target, the line goes to the data array fill port with
+       fresh ECC. A bypass fetch skips the write.
+   * - F5
+     - freed pulse, the entry becomes idle in the next cycle
+
+Only after the data array accepts the line is the MSHR freed, so its CAM
+covers the line until the data is in place. Because the engine reserves
+fill-response places before it pops, it never competes with P5 for the
+hit-response queue. A fill with one target walks in one cycle, so the engine
+sustains a fill per cycle. R beats wait in a 4-entry FIFO in the AXI master
+while the engine stalls, and RREADY falls when it is full.
 
 A read miss with no eligible way, or one the predictor bypasses, gets a bypass
 MSHR. It fetches and answers its read targets without installing the line.
@@ -239,20 +349,22 @@ Write-backs and the write tracker
 A dirty victim is evicted only when its write-back entry and a tracker entry
 are reserved in the same P3. That closes the deadlock in which fills wait for
 write-back space held by lines that wait for fills. The victim is read in P4,
-corrected in P5 and placed in the entry. The entry is freed when the W beat is
-accepted. The tracker entry holds the line address and AXI ID until B, so
-write-back entries are not held for the memory round trip. A write-through
-takes the same pair of entries and carries the write's byte enables as its
-strobe.
+corrected in P5 and placed in the entry. Entries are sent in the order their
+data arrived, and an entry is freed when its W beat is accepted. The tracker
+entry holds the line address until B, so write-back entries are not held for
+the memory round trip. A write-through takes the same pair of entries and
+carries the write's byte enables as its strobe.
 
 Requests for a line in the tracker retry until its B. This also keeps two
 writes of one line off AXI together. While maintenance has work, 8 tracker
 entries and 4 write-back entries are kept for it.
 
-The AXI master hands each read and each write a free ID from its own pool. An
-ID returns to its pool only at the R or B handshake, so every return is
-matched by ID alone. A beat whose ID is not in flight is dropped and
-recorded.
+The AXI master hands each read and each write a free ID from its own pool and
+keeps the MSHR or tracker index and the line address in an ID table. An ID returns to its pool only
+at the R or B handshake, so every return is matched by ID alone. A beat whose
+ID is not in flight is dropped and recorded. AW and W of one write-back are
+driven from the same held request, and its ID is kept until both handshakes
+are done. RREADY and BREADY come up one cycle after reset ends.
 
 Replacement
 -----------
@@ -263,6 +375,9 @@ immediate. The victim selector works in two halves across P2 and P3.
 - Classes. Invalid eligible ways first, lowest way. Then preferred lines,
   those outside their owner's current mask or owned by a partition over its
   maximum. Then the rest. Ranking applies within a class.
+- Ranking. P2 builds a pairwise rank matrix over the 16 ways and registers
+  it. P3 ranks each class through the matrix in parallel and takes the first
+  non-empty class.
 - SRRIP ranks by largest RRPV and inserts at 2. A hit sets 0. When SRRIP picks
   a valid victim, the other valid lines age by three minus the victim's RRPV
   in the same write.
@@ -279,27 +394,42 @@ from the signature with the prefetch flag. A row holds the hit and miss entry
 of one signature, so the lookup starts in P1 before the hit is known. Lookups
 and training both need a read every cycle, so the table is held twice and
 both copies are written together. One copy serves lookups and one serves
-training reads. Every entry has its own check bits, and an error in either
-copy sets the slice-wide SRRIP force.
+training reads. Training runs in three stages (T0 read, T1 step, T2 write),
+and T1 forwards the two updates written after its read was issued. Every
+entry has its own check bits, and an error in either copy sets the
+slice-wide SRRIP force.
+
+During the reset sweep, and for the group being flushed, lookups return the
+reset value, and so does an entry with an uncorrectable error. The sweep
+writes one row per cycle, and a training write in T2 takes the write port
+first. Training is not accepted while a sweep runs. A training update is
+dropped if a flush of its group ran between its read and its write.
 
 The sampler holds 64 sets picked by the rotation key, each with an 8-bit
-timestamp and 32 entries. Entries carry distinct times, because one entry is
-written per access, so at most one expires per access. Training goes through
-a small queue in front of the training port and is a temporal-difference
-step of the difference shifted right by 4, at least 1. Updates are dropped
-when the queue is full, and a training update is dropped if a flush of its
-group ran between its read and its write.
+timestamp and 32 entries, one RAM row per set. Accesses to sampled sets wait
+in a 4-entry queue and go through three stages (S0 read, S1 evaluate, S2
+oldest entry and update). Entries carry distinct times, because one entry is
+written per access, so at most one expires per access. An access makes at most
+two training updates. An expiring entry frees a place, so no oldest entry is
+replaced in that access. The pair waits in a 4-entry queue in front of the
+training port, and when the queue is full the newest pair is dropped. With one
+request in flight no update is ever dropped. Rotation clears every entry in
+one cycle, because a row not written since the last rotation reads as empty
+and is written whole on its first update.
 
 Dueling selectors are per partition, with 32 leader sets of each policy per
-partition chosen by a fixed function of the set index and the partition.
+partition chosen by the function in doc: Sweetfern-LLC slice interface,
+Policy of a request. The selectors stand still while
+``STATUS.SRRIP_FORCE`` is set or a policy is forced.
 
 Partitions
 ----------
 
-The partition controller holds the active masks and quotas and the occupancy,
-miss and dueling counters. Occupancy changes only in P3, where one operation
-moves at most one line from the victim's owner to the new owner, or removes
-one. The P2 eligibility logic takes the counters with that change forwarded.
+The partition controller holds the occupancy, miss and dueling counters and
+reads the masks and quotas from the active configuration. Occupancy changes
+only in P3, where one operation moves at most one line from the victim's owner
+to the new owner, or removes one. The P2 eligibility logic takes the quota
+flags with that change forwarded.
 
 Eligibility follows the interface rules exactly. The two that need care are
 that minimum-quota protection holds only inside the owner's current mask, and
@@ -310,86 +440,153 @@ partition at its maximum grows past it through invalid ways.
 Maintenance
 -----------
 
-The engine issues operations through the slot and gets at least every other
-slot while it has work. Cache commands run one at a time and a second one is
-refused, which rules out an enable in the middle of the same way's disable.
-Predictor flush and sampler rotation run beside them with their own busy bit.
+The engine presents one operation at a time to the issue slot and keeps the
+operations in flight in an 8-entry queue, whose head is answered at P3.
+Retried operations wait for their event, and one with no event the engine can
+see goes again after a fixed delay. Walk and scrub operations alternate when
+both wait. Cache commands run one at a time and a second one is refused,
+which rules out an enable in the middle of the same way's disable. Predictor
+flush and sampler rotation run beside them with their own busy bit.
 
-- Walks step through sets, and for set and way or address commands through
-  one operation. Each operation is a normal P3 decision, so it retries on a
-  reserved way like a request.
+- Walks step through sets in the inner loop, so consecutive operations never
+  meet in one set. Set and way or address commands issue one operation. Each
+  operation is a normal P3 decision, so it retries on a reserved way like a
+  request.
 - A clean's end waits for every tracker entry live at the end of its walk,
   traffic's included, to get its B.
+- ``MAINT_STATUS.WB_ERROR`` is set when any tracker entry is freed by an error
+  response while a clean (including a way disable) runs, and cleared when a
+  cache command is accepted.
 - Way disable marks the way as being disabled at the command write, so P2
   stops choosing it. The walk writes back and invalidates the way set by set,
   revisits sets whose way was reserved, and sets the disabled bit after the
   last B of its own write-backs. From then on the way is masked out of tag
   checks, hits and victims.
-- The predictor flush rewrites the 512 entries of one group through both
-  copies and raises a flag that drops training updates in flight for that
-  group.
-- The scrubber issues one operation per interval. It checks all tag words of a
-  set and one data line, stepping through sets first, and skips invalid,
-  reserved and disabled ways.
-- After reset the sweep writes every tag and replacement-state word and every
-  predictor entry, and only then does ingress return its credits.
+- The predictor flush rewrites the 256 rows (512 entries) of one group
+  through both copies, one row per cycle.
+- The scrubber issues one operation per interval. It checks the whole tag set
+  and the data line of its current way only, stepping through sets first, and
+  skips invalid, reserved and disabled ways. An interval that ends while the
+  previous scrub still waits is merged into it.
+- After reset the sweep writes one set per cycle, every tag and
+  replacement-state word, while the predictor and sampler run their own
+  sweeps beside it. Only when all three are done does ingress return its
+  credits.
 
 Errors and poison
 -----------------
 
-Tag errors are found in P1 and P2 on every lookup of an enabled way.
-Corrected words are used and rewritten with the P3 write. An uncorrectable
-word makes the way invalid for hit and victim search and is rewritten invalid,
-and if its raw valid bit was set the counter named by its raw partition field
-is decremented, saturating at zero.
+Tag errors are found in P1 on every lookup of an enabled way and acted on in
+P3. Corrected words are used and rewritten with the P3 write. An
+uncorrectable word makes the way invalid for hit and victim search. Only the
+lowest uncorrectable way of an operation is rewritten invalid, and if its raw
+valid bit was set the counter named by its raw partition field is
+decremented, saturating at zero. Other uncorrectable ways count as invalid and
+are handled by later accesses. An operation reports one tag error event. An
+uncorrectable way takes precedence, and otherwise the event carries the number
+of corrected ways, capped at 8.
 
-Data errors are found in P5. Single-bit errors are corrected and the line is
-rewritten through P6 and P7. A double-bit error poisons the granule, and the
-granule is rewritten with a poison encoding so that it stays poisoned. Poison
-travels as one bit per granule on the write-data buffer, the response queues,
-the write-back entries, WUSER and RUSER.
+Data errors are found in P5. Single-bit errors are corrected. A double-bit
+error poisons the granule, and the granule is rewritten with a poison
+encoding so that it stays poisoned. A corrected or poisoned line is written
+back in place only when P4 read it and it stays, that is for a scrub or a read
+hit. A write hit writes the corrected line with its merge, and a line read for
+a write-back is not rewritten. One data error event is made per line, an
+uncorrectable granule taking precedence, with the granule mask as detail.
+Poison travels as one bit per granule on the write-data buffer, the response
+queues, the write-back entries, WUSER and RUSER.
 
 On an AXI read error the fill engine answers read targets with error status,
 starts the merge from a line with every granule poisoned and merges the write
-targets into it, so a granule a write covers in full is clean. AXI write
-errors free their tracker entry and are recorded.
+targets into it, so a granule a write covers in full is clean. With no write
+target the line is installed poisoned and clean. AXI write errors free their
+tracker entry and are recorded.
+
+Error events come from eight sources. When several recorded errors come in one
+cycle, the record takes the one from the lowest source and sets its overflow
+flag. Correctable counts of one cycle add.
 
 RAMs
 ----
 
 Every array sits behind ``sfl_ram_1p`` or ``sfl_ram_1r1w``. The simulation
-models start from random contents, so nothing depends on power-up values. For
-synthesis the wrappers map arrays larger than 4,096 bits onto the ASAP7
-macros: ``fakeram7_*`` (single port, no write mask) and ``fakeregfile_*``
-(one read, one write, with a write mask). Smaller arrays stay as flops.
+models start from random contents, so nothing depends on power-up values. With
+``SFL_ASAP7_MACROS`` defined, as in the synthesis flow, a wrapper whose array
+holds more than 4,096 bits is tiled onto ASAP7 macros. ``sfl_ram_1p`` uses
+``fakeram7_256x256`` (single port, no write mask) and ``sfl_ram_1r1w`` uses
+``fakeregfile_128x64`` (one read, one write, with a write mask). Smaller arrays
+and every FIFO stay as flops.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 44 26
+   :widths: 22 26 16 18 18
 
    * - Array
-     - Organization at 2,048 sets
-     - Wrapper and macro
+     - Rows x bits
+     - Wrapper
+     - Tiles at S = 11
+     - Tiles at S = 8
    * - tag
-     - 2,048 rows of 16 ways, each tag, valid, dirty, partition, prefetched,
-       reused and 7 check bits, written per way
-     - 1R1W with mask, ``fakeregfile_*``
+     - 2^S x 16 ways of a tag word (tag, valid, dirty, partition, prefetched,
+       reused) and 7 check bits, written per way. 736 bits at S = 11, 784 at
+       S = 8.
+     - 1R1W
+     - 192 regfile
+     - 26 regfile
    * - replacement state
-     - 2,048 rows of 16 ETR and RRPV fields and a 3-bit access count
-     - 1R1W, ``fakeregfile_*``
+     - 2^S x 99, 16 ETR and RRPV fields and a 3-bit access count
+     - 1R1W
+     - 32 regfile
+     - 4 regfile
    * - data
-     - 16 way banks of 2,048 lines of 576 bits
-     - single port, ``fakeram7_*``
+     - 16 way banks of 2^S x 576, eight granules with 8 check bits each
+     - 1P
+     - 384 fakeram (24 per bank)
+     - 48 fakeram (3 per bank)
    * - predictor
-     - two copies of 1,024 rows, each a hit and a miss entry of 7 bits and
-       5 check bits
-     - 1R1W each, ``fakeregfile_*``
+     - two copies of 1,024 x 24, a hit and a miss entry of 7 bits and 5 check
+       bits
+     - 1R1W
+     - 16 regfile
+     - 16 regfile
    * - sampler
-     - 64 sets of 32 entries and a timestamp
-     - 1R1W, ``fakeregfile_*``
-   * - write-data buffer, write-back buffer
-     - 32 lines each with byte enables or poison
-     - 1R1W, ``fakeregfile_*``
-   * - hit-response and fill-response queues
-     - 16 and 8 lines with poison
-     - 1R1W, ``fakeregfile_*``
+     - 64 x 1,032, a timestamp and 32 entries of 32 bits
+     - 1R1W
+     - 17 regfile
+     - 17 regfile
+   * - write-data buffer
+     - 32 x 584, line, byte enables and poison
+     - 1R1W
+     - 10 regfile
+     - 10 regfile
+   * - write-back buffer
+     - 32 x 584, line, strobe and poison
+     - 1R1W
+     - 10 regfile
+     - 10 regfile
+   * - hit-response queue
+     - 16 x 534, line, poison and response header
+     - 1R1W
+     - 9 regfile
+     - 9 regfile
+   * - fill-response queue
+     - 8 x 534
+     - 1R1W
+     - 9 regfile
+     - 9 regfile
+   * - MSHR targets
+     - 512 x 18, 8 places per MSHR of ID, write flag and buffer index
+     - 1R1W
+     - 4 regfile
+     - 4 regfile
+   * - AXI read and write ID tables
+     - 64 x 48 each
+     - 1R1W
+     - flops
+     - flops
+
+The queues held in flops are the R FIFO (4 x 527), the AR request queue
+(64 x 48), the pending write queue that pairs write-data flits with requests
+(32 x 60), the write-back send queue (32 x 11), the maintenance in-flight queue
+(8 x 63 at S = 11) and the sampler access and training queues (4 x 34 at
+S = 11 and 4 x 38).

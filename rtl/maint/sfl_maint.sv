@@ -8,7 +8,6 @@ module sfl_maint
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_live_t                           cfg_live,
     // verilator lint_on UNUSEDSIGNAL
-    // The write-back error flag has no source, so its clear is not read.
     // verilator lint_off UNUSEDSIGNAL
     input  maint_cmd_t                          regs_maint_cmd,
     // verilator lint_on UNUSEDSIGNAL

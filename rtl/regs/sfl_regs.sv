@@ -298,7 +298,7 @@ module sfl_regs
       end
       RegErrAddrLo: read_value = record.addr[AddrLoBits-1:0];
       RegErrAddrHi: read_value[AddrHiBits-1:0] = record.addr[LineAddrBits-1:AddrLoBits];
-      RegErrSet: read_value[SetBits-1:0] = record.set;
+      RegErrSet: read_value[ErrIndexBits-1:0] = record.set;
       RegErrId: read_value[TxnIdBits-1:0] = record.id;
       RegSamplerKey: read_value[SetBits-7:0] = maint_status.sampler_key;
       RegCeTagCount: read_value[15:0] = err_regs_status.tag_ce_count;
