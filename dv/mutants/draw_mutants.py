@@ -1,29 +1,41 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults for the mutant table.
 
-Candidate lines are the lines of the unit RTL on which one of the fixed
-operators applies. The lines are shuffled once with shuf, seeded from a fixed
-string, and half of the draw is taken from control logic. The rows are
-appended to the table; rows already there are kept as they are.
+The candidate lines are the code lines of the unit RTL (the files of the
+rtl/<dir>/files.f lists and of rtl/common.f) on which an operator of the fixed
+list applies. Comments, declarations, package localparams, elaboration
+messages and simulation-only code are left out. The lines are shuffled once
+with shuf, fed by a seeded byte stream, and the first 15 control lines and
+the first 15 data lines are taken. The operator of each line is picked from
+the operators that apply to it by a second seeded shuf. The rows are
+deliberate test bugs, applied only to copies of the RTL by run_mutants.py.
+
+A table that exists is never redrawn. A later draw (--add, with a new seed)
+only appends rows, on lines that hold no row yet.
 """
 
 import argparse
 import csv
+import hashlib
 import os
 import re
 import subprocess
 import sys
+import tempfile
 
-# Fixed operator list: name, pattern, replacement.
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+
+# FIXED OPERATOR LIST
+# name, pattern, replacement; the first match on the line is replaced
 OPERATORS = [
-    ("eq_to_ne", r"==", "!="),
-    ("ne_to_eq", r"!=", "=="),
+    ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne_to_eq", r"!=(?!=)", "=="),
     ("land_to_lor", r"&&", "||"),
     ("lor_to_land", r"\|\|", "&&"),
     ("lt_to_le", r"(?<![<=!])<(?![<=])", "<="),
     ("gt_to_ge", r"(?<![->=])>(?![>=])", ">="),
-    ("ge_to_gt", r">=", ">"),
-    ("plus_to_minus", r"(?<!\+)\+(?![+:])", "-"),
+    ("ge_to_gt", r"(?<![>])>=", ">"),
+    ("plus_to_minus", r"(?<![+])\+(?![+:])", "-"),
     ("minus_to_plus", r"(?<![-\[])-(?![-:>])", "+"),
     ("one_to_zero", r"1'b1", "1'b0"),
     ("zero_to_one", r"1'b0", "1'b1"),
@@ -33,107 +45,247 @@ OPERATORS = [
     ("bor_to_band", r"(?<![|])\|(?![|])", "&"),
 ]
 
-CONTROL_WORDS = re.compile(
-    r"\b(if|case|valid|ready|state|busy|retry|stall|grant|free|hold|credit|"
-    r"claim|pending|done|full|empty|hit|match|wait|enable|en|req|ack)\w*",
-    re.IGNORECASE,
-)
+# UNITS AND TESTS
+# unit: (RTL file list, test). A test is dv/unit/<folder>/<name>.f, written
+# <folder>/<name>, or a top-level case, written top/<case>.
+UNITS = {
+    "ingress": ("rtl/sfl_ingress.f", "ingress/tb_sfl_ingress"),
+    "tag_pipe": ("rtl/sfl_tag_pipe.f", "tag_pipe/tb_sfl_tag_pipe"),
+    "victim_sel": ("rtl/sfl_victim_sel.f", "victim_sel/tb_sfl_victim_sel"),
+    "partition_ctrl": ("rtl/sfl_partition_ctrl.f", "partition_ctrl/tb_sfl_partition_ctrl"),
+    "predictor": ("rtl/sfl_predictor.f", "predictor/tb_sfl_predictor"),
+    "sampler": ("rtl/sfl_sampler.f", "predictor/tb_sfl_sampler"),
+    "data_array": ("rtl/sfl_data_array.f", "data_array/tb_sfl_data_array"),
+    "mshr": ("rtl/sfl_mshr.f", "mshr/tb_sfl_mshr"),
+    "wbb": ("rtl/sfl_wbb.f", "wbb/tb_sfl_wbb"),
+    "axi_master": ("rtl/sfl_axi_master.f", "axi_master/tb_sfl_axi_master"),
+    "stash_rsp": ("rtl/sfl_stash_rsp.f", "stash_rsp/tb_sfl_stash_rsp"),
+    "regs": ("rtl/sfl_regs.f", "regs/tb_sfl_regs"),
+    "err_rec": ("rtl/sfl_err_rec.f", "regs/tb_sfl_regs"),
+    "maint": ("rtl/sfl_maint.f", "maint/tb_sfl_maint"),
+}
 
-SKIP = re.compile(r"^\s*(//|import|module|endmodule|package|endpackage|`|assert|assume|cover|"
-                  r"property|sequence|localparam|parameter|typedef)")
+# The library has one test per module. The reset synchronizer has no unit
+# test and is checked by the top-level reset case.
+COMMON_LIST = "rtl/common.f"
+COMMON_TESTS = {
+    "sfl_secded_pkg": "secded/tb_sfl_secded",
+    "sfl_secded_enc": "secded/tb_sfl_secded",
+    "sfl_secded_dec": "secded/tb_sfl_secded",
+    "sfl_ram_1p": "ram/tb_sfl_ram",
+    "sfl_ram_1r1w": "ram/tb_sfl_ram",
+    "sfl_fifo": "fifo/tb_sfl_fifo",
+    "sfl_rr_arb": "arb/tb_sfl_rr_arb",
+    "sfl_age_matrix": "age_matrix/tb_sfl_age_matrix",
+    "sfl_rst_sync": "top/rr_reset_mid_traffic",
+}
+# The macro tiling of the RAM wrappers only elaborates with the macro define
+MACRO_BLOCK_TEST = "ram/tb_sfl_ram_macro"
+
+# CLASSIFICATION
+# Control: a statement with a branch or select condition, one that sets a
+# decision flag to a constant bit, or one that names a handshake, state,
+# enable or counter signal. Data: every other statement.
+CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?(if|case|unique\s+case|priority\s+case)\b|\?")
+CONTROL_TOKENS = {
+    "valid", "ready", "state", "busy", "retry", "stall", "grant", "free", "hold", "credit",
+    "credits", "claim", "pending", "done", "full", "empty", "hit", "match", "wait", "en",
+    "enable", "ack", "lock", "fire", "push", "pop", "take", "accept", "start", "last", "pick",
+    "sel", "select", "kill", "flush", "count", "live", "alloc", "issue", "rst", "reset", "busy",
+    "oldest", "reserve", "reserved", "refuse", "commit", "drain", "stop", "go", "idle",
+}
+
+DECLARATION = re.compile(
+    r"^\s*(input|output|inout|logic|wire|reg|bit|byte|int|integer|genvar|typedef|struct|enum|"
+    r"parameter|[a-z_][a-z0-9_]*_t)\b(?!.*=)", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(`|import|parameter|module|endmodule|package|endpackage|function|endfunction|"
+                  r"assert|assume|cover|property|sequence|typedef)\b|\$(error|fatal|warning|info|display)")
 
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+
+
+def read_list(path, seen=None):
+    """Files of a .f list, following nested -f lists."""
+    files = []
+    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("-f "):
+                files += read_list(line[3:].strip(), seen)
+            elif line.endswith(".sv"):
+                files.append(line)
+    return files
+
+
+def unit_files():
+    """(unit, file, test) of every unit RTL file under rtl/<dir>/."""
+    common = read_list(COMMON_LIST)
+    result = []
+    for path in common:
+        stem = os.path.splitext(os.path.basename(path))[0]
+        result.append(("common", path, COMMON_TESTS[stem]))
+    for unit, (listing, test) in UNITS.items():
+        for path in read_list(listing):
+            if path in common or os.path.dirname(path) == "rtl":
+                continue
+            result.append((unit, path, test))
+    return result
 
 
 def strip_comment(text):
     return text.split("//", 1)[0]
 
 
-def candidates(files):
-    rows = []
-    for path in files:
-        with open(path, encoding="utf-8") as handle:
-            lines = handle.read().split("\n")
-        for number, text in enumerate(lines, start=1):
-            code = strip_comment(text)
-            if not code.strip() or SKIP.match(code):
-                continue
-            for name, pattern, replacement in OPERATORS:
-                match = re.search(pattern, code)
-                if not match:
-                    continue
-                new = code[: match.start()] + replacement + code[match.end():]
-                if new == code:
-                    continue
-                # nonblocking assignment is no comparison
-                if name in ("lt_to_le",) and "<=" in code[match.start():match.start() + 2]:
-                    continue
-                rows.append((path, number, name, text, new + text[len(code):]))
-                break
-    return rows
+def code_lines(path):
+    """(line number, text, statement, in macro block) of the lines that may be mutated."""
+    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    codes = [strip_comment(text).strip() for text in lines]
+    is_package = any(re.match(r"^package\b", code) for code in codes)
+    conditional = 0
+    macro_block = False
+    for number, text in enumerate(lines, start=1):
+        code = codes[number - 1]
+        if re.match(r"^`(ifdef|ifndef)\b", code):
+            conditional += 1
+        elif re.match(r"^`endif\b", code):
+            conditional -= 1
+        if conditional:
+            continue
+        if re.search(r":\s*g_macro\b", code):
+            macro_block = True
+        elif re.search(r":\s*g_flop\b", code):
+            macro_block = False
+        if not code or SKIP.search(code) or DECLARATION.match(code) or re.match(r"^for\s*\(", code):
+            continue
+        if is_package and re.match(r"^localparam\b", code):
+            continue
+        yield number, text, statement(codes, number - 1), macro_block
 
 
-def shuffled(items, seed):
-    """Shuffle with shuf and a deterministic random source."""
-    source = os.path.join(os.environ.get("TMPDIR", "/tmp"), "sfl_mutant_seed.bin")
-    with open(source, "wb") as handle:
-        block = seed.encode()
-        handle.write((block * (1 << 16))[: 1 << 20])
-    lines = "\n".join(str(index) for index in range(len(items))) + "\n"
+CONTINUED_END = re.compile(r"(&&|\|\||[&|^?:(=+\-{~!])$")
+CONTINUED_START = re.compile(r"^(&&|\|\||[&|^?:)+\-}])")
+
+
+def statement(codes, index):
+    """The code lines of the statement that holds line index."""
+    first = last = index
+    while first > 0 and (CONTINUED_START.match(codes[first]) or CONTINUED_END.search(codes[first - 1])):
+        first -= 1
+    while last + 1 < len(codes) and (CONTINUED_END.search(codes[last])
+                                     or CONTINUED_START.match(codes[last + 1])):
+        last += 1
+    return " ".join(codes[first:last + 1])
+
+
+def applicable(code):
+    """Operators that change the line, with the mutated code."""
+    result = []
+    for name, pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            new = code[: match.start()] + replacement + code[match.end():]
+            if new != code:
+                result.append((name, new))
+    return result
+
+
+def classify(code):
+    if CONDITION.search(code) or re.search(r"=\s*1'b[01]\s*[;,]", code):
+        return "control"
+    tokens = set(re.split(r"[^a-z0-9]+", code.lower().replace("_", " ").replace(".", " ")))
+    tokens |= set(re.split(r"[^a-z0-9]+", code.lower()))
+    return "control" if tokens & CONTROL_TOKENS else "data"
+
+
+def random_source(seed, directory):
+    """A seeded byte stream for shuf (SHA-256 in counter mode)."""
+    path = os.path.join(directory, "random.bin")
+    with open(path, "wb") as handle:
+        for block in range(1 << 14):
+            handle.write(hashlib.sha256(("%s:%d" % (seed, block)).encode()).digest())
+    return path
+
+
+def shuf(count, source):
+    lines = "".join("%d\n" % index for index in range(count))
     out = subprocess.run(["shuf", "--random-source=" + source], input=lines, text=True,
                          capture_output=True, check=True).stdout.split()
-    return [items[int(index)] for index in out]
+    return [int(index) for index in out]
+
+
+def read_table(path):
+    with open(path, encoding="utf-8") as handle:
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")),
+                                   delimiter="\t"))
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", required=True)
+    parser.add_argument("--table", default=os.path.join("dv", "mutants", "mutants.tsv"))
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="sfl-mutants-1")
-    parser.add_argument("--unit", action="append", required=True,
-                        help="unit=test_target=file[,file...]")
+    parser.add_argument("--add", action="store_true",
+                        help="append rows to an existing table (use a new seed)")
     args = parser.parse_args()
-
-    units = {}
-    for spec in args.unit:
-        name, test, files = spec.split("=", 2)
-        units[name] = (test, files.split(","))
+    table = os.path.join(ROOT, args.table)
 
     existing = []
-    if os.path.exists(args.table):
-        with open(args.table, encoding="utf-8") as handle:
-            existing = [row for row in csv.DictReader(
-                (line for line in handle if not line.startswith("#")), delimiter="\t")]
+    if os.path.exists(table):
+        if not args.add:
+            sys.exit("%s exists; a later draw only adds rows (--add --seed NEW)" % args.table)
+        existing = read_table(table)
     taken = {(row["file"], row["line"]) for row in existing}
 
+    # CANDIDATE LINES
     pool = []
-    for name, (test, files) in units.items():
-        for path, number, operator, old, new in candidates(files):
+    for unit, path, test in unit_files():
+        for number, text, whole, macro_block in code_lines(path):
             if (path, str(number)) in taken:
                 continue
-            kind = "control" if CONTROL_WORDS.search(strip_comment(old)) else "data"
-            pool.append(dict(unit=name, file=path, line=str(number), operator=operator,
-                             old=old.strip(), new=new.strip(), test=test, **{"class": kind}))
+            code = strip_comment(text)
+            operators = applicable(code)
+            if not operators:
+                continue
+            pool.append(dict(unit=unit, file=path, line=str(number), text=text, code=code,
+                             operators=operators, test=MACRO_BLOCK_TEST if macro_block else test,
+                             **{"class": classify(whole)}))
 
-    pool = shuffled(pool, args.seed)
-    want_control = args.count // 2
-    picked = [row for row in pool if row["class"] == "control"][:want_control]
-    picked += [row for row in pool if row["class"] == "data"][: args.count - len(picked)]
-    if len(picked) < args.count:
-        sys.exit("not enough candidate lines for %d mutants" % args.count)
+    # DRAW
+    with tempfile.TemporaryDirectory() as scratch:
+        source = random_source(args.seed, scratch)
+        order = shuf(len(pool), source)
+        want = {"control": args.count // 2, "data": args.count - args.count // 2}
+        picked = []
+        for index in order:
+            row = pool[index]
+            if want[row["class"]] > 0:
+                want[row["class"]] -= 1
+                picked.append(row)
+        if any(want.values()):
+            sys.exit("not enough candidate lines for %d mutants" % args.count)
 
-    start = len(existing)
-    for offset, row in enumerate(picked):
-        row["id"] = "M%02d" % (start + offset + 1)
+        # OPERATOR PER LINE
+        for offset, row in enumerate(picked):
+            row["id"] = "M%02d" % (len(existing) + offset + 1)
+            choice = shuf(len(row["operators"]), random_source(args.seed + ":" + row["id"],
+                                                               scratch))[0]
+            name, new = row["operators"][choice]
+            row["operator"] = name
+            row["old"] = row["text"].strip()
+            row["new"] = (new + row["text"][len(row["code"]):]).strip()
 
-    with open(args.table, "w", encoding="utf-8", newline="") as handle:
-        handle.write("# Deliberate test bugs: each row is a one-line fault applied to a copy of the RTL,\n")
-        handle.write("# never to the product. Drawn by dv/mutants/draw_mutants.py.\n")
+    os.makedirs(os.path.dirname(table), exist_ok=True)
+    with open(table, "w", encoding="utf-8", newline="") as handle:
+        handle.write("# Deliberate test bugs. Each row is a one-line RTL fault that run_mutants.py\n")
+        handle.write("# applies to a copy of the RTL, never to the product. Drawn by draw_mutants.py.\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in existing + picked:
             writer.writerow({key: row[key] for key in FIELDS})
-    print("table has %d rows, %d new" % (len(existing) + len(picked), len(picked)))
+    print("%d candidate lines (%d control), table has %d rows, %d new"
+          % (len(pool), sum(row["class"] == "control" for row in pool),
+             len(existing) + len(picked), len(picked)))
 
 
 if __name__ == "__main__":
