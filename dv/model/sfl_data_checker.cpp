@@ -1,5 +1,6 @@
 #include "sfl_data_checker.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace sfl {
@@ -11,11 +12,13 @@ static std::string hex(uint64_t value) {
 }
 
 // Poison is compared on granules the strobe covers whole, bytes on strobed
-// bytes of granules the expected line has not poisoned.
-static bool line_matches(const LineData& observed, const LineData& expected, uint64_t strobe) {
+// bytes of granules the expected line has not poisoned. Loose granules take
+// any value.
+static bool line_matches(const LineData& observed, const LineData& expected, uint64_t strobe,
+                         uint8_t loose = 0) {
   for (unsigned g = 0; g < kGranules; ++g) {
     uint64_t granule = (strobe >> (8 * g)) & 0xff;
-    if (granule == 0) continue;
+    if (granule == 0 || ((loose >> g) & 1)) continue;
     bool expected_poison = (expected.poison >> g) & 1;
     if (granule == 0xff && expected_poison != bool((observed.poison >> g) & 1)) return false;
     if (expected_poison) continue;
@@ -24,6 +27,14 @@ static bool line_matches(const LineData& observed, const LineData& expected, uin
     }
   }
   return true;
+}
+
+static uint8_t full_granules(uint64_t byte_en) {
+  uint8_t full = 0;
+  for (unsigned g = 0; g < kGranules; ++g) {
+    if (((byte_en >> (8 * g)) & 0xff) == 0xff) full |= uint8_t(1u << g);
+  }
+  return full;
 }
 
 DataChecker::DataChecker(std::function<LineData(uint64_t)> initial) { reset(std::move(initial)); }
@@ -53,6 +64,7 @@ DataChecker::History& DataChecker::history(uint64_t line_addr) {
   if (found != lines_.end()) return found->second;
   History& line = lines_[line_addr];
   line.versions.push_back(initial_(line_addr));
+  line.loose.push_back(0);
   return line;
 }
 
@@ -61,6 +73,7 @@ void DataChecker::extend(History& line) {
     const Write& write = line.writes[line.versions.size() - 1];
     if (!write.known) break;
     line.versions.push_back(merge_line(line.versions.back(), write.data, write.byte_en));
+    line.loose.push_back(line.loose.back() & uint8_t(~full_granules(write.byte_en)));
   }
 }
 
@@ -70,6 +83,7 @@ void DataChecker::prune(History& line) {
   size_t drop = needed - line.base;
   if (drop == 0 || drop >= line.versions.size()) return;
   line.versions.erase(line.versions.begin(), line.versions.begin() + long(drop));
+  line.loose.erase(line.loose.begin(), line.loose.begin() + long(drop));
   line.writes.erase(line.writes.begin(), line.writes.begin() + long(drop));
   line.base += drop;
 }
@@ -123,8 +137,9 @@ void DataChecker::write_data(uint16_t txn_id, const LineData& data, uint64_t byt
 void DataChecker::check_read(const Pending& pending, const LineData& data) {
   History& line = history(pending.line_addr);
   const LineData& expected = line.versions[pending.version - line.base];
+  uint8_t loose = line.loose[pending.version - line.base];
   ++reads_checked_;
-  if (!unknown_lines_.count(pending.line_addr) && !line_matches(data, expected, kAllBytes)) {
+  if (!unknown_lines_.count(pending.line_addr) && !line_matches(data, expected, kAllBytes, loose)) {
     fail("read txn " + hex(pending.txn_id) + " line " + hex(pending.line_addr) + " version " +
          std::to_string(pending.version) + "\n  expected " + hex_line(expected) + "\n  observed " +
          hex_line(data));
@@ -185,7 +200,8 @@ void DataChecker::memory_write(uint64_t line_addr, const LineData& data, uint64_
   ++memory_writes_checked_;
   if (unknown_lines_.count(line_addr)) return;
   for (size_t version = line.memory_version; version < line.base + line.versions.size(); ++version) {
-    if (line_matches(data, line.versions[version - line.base], strobe)) {
+    if (line_matches(data, line.versions[version - line.base], strobe,
+                     line.loose[version - line.base])) {
       line.memory_version = version;
       prune(line);
       return;
@@ -204,10 +220,50 @@ void DataChecker::line_dropped(uint64_t line_addr) {
     return;
   }
   LineData memory = line.versions[line.memory_version - line.base];
+  uint8_t loose = line.loose[line.memory_version - line.base];
   line.base += line.versions.size() - 1;
   line.memory_version = line.base;
   line.versions.assign(1, memory);
+  line.loose.assign(1, loose);
   line.writes.clear();
+}
+
+// A failed fetch installs the line with every granule poisoned and merges its
+// write targets, so the versions from the one the fetch read onward are rebuilt
+// on a poisoned base. Granules left poisoned may later come back from memory
+// unpoisoned (a clean poisoned line evicted and fetched again), so they are
+// loose until a write covers them whole.
+void DataChecker::fetch_started(uint64_t line_addr) {
+  History& line = history(line_addr);
+  line.fetch_bound = line.base + line.writes.size();
+}
+
+void DataChecker::fetch_failed(uint64_t line_addr, const LineData& memory) {
+  if (unknown_lines_.count(line_addr)) return;
+  History& line = history(line_addr);
+  size_t last = std::min(line.fetch_bound, line.base + line.versions.size() - 1);
+  size_t fetched = line.base + line.versions.size();
+  for (size_t version = std::max(line.memory_version, line.base); version <= last; ++version) {
+    if (line_matches(memory, line.versions[version - line.base], kAllBytes,
+                     line.loose[version - line.base])) {
+      fetched = version;
+    }
+  }
+  if (fetched == line.base + line.versions.size()) {
+    fail("failed fetch of line " + hex(line_addr) + " read memory that matches no version from " +
+         std::to_string(line.memory_version) + " to " + std::to_string(last) + "\n  memory " +
+         hex_line(memory));
+    unknown_lines_.insert(line_addr);
+    return;
+  }
+  size_t index = fetched - line.base;
+  line.versions[index].poison = 0xff;
+  line.loose[index] = 0xff;
+  for (++index; index < line.versions.size(); ++index) {
+    const Write& write = line.writes[index - 1];
+    line.versions[index] = merge_line(line.versions[index - 1], write.data, write.byte_en);
+    line.loose[index] = line.loose[index - 1] & uint8_t(~full_granules(write.byte_en));
+  }
 }
 
 // END OF TEST
@@ -231,7 +287,7 @@ void DataChecker::check_memory(const std::function<LineData(uint64_t)>& memory) 
       continue;
     }
     LineData observed = memory(line_addr);
-    if (!line_matches(observed, line.versions.back(), kAllBytes)) {
+    if (!line_matches(observed, line.versions.back(), kAllBytes, line.loose.back())) {
       fail("memory line " + hex(line_addr) + " at the end\n  expected " +
            hex_line(line.versions.back()) + "\n  observed " + hex_line(observed));
     }

@@ -45,6 +45,12 @@ class DataChecker {
   void line_dropped(uint64_t line_addr);
   // An AXI write error lost the line: nothing about it is compared any more.
   void line_unknown(uint64_t line_addr) { unknown_lines_.insert(line_addr); }
+  // An AR of the line was accepted. Every write accepted before it was
+  // committed ahead of the fetch or joined it.
+  void fetch_started(uint64_t line_addr);
+  // The fetch of the line got an AXI read error. memory is the line memory
+  // held, so the version the fetch read can be found.
+  void fetch_failed(uint64_t line_addr, const LineData& memory);
 
   // END OF TEST
   // After a full clean every written line in memory must equal its latest version.
@@ -69,9 +75,11 @@ class DataChecker {
   struct History {
     size_t base = 0;                  // version number of versions[0]
     std::vector<LineData> versions;   // versions known so far, from base
+    std::vector<uint8_t> loose;       // granules of each version with any value allowed
     std::vector<Write> writes;        // writes from version base on
     size_t memory_version = 0;        // version memory holds
     std::multiset<size_t> open_reads;  // versions outstanding reads expect
+    size_t fetch_bound = 0;            // writes accepted before the latest AR
   };
   struct Pending {
     uint16_t txn_id = 0;

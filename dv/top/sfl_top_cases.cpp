@@ -2,6 +2,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <functional>
 #include <memory>
 #include <set>
 #include <string>
@@ -1407,6 +1408,841 @@ bool perf_way_disable(const CaseArgs& args) {
   return tb.finish();
 }
 
+// DIRECTED REVIEW CASES
+constexpr unsigned kTrainingSignatures = 64;
+constexpr unsigned kRaceSets = 512;
+constexpr unsigned kRacePerSet = 6;
+
+unsigned set_of(uint64_t line) { return unsigned((line ^ (line >> kSetBits)) & kSetMask); }
+
+bool wait_for(TopTb& tb, const std::function<bool()>& done, uint64_t limit, const std::string& what) {
+  uint64_t start = tb.cycle();
+  while (!done()) {
+    if (!tb.ok()) return false;
+    if (tb.cycle() - start > limit) {
+      tb.fail(what + " not seen after " + std::to_string(limit) + " cycles");
+      return false;
+    }
+    tb.step();
+  }
+  return true;
+}
+
+// Writes the arguments and the command, then polls for its done bit
+bool run_command(TopTb& tb, uint32_t code, uint32_t arg, uint64_t limit = 200000) {
+  bool predictor = code == SFL_MAINT_PRED_FLUSH || code == SFL_MAINT_SAMPLER_ROTATE;
+  uint32_t done_bit = predictor ? SFL_MAINT_STATUS_PRED_DONE : SFL_MAINT_STATUS_CACHE_DONE;
+  tb.write_reg(SFL_MAINT_STATUS_OFFSET, done_bit | SFL_MAINT_STATUS_REFUSED);
+  tb.write_reg(SFL_MAINT_ARG_OFFSET, arg);
+  tb.write_reg(SFL_MAINT_CMD_OFFSET, code);
+  uint64_t start = tb.cycle();
+  while (tb.ok()) {
+    uint32_t status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+    if (status & SFL_MAINT_STATUS_REFUSED) {
+      tb.fail("maintenance command " + hex64(code) + " refused");
+      return false;
+    }
+    if (status & done_bit) return true;
+    if (tb.cycle() - start > limit) {
+      tb.fail("maintenance command " + hex64(code) + " not done after " + std::to_string(limit) +
+              " cycles");
+      return false;
+    }
+    tb.step(8);
+  }
+  return false;
+}
+
+MeshRequest directed(Rng& rng, uint8_t opcode, uint64_t line, uint8_t partition, uint64_t byte_en = kAllBytes) {
+  Mix mix;
+  mix.prefetch = 0.0;
+  MeshRequest request;
+  fill_request(rng, mix, opcode, line, partition, request);
+  if (opcode == kOpWritePartial) request.byte_en = byte_en;
+  return request;
+}
+
+// A partial write of X in P1 while X's fill frees the only MSHR and a miss to
+// Z, one cycle ahead of it, takes that MSHR. The other 63 MSHRs are held by
+// fetches whose R beats stay in memory. The release of X's R beat is swept
+// against the two requests.
+bool dr1_mshr_realloc(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing() = fixed_memory();
+  tb.timing().latency_min = tb.timing().latency_max = 16;
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+
+  std::vector<uint64_t> held = random_lines(rng, 63);
+  for (uint64_t line : held) {
+    tb.hold_read(line);
+    tb.send(directed(rng, kOpRead, line, 3));
+  }
+  uint64_t reads_before = tb.ar_count();
+  wait_for(tb, [&] { return tb.ar_count() == reads_before + 63 && tb.outstanding() == 63; }, 4000,
+           "63 held fetches");
+  size_t background = tb.outstanding();
+
+  std::set<uint64_t> read_only;
+  tb.keep_logs = true;
+  unsigned rounds = 0;
+  for (int delay = -8; delay < 32 && tb.ok(); ++delay) {
+    unsigned set_x = unsigned(rng.below(1u << kSetBits));
+    uint64_t x = line_in_set(set_x, random_tag(rng));
+    uint64_t z = line_in_set(set_x ^ 0x155, random_tag(rng));
+    read_only.insert(z);
+
+    // X takes the last MSHR
+    tb.hold_read(x);
+    tb.send(directed(rng, kOpRead, x, 0));
+    if (!wait_for(tb, [&] { return tb.read_pending(x); }, 200, "AR of X")) break;
+    tb.step(4);
+    uint64_t byte_en = rng.next() | 0xffull;
+    if (delay < 0) {
+      tb.release_read(x);
+      tb.step(unsigned(-delay));
+    }
+    tb.send(directed(rng, kOpRead, z, 1));
+    tb.send(directed(rng, kOpWritePartial, x, 0, byte_en));
+    if (delay >= 0) {
+      tb.step(unsigned(delay));
+      tb.release_read(x);
+    }
+    wait_for(tb, [&] { return tb.outstanding() == background && tb.direct_pending() == 0; }, 3000,
+             "round " + std::to_string(rounds) + " answered");
+
+    // X holds the written bytes and Z memory data
+    tb.send(directed(rng, kOpRead, x, 2));
+    tb.send(directed(rng, kOpRead, z, 2));
+    tb.step(2);
+    wait_for(tb, [&] { return tb.outstanding() == background && tb.direct_pending() == 0; }, 3000,
+             "read-back of round " + std::to_string(rounds));
+    ++rounds;
+  }
+  for (uint64_t line : held) tb.release_read(line);
+  tb.wait_idle();
+  run_command(tb, SFL_MAINT_CLEAN_ALL, 0);
+  tb.wait_idle();
+  tb.keep_logs = false;
+  for (const AxiWrite& write : tb.write_log) {
+    if (read_only.count(write.line_addr)) {
+      tb.fail("line Z " + hex64(write.line_addr) + ", only ever read, was written to memory");
+    }
+  }
+  tb.checker().check_memory([&](uint64_t line) { return tb.memory_line(line); });
+  std::printf("%u rounds swept\n", rounds);
+  return tb.finish();
+}
+
+// Read hits and fills with one target, a read or a write, completing together
+// while the mesh withholds response credits
+bool dr4_hit_fill_mix(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing() = fixed_memory();
+  tb.timing().latency_min = 40;
+  tb.timing().latency_max = 90;
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  auto resident = std::make_shared<std::vector<uint64_t>>(resident_lines(rng, 768));
+  preload(tb, *resident);
+  tb.set_rsp_withhold(0.25);
+  Mix hits;
+  hits.read = 0.85;
+  hits.write = 0.0;
+  hits.partial = 0.15;
+  hits.stash = 0.0;
+  for (uint8_t p = 0; p < 3; ++p) {
+    tb.add_agent(requester("hits" + std::to_string(p), p, resident, hits, 1500, 1.0));
+  }
+  // Each miss line is read again soon, mostly as a hit after its fill
+  auto fresh = std::make_shared<uint64_t>(0);
+  Agent misses;
+  misses.name = "misses";
+  misses.rate = 0.5;
+  misses.limit = 1000;
+  misses.generate = [fresh](Rng& rng, MeshRequest& request) {
+    Mix mix;
+    uint64_t n = *fresh;
+    if (n > 8 && rng.below(3) == 0) {
+      fill_request(rng, mix, kOpRead, 0x2000000 + 37 * (n - 1 - rng.below(8)), 3, request);
+      return;
+    }
+    uint8_t opcode = rng.below(3) == 0 ? kOpWritePartial : kOpRead;
+    fill_request(rng, mix, opcode, 0x2000000 + 37 * (*fresh)++, 3, request);
+  };
+  tb.add_agent(misses);
+  uint64_t reads_before = tb.ar_count();
+  run_agents(tb, 200000);
+  if (tb.ar_count() - reads_before < 550) {
+    tb.fail("only " + std::to_string(tb.ar_count() - reads_before) + " fills beside the hits");
+  }
+
+  // Bytes of write targets merged by fills reach memory
+  tb.set_rsp_withhold(0.0);
+  run_command(tb, SFL_MAINT_CLEAN_ALL, 0);
+  tb.wait_idle();
+  tb.checker().check_memory([&](uint64_t line) { return tb.memory_line(line); });
+  return tb.finish();
+}
+
+// Back-to-back write misses of partition 2 to sets full of partition 1 lines,
+// with partition 1 one line above its minimum. Exactly one may take a line of
+// partition 1, the others are written through. The write-throughs show which
+// one allocated, and the model then follows that order.
+bool dr7_quota_boundary(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing() = fixed_memory();
+  RefModel model;
+  ExactRunner runner(tb, model);
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  const uint8_t owner = 1;
+  const uint8_t taker = 2;
+  model.shadow().policy_mode = kModeForceSrrip;
+  runner.commit();
+
+  std::vector<unsigned> sets;
+  while (sets.size() < 9) {
+    unsigned set = 40 + unsigned(rng.below(1900));
+    if (std::find(sets.begin(), sets.end(), set) == sets.end()) sets.push_back(set);
+  }
+  std::vector<uint64_t> owned = lines_in_sets(rng, sets, kWays);
+  for (uint64_t line : owned) runner.access(to_request(directed(rng, kOpWriteFull, line, owner)));
+
+  std::vector<unsigned> full = sets;
+  std::vector<uint64_t> taken;
+  for (unsigned round = 0; round < 7 && tb.ok(); ++round) {
+    model.shadow().quota_min[owner] = uint16_t(model.occupancy(owner) - 1);
+    runner.commit();
+    tb.wait_quiet(16);
+    std::vector<MeshRequest> burst;
+    for (unsigned k = 0; k < 3; ++k) {
+      burst.push_back(directed(rng, kOpWriteFull, line_in_set(full[k], random_tag(rng)), taker));
+    }
+    tb.write_log.clear();
+    tb.rsp_log.clear();
+    tb.keep_logs = true;
+    unsigned spacing = round % 4;
+    for (const MeshRequest& request : burst) {
+      tb.send(request);
+      tb.step(1 + spacing);
+    }
+    tb.wait_quiet(16);
+    tb.keep_logs = false;
+
+    std::vector<size_t> allocated;
+    for (size_t k = 0; k < burst.size(); ++k) {
+      bool through = false;
+      for (const AxiWrite& write : tb.write_log) through = through || write.line_addr == burst[k].line_addr;
+      if (!through) allocated.push_back(k);
+    }
+    std::string where = "round " + std::to_string(round) + " spacing " + std::to_string(spacing);
+    if (allocated.size() != 1) {
+      tb.fail(where + ": " + std::to_string(allocated.size()) +
+              " of 3 misses allocated with the owner one line above its minimum, expected 1");
+      break;
+    }
+    std::vector<MemoryWrite> expected;
+    std::vector<size_t> order = {allocated[0]};
+    for (size_t k = 0; k < burst.size(); ++k) {
+      if (k != allocated[0]) order.push_back(k);
+    }
+    for (size_t k : order) {
+      Outcome out = model.access(to_request(burst[k]));
+      expected.insert(expected.end(), out.memory_writes.begin(), out.memory_writes.end());
+      if ((k == allocated[0]) != out.allocated) tb.fail(where + ": model outcome differs in order");
+    }
+    compare_axi_writes(tb, tb.write_log, expected, where);
+    runner.compare_counters();
+    check_reg(tb, "OCCUPANCY[1] at its minimum", SFL_OCCUPANCY_OFFSET(owner),
+              model.shadow().quota_min[owner]);
+    taken.push_back(burst[allocated[0]].line_addr);
+    full.erase(full.begin() + long(allocated[0]));
+  }
+
+  // The model still follows the slice in these sets
+  std::vector<uint64_t> lines = owned;
+  lines.insert(lines.end(), taken.begin(), taken.end());
+  Mix mix;
+  mix.read = 0.5;
+  mix.write = 0.3;
+  mix.partial = 0.2;
+  mix.stash = 0.0;
+  if (tb.ok() && !run_exact(tb, runner, rng, mix, lines, {owner, taker}, 60)) {
+    tb.fail("exact comparison failed");
+  }
+  return tb.finish();
+}
+
+// A predictor flush of group 1 while sampler training of that group runs.
+// Before the flush its entries are low (flushed to 0 under the same traffic),
+// and the flush writes 127. Training after the flush only sees misses of new
+// lines, which train with 127 and keep 127. A stale update, read before the
+// flush and written after it, leaves a low value. Probe reads into sets full
+// of dirty lines with ETR up to 7 are then bypassed only with the value 127.
+bool dr10_flush_during_training(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing() = fixed_memory();
+  tb.timing().latency_min = tb.timing().latency_max = 60;
+  RefModel model;
+  ExactRunner runner(tb, model);
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  model.shadow().policy_mode = kModeForceLearned;
+  runner.commit();
+  const unsigned group = 1;
+  const unsigned signatures = kTrainingSignatures;
+
+  // Training traffic into 16 sampled sets, every line new, partial tags unique per set
+  std::vector<unsigned> sampled;
+  for (unsigned set = 0; set < model.sets() && sampled.size() < 16; ++set) {
+    if (model.sampler_slot(set) >= 0 && set % 3 == 0) sampled.push_back(set);
+  }
+  auto next = std::make_shared<uint64_t>(0);
+  Agent trainer;
+  trainer.name = "trainer";
+  trainer.rate = 0.5;
+  trainer.generate = [next, sampled](Rng& rng, MeshRequest& request) {
+    uint64_t n = (*next)++;
+    unsigned set = sampled[n % sampled.size()];
+    uint64_t tag = 1 + n / sampled.size();
+    Mix mix;
+    mix.prefetch = 0.0;
+    fill_request(rng, mix, kOpRead, line_in_set(set, tag), rng.below(2) ? 1 : 5, request);
+    request.signature = uint16_t(rng.below(kTrainingSignatures));
+  };
+  tb.add_agent(trainer);
+  tb.step(1600);
+  for (unsigned round = 0; round < 4 && tb.ok(); ++round) {
+    tb.write_reg(SFL_PRED_RESET_VALUE_OFFSET, 0);
+    run_command(tb, SFL_MAINT_PRED_FLUSH, group << SFL_MAINT_ARG_GROUP_SHIFT);
+    tb.step(200 + unsigned(rng.below(200)));
+    tb.write_reg(SFL_PRED_RESET_VALUE_OFFSET, 127);
+    tb.step(unsigned(rng.below(64)));
+    run_command(tb, SFL_MAINT_PRED_FLUSH, group << SFL_MAINT_ARG_GROUP_SHIFT);
+    tb.step(100 + unsigned(rng.below(100)));
+  }
+  std::printf("%llu training requests\n", (unsigned long long)*next);
+  if (*next / sampled.size() >= 4095) tb.fail("partial tags of the training traffic no longer unique");
+  tb.agent(0).limit = tb.agent(0).issued;
+  tb.wait_idle();
+
+  // The model holds group 1 at 127 and an empty cache and sampler
+  model.set_predictor_reset_value(127);
+  MaintCommand flush;
+  flush.op = MaintOp::kPredictorFlush;
+  flush.group = group;
+  model.maintain(flush);
+  MaintCommand invalidate;
+  invalidate.op = MaintOp::kInvalidateAll;
+  runner.maintain(invalidate);
+  MaintCommand rotate;
+  rotate.op = MaintOp::kSamplerRotate;
+  runner.maintain(rotate);
+  for (unsigned p = 0; p < kPartitions; ++p) {
+    check_reg(tb, "OCCUPANCY[" + std::to_string(p) + "] after INVAL_ALL", SFL_OCCUPANCY_OFFSET(p), 0);
+  }
+
+  // Probe sets full of dirty lines inserted with ETR 7 by group 2
+  flush.group = 2;
+  runner.maintain(flush);
+  std::vector<unsigned> probe_sets;
+  for (unsigned set = 1000; probe_sets.size() < 6; set += 37) {
+    if (model.sampler_slot(set) < 0 && std::find(sampled.begin(), sampled.end(), set) == sampled.end()) {
+      probe_sets.push_back(set);
+    }
+  }
+  for (uint64_t line : lines_in_sets(rng, probe_sets, kWays)) {
+    runner.access(to_request(directed(rng, kOpWriteFull, line, 2)));
+  }
+  unsigned bypassed = 0;
+  for (unsigned signature = 0; signature < signatures && tb.ok(); ++signature) {
+    MeshRequest probe = directed(rng, kOpRead, line_in_set(probe_sets[signature % probe_sets.size()],
+                                                           random_tag(rng)),
+                                 signature % 2 ? 1 : 5);
+    probe.signature = uint16_t(signature);
+    if (!runner.access(to_request(probe))) {
+      tb.fail("probe of predictor entry " + std::to_string(group * 512 + signature) +
+              " differs from the model");
+    }
+    if (runner.last().bypass) ++bypassed;
+  }
+  if (bypassed != signatures) {
+    tb.fail("model bypassed " + std::to_string(bypassed) + " of " + std::to_string(signatures) +
+            " probes, so the probe does not tell a stale entry");
+  }
+  return tb.finish();
+}
+
+// RESET
+// Registers written away from their reset values, then a reset with nothing in
+// flight. APB is read in the first cycle after reset, a request flit sent
+// without a credit during the sweep is dropped, and the first request goes out
+// in the cycle after the first credit pulse.
+bool reset_alone(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  std::vector<uint64_t> written = random_lines(rng, 24);
+  for (uint64_t line : written) tb.send(directed(rng, kOpWriteFull, line, 0));
+  tb.wait_idle();
+  tb.write_reg(SFL_WAY_MASK_OFFSET(4), 0x0f0f);
+  tb.write_reg(SFL_QUOTA_OFFSET(4), 0x00200004);
+  tb.write_reg(SFL_POLICY_OFFSET, 0x1f2);
+  tb.write_reg(SFL_PRED_RESET_VALUE_OFFSET, 99);
+  tb.write_reg(SFL_IRQ_ENABLE_OFFSET, 0);
+  tb.write_reg(SFL_COMMIT_OFFSET, SFL_COMMIT_GO);
+  tb.inject_stray_b(4);
+  tb.step(20);
+  uint64_t writes_before = tb.aw_count();
+  tb.wait_quiet(40);
+
+  tb.reset(3, false);
+  check_reg(tb, "STATUS in the first cycle after reset", SFL_STATUS_OFFSET, 0);
+  check_reg(tb, "ERR_STATUS after reset", SFL_ERR_STATUS_OFFSET, 0);
+  check_reg(tb, "ERR_INFO after reset", SFL_ERR_INFO_OFFSET, 0);
+  check_reg(tb, "WAY_MASK[4] after reset", SFL_WAY_MASK_OFFSET(4), SFL_WAY_MASK_RESET);
+  check_reg(tb, "QUOTA[4] after reset", SFL_QUOTA_OFFSET(4), SFL_QUOTA_RESET);
+  check_reg(tb, "POLICY after reset", SFL_POLICY_OFFSET, SFL_POLICY_RESET);
+  check_reg(tb, "PRED_RESET_VALUE after reset", SFL_PRED_RESET_VALUE_OFFSET, SFL_PRED_RESET_VALUE_RESET);
+  check_reg(tb, "IRQ_ENABLE after reset", SFL_IRQ_ENABLE_OFFSET, SFL_IRQ_ENABLE_RESET);
+  check_reg(tb, "OCCUPANCY[0] after reset", SFL_OCCUPANCY_OFFSET(0), 0);
+
+  // A flit without a credit during the sweep
+  MeshRequest early = directed(rng, kOpRead, written[0], 0);
+  early.txn_id = 0x0ab;
+  tb.send_without_credit(early);
+  tb.step(4);
+  if (tb.req_credits() != 0) tb.fail("request credit returned before the sweep ended");
+
+  // The first request at the first credit, then every line reads memory
+  MeshRequest first = directed(rng, kOpRead, written[1], 0);
+  tb.send(first);
+  for (uint64_t line : written) tb.send(directed(rng, kOpRead, line, 1));
+  if (!tb.wait_init()) return tb.finish();
+  if (tb.first_accept_cycle() != tb.first_credit_cycle() + 1) {
+    tb.fail("first request accepted in cycle " + std::to_string(tb.first_accept_cycle()) +
+            ", first credit pulse in cycle " + std::to_string(tb.first_credit_cycle()));
+  }
+  tb.wait_idle();
+  check_reg(tb, "ERR_STATUS after a request without credit", SFL_ERR_STATUS_OFFSET,
+            1u << SFL_ERR_MESH_REQ_CREDIT);
+  if (tb.aw_count() != writes_before) tb.fail("dirty lines written back across a reset");
+  if (tb.ar_count() < written.size()) tb.fail("reads after reset did not all fetch from memory");
+  return tb.finish();
+}
+
+// A reset with fetches and write-backs in flight, then R and B beats of the
+// old transactions delivered after it: each is dropped and recorded, and the
+// traffic after the sweep is unaffected
+bool rr_reset_stale_beats(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing().latency_min = 200;
+  tb.timing().latency_max = 400;
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  auto lines = std::make_shared<std::vector<uint64_t>>(mixed_lines(rng, 300, 12, 26));
+  Mix mix;
+  four_requesters(tb, lines, mix, 100000, 0.7);
+  for (unsigned round = 0; round < 2 && tb.ok(); ++round) {
+    tb.step(1500 + unsigned(rng.below(1000)));
+    if (tb.axi_in_flight() == 0) tb.fail("reset round " + std::to_string(round) + " with no AXI traffic");
+    tb.reset(2 + round * 10, true);
+    check_reg(tb, "STATUS in the first cycle after reset", SFL_STATUS_OFFSET, 0);
+    tb.send(directed(rng, kOpWritePartial, (*lines)[0], 0, rng.next()));
+    unsigned r_id = unsigned(rng.below(kAxiIds));
+    unsigned b_id = unsigned(rng.below(kAxiIds));
+    tb.inject_stray_r(r_id);
+    tb.step(30);
+    check_reg(tb, "ERR_STATUS after a stale R beat", SFL_ERR_STATUS_OFFSET, 1u << SFL_ERR_AXI_STRAY);
+    check_reg(tb, "ERR_INFO after a stale R beat", SFL_ERR_INFO_OFFSET, 1u | (SFL_ERR_AXI_STRAY << 4));
+    check_reg(tb, "ERR_ID after a stale R beat", SFL_ERR_ID_OFFSET, r_id);
+    tb.inject_stray_b(b_id);
+    tb.step(30);
+    check_reg(tb, "ERR_INFO after a stale B beat", SFL_ERR_INFO_OFFSET, 3u | (SFL_ERR_AXI_STRAY << 4));
+    if (!tb.irq()) tb.fail("slice_irq low after stale beats");
+    tb.write_reg(SFL_ERR_STATUS_OFFSET, 0x3ffe);
+    tb.write_reg(SFL_ERR_INFO_OFFSET, 1);
+    if (!tb.wait_init()) break;
+    if (tb.first_accept_cycle() != tb.first_credit_cycle() + 1) {
+      tb.fail("first request after reset accepted in cycle " + std::to_string(tb.first_accept_cycle()) +
+              ", first credit pulse in cycle " + std::to_string(tb.first_credit_cycle()));
+    }
+  }
+  for (size_t a = 0; a < tb.agents(); ++a) tb.agent(a).limit = tb.agent(a).issued + 200;
+  run_agents(tb, 200000);
+  check_reg(tb, "ERR_STATUS after traffic", SFL_ERR_STATUS_OFFSET, 0);
+  return tb.finish();
+}
+
+// SECOND REVIEW
+// A whole-slice clean while a dirty line evicted by traffic waits for its B:
+// the clean completes only after that B
+bool rr_clean_vs_evict(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing() = fixed_memory();
+  tb.set_watchdog(40000);
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  unsigned set = 700 + unsigned(rng.below(600));
+  std::vector<uint64_t> dirty = lines_in_sets(rng, {set}, kWays);
+  for (uint64_t line : dirty) tb.send(directed(rng, kOpWriteFull, line, 0));
+  std::vector<uint64_t> others;
+  for (uint64_t line : random_lines(rng, 80)) {
+    if (set_of(line) != set && others.size() < 64) others.push_back(line);
+  }
+  for (uint64_t line : others) tb.send(directed(rng, kOpWriteFull, line, 0));
+  tb.wait_idle();
+
+  // A miss in the full set evicts one dirty line, whose B is held
+  for (uint64_t line : dirty) tb.hold_write(line);
+  uint64_t writes = tb.aw_count();
+  tb.send(directed(rng, kOpWriteFull, line_in_set(set, random_tag(rng)), 0));
+  wait_for(tb, [&] { return tb.aw_count() > writes; }, 2000, "write-back of the victim");
+  uint64_t victim = 0;
+  for (uint64_t line : dirty) {
+    if (tb.write_pending(line)) victim = line;
+  }
+  for (uint64_t line : dirty) {
+    if (line != victim) tb.release_write(line);
+  }
+  if (!victim) {
+    std::string seen;
+    for (uint64_t line : dirty) seen += tb.write_pending(line) ? " pending" : " -";
+    tb.fail("no write-back of a line of set " + std::to_string(set) + ":" + seen);
+  }
+
+  tb.write_reg(SFL_MAINT_STATUS_OFFSET, 0x3f);
+  tb.write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_CLEAN_ALL);
+  uint64_t start = tb.cycle();
+  // The victim, the other 15 lines of the set, the other lines and the new line
+  const uint64_t clean_writes = 1 + (dirty.size() - 1) + others.size() + 1;
+  bool walked = false;
+  uint64_t walked_cycle = 0;
+  while (tb.ok() && tb.cycle() - start < 60000) {
+    uint32_t status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+    if (status & SFL_MAINT_STATUS_CACHE_DONE) {
+      tb.fail("CLEAN_ALL done while the B of evicted line " + hex64(victim) + " is held");
+      break;
+    }
+    if (!walked && tb.aw_count() - writes == clean_writes && !tb.idle()) {
+      walked = true;
+      walked_cycle = tb.cycle();
+    }
+    if (walked && tb.cycle() - walked_cycle > 3000) break;
+    tb.step(32);
+  }
+  if (!walked) {
+    tb.fail("the clean and the eviction wrote back " + std::to_string(tb.aw_count() - writes) +
+            " lines, expected " + std::to_string(clean_writes));
+  }
+  tb.release_write(victim);
+  uint64_t released = tb.cycle();
+  while (tb.ok() && !(tb.read_reg(SFL_MAINT_STATUS_OFFSET) & SFL_MAINT_STATUS_CACHE_DONE)) {
+    if (tb.cycle() - released > 2000) {
+      tb.fail("CLEAN_ALL not done 2000 cycles after the held B");
+      break;
+    }
+    tb.step(4);
+  }
+  tb.checker().check_memory([&](uint64_t line) { return tb.memory_line(line); });
+  tb.wait_idle();
+  return tb.finish();
+}
+
+// Partitions 1 and 2 at their minimum quotas in ways 0-7 and 8-15 swap masks.
+// Their lines are then outside their owners' masks and unprotected, so every
+// miss of either allocates.
+bool rr_min_quota_mask(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing() = fixed_memory();
+  RefModel model;
+  ExactRunner runner(tb, model);
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  std::vector<unsigned> sets = {300 + unsigned(rng.below(500)), 1200 + unsigned(rng.below(500))};
+  Config& shadow = model.shadow();
+  shadow.policy_mode = kModeForceSrrip;
+  shadow.way_mask[1] = 0x00ff;
+  shadow.way_mask[2] = 0xff00;
+  runner.commit();
+  std::vector<uint64_t> first = lines_in_sets(rng, sets, 8);
+  std::vector<uint64_t> second = lines_in_sets(rng, sets, 8);
+  for (size_t i = 0; i < first.size(); ++i) {
+    runner.access(to_request(directed(rng, kOpWriteFull, first[i], 1)));
+    runner.access(to_request(directed(rng, kOpWriteFull, second[i], 2)));
+  }
+  shadow.quota_min[1] = model.occupancy(1);
+  shadow.quota_min[2] = model.occupancy(2);
+  runner.commit();
+
+  // Before the swap each replaces only its own lines
+  for (unsigned i = 0; i < 4 && tb.ok(); ++i) {
+    uint8_t partition = uint8_t(1 + i % 2);
+    runner.access(to_request(directed(rng, kOpWriteFull, line_in_set(sets[i % 2], random_tag(rng)), partition)));
+    if (!runner.last().allocated || runner.last().victim_partition != partition) {
+      tb.fail("model: a miss before the swap did not replace its own line");
+    }
+  }
+
+  shadow.way_mask[1] = 0xff00;
+  shadow.way_mask[2] = 0x00ff;
+  runner.commit();
+  unsigned allocated[3] = {0, 0, 0};
+  for (unsigned i = 0; i < 24 && tb.ok(); ++i) {
+    uint8_t partition = uint8_t(1 + i % 2);
+    uint8_t opcode = i % 3 == 2 ? kOpRead : kOpWriteFull;
+    runner.access(to_request(directed(rng, opcode, line_in_set(sets[(i / 2) % 2], random_tag(rng)), partition)));
+    if (runner.last().allocated) ++allocated[partition];
+  }
+  if (allocated[1] != 12 || allocated[2] != 12) {
+    tb.fail("model: partitions 1 and 2 allocated " + std::to_string(allocated[1]) + " and " +
+            std::to_string(allocated[2]) + " of 12 misses after the swap");
+  }
+  runner.compare_counters();
+  return tb.finish();
+}
+
+// A miss holds its victim way while a commit removes that way from its mask.
+// The fetch still fills the way and the line then hits.
+bool commit_removes_reserved_way(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing() = fixed_memory();
+  RefModel model;
+  ExactRunner runner(tb, model);
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  model.shadow().policy_mode = kModeForceSrrip;
+  runner.commit();
+  std::vector<unsigned> sets = {400 + unsigned(rng.below(400)), 1100 + unsigned(rng.below(400)),
+                                1600 + unsigned(rng.below(300))};
+  for (unsigned round = 0; round < 6 && tb.ok(); ++round) {
+    unsigned set = sets[round % sets.size()];
+    // Rounds 0 to 2 find invalid ways, later rounds a full set
+    if (round == 3) {
+      for (unsigned s : sets) {
+        for (uint64_t line : lines_in_sets(rng, {s}, kWays)) {
+          runner.access(to_request(directed(rng, kOpWriteFull, line, 0)));
+        }
+      }
+    }
+    uint64_t line = line_in_set(set, random_tag(rng));
+    MeshRequest miss = directed(rng, round % 2 ? kOpWritePartial : kOpRead, line, 0,
+                                0x00ff00ff00ff00ffull);
+    tb.wait_quiet(16);
+    Outcome out = model.access(to_request(miss));
+    std::string where = "round " + std::to_string(round) + " set " + std::to_string(set);
+    if (!out.allocated) {
+      tb.fail(where + ": model did not allocate");
+      break;
+    }
+    tb.ar_log.clear();
+    tb.write_log.clear();
+    tb.rsp_log.clear();
+    tb.keep_logs = true;
+    tb.hold_read(line);
+    tb.send(miss);
+    wait_for(tb, [&] { return tb.read_pending(line); }, 200, "AR of the miss");
+    model.shadow().way_mask[0] = uint16_t(~(1u << out.victim_way));
+    runner.commit();
+    tb.step(20);
+    tb.release_read(line);
+    tb.wait_quiet(16);
+    tb.keep_logs = false;
+    compare_axi_writes(tb, tb.write_log, out.memory_writes, where);
+    if (tb.rsp_log.size() != 1) tb.fail(where + ": " + std::to_string(tb.rsp_log.size()) + " responses");
+    if (tb.ar_log.size() != 1) tb.fail(where + ": " + std::to_string(tb.ar_log.size()) + " AXI reads");
+
+    // The line hits in the removed way, then the set follows the model
+    Request again = to_request(directed(rng, kOpRead, line, 0));
+    runner.access(again);
+    if (!runner.last().hit || runner.last().hit_way != out.victim_way) {
+      tb.fail(where + ": model does not hit the reserved way");
+    }
+    Mix mix;
+    mix.stash = 0.0;
+    std::vector<uint64_t> lines = lines_in_sets(rng, {set}, 6);
+    lines.push_back(line);
+    run_exact(tb, runner, rng, mix, lines, {0, 1}, 12);
+    model.shadow().way_mask[0] = 0xffff;
+    runner.commit();
+  }
+  return tb.finish();
+}
+
+// Write hits to the sets just ahead of the way-disable walk. The walk writes
+// back the dirty line of the way in every set, so its write-backs show where
+// it is. No write may be lost whichever side of the walk it falls on.
+bool way_disable_write_race(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing() = fixed_memory();
+  tb.timing().latency_min = 60;
+  tb.timing().latency_max = 200;
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  const unsigned sets = kRaceSets;
+  const unsigned per_set = kRacePerSet;
+  auto lines = std::make_shared<std::vector<uint64_t>>();
+  for (unsigned set = 0; set < sets; ++set) {
+    for (unsigned k = 0; k < per_set; ++k) lines->push_back(line_in_set(set, random_tag(rng)));
+  }
+  preload(tb, *lines);
+
+  auto front = std::make_shared<unsigned>(0);
+  for (uint8_t p = 0; p < 3; ++p) {
+    Agent writer;
+    writer.name = "writer" + std::to_string(p);
+    writer.rate = 1.0;
+    writer.max_outstanding = 16;
+    writer.generate = [lines, front, p](Rng& rng, MeshRequest& request) {
+      unsigned set = (*front + unsigned(rng.below(4))) % kRaceSets;
+      uint64_t line = (*lines)[set * kRacePerSet + rng.below(kRacePerSet)];
+      Mix mix;
+      uint8_t opcode = p == 2 && rng.below(2) ? kOpRead : (rng.below(2) ? kOpWritePartial : kOpWriteFull);
+      fill_request(rng, mix, opcode, line, p, request);
+    };
+    tb.add_agent(writer);
+  }
+  const unsigned ways[] = {per_set - 1, 0, 3};
+  for (unsigned way : ways) {
+    if (!tb.ok()) break;
+    tb.step(100 + unsigned(rng.below(100)));
+    tb.write_log.clear();
+    tb.keep_logs = true;
+    tb.write_reg(SFL_MAINT_STATUS_OFFSET, 0x3f);
+    tb.write_reg(SFL_MAINT_ARG_OFFSET, way << SFL_MAINT_ARG_WAY_SHIFT);
+    tb.write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_WAY_DISABLE);
+    uint64_t start = tb.cycle();
+    unsigned walked = 0;
+    while (tb.ok()) {
+      for (const AxiWrite& write : tb.write_log) {
+        *front = set_of(write.line_addr);
+        ++walked;
+      }
+      tb.write_log.clear();
+      uint32_t status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+      if (status & SFL_MAINT_STATUS_REFUSED) tb.fail("WAY_DISABLE refused");
+      if (status & SFL_MAINT_STATUS_CACHE_DONE) break;
+      if (tb.cycle() - start > 100000) {
+        tb.fail("WAY_DISABLE of way " + std::to_string(way) + " not done");
+        break;
+      }
+    }
+    tb.keep_logs = false;
+    std::printf("way %u disabled after %llu cycles, %u write-backs followed\n", way,
+                (unsigned long long)(tb.cycle() - start), walked);
+    check_reg(tb, "WAY_STATUS after WAY_DISABLE", SFL_WAY_STATUS_OFFSET, 1u << way,
+              SFL_WAY_STATUS_DISABLED_MASK);
+    tb.step(200);
+    tb.write_reg(SFL_MAINT_STATUS_OFFSET, 0x3f);
+    tb.write_reg(SFL_MAINT_ARG_OFFSET, way << SFL_MAINT_ARG_WAY_SHIFT);
+    tb.write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_WAY_ENABLE);
+    tb.step(64);
+    check_reg(tb, "WAY_STATUS after WAY_ENABLE", SFL_WAY_STATUS_OFFSET, 0, SFL_WAY_STATUS_DISABLED_MASK);
+  }
+  for (size_t a = 0; a < tb.agents(); ++a) tb.agent(a).limit = tb.agent(a).issued;
+  tb.wait_idle();
+  run_command(tb, SFL_MAINT_CLEAN_ALL, 0);
+  tb.wait_idle();
+  tb.checker().check_memory([&](uint64_t line) { return tb.memory_line(line); });
+  return tb.finish();
+}
+
+// Learned mode in one set with many hits to a few lines, so the others age to
+// -8 and tie, and lines of +k and -k meet. Victims show as write-backs.
+bool exact_etr_negative_ties(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing() = fixed_memory();
+  RefModel model;
+  ExactRunner runner(tb, model);
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  model.shadow().policy_mode = kModeForceLearned;
+  model.shadow().bypass_enable = false;
+  runner.commit();
+  unsigned set = 1500 + unsigned(rng.below(200));
+  while (model.sampler_slot(set) >= 0) ++set;
+  std::vector<uint64_t> lines = lines_in_sets(rng, {set}, kWays);
+  for (uint64_t line : lines) runner.access(to_request(directed(rng, kOpWriteFull, line, 0)));
+
+  // 12 wraps of the access count with hits to two lines only
+  for (unsigned i = 0; i < 96 && tb.ok(); ++i) {
+    runner.access(to_request(directed(rng, kOpRead, lines[i % 2 ? 0 : 7], 0)));
+  }
+  unsigned saturated = 0;
+  for (unsigned way = 0; way < kWays; ++way) {
+    if (model.line(set, way).etr == kEtrMin) ++saturated;
+  }
+  if (saturated < 12) tb.fail("model: only " + std::to_string(saturated) + " ways at ETR -8");
+
+  // Misses of dirty lines pick among the ties
+  std::vector<uint64_t> fresh = lines_in_sets(rng, {set}, 24);
+  unsigned ties = 0;
+  for (unsigned i = 0; i < 24 && tb.ok(); ++i) {
+    runner.access(to_request(directed(rng, i % 4 == 3 ? kOpRead : kOpWriteFull, fresh[i], 0)));
+    if (runner.last().victim_dirty) ++ties;
+    if (i % 5 == 4) runner.access(to_request(directed(rng, kOpRead, fresh[i], 0)));
+  }
+  std::vector<uint64_t> all = lines;
+  all.insert(all.end(), fresh.begin(), fresh.end());
+  Mix mix;
+  mix.read = 0.6;
+  mix.write = 0.3;
+  mix.partial = 0.1;
+  mix.stash = 0.0;
+  mix.signatures = 2;
+  run_exact(tb, runner, rng, mix, all, {0}, 150);
+  std::printf("%u dirty victims chosen among ties\n", ties);
+  return tb.finish();
+}
+
+// Partition 3 at its maximum misses into sets holding invalid ways, lines of
+// partition 0 and its own lines. It may replace only its own lines, and with
+// none a read is bypassed and a write is written through.
+bool rr_max_quota_own_lines(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing() = fixed_memory();
+  RefModel model;
+  ExactRunner runner(tb, model);
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  model.shadow().policy_mode = kModeForceSrrip;
+  runner.commit();
+  std::vector<unsigned> sets = {200 + unsigned(rng.below(300)), 900 + unsigned(rng.below(300)),
+                                1500 + unsigned(rng.below(300))};
+  // Set 0: 4 own lines and invalid ways. Set 1: 10 lines of partition 0.
+  // Set 2: full, 3 own lines among 13 of partition 0.
+  std::vector<uint64_t> own;
+  for (uint64_t line : lines_in_sets(rng, {sets[0]}, 4)) own.push_back(line);
+  for (uint64_t line : lines_in_sets(rng, {sets[2]}, 3)) own.push_back(line);
+  for (uint64_t line : own) runner.access(to_request(directed(rng, kOpWriteFull, line, 3)));
+  std::vector<uint64_t> other = lines_in_sets(rng, {sets[1]}, 10);
+  std::vector<uint64_t> more = lines_in_sets(rng, {sets[2]}, 13);
+  other.insert(other.end(), more.begin(), more.end());
+  for (uint64_t line : other) runner.access(to_request(directed(rng, kOpWriteFull, line, 0)));
+  model.shadow().quota_max[3] = model.occupancy(3);
+  runner.commit();
+
+  unsigned replaced_own = 0;
+  unsigned refused = 0;
+  for (unsigned i = 0; i < 36 && tb.ok(); ++i) {
+    uint8_t opcode = i % 3 == 0 ? kOpRead : (i % 3 == 1 ? kOpWriteFull : kOpWritePartial);
+    runner.access(to_request(directed(rng, opcode, line_in_set(sets[i % 3], random_tag(rng)), 3,
+                                      rng.next())));
+    const Outcome& out = runner.last();
+    if (out.allocated) {
+      if (!out.victim_valid || out.victim_partition != 3) tb.fail("model replaced a line not its own");
+      ++replaced_own;
+    }
+    if (out.bypass || out.write_through) ++refused;
+    check_reg(tb, "OCCUPANCY[3] at its maximum", SFL_OCCUPANCY_OFFSET(3), model.shadow().quota_max[3]);
+  }
+  if (replaced_own == 0 || refused == 0) tb.fail("model: no own replacement or no refusal exercised");
+  runner.compare_counters();
+  std::printf("%u own lines replaced, %u bypassed or written through\n", replaced_own, refused);
+  return tb.finish();
+}
+
 // CASE TABLE
 struct Case {
   const char* name;
@@ -1447,6 +2283,18 @@ const Case kCases[] = {
     {"dr2_join_vs_claim", 0x5f1c701e, dr2_join_vs_claim},
     {"mesh_protocol_errors", 0x5f1c701f, mesh_protocol_errors},
     {"dr11_scrub_after_reset", 0x5f1c7020, dr11_scrub_after_reset},
+    {"dr1_mshr_realloc", 0x5f1c7021, dr1_mshr_realloc},
+    {"dr4_hit_fill_mix", 0x5f1c7022, dr4_hit_fill_mix},
+    {"dr7_quota_boundary", 0x5f1c7023, dr7_quota_boundary},
+    {"dr10_flush_during_training", 0x5f1c7024, dr10_flush_during_training},
+    {"reset_alone", 0x5f1c7025, reset_alone},
+    {"rr_reset_stale_beats", 0x5f1c7026, rr_reset_stale_beats},
+    {"rr_clean_vs_evict", 0x5f1c7027, rr_clean_vs_evict},
+    {"rr_min_quota_mask", 0x5f1c7028, rr_min_quota_mask},
+    {"commit_removes_reserved_way", 0x5f1c7029, commit_removes_reserved_way},
+    {"way_disable_write_race", 0x5f1c702a, way_disable_write_race},
+    {"exact_etr_negative_ties", 0x5f1c702b, exact_etr_negative_ties},
+    {"rr_max_quota_own_lines", 0x5f1c702c, rr_max_quota_own_lines},
 };
 
 }  // namespace

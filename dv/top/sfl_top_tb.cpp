@@ -183,6 +183,8 @@ void TopTb::reset(unsigned low_cycles, bool in_flight_traffic) {
   rsp_owed_ = kRequestCredits;
   rsp_held_ = 0;
   first_credit_cycle_ = 0;
+  first_accept_cycle_ = 0;
+  uncredited_pending_ = false;
   reads_.clear();
   r_active_ = false;
   aw_queue_.clear();
@@ -343,8 +345,17 @@ void TopTb::drive_mesh() {
     return;
   }
 
-  // Request
-  if (req_credits_ > 0) {
+  // A flit without a credit, which the slice must drop
+  if (uncredited_pending_) {
+    uncredited_pending_ = false;
+    dut_->mesh_req_valid = 1;
+    dut_->mesh_req_opcode = uncredited_.opcode;
+    dut_->mesh_req_addr = uncredited_.line_addr;
+    dut_->mesh_req_txn_id = uncredited_.txn_id;
+    dut_->mesh_req_partition = uncredited_.partition;
+    dut_->mesh_req_prefetch = uncredited_.prefetch;
+    dut_->mesh_req_signature = uncredited_.signature;
+  } else if (req_credits_ > 0) {
     MeshRequest request;
     bool have = false;
     if (!direct_.empty() && !direct_ids_.empty()) {
@@ -385,6 +396,7 @@ void TopTb::drive_mesh() {
       checker_.request(request.txn_id, request.opcode, request.line_addr);
       outstanding_[request.txn_id] = Pending{request, cycle_};
       ++accepted_;
+      if (!first_accept_cycle_) first_accept_cycle_ = cycle_;
       last_progress_ = cycle_;
       if (request.opcode >= kOpWriteFull && request.opcode <= kOpStash) wdata_queue_.push_back(request);
     }
@@ -480,6 +492,23 @@ LineData TopTb::memory_line(uint64_t line_addr) const {
   return found != memory_.end() ? found->second : pattern_line(line_addr);
 }
 
+bool TopTb::read_pending(uint64_t line_addr) const {
+  for (const Read& read : reads_) {
+    if (read.line_addr == line_addr) return true;
+  }
+  return r_active_ && !r_current_.stray && r_current_.line_addr == line_addr;
+}
+
+bool TopTb::write_pending(uint64_t line_addr) const {
+  for (const WriteAddress& address : aw_queue_) {
+    if (address.line_addr == line_addr) return true;
+  }
+  for (const WriteResponse& response : bresps_) {
+    if (response.line_addr == line_addr) return true;
+  }
+  return b_active_ && !b_current_.stray && b_current_.line_addr == line_addr;
+}
+
 void TopTb::drive_axi() {
   dut_->axi_arready = 0;
   dut_->axi_awready = 0;
@@ -504,7 +533,7 @@ void TopTb::drive_axi() {
     } else if (!reads_.empty() && !(timing_.r_stall > 0.0 && rng_.unit() < timing_.r_stall)) {
       std::vector<size_t> due;
       for (size_t i = 0; i < reads_.size(); ++i) {
-        if (reads_[i].due <= cycle_) due.push_back(i);
+        if (reads_[i].due <= cycle_ && !held_reads_.count(reads_[i].line_addr)) due.push_back(i);
       }
       if (!due.empty()) {
         size_t pick = due[rng_.below(due.size())];
@@ -533,7 +562,7 @@ void TopTb::drive_axi() {
     } else if (!bresps_.empty() && !(timing_.b_stall > 0.0 && rng_.unit() < timing_.b_stall)) {
       std::vector<size_t> due;
       for (size_t i = 0; i < bresps_.size(); ++i) {
-        if (bresps_[i].due <= cycle_) due.push_back(i);
+        if (bresps_[i].due <= cycle_ && !held_writes_.count(bresps_[i].line_addr)) due.push_back(i);
       }
       if (!due.empty()) {
         size_t pick = due[rng_.below(due.size())];
@@ -575,6 +604,7 @@ void TopTb::sample_axi() {
     bool error = forced_read_errors_.erase(line_addr) > 0 ||
                  (timing_.read_error > 0.0 && rng_.unit() < timing_.read_error);
     reads_.push_back(Read{arid, line_addr, cycle_ + latency(), error, false});
+    checker_.fetch_started(line_addr);
     ++ar_count_;
     if (keep_logs) ar_log.push_back(line_addr);
     last_progress_ = cycle_;
@@ -592,8 +622,7 @@ void TopTb::sample_axi() {
         ++read_errors_sent_;
         error_reads_.push_back({r_current_.line_addr, r_current_.id});
         checker_.allow_read_error(r_current_.line_addr);
-        // The line is installed poisoned, which the data rule does not follow
-        checker_.line_unknown(r_current_.line_addr);
+        checker_.fetch_failed(r_current_.line_addr, memory_line(r_current_.line_addr));
       }
     }
     r_active_ = false;
@@ -826,6 +855,11 @@ static bool compare_writes(TopTb& tb, const std::vector<AxiWrite>& seen,
   return good;
 }
 
+bool compare_axi_writes(TopTb& tb, const std::vector<AxiWrite>& seen,
+                        const std::vector<MemoryWrite>& expected, const std::string& where) {
+  return compare_writes(tb, seen, expected, where);
+}
+
 static std::string describe(const Request& request) {
   static const char* names[] = {"read", "write", "partial", "stash"};
   std::string op = request.opcode <= kOpStash ? names[request.opcode]
@@ -837,6 +871,7 @@ static std::string describe(const Request& request) {
 bool ExactRunner::access(const Request& request) {
   if (!tb_.wait_quiet(16)) return false;
   Outcome out = model_.access(request);
+  last_ = out;
   if (request.memory_read_error && out.memory_read) tb_.force_read_error(request.line_addr);
   tb_.ar_log.clear();
   tb_.write_log.clear();

@@ -118,6 +118,14 @@ class TopTb {
   uint64_t accepted() const { return accepted_; }
   uint64_t responses() const { return responses_; }
   uint64_t first_credit_cycle() const { return first_credit_cycle_; }
+  // First request the harness sent after the latest reset, 0 before it
+  uint64_t first_accept_cycle() const { return first_accept_cycle_; }
+  // Drives one request flit in the next cycle without a credit and without
+  // expecting a response
+  void send_without_credit(const MeshRequest& request) {
+    uncredited_ = request;
+    uncredited_pending_ = true;
+  }
   bool req_valid_now() const { return req_valid_now_; }
 
   // AXI MEMORY
@@ -125,6 +133,13 @@ class TopTb {
   LineData memory_line(uint64_t line_addr) const;
   void force_read_error(uint64_t line_addr) { forced_read_errors_.insert(line_addr); }
   void force_write_error(uint64_t line_addr) { forced_write_errors_.insert(line_addr); }
+  // Held R beats and B responses of a line stay in memory until released
+  void hold_read(uint64_t line_addr) { held_reads_.insert(line_addr); }
+  void release_read(uint64_t line_addr) { held_reads_.erase(line_addr); }
+  void hold_write(uint64_t line_addr) { held_writes_.insert(line_addr); }
+  void release_write(uint64_t line_addr) { held_writes_.erase(line_addr); }
+  bool read_pending(uint64_t line_addr) const;
+  bool write_pending(uint64_t line_addr) const;
   void inject_stray_r(unsigned id) { stray_r_.push_back(id); }
   void inject_stray_b(unsigned id) { stray_b_.push_back(id); }
   size_t axi_in_flight() const;
@@ -249,6 +264,9 @@ class TopTb {
   uint64_t accepted_ = 0;
   uint64_t responses_ = 0;
   uint64_t first_credit_cycle_ = 0;
+  uint64_t first_accept_cycle_ = 0;
+  MeshRequest uncredited_;
+  bool uncredited_pending_ = false;
 
   // AXI slave
   MemoryTiming timing_;
@@ -267,6 +285,8 @@ class TopTb {
   std::multiset<uint64_t> busy_lines_;
   std::set<uint64_t> forced_read_errors_;
   std::set<uint64_t> forced_write_errors_;
+  std::set<uint64_t> held_reads_;
+  std::set<uint64_t> held_writes_;
   std::deque<unsigned> stray_r_;
   std::deque<unsigned> stray_b_;
   bool ar_ready_now_ = false;
@@ -309,6 +329,8 @@ class ExactRunner {
   uint64_t bypasses() const { return bypasses_; }
   uint64_t write_throughs() const { return write_throughs_; }
   uint64_t victims_dirty() const { return victims_dirty_; }
+  // Model outcome of the latest access
+  const Outcome& last() const { return last_; }
 
  private:
   TopTb& tb_;
@@ -318,8 +340,12 @@ class ExactRunner {
   uint64_t bypasses_ = 0;
   uint64_t write_throughs_ = 0;
   uint64_t victims_dirty_ = 0;
+  Outcome last_;
 };
 
+// AXI writes seen against a model's list, in any order
+bool compare_axi_writes(TopTb& tb, const std::vector<AxiWrite>& seen,
+                        const std::vector<MemoryWrite>& expected, const std::string& where);
 LineData random_line(Rng& rng, double poison_probability = 0.0);
 uint64_t random_byte_en(Rng& rng);
 std::string hex64(uint64_t value);
