@@ -53,6 +53,8 @@ UNIT_MK_RUNS := $(patsubst dv/unit/%/test.mk,$(RESULTS)/unit/%.mkrun,$(UNIT_MK))
 
 all: lint elab test
 
+include dv/coverage/coverage.mk
+
 tools:
 	@for tool in $(VERILATOR) $(SLANG) $(YOSYS); do \
 	  command -v $$tool >/dev/null || { echo "ERROR: $$tool not found on PATH"; exit 1; }; \

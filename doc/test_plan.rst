@@ -1,0 +1,352 @@
+Test plan
+=========
+
+We verify the slice at two levels. Every unit has a self-checking Verilator
+testbench in ``dv/unit`` with its bound checker on and a model written from
+the specification. The whole slice runs in a C++ harness in ``dv/top``, where
+four requesters, a stash agent, an AXI4 memory with random latency and
+backpressure, and an APB driver surround it. Every response and every AXI
+write there is checked against the reference model's shadow memory. The
+coverage run of ``make coverage`` rebuilds both levels with coverage and
+checks the targets below.
+
+A test is named here by its place: ``unit/<folder>/<test>`` for a unit test
+(with the directed phase in parentheses where there is one) and
+``top/<case>`` for a top-level case. "Not covered yet" means that no test
+exercises the item on purpose today.
+
+Targets
+-------
+
+- 90% of the line points and 90% of the branch points of the RTL under
+  ``rtl/``, summed over the slice. Bound checkers (``rtl/chk``) and all
+  testbench code are outside the denominator. Nothing else is left out
+  unless ``dv/coverage/exclusions.txt`` names it with a reason.
+- Every cover point listed under Cover points is hit at least once.
+- A target that is missed is recorded in the known-issues list as
+  ``coverage/lines`` or ``coverage/cover_points``. The targets are not
+  changed to fit a result.
+
+What Verilator 5.052 counts with ``--coverage-line``:
+
+- line points: each straight run of statements in an ``always``,
+  ``initial`` or ``final`` block or a function, and each ``case`` item
+  including ``default``. A continuous assignment has no line point.
+- branch points: both arms of every ``if``, the implicit empty ``else``
+  included, and both arms of every ``?:``
+
+A point is covered when any instance, parameter set or run reached it once.
+Verilator 5.052 does not count points inside a function that is called from
+combinational logic (a ``case`` item evaluated every cycle reads 0), so an
+uncovered point inside such a function is checked by hand against the tests
+before it is taken as a gap.
+Toggle and expression coverage are not part of the targets and are not
+built, because they multiply the run time on the 512-bit data paths.
+
+Features
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Feature
+     - Tests
+   * - reads, full-line writes, partial writes, stashes
+     - ``top/reads``, ``top/writes``, ``top/partial_writes``,
+       ``top/stashes``, ``unit/data_array/tb_sfl_data_array``
+   * - same-line order from acceptance to commit
+     - ``top/same_line_stream``, ``unit/ingress/tb_sfl_ingress``
+   * - secondary misses, target lists, fills
+     - ``top/secondary_misses``, ``unit/mshr/tb_sfl_mshr``
+   * - dirty victims, write-back buffer and tracker
+     - ``top/dirty_victims``, ``top/perf_stream_dirty``,
+       ``unit/wbb/tb_sfl_wbb``
+   * - write-through and bypass
+     - ``top/write_through``, ``top/bypass``, ``top/rr_max_quota``
+   * - backpressure on every channel, response credits
+     - ``top/backpressure``, ``unit/stash_rsp/tb_sfl_stash_rsp``,
+       ``unit/axi_master/tb_sfl_axi_master``
+   * - AXI read and write errors, stray beats
+     - ``top/axi_errors``, ``top/rr_stray_beat``,
+       ``unit/axi_master/tb_sfl_axi_master``,
+       ``unit/axi_master/tb_sfl_axi_master_id3``
+   * - reset in mid-traffic, access in the first cycle after reset
+     - ``top/rr_reset_mid_traffic``, ``top/reset_alone``
+   * - registers, reset values, PSLVERR, commit handshake
+     - ``top/apb_reset_values``, ``unit/regs/tb_sfl_regs``,
+       ``unit/regs/tb_sfl_regs_ce_clear``
+   * - configuration commit under traffic, commit bubbles
+     - ``top/commit_under_traffic``, ``top/exact_reconfig``,
+       ``top/perf_commit_bubbles``
+   * - replacement exactness with one request in flight
+     - ``top/exact_srrip``, ``top/exact_learned``, ``top/exact_dueling``,
+       ``top/exact_reconfig``
+   * - eligibility, classes, rankings, bypass decision
+     - ``unit/victim_sel/tb_sfl_victim_sel``
+   * - occupancy, miss counters, dueling selectors, forwarding
+     - ``unit/partition_ctrl/tb_sfl_partition_ctrl``,
+       ``unit/partition_ctrl/tb_sfl_quota_pipe``
+   * - predictor lookup, training, flush, ECC
+     - ``unit/predictor/tb_sfl_predictor``
+   * - sampler expiry, match, replacement, rotation
+     - ``unit/predictor/tb_sfl_sampler``
+   * - maintenance commands, refusal, clean completion, way disable,
+       scrubber
+     - ``top/maint_clean_inval``, ``top/perf_way_disable``,
+       ``top/dr11_scrub_after_reset``, ``unit/maint/tb_sfl_maint``,
+       ``unit/maint/tb_sfl_maint_full``
+   * - tag and data ECC, poison
+     - ``unit/tag_pipe/tb_sfl_tag_pipe``,
+       ``unit/data_array/tb_sfl_data_array``, ``top/axi_errors``
+   * - mesh protocol errors
+     - ``top/mesh_protocol_errors``, ``unit/ingress/tb_sfl_ingress``
+   * - error records and interrupt
+     - ``unit/regs/tb_sfl_regs``
+   * - shared blocks (FIFO, arbiter, age matrix, RAM wrappers, SECDED)
+     - ``unit/fifo/tb_sfl_fifo``, ``unit/arb/tb_sfl_rr_arb``,
+       ``unit/age_matrix/tb_sfl_age_matrix``, ``unit/ram/tb_sfl_ram``,
+       ``unit/ram/tb_sfl_ram_macro``, ``unit/secded/tb_sfl_secded``
+   * - throughput, latency and bandwidth targets
+     - ``top/perf_hit_throughput``, ``top/perf_read_hit_latency``,
+       ``top/perf_stream_miss``, ``top/perf_stream_dirty``,
+       ``top/perf_way_disable``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Case
+     - Tests
+     - Cover points
+   * - a mask commit while a miss holds a victim in a way the commit removes
+     - ``top/commit_removes_reserved_way``, also reached by
+       ``top/commit_under_traffic``
+     - ``cov_commit_removes_reserved_way``
+   * - a write hitting a line in the cycle its way is walked for disable
+     - ``top/way_disable_write_race``, ``top/perf_way_disable``
+     - ``cov_write_hit_on_walked_way``, ``cov_write_hit_on_disabling_way``
+   * - ETR saturation at -8 with ties, and the sign tie
+     - ``unit/victim_sel/tb_sfl_victim_sel`` (directed "etr -8 tie",
+       "etr sign tie", "all at -8"), ``top/exact_etr_negative_ties``
+     - ``cov_victim_etr_neg8_tie``, ``cov_victim_etr_sign_tie``,
+       ``cov_pipe_etr_decay_floor``
+   * - a predictor flush during a sampler training update
+     - ``unit/predictor/tb_sfl_predictor`` (``case_flush``),
+       ``top/dr10_flush_during_training``
+     - ``cov_pred_flush_during_train``, ``cov_pred_train_dropped``
+   * - an uncorrectable tag error during victim search
+     - ``unit/tag_pipe/tb_sfl_tag_pipe`` (random tag errors). Not covered
+       yet at the top level, where no case injects tag errors.
+     - ``cov_tag_ue_victim_search``, ``cov_pipe_tag_ue_dec2``
+
+Review findings
+---------------
+
+The findings are those of doc: Design review. Top-level tests named there
+that do not exist are marked as not written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Finding
+     - Tests
+     - Cover points
+   * - DR-1 join after reallocation
+     - ``unit/mshr/tb_sfl_mshr`` (``directed_realloc``),
+       ``top/dr1_mshr_realloc``
+     - ``cov_pipe_mshr_join``
+   * - DR-2 join against claim
+     - ``top/dr2_join_vs_claim``, ``unit/mshr/tb_sfl_mshr``
+       (``directed_claim_sweep``)
+     - ``cov_pipe_mshr_join``, ``cov_mshr_targets_full``
+   * - DR-3 response slots and miss bandwidth
+     - ``top/perf_stream_miss``
+     - ``cov_rsp_slots_exhausted``, ``cov_pipe_retry_hit_slot``
+   * - DR-4 hit and fill responses in one cycle
+     - ``unit/stash_rsp/tb_sfl_stash_rsp``, ``top/dr4_hit_fill_mix``
+     - ``cov_rsp_hit_and_fill_push``
+   * - DR-5 ETR and bypass clamps
+     - ``unit/predictor/tb_sfl_predictor`` (``case_distances``)
+     - ``cov_pred_train_at_max``
+   * - DR-6 AXI read error with write targets
+     - ``top/axi_errors``, ``unit/mshr/tb_sfl_mshr`` (``directed_error``)
+     - ``cov_mshr_read_error_with_write``
+   * - DR-7 quota boundary, forwarded occupancy
+     - ``unit/partition_ctrl/tb_sfl_quota_pipe``, ``top/dr7_quota_boundary``
+     - ``cov_part_min_by_forward``, ``cov_part_max_by_forward``
+   * - DR-8 enable during disable
+     - ``unit/maint/tb_sfl_maint`` (refusal). ``dr8_enable_mid_flush`` not
+       written.
+     - ``cov_maint_refused_busy``
+   * - DR-9 stuck tag bits, then disable
+     - ``unit/tag_pipe/tb_sfl_tag_pipe``,
+       ``unit/partition_ctrl/tb_sfl_partition_ctrl``.
+       ``top/dr9_stuck_tag_then_disable`` not written.
+     - ``cov_pipe_tag_ue_dec2``, ``cov_part_dec_at_zero``
+   * - DR-10 flush during training
+     - ``unit/predictor/tb_sfl_predictor``, ``top/dr10_flush_during_training``
+     - ``cov_pred_train_dropped``
+   * - DR-11 scrub after reset
+     - ``top/dr11_scrub_after_reset``
+     - ``cov_maint_scrub_issued``
+   * - DR-12 write-back bandwidth, disable time
+     - ``top/perf_stream_dirty``, ``top/perf_way_disable``
+     - ``cov_wbb_wb_full``, ``cov_wbb_tracker_full``
+   * - DR-13 pick stage and P5 to P7 timing
+     - ``top/perf_read_hit_latency`` (latency only, timing is a synthesis
+       result)
+     - none
+   * - DR-14 oldest entry trains
+     - ``unit/predictor/tb_sfl_sampler``
+     - ``cov_sampler_replace_oldest``
+   * - clean against traffic evictions
+     - ``unit/maint/tb_sfl_maint`` (snapshot drain), ``top/maint_clean_inval``,
+       ``top/rr_clean_vs_evict`` (fails today)
+     - ``cov_maint_both_classes_busy``
+   * - oldest miss starved
+     - ``top/rr_oldest_starvation``, ``unit/tag_pipe/tb_sfl_tag_pipe``
+     - ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``
+   * - minimum quota outside the owner's mask
+     - ``unit/victim_sel/tb_sfl_victim_sel`` (mask swap with minimum
+       quotas), ``top/rr_min_quota_mask`` (fails today)
+     - ``cov_victim_invalid_way``
+   * - requester over its maximum
+     - ``top/rr_max_quota``, ``unit/victim_sel/tb_sfl_victim_sel``
+     - ``cov_victim_none_eligible``, ``cov_pipe_write_through``
+   * - fill engine starved of the write-data port
+     - ``top/rr_fill_port_starvation``
+     - ``cov_ingress_fill_port_stall``, ``cov_mshr_wdb_port_waits``
+   * - stale AXI responses after reset
+     - ``top/rr_reset_mid_traffic``, ``top/rr_reset_stale_beats``,
+       ``top/rr_stray_beat``, ``top/reset_alone``
+     - ``cov_axi_stray_r``, ``cov_axi_stray_b``
+
+Cover points
+------------
+
+The cover points are SVA ``cover property`` statements in modules under
+``dv/coverage``, each bound to the unit it watches and reading only its ports
+and stage registers. They are built with ``--coverage-user`` into every unit
+test and top-level case that compiles their unit. The list the coverage run
+checks is ``dv/coverage/cover_points.txt``.
+
+Victim selector (``sfl_victim_sel_cov``):
+
+- ``cov_victim_etr_neg8_tie``: learned victim at -8 with another candidate at -8
+- ``cov_victim_etr_sign_tie``: learned victim at -k with a candidate at +k
+- ``cov_victim_srrip_age3``: SRRIP victim at RRPV 0, the set ages by 3
+- ``cov_victim_bypass``: a read miss bypassed by prediction
+- ``cov_victim_none_eligible``: no way eligible
+- ``cov_victim_invalid_way``: an invalid eligible way taken first
+
+Tag pipeline (``sfl_tag_pipe_cov``):
+
+- ``cov_tag_ue_victim_search``: an uncorrectable tag word in a set under victim search
+- ``cov_tag_ce_on_hit``: a corrected tag word on a lookup without victim search
+- ``cov_pipe_write_hit``, ``cov_pipe_mshr_join``, ``cov_pipe_bypass_alloc``,
+  ``cov_pipe_write_through``, ``cov_pipe_dirty_victim``: the outcomes
+- ``cov_pipe_tag_ue_dec2``: occupancy decrement for a dropped way
+- ``cov_pipe_etr_decay_floor``: access count wraps in a set with a line at -8
+- ``cov_pipe_retry_hit_slot``, ``cov_pipe_retry_tracker``: retry causes
+- ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``: the starvation reservation taken
+- ``cov_pipe_maint_retry``: a maintenance operation retried
+- ``cov_pipe_commit_ack``: a commit acknowledged
+
+Slice (``sfl_slice_cov``):
+
+- ``cov_commit_removes_reserved_way``: a commit removes a way an MSHR holds
+- ``cov_write_hit_on_walked_way``: a write hit on a way being disabled while
+  the walk of that set waits behind it
+- ``cov_write_hit_on_disabling_way``: a write hit on a way being disabled
+
+Predictor and sampler (``sfl_predictor_cov``, ``sfl_sampler_cov``):
+
+- ``cov_pred_flush_during_train``, ``cov_pred_train_dropped``: flush against training
+- ``cov_pred_train_at_max``, ``cov_pred_train_at_zero``: saturation
+- ``cov_pred_srrip_force``, ``cov_pred_flush_done``: ECC force and flush end
+- ``cov_sampler_expiry``, ``cov_sampler_match``, ``cov_sampler_replace_oldest``,
+  ``cov_sampler_expiry_and_match``: sampler events
+- ``cov_sampler_train_backpressure``, ``cov_sampler_train_lost``: training queue
+- ``cov_sampler_rotate``: rotation
+
+MSHR file (``sfl_mshr_cov``):
+
+- ``cov_mshr_all_busy``: no MSHR free
+- ``cov_mshr_targets_full``: an MSHR reaches 8 targets
+- ``cov_mshr_read_error_with_write``: an AXI read error on a fetch with a write target
+- ``cov_mshr_fill_waits_bank``, ``cov_mshr_wdb_port_waits``,
+  ``cov_mshr_r_backpressure``: fill engine waits
+
+Data array (``sfl_data_array_cov``):
+
+- ``cov_data_stall_req``, ``cov_data_fill_with_stall``: stalls
+- ``cov_data_partial_merge``, ``cov_data_scrub``: commands
+- ``cov_data_ce``, ``cov_data_ue``: data ECC results
+
+Ingress (``sfl_ingress_cov``):
+
+- ``cov_ingress_fill_port_stall``: the 16-cycle fill port bound fires
+- ``cov_ingress_req_and_wdata``: request and write data in one cycle
+- ``cov_ingress_maint_waits``: maintenance waits while a request issues
+- ``cov_ingress_hold``: requests arrive during a commit hold
+- ``cov_ingress_wdata_orphan``, ``cov_ingress_wdata_id``,
+  ``cov_ingress_req_credit``: mesh protocol errors
+
+Write-back buffer (``sfl_wbb_cov``):
+
+- ``cov_wbb_wb_full``, ``cov_wbb_tracker_full``: no free entry
+- ``cov_wbb_tracker_hit``: a lookup meets a live tracker entry
+- ``cov_wbb_write_waits``, ``cov_wbb_write_error``: AXI write side
+
+AXI master (``sfl_axi_master_cov``):
+
+- ``cov_axi_read_error``, ``cov_axi_write_error``: error responses
+- ``cov_axi_stray_r``, ``cov_axi_stray_b``: stray beats
+- ``cov_axi_read_req_waits``, ``cov_axi_rready_low``: backpressure
+
+Stash and response unit (``sfl_stash_rsp_cov``):
+
+- ``cov_rsp_stash_override``: a stash under the partition override
+- ``cov_rsp_slots_exhausted``, ``cov_rsp_reserve_and_release``: slot accounting
+- ``cov_rsp_hit_and_fill_push``: both queues written in one cycle
+- ``cov_rsp_send_and_credit``, ``cov_rsp_credit_overflow``: response credits
+
+Maintenance engine (``sfl_maint_cov``):
+
+- ``cov_maint_refused_busy``, ``cov_maint_refused_before_init``: refusals
+- ``cov_maint_both_classes_busy``: cache and predictor commands together
+- ``cov_maint_walk_retry``: a disable walk retried on a reserved way
+- ``cov_maint_way_disabled``: a way reaches disabled
+- ``cov_maint_scrub_issued``: a scrub operation issued
+- ``cov_maint_wb_error``: a B error seen by a command
+
+Partition controller (``sfl_partition_ctrl_cov``):
+
+- ``cov_part_min_by_forward``, ``cov_part_max_by_forward``: a quota flag
+  turns in the cycle of its update
+- ``cov_part_dec_dec2_same``: both decrements name one partition
+- ``cov_part_dec_at_zero``: a decrement at zero occupancy
+- ``cov_part_selector_floor``, ``cov_part_selector_ceiling``: selector saturation
+
+Error records (``sfl_err_rec_cov``):
+
+- ``cov_err_same_cycle_sources``: two sources in one cycle
+- ``cov_err_record_overflow``: the first-error record overflows
+- ``cov_err_irq``: the interrupt rises
+
+Coverage run
+------------
+
+``make coverage`` builds every unit test and the top-level harness into
+``build/cov`` with ``--coverage-line --coverage-user`` and the cover modules
+bound, runs every unit test and every top-level case once with the suite
+seed, merges the data with ``verilator_coverage``, and prints per-unit line
+and branch figures, the largest uncovered areas per unit and every cover
+point. The merged data, an lcov file and annotated sources are left in
+``build/cov``. A failing test is reported and its data is not counted unless
+the known-issues list names it.

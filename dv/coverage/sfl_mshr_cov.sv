@@ -1,0 +1,94 @@
+// Cover points of MSHR occupancy, target lists and fills.
+module sfl_mshr_cov
+  import sfl_pkg::*;
+(
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                       clk,
+    input logic                       rst_n,
+    input mshr_cmd_t                  pipe_mshr_cmd_p3,
+    input logic          [MshrBits:0] mshr_pipe_free_count,
+    input logic                       axi_mshr_read_rsp_valid,
+    input axi_read_rsp_t              axi_mshr_read_rsp,
+    input logic                       mshr_axi_read_rsp_ready,
+    input fill_write_t                mshr_data_fill,
+    input logic                       data_mshr_fill_ready,
+    input wdb_ref_t                   mshr_ingress_wdb_read,
+    input logic                       ingress_mshr_wdb_grant
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  typedef logic [MshrTargetBits:0] target_count_t;
+
+  typedef struct packed {
+    target_count_t [Mshrs-1:0] count;
+    logic [Mshrs-1:0]          has_write;
+  } targets_t;
+
+  targets_t targets_q;
+  targets_t targets_d;
+  logic     targets_en;
+  logic     read_error;
+
+  // TARGETS PER MSHR
+  assign targets_en = pipe_mshr_cmd_p3.valid;
+
+  always_comb begin
+    targets_d = targets_q;
+    if (pipe_mshr_cmd_p3.allocate) begin
+      targets_d.count[pipe_mshr_cmd_p3.index] = target_count_t'(1);
+      targets_d.has_write[pipe_mshr_cmd_p3.index] = pipe_mshr_cmd_p3.target.is_write;
+    end else begin
+      targets_d.count[pipe_mshr_cmd_p3.index] = targets_q.count[pipe_mshr_cmd_p3.index] + 1'b1;
+      targets_d.has_write[pipe_mshr_cmd_p3.index] = targets_q.has_write[pipe_mshr_cmd_p3.index]
+          || pipe_mshr_cmd_p3.target.is_write;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      targets_q <= '0;
+    end else if (targets_en) begin
+      targets_q <= targets_d;
+    end
+  end
+
+  assign read_error = axi_mshr_read_rsp_valid && mshr_axi_read_rsp_ready && axi_mshr_read_rsp.error;
+
+  // COVER POINTS
+  cov_mshr_all_busy :
+  cover property (@(posedge clk) disable iff (!rst_n) mshr_pipe_free_count == '0);
+
+  cov_mshr_targets_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  targets_en && targets_d.count[pipe_mshr_cmd_p3.index] == target_count_t'(MshrTargets));
+
+  cov_mshr_read_error_with_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  read_error && targets_q.has_write[axi_mshr_read_rsp.tag]);
+
+  cov_mshr_fill_waits_bank :
+  cover property (@(posedge clk) disable iff (!rst_n) mshr_data_fill.valid && !data_mshr_fill_ready);
+
+  cov_mshr_wdb_port_waits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  mshr_ingress_wdb_read.valid && !ingress_mshr_wdb_grant);
+
+  cov_mshr_r_backpressure :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  axi_mshr_read_rsp_valid && !mshr_axi_read_rsp_ready);
+
+endmodule
+
+bind sfl_mshr sfl_mshr_cov u_sfl_mshr_cov (
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .pipe_mshr_cmd_p3       (pipe_mshr_cmd_p3),
+    .mshr_pipe_free_count   (mshr_pipe_free_count),
+    .axi_mshr_read_rsp_valid(axi_mshr_read_rsp_valid),
+    .axi_mshr_read_rsp      (axi_mshr_read_rsp),
+    .mshr_axi_read_rsp_ready(mshr_axi_read_rsp_ready),
+    .mshr_data_fill         (mshr_data_fill),
+    .data_mshr_fill_ready   (data_mshr_fill_ready),
+    .mshr_ingress_wdb_read  (mshr_ingress_wdb_read),
+    .ingress_mshr_wdb_grant (ingress_mshr_wdb_grant)
+);
