@@ -32,7 +32,23 @@ module sfl_data_array
   localparam int unsigned GranuleBytes = GranuleBits / ByteBits;
   localparam int unsigned WaitBits = $clog2(StarveCycles);
 
+  // Each way bank is split by the high set bits into sub-banks of one macro
+  // depth, so a read and a write of one way only conflict in one sub-bank.
+  localparam int unsigned MacroSetBits = 8;
+  localparam int unsigned SubBankBits = (SetBits > MacroSetBits) ? SetBits - MacroSetBits : 0;
+  localparam int unsigned SubBanks = 1 << SubBankBits;
+  localparam int unsigned SubBankSetBits = SetBits - SubBankBits;
+  localparam int unsigned SubBankSets = 1 << SubBankSetBits;
+  localparam int unsigned SubBankIdBits = (SubBankBits > 0) ? SubBankBits : 1;
+
   typedef logic [DataWordBits-1:0] data_word_t;
+  typedef logic [SubBankIdBits-1:0] sub_bank_t;
+  typedef logic [SubBankSetBits-1:0] bank_addr_t;
+
+  typedef struct packed {
+    way_t      way;
+    sub_bank_t sub_bank;
+  } bank_t;
 
   typedef struct packed {
     logic write;
@@ -49,6 +65,18 @@ module sfl_data_array
     logic                starve;      // stall requested until the fill is written
     logic [WaitBits-1:0] wait_count;  // cycles the fill has waited
   } fill_state_t;
+
+  // BANK OF A SET AND WAY
+  function automatic sub_bank_t sub_bank_of(set_t set);
+    return sub_bank_t'(32'(set) >> SubBankSetBits);
+  endfunction
+
+  function automatic bank_t bank_of(set_t set, way_t way);
+    bank_t bank;
+    bank.way = way;
+    bank.sub_bank = sub_bank_of(set);
+    return bank;
+  endfunction
 
   // STAGE REGISTERS
   data_cmd_t   stage_p4_q;
@@ -82,20 +110,27 @@ module sfl_data_array
   end
 
   // BANK CONFLICT AND FILL STALL
-  logic conflict_p4;
+  bank_t bank_p4;
+  bank_t bank_p7;
+  bank_t bank_fill;
+  logic  conflict_p4;
+
+  assign bank_p4 = bank_of(stage_p4_q.set, stage_p4_q.way);
+  assign bank_p7 = bank_of(stage_p7_q.set, stage_p7_q.way);
+  assign bank_fill = bank_of(mshr_data_fill.set, mshr_data_fill.way);
 
   assign conflict_p4 = stage_p4_q.valid && stage_p4_q.read_line && stage_p7_q.write &&
-                       stage_p4_q.way == stage_p7_q.way;
+                       bank_p4 == bank_p7;
   assign data_pipe_stall_req = conflict_p4 || fill_q.starve;
 
   // FILL PORT
-  // A stall keeps P4 off the bank but not P7, so the starvation stall is held
+  // A stall keeps P4 off the banks but not P7, so the starvation stall is held
   // until the fill is written. P7 is empty after at most three stall cycles.
   logic       fill_blocked;
   data_word_t fill_word;
 
-  assign fill_blocked = (read_now_p4 && stage_p4_q.way == mshr_data_fill.way) ||
-                        (stage_p7_q.write && stage_p7_q.way == mshr_data_fill.way);
+  assign fill_blocked = (read_now_p4 && bank_p4 == bank_fill) ||
+                        (stage_p7_q.write && bank_p7 == bank_fill);
   assign data_mshr_fill_ready = mshr_data_fill.valid && !fill_blocked;
 
   always_comb begin
@@ -123,38 +158,48 @@ module sfl_data_array
       .word  (fill_word)
   );
 
-  // WAY BANKS
-  logic       [Ways-1:0] read_hit_p4;
-  logic       [Ways-1:0] write_hit_p7;
-  logic       [Ways-1:0] fill_hit;
-  logic       [Ways-1:0] bank_en;
-  logic       [Ways-1:0] bank_we;
-  set_t       [Ways-1:0] bank_addr;
-  data_word_t [Ways-1:0] bank_wdata;
-  data_word_t [Ways-1:0] bank_rdata;
+  // WAY AND SUB-BANK RAMS
+  bank_addr_t                          addr_p4;
+  bank_addr_t                          addr_p7;
+  bank_addr_t                          addr_fill;
+  logic       [Ways-1:0][SubBanks-1:0] read_hit_p4;
+  logic       [Ways-1:0][SubBanks-1:0] write_hit_p7;
+  logic       [Ways-1:0][SubBanks-1:0] fill_hit;
+  logic       [Ways-1:0][SubBanks-1:0] bank_en;
+  logic       [Ways-1:0][SubBanks-1:0] bank_we;
+  bank_addr_t [Ways-1:0][SubBanks-1:0] bank_addr;
+  data_word_t [Ways-1:0][SubBanks-1:0] bank_wdata;
+  data_word_t [Ways-1:0][SubBanks-1:0] bank_rdata;
 
-  for (genvar w = 0; w < Ways; w++) begin : g_bank
-    assign read_hit_p4[w] = read_now_p4 && stage_p4_q.way == way_t'(w);
-    assign write_hit_p7[w] = stage_p7_q.write && stage_p7_q.way == way_t'(w);
-    assign fill_hit[w] = data_mshr_fill_ready && mshr_data_fill.way == way_t'(w);
+  assign addr_p4   = bank_addr_t'(stage_p4_q.set);
+  assign addr_p7   = bank_addr_t'(stage_p7_q.set);
+  assign addr_fill = bank_addr_t'(mshr_data_fill.set);
 
-    assign bank_en[w] = read_hit_p4[w] || write_hit_p7[w] || fill_hit[w];
-    assign bank_we[w] = write_hit_p7[w] || fill_hit[w];
-    assign bank_addr[w] = write_hit_p7[w] ? stage_p7_q.set :
-                          fill_hit[w] ? mshr_data_fill.set : stage_p4_q.set;
-    assign bank_wdata[w] = write_hit_p7[w] ? word_p7_q : fill_word;
+  for (genvar w = 0; w < Ways; w++) begin : g_way
+    for (genvar s = 0; s < SubBanks; s++) begin : g_sub_bank
+      localparam bank_t Bank = '{way: way_t'(w), sub_bank: sub_bank_t'(s)};
 
-    sfl_ram_1p #(
-        .DEPTH(Sets),
-        .WIDTH(DataWordBits)
-    ) u_bank (
-        .clk  (clk),
-        .en   (bank_en[w]),
-        .we   (bank_we[w]),
-        .addr (bank_addr[w]),
-        .wdata(bank_wdata[w]),
-        .rdata(bank_rdata[w])
-    );
+      assign read_hit_p4[w][s] = read_now_p4 && bank_p4 == Bank;
+      assign write_hit_p7[w][s] = stage_p7_q.write && bank_p7 == Bank;
+      assign fill_hit[w][s] = data_mshr_fill_ready && bank_fill == Bank;
+
+      assign bank_en[w][s] = read_hit_p4[w][s] || write_hit_p7[w][s] || fill_hit[w][s];
+      assign bank_we[w][s] = write_hit_p7[w][s] || fill_hit[w][s];
+      assign bank_addr[w][s] = write_hit_p7[w][s] ? addr_p7 : fill_hit[w][s] ? addr_fill : addr_p4;
+      assign bank_wdata[w][s] = write_hit_p7[w][s] ? word_p7_q : fill_word;
+
+      sfl_ram_1p #(
+          .DEPTH(SubBankSets),
+          .WIDTH(DataWordBits)
+      ) u_bank (
+          .clk  (clk),
+          .en   (bank_en[w][s]),
+          .we   (bank_we[w][s]),
+          .addr (bank_addr[w][s]),
+          .wdata(bank_wdata[w][s]),
+          .rdata(bank_rdata[w][s])
+      );
+    end
   end
 
   // P5 STAGE
@@ -179,7 +224,7 @@ module sfl_data_array
   poison_t    data_ue_p5;
 
   sfl_data_line_dec u_dec (
-      .word         (bank_rdata[stage_p5_q.way]),
+      .word         (bank_rdata[stage_p5_q.way][sub_bank_of(stage_p5_q.set)]),
       .data         (line_fixed_p5),
       .corrected    (dec_corrected_p5),
       .uncorrectable(dec_uncorrectable_p5),

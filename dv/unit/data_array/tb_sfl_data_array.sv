@@ -7,12 +7,20 @@ module tb_sfl_data_array;
   localparam longint unsigned Seed = 64'h5f1d_a7a0_0c0f_fee1;
   localparam int RandomCycles = 200000;
   localparam int HotCycles = 20000;
-  localparam int PoolSets = 24;
+  localparam int PoolSets = 32;
+  localparam int SpreadPools = 24;
   localparam int WdbSlots = 32;
   localparam int CodeBits = GranuleBits + GranuleCheckBits;
   localparam int ByteBits = 8;
   localparam int GranuleBytes = GranuleBits / ByteBits;
   localparam int HotWay = 5;
+  localparam int HotSubBank = 5;
+  localparam int DirectedRounds = 16;
+
+  // Way banks are split into sub-banks of 256 sets by the high set bits.
+  localparam int SubBankSets = (Sets < 256) ? Sets : 256;
+  localparam int SubBanks = Sets / SubBankSets;
+  localparam int TbSubBanks = 8;  // sub-banks the bank access below is written for
   localparam int MaxErrors = 20;
 
   localparam int KindRead = 0;
@@ -116,50 +124,80 @@ module tb_sfl_data_array;
   endfunction
 
   // BANK ACCESS FOR INJECTION AND CHECKS
-  `define TB_BANK(w) u_dut.g_bank[w].u_bank.g_flop.mem
+  function automatic int sub_bank_of(set_t set);
+    return int'(set) / SubBankSets;
+  endfunction
+
+  function automatic int bank_row(set_t set);
+    return int'(set) % SubBankSets;
+  endfunction
+
+  function automatic logic same_bank(set_t set_a, int way_a, set_t set_b, int way_b);
+    return way_a == way_b && sub_bank_of(set_a) == sub_bank_of(set_b);
+  endfunction
+
+  `define TB_BANK(w, b) u_dut.g_way[w].g_sub_bank[b].u_bank.g_flop.mem
+  `define TB_READ(w, b) if (way == w && sub_bank == b) return `TB_BANK(w, b) [row];
+  `define TB_FLIP(w, b) \
+    if (way == w && sub_bank == b) `TB_BANK(w, b) [row] = `TB_BANK(w, b) [row] ^ mask;
+  `define TB_READ_WAY(w) \
+    `TB_READ(w, 0) `TB_READ(w, 1) `TB_READ(w, 2) `TB_READ(w, 3) \
+    `TB_READ(w, 4) `TB_READ(w, 5) `TB_READ(w, 6) `TB_READ(w, 7)
+  `define TB_FLIP_WAY(w) \
+    `TB_FLIP(w, 0) `TB_FLIP(w, 1) `TB_FLIP(w, 2) `TB_FLIP(w, 3) \
+    `TB_FLIP(w, 4) `TB_FLIP(w, 5) `TB_FLIP(w, 6) `TB_FLIP(w, 7)
 
   function automatic data_word_t bank_word(int way, set_t set);
-    case (way)
-      0: return `TB_BANK(0) [set];
-      1: return `TB_BANK(1) [set];
-      2: return `TB_BANK(2) [set];
-      3: return `TB_BANK(3) [set];
-      4: return `TB_BANK(4) [set];
-      5: return `TB_BANK(5) [set];
-      6: return `TB_BANK(6) [set];
-      7: return `TB_BANK(7) [set];
-      8: return `TB_BANK(8) [set];
-      9: return `TB_BANK(9) [set];
-      10: return `TB_BANK(10) [set];
-      11: return `TB_BANK(11) [set];
-      12: return `TB_BANK(12) [set];
-      13: return `TB_BANK(13) [set];
-      14: return `TB_BANK(14) [set];
-      default: return `TB_BANK(15) [set];
-    endcase
+    int sub_bank;
+    int row;
+    sub_bank = sub_bank_of(set);
+    row = bank_row(set);
+    `TB_READ_WAY(0)
+    `TB_READ_WAY(1)
+    `TB_READ_WAY(2)
+    `TB_READ_WAY(3)
+    `TB_READ_WAY(4)
+    `TB_READ_WAY(5)
+    `TB_READ_WAY(6)
+    `TB_READ_WAY(7)
+    `TB_READ_WAY(8)
+    `TB_READ_WAY(9)
+    `TB_READ_WAY(10)
+    `TB_READ_WAY(11)
+    `TB_READ_WAY(12)
+    `TB_READ_WAY(13)
+    `TB_READ_WAY(14)
+    `TB_READ_WAY(15)
+    return '0;
   endfunction
 
   task automatic bank_flip(int way, set_t set, data_word_t mask);
-    case (way)
-      0: `TB_BANK(0) [set] = `TB_BANK(0) [set] ^ mask;
-      1: `TB_BANK(1) [set] = `TB_BANK(1) [set] ^ mask;
-      2: `TB_BANK(2) [set] = `TB_BANK(2) [set] ^ mask;
-      3: `TB_BANK(3) [set] = `TB_BANK(3) [set] ^ mask;
-      4: `TB_BANK(4) [set] = `TB_BANK(4) [set] ^ mask;
-      5: `TB_BANK(5) [set] = `TB_BANK(5) [set] ^ mask;
-      6: `TB_BANK(6) [set] = `TB_BANK(6) [set] ^ mask;
-      7: `TB_BANK(7) [set] = `TB_BANK(7) [set] ^ mask;
-      8: `TB_BANK(8) [set] = `TB_BANK(8) [set] ^ mask;
-      9: `TB_BANK(9) [set] = `TB_BANK(9) [set] ^ mask;
-      10: `TB_BANK(10) [set] = `TB_BANK(10) [set] ^ mask;
-      11: `TB_BANK(11) [set] = `TB_BANK(11) [set] ^ mask;
-      12: `TB_BANK(12) [set] = `TB_BANK(12) [set] ^ mask;
-      13: `TB_BANK(13) [set] = `TB_BANK(13) [set] ^ mask;
-      14: `TB_BANK(14) [set] = `TB_BANK(14) [set] ^ mask;
-      default: `TB_BANK(15) [set] = `TB_BANK(15) [set] ^ mask;
-    endcase
+    int sub_bank;
+    int row;
+    sub_bank = sub_bank_of(set);
+    row = bank_row(set);
+    `TB_FLIP_WAY(0)
+    `TB_FLIP_WAY(1)
+    `TB_FLIP_WAY(2)
+    `TB_FLIP_WAY(3)
+    `TB_FLIP_WAY(4)
+    `TB_FLIP_WAY(5)
+    `TB_FLIP_WAY(6)
+    `TB_FLIP_WAY(7)
+    `TB_FLIP_WAY(8)
+    `TB_FLIP_WAY(9)
+    `TB_FLIP_WAY(10)
+    `TB_FLIP_WAY(11)
+    `TB_FLIP_WAY(12)
+    `TB_FLIP_WAY(13)
+    `TB_FLIP_WAY(14)
+    `TB_FLIP_WAY(15)
   endtask
 
+  `undef TB_READ_WAY
+  `undef TB_FLIP_WAY
+  `undef TB_READ
+  `undef TB_FLIP
   `undef TB_BANK
 
   // MODEL OF THE ARRAY
@@ -170,8 +208,9 @@ module tb_sfl_data_array;
     flips_t     flips;   // injected bit flips, per granule codeword
   } model_line_t;
 
-  model_line_t model   [PoolSets] [Ways];
+  model_line_t model   [PoolSets]                               [Ways];
   set_t        pool_set[PoolSets];
+  int          hot_pool[       $];  // pools in the hot sub-bank
 
   // what a read of the line gives, from the model and its flips
   typedef struct packed {
@@ -238,7 +277,7 @@ module tb_sfl_data_array;
 
   // COUNTS
   int          errors;
-  int          count_cmd      [Kinds];
+  int          count_cmd                                        [Kinds];
   int          count_ce;
   int          count_ue;
   int          count_rewrite;
@@ -247,7 +286,16 @@ module tb_sfl_data_array;
   int          count_fill;
   int          count_inject;
   int          count_stored;
+  int          count_other_sub_bank;
+  int          count_directed;
   logic        hot_mode;
+
+  // DIRECTED COMMAND AND EXPECTATIONS
+  int          force_kind;
+  int          force_pool;
+  int          force_way;
+  int          directed_stall;  // expected stall request, or -1
+  int          directed_ready;  // expected fill ready, or -1
 
   task automatic check(logic ok, string message);
     if (!ok) begin
@@ -285,6 +333,11 @@ module tb_sfl_data_array;
       endcase
     end
     return byte_en;
+  endfunction
+
+  function automatic int pick_pool();
+    if (hot_mode) return hot_pool[rand_below(hot_pool.size())];
+    return rand_below(PoolSets);
   endfunction
 
   // COMMAND ISSUE AT P3
@@ -497,20 +550,58 @@ module tb_sfl_data_array;
     };
 
     expect_stall_req = fill_starve || (track_p4.valid && track_p4.cmd.read_line &&
-                                       track_p7.write && track_p4.cmd.way == track_p7.cmd.way);
+                                       track_p7.write && same_bank(
+        track_p4.cmd.set, int'(track_p4.cmd.way), track_p7.cmd.set, int'(track_p7.cmd.way)));
     check(data_pipe_stall_req == expect_stall_req, $sformatf(
           "stall request %0b, expected %0b", data_pipe_stall_req, expect_stall_req));
     if (data_pipe_stall_req && !fill_starve) count_conflict++;
     if (fill_starve) count_starve++;
+    if (track_p4.valid && track_p4.cmd.read_line && track_p7.write &&
+        track_p4.cmd.way == track_p7.cmd.way &&
+        sub_bank_of(
+            track_p4.cmd.set
+        ) != sub_bank_of(
+            track_p7.cmd.set
+        )) begin
+      count_other_sub_bank++;
+    end
+
+    // directed pair: P4 read and P7 write of one way
+    if (directed_stall >= 0) begin
+      check(
+          track_p4.valid && track_p4.cmd.read_line && track_p7.valid && track_p7.write &&
+                track_p4.cmd.way == track_p7.cmd.way && !fill_starve,
+          "directed pair is not a P4 read and a P7 write of one way");
+      check(data_pipe_stall_req == directed_stall[0], $sformatf(
+            "directed pair sub-banks %0d and %0d: stall request %0b, expected %0b",
+            sub_bank_of(
+                track_p4.cmd.set
+            ),
+            sub_bank_of(
+                track_p7.cmd.set
+            ),
+            data_pipe_stall_req,
+            directed_stall[0]
+            ));
+      count_directed++;
+      directed_stall = -1;
+    end
 
     ingress_stall = rand_below(100) < stall_rate;
     pipe_stall = data_pipe_stall_req || ingress_stall;
 
     next_p4 = '0;
     pipe_data_cmd_p3 = '0;
-    if (!pipe_stall && rand_below(100) < command_rate) begin
+    if (force_kind >= 0) begin
+      check(!pipe_stall && !set_busy(force_pool), "directed command could not be issued");
+      slot = (force_kind == KindPartial) ? free_wdb_slot() : -1;
+      next_p4 = issue(force_kind, force_pool, force_way, slot);
+      pipe_data_cmd_p3 = next_p4.cmd;
+      count_cmd[force_kind]++;
+      force_kind = -1;
+    end else if (!pipe_stall && rand_below(100) < command_rate) begin
       kind = hot_mode ? ((rand_below(2) == 0) ? KindPartial : KindRead) : rand_below(Kinds);
-      pool = rand_below(PoolSets);
+      pool = pick_pool();
       way  = (hot_mode || rand_below(4) == 0) ? HotWay : rand_below(Ways);
       slot = -1;
       if (kind inside {KindPartial, KindFull, KindFullVictim, KindThrough}) slot = free_wdb_slot();
@@ -525,7 +616,7 @@ module tb_sfl_data_array;
     end
 
     if (!fill.valid && rand_below(100) < fill_rate) begin
-      pool = rand_below(PoolSets);
+      pool = pick_pool();
       if (!set_busy(pool) && !(next_p4.valid && int'(next_p4.pool) == pool)) begin
         fill.valid = 1'b1;
         fill.set = pool_set[pool];
@@ -595,10 +686,23 @@ module tb_sfl_data_array;
 
     // FILL PORT
     expect_ready = fill.valid &&
-        !(track_p4.valid && track_p4.cmd.read_line && !pipe_stall && track_p4.cmd.way == fill.way) &&
-        !(track_p7.valid && track_p7.write && track_p7.cmd.way == fill.way);
+        !(track_p4.valid && track_p4.cmd.read_line && !pipe_stall &&
+          same_bank(track_p4.cmd.set, int'(track_p4.cmd.way), fill.set, int'(fill.way))) &&
+        !(track_p7.valid && track_p7.write &&
+          same_bank(track_p7.cmd.set, int'(track_p7.cmd.way), fill.set, int'(fill.way)));
     check(data_mshr_fill_ready == expect_ready, $sformatf(
           "fill ready %0b, expected %0b", data_mshr_fill_ready, expect_ready));
+    if (directed_ready >= 0) begin
+      check(data_mshr_fill_ready == directed_ready[0], $sformatf(
+            "directed fill to sub-bank %0d: ready %0b, expected %0b",
+            sub_bank_of(
+                fill.set
+            ),
+            data_mshr_fill_ready,
+            directed_ready[0]
+            ));
+      directed_ready = -1;
+    end
     if (fill.valid && expect_ready) begin
       model[fill_pool][fill.way].known = 1'b1;
       model[fill_pool][fill.way].data = fill.data;
@@ -625,6 +729,56 @@ module tb_sfl_data_array;
     if (!pipe_stall) track_p4 = next_p4;
   endtask
 
+  // DIRECTED SUB-BANK PAIRS
+  // A partial write reaches P7 as a read of the same way reaches P4, and a
+  // fill to that way waits in a third sub-bank. Only the same sub-bank stalls.
+  task automatic directed_pair(logic same_sub_bank);
+    int write_pool;
+    int read_pool;
+    int other_pool;
+
+    write_pool = hot_pool[rand_below(hot_pool.size())];
+    do begin
+      read_pool = rand_below(PoolSets);
+    end while (read_pool == write_pool || (sub_bank_of(
+        pool_set[read_pool]
+    ) == HotSubBank) != same_sub_bank);
+    do begin
+      other_pool = rand_below(PoolSets);
+    end while (sub_bank_of(
+        pool_set[other_pool]
+    ) == HotSubBank || sub_bank_of(
+        pool_set[other_pool]
+    ) == sub_bank_of(
+        pool_set[read_pool]
+    ));
+
+    while (track_p4.valid || track_p5.valid || track_p6.valid || track_p7.valid || fill.valid) begin
+      cycle(0, 0, 0, 0, 1'b0);
+    end
+
+    force_kind = KindPartial;
+    force_pool = write_pool;
+    force_way  = HotWay;
+    cycle(0, 0, 0, 0, 1'b0);
+    cycle(0, 0, 0, 0, 1'b0);
+    cycle(0, 0, 0, 0, 1'b0);
+    force_kind = KindRead;
+    force_pool = read_pool;
+    cycle(0, 0, 0, 0, 1'b0);
+
+    fill.valid = 1'b1;
+    fill.set = pool_set[other_pool];
+    fill.way = way_t'(HotWay);
+    fill.data = rand_line();
+    fill.poison = '0;
+    fill_pool = other_pool;
+    directed_stall = int'(same_sub_bank);
+    directed_ready = 1;
+    cycle(0, 0, 0, 0, 1'b0);
+    check(directed_stall < 0 && directed_ready < 0, "directed pair was not checked");
+  endtask
+
   // MAIN
   initial begin
     rng_state = Seed;
@@ -637,11 +791,22 @@ module tb_sfl_data_array;
     count_fill = 0;
     count_inject = 0;
     count_stored = 0;
+    count_other_sub_bank = 0;
+    count_directed = 0;
     hot_mode = 1'b0;
+    force_kind = -1;
+    force_pool = 0;
+    force_way = 0;
+    directed_stall = -1;
+    directed_ready = -1;
+    if (SubBanks != TbSubBanks) $fatal(1, "bank access is written for %0d sub-banks", TbSubBanks);
     for (int k = 0; k < Kinds; k++) count_cmd[k] = 0;
     for (int i = 0; i < WdbSlots; i++) wdb_busy[i] = 1'b0;
     for (int p = 0; p < PoolSets; p++) begin
-      pool_set[p] = (p == 0) ? '0 : (p == 1) ? set_t'(Sets - 1) : set_t'(p * 83 + 7);
+      if (p >= SpreadPools)
+        pool_set[p] = set_t'(HotSubBank * SubBankSets + (p - SpreadPools) * 29 + 5);
+      else pool_set[p] = (p == 0) ? '0 : (p == 1) ? set_t'(Sets - 1) : set_t'(p * 83 + 7);
+      if (sub_bank_of(pool_set[p]) == HotSubBank) hot_pool.push_back(p);
       for (int w = 0; w < Ways; w++) model[p][w] = '0;
     end
     track_p4 = '0;
@@ -685,7 +850,10 @@ module tb_sfl_data_array;
       cycle(80, 20, 10, 10, c % 16 == 0);
     end
 
-    // ONE HOT BANK: STARVED FILLS
+    // DIRECTED PAIRS IN ONE WAY
+    for (int r = 0; r < DirectedRounds; r++) directed_pair(r[0]);
+
+    // ONE HOT SUB-BANK: STARVED FILLS
     hot_mode = 1'b1;
     for (int c = 0; c < HotCycles; c++) cycle(95, 60, 2, 3, 1'b0);
     hot_mode = 1'b0;
@@ -698,6 +866,8 @@ module tb_sfl_data_array;
 
     check(count_ce > 0 && count_ue > 0 && count_rewrite > 0, "errors were not exercised");
     check(count_conflict > 0 && count_starve > 0, "stalls were not exercised");
+    check(count_other_sub_bank > 0, "reads beside writes in other sub-banks were not exercised");
+    check(count_directed == DirectedRounds, "directed pairs were not all checked");
     for (int k = 0; k < Kinds; k++) check(count_cmd[k] > 0, $sformatf("kind %0d not issued", k));
 
     $display("commands read %0d partial %0d full %0d victim %0d evict %0d through %0d",
@@ -708,6 +878,8 @@ module tb_sfl_data_array;
              count_ue, count_rewrite);
     $display("conflict stalls %0d starvation stalls %0d stored lines checked %0d", count_conflict,
              count_starve, count_stored);
+    $display("reads beside writes of other sub-banks %0d directed pairs %0d", count_other_sub_bank,
+             count_directed);
     if (errors == 0) begin
       $display("PASS tb_sfl_data_array");
       $finish;
