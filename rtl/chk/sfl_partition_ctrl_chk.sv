@@ -97,7 +97,7 @@ module sfl_partition_ctrl_chk
     ) |-> part_regs_misses[p] == $past(
         part_regs_misses[p]
     ) + 1'b1 && $past(
-        pipe_part_update_p3.miss_valid && pipe_part_update_p3.miss_part == part_t'(p)
+        pipe_part_update_p3.miss_valid && pipe_part_update_p3.miss_part == part_t'(p), 2
     ))
     else $error("sfl_partition_ctrl: miss counter of partition %0d moved without a miss", p);
 

@@ -97,6 +97,16 @@ module sfl_partition_ctrl
     end
   end
 
+  // MISSES A CYCLE LATE
+  // The 32-bit miss counters add the P3 miss one cycle later, which keeps
+  // their carry chain off the commit path. Software sees a miss a cycle late.
+  logic [Partitions-1:0] miss_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) miss_q <= '0;
+    else if (miss_p3 != '0 || miss_q != '0) miss_q <= miss_p3;
+  end
+
   // COUNTERS
   // Decrements saturate at zero. Increments cannot wrap because a partition never owns more
   // lines than the slice holds.
@@ -110,10 +120,10 @@ module sfl_partition_ctrl
           & ((occupancy == '0) ? '0 : occupancy - occupancy_t'(1)))
           | ({OccupancyBits{step_p3[p][2]}} & occupancy)
           | ({OccupancyBits{step_p3[p][3]}} & (occupancy + occupancy_t'(1)));
-      counters_d[p].misses = counters_q[p].misses + miss_count_t'(miss_p3[p]);
+      counters_d[p].misses = counters_q[p].misses + miss_count_t'(miss_q[p]);
       counters_d[p].selector = selector_up_p3[p] ? counters_q[p].selector + 1'b1
           : (selector_down_p3[p] ? counters_q[p].selector - 1'b1 : counters_q[p].selector);
-      counters_en[p] = !step_p3[p][StepZero] || miss_p3[p];
+      counters_en[p] = !step_p3[p][StepZero] || miss_q[p] || selector_up_p3[p] || selector_down_p3[p];
     end
   end
 

@@ -17,6 +17,7 @@ module tb_sfl_partition_ctrl;
   // MODEL STATE
   int model_occupancy[Partitions];
   longint model_misses[Partitions];
+  bit     pending_miss[Partitions];  // the counter adds a miss one cycle after its update
   int model_selector[Partitions];
   cfg_t next_cfg;  // configuration taken at the next negative edge
 
@@ -118,9 +119,8 @@ module tb_sfl_partition_ctrl;
       if (raw < 0) saturation_hits++;
       model_selector[p]  = next_selector(p);
       model_occupancy[p] = forwarded_occupancy(p);
-      if (update.miss_valid && int'(update.miss_part) == p) begin
-        model_misses[p] = (model_misses[p] + 1) & 64'hFFFF_FFFF;
-      end
+      if (pending_miss[p]) model_misses[p] = (model_misses[p] + 1) & 64'hFFFF_FFFF;
+      pending_miss[p] = update.miss_valid && int'(update.miss_part) == p;
     end
   endtask
 
@@ -342,6 +342,7 @@ module tb_sfl_partition_ctrl;
       cfg.part_group[p] = group_t'(p % 4);
       model_occupancy[p] = 0;
       model_misses[p] = 0;
+      pending_miss[p] = 0;
       model_selector[p] = 512;
     end
     cfg.stash_partition = 4'd15;
