@@ -825,7 +825,7 @@ accesses to a set, where 127 means no reuse. The index of a request is
   the hit bit
 
 After reset and after a flush of its group every entry holds
-``PRED_RESET_VALUE`` (default 32). A training step with sample d moves entry
+``PRED_RESET_VALUE`` (default 64). A training step with sample d moves entry
 P toward d: with e = d - P, P becomes P + max(1, e >> 4) when e > 0 and
 P - max(1, (-e) >> 4) when e < 0, and stays when e = 0. Every training update
 of a request is applied before the lookup of a request accepted one quiet
@@ -1125,7 +1125,7 @@ Access codes: RO read-only, RW read-write, W1C write 1 to clear, WO write-only
    * - 0x018
      - ``PRED_RESET_VALUE``
      - RW
-     - 0x00000020
+     - 0x00000040
      - [6:0] VALUE
    * - 0x01C
      - ``SAMPLER_INTERVAL``

@@ -95,7 +95,7 @@ void RefModel::reset() {
   uncorrectable_.assign(sets(), 0);
   shadow_ = Config{};
   active_ = Config{};
-  predictor_reset_value_ = 32;
+  predictor_reset_value_ = kPredictorResetDefault;
   predictor_ecc_force_ = false;
   predictor_.fill(predictor_reset_value_);
   for (auto& sampled : sampler_) sampled = SamplerSet{};

@@ -21,6 +21,8 @@ constexpr unsigned kPredictorGroupEntries = 512;
 constexpr unsigned kSampledSets = 64;
 constexpr unsigned kSamplerEntries = 32;
 constexpr unsigned kLeaderSetsPerPolicy = 32;
+// PRED_RESET_VALUE after reset
+constexpr uint8_t kPredictorResetDefault = 64;
 constexpr unsigned kSelectorMax = 1023;
 constexpr unsigned kSelectorMidpoint = 512;
 constexpr uint8_t kNoReuse = 127;
@@ -282,7 +284,7 @@ class RefModel {
   unsigned set_bits_;
   Config shadow_;
   Config active_;
-  uint8_t predictor_reset_value_ = 32;
+  uint8_t predictor_reset_value_ = kPredictorResetDefault;
   bool predictor_ecc_force_ = false;
   std::vector<LineState> lines_;
   std::vector<LineData> data_;

@@ -80,6 +80,10 @@ module sfl_regs
   localparam word_t IdValue = 32'h5F1C_0100;
   localparam word_t ParamsValue = {4'd0, 4'(AxiIdBits), 8'(Mshrs), 8'(Ways), 8'(SetBits)};
   localparam logic [ErrKinds-1:0] IrqEnableReset = 14'h3FF4;
+  // A signature with no history is taken as reuse far away (ETR 7), so an
+  // unproven line is the first to go and a new stream cannot push out a
+  // resident working set while the predictor learns.
+  localparam reuse_t PredResetDefault = reuse_t'(64);
   localparam logic [ErrKinds-1:0] ErrKindMask = ~ErrKinds'(1);
   localparam int unsigned AddrLoBits = 32;
   localparam int unsigned AddrHiBits = LineAddrBits - AddrLoBits;
@@ -443,7 +447,7 @@ module sfl_regs
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q <= '{predictor_reset: reuse_t'(32), sampler_interval: '0, scrub_interval: '0};
+      live_q <= '{predictor_reset: PredResetDefault, sampler_interval: '0, scrub_interval: '0};
     end else if (live_en) begin
       live_q <= live_d;
     end

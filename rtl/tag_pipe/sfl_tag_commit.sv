@@ -398,7 +398,7 @@ module sfl_tag_commit
     corrected = 0;
     for (int w = 0; w < Ways; w++) corrected += 32'(s2.ce[w]);
     ce_count_code = '0;
-    for (int b = 0; b < 8; b++) ce_count_code[b] = corrected > 32'(b);
+    for (int unsigned b = 0; b < 8; b++) ce_count_code[b] = corrected > b;
   end
 
   always_comb begin

@@ -481,9 +481,9 @@ static void test_learned_rules() {
   for (unsigned k = 0; k < 20; ++k) {
     trained.access(read_request(trained.line_addr_of(50 + k, set), 0, loop_signature));
   }
-  check_eq(trained.predictor(loop_index), 32, "no training before the first reuse");
+  check_eq(trained.predictor(loop_index), 64, "no training before the first reuse");
   trained.access(read_request(trained.line_addr_of(50, set), 0, loop_signature));
-  check_eq(trained.predictor(loop_index), 31, "reuse after 20 accesses trains 32 to 31");
+  check_eq(trained.predictor(loop_index), 62, "reuse after 20 accesses trains 64 to 62, a step of (64 - 20) >> 4");
 }
 
 static void test_invalid_priority() {
