@@ -54,6 +54,8 @@ UNIT_MK_RUNS := $(patsubst dv/unit/%/test.mk,$(RESULTS)/unit/%.mkrun,$(UNIT_MK))
 all: lint elab test
 
 include dv/coverage/coverage.mk
+include dv/quality/quality.mk
+include syn/syn.mk
 
 tools:
 	@for tool in $(VERILATOR) $(SLANG) $(YOSYS); do \

@@ -1,0 +1,56 @@
+BUILD ?= build
+VERILATOR ?= verilator
+SEED ?= 1
+
+QUALITY_BUILD := $(BUILD)/quality
+QUALITY_JOBS ?= 2
+QUALITY_TIMEOUT ?= 600
+# 256-set build, so the traces of the model's quality table run at full length
+QUALITY_SET_BITS ?= 8
+
+QUALITY_SOURCES := dv/quality/sfl_quality_tb.cpp dv/top/sfl_top_tb.cpp dv/model/sfl_ref_model.cpp \
+	dv/model/sfl_data_checker.cpp dv/model/sfl_trace_gen.cpp dv/model/sfl_policy_sim.cpp
+QUALITY_INCLUDES := dv/top dv/model sw/include
+QUALITY_FAMILIES := stream cyclic alternating aliased imbalanced stream_over_resident
+QUALITY_LOGS := $(addprefix $(QUALITY_BUILD)/,$(addsuffix .log,$(QUALITY_FAMILIES)))
+
+QUALITY_FLAGS := --cc --exe --build --build-jobs $(QUALITY_JOBS) --assert -Wno-fatal \
+	--x-assign unique --x-initial unique +define+SFL_SET_BITS=$(QUALITY_SET_BITS) \
+	-CFLAGS "-O2 -std=c++17 -DSFL_QUALITY_SET_BITS=$(QUALITY_SET_BITS) $(addprefix -I,$(abspath $(QUALITY_INCLUDES)))" \
+	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+
+.PHONY: quality quality-build quality-runs
+
+# A family that fails its checks, times out or misses a target fails the target
+quality:
+	@$(MAKE) --no-print-directory -f dv/quality/quality.mk BUILD=$(BUILD) quality-build
+	@rm -f $(QUALITY_LOGS)
+	@$(MAKE) --no-print-directory -f dv/quality/quality.mk BUILD=$(BUILD) -j$(QUALITY_JOBS) -k \
+	  quality-runs || true
+	@printf '%-20s %-6s %7s | %6s %6s | %6s %6s %6s %6s %6s | %6s %7s %7s\n' family window reads \
+	  rtl_ln rtl_sr lru srrip srripS min mdl_ln gap% rtlvsS% mdlvsS% > $(QUALITY_BUILD)/table.txt
+	@for family in $(QUALITY_FAMILIES); do \
+	  sed -n 's/^ROW //p' $(QUALITY_BUILD)/$$family.log; done >> $(QUALITY_BUILD)/table.txt
+	@cat $(QUALITY_BUILD)/table.txt
+	@status=0; for family in $(QUALITY_FAMILIES); do \
+	  log=$(QUALITY_BUILD)/$$family.log; \
+	  if grep -q "^PASS $$family$$" $$log; then :; \
+	  elif grep -q "^MISS $$family$$" $$log; then status=1; \
+	  else status=1; echo "FAIL quality/$$family (log in $$log)"; fi; \
+	  grep '^\(PASS\|MISS\) quality/' $$log; \
+	done; test $$status -eq 0
+
+quality-build:
+	@mkdir -p $(QUALITY_BUILD)
+	@echo "build quality harness ($(QUALITY_SET_BITS) set-index bits), log in $(QUALITY_BUILD)/build.log"
+	@$(VERILATOR) $(QUALITY_FLAGS) -f rtl/sfl_slice.f $(addprefix -f ,$(wildcard rtl/chk/sfl_slice_chk.f)) \
+	  --top-module sfl_slice --Mdir $(QUALITY_BUILD)/obj -o sfl_quality $(abspath $(QUALITY_SOURCES)) \
+	  > $(QUALITY_BUILD)/build.log 2>&1 \
+	  || { echo "ERROR: quality harness build failed (log in $(QUALITY_BUILD)/build.log)"; exit 1; }
+
+quality-runs: $(QUALITY_LOGS)
+
+$(QUALITY_BUILD)/%.log:
+	@echo "run quality/$*"
+	@timeout $(QUALITY_TIMEOUT) $(QUALITY_BUILD)/obj/sfl_quality --family $* --seed $(SEED) > $@.run 2>&1; \
+	  echo "exit $$?" >> $@.run; mv $@.run $@

@@ -1,0 +1,72 @@
+SFL_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+SFL_ROOT := $(abspath $(SFL_SYN_DIR)/..)
+
+SFL_TOP ?= sfl_slice
+SFL_SET_BITS ?= 11
+
+# SOURCES
+# The slice builds from rtl/sfl_slice.f once it exists. Until then, and for a
+# unit taken as its own top, every file under the unit folders is read and
+# slang keeps what the top instantiates.
+sfl_expand = $(if $(1),$(if $(filter -f,$(firstword $(1))),$(call sfl_read,$(word 2,$(1))) $(call sfl_expand,$(wordlist 3,$(words $(1)),$(1))),$(firstword $(1)) $(call sfl_expand,$(wordlist 2,$(words $(1)),$(1)))),)
+sfl_read = $(if $(1),$(call sfl_expand,$(shell sed -e 's://.*$$::' $(SFL_ROOT)/$(1))))
+
+SFL_UNIT_DIRS := $(filter-out chk lint,$(patsubst $(SFL_ROOT)/rtl/%/,%,$(sort $(dir $(wildcard $(SFL_ROOT)/rtl/*/*.sv)))))
+SFL_UNIT_SOURCES := $(SFL_ROOT)/rtl/sfl_pkg.sv \
+	$(addprefix $(SFL_ROOT)/,$(filter %.sv,$(call sfl_read,rtl/common.f))) \
+	$(filter-out $(SFL_ROOT)/rtl/common/%,$(sort $(foreach dir,$(SFL_UNIT_DIRS),$(wildcard $(SFL_ROOT)/rtl/$(dir)/*.sv))))
+
+ifeq ($(SFL_TOP)$(wildcard $(SFL_ROOT)/rtl/sfl_slice.f),sfl_slice$(SFL_ROOT)/rtl/sfl_slice.f)
+SFL_SOURCES := $(addprefix $(SFL_ROOT)/,$(filter %.sv,$(call sfl_read,rtl/sfl_slice.f)))
+else ifeq ($(SFL_TOP),sfl_slice)
+SFL_SOURCES := $(SFL_UNIT_SOURCES) $(SFL_ROOT)/rtl/sfl_slice.sv
+else
+SFL_SOURCES := $(SFL_UNIT_SOURCES)
+endif
+
+# DESIGN
+export DESIGN_NAME = $(SFL_TOP)
+export DESIGN_NICKNAME = $(SFL_TOP)
+export PLATFORM = asap7
+export VERILOG_FILES = $(SFL_SOURCES)
+export VERILOG_DEFINES = -D SFL_ASAP7_MACROS -D SFL_SET_BITS=$(SFL_SET_BITS)
+export SDC_FILE = $(SFL_SYN_DIR)/constraint.sdc
+export ABC_CLOCK_PERIOD_IN_PS = 1876
+
+# SYNTHESIS
+# read_slang takes the packages, packed structs and interfaces of the RTL as
+# written. With -noabc the coarse synth pass keeps its adders for the flow's
+# own ABC mapping against the Liberty cells. The empty ADDER_MAP_FILE keeps
+# adders out of the platform's ripple full-adder map, which is far slower than
+# the parallel-prefix adders ABC builds.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE =
+
+# MACROS
+# Every array over 4,096 bits is tiled onto these macros by the RAM wrappers.
+SFL_MACROS := fakeram7_256x256 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(SFL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(SFL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+# The macros come with one Liberty view, used at both corners.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+export TNS_END_PERCENT = 100
+
+# The reset tree is one unbuffered net until repair_design runs after global
+# placement, so the stages before it leave out recovery and removal checks.
+export PRE_FLOORPLAN_TCL = $(SFL_SYN_DIR)/pre_place.tcl
+export PRE_GLOBAL_PLACE_SKIP_IO_TCL = $(SFL_SYN_DIR)/pre_place.tcl
+export PRE_GLOBAL_PLACE_TCL = $(SFL_SYN_DIR)/pre_place.tcl

@@ -1,0 +1,116 @@
+# SYNTHESIS AND LAYOUT
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+SYN_BUILD = $(abspath $(BUILD))/syn
+SYN_REPORTS = $(SYN_BUILD)/reports
+YOSYS ?= yosys
+OPENROAD ?= openroad
+
+# Units of the slice, each synthesized and timed as its own top
+SYN_UNITS ?= sfl_ingress sfl_tag_pipe sfl_victim_sel sfl_partition_ctrl sfl_data_array \
+	sfl_mshr sfl_wbb sfl_axi_master sfl_predictor sfl_sampler sfl_maint sfl_stash_rsp \
+	sfl_regs sfl_err_rec
+SYN_UNIT_JOBS ?= 4
+
+# Layout top and build size
+PNR_TOP ?= sfl_slice
+PNR_SET_BITS ?= 8
+
+# config folder, work folder, top, set-index bits
+syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/config.mk \
+	WORK_HOME=$(2) SFL_TOP=$(3) SFL_SET_BITS=$(4)
+
+.PHONY: synth synth-units pnr syn-tools
+
+# FLOW_HOME names the OpenROAD flow scripts
+syn-tools:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "ERROR: FLOW_HOME does not name the OpenROAD flow scripts"; exit 1; }
+	@for tool in $(YOSYS) $(OPENROAD); do \
+	  command -v $$tool >/dev/null || { echo "ERROR: $$tool not found on PATH"; exit 1; }; \
+	done
+
+# ONE TOP
+# Synthesis through the flow, then OpenSTA in OpenROAD at the slow corner
+# once high-fanout nets are buffered. The status file reads PASS, or FAIL
+# with the reason, and every report is written before timing is judged.
+define syn_top_recipe
+	@rm -rf $(SYN_REPORTS)/$(1) $(SYN_BUILD)/$(1)/status
+	@mkdir -p $(SYN_BUILD)/$(1) $(SYN_REPORTS)/$(1)
+	@echo "synth $(1) ($(2) set-index bits)"
+	@if ! $(call syn_flow,$(SYN_DIR),$(SYN_BUILD)/$(1),$(1),$(2)) synth \
+	    > $(SYN_BUILD)/$(1)/synth.log 2>&1; then \
+	  echo "FAIL synthesis" > $(SYN_BUILD)/$(1)/status; \
+	elif ! $(call syn_flow,$(SYN_DIR),$(SYN_BUILD)/$(1),$(1),$(2)) print-WC_LIB_FILES print-TECH_LEF \
+	    print-SC_LEF print-ADDITIONAL_LEFS print-DONT_USE_CELLS > $(SYN_BUILD)/$(1)/flow_vars.txt 2>&1; then \
+	  echo "FAIL flow variables" > $(SYN_BUILD)/$(1)/status; \
+	else \
+	  flow_var() { sed -n "s/^$$1: //p" $(SYN_BUILD)/$(1)/flow_vars.txt; }; \
+	  SFL_TOP=$(1) SFL_SDC=$(SYN_DIR)/constraint.sdc SFL_LIBS="$$(flow_var WC_LIB_FILES)" \
+	  SFL_LEFS="$$(flow_var TECH_LEF) $$(flow_var SC_LEF) $$(flow_var ADDITIONAL_LEFS)" \
+	  SFL_DONT_USE="$$(flow_var DONT_USE_CELLS)" \
+	  SFL_NETLIST=$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v \
+	  SFL_REPORTS=$(SYN_REPORTS)/$(1) \
+	    $(OPENROAD) -no_splash -exit $(SYN_DIR)/sta_report.tcl > $(SYN_BUILD)/$(1)/sta.log 2>&1; \
+	  cp $(SYN_BUILD)/$(1)/reports/asap7/$(1)/base/synth_stat.txt $(SYN_REPORTS)/$(1)/ 2>/dev/null; \
+	  if ! grep -q '^sta $(1):' $(SYN_BUILD)/$(1)/sta.log \
+	      || ! test -s $(SYN_REPORTS)/$(1)/summary.txt -a -s $(SYN_REPORTS)/$(1)/paths.txt \
+	      -a -s $(SYN_REPORTS)/$(1)/worst_paths.txt -a -s $(SYN_REPORTS)/$(1)/synth_stat.txt; then \
+	    echo "FAIL timing reports" > $(SYN_BUILD)/$(1)/status; \
+	  elif awk '/^worst setup slack/ { exit !($$NF < 0) }' $(SYN_REPORTS)/$(1)/summary.txt; then \
+	    echo "FAIL negative setup slack" > $(SYN_BUILD)/$(1)/status; \
+	  else \
+	    echo "PASS" > $(SYN_BUILD)/$(1)/status; \
+	  fi; \
+	  grep '^sta $(1):' $(SYN_BUILD)/$(1)/sta.log || true; \
+	fi
+	@echo "$$(cat $(SYN_BUILD)/$(1)/status) synth/$(1) (logs in $(SYN_BUILD)/$(1), reports in $(SYN_REPORTS)/$(1))"
+endef
+
+# FULL SLICE
+synth: syn-tools
+	$(call syn_top_recipe,sfl_slice,11)
+	@test "$$(cat $(SYN_BUILD)/sfl_slice/status)" = PASS
+
+# UNITS
+syn-unit-%: syn-tools
+	$(call syn_top_recipe,$*,11)
+
+synth-units: syn-tools
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(SYN_UNIT_JOBS) $(addprefix syn-unit-,$(SYN_UNITS))
+	@mkdir -p $(SYN_REPORTS)
+	@{ printf '%-20s %-34s %9s %9s %7s %8s %7s  %s\n' unit status wns reg2reg failing cells macros \
+	    "worst path (depth) start -> end"; \
+	  for unit in $(SYN_UNITS); do \
+	    summary=$(SYN_REPORTS)/$$unit/summary.txt; \
+	    value() { awk -v key="$$1" 'index($$0, key) == 1 { print $$NF }' $$summary 2>/dev/null; }; \
+	    path=$$(awk 'NR == 2 { printf "(%s) %s -> %s", $$2, $$4, $$5 }' \
+	      $(SYN_REPORTS)/$$unit/paths.txt 2>/dev/null); \
+	    printf '%-20s %-34s %9s %9s %7s %8s %7s  %s\n' $$unit \
+	      "$$(cat $(SYN_BUILD)/$$unit/status 2>/dev/null || echo 'FAIL not run')" \
+	      "$$(value 'worst setup slack')" "$$(value 'worst reg2reg')" \
+	      "$$(value 'failing endpoints')" "$$(value 'standard cells')" "$$(value 'macros')" "$$path"; \
+	  done; } > $(SYN_REPORTS)/units.txt
+	@cat $(SYN_REPORTS)/units.txt
+	@! grep -q FAIL $(SYN_REPORTS)/units.txt
+
+# LAYOUT
+# The stock flow to detailed route, then extraction and both corners in
+# OpenROAD. Each top runs on its own snapshot of rtl/ and syn/, so the tree
+# can change while it runs, and logs only to its pnr.log, so it can be
+# started in the background.
+PNR_WORK = $(SYN_BUILD)/pnr/$(PNR_TOP)
+
+pnr: syn-tools
+	@rm -rf $(PNR_WORK)/src $(SYN_REPORTS)/pnr/$(PNR_TOP)
+	@mkdir -p $(PNR_WORK)/src $(SYN_REPORTS)/pnr/$(PNR_TOP)
+	@cp -rp rtl $(SYN_DIR) $(PNR_WORK)/src/
+	@echo "pnr $(PNR_TOP) ($(PNR_SET_BITS) set-index bits), log in $(PNR_WORK)/pnr.log"
+	@$(call syn_flow,$(PNR_WORK)/src/syn,$(PNR_WORK),$(PNR_TOP),$(PNR_SET_BITS)) route \
+	  > $(PNR_WORK)/pnr.log 2>&1 \
+	  || { echo "FAIL pnr $(PNR_TOP): flow stopped, see $(PNR_WORK)/pnr.log"; exit 1; }
+	@$(call syn_flow,$(PNR_WORK)/src/syn,$(PNR_WORK),$(PNR_TOP),$(PNR_SET_BITS)) run \
+	  RUN_SCRIPT=$(PNR_WORK)/src/syn/pnr_check.tcl RUN_LOG_NAME_STEM=5_4_check \
+	  SFL_REPORTS=$(SYN_REPORTS)/pnr/$(PNR_TOP) >> $(PNR_WORK)/pnr.log 2>&1 \
+	  || { echo "FAIL pnr $(PNR_TOP): sign-off check stopped, see $(PNR_WORK)/pnr.log"; exit 1; }
+	@cat $(SYN_REPORTS)/pnr/$(PNR_TOP)/summary.txt
+	@grep -q '^result *PASS' $(SYN_REPORTS)/pnr/$(PNR_TOP)/summary.txt
