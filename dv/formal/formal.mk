@@ -1,0 +1,74 @@
+# FORMAL PROOFS
+# Every <file>__<task> below is one SymbiYosys task of dv/formal/<file>.sby. A task passes only
+# when SymbiYosys reports PASS within FORMAL_TIMEOUT seconds; a failed, undecided or timed-out
+# proof fails the target.
+BUILD ?= build
+VERILATOR ?= verilator
+TEST_TIMEOUT ?= 900
+SBY ?= sby
+FORMAL_MK := $(lastword $(MAKEFILE_LIST))
+FORMAL_BUILD ?= $(BUILD)/formal
+FORMAL_TIMEOUT ?= 420
+FORMAL_JOBS ?= 2
+
+FORMAL_PROOFS := fifo__depth4 fifo__depth3 fifo__depth1 \
+	credit__credits4 credit__credits32 \
+	age_matrix__n4 age_matrix__n5 \
+	mshr_table__prove mshr_table__count \
+	wbb__bmc ingress__bmc
+FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,$(FORMAL_PROOFS)))
+
+# The same properties as concurrent assertions, bound into the unit testbenches.
+FORMAL_SIM_LISTS := $(sort $(wildcard dv/formal/*.f))
+FORMAL_SIM_RESULTS := $(patsubst dv/formal/%.f,$(FORMAL_BUILD)/results/sim_%.result,$(FORMAL_SIM_LISTS))
+# The root Makefile sets the simulation flags. They go to the sub-make through the environment.
+VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
+SIM_PLUSARGS ?= +verilator+seed+1
+export VERILATOR_SIM_FLAGS SIM_PLUSARGS
+FORMAL_SUBMAKE = $(MAKE) --no-print-directory -f $(FORMAL_MK) -j$(FORMAL_JOBS) BUILD=$(BUILD) \
+	SBY=$(SBY) VERILATOR=$(VERILATOR) TEST_TIMEOUT=$(TEST_TIMEOUT) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT)
+
+.PHONY: formal formal-proofs formal-sim
+
+formal:
+	@rm -rf $(FORMAL_BUILD)/results
+	@command -v $(SBY) >/dev/null || { echo "ERROR: $(SBY) not found on PATH"; exit 1; }
+	@$(FORMAL_SUBMAKE) formal-proofs
+	@for result in $(FORMAL_RESULTS); do \
+	  grep -qx PASS $$result 2>/dev/null || { echo "formal: failed"; exit 1; }; \
+	done; echo "formal: $(words $(FORMAL_PROOFS)) proofs passed"
+
+formal-proofs: $(FORMAL_RESULTS)
+
+formal-sim:
+	@rm -f $(FORMAL_SIM_RESULTS)
+	@$(FORMAL_SUBMAKE) $(FORMAL_SIM_RESULTS)
+	@for result in $(FORMAL_SIM_RESULTS); do \
+	  grep -qx PASS $$result 2>/dev/null || { echo "formal-sim: failed"; exit 1; }; \
+	done; echo "formal-sim: $(words $(FORMAL_SIM_LISTS)) tests passed"
+
+$(FORMAL_BUILD)/results/%.result: FORCE
+	@mkdir -p $(@D)
+	@name=$(word 1,$(subst __, ,$*)); task=$(word 2,$(subst __, ,$*)); \
+	start=$$(date +%s); \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_BUILD)/$$name dv/formal/$$name.sby $$task \
+	  > $(FORMAL_BUILD)/$*.log 2>&1; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if grep -q 'DONE (PASS' $(FORMAL_BUILD)/$${name}_$${task}/logfile.txt 2>/dev/null; then \
+	  echo PASS > $@; echo "PASS formal/$* ($${seconds} s)"; \
+	else \
+	  echo FAIL > $@; echo "FAIL formal/$* ($${seconds} s, log in $(FORMAL_BUILD)/$${name}_$${task})"; \
+	fi
+
+$(FORMAL_BUILD)/results/sim_%.result: FORCE
+	@mkdir -p $(@D) $(FORMAL_BUILD)/sim/$*
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/formal/$*.f --Mdir $(FORMAL_BUILD)/sim/$* -o sim \
+	    > $(FORMAL_BUILD)/sim/$*/build.log 2>&1 \
+	  && timeout $(TEST_TIMEOUT) $(FORMAL_BUILD)/sim/$*/sim $(SIM_PLUSARGS) > $(FORMAL_BUILD)/sim/$*/run.log 2>&1 \
+	  && grep -q '^PASS' $(FORMAL_BUILD)/sim/$*/run.log; then \
+	  echo PASS > $@; echo "PASS formal-sim/$*"; \
+	else \
+	  echo FAIL > $@; echo "FAIL formal-sim/$* (logs in $(FORMAL_BUILD)/sim/$*)"; \
+	fi
+
+FORCE:

@@ -1,0 +1,146 @@
+// Exclusive line ownership, free list and join rules of sfl_mshr_table.
+// The checker watches whole port structs and reads only some fields.
+// verilator lint_off UNUSEDSIGNAL
+module sfl_mshr_table_chk
+  import sfl_pkg::*;
+  import sfl_mshr_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input mshr_check_t              pipe_mshr_check_p3,
+    input logic                     mshr_pipe_join_ok_p3,
+    input mshr_index_t              mshr_pipe_free_index,
+    input logic        [MshrBits:0] mshr_pipe_free_count,
+    input logic                     mshr_any_free,
+    input mshr_event_t              fill_table_head_f0,
+    input mshr_event_t              fill_table_release_f5,
+    input mshr_entry_t [ Mshrs-1:0] table_fill_entries
+);
+
+  typedef struct packed {
+    logic        valid;
+    mshr_index_t index;
+  } release_t;
+
+  release_t                 release_q;
+  logic        [ Mshrs-1:0] live;
+  logic                     lines_exclusive;
+  logic                     targets_ok;
+  logic        [MshrBits:0] idle_count;
+  mshr_entry_t              check_entry;
+
+  for (genvar i = 0; i < Mshrs; i++) begin : g_live
+    assign live[i] = table_fill_entries[i].state != MSHR_IDLE;
+  end
+
+  // PAIRWISE LINE COMPARE
+  always_comb begin
+    lines_exclusive = 1'b1;
+    for (int i = 0; i < Mshrs; i++) begin
+      for (int j = i + 1; j < Mshrs; j++) begin
+        if (live[i] && live[j] && table_fill_entries[i].addr == table_fill_entries[j].addr) begin
+          lines_exclusive = 1'b0;
+        end
+      end
+    end
+  end
+
+  // TARGET COUNTS AND FREE LIST
+  always_comb begin
+    targets_ok = 1'b1;
+    idle_count = '0;
+    for (int i = 0; i < Mshrs; i++) begin
+      if (!live[i]) idle_count += 1'b1;
+      if (32'(table_fill_entries[i].targets) > MshrTargets) targets_ok = 1'b0;
+      if (table_fill_entries[i].reads > table_fill_entries[i].targets) targets_ok = 1'b0;
+      if (live[i] && table_fill_entries[i].targets == '0) targets_ok = 1'b0;
+    end
+  end
+
+  assign check_entry = table_fill_entries[pipe_mshr_check_p3.index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) release_q <= '0;
+    else if (fill_table_release_f5.valid || release_q.valid) release_q <= fill_table_release_f5;
+  end
+
+`ifdef SFL_FORMAL
+  // One pair of entries, fixed at the start and otherwise free, stands for every pair. The pair
+  // and the per-entry rules are inductive on their own, which the full compare is not in practice.
+  mshr_index_t pick_a_q;
+  mshr_index_t pick_b_q;
+  mshr_entry_t entry_a;
+  mshr_entry_t entry_b;
+
+  always_ff @(posedge clk) begin
+    pick_a_q <= pick_a_q;
+    pick_b_q <= pick_b_q;
+  end
+
+  assign entry_a = table_fill_entries[pick_a_q];
+  assign entry_b = table_fill_entries[pick_b_q];
+
+  always_comb
+    if (rst_n)
+      assert (pick_a_q == pick_b_q || !live[pick_a_q] || !live[pick_b_q] ||
+      entry_a.addr != entry_b.addr);
+  always_comb
+    if (rst_n)
+      assert (32'(entry_a.targets) <= MshrTargets && entry_a.reads <= entry_a.targets &&
+      (!live[pick_a_q] || entry_a.targets != '0));
+  // The count compare defeats induction, so it runs as its own bounded proof.
+`ifdef SFL_FORMAL_COUNT
+  always_comb if (rst_n) assert (mshr_pipe_free_count == idle_count);
+`endif
+  always_comb if (rst_n) assert (mshr_any_free == (live != '1));
+  always_comb if (rst_n) assert (live == '1 || !live[mshr_pipe_free_index]);
+  always_comb
+    if (rst_n)
+      assert (!mshr_pipe_join_ok_p3 ||
+      (check_entry.state == MSHR_PENDING && check_entry.addr == pipe_mshr_check_p3.addr &&
+       32'(check_entry.targets) < MshrTargets &&
+       !(fill_table_head_f0.valid && fill_table_head_f0.index == pipe_mshr_check_p3.index)));
+  always_comb
+    if (rst_n) assert (!release_q.valid || table_fill_entries[release_q.index].state == MSHR_IDLE);
+`else
+  assert property (@(posedge clk) disable iff (!rst_n) lines_exclusive)
+  else $error("sfl_mshr_table: two live entries hold one line");
+
+  assert property (@(posedge clk) disable iff (!rst_n) targets_ok)
+  else $error("sfl_mshr_table: target count out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_pipe_free_count == idle_count)
+  else $error("sfl_mshr_table: free count differs from the idle entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_any_free == (live != '1))
+  else $error("sfl_mshr_table: any-free level differs from the idle entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n) live != '1 |-> !live[mshr_pipe_free_index])
+  else $error("sfl_mshr_table: free index names a live entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_pipe_join_ok_p3 |-> check_entry.state == MSHR_PENDING &&
+      check_entry.addr == pipe_mshr_check_p3.addr && 32'(check_entry.targets) < MshrTargets &&
+      !(fill_table_head_f0.valid && fill_table_head_f0.index == pipe_mshr_check_p3.index))
+  else $error("sfl_mshr_table: join offered to a full, claimed or closed entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_q.valid |-> table_fill_entries[release_q.index].state == MSHR_IDLE)
+  else $error("sfl_mshr_table: released entry not idle");
+`endif
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind sfl_mshr_table sfl_mshr_table_chk u_sfl_mshr_table_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .pipe_mshr_check_p3   (pipe_mshr_check_p3),
+    .mshr_pipe_join_ok_p3 (mshr_pipe_join_ok_p3),
+    .mshr_pipe_free_index (mshr_pipe_free_index),
+    .mshr_pipe_free_count (mshr_pipe_free_count),
+    .mshr_any_free        (mshr_any_free),
+    .fill_table_head_f0   (fill_table_head_f0),
+    .fill_table_release_f5(fill_table_release_f5),
+    .table_fill_entries   (table_fill_entries)
+);

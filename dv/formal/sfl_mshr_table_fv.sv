@@ -1,0 +1,86 @@
+// Formal harness of sfl_mshr_table: P3 commands and fill-engine events under the unit contract.
+module sfl_mshr_table_fv
+  import sfl_pkg::*;
+  import sfl_mshr_pkg::*;
+(
+    input logic        clk,
+    input lookup_t     pipe_mshr_lookup_p1,
+    input mshr_check_t pipe_mshr_check_p3,
+    input mshr_cmd_t   pipe_mshr_cmd_p3,
+    input mshr_event_t fill_table_head_f0,
+    input mshr_event_t fill_table_write_f3,
+    input mshr_event_t fill_table_release_f5
+);
+
+  logic                      rst_n;
+  logic                      start_q = 1'b1;
+  mshr_lookup_t              mshr_pipe_lookup_p1;
+  logic                      mshr_pipe_join_ok_p3;
+  mshr_index_t               mshr_pipe_free_index;
+  logic         [MshrBits:0] mshr_pipe_free_count;
+  logic                      mshr_any_free;
+  mshr_event_t               fill_table_claim_f0;
+  mshr_entry_t  [ Mshrs-1:0] entries;
+  logic                      cmd_line_live;
+
+  // RESET IN THE FIRST CYCLE
+  always_ff @(posedge clk) start_q <= 1'b0;
+  assign rst_n = !start_q;
+
+  sfl_mshr_table u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .pipe_mshr_lookup_p1  (pipe_mshr_lookup_p1),
+      .mshr_pipe_lookup_p1  (mshr_pipe_lookup_p1),
+      .pipe_mshr_check_p3   (pipe_mshr_check_p3),
+      .mshr_pipe_join_ok_p3 (mshr_pipe_join_ok_p3),
+      .pipe_mshr_cmd_p3     (pipe_mshr_cmd_p3),
+      .mshr_pipe_free_index (mshr_pipe_free_index),
+      .mshr_pipe_free_count (mshr_pipe_free_count),
+      .mshr_any_free        (mshr_any_free),
+      .fill_table_head_f0   (fill_table_head_f0),
+      .fill_table_claim_f0  (fill_table_claim_f0),
+      .fill_table_write_f3  (fill_table_write_f3),
+      .fill_table_release_f5(fill_table_release_f5),
+      .table_fill_entries   (entries)
+  );
+
+  // FILL ENGINE
+  // The head R beat claims its entry while the entry is still pending, as sfl_fill_engine does.
+  assign fill_table_claim_f0.valid = fill_table_head_f0.valid &&
+      entries[fill_table_head_f0.index].state == MSHR_PENDING;
+  assign fill_table_claim_f0.index = fill_table_head_f0.index;
+
+  always_comb
+    assume (!fill_table_head_f0.valid ||
+      entries[fill_table_head_f0.index].state == MSHR_PENDING ||
+      entries[fill_table_head_f0.index].state == MSHR_DRAINING);
+  always_comb
+    assume (!fill_table_write_f3.valid ||
+      entries[fill_table_write_f3.index].state == MSHR_DRAINING);
+  always_comb
+    assume (!fill_table_release_f5.valid ||
+      entries[fill_table_release_f5.index].state == MSHR_WRITING);
+
+  // TAG PIPELINE AT P3
+  // An allocation takes the offered entry for a line no MSHR holds. The pipe gates it with the free
+  // count, which the bounded task proves equal to the idle entries, so the any-free level stands in
+  // for it here. A join follows the recheck of the same entry and line in the same cycle.
+  always_comb begin
+    cmd_line_live = 1'b0;
+    for (int i = 0; i < Mshrs; i++) begin
+      if (entries[i].state != MSHR_IDLE && entries[i].addr == pipe_mshr_cmd_p3.addr)
+        cmd_line_live = 1'b1;
+    end
+  end
+
+  always_comb
+    assume (!(pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate) ||
+      (mshr_any_free && pipe_mshr_cmd_p3.index == mshr_pipe_free_index && !cmd_line_live));
+  always_comb
+    assume (!(pipe_mshr_cmd_p3.valid && !pipe_mshr_cmd_p3.allocate) ||
+      (mshr_pipe_join_ok_p3 && pipe_mshr_check_p3.index == pipe_mshr_cmd_p3.index &&
+       pipe_mshr_check_p3.addr == pipe_mshr_cmd_p3.addr &&
+       pipe_mshr_check_p3.is_write == pipe_mshr_cmd_p3.target.is_write));
+
+endmodule

@@ -1,0 +1,3 @@
+-f dv/unit/wbb/tb_sfl_wbb.f
+dv/formal/sfl_fifo_order_chk.sv
+dv/formal/sfl_wbb_life_chk.sv
