@@ -7,8 +7,10 @@ severity, the fix now in the design, and the test or run that covers it. The
 second table holds the cases found in a later review of the reset, quota,
 maintenance and fill rules.
 
-None of the covering tests exists yet. Each row names the test we plan to
-write, and the row is updated when the test runs in CI.
+Top-level cases run in ``make test`` (``top/<case>``), unit tests in
+``dv/unit/<unit>``, the Murphi models in ``make model``, replacement quality
+in ``make quality`` and timing in ``make synth``. A covering entry names only
+tests that exist and pass today.
 
 First review
 ------------
@@ -29,7 +31,8 @@ First review
      - data corruption
      - P3 joins only if the entry is still pending and still holds the same
        line address
-     - planned: top-level test ``dr1_mshr_realloc``; not yet written
+     - ``top/dr1_mshr_realloc``, the MSHR unit test (recheck in the cycle a
+       fill completes), both Murphi models with the fix removed
    * - DR-2
      - A write joins MSHR m in the cycle the fill engine reads m's target
        count. The engine walks one target fewer and frees m, so the write is
@@ -37,8 +40,8 @@ First review
      - lost write or hang
      - the fill engine claims the MSHR one cycle before it reads the targets,
        and P3 treats a claimed entry as closed
-     - planned: top-level test ``dr2_join_vs_claim`` sweeping the join cycle
-       against the R beat, and the pipeline Murphi model; not yet written
+     - ``top/dr2_join_vs_claim``, the MSHR unit test (joins refused in the
+       claim cycle), both Murphi models with the fix removed
    * - DR-3
      - Every read held a response slot from issue, and a miss kept it for the
        whole round trip. With 16 slots only 16 misses were outstanding, about
@@ -46,21 +49,21 @@ First review
      - miss bandwidth
      - P3 releases the slot unless the request hit. The fill engine takes
        slots in its own fill-response queue before it pops the R FIFO.
-     - planned: top-level test ``perf_stream_miss``; not yet written
+     - ``top/perf_stream_miss`` (30.3 bytes per cycle)
    * - DR-4
      - A read hit in P5 and a single-target fill write the response buffer in
        the same cycle, and one response is lost.
      - lost or wrong response
      - separate hit-response and fill-response queues that meet at the port.
        The fill engine yields the write-data buffer read port to the pipeline.
-     - planned: top-level test ``dr4_hit_fill_mix``; not yet written
+     - ``top/dr4_hit_fill_mix`` and the response unit test
    * - DR-5
      - A reuse distance of 127 shifted right by 3 gives 15, which the 4-bit
        signed ETR reads as -1, so a dead line looks like near reuse.
      - replacement quality
      - the stored ETR is clamped at +7 and the bypass value at 8
-     - planned: predictor unit test ``dr5_etr_clamp`` at distances 56, 64, 72
-       and 127, and replacement test ``quality_stream``; not yet written
+     - the sampler test ``dv/unit/predictor/tb_sfl_sampler`` at distances 56, 64,
+       72 and 127, the model self-test, and ``make quality``
    * - DR-6
      - A partial write joins a fetch as first target and is completed. The
        fetch returns SLVERR. The write gets a second completion, and its fully
@@ -68,15 +71,16 @@ First review
      - duplicate response, lost data
      - error status goes to read targets only. Granules fully written by a
        merged write are not poisoned.
-     - planned: top-level test ``dr6_axi_rd_err_targets``; not yet written
+     - ``top/axi_errors`` and the MSHR unit test (error fills with mixed
+       targets)
    * - DR-7
      - Partition q is one line above its minimum. The operation in P3 evicts
        a q line while the next one, in another set, reads the old count in P2
        and evicts a second q line.
      - quota broken, ineligible victim
      - P2 sees the occupancy counters with the P3 change forwarded
-     - planned: top-level test ``dr7_quota_boundary`` with the victim
-       eligibility checker bound; not yet written
+     - ``top/dr7_quota_boundary`` and the unit test
+       ``dv/unit/partition_ctrl/tb_sfl_quota_pipe``
    * - DR-8
      - An enable of way w arrives while w is being flushed. A write miss fills
        w behind the walk, and the final step disables w with a dirty line in
@@ -84,7 +88,9 @@ First review
      - dirty line lost
      - one cache command at a time, and a command written while one runs is
        refused
-     - planned: register test ``dr8_enable_mid_flush``; not yet written
+     - the maintenance unit test, which writes commands while one runs and
+       checks the refusal. No test writes an enable during a flush of the
+       same way.
    * - DR-9
      - Two stuck bits in one tag word make every access to the set see an
        uncorrectable error and decrement the same occupancy counter. Disabling
@@ -92,20 +98,22 @@ First review
      - counter underflow, interrupt storm
      - disabled ways are left out of tag checks, hit and victim search. The
        decrement needs the raw valid bit and saturates at zero.
-     - planned: top-level test ``dr9_stuck_tag_then_disable``; not yet written
+     - the tag pipeline unit test (double-bit tag errors with disabled ways).
+       The top-level harness cannot inject tag errors, so there is no
+       top-level test.
    * - DR-10
      - A training update reads an entry before a predictor flush of its group
        and writes it after, leaving a stale value in a flushed group.
      - stale predictor state
      - a training update is dropped if the flush of its group ran at any time
        between its read and its write
-     - planned: top-level test ``dr10_flush_during_training``; not yet written
+     - ``top/dr10_flush_during_training`` and the predictor unit test
    * - DR-11
      - The scrubber checks invalid lines after reset, whose data is random,
        and logs false errors.
      - false error records
      - the scrubber skips invalid, reserved and disabled ways
-     - planned: top-level test ``dr11_scrub_after_reset``; not yet written
+     - ``top/dr11_scrub_after_reset``
    * - DR-12
      - Write-back entries were held until the B response. Dirty-victim
        streams ran near 16 bytes per cycle, and flush-and-disable missed its
@@ -114,8 +122,8 @@ First review
      - write-back entries hold data until the W handshake, and a 64-entry
        write tracker holds address and ID until B. Maintenance keeps 8
        tracker and 4 write-back entries while it has work.
-     - planned: top-level tests ``perf_stream_dirty`` and
-       ``perf_way_disable``; not yet written
+     - ``top/perf_stream_dirty`` (30.9 bytes per cycle) and
+       ``top/perf_way_disable`` (4,400 cycles)
    * - DR-13
      - The issue stage did a same-set compare, an oldest-ready pick over 32
        entries and a set mux ahead of the RAM address, and P5 did decode,
@@ -123,16 +131,16 @@ First review
      - timing
      - a pick stage fed by a same-set matrix built at acceptance, and
        re-encode in P6 with the array write in P7
-     - planned: ``make synth`` timing report and top-level test
-       ``perf_read_hit_latency``; not yet run
+     - ``top/perf_read_hit_latency`` (10 cycles) and ``make synth``, which
+       still reports failing paths (see the README)
    * - DR-14
      - A sampler entry replaced as oldest trained nothing, and with a stream
        taking half the accesses its entries never reached age 127. The
        stream's signature never learned that it has no reuse.
      - replacement quality
      - an entry replaced as oldest trains its index with 127
-     - planned: sampler unit test ``dr14_oldest_trains`` and replacement test
-       ``quality_stream``; not yet written
+     - the sampler test (streams that never match train 127) and
+       ``make quality`` on the stream over a resident set
 
 Second review
 -------------
@@ -154,7 +162,7 @@ Second review
      - stale memory after a completed clean
      - when the walk ends the engine snapshots every live write tracker
        entry, traffic's included, and reports done after each has its B
-     - planned: top-level test ``rr_clean_vs_evict``; not yet written
+     - ``top/rr_clean_vs_evict`` and the maintenance unit test
    * - Oldest miss starved of resources
      - The oldest request retries for lack of an MSHR. Every MSHR that frees
        is taken by a younger miss that issues first, so the oldest request
@@ -163,8 +171,8 @@ Second review
      - the next entry of that class that frees (MSHR, write-back entry or
        tracker entry) is reserved for the oldest retrying request, and
        younger ones see one entry fewer until it commits
-     - planned: top-level test ``rr_oldest_starvation`` and the ingress
-       Murphi model; not yet written
+     - ``top/rr_oldest_starvation``, the tag pipeline unit test and the
+       pipeline Murphi model with the rule removed
    * - Minimum quota outside the owner's mask
      - A commit removes way 3 from partition q's mask while q sits at its
        minimum. Its lines in way 3 stay protected for good, so the partition
@@ -172,14 +180,15 @@ Second review
      - reconfiguration never takes effect
      - minimum-quota protection applies only to lines inside their owner's
        current mask
-     - planned: top-level test ``rr_min_quota_mask``; not yet written
+     - ``top/rr_min_quota_mask`` and the victim selector unit test
    * - Requester over its maximum quota
      - A partition at its maximum still took invalid ways and other
        partitions' lines in its mask, so its occupancy grew past the maximum.
      - quota broken
      - at or above its maximum a partition may replace only its own lines. With
        none, a read is bypassed and a write or stash is written through.
-     - planned: top-level test ``rr_max_quota``; not yet written
+     - ``top/rr_max_quota``, ``top/rr_max_quota_own_lines`` and the victim
+       selector unit test
    * - Fill engine starved of the write-data port
      - The fill engine waited for a cycle the pipeline left free on the
        write-data buffer read port. Under back-to-back write hits no such cycle
@@ -187,7 +196,7 @@ Second review
      - hang
      - after waiting 16 cycles the fill engine stalls the pipeline for one
        cycle and takes the port
-     - planned: top-level test ``rr_fill_port_starvation``; not yet written
+     - ``top/rr_fill_port_starvation`` and the ingress unit test
    * - Stale AXI responses after a mid-traffic reset
      - The slice is reset with reads outstanding while the interconnect keeps
        their R beats. After reset the slice reuses the same IDs and takes a
@@ -196,5 +205,5 @@ Second review
      - the reset of the slice also resets its mesh and AXI interface ports,
        and every outstanding transaction is discarded by both sides. The AXI
        master drops and records any R or B beat whose ID is not in flight.
-     - planned: top-level tests ``rr_reset_mid_traffic`` and
-       ``rr_stray_beat``; not yet written
+     - ``top/rr_reset_mid_traffic``, ``top/rr_reset_stale_beats``,
+       ``top/rr_stray_beat`` and the AXI master unit test

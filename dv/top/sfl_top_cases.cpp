@@ -2165,8 +2165,9 @@ bool exact_etr_negative_ties(const CaseArgs& args) {
   std::vector<uint64_t> lines = lines_in_sets(rng, {set}, kWays);
   for (uint64_t line : lines) runner.access(to_request(directed(rng, kOpWriteFull, line, 0)));
 
-  // 12 wraps of the access count with hits to two lines only
-  for (unsigned i = 0; i < 96 && tb.ok(); ++i) {
+  // 16 wraps of the access count with hits to two lines only, enough to age
+  // a line inserted at ETR +7 down to -8
+  for (unsigned i = 0; i < 128 && tb.ok(); ++i) {
     runner.access(to_request(directed(rng, kOpRead, lines[i % 2 ? 0 : 7], 0)));
   }
   unsigned saturated = 0;
