@@ -166,7 +166,7 @@ model:
 
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "ERROR: dv/mutants/run_mutants.py is missing"; exit 1; }
-	BUILD=$(BUILD) $(PYTHON) dv/mutants/run_mutants.py
+	BUILD=$(BUILD) JOBS=$(JOBS) $(PYTHON) dv/mutants/run_mutants.py
 
 FORCE:
 

@@ -104,14 +104,14 @@ SKIP = re.compile(r"^\s*(`|import|parameter|module|endmodule|package|endpackage|
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
 
 
-def read_list(path, seen=None):
+def read_list(path):
     """Files of a .f list, following nested -f lists."""
     files = []
     with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
         for line in handle:
             line = line.strip()
             if line.startswith("-f "):
-                files += read_list(line[3:].strip(), seen)
+                files += read_list(line[3:].strip())
             elif line.endswith(".sv"):
                 files.append(line)
     return files

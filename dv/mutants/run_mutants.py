@@ -1,13 +1,19 @@
 #!/usr/bin/env python3
 """Apply each mutant of the table to a copy of the RTL and run its test.
 
-Only rows of the units named in active_units.txt run. A mutant is killed when
-its test fails, including by the testbench's cycle watchdog. A build error or
-a wall-clock time-out is no kill and fails the run, as does a row whose line
-no longer holds its old text. A survivor fails the run unless waivers.txt
-names it with a reason (at most two).
+The rows are deliberate test bugs. Each one is applied to its own copy of the
+repository under BUILD, never to the product. Only rows of the units named
+in active_units.txt run. A mutant is killed when its test fails, including by
+the testbench's cycle watchdog. A build error or a wall-clock time-out is no
+kill and fails the run, as does a row whose line no longer holds its old text.
+A survivor fails the run unless equivalent.txt names it and its eqy proof
+passes again here, or waivers.txt names it with a reason (at most two).
+
+A test is dv/unit/<folder>/<name>.f, written <folder>/<name>, or a top-level
+case, written top/<case>, built from the copy as dv/top/top.mk builds it.
 """
 
+import argparse
 import concurrent.futures
 import csv
 import os
@@ -15,17 +21,24 @@ import shlex
 import shutil
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 TABLE = os.path.join(HERE, "mutants.tsv")
 ACTIVE = os.path.join(HERE, "active_units.txt")
 WAIVERS = os.path.join(HERE, "waivers.txt")
-RUN_TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "600"))
+EQUIVALENT = os.path.join(HERE, "equivalent.txt")
+RUN_TIMEOUT = int(os.environ.get("MUTANT_TIMEOUT", "900"))
+BUILD_TIMEOUT = int(os.environ.get("MUTANT_BUILD_TIMEOUT", "1800"))
+VERILATOR = os.environ.get("VERILATOR", "verilator")
+SEED = os.environ.get("SEED", "1")
 MAX_WAIVERS = 2
+COPIED = ("rtl", "dv", "sw", "Makefile")
 
 
 def read_list(path):
+    """First word and the rest of every line: name and reason."""
     entries = {}
     if not os.path.exists(path):
         return entries
@@ -34,15 +47,16 @@ def read_list(path):
             line = line.strip()
             if line and not line.startswith("#"):
                 name, _, reason = line.partition(" ")
+                if not reason.strip():
+                    sys.exit("%s: %s has no reason" % (os.path.basename(path), name))
                 entries[name] = reason.strip()
     return entries
 
 
 def read_table():
     with open(TABLE, encoding="utf-8") as handle:
-        rows = list(csv.DictReader((line for line in handle if not line.startswith("#")),
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")),
                                    delimiter="\t"))
-    return rows
 
 
 def make_value(target):
@@ -55,105 +69,237 @@ def copy_tree(dest):
     if os.path.exists(dest):
         shutil.rmtree(dest)
     os.makedirs(dest)
-    for name in ("rtl", "dv", "Makefile"):
+    for name in COPIED:
         source = os.path.join(ROOT, name)
         if os.path.isdir(source):
             shutil.copytree(source, os.path.join(dest, name),
                             ignore=shutil.ignore_patterns("build", "__pycache__"))
-        else:
+        elif os.path.exists(source):
             shutil.copy2(source, os.path.join(dest, name))
 
 
 def apply_mutant(tree, row):
+    """Mutate the copy; return the line used, or 0 when the old text is gone.
+
+    A line moved by later edits is followed when its old text occurs exactly
+    once in the file.
+    """
     path = os.path.join(tree, row["file"])
+    if not os.path.exists(path):
+        return 0
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        found = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(found) != 1:
+            return 0
+        index = found[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
-    return True
+    return index + 1
 
 
-def build_and_run(tree, test, work, flags, plusargs):
-    """Return 'pass', 'fail', 'nobuild' or 'timeout'."""
+def run_command(command, cwd, timeout, log):
+    """Return code of command, or None after a wall-clock time-out."""
+    with open(log, "w", encoding="utf-8") as handle:
+        try:
+            return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def tail(path, size=1500):
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        return handle.read()[-size:]
+
+
+def build_unit(tree, test, work, flags):
     arg_file = os.path.join("dv", "unit", test + ".f")
     if not os.path.exists(os.path.join(tree, arg_file)):
         return "nobuild", "test argument file %s is missing" % arg_file
+    log = os.path.join(work, "build.log")
+    code = run_command([VERILATOR] + flags + ["-f", arg_file, "--Mdir", work, "-o", "sim"],
+                       tree, BUILD_TIMEOUT, log)
+    if code != 0:
+        return "nobuild", tail(log)
+    return "built", [os.path.join(work, "sim")]
+
+
+def build_top(tree, case, work, jobs):
+    """Build the top from the copy with the flags and file lists of dv/top/top.mk."""
+    status = os.path.join(work, "build.status")
+    log = os.path.join(work, "make.log")
+    code = run_command(["make", "--no-print-directory", "-f", "dv/top/top.mk", "BUILD=" + work,
+                        "JOBS=%d" % jobs, "VERILATOR=" + VERILATOR, status],
+                       tree, BUILD_TIMEOUT, log)
+    if code != 0 or not os.path.exists(status) or open(status).read().strip() != "PASS":
+        detail = os.path.join(work, "build.log")
+        return "nobuild", tail(detail if os.path.exists(detail) else log)
+    return "built", [os.path.join(work, "obj", "sfl_top"), "--case", case, "--seed", SEED]
+
+
+def build_and_run(tree, test, work, flags, plusargs, jobs):
+    """Return ('pass' | 'fail' | 'nobuild' | 'timeout', detail)."""
     os.makedirs(work, exist_ok=True)
-    build = subprocess.run(["verilator"] + flags + ["-f", arg_file, "--Mdir", work, "-o", "sim"],
-                           cwd=tree, capture_output=True, text=True)
-    if build.returncode != 0:
-        return "nobuild", build.stderr[-2000:]
-    try:
-        run = subprocess.run([os.path.join(work, "sim")] + plusargs, cwd=tree,
-                             capture_output=True, text=True, timeout=RUN_TIMEOUT)
-    except subprocess.TimeoutExpired:
+    if test.startswith("top/"):
+        case = test[len("top/"):]
+        verdict, command = build_top(tree, case, work, jobs)
+        expected = "PASS " + case
+    else:
+        verdict, command = build_unit(tree, test, work, flags)
+        command = command + plusargs if verdict == "built" else command
+        expected = "PASS"
+    if verdict != "built":
+        return verdict, command
+    log = os.path.join(work, "run.log")
+    code = run_command(command, tree, RUN_TIMEOUT, log)
+    if code is None:
         return "timeout", "no result after %d s" % RUN_TIMEOUT
-    passed = run.returncode == 0 and any(line.startswith("PASS")
-                                         for line in run.stdout.split("\n"))
-    return ("pass" if passed else "fail"), run.stdout[-1000:]
+    with open(log, encoding="utf-8", errors="replace") as handle:
+        lines = handle.read().split("\n")
+    if test.startswith("top/"):
+        passed = code == 0 and expected in lines
+    else:
+        passed = code == 0 and any(line.startswith(expected) for line in lines)
+    return ("pass" if passed else "fail"), tail(log, 600)
 
 
-def run_row(row, base, flags, plusargs):
+def expand_list(tree, listing):
+    """Absolute paths of the files of a .f list, following nested lists."""
+    files = []
+    with open(os.path.join(tree, listing), encoding="utf-8") as handle:
+        for line in handle:
+            line = line.strip()
+            if line.startswith("-f "):
+                files += expand_list(tree, line[3:].strip())
+            elif line:
+                files.append(os.path.join(tree, line))
+    return files
+
+
+def prove_equivalent(gold_tree, tree, row, top, work):
+    """Run eqy on the unit's own file list, unchanged copy against mutated copy."""
+    listing = "rtl/common.f" if row["unit"] == "common" else "rtl/sfl_%s.f" % row["unit"]
+    os.makedirs(work, exist_ok=True)
+    config = os.path.join(work, "proof.eqy")
+    with open(config, "w", encoding="utf-8") as handle:
+        for side, source in (("gold", gold_tree), ("gate", tree)):
+            handle.write("[%s]\nread_slang %s --top %s\nprep -top %s\nmemory\nopt_clean\n\n"
+                         % (side, " ".join(expand_list(source, listing)), top, top))
+        handle.write("[strategy sat]\nuse sat\ndepth 5\n\n")
+        handle.write("[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n")
+    log = os.path.join(work, "eqy.log")
+    code = run_command(["eqy", "-f", "-j", "2", "-d", os.path.join(work, "eqy"), config], work,
+                       BUILD_TIMEOUT, log)
+    return code == 0, tail(log, 800)
+
+
+def run_row(row, base, flags, plusargs, jobs, equivalent):
+    start = time.time()
     tree = os.path.join(base, row["id"], "src")
     copy_tree(tree)
-    if not apply_mutant(tree, row):
-        return row, "gone", "line %s of %s no longer reads: %s" % (row["line"], row["file"], row["old"])
+    gold_tree = os.path.join(base, row["id"], "gold")
+    if row["id"] in equivalent:
+        if os.path.exists(gold_tree):
+            shutil.rmtree(gold_tree)
+        shutil.copytree(os.path.join(tree, "rtl"), os.path.join(gold_tree, "rtl"))
+    line = apply_mutant(tree, row)
+    if not line:
+        return row, "gone", "%s no longer holds exactly one line reading: %s" % (row["file"],
+                                                                                 row["old"]), 0.0
+    if line != int(row["line"]):
+        row = dict(row, line="%s (now %d)" % (row["line"], line))
     verdict, detail = build_and_run(tree, row["test"], os.path.join(base, row["id"], "obj"),
-                                    flags, plusargs)
+                                    flags, plusargs, jobs)
     outcome = {"pass": "survived", "fail": "killed"}.get(verdict, verdict)
-    return row, outcome, detail
+    if outcome == "survived" and row["id"] in equivalent:
+        top = equivalent[row["id"]].split()[0]
+        proved, proof = prove_equivalent(gold_tree, tree, row, top,
+                                         os.path.join(base, row["id"], "eqy"))
+        outcome = "equivalent" if proved else "survived"
+        detail = proof
+    return row, outcome, detail, time.time() - start
 
 
 def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--rows", help="comma-separated ids to run (default: every active row)")
+    args = parser.parse_args()
+
+    start = time.time()
     build = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build")))
     base = os.path.join(build, "mutants")
-    jobs = int(os.environ.get("JOBS", str(os.cpu_count() or 2)))
+    jobs = int(os.environ.get("JOBS") or os.cpu_count() or 2)
     active = read_list(ACTIVE)
     waivers = read_list(WAIVERS)
+    equivalent = read_list(EQUIVALENT)
     if len(waivers) > MAX_WAIVERS:
         sys.exit("more than %d waived mutants" % MAX_WAIVERS)
     rows = [row for row in read_table() if row["unit"] in active]
+    if args.rows:
+        wanted = set(args.rows.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         sys.exit("no mutant of an active unit in the table")
     flags = make_value("print-sim-flags")
     plusargs = make_value("print-sim-plusargs")
+    workers = max(1, jobs // 2)
 
-    # baseline: every test used must pass on the unchanged RTL
+    # BASELINE
+    # Every test used must pass on the unchanged RTL first.
     tests = sorted({row["test"] for row in rows})
     baseline_tree = os.path.join(base, "baseline", "src")
     copy_tree(baseline_tree)
-    for test in tests:
-        verdict, detail = build_and_run(baseline_tree, test,
-                                        os.path.join(base, "baseline", test.replace("/", "_")),
-                                        flags, plusargs)
-        if verdict != "pass":
-            print(detail)
-            sys.exit("baseline test %s does not pass (%s)" % (test, verdict))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = {test: pool.submit(build_and_run, baseline_tree, test,
+                                     os.path.join(base, "baseline", test.replace("/", "_")),
+                                     flags, plusargs, 2)
+                   for test in tests}
+    broken = [test for test, future in futures.items() if future.result()[0] != "pass"]
+    for test in broken:
+        verdict, detail = futures[test].result()
+        print("BASELINE %s: %s\n  %s" % (test, verdict, detail.strip().replace("\n", "\n  ")))
+    if broken:
+        sys.exit("baseline tests do not pass: %s" % " ".join(broken))
+    print("baseline: %d tests pass on the unchanged RTL" % len(tests))
 
+    # MUTANTS
     failures = 0
     killed = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as pool:
-        futures = [pool.submit(run_row, row, base, flags, plusargs) for row in rows]
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = [pool.submit(run_row, row, base, flags, plusargs, 2, equivalent)
+                   for row in rows]
         for future in futures:
-            row, outcome, detail = future.result()
-            label = "%s %s:%s %s" % (row["id"], row["file"], row["line"], row["operator"])
+            row, outcome, detail, seconds = future.result()
+            label = "%s %s %s:%s %s" % (row["id"], row["unit"], row["file"], row["line"],
+                                         row["operator"])
             if outcome == "killed":
                 killed += 1
-                print("KILLED   " + label + " by " + row["test"])
+                print("KILLED     %s by %s" % (label, row["test"]))
+            elif outcome == "equivalent":
+                print("EQUIVALENT %s: %s" % (label, equivalent[row["id"]]))
             elif outcome == "survived" and row["id"] in waivers:
-                print("WAIVED   " + label + ": " + waivers[row["id"]])
+                outcome = "waived"
+                print("WAIVED     %s: %s" % (label, waivers[row["id"]]))
             else:
                 failures += 1
-                print(outcome.upper().ljust(8) + " " + label)
-                if outcome != "survived":
+                print("%s %s (test %s)" % (outcome.upper().ljust(10), label, row["test"]))
+                if outcome != "survived" or row["id"] in equivalent:
                     print("  " + detail.strip().replace("\n", "\n  "))
+            results.append((row["id"], row["unit"], outcome, "%.0f" % seconds))
+
+    with open(os.path.join(base, "results.tsv"), "w", encoding="utf-8") as handle:
+        handle.write("id\tunit\tresult\tseconds\n")
+        for result in results:
+            handle.write("\t".join(result) + "\n")
     print("mutants: %d of %d killed in units %s" % (killed, len(rows), " ".join(sorted(active))))
-    print("%d passed, %d failed" % (killed + (len(rows) - killed - failures), failures))
+    print("mutants: %.0f s wall time with JOBS=%d" % (time.time() - start, jobs))
+    print("%d passed, %d failed" % (len(rows) - failures, failures))
     sys.exit(1 if failures else 0)
 
 

@@ -1,13 +1,15 @@
 // Random and directed test of the tag pipeline against a reference model of the tag state.
-module tb_sfl_tag_pipe;
+module tb_sfl_tag_pipe
   import sfl_pkg::*;
+#(
+    parameter int UsableWbs = 5
+);
 
   // TEST SIZE
   localparam int NumSets = 4;
   localparam int NumTags = 20;
   localparam int Cycles = 40000;
   localparam int UsableMshrs = 6;
-  localparam int UsableWbs = 5;
   localparam int UsableTrackers = 10;
   localparam int HitSlots = 16;
 

@@ -1,0 +1,356 @@
+Mutation testing
+================
+
+We measure how well the unit tests catch faults by planting one-line faults
+in the RTL and checking that a test fails. These faults are deliberate test
+bugs. Each one is applied only to a private copy of the repository under the
+build folder, never to the RTL in ``rtl/``, and no switch in the product turns
+one on.
+
+Drawing the faults
+------------------
+
+``dv/mutants/draw_mutants.py`` draws the table once, with ``shuf`` fed by a
+seeded byte stream, so the draw can be repeated exactly. The candidate lines
+are the code lines of the unit RTL, that is the files of the
+``rtl/<dir>/files.f`` lists and of ``rtl/common.f``, on which one operator of
+the fixed list applies:
+
+- ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped
+- ``<`` to ``<=``, ``>`` to ``>=``, ``>=`` to ``>``
+- ``+`` and ``-`` swapped
+- ``1'b1`` and ``1'b0`` swapped
+- ``!`` or ``~`` dropped
+- ``&`` and ``|`` swapped
+
+Comments, declarations, parameter defaults, package localparams, loop
+headers, elaboration messages and code under a preprocessor condition are not
+candidates. We leave loop headers out because a bound one past the end of an
+array is dropped by the simulator and by synthesis alike.
+
+A line is control when its statement holds a branch or select condition, sets
+a decision flag to a constant bit, or names a handshake, state, enable or
+counter signal. Every other line is data. The script shuffles all candidate
+lines once and takes the first 15 control lines and the first 15 data lines.
+A second seeded ``shuf`` picks the operator of each line among those that
+apply to it.
+
+Every row names the test that should catch it. The script maps each unit to
+its own unit test (``<folder>/<test>`` stands for
+``dv/unit/<folder>/<test>.f``), and a library module to the test of that
+module. A top-level case can also be named, as ``top/<case>``.
+
+The table is ``dv/mutants/mutants.tsv``. It was committed before the first
+run. A row leaves it only if its fault does not build or its line is gone, and
+a later draw (``--add`` with a new seed) only appends rows.
+
+Running
+-------
+
+``make mutants BUILD=<folder>`` runs ``dv/mutants/run_mutants.py``. It takes
+the rows of the units listed in ``dv/mutants/active_units.txt``, which names
+every unit whose own tests pass, so a unit's rows join the run as soon as its
+tests pass and do not wait for the top level. The run first checks that every
+named test passes on an unchanged copy. Then for each row it copies ``rtl``,
+``dv``, ``sw`` and the Makefile, changes the one line and builds and runs the
+named test with the simulation flags of the Makefile. A top-level case is
+built from the copy by ``dv/top/top.mk`` and run with ``--case``. Rows run in
+parallel, ``JOBS / 2`` at a time.
+
+- A fault is killed when its test fails. The testbench's cycle watchdog
+  counts as a failure.
+- A build error or a wall-clock time-out is no kill and fails the run.
+- A line that was moved by later edits is followed when its old text occurs
+  exactly once in the file. Otherwise the row is reported as gone and fails
+  the run.
+- A survivor fails the run unless ``dv/mutants/equivalent.txt`` names it and
+  its eqy proof passes again in this run, or ``dv/mutants/waivers.txt`` names
+  it with a reason. At most two rows may be waived.
+
+The eqy proof compares the module named in ``equivalent.txt``, read from the
+unit's own file list, between an unchanged copy and the mutated copy.
+
+Results
+-------
+
+All 30 rows ran. No row was removed, because every fault built and every line
+still exists. Seven lines had moved by one to ten lines by the time of the
+last run (M05, M12, M15, M23, M24, M26 and M28) and were followed by their
+text.
+
+- 27 faults are killed. Two of them needed a different test than the one
+  drawn, and the table now names it.
+- 2 faults are proved equivalent by eqy (M20, M23).
+- 1 fault is waived as equivalent (M10).
+
+M07 stops a maintenance clean from retrying when no write-back entry is
+free. The tag pipeline testbench never ran short of write-back entries, so we
+added ``tag_pipe/tb_sfl_tag_pipe_wb_scarce``, the same testbench with one
+usable write-back entry. It reaches that retry a few hundred times and kills
+the fault. M08 stops the tag correctable-error counter. The default register
+test does not read the counters, and ``regs/tb_sfl_regs_ce_clear`` does, so
+it catches the fault.
+
+M20 and M23 only widen a constant or a slice whose value is truncated back to
+the same field. M10 widens the zero padding of a one-hot constant that is
+truncated back to N bits. Its eqy proof splits ``sfl_req_table`` into about
+11,700 partitions and did not finish in the time we had, so we waived it.
+
+A full run of the 30 rows took 696 s with ``JOBS=8`` on an 8-core host that
+was also running other jobs. The baseline took about 330 s of it, most of
+that building the data array testbench. The rows took 1,421 s added over
+rows, each with about two cores, so we expect about 40 minutes on a 2-core
+CI machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - File and line (as drawn)
+     - Old text
+     - New text
+     - Class
+     - Test
+     - Result
+   * - M01
+     - axi_master
+     - ``axi/sfl_axi_master.sv:365``
+     - ``(write_slot_q.w_done || w_fire);``
+     - ``(write_slot_q.w_done && w_fire);``
+     - control
+     - ``axi_master/tb_sfl_axi_master``
+     - killed
+   * - M02
+     - mshr
+     - ``mshr/sfl_fill_engine.sv:233``
+     - ``slot_f2_d.valid  = 1'b1;``
+     - ``slot_f2_d.valid  = 1'b0;``
+     - control
+     - ``mshr/tb_sfl_mshr``
+     - killed
+   * - M03
+     - axi_master
+     - ``axi/sfl_axi_master.sv:224``
+     - ``ar_d.valid = 1'b0;``
+     - ``ar_d.valid = 1'b1;``
+     - control
+     - ``axi_master/tb_sfl_axi_master``
+     - killed
+   * - M04
+     - err_rec
+     - ``regs/sfl_err_rec.sv:61``
+     - ``ERR_PRED_ECC: use_fields.set = 1'b1;``
+     - ``ERR_PRED_ECC: use_fields.set = 1'b0;``
+     - control
+     - ``regs/tb_sfl_regs``
+     - killed
+   * - M05
+     - maint
+     - ``maint/sfl_maint.sv:356``
+     - ``if (cache_cmd.enable_way) status_d.disabled[regs_maint_cmd.way] = 1'b0;``
+     - ``if (cache_cmd.enable_way) status_d.disabled[regs_maint_cmd.way] = 1'b1;``
+     - control
+     - ``maint/tb_sfl_maint``
+     - killed
+   * - M06
+     - tag_pipe
+     - ``tag_pipe/sfl_tag_pipe_pkg.sv:114``
+     - ``OP_WRITE_FULL:    kind.write_full = 1'b1;``
+     - ``OP_WRITE_FULL:    kind.write_full = 1'b0;``
+     - control
+     - ``tag_pipe/tb_sfl_tag_pipe``
+     - killed
+   * - M07
+     - tag_pipe
+     - ``tag_pipe/sfl_tag_commit.sv:348``
+     - ``retry = 1'b1;``
+     - ``retry = 1'b0;``
+     - control
+     - ``tag_pipe/tb_sfl_tag_pipe_wb_scarce``
+     - killed (new test)
+   * - M08
+     - err_rec
+     - ``regs/sfl_err_rec.sv:140``
+     - ``tag_ce_valid = 1'b1;``
+     - ``tag_ce_valid = 1'b0;``
+     - control
+     - ``regs/tb_sfl_regs_ce_clear``
+     - killed (second test)
+   * - M09
+     - tag_pipe
+     - ``tag_pipe/sfl_tag_pipe.sv:322``
+     - ``freed_seen_p3.mshr = freed_p3_q.mshr || wake.mshr_freed[stage_p3_q.base.mshr.index];``
+     - ``freed_seen_p3.mshr = freed_p3_q.mshr && wake.mshr_freed[stage_p3_q.base.mshr.index];``
+     - data
+     - ``tag_pipe/tb_sfl_tag_pipe``
+     - killed
+   * - M10
+     - ingress
+     - ``ingress/sfl_req_table.sv:101``
+     - ``assign pair_onehot = ingress_table_pair ? ({{(N-1){1'b0}}, 1'b1} << ingress_table_pair_entry) : '0;``
+     - ``assign pair_onehot = ingress_table_pair ? ({{(N+1){1'b0}}, 1'b1} << ingress_table_pair_entry) : '0;``
+     - control
+     - ``ingress/tb_sfl_ingress``
+     - waived, equivalent
+   * - M11
+     - tag_pipe
+     - ``tag_pipe/sfl_tag_commit.sv:186``
+     - ``respond = 1'b0;``
+     - ``respond = 1'b1;``
+     - control
+     - ``tag_pipe/tb_sfl_tag_pipe``
+     - killed
+   * - M12
+     - data_array
+     - ``data/sfl_data_array.sv:352``
+     - ``if (!rst_n) stage_p6_q <= '0;``
+     - ``if (rst_n) stage_p6_q <= '0;``
+     - control
+     - ``data_array/tb_sfl_data_array``
+     - killed
+   * - M13
+     - tag_pipe
+     - ``tag_pipe/sfl_tag_commit.sv:357``
+     - ``to_writeback = 1'b1;``
+     - ``to_writeback = 1'b0;``
+     - control
+     - ``tag_pipe/tb_sfl_tag_pipe``
+     - killed
+   * - M14
+     - data_array
+     - ``data/sfl_data_line_dec.sv:12``
+     - ``localparam int unsigned CodeBits = GranuleBits + GranuleCheckBits;``
+     - ``localparam int unsigned CodeBits = GranuleBits - GranuleCheckBits;``
+     - data
+     - ``data_array/tb_sfl_data_array``
+     - killed
+   * - M15
+     - regs
+     - ``regs/sfl_regs.sv:362``
+     - ``write_sampler = apb_write && name == RegSamplerInterval;``
+     - ``write_sampler = apb_write || name == RegSamplerInterval;``
+     - data
+     - ``regs/tb_sfl_regs``
+     - killed
+   * - M16
+     - ingress
+     - ``ingress/sfl_req_table.sv:112``
+     - ``line_match[j] = valid_q[j] && !done_onehot[j] && (req_q[j].addr == ingress_table_req.addr);``
+     - ``line_match[j] = valid_q[j] || !done_onehot[j] && (req_q[j].addr == ingress_table_req.addr);``
+     - control
+     - ``ingress/tb_sfl_ingress``
+     - killed
+   * - M17
+     - ingress
+     - ``ingress/sfl_req_table.sv:125``
+     - ``order_d.line_dep[i][j] = 1'b0;``
+     - ``order_d.line_dep[i][j] = 1'b1;``
+     - control
+     - ``ingress/tb_sfl_ingress``
+     - killed
+   * - M18
+     - tag_pipe
+     - ``tag_pipe/sfl_tag_commit.sv:99``
+     - ``install_word.reused = 1'b0;``
+     - ``install_word.reused = 1'b1;``
+     - control
+     - ``tag_pipe/tb_sfl_tag_pipe``
+     - killed
+   * - M19
+     - stash_rsp
+     - ``rsp/sfl_stash_rsp.sv:121``
+     - ``3'b100: slot_d.used = slot_q.used + 1'b1;``
+     - ``3'b100: slot_d.used = slot_q.used - 1'b1;``
+     - data
+     - ``stash_rsp/tb_sfl_stash_rsp``
+     - killed
+   * - M20
+     - regs
+     - ``regs/sfl_regs.sv:82``
+     - ``localparam logic [ErrKinds-1:0] IrqEnableReset = 14'h3FF4;``
+     - ``localparam logic [ErrKinds+1:0] IrqEnableReset = 14'h3FF4;``
+     - data
+     - ``regs/tb_sfl_regs``
+     - equivalent (eqy)
+   * - M21
+     - predictor
+     - ``repl/sfl_predictor.sv:473``
+     - ``err_d.index = entry_index(train_t1_q.row, !train_miss_err_t1);``
+     - ``err_d.index = entry_index(train_t1_q.row, train_miss_err_t1);``
+     - data
+     - ``predictor/tb_sfl_predictor``
+     - killed
+   * - M22
+     - axi_master
+     - ``axi/sfl_axi_master.sv:442``
+     - ``.wr_mask({WriteEntryBits{1'b1}}),``
+     - ``.wr_mask({WriteEntryBits{1'b0}}),``
+     - data
+     - ``axi_master/tb_sfl_axi_master``
+     - killed
+   * - M23
+     - regs
+     - ``regs/sfl_regs.sv:477``
+     - ``control_d.maint_set = value[SetBits-1:0];``
+     - ``control_d.maint_set = value[SetBits+1:0];``
+     - data
+     - ``regs/tb_sfl_regs``
+     - equivalent (eqy)
+   * - M24
+     - partition_ctrl
+     - ``partition/sfl_partition_ctrl.sv:199``
+     - ``part_flags.learned[p] = !selector[SelectorBits-1];``
+     - ``part_flags.learned[p] = !selector[SelectorBits+1];``
+     - data
+     - ``partition_ctrl/tb_sfl_partition_ctrl``
+     - killed
+   * - M25
+     - sampler
+     - ``repl/sfl_sampler.sv:239``
+     - ``age_s1[e] = row_s1.stamp - row_s1.entry[e].stamp;``
+     - ``age_s1[e] = row_s1.stamp + row_s1.entry[e].stamp;``
+     - data
+     - ``predictor/tb_sfl_sampler``
+     - killed
+   * - M26
+     - partition_ctrl
+     - ``partition/sfl_partition_ctrl.sv:193``
+     - ``part_flags.at_or_under_min[p] = |(step_p3[p] & compare_q[p].at_or_under_min);``
+     - ``part_flags.at_or_under_min[p] = |(step_p3[p] | compare_q[p].at_or_under_min);``
+     - data
+     - ``partition_ctrl/tb_sfl_partition_ctrl``
+     - killed
+   * - M27
+     - common
+     - ``common/sfl_secded_dec.sv:14``
+     - ``localparam int unsigned HAMMING_W = CHECK_W - 1;``
+     - ``localparam int unsigned HAMMING_W = CHECK_W + 1;``
+     - data
+     - ``secded/tb_sfl_secded``
+     - killed
+   * - M28
+     - regs
+     - ``regs/sfl_regs.sv:366``
+     - ``write_maint_arg = apb_write && name == RegMaintArg;``
+     - ``write_maint_arg = apb_write || name == RegMaintArg;``
+     - data
+     - ``regs/tb_sfl_regs``
+     - killed
+   * - M29
+     - tag_pipe
+     - ``tag_pipe/sfl_repl_update.sv:50``
+     - ``repl_new_p3.way[w].etr = repl_old_p3.way[w].etr - etr_t'(1);``
+     - ``repl_new_p3.way[w].etr = repl_old_p3.way[w].etr + etr_t'(1);``
+     - data
+     - ``tag_pipe/tb_sfl_tag_pipe``
+     - killed
+   * - M30
+     - tag_pipe
+     - ``tag_pipe/sfl_tag_update.sv:43``
+     - ``.poison(1'b0),``
+     - ``.poison(1'b1),``
+     - data
+     - ``tag_pipe/tb_sfl_tag_pipe``
+     - killed
+
