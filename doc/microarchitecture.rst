@@ -372,6 +372,16 @@ Replacement
 Every line keeps both SRRIP and learned state, so switching policy is
 immediate. The victim selector works in two halves across P2 and P3.
 
+The learned policy takes its mechanism from Mockingjay as described in "Cache
+Replacement Policies for Modern Multicore Systems: From LRU to Mockingjay",
+section VI-D: hit and miss signatures, sampled sets with coarse timestamps,
+temporal-difference training, a signed estimated time remaining that keeps
+counting below zero, and bypass of a line predicted worse than every resident.
+SRRIP follows section IV-C of the same survey, and the per-partition set
+dueling follows the thread-aware dueling of section IV-B. Partitioning decides
+whose line may go and the policy decides which, the layering of section
+III-B.
+
 - Classes. Invalid eligible ways first, lowest way. Then preferred lines,
   those outside their owner's current mask or owned by a partition over its
   maximum. Then the rest. Ranking applies within a class.

@@ -95,7 +95,9 @@ Features
        scrubber
      - ``top/maint_clean_inval``, ``top/perf_way_disable``,
        ``top/dr11_scrub_after_reset``, ``unit/maint/tb_sfl_maint``,
-       ``unit/maint/tb_sfl_maint_full``
+       ``unit/maint/tb_sfl_maint_full``, and
+       ``unit/tag_pipe/tb_sfl_tag_pipe_wb_scarce``, which leaves one
+       write-back entry so that maintenance retries for want of one
    * - tag and data ECC, poison
      - ``unit/tag_pipe/tb_sfl_tag_pipe``,
        ``unit/data_array/tb_sfl_data_array``, ``top/axi_errors``
