@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "sfl_regs.h"
+#include "sfl_top_case.h"
 #include "sfl_top_tb.h"
 
 namespace sfl {
@@ -187,12 +188,6 @@ bool run_exact(TopTb& tb, ExactRunner& runner, Rng& rng, const Mix& mix,
 }
 
 // CASES
-struct CaseArgs {
-  std::string name;
-  uint64_t seed;
-  unsigned verilator_seed;
-};
-
 bool apb_reset_values(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
 
@@ -2245,13 +2240,7 @@ bool rr_max_quota_own_lines(const CaseArgs& args) {
 }
 
 // CASE TABLE
-struct Case {
-  const char* name;
-  uint64_t seed;
-  bool (*run)(const CaseArgs&);
-};
-
-const Case kCases[] = {
+const CaseEntry kCases[] = {
     {"apb_reset_values", 0x5f1c7001, apb_reset_values},
     {"reads", 0x5f1c7002, reads},
     {"writes", 0x5f1c7003, writes},
@@ -2298,7 +2287,32 @@ const Case kCases[] = {
     {"rr_max_quota_own_lines", 0x5f1c702c, rr_max_quota_own_lines},
 };
 
+const int kRegistered = register_cases(kCases, sizeof(kCases) / sizeof(kCases[0]));
+
 }  // namespace
+
+// CASE REGISTRY
+std::vector<CaseEntry>& case_registry() {
+  static std::vector<CaseEntry> registry;
+  return registry;
+}
+
+int register_cases(const CaseEntry* entries, size_t count) {
+  for (size_t i = 0; i < count; ++i) case_registry().push_back(entries[i]);
+  return int(count);
+}
+
+const CaseEntry* find_case(const std::string& name) {
+  for (const CaseEntry& entry : case_registry()) {
+    if (name == entry.name) return &entry;
+  }
+  return nullptr;
+}
+
+void list_cases() {
+  for (const CaseEntry& entry : case_registry()) std::printf("%s\n", entry.name);
+}
+
 }  // namespace sfl
 
 int main(int argc, char** argv) {
@@ -2306,19 +2320,18 @@ int main(int argc, char** argv) {
   unsigned verilator_seed = 1;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--list")) {
-      for (const sfl::Case& entry : sfl::kCases) std::printf("%s\n", entry.name);
+      sfl::list_cases();
       return 0;
     }
     if (!std::strcmp(argv[i], "--case") && i + 1 < argc) name = argv[++i];
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) verilator_seed = unsigned(std::atoi(argv[++i]));
   }
-  for (const sfl::Case& entry : sfl::kCases) {
-    if (name && !std::strcmp(entry.name, name)) {
-      bool pass = entry.run(sfl::CaseArgs{entry.name, entry.seed, verilator_seed});
-      std::printf("%s %s\n", pass ? "PASS" : "FAIL", entry.name);
-      return pass ? 0 : 1;
-    }
+  const sfl::CaseEntry* entry = name ? sfl::find_case(name) : nullptr;
+  if (!entry) {
+    std::printf("FAIL unknown case %s\n", name ? name : "(none)");
+    return 2;
   }
-  std::printf("FAIL unknown case %s\n", name ? name : "(none)");
-  return 2;
+  bool pass = entry->run(sfl::CaseArgs{entry->name, entry->seed, verilator_seed});
+  std::printf("%s %s\n", pass ? "PASS" : "FAIL", entry->name);
+  return pass ? 0 : 1;
 }

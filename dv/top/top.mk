@@ -9,10 +9,12 @@ TOP_LIST ?= rtl/sfl_slice.f
 TOP_CHECKERS ?= $(wildcard rtl/chk/sfl_slice_chk.f)
 KNOWN_ISSUES := dv/known_issues.txt
 
-TOP_SOURCES := dv/top/sfl_top_tb.cpp dv/top/sfl_top_cases.cpp dv/model/sfl_ref_model.cpp \
+# Every dv/top/*.cpp is linked, and each case file registers its own table
+TOP_CASE_FILES := $(sort $(wildcard dv/top/*.cpp))
+TOP_SOURCES := $(TOP_CASE_FILES) dv/model/sfl_ref_model.cpp \
 	dv/model/sfl_data_checker.cpp dv/model/sfl_trace_gen.cpp
 TOP_INCLUDES := dv/top dv/model sw/include
-TOP_CASES := $(shell sed -n 's/^ *{"\([a-z0-9_]*\)", 0x[0-9a-f]*, [a-z0-9_]*},$$/\1/p' dv/top/sfl_top_cases.cpp)
+TOP_CASES := $(shell sed -n 's/^ *{"\([a-z0-9_]*\)", 0x[0-9a-f]*, [a-z0-9_]*},$$/\1/p' $(TOP_CASE_FILES))
 TOP_RESULTS := $(addprefix $(RESULTS)/,$(addsuffix .result,$(TOP_CASES)))
 
 # Assertions on, random flop and RAM start-up, plain -O2 for any host
@@ -41,7 +43,7 @@ all:
 
 # BUILD
 # A missing file list or a failed build fails every case.
-$(BUILD)/build.status: $(TOP_SOURCES) dv/top/sfl_top_tb.h FORCE
+$(BUILD)/build.status: $(TOP_SOURCES) $(wildcard dv/top/*.h) FORCE
 	@mkdir -p $(BUILD)
 	@if [ ! -f $(TOP_LIST) ]; then \
 	  echo "ERROR: $(TOP_LIST) not found, the top level cannot be built"; echo FAIL > $@; \
