@@ -389,6 +389,7 @@ package sfl_pkg;
   typedef struct packed {
     logic      found;
     way_t      way;
+    way_mask_t way_onehot;  // the same way, zero when none is found
     logic      victim_valid;
     logic      bypass;
     rrpv_t     srrip_age;  // added to every valid RRPV of the set on allocation

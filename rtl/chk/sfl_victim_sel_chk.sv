@@ -154,6 +154,11 @@ module sfl_victim_sel_chk
   else $error("sfl_victim_sel: excluded way chosen");
 
   assert property (@(posedge clk) disable iff (!rst_n)
+      victim_pipe_result_p3.way_onehot == (victim_pipe_result_p3.found
+      ? (way_mask_t'(1) << victim_way_p3) : '0))
+  else $error("sfl_victim_sel: one-hot victim disagrees with the way");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       victim_pipe_result_p3.victim_valid == (victim_pipe_result_p3.found
       && shadow_q.req.way_valid[victim_way_p3]))
   else $error("sfl_victim_sel: victim_valid disagrees with the chosen way");

@@ -182,6 +182,7 @@ module sfl_victim_sel
   always_comb begin
     victim_pipe_result_p3.found = found_p3;
     victim_pipe_result_p3.way = pick_way_p3;
+    victim_pipe_result_p3.way_onehot = pick_p3;
     victim_pipe_result_p3.victim_valid = victim_valid_p3;
     victim_pipe_result_p3.bypass = stage_q.valid & (!found_p3 | predicted_bypass_p3);
     victim_pipe_result_p3.srrip_age    = (stage_q.srrip && victim_valid_p3)

@@ -44,23 +44,23 @@ module sfl_repl_update
     end else if (access) begin
       repl_new_p3.access_count = repl_old_p3.access_count + 1'b1;
 
-      // AGING OF VALID LINES
       for (int w = 0; w < Ways; w++) begin
+        // AGING OF VALID LINES
         if (way_valid_p3[w] && age_etr && repl_old_p3.way[w].etr != EtrFloor) begin
           repl_new_p3.way[w].etr = repl_old_p3.way[w].etr - etr_t'(1);
         end
         if (way_valid_p3[w] && repl_op_p3.kind == REPL_INSTALL) begin
           repl_new_p3.way[w].rrpv = rrpv_age(repl_old_p3.way[w].rrpv, repl_op_p3.srrip_age);
         end
-      end
 
-      // ACCESSED LINE
-      if (repl_op_p3.kind == REPL_HIT) begin
-        repl_new_p3.way[repl_op_p3.way].rrpv = RrpvHit;
-        repl_new_p3.way[repl_op_p3.way].etr  = etr_hit;
-      end else if (repl_op_p3.kind == REPL_INSTALL) begin
-        repl_new_p3.way[repl_op_p3.way].rrpv = RrpvInsert;
-        repl_new_p3.way[repl_op_p3.way].etr  = etr_insert;
+        // ACCESSED LINE
+        if (repl_op_p3.way_onehot[w] && repl_op_p3.kind == REPL_HIT) begin
+          repl_new_p3.way[w].rrpv = RrpvHit;
+          repl_new_p3.way[w].etr  = etr_hit;
+        end else if (repl_op_p3.way_onehot[w] && repl_op_p3.kind == REPL_INSTALL) begin
+          repl_new_p3.way[w].rrpv = RrpvInsert;
+          repl_new_p3.way[w].etr  = etr_insert;
+        end
       end
     end
   end

@@ -29,6 +29,7 @@ module sfl_tag_commit
     output logic pipe_rsp_slot_release_p3,
     output err_event_t pipe_err_event,
     output tag_op_write_t commit_tag_write_p3,
+    output logic commit_tag_write_en_p3,  // the op may write a tag, before its victim is known
     output tag_repair_t commit_repair_p3,
     output repl_op_t commit_repl_op_p3,
     output way_mask_t commit_way_valid_p3,
@@ -57,53 +58,50 @@ module sfl_tag_commit
   assign is_write = kind.write_full || kind.write_partial || kind.stash;
 
   // WAY STATE
-  way_mask_t way_valid;
-  logic      hit;
-  way_t      hit_way;
-  tag_word_t hit_word;
+  commit_prep_t prep;
+  way_mask_t    way_valid;
+  logic         hit;
+  way_t         hit_way;
 
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      way_valid[w] = s2.checked[w] && !s2.ue[w] && s2.word[w].valid;
-    end
-  end
-
-  assign hit = s2.match != '0;
-  assign hit_way = lowest_way(s2.match);
-  assign hit_word = s2.word[hit_way];
+  assign prep = stage_p3.prep;
+  assign way_valid = prep.way_valid;
+  assign hit = prep.hit;
+  assign hit_way = prep.hit_way;
   assign commit_way_valid_p3 = way_valid;
 
   // VICTIM
+  // The victim arrives one-hot, and its state is taken through AND-OR selects so that
+  // no way index is encoded and decoded again on the path from the rank matrix.
   way_t      victim_way;
-  // verilator lint_off UNUSEDSIGNAL
-  tag_word_t victim_word;
-  // verilator lint_on UNUSEDSIGNAL
+  way_mask_t victim_onehot;
   logic      victim_alloc;
   logic      victim_valid;
   logic      victim_dirty;
-  tag_word_t install_word;
+  tag_t      victim_tag;
+  part_t     victim_part;
 
-  assign victim_way   = victim_pipe_result_p3.way;
-  assign victim_word  = s2.word[victim_way];
-  assign victim_alloc = victim_pipe_result_p3.found && !victim_pipe_result_p3.bypass;
-  assign victim_valid = way_valid[victim_way];
-  assign victim_dirty = victim_valid && victim_word.dirty;
+  assign victim_way    = victim_pipe_result_p3.way;
+  assign victim_onehot = victim_pipe_result_p3.way_onehot;
+  assign victim_alloc  = victim_pipe_result_p3.found && !victim_pipe_result_p3.bypass;
+  assign victim_valid  = (victim_onehot & way_valid) != '0;
+  assign victim_dirty  = (victim_onehot & prep.way_dirty) != '0;
 
   always_comb begin
-    install_word = '0;
-    install_word.tag = s1.tag;
-    install_word.valid = 1'b1;
-    install_word.dirty = is_write;
-    install_word.partition = s2.part;
-    install_word.prefetched = kind.read && op.req.prefetch;
-    install_word.reused = 1'b0;
+    victim_tag  = '0;
+    victim_part = '0;
+    for (int w = 0; w < Ways; w++) begin
+      victim_tag  = victim_tag | (victim_onehot[w] ? s2.word[w].tag : '0);
+      victim_part = victim_part | (victim_onehot[w] ? s2.word[w].partition : '0);
+    end
   end
 
   // MAINTENANCE TARGET
   way_t      maint_way;
+  // verilator lint_off UNUSEDSIGNAL
   tag_word_t maint_word;
+  // verilator lint_on UNUSEDSIGNAL
 
-  assign maint_way  = (op.maint.kind == MOP_ADDR) ? hit_way : op.maint.way;
+  assign maint_way  = prep.maint_way;
   assign maint_word = s2.word[maint_way];
 
   // RESOURCES
@@ -133,38 +131,40 @@ module sfl_tag_commit
   end
 
   // DECISION
-  logic                done;
-  logic                retry;
-  wait_kind_e          wait_kind;
-  logic          [5:0] wait_index;
-  logic                mshr_alloc;
-  logic                mshr_join;
-  logic                mshr_bypass;
-  logic                wb_take;
-  line_addr_t          wb_addr;
-  logic                read_line;
-  logic                use_wdb;
-  logic                merge;
-  logic                write_line;
-  logic                to_writeback;
-  logic                write_through;
-  logic                scrub;
-  logic                respond;
-  rsp_header_t         rsp;
-  way_t                data_way;
-  tag_op_write_t       tag_write;
-  repl_kind_e          repl_kind;
-  way_t                repl_way;
-  logic                occ_inc;
-  logic                occ_dec;
-  part_t               occ_dec_part;
-  logic                miss;
-  logic                opcode_error;
-  logic                found;
-  logic                starve_mshr;
-  logic                starve_wb;
-  logic                need_mshr;
-  logic                need_wb;
+  logic              done;
+  logic              retry;
+  wait_kind_e        wait_kind;
+  logic        [5:0] wait_index;
+  logic              mshr_alloc;
+  logic              mshr_join;
+  logic              mshr_bypass;
+  logic              wb_take;
+  line_addr_t        wb_addr;
+  logic              read_line;
+  logic              use_wdb;
+  logic              merge;
+  logic              write_line;
+  logic              to_writeback;
+  logic              write_through;
+  logic              scrub;
+  logic              respond;
+  rsp_header_t       rsp;
+  way_t              data_way;
+  logic              target_write;
+  logic              install_ready;
+  logic              install_need_mshr;
+  repl_kind_e        repl_kind;
+  way_mask_t         repl_onehot;
+  logic              occ_inc;
+  logic              occ_dec;
+  part_t             occ_dec_part;
+  logic              miss;
+  logic              opcode_error;
+  logic              found;
+  logic              starve_mshr;
+  logic              starve_wb;
+  logic              need_mshr;
+  logic              need_wb;
 
   always_comb begin
     done = 1'b0;
@@ -188,12 +188,14 @@ module sfl_tag_commit
     rsp.txn_id = op.req.txn_id;
     rsp.status = STATUS_OK;
     data_way = hit_way;
-    tag_write = '0;
+    target_write = 1'b0;
+    install_ready = 1'b0;
+    install_need_mshr = 1'b0;
     repl_kind = REPL_NONE;
-    repl_way = hit_way;
+    repl_onehot = prep.hit_onehot;
     occ_inc = 1'b0;
     occ_dec = 1'b0;
-    occ_dec_part = victim_word.partition;
+    occ_dec_part = victim_part;
     miss = 1'b0;
     opcode_error = 1'b0;
     found = 1'b0;
@@ -229,12 +231,7 @@ module sfl_tag_commit
           repl_kind = REPL_ACCESS;
           if (is_write) begin
             respond = 1'b1;
-            if (hit) begin
-              tag_write.valid = 1'b1;
-              tag_write.way = hit_way;
-              tag_write.word = hit_word;
-              tag_write.word.dirty = 1'b1;
-            end
+            target_write = prep.join_write;
           end
         end else begin
           retry = 1'b1;
@@ -247,26 +244,27 @@ module sfl_tag_commit
         done = 1'b1;
         respond = 1'b1;
         repl_kind = REPL_HIT;
-        tag_write.way = hit_way;
-        tag_write.word = hit_word;
-        tag_write.word.reused = 1'b1;
+        target_write = prep.hit_write;
         if (kind.read) begin
-          read_line = 1'b1;
+          read_line  = 1'b1;
           rsp.opcode = RSP_READ_DATA;
-          tag_write.valid = !hit_word.reused;
         end else begin
           use_wdb = 1'b1;
           write_line = 1'b1;
           merge = kind.write_partial;
           read_line = kind.write_partial;
-          tag_write.valid = 1'b1;
-          tag_write.word.dirty = 1'b1;
         end
 
       end else begin
         // MISS
+        // The install and its replacement-state row are formed ahead of the resource
+        // checks, which gate only their enables.
         need_mshr = kind.read || (kind.write_partial && victim_alloc);
-        need_wb   = victim_alloc ? victim_dirty : !kind.read;
+        need_wb = victim_alloc ? victim_dirty : !kind.read;
+        install_ready = 1'b1;
+        install_need_mshr = kind.read || kind.write_partial;
+        repl_kind = victim_alloc ? REPL_INSTALL : REPL_ACCESS;
+        repl_onehot = victim_onehot;
         if (need_mshr && !mshr_ok) begin
           retry = 1'b1;
           wait_kind = WAIT_ANY_MSHR;
@@ -281,20 +279,14 @@ module sfl_tag_commit
           mshr_alloc = need_mshr;
           mshr_bypass = kind.read && !victim_alloc;
           respond = is_write;
-          repl_kind = REPL_ACCESS;
           if (victim_alloc) begin
             // INSTALL IN THE VICTIM WAY
             data_way = victim_way;
-            tag_write.valid = 1'b1;
-            tag_write.way = victim_way;
-            tag_write.word = install_word;
-            repl_kind = REPL_INSTALL;
-            repl_way = victim_way;
-            occ_inc = 1'b1;
-            occ_dec = victim_valid;
+            occ_inc  = 1'b1;
+            occ_dec  = victim_valid;
             if (victim_dirty) begin
               wb_take = 1'b1;
-              wb_addr = line_from_tag(victim_word.tag, s1.set);
+              wb_addr = line_from_tag(victim_tag, s1.set);
               read_line = 1'b1;
               to_writeback = 1'b1;
             end
@@ -356,17 +348,10 @@ module sfl_tag_commit
                 read_line = 1'b1;
                 to_writeback = 1'b1;
               end
+              target_write = op.maint.invalidate || need_wb;
               if (op.maint.invalidate) begin
-                tag_write.valid = 1'b1;
-                tag_write.way = maint_way;
-                tag_write.word = '0;
                 occ_dec = 1'b1;
                 occ_dec_part = maint_word.partition;
-              end else if (need_wb) begin
-                tag_write.valid = 1'b1;
-                tag_write.way = maint_way;
-                tag_write.word = maint_word;
-                tag_write.word.dirty = 1'b0;
               end
             end
           end
@@ -541,17 +526,43 @@ module sfl_tag_commit
         pred_index(s2.group, hit && !s2.mshr.hit, op.req.signature, op.req.prefetch);
   end
 
-  // TAG AND REPLACEMENT WRITES
-  always_comb begin
-    commit_tag_write_p3 = tag_write;
-    commit_tag_write_p3.valid = commit_fire_p3 && done && tag_write.valid;
+  // TAG WRITE
+  // A hit, join or maintenance op writes a way known since P2. A miss writes its victim,
+  // and each way's select takes that way's own dirty bit, so the victim's dirty state is
+  // not reduced on the way to the write mask.
+  way_mask_t target_onehot;
+  way_mask_t install_onehot;
+  logic      install_go;
 
+  assign target_onehot = maint ? prep.maint_onehot : prep.hit_onehot;
+  assign install_go = install_ready && !victim_pipe_result_p3.bypass &&
+                      (!install_need_mshr || mshr_ok);
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      install_onehot[w] = victim_onehot[w] && (!prep.way_dirty[w] || wb_ok);
+    end
+  end
+
+  always_comb begin
+    commit_tag_write_p3.code = prep.op_code;
+    commit_tag_write_p3.way_onehot = '0;
+    if (commit_fire_p3) begin
+      commit_tag_write_p3.way_onehot = (target_write ? target_onehot : '0) |
+                                       (install_go ? install_onehot : '0);
+    end
+  end
+
+  assign commit_tag_write_en_p3 = commit_fire_p3 && (target_write || install_ready);
+
+  // REPLACEMENT WRITE
+  always_comb begin
     commit_repl_op_p3 = '0;
     commit_repl_op_p3.valid = commit_fire_p3 && done &&
                               ((mesh && !kind.unknown) || (maint && op.maint.kind == MOP_INIT));
     commit_repl_op_p3.init = maint;
     commit_repl_op_p3.kind = repl_kind;
-    commit_repl_op_p3.way = repl_way;
+    commit_repl_op_p3.way_onehot = repl_onehot;
     commit_repl_op_p3.srrip_age = victim_pipe_result_p3.srrip_age;
   end
 

@@ -251,6 +251,7 @@ module sfl_tag_pipe
   logic           learned_p2;
   logic           leader_learned_p2;
   logic           leader_srrip_p2;
+  commit_prep_t   prep_p2;
   stage_p3_t      stage_p3_d;
   stage_p3_t      stage_p3_q;
 
@@ -280,6 +281,11 @@ module sfl_tag_pipe
       .pipe_victim_req_p2       (pipe_victim_req_p2)
   );
 
+  sfl_tag_prepare u_tag_prepare (
+      .stage_p2         (stage_p2_q),
+      .prepare_commit_p2(prep_p2)
+  );
+
   always_comb begin
     stage_p3_d = '0;
     stage_p3_d.base = stage_p2_q;
@@ -287,6 +293,7 @@ module sfl_tag_pipe
     stage_p3_d.leader_learned = leader_learned_p2;
     stage_p3_d.leader_srrip = leader_srrip_p2;
     stage_p3_d.pred = pred_row_p2;
+    stage_p3_d.prep = prep_p2;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -338,6 +345,7 @@ module sfl_tag_pipe
   starve_state_t starve_q;
   starve_state_t starve_d;
   tag_op_write_t tag_write_p3;
+  logic          tag_write_en_p3;
   tag_repair_t   repair_p3;
   repl_op_t      repl_op_p3;
   way_mask_t     way_valid_p3;
@@ -372,6 +380,7 @@ module sfl_tag_pipe
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
       .pipe_err_event          (pipe_err_event),
       .commit_tag_write_p3     (tag_write_p3),
+      .commit_tag_write_en_p3  (tag_write_en_p3),
       .commit_repair_p3        (repair_p3),
       .commit_repl_op_p3       (repl_op_p3),
       .commit_way_valid_p3     (way_valid_p3),
@@ -384,6 +393,7 @@ module sfl_tag_pipe
   sfl_tag_update u_tag_update (
       .tag_word_p3    (stage_p3_q.base.word),
       .tag_write_p3   (tag_write_p3),
+      .tag_write_en_p3(tag_write_en_p3),
       .tag_repair_p3  (repair_p3),
       .tag_init_p3    (init_p3),
       .tag_ram_wr_en  (tag_ram_wr_en_p3),

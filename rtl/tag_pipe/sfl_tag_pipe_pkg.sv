@@ -51,6 +51,20 @@ package sfl_tag_pipe_pkg;
     repl_row_t       repl;
   } stage_p2_t;
 
+  // P3 COMMIT INPUTS WORKED OUT IN P2
+  typedef struct packed {
+    way_mask_t way_valid;     // valid after ECC
+    way_mask_t way_dirty;     // valid and dirty
+    logic      hit;
+    way_t      hit_way;       // lowest matching way
+    way_mask_t hit_onehot;
+    way_t      maint_way;     // the way a maintenance op works on
+    way_mask_t maint_onehot;
+    logic      hit_write;     // a hit that changes its tag word
+    logic      join_write;    // a write joining an MSHR whose line is resident
+    tag_code_t op_code;       // the word the op writes, with its check bits
+  } commit_prep_t;
+
   // P3 STAGE
   typedef struct packed {
     stage_p2_t      base;
@@ -58,6 +72,7 @@ package sfl_tag_pipe_pkg;
     logic           leader_learned;
     logic           leader_srrip;
     pred_row_data_t pred;
+    commit_prep_t   prep;
   } stage_p3_t;
 
   // FREED SINCE THE P1 LOOKUP
@@ -79,9 +94,8 @@ package sfl_tag_pipe_pkg;
 
   // P3 TAG AND REPLACEMENT WRITES
   typedef struct packed {
-    logic      valid;
-    way_t      way;
-    tag_word_t word;
+    way_mask_t way_onehot;  // zero when the op writes no tag
+    tag_code_t code;
   } tag_op_write_t;
 
   typedef enum logic [1:0] {
@@ -95,7 +109,7 @@ package sfl_tag_pipe_pkg;
     logic       valid;
     logic       init;
     repl_kind_e kind;
-    way_t       way;
+    way_mask_t  way_onehot;  // the line hit or installed
     rrpv_t      srrip_age;
   } repl_op_t;
 

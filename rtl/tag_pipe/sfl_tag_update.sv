@@ -5,6 +5,7 @@ module sfl_tag_update
 (
     input  tag_words_t                     tag_word_p3,      // corrected words read at P1
     input  tag_op_write_t                  tag_write_p3,
+    input  logic                           tag_write_en_p3,
     input  tag_repair_t                    tag_repair_p3,
     input  logic                           tag_init_p3,
     output logic                           tag_ram_wr_en,
@@ -12,42 +13,49 @@ module sfl_tag_update
     output tag_row_t                       tag_ram_wr_data
 );
 
-  way_mask_t  way_write;
-  tag_words_t word_new;
+  // an all-zero word has all-zero check bits
+  localparam tag_code_t ZeroCode = '0;
 
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      way_write[w] = tag_init_p3 || tag_repair_p3.correct[w] ||
-                     (tag_repair_p3.drop_valid && tag_repair_p3.drop_way == way_t'(w)) ||
-                     (tag_write_p3.valid && tag_write_p3.way == way_t'(w));
+  way_mask_t way_drop;
+  way_mask_t way_write;
+  tag_row_t  code_kept;
 
-      // operation word first, then the dropped way, then the corrected word
-      if (tag_init_p3) begin
-        word_new[w] = '0;
-      end else if (tag_write_p3.valid && tag_write_p3.way == way_t'(w)) begin
-        word_new[w] = tag_write_p3.word;
-      end else if (tag_repair_p3.drop_valid && tag_repair_p3.drop_way == way_t'(w)) begin
-        word_new[w] = '0;
-      end else begin
-        word_new[w] = tag_word_p3[w];
-      end
-    end
-  end
-
-  // CHECK BITS
+  // KEPT AND CORRECTED WORDS
   for (genvar w = 0; w < Ways; w++) begin : g_encode
     sfl_secded_enc #(
         .DATA_W(TagWordBits)
     ) u_enc (
-        .data  (word_new[w]),
+        .data  (tag_word_p3[w]),
         .poison(1'b0),
-        .check (tag_ram_wr_data[w].check)
+        .check (code_kept[w].check)
     );
 
-    assign tag_ram_wr_data[w].word = word_new[w];
-    assign tag_ram_wr_mask[w*TagCodeBits+:TagCodeBits] = {TagCodeBits{way_write[w]}};
+    assign code_kept[w].word = tag_word_p3[w];
   end
 
-  assign tag_ram_wr_en = way_write != '0;
+  // WAY SELECT
+  // operation word first, then the dropped way, then the corrected word
+  always_comb begin
+    way_drop = tag_repair_p3.drop_valid ? (way_mask_t'(1) << tag_repair_p3.drop_way) : '0;
+    for (int w = 0; w < Ways; w++) begin
+      way_write[w] = tag_init_p3 || tag_repair_p3.correct[w] || way_drop[w] ||
+                     tag_write_p3.way_onehot[w];
+
+      if (tag_init_p3 || (way_drop[w] && !tag_write_p3.way_onehot[w])) begin
+        tag_ram_wr_data[w] = ZeroCode;
+      end else if (tag_write_p3.way_onehot[w]) begin
+        tag_ram_wr_data[w] = tag_write_p3.code;
+      end else begin
+        tag_ram_wr_data[w] = code_kept[w];
+      end
+
+      tag_ram_wr_mask[w*TagCodeBits+:TagCodeBits] = {TagCodeBits{way_write[w]}};
+    end
+  end
+
+  // The enable is formed before the victim is known. A write whose mask is all zero
+  // leaves the row unchanged.
+  assign tag_ram_wr_en = tag_init_p3 || tag_write_en_p3 || tag_repair_p3.drop_valid ||
+                         (tag_repair_p3.correct != '0);
 
 endmodule

@@ -133,6 +133,7 @@ module tb_sfl_quota_pipe;
     end
     choice.found = 1'b1;
     choice.way = way_t'(best);
+    choice.way_onehot = way_mask_t'(1) << best;
     choice.victim_valid = cls[best] != 1;
     choice.bypass = op.may_bypass && !any_invalid && all_below;
     if (!op.learned && cls[best] != 1) begin

@@ -357,6 +357,7 @@ module tb_sfl_tag_pipe
         end
       end
     end
+    result.way_onehot = way_mask_t'(1) << result.way;
     result.victim_valid = req.way_valid[result.way];
     result.bypass = req.may_bypass && $urandom_range(0, 2) == 0;
     result.srrip_age = result.victim_valid ? rrpv_t'($urandom_range(0, 3)) : '0;

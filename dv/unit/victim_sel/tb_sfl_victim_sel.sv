@@ -101,6 +101,7 @@ module tb_sfl_victim_sel;
     end
     expect_result.found = 1'b1;
     expect_result.way = way_t'(best);
+    expect_result.way_onehot = way_mask_t'(1) << best;
     expect_result.victim_valid = cls[best] != 1;
     expect_result.bypass = r.may_bypass && !any_invalid && all_below;
     if (!r.learned && cls[best] != 1)
@@ -213,11 +214,12 @@ module tb_sfl_victim_sel;
     if (result !== expect_result) begin
       errors++;
       if (errors <= 10) begin
-        $display("FAIL victim_sel %s: got found %0b way %0d valid %0b bypass %0b age %0d", name,
-                 result.found, result.way, result.victim_valid, result.bypass, result.srrip_age);
-        $display("  expected found %0b way %0d valid %0b bypass %0b age %0d", expect_result.found,
-                 expect_result.way, expect_result.victim_valid, expect_result.bypass,
-                 expect_result.srrip_age);
+        $display("FAIL victim_sel %s: got found %0b way %0d (%h) valid %0b bypass %0b age %0d",
+                 name, result.found, result.way, result.way_onehot, result.victim_valid,
+                 result.bypass, result.srrip_age);
+        $display("  expected found %0b way %0d (%h) valid %0b bypass %0b age %0d",
+                 expect_result.found, expect_result.way, expect_result.way_onehot,
+                 expect_result.victim_valid, expect_result.bypass, expect_result.srrip_age);
       end
     end
   endtask
@@ -235,6 +237,7 @@ module tb_sfl_victim_sel;
     by_hand = '0;
     by_hand.found = found;
     by_hand.way = found ? way_t'(way) : '0;
+    by_hand.way_onehot = found ? (way_mask_t'(1) << way) : '0;
     by_hand.victim_valid = victim_valid;
     by_hand.bypass = bypass;
     by_hand.srrip_age = rrpv_t'(age);

@@ -1,0 +1,104 @@
+// P2 half of the commit: way state and the op's own tag word, ready before the victim.
+module sfl_tag_prepare
+  import sfl_pkg::*;
+  import sfl_tag_pipe_pkg::*;
+(
+    // The stage record arrives whole, and this unit reads its own fields.
+    // verilator lint_off UNUSEDSIGNAL
+    input  stage_p2_t    stage_p2,
+    // verilator lint_on UNUSEDSIGNAL
+    output commit_prep_t prepare_commit_p2
+);
+
+  // verilator lint_off UNUSEDSIGNAL
+  stage_p1_t s1;
+  pipe_op_t  op;
+  req_kind_t kind;
+  // verilator lint_on UNUSEDSIGNAL
+  logic      is_write;
+  logic      hit;
+
+  assign s1 = stage_p2.base;
+  assign op = s1.op;
+  assign kind = s1.kind;
+  assign is_write = kind.write_full || kind.write_partial || kind.stash;
+  assign hit = stage_p2.match != '0;
+
+  // WAY STATE
+  way_mask_t way_valid;
+  way_mask_t way_dirty;
+  way_t      hit_way;
+  tag_word_t hit_word;
+  way_t      maint_way;
+  tag_word_t maint_word;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      way_valid[w] = stage_p2.checked[w] && !stage_p2.ue[w] && stage_p2.word[w].valid;
+      way_dirty[w] = way_valid[w] && stage_p2.word[w].dirty;
+    end
+  end
+
+  assign hit_way = lowest_way(stage_p2.match);
+  assign hit_word = stage_p2.word[hit_way];
+  assign maint_way = (op.maint.kind == MOP_ADDR) ? hit_way : op.maint.way;
+  assign maint_word = stage_p2.word[maint_way];
+
+  // NEW WORD
+  // The branch that writes a tag is known here, so only the way waits for P3.
+  tag_word_t  install_word;
+  tag_word_t  op_word;
+  tag_check_t op_check;
+
+  always_comb begin
+    install_word = '0;
+    install_word.tag = s1.tag;
+    install_word.valid = 1'b1;
+    install_word.dirty = is_write;
+    install_word.partition = stage_p2.part;
+    install_word.prefetched = kind.read && op.req.prefetch;
+    install_word.reused = 1'b0;
+  end
+
+  always_comb begin
+    op_word = install_word;
+    if (op.is_maint) begin
+      op_word = '0;
+      if (!op.maint.invalidate) begin
+        op_word = maint_word;
+        op_word.dirty = 1'b0;
+      end
+    end else if (stage_p2.mshr.hit) begin
+      op_word = hit_word;
+      op_word.dirty = 1'b1;
+    end else if (hit) begin
+      op_word = hit_word;
+      op_word.reused = 1'b1;
+      if (!kind.read) op_word.dirty = 1'b1;
+    end
+  end
+
+  sfl_secded_enc #(
+      .DATA_W(TagWordBits)
+  ) u_op_enc (
+      .data  (op_word),
+      .poison(1'b0),
+      .check (op_check)
+  );
+
+  // RESULT
+  always_comb begin
+    prepare_commit_p2.way_valid = way_valid;
+    prepare_commit_p2.way_dirty = way_dirty;
+    prepare_commit_p2.hit = hit;
+    prepare_commit_p2.hit_way = hit_way;
+    prepare_commit_p2.hit_onehot = hit ? (way_mask_t'(1) << hit_way) : '0;
+    prepare_commit_p2.maint_way = maint_way;
+    prepare_commit_p2.maint_onehot = way_mask_t'(1) << maint_way;
+    prepare_commit_p2.hit_write = hit && (!kind.read || !hit_word.reused);
+    prepare_commit_p2.join_write = hit && is_write;
+    prepare_commit_p2.op_code.word = op_word;
+    prepare_commit_p2.op_code.check = op_check;
+  end
+
+endmodule
