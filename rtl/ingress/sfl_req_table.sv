@@ -40,7 +40,6 @@ module sfl_req_table
     logic       waiting;     // retried, event not yet seen
     wait_kind_e wait_kind;
     logic [5:0] wait_index;
-    logic       ready;
   } entry_t;
 
   typedef struct packed {
@@ -51,6 +50,9 @@ module sfl_req_table
   entry_t    [N-1:0] entry_q;
   entry_t    [N-1:0] entry_d;
   logic      [N-1:0] entry_en;
+  logic      [N-1:0] ready_q;
+  logic      [N-1:0] ready_d;
+  logic      [N-1:0] woken;
   order_t            order_q;
   order_t            order_d;
   logic              order_en;
@@ -144,6 +146,7 @@ module sfl_req_table
     for (int i = 0; i < N; i++) begin
       in_flight_d[i] = (entry_q[i].in_flight && !done_onehot[i] && !retry_onehot[i])
           || issue_table_pick[i];
+      woken[i] = entry_q[i].waiting && wait_done(entry_q[i].wait_kind, entry_q[i].wait_index, wake);
     end
   end
 
@@ -170,21 +173,28 @@ module sfl_req_table
         entry_d[i].waiting = !retry_woken;
         entry_d[i].wait_kind = pipe_ingress_outcome_p3.outcome.wait_kind;
         entry_d[i].wait_index = pipe_ingress_outcome_p3.outcome.wait_index;
-      end else if (entry_q[i].waiting && wait_done(
-              entry_q[i].wait_kind, entry_q[i].wait_index, wake
-          )) begin
+      end else if (woken[i]) begin
         entry_d[i].waiting = 1'b0;
       end
 
+      // READY VECTOR
       set_busy = |(order_d.same_set[i] & in_flight_d);
-      entry_d[i].ready = maint_ingress_init_done && entry_d[i].valid && !entry_d[i].in_flight
+      ready_d[i] = maint_ingress_init_done && entry_d[i].valid && !entry_d[i].in_flight
           && entry_d[i].data_ready && !entry_d[i].waiting && (order_d.line_dep[i] == '0)
           && !set_busy && !lock_table_block_next[i];
     end
   end
 
+  // Readiness depends on other entries and on the maintenance lock, so it is
+  // registered every cycle, apart from the entry state.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_q <= '0;
+    else ready_q <= ready_d;
+  end
+
   for (genvar i = 0; i < N; i++) begin : g_entry
-    assign entry_en[i] = (entry_q[i] != entry_d[i]);
+    assign entry_en[i] = accept_onehot[i] || done_onehot[i] || retry_onehot[i] ||
+                         pair_onehot[i] || issue_table_pick[i] || woken[i];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) entry_q[i] <= '0;
@@ -201,7 +211,7 @@ module sfl_req_table
       end
     end
 
-    assign table_issue_ready[i] = entry_q[i].ready;
+    assign table_issue_ready[i] = ready_q[i];
     assign table_lock_set[i] = set_q[i];
   end
 

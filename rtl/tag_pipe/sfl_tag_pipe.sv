@@ -413,32 +413,31 @@ module sfl_tag_pipe
 
   // STARVATION RESERVATION
   req_index_t entry_p3;
+  logic       starve_mshr_set;
+  logic       starve_mshr_clear;
+  logic       starve_wb_set;
+  logic       starve_wb_clear;
 
   assign entry_p3 = stage_p3_q.base.base.op.entry;
 
+  assign starve_mshr_set = starve_mshr_p3 && !starve_q.mshr.valid;
+  assign starve_mshr_clear = done_p3 && starve_q.mshr.valid && starve_q.mshr.entry == entry_p3;
+  assign starve_wb_set = starve_wb_p3 && !starve_q.wb.valid;
+  assign starve_wb_clear = done_p3 && starve_q.wb.valid && starve_q.wb.entry == entry_p3;
+
   always_comb begin
-    starve_d = starve_q;
-    if (done_p3 && starve_q.mshr.valid && starve_q.mshr.entry == entry_p3) begin
-      starve_d.mshr.valid = 1'b0;
-    end
-    if (done_p3 && starve_q.wb.valid && starve_q.wb.entry == entry_p3) begin
-      starve_d.wb.valid = 1'b0;
-    end
-    if (starve_mshr_p3 && !starve_q.mshr.valid) begin
-      starve_d.mshr.valid = 1'b1;
-      starve_d.mshr.entry = entry_p3;
-    end
-    if (starve_wb_p3 && !starve_q.wb.valid) begin
-      starve_d.wb.valid = 1'b1;
-      starve_d.wb.entry = entry_p3;
-    end
+    starve_d.mshr.valid = starve_mshr_set;
+    starve_d.mshr.entry = entry_p3;
+    starve_d.wb.valid   = starve_wb_set;
+    starve_d.wb.entry   = entry_p3;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       starve_q <= '0;
-    end else if (starve_d != starve_q) begin
-      starve_q <= starve_d;
+    end else begin
+      if (starve_mshr_set || starve_mshr_clear) starve_q.mshr <= starve_d.mshr;
+      if (starve_wb_set || starve_wb_clear) starve_q.wb <= starve_d.wb;
     end
   end
 
