@@ -34,7 +34,8 @@ stem_top = $(word 2,$(subst __, ,$(1)))
 
 # Macro-mapped RAM wrappers, checked at a tiled size against the macro models
 MACRO_TOPS := sfl_ram_1p sfl_ram_1r1w
-MACRO_FLAGS := +define+SFL_ASAP7_MACROS dv/macros/fakeram7_256x256.sv dv/macros/fakeregfile_128x64.sv
+MACRO_MODELS := fakeram7_256x256 fakeram_256x64 fakeregfile_128x64
+MACRO_FLAGS := +define+SFL_ASAP7_MACROS $(addprefix dv/macros/,$(addsuffix .sv,$(MACRO_MODELS)))
 MACRO_PARAMS := -GDEPTH=600 -GWIDTH=300
 
 # UNIT TESTS
@@ -105,7 +106,7 @@ $(BUILD)/elab/macro__%.ok: FORCE
 	@echo "elab $* (macro-mapped)"
 	@$(YOSYS) -q -l $(BUILD)/elab/macro__$*.log -p "\
 	  read_slang -f rtl/common.f $(MACRO_FLAGS) $(subst -G,-G ,$(MACRO_PARAMS)) --top $* \
-	    --blackboxed-module fakeram7_256x256 --blackboxed-module fakeregfile_128x64; \
+	    $(addprefix --blackboxed-module ,$(MACRO_MODELS)); \
 	  hierarchy -check -top $*; proc; write_rtlil $(BUILD)/elab/macro__$*.il; flatten; \
 	  select -assert-none $(ELAB_LATCHES); check -assert"
 	@awk -f rtl/lint/undriven.awk $(BUILD)/elab/macro__$*.il

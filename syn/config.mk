@@ -45,7 +45,7 @@ export ADDER_MAP_FILE =
 
 # MACROS
 # Every array over 4,096 bits is tiled onto these macros by the RAM wrappers.
-SFL_MACROS := fakeram7_256x256 fakeregfile_128x64
+SFL_MACROS := fakeram7_256x256 fakeram_256x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(SFL_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(SFL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -23,22 +23,29 @@ module sfl_ram_1p #(
 
   if (USE_MACRO) begin : g_macro
 
-    // FAKERAM7_256X256 TILES
+    // MACRO TILES
+    // Columns of fakeram7_256x256 hold the word, and a remainder of up to 64 bits
+    // goes on one fakeram_256x64 instead of a wide column, to waste fewer bits.
     localparam int unsigned MACRO_DEPTH = 256;
-    localparam int unsigned MACRO_WIDTH = 256;
     localparam int unsigned MACRO_ADDR_W = 8;
+    localparam int unsigned WIDE_W = 256;
+    localparam int unsigned NARROW_W = 64;
+    localparam int unsigned REMAINDER_W = WIDTH % WIDE_W;
+    localparam int unsigned NARROW = (REMAINDER_W != 0 && REMAINDER_W <= NARROW_W) ? 1 : 0;
+    localparam int unsigned WIDE_COLUMNS = (WIDTH - NARROW * REMAINDER_W + WIDE_W - 1) / WIDE_W;
+    localparam int unsigned TILED_W = WIDE_COLUMNS * WIDE_W + NARROW * NARROW_W;
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
+    localparam int unsigned TILES = ROWS * (WIDE_COLUMNS + NARROW);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_W-1:0] row;
     logic [ROW_W-1:0] row_q;
-    logic [COLUMNS*MACRO_WIDTH-1:0] wdata_padded;
-    logic [ROWS-1:0][COLUMNS*MACRO_WIDTH-1:0] tile_rdata;
+    logic [TILED_W-1:0] wdata_padded;
+    logic [ROWS-1:0][TILED_W-1:0] tile_rdata;
 
     assign macro_addr   = MACRO_ADDR_W'(addr);
-    assign wdata_padded = (COLUMNS * MACRO_WIDTH)'(wdata);
+    assign wdata_padded = TILED_W'(wdata);
 
     if (ROWS > 1) begin : g_row
       assign row = ROW_W'(addr >> MACRO_ADDR_W);
@@ -47,12 +54,23 @@ module sfl_ram_1p #(
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_tile_row
-      for (genvar c = 0; c < COLUMNS; c++) begin : g_tile_column
+      for (genvar c = 0; c < WIDE_COLUMNS; c++) begin : g_tile_column
         fakeram7_256x256 u_tile (
-            .rd_out (tile_rdata[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .rd_out (tile_rdata[r][c*WIDE_W+:WIDE_W]),
             .addr_in(macro_addr),
             .we_in  (en && we && row == ROW_W'(r)),
-            .wd_in  (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
+            .wd_in  (wdata_padded[c*WIDE_W+:WIDE_W]),
+            .clk    (clk),
+            .ce_in  (en && row == ROW_W'(r))
+        );
+      end
+
+      if (NARROW != 0) begin : g_tile_narrow
+        fakeram_256x64 u_tile (
+            .rd_out (tile_rdata[r][WIDE_COLUMNS*WIDE_W+:NARROW_W]),
+            .addr_in(macro_addr),
+            .we_in  (en && we && row == ROW_W'(r)),
+            .wd_in  (wdata_padded[WIDE_COLUMNS*WIDE_W+:NARROW_W]),
             .clk    (clk),
             .ce_in  (en && row == ROW_W'(r))
         );

@@ -1,7 +1,7 @@
 // RAM wrapper test over flop and macro-sized shapes.
 module tb_sfl_ram;
 
-  localparam int unsigned CASES = 6;
+  localparam int unsigned CASES = 9;
 
   logic clk;
   logic [CASES-1:0] done;
@@ -23,9 +23,10 @@ module tb_sfl_ram;
   );
 
   tb_sfl_ram_1p_case #(
-      .DEPTH         (600),
-      .WIDTH         (300),
-      .EXPECTED_TILES(6)
+      .DEPTH                (600),
+      .WIDTH                (300),
+      .EXPECTED_TILES       (6),
+      .EXPECTED_NARROW_TILES(3)
   ) u_1p_tiled (
       .clk   (clk),
       .done  (done[1]),
@@ -34,14 +35,51 @@ module tb_sfl_ram;
   );
 
   tb_sfl_ram_1p_case #(
-      .DEPTH         (64),
-      .WIDTH         (576),
-      .EXPECTED_TILES(3)
+      .DEPTH                (64),
+      .WIDTH                (576),
+      .EXPECTED_TILES       (3),
+      .EXPECTED_NARROW_TILES(1)
   ) u_1p_shallow (
       .clk   (clk),
       .done  (done[2]),
       .errors(errors[2]),
       .checks(checks[2])
+  );
+
+  tb_sfl_ram_1p_case #(
+      .DEPTH                (300),
+      .WIDTH                (512),
+      .EXPECTED_TILES       (4),
+      .EXPECTED_NARROW_TILES(0)
+  ) u_1p_whole_columns (
+      .clk   (clk),
+      .done  (done[6]),
+      .errors(errors[6]),
+      .checks(checks[6])
+  );
+
+  tb_sfl_ram_1p_case #(
+      .DEPTH                (260),
+      .WIDTH                (400),
+      .EXPECTED_TILES       (4),
+      .EXPECTED_NARROW_TILES(0)
+  ) u_1p_wide_remainder (
+      .clk   (clk),
+      .done  (done[7]),
+      .errors(errors[7]),
+      .checks(checks[7])
+  );
+
+  tb_sfl_ram_1p_case #(
+      .DEPTH                (512),
+      .WIDTH                (40),
+      .EXPECTED_TILES       (2),
+      .EXPECTED_NARROW_TILES(2)
+  ) u_1p_narrow_only (
+      .clk   (clk),
+      .done  (done[8]),
+      .errors(errors[8]),
+      .checks(checks[8])
   );
 
   // ONE READ ONE WRITE

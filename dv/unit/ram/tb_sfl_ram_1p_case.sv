@@ -3,7 +3,8 @@ module tb_sfl_ram_1p_case #(
     parameter int unsigned DEPTH = 16,
     parameter int unsigned WIDTH = 8,
     parameter int unsigned CYCLES = 4000,
-    parameter int unsigned EXPECTED_TILES = 0
+    parameter int unsigned EXPECTED_TILES = 0,
+    parameter int unsigned EXPECTED_NARROW_TILES = 0
 ) (
     input  logic clk,
     output logic done,
@@ -35,9 +36,14 @@ module tb_sfl_ram_1p_case #(
 `ifdef SFL_ASAP7_MACROS
   if (EXPECTED_TILES != 0) begin : g_expect_macro
     initial begin
-      if (u_dut.g_macro.ROWS * u_dut.g_macro.COLUMNS != EXPECTED_TILES) begin
-        $display("FAIL ram_1p %0dx%0d: %0d tiles, want %0d", DEPTH, WIDTH,
-                 u_dut.g_macro.ROWS * u_dut.g_macro.COLUMNS, EXPECTED_TILES);
+      if (u_dut.g_macro.TILES != EXPECTED_TILES) begin
+        $display("FAIL ram_1p %0dx%0d: %0d tiles, want %0d", DEPTH, WIDTH, u_dut.g_macro.TILES,
+                 EXPECTED_TILES);
+        errors++;
+      end
+      if (u_dut.g_macro.ROWS * u_dut.g_macro.NARROW != EXPECTED_NARROW_TILES) begin
+        $display("FAIL ram_1p %0dx%0d: %0d narrow tiles, want %0d", DEPTH, WIDTH,
+                 u_dut.g_macro.ROWS * u_dut.g_macro.NARROW, EXPECTED_NARROW_TILES);
         errors++;
       end
     end
