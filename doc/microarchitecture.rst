@@ -35,8 +35,8 @@ the package and the common library.
    * - Tag pipeline
      - ``tag_pipe``
      - ``sfl_tag_pipe``, ``sfl_tag_ecc``, ``sfl_tag_resolve``,
-       ``sfl_tag_commit``, ``sfl_tag_update``, ``sfl_repl_update``,
-       ``sfl_commit_drain``
+       ``sfl_tag_prepare``, ``sfl_tag_commit``, ``sfl_tag_update``,
+       ``sfl_repl_update``, ``sfl_commit_drain``
      - P0 to P3, tag and replacement-state RAMs, tag SECDED and hit search,
        policy choice, the P3 decision, tag and replacement-state writes, the
        starvation holds, the commit drain
@@ -136,7 +136,8 @@ gets at least every other slot while it has work.
    * - P2
      - policy and leader set (``sfl_tag_resolve``), predictor row decoded,
        eligibility classes from the forwarded quota flags and the pairwise rank
-       matrix, registered
+       matrix, the parts of the P3 decision that do not need the victim
+       (``sfl_tag_prepare``), registered
    * - P3
      - class pick, ranking and bypass, MSHR join check, resource check and
        reservation, decision (``sfl_tag_commit``), tag and replacement-state
@@ -160,6 +161,15 @@ changes there or retries with nothing changed, and later stages only move
 data. Configuration is read only in P1 to P3, so an operation sees one
 configuration epoch. A stall holds I to P4 together, while P5 to P7 keep
 draining.
+
+The victim is the last input of P3 to settle, so only the way of a tag write
+waits for it. ``sfl_tag_prepare`` builds in P2 the word the operation will
+write and its check bits, the valid and dirty masks, and the hit and
+maintenance ways. The victim reaches P3 one-hot. Each way's write select takes
+that way's own dirty bit against the write-back resources, so the victim's
+state is not reduced to one bit on the way to the write mask. The tag RAM write
+enable is raised before the victim is known, and a write whose mask is empty
+leaves the row as it was.
 
 Measured latency and throughput are given in the README.
 
@@ -523,9 +533,12 @@ Every array sits behind ``sfl_ram_1p`` or ``sfl_ram_1r1w``. The simulation
 models start from random contents, so nothing depends on power-up values. With
 ``SFL_ASAP7_MACROS`` defined, as in the synthesis flow, a wrapper whose array
 holds more than 4,096 bits is tiled onto ASAP7 macros. ``sfl_ram_1p`` uses
-``fakeram7_256x256`` (single port, no write mask) and ``sfl_ram_1r1w`` uses
-``fakeregfile_128x64`` (one read, one write, with a write mask). Smaller arrays
-and every FIFO stay as flops.
+columns of ``fakeram7_256x256`` (single port, no write mask), and a remainder
+of at most 64 bits goes on one ``fakeram_256x64`` rather than another wide
+column. The 576-bit data word therefore fills two wide tiles and one narrow
+tile with no unused bit. ``sfl_ram_1r1w`` uses ``fakeregfile_128x64`` (one
+read, one write, with a write mask). Smaller arrays and every FIFO stay as
+flops.
 
 .. list-table::
    :header-rows: 1
@@ -551,8 +564,8 @@ and every FIFO stay as flops.
    * - data
      - 16 way banks of 2^S x 576, eight granules with 8 check bits each
      - 1P
-     - 384 fakeram (24 per bank)
-     - 48 fakeram (3 per bank)
+     - 256 wide and 128 narrow fakeram (16 and 8 per bank)
+     - 32 wide and 16 narrow fakeram (2 and 1 per bank)
    * - predictor
      - two copies of 1,024 x 24, a hit and a miss entry of 7 bits and 5 check
        bits
@@ -594,6 +607,11 @@ and every FIFO stay as flops.
      - 1R1W
      - flops
      - flops
+
+At S = 11 the data macros take 804,895 um2 by their LEF outlines (33.25 by
+84.0 um for the wide tile, 16.72 by 42.0 um for the narrow one). Three wide
+tiles per row, which leave a quarter of the bits unused, would take
+1,072,512 um2.
 
 The queues held in flops are the R FIFO (4 x 527), the AR request queue
 (64 x 48), the pending write queue that pairs write-data flits with requests
