@@ -47,12 +47,14 @@ bool inject_tag_error(unsigned set, unsigned way, unsigned bits, uint64_t seed =
 bool inject_data_error(unsigned set, unsigned way, unsigned granule, unsigned bits, uint64_t seed = 0);
 // copy 0 is the lookup copy, copy 1 the training copy
 bool inject_predictor_error(unsigned copy, unsigned index, unsigned bits, uint64_t seed = 0);
+// The sampler rows carry no check, so the bits are flipped inside the entry
+// (valid, partial tag, index, time) and read as they are.
 bool inject_sampler_error(unsigned sampled_set, unsigned entry, unsigned bits, uint64_t seed = 0);
 // Replacement-state RAM, where it carries a check; false where it does not
 bool inject_repl_error(unsigned set, unsigned bits, uint64_t seed = 0);
 
-// Stuck bits in one tag way: the same bits read flipped after every write
-// until cleared
+// Stuck bits in one tag way: the bits are flipped at once and again after
+// every write of the way's word, until cleared
 bool stick_tag_bits(unsigned set, unsigned way, unsigned bits, uint64_t seed = 0);
 void clear_stuck_bits();
 

@@ -7,6 +7,9 @@ TOP_TIMEOUT ?= 300
 
 TOP_LIST ?= rtl/sfl_slice.f
 TOP_CHECKERS ?= $(wildcard rtl/chk/sfl_slice_chk.f)
+# Bound into the RAM wrappers of the harness only, never into the product
+TOP_BACKDOOR := dv/top/sfl_backdoor.f
+TOP_DEFINES ?=
 KNOWN_ISSUES := dv/known_issues.txt
 
 # Every dv/top/*.cpp is linked, and each case file registers its own table
@@ -43,11 +46,12 @@ all:
 
 # BUILD
 # A missing file list or a failed build fails every case.
-$(BUILD)/build.status: $(TOP_SOURCES) $(wildcard dv/top/*.h) FORCE
+$(BUILD)/build.status: $(TOP_SOURCES) $(wildcard dv/top/*.h dv/top/*.sv) $(TOP_BACKDOOR) FORCE
 	@mkdir -p $(BUILD)
 	@if [ ! -f $(TOP_LIST) ]; then \
 	  echo "ERROR: $(TOP_LIST) not found, the top level cannot be built"; echo FAIL > $@; \
-	elif $(VERILATOR) $(TOP_FLAGS) -f $(TOP_LIST) $(addprefix -f ,$(TOP_CHECKERS)) \
+	elif $(VERILATOR) $(TOP_FLAGS) $(TOP_DEFINES) -f $(TOP_LIST) $(addprefix -f ,$(TOP_CHECKERS)) \
+	    -f $(TOP_BACKDOOR) \
 	    --top-module sfl_slice --Mdir $(BUILD)/obj -o sfl_top $(abspath $(TOP_SOURCES)) \
 	    > $(BUILD)/build.log 2>&1; then \
 	  echo PASS > $@; \

@@ -1,0 +1,1 @@
+dv/top/sfl_backdoor.sv
