@@ -672,8 +672,7 @@ models. The visible effects are:
      - Effect
    * - correctable tag
      - corrected word used and rewritten, ``CE_TAG_COUNT`` incremented by the
-       number of corrected ways of the operation, at most 8,
-       ``ERR_STATUS.TAG_CE`` set
+       number of corrected ways of the operation, ``ERR_STATUS.TAG_CE`` set
    * - uncorrectable tag
      - the way counts as invalid. The lowest such way of the operation is
        rewritten invalid and recorded as ``TAG_UE``, and if its raw valid bit
@@ -701,11 +700,14 @@ models. The visible effects are:
      - sets the sticky ``STATUS.SRRIP_FORCE``, recorded as ``PRED_ECC``. A
        lookup that meets an uncorrectable entry uses ``PRED_RESET_VALUE``.
 
-An operation reports at most one tag error and one data error event. An
+An operation records at most one tag error and one data error. An
 uncorrectable tag word takes precedence over correctable ones in the same
 operation, and an uncorrectable granule over correctable ones in the same
-line. The correctable words or granules are then corrected but neither counted
-nor reported.
+line. The correctable words or granules beside it are still corrected and
+counted, and set ``ERR_STATUS.TAG_CE`` or ``DATA_CE``. The record of the
+uncorrectable error has ``ERR_INFO.MULTIPLE`` set when its operation saw more
+than one error in the set (tag) or line (data), whether the others were
+correctable or not.
 
 Disabled ways are left out of every tag check, hit search and victim search.
 Clearing ``SRRIP_FORCE`` does not repair the predictor. Software is expected to
@@ -858,8 +860,9 @@ where the age of an entry is ``(T - time) mod 256``.
 
 Training updates of one access are applied in the order above. An access
 makes at most two, because an entry that expires leaves a place free and no
-oldest entry is then replaced. Under load the slice may drop training updates.
-With one request in flight it drops none.
+oldest entry is then replaced. Under load the slice may drop accesses to
+sampled sets and training updates, and counts both in ``SAMPLER_DROPS``. With
+one request in flight it drops none.
 
 A rotation, by command or every ``SAMPLER_INTERVAL`` cycles when that is
 nonzero, increments the key, clears every entry and zeroes every timestamp.
@@ -968,6 +971,12 @@ Codes 0x0, 0xE and 0xF are reserved. Set and way commands on a disabled way,
 a disable of a disabled way and an enable of an enabled way complete with no
 effect.
 
+A ``WAY_ENABLE`` written while a ``WAY_DISABLE`` runs is refused like any other
+cache command, also when it names the way being disabled. The flush goes on
+unchanged: ``MAINT_CMD`` still reads 0xA, the way ends disabled, and every dirty
+line it held is written back before ``CACHE_DONE``. Software that wants the way
+back writes ``WAY_ENABLE`` again after ``CACHE_DONE``.
+
 Completion rules:
 
 - Any clean (codes 0x1, 0x3, 0x4, 0x6, 0x7, 0x9). When the walk ends, the
@@ -1031,14 +1040,16 @@ fills.
    * - 2
      - ``TAG_UE``
      - ``ERR_SET``, ``WAY``, ``DIRTY_LOSS`` when the raw valid or dirty bit
-       was set, ``OCC_SUSPECT`` when the raw valid bit was set
+       was set, ``OCC_SUSPECT`` when the raw valid bit was set, ``MULTIPLE``
+       when another way of the set had an error
    * - 3
      - ``DATA_CE``
      - counted only
    * - 4
      - ``DATA_UE``
      - line address, ``ERR_SET``, ``WAY``, ``GRANULES`` with bit g set for
-       each uncorrectable granule g
+       each uncorrectable granule g, ``MULTIPLE`` when the line had more than
+       one granule in error
    * - 5
      - ``AXI_RD_ERR``
      - line address, AXI ID in ``ERR_ID``, ``RRESP`` in ``RESP``
@@ -1189,9 +1200,9 @@ Access codes: RO read-only, RW read-write, W1C write 1 to clear, WO write-only
      - ``ERR_INFO``
      - RO, W1C
      - 0
-     - [0] VALID W1C, [1] OVERFLOW, [7:4] TYPE, [11:8] WAY, [19:12] GRANULES,
-       [21:20] RESP, [22] CHANNEL, [23] DIRTY_LOSS, [24] OCC_SUSPECT,
-       [27:25] OPCODE
+     - [0] VALID W1C, [1] OVERFLOW, [2] MULTIPLE, [7:4] TYPE, [11:8] WAY,
+       [19:12] GRANULES, [21:20] RESP, [22] CHANNEL, [23] DIRTY_LOSS,
+       [24] OCC_SUSPECT, [27:25] OPCODE
    * - 0x05C
      - ``ERR_ADDR_LO``
      - RO
@@ -1222,6 +1233,13 @@ Access codes: RO read-only, RW read-write, W1C write 1 to clear, WO write-only
      - RO, WC
      - 0
      - [15:0] corrected data granules, saturating
+   * - 0x078
+     - ``SAMPLER_DROPS``
+     - RO
+     - 0
+     - [15:0] ACCESS, accesses to sampled sets lost to a full input queue,
+       [31:16] TRAIN, training update pairs lost to a full training queue.
+       Both saturate and are cleared only by reset.
    * - 0x100 + 4p
      - ``WAY_MASK[p]``
      - RW shadow

@@ -502,6 +502,10 @@ package sfl_pkg;
   localparam int unsigned ErrIndexBits = (SetBits > PredIndexBits) ? SetBits : PredIndexBits;
   typedef logic [ErrIndexBits-1:0] err_index_t;
 
+  // corrected tag words of one set or granules of one line
+  localparam int unsigned CeCountBits = 5;
+  typedef logic [CeCountBits-1:0] ce_count_t;
+
   typedef struct packed {
     logic                  valid;
     err_kind_e             kind;
@@ -512,6 +516,8 @@ package sfl_pkg;
     logic [7:0]            detail;    // see below
     logic                  dirty_loss;
     logic                  occ_suspect;
+    ce_count_t             ce_count;  // words or granules corrected, any tag or data kind
+    logic                  multiple;  // an uncorrectable event met a further error
   } err_event_t;
 
   // detail field by kind: ERR_DATA_UE the granule mask; ERR_AXI_* {channel, resp}
@@ -574,6 +580,7 @@ package sfl_pkg;
     logic [7:0]            detail;
     logic                  dirty_loss;
     logic                  occ_suspect;
+    logic                  multiple;
     logic                  overflow;  // a further error arrived while the record was full
   } err_record_t;
 
@@ -583,6 +590,11 @@ package sfl_pkg;
     logic [15:0]         tag_ce_count;
     logic [15:0]         data_ce_count;
   } err_status_t;
+
+  typedef struct packed {
+    logic [15:0] train;   // update pairs lost to a full training queue
+    logic [15:0] access;  // sampled accesses lost to a full input queue
+  } sampler_drops_t;
 
   typedef struct packed {
     logic [ErrKinds-1:0] status_clear;  // write-one-to-clear pulses

@@ -205,6 +205,7 @@ module sfl_slice
   logic                           pred_maint_flush_done;
   logic                           pred_init_done;
   logic                           sampler_init_done;
+  sampler_drops_t                 sampler_regs_drops;
   logic                           maint_sampler_rotate;
 
   // ERRORS
@@ -472,7 +473,8 @@ module sfl_slice
     .sampler_pred_train       (sampler_pred_train),
     .pred_sampler_train_ready (pred_sampler_train_ready),
     .maint_sampler_rotate     (maint_sampler_rotate),
-    .sampler_init_done        (sampler_init_done)
+    .sampler_init_done        (sampler_init_done),
+    .sampler_regs_drops       (sampler_regs_drops)
   );
 
   // MAINTENANCE ENGINE
@@ -551,6 +553,7 @@ module sfl_slice
     .part_regs_selectors   (part_regs_selectors),
     .pred_srrip_force      (pred_srrip_force),
     .regs_pred_force_clear (regs_pred_force_clear),
+    .sampler_regs_drops    (sampler_regs_drops),
     .err_regs_status       (err_regs_status),
     .regs_err_ctrl         (regs_err_ctrl)
   );

@@ -223,6 +223,7 @@ bool apb_reset_values(const CaseArgs& args) {
       {"ERR_ID", SFL_ERR_ID_OFFSET, 0},
       {"CE_TAG_COUNT", SFL_CE_TAG_COUNT_OFFSET, 0},
       {"CE_DATA_COUNT", SFL_CE_DATA_COUNT_OFFSET, 0},
+      {"SAMPLER_DROPS", SFL_SAMPLER_DROPS_OFFSET, 0},
   };
   for (const Value& value : values) check_reg(tb, value.name, value.addr, value.value);
   for (unsigned p = 0; p < kPartitions; ++p) {
@@ -244,7 +245,7 @@ bool apb_reset_values(const CaseArgs& args) {
   check_reg(tb, "MAINT_STATUS after clearing REFUSED", SFL_MAINT_STATUS_OFFSET, 0);
 
   // Unmapped, unaligned and read-only
-  const uint32_t unmapped[] = {0x02C, 0x044, 0x048, 0x04C, 0x06C, 0x078, 0x0FC,
+  const uint32_t unmapped[] = {0x02C, 0x044, 0x048, 0x04C, 0x06C, 0x07C, 0x0FC,
                                0x180, 0x1FC, 0x2C0, 0x300, 0xFFC, 0x001, 0x102};
   for (uint32_t addr : unmapped) {
     bool slverr = false;
@@ -257,7 +258,7 @@ bool apb_reset_values(const CaseArgs& args) {
   const uint32_t read_only[] = {SFL_ID_OFFSET,        SFL_PARAMS_OFFSET,      SFL_SAMPLER_KEY_OFFSET,
                                 SFL_WAY_STATUS_OFFSET, SFL_ERR_ADDR_LO_OFFSET, SFL_ERR_ID_OFFSET,
                                 SFL_OCCUPANCY_OFFSET(3), SFL_MISS_COUNT_OFFSET(7),
-                                SFL_DUEL_SEL_OFFSET(15)};
+                                SFL_DUEL_SEL_OFFSET(15), SFL_SAMPLER_DROPS_OFFSET};
   for (uint32_t addr : read_only) {
     if (tb.write_reg(addr, 0x5a5a5a5a)) tb.fail("write of read-only " + hex64(addr) + " without PSLVERR");
   }

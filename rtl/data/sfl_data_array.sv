@@ -315,17 +315,29 @@ module sfl_data_array
   end
 
   // P5 ERROR EVENT
-  // One event per line: an uncorrectable granule takes precedence over a
-  // corrected one in the same line.
+  // One event per line. An uncorrectable granule takes the kind, and the
+  // corrected granules of the same line still count.
+  ce_count_t ce_count_p5;
+  logic      ue_more_p5;
+
   always_comb begin
-    err_event_d      = '0;
-    err_event_d.set  = err_index_t'(stage_p5_q.set);
-    err_event_d.addr = stage_p5_q.addr;
-    err_event_d.way  = stage_p5_q.way;
+    ce_count_p5 = '0;
+    for (int unsigned g = 0; g < Granules; g++) ce_count_p5 += ce_count_t'(corrected_p5[g]);
+  end
+
+  assign ue_more_p5 = (data_ue_p5 & (data_ue_p5 - 1'b1)) != '0;
+
+  always_comb begin
+    err_event_d          = '0;
+    err_event_d.set      = err_index_t'(stage_p5_q.set);
+    err_event_d.addr     = stage_p5_q.addr;
+    err_event_d.way      = stage_p5_q.way;
+    err_event_d.ce_count = ce_count_p5;
     if (data_ue_p5 != '0) begin
-      err_event_d.valid  = 1'b1;
-      err_event_d.kind   = ERR_DATA_UE;
-      err_event_d.detail = 8'(data_ue_p5);
+      err_event_d.valid    = 1'b1;
+      err_event_d.kind     = ERR_DATA_UE;
+      err_event_d.detail   = 8'(data_ue_p5);
+      err_event_d.multiple = ue_more_p5 || corrected_p5 != '0;
     end else if (corrected_p5 != '0) begin
       err_event_d.valid  = 1'b1;
       err_event_d.kind   = ERR_DATA_CE;

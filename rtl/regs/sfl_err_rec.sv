@@ -11,7 +11,7 @@ module sfl_err_rec
 );
 
   localparam int unsigned CountBits = 16;
-  localparam int unsigned StepBits = 6;  // seven sources of up to eight each
+  localparam int unsigned StepBits = $clog2(ErrSources * ((1 << CeCountBits) - 1) + 1);
 
   typedef logic [CountBits-1:0] count_t;
   typedef logic [StepBits-1:0] step_t;
@@ -23,6 +23,7 @@ module sfl_err_rec
     logic id;
     logic detail;
     logic tag_flags;
+    logic multiple;
   } field_use_t;
 
   typedef struct packed {
@@ -42,12 +43,14 @@ module sfl_err_rec
         use_fields.set = 1'b1;
         use_fields.way = 1'b1;
         use_fields.tag_flags = 1'b1;
+        use_fields.multiple = 1'b1;
       end
       ERR_DATA_UE: begin
         use_fields.addr = 1'b1;
         use_fields.set = 1'b1;
         use_fields.way = 1'b1;
         use_fields.detail = 1'b1;
+        use_fields.multiple = 1'b1;
       end
       ERR_AXI_READ, ERR_AXI_WRITE, ERR_MESH_OPCODE, ERR_MESH_REQ_CREDIT: begin
         use_fields.addr = 1'b1;
@@ -86,16 +89,17 @@ module sfl_err_rec
       record.dirty_loss  = source.dirty_loss;
       record.occ_suspect = source.occ_suspect;
     end
+    if (use_fields.multiple) record.multiple = source.multiple;
     return record;
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  // A correctable event counts the set bits of its detail field, at least one.
-  function automatic step_t ce_step(logic [7:0] detail);
-    step_t ones;
-    ones = '0;
-    for (int b = 0; b < 8; b++) ones += step_t'(detail[b]);
-    return (ones == '0) ? step_t'(1) : ones;
+  function automatic logic is_tag_kind(err_kind_e kind);
+    return kind == ERR_TAG_CE || kind == ERR_TAG_UE;
+  endfunction
+
+  function automatic logic is_data_kind(err_kind_e kind);
+    return kind == ERR_DATA_CE || kind == ERR_DATA_UE;
   endfunction
 
   function automatic count_t saturating_add(count_t count, step_t step);
@@ -134,17 +138,22 @@ module sfl_err_rec
       recorded[i] = err_events[i].valid && is_recorded(err_events[i].kind);
     end
 
-    // Several sources may report correctable errors of one kind in a cycle, so the steps add.
+    // An uncorrectable event carries the corrected words of its operation too. Several
+    // sources may report in one cycle, so the steps add.
     for (int i = 0; i < ErrSources; i++) begin
-      if (err_events[i].valid && err_events[i].kind == ERR_TAG_CE) begin
-        tag_ce_valid = 1'b1;
-        tag_ce_step  = tag_ce_step + ce_step(err_events[i].detail);
-      end
-      if (err_events[i].valid && err_events[i].kind == ERR_DATA_CE) begin
-        data_ce_valid = 1'b1;
-        data_ce_step  = data_ce_step + ce_step(err_events[i].detail);
+      if (err_events[i].valid && err_events[i].ce_count != '0) begin
+        if (is_tag_kind(err_events[i].kind)) begin
+          tag_ce_valid = 1'b1;
+          tag_ce_step  = tag_ce_step + step_t'(err_events[i].ce_count);
+        end
+        if (is_data_kind(err_events[i].kind)) begin
+          data_ce_valid = 1'b1;
+          data_ce_step  = data_ce_step + step_t'(err_events[i].ce_count);
+        end
       end
     end
+    if (tag_ce_valid) kind_seen[ERR_TAG_CE] = 1'b1;
+    if (data_ce_valid) kind_seen[ERR_DATA_CE] = 1'b1;
   end
 
   // FIRST-ERROR RECORD

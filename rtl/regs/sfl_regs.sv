@@ -4,40 +4,41 @@ module sfl_regs
 #(
     parameter int unsigned AxiIdBits = AxiIdBitsDefault
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
+    input  logic                                               clk,
+    input  logic                                               rst_n,
     // APB4
-    input  logic                                              apb_psel,
-    input  logic                                              apb_penable,
-    input  logic                                              apb_pwrite,
-    input  logic          [          11:0]                    apb_paddr,
-    input  logic          [          31:0]                    apb_pwdata,
-    input  logic          [           3:0]                    apb_pstrb,
+    input  logic                                               apb_psel,
+    input  logic                                               apb_penable,
+    input  logic                                               apb_pwrite,
+    input  logic           [          11:0]                    apb_paddr,
+    input  logic           [          31:0]                    apb_pwdata,
+    input  logic           [           3:0]                    apb_pstrb,
     // Protection is not checked, every access is served alike.
     // verilator lint_off UNUSEDSIGNAL
-    input  logic          [           2:0]                    apb_pprot,
+    input  logic           [           2:0]                    apb_pprot,
     // verilator lint_on UNUSEDSIGNAL
-    output logic          [          31:0]                    apb_prdata,
-    output logic                                              apb_pready,
-    output logic                                              apb_pslverr,
+    output logic           [          31:0]                    apb_prdata,
+    output logic                                               apb_pready,
+    output logic                                               apb_pslverr,
     // CONFIGURATION
-    output cfg_t                                              regs_cfg,
-    output cfg_live_t                                         regs_cfg_live,
-    output logic                                              regs_pipe_commit_req,
-    input  logic                                              pipe_regs_commit_ack,
+    output cfg_t                                               regs_cfg,
+    output cfg_live_t                                          regs_cfg_live,
+    output logic                                               regs_pipe_commit_req,
+    input  logic                                               pipe_regs_commit_ack,
     // MAINTENANCE
-    output maint_cmd_t                                        regs_maint_cmd,
-    input  maint_status_t                                     maint_status,
+    output maint_cmd_t                                         regs_maint_cmd,
+    input  maint_status_t                                      maint_status,
     // COUNTERS
-    input  occupancy_t    [Partitions-1:0]                    part_regs_occupancy,
-    input  logic          [Partitions-1:0][MissCountBits-1:0] part_regs_misses,
-    input  logic          [Partitions-1:0][ SelectorBits-1:0] part_regs_selectors,
-    // PREDICTOR
-    input  logic                                              pred_srrip_force,
-    output logic                                              regs_pred_force_clear,
+    input  occupancy_t     [Partitions-1:0]                    part_regs_occupancy,
+    input  logic           [Partitions-1:0][MissCountBits-1:0] part_regs_misses,
+    input  logic           [Partitions-1:0][ SelectorBits-1:0] part_regs_selectors,
+    // PREDICTOR AND SAMPLER
+    input  logic                                               pred_srrip_force,
+    output logic                                               regs_pred_force_clear,
+    input  sampler_drops_t                                     sampler_regs_drops,
     // ERRORS
-    input  err_status_t                                       err_regs_status,
-    output err_ctrl_t                                         regs_err_ctrl
+    input  err_status_t                                        err_regs_status,
+    output err_ctrl_t                                          regs_err_ctrl
 );
 
   typedef logic [31:0] word_t;
@@ -70,6 +71,7 @@ module sfl_regs
     RegErrId,
     RegCeTagCount,
     RegCeDataCount,
+    RegSamplerDrops,
     RegWayMask,
     RegQuota,
     RegOccupancy,
@@ -160,6 +162,7 @@ module sfl_regs
           6'h1A:   result.name = RegErrId;
           6'h1C:   result.name = RegCeTagCount;
           6'h1D:   result.name = RegCeDataCount;
+          6'h1E:   result.name = RegSamplerDrops;
           default: result.name = RegNone;
         endcase
       end else if (addr[11:8] == 4'h1) begin
@@ -179,7 +182,7 @@ module sfl_regs
     end
     case (result.name)
       RegNone, RegId, RegParams, RegSamplerKey, RegWayStatus, RegErrAddrLo, RegErrAddrHi,
-          RegErrSet, RegErrId, RegOccupancy, RegMissCount, RegDuelSel:
+          RegErrSet, RegErrId, RegSamplerDrops, RegOccupancy, RegMissCount, RegDuelSel:
       result.writable = 1'b0;
       default: result.writable = 1'b1;
     endcase
@@ -291,6 +294,7 @@ module sfl_regs
       RegErrInfo: begin
         read_value[0] = record.valid;
         read_value[1] = record.overflow;
+        read_value[2] = record.multiple;
         read_value[7:4] = record.kind;
         read_value[11:8] = record.way;
         read_value[19:12] = (record.kind == ERR_DATA_UE) ? record.detail : '0;
@@ -307,6 +311,7 @@ module sfl_regs
       RegSamplerKey: read_value[SetBits-7:0] = maint_status.sampler_key;
       RegCeTagCount: read_value[15:0] = err_regs_status.tag_ce_count;
       RegCeDataCount: read_value[15:0] = err_regs_status.data_ce_count;
+      RegSamplerDrops: read_value = {sampler_regs_drops.train, sampler_regs_drops.access};
       RegWayMask: read_value[Ways-1:0] = shadow_q.way_mask[part];
       RegQuota: read_value = {shadow_q.quota_max[part], shadow_q.quota_min[part]};
       RegOccupancy: read_value[OccupancyBits-1:0] = part_regs_occupancy[part];

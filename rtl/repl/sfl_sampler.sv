@@ -8,7 +8,8 @@ module sfl_sampler
     output train_t          sampler_pred_train,
     input  logic            pred_sampler_train_ready,
     input  logic            maint_sampler_rotate,
-    output logic            sampler_init_done
+    output logic            sampler_init_done,
+    output sampler_drops_t  sampler_regs_drops
 );
 
   localparam int unsigned KeyBits = SetBits - SampledSetBits;
@@ -424,5 +425,10 @@ module sfl_sampler
   end
 
   assign sampler_init_done = ctrl_q.init_done;
+
+  always_comb begin
+    sampler_regs_drops.access = ctrl_q.access_drops;
+    sampler_regs_drops.train  = ctrl_q.train_drops;
+  end
 
 endmodule

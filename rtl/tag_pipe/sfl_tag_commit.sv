@@ -390,16 +390,16 @@ module sfl_tag_commit
   assign ce_any  = s2.ce != '0;
   assign ce_way  = lowest_way(s2.ce);
 
-  // corrected words as a run of ones, at most eight, for the error counter
-  logic [7:0] ce_count_code;
+  // CORRECTED WORDS AND FURTHER ERRORS
+  ce_count_t ce_count;
+  logic      ue_more;
 
   always_comb begin
-    int unsigned corrected;
-    corrected = 0;
-    for (int w = 0; w < Ways; w++) corrected += 32'(s2.ce[w]);
-    ce_count_code = '0;
-    for (int unsigned b = 0; b < 8; b++) ce_count_code[b] = corrected > b;
+    ce_count = '0;
+    for (int w = 0; w < Ways; w++) ce_count += ce_count_t'(s2.ce[w]);
   end
+
+  assign ue_more = (s2.ue & (s2.ue - 1'b1)) != '0;
 
   always_comb begin
     commit_repair_p3.correct = commit_fire_p3 ? s2.ce : '0;
@@ -417,12 +417,14 @@ module sfl_tag_commit
       pipe_err_event.way = ue_way;
       pipe_err_event.dirty_loss = ue_word.valid || ue_word.dirty;
       pipe_err_event.occ_suspect = ue_word.valid;
+      pipe_err_event.ce_count = ce_count;
+      pipe_err_event.multiple = ue_more || ce_any;
     end else if (ce_any) begin
-      pipe_err_event.valid  = commit_fire_p3;
-      pipe_err_event.kind   = ERR_TAG_CE;
-      pipe_err_event.addr   = line_from_tag(s2.word[ce_way].tag, s1.set);
-      pipe_err_event.way    = ce_way;
-      pipe_err_event.detail = ce_count_code;
+      pipe_err_event.valid    = commit_fire_p3;
+      pipe_err_event.kind     = ERR_TAG_CE;
+      pipe_err_event.addr     = line_from_tag(s2.word[ce_way].tag, s1.set);
+      pipe_err_event.way      = ce_way;
+      pipe_err_event.ce_count = ce_count;
     end else begin
       pipe_err_event.valid  = commit_fire_p3 && opcode_error;
       pipe_err_event.kind   = ERR_MESH_OPCODE;

@@ -29,6 +29,7 @@
 #define SFL_ERR_ID_OFFSET           0x068u
 #define SFL_CE_TAG_COUNT_OFFSET     0x070u
 #define SFL_CE_DATA_COUNT_OFFSET    0x074u
+#define SFL_SAMPLER_DROPS_OFFSET    0x078u
 
 #define SFL_PARTITIONS              16u
 #define SFL_WAYS                    16u
@@ -164,6 +165,7 @@
 /* ERR_INFO */
 #define SFL_ERR_INFO_VALID          (1u << 0) /* write 1 to clear the record */
 #define SFL_ERR_INFO_OVERFLOW       (1u << 1)
+#define SFL_ERR_INFO_MULTIPLE       (1u << 2)
 #define SFL_ERR_INFO_TYPE_SHIFT     4u
 #define SFL_ERR_INFO_TYPE_MASK      0x000000F0u
 #define SFL_ERR_INFO_WAY_SHIFT      8u
@@ -194,6 +196,12 @@
 #define SFL_CE_COUNT_MASK           0x0000FFFFu
 #define SFL_DUEL_SEL_MASK           0x000003FFu
 #define SFL_DUEL_SEL_MIDPOINT       512u
+
+/* SAMPLER_DROPS */
+#define SFL_SAMPLER_DROPS_ACCESS_SHIFT 0u
+#define SFL_SAMPLER_DROPS_ACCESS_MASK  0x0000FFFFu
+#define SFL_SAMPLER_DROPS_TRAIN_SHIFT  16u
+#define SFL_SAMPLER_DROPS_TRAIN_MASK   0xFFFF0000u
 
 /* FIELD HELPERS */
 #define SFL_FIELD_GET(value, name) \

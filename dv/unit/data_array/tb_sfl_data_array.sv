@@ -254,7 +254,7 @@ module tb_sfl_data_array;
     logic       valid;
     data_cmd_t  cmd;
     logic [7:0] pool;
-    logic       write;       // bank write in P7
+    logic       write;         // bank write in P7
     logic       rsp_valid;
     rsp_t       rsp;
     logic       wb_valid;
@@ -262,6 +262,8 @@ module tb_sfl_data_array;
     logic       err_valid;
     err_kind_e  err_kind;
     logic [7:0] err_detail;
+    int         err_ce_count;
+    logic       err_multiple;
   } track_t;
 
   track_t      track_p4;
@@ -280,6 +282,7 @@ module tb_sfl_data_array;
   int          count_cmd                                        [Kinds];
   int          count_ce;
   int          count_ue;
+  int          count_ue_multiple;
   int          count_rewrite;
   int          count_conflict;
   int          count_starve;
@@ -443,10 +446,12 @@ module tb_sfl_data_array;
     end
 
     // ERROR EVENT
+    track.err_ce_count = $countones(line.corrected);
     if (line.uncorrectable != '0) begin
-      track.err_valid  = 1'b1;
-      track.err_kind   = ERR_DATA_UE;
-      track.err_detail = 8'(line.uncorrectable);
+      track.err_valid    = 1'b1;
+      track.err_kind     = ERR_DATA_UE;
+      track.err_detail   = 8'(line.uncorrectable);
+      track.err_multiple = $countones(line.uncorrectable) > 1 || line.corrected != '0;
     end else if (line.corrected != '0) begin
       track.err_valid  = 1'b1;
       track.err_kind   = ERR_DATA_CE;
@@ -679,8 +684,19 @@ module tb_sfl_data_array;
           track_p6.err_kind,
           track_p6.err_detail
           ));
+      check(
+          int'(data_err_event.ce_count) == track_p6.err_ce_count &&
+                data_err_event.multiple == track_p6.err_multiple,
+          $sformatf(
+          "error event counts %0d corrected, multiple %0d, expected %0d %0d",
+          data_err_event.ce_count,
+          data_err_event.multiple,
+          track_p6.err_ce_count,
+          track_p6.err_multiple
+          ));
       if (track_p6.err_kind == ERR_DATA_UE) count_ue++;
       else count_ce++;
+      if (track_p6.err_multiple) count_ue_multiple++;
     end
     if (track_p7.valid && track_p7.write && !track_p7.cmd.write_line) count_rewrite++;
 
@@ -785,6 +801,7 @@ module tb_sfl_data_array;
     errors = 0;
     count_ce = 0;
     count_ue = 0;
+    count_ue_multiple = 0;
     count_rewrite = 0;
     count_conflict = 0;
     count_starve = 0;
@@ -865,6 +882,7 @@ module tb_sfl_data_array;
     for (int p = 0; p < PoolSets; p++) for (int w = 0; w < Ways; w++) check_stored(p, w);
 
     check(count_ce > 0 && count_ue > 0 && count_rewrite > 0, "errors were not exercised");
+    check(count_ue_multiple > 0, "no line met an uncorrectable granule beside another error");
     check(count_conflict > 0 && count_starve > 0, "stalls were not exercised");
     check(count_other_sub_bank > 0, "reads beside writes in other sub-banks were not exercised");
     check(count_directed == DirectedRounds, "directed pairs were not all checked");
@@ -873,9 +891,9 @@ module tb_sfl_data_array;
     $display("commands read %0d partial %0d full %0d victim %0d evict %0d through %0d",
              count_cmd[KindRead], count_cmd[KindPartial], count_cmd[KindFull],
              count_cmd[KindFullVictim], count_cmd[KindEvict], count_cmd[KindThrough]);
-    $display("scrub %0d unknown %0d fills %0d injected %0d ce %0d ue %0d rewrites %0d",
+    $display("scrub %0d unknown %0d fills %0d injected %0d ce %0d ue %0d multiple %0d rewrites %0d",
              count_cmd[KindScrub], count_cmd[KindUnknown], count_fill, count_inject, count_ce,
-             count_ue, count_rewrite);
+             count_ue, count_ue_multiple, count_rewrite);
     $display("conflict stalls %0d starvation stalls %0d stored lines checked %0d", count_conflict,
              count_starve, count_stored);
     $display("reads beside writes of other sub-banks %0d directed pairs %0d", count_other_sub_bank,

@@ -35,6 +35,7 @@ module tb_sfl_sampler;
   sampler_access_t access;
   logic            rotate;
   logic            sampler_init_done;
+  sampler_drops_t  drops_seen;
   train_t          sampler_train;
   train_t          pred_train;
   logic            pred_ready;
@@ -89,7 +90,8 @@ module tb_sfl_sampler;
       .sampler_pred_train      (sampler_train),
       .pred_sampler_train_ready(sampler_ready),
       .maint_sampler_rotate    (rotate),
-      .sampler_init_done       (sampler_init_done)
+      .sampler_init_done       (sampler_init_done),
+      .sampler_regs_drops      (drops_seen)
   );
 
   sfl_predictor u_predictor (
@@ -339,11 +341,11 @@ module tb_sfl_sampler;
   task automatic check_drained(string phase, int drops_before, int skipped_before);
     int drops;
     int lost;
-    drops = int'(u_sampler.ctrl_q.train_drops) - drops_before;
+    drops = int'(drops_seen.train) - drops_before;
     lost  = skipped - skipped_before + expected.size();
     check(lost <= 2 * drops, $sformatf(
           "%s: %0d updates missing, %0d pairs dropped", phase, lost, drops));
-    check(u_sampler.ctrl_q.access_drops == '0, $sformatf("%s: accesses dropped", phase));
+    check(drops_seen.access == '0, $sformatf("%s: accesses dropped", phase));
     skipped = skipped + expected.size();
     expected.delete();
   endtask
@@ -382,7 +384,7 @@ module tb_sfl_sampler;
     int drops_before;
     int skipped_before;
     distances = '{56, 64, 72, 127, 151, 0};
-    drops_before = int'(u_sampler.ctrl_q.train_drops);
+    drops_before = int'(drops_seen.train);
     skipped_before = skipped;
     foreach (lanes[j]) begin
       lanes[j].distance = distances[j];
@@ -443,7 +445,7 @@ module tb_sfl_sampler;
     int   observed_before;
     int   drops_before;
     int   skipped_before;
-    drops_before = int'(u_sampler.ctrl_q.train_drops);
+    drops_before = int'(drops_seen.train);
     skipped_before = skipped;
     old_set = sampled_set(20);
     tag = tag_t'({$urandom, $urandom});
@@ -480,7 +482,7 @@ module tb_sfl_sampler;
     tag_t pool[SampledSets][48];
     int drops_before;
     int skipped_before;
-    drops_before   = int'(u_sampler.ctrl_q.train_drops);
+    drops_before   = int'(drops_seen.train);
     skipped_before = skipped;
     foreach (pool[r, t]) pool[r][t] = tag_t'({$urandom, $urandom});
     gate_percent = 100 - backpressure;
@@ -523,7 +525,7 @@ module tb_sfl_sampler;
   task automatic case_back_to_back();
     int drops_before;
     int skipped_before;
-    drops_before = int'(u_sampler.ctrl_q.train_drops);
+    drops_before = int'(drops_seen.train);
     skipped_before = skipped;
     spacing_on = 1'b0;
     for (int burst = 0; burst < 400; burst++) begin
@@ -571,9 +573,9 @@ module tb_sfl_sampler;
     $display("random done, cycle %0d, %0d errors", cycle, errors);
     case_random(RandomCycles, 60, 40, 1'b0);
     $display("backpressure done, cycle %0d, %0d errors", cycle, errors);
-    drops_before = int'(u_sampler.ctrl_q.train_drops);
+    drops_before = int'(drops_seen.train);
     case_random(RandomCycles / 2, 70, 20, 1'b1);
-    check(int'(u_sampler.ctrl_q.train_drops) > drops_before, "flushes caused no dropped pair");
+    check(int'(drops_seen.train) > drops_before, "flushes caused no dropped pair");
     $display("flushes done, cycle %0d, %0d errors", cycle, errors);
     send_rotate();
     case_random(RandomCycles / 4, 50, 10, 1'b0);

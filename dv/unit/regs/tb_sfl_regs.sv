@@ -10,33 +10,34 @@ module tb_sfl_regs
   typedef logic [31:0] word_t;
 
   // DUT
-  logic                                              clk;
-  logic                                              rst_n;
-  logic                                              apb_psel;
-  logic                                              apb_penable;
-  logic                                              apb_pwrite;
-  logic          [          11:0]                    apb_paddr;
-  logic          [          31:0]                    apb_pwdata;
-  logic          [           3:0]                    apb_pstrb;
-  logic          [           2:0]                    apb_pprot;
-  logic          [          31:0]                    apb_prdata;
-  logic                                              apb_pready;
-  logic                                              apb_pslverr;
-  cfg_t                                              regs_cfg;
-  cfg_live_t                                         regs_cfg_live;
-  logic                                              regs_pipe_commit_req;
-  logic                                              pipe_regs_commit_ack;
-  maint_cmd_t                                        regs_maint_cmd;
-  maint_status_t                                     maint_status;
-  occupancy_t    [Partitions-1:0]                    part_regs_occupancy;
-  logic          [Partitions-1:0][MissCountBits-1:0] part_regs_misses;
-  logic          [Partitions-1:0][ SelectorBits-1:0] part_regs_selectors;
-  logic                                              pred_srrip_force;
-  logic                                              regs_pred_force_clear;
-  err_status_t                                       err_regs_status;
-  err_ctrl_t                                         regs_err_ctrl;
-  err_event_t    [ErrSources-1:0]                    err_events;
-  logic                                              slice_irq;
+  logic                                               clk;
+  logic                                               rst_n;
+  logic                                               apb_psel;
+  logic                                               apb_penable;
+  logic                                               apb_pwrite;
+  logic           [          11:0]                    apb_paddr;
+  logic           [          31:0]                    apb_pwdata;
+  logic           [           3:0]                    apb_pstrb;
+  logic           [           2:0]                    apb_pprot;
+  logic           [          31:0]                    apb_prdata;
+  logic                                               apb_pready;
+  logic                                               apb_pslverr;
+  cfg_t                                               regs_cfg;
+  cfg_live_t                                          regs_cfg_live;
+  logic                                               regs_pipe_commit_req;
+  logic                                               pipe_regs_commit_ack;
+  maint_cmd_t                                         regs_maint_cmd;
+  maint_status_t                                      maint_status;
+  occupancy_t     [Partitions-1:0]                    part_regs_occupancy;
+  logic           [Partitions-1:0][MissCountBits-1:0] part_regs_misses;
+  logic           [Partitions-1:0][ SelectorBits-1:0] part_regs_selectors;
+  logic                                               pred_srrip_force;
+  logic                                               regs_pred_force_clear;
+  sampler_drops_t                                     sampler_regs_drops;
+  err_status_t                                        err_regs_status;
+  err_ctrl_t                                          regs_err_ctrl;
+  err_event_t     [ErrSources-1:0]                    err_events;
+  logic                                               slice_irq;
 
   sfl_regs u_regs (
       .clk                  (clk),
@@ -62,6 +63,7 @@ module tb_sfl_regs
       .part_regs_selectors  (part_regs_selectors),
       .pred_srrip_force     (pred_srrip_force),
       .regs_pred_force_clear(regs_pred_force_clear),
+      .sampler_regs_drops   (sampler_regs_drops),
       .err_regs_status      (err_regs_status),
       .regs_err_ctrl        (regs_err_ctrl)
   );
@@ -105,6 +107,7 @@ module tb_sfl_regs
   logic  [13:0] e_status;
   bit           e_valid;
   bit           e_overflow;
+  bit           e_multiple;
   int           e_type;
   word_t        e_addr_lo;
   word_t        e_addr_hi;
@@ -147,6 +150,7 @@ module tb_sfl_regs
     e_status = 0;
     e_valid = 0;
     e_overflow = 0;
+    e_multiple = 0;
     e_type = 0;
     e_addr_lo = 0;
     e_addr_hi = 0;
@@ -169,7 +173,7 @@ module tb_sfl_regs
     if (offset >= 'h100 && offset < 'h180) return 2;
     if (offset >= 'h200 && offset < 'h2C0) return 1;
     case (offset)
-      'h000, 'h004, 'h024, 'h028, 'h05C, 'h060, 'h064, 'h068: return 1;
+      'h000, 'h004, 'h024, 'h028, 'h05C, 'h060, 'h064, 'h068, 'h078: return 1;
       'h008, 'h00C, 'h010, 'h014, 'h018, 'h01C, 'h020, 'h030, 'h034, 'h038, 'h03C, 'h040, 'h050,
           'h054, 'h058, 'h070, 'h074:
       return 2;
@@ -223,6 +227,7 @@ module tb_sfl_regs
       'h058: begin
         value[0] = e_valid;
         value[1] = e_overflow;
+        value[2] = e_multiple;
         value[7:4] = 4'(e_type);
         value[11:8] = e_way[3:0];
         if (e_type == 4) value[19:12] = e_detail[7:0];
@@ -238,6 +243,7 @@ module tb_sfl_regs
       'h068: value = e_id;
       'h070: value = word_t'(e_tag_count);
       'h074: value = word_t'(e_data_count);
+      'h078: value = {sampler_regs_drops.train, sampler_regs_drops.access};
       default: value = 0;
     endcase
     return value;
@@ -272,13 +278,6 @@ module tb_sfl_regs
     value.policy_mode = a_policy[1:0];
     value.bypass_enable = a_policy[2];
     return value;
-  endfunction
-
-  function automatic int popcount8(logic [7:0] value);
-    int ones;
-    ones = 0;
-    for (int b = 0; b < 8; b++) ones += int'(value[b]);
-    return ones;
   endfunction
 
   // CHECKS
@@ -391,6 +390,7 @@ module tb_sfl_regs
       if ($urandom_range(3) != 0) maint_status.init_done = 1'b1;
     end
     if ($urandom_range(30) == 0) pred_srrip_force = $urandom_range(1);
+    if ($urandom_range(30) == 0) sampler_regs_drops = $urandom();
     if ($urandom_range(20) == 0) begin
       for (int p = 0; p < Partitions; p++) begin
         part_regs_occupancy[p] = 16'($urandom());
@@ -534,18 +534,21 @@ module tb_sfl_regs
       kind = int'(err_events[i].kind);
       if (!err_events[i].valid) continue;
       if (kind >= 1 && kind <= 13) seen[kind] = 1'b1;
-      if (kind == 1) tag_step += (err_events[i].detail == 0) ? 1 : popcount8(err_events[i].detail);
-      if (kind == 3) data_step += (err_events[i].detail == 0) ? 1 : popcount8(err_events[i].detail);
+      if (kind inside {1, 2}) tag_step += int'(err_events[i].ce_count);
+      if (kind inside {3, 4}) data_step += int'(err_events[i].ce_count);
       if (kind == 2 || (kind >= 4 && kind <= 13)) begin
         if (found < 0) found = i;
         else extra = 1;
       end
     end
+    if (tag_step != 0) seen[1] = 1'b1;
+    if (data_step != 0) seen[3] = 1'b1;
     e_status = (e_status & ~clear) | seen;
     e_status[0] = 1'b0;
     if (record_clear) begin
       e_valid = 0;
       e_overflow = 0;
+      e_multiple = 0;
       e_type = 0;
       e_addr_lo = 0;
       e_addr_hi = 0;
@@ -574,6 +577,7 @@ module tb_sfl_regs
         e_detail = 0;
         e_dirty = 0;
         e_occ = 0;
+        e_multiple = (kind inside {2, 4}) ? ev.multiple : 1'b0;
         if (kind inside {4, 5, 6, 9, 10}) begin
           e_addr_lo = ev.addr[31:0];
           e_addr_hi = word_t'(ev.addr[41:32]);
@@ -658,6 +662,7 @@ module tb_sfl_regs
     pipe_regs_commit_ack = 0;
     maint_status = '0;
     pred_srrip_force = 0;
+    sampler_regs_drops = '0;
     part_regs_occupancy = '0;
     part_regs_misses = '0;
     part_regs_selectors = '0;

@@ -869,6 +869,9 @@ module tb_sfl_tag_pipe
       check(pipe_err_event.addr == line_from_tag(raw.tag, r.set), "tag UE address");
       check(pipe_err_event.dirty_loss == (raw.valid || raw.dirty), "tag UE dirty loss");
       check(pipe_err_event.occ_suspect == raw.valid, "tag UE occupancy suspect");
+      check(int'(pipe_err_event.ce_count) == $countones(ce), "corrected words beside a tag UE");
+      check(pipe_err_event.multiple == ($countones(ue) > 1 || ce != '0), "tag UE multiple flag");
+      if ($countones(ue) > 1 || ce != '0) count_outcome["tag_ue_multiple"]++;
       exp_part.dec2_valid = raw.valid;
       exp_part.dec2_part  = raw.partition;
       count_outcome["tag_ue"]++;
@@ -878,8 +881,8 @@ module tb_sfl_tag_pipe
       check(pipe_err_event.valid && pipe_err_event.kind == ERR_TAG_CE, "tag CE event");
       check(pipe_err_event.way == way_t'(cw) && pipe_err_event.set == r.set, "tag CE place");
       check(pipe_err_event.addr == line_from_tag(model_word[s][cw].tag, r.set), "tag CE address");
-      check($countones(pipe_err_event.detail) == (($countones(ce) > 8) ? 8 : $countones(ce)),
-            "tag CE count");
+      check(int'(pipe_err_event.ce_count) == $countones(ce), "tag CE count");
+      if ($countones(ce) > 8) count_outcome["tag_ce_over_eight"]++;
       count_outcome["tag_ce"]++;
     end else if (unknown && done) begin
       check(pipe_err_event.valid && pipe_err_event.kind == ERR_MESH_OPCODE, "opcode error event");
