@@ -7,6 +7,7 @@ TOP_TESTS ?= 1
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 
 RESULTS := $(BUILD)/results
@@ -66,8 +67,30 @@ tools:
 # LINT
 lint: tools
 	@test -n "$(BUILD_TOPS)" || { echo "ERROR: no rtl/*.f build found"; exit 1; }
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILD_TOPS) $(addprefix macro__,$(MACRO_TOPS))))
-	@echo "lint: $(words $(BUILD_TOPS) $(MACRO_TOPS)) tops clean"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(BUILD)/lint/format.ok \
+	  $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILD_TOPS) $(addprefix macro__,$(MACRO_TOPS))))
+	@echo "lint: $(words $(BUILD_TOPS) $(MACRO_TOPS)) tops clean, $(words $(RTL_SOURCES)) RTL files formatted"
+
+# RTL FORMAT
+# The tree is formatted with the default style of verible-verilog-format, so
+# no flag is given here or when formatting a file.
+RTL_SOURCES := $(sort $(shell find rtl -name '*.sv'))
+
+$(BUILD)/lint/format.ok: FORCE
+	@mkdir -p $(@D)
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "ERROR: $(VERIBLE_FORMAT) not found on PATH"; exit 1; }
+	@test -n "$(RTL_SOURCES)" || { echo "ERROR: no RTL file found under rtl"; exit 1; }
+	@status=0; for file in $(RTL_SOURCES); do \
+	  if ! $(VERIBLE_FORMAT) $$file > $(@D)/format.sv 2> $(@D)/format.log; then \
+	    echo "FAIL format $$file (verible-verilog-format failed)"; cat $(@D)/format.log; status=1; \
+	  elif ! diff -u $$file $(@D)/format.sv > $(@D)/format.diff; then \
+	    echo "FAIL format $$file, fix with: $(VERIBLE_FORMAT) --inplace $$file"; \
+	    head -n 20 $(@D)/format.diff; status=1; \
+	  fi; \
+	done; \
+	rm -f $(@D)/format.sv $(@D)/format.log $(@D)/format.diff; \
+	test $$status -eq 0
+	@touch $@
 
 $(BUILD)/lint/macro__%.ok: FORCE
 	@mkdir -p $(@D)
