@@ -13,10 +13,13 @@ PYTHON ?= python3
 RESULTS := $(BUILD)/results
 
 # VERILATOR SIMULATION
+# Large ordered functions are split, because GCC slows down sharply on one
+# function of tens of thousands of statements (the data array's bank writes).
 VERILATOR_BUILD_JOBS ?= 2
+VERILATOR_SPLIT ?= 2000
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal \
 	--x-assign unique --x-initial unique \
-	--build-jobs $(VERILATOR_BUILD_JOBS) \
+	--output-split-cfuncs $(VERILATOR_SPLIT) --build-jobs $(VERILATOR_BUILD_JOBS) \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 SIM_PLUSARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 

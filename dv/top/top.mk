@@ -17,11 +17,16 @@ TOP_INCLUDES := dv/top dv/model sw/include
 TOP_CASES := $(shell sed -n 's/^ *{"\([a-z0-9_]*\)", 0x[0-9a-f]*, [a-z0-9_]*},$$/\1/p' $(TOP_CASE_FILES))
 TOP_RESULTS := $(addprefix $(RESULTS)/,$(addsuffix .result,$(TOP_CASES)))
 
-# Assertions on, random flop and RAM start-up, plain -O2 for any host
+# Assertions on, random flop and RAM start-up, no host-specific code
+# Functions are split at 2,000 statements, because the data array's bank writes
+# otherwise form one function that GCC takes over ten minutes to compile. -O1,
+# with -O0 for code that runs once, halves the compile time for about a fifth
+# more run time. An -O flag in CFLAGS would override these levels.
+TOP_SPLIT ?= 2000
 TOP_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert -Wno-fatal \
-	--x-assign unique --x-initial unique \
-	-CFLAGS "-O2 -std=c++17 $(addprefix -I,$(abspath $(TOP_INCLUDES)))" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+	--x-assign unique --x-initial unique --output-split-cfuncs $(TOP_SPLIT) \
+	-CFLAGS "-std=c++17 $(addprefix -I,$(abspath $(TOP_INCLUDES)))" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
 .PHONY: all
 .DELETE_ON_ERROR:
