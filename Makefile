@@ -23,6 +23,19 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 SIM_PLUSARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
+# COMPILER CACHE
+# ccache is used when it is installed. Every test build compiles the same
+# Verilator runtime, and a mutant copy compiles mostly the same files as its
+# baseline. Paths are hashed relative to the worktree, so that a copy under the
+# build folder can hit the objects of the original.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+OBJCACHE ?= ccache
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+CCACHE_NOHASHDIR ?= 1
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR
+endif
+
 # BUILDS
 # rtl/<top>.f lints and elaborates <top>. rtl/common.f holds a library, so
 # every module in it is taken as its own top.
