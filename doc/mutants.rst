@@ -50,13 +50,20 @@ Running
 ``make mutants BUILD=<folder>`` runs ``dv/mutants/run_mutants.py``. It takes
 the rows of the units listed in ``dv/mutants/active_units.txt``, which names
 every unit whose own tests pass, so a unit's rows join the run as soon as its
-tests pass and do not wait for the top level. The run first checks that every
-named test passes on an unchanged copy. Then for each row it copies ``rtl``,
-``dv``, ``sw`` and the Makefile, changes the one line and builds and runs the
-named test with the simulation flags of the Makefile. A top-level case is
-built from the copy by ``dv/top/top.mk`` and run with ``--case``. Rows run in
-parallel, ``JOBS / 2`` at a time.
+tests pass and do not wait for the top level. Every named test must pass on
+an unchanged copy (the baseline), and a row is run only once its test has
+passed there. For each row the script copies ``rtl``, ``dv``, ``sw`` and the
+Makefile, changes the one line and builds only the named test, with the
+simulation flags of the Makefile. A top-level case is built from the copy by
+``dv/top/top.mk`` and run with ``--case``, and the baseline builds the top
+level once for all its cases. Baselines and rows share one pool of
+``JOBS / 2`` workers, each building with two jobs.
 
+When ccache is installed, the Makefile turns it on for every Verilator build.
+A mutant then recompiles only the generated files that its changed line
+alters, and the Verilator runtime is compiled once per set of flags.
+
+- A row whose test fails on the unchanged copy is not run and fails the run.
 - A fault is killed when its test fails. The testbench's cycle watchdog
   counts as a failure.
 - A build error or a wall-clock time-out is no kill and fails the run.

@@ -5,7 +5,8 @@ The rows are deliberate test bugs. Each one is applied to its own copy of the
 repository under BUILD, never to the product. Only rows of the units named
 in active_units.txt run. A mutant is killed when its test fails, including by
 the testbench's cycle watchdog. A build error or a wall-clock time-out is no
-kill and fails the run, as does a row whose line no longer holds its old text.
+kill and fails the run, as does a row whose line no longer holds its old text
+or whose test fails on the unchanged RTL.
 A survivor fails the run unless equivalent.txt names it and its eqy proof
 passes again here, or waivers.txt names it with a reason (at most two).
 
@@ -35,6 +36,11 @@ VERILATOR = os.environ.get("VERILATOR", "verilator")
 SEED = os.environ.get("SEED", "1")
 MAX_WAIVERS = 2
 COPIED = ("rtl", "dv", "sw", "Makefile")
+
+# GCC's precompiled headers differ from one build to the next, so every file
+# compiled with one misses the compiler cache. Mutant builds include the header
+# as text instead, and the files a mutant leaves unchanged come from the cache.
+NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
 
 def read_list(path):
@@ -122,7 +128,8 @@ def build_unit(tree, test, work, flags):
     if not os.path.exists(os.path.join(tree, arg_file)):
         return "nobuild", "test argument file %s is missing" % arg_file
     log = os.path.join(work, "build.log")
-    code = run_command([VERILATOR] + flags + ["-f", arg_file, "--Mdir", work, "-o", "sim"],
+    code = run_command([VERILATOR] + flags + ["-MAKEFLAGS", NO_PCH, "-f", arg_file, "--Mdir", work,
+                                               "-o", "sim"],
                        tree, BUILD_TIMEOUT, log)
     if code != 0:
         return "nobuild", tail(log)
@@ -134,7 +141,8 @@ def build_top(tree, case, work, jobs):
     status = os.path.join(work, "build.status")
     log = os.path.join(work, "make.log")
     code = run_command(["make", "--no-print-directory", "-f", "dv/top/top.mk", "BUILD=" + work,
-                        "JOBS=%d" % jobs, "VERILATOR=" + VERILATOR, status],
+                        "JOBS=%d" % jobs, "VERILATOR=" + VERILATOR,
+                        "TOP_EXTRA_FLAGS=-MAKEFLAGS '%s'" % NO_PCH, status],
                        tree, BUILD_TIMEOUT, log)
     if code != 0 or not os.path.exists(status) or open(status).read().strip() != "PASS":
         detail = os.path.join(work, "build.log")
@@ -142,30 +150,53 @@ def build_top(tree, case, work, jobs):
     return "built", [os.path.join(work, "obj", "sfl_top"), "--case", case, "--seed", SEED]
 
 
-def build_and_run(tree, test, work, flags, plusargs, jobs):
-    """Return ('pass' | 'fail' | 'nobuild' | 'timeout', detail)."""
+def build_test(tree, test, work, flags, plusargs, jobs):
+    """Return ('built', command) or ('nobuild', detail)."""
     os.makedirs(work, exist_ok=True)
     if test.startswith("top/"):
-        case = test[len("top/"):]
-        verdict, command = build_top(tree, case, work, jobs)
-        expected = "PASS " + case
-    else:
-        verdict, command = build_unit(tree, test, work, flags)
-        command = command + plusargs if verdict == "built" else command
-        expected = "PASS"
-    if verdict != "built":
-        return verdict, command
-    log = os.path.join(work, "run.log")
+        return build_top(tree, test[len("top/"):], work, jobs)
+    verdict, command = build_unit(tree, test, work, flags)
+    return verdict, command + plusargs if verdict == "built" else command
+
+
+def run_test(tree, test, work, command):
+    """Return ('pass' | 'fail' | 'timeout', detail)."""
+    log = os.path.join(work, test.replace("/", "_") + ".log")
     code = run_command(command, tree, RUN_TIMEOUT, log)
     if code is None:
         return "timeout", "no result after %d s" % RUN_TIMEOUT
     with open(log, encoding="utf-8", errors="replace") as handle:
         lines = handle.read().split("\n")
     if test.startswith("top/"):
-        passed = code == 0 and expected in lines
+        passed = code == 0 and "PASS " + test[len("top/"):] in lines
     else:
-        passed = code == 0 and any(line.startswith(expected) for line in lines)
+        passed = code == 0 and any(line.startswith("PASS") for line in lines)
     return ("pass" if passed else "fail"), tail(log, 600)
+
+
+def build_and_run(tree, test, work, flags, plusargs, jobs):
+    """Return ('pass' | 'fail' | 'nobuild' | 'timeout', detail)."""
+    verdict, command = build_test(tree, test, work, flags, plusargs, jobs)
+    if verdict != "built":
+        return verdict, command
+    return run_test(tree, test, work, command)
+
+
+def run_baseline(tree, tests, work, flags, plusargs, jobs):
+    """Build once and run every test of the group on the unchanged copy.
+
+    A group is one unit test, or every top-level case, which share one build.
+    Returns {test: (verdict, detail)}.
+    """
+    verdict, command = build_test(tree, tests[0], work, flags, plusargs, jobs)
+    if verdict != "built":
+        return {test: (verdict, command) for test in tests}
+    outcome = {}
+    for test in tests:
+        if test.startswith("top/"):
+            command = command[:1] + ["--case", test[len("top/"):], "--seed", SEED]
+        outcome[test] = run_test(tree, test, work, command)
+    return outcome
 
 
 def expand_list(tree, listing):
@@ -249,49 +280,74 @@ def main():
     plusargs = make_value("print-sim-plusargs")
     workers = max(1, jobs // 2)
 
-    # BASELINE
-    # Every test used must pass on the unchanged RTL first.
+    # BASELINE AND MUTANTS
+    # Every test used must pass on the unchanged RTL. The baselines and the
+    # rows share one pool, and a row starts once its test has passed there, so
+    # its build finds the baseline's objects in the compiler cache. The top
+    # level is built once for every case. The top level and the tests with
+    # the most rows go first.
     tests = sorted({row["test"] for row in rows})
+    groups = {}
+    for test in tests:
+        groups.setdefault("top" if test.startswith("top/") else test, []).append(test)
+    rows_of = {group: [row for row in rows if row["test"] in tests_of]
+               for group, tests_of in groups.items()}
+    order = sorted(groups, key=lambda group: (group != "top", -len(rows_of[group]), group))
     baseline_tree = os.path.join(base, "baseline", "src")
     copy_tree(baseline_tree)
+    baseline = {}
+    outcomes = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = {test: pool.submit(build_and_run, baseline_tree, test,
-                                     os.path.join(base, "baseline", test.replace("/", "_")),
-                                     flags, plusargs, 2)
-                   for test in tests}
-    broken = [test for test, future in futures.items() if future.result()[0] != "pass"]
-    for test in broken:
-        verdict, detail = futures[test].result()
-        print("BASELINE %s: %s\n  %s" % (test, verdict, detail.strip().replace("\n", "\n  ")))
-    if broken:
-        sys.exit("baseline tests do not pass: %s" % " ".join(broken))
-    print("baseline: %d tests pass on the unchanged RTL" % len(tests))
+        pending = {}
+        for group in order:
+            work = os.path.join(base, "baseline", group.replace("/", "_"))
+            future = pool.submit(run_baseline, baseline_tree, groups[group], work, flags, plusargs, 2)
+            pending[future] = ("baseline", group)
+        while pending:
+            done, _ = concurrent.futures.wait(pending,
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                kind, name = pending.pop(future)
+                if kind == "row":
+                    outcomes[name] = future.result()
+                    continue
+                baseline.update(future.result())
+                for row in rows_of[name]:
+                    if baseline[row["test"]][0] == "pass":
+                        future = pool.submit(run_row, row, base, flags, plusargs, 2, equivalent)
+                        pending[future] = ("row", row["id"])
+                    else:
+                        outcomes[row["id"]] = (row, "untested",
+                                               "its test fails on the unchanged RTL", 0.0)
 
-    # MUTANTS
+    broken = [test for test in tests if baseline[test][0] != "pass"]
+    for test in broken:
+        verdict, detail = baseline[test]
+        print("BASELINE %s: %s\n  %s" % (test, verdict, detail.strip().replace("\n", "\n  ")))
+    print("baseline: %d of %d tests pass on the unchanged RTL" % (len(tests) - len(broken),
+                                                                  len(tests)))
+
     failures = 0
     killed = 0
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run_row, row, base, flags, plusargs, 2, equivalent)
-                   for row in rows]
-        for future in futures:
-            row, outcome, detail, seconds = future.result()
-            label = "%s %s %s:%s %s" % (row["id"], row["unit"], row["file"], row["line"],
-                                         row["operator"])
-            if outcome == "killed":
-                killed += 1
-                print("KILLED     %s by %s" % (label, row["test"]))
-            elif outcome == "equivalent":
-                print("EQUIVALENT %s: %s" % (label, equivalent[row["id"]]))
-            elif outcome == "survived" and row["id"] in waivers:
-                outcome = "waived"
-                print("WAIVED     %s: %s" % (label, waivers[row["id"]]))
-            else:
-                failures += 1
-                print("%s %s (test %s)" % (outcome.upper().ljust(10), label, row["test"]))
-                if outcome != "survived" or row["id"] in equivalent:
-                    print("  " + detail.strip().replace("\n", "\n  "))
-            results.append((row["id"], row["unit"], outcome, "%.0f" % seconds))
+    for source in rows:
+        row, outcome, detail, seconds = outcomes[source["id"]]
+        label = "%s %s %s:%s %s" % (row["id"], row["unit"], row["file"], row["line"],
+                                     row["operator"])
+        if outcome == "killed":
+            killed += 1
+            print("KILLED     %s by %s" % (label, row["test"]))
+        elif outcome == "equivalent":
+            print("EQUIVALENT %s: %s" % (label, equivalent[row["id"]]))
+        elif outcome == "survived" and row["id"] in waivers:
+            outcome = "waived"
+            print("WAIVED     %s: %s" % (label, waivers[row["id"]]))
+        else:
+            failures += 1
+            print("%s %s (test %s)" % (outcome.upper().ljust(10), label, row["test"]))
+            if outcome != "survived" or row["id"] in equivalent:
+                print("  " + detail.strip().replace("\n", "\n  "))
+        results.append((row["id"], row["unit"], outcome, "%.0f" % seconds))
 
     with open(os.path.join(base, "results.tsv"), "w", encoding="utf-8") as handle:
         handle.write("id\tunit\tresult\tseconds\n")
@@ -300,7 +356,7 @@ def main():
     print("mutants: %d of %d killed in units %s" % (killed, len(rows), " ".join(sorted(active))))
     print("mutants: %.0f s wall time with JOBS=%d" % (time.time() - start, jobs))
     print("%d passed, %d failed" % (len(rows) - failures, failures))
-    sys.exit(1 if failures else 0)
+    sys.exit(1 if failures or broken else 0)
 
 
 if __name__ == "__main__":
