@@ -65,7 +65,8 @@ UNIT_LISTS := $(filter-out $(addsuffix /%,$(UNIT_MK_DIRS)),$(sort $(wildcard $(p
 UNIT_RESULTS := $(patsubst dv/unit/%.f,$(RESULTS)/unit/%.result,$(UNIT_LISTS))
 UNIT_MK_RUNS := $(patsubst dv/unit/%/test.mk,$(RESULTS)/unit/%.mkrun,$(UNIT_MK))
 
-.PHONY: all lint elab test test-unit model mutants tools print-sim-flags print-sim-plusargs FORCE
+.PHONY: all lint elab test test-unit test-model test-top model mutants tools print-sim-flags \
+	print-sim-plusargs FORCE
 .DELETE_ON_ERROR:
 
 all: lint elab test
@@ -161,10 +162,23 @@ $(BUILD)/elab/%.ok: FORCE
 	@touch $@
 
 # TESTS
+# Every test is built with coverage and the cover-point modules bound in, so
+# make coverage reports on these runs and builds nothing of its own. The top
+# level builds in the background while the unit tests run.
 test:
-	@rm -rf $(RESULTS)
-	@mkdir -p $(RESULTS)/unit $(RESULTS)/top
-	@$(MAKE) --no-print-directory -j$(JOBS) test-unit
+	@rm -rf $(RESULTS) $(COV_DATA)
+	@mkdir -p $(RESULTS)/unit $(RESULTS)/top $(RESULTS)/model $(COV_DATA)
+	@if [ "$(TOP_TESTS)" = 1 ] && [ -f dv/top/top.mk ]; then \
+	  $(MAKE) --no-print-directory test-top & top=$$!; \
+	else top=; fi; \
+	$(MAKE) --no-print-directory -j$(JOBS) test-unit; \
+	$(MAKE) --no-print-directory test-model; \
+	if [ -n "$$top" ]; then wait $$top; fi
+	@$(PYTHON) dv/summarize_results.py $(RESULTS) dv/known_issues.txt
+
+test-unit: $(UNIT_RESULTS) $(UNIT_MK_RUNS)
+
+test-model:
 	@mkdir -p $(RESULTS)/model
 	@if $(MAKE) --no-print-directory -C dv/model test BUILD=$(abspath $(BUILD))/model \
 	    > $(RESULTS)/model/selftest.log 2>&1; then \
@@ -172,19 +186,24 @@ test:
 	else \
 	  echo FAIL > $(RESULTS)/model/selftest.result; echo "FAIL model/selftest (log in $(RESULTS)/model)"; \
 	fi
-	@if [ "$(TOP_TESTS)" = 1 ] && [ -f dv/top/top.mk ]; then \
-	  $(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD)/top RESULTS=$(RESULTS)/top \
-	    SEED=$(SEED) JOBS=$(JOBS) VERILATOR=$(VERILATOR) || echo FAIL > $(RESULTS)/top/top_mk.result; \
-	fi
-	@$(PYTHON) dv/summarize_results.py $(RESULTS) dv/known_issues.txt
 
-test-unit: $(UNIT_RESULTS) $(UNIT_MK_RUNS)
+test-top:
+	@mkdir -p $(RESULTS)/top $(COV_DATA)/top $(dir $(COV_TOP_LIST))
+	@printf '%s\n' $(abspath $(COV_BINDS) $(COV_DUMP)) > $(COV_TOP_LIST).new
+	@cmp -s $(COV_TOP_LIST).new $(COV_TOP_LIST) && rm $(COV_TOP_LIST).new || mv $(COV_TOP_LIST).new $(COV_TOP_LIST)
+	@SFL_COV_DIR=$(abspath $(COV_DATA)/top) $(MAKE) --no-print-directory -f dv/top/top.mk \
+	  BUILD=$(BUILD)/top RESULTS=$(RESULTS)/top SEED=$(SEED) JOBS=$(JOBS) \
+	  VERILATOR="$(VERILATOR) $(COV_FLAGS)" TOP_EXTRA_LISTS=$(COV_TOP_LIST) \
+	  || echo FAIL > $(RESULTS)/top/top_mk.result
 
 $(RESULTS)/unit/%.result: FORCE
-	@mkdir -p $(@D) $(BUILD)/unit/$*
-	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$*.f --Mdir $(BUILD)/unit/$* -o sim \
-	    > $(BUILD)/unit/$*/build.log 2>&1 \
-	  && timeout $(TEST_TIMEOUT) $(BUILD)/unit/$*/sim $(SIM_PLUSARGS) > $(BUILD)/unit/$*/run.log 2>&1 \
+	@mkdir -p $(@D) $(BUILD)/unit/$* $(dir $(COV_DATA)/unit/$*)
+	@rm -f $(COV_DATA)/unit/$*.dat
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) -f dv/unit/$*.f \
+	    $$($(PYTHON) dv/coverage/coverage.py binds dv/unit/$*.f $(COV_BINDS)) \
+	    --Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*/build.log 2>&1 \
+	  && timeout $(TEST_TIMEOUT) $(BUILD)/unit/$*/sim $(SIM_PLUSARGS) \
+	    +verilator+coverage+file+$(COV_DATA)/unit/$*.dat > $(BUILD)/unit/$*/run.log 2>&1 \
 	  && grep -q '^PASS' $(BUILD)/unit/$*/run.log; then \
 	  echo PASS > $@; echo "PASS unit/$*"; \
 	else \

@@ -6,9 +6,9 @@ testbench in ``dv/unit`` with its bound checker on and a model written from
 the specification. The whole slice runs in a C++ harness in ``dv/top``, where
 four requesters, a stash agent, an AXI4 memory with random latency and
 backpressure, and an APB driver surround it. Every response and every AXI
-write there is checked against the reference model's shadow memory. The
-coverage run of ``make coverage`` rebuilds both levels with coverage and
-checks the targets below.
+write there is checked against the reference model's shadow memory. Both
+levels are built with coverage in ``make test``, and ``make coverage`` checks
+the targets below on the data of those runs.
 
 A test is named here by its place: ``unit/<folder>/<test>`` for a unit test
 (with the directed phase in parentheses where there is one) and
@@ -344,11 +344,18 @@ Error records (``sfl_err_rec_cov``):
 Coverage run
 ------------
 
-``make coverage`` builds every unit test and the top-level harness into
-``build/cov`` with ``--coverage-line --coverage-user`` and the cover modules
-bound, runs every unit test and every top-level case once with the suite
-seed, merges the data with ``verilator_coverage``, and prints per-unit line
-and branch figures, the largest uncovered areas per unit and every cover
-point. The merged data, an lcov file and annotated sources are left in
-``build/cov``. A failing test is reported and its data is not counted unless
-the known-issues list names it.
+``make test`` builds every unit test and the top-level harness with
+``--coverage-line --coverage-user`` and the cover modules bound, besides the
+assertions and bound checkers, and each run writes its data under
+``build/cov/data``. The tests run once, with the suite seed, and there is no
+separate coverage build. ``make coverage`` runs ``make test`` (once, when both
+are named on one command line), merges the data with ``verilator_coverage``,
+and prints per-unit line and branch figures, the largest uncovered areas per
+unit and every cover point. The merged data, an lcov file and annotated
+sources are left in ``build/cov``. A failing test is reported and its data is
+not counted unless the known-issues list names it.
+
+The coverage counters and cover modules add variables to the model, so the
+random start-up values under ``--x-initial unique`` need not match those of a
+build without coverage at the same seed. Mutants and ``make formal-sim`` are
+built without coverage.

@@ -3,10 +3,11 @@
 
 binds:  prints the cover-point modules whose bound module is compiled by a
         Verilator argument file.
-report: merges the data files of every counted run with verilator_coverage,
-        then sums line and branch points of rtl/ (checkers excluded) per unit,
-        applies the written exclusions, checks the cover points and compares
-        with the targets. A miss fails unless dv/known_issues.txt lists it.
+report: merges the data files that make test wrote for every counted run with
+        verilator_coverage, then sums line and branch points of rtl/
+        (checkers excluded) per unit, applies the written exclusions, checks
+        the cover points and compares with the targets. A miss fails unless
+        dv/known_issues.txt lists it.
 """
 
 import argparse
@@ -90,17 +91,21 @@ def load_cover_points(path):
 
 
 # RUNS
-def collect_runs(cov_dir, known):
+def collect_runs(results, data_dir, known):
+    # Unit tests with an argument file and top-level cases are coverage runs.
+    # Results of a folder's own test.mk and of the model self-test are not.
     counted, failed, missing = [], [], []
-    for result in sorted(glob.glob(os.path.join(cov_dir, "unit", "*", "*", "result"))):
-        folder = os.path.dirname(result)
-        name = "unit/" + os.path.relpath(folder, os.path.join(cov_dir, "unit"))
-        data = [os.path.join(folder, "coverage.dat")]
-        counted, failed, missing = sort_run(name, result, data, known, counted, failed, missing)
-    for result in sorted(glob.glob(os.path.join(cov_dir, "top", "results", "*.result"))):
+    for result in sorted(glob.glob(os.path.join(results, "unit", "*", "*.result"))):
+        test = os.path.relpath(result, os.path.join(results, "unit"))[: -len(".result")]
+        if not os.path.exists(os.path.join("dv", "unit", test + ".f")):
+            continue
+        data = [os.path.join(data_dir, "unit", test + ".dat")]
+        counted, failed, missing = sort_run("unit/" + test, result, data, known, counted, failed,
+                                            missing)
+    for result in sorted(glob.glob(os.path.join(results, "top", "*.result"))):
         case = os.path.basename(result)[: -len(".result")]
-        data = sorted(glob.glob(os.path.join(cov_dir, "top", "dat", case + ".dat"))
-                      + glob.glob(os.path.join(cov_dir, "top", "dat", case + ".*.dat")))
+        data = sorted(glob.glob(os.path.join(data_dir, "top", case + ".dat"))
+                      + glob.glob(os.path.join(data_dir, "top", case + ".*.dat")))
         counted, failed, missing = sort_run("top/" + case, result, data, known, counted, failed,
                                             missing)
     return counted, failed, missing
@@ -211,7 +216,7 @@ def report(args):
     known = load_known(args.known_issues)
     exclusions = load_exclusions(args.exclusions)
     cover_points = load_cover_points(args.cover_points)
-    counted, failed, missing = collect_runs(args.cov_dir, known)
+    counted, failed, missing = collect_runs(args.results, args.data, known)
     out = []
 
     data_files = [path for _, paths in counted for path in paths]
@@ -316,6 +321,8 @@ def main():
     bind_parser.add_argument("bind_files", nargs="*")
     report_parser = commands.add_parser("report")
     report_parser.add_argument("cov_dir")
+    report_parser.add_argument("--results", required=True)
+    report_parser.add_argument("--data", required=True)
     report_parser.add_argument("--exclusions", required=True)
     report_parser.add_argument("--cover-points", required=True)
     report_parser.add_argument("--known-issues", required=True)

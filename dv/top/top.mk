@@ -7,6 +7,7 @@ TOP_TIMEOUT ?= 300
 
 TOP_LIST ?= rtl/sfl_slice.f
 TOP_CHECKERS ?= $(wildcard rtl/chk/sfl_slice_chk.f)
+TOP_EXTRA_LISTS ?=
 TOP_EXTRA_FLAGS ?=
 KNOWN_ISSUES := dv/known_issues.txt
 
@@ -53,7 +54,7 @@ $(BUILD)/build.status: $(TOP_SOURCES) $(wildcard dv/top/*.h) FORCE
 	@mkdir -p $(BUILD)
 	@if [ ! -f $(TOP_LIST) ]; then \
 	  echo "ERROR: $(TOP_LIST) not found, the top level cannot be built"; echo FAIL > $@; \
-	elif $(VERILATOR) $(TOP_FLAGS) $(TOP_EXTRA_FLAGS) -f $(TOP_LIST) $(addprefix -f ,$(TOP_CHECKERS)) \
+	elif $(VERILATOR) $(TOP_FLAGS) $(TOP_EXTRA_FLAGS) -f $(TOP_LIST) $(addprefix -f ,$(TOP_CHECKERS) $(TOP_EXTRA_LISTS)) \
 	    --top-module sfl_slice --Mdir $(BUILD)/obj -o sfl_top $(abspath $(TOP_SOURCES)) \
 	    > $(BUILD)/build.log 2>&1; then \
 	  echo PASS > $@; \
