@@ -89,8 +89,9 @@ First review
      - one cache command at a time, and a command written while one runs is
        refused
      - the maintenance unit test, which writes commands while one runs and
-       checks the refusal. No test writes an enable during a flush of the
-       same way.
+       checks the refusal, and ``top/way_enable_mid_flush``, which writes an
+       enable of the same way early, halfway and late in its flush under
+       traffic.
    * - DR-9
      - Two stuck bits in one tag word make every access to the set see an
        uncorrectable error and decrement the same occupancy counter. Disabling
@@ -99,8 +100,8 @@ First review
      - disabled ways are left out of tag checks, hit and victim search. The
        decrement needs the raw valid bit and saturates at zero.
      - the tag pipeline unit test (double-bit tag errors with disabled ways).
-       The top-level harness cannot inject tag errors, so there is no
-       top-level test.
+       The top-level harness can now stick tag bits through its RAM backdoor,
+       but no top-level case for this finding has been written.
    * - DR-10
      - A training update reads an entry before a predictor flush of its group
        and writes it after, leaving a stale value in a flushed group.

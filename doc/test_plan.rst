@@ -182,8 +182,7 @@ that do not exist are marked as not written.
      - ``unit/partition_ctrl/tb_sfl_quota_pipe``, ``top/dr7_quota_boundary``
      - ``cov_part_min_by_forward``, ``cov_part_max_by_forward``
    * - DR-8 enable during disable
-     - ``unit/maint/tb_sfl_maint`` (refusal). ``dr8_enable_mid_flush`` not
-       written.
+     - ``unit/maint/tb_sfl_maint`` (refusal), ``top/way_enable_mid_flush``
      - ``cov_maint_refused_busy``
    * - DR-9 stuck tag bits, then disable
      - ``unit/tag_pipe/tb_sfl_tag_pipe``,
