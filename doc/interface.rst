@@ -709,6 +709,10 @@ uncorrectable error has ``ERR_INFO.MULTIPLE`` set when its operation saw more
 than one error in the set (tag) or line (data), whether the others were
 correctable or not.
 
+The sampler rows and the replacement-state RAM carry no check bits. An upset
+there is neither corrected nor reported. It can change training and victim
+choice, and never a response, a write-back or the error registers.
+
 Disabled ways are left out of every tag check, hit search and victim search.
 Clearing ``SRRIP_FORCE`` does not repair the predictor. Software is expected to
 flush the affected groups first.
