@@ -1003,7 +1003,9 @@ Completion rules:
 ``MAINT_STATUS.WB_ERROR`` is set when any write to memory, traffic's
 included, gets an error B response while a clean (any clean code or
 ``WAY_DISABLE``) runs. The command still completes. The bit is cleared when a
-cache command is accepted and by writing 1.
+cache command is accepted and by writing 1. A B response reaches the bit two
+cycles after its handshake, so an error B taken in the cycle before the
+access phase of the ``MAINT_CMD`` write, or in that cycle, also sets it.
 
 The engine gets at least every other issue slot while it has work, so traffic
 cannot starve it.
