@@ -749,10 +749,11 @@ regions holds one leader of each kind, so every partition has 32 learned and 32
 SRRIP leaders, and no set leads both ways for one partition.
 
 ``DUEL_SEL[p]`` is a 10-bit counter, reset to 512, saturating at 0 and 1023. A
-primary miss of p in a learned leader of p increments it, and one in an SRRIP
-leader of p decrements it. It changes only in mode 0 while ``SRRIP_FORCE`` is
-clear. A primary miss is a miss that does not join a fetch (allocation, bypass
-or write-through).
+primary miss of any partition in a learned leader of p increments it, and one
+in an SRRIP leader of p decrements it, so one miss moves the selector of every
+partition its set leads for. It changes only in mode 0 while ``SRRIP_FORCE``
+is clear. A primary miss is a miss that does not join a fetch (allocation,
+bypass or write-through).
 
 Eligibility
 ~~~~~~~~~~~

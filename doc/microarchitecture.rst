@@ -429,8 +429,14 @@ and is written whole on its first update.
 
 Dueling selectors are per partition, with 32 leader sets of each policy per
 partition chosen by the function in doc: Sweetfern-LLC slice interface,
-Policy of a request. The selectors stand still while
-``STATUS.SRRIP_FORCE`` is set or a policy is forced.
+Policy of a request. A primary miss of any partition counts toward every
+partition the set leads for. P2 evaluates the leader function for all 16
+partitions and P3 carries the two 16-bit vectors to the partition
+controller. Counting only the partition's own misses lets a streaming
+partition pick SRRIP, because its own misses are the same under both
+policies, while its inserts push out the working sets of the others. The
+selectors stand still while ``STATUS.SRRIP_FORCE`` is set or a policy is
+forced.
 
 Partitions
 ----------

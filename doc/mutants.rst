@@ -299,7 +299,7 @@ CI machine.
      - equivalent (eqy)
    * - M24
      - partition_ctrl
-     - ``partition/sfl_partition_ctrl.sv:199``
+     - ``partition/sfl_partition_ctrl.sv:211``
      - ``part_flags.learned[p] = !selector[SelectorBits-1];``
      - ``part_flags.learned[p] = !selector[SelectorBits+1];``
      - data
@@ -315,7 +315,7 @@ CI machine.
      - killed
    * - M26
      - partition_ctrl
-     - ``partition/sfl_partition_ctrl.sv:193``
+     - ``partition/sfl_partition_ctrl.sv:205``
      - ``part_flags.at_or_under_min[p] = |(step_p3[p] & compare_q[p].at_or_under_min);``
      - ``part_flags.at_or_under_min[p] = |(step_p3[p] | compare_q[p].at_or_under_min);``
      - data

@@ -360,10 +360,10 @@ package sfl_pkg;
     part_t dec_part;
     logic  dec2_valid;  // way dropped for an uncorrectable tag error
     part_t dec2_part;
-    logic  miss_valid;  // primary miss
-    part_t miss_part;
-    logic  leader_learned;
-    logic  leader_srrip;
+    logic                  miss_valid;      // primary miss
+    part_t                 miss_part;
+    logic [Partitions-1:0] leader_learned;  // partitions the missed set leads for
+    logic [Partitions-1:0] leader_srrip;
   } occupancy_update_t;
 
   typedef struct packed {

@@ -355,8 +355,12 @@ void RefModel::count_miss(unsigned set, unsigned partition) {
   bool dueling = active_.policy_mode != kModeForceSrrip &&
                  active_.policy_mode != kModeForceLearned && !predictor_ecc_force_;
   if (!dueling) return;
-  if (learned_leader(set, partition) && selector_[partition] < kSelectorMax) ++selector_[partition];
-  if (srrip_leader(set, partition) && selector_[partition] > 0) --selector_[partition];
+
+  // Every partition's miss counts toward the selectors of the partitions the set leads for
+  for (unsigned p = 0; p < kPartitions; ++p) {
+    if (learned_leader(set, p) && selector_[p] < kSelectorMax) ++selector_[p];
+    if (srrip_leader(set, p) && selector_[p] > 0) --selector_[p];
+  }
 }
 
 void RefModel::invalidate_way(unsigned set, unsigned way) {

@@ -44,10 +44,9 @@ module sfl_partition_ctrl_chk
       if (pipe_part_update_p3.dec2_valid && pipe_part_update_p3.dec2_part == part_t'(p)) count--;
       forwarded[p] = (count < 0) ? 0 : count;
       selector = int'(part_regs_selectors[p]);
-      if (pipe_part_update_p3.miss_valid && pipe_part_update_p3.miss_part == part_t'(p)
-          && (policy_mode == PolicyDuel || policy_mode == 2'd3)) begin
-        if (pipe_part_update_p3.leader_learned && selector < 1023) selector++;
-        if (pipe_part_update_p3.leader_srrip && selector > 0) selector--;
+      if (pipe_part_update_p3.miss_valid && (policy_mode == PolicyDuel || policy_mode == 2'd3)) begin
+        if (pipe_part_update_p3.leader_learned[p] && selector < 1023) selector++;
+        if (pipe_part_update_p3.leader_srrip[p] && selector > 0) selector--;
       end
       selector_next[p] = selector;
       flags_ok[p] = part_flags.over_max[p] == (forwarded[p] > 32'(shadow_q.quota_max[p]))
@@ -114,8 +113,8 @@ module sfl_partition_ctrl_chk
 
   // UPDATE SHAPE
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(pipe_part_update_p3.leader_learned && pipe_part_update_p3.leader_srrip))
-  else $error("sfl_partition_ctrl: set leads both policies");
+      (pipe_part_update_p3.leader_learned & pipe_part_update_p3.leader_srrip) == '0)
+  else $error("sfl_partition_ctrl: set leads both policies for one partition");
 
 endmodule
 

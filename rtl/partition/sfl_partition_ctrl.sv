@@ -61,6 +61,7 @@ module sfl_partition_ctrl
   logic           [Partitions-1:0]              selector_down_p3;
   logic           [Partitions-1:0]              below_zero_p3;
   logic                                         duel_active;
+  logic                                         leader_miss;
 
   diff_t          [Partitions-1:0]              over_max_diff;
   diff_t          [Partitions-1:0]              over_min_diff;
@@ -72,13 +73,15 @@ module sfl_partition_ctrl
   // forced policies leave the selectors alone
   assign duel_active = cfg.policy_mode != PolicySrrip && cfg.policy_mode != PolicyLearned;
 
+  // a miss of any partition moves the selectors of the partitions its set leads for
+  assign leader_miss = pipe_part_update_p3.miss_valid && duel_active;
+
   // UPDATE DECODE
   always_comb begin
     for (int unsigned p = 0; p < Partitions; p++) begin
       logic inc;
       logic dec;
       logic dec2;
-      logic leader_miss;
       inc = pipe_part_update_p3.inc_valid && pipe_part_update_p3.inc_part == part_t'(p);
       dec = pipe_part_update_p3.dec_valid && pipe_part_update_p3.dec_part == part_t'(p);
       dec2 = pipe_part_update_p3.dec2_valid && pipe_part_update_p3.dec2_part == part_t'(p);
@@ -87,11 +90,10 @@ module sfl_partition_ctrl
       step_p3[p][2] = inc ? (dec ^ dec2) : (!dec && !dec2);
       step_p3[p][3] = inc && !dec && !dec2;
       miss_p3[p] = pipe_part_update_p3.miss_valid && pipe_part_update_p3.miss_part == part_t'(p);
-      leader_miss = miss_p3[p] && duel_active;
-      selector_up_p3[p] = leader_miss && pipe_part_update_p3.leader_learned
+      selector_up_p3[p] = leader_miss && pipe_part_update_p3.leader_learned[p]
           && counters_q[p].selector != SelectorMax;
-      selector_down_p3[p] = leader_miss && !pipe_part_update_p3.leader_learned
-          && pipe_part_update_p3.leader_srrip && counters_q[p].selector != '0;
+      selector_down_p3[p] = leader_miss && !pipe_part_update_p3.leader_learned[p]
+          && pipe_part_update_p3.leader_srrip[p] && counters_q[p].selector != '0;
       below_zero_p3[p] = (counters_q[p].occupancy == '0 && (step_p3[p][0] || step_p3[p][1]))
           || (counters_q[p].occupancy == occupancy_t'(1) && step_p3[p][0]);
     end

@@ -527,8 +527,9 @@ module sfl_tag_commit
     pipe_part_update_p3.dec2_part = ue_word.partition;
     pipe_part_update_p3.miss_valid = commit_fire_p3 && miss;
     pipe_part_update_p3.miss_part = s2.part;
-    pipe_part_update_p3.leader_learned = commit_fire_p3 && miss && stage_p3.leader_learned;
-    pipe_part_update_p3.leader_srrip = commit_fire_p3 && miss && stage_p3.leader_srrip;
+    pipe_part_update_p3.leader_learned = {Partitions{commit_fire_p3 && miss}}
+        & stage_p3.leader_learned;
+    pipe_part_update_p3.leader_srrip = {Partitions{commit_fire_p3 && miss}} & stage_p3.leader_srrip;
   end
 
   // SAMPLER

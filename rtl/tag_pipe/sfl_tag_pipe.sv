@@ -245,14 +245,14 @@ module sfl_tag_pipe
     pred_row_data_t row;
   } pred_hold_t;
 
-  pred_hold_t     pred_hold_q;
-  pred_hold_t     pred_hold_d;
-  pred_row_data_t pred_row_p2;
-  logic           learned_p2;
-  logic           leader_learned_p2;
-  logic           leader_srrip_p2;
-  stage_p3_t      stage_p3_d;
-  stage_p3_t      stage_p3_q;
+  pred_hold_t                      pred_hold_q;
+  pred_hold_t                      pred_hold_d;
+  pred_row_data_t                  pred_row_p2;
+  logic                            learned_p2;
+  logic           [Partitions-1:0] leader_learned_p2;
+  logic           [Partitions-1:0] leader_srrip_p2;
+  stage_p3_t                       stage_p3_d;
+  stage_p3_t                       stage_p3_q;
 
   // the predictor answers in the first P2 cycle only, so a stalled op keeps
   // its own copy of the row

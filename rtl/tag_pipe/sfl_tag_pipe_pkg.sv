@@ -53,11 +53,11 @@ package sfl_tag_pipe_pkg;
 
   // P3 STAGE
   typedef struct packed {
-    stage_p2_t      base;
-    logic           learned;
-    logic           leader_learned;
-    logic           leader_srrip;
-    pred_row_data_t pred;
+    stage_p2_t             base;
+    logic                  learned;
+    logic [Partitions-1:0] leader_learned;
+    logic [Partitions-1:0] leader_srrip;
+    pred_row_data_t        pred;
   } stage_p3_t;
 
   // FREED SINCE THE P1 LOOKUP

@@ -6,16 +6,16 @@ module sfl_tag_resolve
     // Stage records, the predictor row, the configuration and the partition
     // flags arrive whole, and this unit reads its own fields.
     // verilator lint_off UNUSEDSIGNAL
-    input  stage_p2_t        stage_p2,
-    input  pred_row_data_t   pred_row_p2,
-    input  cfg_t             cfg,
-    input  logic             pred_srrip_force,
-    input  partition_flags_t part_flags,
+    input  stage_p2_t                         stage_p2,
+    input  pred_row_data_t                    pred_row_p2,
+    input  cfg_t                              cfg,
+    input  logic                              pred_srrip_force,
+    input  partition_flags_t                  part_flags,
     // verilator lint_on UNUSEDSIGNAL
-    output logic             resolve_learned_p2,
-    output logic             resolve_leader_learned_p2,
-    output logic             resolve_leader_srrip_p2,
-    output victim_req_t      pipe_victim_req_p2
+    output logic                              resolve_learned_p2,
+    output logic             [Partitions-1:0] resolve_leader_learned_p2,
+    output logic             [Partitions-1:0] resolve_leader_srrip_p2,
+    output victim_req_t                       pipe_victim_req_p2
 );
 
   // verilator lint_off UNUSEDSIGNAL
@@ -49,9 +49,16 @@ module sfl_tag_resolve
     end
   end
 
-  // selectors stand still while the predictor ECC force holds SRRIP
-  assign resolve_leader_learned_p2 = learned_leader && !pred_srrip_force;
-  assign resolve_leader_srrip_p2   = srrip_leader && !pred_srrip_force;
+  // LEADERS FOR THE SELECTORS
+  // A miss of any partition counts for every partition the set leads for, because a policy
+  // choice shows mostly in the misses it causes to the others. The selectors stand still while
+  // the predictor ECC force holds SRRIP.
+  always_comb begin
+    for (int unsigned p = 0; p < Partitions; p++) begin
+      resolve_leader_learned_p2[p] = is_learned_leader(base.set, part_t'(p)) && !pred_srrip_force;
+      resolve_leader_srrip_p2[p]   = is_srrip_leader(base.set, part_t'(p)) && !pred_srrip_force;
+    end
+  end
 
   // VICTIM REQUEST
   always_comb begin

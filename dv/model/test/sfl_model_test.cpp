@@ -876,6 +876,11 @@ static void test_dueling() {
   check_eq(start, 512, "selector reset value 512");
   model.access(read_request(model.line_addr_of(1, learned_set), 3));
   check_eq(model.selector(3), start - 1, "a hit leaves the selector");
+  check(!model.learned_leader(learned_set, 4) && !model.srrip_leader(learned_set, 4),
+        "a learned leader of 3 leads nothing for 4");
+  model.access(read_request(model.line_addr_of(3, learned_set), 4));
+  check_eq(model.selector(3), start, "a miss of 4 in a learned leader of 3 increments selector 3");
+  check_eq(model.selector(4), start, "and leaves selector 4");
 
   model.selector(3) = 511;
   check(model.policy_for(follower, 3) == Policy::kLearned, "follower learned below midpoint");

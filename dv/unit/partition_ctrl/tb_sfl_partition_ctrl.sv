@@ -56,9 +56,9 @@ module tb_sfl_partition_ctrl;
     logic dueling;
     selector = model_selector[p];
     dueling  = cfg.policy_mode == 2'd0 || cfg.policy_mode == 2'd3;
-    if (dueling && update.miss_valid && int'(update.miss_part) == p) begin
-      if (update.leader_learned && selector < 1023) selector++;
-      else if (update.leader_srrip && selector > 0) selector--;
+    if (dueling && update.miss_valid) begin
+      if (update.leader_learned[p] && selector < 1023) selector++;
+      else if (update.leader_srrip[p] && selector > 0) selector--;
     end
     return selector;
   endfunction
@@ -243,24 +243,25 @@ module tb_sfl_partition_ctrl;
     expect_flags("max zero, install", 9, 1'b1, 1'b1, 1'b0);
     step('0);
 
-    // Dueling selector steps from the midpoint in both directions.
+    // Dueling selector steps from the midpoint in both directions, on a miss of another partition.
     u = '0;
     u.miss_valid = 1'b1;
-    u.miss_part = 4'd5;
-    u.leader_srrip = 1'b1;
+    u.miss_part = 4'd7;
+    u.leader_srrip[5] = 1'b1;
     step(u);
     checks++;
     if (!part_flags.learned[5]) fail("selector 511 forwarded is not learned");
-    u.leader_srrip   = 1'b0;
-    u.leader_learned = 1'b1;
+    u.miss_part = 4'd5;
+    u.leader_srrip[5] = 1'b0;
+    u.leader_learned[5] = 1'b1;
     step(u);
     checks++;
     if (part_flags.learned[5]) fail("selector 512 forwarded is learned");
 
     // Saturation at both ends.
     for (int n = 0; n < 520; n++) step(u);
-    u.leader_learned = 1'b0;
-    u.leader_srrip   = 1'b1;
+    u.leader_learned[5] = 1'b0;
+    u.leader_srrip[5]   = 1'b1;
     for (int n = 0; n < 1030; n++) step(u);
 
     // Forced policies leave the selector alone, misses still count.
@@ -295,12 +296,14 @@ module tb_sfl_partition_ctrl;
     u.dec2_part = part_t'(focus_part());
     u.miss_valid = $urandom_range(0, 1) != 0;
     u.miss_part = part_t'(focus_part());
-    pick = $urandom_range(0, 3);
-    case (pick)
-      0: u.leader_learned = 1'b1;
-      1: u.leader_srrip = 1'b1;
-      default: ;
-    endcase
+    for (int p = 0; p < int'(Partitions); p++) begin
+      pick = $urandom_range(0, 3);
+      case (pick)
+        0: u.leader_learned[p] = 1'b1;
+        1: u.leader_srrip[p] = 1'b1;
+        default: ;
+      endcase
+    end
     return u;
   endfunction
 

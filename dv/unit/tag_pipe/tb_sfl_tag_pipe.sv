@@ -627,8 +627,10 @@ module tb_sfl_tag_pipe
           done = 1;
           exp_part.miss_valid = 1;
           exp_part.miss_part = r.part;
-          exp_part.leader_learned = is_learned_leader(r.set, r.part) && !r.srrip_force;
-          exp_part.leader_srrip = is_srrip_leader(r.set, r.part) && !r.srrip_force;
+          for (int p = 0; p < int'(Partitions); p++) begin
+            exp_part.leader_learned[p] = is_learned_leader(r.set, part_t'(p)) && !r.srrip_force;
+            exp_part.leader_srrip[p] = is_srrip_leader(r.set, part_t'(p)) && !r.srrip_force;
+          end
           repl_kind = 3;
           if (need_mshr) begin
             exp_mshr.valid = 1;
