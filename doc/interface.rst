@@ -789,11 +789,10 @@ the lowest way. Learned takes the largest absolute ETR (-8 counts as 8), then a
 negative ETR before a positive one, then the lowest way.
 
 A read miss under the learned policy, with ``POLICY.BYPASS_ENABLE`` set, is
-bypassed when no eligible way is invalid and its predicted value
-v = min(P_miss >> 3, 8) is larger than the absolute ETR of every eligible
-line. A read miss with no eligible way is always bypassed, and a write or
-stash miss with none is written through. Writes and stashes are never bypassed
-by prediction.
+bypassed when no eligible way is invalid, P_miss is 96 or more, and no
+eligible line has ETR -8. A read miss with no eligible way is always
+bypassed, and a write or stash miss with none is written through. Writes and
+stashes are never bypassed by prediction.
 
 State updates of an access
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -826,7 +825,7 @@ accesses to a set, where 127 means no reuse. The index of a request is
   the hit bit
 
 After reset and after a flush of its group every entry holds
-``PRED_RESET_VALUE`` (default 64). A training step with sample d moves entry
+``PRED_RESET_VALUE`` (default 96). A training step with sample d moves entry
 P toward d: with e = d - P, P becomes P + max(1, e >> 4) when e > 0 and
 P - max(1, (-e) >> 4) when e < 0, and stays when e = 0. Every training update
 of a request is applied before the lookup of a request accepted one quiet
@@ -1126,7 +1125,7 @@ Access codes: RO read-only, RW read-write, W1C write 1 to clear, WO write-only
    * - 0x018
      - ``PRED_RESET_VALUE``
      - RW
-     - 0x00000040
+     - 0x00000060
      - [6:0] VALUE
    * - 0x01C
      - ``SAMPLER_INTERVAL``

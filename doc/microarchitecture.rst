@@ -395,9 +395,14 @@ III-B.
   then lowest way. ETR is the predicted distance shifted right by 3 and
   clamped at +7 on a fill (miss entry) and on a hit (hit entry). Every eighth
   access to a set decrements every valid ETR in it, saturating at -8.
-- Bypass compares the read miss's predicted value, shifted and clamped at 8,
-  against the absolute ETR of every eligible line, and never fires while an
-  eligible way is invalid. A set of lines overdue at -8 therefore refills.
+- Bypass takes a read miss whose miss entry is 96 or more, unless an eligible
+  way is invalid or an eligible line is overdue at -8, so a set of overdue
+  lines still refills. P2 turns the entry into a value of 8 or 0, which P3
+  compares against the absolute ETR of every eligible line.
+- A signature whose samples mix short and long reuse trains to somewhere in
+  between. Below 96 its lines are installed at their predicted ETR and age
+  out like any other line, because a bypass would also keep out the lines
+  that do come back.
 
 The predictor is indexed by partition group, the hit bit and 8 bits folded
 from the signature with the prefetch flag. A row holds the hit and miss entry

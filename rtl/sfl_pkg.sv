@@ -379,7 +379,7 @@ package sfl_pkg;
     part_t                requester;
     logic                 learned;
     logic                 may_bypass;      // read miss under the learned policy with bypass enabled
-    logic [3:0]           bypass_value;    // predicted value clamped at 8
+    logic [3:0]           bypass_value;    // 8 from a predicted distance of 96, else 0
     way_mask_t            way_valid;       // tag valid after ECC
     part_t [Ways-1:0]     owner;
     repl_way_t [Ways-1:0] repl;
@@ -639,8 +639,12 @@ package sfl_pkg;
     return (reuse[6:3] > 4'd7) ? etr_t'(7) : etr_t'(reuse[6:3]);
   endfunction
 
+  // Only a distance of 96 or more bypasses. A signature whose samples mix short and long reuse
+  // trains to the middle, and its lines must still be able to come in.
+  localparam reuse_t BypassMinReuse = reuse_t'(96);
+
   function automatic logic [3:0] reuse_to_bypass_value(reuse_t reuse);
-    return (reuse[6:3] > 4'd8) ? 4'd8 : reuse[6:3];
+    return (reuse >= BypassMinReuse) ? 4'd8 : 4'd0;
   endfunction
 
   function automatic logic is_sampled_set(set_t set, logic [SetBits-7:0] key);

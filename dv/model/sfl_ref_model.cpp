@@ -157,10 +157,8 @@ int8_t RefModel::etr_from_distance(uint8_t distance) {
   return int8_t(std::min(value, kEtrMax));
 }
 
-uint8_t RefModel::bypass_value(uint8_t distance) {
-  int value = distance >> 3;
-  return uint8_t(std::min(value, 8));
-}
+// A value of 8 beats every ETR but an overdue -8, and 0 beats none
+uint8_t RefModel::bypass_value(uint8_t distance) { return distance >= kBypassMinDistance ? 8 : 0; }
 
 uint8_t RefModel::td_update(uint8_t old_value, uint8_t sample) {
   int difference = int(sample) - int(old_value);

@@ -22,7 +22,9 @@ constexpr unsigned kSampledSets = 64;
 constexpr unsigned kSamplerEntries = 32;
 constexpr unsigned kLeaderSetsPerPolicy = 32;
 // PRED_RESET_VALUE after reset
-constexpr uint8_t kPredictorResetDefault = 64;
+constexpr uint8_t kPredictorResetDefault = 96;
+// A read miss is bypassed only when its predicted distance is at least this
+constexpr uint8_t kBypassMinDistance = 96;
 constexpr unsigned kSelectorMax = 1023;
 constexpr unsigned kSelectorMidpoint = 512;
 constexpr uint8_t kNoReuse = 127;

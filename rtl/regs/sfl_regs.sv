@@ -80,10 +80,10 @@ module sfl_regs
   localparam word_t IdValue = 32'h5F1C_0100;
   localparam word_t ParamsValue = {4'd0, 4'(AxiIdBits), 8'(Mshrs), 8'(Ways), 8'(SetBits)};
   localparam logic [ErrKinds-1:0] IrqEnableReset = 14'h3FF4;
-  // A signature with no history is taken as reuse far away (ETR 7), so an
-  // unproven line is the first to go and a new stream cannot push out a
-  // resident working set while the predictor learns.
-  localparam reuse_t PredResetDefault = reuse_t'(64);
+  // A signature with no history is taken as no reuse, so its reads bypass
+  // and a new stream cannot push out a resident working set while the
+  // predictor learns.
+  localparam reuse_t PredResetDefault = reuse_t'(96);
   localparam logic [ErrKinds-1:0] ErrKindMask = ~ErrKinds'(1);
   localparam int unsigned AddrLoBits = 32;
   localparam int unsigned AddrHiBits = LineAddrBits - AddrLoBits;

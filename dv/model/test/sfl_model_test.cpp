@@ -320,23 +320,24 @@ static void test_traces() {
 
 // LEARNED POLICY
 static void test_distance_clamps() {
-  // Stored ETR is distance >> 3 clamped at 7, bypass value clamped at 8
+  // Stored ETR is distance >> 3 clamped at 7, bypass value 8 from distance 96 and 0 below
   check_eq(RefModel::etr_from_distance(56), 7, "ETR at distance 56");
   check_eq(RefModel::etr_from_distance(64), 7, "ETR at distance 64");
   check_eq(RefModel::etr_from_distance(72), 7, "ETR at distance 72");
   check_eq(RefModel::etr_from_distance(127), 7, "ETR at distance 127");
   check_eq(RefModel::etr_from_distance(7), 0, "ETR at distance 7");
   check_eq(RefModel::etr_from_distance(8), 1, "ETR at distance 8");
-  check_eq(RefModel::bypass_value(56), 7, "bypass value at 56");
-  check_eq(RefModel::bypass_value(64), 8, "bypass value at 64");
-  check_eq(RefModel::bypass_value(72), 8, "bypass value at 72");
+  check_eq(RefModel::bypass_value(56), 0, "bypass value at 56");
+  check_eq(RefModel::bypass_value(64), 0, "bypass value at 64");
+  check_eq(RefModel::bypass_value(95), 0, "bypass value at 95");
+  check_eq(RefModel::bypass_value(96), 8, "bypass value at 96");
   check_eq(RefModel::bypass_value(127), 8, "bypass value at 127");
 
   // Through the model: fills at each distance, then the bypass decision
   // against a full set of lines at ETR 7.
   const unsigned bits = 6;
-  const uint8_t distances[4] = {56, 64, 72, 127};
-  const bool bypassed[4] = {false, true, true, true};
+  const uint8_t distances[4] = {64, 95, 96, 127};
+  const bool bypassed[4] = {false, false, true, true};
   for (unsigned i = 0; i < 4; ++i) {
     RefModel model(bits);
     model.shadow().policy_mode = kModeForceLearned;
@@ -471,7 +472,7 @@ static void test_learned_rules() {
   check(!srrip.bypass && srrip.allocated, "SRRIP does not bypass");
 
   // Training through the sampler: a line reused after 20 accesses moves its
-  // miss entry from 32 toward 20 by one step (e = -12, -12 >> 4 = 0, step 1)
+  // miss entry from the reset value 96 toward 20 by (96 - 20) >> 4 = 4
   RefModel trained(bits);
   trained.shadow().policy_mode = kModeForceLearned;
   trained.commit();
@@ -481,9 +482,9 @@ static void test_learned_rules() {
   for (unsigned k = 0; k < 20; ++k) {
     trained.access(read_request(trained.line_addr_of(50 + k, set), 0, loop_signature));
   }
-  check_eq(trained.predictor(loop_index), 64, "no training before the first reuse");
+  check_eq(trained.predictor(loop_index), 96, "no training before the first reuse");
   trained.access(read_request(trained.line_addr_of(50, set), 0, loop_signature));
-  check_eq(trained.predictor(loop_index), 62, "reuse after 20 accesses trains 64 to 62, a step of (64 - 20) >> 4");
+  check_eq(trained.predictor(loop_index), 92, "reuse after 20 accesses trains 96 to 92, a step of (96 - 20) >> 4");
 }
 
 static void test_invalid_priority() {

@@ -422,7 +422,7 @@ module tb_sfl_sampler;
             ));
       check(int'(reuse_to_etr(value)) == ((want / 8 > 7) ? 7 : want / 8), $sformatf(
             "lane %0d: ETR %0d for %0d", j, reuse_to_etr(value), value));
-      check(int'(reuse_to_bypass_value(value)) == ((want / 8 > 8) ? 8 : want / 8), $sformatf(
+      check(int'(reuse_to_bypass_value(value)) == ((want >= 96) ? 8 : 0), $sformatf(
             "lane %0d: bypass value %0d for %0d", j, reuse_to_bypass_value(value), value));
       check(reuse_to_etr(value) >= 0, $sformatf("lane %0d: ETR negative", j));
       // the filler of a reuse lane returns every access of its set but one in d

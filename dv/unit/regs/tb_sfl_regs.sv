@@ -132,7 +132,7 @@ module tb_sfl_regs
     a_part_group = m_part_group;
     a_way_mask = m_way_mask;
     a_quota = m_quota;
-    m_pred_reset = 32'h40;
+    m_pred_reset = 32'h60;
     m_sampler = 0;
     m_scrub = 0;
     m_addr_lo = 0;

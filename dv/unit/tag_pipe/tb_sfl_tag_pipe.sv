@@ -196,10 +196,7 @@ module tb_sfl_tag_pipe
   endfunction
 
   function automatic logic [3:0] bypass_of(reuse_t reuse);
-    int value;
-    value = int'(reuse) / 8;
-    if (value > 8) value = 8;
-    return 4'(value);
+    return (int'(reuse) >= 96) ? 4'd8 : 4'd0;
   endfunction
 
   // OPERATION RECORD THROUGH THE STAGES
