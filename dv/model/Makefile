@@ -1,6 +1,8 @@
 BUILD ?= ../../build/model
 CXX ?= g++
 MODEL_FLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror
+# set-index bits of the quality table
+SET_BITS ?= 11
 
 LIB_SRC := sfl_ref_model.cpp sfl_data_checker.cpp sfl_policy_sim.cpp sfl_trace_gen.cpp
 LIB_HDR := $(LIB_SRC:.cpp=.h)
@@ -21,7 +23,7 @@ test: $(BUILD)/model
 	$(BUILD)/model
 
 quality: $(BUILD)/quality
-	$(BUILD)/quality
+	$(BUILD)/quality $(SET_BITS)
 
 clean:
 	rm -rf $(BUILD)

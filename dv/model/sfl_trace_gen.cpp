@@ -83,27 +83,32 @@ Trace make_alternating(unsigned set_bits, unsigned phases, uint64_t phase_length
   return trace;
 }
 
+// Signatures that differ from the given ones but fold to the same entries
+static std::vector<uint16_t> alias_signatures(const RefModel& folding, Rng& rng, unsigned partition,
+                                              const std::vector<uint16_t>& originals) {
+  std::vector<uint16_t> aliases;
+  for (uint16_t original : originals) {
+    unsigned target = folding.predictor_index(partition, false, original, false);
+    uint16_t alias = original;
+    for (unsigned tries = 0; tries < 100000; ++tries) {
+      uint16_t candidate = uint16_t(rng.below(4096));
+      if (candidate != original && folding.predictor_index(partition, false, candidate, false) == target) {
+        alias = candidate;
+        break;
+      }
+    }
+    aliases.push_back(alias);
+  }
+  return aliases;
+}
+
 Trace make_aliased(const RefModel& folding, unsigned set_bits, uint64_t length, uint64_t seed) {
   Rng rng(seed);
   Trace trace{"aliased", seed, set_bits, {}};
   uint64_t loop_base = region_base(rng, 4);
   uint64_t stream_base = region_base(rng, 5);
   auto loop_signatures = pick_signatures(rng, 2);
-
-  // Stream signatures differ from the loop's but fold to the same entries
-  std::vector<uint16_t> stream_signatures;
-  for (uint16_t loop_signature : loop_signatures) {
-    unsigned target = folding.predictor_index(0, false, loop_signature, false);
-    uint16_t alias = loop_signature;
-    for (unsigned tries = 0; tries < 100000; ++tries) {
-      uint16_t candidate = uint16_t(rng.below(4096));
-      if (candidate != loop_signature && folding.predictor_index(0, false, candidate, false) == target) {
-        alias = candidate;
-        break;
-      }
-    }
-    stream_signatures.push_back(alias);
-  }
+  auto stream_signatures = alias_signatures(folding, rng, 0, loop_signatures);
 
   uint64_t loop_lines = capacity_lines(set_bits) / 2;
   uint64_t loop_position = 0;
@@ -169,6 +174,38 @@ Trace make_stream_over_resident(unsigned set_bits, double resident_factor, doubl
       uint64_t offset = resident_position++ % resident_lines;
       trace.records.push_back(
           {resident_base + offset, chunk_signature(resident_signatures, offset), 0, false});
+    }
+  }
+  return trace;
+}
+
+Trace make_partition_mix(const RefModel& folding, unsigned set_bits, uint64_t length, uint64_t seed) {
+  Rng rng(seed);
+  Trace trace{"partition-mix", seed, set_bits, {}};
+  uint64_t cyclic_base = region_base(rng, 12);
+  uint64_t loop_base = region_base(rng, 13);
+  uint64_t stream_base = region_base(rng, 14);
+  auto cyclic_signatures = pick_signatures(rng, 2);
+  auto loop_signatures = pick_signatures(rng, 2);
+  auto stream_signatures = alias_signatures(folding, rng, 1, loop_signatures);
+
+  uint64_t cyclic_lines = capacity_lines(set_bits) * 5 / 8;
+  uint64_t loop_lines = capacity_lines(set_bits) / 4;
+  uint64_t cyclic_position = 0;
+  uint64_t loop_position = 0;
+  uint64_t stream_position = 0;
+  trace.records.reserve(length);
+  for (uint64_t i = 0; i < length; ++i) {
+    unsigned draw = unsigned(rng.below(4));
+    if (draw < 2) {
+      uint64_t offset = cyclic_position++ % cyclic_lines;
+      trace.records.push_back({cyclic_base + offset, chunk_signature(cyclic_signatures, offset), 0, false});
+    } else if (draw == 2) {
+      uint64_t offset = loop_position++ % loop_lines;
+      trace.records.push_back({loop_base + offset, chunk_signature(loop_signatures, offset), 1, false});
+    } else {
+      uint64_t offset = stream_position++;
+      trace.records.push_back({stream_base + offset, chunk_signature(stream_signatures, offset), 1, false});
     }
   }
   return trace;

@@ -29,6 +29,7 @@ constexpr uint64_t kSeedAlternating = 0x5f1a0003;
 constexpr uint64_t kSeedAliased = 0x5f1a0004;
 constexpr uint64_t kSeedImbalanced = 0x5f1a0005;
 constexpr uint64_t kSeedStreamOverResident = 0x5f1a0006;
+constexpr uint64_t kSeedPartitionMix = 0x5f1a0007;
 
 class Rng {
  public:
@@ -68,5 +69,11 @@ Trace make_imbalanced(unsigned set_bits, uint64_t length, uint64_t seed = kSeedI
 // stream_share of the accesses
 Trace make_stream_over_resident(unsigned set_bits, double resident_factor, double stream_share,
                                 uint64_t length, uint64_t seed = kSeedStreamOverResident);
+
+// Two partitions at once: partition 0 loops over 0.625x capacity on half the
+// accesses, and partition 1 runs the aliased family with a loop over 0.25x
+// capacity and a stream on a quarter each
+Trace make_partition_mix(const RefModel& folding, unsigned set_bits, uint64_t length,
+                         uint64_t seed = kSeedPartitionMix);
 
 }  // namespace sfl

@@ -11,7 +11,7 @@ QUALITY_SET_BITS ?= 8
 QUALITY_SOURCES := dv/quality/sfl_quality_tb.cpp dv/top/sfl_top_tb.cpp dv/model/sfl_ref_model.cpp \
 	dv/model/sfl_data_checker.cpp dv/model/sfl_trace_gen.cpp dv/model/sfl_policy_sim.cpp
 QUALITY_INCLUDES := dv/top dv/model sw/include
-QUALITY_FAMILIES := stream cyclic alternating aliased imbalanced stream_over_resident
+QUALITY_FAMILIES := stream cyclic alternating aliased imbalanced stream_over_resident partition_mix
 QUALITY_LOGS := $(addprefix $(QUALITY_BUILD)/,$(addsuffix .log,$(QUALITY_FAMILIES)))
 
 QUALITY_FLAGS := --cc --exe --build --build-jobs $(QUALITY_JOBS) --assert -Wno-fatal \
@@ -19,7 +19,15 @@ QUALITY_FLAGS := --cc --exe --build --build-jobs $(QUALITY_JOBS) --assert -Wno-f
 	-CFLAGS "-O2 -std=c++17 -DSFL_QUALITY_SET_BITS=$(QUALITY_SET_BITS) $(addprefix -I,$(abspath $(QUALITY_INCLUDES)))" \
 	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
 
-.PHONY: quality quality-build quality-runs
+# Full size, outside CI. The traces are eight times longer and every family
+# takes three RTL runs, so a family may take most of an hour.
+QUALITY_FULL_TIMEOUT ?= 10800
+
+.PHONY: quality quality-full quality-build quality-runs
+
+quality-full:
+	@$(MAKE) --no-print-directory -f dv/quality/quality.mk BUILD=$(BUILD) QUALITY_SET_BITS=11 \
+	  QUALITY_BUILD=$(BUILD)/quality_full QUALITY_TIMEOUT=$(QUALITY_FULL_TIMEOUT) quality
 
 # A family that fails its checks, times out or misses a target fails the target
 quality:
@@ -27,8 +35,9 @@ quality:
 	@rm -f $(QUALITY_LOGS)
 	@$(MAKE) --no-print-directory -f dv/quality/quality.mk BUILD=$(BUILD) -j$(QUALITY_JOBS) -k \
 	  quality-runs || true
-	@printf '%-20s %-6s %7s | %6s %6s | %6s %6s %6s %6s %6s | %6s %7s %7s\n' family window reads \
-	  rtl_ln rtl_sr lru srrip srripS min mdl_ln gap% rtlvsS% mdlvsS% > $(QUALITY_BUILD)/table.txt
+	@printf '%-20s %-6s %7s | %7s %7s %7s | %7s %7s %7s %7s %7s %7s | %6s %7s %7s %7s\n' family window \
+	  reads rtl_ln rtl_sr rtl_du lru srrip srripS min mdl_ln mdl_du gap% rtlvsS% mdlvsS% duvsB% \
+	  > $(QUALITY_BUILD)/table.txt
 	@for family in $(QUALITY_FAMILIES); do \
 	  sed -n 's/^ROW //p' $(QUALITY_BUILD)/$$family.log; done >> $(QUALITY_BUILD)/table.txt
 	@cat $(QUALITY_BUILD)/table.txt

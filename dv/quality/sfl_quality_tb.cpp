@@ -37,6 +37,7 @@ const Family kFamilies[] = {
     {"aliased", false, false},
     {"imbalanced", false, false},
     {"stream_over_resident", false, true},
+    {"partition_mix", false, false},
 };
 
 Trace make_trace(const std::string& family) {
@@ -46,6 +47,7 @@ Trace make_trace(const std::string& family) {
   if (family == "alternating") return make_alternating(kSetBits, 8, capacity * 2);
   if (family == "aliased") return make_aliased(RefModel(kSetBits), kSetBits, capacity * 20);
   if (family == "imbalanced") return make_imbalanced(kSetBits, capacity * 20);
+  if (family == "partition_mix") return make_partition_mix(RefModel(kSetBits), kSetBits, capacity * 20);
   return make_stream_over_resident(kSetBits, 0.5, 0.5, capacity * 20);
 }
 
@@ -104,9 +106,15 @@ bool set_policy(TopTb& tb, uint32_t mode) {
 // Every record is a read, issued in trace order with up to 32 in flight. The
 // first half is drained before the counters are read, so the second-half
 // window starts from a quiet slice.
+const char* mode_name(uint32_t mode) {
+  if (mode == SFL_POLICY_MODE_LEARNED) return "learned";
+  if (mode == SFL_POLICY_MODE_SRRIP) return "srrip";
+  return "dueling";
+}
+
 RtlRun run_rtl(const Trace& trace, uint32_t mode, uint64_t seed, unsigned verilator_seed) {
   RtlRun run;
-  std::string name = trace.name + (mode == SFL_POLICY_MODE_LEARNED ? "_learned" : "_srrip");
+  std::string name = trace.name + "_" + mode_name(mode);
   TopTb tb(name, seed, verilator_seed);
   tb.timing() = fixed_memory();
   if (!tb.wait_init()) {
@@ -157,7 +165,7 @@ RtlRun run_rtl(const Trace& trace, uint32_t mode, uint64_t seed, unsigned verila
             std::to_string(run.whole.reads) + " AXI reads were made");
   }
   if (tb.read_reg(SFL_STATUS_OFFSET) & SFL_STATUS_SRRIP_FORCE) {
-    tb.fail("STATUS.SRRIP_FORCE set, so the forced policy did not hold");
+    tb.fail(std::string("STATUS.SRRIP_FORCE set, so the ") + mode_name(mode) + " policy did not hold");
   }
   if (*next != length) tb.fail(std::to_string(*next) + " of " + std::to_string(length) + " records issued");
   run.good = tb.finish() && issued;
@@ -172,6 +180,7 @@ struct Row {
   uint64_t accesses = 0;
   uint64_t rtl_learned = 0;
   uint64_t rtl_srrip = 0;
+  uint64_t rtl_dueling = 0;
   PolicyMisses model;
   uint64_t model_srrip_slice = 0;
 };
@@ -188,20 +197,26 @@ double versus_srrip(uint64_t learned, uint64_t srrip) {
   return srrip ? 100.0 * (double(learned) - double(srrip)) / double(srrip) : 0.0;
 }
 
+// Dueling against the better of the two forced RTL runs
+double versus_better(const Row& row) {
+  return versus_srrip(row.rtl_dueling, std::min(row.rtl_learned, row.rtl_srrip));
+}
+
 void print_row(const std::string& family, const Row& row) {
   double gap = 0.0;
   bool has_gap = gap_closed(row, &gap);
   char gap_text[16];
   std::snprintf(gap_text, sizeof gap_text, has_gap ? "%.1f" : "n/a", gap);
   std::printf(
-      "ROW %-20s %-6s %7llu | %6llu %6llu | %6llu %6llu %6llu %6llu %6llu | %6s %+7.2f %+7.2f\n",
+      "ROW %-20s %-6s %7llu | %7llu %7llu %7llu | %7llu %7llu %7llu %7llu %7llu %7llu | %6s %+7.2f "
+      "%+7.2f %+7.2f\n",
       family.c_str(), row.window.c_str(), (unsigned long long)row.accesses,
       (unsigned long long)row.rtl_learned, (unsigned long long)row.rtl_srrip,
-      (unsigned long long)row.model.lru, (unsigned long long)row.model.srrip,
-      (unsigned long long)row.model_srrip_slice, (unsigned long long)row.model.min,
-      (unsigned long long)row.model.learned, gap_text,
-      versus_srrip(row.rtl_learned, row.rtl_srrip),
-      versus_srrip(row.model.learned, row.model.srrip));
+      (unsigned long long)row.rtl_dueling, (unsigned long long)row.model.lru,
+      (unsigned long long)row.model.srrip, (unsigned long long)row.model_srrip_slice,
+      (unsigned long long)row.model.min, (unsigned long long)row.model.learned,
+      (unsigned long long)row.model.dueling, gap_text, versus_srrip(row.rtl_learned, row.rtl_srrip),
+      versus_srrip(row.model.learned, row.model.srrip), versus_better(row));
 }
 
 // One PASS or MISS line per target and window
@@ -237,24 +252,28 @@ int run_family(const Family& spec, unsigned verilator_seed) {
 
   RtlRun learned = run_rtl(trace, SFL_POLICY_MODE_LEARNED, trace.seed ^ 0x51, verilator_seed);
   RtlRun srrip = run_rtl(trace, SFL_POLICY_MODE_SRRIP, trace.seed ^ 0x52, verilator_seed);
-  std::printf("family %s: learned run %llu cycles, SRRIP run %llu cycles\n", spec.name,
-              (unsigned long long)learned.cycles, (unsigned long long)srrip.cycles);
+  RtlRun dueling = run_rtl(trace, SFL_POLICY_MODE_DUELING, trace.seed ^ 0x53, verilator_seed);
+  std::printf("family %s: learned run %llu cycles, SRRIP run %llu cycles, dueling run %llu cycles\n",
+              spec.name, (unsigned long long)learned.cycles, (unsigned long long)srrip.cycles,
+              (unsigned long long)dueling.cycles);
 
   Row rows[2];
   rows[0].window = "all";
   rows[0].accesses = length;
   rows[0].rtl_learned = learned.whole.misses;
   rows[0].rtl_srrip = srrip.whole.misses;
+  rows[0].rtl_dueling = dueling.whole.misses;
   rows[0].model = all_policies(trace, 0);
   rows[0].model_srrip_slice = model_misses(trace, kModeForceSrrip, 0);
   rows[1].window = "half2";
   rows[1].accesses = length - half;
   rows[1].rtl_learned = learned.second_half.misses;
   rows[1].rtl_srrip = srrip.second_half.misses;
+  rows[1].rtl_dueling = dueling.second_half.misses;
   rows[1].model = all_policies(trace, half);
   rows[1].model_srrip_slice = model_misses(trace, kModeForceSrrip, half);
 
-  if (!learned.good || !srrip.good) {
+  if (!learned.good || !srrip.good || !dueling.good) {
     std::printf("FAIL quality/%s: an RTL run failed its checks, so no figure is reported\n",
                 spec.name);
     return 1;

@@ -30,6 +30,7 @@ int main(int argc, char** argv) {
       make_alternating(set_bits, 8, capacity * 2),
       make_aliased(folding, set_bits, capacity * 20),
       make_imbalanced(set_bits, capacity * 20),
+      make_partition_mix(folding, set_bits, capacity * 20),
   };
   std::printf("%-21s %-6s %5s %8s %7s %7s %7s %7s %7s %8s %9s\n", "trace", "window", "sets",
               "accesses", "LRU%", "SRRIP%", "MIN%", "learn%", "duel%", "gap%", "vsSRRIP%");
