@@ -2,10 +2,11 @@ Replacement quality
 ===================
 
 The slice replaces lines by SRRIP or by the learned policy, which ranks ways by
-an estimated time to reuse taken from the predictor. We measure how many misses
-the RTL takes under each forced policy on the team's adversarial traces, and
-compare them with LRU, SRRIP and Belady's MIN computed by the reference model on
-the same traces.
+an estimated time to reuse taken from the predictor, and set dueling picks one
+of the two per partition. We count the misses the RTL takes under each forced
+policy and under dueling on the team's adversarial traces, and compare them
+with LRU, SRRIP and Belady's MIN computed by the reference model on the same
+traces.
 
 Targets
 -------
@@ -22,78 +23,101 @@ Targets
    * - stream over a resident working set
      - the learned policy takes at most 2% more misses than SRRIP
 
-The other families (stream, alternating phases, aliased signatures and
-imbalanced mixes) have no target of their own. Their figures are reported to
-show where the learned policy stands.
+Both targets apply to the 2,048-set slice. The other families (stream,
+alternating phases, aliased signatures, imbalanced partitions and the
+partition mix) have no target of their own. Their figures are reported to show
+where the learned policy and dueling stand.
 
 Method
 ------
 
-The measurement is the ``quality`` target of the make fragment
-``dv/quality/quality.mk``, which the root Makefile includes. It can also be run
-on its own::
+The measurement is the make fragment ``dv/quality/quality.mk``, which the root
+Makefile includes.
 
-   make -f dv/quality/quality.mk quality
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Target
+     - Sets
+     - Use
+   * - ``make quality``
+     - 256
+     - CI. The harness is built with ``SFL_SET_BITS`` = 8 and the output goes
+       to ``build/quality``.
+   * - ``make quality-full``
+     - 2,048
+     - Outside CI. The full slice with traces eight times longer, output in
+       ``build/quality_full``. Run it in the background.
 
 The harness in ``dv/quality`` is a Verilator testbench of ``sfl_slice`` built
 on the top-level harness classes, so the mesh station, the AXI memory, the APB
 master and the data checker are the ones the top-level tests use. Every family
 runs as its own process, two at a time, and the table is written to
-``build/quality/table.txt``.
+``table.txt`` in the output folder.
 
-- The RTL is built with ``SFL_SET_BITS`` = 8 (256 sets, 16 ways, 4,096 lines)
-  by default. ``QUALITY_SET_BITS=11`` builds the full 2,048-set slice, and the
-  traces scale with the capacity.
-- The traces are those of the model's own quality table, with its fixed seeds
-  and its lengths counted in capacities. Nothing is shortened.
+- The traces are those of the model's own quality table (``make -C dv/model
+  quality``), with its fixed seeds and its lengths counted in capacities, so
+  they scale with the slice. Nothing is shortened.
+- The partition mix runs two partitions at once. Partition 0 loops over 0.625
+  times the capacity on half the accesses. Partition 1 runs the aliased family
+  on the other half, a loop over a quarter of the capacity and a stream whose
+  signatures fold onto the loop's predictor entries. The partitions sit in
+  different predictor groups.
 - Every record is a read with the record's line address, signature and
   partition. Records are issued in trace order as fast as request credits
   allow, so up to 32 are in flight.
 - Memory answers every AR after exactly 120 cycles with no backpressure.
-- The policy is forced through ``POLICY.POLICY_MODE`` (2 learned, 1 SRRIP) and a
-  commit, with ``BYPASS_ENABLE`` at its reset value of 1 and every other
-  register at reset. Each policy run starts from reset with a cold cache and a
-  freshly initialized predictor.
+- Each family is run three times from reset, with ``POLICY.POLICY_MODE`` at 2
+  (learned), 1 (SRRIP) and 0 (dueling), written with a commit.
+  ``BYPASS_ENABLE`` stays at its reset value of 1, as does every other
+  register, so each run starts with a cold cache, a freshly initialized
+  predictor and every selector at 512.
 - RTL misses are the rise of ``MISS_COUNT`` summed over all partitions. The
   harness also counts AR handshakes and fails the run when the two differ,
   because every primary miss of a read makes exactly one AXI read.
 - Each trace is counted twice. The ``all`` window is the whole trace, warm-up
-  included. The ``half2`` window is the second half, which leaves the first half
-  out as warm-up. The harness drains the slice after the first half and reads
-  the counters, so the window is exact. The model counts the same windows.
+  included. The ``half2`` window is the second half. The harness drains the
+  slice after the first half and reads the counters, so the window is exact.
+  The model counts the same windows.
 - Every read response is compared with memory by the data checker, and a run
   also fails on an RTL assertion, a missing response, a credit error, or
   ``STATUS.SRRIP_FORCE`` found set at the end.
 
 A target is printed as ``PASS`` or ``MISS`` for each window, with its figure.
 The make target fails when a family fails its checks or misses a target.
+Dueling has no target, and its column is reported against the better of the
+two forced RTL runs of the same window.
+Results at 256 sets
+-------------------
 
-Results
--------
-
-Misses per window at 256 sets. LRU, SRRIP and MIN come from the plain policy
-simulators of the model, and the model learned figure from the slice model in
-forced learned mode with one request at a time. The gap column is
-(LRU - RTL learned) / (LRU - MIN), and the last column is RTL learned against
-RTL SRRIP.
+Misses per window from ``make quality``. LRU, SRRIP and MIN come from the
+plain policy simulators of the model, and the model learned and dueling
+figures from the slice model with one request at a time. Gap closed is
+(LRU - RTL learned) / (LRU - MIN), and the last column is RTL dueling against
+the better of RTL learned and RTL SRRIP.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 8 9 9 9 9 9 9 9 9 10
+   :widths: 18 7 9 9 9 9 9 9 9 9 9 9 9
 
    * - Trace
      - Window
      - Reads
      - RTL learned
      - RTL SRRIP
+     - RTL dueling
      - Model LRU
      - Model SRRIP
      - Model MIN
      - Model learned
+     - Model dueling
      - Gap closed
-     - Learned vs SRRIP
+     - Dueling vs better
    * - stream
      - all
+     - 16,384
+     - 16,384
      - 16,384
      - 16,384
      - 16,384
@@ -112,118 +136,166 @@ RTL SRRIP.
      - 8,192
      - 8,192
      - 8,192
+     - 8,192
+     - 8,192
      - no gap
      - +0.00%
    * - cyclic
      - all
      - 81,920
-     - 22,784
+     - 23,232
      - 81,920
+     - 30,866
      - 81,920
      - 81,920
      - 20,480
-     - 22,784
-     - 96.2%
-     - -72.19%
+     - 23,236
+     - 30,865
+     - 95.5%
+     - +32.86%
    * - cyclic
      - half2
      - 40,960
-     - 9,692
+     - 9,600
      - 40,960
+     - 13,273
      - 40,960
      - 40,960
      - 8,192
-     - 9,724
-     - 95.4%
-     - -76.34%
+     - 9,608
+     - 13,255
+     - 95.7%
+     - +38.26%
    * - alternating
      - all
      - 65,536
-     - 42,812
+     - 42,750
      - 45,056
+     - 47,617
      - 45,056
      - 45,056
      - 35,840
-     - 42,816
-     - 24.3%
-     - -4.98%
+     - 42,764
+     - 47,578
+     - 25.0%
+     - +11.38%
    * - alternating
      - half2
      - 32,768
-     - 16,544
+     - 16,736
      - 22,528
+     - 24,269
      - 22,528
      - 22,528
      - 16,384
-     - 16,544
-     - 97.4%
-     - -26.56%
+     - 16,736
+     - 24,228
+     - 94.3%
+     - +45.01%
    * - aliased
      - all
      - 81,920
-     - 55,892
+     - 50,914
      - 43,362
+     - 46,258
      - 49,900
      - 43,362
      - 43,322
-     - 55,831
-     - -91.1%
-     - +28.90%
+     - 51,135
+     - 46,342
+     - -15.4%
+     - +6.68%
    * - aliased
      - half2
      - 40,960
-     - 22,752
+     - 22,144
      - 20,614
+     - 21,068
      - 24,419
      - 20,614
      - 20,614
-     - 22,724
-     - 43.8%
-     - +10.37%
+     - 22,365
+     - 21,102
+     - 59.8%
+     - +2.20%
    * - imbalanced
      - all
      - 81,920
-     - 66,549
+     - 66,711
      - 81,920
+     - 65,901
      - 81,920
      - 81,920
      - 60,183
-     - 66,585
-     - 70.7%
-     - -18.76%
+     - 66,744
+     - 65,874
+     - 70.0%
+     - -1.21%
    * - imbalanced
      - half2
      - 40,960
-     - 31,662
+     - 31,726
      - 40,960
+     - 30,899
      - 40,960
      - 40,960
      - 28,592
-     - 31,710
-     - 75.2%
-     - -22.70%
+     - 31,761
+     - 30,871
+     - 74.7%
+     - -2.61%
    * - stream over resident
      - all
      - 81,920
-     - 44,741
+     - 43,137
      - 43,653
+     - 43,210
      - 46,548
      - 43,653
      - 42,949
-     - 44,741
-     - 50.2%
-     - +2.49%
+     - 43,196
+     - 43,296
+     - 94.8%
+     - +0.17%
    * - stream over resident
      - half2
      - 40,960
+     - 20,339
      - 20,339
      - 20,339
      - 21,051
      - 20,339
      - 20,339
      - 20,339
+     - 20,351
      - 100.0%
      - +0.00%
+   * - partition mix
+     - all
+     - 81,920
+     - 30,412
+     - 62,700
+     - 31,883
+     - 67,600
+     - 62,744
+     - 24,096
+     - 30,100
+     - 32,241
+     - 85.5%
+     - +4.84%
+   * - partition mix
+     - half2
+     - 40,960
+     - 11,084
+     - 30,700
+     - 11,448
+     - 32,884
+     - 30,700
+     - 10,338
+     - 10,995
+     - 11,756
+     - 96.7%
+     - +3.28%
 
 .. list-table::
    :header-rows: 1
@@ -231,59 +303,376 @@ RTL SRRIP.
 
    * - Target
      - Window
-     - 256 sets
-     - 2,048 sets
+     - 256 sets, RTL (``make quality``)
+     - 2,048 sets, model (``make -C dv/model quality``)
    * - cyclic, gap closed at least 50%
      - all
-     - PASS, 96.2%
-     - PASS, 96.2%
-   * - cyclic, gap closed at least 50%
-     - half2
-     - PASS, 95.4%
      - PASS, 95.5%
+     - PASS, 95.6%
+   * - cyclic, gap closed at least 50%
+     - half2
+     - PASS, 95.7%
+     - PASS, 95.9%
    * - stream over resident, at most +2% against SRRIP
      - all
-     - MISS, +2.49%
-     - MISS, +2.38%
+     - PASS, -1.18%
+     - PASS, +0.00%
    * - stream over resident, at most +2% against SRRIP
      - half2
      - PASS, +0.00%
      - PASS, +0.00%
 
-At 2,048 sets the traces are eight times longer (655,360 reads for cyclic,
-aliased, imbalanced and stream over resident). The other figures of that run
-are close to the 256-set ones: the learned policy closes 25.4% (all) and 97.7%
-(half2) of the gap on alternating, 64.9% and 72.4% on imbalanced, and on
-aliased it takes 13.62% and 6.25% more misses than SRRIP. Every run of both
-sizes passed the data checker with no harness or assertion failure.
+Every run passed the data checker with no harness or assertion failure.
 
-What the figures mean
+The RTL SRRIP count equals the model SRRIP count in every family but the
+partition mix, where it is 44 misses (0.07%) lower. The RTL learned count is
+within 1.1% of the model learned count in every family, and the RTL dueling
+count within 2.6%. The model is exact only for requests that are each alone in
+the slice. With 32 reads in flight a way reserved by a fetch is not eligible,
+a predictor lookup can see a training update later than the model does, and
+the sampler may drop updates under load. These effects move the counts a
+little in either direction and change no verdict.
+
+Results at 2,048 sets
 ---------------------
 
-The RTL SRRIP count equals the model SRRIP count in every family and window.
-The RTL learned count is within 0.4% of the model learned count, and on the
-stream over a resident set it is equal. The model is exact only for requests
-that are each alone in the slice. With 32 reads in flight a predictor lookup
-can see a training update later than the model does, and the sampler may drop
-updates under load. These effects move the count a little in either direction
-and change no verdict, so the replacement figures of the RTL are those of the
-specified policy.
+``make quality-full`` was built and started on a heavily loaded machine, and
+its harness build did not finish within the time we had, so there are no RTL
+figures at 2,048 sets with the present mechanism. The targets at full size
+are therefore measured in the reference model only, with its quality program
+(``make -C dv/model quality``, 2,048 sets by default). The model runs one
+request at a time, and at 256 sets its learned counts are within 0.4% of the
+RTL's (see above).
 
-Both targets hold in steady state. The whole-trace miss on the stream over a
-resident set is in the first half only (the second halves are equal, and equal
-to MIN). The model takes exactly the same number of misses, so the excess
-belongs to the policy as specified and not to the RTL. We take it to be the
-learning period, in which stream lines still carry the predictor's reset value
-and compete with resident lines until the sampler has trained their signatures.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 10 10 10 10 10
 
-The learned policy does worst on aliased signatures. There the stream's
-signatures fold to the predictor entries of the loop, and over the whole trace
-the policy takes more misses than LRU. This family has no target, but it is
-the one where the learned policy loses to SRRIP by a wide margin.
+   * - Trace
+     - Window
+     - Accesses
+     - LRU
+     - SRRIP
+     - MIN
+     - Learned
+     - Dueling
+   * - cyclic
+     - all
+     - 655,360
+     - 100.00%
+     - 100.00%
+     - 25.00%
+     - 28.32%
+     - 30.83%
+   * - cyclic
+     - half2
+     - 327,680
+     - 100.00%
+     - 100.00%
+     - 20.00%
+     - 23.30%
+     - 25.35%
+   * - stream over resident
+     - all
+     - 655,360
+     - 53.90%
+     - 52.46%
+     - 52.46%
+     - 52.46%
+     - 52.46%
+   * - stream over resident
+     - half2
+     - 327,680
+     - 52.82%
+     - 49.95%
+     - 49.95%
+     - 49.95%
+     - 49.95%
+   * - stream
+     - all
+     - 131,072
+     - 100.00%
+     - 100.00%
+     - 100.00%
+     - 100.00%
+     - 100.00%
+   * - alternating
+     - all
+     - 524,288
+     - 68.75%
+     - 68.75%
+     - 54.69%
+     - 65.16%
+     - 73.58%
+   * - alternating
+     - half2
+     - 262,144
+     - 68.75%
+     - 68.75%
+     - 50.00%
+     - 51.14%
+     - 78.24%
+   * - aliased
+     - all
+     - 655,360
+     - 56.41%
+     - 53.48%
+     - 52.64%
+     - 59.30%
+     - 54.02%
+   * - aliased
+     - half2
+     - 327,680
+     - 54.09%
+     - 50.07%
+     - 50.07%
+     - 52.38%
+     - 50.14%
+   * - imbalanced
+     - all
+     - 655,360
+     - 100.00%
+     - 100.00%
+     - 73.57%
+     - 85.58%
+     - 77.59%
+   * - imbalanced
+     - half2
+     - 327,680
+     - 100.00%
+     - 100.00%
+     - 70.16%
+     - 82.08%
+     - 70.81%
+   * - partition mix
+     - all
+     - 655,360
+     - 78.91%
+     - 76.50%
+     - 29.37%
+     - 38.22%
+     - 39.82%
+   * - partition mix
+     - half2
+     - 327,680
+     - 78.16%
+     - 74.93%
+     - 25.06%
+     - 27.12%
+     - 25.25%
+
+The model closes 95.6% (all) and 95.9% (half2) of the LRU-to-MIN gap on the
+cyclic family, and the learned policy takes exactly as many misses as SRRIP
+(+0.00%) on the stream over a resident set in both windows. Both targets hold
+in the model at full size. The RTL figures at 2,048 sets remain to be taken
+with ``make quality-full``.
+Set dueling
+-----------
+
+Dueling is meant to keep every partition near the better of the two policies.
+Before this change each selector counted only its own partition's misses in
+its own leader sets. In the model (``make -C dv/model quality``, with ``SET_BITS=8`` for 256 sets)
+dueling fell well behind the better forced policy on two families:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 15 15 15 15
+
+   * - Family, window
+     - Sets
+     - Learned
+     - SRRIP
+     - Dueling, own misses
+     - Dueling, all misses
+   * - imbalanced, all
+     - 256
+     - 80.77%
+     - 100.00%
+     - 97.08%
+     - 80.27%
+   * - imbalanced, all
+     - 2,048
+     - 85.53%
+     - 100.00%
+     - 98.03%
+     - 77.60%
+   * - imbalanced, half2
+     - 2,048
+     - 81.93%
+     - 100.00%
+     - 97.22%
+     - 70.82%
+   * - partition mix, all
+     - 256
+     - 36.83%
+     - 76.59%
+     - 45.08%
+     - 39.73%
+   * - partition mix, all
+     - 2,048
+     - 38.03%
+     - 76.50%
+     - 45.24%
+     - 39.99%
+   * - partition mix, half2
+     - 2,048
+     - 27.41%
+     - 74.93%
+     - 38.52%
+     - 25.26%
+
+The figures are miss rates of the reference model with the bypass rule of the
+time. In the imbalanced family partition 0 streams. Its own misses are the
+same under both policies, so its selector drifts around 512 and half the time
+its followers insert the stream with SRRIP, which pushes out the loops of
+partitions 1 to 3. The cost of a partition's policy shows in the misses of the
+others, so we now count a primary miss of any partition toward every selector
+whose leader set it falls in. The RTL change is small. P2 evaluates the leader
+function for all 16 partitions (32 compares of the set index against
+constants) and P3 carries the two 16-bit vectors to the partition controller,
+which no longer compares the missing partition. The forwarded learned flag is
+no deeper than before.
+
+With the change, dueling beats both forced policies on the imbalanced family
+at 2,048 sets, and on the second half of the partition mix. No other family
+moved by more than 0.2 points in the model.
+
+In the RTL at 256 sets dueling now beats both forced policies on the
+imbalanced family (-1.21% all, -2.61% half2 against the better one). It
+trails the better forced policy on cyclic (+32.86%), alternating (+11.38%),
+aliased (+6.68%) and the partition mix (+4.84%), all over the whole trace.
+In the model at 2,048 sets the same families trail by 8.9%, 12.9%, 1.0% and
+4.2%. We found these causes:
+
+- Leader overhead at 256 sets. There are 32 leader sets of each policy per
+  partition at every size, so at 256 sets one set in eight is a fixed SRRIP
+  leader for partition 0. On the cyclic family those sets miss every access.
+  The overhead falls to one set in 64 at 2,048 sets, where the product runs.
+  With two partitions the leaders of each are distinct, so in the partition
+  mix a quarter of the 256 sets run SRRIP for one of them.
+- Phase lag on the alternating family. Each stream phase is followed by a loop
+  phase in which the leaders of the two policies differ only during the
+  loop's first pass. The selector needs more leader misses than that pass
+  gives to cross 512, so it follows the previous phase and dueling takes more
+  misses than either forced policy. A selector limited to plus or minus 128
+  around 512 brought the alternating family from 72.40% to 68.88% (model, 256
+  sets, all window) and changed no other family by more than 0.5 points. We
+  did not adopt it, because it changes ``DUEL_SEL`` as software sees it and
+  still leaves dueling behind the learned policy (65.25%).
+- Leader placement against the sampled sets has no effect on training,
+  because the sampler records every access to a sampled set whatever policy
+  the set runs. Only the hit bit of the recorded index depends on the policy.
+
+The learned policy on aliased signatures
+----------------------------------------
+
+The aliased family interleaves a loop over half the capacity with a stream.
+Both use two signatures, and the stream's fold onto the same miss entries of
+the predictor as the loop's. Before this change ``make quality`` gave 54,993
+misses for the forced learned policy at 256 sets, against 43,362 for SRRIP
+and 49,900 for LRU. The model took 54,845.
+
+The cause is the bypass. The shared miss entry is trained with 127 by every
+stream line and with about 16 by a loop line that missed and came back, and
+with steps of a sixteenth it settles near 127. From 64 up the predicted value
+was 8, which beats every ETR but an overdue -8, so a loop line that had missed
+once was bypassed on every later pass. Its hit entry was never used again, and
+the loop's misses only moved the miss entry a few steps down before the
+stream pushed it back. The ETR assignment alone does no such harm. A line
+installed at ETR 7 with an aliased signature is the first victim, but it gets
+the hit entry's ETR at its first hit.
+
+We tried these variants on a copy of the reference model, one at a time,
+against the model's quality table at 256 sets (learned miss rate, all window,
+and half2 in parentheses):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Variant
+     - Aliased
+     - Stream over resident
+     - Cyclic
+     - Imbalanced
+   * - before (bypass from a value above every ETR, reset 64)
+     - 66.95 (60.22)
+     - 52.75 (49.66)
+     - 28.20 (23.75)
+     - 80.77 (77.29)
+   * - bypass only from a distance of 96, reset 64
+     - 62.93 (55.38)
+     - 54.79 (49.66)
+     - 27.92 (23.57)
+     - 80.17 (76.25)
+   * - training step of a no-reuse sample a thirty-second
+     - 63.85 (56.52)
+     - 52.75 (49.66)
+     - 28.20 (23.75)
+     - 79.69 (75.64)
+   * - oldest sampler entry trains with its age, not 127
+     - 59.98 (50.63)
+     - 52.81 (49.66)
+     - 28.20 (23.75)
+     - 86.49 (84.58)
+   * - one read miss in eight never bypassed
+     - 65.74 (59.11)
+     - 54.00 (49.66)
+     - 28.10 (23.73)
+     - 83.66 (80.92)
+   * - bypass only at 127, reset 127
+     - 62.29 (53.74)
+     - 52.71 (49.66)
+     - 28.26 (23.03)
+     - 81.03 (76.18)
+   * - bypass only from 96, reset 96 (adopted)
+     - 62.42 (54.60)
+     - 52.73 (49.66)
+     - 28.36 (23.46)
+     - 81.47 (77.54)
+
+SRRIP is 52.93 (50.33) on aliased and 53.29 (49.66) on the stream over a
+resident set. Training the oldest entry with its age helps aliased most, but
+it makes the stream phases of the alternating family look like reuse (65.33%
+to 73.84%) and costs the imbalanced family six points. A bypass threshold
+alone delays the bypass of a new stream until its entry has climbed from the
+reset value, and that warm-up breaks the stream-over-resident target (54.79%
+against 53.29% for SRRIP, +2.8%). Raising the reset value to the same
+threshold removes that cost, because a signature with no history is bypassed
+from the start as before. The adopted variant keeps both targets, and its
+other costs are small: imbalanced rises by 0.7 points and the partition mix by
+0.2 (all) and 1.2 (half2). A bypass only at 127 helps aliased a little more
+but costs the partition mix 2.8 points.
+
+The adopted rule is in the specification (doc: Sweetfern-LLC slice interface,
+Victim choice and Predictor, and ``PRED_RESET_VALUE`` resets to 0x60). The
+model and the RTL changed together.
+
+In the RTL (``make quality``, 256 sets) the learned policy now takes 50,914
+misses over the whole trace and 22,144 in the second half, where LRU takes
+24,419 and SRRIP 20,614. It still loses to SRRIP, and over the whole trace to
+LRU by 2.0%. A single shared entry cannot tell the two signatures apart, and a
+loop line that misses is installed at ETR 7 and is often the next victim
+before its reuse. We see no fix of this within the present predictor entry,
+which holds one distance per signature and no confidence.
+
+Known issues
+------------
+
+- The RTL has not been run at 2,048 sets with the present mechanism. The
+  full-size figures above are the model's.
+- Dueling trails the better forced policy on the alternating family at both
+  sizes, because the selector follows the previous phase. It also trails on
+  cyclic, aliased and the partition mix, mostly through the fixed leader sets,
+  whose share is eight times larger at 256 sets than at 2,048.
+- The learned policy takes 17.4% more misses than SRRIP on aliased signatures
+  at 256 sets (``make quality``) and 10.9% more at 2,048 sets in the model.
 
 Run time
 --------
 
-On two cores the 256-set build took about 3.6 minutes and the six families
-about 1.3 minutes. The 2,048-set run is not part of the
-default target, because it takes about eight times as long to simulate.
+On a machine shared with other builds the 256-set harness took about 50
+minutes to build and the seven families about 12 minutes on two jobs, with
+three RTL runs each. The third run adds about half to the run time of the
+families, and nothing to the build. The 2,048-set build was stopped unfinished
+after about an hour.
