@@ -336,13 +336,12 @@ little in either direction and change no verdict.
 Results at 2,048 sets
 ---------------------
 
-``make quality-full`` was built and started on a heavily loaded machine, and
-its harness build did not finish within the time we had, so there are no RTL
-figures at 2,048 sets with the present mechanism. The targets at full size
-are therefore measured in the reference model only, with its quality program
-(``make -C dv/model quality``, 2,048 sets by default). The model runs one
-request at a time, and at 256 sets its learned counts are within 0.4% of the
-RTL's (see above).
+The harness build of ``make quality-full`` was started on a heavily loaded
+machine and did not finish in the time we had, so there are no RTL figures at
+2,048 sets with the present mechanism. The targets at full size are measured
+in the reference model only, with its quality program (``make -C dv/model
+quality``, 2,048 sets by default). The model runs one request at a time, and
+at 256 sets its learned counts are within 1.1% of the RTL's.
 
 .. list-table::
    :header-rows: 1
