@@ -470,8 +470,9 @@ Set dueling
 
 Dueling is meant to keep every partition near the better of the two policies.
 Before this change each selector counted only its own partition's misses in
-its own leader sets. In the model (``make -C dv/model quality``, with ``SET_BITS=8`` for 256 sets)
-dueling fell well behind the better forced policy on two families:
+its own leader sets. In the model (``make -C dv/model quality``, with
+``SET_BITS=8`` for 256 sets) dueling fell well behind the better forced policy
+on two families:
 
 .. list-table::
    :header-rows: 1
@@ -639,9 +640,10 @@ reset value, and that warm-up breaks the stream-over-resident target (54.79%
 against 53.29% for SRRIP, +2.8%). Raising the reset value to the same
 threshold removes that cost, because a signature with no history is bypassed
 from the start as before. The adopted variant keeps both targets, and its
-other costs are small: imbalanced rises by 0.7 points and the partition mix by
-0.2 (all) and 1.2 (half2). A bypass only at 127 helps aliased a little more
-but costs the partition mix 2.8 points.
+other costs are small. Imbalanced rises by 0.7 points, and the partition mix
+goes from 36.83% to 36.74% (all) and from 26.06% to 26.84% (half2). A bypass
+only at 127 helps aliased a little more but takes the partition mix to 37.77%
+and 28.43%.
 
 The adopted rule is in the specification (doc: Sweetfern-LLC slice interface,
 Victim choice and Predictor, and ``PRED_RESET_VALUE`` resets to 0x60). The
