@@ -157,10 +157,8 @@ int8_t RefModel::etr_from_distance(uint8_t distance) {
   return int8_t(std::min(value, kEtrMax));
 }
 
-uint8_t RefModel::bypass_value(uint8_t distance) {
-  int value = distance >> 3;
-  return uint8_t(std::min(value, 8));
-}
+// A value of 8 beats every ETR but an overdue -8, and 0 beats none
+uint8_t RefModel::bypass_value(uint8_t distance) { return distance >= kBypassMinDistance ? 8 : 0; }
 
 uint8_t RefModel::td_update(uint8_t old_value, uint8_t sample) {
   int difference = int(sample) - int(old_value);
@@ -355,8 +353,12 @@ void RefModel::count_miss(unsigned set, unsigned partition) {
   bool dueling = active_.policy_mode != kModeForceSrrip &&
                  active_.policy_mode != kModeForceLearned && !predictor_ecc_force_;
   if (!dueling) return;
-  if (learned_leader(set, partition) && selector_[partition] < kSelectorMax) ++selector_[partition];
-  if (srrip_leader(set, partition) && selector_[partition] > 0) --selector_[partition];
+
+  // Every partition's miss counts toward the selectors of the partitions the set leads for
+  for (unsigned p = 0; p < kPartitions; ++p) {
+    if (learned_leader(set, p) && selector_[p] < kSelectorMax) ++selector_[p];
+    if (srrip_leader(set, p) && selector_[p] > 0) --selector_[p];
+  }
 }
 
 void RefModel::invalidate_way(unsigned set, unsigned way) {

@@ -196,10 +196,7 @@ module tb_sfl_tag_pipe
   endfunction
 
   function automatic logic [3:0] bypass_of(reuse_t reuse);
-    int value;
-    value = int'(reuse) / 8;
-    if (value > 8) value = 8;
-    return 4'(value);
+    return (int'(reuse) >= 96) ? 4'd8 : 4'd0;
   endfunction
 
   // OPERATION RECORD THROUGH THE STAGES
@@ -628,8 +625,10 @@ module tb_sfl_tag_pipe
           done = 1;
           exp_part.miss_valid = 1;
           exp_part.miss_part = r.part;
-          exp_part.leader_learned = is_learned_leader(r.set, r.part) && !r.srrip_force;
-          exp_part.leader_srrip = is_srrip_leader(r.set, r.part) && !r.srrip_force;
+          for (int p = 0; p < int'(Partitions); p++) begin
+            exp_part.leader_learned[p] = is_learned_leader(r.set, part_t'(p)) && !r.srrip_force;
+            exp_part.leader_srrip[p] = is_srrip_leader(r.set, part_t'(p)) && !r.srrip_force;
+          end
           repl_kind = 3;
           if (need_mshr) begin
             exp_mshr.valid = 1;
