@@ -1,0 +1,174 @@
+// Formal harness of sfl_fill_engine: free R beats, table entries and output readiness.
+module sfl_fill_engine_fv
+  import sfl_pkg::*;
+  import sfl_mshr_pkg::*;
+(
+    input logic                     clk,
+    input logic                     axi_mshr_read_rsp_valid,
+    input axi_read_rsp_t            axi_mshr_read_rsp,
+    input mshr_entry_t [Mshrs-1:0]  table_fill_entries,
+    input mshr_target_t             target_fill_data_f2,
+    input wdb_data_t                ingress_wdb_rdata,
+    input logic                     ingress_mshr_wdb_grant,
+    input logic                     data_mshr_fill_ready,
+    input logic                     rsp_mshr_fill_freed,
+    input logic                     target_is_write
+);
+
+  localparam int unsigned PushCountBits = $clog2(FillRspEntries + 2);
+
+  typedef struct packed {
+    logic          waiting;  // beat at the head last cycle and not popped
+    mshr_index_t   tag;
+    target_count_t targets;
+    target_count_t reads;
+    logic          bypass;
+  } head_t;
+
+  typedef struct packed {
+    target_count_t targets_left;  // targets of the walk in F1 not yet read
+    target_count_t reads_left;    // read targets among them
+    logic          is_write;      // the target now out of the RAM
+  } walk_t;
+
+  logic                           rst_n;
+  logic                           start_q = 1'b1;
+  logic                           mshr_axi_read_rsp_ready;
+  mshr_event_t                    fill_table_head_f0;
+  mshr_event_t                    fill_table_claim_f0;
+  mshr_event_t                    fill_table_write_f3;
+  mshr_event_t                    fill_table_release_f5;
+  logic                           fill_target_read_en_f1;
+  target_addr_t                   fill_target_read_addr_f1;
+  wdb_ref_t                       mshr_ingress_wdb_read;
+  wdb_ref_t                       mshr_ingress_wdb_free;
+  fill_write_t                    mshr_data_fill;
+  logic                           mshr_rsp_fill_push_valid;
+  rsp_t                           mshr_rsp_fill_push;
+  logic          [Mshrs-1:0]      mshr_freed;
+  mshr_entry_t                    head_entry;
+  head_t                          head_q;
+  logic          [PushCountBits-1:0] held_q;
+  walk_t                          walk_q;
+
+  // RESET IN THE FIRST CYCLE
+  always_ff @(posedge clk) start_q <= 1'b0;
+  assign rst_n = !start_q;
+
+  sfl_fill_engine u_dut (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .axi_mshr_read_rsp_valid (axi_mshr_read_rsp_valid),
+      .axi_mshr_read_rsp       (axi_mshr_read_rsp),
+      .mshr_axi_read_rsp_ready (mshr_axi_read_rsp_ready),
+      .table_fill_entries      (table_fill_entries),
+      .fill_table_head_f0      (fill_table_head_f0),
+      .fill_table_claim_f0     (fill_table_claim_f0),
+      .fill_table_write_f3     (fill_table_write_f3),
+      .fill_table_release_f5   (fill_table_release_f5),
+      .fill_target_read_en_f1  (fill_target_read_en_f1),
+      .fill_target_read_addr_f1(fill_target_read_addr_f1),
+      .target_fill_data_f2     (target_fill_data_f2),
+      .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
+      .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),
+      .ingress_wdb_rdata       (ingress_wdb_rdata),
+      .mshr_ingress_wdb_free   (mshr_ingress_wdb_free),
+      .mshr_data_fill          (mshr_data_fill),
+      .data_mshr_fill_ready    (data_mshr_fill_ready),
+      .mshr_rsp_fill_push_valid(mshr_rsp_fill_push_valid),
+      .mshr_rsp_fill_push      (mshr_rsp_fill_push),
+      .rsp_mshr_fill_freed     (rsp_mshr_fill_freed),
+      .mshr_freed              (mshr_freed)
+  );
+
+  // R FIFO HEAD
+  // The head beat stays until it is popped, and its entry is closed to joins from the first cycle
+  // at the head, so its target counts hold. Every entry holds one to eight targets.
+  assign head_entry = table_fill_entries[axi_mshr_read_rsp.tag];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= '0;
+    end else begin
+      head_q.waiting <= axi_mshr_read_rsp_valid && !mshr_axi_read_rsp_ready;
+      head_q.tag <= axi_mshr_read_rsp.tag;
+      head_q.targets <= head_entry.targets;
+      head_q.reads <= head_entry.reads;
+      head_q.bypass <= head_entry.bypass;
+    end
+  end
+
+  always_comb
+    assume (!head_q.waiting ||
+      (axi_mshr_read_rsp_valid && axi_mshr_read_rsp.tag == head_q.tag &&
+       head_entry.targets == head_q.targets && head_entry.reads == head_q.reads &&
+       head_entry.bypass == head_q.bypass));
+  always_comb
+    assume (!axi_mshr_read_rsp_valid ||
+      (head_entry.targets != '0 && 32'(head_entry.targets) <= MshrTargets &&
+       head_entry.reads <= head_entry.targets));
+
+  // TARGET RAM
+  // The walk reads exactly the entry's targets, of which exactly its read count are reads. The RAM
+  // output holds between reads.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_q <= '0;
+    end else begin
+      if (fill_target_read_en_f1) walk_q.is_write <= target_is_write;
+      if (mshr_axi_read_rsp_ready) begin
+        walk_q.targets_left <= head_entry.targets;
+        walk_q.reads_left <= head_entry.reads;
+      end else if (fill_target_read_en_f1) begin
+        walk_q.targets_left <= walk_q.targets_left - 1'b1;
+        walk_q.reads_left <= walk_q.reads_left - target_count_t'(!target_is_write);
+      end
+    end
+  end
+
+  always_comb
+    assume (!fill_target_read_en_f1 ||
+      (target_is_write ? walk_q.reads_left < walk_q.targets_left : walk_q.reads_left != '0));
+  always_comb assume (target_fill_data_f2.is_write == walk_q.is_write);
+
+  // FILL-RESPONSE QUEUE
+  // A slot comes back only after its push. The checker counts its bound over cycles in which
+  // every output is taken, so ready and grant are otherwise free.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= '0;
+    else begin
+      held_q <= held_q + PushCountBits'(mshr_rsp_fill_push_valid) -
+          PushCountBits'(rsp_mshr_fill_freed);
+    end
+  end
+
+  always_comb assume (!rsp_mshr_fill_freed || held_q != '0);
+
+  // INDUCTION HELPERS
+  // Fill-response credits are conserved: free, reserved for reads not yet pushed, and held by
+  // the queue add up to the queue size.
+  logic [PushCountBits:0] reads_owed;
+  logic                   walk_valid;
+  target_count_t          walk_targets_left;
+
+  assign walk_valid = u_dut.walk_f1_q.valid;
+  assign walk_targets_left = walk_valid ?
+      u_dut.walk_f1_q.targets - target_count_t'(u_dut.walk_f1_q.slot) : '0;
+  assign reads_owed = (PushCountBits + 1)'(walk_q.reads_left) +
+      (PushCountBits + 1)'(u_dut.slot_f2_q.valid && !walk_q.is_write) +
+      (PushCountBits + 1)'(u_dut.merge_f3_q.slot.valid && !u_dut.merge_f3_q.target.is_write) +
+      (PushCountBits + 1)'(u_dut.push_f3_q.valid);
+
+  always_comb
+    if (rst_n)
+      assert (32'(u_dut.credit_q.free) + 32'(reads_owed) + 32'(held_q) == FillRspEntries);
+  always_comb if (rst_n) assert (u_dut.u_sfl_fill_engine_progress_chk.held_q == held_q);
+  always_comb if (rst_n) assert (walk_q.targets_left == walk_targets_left);
+  always_comb if (rst_n) assert (walk_q.reads_left <= walk_q.targets_left);
+  always_comb
+    if (rst_n)
+      assert (!walk_valid || (u_dut.walk_f1_q.targets != '0 &&
+                              32'(u_dut.walk_f1_q.targets) <= MshrTargets &&
+                              target_count_t'(u_dut.walk_f1_q.slot) < u_dut.walk_f1_q.targets));
+
+endmodule
