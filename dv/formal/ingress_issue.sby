@@ -1,0 +1,20 @@
+[tasks]
+bmc
+
+[options]
+mode bmc
+depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SFL_FORMAL -D SYNTHESIS sfl_pkg.sv sfl_age_matrix.sv sfl_ingress_issue.sv sfl_ingress_issue_progress_chk.sv sfl_ingress_issue_fv.sv --top sfl_ingress_issue_fv
+prep -top sfl_ingress_issue_fv
+
+[files]
+rtl/sfl_pkg.sv
+rtl/common/sfl_age_matrix.sv
+rtl/ingress/sfl_ingress_issue.sv
+dv/formal/sfl_ingress_issue_progress_chk.sv
+dv/formal/sfl_ingress_issue_fv.sv
