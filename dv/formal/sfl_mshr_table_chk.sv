@@ -80,15 +80,18 @@ module sfl_mshr_table_chk
   assign entry_a = table_fill_entries[pick_a_q];
   assign entry_b = table_fill_entries[pick_b_q];
 
+  // The count task leaves lines free, so the pair compare is left out of it.
+`ifndef SFL_FORMAL_COUNT
   always_comb
     if (rst_n)
       assert (pick_a_q == pick_b_q || !live[pick_a_q] || !live[pick_b_q] ||
       entry_a.addr != entry_b.addr);
+`endif
   always_comb
     if (rst_n)
       assert (32'(entry_a.targets) <= MshrTargets && entry_a.reads <= entry_a.targets &&
       (!live[pick_a_q] || entry_a.targets != '0));
-  // The count compare defeats induction, so it runs as its own bounded proof.
+  // The count compare runs as its own task, with lines left free.
 `ifdef SFL_FORMAL_COUNT
   always_comb if (rst_n) assert (mshr_pipe_free_count == idle_count);
 `endif

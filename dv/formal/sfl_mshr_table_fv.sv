@@ -76,7 +76,11 @@ module sfl_mshr_table_fv
 
   always_comb
     assume (!(pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate) ||
-      (mshr_any_free && pipe_mshr_cmd_p3.index == mshr_pipe_free_index && !cmd_line_live));
+      (mshr_any_free && pipe_mshr_cmd_p3.index == mshr_pipe_free_index));
+  // The free count does not depend on lines, so its task leaves them free.
+`ifndef SFL_FORMAL_COUNT
+  always_comb assume (!(pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate) || !cmd_line_live);
+`endif
   always_comb
     assume (!(pipe_mshr_cmd_p3.valid && !pipe_mshr_cmd_p3.allocate) ||
       (mshr_pipe_join_ok_p3 && pipe_mshr_check_p3.index == pipe_mshr_cmd_p3.index &&
