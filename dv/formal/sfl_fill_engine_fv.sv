@@ -3,16 +3,16 @@ module sfl_fill_engine_fv
   import sfl_pkg::*;
   import sfl_mshr_pkg::*;
 (
-    input logic                     clk,
-    input logic                     axi_mshr_read_rsp_valid,
-    input axi_read_rsp_t            axi_mshr_read_rsp,
-    input mshr_entry_t [Mshrs-1:0]  table_fill_entries,
-    input mshr_target_t             target_fill_data_f2,
-    input wdb_data_t                ingress_wdb_rdata,
-    input logic                     ingress_mshr_wdb_grant,
-    input logic                     data_mshr_fill_ready,
-    input logic                     rsp_mshr_fill_freed,
-    input logic                     target_is_write
+    input logic                      clk,
+    input logic                      axi_mshr_read_rsp_valid,
+    input axi_read_rsp_t             axi_mshr_read_rsp,
+    input mshr_entry_t   [Mshrs-1:0] table_fill_entries,
+    input mshr_target_t              target_fill_data_f2,
+    input wdb_data_t                 ingress_wdb_rdata,
+    input logic                      ingress_mshr_wdb_grant,
+    input logic                      data_mshr_fill_ready,
+    input logic                      rsp_mshr_fill_freed,
+    input logic                      target_is_write
 );
 
   localparam int unsigned PushCountBits = $clog2(FillRspEntries + 2);
@@ -31,25 +31,25 @@ module sfl_fill_engine_fv
     logic          is_write;      // the target now out of the RAM
   } walk_t;
 
-  logic                           rst_n;
-  logic                           start_q = 1'b1;
-  logic                           mshr_axi_read_rsp_ready;
-  mshr_event_t                    fill_table_head_f0;
-  mshr_event_t                    fill_table_claim_f0;
-  mshr_event_t                    fill_table_write_f3;
-  mshr_event_t                    fill_table_release_f5;
-  logic                           fill_target_read_en_f1;
-  target_addr_t                   fill_target_read_addr_f1;
-  wdb_ref_t                       mshr_ingress_wdb_read;
-  wdb_ref_t                       mshr_ingress_wdb_free;
-  fill_write_t                    mshr_data_fill;
-  logic                           mshr_rsp_fill_push_valid;
-  rsp_t                           mshr_rsp_fill_push;
-  logic          [Mshrs-1:0]      mshr_freed;
-  mshr_entry_t                    head_entry;
-  head_t                          head_q;
-  logic          [PushCountBits-1:0] held_q;
-  walk_t                          walk_q;
+  logic                             rst_n;
+  logic                             start_q = 1'b1;
+  logic                             mshr_axi_read_rsp_ready;
+  mshr_event_t                      fill_table_head_f0;
+  mshr_event_t                      fill_table_claim_f0;
+  mshr_event_t                      fill_table_write_f3;
+  mshr_event_t                      fill_table_release_f5;
+  logic                             fill_target_read_en_f1;
+  target_addr_t                     fill_target_read_addr_f1;
+  wdb_ref_t                         mshr_ingress_wdb_read;
+  wdb_ref_t                         mshr_ingress_wdb_free;
+  fill_write_t                      mshr_data_fill;
+  logic                             mshr_rsp_fill_push_valid;
+  rsp_t                             mshr_rsp_fill_push;
+  logic         [        Mshrs-1:0] mshr_freed;
+  mshr_entry_t                      head_entry;
+  head_t                            head_q;
+  logic         [PushCountBits-1:0] held_q;
+  walk_t                            walk_q;
 
   // RESET IN THE FIRST CYCLE
   always_ff @(posedge clk) start_q <= 1'b0;
@@ -118,10 +118,10 @@ module sfl_fill_engine_fv
       if (fill_target_read_en_f1) walk_q.is_write <= target_is_write;
       if (mshr_axi_read_rsp_ready) begin
         walk_q.targets_left <= head_entry.targets;
-        walk_q.reads_left <= head_entry.reads;
+        walk_q.reads_left   <= head_entry.reads;
       end else if (fill_target_read_en_f1) begin
         walk_q.targets_left <= walk_q.targets_left - 1'b1;
-        walk_q.reads_left <= walk_q.reads_left - target_count_t'(!target_is_write);
+        walk_q.reads_left   <= walk_q.reads_left - target_count_t'(!target_is_write);
       end
     end
   end
@@ -147,9 +147,9 @@ module sfl_fill_engine_fv
   // INDUCTION HELPERS
   // Fill-response credits are conserved: free, reserved for reads not yet pushed, and held by
   // the queue add up to the queue size.
-  logic [PushCountBits:0] reads_owed;
-  logic                   walk_valid;
-  target_count_t          walk_targets_left;
+  logic          [PushCountBits:0] reads_owed;
+  logic                            walk_valid;
+  target_count_t                   walk_targets_left;
 
   assign walk_valid = u_dut.walk_f1_q.valid;
   assign walk_targets_left = walk_valid ?
@@ -160,8 +160,7 @@ module sfl_fill_engine_fv
       (PushCountBits + 1)'(u_dut.push_f3_q.valid);
 
   always_comb
-    if (rst_n)
-      assert (32'(u_dut.credit_q.free) + 32'(reads_owed) + 32'(held_q) == FillRspEntries);
+    if (rst_n) assert (32'(u_dut.credit_q.free) + 32'(reads_owed) + 32'(held_q) == FillRspEntries);
   always_comb if (rst_n) assert (u_dut.u_sfl_fill_engine_progress_chk.held_q == held_q);
   always_comb if (rst_n) assert (walk_q.targets_left == walk_targets_left);
   always_comb if (rst_n) assert (walk_q.reads_left <= walk_q.targets_left);

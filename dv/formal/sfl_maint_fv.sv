@@ -2,17 +2,17 @@
 module sfl_maint_fv
   import sfl_pkg::*;
 (
-    input logic                      clk,
-    input cfg_live_t                 cfg_live,
-    input maint_cmd_t                regs_maint_cmd,
-    input logic                      ingress_maint_op_taken,
-    input maint_outcome_t            pipe_maint_outcome_p3,
-    input logic [TrackerEntries-1:0] wbb_tracker_busy,
-    input logic [TrackerEntries-1:0] wbb_tracker_freed,
-    input logic [TrackerEntries-1:0] wbb_tracker_error,
-    input logic                      pred_maint_flush_done,
-    input logic                      pred_init_done,
-    input logic                      sampler_init_done
+    input logic                                clk,
+    input cfg_live_t                           cfg_live,
+    input maint_cmd_t                          regs_maint_cmd,
+    input logic                                ingress_maint_op_taken,
+    input maint_outcome_t                      pipe_maint_outcome_p3,
+    input logic           [TrackerEntries-1:0] wbb_tracker_busy,
+    input logic           [TrackerEntries-1:0] wbb_tracker_freed,
+    input logic           [TrackerEntries-1:0] wbb_tracker_error,
+    input logic                                pred_maint_flush_done,
+    input logic                                pred_init_done,
+    input logic                                sampler_init_done
 );
 
   logic          rst_n;

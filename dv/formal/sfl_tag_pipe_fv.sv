@@ -2,30 +2,30 @@
 module sfl_tag_pipe_fv
   import sfl_pkg::*;
 (
-    input logic              clk,
-    input cfg_t              cfg,
-    input logic              regs_pipe_commit_req,
-    input maint_status_t     maint_status,
-    input logic              pred_srrip_force,
-    input pipe_op_t          ingress_pipe_op_p0,
-    input logic              data_pipe_stall_req,
-    input logic              ingress_pipe_stall_req,
-    input part_t             rsp_pipe_partition_p1,
-    input logic              rsp_pipe_slot_available,
-    input mshr_lookup_t      mshr_pipe_lookup_p1,
-    input logic              mshr_pipe_join_ok_p3,
-    input mshr_index_t       mshr_pipe_free_index,
-    input logic [MshrBits:0] mshr_pipe_free_count,
-    input tracker_lookup_t   wbb_pipe_lookup_p1,
-    input wbb_free_t         wbb_pipe_free,
-    input victim_result_t    victim_pipe_result_p3,
-    input partition_flags_t  part_flags,
-    input pred_row_data_t    pred_pipe_row_p2,
-    input wake_t             wake_free,
-    input logic              tracker_b_valid,
-    input tracker_index_t    tracker_b_index,
-    input logic [sfl_tag_pipe_pkg::TagRowBits-1:0]  tag_row_free,
-    input logic [sfl_tag_pipe_pkg::ReplRowBits-1:0] repl_row_free
+    input logic                                                 clk,
+    input cfg_t                                                 cfg,
+    input logic                                                 regs_pipe_commit_req,
+    input maint_status_t                                        maint_status,
+    input logic                                                 pred_srrip_force,
+    input pipe_op_t                                             ingress_pipe_op_p0,
+    input logic                                                 data_pipe_stall_req,
+    input logic                                                 ingress_pipe_stall_req,
+    input part_t                                                rsp_pipe_partition_p1,
+    input logic                                                 rsp_pipe_slot_available,
+    input mshr_lookup_t                                         mshr_pipe_lookup_p1,
+    input logic                                                 mshr_pipe_join_ok_p3,
+    input mshr_index_t                                          mshr_pipe_free_index,
+    input logic             [                       MshrBits:0] mshr_pipe_free_count,
+    input tracker_lookup_t                                      wbb_pipe_lookup_p1,
+    input wbb_free_t                                            wbb_pipe_free,
+    input victim_result_t                                       victim_pipe_result_p3,
+    input partition_flags_t                                     part_flags,
+    input pred_row_data_t                                       pred_pipe_row_p2,
+    input wake_t                                                wake_free,
+    input logic                                                 tracker_b_valid,
+    input tracker_index_t                                       tracker_b_index,
+    input logic             [ sfl_tag_pipe_pkg::TagRowBits-1:0] tag_row_free,
+    input logic             [sfl_tag_pipe_pkg::ReplRowBits-1:0] repl_row_free
 );
 
   logic                                   rst_n;
@@ -35,7 +35,7 @@ module sfl_tag_pipe_fv
   maint_outcome_t                         pipe_maint_outcome_p3;
   logic                                   pipe_ingress_hold;
   logic                                   pipe_stall;
-  logic                  [OpcodeBits-1:0] pipe_rsp_opcode_p1;
+  logic              [    OpcodeBits-1:0] pipe_rsp_opcode_p1;
   part_t                                  pipe_rsp_partition_p1;
   logic                                   pipe_rsp_slot_reserve_p0;
   logic                                   pipe_rsp_slot_release_p3;

@@ -5,24 +5,24 @@ module sfl_tag_pipe_own_chk
   import sfl_pkg::*;
   import sfl_tag_pipe_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input stage_p1_t     stage_p1,
-    input stage_p2_t     stage_p2,
-    input stage_p3_t     stage_p3,
-    input logic          commit_fire_p3,
-    input logic          done_p3,
-    input tag_op_write_t tag_write_p3,
-    input way_mask_t     way_valid_p3,
-    input starve_state_t starve_state,
-    input logic          maint_busy,
-    input req_outcome_t  pipe_ingress_outcome_p3,
-    input mshr_cmd_t     pipe_mshr_cmd_p3,
-    input wb_alloc_t     pipe_wbb_alloc_p3,
-    input data_cmd_t     pipe_data_cmd_p3,
-    input logic [MshrBits:0] mshr_pipe_free_count,
-    input wbb_free_t     wbb_pipe_free,
-    input wake_t         wake
+    input logic                       clk,
+    input logic                       rst_n,
+    input stage_p1_t                  stage_p1,
+    input stage_p2_t                  stage_p2,
+    input stage_p3_t                  stage_p3,
+    input logic                       commit_fire_p3,
+    input logic                       done_p3,
+    input tag_op_write_t              tag_write_p3,
+    input way_mask_t                  way_valid_p3,
+    input starve_state_t              starve_state,
+    input logic                       maint_busy,
+    input req_outcome_t               pipe_ingress_outcome_p3,
+    input mshr_cmd_t                  pipe_mshr_cmd_p3,
+    input wb_alloc_t                  pipe_wbb_alloc_p3,
+    input data_cmd_t                  pipe_data_cmd_p3,
+    input logic          [MshrBits:0] mshr_pipe_free_count,
+    input wbb_free_t                  wbb_pipe_free,
+    input wake_t                      wake
 );
 
   // INSTALL AT P3
@@ -42,16 +42,16 @@ module sfl_tag_pipe_own_chk
   assign write_through_p3 = pipe_wbb_alloc_p3.valid && pipe_data_cmd_p3.write_through;
 
   // STARVATION HOLD
-  logic       mesh_p3;
-  req_index_t entry_p3;
-  logic       mshr_holder_p3;
-  logic       wb_holder_p3;
-  logic       retry_any_mshr_p3;
-  logic       retry_any_wb_p3;
-  logic       hold_mshr_set_p3;
-  logic       hold_wb_set_p3;
-  logic [WbBits:0]      wb_keep;
-  logic [TrackerBits:0] tracker_keep;
+  logic                       mesh_p3;
+  req_index_t                 entry_p3;
+  logic                       mshr_holder_p3;
+  logic                       wb_holder_p3;
+  logic                       retry_any_mshr_p3;
+  logic                       retry_any_wb_p3;
+  logic                       hold_mshr_set_p3;
+  logic                       hold_wb_set_p3;
+  logic       [     WbBits:0] wb_keep;
+  logic       [TrackerBits:0] tracker_keep;
 
   assign mesh_p3 = stage_p3.base.base.op.valid && !stage_p3.base.base.op.is_maint;
   assign entry_p3 = stage_p3.base.base.op.entry;
@@ -65,8 +65,7 @@ module sfl_tag_pipe_own_chk
       pipe_ingress_outcome_p3.outcome.wait_kind == WAIT_ANY_WB;
   assign hold_mshr_set_p3 = retry_any_mshr_p3 && stage_p3.base.base.op.oldest &&
       !starve_state.mshr.valid;
-  assign hold_wb_set_p3 = retry_any_wb_p3 && stage_p3.base.base.op.oldest &&
-      !starve_state.wb.valid;
+  assign hold_wb_set_p3 = retry_any_wb_p3 && stage_p3.base.base.op.oldest && !starve_state.wb.valid;
   assign wb_keep = maint_busy ? (WbBits + 1)'(MaintWbKeep) : '0;
   assign tracker_keep = maint_busy ? (TrackerBits + 1)'(MaintTrackerKeep) : '0;
 
@@ -75,13 +74,13 @@ module sfl_tag_pipe_own_chk
   // MSHRs and tracker entries that hold it, from the allocation by P3 to the cycle after the freed
   // pulse of the entry.
   typedef struct packed {
-    logic                      valid;
-    logic                      hold_mshr_set;
-    logic                      hold_wb_set;
-    req_index_t                entry;
-    logic                      keep_mshr;
-    logic                      keep_wb;
-    starve_state_t             starve;
+    logic          valid;
+    logic          hold_mshr_set;
+    logic          hold_wb_set;
+    req_index_t    entry;
+    logic          keep_mshr;
+    logic          keep_wb;
+    starve_state_t starve;
   } past_t;
 
   // set and tag as P0 derived them from the op
@@ -94,8 +93,8 @@ module sfl_tag_pipe_own_chk
     return !stage.op.valid || (stage.set == set && stage.tag == line_tag(addr));
   endfunction
 
-  way_mask_t                 match_odd_p2;
-  way_mask_t                 match_odd_p3;
+  way_mask_t match_odd_p2;
+  way_mask_t match_odd_p3;
 
   for (genvar w = 0; w < Ways; w++) begin : g_match
     assign match_odd_p2[w] = stage_p2.match[w] &&
@@ -106,14 +105,14 @@ module sfl_tag_pipe_own_chk
           stage_p3.base.word[w].tag == stage_p3.base.base.tag);
   end
 
-  line_addr_t                watch_q;
-  logic [Mshrs-1:0]          mshr_held_q;
-  logic [TrackerEntries-1:0] tracker_held_q;
-  past_t                     past_q;
-  logic                      p1_watch;
-  logic                      p2_watch;
-  logic                      p3_watch;
-  logic                      sets_distinct;
+  line_addr_t                      watch_q;
+  logic       [         Mshrs-1:0] mshr_held_q;
+  logic       [TrackerEntries-1:0] tracker_held_q;
+  past_t                           past_q;
+  logic                            p1_watch;
+  logic                            p2_watch;
+  logic                            p3_watch;
+  logic                            sets_distinct;
 
   always_ff @(posedge clk) watch_q <= watch_q;
 
@@ -189,17 +188,22 @@ module sfl_tag_pipe_own_chk
   always_comb if (rst_n) assert (stage_consistent(stage_p3.base.base));
   always_comb
     if (rst_n)
-      assert (stage_p1.kind == ((stage_p1.op.valid && !stage_p1.op.is_maint) ?
-                                decode_kind(stage_p1.op.req.opcode) : '0));
+      assert (stage_p1.kind == ((stage_p1.op.valid && !stage_p1.op.is_maint) ? decode_kind(
+          stage_p1.op.req.opcode
+      ) : '0));
   always_comb
     if (rst_n)
       assert (stage_p2.base.kind == ((stage_p2.base.op.valid && !stage_p2.base.op.is_maint) ?
-                                     decode_kind(stage_p2.base.op.req.opcode) : '0));
+                                     decode_kind(
+          stage_p2.base.op.req.opcode
+      ) : '0));
   always_comb
     if (rst_n)
       assert (stage_p3.base.base.kind ==
               ((stage_p3.base.base.op.valid && !stage_p3.base.base.op.is_maint) ?
-               decode_kind(stage_p3.base.base.op.req.opcode) : '0));
+               decode_kind(
+          stage_p3.base.base.op.req.opcode
+      ) : '0));
   always_comb
     if (rst_n)
       assert (!(p2_watch && !stage_p2.mshr.hit && !stage_p2.base.kind.unknown) ||
@@ -247,8 +251,7 @@ module sfl_tag_pipe_own_chk
     if (rst_n && past_q.valid)
       assert (!past_q.keep_mshr || starve_state.mshr == past_q.starve.mshr);
   always_comb
-    if (rst_n && past_q.valid)
-      assert (!past_q.keep_wb || starve_state.wb == past_q.starve.wb);
+    if (rst_n && past_q.valid) assert (!past_q.keep_wb || starve_state.wb == past_q.starve.wb);
 `else
   // Every line at once: the MSHRs and tracker entries by index, from allocation to the cycle
   // after the freed pulse.
@@ -284,12 +287,13 @@ module sfl_tag_pipe_own_chk
 
   always_ff @(posedge clk) begin
     if (fetch_p3) mshr_line_q[pipe_mshr_cmd_p3.index] <= pipe_mshr_cmd_p3.addr;
-    if (pipe_wbb_alloc_p3.valid) tracker_line_q[pipe_wbb_alloc_p3.tracker] <= pipe_wbb_alloc_p3.addr;
+    if (pipe_wbb_alloc_p3.valid)
+      tracker_line_q[pipe_wbb_alloc_p3.tracker] <= pipe_wbb_alloc_p3.addr;
   end
 
   for (genvar i = 0; i < Mshrs; i++) begin : g_mshr
     assign mshr_holds_install[i] = mshr_live_q[i] && mshr_line_q[i] == install_line_p3;
-    assign mshr_holds_fetch[i] = mshr_live_q[i] && mshr_line_q[i] == pipe_mshr_cmd_p3.addr;
+    assign mshr_holds_fetch[i]   = mshr_live_q[i] && mshr_line_q[i] == pipe_mshr_cmd_p3.addr;
     assign mshr_holds_through[i] = mshr_live_q[i] && mshr_line_q[i] == pipe_wbb_alloc_p3.addr;
   end
 
@@ -336,21 +340,29 @@ module sfl_tag_pipe_own_chk
   else $error("sfl_tag_pipe: held entry retried with a write-back entry free");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      hold_mshr_set_p3 |=> starve_state.mshr.valid && starve_state.mshr.entry == $past(entry_p3))
+      hold_mshr_set_p3 |=> starve_state.mshr.valid && starve_state.mshr.entry == $past(
+      entry_p3
+  ))
   else $error("sfl_tag_pipe: oldest entry short of an MSHR not held");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      hold_wb_set_p3 |=> starve_state.wb.valid && starve_state.wb.entry == $past(entry_p3))
+      hold_wb_set_p3 |=> starve_state.wb.valid && starve_state.wb.entry == $past(
+      entry_p3
+  ))
   else $error("sfl_tag_pipe: oldest entry short of a write-back entry not held");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       starve_state.mshr.valid && !(done_p3 && entry_p3 == starve_state.mshr.entry) |=>
-      $stable(starve_state.mshr))
+      $stable(
+      starve_state.mshr
+  ))
   else $error("sfl_tag_pipe: MSHR hold lost before its entry committed");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       starve_state.wb.valid && !(done_p3 && entry_p3 == starve_state.wb.entry) |=>
-      $stable(starve_state.wb))
+      $stable(
+      starve_state.wb
+  ))
   else $error("sfl_tag_pipe: write-back hold lost before its entry committed");
 `endif
 

@@ -5,19 +5,19 @@ module sfl_slice_own_chk
 (
     // whole structs come in and only some fields are read
     // verilator lint_off UNUSEDSIGNAL
-    input logic                                        clk,
-    input logic                                        rst_n,
-    input logic                                        tag_write_valid_p3,
-    input way_t                                        tag_write_way_p3,
-    input tag_word_t                                   tag_write_word_p3,
-    input set_t                                        tag_write_set_p3,
-    input way_mask_t                                   way_valid_p3,
-    input tag_word_t   [          Ways-1:0]            way_word_p3,
-    input mshr_cmd_t                                   pipe_mshr_cmd_p3,
-    input wb_alloc_t                                   pipe_wbb_alloc_p3,
-    input mshr_entry_t [         Mshrs-1:0]            table_fill_entries,
-    input logic        [TrackerEntries-1:0]            tracker_live,
-    input line_addr_t  [TrackerEntries-1:0]            tracker_addr
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             tag_write_valid_p3,
+    input way_t                             tag_write_way_p3,
+    input tag_word_t                        tag_write_word_p3,
+    input set_t                             tag_write_set_p3,
+    input way_mask_t                        way_valid_p3,
+    input tag_word_t   [          Ways-1:0] way_word_p3,
+    input mshr_cmd_t                        pipe_mshr_cmd_p3,
+    input wb_alloc_t                        pipe_wbb_alloc_p3,
+    input mshr_entry_t [         Mshrs-1:0] table_fill_entries,
+    input logic        [TrackerEntries-1:0] tracker_live,
+    input line_addr_t  [TrackerEntries-1:0] tracker_addr
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -33,11 +33,11 @@ module sfl_slice_own_chk
   assign install_line_p3 = line_from_tag(tag_write_word_p3.tag, tag_write_set_p3);
 
   // HOLDERS OF EACH LINE
-  logic [Mshrs-1:0]          mshr_live;
-  logic [Mshrs-1:0]          mshr_holds_install;
-  logic [Mshrs-1:0]          mshr_holds_wb;
-  logic [Mshrs-1:0]          mshr_reserves_write;
-  logic [Mshrs-1:0]          mshr_line_kept;
+  logic [         Mshrs-1:0] mshr_live;
+  logic [         Mshrs-1:0] mshr_holds_install;
+  logic [         Mshrs-1:0] mshr_holds_wb;
+  logic [         Mshrs-1:0] mshr_reserves_write;
+  logic [         Mshrs-1:0] mshr_line_kept;
   logic [TrackerEntries-1:0] tracker_holds_install;
   logic [TrackerEntries-1:0] tracker_holds_fetch;
   logic [TrackerEntries-1:0] tracker_holds_wb;
@@ -49,8 +49,9 @@ module sfl_slice_own_chk
     assign mshr_reserves_write[i] = mshr_live[i] && !table_fill_entries[i].bypass &&
         table_fill_entries[i].set == tag_write_set_p3 &&
         table_fill_entries[i].way == tag_write_way_p3;
-    assign mshr_line_kept[i] = tag_write_word_p3.valid &&
-        line_from_tag(tag_write_word_p3.tag, tag_write_set_p3) == table_fill_entries[i].addr;
+    assign mshr_line_kept[i] = tag_write_word_p3.valid && line_from_tag(
+        tag_write_word_p3.tag, tag_write_set_p3
+    ) == table_fill_entries[i].addr;
   end
 
   for (genvar j = 0; j < TrackerEntries; j++) begin : g_tracker
@@ -60,12 +61,10 @@ module sfl_slice_own_chk
   end
 
   // NO INSTALL OF A HELD LINE
-  assert property (@(posedge clk) disable iff (!rst_n)
-      install_p3 |-> mshr_holds_install == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) install_p3 |-> mshr_holds_install == '0)
   else $error("sfl_slice: line installed while an MSHR holds it");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      install_p3 |-> tracker_holds_install == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) install_p3 |-> tracker_holds_install == '0)
   else $error("sfl_slice: line installed while a write tracker entry holds it");
 
   // NO FETCH AND WRITE OF ONE LINE TOGETHER
