@@ -4,27 +4,30 @@ Formal proofs
 We prove with SymbiYosys the properties that random simulation reaches least
 often: word order in the queues, credit conservation, the age order of the
 pick, same-line order and the set interlock in ingress, exclusive line
-ownership in the MSHR table, and the lifetime of write-back and tracker
-entries. Every proof runs on one unit inside a small harness under
-``dv/formal``. The harness drives the unit ports freely and constrains them
-with ``assume`` to the rules its neighbours keep by contract. A bound checker
-module holds the shadow model and the properties.
+ownership in the MSHR table and across the tag pipeline, MSHRs and write
+tracker, the lifetime of write-back and tracker entries, and four progress
+bounds (issue, the starvation hold, the fill engine head and the clean drain).
+Every proof runs on one unit inside a small harness under ``dv/formal``. The
+harness drives the unit ports freely and constrains them with ``assume`` to
+the rules its neighbours keep by contract. A bound checker module holds the
+shadow model and the properties.
 
 Each checker carries every property twice. Under ``SFL_FORMAL`` it is an
 immediate assertion, which is the form SymbiYosys reads. Otherwise it is a
 concurrent assertion, and the ``.f`` lists in ``dv/formal`` bind the checker
 into the unit testbench so that Verilator runs the same property in
-simulation.
+simulation. Where the formal form watches one symbolic line or entry, fixed at
+the start and otherwise free, the simulation form keeps the same rule for
+every line or entry.
 
 Running
 -------
 
-``make formal`` runs every proof, two at a time (``FORMAL_JOBS``), and took
-five and a half minutes on the loaded host described below. A proof passes
-only when SymbiYosys reports PASS within ``FORMAL_TIMEOUT`` (420 s). A failed,
-undecided (UNKNOWN) or timed-out proof fails the target. ``make formal-sim``
-builds and runs the unit testbenches with the concurrent forms bound in. Work
-folders go to ``build/formal``.
+``make formal`` runs every proof, two at a time (``FORMAL_JOBS``). A proof
+passes only when SymbiYosys reports PASS within ``FORMAL_TIMEOUT`` (420 s). A
+failed, undecided (UNKNOWN) or timed-out proof fails the target. ``make
+formal-sim`` builds and runs the unit testbenches with the concurrent forms
+bound in. Work folders go to ``build/formal``.
 
 Sizes
 -----
@@ -33,17 +36,30 @@ The entry counts of the request table (32), MSHR table (64), write-back buffer
 (32) and tracker (64) are package constants, so those units are proved at full
 size. To keep the solvers fast the ingress harness draws addresses from eight
 lines in four sets (line address bits 0, 1 and 11 free), so that every set is
-shared by two lines. The library blocks (``sfl_fifo``, ``sfl_age_matrix``,
+shared by two lines, and the issue harness fills four of the 32 request-table
+entries. The library blocks (``sfl_fifo``, ``sfl_age_matrix``,
 ``sfl_credit_return``) take parameters and are proved at small sizes.
 ``SFL_SET_BITS`` keeps its default of 11.
+
+The tag pipeline is proved as a cut. Its tag and replacement RAMs are replaced
+by ``dv/formal/cut/sfl_ram_1r1w.sv``, whose read word is a free input of the
+harness in every cycle, so the proof holds for any RAM contents. The victim
+selector, predictor, partition flags, configuration and stall requests are
+free inputs. The harness drives the free word through a hierarchical
+assignment. With the net left undriven, for Yosys to fill with a free value,
+the proof failed on states that no RAM word can produce (a way that matched
+without being valid), and it passed once the word came from a harness input.
 
 Properties
 ----------
 
 The induction and PDR results hold for every depth. A BMC result holds for
 every trace of the stated number of steps, counting the reset cycle as the
-first. Run times were measured on a shared host under heavy load (load
-average about 30 on 8 cores) and will be shorter on an idle machine.
+first. Run times are wall-clock times of single runs on a shared host under
+heavy load, and will be shorter on an idle machine. The first seven rows were
+timed at a load average of about 30 on 8 cores, and the last four at 40 to 55,
+where a solver got about a fifth of a core (the issue BMC used 79 s of CPU in
+its 441 s).
 
 .. list-table::
    :header-rows: 1
@@ -85,7 +101,7 @@ average about 30 on 8 cores) and will be shorter on an idle machine.
      - proved
      - 111 s
    * - ``sfl_mshr_table``, 64 entries
-     - The free count equals the number of idle entries.
+     - The free count equals the number of idle entries, for any lines.
      - smtbmc bitwuzla
      - BMC, 12 steps
      - 64 s
@@ -109,12 +125,134 @@ average about 30 on 8 cores) and will be shorter on an idle machine.
      - smtbmc bitwuzla
      - BMC, 10 steps
      - 202 s
+   * - ``sfl_tag_pipe`` cut, full size
+     - A line is never installed in the tag RAM, allocated an MSHR (bypass
+       fetches included) or written through while an MSHR or a tracker entry
+       holds it. While the MSHR hold is set, no other operation takes the last
+       free MSHR, and while the write-back hold is set no other operation
+       takes the last free write-back or tracker entry. The holding entry
+       retries for lack of an MSHR only when none is free, and for lack of a
+       write-back entry only when the free entries do not exceed those kept
+       for maintenance. The oldest entry that retries for lack of an entry
+       sets the hold when none is set, and the hold stays until its entry
+       commits.
+     - smtbmc bitwuzla, 2-induction
+     - proved
+     - 152 s
+   * - ``sfl_ingress_issue``, 32 entries of which four are filled
+     - Maintenance never takes two enabled slots in a row while a request is
+       ready. A ready entry is issued within 2(k + 1) enabled slots, where k
+       is the number of entries that arrived before it and are still in the
+       table, unless it leaves the ready set or an entry picked during its
+       wait becomes ready again.
+     - smtbmc bitwuzla
+     - BMC, 12 steps
+     - 441 s
+   * - ``sfl_fill_engine``
+     - The R beat at the head of the fill engine is popped within 16
+       consecutive cycles in which every output of the engine is taken.
+       Fill-response credits are conserved (free, owed to reads not yet
+       pushed, and held by the queue add up to 8).
+     - smtbmc bitwuzla, 18-induction
+     - proved
+     - 95 s
+   * - ``sfl_maint``, full size
+     - During a clean's drain the engine waits for exactly the tracker entries
+       that were live in the last walk cycle and have not been freed since. The
+       drain ends in the cycle after the last of them is freed, and never
+       earlier.
+     - smtbmc bitwuzla, 2-induction
+     - proved
+     - 29 s
 
 The ingress run also carries the credit checker on both mesh channels and the
 rank checker on both age matrices, with the real table and buffer frees in
 place of the harness rules. In ten steps the first credit arrives in the
 third cycle, so a trace holds a handful of requests and never fills the
 table.
+
+Progress bounds
+---------------
+
+The bounds are stated in cycles that meet the fairness conditions below, and
+each condition is written as an assumption or built into the checker's count.
+
+* Issue. The count runs over cycles with ``pipe_stall`` and the commit hold
+  low. An entry older than the waiting one that is picked once cannot be
+  picked again in the same wait, so a retry that comes back ready at once
+  restarts the wait. Maintenance takes at most every other enabled slot while
+  a request is ready, so the wait is below 2(k + 1) slots. With the full
+  table that is 64 slots.
+* Starvation hold. The hold makes every other operation see one MSHR (or one
+  write-back and tracker entry) fewer, so once an entry of the class frees it
+  stays free until the holding entry reaches P3 again, and there it does not
+  retry for lack of that class. The proof covers the pipe. That the holding
+  entry is issued again rests on the issue bound and on its other waits (a
+  tracker hit or a join that fails) ending, which are not proved.
+* Fill engine. A cycle counts when the data array takes a fill, the write-data
+  buffer grants a read and the fill-response queue gives back a held slot.
+  The harness keeps the head R beat until it is popped and its MSHR's target
+  and read counts stable (the entry is closed to joins from its first cycle at
+  the head), gives every entry one to eight targets of which exactly its read
+  count are reads, and frees a response slot only after its push. Cycles that
+  are not fair restart the count, so the bound holds from any state those
+  cycles leave.
+* Clean drain. No assumption is made on tracker events. The bound is one
+  cycle after the freed pulse of the last awaited tracker entry, which is the
+  cycle after its B response. That every B arrives is the AXI slave's part of
+  the progress rule in "Sweetfern-LLC slice interface", section Data and
+  ordering.
+
+Exclusive ownership across units
+--------------------------------
+
+The rule is that the tag pipeline never installs a line that an MSHR or a
+live write-tracker entry holds. It is proved on ``sfl_tag_pipe`` alone, with
+the RAMs cut as above, under these contracts of its neighbours:
+
+* Ingress keeps the set interlock: the op at P0 shares no set with an op in P1
+  to P3. The ingress BMC proves this for ten steps.
+* The MSHR table reports a hit for a lookup of a line while an MSHR holds it,
+  and an MSHR holds its line from the cycle after P3 allocates it to the cycle
+  after its freed pulse.
+* The tracker reports a hit for a lookup of a line while a tracker entry holds
+  it, from the cycle after P3 allocates it to its B response. The freed pulse
+  comes in the cycle after the B.
+* Only P3 allocates MSHRs and tracker entries. This holds by construction of
+  the slice, where P3 is the only source of both commands.
+
+Lookup results for other lines, join checks, free counts and indices are free.
+The checker watches one free line, and the proof needs helper invariants that
+are proved with it: ops in P1 to P3 have distinct sets, each stage's set, tag
+and request class match its op, a matching way is valid and holds the tag, and
+an op of the watched line that missed both lookups finds neither holder when
+it reaches P2 or P3. A victim's write-back and a maintenance clean allocate a
+tracker entry for a line read from the tag RAM, which the cut leaves free, so
+a second tracker entry for one line is not excluded by this proof. The
+slice-level checker below covers that case in simulation.
+
+Slice-level checker
+-------------------
+
+``rtl/chk/sfl_slice_chk.f`` is the checker list of the top-level build. It
+binds the unit checkers, among them ``sfl_victim_sel_chk`` (the victim is
+always eligible) and ``sfl_mshr_chk`` (an allocation never takes a line a live
+MSHR holds, and a lookup matches at most one MSHR), and
+``sfl_slice_own_chk``, which reads the MSHR table, the tracker and the P3 tag
+write of the real slice:
+
+* a tag write that installs a line never does so while an MSHR or a live
+  tracker entry holds the line,
+* an MSHR allocation never takes a line a live tracker entry holds,
+* a write-back or write-through reservation never takes a line an MSHR or a
+  live tracker entry holds, so one line never has a fetch and a write, or two
+  writes, outstanding on AXI,
+* a tag write to a way that a live MSHR has reserved keeps that MSHR's line
+  in it.
+
+An install is a tag write of a valid word into a way that did not hold the
+same line valid, so hit, join and clean writes do not count as installs.
+ECC repair writes are not checked.
 
 Harness rules
 -------------
@@ -128,6 +266,12 @@ The assumptions are the unit contract and nothing more, except where noted.
   its outcome in that cycle, with retry, wait kind and wait index free. Mesh
   traffic, hold, stall and wake events are free. The write-data read and free
   ports are idle, so no buffer entry is freed within the trace.
+* ``sfl_ingress_issue``: a request table of four entries accepts into a free
+  entry, an entry is ready only while live and not in flight, and an outcome
+  comes only for an entry in flight. Readiness is otherwise free, as are
+  stall, hold and maintenance. The run also asserts the invariants an
+  induction would need: both age matrices hold the live entries in a strict
+  order, and the checker's arrival model agrees with the ready matrix.
 * ``sfl_mshr_table``: an allocation takes the offered entry for a line that
   no live entry holds, and a join follows a successful recheck of the same
   entry, line and write flag. The fill engine claims on the head R beat of a
@@ -135,10 +279,15 @@ The assumptions are the unit contract and nothing more, except where noted.
   draining entry, the walk ends only on a draining entry and the release only
   on a writing one. For the induction the allocation is gated by the
   any-free level in place of the free count. The count task proves the two
-  equal within its depth.
+  equal within its depth, with the line rule dropped.
 * ``sfl_wbb``: allocations take the offered indices while both free counts
   are non-zero, P5 data comes once for each reserved entry, and a B comes
   once for each write request that completed. AXI ready is free.
+* ``sfl_tag_pipe``: the contracts listed under exclusive ownership. A B is
+  never for the tracker entry allocated in the same cycle.
+* ``sfl_fill_engine``: the rules listed under progress bounds. Data-array
+  ready and write-data grant are free.
+* ``sfl_maint``: every input is free.
 
 Checking the checks
 -------------------
@@ -156,6 +305,29 @@ each bug was found:
   join assertion is not proved (induction fails, result UNKNOWN).
 * ``sfl_wbb`` offering the tracker entry that is being allocated: the
   allocation assertion fails at step 2.
+
+The checks added with the progress and ownership proofs were run the same way,
+in BMC mode unless stated:
+
+* ``sfl_tag_commit`` taking no notice of a tracker hit: the write-through
+  assertion of the tag pipeline cut fails at step 8.
+* ``sfl_tag_commit`` without the MSHR hold term in its resource check: the
+  hold assertion (no other operation takes the last free MSHR) fails at step
+  5.
+* ``sfl_ingress_issue`` giving maintenance every slot it asks for: the
+  alternation assertion fails at step 3.
+* ``sfl_maint`` never clearing a pending tracker entry on its freed pulse: the
+  drain assertion is not proved (induction fails, result UNKNOWN). A BMC
+  cannot reach a drain, because the initialization sweep alone takes more than
+  2,048 cycles.
+* ``sfl_fill_engine`` popping only when the free credits exceed the head's
+  read count: the wait bound fails at step 17.
+
+The slice-level checker was not run against a planted fault. A second
+top-level build with the tracker-hit fault above was started and stopped,
+because the first build alone took well over an hour on the loaded host. The
+same fault is caught by the cut proof, whose rule the slice checker repeats
+on the real MSHR table and tracker.
 
 Concurrent forms in simulation
 ------------------------------
@@ -175,10 +347,18 @@ The concurrent assertions run in the unit testbenches with Verilator through
    * - ``tb_sfl_ingress_order.f``
      - ``sfl_ingress_order_chk``, ``sfl_credit_return_chk``,
        ``sfl_age_matrix_rank_chk``, ``sfl_fifo_order_chk``
+   * - ``tb_sfl_ingress_issue_progress.f``
+     - ``sfl_ingress_issue_progress_chk``
    * - ``tb_sfl_mshr_table.f``
      - ``sfl_mshr_table_chk``, ``sfl_fifo_order_chk``
+   * - ``tb_sfl_fill_engine_progress.f``
+     - ``sfl_fill_engine_progress_chk``
    * - ``tb_sfl_wbb_life.f``
      - ``sfl_wbb_life_chk``, ``sfl_fifo_order_chk``
+   * - ``tb_sfl_tag_pipe_own.f``
+     - ``sfl_tag_pipe_own_chk``
+   * - ``tb_sfl_maint_drain.f``
+     - ``sfl_maint_drain_chk``
 
 The set interlock is also asserted in ``sfl_ingress_chk``, which the ingress
 testbench binds on its own. The MSHR pair compare runs over every pair of
@@ -188,17 +368,23 @@ the proof.
 Not proved
 ----------
 
-* Exclusive line ownership across the slice. The table keeps lines apart
-  only if the pipe never allocates a line that an MSHR holds. That rule rests
-  on the P1 lookup, the P3 recheck and the set interlock together, and the tag
-  pipeline is too large for these engines. It is covered by the Murphi
-  cycle model and by simulation.
-* Unbounded results for ingress and the write-back buffer. k-induction on
-  ``sfl_wbb`` fails without further invariants on the send queue, and the
-  ingress BMC becomes slow past ten steps.
-* The MSHR free count beyond twelve steps. The count compare over 64 entries
-  defeats induction.
-* Progress bounds, such as a woken entry being picked within a number of
-  cycles, and the starvation rule of the pipe.
+* Unbounded results for ingress and the write-back buffer, and the MSHR free
+  count beyond twelve steps. We tried both again: k-induction of the free
+  count with the lines left free (yices) did not finish in 15 minutes, and
+  abc pdr reached frame 21 in 15 minutes without a result. The ingress and
+  write-back runs were not deepened.
+* The issue bound for every depth. With the helper invariants listed under
+  harness rules, 2-induction of the issue harness did not finish within 15
+  minutes on the loaded host, so the bound is proved for twelve steps, which
+  covers every wait that starts in the first few cycles after reset with up
+  to four entries.
+* The set interlock as an unbounded property, which the ownership proof
+  assumes. It is proved for ten steps in ingress and checked in simulation.
+* A second tracker entry for a line already in the tracker, from a victim or a
+  clean. The cut leaves tag RAM contents free, so this is checked only in
+  simulation by ``sfl_slice_own_chk``.
+* That a retried entry is issued again. The starvation hold is proved in the
+  pipe, and the issue bound holds only while the entry is ready, so an entry
+  whose wait event never comes is not covered.
 * Write-data pairing in ingress (the k-th flit with the k-th write), the fill
-  engine walk, and the response unit queues.
+  engine walk order, and the response unit queues.

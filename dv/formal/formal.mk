@@ -15,7 +15,8 @@ FORMAL_PROOFS := fifo__depth4 fifo__depth3 fifo__depth1 \
 	credit__credits4 credit__credits32 \
 	age_matrix__n4 age_matrix__n5 \
 	mshr_table__prove mshr_table__count \
-	wbb__bmc ingress__bmc
+	wbb__bmc ingress__bmc \
+	tag_pipe__prove ingress_issue__bmc fill_engine__prove maint__prove
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
 # The same properties as concurrent assertions, bound into the unit testbenches.
