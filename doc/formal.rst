@@ -29,6 +29,15 @@ failed, undecided (UNKNOWN) or timed-out proof fails the target. ``make
 formal-sim`` builds and runs the unit testbenches with the concurrent forms
 bound in. Work folders go to ``build/formal``.
 
+The last full run was made with ``FORMAL_TIMEOUT=1500`` on the shared host at
+a load average of 35 to 55 on 8 cores. Every proof passed except
+``fifo__depth4``, which stopped on a SymbiYosys status-database I/O error
+when two tasks of one ``.sby`` file started together, and passed when run
+again on its own. Under that load four proofs ran past 420 s (``credits32``
+497 s, ``wbb`` 623 s, the MSHR table induction 1,116 s and the issue bound
+439 s), so the default timeout holds only on a machine that is not shared.
+The run has not been timed on an idle 2-core machine.
+
 Sizes
 -----
 
@@ -55,11 +64,11 @@ Properties
 
 The induction and PDR results hold for every depth. A BMC result holds for
 every trace of the stated number of steps, counting the reset cycle as the
-first. Run times are wall-clock times of single runs on a shared host under
-heavy load, and will be shorter on an idle machine. The first seven rows were
-timed at a load average of about 30 on 8 cores, and the last four at 40 to 55,
-where a solver got about a fifth of a core (the issue BMC used 79 s of CPU in
-its 441 s).
+first. Run times are wall-clock times on a shared host under heavy load, and
+will be shorter on an idle machine. The first seven rows were timed at a load
+average of about 30 on 8 cores. The last four are from the full run described
+above, where a solver at times got a fifth of a core (the issue BMC used 79 s
+of CPU in 441 s when run alone).
 
 .. list-table::
    :header-rows: 1
@@ -138,7 +147,7 @@ its 441 s).
        commits.
      - smtbmc bitwuzla, 2-induction
      - proved
-     - 152 s
+     - 109 s
    * - ``sfl_ingress_issue``, 32 entries of which four are filled
      - Maintenance never takes two enabled slots in a row while a request is
        ready. A ready entry is issued within 2(k + 1) enabled slots, where k
@@ -147,7 +156,7 @@ its 441 s).
        wait becomes ready again.
      - smtbmc bitwuzla
      - BMC, 12 steps
-     - 441 s
+     - 439 s
    * - ``sfl_fill_engine``
      - The R beat at the head of the fill engine is popped within 16
        consecutive cycles in which every output of the engine is taken.
@@ -155,7 +164,7 @@ its 441 s).
        pushed, and held by the queue add up to 8).
      - smtbmc bitwuzla, 18-induction
      - proved
-     - 95 s
+     - 28 s
    * - ``sfl_maint``, full size
      - During a clean's drain the engine waits for exactly the tracker entries
        that were live in the last walk cycle and have not been freed since. The
@@ -163,7 +172,7 @@ its 441 s).
        earlier.
      - smtbmc bitwuzla, 2-induction
      - proved
-     - 29 s
+     - 2 s
 
 The ingress run also carries the credit checker on both mesh channels and the
 rank checker on both age matrices, with the real table and buffer frees in
@@ -253,6 +262,12 @@ write of the real slice:
 An install is a tag write of a valid word into a way that did not hold the
 same line valid, so hit, join and clean writes do not count as installs.
 ECC repair writes are not checked.
+
+The top-level harness was built with this list (``make -f dv/top/top.mk``) and
+every one of its 44 cases passed with seed 1, with all checkers on. The
+harness fails a case on any assertion message, so none of these rules fired.
+The binary was built before the checker file was reformatted with Verible,
+which changed only its layout.
 
 Harness rules
 -------------
