@@ -190,8 +190,8 @@ each condition is written as an assumption or built into the checker's count.
   low. An entry older than the waiting one that is picked once cannot be
   picked again in the same wait, so a retry that comes back ready at once
   restarts the wait. Maintenance takes at most every other enabled slot while
-  a request is ready, so the wait is below 2(k + 1) slots. With the full
-  table that is 64 slots.
+  a request is ready, so the wait is below 2(k + 1) slots, which is 64 slots
+  for a full table. The proof runs with four entries.
 * Starvation hold. The hold makes every other operation see one MSHR (or one
   write-back and tracker entry) fewer, so once an entry of the class frees it
   stays free until the holding entry reaches P3 again, and there it does not
@@ -205,7 +205,8 @@ each condition is written as an assumption or built into the checker's count.
   the head), gives every entry one to eight targets of which exactly its read
   count are reads, and frees a response slot only after its push. Cycles that
   are not fair restart the count, so the bound holds from any state those
-  cycles leave.
+  cycles leave. A BMC with the bound set to 12 finds a wait of 12 fair
+  cycles, so the worst case lies between 12 and 15.
 * Clean drain. No assumption is made on tracker events. The bound is one
   cycle after the freed pulse of the last awaited tracker entry, which is the
   cycle after its B response. That every B arrives is the AXI slave's part of
