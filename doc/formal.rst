@@ -33,10 +33,11 @@ The last full run was made with ``FORMAL_TIMEOUT=1500`` on the shared host at
 a load average of 35 to 55 on 8 cores. Every proof passed except
 ``fifo__depth4``, which stopped on a SymbiYosys status-database I/O error
 when two tasks of one ``.sby`` file started together, and passed when run
-again on its own. Under that load four proofs ran past 420 s (``credits32``
-497 s, ``wbb`` 623 s, the MSHR table induction 1,116 s and the issue bound
-439 s), so the default timeout holds only on a machine that is not shared.
-The run has not been timed on an idle 2-core machine.
+again on its own. The run took 36 minutes and 18.7 minutes of CPU. Under that
+load five proofs ran past 420 s (``credits32`` 497 s, ``wbb`` 623 s, ingress
+799 s, the MSHR table induction 1,116 s and the issue bound 439 s), so the
+default timeout holds only on a machine that is not shared. The run has not
+been timed on an idle 2-core machine.
 
 Sizes
 -----
