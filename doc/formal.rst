@@ -23,21 +23,20 @@ every line or entry.
 Running
 -------
 
-``make formal`` runs every proof, two at a time (``FORMAL_JOBS``). A proof
-passes only when SymbiYosys reports PASS within ``FORMAL_TIMEOUT`` (420 s). A
-failed, undecided (UNKNOWN) or timed-out proof fails the target. ``make
-formal-sim`` builds and runs the unit testbenches with the concurrent forms
-bound in. Work folders go to ``build/formal``.
+``make formal`` runs every proof, ``JOBS`` at a time (``FORMAL_JOBS``). A
+proof passes only when SymbiYosys reports PASS within ``FORMAL_TIMEOUT``
+(900 s). A failed, undecided (UNKNOWN) or timed-out proof fails the target.
+``make formal-sim`` builds and runs the unit testbenches with the concurrent
+forms bound in. Work folders go to ``build/formal``, one for each task,
+because two tasks of one ``.sby`` file that share a prefix also share its
+status database, and SymbiYosys then stops with a database I/O error when both
+start at once.
 
-The last full run was made with ``FORMAL_TIMEOUT=1500`` on the shared host at
-a load average of 35 to 55 on 8 cores. Every proof passed except
-``fifo__depth4``, which stopped on a SymbiYosys status-database I/O error
-when two tasks of one ``.sby`` file started together, and passed when run
-again on its own. The run took 36 minutes and 18.7 minutes of CPU. Under that
-load five proofs ran past 420 s (``credits32`` 497 s, ``wbb`` 623 s, ingress
-799 s, the MSHR table induction 1,116 s and the issue bound 439 s), so the
-default timeout holds only on a machine that is not shared. The run has not
-been timed on an idle 2-core machine.
+A full run on the shared host, at a load average of 35 to 55 on 8 cores and
+with the shared prefixes, took 36 minutes and 18.7 minutes of CPU. Under that
+load the slowest proofs took ``credits32`` 497 s, ``wbb`` 623 s, ingress
+799 s, the MSHR table induction 1,116 s and the issue bound 439 s. The times
+of the CI run are in the README.
 
 Sizes
 -----

@@ -1,15 +1,16 @@
 # FORMAL PROOFS
 # Every <file>__<task> below is one SymbiYosys task of dv/formal/<file>.sby. A task passes only
 # when SymbiYosys reports PASS within FORMAL_TIMEOUT seconds; a failed, undecided or timed-out
-# proof fails the target.
+# proof fails the target. Each task gets a work folder of its own, because two tasks of one
+# .sby file sharing a prefix also share its status database, which fails when both start at once.
 BUILD ?= build
 VERILATOR ?= verilator
 TEST_TIMEOUT ?= 900
 SBY ?= sby
 FORMAL_MK := $(lastword $(MAKEFILE_LIST))
 FORMAL_BUILD ?= $(BUILD)/formal
-FORMAL_TIMEOUT ?= 420
-FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 900
+FORMAL_JOBS ?= $(or $(JOBS),2)
 
 FORMAL_PROOFS := fifo__depth4 fifo__depth3 fifo__depth1 \
 	credit__credits4 credit__credits32 \
@@ -52,13 +53,13 @@ $(FORMAL_BUILD)/results/%.result: FORCE
 	@mkdir -p $(@D)
 	@name=$(word 1,$(subst __, ,$*)); task=$(word 2,$(subst __, ,$*)); \
 	start=$$(date +%s); \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_BUILD)/$$name dv/formal/$$name.sby $$task \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(FORMAL_BUILD)/$* dv/formal/$$name.sby $$task \
 	  > $(FORMAL_BUILD)/$*.log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
-	if grep -q 'DONE (PASS' $(FORMAL_BUILD)/$${name}_$${task}/logfile.txt 2>/dev/null; then \
+	if grep -q 'DONE (PASS' $(FORMAL_BUILD)/$*_$${task}/logfile.txt 2>/dev/null; then \
 	  echo PASS > $@; echo "PASS formal/$* ($${seconds} s)"; \
 	else \
-	  echo FAIL > $@; echo "FAIL formal/$* ($${seconds} s, log in $(FORMAL_BUILD)/$${name}_$${task})"; \
+	  echo FAIL > $@; echo "FAIL formal/$* ($${seconds} s, log in $(FORMAL_BUILD)/$*_$${task})"; \
 	fi
 
 $(FORMAL_BUILD)/results/sim_%.result: FORCE
