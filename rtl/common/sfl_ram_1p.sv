@@ -35,7 +35,6 @@ module sfl_ram_1p #(
     localparam int unsigned WIDE_COLUMNS = (WIDTH - NARROW * REMAINDER_W + WIDE_W - 1) / WIDE_W;
     localparam int unsigned TILED_W = WIDE_COLUMNS * WIDE_W + NARROW * NARROW_W;
     localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-    localparam int unsigned TILES = ROWS * (WIDE_COLUMNS + NARROW);
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
     logic [MACRO_ADDR_W-1:0] macro_addr;

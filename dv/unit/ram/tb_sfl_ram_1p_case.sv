@@ -36,8 +36,10 @@ module tb_sfl_ram_1p_case #(
 `ifdef SFL_ASAP7_MACROS
   if (EXPECTED_TILES != 0) begin : g_expect_macro
     initial begin
-      if (u_dut.g_macro.TILES != EXPECTED_TILES) begin
-        $display("FAIL ram_1p %0dx%0d: %0d tiles, want %0d", DEPTH, WIDTH, u_dut.g_macro.TILES,
+      if (u_dut.g_macro.ROWS * (u_dut.g_macro.WIDE_COLUMNS + u_dut.g_macro.NARROW) != EXPECTED_TILES)
+      begin
+        $display("FAIL ram_1p %0dx%0d: %0d tiles, want %0d", DEPTH, WIDTH,
+                 u_dut.g_macro.ROWS * (u_dut.g_macro.WIDE_COLUMNS + u_dut.g_macro.NARROW),
                  EXPECTED_TILES);
         errors++;
       end
