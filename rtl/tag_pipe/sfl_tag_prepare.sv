@@ -27,6 +27,7 @@ module sfl_tag_prepare
   // WAY STATE
   way_mask_t way_valid;
   way_mask_t way_dirty;
+  way_mask_t hit_onehot;
   way_t      hit_way;
   tag_word_t hit_word;
   way_t      maint_way;
@@ -39,10 +40,22 @@ module sfl_tag_prepare
     end
   end
 
-  assign hit_way = lowest_way(stage_p2.match);
-  assign hit_word = stage_p2.word[hit_way];
-  assign maint_way = (op.maint.kind == MOP_ADDR) ? hit_way : op.maint.way;
-  assign maint_word = stage_p2.word[maint_way];
+  // lowest matching way as an AND-OR select, not a priority mux chain
+  always_comb begin
+    logic lower_match;
+    lower_match = 1'b0;
+    hit_way = '0;
+    hit_word = '0;
+    for (int w = 0; w < Ways; w++) begin
+      hit_onehot[w] = stage_p2.match[w] && !lower_match;
+      lower_match = lower_match || stage_p2.match[w];
+      hit_way = hit_way | (hit_onehot[w] ? way_t'(w) : '0);
+      hit_word = hit_word | (hit_onehot[w] ? stage_p2.word[w] : '0);
+    end
+  end
+
+  assign maint_way  = (op.maint.kind == MOP_ADDR) ? hit_way : op.maint.way;
+  assign maint_word = (op.maint.kind == MOP_ADDR) ? hit_word : stage_p2.word[op.maint.way];
 
   // NEW WORD
   // The branch that writes a tag is known here, so only the way waits for P3.
@@ -92,7 +105,7 @@ module sfl_tag_prepare
     prepare_commit_p2.way_dirty = way_dirty;
     prepare_commit_p2.hit = hit;
     prepare_commit_p2.hit_way = hit_way;
-    prepare_commit_p2.hit_onehot = hit ? (way_mask_t'(1) << hit_way) : '0;
+    prepare_commit_p2.hit_onehot = hit_onehot;
     prepare_commit_p2.maint_way = maint_way;
     prepare_commit_p2.maint_onehot = way_mask_t'(1) << maint_way;
     prepare_commit_p2.hit_write = hit && (!kind.read || !hit_word.reused);
