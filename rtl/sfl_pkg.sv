@@ -360,10 +360,10 @@ package sfl_pkg;
     part_t dec_part;
     logic  dec2_valid;  // way dropped for an uncorrectable tag error
     part_t dec2_part;
-    logic  miss_valid;  // primary miss
-    part_t miss_part;
-    logic  leader_learned;
-    logic  leader_srrip;
+    logic                  miss_valid;      // primary miss
+    part_t                 miss_part;
+    logic [Partitions-1:0] leader_learned;  // partitions the missed set leads for
+    logic [Partitions-1:0] leader_srrip;
   } occupancy_update_t;
 
   typedef struct packed {
@@ -379,7 +379,7 @@ package sfl_pkg;
     part_t                requester;
     logic                 learned;
     logic                 may_bypass;      // read miss under the learned policy with bypass enabled
-    logic [3:0]           bypass_value;    // predicted value clamped at 8
+    logic [3:0]           bypass_value;    // 8 from a predicted distance of 96, else 0
     way_mask_t            way_valid;       // tag valid after ECC
     part_t [Ways-1:0]     owner;
     repl_way_t [Ways-1:0] repl;
@@ -503,6 +503,10 @@ package sfl_pkg;
   localparam int unsigned ErrIndexBits = (SetBits > PredIndexBits) ? SetBits : PredIndexBits;
   typedef logic [ErrIndexBits-1:0] err_index_t;
 
+  // corrected tag words of one set or granules of one line
+  localparam int unsigned CeCountBits = 5;
+  typedef logic [CeCountBits-1:0] ce_count_t;
+
   typedef struct packed {
     logic                  valid;
     err_kind_e             kind;
@@ -513,6 +517,8 @@ package sfl_pkg;
     logic [7:0]            detail;    // see below
     logic                  dirty_loss;
     logic                  occ_suspect;
+    ce_count_t             ce_count;  // words or granules corrected, any tag or data kind
+    logic                  multiple;  // an uncorrectable event met a further error
   } err_event_t;
 
   // detail field by kind: ERR_DATA_UE the granule mask; ERR_AXI_* {channel, resp}
@@ -575,6 +581,7 @@ package sfl_pkg;
     logic [7:0]            detail;
     logic                  dirty_loss;
     logic                  occ_suspect;
+    logic                  multiple;
     logic                  overflow;  // a further error arrived while the record was full
   } err_record_t;
 
@@ -584,6 +591,11 @@ package sfl_pkg;
     logic [15:0]         tag_ce_count;
     logic [15:0]         data_ce_count;
   } err_status_t;
+
+  typedef struct packed {
+    logic [15:0] train;   // update pairs lost to a full training queue
+    logic [15:0] access;  // sampled accesses lost to a full input queue
+  } sampler_drops_t;
 
   typedef struct packed {
     logic [ErrKinds-1:0] status_clear;  // write-one-to-clear pulses
@@ -640,8 +652,12 @@ package sfl_pkg;
     return (reuse[6:3] > 4'd7) ? etr_t'(7) : etr_t'(reuse[6:3]);
   endfunction
 
+  // Only a distance of 96 or more bypasses. A signature whose samples mix short and long reuse
+  // trains to the middle, and its lines must still be able to come in.
+  localparam reuse_t BypassMinReuse = reuse_t'(96);
+
   function automatic logic [3:0] reuse_to_bypass_value(reuse_t reuse);
-    return (reuse[6:3] > 4'd8) ? 4'd8 : reuse[6:3];
+    return (reuse >= BypassMinReuse) ? 4'd8 : 4'd0;
   endfunction
 
   function automatic logic is_sampled_set(set_t set, logic [SetBits-7:0] key);

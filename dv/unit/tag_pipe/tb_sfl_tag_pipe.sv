@@ -196,10 +196,7 @@ module tb_sfl_tag_pipe
   endfunction
 
   function automatic logic [3:0] bypass_of(reuse_t reuse);
-    int value;
-    value = int'(reuse) / 8;
-    if (value > 8) value = 8;
-    return 4'(value);
+    return (int'(reuse) >= 96) ? 4'd8 : 4'd0;
   endfunction
 
   // OPERATION RECORD THROUGH THE STAGES
@@ -628,8 +625,10 @@ module tb_sfl_tag_pipe
           done = 1;
           exp_part.miss_valid = 1;
           exp_part.miss_part = r.part;
-          exp_part.leader_learned = is_learned_leader(r.set, r.part) && !r.srrip_force;
-          exp_part.leader_srrip = is_srrip_leader(r.set, r.part) && !r.srrip_force;
+          for (int p = 0; p < int'(Partitions); p++) begin
+            exp_part.leader_learned[p] = is_learned_leader(r.set, part_t'(p)) && !r.srrip_force;
+            exp_part.leader_srrip[p] = is_srrip_leader(r.set, part_t'(p)) && !r.srrip_force;
+          end
           repl_kind = 3;
           if (need_mshr) begin
             exp_mshr.valid = 1;
@@ -870,6 +869,9 @@ module tb_sfl_tag_pipe
       check(pipe_err_event.addr == line_from_tag(raw.tag, r.set), "tag UE address");
       check(pipe_err_event.dirty_loss == (raw.valid || raw.dirty), "tag UE dirty loss");
       check(pipe_err_event.occ_suspect == raw.valid, "tag UE occupancy suspect");
+      check(int'(pipe_err_event.ce_count) == $countones(ce), "corrected words beside a tag UE");
+      check(pipe_err_event.multiple == ($countones(ue) > 1 || ce != '0), "tag UE multiple flag");
+      if ($countones(ue) > 1 || ce != '0) count_outcome["tag_ue_multiple"]++;
       exp_part.dec2_valid = raw.valid;
       exp_part.dec2_part  = raw.partition;
       count_outcome["tag_ue"]++;
@@ -879,8 +881,8 @@ module tb_sfl_tag_pipe
       check(pipe_err_event.valid && pipe_err_event.kind == ERR_TAG_CE, "tag CE event");
       check(pipe_err_event.way == way_t'(cw) && pipe_err_event.set == r.set, "tag CE place");
       check(pipe_err_event.addr == line_from_tag(model_word[s][cw].tag, r.set), "tag CE address");
-      check($countones(pipe_err_event.detail) == (($countones(ce) > 8) ? 8 : $countones(ce)),
-            "tag CE count");
+      check(int'(pipe_err_event.ce_count) == $countones(ce), "tag CE count");
+      if ($countones(ce) > 8) count_outcome["tag_ce_over_eight"]++;
       count_outcome["tag_ce"]++;
     end else if (unknown && done) begin
       check(pipe_err_event.valid && pipe_err_event.kind == ERR_MESH_OPCODE, "opcode error event");
