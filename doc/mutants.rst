@@ -85,6 +85,11 @@ still exists. Seven lines had moved by one to ten lines by the time of the
 last run (M05, M12, M15, M23, M24, M26 and M28) and were followed by their
 text.
 
+When the new tag word moved to P2, the line of M18 moved with its text into
+``sfl_tag_prepare.sv``, and the row now names that file. The texts of M07
+and M13 occur more than once in ``sfl_tag_commit.sv``, so their rows give the
+new line numbers of the same statements.
+
 - 27 faults are killed. Two of them needed a different test than the one
   drawn, and the table now names it.
 - 2 faults are proved equivalent by eqy (M20, M23).
@@ -258,7 +263,7 @@ CI machine.
      - killed
    * - M18
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:99``
+     - ``tag_pipe/sfl_tag_prepare.sv:73``
      - ``install_word.reused = 1'b0;``
      - ``install_word.reused = 1'b1;``
      - control
