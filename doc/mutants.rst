@@ -175,7 +175,7 @@ CI machine.
      - killed
    * - M07
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:348``
+     - ``tag_pipe/sfl_tag_commit.sv:340``
      - ``retry = 1'b1;``
      - ``retry = 1'b0;``
      - control
@@ -223,7 +223,7 @@ CI machine.
      - killed
    * - M13
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:357``
+     - ``tag_pipe/sfl_tag_commit.sv:349``
      - ``to_writeback = 1'b1;``
      - ``to_writeback = 1'b0;``
      - control
