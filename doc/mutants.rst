@@ -60,8 +60,9 @@ level once for all its cases. Baselines and rows share one pool of
 ``JOBS / 2`` workers, each building with two jobs.
 
 When ccache is installed, the Makefile turns it on for every Verilator build.
-A mutant then recompiles only the generated files that its changed line
-alters, and the Verilator runtime is compiled once per set of flags.
+Mutant builds do without precompiled headers, so the generated files that a
+mutant leaves unchanged come from the cache of its baseline build, and the
+Verilator runtime is compiled once per set of flags.
 
 - A row whose test fails on the unchanged copy is not run and fails the run.
 - A fault is killed when its test fails. The testbench's cycle watchdog

@@ -1,0 +1,128 @@
+Continuous integration
+======================
+
+CI runs ``.ci/run``, which checks that every tool is present, installs the
+Debian packages it lacks and then runs one make command:
+
+.. code-block:: none
+
+   make lint elab test quality coverage formal formal-sim mutants
+
+Verilator, slang, Yosys with ``read_slang``, SymbiYosys, eqy, bitwuzla and
+``verible-verilog-format`` are not packaged by Debian in the versions we use,
+so the script stops with an error naming the tool when one is missing. ccache
+is installed from Debian.
+
+Builds
+------
+
+We build each design once per set of flags and let the targets share the
+results.
+
+- ``make lint`` runs Verilator and slang on every build in ``rtl/*.f`` and
+  checks that every file under ``rtl`` is unchanged by
+  ``verible-verilog-format`` with its default style. The lint tops run with
+  ``-k``, so a format difference does not hide a lint error.
+- ``make test`` builds every unit test and the top-level harness once, with
+  assertions, the bound checkers, line and user coverage and the cover-point
+  modules. The top level is verilated and compiled while the unit tests build
+  and run.
+- ``make coverage`` depends on ``make test`` and only merges and checks the
+  data those runs wrote. When both targets are named on one command line, as
+  in CI, the tests run once.
+- ``make quality`` builds its own 256-set harness, because the set count is a
+  build parameter.
+- ``make formal-sim`` and ``make mutants`` build without coverage.
+- ``make mutants`` builds each mutant only into the test named in its row. A
+  unit mutant builds one unit testbench, and a top-level mutant builds the
+  harness once for its case.
+
+Verilator is run with ``--output-split-cfuncs 2000`` for the unit tests and
+the top level. Without it the data array's bank writes form one ordered
+function of about 40,000 lines, which GCC compiled for over ten minutes at
+``-O2`` and which held up every top-level build. The top level is compiled at
+``-O1``, with ``-O0`` for code that runs once. An ``-O`` flag in ``CFLAGS``
+must be avoided, because it overrides the level of every file class.
+
+The top-level harness without coverage, compiled one file at a time with the
+CPU time of each compile added up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - C++ CPU time
+     - Longest file
+   * - unsplit, ``-O2`` (before)
+     - not measured
+     - over 13 minutes (seen on a build of the main branch)
+   * - split at 2,000 statements, ``-O2`` everywhere
+     - 395 s
+     - 37 s
+   * - split at 2,000 statements, ``-O1``, ``-O0`` for code that runs once
+     - 201 s
+     - 19 s
+
+Verilating the harness took another 47 s of CPU time. The 44 top-level cases
+took 203 s of CPU time from the ``-O2`` build, and 22 of them took 21% longer
+from the ``-O1`` build (124 s against 102 s), so the lower level saves about
+150 s per build of the top level and its cases. These figures come from a
+build by hand with the flags of ``dv/top/top.mk``, not from a make target.
+
+When ccache is on the path, the Makefile sets ``OBJCACHE=ccache`` for every
+Verilator build, with the cache in ``build/ccache``. The Verilator runtime is
+then compiled once per set of flags instead of once per test. GCC's
+precompiled headers differ from build to build, so a file compiled with one
+never hits the cache in another build. The mutant runner therefore builds
+without them, and the generated files that a mutant leaves unchanged come from
+the cache. A mutant that changes the model's header (a width, for example)
+still recompiles every file.
+
+Run time
+--------
+
+The figures below were taken with ``JOBS`` at its default of 8, on the shared
+8-core host while other work kept it loaded. ``make elab`` ran beside
+``make test``. The
+load average is the one-minute figure at the start and at the end. CPU time is
+the user and system time of the target and every process it started. The
+2-core column is CPU time divided by two, an estimate and not a measurement,
+because the host was too loaded for a run pinned to two cores to mean
+anything.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Wall time
+     - CPU time
+     - Load average
+     - 2 cores (estimate)
+   * - ``make lint``
+     - 631 s
+     - 106 s
+     - 34 to 40
+     - 1 minute
+   * - ``make elab``
+     - 284 s
+     - 214 s
+     - 50 to 45
+     - 2 minutes
+
+``make lint`` failed, as it must until ``rtl/sfl_slice.sv`` and
+``rtl/sfl_pkg.sv`` are formatted, and still linted every top.
+
+We have no complete figure yet for the other targets.
+
+- ``make test`` with a cold compiler cache built the top-level harness with
+  coverage in 1,416 s of wall time at a load average near 40 (Verilator
+  reported 60 s of CPU time for verilating it). Five top-level cases then hit
+  the 300 s wall-clock limit while eight cases ran beside eight unit builds on
+  the loaded host. ``perf_stream_miss``, run again alone from the same binary,
+  passed in 26 s of CPU time with the same figure as before (30.26 bytes per
+  cycle). The run did not finish.
+- ``make mutants`` with two rows (M19 and M27, ``JOBS=4``) took 674 s of wall
+  time and 178 s of CPU time at a load average near 45. A full run was
+  stopped after its baselines, so there is no figure for the 30 rows.
+- ``make quality``, ``make formal`` and ``make formal-sim`` were not run
+  again, because this work does not change them.
