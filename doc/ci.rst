@@ -108,19 +108,32 @@ anything.
      - 214 s
      - 50 to 45
      - 2 minutes
+   * - ``make test``
+     - 2,897 s
+     - 3,076 s
+     - 48 to 11
+     - 26 minutes
+   * - ``make coverage``, after ``make test``
+     - 2.4 s
+     - 2.4 s
+     - 11
+     - under 1 minute
 
 ``make lint`` failed, as it must until ``rtl/sfl_slice.sv`` and
 ``rtl/sfl_pkg.sv`` are formatted, and still linted every top.
 
-We have no complete figure yet for the other targets.
+``make test`` ran with a cold compiler cache. It built the top-level harness
+with coverage in 1,416 s of wall time (Verilator reported 60 s of CPU time for
+verilating it), and the data array testbench was the last unit test to finish.
+Five top-level cases (``maint_clean_inval``, ``perf_hit_throughput``,
+``perf_stream_miss``, ``perf_stream_dirty``, ``perf_way_disable``) hit the
+300 s wall-clock limit while eight cases ran beside eight unit builds on the
+loaded host, and the run ended with 64 passed and 6 failed (the five and the
+top-level make result). ``perf_stream_miss``, run again alone from the same
+binary, passed in 26 s of CPU time with the same figure as before (30.26 bytes
+per cycle). The report of ``make coverage`` on that run counted 63 runs and
+gave 98.9% of line points, 99.6% of branch points and 89 of 89 cover points.
 
-- ``make test`` with a cold compiler cache built the top-level harness with
-  coverage in 1,416 s of wall time at a load average near 40 (Verilator
-  reported 60 s of CPU time for verilating it). Five top-level cases then hit
-  the 300 s wall-clock limit while eight cases ran beside eight unit builds on
-  the loaded host. ``perf_stream_miss``, run again alone from the same binary,
-  passed in 26 s of CPU time with the same figure as before (30.26 bytes per
-  cycle). The run did not finish.
 - ``make mutants`` with two rows (M19 and M27, ``JOBS=4``) took 674 s of wall
   time and 178 s of CPU time at a load average near 45. A full run was
   stopped after its baselines, so there is no figure for the 30 rows.
