@@ -3,21 +3,24 @@ VERILATOR ?= verilator
 SEED ?= 1
 
 QUALITY_BUILD := $(BUILD)/quality
-QUALITY_JOBS ?= 2
+QUALITY_JOBS ?= $(or $(JOBS),2)
 QUALITY_TIMEOUT ?= 600
 # 256-set build, so the traces of the model's quality table run at full length
 QUALITY_SET_BITS ?= 8
 
-QUALITY_SOURCES := dv/quality/sfl_quality_tb.cpp dv/top/sfl_top_tb.cpp dv/model/sfl_ref_model.cpp \
+QUALITY_SOURCES := dv/quality/sfl_quality_tb.cpp dv/top/sfl_top_tb.cpp dv/top/sfl_backdoor.cpp \
+	dv/model/sfl_ref_model.cpp \
 	dv/model/sfl_data_checker.cpp dv/model/sfl_trace_gen.cpp dv/model/sfl_policy_sim.cpp
 QUALITY_INCLUDES := dv/top dv/model sw/include
 QUALITY_FAMILIES := stream cyclic alternating aliased imbalanced stream_over_resident partition_mix
 QUALITY_LOGS := $(addprefix $(QUALITY_BUILD)/,$(addsuffix .log,$(QUALITY_FAMILIES)))
 
+# The same function split and optimization levels as the top-level harness
 QUALITY_FLAGS := --cc --exe --build --build-jobs $(QUALITY_JOBS) --assert -Wno-fatal \
 	--x-assign unique --x-initial unique +define+SFL_SET_BITS=$(QUALITY_SET_BITS) \
-	-CFLAGS "-O2 -std=c++17 -DSFL_QUALITY_SET_BITS=$(QUALITY_SET_BITS) $(addprefix -I,$(abspath $(QUALITY_INCLUDES)))" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+	--output-split-cfuncs 2000 \
+	-CFLAGS "-std=c++17 -DSFL_QUALITY_SET_BITS=$(QUALITY_SET_BITS) $(addprefix -I,$(abspath $(QUALITY_INCLUDES)))" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
 # Full size, outside CI. The traces are eight times longer and every family
 # takes three RTL runs, so a family may take most of an hour.
@@ -52,7 +55,7 @@ quality:
 quality-build:
 	@mkdir -p $(QUALITY_BUILD)
 	@echo "build quality harness ($(QUALITY_SET_BITS) set-index bits), log in $(QUALITY_BUILD)/build.log"
-	@$(VERILATOR) $(QUALITY_FLAGS) -f rtl/sfl_slice.f $(addprefix -f ,$(wildcard rtl/chk/sfl_slice_chk.f)) \
+	@$(VERILATOR) $(QUALITY_FLAGS) -f rtl/sfl_slice.f $(addprefix -f ,$(wildcard rtl/chk/sfl_slice_chk.f)) -f dv/top/sfl_backdoor.f \
 	  --top-module sfl_slice --Mdir $(QUALITY_BUILD)/obj -o sfl_quality $(abspath $(QUALITY_SOURCES)) \
 	  > $(QUALITY_BUILD)/build.log 2>&1 \
 	  || { echo "ERROR: quality harness build failed (log in $(QUALITY_BUILD)/build.log)"; exit 1; }

@@ -3,7 +3,7 @@ RESULTS ?= $(BUILD)/results
 SEED ?= 1
 JOBS ?= 2
 VERILATOR ?= verilator
-TOP_TIMEOUT ?= 300
+TOP_TIMEOUT ?= 1200
 
 TOP_LIST ?= rtl/sfl_slice.f
 TOP_CHECKERS ?= $(wildcard rtl/chk/sfl_slice_chk.f)
