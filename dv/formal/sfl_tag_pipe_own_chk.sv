@@ -34,10 +34,16 @@ module sfl_tag_pipe_own_chk
   logic       write_through_p3;
 
   assign set_p3 = stage_p3.base.base.set;
-  assign install_p3 = tag_write_p3.valid && tag_write_p3.word.valid &&
-      !(way_valid_p3[tag_write_p3.way] &&
-        stage_p3.base.word[tag_write_p3.way].tag == tag_write_p3.word.tag);
-  assign install_line_p3 = line_from_tag(tag_write_p3.word.tag, set_p3);
+  way_mask_t  same_line_p3;
+
+  for (genvar w = 0; w < Ways; w++) begin : g_same
+    assign same_line_p3[w] = way_valid_p3[w] &&
+        stage_p3.base.word[w].tag == tag_write_p3.code.word.tag;
+  end
+
+  assign install_p3 = |tag_write_p3.way_onehot && tag_write_p3.code.word.valid &&
+      !(|(tag_write_p3.way_onehot & same_line_p3));
+  assign install_line_p3 = line_from_tag(tag_write_p3.code.word.tag, set_p3);
   assign fetch_p3 = pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate;
   assign write_through_p3 = pipe_wbb_alloc_p3.valid && pipe_data_cmd_p3.write_through;
 
@@ -104,6 +110,14 @@ module sfl_tag_pipe_own_chk
         !(stage_p3.base.checked[w] && !stage_p3.base.ue[w] && stage_p3.base.word[w].valid &&
           stage_p3.base.word[w].tag == stage_p3.base.base.tag);
   end
+
+  // the P2 preparation rides with its stage record, so it is a function of that record
+  commit_prep_t prep_expect_p3;
+
+  sfl_tag_prepare u_prep_expect (
+      .stage_p2         (stage_p3.base),
+      .prepare_commit_p2(prep_expect_p3)
+  );
 
   line_addr_t                      watch_q;
   logic       [         Mshrs-1:0] mshr_held_q;
@@ -181,6 +195,7 @@ module sfl_tag_pipe_own_chk
   // induction helpers: the interlock, the decoded request class, and a missed lookup stays true
   // until P3
   always_comb if (rst_n) assert (sets_distinct);
+  always_comb if (rst_n) assert (!stage_p3.base.base.op.valid || stage_p3.prep == prep_expect_p3);
   always_comb if (rst_n) assert (stage_consistent(stage_p1));
   // a matching way is checked, free of uncorrectable errors, valid and holds the tag
   always_comb if (rst_n) assert (match_odd_p2 == '0 && match_odd_p3 == '0);

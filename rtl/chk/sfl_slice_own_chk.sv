@@ -7,8 +7,7 @@ module sfl_slice_own_chk
     // verilator lint_off UNUSEDSIGNAL
     input logic                             clk,
     input logic                             rst_n,
-    input logic                             tag_write_valid_p3,
-    input way_t                             tag_write_way_p3,
+    input way_mask_t                        tag_write_ways_p3,
     input tag_word_t                        tag_write_word_p3,
     input set_t                             tag_write_set_p3,
     input way_mask_t                        way_valid_p3,
@@ -24,12 +23,18 @@ module sfl_slice_own_chk
   // INSTALL AT P3
   // A tag write installs a line when the way did not already hold that line valid. Hit, join and
   // clean writes rewrite the line that is there, and an invalidate writes no line.
+  logic       tag_write_valid_p3;
+  way_mask_t  same_line_p3;
   logic       install_p3;
   line_addr_t install_line_p3;
 
+  for (genvar w = 0; w < Ways; w++) begin : g_same
+    assign same_line_p3[w] = way_valid_p3[w] && way_word_p3[w].tag == tag_write_word_p3.tag;
+  end
+
+  assign tag_write_valid_p3 = |tag_write_ways_p3;
   assign install_p3 = tag_write_valid_p3 && tag_write_word_p3.valid &&
-      !(way_valid_p3[tag_write_way_p3] &&
-        way_word_p3[tag_write_way_p3].tag == tag_write_word_p3.tag);
+      !(|(tag_write_ways_p3 & same_line_p3));
   assign install_line_p3 = line_from_tag(tag_write_word_p3.tag, tag_write_set_p3);
 
   // HOLDERS OF EACH LINE
@@ -48,7 +53,7 @@ module sfl_slice_own_chk
     assign mshr_holds_wb[i] = mshr_live[i] && table_fill_entries[i].addr == pipe_wbb_alloc_p3.addr;
     assign mshr_reserves_write[i] = mshr_live[i] && !table_fill_entries[i].bypass &&
         table_fill_entries[i].set == tag_write_set_p3 &&
-        table_fill_entries[i].way == tag_write_way_p3;
+        tag_write_ways_p3[table_fill_entries[i].way];
     assign mshr_line_kept[i] = tag_write_word_p3.valid && line_from_tag(
         tag_write_word_p3.tag, tag_write_set_p3
     ) == table_fill_entries[i].addr;
@@ -86,9 +91,8 @@ endmodule
 bind sfl_slice sfl_slice_own_chk u_sfl_slice_own_chk (
     .clk               (clk),
     .rst_n             (rst_sync_n),
-    .tag_write_valid_p3(u_tag_pipe.tag_write_p3.valid),
-    .tag_write_way_p3  (u_tag_pipe.tag_write_p3.way),
-    .tag_write_word_p3 (u_tag_pipe.tag_write_p3.word),
+    .tag_write_ways_p3 (u_tag_pipe.tag_write_p3.way_onehot),
+    .tag_write_word_p3 (u_tag_pipe.tag_write_p3.code.word),
     .tag_write_set_p3  (u_tag_pipe.ram_wr_set_p3),
     .way_valid_p3      (u_tag_pipe.way_valid_p3),
     .way_word_p3       (u_tag_pipe.stage_p3_q.base.word),
