@@ -93,6 +93,8 @@ void RefModel::reset() {
   access_count_.assign(sets(), 0);
   reserved_.assign(sets(), 0);
   uncorrectable_.assign(sets(), 0);
+  uncorrectable_raw_.clear();
+  predictor_poisoned_.clear();
   shadow_ = Config{};
   active_ = Config{};
   predictor_reset_value_ = kPredictorResetDefault;
@@ -281,6 +283,7 @@ void RefModel::age_srrip(unsigned set, uint16_t candidates) {
 void RefModel::train(unsigned index, uint8_t sample) {
   uint8_t old_value = predictor_[index];
   predictor_[index] = td_update(old_value, sample);
+  predictor_poisoned_.erase(index);
   if (log_training_) training_log_.push_back({index, sample, old_value, predictor_[index]});
 }
 
@@ -338,16 +341,25 @@ void RefModel::sampler_access(unsigned set, uint64_t line_addr, unsigned index) 
   sampled.timestamp = uint8_t(now + 1);
 }
 
+// One operation handles only the lowest uncorrectable way of its set. The
+// others stay invalid for hit and victim search until a later operation.
 void RefModel::clear_uncorrectable(unsigned set) {
-  uint16_t flagged = uncorrectable_[set];
+  uint16_t flagged = uncorrectable_[set] & uint16_t(~disabled_ways());
   if (!flagged) return;
-  for (unsigned way = 0; way < kWays; ++way) {
-    if (!((flagged >> way) & 1)) continue;
-    LineState& state = line(set, way);
-    if (state.valid && occupancy_[state.partition] > 0) --occupancy_[state.partition];
-    state = LineState{};
+  unsigned way = 0;
+  while (!((flagged >> way) & 1)) ++way;
+  LineState& state = line(set, way);
+  bool raw_valid = state.valid;
+  unsigned raw_partition = state.partition;
+  auto raw = uncorrectable_raw_.find(set * kWays + way);
+  if (raw != uncorrectable_raw_.end()) {
+    raw_valid = raw->second.first;
+    raw_partition = raw->second.second & 15;
+    uncorrectable_raw_.erase(raw);
   }
-  uncorrectable_[set] = 0;
+  if (raw_valid && occupancy_[raw_partition] > 0) --occupancy_[raw_partition];
+  state = LineState{};
+  uncorrectable_[set] &= uint16_t(~(1u << way));
 }
 
 void RefModel::count_miss(unsigned set, unsigned partition) {
@@ -403,6 +415,17 @@ void RefModel::inject_tag_uncorrectable(unsigned set, unsigned way) {
   uncorrectable_[set] |= uint16_t(1u << way);
 }
 
+void RefModel::inject_tag_uncorrectable(unsigned set, unsigned way, bool raw_valid,
+                                        uint8_t raw_partition) {
+  if (way_state_[way] == WayState::kDisabled) return;
+  uncorrectable_[set] |= uint16_t(1u << way);
+  uncorrectable_raw_[set * kWays + way] = {raw_valid, raw_partition};
+}
+
+uint8_t RefModel::predictor_lookup(unsigned index) const {
+  return predictor_poisoned_.count(index) ? predictor_reset_value_ : predictor_[index];
+}
+
 // MEMORY
 LineData RefModel::memory_line(uint64_t line_addr) const {
   auto found = memory_.find(line_addr);
@@ -443,7 +466,7 @@ Outcome RefModel::access(const Request& request) {
   Policy policy = policy_for(set, partition);
   bool prefetch = read && request.prefetch;
   unsigned index = predictor_index(partition, hit, request.signature, prefetch);
-  uint8_t distance = predictor_[index];
+  uint8_t distance = predictor_lookup(index);
   out.policy = policy;
   out.hit = hit;
   out.hit_way = hit_way;
@@ -501,9 +524,15 @@ Outcome RefModel::access(const Request& request) {
     return out;
   }
 
-  // Victim
+  // Victim. An uncorrectable way the operation did not handle is overwritten
+  // as an invalid one, and its owner's occupancy is left as it was.
   unsigned way = unsigned(choice.way);
   LineState& state = line(set, way);
+  if ((uncorrectable_[set] >> way) & 1) {
+    state = LineState{};
+    uncorrectable_[set] &= uint16_t(~(1u << way));
+    uncorrectable_raw_.erase(set * kWays + way);
+  }
   out.allocated = true;
   out.victim_way = choice.way;
   if (state.valid) {
@@ -554,6 +583,7 @@ MaintOutcome RefModel::maintain_line(unsigned set, unsigned way, bool clean, boo
   MaintOutcome out;
   LineState& state = line(set, way);
   if (!state.valid || way_state_[way] == WayState::kDisabled) return out;
+  if ((uncorrectable_[set] >> way) & 1) return out;
   if (state.dirty && clean) {
     MemoryWrite write{line_addr_of(state.tag, set), data(set, way), kAllBytes};
     out.memory_writes.push_back(write);
@@ -625,8 +655,8 @@ MaintOutcome RefModel::maintain(const MaintCommand& command) {
     case MaintOp::kInvalidateAll:
     case MaintOp::kCleanInvalidateAll:
       for (unsigned set = 0; set < sets(); ++set) {
-        clear_uncorrectable(set);
         for (unsigned way = 0; way < kWays; ++way) {
+          clear_uncorrectable(set);
           append(out, maintain_line(set, way, clean, invalidate));
         }
       }
@@ -644,6 +674,7 @@ MaintOutcome RefModel::maintain(const MaintCommand& command) {
       unsigned group = command.group & 3;
       for (unsigned i = 0; i < kPredictorGroupEntries; ++i) {
         predictor_[group * kPredictorGroupEntries + i] = predictor_reset_value_;
+        predictor_poisoned_.erase(group * kPredictorGroupEntries + i);
       }
       break;
     }

@@ -3,6 +3,7 @@
 #include <array>
 #include <cstdint>
 #include <functional>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -229,6 +230,12 @@ class RefModel {
   void way_disable_end(unsigned way);
   void set_reserved(unsigned set, unsigned way, bool reserved);
   void inject_tag_uncorrectable(unsigned set, unsigned way);
+  // As read through the backdoor: the raw valid bit and partition field of the
+  // damaged word decide which occupancy counter falls
+  void inject_tag_uncorrectable(unsigned set, unsigned way, bool raw_valid, uint8_t raw_partition);
+  uint16_t uncorrectable_ways(unsigned set) const { return uncorrectable_[set]; }
+  // Lookups of the entry return PRED_RESET_VALUE until it is next written
+  void inject_predictor_uncorrectable(unsigned index) { predictor_poisoned_.insert(index); }
 
   // POLICY FUNCTIONS
   Policy policy_for(unsigned set, unsigned partition) const;
@@ -250,6 +257,7 @@ class RefModel {
   LineData& data(unsigned set, unsigned way) { return data_[set * kWays + way]; }
   uint8_t& access_count(unsigned set) { return access_count_[set]; }
   uint8_t& predictor(unsigned index) { return predictor_[index]; }
+  uint8_t predictor_lookup(unsigned index) const;
   uint16_t& selector(unsigned partition) { return selector_[partition]; }
   uint32_t miss_count(unsigned partition) const { return miss_count_[partition]; }
   uint16_t occupancy(unsigned partition) const { return occupancy_[partition]; }
@@ -291,6 +299,8 @@ class RefModel {
   std::vector<uint8_t> access_count_;
   std::vector<uint16_t> reserved_;
   std::vector<uint16_t> uncorrectable_;
+  std::unordered_map<unsigned, std::pair<bool, uint8_t>> uncorrectable_raw_;  // set * ways + way
+  std::set<unsigned> predictor_poisoned_;
   std::array<uint8_t, kPredictorEntries> predictor_{};
   std::array<SamplerSet, kSampledSets> sampler_{};
   uint8_t sampler_key_ = 0;

@@ -528,6 +528,63 @@ static void test_invalid_priority() {
   check_eq(model.occupancy(3), 16, "uncorrectable tag: occupancy decremented then refilled");
 }
 
+// UNCORRECTABLE TAGS AND PREDICTOR ENTRIES
+static void test_uncorrectable() {
+  const unsigned bits = 6;
+  RefModel model(bits);
+  model.shadow().policy_mode = kModeForceSrrip;
+  model.commit();
+  fill_set(model, 0, 3, 100);
+
+  // One way per operation, the raw fields pick the counter
+  model.inject_tag_uncorrectable(0, 2, true, 5);
+  model.inject_tag_uncorrectable(0, 9, true, 3);
+  Outcome out = model.access(read_request(model.line_addr_of(109, 0), 3));
+  check(!out.hit && out.victim_way == 2, "lowest uncorrectable way handled and refilled");
+  check_eq(model.uncorrectable_ways(0), 1u << 9, "higher uncorrectable way left for later");
+  check_eq(model.occupancy(3), 17, "raw partition 5 at zero is not decremented, owner 3 gains");
+  check_eq(model.occupancy(5), 0, "decrement saturates at zero");
+  model.access(read_request(model.line_addr_of(100, 0), 3));
+  check_eq(model.uncorrectable_ways(0), 0, "second access handles the higher way");
+  check_eq(model.occupancy(3), 16, "raw partition 3 decremented");
+
+  // An invalid raw valid bit leaves every counter alone
+  model.inject_tag_uncorrectable(0, 4, false, 3);
+  model.access(read_request(model.line_addr_of(100, 0), 3));
+  check_eq(model.occupancy(3), 16, "raw valid clear: no decrement");
+
+  // Lookups of an uncorrectable entry read the reset value until it is written
+  unsigned index = model.predictor_index(0, false, 0x12, false);
+  model.predictor(index) = 100;
+  model.set_predictor_reset_value(24);
+  model.inject_predictor_uncorrectable(index);
+  check_eq(model.predictor_lookup(index), 24, "uncorrectable entry reads the reset value");
+  MaintCommand flush;
+  flush.op = MaintOp::kPredictorFlush;
+  flush.group = 0;
+  model.maintain(flush);
+  model.predictor(index) = 90;
+  check_eq(model.predictor_lookup(index), 90, "flush rewrites the entry");
+
+  // Planted poison is expected in reads of a dirty line, and refused on a clean one
+  DataChecker checker;
+  const uint64_t line = 0x1234;
+  check(!checker.poison_resident(line, 0x04), "poison refused on a line never written");
+  LineData data = pattern_line(line, 7);
+  checker.request(1, kOpWriteFull, line);
+  checker.write_data(1, data, kAllBytes);
+  checker.response(1, 1, LineData{}, false);
+  check(checker.poison_resident(line, 0x04), "poison taken on a dirty line");
+  LineData poisoned = data;
+  poisoned.poison = 0x04;
+  checker.request(2, kOpRead, line);
+  checker.response(0, 2, poisoned, false);
+  check_eq(checker.failures(), 0, "read with the planted granule poisoned passes");
+  checker.request(3, kOpRead, line);
+  checker.response(0, 3, data, false);
+  check_eq(checker.failures(), 1, "read without the planted poison fails");
+}
+
 // ELIGIBILITY
 static void test_eligibility() {
   const unsigned bits = 6;
@@ -1277,6 +1334,7 @@ int main() {
   test_etr_saturation_and_ties();
   test_learned_rules();
   test_invalid_priority();
+  test_uncorrectable();
   test_eligibility();
   test_training();
   test_sampler();
