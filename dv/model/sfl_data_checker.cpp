@@ -266,13 +266,12 @@ void DataChecker::fetch_failed(uint64_t line_addr, const LineData& memory) {
   }
 }
 
-// A clean line can be dropped and fetched again without its poison, so only
-// a line whose latest version has not reached memory is accepted.
-bool DataChecker::poison_resident(uint64_t line_addr, uint8_t granules) {
+bool DataChecker::poison_resident(uint64_t line_addr, uint8_t granules, bool clean_resident) {
   History& line = history(line_addr);
   size_t latest = line.base + line.versions.size() - 1;
   if (unknown_lines_.count(line_addr) || !line.open_reads.empty() ||
-      line.versions.size() - 1 != line.writes.size() || line.memory_version == latest) {
+      line.versions.size() - 1 != line.writes.size() ||
+      (line.memory_version == latest && !clean_resident)) {
     return false;
   }
   line.versions.back().poison |= granules;

@@ -51,11 +51,13 @@ class DataChecker {
   // The fetch of the line got an AXI read error. memory is the line memory
   // held, so the version the fetch read can be found.
   void fetch_failed(uint64_t line_addr, const LineData& memory);
-  // An uncorrectable data error was planted in the cached copy of a dirty
-  // line with nothing outstanding to it. From the latest version on, the
-  // granules are expected poisoned until a write covers them whole. False
-  // when the line is not known to be dirty or still has requests open.
-  bool poison_resident(uint64_t line_addr, uint8_t granules);
+  // An uncorrectable data error was planted in the cached copy of a line
+  // with nothing outstanding to it. From the latest version on, the granules
+  // are expected poisoned until a write covers them whole. A clean line can be
+  // dropped and fetched again without its poison, so it is taken only when
+  // the caller knows it stays resident (clean_resident). False when the line
+  // is refused or still has requests open.
+  bool poison_resident(uint64_t line_addr, uint8_t granules, bool clean_resident = false);
 
   // END OF TEST
   // After a full clean every written line in memory must equal its latest version.

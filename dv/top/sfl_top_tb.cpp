@@ -824,7 +824,9 @@ bool TopTb::finish() {
 static bool same_write(const AxiWrite& seen, const MemoryWrite& expected) {
   if (seen.line_addr != expected.line_addr || seen.strobe != expected.strobe) return false;
   if (seen.data.poison != expected.data.poison) return false;
+  // Bytes of a poisoned granule are not specified
   for (unsigned b = 0; b < kLineBytes; ++b) {
+    if ((expected.data.poison >> (b / 8)) & 1) continue;
     if (((expected.strobe >> b) & 1) && seen.data.bytes[b] != expected.data.bytes[b]) return false;
   }
   return true;
@@ -982,7 +984,7 @@ bool ExactRunner::maintain(const MaintCommand& command) {
   uint32_t done_bit = predictor ? SFL_MAINT_STATUS_PRED_DONE : SFL_MAINT_STATUS_CACHE_DONE;
   uint64_t start = tb_.cycle();
   uint32_t status = 0;
-  while (tb_.ok()) {
+  for (;;) {
     status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
     if (status & (done_bit | SFL_MAINT_STATUS_REFUSED)) break;
     if (tb_.cycle() - start > 200000) {
@@ -991,7 +993,7 @@ bool ExactRunner::maintain(const MaintCommand& command) {
     }
     tb_.step(8);
   }
-  bool good = tb_.ok();
+  bool good = (status & done_bit) != 0;
   std::string where = "maintenance command " + hex64(code);
   if (status & SFL_MAINT_STATUS_REFUSED) {
     tb_.fail(where + " refused");
