@@ -98,9 +98,8 @@ First review
      - counter underflow, interrupt storm
      - disabled ways are left out of tag checks, hit and victim search. The
        decrement needs the raw valid bit and saturates at zero.
-     - the tag pipeline unit test (double-bit tag errors with disabled ways).
-       The top-level harness cannot inject tag errors, so there is no
-       top-level test.
+     - ``top/dr9_stuck_tag_then_disable`` and the tag pipeline unit test
+       (double-bit tag errors with disabled ways)
    * - DR-10
      - A training update reads an entry before a predictor flush of its group
        and writes it after, leaving a stale value in a flushed group.

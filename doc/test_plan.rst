@@ -100,7 +100,8 @@ Features
        write-back entry so that maintenance retries for want of one
    * - tag and data ECC, poison
      - ``unit/tag_pipe/tb_sfl_tag_pipe``,
-       ``unit/data_array/tb_sfl_data_array``, ``top/axi_errors``
+       ``unit/data_array/tb_sfl_data_array``, ``top/axi_errors``, and the
+       cases under ECC and poison below
    * - mesh protocol errors
      - ``top/mesh_protocol_errors``, ``unit/ingress/tb_sfl_ingress``
    * - error records and interrupt
@@ -141,9 +142,112 @@ Corner cases
        ``top/dr10_flush_during_training``
      - ``cov_pred_flush_during_train``, ``cov_pred_train_dropped``
    * - an uncorrectable tag error during victim search
-     - ``unit/tag_pipe/tb_sfl_tag_pipe`` (random tag errors). Not covered
-       yet at the top level, where no case injects tag errors.
+     - ``unit/tag_pipe/tb_sfl_tag_pipe`` (random tag errors),
+       ``top/ecc_victim_ue_srrip``, ``top/ecc_victim_ue_learned``
      - ``cov_tag_ue_victim_search``, ``cov_pipe_tag_ue_dec2``
+
+ECC and poison
+--------------
+
+The ECC cases run at the top level with errors planted through the test
+backdoor (``dv/top/sfl_backdoor.h``), which flips bits in the RAM models
+between clock steps and reads tag and data words without changing them. Every
+case but ``top/ecc_scrub`` sends its requests one at a time, so the reference
+model predicts each response, AXI read and write-back exactly, and the
+counters are compared after every step. The model is told about an
+uncorrectable tag word with the raw valid bit and partition field that the
+backdoor reads, because the specification decrements the counter those raw
+fields name. Poison planted in a line is added to the model's copy of the
+line, or, under traffic, handed to the data checker for dirty lines only,
+since a clean line can be dropped and fetched again without its poison.
+
+A two-bit tag error can flip the valid bit or the partition field, and the
+specification then moves the wrong counter. The cases that compare occupancy
+with the tagged lines pick their injection seeds on spare invalid words first
+and keep only seeds that leave valid, dirty and partition as they were, and
+they check the fields again after each injection.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - What is checked
+   * - ``top/ecc_tag_ce``
+     - corrected ways on a hit, on a miss (invalid ways included) and on a
+       dirty victim behave as if no error happened. Each corrected word is
+       rewritten, ``CE_TAG_COUNT`` counts every corrected way of the
+       operation, ``TAG_CE`` is not recorded, the interrupt follows
+       ``IRQ_ENABLE``, and the counter clears on a write of any lane.
+   * - ``top/ecc_tag_ue``
+     - a dirty or clean line behind an uncorrectable word misses and is
+       fetched again, with no write-back. The record holds set, way,
+       ``DIRTY_LOSS`` and ``OCC_SUSPECT`` and reads 0 in the address fields.
+       An invalid way records neither flag and moves no counter. With two
+       damaged ways each operation handles the lowest, the record sets
+       ``MULTIPLE``, and the second error sets ``OVERFLOW``. Writes and stashes to a lost dirty line complete.
+   * - ``top/ecc_data_ce``
+     - corrected data on a read hit, a partial write hit, a clean and a dirty
+       victim. The line is rewritten after a read or write hit and left as it
+       was after a clean, and ``CE_DATA_COUNT`` counts each granule.
+   * - ``top/ecc_data_ue``
+     - the granule is poisoned in the response and in the write-back
+       (``WUSER``), recorded with line, set, way and granules (``MULTIPLE``
+       for two), and stays poisoned until a write covers it whole.
+   * - ``top/ecc_data_ue_traffic``
+     - four requesters over six crowded sets. Dirty lines are poisoned at
+       three idle points, and the data checker then expects exactly those
+       granules poisoned in every read and write-back, up to a final
+       ``CLEAN_ALL`` and a memory check.
+   * - ``top/ecc_predictor``
+     - a correctable and an uncorrectable error in each predictor copy sets
+       ``STATUS.SRRIP_FORCE`` and records ``PRED_ECC`` with the entry index.
+       From then on the whole slice runs SRRIP exactly as the model does,
+       with the dueling selectors still, until the group is flushed and the
+       force cleared by writing 1. An uncorrectable lookup uses
+       ``PRED_RESET_VALUE``, which the case sets away from every entry.
+   * - ``top/ecc_sampler``
+     - the sampler has no check bits. Flipped entries are neither reported nor
+       counted, and under SRRIP the slice stays exact against the model.
+       After an invalidate of everything, a rotation and a flush of every
+       group the learned policy is exact again. ``SAMPLER_DROPS`` stays 0.
+   * - ``top/ecc_scrub``
+     - with ``SCRUB_INTERVAL`` at 2, a correctable tag word and a correctable
+       data granule of idle resident lines are repaired within the bound
+       below. A planted uncorrectable granule and tag word are recorded. An
+       invalidated way, a disabled way and a way reserved by a held fetch are
+       skipped for a whole pass, so none of the errors planted in them is
+       recorded, and the held fetch does not stop the scrubber.
+   * - ``top/ecc_victim_ue_srrip``, ``top/ecc_victim_ue_learned``
+     - the requirements' corner case. A full set of dirty lines gets an
+       uncorrectable word in the way that ranking would choose. The miss takes
+       that way as the lowest invalid one with no write-back. In learned mode
+       the same read would have been bypassed without the error. Then four
+       requesters send traffic to the set with two damaged ways, after which
+       no damaged word remains, the data checker agrees with memory after a
+       clean, and every ``OCCUPANCY`` equals the valid tagged lines counted
+       through the backdoor.
+   * - ``top/dr9_stuck_tag_then_disable``
+     - two stuck bits in one tag way. Each access to the set meets the error
+       again and the counters follow the model. After ``WAY_DISABLE`` the set
+       is accessed 40 times with no further error, no interrupt and occupancy
+       equal to the model and to the tagged lines. After the stuck bits are
+       cleared ``WAY_ENABLE`` gives a clean way back.
+   * - ``top/ecc_multi_error``
+     - a tag UE beside twelve correctable ways, and a data UE beside two
+       correctable granules. Every correctable word or granule is counted,
+       the record sets ``MULTIPLE``, and both ``ERR_STATUS`` bits are set. A
+       tag CE elsewhere in the set does not set ``MULTIPLE`` on a data
+       record. A tag UE and a data UE in one read hit record the tag error
+       and set ``OVERFLOW``.
+
+The scrubber bound follows from the description of the scrub operation. An
+operation checks every tag word of one set and the data line of one way, it
+steps through the sets first, and one operation is issued per interval on an
+idle slice. A tag word is therefore checked within 2^S intervals and a data
+line within 16 x 2^S intervals. The case allows 64 cycles more for the
+pipeline, which gives 4,160 cycles for a tag word and 65,600 cycles for a data
+line at S = 11 with an interval of 2.
 
 Review findings
 ---------------
@@ -187,8 +291,8 @@ that do not exist are marked as not written.
      - ``cov_maint_refused_busy``
    * - DR-9 stuck tag bits, then disable
      - ``unit/tag_pipe/tb_sfl_tag_pipe``,
-       ``unit/partition_ctrl/tb_sfl_partition_ctrl``.
-       ``top/dr9_stuck_tag_then_disable`` not written.
+       ``unit/partition_ctrl/tb_sfl_partition_ctrl``,
+       ``top/dr9_stuck_tag_then_disable``
      - ``cov_pipe_tag_ue_dec2``, ``cov_part_dec_at_zero``
    * - DR-10 flush during training
      - ``unit/predictor/tb_sfl_predictor``, ``top/dr10_flush_during_training``
