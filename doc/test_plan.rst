@@ -249,6 +249,43 @@ line within 16 x 2^S intervals. The case allows 64 cycles more for the
 pipeline, which gives 4,160 cycles for a tag word and 65,600 cycles for a data
 line at S = 11 with an interval of 2.
 
+Results of ``make test`` at seed 1 on the 2,048-set build of main with the
+timing and RAS changes merged. The 256-set build was not run with these cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/ecc_tag_ce``, ``top/ecc_tag_ue``, ``top/ecc_data_ce``,
+       ``top/ecc_data_ue``, ``top/ecc_multi_error``
+     - pass
+     - about 4,300 to 5,000 cycles each
+   * - ``top/ecc_data_ue_traffic``
+     - pass
+     - 87 dirty lines poisoned, 3,000 requests, 722 memory writes checked
+   * - ``top/ecc_predictor``
+     - pass
+     - 1,456 requests compared exactly
+   * - ``top/ecc_sampler``
+     - fails
+     - the sampler checker fires when a flipped time field gives two valid
+       entries one time. Listed in ``dv/known_issues.txt``. Every other check
+       of the case passes.
+   * - ``top/ecc_scrub``
+     - pass
+     - tag CE repaired after 2,176 cycles (bound 4,160), data CE after 11,344
+       cycles (bound 65,600), data UE recorded after 11,000 cycles and tag UE
+       after 2,090 cycles
+   * - ``top/ecc_victim_ue_srrip``, ``top/ecc_victim_ue_learned``
+     - pass
+     - six directed rounds each, then 480 requests into the set
+   * - ``top/dr9_stuck_tag_then_disable``
+     - pass
+     - 40 accesses to the set after the disable, no error and no interrupt
+
 Review findings
 ---------------
 
