@@ -218,8 +218,21 @@ void sync_tag_errors(TopTb& tb, RefModel& model, unsigned set) {
   }
 }
 
+// The next operation on the set drops the line of its lowest uncorrectable
+// way, and a dirty one falls back to memory's copy for the data checker
+void drop_lost_line(TopTb& tb, RefModel& model, unsigned set) {
+  uint16_t flagged = model.uncorrectable_ways(set) & uint16_t(~model.disabled_ways());
+  if (!flagged) return;
+  unsigned way = 0;
+  while (!((flagged >> way) & 1)) ++way;
+  const LineState& state = model.line(set, way);
+  if (state.valid && state.dirty) tb.checker().line_dropped(model.line_addr_of(state.tag, set));
+}
+
 bool exact(TopTb& tb, ExactRunner& runner, RefModel& model, const Request& request) {
-  sync_tag_errors(tb, model, model.set_index(request.line_addr));
+  unsigned set = model.set_index(request.line_addr);
+  sync_tag_errors(tb, model, set);
+  drop_lost_line(tb, model, set);
   return runner.access(request);
 }
 
@@ -1331,6 +1344,7 @@ bool dr9_stuck_tag_then_disable(const CaseArgs& args) {
   disable.op = MaintOp::kWayDisable;
   disable.way = stuck_way;
   sync_tag_errors(tb, model, set);
+  drop_lost_line(tb, model, set);
   bench.runner.maintain(disable);
   check_reg(tb, "WAY_STATUS after the disable", SFL_WAY_STATUS_OFFSET, 1u << stuck_way);
   bench.runner.compare_counters();
