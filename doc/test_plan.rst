@@ -250,7 +250,9 @@ pipeline, which gives 4,160 cycles for a tag word and 65,600 cycles for a data
 line at S = 11 with an interval of 2.
 
 Results of ``make test`` at seed 1 on the 2,048-set build of main with the
-timing and RAS changes merged. The 256-set build was not run with these cases.
+timing and RAS changes merged. The same cases were also run by hand on a
+256-set build (``TOP_DEFINES=+define+SFL_SET_BITS=8``) with the same results,
+``top/ecc_sampler`` failing there too.
 
 .. list-table::
    :header-rows: 1
