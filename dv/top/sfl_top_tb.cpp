@@ -4,6 +4,7 @@
 #include <cstdio>
 
 #include "Vsfl_slice.h"
+#include "sfl_backdoor.h"
 #include "sfl_regs.h"
 #include "verilated.h"
 
@@ -195,6 +196,9 @@ void TopTb::reset(unsigned low_cycles, bool in_flight_traffic) {
   write_ids_.clear();
   busy_lines_.clear();
   ar_held_ = aw_held_ = w_held_ = false;
+  line_writes_.clear();
+  axi_errors_.clear();
+  unknown_requests_.clear();
   apb_.clear();
   apb_phase_ = ApbPhase::kIdle;
   if (in_flight_traffic) std::printf("reset at cycle %llu\n", (unsigned long long)cycle_);
@@ -398,7 +402,14 @@ void TopTb::drive_mesh() {
       ++accepted_;
       if (!first_accept_cycle_) first_accept_cycle_ = cycle_;
       last_progress_ = cycle_;
-      if (request.opcode >= kOpWriteFull && request.opcode <= kOpStash) wdata_queue_.push_back(request);
+      if (request.opcode >= kOpWriteFull && request.opcode <= kOpStash) {
+        wdata_queue_.push_back(request);
+        LineWrites& writes = line_writes_[request.line_addr];
+        ++writes.since_axi_write;
+        ++writes.open;
+      } else if (request.opcode > kOpStash) {
+        unknown_requests_.push_back(request);
+      }
     }
   }
 
@@ -463,6 +474,10 @@ void TopTb::sample_mesh() {
         if (!zero) fail("completion for txn " + hex64(response.txn_id) + " with nonzero data");
       }
       checker_.response(response.opcode, response.txn_id, response.data, response.error);
+      if (request.opcode >= kOpWriteFull && request.opcode <= kOpStash) {
+        auto writes = line_writes_.find(request.line_addr);
+        if (writes != line_writes_.end() && writes->second.open) --writes->second.open;
+      }
       if (request.agent == int(kDirectAgent)) {
         direct_ids_.push_back(response.txn_id);
       } else if (request.agent >= 0 && size_t(request.agent) < agents_.size()) {
@@ -485,6 +500,10 @@ void TopTb::sample_mesh() {
 // AXI SLAVE
 unsigned TopTb::latency() {
   return timing_.latency_min + unsigned(rng_.below(timing_.latency_max - timing_.latency_min + 1));
+}
+
+unsigned TopTb::error_resp() {
+  return timing_.decode_error > 0.0 && rng_.unit() < timing_.decode_error ? 3 : 2;
 }
 
 LineData TopTb::memory_line(uint64_t line_addr) const {
@@ -548,7 +567,7 @@ void TopTb::drive_axi() {
     dut_->axi_rvalid = 1;
     dut_->axi_rid = r_current_.id;
     put_line(dut_->axi_rdata, r_data_);
-    dut_->axi_rresp = r_current_.error ? 2 : 0;
+    dut_->axi_rresp = r_current_.error ? r_current_.resp : 0;
     dut_->axi_rlast = 1;
     dut_->axi_ruser = r_data_.poison;
   }
@@ -575,7 +594,7 @@ void TopTb::drive_axi() {
   if (b_active_) {
     dut_->axi_bvalid = 1;
     dut_->axi_bid = b_current_.id;
-    dut_->axi_bresp = b_current_.error ? 2 : 0;
+    dut_->axi_bresp = b_current_.error ? b_current_.resp : 0;
   }
 }
 
@@ -603,7 +622,7 @@ void TopTb::sample_axi() {
     busy_lines_.insert(line_addr);
     bool error = forced_read_errors_.erase(line_addr) > 0 ||
                  (timing_.read_error > 0.0 && rng_.unit() < timing_.read_error);
-    reads_.push_back(Read{arid, line_addr, cycle_ + latency(), error, false});
+    reads_.push_back(Read{arid, line_addr, cycle_ + latency(), error, false, error ? error_resp() : 0});
     checker_.fetch_started(line_addr);
     ++ar_count_;
     if (keep_logs) ar_log.push_back(line_addr);
@@ -621,6 +640,8 @@ void TopTb::sample_axi() {
       if (r_current_.error) {
         ++read_errors_sent_;
         error_reads_.push_back({r_current_.line_addr, r_current_.id});
+        axi_errors_.push_back(
+            AxiError{false, r_current_.line_addr, r_current_.id, r_current_.resp, cycle_});
         checker_.allow_read_error(r_current_.line_addr);
         checker_.fetch_failed(r_current_.line_addr, memory_line(r_current_.line_addr));
       }
@@ -650,7 +671,11 @@ void TopTb::sample_axi() {
     }
     write_ids_.insert(awid);
     busy_lines_.insert(line_addr);
-    aw_queue_.push_back(WriteAddress{awid, line_addr});
+
+    // Writes still open may commit after this write's data was taken
+    LineWrites& writes = line_writes_[line_addr];
+    aw_queue_.push_back(WriteAddress{awid, line_addr, writes.since_axi_write > 0});
+    writes.since_axi_write = writes.open;
     ++aw_count_;
     last_progress_ = cycle_;
   }
@@ -676,6 +701,10 @@ void TopTb::sample_axi() {
     if (!b_current_.stray) {
       write_ids_.erase(b_current_.id);
       busy_lines_.erase(busy_lines_.find(b_current_.line_addr));
+      if (b_current_.error) {
+        axi_errors_.push_back(
+            AxiError{true, b_current_.line_addr, b_current_.id, b_current_.resp, cycle_});
+      }
     }
     b_active_ = false;
     last_progress_ = cycle_;
@@ -690,6 +719,11 @@ void TopTb::pair_writes() {
     w_queue_.pop_front();
     bool error = forced_write_errors_.erase(address.line_addr) > 0 ||
                  (timing_.write_error > 0.0 && rng_.unit() < timing_.write_error);
+    ++axi_writes_checked_;
+    if (!address.dirtied) {
+      fail("AXI write of line " + hex64(address.line_addr) + " strobe " + hex64(beat.strobe) +
+           " with no mesh write to it since its previous AXI write or the latest reset");
+    }
     checker_.memory_write(address.line_addr, beat.data, beat.strobe);
     if (error) {
       // The data is lost to memory, so the line is no longer known
@@ -699,7 +733,8 @@ void TopTb::pair_writes() {
       memory_[address.line_addr] = merge_line(memory_line(address.line_addr), beat.data, beat.strobe);
     }
     if (keep_logs) write_log.push_back(AxiWrite{address.line_addr, beat.data, beat.strobe, error});
-    bresps_.push_back(WriteResponse{address.id, address.line_addr, cycle_ + latency(), error, false});
+    bresps_.push_back(WriteResponse{address.id, address.line_addr, cycle_ + latency(), error, false,
+                                    error ? error_resp() : 0});
   }
 }
 
@@ -794,10 +829,95 @@ void TopTb::sample_apb() {
   if (op.done) op.done(dut_->apb_prdata, dut_->apb_pslverr);
 }
 
+// INVARIANTS
+void TopTb::line_dropped(uint64_t line_addr) {
+  checker_.line_dropped(line_addr);
+  auto writes = line_writes_.find(line_addr);
+  if (writes != line_writes_.end()) writes->second.since_axi_write = writes->second.open;
+}
+
+bool TopTb::clean_and_compare() {
+  if (!ok() || in_reset_) return false;
+  uint64_t start = cycle_;
+  while (!(read_reg(SFL_STATUS_OFFSET) & SFL_STATUS_INIT_DONE) && ok()) {
+    if (cycle_ - start > 6000) {
+      fail("STATUS.INIT_DONE not set before the final clean");
+      return false;
+    }
+    step(16);
+  }
+
+  // A command the case left running must end first
+  start = cycle_;
+  while ((read_reg(SFL_MAINT_STATUS_OFFSET) & SFL_MAINT_STATUS_CACHE_BUSY) && ok()) {
+    if (cycle_ - start > 400000) {
+      fail("cache command still running 400000 cycles into the final clean");
+      return false;
+    }
+    step(64);
+  }
+  write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_CACHE_DONE | SFL_MAINT_STATUS_REFUSED);
+  write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_CLEAN_ALL);
+  start = cycle_;
+  while (ok()) {
+    uint32_t status = read_reg(SFL_MAINT_STATUS_OFFSET);
+    if (status & SFL_MAINT_STATUS_REFUSED) {
+      fail("final CLEAN_ALL refused");
+      return false;
+    }
+    if (status & SFL_MAINT_STATUS_CACHE_DONE) break;
+    if (cycle_ - start > 400000) {
+      fail("final CLEAN_ALL not done after 400000 cycles");
+      return false;
+    }
+    step(64);
+  }
+  if (!wait_idle()) return false;
+  checker_.check_memory([this](uint64_t line_addr) { return memory_line(line_addr); });
+  std::printf("final clean: done in %llu cycles, memory compared\n",
+              (unsigned long long)(cycle_ - start));
+  return ok();
+}
+
+uint64_t TopTb::check_occupancy() {
+  std::vector<uint64_t> counted(kPartitions, 0);
+  uint64_t lines = 0;
+  for (unsigned set = 0; set < backdoor::sets(); ++set) {
+    for (unsigned way = 0; way < backdoor::ways(); ++way) {
+      TagView view;
+      if (!backdoor::read_tag(set, way, &view)) {
+        fail("backdoor cannot read the tag of set " + std::to_string(set) + " way " +
+             std::to_string(way));
+        return lines;
+      }
+      if (view.valid) {
+        ++counted[view.partition];
+        ++lines;
+      }
+    }
+  }
+  if (backdoor::sets() == 0) fail("backdoor finds no tag RAM");
+  for (unsigned p = 0; p < kPartitions; ++p) {
+    uint32_t occupancy = read_reg(SFL_OCCUPANCY_OFFSET(p));
+    if (occupancy != counted[p]) {
+      fail("OCCUPANCY[" + std::to_string(p) + "] reads " + std::to_string(occupancy) + ", " +
+           std::to_string(counted[p]) + " valid lines of the partition in the tag RAM");
+    }
+  }
+  return lines;
+}
+
 // END OF TEST
 bool TopTb::finish() {
   if (ok() && !in_reset_) {
     wait_quiet(40);
+    if (final_clean_ && outstanding_.empty() && clean_and_compare()) {
+      uint64_t failures = failures_;
+      uint64_t lines = check_occupancy();
+      if (failures_ == failures) {
+        std::printf("occupancy: %llu valid lines, every partition matches\n", (unsigned long long)lines);
+      }
+    }
     if (!outstanding_.empty()) fail(std::to_string(outstanding_.size()) + " requests never answered");
     if (req_credits_ != kRequestCredits || wdata_credits_ != kWriteDataCredits) {
       fail("idle with " + std::to_string(req_credits_) + " request and " +
@@ -1000,7 +1120,7 @@ bool ExactRunner::maintain(const MaintCommand& command) {
   tb_.wait_quiet(16);
   tb_.keep_logs = false;
   if (!compare_writes(tb_, tb_.write_log, out.memory_writes, where)) good = false;
-  for (uint64_t line_addr : dropped) tb_.checker().line_dropped(line_addr);
+  for (uint64_t line_addr : dropped) tb_.line_dropped(line_addr);
   tb_.write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_CACHE_DONE | SFL_MAINT_STATUS_PRED_DONE);
   return good;
 }

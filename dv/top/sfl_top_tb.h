@@ -76,6 +76,7 @@ struct MemoryTiming {
   double b_stall = 0.1;
   double read_error = 0.0;
   double write_error = 0.0;
+  double decode_error = 0.0;  // share of the errors above sent as DECERR rather than SLVERR
 };
 
 // Fixed 120-cycle round trip with no backpressure, as the bandwidth target states
@@ -148,6 +149,17 @@ class TopTb {
   uint64_t read_errors_sent() const { return read_errors_sent_; }
   uint64_t write_errors_sent() const { return write_errors_sent_; }
   const std::vector<std::pair<uint64_t, unsigned>>& error_reads() const { return error_reads_; }
+  // Every R and B error handed to the slice since the latest reset
+  struct AxiError {
+    bool write = false;
+    uint64_t line_addr = 0;
+    unsigned id = 0;
+    unsigned resp = 0;
+    uint64_t cycle = 0;
+  };
+  const std::vector<AxiError>& axi_errors() const { return axi_errors_; }
+  // Unknown-opcode requests sent since the latest reset
+  const std::vector<MeshRequest>& unknown_requests() const { return unknown_requests_; }
 
   // Logs for exact comparison, cleared by the test
   std::vector<uint64_t> ar_log;
@@ -165,6 +177,19 @@ class TopTb {
 
   // CHECKING
   DataChecker& checker() { return checker_; }
+  // An invalidate or an uncorrectable tag dropped the line: its value falls
+  // back to memory, and it needs a new write before its next write-back
+  void line_dropped(uint64_t line_addr);
+  // A whole-slice clean after any running cache command, then memory against
+  // the checker for every line ever written
+  bool clean_and_compare();
+  // Valid lines per partition read through the backdoor against OCCUPANCY,
+  // with nothing in flight. An uncorrectable tag word counts by its raw
+  // fields. Returns the lines counted.
+  uint64_t check_occupancy();
+  // The whole-slice clean, the memory comparison and the occupancy check in finish()
+  void set_final_clean(bool enable) { final_clean_ = enable; }
+  uint64_t axi_writes_checked() const { return axi_writes_checked_; }
   void fail(const std::string& text);
   bool ok() const { return failures_ == 0 && checker_.failures() == 0; }
   uint64_t failures() const { return failures_; }
@@ -188,6 +213,7 @@ class TopTb {
   void drive_apb();
   void sample_apb();
   unsigned latency();
+  unsigned error_resp();
   void pair_writes();
   uint16_t take_id(unsigned agent_index);
 
@@ -197,10 +223,12 @@ class TopTb {
     uint64_t due = 0;
     bool error = false;
     bool stray = false;
+    unsigned resp = 0;
   };
   struct WriteAddress {
     unsigned id = 0;
     uint64_t line_addr = 0;
+    bool dirtied = false;  // a mesh write may have dirtied the line since its previous AXI write
   };
   struct WriteBeat {
     LineData data;
@@ -212,6 +240,12 @@ class TopTb {
     uint64_t due = 0;
     bool error = false;
     bool stray = false;
+    unsigned resp = 0;
+  };
+  // Mesh writes of one line against its AXI writes
+  struct LineWrites {
+    unsigned since_axi_write = 0;  // writes that may have dirtied the line since its latest AW
+    unsigned open = 0;             // writes accepted and not yet completed
   };
   struct Pending {
     MeshRequest request;
@@ -240,6 +274,10 @@ class TopTb {
   uint64_t max_request_age_ = 30000;
   uint64_t credit_starved_cycles_ = 0;
   uint64_t wdata_starved_cycles_ = 0;
+  bool final_clean_ = false;
+  std::unordered_map<uint64_t, LineWrites> line_writes_;
+  uint64_t axi_writes_checked_ = 0;
+  std::vector<MeshRequest> unknown_requests_;
 
   // mesh station
   std::vector<Agent> agents_;
@@ -305,6 +343,7 @@ class TopTb {
   uint64_t read_errors_sent_ = 0;
   uint64_t write_errors_sent_ = 0;
   std::vector<std::pair<uint64_t, unsigned>> error_reads_;  // line, AXI ID
+  std::vector<AxiError> axi_errors_;
 
   // APB master
   std::deque<ApbOp> apb_;
