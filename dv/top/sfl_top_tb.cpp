@@ -98,10 +98,20 @@ TopTb::TopTb(const std::string& name, uint64_t seed, unsigned verilator_seed)
   std::printf("case %s seed %s verilator seed %u\n", name.c_str(), hex64(seed).c_str(),
               verilator_seed);
 
-  // Random flop start-up needs a falling rst_n edge at time zero
+  // Random flop start-up needs a falling edge of the synchronized reset, whose
+  // start value may already be low. A few clocks with rst_n high, unchecked
+  // and with assertions off, raise it first.
   dut_->clk = 0;
   dut_->rst_n = 1;
+  context_->assertOn(false);
   dut_->eval();
+  for (unsigned i = 0; i < 4; ++i) {
+    dut_->clk = 1;
+    dut_->eval();
+    dut_->clk = 0;
+    dut_->eval();
+  }
+  context_->assertOn(true);
   reset(4, false);
 }
 
