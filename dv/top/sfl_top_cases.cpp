@@ -290,6 +290,7 @@ bool apb_reset_values(const CaseArgs& args) {
 bool traffic_case(const CaseArgs& args, const Mix& mix, size_t line_count, uint64_t each,
                   const MemoryTiming& timing, double withhold, double wdata_delay) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   tb.timing() = timing;
   tb.set_rsp_withhold(withhold);
   tb.set_wdata_delay(wdata_delay);
@@ -327,6 +328,7 @@ bool partial_writes(const CaseArgs& args) {
 
 bool same_line_stream(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   tb.set_rsp_withhold(0.2);
   if (!tb.wait_init()) return tb.finish();
   Mix mix;
@@ -379,6 +381,7 @@ bool secondary_misses(const CaseArgs& args) {
 
 bool dirty_victims(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   if (!tb.wait_init()) return tb.finish();
   Rng& rng = tb.rng();
   std::vector<unsigned> sets;
@@ -538,6 +541,7 @@ bool bypass(const CaseArgs& args) {
 
 bool stashes(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   tb.timing() = fixed_memory();
   RefModel model;
   ExactRunner runner(tb, model);
@@ -673,6 +677,7 @@ bool maint_clean_inval(const CaseArgs& args) {
 
 bool axi_errors(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   tb.timing() = fixed_memory();
   RefModel model;
   ExactRunner runner(tb, model);
@@ -752,6 +757,7 @@ bool axi_errors(const CaseArgs& args) {
 
 bool rr_stray_beat(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   if (!tb.wait_init()) return tb.finish();
   tb.inject_stray_r(5);
   tb.step(20);
@@ -780,6 +786,7 @@ bool rr_stray_beat(const CaseArgs& args) {
 
 bool rr_reset_mid_traffic(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   if (!tb.wait_init()) return tb.finish();
   Rng& rng = tb.rng();
   auto lines = std::make_shared<std::vector<uint64_t>>(mixed_lines(rng, 400, 16, 28));
@@ -829,6 +836,7 @@ bool rr_reset_mid_traffic(const CaseArgs& args) {
 
 bool commit_under_traffic(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   if (!tb.wait_init()) return tb.finish();
   Rng& rng = tb.rng();
   std::vector<unsigned> sets;
@@ -865,6 +873,7 @@ bool commit_under_traffic(const CaseArgs& args) {
 // Occupancy of a partition at its maximum never grows
 bool rr_max_quota(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   if (!tb.wait_init()) return tb.finish();
   Rng& rng = tb.rng();
   const uint16_t maximum[4] = {0xffff, 0xffff, 20, 0};
@@ -892,6 +901,7 @@ bool rr_max_quota(const CaseArgs& args) {
 // Back-to-back write hits beside fills that carry write targets
 bool rr_fill_port_starvation(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   tb.timing() = fixed_memory();
   tb.set_max_request_age(8000);
   if (!tb.wait_init()) return tb.finish();
@@ -928,6 +938,7 @@ bool rr_fill_port_starvation(const CaseArgs& args) {
 // More misses and dirty victims than MSHRs and write-back entries
 bool rr_oldest_starvation(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   tb.timing().latency_min = 300;
   tb.timing().latency_max = 400;
   tb.set_max_request_age(12000);
@@ -1001,6 +1012,7 @@ bool exact_reconfig(const CaseArgs& args) {
 // misses keep reallocating MSHRs
 bool dr2_join_vs_claim(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   tb.timing() = fixed_memory();
   if (!tb.wait_init()) return tb.finish();
   Rng& rng = tb.rng();
@@ -1029,6 +1041,7 @@ bool dr2_join_vs_claim(const CaseArgs& args) {
 
 bool mesh_protocol_errors(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   if (!tb.wait_init()) return tb.finish();
   Rng& rng = tb.rng();
   Mix mix;
@@ -1094,6 +1107,7 @@ bool mesh_protocol_errors(const CaseArgs& args) {
 // find nothing wrong and change no data
 bool dr11_scrub_after_reset(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   tb.write_reg(SFL_SCRUB_INTERVAL_OFFSET, 1);
   if (!tb.wait_init()) return tb.finish();
   tb.step(3000);
@@ -1832,6 +1846,7 @@ bool reset_alone(const CaseArgs& args) {
 // traffic after the sweep is unaffected
 bool rr_reset_stale_beats(const CaseArgs& args) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
   tb.timing().latency_min = 200;
   tb.timing().latency_max = 400;
   if (!tb.wait_init()) return tb.finish();
