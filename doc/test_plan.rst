@@ -228,6 +228,109 @@ that do not exist are marked as not written.
        ``top/rr_stray_beat``, ``top/reset_alone``
      - ``cov_axi_stray_r``, ``cov_axi_stray_b``
 
+Soak
+----
+
+The soak cases ``top/soak_1`` to ``top/soak_6`` run every feature at once on
+six fixed seeds. Each runs six traffic phases of 40,000 cycles, each followed
+by a quiet point, and one phase holds a slice reset. During a phase the
+testbench drives:
+
+- four requesters over partitions 0 to 15 and the stash agent, with reads,
+  full and partial writes, stashes, prefetches, poisoned write data and
+  unknown opcodes. The lines come from a hot pool (15% of requests), 48
+  crowded sets (25%), 6,000 lines spread over every set (25%) and a stream
+  of new lines (35%).
+- the AXI memory at 80 to 400 cycles, with backpressure on every channel
+  (heavy in about a third of the phases), and SLVERR or DECERR on 0.4% of the
+  R and B responses
+- response credits withheld and write data delayed at random
+- commits of random way masks, quotas, groups, policy modes, bypass and stash
+  settings, and random scrub and sampler intervals and ``PRED_RESET_VALUE``
+- maintenance of every kind that keeps dirty data. Cleans and
+  clean-invalidates by address, set and way, way disable and enable,
+  predictor flush and sampler rotation run under traffic, with at most one
+  whole-slice clean or clean-invalidate per phase. A second command of a busy
+  class is written and is retried later if refused. Reserved codes must be
+  refused.
+- one ``rst_n`` pulse in the middle of one phase, with traffic in flight
+
+At a quiet point the testbench stops traffic and waits for every command. It
+then checks ``ERR_STATUS``, ``ERR_INFO`` and the interrupt against the AXI
+errors, unknown opcodes and ECC errors it caused, and the occupancy of every
+partition against the tag RAM. It runs the invalidates that drop dirty data:
+by address and by set and way at every quiet point, and the whole slice at the
+third, after which no valid line may be left. The fourth quiet point ends
+with a whole-slice clean and the memory comparison below. Last, errors are
+planted through the backdoor for the next phase to find:
+
+- three correctable tag words and three correctable data granules in valid
+  lines
+- two uncorrectable tag words in valid lines, with bits picked so that the
+  raw valid and partition fields stay as they were. The lines are lost with
+  their dirty data, and the checker takes them back to memory's value.
+- two uncorrectable data granules. Those lines are no longer compared.
+- one predictor entry (either copy) and one sampler entry. A quiet point
+  that finds ``STATUS.SRRIP_FORCE`` set flushes every group and clears it.
+
+We check, beside the data checker and the port rules of every case:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - error records
+     - every AXI error and unknown opcode since the previous quiet point has
+       its ``ERR_STATUS`` bit, no bit is set for an error not caused, and a
+       valid ``ERR_INFO`` matches one of them (line, ID, response, opcode,
+       set, way, granules). ``OVERFLOW`` follows the count where no ECC
+       error can be pending.
+   * - refusal
+     - a cache command written less than 1,000 cycles after a whole-slice
+       walk or a way disable started is refused, and ``MAINT_CMD`` keeps the
+       last accepted opcode
+   * - way state
+     - ``WAY_STATUS`` shows the way as disabling just after a
+       ``WAY_DISABLE`` and as disabled or enabled after each command ends
+   * - ``WB_ERROR``
+     - set after a clean only if an error B response came after the command
+       write, and set whenever one came while the command was seen busy
+   * - reset
+     - ``STATUS`` reads 0 in the first cycle after reset, and the first
+       request goes out in the cycle after the first credit pulse
+
+A ``--seed`` other than 1 reseeds the traffic as well as the start-up state,
+so more seeds run outside CI with
+``make -f dv/top/top.mk soak SOAK_SEEDS="101 102 103"``. That target runs 24
+phases per seed (``SOAK_PHASES``, passed to the case as
+``SFL_SOAK_PHASES``), and ``SOAK_CASE`` picks the row, ``soak_1`` by
+default.
+
+Invariants of the random cases
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The harness checks three invariants.
+
+- A dirty line is written back at most once. Every AXI write of a line needs a
+  mesh write to that line accepted after the previous AXI write of the line
+  was issued, or still open when it was. Any other AXI write fails the case
+  at once. This runs in every top-level case. An invalidate or a tag UE
+  resets the rule for the lines it drops.
+- A dirty line is written back at least once or is still resident. At the end
+  of the soak and of every random case (those that call
+  ``set_final_clean(true)``), ``TopTb::finish`` waits for any running cache
+  command, issues ``CLEAN_ALL``, waits for it and for the AXI port to drain,
+  and checks that memory holds the latest value of every line the case
+  touched.
+- After that clean, and at every quiet point of the soak, ``OCCUPANCY[p]``
+  equals the valid lines of partition p counted through the backdoor. An
+  uncorrectable tag word counts by its raw fields.
+
+The final clean walks 32,768 ways and adds about that many cycles to each
+case, which is why the directed cases leave it off.
+
 Cover points
 ------------
 

@@ -71,5 +71,40 @@ $(RESULTS)/%.result: $(BUILD)/build.status
 	fi
 	@sed -n 's/^FIGURE /  top\/$*: /p' $(BUILD)/$*.log 2>/dev/null || true
 
+# EXTRA SOAK SEEDS
+# Outside CI: make -f dv/top/top.mk soak SOAK_SEEDS="101 102 103" runs the
+# soak case once per seed, each seed reseeding traffic and start-up alike,
+# with SOAK_PHASES traffic phases rather than the six of CI.
+SOAK_SEEDS ?=
+SOAK_CASE ?= soak_1
+SOAK_PHASES ?= 24
+SOAK_TIMEOUT ?= 7200
+SOAK_RESULTS := $(addprefix $(RESULTS)/soak_seed_,$(addsuffix .result,$(SOAK_SEEDS)))
+
+.PHONY: soak
+soak:
+	@test -n "$(SOAK_SEEDS)" || { echo "ERROR: SOAK_SEEDS is empty"; exit 1; }
+	@mkdir -p $(BUILD) $(RESULTS)
+	@$(MAKE) --no-print-directory -f dv/top/top.mk -j$(JOBS) $(SOAK_RESULTS)
+	@pass=0; fail=0; \
+	for seed in $(SOAK_SEEDS); do \
+	  if [ "$$(cat $(RESULTS)/soak_seed_$$seed.result)" = PASS ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "soak: $$pass seeds passed, $$fail failed"; \
+	test $$fail -eq 0
+
+$(RESULTS)/soak_seed_%.result: $(BUILD)/build.status
+	@mkdir -p $(@D)
+	@if [ "$$(cat $(BUILD)/build.status)" = PASS ] \
+	  && SFL_SOAK_PHASES=$(SOAK_PHASES) timeout $(SOAK_TIMEOUT) \
+	    $(BUILD)/obj/sfl_top --case $(SOAK_CASE) --seed $* \
+	    > $(BUILD)/soak_seed_$*.log 2>&1 \
+	  && grep -q '^PASS $(SOAK_CASE)$$' $(BUILD)/soak_seed_$*.log; then \
+	  echo PASS > $@; echo "PASS top/$(SOAK_CASE) seed $*"; \
+	else \
+	  echo FAIL > $@; echo "FAIL top/$(SOAK_CASE) seed $* (log in $(BUILD)/soak_seed_$*.log)"; \
+	fi
+
 .PHONY: FORCE
 FORCE:

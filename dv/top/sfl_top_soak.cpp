@@ -1,0 +1,920 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <string>
+#include <unordered_set>
+#include <vector>
+
+#include "sfl_backdoor.h"
+#include "sfl_regs.h"
+#include "sfl_top_case.h"
+#include "sfl_top_tb.h"
+
+namespace sfl {
+namespace {
+
+// ADDRESSES
+constexpr unsigned kSetBits = kDefaultSetBits;
+constexpr unsigned kSets = 1u << kSetBits;
+constexpr unsigned kSetMask = kSets - 1;
+constexpr uint64_t kStreamBase = 0x2000000000ull;
+
+uint64_t line_in_set(unsigned set, uint64_t tag) {
+  return (tag << kSetBits) | ((set ^ tag) & kSetMask);
+}
+
+unsigned set_of(uint64_t line) { return unsigned((line ^ (line >> kSetBits)) & kSetMask); }
+
+// Hot lines for same-line races, crowded sets for evictions, wide lines across
+// every set, and a stream of lines never used again that turns the cache over
+struct Pools {
+  std::vector<uint64_t> hot;
+  std::vector<uint64_t> crowded;
+  std::vector<uint64_t> wide;
+  uint64_t stream_next = kStreamBase;
+  std::unordered_set<uint64_t> written;
+
+  uint64_t pick(Rng& rng, bool allow_stream) {
+    unsigned roll = unsigned(rng.below(100));
+    if (roll < 15) return hot[rng.below(hot.size())];
+    if (roll < 40) return crowded[rng.below(crowded.size())];
+    if (roll < 65 || !allow_stream) return wide[rng.below(wide.size())];
+    return stream_next++;
+  }
+};
+
+std::shared_ptr<Pools> make_pools(Rng& rng) {
+  auto pools = std::make_shared<Pools>();
+  std::unordered_set<uint64_t> seen;
+  auto fresh = [&](uint64_t line) { return line < kStreamBase && seen.insert(line).second; };
+  while (pools->hot.size() < 192) {
+    uint64_t line = rng.below(kStreamBase);
+    if (fresh(line)) pools->hot.push_back(line);
+  }
+  for (unsigned s = 0; s < 48; ++s) {
+    unsigned set = unsigned(rng.below(kSets));
+    for (unsigned t = 0; t < 36; ++t) {
+      uint64_t line = line_in_set(set, rng.below(kStreamBase >> kSetBits));
+      if (fresh(line)) pools->crowded.push_back(line);
+    }
+  }
+  while (pools->wide.size() < 6000) {
+    uint64_t line = rng.below(kStreamBase);
+    if (fresh(line)) pools->wide.push_back(line);
+  }
+  return pools;
+}
+
+// TRAFFIC
+LineData soak_line(Rng& rng, bool poison) {
+  LineData line;
+  for (unsigned word = 0; word < kLineBytes / 8; ++word) {
+    uint64_t value = rng.next();
+    for (unsigned b = 0; b < 8; ++b) line.bytes[word * 8 + b] = uint8_t(value >> (8 * b));
+  }
+  if (poison) line.poison = uint8_t(rng.next());
+  return line;
+}
+
+void soak_request(Rng& rng, Pools& pools, uint8_t opcode, uint8_t partition, MeshRequest& request) {
+  request.opcode = opcode;
+  request.line_addr = pools.pick(rng, opcode != kOpStash);
+  request.partition = partition;
+  request.prefetch = rng.below(5) == 0;
+  request.signature = uint16_t((rng.below(64) * 0x9e5) & 0xfff);
+  request.wdata = soak_line(rng, rng.below(40) == 0);
+  request.byte_en = opcode == kOpWritePartial ? random_byte_en(rng) : kAllBytes;
+  if (opcode >= kOpWriteFull && opcode <= kOpStash) pools.written.insert(request.line_addr);
+}
+
+// Partitions r, r + 4, r + 8 and r + 12 for requester r
+Agent soak_requester(unsigned index, std::shared_ptr<Pools> pools) {
+  Agent agent;
+  agent.name = "requester" + std::to_string(index);
+  agent.rate = 0.5;
+  agent.generate = [index, pools](Rng& rng, MeshRequest& request) {
+    unsigned roll = unsigned(rng.below(100));
+    uint8_t opcode = roll < 50   ? uint8_t(kOpRead)
+                     : roll < 72 ? uint8_t(kOpWriteFull)
+                     : roll < 98 ? uint8_t(kOpWritePartial)
+                     : roll < 99 ? uint8_t(kOpStash)
+                                 : uint8_t(4 + rng.below(4));
+    soak_request(rng, *pools, opcode, uint8_t(index + 4 * rng.below(4)), request);
+  };
+  return agent;
+}
+
+Agent soak_stash_agent(std::shared_ptr<Pools> pools) {
+  Agent agent;
+  agent.name = "stash";
+  agent.rate = 0.15;
+  agent.max_outstanding = 16;
+  agent.generate = [pools](Rng& rng, MeshRequest& request) {
+    soak_request(rng, *pools, kOpStash, uint8_t(rng.below(kPartitions)), request);
+  };
+  return agent;
+}
+
+MemoryTiming soak_memory(Rng& rng) {
+  MemoryTiming timing;
+  bool busy = rng.below(3) == 0;
+  timing.ar_ready = busy ? 0.35 : 0.8;
+  timing.aw_ready = busy ? 0.35 : 0.8;
+  timing.w_ready = busy ? 0.4 : 0.85;
+  timing.r_stall = busy ? 0.5 : 0.1;
+  timing.b_stall = busy ? 0.5 : 0.1;
+  timing.read_error = 0.004;
+  timing.write_error = 0.004;
+  timing.decode_error = 0.4;
+  return timing;
+}
+
+// MAINTENANCE
+struct Command {
+  uint32_t code = 0;
+  uint64_t line_addr = 0;
+  uint32_t arg = 0;
+};
+
+bool predictor_class(uint32_t code) {
+  return code == SFL_MAINT_PRED_FLUSH || code == SFL_MAINT_SAMPLER_ROTATE;
+}
+
+bool is_clean(uint32_t code) {
+  switch (code) {
+    case SFL_MAINT_CLEAN_ADDR:
+    case SFL_MAINT_CLEAN_INVAL_ADDR:
+    case SFL_MAINT_CLEAN_SETWAY:
+    case SFL_MAINT_CLEAN_INVAL_SETWAY:
+    case SFL_MAINT_CLEAN_ALL:
+    case SFL_MAINT_CLEAN_INVAL_ALL:
+    case SFL_MAINT_WAY_DISABLE:
+      return true;
+    default:
+      return false;
+  }
+}
+
+
+uint32_t setway_arg(unsigned set, unsigned way) {
+  return (set & SFL_MAINT_ARG_SET_MASK) | (way << SFL_MAINT_ARG_WAY_SHIFT);
+}
+
+// ECC
+struct TagInjection {
+  unsigned set = 0;
+  unsigned way = 0;
+};
+
+struct DataInjection {
+  uint64_t line_addr = 0;
+  unsigned set = 0;
+  unsigned way = 0;
+  uint8_t granules = 0;
+};
+
+struct Running {
+  bool active = false;
+  bool walk = false;  // visits every set, so it cannot end within a thousand cycles
+  Command command;
+  uint64_t written = 0;
+  uint64_t last_busy = 0;  // latest poll that found the command still running
+};
+
+class Soak {
+ public:
+  Soak(const CaseArgs& args, uint64_t seed)
+      : tb_(args.name, seed, args.verilator_seed), rng_(tb_.rng()) {}
+
+  bool run();
+
+ private:
+  // PHASES
+  void start_traffic();
+  void stop_traffic();
+  void traffic_phase(uint64_t cycles, bool with_reset);
+  void slice_reset();
+  void quiet_point(unsigned index);
+
+  // ACTIONS
+  void random_commit();
+  void random_intervals();
+  Command random_cache_command();
+  Command random_predictor_command();
+  void maintenance_step();
+  bool start(const Command& command);
+  void attempt_while_busy(Running& running, const Command& command);
+  void poll();
+  void completed(Running& running, uint32_t status);
+  void replaced(Running& running, uint32_t code);
+  bool wait_commands(uint64_t limit);
+  bool run_quiet(const Command& command);
+
+  // ECC
+  void inject_errors();
+  bool resident(unsigned* set, unsigned* way, TagView* view);
+  bool clean_granule(unsigned set, unsigned way, unsigned granule);
+  void flush_predictor_errors();
+
+  // CHECKS
+  void check_errors();
+
+  TopTb tb_;
+  Rng& rng_;
+  std::shared_ptr<Pools> pools_;
+  Running cache_;
+  Running predictor_;
+  std::vector<Command> retries_;
+  uint32_t last_accepted_ = 0;
+  uint16_t disabled_ = 0;
+  bool slice_walk_allowed_ = false;
+  size_t errors_seen_ = 0;
+  size_t unknown_seen_ = 0;
+  uint64_t resets_ = 0;
+  uint64_t commits_ = 0;
+  uint64_t commands_ = 0;
+  uint64_t refused_ = 0;
+  uint64_t retried_ = 0;
+
+  // Injected since the latest reset
+  std::vector<TagInjection> tag_ue_;
+  std::vector<DataInjection> data_ue_;
+  std::vector<unsigned> predictor_errors_;
+  bool tag_ce_ = false;
+  bool data_ce_ = false;
+  uint64_t injected_ = 0;
+  uint64_t lines_lost_ = 0;
+};
+
+void Soak::start_traffic() {
+  for (size_t a = 0; a < tb_.agents(); ++a) tb_.agent(a).limit = ~0ull;
+}
+
+void Soak::stop_traffic() {
+  for (size_t a = 0; a < tb_.agents(); ++a) tb_.agent(a).limit = tb_.agent(a).issued;
+}
+
+// APB DRIVER
+void Soak::random_commit() {
+  const uint16_t minima[] = {0, 0, 16, 200, 2000};
+  const uint16_t maxima[] = {0xffff, 0xffff, 0xffff, 6000, 600, 40, 0};
+  for (unsigned p = 0; p < kPartitions; ++p) {
+    uint16_t mask = rng_.below(3) == 0 ? 0xffff : uint16_t(rng_.next());
+    tb_.write_reg(SFL_WAY_MASK_OFFSET(p), mask);
+    uint32_t minimum = minima[rng_.below(5)];
+    uint32_t maximum = maxima[rng_.below(7)];
+    tb_.write_reg(SFL_QUOTA_OFFSET(p), minimum | (maximum << 16));
+  }
+  tb_.write_reg(SFL_PART_GROUP_OFFSET, uint32_t(rng_.next()));
+  uint32_t policy = uint32_t(rng_.below(4)) | (rng_.below(4) ? SFL_POLICY_BYPASS_ENABLE : 0) |
+                    uint32_t(rng_.below(kPartitions) << SFL_POLICY_STASH_PARTITION_SHIFT) |
+                    (rng_.below(2) ? SFL_POLICY_STASH_OVERRIDE : 0);
+  tb_.write_reg(SFL_POLICY_OFFSET, policy);
+  tb_.write_reg(SFL_COMMIT_OFFSET, SFL_COMMIT_GO);
+  tb_.step(7);
+  if (tb_.read_reg(SFL_STATUS_OFFSET) & SFL_STATUS_COMMIT_PENDING) {
+    tb_.fail("STATUS.COMMIT_PENDING still set 8 cycles after a commit under traffic");
+  }
+  ++commits_;
+}
+
+void Soak::random_intervals() {
+  const uint32_t scrub[] = {0, 1, 3, 16, 64, 400};
+  const uint32_t sampler[] = {0, 0, 700, 5000};
+  tb_.write_reg(SFL_SCRUB_INTERVAL_OFFSET, scrub[rng_.below(6)]);
+  tb_.write_reg(SFL_SAMPLER_INTERVAL_OFFSET, sampler[rng_.below(4)]);
+  if (rng_.below(3) == 0) tb_.write_reg(SFL_PRED_RESET_VALUE_OFFSET, uint32_t(rng_.below(128)));
+}
+
+// Invalidates that drop dirty data are kept for quiet points, where every
+// line in their scope is settled
+Command Soak::random_cache_command() {
+  Command command;
+  unsigned way = unsigned(rng_.below(kWays));
+  unsigned roll = unsigned(rng_.below(9));
+  switch (roll) {
+    case 0:
+      command.code = SFL_MAINT_CLEAN_ADDR;
+      break;
+    case 1:
+      command.code = SFL_MAINT_CLEAN_INVAL_ADDR;
+      break;
+    case 2:
+      command.code = SFL_MAINT_CLEAN_SETWAY;
+      break;
+    case 3:
+      command.code = SFL_MAINT_CLEAN_INVAL_SETWAY;
+      break;
+    case 4:
+      command.code = slice_walk_allowed_ ? SFL_MAINT_CLEAN_ALL : SFL_MAINT_CLEAN_ADDR;
+      break;
+    case 5:
+      command.code = slice_walk_allowed_ ? SFL_MAINT_CLEAN_INVAL_ALL : SFL_MAINT_CLEAN_INVAL_ADDR;
+      break;
+    case 6:
+    case 7:
+      command.code = SFL_MAINT_WAY_DISABLE;
+      if (__builtin_popcount(disabled_) >= 3) command.code = SFL_MAINT_WAY_ENABLE;
+      break;
+    default:
+      command.code = SFL_MAINT_WAY_ENABLE;
+      if (disabled_ && rng_.below(4)) {
+        do {
+          way = unsigned(rng_.below(kWays));
+        } while (!((disabled_ >> way) & 1));
+      }
+      break;
+  }
+  command.line_addr = rng_.below(2) ? pools_->hot[rng_.below(pools_->hot.size())]
+                                    : pools_->crowded[rng_.below(pools_->crowded.size())];
+  unsigned set = rng_.below(2) ? set_of(command.line_addr) : unsigned(rng_.below(kSets));
+  command.arg = setway_arg(set, way);
+  return command;
+}
+
+Command Soak::random_predictor_command() {
+  Command command;
+  command.code = rng_.below(2) ? SFL_MAINT_PRED_FLUSH : SFL_MAINT_SAMPLER_ROTATE;
+  command.arg = uint32_t(rng_.below(4)) << SFL_MAINT_ARG_GROUP_SHIFT;
+  return command;
+}
+
+// Arguments, then the command. The class must be idle.
+bool Soak::start(const Command& command) {
+  bool predictor = predictor_class(command.code);
+  Running& running = predictor ? predictor_ : cache_;
+
+  // MAINT_ARG is shared, so the fields of a command running in the other
+  // class are written back unchanged
+  uint32_t arg = command.arg;
+  if (predictor) {
+    if (cache_.active) arg = (arg & SFL_MAINT_ARG_GROUP_MASK) | (cache_.command.arg & ~SFL_MAINT_ARG_GROUP_MASK);
+  } else {
+    if (predictor_.active) arg = (arg & ~SFL_MAINT_ARG_GROUP_MASK) | (predictor_.command.arg & SFL_MAINT_ARG_GROUP_MASK);
+    tb_.write_reg(SFL_MAINT_ADDR_LO_OFFSET, uint32_t(command.line_addr));
+    tb_.write_reg(SFL_MAINT_ADDR_HI_OFFSET, uint32_t(command.line_addr >> 32));
+  }
+  tb_.write_reg(SFL_MAINT_ARG_OFFSET, arg);
+  tb_.write_reg(SFL_MAINT_CMD_OFFSET, command.code);
+  last_accepted_ = command.code;
+  unsigned way = (command.arg & SFL_MAINT_ARG_WAY_MASK) >> SFL_MAINT_ARG_WAY_SHIFT;
+  running.active = true;
+  running.walk = command.code == SFL_MAINT_CLEAN_ALL || command.code == SFL_MAINT_CLEAN_INVAL_ALL ||
+                 command.code == SFL_MAINT_INVAL_ALL ||
+                 (command.code == SFL_MAINT_WAY_DISABLE && !((disabled_ >> way) & 1));
+  running.command = command;
+  running.written = tb_.cycle();
+  running.last_busy = tb_.cycle();
+  ++commands_;
+  uint32_t status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
+  if (status & SFL_MAINT_STATUS_REFUSED) {
+    tb_.fail("maintenance command " + hex64(command.code) + " refused with its class idle");
+    tb_.write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_REFUSED);
+    running.active = false;
+    return false;
+  }
+  uint32_t command_reg = tb_.read_reg(SFL_MAINT_CMD_OFFSET);
+  if ((command_reg & SFL_MAINT_CMD_OPCODE_MASK) != command.code) {
+    tb_.fail("MAINT_CMD reads " + hex64(command_reg) + " after command " + hex64(command.code));
+  }
+  if (command.code == SFL_MAINT_WAY_DISABLE) {
+    uint32_t way_status = tb_.read_reg(SFL_WAY_STATUS_OFFSET);
+    bool already = (disabled_ >> way) & 1;
+    uint32_t expected = already ? disabled_
+                                : (disabled_ | SFL_WAY_STATUS_DISABLING |
+                                   (way << SFL_WAY_STATUS_DISABLING_WAY_SHIFT));
+    if (way_status != expected) {
+      tb_.fail("WAY_STATUS " + hex64(way_status) + " just after WAY_DISABLE of way " +
+               std::to_string(way) + ", expected " + hex64(expected));
+    }
+  }
+  return true;
+}
+
+// A second command of a busy class is refused and has no effect. Only the
+// opcode is written, so the running command keeps its arguments.
+void Soak::attempt_while_busy(Running& running, const Command& command) {
+  bool must_refuse = running.walk && tb_.cycle() - running.written < 1000;
+  tb_.write_reg(SFL_MAINT_CMD_OFFSET, command.code);
+  uint32_t status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
+  if (status & SFL_MAINT_STATUS_REFUSED) {
+    ++refused_;
+    tb_.write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_REFUSED);
+    uint32_t command_reg = tb_.read_reg(SFL_MAINT_CMD_OFFSET) & SFL_MAINT_CMD_OPCODE_MASK;
+    if (command_reg != last_accepted_) {
+      tb_.fail("MAINT_CMD reads " + hex64(command_reg) + " after a refused command, expected " +
+               hex64(last_accepted_));
+    }
+    retries_.push_back(command);
+    return;
+  }
+  if (must_refuse) {
+    tb_.fail("command " + hex64(command.code) + " accepted " +
+             std::to_string(tb_.cycle() - running.written) + " cycles into command " +
+             hex64(running.command.code));
+  }
+
+  replaced(running, command.code);
+}
+
+// The running command had ended just before the attempt, and the attempt took
+// its place with the old arguments. Accepting it cleared the done and
+// WB_ERROR bits, so the old command is not checked.
+void Soak::replaced(Running& running, uint32_t code) {
+  last_accepted_ = code;
+  const Command& old = running.command;
+  if (old.code == SFL_MAINT_WAY_DISABLE || old.code == SFL_MAINT_WAY_ENABLE) {
+    disabled_ = uint16_t(tb_.read_reg(SFL_WAY_STATUS_OFFSET) & SFL_WAY_STATUS_DISABLED_MASK);
+  }
+  running.command.code = code;
+  running.walk = false;
+  running.written = tb_.cycle();
+  running.last_busy = tb_.cycle();
+  ++commands_;
+}
+
+void Soak::completed(Running& running, uint32_t status) {
+  running.active = false;
+  const Command& command = running.command;
+  if (is_clean(command.code) && &running == &cache_) {
+    bool error_during = false;
+    bool error_inside = false;
+    for (const TopTb::AxiError& error : tb_.axi_errors()) {
+      if (!error.write || error.cycle < running.written) continue;
+      error_during = true;
+      if (error.cycle > running.written + 8 && error.cycle + 8 < running.last_busy) error_inside = true;
+    }
+    bool wb_error = status & SFL_MAINT_STATUS_WB_ERROR;
+    if (wb_error && !error_during) {
+      tb_.fail("MAINT_STATUS.WB_ERROR after command " + hex64(command.code) +
+               " with no error B response since it was written");
+    }
+    if (!wb_error && error_inside) {
+      tb_.fail("MAINT_STATUS.WB_ERROR clear after command " + hex64(command.code) +
+               " although an error B response came while it ran");
+    }
+  }
+  if (command.code == SFL_MAINT_WAY_DISABLE || command.code == SFL_MAINT_WAY_ENABLE) {
+    unsigned way = (command.arg & SFL_MAINT_ARG_WAY_MASK) >> SFL_MAINT_ARG_WAY_SHIFT;
+    if (command.code == SFL_MAINT_WAY_DISABLE) {
+      disabled_ |= uint16_t(1u << way);
+    } else {
+      disabled_ &= uint16_t(~(1u << way));
+    }
+    uint32_t way_status = tb_.read_reg(SFL_WAY_STATUS_OFFSET);
+    if (way_status != disabled_) {
+      tb_.fail("WAY_STATUS " + hex64(way_status) + " after command " + hex64(command.code) +
+               " of way " + std::to_string(way) + ", expected " + hex64(disabled_));
+      disabled_ = uint16_t(way_status & SFL_WAY_STATUS_DISABLED_MASK);
+    }
+  }
+  uint32_t done = &running == &cache_ ? SFL_MAINT_STATUS_CACHE_DONE : SFL_MAINT_STATUS_PRED_DONE;
+  tb_.write_reg(SFL_MAINT_STATUS_OFFSET, done | (&running == &cache_ ? SFL_MAINT_STATUS_WB_ERROR : 0));
+}
+
+void Soak::poll() {
+  if (!cache_.active && !predictor_.active) return;
+  uint32_t status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
+  if (cache_.active) {
+    if (status & SFL_MAINT_STATUS_CACHE_DONE) {
+      completed(cache_, status);
+    } else if (!(status & SFL_MAINT_STATUS_CACHE_BUSY)) {
+      tb_.fail("MAINT_STATUS " + hex64(status) + " with command " + hex64(cache_.command.code) +
+               " neither busy nor done");
+      cache_.active = false;
+    } else {
+      cache_.last_busy = tb_.cycle();
+    }
+  }
+  if (predictor_.active) {
+    if (status & SFL_MAINT_STATUS_PRED_DONE) {
+      completed(predictor_, status);
+    } else if (!(status & SFL_MAINT_STATUS_PRED_BUSY)) {
+      tb_.fail("MAINT_STATUS " + hex64(status) + " with command " +
+               hex64(predictor_.command.code) + " neither busy nor done");
+      predictor_.active = false;
+    } else {
+      predictor_.last_busy = tb_.cycle();
+    }
+  }
+}
+
+void Soak::maintenance_step() {
+  poll();
+  unsigned roll = unsigned(rng_.below(10));
+  if (roll < 2) {
+    // Reserved codes are refused whatever runs
+    const uint32_t reserved[] = {0x0, 0xe, 0xf};
+    tb_.write_reg(SFL_MAINT_CMD_OFFSET, reserved[rng_.below(3)]);
+    uint32_t status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
+    if (!(status & SFL_MAINT_STATUS_REFUSED)) tb_.fail("reserved maintenance code not refused");
+    tb_.write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_REFUSED);
+    return;
+  }
+  bool predictor = roll >= 7;
+  Running& running = predictor ? predictor_ : cache_;
+  Command command = predictor ? random_predictor_command() : random_cache_command();
+  if (running.active) {
+    attempt_while_busy(running, command);
+    return;
+  }
+  for (size_t i = 0; i < retries_.size(); ++i) {
+    bool slice_walk = retries_[i].code == SFL_MAINT_CLEAN_ALL || retries_[i].code == SFL_MAINT_CLEAN_INVAL_ALL;
+    if (predictor_class(retries_[i].code) == predictor && (slice_walk_allowed_ || !slice_walk)) {
+      command = retries_[i];
+      ++retried_;
+      retries_.erase(retries_.begin() + long(i));
+      if (command.code == SFL_MAINT_WAY_DISABLE && __builtin_popcount(disabled_) >= 3) {
+        command.code = SFL_MAINT_WAY_ENABLE;
+      }
+      break;
+    }
+  }
+  if (start(command) && (command.code == SFL_MAINT_CLEAN_ALL || command.code == SFL_MAINT_CLEAN_INVAL_ALL)) {
+    slice_walk_allowed_ = false;
+  }
+}
+
+bool Soak::wait_commands(uint64_t limit) {
+  uint64_t start = tb_.cycle();
+  while ((cache_.active || predictor_.active) && tb_.ok()) {
+    if (tb_.cycle() - start > limit) {
+      tb_.fail("maintenance command not done after " + std::to_string(limit) + " cycles");
+      return false;
+    }
+    tb_.step(32);
+    poll();
+  }
+  return tb_.ok();
+}
+
+// A command at a quiet point, with the lines whose dirty data it drops
+// handed to the checker
+bool Soak::run_quiet(const Command& command) {
+  // The line a set and way command drops is read through the backdoor first
+  TagView target;
+  bool setway = command.code == SFL_MAINT_INVAL_SETWAY;
+  unsigned set = command.arg & SFL_MAINT_ARG_SET_MASK;
+  unsigned way = (command.arg & SFL_MAINT_ARG_WAY_MASK) >> SFL_MAINT_ARG_WAY_SHIFT;
+  if (setway && !backdoor::read_tag(set, way, &target)) {
+    tb_.fail("backdoor cannot read tag set " + std::to_string(set));
+    return false;
+  }
+  if (!start(command) || !wait_commands(400000)) return false;
+  if (command.code == SFL_MAINT_INVAL_ADDR) tb_.line_dropped(command.line_addr);
+  if (setway && target.valid && target.ecc == 0 && !((disabled_ >> way) & 1)) {
+    tb_.line_dropped(target.line_addr);
+  }
+  if (command.code == SFL_MAINT_INVAL_ALL) {
+    for (uint64_t line : pools_->written) tb_.line_dropped(line);
+    uint64_t lines = tb_.check_occupancy();
+    if (lines != 0) tb_.fail(std::to_string(lines) + " valid lines left after INVAL_ALL");
+  }
+  return tb_.wait_idle();
+}
+
+// ERROR RECORDS
+// At a quiet point every AXI error and unknown opcode since the previous check
+// has reached the registers. Injected ECC errors may still wait for a lookup,
+// so their types are allowed but not required.
+void Soak::check_errors() {
+  const std::vector<TopTb::AxiError>& errors = tb_.axi_errors();
+  const std::vector<MeshRequest>& unknown = tb_.unknown_requests();
+  uint32_t required = 0;
+  size_t events = 0;
+  for (size_t i = errors_seen_; i < errors.size(); ++i) {
+    required |= 1u << (errors[i].write ? SFL_ERR_AXI_WR_ERR : SFL_ERR_AXI_RD_ERR);
+    ++events;
+  }
+  if (unknown.size() > unknown_seen_) required |= 1u << SFL_ERR_MESH_OPCODE;
+  events += unknown.size() - unknown_seen_;
+  uint32_t allowed = required | (tag_ce_ ? 1u << SFL_ERR_TAG_CE : 0) |
+                     (data_ce_ ? 1u << SFL_ERR_DATA_CE : 0) |
+                     (tag_ue_.empty() ? 0 : 1u << SFL_ERR_TAG_UE) |
+                     (data_ue_.empty() ? 0 : 1u << SFL_ERR_DATA_UE) |
+                     (predictor_errors_.empty() ? 0 : 1u << SFL_ERR_PRED_ECC);
+  bool recorded_ecc = allowed & ((1u << SFL_ERR_TAG_UE) | (1u << SFL_ERR_DATA_UE) | (1u << SFL_ERR_PRED_ECC));
+
+  uint32_t status = tb_.read_reg(SFL_ERR_STATUS_OFFSET);
+  uint32_t enable = tb_.read_reg(SFL_IRQ_ENABLE_OFFSET);
+  if ((status & required) != required || (status & ~allowed) != 0) {
+    tb_.fail("ERR_STATUS " + hex64(status) + ", expected " + hex64(required) + " and at most " +
+             hex64(allowed) + " from " + std::to_string(events) + " error events");
+  }
+  if (tb_.irq() != ((status & enable) != 0)) tb_.fail("slice_irq does not follow ERR_STATUS and IRQ_ENABLE");
+
+  uint32_t info = tb_.read_reg(SFL_ERR_INFO_OFFSET);
+  uint64_t line = tb_.read_reg(SFL_ERR_ADDR_LO_OFFSET) |
+                  (uint64_t(tb_.read_reg(SFL_ERR_ADDR_HI_OFFSET)) << 32);
+  uint32_t set = tb_.read_reg(SFL_ERR_SET_OFFSET);
+  uint32_t id = tb_.read_reg(SFL_ERR_ID_OFFSET);
+  bool valid = info & 1;
+  bool overflow = (info >> 1) & 1;
+  unsigned type = (info >> 4) & 15;
+  unsigned way = (info >> 8) & 15;
+  unsigned granules = (info >> 12) & 0xff;
+  unsigned resp = (info >> 20) & 3;
+  bool dirty_loss = (info >> 23) & 1;
+  bool occ_suspect = (info >> 24) & 1;
+  unsigned opcode = (info >> 25) & 7;
+  bool count_good = recorded_ecc ? (valid || events == 0) && (overflow || events <= 1)
+                                 : valid == (events > 0) && overflow == (events > 1);
+  if (!count_good) {
+    tb_.fail("ERR_INFO " + hex64(info) + " after " + std::to_string(events) + " AXI and opcode error events");
+  } else if (valid) {
+    bool found = false;
+    if (type == SFL_ERR_AXI_RD_ERR || type == SFL_ERR_AXI_WR_ERR) {
+      for (size_t i = errors_seen_; i < errors.size() && !found; ++i) {
+        found = errors[i].write == (type == SFL_ERR_AXI_WR_ERR) && errors[i].line_addr == line &&
+                errors[i].id == id && errors[i].resp == resp;
+      }
+    } else if (type == SFL_ERR_MESH_OPCODE) {
+      for (size_t i = unknown_seen_; i < unknown.size() && !found; ++i) {
+        found = unknown[i].line_addr == line && unknown[i].txn_id == id && unknown[i].opcode == opcode;
+      }
+    } else if (type == SFL_ERR_TAG_UE) {
+      for (const TagInjection& tag : tag_ue_) {
+        found = found || (tag.set == set && tag.way == way && occ_suspect && dirty_loss);
+      }
+    } else if (type == SFL_ERR_DATA_UE) {
+      for (const DataInjection& data : data_ue_) {
+        found = found || (data.line_addr == line && data.set == set && data.way == way && granules &&
+                          (granules & ~data.granules) == 0);
+      }
+    } else if (type == SFL_ERR_PRED_ECC) {
+      found = std::find(predictor_errors_.begin(), predictor_errors_.end(), set) != predictor_errors_.end();
+    }
+    if (!found) {
+      tb_.fail("error record " + hex64(info) + " line " + hex64(line) + " set " + std::to_string(set) +
+               " ID " + hex64(id) + " matches no error event or injection");
+    }
+  }
+  tb_.write_reg(SFL_ERR_STATUS_OFFSET, 0x3ffe);
+  tb_.write_reg(SFL_ERR_INFO_OFFSET, 1);
+  errors_seen_ = errors.size();
+  unknown_seen_ = unknown.size();
+}
+
+// ECC INJECTION
+// A valid line of an enabled way, found by a few random probes
+bool Soak::resident(unsigned* set, unsigned* way, TagView* view) {
+  for (unsigned probe = 0; probe < 4096; ++probe) {
+    *set = unsigned(rng_.below(backdoor::sets()));
+    *way = unsigned(rng_.below(kWays));
+    if ((disabled_ >> *way) & 1) continue;
+    if (!backdoor::read_tag(*set, *way, view)) {
+      tb_.fail("backdoor cannot read tag set " + std::to_string(*set));
+      return false;
+    }
+    if (view->valid && view->ecc == 0) return true;
+  }
+  return false;
+}
+
+// A second flip in a word already hit would change the error's class
+bool Soak::clean_granule(unsigned set, unsigned way, unsigned granule) {
+  DataView data;
+  if (!backdoor::read_data(set, way, &data)) {
+    tb_.fail("backdoor cannot read data set " + std::to_string(set) + " way " + std::to_string(way));
+    return false;
+  }
+  return !(((data.ce_granules | data.ue_granules) >> granule) & 1);
+}
+
+// Errors planted at a quiet point, found later by traffic, maintenance and
+// the scrubber. A line under a tag UE is lost with its dirty data, and a line
+// under a data UE is no longer compared.
+void Soak::inject_errors() {
+  unsigned set = 0;
+  unsigned way = 0;
+  TagView view;
+  for (unsigned i = 0; i < 6 && tb_.ok(); ++i) {
+    if (!resident(&set, &way, &view)) break;
+    if (i < 3) {
+      backdoor::inject_tag_error(set, way, 1, rng_.next());
+      tag_ce_ = true;
+    } else {
+      unsigned granule = unsigned(rng_.below(kGranules));
+      if (!clean_granule(set, way, granule)) continue;
+      backdoor::inject_data_error(set, way, granule, 1, rng_.next());
+      data_ce_ = true;
+    }
+    ++injected_;
+  }
+
+  // Tag UEs whose flipped bits leave the raw valid and partition fields as
+  // they were, so occupancy stays exact. Flipping the same bits again undoes a
+  // pick that touches them.
+  for (unsigned i = 0; i < 2 && tb_.ok(); ++i) {
+    if (!resident(&set, &way, &view)) break;
+    for (unsigned attempt = 0; attempt < 16; ++attempt) {
+      uint64_t seed = rng_.next();
+      backdoor::inject_tag_error(set, way, 2, seed);
+      TagView raw;
+      backdoor::read_tag(set, way, &raw);
+      if (raw.ecc == 2 && raw.valid && raw.partition == view.partition) {
+        tag_ue_.push_back(TagInjection{set, way});
+        tb_.line_dropped(view.line_addr);
+        ++injected_;
+        ++lines_lost_;
+        break;
+      }
+      backdoor::inject_tag_error(set, way, 2, seed);
+    }
+  }
+
+  for (unsigned i = 0; i < 2 && tb_.ok(); ++i) {
+    if (!resident(&set, &way, &view)) break;
+    unsigned granule = unsigned(rng_.below(kGranules));
+    if (!clean_granule(set, way, granule)) continue;
+    backdoor::inject_data_error(set, way, granule, 2, rng_.next());
+    data_ue_.push_back(DataInjection{view.line_addr, set, way, uint8_t(1u << granule)});
+    tb_.checker().line_unknown(view.line_addr);
+    ++injected_;
+  }
+
+  unsigned index = unsigned(rng_.below(kPredictorEntries));
+  backdoor::inject_predictor_error(unsigned(rng_.below(2)), index, 1 + unsigned(rng_.below(2)), rng_.next());
+  predictor_errors_.push_back(index);
+  backdoor::inject_sampler_error(unsigned(rng_.below(kSampledSets)), unsigned(rng_.below(kSamplerEntries)), 1,
+                                 rng_.next());
+  injected_ += 2;
+}
+
+// SRRIP_FORCE only after a predictor error, cleared once the groups are flushed
+void Soak::flush_predictor_errors() {
+  uint32_t status = tb_.read_reg(SFL_STATUS_OFFSET);
+  if (!(status & SFL_STATUS_SRRIP_FORCE)) return;
+  if (predictor_errors_.empty()) {
+    tb_.fail("STATUS.SRRIP_FORCE set with no predictor error injected");
+    return;
+  }
+  for (uint32_t group = 0; group < 4; ++group) {
+    Command flush;
+    flush.code = SFL_MAINT_PRED_FLUSH;
+    flush.arg = group << SFL_MAINT_ARG_GROUP_SHIFT;
+    if (!start(flush) || !wait_commands(20000)) return;
+  }
+  tb_.write_reg(SFL_STATUS_OFFSET, SFL_STATUS_SRRIP_FORCE);
+  if (tb_.read_reg(SFL_STATUS_OFFSET) & SFL_STATUS_SRRIP_FORCE) {
+    tb_.fail("STATUS.SRRIP_FORCE still set after writing 1 to it");
+  }
+}
+
+// RESET
+// Rst_n in the middle of traffic. APB is read in the first cycle after
+// reset, and a request goes out in the first cycle a credit allows.
+void Soak::slice_reset() {
+  if (tb_.outstanding() == 0 || tb_.axi_in_flight() == 0) {
+    tb_.fail("mid-traffic reset found no traffic in flight");
+  }
+  tb_.reset(1 + unsigned(rng_.below(24)), true);
+  ++resets_;
+  uint32_t status = tb_.read_reg(SFL_STATUS_OFFSET);
+  if (status != 0) tb_.fail("STATUS " + hex64(status) + " in the first cycle after reset");
+  cache_ = Running{};
+  predictor_ = Running{};
+  retries_.clear();
+  last_accepted_ = 0;
+  disabled_ = 0;
+  errors_seen_ = 0;
+  unknown_seen_ = 0;
+  tag_ue_.clear();
+  data_ue_.clear();
+  predictor_errors_.clear();
+  tag_ce_ = data_ce_ = false;
+
+  MeshRequest first;
+  soak_request(rng_, *pools_, kOpWritePartial, 0, first);
+  tb_.send(first);
+  if (!tb_.wait_init()) return;
+  tb_.step(2);
+  if (tb_.first_accept_cycle() != tb_.first_credit_cycle() + 1) {
+    tb_.fail("first request after reset accepted in cycle " + std::to_string(tb_.first_accept_cycle()) +
+             ", first credit pulse in cycle " + std::to_string(tb_.first_credit_cycle()));
+  }
+  random_intervals();
+}
+
+// PHASES
+void Soak::traffic_phase(uint64_t cycles, bool with_reset) {
+  tb_.timing() = soak_memory(rng_);
+  tb_.set_rsp_withhold(rng_.below(2) ? 0.05 : 0.4);
+  tb_.set_wdata_delay(rng_.below(2) ? 0.0 : 0.3);
+  start_traffic();
+  uint64_t start = tb_.cycle();
+  uint64_t reset_at = with_reset ? start + cycles / 4 + rng_.below(cycles / 2) : ~0ull;
+  // A whole-slice walk takes 32,768 operations, so at most one starts per
+  // phase and only in its first quarter, to be done by the quiet point
+  slice_walk_allowed_ = true;
+  while (tb_.cycle() - start < cycles && tb_.ok()) {
+    tb_.step(40 + unsigned(rng_.below(200)));
+    if (tb_.cycle() - start > cycles / 4) slice_walk_allowed_ = false;
+    if (tb_.cycle() >= reset_at) {
+      slice_reset();
+      reset_at = ~0ull;
+      continue;
+    }
+    unsigned roll = unsigned(rng_.below(16));
+    if (roll < 9) {
+      maintenance_step();
+    } else if (roll < 12) {
+      random_commit();
+    } else if (roll < 13) {
+      random_intervals();
+    } else {
+      poll();
+    }
+  }
+}
+
+void Soak::quiet_point(unsigned index) {
+  stop_traffic();
+  if (!tb_.wait_idle(400000) || !wait_commands(400000) || !tb_.wait_idle()) return;
+  check_errors();
+  flush_predictor_errors();
+  tb_.check_occupancy();
+
+  // Invalidates that drop dirty data, the whole slice once, and one clean
+  // with the memory comparison in the middle of the run
+  Command address;
+  address.code = SFL_MAINT_INVAL_ADDR;
+  address.line_addr = pools_->hot[rng_.below(pools_->hot.size())];
+  run_quiet(address);
+  Command setway;
+  setway.code = SFL_MAINT_INVAL_SETWAY;
+  setway.arg = setway_arg(unsigned(rng_.below(kSets)), unsigned(rng_.below(kWays)));
+  run_quiet(setway);
+  if (index == 2) {
+    Command all;
+    all.code = SFL_MAINT_INVAL_ALL;
+    run_quiet(all);
+  }
+  if (index == 3) tb_.clean_and_compare();
+  inject_errors();
+  std::printf("quiet point %u at cycle %llu: %llu requests, %llu AR, %llu AW\n", index,
+              (unsigned long long)tb_.cycle(), (unsigned long long)tb_.accepted(),
+              (unsigned long long)tb_.ar_count(), (unsigned long long)tb_.aw_count());
+}
+
+bool Soak::run() {
+  if (!tb_.wait_init()) return tb_.finish();
+  pools_ = make_pools(rng_);
+  for (unsigned r = 0; r < 4; ++r) tb_.add_agent(soak_requester(r, pools_));
+  tb_.add_agent(soak_stash_agent(pools_));
+  stop_traffic();
+  random_intervals();
+  random_commit();
+
+  // Six phases in CI, more from SFL_SOAK_PHASES for longer runs outside it
+  unsigned phases = 6;
+  if (const char* value = std::getenv("SFL_SOAK_PHASES")) phases = std::max(4, std::atoi(value));
+  const uint64_t phase_cycles = 40000;
+  unsigned reset_phase = 1 + unsigned(rng_.below(phases - 2));
+  for (unsigned phase = 0; phase < phases && tb_.ok(); ++phase) {
+    traffic_phase(phase_cycles, phase == reset_phase);
+    quiet_point(phase);
+  }
+  stop_traffic();
+  tb_.write_reg(SFL_SCRUB_INTERVAL_OFFSET, 0);
+  tb_.write_reg(SFL_SAMPLER_INTERVAL_OFFSET, 0);
+
+  uint64_t fills = tb_.ar_count();
+  std::printf("soak: %llu commits, %llu maintenance commands, %llu refused, %llu retried, %llu reset, "
+              "%llu fetches (%.2f times the capacity), %llu errors injected, %llu lines lost to tag UEs\n",
+              (unsigned long long)commits_, (unsigned long long)commands_,
+              (unsigned long long)refused_, (unsigned long long)retried_, (unsigned long long)resets_,
+              (unsigned long long)fills,
+              double(fills) / double(kWays * kSets), (unsigned long long)injected_,
+              (unsigned long long)lines_lost_);
+  tb_.set_final_clean(true);
+  return tb_.finish();
+}
+
+// Rows differ by seed. A --seed other than 1 reseeds the traffic as well as
+// the RAM and flop start-up, for extra seeds outside CI.
+bool soak(const CaseArgs& args) {
+  uint64_t seed = args.seed;
+  if (args.verilator_seed != 1) seed ^= 0x9e3779b97f4a7c15ull * args.verilator_seed;
+
+  // Line buffered, so a long run shows its quiet points as it goes
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  Soak run(args, seed);
+  return run.run();
+}
+
+// CASE TABLE
+const CaseEntry kSoakCases[] = {
+    {"soak_1", 0x5f1c8001, soak},
+    {"soak_2", 0x5f1c8002, soak},
+    {"soak_3", 0x5f1c8003, soak},
+    {"soak_4", 0x5f1c8004, soak},
+    {"soak_5", 0x5f1c8005, soak},
+    {"soak_6", 0x5f1c8006, soak},
+};
+
+const int kSoakRegistered = register_cases(kSoakCases, sizeof(kSoakCases) / sizeof(kSoakCases[0]));
+
+}  // namespace
+}  // namespace sfl
