@@ -109,6 +109,9 @@ Features
      - ``unit/fifo/tb_sfl_fifo``, ``unit/arb/tb_sfl_rr_arb``,
        ``unit/age_matrix/tb_sfl_age_matrix``, ``unit/ram/tb_sfl_ram``,
        ``unit/ram/tb_sfl_ram_macro``, ``unit/secded/tb_sfl_secded``
+   * - every feature at once under mixed traffic, a mid-traffic reset and
+       injected ECC errors, with the invariants below
+     - ``top/soak_1`` to ``top/soak_6``
    * - throughput, latency and bandwidth targets
      - ``top/perf_hit_throughput``, ``top/perf_read_hit_latency``,
        ``top/perf_stream_miss``, ``top/perf_stream_dirty``,
@@ -141,8 +144,9 @@ Corner cases
        ``top/dr10_flush_during_training``
      - ``cov_pred_flush_during_train``, ``cov_pred_train_dropped``
    * - an uncorrectable tag error during victim search
-     - ``unit/tag_pipe/tb_sfl_tag_pipe`` (random tag errors). Not covered
-       yet at the top level, where no case injects tag errors.
+     - ``unit/tag_pipe/tb_sfl_tag_pipe`` (random tag errors). The soak
+       cases inject tag UEs at the top level, but whether one meets a
+       victim search there has not been measured.
      - ``cov_tag_ue_victim_search``, ``cov_pipe_tag_ue_dec2``
 
 Review findings
@@ -270,8 +274,11 @@ planted through the backdoor for the next phase to find:
   raw valid and partition fields stay as they were. The lines are lost with
   their dirty data, and the checker takes them back to memory's value.
 - two uncorrectable data granules. Those lines are no longer compared.
-- one predictor entry (either copy) and one sampler entry. A quiet point
-  that finds ``STATUS.SRRIP_FORCE`` set flushes every group and clears it.
+- one predictor entry in either copy. A quiet point that finds
+  ``STATUS.SRRIP_FORCE`` set flushes every group and clears it.
+
+The sampler carries no check, and an upset in it can break the sampler
+checker's own invariant, so no sampler error is planted.
 
 We check, beside the data checker and the port rules of every case:
 
@@ -283,10 +290,13 @@ We check, beside the data checker and the port rules of every case:
      - Rule
    * - error records
      - every AXI error and unknown opcode since the previous quiet point has
-       its ``ERR_STATUS`` bit, no bit is set for an error not caused, and a
-       valid ``ERR_INFO`` matches one of them (line, ID, response, opcode,
-       set, way, granules). ``OVERFLOW`` follows the count where no ECC
-       error can be pending.
+       its ``ERR_STATUS`` bit, no bit is set for an error not caused, and
+       the correctable counts are nonzero exactly when their bits are set. A
+       valid ``ERR_INFO`` matches one of the events or injections (line, ID,
+       response, opcode, set, way, granules, ``DIRTY_LOSS``,
+       ``OCC_SUSPECT``). ``VALID`` and ``OVERFLOW`` follow the event count
+       where no ECC error can be pending and the record was not cleared
+       under traffic. The record is also sampled and cleared under traffic.
    * - refusal
      - a cache command written less than 1,000 cycles after a whole-slice
        walk or a way disable started is refused, and ``MAINT_CMD`` keeps the
@@ -296,7 +306,9 @@ We check, beside the data checker and the port rules of every case:
        ``WAY_DISABLE`` and as disabled or enabled after each command ends
    * - ``WB_ERROR``
      - set after a clean only if an error B response came after the command
-       write, and set whenever one came while the command was seen busy
+       write or at most 8 cycles before it, and set whenever one came while
+       the command was seen busy. The slice sets the bit a few cycles after
+       the B handshake, so an error B just before the write can still set it.
    * - reset
      - ``STATUS`` reads 0 in the first cycle after reset, and the first
        request goes out in the cycle after the first credit pulse

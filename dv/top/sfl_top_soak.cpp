@@ -219,6 +219,9 @@ class Soak {
 
   // CHECKS
   void check_errors();
+  void sample_record();
+  bool record_matches(uint32_t info, uint64_t line, uint32_t set, uint32_t id, size_t errors_from,
+                      size_t unknown_from);
 
   TopTb tb_;
   Rng& rng_;
@@ -236,6 +239,10 @@ class Soak {
   uint64_t commands_ = 0;
   uint64_t refused_ = 0;
   uint64_t retried_ = 0;
+  uint64_t refusals_required_ = 0;
+  uint32_t status_seen_ = 0;  // ERR_STATUS bits found at quiet points
+  uint32_t records_seen_ = 0;  // error record types matched
+  bool record_cleared_ = false;  // ERR_INFO cleared under traffic since the latest quiet point
 
   // Injected since the latest reset
   std::vector<TagInjection> tag_ue_;
@@ -396,6 +403,7 @@ bool Soak::start(const Command& command) {
 // opcode is written, so the running command keeps its arguments.
 void Soak::attempt_while_busy(Running& running, const Command& command) {
   bool must_refuse = running.walk && tb_.cycle() - running.written < 1000;
+  if (must_refuse) ++refusals_required_;
   tb_.write_reg(SFL_MAINT_CMD_OFFSET, command.code);
   uint32_t status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
   if (status & SFL_MAINT_STATUS_REFUSED) {
@@ -440,15 +448,24 @@ void Soak::completed(Running& running, uint32_t status) {
   if (is_clean(command.code) && &running == &cache_) {
     bool error_during = false;
     bool error_inside = false;
+    uint64_t latest = 0;
+    // An error B taken up to 8 cycles before the command write may still set
+    // WB_ERROR after the acceptance clears it, because the slice sees the B a
+    // few cycles after the handshake
     for (const TopTb::AxiError& error : tb_.axi_errors()) {
-      if (!error.write || error.cycle < running.written) continue;
+      if (!error.write) continue;
+      if (error.cycle + 8 < running.written) {
+        latest = error.cycle;
+        continue;
+      }
       error_during = true;
       if (error.cycle > running.written + 8 && error.cycle + 8 < running.last_busy) error_inside = true;
     }
     bool wb_error = status & SFL_MAINT_STATUS_WB_ERROR;
     if (wb_error && !error_during) {
-      tb_.fail("MAINT_STATUS.WB_ERROR after command " + hex64(command.code) +
-               " with no error B response since it was written");
+      tb_.fail("MAINT_STATUS.WB_ERROR after command " + hex64(command.code) + " written in cycle " +
+               std::to_string(running.written) + " with no error B response since then (latest in cycle " +
+               std::to_string(latest) + ")");
     }
     if (!wb_error && error_inside) {
       tb_.fail("MAINT_STATUS.WB_ERROR clear after command " + hex64(command.code) +
@@ -603,6 +620,18 @@ void Soak::check_errors() {
              hex64(allowed) + " from " + std::to_string(events) + " error events");
   }
   if (tb_.irq() != ((status & enable) != 0)) tb_.fail("slice_irq does not follow ERR_STATUS and IRQ_ENABLE");
+  status_seen_ |= status;
+
+  // Corrected counts move together with their status bits
+  uint32_t tag_count = tb_.read_reg(SFL_CE_TAG_COUNT_OFFSET);
+  uint32_t data_count = tb_.read_reg(SFL_CE_DATA_COUNT_OFFSET);
+  if ((tag_count != 0) != bool((status >> SFL_ERR_TAG_CE) & 1) ||
+      (data_count != 0) != bool((status >> SFL_ERR_DATA_CE) & 1)) {
+    tb_.fail("CE_TAG_COUNT " + std::to_string(tag_count) + " and CE_DATA_COUNT " +
+             std::to_string(data_count) + " against ERR_STATUS " + hex64(status));
+  }
+  tb_.write_reg(SFL_CE_TAG_COUNT_OFFSET, 0);
+  tb_.write_reg(SFL_CE_DATA_COUNT_OFFSET, 0);
 
   uint32_t info = tb_.read_reg(SFL_ERR_INFO_OFFSET);
   uint64_t line = tb_.read_reg(SFL_ERR_ADDR_LO_OFFSET) |
@@ -611,6 +640,27 @@ void Soak::check_errors() {
   uint32_t id = tb_.read_reg(SFL_ERR_ID_OFFSET);
   bool valid = info & 1;
   bool overflow = (info >> 1) & 1;
+  bool count_good = recorded_ecc ? (valid || events == 0) && (overflow || events <= 1)
+                                 : valid == (events > 0) && overflow == (events > 1);
+  if (record_cleared_) count_good = true;
+  if (!count_good) {
+    tb_.fail("ERR_INFO " + hex64(info) + " after " + std::to_string(events) + " AXI and opcode error events");
+  } else if (valid && !record_matches(info, line, set, id, record_cleared_ ? 0 : errors_seen_,
+                                      record_cleared_ ? 0 : unknown_seen_)) {
+    tb_.fail("error record " + hex64(info) + " line " + hex64(line) + " set " + std::to_string(set) +
+             " ID " + hex64(id) + " matches no error event or injection");
+  }
+  tb_.write_reg(SFL_ERR_STATUS_OFFSET, 0x3ffe);
+  tb_.write_reg(SFL_ERR_INFO_OFFSET, 1);
+  errors_seen_ = errors.size();
+  unknown_seen_ = unknown.size();
+  record_cleared_ = false;
+}
+
+bool Soak::record_matches(uint32_t info, uint64_t line, uint32_t set, uint32_t id, size_t errors_from,
+                          size_t unknown_from) {
+  const std::vector<TopTb::AxiError>& errors = tb_.axi_errors();
+  const std::vector<MeshRequest>& unknown = tb_.unknown_requests();
   unsigned type = (info >> 4) & 15;
   unsigned way = (info >> 8) & 15;
   unsigned granules = (info >> 12) & 0xff;
@@ -618,42 +668,47 @@ void Soak::check_errors() {
   bool dirty_loss = (info >> 23) & 1;
   bool occ_suspect = (info >> 24) & 1;
   unsigned opcode = (info >> 25) & 7;
-  bool count_good = recorded_ecc ? (valid || events == 0) && (overflow || events <= 1)
-                                 : valid == (events > 0) && overflow == (events > 1);
-  if (!count_good) {
-    tb_.fail("ERR_INFO " + hex64(info) + " after " + std::to_string(events) + " AXI and opcode error events");
-  } else if (valid) {
-    bool found = false;
-    if (type == SFL_ERR_AXI_RD_ERR || type == SFL_ERR_AXI_WR_ERR) {
-      for (size_t i = errors_seen_; i < errors.size() && !found; ++i) {
-        found = errors[i].write == (type == SFL_ERR_AXI_WR_ERR) && errors[i].line_addr == line &&
-                errors[i].id == id && errors[i].resp == resp;
-      }
-    } else if (type == SFL_ERR_MESH_OPCODE) {
-      for (size_t i = unknown_seen_; i < unknown.size() && !found; ++i) {
-        found = unknown[i].line_addr == line && unknown[i].txn_id == id && unknown[i].opcode == opcode;
-      }
-    } else if (type == SFL_ERR_TAG_UE) {
-      for (const TagInjection& tag : tag_ue_) {
-        found = found || (tag.set == set && tag.way == way && occ_suspect && dirty_loss);
-      }
-    } else if (type == SFL_ERR_DATA_UE) {
-      for (const DataInjection& data : data_ue_) {
-        found = found || (data.line_addr == line && data.set == set && data.way == way && granules &&
-                          (granules & ~data.granules) == 0);
-      }
-    } else if (type == SFL_ERR_PRED_ECC) {
-      found = std::find(predictor_errors_.begin(), predictor_errors_.end(), set) != predictor_errors_.end();
+  bool found = false;
+  if (type == SFL_ERR_AXI_RD_ERR || type == SFL_ERR_AXI_WR_ERR) {
+    for (size_t i = errors_from; i < errors.size() && !found; ++i) {
+      found = errors[i].write == (type == SFL_ERR_AXI_WR_ERR) && errors[i].line_addr == line &&
+              errors[i].id == id && errors[i].resp == resp;
     }
-    if (!found) {
-      tb_.fail("error record " + hex64(info) + " line " + hex64(line) + " set " + std::to_string(set) +
-               " ID " + hex64(id) + " matches no error event or injection");
+  } else if (type == SFL_ERR_MESH_OPCODE) {
+    for (size_t i = unknown_from; i < unknown.size() && !found; ++i) {
+      found = unknown[i].line_addr == line && unknown[i].txn_id == id && unknown[i].opcode == opcode;
     }
+  } else if (type == SFL_ERR_TAG_UE) {
+    for (const TagInjection& tag : tag_ue_) {
+      found = found || (tag.set == set && tag.way == way && occ_suspect && dirty_loss);
+    }
+  } else if (type == SFL_ERR_DATA_UE) {
+    for (const DataInjection& data : data_ue_) {
+      found = found || (data.line_addr == line && data.set == set && data.way == way && granules &&
+                        (granules & ~data.granules) == 0);
+    }
+  } else if (type == SFL_ERR_PRED_ECC) {
+    found = std::find(predictor_errors_.begin(), predictor_errors_.end(), set) != predictor_errors_.end();
   }
-  tb_.write_reg(SFL_ERR_STATUS_OFFSET, 0x3ffe);
+  if (found) records_seen_ |= 1u << type;
+  return found;
+}
+
+// Under traffic the record is matched against every event since the latest
+// reset and then cleared, so later errors of other types get recorded too
+void Soak::sample_record() {
+  uint32_t info = tb_.read_reg(SFL_ERR_INFO_OFFSET);
+  if (!(info & 1)) return;
+  uint64_t line = tb_.read_reg(SFL_ERR_ADDR_LO_OFFSET) |
+                  (uint64_t(tb_.read_reg(SFL_ERR_ADDR_HI_OFFSET)) << 32);
+  uint32_t set = tb_.read_reg(SFL_ERR_SET_OFFSET);
+  uint32_t id = tb_.read_reg(SFL_ERR_ID_OFFSET);
+  if (!record_matches(info, line, set, id, 0, 0)) {
+    tb_.fail("error record " + hex64(info) + " line " + hex64(line) + " set " + std::to_string(set) +
+             " ID " + hex64(id) + " matches no error event or injection");
+  }
   tb_.write_reg(SFL_ERR_INFO_OFFSET, 1);
-  errors_seen_ = errors.size();
-  unknown_seen_ = unknown.size();
+  record_cleared_ = true;
 }
 
 // ECC INJECTION
@@ -737,9 +792,7 @@ void Soak::inject_errors() {
   unsigned index = unsigned(rng_.below(kPredictorEntries));
   backdoor::inject_predictor_error(unsigned(rng_.below(2)), index, 1 + unsigned(rng_.below(2)), rng_.next());
   predictor_errors_.push_back(index);
-  backdoor::inject_sampler_error(unsigned(rng_.below(kSampledSets)), unsigned(rng_.below(kSamplerEntries)), 1,
-                                 rng_.next());
-  injected_ += 2;
+  ++injected_;
 }
 
 // SRRIP_FORCE only after a predictor error, cleared once the groups are flushed
@@ -780,6 +833,7 @@ void Soak::slice_reset() {
   disabled_ = 0;
   errors_seen_ = 0;
   unknown_seen_ = 0;
+  record_cleared_ = false;
   tag_ue_.clear();
   data_ue_.clear();
   predictor_errors_.clear();
@@ -823,6 +877,8 @@ void Soak::traffic_phase(uint64_t cycles, bool with_reset) {
       random_commit();
     } else if (roll < 13) {
       random_intervals();
+    } else if (roll < 15) {
+      sample_record();
     } else {
       poll();
     }
@@ -888,6 +944,9 @@ bool Soak::run() {
               (unsigned long long)fills,
               double(fills) / double(kWays * kSets), (unsigned long long)injected_,
               (unsigned long long)lines_lost_);
+  std::printf("soak: %llu refusals required, ERR_STATUS bits seen %s, record types matched %s\n",
+              (unsigned long long)refusals_required_, hex64(status_seen_).c_str(),
+              hex64(records_seen_).c_str());
   tb_.set_final_clean(true);
   return tb_.finish();
 }
