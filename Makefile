@@ -7,17 +7,34 @@ TOP_TESTS ?= 1
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 
 RESULTS := $(BUILD)/results
 
 # VERILATOR SIMULATION
+# Large ordered functions are split, because GCC slows down sharply on one
+# function of tens of thousands of statements (the data array's bank writes).
 VERILATOR_BUILD_JOBS ?= 2
+VERILATOR_SPLIT ?= 2000
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal \
 	--x-assign unique --x-initial unique \
-	--build-jobs $(VERILATOR_BUILD_JOBS) \
+	--output-split-cfuncs $(VERILATOR_SPLIT) --build-jobs $(VERILATOR_BUILD_JOBS) \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 SIM_PLUSARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
+
+# COMPILER CACHE
+# ccache is used when it is installed. Every test build compiles the same
+# Verilator runtime, and a mutant copy compiles mostly the same files as its
+# baseline. Paths are hashed relative to the worktree, so that a copy under the
+# build folder can hit the objects of the original.
+ifneq ($(shell command -v ccache 2>/dev/null),)
+OBJCACHE ?= ccache
+CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+CCACHE_BASEDIR ?= $(CURDIR)
+CCACHE_NOHASHDIR ?= 1
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR
+endif
 
 # BUILDS
 # rtl/<top>.f lints and elaborates <top>. rtl/common.f holds a library, so
@@ -34,7 +51,8 @@ stem_top = $(word 2,$(subst __, ,$(1)))
 
 # Macro-mapped RAM wrappers, checked at a tiled size against the macro models
 MACRO_TOPS := sfl_ram_1p sfl_ram_1r1w
-MACRO_FLAGS := +define+SFL_ASAP7_MACROS dv/macros/fakeram7_256x256.sv dv/macros/fakeregfile_128x64.sv
+MACRO_MODELS := fakeram7_256x256 fakeram_256x64 fakeregfile_128x64
+MACRO_FLAGS := +define+SFL_ASAP7_MACROS $(addprefix dv/macros/,$(addsuffix .sv,$(MACRO_MODELS)))
 MACRO_PARAMS := -GDEPTH=600 -GWIDTH=300
 
 # UNIT TESTS
@@ -48,7 +66,8 @@ UNIT_LISTS := $(filter-out $(addsuffix /%,$(UNIT_MK_DIRS)),$(sort $(wildcard $(p
 UNIT_RESULTS := $(patsubst dv/unit/%.f,$(RESULTS)/unit/%.result,$(UNIT_LISTS))
 UNIT_MK_RUNS := $(patsubst dv/unit/%/test.mk,$(RESULTS)/unit/%.mkrun,$(UNIT_MK))
 
-.PHONY: all lint elab test test-unit model mutants tools print-sim-flags print-sim-plusargs FORCE
+.PHONY: all lint elab test test-unit test-model test-top model mutants tools print-sim-flags \
+	print-sim-plusargs FORCE
 .DELETE_ON_ERROR:
 
 all: lint elab test
@@ -66,8 +85,30 @@ tools:
 # LINT
 lint: tools
 	@test -n "$(BUILD_TOPS)" || { echo "ERROR: no rtl/*.f build found"; exit 1; }
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILD_TOPS) $(addprefix macro__,$(MACRO_TOPS))))
-	@echo "lint: $(words $(BUILD_TOPS) $(MACRO_TOPS)) tops clean"
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(BUILD)/lint/format.ok \
+	  $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILD_TOPS) $(addprefix macro__,$(MACRO_TOPS))))
+	@echo "lint: $(words $(BUILD_TOPS) $(MACRO_TOPS)) tops clean, $(words $(RTL_SOURCES)) RTL files formatted"
+
+# RTL FORMAT
+# The tree is formatted with the default style of verible-verilog-format, so
+# no flag is given here or when formatting a file.
+RTL_SOURCES := $(sort $(shell find rtl -name '*.sv'))
+
+$(BUILD)/lint/format.ok: FORCE
+	@mkdir -p $(@D)
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "ERROR: $(VERIBLE_FORMAT) not found on PATH"; exit 1; }
+	@test -n "$(RTL_SOURCES)" || { echo "ERROR: no RTL file found under rtl"; exit 1; }
+	@status=0; for file in $(RTL_SOURCES); do \
+	  if ! $(VERIBLE_FORMAT) $$file > $(@D)/format.sv 2> $(@D)/format.log; then \
+	    echo "FAIL format $$file (verible-verilog-format failed)"; cat $(@D)/format.log; status=1; \
+	  elif ! diff -u $$file $(@D)/format.sv > $(@D)/format.diff; then \
+	    echo "FAIL format $$file, fix with: $(VERIBLE_FORMAT) --inplace $$file"; \
+	    head -n 20 $(@D)/format.diff; status=1; \
+	  fi; \
+	done; \
+	rm -f $(@D)/format.sv $(@D)/format.log $(@D)/format.diff; \
+	test $$status -eq 0
+	@touch $@
 
 $(BUILD)/lint/macro__%.ok: FORCE
 	@mkdir -p $(@D)
@@ -105,7 +146,7 @@ $(BUILD)/elab/macro__%.ok: FORCE
 	@echo "elab $* (macro-mapped)"
 	@$(YOSYS) -q -l $(BUILD)/elab/macro__$*.log -p "\
 	  read_slang -f rtl/common.f $(MACRO_FLAGS) $(subst -G,-G ,$(MACRO_PARAMS)) --top $* \
-	    --blackboxed-module fakeram7_256x256 --blackboxed-module fakeregfile_128x64; \
+	    $(addprefix --blackboxed-module ,$(MACRO_MODELS)); \
 	  hierarchy -check -top $*; proc; write_rtlil $(BUILD)/elab/macro__$*.il; flatten; \
 	  select -assert-none $(ELAB_LATCHES); check -assert"
 	@awk -f rtl/lint/undriven.awk $(BUILD)/elab/macro__$*.il
@@ -122,10 +163,23 @@ $(BUILD)/elab/%.ok: FORCE
 	@touch $@
 
 # TESTS
+# Every test is built with coverage and the cover-point modules bound in, so
+# make coverage reports on these runs and builds nothing of its own. The top
+# level builds in the background while the unit tests run.
 test:
-	@rm -rf $(RESULTS)
-	@mkdir -p $(RESULTS)/unit $(RESULTS)/top
-	@$(MAKE) --no-print-directory -j$(JOBS) test-unit
+	@rm -rf $(RESULTS) $(COV_DATA)
+	@mkdir -p $(RESULTS)/unit $(RESULTS)/top $(RESULTS)/model $(COV_DATA)
+	@if [ "$(TOP_TESTS)" = 1 ] && [ -f dv/top/top.mk ]; then \
+	  $(MAKE) --no-print-directory test-top & top=$$!; \
+	else top=; fi; \
+	$(MAKE) --no-print-directory -j$(JOBS) test-unit; \
+	$(MAKE) --no-print-directory test-model; \
+	if [ -n "$$top" ]; then wait $$top; fi
+	@$(PYTHON) dv/summarize_results.py $(RESULTS) dv/known_issues.txt
+
+test-unit: $(UNIT_RESULTS) $(UNIT_MK_RUNS)
+
+test-model:
 	@mkdir -p $(RESULTS)/model
 	@if $(MAKE) --no-print-directory -C dv/model test BUILD=$(abspath $(BUILD))/model \
 	    > $(RESULTS)/model/selftest.log 2>&1; then \
@@ -133,19 +187,24 @@ test:
 	else \
 	  echo FAIL > $(RESULTS)/model/selftest.result; echo "FAIL model/selftest (log in $(RESULTS)/model)"; \
 	fi
-	@if [ "$(TOP_TESTS)" = 1 ] && [ -f dv/top/top.mk ]; then \
-	  $(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD)/top RESULTS=$(RESULTS)/top \
-	    SEED=$(SEED) JOBS=$(JOBS) VERILATOR=$(VERILATOR) || echo FAIL > $(RESULTS)/top/top_mk.result; \
-	fi
-	@$(PYTHON) dv/summarize_results.py $(RESULTS) dv/known_issues.txt
 
-test-unit: $(UNIT_RESULTS) $(UNIT_MK_RUNS)
+test-top:
+	@mkdir -p $(RESULTS)/top $(COV_DATA)/top $(dir $(COV_TOP_LIST))
+	@printf '%s\n' $(abspath $(COV_BINDS) $(COV_DUMP)) > $(COV_TOP_LIST).new
+	@cmp -s $(COV_TOP_LIST).new $(COV_TOP_LIST) && rm $(COV_TOP_LIST).new || mv $(COV_TOP_LIST).new $(COV_TOP_LIST)
+	@SFL_COV_DIR=$(abspath $(COV_DATA)/top) $(MAKE) --no-print-directory -f dv/top/top.mk \
+	  BUILD=$(BUILD)/top RESULTS=$(RESULTS)/top SEED=$(SEED) JOBS=$(JOBS) \
+	  VERILATOR="$(VERILATOR) $(COV_FLAGS)" TOP_EXTRA_LISTS=$(COV_TOP_LIST) \
+	  || echo FAIL > $(RESULTS)/top/top_mk.result
 
 $(RESULTS)/unit/%.result: FORCE
-	@mkdir -p $(@D) $(BUILD)/unit/$*
-	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/unit/$*.f --Mdir $(BUILD)/unit/$* -o sim \
-	    > $(BUILD)/unit/$*/build.log 2>&1 \
-	  && timeout $(TEST_TIMEOUT) $(BUILD)/unit/$*/sim $(SIM_PLUSARGS) > $(BUILD)/unit/$*/run.log 2>&1 \
+	@mkdir -p $(@D) $(BUILD)/unit/$* $(dir $(COV_DATA)/unit/$*)
+	@rm -f $(COV_DATA)/unit/$*.dat
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) -f dv/unit/$*.f \
+	    $$($(PYTHON) dv/coverage/coverage.py binds dv/unit/$*.f $(COV_BINDS)) \
+	    --Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*/build.log 2>&1 \
+	  && timeout $(TEST_TIMEOUT) $(BUILD)/unit/$*/sim $(SIM_PLUSARGS) \
+	    +verilator+coverage+file+$(COV_DATA)/unit/$*.dat > $(BUILD)/unit/$*/run.log 2>&1 \
 	  && grep -q '^PASS' $(BUILD)/unit/$*/run.log; then \
 	  echo PASS > $@; echo "PASS unit/$*"; \
 	else \

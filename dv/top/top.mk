@@ -10,6 +10,8 @@ TOP_CHECKERS ?= $(wildcard rtl/chk/sfl_slice_chk.f)
 # Bound into the RAM wrappers of the harness only, never into the product
 TOP_BACKDOOR := dv/top/sfl_backdoor.f
 TOP_DEFINES ?=
+TOP_EXTRA_LISTS ?=
+TOP_EXTRA_FLAGS ?=
 KNOWN_ISSUES := dv/known_issues.txt
 
 # Every dv/top/*.cpp is linked, and each case file registers its own table
@@ -20,11 +22,16 @@ TOP_INCLUDES := dv/top dv/model sw/include
 TOP_CASES := $(shell sed -n 's/^ *{"\([a-z0-9_]*\)", 0x[0-9a-f]*, [a-z0-9_]*},$$/\1/p' $(TOP_CASE_FILES))
 TOP_RESULTS := $(addprefix $(RESULTS)/,$(addsuffix .result,$(TOP_CASES)))
 
-# Assertions on, random flop and RAM start-up, plain -O2 for any host
+# Assertions on, random flop and RAM start-up, no host-specific code
+# Functions are split at 2,000 statements, because the data array's bank writes
+# otherwise form one function that GCC takes over ten minutes to compile. -O1,
+# with -O0 for code that runs once, halves the compile time for about a fifth
+# more run time. An -O flag in CFLAGS would override these levels.
+TOP_SPLIT ?= 2000
 TOP_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert -Wno-fatal \
-	--x-assign unique --x-initial unique \
-	-CFLAGS "-O2 -std=c++17 $(addprefix -I,$(abspath $(TOP_INCLUDES)))" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1 OPT_GLOBAL=-O2"
+	--x-assign unique --x-initial unique --output-split-cfuncs $(TOP_SPLIT) \
+	-CFLAGS "-std=c++17 $(addprefix -I,$(abspath $(TOP_INCLUDES)))" \
+	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 
 .PHONY: all
 .DELETE_ON_ERROR:
@@ -50,8 +57,8 @@ $(BUILD)/build.status: $(TOP_SOURCES) $(wildcard dv/top/*.h dv/top/*.sv) $(TOP_B
 	@mkdir -p $(BUILD)
 	@if [ ! -f $(TOP_LIST) ]; then \
 	  echo "ERROR: $(TOP_LIST) not found, the top level cannot be built"; echo FAIL > $@; \
-	elif $(VERILATOR) $(TOP_FLAGS) $(TOP_DEFINES) -f $(TOP_LIST) $(addprefix -f ,$(TOP_CHECKERS)) \
-	    -f $(TOP_BACKDOOR) \
+	elif $(VERILATOR) $(TOP_FLAGS) $(TOP_DEFINES) $(TOP_EXTRA_FLAGS) -f $(TOP_LIST) \
+	    $(addprefix -f ,$(TOP_CHECKERS) $(TOP_BACKDOOR) $(TOP_EXTRA_LISTS)) \
 	    --top-module sfl_slice --Mdir $(BUILD)/obj -o sfl_top $(abspath $(TOP_SOURCES)) \
 	    > $(BUILD)/build.log 2>&1; then \
 	  echo PASS > $@; \
