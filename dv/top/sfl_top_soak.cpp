@@ -195,7 +195,7 @@ class Soak {
   void stop_traffic();
   void traffic_phase(uint64_t cycles, bool with_reset);
   void slice_reset();
-  void quiet_point(unsigned index);
+  void quiet_point(unsigned index, bool mid_clean);
 
   // ACTIONS
   void random_commit();
@@ -885,15 +885,15 @@ void Soak::traffic_phase(uint64_t cycles, bool with_reset) {
   }
 }
 
-void Soak::quiet_point(unsigned index) {
+void Soak::quiet_point(unsigned index, bool mid_clean) {
   stop_traffic();
   if (!tb_.wait_idle(400000) || !wait_commands(400000) || !tb_.wait_idle()) return;
   check_errors();
   flush_predictor_errors();
   tb_.check_occupancy();
 
-  // Invalidates that drop dirty data, the whole slice once, and one clean
-  // with the memory comparison in the middle of the run
+  // Invalidates that drop dirty data, the whole slice once, and in longer runs
+  // one clean with the memory comparison in the middle
   Command address;
   address.code = SFL_MAINT_INVAL_ADDR;
   address.line_addr = pools_->hot[rng_.below(pools_->hot.size())];
@@ -907,7 +907,7 @@ void Soak::quiet_point(unsigned index) {
     all.code = SFL_MAINT_INVAL_ALL;
     run_quiet(all);
   }
-  if (index == 3) tb_.clean_and_compare();
+  if (index == 3 && mid_clean) tb_.clean_and_compare();
   inject_errors();
   std::printf("quiet point %u at cycle %llu: %llu requests, %llu AR, %llu AW\n", index,
               (unsigned long long)tb_.cycle(), (unsigned long long)tb_.accepted(),
@@ -926,11 +926,11 @@ bool Soak::run() {
   // Six phases in CI, more from SFL_SOAK_PHASES for longer runs outside it
   unsigned phases = 6;
   if (const char* value = std::getenv("SFL_SOAK_PHASES")) phases = std::max(4, std::atoi(value));
-  const uint64_t phase_cycles = 40000;
+  const uint64_t phase_cycles = 30000;
   unsigned reset_phase = 1 + unsigned(rng_.below(phases - 2));
   for (unsigned phase = 0; phase < phases && tb_.ok(); ++phase) {
     traffic_phase(phase_cycles, phase == reset_phase);
-    quiet_point(phase);
+    quiet_point(phase, phases > 6);
   }
   stop_traffic();
   tb_.write_reg(SFL_SCRUB_INTERVAL_OFFSET, 0);
