@@ -13,14 +13,34 @@ write_spef $::env(RESULTS_DIR)/5_route.spef
 read_spef $::env(RESULTS_DIR)/5_route.spef
 
 # ROUTING
+# A net counts as unrouted when it joins two or more terminals and has no
+# wire. Supply nets are routed by the PDN and left out.
+set block [ord::get_db_block]
+set unrouted 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  if { [$net getWire] == "NULL" } {
+    incr unrouted
+  }
+}
 set routed [design_is_routed]
-if { !$routed } {
-  lappend failures "unrouted nets"
+if { !$routed || $unrouted > 0 } {
+  lappend failures "$unrouted unrouted nets"
 }
 
-set drc_count 0
+# ROUTER DRC
+# Without the router's violation report the count comes from the last
+# iteration in its log, and without either the check fails.
+set drc_count unknown
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+set route_log $::env(LOG_DIR)/5_2_route.log
 if { [file exists $drc_file] } {
+  set drc_count 0
   set handle [open $drc_file r]
   foreach line [split [read $handle] "\n"] {
     if { [string match "violation type*" [string trim $line]] } {
@@ -28,14 +48,50 @@ if { [file exists $drc_file] } {
     }
   }
   close $handle
+} elseif { [file exists $route_log] } {
+  set handle [open $route_log r]
+  foreach line [split [read $handle] "\n"] {
+    regexp {Number of violations = ([0-9]+)} $line -> drc_count
+  }
+  close $handle
 }
-if { $drc_count > 0 } {
+if { $drc_count == "unknown" } {
+  lappend failures "no router DRC report"
+} elseif { $drc_count > 0 } {
   lappend failures "$drc_count router DRC violations"
+}
+
+# CELLS AND AREA
+# Taps, fillers and end caps are physical only and are not counted as cells.
+set cell_count 0
+set macro_count 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macro_count
+  } elseif { [string match CORE* [$master getType]] \
+      && [lsearch -exact {CORE_WELLTAP CORE_SPACER CORE_ANTENNACELL} [$master getType]] < 0 } {
+    incr cell_count
+  }
+}
+sta::redirect_string_begin
+report_design_area
+set area_line [sta::redirect_string_end]
+if { ![regexp {Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization} $area_line -> design_area utilization] } {
+  set design_area unknown
+  set utilization unknown
+  lappend failures "no design area"
 }
 
 # TIMING PER CORNER
 set summary [open $reports/summary.txt w]
+puts $summary "top                       $::env(DESIGN_NAME)"
+puts $summary "standard cells            $cell_count"
+puts $summary "macros                    $macro_count"
+puts $summary "design area (um2)         $design_area"
+puts $summary "utilization (%)           $utilization"
 puts $summary "design routed             [expr { $routed ? "yes" : "no" }]"
+puts $summary "unrouted nets             $unrouted"
 puts $summary "router DRC violations     $drc_count"
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {

@@ -19,7 +19,7 @@ PNR_SET_BITS ?= 8
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/config.mk \
 	WORK_HOME=$(2) SFL_TOP=$(3) SFL_SET_BITS=$(4)
 
-.PHONY: synth synth-units pnr syn-tools
+.PHONY: synth synth-units pnr pnr-table syn-tools
 
 # FLOW_HOME names the OpenROAD flow scripts
 syn-tools:
@@ -114,3 +114,13 @@ pnr: syn-tools
 	  || { echo "FAIL pnr $(PNR_TOP): sign-off check stopped, see $(PNR_WORK)/pnr.log"; exit 1; }
 	@cat $(SYN_REPORTS)/pnr/$(PNR_TOP)/summary.txt
 	@grep -q '^result *PASS' $(SYN_REPORTS)/pnr/$(PNR_TOP)/summary.txt
+
+# LAYOUT TABLE
+# One row per top from its sign-off summary. A top that has not been laid
+# out is a FAIL row.
+PNR_TABLE_TOPS ?= $(SYN_UNITS)
+
+pnr-table:
+	@mkdir -p $(SYN_REPORTS)/pnr
+	@$(PYTHON) $(SYN_DIR)/pnr_table.py $(SYN_REPORTS)/pnr $(PNR_TABLE_TOPS) > $(SYN_REPORTS)/pnr/table.txt; \
+	  status=$$?; cat $(SYN_REPORTS)/pnr/table.txt; exit $$status
