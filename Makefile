@@ -56,6 +56,7 @@ all: lint elab test
 include dv/coverage/coverage.mk
 include dv/quality/quality.mk
 include syn/syn.mk
+include dv/gls/gls.mk
 include dv/formal/formal.mk
 
 tools:

@@ -19,7 +19,7 @@ PNR_SET_BITS ?= 8
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/config.mk \
 	WORK_HOME=$(2) SFL_TOP=$(3) SFL_SET_BITS=$(4)
 
-.PHONY: synth synth-units pnr pnr-table syn-tools
+.PHONY: synth synth-units pnr pnr-units pnr-table pnr-budgets syn-tools
 
 # FLOW_HOME names the OpenROAD flow scripts
 syn-tools:
@@ -114,6 +114,46 @@ pnr: syn-tools
 	  || { echo "FAIL pnr $(PNR_TOP): sign-off check stopped, see $(PNR_WORK)/pnr.log"; exit 1; }
 	@cat $(SYN_REPORTS)/pnr/$(PNR_TOP)/summary.txt
 	@grep -q '^result *PASS' $(SYN_REPORTS)/pnr/$(PNR_TOP)/summary.txt
+
+# UNIT BY UNIT
+# One layout after another, each to its end whether or not it passes.
+PNR_UNITS ?= $(SYN_UNITS)
+
+pnr-units: syn-tools
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr PNR_TOP=$$unit || true; \
+	done
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-table PNR_TABLE_TOPS="$(PNR_UNITS)"
+
+# PORT BUDGETS
+# Every unit is synthesized at the layout size and its port timing taken with
+# zero port delays. port_budget.py splits the period across each boundary of
+# the slice from those figures and rewrites the generated block of
+# constraint.sdc, which is committed.
+BUDGET_WORK = $(SYN_BUILD)/budget
+BUDGET_ROUTE ?= 100
+
+pnr-budgets: syn-tools
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(SYN_UNIT_JOBS) \
+	  $(addprefix budget-unit-,$(SYN_UNITS))
+	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(SYN_DIR)/../rtl/sfl_slice.sv \
+	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --route $(BUDGET_ROUTE) --table $(BUDGET_WORK)/boundaries.txt
+
+budget-unit-%: syn-tools
+	@rm -rf $(BUDGET_WORK)/$*/ports.tsv
+	@mkdir -p $(BUDGET_WORK)/$*
+	@echo "port timing $* ($(PNR_SET_BITS) set-index bits)"
+	@$(call syn_flow,$(SYN_DIR),$(BUDGET_WORK)/$*,$*,$(PNR_SET_BITS)) synth \
+	  > $(BUDGET_WORK)/$*/synth.log 2>&1 || { echo "FAIL synthesis of $*"; exit 1; }
+	@$(call syn_flow,$(SYN_DIR),$(BUDGET_WORK)/$*,$*,$(PNR_SET_BITS)) print-WC_LIB_FILES print-TECH_LEF \
+	  print-SC_LEF print-ADDITIONAL_LEFS print-DONT_USE_CELLS > $(BUDGET_WORK)/$*/flow_vars.txt 2>&1
+	@flow_var() { sed -n "s/^$$1: //p" $(BUDGET_WORK)/$*/flow_vars.txt; }; \
+	  SFL_TOP=$* SFL_LIBS="$$(flow_var WC_LIB_FILES)" \
+	  SFL_LEFS="$$(flow_var TECH_LEF) $$(flow_var SC_LEF) $$(flow_var ADDITIONAL_LEFS)" \
+	  SFL_DONT_USE="$$(flow_var DONT_USE_CELLS)" \
+	  SFL_NETLIST=$(BUDGET_WORK)/$*/results/asap7/$*/base/1_2_yosys.v SFL_REPORTS=$(BUDGET_WORK)/$* \
+	    $(OPENROAD) -no_splash -exit $(SYN_DIR)/port_timing.tcl > $(BUDGET_WORK)/$*/ports.log 2>&1 \
+	  && test -s $(BUDGET_WORK)/$*/ports.tsv || { echo "FAIL port timing of $*"; exit 1; }
 
 # LAYOUT TABLE
 # One row per top from its sign-off summary. A top that has not been laid
