@@ -13,7 +13,7 @@ VVP ?= vvp
 ASAP7_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_MODELS = $(sort $(wildcard $(ASAP7_MODEL_DIR)/*RVT*.v)) $(ASAP7_MODEL_DIR)/empty.v
 
-.PHONY: gls gls-netlist gls-reset gls-top
+.PHONY: gls gls-netlist gls-reset gls-top gls-unit
 
 gls: gls-reset gls-top
 
@@ -60,3 +60,28 @@ gls-top: gls-netlist
 	  JOBS=$(JOBS) VERILATOR=$(VERILATOR) $(GLS_WORK)/top/results/$(GLS_CASE).result
 	@grep -h "^$(GLS_CASE):" $(GLS_WORK)/top/$(GLS_CASE).log 2>/dev/null || true
 	@test "$$(cat $(GLS_WORK)/top/results/$(GLS_CASE).result)" = PASS
+
+# UNIT TEST ON A UNIT NETLIST
+# The unit's own test from dv/unit, on the unit as synthesized at the layout
+# size by make budget-unit-<unit>, without its bound checker.
+GLS_UNIT ?= victim_sel
+GLS_UNIT_TOP = sfl_$(GLS_UNIT)
+GLS_UNIT_NETLIST ?= $(BUDGET_WORK)/$(GLS_UNIT_TOP)/results/asap7/$(GLS_UNIT_TOP)/base/1_2_yosys.v
+GLS_UNIT_TB = $(filter dv/unit/%.sv,$(shell cat dv/unit/$(GLS_UNIT)/tb_$(GLS_UNIT_TOP).f 2>/dev/null))
+
+gls-unit:
+	@test -n "$(GLS_UNIT_TB)" || { echo "ERROR: no unit test in dv/unit/$(GLS_UNIT)"; exit 1; }
+	@test -f $(GLS_UNIT_NETLIST) || $(MAKE) --no-print-directory budget-unit-$(GLS_UNIT_TOP)
+	@rm -rf $(GLS_WORK)/unit/$(GLS_UNIT)
+	@mkdir -p $(GLS_WORK)/unit/$(GLS_UNIT)
+	@echo "gls unit $(GLS_UNIT) on $(GLS_UNIT_NETLIST)"
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) +define+SFL_SET_BITS=$(PNR_SET_BITS) rtl/sfl_pkg.sv \
+	    $(GLS_UNIT_NETLIST) $(ASAP7_MODELS) $(GLS_UNIT_TB) --top-module tb_$(GLS_UNIT_TOP) \
+	    --Mdir $(GLS_WORK)/unit/$(GLS_UNIT) -o sim > $(GLS_WORK)/unit/$(GLS_UNIT)/build.log 2>&1 \
+	  && timeout $(GLS_TIMEOUT) $(GLS_WORK)/unit/$(GLS_UNIT)/sim $(SIM_PLUSARGS) \
+	    > $(GLS_WORK)/unit/$(GLS_UNIT)/run.log 2>&1 \
+	  && grep -q '^PASS' $(GLS_WORK)/unit/$(GLS_UNIT)/run.log; then \
+	  grep '^PASS' $(GLS_WORK)/unit/$(GLS_UNIT)/run.log; echo "PASS gls/unit/$(GLS_UNIT)"; \
+	else \
+	  echo "FAIL gls/unit/$(GLS_UNIT) (logs in $(GLS_WORK)/unit/$(GLS_UNIT))"; exit 1; \
+	fi
