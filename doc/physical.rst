@@ -228,27 +228,40 @@ the ``gls`` targets.
    * - ``make gls-top``
      - not run, for the same reason
 
-No unit layout has reached its sign-off check in this session, so
-``make pnr-table`` still gives a FAIL row for every unit. The two layouts that
-ran are these.
+``make pnr PNR_TOP=sfl_err_rec``, with the per-unit budgets, routes with no
+unrouted net and no router DRC violation, and fails setup at WC on the
+``err_events`` boundary, which is 637 ps short at synthesis.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 25 55
+   :widths: 16 8 7 8 7 9 8 9 8 5 8
 
    * - Unit
-     - Budgets
-     - Where it stopped
-   * - ``sfl_mshr``
-     - 560 ps on every port
-     - clock tree synthesis, hold repair reached its buffer limit (14,531
-       endpoints, worst -382 ps)
+     - Cells
+     - Macros
+     - Area (um2)
+     - Util. (%)
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - DRC
+     - Unrouted
    * - ``sfl_err_rec``
-     - per-unit, from a flop's clock
-     - still in detailed routing when this was written. After clock tree
-       synthesis and its repair the WC setup slack was -138 ps, from
-       ``err_events[91]`` into the error status, a boundary that is 637 ps
-       short at synthesis.
+     - 3,432
+     - 0
+     - 375
+     - 52
+     - -140.7
+     - +36.6
+     - +407.1
+     - +24.5
+     - 0
+     - 0
+
+The worst WC path runs from ``err_events[91]`` into the error status. The first
+layout of ``sfl_mshr``, with 560 ps on every port, stopped in clock tree
+synthesis as described above, and no other unit reached its sign-off check.
 
 The following was not done:
 
