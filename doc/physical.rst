@@ -265,8 +265,8 @@ synthesis as described above, and no other unit reached its sign-off check.
 
 The following was not done:
 
-- The units above about 15,000 cells were not laid out, because one layout runs
-  at a time on the machine and the first ``sfl_mshr`` layout took the first
-  hour.
+- Only ``sfl_err_rec`` was laid out to its sign-off check. One layout runs at a
+  time on the machine, and the first ``sfl_mshr`` layout took the first hour
+  and a half.
 - The budgets and layouts are of the RTL before the timing restructure. They
   were not repeated on it.
