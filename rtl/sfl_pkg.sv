@@ -159,7 +159,7 @@ package sfl_pkg;
     part_t                 partition;
     logic                  prefetch;
     signature_t            signature;
-    logic                  has_data;  // write, stash: owns a write-data buffer entry
+    logic                  has_data;   // write, stash: owns a write-data buffer entry
     wdb_index_t            wdb_index;
   } mesh_req_t;
 
@@ -185,8 +185,8 @@ package sfl_pkg;
   typedef struct packed {
     logic       valid;
     logic       is_maint;
-    req_index_t entry;   // request-table entry of a mesh request
-    logic       oldest;  // entry was the oldest in the table when picked
+    req_index_t entry;     // request-table entry of a mesh request
+    logic       oldest;    // entry was the oldest in the table when picked
     mesh_req_t  req;
     maint_op_t  maint;
   } pipe_op_t;
@@ -209,24 +209,24 @@ package sfl_pkg;
   } outcome_t;
 
   typedef struct packed {
-    logic                      valid;
-    req_index_t                entry;
-    outcome_t                  outcome;
+    logic       valid;
+    req_index_t entry;
+    outcome_t   outcome;
   } req_outcome_t;
 
   typedef struct packed {
-    logic                      valid;
-    outcome_t                  outcome;
-    logic                      wrote_back;  // a dirty line went to a write-back entry
-    tracker_index_t            tracker;
-    logic                      found;       // address operation found the line
+    logic           valid;
+    outcome_t       outcome;
+    logic           wrote_back;  // a dirty line went to a write-back entry
+    tracker_index_t tracker;
+    logic           found;       // address operation found the line
   } maint_outcome_t;
 
   typedef struct packed {
     logic [Mshrs-1:0]          mshr_freed;
     logic [TrackerEntries-1:0] tracker_freed;
-    logic                      any_mshr_free;  // level, at least one MSHR idle
-    logic                      any_wb_free;    // level, write-back and tracker entry both free
+    logic                      any_mshr_free;   // level, at least one MSHR idle
+    logic                      any_wb_free;     // level, write-back and tracker entry both free
     logic                      hit_slot_freed;
   } wake_t;
 
@@ -252,9 +252,9 @@ package sfl_pkg;
 
   // MSHR COMMANDS FROM P3
   typedef struct packed {
-    logic                  is_write;  // partial or full write, or stash
-    txn_id_t               txn_id;
-    wdb_index_t            wdb_index;
+    logic       is_write;   // partial or full write, or stash
+    txn_id_t    txn_id;
+    wdb_index_t wdb_index;
   } mshr_target_t;
 
   typedef struct packed {
@@ -354,12 +354,12 @@ package sfl_pkg;
 
   // PARTITION COUNTER UPDATE AT P3
   typedef struct packed {
-    logic  inc_valid;
-    part_t inc_part;
-    logic  dec_valid;   // victim or invalidated line
-    part_t dec_part;
-    logic  dec2_valid;  // way dropped for an uncorrectable tag error
-    part_t dec2_part;
+    logic                  inc_valid;
+    part_t                 inc_part;
+    logic                  dec_valid;       // victim or invalidated line
+    part_t                 dec_part;
+    logic                  dec2_valid;      // way dropped for an uncorrectable tag error
+    part_t                 dec2_part;
     logic                  miss_valid;      // primary miss
     part_t                 miss_part;
     logic [Partitions-1:0] leader_learned;  // partitions the missed set leads for
@@ -367,10 +367,10 @@ package sfl_pkg;
   } occupancy_update_t;
 
   typedef struct packed {
-    logic [Partitions-1:0] over_max;       // occupancy > maximum
-    logic [Partitions-1:0] at_or_over_max; // occupancy >= maximum
-    logic [Partitions-1:0] at_or_under_min;// occupancy <= minimum
-    logic [Partitions-1:0] learned;        // dueling selector below its midpoint
+    logic [Partitions-1:0] over_max;         // occupancy > maximum
+    logic [Partitions-1:0] at_or_over_max;   // occupancy >= maximum
+    logic [Partitions-1:0] at_or_under_min;  // occupancy <= minimum
+    logic [Partitions-1:0] learned;          // dueling selector below its midpoint
   } partition_flags_t;
 
   // VICTIM SELECTION
@@ -378,21 +378,21 @@ package sfl_pkg;
     logic                 valid;
     part_t                requester;
     logic                 learned;
-    logic                 may_bypass;      // read miss under the learned policy with bypass enabled
-    logic [3:0]           bypass_value;    // 8 from a predicted distance of 96, else 0
-    way_mask_t            way_valid;       // tag valid after ECC
+    logic                 may_bypass;    // read miss under the learned policy with bypass enabled
+    logic [3:0]           bypass_value;  // 8 from a predicted distance of 96, else 0
+    way_mask_t            way_valid;     // tag valid after ECC
     part_t [Ways-1:0]     owner;
     repl_way_t [Ways-1:0] repl;
-    way_mask_t            excluded;        // disabled, being disabled or reserved
+    way_mask_t            excluded;      // disabled, being disabled or reserved
   } victim_req_t;
 
   typedef struct packed {
     logic      found;
     way_t      way;
-    way_mask_t way_onehot;  // the same way, zero when none is found
+    way_mask_t way_onehot;    // the same way, zero when none is found
     logic      victim_valid;
     logic      bypass;
-    rrpv_t     srrip_age;  // added to every valid RRPV of the set on allocation
+    rrpv_t     srrip_age;     // added to every valid RRPV of the set on allocation
   } victim_result_t;
 
   // PREDICTOR AND SAMPLER
@@ -409,9 +409,9 @@ package sfl_pkg;
   } sampler_access_t;
 
   typedef struct packed {
-    logic        valid;
-    pred_index_t index;
-    reuse_t      sample;
+    logic           valid;
+    pred_index_t    index;
+    reuse_t sample;
   } train_t;
 
   // CONFIGURATION
@@ -460,22 +460,22 @@ package sfl_pkg;
     set_t       set;
     way_t       way;
     group_t     group;
-    logic       clear_done;      // write-one-to-clear pulses of the status bits
+    logic       clear_done;       // write-one-to-clear pulses of the status bits
     logic       clear_pred_done;
     logic       clear_refused;
     logic       clear_wb_error;
   } maint_cmd_t;
 
   typedef struct packed {
-    logic      init_done;
-    logic      busy;          // cache command class running
-    logic      done;          // cache command class, write one to clear
-    logic      pred_busy;     // predictor command class running
-    logic      pred_done;     // predictor command class, write one to clear
-    logic      refused;       // write one to clear
-    logic      wb_error;      // a B response the command waited on was an error
-    way_mask_t disabled;
-    way_mask_t disabling;
+    logic               init_done;
+    logic               busy;         // cache command class running
+    logic               done;         // cache command class, write one to clear
+    logic               pred_busy;    // predictor command class running
+    logic               pred_done;    // predictor command class, write one to clear
+    logic               refused;      // write one to clear
+    logic               wb_error;     // a B response the command waited on was an error
+    way_mask_t          disabled;
+    way_mask_t          disabling;
     logic [SetBits-7:0] sampler_key;  // rotations since reset
   } maint_status_t;
 
@@ -508,17 +508,17 @@ package sfl_pkg;
   typedef logic [CeCountBits-1:0] ce_count_t;
 
   typedef struct packed {
-    logic                  valid;
-    err_kind_e             kind;
-    line_addr_t            addr;
-    err_index_t            set;       // set index, or the predictor index of a predictor error
-    way_t                  way;
-    logic [TxnIdBits-1:0]  id;        // AXI ID or transaction ID
-    logic [7:0]            detail;    // see below
-    logic                  dirty_loss;
-    logic                  occ_suspect;
-    ce_count_t             ce_count;  // words or granules corrected, any tag or data kind
-    logic                  multiple;  // an uncorrectable event met a further error
+    logic                 valid;
+    err_kind_e            kind;
+    line_addr_t           addr;
+    err_index_t           set;          // set index, or the predictor index of a predictor error
+    way_t                 way;
+    logic [TxnIdBits-1:0] id;           // AXI ID or transaction ID
+    logic [7:0]           detail;       // see below
+    logic                 dirty_loss;
+    logic                 occ_suspect;
+    ce_count_t            ce_count;     // words or granules corrected, any tag or data kind
+    logic                 multiple;     // an uncorrectable event met a further error
   } err_event_t;
 
   // detail field by kind: ERR_DATA_UE the granule mask; ERR_AXI_* {channel, resp}
@@ -555,10 +555,10 @@ package sfl_pkg;
   } mshr_check_t;
 
   typedef struct packed {
-    logic [WbBits:0]      wb_free;       // free write-back entries
-    logic [TrackerBits:0] tracker_free;  // free tracker entries
-    wb_index_t            wb_index;      // lowest free write-back entry
-    tracker_index_t       tracker_index; // lowest free tracker entry
+    logic [WbBits:0]      wb_free;        // free write-back entries
+    logic [TrackerBits:0] tracker_free;   // free tracker entries
+    wb_index_t            wb_index;       // lowest free write-back entry
+    tracker_index_t       tracker_index;  // lowest free tracker entry
   } wbb_free_t;
 
   typedef struct packed {
@@ -572,35 +572,35 @@ package sfl_pkg;
   } pred_flush_t;
 
   typedef struct packed {
-    logic                  valid;
-    err_kind_e             kind;
-    line_addr_t            addr;
-    err_index_t            set;
-    way_t                  way;
-    logic [TxnIdBits-1:0]  id;
-    logic [7:0]            detail;
-    logic                  dirty_loss;
-    logic                  occ_suspect;
-    logic                  multiple;
-    logic                  overflow;  // a further error arrived while the record was full
+    logic                 valid;
+    err_kind_e            kind;
+    line_addr_t           addr;
+    err_index_t           set;
+    way_t                 way;
+    logic [TxnIdBits-1:0] id;
+    logic [7:0]           detail;
+    logic                 dirty_loss;
+    logic                 occ_suspect;
+    logic                 multiple;
+    logic                 overflow;     // a further error arrived while the record was full
   } err_record_t;
 
   typedef struct packed {
-    logic [ErrKinds-1:0] status;     // sticky, one bit per kind
-    err_record_t         record;     // first error since the record was cleared
+    logic [ErrKinds-1:0] status;         // sticky, one bit per kind
+    err_record_t         record;         // first error since the record was cleared
     logic [15:0]         tag_ce_count;
     logic [15:0]         data_ce_count;
   } err_status_t;
 
   typedef struct packed {
-    logic [15:0] train;   // update pairs lost to a full training queue
+    logic [15:0] train;  // update pairs lost to a full training queue
     logic [15:0] access;  // sampled accesses lost to a full input queue
   } sampler_drops_t;
 
   typedef struct packed {
-    logic [ErrKinds-1:0] status_clear;  // write-one-to-clear pulses
+    logic [ErrKinds-1:0] status_clear;   // write-one-to-clear pulses
     logic                record_clear;
-    logic                tag_ce_clear;  // a write to the counter clears it
+    logic                tag_ce_clear;   // a write to the counter clears it
     logic                data_ce_clear;
     logic [ErrKinds-1:0] irq_enable;
   } err_ctrl_t;
