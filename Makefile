@@ -66,7 +66,7 @@ UNIT_LISTS := $(filter-out $(addsuffix /%,$(UNIT_MK_DIRS)),$(sort $(wildcard $(p
 UNIT_RESULTS := $(patsubst dv/unit/%.f,$(RESULTS)/unit/%.result,$(UNIT_LISTS))
 UNIT_MK_RUNS := $(patsubst dv/unit/%/test.mk,$(RESULTS)/unit/%.mkrun,$(UNIT_MK))
 
-.PHONY: all lint elab test test-unit test-model test-top model mutants tools print-sim-flags \
+.PHONY: all lint elab test soak test-unit test-model test-top model mutants tools print-sim-flags \
 	print-sim-plusargs FORCE
 .DELETE_ON_ERROR:
 
@@ -217,6 +217,12 @@ $(RESULTS)/unit/%.mkrun: FORCE
 	@$(MAKE) --no-print-directory -f dv/unit/$*/test.mk BUILD=$(BUILD)/unit/$* \
 	  RESULTS=$(RESULTS)/unit/$* SEED=$(SEED) VERILATOR=$(VERILATOR) \
 	  || echo FAIL > $(RESULTS)/unit/$*/test_mk.result
+
+# EXTRA SOAK SEEDS
+# Outside CI: make soak SOAK_SEEDS="101 102 103", on a top-level build of its own
+soak:
+	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD)/soak RESULTS=$(BUILD)/soak/results \
+	  JOBS=$(JOBS) VERILATOR=$(VERILATOR) SOAK_SEEDS="$(SOAK_SEEDS)" soak
 
 # MODEL CHECKING AND MUTANTS
 model:
