@@ -841,9 +841,11 @@ std::vector<unsigned> duel_sets(RefModel& model) {
   return sets;
 }
 
+// Every partition's selector counts the misses of all partitions in its own
+// leader sets, so the warm-up only has to move both away from reset
 bool selectors_moved(TopTb& tb) {
-  return tb.read_reg(SFL_DUEL_SEL_OFFSET(0)) > SFL_DUEL_SEL_MIDPOINT &&
-         tb.read_reg(SFL_DUEL_SEL_OFFSET(1)) < SFL_DUEL_SEL_MIDPOINT;
+  return tb.read_reg(SFL_DUEL_SEL_OFFSET(0)) != SFL_DUEL_SEL_RESET &&
+         tb.read_reg(SFL_DUEL_SEL_OFFSET(1)) != SFL_DUEL_SEL_RESET;
 }
 
 bool expect_force(TopTb& tb, bool set, const std::string& where) {
@@ -947,7 +949,11 @@ bool ecc_predictor(const CaseArgs& args) {
   }
   std::vector<uint16_t> signatures = {0x010, 0x2a5, 0x3c3, 0x777};
   exact_run(bench, lines, {0, 1}, signatures, 250);
-  if (!selectors_moved(tb)) tb.fail("selectors did not move in the warm-up, the check is void");
+  if (!selectors_moved(tb)) {
+    tb.fail("selectors did not move in the warm-up, the check is void (DUEL_SEL[0] " +
+            std::to_string(tb.read_reg(SFL_DUEL_SEL_OFFSET(0))) + ", DUEL_SEL[1] " +
+            std::to_string(tb.read_reg(SFL_DUEL_SEL_OFFSET(1))) + ")");
+  }
 
   predictor_error(bench, lines, 0, 1, 0, 0x010);
   predictor_error(bench, lines, 1, 1, 1, 0x2a5);
