@@ -61,7 +61,9 @@ First review
      - A reuse distance of 127 shifted right by 3 gives 15, which the 4-bit
        signed ETR reads as -1, so a dead line looks like near reuse.
      - replacement quality
-     - the stored ETR is clamped at +7 and the bypass value at 8
+     - the stored ETR is clamped at +7. The bypass value is 8 from a
+       predicted distance of 96 up and 0 below, a later change for the
+       aliased-signature traces.
      - the sampler test ``dv/unit/predictor/tb_sfl_sampler`` at distances 56, 64,
        72 and 127, the model self-test, and ``make quality``
    * - DR-6
