@@ -53,7 +53,7 @@ Makefile includes.
 The harness in ``dv/quality`` is a Verilator testbench of ``sfl_slice`` built
 on the top-level harness classes, so the mesh station, the AXI memory, the APB
 master and the data checker are the ones the top-level tests use. Every family
-runs as its own process, two at a time, and the table is written to
+runs as its own process, ``JOBS`` at a time, and the table is written to
 ``table.txt`` in the output folder.
 
 - The traces are those of the model's own quality table (``make -C dv/model
@@ -304,7 +304,7 @@ the better of RTL learned and RTL SRRIP.
    * - Target
      - Window
      - 256 sets, RTL (``make quality``)
-     - 2,048 sets, model (``make -C dv/model quality``)
+     - 2,048 sets, RTL (``make quality-full``)
    * - cyclic, gap closed at least 50%
      - all
      - PASS, 95.5%
@@ -336,12 +336,182 @@ little in either direction and change no verdict.
 Results at 2,048 sets
 ---------------------
 
-The harness build of ``make quality-full`` was started on a heavily loaded
-machine and did not finish in the time we had, so there are no RTL figures at
-2,048 sets with the present mechanism. The targets at full size are measured
-in the reference model only, with its quality program (``make -C dv/model
-quality``, 2,048 sets by default). The model runs one request at a time, and
-at 256 sets its learned counts are within 1.1% of the RTL's.
+``make quality-full`` runs the same families on the 2,048-set RTL with traces
+eight times longer. Misses per window, with LRU and MIN from the model's
+policy simulators. The gap is the share of the LRU-to-MIN gap that the RTL
+learned policy closes, and the last column is RTL dueling against the better
+forced RTL policy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 10 10 10 10 10 10 8 9 9
+
+   * - Trace
+     - Window
+     - Accesses
+     - RTL learned
+     - RTL SRRIP
+     - RTL dueling
+     - LRU
+     - MIN
+     - Gap
+     - Learned vs SRRIP
+     - Dueling vs better
+   * - stream
+     - all
+     - 131,072
+     - 131,072
+     - 131,072
+     - 131,072
+     - 131,072
+     - 131,072
+     - n/a
+     - +0.00%
+     - +0.00%
+   * - cyclic
+     - all
+     - 655,360
+     - 185,600
+     - 655,360
+     - 202,054
+     - 655,360
+     - 163,840
+     - 95.6%
+     - -71.68%
+     - +8.87%
+   * - cyclic
+     - half2
+     - 327,680
+     - 76,288
+     - 327,680
+     - 83,048
+     - 327,680
+     - 65,536
+     - 95.9%
+     - -76.72%
+     - +8.86%
+   * - alternating
+     - all
+     - 524,288
+     - 341,624
+     - 360,448
+     - 385,768
+     - 360,448
+     - 286,720
+     - 25.5%
+     - -5.22%
+     - +12.92%
+   * - alternating
+     - half2
+     - 262,144
+     - 134,048
+     - 180,224
+     - 205,106
+     - 180,224
+     - 131,072
+     - 93.9%
+     - -25.62%
+     - +53.01%
+   * - aliased
+     - all
+     - 655,360
+     - 388,570
+     - 350,465
+     - 354,022
+     - 369,658
+     - 344,997
+     - -76.7%
+     - +10.87%
+     - +1.01%
+   * - aliased
+     - half2
+     - 327,680
+     - 171,500
+     - 164,059
+     - 164,298
+     - 177,239
+     - 164,059
+     - 43.5%
+     - +4.54%
+     - +0.15%
+   * - imbalanced
+     - all
+     - 655,360
+     - 560,840
+     - 655,360
+     - 508,473
+     - 655,360
+     - 482,173
+     - 54.6%
+     - -14.42%
+     - -9.34%
+   * - imbalanced
+     - half2
+     - 327,680
+     - 268,936
+     - 327,680
+     - 232,046
+     - 327,680
+     - 229,896
+     - 60.1%
+     - -17.93%
+     - -13.72%
+   * - stream over resident
+     - all
+     - 655,360
+     - 343,829
+     - 343,829
+     - 343,829
+     - 353,235
+     - 343,829
+     - 100.0%
+     - +0.00%
+     - +0.00%
+   * - stream over resident
+     - half2
+     - 327,680
+     - 163,682
+     - 163,682
+     - 163,682
+     - 173,088
+     - 163,682
+     - 100.0%
+     - +0.00%
+     - +0.00%
+   * - partition mix
+     - all
+     - 655,360
+     - 250,679
+     - 501,237
+     - 261,064
+     - 517,120
+     - 192,505
+     - 82.1%
+     - -49.99%
+     - +4.14%
+   * - partition mix
+     - half2
+     - 327,680
+     - 89,065
+     - 245,519
+     - 82,769
+     - 256,129
+     - 82,116
+     - 96.0%
+     - -63.72%
+     - -7.07%
+
+Both targets hold in the RTL at full size: the learned policy closes 95.6%
+(all) and 95.9% (half2) of the gap on the cyclic family, and takes exactly as
+many misses as SRRIP on the stream over a resident set. Every family passed
+the data checker with no harness or assertion failure. On the aliased
+family the forced learned policy takes 10.9% more misses than SRRIP and 5.1%
+more than LRU, while dueling stays within 1.0% of SRRIP. Dueling trails the
+better forced policy by 8.9% on the cyclic family and 12.9% on the
+alternating one.
+
+The same targets in the reference model alone (``make -C dv/model quality``,
+2,048 sets by default), which runs one request at a time, for comparison.
 
 .. list-table::
    :header-rows: 1
@@ -462,9 +632,7 @@ at 256 sets its learned counts are within 1.1% of the RTL's.
 
 The model closes 95.6% (all) and 95.9% (half2) of the LRU-to-MIN gap on the
 cyclic family, and the learned policy takes exactly as many misses as SRRIP
-(+0.00%) on the stream over a resident set in both windows. Both targets hold
-in the model at full size. The RTL figures at 2,048 sets remain to be taken
-with ``make quality-full``.
+(+0.00%) on the stream over a resident set in both windows, as the RTL does.
 Set dueling
 -----------
 
@@ -660,20 +828,18 @@ which holds one distance per signature and no confidence.
 Known issues
 ------------
 
-- The RTL has not been run at 2,048 sets with the present mechanism. The
-  full-size figures above are the model's.
 - Dueling trails the better forced policy on the alternating family at both
   sizes, because the selector follows the previous phase. It also trails on
   cyclic, aliased and the partition mix, mostly through the fixed leader sets,
   whose share is eight times larger at 256 sets than at 2,048.
 - The learned policy takes 17.4% more misses than SRRIP on aliased signatures
-  at 256 sets (``make quality``) and 10.9% more at 2,048 sets in the model.
+  at 256 sets (``make quality``) and 10.9% more at 2,048 sets
+  (``make quality-full``), where it is also 5.1% above LRU.
 
 Run time
 --------
 
-On a machine shared with other builds the 256-set harness took about 50
-minutes to build and the seven families about 12 minutes on two jobs, with
-three RTL runs each. The third run adds about half to the run time of the
-families, and nothing to the build. The 2,048-set build was stopped unfinished
-after about an hour.
+The harness builds in about two minutes with the split functions and the -O1
+level of the top-level build. ``make quality`` took under 5 minutes of wall
+time in CI on 8 cores. ``make quality-full`` took 29 minutes of wall time
+and 54 minutes of CPU with ``JOBS=3`` on 8 cores shared with a CI run.
