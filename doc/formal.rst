@@ -35,8 +35,13 @@ start at once.
 A full run on the shared host, at a load average of 35 to 55 on 8 cores and
 with the shared prefixes, took 36 minutes and 18.7 minutes of CPU. Under that
 load the slowest proofs took ``credits32`` 497 s, ``wbb`` 623 s, ingress
-799 s, the MSHR table induction 1,116 s and the issue bound 439 s. The times
-of the CI run are in the README.
+799 s, the MSHR table induction 1,116 s and the issue bound 439 s.
+
+In the CI run of ``.ci/run`` on 8 cores, with a full-size synthesis and a
+quality run sharing the machine, all 15 proofs passed. Every proof finished
+within 35 s except these: ``mshr_table__count`` 70 s, ``ingress_issue__bmc``
+79 s, ``wbb__bmc`` 161 s, ``tag_pipe__prove`` 205 s, ``mshr_table__prove``
+258 s and ``ingress__bmc`` 315 s.
 
 Sizes
 -----
