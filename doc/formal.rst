@@ -239,9 +239,10 @@ the RAMs cut as above, under these contracts of its neighbours:
 Lookup results for other lines, join checks, free counts and indices are free.
 The checker watches one free line, and the proof needs helper invariants that
 are proved with it: ops in P1 to P3 have distinct sets, each stage's set, tag
-and request class match its op, a matching way is valid and holds the tag, and
-an op of the watched line that missed both lookups finds neither holder when
-it reaches P2 or P3. A victim's write-back and a maintenance clean allocate a
+and request class match its op, a matching way is valid and holds the tag, the
+commit preparation that P2 registers into P3 equals what the preparation logic
+makes of the P3 stage record, and an op of the watched line that missed both
+lookups finds neither holder when it reaches P2 or P3. A victim's write-back and a maintenance clean allocate a
 tracker entry for a line read from the tag RAM, which the cut leaves free, so
 a second tracker entry for one line is not excluded by this proof. The
 slice-level checker below covers that case in simulation.
