@@ -81,6 +81,47 @@ still recompiles every file.
 Run time
 --------
 
+A full ``.ci/run`` on a fresh clone with an empty ``HOME`` and ``CI=true``, on
+this 8-core machine with ``JOBS`` at its default of 8, took 37 minutes 38
+seconds of wall time and 156 minutes of CPU time (148 user, 8 system). It
+passed every target. The machine was not idle: a full-size synthesis took one
+core throughout, ``make quality-full`` with ``JOBS=3`` ran during the first 23
+minutes, and a unit layout used two cores. The targets, from the run's output:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Wall time
+   * - ``make lint``, ``make elab``, ``make test``
+     - 89 passed, 0 failed, ``top/ecc_sampler`` failed as a listed known issue
+     - about 14 minutes together
+   * - ``make quality``, ``make coverage``
+     - every target met, 98.9% of line and 99.6% of branch points, 89 of 89
+       cover points
+     - about 5 minutes together
+   * - ``make formal``
+     - 15 proofs passed
+     - about 6 minutes (longest proof 315 s)
+   * - ``make formal-sim``
+     - 9 tests passed
+     - about 1 minute
+   * - ``make mutants``
+     - 27 killed, 2 proved equivalent, 1 waived
+     - 706 s
+
+CI has not been run on 2 cores. Its CPU time halved gives 78 minutes, which is
+a lower bound for a 2-core machine, not a measurement. The largest single
+steps (the top-level harness build and the longest proof) each take well under
+ten minutes of CPU, so we expect a 2-core run to take between 80 and 100
+minutes, inside the two-hour limit but without a wide margin.
+
+An earlier round of measurements, target by target on the host while seven
+other builds and a layout kept it loaded (load average 11 to 50), is kept
+below for comparison.
+
+
 The figures below were taken with ``JOBS`` at its default of 8, on the shared
 8-core host while other work kept it loaded. ``make elab`` ran beside
 ``make test``. The

@@ -49,6 +49,7 @@ and is configured over APB4. It is written for one 533 MHz clock on ASAP7.
 - AXI4 master with read and write ID pools and out-of-order returns; APB4 registers described in
   `doc/interface.rst` and `sw/include/sfl_regs.h`.
 
+
 ## Documents
 
 | document | contents |
@@ -58,6 +59,8 @@ and is configured over APB4. It is written for one 533 MHz clock on ASAP7.
 | `doc/design_review.rst` | review findings, fixes and the tests that cover them |
 | `doc/protocol_model.rst` | the Murphi models of the ordering and retry protocol |
 | `doc/test_plan.rst`, `doc/formal.rst`, `doc/mutants.rst`, `doc/quality.rst` | verification plan and results |
+| `doc/physical.rst` | unit sizes, port budgets, cross-unit timing chains, layout and gate-level results |
+| `doc/ci.rst` | how CI builds and runs the tests, and its measured times |
 
 ## Use
 
@@ -69,19 +72,24 @@ make lint elab test quality coverage formal formal-sim mutants
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every build in `rtl/*.f` (the slice and each unit), waivers in `rtl/lint/verilator.vlt` |
+| `make lint` | Verilator `-Wall` and slang on every build in `rtl/*.f` (the slice and each unit), waivers in `rtl/lint/verilator.vlt`, and `verible-verilog-format` (default style) leaves every file under `rtl/` unchanged |
 | `make elab` | Yosys (`read_slang`) finds no latch, combinational loop, undriven or multiply driven net |
-| `make test` | unit tests in `dv/unit/`, the reference model's self-test, and the top-level cases in `dv/top/` |
-| `make quality` | the adversarial trace families through the RTL against LRU, SRRIP and MIN from the model |
-| `make coverage` | line, branch and cover-point coverage of the RTL over all tests |
+| `make test` | unit tests in `dv/unit/`, the reference model's self-test, and the top-level cases in `dv/top/`, each built once with assertions, bound checkers and coverage |
+| `make quality` | the adversarial trace families through the 256-set RTL, forced learned, forced SRRIP and dueling, against LRU, SRRIP and MIN from the model |
+| `make coverage` | line, branch and cover-point coverage from the runs of `make test` |
 | `make formal`, `make formal-sim` | SymbiYosys proofs, and the same properties as SVA in Verilator |
 | `make mutants` | the deliberate one-line faults of `dv/mutants/mutants.tsv`, each against its test |
+| `make soak SOAK_SEEDS="..."` | the soak case on more seeds and longer than in CI (outside CI) |
+| `make quality-full` | the quality families on the 2,048-set RTL with traces scaled to it (outside CI) |
 | `make model` | the Murphi models (outside CI; needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
-| `make pnr` | layout of a 256-set build, or of one unit with `PNR_TOP`, to route (outside CI) |
+| `make pnr PNR_TOP=<unit>`, `make pnr-units`, `make pnr-table` | layout of one unit or a list of units at 256 sets to route and sign-off, and the table of their results (outside CI) |
+| `make pnr-budgets` | per-unit port budgets from each unit's synthesized port timing, into `syn/constraint.sdc` (outside CI) |
+| `make gls`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the flow's netlist: the slice's reset from X in Icarus and one top-level case, or a unit test (outside CI) |
 
-Tools: Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla and ABC, GNU make, g++,
-Python 3; for `synth` and `pnr` the OpenROAD flow scripts in `FLOW_HOME` with the ASAP7 platform.
+Tools: Verilator 5.052, slang, Verible (`verible-verilog-format`), Yosys with `read_slang`, SymbiYosys with
+bitwuzla and ABC, GNU make, g++, Python 3, and ccache from Debian when it is installed; Icarus Verilog for
+`gls`; for `synth`, `pnr` and `gls` the OpenROAD flow scripts in `FLOW_HOME` with the ASAP7 platform.
 
 ## Measured results
 
@@ -96,47 +104,76 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | the same with dirty victims | 30 bytes per cycle | 30.95 | `make test` (`top/perf_stream_dirty`) |
 | configuration commit, accepted requests lost per commit | 4 | 0.0 | `make test` (`top/perf_commit_bubbles`) |
 | the same counted as responses lost per commit | 4 | 3.8 | `make test` (`top/perf_commit_bubbles`) |
-| way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,400 | `make test` (`top/perf_way_disable`) |
-| learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity (256-set build) | at least 50% | 95.6% | `make quality` |
-| learned against SRRIP misses, stream over a resident set (256-set build) | at most +2% | -1.1% | `make quality` |
+| way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,446 | `make test` (`top/perf_way_disable`) |
+| learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity (256-set build) | at least 50% | 95.5% | `make quality` |
+| learned against SRRIP misses, stream over a resident set (256-set build) | at most +2% | -1.18% | `make quality` |
+| the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6%, +0.00% | `make quality-full` |
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.6% of branch points | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +90.6 ps, no failing endpoint | `make synth` |
+| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | not measured on the present RTL (+90.6 ps before the P2 tag word) | `make synth` |
+| gate-level unit test of the victim selector on its 5,051-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
+| CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes, every target passed, with a synthesis and other runs sharing the machine | `.ci/run` |
+| CI on 2 cores (`JOBS=2`) | well inside two hours | not measured; its 156 minutes of CPU time halved give a lower bound of 78 minutes | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
 
-The replacement-quality figures are from the 256-set build so that each trace runs at full length within CI.
-A hand run of the same traces on the 2,048-set build, with the earlier predictor reset value of 32, gave
-96.2% of the gap closed and +2.4% against SRRIP; that run has not been repeated with the present value.
+Error injection, the soak and the invariants run in `make test`. Twelve top-level cases plant correctable and
+uncorrectable errors in the tag RAM, data banks, predictor and sampler through a test-side backdoor bound into
+the RAM models, and six soak seeds run every feature at once with one reset in mid-traffic. Every random case
+ends with a whole-slice clean, compares memory with the data checker's shadow and compares `OCCUPANCY` with
+the tagged lines, and every case fails a write-back of a line that was not dirtied since its previous one.
 
 ## Known issues
 
-Open items, each with its reason. Tests that fail would be listed in `dv/known_issues.txt`; none does today.
+Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
-- Layout (`make pnr`) of the 256-set slice was started once and stopped after its floorplan, because about
-  315,000 cells do not route within the time a machine is held here. One unit (`sfl_predictor`, 256 sets)
-  was taken to route by hand with the same config and SDC: no router DRC violation, setup slack +155 ps
-  (WC) and +621 ps (BC), hold slack +82 ps (WC) and +8 ps (BC). No other unit has been laid out.
-- The synthesis timing (`make synth`: 824,347 cells and 683 macros at 2,048 sets) is taken before placement,
-  with high-fanout nets buffered and no wire load, so the +90.6 ps margin is thin. The worst path runs from the
-  victim selector's P3 register to the tag RAM write data, 44 cells deep. Hold has not been checked on a
-  placed design.
-- The synthesized netlist has not been simulated, so the gate-level run from X in Icarus has not been done.
-- Formal proofs at full size are bounded for the ingress ordering rules (10 steps), the write-back buffer
-  (12 steps) and the MSHR free count (12 steps). Exclusive ownership of a line is proved for the MSHR table
-  given that the tag pipeline never allocates a line an MSHR holds, which is checked only in simulation. No
-  progress bound is proved.
-- CI took about 45 minutes on this machine (8 cores), above the half hour aimed at. Coverage and mutants
-  rebuild every test, and take most of it.
-- The top-level harness cannot inject tag errors, so the stuck-tag review case is covered by the tag pipeline
-  unit test only, and no test writes a way enable during the flush of the same way.
-- One operation reports one tag error: an uncorrectable way hides a correctable one in the same set, which is
-  corrected but not counted. Likewise a data line with an uncorrectable granule does not count its corrected
-  granules.
-- The sampler's drop counters (training updates or accesses lost when its queues are full) are not visible in
-  a register. With one request in flight nothing is dropped.
-- On the aliased-signature trace family the learned policy takes about 27% more misses than SRRIP. No target
-  covers that family.
-- The data macros hold 576-bit words on three 256-bit macros, so a quarter of the data macro bits are unused.
+- `top/ecc_sampler` fails. The sampler has no check bits, so the specification gives it no error handling,
+  and a flipped time field can give two valid entries of one set the same time. The sampler's bound checker
+  treats that as a design error. The sampler then also ORs the indices of every matching or expiring entry
+  together, so one training update can carry a mixed index. Nothing hangs and no data is affected. The fix
+  at the cause (take the lowest matching and expiring entry, and have the checker compare against the rows
+  the sampler wrote) has not been made.
+- Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
+  256-set slice has about 315,000 cells. Only `sfl_err_rec` has been taken to sign-off with `make pnr`: every
+  net routed, no router DRC violation, hold +36.6 ps (WC) and +24.5 ps (BC), setup +407.1 ps (BC) and
+  -140.7 ps (WC) on its error-event input boundary, so it fails. The first `sfl_mshr` layout stopped in clock
+  tree synthesis before the port delays were referenced to a flop's clock pin. No other unit has a layout
+  result, and the budgets were made from the RTL before the tag pipeline's P2 restructure.
+- Unit-level port timing (`make pnr-budgets`) finds 18 of 96 unit boundaries that do not fit 1,876 ps even
+  with no route between the units. The worst are -537 ps (tag pipeline error event into the error record)
+  and -515 ps (victim selector, tag pipeline and partition controller chain). Whole-slice synthesis optimizes
+  across these boundaries, so the chains need registering or a joint layout before unit layouts can close.
+- `make synth` has not completed on the present RTL. The run started in this session was still in ABC's
+  mapping of the whole slice after about an hour when the session ended. The last complete run, +90.6 ps of
+  setup slack at the slow corner before placement (824,347 cells, 683 macros), was of the RTL before the
+  victim pick moved into a per-way write mask and the new tag word into P2. Counted in generic gates by
+  Yosys, not timed, that path went from 44 to 23 cells deep, and the data macros went from 384 256x256
+  macros to 256 of them and 128 256x64 macros, 1,072,512 to 804,895 um2 by their LEF outlines.
+- CI took 37.6 minutes on 8 cores, above the half hour aimed at, with other runs sharing the machine, and has
+  not been run on 2 cores, where its CPU time gives a lower bound of 78 minutes (`doc/ci.rst`).
+- The 256-set slice netlist has not been simulated: the top-level gate-level case and the Icarus reset from X
+  (`make gls`) have not been run, although their testbench and targets exist. Only the victim selector's
+  netlist has run its unit test.
+- Formal: the issue-slot progress bound is a 12-step bounded proof with four request-table entries, and the
+  ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count (12 steps) are
+  still bounded. The ownership proof on the tag pipeline cut assumes the set interlock, which is itself proved
+  only to 10 steps, and cannot exclude two tracker entries for one line, which only the slice checker covers
+  in simulation. That a retried entry is issued again is not proved. The slice checker has not been shown to
+  fail on a planted fault at the top level.
+- By reasoning, not by test: when a request's mask leaves out the lowest uncorrectable tag way of a set but
+  takes a higher one, that higher way can be filled as a victim before an operation handles its error, and
+  its old owner's occupancy is then never decremented. A two-bit error that flips the raw valid bit or
+  partition field also moves the wrong counter, which the record flags as `OCC_SUSPECT`. A `TAG_UE` record
+  gives set and way but no line address, because the stored tag is the damaged word.
+- `MAINT_STATUS.WB_ERROR` is also set by an error B response taken in the cycle before the `MAINT_CMD`
+  access, or in that cycle, as the interface specification states.
+- Set dueling trails the better forced policy on several families at 256 sets (+32.9% on the cyclic family, +11.4% on alternating phases, +6.7% on aliased signatures and +4.8% on the partition mix; at 2,048 sets +8.9% and +12.9% on the first two (`make quality-full`), `make quality`),
+  mostly because 32 leader sets per policy are one set in eight at that size. On the aliased-signature family
+  the forced learned policy takes 17.4% more misses than SRRIP and 2.0% more than LRU at 256 sets, and 10.9% more than SRRIP at 2,048 sets, where dueling stays within 1.0% of SRRIP.
+- The soak's duplicate write-back check cannot see a duplicate while an earlier write of the same line is
+  still open, pure invalidates run only at quiet points, and the CI seeds turn the cache over about 1.2
+  times (more seeds and phases run with `make soak`).
+- A miss that retries raises the tag RAM write enable with an empty way mask, which writes nothing but costs
+  some power.
