@@ -133,7 +133,7 @@ We considered the three choices for them:
 
 - Laying the units out together would put the tag pipeline, victim selector,
   partition controller and MSHR file into one layout of over 110,000 cells,
-  which does not route in a session.
+  which does not route in the time a machine is held here.
 - Registering a boundary is an RTL change of the pipeline, which belongs to
   the timing work and would change the cycle behaviour the tests check.
 - We set each side's budget from the synthesized timing, as above. This keeps
@@ -224,7 +224,7 @@ the ``gls`` targets.
      - PASS, 40,041 checks of the victim selector test on its 5,051-cell
        netlist
    * - ``make gls-reset``
-     - not run, the 256-set slice netlist was not written in the session
+     - not run, the 256-set slice synthesis for it was stopped unfinished
    * - ``make gls-top``
      - not run, for the same reason
 

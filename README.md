@@ -145,8 +145,8 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   with no route between the units. The worst are -537 ps (tag pipeline error event into the error record)
   and -515 ps (victim selector, tag pipeline and partition controller chain). Whole-slice synthesis optimizes
   across these boundaries, so the chains need registering or a joint layout before unit layouts can close.
-- `make synth` has not completed on the present RTL. The run started in this session was still in ABC's
-  mapping of the whole slice after about an hour when the session ended. The last complete run, +90.6 ps of
+- `make synth` has not completed on the present RTL. The last run was stopped in ABC's mapping of the whole
+  slice after about an hour. The last complete run, +90.6 ps of
   setup slack at the slow corner before placement (824,347 cells, 683 macros), was of the RTL before the
   victim pick moved into a per-way write mask and the new tag word into P2. Counted in generic gates by
   Yosys, not timed, that path went from 44 to 23 cells deep, and the data macros went from 384 256x256
