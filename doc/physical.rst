@@ -231,6 +231,10 @@ the ``gls`` targets.
 ``make pnr PNR_TOP=sfl_err_rec``, with the per-unit budgets, routes with no
 unrouted net and no router DRC violation, and fails setup at WC on the
 ``err_events`` boundary, which is 637 ps short at synthesis.
+``make pnr PNR_TOP=sfl_predictor`` passes: every net routed, no router DRC
+violation, and positive setup and hold slack at both corners. It ran on the
+present RTL with the budgets of the earlier RTL, whose predictor ports are
+unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -258,6 +262,17 @@ unrouted net and no router DRC violation, and fails setup at WC on the
      - +24.5
      - 0
      - 0
+   * - ``sfl_predictor``
+     - 3,546
+     - 16
+     - 4,846
+     - 41
+     - +14.6
+     - +47.4
+     - +211.9
+     - +9.6
+     - 0
+     - 0
 
 The worst WC path runs from ``err_events[91]`` into the error status. The first
 layout of ``sfl_mshr``, with 560 ps on every port, stopped in clock tree
@@ -265,7 +280,8 @@ synthesis as described above, and no other unit reached its sign-off check.
 
 The following was not done:
 
-- Only ``sfl_err_rec`` was laid out to its sign-off check. One layout runs at a
+- Only ``sfl_err_rec`` and ``sfl_predictor`` were laid out to their sign-off
+  check. One layout runs at a
   time on the machine, and the first ``sfl_mshr`` layout took the first hour
   and a half.
 - The budgets and layouts are of the RTL before the timing restructure. They

@@ -136,11 +136,13 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   at the cause (take the lowest matching and expiring entry, and have the checker compare against the rows
   the sampler wrote) has not been made.
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
-  256-set slice has about 315,000 cells. Only `sfl_err_rec` has been taken to sign-off with `make pnr`: every
-  net routed, no router DRC violation, hold +36.6 ps (WC) and +24.5 ps (BC), setup +407.1 ps (BC) and
-  -140.7 ps (WC) on its error-event input boundary, so it fails. The first `sfl_mshr` layout stopped in clock
-  tree synthesis before the port delays were referenced to a flop's clock pin. No other unit has a layout
-  result, and the budgets were made from the RTL before the tag pipeline's P2 restructure.
+  256-set slice has about 315,000 cells. Two of the fourteen units have been taken to sign-off with
+  `make pnr PNR_TOP=<unit>`, and both route every net with no router DRC violation. `sfl_predictor` passes
+  with setup +14.6 ps (WC) and +211.9 ps (BC) and hold +47.4 ps (WC) and +9.6 ps (BC). `sfl_err_rec` fails
+  WC setup by 140.7 ps on its error-event input boundary (BC setup +407.1 ps, hold +36.6 ps and +24.5 ps).
+  The first `sfl_mshr` layout stopped in clock tree synthesis before the port delays were referenced to a
+  flop's clock pin. No other unit has a layout result, and the budgets were made from the RTL before the tag
+  pipeline's P2 restructure.
 - Unit-level port timing (`make pnr-budgets`) finds 18 of 96 unit boundaries that do not fit 1,876 ps even
   with no route between the units. The worst are -537 ps (tag pipeline error event into the error record)
   and -515 ps (victim selector, tag pipeline and partition controller chain). Whole-slice synthesis optimizes
