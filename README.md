@@ -148,11 +148,11 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   and -515 ps (victim selector, tag pipeline and partition controller chain). Whole-slice synthesis optimizes
   across these boundaries, so the chains need registering or a joint layout before unit layouts can close.
 - `make synth` has not completed on the present RTL. The last run was stopped in ABC's mapping of the whole
-  slice after about an hour. The last complete run, +90.6 ps of
-  setup slack at the slow corner before placement (824,347 cells, 683 macros), was of the RTL before the
-  victim pick moved into a per-way write mask and the new tag word into P2. Counted in generic gates by
-  Yosys, not timed, that path went from 44 to 23 cells deep, and the data macros went from 384 256x256
-  macros to 256 of them and 128 256x64 macros, 1,072,512 to 804,895 um2 by their LEF outlines.
+  slice after about an hour. The last complete run, +90.6 ps of setup slack at the slow corner before
+  placement (824,347 cells, 683 macros), was of the RTL before the victim pick moved into a per-way write
+  mask and the new tag word into P2. Counted in generic gates by Yosys, not timed, that path went from 44 to
+  23 cells deep. The data macros went from 384 of 256x256 to 256 of 256x256 and 128 of 256x64, from
+  1,072,512 to 804,895 um2 by their LEF outlines.
 - CI took 37.6 minutes on 8 cores, above the half hour aimed at, with other runs sharing the machine, and has
   not been run on 2 cores, where its CPU time gives a lower bound of 78 minutes (`doc/ci.rst`).
 - The 256-set slice netlist has not been simulated: the top-level gate-level case and the Icarus reset from X
@@ -171,9 +171,14 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   gives set and way but no line address, because the stored tag is the damaged word.
 - `MAINT_STATUS.WB_ERROR` is also set by an error B response taken in the cycle before the `MAINT_CMD`
   access, or in that cycle, as the interface specification states.
-- Set dueling trails the better forced policy on several families at 256 sets (+32.9% on the cyclic family, +11.4% on alternating phases, +6.7% on aliased signatures and +4.8% on the partition mix; at 2,048 sets +8.9% and +12.9% on the first two (`make quality-full`), `make quality`),
-  mostly because 32 leader sets per policy are one set in eight at that size. On the aliased-signature family
-  the forced learned policy takes 17.4% more misses than SRRIP and 2.0% more than LRU at 256 sets, and 10.9% more than SRRIP at 2,048 sets, where dueling stays within 1.0% of SRRIP.
+- Set dueling trails the better forced policy on several families. At 256 sets (`make quality`) it takes
+  32.9% more misses on the cyclic family, 11.4% on alternating phases, 6.7% on aliased signatures and 4.8%
+  on the partition mix, mostly because 32 leader sets per policy are one set in eight at that size. At 2,048
+  sets (`make quality-full`) it takes 8.9% more on the cyclic family and 12.9% on alternating phases, where
+  the selector follows the previous phase.
+- On the aliased-signature family the forced learned policy takes 17.4% more misses than SRRIP and 2.0% more
+  than LRU at 256 sets, and 10.9% more than SRRIP and 5.1% more than LRU at 2,048 sets, where dueling stays
+  within 1.0% of SRRIP. No target covers that family.
 - The soak's duplicate write-back check cannot see a duplicate while an earlier write of the same line is
   still open, pure invalidates run only at quiet points, and the CI seeds turn the cache over about 1.2
   times (more seeds and phases run with `make soak`).
