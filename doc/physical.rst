@@ -234,7 +234,10 @@ unrouted net and no router DRC violation, and fails setup at WC on the
 ``make pnr PNR_TOP=sfl_predictor`` passes: every net routed, no router DRC
 violation, and positive setup and hold slack at both corners. It ran on the
 present RTL with the budgets of the earlier RTL, whose predictor ports are
-unchanged.
+unchanged. ``make pnr PNR_TOP=sfl_stash_rsp`` stopped in clock tree synthesis, where
+detailed placement could not place one clock-tree load cell (DPL-0036) among
+the unit's 18 macros. That was its first attempt, and no other setting was
+tried.
 
 .. list-table::
    :header-rows: 1

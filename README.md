@@ -141,7 +141,8 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   with setup +14.6 ps (WC) and +211.9 ps (BC) and hold +47.4 ps (WC) and +9.6 ps (BC). `sfl_err_rec` fails
   WC setup by 140.7 ps on its error-event input boundary (BC setup +407.1 ps, hold +36.6 ps and +24.5 ps).
   The first `sfl_mshr` layout stopped in clock tree synthesis before the port delays were referenced to a
-  flop's clock pin. No other unit has a layout result, and the budgets were made from the RTL before the tag
+  flop's clock pin, and the first `sfl_stash_rsp` layout stopped there when one clock-tree cell could not be
+  placed among its 18 macros. No other unit has a layout result, and the budgets were made from the RTL before the tag
   pipeline's P2 restructure.
 - Unit-level port timing (`make pnr-budgets`) finds 18 of 96 unit boundaries that do not fit 1,876 ps even
   with no route between the units. The worst are -537 ps (tag pipeline error event into the error record)
