@@ -58,7 +58,13 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION ?= 40
+# The stash and response unit's 18 register-file macros fill 61% of a core
+# drawn at 40%, and the channels between them are no wider than two halos,
+# so they hold no standard-cell row. CTS puts a dummy load at a macro clock
+# pin there, and detailed placement then finds no site within its reach.
+# That unit's core is drawn at 25%.
+SFL_CORE_UTILIZATION_sfl_stash_rsp = 25
+export CORE_UTILIZATION ?= $(or $(SFL_CORE_UTILIZATION_$(SFL_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
