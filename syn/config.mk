@@ -62,8 +62,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # drawn at 40%, and the channels between them are no wider than two halos,
 # so they hold no standard-cell row. CTS puts a dummy load at a macro clock
 # pin there, and detailed placement then finds no site within its reach.
-# That unit's core is drawn at 25%.
+# That unit's core is drawn at 25%, and so is the sampler's, whose 17 macros
+# would fill 53%. The predictor's fill 63% but it passed at 40% and keeps it.
 SFL_CORE_UTILIZATION_sfl_stash_rsp = 25
+SFL_CORE_UTILIZATION_sfl_sampler = 25
 export CORE_UTILIZATION ?= $(or $(SFL_CORE_UTILIZATION_$(SFL_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
