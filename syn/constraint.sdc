@@ -31,37 +31,40 @@ set unit_port_budgets {
     {output 800 axi_mshr_read_rsp {447-520}}
     {output 830 axi_mshr_read_rsp {1-6}}
     {output 865 axi_mshr_read_rsp {0}}
-    {output 1590 axi_mshr_read_rsp {523}}
-    {output 1605 axi_mshr_read_rsp {525}}
-    {output 1615 axi_mshr_read_rsp {526}}
-    {output 1635 axi_mshr_read_rsp {521}}
-    {output 1650 axi_mshr_read_rsp {524}}
-    {output 1685 axi_mshr_read_rsp {522}}
-    {output 1675 axi_mshr_read_rsp_valid {}}
-    {output 935 axi_read_err_event {77}}
-    {output 945 axi_read_err_event {38-67 70 72-73 76}}
-    {output 950 axi_read_err_event {68-69 71 74-75}}
-    {output 980 axi_read_err_event {78}}
-    {output 995 axi_read_err_event {10}}
-    {output 1000 axi_read_err_event {12-15 37}}
-    {output 1020 axi_read_err_event {11}}
-    {output 1050 axi_read_err_event {17}}
-    {output 1055 axi_read_err_event {28 34}}
-    {output 1070 axi_read_err_event {19 21 26 29 31 36}}
-    {output 1075 axi_read_err_event {16 20 22-23 25 27 32-33 35}}
-    {output 1085 axi_read_err_event {30}}
-    {output 1095 axi_read_err_event {18 24}}
-    {output 1110 axi_read_err_event {0-1}}
-    {output 1535 axi_read_err_event {80}}
-    {output 1550 axi_read_err_event {83}}
-    {output 1630 axi_read_err_event {2-3}}
-    {output 1650 axi_read_err_event {79}}
-    {output 1660 axi_read_err_event {81}}
-    {output 1675 axi_read_err_event {4 9}}
-    {output 1680 axi_read_err_event {6}}
-    {output 1685 axi_read_err_event {82}}
-    {output 1705 axi_read_err_event {8}}
-    {output 1730 axi_read_err_event {5 7}}
+    {output 1640 axi_mshr_read_rsp {523}}
+    {output 1660 axi_mshr_read_rsp {525}}
+    {output 1665 axi_mshr_read_rsp {526}}
+    {output 1690 axi_mshr_read_rsp {521}}
+    {output 1705 axi_mshr_read_rsp {524}}
+    {output 1735 axi_mshr_read_rsp {522}}
+    {output 1725 axi_mshr_read_rsp_valid {}}
+    {output 915 axi_read_err_event {46-50 57 62 65-66 82}}
+    {output 920 axi_read_err_event {71 78-80}}
+    {output 930 axi_read_err_event {60}}
+    {output 945 axi_read_err_event {72 75-77}}
+    {output 950 axi_read_err_event {44-45 51-56 58-59 61 64 67-70 73-74 81 83}}
+    {output 970 axi_read_err_event {63}}
+    {output 1000 axi_read_err_event {8-9 18}}
+    {output 1010 axi_read_err_event {16-17 19-21 84}}
+    {output 1015 axi_read_err_event {43}}
+    {output 1065 axi_read_err_event {13}}
+    {output 1070 axi_read_err_event {11 33}}
+    {output 1075 axi_read_err_event {6-7 10 12 15 22-24 27}}
+    {output 1085 axi_read_err_event {0 25-26}}
+    {output 1090 axi_read_err_event {28-29}}
+    {output 1095 axi_read_err_event {37-39}}
+    {output 1100 axi_read_err_event {30-31 40-41}}
+    {output 1105 axi_read_err_event {14 36}}
+    {output 1110 axi_read_err_event {34-35}}
+    {output 1115 axi_read_err_event {32 42}}
+    {output 1545 axi_read_err_event {89}}
+    {output 1600 axi_read_err_event {86}}
+    {output 1640 axi_read_err_event {88}}
+    {output 1655 axi_read_err_event {5}}
+    {output 1660 axi_read_err_event {1-3}}
+    {output 1680 axi_read_err_event {87}}
+    {output 1685 axi_read_err_event {4}}
+    {output 1700 axi_read_err_event {85}}
     {output 905 axi_wbb_write_req_ready {}}
     {output 1025 axi_wbb_write_rsp {0}}
     {output 1220 axi_wbb_write_rsp {6}}
@@ -69,35 +72,39 @@ set unit_port_budgets {
     {output 1230 axi_wbb_write_rsp {1 3}}
     {output 1260 axi_wbb_write_rsp {2}}
     {output 1215 axi_wbb_write_rsp_valid {}}
-    {output 940 axi_write_err_event {68-69 71 74-75}}
-    {output 945 axi_write_err_event {77}}
-    {output 955 axi_write_err_event {39-67 70 72-73 76}}
-    {output 980 axi_write_err_event {12-15}}
-    {output 990 axi_write_err_event {38 78}}
-    {output 995 axi_write_err_event {10}}
-    {output 1000 axi_write_err_event {11}}
-    {output 1010 axi_write_err_event {37}}
-    {output 1040 axi_write_err_event {22-23 25-26 28-29 31 34 36}}
-    {output 1050 axi_write_err_event {16 20}}
-    {output 1055 axi_write_err_event {24 27 33}}
-    {output 1070 axi_write_err_event {17-19 21}}
-    {output 1080 axi_write_err_event {0 32 35}}
-    {output 1090 axi_write_err_event {30}}
-    {output 1120 axi_write_err_event {1}}
-    {output 1495 axi_write_err_event {83}}
-    {output 1520 axi_write_err_event {79}}
-    {output 1565 axi_write_err_event {2}}
-    {output 1590 axi_write_err_event {80-81}}
-    {output 1595 axi_write_err_event {3 6 82}}
-    {output 1605 axi_write_err_event {4}}
-    {output 1660 axi_write_err_event {7-9}}
-    {output 1680 axi_write_err_event {5}}
+    {output 940 axi_write_err_event {45 64}}
+    {output 945 axi_write_err_event {46-50 57 60 62 65-66 82}}
+    {output 960 axi_write_err_event {51-56 67-70 72-77}}
+    {output 965 axi_write_err_event {58-59 61 63 71 78-81 83}}
+    {output 975 axi_write_err_event {44}}
+    {output 980 axi_write_err_event {16-17 19-21}}
+    {output 990 axi_write_err_event {8-9}}
+    {output 1000 axi_write_err_event {18 43}}
+    {output 1020 axi_write_err_event {84}}
+    {output 1040 axi_write_err_event {15}}
+    {output 1050 axi_write_err_event {34-36 42}}
+    {output 1055 axi_write_err_event {0 10 13 23 25-27 29 33 40-41}}
+    {output 1060 axi_write_err_event {31-32}}
+    {output 1065 axi_write_err_event {11}}
+    {output 1075 axi_write_err_event {6 12 22 24 30}}
+    {output 1080 axi_write_err_event {7}}
+    {output 1095 axi_write_err_event {14}}
+    {output 1100 axi_write_err_event {37-39}}
+    {output 1140 axi_write_err_event {28}}
+    {output 1510 axi_write_err_event {89}}
+    {output 1575 axi_write_err_event {85}}
+    {output 1630 axi_write_err_event {3 5}}
+    {output 1635 axi_write_err_event {1 4}}
+    {output 1655 axi_write_err_event {88}}
+    {output 1660 axi_write_err_event {2}}
+    {output 1680 axi_write_err_event {87}}
+    {output 1685 axi_write_err_event {86}}
     {input 1165 mshr_axi_read_req {42-45 47}}
     {input 1170 mshr_axi_read_req {0-11 13-25 29-38 40}}
     {input 1175 mshr_axi_read_req {41 46}}
     {input 1180 mshr_axi_read_req {12 26-28 39}}
     {input 850 mshr_axi_read_req_valid {}}
-    {input 1685 mshr_axi_read_rsp_ready {}}
+    {input 1710 mshr_axi_read_rsp_ready {}}
     {input 760 wbb_axi_write_req {584-594 596-625}}
     {input 765 wbb_axi_write_req {595}}
     {input 800 wbb_axi_write_req {0-583}}
@@ -105,91 +112,93 @@ set unit_port_budgets {
     {input 665 wbb_axi_write_req_valid {}}
   }
   sfl_data_array {
-    {output 1025 data_err_event {26 29 31 38-67 70 72-73 76-78}}
-    {output 1030 data_err_event {68-69 71 74-75}}
-    {output 1045 data_err_event {22-23 25 28 33 37}}
-    {output 1055 data_err_event {30}}
-    {output 1065 data_err_event {24 27 32}}
-    {output 1080 data_err_event {1}}
-    {output 1085 data_err_event {17}}
-    {output 1090 data_err_event {10 19 21 36}}
-    {output 1105 data_err_event {0 12-16 20}}
-    {output 1110 data_err_event {34}}
-    {output 1125 data_err_event {11 18}}
-    {output 1130 data_err_event {35}}
-    {output 1600 data_err_event {80}}
-    {output 1620 data_err_event {81}}
-    {output 1625 data_err_event {79}}
-    {output 1630 data_err_event {83}}
-    {output 1655 data_err_event {4 6}}
-    {output 1705 data_err_event {82}}
-    {output 1715 data_err_event {3 8}}
-    {output 1725 data_err_event {2 7 9}}
-    {output 1730 data_err_event {5}}
-    {output 1160 data_ingress_wdb_free_p5 {0}}
-    {output 1170 data_ingress_wdb_free_p5 {5}}
-    {output 1185 data_ingress_wdb_free_p5 {1}}
-    {output 1190 data_ingress_wdb_free_p5 {3}}
-    {output 1205 data_ingress_wdb_free_p5 {2}}
-    {output 1220 data_ingress_wdb_free_p5 {4}}
-    {output 980 data_ingress_wdb_read_p4 {5}}
+    {output 990 data_err_event {28}}
+    {output 1010 data_err_event {8-9 12-13 36 58-59 61 81 83}}
+    {output 1015 data_err_event {10-11 71 78-80}}
+    {output 1025 data_err_event {34-35 44-45 64}}
+    {output 1030 data_err_event {0 29-30 63 67-70 72-73 75-77}}
+    {output 1035 data_err_event {31 33 37-39 51-56 74}}
+    {output 1040 data_err_event {49-50 82}}
+    {output 1045 data_err_event {15 32 60}}
+    {output 1050 data_err_event {46-48 57 62 65-66}}
+    {output 1055 data_err_event {43}}
+    {output 1060 data_err_event {84}}
+    {output 1070 data_err_event {22}}
+    {output 1080 data_err_event {14 40-41}}
+    {output 1085 data_err_event {18 24}}
+    {output 1090 data_err_event {6-7}}
+    {output 1095 data_err_event {16-17 19-21 25-26}}
+    {output 1105 data_err_event {23 27}}
+    {output 1110 data_err_event {42}}
+    {output 1565 data_err_event {4}}
+    {output 1595 data_err_event {3}}
+    {output 1620 data_err_event {2 5}}
+    {output 1630 data_err_event {1}}
+    {output 1640 data_err_event {86}}
+    {output 1645 data_err_event {89}}
+    {output 1660 data_err_event {87}}
+    {output 1665 data_err_event {85}}
+    {output 1730 data_err_event {88}}
+    {output 1155 data_ingress_wdb_free_p5 {3}}
+    {output 1165 data_ingress_wdb_free_p5 {1-2 4-5}}
+    {output 1175 data_ingress_wdb_free_p5 {0}}
+    {output 915 data_ingress_wdb_read_p4 {5}}
     {output 1010 data_ingress_wdb_read_p4 {0-4}}
-    {output 825 data_mshr_fill_ready {}}
-    {output 1825 data_pipe_stall_req {}}
-    {output 390 data_rsp_push_p5 {105-108}}
-    {output 395 data_rsp_push_p5 {95 113-115}}
-    {output 400 data_rsp_push_p5 {89 98 104 135}}
-    {output 405 data_rsp_push_p5 {51 75 83 96 110 120 126 129 175 189 350 354 356 370 372-373 375-376 383}}
-    {output 410 data_rsp_push_p5 {29 36 42 46 49-50 52-55 57 59 64 158-160 190-191 331 341-343 351-352 357-358 360 365-369 374 381-382 384 391}}
-    {output 415 data_rsp_push_p5 {20-21 23 26-28 30 32-33 38-39 41 43-45 47 111 127 174}}
-    {output 420 data_rsp_push_p5 {163 165-166 171-173 177-182 192-194 196-197 346-349 362 364 378 380}}
-    {output 425 data_rsp_push_p5 {84 147-148 150-151 154-155 162 183 186-188 377}}
-    {output 430 data_rsp_push_p5 {5 65-66 361}}
-    {output 435 data_rsp_push_p5 {25 56 99 130 156 161 169 198 275-276 281 290-291 296 312 321-322 328 338-339 344-345 359}}
-    {output 440 data_rsp_push_p5 {11 19 22 24 31 34-35 37 40 48 58 60-63 85 87-88 90 97 100-102 112 116-117 119 122 128 131-134 152 167 170 176 211 213-216 220-221 223 226 228 230-234 236 238-240 277-279 282-287 292-294 297 299 301 323-325 335-337 353 379 385 387 423 427 429-430 432 435 456 458}}
-    {output 445 data_rsp_push_p5 {1 4 71-72 86 94 103 109 118 185 199 217 248 263 330 332-334 355 363 371 445 462 466 469 500 508}}
-    {output 450 data_rsp_push_p5 {13 16-18 67 69-70 77-78 81 121 124 153 157 164 168 252-253 340 386 390 433 442 461 471 479-481 483-484 487 491 494-495 499 503 507}}
-    {output 455 data_rsp_push_p5 {8-10 12 14-15 73-74 76 79-80 82 91-93 123 125 136-138 140-146 203 212 222 227 229 235 237 242 244-247 256 329 388-389 419-420 425-426 428 436-438 440 444 446 448 459 512}}
-    {output 460 data_rsp_push_p5 {3 68 139 149 184 195 225 254-255 307-310 313-318 404 410 412-413 416-417 457 464 482 498}}
-    {output 465 data_rsp_push_p5 {0 200 206 210 218-219 224 259 264 305 327 395 424 474 490 493 506 510}}
-    {output 470 data_rsp_push_p5 {243 298 302 326 405 407 409 411 415 418 421-422 431 434 439 441 443 447 455}}
-    {output 475 data_rsp_push_p5 {202 204-205 207-209 241 249-250 257-258 260-262 267 274 289 300 306 463 470}}
-    {output 480 data_rsp_push_p5 {201 304 392 394 397-399 451 465 468 472 476 485 488-489 497 501 505 509 511 516-519}}
-    {output 485 data_rsp_push_p5 {2 251 265 268-269 271-272 280 288 295 303 320 396 400-401 403 408 450 452 454 467 473 477 492 496 502 504}}
-    {output 490 data_rsp_push_p5 {6 266 270 273 393 402 406 414 449 453}}
-    {output 495 data_rsp_push_p5 {311 319 460 475 486 514}}
-    {output 500 data_rsp_push_p5 {513 515}}
-    {output 505 data_rsp_push_p5 {7}}
-    {output 510 data_rsp_push_p5 {478}}
-    {output 885 data_rsp_push_p5 {533}}
+    {output 780 data_mshr_fill_ready {}}
+    {output 1800 data_pipe_stall_req {}}
+    {output 370 data_rsp_push_p5 {32 47}}
+    {output 380 data_rsp_push_p5 {42 62}}
+    {output 385 data_rsp_push_p5 {20 22-24 26-27 30-31 33 37 39 41 45-46 48 57 61 63 105-107 212 216 221 236 244 247 252}}
+    {output 390 data_rsp_push_p5 {3 19 21 34-36 38 58 64 75 86 89-91 93-96 100 102-104 120 132-133 135 468 483 499}}
+    {output 395 data_rsp_push_p5 {85 111 256 459 462 466 473 477-478 481 504 508-509 512}}
+    {output 400 data_rsp_push_p5 {29 43 59 84 87-88 92 98-99 101 108-110 129 131 134 215 241-242 246 356-357 387-388 463 488 492-493 496}}
+    {output 405 data_rsp_push_p5 {11 25 40 60 211 226 229-231 456 469-470 474 484 489 500 505}}
+    {output 410 data_rsp_push_p5 {130 147-148 153 157 160 163 165 168-169 172-173 177 179 185 189 193-194 196 203 217 232 234 250 263 327 485 497 501}}
+    {output 415 data_rsp_push_p5 {28 44 56 71 82-83 113 116 119 121 123 125-127 149 151-152 161 164 166 174 180 182-183 190-192 195 197-199 213 218-219 227-228 243 248-249 296 323-324 465}}
+    {output 420 data_rsp_push_p5 {1 49 117 124 150 158-159 167 175-176 178 181 184 188 235 251 278-280 282-284 286-287 294-295 298 300-303 325-326 345 348 352 360 457-458 460-461 476 486-487 490 495 502-503 506-507 511}}
+    {output 425 data_rsp_push_p5 {2 12 14-16 50 52-54 66 69-70 72-74 76-77 79-80 156 186-187 220 233 277 285 288 292-293 297 299 321 341-343 346-347 349-351 358 364 369 389 391 471-472 475 480 491 517-518}}
+    {output 430 data_rsp_push_p5 {9-10 13 17 78 81 97 112 114-115 155 170-171 202 257 261 267 281 312 331 376 464 479 494 510 513-514}}
+    {output 435 data_rsp_push_p5 {18 118 128 139 222-225 237-240 253-255 262 322 344 355 359 385-386 404-405 450 455 467 482 498 515 519}}
+    {output 440 data_rsp_push_p5 {51 55 65 67-68 122 140-141 143 145 154 162 201 204 208 210 214 245 260 276 290-291 307 310 313 317-319 339-340 354 370 390 409-411 413-417 419 427 429-432 435 443-444 446-447}}
+    {output 445 data_rsp_push_p5 {8 142 258 264-266 268-269 272 275 308-309 311 316 371 375 378-379 382-383 403 407-408 412 421-422 425-426 428 437 440-442 445 448 516}}
+    {output 450 data_rsp_push_p5 {136 200 205 209 259 305 362 366 380 394-395 397-398 401-402 406 424 438}}
+    {output 455 data_rsp_push_p5 {137-138 146 206-207 270-271 273 329 332-333 336-337 363 365 367 374 381 393 453}}
+    {output 460 data_rsp_push_p5 {4 289 304 314 328 330 334 361 396 400 418 423 434 439}}
+    {output 465 data_rsp_push_p5 {0 306 335 436 454}}
+    {output 470 data_rsp_push_p5 {144 274 315 320 338 353 368 373 384 399 420 433 451-452}}
+    {output 475 data_rsp_push_p5 {392 449}}
+    {output 480 data_rsp_push_p5 {6-7 372 377}}
+    {output 485 data_rsp_push_p5 {5}}
+    {output 890 data_rsp_push_p5 {533}}
     {output 950 data_rsp_push_p5 {520-532}}
     {output 1105 data_rsp_push_valid_p5 {}}
-    {output 380 data_wbb_data_p5 {162}}
-    {output 385 data_wbb_data_p5 {147 169-172 177-179}}
-    {output 390 data_wbb_data_p5 {159 433 437 439-440}}
-    {output 395 data_wbb_data_p5 {153 168 174 190 199 253}}
-    {output 400 data_wbb_data_p5 {115 139 160 184 193 222-224 227 235-236 238 255 405 414 416 418 420 424 434 436 446-447}}
-    {output 405 data_wbb_data_p5 {84-85 87 90-94 96-97 100 102-103 105-111 113-114 116-119 121 123 128 175 191 239 254 261 395 406-407 415 421-422 429-432 438 441 445 448 455}}
-    {output 410 data_wbb_data_p5 {215 229-230 257-258}}
-    {output 415 data_wbb_data_p5 {218-219 237 241-247 256 262 403 408-413 423 426 428 442 444}}
-    {output 420 data_wbb_data_p5 {148 211-212 214 226 233-234 240 250-252 260 417 425 443}}
-    {output 425 data_wbb_data_p5 {5 129-130 163 281 340 427}}
-    {output 430 data_wbb_data_p5 {89 104 120 154 185 194 216 220 225 275 278-280 284-285 287 290 294-295 297-298 300 302-303 339 345 354-355 360-361 376 385-386 392 399-402 544 547 551 555 559 563 567 571}}
-    {output 435 data_wbb_data_p5 {75 83 86 88 95 98-99 101 112 122 124-127 140 143-144 149 151-152 155-158 161 164-166 173 176 180-181 183 186 189 192 195-198 201 231 267 277 292 296 304 341-343 346-351 356-358 363 365 387-389 449 451 487 491 493-494 496 499 520 522 576}}
-    {output 440 data_wbb_data_p5 {1 77 135-136 150 167 182 188 203 217 221 228 232 249 263 312 327 394 396-398 419 435 450 454 509 526 530 533 564 572}}
-    {output 445 data_wbb_data_p5 {80-82 131 133-134 137 141-142 145-146 187 200 204-206 208-210 213 259 276 286 291 293 299 301 306 308-311 316-317 320 391 393 404 452 497 500-502 506 508 510 512 525 535 543 545 548 558 570 574}}
-    {output 450 data_wbb_data_p5 {72-74 76 78-79 138 202 207 248 318-319 362 366 453 468 474 476-477 480-481 483-484 489-490 492 504 521 523 528 546 562}}
-    {output 455 data_wbb_data_p5 {0 3 132 264 289 328 364 371-374 377-382 488 554}}
-    {output 460 data_wbb_data_p5 {270 274 282-283 288 323 369 459 519 529 532 536 538 540 549 552-553 557 561 565 569 573 575}}
-    {output 465 data_wbb_data_p5 {4 266 268-269 271-273 307 313 321-322 326 370 390 469 471 473 475 479 482 485-486 495 498 503 505 507 511 531 537 541 556 560 566 568}}
-    {output 470 data_wbb_data_p5 {305 314 324-325 331 338 353 368 478 527 534 580-583}}
-    {output 475 data_wbb_data_p5 {265 315 329 344 359 456 458 461-463 470 472 514-516 518 524 539 550}}
-    {output 480 data_wbb_data_p5 {6 332-333 335-336 352 367 384 457 460 464-465 467 513 517}}
-    {output 485 data_wbb_data_p5 {2 7 330 334 337 466}}
-    {output 490 data_wbb_data_p5 {375 383 542 578}}
-    {output 495 data_wbb_data_p5 {577 579}}
-    {output 835 data_wbb_data_p5 {8-27 29-65 67 71}}
-    {output 840 data_wbb_data_p5 {28 66 68-70}}
+    {output 360 data_wbb_data_p5 {126}}
+    {output 365 data_wbb_data_p5 {96 111 127 276}}
+    {output 370 data_wbb_data_p5 {95 110 167}}
+    {output 375 data_wbb_data_p5 {91 106 316 320}}
+    {output 380 data_wbb_data_p5 {3 84 86-88 90 94 97 101 103 105 109 112 121-122 125 139 153 168-171 184 199 280 285 300 308 311}}
+    {output 385 data_wbb_data_p5 {83 85 98-100 102 128 150 154-155 157-160 164 166 175 196-197 279 293-295 532 547 563}}
+    {output 390 data_wbb_data_p5 {123 149 151-152 156 165 193 195 198 211-212 227 236-237 241 243 253 305 420-421 451-452 523 526-527 530 537 541-542 545 557 561 568 572-573 576}}
+    {output 395 data_wbb_data_p5 {75 89 93 104 107 148 162-163 172-174 180 191 216 262 275 290 306 310 552 556 560}}
+    {output 400 data_wbb_data_p5 {124 181 229 233 249 257-258 260 281 296 327 520 533-534 538 548 553 564 569}}
+    {output 405 data_wbb_data_p5 {80 92 108 120 135 147 194 217 221 224 232 238 254-255 263 267 298 314 391 413 415 549 565}}
+    {output 410 data_wbb_data_p5 {142 146 177 185 187 189-190 213-215 222 225 228 230 242 244-247 256 259 261 277 282-283 291-292 307 312-313 331 360 387-388}}
+    {output 415 data_wbb_data_p5 {1 113 183 223 231 239-240 248 251-252 286 289 297 299 301 304 315 317-319 342-344 346-348 350-351 358-359 362 364-367 389-390 409 411-412 416 424 433 468 521-522 524-525 529 535-536 539-540 544 550-551 554 559 566-567 570-571 575}}
+    {output 420 data_wbb_data_p5 {2 76 79 114 116-118 130 133-134 136-138 140-141 143-144 161 176 178-179 186 188 219-220 234 250 266 284 321 325 341 349 352 356-357 361 363 405-407 410 422 428 453 455 475 479 481 495 555 581-582}}
+    {output 425 data_wbb_data_p5 {73-74 77-78 81-82 203 206 235 278 287-288 302-303 309 326 339 345 376 385 395 414 440 450 514 528 543 558 574 577-578 583}}
+    {output 430 data_wbb_data_p5 {145 182 192 323 386 403 408 418-419 423 449 478 493-494 496 511 519 531 546 562 579}}
+    {output 435 data_wbb_data_p5 {72 115 119 129 131-132 204-205 207 209 218 226 265 268 272 274 324 328-330 332-333 336 340 354-355 371-375 377 380-383 404 434 454 469 471 473-474 477 480 483 485-486 490-491 499 501 507-510}}
+    {output 440 data_wbb_data_p5 {264 322 369 426 430 435 439 442-443 446-447 458-459 461 465 467 472 476 489 492 504-506 512 580}}
+    {output 445 data_wbb_data_p5 {200 269 273 399 438 444 462 466 470 488 502}}
+    {output 450 data_wbb_data_p5 {201-202 210 270-271 334-335 337 378 393 396-397 400 427 429 431 445 457 464 517}}
+    {output 455 data_wbb_data_p5 {4 338 353 368 392 394 398 401 425 460 482 487 498 503 518}}
+    {output 460 data_wbb_data_p5 {0 370 384 402 448 500 515}}
+    {output 465 data_wbb_data_p5 {5 7 208 379 417 432 437 463 484 497 516}}
+    {output 470 data_wbb_data_p5 {456 513}}
+    {output 475 data_wbb_data_p5 {436 441}}
+    {output 480 data_wbb_data_p5 {6}}
+    {output 835 data_wbb_data_p5 {8-13 15-47 56-71}}
+    {output 840 data_wbb_data_p5 {14 48-55}}
     {output 1150 data_wbb_data_p5 {588}}
     {output 1185 data_wbb_data_p5 {589}}
     {output 1200 data_wbb_data_p5 {587}}
@@ -197,269 +206,269 @@ set unit_port_budgets {
     {output 1260 data_wbb_data_p5 {585}}
     {output 1290 data_wbb_data_p5 {584}}
     {input 890 ingress_wdb_rdata {8 16 26 32 40 50 56 64}}
-    {input 900 ingress_wdb_rdata {41}}
-    {input 905 ingress_wdb_rdata {9-11 17-18 24-25 27 36-38 42-43 48-49 51 57 59}}
-    {input 910 ingress_wdb_rdata {19 39 58}}
-    {input 930 ingress_wdb_rdata {12 21-22 28-29 33-35 44-45 55 66-68}}
-    {input 935 ingress_wdb_rdata {13-15 20 30 46-47 52-53 60-61 63 65}}
-    {input 940 ingress_wdb_rdata {23 31 54 62 69-71}}
-    {input 970 ingress_wdb_rdata {0 2 7}}
-    {input 975 ingress_wdb_rdata {1 3-6 72-139 141-142 145-146 148-154 158-161 163-184 186 188 190-200 202 204-212 217-226 228-230 232 241-258 263-266 268-280 282-361 363-365 367-390 392-402 404-407 410-416 418-422 424-426 428 430-432 434-436 438 442 444 446-469 471-477 479-522 526-528 530 533-535 538 543 545-546 548 557-558 562 564 572 577-583}}
-    {input 985 ingress_wdb_rdata {187 214 231 237 239 260 429 445 523 525 554}}
-    {input 990 ingress_wdb_rdata {140 143-144 147 155-157 162 185 189 201 203 213 215-216 227 233-236 238 240 259 261-262 267 281 362 366 391 403 408-409 417 423 427 433 437 439-441 443 470 478 524 529 531-532 536-537 539-542 544 547 549-553 555-556 559-561 563 565-571 573-576}}
+    {input 900 ingress_wdb_rdata {9 24-25 57}}
+    {input 905 ingress_wdb_rdata {10-11 27 33-35 58-59}}
+    {input 915 ingress_wdb_rdata {41-42}}
+    {input 920 ingress_wdb_rdata {43}}
+    {input 925 ingress_wdb_rdata {17-23 48-49 52-54}}
+    {input 930 ingress_wdb_rdata {12-13 28-29 36 44 51 55 60-61 66-68}}
+    {input 935 ingress_wdb_rdata {14-15 30-31 37-39 62-63 65}}
+    {input 940 ingress_wdb_rdata {69-71}}
+    {input 945 ingress_wdb_rdata {45}}
+    {input 950 ingress_wdb_rdata {46-47}}
+    {input 960 ingress_wdb_rdata {1 5}}
+    {input 970 ingress_wdb_rdata {3 6}}
+    {input 975 ingress_wdb_rdata {0 2 7 72-76 79 82-89 91 93 96-104 107 111-120 123 128-141 143-144 146-148 150-166 168-179 182 184-185 187 189-190 192-199 201-205 207-210 213-215 217-226 228-235 238-240 242 244-252 254-261 263-275 277 281-285 287-288 290-292 296-300 302-303 305-308 310-316 321-322 324-330 332-337 340-341 343-384 386-398 400 402-412 416-424 426-439 441-444 446-450 453-467 471-474 476-478 482-487 490-494 496-509 511-558 560 562-583}}
+    {input 985 ingress_wdb_rdata {4 77-78 81 90 92 94 105-106 108-109 121-122 124-125 145 149 183 188 200 280 342 385 401 414 425 440 445 451-452 469-470 480 488-489 510 559}}
+    {input 990 ingress_wdb_rdata {80 95 110 126-127 142 167 180-181 186 191 206 211-212 216 227 236-237 241 243 253 262 276 278-279 286 289 293-295 301 304 309 317-320 323 331 338-339 399 413 415 468 475 479 481 495 561}}
     {input 530 mshr_data_fill {521}}
     {input 535 mshr_data_fill {520}}
     {input 550 mshr_data_fill {522-523}}
     {input 625 mshr_data_fill {532}}
-    {input 675 mshr_data_fill {413 448}}
-    {input 680 mshr_data_fill {112 144 225 378 395 401 408 416 428 431 512}}
-    {input 685 mshr_data_fill {85 87-89 93 96-97 115-117 120 122-125 128 142-143 145 147 155-156 164 167 169-172 174 180 182-183 185-186 190 192-193 209 217 223-224 244-245 250 252-255 259 261-263 276 284 289 291 299 304 314-315 319-320 327 338 353 359-360 362-363 366-367 373 380 383 389 398 417 432 435 438-439 442-444 446 453 464 466 471 475 484 486 490-495 499-501 504 506-507 509-511 517-518}}
-    {input 690 mshr_data_fill {75 78 80-81 83-84 91-92 95 98 100 103 108 111 114 119 127 130-131 134-135 149 152-154 161 165 173 175 177 179 191 194 197-198 206 211-213 215-216 219-221 228 230 232 234 236 238 240 242-243 246-248 251 257 268-269 272 277 287 292 298 300-303 305 307-312 316-318 325 333-337 341 343-344 347-351 355-356 364-365 370-371 374 379 381 387 390-391 393 400 406-407 415 418-419 422-423 426-427 429-430 445 447 449-450 454-455 460-463 465 469-470 472-473 476-477 479 481 485 487 498 502 513 515 519}}
-    {input 695 mshr_data_fill {86 102 109 160 176 226 258 271 282 285 290 295-297 313 345 368 468}}
-    {input 705 mshr_data_fill {140 288 392 394 402 405 440 508}}
-    {input 710 mshr_data_fill {30 33 40 72 77 104 113 118 121 126 136-138 141 146 148 151 157 162-163 166 168 178 181 184 187-189 203 205 210 214 222 227 235 249 260 323 326 331-332 352 372 377 397 404 411-412 424 437 457-458 483 488 496-497 505 516}}
-    {input 715 mshr_data_fill {11 23 25 32 36 39 46-47 55-56 58-59 63 65-66 69-71 73-74 76 82 90 94 99 106-107 110 133 150 195 199-201 237 239 264-266 274 279 286 294 306 321 324 329 339-340 342 354 357-358 361 376 382 384-386 388 421 434 451-452 456 459 478 480 482 503}}
-    {input 720 mshr_data_fill {27-28 34-35 42 44 48-49 52 105 129 231 409 414 433 467}}
-    {input 725 mshr_data_fill {14 17 29 60-62 436}}
-    {input 730 mshr_data_fill {139 159 207 280 399 403 441 489}}
-    {input 735 mshr_data_fill {10 24 31 38 54 68 79 101 132 202 218 241 256 267 270 273 281 322 328 330 420 425 514}}
-    {input 740 mshr_data_fill {8-9 16 19 37 41 43 45 204 233 275 369 410 474}}
-    {input 745 mshr_data_fill {18 21 26 64 278 283}}
-    {input 750 mshr_data_fill {1 3 5 12 15 20 51}}
-    {input 755 mshr_data_fill {4 50 375}}
-    {input 760 mshr_data_fill {158 196 208 229 396}}
-    {input 765 mshr_data_fill {57}}
-    {input 770 mshr_data_fill {0 67}}
-    {input 775 mshr_data_fill {2 13}}
-    {input 780 mshr_data_fill {6}}
-    {input 790 mshr_data_fill {22 293}}
-    {input 795 mshr_data_fill {53}}
-    {input 810 mshr_data_fill {346}}
-    {input 825 mshr_data_fill {7}}
+    {input 680 mshr_data_fill {89 146 151 159 161 186-187 345 356}}
+    {input 685 mshr_data_fill {18 29 32-33 42-43 47 58-59 63 77-78 80 82 90-91 94 96-97 101 106 117 122 124-128 139 142 152 157 160 175 180-181 188-192 195 199 296 304 312 320 331 334 337-338 340-341 347-348 351-353 362-364 367-368 370-372 375 378-384 389 464-466 475 480 483 495 499-504 507 512}}
+    {input 690 mshr_data_fill {11 14 20-21 28 31 34-35 39-40 44-46 49-51 55 60-62 67 71 79 84 88 92 98-100 104-105 107 109 114 116 119 137 140-141 144 148-150 154 164 167 170-174 176 178-179 197-198 267 273 278-279 281 283 287-289 294 298-303 306 308-310 314-319 325-327 332 336 342 344 346 349-350 357 359-361 365-366 369 373 376 385-387 390-391 459-460 462 468 471 481 487 491-492 494 498 513 518}}
+    {input 695 mshr_data_fill {24 26 48 70 165 194 269 277 282 284-285 291-293 472 478 506 509 514 517}}
+    {input 705 mshr_data_fill {87 153 493}}
+    {input 710 mshr_data_fill {17 54 64 73 75-76 81 95 103 108 111 118 120 123 131 133-136 138 145 147 155-156 168 182-184 223 295 307 311 328 330 333 343 354-355 358 377 395 402 408-409 416-417 432 436 439 444 448 451 457 474 476 484 488 496-497 510}}
+    {input 715 mshr_data_fill {10 12-13 19 23 25 27 30 36 38 41 53 56-57 66 69 72 85-86 93 102 110 112-113 115 130 143 158 162-163 169 177 193 196 208-209 213 215-217 219 222 224-225 228 231-232 234-240 243-244 246-248 250-255 258-259 261-263 265-266 270-271 274 276 280 286 290 297 313 321 323-324 329 335 339 374 388 399-400 404-405 412-413 420 422 426-431 435 438 449-450 454-456 463 467 469 473 477 482 485 490 508 511 515 519}}
+    {input 720 mshr_data_fill {65 129 226-227 275 397 403 407 423 434 442-443 453}}
+    {input 725 mshr_data_fill {185}}
+    {input 730 mshr_data_fill {74 132 166 461}}
+    {input 735 mshr_data_fill {15 22 37 121 200-202 205 207 210 229 233 241 257 260 268 272 322 392-394 398 410 414 424 437 440 446 470 479 516}}
+    {input 740 mshr_data_fill {16 68 211-212 214 218 220-221 230 242 256 264 305 401 415 418-419 447 458 489}}
+    {input 750 mshr_data_fill {204}}
+    {input 755 mshr_data_fill {0 4}}
+    {input 760 mshr_data_fill {52 203 249 396 406 411 445 452 505}}
+    {input 765 mshr_data_fill {6 8-9 83 421 425 486}}
+    {input 770 mshr_data_fill {3 433}}
+    {input 775 mshr_data_fill {1 7}}
+    {input 780 mshr_data_fill {206}}
+    {input 790 mshr_data_fill {245 441}}
+    {input 825 mshr_data_fill {2 5}}
     {input 895 mshr_data_fill {524-529 531}}
     {input 915 mshr_data_fill {530}}
     {input 1030 pipe_data_cmd_p3 {26-30}}
     {input 1035 pipe_data_cmd_p3 {1-12}}
     {input 1060 pipe_data_cmd_p3 {86}}
-    {input 1085 pipe_data_cmd_p3 {79-80 83-84}}
-    {input 1090 pipe_data_cmd_p3 {82 85}}
-    {input 1095 pipe_data_cmd_p3 {20 81}}
+    {input 1095 pipe_data_cmd_p3 {20 79-85}}
     {input 1100 pipe_data_cmd_p3 {17}}
     {input 1115 pipe_data_cmd_p3 {0 19}}
     {input 1120 pipe_data_cmd_p3 {18}}
     {input 1145 pipe_data_cmd_p3 {16}}
-    {input 1200 pipe_data_cmd_p3 {13}}
-    {input 1225 pipe_data_cmd_p3 {24}}
-    {input 1245 pipe_data_cmd_p3 {15}}
-    {input 1520 pipe_data_cmd_p3 {23}}
-    {input 1525 pipe_data_cmd_p3 {32}}
-    {input 1530 pipe_data_cmd_p3 {21}}
-    {input 1550 pipe_data_cmd_p3 {25 31}}
-    {input 1575 pipe_data_cmd_p3 {22}}
-    {input 1605 pipe_data_cmd_p3 {77}}
-    {input 1640 pipe_data_cmd_p3 {75}}
-    {input 1650 pipe_data_cmd_p3 {78}}
-    {input 1700 pipe_data_cmd_p3 {76}}
-    {input 1705 pipe_data_cmd_p3 {14 41-48}}
-    {input 1725 pipe_data_cmd_p3 {33-40}}
-    {input 1750 pipe_data_cmd_p3 {87}}
-    {input 1765 pipe_data_cmd_p3 {52 54-55 62}}
-    {input 1790 pipe_data_cmd_p3 {58}}
-    {input 1795 pipe_data_cmd_p3 {49-51 53 56-57 59-61 63 65 67 74}}
-    {input 1800 pipe_data_cmd_p3 {64 70 73}}
-    {input 1805 pipe_data_cmd_p3 {66 68-69 71-72}}
-    {input 735 pipe_stall {}}
+    {input 1215 pipe_data_cmd_p3 {13 15}}
+    {input 1245 pipe_data_cmd_p3 {24}}
+    {input 1450 pipe_data_cmd_p3 {32}}
+    {input 1455 pipe_data_cmd_p3 {21}}
+    {input 1460 pipe_data_cmd_p3 {77}}
+    {input 1470 pipe_data_cmd_p3 {22}}
+    {input 1475 pipe_data_cmd_p3 {75}}
+    {input 1480 pipe_data_cmd_p3 {23}}
+    {input 1490 pipe_data_cmd_p3 {25 31}}
+    {input 1495 pipe_data_cmd_p3 {78}}
+    {input 1500 pipe_data_cmd_p3 {76}}
+    {input 1585 pipe_data_cmd_p3 {41-48}}
+    {input 1605 pipe_data_cmd_p3 {49-74}}
+    {input 1615 pipe_data_cmd_p3 {33-40}}
+    {input 1685 pipe_data_cmd_p3 {14}}
+    {input 1700 pipe_data_cmd_p3 {87}}
+    {input 800 pipe_stall {}}
   }
   sfl_err_rec {
-    {input 200 err_events {259}}
-    {input 205 err_events {260}}
-    {input 210 err_events {7}}
-    {input 225 err_events {5 254-255 257}}
-    {input 235 err_events {2-3}}
-    {input 245 err_events {4 6 8}}
-    {input 250 err_events {173 341 343}}
-    {input 255 err_events {170 175 177}}
-    {input 260 err_events {258 261}}
-    {input 265 err_events {9 171 176 331}}
-    {input 275 err_events {250 344}}
-    {input 280 err_events {333}}
-    {input 285 err_events {256}}
-    {input 290 err_events {332}}
-    {input 295 err_events {418}}
-    {input 300 err_events {342}}
-    {input 305 err_events {81 165 340 345 425}}
-    {input 320 err_events {417}}
-    {input 325 err_events {172 174 427-429}}
-    {input 330 err_events {415}}
-    {input 335 err_events {82}}
-    {input 345 err_events {507 511-512}}
-    {input 350 err_events {79 338-339 509}}
-    {input 355 err_events {247 251}}
-    {input 360 err_events {80 249}}
-    {input 375 err_events {424}}
-    {input 380 err_events {83 248 335}}
-    {input 385 err_events {423 426 502}}
-    {input 390 err_events {500-501}}
-    {input 395 err_events {334}}
-    {input 400 err_events {506}}
-    {input 415 err_events {422 593 596}}
-    {input 425 err_events {513}}
-    {input 430 err_events {419 508}}
-    {input 445 err_events {416}}
-    {input 450 err_events {510}}
-    {input 455 err_events {584}}
-    {input 460 err_events {499}}
-    {input 465 err_events {595}}
-    {input 475 err_events {590-591}}
-    {input 490 err_events {166 503}}
-    {input 495 err_events {86}}
-    {input 505 err_events {163 594}}
-    {input 510 err_events {597}}
-    {input 515 err_events {164}}
-    {input 535 err_events {583}}
-    {input 540 err_events {587}}
-    {input 545 err_events {586}}
-    {input 555 err_events {592 669}}
-    {input 560 err_events {667}}
-    {input 580 err_events {585}}
-    {input 600 err_events {89}}
-    {input 630 err_events {91}}
-    {input 655 err_events {87-88}}
-    {input 660 err_events {92}}
-    {input 665 err_events {93}}
-    {input 670 err_events {90 167 668}}
-    {input 690 err_events {670}}
-    {input 710 err_events {671}}
-    {input 850 err_events {119 203}}
-    {input 855 err_events {24 35-36 179 186}}
-    {input 860 err_events {0 421 505}}
-    {input 870 err_events {120 252 289 337}}
-    {input 875 err_events {1 22-23 25 34 118 168 180-184 188 202 336}}
-    {input 885 err_events {354 360 536 539}}
-    {input 890 err_events {178 187 189 204 262-263 270-271 273 276 290-330 450}}
-    {input 895 err_events {185 269 366 534 618}}
-    {input 900 err_events {169 253 420 452 455 504 620 623}}
-    {input 905 err_events {274-275 277 358-359 361 363 368-369 371 532 538 615}}
-    {input 910 err_events {32 264-268 272 352 355-357 437-438 515 522 540 612 614 617 619}}
-    {input 915 err_events {11 18 195 200 279 362 365 367 372 439 441 521}}
-    {input 920 err_events {192}}
-    {input 925 err_events {198 282 444 447 528 531 537 541}}
-    {input 930 err_events {27 353 364 370 436 440 453 516-520 524 572-573 575 578-579 588-589 610-611 613 621}}
-    {input 935 err_events {12-16 20 28 33 37 190-191 193 196 201 205}}
-    {input 940 err_events {77 442-443 445-446 448-449 451 454 456 514 523 525-527 529-530 533 535 542-571 574 576-577 580-582 616 622 624}}
-    {input 945 err_events {26 29-31}}
-    {input 950 err_events {10 19 21 53-76 78 236-237 239 242-243 284 287}}
-    {input 955 err_events {38-52 194 197 199 206-235 238 240-241 244-246 278 281 283 288}}
-    {input 960 err_events {347}}
-    {input 965 err_events {286}}
-    {input 970 err_events {280 285 457}}
-    {input 975 err_events {17 117 605}}
-    {input 980 err_events {116 348-351 373}}
-    {input 985 err_events {346 430-431 625}}
-    {input 990 err_events {458 498 599 606}}
-    {input 1000 err_events {111 414 598 607 609 626-666}}
-    {input 1005 err_events {432-435 600-604 608}}
-    {input 1010 err_events {110 112 114-115}}
-    {input 1015 err_events {113}}
-    {input 1025 err_events {459-487 490 492-493 496}}
-    {input 1030 err_events {404-405 407 410-411}}
-    {input 1035 err_events {374-403 406 408-409 412 497}}
-    {input 1045 err_events {413 488-489 491 494-495}}
-    {input 1100 err_events {95}}
-    {input 1110 err_events {108}}
-    {input 1115 err_events {109}}
-    {input 1120 err_events {94 105}}
-    {input 1130 err_events {102}}
-    {input 1150 err_events {96-100 104}}
-    {input 1155 err_events {103}}
-    {input 1190 err_events {101}}
-    {input 1200 err_events {107}}
-    {input 1230 err_events {106}}
-    {input 1255 err_events {129-136}}
-    {input 1265 err_events {84 121}}
-    {input 1285 err_events {122-128}}
-    {input 1290 err_events {85}}
-    {input 1315 err_events {140 142-143 153}}
-    {input 1325 err_events {152 155 158-159}}
-    {input 1330 err_events {137-139 141 144-151 154 156-157 160 162}}
-    {input 1335 err_events {161}}
-    {output 965 err_regs_status {12}}
-    {output 970 err_regs_status {38}}
-    {output 975 err_regs_status {41-42}}
-    {output 980 err_regs_status {28-29 83 97}}
-    {output 985 err_regs_status {40 92 118 129}}
-    {output 990 err_regs_status {3 9 60 67 100 117}}
-    {output 995 err_regs_status {0 2 4 6-7 20 22-23 25 31 50 59 64 71 79 82 87 98 103 106 111 120 130}}
-    {output 1000 err_regs_status {5 14 16 18-19 33 46 61 66 84-85 90 105 107 122-124 126}}
-    {output 1005 err_regs_status {15 17 21 24 30 37 47-48 63 65 74 76-77 88 91 94 102 104 119}}
-    {output 1010 err_regs_status {10-11 26 35 39 43 51-52 58 99}}
-    {output 1015 err_regs_status {8 27 36 44 49 89 96 101 108 110}}
-    {output 1020 err_regs_status {54 56 75 109 116}}
-    {output 1025 err_regs_status {13 34 45 55 57 68 72 78 81 93 128}}
-    {output 1030 err_regs_status {1 32 70 73}}
-    {output 1035 err_regs_status {62 125}}
-    {output 1040 err_regs_status {80 86 95 114}}
-    {output 1050 err_regs_status {115 121}}
-    {output 1060 err_regs_status {112-113}}
-    {output 1065 err_regs_status {127}}
-    {output 1070 err_regs_status {53}}
-    {output 1095 err_regs_status {69}}
-    {input 795 regs_err_ctrl {5 7}}
-    {input 800 regs_err_ctrl {17}}
-    {input 815 regs_err_ctrl {11-12}}
-    {input 830 regs_err_ctrl {2 4 9}}
-    {input 835 regs_err_ctrl {6 8}}
-    {input 840 regs_err_ctrl {1 10 13}}
-    {input 845 regs_err_ctrl {3}}
+    {input 230 err_events {177}}
+    {input 235 err_events {274}}
+    {input 240 err_events {272-273 275}}
+    {input 245 err_events {5}}
+    {input 250 err_events {1-2 268}}
+    {input 255 err_events {3}}
+    {input 270 err_events {271}}
+    {input 275 err_events {355}}
+    {input 280 err_events {4 445}}
+    {input 285 err_events {356}}
+    {input 290 err_events {357}}
+    {input 295 err_events {364}}
+    {input 300 err_events {85 447 536}}
+    {input 305 err_events {87 537}}
+    {input 315 err_events {265}}
+    {input 320 err_events {361-363 452}}
+    {input 325 err_events {86 267 365 538}}
+    {input 330 err_events {88}}
+    {input 335 err_events {269}}
+    {input 340 err_events {266}}
+    {input 345 err_events {448 451 454}}
+    {input 350 err_events {181 453}}
+    {input 355 err_events {455}}
+    {input 360 err_events {185}}
+    {input 365 err_events {89 182 358}}
+    {input 380 err_events {446}}
+    {input 390 err_events {183}}
+    {input 395 err_events {359}}
+    {input 405 err_events {535 542}}
+    {input 410 err_events {541 543}}
+    {input 415 err_events {184 626}}
+    {input 435 err_events {175 178 449}}
+    {input 440 err_events {544-545}}
+    {input 445 err_events {91}}
+    {input 470 err_events {539}}
+    {input 475 err_events {625}}
+    {input 480 err_events {176 627}}
+    {input 485 err_events {628}}
+    {input 490 err_events {634}}
+    {input 500 err_events {715}}
+    {input 510 err_events {635}}
+    {input 515 err_events {629 632}}
+    {input 520 err_events {631 633}}
+    {input 530 err_events {717}}
+    {input 535 err_events {92}}
+    {input 590 err_events {93}}
+    {input 595 err_events {95}}
+    {input 610 err_events {716}}
+    {input 640 err_events {94 719}}
+    {input 650 err_events {718}}
+    {input 665 err_events {179}}
+    {input 840 err_events {478}}
+    {input 845 err_events {14 104}}
+    {input 865 err_events {30 313 354 392 402}}
+    {input 870 err_events {316-318 327 332 335-336 570}}
+    {input 875 err_events {10 15 105 203 207 222 280 284 330 374 394-395}}
+    {input 880 err_events {8-9 12 102 130-131 278-279 282 301 319-320 352 390-391 396 400-401 487-489 571 667-669}}
+    {input 885 err_events {31 196-197 199-201 205-206 299 321-326 344 397-399 464 577-579}}
+    {input 890 err_events {6-7 29 186-187 270 300 314-315 334 337-340 342-343 345-347}}
+    {input 895 err_events {0 40-41 198 204 286-287 289-291 295-296 333 385-386 388-389}}
+    {input 900 err_events {11 42 101 132 194 220-221 281 341 348-350 360 457 572 611 618-620}}
+    {input 905 err_events {103 276-277 283 293 297 366-367 370 372 382-384 387 456 462 472 474 480 562 583 624 641}}
+    {input 910 err_events {13 28 202 285 298 328-329 331 351 353 371 375 393 548-549 552 568 591-596 607-610 613-614 658}}
+    {input 915 err_events {288 294 373 461 553 558 564 643}}
+    {input 920 err_events {482 554 586-590 597 602 605-606 612 615-617 622 644 662}}
+    {input 925 err_events {264 292 302 312 450 463 473 475-477 481 483 490-491 546-547 550 556-557 559-561 565-566 580-581 600 636-637 661 670-671}}
+    {input 930 err_events {84 223 226-228 237 242 245-246 460 479 484-486 492 540 555 563 567 569 574-576 582 584-585 598-599 601 604 621 623 660}}
+    {input 935 err_events {195 212 240}}
+    {input 940 err_events {23 27 32 43 229-230 262 306 465 573 603 630 645 659 663-665}}
+    {input 945 err_events {33 211 213 217-219 254 551 642 666 672}}
+    {input 950 err_events {16-17 19-21 25-26 34-35 180 209 231-236 243 247-250 252-253 255-257 307-309}}
+    {input 955 err_events {44-48 57 62-70 72-77 210 224-225 244 304-305 310 681-686 697-700 703}}
+    {input 960 err_events {18 24 37-39 60 214-215 311 534}}
+    {input 965 err_events {49-50 71 78-80 82 190-191 251 258-260}}
+    {input 970 err_events {22 36 58-59 61 81 83 188-189 192-193 216 238-239 241 261 263 303 376-377 379-381 403}}
+    {input 975 err_events {444 648 654}}
+    {input 980 err_events {51-56 378 468 493 673 714}}
+    {input 985 err_events {368-369 646-647 649-651 655-656 701 708-710}}
+    {input 990 err_events {208 458-459 640 652-653 657 690}}
+    {input 995 err_events {674-675 688-689 691 694 711 713}}
+    {input 1000 err_events {129 466-467 469-471 676-680 687 692-693 695-696 712}}
+    {input 1005 err_events {494 638-639 702 704-707}}
+    {input 1010 err_events {124-125 423}}
+    {input 1015 err_events {122 126 513 521 528-530}}
+    {input 1020 err_events {501-506 508-509 511 517-520 523-524 531 533}}
+    {input 1025 err_events {522 525-527}}
+    {input 1030 err_events {404-405 418-419 421 424 434 441 443}}
+    {input 1035 err_events {127-128 411-416 427-430 432-433 435-437 496-500 507 510 512 515-516 532}}
+    {input 1040 err_events {123 495 514}}
+    {input 1050 err_events {420}}
+    {input 1060 err_events {431 438-440}}
+    {input 1065 err_events {406-410 417 422 425-426 442}}
+    {input 1090 err_events {100}}
+    {input 1095 err_events {98-99}}
+    {input 1110 err_events {121}}
+    {input 1130 err_events {120}}
+    {input 1145 err_events {117}}
+    {input 1150 err_events {113}}
+    {input 1160 err_events {90 106-107 109-111 115-116}}
+    {input 1170 err_events {108 114}}
+    {input 1180 err_events {119}}
+    {input 1185 err_events {112}}
+    {input 1245 err_events {118}}
+    {input 1265 err_events {142-145}}
+    {input 1270 err_events {147}}
+    {input 1285 err_events {148}}
+    {input 1290 err_events {96}}
+    {input 1295 err_events {141 146}}
+    {input 1310 err_events {97}}
+    {input 1315 err_events {134-137}}
+    {input 1325 err_events {133 139-140 174}}
+    {input 1345 err_events {138}}
+    {input 1360 err_events {154 157-160 162-167}}
+    {input 1365 err_events {152 155-156}}
+    {input 1370 err_events {150 153 172}}
+    {input 1375 err_events {161 168-170}}
+    {input 1380 err_events {149 151 171 173}}
+    {output 970 err_regs_status {41}}
+    {output 980 err_regs_status {5 21 33 40 100}}
+    {output 985 err_regs_status {58 102 108 123}}
+    {output 990 err_regs_status {10 65 88 118}}
+    {output 995 err_regs_status {0-2 7 24 49 117}}
+    {output 1000 err_regs_status {3 6 19 23 30 45 51 83 111 126}}
+    {output 1005 err_regs_status {8 62 68 78-79 92-93 96 109 112 124}}
+    {output 1010 err_regs_status {17 35 38-39 43 46 53 59 72 91 101 120 125 130}}
+    {output 1015 err_regs_status {9 22 37 42 74 76 94 99 104-106 110 121 131}}
+    {output 1020 err_regs_status {15-16 34 54 84 86-87}}
+    {output 1025 err_regs_status {27 85}}
+    {output 1030 err_regs_status {11 32 90 128}}
+    {output 1035 err_regs_status {14 25-26 28 44 52 56 63 70-71 73 80-82 95 98 119}}
+    {output 1040 err_regs_status {12 18 29 48 57 61 75 127}}
+    {output 1045 err_regs_status {31 50 60 66 69 77 97 103}}
+    {output 1050 err_regs_status {47 89 122}}
+    {output 1055 err_regs_status {36}}
+    {output 1060 err_regs_status {55 67 107 129}}
+    {output 1070 err_regs_status {20 64}}
+    {output 1080 err_regs_status {4 13 115}}
+    {output 1085 err_regs_status {116}}
+    {output 1100 err_regs_status {113-114}}
+    {input 765 regs_err_ctrl {17}}
+    {input 825 regs_err_ctrl {7 10}}
+    {input 830 regs_err_ctrl {2 4-5}}
+    {input 850 regs_err_ctrl {6 8 12}}
+    {input 855 regs_err_ctrl {9 11 13}}
+    {input 860 regs_err_ctrl {1}}
+    {input 900 regs_err_ctrl {3}}
     {input 990 regs_err_ctrl {0}}
-    {input 1065 regs_err_ctrl {15}}
-    {input 1115 regs_err_ctrl {14}}
-    {input 1120 regs_err_ctrl {28}}
-    {input 1135 regs_err_ctrl {29}}
-    {input 1155 regs_err_ctrl {22 26}}
-    {input 1165 regs_err_ctrl {24}}
-    {input 1170 regs_err_ctrl {19 23 25 30}}
-    {input 1175 regs_err_ctrl {27}}
-    {input 1200 regs_err_ctrl {21}}
-    {input 1205 regs_err_ctrl {16}}
-    {input 1240 regs_err_ctrl {18 20}}
+    {input 1030 regs_err_ctrl {14}}
+    {input 1075 regs_err_ctrl {15}}
+    {input 1155 regs_err_ctrl {19}}
+    {input 1170 regs_err_ctrl {18 30}}
+    {input 1180 regs_err_ctrl {24 27}}
+    {input 1185 regs_err_ctrl {21-22}}
+    {input 1195 regs_err_ctrl {20 28}}
+    {input 1200 regs_err_ctrl {23 25 29}}
+    {input 1205 regs_err_ctrl {26}}
+    {input 1210 regs_err_ctrl {16}}
   }
   sfl_ingress {
-    {input 760 data_ingress_wdb_free_p5 {4}}
-    {input 780 data_ingress_wdb_free_p5 {2}}
-    {input 795 data_ingress_wdb_free_p5 {3}}
-    {input 800 data_ingress_wdb_free_p5 {1}}
-    {input 810 data_ingress_wdb_free_p5 {5}}
-    {input 825 data_ingress_wdb_free_p5 {0}}
+    {input 805 data_ingress_wdb_free_p5 {0}}
+    {input 815 data_ingress_wdb_free_p5 {1 4-5}}
+    {input 820 data_ingress_wdb_free_p5 {2}}
+    {input 825 data_ingress_wdb_free_p5 {3}}
     {input 970 data_ingress_wdb_read_p4 {0-4}}
-    {input 1000 data_ingress_wdb_read_p4 {5}}
-    {output 1010 ingress_err_event {17}}
-    {output 1025 ingress_err_event {38-52}}
-    {output 1030 ingress_err_event {10 19 21 53-76 78}}
-    {output 1035 ingress_err_event {26 29-31}}
-    {output 1040 ingress_err_event {77}}
-    {output 1045 ingress_err_event {12-16 20 28 37}}
-    {output 1050 ingress_err_event {27 33}}
-    {output 1065 ingress_err_event {11 18}}
-    {output 1070 ingress_err_event {32}}
-    {output 1105 ingress_err_event {22-23 25 34}}
-    {output 1110 ingress_err_event {1}}
-    {output 1120 ingress_err_event {0}}
-    {output 1125 ingress_err_event {24 36}}
-    {output 1130 ingress_err_event {35}}
-    {output 1600 ingress_err_event {83}}
-    {output 1620 ingress_err_event {80}}
-    {output 1630 ingress_err_event {79}}
-    {output 1645 ingress_err_event {82}}
-    {output 1675 ingress_err_event {81}}
-    {output 1715 ingress_err_event {9}}
-    {output 1735 ingress_err_event {4 6}}
-    {output 1740 ingress_err_event {8}}
-    {output 1745 ingress_err_event {2-3}}
-    {output 1760 ingress_err_event {5}}
-    {output 1770 ingress_err_event {7}}
-    {output 595 ingress_maint_op_taken {}}
-    {output 755 ingress_mshr_wdb_grant {}}
+    {input 1065 data_ingress_wdb_read_p4 {5}}
+    {output 1000 ingress_err_event {51-56}}
+    {output 1010 ingress_err_event {22 36 58-59 61 81 83}}
+    {output 1020 ingress_err_event {18 24 37-39 49-50 60 71 78-80 82}}
+    {output 1025 ingress_err_event {44-48 57 62 64-70 72-77}}
+    {output 1030 ingress_err_event {16-17 19-21 25-26 34-35 63}}
+    {output 1035 ingress_err_event {33}}
+    {output 1040 ingress_err_event {32 43}}
+    {output 1045 ingress_err_event {23 27}}
+    {output 1050 ingress_err_event {84}}
+    {output 1075 ingress_err_event {13 28}}
+    {output 1080 ingress_err_event {11 42}}
+    {output 1085 ingress_err_event {40-41}}
+    {output 1090 ingress_err_event {0 6-7}}
+    {output 1095 ingress_err_event {29 31}}
+    {output 1100 ingress_err_event {8-9 12}}
+    {output 1105 ingress_err_event {10 15}}
+    {output 1115 ingress_err_event {30}}
+    {output 1135 ingress_err_event {14}}
+    {output 1615 ingress_err_event {89}}
+    {output 1650 ingress_err_event {88}}
+    {output 1655 ingress_err_event {86}}
+    {output 1675 ingress_err_event {87}}
+    {output 1680 ingress_err_event {85}}
+    {output 1700 ingress_err_event {4}}
+    {output 1725 ingress_err_event {3}}
+    {output 1730 ingress_err_event {2}}
+    {output 1735 ingress_err_event {1 5}}
+    {output 560 ingress_maint_op_taken {}}
+    {output 730 ingress_mshr_wdb_grant {}}
     {output 720 ingress_pipe_op_p0 {64}}
     {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {output 760 ingress_pipe_op_p0 {69-71 78-81}}
@@ -468,13 +477,13 @@ set unit_port_budgets {
     {output 835 ingress_pipe_op_p0 {141}}
     {output 860 ingress_pipe_op_p0 {94-100 140 142}}
     {output 865 ingress_pipe_op_p0 {102-108}}
-    {output 870 ingress_pipe_op_p0 {143}}
+    {output 875 ingress_pipe_op_p0 {143}}
     {output 880 ingress_pipe_op_p0 {101}}
     {output 885 ingress_pipe_op_p0 {54-55 109}}
     {output 895 ingress_pipe_op_p0 {144}}
     {output 910 ingress_pipe_op_p0 {3}}
-    {output 915 ingress_pipe_op_p0 {139}}
-    {output 920 ingress_pipe_op_p0 {28-53}}
+    {output 915 ingress_pipe_op_p0 {35 43 46 51 139}}
+    {output 920 ingress_pipe_op_p0 {28-34 36-42 44-45 47-50 52-53}}
     {output 930 ingress_pipe_op_p0 {0-2}}
     {output 950 ingress_pipe_op_p0 {8-10}}
     {output 965 ingress_pipe_op_p0 {4-7}}
@@ -487,188 +496,192 @@ set unit_port_budgets {
     {output 1070 ingress_pipe_op_p0 {58}}
     {output 1125 ingress_pipe_op_p0 {146}}
     {output 1170 ingress_pipe_op_p0 {145}}
-    {output 1935 ingress_pipe_stall_req {}}
-    {output 975 ingress_req_err_event {12-16 20}}
-    {output 980 ingress_req_err_event {10 19 21 38-78}}
-    {output 990 ingress_req_err_event {11 18}}
-    {output 995 ingress_req_err_event {37}}
-    {output 1010 ingress_req_err_event {17}}
-    {output 1040 ingress_req_err_event {28 34 36}}
-    {output 1050 ingress_req_err_event {0-1 33}}
-    {output 1055 ingress_req_err_event {22-23 25}}
-    {output 1070 ingress_req_err_event {24 26 29 31}}
-    {output 1080 ingress_req_err_event {27 32 35}}
-    {output 1090 ingress_req_err_event {30}}
-    {output 1270 ingress_req_err_event {83}}
-    {output 1290 ingress_req_err_event {82}}
-    {output 1310 ingress_req_err_event {80}}
-    {output 1420 ingress_req_err_event {79}}
-    {output 1425 ingress_req_err_event {4 81}}
-    {output 1470 ingress_req_err_event {9}}
-    {output 1475 ingress_req_err_event {6}}
-    {output 1505 ingress_req_err_event {2-3}}
-    {output 1515 ingress_req_err_event {7}}
-    {output 1565 ingress_req_err_event {5 8}}
-    {output 990 ingress_wdb_rdata {140 143-144 147 155-157 162 185 189 201 203 213 215-216 227 233-236 238 240 259 261-262 267 281 362 366 391 403 408-409 417 423 427 433 437 439-441 443 470 478 524 529 531-532 536-537 539-542 544 547 549-553 555-556 559-561 563 565-571 573-576}}
-    {output 995 ingress_wdb_rdata {187 214 231 237 239 260 429 445 523 525 554}}
-    {output 1005 ingress_wdb_rdata {1 3-6 72-139 141-142 145-146 148-154 158-161 163-184 186 188 190-200 202 204-212 217-226 228-230 232 241-258 263-266 268-280 282-361 363-365 367-390 392-402 404-407 410-416 418-422 424-426 428 430-432 434-436 438 442 444 446-469 471-477 479-522 526-528 530 533-535 538 543 545-546 548 557-558 562 564 572 577-583}}
-    {output 1010 ingress_wdb_rdata {0 2 7}}
-    {output 1040 ingress_wdb_rdata {23 54 62 69-71}}
-    {output 1045 ingress_wdb_rdata {14-15 20 30-31 46-47 52-53 60-61 63 65}}
-    {output 1050 ingress_wdb_rdata {12-13 21-22 28-29 33-35 44-45 55 66-68}}
-    {output 1075 ingress_wdb_rdata {10-11 17-19 27 36-39 42 48-49 51 57-59}}
-    {output 1080 ingress_wdb_rdata {9 24-25 41 43}}
+    {output 1920 ingress_pipe_stall_req {}}
+    {output 975 ingress_req_err_event {8-9 72 74-77}}
+    {output 985 ingress_req_err_event {44-50 57-59 61-66 81-83}}
+    {output 990 ingress_req_err_event {10 22-23 27}}
+    {output 995 ingress_req_err_event {16-17 19-21 25-26 60 71 78-80}}
+    {output 1000 ingress_req_err_event {43 84}}
+    {output 1010 ingress_req_err_event {18 24}}
+    {output 1025 ingress_req_err_event {51-56 67-70 73}}
+    {output 1035 ingress_req_err_event {12 36 42}}
+    {output 1040 ingress_req_err_event {15 29 33-35}}
+    {output 1045 ingress_req_err_event {0}}
+    {output 1055 ingress_req_err_event {6-7 30-31 40-41}}
+    {output 1060 ingress_req_err_event {14 32}}
+    {output 1065 ingress_req_err_event {13}}
+    {output 1070 ingress_req_err_event {28}}
+    {output 1075 ingress_req_err_event {11}}
+    {output 1100 ingress_req_err_event {37-39}}
+    {output 1330 ingress_req_err_event {88}}
+    {output 1340 ingress_req_err_event {89}}
+    {output 1370 ingress_req_err_event {86}}
+    {output 1450 ingress_req_err_event {87}}
+    {output 1460 ingress_req_err_event {1}}
+    {output 1465 ingress_req_err_event {2-3}}
+    {output 1470 ingress_req_err_event {5}}
+    {output 1480 ingress_req_err_event {85}}
+    {output 1490 ingress_req_err_event {4}}
+    {output 990 ingress_wdb_rdata {80 95 110 126-127 142 167 180-181 186 191 206 211-212 216 227 236-237 241 243 253 262 276 278-279 286 289 293-295 301 304 309 317-320 323 331 338-339 399 413 415 468 475 479 481 495 561}}
+    {output 995 ingress_wdb_rdata {4 77-78 81 90 92 94 105-106 108-109 121-122 124-125 145 149 183 188 200 280 342 385 401 414 425 440 445 451-452 469-470 480 488-489 510 559}}
+    {output 1005 ingress_wdb_rdata {0 2 7 72-76 79 82-89 91 93 96-104 107 111-120 123 128-141 143-144 146-148 150-166 168-179 182 184-185 187 189-190 192-199 201-205 207-210 213-215 217-226 228-235 238-240 242 244-252 254-261 263-275 277 281-285 287-288 290-292 296-300 302-303 305-308 310-316 321-322 324-330 332-337 340-341 343-384 386-398 400 402-412 416-424 426-439 441-444 446-450 453-467 471-474 476-478 482-487 490-494 496-509 511-558 560 562-583}}
+    {output 1010 ingress_wdb_rdata {3 6}}
+    {output 1020 ingress_wdb_rdata {1 5}}
+    {output 1030 ingress_wdb_rdata {47}}
+    {output 1035 ingress_wdb_rdata {45-46}}
+    {output 1040 ingress_wdb_rdata {70-71}}
+    {output 1045 ingress_wdb_rdata {14-15 30-31 38-39 62-63 65 69}}
+    {output 1050 ingress_wdb_rdata {12-13 28-29 36-37 44 60-61 66-68}}
+    {output 1055 ingress_wdb_rdata {18-19 22-23 48-49 51-55}}
+    {output 1060 ingress_wdb_rdata {17 20-21 43}}
+    {output 1065 ingress_wdb_rdata {41-42}}
+    {output 1075 ingress_wdb_rdata {11 27 34-35 58}}
+    {output 1080 ingress_wdb_rdata {9-10 24-25 33 57 59}}
     {output 1090 ingress_wdb_rdata {8 16 26 32 40 50 56 64}}
-    {input 845 maint_ingress_init_done {}}
-    {input 430 maint_ingress_op {14 16 22 24}}
-    {input 435 maint_ingress_op {17 25 58}}
-    {input 440 maint_ingress_op {56}}
-    {input 450 maint_ingress_op {19 27 57}}
-    {input 455 maint_ingress_op {6 8 12 20}}
-    {input 460 maint_ingress_op {9}}
-    {input 470 maint_ingress_op {15 23}}
-    {input 480 maint_ingress_op {4 11 13 18 21 26}}
-    {input 490 maint_ingress_op {10}}
-    {input 495 maint_ingress_op {5}}
-    {input 510 maint_ingress_op {7}}
+    {input 830 maint_ingress_init_done {}}
+    {input 420 maint_ingress_op {12 20 56}}
+    {input 425 maint_ingress_op {19 27 58}}
+    {input 430 maint_ingress_op {57}}
+    {input 440 maint_ingress_op {13-15 21-23}}
+    {input 445 maint_ingress_op {16-18 24-26}}
+    {input 470 maint_ingress_op {4 7-8}}
+    {input 475 maint_ingress_op {11}}
+    {input 485 maint_ingress_op {5-6 9}}
+    {input 495 maint_ingress_op {10}}
     {input 1055 maint_ingress_op {0-3 28-55}}
-    {input 525 maint_ingress_op_valid {}}
-    {input 755 mshr_ingress_wdb_free {4}}
-    {input 760 mshr_ingress_wdb_free {3}}
-    {input 765 mshr_ingress_wdb_free {5}}
-    {input 785 mshr_ingress_wdb_free {1-2}}
-    {input 795 mshr_ingress_wdb_free {0}}
+    {input 550 maint_ingress_op_valid {}}
+    {input 775 mshr_ingress_wdb_free {3}}
+    {input 780 mshr_ingress_wdb_free {2}}
+    {input 785 mshr_ingress_wdb_free {1 4}}
+    {input 795 mshr_ingress_wdb_free {5}}
+    {input 805 mshr_ingress_wdb_free {0}}
     {input 745 mshr_ingress_wdb_read {5}}
     {input 1100 mshr_ingress_wdb_read {3}}
     {input 1105 mshr_ingress_wdb_read {0-2 4}}
-    {input 605 pipe_ingress_hold {}}
-    {input 670 pipe_ingress_outcome_p3 {12}}
-    {input 675 pipe_ingress_outcome_p3 {11 14}}
-    {input 685 pipe_ingress_outcome_p3 {13}}
-    {input 700 pipe_ingress_outcome_p3 {15}}
-    {input 990 pipe_ingress_outcome_p3 {16}}
-    {input 1220 pipe_ingress_outcome_p3 {8}}
-    {input 1280 pipe_ingress_outcome_p3 {0}}
-    {input 1310 pipe_ingress_outcome_p3 {1}}
-    {input 1315 pipe_ingress_outcome_p3 {3}}
-    {input 1335 pipe_ingress_outcome_p3 {4}}
-    {input 1340 pipe_ingress_outcome_p3 {9}}
-    {input 1350 pipe_ingress_outcome_p3 {2}}
-    {input 1370 pipe_ingress_outcome_p3 {5 10}}
-    {input 1375 pipe_ingress_outcome_p3 {6}}
-    {input 1385 pipe_ingress_outcome_p3 {7}}
-    {input 735 pipe_stall {}}
-    {input 520 wake {3-4 6 19-20 22 35-36 38 51-52 54}}
-    {input 525 wake {5 12 21 28 37 44 53 60}}
-    {input 530 wake {14 16 24 30-32 46 48 55-56 62-64}}
-    {input 535 wake {7-8 10 13 15 17-18 23 25-26 29 33-34 39-42 45 47 50 57-58 61 65-66}}
-    {input 540 wake {9 11 27 43 49 59}}
-    {input 580 wake {118}}
-    {input 585 wake {116}}
-    {input 590 wake {84 115}}
-    {input 595 wake {67 76 78-79 85-86 99-100 117 119 121}}
-    {input 600 wake {77 80 83 101 120}}
-    {input 605 wake {70 87-88 108}}
-    {input 610 wake {68 89 102-104}}
-    {input 615 wake {69 71 73 75 81 94 96 105 110-112 114 127}}
-    {input 620 wake {74 92-93 95 109 113 122}}
-    {input 625 wake {72 90 97 106-107}}
-    {input 630 wake {91 124}}
-    {input 635 wake {98 128 130}}
-    {input 640 wake {82 125-126 129}}
-    {input 665 wake {123}}
-    {input 765 wake {1}}
-    {input 930 wake {2}}
-    {input 1520 wake {0}}
+    {input 660 pipe_ingress_hold {}}
+    {input 675 pipe_ingress_outcome_p3 {13-14}}
+    {input 685 pipe_ingress_outcome_p3 {12 15}}
+    {input 695 pipe_ingress_outcome_p3 {11}}
+    {input 920 pipe_ingress_outcome_p3 {16}}
+    {input 1075 pipe_ingress_outcome_p3 {8}}
+    {input 1245 pipe_ingress_outcome_p3 {0}}
+    {input 1275 pipe_ingress_outcome_p3 {1}}
+    {input 1295 pipe_ingress_outcome_p3 {2-3}}
+    {input 1300 pipe_ingress_outcome_p3 {6}}
+    {input 1315 pipe_ingress_outcome_p3 {10}}
+    {input 1320 pipe_ingress_outcome_p3 {7}}
+    {input 1340 pipe_ingress_outcome_p3 {5}}
+    {input 1345 pipe_ingress_outcome_p3 {4}}
+    {input 1370 pipe_ingress_outcome_p3 {9}}
+    {input 800 pipe_stall {}}
+    {input 465 wake {3-4 19-20 35-36 51-52}}
+    {input 470 wake {5-6 12 21-22 28 37-38 44 53-54 60}}
+    {input 475 wake {14 30 46 62}}
+    {input 480 wake {7-8 13 15-16 18 23-24 29 31-32 34 39-40 45 47-48 55-56 61 63-64}}
+    {input 485 wake {9-10 17 25-27 33 41-43 49-50 57-59 65-66}}
+    {input 490 wake {11}}
+    {input 520 wake {76 78}}
+    {input 525 wake {75 77}}
+    {input 530 wake {79 118-119 121}}
+    {input 535 wake {80 107-108 116 120}}
+    {input 540 wake {84 87-88 109-110 115 117}}
+    {input 545 wake {67 85-86 89 99-100 103-104}}
+    {input 550 wake {71 73 81 83 94 96 101 105 111-112 114 127}}
+    {input 555 wake {70 74 92-93 95 102 113 122}}
+    {input 560 wake {68-69 72 90 97 106}}
+    {input 565 wake {91 124}}
+    {input 570 wake {98 128-130}}
+    {input 575 wake {82 125-126}}
+    {input 600 wake {123}}
+    {input 705 wake {1}}
+    {input 910 wake {2}}
+    {input 1505 wake {0}}
   }
   sfl_maint {
-    {input 610 cfg_live {66}}
+    {input 605 cfg_live {66}}
     {input 635 cfg_live {68}}
     {input 665 cfg_live {65}}
-    {input 670 cfg_live {64}}
-    {input 685 cfg_live {70}}
-    {input 695 cfg_live {67}}
-    {input 715 cfg_live {69}}
-    {input 855 cfg_live {32-33 48 50-51 56}}
-    {input 860 cfg_live {35 38 40-41 43 46 49 57-58}}
-    {input 865 cfg_live {59}}
-    {input 885 cfg_live {34 37 52-53 60-61}}
-    {input 890 cfg_live {16 19 36 39 42 54-55 62-63}}
-    {input 895 cfg_live {0-1 3 6 8-9 11 17-18 24-27 44-45 47}}
+    {input 675 cfg_live {64}}
+    {input 695 cfg_live {67 70}}
+    {input 710 cfg_live {69}}
+    {input 855 cfg_live {32-33 48-51 56 59}}
+    {input 860 cfg_live {35 38 40-41 43 46 58}}
+    {input 865 cfg_live {57}}
+    {input 885 cfg_live {34 52-53 60}}
+    {input 890 cfg_live {16 19 36-37 39 42 44-45 54-55 61-63}}
+    {input 895 cfg_live {0-1 3 6 8-9 11 17-18 24-27 47}}
     {input 900 cfg_live {14}}
-    {input 920 cfg_live {21 29}}
-    {input 925 cfg_live {2 4-5 10 13 20 22-23 28 31}}
-    {input 930 cfg_live {7 12 15 30}}
-    {input 1390 ingress_maint_op_taken {}}
-    {output 1135 maint_ingress_init_done {}}
+    {input 920 cfg_live {21}}
+    {input 925 cfg_live {2 4-5 10 13 20 22-23 28-29}}
+    {input 930 cfg_live {7 12 15 30-31}}
+    {input 1420 ingress_maint_op_taken {}}
+    {output 1155 maint_ingress_init_done {}}
     {output 925 maint_ingress_op {0-3 28-55}}
-    {output 1470 maint_ingress_op {7}}
-    {output 1485 maint_ingress_op {5}}
-    {output 1490 maint_ingress_op {10}}
-    {output 1500 maint_ingress_op {4 11 18 26}}
-    {output 1505 maint_ingress_op {13 21}}
-    {output 1510 maint_ingress_op {15 23}}
-    {output 1520 maint_ingress_op {9}}
-    {output 1525 maint_ingress_op {6 8 12 20}}
-    {output 1530 maint_ingress_op {19 27 57}}
-    {output 1540 maint_ingress_op {56}}
-    {output 1545 maint_ingress_op {17 25}}
-    {output 1550 maint_ingress_op {16 24 58}}
-    {output 1555 maint_ingress_op {14 22}}
-    {output 1460 maint_ingress_op_valid {}}
+    {output 1485 maint_ingress_op {10}}
+    {output 1495 maint_ingress_op {5-6 9}}
+    {output 1510 maint_ingress_op {7-8 11}}
+    {output 1515 maint_ingress_op {4}}
+    {output 1535 maint_ingress_op {16 18 24 26}}
+    {output 1540 maint_ingress_op {13 15 17 21 23 25}}
+    {output 1545 maint_ingress_op {14 22}}
+    {output 1550 maint_ingress_op {57}}
+    {output 1555 maint_ingress_op {19 27 58}}
+    {output 1560 maint_ingress_op {12 20}}
+    {output 1565 maint_ingress_op {56}}
+    {output 1430 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
-    {output 1105 maint_sampler_rotate {}}
+    {output 1280 maint_sampler_rotate {}}
     {output 980 maint_status {40}}
-    {output 995 maint_status {35}}
     {output 1000 maint_status {38}}
-    {output 1005 maint_status {1 34}}
-    {output 1020 maint_status {33 36}}
-    {output 1025 maint_status {0}}
-    {output 1030 maint_status {25 31}}
-    {output 1035 maint_status {20 29}}
-    {output 1040 maint_status {19 26 37}}
-    {output 1045 maint_status {30}}
-    {output 1050 maint_status {18 21 24}}
-    {output 1060 maint_status {2}}
-    {output 1065 maint_status {22}}
-    {output 1070 maint_status {10 28 32}}
-    {output 1075 maint_status {11}}
-    {output 1080 maint_status {5 9 12}}
-    {output 1085 maint_status {4 6}}
-    {output 1090 maint_status {8 13-14}}
-    {output 1100 maint_status {3 7 15 17 27}}
-    {output 1105 maint_status {16 23}}
-    {output 1985 maint_status {39}}
-    {input 1075 pipe_maint_outcome_p3 {19}}
+    {output 1005 maint_status {36}}
+    {output 1020 maint_status {34}}
+    {output 1035 maint_status {0}}
+    {output 1040 maint_status {1 31 37}}
+    {output 1050 maint_status {21}}
+    {output 1055 maint_status {25}}
+    {output 1060 maint_status {2-5 28}}
+    {output 1065 maint_status {30 35}}
+    {output 1070 maint_status {18 20 27}}
+    {output 1075 maint_status {24 32-33}}
+    {output 1080 maint_status {9 11-17 22}}
+    {output 1085 maint_status {6-8 10}}
+    {output 1090 maint_status {23}}
+    {output 1100 maint_status {29}}
+    {output 1110 maint_status {26}}
+    {output 1150 maint_status {19}}
+    {output 1925 maint_status {39}}
+    {input 1065 pipe_maint_outcome_p3 {19}}
     {input 1135 pipe_maint_outcome_p3 {3-6}}
     {input 1180 pipe_maint_outcome_p3 {2}}
     {input 1200 pipe_maint_outcome_p3 {1}}
-    {input 1275 pipe_maint_outcome_p3 {18}}
-    {input 1340 pipe_maint_outcome_p3 {0}}
-    {input 1515 pipe_maint_outcome_p3 {17}}
-    {input 1520 pipe_maint_outcome_p3 {16}}
-    {input 1605 pipe_maint_outcome_p3 {7}}
-    {input 1660 pipe_maint_outcome_p3 {14}}
-    {input 1670 pipe_maint_outcome_p3 {8-13 15}}
+    {input 1265 pipe_maint_outcome_p3 {0 18}}
+    {input 1445 pipe_maint_outcome_p3 {16}}
+    {input 1505 pipe_maint_outcome_p3 {7}}
+    {input 1565 pipe_maint_outcome_p3 {17}}
+    {input 1650 pipe_maint_outcome_p3 {14}}
+    {input 1660 pipe_maint_outcome_p3 {15}}
+    {input 1670 pipe_maint_outcome_p3 {8-12}}
+    {input 1675 pipe_maint_outcome_p3 {13}}
     {input 1020 pred_init_done {}}
     {input 995 pred_maint_flush_done {}}
-    {input 795 regs_maint_cmd {6}}
-    {input 800 regs_maint_cmd {7-8}}
-    {input 810 regs_maint_cmd {9}}
+    {input 800 regs_maint_cmd {6-7}}
+    {input 805 regs_maint_cmd {8}}
+    {input 815 regs_maint_cmd {9}}
     {input 995 regs_maint_cmd {16}}
-    {input 1005 regs_maint_cmd {10-15 17}}
+    {input 1005 regs_maint_cmd {10-13 15 17}}
+    {input 1010 regs_maint_cmd {14}}
     {input 1015 regs_maint_cmd {4-5}}
-    {input 1020 regs_maint_cmd {18-32 34-40 42-46 48 50-59}}
-    {input 1025 regs_maint_cmd {33 41 47 49}}
+    {input 1020 regs_maint_cmd {18-21 23-42 44-57}}
+    {input 1025 regs_maint_cmd {22 43 58-59}}
     {input 1060 regs_maint_cmd {60-61}}
     {input 1065 regs_maint_cmd {63}}
     {input 1075 regs_maint_cmd {62}}
-    {input 1220 regs_maint_cmd {64}}
-    {input 1390 regs_maint_cmd {2}}
-    {input 1410 regs_maint_cmd {0}}
-    {input 1420 regs_maint_cmd {3}}
-    {input 1435 regs_maint_cmd {1}}
+    {input 1205 regs_maint_cmd {64}}
+    {input 1335 regs_maint_cmd {2}}
+    {input 1355 regs_maint_cmd {0}}
+    {input 1365 regs_maint_cmd {3}}
+    {input 1380 regs_maint_cmd {1}}
     {input 1015 sampler_init_done {}}
     {input 1010 wbb_tracker_busy {26}}
     {input 1015 wbb_tracker_busy {0-1 3-6 9 12 14-15 17-19 21-24 27 32 34 36-38 41-43 46-47 50-58 61-62}}
@@ -681,159 +694,153 @@ set unit_port_budgets {
     {input 930 wbb_tracker_error {15 37 51}}
     {input 935 wbb_tracker_error {4 8-9 11 14 21 25-26 31 34-36 40-41 43 46-47 54 59 63}}
     {input 940 wbb_tracker_error {16 22-23 29 42 57 60}}
-    {input 520 wbb_tracker_freed {0-1 3 16-17 19 32-33 35 48-49 51}}
-    {input 525 wbb_tracker_freed {2 9 18 25 34 41 50 57}}
-    {input 530 wbb_tracker_freed {11 13 21 27-29 43 45 52-53 59-61}}
-    {input 535 wbb_tracker_freed {4-5 7 10 12 14-15 20 22-23 26 30-31 36-39 42 44 47 54-55 58 62-63}}
-    {input 540 wbb_tracker_freed {6 8 24 40 46 56}}
+    {input 465 wbb_tracker_freed {0-1 16-17 32-33 48-49}}
+    {input 470 wbb_tracker_freed {2-3 9 18-19 25 34-35 41 50-51 57}}
+    {input 475 wbb_tracker_freed {11 27 43 59}}
+    {input 480 wbb_tracker_freed {4-5 10 12-13 15 20-21 26 28-29 31 36-37 42 44-45 52-53 58 60-61}}
+    {input 485 wbb_tracker_freed {6-7 14 22-24 30 38-40 46-47 54-56 62-63}}
+    {input 490 wbb_tracker_freed {8}}
   }
   sfl_mshr {
     {input 1165 axi_mshr_read_req_ready {}}
-    {input 295 axi_mshr_read_rsp {522}}
-    {input 330 axi_mshr_read_rsp {524}}
-    {input 345 axi_mshr_read_rsp {521}}
-    {input 365 axi_mshr_read_rsp {526}}
-    {input 375 axi_mshr_read_rsp {525}}
-    {input 395 axi_mshr_read_rsp {523}}
+    {input 245 axi_mshr_read_rsp {522}}
+    {input 275 axi_mshr_read_rsp {524}}
+    {input 290 axi_mshr_read_rsp {521}}
+    {input 315 axi_mshr_read_rsp {526}}
+    {input 325 axi_mshr_read_rsp {525}}
+    {input 340 axi_mshr_read_rsp {523}}
     {input 1115 axi_mshr_read_rsp {0}}
     {input 1150 axi_mshr_read_rsp {1-6}}
     {input 1180 axi_mshr_read_rsp {447-520}}
     {input 1185 axi_mshr_read_rsp {7-446}}
-    {input 305 axi_mshr_read_rsp_valid {}}
-    {input 1155 data_mshr_fill_ready {}}
-    {input 1230 ingress_mshr_wdb_grant {}}
+    {input 255 axi_mshr_read_rsp_valid {}}
+    {input 1200 data_mshr_fill_ready {}}
+    {input 1255 ingress_mshr_wdb_grant {}}
     {input 890 ingress_wdb_rdata {8 16 26 32 40 50 56 64}}
-    {input 900 ingress_wdb_rdata {41}}
-    {input 905 ingress_wdb_rdata {9-11 17-18 24-25 27 36-38 42-43 48-49 51 57 59}}
-    {input 910 ingress_wdb_rdata {19 39 58}}
-    {input 930 ingress_wdb_rdata {12 21-22 28-29 33-35 44-45 55 66-68}}
-    {input 935 ingress_wdb_rdata {13-15 20 30 46-47 52-53 60-61 63 65}}
-    {input 940 ingress_wdb_rdata {23 31 54 62 69-71}}
-    {input 970 ingress_wdb_rdata {0 2 7}}
-    {input 975 ingress_wdb_rdata {1 3-6 72-139 141-142 145-146 148-154 158-161 163-184 186 188 190-200 202 204-212 217-226 228-230 232 241-258 263-266 268-280 282-361 363-365 367-390 392-402 404-407 410-416 418-422 424-426 428 430-432 434-436 438 442 444 446-469 471-477 479-522 526-528 530 533-535 538 543 545-546 548 557-558 562 564 572 577-583}}
-    {input 985 ingress_wdb_rdata {187 214 231 237 239 260 429 445 523 525 554}}
-    {input 990 ingress_wdb_rdata {140 143-144 147 155-157 162 185 189 201 203 213 215-216 227 233-236 238 240 259 261-262 267 281 362 366 391 403 408-409 417 423 427 433 437 439-441 443 470 478 524 529 531-532 536-537 539-542 544 547 549-553 555-556 559-561 563 565-571 573-576}}
-    {output 1055 mshr_any_free {}}
+    {input 900 ingress_wdb_rdata {9 24-25 57}}
+    {input 905 ingress_wdb_rdata {10-11 27 33-35 58-59}}
+    {input 915 ingress_wdb_rdata {41-42}}
+    {input 920 ingress_wdb_rdata {43}}
+    {input 925 ingress_wdb_rdata {17-23 48-49 52-54}}
+    {input 930 ingress_wdb_rdata {12-13 28-29 36 44 51 55 60-61 66-68}}
+    {input 935 ingress_wdb_rdata {14-15 30-31 37-39 62-63 65}}
+    {input 940 ingress_wdb_rdata {69-71}}
+    {input 945 ingress_wdb_rdata {45}}
+    {input 950 ingress_wdb_rdata {46-47}}
+    {input 960 ingress_wdb_rdata {1 5}}
+    {input 970 ingress_wdb_rdata {3 6}}
+    {input 975 ingress_wdb_rdata {0 2 7 72-76 79 82-89 91 93 96-104 107 111-120 123 128-141 143-144 146-148 150-166 168-179 182 184-185 187 189-190 192-199 201-205 207-210 213-215 217-226 228-235 238-240 242 244-252 254-261 263-275 277 281-285 287-288 290-292 296-300 302-303 305-308 310-316 321-322 324-330 332-337 340-341 343-384 386-398 400 402-412 416-424 426-439 441-444 446-450 453-467 471-474 476-478 482-487 490-494 496-509 511-558 560 562-583}}
+    {input 985 ingress_wdb_rdata {4 77-78 81 90 92 94 105-106 108-109 121-122 124-125 145 149 183 188 200 280 342 385 401 414 425 440 445 451-452 469-470 480 488-489 510 559}}
+    {input 990 ingress_wdb_rdata {80 95 110 126-127 142 167 180-181 186 191 206 211-212 216 227 236-237 241 243 253 262 276 278-279 286 289 293-295 301 304 309 317-320 323 331 338-339 399 413 415 468 475 479 481 495 561}}
+    {output 1070 mshr_any_free {}}
     {output 805 mshr_axi_read_req {12 26-28 39 46}}
     {output 810 mshr_axi_read_req {0-11 13-25 29-38 40-41}}
     {output 820 mshr_axi_read_req {42-45 47}}
     {output 1130 mshr_axi_read_req_valid {}}
-    {output 295 mshr_axi_read_rsp_ready {}}
+    {output 270 mshr_axi_read_rsp_ready {}}
     {output 1065 mshr_data_fill {530}}
     {output 1085 mshr_data_fill {524-529 531}}
-    {output 1155 mshr_data_fill {7}}
-    {output 1175 mshr_data_fill {346}}
-    {output 1190 mshr_data_fill {53}}
-    {output 1195 mshr_data_fill {22 293}}
-    {output 1205 mshr_data_fill {2 6}}
-    {output 1210 mshr_data_fill {0 13}}
-    {output 1215 mshr_data_fill {57 67}}
-    {output 1220 mshr_data_fill {158 196 208}}
-    {output 1225 mshr_data_fill {4 50 229 375 396}}
-    {output 1230 mshr_data_fill {1 3 5 15 20 51}}
-    {output 1235 mshr_data_fill {12 21 26 64 278 283}}
-    {output 1240 mshr_data_fill {9 16 18-19 37 41 43 204 233 275 369}}
-    {output 1245 mshr_data_fill {8 10 31 38 45 54 68 79 101 132 202 218 241 256 267 270 273 281 322 328 410 420 425 474 514}}
-    {output 1250 mshr_data_fill {24 139 207 280 330 399 403 441 489}}
-    {output 1255 mshr_data_fill {17 60-62 159 436}}
-    {output 1260 mshr_data_fill {14 27-29 34-35 49 231 409 467}}
-    {output 1265 mshr_data_fill {11 23 36 39 42 44 46-48 52 55 58-59 63 65-66 69-71 73-74 76 82 90 94 105-107 110 129 150 200-201 237 239 264-265 279 286 294 306 321 324 339-340 342 354 361 382 384-386 414 421 433 452 459 478 482}}
-    {output 1270 mshr_data_fill {25 30 32-33 40 56 72 77 99 113 118 121 126 133 136-138 141 148 151 157 162-163 166 168 178 181 184 188-189 195 199 203 205 214 222 227 235 249 260 266 274 323 326 329 331-332 352 357-358 372 376 388 397 404 411-412 424 434 437 451 456-457 480 483 488 496-497 503 505 516}}
-    {output 1275 mshr_data_fill {104 140 146 187 210 288 377 392 394 440 458 508}}
-    {output 1280 mshr_data_fill {402 405}}
-    {output 1285 mshr_data_fill {160 176 285 295-297 313 345}}
-    {output 1290 mshr_data_fill {78 80-81 83-84 86 91-92 98 100 102-103 108-109 111 114 119 127 130 134 153-154 161 165 177 179 197 211-213 215-216 219-221 226 228 230 234 236 238 242-243 247 251 257-258 268-269 271-272 277 282 287 290 292 300-302 305 307-312 325 333-334 336-337 341 344 347 350-351 356 365 368 370-371 374 387 390-391 400 406-407 418-419 422-423 429-430 449-450 455 460-463 468 470 473 479 485 487 513 515}}
-    {output 1295 mshr_data_fill {75 85 87-88 93 95-97 115-117 120 122-124 128 131 135 142-143 145 147 149 152 155-156 164 167 169-175 180 182-183 185-186 190-191 193-194 198 206 209 217 223-224 232 240 244-246 248 252-255 259 261-263 276 284 289 291 298-299 303-304 314-320 327 335 338 343 348-349 353 355 359-360 362-364 366-367 373 379-381 383 389 393 398 415 426-427 432 435 438-439 442-447 453-454 464-466 469 471-472 475-477 481 484 486 490-494 498-502 506-507 509-511 517-519}}
-    {output 1300 mshr_data_fill {89 112 125 144 192 225 250 378 395 401 408 416-417 428 431 495 504 512}}
-    {output 1305 mshr_data_fill {413 448}}
+    {output 1155 mshr_data_fill {2 5}}
+    {output 1190 mshr_data_fill {245 441}}
+    {output 1200 mshr_data_fill {206}}
+    {output 1205 mshr_data_fill {1}}
+    {output 1210 mshr_data_fill {3 7 433}}
+    {output 1215 mshr_data_fill {6 8 83 425}}
+    {output 1220 mshr_data_fill {9 203 249 396 406 411 421 445 452 486 505}}
+    {output 1225 mshr_data_fill {4 52}}
+    {output 1230 mshr_data_fill {0 204}}
+    {output 1240 mshr_data_fill {68 212 214 218 220 264 415 418-419 447 458 489}}
+    {output 1245 mshr_data_fill {15-16 22 37 200-202 205 207 210-211 221 229-230 241-242 256-257 260 268 272 305 322 393-394 398 401 410 414 437 440 446 470 479 516}}
+    {output 1250 mshr_data_fill {74 121 132 166 233 392 424 461}}
+    {output 1255 mshr_data_fill {185}}
+    {output 1260 mshr_data_fill {129 397}}
+    {output 1265 mshr_data_fill {10 12 19 23 25 27 30 36 38 41 53 56-57 65-66 69 72 86 102 112-113 115 130 143 158 162-163 169 177 193 196 208-209 213 216-217 219 226-227 231-232 235-240 243-244 246 248 250-255 258-259 261-263 265 270-271 274-275 280 290 297 321 323 339 374 388 399-400 403-404 407 412-413 422-423 426-427 429-431 434-435 438 442-443 449-450 453-454 456 463 467 469 473 482 485 490 511 515 519}}
+    {output 1270 mshr_data_fill {13 17 54 64 73 75-76 81 85 93 95 103 108 110-111 118 123 131 133-136 138 156 168 182-184 215 222-225 228 234 247 266 276 286 295 307 313 324 328-330 333 335 343 355 358 377 395 402 405 408 416-417 420 428 432 436 439 444 448 451 455 457 474 476-477 484 488 496-497 508}}
+    {output 1275 mshr_data_fill {87 120 145 147 153 155 311 354 409 493 510}}
+    {output 1285 mshr_data_fill {48 70 165 194 269 277 285 291-293 478 509 517}}
+    {output 1290 mshr_data_fill {11 14 20-21 24 26 28 34-35 39-40 44-45 49 51 55 60-61 67 71 84 88 92 98 100 105 107 109 114 116 137 140-141 144 148 150 154 164 167 170-171 173 176 178-179 197-198 267 273 278-279 281-284 287-289 294 298-303 306 308-310 314-319 332 336 342 344 346 349-350 357 359-361 365 369 373 376 385-387 390-391 459-460 468 471-472 481 487 491-492 494 506 513-514 518}}
+    {output 1295 mshr_data_fill {18 29 31-33 42-43 46-47 50 58-59 62-63 77-80 82 90-91 94 96-97 99 101 104 106 117 119 122 124-127 139 142 149 152 157 160 172 174-175 180-181 188-192 195 199 296 304 320 325-327 331 334 337-338 340-341 347-348 352 362-364 366-367 370-372 375 378-381 384 389 462 464-466 475 480 483 495 498-504 507 512}}
+    {output 1300 mshr_data_fill {89 128 146 151 159 161 186-187 312 345 351 353 356 368 382-383}}
     {output 1360 mshr_data_fill {532}}
-    {output 1430 mshr_data_fill {523}}
-    {output 1435 mshr_data_fill {522}}
-    {output 1445 mshr_data_fill {520}}
-    {output 1450 mshr_data_fill {521}}
-    {output 1315 mshr_freed {56}}
-    {output 1340 mshr_freed {58}}
-    {output 1345 mshr_freed {15 31 59 62-63}}
-    {output 1350 mshr_freed {57 61}}
-    {output 1355 mshr_freed {5 23-24 30}}
-    {output 1360 mshr_freed {7 25-26 39-40 42 46 55}}
-    {output 1365 mshr_freed {4 6 8 14 27-29 38 43-45 47 60}}
-    {output 1370 mshr_freed {1-2 22 36-37}}
-    {output 1375 mshr_freed {3 20-21 35 41}}
-    {output 1380 mshr_freed {10 13 16 34 53}}
-    {output 1385 mshr_freed {0 9 11-12 18-19 32-33 54}}
-    {output 1390 mshr_freed {17 48 50 52}}
-    {output 1395 mshr_freed {49}}
-    {output 1400 mshr_freed {51}}
-    {output 1185 mshr_ingress_wdb_free {0}}
-    {output 1195 mshr_ingress_wdb_free {1-2}}
-    {output 1220 mshr_ingress_wdb_free {3 5}}
-    {output 1230 mshr_ingress_wdb_free {4}}
+    {output 1430 mshr_data_fill {522-523}}
+    {output 1450 mshr_data_fill {520-521}}
+    {output 1380 mshr_freed {56}}
+    {output 1405 mshr_freed {58}}
+    {output 1410 mshr_freed {15 31 59 62-63}}
+    {output 1415 mshr_freed {57 61}}
+    {output 1420 mshr_freed {2 5 23-24 30}}
+    {output 1425 mshr_freed {1 7 25-26 35 39 46 55}}
+    {output 1430 mshr_freed {3-4 6 14 16 27-29 34 38 44-45 47 60}}
+    {output 1435 mshr_freed {0 18-19 22 32-33 36-37}}
+    {output 1440 mshr_freed {17 20-21 42-43 48 50}}
+    {output 1445 mshr_freed {13 40 49 53}}
+    {output 1450 mshr_freed {12 41 51 54}}
+    {output 1455 mshr_freed {8 10 52}}
+    {output 1460 mshr_freed {9 11}}
+    {output 1180 mshr_ingress_wdb_free {0}}
+    {output 1185 mshr_ingress_wdb_free {5}}
+    {output 1195 mshr_ingress_wdb_free {1 4}}
+    {output 1200 mshr_ingress_wdb_free {2}}
+    {output 1205 mshr_ingress_wdb_free {3}}
     {output 875 mshr_ingress_wdb_read {4}}
     {output 880 mshr_ingress_wdb_read {0-3}}
     {output 1235 mshr_ingress_wdb_read {5}}
-    {output 1910 mshr_pipe_free_count {3}}
-    {output 1925 mshr_pipe_free_count {6}}
-    {output 1930 mshr_pipe_free_count {0}}
-    {output 1945 mshr_pipe_free_count {2 4-5}}
-    {output 1950 mshr_pipe_free_count {1}}
+    {output 1900 mshr_pipe_free_count {0}}
+    {output 1920 mshr_pipe_free_count {1 3}}
+    {output 1950 mshr_pipe_free_count {2 4-5}}
+    {output 1960 mshr_pipe_free_count {6}}
     {output 1015 mshr_pipe_free_index {1}}
     {output 1025 mshr_pipe_free_index {2}}
     {output 1045 mshr_pipe_free_index {0}}
     {output 1075 mshr_pipe_free_index {3}}
     {output 1105 mshr_pipe_free_index {5}}
     {output 1110 mshr_pipe_free_index {4}}
-    {output 965 mshr_pipe_join_ok_p3 {}}
-    {output 80 mshr_pipe_lookup_p1 {22}}
-    {output 130 mshr_pipe_lookup_p1 {20}}
-    {output 165 mshr_pipe_lookup_p1 {19}}
-    {output 170 mshr_pipe_lookup_p1 {21}}
-    {output 235 mshr_pipe_lookup_p1 {18}}
-    {output 255 mshr_pipe_lookup_p1 {16-17}}
-    {output 530 mshr_pipe_lookup_p1 {6}}
-    {output 540 mshr_pipe_lookup_p1 {1 3 14}}
-    {output 545 mshr_pipe_lookup_p1 {2 12}}
-    {output 550 mshr_pipe_lookup_p1 {5 11}}
-    {output 555 mshr_pipe_lookup_p1 {0 4 8 10 13 15}}
-    {output 560 mshr_pipe_lookup_p1 {7 9}}
+    {output 1015 mshr_pipe_join_ok_p3 {}}
+    {output 145 mshr_pipe_lookup_p1 {22}}
+    {output 175 mshr_pipe_lookup_p1 {20}}
+    {output 215 mshr_pipe_lookup_p1 {21}}
+    {output 230 mshr_pipe_lookup_p1 {19}}
+    {output 275 mshr_pipe_lookup_p1 {17-18}}
+    {output 315 mshr_pipe_lookup_p1 {16}}
+    {output 540 mshr_pipe_lookup_p1 {6}}
+    {output 555 mshr_pipe_lookup_p1 {1 3 12 14}}
+    {output 560 mshr_pipe_lookup_p1 {2 11}}
+    {output 565 mshr_pipe_lookup_p1 {0 5 13 15}}
+    {output 570 mshr_pipe_lookup_p1 {4 8-10}}
+    {output 575 mshr_pipe_lookup_p1 {7}}
     {output 965 mshr_rsp_fill_push {0-532}}
     {output 1025 mshr_rsp_fill_push {533}}
     {output 1135 mshr_rsp_fill_push_valid {}}
-    {input 140 pipe_mshr_check_p3 {43}}
-    {input 185 pipe_mshr_check_p3 {45}}
-    {input 190 pipe_mshr_check_p3 {44}}
-    {input 220 pipe_mshr_check_p3 {48}}
-    {input 225 pipe_mshr_check_p3 {46}}
-    {input 255 pipe_mshr_check_p3 {47}}
-    {input 345 pipe_mshr_check_p3 {16 20 23 29 34 38}}
-    {input 350 pipe_mshr_check_p3 {17 21 26 39}}
-    {input 355 pipe_mshr_check_p3 {8 11 18-19 27-28 33 35 37 40-41}}
-    {input 360 pipe_mshr_check_p3 {4-5 7 9-10 12-15}}
-    {input 365 pipe_mshr_check_p3 {1-3 42}}
-    {input 370 pipe_mshr_check_p3 {22 24 30-31}}
-    {input 375 pipe_mshr_check_p3 {25 32 36}}
-    {input 380 pipe_mshr_check_p3 {6}}
-    {input 400 pipe_mshr_check_p3 {0}}
-    {input 900 pipe_mshr_cmd_p3 {17}}
-    {input 955 pipe_mshr_cmd_p3 {47-53 55-56 58-72}}
-    {input 960 pipe_mshr_cmd_p3 {37-46 54 57}}
-    {input 965 pipe_mshr_cmd_p3 {35}}
-    {input 970 pipe_mshr_cmd_p3 {31-34 36}}
+    {input 85 pipe_mshr_check_p3 {43}}
+    {input 140 pipe_mshr_check_p3 {44 46}}
+    {input 145 pipe_mshr_check_p3 {45}}
+    {input 170 pipe_mshr_check_p3 {48}}
+    {input 200 pipe_mshr_check_p3 {47}}
+    {input 295 pipe_mshr_check_p3 {4 16 23 38}}
+    {input 300 pipe_mshr_check_p3 {1 5 17 20 26 29 34}}
+    {input 305 pipe_mshr_check_p3 {2-3 7-9 11-15 18 21 27-28 33 35 39-41}}
+    {input 310 pipe_mshr_check_p3 {10 19 37}}
+    {input 320 pipe_mshr_check_p3 {6 22 24 30 42}}
+    {input 325 pipe_mshr_check_p3 {25 31 36}}
+    {input 330 pipe_mshr_check_p3 {32}}
+    {input 350 pipe_mshr_check_p3 {0}}
+    {input 905 pipe_mshr_cmd_p3 {17}}
+    {input 960 pipe_mshr_cmd_p3 {31-56 58-72}}
+    {input 965 pipe_mshr_cmd_p3 {57}}
     {input 985 pipe_mshr_cmd_p3 {30}}
-    {input 1010 pipe_mshr_cmd_p3 {23-24 27-29}}
-    {input 1015 pipe_mshr_cmd_p3 {26}}
-    {input 1020 pipe_mshr_cmd_p3 {25}}
+    {input 1020 pipe_mshr_cmd_p3 {23-29}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
-    {input 1235 pipe_mshr_cmd_p3 {18 20-21}}
-    {input 1240 pipe_mshr_cmd_p3 {19}}
-    {input 1245 pipe_mshr_cmd_p3 {22}}
-    {input 1335 pipe_mshr_cmd_p3 {74}}
-    {input 1340 pipe_mshr_cmd_p3 {78}}
-    {input 1345 pipe_mshr_cmd_p3 {77}}
-    {input 1350 pipe_mshr_cmd_p3 {76}}
-    {input 1355 pipe_mshr_cmd_p3 {73 79}}
-    {input 1365 pipe_mshr_cmd_p3 {75}}
+    {input 1220 pipe_mshr_cmd_p3 {21}}
+    {input 1225 pipe_mshr_cmd_p3 {20}}
+    {input 1230 pipe_mshr_cmd_p3 {19 22}}
+    {input 1245 pipe_mshr_cmd_p3 {18}}
+    {input 1250 pipe_mshr_cmd_p3 {74}}
+    {input 1255 pipe_mshr_cmd_p3 {78}}
+    {input 1270 pipe_mshr_cmd_p3 {73}}
+    {input 1275 pipe_mshr_cmd_p3 {77 79}}
+    {input 1280 pipe_mshr_cmd_p3 {76}}
+    {input 1285 pipe_mshr_cmd_p3 {75}}
     {input 1435 pipe_mshr_cmd_p3 {80}}
     {input 635 pipe_mshr_lookup_p1 {0}}
     {input 640 pipe_mshr_lookup_p1 {7}}
@@ -841,224 +848,263 @@ set unit_port_budgets {
     {input 650 pipe_mshr_lookup_p1 {1 3}}
     {input 655 pipe_mshr_lookup_p1 {4}}
     {input 660 pipe_mshr_lookup_p1 {5}}
-    {input 780 pipe_mshr_lookup_p1 {50}}
-    {input 810 pipe_mshr_lookup_p1 {23 39}}
-    {input 840 pipe_mshr_lookup_p1 {15}}
-    {input 850 pipe_mshr_lookup_p1 {40}}
-    {input 855 pipe_mshr_lookup_p1 {36 48}}
-    {input 865 pipe_mshr_lookup_p1 {26 31 44}}
-    {input 870 pipe_mshr_lookup_p1 {45}}
-    {input 880 pipe_mshr_lookup_p1 {21 29}}
-    {input 885 pipe_mshr_lookup_p1 {27}}
-    {input 910 pipe_mshr_lookup_p1 {13}}
-    {input 930 pipe_mshr_lookup_p1 {38 43}}
-    {input 945 pipe_mshr_lookup_p1 {16 20}}
-    {input 950 pipe_mshr_lookup_p1 {19}}
-    {input 955 pipe_mshr_lookup_p1 {8}}
-    {input 960 pipe_mshr_lookup_p1 {10}}
-    {input 965 pipe_mshr_lookup_p1 {12}}
-    {input 970 pipe_mshr_lookup_p1 {41 46-47}}
-    {input 975 pipe_mshr_lookup_p1 {25 49}}
-    {input 980 pipe_mshr_lookup_p1 {17 32-33 37}}
-    {input 985 pipe_mshr_lookup_p1 {22}}
-    {input 990 pipe_mshr_lookup_p1 {18 28 30}}
-    {input 995 pipe_mshr_lookup_p1 {9 11 14 35 42}}
-    {input 1005 pipe_mshr_lookup_p1 {34}}
-    {input 1010 pipe_mshr_lookup_p1 {24}}
+    {input 770 pipe_mshr_lookup_p1 {50}}
+    {input 890 pipe_mshr_lookup_p1 {10 23}}
+    {input 895 pipe_mshr_lookup_p1 {21}}
+    {input 900 pipe_mshr_lookup_p1 {43}}
+    {input 905 pipe_mshr_lookup_p1 {16-17}}
+    {input 910 pipe_mshr_lookup_p1 {18 22}}
+    {input 915 pipe_mshr_lookup_p1 {8 20 26 37}}
+    {input 920 pipe_mshr_lookup_p1 {19 29}}
+    {input 925 pipe_mshr_lookup_p1 {9 13 15 25 40 47}}
+    {input 930 pipe_mshr_lookup_p1 {12 14 27 36 39 46 48-49}}
+    {input 935 pipe_mshr_lookup_p1 {32}}
+    {input 940 pipe_mshr_lookup_p1 {30 33 41}}
+    {input 945 pipe_mshr_lookup_p1 {24 28 44-45}}
+    {input 950 pipe_mshr_lookup_p1 {35 38}}
+    {input 955 pipe_mshr_lookup_p1 {34 42}}
+    {input 960 pipe_mshr_lookup_p1 {31}}
+    {input 965 pipe_mshr_lookup_p1 {11}}
     {input 1055 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
-    {input 250 cfg {1-2}}
+    {input 230 cfg {1-2}}
     {input 605 cfg {3}}
-    {input 645 cfg {4 41 504 508-509}}
-    {input 650 cfg {505}}
-    {input 655 cfg {74 136 157 248 360}}
-    {input 660 cfg {44 159}}
-    {input 665 cfg {75 78 249 312 428}}
-    {input 670 cfg {152-153 250-251 280 364 507 510}}
-    {input 675 cfg {40 42 48-49 51 154-156 171 232 264 424 506}}
-    {input 680 cfg {5 50 59 425}}
-    {input 685 cfg {45-46 57 72 76 137 158 314 361 427}}
-    {input 690 cfg {47 56 58 73 79 138 200-201 282 344 366-367 426 542}}
-    {input 695 cfg {77 160-161 189 281 284 313 345 362 365}}
-    {input 700 cfg {91 168-170 172 233 266 283 346 472 488-489 492}}
-    {input 705 cfg {60-61 64 95 258 265 297 300 456 541 544}}
-    {input 710 cfg {6 62 88 120 176 185 235 252 289 296 320 331 363}}
-    {input 715 cfg {65 82 89-90 121 162 184 350 382 475 523 543 545}}
-    {input 720 cfg {66 80 124 140-142 163 174 186 188 202 216-217 319 347 349 381 383 474 491}}
-    {input 725 cfg {123 190 218 225-226 234 298 378-380 437 490}}
-    {input 730 cfg {7 43 63 81 83 92 107 122 127 177 220-221 224 240 256 329-330 332 412 434 457 473}}
-    {input 735 cfg {94 129 143 173 178-179 238-239 257 259 299 302 315 321 328 351 353 376-377 411 435 440 458 528 536-537}}
-    {input 740 cfg {128 139 145-147 187 191 204 227 236-237 241 253-254 267 288 303-305 316 348 354 476 478 513 522 524 529-530 538 540}}
-    {input 745 cfg {104-105 125 144 148 219 223 269-270 285 287 318 322 352 433 511 520 526-527}}
-    {input 750 cfg {93 96 106 108 126 130 206-208 242 271 286 414 430 436 495 512 521}}
-    {input 755 cfg {97 109-112 192-193 205 209 255 273 290-291 370 408-409 413 415 431 460 464 497 525 531}}
-    {input 760 cfg {131 175 210-211 268 272 317 323 368 429 441 444 477 479}}
-    {input 765 cfg {113 195 301 392 410 462-463 466 480}}
-    {input 770 cfg {194 196 222 260-261 371 384-385 393 442 445 459 465}}
-    {input 775 cfg {132 197 203 274 447 461 493-494 496 498-499 539}}
-    {input 780 cfg {68 98-99 228 243 334-335 337 355 394 432 443 467}}
-    {input 785 cfg {10 14 18 22 26 30 38 244 293-294 336 514 533}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 67 180 395 416 446 448 547}}
-    {input 795 cfg {53 338 369 372 396 417 482 532}}
-    {input 800 cfg {114 164-165 292 373 397-398 451-452 481 546 548}}
-    {input 805 cfg {263 276-277 399 401}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 52 133-134 151 400 402 483}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 84-85 115-116 198 275 333 339 449 534}}
-    {input 820 cfg {69-70 100-101 181 245 340 535}}
-    {input 825 cfg {118-119 149 212 295 358 386 549}}
-    {input 830 cfg {54-55 86 182 246-247 403 418 516 550}}
-    {input 835 cfg {135 150 229 262 324-325 341 484 515}}
-    {input 840 cfg {71 166 213 306 343 357 450 470}}
-    {input 845 cfg {117 214 231 356 374 471 485 500-501 517}}
-    {input 850 cfg {103 167 199 309 438 453 468-469 518 771 775 803 807}}
-    {input 855 cfg {230 359 486-487 755 759 770 787 791 802}}
-    {input 860 cfg {307 388 643 647 754 786}}
-    {input 865 cfg {87 102 183 308 326 387 611 615 627 631 642}}
-    {input 870 cfg {310 375 454 519 563 567 579 583 595 599 626 659 663 691 695 707 711 723 727 739 743}}
-    {input 875 cfg {278 389 404 455 502 551 578 610 658 675 679 706 738}}
-    {input 880 cfg {279 421 439 503 562 568 570-571 573-577 580-582 594 600 602-603 605-609 612-614 674 690 696 698-699 701-705 708-710 722 728 730-731 733-737 740-742 760 762-763 765-769 772-774 792 794-795 797-801 804-806}}
-    {input 885 cfg {215 552 554-555 557-561 564-566 584 586-587 589-593 596-598 632 634-635 637-641 644-646 680 682-683 685-689 692-694 712 714-715 717-721 724-726 744 746-747 749-753 756-758 761 764 776 778-779 781-785 788-790 793 796}}
-    {input 890 cfg {342 405 420 616 618-619 621-625 628-630 633 636 745 748 777 780}}
-    {input 895 cfg {391 419 617 620 648 650-651 653-657 660-662}}
-    {input 900 cfg {327 569 572 601 604 649 652 664 666-667 669-673 676-678 697 700 729 732}}
-    {input 905 cfg {406 553 556 585 588 665 668 681 684 713 716}}
-    {input 910 cfg {423}}
-    {input 915 cfg {311 390}}
-    {input 920 cfg {422}}
-    {input 925 cfg {407}}
+    {input 645 cfg {4}}
+    {input 655 cfg {76}}
+    {input 665 cfg {72 74 104-105 280}}
+    {input 675 cfg {312}}
+    {input 680 cfg {5 56 152}}
+    {input 685 cfg {73 75 88-89 93 248}}
+    {input 690 cfg {90 107 120-121 155-156 249 281}}
+    {input 695 cfg {185 477 504 540}}
+    {input 700 cfg {40 80 91-92 241 282 313 472}}
+    {input 705 cfg {81 94 153 216 250-251 271-272 473}}
+    {input 710 cfg {6 79 106 124 136 154 168 190 232-234 252-253 255 285 328 364 396 480}}
+    {input 715 cfg {57 59-60 114 137 140 147 186 236-237 267 314 332 479 522-523}}
+    {input 720 cfg {58 78 82 95-97 129 172 184 188 202 284 286 288 334 411 474-475 505 536-537}}
+    {input 725 cfg {65 68 108 110 122-123 139 187 239-240 283 287 291 315 333 376 393 478}}
+    {input 730 cfg {7 41 67 77 83 125 138 169 171 191-192 217 220-222 235 238 242 254 299 363 377 392 491 507 509-510 520-521 524 538}}
+    {input 735 cfg {112 141 144-146 223 292 322 329 344-345 349 361-362 394 397-398 483 541}}
+    {input 740 cfg {63 98-99 109 111 113 158-159 170 189 200-201 208 218 264 335 360 378 399 440 446 542}}
+    {input 745 cfg {64 66 100 115 128 130-131 157 224 265 275 289-290 296 382-383 408 410 460 476 506}}
+    {input 750 cfg {43 61 69 101 143 174-175 203-204 266 268 273-274 297 320-321 323 331 384 409 412 416 427 432 445 456-457 481 511 525 527 539}}
+    {input 755 cfg {42 44 62 142 160 162 173 206 228 256 269-270 293 298 318 330 346 365-367 402 458 482 488-489 493 512 530}}
+    {input 760 cfg {161 176 205 225 348 380-381 441 447 490 494 528 543 546}}
+    {input 765 cfg {127 177 194 207 219 258 316 337-339 350-351 414-415 484 508 526 529 532 547-548}}
+    {input 770 cfg {48 70 84 209 257 259 276 336 379 395 403 417 428 433 462}}
+    {input 775 cfg {45 50 126 163 226 353-354 368-369 400 413 424-425 430-431 434 461}}
+    {input 780 cfg {52 86 102 229 260 301-302 319 347 352 435 442 444 459 513 533}}
+    {input 785 cfg {10 14 18 22 26 30 38 85 164 227 243-244 303-305 317 355 463-464 496 514}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 116 178 261 277 294 385 426 465 497-499 531}}
+    {input 795 cfg {46 87 117 195-196 300 386 401 406 429 448-451 534 544}}
+    {input 800 cfg {47 49 132 148 150 180-181 230 278 306 387 405 418 443 492 545}}
+    {input 805 cfg {54 179 193 210-213 295 307 370 407 549}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 53 118 133 165 197 263 373-374 550}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 51 182 404 419}}
+    {input 820 cfg {134 166 198 245 325 388-389 466-467 516 535}}
+    {input 825 cfg {151 199 214 231 324 326 356 372 495}}
+    {input 830 cfg {149 262 279 422 515}}
+    {input 835 cfg {55 71 420 423 468 551}}
+    {input 840 cfg {246 308 375 438 485 517}}
+    {input 845 cfg {371 436-437 469 487}}
+    {input 850 cfg {103 309 390 421 439 500-501}}
+    {input 855 cfg {119 167 470}}
+    {input 860 cfg {340 486 766-767 769 798-799 801}}
+    {input 865 cfg {183 215 327 341 358 454 638-639 641 750-751 753 772 782-783 785 804}}
+    {input 870 cfg {247 357 622-623 625 644 756 788}}
+    {input 875 cfg {310 502 559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
+    {input 880 cfg {135 343 452 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
+    {input 885 cfg {453 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
+    {input 890 cfg {518 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
+    {input 895 cfg {311 391 455 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
+    {input 900 cfg {359 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
+    {input 905 cfg {342 552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
+    {input 915 cfg {503}}
+    {input 920 cfg {471}}
+    {input 925 cfg {519}}
     {input 940 cfg {0}}
-    {output 225 part_flags {48}}
-    {output 230 part_flags {21 56}}
-    {output 240 part_flags {16 58}}
-    {output 245 part_flags {32 37}}
-    {output 250 part_flags {24 30 62}}
-    {output 255 part_flags {40 46 53}}
-    {output 260 part_flags {20 26}}
-    {output 265 part_flags {42 52 60}}
-    {output 270 part_flags {22 36 50 55}}
-    {output 275 part_flags {49 59}}
-    {output 280 part_flags {17-18 23 29}}
-    {output 285 part_flags {19 27 35 38 45 51 54}}
-    {output 290 part_flags {31 34 43 61}}
-    {output 295 part_flags {28 33 39 57}}
-    {output 300 part_flags {44 47}}
-    {output 305 part_flags {25 63}}
-    {output 310 part_flags {41}}
-    {output 550 part_flags {0}}
-    {output 555 part_flags {4}}
-    {output 570 part_flags {2 5 7 11-12}}
-    {output 580 part_flags {3}}
-    {output 585 part_flags {8}}
-    {output 590 part_flags {10 13 15}}
-    {output 595 part_flags {1 14}}
-    {output 600 part_flags {9}}
-    {output 610 part_flags {6}}
-    {output 1035 part_regs_misses {120 268}}
-    {output 1040 part_regs_misses {115 300 492}}
-    {output 1045 part_regs_misses {12 76 108 256 332 364 396 460}}
-    {output 1050 part_regs_misses {0 44 64 77 88 128 140 172 192 204 236 262-263 265 320 326-327 333 384 397 416 428 448}}
-    {output 1055 part_regs_misses {2 5-7 13 18 24 27 32 38-39 45 66 69-71 91 96 101 103 105 109 133-135 141 155 160 197-199 205 219 224 233 237 261 270-271 274 288 293-295 297 322 325 338 347 352 357-359 361 365 389-391 393 398 402 405 411 422-423 429 443 450 453-455 461 466 475 480 485 487}}
-    {output 1060 part_regs_misses {9 11 14-15 22 34 37 46-47 50 56 59 73 75 78-79 82-83 102 104 110 114 117 123 130 142-143 146 152 162 165-167 173 175 178 184 187 194 206-207 210 216 229-231 238 242 245 248 251 258 267 269 272 278 280 301-303 306 329 331 334-335 342 344 354 360 366 369-370 373 376 379 386 392 395 406 408 418 421 430-431 434 440 457 459 462-463 470 472 489 494-495 498 501 504}}
-    {output 1065 part_regs_misses {4 8 19 21 41 43 54 68 72 85-86 98 107 111 118 136-137 139 149-150 169 171 174 182 200-201 203 213-214 226 232 235 239 246 260 275 277 283 290 299 304 307 309-310 312 315 324 328 341 356 363 367 374 388 399 403 425 427 437-438 452 456 469 482 486 488 491 493 502 507}}
-    {output 1070 part_regs_misses {16 23 28 30 36 40 51 53 62 80 87 92 94 100 126 132 144 147-148 151 156 158 164 168 179 181 196 208 211 215 220 222 228 243 264 279 284-286 292 296 317-318 336-337 339-340 343 348 350 368 371 382 400 404 414 420 424 435 464 467-468 471 476 478 484}}
-    {output 1075 part_regs_misses {10 20 29 48 52 55 60 74 84 93 112 116 124 138 157 176 180 183 188 190 202 212 221 240 244 252 254 257 266 276 282 311 316 321 330 349 372 380 385 407 412-413 432 436 439 444 446 449 458 477 496 499-500 508-510}}
-    {output 1080 part_regs_misses {3 17 26 31 42 58 61 65 67 81 90 95 119 122 125 129 131 145 154 159 163 170 186 189 193 195 209 218 223 247 253 273 287 298 308 314 323 346 351 375 378 381 387 401 410 415 417 419 426 442 445 451 465 474 479 503 506}}
-    {output 1085 part_regs_misses {1 25 33 35 49 63 89 97 99 113 127 153 161 177 191 217 225 227 241 250 255 259 289 291 305 319 345 353 355 383 394 409 433 441 447 473 481 483 497 505 511}}
-    {output 1090 part_regs_misses {57 106 121 185 234 249 362 377 490}}
-    {output 1095 part_regs_misses {281 313}}
-    {output 995 part_regs_occupancy {30}}
-    {output 1000 part_regs_occupancy {24 45 99 116 196 232}}
-    {output 1005 part_regs_occupancy {18-19 130 132 161 168}}
-    {output 1010 part_regs_occupancy {1 5 33 35 61 68 109 117 119 129 137 149 152 164 173 184 189 199 213 233 248}}
-    {output 1015 part_regs_occupancy {0 12-13 17 23 40 48 51 55 62 65-66 85 113 118 125 136 144 181 195 200 212 227 234 247 253}}
-    {output 1020 part_regs_occupancy {2 8-9 29 36-37 42 52 56 69 73 83 88 133-134 148 160 165 178 180 183 193 197 201-202 204-205 208 216 226 228 231 237 244}}
-    {output 1025 part_regs_occupancy {14 21 25 41 44 46 49 57 64 72 86 89 97 114 121 140 145-146 150 156 162 176-177 187-188 194 215 217 221 225 229 241 249}}
-    {output 1030 part_regs_occupancy {7 16 27 43 50 74 76-78 81 92 105 138-139 141 155 166 171 198 219 223 242 245 252}}
-    {output 1035 part_regs_occupancy {3-4 22 26 38 53 58-59 71 75 82 84 90 98 101 104 107 122 128 131 135 151 154 169 186 206 209 214 218 220 236 238 243}}
-    {output 1040 part_regs_occupancy {10-11 34 39 54 67 96 103 106 115 120 126 147 153 158 179 182 203 210 230 246 250 254}}
-    {output 1045 part_regs_occupancy {20 28 32 47 60 70 87 93 100 102 123 157 163 172 185 222 240}}
-    {output 1050 part_regs_occupancy {6 15 80 91 94 167 170 211 235 251}}
-    {output 1055 part_regs_occupancy {31 63 108 110 174 192 224}}
-    {output 1060 part_regs_occupancy {79 111-112 124 142 190 207 239}}
-    {output 1065 part_regs_occupancy {95 127 159 191}}
-    {output 1070 part_regs_occupancy {143}}
-    {output 1075 part_regs_occupancy {255}}
-    {output 1080 part_regs_occupancy {175}}
-    {output 1040 part_regs_selectors {82-83 85}}
-    {output 1045 part_regs_selectors {5 25 32 55 65 125 132-133 152}}
-    {output 1050 part_regs_selectors {2 6-7 20 22 26-27 33 53 75 86-87 102 106-107 122 142 146}}
-    {output 1055 part_regs_selectors {3 12 16-17 21 23-24 36-37 42-43 45-46 57 62-63 66-67 72 77 88 92-93 95-97 101 103 105 108 112-113 115-117 121 123-124 126-127 135 143 145 147 153 155}}
-    {output 1060 part_regs_selectors {8 13 15 28 35 38 40 47-48 51-52 56 60 68 73 76 81 90 98 100 104 118 120 128 136-138 141 148 150-151 156-158}}
-    {output 1065 part_regs_selectors {1 4 9 11 14 18 29 31 34 39 41 44 49 58 61 64 70 78 80 84 89 91 94 99 109 111 114 119 129 131 144 149 154}}
-    {output 1070 part_regs_selectors {0 10 19 54 59 69 71 74 79 110 134 139-140 159}}
-    {output 1075 part_regs_selectors {30 50 130}}
-    {input 265 pipe_part_update_p3 {4}}
-    {input 270 pipe_part_update_p3 {3 5}}
-    {input 280 pipe_part_update_p3 {2}}
-    {input 540 pipe_part_update_p3 {18}}
-    {input 555 pipe_part_update_p3 {19}}
-    {input 560 pipe_part_update_p3 {20}}
-    {input 570 pipe_part_update_p3 {17}}
-    {input 745 pipe_part_update_p3 {6}}
-    {input 780 pipe_part_update_p3 {1}}
-    {input 880 pipe_part_update_p3 {9}}
-    {input 885 pipe_part_update_p3 {10}}
-    {input 890 pipe_part_update_p3 {11}}
-    {input 895 pipe_part_update_p3 {7-8}}
-    {input 900 pipe_part_update_p3 {0}}
-    {input 1005 pipe_part_update_p3 {21}}
-    {input 1090 pipe_part_update_p3 {16}}
-    {input 1110 pipe_part_update_p3 {14}}
-    {input 1120 pipe_part_update_p3 {15}}
-    {input 1140 pipe_part_update_p3 {12-13}}
+    {output 390 part_flags {22}}
+    {output 405 part_flags {52}}
+    {output 410 part_flags {21}}
+    {output 415 part_flags {20 50}}
+    {output 420 part_flags {37 53 55 58}}
+    {output 425 part_flags {18 36}}
+    {output 430 part_flags {19 60 62}}
+    {output 435 part_flags {34 48 56}}
+    {output 440 part_flags {16 23 35 38 42 44 54}}
+    {output 445 part_flags {46 51}}
+    {output 450 part_flags {26 39 45}}
+    {output 455 part_flags {28 40 43 61}}
+    {output 460 part_flags {17 29 59}}
+    {output 465 part_flags {27 41}}
+    {output 470 part_flags {24 32-33 57}}
+    {output 475 part_flags {25 47 49}}
+    {output 480 part_flags {63}}
+    {output 485 part_flags {30-31}}
+    {output 640 part_flags {7}}
+    {output 655 part_flags {15}}
+    {output 670 part_flags {4}}
+    {output 675 part_flags {1-3}}
+    {output 680 part_flags {0 6}}
+    {output 685 part_flags {14}}
+    {output 695 part_flags {13}}
+    {output 715 part_flags {5}}
+    {output 720 part_flags {9-10}}
+    {output 725 part_flags {8}}
+    {output 735 part_flags {12}}
+    {output 740 part_flags {11}}
+    {output 1040 part_regs_misses {9}}
+    {output 1045 part_regs_misses {41 73 105 137 169 201 233}}
+    {output 1050 part_regs_misses {16 70 198 208 285 326 336 349 413 445 454 464 509}}
+    {output 1055 part_regs_misses {0 21-22 29 61 64 93 125 128 157 189 192 213-214 221 253 256 288 317 320 341-342 352 381 384 416 448 457 469-470 477}}
+    {output 1060 part_regs_misses {14 32 78 96 110 142 160 206 224 270 302 329 334 366 398 462 480 488 501}}
+    {output 1065 part_regs_misses {3 5 8 17 20 28 46 48-49 69 72 81 92 102 133 136 145 156 165 174 188 195 197 200 209 212 220 230 238 240 261 264 273 284 293 305 316 323 325 328 337 340 348 357-358 368-369 380 389 392 401 412 424 430 451 453 456 465 468 476 486 494 497 502}}
+    {output 1070 part_regs_misses {6 23-24 27 31 37 40 53-54 60 80 87-88 95 101 104 113 124 134 144 151-152 159 168 177 215-216 219 223 229 232 241 245-246 252 262 272 278-280 287 296 311-312 343-344 347 351 360 373-374 376 390 400 406-408 415 421 440 444 471-472 475 479 485 489 496 510}}
+    {output 1075 part_regs_misses {7 10-11 30 43 55-56 63 75 85-86 94 107 119-120 127 139 149-150 158 183-184 191 199 202-203 222 247-248 255 265 267 277 286 299 319 327 330-331 350 361 363 375 383 393 395 405 414 427 433 447 455 458-459 474 478 508 511}}
+    {output 1080 part_regs_misses {2 19 26 35 52 62 126 171 190 193-194 211 218 227 235 244 254 259 289 318 322 339 346 353 355 372 377 382 387 417 437 439 446 450 467 483 500 503-504}}
+    {output 1085 part_regs_misses {12 38 59 65 67 82 84 112 131 148 166 176 204 210 251 257 276 283 294 304 310 321 332 338 379 385 404 411 422 432 449 460 466 481 491 506-507}}
+    {output 1090 part_regs_misses {4 13 39 42 68 91 117-118 132 155 181-182 196 205 231 234 260 297 309 324 333 359 362 388 438 452 461 487 490}}
+    {output 1095 part_regs_misses {34 36 51 58 71 74 100 130 135 138 164 225-226 228 243 250 258 263 266 282 291-292 345 354 356 371 378 386 391 394 410 419-420 482 484 498-499}}
+    {output 1100 part_regs_misses {1 44 66 83 90 97 99 114 116 147 154 163 180 236 242 275 308 315 364 370 403 425 431 436 492 495}}
+    {output 1105 part_regs_misses {15 18 25 45 47 76 79 89 123 129 140 143 146 153 175 187 207 217 237 239 268 271 274 281 303 313 335 365 367 396 399 402 409 426 463 473 493}}
+    {output 1110 part_regs_misses {57 77 103 106 111 121 141 162 167 170 185 249 269 290 295 298 314 397 418 423 441-443}}
+    {output 1115 part_regs_misses {98 115 122 179 186 307 434-435 505}}
+    {output 1120 part_regs_misses {33 50 108 161 172 178 300 306 428}}
+    {output 1125 part_regs_misses {109 173 301}}
+    {output 1130 part_regs_misses {429}}
+    {output 995 part_regs_occupancy {38}}
+    {output 1000 part_regs_occupancy {184}}
+    {output 1005 part_regs_occupancy {40 136 168 185 232}}
+    {output 1010 part_regs_occupancy {8 24 34 80 108 133 152 160 229}}
+    {output 1015 part_regs_occupancy {37 39 67 69 72-73 130 137 150 183 198 200 211 213 226 231 233 246}}
+    {output 1020 part_regs_occupancy {23 25 50 53 88 104 115 117 120 134 167 181 201 210 216-217 227 249}}
+    {output 1025 part_regs_occupancy {0 5-6 16 32 64 70 89 101-102 105 121 144 165-166 172 178 182 197 230}}
+    {output 1030 part_regs_occupancy {2-3 7 21-22 28 48 54 60 87 99 118 146 149 151 162 194-195 199 214-215 245 247 252}}
+    {output 1035 part_regs_occupancy {18 51 66 83 114 119 128 153 204 208 224 243}}
+    {output 1040 part_regs_occupancy {12 35-36 41 44 71 76 85 96 98 103 124 131 207 220 248}}
+    {output 1045 part_regs_occupancy {9 82 112 140 169 176 192 225 228 240 242}}
+    {output 1050 part_regs_occupancy {33 56-57 86 106 135 161 234 236}}
+    {output 1055 part_regs_occupancy {19 42 55 74 100 138 147 164 179-180}}
+    {output 1060 part_regs_occupancy {49 65 68 97 122 156 163 174 177 188 191 238}}
+    {output 1065 part_regs_occupancy {10 15 79 92 111 142-143 159 175 223 239 250 255}}
+    {output 1070 part_regs_occupancy {31 52 63 78 95 116 154 186 205 237}}
+    {output 1075 part_regs_occupancy {47 58 127 129 145 193 212 254}}
+    {output 1080 part_regs_occupancy {1 45 61 81 110 125 148 173 189 196 209}}
+    {output 1085 part_regs_occupancy {113 141 158 170 218 235 241 251}}
+    {output 1090 part_regs_occupancy {14 20 46 84 90 107 190 202 206 244 253}}
+    {output 1095 part_regs_occupancy {13 17 26 43 62 109 132 222}}
+    {output 1100 part_regs_occupancy {29 157}}
+    {output 1105 part_regs_occupancy {4 30 77 93 126 155 171 203}}
+    {output 1110 part_regs_occupancy {59 123}}
+    {output 1115 part_regs_occupancy {94}}
+    {output 1120 part_regs_occupancy {27 219 221}}
+    {output 1125 part_regs_occupancy {11 139}}
+    {output 1135 part_regs_occupancy {75 187}}
+    {output 1140 part_regs_occupancy {91}}
+    {output 1040 part_regs_selectors {21 61 141}}
+    {output 1045 part_regs_selectors {20 140}}
+    {output 1050 part_regs_selectors {93 101 113}}
+    {output 1055 part_regs_selectors {2-3 23 31 43 60 63 65 83 86 100 103 123 126 143 148 151 153 155}}
+    {output 1060 part_regs_selectors {5-6 13 16 25-26 33 36 45-46 53 56 62 66 73 81 85 96 105-106 116 125 133 136 142 145-146 149-150 156}}
+    {output 1065 part_regs_selectors {8-9 15 35 55 68-69 71 75-76 95 108-109 111 115 121 135}}
+    {output 1070 part_regs_selectors {1 30 41 70 102 110}}
+    {output 1075 part_regs_selectors {0 4 7 11 40 51 67 80 104 112 120 144}}
+    {output 1080 part_regs_selectors {10 18-19 29 49-50 78-79 107 118-119 122 129-131 147 158-159}}
+    {output 1085 part_regs_selectors {12 28 48 64 72 74 82 88-91 128 152}}
+    {output 1090 part_regs_selectors {22 42 47 84 117 127 154 157}}
+    {output 1095 part_regs_selectors {17 24 39 44 59 77 92 99 139}}
+    {output 1100 part_regs_selectors {14 27 38 58 87 98 114 124 132 138}}
+    {output 1105 part_regs_selectors {32 37 52}}
+    {output 1110 part_regs_selectors {54 57 94}}
+    {output 1115 part_regs_selectors {97 134 137}}
+    {output 1120 part_regs_selectors {34}}
+    {input 525 pipe_part_update_p3 {48}}
+    {input 535 pipe_part_update_p3 {50}}
+    {input 540 pipe_part_update_p3 {47}}
+    {input 550 pipe_part_update_p3 {49}}
+    {input 670 pipe_part_update_p3 {36}}
+    {input 725 pipe_part_update_p3 {17}}
+    {input 735 pipe_part_update_p3 {16}}
+    {input 740 pipe_part_update_p3 {23 31}}
+    {input 760 pipe_part_update_p3 {18-19}}
+    {input 770 pipe_part_update_p3 {30}}
+    {input 775 pipe_part_update_p3 {29}}
+    {input 790 pipe_part_update_p3 {22}}
+    {input 800 pipe_part_update_p3 {21 25}}
+    {input 805 pipe_part_update_p3 {20}}
+    {input 810 pipe_part_update_p3 {26}}
+    {input 815 pipe_part_update_p3 {24 28}}
+    {input 825 pipe_part_update_p3 {27}}
+    {input 865 pipe_part_update_p3 {1}}
+    {input 870 pipe_part_update_p3 {0}}
+    {input 875 pipe_part_update_p3 {8}}
+    {input 880 pipe_part_update_p3 {10}}
+    {input 885 pipe_part_update_p3 {14 38}}
+    {input 890 pipe_part_update_p3 {5 7 39-40}}
+    {input 895 pipe_part_update_p3 {9 13}}
+    {input 900 pipe_part_update_p3 {2 11-12 37}}
+    {input 905 pipe_part_update_p3 {3 15}}
+    {input 910 pipe_part_update_p3 {4 6}}
+    {input 915 pipe_part_update_p3 {42 51}}
+    {input 920 pipe_part_update_p3 {41 45}}
+    {input 925 pipe_part_update_p3 {43-44}}
+    {input 975 pipe_part_update_p3 {33-34}}
+    {input 990 pipe_part_update_p3 {32 35}}
+    {input 995 pipe_part_update_p3 {46}}
   }
   sfl_predictor {
-    {input 610 cfg_live {66}}
+    {input 605 cfg_live {66}}
     {input 635 cfg_live {68}}
     {input 665 cfg_live {65}}
-    {input 670 cfg_live {64}}
-    {input 685 cfg_live {70}}
-    {input 695 cfg_live {67}}
-    {input 715 cfg_live {69}}
-    {input 855 cfg_live {32-33 48 50-51 56}}
-    {input 860 cfg_live {35 38 40-41 43 46 49 57-58}}
-    {input 865 cfg_live {59}}
-    {input 885 cfg_live {34 37 52-53 60-61}}
-    {input 890 cfg_live {16 19 36 39 42 54-55 62-63}}
-    {input 895 cfg_live {0-1 3 6 8-9 11 17-18 24-27 44-45 47}}
+    {input 675 cfg_live {64}}
+    {input 695 cfg_live {67 70}}
+    {input 710 cfg_live {69}}
+    {input 855 cfg_live {32-33 48-51 56 59}}
+    {input 860 cfg_live {35 38 40-41 43 46 58}}
+    {input 865 cfg_live {57}}
+    {input 885 cfg_live {34 52-53 60}}
+    {input 890 cfg_live {16 19 36-37 39 42 44-45 54-55 61-63}}
+    {input 895 cfg_live {0-1 3 6 8-9 11 17-18 24-27 47}}
     {input 900 cfg_live {14}}
-    {input 920 cfg_live {21 29}}
-    {input 925 cfg_live {2 4-5 10 13 20 22-23 28 31}}
-    {input 930 cfg_live {7 12 15 30}}
+    {input 920 cfg_live {21}}
+    {input 925 cfg_live {2 4-5 10 13 20 22-23 28-29}}
+    {input 930 cfg_live {7 12 15 30-31}}
     {input 935 maint_pred_flush {2}}
     {input 965 maint_pred_flush {0-1}}
     {input 950 pipe_pred_lookup_p1 {4-6}}
     {input 960 pipe_pred_lookup_p1 {0-3}}
     {input 995 pipe_pred_lookup_p1 {7}}
     {input 1270 pipe_pred_lookup_p1 {8}}
-    {input 1295 pipe_pred_lookup_p1 {9-10}}
-    {output 1010 pred_err_event {28 33}}
-    {output 1015 pred_err_event {34}}
-    {output 1025 pred_err_event {26 29 31 36}}
-    {output 1035 pred_err_event {32 35}}
-    {output 1055 pred_err_event {30}}
-    {output 1070 pred_err_event {12-16 20 27}}
-    {output 1075 pred_err_event {22-23 25}}
-    {output 1080 pred_err_event {1}}
-    {output 1085 pred_err_event {17}}
-    {output 1090 pred_err_event {10 19 21 38-67 70 72-73 76-78}}
-    {output 1095 pred_err_event {11 18 24 68-69 71 74-75}}
-    {output 1110 pred_err_event {0 37}}
-    {output 1585 pred_err_event {82}}
-    {output 1600 pred_err_event {83}}
-    {output 1690 pred_err_event {80}}
-    {output 1695 pred_err_event {4}}
-    {output 1700 pred_err_event {81}}
-    {output 1715 pred_err_event {79}}
-    {output 1720 pred_err_event {6 9}}
-    {output 1755 pred_err_event {2-3 5}}
-    {output 1780 pred_err_event {7-8}}
+    {input 1285 pipe_pred_lookup_p1 {10}}
+    {input 1295 pipe_pred_lookup_p1 {9}}
+    {output 1015 pred_err_event {33}}
+    {output 1020 pred_err_event {41}}
+    {output 1025 pred_err_event {40}}
+    {output 1030 pred_err_event {34-35}}
+    {output 1035 pred_err_event {37-39}}
+    {output 1040 pred_err_event {36}}
+    {output 1055 pred_err_event {22 32 42}}
+    {output 1065 pred_err_event {18 24}}
+    {output 1070 pred_err_event {15 58-59 61 81 83}}
+    {output 1075 pred_err_event {7 13 23 27-28}}
+    {output 1080 pred_err_event {6 11 71 78-80}}
+    {output 1085 pred_err_event {16-17 19-21 25-26 63}}
+    {output 1090 pred_err_event {0 30 44-45 64 67-70 72-73 75-77}}
+    {output 1095 pred_err_event {29 51-56 74}}
+    {output 1100 pred_err_event {8-9 12 31}}
+    {output 1105 pred_err_event {14 49-50 60 82}}
+    {output 1110 pred_err_event {10 46-48 57 62 65-66}}
+    {output 1115 pred_err_event {43}}
+    {output 1120 pred_err_event {84}}
+    {output 1590 pred_err_event {89}}
+    {output 1615 pred_err_event {88}}
+    {output 1690 pred_err_event {87}}
+    {output 1695 pred_err_event {86}}
+    {output 1705 pred_err_event {85}}
+    {output 1710 pred_err_event {1}}
+    {output 1740 pred_err_event {2 5}}
+    {output 1745 pred_err_event {3-4}}
     {output 960 pred_init_done {}}
     {output 990 pred_maint_flush_done {}}
     {output 560 pred_pipe_row_p2 {0}}
@@ -1066,14 +1112,12 @@ set unit_port_budgets {
     {output 580 pred_pipe_row_p2 {7}}
     {output 585 pred_pipe_row_p2 {8-9}}
     {output 625 pred_pipe_row_p2 {3-6}}
-    {output 780 pred_pipe_row_p2 {12}}
-    {output 830 pred_pipe_row_p2 {11}}
-    {output 850 pred_pipe_row_p2 {10}}
-    {output 855 pred_pipe_row_p2 {13}}
+    {output 635 pred_pipe_row_p2 {10-11}}
+    {output 765 pred_pipe_row_p2 {12-13}}
     {output 1005 pred_sampler_train_ready {}}
-    {output 1260 pred_srrip_force {}}
-    {input 1360 regs_pred_force_clear {}}
-    {input 1050 sampler_pred_train {18}}
+    {output 1280 pred_srrip_force {}}
+    {input 1370 regs_pred_force_clear {}}
+    {input 1040 sampler_pred_train {18}}
     {input 1085 sampler_pred_train {7-12}}
     {input 1105 sampler_pred_train {13}}
     {input 1110 sampler_pred_train {17}}
@@ -1082,323 +1126,357 @@ set unit_port_budgets {
     {input 1195 sampler_pred_train {15}}
   }
   sfl_regs {
-    {input 890 err_regs_status {69}}
-    {input 910 err_regs_status {53}}
-    {input 915 err_regs_status {127}}
-    {input 920 err_regs_status {112}}
-    {input 925 err_regs_status {113}}
-    {input 930 err_regs_status {115}}
-    {input 935 err_regs_status {121}}
-    {input 940 err_regs_status {80 86 95 114}}
-    {input 945 err_regs_status {62 125}}
-    {input 950 err_regs_status {1 32 70 73}}
-    {input 955 err_regs_status {13 34 45 68 72 78 93 128}}
-    {input 960 err_regs_status {54-55 57 81 109}}
-    {input 965 err_regs_status {27 36 44 49 56 75 89 108 116}}
-    {input 970 err_regs_status {8 10-11 26 35 39 43 51-52 58 96 99 101 110}}
-    {input 975 err_regs_status {15 30 37 47 63 65 74 76-77 91 94 102 104 119}}
-    {input 980 err_regs_status {5 14 16-19 21 24 33 46 48 61 66 84-85 88 90 105 107 122-124 126}}
-    {input 985 err_regs_status {0 2 4 6-7 20 22-23 25 50 59 64 71 79 98 103 111 120 130}}
-    {input 990 err_regs_status {3 9 31 67 82 87 100 106 117}}
-    {input 995 err_regs_status {60 118}}
-    {input 1000 err_regs_status {29 40 83 92 129}}
-    {input 1005 err_regs_status {28 41-42 97}}
-    {input 1010 err_regs_status {38}}
-    {input 1015 err_regs_status {12}}
-    {input -5 maint_status {39}}
-    {input 875 maint_status {16 23}}
-    {input 880 maint_status {7 15 17 27}}
-    {input 885 maint_status {3}}
-    {input 890 maint_status {14}}
-    {input 895 maint_status {4 6 8 13}}
-    {input 900 maint_status {5 9}}
-    {input 905 maint_status {12}}
-    {input 910 maint_status {10-11 32}}
-    {input 915 maint_status {22 28}}
-    {input 920 maint_status {2}}
-    {input 930 maint_status {18 21 24}}
-    {input 935 maint_status {30}}
-    {input 940 maint_status {19 26 37}}
-    {input 945 maint_status {20 29}}
-    {input 950 maint_status {31}}
-    {input 955 maint_status {0 25}}
-    {input 960 maint_status {33 36}}
-    {input 975 maint_status {1 34}}
+    {input 880 err_regs_status {113-114}}
+    {input 900 err_regs_status {4 13 116}}
+    {input 905 err_regs_status {115}}
+    {input 910 err_regs_status {20 64}}
+    {input 920 err_regs_status {55 67 107 129}}
+    {input 925 err_regs_status {36}}
+    {input 930 err_regs_status {47 89 122}}
+    {input 935 err_regs_status {31 50 60 66 69 77 97 103}}
+    {input 940 err_regs_status {12 18 29 48 57 61 75}}
+    {input 945 err_regs_status {14 25-26 28 44 52 63 70-71 73 80-82 95 98 127}}
+    {input 950 err_regs_status {56 90 119 128}}
+    {input 955 err_regs_status {11 27 32 85}}
+    {input 960 err_regs_status {15-16 34 54 84 86-87}}
+    {input 965 err_regs_status {9 22 37 74 94 104-106 110 131}}
+    {input 970 err_regs_status {17 35 38-39 42-43 46 59 72 76 91 99 101 120-121 125}}
+    {input 975 err_regs_status {53 62 78-79 92-93 96 109 112 124 130}}
+    {input 980 err_regs_status {3 6 8 19 23 30 45 51 68 83 111 126}}
+    {input 985 err_regs_status {0-2 24}}
+    {input 990 err_regs_status {7 10 49 88 117-118}}
+    {input 995 err_regs_status {58 65 102}}
+    {input 1000 err_regs_status {5 21 33 100 108 123}}
+    {input 1005 err_regs_status {40}}
+    {input 1010 err_regs_status {41}}
+    {input 55 maint_status {39}}
+    {input 830 maint_status {19}}
+    {input 870 maint_status {26}}
+    {input 880 maint_status {29}}
+    {input 890 maint_status {23}}
+    {input 895 maint_status {6-8}}
+    {input 900 maint_status {9-12 14-16}}
+    {input 905 maint_status {13 17 22 24 32-33}}
+    {input 910 maint_status {18 20 27}}
+    {input 915 maint_status {30}}
+    {input 920 maint_status {3-5 35}}
+    {input 925 maint_status {2 25 28}}
+    {input 930 maint_status {21}}
+    {input 940 maint_status {1 31 37}}
+    {input 945 maint_status {0}}
+    {input 960 maint_status {34}}
+    {input 975 maint_status {36}}
     {input 980 maint_status {38}}
-    {input 985 maint_status {35}}
     {input 1000 maint_status {40}}
-    {input 885 part_regs_misses {313}}
-    {input 890 part_regs_misses {121 281}}
-    {input 895 part_regs_misses {25 33 49 57 63 89 97 99 106 113 127 153 161 177 185 191 217 225 227 234 241 249 255 289 291 305 345 353 355 362 377 383 394 409 433 441 447 473 481 483 490 497 505 511}}
-    {input 900 part_regs_misses {1 3 17 26 31 35 42 58 61 65 67 81 90 95 119 122 125 129 131 145 154 159 163 170 186 189 193 195 209 218 223 247 250 253 259 273 287 298 308 319 323 351 375 378 381 387 401 415 417 419 426 442 451 465 479 506}}
-    {input 905 part_regs_misses {10 29 48 52 55 60 74 93 112 116 124 138 157 176 180 183 188 190 202 221 240 244 252 257 266 276 282 311 314 316 321 330 346 349 372 380 385 407 410 413 432 436 444-446 449 458 474 477 496 499 503 508}}
-    {input 910 part_regs_misses {16 20 23 28 30 36 40 51 62 80 84 87 92 126 144 148 151 156 158 164 168 179 181 208 211-212 215 220 222 228 254 279 284-285 296 317-318 336-337 339-340 343 348 368 382 400 404 412 414 420 424 435 439 464 467-468 471 476 478 484 500 509-510}}
-    {input 915 part_regs_misses {4 8 19 21 41 43 53-54 68 72 85 94 98 100 107 111 118 132 136-137 147 149 169 171 182 196 200 213 226 232 235 239 243 246 260 264 277 286 292 304 307 309-310 315 324 328 341 350 356 363 367 371 374 388 403 425 427 437-438 452 456 469 482 486 488 491 502 507}}
-    {input 920 part_regs_misses {9 11 14-15 22 34 46-47 50 56 73 75 78-79 86 104 110 114 117 123 139 142-143 150 162 165-166 174-175 178 184 201 203 206-207 214 230-231 238 242 245 248 251 258 267 269 272 275 278 280 283 290 299 301-303 306 312 329 331 342 354 360 366 370 376 386 392 395 399 406 418 430-431 434 440 457 459 470 489 493-495 498 501 504}}
-    {input 925 part_regs_misses {2 5-6 18 24 27 32 37-39 45 59 66 69 82-83 91 96 101-103 105 109 130 133-135 141 146 152 155 160 167 173 187 194 197-199 205 210 216 219 224 229 233 237 270-271 274 293-295 297 322 334-335 338 344 347 352 357-359 361 369 373 379 389-391 398 402 405 408 411 421-423 429 443 450 453-454 462-463 466 472 475 480 485 487}}
-    {input 930 part_regs_misses {0 7 13 44 64 70-71 77 128 140 172 192 204 236 261-263 265 288 325-327 333 365 393 397 416 428 455 461}}
-    {input 935 part_regs_misses {12 76 88 108 256 320 332 364 384 396 448 460}}
-    {input 940 part_regs_misses {115 300 492}}
-    {input 945 part_regs_misses {120 268}}
-    {input 900 part_regs_occupancy {175}}
-    {input 905 part_regs_occupancy {255}}
-    {input 910 part_regs_occupancy {143}}
-    {input 915 part_regs_occupancy {95 127 159 191}}
-    {input 920 part_regs_occupancy {79 111 124 142 190 207 239}}
-    {input 925 part_regs_occupancy {31 63 108 110 112 174}}
-    {input 930 part_regs_occupancy {6 15 80 91 94 167 170 192 211 224 251}}
-    {input 935 part_regs_occupancy {20 28 60 87 100 123 157 163 172 222 235 240}}
-    {input 940 part_regs_occupancy {10 32 34 39 47 54 67 70 93 96 102-103 106 115 120 126 147 153 158 179 182 185 203 230 246 250 254}}
-    {input 945 part_regs_occupancy {3-4 11 26 58-59 75 82 90 98 101 104 128 135 151 154 186 209-210 218 220 236 238 243}}
-    {input 950 part_regs_occupancy {7 22 27 38 43 50 53 71 74 76-78 84 105 107 122 131 138-139 166 169 171 198 206 214 219 223 245}}
-    {input 955 part_regs_occupancy {14 16 21 25 41 46 49 57 64 72 81 89 92 97 114 121 141 145-146 150 155-156 162 176 187-188 194 217 221 225 241-242 249 252}}
-    {input 960 part_regs_occupancy {2 8-9 29 36-37 44 52 69 73 83 86 88 133-134 140 148 160 165 177-178 180 183 193 197 201-202 204 208 215-216 226 228-229 231 237 244}}
-    {input 965 part_regs_occupancy {12-13 17 23 40 42 48 51 55-56 62 65-66 85 113 118 125 136 181 195 200 205 212 227 234 247}}
-    {input 970 part_regs_occupancy {0-1 5 33 35 61 68 109 117 129 137 144 149 184 189 199 213 233 248 253}}
-    {input 975 part_regs_occupancy {18-19 119 130 132 152 161 164 168 173}}
-    {input 980 part_regs_occupancy {24 99 116 196 232}}
-    {input 985 part_regs_occupancy {30 45}}
-    {input 905 part_regs_selectors {50}}
-    {input 910 part_regs_selectors {0 10 19 30 59 69 71 79 110 130 134 140 159}}
-    {input 915 part_regs_selectors {1 9 11 14 29 31 34 39 41 44 49 54 61 64 70 74 80 84 89 91 94 99 111 114 119 129 131 139 144 149 154}}
-    {input 920 part_regs_selectors {4 8 13 15 18 28 38 40 47-48 52 58 60 68 76 78 81 90 98 104 109 118 120 128 137-138 141 148 151 156-158}}
-    {input 925 part_regs_selectors {3 12 16-17 23-24 35-37 42-43 46 51 56-57 63 67 72-73 77 88 92-93 95-97 100 103 108 113 115-116 121 123-124 126 135-136 143 145 150 153 155}}
-    {input 930 part_regs_selectors {2 6-7 20-22 26-27 33 45 53 62 66 86-87 101-102 105-107 112 117 122 127 142 146-147}}
-    {input 935 part_regs_selectors {5 25 32 65 75 132-133 152}}
-    {input 940 part_regs_selectors {55 82-83 85 125}}
+    {input 850 part_regs_misses {429}}
+    {input 855 part_regs_misses {109 173 301}}
+    {input 860 part_regs_misses {33 50 108 161 172 178 300 306}}
+    {input 865 part_regs_misses {115 179 307 428 434-435 505}}
+    {input 870 part_regs_misses {77 98 103 106 121-122 141 162 167 170 186 269 290 295 314 418 423 442-443}}
+    {input 875 part_regs_misses {15 18 25 45 47 57 76 79 89 111 129 140 143 146 153 175 185 207 217 237 239 249 268 271 274 281 298 303 313 335 365 367 396-397 402 409 441 463 473 493}}
+    {input 880 part_regs_misses {1 44 83 97 99 114 116 123 147 163 180 187 236 242 275 308 315 364 370 399 403 425-426 436 492}}
+    {input 885 part_regs_misses {34 36 51 58 66 71 74 90 130 135 138 154 225-226 243 250 258 263 282 291-292 345 354 371 386 391 410 419-420 431 484 495 498-499}}
+    {input 890 part_regs_misses {4 13 39 42 68 100 117 132 164 181 196 205 228 231 234 260 266 297 309 324 333 356 359 362 378 388 394 438 452 461 482 487 490}}
+    {input 895 part_regs_misses {12 38 59 65 67 82 84 91 112 118 131 148 155 166 176 182 204 210 251 257 276 283 294 304 310 321 332 338 385 404 411 422 432 449 460 466 481 491 506-507}}
+    {input 900 part_regs_misses {2 19 26 35 52 62 126 171 193-194 211 218 227 235 244 254 259 289 339 353 355 372 377 379 382 387 417 437 439 467 500 504}}
+    {input 905 part_regs_misses {7 10-11 30 43 63 85 94 107 119 127 139 149 158 183-184 190-191 199 202-203 222 247-248 255 265 277 286 299 318-319 322 327 330 346 350 363 383 393 395 405 414 427 433 446 450 455 458-459 474 478 483 503 508 511}}
+    {input 910 part_regs_misses {6 23-24 27 31 40 53-56 75 80 86-88 95 104 120 134 144 150-152 159 168 215-216 219 223 232 245-246 262 267 272 278-279 287 311-312 331 343-344 351 361 373 375-376 390 400 406-408 415 440 444 447 471-472 479 489 496 510}}
+    {input 915 part_regs_misses {3 5 8 17 20 28 37 48-49 60 69 72 81 92 101-102 113 124 133 136 145 156 165 174 177 188 195 197 200 209 212 220 229-230 238 240-241 252 261 264 280 284 293 296 305 316 323 325 328 340 347-348 357-358 360 368-369 374 380 392 421 424 430 451 453 456 465 468 475-476 485-486 494 497 502}}
+    {input 920 part_regs_misses {14 32 46 78 96 110 142 160 206 270 273 302 334 337 366 389 398 401 412 462 480 488 501}}
+    {input 925 part_regs_misses {0 21-22 61 64 93 125 128 157 189 192 213-214 221 224 253 256 288 317 320 329 341 352 381 384 416 448 457 469}}
+    {input 930 part_regs_misses {16 29 70 198 208 285 326 336 342 349 413 445 454 464 470 477 509}}
+    {input 935 part_regs_misses {41 105 137 169 201 233}}
+    {input 940 part_regs_misses {9 73}}
+    {input 840 part_regs_occupancy {91}}
+    {input 845 part_regs_occupancy {75 187}}
+    {input 855 part_regs_occupancy {11 139}}
+    {input 860 part_regs_occupancy {221}}
+    {input 865 part_regs_occupancy {27 94 219}}
+    {input 870 part_regs_occupancy {123}}
+    {input 875 part_regs_occupancy {4 30 59 77 126 155 171 203}}
+    {input 880 part_regs_occupancy {93 157}}
+    {input 885 part_regs_occupancy {26 29 62 109 132 222}}
+    {input 890 part_regs_occupancy {13-14 17 20 43 46 90 202 244 253}}
+    {input 895 part_regs_occupancy {84 107 141 158 170 190 206 218 235 241 251}}
+    {input 900 part_regs_occupancy {45 61 81 110 113 125 148 173 189 196 209}}
+    {input 905 part_regs_occupancy {1 47 58 127 129 193 212 254}}
+    {input 910 part_regs_occupancy {31 52 63 95 116 145 154 205 237}}
+    {input 915 part_regs_occupancy {10 15 78-79 92 111 142-143 159 175 186 223 250 255}}
+    {input 920 part_regs_occupancy {49 65 68 97 122 156 163 174 177 188 191 238-239}}
+    {input 925 part_regs_occupancy {19 74 100 138 164 179-180}}
+    {input 930 part_regs_occupancy {33 42 55-57 86 106 135 147 161 234 236}}
+    {input 935 part_regs_occupancy {9 140 169 176 192 225 228 240 242}}
+    {input 940 part_regs_occupancy {12 35-36 41 76 82 85 98 103 112 124 131 207 220 248}}
+    {input 945 part_regs_occupancy {18 44 51 71 96 114 119 128 153 204 208 243}}
+    {input 950 part_regs_occupancy {2-3 7 21 28 54 60 66 83 87 99 118 146 151 194 199 215 224 245 247 252}}
+    {input 955 part_regs_occupancy {0 5-6 16 22 32 48 64 70 89 101-102 105 144 149 162 166 178 182 195 197 214 230}}
+    {input 960 part_regs_occupancy {23 25 50 53 88 104 115 117 120-121 134 165 167 172 210 216 227 249}}
+    {input 965 part_regs_occupancy {37 39 67 69 72-73 130 137 150 181 183 198 200-201 211 213 217 226 233 246}}
+    {input 970 part_regs_occupancy {24 34 80 108 133 152 160 229 231}}
+    {input 975 part_regs_occupancy {8 40 168 185 232}}
+    {input 980 part_regs_occupancy {136 184}}
+    {input 985 part_regs_occupancy {38}}
+    {input 860 part_regs_selectors {34}}
+    {input 865 part_regs_selectors {134}}
+    {input 870 part_regs_selectors {54 57 94 97 137}}
+    {input 875 part_regs_selectors {37 52}}
+    {input 880 part_regs_selectors {14 27 32 38 98 114 124 132}}
+    {input 885 part_regs_selectors {17 24 39 44 58-59 77 87 92 99 138-139}}
+    {input 890 part_regs_selectors {22 42 47 84 127 154}}
+    {input 895 part_regs_selectors {12 64 72 74 82 89-91 117 152 157}}
+    {input 900 part_regs_selectors {18 28-29 48-50 78 88 107 118-119 122 128-131 147 158-159}}
+    {input 905 part_regs_selectors {4 7 10-11 19 40 51 79 104 112 120 144}}
+    {input 910 part_regs_selectors {0 30 41 67 70 80 110}}
+    {input 915 part_regs_selectors {1 8 15 35 55 68 71 75-76 95 102 108-109 115 121 135}}
+    {input 920 part_regs_selectors {5-6 9 13 16 25-26 33 36 45-46 53 56 62 69 73 85 96 105-106 111 116 125 133 136 142 145-146 149-150 156}}
+    {input 925 part_regs_selectors {2-3 23 31 43 60 63 65-66 81 83 86 100 126 143 151 153 155}}
+    {input 930 part_regs_selectors {101 103 113 123 148}}
+    {input 935 part_regs_selectors {20 93 140}}
+    {input 940 part_regs_selectors {21 61 141}}
     {input 975 pipe_regs_commit_ack {}}
-    {input 720 pred_srrip_force {}}
+    {input 705 pred_srrip_force {}}
     {output 1040 regs_cfg {0}}
-    {output 1055 regs_cfg {407}}
-    {output 1060 regs_cfg {422}}
-    {output 1065 regs_cfg {311}}
-    {output 1070 regs_cfg {390 423}}
-    {output 1075 regs_cfg {406 553 556 665 668 681 684 713 716}}
-    {output 1080 regs_cfg {569 572 585 588 601 604 649 652 664 666-667 669-673 676-678 697 700 729 732}}
-    {output 1085 regs_cfg {327 617 620 648 650-651 653-657 660-662}}
-    {output 1090 regs_cfg {342 391 405 419-420 628 633 636}}
-    {output 1095 regs_cfg {215 552 554-555 557-561 564-566 584 586-587 589-593 596-598 616 618-619 621-625 629-630 632 634-635 637-641 644-646 680 682-683 685-689 692-694 712 714-715 717-721 724-726 744-753 756-758 761 764 776-785 788-790 793 796}}
-    {output 1100 regs_cfg {439 503 568 570-571 573-577 580-582 600 602-603 605-609 612-614 674 696 698-699 701-705 708-710 728 730-731 733-737 740-742 760 762-763 765-769 772-774 792 794-795 797-801 804-806}}
-    {output 1105 regs_cfg {278-279 389 404 421 455 502 562 578 594 658 675 679 690 706 722 738}}
-    {output 1110 regs_cfg {310 375 519 551 563 567 595 599 610 626 659 663 691 695 723 727}}
-    {output 1115 regs_cfg {102 308 326 387 454 579 583 611 615 627 631 642 707 711 739 743}}
-    {output 1120 regs_cfg {87 183 388 643 647 754 786}}
-    {output 1125 regs_cfg {230 307 359 487 755 759 770 787 791 802}}
-    {output 1130 regs_cfg {103 167 199 453 469 486 518 771 775 803 807}}
-    {output 1135 regs_cfg {117 231 309 356 374 438 468 471 485 500-501 517}}
-    {output 1140 regs_cfg {71 166 213-214 306 343 357 450 470}}
-    {output 1145 regs_cfg {229 262 324-325 341 484 515}}
-    {output 1150 regs_cfg {54-55 86 135 150 246-247 403}}
-    {output 1155 regs_cfg {119 149 182 212 295 358 386 418 516 549-550}}
-    {output 1160 regs_cfg {70 100-101 118 181 245 535}}
-    {output 1165 regs_cfg {9 13 17 21 25 29 33 37 69 84-85 115-116 198 275 333 339-340 449 534}}
-    {output 1170 regs_cfg {11 15 19 23 27 31 35 39 52 133-134 151 402 483}}
-    {output 1175 regs_cfg {263 277 399-401}}
-    {output 1180 regs_cfg {114 164-165 276 373 397-398 451-452 481 546 548}}
-    {output 1185 regs_cfg {53 292 338 369 372 396 482 532}}
-    {output 1190 regs_cfg {8 12 16 20 24 28 32 36 67 180 395 416-417 446 448 547}}
-    {output 1195 regs_cfg {10 14 18 22 26 30 34 38 244 293-294 336 514 533}}
-    {output 1200 regs_cfg {68 228 335 337 355 432 443 467}}
-    {output 1205 regs_cfg {98-99 132 203 243 274 334 394 447 461 493 496 499 539}}
-    {output 1210 regs_cfg {194 196-197 261 384-385 393 445 465 494 498}}
-    {output 1215 regs_cfg {113 195 222 260 371 392 410 442 459 463 480}}
-    {output 1220 regs_cfg {175 211 268 272 301 323 429 441 444 462 466 477 479}}
-    {output 1225 regs_cfg {97 109-112 131 192-193 205 209-210 255 273 291 317 368 370 408-409 413 415 431 460 464 497 525 531}}
-    {output 1230 regs_cfg {93 96 106 108 126 130 207-208 290 414 430 436 495 512}}
-    {output 1235 regs_cfg {105 206 219 223 242 269-271 285-287 318 433 511 520-521 527}}
-    {output 1240 regs_cfg {104 125 128 139 144-148 187 191 204 227 237 241 253-254 303-305 316 322 348 352 354 476 513 522 524 526 529 538 540}}
-    {output 1245 regs_cfg {94 129 143 173 179 236 239 259 267 288 315 321 328 353 376 411 435 440 458 478 528 530}}
-    {output 1250 regs_cfg {7 43 63 81 83 92 107 122 127 177-178 220 224 238 240 256-257 299 302 329 332 351 377 412 434 457 473 536-537}}
-    {output 1255 regs_cfg {123 190 218 221 225-226 234 298 330 378-380 437 490}}
-    {output 1260 regs_cfg {66 124 140-142 163 174 188 202 217 347 349 381 383 491}}
-    {output 1265 regs_cfg {65 80 82 90 162 186 216 319 382 474-475 523 543 545}}
-    {output 1270 regs_cfg {6 88-89 120-121 176 184-185 235 289 296 320 350 363}}
-    {output 1275 regs_cfg {60 62 64 95 252 258 297 300 331 456 541}}
-    {output 1280 regs_cfg {61 91 168-170 172 233 265-266 283 346 472 489 492 544}}
-    {output 1285 regs_cfg {160-161 189 281 284 345 365 488}}
-    {output 1290 regs_cfg {56 58 73 77 79 138 200 282 313 344 362 366-367 426 542}}
-    {output 1295 regs_cfg {45-47 57 72 76 137 201 314 361 427}}
-    {output 1300 regs_cfg {5 50 59 158 425}}
-    {output 1305 regs_cfg {42 48-49 51 154-156 232 264 424 506}}
-    {output 1310 regs_cfg {40 153 171 250-251 364 510}}
-    {output 1315 regs_cfg {75 78 152 249 280 428 507}}
-    {output 1320 regs_cfg {44 159 312}}
-    {output 1325 regs_cfg {74 136 157 248 360}}
-    {output 1330 regs_cfg {505}}
-    {output 1335 regs_cfg {4 41 504 508-509}}
+    {output 1055 regs_cfg {519}}
+    {output 1060 regs_cfg {471}}
+    {output 1070 regs_cfg {503}}
+    {output 1075 regs_cfg {342 552 554 557 563 664 666 669 675 680 682 685 691 712 714 717 723}}
+    {output 1080 regs_cfg {359 553 568 570 573 579 584 586 589 595 600 602 605 611 648 650 653 659 665 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
+    {output 1085 regs_cfg {311 391 455 564 569 585 596 601 616 618 621 627 649 651-652 656 658 661-663 692 697 724 729}}
+    {output 1090 regs_cfg {518 580 612 617 619-620 624 626 629-634 637 643 708 740 749 755}}
+    {output 1095 regs_cfg {453 555-556 560 562 565-567 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 715-716 720 722 725-727 744-748 752 754 757-760 762-765 768 770-771 773-781 784 786-787 789-792 794-797 800 802-803 805-807}}
+    {output 1100 regs_cfg {135 343 452 571-572 576 578 581-583 603-604 608 610 613-615 660 670-671 673 686 689 699-700 704 706 709-711 731-732 736 738 741-743 761 793}}
+    {output 1105 regs_cfg {310 502 558-559 561 574 577 590-591 593 606 609 628 654-655 657 687 702 705 718-719 721 734 737}}
+    {output 1110 regs_cfg {247 357 575 607 622-623 625 644 703 735 756 788}}
+    {output 1115 regs_cfg {327 341 358 454 638-639 641 750 753 772 804}}
+    {output 1120 regs_cfg {183 215 486 751 766-767 769 782-783 785 798-799 801}}
+    {output 1125 regs_cfg {167 340 470}}
+    {output 1130 regs_cfg {103 119 390 421 439 501}}
+    {output 1135 regs_cfg {309 436-437 469 487 500}}
+    {output 1140 regs_cfg {246 371 375 438 485 517}}
+    {output 1145 regs_cfg {55 71 308 420 423 551}}
+    {output 1150 regs_cfg {149 262 279 422 468 515}}
+    {output 1155 regs_cfg {199 214 231 324 326}}
+    {output 1160 regs_cfg {134 151 198 245 325 356 372 388 466-467 495 535}}
+    {output 1165 regs_cfg {9 13 17 21 25 29 33 37 51 166 182 389 404 419 516}}
+    {output 1170 regs_cfg {11 15 19 23 27 31 35 39 118 133 165 197 263 373 550}}
+    {output 1175 regs_cfg {53-54 179 193 211-213 295 307 374 407 549}}
+    {output 1180 regs_cfg {49 132 148 150 180-181 210 230 306 370 387 405 443 492}}
+    {output 1185 regs_cfg {46-47 87 117 195-196 278 300 386 401 406 418 429 534 544-545}}
+    {output 1190 regs_cfg {8 12 16 20 24 28 32 36 116 178 261 277 294 385 448-451 465 497-499 531}}
+    {output 1195 regs_cfg {10 14 18 22 26 30 34 38 85 164 243-244 303-305 317 355 426 463-464 514}}
+    {output 1200 regs_cfg {52 102 227 229 260 301-302 319 347 352 435 442 444 459 496 513 533}}
+    {output 1205 regs_cfg {45 50 86 126 163 226 353-354 368-369 400 413 424-425 430-431 434 461}}
+    {output 1210 regs_cfg {70 84 209 259 276 336 379 395 403 417 428 433 462}}
+    {output 1215 regs_cfg {48 194 207 219 257-258 337-339 350-351 414-415 484 508 526 529 532 547-548}}
+    {output 1220 regs_cfg {127 161 176-177 205 225 316 348 380-381 441 494 543 546}}
+    {output 1225 regs_cfg {42 44 62 162 173 206 228 256 269-270 293 298 318 330 346 366-367 447 458 488-490 493 512 528 530}}
+    {output 1230 regs_cfg {43 61 69 142 160 175 203 266 268 273-274 297 320 323 331 365 384 402 409 412 416 427 432 456 481-482 525 539}}
+    {output 1235 regs_cfg {64 66 100-101 130-131 143 157 174 204 224 289 296 321 382-383 408 445 457 460 506 511 527}}
+    {output 1240 regs_cfg {63 98-99 109 113 115 128 158-159 189 200-201 208 264-265 275 290 335 360 378 410 440 446 476}}
+    {output 1245 regs_cfg {111-112 144-146 170 218 223 292 329 344-345 349 361-362 394 397-399 483 541-542}}
+    {output 1250 regs_cfg {7 41 77 125 138 141 169 192 217 220-222 242 254 299 322 377 392 491 507 509-510 520-521 524 538}}
+    {output 1255 regs_cfg {65 67-68 83 108 122-123 139 171 187 191 235 238-239 283 291 363 376 393}}
+    {output 1260 regs_cfg {58 78 82 96-97 110 129 172 184 188 202 240 284 286-288 315 333-334 474-475 478 505 537}}
+    {output 1265 regs_cfg {59-60 95 114 137 140 186 267 314 411 479 522-523 536}}
+    {output 1270 regs_cfg {6 57 79 106 124 136 147 154 190 232-234 236-237 252-253 255 285 328 332 396 480}}
+    {output 1275 regs_cfg {81 153 168 216 250 272 364}}
+    {output 1280 regs_cfg {40 80 91-92 94 241 251 271 282 313 472-473}}
+    {output 1285 regs_cfg {477 504 540}}
+    {output 1290 regs_cfg {90 120-121 155-156 185 249 281}}
+    {output 1295 regs_cfg {73 75 88-89 93 107 248}}
+    {output 1300 regs_cfg {5 56}}
+    {output 1305 regs_cfg {152 312}}
+    {output 1315 regs_cfg {74 105 280}}
+    {output 1320 regs_cfg {72 104}}
+    {output 1325 regs_cfg {76}}
+    {output 1335 regs_cfg {4}}
     {output 1375 regs_cfg {3}}
-    {output 1730 regs_cfg {1-2}}
-    {output 1050 regs_cfg_live {7 12 15}}
-    {output 1055 regs_cfg_live {4-5 10 13 22-23 28 30-31}}
+    {output 1750 regs_cfg {1-2}}
+    {output 1050 regs_cfg_live {7 15}}
+    {output 1055 regs_cfg_live {4-5 10 12-13 22-23 28 30-31}}
     {output 1060 regs_cfg_live {2 20-21 29}}
     {output 1080 regs_cfg_live {14}}
-    {output 1085 regs_cfg_live {0-1 3 6 8-9 11 17-18 25-27 44-45 47}}
-    {output 1090 regs_cfg_live {16 19 24 36 39 54 62}}
-    {output 1095 regs_cfg_live {34 37 42 52-53 55 60-61 63}}
-    {output 1120 regs_cfg_live {38 40 43 46 57-59}}
-    {output 1125 regs_cfg_live {32-33 35 41 48-51 56}}
-    {output 1265 regs_cfg_live {69}}
-    {output 1290 regs_cfg_live {67}}
-    {output 1295 regs_cfg_live {70}}
-    {output 1310 regs_cfg_live {64}}
-    {output 1315 regs_cfg_live {65}}
-    {output 1345 regs_cfg_live {68}}
-    {output 1370 regs_cfg_live {66}}
-    {output 740 regs_err_ctrl {18 20}}
-    {output 775 regs_err_ctrl {16}}
-    {output 780 regs_err_ctrl {21}}
-    {output 805 regs_err_ctrl {27}}
-    {output 810 regs_err_ctrl {19 25}}
-    {output 815 regs_err_ctrl {23-24 30}}
-    {output 825 regs_err_ctrl {22 26}}
-    {output 845 regs_err_ctrl {29}}
-    {output 860 regs_err_ctrl {28}}
-    {output 865 regs_err_ctrl {14}}
-    {output 915 regs_err_ctrl {15}}
+    {output 1085 regs_cfg_live {0-1 3 6 8-9 11 18 25-27 47}}
+    {output 1090 regs_cfg_live {16-17 19 24 36 39 44-45 54 62-63}}
+    {output 1095 regs_cfg_live {34 37 42 52-53 55 60-61}}
+    {output 1120 regs_cfg_live {38 40-41 43 46 57-58}}
+    {output 1125 regs_cfg_live {32-33 35 48-51 56 59}}
+    {output 1270 regs_cfg_live {69}}
+    {output 1285 regs_cfg_live {67}}
+    {output 1290 regs_cfg_live {70}}
+    {output 1305 regs_cfg_live {64}}
+    {output 1320 regs_cfg_live {65}}
+    {output 1350 regs_cfg_live {68}}
+    {output 1375 regs_cfg_live {66}}
+    {output 770 regs_err_ctrl {16}}
+    {output 775 regs_err_ctrl {26}}
+    {output 780 regs_err_ctrl {23 25 29}}
+    {output 785 regs_err_ctrl {20 28}}
+    {output 795 regs_err_ctrl {21}}
+    {output 800 regs_err_ctrl {22 24 27}}
+    {output 815 regs_err_ctrl {18 30}}
+    {output 825 regs_err_ctrl {19}}
+    {output 905 regs_err_ctrl {15}}
+    {output 950 regs_err_ctrl {14}}
     {output 990 regs_err_ctrl {0}}
-    {output 1135 regs_err_ctrl {3}}
-    {output 1140 regs_err_ctrl {1 10 13}}
-    {output 1145 regs_err_ctrl {6 8}}
-    {output 1150 regs_err_ctrl {2 4 9}}
-    {output 1165 regs_err_ctrl {11-12}}
-    {output 1180 regs_err_ctrl {17}}
-    {output 1185 regs_err_ctrl {5 7}}
-    {output 545 regs_maint_cmd {1}}
-    {output 565 regs_maint_cmd {3}}
-    {output 570 regs_maint_cmd {0}}
-    {output 590 regs_maint_cmd {2}}
-    {output 760 regs_maint_cmd {64}}
+    {output 1085 regs_err_ctrl {3}}
+    {output 1120 regs_err_ctrl {1}}
+    {output 1125 regs_err_ctrl {9}}
+    {output 1130 regs_err_ctrl {6 8 11-13}}
+    {output 1150 regs_err_ctrl {2 4-5}}
+    {output 1155 regs_err_ctrl {7 10}}
+    {output 1215 regs_err_ctrl {17}}
+    {output 600 regs_maint_cmd {1}}
+    {output 615 regs_maint_cmd {3}}
+    {output 625 regs_maint_cmd {0}}
+    {output 645 regs_maint_cmd {2}}
+    {output 780 regs_maint_cmd {64}}
     {output 905 regs_maint_cmd {62}}
     {output 915 regs_maint_cmd {63}}
     {output 920 regs_maint_cmd {60-61}}
-    {output 955 regs_maint_cmd {33 41 47 49}}
-    {output 960 regs_maint_cmd {18-32 34-40 42-46 48 50-59}}
+    {output 955 regs_maint_cmd {22 43 58-59}}
+    {output 960 regs_maint_cmd {18-21 23-42 44-57}}
     {output 965 regs_maint_cmd {4-5}}
-    {output 975 regs_maint_cmd {10 17}}
-    {output 980 regs_maint_cmd {11-15}}
+    {output 975 regs_maint_cmd {10 13-15 17}}
+    {output 980 regs_maint_cmd {11-12}}
     {output 985 regs_maint_cmd {16}}
     {output 1170 regs_maint_cmd {9}}
-    {output 1180 regs_maint_cmd {7-8}}
-    {output 1185 regs_maint_cmd {6}}
-    {output 1575 regs_pipe_commit_req {}}
-    {output 620 regs_pred_force_clear {}}
+    {output 1175 regs_maint_cmd {8}}
+    {output 1180 regs_maint_cmd {6-7}}
+    {output 1520 regs_pipe_commit_req {}}
+    {output 610 regs_pred_force_clear {}}
+    {input 940 sampler_regs_drops {4}}
+    {input 945 sampler_regs_drops {15}}
+    {input 950 sampler_regs_drops {25}}
+    {input 955 sampler_regs_drops {9 13 18 27}}
+    {input 960 sampler_regs_drops {1}}
+    {input 965 sampler_regs_drops {3 19 24}}
+    {input 970 sampler_regs_drops {11 29}}
+    {input 980 sampler_regs_drops {26}}
+    {input 985 sampler_regs_drops {5 7 10}}
+    {input 990 sampler_regs_drops {2 14 23}}
+    {input 995 sampler_regs_drops {8 21 28 30}}
+    {input 1000 sampler_regs_drops {16-17}}
+    {input 1005 sampler_regs_drops {6 12 20 22}}
+    {input 1010 sampler_regs_drops {0 31}}
   }
   sfl_sampler {
-    {input 875 maint_sampler_rotate {}}
-    {input 880 pipe_sampler_access_p3 {52}}
-    {input 905 pipe_sampler_access_p3 {45 51}}
-    {input 930 pipe_sampler_access_p3 {46}}
-    {input 995 pipe_sampler_access_p3 {11-16 19-34}}
-    {input 1000 pipe_sampler_access_p3 {17-18}}
+    {input 700 maint_sampler_rotate {}}
+    {input 850 pipe_sampler_access_p3 {52}}
+    {input 885 pipe_sampler_access_p3 {45-46 51}}
+    {input 990 pipe_sampler_access_p3 {23-34}}
+    {input 995 pipe_sampler_access_p3 {11-22}}
     {input 1015 pipe_sampler_access_p3 {4-6 9-10}}
-    {input 1025 pipe_sampler_access_p3 {0-3}}
-    {input 1030 pipe_sampler_access_p3 {7}}
-    {input 1060 pipe_sampler_access_p3 {38 42}}
-    {input 1065 pipe_sampler_access_p3 {36-37 39-41 43-44}}
-    {input 1070 pipe_sampler_access_p3 {35}}
-    {input 1075 pipe_sampler_access_p3 {49-50}}
-    {input 1080 pipe_sampler_access_p3 {48}}
-    {input 1085 pipe_sampler_access_p3 {47}}
-    {input 1115 pipe_sampler_access_p3 {8}}
-    {input 1710 pipe_sampler_access_p3 {53}}
-    {input 975 pred_sampler_train_ready {}}
+    {input 1025 pipe_sampler_access_p3 {0-3 7}}
+    {input 1060 pipe_sampler_access_p3 {8 35-44}}
+    {input 1085 pipe_sampler_access_p3 {47-50}}
+    {input 1610 pipe_sampler_access_p3 {53}}
+    {input 980 pred_sampler_train_ready {}}
     {output 965 sampler_init_done {}}
     {output 785 sampler_pred_train {15}}
     {output 790 sampler_pred_train {0-6}}
     {output 845 sampler_pred_train {14 16}}
     {output 875 sampler_pred_train {13 17}}
     {output 900 sampler_pred_train {7-12}}
-    {output 930 sampler_pred_train {18}}
+    {output 940 sampler_pred_train {18}}
+    {output 970 sampler_regs_drops {31}}
+    {output 975 sampler_regs_drops {0 6 20 22}}
+    {output 980 sampler_regs_drops {12 16-17}}
+    {output 985 sampler_regs_drops {21 28 30}}
+    {output 990 sampler_regs_drops {2 8 14 23}}
+    {output 995 sampler_regs_drops {5 7 10}}
+    {output 1000 sampler_regs_drops {26}}
+    {output 1010 sampler_regs_drops {11 29}}
+    {output 1015 sampler_regs_drops {3 19 24}}
+    {output 1020 sampler_regs_drops {1}}
+    {output 1025 sampler_regs_drops {9 13 27}}
+    {output 1030 sampler_regs_drops {18 25}}
+    {output 1035 sampler_regs_drops {15}}
+    {output 1040 sampler_regs_drops {4}}
   }
   sfl_stash_rsp {
-    {input 250 cfg {1-2}}
+    {input 230 cfg {1-2}}
     {input 605 cfg {3}}
-    {input 645 cfg {4 41 504 508-509}}
-    {input 650 cfg {505}}
-    {input 655 cfg {74 136 157 248 360}}
-    {input 660 cfg {44 159}}
-    {input 665 cfg {75 78 249 312 428}}
-    {input 670 cfg {152-153 250-251 280 364 507 510}}
-    {input 675 cfg {40 42 48-49 51 154-156 171 232 264 424 506}}
-    {input 680 cfg {5 50 59 425}}
-    {input 685 cfg {45-46 57 72 76 137 158 314 361 427}}
-    {input 690 cfg {47 56 58 73 79 138 200-201 282 344 366-367 426 542}}
-    {input 695 cfg {77 160-161 189 281 284 313 345 362 365}}
-    {input 700 cfg {91 168-170 172 233 266 283 346 472 488-489 492}}
-    {input 705 cfg {60-61 64 95 258 265 297 300 456 541 544}}
-    {input 710 cfg {6 62 88 120 176 185 235 252 289 296 320 331 363}}
-    {input 715 cfg {65 82 89-90 121 162 184 350 382 475 523 543 545}}
-    {input 720 cfg {66 80 124 140-142 163 174 186 188 202 216-217 319 347 349 381 383 474 491}}
-    {input 725 cfg {123 190 218 225-226 234 298 378-380 437 490}}
-    {input 730 cfg {7 43 63 81 83 92 107 122 127 177 220-221 224 240 256 329-330 332 412 434 457 473}}
-    {input 735 cfg {94 129 143 173 178-179 238-239 257 259 299 302 315 321 328 351 353 376-377 411 435 440 458 528 536-537}}
-    {input 740 cfg {128 139 145-147 187 191 204 227 236-237 241 253-254 267 288 303-305 316 348 354 476 478 513 522 524 529-530 538 540}}
-    {input 745 cfg {104-105 125 144 148 219 223 269-270 285 287 318 322 352 433 511 520 526-527}}
-    {input 750 cfg {93 96 106 108 126 130 206-208 242 271 286 414 430 436 495 512 521}}
-    {input 755 cfg {97 109-112 192-193 205 209 255 273 290-291 370 408-409 413 415 431 460 464 497 525 531}}
-    {input 760 cfg {131 175 210-211 268 272 317 323 368 429 441 444 477 479}}
-    {input 765 cfg {113 195 301 392 410 462-463 466 480}}
-    {input 770 cfg {194 196 222 260-261 371 384-385 393 442 445 459 465}}
-    {input 775 cfg {132 197 203 274 447 461 493-494 496 498-499 539}}
-    {input 780 cfg {68 98-99 228 243 334-335 337 355 394 432 443 467}}
-    {input 785 cfg {10 14 18 22 26 30 38 244 293-294 336 514 533}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 67 180 395 416 446 448 547}}
-    {input 795 cfg {53 338 369 372 396 417 482 532}}
-    {input 800 cfg {114 164-165 292 373 397-398 451-452 481 546 548}}
-    {input 805 cfg {263 276-277 399 401}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 52 133-134 151 400 402 483}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 84-85 115-116 198 275 333 339 449 534}}
-    {input 820 cfg {69-70 100-101 181 245 340 535}}
-    {input 825 cfg {118-119 149 212 295 358 386 549}}
-    {input 830 cfg {54-55 86 182 246-247 403 418 516 550}}
-    {input 835 cfg {135 150 229 262 324-325 341 484 515}}
-    {input 840 cfg {71 166 213 306 343 357 450 470}}
-    {input 845 cfg {117 214 231 356 374 471 485 500-501 517}}
-    {input 850 cfg {103 167 199 309 438 453 468-469 518 771 775 803 807}}
-    {input 855 cfg {230 359 486-487 755 759 770 787 791 802}}
-    {input 860 cfg {307 388 643 647 754 786}}
-    {input 865 cfg {87 102 183 308 326 387 611 615 627 631 642}}
-    {input 870 cfg {310 375 454 519 563 567 579 583 595 599 626 659 663 691 695 707 711 723 727 739 743}}
-    {input 875 cfg {278 389 404 455 502 551 578 610 658 675 679 706 738}}
-    {input 880 cfg {279 421 439 503 562 568 570-571 573-577 580-582 594 600 602-603 605-609 612-614 674 690 696 698-699 701-705 708-710 722 728 730-731 733-737 740-742 760 762-763 765-769 772-774 792 794-795 797-801 804-806}}
-    {input 885 cfg {215 552 554-555 557-561 564-566 584 586-587 589-593 596-598 632 634-635 637-641 644-646 680 682-683 685-689 692-694 712 714-715 717-721 724-726 744 746-747 749-753 756-758 761 764 776 778-779 781-785 788-790 793 796}}
-    {input 890 cfg {342 405 420 616 618-619 621-625 628-630 633 636 745 748 777 780}}
-    {input 895 cfg {391 419 617 620 648 650-651 653-657 660-662}}
-    {input 900 cfg {327 569 572 601 604 649 652 664 666-667 669-673 676-678 697 700 729 732}}
-    {input 905 cfg {406 553 556 585 588 665 668 681 684 713 716}}
-    {input 910 cfg {423}}
-    {input 915 cfg {311 390}}
-    {input 920 cfg {422}}
-    {input 925 cfg {407}}
+    {input 645 cfg {4}}
+    {input 655 cfg {76}}
+    {input 665 cfg {72 74 104-105 280}}
+    {input 675 cfg {312}}
+    {input 680 cfg {5 56 152}}
+    {input 685 cfg {73 75 88-89 93 248}}
+    {input 690 cfg {90 107 120-121 155-156 249 281}}
+    {input 695 cfg {185 477 504 540}}
+    {input 700 cfg {40 80 91-92 241 282 313 472}}
+    {input 705 cfg {81 94 153 216 250-251 271-272 473}}
+    {input 710 cfg {6 79 106 124 136 154 168 190 232-234 252-253 255 285 328 364 396 480}}
+    {input 715 cfg {57 59-60 114 137 140 147 186 236-237 267 314 332 479 522-523}}
+    {input 720 cfg {58 78 82 95-97 129 172 184 188 202 284 286 288 334 411 474-475 505 536-537}}
+    {input 725 cfg {65 68 108 110 122-123 139 187 239-240 283 287 291 315 333 376 393 478}}
+    {input 730 cfg {7 41 67 77 83 125 138 169 171 191-192 217 220-222 235 238 242 254 299 363 377 392 491 507 509-510 520-521 524 538}}
+    {input 735 cfg {112 141 144-146 223 292 322 329 344-345 349 361-362 394 397-398 483 541}}
+    {input 740 cfg {63 98-99 109 111 113 158-159 170 189 200-201 208 218 264 335 360 378 399 440 446 542}}
+    {input 745 cfg {64 66 100 115 128 130-131 157 224 265 275 289-290 296 382-383 408 410 460 476 506}}
+    {input 750 cfg {43 61 69 101 143 174-175 203-204 266 268 273-274 297 320-321 323 331 384 409 412 416 427 432 445 456-457 481 511 525 527 539}}
+    {input 755 cfg {42 44 62 142 160 162 173 206 228 256 269-270 293 298 318 330 346 365-367 402 458 482 488-489 493 512 530}}
+    {input 760 cfg {161 176 205 225 348 380-381 441 447 490 494 528 543 546}}
+    {input 765 cfg {127 177 194 207 219 258 316 337-339 350-351 414-415 484 508 526 529 532 547-548}}
+    {input 770 cfg {48 70 84 209 257 259 276 336 379 395 403 417 428 433 462}}
+    {input 775 cfg {45 50 126 163 226 353-354 368-369 400 413 424-425 430-431 434 461}}
+    {input 780 cfg {52 86 102 229 260 301-302 319 347 352 435 442 444 459 513 533}}
+    {input 785 cfg {10 14 18 22 26 30 38 85 164 227 243-244 303-305 317 355 463-464 496 514}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 116 178 261 277 294 385 426 465 497-499 531}}
+    {input 795 cfg {46 87 117 195-196 300 386 401 406 429 448-451 534 544}}
+    {input 800 cfg {47 49 132 148 150 180-181 230 278 306 387 405 418 443 492 545}}
+    {input 805 cfg {54 179 193 210-213 295 307 370 407 549}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 53 118 133 165 197 263 373-374 550}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 51 182 404 419}}
+    {input 820 cfg {134 166 198 245 325 388-389 466-467 516 535}}
+    {input 825 cfg {151 199 214 231 324 326 356 372 495}}
+    {input 830 cfg {149 262 279 422 515}}
+    {input 835 cfg {55 71 420 423 468 551}}
+    {input 840 cfg {246 308 375 438 485 517}}
+    {input 845 cfg {371 436-437 469 487}}
+    {input 850 cfg {103 309 390 421 439 500-501}}
+    {input 855 cfg {119 167 470}}
+    {input 860 cfg {340 486 766-767 769 798-799 801}}
+    {input 865 cfg {183 215 327 341 358 454 638-639 641 750-751 753 772 782-783 785 804}}
+    {input 870 cfg {247 357 622-623 625 644 756 788}}
+    {input 875 cfg {310 502 559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
+    {input 880 cfg {135 343 452 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
+    {input 885 cfg {453 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
+    {input 890 cfg {518 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
+    {input 895 cfg {311 391 455 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
+    {input 900 cfg {359 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
+    {input 905 cfg {342 552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
+    {input 915 cfg {503}}
+    {input 920 cfg {471}}
+    {input 925 cfg {519}}
     {input 940 cfg {0}}
     {input 1030 data_rsp_push_p5 {520-532}}
-    {input 1095 data_rsp_push_p5 {533}}
-    {input 1470 data_rsp_push_p5 {478}}
-    {input 1475 data_rsp_push_p5 {7}}
-    {input 1480 data_rsp_push_p5 {513 515}}
-    {input 1485 data_rsp_push_p5 {311 319 460 475 486 514}}
-    {input 1490 data_rsp_push_p5 {6 266 270 273 402 406 414 453}}
-    {input 1495 data_rsp_push_p5 {2 251 265 268-269 271-272 280 288 295 303 320 393 396 400-401 403 449 467 473 477 492 496 502 504}}
-    {input 1500 data_rsp_push_p5 {201 392 394 397-399 408 450-452 454 465 468 472 476 485 488-489 497 501 505 509 516-519}}
-    {input 1505 data_rsp_push_p5 {202 204-205 241 249-250 257 260-262 267 274 289 300 304 306 463 470 511}}
-    {input 1510 data_rsp_push_p5 {207-209 243 258 298 302 326 405 407 409 411 415 418 421-422 431 434 439 441 443 447}}
-    {input 1515 data_rsp_push_p5 {0 200 206 210 218-219 224 259 305 327 395 424 455 474 493 510}}
-    {input 1520 data_rsp_push_p5 {3 139 149 184 195 225 264 307-310 313-315 317-318 404 410 412-413 416-417 457 464 482 490 498 506}}
-    {input 1525 data_rsp_push_p5 {8-10 12 14-15 68 73-74 76 79-80 82 125 136-138 140-142 144-146 229 254-255 316 389 419-420 425-426 428 440 459 512}}
-    {input 1530 data_rsp_push_p5 {13 16-18 67 69-70 77-78 81 91-93 121 123-124 143 164 203 212 222 227 235 237 242 244-247 252-253 256 329 340 386 388 390 436-438 442 444 446 448 461 471 479-481 483-484 487 491 494-495 499 503 507}}
-    {input 1535 data_rsp_push_p5 {1 4 71-72 94 103 109 118 153 157 168 185 199 217 248 263 330 333-334 363 371 433 445 462 466 469 500 508}}
-    {input 1540 data_rsp_push_p5 {11 19 22 24 31 34-35 37 48 58 60-63 85-88 90 97 100-102 112 116-117 119 122 128 131-134 152 176 211 213-216 220-221 223 226 228 230-234 236 238-240 277-279 282-287 292-294 297 299 301 323-325 332 335-337 353 355 379 385 387 423 427 429-430 432 435 456 458}}
-    {input 1545 data_rsp_push_p5 {25 40 56 99 130 156 161 167 169-170 198 275-276 281 290-291 296 312 321-322 328 338-339 344-345 359}}
-    {input 1550 data_rsp_push_p5 {5 65-66}}
-    {input 1555 data_rsp_push_p5 {84 147-148 154-155 162 183 186-188 361}}
-    {input 1560 data_rsp_push_p5 {150-151 163 173 177-182 192-194 196-197 346-349 362 364 377-378 380}}
-    {input 1565 data_rsp_push_p5 {38-39 43 47 111 127 165-166 171-172}}
-    {input 1570 data_rsp_push_p5 {20-21 23 26-30 32-33 36 41-42 44-46 49-50 52-55 57 59 64 174 190-191 331 342-343 351 357-358 366-369 374 384 391}}
-    {input 1575 data_rsp_push_p5 {51 75 83 96 126 129 158-160 175 341 350 352 354 356 360 365 370 372-373 375-376 381-383}}
-    {input 1580 data_rsp_push_p5 {89 98 104 110 120 135 189}}
-    {input 1585 data_rsp_push_p5 {95}}
-    {input 1590 data_rsp_push_p5 {105-108 113-115}}
-    {input 880 data_rsp_push_valid_p5 {}}
+    {input 1090 data_rsp_push_p5 {533}}
+    {input 1495 data_rsp_push_p5 {5}}
+    {input 1500 data_rsp_push_p5 {6-7 372 377}}
+    {input 1505 data_rsp_push_p5 {392 449}}
+    {input 1510 data_rsp_push_p5 {144 274 315 320 338 353 368 373 384 399 420 433 452}}
+    {input 1515 data_rsp_push_p5 {0 306 335 436 451 454}}
+    {input 1520 data_rsp_push_p5 {289 304 314 328 330 334 361 396 418 423 434 439}}
+    {input 1525 data_rsp_push_p5 {4 137-138 146 206-207 270-271 273 329 332-333 336-337 363 365 367 374 381 393 400 453}}
+    {input 1530 data_rsp_push_p5 {136 205 209 259 305 380 397-398 401-402 424 438}}
+    {input 1535 data_rsp_push_p5 {8 142 200 258 264-266 268-269 272 275 308-309 311 362 366 371 375 378-379 382-383 394-395 403 406 408 412 425-426 428 440-442 445 448}}
+    {input 1540 data_rsp_push_p5 {65 67-68 122 140-141 143 145 154 162 204 208 210 214 245 260 276 290-291 307 310 313 316-319 340 370 390 407 409-411 413 421-422 427 431 437 443-444 516}}
+    {input 1545 data_rsp_push_p5 {51 55 118 128 201 222-225 237-240 253-255 262 322 339 344 354-355 359 385-386 404-405 414-417 419 429-430 432 435 446-447 455 467 482 498 515}}
+    {input 1550 data_rsp_push_p5 {9-10 13 17-18 78 81 97 112 114-115 139 171 267 331 376 450 479 494 510 513-514 519}}
+    {input 1555 data_rsp_push_p5 {2 12 14-16 50 52-54 66 69-70 72-74 76-77 79-80 155-156 170 186-187 202 220 233 257 261 277 281 285 288 292-293 297 299 312 321 341-343 346 349-351 358 364 389 391 464 471-472 475 480 491 517}}
+    {input 1560 data_rsp_push_p5 {1 49 117 124 159 167 175-176 235 251 278-280 282-284 286-287 294-295 298 300-303 325-326 345 347-348 352 360 369 457 476 486-487 490 495 502-503 506-507 511 518}}
+    {input 1565 data_rsp_push_p5 {56 71 82 113 116 119 121 123 125-127 149-152 158 161 164 166 174 178 180-184 188 190-192 195 197-199 213 218-219 227-228 243 248-249 296 323-324 458 460-461 465}}
+    {input 1570 data_rsp_push_p5 {28 44 83 130 147-148 153 157 160 163 165 168-169 172-173 177 179 185 189 193-194 196 203 217 232 234 250 263 327 485 497 501}}
+    {input 1575 data_rsp_push_p5 {60 230-231 456 469-470 474 484 489 500 505}}
+    {input 1580 data_rsp_push_p5 {11 25 29 40 43 59 84 87-88 98-99 108-110 129 211 215 226 229 241-242 246 387-388 463 488 492-493 496}}
+    {input 1585 data_rsp_push_p5 {85 92 101 111 131 134 256 356-357 473 477-478 504 508-509 512}}
+    {input 1590 data_rsp_push_p5 {3 19 21 34-36 38 64 86 90-91 93-96 100 102-103 132-133 459 462 466 468 481 483 499}}
+    {input 1595 data_rsp_push_p5 {20 22-24 26-27 30-31 33 37 39 41 45-46 48 57-58 61 75 89 104-107 120 135 212 216 221 236 244 247 252}}
+    {input 1600 data_rsp_push_p5 {42 62-63}}
+    {input 1610 data_rsp_push_p5 {32 47}}
+    {input 875 data_rsp_push_valid_p5 {}}
     {input 955 mshr_rsp_fill_push {533}}
     {input 1015 mshr_rsp_fill_push {0-532}}
     {input 845 mshr_rsp_fill_push_valid {}}
@@ -1408,97 +1486,95 @@ set unit_port_budgets {
     {input 705 pipe_rsp_partition_p1 {1}}
     {input 735 pipe_rsp_partition_p1 {2}}
     {input 755 pipe_rsp_partition_p1 {3}}
-    {input 1365 pipe_rsp_slot_release_p3 {}}
-    {input 1195 pipe_rsp_slot_reserve_p0 {}}
-    {output 1040 rsp_err_event {10 19 21-23 25-26 29 31 38-67 70 72-73 76-78}}
-    {output 1050 rsp_err_event {12-16 20 68-69 71 74-75}}
-    {output 1055 rsp_err_event {24 27 33 37}}
-    {output 1070 rsp_err_event {11 17-18 36}}
-    {output 1075 rsp_err_event {28 34}}
-    {output 1080 rsp_err_event {0}}
-    {output 1085 rsp_err_event {30}}
-    {output 1100 rsp_err_event {32 35}}
-    {output 1120 rsp_err_event {1}}
-    {output 1400 rsp_err_event {81}}
-    {output 1435 rsp_err_event {82}}
-    {output 1440 rsp_err_event {83}}
-    {output 1445 rsp_err_event {79}}
-    {output 1525 rsp_err_event {80}}
-    {output 1530 rsp_err_event {6}}
-    {output 1550 rsp_err_event {4}}
-    {output 1560 rsp_err_event {9}}
-    {output 1585 rsp_err_event {2}}
-    {output 1635 rsp_err_event {3 5 7-8}}
-    {output 460 rsp_hit_slot_freed {}}
+    {input 1350 pipe_rsp_slot_release_p3 {}}
+    {input 1230 pipe_rsp_slot_reserve_p0 {}}
+    {output 1035 rsp_err_event {11}}
+    {output 1040 rsp_err_event {33 63}}
+    {output 1050 rsp_err_event {15 29 34-36 42}}
+    {output 1055 rsp_err_event {0 6-7 10 16-17 19-21 23 25-27 40-41 44-45 58-59 61 64 81 83}}
+    {output 1060 rsp_err_event {14 46-50 57 60 62 65-66 72 75-77 82}}
+    {output 1065 rsp_err_event {18 24}}
+    {output 1070 rsp_err_event {13 28 51-56 67-70 73-74}}
+    {output 1075 rsp_err_event {8-9 12 22 43 84}}
+    {output 1080 rsp_err_event {71 78-80}}
+    {output 1085 rsp_err_event {32}}
+    {output 1095 rsp_err_event {37-39}}
+    {output 1100 rsp_err_event {31}}
+    {output 1110 rsp_err_event {30}}
+    {output 1465 rsp_err_event {89}}
+    {output 1495 rsp_err_event {88}}
+    {output 1500 rsp_err_event {87}}
+    {output 1505 rsp_err_event {85}}
+    {output 1540 rsp_err_event {4-5}}
+    {output 1565 rsp_err_event {86}}
+    {output 1570 rsp_err_event {1 3}}
+    {output 1575 rsp_err_event {2}}
+    {output 475 rsp_hit_slot_freed {}}
     {output 925 rsp_mshr_fill_freed {}}
     {output 1020 rsp_pipe_partition_p1 {3}}
     {output 1040 rsp_pipe_partition_p1 {2}}
     {output 1070 rsp_pipe_partition_p1 {1}}
     {output 1110 rsp_pipe_partition_p1 {0}}
-    {output 1365 rsp_pipe_slot_available {}}
+    {output 1415 rsp_pipe_slot_available {}}
   }
   sfl_tag_pipe {
-    {input 250 cfg {1-2}}
+    {input 230 cfg {1-2}}
     {input 605 cfg {3}}
-    {input 645 cfg {4 41 504 508-509}}
-    {input 650 cfg {505}}
-    {input 655 cfg {74 136 157 248 360}}
-    {input 660 cfg {44 159}}
-    {input 665 cfg {75 78 249 312 428}}
-    {input 670 cfg {152-153 250-251 280 364 507 510}}
-    {input 675 cfg {40 42 48-49 51 154-156 171 232 264 424 506}}
-    {input 680 cfg {5 50 59 425}}
-    {input 685 cfg {45-46 57 72 76 137 158 314 361 427}}
-    {input 690 cfg {47 56 58 73 79 138 200-201 282 344 366-367 426 542}}
-    {input 695 cfg {77 160-161 189 281 284 313 345 362 365}}
-    {input 700 cfg {91 168-170 172 233 266 283 346 472 488-489 492}}
-    {input 705 cfg {60-61 64 95 258 265 297 300 456 541 544}}
-    {input 710 cfg {6 62 88 120 176 185 235 252 289 296 320 331 363}}
-    {input 715 cfg {65 82 89-90 121 162 184 350 382 475 523 543 545}}
-    {input 720 cfg {66 80 124 140-142 163 174 186 188 202 216-217 319 347 349 381 383 474 491}}
-    {input 725 cfg {123 190 218 225-226 234 298 378-380 437 490}}
-    {input 730 cfg {7 43 63 81 83 92 107 122 127 177 220-221 224 240 256 329-330 332 412 434 457 473}}
-    {input 735 cfg {94 129 143 173 178-179 238-239 257 259 299 302 315 321 328 351 353 376-377 411 435 440 458 528 536-537}}
-    {input 740 cfg {128 139 145-147 187 191 204 227 236-237 241 253-254 267 288 303-305 316 348 354 476 478 513 522 524 529-530 538 540}}
-    {input 745 cfg {104-105 125 144 148 219 223 269-270 285 287 318 322 352 433 511 520 526-527}}
-    {input 750 cfg {93 96 106 108 126 130 206-208 242 271 286 414 430 436 495 512 521}}
-    {input 755 cfg {97 109-112 192-193 205 209 255 273 290-291 370 408-409 413 415 431 460 464 497 525 531}}
-    {input 760 cfg {131 175 210-211 268 272 317 323 368 429 441 444 477 479}}
-    {input 765 cfg {113 195 301 392 410 462-463 466 480}}
-    {input 770 cfg {194 196 222 260-261 371 384-385 393 442 445 459 465}}
-    {input 775 cfg {132 197 203 274 447 461 493-494 496 498-499 539}}
-    {input 780 cfg {68 98-99 228 243 334-335 337 355 394 432 443 467}}
-    {input 785 cfg {10 14 18 22 26 30 38 244 293-294 336 514 533}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 67 180 395 416 446 448 547}}
-    {input 795 cfg {53 338 369 372 396 417 482 532}}
-    {input 800 cfg {114 164-165 292 373 397-398 451-452 481 546 548}}
-    {input 805 cfg {263 276-277 399 401}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 52 133-134 151 400 402 483}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 84-85 115-116 198 275 333 339 449 534}}
-    {input 820 cfg {69-70 100-101 181 245 340 535}}
-    {input 825 cfg {118-119 149 212 295 358 386 549}}
-    {input 830 cfg {54-55 86 182 246-247 403 418 516 550}}
-    {input 835 cfg {135 150 229 262 324-325 341 484 515}}
-    {input 840 cfg {71 166 213 306 343 357 450 470}}
-    {input 845 cfg {117 214 231 356 374 471 485 500-501 517}}
-    {input 850 cfg {103 167 199 309 438 453 468-469 518 771 775 803 807}}
-    {input 855 cfg {230 359 486-487 755 759 770 787 791 802}}
-    {input 860 cfg {307 388 643 647 754 786}}
-    {input 865 cfg {87 102 183 308 326 387 611 615 627 631 642}}
-    {input 870 cfg {310 375 454 519 563 567 579 583 595 599 626 659 663 691 695 707 711 723 727 739 743}}
-    {input 875 cfg {278 389 404 455 502 551 578 610 658 675 679 706 738}}
-    {input 880 cfg {279 421 439 503 562 568 570-571 573-577 580-582 594 600 602-603 605-609 612-614 674 690 696 698-699 701-705 708-710 722 728 730-731 733-737 740-742 760 762-763 765-769 772-774 792 794-795 797-801 804-806}}
-    {input 885 cfg {215 552 554-555 557-561 564-566 584 586-587 589-593 596-598 632 634-635 637-641 644-646 680 682-683 685-689 692-694 712 714-715 717-721 724-726 744 746-747 749-753 756-758 761 764 776 778-779 781-785 788-790 793 796}}
-    {input 890 cfg {342 405 420 616 618-619 621-625 628-630 633 636 745 748 777 780}}
-    {input 895 cfg {391 419 617 620 648 650-651 653-657 660-662}}
-    {input 900 cfg {327 569 572 601 604 649 652 664 666-667 669-673 676-678 697 700 729 732}}
-    {input 905 cfg {406 553 556 585 588 665 668 681 684 713 716}}
-    {input 910 cfg {423}}
-    {input 915 cfg {311 390}}
-    {input 920 cfg {422}}
-    {input 925 cfg {407}}
+    {input 645 cfg {4}}
+    {input 655 cfg {76}}
+    {input 665 cfg {72 74 104-105 280}}
+    {input 675 cfg {312}}
+    {input 680 cfg {5 56 152}}
+    {input 685 cfg {73 75 88-89 93 248}}
+    {input 690 cfg {90 107 120-121 155-156 249 281}}
+    {input 695 cfg {185 477 504 540}}
+    {input 700 cfg {40 80 91-92 241 282 313 472}}
+    {input 705 cfg {81 94 153 216 250-251 271-272 473}}
+    {input 710 cfg {6 79 106 124 136 154 168 190 232-234 252-253 255 285 328 364 396 480}}
+    {input 715 cfg {57 59-60 114 137 140 147 186 236-237 267 314 332 479 522-523}}
+    {input 720 cfg {58 78 82 95-97 129 172 184 188 202 284 286 288 334 411 474-475 505 536-537}}
+    {input 725 cfg {65 68 108 110 122-123 139 187 239-240 283 287 291 315 333 376 393 478}}
+    {input 730 cfg {7 41 67 77 83 125 138 169 171 191-192 217 220-222 235 238 242 254 299 363 377 392 491 507 509-510 520-521 524 538}}
+    {input 735 cfg {112 141 144-146 223 292 322 329 344-345 349 361-362 394 397-398 483 541}}
+    {input 740 cfg {63 98-99 109 111 113 158-159 170 189 200-201 208 218 264 335 360 378 399 440 446 542}}
+    {input 745 cfg {64 66 100 115 128 130-131 157 224 265 275 289-290 296 382-383 408 410 460 476 506}}
+    {input 750 cfg {43 61 69 101 143 174-175 203-204 266 268 273-274 297 320-321 323 331 384 409 412 416 427 432 445 456-457 481 511 525 527 539}}
+    {input 755 cfg {42 44 62 142 160 162 173 206 228 256 269-270 293 298 318 330 346 365-367 402 458 482 488-489 493 512 530}}
+    {input 760 cfg {161 176 205 225 348 380-381 441 447 490 494 528 543 546}}
+    {input 765 cfg {127 177 194 207 219 258 316 337-339 350-351 414-415 484 508 526 529 532 547-548}}
+    {input 770 cfg {48 70 84 209 257 259 276 336 379 395 403 417 428 433 462}}
+    {input 775 cfg {45 50 126 163 226 353-354 368-369 400 413 424-425 430-431 434 461}}
+    {input 780 cfg {52 86 102 229 260 301-302 319 347 352 435 442 444 459 513 533}}
+    {input 785 cfg {10 14 18 22 26 30 38 85 164 227 243-244 303-305 317 355 463-464 496 514}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 116 178 261 277 294 385 426 465 497-499 531}}
+    {input 795 cfg {46 87 117 195-196 300 386 401 406 429 448-451 534 544}}
+    {input 800 cfg {47 49 132 148 150 180-181 230 278 306 387 405 418 443 492 545}}
+    {input 805 cfg {54 179 193 210-213 295 307 370 407 549}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 53 118 133 165 197 263 373-374 550}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 51 182 404 419}}
+    {input 820 cfg {134 166 198 245 325 388-389 466-467 516 535}}
+    {input 825 cfg {151 199 214 231 324 326 356 372 495}}
+    {input 830 cfg {149 262 279 422 515}}
+    {input 835 cfg {55 71 420 423 468 551}}
+    {input 840 cfg {246 308 375 438 485 517}}
+    {input 845 cfg {371 436-437 469 487}}
+    {input 850 cfg {103 309 390 421 439 500-501}}
+    {input 855 cfg {119 167 470}}
+    {input 860 cfg {340 486 766-767 769 798-799 801}}
+    {input 865 cfg {183 215 327 341 358 454 638-639 641 750-751 753 772 782-783 785 804}}
+    {input 870 cfg {247 357 622-623 625 644 756 788}}
+    {input 875 cfg {310 502 559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
+    {input 880 cfg {135 343 452 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
+    {input 885 cfg {453 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
+    {input 890 cfg {518 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
+    {input 895 cfg {311 391 455 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
+    {input 900 cfg {359 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
+    {input 905 cfg {342 552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
+    {input 915 cfg {503}}
+    {input 920 cfg {471}}
+    {input 925 cfg {519}}
     {input 940 cfg {0}}
-    {input 160 data_pipe_stall_req {}}
+    {input 180 data_pipe_stall_req {}}
     {input 810 ingress_pipe_op_p0 {145}}
     {input 855 ingress_pipe_op_p0 {146}}
     {input 910 ingress_pipe_op_p0 {58}}
@@ -1527,257 +1603,263 @@ set unit_port_budgets {
     {input 1220 ingress_pipe_op_p0 {69-71 78-81}}
     {input 1230 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {input 1265 ingress_pipe_op_p0 {64}}
-    {input 45 ingress_pipe_stall_req {}}
-    {input -5 maint_status {39}}
-    {input 875 maint_status {16 23}}
-    {input 880 maint_status {7 15 17 27}}
-    {input 885 maint_status {3}}
-    {input 890 maint_status {14}}
-    {input 895 maint_status {4 6 8 13}}
-    {input 900 maint_status {5 9}}
-    {input 905 maint_status {12}}
-    {input 910 maint_status {10-11 32}}
-    {input 915 maint_status {22 28}}
-    {input 920 maint_status {2}}
-    {input 930 maint_status {18 21 24}}
-    {input 935 maint_status {30}}
-    {input 940 maint_status {19 26 37}}
-    {input 945 maint_status {20 29}}
-    {input 950 maint_status {31}}
-    {input 955 maint_status {0 25}}
-    {input 960 maint_status {33 36}}
-    {input 975 maint_status {1 34}}
+    {input 60 ingress_pipe_stall_req {}}
+    {input 55 maint_status {39}}
+    {input 830 maint_status {19}}
+    {input 870 maint_status {26}}
+    {input 880 maint_status {29}}
+    {input 890 maint_status {23}}
+    {input 895 maint_status {6-8}}
+    {input 900 maint_status {9-12 14-16}}
+    {input 905 maint_status {13 17 22 24 32-33}}
+    {input 910 maint_status {18 20 27}}
+    {input 915 maint_status {30}}
+    {input 920 maint_status {3-5 35}}
+    {input 925 maint_status {2 25 28}}
+    {input 930 maint_status {21}}
+    {input 940 maint_status {1 31 37}}
+    {input 945 maint_status {0}}
+    {input 960 maint_status {34}}
+    {input 975 maint_status {36}}
     {input 980 maint_status {38}}
-    {input 985 maint_status {35}}
     {input 1000 maint_status {40}}
-    {input 35 mshr_pipe_free_count {1-2 4-5}}
-    {input 50 mshr_pipe_free_count {0}}
-    {input 55 mshr_pipe_free_count {6}}
-    {input 70 mshr_pipe_free_count {3}}
+    {input 20 mshr_pipe_free_count {6}}
+    {input 30 mshr_pipe_free_count {4}}
+    {input 35 mshr_pipe_free_count {2 5}}
+    {input 60 mshr_pipe_free_count {1 3}}
+    {input 80 mshr_pipe_free_count {0}}
     {input 870 mshr_pipe_free_index {4}}
     {input 875 mshr_pipe_free_index {5}}
     {input 905 mshr_pipe_free_index {3}}
     {input 935 mshr_pipe_free_index {0}}
     {input 955 mshr_pipe_free_index {2}}
     {input 965 mshr_pipe_free_index {1}}
-    {input 1020 mshr_pipe_join_ok_p3 {}}
-    {input 1420 mshr_pipe_lookup_p1 {7}}
-    {input 1425 mshr_pipe_lookup_p1 {4 8-10}}
-    {input 1430 mshr_pipe_lookup_p1 {0 5 13 15}}
-    {input 1435 mshr_pipe_lookup_p1 {2 11}}
-    {input 1440 mshr_pipe_lookup_p1 {1 3 12 14}}
-    {input 1455 mshr_pipe_lookup_p1 {6}}
-    {input 1725 mshr_pipe_lookup_p1 {16-17}}
-    {input 1745 mshr_pipe_lookup_p1 {18}}
-    {input 1810 mshr_pipe_lookup_p1 {21}}
-    {input 1815 mshr_pipe_lookup_p1 {19}}
-    {input 1850 mshr_pipe_lookup_p1 {20}}
-    {input 1900 mshr_pipe_lookup_p1 {22}}
-    {input 1375 part_flags {6}}
-    {input 1380 part_flags {9}}
-    {input 1385 part_flags {1 14}}
-    {input 1390 part_flags {10 13}}
-    {input 1395 part_flags {15}}
-    {input 1400 part_flags {8}}
-    {input 1405 part_flags {3}}
-    {input 1410 part_flags {2 5 7 11-12}}
-    {input 1430 part_flags {0 4}}
-    {input 1670 part_flags {41}}
-    {input 1675 part_flags {25}}
-    {input 1680 part_flags {47 63}}
-    {input 1685 part_flags {28 33 39 44 57}}
-    {input 1690 part_flags {31 43 61}}
-    {input 1695 part_flags {19 34-35 38 45 51 54}}
-    {input 1700 part_flags {18 27 29}}
-    {input 1705 part_flags {17 23 49}}
-    {input 1710 part_flags {22 36 50 55 59}}
-    {input 1715 part_flags {42 60}}
-    {input 1720 part_flags {26 52}}
-    {input 1725 part_flags {20 40 46}}
-    {input 1730 part_flags {24 30 53 62}}
-    {input 1735 part_flags {32 37}}
-    {input 1740 part_flags {58}}
-    {input 1745 part_flags {16}}
-    {input 1750 part_flags {21 56}}
-    {input 1760 part_flags {48}}
-    {output 180 pipe_data_cmd_p3 {64 66 68-73}}
-    {output 190 pipe_data_cmd_p3 {49-51 53 56-61 63 65 67 74}}
-    {output 215 pipe_data_cmd_p3 {52 54-55 62}}
-    {output 235 pipe_data_cmd_p3 {87}}
-    {output 255 pipe_data_cmd_p3 {33-40}}
-    {output 275 pipe_data_cmd_p3 {14 41-48}}
-    {output 285 pipe_data_cmd_p3 {76}}
-    {output 330 pipe_data_cmd_p3 {78}}
-    {output 340 pipe_data_cmd_p3 {75}}
-    {output 375 pipe_data_cmd_p3 {77}}
-    {output 405 pipe_data_cmd_p3 {22}}
-    {output 430 pipe_data_cmd_p3 {25 31}}
-    {output 450 pipe_data_cmd_p3 {21}}
-    {output 455 pipe_data_cmd_p3 {32}}
-    {output 460 pipe_data_cmd_p3 {23}}
-    {output 735 pipe_data_cmd_p3 {15}}
-    {output 755 pipe_data_cmd_p3 {24}}
-    {output 780 pipe_data_cmd_p3 {13}}
+    {input 965 mshr_pipe_join_ok_p3 {}}
+    {input 1405 mshr_pipe_lookup_p1 {7}}
+    {input 1410 mshr_pipe_lookup_p1 {4 8-10}}
+    {input 1415 mshr_pipe_lookup_p1 {0 13 15}}
+    {input 1420 mshr_pipe_lookup_p1 {2 5 11}}
+    {input 1425 mshr_pipe_lookup_p1 {1 3 12 14}}
+    {input 1440 mshr_pipe_lookup_p1 {6}}
+    {input 1665 mshr_pipe_lookup_p1 {16}}
+    {input 1705 mshr_pipe_lookup_p1 {17-18}}
+    {input 1750 mshr_pipe_lookup_p1 {19}}
+    {input 1765 mshr_pipe_lookup_p1 {21}}
+    {input 1805 mshr_pipe_lookup_p1 {20}}
+    {input 1835 mshr_pipe_lookup_p1 {22}}
+    {input 1240 part_flags {11}}
+    {input 1245 part_flags {12}}
+    {input 1255 part_flags {8}}
+    {input 1260 part_flags {9-10}}
+    {input 1265 part_flags {5}}
+    {input 1285 part_flags {13}}
+    {input 1295 part_flags {14}}
+    {input 1300 part_flags {0 6}}
+    {input 1305 part_flags {1 3}}
+    {input 1310 part_flags {2 4}}
+    {input 1325 part_flags {15}}
+    {input 1340 part_flags {7}}
+    {input 1495 part_flags {31}}
+    {input 1500 part_flags {30 63}}
+    {input 1505 part_flags {25 47}}
+    {input 1510 part_flags {49}}
+    {input 1515 part_flags {24 27 32-33 57}}
+    {input 1520 part_flags {17 29 41 59}}
+    {input 1525 part_flags {28 40 61}}
+    {input 1530 part_flags {26 39 43 45}}
+    {input 1535 part_flags {46 51}}
+    {input 1540 part_flags {16 23 38 44}}
+    {input 1545 part_flags {35 42 54 56}}
+    {input 1550 part_flags {19 34 48 60 62}}
+    {input 1555 part_flags {18}}
+    {input 1560 part_flags {36 53 55 58}}
+    {input 1565 part_flags {20 37 50}}
+    {input 1570 part_flags {21}}
+    {input 1575 part_flags {52}}
+    {input 1590 part_flags {22}}
+    {output 285 pipe_data_cmd_p3 {87}}
+    {output 295 pipe_data_cmd_p3 {14}}
+    {output 365 pipe_data_cmd_p3 {38-40}}
+    {output 370 pipe_data_cmd_p3 {33-37}}
+    {output 375 pipe_data_cmd_p3 {49-74}}
+    {output 395 pipe_data_cmd_p3 {41-48}}
+    {output 480 pipe_data_cmd_p3 {76}}
+    {output 485 pipe_data_cmd_p3 {78}}
+    {output 490 pipe_data_cmd_p3 {25 31}}
+    {output 505 pipe_data_cmd_p3 {23 75}}
+    {output 510 pipe_data_cmd_p3 {22}}
+    {output 520 pipe_data_cmd_p3 {77}}
+    {output 530 pipe_data_cmd_p3 {21}}
+    {output 535 pipe_data_cmd_p3 {32}}
+    {output 735 pipe_data_cmd_p3 {24}}
+    {output 765 pipe_data_cmd_p3 {15}}
+    {output 770 pipe_data_cmd_p3 {13}}
     {output 835 pipe_data_cmd_p3 {16}}
     {output 860 pipe_data_cmd_p3 {18}}
     {output 865 pipe_data_cmd_p3 {0 19}}
     {output 880 pipe_data_cmd_p3 {17}}
-    {output 885 pipe_data_cmd_p3 {20 81}}
-    {output 890 pipe_data_cmd_p3 {82}}
-    {output 895 pipe_data_cmd_p3 {79-80 83-85}}
+    {output 885 pipe_data_cmd_p3 {20 79-85}}
     {output 920 pipe_data_cmd_p3 {86}}
     {output 945 pipe_data_cmd_p3 {1-12}}
     {output 950 pipe_data_cmd_p3 {26-30}}
-    {output 650 pipe_err_event {53-55 57 60-67 70 72-73 76-78}}
-    {output 655 pipe_err_event {68 71 74-75}}
-    {output 665 pipe_err_event {56 58-59}}
-    {output 670 pipe_err_event {69}}
-    {output 695 pipe_err_event {1 38-44}}
-    {output 715 pipe_err_event {0 37}}
-    {output 725 pipe_err_event {45-52}}
-    {output 750 pipe_err_event {22}}
-    {output 780 pipe_err_event {23}}
-    {output 790 pipe_err_event {17}}
-    {output 830 pipe_err_event {12-16 19-20}}
-    {output 850 pipe_err_event {18}}
-    {output 860 pipe_err_event {10 21}}
-    {output 865 pipe_err_event {25}}
-    {output 870 pipe_err_event {24}}
-    {output 885 pipe_err_event {11}}
-    {output 965 pipe_err_event {29}}
-    {output 970 pipe_err_event {26 28 30-31}}
-    {output 985 pipe_err_event {27}}
-    {output 1000 pipe_err_event {32}}
-    {output 1005 pipe_err_event {33}}
-    {output 1110 pipe_err_event {34 36}}
-    {output 1130 pipe_err_event {35}}
-    {output 1310 pipe_err_event {6 83}}
-    {output 1315 pipe_err_event {9}}
-    {output 1320 pipe_err_event {8}}
-    {output 1325 pipe_err_event {3-4}}
-    {output 1350 pipe_err_event {7}}
-    {output 1380 pipe_err_event {5}}
-    {output 1465 pipe_err_event {80}}
-    {output 1475 pipe_err_event {79}}
-    {output 1485 pipe_err_event {2}}
-    {output 1490 pipe_err_event {82}}
-    {output 1675 pipe_err_event {81}}
-    {output 1375 pipe_ingress_hold {}}
-    {output 600 pipe_ingress_outcome_p3 {7}}
-    {output 605 pipe_ingress_outcome_p3 {6}}
-    {output 610 pipe_ingress_outcome_p3 {5}}
-    {output 615 pipe_ingress_outcome_p3 {10}}
-    {output 630 pipe_ingress_outcome_p3 {2}}
-    {output 645 pipe_ingress_outcome_p3 {4 9}}
-    {output 665 pipe_ingress_outcome_p3 {3}}
-    {output 675 pipe_ingress_outcome_p3 {1}}
-    {output 700 pipe_ingress_outcome_p3 {0}}
-    {output 760 pipe_ingress_outcome_p3 {8}}
-    {output 990 pipe_ingress_outcome_p3 {16}}
-    {output 1280 pipe_ingress_outcome_p3 {15}}
-    {output 1295 pipe_ingress_outcome_p3 {13}}
-    {output 1305 pipe_ingress_outcome_p3 {14}}
-    {output 1310 pipe_ingress_outcome_p3 {11-12}}
-    {output 310 pipe_maint_outcome_p3 {9 13 15}}
-    {output 315 pipe_maint_outcome_p3 {8 10-12}}
-    {output 320 pipe_maint_outcome_p3 {14}}
-    {output 375 pipe_maint_outcome_p3 {7}}
-    {output 460 pipe_maint_outcome_p3 {16}}
-    {output 465 pipe_maint_outcome_p3 {17}}
-    {output 640 pipe_maint_outcome_p3 {0}}
-    {output 710 pipe_maint_outcome_p3 {18}}
+    {output 600 pipe_err_event {59 61 81 83}}
+    {output 605 pipe_err_event {71 78-80}}
+    {output 610 pipe_err_event {63 82}}
+    {output 615 pipe_err_event {60}}
+    {output 620 pipe_err_event {62 64-70 72-73 75-77}}
+    {output 625 pipe_err_event {74}}
+    {output 635 pipe_err_event {48}}
+    {output 655 pipe_err_event {43 49-50 84}}
+    {output 665 pipe_err_event {44-47}}
+    {output 675 pipe_err_event {7}}
+    {output 685 pipe_err_event {51 56}}
+    {output 690 pipe_err_event {6}}
+    {output 695 pipe_err_event {58}}
+    {output 715 pipe_err_event {52-55 57}}
+    {output 735 pipe_err_event {28}}
+    {output 800 pipe_err_event {22 29}}
+    {output 810 pipe_err_event {18 24}}
+    {output 820 pipe_err_event {0 16-17 19-21 25-26}}
+    {output 835 pipe_err_event {23 27}}
+    {output 850 pipe_err_event {30}}
+    {output 870 pipe_err_event {31}}
+    {output 885 pipe_err_event {8-9}}
+    {output 890 pipe_err_event {10}}
+    {output 940 pipe_err_event {33}}
+    {output 950 pipe_err_event {37-38}}
+    {output 965 pipe_err_event {32}}
+    {output 970 pipe_err_event {34-36}}
+    {output 985 pipe_err_event {39}}
+    {output 1075 pipe_err_event {13}}
+    {output 1080 pipe_err_event {11 42}}
+    {output 1100 pipe_err_event {40-41}}
+    {output 1105 pipe_err_event {12 15}}
+    {output 1135 pipe_err_event {14}}
+    {output 1320 pipe_err_event {89}}
+    {output 1340 pipe_err_event {4}}
+    {output 1385 pipe_err_event {5}}
+    {output 1390 pipe_err_event {3}}
+    {output 1445 pipe_err_event {2}}
+    {output 1500 pipe_err_event {86}}
+    {output 1535 pipe_err_event {1}}
+    {output 1545 pipe_err_event {85 88}}
+    {output 1755 pipe_err_event {87}}
+    {output 1325 pipe_ingress_hold {}}
+    {output 615 pipe_ingress_outcome_p3 {9}}
+    {output 640 pipe_ingress_outcome_p3 {4-5}}
+    {output 660 pipe_ingress_outcome_p3 {7}}
+    {output 665 pipe_ingress_outcome_p3 {10}}
+    {output 680 pipe_ingress_outcome_p3 {6}}
+    {output 685 pipe_ingress_outcome_p3 {2}}
+    {output 690 pipe_ingress_outcome_p3 {3}}
+    {output 705 pipe_ingress_outcome_p3 {1}}
+    {output 735 pipe_ingress_outcome_p3 {0}}
+    {output 905 pipe_ingress_outcome_p3 {8}}
+    {output 1060 pipe_ingress_outcome_p3 {16}}
+    {output 1290 pipe_ingress_outcome_p3 {11}}
+    {output 1295 pipe_ingress_outcome_p3 {15}}
+    {output 1300 pipe_ingress_outcome_p3 {12}}
+    {output 1305 pipe_ingress_outcome_p3 {13-14}}
+    {output 305 pipe_maint_outcome_p3 {13}}
+    {output 310 pipe_maint_outcome_p3 {8-12}}
+    {output 320 pipe_maint_outcome_p3 {15}}
+    {output 330 pipe_maint_outcome_p3 {14}}
+    {output 415 pipe_maint_outcome_p3 {17}}
+    {output 480 pipe_maint_outcome_p3 {7}}
+    {output 535 pipe_maint_outcome_p3 {16}}
+    {output 715 pipe_maint_outcome_p3 {0 18}}
     {output 780 pipe_maint_outcome_p3 {1}}
     {output 800 pipe_maint_outcome_p3 {2}}
     {output 845 pipe_maint_outcome_p3 {3-6}}
-    {output 905 pipe_maint_outcome_p3 {19}}
-    {output 1580 pipe_mshr_check_p3 {0}}
-    {output 1600 pipe_mshr_check_p3 {6}}
-    {output 1605 pipe_mshr_check_p3 {25 32 36}}
-    {output 1610 pipe_mshr_check_p3 {24 31}}
-    {output 1615 pipe_mshr_check_p3 {1-3 22 30 42}}
-    {output 1620 pipe_mshr_check_p3 {4-5 9-10 12-14}}
-    {output 1625 pipe_mshr_check_p3 {7-8 11 15 18-19 28 33 35 37 40}}
-    {output 1630 pipe_mshr_check_p3 {17 21 26-27 39 41}}
-    {output 1635 pipe_mshr_check_p3 {16 20 29 34 38}}
-    {output 1640 pipe_mshr_check_p3 {23}}
-    {output 1725 pipe_mshr_check_p3 {47}}
-    {output 1755 pipe_mshr_check_p3 {46}}
-    {output 1760 pipe_mshr_check_p3 {48}}
-    {output 1790 pipe_mshr_check_p3 {44}}
-    {output 1800 pipe_mshr_check_p3 {45}}
-    {output 1840 pipe_mshr_check_p3 {43}}
-    {output 545 pipe_mshr_cmd_p3 {80}}
-    {output 615 pipe_mshr_cmd_p3 {75}}
-    {output 625 pipe_mshr_cmd_p3 {73 79}}
-    {output 630 pipe_mshr_cmd_p3 {76}}
-    {output 635 pipe_mshr_cmd_p3 {77}}
-    {output 640 pipe_mshr_cmd_p3 {78}}
-    {output 645 pipe_mshr_cmd_p3 {74}}
-    {output 735 pipe_mshr_cmd_p3 {22}}
-    {output 740 pipe_mshr_cmd_p3 {19}}
-    {output 745 pipe_mshr_cmd_p3 {18 20-21}}
+    {output 915 pipe_maint_outcome_p3 {19}}
+    {output 1630 pipe_mshr_check_p3 {0}}
+    {output 1655 pipe_mshr_check_p3 {25 32 36}}
+    {output 1660 pipe_mshr_check_p3 {6 22 24 30-31 42}}
+    {output 1675 pipe_mshr_check_p3 {2-3 9-10 12-15 18-19 27-28 33 35 37 39-41}}
+    {output 1680 pipe_mshr_check_p3 {1 5 7-8 11 17 21 26 29 34}}
+    {output 1685 pipe_mshr_check_p3 {4 16 20 23 38}}
+    {output 1780 pipe_mshr_check_p3 {47}}
+    {output 1810 pipe_mshr_check_p3 {48}}
+    {output 1840 pipe_mshr_check_p3 {45-46}}
+    {output 1845 pipe_mshr_check_p3 {44}}
+    {output 1895 pipe_mshr_check_p3 {43}}
+    {output 550 pipe_mshr_cmd_p3 {80}}
+    {output 695 pipe_mshr_cmd_p3 {75}}
+    {output 700 pipe_mshr_cmd_p3 {76}}
+    {output 705 pipe_mshr_cmd_p3 {77 79}}
+    {output 710 pipe_mshr_cmd_p3 {73}}
+    {output 725 pipe_mshr_cmd_p3 {78}}
+    {output 730 pipe_mshr_cmd_p3 {74}}
+    {output 735 pipe_mshr_cmd_p3 {18}}
+    {output 750 pipe_mshr_cmd_p3 {19 22}}
+    {output 755 pipe_mshr_cmd_p3 {20}}
+    {output 760 pipe_mshr_cmd_p3 {21}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
-    {output 960 pipe_mshr_cmd_p3 {25}}
-    {output 965 pipe_mshr_cmd_p3 {26}}
-    {output 970 pipe_mshr_cmd_p3 {23-24 27-29}}
+    {output 960 pipe_mshr_cmd_p3 {23-29}}
     {output 995 pipe_mshr_cmd_p3 {30}}
-    {output 1010 pipe_mshr_cmd_p3 {31-32}}
-    {output 1015 pipe_mshr_cmd_p3 {33-36}}
-    {output 1020 pipe_mshr_cmd_p3 {37-46 57}}
-    {output 1025 pipe_mshr_cmd_p3 {47-56 58-72}}
-    {output 1080 pipe_mshr_cmd_p3 {17}}
-    {output 970 pipe_mshr_lookup_p1 {24}}
-    {output 975 pipe_mshr_lookup_p1 {34}}
-    {output 985 pipe_mshr_lookup_p1 {14 35 42}}
-    {output 990 pipe_mshr_lookup_p1 {9 11 18 30}}
-    {output 995 pipe_mshr_lookup_p1 {22 28}}
-    {output 1000 pipe_mshr_lookup_p1 {17 32-33 37}}
-    {output 1005 pipe_mshr_lookup_p1 {25 49}}
-    {output 1010 pipe_mshr_lookup_p1 {41 46-47}}
-    {output 1015 pipe_mshr_lookup_p1 {12}}
-    {output 1020 pipe_mshr_lookup_p1 {10}}
-    {output 1025 pipe_mshr_lookup_p1 {8}}
-    {output 1030 pipe_mshr_lookup_p1 {19}}
-    {output 1035 pipe_mshr_lookup_p1 {16 20}}
-    {output 1050 pipe_mshr_lookup_p1 {38 43}}
-    {output 1075 pipe_mshr_lookup_p1 {13}}
-    {output 1095 pipe_mshr_lookup_p1 {27}}
-    {output 1100 pipe_mshr_lookup_p1 {21 29}}
-    {output 1110 pipe_mshr_lookup_p1 {45}}
-    {output 1115 pipe_mshr_lookup_p1 {31 44}}
-    {output 1120 pipe_mshr_lookup_p1 {26}}
-    {output 1125 pipe_mshr_lookup_p1 {36 48}}
-    {output 1130 pipe_mshr_lookup_p1 {40}}
-    {output 1140 pipe_mshr_lookup_p1 {15}}
-    {output 1170 pipe_mshr_lookup_p1 {39}}
-    {output 1175 pipe_mshr_lookup_p1 {23}}
-    {output 1200 pipe_mshr_lookup_p1 {50}}
+    {output 1015 pipe_mshr_cmd_p3 {57}}
+    {output 1020 pipe_mshr_cmd_p3 {31-56 58-72}}
+    {output 1075 pipe_mshr_cmd_p3 {17}}
+    {output 1015 pipe_mshr_lookup_p1 {11}}
+    {output 1020 pipe_mshr_lookup_p1 {31}}
+    {output 1025 pipe_mshr_lookup_p1 {34 42}}
+    {output 1030 pipe_mshr_lookup_p1 {35 38}}
+    {output 1035 pipe_mshr_lookup_p1 {24 28 44-45}}
+    {output 1040 pipe_mshr_lookup_p1 {33 41}}
+    {output 1045 pipe_mshr_lookup_p1 {30}}
+    {output 1050 pipe_mshr_lookup_p1 {12 32 39 46 48-49}}
+    {output 1055 pipe_mshr_lookup_p1 {9 13-15 25 27 36 40 47}}
+    {output 1060 pipe_mshr_lookup_p1 {19 29}}
+    {output 1065 pipe_mshr_lookup_p1 {8 20 26 37}}
+    {output 1070 pipe_mshr_lookup_p1 {18 22}}
+    {output 1075 pipe_mshr_lookup_p1 {16-17}}
+    {output 1080 pipe_mshr_lookup_p1 {43}}
+    {output 1085 pipe_mshr_lookup_p1 {21}}
+    {output 1090 pipe_mshr_lookup_p1 {10 23}}
+    {output 1215 pipe_mshr_lookup_p1 {50}}
     {output 1320 pipe_mshr_lookup_p1 {5}}
     {output 1325 pipe_mshr_lookup_p1 {4}}
     {output 1330 pipe_mshr_lookup_p1 {1}}
     {output 1335 pipe_mshr_lookup_p1 {3 6}}
     {output 1340 pipe_mshr_lookup_p1 {2 7}}
     {output 1345 pipe_mshr_lookup_p1 {0}}
-    {output 840 pipe_part_update_p3 {12-13}}
-    {output 860 pipe_part_update_p3 {15}}
-    {output 870 pipe_part_update_p3 {14}}
-    {output 890 pipe_part_update_p3 {16}}
-    {output 975 pipe_part_update_p3 {21}}
-    {output 1080 pipe_part_update_p3 {0}}
-    {output 1085 pipe_part_update_p3 {7-8}}
-    {output 1090 pipe_part_update_p3 {11}}
-    {output 1100 pipe_part_update_p3 {9-10}}
-    {output 1200 pipe_part_update_p3 {1}}
-    {output 1235 pipe_part_update_p3 {6}}
-    {output 1415 pipe_part_update_p3 {17}}
-    {output 1420 pipe_part_update_p3 {20}}
-    {output 1425 pipe_part_update_p3 {19}}
-    {output 1440 pipe_part_update_p3 {18}}
-    {output 1700 pipe_part_update_p3 {2}}
-    {output 1710 pipe_part_update_p3 {3 5}}
-    {output 1715 pipe_part_update_p3 {4}}
-    {output 685 pipe_pred_lookup_p1 {9-10}}
+    {output 985 pipe_part_update_p3 {46}}
+    {output 995 pipe_part_update_p3 {32 35}}
+    {output 1005 pipe_part_update_p3 {33-34}}
+    {output 1055 pipe_part_update_p3 {43}}
+    {output 1060 pipe_part_update_p3 {41 44-45}}
+    {output 1065 pipe_part_update_p3 {42 51}}
+    {output 1070 pipe_part_update_p3 {4 6}}
+    {output 1075 pipe_part_update_p3 {3 15}}
+    {output 1080 pipe_part_update_p3 {12 37}}
+    {output 1085 pipe_part_update_p3 {2 9 11}}
+    {output 1090 pipe_part_update_p3 {5 7 13 39-40}}
+    {output 1095 pipe_part_update_p3 {14 38}}
+    {output 1100 pipe_part_update_p3 {10}}
+    {output 1105 pipe_part_update_p3 {8}}
+    {output 1110 pipe_part_update_p3 {0}}
+    {output 1120 pipe_part_update_p3 {1}}
+    {output 1155 pipe_part_update_p3 {27}}
+    {output 1165 pipe_part_update_p3 {24 28}}
+    {output 1170 pipe_part_update_p3 {26}}
+    {output 1175 pipe_part_update_p3 {20}}
+    {output 1180 pipe_part_update_p3 {21}}
+    {output 1185 pipe_part_update_p3 {25}}
+    {output 1190 pipe_part_update_p3 {22}}
+    {output 1205 pipe_part_update_p3 {29}}
+    {output 1210 pipe_part_update_p3 {30}}
+    {output 1220 pipe_part_update_p3 {18-19}}
+    {output 1240 pipe_part_update_p3 {23 31}}
+    {output 1245 pipe_part_update_p3 {16}}
+    {output 1255 pipe_part_update_p3 {17}}
+    {output 1315 pipe_part_update_p3 {36}}
+    {output 1430 pipe_part_update_p3 {49}}
+    {output 1445 pipe_part_update_p3 {47}}
+    {output 1450 pipe_part_update_p3 {50}}
+    {output 1455 pipe_part_update_p3 {48}}
+    {output 685 pipe_pred_lookup_p1 {9}}
+    {output 695 pipe_pred_lookup_p1 {10}}
     {output 710 pipe_pred_lookup_p1 {8}}
     {output 985 pipe_pred_lookup_p1 {7}}
     {output 1020 pipe_pred_lookup_p1 {0-3}}
@@ -1789,67 +1871,61 @@ set unit_port_budgets {
     {output 1245 pipe_rsp_partition_p1 {2}}
     {output 1275 pipe_rsp_partition_p1 {1}}
     {output 1310 pipe_rsp_partition_p1 {0}}
-    {output 615 pipe_rsp_slot_release_p3 {}}
-    {output 785 pipe_rsp_slot_reserve_p0 {}}
-    {output 270 pipe_sampler_access_p3 {53}}
-    {output 865 pipe_sampler_access_p3 {8}}
-    {output 895 pipe_sampler_access_p3 {47}}
-    {output 900 pipe_sampler_access_p3 {48}}
-    {output 905 pipe_sampler_access_p3 {49-50}}
-    {output 915 pipe_sampler_access_p3 {35-37 40-41 43-44}}
-    {output 920 pipe_sampler_access_p3 {38-39 42}}
-    {output 950 pipe_sampler_access_p3 {7}}
-    {output 955 pipe_sampler_access_p3 {0-3}}
+    {output 630 pipe_rsp_slot_release_p3 {}}
+    {output 750 pipe_rsp_slot_reserve_p0 {}}
+    {output 375 pipe_sampler_access_p3 {53}}
+    {output 895 pipe_sampler_access_p3 {47-50}}
+    {output 920 pipe_sampler_access_p3 {8 35-44}}
+    {output 955 pipe_sampler_access_p3 {0-3 7}}
     {output 965 pipe_sampler_access_p3 {4-6 9-10}}
-    {output 985 pipe_sampler_access_p3 {11-34}}
-    {output 1050 pipe_sampler_access_p3 {46}}
-    {output 1075 pipe_sampler_access_p3 {45 51}}
-    {output 1100 pipe_sampler_access_p3 {52}}
-    {output 1250 pipe_stall {}}
-    {output -75 pipe_victim_req_p2 {196}}
-    {output 145 pipe_victim_req_p2 {197}}
+    {output 990 pipe_sampler_access_p3 {11-34}}
+    {output 1095 pipe_sampler_access_p3 {45-46 51}}
+    {output 1130 pipe_sampler_access_p3 {52}}
+    {output 1185 pipe_stall {}}
+    {output 15 pipe_victim_req_p2 {196}}
+    {output 250 pipe_victim_req_p2 {197}}
     {output 580 pipe_victim_req_p2 {195}}
-    {output 590 pipe_victim_req_p2 {194}}
-    {output 640 pipe_victim_req_p2 {193}}
-    {output 660 pipe_victim_req_p2 {192}}
-    {output 975 pipe_victim_req_p2 {10}}
-    {output 980 pipe_victim_req_p2 {11}}
-    {output 990 pipe_victim_req_p2 {5 13-15}}
-    {output 1000 pipe_victim_req_p2 {1-4 6 9 177 180}}
-    {output 1005 pipe_victim_req_p2 {0 7-8 12 181 189}}
-    {output 1010 pipe_victim_req_p2 {178-179 182 185-186 202}}
-    {output 1015 pipe_victim_req_p2 {176 183-184 188 190}}
-    {output 1020 pipe_victim_req_p2 {187}}
-    {output 1025 pipe_victim_req_p2 {191}}
-    {output 1055 pipe_victim_req_p2 {50}}
-    {output 1060 pipe_victim_req_p2 {62 86 92 130}}
-    {output 1065 pipe_victim_req_p2 {118 122 138 142 154 170}}
-    {output 1070 pipe_victim_req_p2 {38 74 110 114 126 134 146 150 158 166 174}}
-    {output 1080 pipe_victim_req_p2 {20 32 91 103-104}}
-    {output 1085 pipe_victim_req_p2 {26 44 56}}
-    {output 1090 pipe_victim_req_p2 {16 22 28 34 46 68 80 85 98 129 199}}
-    {output 1095 pipe_victim_req_p2 {35 40-41 43 52 58 61 64 79 89 100-101 106}}
-    {output 1100 pipe_victim_req_p2 {19 23 37 47 49 53 55 59 70 76 88 94 107 117 131 162}}
-    {output 1105 pipe_victim_req_p2 {17 25 29 31 39 65 71 73 97 119}}
-    {output 1110 pipe_victim_req_p2 {21 45 51 63 67 77 82-83 90 109 141 163}}
-    {output 1115 pipe_victim_req_p2 {33 36 42 54 57 69 102 105 108 111 113 115 121 123 137 139 145 151 161 169 171}}
-    {output 1120 pipe_victim_req_p2 {18 24 27 30 48 60 66 75 81 93 95 99 112 120 125 127-128 133 135 143 147 149 153 160 165 167}}
-    {output 1125 pipe_victim_req_p2 {72 116 124 140 155 157 159 175}}
-    {output 1130 pipe_victim_req_p2 {78 84 87 136 144 148 168 173 200-201}}
-    {output 1135 pipe_victim_req_p2 {132 164}}
-    {output 1140 pipe_victim_req_p2 {96}}
-    {output 1145 pipe_victim_req_p2 {156 198}}
-    {output 1150 pipe_victim_req_p2 {152 172}}
-    {output 435 pipe_wbb_alloc_p3 {40}}
-    {output 445 pipe_wbb_alloc_p3 {23}}
-    {output 450 pipe_wbb_alloc_p3 {16-22 24-39 41}}
-    {output 455 pipe_wbb_alloc_p3 {12-13}}
-    {output 460 pipe_wbb_alloc_p3 {14-15}}
-    {output 470 pipe_wbb_alloc_p3 {2-5}}
-    {output 475 pipe_wbb_alloc_p3 {8-11}}
-    {output 485 pipe_wbb_alloc_p3 {0-1 6-7}}
-    {output 610 pipe_wbb_alloc_p3 {54}}
-    {output 810 pipe_wbb_alloc_p3 {53}}
+    {output 915 pipe_victim_req_p2 {202}}
+    {output 950 pipe_victim_req_p2 {188}}
+    {output 960 pipe_victim_req_p2 {183}}
+    {output 965 pipe_victim_req_p2 {185}}
+    {output 970 pipe_victim_req_p2 {176-178 181-182 187}}
+    {output 980 pipe_victim_req_p2 {4 8 10 12 14-15}}
+    {output 985 pipe_victim_req_p2 {3 6-7 13 180 184 189-190}}
+    {output 990 pipe_victim_req_p2 {2 9 11 179 186 191}}
+    {output 995 pipe_victim_req_p2 {1}}
+    {output 1000 pipe_victim_req_p2 {0 5}}
+    {output 1050 pipe_victim_req_p2 {114 118 134 150}}
+    {output 1055 pipe_victim_req_p2 {50 122 138 158}}
+    {output 1060 pipe_victim_req_p2 {80 92 130 142 146 166 170}}
+    {output 1065 pipe_victim_req_p2 {38 44 126 154 174}}
+    {output 1070 pipe_victim_req_p2 {110}}
+    {output 1080 pipe_victim_req_p2 {20 32 49 62 91}}
+    {output 1085 pipe_victim_req_p2 {26 43 46 56 74 98 104 113 117 121 133 135}}
+    {output 1090 pipe_victim_req_p2 {16 28 34 40 52 58 79 86 107 115 119 157 163}}
+    {output 1095 pipe_victim_req_p2 {22 61 64 68 70 76 97 101 103 109 123 159 162 194}}
+    {output 1100 pipe_victim_req_p2 {19 37 55 73 85 145 165 169 173}}
+    {output 1105 pipe_victim_req_p2 {17 31 45 47 51 65 71 108 125 129 143 147 153 155 167 171}}
+    {output 1110 pipe_victim_req_p2 {21 23 25 35 39 41 57 59 63 67 69 82 102 106 112 116 120 127 131-132 149 151 175 201}}
+    {output 1115 pipe_victim_req_p2 {27 33 75 81 88 100 137 139 156 160 200}}
+    {output 1120 pipe_victim_req_p2 {18 29 53 72 94 161}}
+    {output 1125 pipe_victim_req_p2 {36 42 48 66 77 83 89 144 164}}
+    {output 1130 pipe_victim_req_p2 {24 60 87 111 124 128 141 152 168 172}}
+    {output 1135 pipe_victim_req_p2 {30 54 93 95 99 105 136 148}}
+    {output 1140 pipe_victim_req_p2 {78 90 193 199}}
+    {output 1145 pipe_victim_req_p2 {84}}
+    {output 1150 pipe_victim_req_p2 {96 140}}
+    {output 1160 pipe_victim_req_p2 {192}}
+    {output 1165 pipe_victim_req_p2 {198}}
+    {output 550 pipe_wbb_alloc_p3 {40}}
+    {output 565 pipe_wbb_alloc_p3 {21-39}}
+    {output 590 pipe_wbb_alloc_p3 {1 8 10-15 18-20}}
+    {output 600 pipe_wbb_alloc_p3 {9 16-17 41}}
+    {output 605 pipe_wbb_alloc_p3 {6-7}}
+    {output 620 pipe_wbb_alloc_p3 {2 5}}
+    {output 625 pipe_wbb_alloc_p3 {0 3-4}}
+    {output 715 pipe_wbb_alloc_p3 {54}}
+    {output 780 pipe_wbb_alloc_p3 {53}}
     {output 975 pipe_wbb_alloc_p3 {42}}
     {output 980 pipe_wbb_alloc_p3 {48}}
     {output 1000 pipe_wbb_alloc_p3 {50}}
@@ -1861,74 +1937,76 @@ set unit_port_budgets {
     {output 1050 pipe_wbb_alloc_p3 {45-46}}
     {output 900 pipe_wbb_lookup_p1 {2}}
     {output 910 pipe_wbb_lookup_p1 {0-1 3-7}}
-    {output 970 pipe_wbb_lookup_p1 {50}}
+    {output 965 pipe_wbb_lookup_p1 {50}}
     {output 1450 pipe_wbb_lookup_p1 {34}}
     {output 1455 pipe_wbb_lookup_p1 {39}}
-    {output 1460 pipe_wbb_lookup_p1 {31 33 38}}
-    {output 1465 pipe_wbb_lookup_p1 {48}}
+    {output 1460 pipe_wbb_lookup_p1 {31 33}}
+    {output 1465 pipe_wbb_lookup_p1 {38 48}}
     {output 1470 pipe_wbb_lookup_p1 {8 17 20 22-25 30 37 40 42 46}}
-    {output 1475 pipe_wbb_lookup_p1 {26 28-29 35 45}}
-    {output 1480 pipe_wbb_lookup_p1 {10 12 32 47}}
+    {output 1475 pipe_wbb_lookup_p1 {26 28-29 32 35 45}}
+    {output 1480 pipe_wbb_lookup_p1 {10 12 47}}
     {output 1485 pipe_wbb_lookup_p1 {16 21 27 43-44}}
     {output 1490 pipe_wbb_lookup_p1 {9}}
     {output 1495 pipe_wbb_lookup_p1 {13-14 18-19 41}}
     {output 1500 pipe_wbb_lookup_p1 {36 49}}
     {output 1505 pipe_wbb_lookup_p1 {11 15}}
-    {input 1125 pred_pipe_row_p2 {13}}
-    {input 1135 pred_pipe_row_p2 {10}}
-    {input 1155 pred_pipe_row_p2 {11}}
-    {input 1200 pred_pipe_row_p2 {12}}
+    {input 1215 pred_pipe_row_p2 {12}}
+    {input 1220 pred_pipe_row_p2 {13}}
+    {input 1345 pred_pipe_row_p2 {10-11}}
     {input 1355 pred_pipe_row_p2 {3-6}}
     {input 1395 pred_pipe_row_p2 {8-9}}
     {input 1405 pred_pipe_row_p2 {1-2 7}}
     {input 1420 pred_pipe_row_p2 {0}}
-    {input 720 pred_srrip_force {}}
-    {input 410 regs_pipe_commit_req {}}
+    {input 705 pred_srrip_force {}}
+    {input 460 regs_pipe_commit_req {}}
     {input 875 rsp_pipe_partition_p1 {0}}
     {input 910 rsp_pipe_partition_p1 {1}}
     {input 940 rsp_pipe_partition_p1 {2}}
     {input 960 rsp_pipe_partition_p1 {3}}
-    {input 615 rsp_pipe_slot_available {}}
-    {input 210 victim_pipe_result_p3 {4}}
-    {input 215 victim_pipe_result_p3 {5}}
-    {input 220 victim_pipe_result_p3 {2}}
-    {input 225 victim_pipe_result_p3 {8}}
-    {input 230 victim_pipe_result_p3 {7}}
-    {input 260 victim_pipe_result_p3 {6}}
+    {input 565 rsp_pipe_slot_available {}}
+    {input 165 victim_pipe_result_p3 {16}}
+    {input 170 victim_pipe_result_p3 {13 19}}
+    {input 175 victim_pipe_result_p3 {10}}
+    {input 190 victim_pipe_result_p3 {17-18}}
+    {input 200 victim_pipe_result_p3 {6-7 14}}
+    {input 205 victim_pipe_result_p3 {5 8}}
+    {input 215 victim_pipe_result_p3 {2 11-12 15}}
+    {input 220 victim_pipe_result_p3 {24}}
+    {input 225 victim_pipe_result_p3 {9}}
+    {input 230 victim_pipe_result_p3 {4}}
+    {input 950 victim_pipe_result_p3 {21}}
+    {input 955 victim_pipe_result_p3 {20 23}}
+    {input 1035 victim_pipe_result_p3 {0 22}}
     {input 1050 victim_pipe_result_p3 {1}}
-    {input 1065 victim_pipe_result_p3 {0}}
-    {input 1200 victim_pipe_result_p3 {3}}
-    {input 520 wake {3-4 6 19-20 22 35-36 38 51-52 54}}
-    {input 525 wake {5 12 21 28 37 44 53 60}}
-    {input 530 wake {14 16 24 30-32 46 48 55-56 62-64}}
-    {input 535 wake {7-8 10 13 15 17-18 23 25-26 29 33-34 39-42 45 47 50 57-58 61 65-66}}
-    {input 540 wake {9 11 27 43 49 59}}
-    {input 580 wake {118}}
-    {input 585 wake {116}}
-    {input 590 wake {84 115}}
-    {input 595 wake {67 76 78-79 85-86 99-100 117 119 121}}
-    {input 600 wake {77 80 83 101 120}}
-    {input 605 wake {70 87-88 108}}
-    {input 610 wake {68 89 102-104}}
-    {input 615 wake {69 71 73 75 81 94 96 105 110-112 114 127}}
-    {input 620 wake {74 92-93 95 109 113 122}}
-    {input 625 wake {72 90 97 106-107}}
-    {input 630 wake {91 124}}
-    {input 635 wake {98 128 130}}
-    {input 640 wake {82 125-126 129}}
-    {input 665 wake {123}}
-    {input 765 wake {1}}
-    {input 930 wake {2}}
-    {input 1520 wake {0}}
-    {input 5 wbb_pipe_free {17}}
-    {input 15 wbb_pipe_free {15-16 23}}
-    {input 25 wbb_pipe_free {22}}
-    {input 30 wbb_pipe_free {19 21}}
-    {input 35 wbb_pipe_free {12}}
-    {input 40 wbb_pipe_free {11 13}}
-    {input 50 wbb_pipe_free {20}}
-    {input 60 wbb_pipe_free {14}}
-    {input 80 wbb_pipe_free {18}}
+    {input 1220 victim_pipe_result_p3 {3}}
+    {input 465 wake {3-4 19-20 35-36 51-52}}
+    {input 470 wake {5-6 12 21-22 28 37-38 44 53-54 60}}
+    {input 475 wake {14 30 46 62}}
+    {input 480 wake {7-8 13 15-16 18 23-24 29 31-32 34 39-40 45 47-48 55-56 61 63-64}}
+    {input 485 wake {9-10 17 25-27 33 41-43 49-50 57-59 65-66}}
+    {input 490 wake {11}}
+    {input 520 wake {76 78}}
+    {input 525 wake {75 77}}
+    {input 530 wake {79 118-119 121}}
+    {input 535 wake {80 107-108 116 120}}
+    {input 540 wake {84 87-88 109-110 115 117}}
+    {input 545 wake {67 85-86 89 99-100 103-104}}
+    {input 550 wake {71 73 81 83 94 96 101 105 111-112 114 127}}
+    {input 555 wake {70 74 92-93 95 102 113 122}}
+    {input 560 wake {68-69 72 90 97 106}}
+    {input 565 wake {91 124}}
+    {input 570 wake {98 128-130}}
+    {input 575 wake {82 125-126}}
+    {input 600 wake {123}}
+    {input 705 wake {1}}
+    {input 910 wake {2}}
+    {input 1505 wake {0}}
+    {input 50 wbb_pipe_free {12}}
+    {input 60 wbb_pipe_free {13 23}}
+    {input 65 wbb_pipe_free {17}}
+    {input 70 wbb_pipe_free {14}}
+    {input 75 wbb_pipe_free {11 15-16 18-20 22}}
+    {input 80 wbb_pipe_free {21}}
     {input 790 wbb_pipe_free {3-4}}
     {input 795 wbb_pipe_free {5}}
     {input 800 wbb_pipe_free {2}}
@@ -1940,145 +2018,151 @@ set unit_port_budgets {
     {input 865 wbb_pipe_free {0}}
     {input 1230 wbb_pipe_lookup_p1 {0}}
     {input 1245 wbb_pipe_lookup_p1 {1}}
-    {input 1265 wbb_pipe_lookup_p1 {2}}
+    {input 1270 wbb_pipe_lookup_p1 {2}}
     {input 1305 wbb_pipe_lookup_p1 {3}}
     {input 1335 wbb_pipe_lookup_p1 {5}}
     {input 1370 wbb_pipe_lookup_p1 {4}}
     {input 1385 wbb_pipe_lookup_p1 {6}}
   }
   sfl_victim_sel {
-    {input 250 cfg {1-2}}
+    {input 230 cfg {1-2}}
     {input 605 cfg {3}}
-    {input 645 cfg {4 41 504 508-509}}
-    {input 650 cfg {505}}
-    {input 655 cfg {74 136 157 248 360}}
-    {input 660 cfg {44 159}}
-    {input 665 cfg {75 78 249 312 428}}
-    {input 670 cfg {152-153 250-251 280 364 507 510}}
-    {input 675 cfg {40 42 48-49 51 154-156 171 232 264 424 506}}
-    {input 680 cfg {5 50 59 425}}
-    {input 685 cfg {45-46 57 72 76 137 158 314 361 427}}
-    {input 690 cfg {47 56 58 73 79 138 200-201 282 344 366-367 426 542}}
-    {input 695 cfg {77 160-161 189 281 284 313 345 362 365}}
-    {input 700 cfg {91 168-170 172 233 266 283 346 472 488-489 492}}
-    {input 705 cfg {60-61 64 95 258 265 297 300 456 541 544}}
-    {input 710 cfg {6 62 88 120 176 185 235 252 289 296 320 331 363}}
-    {input 715 cfg {65 82 89-90 121 162 184 350 382 475 523 543 545}}
-    {input 720 cfg {66 80 124 140-142 163 174 186 188 202 216-217 319 347 349 381 383 474 491}}
-    {input 725 cfg {123 190 218 225-226 234 298 378-380 437 490}}
-    {input 730 cfg {7 43 63 81 83 92 107 122 127 177 220-221 224 240 256 329-330 332 412 434 457 473}}
-    {input 735 cfg {94 129 143 173 178-179 238-239 257 259 299 302 315 321 328 351 353 376-377 411 435 440 458 528 536-537}}
-    {input 740 cfg {128 139 145-147 187 191 204 227 236-237 241 253-254 267 288 303-305 316 348 354 476 478 513 522 524 529-530 538 540}}
-    {input 745 cfg {104-105 125 144 148 219 223 269-270 285 287 318 322 352 433 511 520 526-527}}
-    {input 750 cfg {93 96 106 108 126 130 206-208 242 271 286 414 430 436 495 512 521}}
-    {input 755 cfg {97 109-112 192-193 205 209 255 273 290-291 370 408-409 413 415 431 460 464 497 525 531}}
-    {input 760 cfg {131 175 210-211 268 272 317 323 368 429 441 444 477 479}}
-    {input 765 cfg {113 195 301 392 410 462-463 466 480}}
-    {input 770 cfg {194 196 222 260-261 371 384-385 393 442 445 459 465}}
-    {input 775 cfg {132 197 203 274 447 461 493-494 496 498-499 539}}
-    {input 780 cfg {68 98-99 228 243 334-335 337 355 394 432 443 467}}
-    {input 785 cfg {10 14 18 22 26 30 38 244 293-294 336 514 533}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 67 180 395 416 446 448 547}}
-    {input 795 cfg {53 338 369 372 396 417 482 532}}
-    {input 800 cfg {114 164-165 292 373 397-398 451-452 481 546 548}}
-    {input 805 cfg {263 276-277 399 401}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 52 133-134 151 400 402 483}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 84-85 115-116 198 275 333 339 449 534}}
-    {input 820 cfg {69-70 100-101 181 245 340 535}}
-    {input 825 cfg {118-119 149 212 295 358 386 549}}
-    {input 830 cfg {54-55 86 182 246-247 403 418 516 550}}
-    {input 835 cfg {135 150 229 262 324-325 341 484 515}}
-    {input 840 cfg {71 166 213 306 343 357 450 470}}
-    {input 845 cfg {117 214 231 356 374 471 485 500-501 517}}
-    {input 850 cfg {103 167 199 309 438 453 468-469 518 771 775 803 807}}
-    {input 855 cfg {230 359 486-487 755 759 770 787 791 802}}
-    {input 860 cfg {307 388 643 647 754 786}}
-    {input 865 cfg {87 102 183 308 326 387 611 615 627 631 642}}
-    {input 870 cfg {310 375 454 519 563 567 579 583 595 599 626 659 663 691 695 707 711 723 727 739 743}}
-    {input 875 cfg {278 389 404 455 502 551 578 610 658 675 679 706 738}}
-    {input 880 cfg {279 421 439 503 562 568 570-571 573-577 580-582 594 600 602-603 605-609 612-614 674 690 696 698-699 701-705 708-710 722 728 730-731 733-737 740-742 760 762-763 765-769 772-774 792 794-795 797-801 804-806}}
-    {input 885 cfg {215 552 554-555 557-561 564-566 584 586-587 589-593 596-598 632 634-635 637-641 644-646 680 682-683 685-689 692-694 712 714-715 717-721 724-726 744 746-747 749-753 756-758 761 764 776 778-779 781-785 788-790 793 796}}
-    {input 890 cfg {342 405 420 616 618-619 621-625 628-630 633 636 745 748 777 780}}
-    {input 895 cfg {391 419 617 620 648 650-651 653-657 660-662}}
-    {input 900 cfg {327 569 572 601 604 649 652 664 666-667 669-673 676-678 697 700 729 732}}
-    {input 905 cfg {406 553 556 585 588 665 668 681 684 713 716}}
-    {input 910 cfg {423}}
-    {input 915 cfg {311 390}}
-    {input 920 cfg {422}}
-    {input 925 cfg {407}}
+    {input 645 cfg {4}}
+    {input 655 cfg {76}}
+    {input 665 cfg {72 74 104-105 280}}
+    {input 675 cfg {312}}
+    {input 680 cfg {5 56 152}}
+    {input 685 cfg {73 75 88-89 93 248}}
+    {input 690 cfg {90 107 120-121 155-156 249 281}}
+    {input 695 cfg {185 477 504 540}}
+    {input 700 cfg {40 80 91-92 241 282 313 472}}
+    {input 705 cfg {81 94 153 216 250-251 271-272 473}}
+    {input 710 cfg {6 79 106 124 136 154 168 190 232-234 252-253 255 285 328 364 396 480}}
+    {input 715 cfg {57 59-60 114 137 140 147 186 236-237 267 314 332 479 522-523}}
+    {input 720 cfg {58 78 82 95-97 129 172 184 188 202 284 286 288 334 411 474-475 505 536-537}}
+    {input 725 cfg {65 68 108 110 122-123 139 187 239-240 283 287 291 315 333 376 393 478}}
+    {input 730 cfg {7 41 67 77 83 125 138 169 171 191-192 217 220-222 235 238 242 254 299 363 377 392 491 507 509-510 520-521 524 538}}
+    {input 735 cfg {112 141 144-146 223 292 322 329 344-345 349 361-362 394 397-398 483 541}}
+    {input 740 cfg {63 98-99 109 111 113 158-159 170 189 200-201 208 218 264 335 360 378 399 440 446 542}}
+    {input 745 cfg {64 66 100 115 128 130-131 157 224 265 275 289-290 296 382-383 408 410 460 476 506}}
+    {input 750 cfg {43 61 69 101 143 174-175 203-204 266 268 273-274 297 320-321 323 331 384 409 412 416 427 432 445 456-457 481 511 525 527 539}}
+    {input 755 cfg {42 44 62 142 160 162 173 206 228 256 269-270 293 298 318 330 346 365-367 402 458 482 488-489 493 512 530}}
+    {input 760 cfg {161 176 205 225 348 380-381 441 447 490 494 528 543 546}}
+    {input 765 cfg {127 177 194 207 219 258 316 337-339 350-351 414-415 484 508 526 529 532 547-548}}
+    {input 770 cfg {48 70 84 209 257 259 276 336 379 395 403 417 428 433 462}}
+    {input 775 cfg {45 50 126 163 226 353-354 368-369 400 413 424-425 430-431 434 461}}
+    {input 780 cfg {52 86 102 229 260 301-302 319 347 352 435 442 444 459 513 533}}
+    {input 785 cfg {10 14 18 22 26 30 38 85 164 227 243-244 303-305 317 355 463-464 496 514}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 116 178 261 277 294 385 426 465 497-499 531}}
+    {input 795 cfg {46 87 117 195-196 300 386 401 406 429 448-451 534 544}}
+    {input 800 cfg {47 49 132 148 150 180-181 230 278 306 387 405 418 443 492 545}}
+    {input 805 cfg {54 179 193 210-213 295 307 370 407 549}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 53 118 133 165 197 263 373-374 550}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 51 182 404 419}}
+    {input 820 cfg {134 166 198 245 325 388-389 466-467 516 535}}
+    {input 825 cfg {151 199 214 231 324 326 356 372 495}}
+    {input 830 cfg {149 262 279 422 515}}
+    {input 835 cfg {55 71 420 423 468 551}}
+    {input 840 cfg {246 308 375 438 485 517}}
+    {input 845 cfg {371 436-437 469 487}}
+    {input 850 cfg {103 309 390 421 439 500-501}}
+    {input 855 cfg {119 167 470}}
+    {input 860 cfg {340 486 766-767 769 798-799 801}}
+    {input 865 cfg {183 215 327 341 358 454 638-639 641 750-751 753 772 782-783 785 804}}
+    {input 870 cfg {247 357 622-623 625 644 756 788}}
+    {input 875 cfg {310 502 559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
+    {input 880 cfg {135 343 452 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
+    {input 885 cfg {453 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
+    {input 890 cfg {518 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
+    {input 895 cfg {311 391 455 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
+    {input 900 cfg {359 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
+    {input 905 cfg {342 552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
+    {input 915 cfg {503}}
+    {input 920 cfg {471}}
+    {input 925 cfg {519}}
     {input 940 cfg {0}}
-    {input 1375 part_flags {6}}
-    {input 1380 part_flags {9}}
-    {input 1385 part_flags {1 14}}
-    {input 1390 part_flags {10 13}}
-    {input 1395 part_flags {15}}
-    {input 1400 part_flags {8}}
-    {input 1405 part_flags {3}}
-    {input 1410 part_flags {2 5 7 11-12}}
-    {input 1430 part_flags {0 4}}
-    {input 1670 part_flags {41}}
-    {input 1675 part_flags {25}}
-    {input 1680 part_flags {47 63}}
-    {input 1685 part_flags {28 33 39 44 57}}
-    {input 1690 part_flags {31 43 61}}
-    {input 1695 part_flags {19 34-35 38 45 51 54}}
-    {input 1700 part_flags {18 27 29}}
-    {input 1705 part_flags {17 23 49}}
-    {input 1710 part_flags {22 36 50 55 59}}
-    {input 1715 part_flags {42 60}}
-    {input 1720 part_flags {26 52}}
-    {input 1725 part_flags {20 40 46}}
-    {input 1730 part_flags {24 30 53 62}}
-    {input 1735 part_flags {32 37}}
-    {input 1740 part_flags {58}}
-    {input 1745 part_flags {16}}
-    {input 1750 part_flags {21 56}}
-    {input 1760 part_flags {48}}
-    {input 735 pipe_stall {}}
-    {input 830 pipe_victim_req_p2 {172}}
-    {input 835 pipe_victim_req_p2 {152 156 198}}
-    {input 840 pipe_victim_req_p2 {96}}
-    {input 850 pipe_victim_req_p2 {78 84 87 132 136 144 148 164 168 173 201}}
-    {input 855 pipe_victim_req_p2 {72 124 140 157 159 175 200}}
-    {input 860 pipe_victim_req_p2 {18 24 27 30 60 66 75 81 93 99 112 116 120 125 127-128 133 135 143 147 149 153 155 160 165 167}}
-    {input 865 pipe_victim_req_p2 {33 48 54 57 69 95 108 111 113 115 121 123 137 139 145 151 169 171}}
-    {input 870 pipe_victim_req_p2 {21 36 42 45 51 63 67 77 82-83 90 102 105 141 161 163}}
-    {input 875 pipe_victim_req_p2 {25 29 31 39 65 73 97 109 119}}
-    {input 880 pipe_victim_req_p2 {17 19 37 47 49 59 70-71 76 88 94 117 131 162}}
-    {input 885 pipe_victim_req_p2 {23 35 41 43 52-53 55 61 64 79 89 106-107}}
-    {input 890 pipe_victim_req_p2 {16 22 28 34 40 46 58 68 85 98 100-101 129 199}}
-    {input 895 pipe_victim_req_p2 {26 56 80}}
-    {input 900 pipe_victim_req_p2 {44 91 103}}
-    {input 905 pipe_victim_req_p2 {20 32 104}}
-    {input 910 pipe_victim_req_p2 {38 74 110 158 174}}
-    {input 915 pipe_victim_req_p2 {114 118 122 126 134 138 142 146 150 154 166 170}}
-    {input 920 pipe_victim_req_p2 {62 86 92 130}}
+    {input 1240 part_flags {11}}
+    {input 1245 part_flags {12}}
+    {input 1255 part_flags {8}}
+    {input 1260 part_flags {9-10}}
+    {input 1265 part_flags {5}}
+    {input 1285 part_flags {13}}
+    {input 1295 part_flags {14}}
+    {input 1300 part_flags {0 6}}
+    {input 1305 part_flags {1 3}}
+    {input 1310 part_flags {2 4}}
+    {input 1325 part_flags {15}}
+    {input 1340 part_flags {7}}
+    {input 1495 part_flags {31}}
+    {input 1500 part_flags {30 63}}
+    {input 1505 part_flags {25 47}}
+    {input 1510 part_flags {49}}
+    {input 1515 part_flags {24 27 32-33 57}}
+    {input 1520 part_flags {17 29 41 59}}
+    {input 1525 part_flags {28 40 61}}
+    {input 1530 part_flags {26 39 43 45}}
+    {input 1535 part_flags {46 51}}
+    {input 1540 part_flags {16 23 38 44}}
+    {input 1545 part_flags {35 42 54 56}}
+    {input 1550 part_flags {19 34 48 60 62}}
+    {input 1555 part_flags {18}}
+    {input 1560 part_flags {36 53 55 58}}
+    {input 1565 part_flags {20 37 50}}
+    {input 1570 part_flags {21}}
+    {input 1575 part_flags {52}}
+    {input 1590 part_flags {22}}
+    {input 800 pipe_stall {}}
+    {input 815 pipe_victim_req_p2 {198}}
+    {input 820 pipe_victim_req_p2 {192}}
+    {input 830 pipe_victim_req_p2 {96}}
+    {input 835 pipe_victim_req_p2 {140}}
+    {input 840 pipe_victim_req_p2 {78 84 90 193}}
+    {input 845 pipe_victim_req_p2 {30 54 93 99 105 199}}
+    {input 850 pipe_victim_req_p2 {87 95 124 128 136 141 148 152 168 172}}
+    {input 855 pipe_victim_req_p2 {24 36 42 48 60 66 77 83 89 111 144 164}}
+    {input 860 pipe_victim_req_p2 {18 72 94 161}}
+    {input 865 pipe_victim_req_p2 {27 29 33 53 81 88 100 137 139 160 200}}
+    {input 870 pipe_victim_req_p2 {21 23 35 41 57 59 63 67 69 75 82 102 116 120 127 149 151 156 175 201}}
+    {input 875 pipe_victim_req_p2 {17 25 31 39 45 47 51 65 106 108 112 125 131-132 143 147 153 155 167 171}}
+    {input 880 pipe_victim_req_p2 {19 37 55 71 73 85 129 145 165 169 173}}
+    {input 885 pipe_victim_req_p2 {22 61 70 76 97 103 109 159 162}}
+    {input 890 pipe_victim_req_p2 {16 28 34 52 58 64 68 79 86 101 107 115 119 123 157 163 194}}
+    {input 895 pipe_victim_req_p2 {26 40 46 56 74 104 113 117 121 133 135}}
+    {input 900 pipe_victim_req_p2 {32 43 49 62 91 98}}
+    {input 905 pipe_victim_req_p2 {20}}
+    {input 910 pipe_victim_req_p2 {110}}
+    {input 915 pipe_victim_req_p2 {38 44 126 154 174}}
+    {input 920 pipe_victim_req_p2 {80 92 130 142 146 166 170}}
     {input 925 pipe_victim_req_p2 {50}}
-    {input 955 pipe_victim_req_p2 {191}}
-    {input 960 pipe_victim_req_p2 {187}}
-    {input 965 pipe_victim_req_p2 {176 183-184 188 190}}
-    {input 970 pipe_victim_req_p2 {178-179 182 185-186 202}}
-    {input 975 pipe_victim_req_p2 {0 7-8 12 181 189}}
-    {input 980 pipe_victim_req_p2 {2-3 6 9 177 180}}
-    {input 985 pipe_victim_req_p2 {1 4}}
-    {input 990 pipe_victim_req_p2 {5 13-14}}
-    {input 995 pipe_victim_req_p2 {15}}
-    {input 1000 pipe_victim_req_p2 {11}}
-    {input 1010 pipe_victim_req_p2 {10}}
-    {input 1325 pipe_victim_req_p2 {192}}
-    {input 1345 pipe_victim_req_p2 {193}}
-    {input 1390 pipe_victim_req_p2 {194}}
+    {input 930 pipe_victim_req_p2 {114 118 122 138 150 158}}
+    {input 935 pipe_victim_req_p2 {134}}
+    {input 985 pipe_victim_req_p2 {0-1 5}}
+    {input 990 pipe_victim_req_p2 {2 9 11 179}}
+    {input 995 pipe_victim_req_p2 {3 6-7 13 180 184 186 189-191}}
+    {input 1000 pipe_victim_req_p2 {4 8 10 12 14-15}}
+    {input 1010 pipe_victim_req_p2 {176 178 181-182 187}}
+    {input 1015 pipe_victim_req_p2 {177 185}}
+    {input 1020 pipe_victim_req_p2 {183}}
+    {input 1030 pipe_victim_req_p2 {188}}
+    {input 1065 pipe_victim_req_p2 {202}}
     {input 1400 pipe_victim_req_p2 {195}}
-    {input 1835 pipe_victim_req_p2 {197}}
-    {input 2055 pipe_victim_req_p2 {196}}
-    {output 780 victim_pipe_result_p3 {3}}
-    {output 915 victim_pipe_result_p3 {0}}
+    {input 1730 pipe_victim_req_p2 {197}}
+    {input 1965 pipe_victim_req_p2 {196}}
+    {output 765 victim_pipe_result_p3 {3}}
     {output 930 victim_pipe_result_p3 {1}}
-    {output 1725 victim_pipe_result_p3 {6}}
-    {output 1755 victim_pipe_result_p3 {7-8}}
-    {output 1760 victim_pipe_result_p3 {2}}
-    {output 1765 victim_pipe_result_p3 {5}}
-    {output 1770 victim_pipe_result_p3 {4}}
+    {output 945 victim_pipe_result_p3 {0 22}}
+    {output 1025 victim_pipe_result_p3 {20 23}}
+    {output 1030 victim_pipe_result_p3 {21}}
+    {output 1750 victim_pipe_result_p3 {4}}
+    {output 1755 victim_pipe_result_p3 {9}}
+    {output 1760 victim_pipe_result_p3 {24}}
+    {output 1765 victim_pipe_result_p3 {2 11-12 15}}
+    {output 1775 victim_pipe_result_p3 {5 8}}
+    {output 1780 victim_pipe_result_p3 {6-7 14}}
+    {output 1790 victim_pipe_result_p3 {17-18}}
+    {output 1805 victim_pipe_result_p3 {10}}
+    {output 1810 victim_pipe_result_p3 {13 19}}
+    {output 1815 victim_pipe_result_p3 {16}}
   }
   sfl_wbb {
     {input 1075 axi_wbb_write_req_ready {}}
@@ -2093,32 +2177,32 @@ set unit_port_budgets {
     {input 780 data_wbb_data_p5 {587}}
     {input 795 data_wbb_data_p5 {589}}
     {input 830 data_wbb_data_p5 {588}}
-    {input 1140 data_wbb_data_p5 {28 66 68-70}}
-    {input 1145 data_wbb_data_p5 {8-27 29-65 67 71}}
-    {input 1485 data_wbb_data_p5 {577 579}}
-    {input 1490 data_wbb_data_p5 {375 383 542}}
-    {input 1495 data_wbb_data_p5 {330 334 337 466 578}}
-    {input 1500 data_wbb_data_p5 {2 6-7 332-333 335 352 367 384 457 460 465 467 513 517}}
-    {input 1505 data_wbb_data_p5 {315 329 336 344 359 464 472 514 516 518 524 539 550}}
-    {input 1510 data_wbb_data_p5 {265 305 314 324-325 338 353 368 456 458 461-463 470 478 515 527 534 580-583}}
-    {input 1515 data_wbb_data_p5 {266 268-269 271-273 307 313 321-322 326 331 370 390 469 471 473 475 479 482 485-486 495 498 503 505 507 511 531 537 541 556 560 566 568}}
-    {input 1520 data_wbb_data_p5 {4 270 274 282-283 288 459 519 529 532 536 538 540 549 552-553 557 561 565 569 573}}
-    {input 1525 data_wbb_data_p5 {0 3 264 289 323 328 364 369 371-374 377-378 381-382 488 554 575}}
-    {input 1530 data_wbb_data_p5 {72 76 78-79 132 138 202 248 318-319 362 366 379-380 453 468 474 476-477 480-481 483-484 489-490 492 521 523 528 546 562}}
-    {input 1535 data_wbb_data_p5 {73-74 133-134 137 141-142 145-146 187 200 204-210 213 259 276 286 291 293 299 301 306 308-311 316-317 320 391 393 452 500-502 504 506 508 510 512 525 545 548 574}}
-    {input 1540 data_wbb_data_p5 {1 77 80-82 131 135-136 167 182 188 203 217 221 228 232 249 263 312 327 394 397-398 404 435 450 454 497 509 526 530 533 535 543 558 564 570 572}}
-    {input 1545 data_wbb_data_p5 {83 86 88 95 98-99 101 112 122 124-127 140 143-144 149-152 158 161 164-166 173 176 180-181 183 189 192 195-198 201 231 277 292 304 341-343 346-351 356-358 363 365 387-389 396 419 449 451 487 491 493-494 496 522 576}}
-    {input 1550 data_wbb_data_p5 {75 89 104 120 154-157 185-186 220 267 275 278-280 284-285 287 290 294-298 300 302-303 355 361 376 385-386 392 399-402 499 520 544 547 551 555 559 563 567 571}}
-    {input 1555 data_wbb_data_p5 {5 129-130 163 194 216 225 281 339-340 345 354 360 427}}
-    {input 1560 data_wbb_data_p5 {148 214 233-234 240 260 417 425 443}}
-    {input 1565 data_wbb_data_p5 {211-212 218-219 226 237 241-247 250-252 256 262 403 408-413 423 426 428 442 444}}
-    {input 1570 data_wbb_data_p5 {215 229-230 257-258}}
-    {input 1575 data_wbb_data_p5 {84-85 87 90-94 96-97 100 102-103 105-111 113-114 116-119 128 175 191 239 395 406-407 415 421-422 429-432 438 441 445 448 455}}
-    {input 1580 data_wbb_data_p5 {115 121 123 139 160 193 222-224 227 235-236 238 254-255 261 405 414 416 418 420 424 434 436 446-447}}
-    {input 1585 data_wbb_data_p5 {174 184 190 199 253}}
-    {input 1590 data_wbb_data_p5 {153 159 168 433}}
-    {input 1595 data_wbb_data_p5 {147 177-179 437 439-440}}
-    {input 1600 data_wbb_data_p5 {162 169-172}}
+    {input 1140 data_wbb_data_p5 {14 48-55}}
+    {input 1145 data_wbb_data_p5 {8-13 15-47 56-71}}
+    {input 1505 data_wbb_data_p5 {6}}
+    {input 1510 data_wbb_data_p5 {436 441 456 513}}
+    {input 1515 data_wbb_data_p5 {5 7 208 379 484 497 516}}
+    {input 1520 data_wbb_data_p5 {0 370 384 402 417 432 437 448 463 500 515}}
+    {input 1525 data_wbb_data_p5 {4 353 368 392 394 398 401 425 460 482 487 498 503 518}}
+    {input 1530 data_wbb_data_p5 {202 210 270-271 334-335 337-338 378 393 396-397 400 445 457 464}}
+    {input 1535 data_wbb_data_p5 {200-201 269 273 399 427 429 431 438 444 462 466 470 488 517}}
+    {input 1540 data_wbb_data_p5 {264 322 369 426 430 435 442-443 446 458-459 461 465 476 489 492 502 504-505}}
+    {input 1545 data_wbb_data_p5 {72 204-205 207 209 218 226 268 272 274 324 328-330 332-333 336 340 354-355 371-375 377 380-383 404 439 447 454 467 469 471-473 480 485-486 490 501 506 509-510 512 580}}
+    {input 1550 data_wbb_data_p5 {115 119 129 131-132 182 192 265 323 386 403 418 434 449 474 477-478 483 491 493-494 496 499 507-508 511 519 579}}
+    {input 1555 data_wbb_data_p5 {73-74 77-78 81-82 145 203 206 235 287-288 302-303 326 339 385 395 408 414 419 423 440 450 514 531 543 546 558 562 574 577-578 583}}
+    {input 1560 data_wbb_data_p5 {76 79 130 133-134 161 176 178-179 186 219 234 250 266 278 284 309 321 325 341 345 349 352 356-357 361 363 376 405-407 410 422 428 453 455 475 495 528 581-582}}
+    {input 1565 data_wbb_data_p5 {1-2 113-114 116-118 136-138 140-141 143-144 183 188 220 231 240 251 286 289 297 299 301 304 315 317-319 342 389-390 409 411-412 416 424 433 468 479 481 521 535-536 539-540 544 550-551 554-555 559 566-567 570-571 575}}
+    {input 1570 data_wbb_data_p5 {142 146 177 185 187 189-190 213-215 222-223 225 228 230 239 242 244-248 252 256 259 261 282-283 313 331 343-344 346-348 350-351 358-360 362 364-367 522 524-525 529}}
+    {input 1575 data_wbb_data_p5 {80 92 108 120 135 147 194 238 254-255 263 277 291-292 307 312 314 387-388 391 413 415 549}}
+    {input 1580 data_wbb_data_p5 {124 181 217 221 224 229 232-233 249 257-258 260 267 281 296 298 327 520 533-534 538 548 553 564-565 569}}
+    {input 1585 data_wbb_data_p5 {75 89 104 173-174 180 191 216 262 275 290 306 310}}
+    {input 1590 data_wbb_data_p5 {93 107 123 148-149 151-152 156 162-163 165 172 193 195 198 211-212 227 236-237 241 243 253 305 420-421 451-452 527 537 541-542 552 556-557 560-561 568 572-573 576}}
+    {input 1595 data_wbb_data_p5 {83 85 99 128 150 154-155 157-160 164 166 175 196-197 279 294-295 523 526 530 532 545 547 563}}
+    {input 1600 data_wbb_data_p5 {3 84 86-88 90 94 97-98 100-103 105 109 112 121-122 125 139 153 168-171 184 199 280 293 308 311}}
+    {input 1605 data_wbb_data_p5 {91 106 285 300 316 320}}
+    {input 1610 data_wbb_data_p5 {167}}
+    {input 1615 data_wbb_data_p5 {95 110 127 276}}
+    {input 1620 data_wbb_data_p5 {96 111 126}}
     {input 930 pipe_wbb_alloc_p3 {45-46}}
     {input 935 pipe_wbb_alloc_p3 {47}}
     {input 940 pipe_wbb_alloc_p3 {44}}
@@ -2129,32 +2213,32 @@ set unit_port_budgets {
     {input 980 pipe_wbb_alloc_p3 {50}}
     {input 1000 pipe_wbb_alloc_p3 {48}}
     {input 1010 pipe_wbb_alloc_p3 {42}}
-    {input 1170 pipe_wbb_alloc_p3 {53}}
-    {input 1370 pipe_wbb_alloc_p3 {54}}
-    {input 1495 pipe_wbb_alloc_p3 {6-7}}
-    {input 1500 pipe_wbb_alloc_p3 {0-1}}
-    {input 1505 pipe_wbb_alloc_p3 {8-11}}
-    {input 1510 pipe_wbb_alloc_p3 {2-5}}
-    {input 1520 pipe_wbb_alloc_p3 {14-15}}
-    {input 1525 pipe_wbb_alloc_p3 {12-13}}
-    {input 1530 pipe_wbb_alloc_p3 {16-22 24-39 41}}
-    {input 1535 pipe_wbb_alloc_p3 {23}}
-    {input 1545 pipe_wbb_alloc_p3 {40}}
+    {input 1200 pipe_wbb_alloc_p3 {53}}
+    {input 1270 pipe_wbb_alloc_p3 {54}}
+    {input 1355 pipe_wbb_alloc_p3 {0}}
+    {input 1360 pipe_wbb_alloc_p3 {2-5}}
+    {input 1375 pipe_wbb_alloc_p3 {6-7}}
+    {input 1380 pipe_wbb_alloc_p3 {9 16-17 41}}
+    {input 1390 pipe_wbb_alloc_p3 {1 18-20}}
+    {input 1395 pipe_wbb_alloc_p3 {8 10-15}}
+    {input 1415 pipe_wbb_alloc_p3 {21-39}}
+    {input 1430 pipe_wbb_alloc_p3 {40}}
     {input 475 pipe_wbb_lookup_p1 {15}}
     {input 480 pipe_wbb_lookup_p1 {11 36 49}}
     {input 485 pipe_wbb_lookup_p1 {13-14 18}}
     {input 490 pipe_wbb_lookup_p1 {9 19 41}}
     {input 495 pipe_wbb_lookup_p1 {16 27 43}}
     {input 500 pipe_wbb_lookup_p1 {10 12 21 44 47}}
-    {input 505 pipe_wbb_lookup_p1 {26 28-29 32 45}}
-    {input 510 pipe_wbb_lookup_p1 {8 17 20 22-25 30 35 37 40 42 46}}
-    {input 520 pipe_wbb_lookup_p1 {31 33 38 48}}
+    {input 505 pipe_wbb_lookup_p1 {26 29 32 35 45}}
+    {input 510 pipe_wbb_lookup_p1 {8 17 20 22-25 28 30 37 40 42}}
+    {input 515 pipe_wbb_lookup_p1 {38 46}}
+    {input 520 pipe_wbb_lookup_p1 {31 33 48}}
     {input 525 pipe_wbb_lookup_p1 {39}}
     {input 530 pipe_wbb_lookup_p1 {34}}
-    {input 1010 pipe_wbb_lookup_p1 {50}}
+    {input 1015 pipe_wbb_lookup_p1 {50}}
     {input 1070 pipe_wbb_lookup_p1 {0-1 3-7}}
     {input 1080 pipe_wbb_lookup_p1 {2}}
-    {output 1215 wbb_any_free {}}
+    {output 1275 wbb_any_free {}}
     {output 1020 wbb_axi_write_req {626-631}}
     {output 1180 wbb_axi_write_req {0-583}}
     {output 1215 wbb_axi_write_req {595}}
@@ -2168,21 +2252,17 @@ set unit_port_budgets {
     {output 1170 wbb_pipe_free {10}}
     {output 1180 wbb_pipe_free {2 7}}
     {output 1190 wbb_pipe_free {3-5}}
-    {output 1900 wbb_pipe_free {18}}
-    {output 1925 wbb_pipe_free {14}}
-    {output 1930 wbb_pipe_free {20}}
-    {output 1940 wbb_pipe_free {11}}
-    {output 1945 wbb_pipe_free {13}}
-    {output 1950 wbb_pipe_free {12 19}}
-    {output 1955 wbb_pipe_free {21-22}}
-    {output 1965 wbb_pipe_free {15}}
-    {output 1970 wbb_pipe_free {16 23}}
-    {output 1975 wbb_pipe_free {17}}
+    {output 1905 wbb_pipe_free {11 15 18-22}}
+    {output 1910 wbb_pipe_free {14 16}}
+    {output 1915 wbb_pipe_free {17}}
+    {output 1920 wbb_pipe_free {23}}
+    {output 1925 wbb_pipe_free {13}}
+    {output 1930 wbb_pipe_free {12}}
     {output 595 wbb_pipe_lookup_p1 {6}}
     {output 615 wbb_pipe_lookup_p1 {4}}
     {output 645 wbb_pipe_lookup_p1 {5}}
     {output 680 wbb_pipe_lookup_p1 {3}}
-    {output 715 wbb_pipe_lookup_p1 {2}}
+    {output 710 wbb_pipe_lookup_p1 {2}}
     {output 735 wbb_pipe_lookup_p1 {1}}
     {output 750 wbb_pipe_lookup_p1 {0}}
     {output 950 wbb_tracker_busy {16 20 35 59}}
@@ -2196,12 +2276,11 @@ set unit_port_budgets {
     {output 1060 wbb_tracker_error {5 58}}
     {output 1065 wbb_tracker_error {1-2 7 12-13 18-20 24 27-28 30 32-33 38 44-45 52 61-62}}
     {output 1070 wbb_tracker_error {0 3 6 10 17 39 48-50 53 55-56}}
-    {output 1440 wbb_tracker_freed {8 24 40 56}}
-    {output 1445 wbb_tracker_freed {6-7 10 14-15 22-23 26 30-31 38-39 42 46-47 54-55 58 62-63}}
-    {output 1450 wbb_tracker_freed {4-5 11-13 20-21 27-29 36-37 43-45 52-53 59-61}}
-    {output 1455 wbb_tracker_freed {9 25 41 57}}
-    {output 1460 wbb_tracker_freed {0 2-3 18-19 34-35 50-51}}
-    {output 1465 wbb_tracker_freed {1 16-17 32-33 48-49}}
+    {output 1495 wbb_tracker_freed {6 8 22 24 38-40 46 54 56}}
+    {output 1500 wbb_tracker_freed {4-5 7 10 12-15 20-21 23 26 28-31 36-37 42 44-45 47 52-53 55 58 60-63}}
+    {output 1505 wbb_tracker_freed {11 27 43 59}}
+    {output 1510 wbb_tracker_freed {2-3 9 18-19 25 34-35 41 50 57}}
+    {output 1515 wbb_tracker_freed {0-1 16-17 32-33 48-49 51}}
   }
 }
 # END GENERATED BUDGETS
