@@ -13,7 +13,8 @@ Units
 
 We took the cell count of every unit from a synthesis-only run at 256 sets
 (``make budget-unit-<unit>``, which also measures the port timing below), and
-lay the units out from the smallest up. Cell counts include the macros.
+lay the units out from the smallest up. Cell counts include the macros, and
+areas are those of the synthesized netlist.
 
 .. list-table::
    :header-rows: 1
@@ -24,57 +25,57 @@ lay the units out from the smallest up. Cell counts include the macros.
      - Macros
      - Area (um2)
    * - ``sfl_predictor``
-     - 1,884
+     - 1,890
      - 16
      - 4,618
    * - ``sfl_err_rec``
-     - 2,421
+     - 2,841
      - 0
-     - 292
+     - 327
    * - ``sfl_stash_rsp``
-     - 3,270
+     - 3,272
      - 18
-     - 5,395
+     - 5,396
    * - ``sfl_victim_sel``
-     - 5,051
+     - 4,995
      - 0
-     - 563
+     - 552
    * - ``sfl_maint``
      - 8,661
      - 0
      - 1,192
    * - ``sfl_sampler``
-     - 10,400
+     - 10,937
      - 17
-     - 5,907
+     - 5,971
    * - ``sfl_regs``
-     - 12,659
+     - 12,740
      - 0
-     - 1,602
+     - 1,612
    * - ``sfl_partition_ctrl``
-     - 13,133
+     - 13,361
      - 0
-     - 1,640
+     - 1,675
    * - ``sfl_wbb``
      - 23,518
      - 10
      - 6,127
    * - ``sfl_tag_pipe``
-     - 30,824
+     - 33,928
      - 30
-     - 11,992
+     - 12,342
    * - ``sfl_axi_master``
-     - 43,690
+     - 43,702
      - 0
-     - 6,438
+     - 6,439
    * - ``sfl_data_array``
-     - 56,536
+     - 57,234
      - 48
-     - 137,779
+     - 104,903
    * - ``sfl_ingress``
-     - 57,828
+     - 57,285
      - 10
-     - 10,609
+     - 10,512
    * - ``sfl_mshr``
      - 62,713
      - 4
@@ -85,6 +86,58 @@ and ``make pnr-table`` collects their sign-off summaries into one table (unit,
 cells, macros, area, utilization, worst setup and hold slack at WC and BC,
 router DRC count, unrouted nets, result). A unit without a summary is a FAIL
 row.
+
+Floorplan
+~~~~~~~~~
+
+Every unit is drawn square at 40% core utilization with a 2 um halo around
+each macro, except where ``syn/config.mk`` sets a core utilization for the
+design by name. Units whose macros would take over half of the core get 25%:
+
+- ``sfl_stash_rsp``, whose 18 register-file macros with their halos fill 61%
+  of a core drawn at 40%. The macro placer left channels between macros no
+  wider than two halos, which hold no standard-cell row. CTS put a dummy load
+  cell at the clock pin of a macro in such a channel next to the core edge,
+  and detailed placement found no free site within its search window of 27 um,
+  so the first layout stopped with DPL-0036. With 25%, the same netlist passed
+  clock tree synthesis with all 38 dummy loads placed (a trial from the
+  earlier RTL's synthesis through CTS only).
+- ``sfl_sampler``, whose 17 macros would fill 53% at 40%.
+
+``sfl_predictor`` has macros that fill 63% of its core at 40%, but it passed
+there and keeps that setting.
+
+Units over 40,000 cells
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``sfl_axi_master``, ``sfl_data_array``, ``sfl_ingress`` and ``sfl_mshr`` have
+not been laid out. The first layout of ``sfl_mshr`` ran an hour and a half and
+stopped in clock tree synthesis, and a unit of this size needs several hours
+from floorplan to sign-off here, with one layout at a time on a shared
+machine. A smaller set count would not help much, because these units hold
+per-entry and per-way logic rather than per-set state. We propose to lay each
+out in parts along its own module boundaries, with port budgets for the new
+boundaries made the same way as those between units:
+
+- ``sfl_mshr`` (10,615 flops, 4 macros): the state table
+  (``sfl_mshr_table``), with its 64 entries and the lookup compares, as one
+  part, and the fill engine (``sfl_fill_engine``) with the target-list RAM and
+  the read request queue as the other.
+- ``sfl_ingress`` (8,703 flops, 10 macros): the request table
+  (``sfl_req_table``), the issue select with its age matrices
+  (``sfl_ingress_issue``) together with the maintenance lock and credit
+  returns, and the write-data buffer (``sfl_wdb``) with its RAM.
+- ``sfl_data_array`` (1,373 flops, 48 macros): most of its cells are the
+  16-way read select and the per-way write-data and address selects over
+  576-bit words. One macro row already holds all 256 sets, so a smaller size
+  saves neither macros nor cells. The banks (``sfl_ram_1p`` per way, with
+  their selects) would be laid out in groups of four ways, and the ECC
+  encoders, decoder and P4 to P7 stages as one more part. A group of ways
+  needs a wrapper module that does not exist yet.
+- ``sfl_axi_master`` (8,868 flops, no macro): the read and write ID tables
+  (``sfl_ram_1r1w``, 64 entries each, below the macro threshold and so built
+  of flops) as one part, and the channel logic with the read FIFO as the
+  other.
 
 Port budgets
 ------------
@@ -139,11 +192,13 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 27 of the 96 boundaries do not
-fit the period, and 18 do not fit even with no route. The worst are listed
+With unit-level synthesis and 100 ps of route, 28 of the 97 boundaries do not
+fit the period, and 16 do not fit even with no route. The worst are listed
 below (``make pnr-budgets`` writes the whole table to
-``build/syn/budget/boundaries.txt``). A negative slack is split between the two
-sides, so both units fail on that boundary by half of it.
+``build/syn/budget/boundaries.txt``, and the column with no route comes from
+``syn/port_budget.py`` run on the same port timing with ``--route 0``). A
+negative slack is split between the two sides, so both units fail on that
+boundary by half of it.
 
 .. list-table::
    :header-rows: 1
@@ -152,34 +207,42 @@ sides, so both units fail on that boundary by half of it.
    * - Slack (ps)
      - With no route
      - Boundary and the chain through it
-   * - -915
-     - -515
+   * - -768
+     - -368
      - victim selector P3 result to tag pipeline, occupancy update to
        partition controller, quota flags back to the tag pipeline and the
        victim request of P2 (four boundaries on one path)
-   * - -637
-     - -537
+   * - -626
+     - -226
+     - AXI read response through the MSHR join check into the tag pipeline's
+       P3, hit-slot release to the stash unit and its wake-up event back to
+       the ingress and tag pipeline (four boundaries)
+   * - -584
+     - -304
+     - data array stall request into the tag pipeline's stall, which reaches
+       the P3 commands to other units
+   * - -575
+     - -275
+     - AXI read response through the MSHR join check into P3 and the request
+       outcome to the ingress (three boundaries)
+   * - -504
+     - -384
      - tag pipeline error event into the error record, whose input logic
-       takes 1,597 ps
-   * - -588
-     - -188
-     - data array stall request to the tag pipeline
-   * - -566
-     - -366
-     - MSHR lookup, tag pipeline P1 to the MSHR file and back
-   * - -521
-     - -321
-     - AXI read response through the MSHR join check into the tag pipeline P3
+       takes up to 1,545 ps
    * - -499
-     - -99
-     - hit-slot release through the stash unit into the wake-up events
+     - -148
+     - tag pipeline P3 check into the MSHR file
+   * - -454
+     - -254
+     - MSHR lookup, tag pipeline P1 to the MSHR file and back
 
-These figures come from each unit synthesized alone. The earlier full-size
-synthesis of the whole slice, which can optimize across unit boundaries,
-reported no failing path, so the table shows what unit-by-unit layout can
-close rather than the timing of the slice itself. The budgets were made from
-the RTL before the timing restructure of the tag pipeline and victim selector,
-and must be regenerated with ``make pnr-budgets`` on the present RTL.
+These figures come from each unit synthesized alone, on the present RTL. The
+timing restructure of the tag pipeline and victim selector took 147 ps off the
+worst chain (from -915 ps) and 133 ps off the error event (from -637 ps), while
+the chain through the hit-slot release went from -499 ps to -626 ps. The last complete full-size synthesis of the whole slice, which
+can optimize across unit boundaries, reported no failing path, so the table
+shows what unit-by-unit layout can close rather than the timing of the slice
+itself.
 
 Gate-level simulation
 ---------------------
