@@ -537,6 +537,13 @@ Error events come from eight sources. When several recorded errors come in one
 cycle, the record takes the one from the lowest source and sets its overflow
 flag. Correctable counts of one cycle add.
 
+The error record registers all eight events before it decodes them, because
+several sources drive theirs late in the cycle (the tag pipeline's comes from
+the P3 decision). ``ERR_STATUS``, the record, the counters and ``slice_irq``
+therefore change two cycles after a source drives its event. A register write
+that clears one of them takes effect before the registered events of its cycle
+are applied, so no event is lost to a clear.
+
 RAMs
 ----
 

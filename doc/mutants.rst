@@ -152,7 +152,7 @@ CI machine.
      - killed
    * - M04
      - err_rec
-     - ``regs/sfl_err_rec.sv:61``
+     - ``regs/sfl_err_rec.sv:64``
      - ``ERR_PRED_ECC: use_fields.set = 1'b1;``
      - ``ERR_PRED_ECC: use_fields.set = 1'b0;``
      - control
@@ -184,7 +184,7 @@ CI machine.
      - killed (new test)
    * - M08
      - err_rec
-     - ``regs/sfl_err_rec.sv:140``
+     - ``regs/sfl_err_rec.sv:178``
      - ``tag_ce_valid = 1'b1;``
      - ``tag_ce_valid = 1'b0;``
      - control

@@ -181,6 +181,33 @@ close rather than the timing of the slice itself. The budgets were made from
 the RTL before the timing restructure of the tag pipeline and victim selector,
 and must be regenerated with ``make pnr-budgets`` on the present RTL.
 
+Registered boundaries
+~~~~~~~~~~~~~~~~~~~~~
+
+We registered the following boundaries after the table above was made. Each
+figure is the unit's own time on its side of the boundary, from
+``make budget-unit-<unit> PNR_SET_BITS=8`` on the RTL before and after the
+change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 14 48
+
+   * - Boundary
+     - Before (ps)
+     - After (ps)
+     - Change
+   * - ``err_events`` into ``sfl_err_rec``, input to register
+     - 1,544.9
+     - 275.2
+     - Every event is registered at the error record's input before it is
+       decoded, and the correctable counts of the eight sources are added in
+       a tree. The status, record, counters and ``slice_irq`` update one cycle
+       later. The worst register-to-register path of the unit is then
+       1,020.3 ps (OpenSTA ``report_checks`` on the same netlist), and the
+       unit grows from 327 to 688 um2 of cell area, most of it the 720 event
+       flops.
+
 Gate-level simulation
 ---------------------
 

@@ -102,21 +102,53 @@ module sfl_err_rec
     return kind == ERR_DATA_CE || kind == ERR_DATA_UE;
   endfunction
 
+  // Adder tree of the per-source counts, three levels deep for eight sources
+  function automatic step_t sum_counts(ce_count_t [ErrSources-1:0] parts);
+    step_t sums[ErrSources];
+    int    width;
+    for (int i = 0; i < ErrSources; i++) sums[i] = step_t'(parts[i]);
+    width = ErrSources;
+    while (width > 1) begin
+      for (int i = 0; i < width / 2; i++) sums[i] = sums[2*i] + sums[2*i+1];
+      if (width % 2 == 1) sums[width/2] = sums[width-1];
+      width = (width + 1) / 2;
+    end
+    return sums[0];
+  endfunction
+
   function automatic count_t saturating_add(count_t count, step_t step);
     logic [CountBits:0] sum;
     sum = {1'b0, count} + (CountBits + 1)'(step);
     return sum[CountBits] ? '1 : sum[CountBits-1:0];
   endfunction
 
-  state_t                       state_q;
-  state_t                       state_d;
-  logic                         state_en;
+  state_t                      state_q;
+  state_t                      state_d;
+  logic                        state_en;
+
+  // INPUT REGISTER
+  // Events are registered before any decode, because several sources drive them late
+  // in the cycle. Status, record, counters and interrupt therefore update one cycle after
+  // an event arrives. A source's register loads while its input or its copy is valid.
+  err_event_t [ErrSources-1:0] events_q;
+  logic       [ErrSources-1:0] events_en;
+
+  for (genvar i = 0; i < ErrSources; i++) begin : g_event
+    assign events_en[i] = err_events[i].valid || events_q[i].valid;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) events_q[i] <= '0;
+      else if (events_en[i]) events_q[i] <= err_events[i];
+    end
+  end
 
   // EVENT DECODE
   logic        [  ErrKinds-1:0] kind_seen;
   logic        [ErrSources-1:0] recorded;
   logic                         tag_ce_valid;
   logic                         data_ce_valid;
+  ce_count_t   [ErrSources-1:0] tag_ce_parts;
+  ce_count_t   [ErrSources-1:0] data_ce_parts;
   step_t                        tag_ce_step;
   step_t                        data_ce_step;
   logic                         record_free;
@@ -129,29 +161,31 @@ module sfl_err_rec
     recorded = '0;
     tag_ce_valid = 1'b0;
     data_ce_valid = 1'b0;
-    tag_ce_step = '0;
-    data_ce_step = '0;
     for (int i = 0; i < ErrSources; i++) begin
-      if (err_events[i].valid && int'(err_events[i].kind) < ErrKinds) begin
-        kind_seen[err_events[i].kind] = 1'b1;
+      if (events_q[i].valid && int'(events_q[i].kind) < ErrKinds) begin
+        kind_seen[events_q[i].kind] = 1'b1;
       end
-      recorded[i] = err_events[i].valid && is_recorded(err_events[i].kind);
+      recorded[i] = events_q[i].valid && is_recorded(events_q[i].kind);
     end
 
     // An uncorrectable event carries the corrected words of its operation too. Several
     // sources may report in one cycle, so the steps add.
+    tag_ce_parts  = '0;
+    data_ce_parts = '0;
     for (int i = 0; i < ErrSources; i++) begin
-      if (err_events[i].valid && err_events[i].ce_count != '0) begin
-        if (is_tag_kind(err_events[i].kind)) begin
+      if (events_q[i].valid && events_q[i].ce_count != '0) begin
+        if (is_tag_kind(events_q[i].kind)) begin
           tag_ce_valid = 1'b1;
-          tag_ce_step  = tag_ce_step + step_t'(err_events[i].ce_count);
+          tag_ce_parts[i] = events_q[i].ce_count;
         end
-        if (is_data_kind(err_events[i].kind)) begin
+        if (is_data_kind(events_q[i].kind)) begin
           data_ce_valid = 1'b1;
-          data_ce_step  = data_ce_step + step_t'(err_events[i].ce_count);
+          data_ce_parts[i] = events_q[i].ce_count;
         end
       end
     end
+    tag_ce_step  = sum_counts(tag_ce_parts);
+    data_ce_step = sum_counts(data_ce_parts);
     if (tag_ce_valid) kind_seen[ERR_TAG_CE] = 1'b1;
     if (data_ce_valid) kind_seen[ERR_DATA_CE] = 1'b1;
   end
@@ -166,7 +200,7 @@ module sfl_err_rec
     for (int i = 0; i < ErrSources; i++) begin
       if (recorded[i]) begin
         if (found) record_extra = 1'b1;
-        else record_new = make_record(err_events[i]);
+        else record_new = make_record(events_q[i]);
         found = 1'b1;
       end
     end

@@ -120,6 +120,7 @@ module tb_sfl_regs
   int           e_tag_count;
   int           e_data_count;
   bit           e_irq;
+  err_event_t   [ErrSources-1:0] e_events;  // driven a cycle earlier, as the record registers them
 
   localparam word_t ArgMask = 32'h0300_0000 | 32'h000F_0000 | word_t'((1 << SetBits) - 1);
   localparam word_t SetMask = word_t'((1 << SetBits) - 1);
@@ -163,6 +164,7 @@ module tb_sfl_regs
     e_tag_count = 0;
     e_data_count = 0;
     e_irq = 0;
+    e_events = '0;
   endfunction
 
   // 0 unmapped, 1 read-only, 2 writable
@@ -523,7 +525,7 @@ module tb_sfl_regs
       m_rdata = 0;
     end
 
-    // error model, with this cycle's enable
+    // error model, with last cycle's events and this cycle's clears and enable
     seen = 0;
     found = -1;
     extra = 0;
@@ -531,11 +533,11 @@ module tb_sfl_regs
     data_step = 0;
     for (int i = 0; i < ErrSources; i++) begin
       int kind;
-      kind = int'(err_events[i].kind);
-      if (!err_events[i].valid) continue;
+      kind = int'(e_events[i].kind);
+      if (!e_events[i].valid) continue;
       if (kind >= 1 && kind <= 13) seen[kind] = 1'b1;
-      if (kind inside {1, 2}) tag_step += int'(err_events[i].ce_count);
-      if (kind inside {3, 4}) data_step += int'(err_events[i].ce_count);
+      if (kind inside {1, 2}) tag_step += int'(e_events[i].ce_count);
+      if (kind inside {3, 4}) data_step += int'(e_events[i].ce_count);
       if (kind == 2 || (kind >= 4 && kind <= 13)) begin
         if (found < 0) found = i;
         else extra = 1;
@@ -563,7 +565,7 @@ module tb_sfl_regs
       if (!e_valid) begin
         err_event_t ev;
         int kind;
-        ev = err_events[found];
+        ev = e_events[found];
         kind = int'(ev.kind);
         e_valid = 1;
         e_overflow = extra;
@@ -601,6 +603,7 @@ module tb_sfl_regs
     e_tag_count = (e_tag_count + tag_step > 'hFFFF) ? 'hFFFF : e_tag_count + tag_step;
     e_data_count = (e_data_count + data_step > 'hFFFF) ? 'hFFFF : e_data_count + data_step;
     e_irq = (e_status & m_irq_enable[13:0]) != 0;
+    e_events = err_events;
 
     // commit copies the shadow as it was before this cycle's write
     old_policy = m_policy;
