@@ -168,8 +168,8 @@ write and its check bits, the valid and dirty masks, and the hit and
 maintenance ways. The victim reaches P3 one-hot. Each way's write select takes
 that way's own dirty bit against the write-back resources, so the victim's
 state is not reduced to one bit on the way to the write mask. The tag RAM write
-enable is raised before the victim is known, and a write whose mask is empty
-leaves the row as it was.
+enable is the OR of the way selects, so a miss that retries with no repair to
+make does not enable the RAM.
 
 Measured latency and throughput are given in the README.
 

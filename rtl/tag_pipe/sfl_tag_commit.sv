@@ -29,7 +29,6 @@ module sfl_tag_commit
     output logic pipe_rsp_slot_release_p3,
     output err_event_t pipe_err_event,
     output tag_op_write_t commit_tag_write_p3,
-    output logic commit_tag_write_en_p3,  // the op may write a tag, before its victim is known
     output tag_repair_t commit_repair_p3,
     output repl_op_t commit_repl_op_p3,
     output way_mask_t commit_way_valid_p3,
@@ -555,8 +554,6 @@ module sfl_tag_commit
                                        (install_go ? install_onehot : '0);
     end
   end
-
-  assign commit_tag_write_en_p3 = commit_fire_p3 && (target_write || install_ready);
 
   // REPLACEMENT WRITE
   always_comb begin

@@ -345,7 +345,6 @@ module sfl_tag_pipe
   starve_state_t starve_q;
   starve_state_t starve_d;
   tag_op_write_t tag_write_p3;
-  logic          tag_write_en_p3;
   tag_repair_t   repair_p3;
   repl_op_t      repl_op_p3;
   way_mask_t     way_valid_p3;
@@ -380,7 +379,6 @@ module sfl_tag_pipe
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
       .pipe_err_event          (pipe_err_event),
       .commit_tag_write_p3     (tag_write_p3),
-      .commit_tag_write_en_p3  (tag_write_en_p3),
       .commit_repair_p3        (repair_p3),
       .commit_repl_op_p3       (repl_op_p3),
       .commit_way_valid_p3     (way_valid_p3),
@@ -393,7 +391,6 @@ module sfl_tag_pipe
   sfl_tag_update u_tag_update (
       .tag_word_p3    (stage_p3_q.base.word),
       .tag_write_p3   (tag_write_p3),
-      .tag_write_en_p3(tag_write_en_p3),
       .tag_repair_p3  (repair_p3),
       .tag_init_p3    (init_p3),
       .tag_ram_wr_en  (tag_ram_wr_en_p3),

@@ -5,7 +5,6 @@ module sfl_tag_update
 (
     input  tag_words_t                     tag_word_p3,      // corrected words read at P1
     input  tag_op_write_t                  tag_write_p3,
-    input  logic                           tag_write_en_p3,
     input  tag_repair_t                    tag_repair_p3,
     input  logic                           tag_init_p3,
     output logic                           tag_ram_wr_en,
@@ -53,9 +52,7 @@ module sfl_tag_update
     end
   end
 
-  // The enable is formed before the victim is known. A write whose mask is all zero
-  // leaves the row unchanged.
-  assign tag_ram_wr_en = tag_init_p3 || tag_write_en_p3 || tag_repair_p3.drop_valid ||
-                         (tag_repair_p3.correct != '0);
+  // A miss that retries selects no way, and then the RAM is not enabled at all.
+  assign tag_ram_wr_en = way_write != '0;
 
 endmodule

@@ -961,6 +961,11 @@ module tb_sfl_tag_pipe
       end
     end
 
+    // TAG RAM ENABLE
+    check(dut.tag_ram_wr_en_p3 == (init || ce != '0 || ue != '0 || (done && write_valid)),
+          $sformatf("%s: tag RAM write enable", name));
+    if (mesh && retry && ce == '0 && ue == '0) count_outcome["retry with the tag RAM idle"]++;
+
     // TAG STATE
     if (init) begin
       for (int w = 0; w < Ways; w++) begin

@@ -183,5 +183,3 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The soak's duplicate write-back check cannot see a duplicate while an earlier write of the same line is
   still open, pure invalidates run only at quiet points, and the CI seeds turn the cache over about 1.2
   times (more seeds and phases run with `make soak`).
-- A miss that retries raises the tag RAM write enable with an empty way mask, which writes nothing but costs
-  some power.
