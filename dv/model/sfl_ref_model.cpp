@@ -526,14 +526,23 @@ Outcome RefModel::access(const Request& request) {
     return out;
   }
 
-  // Victim. An uncorrectable way the operation did not handle is overwritten
-  // as an invalid one, and its owner's occupancy is left as it was.
+  // Victim. An uncorrectable way the operation did not handle (a request whose
+  // mask leaves out a lower one) is overwritten as an invalid one. The line its
+  // raw fields name is gone, so that owner loses it as if the way were handled.
   unsigned way = unsigned(choice.way);
   LineState& state = line(set, way);
   if ((uncorrectable_[set] >> way) & 1) {
+    bool raw_valid = state.valid;
+    unsigned raw_partition = state.partition;
+    auto raw = uncorrectable_raw_.find(set * kWays + way);
+    if (raw != uncorrectable_raw_.end()) {
+      raw_valid = raw->second.first;
+      raw_partition = raw->second.second & 15;
+      uncorrectable_raw_.erase(raw);
+    }
+    if (raw_valid && occupancy_[raw_partition] > 0) --occupancy_[raw_partition];
     state = LineState{};
     uncorrectable_[set] &= uint16_t(~(1u << way));
-    uncorrectable_raw_.erase(set * kWays + way);
   }
   out.allocated = true;
   out.victim_way = choice.way;

@@ -554,6 +554,29 @@ static void test_uncorrectable() {
   model.access(read_request(model.line_addr_of(100, 0), 3));
   check_eq(model.occupancy(3), 16, "raw valid clear: no decrement");
 
+  // A mask that leaves out the lowest damaged way: the higher one is taken as
+  // the victim, and the owner its raw fields name loses the line as well
+  {
+    RefModel masked(bits);
+    masked.shadow().policy_mode = kModeForceSrrip;
+    masked.shadow().way_mask[2] = uint16_t(0xffff & ~1u);
+    masked.commit();
+    fill_set(masked, 0, 3, 100);
+    masked.line(0, 0).partition = 1;
+    masked.line(0, 7).partition = 4;
+    masked.recount_occupancy();
+    masked.inject_tag_uncorrectable(0, 0, true, 1);
+    masked.inject_tag_uncorrectable(0, 7, true, 4);
+    Outcome taken = masked.access(read_request(masked.line_addr_of(300, 0), 2));
+    check(!taken.hit && taken.victim_way == 7 && !taken.victim_valid,
+          "masked request takes the higher damaged way as an invalid victim");
+    check_eq(masked.uncorrectable_ways(0), 0, "both damaged ways gone after one access");
+    check_eq(masked.occupancy(1), 0, "lowest damaged way handled");
+    check_eq(masked.occupancy(4), 0, "owner of the overwritten damaged way decremented");
+    check_eq(masked.occupancy(2), 1, "requester gains the line");
+    check_eq(masked.occupancy(3), 14, "other owners unchanged");
+  }
+
   // Lookups of an uncorrectable entry read the reset value until it is written
   unsigned index = model.predictor_index(0, false, 0x12, false);
   model.predictor(index) = 100;
