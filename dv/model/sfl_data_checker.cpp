@@ -199,7 +199,12 @@ void DataChecker::memory_write(uint64_t line_addr, const LineData& data, uint64_
   History& line = history(line_addr);
   ++memory_writes_checked_;
   if (unknown_lines_.count(line_addr)) return;
-  for (size_t version = line.memory_version; version < line.base + line.versions.size(); ++version) {
+
+  // Memory already holds its version, so a write must carry a later one. The
+  // version memory holds again means the line went out twice with no write to
+  // it in between, which also catches a write that was still open at the
+  // first write-back but had been merged before it.
+  for (size_t version = line.memory_version + 1; version < line.base + line.versions.size(); ++version) {
     if (line_matches(data, line.versions[version - line.base], strobe,
                      line.loose[version - line.base])) {
       line.memory_version = version;
@@ -207,8 +212,15 @@ void DataChecker::memory_write(uint64_t line_addr, const LineData& data, uint64_
       return;
     }
   }
+  size_t held = line.memory_version - line.base;
+  if (line_matches(data, line.versions[held], strobe, line.loose[held])) {
+    fail("memory write line " + hex(line_addr) + " strobe " + hex(strobe) + " carries version " +
+         std::to_string(line.memory_version) +
+         ", which memory already holds: written back twice with no write between");
+    return;
+  }
   fail("memory write line " + hex(line_addr) + " strobe " + hex(strobe) +
-       " matches no version from " + std::to_string(line.memory_version) + " to " +
+       " matches no version from " + std::to_string(line.memory_version + 1) + " to " +
        std::to_string(line.base + line.versions.size() - 1) + "\n  observed " + hex_line(data) +
        "\n  latest   " + hex_line(line.versions.back()));
 }
@@ -225,6 +237,20 @@ void DataChecker::line_dropped(uint64_t line_addr) {
   line.memory_version = line.base;
   line.versions.assign(1, memory);
   line.loose.assign(1, loose);
+  line.writes.clear();
+}
+
+void DataChecker::line_relearn(uint64_t line_addr, const LineData& memory) {
+  History& line = history(line_addr);
+  if (!line.open_reads.empty() || line.versions.size() - 1 != line.writes.size()) {
+    fail("line " + hex(line_addr) + " settled with requests outstanding");
+    return;
+  }
+  unknown_lines_.erase(line_addr);
+  line.base += line.versions.size() - 1;
+  line.memory_version = line.base;
+  line.versions.assign(1, memory);
+  line.loose.assign(1, 0);
   line.writes.clear();
 }
 

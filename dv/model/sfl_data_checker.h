@@ -45,6 +45,9 @@ class DataChecker {
   void line_dropped(uint64_t line_addr);
   // An AXI write error lost the line: nothing about it is compared any more.
   void line_unknown(uint64_t line_addr) { unknown_lines_.insert(line_addr); }
+  // The line is settled again, with no request open to it and no copy in the
+  // cache, so its value is the one memory holds and it is compared again.
+  void line_relearn(uint64_t line_addr, const LineData& memory);
   // An AR of the line was accepted. Every write accepted before it was
   // committed ahead of the fetch or joined it.
   void fetch_started(uint64_t line_addr);

@@ -607,6 +607,26 @@ static void test_uncorrectable() {
   checker.request(3, kOpRead, line);
   checker.response(0, 3, data, false);
   check_eq(checker.failures(), 1, "read without the planted poison fails");
+
+  // A second write-back of one version fails, also when a write was open at the first
+  DataChecker twice;
+  const uint64_t other = 0x5678;
+  LineData first = pattern_line(other, 1);
+  LineData second = pattern_line(other, 2);
+  twice.request(1, kOpWriteFull, other);
+  twice.write_data(1, first, kAllBytes);
+  twice.request(2, kOpWriteFull, other);
+  twice.write_data(2, second, kAllBytes);
+  twice.memory_write(other, second, kAllBytes);
+  check_eq(twice.failures(), 0, "write-back with the open write merged passes");
+  twice.response(1, 1, LineData{}, false);
+  twice.response(1, 2, LineData{}, false);
+  twice.memory_write(other, second, kAllBytes);
+  check_eq(twice.failures(), 1, "the same version written back again fails");
+  twice.request(3, kOpWritePartial, other);
+  twice.write_data(3, first, 0xff);
+  twice.memory_write(other, merge_line(second, first, 0xff), kAllBytes);
+  check_eq(twice.failures(), 1, "a write-back after a new write passes");
 }
 
 // ELIGIBILITY
