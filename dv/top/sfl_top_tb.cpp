@@ -196,6 +196,7 @@ void TopTb::reset(unsigned low_cycles, bool in_flight_traffic) {
   first_credit_cycle_ = 0;
   first_accept_cycle_ = 0;
   uncredited_pending_ = false;
+  orphan_pending_ = false;
   reads_.clear();
   r_active_ = false;
   aw_queue_.clear();
@@ -377,6 +378,7 @@ void TopTb::drive_mesh() {
       direct_.pop_front();
       request.agent = kDirectAgent;
       request.txn_id = take_id(kDirectAgent);
+      if (keep_logs) direct_log.push_back(request.txn_id);
       have = true;
     } else if (direct_.empty()) {
       for (size_t k = 0; k < agents_.size() && !have; ++k) {
@@ -423,8 +425,20 @@ void TopTb::drive_mesh() {
     }
   }
 
-  // Write data, in request order
-  if (!wdata_queue_.empty() && wdata_credits_ > 0 &&
+  // A flit with no request waiting for it goes only where it cannot be taken
+  // for the flit of a write
+  bool write_now = dut_->mesh_req_valid && dut_->mesh_req_opcode >= kOpWriteFull &&
+                   dut_->mesh_req_opcode <= kOpStash;
+  if (orphan_pending_ && wdata_queue_.empty() && !write_now && wdata_credits_ > 0) {
+    orphan_pending_ = false;
+    --wdata_credits_;
+    wdata_valid_now_ = true;
+    dut_->mesh_wdata_valid = 1;
+    dut_->mesh_wdata_txn_id = orphan_txn_id_;
+    put_line(dut_->mesh_wdata_data, orphan_data_);
+    dut_->mesh_wdata_byte_en = rng_.next();
+    dut_->mesh_wdata_poison = orphan_data_.poison;
+  } else if (!wdata_queue_.empty() && wdata_credits_ > 0 &&
       !(wdata_delay_ > 0.0 && rng_.unit() < wdata_delay_)) {
     const MeshRequest& flit = wdata_queue_.front();
     --wdata_credits_;
@@ -513,7 +527,10 @@ unsigned TopTb::latency() {
 }
 
 unsigned TopTb::error_resp() {
-  return timing_.decode_error > 0.0 && rng_.unit() < timing_.decode_error ? 3 : 2;
+  if (timing_.decode_error <= 0.0 && timing_.exclusive_okay <= 0.0) return 2;
+  double roll = rng_.unit();
+  if (roll < timing_.decode_error) return 3;
+  return roll < timing_.decode_error + timing_.exclusive_okay ? 1 : 2;
 }
 
 LineData TopTb::memory_line(uint64_t line_addr) const {
@@ -630,9 +647,16 @@ void TopTb::sample_axi() {
     }
     read_ids_.insert(arid);
     busy_lines_.insert(line_addr);
-    bool error = forced_read_errors_.erase(line_addr) > 0 ||
-                 (timing_.read_error > 0.0 && rng_.unit() < timing_.read_error);
-    reads_.push_back(Read{arid, line_addr, cycle_ + latency(), error, false, error ? error_resp() : 0});
+    auto forced = forced_read_errors_.find(line_addr);
+    unsigned resp = 0;
+    if (forced != forced_read_errors_.end()) {
+      resp = forced->second ? forced->second : error_resp();
+      forced_read_errors_.erase(forced);
+    } else if (timing_.read_error > 0.0 && rng_.unit() < timing_.read_error) {
+      resp = error_resp();
+    }
+    bool error = resp != 0;
+    reads_.push_back(Read{arid, line_addr, cycle_ + latency(), error, false, resp});
     checker_.fetch_started(line_addr);
     ++ar_count_;
     if (keep_logs) ar_log.push_back(line_addr);
@@ -727,8 +751,15 @@ void TopTb::pair_writes() {
     WriteBeat beat = w_queue_.front();
     aw_queue_.pop_front();
     w_queue_.pop_front();
-    bool error = forced_write_errors_.erase(address.line_addr) > 0 ||
-                 (timing_.write_error > 0.0 && rng_.unit() < timing_.write_error);
+    auto forced = forced_write_errors_.find(address.line_addr);
+    unsigned resp = 0;
+    if (forced != forced_write_errors_.end()) {
+      resp = forced->second ? forced->second : error_resp();
+      forced_write_errors_.erase(forced);
+    } else if (timing_.write_error > 0.0 && rng_.unit() < timing_.write_error) {
+      resp = error_resp();
+    }
+    bool error = resp != 0;
     ++axi_writes_checked_;
     if (!address.dirtied) {
       fail("AXI write of line " + hex64(address.line_addr) + " strobe " + hex64(beat.strobe) +
@@ -743,8 +774,7 @@ void TopTb::pair_writes() {
       memory_[address.line_addr] = merge_line(memory_line(address.line_addr), beat.data, beat.strobe);
     }
     if (keep_logs) write_log.push_back(AxiWrite{address.line_addr, beat.data, beat.strobe, error});
-    bresps_.push_back(WriteResponse{address.id, address.line_addr, cycle_ + latency(), error, false,
-                                    error ? error_resp() : 0});
+    bresps_.push_back(WriteResponse{address.id, address.line_addr, cycle_ + latency(), error, false, resp});
   }
 }
 
@@ -842,6 +872,12 @@ void TopTb::sample_apb() {
 // INVARIANTS
 void TopTb::line_dropped(uint64_t line_addr) {
   checker_.line_dropped(line_addr);
+  auto writes = line_writes_.find(line_addr);
+  if (writes != line_writes_.end()) writes->second.since_axi_write = writes->second.open;
+}
+
+void TopTb::line_relearned(uint64_t line_addr) {
+  checker_.line_relearn(line_addr, memory_line(line_addr));
   auto writes = line_writes_.find(line_addr);
   if (writes != line_writes_.end()) writes->second.since_axi_write = writes->second.open;
 }

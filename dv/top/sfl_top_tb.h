@@ -77,6 +77,7 @@ struct MemoryTiming {
   double read_error = 0.0;
   double write_error = 0.0;
   double decode_error = 0.0;  // share of the errors above sent as DECERR rather than SLVERR
+  double exclusive_okay = 0.0;  // share sent as EXOKAY, which the slice must take as an error
 };
 
 // Fixed 120-cycle round trip with no backpressure, as the bandwidth target states
@@ -128,12 +129,23 @@ class TopTb {
     uncredited_pending_ = true;
   }
   bool req_valid_now() const { return req_valid_now_; }
+  // Drives one write-data flit that belongs to no write request, with a
+  // credit, in the first cycle no write flit is waiting and no write request
+  // is driven
+  void send_orphan_wdata(uint16_t txn_id, const LineData& data) {
+    orphan_txn_id_ = txn_id;
+    orphan_data_ = data;
+    orphan_pending_ = true;
+  }
+  bool orphan_pending() const { return orphan_pending_; }
 
   // AXI MEMORY
   MemoryTiming& timing() { return timing_; }
   LineData memory_line(uint64_t line_addr) const;
-  void force_read_error(uint64_t line_addr) { forced_read_errors_.insert(line_addr); }
-  void force_write_error(uint64_t line_addr) { forced_write_errors_.insert(line_addr); }
+  // The next R or B of the line carries an error, with the given response or,
+  // for 0, one picked as for random errors
+  void force_read_error(uint64_t line_addr, unsigned resp = 0) { forced_read_errors_[line_addr] = resp; }
+  void force_write_error(uint64_t line_addr, unsigned resp = 0) { forced_write_errors_[line_addr] = resp; }
   // Held R beats and B responses of a line stay in memory until released
   void hold_read(uint64_t line_addr) { held_reads_.insert(line_addr); }
   void release_read(uint64_t line_addr) { held_reads_.erase(line_addr); }
@@ -165,6 +177,7 @@ class TopTb {
   std::vector<uint64_t> ar_log;
   std::vector<AxiWrite> write_log;
   std::vector<MeshResponse> rsp_log;
+  std::vector<uint16_t> direct_log;  // transaction IDs of directed requests, in sending order
   bool keep_logs = false;
 
   // APB
@@ -180,6 +193,9 @@ class TopTb {
   // An invalidate or an uncorrectable tag dropped the line: its value falls
   // back to memory, and it needs a new write before its next write-back
   void line_dropped(uint64_t line_addr);
+  // A line left unknown is settled in memory, with nothing in flight and no
+  // copy in the cache, and is checked again from memory's value
+  void line_relearned(uint64_t line_addr);
   // A whole-slice clean after any running cache command, then memory against
   // the checker for every line ever written
   bool clean_and_compare();
@@ -305,6 +321,9 @@ class TopTb {
   uint64_t first_accept_cycle_ = 0;
   MeshRequest uncredited_;
   bool uncredited_pending_ = false;
+  uint16_t orphan_txn_id_ = 0;
+  LineData orphan_data_;
+  bool orphan_pending_ = false;
 
   // AXI slave
   MemoryTiming timing_;
@@ -321,8 +340,8 @@ class TopTb {
   std::set<unsigned> read_ids_;
   std::set<unsigned> write_ids_;
   std::multiset<uint64_t> busy_lines_;
-  std::set<uint64_t> forced_read_errors_;
-  std::set<uint64_t> forced_write_errors_;
+  std::map<uint64_t, unsigned> forced_read_errors_;
+  std::map<uint64_t, unsigned> forced_write_errors_;
   std::set<uint64_t> held_reads_;
   std::set<uint64_t> held_writes_;
   std::deque<unsigned> stray_r_;
