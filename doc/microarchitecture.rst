@@ -442,6 +442,13 @@ request in flight no update is ever dropped. Rotation clears every entry in
 one cycle, because a row not written since the last rotation reads as empty
 and is written whole on its first update.
 
+The row RAM has no check bits, so an upset can give two valid entries one time
+or one partial tag. S1 therefore takes the lowest expiring and the lowest
+matching entry (``x & -x`` on each vector), and each training update carries
+the index and age of one entry. The other expiring entry stays and ages past
+127, and an upset time can give a match of age 0 or an age above 127, which
+trains with the age mod 128. None of this reaches a response or a register.
+
 Dueling selectors are per partition, with 32 leader sets of each policy per
 partition chosen by the function in doc: Sweetfern-LLC slice interface,
 Policy of a request. A primary miss of any partition counts toward every

@@ -106,6 +106,15 @@ module sfl_sampler
     return slot;
   endfunction
 
+  function automatic slot_t onehot_slot(slot_mask_t onehot);
+    slot_t slot;
+    slot = '0;
+    for (int unsigned i = 0; i < SamplerWays; i++) begin
+      if (onehot[i]) slot |= slot_t'(i);
+    end
+    return slot;
+  endfunction
+
   ctrl_t                                  ctrl_q;
   ctrl_t                                  ctrl_d;
   logic                                   ctrl_en;
@@ -135,6 +144,8 @@ module sfl_sampler
   slot_mask_t                             expire_s1;
   slot_mask_t                             live_s1;
   slot_mask_t                             match_s1;
+  slot_mask_t                             expire_pick_s1;
+  slot_mask_t                             match_pick_s1;
   candidate_t  [              Groups-1:0] candidate_s1;
   eval_stage_t                            eval_s1_d;
 
@@ -261,6 +272,13 @@ module sfl_sampler
     end
   end
 
+  // lowest expiring and lowest matching entry
+  // A fault-free row has at most one of each, but an upset in the RAM, which carries no check
+  // bits, can give two entries one time or one partial tag. Taking one entry keeps every
+  // training update to the index and age of a single entry.
+  assign expire_pick_s1 = expire_s1 & -expire_s1;
+  assign match_pick_s1  = match_s1 & -match_s1;
+
   always_comb begin
     eval_s1_d = '0;
     eval_s1_d.valid = read_s1_q.valid && !maint_sampler_rotate;
@@ -270,15 +288,15 @@ module sfl_sampler
     eval_s1_d.stamp = row_s1.stamp;
     eval_s1_d.row_empty = !ctrl_q.row_live[read_s1_q.row];
     eval_s1_d.expire_any = |expire_s1;
-    eval_s1_d.expire_slot = lowest_slot(expire_s1);
+    eval_s1_d.expire_slot = onehot_slot(expire_pick_s1);
     eval_s1_d.match_any = |match_s1;
-    eval_s1_d.match_slot = lowest_slot(match_s1);
+    eval_s1_d.match_slot = onehot_slot(match_pick_s1);
     eval_s1_d.free_any = ~&live_s1;
     eval_s1_d.free_slot = lowest_slot(~live_s1);
     eval_s1_d.candidate = candidate_s1;
     for (int unsigned e = 0; e < SamplerWays; e++) begin
-      if (expire_s1[e]) eval_s1_d.expire_index |= row_s1.entry[e].index;
-      if (match_s1[e]) begin
+      if (expire_pick_s1[e]) eval_s1_d.expire_index |= row_s1.entry[e].index;
+      if (match_pick_s1[e]) begin
         eval_s1_d.match_index |= row_s1.entry[e].index;
         eval_s1_d.match_age |= age_s1[e];
       end

@@ -68,6 +68,10 @@ module tb_sfl_sampler;
   int              expiries;
   int              replacements;
   int              match_count;
+  int              upsets;
+  int              multiple_expiries;
+  int              multiple_matches;
+  int              zero_samples;
   logic            lookup_prev_valid;
   pred_row_t       lookup_prev_row;
   pred_row_data_t  lookup_result     [   PredRows];
@@ -139,42 +143,60 @@ module tb_sfl_sampler;
     int ptag;
     int found;
     int slot;
+    int expire;
+    int count;
     int oldest_age;
+    int age[SamplerWays];
+    bit live[SamplerWays];
     if (!model_sampled(int'(set))) return;
     accesses_sampled++;
-    row  = int'(set) & 63;
-    now  = stamps[row];
+    row = int'(set) & 63;
+    now = stamps[row];
     ptag = partial_tag(tag);
 
-    // expiry at age 127
+    // expiry at age 127, of the lowest such entry only
+    expire = -1;
     for (int e = 0; e < int'(SamplerWays); e++) begin
-      if (rows[row][e].valid && ((now - rows[row][e].stamp) & 255) == 127) begin
-        expected.push_back('{index: rows[row][e].index, sample : 127});
-        rows[row][e].valid = 1'b0;
-        expiries++;
-      end
+      age[e]  = (now - rows[row][e].stamp) & 255;
+      live[e] = rows[row][e].valid && age[e] != 127;
+      if (expire < 0 && rows[row][e].valid && age[e] == 127) expire = e;
+    end
+    count = 0;
+    for (int e = 0; e < int'(SamplerWays); e++) begin
+      if (rows[row][e].valid && !live[e]) count++;
+    end
+    if (count > 1) multiple_expiries++;
+    if (expire >= 0) begin
+      expected.push_back('{index: rows[row][expire].index, sample : 127});
+      rows[row][expire].valid = 1'b0;
+      expiries++;
     end
 
-    // match, else install into the lowest invalid entry or over the oldest
+    // lowest match, else install into the lowest free entry or over the oldest
     found = -1;
+    count = 0;
     for (int e = 0; e < int'(SamplerWays); e++) begin
-      if (found < 0 && rows[row][e].valid && rows[row][e].ptag == ptag) found = e;
+      if (live[e] && rows[row][e].ptag == ptag) begin
+        if (found < 0) found = e;
+        count++;
+      end
     end
+    if (count > 1) multiple_matches++;
     if (found >= 0) begin
-      expected.push_back('{index: rows[row][found].index,
-                         sample : (now - rows[row][found].stamp) & 255});
+      if ((age[found] & 127) == 0) zero_samples++;
+      expected.push_back('{index: rows[row][found].index, sample : age[found] & 127});
       slot = found;
       match_count++;
     end else begin
       slot = -1;
       for (int e = 0; e < int'(SamplerWays); e++) begin
-        if (slot < 0 && !rows[row][e].valid) slot = e;
+        if (slot < 0 && !live[e]) slot = e;
       end
       if (slot < 0) begin
         oldest_age = -1;
         for (int e = 0; e < int'(SamplerWays); e++) begin
-          if (((now - rows[row][e].stamp) & 255) > oldest_age) begin
-            oldest_age = (now - rows[row][e].stamp) & 255;
+          if (age[e] > oldest_age) begin
+            oldest_age = age[e];
             slot = e;
           end
         end
@@ -190,6 +212,43 @@ module tb_sfl_sampler;
     key = (key + 1) & ((1 << KeyBits) - 1);
     foreach (rows[r, e]) rows[r][e].valid = 1'b0;
     foreach (stamps[r]) stamps[r] = 0;
+  endfunction
+
+  // UPSETS
+  // Bits of a live row are changed in the RAM model and the row model is read back from it, so
+  // the model follows the sampler over the upset entries.
+  localparam int unsigned EntryBits = 1 + SamplerTagBits + PredIndexBits + TimestampBits;
+  localparam int unsigned RowStampLsb = SamplerWays * EntryBits;
+
+  function automatic void model_read_row(int row);
+    logic [EntryBits-1:0] bits;
+    for (int e = 0; e < int'(SamplerWays); e++) begin
+      bits = u_sampler.u_row_ram.g_flop.mem[row][e*EntryBits+:EntryBits];
+      rows[row][e] = '{
+          valid: bits[EntryBits-1],
+          ptag: int'(bits[EntryBits-2-:SamplerTagBits]),
+          index: int'(bits[TimestampBits+:PredIndexBits]),
+          stamp: int'(bits[TimestampBits-1:0])
+      };
+    end
+    stamps[row] = int'(u_sampler.u_row_ram.g_flop.mem[row][RowStampLsb+:TimestampBits]);
+  endfunction
+
+  function automatic void upset_entry(int row, int e, sentry_t value);
+    u_sampler.u_row_ram.g_flop.mem[row][e*EntryBits+:EntryBits] = {
+      value.valid,
+      SamplerTagBits'(value.ptag),
+      PredIndexBits'(value.index),
+      TimestampBits'(value.stamp)
+    };
+    model_read_row(row);
+    upsets++;
+  endfunction
+
+  function automatic void upset_bit(int row, int position);
+    u_sampler.u_row_ram.g_flop.mem[row][position] = !u_sampler.u_row_ram.g_flop.mem[row][position];
+    model_read_row(row);
+    upsets++;
   endfunction
 
   function automatic pred_index_t index_of(pred_row_t row, logic hit);
@@ -546,6 +605,120 @@ module tb_sfl_sampler;
     check_predictor("back-to-back");
   endtask
 
+  // Upsets of the row RAM, which carries no check bits: two entries with one time expire one per
+  // access, two entries with one partial tag train the lower one alone, an entry of age 0 or past
+  // 127 trains with its age mod 128, and random flips of entries and of the row time. The model
+  // reads the upset rows back, so every update must still be exactly the one expected, each of
+  // one entry, at most two per access, and none lost. The checker must mark exactly the upset
+  // rows and raise no assertion.
+  task automatic case_upsets();
+    localparam int unsigned UpsetLanes = 8;
+    localparam int unsigned PoolTags = 24;
+    localparam int unsigned ColdTags = 10;  // left to expire
+    int                        lane_row        [UpsetLanes];
+    tag_t                      pool            [UpsetLanes] [PoolTags];
+    sentry_t                   value;
+    int                        hot;
+    int                        observed_before;
+    int                        accesses_before;
+    int                        drops_before;
+    int                        skipped_before;
+    logic    [SampledSets-1:0] upset_rows;
+
+    send_rotate();
+    idle(4);
+    drops_before = int'(drops_seen.train);
+    skipped_before = skipped;
+    upset_rows = '0;
+    foreach (lane_row[j]) begin
+      lane_row[j] = 5 + 7 * j;
+      upset_rows[lane_row[j]] = 1'b1;
+      // distinct partial tags, so the fill neither matches nor replaces
+      foreach (pool[j][t]) begin
+        pool[j][t] = tag_t'({$urandom, $urandom});
+        pool[j][t][23:0] = {12'h000, 12'(100 + 32 * j + t)};
+      end
+    end
+
+    // every lane fills entries 0 to 23 with distinct tags and times
+    for (int t = 0; t < int'(PoolTags); t++) begin
+      for (int j = 0; j < int'(UpsetLanes); j++) begin
+        send_access(sampled_set(lane_row[j]), pool[j][t], pred_index_t'(64 * j + t));
+      end
+    end
+    idle(1);
+    drain();
+    check(expected.size() == 0, "updates before any entry could expire or match");
+
+    // two cold entries with one time
+    value = rows[lane_row[0]][3];
+    value.stamp = rows[lane_row[0]][7].stamp;
+    upset_entry(lane_row[0], 3, value);
+    // a cold entry takes the partial tag of a hot one above it
+    value = rows[lane_row[1]][4];
+    value.ptag = rows[lane_row[1]][14].ptag;
+    upset_entry(lane_row[1], 4, value);
+    // a hot entry at age 0, accessed first below
+    value = rows[lane_row[2]][15];
+    value.stamp = stamps[lane_row[2]];
+    upset_entry(lane_row[2], 15, value);
+    // a hot entry at age 200
+    value = rows[lane_row[3]][16];
+    value.stamp = (stamps[lane_row[3]] - 200) & 255;
+    upset_entry(lane_row[3], 16, value);
+    // the row time moves by 64
+    upset_bit(lane_row[4], int'(RowStampLsb) + 6);
+    // an empty entry becomes a copy of a cold one, so they share time and partial tag
+    upset_entry(lane_row[5], 30, rows[lane_row[5]][2]);
+    // random flips of one or two bits
+    for (int k = 0; k < 12; k++) begin
+      int j;
+      int e;
+      j = 6 + k % 2;
+      e = $urandom_range(0, int'(SamplerWays) - 1);
+      upset_bit(lane_row[j], e * int'(EntryBits) + $urandom_range(0, int'(EntryBits) - 1));
+      if (k % 3 == 0)
+        upset_bit(lane_row[j], e * int'(EntryBits) + $urandom_range(0, int'(EntryBits) - 1));
+    end
+
+    // hot tags with a new one now and then, 300 accesses per row, so the cold entries expire, at
+    // half an access per cycle, so no update is dropped
+    observed_before = observed;
+    accesses_before = accesses_sampled;
+    send_access(sampled_set(lane_row[2]), pool[2][15], pred_index_t'(64 * 2 + 15));
+    idle(SetGap - 1);
+    for (int k = 0; k < 300; k++) begin
+      for (int j = 0; j < int'(UpsetLanes); j++) begin
+        hot = $urandom_range(int'(ColdTags), int'(PoolTags) - 1);
+        if ($urandom_range(0, 9) == 0) pool[j][hot] = tag_t'({$urandom, $urandom});
+        send_access(sampled_set(lane_row[j]), pool[j][hot], pred_index_t'($urandom_range(0, 2047)));
+        idle(1);
+      end
+    end
+    idle(1);
+    drain();
+    check(observed - observed_before <= 2 * (accesses_sampled - accesses_before), $sformatf(
+          "upsets: %0d updates for %0d accesses",
+          observed - observed_before,
+          accesses_sampled - accesses_before
+          ));
+    check(int'(drops_seen.train) == drops_before && skipped == skipped_before,
+          "upsets: updates dropped, missing or out of order");
+    check_drained("upsets", drops_before, skipped_before);
+    check(multiple_expiries > 0 && multiple_matches > 0 && zero_samples > 0, $sformatf(
+          "upsets: %0d accesses with two expiries, %0d with two matches, %0d updates at 0",
+          multiple_expiries,
+          multiple_matches,
+          zero_samples
+          ));
+    check(u_sampler.u_sfl_sampler_chk.upset_q == upset_rows, $sformatf(
+          "checker marked rows %h as upset, planted %h",
+          u_sampler.u_sfl_sampler_chk.upset_q,
+          upset_rows
+          ));
+    check_predictor("upsets");
+  endtask
+
   // SEQUENCE
   initial begin
     int drops_before;
@@ -558,6 +731,10 @@ module tb_sfl_sampler;
     expiries = 0;
     replacements = 0;
     match_count = 0;
+    upsets = 0;
+    multiple_expiries = 0;
+    multiple_matches = 0;
+    zero_samples = 0;
     gate = 1'b1;
     spacing_on = 1'b1;
 
@@ -577,6 +754,8 @@ module tb_sfl_sampler;
     case_random(RandomCycles / 2, 70, 20, 1'b1);
     check(int'(drops_seen.train) > drops_before, "flushes caused no dropped pair");
     $display("flushes done, cycle %0d, %0d errors", cycle, errors);
+    case_upsets();
+    $display("upsets done, cycle %0d, %0d errors", cycle, errors);
     send_rotate();
     case_random(RandomCycles / 4, 50, 10, 1'b0);
 
@@ -586,6 +765,8 @@ module tb_sfl_sampler;
         checks, accesses_sampled, observed, skipped);
     $display("tb_sfl_sampler: %0d matches, %0d expiries, %0d replacements, key %0d", match_count,
              expiries, replacements, key);
+    $display("tb_sfl_sampler: %0d upsets, %0d accesses with two expiries, %0d with two matches",
+             upsets, multiple_expiries, multiple_matches);
     if (errors == 0) begin
       $display("PASS tb_sfl_sampler");
       $finish;
