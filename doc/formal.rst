@@ -159,9 +159,9 @@ of CPU in 441 s when run alone).
        is the number of entries that arrived before it and are still in the
        table, unless it leaves the ready set or an entry picked during its
        wait becomes ready again.
-     - smtbmc bitwuzla
-     - BMC, 12 steps
-     - 439 s
+     - smtbmc bitwuzla, 2-induction
+     - proved
+     - 321 s
    * - ``sfl_fill_engine``
      - The R beat at the head of the fill engine is popped within 16
        consecutive cycles in which every output of the engine is taken.
@@ -291,9 +291,10 @@ The assumptions are the unit contract and nothing more, except where noted.
 * ``sfl_ingress_issue``: a request table of four entries accepts into a free
   entry, an entry is ready only while live and not in flight, and an outcome
   comes only for an entry in flight. Readiness is otherwise free, as are
-  stall, hold and maintenance. The run also asserts the invariants an
-  induction would need: both age matrices hold the live entries in a strict
-  order, and the checker's arrival model agrees with the ready matrix.
+  stall, hold and maintenance. The induction rests on helper invariants that
+  are proved with the bound: both age matrices hold the live entries in a
+  strict order, the checker's arrival model agrees with the ready matrix, and
+  a closed wait window holds no count, limit or picks.
 * ``sfl_mshr_table``: an allocation takes the offered entry for a line that
   no live entry holds, and a join follows a successful recheck of the same
   entry, line and write flag. The fill engine claims on the head R beat of a
@@ -338,6 +339,10 @@ in BMC mode unless stated:
   5.
 * ``sfl_ingress_issue`` giving maintenance every slot it asks for: the
   alternation assertion fails at step 3.
+* ``sfl_age_matrix`` picking the youngest requesting entry in place of the
+  oldest, under the issue proof: the induction fails (UNKNOWN), and a BMC of
+  the same harness fails at step 4 on the helper that only entries older than
+  the waiting one are picked during its wait.
 * ``sfl_maint`` never clearing a pending tracker entry on its freed pulse: the
   drain assertion is not proved (induction fails, result UNKNOWN). A BMC
   cannot reach a drain, because the initialization sweep alone takes more than
@@ -395,11 +400,8 @@ Not proved
   count with the lines left free (yices) did not finish in 15 minutes, and
   abc pdr reached frame 21 in 15 minutes without a result. The ingress and
   write-back runs were not deepened.
-* The issue bound for every depth. With the helper invariants listed under
-  harness rules, 2-induction of the issue harness did not finish within 15
-  minutes on the loaded host, so the bound is proved for twelve steps, which
-  covers every wait that starts in the first few cycles after reset with up
-  to four entries.
+* The issue bound for more than four filled entries. The proof holds for
+  every depth, with four of the 32 request-table entries in use.
 * The set interlock as an unbounded property, which the ownership proof
   assumes. It is proved for ten steps in ingress and checked in simulation.
 * A second tracker entry for a line already in the tracker, from a victim or a

@@ -17,7 +17,7 @@ FORMAL_PROOFS := fifo__depth4 fifo__depth3 fifo__depth1 \
 	age_matrix__n4 age_matrix__n5 \
 	mshr_table__prove mshr_table__count \
 	wbb__bmc ingress__bmc \
-	tag_pipe__prove ingress_issue__bmc fill_engine__prove maint__prove
+	tag_pipe__prove ingress_issue__prove fill_engine__prove maint__prove
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,$(FORMAL_PROOFS)))
 
 # The same properties as concurrent assertions, bound into the unit testbenches.

@@ -1,9 +1,9 @@
 [tasks]
-bmc
+prove
 
 [options]
-mode bmc
-depth 12
+mode prove
+depth 2
 
 [engines]
 smtbmc bitwuzla

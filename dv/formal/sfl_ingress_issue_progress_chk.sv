@@ -118,6 +118,7 @@ module sfl_ingress_issue_progress_chk
       assert (!(pick_enable && table_any && slot_q.maint_over_ready && ingress_maint_op_taken));
 
   // induction helpers
+  always_comb if (rst_n && window_q.count == '0) assert (window_q == '0 && proof_q == '0);
   always_comb
     if (rst_n && window_q.count != '0)
       assert (window_q.limit == WaitBits'(2 * ($countones(proof_q.older_start) + 1)));
