@@ -1,65 +1,171 @@
 # GATE-LEVEL SIMULATION
-# The 256-set slice is synthesized by the OpenROAD flow from syn/config.mk and
-# simulated with the ASAP7 cell models and the macro models. GLS_NETLIST can
-# name a netlist the flow has already written at the same size.
+# The 256-set slice is simulated unit by unit as the OpenROAD flow synthesizes
+# each unit from syn/config.mk, with the ASAP7 cell models and the macro
+# models. A netlist is taken from GLS_NETLIST_DIR, laid out as
+# make budget-unit-<unit> writes it, and otherwise synthesized by the flow into
+# the build folder. GLS_UNITS=all names every unit of the slice.
 GLS_SET_BITS ?= 8
+GLS_UNITS ?= sfl_victim_sel
 GLS_CASE ?= reads
+GLS_CASES ?= $(GLS_CASE)
 GLS_TIMEOUT ?= 3600
+GLS_NETLIST_DIR ?= $(BUDGET_WORK)
 GLS_WORK = $(abspath $(BUILD))/gls
-GLS_NETLIST ?= $(GLS_WORK)/syn/results/asap7/sfl_slice/base/1_2_yosys.v
+GLS_UNIT_LIST = $(if $(filter all,$(GLS_UNITS)),$(SYN_UNITS),$(GLS_UNITS))
+GLS_NETLISTS = $(addprefix $(GLS_WORK)/netlists/,$(addsuffix .v,$(GLS_UNIT_LIST)))
+GLS_PREP = $(PYTHON) dv/gls/gls_prep.py
+SLANG ?= slang
 IVERILOG ?= iverilog
 VVP ?= vvp
 
 ASAP7_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_MODELS = $(sort $(wildcard $(ASAP7_MODEL_DIR)/*RVT*.v)) $(ASAP7_MODEL_DIR)/empty.v
 
-.PHONY: gls gls-netlist gls-reset gls-top gls-unit
+gls_flow_netlist = $(1)/$(2)/results/asap7/$(2)/base/1_2_yosys.v
+gls_unit_file = $(wildcard rtl/*/$(1).sv)
+
+.PHONY: gls gls-models gls-netlists gls-reset gls-reset-probe gls-reset-slice gls-top gls-unit
 
 gls: gls-reset gls-top
 
-gls-netlist: syn-tools
-	@if [ -f $(GLS_NETLIST) ]; then \
-	  echo "gls netlist $(GLS_NETLIST)"; \
-	else \
-	  mkdir -p $(GLS_WORK)/syn; \
-	  echo "synth sfl_slice ($(GLS_SET_BITS) set-index bits), log in $(GLS_WORK)/syn/synth.log"; \
-	  $(call syn_flow,$(SYN_DIR),$(GLS_WORK)/syn,sfl_slice,$(GLS_SET_BITS)) synth \
-	    > $(GLS_WORK)/syn/synth.log 2>&1 \
-	    && test -f $(GLS_NETLIST) \
-	    || { echo "FAIL gls netlist (log in $(GLS_WORK)/syn/synth.log)"; exit 1; }; \
-	fi
+gls-models: syn-tools
 	@test -d $(ASAP7_MODEL_DIR) || { echo "ERROR: no ASAP7 cell models in $(ASAP7_MODEL_DIR)"; exit 1; }
+	@test -n "$(GLS_UNIT_LIST)" || { echo "ERROR: GLS_UNITS is empty"; exit 1; }
+
+gls-netlists: gls-models
+	@$(MAKE) --no-print-directory -j$(JOBS) $(GLS_NETLISTS)
+
+# NETLIST OF ONE UNIT
+# The port types come from slang's elaboration of the unit at the same size.
+# gls_prep.py checks every port of the netlist against them by direction and
+# width, and declares the unit's parameters at their synthesized values.
+$(GLS_WORK)/netlists/%.v: FORCE
+	@mkdir -p $(@D) $(GLS_WORK)/syn
+	@test -n "$(call gls_unit_file,$*)" || { echo "ERROR: no RTL file for $* under rtl/"; exit 1; }
+	@netlist=$(call gls_flow_netlist,$(GLS_NETLIST_DIR),$*); \
+	if [ ! -f $$netlist ]; then netlist=$(call gls_flow_netlist,$(GLS_WORK)/syn,$*); fi; \
+	if [ ! -f $$netlist ]; then \
+	  echo "synth $* ($(GLS_SET_BITS) set-index bits), log in $(GLS_WORK)/syn/$*.log"; \
+	  $(call syn_flow,$(SYN_DIR),$(GLS_WORK)/syn/$*,$*,$(GLS_SET_BITS)) synth \
+	    > $(GLS_WORK)/syn/$*.log 2>&1 && test -f $$netlist \
+	    || { echo "FAIL synthesis of $* (log in $(GLS_WORK)/syn/$*.log)"; exit 1; }; \
+	fi; \
+	echo "$$netlist" > $(GLS_WORK)/netlists/$*.source; \
+	$(SLANG) -q --allow-dup-initial-drivers -f rtl/$*.f $(wildcard dv/macros/*.sv) \
+	  -D SFL_SET_BITS=$(GLS_SET_BITS) -D SFL_ASAP7_MACROS --top $* \
+	  --ast-json $(GLS_WORK)/netlists/$*.json --ast-json-detailed-types \
+	  > $(GLS_WORK)/netlists/$*.slang.log 2>&1 \
+	  || { echo "FAIL slang on rtl/$*.f (log in $(GLS_WORK)/netlists/$*.slang.log)"; exit 1; }; \
+	$(GLS_PREP) netlist $(GLS_WORK)/netlists/$*.json $* $$netlist $@.new && mv $@.new $@
 
 # RESET FROM X
 # Icarus starts every net and every macro word at X. The macro models of
 # dv/gls/macros differ from dv/macros only in leaving out the random start.
-gls-reset: gls-netlist
+# Each unit's testbench is generated from its ports and the control fields
+# that dv/gls/controls.txt lists for it.
+GLS_RESET = $(GLS_WORK)/reset
+GLS_RESET_CYCLES ?= 256
+GLS_X_MACROS = $(wildcard dv/gls/macros/*.sv)
+
+# unit, netlist, folder: builds and runs one reset testbench in the shell
+gls_reset_run = $(GLS_PREP) reset-tb $(GLS_WORK)/netlists/$(1).json $(1) dv/gls/controls.txt \
+	  $(3)/tb.sv $(GLS_RESET_CYCLES) > $(3)/build.log 2>&1 \
+	&& $(IVERILOG) -g2012 -o $(3)/sim -s sfl_gls_reset_$(patsubst sfl_%,%,$(1))_tb $(3)/tb.sv $(2) \
+	  $(ASAP7_MODELS) $(GLS_X_MACROS) >> $(3)/build.log 2>&1 \
+	&& timeout $(GLS_TIMEOUT) $(VVP) -n $(3)/sim > $(3)/run.log 2>&1
+
+gls-reset: gls-netlists
 	@command -v $(IVERILOG) >/dev/null || { echo "ERROR: $(IVERILOG) not found on PATH"; exit 1; }
-	@rm -rf $(GLS_WORK)/reset
-	@mkdir -p $(GLS_WORK)/reset
-	@if $(IVERILOG) -g2012 -o $(GLS_WORK)/reset/sim -s sfl_gls_reset_tb dv/gls/sfl_gls_reset_tb.sv \
-	    $(GLS_NETLIST) $(ASAP7_MODELS) $(wildcard dv/gls/macros/*.sv) > $(GLS_WORK)/reset/build.log 2>&1 \
-	  && timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_WORK)/reset/sim > $(GLS_WORK)/reset/run.log 2>&1 \
-	  && grep -q '^PASS gls_reset$$' $(GLS_WORK)/reset/run.log; then \
-	  grep '^gls reset:' $(GLS_WORK)/reset/run.log; echo "PASS gls/reset"; \
+	@pass=0; fail=0; \
+	$(foreach unit,$(GLS_UNIT_LIST), \
+	  rm -rf $(GLS_RESET)/$(unit); mkdir -p $(GLS_RESET)/$(unit); \
+	  if $(call gls_reset_run,$(unit),$(GLS_WORK)/netlists/$(unit).v,$(GLS_RESET)/$(unit)) \
+	    && grep -q '^PASS gls_reset_$(unit)$$' $(GLS_RESET)/$(unit)/run.log; then \
+	    grep '^gls reset' $(GLS_RESET)/$(unit)/run.log; echo "PASS gls/reset/$(unit)"; pass=$$((pass + 1)); \
+	  else \
+	    grep -h '^\(ERROR\|gls reset\)' $(GLS_RESET)/$(unit)/*.log 2>/dev/null | head -20; \
+	    echo "FAIL gls/reset/$(unit) (logs in $(GLS_RESET)/$(unit))"; fail=$$((fail + 1)); \
+	  fi;) \
+	echo "gls reset: $$pass units passed, $$fail failed"; test $$fail -eq 0
+
+# RESET PROBES
+# Each <unit>:<field> of GLS_PROBES runs the reset testbench on a copy of the
+# unit's netlist in which the flop nearest to that control field has its
+# reset pin tied high. The probe passes when the testbench reports an error.
+GLS_PROBES ?= sfl_victim_sel:victim_pipe_result_p3.found sfl_err_rec:slice_irq
+gls_probe_unit = $(word 1,$(subst :, ,$(1)))
+gls_probe_field = $(word 2,$(subst :, ,$(1)))
+
+gls-reset-probe:
+	@$(MAKE) --no-print-directory gls-netlists \
+	  GLS_UNITS="$(sort $(foreach probe,$(GLS_PROBES),$(call gls_probe_unit,$(probe))))"
+	@pass=0; fail=0; \
+	$(foreach probe,$(GLS_PROBES), \
+	  unit=$(call gls_probe_unit,$(probe)); dir=$(GLS_RESET)/probe/$(subst :,_,$(probe)); \
+	  rm -rf $$dir; mkdir -p $$dir; \
+	  $(GLS_PREP) unreset $(GLS_WORK)/netlists/$$unit.json $$unit $(GLS_WORK)/netlists/$$unit.v \
+	    $$dir/netlist.v $(call gls_probe_field,$(probe)) || exit 1; \
+	  $(call gls_reset_run,$(call gls_probe_unit,$(probe)),$$dir/netlist.v,$$dir); \
+	  if grep -q '^FAIL gls_reset_'$$unit $$dir/run.log && grep -q '^ERROR' $$dir/run.log; then \
+	    grep -m 1 '^ERROR' $$dir/run.log; echo "PASS gls/reset-probe/$(probe) (the check failed)"; \
+	    pass=$$((pass + 1)); \
+	  else \
+	    echo "FAIL gls/reset-probe/$(probe): the check passed or did not run (logs in $$dir)"; \
+	    fail=$$((fail + 1)); \
+	  fi;) \
+	echo "gls reset probes: $$pass caught, $$fail missed"; test $$fail -eq 0
+
+# RESET OF THE WHOLE SLICE FROM X
+# Every unit as gates, joined by the slice's own RTL wiring and reset
+# synchronizer, with dv/gls/sfl_gls_reset_tb.sv on the slice ports.
+GLS_SLICE_WIRING = rtl/sfl_pkg.sv rtl/common/sfl_rst_sync.sv rtl/sfl_slice.sv
+
+gls-reset-slice:
+	@$(MAKE) --no-print-directory gls-netlists GLS_UNITS=all
+	@command -v $(IVERILOG) >/dev/null || { echo "ERROR: $(IVERILOG) not found on PATH"; exit 1; }
+	@rm -rf $(GLS_RESET)/sfl_slice
+	@mkdir -p $(GLS_RESET)/sfl_slice
+	@echo "gls reset sfl_slice: $(words $(SYN_UNITS)) unit netlists, log in $(GLS_RESET)/sfl_slice"
+	@if $(IVERILOG) -g2012 -DSFL_SET_BITS=$(GLS_SET_BITS) -o $(GLS_RESET)/sfl_slice/sim \
+	    -s sfl_gls_reset_tb dv/gls/sfl_gls_reset_tb.sv $(GLS_SLICE_WIRING) \
+	    $(addprefix $(GLS_WORK)/netlists/,$(addsuffix .v,$(SYN_UNITS))) $(ASAP7_MODELS) $(GLS_X_MACROS) \
+	    > $(GLS_RESET)/sfl_slice/build.log 2>&1 \
+	  && timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_RESET)/sfl_slice/sim > $(GLS_RESET)/sfl_slice/run.log 2>&1 \
+	  && grep -q '^PASS gls_reset$$' $(GLS_RESET)/sfl_slice/run.log; then \
+	  grep '^gls reset:' $(GLS_RESET)/sfl_slice/run.log; echo "PASS gls/reset/sfl_slice"; \
 	else \
-	  grep '^\(ERROR\|gls reset:\)' $(GLS_WORK)/reset/run.log 2>/dev/null | head -20; \
-	  echo "FAIL gls/reset (logs in $(GLS_WORK)/reset)"; exit 1; \
+	  grep -h '^\(ERROR\|gls reset:\)' $(GLS_RESET)/sfl_slice/run.log 2>/dev/null | head -20; \
+	  echo "FAIL gls/reset/sfl_slice (logs in $(GLS_RESET)/sfl_slice)"; exit 1; \
 	fi
 
-# TOP-LEVEL CASE
-# The top-level harness of dv/top runs one case on the netlist in place of
-# the RTL, without the bound checkers, which need the RTL hierarchy.
-gls-top: gls-netlist
-	@mkdir -p $(GLS_WORK)/top
-	@printf '%s\n' $(GLS_NETLIST) $(ASAP7_MODELS) $(abspath $(wildcard dv/macros/*.sv)) \
-	  > $(GLS_WORK)/top/netlist.f
-	@rm -f $(GLS_WORK)/top/results/$(GLS_CASE).result
-	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(GLS_WORK)/top RESULTS=$(GLS_WORK)/top/results \
-	  TOP_LIST=$(GLS_WORK)/top/netlist.f TOP_CHECKERS= TOP_TIMEOUT=$(GLS_TIMEOUT) SEED=$(SEED) \
-	  JOBS=$(JOBS) VERILATOR=$(VERILATOR) $(GLS_WORK)/top/results/$(GLS_CASE).result
-	@grep -h "^$(GLS_CASE):" $(GLS_WORK)/top/$(GLS_CASE).log 2>/dev/null || true
-	@test "$$(cat $(GLS_WORK)/top/results/$(GLS_CASE).result)" = PASS
+# TOP-LEVEL CASES ON UNIT NETLISTS
+# The top-level harness of dv/top is built at 256 sets with the units of
+# GLS_UNITS as gates and the rest of the slice in RTL. The checkers bound into
+# a replaced unit are left out, and so is the slice's ownership checker once
+# it would read inside one.
+GLS_TOP = $(GLS_WORK)/top
+
+gls-top: gls-netlists
+	@test -n "$(GLS_CASES)" || { echo "ERROR: GLS_CASES is empty"; exit 1; }
+	@mkdir -p $(GLS_TOP)
+	@$(GLS_PREP) top-list rtl/sfl_slice.f "$(foreach unit,$(GLS_UNIT_LIST),$(call gls_unit_file,$(unit)))" \
+	  $(GLS_TOP)/slice.f +define+SFL_SET_BITS=$(GLS_SET_BITS) $(GLS_NETLISTS) $(ASAP7_MODELS) \
+	  $(abspath $(wildcard dv/macros/*.sv))
+	@$(GLS_PREP) checkers rtl/chk/sfl_slice_chk.f "$(GLS_UNIT_LIST)" $(GLS_TOP)/checkers.f
+	@rm -f $(addprefix $(GLS_TOP)/results/,$(addsuffix .result,$(GLS_CASES)))
+	@echo "gls top: $(words $(GLS_UNIT_LIST)) unit netlists ($(GLS_UNIT_LIST)), cases $(GLS_CASES)"
+	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(GLS_TOP) RESULTS=$(GLS_TOP)/results \
+	  TOP_LIST=$(GLS_TOP)/slice.f TOP_CHECKERS=$(GLS_TOP)/checkers.f TOP_TIMEOUT=$(GLS_TIMEOUT) \
+	  SEED=$(SEED) JOBS=$(JOBS) VERILATOR=$(VERILATOR) \
+	  $(addprefix $(GLS_TOP)/results/,$(addsuffix .result,$(GLS_CASES)))
+	@for name in $(GLS_CASES); do \
+	  grep -h "^$$name:\|^final clean\|^occupancy" $(GLS_TOP)/$$name.log 2>/dev/null; \
+	done; true
+	@pass=0; fail=0; for name in $(GLS_CASES); do \
+	  if [ "$$(cat $(GLS_TOP)/results/$$name.result)" = PASS ]; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "gls top: $$pass passed, $$fail failed"; test $$fail -eq 0
 
 # UNIT TEST ON A UNIT NETLIST
 # The unit's own test from dv/unit, on the unit as synthesized at the layout
