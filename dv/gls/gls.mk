@@ -140,10 +140,13 @@ gls-reset-slice:
 
 # TOP-LEVEL CASES ON UNIT NETLISTS
 # The top-level harness of dv/top is built at 256 sets with the units of
-# GLS_UNITS as gates and the rest of the slice in RTL. The checkers bound into
+# GLS_UNITS as gates and the rest of the slice in RTL. A parameter given to a
+# netlist other than its synthesized value stops the build (USERFATAL made an
+# error, because the harness builds with -Wno-fatal). The checkers bound into
 # a replaced unit are left out, and so is the slice's ownership checker once
 # it would read inside one.
-GLS_TOP = $(GLS_WORK)/top
+GLS_TOP_NAME ?= top
+GLS_TOP = $(GLS_WORK)/$(GLS_TOP_NAME)
 
 gls-top: gls-netlists
 	@test -n "$(GLS_CASES)" || { echo "ERROR: GLS_CASES is empty"; exit 1; }
@@ -155,8 +158,8 @@ gls-top: gls-netlists
 	@rm -f $(addprefix $(GLS_TOP)/results/,$(addsuffix .result,$(GLS_CASES)))
 	@echo "gls top: $(words $(GLS_UNIT_LIST)) unit netlists ($(GLS_UNIT_LIST)), cases $(GLS_CASES)"
 	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(GLS_TOP) RESULTS=$(GLS_TOP)/results \
-	  TOP_LIST=$(GLS_TOP)/slice.f TOP_CHECKERS=$(GLS_TOP)/checkers.f TOP_TIMEOUT=$(GLS_TIMEOUT) \
-	  SEED=$(SEED) JOBS=$(JOBS) VERILATOR=$(VERILATOR) \
+	  TOP_LIST=$(GLS_TOP)/slice.f TOP_CHECKERS=$(GLS_TOP)/checkers.f TOP_EXTRA_FLAGS=-Werror-USERFATAL \
+	  TOP_TIMEOUT=$(GLS_TIMEOUT) SEED=$(SEED) JOBS=$(JOBS) VERILATOR=$(VERILATOR) \
 	  $(addprefix $(GLS_TOP)/results/,$(addsuffix .result,$(GLS_CASES)))
 	@for name in $(GLS_CASES); do \
 	  grep -h "^$$name:\|^final clean\|^occupancy" $(GLS_TOP)/$$name.log 2>/dev/null; \

@@ -168,7 +168,7 @@ def cmd_netlist(ast_path, unit, source, target):
         name, value = parameter["name"], parameter["value"]
         lines.append(f"  parameter {name} = {value};")
         lines.append(f"  if ({name} != {value}) begin : g_synthesized_{name}")
-        lines.append(f'    $error("{unit} was synthesized with {name} = {value}");')
+        lines.append(f'    $fatal(1, "{unit} was synthesized with {name} = {value}");')
         lines.append("  end")
     note = f"// {unit} netlist from the flow, with its parameters declared by dv/gls/gls_prep.py\n"
     Path(target).write_text(note + text[:header_end] + "\n" + "".join(l + "\n" for l in lines)

@@ -129,8 +129,13 @@ module sfl_gls_reset_tb;
       .slice_irq         (slice_irq)
   );
 
-  initial clk = 1'b0;
-  always #5 clk = ~clk;
+  // The clock stays low for the first 20 ns, so the first check sees what the
+  // asynchronous reset alone makes of an unknown start.
+  initial begin
+    clk = 1'b0;
+    #20;
+    forever #5 clk = ~clk;
+  end
 
   // CHECKS
   // Outputs are sampled at the falling edge. In reset every listed output
@@ -146,8 +151,7 @@ module sfl_gls_reset_tb;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
   endtask
 
-  always @(negedge clk) begin
-    cycle++;
+  task automatic check_controls();
     for (int i = 0; i < Controls; i++) begin
       if (controls[i] !== 1'b0 && controls[i] !== 1'b1) begin
         report($sformatf("%s is %b", control_names[i], controls[i]));
@@ -155,6 +159,11 @@ module sfl_gls_reset_tb;
         report($sformatf("%s is high in reset", control_names[i]));
       end
     end
+  endtask
+
+  always @(negedge clk) begin
+    cycle++;
+    check_controls();
     if (!in_reset && (slice_req_credit === 1'b1 || slice_wdata_credit === 1'b1)) begin
       if (first_credit_cycle == 0) first_credit_cycle = cycle;
       req_credits += slice_req_credit;
@@ -170,6 +179,7 @@ module sfl_gls_reset_tb;
   initial begin
     rst_n = 1'b0;
     in_reset = 1'b1;
+    #15 check_controls();
     repeat (ResetCycles) @(posedge clk);
     #1 rst_n = 1'b1;
     // The logic leaves reset at the second sampling edge
