@@ -31,40 +31,20 @@ set unit_port_budgets {
     {output 800 axi_mshr_read_rsp {447-520}}
     {output 830 axi_mshr_read_rsp {1-6}}
     {output 865 axi_mshr_read_rsp {0}}
-    {output 1640 axi_mshr_read_rsp {523}}
-    {output 1660 axi_mshr_read_rsp {525}}
-    {output 1665 axi_mshr_read_rsp {526}}
-    {output 1690 axi_mshr_read_rsp {521}}
-    {output 1705 axi_mshr_read_rsp {524}}
-    {output 1735 axi_mshr_read_rsp {522}}
-    {output 1725 axi_mshr_read_rsp_valid {}}
-    {output 915 axi_read_err_event {46-50 57 62 65-66 82}}
-    {output 920 axi_read_err_event {71 78-80}}
-    {output 930 axi_read_err_event {60}}
-    {output 945 axi_read_err_event {72 75-77}}
-    {output 950 axi_read_err_event {44-45 51-56 58-59 61 64 67-70 73-74 81 83}}
-    {output 970 axi_read_err_event {63}}
-    {output 1000 axi_read_err_event {8-9 18}}
-    {output 1010 axi_read_err_event {16-17 19-21 84}}
-    {output 1015 axi_read_err_event {43}}
-    {output 1065 axi_read_err_event {13}}
-    {output 1070 axi_read_err_event {11 33}}
-    {output 1075 axi_read_err_event {6-7 10 12 15 22-24 27}}
-    {output 1085 axi_read_err_event {0 25-26}}
-    {output 1090 axi_read_err_event {28-29}}
-    {output 1095 axi_read_err_event {37-39}}
-    {output 1100 axi_read_err_event {30-31 40-41}}
-    {output 1105 axi_read_err_event {14 36}}
-    {output 1110 axi_read_err_event {34-35}}
-    {output 1115 axi_read_err_event {32 42}}
-    {output 1545 axi_read_err_event {89}}
-    {output 1600 axi_read_err_event {86}}
-    {output 1640 axi_read_err_event {88}}
-    {output 1655 axi_read_err_event {5}}
-    {output 1660 axi_read_err_event {1-3}}
-    {output 1680 axi_read_err_event {87}}
-    {output 1685 axi_read_err_event {4}}
-    {output 1700 axi_read_err_event {85}}
+    {output 1615 axi_mshr_read_rsp {523}}
+    {output 1630 axi_mshr_read_rsp {525}}
+    {output 1640 axi_mshr_read_rsp {526}}
+    {output 1665 axi_mshr_read_rsp {521}}
+    {output 1680 axi_mshr_read_rsp {524}}
+    {output 1710 axi_mshr_read_rsp {522}}
+    {output 1700 axi_mshr_read_rsp_valid {}}
+    {output 900 axi_read_err_event {44-83}}
+    {output 920 axi_read_err_event {86}}
+    {output 930 axi_read_err_event {43 84}}
+    {output 940 axi_read_err_event {8-9}}
+    {output 945 axi_read_err_event {16-21}}
+    {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-89}}
+    {output 1025 axi_read_err_event {5}}
     {output 905 axi_wbb_write_req_ready {}}
     {output 1025 axi_wbb_write_rsp {0}}
     {output 1220 axi_wbb_write_rsp {6}}
@@ -72,39 +52,18 @@ set unit_port_budgets {
     {output 1230 axi_wbb_write_rsp {1 3}}
     {output 1260 axi_wbb_write_rsp {2}}
     {output 1215 axi_wbb_write_rsp_valid {}}
-    {output 940 axi_write_err_event {45 64}}
-    {output 945 axi_write_err_event {46-50 57 60 62 65-66 82}}
-    {output 960 axi_write_err_event {51-56 67-70 72-77}}
-    {output 965 axi_write_err_event {58-59 61 63 71 78-81 83}}
-    {output 975 axi_write_err_event {44}}
-    {output 980 axi_write_err_event {16-17 19-21}}
-    {output 990 axi_write_err_event {8-9}}
-    {output 1000 axi_write_err_event {18 43}}
-    {output 1020 axi_write_err_event {84}}
-    {output 1040 axi_write_err_event {15}}
-    {output 1050 axi_write_err_event {34-36 42}}
-    {output 1055 axi_write_err_event {0 10 13 23 25-27 29 33 40-41}}
-    {output 1060 axi_write_err_event {31-32}}
-    {output 1065 axi_write_err_event {11}}
-    {output 1075 axi_write_err_event {6 12 22 24 30}}
-    {output 1080 axi_write_err_event {7}}
-    {output 1095 axi_write_err_event {14}}
-    {output 1100 axi_write_err_event {37-39}}
-    {output 1140 axi_write_err_event {28}}
-    {output 1510 axi_write_err_event {89}}
-    {output 1575 axi_write_err_event {85}}
-    {output 1630 axi_write_err_event {3 5}}
-    {output 1635 axi_write_err_event {1 4}}
-    {output 1655 axi_write_err_event {88}}
-    {output 1660 axi_write_err_event {2}}
-    {output 1680 axi_write_err_event {87}}
-    {output 1685 axi_write_err_event {86}}
+    {output 910 axi_write_err_event {45-83}}
+    {output 930 axi_write_err_event {85}}
+    {output 935 axi_write_err_event {8-9}}
+    {output 940 axi_write_err_event {43-44 84}}
+    {output 945 axi_write_err_event {16-21}}
+    {output 1020 axi_write_err_event {0-7 10-15 22-42 86-89}}
     {input 1165 mshr_axi_read_req {42-45 47}}
     {input 1170 mshr_axi_read_req {0-11 13-25 29-38 40}}
     {input 1175 mshr_axi_read_req {41 46}}
     {input 1180 mshr_axi_read_req {12 26-28 39}}
     {input 850 mshr_axi_read_req_valid {}}
-    {input 1710 mshr_axi_read_rsp_ready {}}
+    {input 1735 mshr_axi_read_rsp_ready {}}
     {input 760 wbb_axi_write_req {584-594 596-625}}
     {input 765 wbb_axi_write_req {595}}
     {input 800 wbb_axi_write_req {0-583}}
@@ -112,40 +71,19 @@ set unit_port_budgets {
     {input 665 wbb_axi_write_req_valid {}}
   }
   sfl_data_array {
-    {output 990 data_err_event {28}}
-    {output 1010 data_err_event {8-9 12-13 36 58-59 61 81 83}}
-    {output 1015 data_err_event {10-11 71 78-80}}
-    {output 1025 data_err_event {34-35 44-45 64}}
-    {output 1030 data_err_event {0 29-30 63 67-70 72-73 75-77}}
-    {output 1035 data_err_event {31 33 37-39 51-56 74}}
-    {output 1040 data_err_event {49-50 82}}
-    {output 1045 data_err_event {15 32 60}}
-    {output 1050 data_err_event {46-48 57 62 65-66}}
-    {output 1055 data_err_event {43}}
-    {output 1060 data_err_event {84}}
-    {output 1070 data_err_event {22}}
-    {output 1080 data_err_event {14 40-41}}
-    {output 1085 data_err_event {18 24}}
-    {output 1090 data_err_event {6-7}}
-    {output 1095 data_err_event {16-17 19-21 25-26}}
-    {output 1105 data_err_event {23 27}}
-    {output 1110 data_err_event {42}}
-    {output 1565 data_err_event {4}}
-    {output 1595 data_err_event {3}}
-    {output 1620 data_err_event {2 5}}
-    {output 1630 data_err_event {1}}
-    {output 1640 data_err_event {86}}
-    {output 1645 data_err_event {89}}
-    {output 1660 data_err_event {87}}
-    {output 1665 data_err_event {85}}
-    {output 1730 data_err_event {88}}
+    {output 940 data_err_event {86}}
+    {output 955 data_err_event {43-84}}
+    {output 960 data_err_event {0 2 10 28-39 85 87}}
+    {output 965 data_err_event {1 3-4 8-9 11-15}}
+    {output 1020 data_err_event {5-7 16-27 40-42 88}}
+    {output 1030 data_err_event {89}}
     {output 1155 data_ingress_wdb_free_p5 {3}}
     {output 1165 data_ingress_wdb_free_p5 {1-2 4-5}}
     {output 1175 data_ingress_wdb_free_p5 {0}}
-    {output 915 data_ingress_wdb_read_p4 {5}}
+    {output 895 data_ingress_wdb_read_p4 {5}}
     {output 1010 data_ingress_wdb_read_p4 {0-4}}
-    {output 780 data_mshr_fill_ready {}}
-    {output 1800 data_pipe_stall_req {}}
+    {output 760 data_mshr_fill_ready {}}
+    {output 1775 data_pipe_stall_req {}}
     {output 370 data_rsp_push_p5 {32 47}}
     {output 380 data_rsp_push_p5 {42 62}}
     {output 385 data_rsp_push_p5 {20 22-24 26-27 30-31 33 37 39 41 45-46 48 57 61 63 105-107 212 216 221 236 244 247 252}}
@@ -251,187 +189,111 @@ set unit_port_budgets {
     {input 1030 pipe_data_cmd_p3 {26-30}}
     {input 1035 pipe_data_cmd_p3 {1-12}}
     {input 1060 pipe_data_cmd_p3 {86}}
-    {input 1095 pipe_data_cmd_p3 {20 79-85}}
+    {input 1090 pipe_data_cmd_p3 {79-85}}
+    {input 1095 pipe_data_cmd_p3 {0 20}}
     {input 1100 pipe_data_cmd_p3 {17}}
-    {input 1115 pipe_data_cmd_p3 {0 19}}
+    {input 1115 pipe_data_cmd_p3 {19}}
     {input 1120 pipe_data_cmd_p3 {18}}
     {input 1145 pipe_data_cmd_p3 {16}}
-    {input 1215 pipe_data_cmd_p3 {13 15}}
-    {input 1245 pipe_data_cmd_p3 {24}}
-    {input 1450 pipe_data_cmd_p3 {32}}
-    {input 1455 pipe_data_cmd_p3 {21}}
-    {input 1460 pipe_data_cmd_p3 {77}}
-    {input 1470 pipe_data_cmd_p3 {22}}
-    {input 1475 pipe_data_cmd_p3 {75}}
-    {input 1480 pipe_data_cmd_p3 {23}}
-    {input 1490 pipe_data_cmd_p3 {25 31}}
-    {input 1495 pipe_data_cmd_p3 {78}}
-    {input 1500 pipe_data_cmd_p3 {76}}
-    {input 1585 pipe_data_cmd_p3 {41-48}}
-    {input 1605 pipe_data_cmd_p3 {49-74}}
-    {input 1615 pipe_data_cmd_p3 {33-40}}
-    {input 1685 pipe_data_cmd_p3 {14}}
-    {input 1700 pipe_data_cmd_p3 {87}}
-    {input 800 pipe_stall {}}
+    {input 1175 pipe_data_cmd_p3 {15 24}}
+    {input 1180 pipe_data_cmd_p3 {13}}
+    {input 1435 pipe_data_cmd_p3 {21}}
+    {input 1440 pipe_data_cmd_p3 {23}}
+    {input 1450 pipe_data_cmd_p3 {25 31}}
+    {input 1460 pipe_data_cmd_p3 {22 32}}
+    {input 1505 pipe_data_cmd_p3 {78}}
+    {input 1520 pipe_data_cmd_p3 {75-76}}
+    {input 1530 pipe_data_cmd_p3 {77}}
+    {input 1600 pipe_data_cmd_p3 {41-48}}
+    {input 1625 pipe_data_cmd_p3 {33-40 49-74}}
+    {input 1700 pipe_data_cmd_p3 {14}}
+    {input 1720 pipe_data_cmd_p3 {87}}
+    {input 820 pipe_stall {}}
   }
   sfl_err_rec {
-    {input 230 err_events {177}}
-    {input 235 err_events {274}}
-    {input 240 err_events {272-273 275}}
-    {input 245 err_events {5}}
-    {input 250 err_events {1-2 268}}
-    {input 255 err_events {3}}
-    {input 270 err_events {271}}
-    {input 275 err_events {355}}
-    {input 280 err_events {4 445}}
-    {input 285 err_events {356}}
-    {input 290 err_events {357}}
-    {input 295 err_events {364}}
-    {input 300 err_events {85 447 536}}
-    {input 305 err_events {87 537}}
-    {input 315 err_events {265}}
-    {input 320 err_events {361-363 452}}
-    {input 325 err_events {86 267 365 538}}
-    {input 330 err_events {88}}
-    {input 335 err_events {269}}
-    {input 340 err_events {266}}
-    {input 345 err_events {448 451 454}}
-    {input 350 err_events {181 453}}
-    {input 355 err_events {455}}
-    {input 360 err_events {185}}
-    {input 365 err_events {89 182 358}}
-    {input 380 err_events {446}}
-    {input 390 err_events {183}}
-    {input 395 err_events {359}}
-    {input 405 err_events {535 542}}
-    {input 410 err_events {541 543}}
-    {input 415 err_events {184 626}}
-    {input 435 err_events {175 178 449}}
-    {input 440 err_events {544-545}}
-    {input 445 err_events {91}}
-    {input 470 err_events {539}}
-    {input 475 err_events {625}}
-    {input 480 err_events {176 627}}
-    {input 485 err_events {628}}
-    {input 490 err_events {634}}
-    {input 500 err_events {715}}
-    {input 510 err_events {635}}
-    {input 515 err_events {629 632}}
-    {input 520 err_events {631 633}}
-    {input 530 err_events {717}}
-    {input 535 err_events {92}}
-    {input 590 err_events {93}}
-    {input 595 err_events {95}}
-    {input 610 err_events {716}}
-    {input 640 err_events {94 719}}
-    {input 650 err_events {718}}
-    {input 665 err_events {179}}
-    {input 840 err_events {478}}
-    {input 845 err_events {14 104}}
-    {input 865 err_events {30 313 354 392 402}}
-    {input 870 err_events {316-318 327 332 335-336 570}}
-    {input 875 err_events {10 15 105 203 207 222 280 284 330 374 394-395}}
-    {input 880 err_events {8-9 12 102 130-131 278-279 282 301 319-320 352 390-391 396 400-401 487-489 571 667-669}}
-    {input 885 err_events {31 196-197 199-201 205-206 299 321-326 344 397-399 464 577-579}}
-    {input 890 err_events {6-7 29 186-187 270 300 314-315 334 337-340 342-343 345-347}}
-    {input 895 err_events {0 40-41 198 204 286-287 289-291 295-296 333 385-386 388-389}}
-    {input 900 err_events {11 42 101 132 194 220-221 281 341 348-350 360 457 572 611 618-620}}
-    {input 905 err_events {103 276-277 283 293 297 366-367 370 372 382-384 387 456 462 472 474 480 562 583 624 641}}
-    {input 910 err_events {13 28 202 285 298 328-329 331 351 353 371 375 393 548-549 552 568 591-596 607-610 613-614 658}}
-    {input 915 err_events {288 294 373 461 553 558 564 643}}
-    {input 920 err_events {482 554 586-590 597 602 605-606 612 615-617 622 644 662}}
-    {input 925 err_events {264 292 302 312 450 463 473 475-477 481 483 490-491 546-547 550 556-557 559-561 565-566 580-581 600 636-637 661 670-671}}
-    {input 930 err_events {84 223 226-228 237 242 245-246 460 479 484-486 492 540 555 563 567 569 574-576 582 584-585 598-599 601 604 621 623 660}}
-    {input 935 err_events {195 212 240}}
-    {input 940 err_events {23 27 32 43 229-230 262 306 465 573 603 630 645 659 663-665}}
-    {input 945 err_events {33 211 213 217-219 254 551 642 666 672}}
-    {input 950 err_events {16-17 19-21 25-26 34-35 180 209 231-236 243 247-250 252-253 255-257 307-309}}
-    {input 955 err_events {44-48 57 62-70 72-77 210 224-225 244 304-305 310 681-686 697-700 703}}
-    {input 960 err_events {18 24 37-39 60 214-215 311 534}}
-    {input 965 err_events {49-50 71 78-80 82 190-191 251 258-260}}
-    {input 970 err_events {22 36 58-59 61 81 83 188-189 192-193 216 238-239 241 261 263 303 376-377 379-381 403}}
-    {input 975 err_events {444 648 654}}
-    {input 980 err_events {51-56 378 468 493 673 714}}
-    {input 985 err_events {368-369 646-647 649-651 655-656 701 708-710}}
-    {input 990 err_events {208 458-459 640 652-653 657 690}}
-    {input 995 err_events {674-675 688-689 691 694 711 713}}
-    {input 1000 err_events {129 466-467 469-471 676-680 687 692-693 695-696 712}}
-    {input 1005 err_events {494 638-639 702 704-707}}
-    {input 1010 err_events {124-125 423}}
-    {input 1015 err_events {122 126 513 521 528-530}}
-    {input 1020 err_events {501-506 508-509 511 517-520 523-524 531 533}}
-    {input 1025 err_events {522 525-527}}
-    {input 1030 err_events {404-405 418-419 421 424 434 441 443}}
-    {input 1035 err_events {127-128 411-416 427-430 432-433 435-437 496-500 507 510 512 515-516 532}}
-    {input 1040 err_events {123 495 514}}
-    {input 1050 err_events {420}}
-    {input 1060 err_events {431 438-440}}
-    {input 1065 err_events {406-410 417 422 425-426 442}}
-    {input 1090 err_events {100}}
-    {input 1095 err_events {98-99}}
-    {input 1110 err_events {121}}
-    {input 1130 err_events {120}}
-    {input 1145 err_events {117}}
-    {input 1150 err_events {113}}
-    {input 1160 err_events {90 106-107 109-111 115-116}}
-    {input 1170 err_events {108 114}}
-    {input 1180 err_events {119}}
-    {input 1185 err_events {112}}
-    {input 1245 err_events {118}}
-    {input 1265 err_events {142-145}}
-    {input 1270 err_events {147}}
-    {input 1285 err_events {148}}
-    {input 1290 err_events {96}}
-    {input 1295 err_events {141 146}}
-    {input 1310 err_events {97}}
-    {input 1315 err_events {134-137}}
-    {input 1325 err_events {133 139-140 174}}
-    {input 1345 err_events {138}}
-    {input 1360 err_events {154 157-160 162-167}}
-    {input 1365 err_events {152 155-156}}
-    {input 1370 err_events {150 153 172}}
-    {input 1375 err_events {161 168-170}}
-    {input 1380 err_events {149 151 171 173}}
+    {input 935 err_events {629}}
+    {input 950 err_events {269}}
+    {input 955 err_events {365}}
+    {input 960 err_events {0-15 28-31 40-42 101-105 130-132 177 185-187 196-207 220-222 268 270-301 313-357 360-364 366-367 370-375 382-402 445 447-457 460-465 472-492 536-624 626 630-637 641-645 658-672 715 717}}
+    {input 965 err_events {359}}
+    {input 975 err_events {719}}
+    {input 985 err_events {89}}
+    {input 1015 err_events {181 183-184}}
+    {input 1020 err_events {180 182 188-195 265 267 310 625 638-640 646-657 673-714}}
+    {input 1025 err_events {16-27 32-39 43-85 87 208-219 223-264 302-309 311-312}}
+    {input 1035 err_events {376-381 466-471}}
+    {input 1040 err_events {88 266 368-369 493-494 534}}
+    {input 1045 err_events {458-459 627-628}}
+    {input 1050 err_events {86 403 444 535}}
+    {input 1055 err_events {358 716}}
+    {input 1060 err_events {446}}
+    {input 1065 err_events {129}}
+    {input 1070 err_events {495-524}}
+    {input 1075 err_events {525-533 718}}
+    {input 1085 err_events {404-443}}
+    {input 1090 err_events {122-128}}
+    {input 1165 err_events {91}}
+    {input 1205 err_events {98-100 178}}
+    {input 1215 err_events {179}}
+    {input 1235 err_events {121}}
+    {input 1245 err_events {175}}
+    {input 1250 err_events {106-112 117}}
+    {input 1255 err_events {90 120}}
+    {input 1260 err_events {176}}
+    {input 1270 err_events {92}}
+    {input 1275 err_events {119}}
+    {input 1285 err_events {113-116}}
+    {input 1310 err_events {118}}
+    {input 1315 err_events {95}}
+    {input 1325 err_events {93}}
+    {input 1340 err_events {148}}
+    {input 1350 err_events {94}}
+    {input 1360 err_events {96 140}}
+    {input 1365 err_events {97 169}}
+    {input 1375 err_events {143}}
+    {input 1380 err_events {141-142 144-147 151}}
+    {input 1385 err_events {133-139 149-150 152-168 170-174}}
     {output 970 err_regs_status {41}}
-    {output 980 err_regs_status {5 21 33 40 100}}
-    {output 985 err_regs_status {58 102 108 123}}
-    {output 990 err_regs_status {10 65 88 118}}
-    {output 995 err_regs_status {0-2 7 24 49 117}}
-    {output 1000 err_regs_status {3 6 19 23 30 45 51 83 111 126}}
-    {output 1005 err_regs_status {8 62 68 78-79 92-93 96 109 112 124}}
-    {output 1010 err_regs_status {17 35 38-39 43 46 53 59 72 91 101 120 125 130}}
-    {output 1015 err_regs_status {9 22 37 42 74 76 94 99 104-106 110 121 131}}
-    {output 1020 err_regs_status {15-16 34 54 84 86-87}}
-    {output 1025 err_regs_status {27 85}}
-    {output 1030 err_regs_status {11 32 90 128}}
-    {output 1035 err_regs_status {14 25-26 28 44 52 56 63 70-71 73 80-82 95 98 119}}
-    {output 1040 err_regs_status {12 18 29 48 57 61 75 127}}
-    {output 1045 err_regs_status {31 50 60 66 69 77 97 103}}
-    {output 1050 err_regs_status {47 89 122}}
-    {output 1055 err_regs_status {36}}
-    {output 1060 err_regs_status {55 67 107 129}}
+    {output 975 err_regs_status {5 21 40 100}}
+    {output 980 err_regs_status {33 58 108}}
+    {output 985 err_regs_status {65 102 123}}
+    {output 990 err_regs_status {49 88 117-118}}
+    {output 995 err_regs_status {3 24 45 83}}
+    {output 1000 err_regs_status {6-7 10 19 23 30 51 68 78-79 93 96 111-112 126}}
+    {output 1005 err_regs_status {0 2 8 17 39 46 53 62 91-92 101 109 124}}
+    {output 1010 err_regs_status {1 15 35 37-38 42-43 59 72 74 76 94 99 104-106 110 125}}
+    {output 1015 err_regs_status {54 84 120-121 130-131}}
+    {output 1020 err_regs_status {11 22 34 85-87}}
+    {output 1025 err_regs_status {16 27 32}}
+    {output 1030 err_regs_status {12 26 44 52 71 80-82 90 95 98}}
+    {output 1035 err_regs_status {9 14 18 25 48 56-57 61 63 70 73 119 128}}
+    {output 1040 err_regs_status {28 50 66 69 75 77 97 103}}
+    {output 1045 err_regs_status {29 47 60 127}}
+    {output 1050 err_regs_status {36 89 122}}
+    {output 1055 err_regs_status {31 67 107}}
+    {output 1060 err_regs_status {55 129}}
     {output 1070 err_regs_status {20 64}}
-    {output 1080 err_regs_status {4 13 115}}
-    {output 1085 err_regs_status {116}}
-    {output 1100 err_regs_status {113-114}}
-    {input 765 regs_err_ctrl {17}}
-    {input 825 regs_err_ctrl {7 10}}
-    {input 830 regs_err_ctrl {2 4-5}}
-    {input 850 regs_err_ctrl {6 8 12}}
-    {input 855 regs_err_ctrl {9 11 13}}
-    {input 860 regs_err_ctrl {1}}
-    {input 900 regs_err_ctrl {3}}
-    {input 990 regs_err_ctrl {0}}
-    {input 1030 regs_err_ctrl {14}}
-    {input 1075 regs_err_ctrl {15}}
-    {input 1155 regs_err_ctrl {19}}
-    {input 1170 regs_err_ctrl {18 30}}
-    {input 1180 regs_err_ctrl {24 27}}
-    {input 1185 regs_err_ctrl {21-22}}
-    {input 1195 regs_err_ctrl {20 28}}
-    {input 1200 regs_err_ctrl {23 25 29}}
-    {input 1205 regs_err_ctrl {26}}
-    {input 1210 regs_err_ctrl {16}}
+    {output 1075 err_regs_status {115}}
+    {output 1080 err_regs_status {13 116}}
+    {output 1085 err_regs_status {4}}
+    {output 1095 err_regs_status {113-114}}
+    {input 775 regs_err_ctrl {17}}
+    {input 790 regs_err_ctrl {2 13}}
+    {input 810 regs_err_ctrl {5 8}}
+    {input 820 regs_err_ctrl {6-7 12}}
+    {input 830 regs_err_ctrl {1 4 9-11}}
+    {input 875 regs_err_ctrl {3}}
+    {input 975 regs_err_ctrl {15}}
+    {input 990 regs_err_ctrl {0 14}}
+    {input 1100 regs_err_ctrl {19}}
+    {input 1115 regs_err_ctrl {30}}
+    {input 1140 regs_err_ctrl {18}}
+    {input 1165 regs_err_ctrl {22 25 29}}
+    {input 1170 regs_err_ctrl {24 26-28}}
+    {input 1175 regs_err_ctrl {23}}
+    {input 1180 regs_err_ctrl {16}}
+    {input 1185 regs_err_ctrl {21}}
+    {input 1205 regs_err_ctrl {20}}
   }
   sfl_ingress {
     {input 805 data_ingress_wdb_free_p5 {0}}
@@ -439,41 +301,21 @@ set unit_port_budgets {
     {input 820 data_ingress_wdb_free_p5 {2}}
     {input 825 data_ingress_wdb_free_p5 {3}}
     {input 970 data_ingress_wdb_read_p4 {0-4}}
-    {input 1065 data_ingress_wdb_read_p4 {5}}
-    {output 1000 ingress_err_event {51-56}}
-    {output 1010 ingress_err_event {22 36 58-59 61 81 83}}
-    {output 1020 ingress_err_event {18 24 37-39 49-50 60 71 78-80 82}}
-    {output 1025 ingress_err_event {44-48 57 62 64-70 72-77}}
-    {output 1030 ingress_err_event {16-17 19-21 25-26 34-35 63}}
-    {output 1035 ingress_err_event {33}}
-    {output 1040 ingress_err_event {32 43}}
-    {output 1045 ingress_err_event {23 27}}
-    {output 1050 ingress_err_event {84}}
-    {output 1075 ingress_err_event {13 28}}
-    {output 1080 ingress_err_event {11 42}}
-    {output 1085 ingress_err_event {40-41}}
-    {output 1090 ingress_err_event {0 6-7}}
-    {output 1095 ingress_err_event {29 31}}
-    {output 1100 ingress_err_event {8-9 12}}
-    {output 1105 ingress_err_event {10 15}}
-    {output 1115 ingress_err_event {30}}
-    {output 1135 ingress_err_event {14}}
-    {output 1615 ingress_err_event {89}}
-    {output 1650 ingress_err_event {88}}
-    {output 1655 ingress_err_event {86}}
-    {output 1675 ingress_err_event {87}}
-    {output 1680 ingress_err_event {85}}
-    {output 1700 ingress_err_event {4}}
-    {output 1725 ingress_err_event {3}}
-    {output 1730 ingress_err_event {2}}
-    {output 1735 ingress_err_event {1 5}}
-    {output 560 ingress_maint_op_taken {}}
-    {output 730 ingress_mshr_wdb_grant {}}
+    {input 1090 data_ingress_wdb_read_p4 {5}}
+    {output 935 ingress_err_event {86}}
+    {output 945 ingress_err_event {88}}
+    {output 955 ingress_err_event {16-27 32-39 43-85 87}}
+    {output 1000 ingress_err_event {89}}
+    {output 1020 ingress_err_event {0-15 28-31 40-42}}
+    {output 540 ingress_maint_op_taken {}}
+    {output 705 ingress_mshr_wdb_grant {}}
     {output 720 ingress_pipe_op_p0 {64}}
     {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {output 760 ingress_pipe_op_p0 {69-71 78-81}}
-    {output 775 ingress_pipe_op_p0 {110-137}}
-    {output 800 ingress_pipe_op_p0 {138}}
+    {output 775 ingress_pipe_op_p0 {110-135}}
+    {output 785 ingress_pipe_op_p0 {138}}
+    {output 790 ingress_pipe_op_p0 {137}}
+    {output 795 ingress_pipe_op_p0 {136}}
     {output 835 ingress_pipe_op_p0 {141}}
     {output 860 ingress_pipe_op_p0 {94-100 140 142}}
     {output 865 ingress_pipe_op_p0 {102-108}}
@@ -482,8 +324,8 @@ set unit_port_budgets {
     {output 885 ingress_pipe_op_p0 {54-55 109}}
     {output 895 ingress_pipe_op_p0 {144}}
     {output 910 ingress_pipe_op_p0 {3}}
-    {output 915 ingress_pipe_op_p0 {35 43 46 51 139}}
-    {output 920 ingress_pipe_op_p0 {28-34 36-42 44-45 47-50 52-53}}
+    {output 915 ingress_pipe_op_p0 {29 50-51 139}}
+    {output 920 ingress_pipe_op_p0 {28 30-49 52-53}}
     {output 930 ingress_pipe_op_p0 {0-2}}
     {output 950 ingress_pipe_op_p0 {8-10}}
     {output 965 ingress_pipe_op_p0 {4-7}}
@@ -496,32 +338,12 @@ set unit_port_budgets {
     {output 1070 ingress_pipe_op_p0 {58}}
     {output 1125 ingress_pipe_op_p0 {146}}
     {output 1170 ingress_pipe_op_p0 {145}}
-    {output 1920 ingress_pipe_stall_req {}}
-    {output 975 ingress_req_err_event {8-9 72 74-77}}
-    {output 985 ingress_req_err_event {44-50 57-59 61-66 81-83}}
-    {output 990 ingress_req_err_event {10 22-23 27}}
-    {output 995 ingress_req_err_event {16-17 19-21 25-26 60 71 78-80}}
-    {output 1000 ingress_req_err_event {43 84}}
-    {output 1010 ingress_req_err_event {18 24}}
-    {output 1025 ingress_req_err_event {51-56 67-70 73}}
-    {output 1035 ingress_req_err_event {12 36 42}}
-    {output 1040 ingress_req_err_event {15 29 33-35}}
-    {output 1045 ingress_req_err_event {0}}
-    {output 1055 ingress_req_err_event {6-7 30-31 40-41}}
-    {output 1060 ingress_req_err_event {14 32}}
-    {output 1065 ingress_req_err_event {13}}
-    {output 1070 ingress_req_err_event {28}}
-    {output 1075 ingress_req_err_event {11}}
-    {output 1100 ingress_req_err_event {37-39}}
-    {output 1330 ingress_req_err_event {88}}
-    {output 1340 ingress_req_err_event {89}}
-    {output 1370 ingress_req_err_event {86}}
-    {output 1450 ingress_req_err_event {87}}
-    {output 1460 ingress_req_err_event {1}}
-    {output 1465 ingress_req_err_event {2-3}}
-    {output 1470 ingress_req_err_event {5}}
-    {output 1480 ingress_req_err_event {85}}
-    {output 1490 ingress_req_err_event {4}}
+    {output 1895 ingress_pipe_stall_req {}}
+    {output 905 ingress_req_err_event {88}}
+    {output 925 ingress_req_err_event {86}}
+    {output 960 ingress_req_err_event {8-10 16-27 43-84}}
+    {output 1005 ingress_req_err_event {89}}
+    {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
     {output 990 ingress_wdb_rdata {80 95 110 126-127 142 167 180-181 186 191 206 211-212 216 227 236-237 241 243 253 262 276 278-279 286 289 293-295 301 304 309 317-320 323 331 338-339 399 413 415 468 475 479 481 495 561}}
     {output 995 ingress_wdb_rdata {4 77-78 81 90 92 94 105-106 108-109 121-122 124-125 145 149 183 188 200 280 342 385 401 414 425 440 445 451-452 469-470 480 488-489 510 559}}
     {output 1005 ingress_wdb_rdata {0 2 7 72-76 79 82-89 91 93 96-104 107 111-120 123 128-141 143-144 146-148 150-166 168-179 182 184-185 187 189-190 192-199 201-205 207-210 213-215 217-226 228-235 238-240 242 244-252 254-261 263-275 277 281-285 287-288 290-292 296-300 302-303 305-308 310-316 321-322 324-330 332-337 340-341 343-384 386-398 400 402-412 416-424 426-439 441-444 446-450 453-467 471-474 476-478 482-487 490-494 496-509 511-558 560 562-583}}
@@ -562,40 +384,41 @@ set unit_port_budgets {
     {input 675 pipe_ingress_outcome_p3 {13-14}}
     {input 685 pipe_ingress_outcome_p3 {12 15}}
     {input 695 pipe_ingress_outcome_p3 {11}}
-    {input 920 pipe_ingress_outcome_p3 {16}}
-    {input 1075 pipe_ingress_outcome_p3 {8}}
+    {input 935 pipe_ingress_outcome_p3 {16}}
+    {input 1040 pipe_ingress_outcome_p3 {8}}
     {input 1245 pipe_ingress_outcome_p3 {0}}
-    {input 1275 pipe_ingress_outcome_p3 {1}}
+    {input 1280 pipe_ingress_outcome_p3 {1}}
     {input 1295 pipe_ingress_outcome_p3 {2-3}}
     {input 1300 pipe_ingress_outcome_p3 {6}}
-    {input 1315 pipe_ingress_outcome_p3 {10}}
+    {input 1310 pipe_ingress_outcome_p3 {10}}
     {input 1320 pipe_ingress_outcome_p3 {7}}
     {input 1340 pipe_ingress_outcome_p3 {5}}
     {input 1345 pipe_ingress_outcome_p3 {4}}
-    {input 1370 pipe_ingress_outcome_p3 {9}}
-    {input 800 pipe_stall {}}
+    {input 1360 pipe_ingress_outcome_p3 {9}}
+    {input 820 pipe_stall {}}
     {input 465 wake {3-4 19-20 35-36 51-52}}
     {input 470 wake {5-6 12 21-22 28 37-38 44 53-54 60}}
     {input 475 wake {14 30 46 62}}
     {input 480 wake {7-8 13 15-16 18 23-24 29 31-32 34 39-40 45 47-48 55-56 61 63-64}}
     {input 485 wake {9-10 17 25-27 33 41-43 49-50 57-59 65-66}}
     {input 490 wake {11}}
-    {input 520 wake {76 78}}
-    {input 525 wake {75 77}}
-    {input 530 wake {79 118-119 121}}
-    {input 535 wake {80 107-108 116 120}}
-    {input 540 wake {84 87-88 109-110 115 117}}
-    {input 545 wake {67 85-86 89 99-100 103-104}}
-    {input 550 wake {71 73 81 83 94 96 101 105 111-112 114 127}}
-    {input 555 wake {70 74 92-93 95 102 113 122}}
-    {input 560 wake {68-69 72 90 97 106}}
+    {input 515 wake {118}}
+    {input 520 wake {116}}
+    {input 525 wake {84 115}}
+    {input 530 wake {67 76 78-79 85-86 99-100 117 119 121}}
+    {input 535 wake {77 80 83 101 120}}
+    {input 540 wake {70 87-88 108}}
+    {input 545 wake {68 89 102-104}}
+    {input 550 wake {69 71 73 75 81 94 96 105 110-112 114 127}}
+    {input 555 wake {74 92-93 95 109 113 122}}
+    {input 560 wake {72 90 97 106-107}}
     {input 565 wake {91 124}}
-    {input 570 wake {98 128-130}}
-    {input 575 wake {82 125-126}}
+    {input 570 wake {82 98 128-130}}
+    {input 575 wake {125-126}}
     {input 600 wake {123}}
     {input 705 wake {1}}
     {input 910 wake {2}}
-    {input 1505 wake {0}}
+    {input 1480 wake {0}}
   }
   sfl_maint {
     {input 605 cfg_live {66}}
@@ -614,7 +437,7 @@ set unit_port_budgets {
     {input 920 cfg_live {21}}
     {input 925 cfg_live {2 4-5 10 13 20 22-23 28-29}}
     {input 930 cfg_live {7 12 15 30-31}}
-    {input 1420 ingress_maint_op_taken {}}
+    {input 1445 ingress_maint_op_taken {}}
     {output 1155 maint_ingress_init_done {}}
     {output 925 maint_ingress_op {0-3 28-55}}
     {output 1485 maint_ingress_op {10}}
@@ -631,38 +454,34 @@ set unit_port_budgets {
     {output 1430 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
-    {output 1280 maint_sampler_rotate {}}
+    {output 1275 maint_sampler_rotate {}}
     {output 980 maint_status {40}}
     {output 1000 maint_status {38}}
     {output 1005 maint_status {36}}
     {output 1020 maint_status {34}}
     {output 1035 maint_status {0}}
-    {output 1040 maint_status {1 31 37}}
-    {output 1050 maint_status {21}}
-    {output 1055 maint_status {25}}
-    {output 1060 maint_status {2-5 28}}
-    {output 1065 maint_status {30 35}}
-    {output 1070 maint_status {18 20 27}}
-    {output 1075 maint_status {24 32-33}}
-    {output 1080 maint_status {9 11-17 22}}
-    {output 1085 maint_status {6-8 10}}
-    {output 1090 maint_status {23}}
-    {output 1100 maint_status {29}}
-    {output 1110 maint_status {26}}
-    {output 1150 maint_status {19}}
-    {output 1925 maint_status {39}}
+    {output 1040 maint_status {1 21 37}}
+    {output 1050 maint_status {31}}
+    {output 1055 maint_status {20 22 24-25 27 30}}
+    {output 1060 maint_status {2-5 18 23 28}}
+    {output 1065 maint_status {26 29 35}}
+    {output 1070 maint_status {32-33}}
+    {output 1080 maint_status {9 11-17}}
+    {output 1085 maint_status {6-8 10 19}}
+    {output 1885 maint_status {39}}
     {input 1065 pipe_maint_outcome_p3 {19}}
     {input 1135 pipe_maint_outcome_p3 {3-6}}
     {input 1180 pipe_maint_outcome_p3 {2}}
     {input 1200 pipe_maint_outcome_p3 {1}}
-    {input 1265 pipe_maint_outcome_p3 {0 18}}
-    {input 1445 pipe_maint_outcome_p3 {16}}
-    {input 1505 pipe_maint_outcome_p3 {7}}
-    {input 1565 pipe_maint_outcome_p3 {17}}
+    {input 1255 pipe_maint_outcome_p3 {0}}
+    {input 1265 pipe_maint_outcome_p3 {18}}
+    {input 1410 pipe_maint_outcome_p3 {16}}
+    {input 1490 pipe_maint_outcome_p3 {7}}
+    {input 1555 pipe_maint_outcome_p3 {17}}
     {input 1650 pipe_maint_outcome_p3 {14}}
     {input 1660 pipe_maint_outcome_p3 {15}}
-    {input 1670 pipe_maint_outcome_p3 {8-12}}
-    {input 1675 pipe_maint_outcome_p3 {13}}
+    {input 1670 pipe_maint_outcome_p3 {8 10-12}}
+    {input 1675 pipe_maint_outcome_p3 {9 13}}
     {input 1020 pred_init_done {}}
     {input 995 pred_maint_flush_done {}}
     {input 800 regs_maint_cmd {6-7}}
@@ -703,19 +522,19 @@ set unit_port_budgets {
   }
   sfl_mshr {
     {input 1165 axi_mshr_read_req_ready {}}
-    {input 245 axi_mshr_read_rsp {522}}
-    {input 275 axi_mshr_read_rsp {524}}
-    {input 290 axi_mshr_read_rsp {521}}
-    {input 315 axi_mshr_read_rsp {526}}
-    {input 325 axi_mshr_read_rsp {525}}
-    {input 340 axi_mshr_read_rsp {523}}
+    {input 270 axi_mshr_read_rsp {522}}
+    {input 300 axi_mshr_read_rsp {524}}
+    {input 315 axi_mshr_read_rsp {521}}
+    {input 340 axi_mshr_read_rsp {526}}
+    {input 350 axi_mshr_read_rsp {525}}
+    {input 365 axi_mshr_read_rsp {523}}
     {input 1115 axi_mshr_read_rsp {0}}
     {input 1150 axi_mshr_read_rsp {1-6}}
     {input 1180 axi_mshr_read_rsp {447-520}}
     {input 1185 axi_mshr_read_rsp {7-446}}
-    {input 255 axi_mshr_read_rsp_valid {}}
-    {input 1200 data_mshr_fill_ready {}}
-    {input 1255 ingress_mshr_wdb_grant {}}
+    {input 280 axi_mshr_read_rsp_valid {}}
+    {input 1220 data_mshr_fill_ready {}}
+    {input 1275 ingress_mshr_wdb_grant {}}
     {input 890 ingress_wdb_rdata {8 16 26 32 40 50 56 64}}
     {input 900 ingress_wdb_rdata {9 24-25 57}}
     {input 905 ingress_wdb_rdata {10-11 27 33-35 58-59}}
@@ -737,7 +556,7 @@ set unit_port_budgets {
     {output 810 mshr_axi_read_req {0-11 13-25 29-38 40-41}}
     {output 820 mshr_axi_read_req {42-45 47}}
     {output 1130 mshr_axi_read_req_valid {}}
-    {output 270 mshr_axi_read_rsp_ready {}}
+    {output 250 mshr_axi_read_rsp_ready {}}
     {output 1065 mshr_data_fill {530}}
     {output 1085 mshr_data_fill {524-529 531}}
     {output 1155 mshr_data_fill {2 5}}
@@ -768,15 +587,16 @@ set unit_port_budgets {
     {output 1405 mshr_freed {58}}
     {output 1410 mshr_freed {15 31 59 62-63}}
     {output 1415 mshr_freed {57 61}}
-    {output 1420 mshr_freed {2 5 23-24 30}}
-    {output 1425 mshr_freed {1 7 25-26 35 39 46 55}}
-    {output 1430 mshr_freed {3-4 6 14 16 27-29 34 38 44-45 47 60}}
-    {output 1435 mshr_freed {0 18-19 22 32-33 36-37}}
-    {output 1440 mshr_freed {17 20-21 42-43 48 50}}
-    {output 1445 mshr_freed {13 40 49 53}}
-    {output 1450 mshr_freed {12 41 51 54}}
-    {output 1455 mshr_freed {8 10 52}}
-    {output 1460 mshr_freed {9 11}}
+    {output 1420 mshr_freed {5 23-24 30}}
+    {output 1425 mshr_freed {7 25-26 39-40 42 46 55}}
+    {output 1430 mshr_freed {4 6 8 14 27-29 38 43-45 47 60}}
+    {output 1435 mshr_freed {1-2 22 36-37}}
+    {output 1440 mshr_freed {3 20-21 35 41}}
+    {output 1445 mshr_freed {10 13 16 34 53}}
+    {output 1450 mshr_freed {0 9 12 18-19 32-33 54}}
+    {output 1455 mshr_freed {11 17 48 50 52}}
+    {output 1460 mshr_freed {49}}
+    {output 1465 mshr_freed {51}}
     {output 1180 mshr_ingress_wdb_free {0}}
     {output 1185 mshr_ingress_wdb_free {5}}
     {output 1195 mshr_ingress_wdb_free {1 4}}
@@ -785,62 +605,68 @@ set unit_port_budgets {
     {output 875 mshr_ingress_wdb_read {4}}
     {output 880 mshr_ingress_wdb_read {0-3}}
     {output 1235 mshr_ingress_wdb_read {5}}
-    {output 1900 mshr_pipe_free_count {0}}
-    {output 1920 mshr_pipe_free_count {1 3}}
-    {output 1950 mshr_pipe_free_count {2 4-5}}
-    {output 1960 mshr_pipe_free_count {6}}
+    {output 1890 mshr_pipe_free_count {0}}
+    {output 1910 mshr_pipe_free_count {2 5}}
+    {output 1935 mshr_pipe_free_count {1 3}}
+    {output 1940 mshr_pipe_free_count {4}}
+    {output 1950 mshr_pipe_free_count {6}}
     {output 1015 mshr_pipe_free_index {1}}
     {output 1025 mshr_pipe_free_index {2}}
     {output 1045 mshr_pipe_free_index {0}}
     {output 1075 mshr_pipe_free_index {3}}
     {output 1105 mshr_pipe_free_index {5}}
     {output 1110 mshr_pipe_free_index {4}}
-    {output 1015 mshr_pipe_join_ok_p3 {}}
-    {output 145 mshr_pipe_lookup_p1 {22}}
-    {output 175 mshr_pipe_lookup_p1 {20}}
-    {output 215 mshr_pipe_lookup_p1 {21}}
-    {output 230 mshr_pipe_lookup_p1 {19}}
-    {output 275 mshr_pipe_lookup_p1 {17-18}}
-    {output 315 mshr_pipe_lookup_p1 {16}}
-    {output 540 mshr_pipe_lookup_p1 {6}}
-    {output 555 mshr_pipe_lookup_p1 {1 3 12 14}}
-    {output 560 mshr_pipe_lookup_p1 {2 11}}
-    {output 565 mshr_pipe_lookup_p1 {0 5 13 15}}
-    {output 570 mshr_pipe_lookup_p1 {4 8-10}}
-    {output 575 mshr_pipe_lookup_p1 {7}}
+    {output 990 mshr_pipe_join_ok_p3 {}}
+    {output 125 mshr_pipe_lookup_p1 {22}}
+    {output 155 mshr_pipe_lookup_p1 {20}}
+    {output 200 mshr_pipe_lookup_p1 {21}}
+    {output 210 mshr_pipe_lookup_p1 {19}}
+    {output 255 mshr_pipe_lookup_p1 {18}}
+    {output 265 mshr_pipe_lookup_p1 {17}}
+    {output 295 mshr_pipe_lookup_p1 {16}}
+    {output 525 mshr_pipe_lookup_p1 {6}}
+    {output 535 mshr_pipe_lookup_p1 {3}}
+    {output 540 mshr_pipe_lookup_p1 {1 12 14}}
+    {output 545 mshr_pipe_lookup_p1 {2 5 11}}
+    {output 550 mshr_pipe_lookup_p1 {0 13 15}}
+    {output 555 mshr_pipe_lookup_p1 {4 8-10}}
+    {output 560 mshr_pipe_lookup_p1 {7}}
     {output 965 mshr_rsp_fill_push {0-532}}
     {output 1025 mshr_rsp_fill_push {533}}
     {output 1135 mshr_rsp_fill_push_valid {}}
-    {input 85 pipe_mshr_check_p3 {43}}
-    {input 140 pipe_mshr_check_p3 {44 46}}
-    {input 145 pipe_mshr_check_p3 {45}}
-    {input 170 pipe_mshr_check_p3 {48}}
-    {input 200 pipe_mshr_check_p3 {47}}
-    {input 295 pipe_mshr_check_p3 {4 16 23 38}}
-    {input 300 pipe_mshr_check_p3 {1 5 17 20 26 29 34}}
-    {input 305 pipe_mshr_check_p3 {2-3 7-9 11-15 18 21 27-28 33 35 39-41}}
-    {input 310 pipe_mshr_check_p3 {10 19 37}}
-    {input 320 pipe_mshr_check_p3 {6 22 24 30 42}}
-    {input 325 pipe_mshr_check_p3 {25 31 36}}
-    {input 330 pipe_mshr_check_p3 {32}}
-    {input 350 pipe_mshr_check_p3 {0}}
-    {input 905 pipe_mshr_cmd_p3 {17}}
-    {input 960 pipe_mshr_cmd_p3 {31-56 58-72}}
-    {input 965 pipe_mshr_cmd_p3 {57}}
+    {input 110 pipe_mshr_check_p3 {43}}
+    {input 155 pipe_mshr_check_p3 {45}}
+    {input 160 pipe_mshr_check_p3 {44}}
+    {input 195 pipe_mshr_check_p3 {48}}
+    {input 200 pipe_mshr_check_p3 {46}}
+    {input 230 pipe_mshr_check_p3 {47}}
+    {input 315 pipe_mshr_check_p3 {16 23 38}}
+    {input 320 pipe_mshr_check_p3 {20 26 29}}
+    {input 325 pipe_mshr_check_p3 {11 17-18 21 34 39-41}}
+    {input 330 pipe_mshr_check_p3 {1 4 8-9 12 14 27-28 33}}
+    {input 335 pipe_mshr_check_p3 {2-3 5 7 13 15 19 35}}
+    {input 340 pipe_mshr_check_p3 {10 22 37}}
+    {input 345 pipe_mshr_check_p3 {24 30-31 42}}
+    {input 350 pipe_mshr_check_p3 {25 32}}
+    {input 355 pipe_mshr_check_p3 {6 36}}
+    {input 365 pipe_mshr_check_p3 {0}}
+    {input 890 pipe_mshr_cmd_p3 {17}}
+    {input 955 pipe_mshr_cmd_p3 {44 46 48 53 55 62 68}}
+    {input 960 pipe_mshr_cmd_p3 {31 38-39 41-42 47 49-52 54 56 58-61 63-66 69-72}}
+    {input 965 pipe_mshr_cmd_p3 {32-35 37 40 43 45 57 67}}
+    {input 970 pipe_mshr_cmd_p3 {36}}
     {input 985 pipe_mshr_cmd_p3 {30}}
-    {input 1020 pipe_mshr_cmd_p3 {23-29}}
+    {input 1010 pipe_mshr_cmd_p3 {24-25 28-29}}
+    {input 1015 pipe_mshr_cmd_p3 {23 26-27}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
     {input 1220 pipe_mshr_cmd_p3 {21}}
-    {input 1225 pipe_mshr_cmd_p3 {20}}
-    {input 1230 pipe_mshr_cmd_p3 {19 22}}
-    {input 1245 pipe_mshr_cmd_p3 {18}}
-    {input 1250 pipe_mshr_cmd_p3 {74}}
-    {input 1255 pipe_mshr_cmd_p3 {78}}
-    {input 1270 pipe_mshr_cmd_p3 {73}}
-    {input 1275 pipe_mshr_cmd_p3 {77 79}}
-    {input 1280 pipe_mshr_cmd_p3 {76}}
-    {input 1285 pipe_mshr_cmd_p3 {75}}
+    {input 1225 pipe_mshr_cmd_p3 {20 74}}
+    {input 1230 pipe_mshr_cmd_p3 {19 22 78}}
+    {input 1235 pipe_mshr_cmd_p3 {18 77}}
+    {input 1240 pipe_mshr_cmd_p3 {76 79}}
+    {input 1245 pipe_mshr_cmd_p3 {73}}
+    {input 1255 pipe_mshr_cmd_p3 {75}}
     {input 1435 pipe_mshr_cmd_p3 {80}}
     {input 635 pipe_mshr_lookup_p1 {0}}
     {input 640 pipe_mshr_lookup_p1 {7}}
@@ -848,23 +674,19 @@ set unit_port_budgets {
     {input 650 pipe_mshr_lookup_p1 {1 3}}
     {input 655 pipe_mshr_lookup_p1 {4}}
     {input 660 pipe_mshr_lookup_p1 {5}}
-    {input 770 pipe_mshr_lookup_p1 {50}}
-    {input 890 pipe_mshr_lookup_p1 {10 23}}
-    {input 895 pipe_mshr_lookup_p1 {21}}
-    {input 900 pipe_mshr_lookup_p1 {43}}
-    {input 905 pipe_mshr_lookup_p1 {16-17}}
-    {input 910 pipe_mshr_lookup_p1 {18 22}}
-    {input 915 pipe_mshr_lookup_p1 {8 20 26 37}}
-    {input 920 pipe_mshr_lookup_p1 {19 29}}
-    {input 925 pipe_mshr_lookup_p1 {9 13 15 25 40 47}}
-    {input 930 pipe_mshr_lookup_p1 {12 14 27 36 39 46 48-49}}
-    {input 935 pipe_mshr_lookup_p1 {32}}
-    {input 940 pipe_mshr_lookup_p1 {30 33 41}}
-    {input 945 pipe_mshr_lookup_p1 {24 28 44-45}}
-    {input 950 pipe_mshr_lookup_p1 {35 38}}
-    {input 955 pipe_mshr_lookup_p1 {34 42}}
-    {input 960 pipe_mshr_lookup_p1 {31}}
-    {input 965 pipe_mshr_lookup_p1 {11}}
+    {input 785 pipe_mshr_lookup_p1 {50}}
+    {input 910 pipe_mshr_lookup_p1 {10}}
+    {input 920 pipe_mshr_lookup_p1 {23 43}}
+    {input 925 pipe_mshr_lookup_p1 {19 21 40}}
+    {input 930 pipe_mshr_lookup_p1 {16}}
+    {input 935 pipe_mshr_lookup_p1 {17 20 27 46}}
+    {input 940 pipe_mshr_lookup_p1 {8 18 29 32 36 47}}
+    {input 945 pipe_mshr_lookup_p1 {15 22 25 28 33 37 49}}
+    {input 950 pipe_mshr_lookup_p1 {12-13 45 48}}
+    {input 955 pipe_mshr_lookup_p1 {9 14 30}}
+    {input 960 pipe_mshr_lookup_p1 {24 38-39}}
+    {input 965 pipe_mshr_lookup_p1 {26 31 35 41}}
+    {input 970 pipe_mshr_lookup_p1 {11 34 42 44}}
     {input 1055 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
@@ -924,36 +746,39 @@ set unit_port_budgets {
     {input 920 cfg {471}}
     {input 925 cfg {519}}
     {input 940 cfg {0}}
-    {output 390 part_flags {22}}
-    {output 405 part_flags {52}}
-    {output 410 part_flags {21}}
-    {output 415 part_flags {20 50}}
-    {output 420 part_flags {37 53 55 58}}
-    {output 425 part_flags {18 36}}
-    {output 430 part_flags {19 60 62}}
-    {output 435 part_flags {34 48 56}}
-    {output 440 part_flags {16 23 35 38 42 44 54}}
-    {output 445 part_flags {46 51}}
-    {output 450 part_flags {26 39 45}}
-    {output 455 part_flags {28 40 43 61}}
-    {output 460 part_flags {17 29 59}}
-    {output 465 part_flags {27 41}}
-    {output 470 part_flags {24 32-33 57}}
-    {output 475 part_flags {25 47 49}}
-    {output 480 part_flags {63}}
-    {output 485 part_flags {30-31}}
-    {output 640 part_flags {7}}
-    {output 655 part_flags {15}}
-    {output 670 part_flags {4}}
-    {output 675 part_flags {1-3}}
-    {output 680 part_flags {0 6}}
-    {output 685 part_flags {14}}
-    {output 695 part_flags {13}}
-    {output 715 part_flags {5}}
-    {output 720 part_flags {9-10}}
-    {output 725 part_flags {8}}
-    {output 735 part_flags {12}}
-    {output 740 part_flags {11}}
+    {output 405 part_flags {22}}
+    {output 420 part_flags {52}}
+    {output 425 part_flags {50}}
+    {output 430 part_flags {20}}
+    {output 435 part_flags {18 36 48}}
+    {output 440 part_flags {34 56}}
+    {output 445 part_flags {16}}
+    {output 450 part_flags {55}}
+    {output 455 part_flags {21 38 40 54 58 62}}
+    {output 460 part_flags {19 60}}
+    {output 465 part_flags {37 46 53}}
+    {output 470 part_flags {23-24 35 42 44}}
+    {output 475 part_flags {51}}
+    {output 480 part_flags {32 39}}
+    {output 485 part_flags {17 26 28 45}}
+    {output 490 part_flags {41 43 61}}
+    {output 495 part_flags {29 33 57 59}}
+    {output 500 part_flags {27 30 49}}
+    {output 505 part_flags {25 47}}
+    {output 510 part_flags {63}}
+    {output 515 part_flags {31}}
+    {output 660 part_flags {7}}
+    {output 680 part_flags {15}}
+    {output 690 part_flags {4}}
+    {output 695 part_flags {1-2}}
+    {output 700 part_flags {0 3 6}}
+    {output 705 part_flags {14}}
+    {output 720 part_flags {13}}
+    {output 735 part_flags {5}}
+    {output 740 part_flags {9-10}}
+    {output 745 part_flags {8}}
+    {output 755 part_flags {12}}
+    {output 760 part_flags {11}}
     {output 1040 part_regs_misses {9}}
     {output 1045 part_regs_misses {41 73 105 137 169 201 233}}
     {output 1050 part_regs_misses {16 70 198 208 285 326 336 349 413 445 454 464 509}}
@@ -1023,35 +848,40 @@ set unit_port_budgets {
     {input 535 pipe_part_update_p3 {50}}
     {input 540 pipe_part_update_p3 {47}}
     {input 550 pipe_part_update_p3 {49}}
-    {input 670 pipe_part_update_p3 {36}}
-    {input 725 pipe_part_update_p3 {17}}
-    {input 735 pipe_part_update_p3 {16}}
-    {input 740 pipe_part_update_p3 {23 31}}
-    {input 760 pipe_part_update_p3 {18-19}}
-    {input 770 pipe_part_update_p3 {30}}
-    {input 775 pipe_part_update_p3 {29}}
-    {input 790 pipe_part_update_p3 {22}}
-    {input 800 pipe_part_update_p3 {21 25}}
-    {input 805 pipe_part_update_p3 {20}}
-    {input 810 pipe_part_update_p3 {26}}
-    {input 815 pipe_part_update_p3 {24 28}}
-    {input 825 pipe_part_update_p3 {27}}
-    {input 865 pipe_part_update_p3 {1}}
-    {input 870 pipe_part_update_p3 {0}}
-    {input 875 pipe_part_update_p3 {8}}
-    {input 880 pipe_part_update_p3 {10}}
-    {input 885 pipe_part_update_p3 {14 38}}
-    {input 890 pipe_part_update_p3 {5 7 39-40}}
-    {input 895 pipe_part_update_p3 {9 13}}
-    {input 900 pipe_part_update_p3 {2 11-12 37}}
-    {input 905 pipe_part_update_p3 {3 15}}
-    {input 910 pipe_part_update_p3 {4 6}}
-    {input 915 pipe_part_update_p3 {42 51}}
-    {input 920 pipe_part_update_p3 {41 45}}
-    {input 925 pipe_part_update_p3 {43-44}}
+    {input 650 pipe_part_update_p3 {36}}
+    {input 705 pipe_part_update_p3 {17}}
+    {input 715 pipe_part_update_p3 {16 31}}
+    {input 720 pipe_part_update_p3 {23}}
+    {input 735 pipe_part_update_p3 {18}}
+    {input 740 pipe_part_update_p3 {19}}
+    {input 745 pipe_part_update_p3 {30}}
+    {input 750 pipe_part_update_p3 {29}}
+    {input 770 pipe_part_update_p3 {22}}
+    {input 775 pipe_part_update_p3 {25}}
+    {input 780 pipe_part_update_p3 {21}}
+    {input 785 pipe_part_update_p3 {20 26}}
+    {input 790 pipe_part_update_p3 {28}}
+    {input 795 pipe_part_update_p3 {24}}
+    {input 805 pipe_part_update_p3 {27}}
+    {input 845 pipe_part_update_p3 {1}}
+    {input 850 pipe_part_update_p3 {0}}
+    {input 855 pipe_part_update_p3 {8}}
+    {input 860 pipe_part_update_p3 {10}}
+    {input 865 pipe_part_update_p3 {5 7 14}}
+    {input 870 pipe_part_update_p3 {9 13}}
+    {input 875 pipe_part_update_p3 {2 11}}
+    {input 880 pipe_part_update_p3 {12 38}}
+    {input 885 pipe_part_update_p3 {3-4 15 40}}
+    {input 890 pipe_part_update_p3 {6 39}}
+    {input 895 pipe_part_update_p3 {37}}
+    {input 900 pipe_part_update_p3 {41}}
+    {input 915 pipe_part_update_p3 {51}}
+    {input 920 pipe_part_update_p3 {42}}
+    {input 925 pipe_part_update_p3 {44}}
+    {input 935 pipe_part_update_p3 {43 45}}
+    {input 950 pipe_part_update_p3 {46}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 995 pipe_part_update_p3 {46}}
   }
   sfl_predictor {
     {input 605 cfg_live {66}}
@@ -1076,35 +906,12 @@ set unit_port_budgets {
     {input 960 pipe_pred_lookup_p1 {0-3}}
     {input 995 pipe_pred_lookup_p1 {7}}
     {input 1270 pipe_pred_lookup_p1 {8}}
-    {input 1285 pipe_pred_lookup_p1 {10}}
-    {input 1295 pipe_pred_lookup_p1 {9}}
-    {output 1015 pred_err_event {33}}
-    {output 1020 pred_err_event {41}}
-    {output 1025 pred_err_event {40}}
-    {output 1030 pred_err_event {34-35}}
-    {output 1035 pred_err_event {37-39}}
-    {output 1040 pred_err_event {36}}
-    {output 1055 pred_err_event {22 32 42}}
-    {output 1065 pred_err_event {18 24}}
-    {output 1070 pred_err_event {15 58-59 61 81 83}}
-    {output 1075 pred_err_event {7 13 23 27-28}}
-    {output 1080 pred_err_event {6 11 71 78-80}}
-    {output 1085 pred_err_event {16-17 19-21 25-26 63}}
-    {output 1090 pred_err_event {0 30 44-45 64 67-70 72-73 75-77}}
-    {output 1095 pred_err_event {29 51-56 74}}
-    {output 1100 pred_err_event {8-9 12 31}}
-    {output 1105 pred_err_event {14 49-50 60 82}}
-    {output 1110 pred_err_event {10 46-48 57 62 65-66}}
-    {output 1115 pred_err_event {43}}
-    {output 1120 pred_err_event {84}}
-    {output 1590 pred_err_event {89}}
-    {output 1615 pred_err_event {88}}
-    {output 1690 pred_err_event {87}}
-    {output 1695 pred_err_event {86}}
-    {output 1705 pred_err_event {85}}
-    {output 1710 pred_err_event {1}}
-    {output 1740 pred_err_event {2 5}}
-    {output 1745 pred_err_event {3-4}}
+    {input 1295 pipe_pred_lookup_p1 {9-10}}
+    {output 925 pred_err_event {88}}
+    {output 955 pred_err_event {32-39 41-42}}
+    {output 960 pred_err_event {40}}
+    {output 1015 pred_err_event {89}}
+    {output 1020 pred_err_event {0-31 43-87}}
     {output 960 pred_init_done {}}
     {output 990 pred_maint_flush_done {}}
     {output 560 pred_pipe_row_p2 {0}}
@@ -1115,9 +922,9 @@ set unit_port_budgets {
     {output 635 pred_pipe_row_p2 {10-11}}
     {output 765 pred_pipe_row_p2 {12-13}}
     {output 1005 pred_sampler_train_ready {}}
-    {output 1280 pred_srrip_force {}}
+    {output 1275 pred_srrip_force {}}
     {input 1370 regs_pred_force_clear {}}
-    {input 1040 sampler_pred_train {18}}
+    {input 1050 sampler_pred_train {18}}
     {input 1085 sampler_pred_train {7-12}}
     {input 1105 sampler_pred_train {13}}
     {input 1110 sampler_pred_train {17}}
@@ -1126,43 +933,40 @@ set unit_port_budgets {
     {input 1195 sampler_pred_train {15}}
   }
   sfl_regs {
-    {input 880 err_regs_status {113-114}}
-    {input 900 err_regs_status {4 13 116}}
-    {input 905 err_regs_status {115}}
-    {input 910 err_regs_status {20 64}}
-    {input 920 err_regs_status {55 67 107 129}}
-    {input 925 err_regs_status {36}}
-    {input 930 err_regs_status {47 89 122}}
-    {input 935 err_regs_status {31 50 60 66 69 77 97 103}}
-    {input 940 err_regs_status {12 18 29 48 57 61 75}}
-    {input 945 err_regs_status {14 25-26 28 44 52 63 70-71 73 80-82 95 98 127}}
-    {input 950 err_regs_status {56 90 119 128}}
-    {input 955 err_regs_status {11 27 32 85}}
-    {input 960 err_regs_status {15-16 34 54 84 86-87}}
-    {input 965 err_regs_status {9 22 37 74 94 104-106 110 131}}
-    {input 970 err_regs_status {17 35 38-39 42-43 46 59 72 76 91 99 101 120-121 125}}
-    {input 975 err_regs_status {53 62 78-79 92-93 96 109 112 124 130}}
-    {input 980 err_regs_status {3 6 8 19 23 30 45 51 68 83 111 126}}
-    {input 985 err_regs_status {0-2 24}}
-    {input 990 err_regs_status {7 10 49 88 117-118}}
-    {input 995 err_regs_status {58 65 102}}
-    {input 1000 err_regs_status {5 21 33 100 108 123}}
-    {input 1005 err_regs_status {40}}
+    {input 885 err_regs_status {113-114}}
+    {input 895 err_regs_status {4}}
+    {input 900 err_regs_status {13}}
+    {input 905 err_regs_status {116}}
+    {input 910 err_regs_status {20 64 115}}
+    {input 920 err_regs_status {55 129}}
+    {input 925 err_regs_status {67 107}}
+    {input 930 err_regs_status {31 36 89 122}}
+    {input 935 err_regs_status {29 47}}
+    {input 940 err_regs_status {28 50 60 66 69 77 97 103 127}}
+    {input 945 err_regs_status {14 18 25 48 57 61 73 75 128}}
+    {input 950 err_regs_status {9 12 26 44 52 56 63 70-71 80-82 95 98 119}}
+    {input 955 err_regs_status {16 32 90}}
+    {input 960 err_regs_status {11 22 27 34 85-87}}
+    {input 965 err_regs_status {54 84 120 131}}
+    {input 970 err_regs_status {1 15 35 37-38 42-43 59 72 74 76 94 104-106 110 121 125 130}}
+    {input 975 err_regs_status {0 2 8 17 39 46 91-92 99 101 109 124}}
+    {input 980 err_regs_status {6-7 10 19 23 30 51 53 62 78-79 93 96 111-112 126}}
+    {input 985 err_regs_status {3 45 68 83}}
+    {input 990 err_regs_status {24 49 88 117-118}}
+    {input 995 err_regs_status {102}}
+    {input 1000 err_regs_status {33 58 65 123}}
+    {input 1005 err_regs_status {5 21 40 100 108}}
     {input 1010 err_regs_status {41}}
-    {input 55 maint_status {39}}
-    {input 830 maint_status {19}}
-    {input 870 maint_status {26}}
-    {input 880 maint_status {29}}
-    {input 890 maint_status {23}}
-    {input 895 maint_status {6-8}}
+    {input 95 maint_status {39}}
+    {input 895 maint_status {6-8 19}}
     {input 900 maint_status {9-12 14-16}}
-    {input 905 maint_status {13 17 22 24 32-33}}
-    {input 910 maint_status {18 20 27}}
-    {input 915 maint_status {30}}
-    {input 920 maint_status {3-5 35}}
-    {input 925 maint_status {2 25 28}}
-    {input 930 maint_status {21}}
-    {input 940 maint_status {1 31 37}}
+    {input 905 maint_status {13 17}}
+    {input 910 maint_status {32-33}}
+    {input 915 maint_status {26 29}}
+    {input 920 maint_status {3-5 18 28 35}}
+    {input 925 maint_status {2 20 22-23 25 27 30}}
+    {input 930 maint_status {24 31}}
+    {input 940 maint_status {1 21 37}}
     {input 945 maint_status {0}}
     {input 960 maint_status {34}}
     {input 975 maint_status {36}}
@@ -1308,24 +1112,23 @@ set unit_port_budgets {
     {output 1320 regs_cfg_live {65}}
     {output 1350 regs_cfg_live {68}}
     {output 1375 regs_cfg_live {66}}
-    {output 770 regs_err_ctrl {16}}
-    {output 775 regs_err_ctrl {26}}
-    {output 780 regs_err_ctrl {23 25 29}}
-    {output 785 regs_err_ctrl {20 28}}
+    {output 775 regs_err_ctrl {20}}
     {output 795 regs_err_ctrl {21}}
-    {output 800 regs_err_ctrl {22 24 27}}
-    {output 815 regs_err_ctrl {18 30}}
-    {output 825 regs_err_ctrl {19}}
-    {output 905 regs_err_ctrl {15}}
-    {output 950 regs_err_ctrl {14}}
-    {output 990 regs_err_ctrl {0}}
-    {output 1085 regs_err_ctrl {3}}
-    {output 1120 regs_err_ctrl {1}}
-    {output 1125 regs_err_ctrl {9}}
-    {output 1130 regs_err_ctrl {6 8 11-13}}
-    {output 1150 regs_err_ctrl {2 4-5}}
-    {output 1155 regs_err_ctrl {7 10}}
-    {output 1215 regs_err_ctrl {17}}
+    {output 800 regs_err_ctrl {16}}
+    {output 810 regs_err_ctrl {23-24 26-28}}
+    {output 815 regs_err_ctrl {25}}
+    {output 820 regs_err_ctrl {22 29}}
+    {output 840 regs_err_ctrl {18}}
+    {output 870 regs_err_ctrl {30}}
+    {output 880 regs_err_ctrl {19}}
+    {output 990 regs_err_ctrl {0 14}}
+    {output 1010 regs_err_ctrl {15}}
+    {output 1105 regs_err_ctrl {3}}
+    {output 1150 regs_err_ctrl {1 4 9-11}}
+    {output 1160 regs_err_ctrl {6-7 12}}
+    {output 1170 regs_err_ctrl {5 8}}
+    {output 1190 regs_err_ctrl {2 13}}
+    {output 1205 regs_err_ctrl {17}}
     {output 600 regs_maint_cmd {1}}
     {output 615 regs_maint_cmd {3}}
     {output 625 regs_maint_cmd {0}}
@@ -1347,8 +1150,8 @@ set unit_port_budgets {
     {output 610 regs_pred_force_clear {}}
     {input 940 sampler_regs_drops {4}}
     {input 945 sampler_regs_drops {15}}
-    {input 950 sampler_regs_drops {25}}
-    {input 955 sampler_regs_drops {9 13 18 27}}
+    {input 950 sampler_regs_drops {18 25}}
+    {input 955 sampler_regs_drops {9 13 27}}
     {input 960 sampler_regs_drops {1}}
     {input 965 sampler_regs_drops {3 19 24}}
     {input 970 sampler_regs_drops {11 29}}
@@ -1361,29 +1164,32 @@ set unit_port_budgets {
     {input 1010 sampler_regs_drops {0 31}}
   }
   sfl_sampler {
-    {input 700 maint_sampler_rotate {}}
+    {input 705 maint_sampler_rotate {}}
     {input 850 pipe_sampler_access_p3 {52}}
-    {input 885 pipe_sampler_access_p3 {45-46 51}}
+    {input 875 pipe_sampler_access_p3 {46 51}}
+    {input 880 pipe_sampler_access_p3 {45}}
     {input 990 pipe_sampler_access_p3 {23-34}}
     {input 995 pipe_sampler_access_p3 {11-22}}
     {input 1015 pipe_sampler_access_p3 {4-6 9-10}}
     {input 1025 pipe_sampler_access_p3 {0-3 7}}
-    {input 1060 pipe_sampler_access_p3 {8 35-44}}
-    {input 1085 pipe_sampler_access_p3 {47-50}}
-    {input 1610 pipe_sampler_access_p3 {53}}
-    {input 980 pred_sampler_train_ready {}}
+    {input 1045 pipe_sampler_access_p3 {8}}
+    {input 1060 pipe_sampler_access_p3 {35-44}}
+    {input 1075 pipe_sampler_access_p3 {47 50}}
+    {input 1080 pipe_sampler_access_p3 {48-49}}
+    {input 1640 pipe_sampler_access_p3 {53}}
+    {input 975 pred_sampler_train_ready {}}
     {output 965 sampler_init_done {}}
     {output 785 sampler_pred_train {15}}
     {output 790 sampler_pred_train {0-6}}
     {output 845 sampler_pred_train {14 16}}
     {output 875 sampler_pred_train {13 17}}
     {output 900 sampler_pred_train {7-12}}
-    {output 940 sampler_pred_train {18}}
+    {output 930 sampler_pred_train {18}}
     {output 970 sampler_regs_drops {31}}
     {output 975 sampler_regs_drops {0 6 20 22}}
     {output 980 sampler_regs_drops {12 16-17}}
-    {output 985 sampler_regs_drops {21 28 30}}
-    {output 990 sampler_regs_drops {2 8 14 23}}
+    {output 985 sampler_regs_drops {21 28}}
+    {output 990 sampler_regs_drops {2 8 14 23 30}}
     {output 995 sampler_regs_drops {5 7 10}}
     {output 1000 sampler_regs_drops {26}}
     {output 1010 sampler_regs_drops {11 29}}
@@ -1486,36 +1292,19 @@ set unit_port_budgets {
     {input 705 pipe_rsp_partition_p1 {1}}
     {input 735 pipe_rsp_partition_p1 {2}}
     {input 755 pipe_rsp_partition_p1 {3}}
-    {input 1350 pipe_rsp_slot_release_p3 {}}
+    {input 1325 pipe_rsp_slot_release_p3 {}}
     {input 1230 pipe_rsp_slot_reserve_p0 {}}
-    {output 1035 rsp_err_event {11}}
-    {output 1040 rsp_err_event {33 63}}
-    {output 1050 rsp_err_event {15 29 34-36 42}}
-    {output 1055 rsp_err_event {0 6-7 10 16-17 19-21 23 25-27 40-41 44-45 58-59 61 64 81 83}}
-    {output 1060 rsp_err_event {14 46-50 57 60 62 65-66 72 75-77 82}}
-    {output 1065 rsp_err_event {18 24}}
-    {output 1070 rsp_err_event {13 28 51-56 67-70 73-74}}
-    {output 1075 rsp_err_event {8-9 12 22 43 84}}
-    {output 1080 rsp_err_event {71 78-80}}
-    {output 1085 rsp_err_event {32}}
-    {output 1095 rsp_err_event {37-39}}
-    {output 1100 rsp_err_event {31}}
-    {output 1110 rsp_err_event {30}}
-    {output 1465 rsp_err_event {89}}
-    {output 1495 rsp_err_event {88}}
-    {output 1500 rsp_err_event {87}}
-    {output 1505 rsp_err_event {85}}
-    {output 1540 rsp_err_event {4-5}}
-    {output 1565 rsp_err_event {86}}
-    {output 1570 rsp_err_event {1 3}}
-    {output 1575 rsp_err_event {2}}
-    {output 475 rsp_hit_slot_freed {}}
+    {output 940 rsp_err_event {87-88}}
+    {output 960 rsp_err_event {85}}
+    {output 1020 rsp_err_event {0-84 86}}
+    {output 1045 rsp_err_event {89}}
+    {output 500 rsp_hit_slot_freed {}}
     {output 925 rsp_mshr_fill_freed {}}
     {output 1020 rsp_pipe_partition_p1 {3}}
     {output 1040 rsp_pipe_partition_p1 {2}}
     {output 1070 rsp_pipe_partition_p1 {1}}
     {output 1110 rsp_pipe_partition_p1 {0}}
-    {output 1415 rsp_pipe_slot_available {}}
+    {output 1425 rsp_pipe_slot_available {}}
   }
   sfl_tag_pipe {
     {input 230 cfg {1-2}}
@@ -1574,7 +1363,7 @@ set unit_port_budgets {
     {input 920 cfg {471}}
     {input 925 cfg {519}}
     {input 940 cfg {0}}
-    {input 180 data_pipe_stall_req {}}
+    {input 205 data_pipe_stall_req {}}
     {input 810 ingress_pipe_op_p0 {145}}
     {input 855 ingress_pipe_op_p0 {146}}
     {input 910 ingress_pipe_op_p0 {58}}
@@ -1598,164 +1387,148 @@ set unit_port_budgets {
     {input 1120 ingress_pipe_op_p0 {94-100 140}}
     {input 1125 ingress_pipe_op_p0 {142}}
     {input 1145 ingress_pipe_op_p0 {141}}
-    {input 1180 ingress_pipe_op_p0 {138}}
-    {input 1205 ingress_pipe_op_p0 {110-137}}
+    {input 1185 ingress_pipe_op_p0 {136}}
+    {input 1190 ingress_pipe_op_p0 {137}}
+    {input 1195 ingress_pipe_op_p0 {138}}
+    {input 1205 ingress_pipe_op_p0 {110-135}}
     {input 1220 ingress_pipe_op_p0 {69-71 78-81}}
     {input 1230 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {input 1265 ingress_pipe_op_p0 {64}}
-    {input 60 ingress_pipe_stall_req {}}
-    {input 55 maint_status {39}}
-    {input 830 maint_status {19}}
-    {input 870 maint_status {26}}
-    {input 880 maint_status {29}}
-    {input 890 maint_status {23}}
-    {input 895 maint_status {6-8}}
+    {input 85 ingress_pipe_stall_req {}}
+    {input 95 maint_status {39}}
+    {input 895 maint_status {6-8 19}}
     {input 900 maint_status {9-12 14-16}}
-    {input 905 maint_status {13 17 22 24 32-33}}
-    {input 910 maint_status {18 20 27}}
-    {input 915 maint_status {30}}
-    {input 920 maint_status {3-5 35}}
-    {input 925 maint_status {2 25 28}}
-    {input 930 maint_status {21}}
-    {input 940 maint_status {1 31 37}}
+    {input 905 maint_status {13 17}}
+    {input 910 maint_status {32-33}}
+    {input 915 maint_status {26 29}}
+    {input 920 maint_status {3-5 18 28 35}}
+    {input 925 maint_status {2 20 22-23 25 27 30}}
+    {input 930 maint_status {24 31}}
+    {input 940 maint_status {1 21 37}}
     {input 945 maint_status {0}}
     {input 960 maint_status {34}}
     {input 975 maint_status {36}}
     {input 980 maint_status {38}}
     {input 1000 maint_status {40}}
-    {input 20 mshr_pipe_free_count {6}}
-    {input 30 mshr_pipe_free_count {4}}
-    {input 35 mshr_pipe_free_count {2 5}}
-    {input 60 mshr_pipe_free_count {1 3}}
-    {input 80 mshr_pipe_free_count {0}}
+    {input 30 mshr_pipe_free_count {6}}
+    {input 40 mshr_pipe_free_count {4}}
+    {input 45 mshr_pipe_free_count {1 3}}
+    {input 70 mshr_pipe_free_count {2 5}}
+    {input 90 mshr_pipe_free_count {0}}
     {input 870 mshr_pipe_free_index {4}}
     {input 875 mshr_pipe_free_index {5}}
     {input 905 mshr_pipe_free_index {3}}
     {input 935 mshr_pipe_free_index {0}}
     {input 955 mshr_pipe_free_index {2}}
     {input 965 mshr_pipe_free_index {1}}
-    {input 965 mshr_pipe_join_ok_p3 {}}
-    {input 1405 mshr_pipe_lookup_p1 {7}}
-    {input 1410 mshr_pipe_lookup_p1 {4 8-10}}
-    {input 1415 mshr_pipe_lookup_p1 {0 13 15}}
-    {input 1420 mshr_pipe_lookup_p1 {2 5 11}}
-    {input 1425 mshr_pipe_lookup_p1 {1 3 12 14}}
-    {input 1440 mshr_pipe_lookup_p1 {6}}
-    {input 1665 mshr_pipe_lookup_p1 {16}}
-    {input 1705 mshr_pipe_lookup_p1 {17-18}}
-    {input 1750 mshr_pipe_lookup_p1 {19}}
-    {input 1765 mshr_pipe_lookup_p1 {21}}
-    {input 1805 mshr_pipe_lookup_p1 {20}}
-    {input 1835 mshr_pipe_lookup_p1 {22}}
-    {input 1240 part_flags {11}}
-    {input 1245 part_flags {12}}
-    {input 1255 part_flags {8}}
-    {input 1260 part_flags {9-10}}
-    {input 1265 part_flags {5}}
-    {input 1285 part_flags {13}}
-    {input 1295 part_flags {14}}
-    {input 1300 part_flags {0 6}}
-    {input 1305 part_flags {1 3}}
-    {input 1310 part_flags {2 4}}
-    {input 1325 part_flags {15}}
-    {input 1340 part_flags {7}}
-    {input 1495 part_flags {31}}
-    {input 1500 part_flags {30 63}}
-    {input 1505 part_flags {25 47}}
-    {input 1510 part_flags {49}}
-    {input 1515 part_flags {24 27 32-33 57}}
-    {input 1520 part_flags {17 29 41 59}}
-    {input 1525 part_flags {28 40 61}}
-    {input 1530 part_flags {26 39 43 45}}
-    {input 1535 part_flags {46 51}}
-    {input 1540 part_flags {16 23 38 44}}
-    {input 1545 part_flags {35 42 54 56}}
-    {input 1550 part_flags {19 34 48 60 62}}
-    {input 1555 part_flags {18}}
-    {input 1560 part_flags {36 53 55 58}}
-    {input 1565 part_flags {20 37 50}}
-    {input 1570 part_flags {21}}
-    {input 1575 part_flags {52}}
-    {input 1590 part_flags {22}}
-    {output 285 pipe_data_cmd_p3 {87}}
-    {output 295 pipe_data_cmd_p3 {14}}
-    {output 365 pipe_data_cmd_p3 {38-40}}
-    {output 370 pipe_data_cmd_p3 {33-37}}
-    {output 375 pipe_data_cmd_p3 {49-74}}
-    {output 395 pipe_data_cmd_p3 {41-48}}
-    {output 480 pipe_data_cmd_p3 {76}}
-    {output 485 pipe_data_cmd_p3 {78}}
-    {output 490 pipe_data_cmd_p3 {25 31}}
-    {output 505 pipe_data_cmd_p3 {23 75}}
-    {output 510 pipe_data_cmd_p3 {22}}
-    {output 520 pipe_data_cmd_p3 {77}}
-    {output 530 pipe_data_cmd_p3 {21}}
-    {output 535 pipe_data_cmd_p3 {32}}
-    {output 735 pipe_data_cmd_p3 {24}}
-    {output 765 pipe_data_cmd_p3 {15}}
-    {output 770 pipe_data_cmd_p3 {13}}
+    {input 990 mshr_pipe_join_ok_p3 {}}
+    {input 1420 mshr_pipe_lookup_p1 {7}}
+    {input 1425 mshr_pipe_lookup_p1 {4 8-10}}
+    {input 1430 mshr_pipe_lookup_p1 {0 13 15}}
+    {input 1435 mshr_pipe_lookup_p1 {2 5 11}}
+    {input 1440 mshr_pipe_lookup_p1 {12 14}}
+    {input 1445 mshr_pipe_lookup_p1 {1 3}}
+    {input 1455 mshr_pipe_lookup_p1 {6}}
+    {input 1685 mshr_pipe_lookup_p1 {16}}
+    {input 1715 mshr_pipe_lookup_p1 {17}}
+    {input 1730 mshr_pipe_lookup_p1 {18}}
+    {input 1770 mshr_pipe_lookup_p1 {19}}
+    {input 1780 mshr_pipe_lookup_p1 {21}}
+    {input 1825 mshr_pipe_lookup_p1 {20}}
+    {input 1860 mshr_pipe_lookup_p1 {22}}
+    {input 1220 part_flags {11}}
+    {input 1225 part_flags {12}}
+    {input 1235 part_flags {8}}
+    {input 1240 part_flags {9-10}}
+    {input 1245 part_flags {5}}
+    {input 1265 part_flags {13}}
+    {input 1275 part_flags {14}}
+    {input 1280 part_flags {0 3 6}}
+    {input 1285 part_flags {1}}
+    {input 1290 part_flags {2 4}}
+    {input 1305 part_flags {15}}
+    {input 1320 part_flags {7}}
+    {input 1465 part_flags {31}}
+    {input 1470 part_flags {63}}
+    {input 1475 part_flags {47}}
+    {input 1480 part_flags {25 27 30 49}}
+    {input 1485 part_flags {29 33 57 59}}
+    {input 1490 part_flags {41 43 61}}
+    {input 1495 part_flags {17 28 45}}
+    {input 1500 part_flags {26 32 39}}
+    {input 1505 part_flags {51}}
+    {input 1510 part_flags {23-24 35 42 44}}
+    {input 1515 part_flags {46 53}}
+    {input 1520 part_flags {19 37}}
+    {input 1525 part_flags {21 38 40 60 62}}
+    {input 1530 part_flags {54-55 58}}
+    {input 1535 part_flags {16}}
+    {input 1540 part_flags {34}}
+    {input 1545 part_flags {18 36 48 56}}
+    {input 1555 part_flags {20 50}}
+    {input 1565 part_flags {52}}
+    {input 1575 part_flags {22}}
+    {output 260 pipe_data_cmd_p3 {87}}
+    {output 285 pipe_data_cmd_p3 {14}}
+    {output 355 pipe_data_cmd_p3 {37 40 49-74}}
+    {output 360 pipe_data_cmd_p3 {33-36 38-39}}
+    {output 380 pipe_data_cmd_p3 {41-48}}
+    {output 450 pipe_data_cmd_p3 {77}}
+    {output 460 pipe_data_cmd_p3 {75}}
+    {output 465 pipe_data_cmd_p3 {76}}
+    {output 480 pipe_data_cmd_p3 {78}}
+    {output 520 pipe_data_cmd_p3 {32}}
+    {output 525 pipe_data_cmd_p3 {22}}
+    {output 530 pipe_data_cmd_p3 {25 31}}
+    {output 545 pipe_data_cmd_p3 {21 23}}
+    {output 805 pipe_data_cmd_p3 {13 15 24}}
     {output 835 pipe_data_cmd_p3 {16}}
     {output 860 pipe_data_cmd_p3 {18}}
-    {output 865 pipe_data_cmd_p3 {0 19}}
+    {output 865 pipe_data_cmd_p3 {19}}
     {output 880 pipe_data_cmd_p3 {17}}
-    {output 885 pipe_data_cmd_p3 {20 79-85}}
+    {output 885 pipe_data_cmd_p3 {0 20}}
+    {output 890 pipe_data_cmd_p3 {79-80 82-85}}
+    {output 895 pipe_data_cmd_p3 {81}}
     {output 920 pipe_data_cmd_p3 {86}}
     {output 945 pipe_data_cmd_p3 {1-12}}
     {output 950 pipe_data_cmd_p3 {26-30}}
-    {output 600 pipe_err_event {59 61 81 83}}
-    {output 605 pipe_err_event {71 78-80}}
-    {output 610 pipe_err_event {63 82}}
-    {output 615 pipe_err_event {60}}
-    {output 620 pipe_err_event {62 64-70 72-73 75-77}}
-    {output 625 pipe_err_event {74}}
-    {output 635 pipe_err_event {48}}
-    {output 655 pipe_err_event {43 49-50 84}}
-    {output 665 pipe_err_event {44-47}}
-    {output 675 pipe_err_event {7}}
-    {output 685 pipe_err_event {51 56}}
-    {output 690 pipe_err_event {6}}
-    {output 695 pipe_err_event {58}}
-    {output 715 pipe_err_event {52-55 57}}
-    {output 735 pipe_err_event {28}}
-    {output 800 pipe_err_event {22 29}}
-    {output 810 pipe_err_event {18 24}}
-    {output 820 pipe_err_event {0 16-17 19-21 25-26}}
-    {output 835 pipe_err_event {23 27}}
-    {output 850 pipe_err_event {30}}
-    {output 870 pipe_err_event {31}}
-    {output 885 pipe_err_event {8-9}}
-    {output 890 pipe_err_event {10}}
-    {output 940 pipe_err_event {33}}
-    {output 950 pipe_err_event {37-38}}
-    {output 965 pipe_err_event {32}}
-    {output 970 pipe_err_event {34-36}}
-    {output 985 pipe_err_event {39}}
-    {output 1075 pipe_err_event {13}}
-    {output 1080 pipe_err_event {11 42}}
-    {output 1100 pipe_err_event {40-41}}
-    {output 1105 pipe_err_event {12 15}}
-    {output 1135 pipe_err_event {14}}
-    {output 1320 pipe_err_event {89}}
-    {output 1340 pipe_err_event {4}}
-    {output 1385 pipe_err_event {5}}
-    {output 1390 pipe_err_event {3}}
-    {output 1445 pipe_err_event {2}}
-    {output 1500 pipe_err_event {86}}
-    {output 1535 pipe_err_event {1}}
-    {output 1545 pipe_err_event {85 88}}
-    {output 1755 pipe_err_event {87}}
+    {output 595 pipe_err_event {43-49 59-60 62-78 80-84}}
+    {output 600 pipe_err_event {51-52 54-57 61}}
+    {output 610 pipe_err_event {53}}
+    {output 615 pipe_err_event {7 79}}
+    {output 625 pipe_err_event {6 50}}
+    {output 630 pipe_err_event {4}}
+    {output 640 pipe_err_event {58}}
+    {output 655 pipe_err_event {3}}
+    {output 665 pipe_err_event {5}}
+    {output 670 pipe_err_event {28}}
+    {output 700 pipe_err_event {23-26}}
+    {output 705 pipe_err_event {29}}
+    {output 710 pipe_err_event {2}}
+    {output 720 pipe_err_event {86}}
+    {output 725 pipe_err_event {0 30}}
+    {output 735 pipe_err_event {16-22 27 85}}
+    {output 745 pipe_err_event {31}}
+    {output 765 pipe_err_event {89}}
+    {output 775 pipe_err_event {8-10}}
+    {output 780 pipe_err_event {88}}
+    {output 815 pipe_err_event {1}}
+    {output 890 pipe_err_event {32-33 35-38}}
+    {output 895 pipe_err_event {34}}
+    {output 920 pipe_err_event {39}}
+    {output 1020 pipe_err_event {11-15 40-42 87}}
     {output 1325 pipe_ingress_hold {}}
-    {output 615 pipe_ingress_outcome_p3 {9}}
-    {output 640 pipe_ingress_outcome_p3 {4-5}}
+    {output 625 pipe_ingress_outcome_p3 {9}}
+    {output 635 pipe_ingress_outcome_p3 {4}}
+    {output 640 pipe_ingress_outcome_p3 {5}}
     {output 660 pipe_ingress_outcome_p3 {7}}
-    {output 665 pipe_ingress_outcome_p3 {10}}
+    {output 670 pipe_ingress_outcome_p3 {10}}
     {output 680 pipe_ingress_outcome_p3 {6}}
-    {output 685 pipe_ingress_outcome_p3 {2}}
-    {output 690 pipe_ingress_outcome_p3 {3}}
+    {output 685 pipe_ingress_outcome_p3 {2-3}}
     {output 705 pipe_ingress_outcome_p3 {1}}
     {output 735 pipe_ingress_outcome_p3 {0}}
-    {output 905 pipe_ingress_outcome_p3 {8}}
-    {output 1060 pipe_ingress_outcome_p3 {16}}
+    {output 940 pipe_ingress_outcome_p3 {8}}
+    {output 1050 pipe_ingress_outcome_p3 {16}}
     {output 1290 pipe_ingress_outcome_p3 {11}}
     {output 1295 pipe_ingress_outcome_p3 {15}}
     {output 1300 pipe_ingress_outcome_p3 {12}}
@@ -1764,102 +1537,104 @@ set unit_port_budgets {
     {output 310 pipe_maint_outcome_p3 {8-12}}
     {output 320 pipe_maint_outcome_p3 {15}}
     {output 330 pipe_maint_outcome_p3 {14}}
-    {output 415 pipe_maint_outcome_p3 {17}}
-    {output 480 pipe_maint_outcome_p3 {7}}
-    {output 535 pipe_maint_outcome_p3 {16}}
-    {output 715 pipe_maint_outcome_p3 {0 18}}
+    {output 425 pipe_maint_outcome_p3 {17}}
+    {output 490 pipe_maint_outcome_p3 {7}}
+    {output 570 pipe_maint_outcome_p3 {16}}
+    {output 715 pipe_maint_outcome_p3 {18}}
+    {output 725 pipe_maint_outcome_p3 {0}}
     {output 780 pipe_maint_outcome_p3 {1}}
     {output 800 pipe_maint_outcome_p3 {2}}
     {output 845 pipe_maint_outcome_p3 {3-6}}
     {output 915 pipe_maint_outcome_p3 {19}}
-    {output 1630 pipe_mshr_check_p3 {0}}
-    {output 1655 pipe_mshr_check_p3 {25 32 36}}
-    {output 1660 pipe_mshr_check_p3 {6 22 24 30-31 42}}
-    {output 1675 pipe_mshr_check_p3 {2-3 9-10 12-15 18-19 27-28 33 35 37 39-41}}
-    {output 1680 pipe_mshr_check_p3 {1 5 7-8 11 17 21 26 29 34}}
-    {output 1685 pipe_mshr_check_p3 {4 16 20 23 38}}
-    {output 1780 pipe_mshr_check_p3 {47}}
-    {output 1810 pipe_mshr_check_p3 {48}}
-    {output 1840 pipe_mshr_check_p3 {45-46}}
-    {output 1845 pipe_mshr_check_p3 {44}}
-    {output 1895 pipe_mshr_check_p3 {43}}
+    {output 1615 pipe_mshr_check_p3 {0}}
+    {output 1625 pipe_mshr_check_p3 {6 36}}
+    {output 1630 pipe_mshr_check_p3 {32}}
+    {output 1635 pipe_mshr_check_p3 {25 30-31 42}}
+    {output 1640 pipe_mshr_check_p3 {10 22 24 37}}
+    {output 1645 pipe_mshr_check_p3 {2-3 5 7 13 15 19 35}}
+    {output 1650 pipe_mshr_check_p3 {1 4 8 27}}
+    {output 1655 pipe_mshr_check_p3 {9 11-12 14 18 21 28 33-34 39-41}}
+    {output 1660 pipe_mshr_check_p3 {17 20 26 29}}
+    {output 1665 pipe_mshr_check_p3 {16 23 38}}
+    {output 1750 pipe_mshr_check_p3 {47}}
+    {output 1780 pipe_mshr_check_p3 {46}}
+    {output 1785 pipe_mshr_check_p3 {48}}
+    {output 1820 pipe_mshr_check_p3 {44}}
+    {output 1825 pipe_mshr_check_p3 {45}}
+    {output 1870 pipe_mshr_check_p3 {43}}
     {output 550 pipe_mshr_cmd_p3 {80}}
-    {output 695 pipe_mshr_cmd_p3 {75}}
-    {output 700 pipe_mshr_cmd_p3 {76}}
-    {output 705 pipe_mshr_cmd_p3 {77 79}}
-    {output 710 pipe_mshr_cmd_p3 {73}}
-    {output 725 pipe_mshr_cmd_p3 {78}}
-    {output 730 pipe_mshr_cmd_p3 {74}}
-    {output 735 pipe_mshr_cmd_p3 {18}}
-    {output 750 pipe_mshr_cmd_p3 {19 22}}
-    {output 755 pipe_mshr_cmd_p3 {20}}
-    {output 760 pipe_mshr_cmd_p3 {21}}
+    {output 725 pipe_mshr_cmd_p3 {75}}
+    {output 735 pipe_mshr_cmd_p3 {73}}
+    {output 740 pipe_mshr_cmd_p3 {76 79}}
+    {output 745 pipe_mshr_cmd_p3 {18 77}}
+    {output 750 pipe_mshr_cmd_p3 {19 22 78}}
+    {output 755 pipe_mshr_cmd_p3 {20 74}}
+    {output 765 pipe_mshr_cmd_p3 {21}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
-    {output 960 pipe_mshr_cmd_p3 {23-29}}
+    {output 965 pipe_mshr_cmd_p3 {23 26-27}}
+    {output 970 pipe_mshr_cmd_p3 {24-25 28-29}}
     {output 995 pipe_mshr_cmd_p3 {30}}
-    {output 1015 pipe_mshr_cmd_p3 {57}}
-    {output 1020 pipe_mshr_cmd_p3 {31-56 58-72}}
-    {output 1075 pipe_mshr_cmd_p3 {17}}
-    {output 1015 pipe_mshr_lookup_p1 {11}}
-    {output 1020 pipe_mshr_lookup_p1 {31}}
-    {output 1025 pipe_mshr_lookup_p1 {34 42}}
-    {output 1030 pipe_mshr_lookup_p1 {35 38}}
-    {output 1035 pipe_mshr_lookup_p1 {24 28 44-45}}
-    {output 1040 pipe_mshr_lookup_p1 {33 41}}
-    {output 1045 pipe_mshr_lookup_p1 {30}}
-    {output 1050 pipe_mshr_lookup_p1 {12 32 39 46 48-49}}
-    {output 1055 pipe_mshr_lookup_p1 {9 13-15 25 27 36 40 47}}
-    {output 1060 pipe_mshr_lookup_p1 {19 29}}
-    {output 1065 pipe_mshr_lookup_p1 {8 20 26 37}}
-    {output 1070 pipe_mshr_lookup_p1 {18 22}}
-    {output 1075 pipe_mshr_lookup_p1 {16-17}}
-    {output 1080 pipe_mshr_lookup_p1 {43}}
-    {output 1085 pipe_mshr_lookup_p1 {21}}
-    {output 1090 pipe_mshr_lookup_p1 {10 23}}
-    {output 1215 pipe_mshr_lookup_p1 {50}}
+    {output 1010 pipe_mshr_cmd_p3 {36}}
+    {output 1015 pipe_mshr_cmd_p3 {32-35 37 40 43 45 57 67}}
+    {output 1020 pipe_mshr_cmd_p3 {31 38 49 60 64-66 72}}
+    {output 1025 pipe_mshr_cmd_p3 {39 41-42 44 46-48 50-56 58-59 61-63 68-71}}
+    {output 1090 pipe_mshr_cmd_p3 {17}}
+    {output 1010 pipe_mshr_lookup_p1 {11 34 42}}
+    {output 1015 pipe_mshr_lookup_p1 {26 31 35 41 44}}
+    {output 1020 pipe_mshr_lookup_p1 {24 38-39}}
+    {output 1025 pipe_mshr_lookup_p1 {14 30}}
+    {output 1030 pipe_mshr_lookup_p1 {9 12-13 45}}
+    {output 1035 pipe_mshr_lookup_p1 {15 22 25 28 33 37 48-49}}
+    {output 1040 pipe_mshr_lookup_p1 {8 18 29 32 36 47}}
+    {output 1045 pipe_mshr_lookup_p1 {17 20 46}}
+    {output 1050 pipe_mshr_lookup_p1 {16 27}}
+    {output 1055 pipe_mshr_lookup_p1 {19 40}}
+    {output 1060 pipe_mshr_lookup_p1 {21 23 43}}
+    {output 1070 pipe_mshr_lookup_p1 {10}}
+    {output 1195 pipe_mshr_lookup_p1 {50}}
     {output 1320 pipe_mshr_lookup_p1 {5}}
     {output 1325 pipe_mshr_lookup_p1 {4}}
     {output 1330 pipe_mshr_lookup_p1 {1}}
     {output 1335 pipe_mshr_lookup_p1 {3 6}}
     {output 1340 pipe_mshr_lookup_p1 {2 7}}
     {output 1345 pipe_mshr_lookup_p1 {0}}
-    {output 985 pipe_part_update_p3 {46}}
     {output 995 pipe_part_update_p3 {32 35}}
     {output 1005 pipe_part_update_p3 {33-34}}
-    {output 1055 pipe_part_update_p3 {43}}
-    {output 1060 pipe_part_update_p3 {41 44-45}}
-    {output 1065 pipe_part_update_p3 {42 51}}
-    {output 1070 pipe_part_update_p3 {4 6}}
-    {output 1075 pipe_part_update_p3 {3 15}}
-    {output 1080 pipe_part_update_p3 {12 37}}
-    {output 1085 pipe_part_update_p3 {2 9 11}}
-    {output 1090 pipe_part_update_p3 {5 7 13 39-40}}
-    {output 1095 pipe_part_update_p3 {14 38}}
-    {output 1100 pipe_part_update_p3 {10}}
-    {output 1105 pipe_part_update_p3 {8}}
-    {output 1110 pipe_part_update_p3 {0}}
-    {output 1120 pipe_part_update_p3 {1}}
-    {output 1155 pipe_part_update_p3 {27}}
-    {output 1165 pipe_part_update_p3 {24 28}}
-    {output 1170 pipe_part_update_p3 {26}}
-    {output 1175 pipe_part_update_p3 {20}}
-    {output 1180 pipe_part_update_p3 {21}}
-    {output 1185 pipe_part_update_p3 {25}}
-    {output 1190 pipe_part_update_p3 {22}}
-    {output 1205 pipe_part_update_p3 {29}}
-    {output 1210 pipe_part_update_p3 {30}}
-    {output 1220 pipe_part_update_p3 {18-19}}
-    {output 1240 pipe_part_update_p3 {23 31}}
-    {output 1245 pipe_part_update_p3 {16}}
-    {output 1255 pipe_part_update_p3 {17}}
-    {output 1315 pipe_part_update_p3 {36}}
+    {output 1030 pipe_part_update_p3 {46}}
+    {output 1045 pipe_part_update_p3 {43 45}}
+    {output 1055 pipe_part_update_p3 {44}}
+    {output 1060 pipe_part_update_p3 {42}}
+    {output 1065 pipe_part_update_p3 {51}}
+    {output 1085 pipe_part_update_p3 {37 41}}
+    {output 1095 pipe_part_update_p3 {3-4 6 15 39-40}}
+    {output 1100 pipe_part_update_p3 {12 38}}
+    {output 1105 pipe_part_update_p3 {2 11}}
+    {output 1110 pipe_part_update_p3 {9 13}}
+    {output 1115 pipe_part_update_p3 {5 7 14}}
+    {output 1120 pipe_part_update_p3 {10}}
+    {output 1125 pipe_part_update_p3 {8}}
+    {output 1130 pipe_part_update_p3 {0}}
+    {output 1135 pipe_part_update_p3 {1}}
+    {output 1175 pipe_part_update_p3 {27}}
+    {output 1185 pipe_part_update_p3 {24}}
+    {output 1190 pipe_part_update_p3 {28}}
+    {output 1195 pipe_part_update_p3 {20 26}}
+    {output 1200 pipe_part_update_p3 {21}}
+    {output 1205 pipe_part_update_p3 {25}}
+    {output 1210 pipe_part_update_p3 {22}}
+    {output 1230 pipe_part_update_p3 {29}}
+    {output 1235 pipe_part_update_p3 {30}}
+    {output 1240 pipe_part_update_p3 {19}}
+    {output 1245 pipe_part_update_p3 {18}}
+    {output 1265 pipe_part_update_p3 {16 23 31}}
+    {output 1275 pipe_part_update_p3 {17}}
+    {output 1330 pipe_part_update_p3 {36}}
     {output 1430 pipe_part_update_p3 {49}}
     {output 1445 pipe_part_update_p3 {47}}
     {output 1450 pipe_part_update_p3 {50}}
     {output 1455 pipe_part_update_p3 {48}}
-    {output 685 pipe_pred_lookup_p1 {9}}
-    {output 695 pipe_pred_lookup_p1 {10}}
+    {output 685 pipe_pred_lookup_p1 {9-10}}
     {output 710 pipe_pred_lookup_p1 {8}}
     {output 985 pipe_pred_lookup_p1 {7}}
     {output 1020 pipe_pred_lookup_p1 {0-3}}
@@ -1871,61 +1646,65 @@ set unit_port_budgets {
     {output 1245 pipe_rsp_partition_p1 {2}}
     {output 1275 pipe_rsp_partition_p1 {1}}
     {output 1310 pipe_rsp_partition_p1 {0}}
-    {output 630 pipe_rsp_slot_release_p3 {}}
+    {output 655 pipe_rsp_slot_release_p3 {}}
     {output 750 pipe_rsp_slot_reserve_p0 {}}
-    {output 375 pipe_sampler_access_p3 {53}}
-    {output 895 pipe_sampler_access_p3 {47-50}}
-    {output 920 pipe_sampler_access_p3 {8 35-44}}
+    {output 340 pipe_sampler_access_p3 {53}}
+    {output 900 pipe_sampler_access_p3 {48-49}}
+    {output 905 pipe_sampler_access_p3 {47 50}}
+    {output 920 pipe_sampler_access_p3 {35-44}}
+    {output 935 pipe_sampler_access_p3 {8}}
     {output 955 pipe_sampler_access_p3 {0-3 7}}
     {output 965 pipe_sampler_access_p3 {4-6 9-10}}
     {output 990 pipe_sampler_access_p3 {11-34}}
-    {output 1095 pipe_sampler_access_p3 {45-46 51}}
-    {output 1130 pipe_sampler_access_p3 {52}}
-    {output 1185 pipe_stall {}}
-    {output 15 pipe_victim_req_p2 {196}}
-    {output 250 pipe_victim_req_p2 {197}}
+    {output 1100 pipe_sampler_access_p3 {45}}
+    {output 1105 pipe_sampler_access_p3 {46 51}}
+    {output 1135 pipe_sampler_access_p3 {52}}
+    {output 1160 pipe_stall {}}
+    {output 35 pipe_victim_req_p2 {196}}
+    {output 270 pipe_victim_req_p2 {197}}
     {output 580 pipe_victim_req_p2 {195}}
-    {output 915 pipe_victim_req_p2 {202}}
+    {output 870 pipe_victim_req_p2 {202}}
     {output 950 pipe_victim_req_p2 {188}}
-    {output 960 pipe_victim_req_p2 {183}}
-    {output 965 pipe_victim_req_p2 {185}}
-    {output 970 pipe_victim_req_p2 {176-178 181-182 187}}
-    {output 980 pipe_victim_req_p2 {4 8 10 12 14-15}}
-    {output 985 pipe_victim_req_p2 {3 6-7 13 180 184 189-190}}
-    {output 990 pipe_victim_req_p2 {2 9 11 179 186 191}}
-    {output 995 pipe_victim_req_p2 {1}}
-    {output 1000 pipe_victim_req_p2 {0 5}}
-    {output 1050 pipe_victim_req_p2 {114 118 134 150}}
-    {output 1055 pipe_victim_req_p2 {50 122 138 158}}
-    {output 1060 pipe_victim_req_p2 {80 92 130 142 146 166 170}}
-    {output 1065 pipe_victim_req_p2 {38 44 126 154 174}}
+    {output 960 pipe_victim_req_p2 {183 185}}
+    {output 970 pipe_victim_req_p2 {176-177 182}}
+    {output 975 pipe_victim_req_p2 {178 187}}
+    {output 980 pipe_victim_req_p2 {4-5 12 14 180-181 189}}
+    {output 985 pipe_victim_req_p2 {3 6 8 10 13 15 179 186}}
+    {output 990 pipe_victim_req_p2 {0 7 9 190-191}}
+    {output 995 pipe_victim_req_p2 {184}}
+    {output 1000 pipe_victim_req_p2 {1-2 11}}
+    {output 1050 pipe_victim_req_p2 {114 118 134 150 158}}
+    {output 1055 pipe_victim_req_p2 {50 122 138}}
+    {output 1060 pipe_victim_req_p2 {80 92 130 146 154 166}}
+    {output 1065 pipe_victim_req_p2 {38 44 126 142 170 174}}
     {output 1070 pipe_victim_req_p2 {110}}
-    {output 1080 pipe_victim_req_p2 {20 32 49 62 91}}
-    {output 1085 pipe_victim_req_p2 {26 43 46 56 74 98 104 113 117 121 133 135}}
-    {output 1090 pipe_victim_req_p2 {16 28 34 40 52 58 79 86 107 115 119 157 163}}
-    {output 1095 pipe_victim_req_p2 {22 61 64 68 70 76 97 101 103 109 123 159 162 194}}
-    {output 1100 pipe_victim_req_p2 {19 37 55 73 85 145 165 169 173}}
-    {output 1105 pipe_victim_req_p2 {17 31 45 47 51 65 71 108 125 129 143 147 153 155 167 171}}
-    {output 1110 pipe_victim_req_p2 {21 23 25 35 39 41 57 59 63 67 69 82 102 106 112 116 120 127 131-132 149 151 175 201}}
-    {output 1115 pipe_victim_req_p2 {27 33 75 81 88 100 137 139 156 160 200}}
+    {output 1075 pipe_victim_req_p2 {62}}
+    {output 1080 pipe_victim_req_p2 {20 32 49 74 91}}
+    {output 1085 pipe_victim_req_p2 {26 43 46 56 98 104 113 121 133 157}}
+    {output 1090 pipe_victim_req_p2 {16 28 34 40 52 58 79 86 107 115 117 119 135}}
+    {output 1095 pipe_victim_req_p2 {22 64 68 70 76 97 101 103 109 123 159 162-163 194}}
+    {output 1100 pipe_victim_req_p2 {19 37 55 61 73 85 125 145 153 165}}
+    {output 1105 pipe_victim_req_p2 {17 31 45 47 51 65 71 108 129 143 147 167 169 171 173 175}}
+    {output 1110 pipe_victim_req_p2 {23 25 35 39 41 57 59 63 82 102 106 112 116 120 127 131-132 155 201}}
+    {output 1115 pipe_victim_req_p2 {21 27 33 67 69 75 81 88 100 137 139 149 151 156 160 200}}
     {output 1120 pipe_victim_req_p2 {18 29 53 72 94 161}}
-    {output 1125 pipe_victim_req_p2 {36 42 48 66 77 83 89 144 164}}
-    {output 1130 pipe_victim_req_p2 {24 60 87 111 124 128 141 152 168 172}}
-    {output 1135 pipe_victim_req_p2 {30 54 93 95 99 105 136 148}}
-    {output 1140 pipe_victim_req_p2 {78 90 193 199}}
-    {output 1145 pipe_victim_req_p2 {84}}
+    {output 1125 pipe_victim_req_p2 {42 48 66 77 83 89 128 144 164}}
+    {output 1130 pipe_victim_req_p2 {24 36 60 87 95 111 124 152 168 172}}
+    {output 1135 pipe_victim_req_p2 {30 93 99 105 141 148}}
+    {output 1140 pipe_victim_req_p2 {54 136 193 199}}
+    {output 1145 pipe_victim_req_p2 {78 84 90}}
     {output 1150 pipe_victim_req_p2 {96 140}}
-    {output 1160 pipe_victim_req_p2 {192}}
-    {output 1165 pipe_victim_req_p2 {198}}
-    {output 550 pipe_wbb_alloc_p3 {40}}
-    {output 565 pipe_wbb_alloc_p3 {21-39}}
-    {output 590 pipe_wbb_alloc_p3 {1 8 10-15 18-20}}
-    {output 600 pipe_wbb_alloc_p3 {9 16-17 41}}
-    {output 605 pipe_wbb_alloc_p3 {6-7}}
-    {output 620 pipe_wbb_alloc_p3 {2 5}}
-    {output 625 pipe_wbb_alloc_p3 {0 3-4}}
-    {output 715 pipe_wbb_alloc_p3 {54}}
-    {output 780 pipe_wbb_alloc_p3 {53}}
+    {output 1160 pipe_victim_req_p2 {192 198}}
+    {output 560 pipe_wbb_alloc_p3 {40}}
+    {output 575 pipe_wbb_alloc_p3 {9 11 13-39}}
+    {output 580 pipe_wbb_alloc_p3 {41}}
+    {output 590 pipe_wbb_alloc_p3 {4}}
+    {output 595 pipe_wbb_alloc_p3 {3 12}}
+    {output 600 pipe_wbb_alloc_p3 {1 6 8 10}}
+    {output 605 pipe_wbb_alloc_p3 {5}}
+    {output 625 pipe_wbb_alloc_p3 {0 2 7}}
+    {output 730 pipe_wbb_alloc_p3 {54}}
+    {output 840 pipe_wbb_alloc_p3 {53}}
     {output 975 pipe_wbb_alloc_p3 {42}}
     {output 980 pipe_wbb_alloc_p3 {48}}
     {output 1000 pipe_wbb_alloc_p3 {50}}
@@ -1963,20 +1742,26 @@ set unit_port_budgets {
     {input 910 rsp_pipe_partition_p1 {1}}
     {input 940 rsp_pipe_partition_p1 {2}}
     {input 960 rsp_pipe_partition_p1 {3}}
-    {input 565 rsp_pipe_slot_available {}}
-    {input 165 victim_pipe_result_p3 {16}}
-    {input 170 victim_pipe_result_p3 {13 19}}
-    {input 175 victim_pipe_result_p3 {10}}
-    {input 190 victim_pipe_result_p3 {17-18}}
-    {input 200 victim_pipe_result_p3 {6-7 14}}
-    {input 205 victim_pipe_result_p3 {5 8}}
-    {input 215 victim_pipe_result_p3 {2 11-12 15}}
-    {input 220 victim_pipe_result_p3 {24}}
-    {input 225 victim_pipe_result_p3 {9}}
-    {input 230 victim_pipe_result_p3 {4}}
-    {input 950 victim_pipe_result_p3 {21}}
-    {input 955 victim_pipe_result_p3 {20 23}}
-    {input 1035 victim_pipe_result_p3 {0 22}}
+    {input 555 rsp_pipe_slot_available {}}
+    {input 170 victim_pipe_result_p3 {18}}
+    {input 175 victim_pipe_result_p3 {13}}
+    {input 180 victim_pipe_result_p3 {10}}
+    {input 185 victim_pipe_result_p3 {8 19}}
+    {input 195 victim_pipe_result_p3 {11 15}}
+    {input 200 victim_pipe_result_p3 {16}}
+    {input 205 victim_pipe_result_p3 {7}}
+    {input 210 victim_pipe_result_p3 {4 14}}
+    {input 220 victim_pipe_result_p3 {2}}
+    {input 225 victim_pipe_result_p3 {17}}
+    {input 230 victim_pipe_result_p3 {6}}
+    {input 235 victim_pipe_result_p3 {9 24}}
+    {input 240 victim_pipe_result_p3 {5}}
+    {input 245 victim_pipe_result_p3 {12}}
+    {input 935 victim_pipe_result_p3 {22}}
+    {input 960 victim_pipe_result_p3 {21}}
+    {input 965 victim_pipe_result_p3 {20}}
+    {input 1030 victim_pipe_result_p3 {23}}
+    {input 1045 victim_pipe_result_p3 {0}}
     {input 1050 victim_pipe_result_p3 {1}}
     {input 1220 victim_pipe_result_p3 {3}}
     {input 465 wake {3-4 19-20 35-36 51-52}}
@@ -1985,28 +1770,29 @@ set unit_port_budgets {
     {input 480 wake {7-8 13 15-16 18 23-24 29 31-32 34 39-40 45 47-48 55-56 61 63-64}}
     {input 485 wake {9-10 17 25-27 33 41-43 49-50 57-59 65-66}}
     {input 490 wake {11}}
-    {input 520 wake {76 78}}
-    {input 525 wake {75 77}}
-    {input 530 wake {79 118-119 121}}
-    {input 535 wake {80 107-108 116 120}}
-    {input 540 wake {84 87-88 109-110 115 117}}
-    {input 545 wake {67 85-86 89 99-100 103-104}}
-    {input 550 wake {71 73 81 83 94 96 101 105 111-112 114 127}}
-    {input 555 wake {70 74 92-93 95 102 113 122}}
-    {input 560 wake {68-69 72 90 97 106}}
+    {input 515 wake {118}}
+    {input 520 wake {116}}
+    {input 525 wake {84 115}}
+    {input 530 wake {67 76 78-79 85-86 99-100 117 119 121}}
+    {input 535 wake {77 80 83 101 120}}
+    {input 540 wake {70 87-88 108}}
+    {input 545 wake {68 89 102-104}}
+    {input 550 wake {69 71 73 75 81 94 96 105 110-112 114 127}}
+    {input 555 wake {74 92-93 95 109 113 122}}
+    {input 560 wake {72 90 97 106-107}}
     {input 565 wake {91 124}}
-    {input 570 wake {98 128-130}}
-    {input 575 wake {82 125-126}}
+    {input 570 wake {82 98 128-130}}
+    {input 575 wake {125-126}}
     {input 600 wake {123}}
     {input 705 wake {1}}
     {input 910 wake {2}}
-    {input 1505 wake {0}}
-    {input 50 wbb_pipe_free {12}}
-    {input 60 wbb_pipe_free {13 23}}
-    {input 65 wbb_pipe_free {17}}
-    {input 70 wbb_pipe_free {14}}
-    {input 75 wbb_pipe_free {11 15-16 18-20 22}}
-    {input 80 wbb_pipe_free {21}}
+    {input 1480 wake {0}}
+    {input 75 wbb_pipe_free {12}}
+    {input 80 wbb_pipe_free {13}}
+    {input 100 wbb_pipe_free {11 18-19 23}}
+    {input 105 wbb_pipe_free {17}}
+    {input 110 wbb_pipe_free {15-16 21-22}}
+    {input 115 wbb_pipe_free {14 20}}
     {input 790 wbb_pipe_free {3-4}}
     {input 795 wbb_pipe_free {5}}
     {input 800 wbb_pipe_free {2}}
@@ -2018,7 +1804,7 @@ set unit_port_budgets {
     {input 865 wbb_pipe_free {0}}
     {input 1230 wbb_pipe_lookup_p1 {0}}
     {input 1245 wbb_pipe_lookup_p1 {1}}
-    {input 1270 wbb_pipe_lookup_p1 {2}}
+    {input 1265 wbb_pipe_lookup_p1 {2}}
     {input 1305 wbb_pipe_lookup_p1 {3}}
     {input 1335 wbb_pipe_lookup_p1 {5}}
     {input 1370 wbb_pipe_lookup_p1 {4}}
@@ -2081,88 +1867,94 @@ set unit_port_budgets {
     {input 920 cfg {471}}
     {input 925 cfg {519}}
     {input 940 cfg {0}}
-    {input 1240 part_flags {11}}
-    {input 1245 part_flags {12}}
-    {input 1255 part_flags {8}}
-    {input 1260 part_flags {9-10}}
-    {input 1265 part_flags {5}}
-    {input 1285 part_flags {13}}
-    {input 1295 part_flags {14}}
-    {input 1300 part_flags {0 6}}
-    {input 1305 part_flags {1 3}}
-    {input 1310 part_flags {2 4}}
-    {input 1325 part_flags {15}}
-    {input 1340 part_flags {7}}
-    {input 1495 part_flags {31}}
-    {input 1500 part_flags {30 63}}
-    {input 1505 part_flags {25 47}}
-    {input 1510 part_flags {49}}
-    {input 1515 part_flags {24 27 32-33 57}}
-    {input 1520 part_flags {17 29 41 59}}
-    {input 1525 part_flags {28 40 61}}
-    {input 1530 part_flags {26 39 43 45}}
-    {input 1535 part_flags {46 51}}
-    {input 1540 part_flags {16 23 38 44}}
-    {input 1545 part_flags {35 42 54 56}}
-    {input 1550 part_flags {19 34 48 60 62}}
-    {input 1555 part_flags {18}}
-    {input 1560 part_flags {36 53 55 58}}
-    {input 1565 part_flags {20 37 50}}
-    {input 1570 part_flags {21}}
-    {input 1575 part_flags {52}}
-    {input 1590 part_flags {22}}
-    {input 800 pipe_stall {}}
-    {input 815 pipe_victim_req_p2 {198}}
-    {input 820 pipe_victim_req_p2 {192}}
-    {input 830 pipe_victim_req_p2 {96}}
-    {input 835 pipe_victim_req_p2 {140}}
-    {input 840 pipe_victim_req_p2 {78 84 90 193}}
-    {input 845 pipe_victim_req_p2 {30 54 93 99 105 199}}
-    {input 850 pipe_victim_req_p2 {87 95 124 128 136 141 148 152 168 172}}
-    {input 855 pipe_victim_req_p2 {24 36 42 48 60 66 77 83 89 111 144 164}}
-    {input 860 pipe_victim_req_p2 {18 72 94 161}}
-    {input 865 pipe_victim_req_p2 {27 29 33 53 81 88 100 137 139 160 200}}
-    {input 870 pipe_victim_req_p2 {21 23 35 41 57 59 63 67 69 75 82 102 116 120 127 149 151 156 175 201}}
-    {input 875 pipe_victim_req_p2 {17 25 31 39 45 47 51 65 106 108 112 125 131-132 143 147 153 155 167 171}}
-    {input 880 pipe_victim_req_p2 {19 37 55 71 73 85 129 145 165 169 173}}
-    {input 885 pipe_victim_req_p2 {22 61 70 76 97 103 109 159 162}}
-    {input 890 pipe_victim_req_p2 {16 28 34 52 58 64 68 79 86 101 107 115 119 123 157 163 194}}
-    {input 895 pipe_victim_req_p2 {26 40 46 56 74 104 113 117 121 133 135}}
-    {input 900 pipe_victim_req_p2 {32 43 49 62 91 98}}
-    {input 905 pipe_victim_req_p2 {20}}
+    {input 1220 part_flags {11}}
+    {input 1225 part_flags {12}}
+    {input 1235 part_flags {8}}
+    {input 1240 part_flags {9-10}}
+    {input 1245 part_flags {5}}
+    {input 1265 part_flags {13}}
+    {input 1275 part_flags {14}}
+    {input 1280 part_flags {0 3 6}}
+    {input 1285 part_flags {1}}
+    {input 1290 part_flags {2 4}}
+    {input 1305 part_flags {15}}
+    {input 1320 part_flags {7}}
+    {input 1465 part_flags {31}}
+    {input 1470 part_flags {63}}
+    {input 1475 part_flags {47}}
+    {input 1480 part_flags {25 27 30 49}}
+    {input 1485 part_flags {29 33 57 59}}
+    {input 1490 part_flags {41 43 61}}
+    {input 1495 part_flags {17 28 45}}
+    {input 1500 part_flags {26 32 39}}
+    {input 1505 part_flags {51}}
+    {input 1510 part_flags {23-24 35 42 44}}
+    {input 1515 part_flags {46 53}}
+    {input 1520 part_flags {19 37}}
+    {input 1525 part_flags {21 38 40 60 62}}
+    {input 1530 part_flags {54-55 58}}
+    {input 1535 part_flags {16}}
+    {input 1540 part_flags {34}}
+    {input 1545 part_flags {18 36 48 56}}
+    {input 1555 part_flags {20 50}}
+    {input 1565 part_flags {52}}
+    {input 1575 part_flags {22}}
+    {input 820 pipe_stall {}}
+    {input 820 pipe_victim_req_p2 {192 198}}
+    {input 830 pipe_victim_req_p2 {96 140}}
+    {input 835 pipe_victim_req_p2 {78 90}}
+    {input 840 pipe_victim_req_p2 {84 136 193}}
+    {input 845 pipe_victim_req_p2 {30 54 93 99 105 141 199}}
+    {input 850 pipe_victim_req_p2 {87 95 124 148 152 168 172}}
+    {input 855 pipe_victim_req_p2 {24 36 42 48 60 66 77 83 89 111 128 144 164}}
+    {input 860 pipe_victim_req_p2 {18 29 72 94 161}}
+    {input 865 pipe_victim_req_p2 {27 33 53 67 81 88 100 137 149 160 200}}
+    {input 870 pipe_victim_req_p2 {21 23 35 39 41 57 59 63 69 75 82 102 116 120 127 131 139 151 155-156 201}}
+    {input 875 pipe_victim_req_p2 {17 25 31 45 47 51 65 106 108 112 129 132 147 167 169 171 173 175}}
+    {input 880 pipe_victim_req_p2 {19 55 61 71 73 85 125 143 145 153 165}}
+    {input 885 pipe_victim_req_p2 {22 37 70 76 97 103 109 162-163}}
+    {input 890 pipe_victim_req_p2 {16 28 34 52 58 64 68 79 86 101 107 115 117 119 123 159 194}}
+    {input 895 pipe_victim_req_p2 {26 40 43 46 56 104 113 121 133 135 157}}
+    {input 900 pipe_victim_req_p2 {32 49 74 91 98}}
+    {input 905 pipe_victim_req_p2 {20 62}}
     {input 910 pipe_victim_req_p2 {110}}
-    {input 915 pipe_victim_req_p2 {38 44 126 154 174}}
-    {input 920 pipe_victim_req_p2 {80 92 130 142 146 166 170}}
-    {input 925 pipe_victim_req_p2 {50}}
-    {input 930 pipe_victim_req_p2 {114 118 122 138 150 158}}
-    {input 935 pipe_victim_req_p2 {134}}
-    {input 985 pipe_victim_req_p2 {0-1 5}}
-    {input 990 pipe_victim_req_p2 {2 9 11 179}}
-    {input 995 pipe_victim_req_p2 {3 6-7 13 180 184 186 189-191}}
-    {input 1000 pipe_victim_req_p2 {4 8 10 12 14-15}}
-    {input 1010 pipe_victim_req_p2 {176 178 181-182 187}}
-    {input 1015 pipe_victim_req_p2 {177 185}}
-    {input 1020 pipe_victim_req_p2 {183}}
+    {input 915 pipe_victim_req_p2 {38 44 126 170 174}}
+    {input 920 pipe_victim_req_p2 {80 92 130 142 146 154 166}}
+    {input 925 pipe_victim_req_p2 {50 138}}
+    {input 930 pipe_victim_req_p2 {118 122 134 158}}
+    {input 935 pipe_victim_req_p2 {114 150}}
+    {input 980 pipe_victim_req_p2 {1}}
+    {input 985 pipe_victim_req_p2 {2 11 184}}
+    {input 990 pipe_victim_req_p2 {0 7 9 191}}
+    {input 995 pipe_victim_req_p2 {3 6 10 13 15 179 186 190}}
+    {input 1000 pipe_victim_req_p2 {4-5 8 12 14 180-181 189}}
+    {input 1005 pipe_victim_req_p2 {178 187}}
+    {input 1010 pipe_victim_req_p2 {176}}
+    {input 1015 pipe_victim_req_p2 {177 182}}
+    {input 1020 pipe_victim_req_p2 {183 185}}
     {input 1030 pipe_victim_req_p2 {188}}
-    {input 1065 pipe_victim_req_p2 {202}}
+    {input 1115 pipe_victim_req_p2 {202}}
     {input 1400 pipe_victim_req_p2 {195}}
-    {input 1730 pipe_victim_req_p2 {197}}
-    {input 1965 pipe_victim_req_p2 {196}}
+    {input 1710 pipe_victim_req_p2 {197}}
+    {input 1945 pipe_victim_req_p2 {196}}
     {output 765 victim_pipe_result_p3 {3}}
     {output 930 victim_pipe_result_p3 {1}}
-    {output 945 victim_pipe_result_p3 {0 22}}
-    {output 1025 victim_pipe_result_p3 {20 23}}
-    {output 1030 victim_pipe_result_p3 {21}}
-    {output 1750 victim_pipe_result_p3 {4}}
-    {output 1755 victim_pipe_result_p3 {9}}
-    {output 1760 victim_pipe_result_p3 {24}}
-    {output 1765 victim_pipe_result_p3 {2 11-12 15}}
-    {output 1775 victim_pipe_result_p3 {5 8}}
-    {output 1780 victim_pipe_result_p3 {6-7 14}}
-    {output 1790 victim_pipe_result_p3 {17-18}}
-    {output 1805 victim_pipe_result_p3 {10}}
-    {output 1810 victim_pipe_result_p3 {13 19}}
-    {output 1815 victim_pipe_result_p3 {16}}
+    {output 935 victim_pipe_result_p3 {0}}
+    {output 950 victim_pipe_result_p3 {23}}
+    {output 1015 victim_pipe_result_p3 {20}}
+    {output 1025 victim_pipe_result_p3 {21}}
+    {output 1045 victim_pipe_result_p3 {22}}
+    {output 1735 victim_pipe_result_p3 {12}}
+    {output 1740 victim_pipe_result_p3 {5}}
+    {output 1745 victim_pipe_result_p3 {9 24}}
+    {output 1750 victim_pipe_result_p3 {6}}
+    {output 1755 victim_pipe_result_p3 {17}}
+    {output 1760 victim_pipe_result_p3 {2}}
+    {output 1770 victim_pipe_result_p3 {14}}
+    {output 1775 victim_pipe_result_p3 {4 7}}
+    {output 1785 victim_pipe_result_p3 {11 15-16}}
+    {output 1800 victim_pipe_result_p3 {8 10 19}}
+    {output 1810 victim_pipe_result_p3 {13 18}}
   }
   sfl_wbb {
     {input 1075 axi_wbb_write_req_ready {}}
@@ -2213,29 +2005,27 @@ set unit_port_budgets {
     {input 980 pipe_wbb_alloc_p3 {50}}
     {input 1000 pipe_wbb_alloc_p3 {48}}
     {input 1010 pipe_wbb_alloc_p3 {42}}
-    {input 1200 pipe_wbb_alloc_p3 {53}}
-    {input 1270 pipe_wbb_alloc_p3 {54}}
-    {input 1355 pipe_wbb_alloc_p3 {0}}
-    {input 1360 pipe_wbb_alloc_p3 {2-5}}
-    {input 1375 pipe_wbb_alloc_p3 {6-7}}
-    {input 1380 pipe_wbb_alloc_p3 {9 16-17 41}}
-    {input 1390 pipe_wbb_alloc_p3 {1 18-20}}
-    {input 1395 pipe_wbb_alloc_p3 {8 10-15}}
-    {input 1415 pipe_wbb_alloc_p3 {21-39}}
-    {input 1430 pipe_wbb_alloc_p3 {40}}
+    {input 1145 pipe_wbb_alloc_p3 {53}}
+    {input 1255 pipe_wbb_alloc_p3 {54}}
+    {input 1360 pipe_wbb_alloc_p3 {0 2 7}}
+    {input 1380 pipe_wbb_alloc_p3 {1 5-6 8 10}}
+    {input 1385 pipe_wbb_alloc_p3 {3}}
+    {input 1390 pipe_wbb_alloc_p3 {4 12}}
+    {input 1405 pipe_wbb_alloc_p3 {9 11 13-39 41}}
+    {input 1420 pipe_wbb_alloc_p3 {40}}
     {input 475 pipe_wbb_lookup_p1 {15}}
     {input 480 pipe_wbb_lookup_p1 {11 36 49}}
     {input 485 pipe_wbb_lookup_p1 {13-14 18}}
     {input 490 pipe_wbb_lookup_p1 {9 19 41}}
     {input 495 pipe_wbb_lookup_p1 {16 27 43}}
     {input 500 pipe_wbb_lookup_p1 {10 12 21 44 47}}
-    {input 505 pipe_wbb_lookup_p1 {26 29 32 35 45}}
-    {input 510 pipe_wbb_lookup_p1 {8 17 20 22-25 28 30 37 40 42}}
-    {input 515 pipe_wbb_lookup_p1 {38 46}}
-    {input 520 pipe_wbb_lookup_p1 {31 33 48}}
-    {input 525 pipe_wbb_lookup_p1 {39}}
+    {input 505 pipe_wbb_lookup_p1 {26 28-29 32 35 45}}
+    {input 510 pipe_wbb_lookup_p1 {8 17 20 22-23 25 30 37 40 42 46}}
+    {input 515 pipe_wbb_lookup_p1 {24 38}}
+    {input 520 pipe_wbb_lookup_p1 {33 48}}
+    {input 525 pipe_wbb_lookup_p1 {31 39}}
     {input 530 pipe_wbb_lookup_p1 {34}}
-    {input 1015 pipe_wbb_lookup_p1 {50}}
+    {input 1020 pipe_wbb_lookup_p1 {50}}
     {input 1070 pipe_wbb_lookup_p1 {0-1 3-7}}
     {input 1080 pipe_wbb_lookup_p1 {2}}
     {output 1275 wbb_any_free {}}
@@ -2252,17 +2042,18 @@ set unit_port_budgets {
     {output 1170 wbb_pipe_free {10}}
     {output 1180 wbb_pipe_free {2 7}}
     {output 1190 wbb_pipe_free {3-5}}
-    {output 1905 wbb_pipe_free {11 15 18-22}}
-    {output 1910 wbb_pipe_free {14 16}}
-    {output 1915 wbb_pipe_free {17}}
-    {output 1920 wbb_pipe_free {23}}
-    {output 1925 wbb_pipe_free {13}}
-    {output 1930 wbb_pipe_free {12}}
+    {output 1865 wbb_pipe_free {14 20}}
+    {output 1870 wbb_pipe_free {15 21-22}}
+    {output 1875 wbb_pipe_free {16}}
+    {output 1880 wbb_pipe_free {17-19}}
+    {output 1885 wbb_pipe_free {11 23}}
+    {output 1900 wbb_pipe_free {13}}
+    {output 1905 wbb_pipe_free {12}}
     {output 595 wbb_pipe_lookup_p1 {6}}
     {output 615 wbb_pipe_lookup_p1 {4}}
     {output 645 wbb_pipe_lookup_p1 {5}}
     {output 680 wbb_pipe_lookup_p1 {3}}
-    {output 710 wbb_pipe_lookup_p1 {2}}
+    {output 715 wbb_pipe_lookup_p1 {2}}
     {output 735 wbb_pipe_lookup_p1 {1}}
     {output 750 wbb_pipe_lookup_p1 {0}}
     {output 950 wbb_tracker_busy {16 20 35 59}}
