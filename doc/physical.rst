@@ -29,9 +29,9 @@ areas are those of the synthesized netlist.
      - 16
      - 4,618
    * - ``sfl_err_rec``
-     - 2,841
+     - 4,605
      - 0
-     - 327
+     - 688
    * - ``sfl_stash_rsp``
      - 3,272
      - 18
@@ -45,9 +45,9 @@ areas are those of the synthesized netlist.
      - 0
      - 1,192
    * - ``sfl_sampler``
-     - 10,937
+     - 11,584
      - 17
-     - 5,971
+     - 6,026
    * - ``sfl_regs``
      - 12,740
      - 0
@@ -61,9 +61,9 @@ areas are those of the synthesized netlist.
      - 10
      - 6,127
    * - ``sfl_tag_pipe``
-     - 33,928
+     - 33,940
      - 30
-     - 12,342
+     - 12,339
    * - ``sfl_axi_master``
      - 43,702
      - 0
@@ -192,8 +192,8 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 28 of the 97 boundaries do not
-fit the period, and 16 do not fit even with no route. The worst are listed
+With unit-level synthesis and 100 ps of route, 27 of the 97 boundaries do not
+fit the period, and 14 do not fit even with no route. The worst are listed
 below (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
 ``syn/port_budget.py`` run on the same port timing with ``--route 0``). A
@@ -207,69 +207,40 @@ boundary by half of it.
    * - Slack (ps)
      - With no route
      - Boundary and the chain through it
-   * - -768
-     - -368
+   * - -728
+     - -328
      - victim selector P3 result to tag pipeline, occupancy update to
        partition controller, quota flags back to the tag pipeline and the
        victim request of P2 (four boundaries on one path)
-   * - -626
-     - -226
+   * - -574
+     - -174
      - AXI read response through the MSHR join check into the tag pipeline's
        P3, hit-slot release to the stash unit and its wake-up event back to
        the ingress and tag pipeline (four boundaries)
-   * - -584
-     - -304
-     - data array stall request into the tag pipeline's stall, which reaches
-       the P3 commands to other units
-   * - -575
-     - -275
+   * - -555
+     - -255
      - AXI read response through the MSHR join check into P3 and the request
        outcome to the ingress (three boundaries)
-   * - -504
-     - -384
-     - tag pipeline error event into the error record, whose input logic
-       takes up to 1,545 ps
-   * - -499
-     - -148
-     - tag pipeline P3 check into the MSHR file
-   * - -454
-     - -254
+   * - -533
+     - -133
+     - data array stall request into the tag pipeline's stall, which reaches
+       the P3 commands to other units
+   * - -486
+     - -286
      - MSHR lookup, tag pipeline P1 to the MSHR file and back
+   * - -450
+     - -130
+     - tag pipeline P3 check into the MSHR file
 
 These figures come from each unit synthesized alone, on the present RTL. The
-timing restructure of the tag pipeline and victim selector took 147 ps off the
-worst chain (from -915 ps) and 133 ps off the error event (from -637 ps), while
-the chain through the hit-slot release went from -499 ps to -626 ps. The last complete full-size synthesis of the whole slice, which
-can optimize across unit boundaries, reported no failing path, so the table
-shows what unit-by-unit layout can close rather than the timing of the slice
-itself.
-
-Registered boundaries
-~~~~~~~~~~~~~~~~~~~~~
-
-We registered the following boundaries after the table above was made. Each
-figure is the unit's own time on its side of the boundary, from
-``make budget-unit-<unit> PNR_SET_BITS=8`` on the RTL before and after the
-change.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 14 14 48
-
-   * - Boundary
-     - Before (ps)
-     - After (ps)
-     - Change
-   * - ``err_events`` into ``sfl_err_rec``, input to register
-     - 1,544.9
-     - 275.2
-     - Every event is registered at the error record's input before it is
-       decoded, and the correctable counts of the eight sources are added in
-       a tree. The status, record, counters and ``slice_irq`` update one cycle
-       later. The worst register-to-register path of the unit is then
-       1,020.3 ps (OpenSTA ``report_checks`` on the same netlist), and the
-       unit grows from 327 to 688 um2 of cell area, most of it the 720 event
-       flops.
+tag pipeline's error event into the error record, which was 637 ps short, now
+has 817 ps to spare, because the error record registers its inputs. The timing
+restructure of the tag pipeline and victim selector took the worst chain from
+-915 ps to -728 ps, while the chain through the hit-slot release went from
+-499 ps to -574 ps. The last complete full-size synthesis of the whole slice,
+which can optimize across unit boundaries, reported no failing path, so the
+table shows what unit-by-unit layout can close rather than the timing of the
+slice itself.
 
 Gate-level simulation
 ---------------------

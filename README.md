@@ -144,10 +144,10 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   flop's clock pin, and the first `sfl_stash_rsp` layout stopped there when one clock-tree cell could not be
   placed among its 18 macros. No other unit has a layout result, and the budgets were made from the RTL before the tag
   pipeline's P2 restructure.
-- Unit-level port timing (`make pnr-budgets`) finds 28 of 97 unit boundaries that do not fit 1,876 ps with
-  100 ps of route at each, and 16 that do not fit even with no route. The worst with no route are -384 ps (tag
-  pipeline error event into the error record) and -368 ps (victim selector, tag pipeline and partition
-  controller chain). Whole-slice synthesis optimizes across these boundaries, so the chains need registering
+- Unit-level port timing (`make pnr-budgets`) finds 27 of 97 unit boundaries that do not fit 1,876 ps with
+  100 ps of route at each, and 14 that do not fit even with no route. The worst with no route are -328 ps
+  (victim selector, tag pipeline and partition controller chain) and -286 ps (MSHR lookup from the tag
+  pipeline's P1 and back). Whole-slice synthesis optimizes across these boundaries, so the chains need registering
   or a joint layout before unit layouts can close.
 - The four units over 40,000 cells (`sfl_axi_master`, `sfl_data_array`, `sfl_ingress`, `sfl_mshr`) have not
   been laid out, because one of them needs several hours from floorplan to sign-off on this machine with one
