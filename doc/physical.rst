@@ -242,6 +242,42 @@ which can optimize across unit boundaries, reported no failing path, so the
 table shows what unit-by-unit layout can close rather than the timing of the
 slice itself.
 
+Full-size synthesis
+-------------------
+
+``make synth`` synthesizes the 2,048-set slice through the flow and times the
+netlist with OpenSTA at the WC corner, once high-fanout nets are buffered with
+no wires (``syn/sta_report.tcl``). It passes on the RTL before the error
+record registered its error-event inputs and the sampler trained one entry per
+update, which were not synthesized at full size. The run took two hours, of
+which Yosys and ABC took an hour and 39 minutes, at a load of about 35.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - ``make synth``
+   * - Worst setup slack
+     - +181.3 ps, no failing endpoint
+   * - Worst slack, register to register
+     - +181.3 ps
+   * - Worst slack, input to register
+     - +209.9 ps
+   * - Worst slack, register to output
+     - +958.0 ps
+   * - Standard cells, after buffering
+     - 809,375 (89,655 um2)
+   * - Macros
+     - 683 (256 of 256x256, 128 of 256x64, 299 register files), 874,824 um2
+
+The worst path runs inside the data array, from one bit of its error-event
+register (``err_event_d``) to the registered error event it sends out
+(``data_err_event``). It is 41 cells deep, about half of them buffers of the
+tree that drives the ten-way fanouts, and arrives at 1,661 ps. The previous
+complete run, of the RTL before the tag word moved into P2, had +90.6 ps and
+824,347 cells.
+
 Gate-level simulation
 ---------------------
 

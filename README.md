@@ -111,7 +111,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.6% of branch points | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | not measured on the present RTL (+90.6 ps before the P2 tag word) | `make synth` |
+| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +181.3 ps, no failing endpoint (809,375 cells, 683 macros), before the error record registered its inputs | `make synth` |
 | gate-level unit test of the victim selector on its 5,051-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes, every target passed, with a synthesis and other runs sharing the machine | `.ci/run` |
 | CI on 2 cores (`JOBS=2`) | well inside two hours | not measured; its 156 minutes of CPU time halved give a lower bound of 78 minutes | `.ci/run` |
@@ -153,12 +153,11 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   been laid out, because one of them needs several hours from floorplan to sign-off on this machine with one
   layout at a time. A smaller set count would barely shrink them, since their logic is per entry or per way.
   We propose to lay each out in two to five parts along its own module boundaries (`doc/physical.rst`).
-- `make synth` has not completed on the present RTL. The last run was stopped in ABC's mapping of the whole
-  slice after about an hour. The last complete run, +90.6 ps of setup slack at the slow corner before
-  placement (824,347 cells, 683 macros), was of the RTL before the victim pick moved into a per-way write
-  mask and the new tag word into P2. Counted in generic gates by Yosys, not timed, that path went from 44 to
-  23 cells deep. The data macros went from 384 of 256x256 to 256 of 256x256 and 128 of 256x64, from
-  1,072,512 to 804,895 um2 by their LEF outlines.
+- `make synth` passes with +181.3 ps of setup slack at the slow corner before placement, but it ran on the RTL
+  before the error record registered its error-event inputs and the sampler trained one entry per update.
+  Those two changes have not been synthesized at full size. The run took two hours, an hour and 39 minutes
+  of it in Yosys and ABC, on a machine at a load of about 35. Its worst path is inside the data array, from
+  one error-event register through a fanout tree of buffers into the error-event output register.
 - CI took 37.6 minutes on 8 cores, above the half hour aimed at, with other runs sharing the machine, and has
   not been run on 2 cores, where its CPU time gives a lower bound of 78 minutes (`doc/ci.rst`).
 - The 256-set slice netlist has not been simulated: the top-level gate-level case and the Icarus reset from X
