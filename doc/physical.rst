@@ -325,16 +325,13 @@ the ``gls`` targets.
    * - ``make gls-top``
      - not run, for the same reason
 
-``make pnr PNR_TOP=sfl_err_rec``, with the per-unit budgets, routes with no
-unrouted net and no router DRC violation, and fails setup at WC on the
-``err_events`` boundary, which is 637 ps short at synthesis.
-``make pnr PNR_TOP=sfl_predictor`` passes: every net routed, no router DRC
-violation, and positive setup and hold slack at both corners. It ran on the
-present RTL with the budgets of the earlier RTL, whose predictor ports are
-unchanged. ``make pnr PNR_TOP=sfl_stash_rsp`` stopped in clock tree synthesis, where
-detailed placement could not place one clock-tree load cell (DPL-0036) among
-the unit's 18 macros. That was its first attempt, and no other setting was
-tried.
+Layouts
+~~~~~~~
+
+Each layout below ran ``make pnr PNR_TOP=<unit>`` at 256 sets, and the table
+is that of ``make pnr-table`` over the kept reports. The first ``sfl_err_rec``
+layout ran on the RTL and budgets before the timing restructure, and its
+figures are copied from that run.
 
 .. list-table::
    :header-rows: 1
@@ -374,15 +371,35 @@ tried.
      - 0
      - 0
 
-The worst WC path runs from ``err_events[91]`` into the error status. The first
-layout of ``sfl_mshr``, with 560 ps on every port, stopped in clock tree
-synthesis as described above, and no other unit reached its sign-off check.
+Every unit by its state:
 
-The following was not done:
+- ``sfl_predictor`` passes: every net routed, no router DRC violation, and
+  positive setup and hold slack at both corners. It ran with the budgets of
+  the earlier RTL, whose predictor ports are unchanged.
+- ``sfl_err_rec`` failed WC setup by 140.7 ps in its first layout, on a path
+  from ``err_events[91]`` into the error status, with the error-event boundary
+  637 ps short at synthesis. The error record now registers those inputs
+  (275 ps from input to register instead of 1,545 ps), and its budgets were
+  regenerated. The second layout has not run.
+- ``sfl_stash_rsp`` stopped in clock tree synthesis in its first layout
+  (DPL-0036), for the reason given under Floorplan. The second layout, at
+  25% utilization, has not run. A trial of the earlier netlist through clock
+  tree synthesis at 25% placed every cell.
+- ``sfl_victim_sel``, first layout, with the budgets of the present RTL before
+  the error record change, whose victim selector ports are unchanged. After
+  clock tree synthesis and again after global route, repair left WC setup at
+  -380 ps to -395 ps at ``victim_pipe_result_p3`` and at the unit's stage
+  register (``stage_q``), close to the victim selector's half of the -768 ps
+  chain at synthesis. The unit has 1,103 ports on a 41 um die, and detailed
+  routing was at 271 violations after its third pass when this was written.
+- ``sfl_maint``, ``sfl_regs``, ``sfl_partition_ctrl``, ``sfl_sampler``,
+  ``sfl_wbb`` and ``sfl_tag_pipe`` have not been laid out on this RTL.
+- ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
+  560 ps on every port, as described under Port budgets. It and the other
+  three units over 40,000 cells are not laid out, as described under Units.
 
-- Only ``sfl_err_rec`` and ``sfl_predictor`` were laid out to their sign-off
-  check. One layout runs at a
-  time on the machine, and the first ``sfl_mshr`` layout took the first hour
-  and a half.
-- The budgets and layouts are of the RTL before the timing restructure. They
-  were not repeated on it.
+A layout here takes well over two hours at a load of 35 to 40. The timing
+repair after clock tree synthesis spent 21 minutes on ``sfl_victim_sel``
+without gain, because ``TNS_END_PERCENT`` of 100 makes it work on all 187
+failing endpoints, and the worst of them lie on a chain that does not fit the
+period.
