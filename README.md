@@ -136,14 +136,15 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   at the cause (take the lowest matching and expiring entry, and have the checker compare against the rows
   the sampler wrote) has not been made.
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
-  256-set slice has about 315,000 cells. Two of the fourteen units have been taken to sign-off with
-  `make pnr PNR_TOP=<unit>`, and both route every net with no router DRC violation. `sfl_predictor` passes
-  with setup +14.6 ps (WC) and +211.9 ps (BC) and hold +47.4 ps (WC) and +9.6 ps (BC). `sfl_err_rec` fails
-  WC setup by 140.7 ps on its error-event input boundary (BC setup +407.1 ps, hold +36.6 ps and +24.5 ps).
-  The first `sfl_mshr` layout stopped in clock tree synthesis before the port delays were referenced to a
-  flop's clock pin, and the first `sfl_stash_rsp` layout stopped there when one clock-tree cell could not be
-  placed among its 18 macros. No other unit has a layout result, and the budgets were made from the RTL before the tag
-  pipeline's P2 restructure.
+  256-set slice has about 315,000 cells. Only `sfl_predictor` passes `make pnr PNR_TOP=<unit>` (setup
+  +14.6 ps WC and +211.9 ps BC, hold +47.4 ps and +9.6 ps, every net routed, no router DRC violation). The
+  first `sfl_err_rec` layout failed WC setup by 140.7 ps on its error-event inputs, which are now registered,
+  and the first `sfl_stash_rsp` layout stopped in clock tree synthesis when a clock-tree cell found no site
+  among its 18 macros, which a lower core utilization for that unit addresses. Neither second layout has
+  run. The `sfl_victim_sel` layout was still in detailed routing at -380 ps of WC setup slack, close to its
+  half of the chain through the partition controller. `sfl_maint`, `sfl_regs`, `sfl_partition_ctrl`,
+  `sfl_sampler`, `sfl_wbb` and `sfl_tag_pipe` have not been laid out, because a layout takes over two hours
+  on this machine at its present load (`doc/physical.rst`).
 - Unit-level port timing (`make pnr-budgets`) finds 27 of 97 unit boundaries that do not fit 1,876 ps with
   100 ps of route at each, and 14 that do not fit even with no route. The worst with no route are -328 ps
   (victim selector, tag pipeline and partition controller chain) and -286 ps (MSHR lookup from the tag
