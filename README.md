@@ -112,6 +112,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +181.3 ps, no failing endpoint (809,375 cells, 683 macros), before the error record registered its inputs | `make synth` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 1 of 14 units passes (`sfl_predictor`), 2 failed a first attempt, 1 unfinished, 10 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | gate-level unit test of the victim selector on its 5,051-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes, every target passed, with a synthesis and other runs sharing the machine | `.ci/run` |
 | CI on 2 cores (`JOBS=2`) | well inside two hours | not measured; its 156 minutes of CPU time halved give a lower bound of 78 minutes | `.ci/run` |
