@@ -370,6 +370,17 @@ figures are copied from that run.
      - +9.6
      - 0
      - 0
+   * - ``sfl_victim_sel``
+     - 6,123
+     - 0
+     - 665
+     - 48
+     - -388.6
+     - +43.1
+     - -142.8
+     - +35.3
+     - 0
+     - 0
 
 Every unit by its state:
 
@@ -385,20 +396,25 @@ Every unit by its state:
   (DPL-0036), for the reason given under Floorplan. The second layout, at
   25% utilization, has not run. A trial of the earlier netlist through clock
   tree synthesis at 25% placed every cell.
-- ``sfl_victim_sel``, first layout, with the budgets of the present RTL before
-  the error record change, whose victim selector ports are unchanged. After
-  clock tree synthesis and again after global route, repair left WC setup at
-  -380 ps to -395 ps at ``victim_pipe_result_p3`` and at the unit's stage
-  register (``stage_q``), close to the victim selector's half of the -768 ps
-  chain at synthesis. The unit has 1,103 ports on a 41 um die, and detailed
-  routing was at 271 violations after its third pass when this was written.
+- ``sfl_victim_sel`` fails setup in its first layout (-388.6 ps at WC,
+  -142.8 ps at BC), with every net routed, no router DRC violation and
+  positive hold slack. It ran with the budgets of the present RTL before the
+  error record change, whose victim selector ports are the same. Both worst
+  paths are on the chain through the partition controller, which was 768 ps
+  short in the budgets it ran with (728 ps now). One runs from the stage register to
+  ``victim_pipe_result_p3``, whose output budget of 1,765 ps leaves the unit
+  111 ps, and the other from ``pipe_victim_req_p2`` into the stage register.
+  Repair after clock tree synthesis and after global route did not move the
+  worst slack. The unit has 1,103 ports on a 41 um die, and detailed routing
+  needed several passes to clear 2,176 violations.
 - ``sfl_maint``, ``sfl_regs``, ``sfl_partition_ctrl``, ``sfl_sampler``,
   ``sfl_wbb`` and ``sfl_tag_pipe`` have not been laid out on this RTL.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
   three units over 40,000 cells are not laid out, as described under Units.
 
-A layout here takes well over two hours at a load of 35 to 40. The timing
+A layout here takes about two hours at a load of 35 to 40 (``sfl_victim_sel``
+ran 2 hours and 6 minutes). The timing
 repair after clock tree synthesis spent 21 minutes on ``sfl_victim_sel``
 without gain, because ``TNS_END_PERCENT`` of 100 makes it work on all 187
 failing endpoints, and the worst of them lie on a chain that does not fit the

@@ -112,7 +112,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +181.3 ps, no failing endpoint (809,375 cells, 683 macros), before the error record registered its inputs | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 1 of 14 units passes (`sfl_predictor`), 2 failed a first attempt, 1 unfinished, 10 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 1 of 14 units passes (`sfl_predictor`), 3 failed a first attempt (`sfl_err_rec`, `sfl_stash_rsp`, `sfl_victim_sel`), 10 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | gate-level unit test of the victim selector on its 5,051-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes, every target passed, with a synthesis and other runs sharing the machine | `.ci/run` |
 | CI on 2 cores (`JOBS=2`) | well inside two hours | not measured; its 156 minutes of CPU time halved give a lower bound of 78 minutes | `.ci/run` |
@@ -142,9 +142,9 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   first `sfl_err_rec` layout failed WC setup by 140.7 ps on its error-event inputs, which are now registered,
   and the first `sfl_stash_rsp` layout stopped in clock tree synthesis when a clock-tree cell found no site
   among its 18 macros, which a lower core utilization for that unit addresses. Neither second layout has
-  run. The `sfl_victim_sel` layout was still in detailed routing at -380 ps of WC setup slack, close to its
-  half of the chain through the partition controller. `sfl_maint`, `sfl_regs`, `sfl_partition_ctrl`,
-  `sfl_sampler`, `sfl_wbb` and `sfl_tag_pipe` have not been laid out, because a layout takes over two hours
+  run. `sfl_victim_sel` routes with no DRC violation but fails setup by 388.6 ps (WC) and 142.8 ps (BC) on its
+  ports of the chain through the partition controller, which was 768 ps short in its budgets. `sfl_maint`, `sfl_regs`, `sfl_partition_ctrl`,
+  `sfl_sampler`, `sfl_wbb` and `sfl_tag_pipe` have not been laid out, because a layout takes about two hours
   on this machine at its present load (`doc/physical.rst`).
 - Unit-level port timing (`make pnr-budgets`) finds 27 of 97 unit boundaries that do not fit 1,876 ps with
   100 ps of route at each, and 14 that do not fit even with no route. The worst with no route are -328 ps
