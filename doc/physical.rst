@@ -407,8 +407,10 @@ Every unit by its state:
   Repair after clock tree synthesis and after global route did not move the
   worst slack. The unit has 1,103 ports on a 41 um die, and detailed routing
   needed several passes to clear 2,176 violations.
-- ``sfl_maint``, ``sfl_regs``, ``sfl_partition_ctrl``, ``sfl_sampler``,
-  ``sfl_wbb`` and ``sfl_tag_pipe`` have not been laid out on this RTL.
+- ``sfl_maint`` was being laid out when this was written, with the budgets
+  regenerated after the error record change. ``sfl_regs``,
+  ``sfl_partition_ctrl``, ``sfl_sampler``, ``sfl_wbb`` and ``sfl_tag_pipe``
+  have not been laid out on this RTL.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
   three units over 40,000 cells are not laid out, as described under Units.

@@ -142,15 +142,16 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   first `sfl_err_rec` layout failed WC setup by 140.7 ps on its error-event inputs, which are now registered,
   and the first `sfl_stash_rsp` layout stopped in clock tree synthesis when a clock-tree cell found no site
   among its 18 macros, which a lower core utilization for that unit addresses. Neither second layout has
-  run. `sfl_victim_sel` routes with no DRC violation but fails setup by 388.6 ps (WC) and 142.8 ps (BC) on its
-  ports of the chain through the partition controller, which was 768 ps short in its budgets. `sfl_maint`, `sfl_regs`, `sfl_partition_ctrl`,
-  `sfl_sampler`, `sfl_wbb` and `sfl_tag_pipe` have not been laid out, because a layout takes about two hours
-  on this machine at its present load (`doc/physical.rst`).
+  run. `sfl_victim_sel` routes with no DRC violation but fails setup by 388.6 ps (WC) and 142.8 ps (BC) on
+  its ports of the chain through the partition controller, which was 768 ps short in its budgets. `sfl_maint`
+  was still being laid out, and `sfl_regs`, `sfl_partition_ctrl`, `sfl_sampler`, `sfl_wbb` and
+  `sfl_tag_pipe` have not been laid out, because a layout takes about two hours on this machine at its
+  present load (`doc/physical.rst`).
 - Unit-level port timing (`make pnr-budgets`) finds 27 of 97 unit boundaries that do not fit 1,876 ps with
   100 ps of route at each, and 14 that do not fit even with no route. The worst with no route are -328 ps
   (victim selector, tag pipeline and partition controller chain) and -286 ps (MSHR lookup from the tag
-  pipeline's P1 and back). Whole-slice synthesis optimizes across these boundaries, so the chains need registering
-  or a joint layout before unit layouts can close.
+  pipeline's P1 and back). Whole-slice synthesis optimizes across these boundaries, so the chains need
+  registering or a joint layout before unit layouts can close.
 - The four units over 40,000 cells (`sfl_axi_master`, `sfl_data_array`, `sfl_ingress`, `sfl_mshr`) have not
   been laid out, because one of them needs several hours from floorplan to sign-off on this machine with one
   layout at a time. A smaller set count would barely shrink them, since their logic is per entry or per way.
