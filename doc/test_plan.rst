@@ -89,7 +89,7 @@ Features
        ``unit/partition_ctrl/tb_sfl_quota_pipe``
    * - predictor lookup, training, flush, ECC
      - ``unit/predictor/tb_sfl_predictor``
-   * - sampler expiry, match, replacement, rotation
+   * - sampler expiry, match, replacement, rotation, row upsets
      - ``unit/predictor/tb_sfl_sampler``
    * - maintenance commands, refusal, clean completion, way disable,
        scrubber
@@ -212,9 +212,14 @@ they check the fields again after each injection.
        ``PRED_RESET_VALUE``, which the case sets away from every entry.
    * - ``top/ecc_sampler``
      - the sampler has no check bits. Flipped entries are neither reported nor
-       counted, and under SRRIP the slice stays exact against the model.
-       After an invalidate of everything, a rotation and a flush of every
-       group the learned policy is exact again. ``SAMPLER_DROPS`` stays 0.
+       counted, and under SRRIP the slice stays exact against the model. The
+       write counts of the sampler rows and of the predictor's training copy
+       show that every access reached the sampler and made at most two
+       training updates, with ``SAMPLER_DROPS`` still 0. After an invalidate
+       of everything, a rotation and a flush of every group the learned
+       policy is exact again. Last, newly damaged rows train the learned
+       policy under eight requests at a time, with the same bounds, and the
+       data checker and a final clean find every byte as written.
    * - ``top/ecc_scrub``
      - with ``SCRUB_INTERVAL`` at 2, a correctable tag word and a correctable
        data granule of idle resident lines are repaired within the bound
@@ -256,7 +261,9 @@ line at S = 11 with an interval of 2.
 Results of ``make test`` at seed 1 on the 2,048-set build of main with the
 timing and RAS changes merged. The same cases were also run by hand on a
 256-set build (``TOP_DEFINES=+define+SFL_SET_BITS=8``) with the same results,
-``top/ecc_sampler`` failing there too.
+``top/ecc_sampler`` failing there too. Once the sampler took one entry per
+update, the ECC cases were run again by hand on the 2,048-set build, and
+``top/ecc_sampler`` passes there. It has not been run at 256 sets since.
 
 .. list-table::
    :header-rows: 1
@@ -276,10 +283,10 @@ timing and RAS changes merged. The same cases were also run by hand on a
      - pass
      - 1,456 requests compared exactly
    * - ``top/ecc_sampler``
-     - fails
-     - the sampler checker fires when a flipped time field gives two valid
-       entries one time. Listed in ``dv/known_issues.txt``. Every other check
-       of the case passes.
+     - pass
+     - 1,180 requests. Under SRRIP 300 requests over damaged rows gave 300
+       sampler accesses and 256 training updates, and under the learned
+       policy 480 requests gave 480 accesses and 441 updates, none dropped
    * - ``top/ecc_scrub``
      - pass
      - tag CE repaired after 2,176 cycles (bound 4,160), data CE after 11,344
@@ -420,8 +427,8 @@ planted through the backdoor for the next phase to find:
 - one predictor entry in either copy. A quiet point that finds
   ``STATUS.SRRIP_FORCE`` set flushes every group and clears it.
 
-The sampler carries no check, and an upset in it can break the sampler
-checker's own invariant, so no sampler error is planted.
+No sampler error is planted in the soak. Sampler upsets are planted by
+``top/ecc_sampler`` and ``unit/predictor/tb_sfl_sampler``.
 
 We check, beside the data checker and the port rules of every case:
 

@@ -276,6 +276,21 @@ bool inject_sampler_error(unsigned sampled_set, unsigned entry, unsigned bits, u
 // The replacement-state RAM carries no check
 bool inject_repl_error(unsigned, unsigned, uint64_t) { return false; }
 
+bool sampler_writes(uint64_t* count) {
+  const Ram& ram = registry().sampler;
+  if (ram.scope == nullptr) return false;
+  svSetScope(ram.scope);
+  *count = sfl_backdoor_writes();
+  return true;
+}
+
+bool predictor_writes(unsigned copy, uint64_t* count) {
+  if (copy > 1 || registry().predictor[copy].scope == nullptr) return false;
+  svSetScope(registry().predictor[copy].scope);
+  *count = sfl_backdoor_writes();
+  return true;
+}
+
 bool stick_tag_bits(unsigned set, unsigned way, unsigned bits, uint64_t seed) {
   if (!tag_ready(set, way) || bits < 1 || bits > 2) return false;
   unsigned base = way * tag_code_bits();

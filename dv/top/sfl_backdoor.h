@@ -53,6 +53,12 @@ bool inject_sampler_error(unsigned sampled_set, unsigned entry, unsigned bits, u
 // Replacement-state RAM, where it carries a check; false where it does not
 bool inject_repl_error(unsigned set, unsigned bits, uint64_t seed = 0);
 
+// WRITE COUNTS
+// Writes of the sampler rows, or of one predictor copy (training and sweep),
+// since time zero. False where the RAM does not exist.
+bool sampler_writes(uint64_t* count);
+bool predictor_writes(unsigned copy, uint64_t* count);
+
 // Stuck bits in one tag way: the bits are flipped at once and again after
 // every write of the way's word, until cleared
 bool stick_tag_bits(unsigned set, unsigned way, unsigned bits, uint64_t seed = 0);

@@ -22,6 +22,7 @@ module sfl_backdoor_ram #(
   export "DPI-C" function sfl_backdoor_poke;
   export "DPI-C" function sfl_backdoor_stick;
   export "DPI-C" function sfl_backdoor_unstick;
+  export "DPI-C" function sfl_backdoor_writes;
 
   // STUCK BITS
   logic        [WIDTH-1:0] stuck_mask    [int unsigned];
@@ -75,6 +76,17 @@ module sfl_backdoor_ram #(
     stuck_any = 1'b0;
   endfunction
 
+  // WRITE COUNT
+  longint unsigned write_count;
+
+  function automatic longint unsigned sfl_backdoor_writes();
+    return write_count;
+  endfunction
+
+  always @(posedge clk) begin
+    if (write) write_count <= write_count + 1;
+  end
+
   // A write lands at the rising edge, so the flip is applied at the falling
   // edge after it, before the next read can see the row.
   always @(posedge clk) begin
@@ -92,6 +104,7 @@ module sfl_backdoor_ram #(
   end
 
   initial begin
+    write_count = 0;
     stuck_write_q = 1'b0;
     stuck_any = 1'b0;
     sfl_backdoor_register($sformatf("%m"), DEPTH, WIDTH);

@@ -970,8 +970,67 @@ bool ecc_predictor(const CaseArgs& args) {
 // The sampler RAM carries no check bits, so a flipped bit is neither
 // corrected nor reported and can only misdirect training. Under SRRIP the
 // predictor changes no outcome, so the model stays exact while the sampler is
-// damaged. An invalidate of everything, a rotation and a flush of every group
-// then bring the learned policy back in step with the model.
+// damaged. The sampler must still take every access to its sets and make at
+// most two training updates for each, which the write counts of its rows and
+// of the predictor's training copy show. An invalidate of everything, a
+// rotation and a flush of every group then bring the learned policy back in
+// step with the model. Last, learned traffic with several requests in flight
+// runs over newly damaged rows, where training does steer victims, and the
+// data checker and the final clean check every byte.
+struct SamplerActivity {
+  uint64_t accesses = 0;  // row writes, one per access taken
+  uint64_t updates = 0;   // training writes of the predictor
+  uint32_t drops = 0;     // SAMPLER_DROPS
+};
+
+SamplerActivity sampler_activity(TopTb& tb) {
+  SamplerActivity activity;
+  if (!backdoor::sampler_writes(&activity.accesses) || !backdoor::predictor_writes(1, &activity.updates)) {
+    tb.fail("backdoor has no write count of the sampler or the predictor");
+  }
+  activity.drops = tb.read_reg(SFL_SAMPLER_DROPS_OFFSET);
+  return activity;
+}
+
+// Every access reached the sampler or was counted as dropped, and no access
+// made more than two training updates
+bool sampler_bounded(TopTb& tb, const SamplerActivity& before, uint64_t requests, bool one_in_flight,
+                     const std::string& where) {
+  SamplerActivity after = sampler_activity(tb);
+  uint64_t accesses = after.accesses - before.accesses;
+  uint64_t updates = after.updates - before.updates;
+  uint64_t access_drops = ((after.drops & SFL_SAMPLER_DROPS_ACCESS_MASK) -
+                           (before.drops & SFL_SAMPLER_DROPS_ACCESS_MASK)) >>
+                          SFL_SAMPLER_DROPS_ACCESS_SHIFT;
+  std::printf("%s: %llu requests, %llu sampler accesses, %llu dropped, %llu training updates\n", where.c_str(),
+              (unsigned long long)requests, (unsigned long long)accesses, (unsigned long long)access_drops,
+              (unsigned long long)updates);
+  if (accesses + access_drops != requests) {
+    tb.fail(where + ": " + std::to_string(accesses) + " sampler accesses and " + std::to_string(access_drops) +
+            " drops for " + std::to_string(requests) + " requests to sampled sets");
+  }
+  if (updates > 2 * accesses) {
+    tb.fail(where + ": " + std::to_string(updates) + " training updates for " + std::to_string(accesses) +
+            " sampler accesses");
+  }
+  if (accesses == 0 || updates == 0) tb.fail(where + ": the sampler did not train");
+  if (one_in_flight && after.drops != before.drops) {
+    tb.fail(where + ": SAMPLER_DROPS moved from " + hex64(before.drops) + " to " + hex64(after.drops) +
+            " with one request in flight");
+  }
+  return tb.ok();
+}
+
+unsigned plant_sampler_errors(unsigned first_slot, unsigned slots) {
+  unsigned planted = 0;
+  for (unsigned slot = first_slot; slot < first_slot + slots; ++slot) {
+    for (unsigned entry = 0; entry < kSamplerEntries; entry += 3) {
+      if (backdoor::inject_sampler_error(slot, entry, 1 + (entry & 1), slot * 64 + entry)) ++planted;
+    }
+  }
+  return planted;
+}
+
 bool ecc_sampler(const CaseArgs& args) {
   Exact bench(args);
   TopTb& tb = bench.tb;
@@ -992,16 +1051,13 @@ bool ecc_sampler(const CaseArgs& args) {
   std::vector<uint16_t> signatures = {0x010, 0x2a5, 0x3c3, 0x777};
   exact_run(bench, lines, {0, 1}, signatures, 200);
 
+  // Damaged rows under SRRIP, one request at a time
   model.shadow().policy_mode = kModeForceSrrip;
   bench.runner.commit();
-  unsigned planted = 0;
-  for (unsigned slot = 0; slot < 6; ++slot) {
-    for (unsigned entry = 0; entry < kSamplerEntries; entry += 3) {
-      if (backdoor::inject_sampler_error(slot, entry, 1 + (entry & 1), slot * 64 + entry)) ++planted;
-    }
-  }
-  if (planted == 0) tb.fail("inject_sampler_error refused every entry");
+  if (plant_sampler_errors(0, 6) == 0) tb.fail("inject_sampler_error refused every entry");
+  SamplerActivity before = sampler_activity(tb);
   exact_run(bench, lines, {0, 1}, signatures, 300);
+  sampler_bounded(tb, before, 300, true, "damaged rows under SRRIP");
   check_reg(tb, "ERR_STATUS after sampler errors", SFL_ERR_STATUS_OFFSET, 0);
   expect_force(tb, false, "after sampler errors");
   expect_irq(tb, false, "sampler errors");
@@ -1021,9 +1077,32 @@ bool ecc_sampler(const CaseArgs& args) {
   }
   model.shadow().policy_mode = kModeForceLearned;
   bench.runner.commit();
-  exact_run(bench, sampled_lines(6, 6), {0, 1}, signatures, 200);
-  check_reg(tb, "ERR_STATUS at the end", SFL_ERR_STATUS_OFFSET, 0);
+  std::vector<uint64_t> fresh = sampled_lines(6, 6);
+  exact_run(bench, fresh, {0, 1}, signatures, 200);
+  check_reg(tb, "ERR_STATUS after the recovery", SFL_ERR_STATUS_OFFSET, 0);
   check_reg(tb, "SAMPLER_DROPS with one request in flight", SFL_SAMPLER_DROPS_OFFSET, 0);
+
+  // Damaged rows under the learned policy, eight requests at a time. The
+  // model is left behind here, and the data checker judges every response.
+  if (!tb.ok()) return tb.finish();
+  if (plant_sampler_errors(6, 6) == 0) tb.fail("inject_sampler_error refused every entry");
+  tb.set_final_clean(true);
+  before = sampler_activity(tb);
+  constexpr unsigned kBursts = 60;
+  constexpr unsigned kBurst = 8;
+  for (unsigned burst = 0; burst < kBursts && tb.ok(); ++burst) {
+    for (unsigned i = 0; i < kBurst; ++i) {
+      double roll = rng.unit();
+      uint8_t opcode = roll < 0.6 ? kOpRead : roll < 0.8 ? kOpWriteFull : kOpWritePartial;
+      tb.send(to_mesh(make_request(rng, opcode, fresh[rng.below(fresh.size())], uint8_t(rng.below(2)),
+                                   signatures[rng.below(signatures.size())], random_byte_en(rng))));
+    }
+    tb.wait_idle();
+  }
+  sampler_bounded(tb, before, kBursts * kBurst, false, "damaged rows under the learned policy");
+  check_reg(tb, "ERR_STATUS at the end", SFL_ERR_STATUS_OFFSET, 0);
+  expect_force(tb, false, "at the end");
+  expect_no_record(tb, "at the end");
   return tb.finish();
 }
 

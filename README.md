@@ -129,12 +129,6 @@ the tagged lines, and every case fails a write-back of a line that was not dirti
 
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
-- `top/ecc_sampler` fails. The sampler has no check bits, so the specification gives it no error handling,
-  and a flipped time field can give two valid entries of one set the same time. The sampler's bound checker
-  treats that as a design error. The sampler then also ORs the indices of every matching or expiring entry
-  together, so one training update can carry a mixed index. Nothing hangs and no data is affected. The fix
-  at the cause (take the lowest matching and expiring entry, and have the checker compare against the rows
-  the sampler wrote) has not been made.
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
   256-set slice has about 315,000 cells. Two of the fourteen units have been taken to sign-off with
   `make pnr PNR_TOP=<unit>`, and both route every net with no router DRC violation. `sfl_predictor` passes
