@@ -345,11 +345,13 @@ in BMC mode unless stated:
 * ``sfl_fill_engine`` popping only when the free credits exceed the head's
   read count: the wait bound fails at step 17.
 
-The slice-level checker was not run against a planted fault. A second
-top-level build with the tracker-hit fault above was started and stopped,
-because the first build alone took well over an hour on the loaded host. The
-same fault is caught by the cut proof, whose rule the slice checker repeats
-on the real MSHR table and tracker.
+The slice-level checker was run against the tracker-hit fault above at the
+top level, as mutant M31 (Mutation testing, Rows added by hand).
+``top/dirty_victims`` fails at cycle 2,449 on the assertion of
+``sfl_slice_own_chk`` that no line is installed while a write tracker entry
+holds it, with no other failure before it. The same fault is caught by the
+cut proof, whose rule the slice checker repeats on the real MSHR table and
+tracker.
 
 Concurrent forms in simulation
 ------------------------------

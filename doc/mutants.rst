@@ -115,6 +115,38 @@ that building the data array testbench. The rows took 1,421 s added over
 rows, each with about two cores, so we expect about 40 minutes on a 2-core
 CI machine.
 
+Rows added by hand
+~~~~~~~~~~~~~~~~~~
+
+Two rows were written by hand after the draw. Each one shows that a bound
+checker fails on a design fault of the kind it guards, so their operators are
+not from the fixed list. A later ``--add`` draw rewrites the table and drops
+its comment lines, so the reasons are kept here too.
+
+- M31 drops the tag pipeline's check of a write tracker hit in P3. A miss on a
+  line whose write-back is still in flight then installs the line and fetches
+  it again. ``top/dirty_victims`` kills it at cycle 2,449 through
+  ``sfl_slice_own_chk``, whose assertion that no line is installed while a
+  write tracker entry holds it is the first and only failure. The data
+  checker had found nothing by then. We took the tracker check rather than
+  the MSHR check, because an MSHR hit is acted on twice. P2 asks for no
+  victim when the lookup hits, and P3 takes the join branch before the miss
+  branch, so neither change alone installs a line an MSHR holds. We found
+  this by reading the RTL and did not run those faults.
+- M32 makes the sampler write its row time minus one instead of plus one.
+  ``predictor/tb_sfl_sampler`` kills it in its first phase through
+  ``sfl_sampler_chk`` (an entry read at age 0 or past 127), before the
+  testbench's model finds a wrong update. The checker holds that rule on its
+  shadow of the rows the sampler wrote, so it stays quiet on the upsets the
+  same testbench plants in the row RAM.
+
+Both rows ran alone with ``run_mutants.py --rows M31,M32``, with ``JOBS=2`` and
+the compiler cache set as ``make mutants`` sets it. Both tests passed on the
+unchanged copy and both faults were killed, in 3,169 s on a host at a load of
+30 to 40, most of it two top-level builds. M31 adds two top-level builds to
+``make mutants``, the baseline's and its own. The whole table of 32 rows has
+not been run since the two rows were added.
+
 .. list-table::
    :header-rows: 1
 
@@ -366,4 +398,19 @@ CI machine.
      - data
      - ``tag_pipe/tb_sfl_tag_pipe``
      - killed
-
+   * - M31
+     - tag_pipe
+     - ``tag_pipe/sfl_tag_commit.sv:221``
+     - ``end else if (s2.tracker.hit) begin``
+     - ``end else if (1'b0) begin``
+     - control
+     - ``top/dirty_victims``
+     - killed by ``sfl_slice_own_chk``
+   * - M32
+     - sampler
+     - ``repl/sfl_sampler.sv:356``
+     - ``write_data_s2.stamp = eval_s2_q.stamp + 1'b1;``
+     - ``write_data_s2.stamp = eval_s2_q.stamp - 1'b1;``
+     - data
+     - ``predictor/tb_sfl_sampler``
+     - killed by ``sfl_sampler_chk``

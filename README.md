@@ -110,7 +110,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6%, +0.00% | `make quality-full` |
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.6% of branch points | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
-| mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived of the 30 drawn rows; the 2 rows added by hand killed in a run of those two alone | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | not measured on the present RTL (+90.6 ps before the P2 tag word) | `make synth` |
 | gate-level unit test of the victim selector on its 5,051-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes, every target passed, with a synthesis and other runs sharing the machine | `.ci/run` |
@@ -157,8 +157,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count (12 steps) are
   still bounded. The ownership proof on the tag pipeline cut assumes the set interlock, which is itself proved
   only to 10 steps, and cannot exclude two tracker entries for one line, which only the slice checker covers
-  in simulation. That a retried entry is issued again is not proved. The slice checker has not been shown to
-  fail on a planted fault at the top level.
+  in simulation. That a retried entry is issued again is not proved.
 - By reasoning, not by test: when a request's mask leaves out the lowest uncorrectable tag way of a set but
   takes a higher one, that higher way can be filled as a victim before an operation handles its error, and
   its old owner's occupancy is then never decremented. A two-bit error that flips the raw valid bit or
