@@ -250,6 +250,16 @@ they check the fields again after each injection.
        record. A tag UE and a data UE in one read hit record the tag error
        and set ``OVERFLOW``.
 
+The sampler checker holds its row rules on a shadow of the rows the sampler
+wrote, not on the RAM read. Written entries are aged 1 to 127 when read, and
+their times and partial tags are distinct. A row that reads back different
+from its shadow is marked as upset until the next rotation, and only the rules
+that hold on any row are kept for it. Each training update then still takes
+the lowest expiring or matching entry alone, with that entry's index and age,
+and only a pair from a marked row may train with distance 0. The upsets that
+``top/ecc_sampler`` and the sampler unit test plant raise no assertion, while
+a fault in the sampler's own row writes still does (M32 in Mutation testing).
+
 The scrubber bound follows from the description of the scrub operation. An
 operation checks every tag word of one set and the data line of one way, it
 steps through the sets first, and one operation is issued per interval on an
