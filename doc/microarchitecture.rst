@@ -168,8 +168,8 @@ write and its check bits, the valid and dirty masks, and the hit and
 maintenance ways. The victim reaches P3 one-hot. Each way's write select takes
 that way's own dirty bit against the write-back resources, so the victim's
 state is not reduced to one bit on the way to the write mask. The tag RAM write
-enable is raised before the victim is known, and a write whose mask is empty
-leaves the row as it was.
+enable is the OR of the way selects, so a miss that retries with no repair to
+make does not enable the RAM.
 
 Measured latency and throughput are given in the README.
 
@@ -543,6 +543,13 @@ tracker entry and are recorded.
 Error events come from eight sources. When several recorded errors come in one
 cycle, the record takes the one from the lowest source and sets its overflow
 flag. Correctable counts of one cycle add.
+
+The error record registers all eight events before it decodes them, because
+several sources drive theirs late in the cycle (the tag pipeline's comes from
+the P3 decision). ``ERR_STATUS``, the record, the counters and ``slice_irq``
+therefore change two cycles after a source drives its event. A register write
+that clears one of them takes effect before the registered events of its cycle
+are applied, so no event is lost to a clear.
 
 RAMs
 ----
