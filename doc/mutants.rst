@@ -400,7 +400,7 @@ not been run since the two rows were added.
      - killed
    * - M31
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:221``
+     - ``tag_pipe/sfl_tag_commit.sv:220``
      - ``end else if (s2.tracker.hit) begin``
      - ``end else if (1'b0) begin``
      - control
