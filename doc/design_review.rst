@@ -209,3 +209,32 @@ Second review
        master drops and records any R or B beat whose ID is not in flight.
      - ``top/rr_reset_mid_traffic``, ``top/rr_reset_stale_beats``,
        ``top/rr_stray_beat`` and the AXI master unit test
+   * - Uncorrectable victim above the lowest uncorrectable way
+     - A partition's way mask leaves out the lowest uncorrectable tag way of
+       a set and takes a higher one. The miss rewrites the lowest way invalid
+       and installs over the higher one, whose raw owner was never
+       decremented, so its occupancy stayed one high for good.
+     - quota decisions on a wrong count
+     - the install decrements the partition in the victim's raw partition
+       field when its raw valid bit is set, unless the victim is the lowest
+       uncorrectable way, which the repair already counts
+     - ``top/err_tag_ue_masked_victim``, ``top/tag_ue_masked_victim`` and the
+       tag pipeline unit test (two uncorrectable ways in one set)
+
+Occupancy after a two-bit tag error
+-----------------------------------
+
+We looked for a better rule than the decrement by raw fields and found none
+within the specification. A double-bit error is detected but not located, so
+the raw valid bit and partition field are the only record of the owner, and
+either can be one of the flipped bits. The specification fixes the rule
+(decrement the raw partition when the raw valid bit is set, saturating at zero)
+and flags the record with ``OCC_SUSPECT``. ``OCCUPANCY`` is read-only, so
+software cannot repair a wrong count, and only a reset clears it.
+
+A better result would need something the specification does not have: a
+separate check on the valid bit and owner field, which changes the tag word,
+or a command that recounts the lines of every partition. The victim case above
+follows the same rule and has the same weakness. Its decrement is not recorded
+on its own, and only ``MULTIPLE`` in the record of the lowest way shows that
+another way of the set had an error.

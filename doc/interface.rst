@@ -678,7 +678,9 @@ models. The visible effects are:
        rewritten invalid and recorded as ``TAG_UE``, and if its raw valid bit
        was set, the occupancy of the partition in its raw partition field is
        decremented, saturating at zero. Other uncorrectable ways of the set
-       are handled by later accesses in the same way.
+       are handled by later accesses in the same way. A miss that takes one
+       of them as its victim before then decrements the partition in its raw
+       partition field if its raw valid bit was set, because its line is gone.
    * - correctable data
      - corrected data used, ``CE_DATA_COUNT`` incremented by one per corrected
        granule, ``ERR_STATUS.DATA_CE`` set. The line is rewritten corrected
@@ -815,7 +817,8 @@ are the predictor entries of the request's signature with the hit bit 1 and 0.
    saturating at 3. The victim way then gets the new line with owner p,
    ETR = min(P_miss >> 3, 7), RRPV = 2, dirty clear for a read and set for a
    write or stash. Occupancy of the old owner (if valid) falls by one and that
-   of p rises by one.
+   of p rises by one. An uncorrectable victim way counts by its raw valid bit
+   and partition field here (see Poison and ECC).
 #. Join, bypass and write-through change no line.
 #. Sampler and miss counters, as below.
 

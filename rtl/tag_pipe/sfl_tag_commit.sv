@@ -74,7 +74,7 @@ module sfl_tag_commit
   way_t      victim_way;
   way_mask_t victim_onehot;
   logic      victim_alloc;
-  logic      victim_valid;
+  logic      victim_counted;
   logic      victim_dirty;
   tag_t      victim_tag;
   part_t     victim_part;
@@ -82,7 +82,7 @@ module sfl_tag_commit
   assign victim_way    = victim_pipe_result_p3.way;
   assign victim_onehot = victim_pipe_result_p3.way_onehot;
   assign victim_alloc  = victim_pipe_result_p3.found && !victim_pipe_result_p3.bypass;
-  assign victim_valid  = (victim_onehot & way_valid) != '0;
+  assign victim_counted = (victim_onehot & prep.way_counted) != '0;
   assign victim_dirty  = (victim_onehot & prep.way_dirty) != '0;
 
   always_comb begin
@@ -282,7 +282,7 @@ module sfl_tag_commit
             // INSTALL IN THE VICTIM WAY
             data_way = victim_way;
             occ_inc  = 1'b1;
-            occ_dec  = victim_valid;
+            occ_dec  = victim_counted;
             if (victim_dirty) begin
               wb_take = 1'b1;
               wb_addr = line_from_tag(victim_tag, s1.set);

@@ -55,6 +55,7 @@ package sfl_tag_pipe_pkg;
   typedef struct packed {
     way_mask_t way_valid;     // valid after ECC
     way_mask_t way_dirty;     // valid and dirty
+    way_mask_t way_counted;   // lines an occupancy still counts, by raw fields if uncorrectable
     logic      hit;
     way_t      hit_way;       // lowest matching way
     way_mask_t hit_onehot;

@@ -40,6 +40,22 @@ module sfl_tag_prepare
     end
   end
 
+  // COUNTED LINES
+  // An uncorrectable way above the lowest is left for a later op, but a miss may still take it
+  // as an invalid victim. Its raw owner is then decremented with the install, or nothing
+  // would ever decrement it. The lowest one is decremented by the repair instead.
+  way_mask_t way_counted;
+
+  always_comb begin
+    logic lower_ue;
+    lower_ue = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      way_counted[w] = stage_p2.checked[w] && stage_p2.word[w].valid &&
+                       !(stage_p2.ue[w] && !lower_ue);
+      lower_ue = lower_ue || stage_p2.ue[w];
+    end
+  end
+
   // lowest matching way as an AND-OR select, not a priority mux chain
   always_comb begin
     logic lower_match;
@@ -103,6 +119,7 @@ module sfl_tag_prepare
   always_comb begin
     prepare_commit_p2.way_valid = way_valid;
     prepare_commit_p2.way_dirty = way_dirty;
+    prepare_commit_p2.way_counted = way_counted;
     prepare_commit_p2.hit = hit;
     prepare_commit_p2.hit_way = hit_way;
     prepare_commit_p2.hit_onehot = hit_onehot;

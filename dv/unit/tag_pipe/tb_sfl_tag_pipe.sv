@@ -342,8 +342,12 @@ module tb_sfl_tag_pipe
     invalid = candidates & ~req.way_valid;
     if (candidates == '0 || $urandom_range(0, 9) == 0) return result;
     result.found = 1'b1;
-    if (invalid != '0 && $urandom_range(0, 1) == 0) begin
+    pick = $urandom_range(0, 3);
+    if (invalid != '0 && pick < 2) begin
       for (int w = Ways - 1; w >= 0; w--) if (invalid[w]) result.way = way_t'(w);
+    end else if (invalid != '0 && pick == 2) begin
+      // highest invalid way, which may be an uncorrectable way above the lowest
+      for (int w = 0; w < Ways; w++) if (invalid[w]) result.way = way_t'(w);
     end else begin
       count = $countones(candidates);
       pick  = $urandom_range(0, count - 1);
@@ -660,6 +664,11 @@ module tb_sfl_tag_pipe
             if (vvalid) begin
               exp_part.dec_valid = 1;
               exp_part.dec_part  = model_word[s][vw].partition;
+            end else if (ue[vw] && vw != lowest(ue) && raw_word(s, vw).valid) begin
+              // an uncorrectable way the repair leaves alone loses its raw owner's count here
+              exp_part.dec_valid = 1;
+              exp_part.dec_part  = raw_word(s, vw).partition;
+              count_outcome["install over an unhandled uncorrectable way"]++;
             end
             if (vdirty) begin
               exp_wb.valid = 1;
@@ -1237,6 +1246,7 @@ module tb_sfl_tag_pipe
         int w;
         int bit_a;
         int bit_b;
+        int w_pair;
         s = $urandom_range(0, NumSets - 1);
         w = $urandom_range(0, Ways - 1);
         // the set written at this edge is left alone, as the RAM write and the
@@ -1248,7 +1258,7 @@ module tb_sfl_tag_pipe
           bit_b = (bit_a + $urandom_range(1, CodeBits - 1)) % CodeBits;
           model_flip[s][w] = '0;
           model_flip[s][w][bit_a] = 1'b1;
-          if ($urandom_range(0, 3) == 0) begin
+          if ($urandom_range(0, 2) == 0) begin
             model_flip[s][w][bit_b] = 1'b1;
             model_err[s][w] = ERR_UNCORR;
           end else begin
@@ -1256,6 +1266,21 @@ module tb_sfl_tag_pipe
           end
           dut.u_tag_ram.g_flop.mem[test_set[s]][w*CodeBits+:CodeBits] <=
               dut.u_tag_ram.g_flop.mem[test_set[s]][w*CodeBits+:CodeBits] ^ model_flip[s][w];
+
+          // a second uncorrectable way, so that one op meets two
+          w_pair = (w + $urandom_range(1, Ways - 1)) % Ways;
+          if (model_err[s][w] == ERR_UNCORR && model_err[s][w_pair] == ERR_FREE) begin
+            bit_a = $urandom_range(0, CodeBits - 1);
+            bit_b = (bit_a + $urandom_range(1, CodeBits - 1)) % CodeBits;
+            model_flip[s][w_pair] = '0;
+            model_flip[s][w_pair][bit_a] = 1'b1;
+            model_flip[s][w_pair][bit_b] = 1'b1;
+            model_err[s][w_pair] = ERR_UNCORR;
+            dut.u_tag_ram.g_flop.mem[test_set[s]][w_pair*CodeBits+:CodeBits] <=
+                dut.u_tag_ram.g_flop.mem[test_set[s]][w_pair*CodeBits+:CodeBits] ^
+                model_flip[s][w_pair];
+            count_outcome["two uncorrectable ways injected"]++;
+          end
         end
       end
 
@@ -1416,7 +1441,8 @@ module tb_sfl_tag_pipe
     rst_n <= 1'b1;
     repeat (Cycles) @(posedge clk);
     foreach (count_outcome[name]) $display("  %-24s %0d", name, count_outcome[name]);
-    if (errors == 0 && commits > 1000) begin
+    if (errors == 0 && commits > 1000 &&
+        count_outcome["install over an unhandled uncorrectable way"] > 0) begin
       $display("PASS tb_sfl_tag_pipe: %0d checks, %0d commits", checks, commits);
       $finish;
     end else begin

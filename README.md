@@ -165,11 +165,10 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   only to 10 steps, and cannot exclude two tracker entries for one line, which only the slice checker covers
   in simulation. That a retried entry is issued again is not proved. The slice checker has not been shown to
   fail on a planted fault at the top level.
-- By reasoning, not by test: when a request's mask leaves out the lowest uncorrectable tag way of a set but
-  takes a higher one, that higher way can be filled as a victim before an operation handles its error, and
-  its old owner's occupancy is then never decremented. A two-bit error that flips the raw valid bit or
-  partition field also moves the wrong counter, which the record flags as `OCC_SUSPECT`. A `TAG_UE` record
-  gives set and way but no line address, because the stored tag is the damaged word.
+- A two-bit tag error that flips the raw valid bit or partition field moves the wrong occupancy counter,
+  which the record flags as `OCC_SUSPECT`. The same holds for an uncorrectable way that a miss overwrites as
+  its victim, whose raw owner is decremented without a record of its own (`MULTIPLE` is set). A `TAG_UE`
+  record gives set and way but no line address, because the stored tag is the damaged word.
 - `MAINT_STATUS.WB_ERROR` is also set by an error B response taken in the cycle before the `MAINT_CMD`
   access, or in that cycle, as the interface specification states.
 - Set dueling trails the better forced policy on several families. At 256 sets (`make quality`) it takes
