@@ -205,7 +205,11 @@ The pipeline has exactly these.
   misses in different sets cannot both take the last line above a minimum.
   The partition controller precomputes the quota compares for every count
   the next update can produce, so the P3 update only selects among registered
-  results.
+  results. The dueling selectors are not forwarded. A P2 policy choice sees
+  them as they were before the P3 operation of the same cycle, which can only
+  matter with more than one request in flight, where the specification does
+  not fix the victim. This keeps the P3 miss decision off the path into the P2
+  rank keys.
 
 Ordering and retry
 ------------------

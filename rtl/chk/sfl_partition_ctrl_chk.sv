@@ -107,7 +107,7 @@ module sfl_partition_ctrl_chk
     else $error("sfl_partition_ctrl: selector of partition %0d missed a leader miss", p);
 
     assert property (@(posedge clk) disable iff (!rst_n)
-        part_flags.learned[p] == (selector_next[p] < 32'd512))
+        part_flags.learned[p] == (part_regs_selectors[p] < SelectorBits'(512)))
     else $error("sfl_partition_ctrl: learned flag of partition %0d differs from its selector", p);
   end
 

@@ -26,7 +26,6 @@ module sfl_partition_ctrl
 
   localparam selector_t SelectorReset = selector_t'(1) << (SelectorBits - 1);
   localparam selector_t SelectorMax = '1;
-  localparam selector_t SelectorBelowMid = SelectorReset - 1'b1;
 
   typedef struct packed {
     occupancy_t  occupancy;
@@ -196,20 +195,15 @@ module sfl_partition_ctrl
   // The update of this cycle only selects among registered compares, which keeps the P3 to P2
   // path short. The compares use the quotas of the previous cycle, which is safe because the
   // commit drain leaves P2 empty in the first cycle of a new configuration.
+  // The learned flags come straight from the selectors and miss the update of this cycle. Only
+  // a victim choice with more than one request in flight can differ, and the miss decision of
+  // P3 then stays off the path into the P2 rank keys.
   always_comb begin
     for (int unsigned p = 0; p < Partitions; p++) begin
-      logic [SelectorBits-1:0] selector;
-      selector = counters_q[p].selector;
       part_flags.over_max[p] = |(step_p3[p] & compare_q[p].over_max);
       part_flags.at_or_over_max[p] = |(step_p3[p] & compare_q[p].at_or_over_max);
       part_flags.at_or_under_min[p] = |(step_p3[p] & compare_q[p].at_or_under_min);
-      if (selector_up_p3[p]) begin
-        part_flags.learned[p] = !selector[SelectorBits-1] && selector != SelectorBelowMid;
-      end else if (selector_down_p3[p]) begin
-        part_flags.learned[p] = !selector[SelectorBits-1] || selector == SelectorReset;
-      end else begin
-        part_flags.learned[p] = !selector[SelectorBits-1];
-      end
+      part_flags.learned[p] = !counters_q[p].selector[SelectorBits-1];
     end
   end
 

@@ -102,7 +102,7 @@ module tb_sfl_partition_ctrl;
              cfg.quota_max[p]
              ));
       end
-      if (part_flags.learned[p] != (next_selector(p) < 512)) begin
+      if (part_flags.learned[p] != (model_selector[p] < 512)) begin
         fail($sformatf("learned flag %0d with selector %0d", p, model_selector[p]));
       end
       if (count == int'(cfg.quota_max[p]) || count == int'(cfg.quota_min[p])) boundary_hits++;
@@ -250,13 +250,19 @@ module tb_sfl_partition_ctrl;
     u.leader_srrip[5] = 1'b1;
     step(u);
     checks++;
-    if (!part_flags.learned[5]) fail("selector 511 forwarded is not learned");
+    if (part_flags.learned[5]) fail("selector 512 is learned in the cycle of its update");
+    step('0);
+    checks++;
+    if (!part_flags.learned[5]) fail("selector 511 is not learned");
     u.miss_part = 4'd5;
     u.leader_srrip[5] = 1'b0;
     u.leader_learned[5] = 1'b1;
     step(u);
     checks++;
-    if (part_flags.learned[5]) fail("selector 512 forwarded is learned");
+    if (!part_flags.learned[5]) fail("selector 511 is not learned in the cycle of its update");
+    step('0);
+    checks++;
+    if (part_flags.learned[5]) fail("selector 512 is learned");
 
     // Saturation at both ends.
     for (int n = 0; n < 520; n++) step(u);
