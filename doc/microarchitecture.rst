@@ -205,7 +205,11 @@ The pipeline has exactly these.
   misses in different sets cannot both take the last line above a minimum.
   The partition controller precomputes the quota compares for every count
   the next update can produce, so the P3 update only selects among registered
-  results.
+  results. The dueling selectors are not forwarded. A P2 policy choice sees
+  them as they were before the P3 operation of the same cycle, which can only
+  matter with more than one request in flight, where the specification does
+  not fix the victim. This keeps the P3 miss decision off the path into the P2
+  rank keys.
 
 Ordering and retry
 ------------------
@@ -520,7 +524,10 @@ uncorrectable word makes the way invalid for hit and victim search. Only the
 lowest uncorrectable way of an operation is rewritten invalid, and if its raw
 valid bit was set the counter named by its raw partition field is
 decremented, saturating at zero. Other uncorrectable ways count as invalid and
-are handled by later accesses. An operation reports one tag error event. An
+are handled by later accesses. A miss may still take one of them as its victim
+first, and the install then decrements the counter named by that way's raw
+fields. P2 marks these ways with the valid lines (``way_counted``), so P3 takes
+the decrement through the same one-hot victim select as for a valid line. An operation reports one tag error event. An
 uncorrectable way takes precedence, and otherwise the event carries the number
 of corrected ways, capped at 8.
 
