@@ -38,8 +38,8 @@ struct Pools {
   uint64_t pick(Rng& rng, bool allow_stream) {
     unsigned roll = unsigned(rng.below(100));
     if (roll < 15) return hot[rng.below(hot.size())];
-    if (roll < 40) return crowded[rng.below(crowded.size())];
-    if (roll < 65 || !allow_stream) return wide[rng.below(wide.size())];
+    if (roll < 35) return crowded[rng.below(crowded.size())];
+    if (roll < 55 || !allow_stream) return wide[rng.below(wide.size())];
     return stream_next++;
   }
 };
@@ -92,7 +92,7 @@ void soak_request(Rng& rng, Pools& pools, uint8_t opcode, uint8_t partition, Mes
 Agent soak_requester(unsigned index, std::shared_ptr<Pools> pools) {
   Agent agent;
   agent.name = "requester" + std::to_string(index);
-  agent.rate = 0.5;
+  agent.rate = 0.6;
   agent.generate = [index, pools](Rng& rng, MeshRequest& request) {
     unsigned roll = unsigned(rng.below(100));
     uint8_t opcode = roll < 50   ? uint8_t(kOpRead)
@@ -116,9 +116,14 @@ Agent soak_stash_agent(std::shared_ptr<Pools> pools) {
   return agent;
 }
 
+// Fetches are bounded by 64 MSHRs over the memory latency, so half the
+// phases use a short latency to turn the cache over more often
 MemoryTiming soak_memory(Rng& rng) {
   MemoryTiming timing;
   bool busy = rng.below(3) == 0;
+  bool fast = rng.below(2) == 0;
+  timing.latency_min = fast ? 20 : 80;
+  timing.latency_max = fast ? 120 : 400;
   timing.ar_ready = busy ? 0.35 : 0.8;
   timing.aw_ready = busy ? 0.35 : 0.8;
   timing.w_ready = busy ? 0.4 : 0.85;
@@ -127,6 +132,7 @@ MemoryTiming soak_memory(Rng& rng) {
   timing.read_error = 0.004;
   timing.write_error = 0.004;
   timing.decode_error = 0.4;
+  timing.exclusive_okay = 0.2;
   return timing;
 }
 
@@ -216,6 +222,8 @@ class Soak {
   bool resident(unsigned* set, unsigned* way, TagView* view);
   bool clean_granule(unsigned set, unsigned way, unsigned granule);
   void flush_predictor_errors();
+  void unsettle(uint32_t code, uint64_t line_addr, uint32_t arg);
+  void settle();
 
   // CHECKS
   void check_errors();
@@ -243,6 +251,10 @@ class Soak {
   uint32_t status_seen_ = 0;  // ERR_STATUS bits found at quiet points
   uint32_t records_seen_ = 0;  // error record types matched
   bool record_cleared_ = false;  // ERR_INFO cleared under traffic since the latest quiet point
+  bool quiet_ = false;
+  std::unordered_set<uint64_t> unsettled_;  // written lines in the scope of an invalidate under traffic
+  uint64_t traffic_invalidates_ = 0;
+  uint64_t lines_settled_ = 0;
 
   // Injected since the latest reset
   std::vector<TagInjection> tag_ue_;
@@ -294,12 +306,47 @@ void Soak::random_intervals() {
   if (rng_.below(3) == 0) tb_.write_reg(SFL_PRED_RESET_VALUE_OFFSET, uint32_t(rng_.below(128)));
 }
 
-// Invalidates that drop dirty data are kept for quiet points, where every
-// line in their scope is settled
+// An invalidate under traffic leaves the value of every written line in its
+// scope open until the next quiet point settles it
+void Soak::unsettle(uint32_t code, uint64_t line_addr, uint32_t arg) {
+  std::vector<uint64_t> scope;
+  if (code == SFL_MAINT_INVAL_ADDR) {
+    scope.push_back(line_addr);
+  } else if (code == SFL_MAINT_INVAL_SETWAY) {
+    unsigned set = arg & SFL_MAINT_ARG_SET_MASK;
+    for (uint64_t line : pools_->written) {
+      if (set_of(line) == set) scope.push_back(line);
+    }
+  } else {
+    return;
+  }
+  ++traffic_invalidates_;
+  for (uint64_t line : scope) {
+    if (unsettled_.insert(line).second) tb_.checker().line_unknown(line);
+  }
+}
+
+// A quiet INVAL_ADDR of each unsettled line leaves memory's value as the line's value
+void Soak::settle() {
+  std::vector<uint64_t> lines(unsettled_.begin(), unsettled_.end());
+  std::sort(lines.begin(), lines.end());
+  for (uint64_t line : lines) {
+    Command command;
+    command.code = SFL_MAINT_INVAL_ADDR;
+    command.line_addr = line;
+    if (!start(command) || !wait_commands(20000)) return;
+    tb_.line_relearned(line);
+  }
+  lines_settled_ += lines.size();
+  unsettled_.clear();
+}
+
+// Invalidates by address and by set and way run under traffic too, the whole
+// slice only at quiet points
 Command Soak::random_cache_command() {
   Command command;
   unsigned way = unsigned(rng_.below(kWays));
-  unsigned roll = unsigned(rng_.below(9));
+  unsigned roll = unsigned(rng_.below(11));
   switch (roll) {
     case 0:
       command.code = SFL_MAINT_CLEAN_ADDR;
@@ -324,13 +371,19 @@ Command Soak::random_cache_command() {
       command.code = SFL_MAINT_WAY_DISABLE;
       if (__builtin_popcount(disabled_) >= 3) command.code = SFL_MAINT_WAY_ENABLE;
       break;
-    default:
+    case 8:
       command.code = SFL_MAINT_WAY_ENABLE;
       if (disabled_ && rng_.below(4)) {
         do {
           way = unsigned(rng_.below(kWays));
         } while (!((disabled_ >> way) & 1));
       }
+      break;
+    case 9:
+      command.code = SFL_MAINT_INVAL_ADDR;
+      break;
+    default:
+      command.code = SFL_MAINT_INVAL_SETWAY;
       break;
   }
   command.line_addr = rng_.below(2) ? pools_->hot[rng_.below(pools_->hot.size())]
@@ -363,6 +416,7 @@ bool Soak::start(const Command& command) {
     tb_.write_reg(SFL_MAINT_ADDR_HI_OFFSET, uint32_t(command.line_addr >> 32));
   }
   tb_.write_reg(SFL_MAINT_ARG_OFFSET, arg);
+  if (!quiet_) unsettle(command.code, command.line_addr, command.arg);
   tb_.write_reg(SFL_MAINT_CMD_OFFSET, command.code);
   last_accepted_ = command.code;
   unsigned way = (command.arg & SFL_MAINT_ARG_WAY_MASK) >> SFL_MAINT_ARG_WAY_SHIFT;
@@ -404,6 +458,9 @@ bool Soak::start(const Command& command) {
 void Soak::attempt_while_busy(Running& running, const Command& command) {
   bool must_refuse = running.walk && tb_.cycle() - running.written < 1000;
   if (must_refuse) ++refusals_required_;
+
+  // Taken in place of a command that just ended, it runs with that command's arguments
+  if (&running == &cache_) unsettle(command.code, running.command.line_addr, running.command.arg);
   tb_.write_reg(SFL_MAINT_CMD_OFFSET, command.code);
   uint32_t status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
   if (status & SFL_MAINT_STATUS_REFUSED) {
@@ -838,6 +895,7 @@ void Soak::slice_reset() {
   data_ue_.clear();
   predictor_errors_.clear();
   tag_ce_ = data_ce_ = false;
+  unsettled_.clear();
 
   MeshRequest first;
   soak_request(rng_, *pools_, kOpWritePartial, 0, first);
@@ -856,6 +914,7 @@ void Soak::traffic_phase(uint64_t cycles, bool with_reset) {
   tb_.timing() = soak_memory(rng_);
   tb_.set_rsp_withhold(rng_.below(2) ? 0.05 : 0.4);
   tb_.set_wdata_delay(rng_.below(2) ? 0.0 : 0.3);
+  quiet_ = false;
   start_traffic();
   uint64_t start = tb_.cycle();
   uint64_t reset_at = with_reset ? start + cycles / 4 + rng_.below(cycles / 2) : ~0ull;
@@ -887,10 +946,12 @@ void Soak::traffic_phase(uint64_t cycles, bool with_reset) {
 
 void Soak::quiet_point(unsigned index, bool mid_clean) {
   stop_traffic();
+  quiet_ = true;
   if (!tb_.wait_idle(400000) || !wait_commands(400000) || !tb_.wait_idle()) return;
   check_errors();
   flush_predictor_errors();
   tb_.check_occupancy();
+  settle();
 
   // Invalidates that drop dirty data, the whole slice once, and in longer runs
   // one clean with the memory comparison in the middle
@@ -947,6 +1008,8 @@ bool Soak::run() {
   std::printf("soak: %llu refusals required, ERR_STATUS bits seen %s, record types matched %s\n",
               (unsigned long long)refusals_required_, hex64(status_seen_).c_str(),
               hex64(records_seen_).c_str());
+  std::printf("soak: %llu invalidates by address or set and way under traffic, %llu lines settled after them\n",
+              (unsigned long long)traffic_invalidates_, (unsigned long long)lines_settled_);
   tb_.set_final_clean(true);
   return tb_.finish();
 }
