@@ -587,6 +587,24 @@ bool err_axi_targets_under_load(const CaseArgs& args) {
   stop_background(tb);
   tb.wait_idle(200000);
   check_reg(tb, "ERR_STATUS after the traffic", SFL_ERR_STATUS_OFFSET, 0);
+
+  // Stray beats with an error response, on an idle port, keep it in the record
+  unsigned r_id = unsigned(rng.below(kAxiIds));
+  unsigned b_id = unsigned(rng.below(kAxiIds));
+  tb.inject_stray_r(r_id, 2);
+  tb.step(30);
+  Record stray;
+  stray.info = info_of(SFL_ERR_AXI_STRAY, 2u << SFL_ERR_INFO_RESP_SHIFT);
+  stray.id = r_id;
+  expect_record(tb, "stray R beat with SLVERR", stray);
+  clear_errors(tb);
+  tb.inject_stray_b(b_id, 1);
+  tb.step(30);
+  stray.info = info_of(SFL_ERR_AXI_STRAY, (1u << SFL_ERR_INFO_RESP_SHIFT) | SFL_ERR_INFO_CHANNEL_B);
+  stray.id = b_id;
+  expect_record(tb, "stray B beat with EXOKAY", stray);
+  check_reg(tb, "ERR_STATUS after stray beats", SFL_ERR_STATUS_OFFSET, SFL_ERR_BIT(SFL_ERR_AXI_STRAY));
+  clear_errors(tb);
   return tb.finish();
 }
 
@@ -612,6 +630,7 @@ bool err_mesh_credit_orphan(const CaseArgs& args) {
     bool request = round % 3 != 2;
     bool write = round % 3 == 0;
     std::string where = "round " + std::to_string(round);
+    tb.step(300 + unsigned(rng.below(600)));
     clear_errors(tb);
 
     if (request) {
@@ -651,6 +670,38 @@ bool err_mesh_credit_orphan(const CaseArgs& args) {
                 (unsigned long long)tb.cycle(), good ? "" : ", mismatch");
     clear_errors(tb);
     expect_irq(tb, false, where + ", cleared");
+  }
+
+  // A flit with the wrong ID is recorded with the ID it carried, and its data
+  // is used, which the data checker follows
+  if (tb.ok()) {
+    tb.step(500);
+    clear_errors(tb);
+    tb.corrupt_next_wdata_id();
+    wait_for(tb, [&] { return !tb.wdata_id_corruption_pending(); }, 20000, "flit with a wrong ID");
+    tb.step(40);
+    Record record;
+    record.info = info_of(SFL_ERR_MESH_WDATA_ID, 0);
+    record.id = tb.corrupted_wdata_id();
+    expect_record(tb, "write-data ID mismatch", record);
+    check_reg(tb, "ERR_STATUS after a write-data ID mismatch", SFL_ERR_STATUS_OFFSET,
+              SFL_ERR_BIT(SFL_ERR_MESH_WDATA_ID));
+    clear_errors(tb);
+  }
+
+  // APB errors under traffic have no effect and record nothing
+  if (tb.ok()) {
+    const uint32_t refused[] = {0x102, 0x07C, SFL_ID_OFFSET, SFL_OCCUPANCY_OFFSET(2), SFL_SAMPLER_KEY_OFFSET};
+    for (uint32_t addr : refused) {
+      if (tb.write_reg(addr, 0)) tb.fail("write of " + hex64(addr) + " under traffic without PSLVERR");
+    }
+    bool slverr = false;
+    tb.read_reg(0x07C, &slverr);
+    if (!slverr) tb.fail("read of unmapped 0x07C under traffic without PSLVERR");
+    check_reg(tb, "WAY_MASK[0] after an unaligned write beside it", SFL_WAY_MASK_OFFSET(0), SFL_WAY_MASK_RESET);
+    check_reg(tb, "ID after a write", SFL_ID_OFFSET, SFL_ID_RESET);
+    if (!tb.write_reg(SFL_ERR_INFO_OFFSET, 0)) tb.fail("write of ERR_INFO under traffic with PSLVERR");
+    check_reg(tb, "ERR_STATUS after APB errors", SFL_ERR_STATUS_OFFSET, 0);
   }
 
   // The dropped requests and flits wrote nothing: each line reads memory's

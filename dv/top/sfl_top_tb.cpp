@@ -445,6 +445,7 @@ void TopTb::drive_mesh() {
     wdata_valid_now_ = true;
     dut_->mesh_wdata_valid = 1;
     dut_->mesh_wdata_txn_id = corrupt_wdata_id_ ? flit.txn_id ^ 0x800 : flit.txn_id;
+    if (corrupt_wdata_id_) corrupted_wdata_id_ = uint16_t(flit.txn_id ^ 0x800);
     corrupt_wdata_id_ = false;
     put_line(dut_->mesh_wdata_data, flit.wdata);
     dut_->mesh_wdata_byte_en = flit.opcode == kOpWritePartial ? flit.byte_en : rng_.next();
@@ -572,7 +573,8 @@ void TopTb::drive_axi() {
   // R: a beat once shown is held until RREADY
   if (!r_active_) {
     if (!stray_r_.empty()) {
-      r_current_ = Read{stray_r_.front(), 0, 0, false, true};
+      auto [id, resp] = stray_r_.front();
+      r_current_ = Read{id, 0, 0, resp != 0, true, resp};
       stray_r_.pop_front();
       r_data_ = random_line(rng_);
       r_active_ = true;
@@ -602,7 +604,8 @@ void TopTb::drive_axi() {
   // B
   if (!b_active_) {
     if (!stray_b_.empty()) {
-      b_current_ = WriteResponse{stray_b_.front(), 0, 0, false, true};
+      auto [id, resp] = stray_b_.front();
+      b_current_ = WriteResponse{id, 0, 0, resp != 0, true, resp};
       stray_b_.pop_front();
       b_active_ = true;
     } else if (!bresps_.empty() && !(timing_.b_stall > 0.0 && rng_.unit() < timing_.b_stall)) {

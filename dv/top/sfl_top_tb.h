@@ -113,6 +113,9 @@ class TopTb {
   void set_wdata_delay(double probability) { wdata_delay_ = probability; }
   // Protocol errors of the mesh
   void corrupt_next_wdata_id() { corrupt_wdata_id_ = true; }
+  bool wdata_id_corruption_pending() const { return corrupt_wdata_id_; }
+  // The ID the latest corrupted flit carried
+  uint16_t corrupted_wdata_id() const { return corrupted_wdata_id_; }
   void grant_rsp_credits(unsigned count) { rsp_owed_ += count; }
   unsigned req_credits() const { return req_credits_; }
   unsigned wdata_credits() const { return wdata_credits_; }
@@ -153,8 +156,8 @@ class TopTb {
   void release_write(uint64_t line_addr) { held_writes_.erase(line_addr); }
   bool read_pending(uint64_t line_addr) const;
   bool write_pending(uint64_t line_addr) const;
-  void inject_stray_r(unsigned id) { stray_r_.push_back(id); }
-  void inject_stray_b(unsigned id) { stray_b_.push_back(id); }
+  void inject_stray_r(unsigned id, unsigned resp = 0) { stray_r_.push_back({id, resp}); }
+  void inject_stray_b(unsigned id, unsigned resp = 0) { stray_b_.push_back({id, resp}); }
   size_t axi_in_flight() const;
   uint64_t ar_count() const { return ar_count_; }
   uint64_t aw_count() const { return aw_count_; }
@@ -311,6 +314,7 @@ class TopTb {
   double rsp_withhold_ = 0.0;
   double wdata_delay_ = 0.0;
   bool corrupt_wdata_id_ = false;
+  uint16_t corrupted_wdata_id_ = 0;
   bool req_valid_now_ = false;
   bool wdata_valid_now_ = false;
   bool rsp_credit_now_ = false;
@@ -344,8 +348,8 @@ class TopTb {
   std::map<uint64_t, unsigned> forced_write_errors_;
   std::set<uint64_t> held_reads_;
   std::set<uint64_t> held_writes_;
-  std::deque<unsigned> stray_r_;
-  std::deque<unsigned> stray_b_;
+  std::deque<std::pair<unsigned, unsigned>> stray_r_;  // ID, response
+  std::deque<std::pair<unsigned, unsigned>> stray_b_;
   bool ar_ready_now_ = false;
   bool aw_ready_now_ = false;
   bool w_ready_now_ = false;
