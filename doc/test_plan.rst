@@ -68,7 +68,8 @@ Features
      - ``top/backpressure``, ``unit/stash_rsp/tb_sfl_stash_rsp``,
        ``unit/axi_master/tb_sfl_axi_master``
    * - AXI read and write errors, stray beats
-     - ``top/axi_errors``, ``top/rr_stray_beat``,
+     - ``top/axi_errors``, ``top/err_axi_targets_under_load``,
+       ``top/rr_stray_beat``,
        ``unit/axi_master/tb_sfl_axi_master``,
        ``unit/axi_master/tb_sfl_axi_master_id3``
    * - reset in mid-traffic, access in the first cycle after reset
@@ -103,9 +104,11 @@ Features
        ``unit/data_array/tb_sfl_data_array``, ``top/axi_errors``, and the
        cases under ECC and poison below
    * - mesh protocol errors
-     - ``top/mesh_protocol_errors``, ``unit/ingress/tb_sfl_ingress``
+     - ``top/mesh_protocol_errors``, ``top/err_mesh_credit_orphan``,
+       ``unit/ingress/tb_sfl_ingress``
    * - error records and interrupt
-     - ``unit/regs/tb_sfl_regs``
+     - ``unit/regs/tb_sfl_regs``, ``top/err_axi_targets_under_load``,
+       ``top/err_mesh_credit_orphan``, and the soak
    * - shared blocks (FIFO, arbiter, age matrix, RAM wrappers, SECDED)
      - ``unit/fifo/tb_sfl_fifo``, ``unit/arb/tb_sfl_rr_arb``,
        ``unit/age_matrix/tb_sfl_age_matrix``, ``unit/ram/tb_sfl_ram``,
@@ -146,8 +149,10 @@ Corner cases
      - ``cov_pred_flush_during_train``, ``cov_pred_train_dropped``
    * - an uncorrectable tag error during victim search
      - ``unit/tag_pipe/tb_sfl_tag_pipe`` (random tag errors),
-       ``top/ecc_victim_ue_srrip``, ``top/ecc_victim_ue_learned``. The soak
-       cases also inject tag UEs under traffic.
+       ``top/ecc_victim_ue_srrip``, ``top/ecc_victim_ue_learned``,
+       ``top/err_tag_ue_masked_victim`` (a higher damaged way taken while a
+       lower one outside the mask is handled). The soak cases also inject tag
+       UEs under traffic.
      - ``cov_tag_ue_victim_search``, ``cov_pipe_tag_ue_dec2``
 
 ECC and poison
@@ -292,6 +297,108 @@ timing and RAS changes merged. The same cases were also run by hand on a
      - pass
      - 40 accesses to the set after the disable, no error and no interrupt
 
+Errors at the top level
+-----------------------
+
+We went through the error rules of the interface specification (AXI4 master,
+Poison and ECC, Mesh port, Maintenance, Errors and interrupt, Register map)
+and listed the top-level case that checks each one. The rules below had no
+top-level case before the ``err_`` cases in ``dv/top/sfl_top_err_cases.cpp``
+were written, and those cases now check them. The ``err_`` cases compute
+their expected values from the specification and the reference model, and
+the two traffic cases run four requesters on lines of their own beside the
+directed requests, with no other error source, so that every recorded error
+is one the case planted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Rule
+     - Case
+     - What is checked
+   * - An uncorrectable way taken as a victim before an operation handles
+       it (the requester's mask leaves out the lowest damaged way) loses its
+       line, so the owner its raw fields name loses one line of occupancy
+     - ``top/err_tag_ue_masked_victim``
+     - four rounds of one request alone, read, full-line write, stash and
+       partial write. Response, AXI traffic and every counter against the
+       model, ``OCCUPANCY`` against the tagged lines, and the record of the
+       lowest way with ``MULTIPLE``, no second record afterwards
+   * - Reads joined to a failed fetch get status 1 and the line as merged up
+       to their place. Joined writes and stashes keep their completion. The
+       installed line is poisoned wherever no write covered a granule whole
+     - ``top/err_axi_targets_under_load``
+     - six failed fetches with seven targets each, the primary a partial
+       write or a read, every response compared exactly, then the line read
+       back with status 0
+   * - A failed bypass fetch poisons every granule of each read joined to
+       it. A write behind it does not join and takes its own outcome
+     - ``top/err_axi_targets_under_load``
+     - three rounds in a partition with a maximum of 0
+   * - ``EXOKAY`` on R or B is an error like ``SLVERR`` and ``DECERR``, and
+       the record holds the response
+     - ``top/err_axi_targets_under_load``, the soak (a fifth of its AXI
+       errors)
+     - the record's line, ID and ``RESP``. ``WB_ERROR`` after a clean whose
+       write-back got ``EXOKAY``
+   * - A request sent with no credit left is dropped and recorded with line,
+       ID and opcode. The write-data flit of such a write belongs to no
+       request, and so does a flit sent with no write waiting. Both are
+       dropped, recorded with the flit's ID, and the credit comes back
+     - ``top/err_mesh_credit_orphan``
+     - six rounds under traffic, each dropped request sent when the traffic
+       has used every request credit. The record and its overflow, the interrupt, no response to the dropped
+       request, the credit count at the end, and memory's value of each
+       line read back
+   * - A write-data flit with the wrong ID is recorded with the ID it
+       carried, and its data is used
+     - ``top/err_mesh_credit_orphan``
+     - the record's ``ERR_ID`` under traffic, the data through the data
+       checker
+   * - ``PSLVERR`` for unaligned, unmapped and read-only addresses, with no
+       effect, and none for a W1C register
+     - ``top/err_mesh_credit_orphan``
+     - the same rules as ``top/apb_reset_values``, under traffic
+   * - A stray beat records its channel and its response
+     - ``top/err_axi_targets_under_load``
+     - an R beat with ``SLVERR`` and a B beat with ``EXOKAY``, after the
+       traffic
+
+These error rules still have no top-level case.
+
+- Several recorded errors in one cycle, where one is kept and ``OVERFLOW``
+  set. Only ``unit/regs/tb_sfl_regs`` drives two sources in one cycle.
+- A write-data flit sent with no write-data credit at all. The harness cannot
+  use up the write-data credits on purpose, so only flits that spent a credit
+  are driven.
+
+Results of ``make -f dv/top/top.mk`` at seed 1 on the 2,048-set build. The
+cases have not been run on the 256-set build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/err_tag_ue_masked_victim``
+     - fails
+     - in every round the response, the AXI traffic, the record and the
+       rewrite of both damaged words are as expected, but ``OCCUPANCY[3]``
+       stays at 15 while partition 3 holds one line fewer each round (14,
+       13, 12 and 11). Listed in ``dv/known_issues.txt`` until the tag
+       pipeline decrements the raw owner of a damaged victim.
+   * - ``top/err_axi_targets_under_load``
+     - pass
+     - 61 directed responses compared exactly beside about 6,300 requests
+       of traffic, then the stray beats
+   * - ``top/err_mesh_credit_orphan``
+     - pass
+     - four dropped requests, four orphan flits, a flit with a wrong ID and
+       the APB errors, each with its record, beside about 4,800 requests
+
 Review findings
 ---------------
 
@@ -385,26 +492,34 @@ testbench drives:
 - four requesters over partitions 0 to 15 and the stash agent, with reads,
   full and partial writes, stashes, prefetches, poisoned write data and
   unknown opcodes. The lines come from a hot pool (15% of requests), 48
-  crowded sets (25%), 6,000 lines spread over every set (25%) and a stream
-  of new lines (35%).
-- the AXI memory at 80 to 400 cycles, with backpressure on every channel
-  (heavy in about a third of the phases), and SLVERR or DECERR on 0.4% of the
-  R and B responses
+  crowded sets (20%), 6,000 lines spread over every set (20%) and a stream
+  of new lines (45%).
+- the AXI memory at 80 to 400 cycles, or 20 to 120 in about half the
+  phases, with backpressure on every channel
+  (heavy in about a third of the phases), and an error on 0.4% of the R and
+  B responses, 40% of them DECERR, 20% EXOKAY and the rest SLVERR
 - response credits withheld and write data delayed at random
 - commits of random way masks, quotas, groups, policy modes, bypass and stash
   settings, and random scrub and sampler intervals and ``PRED_RESET_VALUE``
-- maintenance of every kind that keeps dirty data. Cleans and
-  clean-invalidates by address, set and way, way disable and enable,
-  predictor flush and sampler rotation run under traffic, with at most one
-  whole-slice clean or clean-invalidate per phase. A second command of a busy
-  class is written and is retried later if refused. Reserved codes must be
-  refused.
+- maintenance of every kind. Cleans, clean-invalidates and invalidates by
+  address and by set and way, way disable and enable, predictor flush and
+  sampler rotation run under traffic, with at most one whole-slice clean or
+  clean-invalidate per phase. A second command of a busy class is written and
+  is retried later if refused. Reserved codes must be refused.
+- an invalidate under traffic may drop a write completed before it or keep a
+  later one, so every written line in its scope is unknown to the data
+  checker from the command write on. The next quiet point settles each such
+  line with an ``INVAL_ADDR`` of its own, after which memory holds the line's
+  value, and the checker compares it again from there. ``INVAL_ALL`` runs at
+  a quiet point only, because under traffic it would leave every written line
+  unknown until the next one.
 - one ``rst_n`` pulse in the middle of one phase, with traffic in flight
 
 At a quiet point the testbench stops traffic and waits for every command. It
 then checks ``ERR_STATUS``, ``ERR_INFO`` and the interrupt against the AXI
 errors, unknown opcodes and ECC errors it caused, and the occupancy of every
-partition against the tag RAM. It runs the invalidates that drop dirty data:
+partition against the tag RAM, and settles the lines left unknown by
+invalidates under traffic. It runs the invalidates that drop dirty data:
 by address and by set and way at every quiet point, and the whole slice at the
 third, after which no valid line may be left. In runs longer than six phases
 the fourth quiet point ends with a whole-slice clean and the memory
@@ -463,6 +578,13 @@ phases per seed (``SOAK_PHASES``, passed to the case as
 ``SFL_SOAK_PHASES``), and ``SOAK_CASE`` picks the row, ``soak_1`` by
 default.
 
+The six CI seeds pass with invalidates under traffic, EXOKAY errors and the
+version rule of the data checker on (``make -f dv/top/top.mk``, seed 1).
+Each runs 300,000 to 400,000 cycles and fetches 1.29 to 1.44 times the
+capacity of the cache, against 1.11 to 1.28 before the short-latency phases
+and the larger stream share. Between 49 and 80 invalidates per seed run under
+traffic, and 315 to 449 lines are settled after them.
+
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -472,7 +594,12 @@ The harness checks three invariants.
   mesh write to that line accepted after the previous AXI write of the line
   was issued, or still open when it was. Any other AXI write fails the case
   at once. This runs in every top-level case. An invalidate or a tag UE
-  resets the rule for the lines it drops.
+  resets the rule for the lines it drops. The data checker closes the gap a
+  write still open at the previous AXI write leaves: each AXI write must carry
+  a version of the line later than the one memory already holds, so the same
+  version written twice fails even when a write was open the first time.
+  Only a write that leaves the line's bytes and poison as they were can hide
+  a duplicate from this rule.
 - A dirty line is written back at least once or is still resident. At the end
   of the soak and of every random case (those that call
   ``set_final_clean(true)``), ``TopTb::finish`` waits for any running cache
