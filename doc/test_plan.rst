@@ -356,6 +356,12 @@ is one the case planted.
      - ``top/err_mesh_credit_orphan``
      - the record's ``ERR_ID`` under traffic, the data through the data
        checker
+   * - A response credit granted while 255 are unspent is recorded as
+       ``MESH_RSP_CREDIT``
+     - ``top/err_mesh_credit_orphan``
+     - the record under light traffic, with ``OVERFLOW`` allowed since every
+       further grant is an error too. This step comes last, because the
+       harness counts more credits than the slice holds from then on.
    * - ``PSLVERR`` for unaligned, unmapped and read-only addresses, with no
        effect, and none for a W1C register
      - ``top/err_mesh_credit_orphan``
@@ -396,8 +402,9 @@ cases have not been run on the 256-set build.
        of traffic, then the stray beats
    * - ``top/err_mesh_credit_orphan``
      - pass
-     - four dropped requests, four orphan flits, a flit with a wrong ID and
-       the APB errors, each with its record, beside about 4,800 requests
+     - four dropped requests, four orphan flits, a flit with a wrong ID, the
+       APB errors and a response credit past the limit, each with its
+       record, beside about 5,300 requests
 
 Review findings
 ---------------

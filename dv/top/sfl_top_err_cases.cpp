@@ -704,6 +704,30 @@ bool err_mesh_credit_orphan(const CaseArgs& args) {
     check_reg(tb, "ERR_STATUS after APB errors", SFL_ERR_STATUS_OFFSET, 0);
   }
 
+  // Response credits granted past 255 unspent ones, under lighter traffic that
+  // leaves credits unspent. The harness then counts more credits than the
+  // slice holds, so this comes last.
+  if (tb.ok()) {
+    clear_errors(tb);
+    for (size_t a = 0; a < tb.agents(); ++a) tb.agent(a).rate = 0.1;
+    tb.grant_rsp_credits(800);
+    wait_for(tb, [&] { return tb.rsp_credits_held() > 255; }, 20000, "256 unspent response credits");
+    tb.step(8);
+
+    // Every grant past the limit is an error, so OVERFLOW may be set by the time of the read
+    Record record = read_record(tb);
+    uint32_t expected = info_of(SFL_ERR_MESH_RSP_CREDIT, 0);
+    if ((record.info & ~SFL_ERR_INFO_OVERFLOW) != expected || record.line_addr || record.set || record.id) {
+      tb.fail("response credits past 255: record " + describe(record) + ", expected ERR_INFO " +
+              hex64(expected) + " with or without OVERFLOW and no other field");
+    }
+    check_reg(tb, "ERR_STATUS after response credits past 255", SFL_ERR_STATUS_OFFSET,
+              SFL_ERR_BIT(SFL_ERR_MESH_RSP_CREDIT));
+    wait_for(tb, [&] { return tb.rsp_credits_owed() < 4; }, 20000, "extra response credits granted");
+    tb.step(8);
+    clear_errors(tb);
+  }
+
   // The dropped requests and flits wrote nothing: each line reads memory's
   // value, which the data checker compares
   stop_background(tb);

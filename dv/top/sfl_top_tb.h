@@ -117,6 +117,9 @@ class TopTb {
   // The ID the latest corrupted flit carried
   uint16_t corrupted_wdata_id() const { return corrupted_wdata_id_; }
   void grant_rsp_credits(unsigned count) { rsp_owed_ += count; }
+  // Response credits granted and not yet spent, as the mesh counts them
+  unsigned rsp_credits_held() const { return rsp_held_; }
+  unsigned rsp_credits_owed() const { return rsp_owed_; }
   unsigned req_credits() const { return req_credits_; }
   unsigned wdata_credits() const { return wdata_credits_; }
   size_t outstanding() const { return outstanding_.size(); }
