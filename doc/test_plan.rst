@@ -590,7 +590,47 @@ version rule of the data checker on (``make -f dv/top/top.mk``, seed 1).
 Each runs 300,000 to 400,000 cycles and fetches 1.29 to 1.44 times the
 capacity of the cache, against 1.11 to 1.28 before the short-latency phases
 and the larger stream share. Between 49 and 80 invalidates per seed run under
-traffic, and 315 to 449 lines are settled after them.
+traffic, and 315 to 449 lines are settled after them. Run side by side on
+the same loaded machine, ``top/soak_1`` took 51.2 s of CPU time against 47.7 s
+before these changes.
+
+Extra seeds outside CI, ``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"``
+with 24 phases each, on the same harness:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 12 20 20 16 20
+
+   * - Seed
+     - Result
+     - Cycles
+     - Requests
+     - Turnover
+     - Invalidates under traffic
+   * - 101
+     - pass
+     - 1,225,735
+     - 385,647
+     - 5.33
+     - 257
+   * - 102
+     - pass
+     - 1,307,311
+     - 363,921
+     - 5.19
+     - 228
+   * - 103
+     - pass
+     - 1,239,160
+     - 386,450
+     - 5.33
+     - 232
+   * - 104
+     - pass
+     - 1,175,012
+     - 372,322
+     - 5.19
+     - 249
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
