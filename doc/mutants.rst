@@ -141,8 +141,8 @@ its comment lines, so the reasons are kept here too.
   same testbench plants in the row RAM.
 
 Both rows ran alone with ``run_mutants.py --rows M31,M32``, with ``JOBS=2`` and
-the compiler cache set as ``make mutants`` sets it, twice, on RTL before and
-after the tag pipeline changes of the same period. Both tests passed on the
+the compiler cache set as ``make mutants`` sets it, once before and once after
+the tag pipeline change that moved M31's line by one. Both tests passed on the
 unchanged copy and both faults were killed each time, with the same first
 failure, in 3,169 s and 2,217 s on a host at a load of 30 to 40, most of it
 two top-level builds. M31 adds two top-level builds to
