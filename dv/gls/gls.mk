@@ -5,14 +5,15 @@
 # make budget-unit-<unit> writes it, and otherwise synthesized by the flow into
 # the build folder. GLS_UNITS=all names every unit of the slice.
 GLS_SET_BITS ?= 8
-GLS_UNITS ?= sfl_victim_sel
-GLS_CASE ?= reads
-GLS_CASES ?= $(GLS_CASE)
+GLS_UNITS ?= all
 GLS_TIMEOUT ?= 3600
 GLS_NETLIST_DIR ?= $(BUDGET_WORK)
 GLS_WORK = $(abspath $(BUILD))/gls
 GLS_UNIT_LIST = $(if $(filter all,$(GLS_UNITS)),$(SYN_UNITS),$(GLS_UNITS))
 GLS_NETLISTS = $(addprefix $(GLS_WORK)/netlists/,$(addsuffix .v,$(GLS_UNIT_LIST)))
+# With the tag pipeline in gates the harness's backdoor finds no tag RAM, so
+# the case has no final clean, whose occupancy check reads the tags.
+GLS_CASES ?= $(if $(filter sfl_tag_pipe,$(GLS_UNIT_LIST)),secondary_misses,reads)
 GLS_PREP = $(PYTHON) dv/gls/gls_prep.py
 SLANG ?= slang
 IVERILOG ?= iverilog
@@ -21,12 +22,22 @@ VVP ?= vvp
 ASAP7_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_MODELS = $(sort $(wildcard $(ASAP7_MODEL_DIR)/*RVT*.v)) $(ASAP7_MODEL_DIR)/empty.v
 
+# Verilator turns the table primitives of the platform's flop models into
+# code for every instance, which nearly doubles the C++ of a netlist. The
+# top-level builds take the flops the netlists use from dv/gls/sfl_gls_flops.v
+# and every other cell from the platform models. Icarus takes the platform
+# models unchanged.
+GLS_VERILATOR_MODELS = $(filter-out %_SEQ_RVT_%,$(ASAP7_MODELS)) $(abspath dv/gls/sfl_gls_flops.v)
+# The Verilated netlists are compiled without optimization, because a
+# gate-level model of the whole slice takes hours to compile at -O1.
+GLS_OPT ?= -O0
+
 gls_flow_netlist = $(1)/$(2)/results/asap7/$(2)/base/1_2_yosys.v
 gls_unit_file = $(wildcard rtl/*/$(1).sv)
 
 .PHONY: gls gls-models gls-netlists gls-reset gls-reset-probe gls-reset-slice gls-top gls-unit
 
-gls: gls-reset gls-top
+gls: gls-reset gls-reset-slice gls-reset-probe gls-top
 
 gls-models: syn-tools
 	@test -d $(ASAP7_MODEL_DIR) || { echo "ERROR: no ASAP7 cell models in $(ASAP7_MODEL_DIR)"; exit 1; }
@@ -152,13 +163,14 @@ gls-top: gls-netlists
 	@test -n "$(GLS_CASES)" || { echo "ERROR: GLS_CASES is empty"; exit 1; }
 	@mkdir -p $(GLS_TOP)
 	@$(GLS_PREP) top-list rtl/sfl_slice.f "$(foreach unit,$(GLS_UNIT_LIST),$(call gls_unit_file,$(unit)))" \
-	  $(GLS_TOP)/slice.f +define+SFL_SET_BITS=$(GLS_SET_BITS) $(GLS_NETLISTS) $(ASAP7_MODELS) \
+	  $(GLS_TOP)/slice.f +define+SFL_SET_BITS=$(GLS_SET_BITS) $(GLS_NETLISTS) $(GLS_VERILATOR_MODELS) \
 	  $(abspath $(wildcard dv/macros/*.sv))
 	@$(GLS_PREP) checkers rtl/chk/sfl_slice_chk.f "$(GLS_UNIT_LIST)" $(GLS_TOP)/checkers.f
 	@rm -f $(addprefix $(GLS_TOP)/results/,$(addsuffix .result,$(GLS_CASES)))
 	@echo "gls top: $(words $(GLS_UNIT_LIST)) unit netlists ($(GLS_UNIT_LIST)), cases $(GLS_CASES)"
 	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(GLS_TOP) RESULTS=$(GLS_TOP)/results \
-	  TOP_LIST=$(GLS_TOP)/slice.f TOP_CHECKERS=$(GLS_TOP)/checkers.f TOP_EXTRA_FLAGS=-Werror-USERFATAL \
+	  TOP_LIST=$(GLS_TOP)/slice.f TOP_CHECKERS=$(GLS_TOP)/checkers.f \
+	  TOP_EXTRA_FLAGS="-Werror-USERFATAL -MAKEFLAGS OPT_FAST=$(GLS_OPT) -MAKEFLAGS OPT_SLOW=$(GLS_OPT)" \
 	  TOP_TIMEOUT=$(GLS_TIMEOUT) SEED=$(SEED) JOBS=$(JOBS) VERILATOR=$(VERILATOR) \
 	  $(addprefix $(GLS_TOP)/results/,$(addsuffix .result,$(GLS_CASES)))
 	@for name in $(GLS_CASES); do \
