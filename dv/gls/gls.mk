@@ -23,14 +23,19 @@ ASAP7_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_MODELS = $(sort $(wildcard $(ASAP7_MODEL_DIR)/*RVT*.v)) $(ASAP7_MODEL_DIR)/empty.v
 
 # Verilator turns the table primitives of the platform's flop models into
-# code for every instance, which nearly doubles the C++ of a netlist. The
-# top-level builds take the flops the netlists use from dv/gls/sfl_gls_flops.v
-# and every other cell from the platform models. Icarus takes the platform
-# models unchanged.
-GLS_VERILATOR_MODELS = $(filter-out %_SEQ_RVT_%,$(ASAP7_MODELS)) $(abspath dv/gls/sfl_gls_flops.v)
-# The Verilated netlists are compiled without optimization, because a
-# gate-level model of the whole slice takes hours to compile at -O1.
+# code for every instance, which nearly doubles the C++ of a netlist (48 MB
+# against 27 MB for the tag pipeline). The top-level builds take the two flops
+# the netlists use from dv/gls/sfl_gls_flops.v and every other cell from the
+# platform models. Icarus takes the platform models unchanged.
+GLS_VERILATOR_MODELS = $(foreach model,$(ASAP7_MODELS),$(if $(findstring _SEQ_,$(notdir $(model))),,$(model))) \
+	$(abspath dv/gls/sfl_gls_flops.v)
+# The Verilated netlists are compiled without optimization to shorten the
+# compile. One Verilator run over all 14 netlists, with the platform's flop
+# models, had not finished its front end after 12 CPU minutes, so
+# GLS_HIERARCHY=--hierarchical builds each netlist as a block of its own
+# (every netlist is marked as one). That has not yet been run to the end.
 GLS_OPT ?= -O0
+GLS_HIERARCHY ?=
 
 gls_flow_netlist = $(1)/$(2)/results/asap7/$(2)/base/1_2_yosys.v
 gls_unit_file = $(wildcard rtl/*/$(1).sv)
@@ -103,7 +108,9 @@ gls-reset: gls-netlists
 # Each <unit>:<field> of GLS_PROBES runs the reset testbench on a copy of the
 # unit's netlist in which the flop nearest to that control field has its
 # reset pin tied high. The probe passes when the testbench reports an error.
-GLS_PROBES ?= sfl_victim_sel:victim_pipe_result_p3.found sfl_err_rec:slice_irq
+GLS_PROBES ?= sfl_err_rec:slice_irq sfl_ingress:slice_req_credit sfl_axi_master:axi_arvalid \
+	sfl_stash_rsp:slice_rsp_valid sfl_regs:apb_pready sfl_victim_sel:victim_pipe_result_p3.found \
+	sfl_partition_ctrl:part_regs_occupancy
 gls_probe_unit = $(word 1,$(subst :, ,$(1)))
 gls_probe_field = $(word 2,$(subst :, ,$(1)))
 
@@ -170,7 +177,7 @@ gls-top: gls-netlists
 	@echo "gls top: $(words $(GLS_UNIT_LIST)) unit netlists ($(GLS_UNIT_LIST)), cases $(GLS_CASES)"
 	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(GLS_TOP) RESULTS=$(GLS_TOP)/results \
 	  TOP_LIST=$(GLS_TOP)/slice.f TOP_CHECKERS=$(GLS_TOP)/checkers.f \
-	  TOP_EXTRA_FLAGS="-Werror-USERFATAL -MAKEFLAGS OPT_FAST=$(GLS_OPT) -MAKEFLAGS OPT_SLOW=$(GLS_OPT)" \
+	  TOP_EXTRA_FLAGS="-Werror-USERFATAL $(GLS_HIERARCHY) -MAKEFLAGS OPT_FAST=$(GLS_OPT) -MAKEFLAGS OPT_SLOW=$(GLS_OPT)" \
 	  TOP_TIMEOUT=$(GLS_TIMEOUT) SEED=$(SEED) JOBS=$(JOBS) VERILATOR=$(VERILATOR) \
 	  $(addprefix $(GLS_TOP)/results/,$(addsuffix .result,$(GLS_CASES)))
 	@for name in $(GLS_CASES); do \

@@ -163,7 +163,8 @@ def cmd_netlist(ast_path, unit, source, target):
     # Parameters the slice can override are declared with the synthesized
     # value, and any other value given by an instance stops elaboration.
     header_end = text.index(";", match.end()) + 1
-    lines = []
+    # Verilator builds each unit netlist as a block of its own with --hierarchical
+    lines = ["  /*verilator hier_block*/"]
     for parameter in ast.parameters():
         name, value = parameter["name"], parameter["value"]
         lines.append(f"  parameter {name} = {value};")
