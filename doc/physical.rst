@@ -184,49 +184,194 @@ and must be regenerated with ``make pnr-budgets`` on the present RTL.
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the 256-set slice as synthesized by the flow from
-``syn/config.mk`` (``GLS_NETLIST`` may name an existing netlist of the same
-size). The netlist is read with the ASAP7 cell models of the flow
-(``*RVT*.v`` and ``empty.v``) and macro models.
+The 256-set slice has not synthesized whole within a session, while every unit
+does, so we simulate the slice as unit netlists. Each netlist is the flow's
+synthesis result (``1_2_yosys.v``) of one unit at 256 sets with
+``syn/config.mk``, as ``make budget-unit-<unit>`` writes it. The ``gls``
+targets read the netlists from ``GLS_NETLIST_DIR`` (by default the folder of
+``make pnr-budgets``) and synthesize any missing one themselves, so they also
+work from a clean clone. ``GLS_UNITS`` names the units, or ``all``. A netlist
+taken from elsewhere must come from the same RTL.
 
-- ``make gls-reset`` runs ``dv/gls/sfl_gls_reset_tb.sv`` in Icarus. Every net
-  and every macro word starts at X, with the macro models of ``dv/gls/macros``.
-  ``rst_n`` is low from time zero for 8 cycles and is then released with every
-  valid low and every data input at zero. The testbench checks at every
-  falling edge that the 11 control outputs (credits, valids, readies,
-  ``apb_pready``, ``apb_pslverr`` and ``slice_irq``) are known, that they are
-  low while in reset, and that 32 request and 32 write-data credits come back
-  within 1,408 cycles after reset.
-- ``make gls-top`` builds the top-level harness of ``dv/top`` on the netlist
-  without the bound checkers and runs one case (``reads`` by default), whose
-  reads are checked against the harness's memory.
+The netlist's ports are the RTL's packed struct ports flattened to vectors.
+Before a netlist is used, ``dv/gls/gls_prep.py`` checks every port against
+slang's elaboration of the unit's RTL at the same size, by name, direction and
+width. The parameters of a unit (``AxiIdBits`` of the AXI master and the
+registers) are declared in its netlist at their synthesized values, and a
+build that gives another value stops at elaboration.
+
+- ``make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`` builds the
+  top-level harness of ``dv/top`` at 256 sets with those units as gates and the
+  rest of the slice in RTL, and runs the cases. The checkers bound into a
+  replaced unit are left out, and so is the slice's ownership checker once the
+  tag pipeline, MSHR file or write-back buffer is gates, because it reads
+  inside them. Verilator takes every combinational cell from the platform
+  models (``*RVT*.v`` and ``empty.v``) and the two flops the netlists use
+  (``DFFASRHQNx1`` and ``DFFHQx4``) from ``dv/gls/sfl_gls_flops.v``, because
+  it turns the table primitives of the platform's flop models into code for
+  every instance. The Verilated model is compiled at ``-O0``.
+  ``GLS_HIERARCHY=--hierarchical`` Verilates each netlist as a block of its
+  own, for runs with many units. It has not yet been run to the end.
+- With the tag pipeline in gates, the harness's backdoor finds no tag RAM, so
+  every case that ends with a whole-slice clean fails its occupancy check.
+  Those runs use ``secondary_misses``, which checks every read against the
+  harness's memory but has no final clean. ``apb_reset_values`` expects the
+  ``PARAMS`` value of 2,048 sets and fails at 256, and the cases that compare
+  against the reference model (``exact_*``, ``write_through``, ``bypass``)
+  build it for 2,048 sets, so none of them is used here.
+- ``make gls-reset`` runs a testbench per unit netlist in Icarus, generated
+  from the unit's ports and the control fields that ``dv/gls/controls.txt``
+  lists for it (valids, readies, credits, grants, enables, free counts and
+  interrupt-like outputs). The platform's cell models and the macro models of
+  ``dv/gls/macros`` start every net, flop and macro word at X. Every input is
+  zero and ``rst_n`` is low from time zero. The clock is held low for 20 ns and
+  the fields are checked once, which tests the asynchronous reset alone. The
+  clock then runs for 8 cycles in reset and 256 after the release. Each field
+  must be known at every falling edge, and at its listed value until the first
+  falling edge after the release. The values are the reset values of the
+  interface specification's registers and of the RTL's reset branches.
+- ``make gls-reset-slice`` runs ``dv/gls/sfl_gls_reset_tb.sv`` the same way on
+  the whole slice, built from all 14 unit netlists joined by the slice's own
+  RTL wiring and reset synchronizer. It checks the 11 control outputs of the
+  slice ports (credits, valids, readies, ``apb_pready``, ``apb_pslverr`` and
+  ``slice_irq``), which must be low in reset and known in every cycle, and
+  that 32 request and 32 write-data credits come back within 1,408 cycles
+  after the release.
+- ``make gls-reset-probe`` shows that the reset check can fail. For each
+  ``<unit>:<field>`` of ``GLS_PROBES`` it ties the reset pin of the flop
+  nearest to that field high in a copy of the netlist, and passes only when
+  the testbench then reports an error.
 - ``make gls-unit GLS_UNIT=<unit>`` runs a unit's own test from ``dv/unit`` on
-  that unit's netlist at 256 sets, without its bound checker. This is the
-  fallback when the slice netlist is out of reach.
+  that unit's netlist, without its bound checker.
 
-Note that the testbench of ``gls-reset`` was checked against a stand-in model
-of the slice ports only, where it passes and fails as intended (an X on
-``slice_irq``, or 19 credits instead of 32).
+``make gls`` runs the three reset targets on every unit, and ``gls-top`` on
+the largest set of units that has run to the end (``GLS_TOP_DEFAULT``, the 8
+units in the table below).
+
+The netlists are those of the present RTL, synthesized at 256 sets by
+``make budget-unit-<unit>``. Together they hold 336,924 standard cells and 153
+macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Unit
+     - Cells
+     - Macros
+     - Reset from X in Icarus (``make gls-reset``)
+   * - ``sfl_ingress``
+     - 57,275
+     - 10
+     - PASS, 8 fields, 2,120 checks
+   * - ``sfl_tag_pipe``
+     - 33,898
+     - 30
+     - PASS, 20 fields, 5,300 checks
+   * - ``sfl_victim_sel``
+     - 4,995
+     - 0
+     - PASS, 3 fields, 795 checks
+   * - ``sfl_partition_ctrl``
+     - 13,361
+     - 0
+     - PASS, 2 fields (768 bits), 530 checks
+   * - ``sfl_data_array``
+     - 57,186
+     - 48
+     - PASS, 7 fields, 1,855 checks
+   * - ``sfl_mshr``
+     - 62,709
+     - 4
+     - PASS, 11 fields (80 bits), 2,915 checks
+   * - ``sfl_wbb``
+     - 23,508
+     - 10
+     - PASS, 8 fields (208 bits), 2,120 checks
+   * - ``sfl_axi_master``
+     - 43,702
+     - 0
+     - PASS, 11 fields, 2,915 checks
+   * - ``sfl_predictor``
+     - 1,874
+     - 16
+     - PASS, 5 fields, 1,325 checks
+   * - ``sfl_sampler``
+     - 10,920
+     - 17
+     - PASS, 3 fields (34 bits), 795 checks
+   * - ``sfl_maint``
+     - 8,661
+     - 0
+     - PASS, 13 fields (43 bits), 3,445 checks
+   * - ``sfl_stash_rsp``
+     - 3,254
+     - 18
+     - PASS, 5 fields, 1,325 checks
+   * - ``sfl_regs``
+     - 12,740
+     - 0
+     - PASS, 11 fields (292 bits), 2,915 checks
+   * - ``sfl_err_rec``
+     - 2,841
+     - 0
+     - PASS, 4 fields (47 bits), 1,060 checks
+
+Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
+265 checks per field over 8 cycles of reset and 256 after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Result
+   * - ``make gls-reset-slice``, the whole slice from all 14 netlists
+     - PASS. The 11 control outputs are known in each of 1,417 cycles and low
+       in reset, and 32 request and 32 write-data credits come back, the
+       first 1,028 cycles after the release.
+   * - ``make gls-reset-probe``
+     - PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``,
+       ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim
+       selector's ``found`` and the partition occupancy), each as an X at
+       the check before the first clock edge.
+   * - ``make gls-top GLS_UNITS="sfl_victim_sel sfl_err_rec sfl_predictor
+       sfl_stash_rsp sfl_maint sfl_regs sfl_sampler sfl_partition_ctrl"``
+     - PASS, ``reads`` with these 8 units as gates (58,646 cells, 51
+       macros) and the other 6 in RTL. 3,200 reads were checked against the
+       harness's memory, a whole-slice clean was compared with memory, and
+       the occupancy of the 885 valid lines matched, in 10,340 cycles.
+   * - ``make gls-top GLS_UNITS=sfl_victim_sel``
+     - PASS, ``reads`` with the same figures, built with the platform's flop
+       models at ``-O1`` before the flop models of ``dv/gls`` were added.
+   * - ``make gls-top GLS_UNITS=all``
+     - not run to the end (see below)
+   * - ``make gls-unit GLS_UNIT=victim_sel``
+     - PASS, 40,041 checks of the victim selector test, on the 5,051-cell
+       netlist of the RTL before the victim pick moved into a per-way write
+       mask. Not run on the present netlist.
+
+The following was not done or is not covered:
+
+- The top-level harness has not run with every unit as gates. One Verilator
+  build of all 14 netlists, with the platform's flop models, had not finished
+  its front end after 12 CPU minutes and was stopped. A hierarchical build of
+  the same was stopped twice, once when the machine ran short of memory while
+  other runs shared it, and once to leave room for a smaller run. ``secondary_misses``, the default case for such a run, has
+  therefore not run on gates.
+- The reset check reads only the listed control fields, not data outputs.
+  A flop left out of reset is seen only when its X reaches a listed field.
+  Tying off the reset of the flop nearest to the tag pipeline's
+  ``pipe_data_cmd_p3.valid`` (``stage_p3_q[1061]``) left that field known,
+  because reset flops mask it, so the check passed.
+- The probes were run on unit netlists only, not on the whole slice.
+- The Verilator flop models are two-state, so X start is checked only in
+  Icarus, and the Verilator runs start from random values.
 
 Results
 -------
 
-Layout results are collected by ``make pnr-table`` and gate-level results by
-the ``gls`` targets.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Run
-     - Result
-   * - ``make gls-unit GLS_UNIT=victim_sel``
-     - PASS, 40,041 checks of the victim selector test on its 5,051-cell
-       netlist
-   * - ``make gls-reset``
-     - not run, the 256-set slice synthesis for it was stopped unfinished
-   * - ``make gls-top``
-     - not run, for the same reason
+Layout results are collected by ``make pnr-table``.
 
 ``make pnr PNR_TOP=sfl_err_rec``, with the per-unit budgets, routes with no
 unrouted net and no router DRC violation, and fails setup at WC on the

@@ -42,7 +42,14 @@ gls_unit_file = $(wildcard rtl/*/$(1).sv)
 
 .PHONY: gls gls-models gls-netlists gls-reset gls-reset-probe gls-reset-slice gls-top gls-unit
 
-gls: gls-reset gls-reset-slice gls-reset-probe gls-top
+# make gls runs the top-level case on the largest set of unit netlists that
+# has been run to the end, because no build with every unit at once has
+# finished yet.
+GLS_TOP_DEFAULT ?= sfl_victim_sel sfl_err_rec sfl_predictor sfl_stash_rsp sfl_maint sfl_regs \
+	sfl_sampler sfl_partition_ctrl
+
+gls: gls-reset gls-reset-slice gls-reset-probe
+	@$(MAKE) --no-print-directory gls-top GLS_UNITS="$(GLS_TOP_DEFAULT)"
 
 gls-models: syn-tools
 	@test -d $(ASAP7_MODEL_DIR) || { echo "ERROR: no ASAP7 cell models in $(ASAP7_MODEL_DIR)"; exit 1; }

@@ -85,7 +85,7 @@ make lint elab test quality coverage formal formal-sim mutants
 | `make synth` | full-size synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
 | `make pnr PNR_TOP=<unit>`, `make pnr-units`, `make pnr-table` | layout of one unit or a list of units at 256 sets to route and sign-off, and the table of their results (outside CI) |
 | `make pnr-budgets` | per-unit port budgets from each unit's synthesized port timing, into `syn/constraint.sdc` (outside CI) |
-| `make gls`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the flow's netlist: the slice's reset from X in Icarus and one top-level case, or a unit test (outside CI) |
+| `make gls`, `make gls-top GLS_UNITS="<units>"`, `make gls-reset`, `make gls-reset-slice`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the 256-set unit netlists: top-level cases with the named units as gates, each unit's and the whole slice's reset from X in Icarus, or a unit test (outside CI) |
 
 Tools: Verilator 5.052, slang, Verible (`verible-verilog-format`), Yosys with `read_slang`, SymbiYosys with
 bitwuzla and ABC, GNU make, g++, Python 3, and ccache from Debian when it is installed; Icarus Verilog for
@@ -112,7 +112,10 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | not measured on the present RTL (+90.6 ps before the P2 tag word) | `make synth` |
-| gate-level unit test of the victim selector on its 5,051-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
+| whole 256-set slice from its 14 unit netlists (336,924 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| each unit netlist (256 sets), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks | `make gls-reset` |
+| top-level case with unit netlists in place of their RTL (256 sets) | pass | pass, `reads` with 8 of the 14 units as gates (58,646 cells, 51 macros), 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched; not run with every unit as gates | `make gls-top GLS_UNITS="<units>"` (units in `doc/physical.rst`) |
+| gate-level unit test of the victim selector on its 5,051-cell netlist of the earlier RTL (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes, every target passed, with a synthesis and other runs sharing the machine | `.ci/run` |
 | CI on 2 cores (`JOBS=2`) | well inside two hours | not measured; its 156 minutes of CPU time halved give a lower bound of 78 minutes | `.ci/run` |
 
@@ -156,9 +159,12 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   1,072,512 to 804,895 um2 by their LEF outlines.
 - CI took 37.6 minutes on 8 cores, above the half hour aimed at, with other runs sharing the machine, and has
   not been run on 2 cores, where its CPU time gives a lower bound of 78 minutes (`doc/ci.rst`).
-- The 256-set slice netlist has not been simulated: the top-level gate-level case and the Icarus reset from X
-  (`make gls`) have not been run, although their testbench and targets exist. Only the victim selector's
-  netlist has run its unit test.
+- The top-level harness has not run with every unit as gates. One Verilator build of all 14 unit netlists
+  had not finished its front end after 12 CPU minutes, and a hierarchical build (one block per netlist) was
+  stopped twice, once when the machine ran short of memory and once to leave room for a smaller run. With
+  the tag pipeline in gates the harness cannot read the tags, so such a run can only use a case without the
+  final clean and occupancy check (`secondary_misses`). The whole slice as gates has run only its reset from
+  X (`make gls-reset-slice`).
 - Formal: the issue-slot progress bound is a 12-step bounded proof with four request-table entries, and the
   ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count (12 steps) are
   still bounded. The ownership proof on the tag pipeline cut assumes the set interlock, which is itself proved
