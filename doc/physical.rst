@@ -347,9 +347,8 @@ Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
    * - ``make gls-top GLS_UNITS=all``
      - not run to the end (see below)
    * - ``make gls-unit GLS_UNIT=victim_sel``
-     - PASS, 40,041 checks of the victim selector test, on the 5,051-cell
-       netlist of the RTL before the victim pick moved into a per-way write
-       mask. Not run on the present netlist.
+     - PASS, 40,041 checks of the victim selector test on its present
+       4,995-cell netlist.
 
 The following was not done or is not covered:
 
