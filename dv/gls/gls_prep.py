@@ -163,7 +163,7 @@ def cmd_netlist(ast_path, unit, source, target):
     # Parameters the slice can override are declared with the synthesized
     # value, and any other value given by an instance stops elaboration.
     header_end = text.index(";", match.end()) + 1
-    # Verilator builds each unit netlist as a block of its own with --hierarchical
+    # Verilator builds each netlist as a block of its own with --hierarchical
     lines = ["  /*verilator hier_block*/"]
     for parameter in ast.parameters():
         name, value = parameter["name"], parameter["value"]
@@ -371,7 +371,8 @@ OUTPUT_PINS = {"Y", "QN", "Q", "CON", "SN", "GCLK"}
 def cmd_unreset(ast_path, unit, source, target, field):
     ast = Ast(ast_path, unit)
     port = re.match(r"\w+", field).group(0)
-    offset, width, _ = ast.select(port, field[len(port):])
+    offset, _, _ = ast.select(port, field[len(port):])
+    port_width = next(ast.width(p["type"]) for p in ast.ports() if p["name"] == port)
     text = Path(source).read_text()
     driver, cells = {}, {}
     for cell in CELL.finditer(text):
@@ -383,10 +384,10 @@ def cmd_unreset(ast_path, unit, source, target, field):
     for lhs, rhs in re.findall(r"^\s*assign\s+(.+?)\s*=\s*(.+?);", text, re.M):
         driver[lhs.strip()] = ("assign", rhs.strip())
 
-    # Breadth first from the field's lowest bit to the nearest flops
-    start = f"{port}[{offset}]" if ast.width(next(p for p in ast.ports() if p["name"] == port)["type"]) > 1 else port
+    # Breadth first from the field's lowest bit to the nearest flop with a reset
+    start = f"{port}[{offset}]" if port_width > 1 else port
     queue, seen, flops = [start], {start}, []
-    while queue and len(flops) < 8:
+    while queue and not flops:
         net = queue.pop(0)
         source_cell = driver.get(net)
         if source_cell is None:
