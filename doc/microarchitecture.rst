@@ -231,6 +231,12 @@ is released. The wait is judged in the P3 cycle, and an event in that cycle
 counts, so an entry never sleeps through it. A sleeping entry still blocks
 younger entries for its line.
 
+The hit-response slot's freed pulse is registered in the stash and response
+unit, so it comes the cycle after the P3 release or the queue pop. A slot
+freed in an entry's P3 cycle therefore reaches the entry as a sleeper and
+wakes it. A slot freed the cycle before shows in the slot count at P3, and
+its pulse comes in the P3 cycle, which counts.
+
 Pulses can come before P3 sees them. An MSHR's freed pulse comes the cycle
 after the data array accepts its fill line, while the entry is still in the
 writing state, and the entry is idle the cycle after. A tracker entry's freed

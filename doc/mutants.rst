@@ -272,7 +272,7 @@ CI machine.
      - killed
    * - M19
      - stash_rsp
-     - ``rsp/sfl_stash_rsp.sv:121``
+     - ``rsp/sfl_stash_rsp.sv:122``
      - ``3'b100: slot_d.used = slot_q.used + 1'b1;``
      - ``3'b100: slot_d.used = slot_q.used - 1'b1;``
      - data

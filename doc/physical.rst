@@ -207,6 +207,14 @@ change.
        1,020.3 ps (OpenSTA ``report_checks`` on the same netlist), and the
        unit grows from 327 to 688 um2 of cell area, most of it the 720 event
        flops.
+   * - ``rsp_hit_slot_freed`` out of ``sfl_stash_rsp``, register to output
+     - 393.3
+     - 113.6
+     - The freed pulse is registered, so the hit-slot release of P3 no
+       longer runs through the unit into the wake-up events (its 56.1 ps
+       path through the unit is gone). The pulse comes one cycle later, and
+       a retried entry still sees it, as described in the microarchitecture
+       under ordering and retry.
 
 Gate-level simulation
 ---------------------

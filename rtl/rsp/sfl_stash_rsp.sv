@@ -52,7 +52,8 @@ module sfl_stash_rsp
   localparam int unsigned Queues = 2;
 
   typedef struct packed {
-    logic [SlotBits-1:0] used;  // reserved at P0 or holding a response
+    logic [SlotBits-1:0] used;   // reserved at P0 or holding a response
+    logic                freed;  // released at P3 or popped in the previous cycle
   } slot_state_t;
 
   typedef struct packed {
@@ -123,15 +124,19 @@ module sfl_stash_rsp
       3'b011: slot_d.used = slot_q.used - SlotBits'(2);
       default: slot_d.used = slot_q.used;
     endcase
+    slot_d.freed = pipe_rsp_slot_release_p3 || hit_pop;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) slot_q <= '0;
-    else if (pipe_rsp_slot_reserve_p0 || pipe_rsp_slot_release_p3 || hit_pop) slot_q <= slot_d;
+    else if (pipe_rsp_slot_reserve_p0 || slot_d.freed || slot_q.freed) slot_q <= slot_d;
   end
 
+  // The freed pulse leaves a cycle late, so the P3 release does not run on into the request
+  // table's wake-up logic. A retried entry sleeps from the cycle after its outcome and still
+  // sees it.
   assign rsp_pipe_slot_available = slot_q.used != SlotBits'(HitRspEntries);
-  assign rsp_hit_slot_freed = pipe_rsp_slot_release_p3 || hit_pop;
+  assign rsp_hit_slot_freed = slot_q.freed;
 
   // PORT ARBITRATION
   // A credit is taken when an entry is popped. The two responses that can be

@@ -106,7 +106,10 @@ module tb_sfl_stash_rsp;
   int     drop_events;
   int     hit_sent;
   int     fill_sent;
-  int     hit_freed_alone;  // freed pulses without a release in that cycle
+  int     hit_freed_alone;  // freed pulses that follow no release
+  logic   release_last;  // release one cycle back
+  logic   release_last2;  // release two cycles back
+  logic   freed_last;  // freed pulse one cycle back
   int     fill_freed;
   int     last_queue;  // 0 hit, 1 fill, -1 none
   int     cycle_count;
@@ -174,8 +177,6 @@ module tb_sfl_stash_rsp;
         cfg.stash_partition : pipe_rsp_partition_p1;
     check(rsp_pipe_partition_p1 == expected_part, "stash partition override");
 
-    check(!release_slot || rsp_hit_slot_freed, "release without a freed pulse");
-    if (rsp_hit_slot_freed && !release_slot) hit_freed_alone++;
     if (rsp_mshr_fill_freed) begin
       fill_freed++;
       fill_credit++;
@@ -186,6 +187,7 @@ module tb_sfl_stash_rsp;
       drop_events++;
     end
 
+    queue = -1;
     if (slice_rsp_valid) begin
       check(credit > 0, "response sent without a credit");
       sent.header.opcode = rsp_opcode_e'(slice_rsp_opcode);
@@ -193,7 +195,6 @@ module tb_sfl_stash_rsp;
       sent.header.status = rsp_status_e'(slice_rsp_status);
       sent.data = slice_rsp_data;
       sent.poison = slice_rsp_poison;
-      queue = -1;
       if (hit_expected.size() > 0 && hit_expected[0].rsp == sent) queue = 0;
       else if (fill_expected.size() > 0 && fill_expected[0].rsp == sent) queue = 1;
       check(queue >= 0, $sformatf("response %0h is not the head of either queue", slice_rsp_txn_id
@@ -216,6 +217,17 @@ module tb_sfl_stash_rsp;
       last_queue = queue;
       if (hit_expected.size() > 0 && fill_expected.size() > 0) count_both_waiting++;
     end
+
+    // FREED PULSES
+    // A pulse follows a release by one cycle, and a hit-queue pop by one cycle. The pop's
+    // response is on the port two cycles after the pop, so last cycle's pulse is checked now.
+    check(freed_last == (release_last2 || queue == 0), $sformatf(
+          "freed pulse %0d with release %0d and hit response %0d", freed_last, release_last2,
+          queue == 0));
+    if (freed_last && !release_last2) hit_freed_alone++;
+    release_last2 = release_last;
+    release_last = release_slot;
+    freed_last = rsp_hit_slot_freed;
 
     // CREDIT MODEL
     if (mesh_rsp_credit && credit == CreditLimit && !slice_rsp_valid) drops++;
@@ -242,6 +254,9 @@ module tb_sfl_stash_rsp;
     hit_sent = 0;
     fill_sent = 0;
     hit_freed_alone = 0;
+    release_last = 1'b0;
+    release_last2 = 1'b0;
+    freed_last = 1'b0;
     fill_freed = 0;
     last_queue = -1;
     cycle_count = 0;
