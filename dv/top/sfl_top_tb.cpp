@@ -196,6 +196,7 @@ void TopTb::reset(unsigned low_cycles, bool in_flight_traffic) {
   first_credit_cycle_ = 0;
   first_accept_cycle_ = 0;
   uncredited_pending_ = false;
+  orphan_pending_ = false;
   reads_.clear();
   r_active_ = false;
   aw_queue_.clear();
@@ -377,6 +378,7 @@ void TopTb::drive_mesh() {
       direct_.pop_front();
       request.agent = kDirectAgent;
       request.txn_id = take_id(kDirectAgent);
+      if (keep_logs) direct_log.push_back(request.txn_id);
       have = true;
     } else if (direct_.empty()) {
       for (size_t k = 0; k < agents_.size() && !have; ++k) {
@@ -423,14 +425,27 @@ void TopTb::drive_mesh() {
     }
   }
 
-  // Write data, in request order
-  if (!wdata_queue_.empty() && wdata_credits_ > 0 &&
+  // A flit with no request waiting for it goes only where it cannot be taken
+  // for the flit of a write
+  bool write_now = dut_->mesh_req_valid && dut_->mesh_req_opcode >= kOpWriteFull &&
+                   dut_->mesh_req_opcode <= kOpStash;
+  if (orphan_pending_ && wdata_queue_.empty() && !write_now && wdata_credits_ > 0) {
+    orphan_pending_ = false;
+    --wdata_credits_;
+    wdata_valid_now_ = true;
+    dut_->mesh_wdata_valid = 1;
+    dut_->mesh_wdata_txn_id = orphan_txn_id_;
+    put_line(dut_->mesh_wdata_data, orphan_data_);
+    dut_->mesh_wdata_byte_en = rng_.next();
+    dut_->mesh_wdata_poison = orphan_data_.poison;
+  } else if (!wdata_queue_.empty() && wdata_credits_ > 0 &&
       !(wdata_delay_ > 0.0 && rng_.unit() < wdata_delay_)) {
     const MeshRequest& flit = wdata_queue_.front();
     --wdata_credits_;
     wdata_valid_now_ = true;
     dut_->mesh_wdata_valid = 1;
     dut_->mesh_wdata_txn_id = corrupt_wdata_id_ ? flit.txn_id ^ 0x800 : flit.txn_id;
+    if (corrupt_wdata_id_) corrupted_wdata_id_ = uint16_t(flit.txn_id ^ 0x800);
     corrupt_wdata_id_ = false;
     put_line(dut_->mesh_wdata_data, flit.wdata);
     dut_->mesh_wdata_byte_en = flit.opcode == kOpWritePartial ? flit.byte_en : rng_.next();
@@ -513,7 +528,10 @@ unsigned TopTb::latency() {
 }
 
 unsigned TopTb::error_resp() {
-  return timing_.decode_error > 0.0 && rng_.unit() < timing_.decode_error ? 3 : 2;
+  if (timing_.decode_error <= 0.0 && timing_.exclusive_okay <= 0.0) return 2;
+  double roll = rng_.unit();
+  if (roll < timing_.decode_error) return 3;
+  return roll < timing_.decode_error + timing_.exclusive_okay ? 1 : 2;
 }
 
 LineData TopTb::memory_line(uint64_t line_addr) const {
@@ -555,7 +573,8 @@ void TopTb::drive_axi() {
   // R: a beat once shown is held until RREADY
   if (!r_active_) {
     if (!stray_r_.empty()) {
-      r_current_ = Read{stray_r_.front(), 0, 0, false, true};
+      auto [id, resp] = stray_r_.front();
+      r_current_ = Read{id, 0, 0, resp != 0, true, resp};
       stray_r_.pop_front();
       r_data_ = random_line(rng_);
       r_active_ = true;
@@ -585,7 +604,8 @@ void TopTb::drive_axi() {
   // B
   if (!b_active_) {
     if (!stray_b_.empty()) {
-      b_current_ = WriteResponse{stray_b_.front(), 0, 0, false, true};
+      auto [id, resp] = stray_b_.front();
+      b_current_ = WriteResponse{id, 0, 0, resp != 0, true, resp};
       stray_b_.pop_front();
       b_active_ = true;
     } else if (!bresps_.empty() && !(timing_.b_stall > 0.0 && rng_.unit() < timing_.b_stall)) {
@@ -630,9 +650,16 @@ void TopTb::sample_axi() {
     }
     read_ids_.insert(arid);
     busy_lines_.insert(line_addr);
-    bool error = forced_read_errors_.erase(line_addr) > 0 ||
-                 (timing_.read_error > 0.0 && rng_.unit() < timing_.read_error);
-    reads_.push_back(Read{arid, line_addr, cycle_ + latency(), error, false, error ? error_resp() : 0});
+    auto forced = forced_read_errors_.find(line_addr);
+    unsigned resp = 0;
+    if (forced != forced_read_errors_.end()) {
+      resp = forced->second ? forced->second : error_resp();
+      forced_read_errors_.erase(forced);
+    } else if (timing_.read_error > 0.0 && rng_.unit() < timing_.read_error) {
+      resp = error_resp();
+    }
+    bool error = resp != 0;
+    reads_.push_back(Read{arid, line_addr, cycle_ + latency(), error, false, resp});
     checker_.fetch_started(line_addr);
     ++ar_count_;
     if (keep_logs) ar_log.push_back(line_addr);
@@ -727,8 +754,15 @@ void TopTb::pair_writes() {
     WriteBeat beat = w_queue_.front();
     aw_queue_.pop_front();
     w_queue_.pop_front();
-    bool error = forced_write_errors_.erase(address.line_addr) > 0 ||
-                 (timing_.write_error > 0.0 && rng_.unit() < timing_.write_error);
+    auto forced = forced_write_errors_.find(address.line_addr);
+    unsigned resp = 0;
+    if (forced != forced_write_errors_.end()) {
+      resp = forced->second ? forced->second : error_resp();
+      forced_write_errors_.erase(forced);
+    } else if (timing_.write_error > 0.0 && rng_.unit() < timing_.write_error) {
+      resp = error_resp();
+    }
+    bool error = resp != 0;
     ++axi_writes_checked_;
     if (!address.dirtied) {
       fail("AXI write of line " + hex64(address.line_addr) + " strobe " + hex64(beat.strobe) +
@@ -743,8 +777,7 @@ void TopTb::pair_writes() {
       memory_[address.line_addr] = merge_line(memory_line(address.line_addr), beat.data, beat.strobe);
     }
     if (keep_logs) write_log.push_back(AxiWrite{address.line_addr, beat.data, beat.strobe, error});
-    bresps_.push_back(WriteResponse{address.id, address.line_addr, cycle_ + latency(), error, false,
-                                    error ? error_resp() : 0});
+    bresps_.push_back(WriteResponse{address.id, address.line_addr, cycle_ + latency(), error, false, resp});
   }
 }
 
@@ -842,6 +875,12 @@ void TopTb::sample_apb() {
 // INVARIANTS
 void TopTb::line_dropped(uint64_t line_addr) {
   checker_.line_dropped(line_addr);
+  auto writes = line_writes_.find(line_addr);
+  if (writes != line_writes_.end()) writes->second.since_axi_write = writes->second.open;
+}
+
+void TopTb::line_relearned(uint64_t line_addr) {
+  checker_.line_relearn(line_addr, memory_line(line_addr));
   auto writes = line_writes_.find(line_addr);
   if (writes != line_writes_.end()) writes->second.since_axi_write = writes->second.open;
 }

@@ -77,6 +77,7 @@ struct MemoryTiming {
   double read_error = 0.0;
   double write_error = 0.0;
   double decode_error = 0.0;  // share of the errors above sent as DECERR rather than SLVERR
+  double exclusive_okay = 0.0;  // share sent as EXOKAY, which the slice must take as an error
 };
 
 // Fixed 120-cycle round trip with no backpressure, as the bandwidth target states
@@ -112,7 +113,13 @@ class TopTb {
   void set_wdata_delay(double probability) { wdata_delay_ = probability; }
   // Protocol errors of the mesh
   void corrupt_next_wdata_id() { corrupt_wdata_id_ = true; }
+  bool wdata_id_corruption_pending() const { return corrupt_wdata_id_; }
+  // The ID the latest corrupted flit carried
+  uint16_t corrupted_wdata_id() const { return corrupted_wdata_id_; }
   void grant_rsp_credits(unsigned count) { rsp_owed_ += count; }
+  // Response credits granted and not yet spent, as the mesh counts them
+  unsigned rsp_credits_held() const { return rsp_held_; }
+  unsigned rsp_credits_owed() const { return rsp_owed_; }
   unsigned req_credits() const { return req_credits_; }
   unsigned wdata_credits() const { return wdata_credits_; }
   size_t outstanding() const { return outstanding_.size(); }
@@ -128,12 +135,23 @@ class TopTb {
     uncredited_pending_ = true;
   }
   bool req_valid_now() const { return req_valid_now_; }
+  // Drives one write-data flit that belongs to no write request, with a
+  // credit, in the first cycle no write flit is waiting and no write request
+  // is driven
+  void send_orphan_wdata(uint16_t txn_id, const LineData& data) {
+    orphan_txn_id_ = txn_id;
+    orphan_data_ = data;
+    orphan_pending_ = true;
+  }
+  bool orphan_pending() const { return orphan_pending_; }
 
   // AXI MEMORY
   MemoryTiming& timing() { return timing_; }
   LineData memory_line(uint64_t line_addr) const;
-  void force_read_error(uint64_t line_addr) { forced_read_errors_.insert(line_addr); }
-  void force_write_error(uint64_t line_addr) { forced_write_errors_.insert(line_addr); }
+  // The next R or B of the line carries an error, with the given response or,
+  // for 0, one picked as for random errors
+  void force_read_error(uint64_t line_addr, unsigned resp = 0) { forced_read_errors_[line_addr] = resp; }
+  void force_write_error(uint64_t line_addr, unsigned resp = 0) { forced_write_errors_[line_addr] = resp; }
   // Held R beats and B responses of a line stay in memory until released
   void hold_read(uint64_t line_addr) { held_reads_.insert(line_addr); }
   void release_read(uint64_t line_addr) { held_reads_.erase(line_addr); }
@@ -141,8 +159,8 @@ class TopTb {
   void release_write(uint64_t line_addr) { held_writes_.erase(line_addr); }
   bool read_pending(uint64_t line_addr) const;
   bool write_pending(uint64_t line_addr) const;
-  void inject_stray_r(unsigned id) { stray_r_.push_back(id); }
-  void inject_stray_b(unsigned id) { stray_b_.push_back(id); }
+  void inject_stray_r(unsigned id, unsigned resp = 0) { stray_r_.push_back({id, resp}); }
+  void inject_stray_b(unsigned id, unsigned resp = 0) { stray_b_.push_back({id, resp}); }
   size_t axi_in_flight() const;
   uint64_t ar_count() const { return ar_count_; }
   uint64_t aw_count() const { return aw_count_; }
@@ -165,6 +183,7 @@ class TopTb {
   std::vector<uint64_t> ar_log;
   std::vector<AxiWrite> write_log;
   std::vector<MeshResponse> rsp_log;
+  std::vector<uint16_t> direct_log;  // transaction IDs of directed requests, in sending order
   bool keep_logs = false;
 
   // APB
@@ -180,6 +199,9 @@ class TopTb {
   // An invalidate or an uncorrectable tag dropped the line: its value falls
   // back to memory, and it needs a new write before its next write-back
   void line_dropped(uint64_t line_addr);
+  // A line left unknown is settled in memory, with nothing in flight and no
+  // copy in the cache, and is checked again from memory's value
+  void line_relearned(uint64_t line_addr);
   // A whole-slice clean after any running cache command, then memory against
   // the checker for every line ever written
   bool clean_and_compare();
@@ -295,6 +317,7 @@ class TopTb {
   double rsp_withhold_ = 0.0;
   double wdata_delay_ = 0.0;
   bool corrupt_wdata_id_ = false;
+  uint16_t corrupted_wdata_id_ = 0;
   bool req_valid_now_ = false;
   bool wdata_valid_now_ = false;
   bool rsp_credit_now_ = false;
@@ -305,6 +328,9 @@ class TopTb {
   uint64_t first_accept_cycle_ = 0;
   MeshRequest uncredited_;
   bool uncredited_pending_ = false;
+  uint16_t orphan_txn_id_ = 0;
+  LineData orphan_data_;
+  bool orphan_pending_ = false;
 
   // AXI slave
   MemoryTiming timing_;
@@ -321,12 +347,12 @@ class TopTb {
   std::set<unsigned> read_ids_;
   std::set<unsigned> write_ids_;
   std::multiset<uint64_t> busy_lines_;
-  std::set<uint64_t> forced_read_errors_;
-  std::set<uint64_t> forced_write_errors_;
+  std::map<uint64_t, unsigned> forced_read_errors_;
+  std::map<uint64_t, unsigned> forced_write_errors_;
   std::set<uint64_t> held_reads_;
   std::set<uint64_t> held_writes_;
-  std::deque<unsigned> stray_r_;
-  std::deque<unsigned> stray_b_;
+  std::deque<std::pair<unsigned, unsigned>> stray_r_;  // ID, response
+  std::deque<std::pair<unsigned, unsigned>> stray_b_;
   bool ar_ready_now_ = false;
   bool aw_ready_now_ = false;
   bool w_ready_now_ = false;
