@@ -128,8 +128,8 @@ module sfl_err_rec
 
   // INPUT REGISTER
   // Events are registered before any decode, because several sources drive them late
-  // in the cycle. Status, record, counters and interrupt therefore update one cycle after
-  // an event arrives. A source's register loads while its input or its copy is valid.
+  // in the cycle. Status, record, counters and interrupt therefore change two cycles after
+  // a source drives an event. A source's register loads while its input or its copy is valid.
   err_event_t [ErrSources-1:0] events_q;
   logic       [ErrSources-1:0] events_en;
 
