@@ -185,14 +185,19 @@ The pipeline has exactly these.
   reads tags after the older one wrote them, and reaches P4 after the older
   one's P7 write. ``sfl_maint_lock`` applies the same rule between
   maintenance operations and table entries.
-- Bank conflict. A P4 read and a P7 write to the same way bank in one cycle
-  stall the pipeline for that cycle.
-- Fill port bound. Fills write a way bank only in cycles that neither P4 nor
-  P7 uses it. Once a fill has waited 16 cycles, the data array requests a
-  stall until the fill is written. That takes at most 4 cycles, because P5 to
-  P7 still drain during the stall and a P7 write may hold the bank. The
-  architecture gave the stall as exactly one cycle, which is not enough for
-  the same reason.
+- Bank conflict. When a P4 read and a P7 write meet in one way bank, the read
+  goes ahead and the write is held for one cycle, in which the pipeline
+  stalls and the held write is made. A P7 write that meets the held write in
+  its bank is held in turn. The stall request thus comes from a flop rather
+  than from the bank compare.
+  The held write cannot be read stale, because the set interlock keeps a
+  younger operation of the same set two cycles behind the older one's P7.
+- Fill port bound. Fills write a way bank only in cycles that neither P4, P7
+  nor a held write uses it. Once a fill has waited 16 cycles, the data array
+  requests a stall until the fill is written. That takes at most 5 cycles,
+  because P5 to P7 and the held write still drain during the stall and each
+  may hold the bank. The architecture gave the stall as exactly one cycle,
+  which is not enough for the same reason.
 - Write-data buffer port bound. The data path owns the buffer's read port
   whenever P4 reads it, and the fill engine gets it otherwise. A fill engine
   read that has waited 16 cycles stalls the pipeline for one cycle, in which

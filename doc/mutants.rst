@@ -250,7 +250,7 @@ not been run since the two rows were added.
      - killed
    * - M12
      - data_array
-     - ``data/sfl_data_array.sv:352``
+     - ``data/sfl_data_array.sv:397``
      - ``if (!rst_n) stage_p6_q <= '0;``
      - ``if (rst_n) stage_p6_q <= '0;``
      - control

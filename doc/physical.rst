@@ -261,6 +261,36 @@ comes one cycle later, which a retried entry still sees (Microarchitecture,
 Ordering and retry). The rest of the chain still meets the tag pipeline's
 other P3 outputs, as in the row below it.
 
+The stall request row (-533 ps) was also measured before the data array
+changed. A P7 write that meets a P4 read of its bank is now held for a cycle,
+and the stall is requested in that cycle from the held write's flop and the
+fill starvation flop (Microarchitecture, Stalls and bypasses).
+``make budget-unit-sfl_data_array PNR_SET_BITS=8`` gives 212.0 ps from a
+register to ``data_pipe_stall_req``, where it took 370.5 ps. The cost is 2%
+of cell area (104,903 to 107,015 um2), and the fill data input takes 801.1 ps
+(was 730.6), ``pipe_stall`` 743.9 ps (was 707.9) and ``data_mshr_fill_ready``
+353.2 ps (was 323.3), from the held write's place in the bank selects.
+
+The data array's side alone cannot close this boundary. In an earlier budget
+run, on the RTL before the latest tag pipeline changes, the tag pipeline
+passed the stall on to ``pipe_part_update_p3`` in 360 ps, into the victim and
+partition chain, and to ``pipe_err_event`` in 342 ps, which now meets a
+register. Once the first of these is cut, the binding path is ``pipe_stall``
+back into the data array, ingress and victim selector. In that run it left
+294 ps for the data array side (707 ps needed at ``pipe_stall``, less
+313.5 ps through the tag pipeline and 100 ps of route), which 212.0 ps fits
+and 370.5 ps did not. We note two further steps that were not taken:
+
+- A stall request flop of its own would save about 110 ps more. The held
+  write's flop also drives every bank select, and its buffer tree is on the
+  path.
+- ``pipe_stall`` also runs through the data array into the write-data buffer
+  read, and on through the ingress grant into the MSHR file and the AXI
+  master. The data array drops its buffer read in a stall cycle because the
+  ingress grants the fill engine only when the data path does not read. If
+  the ingress granted the fill engine on its own stall request,
+  ``pipe_stall`` would leave that chain. That is an ingress change.
+
 Gate-level simulation
 ---------------------
 

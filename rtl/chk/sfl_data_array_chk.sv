@@ -1,4 +1,4 @@
-// Stall, bank and fill-port assertions for sfl_data_array.
+// Stall, held-write, bank and fill-port assertions for sfl_data_array.
 module sfl_data_array_chk
   import sfl_pkg::*;
 #(
@@ -25,12 +25,16 @@ module sfl_data_array_chk
     input way_t                                 stage_p7_way,
     input logic        [Ways-1:0][SubBanks-1:0] read_hit_p4,
     input logic        [Ways-1:0][SubBanks-1:0] write_hit_p7,
+    input logic        [Ways-1:0][SubBanks-1:0] write_hit_held,
     input logic        [Ways-1:0][SubBanks-1:0] fill_hit,
-    input logic                                 conflict_p4
+    input logic                                 hold_p7,
+    input logic                                 held_write,
+    input set_t                                 held_set,
+    input way_t                                 held_way
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  localparam int unsigned FillWaitLimit = StarveCycles + 4;
+  localparam int unsigned FillWaitLimit = StarveCycles + 5;
 
   // P3 COMMAND
   assert property (@(posedge clk) disable iff (!rst_n) pipe_data_cmd_p3.valid |-> !pipe_stall)
@@ -51,7 +55,7 @@ module sfl_data_array_chk
   for (genvar w = 0; w < Ways; w++) begin : g_way
     for (genvar b = 0; b < SubBanks; b++) begin : g_sub_bank
       assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-          {read_hit_p4[w][b], write_hit_p7[w][b], fill_hit[w][b]}
+          {read_hit_p4[w][b], write_hit_p7[w][b], write_hit_held[w][b], fill_hit[w][b]}
       ))
       else $error("sfl_data_array: two users of way %0d sub-bank %0d", w, b);
     end
@@ -66,23 +70,56 @@ module sfl_data_array_chk
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fill_hit))
   else $error("sfl_data_array: fill write of two banks");
 
-  // STALL REQUEST
+  // STALL REQUEST AND HELD WRITE
   logic [31:0] sub_bank_p4;
   logic [31:0] sub_bank_p7;
+  logic [31:0] sub_bank_held;
   logic        same_bank_p4_p7;
+  logic        same_bank_held_p7;
+  logic        read_p4;
 
   assign sub_bank_p4 = 32'(stage_p4_q.set) >> SubBankSetBits;
   assign sub_bank_p7 = 32'(stage_p7_set) >> SubBankSetBits;
+  assign sub_bank_held = 32'(held_set) >> SubBankSetBits;
   assign same_bank_p4_p7 = stage_p4_q.way == stage_p7_way && sub_bank_p4 == sub_bank_p7;
+  assign same_bank_held_p7 = held_way == stage_p7_way && sub_bank_held == sub_bank_p7;
+  assign read_p4 = read_hit_p4 != '0;
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   conflict_p4 == (stage_p4_q.valid && stage_p4_q.read_line && stage_p7_write &&
-                                   same_bank_p4_p7))
-  else $error("sfl_data_array: bank conflict differs from the P4 and P7 banks");
+                   read_p4 == (stage_p4_q.valid && stage_p4_q.read_line && !pipe_stall))
+  else $error("sfl_data_array: P4 read differs from its command and the stall");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   data_pipe_stall_req == (conflict_p4 || fill_starve))
-  else $error("sfl_data_array: stall request without a conflict or a starved fill");
+                   hold_p7 == (stage_p7_write && ((read_p4 && same_bank_p4_p7) ||
+                                                  (held_write && same_bank_held_p7))))
+  else $error("sfl_data_array: P7 write held without a read or held write of its bank");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   stage_p7_write |-> hold_p7 || write_hit_p7 != '0)
+  else $error("sfl_data_array: P7 write neither written nor held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) hold_p7 |=> held_write && held_set == $past(
+      stage_p7_set
+  ) && held_way == $past(
+      stage_p7_way
+  ))
+  else $error("sfl_data_array: held write is not the P7 write of the previous cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) held_write |-> write_hit_held != '0)
+  else $error("sfl_data_array: held write not written in its cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) held_write |-> pipe_stall)
+  else $error("sfl_data_array: held write without a stall");
+
+  // The read would see the line before the held write.
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(read_p4 && stage_p7_write && stage_p4_q.set == stage_p7_set &&
+                     stage_p4_q.way == stage_p7_way))
+  else $error("sfl_data_array: P4 read of the line P7 writes");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   data_pipe_stall_req == (held_write || fill_starve))
+  else $error("sfl_data_array: stall request without a held write or a starved fill");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(data_pipe_stall_req))
   else $error("sfl_data_array: unknown stall request");
@@ -143,6 +180,10 @@ bind sfl_data_array sfl_data_array_chk #(
     .stage_p7_way            (stage_p7_q.way),
     .read_hit_p4             (read_hit_p4),
     .write_hit_p7            (write_hit_p7),
+    .write_hit_held          (write_hit_held),
     .fill_hit                (fill_hit),
-    .conflict_p4             (conflict_p4)
+    .hold_p7                 (hold_p7),
+    .held_write              (held_q.write),
+    .held_set                (held_q.set),
+    .held_way                (held_q.way)
 );

@@ -88,6 +88,9 @@ module sfl_data_array
   line_t       line_p6_d;
   bank_write_t stage_p7_q;
   data_word_t  word_p7_q;
+  bank_write_t held_q;
+  bank_write_t held_d;
+  data_word_t  word_held_q;
   data_word_t  word_p6;
   err_event_t  err_event_q;
   err_event_t  err_event_d;
@@ -110,27 +113,50 @@ module sfl_data_array
   end
 
   // BANK CONFLICT AND FILL STALL
+  // A P4 read goes ahead of a P7 write to the same bank, and the write is held for one cycle,
+  // in which the pipeline stalls. The stall request then comes from flops only, because the
+  // tag pipeline spreads it over every stage. The set interlock keeps a younger operation of
+  // the same set at least two cycles behind the P7 write, so it reads the line after the held
+  // write.
   bank_t bank_p4;
   bank_t bank_p7;
+  bank_t bank_held;
   bank_t bank_fill;
-  logic  conflict_p4;
+  logic  hold_p7;
 
   assign bank_p4 = bank_of(stage_p4_q.set, stage_p4_q.way);
   assign bank_p7 = bank_of(stage_p7_q.set, stage_p7_q.way);
+  assign bank_held = bank_of(held_q.set, held_q.way);
   assign bank_fill = bank_of(mshr_data_fill.set, mshr_data_fill.way);
 
-  assign conflict_p4 = stage_p4_q.valid && stage_p4_q.read_line && stage_p7_q.write &&
-                       bank_p4 == bank_p7;
-  assign data_pipe_stall_req = conflict_p4 || fill_q.starve;
+  assign hold_p7 = stage_p7_q.write &&
+                       ((read_now_p4 && bank_p4 == bank_p7) || (held_q.write && bank_held == bank_p7));
+  assign data_pipe_stall_req = held_q.write || fill_q.starve;
+
+  always_comb begin
+    held_d.write = hold_p7;
+    held_d.set   = stage_p7_q.set;
+    held_d.way   = stage_p7_q.way;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= '0;
+    else if (hold_p7 || held_q.write) held_q <= held_d;
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_p7) word_held_q <= word_p7_q;
+  end
 
   // FILL PORT
-  // A stall keeps P4 off the banks but not P7, so the starvation stall is held
-  // until the fill is written. P7 is empty after at most three stall cycles.
+  // A stall keeps P4 off the banks but not P7 or the held write, so the starvation stall is
+  // held until the fill is written. Both are empty after at most four stall cycles.
   logic       fill_blocked;
   data_word_t fill_word;
 
   assign fill_blocked = (read_now_p4 && bank_p4 == bank_fill) ||
-                        (stage_p7_q.write && bank_p7 == bank_fill);
+                        (stage_p7_q.write && bank_p7 == bank_fill) ||
+                        (held_q.write && bank_held == bank_fill);
   assign data_mshr_fill_ready = mshr_data_fill.valid && !fill_blocked;
 
   always_comb begin
@@ -161,9 +187,11 @@ module sfl_data_array
   // WAY AND SUB-BANK RAMS
   bank_addr_t                          addr_p4;
   bank_addr_t                          addr_p7;
+  bank_addr_t                          addr_held;
   bank_addr_t                          addr_fill;
   logic       [Ways-1:0][SubBanks-1:0] read_hit_p4;
   logic       [Ways-1:0][SubBanks-1:0] write_hit_p7;
+  logic       [Ways-1:0][SubBanks-1:0] write_hit_held;
   logic       [Ways-1:0][SubBanks-1:0] fill_hit;
   logic       [Ways-1:0][SubBanks-1:0] bank_en;
   logic       [Ways-1:0][SubBanks-1:0] bank_we;
@@ -173,20 +201,26 @@ module sfl_data_array
 
   assign addr_p4   = bank_addr_t'(stage_p4_q.set);
   assign addr_p7   = bank_addr_t'(stage_p7_q.set);
+  assign addr_held = bank_addr_t'(held_q.set);
   assign addr_fill = bank_addr_t'(mshr_data_fill.set);
 
   for (genvar w = 0; w < Ways; w++) begin : g_way
     for (genvar s = 0; s < SubBanks; s++) begin : g_sub_bank
       localparam bank_t Bank = '{way: way_t'(w), sub_bank: sub_bank_t'(s)};
 
+      // The data selects leave out the late P4 read, which only takes the address.
       assign read_hit_p4[w][s] = read_now_p4 && bank_p4 == Bank;
-      assign write_hit_p7[w][s] = stage_p7_q.write && bank_p7 == Bank;
+      assign write_hit_held[w][s] = held_q.write && bank_held == Bank;
+      assign write_hit_p7[w][s] = stage_p7_q.write && !hold_p7 && bank_p7 == Bank;
       assign fill_hit[w][s] = data_mshr_fill_ready && bank_fill == Bank;
 
-      assign bank_en[w][s] = read_hit_p4[w][s] || write_hit_p7[w][s] || fill_hit[w][s];
-      assign bank_we[w][s] = write_hit_p7[w][s] || fill_hit[w][s];
-      assign bank_addr[w][s] = write_hit_p7[w][s] ? addr_p7 : fill_hit[w][s] ? addr_fill : addr_p4;
-      assign bank_wdata[w][s] = write_hit_p7[w][s] ? word_p7_q : fill_word;
+      assign bank_en[w][s] = read_hit_p4[w][s] || write_hit_p7[w][s] || write_hit_held[w][s] ||
+          fill_hit[w][s];
+      assign bank_we[w][s] = write_hit_p7[w][s] || write_hit_held[w][s] || fill_hit[w][s];
+      assign bank_addr[w][s] = write_hit_held[w][s] ? addr_held : write_hit_p7[w][s] ? addr_p7 :
+          fill_hit[w][s] ? addr_fill : addr_p4;
+      assign bank_wdata[w][s] = write_hit_held[w][s] ? word_held_q :
+          (stage_p7_q.write && bank_p7 == Bank) ? word_p7_q : fill_word;
 
       sfl_ram_1p #(
           .DEPTH(SubBankSets),

@@ -270,6 +270,7 @@ module tb_sfl_data_array;
   track_t      track_p5;
   track_t      track_p6;
   track_t      track_p7;
+  track_t      track_held;  // P7 write held behind a P4 read of its bank
 
   // FILL MODEL
   fill_write_t fill;
@@ -297,7 +298,8 @@ module tb_sfl_data_array;
   int          force_kind;
   int          force_pool;
   int          force_way;
-  int          directed_stall;  // expected stall request, or -1
+  int          directed_stall;  // expected stall request in the next cycle, or -1
+  int          directed_held;  // the same, in the cycle it is checked
   int          directed_ready;  // expected fill ready, or -1
 
   task automatic check(logic ok, string message);
@@ -312,6 +314,7 @@ module tb_sfl_data_array;
            (track_p5.valid && int'(track_p5.pool) == pool) ||
            (track_p6.valid && int'(track_p6.pool) == pool) ||
            (track_p7.valid && int'(track_p7.pool) == pool) ||
+           (track_held.valid && int'(track_held.pool) == pool) ||
            (fill.valid && fill_pool == pool);
   endfunction
 
@@ -527,6 +530,33 @@ module tb_sfl_data_array;
     count_stored++;
   endtask
 
+  // BANK ACCESS SERVICE
+  // The bank access functions are called from this one process only. Verilator inlines them
+  // into every call site of the tasks that use them, and a copy per call of cycle took GCC
+  // minutes to compile.
+  int   service_op;  // 1 check a stored line, 2 inject an error
+  int   service_pool;
+  int   service_way;
+  event service_go;
+  event service_done;
+
+  initial begin
+    forever begin
+      @(service_go);
+      if (service_op == 1) check_stored(service_pool, service_way);
+      else inject();
+      ->service_done;
+    end
+  end
+
+  task automatic bank_service(int op, int pool, int way);
+    service_op   = op;
+    service_pool = pool;
+    service_way  = way;
+    ->service_go;
+    @(service_done);
+  endtask
+
   // ONE CYCLE
   task automatic cycle(int command_rate, int fill_rate, int inject_rate, int stall_rate,
                        logic check_one);
@@ -544,8 +574,8 @@ module tb_sfl_data_array;
     #1;
 
     // every write of the last cycle has landed
-    if (check_one) check_stored(rand_below(PoolSets), rand_below(Ways));
-    if (rand_below(100) < inject_rate) inject();
+    if (check_one) bank_service(1, rand_below(PoolSets), rand_below(Ways));
+    if (rand_below(100) < inject_rate) bank_service(2, 0, 0);
 
     // INPUTS
     ingress_wdb_rdata = wdb_read_pending ? wdb_mem[wdb_read_index] : '{
@@ -554,12 +584,18 @@ module tb_sfl_data_array;
         poison: poison_t'(rand64())
     };
 
-    expect_stall_req = fill_starve || (track_p4.valid && track_p4.cmd.read_line &&
-                                       track_p7.write && same_bank(
-        track_p4.cmd.set, int'(track_p4.cmd.way), track_p7.cmd.set, int'(track_p7.cmd.way)));
+    expect_stall_req = fill_starve || track_held.valid;
     check(data_pipe_stall_req == expect_stall_req, $sformatf(
           "stall request %0b, expected %0b", data_pipe_stall_req, expect_stall_req));
-    if (data_pipe_stall_req && !fill_starve) count_conflict++;
+    if (track_held.valid) count_conflict++;
+    if (directed_held >= 0) begin
+      check(data_pipe_stall_req == directed_held[0], $sformatf(
+            "cycle after the directed pair: stall request %0b, expected %0b",
+            data_pipe_stall_req,
+            directed_held[0]
+            ));
+      directed_held = -1;
+    end
     if (fill_starve) count_starve++;
     if (track_p4.valid && track_p4.cmd.read_line && track_p7.write &&
         track_p4.cmd.way == track_p7.cmd.way &&
@@ -577,18 +613,9 @@ module tb_sfl_data_array;
           track_p4.valid && track_p4.cmd.read_line && track_p7.valid && track_p7.write &&
                 track_p4.cmd.way == track_p7.cmd.way && !fill_starve,
           "directed pair is not a P4 read and a P7 write of one way");
-      check(data_pipe_stall_req == directed_stall[0], $sformatf(
-            "directed pair sub-banks %0d and %0d: stall request %0b, expected %0b",
-            sub_bank_of(
-                track_p4.cmd.set
-            ),
-            sub_bank_of(
-                track_p7.cmd.set
-            ),
-            data_pipe_stall_req,
-            directed_stall[0]
-            ));
+      check(!data_pipe_stall_req, "directed pair met a stall request");
       count_directed++;
+      directed_held  = directed_stall;
       directed_stall = -1;
     end
 
@@ -705,7 +732,9 @@ module tb_sfl_data_array;
         !(track_p4.valid && track_p4.cmd.read_line && !pipe_stall &&
           same_bank(track_p4.cmd.set, int'(track_p4.cmd.way), fill.set, int'(fill.way))) &&
         !(track_p7.valid && track_p7.write &&
-          same_bank(track_p7.cmd.set, int'(track_p7.cmd.way), fill.set, int'(fill.way)));
+          same_bank(track_p7.cmd.set, int'(track_p7.cmd.way), fill.set, int'(fill.way))) &&
+        !(track_held.valid &&
+          same_bank(track_held.cmd.set, int'(track_held.cmd.way), fill.set, int'(fill.way)));
     check(data_mshr_fill_ready == expect_ready, $sformatf(
           "fill ready %0b, expected %0b", data_mshr_fill_ready, expect_ready));
     if (directed_ready >= 0) begin
@@ -739,6 +768,17 @@ module tb_sfl_data_array;
     end
 
     // ADVANCE
+    // A P7 write waits a cycle for a P4 read of its bank, or for a held write of its bank.
+    if (track_p7.valid && track_p7.write &&
+        ((track_p4.valid && track_p4.cmd.read_line && !pipe_stall &&
+          same_bank(track_p4.cmd.set, int'(track_p4.cmd.way), track_p7.cmd.set,
+                    int'(track_p7.cmd.way))) ||
+         (track_held.valid && same_bank(track_held.cmd.set, int'(track_held.cmd.way),
+                                        track_p7.cmd.set, int'(track_p7.cmd.way))))) begin
+      track_held = track_p7;
+    end else begin
+      track_held = '0;
+    end
     track_p7 = track_p6;
     track_p6 = track_p5;
     track_p5 = pipe_stall ? '0 : track_p4;
@@ -769,7 +809,8 @@ module tb_sfl_data_array;
         pool_set[read_pool]
     ));
 
-    while (track_p4.valid || track_p5.valid || track_p6.valid || track_p7.valid || fill.valid) begin
+    while (track_p4.valid || track_p5.valid || track_p6.valid || track_p7.valid ||
+           track_held.valid || fill.valid) begin
       cycle(0, 0, 0, 0, 1'b0);
     end
 
@@ -792,7 +833,9 @@ module tb_sfl_data_array;
     directed_stall = int'(same_sub_bank);
     directed_ready = 1;
     cycle(0, 0, 0, 0, 1'b0);
-    check(directed_stall < 0 && directed_ready < 0, "directed pair was not checked");
+    cycle(0, 0, 0, 0, 1'b0);
+    check(directed_stall < 0 && directed_held < 0 && directed_ready < 0,
+          "directed pair was not checked");
   endtask
 
   // MAIN
@@ -815,6 +858,7 @@ module tb_sfl_data_array;
     force_pool = 0;
     force_way = 0;
     directed_stall = -1;
+    directed_held = -1;
     directed_ready = -1;
     if (SubBanks != TbSubBanks) $fatal(1, "bank access is written for %0d sub-banks", TbSubBanks);
     for (int k = 0; k < Kinds; k++) count_cmd[k] = 0;
@@ -830,6 +874,7 @@ module tb_sfl_data_array;
     track_p5 = '0;
     track_p6 = '0;
     track_p7 = '0;
+    track_held = '0;
     fill = '0;
     fill_pool = 0;
     fill_wait = 0;
@@ -860,7 +905,7 @@ module tb_sfl_data_array;
     while (fill.valid) cycle(0, 0, 0, 0, 1'b0);
     @(posedge clk);
     #1;
-    for (int p = 0; p < PoolSets; p++) for (int w = 0; w < Ways; w++) check_stored(p, w);
+    for (int p = 0; p < PoolSets; p++) for (int w = 0; w < Ways; w++) bank_service(1, p, w);
 
     // RANDOM TRAFFIC WITH ERRORS
     for (int c = 0; c < RandomCycles; c++) begin
@@ -879,7 +924,7 @@ module tb_sfl_data_array;
     for (int c = 0; c < 40; c++) cycle(0, 0, 0, 0, 1'b0);
     @(posedge clk);
     #1;
-    for (int p = 0; p < PoolSets; p++) for (int w = 0; w < Ways; w++) check_stored(p, w);
+    for (int p = 0; p < PoolSets; p++) for (int w = 0; w < Ways; w++) bank_service(1, p, w);
 
     check(count_ce > 0 && count_ue > 0 && count_rewrite > 0, "errors were not exercised");
     check(count_ue_multiple > 0, "no line met an uncorrectable granule beside another error");
