@@ -242,6 +242,55 @@ which can optimize across unit boundaries, reported no failing path, so the
 table shows what unit-by-unit layout can close rather than the timing of the
 slice itself.
 
+The error record's side of its boundary takes 275.2 ps from ``err_events`` to
+a register, where it took 1,544.9 ps, and the unit's worst register-to-register
+path is 1,020.3 ps (``make budget-unit-sfl_err_rec PNR_SET_BITS=8``, the last
+figure read with OpenSTA ``report_checks`` on the same netlist). The events
+are registered before they are decoded and the correctable counts of the
+eight sources are added in a tree, so the status, record, counters and
+``slice_irq`` change one cycle later than before. The unit grows from 327 to
+688 um2 of cell area, most of it the 720 event flops.
+
+The hit-slot chain above (-574 ps) was measured before the stash and response
+unit registered its freed pulse, and the budgets have not been regenerated
+since. ``make budget-unit-sfl_stash_rsp PNR_SET_BITS=8`` gives 393.3 ps from a
+register to ``rsp_hit_slot_freed`` before the change and 113.6 ps after, and
+the 56.1 ps path from ``pipe_rsp_slot_release_p3`` through the unit is gone.
+The chain therefore ends at the release input, which takes 278.4 ps. The pulse
+comes one cycle later, which a retried entry still sees (Microarchitecture,
+Ordering and retry). The rest of the chain still meets the tag pipeline's
+other P3 outputs, as in the row below it.
+
+The stall request row (-533 ps) was also measured before the data array
+changed. A P7 write that meets a P4 read of its bank is now held for a cycle,
+and the stall is requested in that cycle from the held write's flop and the
+fill starvation flop (Microarchitecture, Stalls and bypasses).
+``make budget-unit-sfl_data_array PNR_SET_BITS=8`` gives 212.0 ps from a
+register to ``data_pipe_stall_req``, where it took 370.5 ps. The cost is 2%
+of cell area (104,903 to 107,015 um2), and the fill data input takes 801.1 ps
+(was 730.6), ``pipe_stall`` 743.9 ps (was 707.9) and ``data_mshr_fill_ready``
+353.2 ps (was 323.3), from the held write's place in the bank selects.
+
+The data array's side alone cannot close this boundary. In an earlier budget
+run, on the RTL before the latest tag pipeline changes, the tag pipeline
+passed the stall on to ``pipe_part_update_p3`` in 360 ps, into the victim and
+partition chain, and to ``pipe_err_event`` in 342 ps, which now meets a
+register. Once the first of these is cut, the binding path is ``pipe_stall``
+back into the data array, ingress and victim selector. In that run it left
+294 ps for the data array side (707 ps needed at ``pipe_stall``, less
+313.5 ps through the tag pipeline and 100 ps of route), which 212.0 ps fits
+and 370.5 ps did not. We note two further steps that were not taken:
+
+- A stall request flop of its own would save about 110 ps more. The held
+  write's flop also drives every bank select, and its buffer tree is on the
+  path.
+- ``pipe_stall`` also runs through the data array into the write-data buffer
+  read, and on through the ingress grant into the MSHR file and the AXI
+  master. The data array drops its buffer read in a stall cycle because the
+  ingress grants the fill engine only when the data path does not read. If
+  the ingress granted the fill engine on its own stall request,
+  ``pipe_stall`` would leave that chain. That is an ingress change.
+
 Gate-level simulation
 ---------------------
 
