@@ -380,7 +380,8 @@ These error rules still have no top-level case.
   are driven.
 
 Results of ``make -f dv/top/top.mk`` at seed 1 on the 2,048-set build. The
-cases have not been run on the 256-set build.
+same cases run by hand on a 256-set build (``TOP_DEFINES=+define+SFL_SET_BITS=8``)
+give the same results.
 
 .. list-table::
    :header-rows: 1
@@ -595,7 +596,8 @@ the same loaded machine, ``top/soak_1`` took 51.2 s of CPU time against 47.7 s
 before these changes.
 
 Extra seeds outside CI, ``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"``
-with 24 phases each, on the same harness:
+and then ``SOAK_SEEDS="105 106"``, with 24 phases each, on the same harness.
+Turnover is the number of fetches over the capacity of the cache in lines.
 
 .. list-table::
    :header-rows: 1
@@ -631,6 +633,18 @@ with 24 phases each, on the same harness:
      - 372,322
      - 5.19
      - 249
+   * - 105
+     - pass
+     - 1,160,906
+     - 388,777
+     - 5.29
+     - 216
+   * - 106
+     - pass
+     - 1,170,610
+     - 375,318
+     - 5.31
+     - 228
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
