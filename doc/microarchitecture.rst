@@ -168,8 +168,8 @@ write and its check bits, the valid and dirty masks, and the hit and
 maintenance ways. The victim reaches P3 one-hot. Each way's write select takes
 that way's own dirty bit against the write-back resources, so the victim's
 state is not reduced to one bit on the way to the write mask. The tag RAM write
-enable is raised before the victim is known, and a write whose mask is empty
-leaves the row as it was.
+enable is the OR of the way selects, so a miss that retries with no repair to
+make does not enable the RAM.
 
 Measured latency and throughput are given in the README.
 
@@ -205,7 +205,11 @@ The pipeline has exactly these.
   misses in different sets cannot both take the last line above a minimum.
   The partition controller precomputes the quota compares for every count
   the next update can produce, so the P3 update only selects among registered
-  results.
+  results. The dueling selectors are not forwarded. A P2 policy choice sees
+  them as they were before the P3 operation of the same cycle, which can only
+  matter with more than one request in flight, where the specification does
+  not fix the victim. This keeps the P3 miss decision off the path into the P2
+  rank keys.
 
 Ordering and retry
 ------------------
@@ -442,6 +446,13 @@ request in flight no update is ever dropped. Rotation clears every entry in
 one cycle, because a row not written since the last rotation reads as empty
 and is written whole on its first update.
 
+The row RAM has no check bits, so an upset can give two valid entries one time
+or one partial tag. S1 therefore takes the lowest expiring and the lowest
+matching entry (``x & -x`` on each vector), and each training update carries
+the index and age of one entry. The other expiring entry stays and ages past
+127, and an upset time can give a match of age 0 or an age above 127, which
+trains with the age mod 128. None of this reaches a response or a register.
+
 Dueling selectors are per partition, with 32 leader sets of each policy per
 partition chosen by the function in doc: Sweetfern-LLC slice interface,
 Policy of a request. A primary miss of any partition counts toward every
@@ -513,7 +524,10 @@ uncorrectable word makes the way invalid for hit and victim search. Only the
 lowest uncorrectable way of an operation is rewritten invalid, and if its raw
 valid bit was set the counter named by its raw partition field is
 decremented, saturating at zero. Other uncorrectable ways count as invalid and
-are handled by later accesses. An operation reports one tag error event. An
+are handled by later accesses. A miss may still take one of them as its victim
+first, and the install then decrements the counter named by that way's raw
+fields. P2 marks these ways with the valid lines (``way_counted``), so P3 takes
+the decrement through the same one-hot victim select as for a valid line. An operation reports one tag error event. An
 uncorrectable way takes precedence, and otherwise the event carries the number
 of corrected ways, capped at 8.
 
@@ -536,6 +550,13 @@ tracker entry and are recorded.
 Error events come from eight sources. When several recorded errors come in one
 cycle, the record takes the one from the lowest source and sets its overflow
 flag. Correctable counts of one cycle add.
+
+The error record registers all eight events before it decodes them, because
+several sources drive theirs late in the cycle (the tag pipeline's comes from
+the P3 decision). ``ERR_STATUS``, the record, the counters and ``slice_irq``
+therefore change two cycles after a source drives its event. A register write
+that clears one of them takes effect before the registered events of its cycle
+are applied, so no event is lost to a clear.
 
 RAMs
 ----

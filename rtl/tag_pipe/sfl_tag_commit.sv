@@ -29,7 +29,6 @@ module sfl_tag_commit
     output logic pipe_rsp_slot_release_p3,
     output err_event_t pipe_err_event,
     output tag_op_write_t commit_tag_write_p3,
-    output logic commit_tag_write_en_p3,  // the op may write a tag, before its victim is known
     output tag_repair_t commit_repair_p3,
     output repl_op_t commit_repl_op_p3,
     output way_mask_t commit_way_valid_p3,
@@ -75,7 +74,7 @@ module sfl_tag_commit
   way_t      victim_way;
   way_mask_t victim_onehot;
   logic      victim_alloc;
-  logic      victim_valid;
+  logic      victim_counted;
   logic      victim_dirty;
   tag_t      victim_tag;
   part_t     victim_part;
@@ -83,7 +82,7 @@ module sfl_tag_commit
   assign victim_way    = victim_pipe_result_p3.way;
   assign victim_onehot = victim_pipe_result_p3.way_onehot;
   assign victim_alloc  = victim_pipe_result_p3.found && !victim_pipe_result_p3.bypass;
-  assign victim_valid  = (victim_onehot & way_valid) != '0;
+  assign victim_counted = (victim_onehot & prep.way_counted) != '0;
   assign victim_dirty  = (victim_onehot & prep.way_dirty) != '0;
 
   always_comb begin
@@ -283,7 +282,7 @@ module sfl_tag_commit
             // INSTALL IN THE VICTIM WAY
             data_way = victim_way;
             occ_inc  = 1'b1;
-            occ_dec  = victim_valid;
+            occ_dec  = victim_counted;
             if (victim_dirty) begin
               wb_take = 1'b1;
               wb_addr = line_from_tag(victim_tag, s1.set);
@@ -555,8 +554,6 @@ module sfl_tag_commit
                                        (install_go ? install_onehot : '0);
     end
   end
-
-  assign commit_tag_write_en_p3 = commit_fire_p3 && (target_write || install_ready);
 
   // REPLACEMENT WRITE
   always_comb begin
