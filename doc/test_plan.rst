@@ -396,9 +396,10 @@ These error rules still have no top-level case.
   use up the write-data credits on purpose, so only flits that spent a credit
   are driven.
 
-Results of ``make -f dv/top/top.mk`` at seed 1 on the 2,048-set build. The
-same cases run by hand on a 256-set build (``TOP_DEFINES=+define+SFL_SET_BITS=8``)
-give the same results.
+Results at seed 1 on the 2,048-set build with the tag pipeline's fix. Before
+the fix the same cases were also run by hand on a 256-set build
+(``TOP_DEFINES=+define+SFL_SET_BITS=8``), with the same results as on the
+2,048-set build then.
 
 .. list-table::
    :header-rows: 1
@@ -408,12 +409,12 @@ give the same results.
      - Result
      - Notes
    * - ``top/err_tag_ue_masked_victim``
-     - fails
-     - in every round the response, the AXI traffic, the record and the
-       rewrite of both damaged words are as expected, but ``OCCUPANCY[3]``
-       stays at 15 while partition 3 holds one line fewer each round (14,
-       13, 12 and 11). Listed in ``dv/known_issues.txt`` until the tag
-       pipeline decrements the raw owner of a damaged victim.
+     - pass
+     - ``OCCUPANCY[3]`` falls to 14, 13, 12 and 11 over the four rounds, with
+       the tag pipeline's decrement of a damaged victim's raw owner. Before
+       that fix the response, the AXI traffic, the record and the rewrite of
+       both damaged words were as expected, but ``OCCUPANCY[3]`` stayed at
+       15 in every round.
    * - ``top/err_axi_targets_under_load``
      - pass
      - 61 directed responses compared exactly beside about 6,300 requests
