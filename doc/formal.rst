@@ -373,7 +373,8 @@ The concurrent assertions run in the unit testbenches with Verilator through
      - ``sfl_age_matrix_rank_chk``
    * - ``tb_sfl_ingress_order.f``
      - ``sfl_ingress_order_chk``, ``sfl_credit_return_chk``,
-       ``sfl_age_matrix_rank_chk``, ``sfl_fifo_order_chk``
+       ``sfl_age_matrix_rank_chk``, ``sfl_fifo_order_chk``,
+       ``sfl_req_table_wait_chk``
    * - ``tb_sfl_ingress_issue_progress.f``
      - ``sfl_ingress_issue_progress_chk``
    * - ``tb_sfl_mshr_table.f``
@@ -388,7 +389,17 @@ The concurrent assertions run in the unit testbenches with Verilator through
      - ``sfl_maint_drain_chk``
 
 The set interlock is also asserted in ``sfl_ingress_chk``, which the ingress
-testbench binds on its own. The MSHR pair compare runs over every pair of
+testbench binds on its own.
+
+``sfl_req_table_wait_chk`` runs in simulation only. It keeps its own record
+of every entry's retry sleep, write data and older entries of its line, and
+asserts that an entry is ready exactly when initialization is done and the
+entry is live, not in flight, holds its write data, is not asleep, has no
+older live entry of its line, shares its set with no other entry in flight
+and is not held by the maintenance set compare of the previous cycle. An
+entry sleeps from a retry whose named event did not come in the outcome cycle
+until the first cycle that event comes. The ingress testbench, which retries
+about 30% of its outcomes with every wait kind, passes with it bound. The MSHR pair compare runs over every pair of
 entries in simulation and over one free pair, fixed from the first cycle, in
 the proof.
 
@@ -408,7 +419,12 @@ Not proved
   clean. The cut leaves tag RAM contents free, so this is checked only in
   simulation by ``sfl_slice_own_chk``.
 * That a retried entry is issued again. The starvation hold is proved in the
-  pipe, and the issue bound holds only while the entry is ready, so an entry
-  whose wait event never comes is not covered.
+  pipe, and the issue bound holds only while the entry is ready. The rule that
+  a retried entry sleeps only until its event and is then ready unless an
+  order rule holds it is checked in simulation (``sfl_req_table_wait_chk``).
+  A 1-induction of that rule on ``sfl_req_table`` alone, watching one entry,
+  was left undecided after 3 minutes of solver CPU (40 minutes on the loaded
+  host), so it is not part of ``make formal``. That the named event comes, and
+  that the order rules release the entry, are not proved either.
 * Write-data pairing in ingress (the k-th flit with the k-th write), the fill
   engine walk order, and the response unit queues.

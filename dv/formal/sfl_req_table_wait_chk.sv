@@ -1,0 +1,163 @@
+// Retry sleep and readiness of request-table entries against shadow records.
+// The checker watches whole port structs and reads only some fields.
+// verilator lint_off UNUSEDSIGNAL
+module sfl_req_table_wait_chk
+  import sfl_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          maint_ingress_init_done,
+    input logic                          ingress_table_accept,
+    input mesh_req_t                     ingress_table_req,
+    input logic                          ingress_table_accept_data,
+    input req_index_t                    table_ingress_accept_index,
+    input logic                          ingress_table_pair,
+    input req_index_t                    ingress_table_pair_entry,
+    input logic         [ReqEntries-1:0] lock_table_block_next,
+    input logic         [ReqEntries-1:0] table_issue_ready,
+    input logic         [ReqEntries-1:0] table_issue_valid,
+    input logic         [ReqEntries-1:0] table_lock_in_flight_next,
+    input set_t         [ReqEntries-1:0] table_lock_set,
+    input req_outcome_t                  pipe_ingress_outcome_p3,
+    input wake_t                         wake
+);
+
+  localparam int unsigned N = ReqEntries;
+
+  typedef struct packed {
+    logic       asleep;      // retried, named event not yet seen
+    wait_kind_e wait_kind;
+    logic [5:0] wait_index;
+    logic       has_data;    // no write of the entry waits for its flit
+  } wait_t;
+
+  typedef struct packed {
+    logic         init_done;
+    logic [N-1:0] block;      // maintenance set compare of the previous cycle
+    logic [N-1:0] in_flight;
+  } view_t;
+
+  wait_t [N-1:0] wait_q;
+  wait_t [N-1:0] wait_d;
+  logic [N-1:0][N-1:0] older_q;  // older_q[i][j]: entry j held the line of entry i when i arrived
+  logic [N-1:0][N-1:0] older_d;
+  line_addr_t [N-1:0] addr_q;
+  view_t view_q;
+  logic [N-1:0] accept_onehot;
+  logic [N-1:0] outcome_onehot;
+  logic [N-1:0] done_onehot;
+  logic [N-1:0] pair_onehot;
+  logic [N-1:0] set_busy;
+  logic [N-1:0] expect_ready;
+
+  function automatic logic event_seen(wait_kind_e kind, logic [5:0] index, wake_t events);
+    unique case (kind)
+      WAIT_MSHR:     return events.mshr_freed[index];
+      WAIT_TRACKER:  return events.tracker_freed[index];
+      WAIT_ANY_MSHR: return events.any_mshr_free;
+      WAIT_ANY_WB:   return events.any_wb_free;
+      WAIT_HIT_SLOT: return events.hit_slot_freed;
+      default:       return 1'b1;
+    endcase
+  endfunction
+
+  assign accept_onehot = ingress_table_accept ? (N'(1) << table_ingress_accept_index) : '0;
+  assign outcome_onehot = pipe_ingress_outcome_p3.valid ? (N'(1) << pipe_ingress_outcome_p3.entry) : '0;
+  assign done_onehot = pipe_ingress_outcome_p3.outcome.retry ? '0 : outcome_onehot;
+  assign pair_onehot = ingress_table_pair ? (N'(1) << ingress_table_pair_entry) : '0;
+
+  // SHADOW WAITS
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      wait_d[i] = wait_q[i];
+      if (accept_onehot[i]) begin
+        wait_d[i].asleep   = 1'b0;
+        wait_d[i].has_data = !ingress_table_req.has_data || ingress_table_accept_data;
+      end else begin
+        if (pair_onehot[i]) wait_d[i].has_data = 1'b1;
+        if (outcome_onehot[i] && pipe_ingress_outcome_p3.outcome.retry) begin
+          wait_d[i].asleep = !event_seen(
+            pipe_ingress_outcome_p3.outcome.wait_kind,
+            pipe_ingress_outcome_p3.outcome.wait_index,
+            wake
+          );
+          wait_d[i].wait_kind = pipe_ingress_outcome_p3.outcome.wait_kind;
+          wait_d[i].wait_index = pipe_ingress_outcome_p3.outcome.wait_index;
+        end else if (wait_q[i].asleep && event_seen(
+                wait_q[i].wait_kind, wait_q[i].wait_index, wake
+            )) begin
+          wait_d[i].asleep = 1'b0;
+        end
+      end
+      for (int j = 0; j < N; j++) begin
+        if (accept_onehot[i]) begin
+          older_d[i][j] = table_issue_valid[j] && !done_onehot[j] && addr_q[j] == ingress_table_req.addr;
+        end else begin
+          older_d[i][j] = older_q[i][j] && !done_onehot[j];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q  <= '0;
+      older_q <= '0;
+      view_q  <= '0;
+    end else begin
+      wait_q <= wait_d;
+      older_q <= older_d;
+      view_q.init_done <= maint_ingress_init_done;
+      view_q.block <= lock_table_block_next;
+      view_q.in_flight <= table_lock_in_flight_next;
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_addr
+    always_ff @(posedge clk) begin
+      if (accept_onehot[i]) addr_q[i] <= ingress_table_req.addr;
+    end
+  end
+
+  // EXPECTED READY VECTOR
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      set_busy[i] = 1'b0;
+      for (int j = 0; j < N; j++) begin
+        if (j != i && view_q.in_flight[j] && table_issue_valid[j] &&
+            table_lock_set[j] == table_lock_set[i])
+          set_busy[i] = 1'b1;
+      end
+      expect_ready[i] = view_q.init_done && table_issue_valid[i] && !view_q.in_flight[i] &&
+          wait_q[i].has_data && !wait_q[i].asleep && older_q[i] == '0 && !set_busy[i] &&
+          !view_q.block[i];
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (table_issue_ready & ~expect_ready) == '0)
+  else $error("sfl_req_table: entry ready while asleep, in flight or held by an order rule");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (expect_ready & ~table_issue_ready) == '0)
+  else $error("sfl_req_table: entry not ready although its event came and no order rule holds it");
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
+
+bind sfl_req_table sfl_req_table_wait_chk u_sfl_req_table_wait_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .maint_ingress_init_done   (maint_ingress_init_done),
+    .ingress_table_accept      (ingress_table_accept),
+    .ingress_table_req         (ingress_table_req),
+    .ingress_table_accept_data (ingress_table_accept_data),
+    .table_ingress_accept_index(table_ingress_accept_index),
+    .ingress_table_pair        (ingress_table_pair),
+    .ingress_table_pair_entry  (ingress_table_pair_entry),
+    .lock_table_block_next     (lock_table_block_next),
+    .table_issue_ready         (table_issue_ready),
+    .table_issue_valid         (table_issue_valid),
+    .table_lock_in_flight_next (table_lock_in_flight_next),
+    .table_lock_set            (table_lock_set),
+    .pipe_ingress_outcome_p3   (pipe_ingress_outcome_p3),
+    .wake                      (wake)
+);
