@@ -517,7 +517,8 @@ uncorrectable word makes the way invalid for hit and victim search. Only the
 lowest uncorrectable way of an operation is rewritten invalid, and if its raw
 valid bit was set the counter named by its raw partition field is
 decremented, saturating at zero. Other uncorrectable ways count as invalid and
-are handled by later accesses. A miss may still take one of them as its victim
+are handled by later accesses. P2 picks the way to repair and the fields of the
+record, so P3 only gates them. A miss may still take one of them as its victim
 first, and the install then decrements the counter named by that way's raw
 fields. P2 marks these ways with the valid lines (``way_counted``), so P3 takes
 the decrement through the same one-hot victim select as for a valid line. An operation reports one tag error event. An

@@ -360,55 +360,38 @@ module sfl_tag_commit
   end
 
   // ECC REPAIR AND ERROR EVENT
-  logic      ue_any;
-  way_t      ue_way;
+  tag_err_prep_t err;
   // verilator lint_off UNUSEDSIGNAL
-  tag_word_t ue_word;
+  tag_word_t     ue_word;
   // verilator lint_on UNUSEDSIGNAL
-  logic      ce_any;
-  way_t      ce_way;
 
-  assign ue_any  = s2.ue != '0;
-  assign ue_way  = lowest_way(s2.ue);
-  assign ue_word = s2.word[ue_way];
-  assign ce_any  = s2.ce != '0;
-  assign ce_way  = lowest_way(s2.ce);
-
-  // CORRECTED WORDS AND FURTHER ERRORS
-  ce_count_t ce_count;
-  logic      ue_more;
-
-  always_comb begin
-    ce_count = '0;
-    for (int w = 0; w < Ways; w++) ce_count += ce_count_t'(s2.ce[w]);
-  end
-
-  assign ue_more = (s2.ue & (s2.ue - 1'b1)) != '0;
+  assign err = prep.err;
+  assign ue_word = err.ue_word;
 
   always_comb begin
     commit_repair_p3.correct = commit_fire_p3 ? s2.ce : '0;
-    commit_repair_p3.drop_valid = commit_fire_p3 && ue_any;
-    commit_repair_p3.drop_way = ue_way;
+    commit_repair_p3.drop_valid = commit_fire_p3 && err.ue_any;
+    commit_repair_p3.drop_way = err.ue_way;
   end
 
   always_comb begin
     pipe_err_event = '0;
     pipe_err_event.set = err_index_t'(s1.set);
-    if (ue_any) begin
+    if (err.ue_any) begin
       pipe_err_event.valid = commit_fire_p3;
       pipe_err_event.kind = ERR_TAG_UE;
       pipe_err_event.addr = line_from_tag(ue_word.tag, s1.set);
-      pipe_err_event.way = ue_way;
+      pipe_err_event.way = err.ue_way;
       pipe_err_event.dirty_loss = ue_word.valid || ue_word.dirty;
       pipe_err_event.occ_suspect = ue_word.valid;
-      pipe_err_event.ce_count = ce_count;
-      pipe_err_event.multiple = ue_more || ce_any;
-    end else if (ce_any) begin
+      pipe_err_event.ce_count = err.ce_count;
+      pipe_err_event.multiple = err.ue_more || err.ce_any;
+    end else if (err.ce_any) begin
       pipe_err_event.valid    = commit_fire_p3;
       pipe_err_event.kind     = ERR_TAG_CE;
-      pipe_err_event.addr     = line_from_tag(s2.word[ce_way].tag, s1.set);
-      pipe_err_event.way      = ce_way;
-      pipe_err_event.ce_count = ce_count;
+      pipe_err_event.addr     = line_from_tag(err.ce_tag, s1.set);
+      pipe_err_event.way      = err.ce_way;
+      pipe_err_event.ce_count = err.ce_count;
     end else begin
       pipe_err_event.valid  = commit_fire_p3 && opcode_error;
       pipe_err_event.kind   = ERR_MESH_OPCODE;
@@ -509,7 +492,7 @@ module sfl_tag_commit
     pipe_part_update_p3.inc_part = s2.part;
     pipe_part_update_p3.dec_valid = commit_fire_p3 && occ_dec;
     pipe_part_update_p3.dec_part = occ_dec_part;
-    pipe_part_update_p3.dec2_valid = commit_fire_p3 && ue_any && ue_word.valid;
+    pipe_part_update_p3.dec2_valid = commit_fire_p3 && err.ue_any && ue_word.valid;
     pipe_part_update_p3.dec2_part = ue_word.partition;
     pipe_part_update_p3.miss_valid = commit_fire_p3 && miss;
     pipe_part_update_p3.miss_part = s2.part;

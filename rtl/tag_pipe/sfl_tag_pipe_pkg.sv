@@ -51,19 +51,32 @@ package sfl_tag_pipe_pkg;
     repl_row_t       repl;
   } stage_p2_t;
 
+  // TAG ERRORS OF THE OP
+  typedef struct packed {
+    logic      ue_any;
+    logic      ue_more;   // a second uncorrectable way
+    way_t      ue_way;    // lowest uncorrectable way, the one repaired
+    tag_word_t ue_word;   // its raw word
+    logic      ce_any;
+    way_t      ce_way;    // lowest corrected way
+    tag_t      ce_tag;
+    ce_count_t ce_count;
+  } tag_err_prep_t;
+
   // P3 COMMIT INPUTS WORKED OUT IN P2
   typedef struct packed {
-    way_mask_t way_valid;     // valid after ECC
-    way_mask_t way_dirty;     // valid and dirty
-    way_mask_t way_counted;   // lines an occupancy still counts, by raw fields if uncorrectable
-    logic      hit;
-    way_t      hit_way;       // lowest matching way
-    way_mask_t hit_onehot;
-    way_t      maint_way;     // the way a maintenance op works on
-    way_mask_t maint_onehot;
-    logic      hit_write;     // a hit that changes its tag word
-    logic      join_write;    // a write joining an MSHR whose line is resident
-    tag_code_t op_code;       // the word the op writes, with its check bits
+    way_mask_t     way_valid;     // valid after ECC
+    way_mask_t     way_dirty;     // valid and dirty
+    way_mask_t     way_counted;   // lines an occupancy still counts, by raw fields if uncorrectable
+    logic          hit;
+    way_t          hit_way;       // lowest matching way
+    way_mask_t     hit_onehot;
+    way_t          maint_way;     // the way a maintenance op works on
+    way_mask_t     maint_onehot;
+    logic          hit_write;     // a hit that changes its tag word
+    logic          join_write;    // a write joining an MSHR whose line is resident
+    tag_code_t     op_code;       // the word the op writes, with its check bits
+    tag_err_prep_t err;
   } commit_prep_t;
 
   // P3 STAGE

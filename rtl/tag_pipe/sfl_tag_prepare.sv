@@ -115,6 +115,23 @@ module sfl_tag_prepare
       .check (op_check)
   );
 
+  // TAG ERRORS
+  // The repaired way and the error record are picked here, so that the counter update and the
+  // error event of P3 leave from registers.
+  tag_err_prep_t err;
+
+  always_comb begin
+    err = '0;
+    err.ue_any = stage_p2.ue != '0;
+    err.ue_more = (stage_p2.ue & (stage_p2.ue - 1'b1)) != '0;
+    err.ue_way = lowest_way(stage_p2.ue);
+    err.ue_word = stage_p2.word[err.ue_way];
+    err.ce_any = stage_p2.ce != '0;
+    err.ce_way = lowest_way(stage_p2.ce);
+    err.ce_tag = stage_p2.word[err.ce_way].tag;
+    for (int w = 0; w < Ways; w++) err.ce_count += ce_count_t'(stage_p2.ce[w]);
+  end
+
   // RESULT
   always_comb begin
     prepare_commit_p2.way_valid = way_valid;
@@ -129,6 +146,7 @@ module sfl_tag_prepare
     prepare_commit_p2.join_write = hit && is_write;
     prepare_commit_p2.op_code.word = op_word;
     prepare_commit_p2.op_code.check = op_check;
+    prepare_commit_p2.err = err;
   end
 
 endmodule
