@@ -132,7 +132,9 @@ gets at least every other slot while it has work.
    * - P1
      - 16 tag words come out, SECDED check and tag compare (``sfl_tag_ecc``),
        MSHR line and set CAMs, write tracker CAM, stash override, predictor row
-       read by group and folded signature
+       read by group and folded signature. A set and way operation looks up
+       the MSHR that reserves its way, so the lookup does not wait for the tag
+       RAM.
    * - P2
      - policy and leader set (``sfl_tag_resolve``), predictor row decoded,
        eligibility classes from the forwarded quota flags and the pairwise rank

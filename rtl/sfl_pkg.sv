@@ -548,6 +548,15 @@ package sfl_pkg;
     set_t       set;
   } lookup_t;
 
+  // A set and way operation finds the MSHR that reserves its way, not the line the way holds
+  typedef struct packed {
+    logic       valid;
+    logic       by_way;
+    way_t       way;
+    line_addr_t addr;
+    set_t       set;
+  } mshr_lookup_req_t;
+
   typedef struct packed {
     mshr_index_t index;
     line_addr_t  addr;

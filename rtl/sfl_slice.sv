@@ -148,7 +148,7 @@ module sfl_slice
   logic                                                      pipe_rsp_slot_reserve_p0;
   logic                                                      pipe_rsp_slot_release_p3;
   logic                                                      rsp_pipe_slot_available;
-  lookup_t                                                   pipe_mshr_lookup_p1;
+  mshr_lookup_req_t                                          pipe_mshr_lookup_p1;
   mshr_lookup_t                                              mshr_pipe_lookup_p1;
   mshr_check_t                                               pipe_mshr_check_p3;
   logic                                                      mshr_pipe_join_ok_p3;

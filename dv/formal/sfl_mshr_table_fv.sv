@@ -4,7 +4,7 @@ module sfl_mshr_table_fv
   import sfl_mshr_pkg::*;
 (
     input logic        clk,
-    input lookup_t     pipe_mshr_lookup_p1,
+    input mshr_lookup_req_t pipe_mshr_lookup_p1,
     input mshr_check_t pipe_mshr_check_p3,
     input mshr_cmd_t   pipe_mshr_cmd_p3,
     input mshr_event_t fill_table_head_f0,

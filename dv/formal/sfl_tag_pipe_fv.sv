@@ -39,7 +39,7 @@ module sfl_tag_pipe_fv
   part_t                                  pipe_rsp_partition_p1;
   logic                                   pipe_rsp_slot_reserve_p0;
   logic                                   pipe_rsp_slot_release_p3;
-  lookup_t                                pipe_mshr_lookup_p1;
+  mshr_lookup_req_t                       pipe_mshr_lookup_p1;
   mshr_check_t                            pipe_mshr_check_p3;
   mshr_cmd_t                              pipe_mshr_cmd_p3;
   lookup_t                                pipe_wbb_lookup_p1;
@@ -125,10 +125,10 @@ module sfl_tag_pipe_fv
 
   // MSHR TABLE
   // A lookup of the watched line hits while an MSHR holds it. An MSHR holds its line until the
-  // cycle after its freed pulse.
+  // cycle after its freed pulse. A lookup by set and way is left free.
   always_comb
-    assume (!(pipe_mshr_lookup_p1.valid && pipe_mshr_lookup_p1.addr == watch && mshr_held != '0) ||
-      mshr_pipe_lookup_p1.hit);
+    assume (!(pipe_mshr_lookup_p1.valid && !pipe_mshr_lookup_p1.by_way &&
+              pipe_mshr_lookup_p1.addr == watch && mshr_held != '0) || mshr_pipe_lookup_p1.hit);
 
   // WRITE TRACKER
   // A tracker entry holds its line until its B response, and the freed pulse comes a cycle after

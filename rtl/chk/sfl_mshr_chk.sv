@@ -5,34 +5,34 @@ module sfl_mshr_chk
   import sfl_pkg::*;
   import sfl_mshr_pkg::*;
 (
-    input logic                       clk,
-    input logic                       rst_n,
-    input lookup_t                    pipe_mshr_lookup_p1,
-    input mshr_lookup_t               mshr_pipe_lookup_p1,
-    input mshr_check_t                pipe_mshr_check_p3,
-    input logic                       mshr_pipe_join_ok_p3,
-    input mshr_cmd_t                  pipe_mshr_cmd_p3,
-    input mshr_index_t                mshr_pipe_free_index,
-    input logic          [MshrBits:0] mshr_pipe_free_count,
-    input logic                       mshr_axi_read_req_valid,
-    input axi_read_req_t              mshr_axi_read_req,
-    input logic                       axi_mshr_read_req_ready,
-    input logic                       axi_mshr_read_rsp_valid,
-    input axi_read_rsp_t              axi_mshr_read_rsp,
-    input logic                       mshr_axi_read_rsp_ready,
-    input wdb_ref_t                   mshr_ingress_wdb_read,
-    input logic                       ingress_mshr_wdb_grant,
-    input wdb_ref_t                   mshr_ingress_wdb_free,
-    input fill_write_t                mshr_data_fill,
-    input logic                       data_mshr_fill_ready,
-    input logic                       mshr_rsp_fill_push_valid,
-    input logic                       rsp_mshr_fill_freed,
-    input logic          [ Mshrs-1:0] mshr_freed,
-    input logic                       mshr_any_free,
-    input mshr_entry_t   [ Mshrs-1:0] table_fill_entries,
-    input mshr_event_t                fill_table_claim_f0,
-    input mshr_event_t                fill_table_write_f3,
-    input mshr_event_t                fill_table_release_f5
+    input logic                          clk,
+    input logic                          rst_n,
+    input mshr_lookup_req_t              pipe_mshr_lookup_p1,
+    input mshr_lookup_t                  mshr_pipe_lookup_p1,
+    input mshr_check_t                   pipe_mshr_check_p3,
+    input logic                          mshr_pipe_join_ok_p3,
+    input mshr_cmd_t                     pipe_mshr_cmd_p3,
+    input mshr_index_t                   mshr_pipe_free_index,
+    input logic             [MshrBits:0] mshr_pipe_free_count,
+    input logic                          mshr_axi_read_req_valid,
+    input axi_read_req_t                 mshr_axi_read_req,
+    input logic                          axi_mshr_read_req_ready,
+    input logic                          axi_mshr_read_rsp_valid,
+    input axi_read_rsp_t                 axi_mshr_read_rsp,
+    input logic                          mshr_axi_read_rsp_ready,
+    input wdb_ref_t                      mshr_ingress_wdb_read,
+    input logic                          ingress_mshr_wdb_grant,
+    input wdb_ref_t                      mshr_ingress_wdb_free,
+    input fill_write_t                   mshr_data_fill,
+    input logic                          data_mshr_fill_ready,
+    input logic                          mshr_rsp_fill_push_valid,
+    input logic                          rsp_mshr_fill_freed,
+    input logic             [ Mshrs-1:0] mshr_freed,
+    input logic                          mshr_any_free,
+    input mshr_entry_t      [ Mshrs-1:0] table_fill_entries,
+    input mshr_event_t                   fill_table_claim_f0,
+    input mshr_event_t                   fill_table_write_f3,
+    input mshr_event_t                   fill_table_release_f5
 );
 
   localparam int unsigned PushCountBits = $clog2(FillRspEntries + 2);
@@ -42,6 +42,7 @@ module sfl_mshr_chk
   logic [Mshrs-1:0] line_match;
   logic [Mshrs-1:0] cmd_line_match;
   logic [Mshrs-1:0] cmd_way_match;
+  logic [Mshrs-1:0] lookup_way_match;
   logic [MshrBits:0] idle_count;
   mshr_entry_t check_entry;
   mshr_entry_t cmd_entry;
@@ -52,6 +53,9 @@ module sfl_mshr_chk
     assign entry_live[i] = table_fill_entries[i].state != MSHR_IDLE;
     assign line_match[i] = entry_live[i] && table_fill_entries[i].addr == pipe_mshr_lookup_p1.addr;
     assign cmd_line_match[i] = entry_live[i] && table_fill_entries[i].addr == pipe_mshr_cmd_p3.addr;
+    assign lookup_way_match[i] = entry_live[i] && !table_fill_entries[i].bypass &&
+        table_fill_entries[i].set == pipe_mshr_lookup_p1.set &&
+        table_fill_entries[i].way == pipe_mshr_lookup_p1.way;
     assign cmd_way_match[i] = entry_live[i] && !table_fill_entries[i].bypass &&
         table_fill_entries[i].set == pipe_mshr_cmd_p3.set &&
         table_fill_entries[i].way == pipe_mshr_cmd_p3.way;
@@ -138,6 +142,9 @@ module sfl_mshr_chk
   // CAMS AND FREE LIST
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(line_match))
   else $error("sfl_mshr: two entries hold one line");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_way_match))
+  else $error("sfl_mshr: two entries reserve one way");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       !pipe_mshr_lookup_p1.valid |-> !mshr_pipe_lookup_p1.hit &&

@@ -3,21 +3,21 @@ module sfl_mshr_table
   import sfl_pkg::*;
   import sfl_mshr_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  lookup_t                   pipe_mshr_lookup_p1,
-    output mshr_lookup_t              mshr_pipe_lookup_p1,
-    input  mshr_check_t               pipe_mshr_check_p3,
-    output logic                      mshr_pipe_join_ok_p3,
-    input  mshr_cmd_t                 pipe_mshr_cmd_p3,
-    output mshr_index_t               mshr_pipe_free_index,
-    output logic         [MshrBits:0] mshr_pipe_free_count,
-    output logic                      mshr_any_free,
-    input  mshr_event_t               fill_table_head_f0,
-    input  mshr_event_t               fill_table_claim_f0,
-    input  mshr_event_t               fill_table_write_f3,
-    input  mshr_event_t               fill_table_release_f5,
-    output mshr_entry_t  [ Mshrs-1:0] table_fill_entries
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  mshr_lookup_req_t              pipe_mshr_lookup_p1,
+    output mshr_lookup_t                  mshr_pipe_lookup_p1,
+    input  mshr_check_t                   pipe_mshr_check_p3,
+    output logic                          mshr_pipe_join_ok_p3,
+    input  mshr_cmd_t                     pipe_mshr_cmd_p3,
+    output mshr_index_t                   mshr_pipe_free_index,
+    output logic             [MshrBits:0] mshr_pipe_free_count,
+    output logic                          mshr_any_free,
+    input  mshr_event_t                   fill_table_head_f0,
+    input  mshr_event_t                   fill_table_claim_f0,
+    input  mshr_event_t                   fill_table_write_f3,
+    input  mshr_event_t                   fill_table_release_f5,
+    output mshr_entry_t      [ Mshrs-1:0] table_fill_entries
 );
 
   typedef struct packed {
@@ -33,6 +33,7 @@ module sfl_mshr_table
   logic          [Mshrs-1:0] entry_idle;
   logic          [Mshrs-1:0] lookup_addr_match;
   logic          [Mshrs-1:0] lookup_set_match;
+  logic          [Mshrs-1:0] lookup_hit_match;
   mshr_state_e               check_state;
   line_addr_t                check_addr;
   target_count_t             check_targets;
@@ -111,17 +112,22 @@ module sfl_mshr_table
   assign mshr_any_free = |entry_idle;
 
   // ADDRESS AND SET CAMS
+  // A way is reserved by one MSHR at most, and while it is, it holds that MSHR's line. A lookup
+  // by set and way therefore finds the same entry as one by the line in the way, without the
+  // tag RAM read on the path.
   for (genvar i = 0; i < Mshrs; i++) begin : g_cam
     assign lookup_addr_match[i] = !entry_idle[i] && entry_q[i].addr == pipe_mshr_lookup_p1.addr;
     assign lookup_set_match[i] = !entry_idle[i] && !entry_q[i].bypass &&
         entry_q[i].set == pipe_mshr_lookup_p1.set;
+    assign lookup_hit_match[i] = pipe_mshr_lookup_p1.by_way ?
+        (lookup_set_match[i] && entry_q[i].way == pipe_mshr_lookup_p1.way) : lookup_addr_match[i];
   end
 
   always_comb begin
     mshr_pipe_lookup_p1 = '0;
-    mshr_pipe_lookup_p1.hit = pipe_mshr_lookup_p1.valid && |lookup_addr_match;
+    mshr_pipe_lookup_p1.hit = pipe_mshr_lookup_p1.valid && |lookup_hit_match;
     for (int unsigned i = 0; i < Mshrs; i++) begin
-      if (lookup_addr_match[i]) mshr_pipe_lookup_p1.index |= MshrBits'(i);
+      if (lookup_hit_match[i]) mshr_pipe_lookup_p1.index |= MshrBits'(i);
       if (pipe_mshr_lookup_p1.valid && lookup_set_match[i]) begin
         mshr_pipe_lookup_p1.reserved_ways[entry_q[i].way] = 1'b1;
       end

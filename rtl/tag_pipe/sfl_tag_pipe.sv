@@ -35,13 +35,13 @@ module sfl_tag_pipe
     input  logic                   rsp_pipe_slot_available,
 
     // MSHRS
-    output lookup_t                   pipe_mshr_lookup_p1,
-    input  mshr_lookup_t              mshr_pipe_lookup_p1,
-    output mshr_check_t               pipe_mshr_check_p3,
-    input  logic                      mshr_pipe_join_ok_p3,
-    output mshr_cmd_t                 pipe_mshr_cmd_p3,
-    input  mshr_index_t               mshr_pipe_free_index,
-    input  logic         [MshrBits:0] mshr_pipe_free_count,
+    output mshr_lookup_req_t              pipe_mshr_lookup_p1,
+    input  mshr_lookup_t                  mshr_pipe_lookup_p1,
+    output mshr_check_t                   pipe_mshr_check_p3,
+    input  logic                          mshr_pipe_join_ok_p3,
+    output mshr_cmd_t                     pipe_mshr_cmd_p3,
+    input  mshr_index_t                   mshr_pipe_free_index,
+    input  logic             [MshrBits:0] mshr_pipe_free_count,
 
     // WRITE-BACK BUFFER AND TRACKER
     output lookup_t         pipe_wbb_lookup_p1,
@@ -164,7 +164,6 @@ module sfl_tag_pipe
   way_mask_t  ce_p1;
   way_mask_t  ue_p1;
   way_mask_t  match_p1;
-  line_addr_t maint_lookup_addr_p1;
   part_t      part_p1;
   stage_p2_t  stage_p2_d;
   stage_p2_t  stage_p2_q;
@@ -184,15 +183,12 @@ module sfl_tag_pipe
       .ecc_match_p1     (match_p1)
   );
 
-  // set and way operations look up the line held in their way
-  assign maint_lookup_addr_p1 = (op_p1.maint.kind == MOP_ADDR) ? op_p1.maint.addr : line_from_tag(
-      tag_ram_rd_data_p1[op_p1.maint.way].word.tag, stage_p1_q.set
-  );
-
   always_comb begin
     pipe_mshr_lookup_p1 = '0;
     pipe_mshr_lookup_p1.valid = mesh_known_p1 || maint_check_p1;
-    pipe_mshr_lookup_p1.addr = op_p1.is_maint ? maint_lookup_addr_p1 : op_p1.req.addr;
+    pipe_mshr_lookup_p1.by_way = op_p1.is_maint && op_p1.maint.kind != MOP_ADDR;
+    pipe_mshr_lookup_p1.way = op_p1.maint.way;
+    pipe_mshr_lookup_p1.addr = op_p1.is_maint ? op_p1.maint.addr : op_p1.req.addr;
     pipe_mshr_lookup_p1.set = stage_p1_q.set;
 
     pipe_wbb_lookup_p1 = '0;

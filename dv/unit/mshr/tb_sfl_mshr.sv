@@ -30,7 +30,7 @@ module tb_sfl_mshr;
   // DUT PORTS
   logic                       clk;
   logic                       rst_n;
-  lookup_t                    pipe_mshr_lookup_p1;
+  mshr_lookup_req_t           pipe_mshr_lookup_p1;
   mshr_lookup_t               mshr_pipe_lookup_p1;
   mshr_check_t                pipe_mshr_check_p3;
   logic                       mshr_pipe_join_ok_p3;
@@ -390,6 +390,19 @@ module tb_sfl_mshr;
     return ways;
   endfunction
 
+  function automatic int model_reserving(set_t set, way_t way);
+    for (int i = 0; i < Mshrs; i++) begin
+      if (mshr[i].live && !mshr[i].bypass && mshr[i].set == set && mshr[i].way == way) return i;
+    end
+    return -1;
+  endfunction
+
+  // set and way probes, made in cycles with no request lookup
+  logic probe_by_way;
+  set_t probe_set;
+  way_t probe_way;
+  int   cov_by_way_hits = 0;
+
   function automatic bit model_join_ok(int index, line_addr_t addr, bit is_write);
     if (!mshr[index].live || mshr[index].closed) return 1'b0;
     if (axi_mshr_read_rsp_valid && int'(axi_mshr_read_rsp.tag) == index) return 1'b0;
@@ -437,10 +450,26 @@ module tb_sfl_mshr;
     int due;
     // P1 lookup
     pipe_mshr_lookup_p1 = '0;
+    probe_by_way = 1'b0;
     if (stage_p1.valid) begin
       pipe_mshr_lookup_p1.valid = 1'b1;
       pipe_mshr_lookup_p1.addr  = req[stage_p1.slot].addr;
       pipe_mshr_lookup_p1.set   = line_set(req[stage_p1.slot].addr);
+    end else if (chance(50)) begin
+      // a reserved way half of the time, any set and way otherwise
+      probe_by_way = 1'b1;
+      probe_set = set_t'(rnd32());
+      probe_way = way_t'(rnd32());
+      pick = rnd(Mshrs);
+      if (chance(50) && mshr[pick].live && !mshr[pick].bypass) begin
+        probe_set = mshr[pick].set;
+        probe_way = mshr[pick].way;
+      end
+      pipe_mshr_lookup_p1.valid  = 1'b1;
+      pipe_mshr_lookup_p1.by_way = 1'b1;
+      pipe_mshr_lookup_p1.way    = probe_way;
+      pipe_mshr_lookup_p1.set    = probe_set;
+      pipe_mshr_lookup_p1.addr   = line_addr_t'({rnd32(), rnd32()});
     end
 
     // AXI R beat, held until taken
@@ -592,6 +621,13 @@ module tb_sfl_mshr;
       check(mshr_pipe_lookup_p1.reserved_ways == expected_ways, "reserved ways differ");
       stage_p1.hit   = index >= 0;
       stage_p1.index = index;
+    end else if (probe_by_way) begin
+      index = model_reserving(probe_set, probe_way);
+      check(mshr_pipe_lookup_p1.hit == (index >= 0), "way lookup hit differs from the model");
+      if (index >= 0) check(int'(mshr_pipe_lookup_p1.index) == index, "way lookup index differs");
+      check(mshr_pipe_lookup_p1.reserved_ways == model_reserved(probe_set),
+            "reserved ways of a way lookup differ");
+      if (index >= 0) cov_by_way_hits++;
     end else begin
       check(!mshr_pipe_lookup_p1.hit, "lookup hit without a lookup");
     end
@@ -1054,6 +1090,7 @@ module tb_sfl_mshr;
     check(cov_bypass_fills > 0, "coverage: no bypass fill");
     check(cov_no_free > 0, "coverage: entries never ran out");
     check(cov_wdb_hold > 0, "coverage: write-data read never waited");
+    check(cov_by_way_hits > 0, "coverage: no way lookup found its MSHR");
     $display("joins %0d, refused %0d, claim-cycle refusals %0d, completion probes %0d", cov_joins,
              cov_join_refused, cov_claim_refused, cov_completion_probe);
     $display("fills %0d, bypass %0d, error with mixed targets %0d, full entries %0d, responses %0d",

@@ -45,7 +45,7 @@ module tb_sfl_tag_pipe
   logic                                   pipe_rsp_slot_reserve_p0;
   logic                                   pipe_rsp_slot_release_p3;
   logic                                   rsp_pipe_slot_available;
-  lookup_t                                pipe_mshr_lookup_p1;
+  mshr_lookup_req_t                       pipe_mshr_lookup_p1;
   mshr_lookup_t                           mshr_pipe_lookup_p1;
   mshr_check_t                            pipe_mshr_check_p3;
   logic                                   mshr_pipe_join_ok_p3;
@@ -246,7 +246,9 @@ module tb_sfl_tag_pipe
   always_comb begin
     mshr_pipe_lookup_p1 = '0;
     for (int i = 0; i < Mshrs; i++) begin
-      if (mshr_busy[i] && mshr_line[i] == pipe_mshr_lookup_p1.addr) begin
+      if (pipe_mshr_lookup_p1.by_way ? (mshr_busy[i] && !mshr_bypass[i] &&
+              mshr_set[i] == pipe_mshr_lookup_p1.set && mshr_way[i] == pipe_mshr_lookup_p1.way)
+          : (mshr_busy[i] && mshr_line[i] == pipe_mshr_lookup_p1.addr)) begin
         mshr_pipe_lookup_p1.hit   = 1'b1;
         mshr_pipe_lookup_p1.index = mshr_index_t'(i);
       end
@@ -1106,10 +1108,15 @@ module tb_sfl_tag_pipe
         end else begin
           check(!pipe_pred_lookup_p1.valid, "predictor lookup idle");
         end
-        if (st_p1.op.is_maint && st_p1.op.maint.kind inside {MOP_SET_WAY, MOP_WALK}) begin
-          check(pipe_mshr_lookup_p1.addr == line_from_tag(
-                raw_word(st_p1.slot, int'(st_p1.op.maint.way)).tag, st_p1.set),
-                "set and way lookup address");
+        if (st_p1.op.is_maint && st_p1.op.maint.kind inside {MOP_SET_WAY, MOP_WALK, MOP_SCRUB}) begin
+          check(pipe_mshr_lookup_p1.valid && pipe_mshr_lookup_p1.by_way &&
+                pipe_mshr_lookup_p1.way == st_p1.op.maint.way &&
+                pipe_mshr_lookup_p1.set == st_p1.set, "set and way lookup");
+        end else if (st_p1.op.is_maint && st_p1.op.maint.kind == MOP_ADDR) begin
+          check(pipe_mshr_lookup_p1.valid && !pipe_mshr_lookup_p1.by_way &&
+                pipe_mshr_lookup_p1.addr == st_p1.op.maint.addr, "address maintenance lookup");
+        end else if (mesh_known) begin
+          check(!pipe_mshr_lookup_p1.by_way, "request lookup by way");
         end
       end
 
