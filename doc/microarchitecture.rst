@@ -132,7 +132,9 @@ gets at least every other slot while it has work.
    * - P1
      - 16 tag words come out, SECDED check and tag compare (``sfl_tag_ecc``),
        MSHR line and set CAMs, write tracker CAM, stash override, predictor row
-       read by group and folded signature
+       read by group and folded signature. A set and way operation looks up
+       the MSHR that reserves its way, so the lookup does not wait for the tag
+       RAM.
    * - P2
      - policy and leader set (``sfl_tag_resolve``), predictor row decoded,
        eligibility classes from the forwarded quota flags and the pairwise rank
@@ -535,7 +537,8 @@ uncorrectable word makes the way invalid for hit and victim search. Only the
 lowest uncorrectable way of an operation is rewritten invalid, and if its raw
 valid bit was set the counter named by its raw partition field is
 decremented, saturating at zero. Other uncorrectable ways count as invalid and
-are handled by later accesses. A miss may still take one of them as its victim
+are handled by later accesses. P2 picks the way to repair and the fields of the
+record, so P3 only gates them. A miss may still take one of them as its victim
 first, and the install then decrements the counter named by that way's raw
 fields. P2 marks these ways with the valid lines (``way_counted``), so P3 takes
 the decrement through the same one-hot victim select as for a valid line. An operation reports one tag error event. An
