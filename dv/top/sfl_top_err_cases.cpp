@@ -403,6 +403,12 @@ bool run_directed(TopTb& tb, uint64_t line, std::vector<Directed>& list, const s
   bool good = wait_for(tb, [&] { return tb.direct_pending() == 0; }, 20000, where + ": directed requests sent");
   tb.step(200);
   tb.release_read(line);
+  if (tb.direct_log.size() != list.size()) {
+    tb.keep_logs = false;
+    tb.fail(where + ": " + std::to_string(tb.direct_log.size()) + " directed requests logged for " +
+            std::to_string(list.size()) + " sent");
+    return false;
+  }
   std::map<uint16_t, size_t> index;
   for (size_t i = 0; i < tb.direct_log.size(); ++i) index[tb.direct_log[i]] = i;
   std::vector<bool> answered(list.size(), false);
@@ -415,7 +421,7 @@ bool run_directed(TopTb& tb, uint64_t line, std::vector<Directed>& list, const s
     return std::all_of(answered.begin(), answered.end(), [](bool a) { return a; });
   }, 20000, where + ": every directed response");
   tb.keep_logs = false;
-  if (!good || tb.direct_log.size() != list.size()) return false;
+  if (!good) return false;
 
   for (const MeshResponse& response : tb.rsp_log) {
     auto found = index.find(response.txn_id);
@@ -465,7 +471,7 @@ bool expect_read_error_record(TopTb& tb, uint64_t line, unsigned resp, const std
 
 // AXI ERRORS WITH TARGETS, UNDER TRAFFIC
 // Failed fetches with reads and writes joined to them, each error response
-// kind (EXOKAY, SLVERR, DECERR) once, beside four requesters. Reads get status
+// kind (EXOKAY, SLVERR, DECERR) twice, beside four requesters. Reads get status
 // 1 and the line as merged up to their place, writes keep their completion,
 // and the installed line has every granule poisoned that no write covered
 // whole. A bypass fetch that fails poisons its reads, and a write behind it
