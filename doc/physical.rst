@@ -181,6 +181,131 @@ close rather than the timing of the slice itself. The budgets were made from
 the RTL before the timing restructure of the tag pipeline and victim selector,
 and must be regenerated with ``make pnr-budgets`` on the present RTL.
 
+Tag pipeline chains
+~~~~~~~~~~~~~~~~~~~
+
+We shortened three of the chains of the tag pipeline without changing a
+latency, a throughput target or an ordering rule. Every ``top/perf_*`` case
+gives the same figure as before. ``make quality`` was not rerun.
+
+- The partition controller takes the learned flags straight from the dueling
+  selectors. Before, the P3 miss was forwarded into them, which put the miss
+  decision, the selector compare and the P2 rank keys on one path through four
+  boundaries. A policy choice can now lag one miss behind, which matters only
+  with more than one request in flight, where the specification does not fix
+  the victim. The quota flags are still forwarded.
+- A set and way maintenance operation looks up the MSHR that reserves its way
+  rather than the line its way holds. The lookup no longer waits for the tag
+  RAM read and the way multiplexer, and it finds the same entry, because a
+  reserved way holds its MSHR's line.
+- P2 picks the uncorrectable way to repair and the fields of the tag error
+  record, so the second occupancy decrement and the error event leave P3 from
+  registers.
+
+The unit figures below were taken with ``make budget-unit-<unit>
+PNR_SET_BITS=8`` before and after, on the same machine and flow. Each is the
+worst bit of the port group, in ps of the 1,876 ps target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Unit
+     - Port timing
+     - Before
+     - After
+   * - ``sfl_partition_ctrl``
+     - register to ``part_flags``
+     - 746.8
+     - 201.6
+   * - ``sfl_partition_ctrl``
+     - ``pipe_part_update_p3`` to ``part_flags``
+     - 570.4
+     - 510.8
+   * - ``sfl_partition_ctrl``
+     - ``cfg`` to ``part_flags``
+     - 615.7
+     - no path
+   * - ``sfl_tag_pipe``
+     - register to ``pipe_mshr_lookup_p1``
+     - 1,052.9
+     - 326.1
+   * - ``sfl_tag_pipe``
+     - register to ``pipe_err_event``
+     - 947.7
+     - 424.7
+   * - ``sfl_tag_pipe``
+     - register to ``pipe_part_update_p3``
+     - 854.1
+     - 652.7
+   * - ``sfl_tag_pipe``
+     - ``victim_pipe_result_p3`` to register
+     - 870.6
+     - 756.6
+   * - ``sfl_tag_pipe``
+     - ``mshr_pipe_join_ok_p3`` to register
+     - 683.2
+     - 635.5
+   * - ``sfl_mshr``
+     - ``pipe_mshr_lookup_p1`` to ``mshr_pipe_lookup_p1``
+     - 684.0
+     - 714.4
+   * - ``sfl_mshr``
+     - ``axi_mshr_read_rsp`` to ``mshr_pipe_join_ok_p3``
+     - 621.4
+     - 728.1
+
+The chains were then timed with ``syn/port_budget.py`` over the port timing of
+every unit, the other units as synthesized from the same commit of main.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Chain
+     - Before, no route / 100 ps route (ps)
+     - After (ps)
+   * - victim selector P3 result, tag pipeline, partition controller, quota
+       flags into P2
+     - -368 / -768
+     - +54 / -246
+   * - MSHR lookup, tag pipeline P1 to the MSHR file and back
+     - -254 / -454
+     - +460 / +260
+   * - tag pipeline error event into the error record
+     - -384 / -504
+     - -211 / -411
+   * - AXI read response through the MSHR join check into P3, on to the
+       response unit and the wake-up events
+     - -275 / -626
+     - -353 / -675
+
+The victim chain is now limited by the quota flags. Its parts are the victim
+selector's pick (497 ps), the tag pipeline from the victim to the decrement
+(415 ps), the partition controller's select of the forwarded compares
+(511 ps) and the victim selector's eligibility classes (451 ps). Each part is
+a few levels of logic behind a wide fanout. Closing the last 250 ps would take
+either a cycle between the P3 update and the P2 eligibility, which breaks the
+quota rule for back-to-back misses (design review DR-7), or a joint layout of
+the tag pipeline, victim selector and partition controller.
+
+The error event chain is now limited by the error record's input logic. The
+MSHR lookup fits with 260 ps to spare, although the set and way compare added
+30 ps inside the MSHR file.
+
+The AXI read response chain was not changed, and it came out 78 ps worse. The
+MSHR file's path from the AXI head to the join check went from 621 to 728 ps
+although its logic is the same, so unit synthesis moves this path by about
+100 ps from one netlist to the next. The join check needs the R beat
+at the head of the fill engine in the same cycle, because the engine claims
+the entry there and reads its final target count. Registering the head would
+delay every fill by a cycle and change the claim rule that the protocol model
+checks (design review DR-2). The tag pipeline's part of the chain is the
+decision after the join check (636 ps to the RAM write port) and the slot
+release (286 ps). The rest lies in the AXI master, the MSHR file's compare of
+the head against the checked entry (621 ps, most of it fanout buffering of the
+head index) and the response unit.
+
 Gate-level simulation
 ---------------------
 

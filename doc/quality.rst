@@ -698,8 +698,10 @@ others, so we now count a primary miss of any partition toward every selector
 whose leader set it falls in. The RTL change is small. P2 evaluates the leader
 function for all 16 partitions (32 compares of the set index against
 constants) and P3 carries the two 16-bit vectors to the partition controller,
-which no longer compares the missing partition. The forwarded learned flag is
-no deeper than before.
+which no longer compares the missing partition. The learned flags were later
+taken from the registered selectors without the P3 miss of the same cycle (see
+Microarchitecture, Stalls and bypasses). The figures below were measured
+before that change, and ``make quality`` has not been run since.
 
 With the change, dueling beats both forced policies on the imbalanced family
 at 2,048 sets, and on the second half of the partition mix. No other family
