@@ -245,7 +245,7 @@ build that gives another value stops at elaboration.
   that unit's netlist, without its bound checker.
 
 ``make gls`` runs the three reset targets on every unit, and ``gls-top`` on
-the largest set of units that has run to the end (``GLS_TOP_DEFAULT``, the 8
+the largest set of units that has run to the end (``GLS_TOP_DEFAULT``, the 10
 units in the table below).
 
 The netlists are those of the present RTL, synthesized at 256 sets by
@@ -336,11 +336,16 @@ Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
        selector's ``found`` and the partition occupancy), each as an X at
        the check before the first clock edge.
    * - ``make gls-top GLS_UNITS="sfl_victim_sel sfl_err_rec sfl_predictor
-       sfl_stash_rsp sfl_maint sfl_regs sfl_sampler sfl_partition_ctrl"``
-     - PASS, ``reads`` with these 8 units as gates (58,646 cells, 51
-       macros) and the other 6 in RTL. 3,200 reads were checked against the
-       harness's memory, a whole-slice clean was compared with memory, and
-       the occupancy of the 885 valid lines matched, in 10,340 cycles.
+       sfl_stash_rsp sfl_maint sfl_regs sfl_sampler sfl_partition_ctrl
+       sfl_wbb sfl_axi_master"``
+     - PASS, ``reads`` with these 10 units as gates (125,856 cells, 61
+       macros) and the ingress, tag pipeline, data array and MSHR file in
+       RTL. 3,200 reads were checked against the harness's memory, a
+       whole-slice clean was compared with memory, and the occupancy of the
+       885 valid lines matched, in 10,340 cycles.
+   * - the same without ``sfl_wbb`` and ``sfl_axi_master``
+     - PASS, ``reads`` with 8 units as gates (58,646 cells, 51 macros), with
+       the same figures.
    * - ``make gls-top GLS_UNITS=sfl_victim_sel``
      - PASS, ``reads`` with the same figures, built with the platform's flop
        models at ``-O1`` before the flop models of ``dv/gls`` were added.

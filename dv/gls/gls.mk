@@ -46,7 +46,7 @@ gls_unit_file = $(wildcard rtl/*/$(1).sv)
 # has been run to the end, because no build with every unit at once has
 # finished yet.
 GLS_TOP_DEFAULT ?= sfl_victim_sel sfl_err_rec sfl_predictor sfl_stash_rsp sfl_maint sfl_regs \
-	sfl_sampler sfl_partition_ctrl
+	sfl_sampler sfl_partition_ctrl sfl_wbb sfl_axi_master
 
 gls: gls-reset gls-reset-slice gls-reset-probe
 	@$(MAKE) --no-print-directory gls-top GLS_UNITS="$(GLS_TOP_DEFAULT)"

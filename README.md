@@ -114,7 +114,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | not measured on the present RTL (+90.6 ps before the P2 tag word) | `make synth` |
 | whole 256-set slice from its 14 unit netlists (336,924 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks | `make gls-reset` |
-| top-level case with unit netlists in place of their RTL (256 sets) | pass | pass, `reads` with 8 of the 14 units as gates (58,646 cells, 51 macros), 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched; not run with every unit as gates | `make gls-top GLS_UNITS="<units>"` (units in `doc/physical.rst`) |
+| top-level case with unit netlists in place of their RTL (256 sets) | pass | pass, `reads` with 10 of the 14 units as gates (125,856 cells, 61 macros), 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched; not run with every unit as gates | `make gls-top GLS_UNITS="<units>"` (units in `doc/physical.rst`), `make gls` |
 | gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes, every target passed, with a synthesis and other runs sharing the machine | `.ci/run` |
 | CI on 2 cores (`JOBS=2`) | well inside two hours | not measured; its 156 minutes of CPU time halved give a lower bound of 78 minutes | `.ci/run` |
