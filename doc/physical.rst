@@ -419,14 +419,15 @@ head index) and the response unit.
 Gate-level simulation
 ---------------------
 
-The 256-set slice has not synthesized whole within a session, while every unit
-does, so we simulate the slice as unit netlists. Each netlist is the flow's
+Synthesis of the whole 256-set slice has not completed, while every unit
+synthesizes, so we simulate the slice as unit netlists. Each netlist is the flow's
 synthesis result (``1_2_yosys.v``) of one unit at 256 sets with
 ``syn/config.mk``, as ``make budget-unit-<unit>`` writes it. The ``gls``
 targets read the netlists from ``GLS_NETLIST_DIR`` (by default the folder of
 ``make pnr-budgets``) and synthesize any missing one themselves, so they also
-work from a clean clone. ``GLS_UNITS`` names the units, or ``all``. A netlist
-taken from elsewhere must come from the same RTL.
+work from a clean clone. ``GLS_UNITS`` names the units, or ``all``. Nothing checks
+that a netlist in that folder comes from the present RTL, only that its ports
+and parameters match it, so a stale netlist gives a result for older RTL.
 
 The netlist's ports are the RTL's packed struct ports flattened to vectors.
 Before a netlist is used, ``dv/gls/gls_prep.py`` checks every port against
@@ -483,9 +484,14 @@ build that gives another value stops at elaboration.
 the largest set of units that has run to the end (``GLS_TOP_DEFAULT``, the 10
 units in the table below).
 
-The netlists are those of the present RTL, synthesized at 256 sets by
-``make budget-unit-<unit>``. Together they hold 336,924 standard cells and 153
-macros.
+The netlists were synthesized at 256 sets by ``make pnr-budgets`` from the
+RTL as it stood before the timing changes described above: the error record's
+input register, the sampler's one-entry pick, the tag pipeline's P2 pick of the
+repaired way and its MSHR lookup by way, the registered hit-slot release and
+the data array's later stall. They have not been synthesized and simulated
+again since, so every gate-level result below is of that earlier RTL. Together
+they hold 336,924 standard cells and 153 macros. The cell columns count
+standard cells.
 
 .. list-table::
    :header-rows: 1

@@ -164,7 +164,9 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   the tag pipeline in gates the harness cannot read the tags, so such a run can only use a case without the
   final clean and occupancy check (`secondary_misses`). The largest top-level run has 10 units as gates,
   and the ingress, tag pipeline, data array and MSHR file have run as gates only in the reset from X, alone
-  and in the whole slice (`make gls-reset-slice`).
+  and in the whole slice (`make gls-reset-slice`). Every gate-level figure is of unit netlists synthesized
+  before the timing changes to the error record, sampler, tag pipeline, response unit and data array
+  (`doc/physical.rst`), which have not been synthesized and simulated again since.
 - Formal: the issue-slot progress bound is a 12-step bounded proof with four request-table entries, and the
   ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count (12 steps) are
   still bounded. The ownership proof on the tag pipeline cut assumes the set interlock, which is itself proved
