@@ -32,16 +32,66 @@ because two tasks of one ``.sby`` file that share a prefix also share its
 status database, and SymbiYosys then stops with a database I/O error when both
 start at once.
 
-A full run on the shared host, at a load average of 35 to 55 on 8 cores and
-with the shared prefixes, took 36 minutes and 18.7 minutes of CPU. Under that
-load the slowest proofs took ``credits32`` 497 s, ``wbb`` 623 s, ingress
-799 s, the MSHR table induction 1,116 s and the issue bound 439 s.
-
 In the CI run of ``.ci/run`` on 8 cores, with a full-size synthesis and a
 quality run sharing the machine, all 15 proofs passed. Every proof finished
 within 35 s except these: ``mshr_table__count`` 70 s, ``ingress_issue__bmc``
 79 s, ``wbb__bmc`` 161 s, ``tag_pipe__prove`` 205 s, ``mshr_table__prove``
 258 s and ``ingress__bmc`` 315 s.
+
+The host was later loaded to an average of 25 to 30 on 8 cores, where a
+solver under ``nice`` gets about a seventh of a core. A run of ``make
+formal`` with ``FORMAL_JOBS=2`` then took 1 hour 40 minutes, and at the default
+``FORMAL_TIMEOUT`` of 900 s the MSHR table induction, ``wbb``, ingress and
+the tag pipeline cut timed out, so we timed the proofs by CPU instead. The
+table gives the CPU time SymbiYosys reports for each task (solver included),
+from runs with the time-out raised, before and after the issue bound became
+an induction.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - CPU before
+     - CPU after
+   * - ``fifo`` (three depths), ``credits4``, ``age_matrix__n4``
+     - 6 s
+     - 4 s
+   * - ``credits32``
+     - 38 s
+     - 73 s
+   * - ``age_matrix__n5``
+     - 26 s
+     - 27 s
+   * - ``mshr_table__count``
+     - 55 s
+     - 52 s
+   * - ``mshr_table__prove``
+     - 264 s
+     - not finished
+   * - ``wbb__bmc``
+     - 175 s
+     - not finished
+   * - ``ingress__bmc``
+     - 362 s
+     - not finished
+   * - ``tag_pipe__prove``
+     - 203 s
+     - not finished
+   * - ``ingress_issue__bmc``, then ``ingress_issue__prove``
+     - 66 s
+     - 23 s
+   * - ``fill_engine__prove``, ``maint__prove``
+     - 24 s
+     - not finished
+
+Before, all 15 proofs passed in 1 hour 40 minutes and 1,238 s of CPU (the
+tasks 1,219 s, the rest Yosys and make). The after column is from a run of the
+merged branch that was stopped before it finished, except the issue induction,
+which is from a run of that task alone. Its finished tasks took 0.7 to 1.9
+times their earlier CPU. Only the issue task and the tag pipeline RTL differ
+between the two runs, so we expect about 1,180 s of CPU after (43 s less),
+give or take the change in the tag pipeline cut. No proof takes more than
+362 s of CPU, and only the ingress BMC takes more than 300 s.
 
 Sizes
 -----
@@ -71,9 +121,10 @@ The induction and PDR results hold for every depth. A BMC result holds for
 every trace of the stated number of steps, counting the reset cycle as the
 first. Run times are wall-clock times on a shared host under heavy load, and
 will be shorter on an idle machine. The first seven rows were timed at a load
-average of about 30 on 8 cores. The last four are from the full run described
-above, where a solver at times got a fifth of a core (the issue BMC used 79 s
-of CPU in 441 s when run alone).
+average of about 30 on 8 cores. The last four are from an earlier full run at
+a load of 35 to 55, where a solver at times got a fifth of a core, except the
+issue bound, which was timed alone at a load of about 30. The CPU times of
+every task are under Running.
 
 .. list-table::
    :header-rows: 1
@@ -161,7 +212,7 @@ of CPU in 441 s when run alone).
        wait becomes ready again.
      - smtbmc bitwuzla, 2-induction
      - proved
-     - 321 s
+     - 321 s (23 s of CPU)
    * - ``sfl_fill_engine``
      - The R beat at the head of the fill engine is popped within 16
        consecutive cycles in which every output of the engine is taken.
@@ -409,12 +460,24 @@ Not proved
 * Unbounded results for ingress and the write-back buffer, and the MSHR free
   count beyond twelve steps. We tried both again: k-induction of the free
   count with the lines left free (yices) did not finish in 15 minutes, and
-  abc pdr reached frame 21 in 15 minutes without a result. The ingress and
-  write-back runs were not deepened.
+  abc pdr reached frame 21 in 15 minutes without a result. The step needs
+  the solver to see that a population count falls by one when one idle bit is
+  cleared. That fact alone, as a combinational 64-bit lemma, was not decided
+  in 5 minutes by bitwuzla, nor by abc pdr, so the free counts of the MSHR
+  table and the write-back buffer stay bounded. The ingress and write-back
+  runs were not deepened, because each 10- or 12-step BMC already takes
+  minutes of CPU.
 * The issue bound for more than four filled entries. The proof holds for
   every depth, with four of the 32 request-table entries in use.
 * The set interlock as an unbounded property, which the ownership proof
   assumes. It is proved for ten steps in ingress and checked in simulation.
+  We wrote helper invariants for a 1-induction on ``sfl_ingress`` (every
+  stage from P0 to P3 agrees with the table, the lock and the checker's
+  window, a ready entry meets no set in flight, the lock's compares hold for
+  live entries) and a pair lemma for the same-set matrix and the age order.
+  Neither run was decided after 3 minutes of solver CPU (45 minutes on the
+  loaded host), and a PDR run with the first helper set was undecided after
+  8 minutes of CPU. Those harness changes are not committed.
 * A second tracker entry for a line already in the tracker, from a victim or a
   clean. The cut leaves tag RAM contents free, so this is checked only in
   simulation by ``sfl_slice_own_chk``.

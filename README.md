@@ -164,12 +164,16 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The 256-set slice netlist has not been simulated: the top-level gate-level case and the Icarus reset from X
   (`make gls`) have not been run, although their testbench and targets exist. Only the victim selector's
   netlist has run its unit test.
-- Formal: the issue-slot progress bound is a 12-step bounded proof with four request-table entries, and the
-  ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count (12 steps) are
-  still bounded. The ownership proof on the tag pipeline cut assumes the set interlock, which is itself proved
-  only to 10 steps, and cannot exclude two tracker entries for one line, which only the slice checker covers
-  in simulation. That a retried entry is issued again is not proved. The slice checker has not been shown to
-  fail on a planted fault at the top level.
+- Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
+  entries in use. The ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count
+  (12 steps) are still bounded, because the induction step of a free count needs a population-count fact the
+  solvers did not decide, and a 1-induction of the set interlock with helper invariants was not decided either.
+  The ownership proof on the tag pipeline cut therefore still assumes a set interlock proved only to 10 steps,
+  and cannot exclude two tracker entries for one line, which only the slice checker covers in simulation. That
+  a retried entry is issued again is not proved. Its sleep and readiness rule is checked in simulation only
+  (`sfl_req_table_wait_chk`). The slice checker has not been shown to fail on a planted fault at the top level.
+  With the host at a load of 25 to 30, four proofs of `make formal` exceed the default 900 s time-out
+  (see "Formal proofs", section Running).
 - By reasoning, not by test: when a request's mask leaves out the lowest uncorrectable tag way of a set but
   takes a higher one, that higher way can be filled as a victim before an operation handles its error, and
   its old owner's occupancy is then never decremented. A two-bit error that flips the raw valid bit or
