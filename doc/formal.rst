@@ -39,10 +39,11 @@ within 35 s except these: ``mshr_table__count`` 70 s, ``ingress_issue__bmc``
 258 s and ``ingress__bmc`` 315 s.
 
 The host was later loaded to an average of 25 to 30 on 8 cores, where a
-solver under ``nice`` gets about a seventh of a core. A run of ``make
-formal`` with ``FORMAL_JOBS=2`` then took 1 hour 40 minutes, and at the default
-``FORMAL_TIMEOUT`` of 900 s the MSHR table induction, ``wbb``, ingress and
-the tag pipeline cut timed out, so we timed the proofs by CPU instead. The
+solver under ``nice`` gets about a seventh of a core. In a run of ``make
+formal`` with ``FORMAL_JOBS=2`` at the default ``FORMAL_TIMEOUT`` of 900 s,
+the MSHR table induction, ``wbb``, ingress and the tag pipeline cut timed out.
+With the time-out raised, the run passed in 1 hour 40 minutes, so we timed the
+proofs by CPU instead. The
 table gives the CPU time SymbiYosys reports for each task (solver included),
 from runs with the time-out raised, before and after the issue bound became
 an induction.
