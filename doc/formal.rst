@@ -451,7 +451,10 @@ older live entry of its line, shares its set with no other entry in flight
 and is not held by the maintenance set compare of the previous cycle. An
 entry sleeps from a retry whose named event did not come in the outcome cycle
 until the first cycle that event comes. The ingress testbench, which retries
-about 30% of its outcomes with every wait kind, passes with it bound. The MSHR pair compare runs over every pair of
+about 30% of its outcomes with every wait kind, passes with it bound. With
+``sfl_req_table`` changed in a copy to sleep after every retry, even when the
+event comes in the outcome cycle, the same test stops on the checker's
+message that an entry is not ready although its event came. The MSHR pair compare runs over every pair of
 entries in simulation and over one free pair, fixed from the first cycle, in
 the proof.
 
