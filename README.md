@@ -167,11 +167,15 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   and in the whole slice (`make gls-reset-slice`). Every gate-level figure is of unit netlists synthesized
   before the timing changes to the error record, sampler, tag pipeline, response unit and data array
   (`doc/physical.rst`), which have not been synthesized and simulated again since.
-- Formal: the issue-slot progress bound is a 12-step bounded proof with four request-table entries, and the
-  ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count (12 steps) are
-  still bounded. The ownership proof on the tag pipeline cut assumes the set interlock, which is itself proved
-  only to 10 steps, and cannot exclude two tracker entries for one line, which only the slice checker covers
-  in simulation. That a retried entry is issued again is not proved.
+- Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
+  entries in use. The ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count
+  (12 steps) are still bounded, because the induction step of a free count needs a population-count fact the
+  solvers did not decide, and a 1-induction of the set interlock with helper invariants was not decided either.
+  The ownership proof on the tag pipeline cut therefore still assumes a set interlock proved only to 10 steps,
+  and cannot exclude two tracker entries for one line, which only the slice checker covers in simulation. That
+  a retried entry is issued again is not proved. Its sleep and readiness rule is checked in simulation only
+  (`sfl_req_table_wait_chk`). With the host at a load of 25 to 30, four proofs of `make formal` exceed the default 900 s time-out
+  (see "Formal proofs", section Running).
 - A two-bit tag error that flips the raw valid bit or partition field moves the wrong occupancy counter,
   which the record flags as `OCC_SUSPECT`. The same holds for an uncorrectable way that a miss overwrites as
   its victim, whose raw owner is decremented without a record of its own (`MULTIPLE` is set). A `TAG_UE`
