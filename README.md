@@ -122,9 +122,9 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
 
-Error injection, the soak and the invariants run in `make test`. Twelve top-level cases plant correctable and
+Error injection, the soak and the invariants run in `make test`. Fourteen top-level cases plant correctable and
 uncorrectable errors in the tag RAM, data banks, predictor and sampler through a test-side backdoor bound into
-the RAM models, and six soak seeds run every feature at once with one reset in mid-traffic. Every random case
+the RAM models, two more drive AXI error responses and mesh protocol errors beside four requesters, and six soak seeds run every feature at once with one reset in mid-traffic. Every random case
 ends with a whole-slice clean, compares memory with the data checker's shadow and compares `OCCUPANCY` with
 the tagged lines, and every case fails a write-back of a line that was not dirtied since its previous one.
 
@@ -190,6 +190,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - On the aliased-signature family the forced learned policy takes 17.4% more misses than SRRIP and 2.0% more
   than LRU at 256 sets, and 10.9% more than SRRIP and 5.1% more than LRU at 2,048 sets, where dueling stays
   within 1.0% of SRRIP. No target covers that family.
-- The soak's duplicate write-back check cannot see a duplicate while an earlier write of the same line is
-  still open, pure invalidates run only at quiet points, and the CI seeds turn the cache over about 1.2
-  times (more seeds and phases run with `make soak`).
+- The soak's write-back check cannot see a duplicate write-back that leaves the line's bytes and poison
+  unchanged. Lines touched by an invalidate under traffic go unchecked until the next quiet point, the
+  whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.44 times
+  (5.2 to 5.3 times on the 24-phase seeds 101 to 106 of `make soak`).
