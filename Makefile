@@ -12,6 +12,14 @@ PYTHON ?= python3
 
 RESULTS := $(BUILD)/results
 
+# JOBS
+# Under make -j the sub-makes below share one job limit through make's
+# jobserver, so several targets can run at once within it. Run alone, each
+# sub-make takes JOBS jobs of its own. Verilator runs its generated makefile
+# through JOB_MAKE, which drops Verilator's -j under a jobserver.
+PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
+JOB_MAKE := $(abspath dv/jobserver_make.sh)
+
 # VERILATOR SIMULATION
 # Large ordered functions are split, because GCC slows down sharply on one
 # function of tens of thousands of statements (the data array's bank writes).
@@ -86,7 +94,7 @@ tools:
 # LINT
 lint: tools
 	@test -n "$(BUILD_TOPS)" || { echo "ERROR: no rtl/*.f build found"; exit 1; }
-	@$(MAKE) --no-print-directory -k -j$(JOBS) $(BUILD)/lint/format.ok \
+	@$(MAKE) --no-print-directory -k $(PARALLEL) $(BUILD)/lint/format.ok \
 	  $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILD_TOPS) $(addprefix macro__,$(MACRO_TOPS))))
 	@echo "lint: $(words $(BUILD_TOPS) $(MACRO_TOPS)) tops clean, $(words $(RTL_SOURCES)) RTL files formatted"
 
@@ -139,7 +147,7 @@ ELAB_LATCHES := t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$_DLATCH_* t:\$$_DLAT
 
 elab: tools
 	@test -n "$(BUILD_TOPS)" || { echo "ERROR: no rtl/*.f build found"; exit 1; }
-	@$(MAKE) --no-print-directory -j$(JOBS) $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(BUILD_TOPS) $(addprefix macro__,$(MACRO_TOPS))))
+	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(BUILD_TOPS) $(addprefix macro__,$(MACRO_TOPS))))
 	@echo "elab: $(words $(BUILD_TOPS) $(MACRO_TOPS)) tops clean"
 
 $(BUILD)/elab/macro__%.ok: FORCE
@@ -166,19 +174,20 @@ $(BUILD)/elab/%.ok: FORCE
 # TESTS
 # Every test is built with coverage and the cover-point modules bound in, so
 # make coverage reports on these runs and builds nothing of its own. The top
-# level builds in the background while the unit tests run.
+# level and the unit tests share one job limit, and the slowest builds start
+# first.
+UNIT_FIRST ?= data_array/% tag_pipe/% mshr/%
+UNIT_ORDERED := $(filter $(addprefix $(RESULTS)/unit/,$(UNIT_FIRST)),$(UNIT_RESULTS)) \
+	$(filter-out $(addprefix $(RESULTS)/unit/,$(UNIT_FIRST)),$(UNIT_RESULTS))
+TEST_TOP := $(if $(and $(filter 1,$(TOP_TESTS)),$(wildcard dv/top/top.mk)),test-top)
+
 test:
 	@rm -rf $(RESULTS) $(COV_DATA)
 	@mkdir -p $(RESULTS)/unit $(RESULTS)/top $(RESULTS)/model $(COV_DATA)
-	@if [ "$(TOP_TESTS)" = 1 ] && [ -f dv/top/top.mk ]; then \
-	  $(MAKE) --no-print-directory test-top & top=$$!; \
-	else top=; fi; \
-	$(MAKE) --no-print-directory -j$(JOBS) test-unit; \
-	$(MAKE) --no-print-directory test-model; \
-	if [ -n "$$top" ]; then wait $$top; fi
+	@$(MAKE) --no-print-directory $(PARALLEL) $(TEST_TOP) test-unit test-model
 	@$(PYTHON) dv/summarize_results.py $(RESULTS) dv/known_issues.txt
 
-test-unit: $(UNIT_RESULTS) $(UNIT_MK_RUNS)
+test-unit: $(UNIT_ORDERED) $(UNIT_MK_RUNS)
 
 test-model:
 	@mkdir -p $(RESULTS)/model
@@ -201,7 +210,7 @@ test-top:
 $(RESULTS)/unit/%.result: FORCE
 	@mkdir -p $(@D) $(BUILD)/unit/$* $(dir $(COV_DATA)/unit/$*)
 	@rm -f $(COV_DATA)/unit/$*.dat
-	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) -f dv/unit/$*.f \
+	@if MAKE=$(JOB_MAKE) $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) -f dv/unit/$*.f \
 	    $$($(PYTHON) dv/coverage/coverage.py binds dv/unit/$*.f $(COV_BINDS)) \
 	    --Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*/build.log 2>&1 \
 	  && timeout $(TEST_TIMEOUT) $(BUILD)/unit/$*/sim $(SIM_PLUSARGS) \
@@ -225,6 +234,7 @@ soak:
 	  JOBS=$(JOBS) VERILATOR=$(VERILATOR) SOAK_SEEDS="$(SOAK_SEEDS)" soak
 
 # MODEL CHECKING AND MUTANTS
+# make mutants MUTANT_ROWS=M19,M27 runs only those rows
 model:
 	@test -d dv/murphi || { echo "ERROR: dv/murphi is missing"; exit 1; }
 	@command -v rumur >/dev/null || { echo "ERROR: rumur not found (Debian package rumur)"; exit 1; }
@@ -232,7 +242,8 @@ model:
 
 mutants:
 	@test -f dv/mutants/run_mutants.py || { echo "ERROR: dv/mutants/run_mutants.py is missing"; exit 1; }
-	BUILD=$(BUILD) JOBS=$(JOBS) $(PYTHON) dv/mutants/run_mutants.py
+	+BUILD=$(BUILD) JOBS=$(JOBS) MUTANT_FIRST="$(subst %,*,$(UNIT_FIRST))" \
+	  $(PYTHON) dv/mutants/run_mutants.py $(if $(MUTANT_ROWS),--rows $(MUTANT_ROWS))
 
 FORCE:
 

@@ -19,6 +19,11 @@ FORMAL_PROOFS := fifo__depth4 fifo__depth3 fifo__depth1 \
 	wbb__bmc ingress__bmc \
 	tag_pipe__prove ingress_issue__bmc fill_engine__prove maint__prove
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,$(FORMAL_PROOFS)))
+# The longest proofs start first
+FORMAL_FIRST ?= ingress__bmc mshr_table__prove tag_pipe__prove wbb__bmc ingress_issue__bmc \
+	mshr_table__count
+FORMAL_ORDERED := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,\
+	$(filter $(FORMAL_FIRST),$(FORMAL_PROOFS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))))
 
 # The same properties as concurrent assertions, bound into the unit testbenches.
 FORMAL_SIM_LISTS := $(sort $(wildcard dv/formal/*.f))
@@ -27,20 +32,24 @@ FORMAL_SIM_RESULTS := $(patsubst dv/formal/%.f,$(FORMAL_BUILD)/results/sim_%.res
 VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
 SIM_PLUSARGS ?= +verilator+seed+1
 export VERILATOR_SIM_FLAGS SIM_PLUSARGS
-FORMAL_SUBMAKE = $(MAKE) --no-print-directory -f $(FORMAL_MK) -j$(FORMAL_JOBS) BUILD=$(BUILD) \
+# Under make -j the proofs and builds take their jobs from the shared jobserver
+FORMAL_PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(FORMAL_JOBS))
+FORMAL_MAKE := $(abspath dv/jobserver_make.sh)
+FORMAL_SUBMAKE = $(MAKE) --no-print-directory -f $(FORMAL_MK) $(FORMAL_PARALLEL) BUILD=$(BUILD) \
 	SBY=$(SBY) VERILATOR=$(VERILATOR) TEST_TIMEOUT=$(TEST_TIMEOUT) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT)
 
 .PHONY: formal formal-proofs formal-sim
 
+# formal-sim writes its results beside these, so only the proofs' own go
 formal:
-	@rm -rf $(FORMAL_BUILD)/results
+	@rm -f $(FORMAL_RESULTS)
 	@command -v $(SBY) >/dev/null || { echo "ERROR: $(SBY) not found on PATH"; exit 1; }
 	@$(FORMAL_SUBMAKE) formal-proofs
 	@for result in $(FORMAL_RESULTS); do \
 	  grep -qx PASS $$result 2>/dev/null || { echo "formal: failed"; exit 1; }; \
 	done; echo "formal: $(words $(FORMAL_PROOFS)) proofs passed"
 
-formal-proofs: $(FORMAL_RESULTS)
+formal-proofs: $(FORMAL_ORDERED)
 
 formal-sim:
 	@rm -f $(FORMAL_SIM_RESULTS)
@@ -64,7 +73,7 @@ $(FORMAL_BUILD)/results/%.result: FORCE
 
 $(FORMAL_BUILD)/results/sim_%.result: FORCE
 	@mkdir -p $(@D) $(FORMAL_BUILD)/sim/$*
-	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/formal/$*.f --Mdir $(FORMAL_BUILD)/sim/$* -o sim \
+	@if MAKE=$(FORMAL_MAKE) $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/formal/$*.f --Mdir $(FORMAL_BUILD)/sim/$* -o sim \
 	    > $(FORMAL_BUILD)/sim/$*/build.log 2>&1 \
 	  && timeout $(TEST_TIMEOUT) $(FORMAL_BUILD)/sim/$*/sim $(SIM_PLUSARGS) > $(FORMAL_BUILD)/sim/$*/run.log 2>&1 \
 	  && grep -q '^PASS' $(FORMAL_BUILD)/sim/$*/run.log; then \

@@ -17,11 +17,13 @@ case, written top/<case>, built from the copy as dv/top/top.mk builds it.
 import argparse
 import concurrent.futures
 import csv
+import fnmatch
 import os
 import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
@@ -41,6 +43,84 @@ COPIED = ("rtl", "dv", "sw", "Makefile")
 # compiled with one misses the compiler cache. Mutant builds include the header
 # as text instead, and the files a mutant leaves unchanged come from the cache.
 NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW="
+
+# Verilator runs its own make with -j. This wrapper drops the -j under make's
+# jobserver, so the C++ compiles of a build share the run's job limit.
+JOB_MAKE = os.path.join(ROOT, "dv", "jobserver_make.sh")
+
+
+class JobSlots:
+    """Job slots shared with make through its jobserver.
+
+    The runner owns one slot, as every client of the jobserver does, and takes
+    a token from the jobserver for every further build, run or proof. Without
+    a jobserver (the script run by hand) it runs at most local_jobs at once.
+    """
+
+    def __init__(self, local_jobs):
+        self.lock = threading.Lock()
+        self.own_free = True
+        self.read_fd = None
+        self.write_fd = None
+        self.pass_fds = ()
+        self.local = None
+        auth = None
+        for flag in shlex.split(os.environ.get("MAKEFLAGS", "")):
+            for prefix in ("--jobserver-auth=", "--jobserver-fds="):
+                if flag.startswith(prefix):
+                    auth = flag[len(prefix):]
+        if auth and auth.startswith("fifo:"):
+            self.read_fd = os.open(auth[len("fifo:"):], os.O_RDONLY)
+            self.write_fd = os.open(auth[len("fifo:"):], os.O_WRONLY)
+        elif auth:
+            try:
+                read_fd, write_fd = (int(fd) for fd in auth.split(","))
+                os.fstat(read_fd)
+                os.fstat(write_fd)
+                self.read_fd, self.write_fd = read_fd, write_fd
+                self.pass_fds = (read_fd, write_fd)
+            except (ValueError, OSError):
+                print("mutants: make's jobserver is not open here")
+        if self.read_fd is None:
+            self.local = threading.Semaphore(local_jobs)
+
+    def acquire(self):
+        """Return a token to give back to release()."""
+        if self.local is not None:
+            self.local.acquire()
+            return None
+        with self.lock:
+            if self.own_free:
+                self.own_free = False
+                return "own"
+        while True:
+            try:
+                token = os.read(self.read_fd, 1)
+            except InterruptedError:
+                continue
+            if token:
+                return token
+
+    def release(self, token):
+        if self.local is not None:
+            self.local.release()
+        elif token == "own":
+            with self.lock:
+                self.own_free = True
+        else:
+            os.write(self.write_fd, token)
+
+
+SLOTS = None
+
+
+def with_slot(function, *args):
+    """Run function holding one job slot."""
+    token = SLOTS.acquire()
+    try:
+        return function(*args)
+    finally:
+        SLOTS.release(token)
 
 
 def read_list(path):
@@ -108,12 +188,13 @@ def apply_mutant(tree, row):
     return index + 1
 
 
-def run_command(command, cwd, timeout, log):
+def run_command(command, cwd, timeout, log, environment=None):
     """Return code of command, or None after a wall-clock time-out."""
     with open(log, "w", encoding="utf-8") as handle:
         try:
             return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
+                                  timeout=timeout, env=environment,
+                                  pass_fds=SLOTS.pass_fds if SLOTS else ()).returncode
         except subprocess.TimeoutExpired:
             return None
 
@@ -130,7 +211,7 @@ def build_unit(tree, test, work, flags):
     log = os.path.join(work, "build.log")
     code = run_command([VERILATOR] + flags + ["-MAKEFLAGS", NO_PCH, "-f", arg_file, "--Mdir", work,
                                                "-o", "sim"],
-                       tree, BUILD_TIMEOUT, log)
+                       tree, BUILD_TIMEOUT, log, dict(os.environ, MAKE=JOB_MAKE))
     if code != 0:
         return "nobuild", tail(log)
     return "built", [os.path.join(work, "sim")]
@@ -224,7 +305,9 @@ def prove_equivalent(gold_tree, tree, row, top, work):
         handle.write("[strategy sat]\nuse sat\ndepth 5\n\n")
         handle.write("[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n")
     log = os.path.join(work, "eqy.log")
-    code = run_command(["eqy", "-f", "-j", "2", "-d", os.path.join(work, "eqy"), config], work,
+    # eqy runs its partitions with make, which joins the jobserver when no -j is given
+    jobs = [] if SLOTS.read_fd is not None else ["-j", "2"]
+    code = run_command(["eqy", "-f"] + jobs + ["-d", os.path.join(work, "eqy"), config], work,
                        BUILD_TIMEOUT, log)
     return code == 0, tail(log, 800)
 
@@ -278,21 +361,27 @@ def main():
         sys.exit("no mutant of an active unit in the table")
     flags = make_value("print-sim-flags")
     plusargs = make_value("print-sim-plusargs")
-    workers = max(1, jobs // 2)
+    # Without a jobserver every build runs its own two compile jobs
+    global SLOTS
+    SLOTS = JobSlots(max(1, jobs // 2))
+    workers = jobs if SLOTS.local is None else max(1, jobs // 2)
 
     # BASELINE AND MUTANTS
     # Every test used must pass on the unchanged RTL. The baselines and the
     # rows share one pool, and a row starts once its test has passed there, so
     # its build finds the baseline's objects in the compiler cache. The top
-    # level is built once for every case. The top level and the tests with
-    # the most rows go first.
+    # level is built once for every case. The top level, the slowest unit
+    # builds (MUTANT_FIRST) and the tests with the most rows go first.
     tests = sorted({row["test"] for row in rows})
     groups = {}
     for test in tests:
         groups.setdefault("top" if test.startswith("top/") else test, []).append(test)
     rows_of = {group: [row for row in rows if row["test"] in tests_of]
                for group, tests_of in groups.items()}
-    order = sorted(groups, key=lambda group: (group != "top", -len(rows_of[group]), group))
+    first = os.environ.get("MUTANT_FIRST", "").split()
+    order = sorted(groups, key=lambda group: (
+        group != "top", not any(fnmatch.fnmatch(group, pattern) for pattern in first),
+        -len(rows_of[group]), group))
     baseline_tree = os.path.join(base, "baseline", "src")
     copy_tree(baseline_tree)
     baseline = {}
@@ -301,7 +390,8 @@ def main():
         pending = {}
         for group in order:
             work = os.path.join(base, "baseline", group.replace("/", "_"))
-            future = pool.submit(run_baseline, baseline_tree, groups[group], work, flags, plusargs, 2)
+            future = pool.submit(with_slot, run_baseline, baseline_tree, groups[group], work,
+                                 flags, plusargs, 2)
             pending[future] = ("baseline", group)
         while pending:
             done, _ = concurrent.futures.wait(pending,
@@ -314,7 +404,8 @@ def main():
                 baseline.update(future.result())
                 for row in rows_of[name]:
                     if baseline[row["test"]][0] == "pass":
-                        future = pool.submit(run_row, row, base, flags, plusargs, 2, equivalent)
+                        future = pool.submit(with_slot, run_row, row, base, flags, plusargs, 2,
+                                             equivalent)
                         pending[future] = ("row", row["id"])
                     else:
                         outcomes[row["id"]] = (row, "untested",

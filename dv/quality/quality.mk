@@ -4,6 +4,9 @@ SEED ?= 1
 
 QUALITY_BUILD := $(BUILD)/quality
 QUALITY_JOBS ?= $(or $(JOBS),2)
+# Under make -j the build and the runs take their jobs from the shared jobserver
+QUALITY_PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(QUALITY_JOBS))
+QUALITY_MAKE := $(abspath dv/jobserver_make.sh)
 QUALITY_TIMEOUT ?= 600
 # 256-set build, so the traces of the model's quality table run at full length
 QUALITY_SET_BITS ?= 8
@@ -36,7 +39,7 @@ quality-full:
 quality:
 	@$(MAKE) --no-print-directory -f dv/quality/quality.mk BUILD=$(BUILD) quality-build
 	@rm -f $(QUALITY_LOGS)
-	@$(MAKE) --no-print-directory -f dv/quality/quality.mk BUILD=$(BUILD) -j$(QUALITY_JOBS) -k \
+	@$(MAKE) --no-print-directory -f dv/quality/quality.mk BUILD=$(BUILD) $(QUALITY_PARALLEL) -k \
 	  quality-runs || true
 	@printf '%-20s %-6s %7s | %7s %7s %7s | %7s %7s %7s %7s %7s %7s | %6s %7s %7s %7s\n' family window \
 	  reads rtl_ln rtl_sr rtl_du lru srrip srripS min mdl_ln mdl_du gap% rtlvsS% mdlvsS% duvsB% \
@@ -55,7 +58,7 @@ quality:
 quality-build:
 	@mkdir -p $(QUALITY_BUILD)
 	@echo "build quality harness ($(QUALITY_SET_BITS) set-index bits), log in $(QUALITY_BUILD)/build.log"
-	@$(VERILATOR) $(QUALITY_FLAGS) -f rtl/sfl_slice.f $(addprefix -f ,$(wildcard rtl/chk/sfl_slice_chk.f)) -f dv/top/sfl_backdoor.f \
+	@MAKE=$(QUALITY_MAKE) $(VERILATOR) $(QUALITY_FLAGS) -f rtl/sfl_slice.f $(addprefix -f ,$(wildcard rtl/chk/sfl_slice_chk.f)) -f dv/top/sfl_backdoor.f \
 	  --top-module sfl_slice --Mdir $(QUALITY_BUILD)/obj -o sfl_quality $(abspath $(QUALITY_SOURCES)) \
 	  > $(QUALITY_BUILD)/build.log 2>&1 \
 	  || { echo "ERROR: quality harness build failed (log in $(QUALITY_BUILD)/build.log)"; exit 1; }

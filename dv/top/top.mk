@@ -20,7 +20,14 @@ TOP_SOURCES := $(TOP_CASE_FILES) dv/model/sfl_ref_model.cpp \
 	dv/model/sfl_data_checker.cpp dv/model/sfl_trace_gen.cpp
 TOP_INCLUDES := dv/top dv/model sw/include
 TOP_CASES := $(shell sed -n 's/^ *{"\([a-z0-9_]*\)", 0x[0-9a-f]*, [a-z0-9_]*},$$/\1/p' $(TOP_CASE_FILES))
-TOP_RESULTS := $(addprefix $(RESULTS)/,$(addsuffix .result,$(TOP_CASES)))
+# The longest cases start first
+TOP_FIRST ?= soak_% perf_% maint_% ecc_data_ue_traffic
+TOP_RESULTS := $(addprefix $(RESULTS)/,$(addsuffix .result,$(filter $(TOP_FIRST),$(TOP_CASES)) \
+	$(filter-out $(TOP_FIRST),$(TOP_CASES))))
+
+# Under a jobserver the cases and the C++ compiles share its job limit
+TOP_PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
+TOP_MAKE := $(abspath dv/jobserver_make.sh)
 
 # Assertions on, random flop and RAM start-up, no host-specific code
 # Functions are split at 2,000 statements, because the data array's bank writes
@@ -39,7 +46,7 @@ TOP_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert -Wno-fatal \
 all:
 	@mkdir -p $(BUILD) $(RESULTS)
 	@test -n "$(TOP_CASES)" || { echo "ERROR: no top-level case found"; exit 1; }
-	@$(MAKE) --no-print-directory -f dv/top/top.mk -j$(JOBS) $(TOP_RESULTS)
+	@$(MAKE) --no-print-directory -f dv/top/top.mk $(TOP_PARALLEL) $(TOP_RESULTS)
 	@pass=0; fail=0; known=0; \
 	for name in $(TOP_CASES); do \
 	  if [ "$$(cat $(RESULTS)/$$name.result 2>/dev/null)" = PASS ]; then pass=$$((pass + 1)); \
@@ -57,7 +64,7 @@ $(BUILD)/build.status: $(TOP_SOURCES) $(wildcard dv/top/*.h dv/top/*.sv) $(TOP_B
 	@mkdir -p $(BUILD)
 	@if [ ! -f $(TOP_LIST) ]; then \
 	  echo "ERROR: $(TOP_LIST) not found, the top level cannot be built"; echo FAIL > $@; \
-	elif $(VERILATOR) $(TOP_FLAGS) $(TOP_DEFINES) $(TOP_EXTRA_FLAGS) -f $(TOP_LIST) \
+	elif MAKE=$(TOP_MAKE) $(VERILATOR) $(TOP_FLAGS) $(TOP_DEFINES) $(TOP_EXTRA_FLAGS) -f $(TOP_LIST) \
 	    $(addprefix -f ,$(TOP_CHECKERS) $(TOP_BACKDOOR) $(TOP_EXTRA_LISTS)) \
 	    --top-module sfl_slice --Mdir $(BUILD)/obj -o sfl_top $(abspath $(TOP_SOURCES)) \
 	    > $(BUILD)/build.log 2>&1; then \
@@ -92,7 +99,7 @@ SOAK_RESULTS := $(addprefix $(RESULTS)/soak_seed_,$(addsuffix .result,$(SOAK_SEE
 soak:
 	@test -n "$(SOAK_SEEDS)" || { echo "ERROR: SOAK_SEEDS is empty"; exit 1; }
 	@mkdir -p $(BUILD) $(RESULTS)
-	@$(MAKE) --no-print-directory -f dv/top/top.mk -j$(JOBS) $(SOAK_RESULTS)
+	@$(MAKE) --no-print-directory -f dv/top/top.mk $(TOP_PARALLEL) $(SOAK_RESULTS)
 	@pass=0; fail=0; \
 	for seed in $(SOAK_SEEDS); do \
 	  if [ "$$(cat $(RESULTS)/soak_seed_$$seed.result)" = PASS ]; then pass=$$((pass + 1)); \
