@@ -2,16 +2,51 @@ Continuous integration
 ======================
 
 CI runs ``.ci/run``, which checks that every tool is present, installs the
-Debian packages it lacks and then runs one make command:
+Debian packages it lacks and then runs one make command, with ``JOBS`` set to
+the number of cores unless it is given:
 
 .. code-block:: none
 
-   make lint elab test quality coverage formal formal-sim mutants
+   make -j$JOBS -k --output-sync=target lint elab test quality coverage formal formal-sim mutants
 
 Verilator, slang, Yosys with ``read_slang``, SymbiYosys, eqy, bitwuzla and
 ``verible-verilog-format`` are not packaged by Debian in the versions we use,
 so the script stops with an error naming the tool when one is missing. ccache
 is installed from Debian.
+
+Jobs
+----
+
+The eight targets run side by side under one job limit. The top-level make
+owns a jobserver with ``JOBS`` slots, and every job below it takes a slot
+before it runs:
+
+- The sub-makes of each target are started without ``-j`` when the parent
+  runs under ``-j``, so they join the parent's jobserver. Run on its own, a
+  target still starts its sub-make with ``-jJOBS``.
+- Verilator always passes its own ``-j`` to the make it runs for the C++
+  build. ``dv/jobserver_make.sh`` is given to Verilator as ``MAKE`` and drops
+  that ``-j`` under a jobserver, so the compiles of a build share the limit.
+- SymbiYosys joins the jobserver by itself.
+- ``dv/mutants/run_mutants.py`` takes a token from the jobserver for every
+  baseline and mutant it builds and runs, and returns it afterwards. Without a
+  jobserver it runs ``JOBS / 2`` of them at once, as before. eqy is started
+  without ``-j`` under a jobserver, so the make it runs joins the same limit.
+
+The slowest jobs start first: the data array, tag pipeline and MSHR unit
+tests (``UNIT_FIRST``, also used for the mutant baselines), the soak,
+performance and maintenance cases of the top level (``TOP_FIRST``) and the
+six longest proofs (``FORMAL_FIRST``). These lists only order the work. A
+name missing from them still runs.
+
+``-k`` lets every target finish and report after another one has failed, and
+the run still fails. ``--output-sync=target`` keeps the lines of one job
+together. ``make formal`` no longer removes the whole results folder, because
+``make formal-sim`` writes its results into the same folder at the same time.
+
+No seed, depth, time-out or pass rule changed. Because no more than ``JOBS``
+jobs run at once, a wall-clock time-out sees about the same share of a core as
+when the targets ran one after another.
 
 Builds
 ------
@@ -25,11 +60,11 @@ results.
   ``-k``, so a format difference does not hide a lint error.
 - ``make test`` builds every unit test and the top-level harness once, with
   assertions, the bound checkers, line and user coverage and the cover-point
-  modules. The top level is verilated and compiled while the unit tests build
-  and run.
+  modules. The top level, the unit tests and the model self-test are
+  prerequisites of one sub-make and share its jobs.
 - ``make coverage`` depends on ``make test`` and only merges and checks the
   data those runs wrote. When both targets are named on one command line, as
-  in CI, the tests run once.
+  in CI, the tests run once and the report waits for them.
 - ``make quality`` builds its own 256-set harness, because the set count is a
   build parameter.
 - ``make formal-sim`` and ``make mutants`` build without coverage.
@@ -78,105 +113,132 @@ without them, and the generated files that a mutant leaves unchanged come from
 the cache. A mutant that changes the model's header (a width, for example)
 still recompiles every file.
 
+Where the time went
+-------------------
+
+The last run before these changes (37 minutes 38 seconds on 8 cores, below)
+ran the eight targets one after another, each with up to eight jobs. Each
+target then waited for its slowest job while the other cores had nothing to
+do. The span of each target comes from the times of the files it wrote in that
+run's build folder:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Span
+     - Slowest job
+   * - ``make lint``
+     - 0.7 minutes
+     - the slice
+   * - ``make elab``
+     - 1.7 minutes
+     - the slice, alone for the last 66 s
+   * - ``make test``
+     - 12.2 minutes
+     - the data array unit test, whose C++ build took 11 minutes. The top
+       level was built in 3.6 minutes and its 64 cases were done 4.4 minutes
+       later, more than 4 minutes before the data array test.
+   * - ``make quality``, ``make coverage``
+     - 3.8 minutes
+     - the 256-set harness build, 2.7 minutes
+   * - ``make formal``
+     - 5.3 minutes
+     - ``ingress__bmc``, 315 s of the span
+   * - ``make formal-sim``
+     - 2.1 minutes
+     - ``tb_sfl_ingress_order``
+   * - ``make mutants``
+     - 11.8 minutes
+     - the data array baseline, done 9 minutes after the start, then its two
+       mutants
+
+The data array unit test lies on the critical path twice. Its testbench
+calls the bank access functions, which reach into every way and sub-bank by a
+hierarchical name, from many places, and Verilator inlines them into the one
+coroutine that holds the stimulus. That coroutine is a single C++ function of
+237,665 lines (23 MB), which Verilator cannot split. GCC takes 455 s of CPU time
+to compile that file at ``-O1`` and 73 s at ``-O0``, measured by hand on the
+loaded machine, and ``-ftime-report`` puts 64% of the time in incremental SSA
+updates. The test then runs for more than four minutes of CPU time instead of
+20 s, so building it at ``-O0`` saves little, and we left it at ``-O1``. The
+cure belongs in the testbench, which should inline fewer copies of the bank
+access. The run builds it with
+coverage in ``make test`` and without coverage as a mutant baseline.
+
 Run time
 --------
 
-A full ``.ci/run`` on a fresh clone with an empty ``HOME`` and ``CI=true``, on
-this 8-core machine with ``JOBS`` at its default of 8, took 37 minutes 38
-seconds of wall time and 156 minutes of CPU time (148 user, 8 system). It
-passed every target. The machine was not idle: a full-size synthesis took one
-core throughout, ``make quality-full`` with ``JOBS=3`` ran during the first 23
-minutes, and a unit layout used two cores. The targets, from the run's output:
+Both runs are full ``.ci/run`` runs on a fresh clone with an empty ``HOME``
+and ``CI=true``, on this 8-core machine while other work shared it. CPU time is
+the user and system time of the run and every process it started.
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
-     - Result
-     - Wall time
-   * - ``make lint``, ``make elab``, ``make test``
-     - 89 passed, 0 failed, ``top/ecc_sampler`` failed as a listed known issue
-     - about 14 minutes together
-   * - ``make quality``, ``make coverage``
-     - every target met, 98.9% of line and 99.6% of branch points, 89 of 89
-       cover points
-     - about 5 minutes together
-   * - ``make formal``
-     - 15 proofs passed
-     - about 6 minutes (longest proof 315 s)
-   * - ``make formal-sim``
-     - 9 tests passed
-     - about 1 minute
-   * - ``make mutants``
-     - 27 killed, 2 proved equivalent, 1 waived
-     - 706 s
-
-CI has not been run on 2 cores. Its CPU time halved gives 78 minutes, which is
-a lower bound for a 2-core machine, not a measurement. The largest single
-steps (the top-level harness build and the longest proof) each take well under
-ten minutes of CPU, so we expect a 2-core run to take between 80 and 100
-minutes, inside the two-hour limit but without a wide margin.
-
-An earlier round of measurements, target by target on the host while seven
-other builds and a layout kept it loaded (load average 11 to 50), is kept
-below for comparison.
-
-
-The figures below were taken with ``JOBS`` at its default of 8, on the shared
-8-core host while other work kept it loaded. ``make elab`` ran beside
-``make test``. The
-load average is the one-minute figure at the start and at the end. CPU time is
-the user and system time of the target and every process it started. The
-2-core column is CPU time divided by two, an estimate and not a measurement,
-because the host was too loaded for a run pinned to two cores to mean
-anything.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Target
+   * - Run
      - Wall time
      - CPU time
-     - Load average
-     - 2 cores (estimate)
-   * - ``make lint``
-     - 631 s
-     - 106 s
-     - 34 to 40
-     - 1 minute
-   * - ``make elab``
-     - 284 s
-     - 214 s
-     - 50 to 45
-     - 2 minutes
-   * - ``make test``
-     - 2,897 s
-     - 3,076 s
-     - 48 to 11
-     - 26 minutes
-   * - ``make coverage``, after ``make test``
-     - 2.4 s
-     - 2.4 s
-     - 11
-     - under 1 minute
+     - Result
+     - Rest of the machine
+   * - Targets one after another, 8 cores, ``JOBS=8`` (main before these
+       changes)
+     - 37 minutes 38 seconds
+     - 156 minutes (148 user, 8 system)
+     - every target passed
+     - a full-size synthesis on one core, ``make quality-full`` with
+       ``JOBS=3`` for the first 23 minutes, a unit layout on two cores
+   * - Targets side by side, 2 cores (``taskset -c 6,7``), ``JOBS=2``,
+       commit ``fc86732`` (main at ``90c439f`` with the job handling above)
+     - 83 minutes 18 seconds (4,998 s)
+     - 162 minutes (153 user, 8 system)
+     - every target passed
+     - cores 0 to 5 fully busy with other builds, proofs and a layout
+       throughout, one-minute load average 33 to 45 over the whole machine
 
-``make lint`` failed, as it must until ``rtl/sfl_slice.sv`` and
-``rtl/sfl_pkg.sv`` are formatted, and still linted every top.
+The 2-core run kept both cores busy for all but about 2.5 minutes. Its wall
+time is 3% above half its CPU time. Sampled once a minute, no process
+outside the run was running on cores 6 or 7 except twice, briefly. The
+results were those of the 8-core run: 89 tests passed with ``top/ecc_sampler``
+failing as a listed known issue, both quality targets met, 98.9% of line and
+99.6% of branch points and 89 of 89 cover points, 15 proofs, 9 formal-sim
+tests, and 27 mutants killed, 2 proved equivalent and 1 waived.
 
-``make test`` ran with a cold compiler cache. It built the top-level harness
-with coverage in 1,416 s of wall time (Verilator reported 60 s of CPU time for
-verilating it), and the data array testbench was the last unit test to finish.
-Five top-level cases (``maint_clean_inval``, ``perf_hit_throughput``,
-``perf_stream_miss``, ``perf_stream_dirty``, ``perf_way_disable``) hit the
-300 s wall-clock limit while eight cases ran beside eight unit builds on the
-loaded host, and the run ended with 64 passed and 6 failed (the five and the
-top-level make result). ``perf_stream_miss``, run again alone from the same
-binary, passed in 26 s of CPU time with the same figure as before (30.26 bytes
-per cycle). The report of ``make coverage`` on that run counted 63 runs and
-gave 98.9% of line points, 99.6% of branch points and 89 of 89 cover points.
+With ``JOBS=2`` a target holds one of the two slots until it ends, so the
+targets ran in about this order (times from the files each wrote):
 
-- ``make mutants`` with two rows (M19 and M27, ``JOBS=4``) took 674 s of wall
-  time and 178 s of CPU time at a load average near 45. A full run was
-  stopped after its baselines, so there is no figure for the 30 rows.
-- ``make quality``, ``make formal`` and ``make formal-sim`` were not run
-  again, because this work does not change them.
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Minutes after the start
+   * - ``make quality``
+     - 0 to 10
+   * - ``make test``, top level (built by minute 6, 64 cases by minute 23)
+     - 0 to 23
+   * - ``make formal``
+     - 10 to 29
+   * - ``make test``, unit tests and the model self-test
+     - 23 to 53
+   * - ``make formal-sim``
+     - 29 to 44
+   * - ``make mutants``
+     - 44 to 83
+   * - ``make lint``, ``make elab``, ``make coverage``
+     - 53 to 69
+
+The CPU time did not go down, because no test, proof or mutant was dropped
+and no build is done twice with the same flags. It rose by 6 minutes against
+the earlier run, which we put down to the heavier load on the machine. The
+time on 2 cores is therefore about half the CPU time, and the two-hour limit
+leaves about 37 minutes of margin. The largest items are the mutant run
+(38 minutes on the two cores) and the data array testbench, which is built
+twice and whose largest file alone takes 455 s of CPU time to compile.
+
+The side-by-side run has not been timed on 8 cores, because the other cores
+were busy throughout this work. Its CPU time divided by eight is 20 minutes,
+and the longest chain of jobs is the data array testbench build and run
+followed by its two mutants, about 12 minutes of CPU time in one job at a
+time. We expect it to finish in about 20 to 25 minutes on an idle 8-core
+machine, inside the half hour aimed at, but that is an estimate and not a
+measurement.

@@ -64,10 +64,11 @@ and is configured over APB4. It is written for one 533 MHz clock on ASAP7.
 
 ## Use
 
-The test command, which CI runs (`.ci/run`, which also checks that every tool is present):
+The test command, which CI runs (`.ci/run`, which also checks that every tool is present, with `JOBS` the
+number of cores unless given). The targets run side by side and share the one job limit (`doc/ci.rst`):
 
 ```
-make lint elab test quality coverage formal formal-sim mutants
+make -j$JOBS -k --output-sync=target lint elab test quality coverage formal formal-sim mutants
 ```
 
 | target | what it does |
@@ -113,8 +114,8 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | not measured on the present RTL (+90.6 ps before the P2 tag word) | `make synth` |
 | gate-level unit test of the victim selector on its 5,051-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes, every target passed, with a synthesis and other runs sharing the machine | `.ci/run` |
-| CI on 2 cores (`JOBS=2`) | well inside two hours | not measured; its 156 minutes of CPU time halved give a lower bound of 78 minutes | `.ci/run` |
+| CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes with the targets one after another, every target passed, with a synthesis and other runs sharing the machine; not measured since the targets run side by side | `.ci/run` |
+| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 83.3 minutes and 162 minutes of CPU time, every target passed, with the other six cores fully busy | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
@@ -154,8 +155,11 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   mask and the new tag word into P2. Counted in generic gates by Yosys, not timed, that path went from 44 to
   23 cells deep. The data macros went from 384 of 256x256 to 256 of 256x256 and 128 of 256x64, from
   1,072,512 to 804,895 um2 by their LEF outlines.
-- CI took 37.6 minutes on 8 cores, above the half hour aimed at, with other runs sharing the machine, and has
-  not been run on 2 cores, where its CPU time gives a lower bound of 78 minutes (`doc/ci.rst`).
+- CI took 83.3 minutes on 2 cores, inside the two-hour limit with 37 minutes to spare. On 8 cores the last
+  measured run took 37.6 minutes, above the half hour aimed at, with the targets one after another. They now
+  run side by side under one job limit, which has not been timed on 8 cores because the machine was busy
+  (`doc/ci.rst`). The data array unit test is the longest job. Its testbench compiles to one C++ function
+  of 237,665 lines, which takes 455 s of CPU time at `-O1`, and it is built twice.
 - The 256-set slice netlist has not been simulated: the top-level gate-level case and the Icarus reset from X
   (`make gls`) have not been run, although their testbench and targets exist. Only the victim selector's
   netlist has run its unit test.
