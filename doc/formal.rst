@@ -159,9 +159,9 @@ of CPU in 441 s when run alone).
        is the number of entries that arrived before it and are still in the
        table, unless it leaves the ready set or an entry picked during its
        wait becomes ready again.
-     - smtbmc bitwuzla
-     - BMC, 12 steps
-     - 439 s
+     - smtbmc bitwuzla, 2-induction
+     - proved
+     - 321 s
    * - ``sfl_fill_engine``
      - The R beat at the head of the fill engine is popped within 16
        consecutive cycles in which every output of the engine is taken.
@@ -291,9 +291,10 @@ The assumptions are the unit contract and nothing more, except where noted.
 * ``sfl_ingress_issue``: a request table of four entries accepts into a free
   entry, an entry is ready only while live and not in flight, and an outcome
   comes only for an entry in flight. Readiness is otherwise free, as are
-  stall, hold and maintenance. The run also asserts the invariants an
-  induction would need: both age matrices hold the live entries in a strict
-  order, and the checker's arrival model agrees with the ready matrix.
+  stall, hold and maintenance. The induction rests on helper invariants that
+  are proved with the bound: both age matrices hold the live entries in a
+  strict order, the checker's arrival model agrees with the ready matrix, and
+  a closed wait window holds no count, limit or picks.
 * ``sfl_mshr_table``: an allocation takes the offered entry for a line that
   no live entry holds, and a join follows a successful recheck of the same
   entry, line and write flag. The fill engine claims on the head R beat of a
@@ -338,6 +339,10 @@ in BMC mode unless stated:
   5.
 * ``sfl_ingress_issue`` giving maintenance every slot it asks for: the
   alternation assertion fails at step 3.
+* ``sfl_age_matrix`` picking the youngest requesting entry in place of the
+  oldest, under the issue proof: the induction fails (UNKNOWN), and a BMC of
+  the same harness fails at step 4 on the helper that only entries older than
+  the waiting one are picked during its wait.
 * ``sfl_maint`` never clearing a pending tracker entry on its freed pulse: the
   drain assertion is not proved (induction fails, result UNKNOWN). A BMC
   cannot reach a drain, because the initialization sweep alone takes more than
@@ -345,11 +350,13 @@ in BMC mode unless stated:
 * ``sfl_fill_engine`` popping only when the free credits exceed the head's
   read count: the wait bound fails at step 17.
 
-The slice-level checker was not run against a planted fault. A second
-top-level build with the tracker-hit fault above was started and stopped,
-because the first build alone took well over an hour on the loaded host. The
-same fault is caught by the cut proof, whose rule the slice checker repeats
-on the real MSHR table and tracker.
+The slice-level checker was run against the tracker-hit fault above at the
+top level, as mutant M31 (Mutation testing, Rows added by hand).
+``top/dirty_victims`` fails at cycle 2,449 on the assertion of
+``sfl_slice_own_chk`` that no line is installed while a write tracker entry
+holds it, with no other failure before it. The same fault is caught by the
+cut proof, whose rule the slice checker repeats on the real MSHR table and
+tracker.
 
 Concurrent forms in simulation
 ------------------------------
@@ -368,7 +375,8 @@ The concurrent assertions run in the unit testbenches with Verilator through
      - ``sfl_age_matrix_rank_chk``
    * - ``tb_sfl_ingress_order.f``
      - ``sfl_ingress_order_chk``, ``sfl_credit_return_chk``,
-       ``sfl_age_matrix_rank_chk``, ``sfl_fifo_order_chk``
+       ``sfl_age_matrix_rank_chk``, ``sfl_fifo_order_chk``,
+       ``sfl_req_table_wait_chk``
    * - ``tb_sfl_ingress_issue_progress.f``
      - ``sfl_ingress_issue_progress_chk``
    * - ``tb_sfl_mshr_table.f``
@@ -383,7 +391,17 @@ The concurrent assertions run in the unit testbenches with Verilator through
      - ``sfl_maint_drain_chk``
 
 The set interlock is also asserted in ``sfl_ingress_chk``, which the ingress
-testbench binds on its own. The MSHR pair compare runs over every pair of
+testbench binds on its own.
+
+``sfl_req_table_wait_chk`` runs in simulation only. It keeps its own record
+of every entry's retry sleep, write data and older entries of its line, and
+asserts that an entry is ready exactly when initialization is done and the
+entry is live, not in flight, holds its write data, is not asleep, has no
+older live entry of its line, shares its set with no other entry in flight
+and is not held by the maintenance set compare of the previous cycle. An
+entry sleeps from a retry whose named event did not come in the outcome cycle
+until the first cycle that event comes. The ingress testbench, which retries
+about 30% of its outcomes with every wait kind, passes with it bound. The MSHR pair compare runs over every pair of
 entries in simulation and over one free pair, fixed from the first cycle, in
 the proof.
 
@@ -395,18 +413,20 @@ Not proved
   count with the lines left free (yices) did not finish in 15 minutes, and
   abc pdr reached frame 21 in 15 minutes without a result. The ingress and
   write-back runs were not deepened.
-* The issue bound for every depth. With the helper invariants listed under
-  harness rules, 2-induction of the issue harness did not finish within 15
-  minutes on the loaded host, so the bound is proved for twelve steps, which
-  covers every wait that starts in the first few cycles after reset with up
-  to four entries.
+* The issue bound for more than four filled entries. The proof holds for
+  every depth, with four of the 32 request-table entries in use.
 * The set interlock as an unbounded property, which the ownership proof
   assumes. It is proved for ten steps in ingress and checked in simulation.
 * A second tracker entry for a line already in the tracker, from a victim or a
   clean. The cut leaves tag RAM contents free, so this is checked only in
   simulation by ``sfl_slice_own_chk``.
 * That a retried entry is issued again. The starvation hold is proved in the
-  pipe, and the issue bound holds only while the entry is ready, so an entry
-  whose wait event never comes is not covered.
+  pipe, and the issue bound holds only while the entry is ready. The rule that
+  a retried entry sleeps only until its event and is then ready unless an
+  order rule holds it is checked in simulation (``sfl_req_table_wait_chk``).
+  A 1-induction of that rule on ``sfl_req_table`` alone, watching one entry,
+  was left undecided after 3 minutes of solver CPU (40 minutes on the loaded
+  host), so it is not part of ``make formal``. That the named event comes, and
+  that the order rules release the entry, are not proved either.
 * Write-data pairing in ingress (the k-th flit with the k-th write), the fill
   engine walk order, and the response unit queues.

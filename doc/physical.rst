@@ -13,7 +13,8 @@ Units
 
 We took the cell count of every unit from a synthesis-only run at 256 sets
 (``make budget-unit-<unit>``, which also measures the port timing below), and
-lay the units out from the smallest up. Cell counts include the macros.
+lay the units out from the smallest up. Cell counts include the macros, and
+areas are those of the synthesized netlist.
 
 .. list-table::
    :header-rows: 1
@@ -24,57 +25,57 @@ lay the units out from the smallest up. Cell counts include the macros.
      - Macros
      - Area (um2)
    * - ``sfl_predictor``
-     - 1,884
+     - 1,890
      - 16
      - 4,618
    * - ``sfl_err_rec``
-     - 2,421
+     - 4,605
      - 0
-     - 292
+     - 688
    * - ``sfl_stash_rsp``
-     - 3,270
+     - 3,272
      - 18
-     - 5,395
+     - 5,396
    * - ``sfl_victim_sel``
-     - 5,051
+     - 4,995
      - 0
-     - 563
+     - 552
    * - ``sfl_maint``
      - 8,661
      - 0
      - 1,192
    * - ``sfl_sampler``
-     - 10,400
+     - 11,584
      - 17
-     - 5,907
+     - 6,026
    * - ``sfl_regs``
-     - 12,659
+     - 12,740
      - 0
-     - 1,602
+     - 1,612
    * - ``sfl_partition_ctrl``
-     - 13,133
+     - 13,361
      - 0
-     - 1,640
+     - 1,675
    * - ``sfl_wbb``
      - 23,518
      - 10
      - 6,127
    * - ``sfl_tag_pipe``
-     - 30,824
+     - 33,940
      - 30
-     - 11,992
+     - 12,339
    * - ``sfl_axi_master``
-     - 43,690
+     - 43,702
      - 0
-     - 6,438
+     - 6,439
    * - ``sfl_data_array``
-     - 56,536
+     - 57,234
      - 48
-     - 137,779
+     - 104,903
    * - ``sfl_ingress``
-     - 57,828
+     - 57,285
      - 10
-     - 10,609
+     - 10,512
    * - ``sfl_mshr``
      - 62,713
      - 4
@@ -85,6 +86,58 @@ and ``make pnr-table`` collects their sign-off summaries into one table (unit,
 cells, macros, area, utilization, worst setup and hold slack at WC and BC,
 router DRC count, unrouted nets, result). A unit without a summary is a FAIL
 row.
+
+Floorplan
+~~~~~~~~~
+
+Every unit is drawn square at 40% core utilization with a 2 um halo around
+each macro, except where ``syn/config.mk`` sets a core utilization for the
+design by name. Units whose macros would take over half of the core get 25%:
+
+- ``sfl_stash_rsp``, whose 18 register-file macros with their halos fill 61%
+  of a core drawn at 40%. The macro placer left channels between macros no
+  wider than two halos, which hold no standard-cell row. CTS put a dummy load
+  cell at the clock pin of a macro in such a channel next to the core edge,
+  and detailed placement found no free site within its search window of 27 um,
+  so the first layout stopped with DPL-0036. With 25%, the same netlist passed
+  clock tree synthesis with all 38 dummy loads placed (a trial from the
+  earlier RTL's synthesis through CTS only).
+- ``sfl_sampler``, whose 17 macros would fill 53% at 40%.
+
+``sfl_predictor`` has macros that fill 63% of its core at 40%, but it passed
+there and keeps that setting.
+
+Units over 40,000 cells
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``sfl_axi_master``, ``sfl_data_array``, ``sfl_ingress`` and ``sfl_mshr`` have
+not been laid out. The first layout of ``sfl_mshr`` ran an hour and a half and
+stopped in clock tree synthesis, and a unit of this size needs several hours
+from floorplan to sign-off here, with one layout at a time on a shared
+machine. A smaller set count would not help much, because these units hold
+per-entry and per-way logic rather than per-set state. We propose to lay each
+out in parts along its own module boundaries, with port budgets for the new
+boundaries made the same way as those between units:
+
+- ``sfl_mshr`` (10,615 flops, 4 macros): the state table
+  (``sfl_mshr_table``), with its 64 entries and the lookup compares, as one
+  part, and the fill engine (``sfl_fill_engine``) with the target-list RAM and
+  the read request queue as the other.
+- ``sfl_ingress`` (8,703 flops, 10 macros): the request table
+  (``sfl_req_table``), the issue select with its age matrices
+  (``sfl_ingress_issue``) together with the maintenance lock and credit
+  returns, and the write-data buffer (``sfl_wdb``) with its RAM.
+- ``sfl_data_array`` (1,373 flops, 48 macros): most of its cells are the
+  16-way read select and the per-way write-data and address selects over
+  576-bit words. One macro row already holds all 256 sets, so a smaller size
+  saves neither macros nor cells. The banks (``sfl_ram_1p`` per way, with
+  their selects) would be laid out in groups of four ways, and the ECC
+  encoders, decoder and P4 to P7 stages as one more part. A group of ways
+  needs a wrapper module that does not exist yet.
+- ``sfl_axi_master`` (8,868 flops, no macro): the read and write ID tables
+  (``sfl_ram_1r1w``, 64 entries each, below the macro threshold and so built
+  of flops) as one part, and the channel logic with the read FIFO as the
+  other.
 
 Port budgets
 ------------
@@ -139,11 +192,13 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 27 of the 96 boundaries do not
-fit the period, and 18 do not fit even with no route. The worst are listed
+With unit-level synthesis and 100 ps of route, 27 of the 97 boundaries do not
+fit the period, and 14 do not fit even with no route. The worst are listed
 below (``make pnr-budgets`` writes the whole table to
-``build/syn/budget/boundaries.txt``). A negative slack is split between the two
-sides, so both units fail on that boundary by half of it.
+``build/syn/budget/boundaries.txt``, and the column with no route comes from
+``syn/port_budget.py`` run on the same port timing with ``--route 0``). A
+negative slack is split between the two sides, so both units fail on that
+boundary by half of it.
 
 .. list-table::
    :header-rows: 1
@@ -152,81 +207,280 @@ sides, so both units fail on that boundary by half of it.
    * - Slack (ps)
      - With no route
      - Boundary and the chain through it
-   * - -915
-     - -515
+   * - -728
+     - -328
      - victim selector P3 result to tag pipeline, occupancy update to
        partition controller, quota flags back to the tag pipeline and the
        victim request of P2 (four boundaries on one path)
-   * - -637
-     - -537
-     - tag pipeline error event into the error record, whose input logic
-       takes 1,597 ps
-   * - -588
-     - -188
-     - data array stall request to the tag pipeline
-   * - -566
-     - -366
+   * - -574
+     - -174
+     - AXI read response through the MSHR join check into the tag pipeline's
+       P3, hit-slot release to the stash unit and its wake-up event back to
+       the ingress and tag pipeline (four boundaries)
+   * - -555
+     - -255
+     - AXI read response through the MSHR join check into P3 and the request
+       outcome to the ingress (three boundaries)
+   * - -533
+     - -133
+     - data array stall request into the tag pipeline's stall, which reaches
+       the P3 commands to other units
+   * - -486
+     - -286
      - MSHR lookup, tag pipeline P1 to the MSHR file and back
-   * - -521
-     - -321
-     - AXI read response through the MSHR join check into the tag pipeline P3
-   * - -499
-     - -99
-     - hit-slot release through the stash unit into the wake-up events
+   * - -450
+     - -130
+     - tag pipeline P3 check into the MSHR file
 
-These figures come from each unit synthesized alone. The earlier full-size
-synthesis of the whole slice, which can optimize across unit boundaries,
-reported no failing path, so the table shows what unit-by-unit layout can
-close rather than the timing of the slice itself. The budgets were made from
-the RTL before the timing restructure of the tag pipeline and victim selector,
-and must be regenerated with ``make pnr-budgets`` on the present RTL.
+These figures come from each unit synthesized alone, on the present RTL. The
+tag pipeline's error event into the error record, which was 637 ps short, now
+has 817 ps to spare, because the error record registers its inputs. The timing
+restructure of the tag pipeline and victim selector took the worst chain from
+-915 ps to -728 ps, while the chain through the hit-slot release went from
+-499 ps to -574 ps. The last complete full-size synthesis of the whole slice,
+which can optimize across unit boundaries, reported no failing path, so the
+table shows what unit-by-unit layout can close rather than the timing of the
+slice itself.
+
+The error record's side of its boundary takes 275.2 ps from ``err_events`` to
+a register, where it took 1,544.9 ps, and the unit's worst register-to-register
+path is 1,020.3 ps (``make budget-unit-sfl_err_rec PNR_SET_BITS=8``, the last
+figure read with OpenSTA ``report_checks`` on the same netlist). The events
+are registered before they are decoded and the correctable counts of the
+eight sources are added in a tree, so the status, record, counters and
+``slice_irq`` change one cycle later than before. The unit grows from 327 to
+688 um2 of cell area, most of it the 720 event flops.
+
+The hit-slot chain above (-574 ps) was measured before the stash and response
+unit registered its freed pulse, and the budgets have not been regenerated
+since. ``make budget-unit-sfl_stash_rsp PNR_SET_BITS=8`` gives 393.3 ps from a
+register to ``rsp_hit_slot_freed`` before the change and 113.6 ps after, and
+the 56.1 ps path from ``pipe_rsp_slot_release_p3`` through the unit is gone.
+The chain therefore ends at the release input, which takes 278.4 ps. The pulse
+comes one cycle later, which a retried entry still sees (Microarchitecture,
+Ordering and retry). The rest of the chain still meets the tag pipeline's
+other P3 outputs, as in the row below it.
+
+The stall request row (-533 ps) was also measured before the data array
+changed. A P7 write that meets a P4 read of its bank is now held for a cycle,
+and the stall is requested in that cycle from the held write's flop and the
+fill starvation flop (Microarchitecture, Stalls and bypasses).
+``make budget-unit-sfl_data_array PNR_SET_BITS=8`` gives 212.0 ps from a
+register to ``data_pipe_stall_req``, where it took 370.5 ps. The cost is 2%
+of cell area (104,903 to 107,015 um2), and the fill data input takes 801.1 ps
+(was 730.6), ``pipe_stall`` 743.9 ps (was 707.9) and ``data_mshr_fill_ready``
+353.2 ps (was 323.3), from the held write's place in the bank selects.
+
+The data array's side alone cannot close this boundary. In an earlier budget
+run, on the RTL before the latest tag pipeline changes, the tag pipeline
+passed the stall on to ``pipe_part_update_p3`` in 360 ps, into the victim and
+partition chain, and to ``pipe_err_event`` in 342 ps, which now meets a
+register. Once the first of these is cut, the binding path is ``pipe_stall``
+back into the data array, ingress and victim selector. In that run it left
+294 ps for the data array side (707 ps needed at ``pipe_stall``, less
+313.5 ps through the tag pipeline and 100 ps of route), which 212.0 ps fits
+and 370.5 ps did not. We note two further steps that were not taken:
+
+- A stall request flop of its own would save about 110 ps more. The held
+  write's flop also drives every bank select, and its buffer tree is on the
+  path.
+- ``pipe_stall`` also runs through the data array into the write-data buffer
+  read, and on through the ingress grant into the MSHR file and the AXI
+  master. The data array drops its buffer read in a stall cycle because the
+  ingress grants the fill engine only when the data path does not read. If
+  the ingress granted the fill engine on its own stall request,
+  ``pipe_stall`` would leave that chain. That is an ingress change.
 
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the 256-set slice as synthesized by the flow from
-``syn/config.mk`` (``GLS_NETLIST`` may name an existing netlist of the same
-size). The netlist is read with the ASAP7 cell models of the flow
-(``*RVT*.v`` and ``empty.v``) and macro models.
+The 256-set slice has not synthesized whole within a session, while every unit
+does, so we simulate the slice as unit netlists. Each netlist is the flow's
+synthesis result (``1_2_yosys.v``) of one unit at 256 sets with
+``syn/config.mk``, as ``make budget-unit-<unit>`` writes it. The ``gls``
+targets read the netlists from ``GLS_NETLIST_DIR`` (by default the folder of
+``make pnr-budgets``) and synthesize any missing one themselves, so they also
+work from a clean clone. ``GLS_UNITS`` names the units, or ``all``. A netlist
+taken from elsewhere must come from the same RTL.
 
-- ``make gls-reset`` runs ``dv/gls/sfl_gls_reset_tb.sv`` in Icarus. Every net
-  and every macro word starts at X, with the macro models of ``dv/gls/macros``.
-  ``rst_n`` is low from time zero for 8 cycles and is then released with every
-  valid low and every data input at zero. The testbench checks at every
-  falling edge that the 11 control outputs (credits, valids, readies,
-  ``apb_pready``, ``apb_pslverr`` and ``slice_irq``) are known, that they are
-  low while in reset, and that 32 request and 32 write-data credits come back
-  within 1,408 cycles after reset.
-- ``make gls-top`` builds the top-level harness of ``dv/top`` on the netlist
-  without the bound checkers and runs one case (``reads`` by default), whose
-  reads are checked against the harness's memory.
+The netlist's ports are the RTL's packed struct ports flattened to vectors.
+Before a netlist is used, ``dv/gls/gls_prep.py`` checks every port against
+slang's elaboration of the unit's RTL at the same size, by name, direction and
+width. The parameters of a unit (``AxiIdBits`` of the AXI master and the
+registers) are declared in its netlist at their synthesized values, and a
+build that gives another value stops at elaboration.
+
+- ``make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`` builds the
+  top-level harness of ``dv/top`` at 256 sets with those units as gates and the
+  rest of the slice in RTL, and runs the cases. The checkers bound into a
+  replaced unit are left out, and so is the slice's ownership checker once the
+  tag pipeline, MSHR file or write-back buffer is gates, because it reads
+  inside them. Verilator takes every combinational cell from the platform
+  models (``*RVT*.v`` and ``empty.v``) and the two flops the netlists use
+  (``DFFASRHQNx1`` and ``DFFHQx4``) from ``dv/gls/sfl_gls_flops.v``, because
+  it turns the table primitives of the platform's flop models into code for
+  every instance. The Verilated model is compiled at ``-O0``.
+  ``GLS_HIERARCHY=--hierarchical`` Verilates each netlist as a block of its
+  own, for runs with many units. It has not yet been run to the end.
+- With the tag pipeline in gates, the harness's backdoor finds no tag RAM, so
+  every case that ends with a whole-slice clean fails its occupancy check.
+  Those runs use ``secondary_misses``, which checks every read against the
+  harness's memory but has no final clean. ``apb_reset_values`` expects the
+  ``PARAMS`` value of 2,048 sets and fails at 256, and the cases that compare
+  against the reference model (``exact_*``, ``write_through``, ``bypass``)
+  build it for 2,048 sets, so none of them is used here.
+- ``make gls-reset`` runs a testbench per unit netlist in Icarus, generated
+  from the unit's ports and the control fields that ``dv/gls/controls.txt``
+  lists for it (valids, readies, credits, grants, enables, free counts and
+  interrupt-like outputs). The platform's cell models and the macro models of
+  ``dv/gls/macros`` start every net, flop and macro word at X. Every input is
+  zero and ``rst_n`` is low from time zero. The clock is held low for 20 ns and
+  the fields are checked once, which tests the asynchronous reset alone. The
+  clock then runs for 8 cycles in reset and 256 after the release. Each field
+  must be known at every falling edge, and at its listed value until the first
+  falling edge after the release. The values are the reset values of the
+  interface specification's registers and of the RTL's reset branches.
+- ``make gls-reset-slice`` runs ``dv/gls/sfl_gls_reset_tb.sv`` the same way on
+  the whole slice, built from all 14 unit netlists joined by the slice's own
+  RTL wiring and reset synchronizer. It checks the 11 control outputs of the
+  slice ports (credits, valids, readies, ``apb_pready``, ``apb_pslverr`` and
+  ``slice_irq``), which must be low in reset and known in every cycle, and
+  that 32 request and 32 write-data credits come back within 1,408 cycles
+  after the release.
+- ``make gls-reset-probe`` shows that the reset check can fail. For each
+  ``<unit>:<field>`` of ``GLS_PROBES`` it ties the reset pin of the flop
+  nearest to that field high in a copy of the netlist, and passes only when
+  the testbench then reports an error.
 - ``make gls-unit GLS_UNIT=<unit>`` runs a unit's own test from ``dv/unit`` on
-  that unit's netlist at 256 sets, without its bound checker. This is the
-  fallback when the slice netlist is out of reach.
+  that unit's netlist, without its bound checker.
 
-Note that the testbench of ``gls-reset`` was checked against a stand-in model
-of the slice ports only, where it passes and fails as intended (an X on
-``slice_irq``, or 19 credits instead of 32).
+``make gls`` runs the three reset targets on every unit, and ``gls-top`` on
+the largest set of units that has run to the end (``GLS_TOP_DEFAULT``, the 8
+units in the table below).
+
+The netlists are those of the present RTL, synthesized at 256 sets by
+``make budget-unit-<unit>``. Together they hold 336,924 standard cells and 153
+macros.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Unit
+     - Cells
+     - Macros
+     - Reset from X in Icarus (``make gls-reset``)
+   * - ``sfl_ingress``
+     - 57,275
+     - 10
+     - PASS, 8 fields, 2,120 checks
+   * - ``sfl_tag_pipe``
+     - 33,898
+     - 30
+     - PASS, 20 fields, 5,300 checks
+   * - ``sfl_victim_sel``
+     - 4,995
+     - 0
+     - PASS, 3 fields, 795 checks
+   * - ``sfl_partition_ctrl``
+     - 13,361
+     - 0
+     - PASS, 2 fields (768 bits), 530 checks
+   * - ``sfl_data_array``
+     - 57,186
+     - 48
+     - PASS, 7 fields, 1,855 checks
+   * - ``sfl_mshr``
+     - 62,709
+     - 4
+     - PASS, 11 fields (80 bits), 2,915 checks
+   * - ``sfl_wbb``
+     - 23,508
+     - 10
+     - PASS, 8 fields (208 bits), 2,120 checks
+   * - ``sfl_axi_master``
+     - 43,702
+     - 0
+     - PASS, 11 fields, 2,915 checks
+   * - ``sfl_predictor``
+     - 1,874
+     - 16
+     - PASS, 5 fields, 1,325 checks
+   * - ``sfl_sampler``
+     - 10,920
+     - 17
+     - PASS, 3 fields (34 bits), 795 checks
+   * - ``sfl_maint``
+     - 8,661
+     - 0
+     - PASS, 13 fields (43 bits), 3,445 checks
+   * - ``sfl_stash_rsp``
+     - 3,254
+     - 18
+     - PASS, 5 fields, 1,325 checks
+   * - ``sfl_regs``
+     - 12,740
+     - 0
+     - PASS, 11 fields (292 bits), 2,915 checks
+   * - ``sfl_err_rec``
+     - 2,841
+     - 0
+     - PASS, 4 fields (47 bits), 1,060 checks
+
+Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
+265 checks per field over 8 cycles of reset and 256 after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Result
+   * - ``make gls-reset-slice``, the whole slice from all 14 netlists
+     - PASS. The 11 control outputs are known in each of 1,417 cycles and low
+       in reset, and 32 request and 32 write-data credits come back, the
+       first 1,028 cycles after the release.
+   * - ``make gls-reset-probe``
+     - PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``,
+       ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim
+       selector's ``found`` and the partition occupancy), each as an X at
+       the check before the first clock edge.
+   * - ``make gls-top GLS_UNITS="sfl_victim_sel sfl_err_rec sfl_predictor
+       sfl_stash_rsp sfl_maint sfl_regs sfl_sampler sfl_partition_ctrl"``
+     - PASS, ``reads`` with these 8 units as gates (58,646 cells, 51
+       macros) and the other 6 in RTL. 3,200 reads were checked against the
+       harness's memory, a whole-slice clean was compared with memory, and
+       the occupancy of the 885 valid lines matched, in 10,340 cycles.
+   * - ``make gls-top GLS_UNITS=sfl_victim_sel``
+     - PASS, ``reads`` with the same figures, built with the platform's flop
+       models at ``-O1`` before the flop models of ``dv/gls`` were added.
+   * - ``make gls-top GLS_UNITS=all``
+     - not run to the end (see below)
+   * - ``make gls-unit GLS_UNIT=victim_sel``
+     - PASS, 40,041 checks of the victim selector test on its present
+       4,995-cell netlist.
+
+The following was not done or is not covered:
+
+- The top-level harness has not run with every unit as gates. One Verilator
+  build of all 14 netlists, with the platform's flop models, had not finished
+  its front end after 12 CPU minutes and was stopped. A hierarchical build of
+  the same was stopped twice, once when the machine ran short of memory while
+  other runs shared it, and once to leave room for a smaller run. ``secondary_misses``, the default case for such a run, has
+  therefore not run on gates.
+- The reset check reads only the listed control fields, not data outputs.
+  A flop left out of reset is seen only when its X reaches a listed field.
+  Tying off the reset of the flop nearest to the tag pipeline's
+  ``pipe_data_cmd_p3.valid`` (``stage_p3_q[1061]``) left that field known,
+  because reset flops mask it, so the check passed.
+- The probes were run on unit netlists only, not on the whole slice.
+- The Verilator flop models are two-state, so X start is checked only in
+  Icarus, and the Verilator runs start from random values.
 
 Results
 -------
 
-Layout results are collected by ``make pnr-table`` and gate-level results by
-the ``gls`` targets.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Run
-     - Result
-   * - ``make gls-unit GLS_UNIT=victim_sel``
-     - PASS, 40,041 checks of the victim selector test on its 5,051-cell
-       netlist
-   * - ``make gls-reset``
-     - not run, the 256-set slice synthesis for it was stopped unfinished
-   * - ``make gls-top``
-     - not run, for the same reason
+Layout results are collected by ``make pnr-table``.
 
 ``make pnr PNR_TOP=sfl_err_rec``, with the per-unit budgets, routes with no
 unrouted net and no router DRC violation, and fails setup at WC on the

@@ -29,7 +29,6 @@ module sfl_tag_commit
     output logic pipe_rsp_slot_release_p3,
     output err_event_t pipe_err_event,
     output tag_op_write_t commit_tag_write_p3,
-    output logic commit_tag_write_en_p3,  // the op may write a tag, before its victim is known
     output tag_repair_t commit_repair_p3,
     output repl_op_t commit_repl_op_p3,
     output way_mask_t commit_way_valid_p3,
@@ -75,7 +74,7 @@ module sfl_tag_commit
   way_t      victim_way;
   way_mask_t victim_onehot;
   logic      victim_alloc;
-  logic      victim_valid;
+  logic      victim_counted;
   logic      victim_dirty;
   tag_t      victim_tag;
   part_t     victim_part;
@@ -83,7 +82,7 @@ module sfl_tag_commit
   assign victim_way    = victim_pipe_result_p3.way;
   assign victim_onehot = victim_pipe_result_p3.way_onehot;
   assign victim_alloc  = victim_pipe_result_p3.found && !victim_pipe_result_p3.bypass;
-  assign victim_valid  = (victim_onehot & way_valid) != '0;
+  assign victim_counted = (victim_onehot & prep.way_counted) != '0;
   assign victim_dirty  = (victim_onehot & prep.way_dirty) != '0;
 
   always_comb begin
@@ -283,7 +282,7 @@ module sfl_tag_commit
             // INSTALL IN THE VICTIM WAY
             data_way = victim_way;
             occ_inc  = 1'b1;
-            occ_dec  = victim_valid;
+            occ_dec  = victim_counted;
             if (victim_dirty) begin
               wb_take = 1'b1;
               wb_addr = line_from_tag(victim_tag, s1.set);
@@ -361,55 +360,38 @@ module sfl_tag_commit
   end
 
   // ECC REPAIR AND ERROR EVENT
-  logic      ue_any;
-  way_t      ue_way;
+  tag_err_prep_t err;
   // verilator lint_off UNUSEDSIGNAL
-  tag_word_t ue_word;
+  tag_word_t     ue_word;
   // verilator lint_on UNUSEDSIGNAL
-  logic      ce_any;
-  way_t      ce_way;
 
-  assign ue_any  = s2.ue != '0;
-  assign ue_way  = lowest_way(s2.ue);
-  assign ue_word = s2.word[ue_way];
-  assign ce_any  = s2.ce != '0;
-  assign ce_way  = lowest_way(s2.ce);
-
-  // CORRECTED WORDS AND FURTHER ERRORS
-  ce_count_t ce_count;
-  logic      ue_more;
-
-  always_comb begin
-    ce_count = '0;
-    for (int w = 0; w < Ways; w++) ce_count += ce_count_t'(s2.ce[w]);
-  end
-
-  assign ue_more = (s2.ue & (s2.ue - 1'b1)) != '0;
+  assign err = prep.err;
+  assign ue_word = err.ue_word;
 
   always_comb begin
     commit_repair_p3.correct = commit_fire_p3 ? s2.ce : '0;
-    commit_repair_p3.drop_valid = commit_fire_p3 && ue_any;
-    commit_repair_p3.drop_way = ue_way;
+    commit_repair_p3.drop_valid = commit_fire_p3 && err.ue_any;
+    commit_repair_p3.drop_way = err.ue_way;
   end
 
   always_comb begin
     pipe_err_event = '0;
     pipe_err_event.set = err_index_t'(s1.set);
-    if (ue_any) begin
+    if (err.ue_any) begin
       pipe_err_event.valid = commit_fire_p3;
       pipe_err_event.kind = ERR_TAG_UE;
       pipe_err_event.addr = line_from_tag(ue_word.tag, s1.set);
-      pipe_err_event.way = ue_way;
+      pipe_err_event.way = err.ue_way;
       pipe_err_event.dirty_loss = ue_word.valid || ue_word.dirty;
       pipe_err_event.occ_suspect = ue_word.valid;
-      pipe_err_event.ce_count = ce_count;
-      pipe_err_event.multiple = ue_more || ce_any;
-    end else if (ce_any) begin
+      pipe_err_event.ce_count = err.ce_count;
+      pipe_err_event.multiple = err.ue_more || err.ce_any;
+    end else if (err.ce_any) begin
       pipe_err_event.valid    = commit_fire_p3;
       pipe_err_event.kind     = ERR_TAG_CE;
-      pipe_err_event.addr     = line_from_tag(s2.word[ce_way].tag, s1.set);
-      pipe_err_event.way      = ce_way;
-      pipe_err_event.ce_count = ce_count;
+      pipe_err_event.addr     = line_from_tag(err.ce_tag, s1.set);
+      pipe_err_event.way      = err.ce_way;
+      pipe_err_event.ce_count = err.ce_count;
     end else begin
       pipe_err_event.valid  = commit_fire_p3 && opcode_error;
       pipe_err_event.kind   = ERR_MESH_OPCODE;
@@ -510,7 +492,7 @@ module sfl_tag_commit
     pipe_part_update_p3.inc_part = s2.part;
     pipe_part_update_p3.dec_valid = commit_fire_p3 && occ_dec;
     pipe_part_update_p3.dec_part = occ_dec_part;
-    pipe_part_update_p3.dec2_valid = commit_fire_p3 && ue_any && ue_word.valid;
+    pipe_part_update_p3.dec2_valid = commit_fire_p3 && err.ue_any && ue_word.valid;
     pipe_part_update_p3.dec2_part = ue_word.partition;
     pipe_part_update_p3.miss_valid = commit_fire_p3 && miss;
     pipe_part_update_p3.miss_part = s2.part;
@@ -555,8 +537,6 @@ module sfl_tag_commit
                                        (install_go ? install_onehot : '0);
     end
   end
-
-  assign commit_tag_write_en_p3 = commit_fire_p3 && (target_write || install_ready);
 
   // REPLACEMENT WRITE
   always_comb begin

@@ -86,7 +86,7 @@ make -j$JOBS -k --output-sync=target lint elab test quality coverage formal form
 | `make synth` | full-size synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
 | `make pnr PNR_TOP=<unit>`, `make pnr-units`, `make pnr-table` | layout of one unit or a list of units at 256 sets to route and sign-off, and the table of their results (outside CI) |
 | `make pnr-budgets` | per-unit port budgets from each unit's synthesized port timing, into `syn/constraint.sdc` (outside CI) |
-| `make gls`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the flow's netlist: the slice's reset from X in Icarus and one top-level case, or a unit test (outside CI) |
+| `make gls`, `make gls-top GLS_UNITS="<units>"`, `make gls-reset`, `make gls-reset-slice`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the 256-set unit netlists: top-level cases with the named units as gates, each unit's and the whole slice's reset from X in Icarus, or a unit test (outside CI) |
 
 Tools: Verilator 5.052, slang, Verible (`verible-verilog-format`), Yosys with `read_slang`, SymbiYosys with
 bitwuzla and ABC, GNU make, g++, Python 3, and ccache from Debian when it is installed; Icarus Verilog for
@@ -111,9 +111,12 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6%, +0.00% | `make quality-full` |
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.6% of branch points | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
-| mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived of the 30 drawn rows; the 2 rows added by hand killed in a run of those two alone | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | not measured on the present RTL (+90.6 ps before the P2 tag word) | `make synth` |
-| gate-level unit test of the victim selector on its 5,051-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
+| whole 256-set slice from its 14 unit netlists (336,924 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| each unit netlist (256 sets), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks | `make gls-reset` |
+| top-level case with unit netlists in place of their RTL (256 sets) | pass | pass, `reads` with 8 of the 14 units as gates (58,646 cells, 51 macros), 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched; not run with every unit as gates | `make gls-top GLS_UNITS="<units>"` (units in `doc/physical.rst`) |
+| gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes with the targets one after another, every target passed, with a synthesis and other runs sharing the machine; not measured since the targets run side by side | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 83.3 minutes and 162 minutes of CPU time, every target passed, with the other six cores fully busy | `.ci/run` |
 
@@ -130,12 +133,6 @@ the tagged lines, and every case fails a write-back of a line that was not dirti
 
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
-- `top/ecc_sampler` fails. The sampler has no check bits, so the specification gives it no error handling,
-  and a flipped time field can give two valid entries of one set the same time. The sampler's bound checker
-  treats that as a design error. The sampler then also ORs the indices of every matching or expiring entry
-  together, so one training update can carry a mixed index. Nothing hangs and no data is affected. The fix
-  at the cause (take the lowest matching and expiring entry, and have the checker compare against the rows
-  the sampler wrote) has not been made.
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
   256-set slice has about 315,000 cells. Two of the fourteen units have been taken to sign-off with
   `make pnr PNR_TOP=<unit>`, and both route every net with no router DRC violation. `sfl_predictor` passes
@@ -145,10 +142,15 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   flop's clock pin, and the first `sfl_stash_rsp` layout stopped there when one clock-tree cell could not be
   placed among its 18 macros. No other unit has a layout result, and the budgets were made from the RTL before the tag
   pipeline's P2 restructure.
-- Unit-level port timing (`make pnr-budgets`) finds 18 of 96 unit boundaries that do not fit 1,876 ps even
-  with no route between the units. The worst are -537 ps (tag pipeline error event into the error record)
-  and -515 ps (victim selector, tag pipeline and partition controller chain). Whole-slice synthesis optimizes
-  across these boundaries, so the chains need registering or a joint layout before unit layouts can close.
+- Unit-level port timing (`make pnr-budgets`) finds 27 of 97 unit boundaries that do not fit 1,876 ps with
+  100 ps of route at each, and 14 that do not fit even with no route. The worst with no route are -328 ps
+  (victim selector, tag pipeline and partition controller chain) and -286 ps (MSHR lookup from the tag
+  pipeline's P1 and back). Whole-slice synthesis optimizes across these boundaries, so the chains need registering
+  or a joint layout before unit layouts can close.
+- The four units over 40,000 cells (`sfl_axi_master`, `sfl_data_array`, `sfl_ingress`, `sfl_mshr`) have not
+  been laid out, because one of them needs several hours from floorplan to sign-off on this machine with one
+  layout at a time. A smaller set count would barely shrink them, since their logic is per entry or per way.
+  We propose to lay each out in two to five parts along its own module boundaries (`doc/physical.rst`).
 - `make synth` has not completed on the present RTL. The last run was stopped in ABC's mapping of the whole
   slice after about an hour. The last complete run, +90.6 ps of setup slack at the slow corner before
   placement (824,347 cells, 683 macros), was of the RTL before the victim pick moved into a per-way write
@@ -160,20 +162,21 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   run side by side under one job limit, which has not been timed on 8 cores because the machine was busy
   (`doc/ci.rst`). The data array unit test is the longest job. Its testbench compiles to one C++ function
   of 237,665 lines, which takes 455 s of CPU time at `-O1`, and it is built twice.
-- The 256-set slice netlist has not been simulated: the top-level gate-level case and the Icarus reset from X
-  (`make gls`) have not been run, although their testbench and targets exist. Only the victim selector's
-  netlist has run its unit test.
+- The top-level harness has not run with every unit as gates. One Verilator build of all 14 unit netlists
+  had not finished its front end after 12 CPU minutes, and a hierarchical build (one block per netlist) was
+  stopped twice, once when the machine ran short of memory and once to leave room for a smaller run. With
+  the tag pipeline in gates the harness cannot read the tags, so such a run can only use a case without the
+  final clean and occupancy check (`secondary_misses`). The whole slice as gates has run only its reset from
+  X (`make gls-reset-slice`).
 - Formal: the issue-slot progress bound is a 12-step bounded proof with four request-table entries, and the
   ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count (12 steps) are
   still bounded. The ownership proof on the tag pipeline cut assumes the set interlock, which is itself proved
   only to 10 steps, and cannot exclude two tracker entries for one line, which only the slice checker covers
-  in simulation. That a retried entry is issued again is not proved. The slice checker has not been shown to
-  fail on a planted fault at the top level.
-- By reasoning, not by test: when a request's mask leaves out the lowest uncorrectable tag way of a set but
-  takes a higher one, that higher way can be filled as a victim before an operation handles its error, and
-  its old owner's occupancy is then never decremented. A two-bit error that flips the raw valid bit or
-  partition field also moves the wrong counter, which the record flags as `OCC_SUSPECT`. A `TAG_UE` record
-  gives set and way but no line address, because the stored tag is the damaged word.
+  in simulation. That a retried entry is issued again is not proved.
+- A two-bit tag error that flips the raw valid bit or partition field moves the wrong occupancy counter,
+  which the record flags as `OCC_SUSPECT`. The same holds for an uncorrectable way that a miss overwrites as
+  its victim, whose raw owner is decremented without a record of its own (`MULTIPLE` is set). A `TAG_UE`
+  record gives set and way but no line address, because the stored tag is the damaged word.
 - `MAINT_STATUS.WB_ERROR` is also set by an error B response taken in the cycle before the `MAINT_CMD`
   access, or in that cycle, as the interface specification states.
 - Set dueling trails the better forced policy on several families. At 256 sets (`make quality`) it takes
@@ -187,5 +190,3 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The soak's duplicate write-back check cannot see a duplicate while an earlier write of the same line is
   still open, pure invalidates run only at quiet points, and the CI seeds turn the cache over about 1.2
   times (more seeds and phases run with `make soak`).
-- A miss that retries raises the tag RAM write enable with an empty way mask, which writes nothing but costs
-  some power.
