@@ -235,6 +235,14 @@ leaves about 37 minutes of margin. The largest items are the mutant run
 (38 minutes on the two cores) and the data array testbench, which is built
 twice and whose largest file alone takes 455 s of CPU time to compile.
 
+The measured tree lacks two later additions to main. The top-level mutant
+M31 adds two builds of the top-level harness without coverage to
+``make mutants`` (the baseline's and its own), and the issue-slot bound
+became an induction proof (``ingress_issue__prove``). Neither has been timed
+on 2 cores. From the harness build time above (about 4 minutes of CPU time
+each) we expect M31 to add about 10 minutes of CPU time, or 5 minutes on 2
+cores.
+
 The side-by-side run has not been timed on 8 cores, because the other cores
 were busy throughout this work. Its CPU time divided by eight is 20 minutes,
 and the longest chain of jobs is the data array testbench build and run

@@ -118,7 +118,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | top-level case with unit netlists in place of their RTL (256 sets) | pass | pass, `reads` with 8 of the 14 units as gates (58,646 cells, 51 macros), 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched; not run with every unit as gates | `make gls-top GLS_UNITS="<units>"` (units in `doc/physical.rst`) |
 | gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes with the targets one after another, every target passed, with a synthesis and other runs sharing the machine; not measured since the targets run side by side | `.ci/run` |
-| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 83.3 minutes and 162 minutes of CPU time, every target passed, with the other six cores fully busy | `.ci/run` |
+| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 83.3 minutes and 162 minutes of CPU time, every target passed, with the other six cores fully busy (main before the top-level mutant M31 and the issue-slot induction proof, which are not timed) | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
