@@ -70,7 +70,8 @@ results.
 - ``make formal-sim`` and ``make mutants`` build without coverage.
 - ``make mutants`` builds each mutant only into the test named in its row. A
   unit mutant builds one unit testbench, and a top-level mutant builds the
-  harness once for its case.
+  harness once for its case. ``make mutants MUTANT_ROWS=M19,M27`` runs only
+  the rows named.
 
 Verilator is run with ``--output-split-cfuncs 2000`` for the unit tests and
 the top level. Without it the data array's bank writes form one ordered
