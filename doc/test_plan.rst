@@ -265,6 +265,13 @@ and only a pair from a marked row may train with distance 0. The upsets that
 ``top/ecc_sampler`` and the sampler unit test plant raise no assertion, while
 a fault in the sampler's own row writes still does (M32 in Mutation testing).
 
+Before each upset the sampler unit test compares the RAM row with the model
+row, bit for bit, and then makes the same change to both. A wrong entry that
+the sampler wrote into that row earlier therefore fails the test and never
+becomes the model's expectation. The model clears an entry when it expires and
+every entry at a rotation, as the sampler's row writes do, so the two rows
+agree on the empty entries too.
+
 The scrubber bound follows from the description of the scrub operation. An
 operation checks every tag word of one set and the data line of one way, it
 steps through the sets first, and one operation is issued per interval on an

@@ -168,7 +168,7 @@ module tb_sfl_sampler;
     if (count > 1) multiple_expiries++;
     if (expire >= 0) begin
       expected.push_back('{index: rows[row][expire].index, sample : 127});
-      rows[row][expire].valid = 1'b0;
+      rows[row][expire] = '{valid: 1'b0, ptag: 0, index: 0, stamp: 0};
       expiries++;
     end
 
@@ -210,46 +210,77 @@ module tb_sfl_sampler;
 
   function automatic void model_rotate();
     key = (key + 1) & ((1 << KeyBits) - 1);
-    foreach (rows[r, e]) rows[r][e].valid = 1'b0;
+    foreach (rows[r, e]) rows[r][e] = '{valid: 1'b0, ptag: 0, index: 0, stamp: 0};
     foreach (stamps[r]) stamps[r] = 0;
   endfunction
 
   // UPSETS
-  // Bits of a live row are changed in the RAM model and the row model is read back from it, so
-  // the model follows the sampler over the upset entries.
+  // Before each upset the RAM row must equal the model row bit for bit. The same change is then
+  // made to both, so an entry the sampler wrote wrongly is caught rather than adopted.
   localparam int unsigned EntryBits = 1 + SamplerTagBits + PredIndexBits + TimestampBits;
   localparam int unsigned RowStampLsb = SamplerWays * EntryBits;
+  localparam int unsigned RowBits = RowStampLsb + TimestampBits;
 
-  function automatic void model_read_row(int row);
-    logic [EntryBits-1:0] bits;
+  function automatic logic [RowBits-1:0] model_row_bits(int row);
+    logic [RowBits-1:0] bits;
     for (int e = 0; e < int'(SamplerWays); e++) begin
-      bits = u_sampler.u_row_ram.g_flop.mem[row][e*EntryBits+:EntryBits];
-      rows[row][e] = '{
-          valid: bits[EntryBits-1],
-          ptag: int'(bits[EntryBits-2-:SamplerTagBits]),
-          index: int'(bits[TimestampBits+:PredIndexBits]),
-          stamp: int'(bits[TimestampBits-1:0])
+      bits[e*EntryBits+:EntryBits] = {
+        rows[row][e].valid,
+        SamplerTagBits'(rows[row][e].ptag),
+        PredIndexBits'(rows[row][e].index),
+        TimestampBits'(rows[row][e].stamp)
       };
     end
-    stamps[row] = int'(u_sampler.u_row_ram.g_flop.mem[row][RowStampLsb+:TimestampBits]);
+    bits[RowStampLsb+:TimestampBits] = TimestampBits'(stamps[row]);
+    return bits;
   endfunction
 
-  function automatic void upset_entry(int row, int e, sentry_t value);
-    u_sampler.u_row_ram.g_flop.mem[row][e*EntryBits+:EntryBits] = {
+  function automatic void model_set_row(int row, logic [RowBits-1:0] bits);
+    logic [EntryBits-1:0] entry;
+    for (int e = 0; e < int'(SamplerWays); e++) begin
+      entry = bits[e*EntryBits+:EntryBits];
+      rows[row][e] = '{
+          valid: entry[EntryBits-1],
+          ptag: int'(entry[EntryBits-2-:SamplerTagBits]),
+          index: int'(entry[TimestampBits+:PredIndexBits]),
+          stamp: int'(entry[TimestampBits-1:0])
+      };
+    end
+    stamps[row] = int'(bits[RowStampLsb+:TimestampBits]);
+  endfunction
+
+  task automatic check_row(int row);
+    logic [RowBits-1:0] held;
+    logic [RowBits-1:0] model;
+    held  = u_sampler.u_row_ram.g_flop.mem[row];
+    model = model_row_bits(row);
+    check(held == model, $sformatf("row %0d before an upset: RAM %h, model %h", row, held, model));
+  endtask
+
+  task automatic upset_entry(int row, int e, sentry_t value);
+    logic [RowBits-1:0] bits;
+    check_row(row);
+    bits = model_row_bits(row);
+    bits[e*EntryBits+:EntryBits] = {
       value.valid,
       SamplerTagBits'(value.ptag),
       PredIndexBits'(value.index),
       TimestampBits'(value.stamp)
     };
-    model_read_row(row);
+    u_sampler.u_row_ram.g_flop.mem[row] = bits;
+    model_set_row(row, bits);
     upsets++;
-  endfunction
+  endtask
 
-  function automatic void upset_bit(int row, int position);
-    u_sampler.u_row_ram.g_flop.mem[row][position] = !u_sampler.u_row_ram.g_flop.mem[row][position];
-    model_read_row(row);
+  task automatic upset_bit(int row, int position);
+    logic [RowBits-1:0] bits;
+    check_row(row);
+    bits = model_row_bits(row);
+    bits[position] = !bits[position];
+    u_sampler.u_row_ram.g_flop.mem[row] = bits;
+    model_set_row(row, bits);
     upsets++;
-  endfunction
+  endtask
 
   function automatic pred_index_t index_of(pred_row_t row, logic hit);
     return {row[PredRowBits-1-:GroupBits], hit, row[PredFoldBits-1:0]};
@@ -419,7 +450,7 @@ module tb_sfl_sampler;
     cfg_live.predictor_reset = 7'd32;
     gate_percent = 100;
     key = 0;
-    foreach (rows[r, e]) rows[r][e].valid = 1'b0;
+    foreach (rows[r, e]) rows[r][e] = '{valid: 1'b0, ptag: 0, index: 0, stamp: 0};
     foreach (stamps[r]) stamps[r] = 0;
     foreach (pred_model[i]) pred_model[i] = 32;
     foreach (last_access[s]) last_access[s] = -100;
@@ -607,10 +638,9 @@ module tb_sfl_sampler;
 
   // Upsets of the row RAM, which carries no check bits: two entries with one time expire one per
   // access, two entries with one partial tag train the lower one alone, an entry of age 0 or past
-  // 127 trains with its age mod 128, and random flips of entries and of the row time. The model
-  // reads the upset rows back, so every update must still be exactly the one expected, each of
-  // one entry, at most two per access, and none lost. The checker must mark exactly the upset
-  // rows and raise no assertion.
+  // 127 trains with its age mod 128, and random flips of entries and of the row time. Every
+  // update must still be exactly the one the model expects, each of one entry, at most two per
+  // access, and none lost. The checker must mark exactly the upset rows and raise no assertion.
   task automatic case_upsets();
     localparam int unsigned UpsetLanes = 8;
     localparam int unsigned PoolTags = 24;
