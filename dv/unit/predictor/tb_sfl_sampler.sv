@@ -267,7 +267,7 @@ module tb_sfl_sampler;
       PredIndexBits'(value.index),
       TimestampBits'(value.stamp)
     };
-    u_sampler.u_row_ram.g_flop.mem[row] = bits;
+    u_sampler.u_row_ram.g_flop.mem[row][e*EntryBits+:EntryBits] = bits[e*EntryBits+:EntryBits];
     model_set_row(row, bits);
     upsets++;
   endtask
@@ -277,7 +277,7 @@ module tb_sfl_sampler;
     check_row(row);
     bits = model_row_bits(row);
     bits[position] = !bits[position];
-    u_sampler.u_row_ram.g_flop.mem[row] = bits;
+    u_sampler.u_row_ram.g_flop.mem[row][position] = !u_sampler.u_row_ram.g_flop.mem[row][position];
     model_set_row(row, bits);
     upsets++;
   endtask
