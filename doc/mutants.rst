@@ -81,10 +81,10 @@ unit's own file list, between an unchanged copy and the mutated copy.
 Results
 -------
 
-All 30 rows ran. No row was removed, because every fault built and every line
-still exists. Seven lines had moved by one to ten lines by the time of the
-last run (M05, M12, M15, M23, M24, M26 and M28) and were followed by their
-text.
+All 30 rows ran in the last full run of the table. No row was removed, because
+every fault built and every line still existed then. Seven lines had moved by
+one to ten lines by the time of that run (M05, M12, M15, M23, M24, M26 and
+M28) and were followed by their text.
 
 When the new tag word moved to P2, the line of M18 moved with its text into
 ``sfl_tag_prepare.sv``, and the row now names that file. The texts of M07
@@ -114,6 +114,53 @@ was also running other jobs. The baseline took about 330 s of it, most of
 that building the data array testbench. The rows took 1,421 s added over
 rows, each with about two cores, so we expect about 40 minutes on a 2-core
 CI machine.
+
+Rows run again on the present RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M07 and M13 moved up by one more line, to 339 and 348, when the separate tag
+RAM write enable of P3 was removed. Their rows give the new line numbers.
+
+M24 was drawn on the learned flag of a partition whose selector does not move
+in that cycle. That statement went away when the learned flags stopped
+forwarding the selector update of the same cycle, and one statement now sets
+the flag from the registered selector alone. A row whose line is gone would
+normally leave the table, but this statement does the same job as the old one
+and takes the same fault, so we moved M24 to it (line 206, the bit read two
+places above the selector's top bit) and kept its test.
+
+We then ran those three rows alone, with the compiler cache set as
+``make mutants`` sets it:
+
+.. code-block:: sh
+
+   taskset -c 0-5 nice -n 10 env BUILD=build JOBS=2 \
+       python3 dv/mutants/run_mutants.py --rows M07,M13,M24
+
+The three tests passed on the unchanged copy, and every fault was killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Test
+     - First failure
+   * - M07
+     - ``tag_pipe/tb_sfl_tag_pipe_wb_scarce``
+     - the testbench finds no retry of a maintenance clean that has no free
+       write-back entry (``maint_retry_wb``)
+   * - M13
+     - ``tag_pipe/tb_sfl_tag_pipe``
+     - ``sfl_tag_pipe_chk``, a write-back entry taken without its data command
+   * - M24
+     - ``partition_ctrl/tb_sfl_partition_ctrl``
+     - ``sfl_partition_ctrl_chk``, just after reset, a learned flag that
+       differs from its selector
+
+The run took 1,315 s on a host at a load of about 40. Verilator warns that
+the bit M24 reads lies outside the 10-bit selector and builds the fault. The
+other 29 rows of the table have not been run since the RTL changes that moved
+these three.
 
 Rows added by hand
 ~~~~~~~~~~~~~~~~~~
@@ -210,7 +257,7 @@ not been run since the two rows were added.
      - killed
    * - M07
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:340``
+     - ``tag_pipe/sfl_tag_commit.sv:339``
      - ``retry = 1'b1;``
      - ``retry = 1'b0;``
      - control
@@ -258,12 +305,12 @@ not been run since the two rows were added.
      - killed
    * - M13
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:349``
+     - ``tag_pipe/sfl_tag_commit.sv:348``
      - ``to_writeback = 1'b1;``
      - ``to_writeback = 1'b0;``
      - control
      - ``tag_pipe/tb_sfl_tag_pipe``
-     - killed
+     - killed by ``sfl_tag_pipe_chk``
    * - M14
      - data_array
      - ``data/sfl_data_line_dec.sv:12``
@@ -346,12 +393,12 @@ not been run since the two rows were added.
      - equivalent (eqy)
    * - M24
      - partition_ctrl
-     - ``partition/sfl_partition_ctrl.sv:211``
-     - ``part_flags.learned[p] = !selector[SelectorBits-1];``
-     - ``part_flags.learned[p] = !selector[SelectorBits+1];``
+     - ``partition/sfl_partition_ctrl.sv:206``
+     - ``part_flags.learned[p] = !counters_q[p].selector[SelectorBits-1];``
+     - ``part_flags.learned[p] = !counters_q[p].selector[SelectorBits+1];``
      - data
      - ``partition_ctrl/tb_sfl_partition_ctrl``
-     - killed
+     - killed by ``sfl_partition_ctrl_chk``
    * - M25
      - sampler
      - ``repl/sfl_sampler.sv:239``
