@@ -132,7 +132,9 @@ gets at least every other slot while it has work.
    * - P1
      - 16 tag words come out, SECDED check and tag compare (``sfl_tag_ecc``),
        MSHR line and set CAMs, write tracker CAM, stash override, predictor row
-       read by group and folded signature
+       read by group and folded signature. A set and way operation looks up
+       the MSHR that reserves its way, so the lookup does not wait for the tag
+       RAM.
    * - P2
      - policy and leader set (``sfl_tag_resolve``), predictor row decoded,
        eligibility classes from the forwarded quota flags and the pairwise rank
@@ -185,14 +187,19 @@ The pipeline has exactly these.
   reads tags after the older one wrote them, and reaches P4 after the older
   one's P7 write. ``sfl_maint_lock`` applies the same rule between
   maintenance operations and table entries.
-- Bank conflict. A P4 read and a P7 write to the same way bank in one cycle
-  stall the pipeline for that cycle.
-- Fill port bound. Fills write a way bank only in cycles that neither P4 nor
-  P7 uses it. Once a fill has waited 16 cycles, the data array requests a
-  stall until the fill is written. That takes at most 4 cycles, because P5 to
-  P7 still drain during the stall and a P7 write may hold the bank. The
-  architecture gave the stall as exactly one cycle, which is not enough for
-  the same reason.
+- Bank conflict. When a P4 read and a P7 write meet in one way bank, the read
+  goes ahead and the write is held for one cycle, in which the pipeline
+  stalls and the held write is made. A P7 write that meets the held write in
+  its bank is held in turn. The stall request thus comes from a flop rather
+  than from the bank compare.
+  The held write cannot be read stale, because the set interlock keeps a
+  younger operation of the same set two cycles behind the older one's P7.
+- Fill port bound. Fills write a way bank only in cycles that neither P4, P7
+  nor a held write uses it. Once a fill has waited 16 cycles, the data array
+  requests a stall until the fill is written. That takes at most 5 cycles,
+  because P5 to P7 and the held write still drain during the stall and each
+  may hold the bank. The architecture gave the stall as exactly one cycle,
+  which is not enough for the same reason.
 - Write-data buffer port bound. The data path owns the buffer's read port
   whenever P4 reads it, and the fill engine gets it otherwise. A fill engine
   read that has waited 16 cycles stalls the pipeline for one cycle, in which
@@ -234,6 +241,12 @@ The any-free events are levels, so a sleeper also wakes when a starvation hold
 is released. The wait is judged in the P3 cycle, and an event in that cycle
 counts, so an entry never sleeps through it. A sleeping entry still blocks
 younger entries for its line.
+
+The hit-response slot's freed pulse is registered in the stash and response
+unit, so it comes the cycle after the P3 release or the queue pop. A slot
+freed in an entry's P3 cycle therefore reaches the entry as a sleeper and
+wakes it. A slot freed the cycle before shows in the slot count at P3, and
+its pulse comes in the P3 cycle, which counts.
 
 Pulses can come before P3 sees them. An MSHR's freed pulse comes the cycle
 after the data array accepts its fill line, while the entry is still in the
@@ -524,7 +537,8 @@ uncorrectable word makes the way invalid for hit and victim search. Only the
 lowest uncorrectable way of an operation is rewritten invalid, and if its raw
 valid bit was set the counter named by its raw partition field is
 decremented, saturating at zero. Other uncorrectable ways count as invalid and
-are handled by later accesses. A miss may still take one of them as its victim
+are handled by later accesses. P2 picks the way to repair and the fields of the
+record, so P3 only gates them. A miss may still take one of them as its victim
 first, and the install then decrements the counter named by that way's raw
 fields. P2 marks these ways with the valid lines (``way_counted``), so P3 takes
 the decrement through the same one-hot victim select as for a valid line. An operation reports one tag error event. An

@@ -297,7 +297,7 @@ not been run since the two rows were added.
      - killed
    * - M12
      - data_array
-     - ``data/sfl_data_array.sv:352``
+     - ``data/sfl_data_array.sv:397``
      - ``if (!rst_n) stage_p6_q <= '0;``
      - ``if (rst_n) stage_p6_q <= '0;``
      - control
@@ -353,7 +353,7 @@ not been run since the two rows were added.
      - killed
    * - M19
      - stash_rsp
-     - ``rsp/sfl_stash_rsp.sv:121``
+     - ``rsp/sfl_stash_rsp.sv:122``
      - ``3'b100: slot_d.used = slot_q.used + 1'b1;``
      - ``3'b100: slot_d.used = slot_q.used - 1'b1;``
      - data

@@ -403,8 +403,10 @@ These error rules still have no top-level case.
   use up the write-data credits on purpose, so only flits that spent a credit
   are driven.
 
-Results of ``make -f dv/top/top.mk`` at seed 1 on the 2,048-set build. The
-cases have not been run on the 256-set build.
+Results at seed 1 on the 2,048-set build with the tag pipeline's fix. Before
+the fix the same cases were also run by hand on a 256-set build
+(``TOP_DEFINES=+define+SFL_SET_BITS=8``), with the same results as on the
+2,048-set build then.
 
 .. list-table::
    :header-rows: 1
@@ -414,12 +416,12 @@ cases have not been run on the 256-set build.
      - Result
      - Notes
    * - ``top/err_tag_ue_masked_victim``
-     - fails
-     - in every round the response, the AXI traffic, the record and the
-       rewrite of both damaged words are as expected, but ``OCCUPANCY[3]``
-       stays at 15 while partition 3 holds one line fewer each round (14,
-       13, 12 and 11). Listed in ``dv/known_issues.txt`` until the tag
-       pipeline decrements the raw owner of a damaged victim.
+     - pass
+     - ``OCCUPANCY[3]`` falls to 14, 13, 12 and 11 over the four rounds, with
+       the tag pipeline's decrement of a damaged victim's raw owner. Before
+       that fix the response, the AXI traffic, the record and the rewrite of
+       both damaged words were as expected, but ``OCCUPANCY[3]`` stayed at
+       15 in every round.
    * - ``top/err_axi_targets_under_load``
      - pass
      - 61 directed responses compared exactly beside about 6,300 requests
@@ -619,7 +621,8 @@ the same loaded machine, ``top/soak_1`` took 51.2 s of CPU time against 47.7 s
 before these changes.
 
 Extra seeds outside CI, ``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"``
-with 24 phases each, on the same harness:
+and then ``SOAK_SEEDS="105 106"``, with 24 phases each, on the same harness.
+Turnover is the number of fetches over the capacity of the cache in lines.
 
 .. list-table::
    :header-rows: 1
@@ -655,6 +658,18 @@ with 24 phases each, on the same harness:
      - 372,322
      - 5.19
      - 249
+   * - 105
+     - pass
+     - 1,160,906
+     - 388,777
+     - 5.29
+     - 216
+   * - 106
+     - pass
+     - 1,170,610
+     - 375,318
+     - 5.31
+     - 228
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
