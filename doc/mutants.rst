@@ -157,7 +157,10 @@ The three tests passed on the unchanged copy, and every fault was killed.
      - ``sfl_partition_ctrl_chk``, just after reset, a learned flag that
        differs from its selector
 
-The run took 1,315 s on a host at a load of about 40. Verilator warns that
+We ran the command twice, before and after the last tag pipeline changes
+merged into main, and got the same first failures both times. The runs took
+1,315 s on a host at a load of about 40 and 328 s at a load of about 20, the
+second with most objects already in the compiler cache. Verilator warns that
 the bit M24 reads lies outside the 10-bit selector and builds the fault. The
 other 29 rows of the table have not been run since the RTL changes that moved
 these three.
