@@ -111,7 +111,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6%, +0.00% | `make quality-full` |
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.6% of branch points | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
-| mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived of the 30 drawn rows; the 2 rows added by hand killed in a run of those two alone | `make mutants` |
+| mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived of the 30 drawn rows; the 2 rows added by hand killed in a run of those two alone; M07, M13 and M24 killed again in a run of those three alone on the present RTL, with `run_mutants.py --rows M07,M13,M24` | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | not measured on the present RTL (+90.6 ps before the P2 tag word) | `make synth` |
 | whole 256-set slice from its 14 unit netlists (336,924 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks | `make gls-reset` |
