@@ -240,9 +240,10 @@ The measured tree lacks two later additions to main. The top-level mutant
 M31 adds two builds of the top-level harness without coverage to
 ``make mutants`` (the baseline's and its own), and the issue-slot bound
 became an induction proof (``ingress_issue__prove``). Neither has been timed
-on 2 cores. From the harness build time above (about 4 minutes of CPU time
-each) we expect M31 to add about 10 minutes of CPU time, or 5 minutes on 2
-cores.
+in a whole 2-core run. ``make mutants MUTANT_ROWS=M31 JOBS=2`` on the merged
+tree, on cores shared with other work, killed M31 and took 14.6 minutes of CPU
+time (17 minutes of wall time), so we expect the row to add about 7 minutes
+to a 2-core run, to about 90 minutes.
 
 The side-by-side run has not been timed on 8 cores, because the other cores
 were busy throughout this work. Its CPU time divided by eight is 20 minutes,
