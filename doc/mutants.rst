@@ -81,10 +81,10 @@ unit's own file list, between an unchanged copy and the mutated copy.
 Results
 -------
 
-All 30 rows ran. No row was removed, because every fault built and every line
-still exists. Seven lines had moved by one to ten lines by the time of the
-last run (M05, M12, M15, M23, M24, M26 and M28) and were followed by their
-text.
+All 30 rows ran in the last full run of the table. No row was removed, because
+every fault built and every line still existed then. Seven lines had moved by
+one to ten lines by the time of that run (M05, M12, M15, M23, M24, M26 and
+M28) and were followed by their text.
 
 When the new tag word moved to P2, the line of M18 moved with its text into
 ``sfl_tag_prepare.sv``, and the row now names that file. The texts of M07
@@ -114,6 +114,90 @@ was also running other jobs. The baseline took about 330 s of it, most of
 that building the data array testbench. The rows took 1,421 s added over
 rows, each with about two cores, so we expect about 40 minutes on a 2-core
 CI machine.
+
+Rows run again on the present RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+M07 and M13 moved up by one more line, to 339 and 348, when the separate tag
+RAM write enable of P3 was removed. Their rows give the new line numbers.
+
+M24 was drawn on the learned flag of a partition whose selector does not move
+in that cycle. That statement went away when the learned flags stopped
+forwarding the selector update of the same cycle, and one statement now sets
+the flag from the registered selector alone. A row whose line is gone would
+normally leave the table, but this statement does the same job as the old one
+and takes the same fault, so we moved M24 to it (line 206, the bit read two
+places above the selector's top bit) and kept its test.
+
+We then ran those three rows alone, with the compiler cache set as
+``make mutants`` sets it:
+
+.. code-block:: sh
+
+   taskset -c 0-5 nice -n 10 env BUILD=build JOBS=2 \
+       python3 dv/mutants/run_mutants.py --rows M07,M13,M24
+
+The three tests passed on the unchanged copy, and every fault was killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Test
+     - First failure
+   * - M07
+     - ``tag_pipe/tb_sfl_tag_pipe_wb_scarce``
+     - the testbench finds no retry of a maintenance clean that has no free
+       write-back entry (``maint_retry_wb``)
+   * - M13
+     - ``tag_pipe/tb_sfl_tag_pipe``
+     - ``sfl_tag_pipe_chk``, a write-back entry taken without its data command
+   * - M24
+     - ``partition_ctrl/tb_sfl_partition_ctrl``
+     - ``sfl_partition_ctrl_chk``, just after reset, a learned flag that
+       differs from its selector
+
+We ran the command twice, before and after the last tag pipeline changes
+merged into main, and got the same first failures both times. The runs took
+1,315 s on a host at a load of about 40 and 328 s at a load of about 20, the
+second with most objects already in the compiler cache. Verilator warns that
+the bit M24 reads lies outside the 10-bit selector and builds the fault. The
+other 29 rows of the table have not been run since the RTL changes that moved
+these three.
+
+Rows added by hand
+~~~~~~~~~~~~~~~~~~
+
+Two rows were written by hand after the draw. Each one shows that a bound
+checker fails on a design fault of the kind it guards, so their operators are
+not from the fixed list. A later ``--add`` draw rewrites the table and drops
+its comment lines, so the reasons are kept here too.
+
+- M31 drops the tag pipeline's check of a write tracker hit in P3. A miss on a
+  line whose write-back is still in flight then installs the line and fetches
+  it again. ``top/dirty_victims`` kills it at cycle 2,449 through
+  ``sfl_slice_own_chk``, whose assertion that no line is installed while a
+  write tracker entry holds it is the first and only failure. The data
+  checker had found nothing by then. We took the tracker check rather than
+  the MSHR check, because an MSHR hit is acted on twice. P2 asks for no
+  victim when the lookup hits, and P3 takes the join branch before the miss
+  branch, so neither change alone installs a line an MSHR holds. We found
+  this by reading the RTL and did not run those faults.
+- M32 makes the sampler write its row time minus one instead of plus one.
+  ``predictor/tb_sfl_sampler`` kills it in its first phase through
+  ``sfl_sampler_chk`` (an entry read at age 0 or past 127), before the
+  testbench's model finds a wrong update. The checker holds that rule on its
+  shadow of the rows the sampler wrote, so it stays quiet on the upsets the
+  same testbench plants in the row RAM.
+
+Both rows ran alone with ``run_mutants.py --rows M31,M32``, with ``JOBS=2`` and
+the compiler cache set as ``make mutants`` sets it, once before and once after
+the tag pipeline change that moved M31's line by one. Both tests passed on the
+unchanged copy and both faults were killed each time, with the same first
+failure, in 3,169 s and 2,217 s on a host at a load of 30 to 40, most of it
+two top-level builds. M31 adds two top-level builds to
+``make mutants``, the baseline's and its own. The whole table of 32 rows has
+not been run since the two rows were added.
 
 .. list-table::
    :header-rows: 1
@@ -176,7 +260,7 @@ CI machine.
      - killed
    * - M07
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:340``
+     - ``tag_pipe/sfl_tag_commit.sv:339``
      - ``retry = 1'b1;``
      - ``retry = 1'b0;``
      - control
@@ -216,7 +300,7 @@ CI machine.
      - killed
    * - M12
      - data_array
-     - ``data/sfl_data_array.sv:352``
+     - ``data/sfl_data_array.sv:397``
      - ``if (!rst_n) stage_p6_q <= '0;``
      - ``if (rst_n) stage_p6_q <= '0;``
      - control
@@ -224,12 +308,12 @@ CI machine.
      - killed
    * - M13
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:349``
+     - ``tag_pipe/sfl_tag_commit.sv:348``
      - ``to_writeback = 1'b1;``
      - ``to_writeback = 1'b0;``
      - control
      - ``tag_pipe/tb_sfl_tag_pipe``
-     - killed
+     - killed by ``sfl_tag_pipe_chk``
    * - M14
      - data_array
      - ``data/sfl_data_line_dec.sv:12``
@@ -272,7 +356,7 @@ CI machine.
      - killed
    * - M19
      - stash_rsp
-     - ``rsp/sfl_stash_rsp.sv:121``
+     - ``rsp/sfl_stash_rsp.sv:122``
      - ``3'b100: slot_d.used = slot_q.used + 1'b1;``
      - ``3'b100: slot_d.used = slot_q.used - 1'b1;``
      - data
@@ -312,12 +396,12 @@ CI machine.
      - equivalent (eqy)
    * - M24
      - partition_ctrl
-     - ``partition/sfl_partition_ctrl.sv:211``
-     - ``part_flags.learned[p] = !selector[SelectorBits-1];``
-     - ``part_flags.learned[p] = !selector[SelectorBits+1];``
+     - ``partition/sfl_partition_ctrl.sv:206``
+     - ``part_flags.learned[p] = !counters_q[p].selector[SelectorBits-1];``
+     - ``part_flags.learned[p] = !counters_q[p].selector[SelectorBits+1];``
      - data
      - ``partition_ctrl/tb_sfl_partition_ctrl``
-     - killed
+     - killed by ``sfl_partition_ctrl_chk``
    * - M25
      - sampler
      - ``repl/sfl_sampler.sv:239``
@@ -366,4 +450,19 @@ CI machine.
      - data
      - ``tag_pipe/tb_sfl_tag_pipe``
      - killed
-
+   * - M31
+     - tag_pipe
+     - ``tag_pipe/sfl_tag_commit.sv:220``
+     - ``end else if (s2.tracker.hit) begin``
+     - ``end else if (1'b0) begin``
+     - control
+     - ``top/dirty_victims``
+     - killed by ``sfl_slice_own_chk``
+   * - M32
+     - sampler
+     - ``repl/sfl_sampler.sv:356``
+     - ``write_data_s2.stamp = eval_s2_q.stamp + 1'b1;``
+     - ``write_data_s2.stamp = eval_s2_q.stamp - 1'b1;``
+     - data
+     - ``predictor/tb_sfl_sampler``
+     - killed by ``sfl_sampler_chk``

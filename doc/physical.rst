@@ -242,14 +242,189 @@ which can optimize across unit boundaries, reported no failing path, so the
 table shows what unit-by-unit layout can close rather than the timing of the
 slice itself.
 
+The error record's side of its boundary takes 275.2 ps from ``err_events`` to
+a register, where it took 1,544.9 ps, and the unit's worst register-to-register
+path is 1,020.3 ps (``make budget-unit-sfl_err_rec PNR_SET_BITS=8``, the last
+figure read with OpenSTA ``report_checks`` on the same netlist). The events
+are registered before they are decoded and the correctable counts of the
+eight sources are added in a tree, so the status, record, counters and
+``slice_irq`` change one cycle later than before. The unit grows from 327 to
+688 um2 of cell area, most of it the 720 event flops.
+
+The hit-slot chain above (-574 ps) was measured before the stash and response
+unit registered its freed pulse, and the budgets have not been regenerated
+since. ``make budget-unit-sfl_stash_rsp PNR_SET_BITS=8`` gives 393.3 ps from a
+register to ``rsp_hit_slot_freed`` before the change and 113.6 ps after, and
+the 56.1 ps path from ``pipe_rsp_slot_release_p3`` through the unit is gone.
+The chain therefore ends at the release input, which takes 278.4 ps. The pulse
+comes one cycle later, which a retried entry still sees (Microarchitecture,
+Ordering and retry). The rest of the chain still meets the tag pipeline's
+other P3 outputs, as in the row below it.
+
+The stall request row (-533 ps) was also measured before the data array
+changed. A P7 write that meets a P4 read of its bank is now held for a cycle,
+and the stall is requested in that cycle from the held write's flop and the
+fill starvation flop (Microarchitecture, Stalls and bypasses).
+``make budget-unit-sfl_data_array PNR_SET_BITS=8`` gives 212.0 ps from a
+register to ``data_pipe_stall_req``, where it took 370.5 ps. The cost is 2%
+of cell area (104,903 to 107,015 um2), and the fill data input takes 801.1 ps
+(was 730.6), ``pipe_stall`` 743.9 ps (was 707.9) and ``data_mshr_fill_ready``
+353.2 ps (was 323.3), from the held write's place in the bank selects.
+
+The data array's side alone cannot close this boundary. In an earlier budget
+run, on the RTL before the latest tag pipeline changes, the tag pipeline
+passed the stall on to ``pipe_part_update_p3`` in 360 ps, into the victim and
+partition chain, and to ``pipe_err_event`` in 342 ps, which now meets a
+register. Once the first of these is cut, the binding path is ``pipe_stall``
+back into the data array, ingress and victim selector. In that run it left
+294 ps for the data array side (707 ps needed at ``pipe_stall``, less
+313.5 ps through the tag pipeline and 100 ps of route), which 212.0 ps fits
+and 370.5 ps did not. We note two further steps that were not taken:
+
+- A stall request flop of its own would save about 110 ps more. The held
+  write's flop also drives every bank select, and its buffer tree is on the
+  path.
+- ``pipe_stall`` also runs through the data array into the write-data buffer
+  read, and on through the ingress grant into the MSHR file and the AXI
+  master. The data array drops its buffer read in a stall cycle because the
+  ingress grants the fill engine only when the data path does not read. If
+  the ingress granted the fill engine on its own stall request,
+  ``pipe_stall`` would leave that chain. That is an ingress change.
+
+Tag pipeline chains
+~~~~~~~~~~~~~~~~~~~
+
+We shortened three of the chains of the tag pipeline without changing a
+latency, a throughput target or an ordering rule. Every ``top/perf_*`` case
+gives the same figure as before. ``make quality`` was not rerun.
+
+- The partition controller takes the learned flags straight from the dueling
+  selectors. Before, the P3 miss was forwarded into them, which put the miss
+  decision, the selector compare and the P2 rank keys on one path through four
+  boundaries. A policy choice can now lag one miss behind, which matters only
+  with more than one request in flight, where the specification does not fix
+  the victim. The quota flags are still forwarded.
+- A set and way maintenance operation looks up the MSHR that reserves its way
+  rather than the line its way holds. The lookup no longer waits for the tag
+  RAM read and the way multiplexer, and it finds the same entry, because a
+  reserved way holds its MSHR's line.
+- P2 picks the uncorrectable way to repair and the fields of the tag error
+  record, so the second occupancy decrement and the error event leave P3 from
+  registers.
+
+The unit figures below were taken with ``make budget-unit-<unit>
+PNR_SET_BITS=8`` before and after, on the same machine and flow. Each is the
+worst bit of the port group, in ps of the 1,876 ps target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Unit
+     - Port timing
+     - Before
+     - After
+   * - ``sfl_partition_ctrl``
+     - register to ``part_flags``
+     - 746.8
+     - 201.6
+   * - ``sfl_partition_ctrl``
+     - ``pipe_part_update_p3`` to ``part_flags``
+     - 570.4
+     - 510.8
+   * - ``sfl_partition_ctrl``
+     - ``cfg`` to ``part_flags``
+     - 615.7
+     - no path
+   * - ``sfl_tag_pipe``
+     - register to ``pipe_mshr_lookup_p1``
+     - 1,052.9
+     - 326.1
+   * - ``sfl_tag_pipe``
+     - register to ``pipe_err_event``
+     - 947.7
+     - 424.7
+   * - ``sfl_tag_pipe``
+     - register to ``pipe_part_update_p3``
+     - 854.1
+     - 652.7
+   * - ``sfl_tag_pipe``
+     - ``victim_pipe_result_p3`` to register
+     - 870.6
+     - 756.6
+   * - ``sfl_tag_pipe``
+     - ``mshr_pipe_join_ok_p3`` to register
+     - 683.2
+     - 635.5
+   * - ``sfl_mshr``
+     - ``pipe_mshr_lookup_p1`` to ``mshr_pipe_lookup_p1``
+     - 684.0
+     - 714.4
+   * - ``sfl_mshr``
+     - ``axi_mshr_read_rsp`` to ``mshr_pipe_join_ok_p3``
+     - 621.4
+     - 728.1
+
+The chains were then timed with ``syn/port_budget.py`` over the port timing of
+every unit, the other units as synthesized from the same commit of main.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Chain
+     - Before, no route / 100 ps route (ps)
+     - After (ps)
+   * - victim selector P3 result, tag pipeline, partition controller, quota
+       flags into P2
+     - -368 / -768
+     - +54 / -246
+   * - MSHR lookup, tag pipeline P1 to the MSHR file and back
+     - -254 / -454
+     - +460 / +260
+   * - tag pipeline error event into the error record
+     - -384 / -504
+     - -211 / -411
+   * - AXI read response through the MSHR join check into P3, on to the
+       response unit and the wake-up events
+     - -275 / -626
+     - -353 / -675
+
+The victim chain is now limited by the quota flags. Its parts are the victim
+selector's pick (497 ps), the tag pipeline from the victim to the decrement
+(415 ps), the partition controller's select of the forwarded compares
+(511 ps) and the victim selector's eligibility classes (451 ps). Each part is
+a few levels of logic behind a wide fanout. Closing the last 250 ps would take
+either a cycle between the P3 update and the P2 eligibility, which breaks the
+quota rule for back-to-back misses (design review DR-7), or a joint layout of
+the tag pipeline, victim selector and partition controller.
+
+The error event chain is now limited by the error record's input logic. The
+MSHR lookup fits with 260 ps to spare, although the set and way compare added
+30 ps inside the MSHR file.
+
+The AXI read response chain was not changed, and it came out 78 ps worse. The
+MSHR file's path from the AXI head to the join check went from 621 to 728 ps
+although its logic is the same, so unit synthesis moves this path by about
+100 ps from one netlist to the next. The join check needs the R beat
+at the head of the fill engine in the same cycle, because the engine claims
+the entry there and reads its final target count. Registering the head would
+delay every fill by a cycle and change the claim rule that the protocol model
+checks (design review DR-2). The tag pipeline's part of the chain is the
+decision after the join check (636 ps to the RAM write port) and the slot
+release (286 ps). The rest lies in the AXI master, the MSHR file's compare of
+the head against the checked entry (621 ps, most of it fanout buffering of the
+head index) and the response unit.
+
 Full-size synthesis
 -------------------
 
 ``make synth`` synthesizes the 2,048-set slice through the flow and times the
 netlist with OpenSTA at the WC corner, once high-fanout nets are buffered with
-no wires (``syn/sta_report.tcl``). It passes on the RTL before the error
-record registered its error-event inputs and the sampler trained one entry per
-update, which were not synthesized at full size. The run took two hours, of
+no wires (``syn/sta_report.tcl``). It passes on the RTL before the last
+timing changes to the error record, sampler, tag pipeline, MSHR file,
+partition controller, response unit and data array, which were not
+synthesized at full size. The run took two hours, of
 which Yosys and ABC took an hour and 39 minutes, at a load of about 35.
 
 .. list-table::
@@ -281,49 +456,204 @@ complete run, of the RTL before the tag word moved into P2, had +90.6 ps and
 Gate-level simulation
 ---------------------
 
-``make gls`` simulates the 256-set slice as synthesized by the flow from
-``syn/config.mk`` (``GLS_NETLIST`` may name an existing netlist of the same
-size). The netlist is read with the ASAP7 cell models of the flow
-(``*RVT*.v`` and ``empty.v``) and macro models.
+Synthesis of the whole 256-set slice has not completed, while every unit
+synthesizes, so we simulate the slice as unit netlists. Each netlist is the flow's
+synthesis result (``1_2_yosys.v``) of one unit at 256 sets with
+``syn/config.mk``, as ``make budget-unit-<unit>`` writes it. The ``gls``
+targets read the netlists from ``GLS_NETLIST_DIR`` (by default the folder of
+``make pnr-budgets``) and synthesize any missing one themselves, so they also
+work from a clean clone. ``GLS_UNITS`` names the units, or ``all``. Nothing checks
+that a netlist in that folder comes from the present RTL, only that its ports
+and parameters match it, so a stale netlist gives a result for older RTL.
 
-- ``make gls-reset`` runs ``dv/gls/sfl_gls_reset_tb.sv`` in Icarus. Every net
-  and every macro word starts at X, with the macro models of ``dv/gls/macros``.
-  ``rst_n`` is low from time zero for 8 cycles and is then released with every
-  valid low and every data input at zero. The testbench checks at every
-  falling edge that the 11 control outputs (credits, valids, readies,
-  ``apb_pready``, ``apb_pslverr`` and ``slice_irq``) are known, that they are
-  low while in reset, and that 32 request and 32 write-data credits come back
-  within 1,408 cycles after reset.
-- ``make gls-top`` builds the top-level harness of ``dv/top`` on the netlist
-  without the bound checkers and runs one case (``reads`` by default), whose
-  reads are checked against the harness's memory.
+The netlist's ports are the RTL's packed struct ports flattened to vectors.
+Before a netlist is used, ``dv/gls/gls_prep.py`` checks every port against
+slang's elaboration of the unit's RTL at the same size, by name, direction and
+width. The parameters of a unit (``AxiIdBits`` of the AXI master and the
+registers) are declared in its netlist at their synthesized values, and a
+build that gives another value stops at elaboration.
+
+- ``make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`` builds the
+  top-level harness of ``dv/top`` at 256 sets with those units as gates and the
+  rest of the slice in RTL, and runs the cases. The checkers bound into a
+  replaced unit are left out, and so is the slice's ownership checker once the
+  tag pipeline, MSHR file or write-back buffer is gates, because it reads
+  inside them. Verilator takes every combinational cell from the platform
+  models (``*RVT*.v`` and ``empty.v``) and the two flops the netlists use
+  (``DFFASRHQNx1`` and ``DFFHQx4``) from ``dv/gls/sfl_gls_flops.v``, because
+  it turns the table primitives of the platform's flop models into code for
+  every instance. The Verilated model is compiled at ``-O0``.
+  ``GLS_HIERARCHY=--hierarchical`` Verilates each netlist as a block of its
+  own, for runs with many units. It has not yet been run to the end.
+- With the tag pipeline in gates, the harness's backdoor finds no tag RAM, so
+  every case that ends with a whole-slice clean fails its occupancy check.
+  Those runs use ``secondary_misses``, which checks every read against the
+  harness's memory but has no final clean. ``apb_reset_values`` expects the
+  ``PARAMS`` value of 2,048 sets and fails at 256, and the cases that compare
+  against the reference model (``exact_*``, ``write_through``, ``bypass``)
+  build it for 2,048 sets, so none of them is used here.
+- ``make gls-reset`` runs a testbench per unit netlist in Icarus, generated
+  from the unit's ports and the control fields that ``dv/gls/controls.txt``
+  lists for it (valids, readies, credits, grants, enables, free counts and
+  interrupt-like outputs). The platform's cell models and the macro models of
+  ``dv/gls/macros`` start every net, flop and macro word at X. Every input is
+  zero and ``rst_n`` is low from time zero. The clock is held low for 20 ns and
+  the fields are checked once, which tests the asynchronous reset alone. The
+  clock then runs for 8 cycles in reset and 256 after the release. Each field
+  must be known at every falling edge, and at its listed value until the first
+  falling edge after the release. The values are the reset values of the
+  interface specification's registers and of the RTL's reset branches.
+- ``make gls-reset-slice`` runs ``dv/gls/sfl_gls_reset_tb.sv`` the same way on
+  the whole slice, built from all 14 unit netlists joined by the slice's own
+  RTL wiring and reset synchronizer. It checks the 11 control outputs of the
+  slice ports (credits, valids, readies, ``apb_pready``, ``apb_pslverr`` and
+  ``slice_irq``), which must be low in reset and known in every cycle, and
+  that 32 request and 32 write-data credits come back within 1,408 cycles
+  after the release.
+- ``make gls-reset-probe`` shows that the reset check can fail. For each
+  ``<unit>:<field>`` of ``GLS_PROBES`` it ties the reset pin of the flop
+  nearest to that field high in a copy of the netlist, and passes only when
+  the testbench then reports an error.
 - ``make gls-unit GLS_UNIT=<unit>`` runs a unit's own test from ``dv/unit`` on
-  that unit's netlist at 256 sets, without its bound checker. This is the
-  fallback when the slice netlist is out of reach.
+  that unit's netlist, without its bound checker.
 
-Note that the testbench of ``gls-reset`` was checked against a stand-in model
-of the slice ports only, where it passes and fails as intended (an X on
-``slice_irq``, or 19 credits instead of 32).
+``make gls`` runs the three reset targets on every unit, and ``gls-top`` on
+the largest set of units that has run to the end (``GLS_TOP_DEFAULT``, the 10
+units in the table below).
+
+The netlists were synthesized at 256 sets by ``make pnr-budgets`` from the
+RTL as it stood before the timing changes described above: the error record's
+input register, the sampler's one-entry pick, the tag pipeline's P2 pick of the
+repaired way and its MSHR lookup by way, the registered hit-slot release and
+the data array's later stall. They have not been synthesized and simulated
+again since, so every gate-level result below is of that earlier RTL. Together
+they hold 336,924 standard cells and 153 macros. The cell columns count
+standard cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 8 60
+
+   * - Unit
+     - Cells
+     - Macros
+     - Reset from X in Icarus (``make gls-reset``)
+   * - ``sfl_ingress``
+     - 57,275
+     - 10
+     - PASS, 8 fields, 2,120 checks
+   * - ``sfl_tag_pipe``
+     - 33,898
+     - 30
+     - PASS, 20 fields, 5,300 checks
+   * - ``sfl_victim_sel``
+     - 4,995
+     - 0
+     - PASS, 3 fields, 795 checks
+   * - ``sfl_partition_ctrl``
+     - 13,361
+     - 0
+     - PASS, 2 fields (768 bits), 530 checks
+   * - ``sfl_data_array``
+     - 57,186
+     - 48
+     - PASS, 7 fields, 1,855 checks
+   * - ``sfl_mshr``
+     - 62,709
+     - 4
+     - PASS, 11 fields (80 bits), 2,915 checks
+   * - ``sfl_wbb``
+     - 23,508
+     - 10
+     - PASS, 8 fields (208 bits), 2,120 checks
+   * - ``sfl_axi_master``
+     - 43,702
+     - 0
+     - PASS, 11 fields, 2,915 checks
+   * - ``sfl_predictor``
+     - 1,874
+     - 16
+     - PASS, 5 fields, 1,325 checks
+   * - ``sfl_sampler``
+     - 10,920
+     - 17
+     - PASS, 3 fields (34 bits), 795 checks
+   * - ``sfl_maint``
+     - 8,661
+     - 0
+     - PASS, 13 fields (43 bits), 3,445 checks
+   * - ``sfl_stash_rsp``
+     - 3,254
+     - 18
+     - PASS, 5 fields, 1,325 checks
+   * - ``sfl_regs``
+     - 12,740
+     - 0
+     - PASS, 11 fields (292 bits), 2,915 checks
+   * - ``sfl_err_rec``
+     - 2,841
+     - 0
+     - PASS, 4 fields (47 bits), 1,060 checks
+
+Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
+265 checks per field over 8 cycles of reset and 256 after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run
+     - Result
+   * - ``make gls-reset-slice``, the whole slice from all 14 netlists
+     - PASS. The 11 control outputs are known in each of 1,417 cycles and low
+       in reset, and 32 request and 32 write-data credits come back, the
+       first 1,028 cycles after the release.
+   * - ``make gls-reset-probe``
+     - PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``,
+       ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim
+       selector's ``found`` and the partition occupancy), each as an X at
+       the check before the first clock edge.
+   * - ``make gls-top GLS_UNITS="sfl_victim_sel sfl_err_rec sfl_predictor
+       sfl_stash_rsp sfl_maint sfl_regs sfl_sampler sfl_partition_ctrl
+       sfl_wbb sfl_axi_master"``
+     - PASS, ``reads`` with these 10 units as gates (125,856 cells, 61
+       macros) and the ingress, tag pipeline, data array and MSHR file in
+       RTL. 3,200 reads were checked against the harness's memory, a
+       whole-slice clean was compared with memory, and the occupancy of the
+       885 valid lines matched, in 10,340 cycles.
+   * - the same without ``sfl_wbb`` and ``sfl_axi_master``
+     - PASS, ``reads`` with 8 units as gates (58,646 cells, 51 macros), with
+       the same figures.
+   * - ``make gls-top GLS_UNITS=sfl_victim_sel``
+     - PASS, ``reads`` with the same figures, built with the platform's flop
+       models at ``-O1`` before the flop models of ``dv/gls`` were added.
+   * - ``make gls-top GLS_UNITS=all``
+     - not run to the end (see below)
+   * - ``make gls-unit GLS_UNIT=victim_sel``
+     - PASS, 40,041 checks of the victim selector test on its present
+       4,995-cell netlist.
+
+The following was not done or is not covered:
+
+- The top-level harness has not run with every unit as gates. One Verilator
+  build of all 14 netlists, with the platform's flop models, had not finished
+  its front end after 12 CPU minutes and was stopped. A hierarchical build of
+  the same was stopped twice, once when the machine ran short of memory while
+  other runs shared it, and once to leave room for a smaller run. ``secondary_misses``, the default case for such a run, has
+  therefore not run on gates.
+- The reset check reads only the listed control fields, not data outputs.
+  A flop left out of reset is seen only when its X reaches a listed field.
+  Tying off the reset of the flop nearest to the tag pipeline's
+  ``pipe_data_cmd_p3.valid`` (``stage_p3_q[1061]``) left that field known,
+  because reset flops mask it, so the check passed.
+- The probes were run on unit netlists only, not on the whole slice.
+- The Verilator flop models are two-state, so X start is checked only in
+  Icarus, and the Verilator runs start from random values.
 
 Results
 -------
 
-Layout results are collected by ``make pnr-table`` and gate-level results by
-the ``gls`` targets.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Run
-     - Result
-   * - ``make gls-unit GLS_UNIT=victim_sel``
-     - PASS, 40,041 checks of the victim selector test on its 5,051-cell
-       netlist
-   * - ``make gls-reset``
-     - not run, the 256-set slice synthesis for it was stopped unfinished
-   * - ``make gls-top``
-     - not run, for the same reason
+Layout results are collected by ``make pnr-table``.
 
 Layouts
 ~~~~~~~

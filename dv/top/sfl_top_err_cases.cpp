@@ -403,6 +403,12 @@ bool run_directed(TopTb& tb, uint64_t line, std::vector<Directed>& list, const s
   bool good = wait_for(tb, [&] { return tb.direct_pending() == 0; }, 20000, where + ": directed requests sent");
   tb.step(200);
   tb.release_read(line);
+  if (tb.direct_log.size() != list.size()) {
+    tb.keep_logs = false;
+    tb.fail(where + ": " + std::to_string(tb.direct_log.size()) + " directed requests logged for " +
+            std::to_string(list.size()) + " sent");
+    return false;
+  }
   std::map<uint16_t, size_t> index;
   for (size_t i = 0; i < tb.direct_log.size(); ++i) index[tb.direct_log[i]] = i;
   std::vector<bool> answered(list.size(), false);
@@ -415,7 +421,7 @@ bool run_directed(TopTb& tb, uint64_t line, std::vector<Directed>& list, const s
     return std::all_of(answered.begin(), answered.end(), [](bool a) { return a; });
   }, 20000, where + ": every directed response");
   tb.keep_logs = false;
-  if (!good || tb.direct_log.size() != list.size()) return false;
+  if (!good) return false;
 
   for (const MeshResponse& response : tb.rsp_log) {
     auto found = index.find(response.txn_id);
@@ -465,7 +471,7 @@ bool expect_read_error_record(TopTb& tb, uint64_t line, unsigned resp, const std
 
 // AXI ERRORS WITH TARGETS, UNDER TRAFFIC
 // Failed fetches with reads and writes joined to them, each error response
-// kind (EXOKAY, SLVERR, DECERR) once, beside four requesters. Reads get status
+// kind (EXOKAY, SLVERR, DECERR) twice, beside four requesters. Reads get status
 // 1 and the line as merged up to their place, writes keep their completion,
 // and the installed line has every granule poisoned that no write covered
 // whole. A bypass fetch that fails poisons its reads, and a write behind it
@@ -587,6 +593,24 @@ bool err_axi_targets_under_load(const CaseArgs& args) {
   stop_background(tb);
   tb.wait_idle(200000);
   check_reg(tb, "ERR_STATUS after the traffic", SFL_ERR_STATUS_OFFSET, 0);
+
+  // Stray beats with an error response, on an idle port, keep it in the record
+  unsigned r_id = unsigned(rng.below(kAxiIds));
+  unsigned b_id = unsigned(rng.below(kAxiIds));
+  tb.inject_stray_r(r_id, 2);
+  tb.step(30);
+  Record stray;
+  stray.info = info_of(SFL_ERR_AXI_STRAY, 2u << SFL_ERR_INFO_RESP_SHIFT);
+  stray.id = r_id;
+  expect_record(tb, "stray R beat with SLVERR", stray);
+  clear_errors(tb);
+  tb.inject_stray_b(b_id, 1);
+  tb.step(30);
+  stray.info = info_of(SFL_ERR_AXI_STRAY, (1u << SFL_ERR_INFO_RESP_SHIFT) | SFL_ERR_INFO_CHANNEL_B);
+  stray.id = b_id;
+  expect_record(tb, "stray B beat with EXOKAY", stray);
+  check_reg(tb, "ERR_STATUS after stray beats", SFL_ERR_STATUS_OFFSET, SFL_ERR_BIT(SFL_ERR_AXI_STRAY));
+  clear_errors(tb);
   return tb.finish();
 }
 
@@ -612,6 +636,7 @@ bool err_mesh_credit_orphan(const CaseArgs& args) {
     bool request = round % 3 != 2;
     bool write = round % 3 == 0;
     std::string where = "round " + std::to_string(round);
+    tb.step(300 + unsigned(rng.below(600)));
     clear_errors(tb);
 
     if (request) {
@@ -651,6 +676,62 @@ bool err_mesh_credit_orphan(const CaseArgs& args) {
                 (unsigned long long)tb.cycle(), good ? "" : ", mismatch");
     clear_errors(tb);
     expect_irq(tb, false, where + ", cleared");
+  }
+
+  // A flit with the wrong ID is recorded with the ID it carried, and its data
+  // is used, which the data checker follows
+  if (tb.ok()) {
+    tb.step(500);
+    clear_errors(tb);
+    tb.corrupt_next_wdata_id();
+    wait_for(tb, [&] { return !tb.wdata_id_corruption_pending(); }, 20000, "flit with a wrong ID");
+    tb.step(40);
+    Record record;
+    record.info = info_of(SFL_ERR_MESH_WDATA_ID, 0);
+    record.id = tb.corrupted_wdata_id();
+    expect_record(tb, "write-data ID mismatch", record);
+    check_reg(tb, "ERR_STATUS after a write-data ID mismatch", SFL_ERR_STATUS_OFFSET,
+              SFL_ERR_BIT(SFL_ERR_MESH_WDATA_ID));
+    clear_errors(tb);
+  }
+
+  // APB errors under traffic have no effect and record nothing
+  if (tb.ok()) {
+    const uint32_t refused[] = {0x102, 0x07C, SFL_ID_OFFSET, SFL_OCCUPANCY_OFFSET(2), SFL_SAMPLER_KEY_OFFSET};
+    for (uint32_t addr : refused) {
+      if (tb.write_reg(addr, 0)) tb.fail("write of " + hex64(addr) + " under traffic without PSLVERR");
+    }
+    bool slverr = false;
+    tb.read_reg(0x07C, &slverr);
+    if (!slverr) tb.fail("read of unmapped 0x07C under traffic without PSLVERR");
+    check_reg(tb, "WAY_MASK[0] after an unaligned write beside it", SFL_WAY_MASK_OFFSET(0), SFL_WAY_MASK_RESET);
+    check_reg(tb, "ID after a write", SFL_ID_OFFSET, SFL_ID_RESET);
+    if (!tb.write_reg(SFL_ERR_INFO_OFFSET, 0)) tb.fail("write of ERR_INFO under traffic with PSLVERR");
+    check_reg(tb, "ERR_STATUS after APB errors", SFL_ERR_STATUS_OFFSET, 0);
+  }
+
+  // Response credits granted past 255 unspent ones, under lighter traffic that
+  // leaves credits unspent. The harness then counts more credits than the
+  // slice holds, so this comes last.
+  if (tb.ok()) {
+    clear_errors(tb);
+    for (size_t a = 0; a < tb.agents(); ++a) tb.agent(a).rate = 0.1;
+    tb.grant_rsp_credits(800);
+    wait_for(tb, [&] { return tb.rsp_credits_held() > 255; }, 20000, "256 unspent response credits");
+    tb.step(8);
+
+    // Every grant past the limit is an error, so OVERFLOW may be set by the time of the read
+    Record record = read_record(tb);
+    uint32_t expected = info_of(SFL_ERR_MESH_RSP_CREDIT, 0);
+    if ((record.info & ~SFL_ERR_INFO_OVERFLOW) != expected || record.line_addr || record.set || record.id) {
+      tb.fail("response credits past 255: record " + describe(record) + ", expected ERR_INFO " +
+              hex64(expected) + " with or without OVERFLOW and no other field");
+    }
+    check_reg(tb, "ERR_STATUS after response credits past 255", SFL_ERR_STATUS_OFFSET,
+              SFL_ERR_BIT(SFL_ERR_MESH_RSP_CREDIT));
+    wait_for(tb, [&] { return tb.rsp_credits_owed() < 4; }, 20000, "extra response credits granted");
+    tb.step(8);
+    clear_errors(tb);
   }
 
   // The dropped requests and flits wrote nothing: each line reads memory's

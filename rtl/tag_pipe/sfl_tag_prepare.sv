@@ -40,6 +40,22 @@ module sfl_tag_prepare
     end
   end
 
+  // COUNTED LINES
+  // An uncorrectable way above the lowest is left for a later op, but a miss may still take it
+  // as an invalid victim. Its raw owner is then decremented with the install, or nothing
+  // would ever decrement it. The lowest one is decremented by the repair instead.
+  way_mask_t way_counted;
+
+  always_comb begin
+    logic lower_ue;
+    lower_ue = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      way_counted[w] = stage_p2.checked[w] && stage_p2.word[w].valid &&
+                       !(stage_p2.ue[w] && !lower_ue);
+      lower_ue = lower_ue || stage_p2.ue[w];
+    end
+  end
+
   // lowest matching way as an AND-OR select, not a priority mux chain
   always_comb begin
     logic lower_match;
@@ -99,10 +115,28 @@ module sfl_tag_prepare
       .check (op_check)
   );
 
+  // TAG ERRORS
+  // The repaired way and the error record are picked here, so that the counter update and the
+  // error event of P3 leave from registers.
+  tag_err_prep_t err;
+
+  always_comb begin
+    err = '0;
+    err.ue_any = stage_p2.ue != '0;
+    err.ue_more = (stage_p2.ue & (stage_p2.ue - 1'b1)) != '0;
+    err.ue_way = lowest_way(stage_p2.ue);
+    err.ue_word = stage_p2.word[err.ue_way];
+    err.ce_any = stage_p2.ce != '0;
+    err.ce_way = lowest_way(stage_p2.ce);
+    err.ce_tag = stage_p2.word[err.ce_way].tag;
+    for (int w = 0; w < Ways; w++) err.ce_count += ce_count_t'(stage_p2.ce[w]);
+  end
+
   // RESULT
   always_comb begin
     prepare_commit_p2.way_valid = way_valid;
     prepare_commit_p2.way_dirty = way_dirty;
+    prepare_commit_p2.way_counted = way_counted;
     prepare_commit_p2.hit = hit;
     prepare_commit_p2.hit_way = hit_way;
     prepare_commit_p2.hit_onehot = hit_onehot;
@@ -112,6 +146,7 @@ module sfl_tag_prepare
     prepare_commit_p2.join_write = hit && is_write;
     prepare_commit_p2.op_code.word = op_word;
     prepare_commit_p2.op_code.check = op_check;
+    prepare_commit_p2.err = err;
   end
 
 endmodule

@@ -64,10 +64,11 @@ and is configured over APB4. It is written for one 533 MHz clock on ASAP7.
 
 ## Use
 
-The test command, which CI runs (`.ci/run`, which also checks that every tool is present):
+The test command, which CI runs (`.ci/run`, which also checks that every tool is present, with `JOBS` the
+number of cores unless given). The targets run side by side and share the one job limit (`doc/ci.rst`):
 
 ```
-make lint elab test quality coverage formal formal-sim mutants
+make -j$JOBS -k --output-sync=target lint elab test quality coverage formal formal-sim mutants
 ```
 
 | target | what it does |
@@ -85,7 +86,7 @@ make lint elab test quality coverage formal formal-sim mutants
 | `make synth` | full-size synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
 | `make pnr PNR_TOP=<unit>`, `make pnr-units`, `make pnr-table` | layout of one unit or a list of units at 256 sets to route and sign-off, and the table of their results (outside CI) |
 | `make pnr-budgets` | per-unit port budgets from each unit's synthesized port timing, into `syn/constraint.sdc` (outside CI) |
-| `make gls`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the flow's netlist: the slice's reset from X in Icarus and one top-level case, or a unit test (outside CI) |
+| `make gls`, `make gls-top GLS_UNITS="<units>"`, `make gls-reset`, `make gls-reset-slice`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the 256-set unit netlists: top-level cases with the named units as gates, each unit's and the whole slice's reset from X in Icarus, or a unit test (outside CI) |
 
 Tools: Verilator 5.052, slang, Verible (`verible-verilog-format`), Yosys with `read_slang`, SymbiYosys with
 bitwuzla and ABC, GNU make, g++, Python 3, and ccache from Debian when it is installed; Icarus Verilog for
@@ -110,19 +111,22 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6%, +0.00% | `make quality-full` |
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.6% of branch points | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
-| mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
-| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +181.3 ps, no failing endpoint (809,375 cells, 683 macros), before the error record registered its inputs | `make synth` |
+| mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived of the 30 drawn rows; the 2 rows added by hand killed in a run of those two alone; M07, M13 and M24 killed again in a run of those three alone on the present RTL, with `run_mutants.py --rows M07,M13,M24` | `make mutants` |
+| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +181.3 ps, no failing endpoint (809,375 cells, 683 macros), on the RTL before the last timing changes | `make synth` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 1 of 14 units passes (`sfl_predictor`), 3 failed a first attempt (`sfl_err_rec`, `sfl_stash_rsp`, `sfl_victim_sel`), 10 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
-| gate-level unit test of the victim selector on its 5,051-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes, every target passed, with a synthesis and other runs sharing the machine | `.ci/run` |
-| CI on 2 cores (`JOBS=2`) | well inside two hours | not measured; its 156 minutes of CPU time halved give a lower bound of 78 minutes | `.ci/run` |
+| whole 256-set slice from its 14 unit netlists (336,924 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| each unit netlist (256 sets), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks | `make gls-reset` |
+| top-level case with unit netlists in place of their RTL (256 sets) | pass | pass, `reads` with 10 of the 14 units as gates (125,856 cells, 61 macros), 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched; not run with every unit as gates | `make gls-top GLS_UNITS="<units>"` (units in `doc/physical.rst`), `make gls` |
+| gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
+| CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes with the targets one after another, every target passed, with a synthesis and other runs sharing the machine; not measured since the targets run side by side | `.ci/run` |
+| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 83.3 minutes and 162 minutes of CPU time, every target passed, with the other six cores fully busy (main before the top-level mutant M31 and the issue-slot induction proof, which are not timed) | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
 
-Error injection, the soak and the invariants run in `make test`. Twelve top-level cases plant correctable and
+Error injection, the soak and the invariants run in `make test`. Fourteen top-level cases plant correctable and
 uncorrectable errors in the tag RAM, data banks, predictor and sampler through a test-side backdoor bound into
-the RAM models, and six soak seeds run every feature at once with one reset in mid-traffic. Every random case
+the RAM models, two more drive AXI error responses and mesh protocol errors beside four requesters, and six soak seeds run every feature at once with one reset in mid-traffic. Every random case
 ends with a whole-slice clean, compares memory with the data checker's shadow and compares `OCCUPANCY` with
 the tagged lines, and every case fails a write-back of a line that was not dirtied since its previous one.
 
@@ -130,12 +134,6 @@ the tagged lines, and every case fails a write-back of a line that was not dirti
 
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
-- `top/ecc_sampler` fails. The sampler has no check bits, so the specification gives it no error handling,
-  and a flipped time field can give two valid entries of one set the same time. The sampler's bound checker
-  treats that as a design error. The sampler then also ORs the indices of every matching or expiring entry
-  together, so one training update can carry a mixed index. Nothing hangs and no data is affected. The fix
-  at the cause (take the lowest matching and expiring entry, and have the checker compare against the rows
-  the sampler wrote) has not been made.
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
   256-set slice has about 315,000 cells. Only `sfl_predictor` passes `make pnr PNR_TOP=<unit>` (setup
   +14.6 ps WC and +211.9 ps BC, hold +47.4 ps and +9.6 ps, every net routed, no router DRC violation). The
@@ -157,26 +155,37 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   layout at a time. A smaller set count would barely shrink them, since their logic is per entry or per way.
   We propose to lay each out in two to five parts along its own module boundaries (`doc/physical.rst`).
 - `make synth` passes with +181.3 ps of setup slack at the slow corner before placement, but it ran on the RTL
-  before the error record registered its error-event inputs and the sampler trained one entry per update.
-  Those two changes have not been synthesized at full size. The run took two hours, an hour and 39 minutes
-  of it in Yosys and ABC, on a machine at a load of about 35. Its worst path is inside the data array, from
-  one error-event register through a fanout tree of buffers into the error-event output register.
-- CI took 37.6 minutes on 8 cores, above the half hour aimed at, with other runs sharing the machine, and has
-  not been run on 2 cores, where its CPU time gives a lower bound of 78 minutes (`doc/ci.rst`).
-- The 256-set slice netlist has not been simulated: the top-level gate-level case and the Icarus reset from X
-  (`make gls`) have not been run, although their testbench and targets exist. Only the victim selector's
-  netlist has run its unit test.
-- Formal: the issue-slot progress bound is a 12-step bounded proof with four request-table entries, and the
-  ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count (12 steps) are
-  still bounded. The ownership proof on the tag pipeline cut assumes the set interlock, which is itself proved
-  only to 10 steps, and cannot exclude two tracker entries for one line, which only the slice checker covers
-  in simulation. That a retried entry is issued again is not proved. The slice checker has not been shown to
-  fail on a planted fault at the top level.
-- By reasoning, not by test: when a request's mask leaves out the lowest uncorrectable tag way of a set but
-  takes a higher one, that higher way can be filled as a victim before an operation handles its error, and
-  its old owner's occupancy is then never decremented. A two-bit error that flips the raw valid bit or
-  partition field also moves the wrong counter, which the record flags as `OCC_SUSPECT`. A `TAG_UE` record
-  gives set and way but no line address, because the stored tag is the damaged word.
+  before the last timing changes to the error record, sampler, tag pipeline, MSHR file, partition controller,
+  response unit and data array, which have not been synthesized at full size. The run took two hours, an hour
+  and 39 minutes of it in Yosys and ABC, on a machine at a load of about 35. Its worst path is inside the data
+  array, from one error-event register through a fanout tree of buffers into the error-event output register.
+- CI took 83.3 minutes on 2 cores, inside the two-hour limit with 37 minutes to spare. On 8 cores the last
+  measured run took 37.6 minutes, above the half hour aimed at, with the targets one after another. They now
+  run side by side under one job limit, which has not been timed on 8 cores because the machine was busy
+  (`doc/ci.rst`). The data array unit test is the longest job. Its testbench compiles to one C++ function
+  of 237,665 lines, which takes 455 s of CPU time at `-O1`, and it is built twice.
+- The top-level harness has not run with every unit as gates. One Verilator build of all 14 unit netlists
+  had not finished its front end after 12 CPU minutes, and a hierarchical build (one block per netlist) was
+  stopped twice, once when the machine ran short of memory and once to leave room for a smaller run. With
+  the tag pipeline in gates the harness cannot read the tags, so such a run can only use a case without the
+  final clean and occupancy check (`secondary_misses`). The largest top-level run has 10 units as gates,
+  and the ingress, tag pipeline, data array and MSHR file have run as gates only in the reset from X, alone
+  and in the whole slice (`make gls-reset-slice`). Every gate-level figure is of unit netlists synthesized
+  before the timing changes to the error record, sampler, tag pipeline, response unit and data array
+  (`doc/physical.rst`), which have not been synthesized and simulated again since.
+- Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
+  entries in use. The ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count
+  (12 steps) are still bounded, because the induction step of a free count needs a population-count fact the
+  solvers did not decide, and a 1-induction of the set interlock with helper invariants was not decided either.
+  The ownership proof on the tag pipeline cut therefore still assumes a set interlock proved only to 10 steps,
+  and cannot exclude two tracker entries for one line, which only the slice checker covers in simulation. That
+  a retried entry is issued again is not proved. Its sleep and readiness rule is checked in simulation only
+  (`sfl_req_table_wait_chk`). With the host at a load of 25 to 30, four proofs of `make formal` exceed the default 900 s time-out
+  (see "Formal proofs", section Running).
+- A two-bit tag error that flips the raw valid bit or partition field moves the wrong occupancy counter,
+  which the record flags as `OCC_SUSPECT`. The same holds for an uncorrectable way that a miss overwrites as
+  its victim, whose raw owner is decremented without a record of its own (`MULTIPLE` is set). A `TAG_UE`
+  record gives set and way but no line address, because the stored tag is the damaged word.
 - `MAINT_STATUS.WB_ERROR` is also set by an error B response taken in the cycle before the `MAINT_CMD`
   access, or in that cycle, as the interface specification states.
 - Set dueling trails the better forced policy on several families. At 256 sets (`make quality`) it takes
@@ -187,6 +196,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - On the aliased-signature family the forced learned policy takes 17.4% more misses than SRRIP and 2.0% more
   than LRU at 256 sets, and 10.9% more than SRRIP and 5.1% more than LRU at 2,048 sets, where dueling stays
   within 1.0% of SRRIP. No target covers that family.
-- The soak's duplicate write-back check cannot see a duplicate while an earlier write of the same line is
-  still open, pure invalidates run only at quiet points, and the CI seeds turn the cache over about 1.2
-  times (more seeds and phases run with `make soak`).
+- The soak's write-back check cannot see a duplicate write-back that leaves the line's bytes and poison
+  unchanged. Lines touched by an invalidate under traffic go unchecked until the next quiet point, the
+  whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.44 times
+  (5.2 to 5.3 times on the 24-phase seeds 101 to 106 of `make soak`).
