@@ -33,7 +33,7 @@ areas are those of the synthesized netlist.
      - 0
      - 688
    * - ``sfl_stash_rsp``
-     - 3,272
+     - 3,270
      - 18
      - 5,396
    * - ``sfl_victim_sel``
@@ -53,33 +53,33 @@ areas are those of the synthesized netlist.
      - 0
      - 1,612
    * - ``sfl_partition_ctrl``
-     - 13,361
+     - 13,257
      - 0
-     - 1,675
+     - 1,670
    * - ``sfl_wbb``
      - 23,518
      - 10
      - 6,127
    * - ``sfl_tag_pipe``
-     - 33,940
+     - 32,696
      - 30
-     - 12,339
+     - 12,243
    * - ``sfl_axi_master``
      - 43,702
      - 0
      - 6,439
-   * - ``sfl_data_array``
-     - 57,234
-     - 48
-     - 104,903
    * - ``sfl_ingress``
      - 57,285
      - 10
      - 10,512
    * - ``sfl_mshr``
-     - 62,713
+     - 63,185
      - 4
-     - 9,761
+     - 9,831
+   * - ``sfl_data_array``
+     - 79,801
+     - 48
+     - 107,015
 
 ``make pnr-units PNR_UNITS="..."`` lays out a list of units one after another,
 and ``make pnr-table`` collects their sign-off summaries into one table (unit,
@@ -127,7 +127,7 @@ boundaries made the same way as those between units:
   (``sfl_req_table``), the issue select with its age matrices
   (``sfl_ingress_issue``) together with the maintenance lock and credit
   returns, and the write-data buffer (``sfl_wdb``) with its RAM.
-- ``sfl_data_array`` (1,373 flops, 48 macros): most of its cells are the
+- ``sfl_data_array`` (1,962 flops, 48 macros): most of its cells are the
   16-way read select and the per-way write-data and address selects over
   576-bit words. One macro row already holds all 256 sets, so a smaller size
   saves neither macros nor cells. The banks (``sfl_ram_1p`` per way, with
@@ -192,8 +192,8 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 27 of the 97 boundaries do not
-fit the period, and 14 do not fit even with no route. The worst are listed
+With unit-level synthesis and 100 ps of route, 11 of the 97 boundaries do not
+fit the period, and 5 do not fit even with no route. The worst are listed
 below (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
 ``syn/port_budget.py`` run on the same port timing with ``--route 0``). A
@@ -207,40 +207,39 @@ boundary by half of it.
    * - Slack (ps)
      - With no route
      - Boundary and the chain through it
-   * - -728
-     - -328
+   * - -653
+     - -353
+     - AXI read response through the MSHR join check into the tag pipeline's
+       P3 and the request outcome to the ingress (three boundaries)
+   * - -472
+     - -172
+     - tag pipeline P3 check into the MSHR file
+   * - -309
+     - -9
+     - tag pipeline P3 access into the sampler
+   * - -246
+     - +54
      - victim selector P3 result to tag pipeline, occupancy update to
        partition controller, quota flags back to the tag pipeline and the
        victim request of P2 (four boundaries on one path)
-   * - -574
-     - -174
-     - AXI read response through the MSHR join check into the tag pipeline's
-       P3, hit-slot release to the stash unit and its wake-up event back to
-       the ingress and tag pipeline (four boundaries)
-   * - -555
-     - -255
-     - AXI read response through the MSHR join check into P3 and the request
-       outcome to the ingress (three boundaries)
-   * - -533
-     - -133
-     - data array stall request into the tag pipeline's stall, which reaches
-       the P3 commands to other units
-   * - -486
-     - -286
-     - MSHR lookup, tag pipeline P1 to the MSHR file and back
-   * - -450
-     - -130
-     - tag pipeline P3 check into the MSHR file
+   * - -208
+     - +92
+     - tag pipeline P3 outcome into the maintenance unit
+   * - -197
+     - +103
+     - tag pipeline P3 command into the MSHR file
 
-These figures come from each unit synthesized alone, on the present RTL. The
-tag pipeline's error event into the error record, which was 637 ps short, now
-has 817 ps to spare, because the error record registers its inputs. The timing
-restructure of the tag pipeline and victim selector took the worst chain from
--915 ps to -728 ps, while the chain through the hit-slot release went from
--499 ps to -574 ps. The last complete full-size synthesis of the whole slice,
-which can optimize across unit boundaries, reported no failing path, so the
-table shows what unit-by-unit layout can close rather than the timing of the
-slice itself.
+These figures come from each unit synthesized alone, on the present RTL, with
+the six units changed by the timing work synthesized again and the others
+taken from the previous run of the same RTL. Before the error record
+registered its inputs and the chains below were shortened, 27 boundaries did
+not fit with route and 14 without. The victim and partition chain was then
+-728 ps, the hit-slot release -574 ps, the data array stall request -533 ps and
+the error event -504 ps. The hit-slot release now has 187 ps to spare with no
+route and the stall request 19 ps with route, and the error event 960 ps. The
+last complete full-size synthesis of the whole slice, which can optimize
+across unit boundaries, reported no failing path, so the table shows what
+unit-by-unit layout can close rather than the timing of the slice itself.
 
 The error record's side of its boundary takes 275.2 ps from ``err_events`` to
 a register, where it took 1,544.9 ps, and the unit's worst register-to-register
@@ -251,18 +250,16 @@ eight sources are added in a tree, so the status, record, counters and
 ``slice_irq`` change one cycle later than before. The unit grows from 327 to
 688 um2 of cell area, most of it the 720 event flops.
 
-The hit-slot chain above (-574 ps) was measured before the stash and response
-unit registered its freed pulse, and the budgets have not been regenerated
-since. ``make budget-unit-sfl_stash_rsp PNR_SET_BITS=8`` gives 393.3 ps from a
+The hit-slot chain was -574 ps before the stash and response unit registered
+its freed pulse. ``make budget-unit-sfl_stash_rsp PNR_SET_BITS=8`` gives 393.3 ps from a
 register to ``rsp_hit_slot_freed`` before the change and 113.6 ps after, and
 the 56.1 ps path from ``pipe_rsp_slot_release_p3`` through the unit is gone.
 The chain therefore ends at the release input, which takes 278.4 ps. The pulse
 comes one cycle later, which a retried entry still sees (Microarchitecture,
 Ordering and retry). The rest of the chain still meets the tag pipeline's
-other P3 outputs, as in the row below it.
+other P3 outputs.
 
-The stall request row (-533 ps) was also measured before the data array
-changed. A P7 write that meets a P4 read of its bank is now held for a cycle,
+The stall request was -533 ps before the data array changed. A P7 write that meets a P4 read of its bank is now held for a cycle,
 and the stall is requested in that cycle from the held write's flop and the
 fill starvation flop (Microarchitecture, Stalls and bypasses).
 ``make budget-unit-sfl_data_array PNR_SET_BITS=8`` gives 212.0 ps from a

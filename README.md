@@ -145,10 +145,10 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   was still being laid out, and `sfl_regs`, `sfl_partition_ctrl`, `sfl_sampler`, `sfl_wbb` and
   `sfl_tag_pipe` have not been laid out, because a layout takes about two hours on this machine at its
   present load (`doc/physical.rst`).
-- Unit-level port timing (`make pnr-budgets`) finds 27 of 97 unit boundaries that do not fit 1,876 ps with
-  100 ps of route at each, and 14 that do not fit even with no route. The worst with no route are -328 ps
-  (victim selector, tag pipeline and partition controller chain) and -286 ps (MSHR lookup from the tag
-  pipeline's P1 and back). Whole-slice synthesis optimizes across these boundaries, so the chains need
+- Unit-level port timing (`make pnr-budgets`) finds 11 of 97 unit boundaries that do not fit 1,876 ps with
+  100 ps of route at each, and 5 that do not fit even with no route. The worst with no route are -353 ps
+  (AXI read response through the MSHR join check into the tag pipeline's P3 and on to the ingress) and
+  -172 ps (the tag pipeline's P3 check into the MSHR file). Whole-slice synthesis optimizes across these boundaries, so the chains need
   registering or a joint layout before unit layouts can close.
 - The four units over 40,000 cells (`sfl_axi_master`, `sfl_data_array`, `sfl_ingress`, `sfl_mshr`) have not
   been laid out, because one of them needs several hours from floorplan to sign-off on this machine with one
