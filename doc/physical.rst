@@ -735,7 +735,8 @@ Every unit by its state:
   worst slack. The unit has 1,103 ports on a 41 um die, and detailed routing
   needed several passes to clear 2,176 violations.
 - ``sfl_maint`` was being laid out when this was written, with the budgets
-  regenerated after the error record change. ``sfl_regs``,
+  regenerated after the error record change, on RTL in which the tag pipeline
+  has changed since. ``sfl_regs``,
   ``sfl_partition_ctrl``, ``sfl_sampler``, ``sfl_wbb`` and ``sfl_tag_pipe``
   have not been laid out on this RTL.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
