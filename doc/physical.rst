@@ -3,7 +3,7 @@ Physical design
 
 The slice is synthesized and timed whole at full size (``make synth``), and laid
 out unit by unit at 256 sets (``make pnr PNR_TOP=<unit>``), because the 256-set
-slice has about 315,000 cells and does not route within the time a machine is
+slice has about 360,000 cells (the sum of the unit table below) and does not route within the time a machine is
 held. Every run uses the stock OpenROAD flow with ``syn/config.mk`` and
 ``syn/constraint.sdc``, at 1,876 ps, with the WC and BC corners of the ASAP7
 PDK.

@@ -135,7 +135,7 @@ the tagged lines, and every case fails a write-back of a line that was not dirti
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
-  256-set slice has about 315,000 cells. Only `sfl_predictor` passes `make pnr PNR_TOP=<unit>` (setup
+  256-set slice has about 360,000 cells (the sum of the unit table in `doc/physical.rst`). Only `sfl_predictor` passes `make pnr PNR_TOP=<unit>` (setup
   +14.6 ps WC and +211.9 ps BC, hold +47.4 ps and +9.6 ps, every net routed, no router DRC violation). The
   first `sfl_err_rec` layout failed WC setup by 140.7 ps on its error-event inputs, which are now registered,
   and the first `sfl_stash_rsp` layout stopped in clock tree synthesis when a clock-tree cell found no site
