@@ -734,9 +734,13 @@ Every unit by its state:
   Repair after clock tree synthesis and after global route did not move the
   worst slack. The unit has 1,103 ports on a 41 um die, and detailed routing
   needed several passes to clear 2,176 violations.
-- ``sfl_maint`` was being laid out when this was written, with the budgets
-  regenerated after the error record change, on RTL in which the tag pipeline
-  has changed since. ``sfl_regs``,
+- ``make pnr PNR_TOP=sfl_maint`` (9,875 cells, 46% utilization), with the
+  budgets regenerated after the error record change, on RTL in which the tag
+  pipeline has changed since, routes every net with no router DRC violation
+  and meets hold (+27.4 ps WC, +28.7 ps BC), but fails setup by 163.6 ps at WC
+  and 78.4 ps at BC. The worst WC path runs from the ``maint_status`` register
+  to its output port, and the next from ``pipe_maint_outcome_p3`` into the
+  retry register of the issue stage. This was its first attempt. ``sfl_regs``,
   ``sfl_partition_ctrl``, ``sfl_sampler``, ``sfl_wbb`` and ``sfl_tag_pipe``
   have not been laid out on this RTL.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with

@@ -108,17 +108,17 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,446 | `make test` (`top/perf_way_disable`) |
 | learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity (256-set build) | at least 50% | 95.5% | `make quality` |
 | learned against SRRIP misses, stream over a resident set (256-set build) | at most +2% | -1.18% | `make quality` |
-| the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6%, +0.00% | `make quality-full` |
-| RTL line and branch coverage | 90% | 98.9% of line points, 99.6% of branch points | `make coverage` |
+| the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6%, +0.00% (with the learned flags taken from the registered selectors; before the P2 pick of the repaired way and the MSHR lookup by way, which do not choose victims) | `make quality-full` |
+| RTL line and branch coverage | 90% | 98.9% of line points, 99.5% of branch points | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
-| mutants killed or proved equivalent | all but two waived | 27 killed, 2 proved equivalent, 1 waived of the 30 drawn rows; the 2 rows added by hand killed in a run of those two alone; M07, M13 and M24 killed again in a run of those three alone on the present RTL, with `run_mutants.py --rows M07,M13,M24` | `make mutants` |
+| mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +181.3 ps, no failing endpoint (809,375 cells, 683 macros), on the RTL before the last timing changes | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 1 of 14 units passes (`sfl_predictor`), 3 failed a first attempt (`sfl_err_rec`, `sfl_stash_rsp`, `sfl_victim_sel`), 10 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 1 of 14 units passes (`sfl_predictor`), 4 failed a first attempt (`sfl_err_rec`, `sfl_stash_rsp`, `sfl_victim_sel`, `sfl_maint`), 9 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (336,924 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks | `make gls-reset` |
 | top-level case with unit netlists in place of their RTL (256 sets) | pass | pass, `reads` with 10 of the 14 units as gates (125,856 cells, 61 macros), 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched; not run with every unit as gates | `make gls-top GLS_UNITS="<units>"` (units in `doc/physical.rst`), `make gls` |
 | gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI, `.ci/run` on this machine with 8 cores | half an hour | 37.6 minutes with the targets one after another, every target passed, with a synthesis and other runs sharing the machine; not measured since the targets run side by side | `.ci/run` |
+| CI, `.ci/run` on this machine with 8 cores | half an hour | 44.2 minutes and 172 minutes of CPU time with the targets side by side, every target passed, with a unit layout on six threads and `make quality-full` on three jobs sharing the machine; `make mutants` took 43.4 minutes of it | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 83.3 minutes and 162 minutes of CPU time, every target passed, with the other six cores fully busy (main before the top-level mutant M31 and the issue-slot induction proof, which are not timed) | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
@@ -142,7 +142,9 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   among its 18 macros, which a lower core utilization for that unit addresses. Neither second layout has
   run. `sfl_victim_sel` routes with no DRC violation but fails setup by 388.6 ps (WC) and 142.8 ps (BC) on
   its ports of the chain through the partition controller, which was 768 ps short in its budgets. `sfl_maint`
-  was still being laid out, and `sfl_regs`, `sfl_partition_ctrl`, `sfl_sampler`, `sfl_wbb` and
+  routes with no DRC violation and meets hold but fails setup by 163.6 ps (WC) and 78.4 ps (BC), from its
+  `maint_status` register to the output budget and from the tag pipeline's P3 maintenance outcome into its
+  retry register, whose budgets were made before the tag pipeline's last changes. `sfl_regs`, `sfl_partition_ctrl`, `sfl_sampler`, `sfl_wbb` and
   `sfl_tag_pipe` have not been laid out, because a layout takes about two hours on this machine at its
   present load (`doc/physical.rst`).
 - Unit-level port timing (`make pnr-budgets`) finds 11 of 97 unit boundaries that do not fit 1,876 ps with
@@ -159,11 +161,13 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   response unit and data array, which have not been synthesized at full size. The run took two hours, an hour
   and 39 minutes of it in Yosys and ABC, on a machine at a load of about 35. Its worst path is inside the data
   array, from one error-event register through a fanout tree of buffers into the error-event output register.
-- CI took 83.3 minutes on 2 cores, inside the two-hour limit with 37 minutes to spare. On 8 cores the last
-  measured run took 37.6 minutes, above the half hour aimed at, with the targets one after another. They now
-  run side by side under one job limit, which has not been timed on 8 cores because the machine was busy
-  (`doc/ci.rst`). The data array unit test is the longest job. Its testbench compiles to one C++ function
-  of 237,665 lines, which takes 455 s of CPU time at `-O1`, and it is built twice.
+- CI took 44.2 minutes on 8 cores with the targets side by side (172 minutes of CPU time), above the half
+  hour aimed at, while a unit layout and `make quality-full` shared the machine. `make mutants` is the
+  critical path (43.4 minutes), with the top-level mutant M31 and the data array baseline among its longest
+  jobs. On 2 cores CI took 83.3 minutes, inside the two-hour limit with 37 minutes to spare, on the tree
+  before M31 and the issue-slot induction proof, which add about 7 minutes there by estimate, not by run
+  (`doc/ci.rst`). The data array testbench now reaches its bank access functions from one process, but its
+  compile time has not been measured again.
 - The top-level harness has not run with every unit as gates. One Verilator build of all 14 unit netlists
   had not finished its front end after 12 CPU minutes, and a hierarchical build (one block per netlist) was
   stopped twice, once when the machine ran short of memory and once to leave room for a smaller run. With
