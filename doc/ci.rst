@@ -196,6 +196,17 @@ the user and system time of the run and every process it started.
      - every target passed
      - cores 0 to 5 fully busy with other builds, proofs and a layout
        throughout, one-minute load average 33 to 45 over the whole machine
+   * - Targets side by side, 8 cores, ``JOBS=8``, commit ``4871a15``
+     - 44 minutes 13 seconds (2,653 s)
+     - 172 minutes (163 user, 9 system)
+     - every target passed: 94 tests, both quality targets, 98.9% of line
+       and 99.5% of branch points, 89 of 89 cover points, 15 proofs, 9
+       formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived
+     - a unit layout on six threads (detailed routing) for the first 43
+       minutes and ``make quality-full`` with ``JOBS=3`` throughout
+
+In the 8-core run ``make mutants`` ran for 2,606 s, so it set the wall time,
+and every other target had finished before it.
 
 The 2-core run kept both cores busy for all but about 2.5 minutes. Its wall
 time is 3% above half its CPU time. Sampled once a minute, no process
