@@ -205,8 +205,8 @@ the user and system time of the run and every process it started.
      - a unit layout on six threads (detailed routing) for the first 43
        minutes and ``make quality-full`` with ``JOBS=3`` throughout
 
-In the 8-core run ``make mutants`` ran for 2,606 s, so it set the wall time,
-and every other target had finished before it.
+In the 8-core run ``make mutants`` ran for 2,606 s of the 2,653 s and was
+the longest target.
 
 The 2-core run kept both cores busy for all but about 2.5 minutes. Its wall
 time is 3% above half its CPU time. Sampled once a minute, no process
