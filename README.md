@@ -163,8 +163,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   array, from one error-event register through a fanout tree of buffers into the error-event output register.
 - CI took 44.2 minutes on 8 cores with the targets side by side (172 minutes of CPU time), above the half
   hour aimed at, while a unit layout and `make quality-full` shared the machine. `make mutants` is the
-  longest target (43.4 minutes), with the top-level mutant M31 and the data array baseline among its longest
-  jobs. On 2 cores CI took 83.3 minutes, inside the two-hour limit with 37 minutes to spare, on the tree
+  longest target (43.4 minutes). On 2 cores CI took 83.3 minutes, inside the two-hour limit with 37 minutes to spare, on the tree
   before M31 and the issue-slot induction proof, which add about 7 minutes there by estimate, not by run
   (`doc/ci.rst`). The data array testbench now reaches its bank access functions from one process, but its
   compile time has not been measured again.
