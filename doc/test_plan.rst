@@ -285,7 +285,8 @@ timing and RAS changes merged. The same cases were also run by hand on a
 256-set build (``TOP_DEFINES=+define+SFL_SET_BITS=8``) with the same results,
 ``top/ecc_sampler`` failing there too. Once the sampler took one entry per
 update, the ECC cases were run again by hand on the 2,048-set build, and
-``top/ecc_sampler`` passes there. It has not been run at 256 sets since.
+``top/ecc_sampler`` passes there. It has not been run at 256 sets since. The last ``.ci/run`` passed
+every top-level case, ``top/ecc_sampler`` included, with no known issue listed.
 
 .. list-table::
    :header-rows: 1
