@@ -1,13 +1,14 @@
 # GATE-LEVEL SIMULATION
 # The 256-set slice is simulated unit by unit as the OpenROAD flow synthesizes
 # each unit from syn/config.mk, with the ASAP7 cell models and the macro
-# models. A netlist is taken from GLS_NETLIST_DIR, laid out as
-# make budget-unit-<unit> writes it, and otherwise synthesized by the flow into
-# the build folder. GLS_UNITS=all names every unit of the slice.
+# models. A netlist is synthesized by the flow into the build folder, or taken
+# from GLS_NETLIST_DIR when that is set, laid out as the flow writes it
+# (<dir>/<unit>/results/asap7/<unit>/base/1_2_yosys.v). GLS_UNITS=all names
+# every unit of the slice.
 GLS_SET_BITS ?= 8
 GLS_UNITS ?= all
 GLS_TIMEOUT ?= 3600
-GLS_NETLIST_DIR ?= $(BUDGET_WORK)
+GLS_NETLIST_DIR ?=
 GLS_WORK = $(abspath $(BUILD))/gls
 GLS_UNIT_LIST = $(if $(filter all,$(GLS_UNITS)),$(SYN_UNITS),$(GLS_UNITS))
 GLS_NETLISTS = $(addprefix $(GLS_WORK)/netlists/,$(addsuffix .v,$(GLS_UNIT_LIST)))
@@ -59,27 +60,37 @@ gls-netlists: gls-models
 	@$(MAKE) --no-print-directory -j$(JOBS) $(GLS_NETLISTS)
 
 # NETLIST OF ONE UNIT
-# The port types come from slang's elaboration of the unit at the same size.
-# gls_prep.py checks every port of the netlist against them by direction and
-# width, and declares the unit's parameters at their synthesized values.
+# The digest of the unit's sources is written before synthesis starts and
+# kept beside the netlist (1_2_yosys.digest). Every use of a netlist checks it
+# against the tree, and a netlist without one is refused, so a netlist is
+# never simulated against RTL other than its own. The port types come from
+# slang's elaboration of the unit at the same size. gls_prep.py checks every
+# port of the netlist against them by direction and width, and declares the
+# unit's parameters at their synthesized values.
 $(GLS_WORK)/netlists/%.v: FORCE
 	@mkdir -p $(@D) $(GLS_WORK)/syn
 	@test -n "$(call gls_unit_file,$*)" || { echo "ERROR: no RTL file for $* under rtl/"; exit 1; }
-	@netlist=$(call gls_flow_netlist,$(GLS_NETLIST_DIR),$*); \
-	if [ ! -f $$netlist ]; then netlist=$(call gls_flow_netlist,$(GLS_WORK)/syn,$*); fi; \
-	if [ ! -f $$netlist ]; then \
+	@netlist=$(call gls_flow_netlist,$(GLS_WORK)/syn,$*); \
+	if [ -n "$(GLS_NETLIST_DIR)" ]; then netlist=$(call gls_flow_netlist,$(GLS_NETLIST_DIR),$*); \
+	  test -f $$netlist || { echo "ERROR: no netlist of $* in GLS_NETLIST_DIR ($$netlist)"; exit 1; }; \
+	elif [ ! -f $$netlist ]; then \
 	  echo "synth $* ($(GLS_SET_BITS) set-index bits), log in $(GLS_WORK)/syn/$*.log"; \
+	  $(GLS_PREP) digest $* $(GLS_SET_BITS) $(GLS_WORK)/syn/$*.digest || exit 1; \
 	  $(call syn_flow,$(SYN_DIR),$(GLS_WORK)/syn/$*,$*,$(GLS_SET_BITS)) synth \
 	    > $(GLS_WORK)/syn/$*.log 2>&1 && test -f $$netlist \
 	    || { echo "FAIL synthesis of $* (log in $(GLS_WORK)/syn/$*.log)"; exit 1; }; \
+	  mv $(GLS_WORK)/syn/$*.digest $${netlist%.v}.digest; \
 	fi; \
+	$(GLS_PREP) digest-check $* $(GLS_SET_BITS) $${netlist%.v}.digest \
+	  || { rm -f $@; echo "FAIL netlist of $*: $(if $(GLS_NETLIST_DIR),synthesize it again,remove $(GLS_WORK)/syn/$* to synthesize it) from the tree"; exit 1; }; \
 	echo "$$netlist" > $(GLS_WORK)/netlists/$*.source; \
 	$(SLANG) -q --allow-dup-initial-drivers -f rtl/$*.f $(wildcard dv/macros/*.sv) \
 	  -D SFL_SET_BITS=$(GLS_SET_BITS) -D SFL_ASAP7_MACROS --top $* \
 	  --ast-json $(GLS_WORK)/netlists/$*.json --ast-json-detailed-types \
 	  > $(GLS_WORK)/netlists/$*.slang.log 2>&1 \
 	  || { echo "FAIL slang on rtl/$*.f (log in $(GLS_WORK)/netlists/$*.slang.log)"; exit 1; }; \
-	$(GLS_PREP) netlist $(GLS_WORK)/netlists/$*.json $* $$netlist $@.new && mv $@.new $@
+	$(GLS_PREP) netlist $(GLS_WORK)/netlists/$*.json $* $$netlist $@.new || exit 1; \
+	if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
 
 # RESET FROM X
 # Icarus starts every net and every macro word at X. The macro models of
@@ -197,20 +208,20 @@ gls-top: gls-netlists
 	echo "gls top: $$pass passed, $$fail failed"; test $$fail -eq 0
 
 # UNIT TEST ON A UNIT NETLIST
-# The unit's own test from dv/unit, on the unit as synthesized at the layout
-# size by make budget-unit-<unit>, without its bound checker.
+# The unit's own test from dv/unit, on the unit's netlist at 256 sets as the
+# netlist rule above checks and prepares it, without its bound checker.
 GLS_UNIT ?= victim_sel
 GLS_UNIT_TOP = sfl_$(GLS_UNIT)
-GLS_UNIT_NETLIST ?= $(BUDGET_WORK)/$(GLS_UNIT_TOP)/results/asap7/$(GLS_UNIT_TOP)/base/1_2_yosys.v
+GLS_UNIT_NETLIST = $(GLS_WORK)/netlists/$(GLS_UNIT_TOP).v
 GLS_UNIT_TB = $(filter dv/unit/%.sv,$(shell cat dv/unit/$(GLS_UNIT)/tb_$(GLS_UNIT_TOP).f 2>/dev/null))
 
 gls-unit:
 	@test -n "$(GLS_UNIT_TB)" || { echo "ERROR: no unit test in dv/unit/$(GLS_UNIT)"; exit 1; }
-	@test -f $(GLS_UNIT_NETLIST) || $(MAKE) --no-print-directory budget-unit-$(GLS_UNIT_TOP)
+	@$(MAKE) --no-print-directory gls-netlists GLS_UNITS=$(GLS_UNIT_TOP)
 	@rm -rf $(GLS_WORK)/unit/$(GLS_UNIT)
 	@mkdir -p $(GLS_WORK)/unit/$(GLS_UNIT)
-	@echo "gls unit $(GLS_UNIT) on $(GLS_UNIT_NETLIST)"
-	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) +define+SFL_SET_BITS=$(PNR_SET_BITS) rtl/sfl_pkg.sv \
+	@echo "gls unit $(GLS_UNIT) on $$(cat $(GLS_WORK)/netlists/$(GLS_UNIT_TOP).source)"
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) +define+SFL_SET_BITS=$(GLS_SET_BITS) rtl/sfl_pkg.sv \
 	    $(GLS_UNIT_NETLIST) $(ASAP7_MODELS) $(GLS_UNIT_TB) --top-module tb_$(GLS_UNIT_TOP) \
 	    --Mdir $(GLS_WORK)/unit/$(GLS_UNIT) -o sim > $(GLS_WORK)/unit/$(GLS_UNIT)/build.log 2>&1 \
 	  && timeout $(GLS_TIMEOUT) $(GLS_WORK)/unit/$(GLS_UNIT)/sim $(SIM_PLUSARGS) \

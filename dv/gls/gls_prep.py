@@ -5,10 +5,14 @@
   gls_prep.py checkers CHECKER_LIST UNITS OUT
   gls_prep.py reset-tb AST UNIT CONTROLS OUT CYCLES
   gls_prep.py unreset AST UNIT IN OUT FIELD
+  gls_prep.py digest UNIT SET_BITS OUT
+  gls_prep.py digest-check UNIT SET_BITS DIGEST
 """
 
+import hashlib
 import json
 import re
+import subprocess
 import sys
 from pathlib import Path
 
@@ -211,6 +215,98 @@ def cmd_top_list(slice_list, unit_files, target, extra):
     Path(target).write_text("".join(e + "\n" for e in defines + entries + files))
 
 
+# SOURCE DIGEST
+# A netlist is shaped by the unit's RTL, the flow configuration and the
+# size, so those are hashed when it is synthesized and again when it is
+# simulated. The unit's file list is the one slang elaborates the unit from
+# for its port types, which fails on any module the list leaves out. The
+# constraint file is left out because synthesis takes its clock period from
+# the flow configuration, and the port budgets rewrite the constraint file.
+DIGEST_CONFIG = ["syn/config.mk"]
+
+
+def digest_files(root, unit):
+    lists, files = [], []
+
+    def walk(relative):
+        lists.append(relative)
+        path = root / relative
+        if not path.is_file():
+            fail(f"no file list {relative} for {unit}")
+        for raw in path.read_text().splitlines():
+            words = raw.split("//")[0].split()
+            if not words:
+                continue
+            if words[0] == "-f":
+                walk(words[1])
+            elif not words[0].startswith(("+", "-")):
+                files.extend(words)
+
+    walk(f"rtl/{unit}.f")
+    return sorted(set(lists + files + DIGEST_CONFIG))
+
+
+def source_digest(unit, set_bits):
+    root = Path.cwd()
+    rows = []
+    for relative in digest_files(root, unit):
+        path = root / relative
+        if not path.is_file():
+            fail(f"{unit}: source {relative} is missing")
+        rows.append((hashlib.sha256(path.read_bytes()).hexdigest(), relative))
+    whole = hashlib.sha256(f"{unit} {set_bits}\n".encode())
+    for row in rows:
+        whole.update(f"{row[0]}  {row[1]}\n".encode())
+    return whole.hexdigest(), rows
+
+
+def git_commit(files):
+    try:
+        commit = subprocess.run(["git", "rev-parse", "HEAD"], capture_output=True, text=True,
+                                check=True).stdout.strip()
+        changed = subprocess.run(["git", "status", "--porcelain", "--"] + files,
+                                 capture_output=True, text=True, check=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError):
+        return "unknown"
+    return commit + (" with local changes" if changed else "")
+
+
+def cmd_digest(unit, set_bits, target):
+    whole, rows = source_digest(unit, set_bits)
+    lines = [f"digest {whole}", f"unit {unit}", f"set_bits {set_bits}",
+             f"commit {git_commit([row[1] for row in rows])}"]
+    lines += [f"file {digest}  {relative}" for digest, relative in rows]
+    Path(target).write_text("\n".join(lines) + "\n")
+
+
+def cmd_digest_check(unit, set_bits, recorded_path):
+    recorded_file = Path(recorded_path)
+    if not recorded_file.is_file():
+        fail(f"netlist of {unit} has no source digest ({recorded_path}), so the RTL it was "
+             "synthesized from is unknown. Synthesize it again with the gate-level netlist rule.")
+    recorded, files = {}, {}
+    for line in recorded_file.read_text().splitlines():
+        key, _, value = line.partition(" ")
+        if key == "file":
+            digest, _, relative = value.partition("  ")
+            files[relative] = digest
+        else:
+            recorded[key] = value
+    if "digest" not in recorded:
+        fail(f"{recorded_path} has no digest line")
+    whole, rows = source_digest(unit, set_bits)
+    commit = recorded.get("commit", "unknown")
+    if recorded.get("unit") != unit or recorded.get("set_bits") != str(set_bits):
+        fail(f"netlist of {unit} at {set_bits} set-index bits was synthesized as "
+             f"{recorded.get('unit')} at {recorded.get('set_bits')} bits ({recorded_path})")
+    if recorded["digest"] != whole:
+        tree = {relative: digest for digest, relative in rows}
+        differ = sorted(name for name in set(tree) | set(files) if tree.get(name) != files.get(name))
+        fail(f"netlist of {unit} was synthesized from other RTL (commit {commit}). Files that differ "
+             f"from the tree: {' '.join(differ) or 'none listed'}.")
+    print(f"gls digest {unit}: sources match the netlist (synthesized from commit {commit})")
+
+
 # Checkers that read signals inside a unit other than their own
 SLICE_CHECKER_UNITS = {"sfl_slice_own_chk.sv": {"sfl_tag_pipe", "sfl_mshr", "sfl_wbb"}}
 
@@ -322,6 +418,8 @@ def cmd_reset_tb(ast_path, unit, controls_path, target, cycles):
         offset, width, direction = ast.select(port, name[len(port):])
         if direction != "Out":
             fail(f"{unit}: {name} is not an output")
+        if width > 1024:
+            fail(f"{unit}: {name} is {width} bits, wider than the 1,024 bits the testbench compares")
         if value == "ones":
             expected = "'1"
         elif value == "zeros":
@@ -426,6 +524,10 @@ def main(argv):
         cmd_checkers(*args)
     elif command == "unreset" and len(args) == 5:
         cmd_unreset(*args)
+    elif command == "digest" and len(args) == 3:
+        cmd_digest(*args)
+    elif command == "digest-check" and len(args) == 3:
+        cmd_digest_check(*args)
     elif command == "reset-tb" and len(args) == 5:
         cmd_reset_tb(args[0], args[1], args[2], args[3], int(args[4]))
     else:
