@@ -179,7 +179,7 @@ $(BUILD)/elab/%.ok: FORCE
 UNIT_FIRST ?= data_array/% tag_pipe/% mshr/%
 UNIT_ORDERED := $(filter $(addprefix $(RESULTS)/unit/,$(UNIT_FIRST)),$(UNIT_RESULTS)) \
 	$(filter-out $(addprefix $(RESULTS)/unit/,$(UNIT_FIRST)),$(UNIT_RESULTS))
-TEST_TOP := $(if $(and $(filter 1,$(TOP_TESTS)),$(wildcard dv/top/top.mk)),test-top)
+TEST_TOP := $(if $(filter 1,$(TOP_TESTS)),test-top)
 
 test:
 	@rm -rf $(RESULTS) $(COV_DATA)

@@ -21,6 +21,8 @@ def load_known(path):
             if not line or line.startswith("#"):
                 continue
             name, _, reason = line.partition(" ")
+            if not reason.strip():
+                sys.exit(f"ERROR: {path}: {name} is listed without a reason")
             known[name] = reason.strip()
     return known
 

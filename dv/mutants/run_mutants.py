@@ -353,9 +353,18 @@ def main():
     equivalent = read_list(EQUIVALENT)
     if len(waivers) > MAX_WAIVERS:
         sys.exit("more than %d waived mutants" % MAX_WAIVERS)
-    rows = [row for row in read_table() if row["unit"] in active]
+    table = read_table()
+    rows = []
+    for row in table:
+        if row["unit"] in active:
+            rows.append(row)
+        else:
+            print("SKIP %s: unit %s is not listed in active_units.txt" % (row["id"], row["unit"]))
     if args.rows:
         wanted = set(args.rows.split(","))
+        unknown = sorted(wanted - {row["id"] for row in table})
+        if unknown:
+            sys.exit("unknown row %s" % ", ".join(unknown))
         rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         sys.exit("no mutant of an active unit in the table")

@@ -58,7 +58,7 @@ quality:
 quality-build:
 	@mkdir -p $(QUALITY_BUILD)
 	@echo "build quality harness ($(QUALITY_SET_BITS) set-index bits), log in $(QUALITY_BUILD)/build.log"
-	@MAKE=$(QUALITY_MAKE) $(VERILATOR) $(QUALITY_FLAGS) -f rtl/sfl_slice.f $(addprefix -f ,$(wildcard rtl/chk/sfl_slice_chk.f)) -f dv/top/sfl_backdoor.f \
+	@MAKE=$(QUALITY_MAKE) $(VERILATOR) $(QUALITY_FLAGS) -f rtl/sfl_slice.f -f rtl/chk/sfl_slice_chk.f -f dv/top/sfl_backdoor.f \
 	  --top-module sfl_slice --Mdir $(QUALITY_BUILD)/obj -o sfl_quality $(abspath $(QUALITY_SOURCES)) \
 	  > $(QUALITY_BUILD)/build.log 2>&1 \
 	  || { echo "ERROR: quality harness build failed (log in $(QUALITY_BUILD)/build.log)"; exit 1; }

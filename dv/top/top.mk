@@ -6,7 +6,7 @@ VERILATOR ?= verilator
 TOP_TIMEOUT ?= 1200
 
 TOP_LIST ?= rtl/sfl_slice.f
-TOP_CHECKERS ?= $(wildcard rtl/chk/sfl_slice_chk.f)
+TOP_CHECKERS ?= rtl/chk/sfl_slice_chk.f
 # Bound into the RAM wrappers of the harness only, never into the product
 TOP_BACKDOOR := dv/top/sfl_backdoor.f
 TOP_DEFINES ?=
@@ -59,16 +59,29 @@ all:
 	test $$fail -eq 0
 
 # BUILD
-# A missing file list or a failed build fails every case.
+# A missing file list or a failed build fails every case. The cases run are
+# scraped from the case tables, so the build also fails when the harness
+# registers a case that the scrape missed, or the other way round.
 $(BUILD)/build.status: $(TOP_SOURCES) $(wildcard dv/top/*.h dv/top/*.sv) $(TOP_BACKDOOR) FORCE
 	@mkdir -p $(BUILD)
 	@if [ ! -f $(TOP_LIST) ]; then \
 	  echo "ERROR: $(TOP_LIST) not found, the top level cannot be built"; echo FAIL > $@; \
+	elif missing=$$(for list in $(TOP_CHECKERS) $(TOP_EXTRA_LISTS); do [ -f $$list ] || echo $$list; done); \
+	    [ -n "$$missing" ]; then \
+	  echo "ERROR: file list $$missing not found, the top level cannot be built"; echo FAIL > $@; \
 	elif MAKE=$(TOP_MAKE) $(VERILATOR) $(TOP_FLAGS) $(TOP_DEFINES) $(TOP_EXTRA_FLAGS) -f $(TOP_LIST) \
 	    $(addprefix -f ,$(TOP_CHECKERS) $(TOP_BACKDOOR) $(TOP_EXTRA_LISTS)) \
 	    --top-module sfl_slice --Mdir $(BUILD)/obj -o sfl_top $(abspath $(TOP_SOURCES)) \
 	    > $(BUILD)/build.log 2>&1; then \
-	  echo PASS > $@; \
+	  $(BUILD)/obj/sfl_top --list | sort > $(BUILD)/cases_registered.txt; \
+	  printf '%s\n' $(TOP_CASES) | sort > $(BUILD)/cases_scraped.txt; \
+	  if [ -s $(BUILD)/cases_registered.txt ] \
+	      && diff $(BUILD)/cases_registered.txt $(BUILD)/cases_scraped.txt > $(BUILD)/cases.diff; then \
+	    echo PASS > $@; \
+	  else \
+	    echo "ERROR: the cases registered in the harness differ from those scraped from dv/top/*.cpp"; \
+	    cat $(BUILD)/cases.diff; echo FAIL > $@; \
+	  fi; \
 	else \
 	  echo "ERROR: top-level build failed (log in $(BUILD)/build.log)"; echo FAIL > $@; \
 	fi
