@@ -133,8 +133,8 @@ First review
      - timing
      - a pick stage fed by a same-set matrix built at acceptance, and
        re-encode in P6 with the array write in P7
-     - ``top/perf_read_hit_latency`` (10 cycles) and ``make synth``, which
-       still reports failing paths (see the README)
+     - ``top/perf_read_hit_latency`` (10 cycles) and ``make synth`` (slack
+       at the slow corner in the README)
    * - DR-14
      - A sampler entry replaced as oldest trained nothing, and with a stream
        taking half the accesses its entries never reached age 127. The

@@ -145,7 +145,7 @@ the better of RTL learned and RTL SRRIP.
      - 81,920
      - 23,232
      - 81,920
-     - 30,866
+     - 30,867
      - 81,920
      - 81,920
      - 20,480
@@ -158,27 +158,27 @@ the better of RTL learned and RTL SRRIP.
      - 40,960
      - 9,600
      - 40,960
-     - 13,273
+     - 13,272
      - 40,960
      - 40,960
      - 8,192
      - 9,608
      - 13,255
      - 95.7%
-     - +38.26%
+     - +38.25%
    * - alternating
      - all
      - 65,536
      - 42,750
      - 45,056
-     - 47,617
+     - 47,601
      - 45,056
      - 45,056
      - 35,840
      - 42,764
      - 47,578
      - 25.0%
-     - +11.38%
+     - +11.35%
    * - alternating
      - half2
      - 32,768
@@ -197,66 +197,66 @@ the better of RTL learned and RTL SRRIP.
      - 81,920
      - 50,914
      - 43,362
-     - 46,258
+     - 46,245
      - 49,900
      - 43,362
      - 43,322
      - 51,135
      - 46,342
      - -15.4%
-     - +6.68%
+     - +6.65%
    * - aliased
      - half2
      - 40,960
      - 22,144
      - 20,614
-     - 21,068
+     - 21,061
      - 24,419
      - 20,614
      - 20,614
      - 22,365
      - 21,102
      - 59.8%
-     - +2.20%
+     - +2.17%
    * - imbalanced
      - all
      - 81,920
      - 66,711
      - 81,920
-     - 65,901
+     - 65,898
      - 81,920
      - 81,920
      - 60,183
      - 66,744
      - 65,874
      - 70.0%
-     - -1.21%
+     - -1.22%
    * - imbalanced
      - half2
      - 40,960
      - 31,726
      - 40,960
-     - 30,899
+     - 30,890
      - 40,960
      - 40,960
      - 28,592
      - 31,761
      - 30,871
      - 74.7%
-     - -2.61%
+     - -2.64%
    * - stream over resident
      - all
      - 81,920
      - 43,137
      - 43,653
-     - 43,210
+     - 43,249
      - 46,548
      - 43,653
      - 42,949
      - 43,196
      - 43,296
      - 94.8%
-     - +0.17%
+     - +0.26%
    * - stream over resident
      - half2
      - 40,960
@@ -275,27 +275,27 @@ the better of RTL learned and RTL SRRIP.
      - 81,920
      - 30,412
      - 62,700
-     - 31,883
+     - 32,525
      - 67,600
      - 62,744
      - 24,096
      - 30,100
      - 32,241
      - 85.5%
-     - +4.84%
+     - +6.95%
    * - partition mix
      - half2
      - 40,960
      - 11,084
      - 30,700
-     - 11,448
+     - 11,983
      - 32,884
      - 30,700
      - 10,338
      - 10,995
      - 11,756
      - 96.7%
-     - +3.28%
+     - +8.11%
 
 .. list-table::
    :header-rows: 1
@@ -700,17 +700,17 @@ function for all 16 partitions (32 compares of the set index against
 constants) and P3 carries the two 16-bit vectors to the partition controller,
 which no longer compares the missing partition. The learned flags were later
 taken from the registered selectors without the P3 miss of the same cycle (see
-Microarchitecture, Stalls and bypasses). The figures below were measured
-before that change, and ``make quality`` has not been run since.
+Microarchitecture, Stalls and bypasses). The RTL figures at 256 sets are
+those of ``make quality`` in the CI run after that change.
 
 With the change, dueling beats both forced policies on the imbalanced family
 at 2,048 sets, and on the second half of the partition mix. No other family
 moved by more than 0.2 points in the model.
 
 In the RTL at 256 sets dueling now beats both forced policies on the
-imbalanced family (-1.21% all, -2.61% half2 against the better one). It
-trails the better forced policy on cyclic (+32.86%), alternating (+11.38%),
-aliased (+6.68%) and the partition mix (+4.84%), all over the whole trace.
+imbalanced family (-1.22% all, -2.64% half2 against the better one). It
+trails the better forced policy on cyclic (+32.86%), alternating (+11.35%),
+aliased (+6.65%) and the partition mix (+6.95%), all over the whole trace.
 In the model at 2,048 sets the same families trail by 8.9%, 12.9%, 1.0% and
 4.2%. We found these causes:
 

@@ -495,14 +495,14 @@ that do not exist are marked as not written.
      - ``cov_sampler_replace_oldest``
    * - clean against traffic evictions
      - ``unit/maint/tb_sfl_maint`` (snapshot drain), ``top/maint_clean_inval``,
-       ``top/rr_clean_vs_evict`` (fails today)
+       ``top/rr_clean_vs_evict``
      - ``cov_maint_both_classes_busy``
    * - oldest miss starved
      - ``top/rr_oldest_starvation``, ``unit/tag_pipe/tb_sfl_tag_pipe``
      - ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``
    * - minimum quota outside the owner's mask
      - ``unit/victim_sel/tb_sfl_victim_sel`` (mask swap with minimum
-       quotas), ``top/rr_min_quota_mask`` (fails today)
+       quotas), ``top/rr_min_quota_mask``
      - ``cov_victim_invalid_way``
    * - requester over its maximum
      - ``top/rr_max_quota``, ``unit/victim_sel/tb_sfl_victim_sel``

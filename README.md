@@ -192,7 +192,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `MAINT_STATUS.WB_ERROR` is also set by an error B response taken in the cycle before the `MAINT_CMD`
   access, or in that cycle, as the interface specification states.
 - Set dueling trails the better forced policy on several families. At 256 sets (`make quality`) it takes
-  32.9% more misses on the cyclic family, 11.4% on alternating phases, 6.7% on aliased signatures and 4.8%
+  32.9% more misses on the cyclic family, 11.4% on alternating phases, 6.7% on aliased signatures and 6.9%
   on the partition mix, mostly because 32 leader sets per policy are one set in eight at that size. At 2,048
   sets (`make quality-full`) it takes 8.9% more on the cyclic family and 12.9% on alternating phases, where
   the selector follows the previous phase.
