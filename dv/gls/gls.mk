@@ -66,7 +66,9 @@ gls-netlists: gls-models
 # never simulated against RTL other than its own. The port types come from
 # slang's elaboration of the unit at the same size. gls_prep.py checks every
 # port of the netlist against them by direction and width, and declares the
-# unit's parameters at their synthesized values.
+# unit's parameters at their synthesized values. The prepared netlist is
+# written under a name of its own and replaced only when it changes, so two
+# gate-level targets can run side by side on one build folder.
 $(GLS_WORK)/netlists/%.v: FORCE
 	@mkdir -p $(@D) $(GLS_WORK)/syn
 	@test -n "$(call gls_unit_file,$*)" || { echo "ERROR: no RTL file for $* under rtl/"; exit 1; }
@@ -86,11 +88,13 @@ $(GLS_WORK)/netlists/%.v: FORCE
 	echo "$$netlist" > $(GLS_WORK)/netlists/$*.source; \
 	$(SLANG) -q --allow-dup-initial-drivers -f rtl/$*.f $(wildcard dv/macros/*.sv) \
 	  -D SFL_SET_BITS=$(GLS_SET_BITS) -D SFL_ASAP7_MACROS --top $* \
-	  --ast-json $(GLS_WORK)/netlists/$*.json --ast-json-detailed-types \
-	  > $(GLS_WORK)/netlists/$*.slang.log 2>&1 \
-	  || { echo "FAIL slang on rtl/$*.f (log in $(GLS_WORK)/netlists/$*.slang.log)"; exit 1; }; \
-	$(GLS_PREP) netlist $(GLS_WORK)/netlists/$*.json $* $$netlist $@.new || exit 1; \
-	if cmp -s $@.new $@; then rm $@.new; else mv $@.new $@; fi
+	  --ast-json $(GLS_WORK)/netlists/$*.json.$$$$ --ast-json-detailed-types \
+	  > $(GLS_WORK)/netlists/$*.slang.log.$$$$ 2>&1 \
+	  || { echo "FAIL slang on rtl/$*.f (log in $(GLS_WORK)/netlists/$*.slang.log.$$$$)"; exit 1; }; \
+	mv $(GLS_WORK)/netlists/$*.slang.log.$$$$ $(GLS_WORK)/netlists/$*.slang.log; \
+	$(GLS_PREP) netlist $(GLS_WORK)/netlists/$*.json.$$$$ $* $$netlist $@.$$$$ || exit 1; \
+	mv $(GLS_WORK)/netlists/$*.json.$$$$ $(GLS_WORK)/netlists/$*.json; \
+	if cmp -s $@.$$$$ $@; then rm $@.$$$$; else mv $@.$$$$ $@; fi
 
 # RESET FROM X
 # Icarus starts every net and every macro word at X. The macro models of
