@@ -34,7 +34,9 @@ GLS_VERILATOR_MODELS = $(foreach model,$(ASAP7_MODELS),$(if $(findstring _SEQ_,$
 # compile. One Verilator run over all 14 netlists, with the platform's flop
 # models, had not finished its front end after 12 CPU minutes, so
 # GLS_HIERARCHY=--hierarchical builds each netlist as a block of its own
-# (every netlist is marked as one). That has not yet been run to the end.
+# (every netlist is marked as one). Each block's Verilator run parses every
+# netlist again, about 2.4 GB apiece, and the planning run before them takes
+# 3.4 GB. That build has not yet been run to the end.
 GLS_OPT ?= -O0
 GLS_HIERARCHY ?=
 
