@@ -454,14 +454,26 @@ Gate-level simulation
 ---------------------
 
 Synthesis of the whole 256-set slice has not completed, while every unit
-synthesizes, so we simulate the slice as unit netlists. Each netlist is the flow's
-synthesis result (``1_2_yosys.v``) of one unit at 256 sets with
-``syn/config.mk``, as ``make budget-unit-<unit>`` writes it. The ``gls``
-targets read the netlists from ``GLS_NETLIST_DIR`` (by default the folder of
-``make pnr-budgets``) and synthesize any missing one themselves, so they also
-work from a clean clone. ``GLS_UNITS`` names the units, or ``all``. Nothing checks
-that a netlist in that folder comes from the present RTL, only that its ports
-and parameters match it, so a stale netlist gives a result for older RTL.
+synthesizes, so we simulate the slice as unit netlists. Each netlist is the
+flow's synthesis result (``1_2_yosys.v``) of one unit at 256 sets with
+``syn/config.mk``. The ``gls`` targets synthesize a missing netlist themselves
+into the build folder, one unit per job, so they also work from a clean clone.
+``GLS_NETLIST_DIR`` names another folder laid out as the flow writes it.
+``GLS_UNITS`` names the units, or ``all``.
+
+Before synthesis starts, the netlist rule writes a digest of the unit's
+sources, which is kept beside the netlist (``1_2_yosys.digest``). It is a
+SHA-256 over the unit name, the size, ``syn/config.mk``, the unit's file list
+(``rtl/<unit>.f``), the lists it includes and every file they name, and it
+records the commit the tree was at. Every ``gls`` target checks it against the
+tree before the netlist is used, and stops with the files that differ, or when
+the digest is missing. A netlist is therefore never simulated against other
+RTL. The file list is the one slang elaborates the unit from for its port
+types, which fails on any module the list leaves out. ``syn/constraint.sdc`` is
+not part of the digest, because synthesis takes its clock period from
+``syn/config.mk`` and the port budgets rewrite the constraint file. The
+versions of the flow scripts and of Yosys are not part of it either. A netlist
+written by ``make budget-unit-<unit>`` has no digest and is refused.
 
 The netlist's ports are the RTL's packed struct ports flattened to vectors.
 Before a netlist is used, ``dv/gls/gls_prep.py`` checks every port against
@@ -481,7 +493,8 @@ build that gives another value stops at elaboration.
   it turns the table primitives of the platform's flop models into code for
   every instance. The Verilated model is compiled at ``-O0``.
   ``GLS_HIERARCHY=--hierarchical`` Verilates each netlist as a block of its
-  own, for runs with many units. It has not yet been run to the end.
+  own, for runs with many units. It has not been run to the end (see
+  below).
 - With the tag pipeline in gates, the harness's backdoor finds no tag RAM, so
   every case that ends with a whole-slice clean fails its occupancy check.
   Those runs use ``secondary_misses``, which checks every read against the
@@ -512,27 +525,29 @@ build that gives another value stops at elaboration.
   nearest to that field high in a copy of the netlist, and passes only when
   the testbench then reports an error.
 - ``make gls-unit GLS_UNIT=<unit>`` runs a unit's own test from ``dv/unit`` on
-  that unit's netlist, without its bound checker.
+  that unit's netlist, checked and prepared as above, without its bound
+  checker.
 
 ``make gls`` runs the three reset targets on every unit, and ``gls-top`` on
 the largest set of units that has run to the end (``GLS_TOP_DEFAULT``, the 10
 units in the table below).
 
-The netlists were synthesized at 256 sets by ``make pnr-budgets`` from the
-RTL as it stood before the timing changes described above: the error record's
-input register, the sampler's one-entry pick, the tag pipeline's P2 pick of the
-repaired way and its MSHR lookup by way, the registered hit-slot release and
-the data array's later stall. They have not been synthesized and simulated
-again since, so every gate-level result below is of that earlier RTL. Together
-they hold 336,924 standard cells and 153 macros. The cell columns count
-standard cells.
+Every netlist below was synthesized at 256 sets from main at commit
+``37d4e03``, two units at a time, with the flow call of the netlist rule and
+into the folders it reads. Their digests were written with ``gls_prep.py
+digest`` on that tree. Twelve of them record commit ``a0efeaa`` of the
+gate-level branch, which differs from ``37d4e03`` only under ``dv/gls``. The RTL and ``syn/config.mk`` are the same at main's
+``a580e82``, on which every run below was made, and each run checked the
+digests. Together the netlists hold 361,036 standard cells and 153 macros. The
+14 syntheses took 37 minutes, the longest the data array (16 minutes), the
+ingress and the MSHR file (13 minutes each).
 
 .. list-table::
    :header-rows: 1
    :widths: 22 10 8 60
 
    * - Unit
-     - Cells
+     - Standard cells
      - Macros
      - Reset from X in Icarus (``make gls-reset``)
    * - ``sfl_ingress``
@@ -540,7 +555,7 @@ standard cells.
      - 10
      - PASS, 8 fields, 2,120 checks
    * - ``sfl_tag_pipe``
-     - 33,898
+     - 32,666
      - 30
      - PASS, 20 fields, 5,300 checks
    * - ``sfl_victim_sel``
@@ -548,15 +563,15 @@ standard cells.
      - 0
      - PASS, 3 fields, 795 checks
    * - ``sfl_partition_ctrl``
-     - 13,361
+     - 13,257
      - 0
      - PASS, 2 fields (768 bits), 530 checks
    * - ``sfl_data_array``
-     - 57,186
+     - 79,753
      - 48
      - PASS, 7 fields, 1,855 checks
    * - ``sfl_mshr``
-     - 62,709
+     - 63,181
      - 4
      - PASS, 11 fields (80 bits), 2,915 checks
    * - ``sfl_wbb``
@@ -572,7 +587,7 @@ standard cells.
      - 16
      - PASS, 5 fields, 1,325 checks
    * - ``sfl_sampler``
-     - 10,920
+     - 11,567
      - 17
      - PASS, 3 fields (34 bits), 795 checks
    * - ``sfl_maint``
@@ -580,7 +595,7 @@ standard cells.
      - 0
      - PASS, 13 fields (43 bits), 3,445 checks
    * - ``sfl_stash_rsp``
-     - 3,254
+     - 3,252
      - 18
      - PASS, 5 fields, 1,325 checks
    * - ``sfl_regs``
@@ -588,7 +603,7 @@ standard cells.
      - 0
      - PASS, 11 fields (292 bits), 2,915 checks
    * - ``sfl_err_rec``
-     - 2,841
+     - 4,605
      - 0
      - PASS, 4 fields (47 bits), 1,060 checks
 
@@ -604,7 +619,7 @@ Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
    * - ``make gls-reset-slice``, the whole slice from all 14 netlists
      - PASS. The 11 control outputs are known in each of 1,417 cycles and low
        in reset, and 32 request and 32 write-data credits come back, the
-       first 1,028 cycles after the release.
+       first 1,028 cycles after the release. The run took 15 minutes.
    * - ``make gls-reset-probe``
      - PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``,
        ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim
@@ -612,40 +627,76 @@ Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
        the check before the first clock edge.
    * - ``make gls-top GLS_UNITS="sfl_victim_sel sfl_err_rec sfl_predictor
        sfl_stash_rsp sfl_maint sfl_regs sfl_sampler sfl_partition_ctrl
-       sfl_wbb sfl_axi_master"``
-     - PASS, ``reads`` with these 10 units as gates (125,856 cells, 61
+       sfl_wbb sfl_axi_master"`` (``GLS_TOP_DEFAULT``)
+     - PASS, ``reads`` with these 10 units as gates (128,161 cells, 61
        macros) and the ingress, tag pipeline, data array and MSHR file in
        RTL. 3,200 reads were checked against the harness's memory, a
-       whole-slice clean was compared with memory, and the occupancy of the
-       885 valid lines matched, in 10,340 cycles.
-   * - the same without ``sfl_wbb`` and ``sfl_axi_master``
-     - PASS, ``reads`` with 8 units as gates (58,646 cells, 51 macros), with
-       the same figures.
-   * - ``make gls-top GLS_UNITS=sfl_victim_sel``
-     - PASS, ``reads`` with the same figures, built with the platform's flop
-       models at ``-O1`` before the flop models of ``dv/gls`` were added.
-   * - ``make gls-top GLS_UNITS=all``
-     - not run to the end (see below)
-   * - ``make gls-unit GLS_UNIT=victim_sel``
-     - PASS, 40,041 checks of the victim selector test on its present
-       4,995-cell netlist.
+       whole-slice clean of 4,160 cycles was compared with memory, and the
+       occupancy of the 885 valid lines matched, in 10,279 cycles. The build
+       took 29 minutes at a load of about 25 on four cores.
+       ``dirty_victims`` (``GLS_CASES=dirty_victims``) also passes on the
+       same build: 920 reads and 1,880 completions checked, 240 write-backs
+       compared with memory (240 AXI writes), a whole-slice clean compared,
+       in 13,258 cycles.
+   * - ``make gls-top GLS_UNITS=sfl_tag_pipe``
+     - PASS, ``secondary_misses`` with the tag pipeline as gates (32,666
+       cells, 30 macros) and every other unit in RTL. 358 reads and 175
+       completions were checked, and each of the 20 bursts of eight reads to
+       one missing line made exactly one AXI read, in 21,013 cycles.
+   * - ``make gls-top GLS_UNITS=sfl_data_array``
+     - PASS, ``reads`` with the data array as gates (79,753 cells, 48
+       macros) and every other unit in RTL, with the same figures as the
+       10-unit run (3,200 reads, a whole-slice clean compared with memory,
+       885 lines of occupancy matched, 10,279 cycles), and ``dirty_victims``
+       with the same figures as above.
+   * - ``make gls-top GLS_UNITS=sfl_mshr``
+     - PASS, ``reads`` and ``dirty_victims`` with the MSHR file as gates
+       (63,181 cells, 4 macros), with the same figures.
+   * - ``make gls-top GLS_UNITS=sfl_ingress``
+     - PASS, ``reads`` and ``dirty_victims`` with the ingress as gates
+       (57,275 cells, 10 macros), with the same figures.
+   * - ``make gls-top GLS_UNITS=all GLS_HIERARCHY=--hierarchical``
+     - not run to the end (see below).
 
 The following was not done or is not covered:
 
-- The top-level harness has not run with every unit as gates. One Verilator
-  build of all 14 netlists, with the platform's flop models, had not finished
-  its front end after 12 CPU minutes and was stopped. A hierarchical build of
-  the same was stopped twice, once when the machine ran short of memory while
-  other runs shared it, and once to leave room for a smaller run. ``secondary_misses``, the default case for such a run, has
-  therefore not run on gates.
+- The top-level harness has not run with every unit as gates. The
+  hierarchical build of all 14 netlists was started once. Its first
+  Verilator pass, which reads the whole design and plans the blocks, grew to
+  3.4 GB and was killed (signal 9) after 5 minutes, most likely by the
+  kernel's out-of-memory killer, as the machine then had less than 1 GB free.
+  We had raised the kill priority of our own runs so that a shortage would
+  stop them rather than the layout beside them. The target then reported a
+  failed build, but the make that Verilator had started carried on and
+  Verilated all 14 blocks, two at a time, in 54 minutes. Each block's Verilator run parses every netlist and cell model
+  again (about 2.4 GB and one to seven CPU minutes each), and each got a
+  quarter to a third of a core. The C++ of the blocks, about 200 MB, had
+  begun to compile when we stopped the run, 61 minutes in, because it could
+  not finish in the time left and the top level would still have had to be
+  Verilated, compiled and run. Verilator's generated makefile also ran the
+  error record's block twice at once under ``-j 2``. A run on a quiet
+  machine with the memory to spare is the next step. Icarus cannot take the
+  harness's place, because the harness is C++ built around the Verilated
+  model.
+- Every unit has passed a top-level case as gates, but only in runs with one
+  unit or with the 10 units of ``GLS_TOP_DEFAULT`` as gates, so no run had
+  two of the ingress, tag pipeline, data array and MSHR file as gates at once.
+  With the tag pipeline in gates the harness cannot read the tags, so it
+  ran only ``secondary_misses``, which has no final clean and writes nothing
+  back to memory. Only ``reads``, ``dirty_victims`` and ``secondary_misses``
+  were run on gates.
 - The reset check reads only the listed control fields, not data outputs.
   A flop left out of reset is seen only when its X reaches a listed field.
-  Tying off the reset of the flop nearest to the tag pipeline's
-  ``pipe_data_cmd_p3.valid`` (``stage_p3_q[1061]``) left that field known,
-  because reset flops mask it, so the check passed.
+  On the earlier tag pipeline netlist, tying off the reset of the flop
+  nearest to ``pipe_data_cmd_p3.valid`` (``stage_p3_q[1061]``) left that
+  field known, because reset flops mask it, so the check passed.
 - The probes were run on unit netlists only, not on the whole slice.
 - The Verilator flop models are two-state, so X start is checked only in
   Icarus, and the Verilator runs start from random values.
+- ``make gls-unit`` was not run again on these netlists.
+- The runs were made with seed 1 only.
+- A change to a unit's RTL after ``37d4e03`` is refused by every ``gls``
+  target until that unit is synthesized again.
 
 Results
 -------

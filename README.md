@@ -114,9 +114,9 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +181.3 ps, no failing endpoint (809,375 cells, 683 macros), on the RTL before the last timing changes | `make synth` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 1 of 14 units passes (`sfl_predictor`), 4 failed a first attempt (`sfl_err_rec`, `sfl_stash_rsp`, `sfl_victim_sel`, `sfl_maint`), 9 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
-| whole 256-set slice from its 14 unit netlists (336,924 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist (256 sets), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks | `make gls-reset` |
-| top-level case with unit netlists in place of their RTL (256 sets) | pass | pass, `reads` with 10 of the 14 units as gates (125,856 cells, 61 macros), 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched; not run with every unit as gates | `make gls-top GLS_UNITS="<units>"` (units in `doc/physical.rst`), `make gls` |
+| whole 256-set slice from its 14 unit netlists (361,036 cells, 153 macros, synthesized from main at `37d4e03`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| each unit netlist (256 sets, from `37d4e03`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
+| top-level cases with unit netlists in place of their RTL (256 sets, from `37d4e03`) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates (128,161 cells, 61 macros), and with the data array, the MSHR file or the ingress alone as gates (3,200 reads, or 2,800 requests and 240 write-backs, checked, memory compared after a whole-slice clean); `secondary_misses` with the tag pipeline alone as gates (533 requests checked); not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
 | gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 44.2 minutes and 172 minutes of CPU time with the targets side by side, every target passed, with a unit layout on six threads and `make quality-full` on three jobs sharing the machine; `make mutants` took 43.4 minutes of it | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 83.3 minutes and 162 minutes of CPU time, every target passed, with the other six cores fully busy (main before the top-level mutant M31 and the issue-slot induction proof, which are not timed) | `.ci/run` |
@@ -167,15 +167,15 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   before M31 and the issue-slot induction proof, which add about 7 minutes there by estimate, not by run
   (`doc/ci.rst`). The data array testbench now reaches its bank access functions from one process, but its
   compile time has not been measured again.
-- The top-level harness has not run with every unit as gates. One Verilator build of all 14 unit netlists
-  had not finished its front end after 12 CPU minutes, and a hierarchical build (one block per netlist) was
-  stopped twice, once when the machine ran short of memory and once to leave room for a smaller run. With
-  the tag pipeline in gates the harness cannot read the tags, so such a run can only use a case without the
-  final clean and occupancy check (`secondary_misses`). The largest top-level run has 10 units as gates,
-  and the ingress, tag pipeline, data array and MSHR file have run as gates only in the reset from X, alone
-  and in the whole slice (`make gls-reset-slice`). Every gate-level figure is of unit netlists synthesized
-  before the timing changes to the error record, sampler, tag pipeline, response unit and data array
-  (`doc/physical.rst`), which have not been synthesized and simulated again since.
+- The top-level harness has not run with every unit as gates. A hierarchical Verilator build of all 14 unit
+  netlists (one block per netlist) Verilated every block in 54 minutes, but its planning run was killed
+  (signal 9, most likely out of memory) and the C++ had only begun to compile when it was stopped 61 minutes
+  in (Physical design, Gate-level simulation). Each block's Verilator run parses every netlist again.
+  With the tag pipeline in gates the harness cannot read the tags, so such a run can only use
+  `secondary_misses`. Every unit has passed a top-level case as gates, but only alone or among the 10 units of
+  `make gls`, so no run had two of the ingress, tag pipeline, data array and MSHR file as gates at once.
+  Every gate-level figure is of the unit netlists synthesized from main at `37d4e03`, and every `gls` target
+  refuses a netlist whose recorded source digest differs from the tree.
 - Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
   entries in use. The ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count
   (12 steps) are still bounded, because the induction step of a free count needs a population-count fact the
