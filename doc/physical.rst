@@ -657,6 +657,9 @@ Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
        (57,275 cells, 10 macros), with the same figures.
    * - ``make gls-top GLS_UNITS=all GLS_HIERARCHY=--hierarchical``
      - not run to the end (see below).
+   * - ``make gls-unit GLS_UNIT=victim_sel``
+     - PASS, 40,041 checks of the victim selector test on its 4,995-cell
+       netlist.
 
 The following was not done or is not covered:
 
@@ -693,7 +696,6 @@ The following was not done or is not covered:
 - The probes were run on unit netlists only, not on the whole slice.
 - The Verilator flop models are two-state, so X start is checked only in
   Icarus, and the Verilator runs start from random values.
-- ``make gls-unit`` was not run again on these netlists.
 - The runs were made with seed 1 only.
 - A change to a unit's RTL after ``37d4e03`` is refused by every ``gls``
   target until that unit is synthesized again.

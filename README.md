@@ -117,7 +117,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | whole 256-set slice from its 14 unit netlists (361,036 cells, 153 macros, synthesized from main at `37d4e03`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, from `37d4e03`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets, from `37d4e03`) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates (128,161 cells, 61 macros), and with the data array, the MSHR file or the ingress alone as gates (3,200 reads, or 2,800 requests and 240 write-backs, checked, memory compared after a whole-slice clean); `secondary_misses` with the tag pipeline alone as gates (533 requests checked); not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
-| gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
+| gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets, from `37d4e03`) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 44.2 minutes and 172 minutes of CPU time with the targets side by side, every target passed, with a unit layout on six threads and `make quality-full` on three jobs sharing the machine; `make mutants` took 43.4 minutes of it | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 83.3 minutes and 162 minutes of CPU time, every target passed, with the other six cores fully busy (main before the top-level mutant M31 and the issue-slot induction proof, which are not timed) | `.ci/run` |
 
