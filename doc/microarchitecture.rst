@@ -507,6 +507,13 @@ flush and sampler rotation run beside them with their own busy bit.
   meet in one set. Set and way or address commands issue one operation. Each
   operation is a normal P3 decision, so it retries on a reserved way like a
   request.
+- The retry bit of the P3 outcome arrives late in the cycle, so a retried
+  operation spends one cycle in a capture register with its wait event before
+  it joins the waiting retries. A B response in that cycle readies it as it is
+  stored. The held counts drop on every outcome and take the operation back
+  from the capture register, so neither the counts nor the walk's end wait on
+  the retry bit. A retried operation goes again one cycle later than it would
+  with the bit used at once, and the walk ends in the same cycle.
 - A clean's end waits for every tracker entry live at the end of its walk,
   traffic's included, to get its B.
 - ``MAINT_STATUS.WB_ERROR`` is set when any tracker entry is freed by an error

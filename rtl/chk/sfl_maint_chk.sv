@@ -99,5 +99,5 @@ bind sfl_maint sfl_maint_chk u_sfl_maint_chk (
     .maint_ingress_init_done(maint_ingress_init_done),
     .flight_full            (u_issue.flight_full),
     .flight_empty           (u_issue.flight_empty),
-    .held                   (u_issue.count_q.held)
+    .held                   (u_issue.held_total)
 );

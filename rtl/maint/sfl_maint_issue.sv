@@ -51,7 +51,14 @@ module sfl_maint_issue
   } retry_t;
 
   typedef struct packed {
-    logic [CountBits-1:0] held;        // presented, in flight or waiting
+    logic           valid;
+    item_t          item;
+    wait_kind_e     wait_kind;
+    tracker_index_t wait_index;
+  } capture_t;
+
+  typedef struct packed {
+    logic [CountBits-1:0] held;        // presented, in flight or waiting, less a captured retry
     logic [CountBits-1:0] held_walk;   // the same for walk operations only
     logic                 last_scrub;  // the previous new operation was a scrub
   } count_t;
@@ -62,6 +69,9 @@ module sfl_maint_issue
   retry_t   [    Slots-1:0] retry_q;
   retry_t   [    Slots-1:0] retry_d;
   logic                     retry_en;
+  capture_t                 capture_q;
+  capture_t                 capture_d;
+  logic                     capture_en;
   count_t                   count_q;
   count_t                   count_d;
   logic                     count_en;
@@ -96,12 +106,38 @@ module sfl_maint_issue
       .count    (flight_count)
   );
 
+  // RETRY CAPTURE
+  // The retry bit reaches the port late in the cycle, so a retried operation is registered
+  // here with its wait event and enters the store a cycle later. Nothing else reads the bit.
+  always_comb begin
+    capture_d = '{
+        valid: outcome_valid && outcome_retry,
+        item: flight_head,
+        wait_kind: pipe_maint_outcome_p3.outcome.wait_kind,
+        wait_index: tracker_index_t'(pipe_maint_outcome_p3.outcome.wait_index)
+    };
+  end
+
+  assign capture_en = outcome_valid || capture_q.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) capture_q <= '0;
+    else if (capture_en) capture_q <= capture_d;
+  end
+
   // RETRY WAKE-UP
   logic [Slots-1:0] retry_ready;
   logic [Slots-1:0] retry_free;
   logic             any_tracker_freed;
+  logic             capture_wake;
 
   assign any_tracker_freed = wbb_tracker_freed != '0;
+
+  // An event in the capture cycle readies the entry as it is stored, as it would have a
+  // stored entry.
+  assign capture_wake = (capture_q.wait_kind == WAIT_TRACKER &&
+                         wbb_tracker_freed[capture_q.wait_index]) ||
+      (capture_q.wait_kind == WAIT_ANY_WB && any_tracker_freed);
 
   always_comb begin
     for (int s = 0; s < Slots; s++) begin
@@ -111,14 +147,15 @@ module sfl_maint_issue
   end
 
   // SELECTION OF THE NEXT PRESENTED OPERATION
-  logic                load;
-  logic                pick_retry;
-  logic [SlotBits-1:0] retry_pick;
-  logic                room_walk;
-  logic                room_scrub;
-  logic                take_walk;
-  logic                take_scrub;
-  logic [SlotBits-1:0] retry_alloc;
+  logic                 load;
+  logic                 pick_retry;
+  logic [ SlotBits-1:0] retry_pick;
+  logic                 room_walk;
+  logic                 room_scrub;
+  logic                 take_walk;
+  logic                 take_scrub;
+  logic [ SlotBits-1:0] retry_alloc;
+  logic [CountBits-1:0] held_total;
 
   always_comb begin
     retry_pick = '0;
@@ -134,8 +171,9 @@ module sfl_maint_issue
   assign load = !present_q.valid || ingress_maint_op_taken;
   assign pick_retry = load && retry_ready != '0;
   // The last slot is kept for the scrubber, so waiting retries never hold back its pacing.
-  assign room_walk = count_q.held < CountBits'(Slots - 1);
-  assign room_scrub = count_q.held < CountBits'(Slots);
+  assign held_total = count_q.held + CountBits'(capture_q.valid);
+  assign room_walk = held_total < CountBits'(Slots - 1);
+  assign room_scrub = held_total < CountBits'(Slots);
 
   // Walk and scrub alternate when both wait.
   always_comb begin
@@ -190,21 +228,22 @@ module sfl_maint_issue
         end
       end
     end
-    if (pick_retry) retry_d[retry_pick] = '0;
-    if (outcome_valid && outcome_retry) begin
+    // A free slot's other fields are never read, so a pick clears only its valid bit.
+    if (pick_retry) retry_d[retry_pick].valid = 1'b0;
+    if (capture_q.valid) begin
       retry_d[retry_alloc] = '{
           valid: 1'b1,
-          ready: 1'b0,
-          item: flight_head,
-          wait_kind: pipe_maint_outcome_p3.outcome.wait_kind,
-          wait_index: tracker_index_t'(pipe_maint_outcome_p3.outcome.wait_index),
+          ready: capture_wake,
+          item: capture_q.item,
+          wait_kind: capture_q.wait_kind,
+          wait_index: capture_q.wait_index,
           timer: RetryDelay
       };
     end
   end
 
   always_comb begin
-    retry_en = outcome_valid && outcome_retry;
+    retry_en = capture_q.valid;
     for (int s = 0; s < Slots; s++) retry_en |= retry_q[s].valid;
   end
 
@@ -214,26 +253,30 @@ module sfl_maint_issue
   end
 
   // HELD COUNTS
-  logic finish;
-  logic finish_walk;
+  // Every answered operation leaves the counts at once, and a retried one is counted again
+  // when it leaves the capture register.
+  logic answer_walk;
+  logic restore_walk;
 
-  assign finish = outcome_valid && !outcome_retry;
-  assign finish_walk = finish && !flight_head.scrub;
+  assign answer_walk  = outcome_valid && !flight_head.scrub;
+  assign restore_walk = capture_q.valid && !capture_q.item.scrub;
 
   always_comb begin
     count_d = count_q;
-    count_d.held = count_q.held + CountBits'(take_walk || take_scrub) - CountBits'(finish);
-    count_d.held_walk = count_q.held_walk + CountBits'(take_walk) - CountBits'(finish_walk);
+    count_d.held = count_q.held + CountBits'(take_walk || take_scrub) -
+        CountBits'(outcome_valid) + CountBits'(capture_q.valid);
+    count_d.held_walk = count_q.held_walk + CountBits'(take_walk) - CountBits'(answer_walk) +
+        CountBits'(restore_walk);
     if (take_walk || take_scrub) count_d.last_scrub = take_scrub;
   end
 
-  assign count_en = take_walk || take_scrub || finish;
+  assign count_en = take_walk || take_scrub || outcome_valid || capture_q.valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) count_q <= '0;
     else if (count_en) count_q <= count_d;
   end
 
-  assign issue_walk_idle = count_q.held_walk == '0;
+  assign issue_walk_idle = count_q.held_walk == '0 && !restore_walk;
 
 endmodule

@@ -8,6 +8,10 @@ module tb_sfl_maint
     parameter int unsigned RetryPercent = 20
 );
 
+  // A retry whose B comes is taken again within this many cycles of it, far inside the retry
+  // delay of 63 cycles.
+  localparam int WakeLimit = 4;
+
   // DUT
   logic                                clk;
   logic                                rst_n;
@@ -106,6 +110,13 @@ module tb_sfl_maint
   longint last_rotate_at;
   int rotate_count;
   int rotate_interval_checks;
+
+  // directed retry wake-up
+  int wake_delay;  // cycles from the retry outcome to the B it waits for, 0 when off
+  wait_kind_e wake_kind;
+  longint wake_event_at;  // the awaited B, -1 when no forced retry waits
+  maint_op_t wake_key;
+  int wake_checks;
 
   int count_retry;
   int count_refused;
@@ -255,6 +266,13 @@ module tb_sfl_maint
         maint_op_t key;
         key = op_key(op);
         checks++;
+        if (wake_event_at >= 0 && key == wake_key) begin
+          if (cycle > wake_event_at + WakeLimit) begin
+            fail($sformatf("retried operation taken %0d cycles after its B", cycle - wake_event_at));
+          end
+          wake_event_at = -1;
+          wake_checks++;
+        end
         if (!expected.exists(key) || expected[key] == 0) begin
           fail($sformatf(
                "unexpected operation kind %0d set %0d way %0d clean %0d inval %0d",
@@ -278,10 +296,22 @@ module tb_sfl_maint
     end
     if (outcome_now) begin
       bit retry;
+      int forced;  // tracker entry of a forced retry, -1 for none
       op = flight_op.pop_front();
       void'(flight_time.pop_front());
       retry = (op.kind inside {MOP_ADDR, MOP_SET_WAY, MOP_WALK}) &&
           $urandom_range(99) < RetryPercent;
+      forced = -1;
+      if (wake_delay != 0 && op.kind == MOP_ADDR) begin
+        forced = free_tracker();
+        if (forced >= 0) begin
+          retry = 1;
+          tracker_free_at[forced] = cycle + wake_delay;
+          wake_event_at = cycle + wake_delay;
+          wake_key = op_key(op);
+          wake_delay = 0;
+        end
+      end
       pipe_maint_outcome_p3.valid = 1'b1;
       pipe_maint_outcome_p3.outcome.valid = 1'b1;
       if (!retry && op.clean && op.kind != MOP_SCRUB && op.kind != MOP_INIT && $urandom_range(
@@ -304,7 +334,10 @@ module tb_sfl_maint
         int pick;
         pick = $urandom_range(3);
         pipe_maint_outcome_p3.outcome.retry = 1'b1;
-        if (pipe_maint_outcome_p3.outcome.wait_kind != WAIT_ANY_WB) begin
+        if (forced >= 0) begin
+          pipe_maint_outcome_p3.outcome.wait_kind  = wake_kind;
+          pipe_maint_outcome_p3.outcome.wait_index = 6'(forced);
+        end else if (pipe_maint_outcome_p3.outcome.wait_kind != WAIT_ANY_WB) begin
           case (pick)
             0: pipe_maint_outcome_p3.outcome.wait_kind = WAIT_MSHR;
             1: pipe_maint_outcome_p3.outcome.wait_kind = WAIT_ANY_MSHR;
@@ -568,6 +601,11 @@ module tb_sfl_maint
     last_rotate_at = -1;
     rotate_count = 0;
     rotate_interval_checks = 0;
+    wake_delay = 0;
+    wake_kind = WAIT_TRACKER;
+    wake_event_at = -1;
+    wake_key = '0;
+    wake_checks = 0;
     count_retry = 0;
     count_refused = 0;
     count_done = 0;
@@ -625,6 +663,21 @@ module tb_sfl_maint
       if ($urandom_range(3) == 0) clear_status();
     end
 
+    // RETRY WAKE-UP
+    // An address operation retries on a tracker entry whose B comes 1 to 8 cycles after the
+    // outcome, the first in the cycle after it. It must go again soon after that B and never
+    // wait for the retry delay.
+    traffic_writes = 0;
+    take_percent = 100;
+    for (int delay = 1; delay <= 8; delay++) begin
+      wake_delay = delay;
+      wake_kind = (delay % 2 == 1) ? WAIT_TRACKER : WAIT_ANY_WB;
+      send(MCMD_INVAL_ADDR, LineAddrBits'({$urandom(), $urandom()}), '0, '0, '0);
+      wait_idle(400000);
+      expect_true(wake_delay == 0 && wake_event_at < 0, $sformatf(
+                  "forced retry with a B after %0d cycles not taken again", delay));
+    end
+
     // SCRUBBER BESIDE A WHOLE-SLICE CLEAN
     begin
       int count_before;
@@ -663,10 +716,10 @@ module tb_sfl_maint
 
     $display("maint: %0d checks, %0d commands done, %0d refused, %0d retries, %0d write-backs",
              checks, count_done, count_refused, count_retry, count_wb);
-    $display("maint: %0d scrubs, %0d rotations, %0d rotation intervals", scrub_ops, rotate_count,
-             rotate_interval_checks);
+    $display("maint: %0d scrubs, %0d rotations, %0d rotation intervals, %0d retry wake-ups",
+             scrub_ops, rotate_count, rotate_interval_checks, wake_checks);
     if (errors == 0 && count_done > int'(Commands) / 3 && count_refused > 3 && count_retry > 10 &&
-        rotate_interval_checks > 30) begin
+        rotate_interval_checks > 30 && wake_checks == 8) begin
       $display("PASS tb_sfl_maint");
       $finish;
     end else begin
