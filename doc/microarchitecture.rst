@@ -448,10 +448,12 @@ first. Training is not accepted while a sweep runs. A training update is
 dropped if a flush of its group ran between its read and its write.
 
 The sampler holds 64 sets picked by the rotation key, each with an 8-bit
-timestamp and 32 entries, one RAM row per set. Accesses to sampled sets wait
-in a 4-entry queue and go through three stages (S0 read, S1 evaluate, S2
-oldest entry and update). Entries carry distinct times, because one entry is
-written per access, so at most one expires per access. An access makes at most
+timestamp and 32 entries, one RAM row per set. An access from P3 is
+registered at the sampler's input, because it leaves the tag pipeline late in
+the cycle. Accesses to sampled sets then wait in a 4-entry queue and go
+through three stages (S0 read, S1 evaluate, S2 oldest entry and update).
+Entries carry distinct times, because one entry is written per access, so at
+most one expires per access. An access makes at most
 two training updates. An expiring entry frees a place, so no oldest entry is
 replaced in that access. The pair waits in a 4-entry queue in front of the
 training port, and when the queue is full the newest pair is dropped. With one

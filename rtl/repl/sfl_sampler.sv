@@ -115,75 +115,88 @@ module sfl_sampler
     return slot;
   endfunction
 
-  ctrl_t                                  ctrl_q;
-  ctrl_t                                  ctrl_d;
-  logic                                   ctrl_en;
+  ctrl_t                                      ctrl_q;
+  ctrl_t                                      ctrl_d;
+  logic                                       ctrl_en;
 
-  access_t                                access_in;
-  logic                                   access_sampled_p3;
-  logic                                   access_push;
-  logic                                   access_lost;
-  access_t                                access_head_s0;
-  logic                                   access_full;
-  logic                                   access_empty;
+  sampler_access_t                            access_p4_q;
+  logic                                       access_p4_en;
+  access_t                                    access_in;
+  logic                                       access_sampled_p4;
+  logic                                       access_push;
+  logic                                       access_lost;
+  access_t                                    access_head_s0;
+  logic                                       access_full;
+  logic                                       access_empty;
+  // The queue's level is not used, full and empty suffice.
   // verilator lint_off UNUSEDSIGNAL
-  logic        [$clog2(QueueDepth+1)-1:0] access_count;
+  logic            [$clog2(QueueDepth+1)-1:0] access_count;
   // verilator lint_on UNUSEDSIGNAL
-  srow_t                                  head_row_s0;
-  logic                                   head_sampled_s0;
-  logic                                   head_hazard_s0;
-  logic                                   access_pop_s0;
-  logic                                   read_s0;
-  read_stage_t                            read_s0_d;
+  srow_t                                      head_row_s0;
+  logic                                       head_sampled_s0;
+  logic                                       head_hazard_s0;
+  logic                                       access_pop_s0;
+  logic                                       read_s0;
+  read_stage_t                                read_s0_d;
 
-  read_stage_t                            read_s1_q;
-  logic                                   read_s1_en;
-  row_bits_t                              ram_rdata_s1;
-  srow_data_t                             row_s1;
-  stamp_t                                 age_s1            [SamplerWays];
-  slot_mask_t                             expire_s1;
-  slot_mask_t                             live_s1;
-  slot_mask_t                             match_s1;
-  slot_mask_t                             expire_pick_s1;
-  slot_mask_t                             match_pick_s1;
-  candidate_t  [              Groups-1:0] candidate_s1;
-  eval_stage_t                            eval_s1_d;
+  read_stage_t                                read_s1_q;
+  logic                                       read_s1_en;
+  row_bits_t                                  ram_rdata_s1;
+  srow_data_t                                 row_s1;
+  stamp_t                                     age_s1            [SamplerWays];
+  slot_mask_t                                 expire_s1;
+  slot_mask_t                                 live_s1;
+  slot_mask_t                                 match_s1;
+  slot_mask_t                                 expire_pick_s1;
+  slot_mask_t                                 match_pick_s1;
+  candidate_t      [              Groups-1:0] candidate_s1;
+  eval_stage_t                                eval_s1_d;
 
-  eval_stage_t                            eval_s2_q;
-  logic                                   eval_s2_en;
-  logic        [              Groups-1:0] oldest_s2;
-  candidate_t                             oldest_s2_entry;
-  slot_t                                  target_slot_s2;
-  entry_t                                 new_entry_s2;
-  logic                                   write_s2;
-  row_bits_t                              write_mask_s2;
-  srow_data_t                             write_data_s2;
-  train_pair_t                            pair_s2;
-  logic                                   pair_valid_s2;
+  eval_stage_t                                eval_s2_q;
+  logic                                       eval_s2_en;
+  logic            [              Groups-1:0] oldest_s2;
+  candidate_t                                 oldest_s2_entry;
+  slot_t                                      target_slot_s2;
+  entry_t                                     new_entry_s2;
+  logic                                       write_s2;
+  row_bits_t                                  write_mask_s2;
+  srow_data_t                                 write_data_s2;
+  train_pair_t                                pair_s2;
+  logic                                       pair_valid_s2;
 
-  logic                                   train_push;
-  logic                                   train_lost;
-  train_pair_t                            train_head;
-  logic                                   train_full;
-  logic                                   train_empty;
+  logic                                       train_push;
+  logic                                       train_lost;
+  train_pair_t                                train_head;
+  logic                                       train_full;
+  logic                                       train_empty;
+  // The queue's level is not used, full and empty suffice.
   // verilator lint_off UNUSEDSIGNAL
-  logic        [$clog2(QueueDepth+1)-1:0] train_count;
+  logic            [$clog2(QueueDepth+1)-1:0] train_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic                                   send_second;
-  logic                                   train_accept;
-  logic                                   train_pop;
+  logic                                       send_second;
+  logic                                       train_accept;
+  logic                                       train_pop;
+
+  // INPUT REGISTER
+  // The access leaves the tag pipeline late in the P3 cycle, so it is registered before the key
+  // check. Training is off the request path and takes the cycle. The valid bit settles last, so
+  // the register loads every cycle rather than wait on it.
+  assign access_p4_en = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) access_p4_q <= '0;
+    else if (access_p4_en) access_p4_q <= pipe_sampler_access_p3;
+  end
 
   // INPUT QUEUE
   // Accesses to sets the current key does not sample are dropped here and again at the head,
   // because a rotation may come while they wait.
-  assign access_in.set = pipe_sampler_access_p3.set;
-  assign access_in.ptag = sampler_tag(pipe_sampler_access_p3.tag);
-  assign access_in.index = pipe_sampler_access_p3.index;
-  assign access_sampled_p3 = pipe_sampler_access_p3.valid && is_sampled_set(
-      pipe_sampler_access_p3.set, ctrl_q.key
-  );
-  assign access_push = access_sampled_p3 && !access_full;
-  assign access_lost = access_sampled_p3 && access_full;
+  assign access_in.set = access_p4_q.set;
+  assign access_in.ptag = sampler_tag(access_p4_q.tag);
+  assign access_in.index = access_p4_q.index;
+  assign access_sampled_p4 = access_p4_q.valid && is_sampled_set(access_p4_q.set, ctrl_q.key);
+  assign access_push = access_sampled_p4 && !access_full;
+  assign access_lost = access_sampled_p4 && access_full;
 
   sfl_fifo #(
       .DEPTH(QueueDepth),
