@@ -5,6 +5,7 @@ module sfl_data_array_chk
     parameter int unsigned SubBanks = 1,
     parameter int unsigned SubBankSetBits = SetBits
 ) (
+    // Some fields of the port structs are not checked.
     // verilator lint_off UNUSEDSIGNAL
     input logic                                 clk,
     input logic                                 rst_n,

@@ -8,9 +8,7 @@ module sfl_maint
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_live_t                           cfg_live,
     // verilator lint_on UNUSEDSIGNAL
-    // verilator lint_off UNUSEDSIGNAL
     input  maint_cmd_t                          regs_maint_cmd,
-    // verilator lint_on UNUSEDSIGNAL
     output maint_status_t                       maint_status,
     // ISSUE SLOT
     output logic                                maint_ingress_op_valid,

@@ -72,6 +72,7 @@ module sfl_err_rec
     return kind != ERR_NONE && kind != ERR_TAG_CE && kind != ERR_DATA_CE && int'(kind) < ErrKinds;
   endfunction
 
+  // The event's valid bit and correctable count have no place in the record.
   // verilator lint_off UNUSEDSIGNAL
   function automatic err_record_t make_record(err_event_t source);
     field_use_t  use_fields;

@@ -434,6 +434,7 @@ module sfl_regs
 
   // LIVE CONFIGURATION
   always_comb begin
+    // Bits of the written word above the reset value are reserved.
     // verilator lint_off UNUSEDSIGNAL
     word_t value;
     // verilator lint_on UNUSEDSIGNAL
@@ -462,6 +463,7 @@ module sfl_regs
 
   // MAINTENANCE ARGUMENTS AND INTERRUPT ENABLE
   always_comb begin
+    // Reserved bits of the written words are not stored.
     // verilator lint_off UNUSEDSIGNAL
     word_t value;
     // verilator lint_on UNUSEDSIGNAL
@@ -551,6 +553,7 @@ module sfl_regs
   // CLEAR PULSES
   always_comb begin
     reg_e  name;
+    // Only the error kinds' bits of the write-one-to-clear word are used.
     // verilator lint_off UNUSEDSIGNAL
     word_t cleared;
     // verilator lint_on UNUSEDSIGNAL

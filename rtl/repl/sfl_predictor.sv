@@ -4,6 +4,7 @@ module sfl_predictor
 (
     input  logic           clk,
     input  logic           rst_n,
+    // Only the reset value is used. The intervals are the maintenance engine's.
     // verilator lint_off UNUSEDSIGNAL
     input  cfg_live_t      cfg_live,
     // verilator lint_on UNUSEDSIGNAL

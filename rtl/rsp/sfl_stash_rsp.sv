@@ -6,6 +6,7 @@ module sfl_stash_rsp
     input logic rst_n,
 
     // CONFIGURATION
+    // Only the stash partition and its override are used.
     // verilator lint_off UNUSEDSIGNAL
     input cfg_t cfg,
     // verilator lint_on UNUSEDSIGNAL
