@@ -243,10 +243,13 @@ counts, so an entry never sleeps through it. A sleeping entry still blocks
 younger entries for its line.
 
 The hit-response slot's freed pulse is registered in the stash and response
-unit, so it comes the cycle after the P3 release or the queue pop. A slot
-freed in an entry's P3 cycle therefore reaches the entry as a sleeper and
-wakes it. A slot freed the cycle before shows in the slot count at P3, and
-its pulse comes in the P3 cycle, which counts.
+unit, so it comes the cycle after a queue pop. The P3 release settles late in
+its cycle, so the unit registers it before it frees the slot, and its pulse
+comes two cycles after P3. A slot popped in an entry's P3 cycle, or released
+in that cycle or the one before, therefore reaches the entry as a sleeper and
+wakes it. A slot popped the cycle before, or released two cycles before,
+shows in the slot count at P3, and its pulse comes in the P3 cycle, which
+counts.
 
 Pulses can come before P3 sees them. An MSHR's freed pulse comes the cycle
 after the data array accepts its fill line, while the entry is still in the

@@ -7,11 +7,13 @@ module sfl_stash_rsp_chk
     parameter int unsigned FILL_COUNT_W = 4,
     parameter int unsigned CREDIT_W     = 8
 ) (
+    // Some fields of the port structs are not checked.
     // verilator lint_off UNUSEDSIGNAL
     input logic                          clk,
     input logic                          rst_n,
     input logic                          pipe_rsp_slot_reserve_p0,
     input logic                          pipe_rsp_slot_release_p3,
+    input logic                          release_p4,
     input logic                          rsp_pipe_slot_available,
     input logic                          data_rsp_push_valid_p5,
     input logic                          mshr_rsp_fill_push_valid,
@@ -38,8 +40,9 @@ module sfl_stash_rsp_chk
   assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_used) <= HitRspEntries)
   else $error("sfl_stash_rsp: more slots used than entries");
 
+  // A release still counts as used in the cycle it is registered.
   assert property (@(posedge clk) disable iff (!rst_n)
-                   32'(slot_used) >= 32'(pipe_rsp_slot_release_p3) + 32'(hit_pop))
+                   32'(slot_used) >= 32'(pipe_rsp_slot_release_p3) + 32'(release_p4) + 32'(hit_pop))
   else $error("sfl_stash_rsp: slot released that was never reserved");
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(hit_count) <= 32'(slot_used))
@@ -87,6 +90,7 @@ bind sfl_stash_rsp sfl_stash_rsp_chk #(
     .rst_n                   (rst_n),
     .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
     .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
+    .release_p4              (release_p4_q),
     .rsp_pipe_slot_available (rsp_pipe_slot_available),
     .data_rsp_push_valid_p5  (data_rsp_push_valid_p5),
     .mshr_rsp_fill_push_valid(mshr_rsp_fill_push_valid),

@@ -54,7 +54,7 @@ module sfl_stash_rsp
 
   typedef struct packed {
     logic [SlotBits-1:0] used;   // reserved at P0 or holding a response
-    logic                freed;  // released at P3 or popped in the previous cycle
+    logic                freed;  // released at P4 or popped in the previous cycle
   } slot_state_t;
 
   typedef struct packed {
@@ -112,20 +112,31 @@ module sfl_stash_rsp
   );
 
   // HIT-RESPONSE SLOTS
+  // The P3 release settles late in the cycle, so it is registered first and frees its slot a
+  // cycle later. A slot then looks taken for one more cycle, which only delays a reservation.
+  logic        release_p4_q;
+  logic        release_p4_en;
   slot_state_t slot_q;
   slot_state_t slot_d;
+
+  assign release_p4_en = 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) release_p4_q <= 1'b0;
+    else if (release_p4_en) release_p4_q <= pipe_rsp_slot_release_p3;
+  end
 
   always_comb begin
     slot_d = slot_q;
     case ({
-      pipe_rsp_slot_reserve_p0, pipe_rsp_slot_release_p3, hit_pop
+      pipe_rsp_slot_reserve_p0, release_p4_q, hit_pop
     })
       3'b100: slot_d.used = slot_q.used + 1'b1;
       3'b010, 3'b001, 3'b111: slot_d.used = slot_q.used - 1'b1;
       3'b011: slot_d.used = slot_q.used - SlotBits'(2);
       default: slot_d.used = slot_q.used;
     endcase
-    slot_d.freed = pipe_rsp_slot_release_p3 || hit_pop;
+    slot_d.freed = release_p4_q || hit_pop;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -133,7 +144,7 @@ module sfl_stash_rsp
     else if (pipe_rsp_slot_reserve_p0 || slot_d.freed || slot_q.freed) slot_q <= slot_d;
   end
 
-  // The freed pulse leaves a cycle late, so the P3 release does not run on into the request
+  // The freed pulse leaves a cycle late, so the release does not run on into the request
   // table's wake-up logic. A retried entry sleeps from the cycle after its outcome and still
   // sees it.
   assign rsp_pipe_slot_available = slot_q.used != SlotBits'(HitRspEntries);

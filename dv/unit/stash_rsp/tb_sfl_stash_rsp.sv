@@ -109,6 +109,7 @@ module tb_sfl_stash_rsp;
   int     hit_freed_alone;  // freed pulses that follow no release
   logic   release_last;  // release one cycle back
   logic   release_last2;  // release two cycles back
+  logic   release_last3;  // release three cycles back
   logic   freed_last;  // freed pulse one cycle back
   int     fill_freed;
   int     last_queue;  // 0 hit, 1 fill, -1 none
@@ -148,7 +149,8 @@ module tb_sfl_stash_rsp;
     end
 
     // SLOTS
-    used = reserved + hit_expected.size();
+    // a release is registered first and frees its slot a cycle later
+    used = reserved + hit_expected.size() + int'(release_last);
     // a slot is free once its response has left the queue, up to the port
     check(used >= HitRspEntries || rsp_pipe_slot_available, $sformatf(
           "no slot available with %0d used", used));
@@ -219,12 +221,13 @@ module tb_sfl_stash_rsp;
     end
 
     // FREED PULSES
-    // A pulse follows a release by one cycle, and a hit-queue pop by one cycle. The pop's
+    // A pulse follows a release by two cycles, and a hit-queue pop by one cycle. The pop's
     // response is on the port two cycles after the pop, so last cycle's pulse is checked now.
-    check(freed_last == (release_last2 || queue == 0), $sformatf(
-          "freed pulse %0d with release %0d and hit response %0d", freed_last, release_last2,
+    check(freed_last == (release_last3 || queue == 0), $sformatf(
+          "freed pulse %0d with release %0d and hit response %0d", freed_last, release_last3,
           queue == 0));
-    if (freed_last && !release_last2) hit_freed_alone++;
+    if (freed_last && !release_last3) hit_freed_alone++;
+    release_last3 = release_last2;
     release_last2 = release_last;
     release_last = release_slot;
     freed_last = rsp_hit_slot_freed;
@@ -256,6 +259,7 @@ module tb_sfl_stash_rsp;
     hit_freed_alone = 0;
     release_last = 1'b0;
     release_last2 = 1'b0;
+    release_last3 = 1'b0;
     freed_last = 1'b0;
     fill_freed = 0;
     last_queue = -1;
