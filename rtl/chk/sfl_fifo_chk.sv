@@ -20,24 +20,26 @@ module sfl_fifo_chk #(
   else $error("sfl_fifo: pop while empty");
 
   // OCCUPANCY
+  // The level is kept here from the pushes and pops alone, so the flags and the count are
+  // checked against a count of the checker's own.
+  logic [COUNT_W-1:0] level_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) level_q <= '0;
+    else level_q <= level_q + COUNT_W'(push) - COUNT_W'(pop);
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH)
   else $error("sfl_fifo: count above depth");
 
-  assert property (@(posedge clk) disable iff (!rst_n) full == (32'(count) == DEPTH))
-  else $error("sfl_fifo: full flag disagrees with count");
+  assert property (@(posedge clk) disable iff (!rst_n) count == level_q)
+  else $error("sfl_fifo: count differs from the pushes less the pops");
 
-  assert property (@(posedge clk) disable iff (!rst_n) empty == (count == '0))
-  else $error("sfl_fifo: empty flag disagrees with count");
+  assert property (@(posedge clk) disable iff (!rst_n) full == (32'(level_q) == DEPTH))
+  else $error("sfl_fifo: full flag disagrees with the pushes and pops");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (push && !pop) |=> count == $past(
-      count
-  ) + 1'b1)
-  else $error("sfl_fifo: count missed a push");
-
-  assert property (@(posedge clk) disable iff (!rst_n) (pop && !push) |=> count == $past(
-      count
-  ) - 1'b1)
-  else $error("sfl_fifo: count missed a pop");
+  assert property (@(posedge clk) disable iff (!rst_n) empty == (level_q == '0))
+  else $error("sfl_fifo: empty flag disagrees with the pushes and pops");
 
 endmodule
 
