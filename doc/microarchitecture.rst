@@ -243,10 +243,13 @@ counts, so an entry never sleeps through it. A sleeping entry still blocks
 younger entries for its line.
 
 The hit-response slot's freed pulse is registered in the stash and response
-unit, so it comes the cycle after the P3 release or the queue pop. A slot
-freed in an entry's P3 cycle therefore reaches the entry as a sleeper and
-wakes it. A slot freed the cycle before shows in the slot count at P3, and
-its pulse comes in the P3 cycle, which counts.
+unit, so it comes the cycle after a queue pop. The P3 release settles late in
+its cycle, so the unit registers it before it frees the slot, and its pulse
+comes two cycles after P3. A slot popped in an entry's P3 cycle, or released
+in that cycle or the one before, therefore reaches the entry as a sleeper and
+wakes it. A slot popped the cycle before, or released two cycles before,
+shows in the slot count at P3, and its pulse comes in the P3 cycle, which
+counts.
 
 Pulses can come before P3 sees them. An MSHR's freed pulse comes the cycle
 after the data array accepts its fill line, while the entry is still in the
@@ -448,10 +451,12 @@ first. Training is not accepted while a sweep runs. A training update is
 dropped if a flush of its group ran between its read and its write.
 
 The sampler holds 64 sets picked by the rotation key, each with an 8-bit
-timestamp and 32 entries, one RAM row per set. Accesses to sampled sets wait
-in a 4-entry queue and go through three stages (S0 read, S1 evaluate, S2
-oldest entry and update). Entries carry distinct times, because one entry is
-written per access, so at most one expires per access. An access makes at most
+timestamp and 32 entries, one RAM row per set. An access from P3 is
+registered at the sampler's input, because it leaves the tag pipeline late in
+the cycle. Accesses to sampled sets then wait in a 4-entry queue and go
+through three stages (S0 read, S1 evaluate, S2 oldest entry and update).
+Entries carry distinct times, because one entry is written per access, so at
+most one expires per access. An access makes at most
 two training updates. An expiring entry frees a place, so no oldest entry is
 replaced in that access. The pair waits in a 4-entry queue in front of the
 training port, and when the queue is full the newest pair is dropped. With one
@@ -507,6 +512,13 @@ flush and sampler rotation run beside them with their own busy bit.
   meet in one set. Set and way or address commands issue one operation. Each
   operation is a normal P3 decision, so it retries on a reserved way like a
   request.
+- The retry bit of the P3 outcome arrives late in the cycle, so a retried
+  operation spends one cycle in a capture register with its wait event before
+  it joins the waiting retries. A B response in that cycle readies it as it is
+  stored. The held counts drop on every outcome and take the operation back
+  from the capture register, so neither the counts nor the walk's end wait on
+  the retry bit. A retried operation goes again one cycle later than it would
+  with the bit used at once, and the walk ends in the same cycle.
 - A clean's end waits for every tracker entry live at the end of its walk,
   traffic's included, to get its B.
 - ``MAINT_STATUS.WB_ERROR`` is set when any tracker entry is freed by an error
