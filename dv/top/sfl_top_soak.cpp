@@ -219,6 +219,8 @@ class Soak {
 
   // ECC
   void inject_errors();
+  void plant_sampler_upsets(unsigned count);
+  void upset_under_traffic();
   bool resident(unsigned* set, unsigned* way, TagView* view);
   bool clean_granule(unsigned set, unsigned way, unsigned granule);
   void flush_predictor_errors();
@@ -264,6 +266,8 @@ class Soak {
   bool data_ce_ = false;
   uint64_t injected_ = 0;
   uint64_t lines_lost_ = 0;
+  uint64_t sampler_upsets_ = 0;
+  uint64_t predictor_upsets_ = 0;  // planted under traffic
 };
 
 void Soak::start_traffic() {
@@ -850,6 +854,38 @@ void Soak::inject_errors() {
   backdoor::inject_predictor_error(unsigned(rng_.below(2)), index, 1 + unsigned(rng_.below(2)), rng_.next());
   predictor_errors_.push_back(index);
   ++injected_;
+  plant_sampler_upsets(4);
+}
+
+// The sampler rows carry no check, so an upset must leave the responses, the
+// write-backs and the error registers alone. Nothing is added to the errors
+// the quiet point allows.
+void Soak::plant_sampler_upsets(unsigned count) {
+  for (unsigned i = 0; i < count && tb_.ok(); ++i) {
+    unsigned slot = unsigned(rng_.below(kSampledSets));
+    unsigned entry = unsigned(rng_.below(kSamplerEntries));
+    if (!backdoor::inject_sampler_error(slot, entry, 1 + unsigned(rng_.below(2)), rng_.next())) {
+      tb_.fail("inject_sampler_error refused slot " + std::to_string(slot) + " entry " + std::to_string(entry));
+      return;
+    }
+    ++sampler_upsets_;
+    ++injected_;
+  }
+}
+
+// Upsets in the middle of a phase, while training and lookups run. A predictor
+// error then may set SRRIP_FORCE at any time, which the next quiet point clears.
+void Soak::upset_under_traffic() {
+  plant_sampler_upsets(1 + unsigned(rng_.below(3)));
+  if (rng_.below(4) != 0) return;
+  unsigned index = unsigned(rng_.below(kPredictorEntries));
+  if (!backdoor::inject_predictor_error(unsigned(rng_.below(2)), index, 1 + unsigned(rng_.below(2)), rng_.next())) {
+    tb_.fail("inject_predictor_error refused index " + std::to_string(index));
+    return;
+  }
+  predictor_errors_.push_back(index);
+  ++predictor_upsets_;
+  ++injected_;
 }
 
 // SRRIP_FORCE only after a predictor error, cleared once the groups are flushed
@@ -941,6 +977,7 @@ void Soak::traffic_phase(uint64_t cycles, bool with_reset) {
     } else {
       poll();
     }
+    if (rng_.below(48) == 0) upset_under_traffic();
   }
 }
 
@@ -1010,6 +1047,9 @@ bool Soak::run() {
               hex64(records_seen_).c_str());
   std::printf("soak: %llu invalidates by address or set and way under traffic, %llu lines settled after them\n",
               (unsigned long long)traffic_invalidates_, (unsigned long long)lines_settled_);
+  std::printf("soak: %llu sampler upsets, %llu predictor errors planted under traffic, SAMPLER_DROPS %s\n",
+              (unsigned long long)sampler_upsets_, (unsigned long long)predictor_upsets_,
+              hex64(tb_.read_reg(SFL_SAMPLER_DROPS_OFFSET)).c_str());
   tb_.set_final_clean(true);
   return tb_.finish();
 }
