@@ -1033,12 +1033,189 @@ bool reset_mid_maint(const CaseArgs& args) {
   return tb.finish();
 }
 
+// WRITE ERRORS DURING WALKS
+// An error B on a write-back of a way flush-and-disable, and on a traffic
+// write-through while a whole-slice clean walks with that way disabled, each
+// set MAINT_STATUS.WB_ERROR and are recorded, and the command still
+// completes. The bit clears when the next cache command is accepted and by
+// writing 1, and an error B with no clean running leaves it clear.
+bool err_wb_error_during_walks(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  std::set<uint64_t> used;
+
+  // Partition 9 may hold no line, so each of its writes is a write-through
+  const uint8_t through = 9;
+  tb.write_reg(SFL_QUOTA_OFFSET(through), 0);
+  tb.write_reg(SFL_COMMIT_OFFSET, SFL_COMMIT_GO);
+  tb.step(8);
+  add_background(tb, background_lines(rng, used, 3000), 0.6);
+  tb.step(6000);
+
+  // Expected WB_ERROR from the error B responses around a command. The slice
+  // takes a B into the bit two cycles after its handshake, so an error just
+  // before the command write may or may not count.
+  auto wb_error_rule = [&](uint64_t written, uint64_t done, size_t errors_from, bool seen,
+                           const std::string& where) {
+    bool required = false;
+    bool allowed = false;
+    for (size_t i = errors_from; i < tb.axi_errors().size(); ++i) {
+      const TopTb::AxiError& error = tb.axi_errors()[i];
+      if (!error.write || error.cycle + 8 < written) continue;
+      allowed = true;
+      required = required || (error.cycle > written + 2 && error.cycle + 8 < done);
+    }
+    if (seen ? !allowed : required) {
+      tb.fail(where + ": MAINT_STATUS.WB_ERROR " + (seen ? "set" : "clear") + " against the error B responses");
+    }
+  };
+
+  // A dirty line in the way to disable, with an error on its next B
+  // Invalid ways fill lowest first, so the search starts among the low ways
+  unsigned way = unsigned(rng.below(4));
+  uint64_t victim = 0;
+  for (unsigned tried = 0; tried < kWays && !victim; ++tried, way = (way + 1) % kWays) {
+    for (unsigned set = 0; set < set_count() && !victim; ++set) {
+      TagView view = tag_at(tb, set, way);
+      if (view.valid && view.dirty && view.ecc == 0) victim = view.line_addr;
+    }
+    if (victim) break;
+  }
+  if (!victim) {
+    tb.fail("no dirty line in way " + std::to_string(way) + " after the warm-up");
+    return tb.finish();
+  }
+  clear_errors(tb);
+  size_t errors_from = tb.axi_errors().size();
+  unsigned resp = 1 + unsigned(rng.below(3));
+  tb.force_write_error(victim, resp);
+  tb.write_reg(SFL_MAINT_ARG_OFFSET, setway_arg(0, way));
+  tb.write_reg(SFL_MAINT_STATUS_OFFSET, 0xffffffff);
+  uint64_t written = tb.cycle();
+  tb.write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_WAY_DISABLE);
+  check_reg(tb, "WAY_STATUS just after WAY_DISABLE", SFL_WAY_STATUS_OFFSET,
+            SFL_WAY_STATUS_DISABLING | (way << SFL_WAY_STATUS_DISABLING_WAY_SHIFT));
+  wait_for(tb, [&] {
+    tb.step(16);
+    return (tb.read_reg(SFL_MAINT_STATUS_OFFSET) & SFL_MAINT_STATUS_CACHE_DONE) != 0;
+  }, 200000, "WAY_DISABLE done");
+  uint64_t done = tb.cycle();
+  uint32_t status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+  wb_error_rule(written, done, errors_from, status & SFL_MAINT_STATUS_WB_ERROR, "WAY_DISABLE");
+  check_reg(tb, "WAY_STATUS after WAY_DISABLE", SFL_WAY_STATUS_OFFSET, 1u << way);
+  // A copy, because the list grows while the case runs on
+  bool victim_error_seen = false;
+  TopTb::AxiError victim_error;
+  for (size_t i = errors_from; i < tb.axi_errors().size(); ++i) {
+    if (tb.axi_errors()[i].write && tb.axi_errors()[i].line_addr == victim) {
+      victim_error = tb.axi_errors()[i];
+      victim_error_seen = true;
+    }
+  }
+  if (!victim_error_seen) {
+    tb.fail("dirty line " + hex64(victim) + " of the disabled way got no write error");
+  } else {
+    Record record;
+    record.info = info_of(SFL_ERR_AXI_WR_ERR, resp << SFL_ERR_INFO_RESP_SHIFT);
+    record.line_addr = victim;
+    record.id = victim_error.id;
+    expect_record(tb, "error B of the disable's write-back", record);
+    check_reg(tb, "ERR_STATUS after the disable", SFL_ERR_STATUS_OFFSET, SFL_ERR_BIT(SFL_ERR_AXI_WR_ERR));
+    std::printf("WAY_DISABLE of way %u: error B of line %s %llu cycles after the command write, WB_ERROR %s\n",
+                way, hex64(victim).c_str(), (unsigned long long)(victim_error.cycle - written),
+                (status & SFL_MAINT_STATUS_WB_ERROR) ? "set" : "clear");
+  }
+
+  // WB_ERROR stays through a write of CACHE_DONE alone, then clears when the
+  // next cache command is accepted
+  tb.write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_CACHE_DONE);
+  status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+  if ((status & SFL_MAINT_STATUS_WB_ERROR) == 0) {
+    tb.fail("MAINT_STATUS " + hex64(status) + " after writing CACHE_DONE alone, WB_ERROR lost");
+  }
+  clear_errors(tb);
+
+  // A whole-slice clean with the way disabled, and a write-through that gets
+  // an error B while it walks
+  errors_from = tb.axi_errors().size();
+  uint64_t line = fresh_line(rng, used);
+  resp = 1 + unsigned(rng.below(3));
+  tb.force_write_error(line, resp);
+  written = tb.cycle();
+  tb.write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_CLEAN_ALL);
+  status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+  if (status & SFL_MAINT_STATUS_WB_ERROR) {
+    tb.fail("MAINT_STATUS " + hex64(status) + " just after CLEAN_ALL was accepted, WB_ERROR not cleared");
+  }
+  tb.step(2000);
+  MeshRequest request = mesh_request(rng, kOpWriteFull, line, through);
+  tb.send(request);
+  wait_for(tb, [&] {
+    tb.step(16);
+    return (tb.read_reg(SFL_MAINT_STATUS_OFFSET) & SFL_MAINT_STATUS_CACHE_DONE) != 0;
+  }, 400000, "CLEAN_ALL done");
+  done = tb.cycle();
+  status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+  wb_error_rule(written, done, errors_from, status & SFL_MAINT_STATUS_WB_ERROR, "CLEAN_ALL");
+  bool through_error_seen = false;
+  TopTb::AxiError through_error;
+  for (size_t i = errors_from; i < tb.axi_errors().size(); ++i) {
+    if (tb.axi_errors()[i].write && tb.axi_errors()[i].line_addr == line) {
+      through_error = tb.axi_errors()[i];
+      through_error_seen = true;
+    }
+  }
+  if (!through_error_seen) {
+    tb.fail("write-through of line " + hex64(line) + " got no write error");
+  } else {
+    if (!(status & SFL_MAINT_STATUS_WB_ERROR)) {
+      tb.fail("MAINT_STATUS " + hex64(status) + " after CLEAN_ALL, with an error B on a write-through " +
+              std::to_string(through_error.cycle - written) + " cycles after the command write");
+    }
+    Record record;
+    record.info = info_of(SFL_ERR_AXI_WR_ERR, resp << SFL_ERR_INFO_RESP_SHIFT);
+    record.line_addr = line;
+    record.id = through_error.id;
+    expect_record(tb, "error B of the write-through", record);
+    std::printf("CLEAN_ALL with way %u disabled: write-through error B %llu cycles in, done after %llu cycles\n",
+                way, (unsigned long long)(through_error.cycle - written), (unsigned long long)(done - written));
+  }
+  check_reg(tb, "WAY_STATUS after CLEAN_ALL", SFL_WAY_STATUS_OFFSET, 1u << way);
+  tb.write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_WB_ERROR);
+  check_reg(tb, "MAINT_STATUS after writing 1 to WB_ERROR", SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_CACHE_DONE);
+  clear_errors(tb);
+
+  // An error B with no clean running leaves the bit clear
+  line = fresh_line(rng, used);
+  tb.force_write_error(line, 2);
+  tb.send(mesh_request(rng, kOpWriteFull, line, through));
+  wait_for(tb, [&] {
+    for (const TopTb::AxiError& error : tb.axi_errors()) {
+      if (error.write && error.line_addr == line) return true;
+    }
+    return false;
+  }, 20000, "error B of a write-through");
+  tb.step(20);
+  check_reg(tb, "MAINT_STATUS after an error B with no clean", SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_CACHE_DONE);
+
+  // The way back, and the traffic drained
+  tb.write_reg(SFL_MAINT_ARG_OFFSET, setway_arg(0, way));
+  run_command(tb, SFL_MAINT_WAY_ENABLE);
+  check_reg(tb, "WAY_STATUS after WAY_ENABLE", SFL_WAY_STATUS_OFFSET, 0);
+  stop_background(tb);
+  tb.wait_idle(200000);
+  return tb.finish();
+}
+
 // CASE TABLE
 const CaseEntry kClosureCases[] = {
     {"err_fill_error_then_ecc", 0x5f1c7e01, err_fill_error_then_ecc},
     {"err_record_overflow_traffic", 0x5f1c7e02, err_record_overflow_traffic},
     {"apb_sweep_under_traffic", 0x5f1c7e03, apb_sweep_under_traffic},
     {"reset_mid_maint", 0x5f1c7e04, reset_mid_maint},
+    {"err_wb_error_during_walks", 0x5f1c7e05, err_wb_error_during_walks},
 };
 
 const int kClosureRegistered = register_cases(kClosureCases, sizeof(kClosureCases) / sizeof(kClosureCases[0]));
