@@ -1209,6 +1209,91 @@ bool err_wb_error_during_walks(const CaseArgs& args) {
   return tb.finish();
 }
 
+// CORRECTED-ERROR COUNTER SATURATION
+// Every tag word of a few sets carries a stuck bit, so each access to those
+// sets corrects 16 words. CE_TAG_COUNT saturates at 0xFFFF, records nothing,
+// raises the interrupt only once TAG_CE is enabled, ignores a write with no
+// byte lane and clears on a write of any single lane.
+bool err_ce_count_saturation(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.set_final_clean(true);
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  constexpr unsigned kSets = 8;
+  constexpr unsigned kRequests = 6000;
+
+  // Sets of 16 resident lines each
+  std::set<unsigned> sets;
+  while (sets.size() < kSets) sets.insert(unsigned(rng.below(set_count() - 1)));
+  auto lines = std::make_shared<std::vector<uint64_t>>();
+  std::set<uint64_t> seen;
+  for (unsigned set : sets) {
+    for (unsigned way = 0; way < kWays; ++way) {
+      uint64_t line = 0;
+      do {
+        line = line_in_set(set, 1 + rng.below((1ull << (kLineAddrBits - set_bits())) - 1));
+      } while (!seen.insert(line).second);
+      lines->push_back(line);
+      tb.send(mesh_request(rng, kOpWriteFull, line, uint8_t(way % 4)));
+    }
+  }
+  tb.wait_idle();
+  for (unsigned set : sets) {
+    for (unsigned way = 0; way < kWays; ++way) {
+      if (!tag_at(tb, set, way).valid) tb.fail("set " + std::to_string(set) + " not full before the stuck bits");
+      if (!backdoor::stick_tag_bits(set, way, 1, rng.next())) tb.fail("stick_tag_bits refused");
+    }
+  }
+  clear_errors(tb);
+  uint64_t ar_before = tb.ar_count();
+
+  // Hits only, sixteen corrected words each
+  for (uint8_t p = 0; p < 4; ++p) {
+    Agent agent;
+    agent.name = "hits" + std::to_string(p);
+    agent.rate = 0.8;
+    agent.limit = kRequests / 4;
+    agent.generate = [lines, p](Rng& generator, MeshRequest& request) {
+      unsigned roll = unsigned(generator.below(4));
+      request.opcode = roll < 2 ? kOpRead : roll < 3 ? kOpWriteFull : kOpWritePartial;
+      request.line_addr = (*lines)[generator.below(lines->size())];
+      request.partition = p;
+      request.signature = uint16_t(generator.below(0x1000));
+      request.wdata = random_line(generator);
+      request.byte_en = request.opcode == kOpWritePartial ? random_byte_en(generator) : kAllBytes;
+    };
+    tb.add_agent(agent);
+  }
+  wait_for(tb, [&] { return tb.agents_done() && tb.idle(); }, 2000000, "hit traffic done");
+  check_reg(tb, "CE_TAG_COUNT after " + std::to_string(kRequests) + " requests", SFL_CE_TAG_COUNT_OFFSET, 0xffff);
+  check_reg(tb, "ERR_STATUS after the corrected words", SFL_ERR_STATUS_OFFSET, SFL_ERR_BIT(SFL_ERR_TAG_CE));
+  check_reg(tb, "ERR_INFO after the corrected words", SFL_ERR_INFO_OFFSET, 0);
+  check_reg(tb, "CE_DATA_COUNT after the corrected words", SFL_CE_DATA_COUNT_OFFSET, 0);
+  expect_irq(tb, false, "TAG_CE is not enabled at reset");
+  tb.write_reg(SFL_IRQ_ENABLE_OFFSET, SFL_IRQ_ENABLE_RESET | SFL_ERR_BIT(SFL_ERR_TAG_CE));
+  expect_irq(tb, true, "TAG_CE enabled");
+  tb.write_reg(SFL_IRQ_ENABLE_OFFSET, SFL_IRQ_ENABLE_RESET);
+
+  // No lane, no clear. One lane clears.
+  if (!tb.write_reg(SFL_CE_TAG_COUNT_OFFSET, 0, 0)) tb.fail("CE_TAG_COUNT write with PSLVERR");
+  check_reg(tb, "CE_TAG_COUNT after a write with no byte lane", SFL_CE_TAG_COUNT_OFFSET, 0xffff);
+  tb.write_reg(SFL_CE_TAG_COUNT_OFFSET, 0, 0x8);
+  check_reg(tb, "CE_TAG_COUNT after a write of lane 3", SFL_CE_TAG_COUNT_OFFSET, 0);
+  check_reg(tb, "ERR_STATUS after clearing the count", SFL_ERR_STATUS_OFFSET, SFL_ERR_BIT(SFL_ERR_TAG_CE));
+
+  // One more read counts the sixteen words of its set again
+  backdoor::clear_stuck_bits();
+  MeshResponse response;
+  read_alone(tb, rng, (*lines)[0], &response, "read after the clear");
+  uint32_t count = tb.read_reg(SFL_CE_TAG_COUNT_OFFSET);
+  if (count != kWays) tb.fail("CE_TAG_COUNT " + std::to_string(count) + " after one read of a set of 16 corrected words");
+  if (tb.ar_count() != ar_before) tb.fail("the hit traffic fetched a line");
+  clear_errors(tb);
+  std::printf("saturation: %u requests to %u sets with every tag word stuck, count saturated at 0xffff\n", kRequests,
+              kSets);
+  return tb.finish();
+}
+
 // CASE TABLE
 const CaseEntry kClosureCases[] = {
     {"err_fill_error_then_ecc", 0x5f1c7e01, err_fill_error_then_ecc},
@@ -1216,6 +1301,7 @@ const CaseEntry kClosureCases[] = {
     {"apb_sweep_under_traffic", 0x5f1c7e03, apb_sweep_under_traffic},
     {"reset_mid_maint", 0x5f1c7e04, reset_mid_maint},
     {"err_wb_error_during_walks", 0x5f1c7e05, err_wb_error_during_walks},
+    {"err_ce_count_saturation", 0x5f1c7e06, err_ce_count_saturation},
 };
 
 const int kClosureRegistered = register_cases(kClosureCases, sizeof(kClosureCases) / sizeof(kClosureCases[0]));
