@@ -869,6 +869,13 @@ bool apb_sweep_under_traffic(const CaseArgs& args) {
   check_reg(tb, "ERR_STATUS after writing ones", SFL_ERR_STATUS_OFFSET, 0);
   check_reg(tb, "COMMIT reads 0", SFL_COMMIT_OFFSET, 0);
 
+  // A second commit while one is pending merges into it, so the pending bit
+  // is clear 8 cycles after the second write either way
+  tb.write_reg(SFL_COMMIT_OFFSET, SFL_COMMIT_GO);
+  tb.write_reg(SFL_COMMIT_OFFSET, SFL_COMMIT_GO);
+  tb.step(7);
+  check_reg(tb, "STATUS after two commits back to back", SFL_STATUS_OFFSET, SFL_STATUS_INIT_DONE);
+
   // A MAINT_CMD write without lane 0 starts nothing
   tb.write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_CLEAN_ALL, 0xe);
   check_reg(tb, "MAINT_STATUS after a MAINT_CMD write without lane 0", SFL_MAINT_STATUS_OFFSET, 0);
@@ -1030,6 +1037,43 @@ bool reset_mid_maint(const CaseArgs& args) {
   tb.wait_idle(200000);
   check_reg(tb, "ERR_STATUS after the traffic", SFL_ERR_STATUS_OFFSET, 0);
   tb.check_occupancy();
+
+  // A second reset during the initialization sweep, or while the credits of
+  // its end are being returned, with the scrubber and sampler rotation on.
+  // The sweep starts again, meets its bound, and exactly 32 credits of each
+  // kind come back.
+  for (unsigned round = 0; round < 4 && tb.ok(); ++round) {
+    std::string where = "reset round " + std::to_string(round);
+    tb.write_reg(SFL_SCRUB_INTERVAL_OFFSET, 1);
+    tb.write_reg(SFL_SAMPLER_INTERVAL_OFFSET, 50);
+    tb.reset(1 + unsigned(rng.below(4)), false);
+    bool during_credits = round % 2 == 1;
+    if (during_credits) {
+      wait_for(tb, [&] { return (tb.read_reg(SFL_STATUS_OFFSET) & SFL_STATUS_INIT_DONE) != 0; }, 6000,
+               where + ": STATUS.INIT_DONE");
+      tb.step(unsigned(rng.below(24)));
+    } else {
+      tb.step(unsigned(rng.below(2000)));
+    }
+    tb.reset(1 + unsigned(rng.below(4)), false);
+    check_reg(tb, where + ": STATUS after the second reset", SFL_STATUS_OFFSET, 0);
+    check_reg(tb, where + ": SCRUB_INTERVAL after the second reset", SFL_SCRUB_INTERVAL_OFFSET, 0);
+    check_reg(tb, where + ": SAMPLER_INTERVAL after the second reset", SFL_SAMPLER_INTERVAL_OFFSET, 0);
+    if (!tb.wait_init()) break;
+    tb.step(200);
+    if (tb.req_credits() != kRequestCredits || tb.wdata_credits() != kWriteDataCredits) {
+      tb.fail(where + ": " + std::to_string(tb.req_credits()) + " request and " +
+              std::to_string(tb.wdata_credits()) + " write-data credits after the sweep");
+    }
+    check_reg(tb, where + ": SAMPLER_KEY after the sweep", SFL_SAMPLER_KEY_OFFSET, 0);
+    check_reg(tb, where + ": MAINT_STATUS after the sweep", SFL_MAINT_STATUS_OFFSET, 0);
+    std::printf("%s: reset %s, then the sweep and 32 credits of each kind\n", where.c_str(),
+                during_credits ? "while the credits were returned" : "during the sweep");
+  }
+  start_background(tb);
+  tb.step(3000);
+  stop_background(tb);
+  tb.wait_idle(200000);
   return tb.finish();
 }
 
