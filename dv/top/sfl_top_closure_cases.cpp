@@ -946,10 +946,30 @@ bool reset_mid_maint(const CaseArgs& args) {
     tb.step(1500 + unsigned(rng.below(1500)));
     uint64_t line = (*lines)[rng.below(lines->size())];
     unsigned way = unsigned(rng.below(kWays));
-    uint32_t arg = setway_arg(set_of(line), way) | (uint32_t(rng.below(4)) << SFL_MAINT_ARG_GROUP_SHIFT);
     bool walk = code == SFL_MAINT_CLEAN_ALL || code == SFL_MAINT_INVAL_ALL || code == SFL_MAINT_CLEAN_INVAL_ALL ||
                 code == SFL_MAINT_WAY_DISABLE;
     bool drops = code == SFL_MAINT_INVAL_ADDR || code == SFL_MAINT_INVAL_SETWAY || code == SFL_MAINT_INVAL_ALL;
+    bool line_clean = code == SFL_MAINT_CLEAN_ADDR || code == SFL_MAINT_CLEAN_INVAL_ADDR ||
+                      code == SFL_MAINT_CLEAN_SETWAY || code == SFL_MAINT_CLEAN_INVAL_SETWAY;
+
+    // A clean of one line is aimed at a dirty resident line whose B is held,
+    // so that it is still waiting when the reset comes
+    bool held = false;
+    if (line_clean) {
+      for (unsigned probe = 0; probe < 200 && !held; ++probe) {
+        uint64_t candidate = (*lines)[rng.below(lines->size())];
+        for (unsigned w = 0; w < kWays && !held; ++w) {
+          TagView view = tag_at(tb, set_of(candidate), w);
+          if (view.valid && view.dirty && view.ecc == 0 && view.line_addr == candidate) {
+            line = candidate;
+            way = w;
+            held = true;
+          }
+        }
+      }
+      if (held) tb.hold_write(line);
+    }
+    uint32_t arg = setway_arg(set_of(line), way) | (uint32_t(rng.below(4)) << SFL_MAINT_ARG_GROUP_SHIFT);
 
     // An enable needs a disabled way, so the way is disabled first
     if (code == SFL_MAINT_WAY_ENABLE) {
@@ -967,18 +987,33 @@ bool reset_mid_maint(const CaseArgs& args) {
     tb.write_reg(SFL_MAINT_ARG_OFFSET, arg);
     tb.write_reg(SFL_MAINT_STATUS_OFFSET, 0xffffffff);
     tb.write_reg(SFL_MAINT_CMD_OFFSET, code);
-    uint32_t status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
-    if (status & SFL_MAINT_STATUS_REFUSED) tb.fail(where + ": refused with its class idle");
-    if (walk && !(status & busy_bit(code))) {
-      tb.fail(where + ": MAINT_STATUS " + hex64(status) + " just after the command write");
+
+    // A walk visits every set, so it is still running a thousand cycles in,
+    // and a held clean waits for its B. A predictor flush writes 512 entries,
+    // though the specification gives it no least duration. Any other command
+    // may end within a few cycles, so the reset follows its write at once.
+    std::string when = "in the cycle after the write";
+    bool flush = code == SFL_MAINT_PRED_FLUSH;
+    if (walk || held || flush) {
+      uint32_t status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+      if (!flush && status != busy_bit(code)) {
+        tb.fail(where + ": MAINT_STATUS " + hex64(status) + " just after the command write");
+      }
+      unsigned wait = walk ? 50 + unsigned(rng.below(900)) : flush ? 10 + unsigned(rng.below(100))
+                                                                  : 100 + unsigned(rng.below(400));
+      tb.step(wait);
+      status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+      bool running = status & busy_bit(code);
+      if (!running && !flush) tb.fail(where + ": MAINT_STATUS " + hex64(status) + ", done early");
+      when = running ? "while it ran" : "after it ended";
+    } else {
+      unsigned wait = unsigned(rng.below(3));
+      tb.step(wait);
+      if (wait) when = std::to_string(wait + 1) + " cycles after the write";
     }
-    // A walk visits every set, so it is still running a thousand cycles in
-    tb.step(walk ? 50 + unsigned(rng.below(900)) : unsigned(rng.below(12)));
-    status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
-    bool running = status & busy_bit(code);
-    if (walk && !running) tb.fail(where + ": MAINT_STATUS " + hex64(status) + ", the walk ended early");
 
     tb.reset(1 + unsigned(rng.below(8)), true);
+    if (held) tb.release_write(line);
     check_reg(tb, where + ": STATUS in the first cycle after reset", SFL_STATUS_OFFSET, 0);
     check_reg(tb, where + ": MAINT_STATUS after reset", SFL_MAINT_STATUS_OFFSET, 0);
     check_reg(tb, where + ": MAINT_CMD after reset", SFL_MAINT_CMD_OFFSET, 0);
@@ -1014,7 +1049,7 @@ bool reset_mid_maint(const CaseArgs& args) {
     tb.write_reg(SFL_MAINT_ARG_OFFSET, arg);
     if (!run_command(tb, code)) break;
     check_reg(tb, where + ": MAINT_CMD after the command", SFL_MAINT_CMD_OFFSET, code);
-    status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+    uint32_t status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
     if (status != done_bit(code)) tb.fail(where + ": MAINT_STATUS " + hex64(status) + " after the command");
     if (code == SFL_MAINT_INVAL_ADDR) tb.line_dropped(line);
     if (code == SFL_MAINT_INVAL_SETWAY && target.valid && target.ecc == 0) tb.line_dropped(target.line_addr);
@@ -1030,8 +1065,8 @@ bool reset_mid_maint(const CaseArgs& args) {
     check_reg(tb, where + ": WAY_STATUS at the end", SFL_WAY_STATUS_OFFSET, 0);
     if (code == SFL_MAINT_SAMPLER_ROTATE) check_reg(tb, where + ": SAMPLER_KEY", SFL_SAMPLER_KEY_OFFSET, 1);
     if (drops) start_background(tb);
-    std::printf("%s: reset %s, then completed at cycle %llu\n", where.c_str(),
-                running ? "while it ran" : "after it ended", (unsigned long long)tb.cycle());
+    std::printf("%s: reset %s, then completed at cycle %llu\n", where.c_str(), when.c_str(),
+                (unsigned long long)tb.cycle());
   }
   stop_background(tb);
   tb.wait_idle(200000);
@@ -1330,7 +1365,9 @@ bool err_ce_count_saturation(const CaseArgs& args) {
   MeshResponse response;
   read_alone(tb, rng, (*lines)[0], &response, "read after the clear");
   uint32_t count = tb.read_reg(SFL_CE_TAG_COUNT_OFFSET);
-  if (count != kWays) tb.fail("CE_TAG_COUNT " + std::to_string(count) + " after one read of a set of 16 corrected words");
+  if (count != kWays) {
+    tb.fail("CE_TAG_COUNT " + std::to_string(count) + " after one read of a set of 16 corrected words");
+  }
   if (tb.ar_count() != ar_before) tb.fail("the hit traffic fetched a line");
   clear_errors(tb);
   std::printf("saturation: %u requests to %u sets with every tag word stuck, count saturated at 0xffff\n", kRequests,
