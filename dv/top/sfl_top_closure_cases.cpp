@@ -692,8 +692,9 @@ bool err_record_overflow_traffic(const CaseArgs& args) {
     // A write of 0 changes nothing, a write of 1 clears record and overflow
     tb.write_reg(SFL_ERR_INFO_OFFSET, SFL_ERR_INFO_OVERFLOW | SFL_ERR_INFO_MULTIPLE);
     expect_record(tb, where + ": after writing 0 to VALID", overflowed);
+    // The record is cleared as a whole, its address, set and ID included
     tb.write_reg(SFL_ERR_INFO_OFFSET, SFL_ERR_INFO_VALID);
-    check_reg(tb, where + ": ERR_INFO after the clear", SFL_ERR_INFO_OFFSET, 0);
+    expect_record(tb, where + ": after the clear", Record());
 
     // ERR_STATUS clears bit by bit, and the interrupt follows its enable
     uint32_t bit = SFL_ERR_BIT(SFL_ERR_MESH_OPCODE);
