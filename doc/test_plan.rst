@@ -74,8 +74,11 @@ Features
        ``unit/axi_master/tb_sfl_axi_master_id3``
    * - reset in mid-traffic, access in the first cycle after reset
      - ``top/rr_reset_mid_traffic``, ``top/reset_alone``
+   * - reset while each maintenance command runs
+     - ``top/reset_mid_maint``
    * - registers, reset values, PSLVERR, commit handshake
-     - ``top/apb_reset_values``, ``unit/regs/tb_sfl_regs``,
+     - ``top/apb_reset_values``, ``top/apb_sweep_under_traffic``,
+       ``unit/regs/tb_sfl_regs``,
        ``unit/regs/tb_sfl_regs_ce_clear``
    * - configuration commit under traffic, commit bubbles
      - ``top/commit_under_traffic``, ``top/exact_reconfig``,
@@ -396,14 +399,6 @@ is one the case planted.
      - an R beat with ``SLVERR`` and a B beat with ``EXOKAY``, after the
        traffic
 
-These error rules still have no top-level case.
-
-- Several recorded errors in one cycle, where one is kept and ``OVERFLOW``
-  set. Only ``unit/regs/tb_sfl_regs`` drives two sources in one cycle.
-- A write-data flit sent with no write-data credit at all. The harness cannot
-  use up the write-data credits on purpose, so only flits that spent a credit
-  are driven.
-
 Results at seed 1 on the 2,048-set build with the tag pipeline's fix. Before
 the fix the same cases were also run by hand on a 256-set build
 (``TOP_DEFINES=+define+SFL_SET_BITS=8``), with the same results as on the
@@ -432,6 +427,152 @@ the fix the same cases were also run by hand on a 256-set build
      - four dropped requests, four orphan flits, a flit with a wrong ID, the
        APB errors and a response credit past the limit, each with its
        record, beside about 5,300 requests
+
+The cases in ``dv/top/sfl_top_closure_cases.cpp`` add errors that coincide,
+register accesses under traffic and resets during maintenance. Their expected
+values come from the specification, with the data checker and the harness's
+AXI memory behind every response and write-back.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Rule
+     - Case
+     - What is checked
+   * - A fetch that gets an AXI read error installs its line poisoned where no
+       merged write covered a granule whole. Memory poison is not an error, so
+       a data error planted in that line afterwards is recorded alone
+     - ``top/err_fill_error_then_ecc``
+     - three rounds, one per error response. A correctable granule and an
+       uncorrectable one in the written granules, then a read hit: the
+       poison of the response, ``CE_DATA_COUNT`` of 1, the ``DATA_UE`` record
+       with line, set, way, ``GRANULES`` of the planted granule only and
+       ``MULTIPLE``, and the corrected granule rewritten. A second read hit
+       records nothing.
+   * - An uncorrectable granule under a stash. The stash writes every granule
+       whole, so the line carries the stash's poison only
+     - ``top/err_fill_error_then_ecc``
+     - the read after the stash, the stored granules, and the write-back of a
+       ``CLEAN_ADDR`` (data, poison and strobe). The stash may record the
+       granule or not, since the specification does not say whether a
+       full-line write reads the old line
+   * - A tag error in the way of a fetch that gets an AXI read error, planted
+       while its R beat is held
+     - ``top/err_fill_error_then_ecc``
+     - two rounds each of a correctable and an uncorrectable word. A
+       correctable word changes no outcome and is counted at most once. For
+       an uncorrectable word the case accepts either the fill rewriting the
+       word (a hit with the merged line) or the line lost with its merged
+       writes (a fetch of memory's value, ``TAG_UE`` behind the fetch's
+       record with ``OVERFLOW``). No damaged word is left, and
+       ``OCCUPANCY`` equals the tagged lines.
+   * - Several recorded errors at once keep one of them with ``OVERFLOW``.
+       Writing 1 to ``ERR_INFO.VALID`` clears record and overflow, and the
+       next error is recorded afresh
+     - ``top/err_record_overflow_traffic``
+     - a stray R beat, a stray B beat and an unknown opcode driven in one
+       cycle on an idle slice, three rounds. Then eight rounds beside four
+       requesters: two unknown opcodes, the record and its overflow, a write
+       of 0 to ``VALID`` that changes nothing, the clear, ``ERR_STATUS``
+       cleared bit by bit and by byte lane, the interrupt against
+       ``IRQ_ENABLE``, and a third error recorded without ``OVERFLOW``
+   * - ``PSLVERR`` for every unmapped and unaligned address and every
+       register whose fields are all read-only, none for a writable one,
+       byte lanes, reserved bits, and refusal of a command while its class
+       runs
+     - ``top/apb_sweep_under_traffic``
+     - beside four requesters: every word address read, every unmapped one
+       and three unaligned offsets of every mapped one written, then every
+       read-write register unchanged. Every read-write register written four
+       times with random data under random lanes and read back. A
+       ``MAINT_CMD`` write without lane 0 starts nothing. During a
+       ``CLEAN_ALL`` every other cache code and every reserved code is
+       refused with ``MAINT_CMD`` kept, a ``PRED_FLUSH`` runs beside it, and a
+       ``SAMPLER_ROTATE`` during the flush is refused.
+   * - ``MAINT_STATUS.WB_ERROR`` is set by an error B on any write to memory,
+       traffic's included, while a clean or a way flush-and-disable runs, and
+       the command still completes. The bit clears when a cache command is
+       accepted and by writing 1
+     - ``top/err_wb_error_during_walks``
+     - beside four requesters: a ``WAY_DISABLE`` whose dirty line gets an
+       error B (record, ``WAY_STATUS``), the bit kept through a write of
+       ``CACHE_DONE`` alone and cleared when a ``CLEAN_ALL`` is accepted, then
+       that ``CLEAN_ALL`` with the way disabled and a write-through (a
+       partition with a maximum of 0) that gets an error B while it walks.
+       Last, an error B with no clean running leaves the bit clear, and
+       ``WAY_ENABLE`` gives the way back
+   * - A reset drops every command, and the maintenance registers, way state
+       and sampler key return to their reset values
+     - ``top/reset_mid_maint``
+     - every code from 0x1 to 0xD written under traffic, then a reset while
+       it runs (a walk 50 to 950 cycles in). In the first cycle after reset
+       the maintenance registers, ``WAY_STATUS``, ``SAMPLER_KEY``, the error
+       registers and an occupancy read their reset values. A command during
+       the sweep is refused. After the sweep the same command is accepted
+       and completes, a disable and enable leave every way enabled, and a
+       rotation moves the key to 1. Then, with traffic stopped and the
+       scrubber and rotation on, four second resets during the sweep or while
+       its credits are being returned: the intervals read 0, the sweep meets
+       its bound, and exactly 32 credits of each kind come back.
+   * - ``CE_TAG_COUNT`` counts every corrected way of an operation and
+       saturates. The counters clear on a write with any byte lane enabled
+     - ``top/err_ce_count_saturation``
+     - a stuck bit in every tag word of eight full sets and 6,000 hits on
+       them: the count reads 0xFFFF, ``TAG_CE`` is set and not recorded, the
+       interrupt rises only once ``TAG_CE`` is enabled, a write with no byte
+       lane leaves the count, a write of lane 3 clears it, and one read of a
+       set counts 16
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary built by ``make -f dv/top/top.mk`` (without coverage).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/err_fill_error_then_ecc``
+     - pass
+     - The stash over a fresh uncorrectable granule recorded nothing in all
+       three rounds. Both correctable tag words were corrected and counted
+       by the read after the fill. Both uncorrectable words were still in
+       place after the fill, so the line was lost with its merged write and
+       fetched again, as the specification allows for a damaged tag word.
+       About 40,000 cycles with the final clean.
+   * - ``top/err_record_overflow_traffic``
+     - pass
+     - an ``AXI_STRAY`` record with ``OVERFLOW`` in each of the three
+       rounds, then eight rounds beside about 7,700 requests
+   * - ``top/apb_sweep_under_traffic``
+     - pass
+     - 918 unmapped word addresses, 57 read-only registers, 164 lane writes
+       and 14 refused codes beside about 40,000 requests
+   * - ``top/err_wb_error_during_walks``
+     - pass
+     - the disable's error B came 108 cycles after the command write, the
+       write-through's 3,249 cycles into a ``CLEAN_ALL`` of 62,290 cycles,
+       beside about 37,000 requests
+   * - ``top/reset_mid_maint``
+     - pass
+     - the reset met codes 0x1, 0x3, 0x4, 0x6 to 0xA and 0xC running. Codes
+       0x2, 0x5, 0xB and 0xD were reset one to three cycles after their
+       write, since they can end within a few cycles and the harness cannot
+       see them busy without a read. About 99,000 requests over 285,000
+       cycles.
+   * - ``top/err_ce_count_saturation``
+     - pass
+     - 6,000 hits over 128 lines, no fetch
+
+The harness drives the three errors of ``top/err_record_overflow_traffic`` in
+one cycle at its ports, but cannot see whether they reach the error record in
+one cycle, so the case checks the rule that holds either way.
+``unit/regs/tb_sfl_regs`` still drives two sources into one cycle at the
+record itself. A write-data flit sent with no write-data credit at all still
+has no top-level case. The harness cannot use up the write-data credits on
+purpose, so only flits that spent a credit are driven.
 
 Review findings
 ---------------
@@ -566,11 +707,19 @@ planted through the backdoor for the next phase to find:
   raw valid and partition fields stay as they were. The lines are lost with
   their dirty data, and the checker takes them back to memory's value.
 - two uncorrectable data granules. Those lines are no longer compared.
+- four sampler entries, with one or two bits flipped in each
 - one predictor entry in either copy. A quiet point that finds
   ``STATUS.SRRIP_FORCE`` set flushes every group and clears it.
 
-No sampler error is planted in the soak. Sampler upsets are planted by
-``top/ecc_sampler`` and ``unit/predictor/tb_sfl_sampler``.
+During a phase the testbench also plants upsets while traffic runs, about
+once every 48 of its steps: one to three sampler entries, and in a quarter of
+those steps a predictor entry in either copy as well. The sampler rows carry
+no check, so their upsets add no error type to those a quiet point allows,
+and the quiet point's check of ``ERR_STATUS`` and ``ERR_INFO`` then finds any
+sampler upset that reached the error registers. A response or write-back
+changed by an upset fails the data checker. A predictor error under traffic
+may set ``STATUS.SRRIP_FORCE`` at any time, and the next quiet point flushes
+every group and clears it.
 
 We check, beside the data checker and the port rules of every case:
 
@@ -621,8 +770,20 @@ traffic, and 315 to 449 lines are settled after them. Run side by side on
 the same loaded machine, ``top/soak_1`` took 51.2 s of CPU time against 47.7 s
 before these changes.
 
+With sampler and predictor upsets planted under traffic, the six CI seeds
+pass again at seed 1 on the 2,048-set build, each run from the harness binary
+on its own. They run 342,399 to 431,400 cycles and fetch 1.24 to 1.41 times
+the capacity of the cache. Each plants 64 to 85 sampler upsets and 6 to 11
+predictor errors under traffic, no sampler upset reaches ``ERR_STATUS`` or
+``ERR_INFO``, and ``SAMPLER_DROPS`` reads 0 at the end of each.
+
 Extra seeds outside CI, ``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"``
 and then ``SOAK_SEEDS="105 106"``, with 24 phases each, on the same harness.
+Seeds 107 to 110 ran later on the soak that plants upsets under traffic, with
+the command the soak target runs (``SFL_SOAK_PHASES=24`` and ``--case soak_1
+--seed <seed>`` on the harness binary), two at a time, because the target
+builds the harness again first. Seed 107 planted 314 sampler upsets and 37
+predictor errors under traffic, and seed 108 planted 249 and 18.
 Turnover is the number of fetches over the capacity of the cache in lines.
 
 .. list-table::
@@ -671,6 +832,18 @@ Turnover is the number of fetches over the capacity of the cache in lines.
      - 375,318
      - 5.31
      - 228
+   * - 107
+     - pass
+     - 1,286,806
+     - 396,471
+     - 5.63
+     - 237
+   * - 108
+     - pass
+     - 1,328,948
+     - 378,650
+     - 5.31
+     - 240
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
