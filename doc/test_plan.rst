@@ -472,9 +472,10 @@ AXI memory behind every response and write-back.
        next error is recorded afresh
      - ``top/err_record_overflow_traffic``
      - a stray R beat, a stray B beat and an unknown opcode driven in one
-       cycle on an idle slice, three rounds. Then eight rounds beside four
-       requesters: two unknown opcodes, the record and its overflow, a write
-       of 0 to ``VALID`` that changes nothing, the clear, ``ERR_STATUS``
+       cycle on an idle slice, three rounds, the unknown opcode left out of
+       the second. Then eight rounds beside four requesters: two unknown
+       opcodes, the record and its overflow, a write of 0 to ``VALID`` that
+       changes nothing, the clear (address, set and ID read 0 too), ``ERR_STATUS``
        cleared bit by bit and by byte lane, the interrupt against
        ``IRQ_ENABLE``, and a third error recorded without ``OVERFLOW``
    * - ``PSLVERR`` for every unmapped and unaligned address and every
@@ -485,8 +486,9 @@ AXI memory behind every response and write-back.
      - beside four requesters: every word address read, every unmapped one
        and three unaligned offsets of every mapped one written, then every
        read-write register unchanged. Every read-write register written four
-       times with random data under random lanes and read back. A
-       ``MAINT_CMD`` write without lane 0 starts nothing. During a
+       times with random data under random lanes and read back. Two commit
+       writes back to back leave ``COMMIT_PENDING`` clear 8 cycles after the
+       second. A ``MAINT_CMD`` write without lane 0 starts nothing. During a
        ``CLEAN_ALL`` every other cache code and every reserved code is
        refused with ``MAINT_CMD`` kept, a ``PRED_FLUSH`` runs beside it, and a
        ``SAMPLER_ROTATE`` during the flush is refused.
@@ -505,8 +507,10 @@ AXI memory behind every response and write-back.
    * - A reset drops every command, and the maintenance registers, way state
        and sampler key return to their reset values
      - ``top/reset_mid_maint``
-     - every code from 0x1 to 0xD written under traffic, then a reset while
-       it runs (a walk 50 to 950 cycles in). In the first cycle after reset
+     - every code from 0x1 to 0xD written under traffic, then a reset: a
+       clean of one line aimed at a dirty line whose B is held, a walk 50 to
+       950 cycles in, a predictor flush 10 to 110 cycles in, and any other
+       command one to three cycles after its write. In the first cycle after reset
        the maintenance registers, ``WAY_STATUS``, ``SAMPLER_KEY``, the error
        registers and an occupancy read their reset values. A command during
        the sweep is refused. After the sweep the same command is accepted
