@@ -508,8 +508,8 @@ AXI memory behind every response and write-back.
        and sampler key return to their reset values
      - ``top/reset_mid_maint``
      - every code from 0x1 to 0xD written under traffic, then a reset: a
-       clean of one line aimed at a dirty line whose B is held, a walk 50 to
-       950 cycles in, a predictor flush 10 to 110 cycles in, and any other
+       clean of one line aimed at a dirty line whose B is held, a walk 20
+       cycles to a quarter of the set count in cycles in, a predictor flush 10 to 110 cycles in, and any other
        command one to three cycles after its write. In the first cycle after reset
        the maintenance registers, ``WAY_STATUS``, ``SAMPLER_KEY``, the error
        registers and an occupancy read their reset values. A command during

@@ -989,8 +989,8 @@ bool reset_mid_maint(const CaseArgs& args) {
     tb.write_reg(SFL_MAINT_STATUS_OFFSET, 0xffffffff);
     tb.write_reg(SFL_MAINT_CMD_OFFSET, code);
 
-    // A walk visits every set, so it is still running a thousand cycles in,
-    // and a held clean waits for its B. A predictor flush writes 512 entries,
+    // A walk visits every set, so it is still running a quarter of the set
+    // count of cycles in, and a held clean waits for its B. A predictor flush writes 512 entries,
     // though the specification gives it no least duration. Any other command
     // may end within a few cycles, so the reset follows its write at once.
     std::string when = "in the cycle after the write";
@@ -1000,8 +1000,8 @@ bool reset_mid_maint(const CaseArgs& args) {
       if (!flush && status != busy_bit(code)) {
         tb.fail(where + ": MAINT_STATUS " + hex64(status) + " just after the command write");
       }
-      unsigned wait = walk ? 50 + unsigned(rng.below(900)) : flush ? 10 + unsigned(rng.below(100))
-                                                                  : 100 + unsigned(rng.below(400));
+      unsigned wait = walk ? 20 + unsigned(rng.below(set_count() / 4)) : flush ? 10 + unsigned(rng.below(100))
+                                                                            : 100 + unsigned(rng.below(400));
       tb.step(wait);
       status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
       bool running = status & busy_bit(code);
