@@ -570,6 +570,13 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
      - pass
      - 6,000 hits over 128 lines, no fetch
 
+The six cases and ``top/ecc_predictor`` also pass on a 256-set build
+(``TOP_DEFINES=+define+SFL_SET_BITS=8``, seed 1), where ``MAINT_ARG.SET`` is
+8 bits wide and ``PARAMS`` reads 0x06401008. The first run there showed that
+``top/reset_mid_maint`` assumed a way disable of 2,048 sets, which ended
+before its reset at 256 sets, so the reset point of a walk now scales with
+the set count.
+
 The harness drives the three errors of ``top/err_record_overflow_traffic`` in
 one cycle at its ports, but cannot see whether they reach the error record in
 one cycle, so the case checks the rule that holds either way.
@@ -787,7 +794,8 @@ Seeds 107 to 110 ran later on the soak that plants upsets under traffic, with
 the command the soak target runs (``SFL_SOAK_PHASES=24`` and ``--case soak_1
 --seed <seed>`` on the harness binary), two at a time, because the target
 builds the harness again first. Seed 107 planted 314 sampler upsets and 37
-predictor errors under traffic, and seed 108 planted 249 and 18.
+predictor errors under traffic, seed 108 planted 249 and 18, and seed 109
+planted 250 and 15.
 Turnover is the number of fetches over the capacity of the cache in lines.
 
 .. list-table::
@@ -848,6 +856,12 @@ Turnover is the number of fetches over the capacity of the cache in lines.
      - 378,650
      - 5.31
      - 240
+   * - 109
+     - pass
+     - 1,178,669
+     - 376,251
+     - 5.32
+     - 216
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
