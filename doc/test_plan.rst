@@ -518,7 +518,9 @@ AXI memory behind every response and write-back.
        rotation moves the key to 1. Then, with traffic stopped and the
        scrubber and rotation on, four second resets during the sweep or while
        its credits are being returned: the intervals read 0, the sweep meets
-       its bound, and exactly 32 credits of each kind come back.
+       its bound, and exactly 32 credits of each kind come back. A commit
+       written during the sweep clears ``COMMIT_PENDING`` within 8 cycles and
+       takes effect (a partition given a maximum of 0 writes through).
    * - ``CE_TAG_COUNT`` counts every corrected way of an operation and
        saturates. The counters clear on a write with any byte lane enabled
      - ``top/err_ce_count_saturation``
@@ -564,7 +566,7 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
      - the reset met codes 0x1, 0x3, 0x4, 0x6 to 0xA and 0xC running. Codes
        0x2, 0x5, 0xB and 0xD were reset one to three cycles after their
        write, since they can end within a few cycles and the harness cannot
-       see them busy without a read. About 99,000 requests over 285,000
+       see them busy without a read. About 100,000 requests over 286,000
        cycles.
    * - ``top/err_ce_count_saturation``
      - pass

@@ -1077,7 +1077,7 @@ bool reset_mid_maint(const CaseArgs& args) {
   // A second reset during the initialization sweep, or while the credits of
   // its end are being returned, with the scrubber and sampler rotation on.
   // The sweep starts again, meets its bound, and exactly 32 credits of each
-  // kind come back.
+  // kind come back. A commit written during the sweep takes effect.
   for (unsigned round = 0; round < 4 && tb.ok(); ++round) {
     std::string where = "reset round " + std::to_string(round);
     tb.write_reg(SFL_SCRUB_INTERVAL_OFFSET, 1);
@@ -1095,7 +1095,26 @@ bool reset_mid_maint(const CaseArgs& args) {
     check_reg(tb, where + ": STATUS after the second reset", SFL_STATUS_OFFSET, 0);
     check_reg(tb, where + ": SCRUB_INTERVAL after the second reset", SFL_SCRUB_INTERVAL_OFFSET, 0);
     check_reg(tb, where + ": SAMPLER_INTERVAL after the second reset", SFL_SAMPLER_INTERVAL_OFFSET, 0);
+
+    // A commit during the sweep is carried out normally: partition 9 may then
+    // hold no line, so its write after the sweep is written through
+    const uint8_t through = 9;
+    if (!during_credits) {
+      tb.write_reg(SFL_QUOTA_OFFSET(through), 0);
+      tb.write_reg(SFL_COMMIT_OFFSET, SFL_COMMIT_GO);
+      tb.step(7);
+      check_reg(tb, where + ": STATUS after a commit during the sweep", SFL_STATUS_OFFSET, 0);
+    }
     if (!tb.wait_init()) break;
+    if (!during_credits) {
+      uint64_t writes = tb.aw_count();
+      tb.send(mesh_request(rng, kOpWriteFull, fresh_line(rng, used), through));
+      tb.wait_idle();
+      check_reg(tb, where + ": OCCUPANCY[9] after its write", SFL_OCCUPANCY_OFFSET(through), 0);
+      if (tb.aw_count() != writes + 1) tb.fail(where + ": the write of partition 9 was not written through");
+      tb.write_reg(SFL_QUOTA_OFFSET(through), SFL_QUOTA_RESET);
+      tb.write_reg(SFL_COMMIT_OFFSET, SFL_COMMIT_GO);
+    }
     tb.step(200);
     if (tb.req_credits() != kRequestCredits || tb.wdata_credits() != kWriteDataCredits) {
       tb.fail(where + ": " + std::to_string(tb.req_credits()) + " request and " +
