@@ -796,8 +796,8 @@ Seeds 107 to 110 ran later on the soak that plants upsets under traffic, with
 the command the soak target runs (``SFL_SOAK_PHASES=24`` and ``--case soak_1
 --seed <seed>`` on the harness binary), two at a time, because the target
 builds the harness again first. Seed 107 planted 314 sampler upsets and 37
-predictor errors under traffic, seed 108 planted 249 and 18, and seed 109
-planted 250 and 15.
+predictor errors under traffic, seed 108 planted 249 and 18, seed 109 planted
+250 and 15, and seed 110 planted 279 and 21.
 Turnover is the number of fetches over the capacity of the cache in lines.
 
 .. list-table::
@@ -864,6 +864,12 @@ Turnover is the number of fetches over the capacity of the cache in lines.
      - 376,251
      - 5.32
      - 216
+   * - 110
+     - pass
+     - 1,185,442
+     - 374,520
+     - 5.14
+     - 249
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
