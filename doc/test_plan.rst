@@ -792,12 +792,13 @@ predictor errors under traffic, no sampler upset reaches ``ERR_STATUS`` or
 
 Extra seeds outside CI, ``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"``
 and then ``SOAK_SEEDS="105 106"``, with 24 phases each, on the same harness.
-Seeds 107 to 110 ran later on the soak that plants upsets under traffic, with
+Seeds 107 to 112 ran later on the soak that plants upsets under traffic, with
 the command the soak target runs (``SFL_SOAK_PHASES=24`` and ``--case soak_1
 --seed <seed>`` on the harness binary), two at a time, because the target
 builds the harness again first. Seed 107 planted 314 sampler upsets and 37
 predictor errors under traffic, seed 108 planted 249 and 18, seed 109 planted
-250 and 15, and seed 110 planted 279 and 21.
+250 and 15, seed 110 planted 279 and 21, seed 111 planted 283 and 23, and seed
+112 planted 301 and 28.
 Turnover is the number of fetches over the capacity of the cache in lines.
 
 .. list-table::
@@ -870,6 +871,18 @@ Turnover is the number of fetches over the capacity of the cache in lines.
      - 374,520
      - 5.14
      - 249
+   * - 111
+     - pass
+     - 1,169,912
+     - 365,265
+     - 5.09
+     - 235
+   * - 112
+     - pass
+     - 1,242,621
+     - 382,152
+     - 5.33
+     - 236
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
