@@ -9,6 +9,7 @@ module sfl_mshr_table_chk
     input logic                     rst_n,
     input mshr_check_t              pipe_mshr_check_p3,
     input logic                     mshr_pipe_join_ok_p3,
+    input mshr_cmd_t                pipe_mshr_cmd_p3,
     input mshr_index_t              mshr_pipe_free_index,
     input logic        [MshrBits:0] mshr_pipe_free_count,
     input logic                     mshr_any_free,
@@ -22,12 +23,14 @@ module sfl_mshr_table_chk
     mshr_index_t index;
   } release_t;
 
-  release_t                 release_q;
-  logic        [ Mshrs-1:0] live;
-  logic                     lines_exclusive;
-  logic                     targets_ok;
-  logic        [MshrBits:0] idle_count;
-  mshr_entry_t              check_entry;
+  typedef logic [MshrBits:0] count_t;
+
+  release_t                release_q;
+  logic        [Mshrs-1:0] live;
+  logic                    lines_exclusive;
+  logic                    targets_ok;
+  count_t                  idle_count;
+  mshr_entry_t             check_entry;
 
   for (genvar i = 0; i < Mshrs; i++) begin : g_live
     assign live[i] = table_fill_entries[i].state != MSHR_IDLE;
@@ -48,9 +51,7 @@ module sfl_mshr_table_chk
   // TARGET COUNTS AND FREE LIST
   always_comb begin
     targets_ok = 1'b1;
-    idle_count = '0;
     for (int i = 0; i < Mshrs; i++) begin
-      if (!live[i]) idle_count += 1'b1;
       if (32'(table_fill_entries[i].targets) > MshrTargets) targets_ok = 1'b0;
       if (table_fill_entries[i].reads > table_fill_entries[i].targets) targets_ok = 1'b0;
       if (live[i] && table_fill_entries[i].targets == '0) targets_ok = 1'b0;
@@ -63,6 +64,35 @@ module sfl_mshr_table_chk
     if (!rst_n) release_q <= '0;
     else if (fill_table_release_f5.valid || release_q.valid) release_q <= fill_table_release_f5;
   end
+
+  // IDLE COUNT TREE
+  // The shadow counters move with allocations and releases, so induction on the free count needs
+  // no population count over the whole table.
+  logic   [Mshrs-1:0] alloc_onehot;
+  logic   [Mshrs-1:0] release_onehot;
+  count_t             tree_count;
+  logic               tree_ok;
+
+  always_comb begin
+    alloc_onehot = '0;
+    release_onehot = '0;
+    alloc_onehot[pipe_mshr_cmd_p3.index] = pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate;
+    release_onehot[fill_table_release_f5.index] = fill_table_release_f5.valid;
+  end
+
+  sfl_count_tree #(
+      .N        (Mshrs),
+      .RESET_SET(1'b1)
+  ) u_idle_tree (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .leaves  (~live),
+      .rise    (release_onehot),
+      .fall    (alloc_onehot),
+      .count   (tree_count),
+      .sum     (idle_count),
+      .nodes_ok(tree_ok)
+  );
 
 `ifdef SFL_FORMAL
   // One pair of entries, fixed at the start and otherwise free, stands for every pair. The pair
@@ -93,6 +123,8 @@ module sfl_mshr_table_chk
       (!live[pick_a_q] || entry_a.targets != '0));
   // The count compare runs as its own task, with lines left free.
 `ifdef SFL_FORMAL_COUNT
+  always_comb if (rst_n) assert (tree_ok);
+  always_comb if (rst_n) assert (mshr_pipe_free_count == tree_count);
   always_comb if (rst_n) assert (mshr_pipe_free_count == idle_count);
 `endif
   always_comb if (rst_n) assert (mshr_any_free == (live != '1));
@@ -114,6 +146,10 @@ module sfl_mshr_table_chk
 
   assert property (@(posedge clk) disable iff (!rst_n) mshr_pipe_free_count == idle_count)
   else $error("sfl_mshr_table: free count differs from the idle entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tree_ok && mshr_pipe_free_count == tree_count)
+  else $error("sfl_mshr_table: idle count tree differs from the entries");
 
   assert property (@(posedge clk) disable iff (!rst_n) mshr_any_free == (live != '1))
   else $error("sfl_mshr_table: any-free level differs from the idle entries");
@@ -140,6 +176,7 @@ bind sfl_mshr_table sfl_mshr_table_chk u_sfl_mshr_table_chk (
     .rst_n                (rst_n),
     .pipe_mshr_check_p3   (pipe_mshr_check_p3),
     .mshr_pipe_join_ok_p3 (mshr_pipe_join_ok_p3),
+    .pipe_mshr_cmd_p3     (pipe_mshr_cmd_p3),
     .mshr_pipe_free_index (mshr_pipe_free_index),
     .mshr_pipe_free_count (mshr_pipe_free_count),
     .mshr_any_free        (mshr_any_free),

@@ -64,7 +64,7 @@ module sfl_mshr_table_fv
 
   // TAG PIPELINE AT P3
   // An allocation takes the offered entry for a line no MSHR holds. The pipe gates it with the free
-  // count, which the bounded task proves equal to the idle entries, so the any-free level stands in
+  // count, which the count task proves equal to the idle entries, so the any-free level stands in
   // for it here. A join follows the recheck of the same entry and line in the same cycle.
   always_comb begin
     cmd_line_live = 1'b0;
