@@ -115,6 +115,25 @@ assignment. With the net left undriven, for Yosys to fill with a free value,
 the proof failed on states that no RAM word can produce (a way that matched
 without being valid), and it passed once the word came from a harness input.
 
+Count trees
+-----------
+
+A free count that a unit keeps by increments equals the number of its idle
+entries, but a k-induction step does not see this in practice. It would have
+to show that a population count of 64 bits falls by one when the bit at a free
+index is cleared, and neither bitwuzla nor abc pdr decided that fact alone
+in 5 minutes.
+The bound checker therefore keeps a heap of shadow counters over the entry
+bits (``dv/formal/sfl_count_tree.sv``). Node n sits over nodes 2n and 2n+1,
+each leaf is one entry bit, and every counter moves by one when a bit under it
+is set or cleared. The checker asserts that each counter equals the sum of its
+two children and never exceeds its number of leaves, and that the unit's count
+equals both the root counter and the sum of the bits added up in the same tree
+shape. Each of these rules follows from the same rules one cycle earlier, one
+node at a time, so 1-induction closes. The tree counts only allocations and
+releases, so the other assertions of the task must show that an allocation
+takes an idle entry and a release a live one.
+
 Properties
 ----------
 
@@ -167,10 +186,12 @@ every task are under Running.
      - proved
      - 111 s
    * - ``sfl_mshr_table``, 64 entries
-     - The free count equals the number of idle entries, for any lines.
-     - smtbmc bitwuzla
-     - BMC, 12 steps
-     - 64 s
+     - The free count equals the number of idle entries, for any lines. A
+       shadow count tree over the idle bits (see Count trees) holds at every
+       node.
+     - smtbmc bitwuzla, 1-induction
+     - proved
+     - 212 s (30 s of CPU)
    * - ``sfl_wbb``, 32 write-back and 64 tracker entries
      - The offered write-back and tracker entries are never live when
        allocated. The free counts equal the idle entries. The live and freed
@@ -354,7 +375,7 @@ The assumptions are the unit contract and nothing more, except where noted.
   draining entry, the walk ends only on a draining entry and the release only
   on a writing one. For the induction the allocation is gated by the
   any-free level in place of the free count. The count task proves the two
-  equal within its depth, with the line rule dropped.
+  equal for every depth, with the line rule dropped.
 * ``sfl_wbb``: allocations take the offered indices while both free counts
   are non-zero, P5 data comes once for each reserved entry, and a B comes
   once for each write request that completed. AXI ready is free.
@@ -401,6 +422,13 @@ in BMC mode unless stated:
   2,048 cycles.
 * ``sfl_fill_engine`` popping only when the free credits exceed the head's
   read count: the wait bound fails at step 17.
+
+The induction of the MSHR free count was run the same way:
+
+* ``sfl_mshr_table`` adding one to the free count on a release that meets an
+  allocation in the same cycle: the count task is not proved (induction
+  fails, result UNKNOWN), and the same task as a 12-step BMC fails at step 5
+  on the free count against both the root counter and the idle entries.
 
 The slice-level checker was run against the tracker-hit fault above at the
 top level, as mutant M31 (Mutation testing, Rows added by hand).
@@ -463,16 +491,23 @@ the proof.
 Not proved
 ----------
 
-* Unbounded results for ingress and the write-back buffer, and the MSHR free
-  count beyond twelve steps. We tried both again: k-induction of the free
-  count with the lines left free (yices) did not finish in 15 minutes, and
-  abc pdr reached frame 21 in 15 minutes without a result. The step needs
-  the solver to see that a population count falls by one when one idle bit is
-  cleared. That fact alone, as a combinational 64-bit lemma, was not decided
-  in 5 minutes by bitwuzla, nor by abc pdr, so the free counts of the MSHR
-  table and the write-back buffer stay bounded. The ingress and write-back
-  runs were not deepened, because each 10- or 12-step BMC already takes
-  minutes of CPU.
+* An unbounded result for the write-back buffer. We wrote a 1-induction on
+  ``sfl_wbb`` with count trees for the free write-back and tracker entries
+  and for the filled entries, and with helper invariants: the offered entries
+  are idle while a count is non-zero, a busy entry owns a live and unsent
+  tracker entry that names it back, the send queue holds each filled entry
+  once (its slot is recorded when its data arrives, and the tail is the head
+  plus the count) with its tracker entry, and the send slot holds a filled
+  entry that is not also queued. The base case passed, and an earlier draft
+  gave an induction counterexample that led to the rule on the tail. The
+  final set was still undecided when we stopped it, after about 230 s of
+  solver CPU with bitwuzla and 280 s with yices, so it would not fit the
+  budget of 300 s for a task. It is not committed, and ``wbb`` stays a BMC.
+* An unbounded or deeper result for ingress. Its 10-step BMC already takes
+  about 360 s of CPU with bitwuzla. For abc bmc3 the AIGER conversion of the
+  harness grew past 4 GB in Yosys before the solver started, and we stopped
+  it. The earlier induction attempts are described under the set interlock
+  below.
 * The issue bound for more than four filled entries. The proof holds for
   every depth, with four of the 32 request-table entries in use.
 * The set interlock as an unbounded property, which the ownership proof

@@ -177,9 +177,10 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   before the timing changes to the error record, sampler, tag pipeline, response unit and data array
   (`doc/physical.rst`), which have not been synthesized and simulated again since.
 - Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
-  entries in use. The ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count
-  (12 steps) are still bounded, because the induction step of a free count needs a population-count fact the
-  solvers did not decide, and a 1-induction of the set interlock with helper invariants was not decided either.
+  entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree. The
+  ingress ordering rules (10 steps) and the write-back buffer (12 steps) are still bounded. A 1-induction of the
+  write-back buffer with count trees and helper invariants was not decided within the CPU budget of a task, and
+  a 1-induction of the set interlock with helper invariants was not decided either.
   The ownership proof on the tag pipeline cut therefore still assumes a set interlock proved only to 10 steps,
   and cannot exclude two tracker entries for one line, which only the slice checker covers in simulation. That
   a retried entry is issued again is not proved. Its sleep and readiness rule is checked in simulation only
