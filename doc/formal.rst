@@ -38,61 +38,59 @@ within 35 s except these: ``mshr_table__count`` 70 s, ``ingress_issue__bmc``
 79 s, ``wbb__bmc`` 161 s, ``tag_pipe__prove`` 205 s, ``mshr_table__prove``
 258 s and ``ingress__bmc`` 315 s.
 
-The host was later loaded to an average of 25 to 30 on 8 cores, where a
-solver under ``nice`` gets about a seventh of a core. In a run of ``make
-formal`` with ``FORMAL_JOBS=2`` at the default ``FORMAL_TIMEOUT`` of 900 s,
-the MSHR table induction, ``wbb``, ingress and the tag pipeline cut timed out.
-With the time-out raised, the run passed in 1 hour 40 minutes, so we timed the
-proofs by CPU instead. The
-table gives the CPU time SymbiYosys reports for each task (solver included),
-from runs with the time-out raised, before and after the issue bound became
-an induction.
+The host is often loaded to an average of 25 to 30 on 8 cores, where a
+solver under ``nice`` gets an eighth to a fifth of a core, and there several
+proofs exceed the default ``FORMAL_TIMEOUT`` of 900 s. We therefore time the
+proofs by CPU. The table gives the CPU time SymbiYosys reports for each task
+(solver included) in a run of ``make formal`` with ``FORMAL_JOBS=2`` and
+``FORMAL_TIMEOUT=5000`` on the branch with the count induction, at a load of
+about 25, where every proof passed.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - CPU before
-     - CPU after
+     - CPU
+     - Wall clock
    * - ``fifo`` (three depths), ``credits4``, ``age_matrix__n4``
-     - 6 s
-     - 4 s
+     - 5 s
+     - 36 s
    * - ``credits32``
-     - 38 s
-     - 73 s
+     - 74 s
+     - 448 s
    * - ``age_matrix__n5``
-     - 26 s
-     - 27 s
-   * - ``mshr_table__count``
-     - 55 s
-     - 52 s
-   * - ``mshr_table__prove``
-     - 264 s
-     - not finished
-   * - ``wbb__bmc``
-     - 175 s
-     - not finished
-   * - ``ingress__bmc``
-     - 362 s
-     - not finished
-   * - ``tag_pipe__prove``
+     - 30 s
      - 203 s
-     - not finished
-   * - ``ingress_issue__bmc``, then ``ingress_issue__prove``
-     - 66 s
+   * - ``mshr_table__count`` (induction)
      - 23 s
-   * - ``fill_engine__prove``, ``maint__prove``
+     - 212 s
+   * - ``mshr_table__prove``
+     - 199 s
+     - 1,333 s
+   * - ``wbb__bmc``
+     - 131 s
+     - 793 s
+   * - ``ingress__bmc``
+     - 371 s
+     - 2,133 s
+   * - ``tag_pipe__prove``
+     - 210 s
+     - 1,405 s
+   * - ``ingress_issue__prove``
      - 24 s
-     - not finished
+     - 135 s
+   * - ``fill_engine__prove``, ``maint__prove``
+     - 23 s
+     - 88 s
 
-Before, all 15 proofs passed in 1 hour 40 minutes and 1,238 s of CPU (the
-tasks 1,219 s, the rest Yosys and make). The after column is from a run of the
-merged branch that was stopped before it finished, except the issue induction,
-which is from a run of that task alone. Its finished tasks took 0.7 to 1.9
-times their earlier CPU. Only the issue task and the tag pipeline RTL differ
-between the two runs, so we expect about 1,180 s of CPU after (43 s less),
-give or take the change in the tag pipeline cut. No proof takes more than
-362 s of CPU, and only the ingress BMC takes more than 300 s.
+All 15 proofs passed in 57 minutes and 1,106 s of CPU (the tasks 1,090 s,
+the rest Yosys and make). Only the count task differs from the branch before
+this change. Its 12-step BMC took 53 s of CPU in a run of the same host an
+hour earlier, which was stopped after its first tasks, so we put the whole
+run before this change at about 1,136 s of CPU, against 1,106 s after. The sum of the
+tasks moves by about a fifth between runs of the same code (``wbb__bmc`` took
+160 s in that earlier run and 131 s here). Only the ingress BMC takes more
+than 300 s of CPU.
 
 Sizes
 -----
@@ -191,7 +189,7 @@ every task are under Running.
        node.
      - smtbmc bitwuzla, 1-induction
      - proved
-     - 212 s (30 s of CPU)
+     - 212 s (23 s of CPU)
    * - ``sfl_wbb``, 32 write-back and 64 tracker entries
      - The offered write-back and tracker entries are never live when
        allocated. The free counts equal the idle entries. The live and freed
@@ -504,7 +502,7 @@ Not proved
   solver CPU with bitwuzla and 280 s with yices, so it would not fit the
   budget of 300 s for a task. It is not committed, and ``wbb`` stays a BMC.
 * An unbounded or deeper result for ingress. Its 10-step BMC already takes
-  about 360 s of CPU with bitwuzla. For abc bmc3 the AIGER conversion of the
+  about 370 s of CPU with bitwuzla. For abc bmc3 the AIGER conversion of the
   harness grew past 4 GB in Yosys before the solver started, and we stopped
   it. The earlier induction attempts are described under the set interlock
   below.
