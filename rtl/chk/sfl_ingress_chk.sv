@@ -26,6 +26,7 @@ module sfl_ingress_chk
     input logic                          pipe_stall,
     input logic                          pipe_ingress_hold,
     input pipe_op_t                      ingress_pipe_op_p0,
+    // only the valid bit and entry of the outcome are checked here
     // verilator lint_off UNUSEDSIGNAL
     input req_outcome_t                  pipe_ingress_outcome_p3,
     // verilator lint_on UNUSEDSIGNAL
@@ -36,6 +37,7 @@ module sfl_ingress_chk
     input logic                          ingress_mshr_wdb_grant,
     input logic                          ingress_pipe_stall_req,
     input logic         [WdbEntries-1:0] wdb_busy,
+    // only the valid bit and kind of the error event are checked here
     // verilator lint_off UNUSEDSIGNAL
     input err_event_t                    ingress_err_event
     // verilator lint_on UNUSEDSIGNAL

@@ -4,34 +4,33 @@ module sfl_tag_pipe_chk
 (
     // checked fields only, the rest of each bundle is left unread
     // verilator lint_off UNUSEDSIGNAL
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     pipe_stall,
-    input logic                                     pipe_ingress_hold,
-    input logic                                     pipe_regs_commit_ack,
-    input logic                                     regs_pipe_commit_req,
-    input logic                                     pipe_busy_p1_p3,
-    input pipe_op_t                                 ingress_pipe_op_p0,
-    input logic                                     rsp_pipe_slot_available,
-    input logic                                     pipe_rsp_slot_reserve_p0,
-    input logic                                     pipe_rsp_slot_release_p3,
-    input logic                                     commit_fire_p3,
-    input logic                                     mesh_p3,
-    input way_mask_t                                match_p3,
-    input way_mask_t                                excluded_p3,
-    input req_outcome_t                             pipe_ingress_outcome_p3,
-    input maint_outcome_t                           pipe_maint_outcome_p3,
-    input mshr_cmd_t                                pipe_mshr_cmd_p3,
-    input logic              [          MshrBits:0] mshr_pipe_free_count,
-    input wb_alloc_t                                pipe_wbb_alloc_p3,
-    input wbb_free_t                                wbb_pipe_free,
-    input data_cmd_t                                pipe_data_cmd_p3,
-    input occupancy_update_t                        pipe_part_update_p3,
-    input sampler_access_t                          pipe_sampler_access_p3,
-    input err_event_t                               pipe_err_event,
-    input logic                                     tag_ram_wr_en_p3,
-    input logic              [Ways*TagCodeBits-1:0] tag_ram_wr_mask_p3,
-    input logic                                     repl_ram_wr_en_p3
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           pipe_stall,
+    input logic                           pipe_ingress_hold,
+    input logic                           pipe_regs_commit_ack,
+    input logic                           regs_pipe_commit_req,
+    input logic                           pipe_busy_p1_p3,
+    input pipe_op_t                       ingress_pipe_op_p0,
+    input logic                           rsp_pipe_slot_available,
+    input logic                           pipe_rsp_slot_reserve_p0,
+    input logic                           pipe_rsp_slot_release_p3,
+    input logic                           commit_fire_p3,
+    input logic                           mesh_p3,
+    input way_mask_t                      match_p3,
+    input way_mask_t                      excluded_p3,
+    input req_outcome_t                   pipe_ingress_outcome_p3,
+    input maint_outcome_t                 pipe_maint_outcome_p3,
+    input mshr_cmd_t                      pipe_mshr_cmd_p3,
+    input logic              [MshrBits:0] mshr_pipe_free_count,
+    input wb_alloc_t                      pipe_wbb_alloc_p3,
+    input wbb_free_t                      wbb_pipe_free,
+    input data_cmd_t                      pipe_data_cmd_p3,
+    input occupancy_update_t              pipe_part_update_p3,
+    input sampler_access_t                pipe_sampler_access_p3,
+    input err_event_t                     pipe_err_event,
+    input logic                           tag_ram_wr_en_p3,
+    input logic                           repl_ram_wr_en_p3
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -50,8 +49,8 @@ module sfl_tag_pipe_chk
   else $error("sfl_tag_pipe: counter update while stalled");
 
   // TAG RAM WRITE
-  assert property (@(posedge clk) disable iff (!rst_n) tag_ram_wr_en_p3 |-> tag_ram_wr_mask_p3 != '0)
-  else $error("sfl_tag_pipe: tag RAM enabled with an empty write mask");
+  assert property (@(posedge clk) disable iff (!rst_n) tag_ram_wr_en_p3 |-> commit_fire_p3)
+  else $error("sfl_tag_pipe: tag RAM written without a firing P3 commit");
 
   // OUTCOMES
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,6 +149,5 @@ bind sfl_tag_pipe sfl_tag_pipe_chk u_sfl_tag_pipe_chk (
     .pipe_sampler_access_p3  (pipe_sampler_access_p3),
     .pipe_err_event          (pipe_err_event),
     .tag_ram_wr_en_p3        (tag_ram_wr_en_p3),
-    .tag_ram_wr_mask_p3      (tag_ram_wr_mask_p3),
     .repl_ram_wr_en_p3       (repl_ram_wr_en_p3)
 );

@@ -38,6 +38,7 @@ module sfl_tag_commit
     output logic commit_init_p3  // whole set written invalid
 );
 
+  // the P2 record is taken whole and only some fields are read
   // verilator lint_off UNUSEDSIGNAL
   stage_p2_t s2;
   // verilator lint_on UNUSEDSIGNAL
@@ -96,6 +97,7 @@ module sfl_tag_commit
 
   // MAINTENANCE TARGET
   way_t      maint_way;
+  // only the tag, dirty bit and partition of the word are read
   // verilator lint_off UNUSEDSIGNAL
   tag_word_t maint_word;
   // verilator lint_on UNUSEDSIGNAL
@@ -361,6 +363,7 @@ module sfl_tag_commit
 
   // ECC REPAIR AND ERROR EVENT
   tag_err_prep_t err;
+  // only the tag, valid and dirty bits and partition of the word are read
   // verilator lint_off UNUSEDSIGNAL
   tag_word_t     ue_word;
   // verilator lint_on UNUSEDSIGNAL

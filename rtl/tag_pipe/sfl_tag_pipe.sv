@@ -154,6 +154,7 @@ module sfl_tag_pipe
   );
 
   // P1 TAG CHECK
+  // the op is taken whole and only some fields are read
   // verilator lint_off UNUSEDSIGNAL
   pipe_op_t   op_p1;
   // verilator lint_on UNUSEDSIGNAL

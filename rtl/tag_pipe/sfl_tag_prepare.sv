@@ -10,6 +10,7 @@ module sfl_tag_prepare
     output commit_prep_t prepare_commit_p2
 );
 
+  // the stage records are taken whole and only some fields are read
   // verilator lint_off UNUSEDSIGNAL
   stage_p1_t s1;
   pipe_op_t  op;

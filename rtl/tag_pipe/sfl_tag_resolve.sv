@@ -18,6 +18,7 @@ module sfl_tag_resolve
     output victim_req_t                       pipe_victim_req_p2
 );
 
+  // the P1 record is taken whole and only some fields are read
   // verilator lint_off UNUSEDSIGNAL
   stage_p1_t base;
   // verilator lint_on UNUSEDSIGNAL
