@@ -58,7 +58,8 @@ the package and the common library.
    * - Partition controller
      - ``partition``
      - ``sfl_partition_ctrl``
-     - occupancy, miss and dueling counters, quota flags forwarded to P2
+     - occupancy, miss and dueling counters, registered quota compares for
+       every step of the next update
    * - Data array
      - ``data``
      - ``sfl_data_array``, ``sfl_data_line_enc``, ``sfl_data_line_dec``
@@ -209,14 +210,17 @@ The pipeline has exactly these.
   shadow into active configuration in one cycle, for at most 4 bubbles.
 - Occupancy forwarding. The quota flags that P2 uses already include the
   change the P3 operation commits in the same cycle, so two back-to-back
-  misses in different sets cannot both take the last line above a minimum.
-  The partition controller precomputes the quota compares for every count
-  the next update can produce, so the P3 update only selects among registered
-  results. The dueling selectors are not forwarded. A P2 policy choice sees
-  them as they were before the P3 operation of the same cycle, which can only
-  matter with more than one request in flight, where the specification does
-  not fix the victim. This keeps the P3 miss decision off the path into the P2
-  rank keys.
+  misses in different sets cannot both take the last line above a minimum. The
+  partition controller registers the quota compares of every partition for
+  each step the next update can make (-2 to +1 lines), and sends them from
+  registers. The victim selector decodes from the P3 update the step of the
+  requester and of each way's owner, and selects their compares. The path from
+  the P3 decision thus ends at the victim selector's P2 register and no longer
+  runs through the partition controller. The dueling selectors are not
+  forwarded. A P2 policy choice sees them as they were before the P3 operation
+  of the same cycle, which can only matter with more than one request in
+  flight, where the specification does not fix the victim. This keeps the P3
+  miss decision off the path into the P2 rank keys.
 
 Ordering and retry
 ------------------
@@ -484,7 +488,8 @@ The partition controller holds the occupancy, miss and dueling counters and
 reads the masks and quotas from the active configuration. Occupancy changes
 only in P3, where one operation moves at most one line from the victim's owner
 to the new owner, or removes one. The P2 eligibility logic takes the quota
-flags with that change forwarded.
+flags with that change forwarded, selecting the registered compare of each
+partition by the step the update gives it.
 
 Eligibility follows the interface rules exactly. The two that need care are
 that minimum-quota protection holds only inside the owner's current mask, and

@@ -366,12 +366,30 @@ package sfl_pkg;
     logic [Partitions-1:0] leader_srrip;
   } occupancy_update_t;
 
+  // net occupancy step of one update, one-hot from -2 (index 0) to +1
+  localparam int unsigned QuotaSteps = 4;
+  localparam int unsigned QuotaStepZero = 2;
+
+  typedef logic [QuotaSteps-1:0] quota_step_t;
+
+  // Quota compares of the registered counts moved by each step, so a reader applies the update
+  // of the same cycle by selecting one.
   typedef struct packed {
-    logic [Partitions-1:0] over_max;         // occupancy > maximum
-    logic [Partitions-1:0] at_or_over_max;   // occupancy >= maximum
-    logic [Partitions-1:0] at_or_under_min;  // occupancy <= minimum
-    logic [Partitions-1:0] learned;          // dueling selector below its midpoint
+    quota_step_t [Partitions-1:0] over_max;         // occupancy > maximum
+    quota_step_t [Partitions-1:0] at_or_over_max;   // occupancy >= maximum
+    quota_step_t [Partitions-1:0] at_or_under_min;  // occupancy <= minimum
+    logic [Partitions-1:0]        learned;          // dueling selector below its midpoint
   } partition_flags_t;
+
+  // Step of one partition's count from the update's increment and two decrements
+  function automatic quota_step_t quota_step(logic inc, logic dec, logic dec2);
+    quota_step_t step;
+    step[0] = !inc && dec && dec2;
+    step[1] = inc ? (dec && dec2) : (dec ^ dec2);
+    step[2] = inc ? (dec ^ dec2) : (!dec && !dec2);
+    step[3] = inc && !dec && !dec2;
+    return step;
+  endfunction
 
   // VICTIM SELECTION
   typedef struct packed {

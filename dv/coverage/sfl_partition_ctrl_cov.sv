@@ -12,25 +12,21 @@ module sfl_partition_ctrl_cov
     // verilator lint_on UNUSEDSIGNAL
 );
 
-  typedef struct packed {
-    logic [Partitions-1:0] at_or_under_min;
-    logic [Partitions-1:0] at_or_over_max;
-  } flags_t;
+  quota_step_t [Partitions-1:0] step;
+  logic        [Partitions-1:0] min_forwarded;
+  logic        [Partitions-1:0] max_forwarded;
+  logic                         selector_floor;
+  logic                         selector_ceiling;
 
-  flags_t flags_q;
-  logic   flags_en;
-  logic   selector_floor;
-  logic   selector_ceiling;
-
-  // FLAGS OF THE PREVIOUS CYCLE
-  assign flags_en = 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flags_q <= '0;
-    end else if (flags_en) begin
-      flags_q.at_or_under_min <= part_flags.at_or_under_min;
-      flags_q.at_or_over_max  <= part_flags.at_or_over_max;
+  // FLAGS WITH AND WITHOUT THE UPDATE
+  always_comb begin
+    for (int unsigned p = 0; p < Partitions; p++) begin
+      step[p] = quota_step(pipe_part_update_p3.inc_valid && pipe_part_update_p3.inc_part == part_t'(p),
+                           pipe_part_update_p3.dec_valid && pipe_part_update_p3.dec_part == part_t'(p),
+                           pipe_part_update_p3.dec2_valid
+                           && pipe_part_update_p3.dec2_part == part_t'(p));
+      min_forwarded[p] = |(step[p] & part_flags.at_or_under_min[p]);
+      max_forwarded[p] = |(step[p] & part_flags.at_or_over_max[p]);
     end
   end
 
@@ -47,14 +43,14 @@ module sfl_partition_ctrl_cov
   cov_part_min_by_forward :
   cover property (@(posedge clk) disable iff (!rst_n)
                   pipe_part_update_p3.dec_valid
-                  && part_flags.at_or_under_min[pipe_part_update_p3.dec_part]
-                  && !flags_q.at_or_under_min[pipe_part_update_p3.dec_part]);
+                  && min_forwarded[pipe_part_update_p3.dec_part]
+                  && !part_flags.at_or_under_min[pipe_part_update_p3.dec_part][QuotaStepZero]);
 
   cov_part_max_by_forward :
   cover property (@(posedge clk) disable iff (!rst_n)
                   pipe_part_update_p3.inc_valid
-                  && part_flags.at_or_over_max[pipe_part_update_p3.inc_part]
-                  && !flags_q.at_or_over_max[pipe_part_update_p3.inc_part]);
+                  && max_forwarded[pipe_part_update_p3.inc_part]
+                  && !part_flags.at_or_over_max[pipe_part_update_p3.inc_part][QuotaStepZero]);
 
   cov_part_dec_dec2_same :
   cover property (@(posedge clk) disable iff (!rst_n)

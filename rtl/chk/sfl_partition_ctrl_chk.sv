@@ -1,4 +1,4 @@
-// Counter range and forwarded flag assertions for sfl_partition_ctrl.
+// Counter range and quota compare assertions for sfl_partition_ctrl.
 module sfl_partition_ctrl_chk
   import sfl_pkg::*;
 (
@@ -49,9 +49,17 @@ module sfl_partition_ctrl_chk
         if (pipe_part_update_p3.leader_srrip[p] && selector > 0) selector--;
       end
       selector_next[p] = selector;
-      flags_ok[p] = part_flags.over_max[p] == (forwarded[p] > 32'(shadow_q.quota_max[p]))
-          && part_flags.at_or_over_max[p] == (forwarded[p] >= 32'(shadow_q.quota_max[p]))
-          && part_flags.at_or_under_min[p] == (forwarded[p] <= 32'(shadow_q.quota_min[p]));
+      // the compare of each step against the registered count moved by it, zero at the least
+      flags_ok[p] = 1'b1;
+      for (int step = 0; step < int'(QuotaSteps); step++) begin
+        int moved;
+        moved = int'(part_regs_occupancy[p]) + step - int'(QuotaStepZero);
+        if (moved < 0) moved = 0;
+        if (part_flags.over_max[p][step] != (moved > int'(shadow_q.quota_max[p]))
+            || part_flags.at_or_over_max[p][step] != (moved >= int'(shadow_q.quota_max[p]))
+            || part_flags.at_or_under_min[p][step] != (moved <= int'(shadow_q.quota_min[p])))
+          flags_ok[p] = 1'b0;
+      end
     end
   end
 
@@ -73,8 +81,7 @@ module sfl_partition_ctrl_chk
 
     // FLAGS
     assert property (@(posedge clk) disable iff (!rst_n) shadow_q.armed |-> flags_ok[p])
-    else
-      $error("sfl_partition_ctrl: quota flags of partition %0d differ from the forwarded count", p);
+    else $error("sfl_partition_ctrl: quota compares of partition %0d differ from the count", p);
 
     // SELECTORS AND MISSES
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -2,18 +2,22 @@
 module sfl_victim_sel_chk
   import sfl_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            pipe_stall,
-    input way_mask_t      [Partitions-1:0] way_mask,
-    input logic           [Partitions-1:0] over_max,
-    input logic           [Partitions-1:0] at_or_over_max,
-    input logic           [Partitions-1:0] at_or_under_min,
-    input victim_req_t                     pipe_victim_req_p2,
-    input victim_result_t                  victim_pipe_result_p3,
-    input way_mask_t                       invalid_p2,
-    input way_mask_t                       preferred_p2,
-    input way_mask_t                       rest_p2
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               pipe_stall,
+    input way_mask_t         [Partitions-1:0] way_mask,
+    input quota_step_t       [Partitions-1:0] over_max,
+    input quota_step_t       [Partitions-1:0] at_or_over_max,
+    input quota_step_t       [Partitions-1:0] at_or_under_min,
+    // only the occupancy fields of the update are read
+    // verilator lint_off UNUSEDSIGNAL
+    input occupancy_update_t                  pipe_part_update_p3,
+    // verilator lint_on UNUSEDSIGNAL
+    input victim_req_t                        pipe_victim_req_p2,
+    input victim_result_t                     victim_pipe_result_p3,
+    input way_mask_t                          invalid_p2,
+    input way_mask_t                          preferred_p2,
+    input way_mask_t                          rest_p2
 );
 
   typedef struct packed {
@@ -23,21 +27,38 @@ module sfl_victim_sel_chk
     way_mask_t   preferred;
   } shadow_t;
 
-  way_mask_t eligible_ref_p2;
-  way_mask_t preferred_ref_p2;
-  shadow_t   shadow_d;
-  shadow_t   shadow_q;
-  logic      shadow_en;
+  logic      [Partitions-1:0] fwd_over_max;
+  logic      [Partitions-1:0] fwd_at_or_over_max;
+  logic      [Partitions-1:0] fwd_at_or_under_min;
+  way_mask_t                  eligible_ref_p2;
+  way_mask_t                  preferred_ref_p2;
+  shadow_t                    shadow_d;
+  shadow_t                    shadow_q;
+  logic                       shadow_en;
 
-  logic      victim_eligible_p3;
-  logic      class_order_ok_p3;
-  logic      rank_ok_p3;
-  way_t      victim_way_p3;
-  int        victim_class_p3;
+  logic                       victim_eligible_p3;
+  logic                       class_order_ok_p3;
+  logic                       rank_ok_p3;
+  way_t                       victim_way_p3;
+  int                         victim_class_p3;
 
   function automatic int etr_magnitude(etr_t etr);
     return (etr < 0) ? -int'(etr) : int'(etr);
   endfunction
+
+  // FLAGS WITH THE P3 UPDATE, ONE PARTITION AT A TIME
+  always_comb begin
+    for (int p = 0; p < int'(Partitions); p++) begin
+      int step;
+      step = int'(QuotaStepZero);
+      if (pipe_part_update_p3.inc_valid && pipe_part_update_p3.inc_part == part_t'(p)) step++;
+      if (pipe_part_update_p3.dec_valid && pipe_part_update_p3.dec_part == part_t'(p)) step--;
+      if (pipe_part_update_p3.dec2_valid && pipe_part_update_p3.dec2_part == part_t'(p)) step--;
+      fwd_over_max[p] = over_max[p][step];
+      fwd_at_or_over_max[p] = at_or_over_max[p][step];
+      fwd_at_or_under_min[p] = at_or_under_min[p][step];
+    end
+  end
 
   // ELIGIBILITY, RULE BY RULE
   always_comb begin
@@ -52,14 +73,14 @@ module sfl_victim_sel_chk
       in_owner_mask = way_mask[owner][w];
       if (!pipe_victim_req_p2.valid || pipe_victim_req_p2.excluded[w]) begin
         eligible_ref_p2[w] = 1'b0;
-      end else if (at_or_over_max[requester]) begin
+      end else if (fwd_at_or_over_max[requester]) begin
         eligible_ref_p2[w] = valid && owner == requester;
-      end else if (valid && owner != requester && at_or_under_min[owner] && in_owner_mask) begin
+      end else if (valid && owner != requester && fwd_at_or_under_min[owner] && in_owner_mask) begin
         eligible_ref_p2[w] = 1'b0;
       end else begin
-        eligible_ref_p2[w] = way_mask[requester][w] || (valid && over_max[owner]);
+        eligible_ref_p2[w] = way_mask[requester][w] || (valid && fwd_over_max[owner]);
       end
-      preferred_ref_p2[w] = eligible_ref_p2[w] && valid && (!in_owner_mask || over_max[owner]);
+      preferred_ref_p2[w] = eligible_ref_p2[w] && valid && (!in_owner_mask || fwd_over_max[owner]);
     end
   end
 
@@ -197,6 +218,7 @@ bind sfl_victim_sel sfl_victim_sel_chk u_sfl_victim_sel_chk (
     .over_max             (part_flags.over_max),
     .at_or_over_max       (part_flags.at_or_over_max),
     .at_or_under_min      (part_flags.at_or_under_min),
+    .pipe_part_update_p3  (pipe_part_update_p3),
     .pipe_victim_req_p2   (pipe_victim_req_p2),
     .victim_pipe_result_p3(victim_pipe_result_p3),
     .invalid_p2           (stage_d.invalid),

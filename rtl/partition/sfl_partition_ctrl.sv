@@ -1,4 +1,4 @@
-// Partition occupancy, miss and dueling counters with the forwarded quota flags.
+// Partition occupancy, miss and dueling counters with the registered quota compares.
 module sfl_partition_ctrl
   import sfl_pkg::*;
 (
@@ -12,9 +12,8 @@ module sfl_partition_ctrl
     output logic              [Partitions-1:0][ SelectorBits-1:0] part_regs_selectors
 );
 
-  // one-hot net step of an update, -2 to +1
-  localparam int unsigned Steps = 4;
-  localparam int unsigned StepZero = 2;
+  localparam int unsigned Steps = QuotaSteps;
+  localparam int unsigned StepZero = QuotaStepZero;
   // offsets -4 to +2 cover a step taken now and any step taken next
   localparam int unsigned Offsets = 2 * Steps - 1;
   localparam int unsigned OffsetZero = 2 * StepZero;
@@ -84,10 +83,7 @@ module sfl_partition_ctrl
       inc = pipe_part_update_p3.inc_valid && pipe_part_update_p3.inc_part == part_t'(p);
       dec = pipe_part_update_p3.dec_valid && pipe_part_update_p3.dec_part == part_t'(p);
       dec2 = pipe_part_update_p3.dec2_valid && pipe_part_update_p3.dec2_part == part_t'(p);
-      step_p3[p][0] = !inc && dec && dec2;
-      step_p3[p][1] = inc ? (dec && dec2) : (dec ^ dec2);
-      step_p3[p][2] = inc ? (dec ^ dec2) : (!dec && !dec2);
-      step_p3[p][3] = inc && !dec && !dec2;
+      step_p3[p] = quota_step(inc, dec, dec2);
       miss_p3[p] = pipe_part_update_p3.miss_valid && pipe_part_update_p3.miss_part == part_t'(p);
       selector_up_p3[p] = leader_miss && pipe_part_update_p3.leader_learned[p]
           && counters_q[p].selector != SelectorMax;
@@ -191,18 +187,19 @@ module sfl_partition_ctrl
     else if (compare_en) compare_q <= compare_d;
   end
 
-  // FORWARDED FLAGS
-  // The update of this cycle only selects among registered compares, which keeps the P3 to P2
-  // path short. The compares use the quotas of the previous cycle, which is safe because the
-  // commit drain leaves P2 empty in the first cycle of a new configuration.
-  // The learned flags come straight from the selectors and miss the update of this cycle. Only
-  // a victim choice with more than one request in flight can differ, and the miss decision of
-  // P3 then stays off the path into the P2 rank keys.
+  // REGISTERED COMPARES
+  // The compares leave the unit from registers. The victim selector selects each owner's compare
+  // by the step the P3 update of the same cycle gives that owner, so its P2 eligibility sees
+  // the update without a path through this unit. The compares use the quotas of the previous
+  // cycle, which is safe because the commit drain leaves P2 empty in the first cycle of a new
+  // configuration. The learned flags come straight from the selectors and miss the update of this
+  // cycle. Only a victim choice with more than one request in flight can differ, and the miss
+  // decision of P3 then stays off the path into the P2 rank keys.
   always_comb begin
     for (int unsigned p = 0; p < Partitions; p++) begin
-      part_flags.over_max[p] = |(step_p3[p] & compare_q[p].over_max);
-      part_flags.at_or_over_max[p] = |(step_p3[p] & compare_q[p].at_or_over_max);
-      part_flags.at_or_under_min[p] = |(step_p3[p] & compare_q[p].at_or_under_min);
+      part_flags.over_max[p] = compare_q[p].over_max;
+      part_flags.at_or_over_max[p] = compare_q[p].at_or_over_max;
+      part_flags.at_or_under_min[p] = compare_q[p].at_or_under_min;
       part_flags.learned[p] = !counters_q[p].selector[SelectorBits-1];
     end
   end

@@ -2,13 +2,14 @@
 module sfl_victim_sel
   import sfl_pkg::*;
 (
-    input  logic             clk,
-    input  logic             rst_n,
-    input  logic             pipe_stall,
-    input  cfg_t             cfg,
-    input  partition_flags_t part_flags,
-    input  victim_req_t      pipe_victim_req_p2,
-    output victim_result_t   victim_pipe_result_p3
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              pipe_stall,
+    input  cfg_t              cfg,
+    input  partition_flags_t  part_flags,
+    input  occupancy_update_t pipe_part_update_p3,
+    input  victim_req_t       pipe_victim_req_p2,
+    output victim_result_t    victim_pipe_result_p3
 );
 
   localparam int unsigned Pairs = Ways * (Ways - 1) / 2;
@@ -39,6 +40,8 @@ module sfl_victim_sel
   endfunction
 
   victim_req_t    req_p2;
+  quota_step_t    requester_step_p2;
+  quota_step_t    owner_step_p2         [Ways];
   logic           requester_full_p2;
   way_mask_t      requester_mask_p2;
   way_mask_t      owner_in_mask_p2;
@@ -71,14 +74,30 @@ module sfl_victim_sel
 
   assign req_p2 = pipe_victim_req_p2;
 
+  // STEP OF THE P3 UPDATE PER PARTITION
+  // The quota flags must include the change the P3 operation commits in this cycle, so two
+  // back-to-back misses cannot both take the last line above a minimum. The partition controller
+  // sends its compares for every step from registers, and each owner's step is decoded here from
+  // the update. The path from the P3 decision thus runs into this stage register alone, and not
+  // on through the partition controller.
+  function automatic quota_step_t step_of(part_t part);
+    return quota_step(
+        pipe_part_update_p3.inc_valid && pipe_part_update_p3.inc_part == part,
+        pipe_part_update_p3.dec_valid && pipe_part_update_p3.dec_part == part,
+        pipe_part_update_p3.dec2_valid && pipe_part_update_p3.dec2_part == part
+    );
+  endfunction
+
   // PARTITION VIEW PER WAY
   always_comb begin
-    requester_full_p2 = part_flags.at_or_over_max[req_p2.requester];
+    requester_step_p2 = step_of(req_p2.requester);
+    requester_full_p2 = |(requester_step_p2 & part_flags.at_or_over_max[req_p2.requester]);
     requester_mask_p2 = cfg.way_mask[req_p2.requester];
     for (int unsigned w = 0; w < Ways; w++) begin
+      owner_step_p2[w]         = step_of(req_p2.owner[w]);
       owner_in_mask_p2[w]      = cfg.way_mask[req_p2.owner[w]][w];
-      owner_over_max_p2[w]     = part_flags.over_max[req_p2.owner[w]];
-      owner_at_min_p2[w]       = part_flags.at_or_under_min[req_p2.owner[w]];
+      owner_over_max_p2[w]     = |(owner_step_p2[w] & part_flags.over_max[req_p2.owner[w]]);
+      owner_at_min_p2[w]       = |(owner_step_p2[w] & part_flags.at_or_under_min[req_p2.owner[w]]);
       owner_is_requester_p2[w] = req_p2.owner[w] == req_p2.requester;
     end
   end
@@ -199,7 +218,11 @@ module sfl_victim_sel
     cfg.stash_override,
     cfg.policy_mode,
     cfg.bypass_enable,
-    part_flags.learned
+    part_flags.learned,
+    pipe_part_update_p3.miss_valid,
+    pipe_part_update_p3.miss_part,
+    pipe_part_update_p3.leader_learned,
+    pipe_part_update_p3.leader_srrip
   };
 
 endmodule

@@ -83,24 +83,48 @@ module tb_sfl_partition_ctrl;
     end
   endtask
 
+  // Step of the update for one partition, as an index into the compares
+  function automatic int update_step(int p);
+    int step;
+    step = int'(QuotaStepZero);
+    if (update.inc_valid && int'(update.inc_part) == p) step++;
+    if (update.dec_valid && int'(update.dec_part) == p) step--;
+    if (update.dec2_valid && int'(update.dec2_part) == p) step--;
+    return step;
+  endfunction
+
+  // Every registered compare against the registered count moved by its step, and the compare
+  // the update selects against the count after it
   task automatic check_flags();
     for (int p = 0; p < int'(Partitions); p++) begin
       int count;
+      int step;
+      for (step = 0; step < int'(QuotaSteps); step++) begin
+        count = model_occupancy[p] + step - int'(QuotaStepZero);
+        if (count < 0) count = 0;
+        flag_checks++;
+        if (part_flags.over_max[p][step] != (count > int'(cfg.quota_max[p]))
+            || part_flags.at_or_over_max[p][step] != (count >= int'(cfg.quota_max[p]))
+            || part_flags.at_or_under_min[p][step] != (count <= int'(cfg.quota_min[p]))) begin
+          fail($sformatf(
+               "quota compares %0d step %0d: %b%b%b for count %0d, min %0d, max %0d",
+               p,
+               step,
+               part_flags.over_max[p][step],
+               part_flags.at_or_over_max[p][step],
+               part_flags.at_or_under_min[p][step],
+               count,
+               cfg.quota_min[p],
+               cfg.quota_max[p]
+               ));
+        end
+      end
       count = forwarded_occupancy(p);
-      flag_checks++;
-      if (part_flags.over_max[p] != (count > int'(cfg.quota_max[p]))
-          || part_flags.at_or_over_max[p] != (count >= int'(cfg.quota_max[p]))
-          || part_flags.at_or_under_min[p] != (count <= int'(cfg.quota_min[p]))) begin
-        fail($sformatf(
-             "quota flags %0d: %b%b%b for count %0d, min %0d, max %0d",
-             p,
-             part_flags.over_max[p],
-             part_flags.at_or_over_max[p],
-             part_flags.at_or_under_min[p],
-             count,
-             cfg.quota_min[p],
-             cfg.quota_max[p]
-             ));
+      step  = update_step(p);
+      if (part_flags.over_max[p][step] != (count > int'(cfg.quota_max[p]))
+          || part_flags.at_or_over_max[p][step] != (count >= int'(cfg.quota_max[p]))
+          || part_flags.at_or_under_min[p][step] != (count <= int'(cfg.quota_min[p]))) begin
+        fail($sformatf("quota flags %0d after the update differ for count %0d", p, count));
       end
       if (part_flags.learned[p] != (model_selector[p] < 512)) begin
         fail($sformatf("learned flag %0d with selector %0d", p, model_selector[p]));
@@ -161,17 +185,20 @@ module tb_sfl_partition_ctrl;
     return u;
   endfunction
 
-  // Flags seen in the cycle of an update, worked out by hand.
+  // Flags seen in the cycle of an update, through the compare its step selects, worked out by
+  // hand.
   task automatic expect_flags(string name, int p, logic over, logic at_or_over, logic under);
+    int step;
+    step = update_step(p);
     checks++;
-    if (part_flags.over_max[p] != over || part_flags.at_or_over_max[p] != at_or_over
-        || part_flags.at_or_under_min[p] != under) begin
+    if (part_flags.over_max[p][step] != over || part_flags.at_or_over_max[p][step] != at_or_over
+        || part_flags.at_or_under_min[p][step] != under) begin
       fail($sformatf(
            "%s: flags %b%b%b, expected %b%b%b",
            name,
-           part_flags.over_max[p],
-           part_flags.at_or_over_max[p],
-           part_flags.at_or_under_min[p],
+           part_flags.over_max[p][step],
+           part_flags.at_or_over_max[p][step],
+           part_flags.at_or_under_min[p][step],
            over,
            at_or_over,
            under

@@ -55,6 +55,7 @@ module tb_sfl_quota_pipe;
       .pipe_stall           (pipe_stall),
       .cfg                  (cfg),
       .part_flags           (part_flags),
+      .pipe_part_update_p3  (update),
       .pipe_victim_req_p2   (victim_req),
       .victim_pipe_result_p3(victim_result)
   );

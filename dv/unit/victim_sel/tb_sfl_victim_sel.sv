@@ -16,6 +16,7 @@ module tb_sfl_victim_sel;
   logic pipe_stall;
   cfg_t cfg;
   partition_flags_t part_flags;
+  occupancy_update_t update;
   victim_req_t req;
   victim_result_t result;
 
@@ -34,6 +35,7 @@ module tb_sfl_victim_sel;
       .pipe_stall           (pipe_stall),
       .cfg                  (cfg),
       .part_flags           (part_flags),
+      .pipe_part_update_p3  (update),
       .pipe_victim_req_p2   (req),
       .victim_pipe_result_p3(result)
   );
@@ -200,12 +202,34 @@ module tb_sfl_victim_sel;
     return r;
   endfunction
 
-  task automatic drive(victim_req_t r, scene_t s);
+  // The scene's flags are those after the P3 update of the same cycle. A random update is
+  // driven beside the request, and the registered compares hold the scene's flag at each
+  // partition's step of that update and random values at the other steps.
+  task automatic drive(victim_req_t r, scene_t s, logic with_update);
     req = r;
     for (int p = 0; p < int'(Partitions); p++) cfg.way_mask[p] = s.mask[p];
-    part_flags.over_max = s.over_max;
-    part_flags.at_or_over_max = s.at_or_over_max;
-    part_flags.at_or_under_min = s.at_or_under_min;
+    update = '0;
+    if (with_update) begin
+      update.inc_valid  = $urandom_range(0, 1) != 0;
+      update.inc_part   = random_part();
+      update.dec_valid  = $urandom_range(0, 1) != 0;
+      update.dec_part   = random_part();
+      update.dec2_valid = $urandom_range(0, 7) == 0;
+      update.dec2_part  = random_part();
+    end
+    for (int p = 0; p < int'(Partitions); p++) begin
+      int step;
+      step = int'(QuotaStepZero);
+      if (update.inc_valid && int'(update.inc_part) == p) step++;
+      if (update.dec_valid && int'(update.dec_part) == p) step--;
+      if (update.dec2_valid && int'(update.dec2_part) == p) step--;
+      part_flags.over_max[p] = quota_step_t'($urandom);
+      part_flags.at_or_over_max[p] = quota_step_t'($urandom);
+      part_flags.at_or_under_min[p] = quota_step_t'($urandom);
+      part_flags.over_max[p][step] = s.over_max[p];
+      part_flags.at_or_over_max[p][step] = s.at_or_over_max[p];
+      part_flags.at_or_under_min[p][step] = s.at_or_under_min[p];
+    end
     part_flags.learned = 16'($urandom);
   endtask
 
@@ -232,7 +256,7 @@ module tb_sfl_victim_sel;
     victim_result_t by_model;
     @(negedge clk);
     pipe_stall = 1'b0;
-    drive(r, s);
+    drive(r, s, 1'b0);
     by_model = model(r, s);
     by_hand = '0;
     by_hand.found = found;
@@ -427,7 +451,7 @@ module tb_sfl_victim_sel;
       pipe_stall = $urandom_range(0, 3) == 0;
       r = random_request();
       s = random_scene();
-      drive(r, s);
+      drive(r, s, 1'b1);
       next_expected = model(r, s);
       if (!pipe_stall) begin
         expected = next_expected;
@@ -454,6 +478,7 @@ module tb_sfl_victim_sel;
     for (int c = 0; c < 4; c++) class_hits[c] = 0;
     cfg = '0;
     part_flags = '0;
+    update = '0;
     req = '0;
     pipe_stall = 1'b0;
     rst_n = 1'b0;
