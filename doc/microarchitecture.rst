@@ -139,13 +139,14 @@ gets at least every other slot while it has work.
    * - P2
      - policy and leader set (``sfl_tag_resolve``), predictor row decoded,
        eligibility classes from the forwarded quota flags and the pairwise rank
-       matrix, the parts of the P3 decision that do not need the victim
-       (``sfl_tag_prepare``), registered
+       matrix, MSHR join check of the entry found in P1, the parts of the P3
+       decision that do not need the victim (``sfl_tag_prepare``), registered
    * - P3
-     - class pick, ranking and bypass, MSHR join check, resource check and
-       reservation, decision (``sfl_tag_commit``), tag and replacement-state
-       writes, counter and sampler updates, outcome back to ingress or
-       maintenance, hit-response slot released unless the operation responds
+     - class pick, ranking and bypass, join check closed against the R beat at
+       the fill engine head, resource check and reservation, decision
+       (``sfl_tag_commit``), tag and replacement-state writes, counter and
+       sampler updates, outcome back to ingress or maintenance, hit-response
+       slot released unless the operation responds
    * - P4
      - data array read of the hit line, the dirty victim or the line to clean
        or scrub, write-data buffer read
@@ -332,6 +333,16 @@ Join check. P3 joins a request to an MSHR only if, in P3, the entry is still
 pending, still holds the same line (it may have been freed and reallocated
 since P1), is not being claimed, has a free target place, and is not a bypass
 fetch when the request writes. Otherwise the request retries.
+
+The MSHR file makes the check while the request is in P2 and registers the
+result, so P3 only closes it against the R beat at the engine head. Nothing
+else can change the entry between the two cycles. The P3 command of the P2
+cycle never names the same line, because the set interlock keeps one set out
+of P2 and P3 at once, and the pipe makes no command while it stalls. A head
+beat of the entry in the P2 cycle, or in any cycle that P3 holds its
+operation, has claimed it, so the registered result is cleared then. The
+MSHR checker compares the registered result with the whole check made in P3
+in every cycle.
 
 The fill engine has six stages.
 

@@ -575,7 +575,10 @@ package sfl_pkg;
     set_t       set;
   } mshr_lookup_req_t;
 
+  // join check of the operation that enters P3 at the end of the cycle
   typedef struct packed {
+    logic        valid;     // a mesh request whose P1 lookup found an MSHR
+    logic        advance;   // the pipe moves, else P3 keeps its operation
     mshr_index_t index;
     line_addr_t  addr;
     logic        is_write;  // a bypass MSHR takes no writing target

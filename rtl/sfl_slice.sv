@@ -150,7 +150,7 @@ module sfl_slice
   logic                                                      rsp_pipe_slot_available;
   mshr_lookup_req_t                                          pipe_mshr_lookup_p1;
   mshr_lookup_t                                              mshr_pipe_lookup_p1;
-  mshr_check_t                                               pipe_mshr_check_p3;
+  mshr_check_t                                               pipe_mshr_check_p2;
   logic                                                      mshr_pipe_join_ok_p3;
   mshr_cmd_t                                                 pipe_mshr_cmd_p3;
   mshr_index_t                                               mshr_pipe_free_index;
@@ -280,7 +280,7 @@ module sfl_slice
       .rsp_pipe_slot_available (rsp_pipe_slot_available),
       .pipe_mshr_lookup_p1     (pipe_mshr_lookup_p1),
       .mshr_pipe_lookup_p1     (mshr_pipe_lookup_p1),
-      .pipe_mshr_check_p3      (pipe_mshr_check_p3),
+      .pipe_mshr_check_p2      (pipe_mshr_check_p2),
       .mshr_pipe_join_ok_p3    (mshr_pipe_join_ok_p3),
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
       .mshr_pipe_free_index    (mshr_pipe_free_index),
@@ -349,7 +349,7 @@ module sfl_slice
       .rst_n                   (rst_sync_n),
       .pipe_mshr_lookup_p1     (pipe_mshr_lookup_p1),
       .mshr_pipe_lookup_p1     (mshr_pipe_lookup_p1),
-      .pipe_mshr_check_p3      (pipe_mshr_check_p3),
+      .pipe_mshr_check_p2      (pipe_mshr_check_p2),
       .mshr_pipe_join_ok_p3    (mshr_pipe_join_ok_p3),
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
       .mshr_pipe_free_index    (mshr_pipe_free_index),

@@ -7,8 +7,11 @@ module sfl_mshr_table_chk
 (
     input logic                     clk,
     input logic                     rst_n,
-    input mshr_check_t              pipe_mshr_check_p3,
+    input mshr_check_t              pipe_mshr_check_p2,
     input logic                     mshr_pipe_join_ok_p3,
+    input logic                     join_check_ok,
+    input mshr_index_t              join_check_index,
+    input mshr_cmd_t                pipe_mshr_cmd_p3,
     input mshr_index_t              mshr_pipe_free_index,
     input logic        [MshrBits:0] mshr_pipe_free_count,
     input logic                     mshr_any_free,
@@ -28,6 +31,8 @@ module sfl_mshr_table_chk
   logic                     targets_ok;
   logic        [MshrBits:0] idle_count;
   mshr_entry_t              check_entry;
+  mshr_check_t              check_p3_q;
+  logic                     check_open_p3;
 
   for (genvar i = 0; i < Mshrs; i++) begin : g_live
     assign live[i] = table_fill_entries[i].state != MSHR_IDLE;
@@ -57,7 +62,16 @@ module sfl_mshr_table_chk
     end
   end
 
-  assign check_entry = table_fill_entries[pipe_mshr_check_p3.index];
+  // the check of the operation in P3
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) check_p3_q <= '0;
+    else if (pipe_mshr_check_p2.advance) check_p3_q <= pipe_mshr_check_p2;
+  end
+
+  assign check_entry = table_fill_entries[check_p3_q.index];
+  assign check_open_p3 = check_p3_q.valid && check_entry.state == MSHR_PENDING &&
+      check_entry.addr == check_p3_q.addr && 32'(check_entry.targets) < MshrTargets &&
+      !(check_entry.bypass && check_p3_q.is_write);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) release_q <= '0;
@@ -100,9 +114,22 @@ module sfl_mshr_table_chk
   always_comb
     if (rst_n)
       assert (!mshr_pipe_join_ok_p3 ||
-      (check_entry.state == MSHR_PENDING && check_entry.addr == pipe_mshr_check_p3.addr &&
+      (check_entry.state == MSHR_PENDING && check_entry.addr == check_p3_q.addr &&
        32'(check_entry.targets) < MshrTargets &&
-       !(fill_table_head_f0.valid && fill_table_head_f0.index == pipe_mshr_check_p3.index)));
+       !(fill_table_head_f0.valid && fill_table_head_f0.index == check_p3_q.index)));
+  // The registered check is the check made in P3, less the head of the P3 cycle.
+  always_comb if (rst_n) assert (join_check_index == check_p3_q.index);
+  always_comb if (rst_n) assert (!join_check_ok || check_open_p3);
+  always_comb
+    if (rst_n)
+      assert (mshr_pipe_join_ok_p3 == (check_open_p3 &&
+      !(fill_table_head_f0.valid && fill_table_head_f0.index == check_p3_q.index)));
+  // A join follows the check of the same entry and line in the same cycle.
+  always_comb
+    assume (!(pipe_mshr_cmd_p3.valid && !pipe_mshr_cmd_p3.allocate) ||
+      (mshr_pipe_join_ok_p3 && check_p3_q.index == pipe_mshr_cmd_p3.index &&
+       check_p3_q.addr == pipe_mshr_cmd_p3.addr &&
+       check_p3_q.is_write == pipe_mshr_cmd_p3.target.is_write));
   always_comb
     if (rst_n) assert (!release_q.valid || table_fill_entries[release_q.index].state == MSHR_IDLE);
 `else
@@ -123,9 +150,14 @@ module sfl_mshr_table_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       mshr_pipe_join_ok_p3 |-> check_entry.state == MSHR_PENDING &&
-      check_entry.addr == pipe_mshr_check_p3.addr && 32'(check_entry.targets) < MshrTargets &&
-      !(fill_table_head_f0.valid && fill_table_head_f0.index == pipe_mshr_check_p3.index))
+      check_entry.addr == check_p3_q.addr && 32'(check_entry.targets) < MshrTargets &&
+      !(fill_table_head_f0.valid && fill_table_head_f0.index == check_p3_q.index))
   else $error("sfl_mshr_table: join offered to a full, claimed or closed entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_pipe_join_ok_p3 == (check_open_p3 &&
+      !(fill_table_head_f0.valid && fill_table_head_f0.index == check_p3_q.index)))
+  else $error("sfl_mshr_table: registered join check differs from the check made in P3");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       release_q.valid |-> table_fill_entries[release_q.index].state == MSHR_IDLE)
@@ -138,8 +170,11 @@ endmodule
 bind sfl_mshr_table sfl_mshr_table_chk u_sfl_mshr_table_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
-    .pipe_mshr_check_p3   (pipe_mshr_check_p3),
+    .pipe_mshr_check_p2   (pipe_mshr_check_p2),
     .mshr_pipe_join_ok_p3 (mshr_pipe_join_ok_p3),
+    .join_check_ok        (join_check_q.ok),
+    .join_check_index     (join_check_q.index),
+    .pipe_mshr_cmd_p3     (pipe_mshr_cmd_p3),
     .mshr_pipe_free_index (mshr_pipe_free_index),
     .mshr_pipe_free_count (mshr_pipe_free_count),
     .mshr_any_free        (mshr_any_free),

@@ -5,7 +5,7 @@ module sfl_mshr_table_fv
 (
     input logic        clk,
     input mshr_lookup_req_t pipe_mshr_lookup_p1,
-    input mshr_check_t pipe_mshr_check_p3,
+    input mshr_check_t pipe_mshr_check_p2,
     input mshr_cmd_t   pipe_mshr_cmd_p3,
     input mshr_event_t fill_table_head_f0,
     input mshr_event_t fill_table_write_f3,
@@ -32,7 +32,7 @@ module sfl_mshr_table_fv
       .rst_n                (rst_n),
       .pipe_mshr_lookup_p1  (pipe_mshr_lookup_p1),
       .mshr_pipe_lookup_p1  (mshr_pipe_lookup_p1),
-      .pipe_mshr_check_p3   (pipe_mshr_check_p3),
+      .pipe_mshr_check_p2   (pipe_mshr_check_p2),
       .mshr_pipe_join_ok_p3 (mshr_pipe_join_ok_p3),
       .pipe_mshr_cmd_p3     (pipe_mshr_cmd_p3),
       .mshr_pipe_free_index (mshr_pipe_free_index),
@@ -65,7 +65,9 @@ module sfl_mshr_table_fv
   // TAG PIPELINE AT P3
   // An allocation takes the offered entry for a line no MSHR holds. The pipe gates it with the free
   // count, which the bounded task proves equal to the idle entries, so the any-free level stands in
-  // for it here. A join follows the recheck of the same entry and line in the same cycle.
+  // for it here. A join follows the check of the same entry and line, which the checker holds for
+  // P3, so that assumption is made there. The pipe makes no command while it stalls, and the set
+  // interlock keeps the line of a valid P2 check out of the P3 command.
   always_comb begin
     cmd_line_live = 1'b0;
     for (int i = 0; i < Mshrs; i++) begin
@@ -81,10 +83,9 @@ module sfl_mshr_table_fv
 `ifndef SFL_FORMAL_COUNT
   always_comb assume (!(pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate) || !cmd_line_live);
 `endif
+  always_comb assume (!pipe_mshr_cmd_p3.valid || pipe_mshr_check_p2.advance);
   always_comb
-    assume (!(pipe_mshr_cmd_p3.valid && !pipe_mshr_cmd_p3.allocate) ||
-      (mshr_pipe_join_ok_p3 && pipe_mshr_check_p3.index == pipe_mshr_cmd_p3.index &&
-       pipe_mshr_check_p3.addr == pipe_mshr_cmd_p3.addr &&
-       pipe_mshr_check_p3.is_write == pipe_mshr_cmd_p3.target.is_write));
+    assume (!(pipe_mshr_cmd_p3.valid && pipe_mshr_check_p2.valid &&
+      pipe_mshr_cmd_p3.addr == pipe_mshr_check_p2.addr));
 
 endmodule

@@ -40,7 +40,7 @@ module sfl_tag_pipe_fv
   logic                                   pipe_rsp_slot_reserve_p0;
   logic                                   pipe_rsp_slot_release_p3;
   mshr_lookup_req_t                       pipe_mshr_lookup_p1;
-  mshr_check_t                            pipe_mshr_check_p3;
+  mshr_check_t                            pipe_mshr_check_p2;
   mshr_cmd_t                              pipe_mshr_cmd_p3;
   lookup_t                                pipe_wbb_lookup_p1;
   wb_alloc_t                              pipe_wbb_alloc_p3;
@@ -85,7 +85,7 @@ module sfl_tag_pipe_fv
       .rsp_pipe_slot_available (rsp_pipe_slot_available),
       .pipe_mshr_lookup_p1     (pipe_mshr_lookup_p1),
       .mshr_pipe_lookup_p1     (mshr_pipe_lookup_p1),
-      .pipe_mshr_check_p3      (pipe_mshr_check_p3),
+      .pipe_mshr_check_p2      (pipe_mshr_check_p2),
       .mshr_pipe_join_ok_p3    (mshr_pipe_join_ok_p3),
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
       .mshr_pipe_free_index    (mshr_pipe_free_index),

@@ -9,7 +9,7 @@ module sfl_mshr_chk
     input logic                          rst_n,
     input mshr_lookup_req_t              pipe_mshr_lookup_p1,
     input mshr_lookup_t                  mshr_pipe_lookup_p1,
-    input mshr_check_t                   pipe_mshr_check_p3,
+    input mshr_check_t                   pipe_mshr_check_p2,
     input logic                          mshr_pipe_join_ok_p3,
     input mshr_cmd_t                     pipe_mshr_cmd_p3,
     input mshr_index_t                   mshr_pipe_free_index,
@@ -45,6 +45,8 @@ module sfl_mshr_chk
   logic [Mshrs-1:0] lookup_way_match;
   logic [MshrBits:0] idle_count;
   mshr_entry_t check_entry;
+  mshr_check_t check_p3_q;
+  logic join_direct_p3;
   mshr_entry_t cmd_entry;
   mshr_entry_t head_entry;
   logic [PushCountBits-1:0] push_outstanding_q;
@@ -62,9 +64,21 @@ module sfl_mshr_chk
   end
 
   assign idle_count  = (MshrBits + 1)'(Mshrs - $countones(entry_live));
-  assign check_entry = table_fill_entries[pipe_mshr_check_p3.index];
+  assign check_entry = table_fill_entries[check_p3_q.index];
   assign cmd_entry   = table_fill_entries[pipe_mshr_cmd_p3.index];
   assign head_entry  = table_fill_entries[axi_mshr_read_rsp.tag];
+
+  // the check of the operation in P3
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) check_p3_q <= '0;
+    else if (pipe_mshr_check_p2.advance) check_p3_q <= pipe_mshr_check_p2;
+  end
+
+  // the join check made whole in P3
+  assign join_direct_p3 = check_p3_q.valid && check_entry.state == MSHR_PENDING &&
+      check_entry.addr == check_p3_q.addr && 32'(check_entry.targets) < MshrTargets &&
+      !(check_entry.bypass && check_p3_q.is_write) &&
+      !(axi_mshr_read_rsp_valid && axi_mshr_read_rsp.tag == check_p3_q.index);
 
   // fill-response pushes not yet given back by the queue
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,13 +145,27 @@ module sfl_mshr_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       mshr_pipe_join_ok_p3 |-> check_entry.state == MSHR_PENDING &&
-      check_entry.addr == pipe_mshr_check_p3.addr)
+      check_entry.addr == check_p3_q.addr)
   else $error("sfl_mshr: join accepted for a closed entry or another line");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_table_claim_f0.valid && fill_table_claim_f0.index == pipe_mshr_check_p3.index |->
+      fill_table_claim_f0.valid && fill_table_claim_f0.index == check_p3_q.index |->
       !mshr_pipe_join_ok_p3)
   else $error("sfl_mshr: join accepted in the claim cycle");
+
+  // The check registered from P2 equals the check made in P3, given that no P3 command names the
+  // line of the check moving up and no command is made while the pipe stalls.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pipe_mshr_cmd_p3.valid && pipe_mshr_check_p2.valid && pipe_mshr_check_p2.advance &&
+        pipe_mshr_cmd_p3.addr == pipe_mshr_check_p2.addr))
+  else $error("sfl_mshr: P3 command for the line of the P2 check");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pipe_mshr_cmd_p3.valid |-> pipe_mshr_check_p2.advance)
+  else $error("sfl_mshr: command while the pipe stalls");
+
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_pipe_join_ok_p3 == join_direct_p3)
+  else $error("sfl_mshr: registered join check differs from the check made in P3");
 
   // CAMS AND FREE LIST
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(line_match))
@@ -201,7 +229,7 @@ bind sfl_mshr sfl_mshr_chk u_sfl_mshr_chk (
     .rst_n                   (rst_n),
     .pipe_mshr_lookup_p1     (pipe_mshr_lookup_p1),
     .mshr_pipe_lookup_p1     (mshr_pipe_lookup_p1),
-    .pipe_mshr_check_p3      (pipe_mshr_check_p3),
+    .pipe_mshr_check_p2      (pipe_mshr_check_p2),
     .mshr_pipe_join_ok_p3    (mshr_pipe_join_ok_p3),
     .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
     .mshr_pipe_free_index    (mshr_pipe_free_index),

@@ -7,7 +7,7 @@ module sfl_mshr_table
     input  logic                          rst_n,
     input  mshr_lookup_req_t              pipe_mshr_lookup_p1,
     output mshr_lookup_t                  mshr_pipe_lookup_p1,
-    input  mshr_check_t                   pipe_mshr_check_p3,
+    input  mshr_check_t                   pipe_mshr_check_p2,
     output logic                          mshr_pipe_join_ok_p3,
     input  mshr_cmd_t                     pipe_mshr_cmd_p3,
     output mshr_index_t                   mshr_pipe_free_index,
@@ -135,17 +135,53 @@ module sfl_mshr_table
   end
 
   // P3 JOIN CHECK
-  // The entry whose R beat is at the engine head is claimed in this cycle if it still reads
-  // pending, so the check closes it from the head alone and skips the state mux.
-  assign check_state = entry_q[pipe_mshr_check_p3.index].state;
-  assign check_addr = entry_q[pipe_mshr_check_p3.index].addr;
-  assign check_targets = entry_q[pipe_mshr_check_p3.index].targets;
-  assign check_bypass = entry_q[pipe_mshr_check_p3.index].bypass;
+  // The entry is checked in P2 and the result registered, so P3 only closes it against the R beat
+  // at the engine head. The entry reads in P3 as it read in P2, apart from a claim: the P3 command
+  // of the P2 cycle cannot name the same line, because the set interlock keeps one set out of P2
+  // and P3 at once, and no command is made while the pipe stalls. A head in the P2 cycle, or in
+  // any cycle P3 holds its operation, has claimed the entry by P3.
+  typedef struct packed {
+    logic        ok;
+    mshr_index_t index;
+  } join_check_t;
 
-  assign mshr_pipe_join_ok_p3 = check_state == MSHR_PENDING &&
-      check_addr == pipe_mshr_check_p3.addr &&
+  join_check_t join_check_q;
+  join_check_t join_check_d;
+  logic        join_check_en;
+  logic        check_open_p2;
+  logic        check_head_p2;
+  logic        check_head_p3;
+
+  assign check_state = entry_q[pipe_mshr_check_p2.index].state;
+  assign check_addr = entry_q[pipe_mshr_check_p2.index].addr;
+  assign check_targets = entry_q[pipe_mshr_check_p2.index].targets;
+  assign check_bypass = entry_q[pipe_mshr_check_p2.index].bypass;
+  assign check_head_p2 = fill_table_head_f0.valid &&
+      fill_table_head_f0.index == pipe_mshr_check_p2.index;
+  assign check_head_p3 = fill_table_head_f0.valid && fill_table_head_f0.index == join_check_q.index;
+
+  assign check_open_p2 = pipe_mshr_check_p2.valid && check_state == MSHR_PENDING &&
+      check_addr == pipe_mshr_check_p2.addr &&
       check_targets < target_count_t'(MshrTargets) &&
-      !(check_bypass && pipe_mshr_check_p3.is_write) &&
-      !(fill_table_head_f0.valid && fill_table_head_f0.index == pipe_mshr_check_p3.index);
+      !(check_bypass && pipe_mshr_check_p2.is_write) && !check_head_p2;
+
+  always_comb begin
+    if (pipe_mshr_check_p2.advance) begin
+      join_check_d.ok = check_open_p2;
+      join_check_d.index = pipe_mshr_check_p2.index;
+    end else begin
+      join_check_d.ok = join_check_q.ok && !check_head_p3;
+      join_check_d.index = join_check_q.index;
+    end
+  end
+
+  assign join_check_en = pipe_mshr_check_p2.advance || join_check_q.ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) join_check_q <= '0;
+    else if (join_check_en) join_check_q <= join_check_d;
+  end
+
+  assign mshr_pipe_join_ok_p3 = join_check_q.ok && !check_head_p3;
 
 endmodule

@@ -18,7 +18,6 @@ module sfl_tag_commit
     input logic maint_busy_p3,
     input logic slot_available_p3,  // a hit-response slot can be reserved now
     input starve_state_t starve_state,
-    output mshr_check_t pipe_mshr_check_p3,
     output req_outcome_t pipe_ingress_outcome_p3,
     output maint_outcome_t pipe_maint_outcome_p3,
     output mshr_cmd_t pipe_mshr_cmd_p3,
@@ -122,14 +121,6 @@ module sfl_tag_commit
                          (TrackerBits + 1)'(wb_short_resv);
   assign mshr_ok = mshr_pipe_free_count > (MshrBits + 1)'(mshr_short_resv);
   assign wb_ok = (wbb_pipe_free.wb_free > wb_floor) && (wbb_pipe_free.tracker_free > tracker_floor);
-
-  // MSHR RECHECK
-  always_comb begin
-    pipe_mshr_check_p3 = '0;
-    pipe_mshr_check_p3.index = s2.mshr.index;
-    pipe_mshr_check_p3.addr = op.req.addr;
-    pipe_mshr_check_p3.is_write = is_write;
-  end
 
   // DECISION
   logic              done;

@@ -37,7 +37,7 @@ module sfl_tag_pipe
     // MSHRS
     output mshr_lookup_req_t              pipe_mshr_lookup_p1,
     input  mshr_lookup_t                  mshr_pipe_lookup_p1,
-    output mshr_check_t                   pipe_mshr_check_p3,
+    output mshr_check_t                   pipe_mshr_check_p2,
     input  logic                          mshr_pipe_join_ok_p3,
     output mshr_cmd_t                     pipe_mshr_cmd_p3,
     input  mshr_index_t                   mshr_pipe_free_index,
@@ -283,6 +283,19 @@ module sfl_tag_pipe
       .prepare_commit_p2(prep_p2)
   );
 
+  // MSHR JOIN CHECK
+  // The MSHR file checks the entry of a P1 hit while the op is in P2 and keeps the result for P3.
+  always_comb begin
+    pipe_mshr_check_p2 = '0;
+    pipe_mshr_check_p2.valid = stage_p2_q.base.op.valid && !stage_p2_q.base.op.is_maint &&
+        stage_p2_q.mshr.hit;
+    pipe_mshr_check_p2.advance = pipe_advance;
+    pipe_mshr_check_p2.index = stage_p2_q.mshr.index;
+    pipe_mshr_check_p2.addr = stage_p2_q.base.op.req.addr;
+    pipe_mshr_check_p2.is_write = stage_p2_q.base.kind.write_full ||
+        stage_p2_q.base.kind.write_partial || stage_p2_q.base.kind.stash;
+  end
+
   always_comb begin
     stage_p3_d = '0;
     stage_p3_d.base = stage_p2_q;
@@ -365,7 +378,6 @@ module sfl_tag_pipe
       .maint_busy_p3           (maint_status.busy),
       .slot_available_p3       (rsp_pipe_slot_available),
       .starve_state            (starve_q),
-      .pipe_mshr_check_p3      (pipe_mshr_check_p3),
       .pipe_ingress_outcome_p3 (pipe_ingress_outcome_p3),
       .pipe_maint_outcome_p3   (pipe_maint_outcome_p3),
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),

@@ -32,7 +32,7 @@ module tb_sfl_mshr;
   logic                       rst_n;
   mshr_lookup_req_t           pipe_mshr_lookup_p1;
   mshr_lookup_t               mshr_pipe_lookup_p1;
-  mshr_check_t                pipe_mshr_check_p3;
+  mshr_check_t                pipe_mshr_check_p2;
   logic                       mshr_pipe_join_ok_p3;
   mshr_cmd_t                  pipe_mshr_cmd_p3;
   mshr_index_t                mshr_pipe_free_index;
@@ -60,7 +60,7 @@ module tb_sfl_mshr;
       .rst_n                   (rst_n),
       .pipe_mshr_lookup_p1     (pipe_mshr_lookup_p1),
       .mshr_pipe_lookup_p1     (mshr_pipe_lookup_p1),
-      .pipe_mshr_check_p3      (pipe_mshr_check_p3),
+      .pipe_mshr_check_p2      (pipe_mshr_check_p2),
       .mshr_pipe_join_ok_p3    (mshr_pipe_join_ok_p3),
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
       .mshr_pipe_free_index    (mshr_pipe_free_index),
@@ -235,6 +235,9 @@ module tb_sfl_mshr;
   bit          probe_valid;
   int          probe_index;
   bit          probe_write;
+  mshr_check_t check_p3;  // the check driven in the previous cycle, now in P3
+  bit          probe_valid_p3;
+  int          probe_index_p3;
   bit          predicted_join;
   int          dr1_probe_slot;
   int          dr1_result;  // 0 not seen, 1 join refused, 2 join taken
@@ -504,28 +507,9 @@ module tb_sfl_mshr;
     axi_mshr_read_rsp_valid = axi_presenting;
     axi_mshr_read_req_ready = chance(axi_ready_percent);
 
-    // P3 check, or a probe when P3 holds no hit
-    probe_valid = 1'b0;
-    pipe_mshr_check_p3 = '0;
-    if (stage_p3.valid && stage_p3.hit) begin
-      pipe_mshr_check_p3.index = MshrBits'(stage_p3.index);
-      pipe_mshr_check_p3.addr = req[stage_p3.slot].addr;
-      pipe_mshr_check_p3.is_write = req[stage_p3.slot].kind != KindRead;
-    end else begin
-      // the entry freed in this cycle first, else a closed entry or any entry
-      probe_index = rnd(Mshrs);
-      if (mshr_freed == '0 && chance(50)) begin
-        for (int i = 0; i < Mshrs; i++) if (mshr[i].live && mshr[i].closed) probe_index = i;
-      end
-      for (int i = 0; i < Mshrs; i++) if (mshr_freed[i]) probe_index = i;
-      probe_valid = 1'b1;
-      probe_write = chance(30);
-      pipe_mshr_check_p3.index = MshrBits'(probe_index);
-      pipe_mshr_check_p3.addr = chance(80) ? mshr[probe_index].addr : pick_line();
-      pipe_mshr_check_p3.is_write = probe_write;
-    end
-    predicted_join = model_join_ok(int'(pipe_mshr_check_p3.index), pipe_mshr_check_p3.addr,
-                                   pipe_mshr_check_p3.is_write);
+    // P3 join check of the check driven a cycle earlier
+    predicted_join = check_p3.valid &&
+        model_join_ok(int'(check_p3.index), check_p3.addr, check_p3.is_write);
 
     // write-data buffer port
     ingress_mshr_wdb_grant = chance(grant_percent);
@@ -544,6 +528,40 @@ module tb_sfl_mshr;
     // fill-response queue drains
     rsp_mshr_fill_freed = fill_queue_count != 0 && chance(credit_percent);
     pipe_mshr_cmd_p3 = '0;
+
+    // P2 check, or a probe when P2 holds no hit. The pipe never stalls here.
+    probe_valid = 1'b0;
+    pipe_mshr_check_p2 = '0;
+    pipe_mshr_check_p2.advance = 1'b1;
+    pipe_mshr_check_p2.valid = 1'b1;
+    if (stage_p2.valid && stage_p2.hit) begin
+      pipe_mshr_check_p2.index = MshrBits'(stage_p2.index);
+      pipe_mshr_check_p2.addr = req[stage_p2.slot].addr;
+      pipe_mshr_check_p2.is_write = req[stage_p2.slot].kind != KindRead;
+    end else begin
+      // the entry whose fill is written now, so freed in the probe's P3 cycle, first, else a
+      // closed entry or any entry
+      probe_index = rnd(Mshrs);
+      if (chance(50)) begin
+        for (int i = 0; i < Mshrs; i++) if (mshr[i].live && mshr[i].closed) probe_index = i;
+      end
+      if (mshr_data_fill.valid && data_mshr_fill_ready) begin
+        for (int i = 0; i < Mshrs; i++) begin
+          if (mshr[i].live && !mshr[i].bypass && mshr[i].set == mshr_data_fill.set &&
+              mshr[i].way == mshr_data_fill.way)
+            probe_index = i;
+        end
+      end
+      probe_valid = 1'b1;
+      probe_write = chance(30);
+      pipe_mshr_check_p2.index = MshrBits'(probe_index);
+      pipe_mshr_check_p2.addr = chance(80) ? mshr[probe_index].addr : pick_line();
+      pipe_mshr_check_p2.is_write = probe_write;
+      // the set interlock keeps the line of a P2 check out of P3
+      if (stage_p3.valid && pipe_mshr_check_p2.addr == req[stage_p3.slot].addr) begin
+        pipe_mshr_check_p2.addr[0] = !pipe_mshr_check_p2.addr[0];
+      end
+    end
   endtask
 
   // DECIDE: the P3 command, honouring the join check
@@ -635,19 +653,19 @@ module tb_sfl_mshr;
     // join check and probes
     check(mshr_pipe_join_ok_p3 == predicted_join, $sformatf(
           "join check index %0d gave %0d, model %0d",
-          pipe_mshr_check_p3.index,
+          check_p3.index,
           mshr_pipe_join_ok_p3,
           predicted_join
           ));
-    if (probe_valid && mshr_freed[probe_index]) begin
+    if (probe_valid_p3 && mshr_freed[probe_index_p3]) begin
       cov_completion_probe++;
       check(!mshr_pipe_join_ok_p3, "DR-1: join accepted in the cycle of the fill completion");
     end
     if (!predicted_join && axi_mshr_read_rsp_valid &&
-        pipe_mshr_check_p3.index == axi_mshr_read_rsp.tag && mshr[axi_present_tag].live &&
-        !mshr[axi_present_tag].closed && mshr[axi_present_tag].addr == pipe_mshr_check_p3.addr &&
+        check_p3.valid && check_p3.index == axi_mshr_read_rsp.tag && mshr[axi_present_tag].live &&
+        !mshr[axi_present_tag].closed && mshr[axi_present_tag].addr == check_p3.addr &&
         mshr[axi_present_tag].targets < MshrTargets &&
-        !(mshr[axi_present_tag].bypass && pipe_mshr_check_p3.is_write)) begin
+        !(mshr[axi_present_tag].bypass && check_p3.is_write)) begin
       cov_claim_refused++;
       check(!mshr_pipe_join_ok_p3, "DR-2: join accepted in the claim cycle");
     end
@@ -817,6 +835,9 @@ module tb_sfl_mshr;
     stage_p3 = stage_p2;
     stage_p2 = stage_p1;
     stage_p1 = picked;
+    check_p3 = pipe_mshr_check_p2;
+    probe_valid_p3 = probe_valid;
+    probe_index_p3 = probe_index;
   endtask
 
   // CYCLE LOOP
@@ -855,7 +876,10 @@ module tb_sfl_mshr;
     stage_p2 = stage_p1;
     stage_p3 = stage_p1;
     pipe_mshr_lookup_p1 = '0;
-    pipe_mshr_check_p3 = '0;
+    pipe_mshr_check_p2 = '0;
+    check_p3 = '0;
+    probe_valid_p3 = 1'b0;
+    probe_index_p3 = 0;
     pipe_mshr_cmd_p3 = '0;
     axi_mshr_read_req_ready = 1'b0;
     axi_mshr_read_rsp_valid = 1'b0;

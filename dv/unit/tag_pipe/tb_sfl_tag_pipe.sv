@@ -47,7 +47,8 @@ module tb_sfl_tag_pipe
   logic                                   rsp_pipe_slot_available;
   mshr_lookup_req_t                       pipe_mshr_lookup_p1;
   mshr_lookup_t                           mshr_pipe_lookup_p1;
-  mshr_check_t                            pipe_mshr_check_p3;
+  mshr_check_t                            pipe_mshr_check_p2;
+  mshr_check_t                            mshr_check_p3;
   logic                                   mshr_pipe_join_ok_p3;
   mshr_cmd_t                              pipe_mshr_cmd_p3;
   mshr_index_t                            mshr_pipe_free_index;
@@ -99,7 +100,7 @@ module tb_sfl_tag_pipe
       .rsp_pipe_slot_available (rsp_pipe_slot_available),
       .pipe_mshr_lookup_p1     (pipe_mshr_lookup_p1),
       .mshr_pipe_lookup_p1     (mshr_pipe_lookup_p1),
-      .pipe_mshr_check_p3      (pipe_mshr_check_p3),
+      .pipe_mshr_check_p2      (pipe_mshr_check_p2),
       .mshr_pipe_join_ok_p3    (mshr_pipe_join_ok_p3),
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
       .mshr_pipe_free_index    (mshr_pipe_free_index),
@@ -258,12 +259,17 @@ module tb_sfl_tag_pipe
     end
   end
 
+  // The check moves to P3 with its op and is answered from the entry as it stands in P3.
+  always_ff @(posedge clk) begin
+    if (pipe_mshr_check_p2.advance) mshr_check_p3 <= pipe_mshr_check_p2;
+  end
+
   always_comb begin
     int i;
-    i = int'(pipe_mshr_check_p3.index);
-    mshr_pipe_join_ok_p3 = mshr_busy[i] && mshr_pending[i] &&
-                           mshr_line[i] == pipe_mshr_check_p3.addr && mshr_targets[i] < 8 &&
-                           !(mshr_bypass[i] && pipe_mshr_check_p3.is_write);
+    i = int'(mshr_check_p3.index);
+    mshr_pipe_join_ok_p3 = mshr_check_p3.valid && mshr_busy[i] && mshr_pending[i] &&
+                           mshr_line[i] == mshr_check_p3.addr && mshr_targets[i] < 8 &&
+                           !(mshr_bypass[i] && mshr_check_p3.is_write);
   end
 
   always_comb begin
