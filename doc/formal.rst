@@ -348,8 +348,11 @@ The assumptions are the unit contract and nothing more, except where noted.
   strict order, the checker's arrival model agrees with the ready matrix, and
   a closed wait window holds no count, limit or picks.
 * ``sfl_mshr_table``: an allocation takes the offered entry for a line that
-  no live entry holds, and a join follows a successful recheck of the same
-  entry, line and write flag. The fill engine claims on the head R beat of a
+  no live entry holds, and a join follows a successful check of the same
+  entry, line and write flag, which the checker holds for P3 from the check
+  made in P2. No command comes in a cycle the pipe stalls, and none names the
+  line of a valid P2 check (the set interlock). The checker proves the
+  registered result equal to the whole check made in P3. The fill engine claims on the head R beat of a
   pending entry, as ``sfl_fill_engine`` does, the head names a pending or
   draining entry, the walk ends only on a draining entry and the release only
   on a writing one. For the induction the allocation is gated by the
