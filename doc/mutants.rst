@@ -139,6 +139,21 @@ We then ran those three rows alone, with the compiler cache set as
 
 The three tests passed on the unchanged copy, and every fault was killed.
 
+M26 was drawn on the select of a partition's "at or under minimum" compare by
+the step of the P3 update. That select moved from the partition controller
+into the victim selector, which now picks each owner's compare in P2, so M26
+moved with it to the same operator on the owner's select and now runs the
+victim selector test. M24 and the tag pipeline rows only moved by lines, and
+their rows give the new numbers. We ran the two partition rows alone:
+
+.. code-block:: sh
+
+   taskset -c 0-3 nice -n 10 env BUILD=build JOBS=1 \
+       python3 dv/mutants/run_mutants.py --rows M24,M26
+
+Both tests passed on the unchanged copy, and both faults were killed, M24 by
+``sfl_partition_ctrl_chk`` and M26 by ``sfl_victim_sel_chk``.
+
 .. list-table::
    :header-rows: 1
 
@@ -396,7 +411,7 @@ not been run since the two rows were added.
      - equivalent (eqy)
    * - M24
      - partition_ctrl
-     - ``partition/sfl_partition_ctrl.sv:206``
+     - ``partition/sfl_partition_ctrl.sv:203``
      - ``part_flags.learned[p] = !counters_q[p].selector[SelectorBits-1];``
      - ``part_flags.learned[p] = !counters_q[p].selector[SelectorBits+1];``
      - data
@@ -411,13 +426,13 @@ not been run since the two rows were added.
      - ``predictor/tb_sfl_sampler``
      - killed
    * - M26
-     - partition_ctrl
-     - ``partition/sfl_partition_ctrl.sv:205``
-     - ``part_flags.at_or_under_min[p] = |(step_p3[p] & compare_q[p].at_or_under_min);``
-     - ``part_flags.at_or_under_min[p] = |(step_p3[p] | compare_q[p].at_or_under_min);``
+     - victim_sel
+     - ``repl/sfl_victim_sel.sv:100``
+     - ``owner_at_min_p2[w] = |(owner_step_p2[w] & part_flags.at_or_under_min[req_p2.owner[w]]);``
+     - ``owner_at_min_p2[w] = |(owner_step_p2[w] | part_flags.at_or_under_min[req_p2.owner[w]]);``
      - data
-     - ``partition_ctrl/tb_sfl_partition_ctrl``
-     - killed
+     - ``victim_sel/tb_sfl_victim_sel``
+     - killed by ``sfl_victim_sel_chk``
    * - M27
      - common
      - ``common/sfl_secded_dec.sv:14``
