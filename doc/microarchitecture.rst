@@ -58,7 +58,8 @@ the package and the common library.
    * - Partition controller
      - ``partition``
      - ``sfl_partition_ctrl``
-     - occupancy, miss and dueling counters, quota flags forwarded to P2
+     - occupancy, miss and dueling counters, registered quota compares for
+       every step of the next update
    * - Data array
      - ``data``
      - ``sfl_data_array``, ``sfl_data_line_enc``, ``sfl_data_line_dec``
@@ -138,13 +139,14 @@ gets at least every other slot while it has work.
    * - P2
      - policy and leader set (``sfl_tag_resolve``), predictor row decoded,
        eligibility classes from the forwarded quota flags and the pairwise rank
-       matrix, the parts of the P3 decision that do not need the victim
-       (``sfl_tag_prepare``), registered
+       matrix, MSHR join check of the entry found in P1, the parts of the P3
+       decision that do not need the victim (``sfl_tag_prepare``), registered
    * - P3
-     - class pick, ranking and bypass, MSHR join check, resource check and
-       reservation, decision (``sfl_tag_commit``), tag and replacement-state
-       writes, counter and sampler updates, outcome back to ingress or
-       maintenance, hit-response slot released unless the operation responds
+     - class pick, ranking and bypass, join check closed against the R beat at
+       the fill engine head, resource check and reservation, decision
+       (``sfl_tag_commit``), tag and replacement-state writes, counter and
+       sampler updates, outcome back to ingress or maintenance, hit-response
+       slot released unless the operation responds
    * - P4
      - data array read of the hit line, the dirty victim or the line to clean
        or scrub, write-data buffer read
@@ -209,14 +211,17 @@ The pipeline has exactly these.
   shadow into active configuration in one cycle, for at most 4 bubbles.
 - Occupancy forwarding. The quota flags that P2 uses already include the
   change the P3 operation commits in the same cycle, so two back-to-back
-  misses in different sets cannot both take the last line above a minimum.
-  The partition controller precomputes the quota compares for every count
-  the next update can produce, so the P3 update only selects among registered
-  results. The dueling selectors are not forwarded. A P2 policy choice sees
-  them as they were before the P3 operation of the same cycle, which can only
-  matter with more than one request in flight, where the specification does
-  not fix the victim. This keeps the P3 miss decision off the path into the P2
-  rank keys.
+  misses in different sets cannot both take the last line above a minimum. The
+  partition controller registers the quota compares of every partition for
+  each step the next update can make (-2 to +1 lines), and sends them from
+  registers. The victim selector decodes from the P3 update the step of the
+  requester and of each way's owner, and selects their compares. The path from
+  the P3 decision thus ends at the victim selector's P2 register and no longer
+  runs through the partition controller. The dueling selectors are not
+  forwarded. A P2 policy choice sees them as they were before the P3 operation
+  of the same cycle, which can only matter with more than one request in
+  flight, where the specification does not fix the victim. This keeps the P3
+  miss decision off the path into the P2 rank keys.
 
 Ordering and retry
 ------------------
@@ -331,6 +336,16 @@ Join check. P3 joins a request to an MSHR only if, in P3, the entry is still
 pending, still holds the same line (it may have been freed and reallocated
 since P1), is not being claimed, has a free target place, and is not a bypass
 fetch when the request writes. Otherwise the request retries.
+
+The MSHR file makes the check while the request is in P2 and registers the
+result, so P3 only closes it against the R beat at the engine head. Nothing
+else can change the entry between the two cycles. The P3 command of the P2
+cycle never names the same line, because the set interlock keeps one set out
+of P2 and P3 at once, and the pipe makes no command while it stalls. A head
+beat of the entry in the P2 cycle, or in any cycle that P3 holds its
+operation, has claimed it, so the registered result is cleared then. The
+MSHR checker compares the registered result with the whole check made in P3
+in every cycle.
 
 The fill engine has six stages.
 
@@ -489,7 +504,8 @@ The partition controller holds the occupancy, miss and dueling counters and
 reads the masks and quotas from the active configuration. Occupancy changes
 only in P3, where one operation moves at most one line from the victim's owner
 to the new owner, or removes one. The P2 eligibility logic takes the quota
-flags with that change forwarded.
+flags with that change forwarded, selecting the registered compare of each
+partition by the step the update gives it.
 
 Eligibility follows the interface rules exactly. The two that need care are
 that minimum-quota protection holds only inside the owner's current mask, and

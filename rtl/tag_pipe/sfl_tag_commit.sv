@@ -18,7 +18,6 @@ module sfl_tag_commit
     input logic maint_busy_p3,
     input logic slot_available_p3,  // a hit-response slot can be reserved now
     input starve_state_t starve_state,
-    output mshr_check_t pipe_mshr_check_p3,
     output req_outcome_t pipe_ingress_outcome_p3,
     output maint_outcome_t pipe_maint_outcome_p3,
     output mshr_cmd_t pipe_mshr_cmd_p3,
@@ -38,6 +37,7 @@ module sfl_tag_commit
     output logic commit_init_p3  // whole set written invalid
 );
 
+  // the P2 record is taken whole and only some fields are read
   // verilator lint_off UNUSEDSIGNAL
   stage_p2_t s2;
   // verilator lint_on UNUSEDSIGNAL
@@ -96,6 +96,7 @@ module sfl_tag_commit
 
   // MAINTENANCE TARGET
   way_t      maint_way;
+  // only the tag, dirty bit and partition of the word are read
   // verilator lint_off UNUSEDSIGNAL
   tag_word_t maint_word;
   // verilator lint_on UNUSEDSIGNAL
@@ -120,14 +121,6 @@ module sfl_tag_commit
                          (TrackerBits + 1)'(wb_short_resv);
   assign mshr_ok = mshr_pipe_free_count > (MshrBits + 1)'(mshr_short_resv);
   assign wb_ok = (wbb_pipe_free.wb_free > wb_floor) && (wbb_pipe_free.tracker_free > tracker_floor);
-
-  // MSHR RECHECK
-  always_comb begin
-    pipe_mshr_check_p3 = '0;
-    pipe_mshr_check_p3.index = s2.mshr.index;
-    pipe_mshr_check_p3.addr = op.req.addr;
-    pipe_mshr_check_p3.is_write = is_write;
-  end
 
   // DECISION
   logic              done;
@@ -361,6 +354,7 @@ module sfl_tag_commit
 
   // ECC REPAIR AND ERROR EVENT
   tag_err_prep_t err;
+  // only the tag, valid and dirty bits and partition of the word are read
   // verilator lint_off UNUSEDSIGNAL
   tag_word_t     ue_word;
   // verilator lint_on UNUSEDSIGNAL
