@@ -6,6 +6,7 @@ file mkdir $reports
 set failures {}
 
 # PARASITICS
+set clk_name [get_full_name [lindex [all_clocks] 0]]
 set_propagated_clock [all_clocks]
 define_process_corner -ext_model_index 0 X
 extract_parasitics -ext_model_file $::env(RCX_RULES)
@@ -84,6 +85,11 @@ if { ![regexp {Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization} $area_line ->
 }
 
 # TIMING PER CORNER
+# The clock group holds the data paths and the asynchronous group the reset's
+# recovery and removal checks, and report_checks lists the asynchronous group
+# first. Each group gets its own file, sorted by slack, so that the worst
+# data paths of a corner are the first in its file.
+set path_count 50
 set summary [open $reports/summary.txt w]
 puts $summary "top                       $::env(DESIGN_NAME)"
 puts $summary "standard cells            $cell_count"
@@ -102,11 +108,74 @@ foreach corner $::env(CORNERS) {
     if { $wns < 0 } {
       lappend failures [format "%s %s slack %.1f ps" $corner $check $wns]
     }
-    report_checks -corner $corner -path_delay $delay -group_path_count 10 \
-      -endpoint_path_count 1 -fields {fanout cap slew} -digits 1 \
-      > $reports/${corner}_${check}_paths.txt
+    report_checks -corner $corner -path_delay $delay -path_group $clk_name \
+      -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack \
+      -fields {fanout cap slew} -digits 1 > $reports/${corner}_${check}_paths.txt
+    set reset_check [expr { $check == "setup" ? "recovery" : "removal" }]
+    report_checks -corner $corner -path_delay $delay -path_group asynchronous \
+      -group_path_count 10 -endpoint_path_count 1 -sort_by_slack \
+      -fields {fanout cap slew} -digits 1 > $reports/${corner}_${reset_check}_paths.txt
   }
 }
+
+# SETUP BY BOUNDARY
+# The worst setup path of every input bus, every output bus and of the
+# register-to-register paths at each corner, with its failing endpoints, so
+# that a failure can be put down to a port budget or to the unit's own logic.
+proc bus_name { port } {
+  regsub {\[[0-9]+\]$} [get_full_name $port] {} name
+  return $name
+}
+
+proc worst_row { corner kind name args } {
+  set path_ends [find_timing_paths -corner $corner -path_delay max -group_path_count 1000000 \
+    -endpoint_path_count 1 {*}$args]
+  set worst ""
+  set failing 0
+  foreach path_end $path_ends {
+    set slack [get_property $path_end slack]
+    if { $slack < 0 } {
+      incr failing
+    }
+    if { $worst == "" || $slack < [get_property $worst slack] } {
+      set worst $path_end
+    }
+  }
+  if { $worst == "" } {
+    return [format "%-3s %-7s %-32s %9s %7s  %s" $corner $kind $name none 0 -]
+  }
+  set start [get_full_name [get_property $worst startpoint]]
+  set end [get_full_name [get_property $worst endpoint]]
+  return [format "%-3s %-7s %-32s %9.1f %7d  %s -> %s" $corner $kind $name \
+    [get_property $worst slack] $failing $start $end]
+}
+
+set inputs [dict create]
+foreach port [all_inputs] {
+  set name [bus_name $port]
+  if { $name != "clk" && $name != "rst_n" } {
+    dict lappend inputs $name $port
+  }
+}
+set outputs [dict create]
+foreach port [all_outputs] {
+  dict lappend outputs [bus_name $port] $port
+}
+set boundary [open $reports/setup_by_boundary.txt w]
+puts $boundary [format "%-3s %-7s %-32s %9s %7s  %s" corner kind name "slack" failing \
+  "worst path start -> end"]
+foreach corner $::env(CORNERS) {
+  puts $boundary [worst_row $corner reg2reg registers \
+    -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+  dict for {name ports} $inputs {
+    puts $boundary [worst_row $corner input $name -from $ports]
+  }
+  dict for {name ports} $outputs {
+    puts $boundary [worst_row $corner output $name -to $ports]
+  }
+}
+close $boundary
+
 sta::redirect_file_begin $reports/area.txt
 report_design_area
 report_cell_usage
