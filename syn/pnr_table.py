@@ -4,8 +4,12 @@
 Usage: pnr_table.py REPORT_DIR TOP [TOP ...]
 
 REPORT_DIR holds one folder per layout top with the summary.txt that
-syn/pnr_check.tcl writes. A top without a summary, or a summary that lacks a
-field, is a FAIL row. The exit status is 1 when any row fails.
+syn/pnr_check.tcl writes, and the commit.txt of the layout queue when there
+is one. An earlier attempt of a top is kept beside it as <top>.attempt<N>
+and gets a row of its own. A top without a summary, or a summary that lacks a
+field, is a FAIL row. A top whose latest attempt fails after an earlier one
+also failed is a MISS, with the best worst setup slack of its attempts. The
+exit status is 1 when any top does not pass.
 """
 
 import re
@@ -25,6 +29,7 @@ FIELDS = [
     ("DRC", "router DRC violations"),
     ("unrouted", "unrouted nets"),
 ]
+SLACKS = ("WC setup", "WC hold", "BC setup", "BC hold")
 
 NUMBER = re.compile(r"^-?[0-9]+(\.[0-9]+)?$")
 
@@ -43,16 +48,22 @@ def read_summary(path):
 
 
 def figures_pass(figures):
-    slacks = [float(figures[name]) for name in ("WC setup", "WC hold", "BC setup", "BC hold")]
+    slacks = [float(figures[name]) for name in SLACKS]
     return min(slacks) >= 0 and int(figures["DRC"]) == 0 and int(figures["unrouted"]) == 0
 
 
-def table_row(report_dir, top):
-    summary = report_dir / top / "summary.txt"
+def commit_of(folder):
+    path = folder / "commit.txt"
+    return " ".join(path.read_text().split()[:2]) if path.is_file() else "-"
+
+
+def table_row(folder, label):
+    """label, the figures, the commit and the result of one attempt"""
+    summary = folder / "summary.txt"
     if not summary.is_file():
-        return [top] + ["-"] * len(FIELDS) + ["FAIL (no sign-off summary)"]
+        return [label] + ["-"] * len(FIELDS) + [commit_of(folder), "FAIL (no sign-off summary)"]
     values = read_summary(summary)
-    row = [top]
+    row = [label]
     missing = []
     for _, key in FIELDS:
         value = values.get(key)
@@ -68,23 +79,56 @@ def table_row(report_dir, top):
         result = "FAIL (no result line)"
     elif result == "PASS" and not figures_pass(dict(zip([name for name, _ in FIELDS], row[1:]))):
         result = "FAIL (figures disagree with the summary result)"
-    row.append(result)
+    row += [commit_of(folder), result]
     return row
+
+
+def worst_setup(row):
+    figures = dict(zip([name for name, _ in FIELDS], row[1:]))
+    try:
+        return min(float(figures["WC setup"]), float(figures["BC setup"]))
+    except ValueError:
+        return None
+
+
+def top_rows(report_dir, top):
+    """Rows of a top's earlier attempts and its latest, and whether it passes"""
+    earlier = sorted((path for path in report_dir.glob(f"{top}.attempt*")
+                      if re.fullmatch(re.escape(top) + r"\.attempt[0-9]+", path.name)),
+                     key=lambda path: int(path.name.rsplit("attempt", 1)[1]))
+    rows = [table_row(path, f"{top} (attempt {path.name.rsplit('attempt', 1)[1]})") for path in earlier]
+    latest = report_dir / top
+    if not latest.is_dir() and not rows:
+        return [[top] + ["-"] * len(FIELDS) + ["-", "FAIL (not laid out)"]], False
+    if latest.is_dir():
+        rows.append(table_row(latest, top if not rows else f"{top} (attempt {len(rows) + 1})"))
+    passed = rows[-1][-1].startswith("PASS")
+    if not passed and len(rows) > 1:
+        slacks = [(slack, row[0]) for row in rows if (slack := worst_setup(row)) is not None]
+        best = f", best setup slack {max(slacks)[0]:.1f} ps in {max(slacks)[1]}" if slacks else ""
+        rows.append([top] + [""] * (len(FIELDS) + 1) + [f"MISS ({len(rows)} attempts failed{best})"])
+    return rows, passed
 
 
 def main():
     if len(sys.argv) < 3:
         sys.exit(__doc__)
     report_dir = Path(sys.argv[1])
-    rows = [table_row(report_dir, top) for top in sys.argv[2:]]
-    header = ["unit"] + [name for name, _ in FIELDS] + ["result"]
+    rows = []
+    failed = []
+    for top in sys.argv[2:]:
+        top_table, passed = top_rows(report_dir, top)
+        rows += top_table
+        if not passed:
+            failed.append(top)
+    header = ["unit"] + [name for name, _ in FIELDS] + ["commit", "result"]
     widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header) - 1)]
     for row in [header] + rows:
-        cells = [str(cell).rjust(width) if i else str(cell).ljust(width)
+        cells = [str(cell).rjust(width) if 0 < i < len(FIELDS) + 1 else str(cell).ljust(width)
                  for i, (cell, width) in enumerate(zip(row, widths))]
         print("  ".join(cells + [row[-1]]))
-    failed = [row[0] for row in rows if not row[-1].startswith("PASS")]
-    print(f"{len(rows) - len(failed)} of {len(rows)} layouts pass")
+    tops = len(sys.argv) - 2
+    print(f"{tops - len(failed)} of {tops} layout tops pass")
     return 1 if failed else 0
 
 

@@ -19,7 +19,9 @@ PNR_SET_BITS ?= 8
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/config.mk \
 	WORK_HOME=$(2) SFL_TOP=$(3) SFL_SET_BITS=$(4)
 
-.PHONY: synth synth-units pnr pnr-units pnr-table pnr-budgets syn-tools
+.PHONY: synth synth-units pnr pnr-units pnr-table pnr-budgets pnr-part-budgets syn-tools
+
+comma := ,
 
 # FLOW_HOME names the OpenROAD flow scripts
 syn-tools:
@@ -139,6 +141,26 @@ pnr-budgets: syn-tools
 	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(SYN_DIR)/../rtl/sfl_slice.sv \
 	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --route $(BUDGET_ROUTE) --table $(BUDGET_WORK)/boundaries.txt
 
+# PARTS OF LARGE UNITS
+# A unit too large for one layout is laid out as parts, each one of its own
+# module instances and a top of its own (make pnr PNR_TOP=<part>). Each part
+# is synthesized for its port timing, and port_budget.py --parent splits the
+# period across the boundaries between parts and gives the other part ports
+# the unit's budgets, in a block of constraint.sdc per unit.
+SFL_PARTS_sfl_mshr = sfl_mshr_table sfl_fill_engine
+SFL_PARTS_sfl_ingress = sfl_req_table sfl_ingress_issue sfl_maint_lock sfl_wdb
+PNR_PARENT ?= sfl_mshr
+PNR_PARTS ?= $(SFL_PARTS_$(PNR_PARENT))
+
+pnr-part-budgets: syn-tools
+	@test -n "$(PNR_PARTS)" || { echo "ERROR: no parts named for $(PNR_PARENT)"; exit 1; }
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(SYN_UNIT_JOBS) \
+	  $(addprefix budget-unit-,$(PNR_PARTS))
+	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(wildcard $(SYN_DIR)/../rtl/*/$(PNR_PARENT).sv) \
+	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --parent $(PNR_PARENT) \
+	  --parts $(subst $(eval) ,$(comma),$(strip $(PNR_PARTS))) --route $(BUDGET_ROUTE) \
+	  --table $(BUDGET_WORK)/$(PNR_PARENT)_parts.txt
+
 budget-unit-%: syn-tools
 	@rm -rf $(BUDGET_WORK)/$*/ports.tsv
 	@mkdir -p $(BUDGET_WORK)/$*
@@ -156,11 +178,13 @@ budget-unit-%: syn-tools
 	  && test -s $(BUDGET_WORK)/$*/ports.tsv || { echo "FAIL port timing of $*"; exit 1; }
 
 # LAYOUT TABLE
-# One row per top from its sign-off summary. A top that has not been laid
-# out is a FAIL row.
+# One row per attempt from its sign-off summary, read from PNR_REPORTS (the
+# report folders of make pnr unless given). A top that has not been laid out
+# is a FAIL row.
 PNR_TABLE_TOPS ?= $(SYN_UNITS)
+PNR_REPORTS ?= $(SYN_REPORTS)/pnr
 
 pnr-table:
 	@mkdir -p $(SYN_REPORTS)/pnr
-	@$(PYTHON) $(SYN_DIR)/pnr_table.py $(SYN_REPORTS)/pnr $(PNR_TABLE_TOPS) > $(SYN_REPORTS)/pnr/table.txt; \
+	@$(PYTHON) $(SYN_DIR)/pnr_table.py $(PNR_REPORTS) $(PNR_TABLE_TOPS) > $(SYN_REPORTS)/pnr/table.txt; \
 	  status=$$?; cat $(SYN_REPORTS)/pnr/table.txt; exit $$status
