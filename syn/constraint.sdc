@@ -1975,14 +1975,46 @@ set unit_port_budgets {
 }
 # END GENERATED BUDGETS
 
+# PART BUDGETS
+# The parts of a large unit, each laid out as its own top, get a generated
+# block per unit here (make pnr-part-budgets).
+set part_port_budgets {}
+# END PART BUDGETS
+
+set design [current_design]
+
+# JOINT AND PART TOPS
+# A joint layout top (syn/<top>.sv) wraps units wired as the slice wires
+# them. Its ports take the budgets of the units' ports of the same name and
+# direction, and a port between the units is inside the top. A part of a
+# large unit takes the budgets of its own generated block.
+set joint_tops {
+  sfl_joint_victim_part {sfl_victim_sel sfl_partition_ctrl}
+}
+set design_budgets {}
+set design_budgeted 0
+set port_query get_ports
+if { [dict exists $unit_port_budgets $design] } {
+  set design_budgets [dict get $unit_port_budgets $design]
+  set design_budgeted 1
+} elseif { [dict exists $joint_tops $design] } {
+  foreach unit [dict get $joint_tops $design] {
+    lappend design_budgets {*}[dict get $unit_port_budgets $unit]
+  }
+  set design_budgeted 1
+  set port_query {get_ports -quiet}
+} elseif { [dict exists $part_port_budgets $design] } {
+  set design_budgets [dict get $part_port_budgets $design]
+  set design_budgeted 1
+}
+
 # A unit laid out as its own top has its own clock tree, while its
 # neighbours' flops sit on the same balanced tree as its own. Its port delays
 # are therefore taken from the clock at one of its flops, so that the
 # insertion delay of its tree is not counted as a hold margin on the inputs
 # or as lost time on the outputs.
-set design [current_design]
 set reference_args {}
-if { [dict exists $unit_port_budgets $design] } {
+if { $design_budgeted } {
   set reference_args [list -reference_pin [lindex [all_registers -clock_pins] 0]]
 }
 
@@ -2002,30 +2034,37 @@ set_output_delay -clock $clk_name -min $output_min {*}$reference_args [all_outpu
 set unit_input_min 35
 set unit_output_min -35
 
-if { [dict exists $unit_port_budgets $design] } {
-  foreach budget [dict get $unit_port_budgets $design] {
-    lassign $budget direction delay bus bits
-    set ports {}
-    if { $bits == "" } {
-      set ports [get_ports $bus]
-    } else {
-      foreach run $bits {
-        lassign [split $run -] first last
-        if { $last == "" } {
-          set last $first
-        }
-        for { set bit $first } { $bit <= $last } { incr bit } {
-          lappend ports [get_ports "$bus\[$bit\]"]
-        }
+foreach budget $design_budgets {
+  lassign $budget direction delay bus bits
+  set ports {}
+  if { $bits == "" } {
+    set candidates [{*}$port_query $bus]
+  } else {
+    set candidates {}
+    foreach run $bits {
+      lassign [split $run -] first last
+      if { $last == "" } {
+        set last $first
+      }
+      for { set bit $first } { $bit <= $last } { incr bit } {
+        lappend candidates {*}[{*}$port_query "$bus\[$bit\]"]
       }
     }
-    if { $direction == "input" } {
-      set_input_delay -clock $clk_name -max $delay {*}$reference_args $ports
-      set_input_delay -clock $clk_name -min $unit_input_min {*}$reference_args $ports
-    } else {
-      set_output_delay -clock $clk_name -max $delay {*}$reference_args $ports
-      set_output_delay -clock $clk_name -min $unit_output_min {*}$reference_args $ports
+  }
+  foreach port $candidates {
+    if { [get_property $port direction] == $direction } {
+      lappend ports $port
     }
+  }
+  if { [llength $ports] == 0 } {
+    continue
+  }
+  if { $direction == "input" } {
+    set_input_delay -clock $clk_name -max $delay {*}$reference_args $ports
+    set_input_delay -clock $clk_name -min $unit_input_min {*}$reference_args $ports
+  } else {
+    set_output_delay -clock $clk_name -max $delay {*}$reference_args $ports
+    set_output_delay -clock $clk_name -min $unit_output_min {*}$reference_args $ports
   }
 }
 

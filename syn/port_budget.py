@@ -2,6 +2,7 @@
 """Split the clock period across every unit boundary of the slice.
 
 Usage: port_budget.py PORTS_DIR SLICE_SV PKG_SV SDC [--route PS] [--table FILE]
+       port_budget.py PORTS_DIR UNIT_SV PKG_SV SDC --parent UNIT --parts PART,... [--route PS] [--table FILE]
 
 PORTS_DIR holds <unit>/ports.tsv as written by syn/port_timing.tcl: for
 every port bit of a unit, the time the unit itself needs on its side of the
@@ -22,6 +23,15 @@ tightens them.
 The budgets replace the block between the BEGIN and END lines of SDC. The
 table lists every boundary bus, tightest first. The exit status is 1 when a
 boundary does not fit the period or a unit has no port timing.
+
+With --parent, UNIT_SV is a large unit and the tops are its parts, instances
+of its own modules laid out one at a time. A port between two parts is split
+from both parts' timing as above. A port wired straight to a port of the unit
+takes the unit's own budget for that bit from the generated block of SDC, so
+the parts meet the unit's neighbours as the unit does. A port that meets the
+unit's logic between its parts, or a slice port, takes the budgets of the
+slice's own ports, because that logic is not timed on its own. The parts'
+budgets go into a block of their own in SDC, keyed on the unit.
 """
 
 import argparse
@@ -39,6 +49,7 @@ NOT_BUDGETED = {"clk", "rst_n"}
 
 BEGIN = "# BEGIN GENERATED BUDGETS"
 END = "# END GENERATED BUDGETS"
+PART_ANCHOR = "# END PART BUDGETS"
 
 
 def split_bit(name):
@@ -74,7 +85,7 @@ def read_slice(path):
                            for port, expr in re.findall(r"\.(\w+)\s*\(([^()]*)\)", match.group(3)))
         instances.append((match.group(1), connections))
     assigns = re.findall(r"assign\s+(\w+)\.(\w+)\s*=\s*(\w+)\s*;", text)
-    top_ports = set(re.findall(r"^\s*(?:input|output)\s+logic\b[^;]*?(\w+)\s*,?\s*$", text, re.M))
+    top_ports = set(re.findall(r"^\s*(?:input|output)\s+[^;]*?(\w+)\s*,?\s*$", text, re.M))
     return instances, assigns, top_ports
 
 
@@ -86,6 +97,23 @@ def read_package(path):
     for body, name in re.findall(r"typedef\s+struct\s+packed\s*\{(.*?)\}\s*(\w+)\s*;", text, re.S):
         structs[name] = [field for field in re.findall(r"(\w+)\s*;", body)]
     return constants, structs
+
+
+def read_unit_budgets(sdc_text, unit):
+    """(bus, bit) -> (direction, delay) of one unit in the generated block; bit None for a whole bus"""
+    block = sdc_text.split(BEGIN, 1)[1].split(END, 1)[0]
+    match = re.search(r"^  " + re.escape(unit) + r" \{\n(.*?)^  \}", block, re.S | re.M)
+    budgets = {}
+    if not match:
+        return budgets
+    for direction, delay, bus, bits in re.findall(r"\{(input|output) (\d+) (\w+) \{([^}]*)\}\}", match.group(1)):
+        if not bits:
+            budgets[(bus, None)] = (direction, float(delay))
+        for run in bits.split():
+            first, _, last = run.partition("-")
+            for bit in range(int(first), int(last or first) + 1):
+                budgets[(bus, bit)] = (direction, float(delay))
+    return budgets
 
 
 def index_list(indices):
@@ -107,10 +135,27 @@ def main():
     parser.add_argument("sdc", type=Path)
     parser.add_argument("--route", type=float, default=100.0, help="route between units, ps")
     parser.add_argument("--table", type=Path)
+    parser.add_argument("--parent", help="unit whose parts are budgeted")
+    parser.add_argument("--parts", help="comma-separated parts of the unit")
     args = parser.parse_args()
+    if bool(args.parent) != bool(args.parts):
+        parser.error("--parent and --parts go together")
 
     instances, assigns, top_ports = read_slice(args.slice_sv)
     constants, structs = read_package(args.pkg_sv)
+    unit_budgets = {}
+    if args.parent:
+        parts = args.parts.split(",")
+        instances = [(unit, connections) for unit, connections in instances if unit in parts]
+        absent = sorted(set(parts) - {unit for unit, _ in instances})
+        if absent:
+            print(f"ERROR: {args.slice_sv} has no instance of " + " ".join(absent), file=sys.stderr)
+            return 1
+        assigns = []
+        unit_budgets = read_unit_budgets(args.sdc.read_text(), args.parent)
+        if not unit_budgets:
+            print(f"ERROR: {args.sdc} has no budgets of {args.parent}", file=sys.stderr)
+            return 1
     timing = {}
     missing = []
     for unit, _ in instances:
@@ -144,21 +189,36 @@ def main():
         return bit
 
     port_bits = {}  # (unit, port bit name) -> slice bit
+    outer_bits = {}  # (part, port bit name) -> bit of a port of the parent unit
+    glue_ports = set()  # (part, port bit name) met by the parent's own logic
     for unit, connections in instances:
         if unit not in timing:
             continue
         inputs, outputs, _ = timing[unit]
         for name in list(inputs) + list(outputs):
             bus, index = split_bit(name)
-            if bus in NOT_BUDGETED or bus not in connections:
+            if bus in NOT_BUDGETED:
+                continue
+            if bus not in connections:
+                if args.parent:
+                    glue_ports.add((unit, name))
                 continue
             expr = connections[bus]
-            net, select = re.match(r"^(\w+)\s*(?:\[(\w+)\])?$", expr).groups()
-            if net in top_ports:
+            match = re.match(r"^(\w+)\s*(?:\[(\w+)\])?$", expr)
+            if match is None:
+                if not args.parent:
+                    print(f"ERROR: {unit}.{bus} is wired to {expr!r}", file=sys.stderr)
+                    return 1
+                glue_ports.add((unit, name))
                 continue
+            net, select = match.groups()
             offset = 0
             if select is not None:
                 offset = (int(select) if select.isdigit() else constants[select]) * widths[(unit, bus)]
+            if net in top_ports:
+                if args.parent:
+                    outer_bits[(unit, name)] = (net, offset + (index or 0))
+                continue
             port_bits[(unit, name)] = (net, offset + (index or 0))
 
     # Fields assigned into a packed struct, the first field the most significant
@@ -183,6 +243,13 @@ def main():
         else:
             receivers[node].append((unit, name))
     nodes = sorted(set(drivers) | set(receivers))
+    if args.parent:
+        # A net with a part on one side only meets the parent's own logic
+        for node in [node for node in nodes if not drivers[node] or not receivers[node]]:
+            glue_ports.update(drivers.pop(node, []) + receivers.pop(node, []))
+            nodes.remove(node)
+        for key in glue_ports:
+            port_bits.pop(key, None)
     for node in nodes:
         if not drivers[node] or not receivers[node]:
             print(f"ERROR: slice bit {node} lacks a driver or a receiver", file=sys.stderr)
@@ -203,15 +270,24 @@ def main():
             for target, delay in targets.items():
                 reverse[(unit, target)][source] = delay
 
+    def outer_budget(unit, name, direction):
+        """budget of a part port from its parent's port, or the slice's own"""
+        if (unit, name) in outer_bits:
+            bus, bit = outer_bits[(unit, name)]
+            budget = unit_budgets.get((bus, bit)) or unit_budgets.get((bus, None))
+            if budget is not None and budget[0] == direction:
+                return budget[1]
+        return TOP_INPUT_DELAY if direction == "input" else TOP_OUTPUT_DELAY
+
     def input_arrival(unit, name):
         if (unit, name) in node_of:
             return arrival[node_of[(unit, name)]] + args.route
-        return None if split_bit(name)[0] in NOT_BUDGETED else TOP_INPUT_DELAY
+        return None if split_bit(name)[0] in NOT_BUDGETED else outer_budget(unit, name, "input")
 
     def output_required(unit, name):
         if (unit, name) in node_of:
             return required[node_of[(unit, name)]]
-        return PERIOD - TOP_OUTPUT_DELAY
+        return PERIOD - outer_budget(unit, name, "output")
 
     for sweep in range(100):
         changed = False
@@ -254,29 +330,62 @@ def main():
                 tuple(sorted({(u, split_bit(n)[0]) for u, n in receivers[node]})))
         if ends not in buses or slack < buses[ends][0]:
             buses[ends] = (slack, arrival[node], required[node] + args.route, split)
+    # A part's other ports carry the budget of the unit's port or the slice's
+    for unit, name in sorted(set(outer_bits) | glue_ports):
+        direction = "output" if name in timing[unit][1] else "input"
+        bus, index = split_bit(name)
+        budgets[unit][(direction, outer_budget(unit, name, direction), bus)].append(index)
 
-    lines = [
-        BEGIN,
-        "# Written by syn/port_budget.py from the synthesized port timing of every",
-        f"# unit with {args.route:.0f} ps of route between units. Regenerate, do not edit.",
-        "set unit_port_budgets {",
-    ]
-    for unit in sorted(budgets):
-        lines.append(f"  {unit} {{")
+    def budget_lines(unit, indent):
+        lines = []
         for (direction, delay, bus), indices in sorted(budgets[unit].items(),
                                                        key=lambda item: (item[0][2], item[0][0], item[0][1])):
             bits = "" if indices == [None] else index_list(indices)
-            lines.append(f"    {{{direction} {delay:.0f} {bus} {{{bits}}}}}")
-        lines.append("  }")
-    lines += ["}", END]
+            lines.append(f"{indent}{{{direction} {delay:.0f} {bus} {{{bits}}}}}")
+        return lines
 
     sdc = args.sdc.read_text()
     if BEGIN not in sdc or END not in sdc:
         print(f"ERROR: {args.sdc} has no generated budget block", file=sys.stderr)
         return 1
-    head, rest = sdc.split(BEGIN, 1)
-    tail = rest.split(END, 1)[1]
-    args.sdc.write_text(head + "\n".join(lines) + tail)
+    if args.parent:
+        begin = f"# BEGIN GENERATED PART BUDGETS {args.parent}"
+        end = f"# END GENERATED PART BUDGETS {args.parent}"
+        lines = [
+            begin,
+            f"# Written by syn/port_budget.py --parent {args.parent} from the synthesized port timing",
+            f"# of its parts and its own budgets above, with {args.route:.0f} ps of route between parts.",
+        ]
+        for unit in sorted(budgets):
+            lines.append(f"dict set part_port_budgets {unit} {{")
+            lines += budget_lines(unit, "  ")
+            lines.append("}")
+        lines.append(end)
+        if begin in sdc and end in sdc:
+            head, rest = sdc.split(begin, 1)
+            tail = rest.split(end, 1)[1]
+        elif PART_ANCHOR in sdc:
+            head, tail = sdc.split(PART_ANCHOR, 1)
+            tail = "\n" + PART_ANCHOR + tail
+        else:
+            print(f"ERROR: {args.sdc} has no part budget section", file=sys.stderr)
+            return 1
+        args.sdc.write_text(head + "\n".join(lines) + tail)
+    else:
+        lines = [
+            BEGIN,
+            "# Written by syn/port_budget.py from the synthesized port timing of every",
+            f"# unit with {args.route:.0f} ps of route between units. Regenerate, do not edit.",
+            "set unit_port_budgets {",
+        ]
+        for unit in sorted(budgets):
+            lines.append(f"  {unit} {{")
+            lines += budget_lines(unit, "    ")
+            lines.append("  }")
+        lines += ["}", END]
+        head, rest = sdc.split(BEGIN, 1)
+        tail = rest.split(END, 1)[1]
+        args.sdc.write_text(head + "\n".join(lines) + tail)
 
     # BOUNDARY TABLE
     table = [f"{'slack':>6} {'arrive':>6} {'needed':>6} {'split':>6}  driver -> receivers (worst bit)"]
@@ -287,6 +396,9 @@ def main():
         failed += slack < 0
     table.append(f"{len(buses)} boundaries ({len(nodes)} bits), {failed} do not fit {PERIOD:.0f} ps "
                  f"with {args.route:.0f} ps of route at each")
+    if args.parent:
+        table.append(f"{len(outer_bits)} part port bits take {args.parent}'s budgets, "
+                     f"{len(glue_ports)} meet its own logic and take the slice port budgets")
     text = "\n".join(table) + "\n"
     if args.table:
         args.table.write_text(text)
