@@ -137,12 +137,26 @@ def main():
     parser.add_argument("--table", type=Path)
     parser.add_argument("--parent", help="unit whose parts are budgeted")
     parser.add_argument("--parts", help="comma-separated parts of the unit")
+    parser.add_argument("--joint", action="append", default=[], metavar="TOP=UNIT,UNIT",
+                        help="time the slice with a joint layout top in place of its units")
     args = parser.parse_args()
     if bool(args.parent) != bool(args.parts):
         parser.error("--parent and --parts go together")
 
     instances, assigns, top_ports = read_slice(args.slice_sv)
     constants, structs = read_package(args.pkg_sv)
+    for joint in args.joint:
+        # The joint top's ports are the units' ports, a port between them is inside it
+        top, _, members = joint.partition("=")
+        members = members.split(",")
+        connections = {}
+        for unit, unit_connections in instances:
+            if unit in members:
+                connections.update(unit_connections)
+        if len(connections) == 0:
+            print(f"ERROR: {args.slice_sv} has no instance of " + " ".join(members), file=sys.stderr)
+            return 1
+        instances = [(unit, c) for unit, c in instances if unit not in members] + [(top, connections)]
     unit_budgets = {}
     if args.parent:
         parts = args.parts.split(",")

@@ -19,7 +19,7 @@ PNR_SET_BITS ?= 8
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/config.mk \
 	WORK_HOME=$(2) SFL_TOP=$(3) SFL_SET_BITS=$(4)
 
-.PHONY: synth synth-units pnr pnr-units pnr-table pnr-budgets pnr-part-budgets syn-tools
+.PHONY: synth synth-units pnr pnr-units pnr-table pnr-budgets pnr-joint-boundaries pnr-part-budgets syn-tools
 
 comma := ,
 
@@ -140,6 +140,19 @@ pnr-budgets: syn-tools
 	  $(addprefix budget-unit-,$(SYN_UNITS))
 	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(SYN_DIR)/../rtl/sfl_slice.sv \
 	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --route $(BUDGET_ROUTE) --table $(BUDGET_WORK)/boundaries.txt
+
+# JOINT LAYOUT TOPS
+# The boundary table of the slice with a joint top in place of its units,
+# from the port timing of make pnr-budgets and the joint top's own. The
+# budgets it computes go to a scratch copy of constraint.sdc, because the
+# committed budgets are those of the units laid out alone.
+PNR_JOINT ?= sfl_joint_victim_part=sfl_victim_sel,sfl_partition_ctrl
+
+pnr-joint-boundaries: syn-tools budget-unit-$(firstword $(subst =, ,$(PNR_JOINT)))
+	@cp $(SYN_DIR)/constraint.sdc $(BUDGET_WORK)/joint.sdc
+	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(SYN_DIR)/../rtl/sfl_slice.sv \
+	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(BUDGET_WORK)/joint.sdc --route $(BUDGET_ROUTE) --joint $(PNR_JOINT) \
+	  --table $(BUDGET_WORK)/boundaries_$(firstword $(subst =, ,$(PNR_JOINT))).txt
 
 # PARTS OF LARGE UNITS
 # A unit too large for one layout is laid out as parts, each one of its own
