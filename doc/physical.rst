@@ -263,8 +263,10 @@ The stall request was -533 ps before the data array changed. A P7 write that mee
 and the stall is requested in that cycle from the held write's flop and the
 fill starvation flop (Microarchitecture, Stalls and bypasses).
 ``make budget-unit-sfl_data_array PNR_SET_BITS=8`` gives 212.0 ps from a
-register to ``data_pipe_stall_req``, where it took 370.5 ps. The cost is 2%
-of cell area (104,903 to 107,015 um2), and the fill data input takes 801.1 ps
+register to ``data_pipe_stall_req``, where it took 370.5 ps. The cost is
+22,567 standard cells (57,186 to 79,753) and about 2,100 um2 of standard-cell
+area (36%), which is 2% of the unit's area with its 48 macros (104,903 to
+107,015 um2), both from the same two runs. The fill data input takes 801.1 ps
 (was 730.6), ``pipe_stall`` 743.9 ps (was 707.9) and ``data_mshr_fill_ready``
 353.2 ps (was 323.3), from the held write's place in the bank selects.
 
@@ -293,7 +295,9 @@ Tag pipeline chains
 
 We shortened three of the chains of the tag pipeline without changing a
 latency, a throughput target or an ordering rule. Every ``top/perf_*`` case
-gives the same figure as before. ``make quality`` was not rerun.
+gives the same figure as before. ``make quality`` in the CI run at commit
+4871a15, after these changes, gave 95.5% of the LRU-to-MIN gap closed and
+-1.18% against SRRIP.
 
 - The partition controller takes the learned flags straight from the dueling
   selectors. Before, the P3 miss was forwarded into them, which put the miss
@@ -371,7 +375,7 @@ every unit, the other units as synthesized from the same commit of main.
 
    * - Chain
      - Before, no route / 100 ps route (ps)
-     - After (ps)
+     - After the tag pipeline changes (ps)
    * - victim selector P3 result, tag pipeline, partition controller, quota
        flags into P2
      - -368 / -768
@@ -396,7 +400,11 @@ either a cycle between the P3 update and the P2 eligibility, which breaks the
 quota rule for back-to-back misses (design review DR-7), or a joint layout of
 the tag pipeline, victim selector and partition controller.
 
-The error event chain is now limited by the error record's input logic. The
+The "After" column was taken before the error record registered its inputs.
+With that change (budgets of commit 60edc22, the table under Combinational
+boundaries) the error event boundary has 960 ps to spare with route and
+1,160 ps with none, and the AXI read chain reads -353 ps with no route and
+-653 ps with route, the figures of its three boundaries in that table. The
 MSHR lookup fits with 260 ps to spare, although the set and way compare added
 30 ps inside the MSHR file.
 
@@ -412,6 +420,33 @@ decision after the join check (636 ps to the RAM write port) and the slot
 release (286 ps). The rest lies in the AXI master, the MSHR file's compare of
 the head against the checked entry (621 ps, most of it fanout buffering of the
 head index) and the response unit.
+
+Joint layout tops
+~~~~~~~~~~~~~~~~~
+
+A boundary that no split of the period can close is either restructured in
+RTL or laid out inside one top. A joint layout top wraps two units wired as
+``rtl/sfl_slice.sv`` wires them. It is flow collateral in ``syn/`` and not
+product RTL, and ``syn/config.mk`` reads it only when it is the top. Its
+ports take the budgets of the units' ports of the same name and direction
+(the ``joint_tops`` list in ``syn/constraint.sdc``), so it meets its
+neighbours exactly as the two units do, and a port between the two units is
+inside it and has no budget.
+
+The first is ``sfl_joint_victim_part``, the victim selector and the
+partition controller, which takes the quota flags inside (``make pnr
+PNR_TOP=sfl_joint_victim_part``). Synthesized alone at 256 sets it has
+2,256 um2 of cell area, and its path from ``pipe_part_update_p3`` through the
+quota flags to the victim selector's stage register takes 914.7 ps, where
+the two units took 511 and 452 ps with a boundary and its route between them.
+The tag pipeline still sits between the victim result and the occupancy
+update, so the chain keeps three boundaries. ``make pnr-joint-boundaries``
+times the slice with the joint top in place of its units (on the port timing
+of commit 60edc22 and the joint top's own). The chain then reads -130 ps with
+100 ps of route and +70 ps with none, against -246 ps and +54 ps for the units
+alone. A joint top of the two units therefore cannot close the chain on its
+own. That needs the tag pipeline in the same top, or the quota flags
+restructured in RTL.
 
 Full-size synthesis
 -------------------
