@@ -6,7 +6,8 @@ Usage: pnr_table.py REPORT_DIR TOP [TOP ...]
 REPORT_DIR holds one folder per layout top with the summary.txt that
 syn/pnr_check.tcl writes, and the commit.txt of the layout queue when there
 is one. An earlier attempt of a top is kept beside it as <top>.attempt<N>
-and gets a row of its own. A top without a summary, or a summary that lacks a
+and gets a row of its own, and a folder without a summary may hold a
+note.txt that says why. A top without a summary, or a summary that lacks a
 field, is a FAIL row. A top whose latest attempt fails after an earlier one
 also failed is a MISS, with the best worst setup slack of its attempts. The
 exit status is 1 when any top does not pass.
@@ -61,7 +62,9 @@ def table_row(folder, label):
     """label, the figures, the commit and the result of one attempt"""
     summary = folder / "summary.txt"
     if not summary.is_file():
-        return [label] + ["-"] * len(FIELDS) + [commit_of(folder), "FAIL (no sign-off summary)"]
+        note = folder / "note.txt"
+        reason = "no sign-off summary" + (": " + " ".join(note.read_text().split()) if note.is_file() else "")
+        return [label] + ["-"] * len(FIELDS) + [commit_of(folder), f"FAIL ({reason})"]
     values = read_summary(summary)
     row = [label]
     missing = []
