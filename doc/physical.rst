@@ -111,33 +111,98 @@ Units over 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``sfl_axi_master``, ``sfl_data_array``, ``sfl_ingress`` and ``sfl_mshr`` have
-not been laid out. The first layout of ``sfl_mshr`` ran an hour and a half and
-stopped in clock tree synthesis, and a unit of this size needs several hours
-from floorplan to sign-off here, with one layout at a time on a shared
-machine. A smaller set count would not help much, because these units hold
-per-entry and per-way logic rather than per-set state. We propose to lay each
-out in parts along its own module boundaries, with port budgets for the new
-boundaries made the same way as those between units:
+not been laid out whole. The first layout of ``sfl_mshr`` ran an hour and a
+half and stopped in clock tree synthesis, and a unit of this size needs
+several hours from floorplan to sign-off here, with one layout at a time on a
+shared machine. A smaller set count would not help much, because these units
+hold per-entry and per-way logic rather than per-set state.
 
-- ``sfl_mshr`` (10,615 flops, 4 macros): the state table
-  (``sfl_mshr_table``), with its 64 entries and the lookup compares, as one
-  part, and the fill engine (``sfl_fill_engine``) with the target-list RAM and
-  the read request queue as the other.
-- ``sfl_ingress`` (8,703 flops, 10 macros): the request table
-  (``sfl_req_table``), the issue select with its age matrices
-  (``sfl_ingress_issue``) together with the maintenance lock and credit
-  returns, and the write-data buffer (``sfl_wdb``) with its RAM.
-- ``sfl_data_array`` (1,962 flops, 48 macros): most of its cells are the
-  16-way read select and the per-way write-data and address selects over
-  576-bit words. One macro row already holds all 256 sets, so a smaller size
-  saves neither macros nor cells. The banks (``sfl_ram_1p`` per way, with
-  their selects) would be laid out in groups of four ways, and the ECC
-  encoders, decoder and P4 to P7 stages as one more part. A group of ways
-  needs a wrapper module that does not exist yet.
-- ``sfl_axi_master`` (8,868 flops, no macro): the read and write ID tables
-  (``sfl_ram_1r1w``, 64 entries each, below the macro threshold and so built
-  of flops) as one part, and the channel logic with the read FIFO as the
-  other.
+We lay them out in parts along their own module boundaries. A part is one
+module instance of the unit, laid out as its own top (``make pnr
+PNR_TOP=sfl_mshr_table``). ``syn/syn.mk`` names the parts of each unit
+(``SFL_PARTS_<unit>``), and ``make pnr-part-budgets PNR_PARENT=<unit>``
+budgets their ports with ``syn/port_budget.py --parent``:
+
+- Every part is synthesized at 256 sets and its port timing taken, as for a
+  unit (``make budget-unit-<part>``).
+- A port between two parts is split from both parts' timing with 100 ps of
+  route, as between units.
+- A port wired straight to a port of the unit takes the unit's own budget for
+  that bit, so that the parts meet the unit's neighbours as the unit does.
+- A port that meets the unit's own logic between its parts (FIFOs, RAM
+  wrappers, selects and registers in the unit's body) takes the budgets of the
+  slice's own ports, 560 ps on each side, because that logic is not
+  synthesized on its own. The unit's body is laid out in no part.
+
+The budgets go into a generated block of ``syn/constraint.sdc`` per unit,
+which the SDC applies when the design is one of the parts. The figures below
+come from ``make pnr-part-budgets`` on the RTL of commit 37d4e03.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 10 8 44
+
+   * - Unit
+     - Part
+     - Cells
+     - Macros
+     - Boundaries between parts
+   * - ``sfl_mshr``
+     - ``sfl_mshr_table``
+     - 31,026
+     - 0
+     - 5 boundaries, all fit (the tightest, the fill engine's head event
+       into the table, with 86 ps to spare)
+   * - ``sfl_mshr``
+     - ``sfl_fill_engine``
+     - 16,610
+     - 0
+     -
+   * - ``sfl_ingress``
+     - ``sfl_req_table``
+     - 39,329
+     - 0
+     - 12 boundaries, 4 do not fit (-502 ps, below)
+   * - ``sfl_ingress``
+     - ``sfl_ingress_issue``
+     - 4,800
+     - 0
+     -
+   * - ``sfl_ingress``
+     - ``sfl_maint_lock``
+     - 2,166
+     - 0
+     -
+   * - ``sfl_ingress``
+     - ``sfl_wdb``
+     - 444
+     - 10
+     -
+
+The MSHR file's body holds the target-list RAM (its 4 macros) with its write
+register and the 64-entry read request queue, about 15,500 cells. The
+ingress's body holds the pending-write queue, the flit pairing, the two credit
+returns and the error events, about 10,500 cells.
+
+The ingress splits badly. Its issue decision runs in one cycle through three
+of its parts: the request table's in-flight sets, the maintenance lock's
+ready, the issue slot's pick and back into the request table. Along its own
+module boundaries this chain crosses three boundaries and is 502 ps short
+with 100 ps of route at each, and 202 ps short with none, so the request
+table, the issue slot and the maintenance lock have to be laid out together.
+The fourth, the request table's free entries into the issue slot, is 483 ps
+short with route and 383 ps with none, because it starts from the tag
+pipeline's request outcome, which arrives late in the unit's own budget (the
+AXI read response chain under Combinational boundaries). The write-data
+buffer has 1,145 ps to spare on its one boundary with them.
+
+``sfl_axi_master`` and ``sfl_data_array`` have no module boundary to split
+along. The AXI master is one module with its two ID tables (``sfl_ram_1r1w``,
+64 entries each, built of flops) and its read FIFO, and the data array is one
+module whose 16 ways of banks are a generate loop of ``sfl_ram_1p`` with
+their selects, beside the ECC encoders and decoder. Parts of them need new
+modules (groups of four ways, the ID tables with their lookups), which is an
+RTL change for their designers, so they have no parts yet.
 
 Port budgets
 ------------
