@@ -298,7 +298,7 @@ set unit_port_budgets {
     {output 955 ingress_err_event {16-27 32-39 43-85 87}}
     {output 1000 ingress_err_event {89}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
-    {output 675 ingress_maint_op_taken {}}
+    {output 705 ingress_maint_op_taken {}}
     {output 855 ingress_mshr_wdb_grant {}}
     {output 720 ingress_pipe_op_p0 {64}}
     {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
@@ -342,18 +342,21 @@ set unit_port_budgets {
     {output 1055 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
     {output 1060 ingress_wdb_rdata {16-17 21 48 52}}
     {output 1075 ingress_wdb_rdata {8-11 36-43}}
-    {input 830 maint_ingress_init_done {}}
-    {input 420 maint_ingress_op {12 20 56}}
-    {input 425 maint_ingress_op {19 27 58}}
-    {input 430 maint_ingress_op {57}}
-    {input 440 maint_ingress_op {13-15 21-23}}
-    {input 445 maint_ingress_op {16-18 24-26}}
-    {input 470 maint_ingress_op {4 7-8}}
-    {input 475 maint_ingress_op {11}}
-    {input 485 maint_ingress_op {5-6 9}}
-    {input 495 maint_ingress_op {10}}
-    {input 1055 maint_ingress_op {0-3 28-55}}
-    {input 550 maint_ingress_op_valid {}}
+    {input 825 maint_ingress_init_done {}}
+    {input 390 maint_ingress_op {56}}
+    {input 395 maint_ingress_op {12 19-20 27}}
+    {input 400 maint_ingress_op {58}}
+    {input 405 maint_ingress_op {57}}
+    {input 410 maint_ingress_op {13-15 21-23}}
+    {input 415 maint_ingress_op {16-17 24-25}}
+    {input 420 maint_ingress_op {18 26}}
+    {input 435 maint_ingress_op {7-8}}
+    {input 440 maint_ingress_op {4 11}}
+    {input 450 maint_ingress_op {6 9}}
+    {input 455 maint_ingress_op {5}}
+    {input 460 maint_ingress_op {10}}
+    {input 1060 maint_ingress_op {0-3 28-55}}
+    {input 525 maint_ingress_op_valid {}}
     {input 775 mshr_ingress_wdb_free {3}}
     {input 780 mshr_ingress_wdb_free {2}}
     {input 785 mshr_ingress_wdb_free {1 4}}
@@ -362,7 +365,7 @@ set unit_port_budgets {
     {input 730 mshr_ingress_wdb_read {5}}
     {input 1100 mshr_ingress_wdb_read {3}}
     {input 1105 mshr_ingress_wdb_read {0-2 4}}
-    {input 660 pipe_ingress_hold {}}
+    {input 625 pipe_ingress_hold {}}
     {input 675 pipe_ingress_outcome_p3 {13-14}}
     {input 685 pipe_ingress_outcome_p3 {12 15}}
     {input 695 pipe_ingress_outcome_p3 {11}}
@@ -407,31 +410,31 @@ set unit_port_budgets {
     {input 675 cfg_live {64}}
     {input 695 cfg_live {67 70}}
     {input 710 cfg_live {69}}
-    {input 855 cfg_live {32-33 48-51 56 59}}
-    {input 860 cfg_live {35 38 40-41 43 46 58}}
-    {input 865 cfg_live {57}}
-    {input 885 cfg_live {34 52-53 60}}
-    {input 890 cfg_live {16 19 36-37 39 42 44-45 54-55 61-63}}
-    {input 895 cfg_live {0-1 3 6 8-9 11 17-18 24-27 47}}
-    {input 900 cfg_live {14}}
-    {input 920 cfg_live {21}}
-    {input 925 cfg_live {2 4-5 10 13 20 22-23 28-29}}
-    {input 930 cfg_live {7 12 15 30-31}}
-    {input 1310 ingress_maint_op_taken {}}
-    {output 1155 maint_ingress_init_done {}}
-    {output 925 maint_ingress_op {0-3 28-55}}
-    {output 1485 maint_ingress_op {10}}
-    {output 1495 maint_ingress_op {5-6 9}}
-    {output 1510 maint_ingress_op {7-8 11}}
-    {output 1515 maint_ingress_op {4}}
-    {output 1535 maint_ingress_op {16 18 24 26}}
-    {output 1540 maint_ingress_op {13 15 17 21 23 25}}
-    {output 1545 maint_ingress_op {14 22}}
-    {output 1550 maint_ingress_op {57}}
-    {output 1555 maint_ingress_op {19 27 58}}
-    {output 1560 maint_ingress_op {12 20}}
-    {output 1565 maint_ingress_op {56}}
-    {output 1430 maint_ingress_op_valid {}}
+    {input 860 cfg_live {32-33 35 41 48-51 56 59}}
+    {input 865 cfg_live {38 40 43 46 57-58}}
+    {input 880 cfg_live {0-1 16-19 24 27}}
+    {input 885 cfg_live {3 6 8-9 11 14 25-26}}
+    {input 890 cfg_live {34 37 42 52-53 55 60-61}}
+    {input 895 cfg_live {36 39 44-45 47 54 62-63}}
+    {input 910 cfg_live {2 20-21 28-29}}
+    {input 915 cfg_live {4-5 7 10 12-13 22-23 30-31}}
+    {input 920 cfg_live {15}}
+    {input 1275 ingress_maint_op_taken {}}
+    {output 1160 maint_ingress_init_done {}}
+    {output 920 maint_ingress_op {0-3 55}}
+    {output 925 maint_ingress_op {28-54}}
+    {output 1520 maint_ingress_op {10}}
+    {output 1525 maint_ingress_op {5}}
+    {output 1530 maint_ingress_op {6 9}}
+    {output 1540 maint_ingress_op {4 11}}
+    {output 1545 maint_ingress_op {7-8}}
+    {output 1560 maint_ingress_op {18 26}}
+    {output 1565 maint_ingress_op {16-17 24-25}}
+    {output 1570 maint_ingress_op {13-15 21-23}}
+    {output 1580 maint_ingress_op {57}}
+    {output 1585 maint_ingress_op {12 19-20 27 58}}
+    {output 1590 maint_ingress_op {56}}
+    {output 1455 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
     {output 1275 maint_sampler_rotate {}}
@@ -441,45 +444,42 @@ set unit_port_budgets {
     {output 1020 maint_status {34}}
     {output 1030 maint_status {24 26}}
     {output 1035 maint_status {0 28 33}}
-    {output 1040 maint_status {1 21-22 30 37}}
-    {output 1045 maint_status {19}}
-    {output 1050 maint_status {23 25 32}}
-    {output 1055 maint_status {18 29}}
-    {output 1060 maint_status {2-5}}
-    {output 1065 maint_status {31 35}}
-    {output 1080 maint_status {9 11-17}}
-    {output 1085 maint_status {6-8 10 20 27}}
-    {output 1700 maint_status {39}}
-    {input 995 pipe_maint_outcome_p3 {19}}
+    {output 1040 maint_status {1 22 30 37}}
+    {output 1045 maint_status {21}}
+    {output 1050 maint_status {19 23 25 29 32}}
+    {output 1055 maint_status {18}}
+    {output 1060 maint_status {2 4}}
+    {output 1065 maint_status {3 5 31 35}}
+    {output 1080 maint_status {9 11-16}}
+    {output 1085 maint_status {6-8 10 17 20 27}}
+    {output 1695 maint_status {39}}
+    {input 1045 pipe_maint_outcome_p3 {19}}
     {input 1135 pipe_maint_outcome_p3 {3-6}}
     {input 1180 pipe_maint_outcome_p3 {2}}
     {input 1195 pipe_maint_outcome_p3 {18}}
     {input 1200 pipe_maint_outcome_p3 {1}}
-    {input 1265 pipe_maint_outcome_p3 {0}}
-    {input 1460 pipe_maint_outcome_p3 {16}}
+    {input 1270 pipe_maint_outcome_p3 {0}}
+    {input 1480 pipe_maint_outcome_p3 {16}}
     {input 1555 pipe_maint_outcome_p3 {7}}
-    {input 1575 pipe_maint_outcome_p3 {17}}
-    {input 1720 pipe_maint_outcome_p3 {8 10-12}}
-    {input 1725 pipe_maint_outcome_p3 {9 13}}
-    {input 1730 pipe_maint_outcome_p3 {14}}
-    {input 1735 pipe_maint_outcome_p3 {15}}
+    {input 1750 pipe_maint_outcome_p3 {8-13 17}}
+    {input 1755 pipe_maint_outcome_p3 {14}}
+    {input 1760 pipe_maint_outcome_p3 {15}}
     {input 1020 pred_init_done {}}
-    {input 995 pred_maint_flush_done {}}
-    {input 800 regs_maint_cmd {6-7}}
-    {input 805 regs_maint_cmd {8}}
-    {input 815 regs_maint_cmd {9}}
-    {input 995 regs_maint_cmd {16}}
-    {input 1005 regs_maint_cmd {10-13 15 17}}
-    {input 1010 regs_maint_cmd {14}}
-    {input 1015 regs_maint_cmd {4-5}}
+    {input 1005 pred_maint_flush_done {}}
+    {input 790 regs_maint_cmd {7}}
+    {input 805 regs_maint_cmd {6}}
+    {input 815 regs_maint_cmd {8}}
+    {input 835 regs_maint_cmd {9}}
+    {input 1000 regs_maint_cmd {14}}
+    {input 1005 regs_maint_cmd {10-13 16-17}}
+    {input 1015 regs_maint_cmd {4-5 15}}
     {input 1020 regs_maint_cmd {18-21 23-42 44-57}}
     {input 1025 regs_maint_cmd {22 43 58-59}}
-    {input 1060 regs_maint_cmd {60-61}}
-    {input 1065 regs_maint_cmd {63}}
+    {input 1050 regs_maint_cmd {60-61}}
+    {input 1070 regs_maint_cmd {63}}
     {input 1075 regs_maint_cmd {62}}
-    {input 1205 regs_maint_cmd {64}}
-    {input 1335 regs_maint_cmd {2}}
-    {input 1355 regs_maint_cmd {0}}
+    {input 1220 regs_maint_cmd {64}}
+    {input 1355 regs_maint_cmd {0 2}}
     {input 1365 regs_maint_cmd {3}}
     {input 1380 regs_maint_cmd {1}}
     {input 1015 sampler_init_done {}}
@@ -488,12 +488,11 @@ set unit_port_budgets {
     {input 1020 wbb_tracker_busy {2 7-8 10-11 13 25 30-31 33 39 48-49 60 63}}
     {input 1025 wbb_tracker_busy {28-29 40 44-45}}
     {input 1030 wbb_tracker_busy {16 20 35 59}}
-    {input 910 wbb_tracker_error {17 39 48 56}}
-    {input 915 wbb_tracker_error {0-3 6-7 10 13 18-20 24 27-28 30 33 38 44-45 49-50 52-53 55 61-62}}
-    {input 920 wbb_tracker_error {5 12 32 58}}
-    {input 930 wbb_tracker_error {15 37 51}}
-    {input 935 wbb_tracker_error {4 8-9 11 14 21 25-26 31 34-36 40-41 43 46-47 54 59 63}}
-    {input 940 wbb_tracker_error {16 22-23 29 42 57 60}}
+    {input 915 wbb_tracker_error {2-4 7 10 21-22 26 29 31 34 36-38 41 43 45 47-48 51-52 57-60 62}}
+    {input 920 wbb_tracker_error {0 6 9 35 49 63}}
+    {input 930 wbb_tracker_error {28 30 55}}
+    {input 935 wbb_tracker_error {1 8 11-19 23-25 32-33 39-40 42 44 46 53-54 56 61}}
+    {input 940 wbb_tracker_error {5 20 27 50}}
     {input 465 wbb_tracker_freed {0-1 16-17 32-33 48-49}}
     {input 470 wbb_tracker_freed {2-3 9 18-19 25 34-35 41 50-51 57}}
     {input 475 wbb_tracker_freed {11 27 43 59}}
@@ -851,16 +850,15 @@ set unit_port_budgets {
     {input 675 cfg_live {64}}
     {input 695 cfg_live {67 70}}
     {input 710 cfg_live {69}}
-    {input 855 cfg_live {32-33 48-51 56 59}}
-    {input 860 cfg_live {35 38 40-41 43 46 58}}
-    {input 865 cfg_live {57}}
-    {input 885 cfg_live {34 52-53 60}}
-    {input 890 cfg_live {16 19 36-37 39 42 44-45 54-55 61-63}}
-    {input 895 cfg_live {0-1 3 6 8-9 11 17-18 24-27 47}}
-    {input 900 cfg_live {14}}
-    {input 920 cfg_live {21}}
-    {input 925 cfg_live {2 4-5 10 13 20 22-23 28-29}}
-    {input 930 cfg_live {7 12 15 30-31}}
+    {input 860 cfg_live {32-33 35 41 48-51 56 59}}
+    {input 865 cfg_live {38 40 43 46 57-58}}
+    {input 880 cfg_live {0-1 16-19 24 27}}
+    {input 885 cfg_live {3 6 8-9 11 14 25-26}}
+    {input 890 cfg_live {34 37 42 52-53 55 60-61}}
+    {input 895 cfg_live {36 39 44-45 47 54 62-63}}
+    {input 910 cfg_live {2 20-21 28-29}}
+    {input 915 cfg_live {4-5 7 10 12-13 22-23 30-31}}
+    {input 920 cfg_live {15}}
     {input 935 maint_pred_flush {2}}
     {input 965 maint_pred_flush {0-1}}
     {input 950 pipe_pred_lookup_p1 {4-6}}
@@ -875,7 +873,7 @@ set unit_port_budgets {
     {output 1015 pred_err_event {89}}
     {output 1020 pred_err_event {0-31 43-87}}
     {output 960 pred_init_done {}}
-    {output 990 pred_maint_flush_done {}}
+    {output 975 pred_maint_flush_done {}}
     {output 560 pred_pipe_row_p2 {0}}
     {output 575 pred_pipe_row_p2 {1-2}}
     {output 580 pred_pipe_row_p2 {7}}
@@ -919,21 +917,21 @@ set unit_port_budgets {
     {input 1000 err_regs_status {33 58 65 123}}
     {input 1005 err_regs_status {5 21 40 100 108}}
     {input 1010 err_regs_status {41}}
-    {input 280 maint_status {39}}
-    {input 895 maint_status {6-8 20 27}}
+    {input 285 maint_status {39}}
+    {input 895 maint_status {6-8 17 20 27}}
     {input 900 maint_status {9-12 14-16}}
-    {input 905 maint_status {13 17}}
-    {input 915 maint_status {31}}
-    {input 920 maint_status {3-5 35}}
-    {input 925 maint_status {2 18 29}}
-    {input 930 maint_status {25 32}}
-    {input 935 maint_status {19 23}}
-    {input 940 maint_status {1 21-22 30 37}}
+    {input 905 maint_status {13}}
+    {input 915 maint_status {5 31}}
+    {input 920 maint_status {2-4 35}}
+    {input 925 maint_status {18}}
+    {input 930 maint_status {19 25 29 32}}
+    {input 935 maint_status {21 23}}
+    {input 940 maint_status {1 22 30 37}}
     {input 945 maint_status {0 33}}
     {input 950 maint_status {24 26 28}}
     {input 960 maint_status {34}}
     {input 975 maint_status {36}}
-    {input 980 maint_status {38}}
+    {input 985 maint_status {38}}
     {input 1000 maint_status {40}}
     {input 850 part_regs_misses {173 301 429}}
     {input 855 part_regs_misses {109}}
@@ -1055,15 +1053,15 @@ set unit_port_budgets {
     {output 1330 regs_cfg {232}}
     {output 1335 regs_cfg {4}}
     {output 1375 regs_cfg {3}}
-    {output 1050 regs_cfg_live {7 15}}
-    {output 1055 regs_cfg_live {4-5 10 12-13 22-23 28 30-31}}
-    {output 1060 regs_cfg_live {2 20-21 29}}
-    {output 1080 regs_cfg_live {14}}
-    {output 1085 regs_cfg_live {0-1 3 6 8-9 11 18 25-27 47}}
-    {output 1090 regs_cfg_live {16-17 19 24 36 39 44-45 54 62-63}}
-    {output 1095 regs_cfg_live {34 37 42 52-53 55 60-61}}
-    {output 1120 regs_cfg_live {38 40-41 43 46 57-58}}
-    {output 1125 regs_cfg_live {32-33 35 48-51 56 59}}
+    {output 1060 regs_cfg_live {15}}
+    {output 1065 regs_cfg_live {4 7 12-13 22 30-31}}
+    {output 1070 regs_cfg_live {2 5 10 20-21 23 28-29}}
+    {output 1085 regs_cfg_live {39 44 47 54 62}}
+    {output 1090 regs_cfg_live {34 36-37 42 45 52 55 60-61 63}}
+    {output 1095 regs_cfg_live {3 6 8-9 11 14 25-26 53}}
+    {output 1100 regs_cfg_live {0-1 16-19 24 27}}
+    {output 1115 regs_cfg_live {38 43 46 57}}
+    {output 1120 regs_cfg_live {32-33 35 40-41 48-51 56 58-59}}
     {output 1270 regs_cfg_live {69}}
     {output 1285 regs_cfg_live {67}}
     {output 1290 regs_cfg_live {70}}
@@ -1091,21 +1089,22 @@ set unit_port_budgets {
     {output 600 regs_maint_cmd {1}}
     {output 615 regs_maint_cmd {3}}
     {output 625 regs_maint_cmd {0}}
-    {output 645 regs_maint_cmd {2}}
-    {output 780 regs_maint_cmd {64}}
+    {output 630 regs_maint_cmd {2}}
+    {output 760 regs_maint_cmd {64}}
     {output 905 regs_maint_cmd {62}}
-    {output 915 regs_maint_cmd {63}}
-    {output 920 regs_maint_cmd {60-61}}
+    {output 910 regs_maint_cmd {63}}
+    {output 930 regs_maint_cmd {60-61}}
     {output 955 regs_maint_cmd {22 43 58-59}}
     {output 960 regs_maint_cmd {18-21 23-42 44-57}}
     {output 965 regs_maint_cmd {4-5}}
-    {output 975 regs_maint_cmd {10 13-15 17}}
-    {output 980 regs_maint_cmd {11-12}}
-    {output 985 regs_maint_cmd {16}}
-    {output 1170 regs_maint_cmd {9}}
-    {output 1175 regs_maint_cmd {8}}
-    {output 1180 regs_maint_cmd {6-7}}
-    {output 1520 regs_pipe_commit_req {}}
+    {output 970 regs_maint_cmd {15}}
+    {output 975 regs_maint_cmd {10-11 13 16-17}}
+    {output 980 regs_maint_cmd {12 14}}
+    {output 1145 regs_maint_cmd {9}}
+    {output 1165 regs_maint_cmd {8}}
+    {output 1175 regs_maint_cmd {6}}
+    {output 1190 regs_maint_cmd {7}}
+    {output 1550 regs_pipe_commit_req {}}
     {output 610 regs_pred_force_clear {}}
     {input 940 sampler_regs_drops {4}}
     {input 945 sampler_regs_drops {15}}
@@ -1344,21 +1343,21 @@ set unit_port_budgets {
     {input 1230 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {input 1265 ingress_pipe_op_p0 {64}}
     {input 280 ingress_pipe_stall_req {}}
-    {input 280 maint_status {39}}
-    {input 895 maint_status {6-8 20 27}}
+    {input 285 maint_status {39}}
+    {input 895 maint_status {6-8 17 20 27}}
     {input 900 maint_status {9-12 14-16}}
-    {input 905 maint_status {13 17}}
-    {input 915 maint_status {31}}
-    {input 920 maint_status {3-5 35}}
-    {input 925 maint_status {2 18 29}}
-    {input 930 maint_status {25 32}}
-    {input 935 maint_status {19 23}}
-    {input 940 maint_status {1 21-22 30 37}}
+    {input 905 maint_status {13}}
+    {input 915 maint_status {5 31}}
+    {input 920 maint_status {2-4 35}}
+    {input 925 maint_status {18}}
+    {input 930 maint_status {19 25 29 32}}
+    {input 935 maint_status {21 23}}
+    {input 940 maint_status {1 22 30 37}}
     {input 945 maint_status {0 33}}
     {input 950 maint_status {24 26 28}}
     {input 960 maint_status {34}}
     {input 975 maint_status {36}}
-    {input 980 maint_status {38}}
+    {input 985 maint_status {38}}
     {input 1000 maint_status {40}}
     {input 320 mshr_pipe_free_count {6}}
     {input 335 mshr_pipe_free_count {1 4}}
@@ -1444,7 +1443,7 @@ set unit_port_budgets {
     {output 920 pipe_err_event {39}}
     {output 965 pipe_err_event {85}}
     {output 1020 pipe_err_event {11-15 40-42 87}}
-    {output 1325 pipe_ingress_hold {}}
+    {output 1355 pipe_ingress_hold {}}
     {output 585 pipe_ingress_outcome_p3 {4 7}}
     {output 590 pipe_ingress_outcome_p3 {5}}
     {output 600 pipe_ingress_outcome_p3 {9}}
@@ -1459,18 +1458,17 @@ set unit_port_budgets {
     {output 1295 pipe_ingress_outcome_p3 {15}}
     {output 1300 pipe_ingress_outcome_p3 {12}}
     {output 1305 pipe_ingress_outcome_p3 {13-14}}
-    {output 245 pipe_maint_outcome_p3 {15}}
-    {output 255 pipe_maint_outcome_p3 {13-14}}
-    {output 260 pipe_maint_outcome_p3 {8-12}}
-    {output 405 pipe_maint_outcome_p3 {17}}
+    {output 220 pipe_maint_outcome_p3 {15}}
+    {output 230 pipe_maint_outcome_p3 {14}}
+    {output 235 pipe_maint_outcome_p3 {8-13 17}}
     {output 425 pipe_maint_outcome_p3 {7}}
-    {output 520 pipe_maint_outcome_p3 {16}}
-    {output 715 pipe_maint_outcome_p3 {0}}
+    {output 500 pipe_maint_outcome_p3 {16}}
+    {output 710 pipe_maint_outcome_p3 {0}}
     {output 780 pipe_maint_outcome_p3 {1}}
     {output 785 pipe_maint_outcome_p3 {18}}
     {output 800 pipe_maint_outcome_p3 {2}}
     {output 845 pipe_maint_outcome_p3 {3-6}}
-    {output 990 pipe_maint_outcome_p3 {19}}
+    {output 940 pipe_maint_outcome_p3 {19}}
     {output 1585 pipe_mshr_check_p3 {0}}
     {output 1595 pipe_mshr_check_p3 {22}}
     {output 1605 pipe_mshr_check_p3 {26 31}}
@@ -1657,7 +1655,7 @@ set unit_port_budgets {
     {input 1405 pred_pipe_row_p2 {1-2 7}}
     {input 1420 pred_pipe_row_p2 {0}}
     {input 705 pred_srrip_force {}}
-    {input 460 regs_pipe_commit_req {}}
+    {input 430 regs_pipe_commit_req {}}
     {input 875 rsp_pipe_partition_p1 {0}}
     {input 910 rsp_pipe_partition_p1 {1}}
     {input 940 rsp_pipe_partition_p1 {2}}
@@ -1960,12 +1958,12 @@ set unit_port_budgets {
     {output 960 wbb_tracker_busy {7 10}}
     {output 965 wbb_tracker_busy {0-6 8-9 11-15 17-19 21-25 27 30-34 36-39 41-43 46-58 60-63}}
     {output 970 wbb_tracker_busy {26}}
-    {output 1040 wbb_tracker_error {16 23 57}}
-    {output 1045 wbb_tracker_error {8-9 11 14 21-22 26 29 31 34-35 40-43 46-47 59-60 63}}
-    {output 1050 wbb_tracker_error {4 15 25 36-37 51 54}}
-    {output 1060 wbb_tracker_error {5 58}}
-    {output 1065 wbb_tracker_error {1-2 7 12-13 18-20 24 27-28 30 32-33 38 44-45 52 61-62}}
-    {output 1070 wbb_tracker_error {0 3 6 10 17 39 48-50 53 55-56}}
+    {output 1040 wbb_tracker_error {20}}
+    {output 1045 wbb_tracker_error {1 5 11-18 23-25 27 32-33 39-40 42 44 46 50 53 56}}
+    {output 1050 wbb_tracker_error {8 19 28 30 54-55 61}}
+    {output 1060 wbb_tracker_error {6 49}}
+    {output 1065 wbb_tracker_error {0 2-3 7 9-10 21 26 29 31 34-38 41 43 45 48 52 58-60 63}}
+    {output 1070 wbb_tracker_error {4 22 47 51 57 62}}
     {output 1495 wbb_tracker_freed {6 8 22 24 38-40 46 54 56}}
     {output 1500 wbb_tracker_freed {4-5 7 10 12-15 20-21 23 26 28-31 36-37 42 44-45 47 52-53 55 58 60-63}}
     {output 1505 wbb_tracker_freed {11 27 43 59}}
