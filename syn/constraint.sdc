@@ -2261,7 +2261,7 @@ dict set part_port_budgets sfl_mshr_table {
 # Written by syn/port_budget.py --parent sfl_ingress from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_ingress_issue {
-  {output 675 ingress_maint_op_taken {}}
+  {output 705 ingress_maint_op_taken {}}
   {output 720 ingress_pipe_op_p0 {64}}
   {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
   {output 760 ingress_pipe_op_p0 {69-71 78-81}}
@@ -2290,43 +2290,47 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 1125 ingress_pipe_op_p0 {146}}
   {output 1170 ingress_pipe_op_p0 {145}}
   {input 560 ingress_table_accept {}}
-  {output 640 issue_table_pick {7}}
-  {output 650 issue_table_pick {2 22}}
-  {output 655 issue_table_pick {3 15}}
-  {output 660 issue_table_pick {10 13}}
-  {output 665 issue_table_pick {31}}
-  {output 675 issue_table_pick {1 6}}
-  {output 680 issue_table_pick {11}}
-  {output 685 issue_table_pick {4 19}}
-  {output 690 issue_table_pick {5}}
-  {output 695 issue_table_pick {0 9}}
-  {output 705 issue_table_pick {20}}
-  {output 715 issue_table_pick {12}}
-  {output 720 issue_table_pick {8 24 28-29}}
-  {output 725 issue_table_pick {14 16 25}}
-  {output 730 issue_table_pick {21}}
-  {output 735 issue_table_pick {18}}
-  {output 745 issue_table_pick {23}}
-  {output 750 issue_table_pick {27}}
-  {output 785 issue_table_pick {26 30}}
-  {output 790 issue_table_pick {17}}
+  {output 660 issue_table_pick {7}}
+  {output 665 issue_table_pick {2}}
+  {output 670 issue_table_pick {15 22}}
+  {output 675 issue_table_pick {3 13}}
+  {output 680 issue_table_pick {10 31}}
+  {output 690 issue_table_pick {6}}
+  {output 695 issue_table_pick {1}}
+  {output 700 issue_table_pick {11 19}}
+  {output 705 issue_table_pick {4-5}}
+  {output 710 issue_table_pick {0 9}}
+  {output 720 issue_table_pick {20}}
+  {output 730 issue_table_pick {12}}
+  {output 735 issue_table_pick {24 28}}
+  {output 740 issue_table_pick {8 14 25 29}}
+  {output 745 issue_table_pick {16 21}}
+  {output 755 issue_table_pick {18}}
+  {output 760 issue_table_pick {23}}
+  {output 765 issue_table_pick {27}}
+  {output 800 issue_table_pick {26}}
+  {output 805 issue_table_pick {30}}
+  {output 810 issue_table_pick {17}}
   {output 1545 issue_table_read_entry {4}}
   {output 1590 issue_table_read_entry {3}}
   {output 1600 issue_table_read_entry {2}}
   {output 1630 issue_table_read_entry {1}}
   {output 1655 issue_table_read_entry {0}}
-  {input 845 lock_issue_maint_ready {}}
-  {input 420 maint_ingress_op {12 20 56}}
-  {input 425 maint_ingress_op {19 27 58}}
-  {input 430 maint_ingress_op {57}}
-  {input 440 maint_ingress_op {13-15 21-23}}
-  {input 445 maint_ingress_op {16-18 24-26}}
-  {input 470 maint_ingress_op {4 7-8}}
-  {input 475 maint_ingress_op {11}}
-  {input 485 maint_ingress_op {5-6 9}}
-  {input 495 maint_ingress_op {10}}
-  {input 1055 maint_ingress_op {0-3 28-55}}
-  {input 660 pipe_ingress_hold {}}
+  {input 830 lock_issue_maint_ready {}}
+  {input 390 maint_ingress_op {56}}
+  {input 395 maint_ingress_op {12 19-20 27}}
+  {input 400 maint_ingress_op {58}}
+  {input 405 maint_ingress_op {57}}
+  {input 410 maint_ingress_op {13-15 21-23}}
+  {input 415 maint_ingress_op {16-17 24-25}}
+  {input 420 maint_ingress_op {18 26}}
+  {input 435 maint_ingress_op {7-8}}
+  {input 440 maint_ingress_op {4 11}}
+  {input 450 maint_ingress_op {6 9}}
+  {input 455 maint_ingress_op {5}}
+  {input 460 maint_ingress_op {10}}
+  {input 1060 maint_ingress_op {0-3 28-55}}
+  {input 625 pipe_ingress_hold {}}
   {input 670 pipe_stall {}}
   {input 690 table_ingress_accept_index {3}}
   {input 710 table_ingress_accept_index {4}}
@@ -2384,7 +2388,7 @@ dict set part_port_budgets sfl_maint_lock {
   {input 560 ingress_lock_accept_set {0-7}}
   {input 560 ingress_table_accept {}}
   {input 560 issue_lock_maint_pick {}}
-  {output 1135 lock_issue_maint_ready {}}
+  {output 1150 lock_issue_maint_ready {}}
   {output 475 lock_table_block_next {17}}
   {output 485 lock_table_block_next {11}}
   {output 490 lock_table_block_next {7 20 23}}
@@ -2401,17 +2405,20 @@ dict set part_port_budgets sfl_maint_lock {
   {output 545 lock_table_block_next {12}}
   {output 555 lock_table_block_next {18 31}}
   {output 560 lock_table_block_next {29}}
-  {input 420 maint_ingress_op {12 20 56}}
-  {input 425 maint_ingress_op {19 27 58}}
-  {input 430 maint_ingress_op {57}}
-  {input 440 maint_ingress_op {13-15 21-23}}
-  {input 445 maint_ingress_op {16-18 24-26}}
-  {input 470 maint_ingress_op {4 7-8}}
-  {input 475 maint_ingress_op {11}}
-  {input 485 maint_ingress_op {5-6 9}}
-  {input 495 maint_ingress_op {10}}
-  {input 1055 maint_ingress_op {0-3 28-55}}
-  {input 550 maint_ingress_op_valid {}}
+  {input 390 maint_ingress_op {56}}
+  {input 395 maint_ingress_op {12 19-20 27}}
+  {input 400 maint_ingress_op {58}}
+  {input 405 maint_ingress_op {57}}
+  {input 410 maint_ingress_op {13-15 21-23}}
+  {input 415 maint_ingress_op {16-17 24-25}}
+  {input 420 maint_ingress_op {18 26}}
+  {input 435 maint_ingress_op {7-8}}
+  {input 440 maint_ingress_op {4 11}}
+  {input 450 maint_ingress_op {6 9}}
+  {input 455 maint_ingress_op {5}}
+  {input 460 maint_ingress_op {10}}
+  {input 1060 maint_ingress_op {0-3 28-55}}
+  {input 525 maint_ingress_op_valid {}}
   {input 670 pipe_stall {}}
   {input 690 table_ingress_accept_index {3}}
   {input 710 table_ingress_accept_index {4}}
@@ -2431,24 +2438,23 @@ dict set part_port_budgets sfl_maint_lock {
   {input 815 table_issue_valid {6 17}}
   {input 820 table_issue_valid {28}}
   {input 825 table_issue_valid {9 20}}
-  {input 1560 table_lock_in_flight_next {27}}
-  {input 1565 table_lock_in_flight_next {23}}
-  {input 1575 table_lock_in_flight_next {21 25}}
-  {input 1585 table_lock_in_flight_next {20}}
-  {input 1590 table_lock_in_flight_next {24 28-29}}
-  {input 1595 table_lock_in_flight_next {30}}
-  {input 1600 table_lock_in_flight_next {17 26}}
-  {input 1605 table_lock_in_flight_next {16}}
-  {input 1620 table_lock_in_flight_next {11 18}}
-  {input 1625 table_lock_in_flight_next {9}}
-  {input 1650 table_lock_in_flight_next {2 7 13}}
-  {input 1655 table_lock_in_flight_next {8 10 12}}
-  {input 1660 table_lock_in_flight_next {3 15}}
-  {input 1665 table_lock_in_flight_next {14 22 31}}
-  {input 1680 table_lock_in_flight_next {1}}
-  {input 1685 table_lock_in_flight_next {6}}
-  {input 1690 table_lock_in_flight_next {4-5 19}}
-  {input 1700 table_lock_in_flight_next {0}}
+  {input 1540 table_lock_in_flight_next {27}}
+  {input 1550 table_lock_in_flight_next {23}}
+  {input 1555 table_lock_in_flight_next {21 25}}
+  {input 1565 table_lock_in_flight_next {20}}
+  {input 1570 table_lock_in_flight_next {28-29}}
+  {input 1575 table_lock_in_flight_next {24 30}}
+  {input 1580 table_lock_in_flight_next {17}}
+  {input 1585 table_lock_in_flight_next {16 26}}
+  {input 1600 table_lock_in_flight_next {11 18}}
+  {input 1610 table_lock_in_flight_next {9}}
+  {input 1630 table_lock_in_flight_next {7}}
+  {input 1635 table_lock_in_flight_next {2 10 12-13}}
+  {input 1640 table_lock_in_flight_next {8 15}}
+  {input 1645 table_lock_in_flight_next {3 14 22 31}}
+  {input 1665 table_lock_in_flight_next {1 6}}
+  {input 1675 table_lock_in_flight_next {4-5 19}}
+  {input 1680 table_lock_in_flight_next {0}}
   {input 605 table_lock_set {93}}
   {input 610 table_lock_set {95 104-105 107-108 110-111 148}}
   {input 615 table_lock_set {88 109 144 147}}
@@ -2490,25 +2496,27 @@ dict set part_port_budgets sfl_req_table {
   {input 1065 ingress_table_pair_wdb {4}}
   {input 1085 ingress_table_pair_wdb {0}}
   {input 560 ingress_table_req {0-79}}
-  {input 1190 issue_table_pick {17}}
-  {input 1195 issue_table_pick {26 30}}
-  {input 1235 issue_table_pick {23 27}}
-  {input 1245 issue_table_pick {18}}
-  {input 1250 issue_table_pick {21}}
-  {input 1255 issue_table_pick {14 16}}
-  {input 1260 issue_table_pick {8 24-25 29}}
-  {input 1265 issue_table_pick {12 28}}
-  {input 1275 issue_table_pick {20}}
-  {input 1285 issue_table_pick {0}}
-  {input 1290 issue_table_pick {9}}
-  {input 1295 issue_table_pick {4-5 19}}
-  {input 1300 issue_table_pick {11}}
-  {input 1305 issue_table_pick {1}}
-  {input 1310 issue_table_pick {6}}
-  {input 1320 issue_table_pick {10 31}}
-  {input 1325 issue_table_pick {3 13 15}}
-  {input 1330 issue_table_pick {2 22}}
-  {input 1340 issue_table_pick {7}}
+  {input 1170 issue_table_pick {17}}
+  {input 1175 issue_table_pick {30}}
+  {input 1180 issue_table_pick {26}}
+  {input 1215 issue_table_pick {27}}
+  {input 1220 issue_table_pick {23}}
+  {input 1230 issue_table_pick {18}}
+  {input 1235 issue_table_pick {21}}
+  {input 1240 issue_table_pick {14 16 25}}
+  {input 1245 issue_table_pick {8 24 28-29}}
+  {input 1250 issue_table_pick {12}}
+  {input 1260 issue_table_pick {20}}
+  {input 1270 issue_table_pick {0 9}}
+  {input 1275 issue_table_pick {4-5}}
+  {input 1280 issue_table_pick {11 19}}
+  {input 1285 issue_table_pick {1}}
+  {input 1290 issue_table_pick {6}}
+  {input 1300 issue_table_pick {31}}
+  {input 1305 issue_table_pick {10 13}}
+  {input 1310 issue_table_pick {3 15 22}}
+  {input 1315 issue_table_pick {2}}
+  {input 1325 issue_table_pick {7}}
   {input 325 issue_table_read_entry {0}}
   {input 350 issue_table_read_entry {1}}
   {input 380 issue_table_read_entry {2}}
@@ -2530,7 +2538,7 @@ dict set part_port_budgets sfl_req_table {
   {input 1490 lock_table_block_next {7 20 23 25}}
   {input 1495 lock_table_block_next {11}}
   {input 1505 lock_table_block_next {17}}
-  {input 830 maint_ingress_init_done {}}
+  {input 825 maint_ingress_init_done {}}
   {input 675 pipe_ingress_outcome_p3 {13-14}}
   {input 685 pipe_ingress_outcome_p3 {12 15}}
   {input 695 pipe_ingress_outcome_p3 {11}}
@@ -2601,22 +2609,25 @@ dict set part_port_budgets sfl_req_table {
   {output 1225 table_issue_valid {13 18 29}}
   {output 1235 table_issue_valid {11}}
   {output 1255 table_issue_valid {31}}
-  {output 280 table_lock_in_flight_next {0}}
-  {output 290 table_lock_in_flight_next {4-5 19}}
-  {output 300 table_lock_in_flight_next {1 6}}
-  {output 315 table_lock_in_flight_next {14}}
-  {output 320 table_lock_in_flight_next {3 22 31}}
-  {output 325 table_lock_in_flight_next {8 12 15}}
-  {output 330 table_lock_in_flight_next {2 7 10 13}}
-  {output 355 table_lock_in_flight_next {9}}
-  {output 360 table_lock_in_flight_next {11 18}}
-  {output 375 table_lock_in_flight_next {16}}
-  {output 380 table_lock_in_flight_next {17 26}}
-  {output 390 table_lock_in_flight_next {24 30}}
-  {output 395 table_lock_in_flight_next {20 28-29}}
-  {output 405 table_lock_in_flight_next {21 25}}
-  {output 415 table_lock_in_flight_next {23}}
-  {output 420 table_lock_in_flight_next {27}}
+  {output 300 table_lock_in_flight_next {0}}
+  {output 305 table_lock_in_flight_next {4-5}}
+  {output 310 table_lock_in_flight_next {19}}
+  {output 315 table_lock_in_flight_next {6}}
+  {output 320 table_lock_in_flight_next {1}}
+  {output 335 table_lock_in_flight_next {3 14 22 31}}
+  {output 340 table_lock_in_flight_next {15}}
+  {output 345 table_lock_in_flight_next {2 8 10 12-13}}
+  {output 350 table_lock_in_flight_next {7}}
+  {output 370 table_lock_in_flight_next {9}}
+  {output 380 table_lock_in_flight_next {11 18}}
+  {output 395 table_lock_in_flight_next {16}}
+  {output 400 table_lock_in_flight_next {17 26}}
+  {output 405 table_lock_in_flight_next {24 30}}
+  {output 410 table_lock_in_flight_next {28-29}}
+  {output 415 table_lock_in_flight_next {20}}
+  {output 425 table_lock_in_flight_next {21 25}}
+  {output 430 table_lock_in_flight_next {23}}
+  {output 440 table_lock_in_flight_next {27}}
   {output 1230 table_lock_set {162}}
   {output 1235 table_lock_set {74 166}}
   {output 1240 table_lock_set {51 139 141-142 163}}
