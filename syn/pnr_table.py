@@ -94,6 +94,14 @@ def worst_setup(row):
         return None
 
 
+def same_layout(first, second):
+    """Two folders that hold the reports of one layout"""
+    names = ("summary.txt", "commit.txt")
+    return all((first / name).is_file() == (second / name).is_file() and
+               (not (first / name).is_file() or (first / name).read_text() == (second / name).read_text())
+               for name in names) and (first / "summary.txt").is_file()
+
+
 def top_rows(report_dir, top):
     """Rows of a top's earlier attempts and its latest, and whether it passes"""
     earlier = sorted((path for path in report_dir.glob(f"{top}.attempt*")
@@ -101,9 +109,11 @@ def top_rows(report_dir, top):
                      key=lambda path: int(path.name.rsplit("attempt", 1)[1]))
     rows = [table_row(path, f"{top} (attempt {path.name.rsplit('attempt', 1)[1]})") for path in earlier]
     latest = report_dir / top
-    if not latest.is_dir() and not rows:
+    # An attempt is kept before the next layout of its top replaces the folder
+    rerun = latest.is_dir() and not (earlier and same_layout(earlier[-1], latest))
+    if not rerun and not rows:
         return [[top] + ["-"] * len(FIELDS) + ["-", "FAIL (not laid out)"]], False
-    if latest.is_dir():
+    if rerun:
         rows.append(table_row(latest, top if not rows else f"{top} (attempt {len(rows) + 1})"))
     passed = rows[-1][-1].startswith("PASS")
     if not passed and len(rows) > 1:
