@@ -750,19 +750,42 @@ The following was not done or is not covered:
 Results
 -------
 
-Layout results are collected by ``make pnr-table``.
+Sign-off reports
+~~~~~~~~~~~~~~~~
+
+``syn/pnr_check.tcl`` extracts the parasitics of the routed layout and writes
+these reports into the top's report folder:
+
+- ``summary.txt``, with the cells, macros, area, utilization, unrouted nets,
+  router DRC count, worst and total slack of setup and hold at each corner,
+  and the result.
+- ``<corner>_setup_paths.txt`` and ``<corner>_hold_paths.txt``, the 50 worst
+  endpoints of the clock's path group, sorted by slack. The reset's recovery
+  and removal checks go to ``<corner>_recovery_paths.txt`` and
+  ``<corner>_removal_paths.txt``. Before, one file per corner held ten paths
+  of each group, and the reset's group came first.
+- ``setup_by_boundary.txt``, the worst setup path and the count of failing
+  endpoints of the register-to-register paths and of every input and output
+  bus at each corner. It tells a failure on a port budget from one in the
+  unit's own logic.
+
+The layout queue keeps every layout's report folder with its ``pnr.log`` and
+the commit it ran on, and an earlier attempt of a top is kept beside it as
+``<top>.attempt<N>``, with a ``note.txt`` where its reports were lost. ``make
+pnr-table PNR_REPORTS=<folder>`` gives a row to every attempt. A top whose
+second attempt also fails is a MISS with its best setup slack.
 
 Layouts
 ~~~~~~~
 
-Each layout below ran ``make pnr PNR_TOP=<unit>`` at 256 sets, and the table
-is that of ``make pnr-table`` over the kept reports. The first ``sfl_err_rec``
-layout ran on the RTL and budgets before the timing restructure, and its
-figures are copied from that run.
+Each layout ran ``make pnr PNR_TOP=<unit>`` at 256 sets on the commit in its
+row, and the table is that of ``make pnr-table`` over the kept reports. The
+first attempts of ``sfl_err_rec`` and ``sfl_stash_rsp`` left no reports, and
+their rows give the reason kept in their notes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 7 8 7 9 8 9 8 5 8
+   :widths: 18 7 6 7 6 8 8 8 8 5 6 10 22
 
    * - Unit
      - Cells
@@ -775,17 +798,8 @@ figures are copied from that run.
      - BC hold (ps)
      - DRC
      - Unrouted
-   * - ``sfl_err_rec``
-     - 3,432
-     - 0
-     - 375
-     - 52
-     - -140.7
-     - +36.6
-     - +407.1
-     - +24.5
-     - 0
-     - 0
+     - Commit
+     - Result
    * - ``sfl_predictor``
      - 3,546
      - 16
@@ -797,6 +811,73 @@ figures are copied from that run.
      - +9.6
      - 0
      - 0
+     -
+     - PASS
+   * - ``sfl_err_rec`` (attempt 1)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - FAIL (no sign-off summary: routed with no DRC violation, WC setup -140.7 ps from err_events into the error status on the RTL before its inputs were registered, reports not kept)
+   * - ``sfl_err_rec`` (attempt 2)
+     - 6,237
+     - 0
+     - 808
+     - 48
+     - +80.9
+     - +26.4
+     - +440.6
+     - +27.0
+     - 0
+     - 0
+     - main a580e82
+     - PASS
+   * - ``sfl_stash_rsp`` (attempt 1)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - FAIL (no sign-off summary: stopped in clock tree synthesis (DPL-0036, a dummy load found no site between macros at 40% utilization), reports not kept)
+   * - ``sfl_stash_rsp`` (attempt 2)
+     - 7,367
+     - 18
+     - 5,842
+     - 27
+     - -94.7
+     - +0.4
+     - +26.1
+     - -85.1
+     - 0
+     - 0
+     - main 37d4e03
+     - FAIL (WC setup slack -94.7 ps, BC hold slack -85.1 ps)
+   * - ``sfl_stash_rsp``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - MISS (2 attempts failed, best setup slack -94.7 ps in sfl_stash_rsp (attempt 2))
    * - ``sfl_victim_sel``
      - 6,123
      - 0
@@ -808,48 +889,105 @@ figures are copied from that run.
      - +35.3
      - 0
      - 0
+     - main 90c439f
+     - FAIL (WC setup slack -388.6 ps, BC setup slack -142.8 ps)
+   * - ``sfl_maint`` (attempt 1)
+     - 9,875
+     - 0
+     - 1,353
+     - 46
+     - -163.6
+     - +27.4
+     - -78.4
+     - +28.7
+     - 0
+     - 0
+     - main 86866b9
+     - FAIL (WC setup slack -163.6 ps, BC setup slack -78.4 ps)
+
 
 Every unit by its state:
 
-- ``sfl_predictor`` passes: every net routed, no router DRC violation, and
-  positive setup and hold slack at both corners. It ran with the budgets of
-  the earlier RTL, whose predictor ports are unchanged.
-- ``sfl_err_rec`` failed WC setup by 140.7 ps in its first layout, on a path
-  from ``err_events[91]`` into the error status, with the error-event boundary
-  637 ps short at synthesis. The error record now registers those inputs
-  (275 ps from input to register instead of 1,545 ps), and its budgets were
-  regenerated. The second layout has not run.
-- ``sfl_stash_rsp`` stopped in clock tree synthesis in its first layout
-  (DPL-0036), for the reason given under Floorplan. The second layout, at
-  25% utilization, has not run. A trial of the earlier netlist through clock
-  tree synthesis at 25% placed every cell.
+- ``sfl_predictor`` passes. It ran with the budgets of the earlier RTL, whose
+  predictor ports are unchanged.
+- ``sfl_err_rec`` passes in its second layout, on main a580e82 with the
+  budgets of commit 60edc22: +80.9 ps of setup slack at WC and +440.6 ps at
+  BC, hold +26.4 ps and +27.0 ps, every net routed and no router DRC
+  violation. The first layout failed WC setup by 140.7 ps from
+  ``err_events[91]`` into the error status, before the error record
+  registered its inputs.
+- ``sfl_stash_rsp`` is a miss. The first layout stopped in clock tree
+  synthesis (DPL-0036, see Floorplan). The second, at 25% utilization, routes
+  every net with no router DRC violation but fails WC setup by 94.7 ps and BC
+  hold by 85.1 ps. Its register-to-register paths have 1,010.7 ps to spare at
+  WC, and every failure is on a port (``setup_by_boundary.txt`` of the
+  present check, rerun on the same routed database):
+
+  - ``pipe_rsp_slot_release_p3`` into the slot count, -94.7 ps at 5
+    endpoints. The boundary is 113 ps short at synthesis, because the tag
+    pipeline drives the release at 1,611 ps. We asked for the release to be
+    registered at the unit's input.
+  - The P1 partition lookup, combinational from ``cfg``,
+    ``pipe_rsp_opcode_p1`` and ``pipe_rsp_partition_p1`` to
+    ``rsp_pipe_partition_p1``, -66.8 ps at 4 endpoints, although it had
+    747 ps to spare at synthesis. At 25% the die is wide and the ports at
+    the two ends of the path lie far apart.
+  - The write data of the hit and fill queues' macros from
+    ``data_rsp_push_p5``, -39.7 ps of setup at WC and -85.1 ps of hold at BC.
+    The macros' clock arrives 144 ps after the registers' clock at BC.
+    Clock tree synthesis builds the macro clock pins into a tree of their
+    own, puts four of the 25 fF clock pins on one leaf buffer, and its
+    latency balancing inserted no delay buffer, so the last stage to a macro
+    clock pin alone takes 168.8 ps. Hold repair after global route stopped
+    29.6 ps short, routing added the rest, and the hold buffers it did insert
+    cost setup on the same inputs. A trial of clock tree synthesis with one
+    macro per leaf buffer (``-macro_clustering_size 2``) made hold worse
+    (-104 ps before repair, which then stopped at its buffer limit). We have
+    not found the clock tree setting for a third attempt.
+
 - ``sfl_victim_sel`` fails setup in its first layout (-388.6 ps at WC,
-  -142.8 ps at BC), with every net routed, no router DRC violation and
-  positive hold slack. It ran with the budgets of the present RTL before the
-  error record change, whose victim selector ports are the same. Both worst
-  paths are on the chain through the partition controller, which was 768 ps
-  short in the budgets it ran with (728 ps now). One runs from the stage register to
-  ``victim_pipe_result_p3``, whose output budget of 1,765 ps leaves the unit
-  111 ps, and the other from ``pipe_victim_req_p2`` into the stage register.
-  Repair after clock tree synthesis and after global route did not move the
-  worst slack. The unit has 1,103 ports on a 41 um die, and detailed routing
-  needed several passes to clear 2,176 violations.
-- ``make pnr PNR_TOP=sfl_maint`` (9,875 cells, 46% utilization), with the
-  budgets regenerated after the error record change, on RTL in which the tag
-  pipeline has changed since, routes every net with no router DRC violation
-  and meets hold (+27.4 ps WC, +28.7 ps BC), but fails setup by 163.6 ps at WC
-  and 78.4 ps at BC. The worst WC path runs from the ``maint_status`` register
-  to its output port, and the next from ``pipe_maint_outcome_p3`` into the
-  retry register of the issue stage. This was its first attempt. ``sfl_regs``,
-  ``sfl_partition_ctrl``, ``sfl_sampler``, ``sfl_wbb`` and ``sfl_tag_pipe``
-  have not been laid out on this RTL.
+  -142.8 ps at BC) on main 90c439f with the budgets of commit 9c49164, with
+  every net routed, no router DRC violation and positive hold slack. The
+  present check on the same routed database gives its register-to-register
+  paths 1,542.3 ps to spare at WC. Every failure is on the three ports of the
+  victim and partition chain: ``pipe_victim_req_p2`` (-383.1 ps, 122
+  endpoints), ``victim_pipe_result_p3`` (-388.6 ps, 18) and ``part_flags``
+  (-134.9 ps, 47). The budgets of 60edc22 give the unit 745 ps more on the
+  worst request bit, 260 ps more at the result and 50 ps more at the flags,
+  but the chain is still 246 ps short, so the unit alone would fail by about
+  half of that. Its second attempt is the joint top with the partition
+  controller (Joint layout tops), by the budgets still 130 ps short on the
+  chain. We asked the chain's designer for the RTL change that closes it.
+- ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
+  main 86866b9 with the budgets of commit 212bb92. Its own logic has
+  889.5 ps to spare at WC, and every failure is on a port: the busy bit of
+  ``maint_status`` (-163.6 ps, a flop, an inverter and the output buffer,
+  whose output budget of 1,885 ps left the unit no time at all),
+  ``pipe_maint_outcome_p3`` into the retry store (-120.0 ps at 616
+  endpoints) and ``ingress_maint_op_taken`` (-37.7 ps at 103). The outcome's
+  boundary was 208 ps short at synthesis, because its retry bit drove the
+  enable and data select of all eight retry slots. The maintenance unit now
+  registers a retried operation before it joins the retry store (commit
+  788d9e2, merged into this branch for the layout), which takes the retry
+  bit from 407.0 ps to 61.9 ps and the boundary to +116 ps (``make
+  budget-unit-sfl_maint PNR_SET_BITS=8``). The budgets were regenerated with
+  it. The tightest maintenance boundary is now ``ingress_maint_op_taken``,
+  with 28 ps to spare at synthesis.
+- ``sfl_partition_ctrl`` is laid out inside the joint top with the victim
+  selector rather than alone, because both sides of the quota flags are in
+  the same chain.
+- ``sfl_sampler`` is expected to fail on ``pipe_sampler_access_p3``, whose
+  boundary is 309 ps short at synthesis (the tag pipeline drives it at
+  1,706 ps and the sampler needs 489 ps to its registers). We asked for the
+  access to be registered at the sampler's input.
+- ``sfl_tag_pipe`` has not been queued. It meets every short boundary of the
+  table under Combinational boundaries, so a layout of it cannot pass before
+  the chains are restructured.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
-  three units over 40,000 cells are not laid out, as described under Units.
+  three units over 40,000 cells are not laid out. Their parts (Units over
+  40,000 cells) are budgeted and have not been laid out.
 
-A layout here takes about two hours at a load of 35 to 40 (``sfl_victim_sel``
-ran 2 hours and 6 minutes). The timing
-repair after clock tree synthesis spent 21 minutes on ``sfl_victim_sel``
-without gain, because ``TNS_END_PERCENT`` of 100 makes it work on all 187
-failing endpoints, and the worst of them lie on a chain that does not fit the
-period.
+A small unit now takes 15 to 50 minutes from synthesis to sign-off at a load
+of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes, most of
+it in detailed routing around its macros).
