@@ -22,6 +22,7 @@ module sfl_joint_victim_part
       .pipe_stall           (pipe_stall),
       .cfg                  (cfg),
       .part_flags           (part_flags),
+      .pipe_part_update_p3  (pipe_part_update_p3),
       .pipe_victim_req_p2   (pipe_victim_req_p2),
       .victim_pipe_result_p3(victim_pipe_result_p3)
   );
