@@ -194,21 +194,21 @@ set unit_port_budgets {
     {input 1150 pipe_data_cmd_p3 {24}}
     {input 1195 pipe_data_cmd_p3 {13}}
     {input 1200 pipe_data_cmd_p3 {15}}
-    {input 1480 pipe_data_cmd_p3 {23}}
-    {input 1490 pipe_data_cmd_p3 {21}}
-    {input 1495 pipe_data_cmd_p3 {78}}
-    {input 1500 pipe_data_cmd_p3 {32}}
-    {input 1505 pipe_data_cmd_p3 {25 31}}
-    {input 1525 pipe_data_cmd_p3 {22}}
-    {input 1550 pipe_data_cmd_p3 {76-77}}
-    {input 1575 pipe_data_cmd_p3 {75}}
-    {input 1630 pipe_data_cmd_p3 {43-44}}
-    {input 1635 pipe_data_cmd_p3 {41-42 45-48}}
-    {input 1655 pipe_data_cmd_p3 {35-36 38}}
-    {input 1660 pipe_data_cmd_p3 {33-34 37 39-40 49-53}}
-    {input 1665 pipe_data_cmd_p3 {74}}
-    {input 1675 pipe_data_cmd_p3 {64-73}}
-    {input 1680 pipe_data_cmd_p3 {54-63}}
+    {input 1490 pipe_data_cmd_p3 {23}}
+    {input 1500 pipe_data_cmd_p3 {21}}
+    {input 1510 pipe_data_cmd_p3 {78}}
+    {input 1515 pipe_data_cmd_p3 {25 31-32}}
+    {input 1535 pipe_data_cmd_p3 {22}}
+    {input 1560 pipe_data_cmd_p3 {76}}
+    {input 1565 pipe_data_cmd_p3 {77}}
+    {input 1585 pipe_data_cmd_p3 {75}}
+    {input 1645 pipe_data_cmd_p3 {43-46}}
+    {input 1650 pipe_data_cmd_p3 {41-42 47-48}}
+    {input 1665 pipe_data_cmd_p3 {35-36}}
+    {input 1670 pipe_data_cmd_p3 {37-38}}
+    {input 1675 pipe_data_cmd_p3 {33-34 39-40 49-53 74}}
+    {input 1685 pipe_data_cmd_p3 {73}}
+    {input 1690 pipe_data_cmd_p3 {54-72}}
     {input 1730 pipe_data_cmd_p3 {14}}
     {input 1780 pipe_data_cmd_p3 {87}}
     {input 670 pipe_stall {}}
@@ -370,7 +370,7 @@ set unit_port_budgets {
     {input 685 pipe_ingress_outcome_p3 {12 15}}
     {input 695 pipe_ingress_outcome_p3 {11}}
     {input 815 pipe_ingress_outcome_p3 {16}}
-    {input 1090 pipe_ingress_outcome_p3 {8}}
+    {input 1105 pipe_ingress_outcome_p3 {8}}
     {input 1215 pipe_ingress_outcome_p3 {10}}
     {input 1295 pipe_ingress_outcome_p3 {0}}
     {input 1330 pipe_ingress_outcome_p3 {1}}
@@ -452,15 +452,15 @@ set unit_port_budgets {
     {output 1065 maint_status {3 5 31 35}}
     {output 1080 maint_status {9 11-16}}
     {output 1085 maint_status {6-8 10 17 20 27}}
-    {output 1695 maint_status {39}}
+    {output 1595 maint_status {39}}
     {input 1045 pipe_maint_outcome_p3 {19}}
     {input 1135 pipe_maint_outcome_p3 {3-6}}
     {input 1180 pipe_maint_outcome_p3 {2}}
     {input 1195 pipe_maint_outcome_p3 {18}}
     {input 1200 pipe_maint_outcome_p3 {1}}
     {input 1270 pipe_maint_outcome_p3 {0}}
-    {input 1480 pipe_maint_outcome_p3 {16}}
-    {input 1555 pipe_maint_outcome_p3 {7}}
+    {input 1495 pipe_maint_outcome_p3 {16}}
+    {input 1565 pipe_maint_outcome_p3 {7}}
     {input 1750 pipe_maint_outcome_p3 {8-13 17}}
     {input 1755 pipe_maint_outcome_p3 {14}}
     {input 1760 pipe_maint_outcome_p3 {15}}
@@ -581,12 +581,12 @@ set unit_port_budgets {
     {output 875 mshr_ingress_wdb_read {4}}
     {output 880 mshr_ingress_wdb_read {0-3}}
     {output 1250 mshr_ingress_wdb_read {5}}
-    {output 1580 mshr_pipe_free_count {0}}
-    {output 1615 mshr_pipe_free_count {2}}
-    {output 1620 mshr_pipe_free_count {5}}
-    {output 1645 mshr_pipe_free_count {3-4}}
-    {output 1650 mshr_pipe_free_count {1}}
-    {output 1660 mshr_pipe_free_count {6}}
+    {output 1505 mshr_pipe_free_count {0}}
+    {output 1540 mshr_pipe_free_count {2}}
+    {output 1545 mshr_pipe_free_count {5}}
+    {output 1565 mshr_pipe_free_count {3}}
+    {output 1570 mshr_pipe_free_count {1 4}}
+    {output 1585 mshr_pipe_free_count {6}}
     {output 965 mshr_pipe_free_index {1}}
     {output 1000 mshr_pipe_free_index {0}}
     {output 1020 mshr_pipe_free_index {2}}
@@ -632,17 +632,16 @@ set unit_port_budgets {
     {input 1020 pipe_mshr_cmd_p3 {23 25-26 28-29}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
-    {input 1220 pipe_mshr_cmd_p3 {21}}
-    {input 1225 pipe_mshr_cmd_p3 {20}}
-    {input 1230 pipe_mshr_cmd_p3 {19 22}}
-    {input 1260 pipe_mshr_cmd_p3 {18}}
-    {input 1290 pipe_mshr_cmd_p3 {78}}
-    {input 1295 pipe_mshr_cmd_p3 {77}}
-    {input 1300 pipe_mshr_cmd_p3 {74}}
-    {input 1310 pipe_mshr_cmd_p3 {79}}
-    {input 1315 pipe_mshr_cmd_p3 {75}}
-    {input 1320 pipe_mshr_cmd_p3 {73}}
-    {input 1325 pipe_mshr_cmd_p3 {76}}
+    {input 1245 pipe_mshr_cmd_p3 {19}}
+    {input 1250 pipe_mshr_cmd_p3 {20-21}}
+    {input 1255 pipe_mshr_cmd_p3 {22}}
+    {input 1270 pipe_mshr_cmd_p3 {18}}
+    {input 1305 pipe_mshr_cmd_p3 {78}}
+    {input 1310 pipe_mshr_cmd_p3 {77}}
+    {input 1315 pipe_mshr_cmd_p3 {74}}
+    {input 1325 pipe_mshr_cmd_p3 {75 79}}
+    {input 1330 pipe_mshr_cmd_p3 {73}}
+    {input 1340 pipe_mshr_cmd_p3 {76}}
     {input 1480 pipe_mshr_cmd_p3 {80}}
     {input 475 pipe_mshr_lookup_p1 {0 7}}
     {input 485 pipe_mshr_lookup_p1 {6}}
@@ -667,181 +666,174 @@ set unit_port_budgets {
   }
   sfl_partition_ctrl {
     {input 605 cfg {3}}
-    {input 645 cfg {4}}
-    {input 650 cfg {232}}
-    {input 670 cfg {253 312 424-425}}
-    {input 675 cfg {2 200 233 410-412}}
-    {input 680 cfg {1 5 264}}
-    {input 685 cfg {266 268 280}}
-    {input 690 cfg {120 281 426}}
-    {input 695 cfg {56-57 154 161 234 252 282 313 408}}
-    {input 700 cfg {152-153 160 168 170 175 216 239 248-249 284 316}}
-    {input 705 cfg {60 72 136 169 201 257 265 317 428 488}}
-    {input 710 cfg {6 59 73 80 82 137 157 159 202 254 258 267 416 427}}
-    {input 715 cfg {76 81 83 121 155-156 158 208 238 255-256 285 314 376 409 520-521}}
-    {input 720 cfg {40-41 58 74 122 163 171 174 184-185 204-205 209 235 237 240 250-251 259 283 318 344 377}}
-    {input 725 cfg {162 176-177 206-207 210 260 270-274 319 328 345 433-434 505}}
-    {input 730 cfg {7 42 61 186 217 220 236 269 275 286-287 346 380 392-393 414 435 476-477 482 489 504 506-507}}
-    {input 735 cfg {62 77 91-92 104 112 114 126 138 172-173 218 242 290-291 334 348 362 364-366 378-379 417-418 431 472-473 508 514 522}}
-    {input 740 cfg {44 89 105 109-110 113 115 124-125 203 243-244 261 288 381 384 394 430 512-513 515 523 528}}
-    {input 745 cfg {75 78-79 88 90 106-107 123 139-141 289 382 385 429 432 440 457 460-461 474 496 524 529}}
-    {input 750 cfg {48 108 178 191-192 241 329 332 336 369-370 383 395 415 441 444 446-447 456 458 480-481 483 490}}
-    {input 755 cfg {63 95 164 179 188 224 292 296 304 320 331 349-350 368 371 396 442 448-449 526 530-531}}
-    {input 760 cfg {93 127 130-131 165-166 212 221-222 293 297 300 315 330 335 347 351-354 360-361 413 464 478 532-533}}
-    {input 765 cfg {64-66 111 128 142-143 298 337 355 363 386 494 510}}
-    {input 770 cfg {45 47 132 144-145 193 213 215 321 459 462-463 495 497 509 527 536-537}}
-    {input 775 cfg {49 94 96-97 129 189 225 322 338 397 400 479 492 498-499 511 538}}
-    {input 780 cfg {50 85 98-99 133 187 211 223 226-227 302 305 323 367 387 450-451}}
-    {input 785 cfg {10 14 18 22 26 30 38 51 84 180 196 214 301 303 306 356 388 401 443 465 467 484-485 493 540}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 52-54 67 194-195 219 299 333 339 357 389 398 420 445 491 525 541-542}}
-    {input 795 cfg {43 100 150 190 228 245 307 402 453 475 543-545}}
-    {input 800 cfg {118 134 146 197 263 403 468 539}}
-    {input 805 cfg {46 101 116 181 229-230 276-277 390 399 466}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 86 147 262 294-295 340-341 375 404 470 516}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 70 167 309 419 534-535 546}}
-    {input 820 cfg {68 135 198 372 374 405 421 500 547}}
-    {input 825 cfg {69 148 246 279 422 454 469}}
-    {input 830 cfg {117 199 308 324 391 452 501}}
-    {input 835 cfg {55 103 373 436-437 548}}
-    {input 840 cfg {149}}
-    {input 845 cfg {183 325 342 359 549}}
-    {input 850 cfg {71 247 278 423}}
-    {input 855 cfg {182 439 455 550-551}}
-    {input 860 cfg {102 119 438 502 517 766-767 769 798-799 801}}
-    {input 865 cfg {87 358 407 638-639 641 750-751 753 772 782-783 785 804}}
-    {input 870 cfg {231 311 518 622-623 625 644 756 788}}
-    {input 875 cfg {559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
-    {input 880 cfg {327 406 486 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
-    {input 885 cfg {310 519 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
-    {input 890 cfg {151 326 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
-    {input 895 cfg {487 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
-    {input 900 cfg {343 471 503 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
-    {input 905 cfg {552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
-    {input 940 cfg {0}}
-    {output 405 part_flags {58}}
-    {output 415 part_flags {52}}
-    {output 420 part_flags {22 42-43 48}}
-    {output 425 part_flags {20 54 59 62}}
-    {output 430 part_flags {16 27 36 38 56}}
-    {output 435 part_flags {17 26 32 46 55}}
-    {output 445 part_flags {33 40-41}}
-    {output 450 part_flags {49 60}}
-    {output 455 part_flags {19 23 44-45 50 57}}
-    {output 460 part_flags {21 25 35 61}}
-    {output 465 part_flags {18 29 37 39}}
-    {output 470 part_flags {28 34 47 51 53}}
-    {output 475 part_flags {30 63}}
-    {output 480 part_flags {31}}
-    {output 485 part_flags {24}}
-    {output 1375 part_flags {4}}
-    {output 1385 part_flags {6}}
-    {output 1395 part_flags {7}}
-    {output 1400 part_flags {0-3 5 8-11 14-15}}
-    {output 1405 part_flags {12-13}}
+    {input 645 cfg {4 74}}
+    {input 650 cfg {2 72-73}}
+    {input 660 cfg {1 136}}
+    {input 665 cfg {120-121 184 200 251 255}}
+    {input 670 cfg {248 253}}
+    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 685 cfg {76 250}}
+    {input 690 cfg {40 75 137 185 201 210}}
+    {input 695 cfg {77 129 138 140 249 256}}
+    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
+    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
+    {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
+    {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
+    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
+    {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
+    {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
+    {input 750 cfg {68 175 179 203 235 238-239 268-269 304 307 312 335-336 350 362 365-366 380 417-418 426-427 443 474 484 490 492 511 543}}
+    {input 755 cfg {66 177 292 313-315 320 352-353 367 397-398 401-402 432-433 458 493-495 507}}
+    {input 760 cfg {47-48 52 54 65 94-95 135 214 291 302 318 331 363 379 385 392-394 411 430 462-463 480 525 540}}
+    {input 765 cfg {45 49 53 82 171 208 259 303 364 382-383 431 434 464-465 482 512 526 530-531}}
+    {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
+    {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
+    {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
+    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 795 cfg {84 97-98 116-117 162 276-277 436}}
+    {input 800 cfg {85-86 262 437 516-517}}
+    {input 805 cfg {149 230 295 325-326 337-338 389}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 820 cfg {71 166-167 403-404 421}}
+    {input 825 cfg {242 468}}
+    {input 830 cfg {100-101 103 229 243 308 339 356 454}}
+    {input 835 cfg {182 231 246 390 453 549-550 792}}
+    {input 840 cfg {165 263 744 760 766-767 770-771 776 798-799 802-803}}
+    {input 845 cfg {70 87 102 278-279 452 632 750-752 754-755 768 782-784 786-787 800}}
+    {input 850 cfg {150 164 215 405 487 568 600 616 638-640 642-643 696 728 764 796}}
+    {input 855 cfg {118 151 391 486 552 574-576 578-579 582 584 606-608 610-611 613 622-624 626-627 636 645 648 677 680 702-704 706-707 712 734-736 738-739 748 763 780 795 805}}
+    {input 860 cfg {119 309 374 558-560 562-563 565-566 581 590-592 594-595 597-598 614 620 629-630 646 654-656 658-659 661 664 678 686-688 690-691 693 709-710 718-720 722-723 725 741-742 747 749 753 756-757 765 769 772-774 779 781 785 788-789 797 801 804 806}}
+    {input 865 cfg {183 199 469 500 556 572 588 604 619 635 637 641 644 652 662 670-672 674-675 681 694 697 700 713 726 729 732 745 758-759 761 775 777 790-791 793 807}}
+    {input 870 cfg {310 422 438 551 553 569 573 577 580 585 601 605 609 612 617 621 625 628 633 647 649 665 668 684 701 705 708 716 733 737 740}}
+    {input 875 cfg {407 439 557 561 564 571 583 589 593 596 603 615 631 651 653 657 660 685 689 692 711 717 721 724 731 743}}
+    {input 880 cfg {247 327 555 567 587 599 663 667 669 673 676 683 695 699 715 727}}
+    {input 885 cfg {340 375 406 455 666 679 778 794}}
+    {input 890 cfg {341 357 470-471 501 534 650 698 730 746}}
+    {input 895 cfg {311 423 518-519 554 570 586 602 618 634 682 714 762}}
+    {input 900 cfg {359 502 535}}
+    {input 905 cfg {342 503}}
+    {input 925 cfg {358}}
+    {input 940 cfg {0 343}}
+    {output 1155 part_flags {73 147 155}}
+    {output 1160 part_flags {16 24 32 40-41 48 50 56 58 64 72 179 187}}
+    {output 1165 part_flags {57 163 171 195 203}}
+    {output 1170 part_flags {17 19 27 33 35 42 51 59 65-67 74-75 80 84 88 92 112 116 120 124 157 177}}
+    {output 1175 part_flags {25 144-146 149 152 154 181 185 192}}
+    {output 1180 part_flags {18 20 22 26 34 36 43 49 52 54 60 68-69 76 93 117 121 151 153 159-161 165 168-169 176 182-184 186 191 193 200-201}}
+    {output 1185 part_flags {28 44 81 89 98 102 106 110 113 125 158 162 167 174-175 178}}
+    {output 1190 part_flags {30 37-38 53 62 77 85 139 150 166 170 173 194 202 207}}
+    {output 1195 part_flags {23 31 39 45 55 61 63 70-71 78-79 99 103 107 111 123 130-131 134-135 138 142-143 189-190}}
+    {output 1200 part_flags {21 46-47 96-97 108-109 115 119 127 133 136-137 141 148 156 164 172 180 188 196-198 204-205}}
+    {output 1205 part_flags {90 100-101 104-105 114 122 129 132 140 199}}
+    {output 1210 part_flags {29 82-83 86 91 94 118 126 128 206}}
+    {output 1215 part_flags {87 95}}
+    {output 1395 part_flags {4}}
+    {output 1405 part_flags {6}}
+    {output 1415 part_flags {7}}
+    {output 1420 part_flags {2-3 5 10-11 14-15}}
+    {output 1425 part_flags {0-1 8-9 12-13}}
     {output 1040 part_regs_misses {9 73}}
-    {output 1045 part_regs_misses {16 29 41 93 105 137 157 169 201 208 233 285 336 341 349 413 464 469 477}}
-    {output 1050 part_regs_misses {21 61 70 125 189 198 213 221 253 317 326 342 381 454 470}}
-    {output 1055 part_regs_misses {0 22 64 128 192 214 256 320 329 384 416 448 457 480 509}}
-    {output 1060 part_regs_misses {32 48 96 160 224 240 288 352 368 445 488 501}}
-    {output 1065 part_regs_misses {3 5 8 17 28 49 53 69 72 80-81 85 92 102 110 113 133 136 144-145 149 156 195 197 200 209 212 220 230 245 261 264 272-273 277 284 305 323 325 328 337 340 348 357-358 366 373 389 392 400-401 405 412 421 430 451 453 456 465 468 476 485-486 494 497 502 508}}
-    {output 1070 part_regs_misses {6 10-11 14 20 24 31 37 40 46 54 60 75 78 86 88 95 101 104 124 134 142 150 152 159 165 168 177 188 202 206 216 223 229 232 241 246 252 262 267 270 278 280 287 293 296 302 312 316 330-331 334 344 351 360 374-376 380 390 398 406 408 415 424 433 439 458 462 472 479 489 496 503}}
-    {output 1075 part_regs_misses {7 26 30 43 56 63 94 107 120 127 139 158 171 174 184 191 199 203 218 222 235 238 248 255 257 265 279 286 299 319 327 343 346 350 361 363 369 383 393 395 407 414 427 444 447 455 459 471 474 478 511}}
-    {output 1080 part_regs_misses {2 19 23 27 35 55 62 82 87 117 119 126 151 176 181 183 190 193-194 210-211 215 219 227 244 247 254 259 304 309 311 318 322 338-339 347 355 382 387 417 440 446 450 466-467 475 481 483 500 504 510}}
-    {output 1085 part_regs_misses {12 38 42 52 65 67 84 118 131 148 166 182 204 234 276 289 294 310 321 332 353 378-379 385 404 422 438 449 460 491 506-507}}
-    {output 1090 part_regs_misses {4 39 58 68 74 112 132 138 196 231 250 260 266 297 324 359 362 372 377 388 394 425 432 437 452 487 490}}
-    {output 1095 part_regs_misses {13 15 34 36 51 59 71 79 90 100 114 130 135 143 154 164 205 207 226 228 242-243 251 258 263 271 282-283 291-292 333 335 345 354 356 370-371 386 391 399 410-411 419-420 461 463 482 484}}
-    {output 1100 part_regs_misses {18 44 47 66 83 91 97 99 116 146-147 155 163 175 180 225 236 239 274-275 303 308 364 367 402-403 431 442-443 492 498-499}}
-    {output 1105 part_regs_misses {1 25 76 89 106 111 129 140 153 170 217 268 281 298 313 396 409 426 436 473 493 495}}
-    {output 1110 part_regs_misses {45 57 103 121-122 162 167 185-186 237 249 290 295 314-315 418 423 505}}
-    {output 1115 part_regs_misses {50 77 98 115 123 141 178-179 187 269 306-307 365 397 434-435 441}}
-    {output 1120 part_regs_misses {33 108 161 172 300 428}}
-    {output 1125 part_regs_misses {109}}
-    {output 1130 part_regs_misses {173 301 429}}
-    {output 990 part_regs_occupancy {169}}
-    {output 995 part_regs_occupancy {120}}
-    {output 1000 part_regs_occupancy {40}}
-    {output 1005 part_regs_occupancy {8-9 41 137 153 184}}
-    {output 1010 part_regs_occupancy {24 66 105 121 152 160 208 217}}
-    {output 1015 part_regs_occupancy {37-38 48 70 118 136 151 165 168 183 200-201 226 232}}
-    {output 1020 part_regs_occupancy {16 22 25 39 51 53 72-73 88 115 124 133 135 185 192 216 227 248}}
-    {output 1025 part_regs_occupancy {5-6 32 64 76 89 101 104 112 114 134 150 166 181 197-199 224 229}}
-    {output 1030 part_regs_occupancy {7 21 34 44 56-57 85-87 99 103 162 179 182 188 210 213-214 230 233 245-247}}
-    {output 1035 part_regs_occupancy {3 18 54-55 80 82-83 98 144 167 172 174 176 211 242}}
-    {output 1040 part_regs_occupancy {2 92 100 130 140 146-147 178 215 220 236 249}}
-    {output 1045 part_regs_occupancy {0 19 23 28 36 60 69 96 102 149 204}}
-    {output 1050 part_regs_occupancy {50 67 111 117 131 156 161 170 194-195 225 231 240 243 255}}
-    {output 1055 part_regs_occupancy {12 35 42 52 128-129 159 186 228 234 250}}
-    {output 1060 part_regs_occupancy {68 71 74 97 116 163 239}}
-    {output 1065 part_regs_occupancy {15 33 47 63 79 113 119 132 143 173 175 191 207 223 241 252}}
-    {output 1070 part_regs_occupancy {31 46 65 95 108 122 127 193 202 212}}
-    {output 1075 part_regs_occupancy {20 49 107 126 164 177 190}}
-    {output 1080 part_regs_occupancy {1 10 62 138 148 237-238}}
-    {output 1085 part_regs_occupancy {17 29 77 90 106 171 189 209 253}}
-    {output 1090 part_regs_occupancy {45 58 61 109-110 125 180 196 205 244 254}}
-    {output 1095 part_regs_occupancy {81 145 206 218}}
-    {output 1100 part_regs_occupancy {14 26 78 123 157 187 235 251}}
-    {output 1105 part_regs_occupancy {4 13 43 139 141-142 154}}
-    {output 1110 part_regs_occupancy {84 203 221}}
-    {output 1115 part_regs_occupancy {30 59 94 158}}
-    {output 1120 part_regs_occupancy {93 222}}
-    {output 1125 part_regs_occupancy {11 27 155}}
-    {output 1135 part_regs_occupancy {75}}
-    {output 1140 part_regs_occupancy {219}}
-    {output 1150 part_regs_occupancy {91}}
-    {output 1035 part_regs_selectors {9 69 109 141 149}}
-    {output 1040 part_regs_selectors {60}}
-    {output 1045 part_regs_selectors {20 100 140}}
-    {output 1050 part_regs_selectors {19 21 61 75 79 101 119 159}}
-    {output 1055 part_regs_selectors {3 5 23 29 43 49 63 83 86 89 103 106 111 123 129 143 150-151}}
-    {output 1060 part_regs_selectors {1-2 6 13 16 25-26 33 35-36 45-46 53 56 65-66 70 73 76 85 93 96 102 105 113 116 126 133 136 145-146 153 156}}
-    {output 1065 part_regs_selectors {0 8 15 31 40 55 68 71 95 108 115 125 135 148 155}}
-    {output 1070 part_regs_selectors {30 39 41 59 62 80-81 90 99 110 120-121 131 139 142}}
-    {output 1075 part_regs_selectors {4 7 10 64 72 130}}
-    {output 1080 part_regs_selectors {18 28 42 48 50-51 67 78 88 91 107 118 128 147 158}}
-    {output 1085 part_regs_selectors {11-12 104 112 122 144 152}}
-    {output 1090 part_regs_selectors {14 22 77 82 114 117 127 154}}
-    {output 1095 part_regs_selectors {17 32 58 84 87 132 157}}
-    {output 1100 part_regs_selectors {27 38 47 52 74 92 98 138}}
-    {output 1105 part_regs_selectors {24 44 124}}
-    {output 1110 part_regs_selectors {34 37 54}}
-    {output 1115 part_regs_selectors {57 97 137}}
-    {output 1120 part_regs_selectors {94 134}}
-    {input 535 pipe_part_update_p3 {47}}
-    {input 550 pipe_part_update_p3 {39}}
-    {input 555 pipe_part_update_p3 {40 49-50}}
-    {input 560 pipe_part_update_p3 {38}}
-    {input 570 pipe_part_update_p3 {48}}
-    {input 575 pipe_part_update_p3 {37}}
-    {input 875 pipe_part_update_p3 {41}}
-    {input 900 pipe_part_update_p3 {44}}
-    {input 910 pipe_part_update_p3 {45}}
-    {input 925 pipe_part_update_p3 {42}}
-    {input 930 pipe_part_update_p3 {43}}
+    {output 1045 part_regs_misses {41 105 137 169 201 233}}
+    {output 1050 part_regs_misses {70 93 198 253 285 317 326 341 349 413 454 469 477 509}}
+    {output 1055 part_regs_misses {0 16 21-22 29 32 64 125 128 157 189 192 208 213-214 221 256 288 320 336 342 381 384 445 448 457 464 470}}
+    {output 1060 part_regs_misses {14 48 61 78 96 142 160 206 224 270 329 334 352 366 398 416 462 480 488 501}}
+    {output 1065 part_regs_misses {3 5 8 17 28 49 53 69 72 92 102 110 113 133 136 145 156 165 174 195 197 200 209 212 220 230 238 240 261 264 273 284 302 323 325 328 337 340 348 357-358 369 373 389 392 401 412 421 430 433 451 453 456 465 468 476 485 494 497}}
+    {output 1070 part_regs_misses {6 20 23-24 27 31 37 40 46 54 60 75 80-81 86-87 95 101 104 124 134 149 151-152 159 168 177 188 215-216 219 223 229 232 245-246 252 262 277-280 287 293 296 311 316 343-344 347 351 360 368 374 380 390 405-408 415 424 444 471-472 475 479 496 508}}
+    {output 1075 part_regs_misses {7 10-11 26 30 63 85 88 94 107 119-120 127 139 144 150 158 183-184 191 199 202-203 218 222 235 241 247 255 265 267 272 286 299 305 319 327 330-331 346 350 361 363 375-376 383 393 395 400 414 439-440 446-447 455 458-459 474 478 486 489 491 502 504 511}}
+    {output 1080 part_regs_misses {2 19 35 55-56 62 65 82 126 171 190 194 210-211 227 248 254 259 289 312 318 322 338-339 355 372 377 382 387 427 450 466-467 483 500 503 510}}
+    {output 1085 part_regs_misses {12 38 42-43 59 67 131 148 166 181 193 204 234 257 276 294 304 310 321 332 353 379 385 404 417 422 437-438 449 460 481}}
+    {output 1090 part_regs_misses {4 13 39 52 68 74 84 112 117-118 132 155 176 182 196 205 231 244 250 260 283 297 309 324 333 359 362 378 388 411 425 432 452 461 487 506-507}}
+    {output 1095 part_regs_misses {34 36 58 71 79 90 100 114 130 135 138 154 164 225-226 228 242-243 251 258 263 266 282 291-292 345 354 356 370-371 386 391 394 410 419-420 482 484 490 498}}
+    {output 1100 part_regs_misses {1 15 18 44 66 83 91 97 99 116 129 143 146-147 163 180 207 236 239 271 274-275 303 335 364 399 402-403 436 463 492 495}}
+    {output 1105 part_regs_misses {25 45 51 76 111 123 140 153 175 187 217 268 281 298 308 365 367 396 409 431 443 473 499}}
+    {output 1110 part_regs_misses {47 57 103 106 121-122 141 162 167 170 185-186 269 290 295 314-315 397 418 423 426 441-442 505}}
+    {output 1115 part_regs_misses {33 89 98 115 161 178-179 237 306-307 313 434-435 493}}
+    {output 1120 part_regs_misses {50 77 108 172 249 300 428}}
+    {output 1125 part_regs_misses {109 173 429}}
+    {output 1130 part_regs_misses {301}}
+    {output 1000 part_regs_occupancy {9 185}}
+    {output 1005 part_regs_occupancy {8 41 80 104 134 136 168 249}}
+    {output 1010 part_regs_occupancy {37 89 176 184}}
+    {output 1015 part_regs_occupancy {39-40 70 85 137 166 182 192 213 232 246}}
+    {output 1020 part_regs_occupancy {22 25 51 57 73 88 103 105 118 120 149 152-153 200 216 245 248}}
+    {output 1025 part_regs_occupancy {38 64 69 82 112 150 165 201 217 229-230}}
+    {output 1030 part_regs_occupancy {5-6 21 53 67 72 76 101 117 128 131 156 160 162 167 169 178 210-211 214-215 231 243 252}}
+    {output 1035 part_regs_occupancy {7 18-19 32 54 71 98 102 115 121 146 181 195 197-198 226 242 247}}
+    {output 1040 part_regs_occupancy {0 2-3 24 35-36 44 56 66 86 96 99 119 135 144 151 183 208 220 224 233}}
+    {output 1045 part_regs_occupancy {48 50 55 97 133 188 194 236}}
+    {output 1050 part_regs_occupancy {16 28 33 60 108 130 172 199 225}}
+    {output 1055 part_regs_occupancy {12 23 34 42 52 87 100 114 122 143 147 164 175 179 228 240}}
+    {output 1060 part_regs_occupancy {106 116 126 140 161 163 177 204 227}}
+    {output 1065 part_regs_occupancy {15 47 79 83 92 111 124 174 186 191 239}}
+    {output 1070 part_regs_occupancy {31 45 58 63 68 95 127 129 159 170 202 223 234 244 250 255}}
+    {output 1075 part_regs_occupancy {10 46 113 196 207 238 241 254}}
+    {output 1080 part_regs_occupancy {1 49 62 65 74 138 173 193}}
+    {output 1085 part_regs_occupancy {13 77 81 90 125 141-142 189 205-206 209 218 237}}
+    {output 1090 part_regs_occupancy {20 26 43 61 75 78 109-110 180 187 253}}
+    {output 1095 part_regs_occupancy {4 17 107 132 145 154}}
+    {output 1100 part_regs_occupancy {14 93 219}}
+    {output 1105 part_regs_occupancy {59 157 171 190 203 222 235}}
+    {output 1110 part_regs_occupancy {84 123 148 158 221 251}}
+    {output 1115 part_regs_occupancy {30 94}}
+    {output 1120 part_regs_occupancy {11 29 91}}
+    {output 1125 part_regs_occupancy {27 139 212}}
+    {output 1140 part_regs_occupancy {155}}
+    {output 1035 part_regs_selectors {69 101 109 149}}
+    {output 1040 part_regs_selectors {9 20-21 30 60-61 100 140}}
+    {output 1050 part_regs_selectors {19 79 85 133 141 151 159}}
+    {output 1055 part_regs_selectors {3 6 13 23 29 31 43 46 49 63 71 83 86 89 103 111 113 119 121 123 129 143 153}}
+    {output 1060 part_regs_selectors {1 5 16 25-26 33 36 45 53 65-66 70 73 76 81 93 96 102 105-106 110 116 125-126 136 145-146 150 156}}
+    {output 1065 part_regs_selectors {8 15 35 40 55-56 68 75 80 95 108 115 120 135 148 155}}
+    {output 1070 part_regs_selectors {2 39 41 59 62 99 139 142}}
+    {output 1075 part_regs_selectors {0 4 7 12 64 72 118 131}}
+    {output 1080 part_regs_selectors {18 28 48 50 67 78 90 107 122 128 130 147 158}}
+    {output 1085 part_regs_selectors {11 51 82 88 91 104 112 144 152}}
+    {output 1090 part_regs_selectors {10 14 22 42 74 77 84 114 117 127}}
+    {output 1095 part_regs_selectors {17 32 58 87 98 132 138 157}}
+    {output 1100 part_regs_selectors {27 38 47 92 124 154}}
+    {output 1105 part_regs_selectors {24 44 52 137}}
+    {output 1110 part_regs_selectors {97 134}}
+    {output 1115 part_regs_selectors {37 54 57}}
+    {output 1120 part_regs_selectors {34 94}}
+    {input 745 pipe_part_update_p3 {38 49}}
+    {input 750 pipe_part_update_p3 {39 48 50}}
+    {input 760 pipe_part_update_p3 {37}}
+    {input 765 pipe_part_update_p3 {40 47}}
     {input 975 pipe_part_update_p3 {33-34}}
-    {input 980 pipe_part_update_p3 {51}}
-    {input 985 pipe_part_update_p3 {46}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1215 pipe_part_update_p3 {36}}
-    {input 1280 pipe_part_update_p3 {18}}
-    {input 1285 pipe_part_update_p3 {16 27}}
-    {input 1290 pipe_part_update_p3 {25 29}}
-    {input 1300 pipe_part_update_p3 {30}}
-    {input 1305 pipe_part_update_p3 {17 23}}
-    {input 1310 pipe_part_update_p3 {19}}
-    {input 1320 pipe_part_update_p3 {0-1 20 26 31}}
-    {input 1330 pipe_part_update_p3 {22}}
-    {input 1335 pipe_part_update_p3 {28}}
-    {input 1340 pipe_part_update_p3 {14 24}}
-    {input 1345 pipe_part_update_p3 {6}}
-    {input 1350 pipe_part_update_p3 {10}}
-    {input 1355 pipe_part_update_p3 {21}}
-    {input 1360 pipe_part_update_p3 {2 13}}
-    {input 1370 pipe_part_update_p3 {7-8}}
-    {input 1380 pipe_part_update_p3 {3 15}}
-    {input 1385 pipe_part_update_p3 {5}}
-    {input 1390 pipe_part_update_p3 {4}}
-    {input 1395 pipe_part_update_p3 {9 12}}
-    {input 1400 pipe_part_update_p3 {11}}
+    {input 1055 pipe_part_update_p3 {41}}
+    {input 1140 pipe_part_update_p3 {43}}
+    {input 1150 pipe_part_update_p3 {42 44-45}}
+    {input 1190 pipe_part_update_p3 {51}}
+    {input 1210 pipe_part_update_p3 {46}}
+    {input 1225 pipe_part_update_p3 {36}}
+    {input 1270 pipe_part_update_p3 {16}}
+    {input 1300 pipe_part_update_p3 {24}}
+    {input 1305 pipe_part_update_p3 {18 21}}
+    {input 1310 pipe_part_update_p3 {26}}
+    {input 1315 pipe_part_update_p3 {19 31}}
+    {input 1320 pipe_part_update_p3 {17 30}}
+    {input 1325 pipe_part_update_p3 {25}}
+    {input 1330 pipe_part_update_p3 {27}}
+    {input 1335 pipe_part_update_p3 {28-29}}
+    {input 1340 pipe_part_update_p3 {23}}
+    {input 1345 pipe_part_update_p3 {20 22}}
+    {input 1350 pipe_part_update_p3 {15}}
+    {input 1360 pipe_part_update_p3 {10}}
+    {input 1375 pipe_part_update_p3 {3}}
+    {input 1380 pipe_part_update_p3 {13}}
+    {input 1385 pipe_part_update_p3 {4 11}}
+    {input 1390 pipe_part_update_p3 {0 2}}
+    {input 1395 pipe_part_update_p3 {1 7 14}}
+    {input 1400 pipe_part_update_p3 {12}}
+    {input 1405 pipe_part_update_p3 {6 8}}
+    {input 1410 pipe_part_update_p3 {5}}
+    {input 1420 pipe_part_update_p3 {9}}
   }
   sfl_predictor {
     {input 605 cfg_live {66}}
@@ -882,7 +874,7 @@ set unit_port_budgets {
     {output 635 pred_pipe_row_p2 {10-11}}
     {output 765 pred_pipe_row_p2 {12-13}}
     {output 1005 pred_sampler_train_ready {}}
-    {output 1280 pred_srrip_force {}}
+    {output 1300 pred_srrip_force {}}
     {input 1370 regs_pred_force_clear {}}
     {input 1050 sampler_pred_train {18}}
     {input 1085 sampler_pred_train {7-12}}
@@ -917,7 +909,7 @@ set unit_port_budgets {
     {input 1000 err_regs_status {33 58 65 123}}
     {input 1005 err_regs_status {5 21 40 100 108}}
     {input 1010 err_regs_status {41}}
-    {input 285 maint_status {39}}
+    {input 385 maint_status {39}}
     {input 895 maint_status {6-8 17 20 27}}
     {input 900 maint_status {9-12 14-16}}
     {input 905 maint_status {13}}
@@ -933,125 +925,126 @@ set unit_port_budgets {
     {input 975 maint_status {36}}
     {input 985 maint_status {38}}
     {input 1000 maint_status {40}}
-    {input 850 part_regs_misses {173 301 429}}
-    {input 855 part_regs_misses {109}}
-    {input 860 part_regs_misses {33 108 161 172 300}}
-    {input 865 part_regs_misses {50 77 115 141 178-179 269 306-307 365 397 428 434-435 441}}
-    {input 870 part_regs_misses {45 98 103 121-123 162 167 186-187 237 290 295 314-315 418 423 505}}
-    {input 875 part_regs_misses {1 25 57 76 89 111 129 140 153 185 217 249 268 281 313 409 436 473 493 495}}
-    {input 880 part_regs_misses {18 44 47 83 97 99 106 116 146-147 163 170 180 225 236 239 274-275 298 308 364 367 396 402-403 426 442-443 492 498-499}}
-    {input 885 part_regs_misses {13 15 34 36 51 59 66 71 79 90-91 100 114 130 135 143 154-155 164 175 205 207 226 228 242-243 251 258 263 271 282-283 291-292 303 333 335 345 354 370-371 386 391 399 410-411 419 431 461 463}}
-    {input 890 part_regs_misses {4 39 58 68 74 112 132 196 231 250 260 297 324 356 359 362 372 377 388 420 425 437 452 482 484 487 490}}
-    {input 895 part_regs_misses {12 38 42 65 67 84 118 131 138 148 166 182 204 234 266 276 289 294 310 321 332 353 378-379 385 394 404 422 432 438 449 460 491 506}}
-    {input 900 part_regs_misses {2 19 27 35 52 55 82 117 119 126 176 181 183 193-194 210-211 215 219 227 244 247 259 304 309 311 338-339 355 387 417 440 466-467 481 500 504 507}}
-    {input 905 part_regs_misses {7 23 26 30 43 62-63 87 94 107 120 127 139 151 158 171 174 184 190-191 199 203 218 222 235 238 248 254-255 257 265 279 286 299 318-319 322 327 343 346-347 350 363 369 382-383 393 395 407 414 427 444 446 450 455 471 474-475 478 483 510-511}}
-    {input 910 part_regs_misses {6 10-11 14 24 31 37 40 46 56 60 75 86 88 95 101 104 124 134 142 150 152 159 168 202 206 216 223 229 232 252 262 267 278 280 287 302 312 330-331 344 351 361 375-376 380 390 398 406 408 415 424 433 439 447 458-459 462 472 479 489 496 503}}
-    {input 915 part_regs_misses {3 5 8 17 20 28 49 54 69 72 78 80-81 85 92 102 113 133 136 144-145 149 156 165 177 188 195 197 200 209 212 220 230 241 246 261 264 270 272 277 284 293 296 305 316 323 325 328 334 340 348 357-358 360 366 374 389 392 400 405 412 421 430 451 453 456 465 468 476 485-486 494 497 502 508}}
-    {input 920 part_regs_misses {32 48 53 96 110 160 224 240 245 273 288 337 352 368 373 401 445 488 501}}
-    {input 925 part_regs_misses {0 64 128 192 320 329 384 416 448 457 480 509}}
-    {input 930 part_regs_misses {22 61 70 125 189 198 214 253 256 317 326 342 381 454 470}}
-    {input 935 part_regs_misses {16 21 29 41 93 105 157 169 201 208 213 221 233 285 336 341 349 413 464 469 477}}
-    {input 940 part_regs_misses {9 73 137}}
-    {input 830 part_regs_occupancy {91}}
-    {input 845 part_regs_occupancy {75 219}}
-    {input 855 part_regs_occupancy {11 27 155}}
-    {input 860 part_regs_occupancy {93 222}}
-    {input 865 part_regs_occupancy {30 59 94 158}}
-    {input 870 part_regs_occupancy {84 203 221}}
-    {input 875 part_regs_occupancy {4 13 43 139 141-142 154}}
-    {input 880 part_regs_occupancy {14 26 78 123 157 187 251}}
-    {input 885 part_regs_occupancy {81 145 206 218 235}}
-    {input 890 part_regs_occupancy {58 61 109-110 125 196 205 244 254}}
-    {input 895 part_regs_occupancy {17 29 45 77 90 106 171 180 209}}
-    {input 900 part_regs_occupancy {1 10 62 138 148 189 237-238 253}}
-    {input 905 part_regs_occupancy {20 49 107 126 164 177 190}}
-    {input 910 part_regs_occupancy {46 65 122 127 202 212}}
-    {input 915 part_regs_occupancy {15 31 47 63 79 95 108 113 119 143 173 175 191 193 207 223 241 252}}
-    {input 920 part_regs_occupancy {33 68 71 74 97 116 132 163}}
-    {input 925 part_regs_occupancy {12 42 52 128-129 159 228 239 250}}
-    {input 930 part_regs_occupancy {35 67 111 131 156 161 170 186 194-195 225 231 234 243 255}}
-    {input 935 part_regs_occupancy {0 19 23 50 60 69 96 102 117 149 204 240}}
-    {input 940 part_regs_occupancy {2 28 36 92 100 130 146-147 178 215 220 236 249}}
-    {input 945 part_regs_occupancy {3 54 80 82-83 140 144 167 172 174 176 242}}
-    {input 950 part_regs_occupancy {18 21 34 44 55-57 86-87 98-99 103 162 179 188 210-211 214 230 233 246-247}}
-    {input 955 part_regs_occupancy {5-7 32 64 76 85 101 104 114 134 150 166 181-182 197-199 213 224 229 245}}
-    {input 960 part_regs_occupancy {22 25 39 51 53 73 88-89 112 115 124 133 135 192 216 227 248}}
-    {input 965 part_regs_occupancy {16 37-38 48 70 72 118 136 151 165 168 183 185 200-201 226 232}}
-    {input 970 part_regs_occupancy {24 66 121 152 160 208 217}}
-    {input 975 part_regs_occupancy {8-9 105 137 153 184}}
-    {input 980 part_regs_occupancy {40-41}}
-    {input 985 part_regs_occupancy {120}}
-    {input 990 part_regs_occupancy {169}}
-    {input 860 part_regs_selectors {94 134}}
-    {input 870 part_regs_selectors {34 54 57 97 137}}
-    {input 875 part_regs_selectors {24 37 44}}
-    {input 880 part_regs_selectors {27 52 74 92 124}}
-    {input 885 part_regs_selectors {17 32 38 47 58 84 98 132 138 157}}
-    {input 890 part_regs_selectors {14 22 77 87 114 117 127 154}}
-    {input 895 part_regs_selectors {11-12 82 104 112 122 144}}
-    {input 900 part_regs_selectors {18 28 42 48 50-51 67 88 91 107 118 128 147 152 158}}
-    {input 905 part_regs_selectors {4 7 64 72 78 130}}
-    {input 910 part_regs_selectors {10 30 39 41 59 62 80-81 90 99 110 120-121 131 139 142}}
-    {input 915 part_regs_selectors {0 8 15 31 40 55 68 71 95 115 135 155}}
-    {input 920 part_regs_selectors {1-2 16 25-26 36 45-46 53 56 65-66 70 73 76 85 96 102 105 108 116 125-126 133 136 145-146 148 153 156}}
-    {input 925 part_regs_selectors {3 5-6 13 23 29 33 35 43 49 63 86 89 93 103 106 111 113 123 129 143 150-151}}
-    {input 930 part_regs_selectors {19 61 75 79 83 119 159}}
-    {input 935 part_regs_selectors {20-21 100-101 140}}
-    {input 940 part_regs_selectors {60}}
-    {input 945 part_regs_selectors {9 69 109 141 149}}
+    {input 850 part_regs_misses {301}}
+    {input 855 part_regs_misses {109 173}}
+    {input 860 part_regs_misses {50 108 172 300 428-429}}
+    {input 865 part_regs_misses {33 77 89 115 161 178-179 237 249 306-307 313 434-435}}
+    {input 870 part_regs_misses {57 98 103 106 121-122 141 162 167 170 185-186 269 290 295 315 418 423 441 493}}
+    {input 875 part_regs_misses {25 45 47 51 76 111 123 140 153 175 187 217 268 281 308 314 365 367 396-397 409 426 431 442 473 499 505}}
+    {input 880 part_regs_misses {1 15 18 44 83 97 99 116 129 143 146-147 163 180 207 236 239 271 274-275 298 335 364 399 402-403 436 443 463 492}}
+    {input 885 part_regs_misses {34 36 58 66 71 79 90-91 114 130 135 138 154 225-226 228 242-243 251 258 263 282 291-292 303 345 354 370-371 386 391 419 495 498}}
+    {input 890 part_regs_misses {4 13 39 68 74 84 100 112 132 155 164 176 196 205 231 250 260 266 283 297 309 324 333 356 359 362 378 388 394 410 420 425 452 461 482 484 487 490 506-507}}
+    {input 895 part_regs_misses {12 38 42-43 52 59 67 117-118 131 148 166 181-182 193 204 234 244 257 276 294 304 310 321 332 353 379 385 404 411 417 422 432 437-438 449 460 481}}
+    {input 900 part_regs_misses {2 19 35 55-56 62 65 82 126 171 194 210-211 227 248 254 259 289 338-339 355 372 377 387 466-467 500 503}}
+    {input 905 part_regs_misses {7 10-11 26 30 63 85 88 94 107 119-120 127 139 144 158 183-184 190-191 199 202-203 218 222 235 241 255 265 272 286 299 305 312 318-319 322 327 330 346 350 363 382-383 393 395 414 427 446 450 455 458-459 474 478 483 486 489 491 510-511}}
+    {input 910 part_regs_misses {6 23-24 27 31 40 46 60 75 80-81 86-87 95 104 124 134 149-152 159 168 188 215-216 219 223 229 232 245 247 252 262 267 277-280 287 311 316 331 343-344 347 351 361 368 375-376 380 390 400 405-408 415 424 439-440 444 447 471-472 475 479 496 502 504 508}}
+    {input 915 part_regs_misses {3 5 8 17 20 28 37 49 54 69 72 92 101-102 113 133 136 145 156 165 174 177 195 197 200 209 212 220 230 238 240 246 261 264 284 293 296 323 325 328 340 348 357-358 360 369 373-374 392 412 421 430 433 451 453 456 468 476 485 494 497}}
+    {input 920 part_regs_misses {14 48 53 61 78 96 110 142 206 270 273 302 334 337 352 366 389 398 401 416 462 465 480 488 501}}
+    {input 925 part_regs_misses {0 16 21-22 32 64 125 128 160 189 192 208 213-214 224 256 288 320 329 336 381 384 445 448 457 464}}
+    {input 930 part_regs_misses {29 70 157 198 221 253 285 317 326 341-342 349 413 454 469-470 477 509}}
+    {input 935 part_regs_misses {41 93 105 137 169 201 233}}
+    {input 940 part_regs_misses {9 73}}
+    {input 840 part_regs_occupancy {155}}
+    {input 855 part_regs_occupancy {27 139 212}}
+    {input 860 part_regs_occupancy {11 29 91}}
+    {input 870 part_regs_occupancy {30 94 123 148 251}}
+    {input 875 part_regs_occupancy {84 157-158 171 190 203 221-222 235}}
+    {input 880 part_regs_occupancy {14 59 93 219}}
+    {input 885 part_regs_occupancy {4 17 107 132 145 154}}
+    {input 890 part_regs_occupancy {26 43 75 78 110 180 187}}
+    {input 895 part_regs_occupancy {13 20 61 77 81 90 109 141-142 205 209 218 237 253}}
+    {input 900 part_regs_occupancy {1 49 62 65 74 125 138 173 189 193 206}}
+    {input 905 part_regs_occupancy {10 46 113 196 207 238 241 254}}
+    {input 910 part_regs_occupancy {31 45 68 127 129 202 234 244 250}}
+    {input 915 part_regs_occupancy {15 47 58 63 79 95 111 124 159 170 174 186 191 223 239 255}}
+    {input 920 part_regs_occupancy {83 92 106 116 126 161 163 177 227}}
+    {input 925 part_regs_occupancy {12 34 52 114 122 140 143 147 164 175 204 228 240}}
+    {input 930 part_regs_occupancy {16 23 28 33 42 60 87 100 130 172 179 199 225}}
+    {input 935 part_regs_occupancy {48 50 55 97 108 133 236}}
+    {input 940 part_regs_occupancy {2-3 24 35-36 44 66 86 96 99 119 144 151 183 188 194 208 220 224}}
+    {input 945 part_regs_occupancy {0 7 18-19 32 54 56 71 98 102 115 121 135 146 195 197-198 233}}
+    {input 950 part_regs_occupancy {5 53 67 72 76 101 117 128 131 156 160 162 178 181 210-211 215 226 231 242-243 247}}
+    {input 955 part_regs_occupancy {6 21 38 64 69 82 112 150 167 169 214 217 229-230 252}}
+    {input 960 part_regs_occupancy {22 25 51 57 88 103 105 118 120 152-153 165 201 216 248}}
+    {input 965 part_regs_occupancy {39-40 70 73 85 137 149 166 182 200 213 232 245-246}}
+    {input 970 part_regs_occupancy {37 89 176 184 192}}
+    {input 975 part_regs_occupancy {8 104 249}}
+    {input 980 part_regs_occupancy {9 41 80 134 136 168 185}}
+    {input 860 part_regs_selectors {34 94}}
+    {input 865 part_regs_selectors {54}}
+    {input 870 part_regs_selectors {37 57 134}}
+    {input 875 part_regs_selectors {24 44 97 137}}
+    {input 880 part_regs_selectors {27 52 92 124 154}}
+    {input 885 part_regs_selectors {17 32 38 47 58 98 132 138 157}}
+    {input 890 part_regs_selectors {14 22 74 77 84 87 114 117 127}}
+    {input 895 part_regs_selectors {10-11 42 82 91 104 112 144 152}}
+    {input 900 part_regs_selectors {18 28 48 51 67 78 88 90 107 122 128 130}}
+    {input 905 part_regs_selectors {0 4 7 12 50 64 72 118 147 158}}
+    {input 910 part_regs_selectors {2 39 41 59 62 99 131 139 142}}
+    {input 915 part_regs_selectors {8 15 35 40 55-56 68 75 80 95 115 155}}
+    {input 920 part_regs_selectors {1 5 16 25-26 33 36 45 53 65-66 70 73 76 81 96 102 105-106 108 110 116 120 125 135-136 145 148 150 156}}
+    {input 925 part_regs_selectors {3 6 13 23 29 31 43 46 49 63 71 83 86 89 93 103 111 113 121 123 126 129 143 146 153}}
+    {input 930 part_regs_selectors {19 79 119 133 151 159}}
+    {input 935 part_regs_selectors {85 141}}
+    {input 940 part_regs_selectors {20-21 30 60-61 100}}
+    {input 945 part_regs_selectors {9 69 101 109 140 149}}
     {input 975 pipe_regs_commit_ack {}}
-    {input 705 pred_srrip_force {}}
+    {input 680 pred_srrip_force {}}
     {output 1040 regs_cfg {0}}
-    {output 1075 regs_cfg {552 554 557 563 664 666 669 675 680 682 685 691 712 714 717 723}}
-    {output 1080 regs_cfg {503 553 568 570 573 579 584 586 589 595 600 602 605 611 648 650 653 659 665 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
-    {output 1085 regs_cfg {343 471 487 564 569 585 596 601 616 618 621 627 649 651-652 656 658 661-663 692 697 724 729}}
-    {output 1090 regs_cfg {151 326 580 612 617 619-620 624 626 629-634 637 643 708 740 749 755}}
-    {output 1095 regs_cfg {310 555-556 560 562 565-567 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 715-716 720 722 725-727 744-748 752 754 757-760 762-765 768 770-771 773-781 784 786-787 789-792 794-797 800 802-803 805-807}}
-    {output 1100 regs_cfg {327 486 519 571-572 576 578 581-583 603-604 608 610 613-615 660 670-671 673 686 689 699-700 704 706 709-711 731-732 736 738 741-743 761 793}}
-    {output 1105 regs_cfg {406 558-559 561 574 577 590-591 593 606 609 628 654-655 657 687 702 705 718-719 721 734 737}}
-    {output 1110 regs_cfg {231 311 518 575 607 622-623 625 644 703 735 756 788}}
-    {output 1115 regs_cfg {87 358 407 638-639 641 750 753 772 804}}
-    {output 1120 regs_cfg {102 119 438 502 751 766-767 769 782-783 785 798-799 801}}
-    {output 1125 regs_cfg {182 439 455 517 551}}
-    {output 1130 regs_cfg {71 278 423 550}}
-    {output 1135 regs_cfg {183 247 325 342 359 549}}
-    {output 1140 regs_cfg {149}}
-    {output 1145 regs_cfg {55 103 373 437 548}}
-    {output 1150 regs_cfg {117 199 308 324 391 436 452 501}}
-    {output 1155 regs_cfg {69 148 246 279 422 469}}
-    {output 1160 regs_cfg {68 135 198 374 405 454 500}}
-    {output 1165 regs_cfg {9 13 17 21 25 29 33 37 309 372 419 421 535 546-547}}
-    {output 1170 regs_cfg {11 15 19 23 27 31 35 39 70 86 147 167 262 341 404 470 516 534}}
-    {output 1175 regs_cfg {46 181 229 276-277 294-295 340 375 390 399 466}}
-    {output 1180 regs_cfg {101 116 118 134 146 197 230 263 403 468 539}}
-    {output 1185 regs_cfg {100 150 190 228 245 307 402 453 475 543-545}}
-    {output 1190 regs_cfg {8 12 16 20 24 28 32 36 43 54 67 194 219 299 333 339 357 389 398 420 445 491 525 542}}
-    {output 1195 regs_cfg {10 14 18 22 26 30 34 38 51-53 84 180 195-196 214 301 356 388 443 467 484-485 540-541}}
-    {output 1200 regs_cfg {85 98-99 187 223 303 305-306 367 387 401 450-451 465 493}}
-    {output 1205 regs_cfg {49-50 94 133 189 211 226-227 302 322-323 338 397 400 492 498-499 511 538}}
-    {output 1210 regs_cfg {47 96-97 129 132 144-145 213 215 225 321 459 463 479 495 497 509 527 537}}
-    {output 1215 regs_cfg {45 64-66 111 128 142-143 193 298 337 355 363 386 462 494 536}}
-    {output 1220 regs_cfg {127 130 165-166 212 221-222 300 335 347 351-354 413 464 510 533}}
-    {output 1225 regs_cfg {63 93 95 131 164 179 188 224 292-293 296-297 304 315 330-331 350 360-361 368 371 396 442 448 478 526 530-532}}
-    {output 1230 regs_cfg {48 108 178 191-192 320 329 332 336 349 369-370 383 395 415 441 444 447 449 458 480-481 483 490}}
-    {output 1235 regs_cfg {75 78-79 88 90 106-107 123 141 241 289 382 429 440 446 456-457 460-461 474 496 524 529}}
-    {output 1240 regs_cfg {44 89 110 113 115 125 139-140 203 243 261 288 381 384-385 394 430 432 512-513 515 523 528}}
-    {output 1245 regs_cfg {62 77 92 104-105 109 112 114 124 126 138 172-173 218 242 244 291 334 348 362 364-366 378-379 417-418 431 472-473 508 514 522}}
-    {output 1250 regs_cfg {7 42 91 186 217 236 269 275 287 290 346 380 393 414 476 482 489 504 506-507}}
-    {output 1255 regs_cfg {61 162 176-177 206-207 210 220 260 271 273-274 286 319 328 345 392 433-435 477 505}}
-    {output 1260 regs_cfg {40-41 58 122 163 171 174 185 204-205 235 240 251 270 272 283 318 344}}
-    {output 1265 regs_cfg {74 83 121 155-156 184 208-209 237-238 250 255-256 259 285 314 377 409 520-521}}
-    {output 1270 regs_cfg {6 73 76 80-82 137 157-159 202 254 267 376 416 427}}
-    {output 1275 regs_cfg {59-60 72 136 169 201 257-258 265 317 428}}
-    {output 1280 regs_cfg {153 160 168 170 175 216 239 248-249 316 488}}
-    {output 1285 regs_cfg {56-57 152 161 234 252 282 284 313}}
-    {output 1290 regs_cfg {120 154 281 408 426}}
-    {output 1295 regs_cfg {266 268 280}}
-    {output 1300 regs_cfg {1 5 264}}
-    {output 1305 regs_cfg {200 233 410-412}}
-    {output 1310 regs_cfg {2 253 312 424-425}}
-    {output 1330 regs_cfg {232}}
-    {output 1335 regs_cfg {4}}
+    {output 1045 regs_cfg {343}}
+    {output 1060 regs_cfg {358}}
+    {output 1075 regs_cfg {342 503}}
+    {output 1080 regs_cfg {359 502 535}}
+    {output 1085 regs_cfg {311 519 554 586 618 634 682 714 762}}
+    {output 1090 regs_cfg {341 357 423 470-471 518 534 570 602 698 730 746}}
+    {output 1095 regs_cfg {340 375 406 455 501 650 666 679 778}}
+    {output 1100 regs_cfg {247 327 555 567 587 599 663 669 673 676 683 695 715 727 794}}
+    {output 1105 regs_cfg {407 557 561 564 571 583 589 593 596 603 615 631 653 657 660 667 685 689 692 699 711 717 721 724 731 743}}
+    {output 1110 regs_cfg {310 422 438-439 551 553 573 577 580 585 601 605 609 612 617 621 625 628 633 647 649 651 665 668 701 705 708 733 737 740}}
+    {output 1115 regs_cfg {469 500 556 569 588 619 637 641 644 652 672 681 684 694 697 700 713 716 726 729 745 758-759 761 777 790-791 793}}
+    {output 1120 regs_cfg {119 183 199 309 374 558-560 562-563 565-566 572 590-592 594-595 597-598 604 620 629-630 635 656 661-662 664 670-671 674-675 678 686-688 690-691 693 710 718-720 722-723 725 732 742 747 749 753 756-757 774-775 779 781 785 788-789 806-807}}
+    {output 1125 regs_cfg {118 151 391 486 552 574-576 578-579 581-582 584 606-608 610-611 613-614 624 636 645-646 648 654-655 658-659 677 680 702-704 706-707 709 712 734-736 738-739 741 748 763 765 769 772-773 780 795 797 801 804-805}}
+    {output 1130 regs_cfg {150 215 487 568 600 616 622-623 626-627 638-640 642-643 696 728 764 796}}
+    {output 1135 regs_cfg {87 102 164 278-279 405 452 632 750-752 754-755 782-784 786-787}}
+    {output 1140 regs_cfg {70 165 263 744 766-768 770-771 776 798-800 802-803}}
+    {output 1145 regs_cfg {182 231 390 453 550 760 792}}
+    {output 1150 regs_cfg {100-101 103 229 243 246 308 339 356 454 549}}
+    {output 1155 regs_cfg {242 468}}
+    {output 1160 regs_cfg {166-167 403-404}}
+    {output 1165 regs_cfg {9 13 17 21 25 29 33 37 71 388 419-421 548}}
+    {output 1170 regs_cfg {11 15 19 23 27 31 35 39 99 198 244 373 386-387 451}}
+    {output 1175 regs_cfg {55 149 230 295 325-326 337-338 450}}
+    {output 1180 regs_cfg {86 262 389 516-517}}
+    {output 1185 regs_cfg {84-85 97-98 116-117 162 276-277 436-437}}
+    {output 1190 regs_cfg {8 12 16 20 24 28 32 36 178 260 368 466-467 533}}
+    {output 1195 regs_cfg {10 14 18 22 26 30 34 38 96 115 321 370-371 475 491 497-499}}
+    {output 1200 regs_cfg {67 114 163 228 245 372 429 481 514 523}}
+    {output 1205 regs_cfg {44 181 293 317 322-323 354-355 414 428 435 477-479}}
+    {output 1210 regs_cfg {46 50 113 180 197 258 261 274-275 294 316 324 347 351 369 381 460-461 485 496 515 527-529 532 547}}
+    {output 1215 regs_cfg {53 69 83 171 208 259 303 364 382-383 413 431 434 464-465 508 512-513 531}}
+    {output 1220 regs_cfg {45 47-49 52 54 65 82 94 135 214 291 302 318 331 363 385 392-394 411 430 462-463 480 482 525-526 530}}
+    {output 1225 regs_cfg {66 95 177 292 314-315 320 352-353 367 379 401 432 494-495 507 540}}
+    {output 1230 regs_cfg {68 175 179 203 235 239 268-269 304 312-313 335-336 350 362 366 397-398 402 417-418 426-427 433 443 458 474 490 493 511 543}}
+    {output 1235 regs_cfg {43 51 58 60 90 93 189 195 237-238 299 305-307 319 332 349 365 380 399-400 459 476 483-484 489 492}}
+    {output 1240 regs_cfg {89 92 110 147-148 154 169 174 176 204 257 267 290 300-301 346 360 384 395-396 424-425 448-449 456-457 472-473}}
+    {output 1245 regs_cfg {42 59 62-64 88 91 107 152-153 157 172-173 194 207 213 223 240-241 361 378 410 412 416 510 524 541-542}}
+    {output 1250 regs_cfg {7 111 126 134 159 196 206 212 222 270-273 289 344-345 377 409 446-447 522 539}}
+    {output 1255 regs_cfg {112 131 133 158 160-161 187 192-193 219 221 234 284 286-287 298 330 408 442 506 520-521}}
+    {output 1260 regs_cfg {57 78 80-81 108-109 127 130 132 168 170 190-191 226-227 233 236 297 328 544 546}}
+    {output 1265 regs_cfg {41 56 79 128 139 155 232 266 296 329 415 440-441 488 504-505 509 545}}
+    {output 1270 regs_cfg {6 61 106 146 156 188 205 209 218 252 264 334 538}}
+    {output 1275 regs_cfg {105 125 142 144 211 220 265 281 288 333 348 536-537}}
+    {output 1280 regs_cfg {123-124 141 145 186 202 217 224-225 280 282 285 376 444-445}}
+    {output 1285 regs_cfg {77 129 138 140}}
+    {output 1290 regs_cfg {40 185 201 249 256}}
+    {output 1295 regs_cfg {75 137 210 250}}
+    {output 1300 regs_cfg {5 76 104 122 143 254 283}}
+    {output 1305 regs_cfg {216}}
+    {output 1310 regs_cfg {248}}
+    {output 1315 regs_cfg {120-121 184 200 253 255}}
+    {output 1320 regs_cfg {1 136 251}}
+    {output 1330 regs_cfg {2 72-73}}
+    {output 1335 regs_cfg {4 74}}
     {output 1375 regs_cfg {3}}
     {output 1060 regs_cfg_live {15}}
     {output 1065 regs_cfg_live {4 7 12-13 22 30-31}}
@@ -1160,57 +1153,59 @@ set unit_port_budgets {
   }
   sfl_stash_rsp {
     {input 605 cfg {3}}
-    {input 645 cfg {4}}
-    {input 650 cfg {232}}
-    {input 670 cfg {253 312 424-425}}
-    {input 675 cfg {2 200 233 410-412}}
-    {input 680 cfg {1 5 264}}
-    {input 685 cfg {266 268 280}}
-    {input 690 cfg {120 281 426}}
-    {input 695 cfg {56-57 154 161 234 252 282 313 408}}
-    {input 700 cfg {152-153 160 168 170 175 216 239 248-249 284 316}}
-    {input 705 cfg {60 72 136 169 201 257 265 317 428 488}}
-    {input 710 cfg {6 59 73 80 82 137 157 159 202 254 258 267 416 427}}
-    {input 715 cfg {76 81 83 121 155-156 158 208 238 255-256 285 314 376 409 520-521}}
-    {input 720 cfg {40-41 58 74 122 163 171 174 184-185 204-205 209 235 237 240 250-251 259 283 318 344 377}}
-    {input 725 cfg {162 176-177 206-207 210 260 270-274 319 328 345 433-434 505}}
-    {input 730 cfg {7 42 61 186 217 220 236 269 275 286-287 346 380 392-393 414 435 476-477 482 489 504 506-507}}
-    {input 735 cfg {62 77 91-92 104 112 114 126 138 172-173 218 242 290-291 334 348 362 364-366 378-379 417-418 431 472-473 508 514 522}}
-    {input 740 cfg {44 89 105 109-110 113 115 124-125 203 243-244 261 288 381 384 394 430 512-513 515 523 528}}
-    {input 745 cfg {75 78-79 88 90 106-107 123 139-141 289 382 385 429 432 440 457 460-461 474 496 524 529}}
-    {input 750 cfg {48 108 178 191-192 241 329 332 336 369-370 383 395 415 441 444 446-447 456 458 480-481 483 490}}
-    {input 755 cfg {63 95 164 179 188 224 292 296 304 320 331 349-350 368 371 396 442 448-449 526 530-531}}
-    {input 760 cfg {93 127 130-131 165-166 212 221-222 293 297 300 315 330 335 347 351-354 360-361 413 464 478 532-533}}
-    {input 765 cfg {64-66 111 128 142-143 298 337 355 363 386 494 510}}
-    {input 770 cfg {45 47 132 144-145 193 213 215 321 459 462-463 495 497 509 527 536-537}}
-    {input 775 cfg {49 94 96-97 129 189 225 322 338 397 400 479 492 498-499 511 538}}
-    {input 780 cfg {50 85 98-99 133 187 211 223 226-227 302 305 323 367 387 450-451}}
-    {input 785 cfg {10 14 18 22 26 30 38 51 84 180 196 214 301 303 306 356 388 401 443 465 467 484-485 493 540}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 52-54 67 194-195 219 299 333 339 357 389 398 420 445 491 525 541-542}}
-    {input 795 cfg {43 100 150 190 228 245 307 402 453 475 543-545}}
-    {input 800 cfg {118 134 146 197 263 403 468 539}}
-    {input 805 cfg {46 101 116 181 229-230 276-277 390 399 466}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 86 147 262 294-295 340-341 375 404 470 516}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 70 167 309 419 534-535 546}}
-    {input 820 cfg {68 135 198 372 374 405 421 500 547}}
-    {input 825 cfg {69 148 246 279 422 454 469}}
-    {input 830 cfg {117 199 308 324 391 452 501}}
-    {input 835 cfg {55 103 373 436-437 548}}
-    {input 840 cfg {149}}
-    {input 845 cfg {183 325 342 359 549}}
-    {input 850 cfg {71 247 278 423}}
-    {input 855 cfg {182 439 455 550-551}}
-    {input 860 cfg {102 119 438 502 517 766-767 769 798-799 801}}
-    {input 865 cfg {87 358 407 638-639 641 750-751 753 772 782-783 785 804}}
-    {input 870 cfg {231 311 518 622-623 625 644 756 788}}
-    {input 875 cfg {559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
-    {input 880 cfg {327 406 486 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
-    {input 885 cfg {310 519 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
-    {input 890 cfg {151 326 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
-    {input 895 cfg {487 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
-    {input 900 cfg {343 471 503 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
-    {input 905 cfg {552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
-    {input 940 cfg {0}}
+    {input 645 cfg {4 74}}
+    {input 650 cfg {2 72-73}}
+    {input 660 cfg {1 136}}
+    {input 665 cfg {120-121 184 200 251 255}}
+    {input 670 cfg {248 253}}
+    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 685 cfg {76 250}}
+    {input 690 cfg {40 75 137 185 201 210}}
+    {input 695 cfg {77 129 138 140 249 256}}
+    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
+    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
+    {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
+    {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
+    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
+    {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
+    {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
+    {input 750 cfg {68 175 179 203 235 238-239 268-269 304 307 312 335-336 350 362 365-366 380 417-418 426-427 443 474 484 490 492 511 543}}
+    {input 755 cfg {66 177 292 313-315 320 352-353 367 397-398 401-402 432-433 458 493-495 507}}
+    {input 760 cfg {47-48 52 54 65 94-95 135 214 291 302 318 331 363 379 385 392-394 411 430 462-463 480 525 540}}
+    {input 765 cfg {45 49 53 82 171 208 259 303 364 382-383 431 434 464-465 482 512 526 530-531}}
+    {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
+    {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
+    {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
+    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 795 cfg {84 97-98 116-117 162 276-277 436}}
+    {input 800 cfg {85-86 262 437 516-517}}
+    {input 805 cfg {149 230 295 325-326 337-338 389}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 820 cfg {71 166-167 403-404 421}}
+    {input 825 cfg {242 468}}
+    {input 830 cfg {100-101 103 229 243 308 339 356 454}}
+    {input 835 cfg {182 231 246 390 453 549-550 792}}
+    {input 840 cfg {165 263 744 760 766-767 770-771 776 798-799 802-803}}
+    {input 845 cfg {70 87 102 278-279 452 632 750-752 754-755 768 782-784 786-787 800}}
+    {input 850 cfg {150 164 215 405 487 568 600 616 638-640 642-643 696 728 764 796}}
+    {input 855 cfg {118 151 391 486 552 574-576 578-579 582 584 606-608 610-611 613 622-624 626-627 636 645 648 677 680 702-704 706-707 712 734-736 738-739 748 763 780 795 805}}
+    {input 860 cfg {119 309 374 558-560 562-563 565-566 581 590-592 594-595 597-598 614 620 629-630 646 654-656 658-659 661 664 678 686-688 690-691 693 709-710 718-720 722-723 725 741-742 747 749 753 756-757 765 769 772-774 779 781 785 788-789 797 801 804 806}}
+    {input 865 cfg {183 199 469 500 556 572 588 604 619 635 637 641 644 652 662 670-672 674-675 681 694 697 700 713 726 729 732 745 758-759 761 775 777 790-791 793 807}}
+    {input 870 cfg {310 422 438 551 553 569 573 577 580 585 601 605 609 612 617 621 625 628 633 647 649 665 668 684 701 705 708 716 733 737 740}}
+    {input 875 cfg {407 439 557 561 564 571 583 589 593 596 603 615 631 651 653 657 660 685 689 692 711 717 721 724 731 743}}
+    {input 880 cfg {247 327 555 567 587 599 663 667 669 673 676 683 695 699 715 727}}
+    {input 885 cfg {340 375 406 455 666 679 778 794}}
+    {input 890 cfg {341 357 470-471 501 534 650 698 730 746}}
+    {input 895 cfg {311 423 518-519 554 570 586 602 618 634 682 714 762}}
+    {input 900 cfg {359 502 535}}
+    {input 905 cfg {342 503}}
+    {input 925 cfg {358}}
+    {input 940 cfg {0 343}}
     {input 1030 data_rsp_push_p5 {520-532}}
     {input 1120 data_rsp_push_p5 {533}}
     {input 1500 data_rsp_push_p5 {1}}
@@ -1262,57 +1257,59 @@ set unit_port_budgets {
   }
   sfl_tag_pipe {
     {input 605 cfg {3}}
-    {input 645 cfg {4}}
-    {input 650 cfg {232}}
-    {input 670 cfg {253 312 424-425}}
-    {input 675 cfg {2 200 233 410-412}}
-    {input 680 cfg {1 5 264}}
-    {input 685 cfg {266 268 280}}
-    {input 690 cfg {120 281 426}}
-    {input 695 cfg {56-57 154 161 234 252 282 313 408}}
-    {input 700 cfg {152-153 160 168 170 175 216 239 248-249 284 316}}
-    {input 705 cfg {60 72 136 169 201 257 265 317 428 488}}
-    {input 710 cfg {6 59 73 80 82 137 157 159 202 254 258 267 416 427}}
-    {input 715 cfg {76 81 83 121 155-156 158 208 238 255-256 285 314 376 409 520-521}}
-    {input 720 cfg {40-41 58 74 122 163 171 174 184-185 204-205 209 235 237 240 250-251 259 283 318 344 377}}
-    {input 725 cfg {162 176-177 206-207 210 260 270-274 319 328 345 433-434 505}}
-    {input 730 cfg {7 42 61 186 217 220 236 269 275 286-287 346 380 392-393 414 435 476-477 482 489 504 506-507}}
-    {input 735 cfg {62 77 91-92 104 112 114 126 138 172-173 218 242 290-291 334 348 362 364-366 378-379 417-418 431 472-473 508 514 522}}
-    {input 740 cfg {44 89 105 109-110 113 115 124-125 203 243-244 261 288 381 384 394 430 512-513 515 523 528}}
-    {input 745 cfg {75 78-79 88 90 106-107 123 139-141 289 382 385 429 432 440 457 460-461 474 496 524 529}}
-    {input 750 cfg {48 108 178 191-192 241 329 332 336 369-370 383 395 415 441 444 446-447 456 458 480-481 483 490}}
-    {input 755 cfg {63 95 164 179 188 224 292 296 304 320 331 349-350 368 371 396 442 448-449 526 530-531}}
-    {input 760 cfg {93 127 130-131 165-166 212 221-222 293 297 300 315 330 335 347 351-354 360-361 413 464 478 532-533}}
-    {input 765 cfg {64-66 111 128 142-143 298 337 355 363 386 494 510}}
-    {input 770 cfg {45 47 132 144-145 193 213 215 321 459 462-463 495 497 509 527 536-537}}
-    {input 775 cfg {49 94 96-97 129 189 225 322 338 397 400 479 492 498-499 511 538}}
-    {input 780 cfg {50 85 98-99 133 187 211 223 226-227 302 305 323 367 387 450-451}}
-    {input 785 cfg {10 14 18 22 26 30 38 51 84 180 196 214 301 303 306 356 388 401 443 465 467 484-485 493 540}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 52-54 67 194-195 219 299 333 339 357 389 398 420 445 491 525 541-542}}
-    {input 795 cfg {43 100 150 190 228 245 307 402 453 475 543-545}}
-    {input 800 cfg {118 134 146 197 263 403 468 539}}
-    {input 805 cfg {46 101 116 181 229-230 276-277 390 399 466}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 86 147 262 294-295 340-341 375 404 470 516}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 70 167 309 419 534-535 546}}
-    {input 820 cfg {68 135 198 372 374 405 421 500 547}}
-    {input 825 cfg {69 148 246 279 422 454 469}}
-    {input 830 cfg {117 199 308 324 391 452 501}}
-    {input 835 cfg {55 103 373 436-437 548}}
-    {input 840 cfg {149}}
-    {input 845 cfg {183 325 342 359 549}}
-    {input 850 cfg {71 247 278 423}}
-    {input 855 cfg {182 439 455 550-551}}
-    {input 860 cfg {102 119 438 502 517 766-767 769 798-799 801}}
-    {input 865 cfg {87 358 407 638-639 641 750-751 753 772 782-783 785 804}}
-    {input 870 cfg {231 311 518 622-623 625 644 756 788}}
-    {input 875 cfg {559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
-    {input 880 cfg {327 406 486 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
-    {input 885 cfg {310 519 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
-    {input 890 cfg {151 326 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
-    {input 895 cfg {487 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
-    {input 900 cfg {343 471 503 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
-    {input 905 cfg {552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
-    {input 940 cfg {0}}
+    {input 645 cfg {4 74}}
+    {input 650 cfg {2 72-73}}
+    {input 660 cfg {1 136}}
+    {input 665 cfg {120-121 184 200 251 255}}
+    {input 670 cfg {248 253}}
+    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 685 cfg {76 250}}
+    {input 690 cfg {40 75 137 185 201 210}}
+    {input 695 cfg {77 129 138 140 249 256}}
+    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
+    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
+    {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
+    {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
+    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
+    {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
+    {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
+    {input 750 cfg {68 175 179 203 235 238-239 268-269 304 307 312 335-336 350 362 365-366 380 417-418 426-427 443 474 484 490 492 511 543}}
+    {input 755 cfg {66 177 292 313-315 320 352-353 367 397-398 401-402 432-433 458 493-495 507}}
+    {input 760 cfg {47-48 52 54 65 94-95 135 214 291 302 318 331 363 379 385 392-394 411 430 462-463 480 525 540}}
+    {input 765 cfg {45 49 53 82 171 208 259 303 364 382-383 431 434 464-465 482 512 526 530-531}}
+    {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
+    {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
+    {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
+    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 795 cfg {84 97-98 116-117 162 276-277 436}}
+    {input 800 cfg {85-86 262 437 516-517}}
+    {input 805 cfg {149 230 295 325-326 337-338 389}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 820 cfg {71 166-167 403-404 421}}
+    {input 825 cfg {242 468}}
+    {input 830 cfg {100-101 103 229 243 308 339 356 454}}
+    {input 835 cfg {182 231 246 390 453 549-550 792}}
+    {input 840 cfg {165 263 744 760 766-767 770-771 776 798-799 802-803}}
+    {input 845 cfg {70 87 102 278-279 452 632 750-752 754-755 768 782-784 786-787 800}}
+    {input 850 cfg {150 164 215 405 487 568 600 616 638-640 642-643 696 728 764 796}}
+    {input 855 cfg {118 151 391 486 552 574-576 578-579 582 584 606-608 610-611 613 622-624 626-627 636 645 648 677 680 702-704 706-707 712 734-736 738-739 748 763 780 795 805}}
+    {input 860 cfg {119 309 374 558-560 562-563 565-566 581 590-592 594-595 597-598 614 620 629-630 646 654-656 658-659 661 664 678 686-688 690-691 693 709-710 718-720 722-723 725 741-742 747 749 753 756-757 765 769 772-774 779 781 785 788-789 797 801 804 806}}
+    {input 865 cfg {183 199 469 500 556 572 588 604 619 635 637 641 644 652 662 670-672 674-675 681 694 697 700 713 726 729 732 745 758-759 761 775 777 790-791 793 807}}
+    {input 870 cfg {310 422 438 551 553 569 573 577 580 585 601 605 609 612 617 621 625 628 633 647 649 665 668 684 701 705 708 716 733 737 740}}
+    {input 875 cfg {407 439 557 561 564 571 583 589 593 596 603 615 631 651 653 657 660 685 689 692 711 717 721 724 731 743}}
+    {input 880 cfg {247 327 555 567 587 599 663 667 669 673 676 683 695 699 715 727}}
+    {input 885 cfg {340 375 406 455 666 679 778 794}}
+    {input 890 cfg {341 357 470-471 501 534 650 698 730 746}}
+    {input 895 cfg {311 423 518-519 554 570 586 602 618 634 682 714 762}}
+    {input 900 cfg {359 502 535}}
+    {input 905 cfg {342 503}}
+    {input 925 cfg {358}}
+    {input 940 cfg {0 343}}
     {input 325 data_pipe_stall_req {}}
     {input 810 ingress_pipe_op_p0 {145}}
     {input 855 ingress_pipe_op_p0 {146}}
@@ -1343,7 +1340,7 @@ set unit_port_budgets {
     {input 1230 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {input 1265 ingress_pipe_op_p0 {64}}
     {input 280 ingress_pipe_stall_req {}}
-    {input 285 maint_status {39}}
+    {input 385 maint_status {39}}
     {input 895 maint_status {6-8 17 20 27}}
     {input 900 maint_status {9-12 14-16}}
     {input 905 maint_status {13}}
@@ -1359,12 +1356,12 @@ set unit_port_budgets {
     {input 975 maint_status {36}}
     {input 985 maint_status {38}}
     {input 1000 maint_status {40}}
-    {input 320 mshr_pipe_free_count {6}}
-    {input 335 mshr_pipe_free_count {1 4}}
-    {input 340 mshr_pipe_free_count {3}}
-    {input 360 mshr_pipe_free_count {5}}
-    {input 365 mshr_pipe_free_count {2}}
-    {input 400 mshr_pipe_free_count {0}}
+    {input 395 mshr_pipe_free_count {6}}
+    {input 410 mshr_pipe_free_count {1 4}}
+    {input 415 mshr_pipe_free_count {3}}
+    {input 435 mshr_pipe_free_count {5}}
+    {input 440 mshr_pipe_free_count {2}}
+    {input 475 mshr_pipe_free_count {0}}
     {input 860 mshr_pipe_free_index {4}}
     {input 875 mshr_pipe_free_index {5}}
     {input 900 mshr_pipe_free_index {3}}
@@ -1382,41 +1379,41 @@ set unit_port_budgets {
     {input 1430 mshr_pipe_lookup_p1 {2 6}}
     {input 1470 mshr_pipe_lookup_p1 {20}}
     {input 1490 mshr_pipe_lookup_p1 {22}}
-    {input 580 part_flags {0-1 5 8-15}}
-    {input 585 part_flags {2-3 7}}
-    {input 595 part_flags {6}}
-    {input 610 part_flags {4}}
-    {input 1495 part_flags {24}}
-    {input 1500 part_flags {31}}
-    {input 1505 part_flags {30 63}}
-    {input 1510 part_flags {28 34 47}}
-    {input 1515 part_flags {18 29 37 39 51 53}}
-    {input 1520 part_flags {25 35 61}}
-    {input 1525 part_flags {21 23 44 50}}
-    {input 1530 part_flags {19 45 49 57 60}}
-    {input 1535 part_flags {33 40-41}}
-    {input 1545 part_flags {17 26 32 46 55}}
-    {input 1550 part_flags {16 27 36 38 56}}
-    {input 1555 part_flags {20 54 59 62}}
-    {input 1560 part_flags {22 42-43 48}}
-    {input 1565 part_flags {52}}
-    {input 1575 part_flags {58}}
+    {input 555 part_flags {8-9 12-13}}
+    {input 560 part_flags {0-3 5 10-11 14-15}}
+    {input 565 part_flags {7}}
+    {input 575 part_flags {6}}
+    {input 585 part_flags {4}}
+    {input 765 part_flags {87 95}}
+    {input 770 part_flags {29 83 86 91 94 118 126 206}}
+    {input 775 part_flags {82 90 100-101 104-105 114 122 128 140 199}}
+    {input 780 part_flags {21 46-47 96-97 108-109 119 127 129 132-133 136 141 148 156 164 172 180 188 196-198 204-205}}
+    {input 785 part_flags {31 39 45 70-71 78-79 103 111 115 123 130 134-135 137-138 142-143 189-190}}
+    {input 790 part_flags {23 30 38 55 61 63 77 99 107 131 139 150 166 170 173 194 202}}
+    {input 795 part_flags {37 53 62 85 89 98 106 113 125 158 162 167 174-175 178 207}}
+    {input 800 part_flags {20 22 26 28 36 43-44 49 52 54 60 68-69 76 81 93 102 110 117 121 151 159 161 168-169 183-184 186 191 193 201}}
+    {input 805 part_flags {18 25 34 144 152-154 160 165 176 181-182 185 192 200}}
+    {input 810 part_flags {17 19 27 35 42 51 59 65-67 74-75 80 84 88 92 112 116 120 124 145-146 149 157 177}}
+    {input 815 part_flags {33 163 171 195 203}}
+    {input 820 part_flags {16 24 32 40-41 48 50 56-58 64 72 179 187}}
+    {input 825 part_flags {73 147 155}}
     {output 200 pipe_data_cmd_p3 {87}}
     {output 250 pipe_data_cmd_p3 {14}}
-    {output 300 pipe_data_cmd_p3 {54-63}}
-    {output 305 pipe_data_cmd_p3 {64-73}}
-    {output 315 pipe_data_cmd_p3 {74}}
-    {output 320 pipe_data_cmd_p3 {33-34 39-40 49-53}}
-    {output 325 pipe_data_cmd_p3 {35-38}}
-    {output 345 pipe_data_cmd_p3 {41-42 45 47-48}}
-    {output 350 pipe_data_cmd_p3 {43-44 46}}
-    {output 405 pipe_data_cmd_p3 {75}}
-    {output 430 pipe_data_cmd_p3 {76-77}}
-    {output 460 pipe_data_cmd_p3 {22}}
-    {output 480 pipe_data_cmd_p3 {25 31-32}}
-    {output 485 pipe_data_cmd_p3 {78}}
-    {output 490 pipe_data_cmd_p3 {21}}
-    {output 505 pipe_data_cmd_p3 {23}}
+    {output 290 pipe_data_cmd_p3 {54-63}}
+    {output 295 pipe_data_cmd_p3 {64-73}}
+    {output 305 pipe_data_cmd_p3 {33-34 39-40 49-53 74}}
+    {output 310 pipe_data_cmd_p3 {37-38}}
+    {output 315 pipe_data_cmd_p3 {35-36}}
+    {output 330 pipe_data_cmd_p3 {41-42 47-48}}
+    {output 335 pipe_data_cmd_p3 {43-46}}
+    {output 395 pipe_data_cmd_p3 {75}}
+    {output 420 pipe_data_cmd_p3 {76-77}}
+    {output 445 pipe_data_cmd_p3 {22}}
+    {output 465 pipe_data_cmd_p3 {25 31}}
+    {output 470 pipe_data_cmd_p3 {32}}
+    {output 475 pipe_data_cmd_p3 {78}}
+    {output 480 pipe_data_cmd_p3 {21}}
+    {output 490 pipe_data_cmd_p3 {23}}
     {output 780 pipe_data_cmd_p3 {15}}
     {output 785 pipe_data_cmd_p3 {13}}
     {output 830 pipe_data_cmd_p3 {24}}
@@ -1452,7 +1449,7 @@ set unit_port_budgets {
     {output 655 pipe_ingress_outcome_p3 {1}}
     {output 685 pipe_ingress_outcome_p3 {0}}
     {output 770 pipe_ingress_outcome_p3 {10}}
-    {output 890 pipe_ingress_outcome_p3 {8}}
+    {output 880 pipe_ingress_outcome_p3 {8}}
     {output 1165 pipe_ingress_outcome_p3 {16}}
     {output 1290 pipe_ingress_outcome_p3 {11}}
     {output 1295 pipe_ingress_outcome_p3 {15}}
@@ -1461,8 +1458,8 @@ set unit_port_budgets {
     {output 220 pipe_maint_outcome_p3 {15}}
     {output 230 pipe_maint_outcome_p3 {14}}
     {output 235 pipe_maint_outcome_p3 {8-13 17}}
-    {output 425 pipe_maint_outcome_p3 {7}}
-    {output 500 pipe_maint_outcome_p3 {16}}
+    {output 415 pipe_maint_outcome_p3 {7}}
+    {output 485 pipe_maint_outcome_p3 {16}}
     {output 710 pipe_maint_outcome_p3 {0}}
     {output 780 pipe_maint_outcome_p3 {1}}
     {output 785 pipe_maint_outcome_p3 {18}}
@@ -1484,16 +1481,16 @@ set unit_port_budgets {
     {output 1835 pipe_mshr_check_p3 {43-44}}
     {output 1855 pipe_mshr_check_p3 {45}}
     {output 500 pipe_mshr_cmd_p3 {80}}
-    {output 655 pipe_mshr_cmd_p3 {76}}
-    {output 660 pipe_mshr_cmd_p3 {73}}
-    {output 670 pipe_mshr_cmd_p3 {75 79}}
-    {output 680 pipe_mshr_cmd_p3 {74}}
-    {output 685 pipe_mshr_cmd_p3 {77}}
-    {output 690 pipe_mshr_cmd_p3 {78}}
-    {output 725 pipe_mshr_cmd_p3 {18}}
-    {output 750 pipe_mshr_cmd_p3 {19 22}}
-    {output 755 pipe_mshr_cmd_p3 {20}}
-    {output 765 pipe_mshr_cmd_p3 {21}}
+    {output 640 pipe_mshr_cmd_p3 {76}}
+    {output 650 pipe_mshr_cmd_p3 {73}}
+    {output 655 pipe_mshr_cmd_p3 {75 79}}
+    {output 665 pipe_mshr_cmd_p3 {74}}
+    {output 670 pipe_mshr_cmd_p3 {77}}
+    {output 675 pipe_mshr_cmd_p3 {78}}
+    {output 710 pipe_mshr_cmd_p3 {18}}
+    {output 725 pipe_mshr_cmd_p3 {22}}
+    {output 730 pipe_mshr_cmd_p3 {21}}
+    {output 735 pipe_mshr_cmd_p3 {19-20}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
     {output 960 pipe_mshr_cmd_p3 {23 25-26 28-29}}
@@ -1521,35 +1518,40 @@ set unit_port_budgets {
     {output 1495 pipe_mshr_lookup_p1 {6}}
     {output 1505 pipe_mshr_lookup_p1 {7}}
     {output 1510 pipe_mshr_lookup_p1 {0}}
-    {output 580 pipe_part_update_p3 {11}}
-    {output 585 pipe_part_update_p3 {9}}
-    {output 590 pipe_part_update_p3 {4 12}}
-    {output 595 pipe_part_update_p3 {5}}
-    {output 600 pipe_part_update_p3 {3 15}}
-    {output 610 pipe_part_update_p3 {7-8}}
-    {output 625 pipe_part_update_p3 {2 13 21}}
-    {output 635 pipe_part_update_p3 {6 10}}
-    {output 640 pipe_part_update_p3 {14 24}}
-    {output 650 pipe_part_update_p3 {22 28}}
-    {output 660 pipe_part_update_p3 {20 26}}
-    {output 665 pipe_part_update_p3 {0-1 31}}
-    {output 670 pipe_part_update_p3 {19}}
-    {output 675 pipe_part_update_p3 {17}}
-    {output 680 pipe_part_update_p3 {23 30}}
-    {output 690 pipe_part_update_p3 {25 29}}
-    {output 695 pipe_part_update_p3 {16 27}}
-    {output 700 pipe_part_update_p3 {18}}
-    {output 765 pipe_part_update_p3 {36}}
-    {output 995 pipe_part_update_p3 {32 35 46}}
-    {output 1005 pipe_part_update_p3 {33-34 51}}
-    {output 1055 pipe_part_update_p3 {42-43}}
-    {output 1070 pipe_part_update_p3 {45}}
-    {output 1080 pipe_part_update_p3 {44}}
-    {output 1110 pipe_part_update_p3 {41}}
-    {output 1410 pipe_part_update_p3 {37 48}}
-    {output 1425 pipe_part_update_p3 {38 40 49}}
-    {output 1430 pipe_part_update_p3 {39 50}}
-    {output 1445 pipe_part_update_p3 {47}}
+    {output 565 pipe_part_update_p3 {9}}
+    {output 570 pipe_part_update_p3 {5}}
+    {output 580 pipe_part_update_p3 {6 8}}
+    {output 585 pipe_part_update_p3 {1 12 14}}
+    {output 590 pipe_part_update_p3 {2 7}}
+    {output 595 pipe_part_update_p3 {0 11}}
+    {output 600 pipe_part_update_p3 {4 13}}
+    {output 605 pipe_part_update_p3 {3}}
+    {output 620 pipe_part_update_p3 {10}}
+    {output 630 pipe_part_update_p3 {15}}
+    {output 635 pipe_part_update_p3 {20 22}}
+    {output 640 pipe_part_update_p3 {23}}
+    {output 645 pipe_part_update_p3 {28-29}}
+    {output 650 pipe_part_update_p3 {27}}
+    {output 655 pipe_part_update_p3 {25}}
+    {output 660 pipe_part_update_p3 {17 30}}
+    {output 665 pipe_part_update_p3 {19}}
+    {output 670 pipe_part_update_p3 {26 31}}
+    {output 675 pipe_part_update_p3 {18 21}}
+    {output 680 pipe_part_update_p3 {24}}
+    {output 710 pipe_part_update_p3 {16}}
+    {output 755 pipe_part_update_p3 {36}}
+    {output 770 pipe_part_update_p3 {46}}
+    {output 790 pipe_part_update_p3 {51}}
+    {output 830 pipe_part_update_p3 {42 45}}
+    {output 835 pipe_part_update_p3 {44}}
+    {output 840 pipe_part_update_p3 {43}}
+    {output 925 pipe_part_update_p3 {41}}
+    {output 995 pipe_part_update_p3 {32 35}}
+    {output 1005 pipe_part_update_p3 {33-34}}
+    {output 1215 pipe_part_update_p3 {40 47}}
+    {output 1220 pipe_part_update_p3 {37}}
+    {output 1230 pipe_part_update_p3 {39 50}}
+    {output 1235 pipe_part_update_p3 {38 48-49}}
     {output 685 pipe_pred_lookup_p1 {9}}
     {output 710 pipe_pred_lookup_p1 {8}}
     {output 765 pipe_pred_lookup_p1 {10}}
@@ -1580,49 +1582,57 @@ set unit_port_budgets {
     {output 580 pipe_victim_req_p2 {195}}
     {output 760 pipe_victim_req_p2 {196}}
     {output 880 pipe_victim_req_p2 {202}}
-    {output 910 pipe_victim_req_p2 {176}}
-    {output 955 pipe_victim_req_p2 {182 188}}
-    {output 960 pipe_victim_req_p2 {181 183 185}}
-    {output 965 pipe_victim_req_p2 {178 187}}
-    {output 970 pipe_victim_req_p2 {13}}
-    {output 975 pipe_victim_req_p2 {14 177}}
-    {output 980 pipe_victim_req_p2 {4 8 12 184}}
-    {output 985 pipe_victim_req_p2 {3 6 9-10 15 179 186 190-191}}
-    {output 990 pipe_victim_req_p2 {0 7}}
-    {output 995 pipe_victim_req_p2 {1-2 5 11 180 189 197}}
-    {output 1045 pipe_victim_req_p2 {114 118 134}}
-    {output 1050 pipe_victim_req_p2 {122 138 150 158}}
-    {output 1055 pipe_victim_req_p2 {50}}
-    {output 1060 pipe_victim_req_p2 {80 92 130 142 146 166}}
-    {output 1065 pipe_victim_req_p2 {126 154}}
-    {output 1070 pipe_victim_req_p2 {38 44 110 170 174}}
-    {output 1075 pipe_victim_req_p2 {62}}
-    {output 1080 pipe_victim_req_p2 {20 32 49 74 91 113 121 133 157}}
-    {output 1085 pipe_victim_req_p2 {43 46 98 104 107 115 135}}
-    {output 1090 pipe_victim_req_p2 {16 26 28 34 40 52 56 58 79 101 117 119 123 159 163}}
-    {output 1095 pipe_victim_req_p2 {22 61 64 68 70 76 86 97 103 109 162 194}}
-    {output 1100 pipe_victim_req_p2 {17 19 37 55 71 73 85 125 129 145 153 169}}
-    {output 1105 pipe_victim_req_p2 {31 35 41 45 47 51 59 65 108 112 120 127 131-132 143 147 155-156 165 167 173 201}}
-    {output 1110 pipe_victim_req_p2 {23 25 39 57 63 67 69 82 106 116 137 149 151 171 175}}
-    {output 1115 pipe_victim_req_p2 {21 33 53 75 88 100 102 139}}
-    {output 1120 pipe_victim_req_p2 {18 27 29 72 77 81 94 160-161 200}}
-    {output 1125 pipe_victim_req_p2 {42 48 66 83 89 124 144 152}}
-    {output 1130 pipe_victim_req_p2 {24 36 60 87 95 111 128 141 148 164 168 172}}
-    {output 1135 pipe_victim_req_p2 {93 99 105 199}}
-    {output 1140 pipe_victim_req_p2 {30 54 90 136 193}}
-    {output 1145 pipe_victim_req_p2 {78 84 140}}
-    {output 1150 pipe_victim_req_p2 {96}}
-    {output 1160 pipe_victim_req_p2 {192}}
-    {output 1165 pipe_victim_req_p2 {198}}
-    {output 495 pipe_wbb_alloc_p3 {40}}
-    {output 505 pipe_wbb_alloc_p3 {11 13-31}}
-    {output 510 pipe_wbb_alloc_p3 {32-39}}
-    {output 515 pipe_wbb_alloc_p3 {1 4 41}}
-    {output 525 pipe_wbb_alloc_p3 {2-3 7}}
-    {output 530 pipe_wbb_alloc_p3 {9 12}}
-    {output 540 pipe_wbb_alloc_p3 {8 10}}
-    {output 555 pipe_wbb_alloc_p3 {0 5-6}}
-    {output 660 pipe_wbb_alloc_p3 {54}}
+    {output 930 pipe_victim_req_p2 {176}}
+    {output 965 pipe_victim_req_p2 {178}}
+    {output 975 pipe_victim_req_p2 {1}}
+    {output 980 pipe_victim_req_p2 {12}}
+    {output 985 pipe_victim_req_p2 {4-5 9 14 181 185}}
+    {output 990 pipe_victim_req_p2 {0 3 15 177 184 191}}
+    {output 995 pipe_victim_req_p2 {179 188}}
+    {output 1005 pipe_victim_req_p2 {182 187}}
+    {output 1010 pipe_victim_req_p2 {2 180 186}}
+    {output 1015 pipe_victim_req_p2 {6-7 10-11 183 190}}
+    {output 1020 pipe_victim_req_p2 {189 197}}
+    {output 1025 pipe_victim_req_p2 {13}}
+    {output 1035 pipe_victim_req_p2 {8}}
+    {output 1070 pipe_victim_req_p2 {80 104}}
+    {output 1075 pipe_victim_req_p2 {50}}
+    {output 1085 pipe_victim_req_p2 {38 62 68 74 86 92 98}}
+    {output 1090 pipe_victim_req_p2 {41 47 53 56 58 64 79}}
+    {output 1095 pipe_victim_req_p2 {20 26 28 34 70-71 76 91 101 103 110 194}}
+    {output 1100 pipe_victim_req_p2 {16-17 19 23 25 35 40 49 52 55 59 61 65 67 73 77 95}}
+    {output 1105 pipe_victim_req_p2 {22 32 83 88-89 97}}
+    {output 1110 pipe_victim_req_p2 {29 44 46 48 85 94}}
+    {output 1115 pipe_victim_req_p2 {42 54 72 75 81 109}}
+    {output 1120 pipe_victim_req_p2 {18 21 24 37 39 43 45 57 78 102 106}}
+    {output 1125 pipe_victim_req_p2 {36 51 60 66 82 84 90 93 96 100}}
+    {output 1130 pipe_victim_req_p2 {27 31 33 69 99 192}}
+    {output 1135 pipe_victim_req_p2 {30 63 111}}
+    {output 1140 pipe_victim_req_p2 {122}}
+    {output 1145 pipe_victim_req_p2 {87 105 121 126 134-135 151 163 167 193}}
+    {output 1150 pipe_victim_req_p2 {125 130 133 146 149-150 161-162 166}}
+    {output 1155 pipe_victim_req_p2 {107 129 165}}
+    {output 1160 pipe_victim_req_p2 {138 142 154 158 174}}
+    {output 1165 pipe_victim_req_p2 {127-128 145 175}}
+    {output 1170 pipe_victim_req_p2 {112 116 118 144 152-153 156-157}}
+    {output 1175 pipe_victim_req_p2 {108 119 137 140-141 147 172-173}}
+    {output 1180 pipe_victim_req_p2 {113-114 117 120 124 136 169}}
+    {output 1185 pipe_victim_req_p2 {115 123 131-132 139 143 148 155 159 170}}
+    {output 1190 pipe_victim_req_p2 {160 164}}
+    {output 1195 pipe_victim_req_p2 {168 171}}
+    {output 1205 pipe_victim_req_p2 {199}}
+    {output 1215 pipe_victim_req_p2 {201}}
+    {output 1220 pipe_victim_req_p2 {200}}
+    {output 1230 pipe_victim_req_p2 {198}}
+    {output 480 pipe_wbb_alloc_p3 {40}}
+    {output 490 pipe_wbb_alloc_p3 {11 13-31}}
+    {output 495 pipe_wbb_alloc_p3 {32-39}}
+    {output 500 pipe_wbb_alloc_p3 {4 41}}
+    {output 505 pipe_wbb_alloc_p3 {1}}
+    {output 515 pipe_wbb_alloc_p3 {2-3 7 9 12}}
+    {output 525 pipe_wbb_alloc_p3 {8 10}}
+    {output 540 pipe_wbb_alloc_p3 {0 5-6}}
+    {output 650 pipe_wbb_alloc_p3 {54}}
     {output 805 pipe_wbb_alloc_p3 {53}}
     {output 975 pipe_wbb_alloc_p3 {42}}
     {output 980 pipe_wbb_alloc_p3 {48}}
@@ -1654,32 +1664,30 @@ set unit_port_budgets {
     {input 1395 pred_pipe_row_p2 {8-9}}
     {input 1405 pred_pipe_row_p2 {1-2 7}}
     {input 1420 pred_pipe_row_p2 {0}}
-    {input 705 pred_srrip_force {}}
+    {input 680 pred_srrip_force {}}
     {input 430 regs_pipe_commit_req {}}
     {input 875 rsp_pipe_partition_p1 {0}}
     {input 910 rsp_pipe_partition_p1 {1}}
     {input 940 rsp_pipe_partition_p1 {2}}
     {input 960 rsp_pipe_partition_p1 {3}}
     {input 575 rsp_pipe_slot_available {}}
-    {input 425 victim_pipe_result_p3 {18}}
-    {input 435 victim_pipe_result_p3 {10 13}}
-    {input 445 victim_pipe_result_p3 {8}}
-    {input 450 victim_pipe_result_p3 {15-16}}
-    {input 455 victim_pipe_result_p3 {6 14 19}}
-    {input 460 victim_pipe_result_p3 {4}}
-    {input 465 victim_pipe_result_p3 {5}}
-    {input 475 victim_pipe_result_p3 {11-12 17}}
-    {input 480 victim_pipe_result_p3 {7}}
-    {input 485 victim_pipe_result_p3 {9}}
-    {input 520 victim_pipe_result_p3 {2}}
-    {input 525 victim_pipe_result_p3 {24}}
-    {input 930 victim_pipe_result_p3 {22}}
-    {input 955 victim_pipe_result_p3 {20}}
-    {input 970 victim_pipe_result_p3 {21}}
-    {input 975 victim_pipe_result_p3 {23}}
-    {input 1045 victim_pipe_result_p3 {1}}
-    {input 1050 victim_pipe_result_p3 {0}}
-    {input 1220 victim_pipe_result_p3 {3}}
+    {input 540 victim_pipe_result_p3 {14-15}}
+    {input 545 victim_pipe_result_p3 {6}}
+    {input 550 victim_pipe_result_p3 {10}}
+    {input 560 victim_pipe_result_p3 {4 18}}
+    {input 570 victim_pipe_result_p3 {5 8 11 17}}
+    {input 575 victim_pipe_result_p3 {7 12-13 16}}
+    {input 580 victim_pipe_result_p3 {9}}
+    {input 585 victim_pipe_result_p3 {19}}
+    {input 615 victim_pipe_result_p3 {2}}
+    {input 635 victim_pipe_result_p3 {24}}
+    {input 965 victim_pipe_result_p3 {22}}
+    {input 975 victim_pipe_result_p3 {20}}
+    {input 995 victim_pipe_result_p3 {21}}
+    {input 1000 victim_pipe_result_p3 {23}}
+    {input 1070 victim_pipe_result_p3 {1}}
+    {input 1090 victim_pipe_result_p3 {0}}
+    {input 1240 victim_pipe_result_p3 {3}}
     {input 465 wake {3-4 19-20 35-36 51-52}}
     {input 470 wake {5-6 12 21-22 28 37-38 44 53-54 60}}
     {input 475 wake {14 30 46 62}}
@@ -1702,11 +1710,13 @@ set unit_port_budgets {
     {input 595 wake {123}}
     {input 705 wake {0-1}}
     {input 925 wake {2}}
-    {input 290 wbb_pipe_free {12}}
-    {input 300 wbb_pipe_free {13}}
-    {input 320 wbb_pipe_free {11 17 23}}
-    {input 330 wbb_pipe_free {15-16 18-22}}
-    {input 335 wbb_pipe_free {14}}
+    {input 390 wbb_pipe_free {12}}
+    {input 395 wbb_pipe_free {13}}
+    {input 415 wbb_pipe_free {11}}
+    {input 420 wbb_pipe_free {17 23}}
+    {input 425 wbb_pipe_free {16}}
+    {input 430 wbb_pipe_free {15 18-22}}
+    {input 435 wbb_pipe_free {14}}
     {input 790 wbb_pipe_free {3-4}}
     {input 795 wbb_pipe_free {5}}
     {input 800 wbb_pipe_free {2}}
@@ -1726,132 +1736,175 @@ set unit_port_budgets {
   }
   sfl_victim_sel {
     {input 605 cfg {3}}
-    {input 645 cfg {4}}
-    {input 650 cfg {232}}
-    {input 670 cfg {253 312 424-425}}
-    {input 675 cfg {2 200 233 410-412}}
-    {input 680 cfg {1 5 264}}
-    {input 685 cfg {266 268 280}}
-    {input 690 cfg {120 281 426}}
-    {input 695 cfg {56-57 154 161 234 252 282 313 408}}
-    {input 700 cfg {152-153 160 168 170 175 216 239 248-249 284 316}}
-    {input 705 cfg {60 72 136 169 201 257 265 317 428 488}}
-    {input 710 cfg {6 59 73 80 82 137 157 159 202 254 258 267 416 427}}
-    {input 715 cfg {76 81 83 121 155-156 158 208 238 255-256 285 314 376 409 520-521}}
-    {input 720 cfg {40-41 58 74 122 163 171 174 184-185 204-205 209 235 237 240 250-251 259 283 318 344 377}}
-    {input 725 cfg {162 176-177 206-207 210 260 270-274 319 328 345 433-434 505}}
-    {input 730 cfg {7 42 61 186 217 220 236 269 275 286-287 346 380 392-393 414 435 476-477 482 489 504 506-507}}
-    {input 735 cfg {62 77 91-92 104 112 114 126 138 172-173 218 242 290-291 334 348 362 364-366 378-379 417-418 431 472-473 508 514 522}}
-    {input 740 cfg {44 89 105 109-110 113 115 124-125 203 243-244 261 288 381 384 394 430 512-513 515 523 528}}
-    {input 745 cfg {75 78-79 88 90 106-107 123 139-141 289 382 385 429 432 440 457 460-461 474 496 524 529}}
-    {input 750 cfg {48 108 178 191-192 241 329 332 336 369-370 383 395 415 441 444 446-447 456 458 480-481 483 490}}
-    {input 755 cfg {63 95 164 179 188 224 292 296 304 320 331 349-350 368 371 396 442 448-449 526 530-531}}
-    {input 760 cfg {93 127 130-131 165-166 212 221-222 293 297 300 315 330 335 347 351-354 360-361 413 464 478 532-533}}
-    {input 765 cfg {64-66 111 128 142-143 298 337 355 363 386 494 510}}
-    {input 770 cfg {45 47 132 144-145 193 213 215 321 459 462-463 495 497 509 527 536-537}}
-    {input 775 cfg {49 94 96-97 129 189 225 322 338 397 400 479 492 498-499 511 538}}
-    {input 780 cfg {50 85 98-99 133 187 211 223 226-227 302 305 323 367 387 450-451}}
-    {input 785 cfg {10 14 18 22 26 30 38 51 84 180 196 214 301 303 306 356 388 401 443 465 467 484-485 493 540}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 52-54 67 194-195 219 299 333 339 357 389 398 420 445 491 525 541-542}}
-    {input 795 cfg {43 100 150 190 228 245 307 402 453 475 543-545}}
-    {input 800 cfg {118 134 146 197 263 403 468 539}}
-    {input 805 cfg {46 101 116 181 229-230 276-277 390 399 466}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 86 147 262 294-295 340-341 375 404 470 516}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 70 167 309 419 534-535 546}}
-    {input 820 cfg {68 135 198 372 374 405 421 500 547}}
-    {input 825 cfg {69 148 246 279 422 454 469}}
-    {input 830 cfg {117 199 308 324 391 452 501}}
-    {input 835 cfg {55 103 373 436-437 548}}
-    {input 840 cfg {149}}
-    {input 845 cfg {183 325 342 359 549}}
-    {input 850 cfg {71 247 278 423}}
-    {input 855 cfg {182 439 455 550-551}}
-    {input 860 cfg {102 119 438 502 517 766-767 769 798-799 801}}
-    {input 865 cfg {87 358 407 638-639 641 750-751 753 772 782-783 785 804}}
-    {input 870 cfg {231 311 518 622-623 625 644 756 788}}
-    {input 875 cfg {559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
-    {input 880 cfg {327 406 486 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
-    {input 885 cfg {310 519 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
-    {input 890 cfg {151 326 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
-    {input 895 cfg {487 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
-    {input 900 cfg {343 471 503 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
-    {input 905 cfg {552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
-    {input 940 cfg {0}}
-    {input 580 part_flags {0-1 5 8-15}}
-    {input 585 part_flags {2-3 7}}
-    {input 595 part_flags {6}}
-    {input 610 part_flags {4}}
-    {input 1495 part_flags {24}}
-    {input 1500 part_flags {31}}
-    {input 1505 part_flags {30 63}}
-    {input 1510 part_flags {28 34 47}}
-    {input 1515 part_flags {18 29 37 39 51 53}}
-    {input 1520 part_flags {25 35 61}}
-    {input 1525 part_flags {21 23 44 50}}
-    {input 1530 part_flags {19 45 49 57 60}}
-    {input 1535 part_flags {33 40-41}}
-    {input 1545 part_flags {17 26 32 46 55}}
-    {input 1550 part_flags {16 27 36 38 56}}
-    {input 1555 part_flags {20 54 59 62}}
-    {input 1560 part_flags {22 42-43 48}}
-    {input 1565 part_flags {52}}
-    {input 1575 part_flags {58}}
+    {input 645 cfg {4 74}}
+    {input 650 cfg {2 72-73}}
+    {input 660 cfg {1 136}}
+    {input 665 cfg {120-121 184 200 251 255}}
+    {input 670 cfg {248 253}}
+    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 685 cfg {76 250}}
+    {input 690 cfg {40 75 137 185 201 210}}
+    {input 695 cfg {77 129 138 140 249 256}}
+    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
+    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
+    {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
+    {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
+    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
+    {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
+    {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
+    {input 750 cfg {68 175 179 203 235 238-239 268-269 304 307 312 335-336 350 362 365-366 380 417-418 426-427 443 474 484 490 492 511 543}}
+    {input 755 cfg {66 177 292 313-315 320 352-353 367 397-398 401-402 432-433 458 493-495 507}}
+    {input 760 cfg {47-48 52 54 65 94-95 135 214 291 302 318 331 363 379 385 392-394 411 430 462-463 480 525 540}}
+    {input 765 cfg {45 49 53 82 171 208 259 303 364 382-383 431 434 464-465 482 512 526 530-531}}
+    {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
+    {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
+    {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
+    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 795 cfg {84 97-98 116-117 162 276-277 436}}
+    {input 800 cfg {85-86 262 437 516-517}}
+    {input 805 cfg {149 230 295 325-326 337-338 389}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 820 cfg {71 166-167 403-404 421}}
+    {input 825 cfg {242 468}}
+    {input 830 cfg {100-101 103 229 243 308 339 356 454}}
+    {input 835 cfg {182 231 246 390 453 549-550 792}}
+    {input 840 cfg {165 263 744 760 766-767 770-771 776 798-799 802-803}}
+    {input 845 cfg {70 87 102 278-279 452 632 750-752 754-755 768 782-784 786-787 800}}
+    {input 850 cfg {150 164 215 405 487 568 600 616 638-640 642-643 696 728 764 796}}
+    {input 855 cfg {118 151 391 486 552 574-576 578-579 582 584 606-608 610-611 613 622-624 626-627 636 645 648 677 680 702-704 706-707 712 734-736 738-739 748 763 780 795 805}}
+    {input 860 cfg {119 309 374 558-560 562-563 565-566 581 590-592 594-595 597-598 614 620 629-630 646 654-656 658-659 661 664 678 686-688 690-691 693 709-710 718-720 722-723 725 741-742 747 749 753 756-757 765 769 772-774 779 781 785 788-789 797 801 804 806}}
+    {input 865 cfg {183 199 469 500 556 572 588 604 619 635 637 641 644 652 662 670-672 674-675 681 694 697 700 713 726 729 732 745 758-759 761 775 777 790-791 793 807}}
+    {input 870 cfg {310 422 438 551 553 569 573 577 580 585 601 605 609 612 617 621 625 628 633 647 649 665 668 684 701 705 708 716 733 737 740}}
+    {input 875 cfg {407 439 557 561 564 571 583 589 593 596 603 615 631 651 653 657 660 685 689 692 711 717 721 724 731 743}}
+    {input 880 cfg {247 327 555 567 587 599 663 667 669 673 676 683 695 699 715 727}}
+    {input 885 cfg {340 375 406 455 666 679 778 794}}
+    {input 890 cfg {341 357 470-471 501 534 650 698 730 746}}
+    {input 895 cfg {311 423 518-519 554 570 586 602 618 634 682 714 762}}
+    {input 900 cfg {359 502 535}}
+    {input 905 cfg {342 503}}
+    {input 925 cfg {358}}
+    {input 940 cfg {0 343}}
+    {input 555 part_flags {8-9 12-13}}
+    {input 560 part_flags {0-3 5 10-11 14-15}}
+    {input 565 part_flags {7}}
+    {input 575 part_flags {6}}
+    {input 585 part_flags {4}}
+    {input 765 part_flags {87 95}}
+    {input 770 part_flags {29 83 86 91 94 118 126 206}}
+    {input 775 part_flags {82 90 100-101 104-105 114 122 128 140 199}}
+    {input 780 part_flags {21 46-47 96-97 108-109 119 127 129 132-133 136 141 148 156 164 172 180 188 196-198 204-205}}
+    {input 785 part_flags {31 39 45 70-71 78-79 103 111 115 123 130 134-135 137-138 142-143 189-190}}
+    {input 790 part_flags {23 30 38 55 61 63 77 99 107 131 139 150 166 170 173 194 202}}
+    {input 795 part_flags {37 53 62 85 89 98 106 113 125 158 162 167 174-175 178 207}}
+    {input 800 part_flags {20 22 26 28 36 43-44 49 52 54 60 68-69 76 81 93 102 110 117 121 151 159 161 168-169 183-184 186 191 193 201}}
+    {input 805 part_flags {18 25 34 144 152-154 160 165 176 181-182 185 192 200}}
+    {input 810 part_flags {17 19 27 35 42 51 59 65-67 74-75 80 84 88 92 112 116 120 124 145-146 149 157 177}}
+    {input 815 part_flags {33 163 171 195 203}}
+    {input 820 part_flags {16 24 32 40-41 48 50 56-58 64 72 179 187}}
+    {input 825 part_flags {73 147 155}}
+    {input 745 pipe_part_update_p3 {38 49}}
+    {input 750 pipe_part_update_p3 {39 48 50}}
+    {input 760 pipe_part_update_p3 {37}}
+    {input 765 pipe_part_update_p3 {40 47}}
+    {input 975 pipe_part_update_p3 {33-34}}
+    {input 990 pipe_part_update_p3 {32 35}}
+    {input 1055 pipe_part_update_p3 {41}}
+    {input 1140 pipe_part_update_p3 {43}}
+    {input 1150 pipe_part_update_p3 {42 44-45}}
+    {input 1190 pipe_part_update_p3 {51}}
+    {input 1210 pipe_part_update_p3 {46}}
+    {input 1225 pipe_part_update_p3 {36}}
+    {input 1270 pipe_part_update_p3 {16}}
+    {input 1300 pipe_part_update_p3 {24}}
+    {input 1305 pipe_part_update_p3 {18 21}}
+    {input 1310 pipe_part_update_p3 {26}}
+    {input 1315 pipe_part_update_p3 {19 31}}
+    {input 1320 pipe_part_update_p3 {17 30}}
+    {input 1325 pipe_part_update_p3 {25}}
+    {input 1330 pipe_part_update_p3 {27}}
+    {input 1335 pipe_part_update_p3 {28-29}}
+    {input 1340 pipe_part_update_p3 {23}}
+    {input 1345 pipe_part_update_p3 {20 22}}
+    {input 1350 pipe_part_update_p3 {15}}
+    {input 1360 pipe_part_update_p3 {10}}
+    {input 1375 pipe_part_update_p3 {3}}
+    {input 1380 pipe_part_update_p3 {13}}
+    {input 1385 pipe_part_update_p3 {4 11}}
+    {input 1390 pipe_part_update_p3 {0 2}}
+    {input 1395 pipe_part_update_p3 {1 7 14}}
+    {input 1400 pipe_part_update_p3 {12}}
+    {input 1405 pipe_part_update_p3 {6 8}}
+    {input 1410 pipe_part_update_p3 {5}}
+    {input 1420 pipe_part_update_p3 {9}}
     {input 670 pipe_stall {}}
-    {input 815 pipe_victim_req_p2 {198}}
-    {input 820 pipe_victim_req_p2 {192}}
-    {input 830 pipe_victim_req_p2 {96}}
-    {input 835 pipe_victim_req_p2 {78 84 140}}
-    {input 840 pipe_victim_req_p2 {30 90 136 193}}
-    {input 845 pipe_victim_req_p2 {54 93 99 105 199}}
-    {input 850 pipe_victim_req_p2 {60 87 95 141 148 164 168 172}}
-    {input 855 pipe_victim_req_p2 {24 36 42 48 66 83 111 124 128 144 152}}
-    {input 860 pipe_victim_req_p2 {18 27 72 77 89 94 200}}
-    {input 865 pipe_victim_req_p2 {29 33 53 75 81 88 100 160-161}}
-    {input 870 pipe_victim_req_p2 {21 23 57 63 67 69 82 102 116 137 139 151 171 175}}
-    {input 875 pipe_victim_req_p2 {25 31 35 39 41 45 47 51 59 65 106 108 112 120 127 132 149 155-156 173 201}}
-    {input 880 pipe_victim_req_p2 {17 19 55 71 73 85 125 129 131 143 147 165 167 169}}
-    {input 885 pipe_victim_req_p2 {22 37 61 68 70 76 86 97 103 109 145 153}}
-    {input 890 pipe_victim_req_p2 {16 28 34 52 56 58 64 79 101 117 119 123 159 162-163 194}}
-    {input 895 pipe_victim_req_p2 {26 40 43 46 104 107 115 135}}
-    {input 900 pipe_victim_req_p2 {20 32 49 74 91 98 113 121 133 157}}
-    {input 905 pipe_victim_req_p2 {62}}
-    {input 910 pipe_victim_req_p2 {38 110}}
-    {input 915 pipe_victim_req_p2 {44 154 170 174}}
-    {input 920 pipe_victim_req_p2 {80 92 126 142 146 166}}
-    {input 925 pipe_victim_req_p2 {50 130}}
-    {input 930 pipe_victim_req_p2 {122 138 158}}
-    {input 935 pipe_victim_req_p2 {114 118 134 150}}
-    {input 985 pipe_victim_req_p2 {1-2 5 11 180 197}}
-    {input 990 pipe_victim_req_p2 {0 7 189}}
-    {input 995 pipe_victim_req_p2 {6 9 179 186 190-191}}
-    {input 1000 pipe_victim_req_p2 {3 8 10 12 15}}
-    {input 1005 pipe_victim_req_p2 {4 14 177 184}}
-    {input 1010 pipe_victim_req_p2 {13}}
-    {input 1020 pipe_victim_req_p2 {178 181 183 185 187}}
-    {input 1025 pipe_victim_req_p2 {182 188}}
-    {input 1070 pipe_victim_req_p2 {176}}
+    {input 755 pipe_victim_req_p2 {198}}
+    {input 760 pipe_victim_req_p2 {200}}
+    {input 765 pipe_victim_req_p2 {201}}
+    {input 775 pipe_victim_req_p2 {199}}
+    {input 785 pipe_victim_req_p2 {168 171}}
+    {input 790 pipe_victim_req_p2 {160}}
+    {input 795 pipe_victim_req_p2 {123 131-132 139 143 148 159 164 170}}
+    {input 800 pipe_victim_req_p2 {113-115 120 124 136 155 169}}
+    {input 805 pipe_victim_req_p2 {117 119 137 140-141 147 172-173}}
+    {input 810 pipe_victim_req_p2 {108 112 116 118 144 152-153 156-157}}
+    {input 815 pipe_victim_req_p2 {127 145 175}}
+    {input 820 pipe_victim_req_p2 {128 138 142 154 158}}
+    {input 825 pipe_victim_req_p2 {107 129 165 174}}
+    {input 830 pipe_victim_req_p2 {125 130 133 146 149-150 161-162}}
+    {input 835 pipe_victim_req_p2 {87 105 121 126 134-135 151 163 166-167 193}}
+    {input 840 pipe_victim_req_p2 {122}}
+    {input 845 pipe_victim_req_p2 {111}}
+    {input 850 pipe_victim_req_p2 {27 30 33 63 69 99 192}}
+    {input 855 pipe_victim_req_p2 {31 36 51 82 84 90 100}}
+    {input 860 pipe_victim_req_p2 {18 21 24 37 39 43 45 57 60 66 78 93 96 102 106}}
+    {input 865 pipe_victim_req_p2 {42 72 75 81 109}}
+    {input 870 pipe_victim_req_p2 {48 54 85 94}}
+    {input 875 pipe_victim_req_p2 {22 29 32 44 46 83 88-89 97}}
+    {input 880 pipe_victim_req_p2 {16-17 19 23 25 35 40 49 52 55 59 61 65 67 73 77 95}}
+    {input 885 pipe_victim_req_p2 {20 28 34 70-71 76 91 101 110}}
+    {input 890 pipe_victim_req_p2 {26 41 47 53 58 64 79 103 194}}
+    {input 895 pipe_victim_req_p2 {56 62 68 74 86 92 98}}
+    {input 900 pipe_victim_req_p2 {38}}
+    {input 905 pipe_victim_req_p2 {50}}
+    {input 910 pipe_victim_req_p2 {80 104}}
+    {input 945 pipe_victim_req_p2 {8}}
+    {input 955 pipe_victim_req_p2 {13}}
+    {input 960 pipe_victim_req_p2 {189 197}}
+    {input 965 pipe_victim_req_p2 {7 10-11 190}}
+    {input 970 pipe_victim_req_p2 {2 6 180 183 186}}
+    {input 975 pipe_victim_req_p2 {187}}
+    {input 980 pipe_victim_req_p2 {182}}
+    {input 985 pipe_victim_req_p2 {179 188}}
+    {input 990 pipe_victim_req_p2 {0 3 15 177 184 191}}
+    {input 995 pipe_victim_req_p2 {4-5 9 14}}
+    {input 1000 pipe_victim_req_p2 {12 181 185}}
+    {input 1010 pipe_victim_req_p2 {1}}
+    {input 1015 pipe_victim_req_p2 {178}}
+    {input 1050 pipe_victim_req_p2 {176}}
     {input 1100 pipe_victim_req_p2 {202}}
     {input 1220 pipe_victim_req_p2 {196}}
     {input 1400 pipe_victim_req_p2 {195}}
-    {output 765 victim_pipe_result_p3 {3}}
-    {output 930 victim_pipe_result_p3 {0}}
-    {output 935 victim_pipe_result_p3 {1}}
-    {output 1005 victim_pipe_result_p3 {23}}
-    {output 1010 victim_pipe_result_p3 {21}}
-    {output 1025 victim_pipe_result_p3 {20}}
-    {output 1050 victim_pipe_result_p3 {22}}
-    {output 1455 victim_pipe_result_p3 {24}}
-    {output 1465 victim_pipe_result_p3 {2}}
-    {output 1495 victim_pipe_result_p3 {9}}
-    {output 1500 victim_pipe_result_p3 {7}}
-    {output 1505 victim_pipe_result_p3 {11-12 17}}
-    {output 1515 victim_pipe_result_p3 {5}}
-    {output 1520 victim_pipe_result_p3 {4}}
-    {output 1525 victim_pipe_result_p3 {6 14}}
-    {output 1530 victim_pipe_result_p3 {15-16 19}}
-    {output 1535 victim_pipe_result_p3 {8}}
-    {output 1545 victim_pipe_result_p3 {10 13}}
-    {output 1560 victim_pipe_result_p3 {18}}
+    {output 740 victim_pipe_result_p3 {3}}
+    {output 890 victim_pipe_result_p3 {0}}
+    {output 910 victim_pipe_result_p3 {1}}
+    {output 985 victim_pipe_result_p3 {21 23}}
+    {output 1005 victim_pipe_result_p3 {20}}
+    {output 1015 victim_pipe_result_p3 {22}}
+    {output 1345 victim_pipe_result_p3 {24}}
+    {output 1365 victim_pipe_result_p3 {2}}
+    {output 1395 victim_pipe_result_p3 {19}}
+    {output 1400 victim_pipe_result_p3 {9}}
+    {output 1405 victim_pipe_result_p3 {7 12-13}}
+    {output 1410 victim_pipe_result_p3 {5 8 11 16-17}}
+    {output 1420 victim_pipe_result_p3 {4 18}}
+    {output 1435 victim_pipe_result_p3 {6 10}}
+    {output 1440 victim_pipe_result_p3 {15}}
+    {output 1445 victim_pipe_result_p3 {14}}
   }
   sfl_wbb {
     {input 1075 axi_wbb_write_req_ready {}}
@@ -1904,14 +1957,15 @@ set unit_port_budgets {
     {input 1000 pipe_wbb_alloc_p3 {48}}
     {input 1010 pipe_wbb_alloc_p3 {42}}
     {input 1180 pipe_wbb_alloc_p3 {53}}
-    {input 1320 pipe_wbb_alloc_p3 {54}}
-    {input 1425 pipe_wbb_alloc_p3 {0 5-6}}
-    {input 1440 pipe_wbb_alloc_p3 {8 10}}
-    {input 1455 pipe_wbb_alloc_p3 {2-3 7 9 12}}
-    {input 1465 pipe_wbb_alloc_p3 {1 4}}
-    {input 1470 pipe_wbb_alloc_p3 {41}}
-    {input 1475 pipe_wbb_alloc_p3 {11 13-39}}
-    {input 1485 pipe_wbb_alloc_p3 {40}}
+    {input 1330 pipe_wbb_alloc_p3 {54}}
+    {input 1440 pipe_wbb_alloc_p3 {0 5-6}}
+    {input 1455 pipe_wbb_alloc_p3 {8 10}}
+    {input 1465 pipe_wbb_alloc_p3 {2-3 7 9 12}}
+    {input 1475 pipe_wbb_alloc_p3 {1}}
+    {input 1480 pipe_wbb_alloc_p3 {4 41}}
+    {input 1485 pipe_wbb_alloc_p3 {32-39}}
+    {input 1490 pipe_wbb_alloc_p3 {11 13-31}}
+    {input 1500 pipe_wbb_alloc_p3 {40}}
     {input 480 pipe_wbb_lookup_p1 {15}}
     {input 485 pipe_wbb_lookup_p1 {11 36 49}}
     {input 490 pipe_wbb_lookup_p1 {13 18}}
@@ -1940,12 +1994,12 @@ set unit_port_budgets {
     {output 1170 wbb_pipe_free {10}}
     {output 1180 wbb_pipe_free {2 7}}
     {output 1190 wbb_pipe_free {3-5}}
-    {output 1645 wbb_pipe_free {14}}
-    {output 1650 wbb_pipe_free {15-16 18-22}}
-    {output 1660 wbb_pipe_free {11 17}}
-    {output 1665 wbb_pipe_free {23}}
-    {output 1680 wbb_pipe_free {13}}
-    {output 1690 wbb_pipe_free {12}}
+    {output 1550 wbb_pipe_free {14-15 18-19 21}}
+    {output 1555 wbb_pipe_free {16 20 22}}
+    {output 1560 wbb_pipe_free {17}}
+    {output 1565 wbb_pipe_free {11 23}}
+    {output 1585 wbb_pipe_free {13}}
+    {output 1590 wbb_pipe_free {12}}
     {output 590 wbb_pipe_lookup_p1 {6}}
     {output 610 wbb_pipe_lookup_p1 {4}}
     {output 640 wbb_pipe_lookup_p1 {5}}
@@ -2143,12 +2197,12 @@ dict set part_port_budgets sfl_mshr_table {
   {input 945 fill_table_write_f3 {4-5}}
   {input 1505 fill_table_write_f3 {6}}
   {output 1055 mshr_any_free {}}
-  {output 1580 mshr_pipe_free_count {0}}
-  {output 1615 mshr_pipe_free_count {2}}
-  {output 1620 mshr_pipe_free_count {5}}
-  {output 1645 mshr_pipe_free_count {3-4}}
-  {output 1650 mshr_pipe_free_count {1}}
-  {output 1660 mshr_pipe_free_count {6}}
+  {output 1505 mshr_pipe_free_count {0}}
+  {output 1540 mshr_pipe_free_count {2}}
+  {output 1545 mshr_pipe_free_count {5}}
+  {output 1565 mshr_pipe_free_count {3}}
+  {output 1570 mshr_pipe_free_count {1 4}}
+  {output 1585 mshr_pipe_free_count {6}}
   {output 965 mshr_pipe_free_index {1}}
   {output 1000 mshr_pipe_free_index {0}}
   {output 1020 mshr_pipe_free_index {2}}
@@ -2190,17 +2244,16 @@ dict set part_port_budgets sfl_mshr_table {
   {input 1020 pipe_mshr_cmd_p3 {23 25-26 28-29}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
-  {input 1220 pipe_mshr_cmd_p3 {21}}
-  {input 1225 pipe_mshr_cmd_p3 {20}}
-  {input 1230 pipe_mshr_cmd_p3 {19 22}}
-  {input 1260 pipe_mshr_cmd_p3 {18}}
-  {input 1290 pipe_mshr_cmd_p3 {78}}
-  {input 1295 pipe_mshr_cmd_p3 {77}}
-  {input 1300 pipe_mshr_cmd_p3 {74}}
-  {input 1310 pipe_mshr_cmd_p3 {79}}
-  {input 1315 pipe_mshr_cmd_p3 {75}}
-  {input 1320 pipe_mshr_cmd_p3 {73}}
-  {input 1325 pipe_mshr_cmd_p3 {76}}
+  {input 1245 pipe_mshr_cmd_p3 {19}}
+  {input 1250 pipe_mshr_cmd_p3 {20-21}}
+  {input 1255 pipe_mshr_cmd_p3 {22}}
+  {input 1270 pipe_mshr_cmd_p3 {18}}
+  {input 1305 pipe_mshr_cmd_p3 {78}}
+  {input 1310 pipe_mshr_cmd_p3 {77}}
+  {input 1315 pipe_mshr_cmd_p3 {74}}
+  {input 1325 pipe_mshr_cmd_p3 {75 79}}
+  {input 1330 pipe_mshr_cmd_p3 {73}}
+  {input 1340 pipe_mshr_cmd_p3 {76}}
   {input 1480 pipe_mshr_cmd_p3 {80}}
   {input 475 pipe_mshr_lookup_p1 {0 7}}
   {input 485 pipe_mshr_lookup_p1 {6}}
@@ -2543,7 +2596,7 @@ dict set part_port_budgets sfl_req_table {
   {input 685 pipe_ingress_outcome_p3 {12 15}}
   {input 695 pipe_ingress_outcome_p3 {11}}
   {input 815 pipe_ingress_outcome_p3 {16}}
-  {input 1090 pipe_ingress_outcome_p3 {8}}
+  {input 1105 pipe_ingress_outcome_p3 {8}}
   {input 1215 pipe_ingress_outcome_p3 {10}}
   {input 1295 pipe_ingress_outcome_p3 {0}}
   {input 1330 pipe_ingress_outcome_p3 {1}}
