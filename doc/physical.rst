@@ -257,7 +257,7 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 11 of the 97 boundaries do not
+With unit-level synthesis and 100 ps of route, 8 of the 97 boundaries do not
 fit the period, and 5 do not fit even with no route. The worst are listed
 below (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
@@ -282,21 +282,28 @@ boundary by half of it.
    * - -309
      - -9
      - tag pipeline P3 access into the sampler
-   * - -246
-     - +54
-     - victim selector P3 result to tag pipeline, occupancy update to
-       partition controller, quota flags back to the tag pipeline and the
-       victim request of P2 (four boundaries on one path)
-   * - -208
-     - +92
-     - tag pipeline P3 outcome into the maintenance unit
    * - -197
      - +103
      - tag pipeline P3 command into the MSHR file
+   * - -113
+     - +187
+     - tag pipeline P3 slot release into the stash and response unit
+   * - -99
+     - +101
+     - victim selector P3 result into the tag pipeline, on through the
+       request outcome to the ingress
 
-These figures come from each unit synthesized alone, on the present RTL, with
-the six units changed by the timing work synthesized again and the others
-taken from the previous run of the same RTL. Before the error record
+These figures come from each unit synthesized alone (``make
+budget-unit-<unit> PNR_SET_BITS=8``). The port timing is that of the budgets
+of commit 60edc22, with the maintenance unit from commit 788d9e2 and the
+victim selector, partition controller and tag pipeline from commit eed1424
+synthesized again. The maintenance unit now registers a retried operation
+before its retry store, which took its outcome boundary from -208 ps to
++116 ps. The victim selector now selects each partition's registered quota
+compare by the P3 update itself, so the partition controller has no path
+from the update to the quota flags and left the chain. The occupancy update
+has 142 ps to spare and the quota flags 681 ps, where the four boundaries of
+that chain were 246 ps short. Before the error record
 registered its inputs and the chains below were shortened, 27 boundaries did
 not fit with route and 14 without. The victim and partition chain was then
 -728 ps, the hit-slot release -574 ps, the data array stall request -533 ps and
@@ -512,6 +519,13 @@ of commit 60edc22 and the joint top's own). The chain then reads -130 ps with
 alone. A joint top of the two units therefore cannot close the chain on its
 own. That needs the tag pipeline in the same top, or the quota flags
 restructured in RTL.
+
+The quota flags were then restructured (commit eed1424, under Combinational
+boundaries), which takes the partition controller off the chain, so the
+joint top was not laid out. It now also feeds the occupancy update to the
+victim selector, as the slice does. The victim result is still 99 ps short
+with route, on its way through the tag pipeline's request outcome into the
+ingress, which the joint top does not contain.
 
 Full-size synthesis
 -------------------
@@ -955,9 +969,10 @@ Every unit by its state:
   (-134.9 ps, 47). The budgets of 60edc22 give the unit 745 ps more on the
   worst request bit, 260 ps more at the result and 50 ps more at the flags,
   but the chain is still 246 ps short, so the unit alone would fail by about
-  half of that. Its second attempt is the joint top with the partition
-  controller (Joint layout tops), by the budgets still 130 ps short on the
-  chain. We asked the chain's designer for the RTL change that closes it.
+  half of that. The victim selector now selects the quota compares itself
+  (commit eed1424), which leaves the victim result 99 ps short with route.
+  Its second layout runs on that RTL and is expected to fail by about half
+  of that on the result.
 - ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
   main 86866b9 with the budgets of commit 212bb92. Its own logic has
   889.5 ps to spare at WC, and every failure is on a port: the busy bit of
@@ -973,9 +988,9 @@ Every unit by its state:
   budget-unit-sfl_maint PNR_SET_BITS=8``). The budgets were regenerated with
   it. The tightest maintenance boundary is now ``ingress_maint_op_taken``,
   with 28 ps to spare at synthesis.
-- ``sfl_partition_ctrl`` is laid out inside the joint top with the victim
-  selector rather than alone, because both sides of the quota flags are in
-  the same chain.
+- ``sfl_partition_ctrl`` has no path from the occupancy update to the quota
+  flags since commit eed1424, and its boundaries have 142 ps and 681 ps to
+  spare. Its first layout runs on that RTL.
 - ``sfl_sampler`` is expected to fail on ``pipe_sampler_access_p3``, whose
   boundary is 309 ps short at synthesis (the tag pipeline drives it at
   1,706 ps and the sampler needs 489 ps to its registers). We asked for the
