@@ -892,7 +892,7 @@ their rows give the reason kept in their notes.
      -
      -
      - MISS (2 attempts failed, best setup slack -94.7 ps in sfl_stash_rsp (attempt 2))
-   * - ``sfl_victim_sel``
+   * - ``sfl_victim_sel`` (attempt 1)
      - 6,123
      - 0
      - 665
@@ -1003,6 +1003,6 @@ Every unit by its state:
   three units over 40,000 cells are not laid out. Their parts (Units over
   40,000 cells) are budgeted and have not been laid out.
 
-A small unit now takes 15 to 50 minutes from synthesis to sign-off at a load
+A small unit now takes 14 to 51 minutes from synthesis to sign-off at a load
 of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes, most of
 it in detailed routing around its macros).

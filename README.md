@@ -86,6 +86,7 @@ make -j$JOBS -k --output-sync=target lint elab test quality coverage formal form
 | `make synth` | full-size synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
 | `make pnr PNR_TOP=<unit>`, `make pnr-units`, `make pnr-table` | layout of one unit or a list of units at 256 sets to route and sign-off, and the table of their results (outside CI) |
 | `make pnr-budgets` | per-unit port budgets from each unit's synthesized port timing, into `syn/constraint.sdc` (outside CI) |
+| `make pnr-part-budgets PNR_PARENT=<unit>`, `make pnr-joint-boundaries` | port budgets of the parts of a large unit, each laid out with `make pnr PNR_TOP=<part>`, and the boundary table with a joint layout top of two units in their place (outside CI) |
 | `make gls`, `make gls-top GLS_UNITS="<units>"`, `make gls-reset`, `make gls-reset-slice`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the 256-set unit netlists: top-level cases with the named units as gates, each unit's and the whole slice's reset from X in Icarus, or a unit test (outside CI) |
 
 Tools: Verilator 5.052, slang, Verible (`verible-verilog-format`), Yosys with `read_slang`, SymbiYosys with
