@@ -437,7 +437,7 @@ set unit_port_budgets {
     {output 1455 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
-    {output 1275 maint_sampler_rotate {}}
+    {output 1230 maint_sampler_rotate {}}
     {output 980 maint_status {40}}
     {output 1000 maint_status {38}}
     {output 1005 maint_status {36}}
@@ -876,7 +876,7 @@ set unit_port_budgets {
     {output 1005 pred_sampler_train_ready {}}
     {output 1300 pred_srrip_force {}}
     {input 1370 regs_pred_force_clear {}}
-    {input 1050 sampler_pred_train {18}}
+    {input 1040 sampler_pred_train {18}}
     {input 1085 sampler_pred_train {7-12}}
     {input 1105 sampler_pred_train {13}}
     {input 1110 sampler_pred_train {17}}
@@ -1099,56 +1099,52 @@ set unit_port_budgets {
     {output 1190 regs_maint_cmd {7}}
     {output 1550 regs_pipe_commit_req {}}
     {output 610 regs_pred_force_clear {}}
-    {input 940 sampler_regs_drops {4}}
-    {input 945 sampler_regs_drops {15}}
-    {input 950 sampler_regs_drops {18 25}}
-    {input 955 sampler_regs_drops {9 13 27}}
+    {input 945 sampler_regs_drops {4 15}}
+    {input 950 sampler_regs_drops {25 27}}
+    {input 955 sampler_regs_drops {9 13 18-19}}
     {input 960 sampler_regs_drops {1}}
-    {input 965 sampler_regs_drops {3 19 24}}
-    {input 970 sampler_regs_drops {11 29}}
+    {input 965 sampler_regs_drops {24}}
+    {input 970 sampler_regs_drops {3 11 29}}
     {input 980 sampler_regs_drops {26}}
-    {input 985 sampler_regs_drops {5 7 10}}
-    {input 990 sampler_regs_drops {2 14 23}}
-    {input 995 sampler_regs_drops {8 21 28 30}}
+    {input 985 sampler_regs_drops {5 10}}
+    {input 990 sampler_regs_drops {2 7 14 21 23 28}}
+    {input 995 sampler_regs_drops {8 30}}
     {input 1000 sampler_regs_drops {16-17}}
-    {input 1005 sampler_regs_drops {6 12 20 22}}
-    {input 1010 sampler_regs_drops {0 31}}
+    {input 1005 sampler_regs_drops {12 20 22}}
+    {input 1010 sampler_regs_drops {0 6}}
+    {input 1015 sampler_regs_drops {31}}
   }
   sfl_sampler {
-    {input 705 maint_sampler_rotate {}}
-    {input 850 pipe_sampler_access_p3 {52}}
-    {input 875 pipe_sampler_access_p3 {46}}
-    {input 885 pipe_sampler_access_p3 {45 51}}
-    {input 990 pipe_sampler_access_p3 {23-34}}
-    {input 995 pipe_sampler_access_p3 {11-22}}
-    {input 1015 pipe_sampler_access_p3 {4-6 9-10}}
-    {input 1025 pipe_sampler_access_p3 {0-3 7}}
+    {input 750 maint_sampler_rotate {}}
+    {input 1040 pipe_sampler_access_p3 {4-6 9-34}}
+    {input 1050 pipe_sampler_access_p3 {0-3 7}}
     {input 1060 pipe_sampler_access_p3 {35-44}}
-    {input 1065 pipe_sampler_access_p3 {8}}
-    {input 1080 pipe_sampler_access_p3 {49}}
-    {input 1085 pipe_sampler_access_p3 {47-48 50}}
-    {input 1655 pipe_sampler_access_p3 {53}}
-    {input 975 pred_sampler_train_ready {}}
+    {input 1075 pipe_sampler_access_p3 {52}}
+    {input 1090 pipe_sampler_access_p3 {8}}
+    {input 1100 pipe_sampler_access_p3 {46 49}}
+    {input 1110 pipe_sampler_access_p3 {45 47-48 50-51}}
+    {input 1825 pipe_sampler_access_p3 {53}}
+    {input 980 pred_sampler_train_ready {}}
     {output 965 sampler_init_done {}}
     {output 785 sampler_pred_train {15}}
     {output 790 sampler_pred_train {0-6}}
     {output 845 sampler_pred_train {14 16}}
     {output 875 sampler_pred_train {13 17}}
     {output 900 sampler_pred_train {7-12}}
-    {output 930 sampler_pred_train {18}}
-    {output 970 sampler_regs_drops {31}}
-    {output 975 sampler_regs_drops {0 6 20 22}}
+    {output 940 sampler_pred_train {18}}
+    {output 965 sampler_regs_drops {31}}
+    {output 970 sampler_regs_drops {6}}
+    {output 975 sampler_regs_drops {0 20 22}}
     {output 980 sampler_regs_drops {12 16-17}}
-    {output 985 sampler_regs_drops {21 28}}
-    {output 990 sampler_regs_drops {2 8 14 23 30}}
-    {output 995 sampler_regs_drops {5 7 10}}
+    {output 990 sampler_regs_drops {2 7-8 14 21 23 28 30}}
+    {output 995 sampler_regs_drops {5 10}}
     {output 1000 sampler_regs_drops {26}}
     {output 1010 sampler_regs_drops {11 29}}
-    {output 1015 sampler_regs_drops {3 19 24}}
+    {output 1015 sampler_regs_drops {3 24}}
     {output 1020 sampler_regs_drops {1}}
-    {output 1025 sampler_regs_drops {9 13 27}}
+    {output 1025 sampler_regs_drops {9 13 19}}
     {output 1030 sampler_regs_drops {18 25}}
-    {output 1035 sampler_regs_drops {15}}
+    {output 1035 sampler_regs_drops {15 27}}
     {output 1040 sampler_regs_drops {4}}
   }
   sfl_stash_rsp {
@@ -1567,17 +1563,14 @@ set unit_port_budgets {
     {output 1310 pipe_rsp_partition_p1 {0}}
     {output 325 pipe_rsp_slot_release_p3 {}}
     {output 850 pipe_rsp_slot_reserve_p0 {}}
-    {output 325 pipe_sampler_access_p3 {53}}
-    {output 895 pipe_sampler_access_p3 {47-48 50}}
-    {output 905 pipe_sampler_access_p3 {49}}
-    {output 915 pipe_sampler_access_p3 {8}}
+    {output 155 pipe_sampler_access_p3 {53}}
+    {output 870 pipe_sampler_access_p3 {45 47-48 50-51}}
+    {output 880 pipe_sampler_access_p3 {46 49}}
+    {output 890 pipe_sampler_access_p3 {8}}
+    {output 905 pipe_sampler_access_p3 {52}}
     {output 920 pipe_sampler_access_p3 {35-44}}
-    {output 955 pipe_sampler_access_p3 {0-3 7}}
-    {output 965 pipe_sampler_access_p3 {4-6 9-10}}
-    {output 990 pipe_sampler_access_p3 {11-34}}
-    {output 1095 pipe_sampler_access_p3 {45 51}}
-    {output 1105 pipe_sampler_access_p3 {46}}
-    {output 1135 pipe_sampler_access_p3 {52}}
+    {output 930 pipe_sampler_access_p3 {0-3 7}}
+    {output 940 pipe_sampler_access_p3 {4-6 9-34}}
     {output 1310 pipe_stall {}}
     {output 580 pipe_victim_req_p2 {195}}
     {output 760 pipe_victim_req_p2 {196}}
