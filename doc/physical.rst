@@ -257,8 +257,8 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 8 of the 97 boundaries do not
-fit the period, and 5 do not fit even with no route. The worst are listed
+With unit-level synthesis and 100 ps of route, 7 of the 97 boundaries do not
+fit the period, and 4 do not fit even with no route. The worst are listed
 below (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
 ``syn/port_budget.py`` run on the same port timing with ``--route 0``). A
@@ -279,9 +279,6 @@ boundary by half of it.
    * - -472
      - -172
      - tag pipeline P3 check into the MSHR file
-   * - -309
-     - -9
-     - tag pipeline P3 access into the sampler
    * - -197
      - +103
      - tag pipeline P3 command into the MSHR file
@@ -295,11 +292,13 @@ boundary by half of it.
 
 These figures come from each unit synthesized alone (``make
 budget-unit-<unit> PNR_SET_BITS=8``). The port timing is that of the budgets
-of commit 60edc22, with the maintenance unit from commit 788d9e2 and the
+of commit 60edc22, with the maintenance unit from commit 788d9e2, the
 victim selector, partition controller and tag pipeline from commit eed1424
-synthesized again. The maintenance unit now registers a retried operation
-before its retry store, which took its outcome boundary from -208 ps to
-+116 ps. The victim selector now selects each partition's registered quota
+and the sampler from commit 46928ab synthesized again. The maintenance unit
+now registers a retried operation before its retry store, which took its
+outcome boundary from -208 ps to +116 ps. The sampler registers its P3 access
+at its input (489.4 ps to 35.2 ps), which took that boundary from -309 ps to
++35 ps. The victim selector now selects each partition's registered quota
 compare by the P3 update itself, so the partition controller has no path
 from the update to the quota flags and left the chain. The occupancy update
 has 142 ps to spare and the quota flags 681 ps, where the four boundaries of
@@ -991,10 +990,11 @@ Every unit by its state:
 - ``sfl_partition_ctrl`` has no path from the occupancy update to the quota
   flags since commit eed1424, and its boundaries have 142 ps and 681 ps to
   spare. Its first layout runs on that RTL.
-- ``sfl_sampler`` is expected to fail on ``pipe_sampler_access_p3``, whose
-  boundary is 309 ps short at synthesis (the tag pipeline drives it at
-  1,706 ps and the sampler needs 489 ps to its registers). We asked for the
-  access to be registered at the sampler's input.
+- ``sfl_sampler`` met a boundary 309 ps short at ``pipe_sampler_access_p3``
+  (the tag pipeline drives it at 1,706 ps and the sampler needed 489 ps to
+  its registers). The sampler now registers the access at its input (commit
+  46928ab), which leaves the boundary 35 ps to spare, and its first layout
+  runs on that RTL.
 - ``sfl_tag_pipe`` has not been queued. It meets every short boundary of the
   table under Combinational boundaries, so a layout of it cannot pass before
   the chains are restructured.
