@@ -114,7 +114,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +181.3 ps, no failing endpoint (809,375 cells, 683 macros), on the RTL before the last timing changes | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 1 of 14 units passes (`sfl_predictor`), 4 failed a first attempt (`sfl_err_rec`, `sfl_stash_rsp`, `sfl_victim_sel`, `sfl_maint`), 9 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 2 of 14 units pass (`sfl_predictor`, `sfl_err_rec` in its second layout), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` and `sfl_maint` failed a first attempt, 9 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (336,924 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks | `make gls-reset` |
 | top-level case with unit netlists in place of their RTL (256 sets) | pass | pass, `reads` with 10 of the 14 units as gates (125,856 cells, 61 macros), 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched; not run with every unit as gates | `make gls-top GLS_UNITS="<units>"` (units in `doc/physical.rst`), `make gls` |
@@ -136,27 +136,34 @@ the tagged lines, and every case fails a write-back of a line that was not dirti
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
-  256-set slice has about 360,000 cells (the sum of the unit table in `doc/physical.rst`). Only `sfl_predictor` passes `make pnr PNR_TOP=<unit>` (setup
-  +14.6 ps WC and +211.9 ps BC, hold +47.4 ps and +9.6 ps, every net routed, no router DRC violation). The
-  first `sfl_err_rec` layout failed WC setup by 140.7 ps on its error-event inputs, which are now registered,
-  and the first `sfl_stash_rsp` layout stopped in clock tree synthesis when a clock-tree cell found no site
-  among its 18 macros, which a lower core utilization for that unit addresses. Neither second layout has
-  run. `sfl_victim_sel` routes with no DRC violation but fails setup by 388.6 ps (WC) and 142.8 ps (BC) on
-  its ports of the chain through the partition controller, which was 768 ps short in its budgets. `sfl_maint`
-  routes with no DRC violation and meets hold but fails setup by 163.6 ps (WC) and 78.4 ps (BC), from its
-  `maint_status` register to the output budget and from the tag pipeline's P3 maintenance outcome into its
-  retry register, whose budgets were made before the tag pipeline's last changes. `sfl_regs`, `sfl_partition_ctrl`, `sfl_sampler`, `sfl_wbb` and
-  `sfl_tag_pipe` have not been laid out, because a layout takes about two hours on this machine at its
-  present load (`doc/physical.rst`).
-- Unit-level port timing (`make pnr-budgets`) finds 11 of 97 unit boundaries that do not fit 1,876 ps with
-  100 ps of route at each, and 5 that do not fit even with no route. The worst with no route are -353 ps
-  (AXI read response through the MSHR join check into the tag pipeline's P3 and on to the ingress) and
-  -172 ps (the tag pipeline's P3 check into the MSHR file). Whole-slice synthesis optimizes across these boundaries, so the chains need
-  registering or a joint layout before unit layouts can close.
+  256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor` and `sfl_err_rec` pass
+  `make pnr PNR_TOP=<unit>`, the error record in its second layout now that it registers its inputs (setup
+  +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0 ps, every net routed, no router DRC violation).
+  `sfl_stash_rsp` is a miss after two attempts (WC setup -94.7 ps, BC hold -85.1 ps). Its slot release input
+  meets a boundary 113 ps short, and its macros' clock tree arrives 144 ps after its registers' tree, which
+  hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on the victim and quota chain, and
+  `sfl_maint` by 163.6 ps on its retry input. Both have changed in RTL since, and the budgets were
+  regenerated. The layouts of `sfl_regs`, and then of `sfl_maint`, `sfl_partition_ctrl`, `sfl_wbb`,
+  `sfl_sampler` and `sfl_victim_sel` on the changed RTL, were queued and had not finished. `sfl_tag_pipe` is
+  not queued, because it meets every short boundary. Every attempt and its cause is in Physical design,
+  Layouts (`make pnr-table`).
+- Unit-level port timing (`make pnr-budgets`) finds 7 of 97 unit boundaries that do not fit 1,876 ps with
+  100 ps of route at each, and 4 that do not fit even with no route, now that the maintenance unit and the
+  sampler register their late inputs and the victim selector selects its own quota compares. The worst with
+  no route are -353 ps (AXI read response through the MSHR join check into the tag pipeline's P3 and on to the
+  ingress) and -172 ps (the tag pipeline's P3 check into the MSHR file). With route, the tag pipeline's P3
+  command into the MSHR file (-197 ps), its slot release into the response unit (-113 ps) and the victim
+  result into the tag pipeline (-99 ps) do not fit either. Whole-slice synthesis optimizes across these
+  boundaries, so the chains need registering or a joint layout before unit layouts can close (Physical
+  design, Combinational boundaries). A joint layout top of two units is prepared (`syn/`), but the one
+  tried, the victim selector with the partition controller, would not close its chain alone.
 - The four units over 40,000 cells (`sfl_axi_master`, `sfl_data_array`, `sfl_ingress`, `sfl_mshr`) have not
-  been laid out, because one of them needs several hours from floorplan to sign-off on this machine with one
-  layout at a time. A smaller set count would barely shrink them, since their logic is per entry or per way.
-  We propose to lay each out in two to five parts along its own module boundaries (`doc/physical.rst`).
+  been laid out whole, because one of them needs several hours from floorplan to sign-off on this machine
+  with one layout at a time. The MSHR file and the ingress are budgeted as parts along their own module
+  boundaries (`make pnr-part-budgets PNR_PARENT=<unit>`, then `make pnr PNR_TOP=<part>`), but no part has
+  been laid out. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is
+  502 ps short across their three boundaries, so they must be laid out together, and the AXI master and the
+  data array have no module boundary to split along (Physical design, Units over 40,000 cells).
 - `make synth` passes with +181.3 ps of setup slack at the slow corner before placement, but it ran on the RTL
   before the last timing changes to the error record, sampler, tag pipeline, MSHR file, partition controller,
   response unit and data array, which have not been synthesized at full size. The run took two hours, an hour
