@@ -111,7 +111,7 @@ set unit_port_budgets {
     {output 480 data_rsp_push_p5 {1}}
     {output 860 data_rsp_push_p5 {533}}
     {output 950 data_rsp_push_p5 {520-532}}
-    {output 1105 data_rsp_push_valid_p5 {}}
+    {output 1125 data_rsp_push_valid_p5 {}}
     {output 345 data_wbb_data_p5 {96}}
     {output 350 data_wbb_data_p5 {94}}
     {output 355 data_wbb_data_p5 {127}}
@@ -326,7 +326,7 @@ set unit_port_budgets {
     {output 1045 ingress_pipe_op_p0 {56}}
     {output 1070 ingress_pipe_op_p0 {58}}
     {output 1125 ingress_pipe_op_p0 {146}}
-    {output 1170 ingress_pipe_op_p0 {145}}
+    {output 1175 ingress_pipe_op_p0 {145}}
     {output 1700 ingress_pipe_stall_req {}}
     {output 905 ingress_req_err_event {88}}
     {output 925 ingress_req_err_event {86}}
@@ -608,7 +608,7 @@ set unit_port_budgets {
     {output 960 mshr_rsp_fill_push {0-519}}
     {output 965 mshr_rsp_fill_push {520-532}}
     {output 1025 mshr_rsp_fill_push {533}}
-    {output 1135 mshr_rsp_fill_push_valid {}}
+    {output 1150 mshr_rsp_fill_push_valid {}}
     {input 125 pipe_mshr_check_p3 {45}}
     {input 145 pipe_mshr_check_p3 {43}}
     {input 150 pipe_mshr_check_p3 {44}}
@@ -662,7 +662,7 @@ set unit_port_budgets {
     {input 580 pipe_mshr_lookup_p1 {11 16 33 39-40 47}}
     {input 590 pipe_mshr_lookup_p1 {23}}
     {input 785 pipe_mshr_lookup_p1 {55}}
-    {input 1010 rsp_mshr_fill_freed {}}
+    {input 1035 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
     {input 605 cfg {3}}
@@ -1226,30 +1226,30 @@ set unit_port_budgets {
     {input 1600 data_rsp_push_p5 {11 25 37 39-40 56 71 334 336 346 349-350 352 364-367 381-382}}
     {input 1605 data_rsp_push_p5 {333 348 361-363 378-380}}
     {input 1615 data_rsp_push_p5 {30-32 45-47 61-63 328 338 341 353 356 368}}
-    {input 880 data_rsp_push_valid_p5 {}}
+    {input 855 data_rsp_push_valid_p5 {}}
     {input 955 mshr_rsp_fill_push {533}}
     {input 1015 mshr_rsp_fill_push {520-532}}
     {input 1020 mshr_rsp_fill_push {0-519}}
-    {input 845 mshr_rsp_fill_push_valid {}}
+    {input 830 mshr_rsp_fill_push_valid {}}
     {input 620 pipe_rsp_opcode_p1 {0-1}}
     {input 630 pipe_rsp_opcode_p1 {2}}
     {input 670 pipe_rsp_partition_p1 {0}}
     {input 705 pipe_rsp_partition_p1 {1}}
     {input 735 pipe_rsp_partition_p1 {2}}
     {input 755 pipe_rsp_partition_p1 {3}}
-    {input 1655 pipe_rsp_slot_release_p3 {}}
-    {input 1130 pipe_rsp_slot_reserve_p0 {}}
+    {input 1780 pipe_rsp_slot_release_p3 {}}
+    {input 1125 pipe_rsp_slot_reserve_p0 {}}
     {output 940 rsp_err_event {87-88}}
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
     {output 1045 rsp_err_event {89}}
     {output 1275 rsp_hit_slot_freed {}}
-    {output 970 rsp_mshr_fill_freed {}}
+    {output 945 rsp_mshr_fill_freed {}}
     {output 1020 rsp_pipe_partition_p1 {3}}
     {output 1040 rsp_pipe_partition_p1 {2}}
     {output 1070 rsp_pipe_partition_p1 {1}}
     {output 1110 rsp_pipe_partition_p1 {0}}
-    {output 1410 rsp_pipe_slot_available {}}
+    {output 1405 rsp_pipe_slot_available {}}
   }
   sfl_tag_pipe {
     {input 605 cfg {3}}
@@ -1561,8 +1561,8 @@ set unit_port_budgets {
     {output 1245 pipe_rsp_partition_p1 {2}}
     {output 1275 pipe_rsp_partition_p1 {1}}
     {output 1310 pipe_rsp_partition_p1 {0}}
-    {output 325 pipe_rsp_slot_release_p3 {}}
-    {output 850 pipe_rsp_slot_reserve_p0 {}}
+    {output 205 pipe_rsp_slot_release_p3 {}}
+    {output 855 pipe_rsp_slot_reserve_p0 {}}
     {output 155 pipe_sampler_access_p3 {53}}
     {output 870 pipe_sampler_access_p3 {45 47-48 50-51}}
     {output 880 pipe_sampler_access_p3 {46 49}}
@@ -2129,8 +2129,8 @@ dict set part_port_budgets sfl_fill_engine {
   {output 960 mshr_rsp_fill_push {0-519}}
   {output 965 mshr_rsp_fill_push {520-532}}
   {output 1025 mshr_rsp_fill_push {533}}
-  {output 1135 mshr_rsp_fill_push_valid {}}
-  {input 1010 rsp_mshr_fill_freed {}}
+  {output 1150 mshr_rsp_fill_push_valid {}}
+  {input 1035 rsp_mshr_fill_freed {}}
   {input 615 table_fill_entries {521 586 651 716 846 911 976-977 1041-1042 1171 1431 1561 1626 1691 1756 1886 1951 2016-2017 2277 3057 3187 3252 3577 3642 3837 3967}}
   {input 620 table_fill_entries {1-2 66 131 196 456 781 1107 1237 1627 1757 1821 2147 2407 2537 2667 2797 2862 2927 3317 3382 3447 3707 4032 4097}}
   {input 625 table_fill_entries {67 132 197 261-262 327 391 457 522 587 652 717 782 847 912 1172 1236 1302 1367 1432 1496-1497 1562 1692 1822 1887 1952 2082 2148 2212 2341-2342 2406 2471-2472 2536 2602 2732 2926 2992 3056 3122 3186 3316 3381 3446 3511-3512 3576 3772 3902}}
@@ -2334,7 +2334,7 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 1045 ingress_pipe_op_p0 {56}}
   {output 1070 ingress_pipe_op_p0 {58}}
   {output 1125 ingress_pipe_op_p0 {146}}
-  {output 1170 ingress_pipe_op_p0 {145}}
+  {output 1175 ingress_pipe_op_p0 {145}}
   {input 560 ingress_table_accept {}}
   {output 660 issue_table_pick {7}}
   {output 665 issue_table_pick {2}}
