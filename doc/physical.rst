@@ -257,7 +257,7 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 7 of the 97 boundaries do not
+With unit-level synthesis and 100 ps of route, 6 of the 97 boundaries do not
 fit the period, and 4 do not fit even with no route. The worst are listed
 below (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
@@ -282,9 +282,6 @@ boundary by half of it.
    * - -197
      - +103
      - tag pipeline P3 command into the MSHR file
-   * - -113
-     - +187
-     - tag pipeline P3 slot release into the stash and response unit
    * - -99
      - +101
      - victim selector P3 result into the tag pipeline, on through the
@@ -298,7 +295,9 @@ and the sampler from commit 46928ab synthesized again. The maintenance unit
 now registers a retried operation before its retry store, which took its
 outcome boundary from -208 ps to +116 ps. The sampler registers its P3 access
 at its input (489.4 ps to 35.2 ps), which took that boundary from -309 ps to
-+35 ps. The victim selector now selects each partition's registered quota
++35 ps. The stash and response unit registers the P3 slot release (commit
+e1a4040, 278.4 ps to 35.2 ps), which took that boundary from -113 ps to
++130 ps. The victim selector now selects each partition's registered quota
 compare by the P3 update itself, so the partition controller has no path
 from the update to the quota flags and left the chain. The occupancy update
 has 142 ps to spare and the quota flags 681 ps, where the four boundaries of
@@ -938,8 +937,8 @@ Every unit by its state:
 
   - ``pipe_rsp_slot_release_p3`` into the slot count, -94.7 ps at 5
     endpoints. The boundary is 113 ps short at synthesis, because the tag
-    pipeline drives the release at 1,611 ps. We asked for the release to be
-    registered at the unit's input.
+    pipeline drives the release at 1,611 ps. The unit now registers the
+    release (commit e1a4040), and the boundary has 130 ps to spare.
   - The P1 partition lookup, combinational from ``cfg``,
     ``pipe_rsp_opcode_p1`` and ``pipe_rsp_partition_p1`` to
     ``rsp_pipe_partition_p1``, -66.8 ps at 4 endpoints, although it had
