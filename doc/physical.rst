@@ -291,7 +291,8 @@ These figures come from each unit synthesized alone (``make
 budget-unit-<unit> PNR_SET_BITS=8``). The port timing is that of the budgets
 of commit 60edc22, with the maintenance unit from commit 788d9e2, the
 victim selector, partition controller and tag pipeline from commit eed1424
-and the sampler from commit 46928ab synthesized again. The maintenance unit
+the sampler from commit 46928ab and the stash and response unit from commit
+e1a4040 synthesized again. The maintenance unit
 now registers a retried operation before its retry store, which took its
 outcome boundary from -208 ps to +116 ps. The sampler registers its P3 access
 at its input (489.4 ps to 35.2 ps), which took that boundary from -309 ps to

@@ -140,20 +140,21 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   `make pnr PNR_TOP=<unit>`, the error record in its second layout now that it registers its inputs (setup
   +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0 ps, every net routed, no router DRC violation).
   `sfl_stash_rsp` is a miss after two attempts (WC setup -94.7 ps, BC hold -85.1 ps). Its slot release input
-  meets a boundary 113 ps short, and its macros' clock tree arrives 144 ps after its registers' tree, which
-  hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on the victim and quota chain, and
+  met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps after
+  its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on the victim and quota chain, and
   `sfl_maint` by 163.6 ps on its retry input. Both have changed in RTL since, and the budgets were
   regenerated. The layouts of `sfl_regs`, and then of `sfl_maint`, `sfl_partition_ctrl`, `sfl_wbb`,
   `sfl_sampler` and `sfl_victim_sel` on the changed RTL, were queued and had not finished. `sfl_tag_pipe` is
   not queued, because it meets every short boundary. Every attempt and its cause is in Physical design,
   Layouts (`make pnr-table`).
-- Unit-level port timing (`make pnr-budgets`) finds 7 of 97 unit boundaries that do not fit 1,876 ps with
-  100 ps of route at each, and 4 that do not fit even with no route, now that the maintenance unit and the
-  sampler register their late inputs and the victim selector selects its own quota compares. The worst with
+- Unit-level port timing (`make pnr-budgets`) finds 6 of 97 unit boundaries that do not fit 1,876 ps with
+  100 ps of route at each, and 4 that do not fit even with no route, now that the maintenance unit, the
+  sampler and the response unit register their late inputs and the victim selector selects its own quota
+  compares. The worst with
   no route are -353 ps (AXI read response through the MSHR join check into the tag pipeline's P3 and on to the
   ingress) and -172 ps (the tag pipeline's P3 check into the MSHR file). With route, the tag pipeline's P3
-  command into the MSHR file (-197 ps), its slot release into the response unit (-113 ps) and the victim
-  result into the tag pipeline (-99 ps) do not fit either. Whole-slice synthesis optimizes across these
+  command into the MSHR file (-197 ps) and the victim result into the tag pipeline (-99 ps) do not fit
+  either. A join check made in P2 is on its way, which is not yet in these figures. Whole-slice synthesis optimizes across these
   boundaries, so the chains need registering or a joint layout before unit layouts can close (Physical
   design, Combinational boundaries). A joint layout top of two units is prepared (`syn/`), but the one
   tried, the victim selector with the partition controller, would not close its chain alone.
