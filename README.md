@@ -154,7 +154,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   no route are -353 ps (AXI read response through the MSHR join check into the tag pipeline's P3 and on to the
   ingress) and -172 ps (the tag pipeline's P3 check into the MSHR file). With route, the tag pipeline's P3
   command into the MSHR file (-197 ps) and the victim result into the tag pipeline (-99 ps) do not fit
-  either. A join check made in P2 is on its way, which is not yet in these figures. Whole-slice synthesis optimizes across these
+  either. These figures do not yet include the MSHR join check made in P2 (commit 92264ba). Whole-slice synthesis optimizes across these
   boundaries, so the chains need registering or a joint layout before unit layouts can close (Physical
   design, Combinational boundaries). A joint layout top of two units is prepared (`syn/`), but the one
   tried, the victim selector with the partition controller, would not close its chain alone.
