@@ -147,17 +147,17 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   `sfl_sampler` and `sfl_victim_sel` on the changed RTL, were queued and had not finished. `sfl_tag_pipe` is
   not queued, because it meets every short boundary. Every attempt and its cause is in Physical design,
   Layouts (`make pnr-table`).
-- Unit-level port timing (`make pnr-budgets`) finds 6 of 97 unit boundaries that do not fit 1,876 ps with
-  100 ps of route at each, and 4 that do not fit even with no route, now that the maintenance unit, the
-  sampler and the response unit register their late inputs and the victim selector selects its own quota
-  compares. The worst with
-  no route are -353 ps (AXI read response through the MSHR join check into the tag pipeline's P3 and on to the
-  ingress) and -172 ps (the tag pipeline's P3 check into the MSHR file). With route, the tag pipeline's P3
-  command into the MSHR file (-197 ps) and the victim result into the tag pipeline (-99 ps) do not fit
-  either. These figures do not yet include the MSHR join check made in P2 (commit 92264ba). Whole-slice synthesis optimizes across these
-  boundaries, so the chains need registering or a joint layout before unit layouts can close (Physical
-  design, Combinational boundaries). A joint layout top of two units is prepared (`syn/`), but the one
-  tried, the victim selector with the partition controller, would not close its chain alone.
+- Unit-level port timing (`make pnr-budgets`) finds 6 of 97 unit boundaries that do not fit 1,876 ps with 100
+  ps of route at each, and 4 that do not fit even with no route, now that the maintenance unit, the sampler
+  and the response unit register their late inputs and the victim selector selects its own quota compares. The
+  worst with no route are -353 ps (AXI read response through the MSHR join check into the tag pipeline's P3
+  and on to the ingress) and -172 ps (the tag pipeline's P3 check into the MSHR file). With route, the tag
+  pipeline's P3 command into the MSHR file (-197 ps) and the victim result into the tag pipeline (-99 ps) do
+  not fit either. These figures do not yet include the MSHR join check made in P2 (commit 92264ba).
+  Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a joint layout
+  before unit layouts can close (Physical design, Combinational boundaries). A joint layout top of two units
+  is prepared (`syn/`), but the one tried, the victim selector with the partition controller, would not close
+  its chain alone.
 - The four units over 40,000 cells (`sfl_axi_master`, `sfl_data_array`, `sfl_ingress`, `sfl_mshr`) have not
   been laid out whole, because one of them needs several hours from floorplan to sign-off on this machine
   with one layout at a time. The MSHR file and the ingress are budgeted as parts along their own module
