@@ -917,6 +917,19 @@ their rows give the reason kept in their notes.
      - 0
      - main 86866b9
      - FAIL (WC setup slack -163.6 ps, BC setup slack -78.4 ps)
+   * - ``sfl_regs``
+     - 16,182
+     - 0
+     - 1,883
+     - 47
+     - +10.9
+     - +42.4
+     - +165.4
+     - +27.8
+     - 0
+     - 0
+     - main a580e82
+     - PASS
 
 
 Every unit by its state:
@@ -929,6 +942,11 @@ Every unit by its state:
   violation. The first layout failed WC setup by 140.7 ps from
   ``err_events[91]`` into the error status, before the error record
   registered its inputs.
+- ``sfl_regs`` passes in its first layout, on main a580e82 with the budgets
+  of commit 60edc22: +10.9 ps of setup slack at WC and +165.4 ps at BC, hold
+  +42.4 ps and +27.8 ps, every net routed and no router DRC violation. It
+  took 66 minutes, most of it in detailed routing, which started from 3,968
+  violations.
 - ``sfl_stash_rsp`` is a miss. The first layout stopped in clock tree
   synthesis (DPL-0036, see Floorplan). The second, at 25% utilization, routes
   every net with no router DRC violation but fails WC setup by 94.7 ps and BC
@@ -1003,6 +1021,10 @@ Every unit by its state:
   three units over 40,000 cells are not laid out. Their parts (Units over
   40,000 cells) are budgeted and have not been laid out.
 
-A small unit now takes 14 to 51 minutes from synthesis to sign-off at a load
-of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes, most of
-it in detailed routing around its macros).
+A small unit now takes 14 to 66 minutes from synthesis to sign-off at a load
+of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
+``sfl_regs`` 66 minutes, most of it in detailed routing). The layouts of
+``sfl_maint``, ``sfl_partition_ctrl``, ``sfl_wbb``, ``sfl_sampler`` and
+``sfl_victim_sel`` on the changed RTL and budgets are queued in that order,
+and had not finished when these notes were
+written.

@@ -114,7 +114,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +181.3 ps, no failing endpoint (809,375 cells, 683 macros), on the RTL before the last timing changes | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 2 of 14 units pass (`sfl_predictor`, `sfl_err_rec` in its second layout), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` and `sfl_maint` failed a first attempt, 9 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 3 of 14 units pass (`sfl_predictor`, `sfl_err_rec` in its second layout, `sfl_regs`), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` and `sfl_maint` failed a first attempt, 8 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (336,924 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks | `make gls-reset` |
 | top-level case with unit netlists in place of their RTL (256 sets) | pass | pass, `reads` with 10 of the 14 units as gates (125,856 cells, 61 macros), 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched; not run with every unit as gates | `make gls-top GLS_UNITS="<units>"` (units in `doc/physical.rst`), `make gls` |
@@ -136,15 +136,17 @@ the tagged lines, and every case fails a write-back of a line that was not dirti
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
-  256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor` and `sfl_err_rec` pass
-  `make pnr PNR_TOP=<unit>`, the error record in its second layout now that it registers its inputs (setup
-  +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0 ps, every net routed, no router DRC violation).
+  256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor`, `sfl_err_rec` and
+  `sfl_regs` pass `make pnr PNR_TOP=<unit>`, the error record in its second layout now that it registers its
+  inputs (setup +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0 ps) and the registers in their first
+  (setup +10.9 ps WC and +165.4 ps BC, hold +42.4 ps and +27.8 ps), each with every net routed and no
+  router DRC violation.
   `sfl_stash_rsp` is a miss after two attempts (WC setup -94.7 ps, BC hold -85.1 ps). Its slot release input
   met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps after
   its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on the victim and quota chain, and
   `sfl_maint` by 163.6 ps on its retry input. Both have changed in RTL since, and the budgets were
-  regenerated. The layouts of `sfl_regs`, and then of `sfl_maint`, `sfl_partition_ctrl`, `sfl_wbb`,
-  `sfl_sampler` and `sfl_victim_sel` on the changed RTL, were queued and had not finished. `sfl_tag_pipe` is
+  regenerated. The layouts of `sfl_maint`, `sfl_partition_ctrl`, `sfl_wbb`, `sfl_sampler` and
+  `sfl_victim_sel` on the changed RTL are queued and had not finished. `sfl_tag_pipe` is
   not queued, because it meets every short boundary. Every attempt and its cause is in Physical design,
   Layouts (`make pnr-table`).
 - Unit-level port timing (`make pnr-budgets`) finds 6 of 97 unit boundaries that do not fit 1,876 ps with 100
