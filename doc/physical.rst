@@ -1026,5 +1026,4 @@ of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
 ``sfl_regs`` 66 minutes, most of it in detailed routing). The layouts of
 ``sfl_maint``, ``sfl_partition_ctrl``, ``sfl_wbb``, ``sfl_sampler`` and
 ``sfl_victim_sel`` on the changed RTL and budgets are queued in that order,
-and had not finished when these notes were
-written.
+and had not finished when these notes were written.
