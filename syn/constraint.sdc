@@ -111,7 +111,7 @@ set unit_port_budgets {
     {output 480 data_rsp_push_p5 {1}}
     {output 860 data_rsp_push_p5 {533}}
     {output 950 data_rsp_push_p5 {520-532}}
-    {output 1105 data_rsp_push_valid_p5 {}}
+    {output 1125 data_rsp_push_valid_p5 {}}
     {output 345 data_wbb_data_p5 {96}}
     {output 350 data_wbb_data_p5 {94}}
     {output 355 data_wbb_data_p5 {127}}
@@ -194,21 +194,21 @@ set unit_port_budgets {
     {input 1150 pipe_data_cmd_p3 {24}}
     {input 1195 pipe_data_cmd_p3 {13}}
     {input 1200 pipe_data_cmd_p3 {15}}
-    {input 1480 pipe_data_cmd_p3 {23}}
-    {input 1490 pipe_data_cmd_p3 {21}}
-    {input 1495 pipe_data_cmd_p3 {78}}
-    {input 1500 pipe_data_cmd_p3 {32}}
-    {input 1505 pipe_data_cmd_p3 {25 31}}
-    {input 1525 pipe_data_cmd_p3 {22}}
-    {input 1550 pipe_data_cmd_p3 {76-77}}
-    {input 1575 pipe_data_cmd_p3 {75}}
-    {input 1630 pipe_data_cmd_p3 {43-44}}
-    {input 1635 pipe_data_cmd_p3 {41-42 45-48}}
-    {input 1655 pipe_data_cmd_p3 {35-36 38}}
-    {input 1660 pipe_data_cmd_p3 {33-34 37 39-40 49-53}}
-    {input 1665 pipe_data_cmd_p3 {74}}
-    {input 1675 pipe_data_cmd_p3 {64-73}}
-    {input 1680 pipe_data_cmd_p3 {54-63}}
+    {input 1490 pipe_data_cmd_p3 {23}}
+    {input 1500 pipe_data_cmd_p3 {21}}
+    {input 1510 pipe_data_cmd_p3 {78}}
+    {input 1515 pipe_data_cmd_p3 {25 31-32}}
+    {input 1535 pipe_data_cmd_p3 {22}}
+    {input 1560 pipe_data_cmd_p3 {76}}
+    {input 1565 pipe_data_cmd_p3 {77}}
+    {input 1585 pipe_data_cmd_p3 {75}}
+    {input 1645 pipe_data_cmd_p3 {43-46}}
+    {input 1650 pipe_data_cmd_p3 {41-42 47-48}}
+    {input 1665 pipe_data_cmd_p3 {35-36}}
+    {input 1670 pipe_data_cmd_p3 {37-38}}
+    {input 1675 pipe_data_cmd_p3 {33-34 39-40 49-53 74}}
+    {input 1685 pipe_data_cmd_p3 {73}}
+    {input 1690 pipe_data_cmd_p3 {54-72}}
     {input 1730 pipe_data_cmd_p3 {14}}
     {input 1780 pipe_data_cmd_p3 {87}}
     {input 670 pipe_stall {}}
@@ -298,7 +298,7 @@ set unit_port_budgets {
     {output 955 ingress_err_event {16-27 32-39 43-85 87}}
     {output 1000 ingress_err_event {89}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
-    {output 675 ingress_maint_op_taken {}}
+    {output 705 ingress_maint_op_taken {}}
     {output 855 ingress_mshr_wdb_grant {}}
     {output 720 ingress_pipe_op_p0 {64}}
     {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
@@ -326,7 +326,7 @@ set unit_port_budgets {
     {output 1045 ingress_pipe_op_p0 {56}}
     {output 1070 ingress_pipe_op_p0 {58}}
     {output 1125 ingress_pipe_op_p0 {146}}
-    {output 1170 ingress_pipe_op_p0 {145}}
+    {output 1175 ingress_pipe_op_p0 {145}}
     {output 1700 ingress_pipe_stall_req {}}
     {output 905 ingress_req_err_event {88}}
     {output 925 ingress_req_err_event {86}}
@@ -342,18 +342,21 @@ set unit_port_budgets {
     {output 1055 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
     {output 1060 ingress_wdb_rdata {16-17 21 48 52}}
     {output 1075 ingress_wdb_rdata {8-11 36-43}}
-    {input 830 maint_ingress_init_done {}}
-    {input 420 maint_ingress_op {12 20 56}}
-    {input 425 maint_ingress_op {19 27 58}}
-    {input 430 maint_ingress_op {57}}
-    {input 440 maint_ingress_op {13-15 21-23}}
-    {input 445 maint_ingress_op {16-18 24-26}}
-    {input 470 maint_ingress_op {4 7-8}}
-    {input 475 maint_ingress_op {11}}
-    {input 485 maint_ingress_op {5-6 9}}
-    {input 495 maint_ingress_op {10}}
-    {input 1055 maint_ingress_op {0-3 28-55}}
-    {input 550 maint_ingress_op_valid {}}
+    {input 825 maint_ingress_init_done {}}
+    {input 390 maint_ingress_op {56}}
+    {input 395 maint_ingress_op {12 19-20 27}}
+    {input 400 maint_ingress_op {58}}
+    {input 405 maint_ingress_op {57}}
+    {input 410 maint_ingress_op {13-15 21-23}}
+    {input 415 maint_ingress_op {16-17 24-25}}
+    {input 420 maint_ingress_op {18 26}}
+    {input 435 maint_ingress_op {7-8}}
+    {input 440 maint_ingress_op {4 11}}
+    {input 450 maint_ingress_op {6 9}}
+    {input 455 maint_ingress_op {5}}
+    {input 460 maint_ingress_op {10}}
+    {input 1060 maint_ingress_op {0-3 28-55}}
+    {input 525 maint_ingress_op_valid {}}
     {input 775 mshr_ingress_wdb_free {3}}
     {input 780 mshr_ingress_wdb_free {2}}
     {input 785 mshr_ingress_wdb_free {1 4}}
@@ -362,12 +365,12 @@ set unit_port_budgets {
     {input 730 mshr_ingress_wdb_read {5}}
     {input 1100 mshr_ingress_wdb_read {3}}
     {input 1105 mshr_ingress_wdb_read {0-2 4}}
-    {input 660 pipe_ingress_hold {}}
+    {input 625 pipe_ingress_hold {}}
     {input 675 pipe_ingress_outcome_p3 {13-14}}
     {input 685 pipe_ingress_outcome_p3 {12 15}}
     {input 695 pipe_ingress_outcome_p3 {11}}
     {input 815 pipe_ingress_outcome_p3 {16}}
-    {input 1090 pipe_ingress_outcome_p3 {8}}
+    {input 1105 pipe_ingress_outcome_p3 {8}}
     {input 1215 pipe_ingress_outcome_p3 {10}}
     {input 1295 pipe_ingress_outcome_p3 {0}}
     {input 1330 pipe_ingress_outcome_p3 {1}}
@@ -407,79 +410,76 @@ set unit_port_budgets {
     {input 675 cfg_live {64}}
     {input 695 cfg_live {67 70}}
     {input 710 cfg_live {69}}
-    {input 855 cfg_live {32-33 48-51 56 59}}
-    {input 860 cfg_live {35 38 40-41 43 46 58}}
-    {input 865 cfg_live {57}}
-    {input 885 cfg_live {34 52-53 60}}
-    {input 890 cfg_live {16 19 36-37 39 42 44-45 54-55 61-63}}
-    {input 895 cfg_live {0-1 3 6 8-9 11 17-18 24-27 47}}
-    {input 900 cfg_live {14}}
-    {input 920 cfg_live {21}}
-    {input 925 cfg_live {2 4-5 10 13 20 22-23 28-29}}
-    {input 930 cfg_live {7 12 15 30-31}}
-    {input 1310 ingress_maint_op_taken {}}
-    {output 1155 maint_ingress_init_done {}}
-    {output 925 maint_ingress_op {0-3 28-55}}
-    {output 1485 maint_ingress_op {10}}
-    {output 1495 maint_ingress_op {5-6 9}}
-    {output 1510 maint_ingress_op {7-8 11}}
-    {output 1515 maint_ingress_op {4}}
-    {output 1535 maint_ingress_op {16 18 24 26}}
-    {output 1540 maint_ingress_op {13 15 17 21 23 25}}
-    {output 1545 maint_ingress_op {14 22}}
-    {output 1550 maint_ingress_op {57}}
-    {output 1555 maint_ingress_op {19 27 58}}
-    {output 1560 maint_ingress_op {12 20}}
-    {output 1565 maint_ingress_op {56}}
-    {output 1430 maint_ingress_op_valid {}}
+    {input 860 cfg_live {32-33 35 41 48-51 56 59}}
+    {input 865 cfg_live {38 40 43 46 57-58}}
+    {input 880 cfg_live {0-1 16-19 24 27}}
+    {input 885 cfg_live {3 6 8-9 11 14 25-26}}
+    {input 890 cfg_live {34 37 42 52-53 55 60-61}}
+    {input 895 cfg_live {36 39 44-45 47 54 62-63}}
+    {input 910 cfg_live {2 20-21 28-29}}
+    {input 915 cfg_live {4-5 7 10 12-13 22-23 30-31}}
+    {input 920 cfg_live {15}}
+    {input 1275 ingress_maint_op_taken {}}
+    {output 1160 maint_ingress_init_done {}}
+    {output 920 maint_ingress_op {0-3 55}}
+    {output 925 maint_ingress_op {28-54}}
+    {output 1520 maint_ingress_op {10}}
+    {output 1525 maint_ingress_op {5}}
+    {output 1530 maint_ingress_op {6 9}}
+    {output 1540 maint_ingress_op {4 11}}
+    {output 1545 maint_ingress_op {7-8}}
+    {output 1560 maint_ingress_op {18 26}}
+    {output 1565 maint_ingress_op {16-17 24-25}}
+    {output 1570 maint_ingress_op {13-15 21-23}}
+    {output 1580 maint_ingress_op {57}}
+    {output 1585 maint_ingress_op {12 19-20 27 58}}
+    {output 1590 maint_ingress_op {56}}
+    {output 1455 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
-    {output 1275 maint_sampler_rotate {}}
+    {output 1230 maint_sampler_rotate {}}
     {output 980 maint_status {40}}
     {output 1000 maint_status {38}}
     {output 1005 maint_status {36}}
     {output 1020 maint_status {34}}
     {output 1030 maint_status {24 26}}
     {output 1035 maint_status {0 28 33}}
-    {output 1040 maint_status {1 21-22 30 37}}
-    {output 1045 maint_status {19}}
-    {output 1050 maint_status {23 25 32}}
-    {output 1055 maint_status {18 29}}
-    {output 1060 maint_status {2-5}}
-    {output 1065 maint_status {31 35}}
-    {output 1080 maint_status {9 11-17}}
-    {output 1085 maint_status {6-8 10 20 27}}
-    {output 1700 maint_status {39}}
-    {input 995 pipe_maint_outcome_p3 {19}}
+    {output 1040 maint_status {1 22 30 37}}
+    {output 1045 maint_status {21}}
+    {output 1050 maint_status {19 23 25 29 32}}
+    {output 1055 maint_status {18}}
+    {output 1060 maint_status {2 4}}
+    {output 1065 maint_status {3 5 31 35}}
+    {output 1080 maint_status {9 11-16}}
+    {output 1085 maint_status {6-8 10 17 20 27}}
+    {output 1595 maint_status {39}}
+    {input 1045 pipe_maint_outcome_p3 {19}}
     {input 1135 pipe_maint_outcome_p3 {3-6}}
     {input 1180 pipe_maint_outcome_p3 {2}}
     {input 1195 pipe_maint_outcome_p3 {18}}
     {input 1200 pipe_maint_outcome_p3 {1}}
-    {input 1265 pipe_maint_outcome_p3 {0}}
-    {input 1460 pipe_maint_outcome_p3 {16}}
-    {input 1555 pipe_maint_outcome_p3 {7}}
-    {input 1575 pipe_maint_outcome_p3 {17}}
-    {input 1720 pipe_maint_outcome_p3 {8 10-12}}
-    {input 1725 pipe_maint_outcome_p3 {9 13}}
-    {input 1730 pipe_maint_outcome_p3 {14}}
-    {input 1735 pipe_maint_outcome_p3 {15}}
+    {input 1270 pipe_maint_outcome_p3 {0}}
+    {input 1495 pipe_maint_outcome_p3 {16}}
+    {input 1565 pipe_maint_outcome_p3 {7}}
+    {input 1750 pipe_maint_outcome_p3 {8-13 17}}
+    {input 1755 pipe_maint_outcome_p3 {14}}
+    {input 1760 pipe_maint_outcome_p3 {15}}
     {input 1020 pred_init_done {}}
-    {input 995 pred_maint_flush_done {}}
-    {input 800 regs_maint_cmd {6-7}}
-    {input 805 regs_maint_cmd {8}}
-    {input 815 regs_maint_cmd {9}}
-    {input 995 regs_maint_cmd {16}}
-    {input 1005 regs_maint_cmd {10-13 15 17}}
-    {input 1010 regs_maint_cmd {14}}
-    {input 1015 regs_maint_cmd {4-5}}
+    {input 1005 pred_maint_flush_done {}}
+    {input 790 regs_maint_cmd {7}}
+    {input 805 regs_maint_cmd {6}}
+    {input 815 regs_maint_cmd {8}}
+    {input 835 regs_maint_cmd {9}}
+    {input 1000 regs_maint_cmd {14}}
+    {input 1005 regs_maint_cmd {10-13 16-17}}
+    {input 1015 regs_maint_cmd {4-5 15}}
     {input 1020 regs_maint_cmd {18-21 23-42 44-57}}
     {input 1025 regs_maint_cmd {22 43 58-59}}
-    {input 1060 regs_maint_cmd {60-61}}
-    {input 1065 regs_maint_cmd {63}}
+    {input 1050 regs_maint_cmd {60-61}}
+    {input 1070 regs_maint_cmd {63}}
     {input 1075 regs_maint_cmd {62}}
-    {input 1205 regs_maint_cmd {64}}
-    {input 1335 regs_maint_cmd {2}}
-    {input 1355 regs_maint_cmd {0}}
+    {input 1220 regs_maint_cmd {64}}
+    {input 1355 regs_maint_cmd {0 2}}
     {input 1365 regs_maint_cmd {3}}
     {input 1380 regs_maint_cmd {1}}
     {input 1015 sampler_init_done {}}
@@ -488,12 +488,11 @@ set unit_port_budgets {
     {input 1020 wbb_tracker_busy {2 7-8 10-11 13 25 30-31 33 39 48-49 60 63}}
     {input 1025 wbb_tracker_busy {28-29 40 44-45}}
     {input 1030 wbb_tracker_busy {16 20 35 59}}
-    {input 910 wbb_tracker_error {17 39 48 56}}
-    {input 915 wbb_tracker_error {0-3 6-7 10 13 18-20 24 27-28 30 33 38 44-45 49-50 52-53 55 61-62}}
-    {input 920 wbb_tracker_error {5 12 32 58}}
-    {input 930 wbb_tracker_error {15 37 51}}
-    {input 935 wbb_tracker_error {4 8-9 11 14 21 25-26 31 34-36 40-41 43 46-47 54 59 63}}
-    {input 940 wbb_tracker_error {16 22-23 29 42 57 60}}
+    {input 915 wbb_tracker_error {2-4 7 10 21-22 26 29 31 34 36-38 41 43 45 47-48 51-52 57-60 62}}
+    {input 920 wbb_tracker_error {0 6 9 35 49 63}}
+    {input 930 wbb_tracker_error {28 30 55}}
+    {input 935 wbb_tracker_error {1 8 11-19 23-25 32-33 39-40 42 44 46 53-54 56 61}}
+    {input 940 wbb_tracker_error {5 20 27 50}}
     {input 465 wbb_tracker_freed {0-1 16-17 32-33 48-49}}
     {input 470 wbb_tracker_freed {2-3 9 18-19 25 34-35 41 50-51 57}}
     {input 475 wbb_tracker_freed {11 27 43 59}}
@@ -582,12 +581,12 @@ set unit_port_budgets {
     {output 875 mshr_ingress_wdb_read {4}}
     {output 880 mshr_ingress_wdb_read {0-3}}
     {output 1250 mshr_ingress_wdb_read {5}}
-    {output 1580 mshr_pipe_free_count {0}}
-    {output 1615 mshr_pipe_free_count {2}}
-    {output 1620 mshr_pipe_free_count {5}}
-    {output 1645 mshr_pipe_free_count {3-4}}
-    {output 1650 mshr_pipe_free_count {1}}
-    {output 1660 mshr_pipe_free_count {6}}
+    {output 1505 mshr_pipe_free_count {0}}
+    {output 1540 mshr_pipe_free_count {2}}
+    {output 1545 mshr_pipe_free_count {5}}
+    {output 1565 mshr_pipe_free_count {3}}
+    {output 1570 mshr_pipe_free_count {1 4}}
+    {output 1585 mshr_pipe_free_count {6}}
     {output 965 mshr_pipe_free_index {1}}
     {output 1000 mshr_pipe_free_index {0}}
     {output 1020 mshr_pipe_free_index {2}}
@@ -609,7 +608,7 @@ set unit_port_budgets {
     {output 960 mshr_rsp_fill_push {0-519}}
     {output 965 mshr_rsp_fill_push {520-532}}
     {output 1025 mshr_rsp_fill_push {533}}
-    {output 1135 mshr_rsp_fill_push_valid {}}
+    {output 1150 mshr_rsp_fill_push_valid {}}
     {input 125 pipe_mshr_check_p3 {45}}
     {input 145 pipe_mshr_check_p3 {43}}
     {input 150 pipe_mshr_check_p3 {44}}
@@ -633,17 +632,16 @@ set unit_port_budgets {
     {input 1020 pipe_mshr_cmd_p3 {23 25-26 28-29}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
-    {input 1220 pipe_mshr_cmd_p3 {21}}
-    {input 1225 pipe_mshr_cmd_p3 {20}}
-    {input 1230 pipe_mshr_cmd_p3 {19 22}}
-    {input 1260 pipe_mshr_cmd_p3 {18}}
-    {input 1290 pipe_mshr_cmd_p3 {78}}
-    {input 1295 pipe_mshr_cmd_p3 {77}}
-    {input 1300 pipe_mshr_cmd_p3 {74}}
-    {input 1310 pipe_mshr_cmd_p3 {79}}
-    {input 1315 pipe_mshr_cmd_p3 {75}}
-    {input 1320 pipe_mshr_cmd_p3 {73}}
-    {input 1325 pipe_mshr_cmd_p3 {76}}
+    {input 1245 pipe_mshr_cmd_p3 {19}}
+    {input 1250 pipe_mshr_cmd_p3 {20-21}}
+    {input 1255 pipe_mshr_cmd_p3 {22}}
+    {input 1270 pipe_mshr_cmd_p3 {18}}
+    {input 1305 pipe_mshr_cmd_p3 {78}}
+    {input 1310 pipe_mshr_cmd_p3 {77}}
+    {input 1315 pipe_mshr_cmd_p3 {74}}
+    {input 1325 pipe_mshr_cmd_p3 {75 79}}
+    {input 1330 pipe_mshr_cmd_p3 {73}}
+    {input 1340 pipe_mshr_cmd_p3 {76}}
     {input 1480 pipe_mshr_cmd_p3 {80}}
     {input 475 pipe_mshr_lookup_p1 {0 7}}
     {input 485 pipe_mshr_lookup_p1 {6}}
@@ -664,185 +662,178 @@ set unit_port_budgets {
     {input 580 pipe_mshr_lookup_p1 {11 16 33 39-40 47}}
     {input 590 pipe_mshr_lookup_p1 {23}}
     {input 785 pipe_mshr_lookup_p1 {55}}
-    {input 1010 rsp_mshr_fill_freed {}}
+    {input 1035 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
     {input 605 cfg {3}}
-    {input 645 cfg {4}}
-    {input 650 cfg {232}}
-    {input 670 cfg {253 312 424-425}}
-    {input 675 cfg {2 200 233 410-412}}
-    {input 680 cfg {1 5 264}}
-    {input 685 cfg {266 268 280}}
-    {input 690 cfg {120 281 426}}
-    {input 695 cfg {56-57 154 161 234 252 282 313 408}}
-    {input 700 cfg {152-153 160 168 170 175 216 239 248-249 284 316}}
-    {input 705 cfg {60 72 136 169 201 257 265 317 428 488}}
-    {input 710 cfg {6 59 73 80 82 137 157 159 202 254 258 267 416 427}}
-    {input 715 cfg {76 81 83 121 155-156 158 208 238 255-256 285 314 376 409 520-521}}
-    {input 720 cfg {40-41 58 74 122 163 171 174 184-185 204-205 209 235 237 240 250-251 259 283 318 344 377}}
-    {input 725 cfg {162 176-177 206-207 210 260 270-274 319 328 345 433-434 505}}
-    {input 730 cfg {7 42 61 186 217 220 236 269 275 286-287 346 380 392-393 414 435 476-477 482 489 504 506-507}}
-    {input 735 cfg {62 77 91-92 104 112 114 126 138 172-173 218 242 290-291 334 348 362 364-366 378-379 417-418 431 472-473 508 514 522}}
-    {input 740 cfg {44 89 105 109-110 113 115 124-125 203 243-244 261 288 381 384 394 430 512-513 515 523 528}}
-    {input 745 cfg {75 78-79 88 90 106-107 123 139-141 289 382 385 429 432 440 457 460-461 474 496 524 529}}
-    {input 750 cfg {48 108 178 191-192 241 329 332 336 369-370 383 395 415 441 444 446-447 456 458 480-481 483 490}}
-    {input 755 cfg {63 95 164 179 188 224 292 296 304 320 331 349-350 368 371 396 442 448-449 526 530-531}}
-    {input 760 cfg {93 127 130-131 165-166 212 221-222 293 297 300 315 330 335 347 351-354 360-361 413 464 478 532-533}}
-    {input 765 cfg {64-66 111 128 142-143 298 337 355 363 386 494 510}}
-    {input 770 cfg {45 47 132 144-145 193 213 215 321 459 462-463 495 497 509 527 536-537}}
-    {input 775 cfg {49 94 96-97 129 189 225 322 338 397 400 479 492 498-499 511 538}}
-    {input 780 cfg {50 85 98-99 133 187 211 223 226-227 302 305 323 367 387 450-451}}
-    {input 785 cfg {10 14 18 22 26 30 38 51 84 180 196 214 301 303 306 356 388 401 443 465 467 484-485 493 540}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 52-54 67 194-195 219 299 333 339 357 389 398 420 445 491 525 541-542}}
-    {input 795 cfg {43 100 150 190 228 245 307 402 453 475 543-545}}
-    {input 800 cfg {118 134 146 197 263 403 468 539}}
-    {input 805 cfg {46 101 116 181 229-230 276-277 390 399 466}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 86 147 262 294-295 340-341 375 404 470 516}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 70 167 309 419 534-535 546}}
-    {input 820 cfg {68 135 198 372 374 405 421 500 547}}
-    {input 825 cfg {69 148 246 279 422 454 469}}
-    {input 830 cfg {117 199 308 324 391 452 501}}
-    {input 835 cfg {55 103 373 436-437 548}}
-    {input 840 cfg {149}}
-    {input 845 cfg {183 325 342 359 549}}
-    {input 850 cfg {71 247 278 423}}
-    {input 855 cfg {182 439 455 550-551}}
-    {input 860 cfg {102 119 438 502 517 766-767 769 798-799 801}}
-    {input 865 cfg {87 358 407 638-639 641 750-751 753 772 782-783 785 804}}
-    {input 870 cfg {231 311 518 622-623 625 644 756 788}}
-    {input 875 cfg {559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
-    {input 880 cfg {327 406 486 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
-    {input 885 cfg {310 519 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
-    {input 890 cfg {151 326 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
-    {input 895 cfg {487 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
-    {input 900 cfg {343 471 503 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
-    {input 905 cfg {552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
-    {input 940 cfg {0}}
-    {output 405 part_flags {58}}
-    {output 415 part_flags {52}}
-    {output 420 part_flags {22 42-43 48}}
-    {output 425 part_flags {20 54 59 62}}
-    {output 430 part_flags {16 27 36 38 56}}
-    {output 435 part_flags {17 26 32 46 55}}
-    {output 445 part_flags {33 40-41}}
-    {output 450 part_flags {49 60}}
-    {output 455 part_flags {19 23 44-45 50 57}}
-    {output 460 part_flags {21 25 35 61}}
-    {output 465 part_flags {18 29 37 39}}
-    {output 470 part_flags {28 34 47 51 53}}
-    {output 475 part_flags {30 63}}
-    {output 480 part_flags {31}}
-    {output 485 part_flags {24}}
-    {output 1375 part_flags {4}}
-    {output 1385 part_flags {6}}
-    {output 1395 part_flags {7}}
-    {output 1400 part_flags {0-3 5 8-11 14-15}}
-    {output 1405 part_flags {12-13}}
+    {input 645 cfg {4 74}}
+    {input 650 cfg {2 72-73}}
+    {input 660 cfg {1 136}}
+    {input 665 cfg {120-121 184 200 251 255}}
+    {input 670 cfg {248 253}}
+    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 685 cfg {76 250}}
+    {input 690 cfg {40 75 137 185 201 210}}
+    {input 695 cfg {77 129 138 140 249 256}}
+    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
+    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
+    {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
+    {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
+    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
+    {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
+    {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
+    {input 750 cfg {68 175 179 203 235 238-239 268-269 304 307 312 335-336 350 362 365-366 380 417-418 426-427 443 474 484 490 492 511 543}}
+    {input 755 cfg {66 177 292 313-315 320 352-353 367 397-398 401-402 432-433 458 493-495 507}}
+    {input 760 cfg {47-48 52 54 65 94-95 135 214 291 302 318 331 363 379 385 392-394 411 430 462-463 480 525 540}}
+    {input 765 cfg {45 49 53 82 171 208 259 303 364 382-383 431 434 464-465 482 512 526 530-531}}
+    {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
+    {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
+    {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
+    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 795 cfg {84 97-98 116-117 162 276-277 436}}
+    {input 800 cfg {85-86 262 437 516-517}}
+    {input 805 cfg {149 230 295 325-326 337-338 389}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 820 cfg {71 166-167 403-404 421}}
+    {input 825 cfg {242 468}}
+    {input 830 cfg {100-101 103 229 243 308 339 356 454}}
+    {input 835 cfg {182 231 246 390 453 549-550 792}}
+    {input 840 cfg {165 263 744 760 766-767 770-771 776 798-799 802-803}}
+    {input 845 cfg {70 87 102 278-279 452 632 750-752 754-755 768 782-784 786-787 800}}
+    {input 850 cfg {150 164 215 405 487 568 600 616 638-640 642-643 696 728 764 796}}
+    {input 855 cfg {118 151 391 486 552 574-576 578-579 582 584 606-608 610-611 613 622-624 626-627 636 645 648 677 680 702-704 706-707 712 734-736 738-739 748 763 780 795 805}}
+    {input 860 cfg {119 309 374 558-560 562-563 565-566 581 590-592 594-595 597-598 614 620 629-630 646 654-656 658-659 661 664 678 686-688 690-691 693 709-710 718-720 722-723 725 741-742 747 749 753 756-757 765 769 772-774 779 781 785 788-789 797 801 804 806}}
+    {input 865 cfg {183 199 469 500 556 572 588 604 619 635 637 641 644 652 662 670-672 674-675 681 694 697 700 713 726 729 732 745 758-759 761 775 777 790-791 793 807}}
+    {input 870 cfg {310 422 438 551 553 569 573 577 580 585 601 605 609 612 617 621 625 628 633 647 649 665 668 684 701 705 708 716 733 737 740}}
+    {input 875 cfg {407 439 557 561 564 571 583 589 593 596 603 615 631 651 653 657 660 685 689 692 711 717 721 724 731 743}}
+    {input 880 cfg {247 327 555 567 587 599 663 667 669 673 676 683 695 699 715 727}}
+    {input 885 cfg {340 375 406 455 666 679 778 794}}
+    {input 890 cfg {341 357 470-471 501 534 650 698 730 746}}
+    {input 895 cfg {311 423 518-519 554 570 586 602 618 634 682 714 762}}
+    {input 900 cfg {359 502 535}}
+    {input 905 cfg {342 503}}
+    {input 925 cfg {358}}
+    {input 940 cfg {0 343}}
+    {output 1155 part_flags {73 147 155}}
+    {output 1160 part_flags {16 24 32 40-41 48 50 56 58 64 72 179 187}}
+    {output 1165 part_flags {57 163 171 195 203}}
+    {output 1170 part_flags {17 19 27 33 35 42 51 59 65-67 74-75 80 84 88 92 112 116 120 124 157 177}}
+    {output 1175 part_flags {25 144-146 149 152 154 181 185 192}}
+    {output 1180 part_flags {18 20 22 26 34 36 43 49 52 54 60 68-69 76 93 117 121 151 153 159-161 165 168-169 176 182-184 186 191 193 200-201}}
+    {output 1185 part_flags {28 44 81 89 98 102 106 110 113 125 158 162 167 174-175 178}}
+    {output 1190 part_flags {30 37-38 53 62 77 85 139 150 166 170 173 194 202 207}}
+    {output 1195 part_flags {23 31 39 45 55 61 63 70-71 78-79 99 103 107 111 123 130-131 134-135 138 142-143 189-190}}
+    {output 1200 part_flags {21 46-47 96-97 108-109 115 119 127 133 136-137 141 148 156 164 172 180 188 196-198 204-205}}
+    {output 1205 part_flags {90 100-101 104-105 114 122 129 132 140 199}}
+    {output 1210 part_flags {29 82-83 86 91 94 118 126 128 206}}
+    {output 1215 part_flags {87 95}}
+    {output 1395 part_flags {4}}
+    {output 1405 part_flags {6}}
+    {output 1415 part_flags {7}}
+    {output 1420 part_flags {2-3 5 10-11 14-15}}
+    {output 1425 part_flags {0-1 8-9 12-13}}
     {output 1040 part_regs_misses {9 73}}
-    {output 1045 part_regs_misses {16 29 41 93 105 137 157 169 201 208 233 285 336 341 349 413 464 469 477}}
-    {output 1050 part_regs_misses {21 61 70 125 189 198 213 221 253 317 326 342 381 454 470}}
-    {output 1055 part_regs_misses {0 22 64 128 192 214 256 320 329 384 416 448 457 480 509}}
-    {output 1060 part_regs_misses {32 48 96 160 224 240 288 352 368 445 488 501}}
-    {output 1065 part_regs_misses {3 5 8 17 28 49 53 69 72 80-81 85 92 102 110 113 133 136 144-145 149 156 195 197 200 209 212 220 230 245 261 264 272-273 277 284 305 323 325 328 337 340 348 357-358 366 373 389 392 400-401 405 412 421 430 451 453 456 465 468 476 485-486 494 497 502 508}}
-    {output 1070 part_regs_misses {6 10-11 14 20 24 31 37 40 46 54 60 75 78 86 88 95 101 104 124 134 142 150 152 159 165 168 177 188 202 206 216 223 229 232 241 246 252 262 267 270 278 280 287 293 296 302 312 316 330-331 334 344 351 360 374-376 380 390 398 406 408 415 424 433 439 458 462 472 479 489 496 503}}
-    {output 1075 part_regs_misses {7 26 30 43 56 63 94 107 120 127 139 158 171 174 184 191 199 203 218 222 235 238 248 255 257 265 279 286 299 319 327 343 346 350 361 363 369 383 393 395 407 414 427 444 447 455 459 471 474 478 511}}
-    {output 1080 part_regs_misses {2 19 23 27 35 55 62 82 87 117 119 126 151 176 181 183 190 193-194 210-211 215 219 227 244 247 254 259 304 309 311 318 322 338-339 347 355 382 387 417 440 446 450 466-467 475 481 483 500 504 510}}
-    {output 1085 part_regs_misses {12 38 42 52 65 67 84 118 131 148 166 182 204 234 276 289 294 310 321 332 353 378-379 385 404 422 438 449 460 491 506-507}}
-    {output 1090 part_regs_misses {4 39 58 68 74 112 132 138 196 231 250 260 266 297 324 359 362 372 377 388 394 425 432 437 452 487 490}}
-    {output 1095 part_regs_misses {13 15 34 36 51 59 71 79 90 100 114 130 135 143 154 164 205 207 226 228 242-243 251 258 263 271 282-283 291-292 333 335 345 354 356 370-371 386 391 399 410-411 419-420 461 463 482 484}}
-    {output 1100 part_regs_misses {18 44 47 66 83 91 97 99 116 146-147 155 163 175 180 225 236 239 274-275 303 308 364 367 402-403 431 442-443 492 498-499}}
-    {output 1105 part_regs_misses {1 25 76 89 106 111 129 140 153 170 217 268 281 298 313 396 409 426 436 473 493 495}}
-    {output 1110 part_regs_misses {45 57 103 121-122 162 167 185-186 237 249 290 295 314-315 418 423 505}}
-    {output 1115 part_regs_misses {50 77 98 115 123 141 178-179 187 269 306-307 365 397 434-435 441}}
-    {output 1120 part_regs_misses {33 108 161 172 300 428}}
-    {output 1125 part_regs_misses {109}}
-    {output 1130 part_regs_misses {173 301 429}}
-    {output 990 part_regs_occupancy {169}}
-    {output 995 part_regs_occupancy {120}}
-    {output 1000 part_regs_occupancy {40}}
-    {output 1005 part_regs_occupancy {8-9 41 137 153 184}}
-    {output 1010 part_regs_occupancy {24 66 105 121 152 160 208 217}}
-    {output 1015 part_regs_occupancy {37-38 48 70 118 136 151 165 168 183 200-201 226 232}}
-    {output 1020 part_regs_occupancy {16 22 25 39 51 53 72-73 88 115 124 133 135 185 192 216 227 248}}
-    {output 1025 part_regs_occupancy {5-6 32 64 76 89 101 104 112 114 134 150 166 181 197-199 224 229}}
-    {output 1030 part_regs_occupancy {7 21 34 44 56-57 85-87 99 103 162 179 182 188 210 213-214 230 233 245-247}}
-    {output 1035 part_regs_occupancy {3 18 54-55 80 82-83 98 144 167 172 174 176 211 242}}
-    {output 1040 part_regs_occupancy {2 92 100 130 140 146-147 178 215 220 236 249}}
-    {output 1045 part_regs_occupancy {0 19 23 28 36 60 69 96 102 149 204}}
-    {output 1050 part_regs_occupancy {50 67 111 117 131 156 161 170 194-195 225 231 240 243 255}}
-    {output 1055 part_regs_occupancy {12 35 42 52 128-129 159 186 228 234 250}}
-    {output 1060 part_regs_occupancy {68 71 74 97 116 163 239}}
-    {output 1065 part_regs_occupancy {15 33 47 63 79 113 119 132 143 173 175 191 207 223 241 252}}
-    {output 1070 part_regs_occupancy {31 46 65 95 108 122 127 193 202 212}}
-    {output 1075 part_regs_occupancy {20 49 107 126 164 177 190}}
-    {output 1080 part_regs_occupancy {1 10 62 138 148 237-238}}
-    {output 1085 part_regs_occupancy {17 29 77 90 106 171 189 209 253}}
-    {output 1090 part_regs_occupancy {45 58 61 109-110 125 180 196 205 244 254}}
-    {output 1095 part_regs_occupancy {81 145 206 218}}
-    {output 1100 part_regs_occupancy {14 26 78 123 157 187 235 251}}
-    {output 1105 part_regs_occupancy {4 13 43 139 141-142 154}}
-    {output 1110 part_regs_occupancy {84 203 221}}
-    {output 1115 part_regs_occupancy {30 59 94 158}}
-    {output 1120 part_regs_occupancy {93 222}}
-    {output 1125 part_regs_occupancy {11 27 155}}
-    {output 1135 part_regs_occupancy {75}}
-    {output 1140 part_regs_occupancy {219}}
-    {output 1150 part_regs_occupancy {91}}
-    {output 1035 part_regs_selectors {9 69 109 141 149}}
-    {output 1040 part_regs_selectors {60}}
-    {output 1045 part_regs_selectors {20 100 140}}
-    {output 1050 part_regs_selectors {19 21 61 75 79 101 119 159}}
-    {output 1055 part_regs_selectors {3 5 23 29 43 49 63 83 86 89 103 106 111 123 129 143 150-151}}
-    {output 1060 part_regs_selectors {1-2 6 13 16 25-26 33 35-36 45-46 53 56 65-66 70 73 76 85 93 96 102 105 113 116 126 133 136 145-146 153 156}}
-    {output 1065 part_regs_selectors {0 8 15 31 40 55 68 71 95 108 115 125 135 148 155}}
-    {output 1070 part_regs_selectors {30 39 41 59 62 80-81 90 99 110 120-121 131 139 142}}
-    {output 1075 part_regs_selectors {4 7 10 64 72 130}}
-    {output 1080 part_regs_selectors {18 28 42 48 50-51 67 78 88 91 107 118 128 147 158}}
-    {output 1085 part_regs_selectors {11-12 104 112 122 144 152}}
-    {output 1090 part_regs_selectors {14 22 77 82 114 117 127 154}}
-    {output 1095 part_regs_selectors {17 32 58 84 87 132 157}}
-    {output 1100 part_regs_selectors {27 38 47 52 74 92 98 138}}
-    {output 1105 part_regs_selectors {24 44 124}}
-    {output 1110 part_regs_selectors {34 37 54}}
-    {output 1115 part_regs_selectors {57 97 137}}
-    {output 1120 part_regs_selectors {94 134}}
-    {input 535 pipe_part_update_p3 {47}}
-    {input 550 pipe_part_update_p3 {39}}
-    {input 555 pipe_part_update_p3 {40 49-50}}
-    {input 560 pipe_part_update_p3 {38}}
-    {input 570 pipe_part_update_p3 {48}}
-    {input 575 pipe_part_update_p3 {37}}
-    {input 875 pipe_part_update_p3 {41}}
-    {input 900 pipe_part_update_p3 {44}}
-    {input 910 pipe_part_update_p3 {45}}
-    {input 925 pipe_part_update_p3 {42}}
-    {input 930 pipe_part_update_p3 {43}}
+    {output 1045 part_regs_misses {41 105 137 169 201 233}}
+    {output 1050 part_regs_misses {70 93 198 253 285 317 326 341 349 413 454 469 477 509}}
+    {output 1055 part_regs_misses {0 16 21-22 29 32 64 125 128 157 189 192 208 213-214 221 256 288 320 336 342 381 384 445 448 457 464 470}}
+    {output 1060 part_regs_misses {14 48 61 78 96 142 160 206 224 270 329 334 352 366 398 416 462 480 488 501}}
+    {output 1065 part_regs_misses {3 5 8 17 28 49 53 69 72 92 102 110 113 133 136 145 156 165 174 195 197 200 209 212 220 230 238 240 261 264 273 284 302 323 325 328 337 340 348 357-358 369 373 389 392 401 412 421 430 433 451 453 456 465 468 476 485 494 497}}
+    {output 1070 part_regs_misses {6 20 23-24 27 31 37 40 46 54 60 75 80-81 86-87 95 101 104 124 134 149 151-152 159 168 177 188 215-216 219 223 229 232 245-246 252 262 277-280 287 293 296 311 316 343-344 347 351 360 368 374 380 390 405-408 415 424 444 471-472 475 479 496 508}}
+    {output 1075 part_regs_misses {7 10-11 26 30 63 85 88 94 107 119-120 127 139 144 150 158 183-184 191 199 202-203 218 222 235 241 247 255 265 267 272 286 299 305 319 327 330-331 346 350 361 363 375-376 383 393 395 400 414 439-440 446-447 455 458-459 474 478 486 489 491 502 504 511}}
+    {output 1080 part_regs_misses {2 19 35 55-56 62 65 82 126 171 190 194 210-211 227 248 254 259 289 312 318 322 338-339 355 372 377 382 387 427 450 466-467 483 500 503 510}}
+    {output 1085 part_regs_misses {12 38 42-43 59 67 131 148 166 181 193 204 234 257 276 294 304 310 321 332 353 379 385 404 417 422 437-438 449 460 481}}
+    {output 1090 part_regs_misses {4 13 39 52 68 74 84 112 117-118 132 155 176 182 196 205 231 244 250 260 283 297 309 324 333 359 362 378 388 411 425 432 452 461 487 506-507}}
+    {output 1095 part_regs_misses {34 36 58 71 79 90 100 114 130 135 138 154 164 225-226 228 242-243 251 258 263 266 282 291-292 345 354 356 370-371 386 391 394 410 419-420 482 484 490 498}}
+    {output 1100 part_regs_misses {1 15 18 44 66 83 91 97 99 116 129 143 146-147 163 180 207 236 239 271 274-275 303 335 364 399 402-403 436 463 492 495}}
+    {output 1105 part_regs_misses {25 45 51 76 111 123 140 153 175 187 217 268 281 298 308 365 367 396 409 431 443 473 499}}
+    {output 1110 part_regs_misses {47 57 103 106 121-122 141 162 167 170 185-186 269 290 295 314-315 397 418 423 426 441-442 505}}
+    {output 1115 part_regs_misses {33 89 98 115 161 178-179 237 306-307 313 434-435 493}}
+    {output 1120 part_regs_misses {50 77 108 172 249 300 428}}
+    {output 1125 part_regs_misses {109 173 429}}
+    {output 1130 part_regs_misses {301}}
+    {output 1000 part_regs_occupancy {9 185}}
+    {output 1005 part_regs_occupancy {8 41 80 104 134 136 168 249}}
+    {output 1010 part_regs_occupancy {37 89 176 184}}
+    {output 1015 part_regs_occupancy {39-40 70 85 137 166 182 192 213 232 246}}
+    {output 1020 part_regs_occupancy {22 25 51 57 73 88 103 105 118 120 149 152-153 200 216 245 248}}
+    {output 1025 part_regs_occupancy {38 64 69 82 112 150 165 201 217 229-230}}
+    {output 1030 part_regs_occupancy {5-6 21 53 67 72 76 101 117 128 131 156 160 162 167 169 178 210-211 214-215 231 243 252}}
+    {output 1035 part_regs_occupancy {7 18-19 32 54 71 98 102 115 121 146 181 195 197-198 226 242 247}}
+    {output 1040 part_regs_occupancy {0 2-3 24 35-36 44 56 66 86 96 99 119 135 144 151 183 208 220 224 233}}
+    {output 1045 part_regs_occupancy {48 50 55 97 133 188 194 236}}
+    {output 1050 part_regs_occupancy {16 28 33 60 108 130 172 199 225}}
+    {output 1055 part_regs_occupancy {12 23 34 42 52 87 100 114 122 143 147 164 175 179 228 240}}
+    {output 1060 part_regs_occupancy {106 116 126 140 161 163 177 204 227}}
+    {output 1065 part_regs_occupancy {15 47 79 83 92 111 124 174 186 191 239}}
+    {output 1070 part_regs_occupancy {31 45 58 63 68 95 127 129 159 170 202 223 234 244 250 255}}
+    {output 1075 part_regs_occupancy {10 46 113 196 207 238 241 254}}
+    {output 1080 part_regs_occupancy {1 49 62 65 74 138 173 193}}
+    {output 1085 part_regs_occupancy {13 77 81 90 125 141-142 189 205-206 209 218 237}}
+    {output 1090 part_regs_occupancy {20 26 43 61 75 78 109-110 180 187 253}}
+    {output 1095 part_regs_occupancy {4 17 107 132 145 154}}
+    {output 1100 part_regs_occupancy {14 93 219}}
+    {output 1105 part_regs_occupancy {59 157 171 190 203 222 235}}
+    {output 1110 part_regs_occupancy {84 123 148 158 221 251}}
+    {output 1115 part_regs_occupancy {30 94}}
+    {output 1120 part_regs_occupancy {11 29 91}}
+    {output 1125 part_regs_occupancy {27 139 212}}
+    {output 1140 part_regs_occupancy {155}}
+    {output 1035 part_regs_selectors {69 101 109 149}}
+    {output 1040 part_regs_selectors {9 20-21 30 60-61 100 140}}
+    {output 1050 part_regs_selectors {19 79 85 133 141 151 159}}
+    {output 1055 part_regs_selectors {3 6 13 23 29 31 43 46 49 63 71 83 86 89 103 111 113 119 121 123 129 143 153}}
+    {output 1060 part_regs_selectors {1 5 16 25-26 33 36 45 53 65-66 70 73 76 81 93 96 102 105-106 110 116 125-126 136 145-146 150 156}}
+    {output 1065 part_regs_selectors {8 15 35 40 55-56 68 75 80 95 108 115 120 135 148 155}}
+    {output 1070 part_regs_selectors {2 39 41 59 62 99 139 142}}
+    {output 1075 part_regs_selectors {0 4 7 12 64 72 118 131}}
+    {output 1080 part_regs_selectors {18 28 48 50 67 78 90 107 122 128 130 147 158}}
+    {output 1085 part_regs_selectors {11 51 82 88 91 104 112 144 152}}
+    {output 1090 part_regs_selectors {10 14 22 42 74 77 84 114 117 127}}
+    {output 1095 part_regs_selectors {17 32 58 87 98 132 138 157}}
+    {output 1100 part_regs_selectors {27 38 47 92 124 154}}
+    {output 1105 part_regs_selectors {24 44 52 137}}
+    {output 1110 part_regs_selectors {97 134}}
+    {output 1115 part_regs_selectors {37 54 57}}
+    {output 1120 part_regs_selectors {34 94}}
+    {input 745 pipe_part_update_p3 {38 49}}
+    {input 750 pipe_part_update_p3 {39 48 50}}
+    {input 760 pipe_part_update_p3 {37}}
+    {input 765 pipe_part_update_p3 {40 47}}
     {input 975 pipe_part_update_p3 {33-34}}
-    {input 980 pipe_part_update_p3 {51}}
-    {input 985 pipe_part_update_p3 {46}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1215 pipe_part_update_p3 {36}}
-    {input 1280 pipe_part_update_p3 {18}}
-    {input 1285 pipe_part_update_p3 {16 27}}
-    {input 1290 pipe_part_update_p3 {25 29}}
-    {input 1300 pipe_part_update_p3 {30}}
-    {input 1305 pipe_part_update_p3 {17 23}}
-    {input 1310 pipe_part_update_p3 {19}}
-    {input 1320 pipe_part_update_p3 {0-1 20 26 31}}
-    {input 1330 pipe_part_update_p3 {22}}
-    {input 1335 pipe_part_update_p3 {28}}
-    {input 1340 pipe_part_update_p3 {14 24}}
-    {input 1345 pipe_part_update_p3 {6}}
-    {input 1350 pipe_part_update_p3 {10}}
-    {input 1355 pipe_part_update_p3 {21}}
-    {input 1360 pipe_part_update_p3 {2 13}}
-    {input 1370 pipe_part_update_p3 {7-8}}
-    {input 1380 pipe_part_update_p3 {3 15}}
-    {input 1385 pipe_part_update_p3 {5}}
-    {input 1390 pipe_part_update_p3 {4}}
-    {input 1395 pipe_part_update_p3 {9 12}}
-    {input 1400 pipe_part_update_p3 {11}}
+    {input 1055 pipe_part_update_p3 {41}}
+    {input 1140 pipe_part_update_p3 {43}}
+    {input 1150 pipe_part_update_p3 {42 44-45}}
+    {input 1190 pipe_part_update_p3 {51}}
+    {input 1210 pipe_part_update_p3 {46}}
+    {input 1225 pipe_part_update_p3 {36}}
+    {input 1270 pipe_part_update_p3 {16}}
+    {input 1300 pipe_part_update_p3 {24}}
+    {input 1305 pipe_part_update_p3 {18 21}}
+    {input 1310 pipe_part_update_p3 {26}}
+    {input 1315 pipe_part_update_p3 {19 31}}
+    {input 1320 pipe_part_update_p3 {17 30}}
+    {input 1325 pipe_part_update_p3 {25}}
+    {input 1330 pipe_part_update_p3 {27}}
+    {input 1335 pipe_part_update_p3 {28-29}}
+    {input 1340 pipe_part_update_p3 {23}}
+    {input 1345 pipe_part_update_p3 {20 22}}
+    {input 1350 pipe_part_update_p3 {15}}
+    {input 1360 pipe_part_update_p3 {10}}
+    {input 1375 pipe_part_update_p3 {3}}
+    {input 1380 pipe_part_update_p3 {13}}
+    {input 1385 pipe_part_update_p3 {4 11}}
+    {input 1390 pipe_part_update_p3 {0 2}}
+    {input 1395 pipe_part_update_p3 {1 7 14}}
+    {input 1400 pipe_part_update_p3 {12}}
+    {input 1405 pipe_part_update_p3 {6 8}}
+    {input 1410 pipe_part_update_p3 {5}}
+    {input 1420 pipe_part_update_p3 {9}}
   }
   sfl_predictor {
     {input 605 cfg_live {66}}
@@ -851,16 +842,15 @@ set unit_port_budgets {
     {input 675 cfg_live {64}}
     {input 695 cfg_live {67 70}}
     {input 710 cfg_live {69}}
-    {input 855 cfg_live {32-33 48-51 56 59}}
-    {input 860 cfg_live {35 38 40-41 43 46 58}}
-    {input 865 cfg_live {57}}
-    {input 885 cfg_live {34 52-53 60}}
-    {input 890 cfg_live {16 19 36-37 39 42 44-45 54-55 61-63}}
-    {input 895 cfg_live {0-1 3 6 8-9 11 17-18 24-27 47}}
-    {input 900 cfg_live {14}}
-    {input 920 cfg_live {21}}
-    {input 925 cfg_live {2 4-5 10 13 20 22-23 28-29}}
-    {input 930 cfg_live {7 12 15 30-31}}
+    {input 860 cfg_live {32-33 35 41 48-51 56 59}}
+    {input 865 cfg_live {38 40 43 46 57-58}}
+    {input 880 cfg_live {0-1 16-19 24 27}}
+    {input 885 cfg_live {3 6 8-9 11 14 25-26}}
+    {input 890 cfg_live {34 37 42 52-53 55 60-61}}
+    {input 895 cfg_live {36 39 44-45 47 54 62-63}}
+    {input 910 cfg_live {2 20-21 28-29}}
+    {input 915 cfg_live {4-5 7 10 12-13 22-23 30-31}}
+    {input 920 cfg_live {15}}
     {input 935 maint_pred_flush {2}}
     {input 965 maint_pred_flush {0-1}}
     {input 950 pipe_pred_lookup_p1 {4-6}}
@@ -875,7 +865,7 @@ set unit_port_budgets {
     {output 1015 pred_err_event {89}}
     {output 1020 pred_err_event {0-31 43-87}}
     {output 960 pred_init_done {}}
-    {output 990 pred_maint_flush_done {}}
+    {output 975 pred_maint_flush_done {}}
     {output 560 pred_pipe_row_p2 {0}}
     {output 575 pred_pipe_row_p2 {1-2}}
     {output 580 pred_pipe_row_p2 {7}}
@@ -884,9 +874,9 @@ set unit_port_budgets {
     {output 635 pred_pipe_row_p2 {10-11}}
     {output 765 pred_pipe_row_p2 {12-13}}
     {output 1005 pred_sampler_train_ready {}}
-    {output 1280 pred_srrip_force {}}
+    {output 1300 pred_srrip_force {}}
     {input 1370 regs_pred_force_clear {}}
-    {input 1050 sampler_pred_train {18}}
+    {input 1040 sampler_pred_train {18}}
     {input 1085 sampler_pred_train {7-12}}
     {input 1105 sampler_pred_train {13}}
     {input 1110 sampler_pred_train {17}}
@@ -919,151 +909,152 @@ set unit_port_budgets {
     {input 1000 err_regs_status {33 58 65 123}}
     {input 1005 err_regs_status {5 21 40 100 108}}
     {input 1010 err_regs_status {41}}
-    {input 280 maint_status {39}}
-    {input 895 maint_status {6-8 20 27}}
+    {input 385 maint_status {39}}
+    {input 895 maint_status {6-8 17 20 27}}
     {input 900 maint_status {9-12 14-16}}
-    {input 905 maint_status {13 17}}
-    {input 915 maint_status {31}}
-    {input 920 maint_status {3-5 35}}
-    {input 925 maint_status {2 18 29}}
-    {input 930 maint_status {25 32}}
-    {input 935 maint_status {19 23}}
-    {input 940 maint_status {1 21-22 30 37}}
+    {input 905 maint_status {13}}
+    {input 915 maint_status {5 31}}
+    {input 920 maint_status {2-4 35}}
+    {input 925 maint_status {18}}
+    {input 930 maint_status {19 25 29 32}}
+    {input 935 maint_status {21 23}}
+    {input 940 maint_status {1 22 30 37}}
     {input 945 maint_status {0 33}}
     {input 950 maint_status {24 26 28}}
     {input 960 maint_status {34}}
     {input 975 maint_status {36}}
-    {input 980 maint_status {38}}
+    {input 985 maint_status {38}}
     {input 1000 maint_status {40}}
-    {input 850 part_regs_misses {173 301 429}}
-    {input 855 part_regs_misses {109}}
-    {input 860 part_regs_misses {33 108 161 172 300}}
-    {input 865 part_regs_misses {50 77 115 141 178-179 269 306-307 365 397 428 434-435 441}}
-    {input 870 part_regs_misses {45 98 103 121-123 162 167 186-187 237 290 295 314-315 418 423 505}}
-    {input 875 part_regs_misses {1 25 57 76 89 111 129 140 153 185 217 249 268 281 313 409 436 473 493 495}}
-    {input 880 part_regs_misses {18 44 47 83 97 99 106 116 146-147 163 170 180 225 236 239 274-275 298 308 364 367 396 402-403 426 442-443 492 498-499}}
-    {input 885 part_regs_misses {13 15 34 36 51 59 66 71 79 90-91 100 114 130 135 143 154-155 164 175 205 207 226 228 242-243 251 258 263 271 282-283 291-292 303 333 335 345 354 370-371 386 391 399 410-411 419 431 461 463}}
-    {input 890 part_regs_misses {4 39 58 68 74 112 132 196 231 250 260 297 324 356 359 362 372 377 388 420 425 437 452 482 484 487 490}}
-    {input 895 part_regs_misses {12 38 42 65 67 84 118 131 138 148 166 182 204 234 266 276 289 294 310 321 332 353 378-379 385 394 404 422 432 438 449 460 491 506}}
-    {input 900 part_regs_misses {2 19 27 35 52 55 82 117 119 126 176 181 183 193-194 210-211 215 219 227 244 247 259 304 309 311 338-339 355 387 417 440 466-467 481 500 504 507}}
-    {input 905 part_regs_misses {7 23 26 30 43 62-63 87 94 107 120 127 139 151 158 171 174 184 190-191 199 203 218 222 235 238 248 254-255 257 265 279 286 299 318-319 322 327 343 346-347 350 363 369 382-383 393 395 407 414 427 444 446 450 455 471 474-475 478 483 510-511}}
-    {input 910 part_regs_misses {6 10-11 14 24 31 37 40 46 56 60 75 86 88 95 101 104 124 134 142 150 152 159 168 202 206 216 223 229 232 252 262 267 278 280 287 302 312 330-331 344 351 361 375-376 380 390 398 406 408 415 424 433 439 447 458-459 462 472 479 489 496 503}}
-    {input 915 part_regs_misses {3 5 8 17 20 28 49 54 69 72 78 80-81 85 92 102 113 133 136 144-145 149 156 165 177 188 195 197 200 209 212 220 230 241 246 261 264 270 272 277 284 293 296 305 316 323 325 328 334 340 348 357-358 360 366 374 389 392 400 405 412 421 430 451 453 456 465 468 476 485-486 494 497 502 508}}
-    {input 920 part_regs_misses {32 48 53 96 110 160 224 240 245 273 288 337 352 368 373 401 445 488 501}}
-    {input 925 part_regs_misses {0 64 128 192 320 329 384 416 448 457 480 509}}
-    {input 930 part_regs_misses {22 61 70 125 189 198 214 253 256 317 326 342 381 454 470}}
-    {input 935 part_regs_misses {16 21 29 41 93 105 157 169 201 208 213 221 233 285 336 341 349 413 464 469 477}}
-    {input 940 part_regs_misses {9 73 137}}
-    {input 830 part_regs_occupancy {91}}
-    {input 845 part_regs_occupancy {75 219}}
-    {input 855 part_regs_occupancy {11 27 155}}
-    {input 860 part_regs_occupancy {93 222}}
-    {input 865 part_regs_occupancy {30 59 94 158}}
-    {input 870 part_regs_occupancy {84 203 221}}
-    {input 875 part_regs_occupancy {4 13 43 139 141-142 154}}
-    {input 880 part_regs_occupancy {14 26 78 123 157 187 251}}
-    {input 885 part_regs_occupancy {81 145 206 218 235}}
-    {input 890 part_regs_occupancy {58 61 109-110 125 196 205 244 254}}
-    {input 895 part_regs_occupancy {17 29 45 77 90 106 171 180 209}}
-    {input 900 part_regs_occupancy {1 10 62 138 148 189 237-238 253}}
-    {input 905 part_regs_occupancy {20 49 107 126 164 177 190}}
-    {input 910 part_regs_occupancy {46 65 122 127 202 212}}
-    {input 915 part_regs_occupancy {15 31 47 63 79 95 108 113 119 143 173 175 191 193 207 223 241 252}}
-    {input 920 part_regs_occupancy {33 68 71 74 97 116 132 163}}
-    {input 925 part_regs_occupancy {12 42 52 128-129 159 228 239 250}}
-    {input 930 part_regs_occupancy {35 67 111 131 156 161 170 186 194-195 225 231 234 243 255}}
-    {input 935 part_regs_occupancy {0 19 23 50 60 69 96 102 117 149 204 240}}
-    {input 940 part_regs_occupancy {2 28 36 92 100 130 146-147 178 215 220 236 249}}
-    {input 945 part_regs_occupancy {3 54 80 82-83 140 144 167 172 174 176 242}}
-    {input 950 part_regs_occupancy {18 21 34 44 55-57 86-87 98-99 103 162 179 188 210-211 214 230 233 246-247}}
-    {input 955 part_regs_occupancy {5-7 32 64 76 85 101 104 114 134 150 166 181-182 197-199 213 224 229 245}}
-    {input 960 part_regs_occupancy {22 25 39 51 53 73 88-89 112 115 124 133 135 192 216 227 248}}
-    {input 965 part_regs_occupancy {16 37-38 48 70 72 118 136 151 165 168 183 185 200-201 226 232}}
-    {input 970 part_regs_occupancy {24 66 121 152 160 208 217}}
-    {input 975 part_regs_occupancy {8-9 105 137 153 184}}
-    {input 980 part_regs_occupancy {40-41}}
-    {input 985 part_regs_occupancy {120}}
-    {input 990 part_regs_occupancy {169}}
-    {input 860 part_regs_selectors {94 134}}
-    {input 870 part_regs_selectors {34 54 57 97 137}}
-    {input 875 part_regs_selectors {24 37 44}}
-    {input 880 part_regs_selectors {27 52 74 92 124}}
-    {input 885 part_regs_selectors {17 32 38 47 58 84 98 132 138 157}}
-    {input 890 part_regs_selectors {14 22 77 87 114 117 127 154}}
-    {input 895 part_regs_selectors {11-12 82 104 112 122 144}}
-    {input 900 part_regs_selectors {18 28 42 48 50-51 67 88 91 107 118 128 147 152 158}}
-    {input 905 part_regs_selectors {4 7 64 72 78 130}}
-    {input 910 part_regs_selectors {10 30 39 41 59 62 80-81 90 99 110 120-121 131 139 142}}
-    {input 915 part_regs_selectors {0 8 15 31 40 55 68 71 95 115 135 155}}
-    {input 920 part_regs_selectors {1-2 16 25-26 36 45-46 53 56 65-66 70 73 76 85 96 102 105 108 116 125-126 133 136 145-146 148 153 156}}
-    {input 925 part_regs_selectors {3 5-6 13 23 29 33 35 43 49 63 86 89 93 103 106 111 113 123 129 143 150-151}}
-    {input 930 part_regs_selectors {19 61 75 79 83 119 159}}
-    {input 935 part_regs_selectors {20-21 100-101 140}}
-    {input 940 part_regs_selectors {60}}
-    {input 945 part_regs_selectors {9 69 109 141 149}}
+    {input 850 part_regs_misses {301}}
+    {input 855 part_regs_misses {109 173}}
+    {input 860 part_regs_misses {50 108 172 300 428-429}}
+    {input 865 part_regs_misses {33 77 89 115 161 178-179 237 249 306-307 313 434-435}}
+    {input 870 part_regs_misses {57 98 103 106 121-122 141 162 167 170 185-186 269 290 295 315 418 423 441 493}}
+    {input 875 part_regs_misses {25 45 47 51 76 111 123 140 153 175 187 217 268 281 308 314 365 367 396-397 409 426 431 442 473 499 505}}
+    {input 880 part_regs_misses {1 15 18 44 83 97 99 116 129 143 146-147 163 180 207 236 239 271 274-275 298 335 364 399 402-403 436 443 463 492}}
+    {input 885 part_regs_misses {34 36 58 66 71 79 90-91 114 130 135 138 154 225-226 228 242-243 251 258 263 282 291-292 303 345 354 370-371 386 391 419 495 498}}
+    {input 890 part_regs_misses {4 13 39 68 74 84 100 112 132 155 164 176 196 205 231 250 260 266 283 297 309 324 333 356 359 362 378 388 394 410 420 425 452 461 482 484 487 490 506-507}}
+    {input 895 part_regs_misses {12 38 42-43 52 59 67 117-118 131 148 166 181-182 193 204 234 244 257 276 294 304 310 321 332 353 379 385 404 411 417 422 432 437-438 449 460 481}}
+    {input 900 part_regs_misses {2 19 35 55-56 62 65 82 126 171 194 210-211 227 248 254 259 289 338-339 355 372 377 387 466-467 500 503}}
+    {input 905 part_regs_misses {7 10-11 26 30 63 85 88 94 107 119-120 127 139 144 158 183-184 190-191 199 202-203 218 222 235 241 255 265 272 286 299 305 312 318-319 322 327 330 346 350 363 382-383 393 395 414 427 446 450 455 458-459 474 478 483 486 489 491 510-511}}
+    {input 910 part_regs_misses {6 23-24 27 31 40 46 60 75 80-81 86-87 95 104 124 134 149-152 159 168 188 215-216 219 223 229 232 245 247 252 262 267 277-280 287 311 316 331 343-344 347 351 361 368 375-376 380 390 400 405-408 415 424 439-440 444 447 471-472 475 479 496 502 504 508}}
+    {input 915 part_regs_misses {3 5 8 17 20 28 37 49 54 69 72 92 101-102 113 133 136 145 156 165 174 177 195 197 200 209 212 220 230 238 240 246 261 264 284 293 296 323 325 328 340 348 357-358 360 369 373-374 392 412 421 430 433 451 453 456 468 476 485 494 497}}
+    {input 920 part_regs_misses {14 48 53 61 78 96 110 142 206 270 273 302 334 337 352 366 389 398 401 416 462 465 480 488 501}}
+    {input 925 part_regs_misses {0 16 21-22 32 64 125 128 160 189 192 208 213-214 224 256 288 320 329 336 381 384 445 448 457 464}}
+    {input 930 part_regs_misses {29 70 157 198 221 253 285 317 326 341-342 349 413 454 469-470 477 509}}
+    {input 935 part_regs_misses {41 93 105 137 169 201 233}}
+    {input 940 part_regs_misses {9 73}}
+    {input 840 part_regs_occupancy {155}}
+    {input 855 part_regs_occupancy {27 139 212}}
+    {input 860 part_regs_occupancy {11 29 91}}
+    {input 870 part_regs_occupancy {30 94 123 148 251}}
+    {input 875 part_regs_occupancy {84 157-158 171 190 203 221-222 235}}
+    {input 880 part_regs_occupancy {14 59 93 219}}
+    {input 885 part_regs_occupancy {4 17 107 132 145 154}}
+    {input 890 part_regs_occupancy {26 43 75 78 110 180 187}}
+    {input 895 part_regs_occupancy {13 20 61 77 81 90 109 141-142 205 209 218 237 253}}
+    {input 900 part_regs_occupancy {1 49 62 65 74 125 138 173 189 193 206}}
+    {input 905 part_regs_occupancy {10 46 113 196 207 238 241 254}}
+    {input 910 part_regs_occupancy {31 45 68 127 129 202 234 244 250}}
+    {input 915 part_regs_occupancy {15 47 58 63 79 95 111 124 159 170 174 186 191 223 239 255}}
+    {input 920 part_regs_occupancy {83 92 106 116 126 161 163 177 227}}
+    {input 925 part_regs_occupancy {12 34 52 114 122 140 143 147 164 175 204 228 240}}
+    {input 930 part_regs_occupancy {16 23 28 33 42 60 87 100 130 172 179 199 225}}
+    {input 935 part_regs_occupancy {48 50 55 97 108 133 236}}
+    {input 940 part_regs_occupancy {2-3 24 35-36 44 66 86 96 99 119 144 151 183 188 194 208 220 224}}
+    {input 945 part_regs_occupancy {0 7 18-19 32 54 56 71 98 102 115 121 135 146 195 197-198 233}}
+    {input 950 part_regs_occupancy {5 53 67 72 76 101 117 128 131 156 160 162 178 181 210-211 215 226 231 242-243 247}}
+    {input 955 part_regs_occupancy {6 21 38 64 69 82 112 150 167 169 214 217 229-230 252}}
+    {input 960 part_regs_occupancy {22 25 51 57 88 103 105 118 120 152-153 165 201 216 248}}
+    {input 965 part_regs_occupancy {39-40 70 73 85 137 149 166 182 200 213 232 245-246}}
+    {input 970 part_regs_occupancy {37 89 176 184 192}}
+    {input 975 part_regs_occupancy {8 104 249}}
+    {input 980 part_regs_occupancy {9 41 80 134 136 168 185}}
+    {input 860 part_regs_selectors {34 94}}
+    {input 865 part_regs_selectors {54}}
+    {input 870 part_regs_selectors {37 57 134}}
+    {input 875 part_regs_selectors {24 44 97 137}}
+    {input 880 part_regs_selectors {27 52 92 124 154}}
+    {input 885 part_regs_selectors {17 32 38 47 58 98 132 138 157}}
+    {input 890 part_regs_selectors {14 22 74 77 84 87 114 117 127}}
+    {input 895 part_regs_selectors {10-11 42 82 91 104 112 144 152}}
+    {input 900 part_regs_selectors {18 28 48 51 67 78 88 90 107 122 128 130}}
+    {input 905 part_regs_selectors {0 4 7 12 50 64 72 118 147 158}}
+    {input 910 part_regs_selectors {2 39 41 59 62 99 131 139 142}}
+    {input 915 part_regs_selectors {8 15 35 40 55-56 68 75 80 95 115 155}}
+    {input 920 part_regs_selectors {1 5 16 25-26 33 36 45 53 65-66 70 73 76 81 96 102 105-106 108 110 116 120 125 135-136 145 148 150 156}}
+    {input 925 part_regs_selectors {3 6 13 23 29 31 43 46 49 63 71 83 86 89 93 103 111 113 121 123 126 129 143 146 153}}
+    {input 930 part_regs_selectors {19 79 119 133 151 159}}
+    {input 935 part_regs_selectors {85 141}}
+    {input 940 part_regs_selectors {20-21 30 60-61 100}}
+    {input 945 part_regs_selectors {9 69 101 109 140 149}}
     {input 975 pipe_regs_commit_ack {}}
-    {input 705 pred_srrip_force {}}
+    {input 680 pred_srrip_force {}}
     {output 1040 regs_cfg {0}}
-    {output 1075 regs_cfg {552 554 557 563 664 666 669 675 680 682 685 691 712 714 717 723}}
-    {output 1080 regs_cfg {503 553 568 570 573 579 584 586 589 595 600 602 605 611 648 650 653 659 665 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
-    {output 1085 regs_cfg {343 471 487 564 569 585 596 601 616 618 621 627 649 651-652 656 658 661-663 692 697 724 729}}
-    {output 1090 regs_cfg {151 326 580 612 617 619-620 624 626 629-634 637 643 708 740 749 755}}
-    {output 1095 regs_cfg {310 555-556 560 562 565-567 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 715-716 720 722 725-727 744-748 752 754 757-760 762-765 768 770-771 773-781 784 786-787 789-792 794-797 800 802-803 805-807}}
-    {output 1100 regs_cfg {327 486 519 571-572 576 578 581-583 603-604 608 610 613-615 660 670-671 673 686 689 699-700 704 706 709-711 731-732 736 738 741-743 761 793}}
-    {output 1105 regs_cfg {406 558-559 561 574 577 590-591 593 606 609 628 654-655 657 687 702 705 718-719 721 734 737}}
-    {output 1110 regs_cfg {231 311 518 575 607 622-623 625 644 703 735 756 788}}
-    {output 1115 regs_cfg {87 358 407 638-639 641 750 753 772 804}}
-    {output 1120 regs_cfg {102 119 438 502 751 766-767 769 782-783 785 798-799 801}}
-    {output 1125 regs_cfg {182 439 455 517 551}}
-    {output 1130 regs_cfg {71 278 423 550}}
-    {output 1135 regs_cfg {183 247 325 342 359 549}}
-    {output 1140 regs_cfg {149}}
-    {output 1145 regs_cfg {55 103 373 437 548}}
-    {output 1150 regs_cfg {117 199 308 324 391 436 452 501}}
-    {output 1155 regs_cfg {69 148 246 279 422 469}}
-    {output 1160 regs_cfg {68 135 198 374 405 454 500}}
-    {output 1165 regs_cfg {9 13 17 21 25 29 33 37 309 372 419 421 535 546-547}}
-    {output 1170 regs_cfg {11 15 19 23 27 31 35 39 70 86 147 167 262 341 404 470 516 534}}
-    {output 1175 regs_cfg {46 181 229 276-277 294-295 340 375 390 399 466}}
-    {output 1180 regs_cfg {101 116 118 134 146 197 230 263 403 468 539}}
-    {output 1185 regs_cfg {100 150 190 228 245 307 402 453 475 543-545}}
-    {output 1190 regs_cfg {8 12 16 20 24 28 32 36 43 54 67 194 219 299 333 339 357 389 398 420 445 491 525 542}}
-    {output 1195 regs_cfg {10 14 18 22 26 30 34 38 51-53 84 180 195-196 214 301 356 388 443 467 484-485 540-541}}
-    {output 1200 regs_cfg {85 98-99 187 223 303 305-306 367 387 401 450-451 465 493}}
-    {output 1205 regs_cfg {49-50 94 133 189 211 226-227 302 322-323 338 397 400 492 498-499 511 538}}
-    {output 1210 regs_cfg {47 96-97 129 132 144-145 213 215 225 321 459 463 479 495 497 509 527 537}}
-    {output 1215 regs_cfg {45 64-66 111 128 142-143 193 298 337 355 363 386 462 494 536}}
-    {output 1220 regs_cfg {127 130 165-166 212 221-222 300 335 347 351-354 413 464 510 533}}
-    {output 1225 regs_cfg {63 93 95 131 164 179 188 224 292-293 296-297 304 315 330-331 350 360-361 368 371 396 442 448 478 526 530-532}}
-    {output 1230 regs_cfg {48 108 178 191-192 320 329 332 336 349 369-370 383 395 415 441 444 447 449 458 480-481 483 490}}
-    {output 1235 regs_cfg {75 78-79 88 90 106-107 123 141 241 289 382 429 440 446 456-457 460-461 474 496 524 529}}
-    {output 1240 regs_cfg {44 89 110 113 115 125 139-140 203 243 261 288 381 384-385 394 430 432 512-513 515 523 528}}
-    {output 1245 regs_cfg {62 77 92 104-105 109 112 114 124 126 138 172-173 218 242 244 291 334 348 362 364-366 378-379 417-418 431 472-473 508 514 522}}
-    {output 1250 regs_cfg {7 42 91 186 217 236 269 275 287 290 346 380 393 414 476 482 489 504 506-507}}
-    {output 1255 regs_cfg {61 162 176-177 206-207 210 220 260 271 273-274 286 319 328 345 392 433-435 477 505}}
-    {output 1260 regs_cfg {40-41 58 122 163 171 174 185 204-205 235 240 251 270 272 283 318 344}}
-    {output 1265 regs_cfg {74 83 121 155-156 184 208-209 237-238 250 255-256 259 285 314 377 409 520-521}}
-    {output 1270 regs_cfg {6 73 76 80-82 137 157-159 202 254 267 376 416 427}}
-    {output 1275 regs_cfg {59-60 72 136 169 201 257-258 265 317 428}}
-    {output 1280 regs_cfg {153 160 168 170 175 216 239 248-249 316 488}}
-    {output 1285 regs_cfg {56-57 152 161 234 252 282 284 313}}
-    {output 1290 regs_cfg {120 154 281 408 426}}
-    {output 1295 regs_cfg {266 268 280}}
-    {output 1300 regs_cfg {1 5 264}}
-    {output 1305 regs_cfg {200 233 410-412}}
-    {output 1310 regs_cfg {2 253 312 424-425}}
-    {output 1330 regs_cfg {232}}
-    {output 1335 regs_cfg {4}}
+    {output 1045 regs_cfg {343}}
+    {output 1060 regs_cfg {358}}
+    {output 1075 regs_cfg {342 503}}
+    {output 1080 regs_cfg {359 502 535}}
+    {output 1085 regs_cfg {311 519 554 586 618 634 682 714 762}}
+    {output 1090 regs_cfg {341 357 423 470-471 518 534 570 602 698 730 746}}
+    {output 1095 regs_cfg {340 375 406 455 501 650 666 679 778}}
+    {output 1100 regs_cfg {247 327 555 567 587 599 663 669 673 676 683 695 715 727 794}}
+    {output 1105 regs_cfg {407 557 561 564 571 583 589 593 596 603 615 631 653 657 660 667 685 689 692 699 711 717 721 724 731 743}}
+    {output 1110 regs_cfg {310 422 438-439 551 553 573 577 580 585 601 605 609 612 617 621 625 628 633 647 649 651 665 668 701 705 708 733 737 740}}
+    {output 1115 regs_cfg {469 500 556 569 588 619 637 641 644 652 672 681 684 694 697 700 713 716 726 729 745 758-759 761 777 790-791 793}}
+    {output 1120 regs_cfg {119 183 199 309 374 558-560 562-563 565-566 572 590-592 594-595 597-598 604 620 629-630 635 656 661-662 664 670-671 674-675 678 686-688 690-691 693 710 718-720 722-723 725 732 742 747 749 753 756-757 774-775 779 781 785 788-789 806-807}}
+    {output 1125 regs_cfg {118 151 391 486 552 574-576 578-579 581-582 584 606-608 610-611 613-614 624 636 645-646 648 654-655 658-659 677 680 702-704 706-707 709 712 734-736 738-739 741 748 763 765 769 772-773 780 795 797 801 804-805}}
+    {output 1130 regs_cfg {150 215 487 568 600 616 622-623 626-627 638-640 642-643 696 728 764 796}}
+    {output 1135 regs_cfg {87 102 164 278-279 405 452 632 750-752 754-755 782-784 786-787}}
+    {output 1140 regs_cfg {70 165 263 744 766-768 770-771 776 798-800 802-803}}
+    {output 1145 regs_cfg {182 231 390 453 550 760 792}}
+    {output 1150 regs_cfg {100-101 103 229 243 246 308 339 356 454 549}}
+    {output 1155 regs_cfg {242 468}}
+    {output 1160 regs_cfg {166-167 403-404}}
+    {output 1165 regs_cfg {9 13 17 21 25 29 33 37 71 388 419-421 548}}
+    {output 1170 regs_cfg {11 15 19 23 27 31 35 39 99 198 244 373 386-387 451}}
+    {output 1175 regs_cfg {55 149 230 295 325-326 337-338 450}}
+    {output 1180 regs_cfg {86 262 389 516-517}}
+    {output 1185 regs_cfg {84-85 97-98 116-117 162 276-277 436-437}}
+    {output 1190 regs_cfg {8 12 16 20 24 28 32 36 178 260 368 466-467 533}}
+    {output 1195 regs_cfg {10 14 18 22 26 30 34 38 96 115 321 370-371 475 491 497-499}}
+    {output 1200 regs_cfg {67 114 163 228 245 372 429 481 514 523}}
+    {output 1205 regs_cfg {44 181 293 317 322-323 354-355 414 428 435 477-479}}
+    {output 1210 regs_cfg {46 50 113 180 197 258 261 274-275 294 316 324 347 351 369 381 460-461 485 496 515 527-529 532 547}}
+    {output 1215 regs_cfg {53 69 83 171 208 259 303 364 382-383 413 431 434 464-465 508 512-513 531}}
+    {output 1220 regs_cfg {45 47-49 52 54 65 82 94 135 214 291 302 318 331 363 385 392-394 411 430 462-463 480 482 525-526 530}}
+    {output 1225 regs_cfg {66 95 177 292 314-315 320 352-353 367 379 401 432 494-495 507 540}}
+    {output 1230 regs_cfg {68 175 179 203 235 239 268-269 304 312-313 335-336 350 362 366 397-398 402 417-418 426-427 433 443 458 474 490 493 511 543}}
+    {output 1235 regs_cfg {43 51 58 60 90 93 189 195 237-238 299 305-307 319 332 349 365 380 399-400 459 476 483-484 489 492}}
+    {output 1240 regs_cfg {89 92 110 147-148 154 169 174 176 204 257 267 290 300-301 346 360 384 395-396 424-425 448-449 456-457 472-473}}
+    {output 1245 regs_cfg {42 59 62-64 88 91 107 152-153 157 172-173 194 207 213 223 240-241 361 378 410 412 416 510 524 541-542}}
+    {output 1250 regs_cfg {7 111 126 134 159 196 206 212 222 270-273 289 344-345 377 409 446-447 522 539}}
+    {output 1255 regs_cfg {112 131 133 158 160-161 187 192-193 219 221 234 284 286-287 298 330 408 442 506 520-521}}
+    {output 1260 regs_cfg {57 78 80-81 108-109 127 130 132 168 170 190-191 226-227 233 236 297 328 544 546}}
+    {output 1265 regs_cfg {41 56 79 128 139 155 232 266 296 329 415 440-441 488 504-505 509 545}}
+    {output 1270 regs_cfg {6 61 106 146 156 188 205 209 218 252 264 334 538}}
+    {output 1275 regs_cfg {105 125 142 144 211 220 265 281 288 333 348 536-537}}
+    {output 1280 regs_cfg {123-124 141 145 186 202 217 224-225 280 282 285 376 444-445}}
+    {output 1285 regs_cfg {77 129 138 140}}
+    {output 1290 regs_cfg {40 185 201 249 256}}
+    {output 1295 regs_cfg {75 137 210 250}}
+    {output 1300 regs_cfg {5 76 104 122 143 254 283}}
+    {output 1305 regs_cfg {216}}
+    {output 1310 regs_cfg {248}}
+    {output 1315 regs_cfg {120-121 184 200 253 255}}
+    {output 1320 regs_cfg {1 136 251}}
+    {output 1330 regs_cfg {2 72-73}}
+    {output 1335 regs_cfg {4 74}}
     {output 1375 regs_cfg {3}}
-    {output 1050 regs_cfg_live {7 15}}
-    {output 1055 regs_cfg_live {4-5 10 12-13 22-23 28 30-31}}
-    {output 1060 regs_cfg_live {2 20-21 29}}
-    {output 1080 regs_cfg_live {14}}
-    {output 1085 regs_cfg_live {0-1 3 6 8-9 11 18 25-27 47}}
-    {output 1090 regs_cfg_live {16-17 19 24 36 39 44-45 54 62-63}}
-    {output 1095 regs_cfg_live {34 37 42 52-53 55 60-61}}
-    {output 1120 regs_cfg_live {38 40-41 43 46 57-58}}
-    {output 1125 regs_cfg_live {32-33 35 48-51 56 59}}
+    {output 1060 regs_cfg_live {15}}
+    {output 1065 regs_cfg_live {4 7 12-13 22 30-31}}
+    {output 1070 regs_cfg_live {2 5 10 20-21 23 28-29}}
+    {output 1085 regs_cfg_live {39 44 47 54 62}}
+    {output 1090 regs_cfg_live {34 36-37 42 45 52 55 60-61 63}}
+    {output 1095 regs_cfg_live {3 6 8-9 11 14 25-26 53}}
+    {output 1100 regs_cfg_live {0-1 16-19 24 27}}
+    {output 1115 regs_cfg_live {38 43 46 57}}
+    {output 1120 regs_cfg_live {32-33 35 40-41 48-51 56 58-59}}
     {output 1270 regs_cfg_live {69}}
     {output 1285 regs_cfg_live {67}}
     {output 1290 regs_cfg_live {70}}
@@ -1091,127 +1082,126 @@ set unit_port_budgets {
     {output 600 regs_maint_cmd {1}}
     {output 615 regs_maint_cmd {3}}
     {output 625 regs_maint_cmd {0}}
-    {output 645 regs_maint_cmd {2}}
-    {output 780 regs_maint_cmd {64}}
+    {output 630 regs_maint_cmd {2}}
+    {output 760 regs_maint_cmd {64}}
     {output 905 regs_maint_cmd {62}}
-    {output 915 regs_maint_cmd {63}}
-    {output 920 regs_maint_cmd {60-61}}
+    {output 910 regs_maint_cmd {63}}
+    {output 930 regs_maint_cmd {60-61}}
     {output 955 regs_maint_cmd {22 43 58-59}}
     {output 960 regs_maint_cmd {18-21 23-42 44-57}}
     {output 965 regs_maint_cmd {4-5}}
-    {output 975 regs_maint_cmd {10 13-15 17}}
-    {output 980 regs_maint_cmd {11-12}}
-    {output 985 regs_maint_cmd {16}}
-    {output 1170 regs_maint_cmd {9}}
-    {output 1175 regs_maint_cmd {8}}
-    {output 1180 regs_maint_cmd {6-7}}
-    {output 1520 regs_pipe_commit_req {}}
+    {output 970 regs_maint_cmd {15}}
+    {output 975 regs_maint_cmd {10-11 13 16-17}}
+    {output 980 regs_maint_cmd {12 14}}
+    {output 1145 regs_maint_cmd {9}}
+    {output 1165 regs_maint_cmd {8}}
+    {output 1175 regs_maint_cmd {6}}
+    {output 1190 regs_maint_cmd {7}}
+    {output 1550 regs_pipe_commit_req {}}
     {output 610 regs_pred_force_clear {}}
-    {input 940 sampler_regs_drops {4}}
-    {input 945 sampler_regs_drops {15}}
-    {input 950 sampler_regs_drops {18 25}}
-    {input 955 sampler_regs_drops {9 13 27}}
+    {input 945 sampler_regs_drops {4 15}}
+    {input 950 sampler_regs_drops {25 27}}
+    {input 955 sampler_regs_drops {9 13 18-19}}
     {input 960 sampler_regs_drops {1}}
-    {input 965 sampler_regs_drops {3 19 24}}
-    {input 970 sampler_regs_drops {11 29}}
+    {input 965 sampler_regs_drops {24}}
+    {input 970 sampler_regs_drops {3 11 29}}
     {input 980 sampler_regs_drops {26}}
-    {input 985 sampler_regs_drops {5 7 10}}
-    {input 990 sampler_regs_drops {2 14 23}}
-    {input 995 sampler_regs_drops {8 21 28 30}}
+    {input 985 sampler_regs_drops {5 10}}
+    {input 990 sampler_regs_drops {2 7 14 21 23 28}}
+    {input 995 sampler_regs_drops {8 30}}
     {input 1000 sampler_regs_drops {16-17}}
-    {input 1005 sampler_regs_drops {6 12 20 22}}
-    {input 1010 sampler_regs_drops {0 31}}
+    {input 1005 sampler_regs_drops {12 20 22}}
+    {input 1010 sampler_regs_drops {0 6}}
+    {input 1015 sampler_regs_drops {31}}
   }
   sfl_sampler {
-    {input 705 maint_sampler_rotate {}}
-    {input 850 pipe_sampler_access_p3 {52}}
-    {input 875 pipe_sampler_access_p3 {46}}
-    {input 885 pipe_sampler_access_p3 {45 51}}
-    {input 990 pipe_sampler_access_p3 {23-34}}
-    {input 995 pipe_sampler_access_p3 {11-22}}
-    {input 1015 pipe_sampler_access_p3 {4-6 9-10}}
-    {input 1025 pipe_sampler_access_p3 {0-3 7}}
+    {input 750 maint_sampler_rotate {}}
+    {input 1040 pipe_sampler_access_p3 {4-6 9-34}}
+    {input 1050 pipe_sampler_access_p3 {0-3 7}}
     {input 1060 pipe_sampler_access_p3 {35-44}}
-    {input 1065 pipe_sampler_access_p3 {8}}
-    {input 1080 pipe_sampler_access_p3 {49}}
-    {input 1085 pipe_sampler_access_p3 {47-48 50}}
-    {input 1655 pipe_sampler_access_p3 {53}}
-    {input 975 pred_sampler_train_ready {}}
+    {input 1075 pipe_sampler_access_p3 {52}}
+    {input 1090 pipe_sampler_access_p3 {8}}
+    {input 1100 pipe_sampler_access_p3 {46 49}}
+    {input 1110 pipe_sampler_access_p3 {45 47-48 50-51}}
+    {input 1825 pipe_sampler_access_p3 {53}}
+    {input 980 pred_sampler_train_ready {}}
     {output 965 sampler_init_done {}}
     {output 785 sampler_pred_train {15}}
     {output 790 sampler_pred_train {0-6}}
     {output 845 sampler_pred_train {14 16}}
     {output 875 sampler_pred_train {13 17}}
     {output 900 sampler_pred_train {7-12}}
-    {output 930 sampler_pred_train {18}}
-    {output 970 sampler_regs_drops {31}}
-    {output 975 sampler_regs_drops {0 6 20 22}}
+    {output 940 sampler_pred_train {18}}
+    {output 965 sampler_regs_drops {31}}
+    {output 970 sampler_regs_drops {6}}
+    {output 975 sampler_regs_drops {0 20 22}}
     {output 980 sampler_regs_drops {12 16-17}}
-    {output 985 sampler_regs_drops {21 28}}
-    {output 990 sampler_regs_drops {2 8 14 23 30}}
-    {output 995 sampler_regs_drops {5 7 10}}
+    {output 990 sampler_regs_drops {2 7-8 14 21 23 28 30}}
+    {output 995 sampler_regs_drops {5 10}}
     {output 1000 sampler_regs_drops {26}}
     {output 1010 sampler_regs_drops {11 29}}
-    {output 1015 sampler_regs_drops {3 19 24}}
+    {output 1015 sampler_regs_drops {3 24}}
     {output 1020 sampler_regs_drops {1}}
-    {output 1025 sampler_regs_drops {9 13 27}}
+    {output 1025 sampler_regs_drops {9 13 19}}
     {output 1030 sampler_regs_drops {18 25}}
-    {output 1035 sampler_regs_drops {15}}
+    {output 1035 sampler_regs_drops {15 27}}
     {output 1040 sampler_regs_drops {4}}
   }
   sfl_stash_rsp {
     {input 605 cfg {3}}
-    {input 645 cfg {4}}
-    {input 650 cfg {232}}
-    {input 670 cfg {253 312 424-425}}
-    {input 675 cfg {2 200 233 410-412}}
-    {input 680 cfg {1 5 264}}
-    {input 685 cfg {266 268 280}}
-    {input 690 cfg {120 281 426}}
-    {input 695 cfg {56-57 154 161 234 252 282 313 408}}
-    {input 700 cfg {152-153 160 168 170 175 216 239 248-249 284 316}}
-    {input 705 cfg {60 72 136 169 201 257 265 317 428 488}}
-    {input 710 cfg {6 59 73 80 82 137 157 159 202 254 258 267 416 427}}
-    {input 715 cfg {76 81 83 121 155-156 158 208 238 255-256 285 314 376 409 520-521}}
-    {input 720 cfg {40-41 58 74 122 163 171 174 184-185 204-205 209 235 237 240 250-251 259 283 318 344 377}}
-    {input 725 cfg {162 176-177 206-207 210 260 270-274 319 328 345 433-434 505}}
-    {input 730 cfg {7 42 61 186 217 220 236 269 275 286-287 346 380 392-393 414 435 476-477 482 489 504 506-507}}
-    {input 735 cfg {62 77 91-92 104 112 114 126 138 172-173 218 242 290-291 334 348 362 364-366 378-379 417-418 431 472-473 508 514 522}}
-    {input 740 cfg {44 89 105 109-110 113 115 124-125 203 243-244 261 288 381 384 394 430 512-513 515 523 528}}
-    {input 745 cfg {75 78-79 88 90 106-107 123 139-141 289 382 385 429 432 440 457 460-461 474 496 524 529}}
-    {input 750 cfg {48 108 178 191-192 241 329 332 336 369-370 383 395 415 441 444 446-447 456 458 480-481 483 490}}
-    {input 755 cfg {63 95 164 179 188 224 292 296 304 320 331 349-350 368 371 396 442 448-449 526 530-531}}
-    {input 760 cfg {93 127 130-131 165-166 212 221-222 293 297 300 315 330 335 347 351-354 360-361 413 464 478 532-533}}
-    {input 765 cfg {64-66 111 128 142-143 298 337 355 363 386 494 510}}
-    {input 770 cfg {45 47 132 144-145 193 213 215 321 459 462-463 495 497 509 527 536-537}}
-    {input 775 cfg {49 94 96-97 129 189 225 322 338 397 400 479 492 498-499 511 538}}
-    {input 780 cfg {50 85 98-99 133 187 211 223 226-227 302 305 323 367 387 450-451}}
-    {input 785 cfg {10 14 18 22 26 30 38 51 84 180 196 214 301 303 306 356 388 401 443 465 467 484-485 493 540}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 52-54 67 194-195 219 299 333 339 357 389 398 420 445 491 525 541-542}}
-    {input 795 cfg {43 100 150 190 228 245 307 402 453 475 543-545}}
-    {input 800 cfg {118 134 146 197 263 403 468 539}}
-    {input 805 cfg {46 101 116 181 229-230 276-277 390 399 466}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 86 147 262 294-295 340-341 375 404 470 516}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 70 167 309 419 534-535 546}}
-    {input 820 cfg {68 135 198 372 374 405 421 500 547}}
-    {input 825 cfg {69 148 246 279 422 454 469}}
-    {input 830 cfg {117 199 308 324 391 452 501}}
-    {input 835 cfg {55 103 373 436-437 548}}
-    {input 840 cfg {149}}
-    {input 845 cfg {183 325 342 359 549}}
-    {input 850 cfg {71 247 278 423}}
-    {input 855 cfg {182 439 455 550-551}}
-    {input 860 cfg {102 119 438 502 517 766-767 769 798-799 801}}
-    {input 865 cfg {87 358 407 638-639 641 750-751 753 772 782-783 785 804}}
-    {input 870 cfg {231 311 518 622-623 625 644 756 788}}
-    {input 875 cfg {559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
-    {input 880 cfg {327 406 486 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
-    {input 885 cfg {310 519 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
-    {input 890 cfg {151 326 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
-    {input 895 cfg {487 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
-    {input 900 cfg {343 471 503 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
-    {input 905 cfg {552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
-    {input 940 cfg {0}}
+    {input 645 cfg {4 74}}
+    {input 650 cfg {2 72-73}}
+    {input 660 cfg {1 136}}
+    {input 665 cfg {120-121 184 200 251 255}}
+    {input 670 cfg {248 253}}
+    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 685 cfg {76 250}}
+    {input 690 cfg {40 75 137 185 201 210}}
+    {input 695 cfg {77 129 138 140 249 256}}
+    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
+    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
+    {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
+    {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
+    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
+    {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
+    {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
+    {input 750 cfg {68 175 179 203 235 238-239 268-269 304 307 312 335-336 350 362 365-366 380 417-418 426-427 443 474 484 490 492 511 543}}
+    {input 755 cfg {66 177 292 313-315 320 352-353 367 397-398 401-402 432-433 458 493-495 507}}
+    {input 760 cfg {47-48 52 54 65 94-95 135 214 291 302 318 331 363 379 385 392-394 411 430 462-463 480 525 540}}
+    {input 765 cfg {45 49 53 82 171 208 259 303 364 382-383 431 434 464-465 482 512 526 530-531}}
+    {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
+    {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
+    {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
+    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 795 cfg {84 97-98 116-117 162 276-277 436}}
+    {input 800 cfg {85-86 262 437 516-517}}
+    {input 805 cfg {149 230 295 325-326 337-338 389}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 820 cfg {71 166-167 403-404 421}}
+    {input 825 cfg {242 468}}
+    {input 830 cfg {100-101 103 229 243 308 339 356 454}}
+    {input 835 cfg {182 231 246 390 453 549-550 792}}
+    {input 840 cfg {165 263 744 760 766-767 770-771 776 798-799 802-803}}
+    {input 845 cfg {70 87 102 278-279 452 632 750-752 754-755 768 782-784 786-787 800}}
+    {input 850 cfg {150 164 215 405 487 568 600 616 638-640 642-643 696 728 764 796}}
+    {input 855 cfg {118 151 391 486 552 574-576 578-579 582 584 606-608 610-611 613 622-624 626-627 636 645 648 677 680 702-704 706-707 712 734-736 738-739 748 763 780 795 805}}
+    {input 860 cfg {119 309 374 558-560 562-563 565-566 581 590-592 594-595 597-598 614 620 629-630 646 654-656 658-659 661 664 678 686-688 690-691 693 709-710 718-720 722-723 725 741-742 747 749 753 756-757 765 769 772-774 779 781 785 788-789 797 801 804 806}}
+    {input 865 cfg {183 199 469 500 556 572 588 604 619 635 637 641 644 652 662 670-672 674-675 681 694 697 700 713 726 729 732 745 758-759 761 775 777 790-791 793 807}}
+    {input 870 cfg {310 422 438 551 553 569 573 577 580 585 601 605 609 612 617 621 625 628 633 647 649 665 668 684 701 705 708 716 733 737 740}}
+    {input 875 cfg {407 439 557 561 564 571 583 589 593 596 603 615 631 651 653 657 660 685 689 692 711 717 721 724 731 743}}
+    {input 880 cfg {247 327 555 567 587 599 663 667 669 673 676 683 695 699 715 727}}
+    {input 885 cfg {340 375 406 455 666 679 778 794}}
+    {input 890 cfg {341 357 470-471 501 534 650 698 730 746}}
+    {input 895 cfg {311 423 518-519 554 570 586 602 618 634 682 714 762}}
+    {input 900 cfg {359 502 535}}
+    {input 905 cfg {342 503}}
+    {input 925 cfg {358}}
+    {input 940 cfg {0 343}}
     {input 1030 data_rsp_push_p5 {520-532}}
     {input 1120 data_rsp_push_p5 {533}}
     {input 1500 data_rsp_push_p5 {1}}
@@ -1236,84 +1226,86 @@ set unit_port_budgets {
     {input 1600 data_rsp_push_p5 {11 25 37 39-40 56 71 334 336 346 349-350 352 364-367 381-382}}
     {input 1605 data_rsp_push_p5 {333 348 361-363 378-380}}
     {input 1615 data_rsp_push_p5 {30-32 45-47 61-63 328 338 341 353 356 368}}
-    {input 880 data_rsp_push_valid_p5 {}}
+    {input 855 data_rsp_push_valid_p5 {}}
     {input 955 mshr_rsp_fill_push {533}}
     {input 1015 mshr_rsp_fill_push {520-532}}
     {input 1020 mshr_rsp_fill_push {0-519}}
-    {input 845 mshr_rsp_fill_push_valid {}}
+    {input 830 mshr_rsp_fill_push_valid {}}
     {input 620 pipe_rsp_opcode_p1 {0-1}}
     {input 630 pipe_rsp_opcode_p1 {2}}
     {input 670 pipe_rsp_partition_p1 {0}}
     {input 705 pipe_rsp_partition_p1 {1}}
     {input 735 pipe_rsp_partition_p1 {2}}
     {input 755 pipe_rsp_partition_p1 {3}}
-    {input 1655 pipe_rsp_slot_release_p3 {}}
-    {input 1130 pipe_rsp_slot_reserve_p0 {}}
+    {input 1780 pipe_rsp_slot_release_p3 {}}
+    {input 1125 pipe_rsp_slot_reserve_p0 {}}
     {output 940 rsp_err_event {87-88}}
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
     {output 1045 rsp_err_event {89}}
     {output 1275 rsp_hit_slot_freed {}}
-    {output 970 rsp_mshr_fill_freed {}}
+    {output 945 rsp_mshr_fill_freed {}}
     {output 1020 rsp_pipe_partition_p1 {3}}
     {output 1040 rsp_pipe_partition_p1 {2}}
     {output 1070 rsp_pipe_partition_p1 {1}}
     {output 1110 rsp_pipe_partition_p1 {0}}
-    {output 1410 rsp_pipe_slot_available {}}
+    {output 1405 rsp_pipe_slot_available {}}
   }
   sfl_tag_pipe {
     {input 605 cfg {3}}
-    {input 645 cfg {4}}
-    {input 650 cfg {232}}
-    {input 670 cfg {253 312 424-425}}
-    {input 675 cfg {2 200 233 410-412}}
-    {input 680 cfg {1 5 264}}
-    {input 685 cfg {266 268 280}}
-    {input 690 cfg {120 281 426}}
-    {input 695 cfg {56-57 154 161 234 252 282 313 408}}
-    {input 700 cfg {152-153 160 168 170 175 216 239 248-249 284 316}}
-    {input 705 cfg {60 72 136 169 201 257 265 317 428 488}}
-    {input 710 cfg {6 59 73 80 82 137 157 159 202 254 258 267 416 427}}
-    {input 715 cfg {76 81 83 121 155-156 158 208 238 255-256 285 314 376 409 520-521}}
-    {input 720 cfg {40-41 58 74 122 163 171 174 184-185 204-205 209 235 237 240 250-251 259 283 318 344 377}}
-    {input 725 cfg {162 176-177 206-207 210 260 270-274 319 328 345 433-434 505}}
-    {input 730 cfg {7 42 61 186 217 220 236 269 275 286-287 346 380 392-393 414 435 476-477 482 489 504 506-507}}
-    {input 735 cfg {62 77 91-92 104 112 114 126 138 172-173 218 242 290-291 334 348 362 364-366 378-379 417-418 431 472-473 508 514 522}}
-    {input 740 cfg {44 89 105 109-110 113 115 124-125 203 243-244 261 288 381 384 394 430 512-513 515 523 528}}
-    {input 745 cfg {75 78-79 88 90 106-107 123 139-141 289 382 385 429 432 440 457 460-461 474 496 524 529}}
-    {input 750 cfg {48 108 178 191-192 241 329 332 336 369-370 383 395 415 441 444 446-447 456 458 480-481 483 490}}
-    {input 755 cfg {63 95 164 179 188 224 292 296 304 320 331 349-350 368 371 396 442 448-449 526 530-531}}
-    {input 760 cfg {93 127 130-131 165-166 212 221-222 293 297 300 315 330 335 347 351-354 360-361 413 464 478 532-533}}
-    {input 765 cfg {64-66 111 128 142-143 298 337 355 363 386 494 510}}
-    {input 770 cfg {45 47 132 144-145 193 213 215 321 459 462-463 495 497 509 527 536-537}}
-    {input 775 cfg {49 94 96-97 129 189 225 322 338 397 400 479 492 498-499 511 538}}
-    {input 780 cfg {50 85 98-99 133 187 211 223 226-227 302 305 323 367 387 450-451}}
-    {input 785 cfg {10 14 18 22 26 30 38 51 84 180 196 214 301 303 306 356 388 401 443 465 467 484-485 493 540}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 52-54 67 194-195 219 299 333 339 357 389 398 420 445 491 525 541-542}}
-    {input 795 cfg {43 100 150 190 228 245 307 402 453 475 543-545}}
-    {input 800 cfg {118 134 146 197 263 403 468 539}}
-    {input 805 cfg {46 101 116 181 229-230 276-277 390 399 466}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 86 147 262 294-295 340-341 375 404 470 516}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 70 167 309 419 534-535 546}}
-    {input 820 cfg {68 135 198 372 374 405 421 500 547}}
-    {input 825 cfg {69 148 246 279 422 454 469}}
-    {input 830 cfg {117 199 308 324 391 452 501}}
-    {input 835 cfg {55 103 373 436-437 548}}
-    {input 840 cfg {149}}
-    {input 845 cfg {183 325 342 359 549}}
-    {input 850 cfg {71 247 278 423}}
-    {input 855 cfg {182 439 455 550-551}}
-    {input 860 cfg {102 119 438 502 517 766-767 769 798-799 801}}
-    {input 865 cfg {87 358 407 638-639 641 750-751 753 772 782-783 785 804}}
-    {input 870 cfg {231 311 518 622-623 625 644 756 788}}
-    {input 875 cfg {559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
-    {input 880 cfg {327 406 486 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
-    {input 885 cfg {310 519 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
-    {input 890 cfg {151 326 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
-    {input 895 cfg {487 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
-    {input 900 cfg {343 471 503 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
-    {input 905 cfg {552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
-    {input 940 cfg {0}}
+    {input 645 cfg {4 74}}
+    {input 650 cfg {2 72-73}}
+    {input 660 cfg {1 136}}
+    {input 665 cfg {120-121 184 200 251 255}}
+    {input 670 cfg {248 253}}
+    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 685 cfg {76 250}}
+    {input 690 cfg {40 75 137 185 201 210}}
+    {input 695 cfg {77 129 138 140 249 256}}
+    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
+    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
+    {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
+    {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
+    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
+    {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
+    {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
+    {input 750 cfg {68 175 179 203 235 238-239 268-269 304 307 312 335-336 350 362 365-366 380 417-418 426-427 443 474 484 490 492 511 543}}
+    {input 755 cfg {66 177 292 313-315 320 352-353 367 397-398 401-402 432-433 458 493-495 507}}
+    {input 760 cfg {47-48 52 54 65 94-95 135 214 291 302 318 331 363 379 385 392-394 411 430 462-463 480 525 540}}
+    {input 765 cfg {45 49 53 82 171 208 259 303 364 382-383 431 434 464-465 482 512 526 530-531}}
+    {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
+    {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
+    {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
+    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 795 cfg {84 97-98 116-117 162 276-277 436}}
+    {input 800 cfg {85-86 262 437 516-517}}
+    {input 805 cfg {149 230 295 325-326 337-338 389}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 820 cfg {71 166-167 403-404 421}}
+    {input 825 cfg {242 468}}
+    {input 830 cfg {100-101 103 229 243 308 339 356 454}}
+    {input 835 cfg {182 231 246 390 453 549-550 792}}
+    {input 840 cfg {165 263 744 760 766-767 770-771 776 798-799 802-803}}
+    {input 845 cfg {70 87 102 278-279 452 632 750-752 754-755 768 782-784 786-787 800}}
+    {input 850 cfg {150 164 215 405 487 568 600 616 638-640 642-643 696 728 764 796}}
+    {input 855 cfg {118 151 391 486 552 574-576 578-579 582 584 606-608 610-611 613 622-624 626-627 636 645 648 677 680 702-704 706-707 712 734-736 738-739 748 763 780 795 805}}
+    {input 860 cfg {119 309 374 558-560 562-563 565-566 581 590-592 594-595 597-598 614 620 629-630 646 654-656 658-659 661 664 678 686-688 690-691 693 709-710 718-720 722-723 725 741-742 747 749 753 756-757 765 769 772-774 779 781 785 788-789 797 801 804 806}}
+    {input 865 cfg {183 199 469 500 556 572 588 604 619 635 637 641 644 652 662 670-672 674-675 681 694 697 700 713 726 729 732 745 758-759 761 775 777 790-791 793 807}}
+    {input 870 cfg {310 422 438 551 553 569 573 577 580 585 601 605 609 612 617 621 625 628 633 647 649 665 668 684 701 705 708 716 733 737 740}}
+    {input 875 cfg {407 439 557 561 564 571 583 589 593 596 603 615 631 651 653 657 660 685 689 692 711 717 721 724 731 743}}
+    {input 880 cfg {247 327 555 567 587 599 663 667 669 673 676 683 695 699 715 727}}
+    {input 885 cfg {340 375 406 455 666 679 778 794}}
+    {input 890 cfg {341 357 470-471 501 534 650 698 730 746}}
+    {input 895 cfg {311 423 518-519 554 570 586 602 618 634 682 714 762}}
+    {input 900 cfg {359 502 535}}
+    {input 905 cfg {342 503}}
+    {input 925 cfg {358}}
+    {input 940 cfg {0 343}}
     {input 325 data_pipe_stall_req {}}
     {input 810 ingress_pipe_op_p0 {145}}
     {input 855 ingress_pipe_op_p0 {146}}
@@ -1344,28 +1336,28 @@ set unit_port_budgets {
     {input 1230 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {input 1265 ingress_pipe_op_p0 {64}}
     {input 280 ingress_pipe_stall_req {}}
-    {input 280 maint_status {39}}
-    {input 895 maint_status {6-8 20 27}}
+    {input 385 maint_status {39}}
+    {input 895 maint_status {6-8 17 20 27}}
     {input 900 maint_status {9-12 14-16}}
-    {input 905 maint_status {13 17}}
-    {input 915 maint_status {31}}
-    {input 920 maint_status {3-5 35}}
-    {input 925 maint_status {2 18 29}}
-    {input 930 maint_status {25 32}}
-    {input 935 maint_status {19 23}}
-    {input 940 maint_status {1 21-22 30 37}}
+    {input 905 maint_status {13}}
+    {input 915 maint_status {5 31}}
+    {input 920 maint_status {2-4 35}}
+    {input 925 maint_status {18}}
+    {input 930 maint_status {19 25 29 32}}
+    {input 935 maint_status {21 23}}
+    {input 940 maint_status {1 22 30 37}}
     {input 945 maint_status {0 33}}
     {input 950 maint_status {24 26 28}}
     {input 960 maint_status {34}}
     {input 975 maint_status {36}}
-    {input 980 maint_status {38}}
+    {input 985 maint_status {38}}
     {input 1000 maint_status {40}}
-    {input 320 mshr_pipe_free_count {6}}
-    {input 335 mshr_pipe_free_count {1 4}}
-    {input 340 mshr_pipe_free_count {3}}
-    {input 360 mshr_pipe_free_count {5}}
-    {input 365 mshr_pipe_free_count {2}}
-    {input 400 mshr_pipe_free_count {0}}
+    {input 395 mshr_pipe_free_count {6}}
+    {input 410 mshr_pipe_free_count {1 4}}
+    {input 415 mshr_pipe_free_count {3}}
+    {input 435 mshr_pipe_free_count {5}}
+    {input 440 mshr_pipe_free_count {2}}
+    {input 475 mshr_pipe_free_count {0}}
     {input 860 mshr_pipe_free_index {4}}
     {input 875 mshr_pipe_free_index {5}}
     {input 900 mshr_pipe_free_index {3}}
@@ -1383,41 +1375,41 @@ set unit_port_budgets {
     {input 1430 mshr_pipe_lookup_p1 {2 6}}
     {input 1470 mshr_pipe_lookup_p1 {20}}
     {input 1490 mshr_pipe_lookup_p1 {22}}
-    {input 580 part_flags {0-1 5 8-15}}
-    {input 585 part_flags {2-3 7}}
-    {input 595 part_flags {6}}
-    {input 610 part_flags {4}}
-    {input 1495 part_flags {24}}
-    {input 1500 part_flags {31}}
-    {input 1505 part_flags {30 63}}
-    {input 1510 part_flags {28 34 47}}
-    {input 1515 part_flags {18 29 37 39 51 53}}
-    {input 1520 part_flags {25 35 61}}
-    {input 1525 part_flags {21 23 44 50}}
-    {input 1530 part_flags {19 45 49 57 60}}
-    {input 1535 part_flags {33 40-41}}
-    {input 1545 part_flags {17 26 32 46 55}}
-    {input 1550 part_flags {16 27 36 38 56}}
-    {input 1555 part_flags {20 54 59 62}}
-    {input 1560 part_flags {22 42-43 48}}
-    {input 1565 part_flags {52}}
-    {input 1575 part_flags {58}}
+    {input 555 part_flags {8-9 12-13}}
+    {input 560 part_flags {0-3 5 10-11 14-15}}
+    {input 565 part_flags {7}}
+    {input 575 part_flags {6}}
+    {input 585 part_flags {4}}
+    {input 765 part_flags {87 95}}
+    {input 770 part_flags {29 83 86 91 94 118 126 206}}
+    {input 775 part_flags {82 90 100-101 104-105 114 122 128 140 199}}
+    {input 780 part_flags {21 46-47 96-97 108-109 119 127 129 132-133 136 141 148 156 164 172 180 188 196-198 204-205}}
+    {input 785 part_flags {31 39 45 70-71 78-79 103 111 115 123 130 134-135 137-138 142-143 189-190}}
+    {input 790 part_flags {23 30 38 55 61 63 77 99 107 131 139 150 166 170 173 194 202}}
+    {input 795 part_flags {37 53 62 85 89 98 106 113 125 158 162 167 174-175 178 207}}
+    {input 800 part_flags {20 22 26 28 36 43-44 49 52 54 60 68-69 76 81 93 102 110 117 121 151 159 161 168-169 183-184 186 191 193 201}}
+    {input 805 part_flags {18 25 34 144 152-154 160 165 176 181-182 185 192 200}}
+    {input 810 part_flags {17 19 27 35 42 51 59 65-67 74-75 80 84 88 92 112 116 120 124 145-146 149 157 177}}
+    {input 815 part_flags {33 163 171 195 203}}
+    {input 820 part_flags {16 24 32 40-41 48 50 56-58 64 72 179 187}}
+    {input 825 part_flags {73 147 155}}
     {output 200 pipe_data_cmd_p3 {87}}
     {output 250 pipe_data_cmd_p3 {14}}
-    {output 300 pipe_data_cmd_p3 {54-63}}
-    {output 305 pipe_data_cmd_p3 {64-73}}
-    {output 315 pipe_data_cmd_p3 {74}}
-    {output 320 pipe_data_cmd_p3 {33-34 39-40 49-53}}
-    {output 325 pipe_data_cmd_p3 {35-38}}
-    {output 345 pipe_data_cmd_p3 {41-42 45 47-48}}
-    {output 350 pipe_data_cmd_p3 {43-44 46}}
-    {output 405 pipe_data_cmd_p3 {75}}
-    {output 430 pipe_data_cmd_p3 {76-77}}
-    {output 460 pipe_data_cmd_p3 {22}}
-    {output 480 pipe_data_cmd_p3 {25 31-32}}
-    {output 485 pipe_data_cmd_p3 {78}}
-    {output 490 pipe_data_cmd_p3 {21}}
-    {output 505 pipe_data_cmd_p3 {23}}
+    {output 290 pipe_data_cmd_p3 {54-63}}
+    {output 295 pipe_data_cmd_p3 {64-73}}
+    {output 305 pipe_data_cmd_p3 {33-34 39-40 49-53 74}}
+    {output 310 pipe_data_cmd_p3 {37-38}}
+    {output 315 pipe_data_cmd_p3 {35-36}}
+    {output 330 pipe_data_cmd_p3 {41-42 47-48}}
+    {output 335 pipe_data_cmd_p3 {43-46}}
+    {output 395 pipe_data_cmd_p3 {75}}
+    {output 420 pipe_data_cmd_p3 {76-77}}
+    {output 445 pipe_data_cmd_p3 {22}}
+    {output 465 pipe_data_cmd_p3 {25 31}}
+    {output 470 pipe_data_cmd_p3 {32}}
+    {output 475 pipe_data_cmd_p3 {78}}
+    {output 480 pipe_data_cmd_p3 {21}}
+    {output 490 pipe_data_cmd_p3 {23}}
     {output 780 pipe_data_cmd_p3 {15}}
     {output 785 pipe_data_cmd_p3 {13}}
     {output 830 pipe_data_cmd_p3 {24}}
@@ -1444,7 +1436,7 @@ set unit_port_budgets {
     {output 920 pipe_err_event {39}}
     {output 965 pipe_err_event {85}}
     {output 1020 pipe_err_event {11-15 40-42 87}}
-    {output 1325 pipe_ingress_hold {}}
+    {output 1355 pipe_ingress_hold {}}
     {output 585 pipe_ingress_outcome_p3 {4 7}}
     {output 590 pipe_ingress_outcome_p3 {5}}
     {output 600 pipe_ingress_outcome_p3 {9}}
@@ -1453,24 +1445,23 @@ set unit_port_budgets {
     {output 655 pipe_ingress_outcome_p3 {1}}
     {output 685 pipe_ingress_outcome_p3 {0}}
     {output 770 pipe_ingress_outcome_p3 {10}}
-    {output 890 pipe_ingress_outcome_p3 {8}}
+    {output 880 pipe_ingress_outcome_p3 {8}}
     {output 1165 pipe_ingress_outcome_p3 {16}}
     {output 1290 pipe_ingress_outcome_p3 {11}}
     {output 1295 pipe_ingress_outcome_p3 {15}}
     {output 1300 pipe_ingress_outcome_p3 {12}}
     {output 1305 pipe_ingress_outcome_p3 {13-14}}
-    {output 245 pipe_maint_outcome_p3 {15}}
-    {output 255 pipe_maint_outcome_p3 {13-14}}
-    {output 260 pipe_maint_outcome_p3 {8-12}}
-    {output 405 pipe_maint_outcome_p3 {17}}
-    {output 425 pipe_maint_outcome_p3 {7}}
-    {output 520 pipe_maint_outcome_p3 {16}}
-    {output 715 pipe_maint_outcome_p3 {0}}
+    {output 220 pipe_maint_outcome_p3 {15}}
+    {output 230 pipe_maint_outcome_p3 {14}}
+    {output 235 pipe_maint_outcome_p3 {8-13 17}}
+    {output 415 pipe_maint_outcome_p3 {7}}
+    {output 485 pipe_maint_outcome_p3 {16}}
+    {output 710 pipe_maint_outcome_p3 {0}}
     {output 780 pipe_maint_outcome_p3 {1}}
     {output 785 pipe_maint_outcome_p3 {18}}
     {output 800 pipe_maint_outcome_p3 {2}}
     {output 845 pipe_maint_outcome_p3 {3-6}}
-    {output 990 pipe_maint_outcome_p3 {19}}
+    {output 940 pipe_maint_outcome_p3 {19}}
     {output 1585 pipe_mshr_check_p3 {0}}
     {output 1595 pipe_mshr_check_p3 {22}}
     {output 1605 pipe_mshr_check_p3 {26 31}}
@@ -1486,16 +1477,16 @@ set unit_port_budgets {
     {output 1835 pipe_mshr_check_p3 {43-44}}
     {output 1855 pipe_mshr_check_p3 {45}}
     {output 500 pipe_mshr_cmd_p3 {80}}
-    {output 655 pipe_mshr_cmd_p3 {76}}
-    {output 660 pipe_mshr_cmd_p3 {73}}
-    {output 670 pipe_mshr_cmd_p3 {75 79}}
-    {output 680 pipe_mshr_cmd_p3 {74}}
-    {output 685 pipe_mshr_cmd_p3 {77}}
-    {output 690 pipe_mshr_cmd_p3 {78}}
-    {output 725 pipe_mshr_cmd_p3 {18}}
-    {output 750 pipe_mshr_cmd_p3 {19 22}}
-    {output 755 pipe_mshr_cmd_p3 {20}}
-    {output 765 pipe_mshr_cmd_p3 {21}}
+    {output 640 pipe_mshr_cmd_p3 {76}}
+    {output 650 pipe_mshr_cmd_p3 {73}}
+    {output 655 pipe_mshr_cmd_p3 {75 79}}
+    {output 665 pipe_mshr_cmd_p3 {74}}
+    {output 670 pipe_mshr_cmd_p3 {77}}
+    {output 675 pipe_mshr_cmd_p3 {78}}
+    {output 710 pipe_mshr_cmd_p3 {18}}
+    {output 725 pipe_mshr_cmd_p3 {22}}
+    {output 730 pipe_mshr_cmd_p3 {21}}
+    {output 735 pipe_mshr_cmd_p3 {19-20}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
     {output 960 pipe_mshr_cmd_p3 {23 25-26 28-29}}
@@ -1523,35 +1514,40 @@ set unit_port_budgets {
     {output 1495 pipe_mshr_lookup_p1 {6}}
     {output 1505 pipe_mshr_lookup_p1 {7}}
     {output 1510 pipe_mshr_lookup_p1 {0}}
-    {output 580 pipe_part_update_p3 {11}}
-    {output 585 pipe_part_update_p3 {9}}
-    {output 590 pipe_part_update_p3 {4 12}}
-    {output 595 pipe_part_update_p3 {5}}
-    {output 600 pipe_part_update_p3 {3 15}}
-    {output 610 pipe_part_update_p3 {7-8}}
-    {output 625 pipe_part_update_p3 {2 13 21}}
-    {output 635 pipe_part_update_p3 {6 10}}
-    {output 640 pipe_part_update_p3 {14 24}}
-    {output 650 pipe_part_update_p3 {22 28}}
-    {output 660 pipe_part_update_p3 {20 26}}
-    {output 665 pipe_part_update_p3 {0-1 31}}
-    {output 670 pipe_part_update_p3 {19}}
-    {output 675 pipe_part_update_p3 {17}}
-    {output 680 pipe_part_update_p3 {23 30}}
-    {output 690 pipe_part_update_p3 {25 29}}
-    {output 695 pipe_part_update_p3 {16 27}}
-    {output 700 pipe_part_update_p3 {18}}
-    {output 765 pipe_part_update_p3 {36}}
-    {output 995 pipe_part_update_p3 {32 35 46}}
-    {output 1005 pipe_part_update_p3 {33-34 51}}
-    {output 1055 pipe_part_update_p3 {42-43}}
-    {output 1070 pipe_part_update_p3 {45}}
-    {output 1080 pipe_part_update_p3 {44}}
-    {output 1110 pipe_part_update_p3 {41}}
-    {output 1410 pipe_part_update_p3 {37 48}}
-    {output 1425 pipe_part_update_p3 {38 40 49}}
-    {output 1430 pipe_part_update_p3 {39 50}}
-    {output 1445 pipe_part_update_p3 {47}}
+    {output 565 pipe_part_update_p3 {9}}
+    {output 570 pipe_part_update_p3 {5}}
+    {output 580 pipe_part_update_p3 {6 8}}
+    {output 585 pipe_part_update_p3 {1 12 14}}
+    {output 590 pipe_part_update_p3 {2 7}}
+    {output 595 pipe_part_update_p3 {0 11}}
+    {output 600 pipe_part_update_p3 {4 13}}
+    {output 605 pipe_part_update_p3 {3}}
+    {output 620 pipe_part_update_p3 {10}}
+    {output 630 pipe_part_update_p3 {15}}
+    {output 635 pipe_part_update_p3 {20 22}}
+    {output 640 pipe_part_update_p3 {23}}
+    {output 645 pipe_part_update_p3 {28-29}}
+    {output 650 pipe_part_update_p3 {27}}
+    {output 655 pipe_part_update_p3 {25}}
+    {output 660 pipe_part_update_p3 {17 30}}
+    {output 665 pipe_part_update_p3 {19}}
+    {output 670 pipe_part_update_p3 {26 31}}
+    {output 675 pipe_part_update_p3 {18 21}}
+    {output 680 pipe_part_update_p3 {24}}
+    {output 710 pipe_part_update_p3 {16}}
+    {output 755 pipe_part_update_p3 {36}}
+    {output 770 pipe_part_update_p3 {46}}
+    {output 790 pipe_part_update_p3 {51}}
+    {output 830 pipe_part_update_p3 {42 45}}
+    {output 835 pipe_part_update_p3 {44}}
+    {output 840 pipe_part_update_p3 {43}}
+    {output 925 pipe_part_update_p3 {41}}
+    {output 995 pipe_part_update_p3 {32 35}}
+    {output 1005 pipe_part_update_p3 {33-34}}
+    {output 1215 pipe_part_update_p3 {40 47}}
+    {output 1220 pipe_part_update_p3 {37}}
+    {output 1230 pipe_part_update_p3 {39 50}}
+    {output 1235 pipe_part_update_p3 {38 48-49}}
     {output 685 pipe_pred_lookup_p1 {9}}
     {output 710 pipe_pred_lookup_p1 {8}}
     {output 765 pipe_pred_lookup_p1 {10}}
@@ -1565,66 +1561,71 @@ set unit_port_budgets {
     {output 1245 pipe_rsp_partition_p1 {2}}
     {output 1275 pipe_rsp_partition_p1 {1}}
     {output 1310 pipe_rsp_partition_p1 {0}}
-    {output 325 pipe_rsp_slot_release_p3 {}}
-    {output 850 pipe_rsp_slot_reserve_p0 {}}
-    {output 325 pipe_sampler_access_p3 {53}}
-    {output 895 pipe_sampler_access_p3 {47-48 50}}
-    {output 905 pipe_sampler_access_p3 {49}}
-    {output 915 pipe_sampler_access_p3 {8}}
+    {output 205 pipe_rsp_slot_release_p3 {}}
+    {output 855 pipe_rsp_slot_reserve_p0 {}}
+    {output 155 pipe_sampler_access_p3 {53}}
+    {output 870 pipe_sampler_access_p3 {45 47-48 50-51}}
+    {output 880 pipe_sampler_access_p3 {46 49}}
+    {output 890 pipe_sampler_access_p3 {8}}
+    {output 905 pipe_sampler_access_p3 {52}}
     {output 920 pipe_sampler_access_p3 {35-44}}
-    {output 955 pipe_sampler_access_p3 {0-3 7}}
-    {output 965 pipe_sampler_access_p3 {4-6 9-10}}
-    {output 990 pipe_sampler_access_p3 {11-34}}
-    {output 1095 pipe_sampler_access_p3 {45 51}}
-    {output 1105 pipe_sampler_access_p3 {46}}
-    {output 1135 pipe_sampler_access_p3 {52}}
+    {output 930 pipe_sampler_access_p3 {0-3 7}}
+    {output 940 pipe_sampler_access_p3 {4-6 9-34}}
     {output 1310 pipe_stall {}}
     {output 580 pipe_victim_req_p2 {195}}
     {output 760 pipe_victim_req_p2 {196}}
     {output 880 pipe_victim_req_p2 {202}}
-    {output 910 pipe_victim_req_p2 {176}}
-    {output 955 pipe_victim_req_p2 {182 188}}
-    {output 960 pipe_victim_req_p2 {181 183 185}}
-    {output 965 pipe_victim_req_p2 {178 187}}
-    {output 970 pipe_victim_req_p2 {13}}
-    {output 975 pipe_victim_req_p2 {14 177}}
-    {output 980 pipe_victim_req_p2 {4 8 12 184}}
-    {output 985 pipe_victim_req_p2 {3 6 9-10 15 179 186 190-191}}
-    {output 990 pipe_victim_req_p2 {0 7}}
-    {output 995 pipe_victim_req_p2 {1-2 5 11 180 189 197}}
-    {output 1045 pipe_victim_req_p2 {114 118 134}}
-    {output 1050 pipe_victim_req_p2 {122 138 150 158}}
-    {output 1055 pipe_victim_req_p2 {50}}
-    {output 1060 pipe_victim_req_p2 {80 92 130 142 146 166}}
-    {output 1065 pipe_victim_req_p2 {126 154}}
-    {output 1070 pipe_victim_req_p2 {38 44 110 170 174}}
-    {output 1075 pipe_victim_req_p2 {62}}
-    {output 1080 pipe_victim_req_p2 {20 32 49 74 91 113 121 133 157}}
-    {output 1085 pipe_victim_req_p2 {43 46 98 104 107 115 135}}
-    {output 1090 pipe_victim_req_p2 {16 26 28 34 40 52 56 58 79 101 117 119 123 159 163}}
-    {output 1095 pipe_victim_req_p2 {22 61 64 68 70 76 86 97 103 109 162 194}}
-    {output 1100 pipe_victim_req_p2 {17 19 37 55 71 73 85 125 129 145 153 169}}
-    {output 1105 pipe_victim_req_p2 {31 35 41 45 47 51 59 65 108 112 120 127 131-132 143 147 155-156 165 167 173 201}}
-    {output 1110 pipe_victim_req_p2 {23 25 39 57 63 67 69 82 106 116 137 149 151 171 175}}
-    {output 1115 pipe_victim_req_p2 {21 33 53 75 88 100 102 139}}
-    {output 1120 pipe_victim_req_p2 {18 27 29 72 77 81 94 160-161 200}}
-    {output 1125 pipe_victim_req_p2 {42 48 66 83 89 124 144 152}}
-    {output 1130 pipe_victim_req_p2 {24 36 60 87 95 111 128 141 148 164 168 172}}
-    {output 1135 pipe_victim_req_p2 {93 99 105 199}}
-    {output 1140 pipe_victim_req_p2 {30 54 90 136 193}}
-    {output 1145 pipe_victim_req_p2 {78 84 140}}
-    {output 1150 pipe_victim_req_p2 {96}}
-    {output 1160 pipe_victim_req_p2 {192}}
-    {output 1165 pipe_victim_req_p2 {198}}
-    {output 495 pipe_wbb_alloc_p3 {40}}
-    {output 505 pipe_wbb_alloc_p3 {11 13-31}}
-    {output 510 pipe_wbb_alloc_p3 {32-39}}
-    {output 515 pipe_wbb_alloc_p3 {1 4 41}}
-    {output 525 pipe_wbb_alloc_p3 {2-3 7}}
-    {output 530 pipe_wbb_alloc_p3 {9 12}}
-    {output 540 pipe_wbb_alloc_p3 {8 10}}
-    {output 555 pipe_wbb_alloc_p3 {0 5-6}}
-    {output 660 pipe_wbb_alloc_p3 {54}}
+    {output 930 pipe_victim_req_p2 {176}}
+    {output 965 pipe_victim_req_p2 {178}}
+    {output 975 pipe_victim_req_p2 {1}}
+    {output 980 pipe_victim_req_p2 {12}}
+    {output 985 pipe_victim_req_p2 {4-5 9 14 181 185}}
+    {output 990 pipe_victim_req_p2 {0 3 15 177 184 191}}
+    {output 995 pipe_victim_req_p2 {179 188}}
+    {output 1005 pipe_victim_req_p2 {182 187}}
+    {output 1010 pipe_victim_req_p2 {2 180 186}}
+    {output 1015 pipe_victim_req_p2 {6-7 10-11 183 190}}
+    {output 1020 pipe_victim_req_p2 {189 197}}
+    {output 1025 pipe_victim_req_p2 {13}}
+    {output 1035 pipe_victim_req_p2 {8}}
+    {output 1070 pipe_victim_req_p2 {80 104}}
+    {output 1075 pipe_victim_req_p2 {50}}
+    {output 1085 pipe_victim_req_p2 {38 62 68 74 86 92 98}}
+    {output 1090 pipe_victim_req_p2 {41 47 53 56 58 64 79}}
+    {output 1095 pipe_victim_req_p2 {20 26 28 34 70-71 76 91 101 103 110 194}}
+    {output 1100 pipe_victim_req_p2 {16-17 19 23 25 35 40 49 52 55 59 61 65 67 73 77 95}}
+    {output 1105 pipe_victim_req_p2 {22 32 83 88-89 97}}
+    {output 1110 pipe_victim_req_p2 {29 44 46 48 85 94}}
+    {output 1115 pipe_victim_req_p2 {42 54 72 75 81 109}}
+    {output 1120 pipe_victim_req_p2 {18 21 24 37 39 43 45 57 78 102 106}}
+    {output 1125 pipe_victim_req_p2 {36 51 60 66 82 84 90 93 96 100}}
+    {output 1130 pipe_victim_req_p2 {27 31 33 69 99 192}}
+    {output 1135 pipe_victim_req_p2 {30 63 111}}
+    {output 1140 pipe_victim_req_p2 {122}}
+    {output 1145 pipe_victim_req_p2 {87 105 121 126 134-135 151 163 167 193}}
+    {output 1150 pipe_victim_req_p2 {125 130 133 146 149-150 161-162 166}}
+    {output 1155 pipe_victim_req_p2 {107 129 165}}
+    {output 1160 pipe_victim_req_p2 {138 142 154 158 174}}
+    {output 1165 pipe_victim_req_p2 {127-128 145 175}}
+    {output 1170 pipe_victim_req_p2 {112 116 118 144 152-153 156-157}}
+    {output 1175 pipe_victim_req_p2 {108 119 137 140-141 147 172-173}}
+    {output 1180 pipe_victim_req_p2 {113-114 117 120 124 136 169}}
+    {output 1185 pipe_victim_req_p2 {115 123 131-132 139 143 148 155 159 170}}
+    {output 1190 pipe_victim_req_p2 {160 164}}
+    {output 1195 pipe_victim_req_p2 {168 171}}
+    {output 1205 pipe_victim_req_p2 {199}}
+    {output 1215 pipe_victim_req_p2 {201}}
+    {output 1220 pipe_victim_req_p2 {200}}
+    {output 1230 pipe_victim_req_p2 {198}}
+    {output 480 pipe_wbb_alloc_p3 {40}}
+    {output 490 pipe_wbb_alloc_p3 {11 13-31}}
+    {output 495 pipe_wbb_alloc_p3 {32-39}}
+    {output 500 pipe_wbb_alloc_p3 {4 41}}
+    {output 505 pipe_wbb_alloc_p3 {1}}
+    {output 515 pipe_wbb_alloc_p3 {2-3 7 9 12}}
+    {output 525 pipe_wbb_alloc_p3 {8 10}}
+    {output 540 pipe_wbb_alloc_p3 {0 5-6}}
+    {output 650 pipe_wbb_alloc_p3 {54}}
     {output 805 pipe_wbb_alloc_p3 {53}}
     {output 975 pipe_wbb_alloc_p3 {42}}
     {output 980 pipe_wbb_alloc_p3 {48}}
@@ -1656,32 +1657,30 @@ set unit_port_budgets {
     {input 1395 pred_pipe_row_p2 {8-9}}
     {input 1405 pred_pipe_row_p2 {1-2 7}}
     {input 1420 pred_pipe_row_p2 {0}}
-    {input 705 pred_srrip_force {}}
-    {input 460 regs_pipe_commit_req {}}
+    {input 680 pred_srrip_force {}}
+    {input 430 regs_pipe_commit_req {}}
     {input 875 rsp_pipe_partition_p1 {0}}
     {input 910 rsp_pipe_partition_p1 {1}}
     {input 940 rsp_pipe_partition_p1 {2}}
     {input 960 rsp_pipe_partition_p1 {3}}
     {input 575 rsp_pipe_slot_available {}}
-    {input 425 victim_pipe_result_p3 {18}}
-    {input 435 victim_pipe_result_p3 {10 13}}
-    {input 445 victim_pipe_result_p3 {8}}
-    {input 450 victim_pipe_result_p3 {15-16}}
-    {input 455 victim_pipe_result_p3 {6 14 19}}
-    {input 460 victim_pipe_result_p3 {4}}
-    {input 465 victim_pipe_result_p3 {5}}
-    {input 475 victim_pipe_result_p3 {11-12 17}}
-    {input 480 victim_pipe_result_p3 {7}}
-    {input 485 victim_pipe_result_p3 {9}}
-    {input 520 victim_pipe_result_p3 {2}}
-    {input 525 victim_pipe_result_p3 {24}}
-    {input 930 victim_pipe_result_p3 {22}}
-    {input 955 victim_pipe_result_p3 {20}}
-    {input 970 victim_pipe_result_p3 {21}}
-    {input 975 victim_pipe_result_p3 {23}}
-    {input 1045 victim_pipe_result_p3 {1}}
-    {input 1050 victim_pipe_result_p3 {0}}
-    {input 1220 victim_pipe_result_p3 {3}}
+    {input 540 victim_pipe_result_p3 {14-15}}
+    {input 545 victim_pipe_result_p3 {6}}
+    {input 550 victim_pipe_result_p3 {10}}
+    {input 560 victim_pipe_result_p3 {4 18}}
+    {input 570 victim_pipe_result_p3 {5 8 11 17}}
+    {input 575 victim_pipe_result_p3 {7 12-13 16}}
+    {input 580 victim_pipe_result_p3 {9}}
+    {input 585 victim_pipe_result_p3 {19}}
+    {input 615 victim_pipe_result_p3 {2}}
+    {input 635 victim_pipe_result_p3 {24}}
+    {input 965 victim_pipe_result_p3 {22}}
+    {input 975 victim_pipe_result_p3 {20}}
+    {input 995 victim_pipe_result_p3 {21}}
+    {input 1000 victim_pipe_result_p3 {23}}
+    {input 1070 victim_pipe_result_p3 {1}}
+    {input 1090 victim_pipe_result_p3 {0}}
+    {input 1240 victim_pipe_result_p3 {3}}
     {input 465 wake {3-4 19-20 35-36 51-52}}
     {input 470 wake {5-6 12 21-22 28 37-38 44 53-54 60}}
     {input 475 wake {14 30 46 62}}
@@ -1704,11 +1703,13 @@ set unit_port_budgets {
     {input 595 wake {123}}
     {input 705 wake {0-1}}
     {input 925 wake {2}}
-    {input 290 wbb_pipe_free {12}}
-    {input 300 wbb_pipe_free {13}}
-    {input 320 wbb_pipe_free {11 17 23}}
-    {input 330 wbb_pipe_free {15-16 18-22}}
-    {input 335 wbb_pipe_free {14}}
+    {input 390 wbb_pipe_free {12}}
+    {input 395 wbb_pipe_free {13}}
+    {input 415 wbb_pipe_free {11}}
+    {input 420 wbb_pipe_free {17 23}}
+    {input 425 wbb_pipe_free {16}}
+    {input 430 wbb_pipe_free {15 18-22}}
+    {input 435 wbb_pipe_free {14}}
     {input 790 wbb_pipe_free {3-4}}
     {input 795 wbb_pipe_free {5}}
     {input 800 wbb_pipe_free {2}}
@@ -1728,132 +1729,175 @@ set unit_port_budgets {
   }
   sfl_victim_sel {
     {input 605 cfg {3}}
-    {input 645 cfg {4}}
-    {input 650 cfg {232}}
-    {input 670 cfg {253 312 424-425}}
-    {input 675 cfg {2 200 233 410-412}}
-    {input 680 cfg {1 5 264}}
-    {input 685 cfg {266 268 280}}
-    {input 690 cfg {120 281 426}}
-    {input 695 cfg {56-57 154 161 234 252 282 313 408}}
-    {input 700 cfg {152-153 160 168 170 175 216 239 248-249 284 316}}
-    {input 705 cfg {60 72 136 169 201 257 265 317 428 488}}
-    {input 710 cfg {6 59 73 80 82 137 157 159 202 254 258 267 416 427}}
-    {input 715 cfg {76 81 83 121 155-156 158 208 238 255-256 285 314 376 409 520-521}}
-    {input 720 cfg {40-41 58 74 122 163 171 174 184-185 204-205 209 235 237 240 250-251 259 283 318 344 377}}
-    {input 725 cfg {162 176-177 206-207 210 260 270-274 319 328 345 433-434 505}}
-    {input 730 cfg {7 42 61 186 217 220 236 269 275 286-287 346 380 392-393 414 435 476-477 482 489 504 506-507}}
-    {input 735 cfg {62 77 91-92 104 112 114 126 138 172-173 218 242 290-291 334 348 362 364-366 378-379 417-418 431 472-473 508 514 522}}
-    {input 740 cfg {44 89 105 109-110 113 115 124-125 203 243-244 261 288 381 384 394 430 512-513 515 523 528}}
-    {input 745 cfg {75 78-79 88 90 106-107 123 139-141 289 382 385 429 432 440 457 460-461 474 496 524 529}}
-    {input 750 cfg {48 108 178 191-192 241 329 332 336 369-370 383 395 415 441 444 446-447 456 458 480-481 483 490}}
-    {input 755 cfg {63 95 164 179 188 224 292 296 304 320 331 349-350 368 371 396 442 448-449 526 530-531}}
-    {input 760 cfg {93 127 130-131 165-166 212 221-222 293 297 300 315 330 335 347 351-354 360-361 413 464 478 532-533}}
-    {input 765 cfg {64-66 111 128 142-143 298 337 355 363 386 494 510}}
-    {input 770 cfg {45 47 132 144-145 193 213 215 321 459 462-463 495 497 509 527 536-537}}
-    {input 775 cfg {49 94 96-97 129 189 225 322 338 397 400 479 492 498-499 511 538}}
-    {input 780 cfg {50 85 98-99 133 187 211 223 226-227 302 305 323 367 387 450-451}}
-    {input 785 cfg {10 14 18 22 26 30 38 51 84 180 196 214 301 303 306 356 388 401 443 465 467 484-485 493 540}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 52-54 67 194-195 219 299 333 339 357 389 398 420 445 491 525 541-542}}
-    {input 795 cfg {43 100 150 190 228 245 307 402 453 475 543-545}}
-    {input 800 cfg {118 134 146 197 263 403 468 539}}
-    {input 805 cfg {46 101 116 181 229-230 276-277 390 399 466}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 86 147 262 294-295 340-341 375 404 470 516}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 70 167 309 419 534-535 546}}
-    {input 820 cfg {68 135 198 372 374 405 421 500 547}}
-    {input 825 cfg {69 148 246 279 422 454 469}}
-    {input 830 cfg {117 199 308 324 391 452 501}}
-    {input 835 cfg {55 103 373 436-437 548}}
-    {input 840 cfg {149}}
-    {input 845 cfg {183 325 342 359 549}}
-    {input 850 cfg {71 247 278 423}}
-    {input 855 cfg {182 439 455 550-551}}
-    {input 860 cfg {102 119 438 502 517 766-767 769 798-799 801}}
-    {input 865 cfg {87 358 407 638-639 641 750-751 753 772 782-783 785 804}}
-    {input 870 cfg {231 311 518 622-623 625 644 756 788}}
-    {input 875 cfg {559 574-575 577 591 606-607 609 628 654-655 657 702-703 705 719 734-735 737}}
-    {input 880 cfg {327 406 486 558 561 582 590 593 603-604 608 610 613-615 660 670-671 673 686-687 689 718 721 761 793}}
-    {input 885 cfg {310 519 555-556 560 562 565-567 571-572 576 578 581 583 587-588 592 594 597-599 635-636 640 642 645-647 676 683-684 688 690 693-695 699-700 704 706 709-711 715-716 720 722 725-727 731-732 736 738 741-743 745 760 762-765 768 770-771 773-775 777 792 794-797 800 802-803 805-807}}
-    {input 890 cfg {151 326 580 612 619-620 624 626 629-634 637 643 708 740 744 746-749 752 754-755 757-759 776 778-781 784 786-787 789-791}}
-    {input 895 cfg {487 564 569 596 601 616-618 621 627 651-652 656 658 661-663 692 697 724 729}}
-    {input 900 cfg {343 471 503 553 568 570 573 579 585 600 602 605 611 648-650 653 659 667-668 672 674 677-679 681 696 698 701 707 713 728 730 733 739}}
-    {input 905 cfg {552 554 557 563 584 586 589 595 664-666 669 675 680 682 685 691 712 714 717 723}}
-    {input 940 cfg {0}}
-    {input 580 part_flags {0-1 5 8-15}}
-    {input 585 part_flags {2-3 7}}
-    {input 595 part_flags {6}}
-    {input 610 part_flags {4}}
-    {input 1495 part_flags {24}}
-    {input 1500 part_flags {31}}
-    {input 1505 part_flags {30 63}}
-    {input 1510 part_flags {28 34 47}}
-    {input 1515 part_flags {18 29 37 39 51 53}}
-    {input 1520 part_flags {25 35 61}}
-    {input 1525 part_flags {21 23 44 50}}
-    {input 1530 part_flags {19 45 49 57 60}}
-    {input 1535 part_flags {33 40-41}}
-    {input 1545 part_flags {17 26 32 46 55}}
-    {input 1550 part_flags {16 27 36 38 56}}
-    {input 1555 part_flags {20 54 59 62}}
-    {input 1560 part_flags {22 42-43 48}}
-    {input 1565 part_flags {52}}
-    {input 1575 part_flags {58}}
+    {input 645 cfg {4 74}}
+    {input 650 cfg {2 72-73}}
+    {input 660 cfg {1 136}}
+    {input 665 cfg {120-121 184 200 251 255}}
+    {input 670 cfg {248 253}}
+    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 685 cfg {76 250}}
+    {input 690 cfg {40 75 137 185 201 210}}
+    {input 695 cfg {77 129 138 140 249 256}}
+    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
+    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
+    {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
+    {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
+    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
+    {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
+    {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
+    {input 750 cfg {68 175 179 203 235 238-239 268-269 304 307 312 335-336 350 362 365-366 380 417-418 426-427 443 474 484 490 492 511 543}}
+    {input 755 cfg {66 177 292 313-315 320 352-353 367 397-398 401-402 432-433 458 493-495 507}}
+    {input 760 cfg {47-48 52 54 65 94-95 135 214 291 302 318 331 363 379 385 392-394 411 430 462-463 480 525 540}}
+    {input 765 cfg {45 49 53 82 171 208 259 303 364 382-383 431 434 464-465 482 512 526 530-531}}
+    {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
+    {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
+    {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
+    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 795 cfg {84 97-98 116-117 162 276-277 436}}
+    {input 800 cfg {85-86 262 437 516-517}}
+    {input 805 cfg {149 230 295 325-326 337-338 389}}
+    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
+    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 820 cfg {71 166-167 403-404 421}}
+    {input 825 cfg {242 468}}
+    {input 830 cfg {100-101 103 229 243 308 339 356 454}}
+    {input 835 cfg {182 231 246 390 453 549-550 792}}
+    {input 840 cfg {165 263 744 760 766-767 770-771 776 798-799 802-803}}
+    {input 845 cfg {70 87 102 278-279 452 632 750-752 754-755 768 782-784 786-787 800}}
+    {input 850 cfg {150 164 215 405 487 568 600 616 638-640 642-643 696 728 764 796}}
+    {input 855 cfg {118 151 391 486 552 574-576 578-579 582 584 606-608 610-611 613 622-624 626-627 636 645 648 677 680 702-704 706-707 712 734-736 738-739 748 763 780 795 805}}
+    {input 860 cfg {119 309 374 558-560 562-563 565-566 581 590-592 594-595 597-598 614 620 629-630 646 654-656 658-659 661 664 678 686-688 690-691 693 709-710 718-720 722-723 725 741-742 747 749 753 756-757 765 769 772-774 779 781 785 788-789 797 801 804 806}}
+    {input 865 cfg {183 199 469 500 556 572 588 604 619 635 637 641 644 652 662 670-672 674-675 681 694 697 700 713 726 729 732 745 758-759 761 775 777 790-791 793 807}}
+    {input 870 cfg {310 422 438 551 553 569 573 577 580 585 601 605 609 612 617 621 625 628 633 647 649 665 668 684 701 705 708 716 733 737 740}}
+    {input 875 cfg {407 439 557 561 564 571 583 589 593 596 603 615 631 651 653 657 660 685 689 692 711 717 721 724 731 743}}
+    {input 880 cfg {247 327 555 567 587 599 663 667 669 673 676 683 695 699 715 727}}
+    {input 885 cfg {340 375 406 455 666 679 778 794}}
+    {input 890 cfg {341 357 470-471 501 534 650 698 730 746}}
+    {input 895 cfg {311 423 518-519 554 570 586 602 618 634 682 714 762}}
+    {input 900 cfg {359 502 535}}
+    {input 905 cfg {342 503}}
+    {input 925 cfg {358}}
+    {input 940 cfg {0 343}}
+    {input 555 part_flags {8-9 12-13}}
+    {input 560 part_flags {0-3 5 10-11 14-15}}
+    {input 565 part_flags {7}}
+    {input 575 part_flags {6}}
+    {input 585 part_flags {4}}
+    {input 765 part_flags {87 95}}
+    {input 770 part_flags {29 83 86 91 94 118 126 206}}
+    {input 775 part_flags {82 90 100-101 104-105 114 122 128 140 199}}
+    {input 780 part_flags {21 46-47 96-97 108-109 119 127 129 132-133 136 141 148 156 164 172 180 188 196-198 204-205}}
+    {input 785 part_flags {31 39 45 70-71 78-79 103 111 115 123 130 134-135 137-138 142-143 189-190}}
+    {input 790 part_flags {23 30 38 55 61 63 77 99 107 131 139 150 166 170 173 194 202}}
+    {input 795 part_flags {37 53 62 85 89 98 106 113 125 158 162 167 174-175 178 207}}
+    {input 800 part_flags {20 22 26 28 36 43-44 49 52 54 60 68-69 76 81 93 102 110 117 121 151 159 161 168-169 183-184 186 191 193 201}}
+    {input 805 part_flags {18 25 34 144 152-154 160 165 176 181-182 185 192 200}}
+    {input 810 part_flags {17 19 27 35 42 51 59 65-67 74-75 80 84 88 92 112 116 120 124 145-146 149 157 177}}
+    {input 815 part_flags {33 163 171 195 203}}
+    {input 820 part_flags {16 24 32 40-41 48 50 56-58 64 72 179 187}}
+    {input 825 part_flags {73 147 155}}
+    {input 745 pipe_part_update_p3 {38 49}}
+    {input 750 pipe_part_update_p3 {39 48 50}}
+    {input 760 pipe_part_update_p3 {37}}
+    {input 765 pipe_part_update_p3 {40 47}}
+    {input 975 pipe_part_update_p3 {33-34}}
+    {input 990 pipe_part_update_p3 {32 35}}
+    {input 1055 pipe_part_update_p3 {41}}
+    {input 1140 pipe_part_update_p3 {43}}
+    {input 1150 pipe_part_update_p3 {42 44-45}}
+    {input 1190 pipe_part_update_p3 {51}}
+    {input 1210 pipe_part_update_p3 {46}}
+    {input 1225 pipe_part_update_p3 {36}}
+    {input 1270 pipe_part_update_p3 {16}}
+    {input 1300 pipe_part_update_p3 {24}}
+    {input 1305 pipe_part_update_p3 {18 21}}
+    {input 1310 pipe_part_update_p3 {26}}
+    {input 1315 pipe_part_update_p3 {19 31}}
+    {input 1320 pipe_part_update_p3 {17 30}}
+    {input 1325 pipe_part_update_p3 {25}}
+    {input 1330 pipe_part_update_p3 {27}}
+    {input 1335 pipe_part_update_p3 {28-29}}
+    {input 1340 pipe_part_update_p3 {23}}
+    {input 1345 pipe_part_update_p3 {20 22}}
+    {input 1350 pipe_part_update_p3 {15}}
+    {input 1360 pipe_part_update_p3 {10}}
+    {input 1375 pipe_part_update_p3 {3}}
+    {input 1380 pipe_part_update_p3 {13}}
+    {input 1385 pipe_part_update_p3 {4 11}}
+    {input 1390 pipe_part_update_p3 {0 2}}
+    {input 1395 pipe_part_update_p3 {1 7 14}}
+    {input 1400 pipe_part_update_p3 {12}}
+    {input 1405 pipe_part_update_p3 {6 8}}
+    {input 1410 pipe_part_update_p3 {5}}
+    {input 1420 pipe_part_update_p3 {9}}
     {input 670 pipe_stall {}}
-    {input 815 pipe_victim_req_p2 {198}}
-    {input 820 pipe_victim_req_p2 {192}}
-    {input 830 pipe_victim_req_p2 {96}}
-    {input 835 pipe_victim_req_p2 {78 84 140}}
-    {input 840 pipe_victim_req_p2 {30 90 136 193}}
-    {input 845 pipe_victim_req_p2 {54 93 99 105 199}}
-    {input 850 pipe_victim_req_p2 {60 87 95 141 148 164 168 172}}
-    {input 855 pipe_victim_req_p2 {24 36 42 48 66 83 111 124 128 144 152}}
-    {input 860 pipe_victim_req_p2 {18 27 72 77 89 94 200}}
-    {input 865 pipe_victim_req_p2 {29 33 53 75 81 88 100 160-161}}
-    {input 870 pipe_victim_req_p2 {21 23 57 63 67 69 82 102 116 137 139 151 171 175}}
-    {input 875 pipe_victim_req_p2 {25 31 35 39 41 45 47 51 59 65 106 108 112 120 127 132 149 155-156 173 201}}
-    {input 880 pipe_victim_req_p2 {17 19 55 71 73 85 125 129 131 143 147 165 167 169}}
-    {input 885 pipe_victim_req_p2 {22 37 61 68 70 76 86 97 103 109 145 153}}
-    {input 890 pipe_victim_req_p2 {16 28 34 52 56 58 64 79 101 117 119 123 159 162-163 194}}
-    {input 895 pipe_victim_req_p2 {26 40 43 46 104 107 115 135}}
-    {input 900 pipe_victim_req_p2 {20 32 49 74 91 98 113 121 133 157}}
-    {input 905 pipe_victim_req_p2 {62}}
-    {input 910 pipe_victim_req_p2 {38 110}}
-    {input 915 pipe_victim_req_p2 {44 154 170 174}}
-    {input 920 pipe_victim_req_p2 {80 92 126 142 146 166}}
-    {input 925 pipe_victim_req_p2 {50 130}}
-    {input 930 pipe_victim_req_p2 {122 138 158}}
-    {input 935 pipe_victim_req_p2 {114 118 134 150}}
-    {input 985 pipe_victim_req_p2 {1-2 5 11 180 197}}
-    {input 990 pipe_victim_req_p2 {0 7 189}}
-    {input 995 pipe_victim_req_p2 {6 9 179 186 190-191}}
-    {input 1000 pipe_victim_req_p2 {3 8 10 12 15}}
-    {input 1005 pipe_victim_req_p2 {4 14 177 184}}
-    {input 1010 pipe_victim_req_p2 {13}}
-    {input 1020 pipe_victim_req_p2 {178 181 183 185 187}}
-    {input 1025 pipe_victim_req_p2 {182 188}}
-    {input 1070 pipe_victim_req_p2 {176}}
+    {input 755 pipe_victim_req_p2 {198}}
+    {input 760 pipe_victim_req_p2 {200}}
+    {input 765 pipe_victim_req_p2 {201}}
+    {input 775 pipe_victim_req_p2 {199}}
+    {input 785 pipe_victim_req_p2 {168 171}}
+    {input 790 pipe_victim_req_p2 {160}}
+    {input 795 pipe_victim_req_p2 {123 131-132 139 143 148 159 164 170}}
+    {input 800 pipe_victim_req_p2 {113-115 120 124 136 155 169}}
+    {input 805 pipe_victim_req_p2 {117 119 137 140-141 147 172-173}}
+    {input 810 pipe_victim_req_p2 {108 112 116 118 144 152-153 156-157}}
+    {input 815 pipe_victim_req_p2 {127 145 175}}
+    {input 820 pipe_victim_req_p2 {128 138 142 154 158}}
+    {input 825 pipe_victim_req_p2 {107 129 165 174}}
+    {input 830 pipe_victim_req_p2 {125 130 133 146 149-150 161-162}}
+    {input 835 pipe_victim_req_p2 {87 105 121 126 134-135 151 163 166-167 193}}
+    {input 840 pipe_victim_req_p2 {122}}
+    {input 845 pipe_victim_req_p2 {111}}
+    {input 850 pipe_victim_req_p2 {27 30 33 63 69 99 192}}
+    {input 855 pipe_victim_req_p2 {31 36 51 82 84 90 100}}
+    {input 860 pipe_victim_req_p2 {18 21 24 37 39 43 45 57 60 66 78 93 96 102 106}}
+    {input 865 pipe_victim_req_p2 {42 72 75 81 109}}
+    {input 870 pipe_victim_req_p2 {48 54 85 94}}
+    {input 875 pipe_victim_req_p2 {22 29 32 44 46 83 88-89 97}}
+    {input 880 pipe_victim_req_p2 {16-17 19 23 25 35 40 49 52 55 59 61 65 67 73 77 95}}
+    {input 885 pipe_victim_req_p2 {20 28 34 70-71 76 91 101 110}}
+    {input 890 pipe_victim_req_p2 {26 41 47 53 58 64 79 103 194}}
+    {input 895 pipe_victim_req_p2 {56 62 68 74 86 92 98}}
+    {input 900 pipe_victim_req_p2 {38}}
+    {input 905 pipe_victim_req_p2 {50}}
+    {input 910 pipe_victim_req_p2 {80 104}}
+    {input 945 pipe_victim_req_p2 {8}}
+    {input 955 pipe_victim_req_p2 {13}}
+    {input 960 pipe_victim_req_p2 {189 197}}
+    {input 965 pipe_victim_req_p2 {7 10-11 190}}
+    {input 970 pipe_victim_req_p2 {2 6 180 183 186}}
+    {input 975 pipe_victim_req_p2 {187}}
+    {input 980 pipe_victim_req_p2 {182}}
+    {input 985 pipe_victim_req_p2 {179 188}}
+    {input 990 pipe_victim_req_p2 {0 3 15 177 184 191}}
+    {input 995 pipe_victim_req_p2 {4-5 9 14}}
+    {input 1000 pipe_victim_req_p2 {12 181 185}}
+    {input 1010 pipe_victim_req_p2 {1}}
+    {input 1015 pipe_victim_req_p2 {178}}
+    {input 1050 pipe_victim_req_p2 {176}}
     {input 1100 pipe_victim_req_p2 {202}}
     {input 1220 pipe_victim_req_p2 {196}}
     {input 1400 pipe_victim_req_p2 {195}}
-    {output 765 victim_pipe_result_p3 {3}}
-    {output 930 victim_pipe_result_p3 {0}}
-    {output 935 victim_pipe_result_p3 {1}}
-    {output 1005 victim_pipe_result_p3 {23}}
-    {output 1010 victim_pipe_result_p3 {21}}
-    {output 1025 victim_pipe_result_p3 {20}}
-    {output 1050 victim_pipe_result_p3 {22}}
-    {output 1455 victim_pipe_result_p3 {24}}
-    {output 1465 victim_pipe_result_p3 {2}}
-    {output 1495 victim_pipe_result_p3 {9}}
-    {output 1500 victim_pipe_result_p3 {7}}
-    {output 1505 victim_pipe_result_p3 {11-12 17}}
-    {output 1515 victim_pipe_result_p3 {5}}
-    {output 1520 victim_pipe_result_p3 {4}}
-    {output 1525 victim_pipe_result_p3 {6 14}}
-    {output 1530 victim_pipe_result_p3 {15-16 19}}
-    {output 1535 victim_pipe_result_p3 {8}}
-    {output 1545 victim_pipe_result_p3 {10 13}}
-    {output 1560 victim_pipe_result_p3 {18}}
+    {output 740 victim_pipe_result_p3 {3}}
+    {output 890 victim_pipe_result_p3 {0}}
+    {output 910 victim_pipe_result_p3 {1}}
+    {output 985 victim_pipe_result_p3 {21 23}}
+    {output 1005 victim_pipe_result_p3 {20}}
+    {output 1015 victim_pipe_result_p3 {22}}
+    {output 1345 victim_pipe_result_p3 {24}}
+    {output 1365 victim_pipe_result_p3 {2}}
+    {output 1395 victim_pipe_result_p3 {19}}
+    {output 1400 victim_pipe_result_p3 {9}}
+    {output 1405 victim_pipe_result_p3 {7 12-13}}
+    {output 1410 victim_pipe_result_p3 {5 8 11 16-17}}
+    {output 1420 victim_pipe_result_p3 {4 18}}
+    {output 1435 victim_pipe_result_p3 {6 10}}
+    {output 1440 victim_pipe_result_p3 {15}}
+    {output 1445 victim_pipe_result_p3 {14}}
   }
   sfl_wbb {
     {input 1075 axi_wbb_write_req_ready {}}
@@ -1906,14 +1950,15 @@ set unit_port_budgets {
     {input 1000 pipe_wbb_alloc_p3 {48}}
     {input 1010 pipe_wbb_alloc_p3 {42}}
     {input 1180 pipe_wbb_alloc_p3 {53}}
-    {input 1320 pipe_wbb_alloc_p3 {54}}
-    {input 1425 pipe_wbb_alloc_p3 {0 5-6}}
-    {input 1440 pipe_wbb_alloc_p3 {8 10}}
-    {input 1455 pipe_wbb_alloc_p3 {2-3 7 9 12}}
-    {input 1465 pipe_wbb_alloc_p3 {1 4}}
-    {input 1470 pipe_wbb_alloc_p3 {41}}
-    {input 1475 pipe_wbb_alloc_p3 {11 13-39}}
-    {input 1485 pipe_wbb_alloc_p3 {40}}
+    {input 1330 pipe_wbb_alloc_p3 {54}}
+    {input 1440 pipe_wbb_alloc_p3 {0 5-6}}
+    {input 1455 pipe_wbb_alloc_p3 {8 10}}
+    {input 1465 pipe_wbb_alloc_p3 {2-3 7 9 12}}
+    {input 1475 pipe_wbb_alloc_p3 {1}}
+    {input 1480 pipe_wbb_alloc_p3 {4 41}}
+    {input 1485 pipe_wbb_alloc_p3 {32-39}}
+    {input 1490 pipe_wbb_alloc_p3 {11 13-31}}
+    {input 1500 pipe_wbb_alloc_p3 {40}}
     {input 480 pipe_wbb_lookup_p1 {15}}
     {input 485 pipe_wbb_lookup_p1 {11 36 49}}
     {input 490 pipe_wbb_lookup_p1 {13 18}}
@@ -1942,12 +1987,12 @@ set unit_port_budgets {
     {output 1170 wbb_pipe_free {10}}
     {output 1180 wbb_pipe_free {2 7}}
     {output 1190 wbb_pipe_free {3-5}}
-    {output 1645 wbb_pipe_free {14}}
-    {output 1650 wbb_pipe_free {15-16 18-22}}
-    {output 1660 wbb_pipe_free {11 17}}
-    {output 1665 wbb_pipe_free {23}}
-    {output 1680 wbb_pipe_free {13}}
-    {output 1690 wbb_pipe_free {12}}
+    {output 1550 wbb_pipe_free {14-15 18-19 21}}
+    {output 1555 wbb_pipe_free {16 20 22}}
+    {output 1560 wbb_pipe_free {17}}
+    {output 1565 wbb_pipe_free {11 23}}
+    {output 1585 wbb_pipe_free {13}}
+    {output 1590 wbb_pipe_free {12}}
     {output 590 wbb_pipe_lookup_p1 {6}}
     {output 610 wbb_pipe_lookup_p1 {4}}
     {output 640 wbb_pipe_lookup_p1 {5}}
@@ -1960,12 +2005,12 @@ set unit_port_budgets {
     {output 960 wbb_tracker_busy {7 10}}
     {output 965 wbb_tracker_busy {0-6 8-9 11-15 17-19 21-25 27 30-34 36-39 41-43 46-58 60-63}}
     {output 970 wbb_tracker_busy {26}}
-    {output 1040 wbb_tracker_error {16 23 57}}
-    {output 1045 wbb_tracker_error {8-9 11 14 21-22 26 29 31 34-35 40-43 46-47 59-60 63}}
-    {output 1050 wbb_tracker_error {4 15 25 36-37 51 54}}
-    {output 1060 wbb_tracker_error {5 58}}
-    {output 1065 wbb_tracker_error {1-2 7 12-13 18-20 24 27-28 30 32-33 38 44-45 52 61-62}}
-    {output 1070 wbb_tracker_error {0 3 6 10 17 39 48-50 53 55-56}}
+    {output 1040 wbb_tracker_error {20}}
+    {output 1045 wbb_tracker_error {1 5 11-18 23-25 27 32-33 39-40 42 44 46 50 53 56}}
+    {output 1050 wbb_tracker_error {8 19 28 30 54-55 61}}
+    {output 1060 wbb_tracker_error {6 49}}
+    {output 1065 wbb_tracker_error {0 2-3 7 9-10 21 26 29 31 34-38 41 43 45 48 52 58-60 63}}
+    {output 1070 wbb_tracker_error {4 22 47 51 57 62}}
     {output 1495 wbb_tracker_freed {6 8 22 24 38-40 46 54 56}}
     {output 1500 wbb_tracker_freed {4-5 7 10 12-15 20-21 23 26 28-31 36-37 42 44-45 47 52-53 55 58 60-63}}
     {output 1505 wbb_tracker_freed {11 27 43 59}}
@@ -1975,14 +2020,786 @@ set unit_port_budgets {
 }
 # END GENERATED BUDGETS
 
+# PART BUDGETS
+# The parts of a large unit, each laid out as its own top, get a generated
+# block per unit here (make pnr-part-budgets).
+set part_port_budgets {}
+# BEGIN GENERATED PART BUDGETS sfl_mshr
+# Written by syn/port_budget.py --parent sfl_mshr from the synthesized port timing
+# of its parts and its own budgets above, with 100 ps of route between parts.
+dict set part_port_budgets sfl_fill_engine {
+  {input 230 axi_mshr_read_rsp {521}}
+  {input 320 axi_mshr_read_rsp {524}}
+  {input 345 axi_mshr_read_rsp {522}}
+  {input 385 axi_mshr_read_rsp {523}}
+  {input 395 axi_mshr_read_rsp {526}}
+  {input 425 axi_mshr_read_rsp {525}}
+  {input 1115 axi_mshr_read_rsp {0}}
+  {input 1150 axi_mshr_read_rsp {1-6}}
+  {input 1185 axi_mshr_read_rsp {7-8 447-520}}
+  {input 1190 axi_mshr_read_rsp {9-446}}
+  {input 355 axi_mshr_read_rsp_valid {}}
+  {input 1075 data_mshr_fill_ready {}}
+  {output 650 fill_table_claim_f0 {6}}
+  {output 885 fill_table_claim_f0 {4}}
+  {output 890 fill_table_claim_f0 {5}}
+  {output 900 fill_table_claim_f0 {2}}
+  {output 935 fill_table_claim_f0 {1}}
+  {output 960 fill_table_claim_f0 {3}}
+  {output 1005 fill_table_claim_f0 {0}}
+  {output 1325 fill_table_head_f0 {5}}
+  {output 1365 fill_table_head_f0 {4 6}}
+  {output 1380 fill_table_head_f0 {2}}
+  {output 1395 fill_table_head_f0 {1}}
+  {output 1400 fill_table_head_f0 {3}}
+  {output 1460 fill_table_head_f0 {0}}
+  {output 1005 fill_table_release_f5 {2}}
+  {output 1010 fill_table_release_f5 {0-1}}
+  {output 1015 fill_table_release_f5 {3}}
+  {output 1025 fill_table_release_f5 {4-5}}
+  {output 1055 fill_table_release_f5 {6}}
+  {output 475 fill_table_write_f3 {6}}
+  {output 1035 fill_table_write_f3 {4-5}}
+  {output 1045 fill_table_write_f3 {2}}
+  {output 1065 fill_table_write_f3 {1}}
+  {output 1070 fill_table_write_f3 {0 3}}
+  {output 560 fill_target_read_addr_f1 {0-8}}
+  {output 560 fill_target_read_en_f1 {}}
+  {input 1125 ingress_mshr_wdb_grant {}}
+  {input 905 ingress_wdb_rdata {8-10 36-37 39-41 43}}
+  {input 910 ingress_wdb_rdata {11 38 42}}
+  {input 925 ingress_wdb_rdata {16-26 28-30 48-55}}
+  {input 930 ingress_wdb_rdata {27 31}}
+  {input 935 ingress_wdb_rdata {12-13 33-34 44-45 47 71}}
+  {input 940 ingress_wdb_rdata {14-15 32 35 46 56-70}}
+  {input 960 ingress_wdb_rdata {1-2 5}}
+  {input 975 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
+  {input 985 ingress_wdb_rdata {72 74 76-78 90-92 95 105-111 124-126 134 139 156 158 169-172 174-175 177 183 189 219 245-247 249-250 252 256 270-273 305 328 330 340 354 368 386 392-393 395 402-408 417 419-420 422-423 432 434 438-440 455 461 465 468-470 472 488 501 503 516 521-523 530 534 538-539 545 548 550 570 572 577 579 582-583}}
+  {input 990 ingress_wdb_rdata {73 79-80 82 93-94 96 98 101 118-119 121-123 129 132-133 146 151 154-155 157 159-160 173 185-188 190-191 212 227 251 253 257 264 266 268-269 274 284-285 290-291 298-299 302 308 316 329 339 353 355 385 394 421 424 433 437 448 460 462-464 466-467 471 482-487 498-499 502 517 520 524-529 531-533 535-537 540-544 546-547 549 551-569 571 573-576 578 580-581}}
+  {output 370 mshr_axi_read_rsp_ready {}}
+  {output 1085 mshr_data_fill {530}}
+  {output 1105 mshr_data_fill {524-529 531}}
+  {output 1175 mshr_data_fill {2 7}}
+  {output 1205 mshr_data_fill {323}}
+  {output 1210 mshr_data_fill {13 26 75}}
+  {output 1225 mshr_data_fill {3 5}}
+  {output 1230 mshr_data_fill {227 328 361 404 421}}
+  {output 1235 mshr_data_fill {0 10 42 419 435 437 485}}
+  {output 1240 mshr_data_fill {12 17 24 68 169 396}}
+  {output 1250 mshr_data_fill {1 4 6}}
+  {output 1255 mshr_data_fill {8 15 20 30 41 43 45-46 74 76 99 117 132 265-266 270-271 322}}
+  {output 1260 mshr_data_fill {9 11 22 25 33 47 49 57 64 73 85 98 120-121 138 140 163 185 204 208 264 267 312 318 324 347 356 392-393 397-399 402-403 411 413 418 424-425 436 441 452 486}}
+  {output 1265 mshr_data_fill {32 83 180 196 339 377 394 400 408}}
+  {output 1275 mshr_data_fill {34 37 40 50 249 293 364 406 448}}
+  {output 1280 mshr_data_fill {14 16 18-19 21 23 27-29 31 35-36 38-39 44 48 51-55 58-63 65-67 69-71 79 86 104-105 109 119 125-127 141 143 145 147 162 172-173 194-195 200 202 206 212 214 228 233 243-244 258 260 272 275 287 292 294-295 302 308-311 313 319 321 325-327 329-330 332-334 338 354-355 362-363 385-387 395 405 407 420 422-423 426-430 433-434 438-440 449-451 453-455 463 465 489 514}}
+  {output 1285 mshr_data_fill {56 72 84 90 94 101 110 113-114 118 124 128-129 133 137 154-155 168 170-171 175 177 181 183 198-199 201 209 229 248 251-253 255 277 284 296 316-317 335-336 340 346 360 365 372 384 388 409-410 412 414 416-417 431-432 444-445 467 497 505}}
+  {output 1290 mshr_data_fill {167 401 415 442-443 446-447}}
+  {output 1300 mshr_data_fill {77-78 100 130 134 193 197 205 218 286 306 314 353}}
+  {output 1305 mshr_data_fill {80-82 87-89 96-97 102-103 108 112 116 122-123 131 135-136 142 144 146 151 156 159 164-166 178-179 184 188-189 191 203 207 211 213 215-217 219-221 224-226 230 234 236-242 245 247 250 254 257 259 261-263 268-269 276 278-279 282-283 290-291 297-301 303-305 307 315 320 331 337 342-343 348-349 357 368-371 373 375 458 472 474 478 503 511 513 515}}
+  {output 1310 mshr_data_fill {91-93 106-107 111 115 139 148-150 152 157-158 161 174 176 182 186-187 190 192 210 222-223 231-232 235 246 273-274 280-281 285 288-289 341 344-345 350-352 358-359 366-367 374 376 378-383 389-391 456-457 475 477 488 491-494 496 499-500 507-509 516}}
+  {output 1315 mshr_data_fill {95 153 160 256}}
+  {output 1325 mshr_data_fill {460-461 466 468 476 482-483 498 506}}
+  {output 1330 mshr_data_fill {459 462 464 469-471 473 479-481 484 487 490 495 501-502 510 512 517-519}}
+  {output 1335 mshr_data_fill {504}}
+  {output 1410 mshr_data_fill {532}}
+  {output 1495 mshr_data_fill {520 522-523}}
+  {output 1500 mshr_data_fill {521}}
+  {output 1390 mshr_freed {56}}
+  {output 1395 mshr_freed {6}}
+  {output 1400 mshr_freed {4 25 28 41 44}}
+  {output 1405 mshr_freed {2-3 5 30-31 60}}
+  {output 1410 mshr_freed {1 58}}
+  {output 1415 mshr_freed {8 15 38-39 46-47 54 59 63}}
+  {output 1420 mshr_freed {0 7 9 12-14 21-24 36-37 52 55 57 62}}
+  {output 1425 mshr_freed {20 34 40 42 49 53}}
+  {output 1430 mshr_freed {17 26-27 33 43 45 50}}
+  {output 1435 mshr_freed {16 18 29 32 48}}
+  {output 1440 mshr_freed {10 61}}
+  {output 1445 mshr_freed {35 51}}
+  {output 1450 mshr_freed {19}}
+  {output 1455 mshr_freed {11}}
+  {output 1180 mshr_ingress_wdb_free {0}}
+  {output 1185 mshr_ingress_wdb_free {5}}
+  {output 1195 mshr_ingress_wdb_free {1 4}}
+  {output 1200 mshr_ingress_wdb_free {2}}
+  {output 1205 mshr_ingress_wdb_free {3}}
+  {output 875 mshr_ingress_wdb_read {4}}
+  {output 880 mshr_ingress_wdb_read {0-3}}
+  {output 1250 mshr_ingress_wdb_read {5}}
+  {output 960 mshr_rsp_fill_push {0-519}}
+  {output 965 mshr_rsp_fill_push {520-532}}
+  {output 1025 mshr_rsp_fill_push {533}}
+  {output 1150 mshr_rsp_fill_push_valid {}}
+  {input 1035 rsp_mshr_fill_freed {}}
+  {input 615 table_fill_entries {521 586 651 716 846 911 976-977 1041-1042 1171 1431 1561 1626 1691 1756 1886 1951 2016-2017 2277 3057 3187 3252 3577 3642 3837 3967}}
+  {input 620 table_fill_entries {1-2 66 131 196 456 781 1107 1237 1627 1757 1821 2147 2407 2537 2667 2797 2862 2927 3317 3382 3447 3707 4032 4097}}
+  {input 625 table_fill_entries {67 132 197 261-262 327 391 457 522 587 652 717 782 847 912 1172 1236 1302 1367 1432 1496-1497 1562 1692 1822 1887 1952 2082 2148 2212 2341-2342 2406 2471-2472 2536 2602 2732 2926 2992 3056 3122 3186 3316 3381 3446 3511-3512 3576 3772 3902}}
+  {input 630 table_fill_entries {68 326 392 1106 1301 2081 2083 2146 2211 2276 2601 2666 2731 2796 2861 2991 3121 3251 3641 3706 3771 3836 3901 3966 4031 4096}}
+  {input 635 table_fill_entries {3 2080 2145 2210 2275 2405 2470 2535 2538 2863 3185 3575 3640 3705 3770 3835 3900 3965 4030 4095}}
+  {input 640 table_fill_entries {0 65 130 195 650 715 783 975 978 1495 1690 1755 2015 2340 2408 2600 2665 2668 2730 2795 2860 2925 2990 3055 3058 3120 3188 3250 3253 3315 3380 3383 3445 3510 3513 3578}}
+  {input 645 table_fill_entries {260 325 328 455 458 585 588 653 780 848 910 1040 1043 1105 1170 1300 1366 1430 1433 1625 1820 1950 2018 2213 2603 2733 2928 2993 3123 3318 3448 3643 3773 3838}}
+  {input 650 table_fill_entries {390 520 523 718 845 913 1108 1173 1235 1238 1303 1365 1368 1498 1560 1628 1693 1823 1885 1888 1953 2278 2343 2473 2798 3708 3903 3968 4033 4098}}
+  {input 655 table_fill_entries {133 393 1563 1758}}
+  {input 660 table_fill_entries {198 263}}
+  {input 700 table_fill_entries {1624 2014}}
+  {input 705 table_fill_entries {1689 2079}}
+  {input 710 table_fill_entries {1104 1169 1623 1688 2013 2078}}
+  {input 715 table_fill_entries {64 454 584 974 1103 1168}}
+  {input 720 table_fill_entries {63 129 519 649 1039 1754 1884}}
+  {input 725 table_fill_entries {128 453 518 583 648 973 1038 1234 1494 1559 1818-1819 1949 2144 2209 2534 2599 2664 3054 3119 3704 4094}}
+  {input 730 table_fill_entries {1299 1493 1558 1753 1883 1948 2143 2208 2533 2598 2663 2728-2729 3053 3118 3184 3249 3703 3768-3769 4093 4158-4159}}
+  {input 735 table_fill_entries {194 324 714 844 1233 1298 3183 3248}}
+  {input 740 table_fill_entries {193 258-259 323 388-389 779 843 909 1364 2274 2404 2794 3574}}
+  {input 745 table_fill_entries {713 778 908 1363 1428-1429 2339 2469 2859 2924 2989 3314 3639 3834 3899 3964 4029}}
+  {input 750 table_fill_entries {2273 2338 2403 2468 2793 2858 2923 2988 3379 3573 3638 3833 3898 3963 4028}}
+  {input 755 table_fill_entries {3313 3378 3444}}
+  {input 760 table_fill_entries {3509}}
+  {input 765 table_fill_entries {3443 3508}}
+  {input 915 table_fill_entries {6-8 13-20 71-72 78-85 137-138 143-150 201-202 208-215 267-268 331-332 338-345 397-398 400 403-410 461-462 468-475 527-528 533-540 591-592 598-605 657-658 663-670 721-722 728-735 787-788 793-800 851-852 858-865 917-918 923-930 981-982 988-995 1046-1048 1111-1112 1118-1125 1177 1183-1190 1241-1242 1248-1255 1307 1371-1372 1378-1385 1437 1501-1502 1508-1515 1567 1573-1580 1631-1632 1638-1645 1697-1698 1703-1710 1761-1762 1768-1775 1827-1828 1891-1892 1898-1905 1957-1958 1963-1970 2021-2022 2028-2035 2087-2088 2151-2152 2158-2165 2217-2218 2281-2282 2288-2295 2347-2348 2411-2412 2418-2425 2477-2478 2541-2542 2548-2555 2607-2608 2671-2672 2678-2685 2737-2738 2743-2750 2801-2802 2808-2815 2866-2867 2931-2932 2938-2945 2997-2998 3061-3062 3068-3075 3127-3128 3191-3192 3198-3205 3256-3258 3321-3322 3328-3335 3387 3451-3452 3458-3465 3517-3518 3581-3582 3588-3595 3646-3648 3711-3712 3718-3725 3777-3778 3841-3842 3848-3855 3907 3971-3972 3978-3985 4036-4038 4101-4102 4108-4115}}
+  {input 920 table_fill_entries {5 69-70 73-75 136 199-200 203 266 273-280 329-330 333-335 396 459-460 463 466 526 589-590 593-595 656 719-720 723-725 786 849-850 853-855 916 979-980 983-985 1045 1053-1060 1109-1110 1113 1116-1117 1176 1178 1239-1240 1243 1306 1313-1320 1370 1373 1376-1377 1436 1438 1443-1450 1499-1500 1503-1505 1566 1568 1629-1630 1633 1636-1637 1696 1759-1760 1763-1765 1826 1833-1840 1889-1890 1893-1895 1956 2019-2020 2023-2025 2086 2093-2100 2149-2150 2153-2155 2216 2223-2230 2279-2280 2283-2285 2346 2353-2360 2409-2410 2413 2476 2483-2490 2539-2540 2543-2545 2606 2613-2620 2669-2670 2673-2675 2735-2736 2799-2800 2803 2806 2873-2880 2929-2930 2933 2996 3003-3010 3059-3060 3063 3126 3133-3140 3189-3190 3193 3263-3270 3319-3320 3323 3386 3388 3393-3400 3449-3450 3453 3516 3523-3530 3579-3580 3583 3653-3660 3709-3710 3713-3715 3776 3783-3790 3839-3840 3843 3906 3908 3913-3920 3969-3970 3973 4043-4050 4099-4100 4103 4105}}
+  {input 925 table_fill_entries {4 11-12 134-135 141-142 206-207 264-265 269-272 394-395 524-525 529-530 654-655 661-662 784-785 789-790 914-915 921-922 1044 1049-1050 1174-1175 1179-1180 1182 1244-1245 1304-1305 1308-1310 1369 1434-1435 1441 1506-1507 1564-1565 1571-1572 1694-1695 1699-1702 1824-1825 1831-1832 1897 1954-1955 1961-1962 2026 2084-2085 2089-2090 2156-2157 2214-2215 2220-2222 2344-2345 2351-2352 2414-2417 2474-2475 2604-2605 2676-2677 2734 2739-2741 2804 2864-2865 2868 2936-2937 2994-2995 3001-3002 3066 3124-3125 3130 3194-3195 3254-3255 3259-3260 3326-3327 3384-3385 3389-3390 3454-3455 3514-3515 3584-3585 3644-3645 3649-3650 3774-3775 3779-3780 3844-3845 3904-3905 3974-3975 4034-4035 4039-4042 4104}}
+  {input 930 table_fill_entries {76-77 204 336 464 467 597 726-727 856 986-987 1246-1247 1634 1766-1767 2479-2480 2805 2934-2935 3064 3129 3197 3324-3325 3519-3520 3586 3717 3846-3847 3976-3977}}
+  {input 935 table_fill_entries {9-10 139-140 337 399 401-402 465 531-532 659-660 791-792 919 1051-1052 1114 1311-1312 1439-1440 1442 1569-1570 1829-1830 1896 1959-1960 2027 2091-2092 2219 2349-2350 2481-2482 2547 2609-2610 2612 2742 2807 2869 2871-2872 3065 3067 3131-3132 3196 3261-3262 3391-3392 3456-3457 3587 3651-3652 3716 3782 3909-3912 4106-4107}}
+  {input 940 table_fill_entries {205 596 857 920 1115 1181 1374-1375 1635 2286-2287 2546 2611 2870}}
+  {input 945 table_fill_entries {2999-3000 3521-3522 3781}}
+  {input 1055 table_fill_entries {21-28 30 32-49 51-59 61-62 94 115 125 151-152 154-155 158-163 165-167 169-172 174-179 181 183-186 189 191-192 218 221-222 229 233 238 245 247 252-253 255 281-290 292-293 295 297 299-302 304-310 314 316-322 356 361 363 368 376 378 380 411-449 451-452 515 541-550 552-553 555-564 566-571 574-575 578-582 671-672 674 678-680 682-683 686-687 690-692 694 696-698 700-701 704-705 708-710 738 740-742 750 753-754 758 764 776-777 801-810 812-813 815-824 826-831 834-835 838-842 931-932 934-935 938-939 942-943 945-954 956-961 964-965 968-972 998 1001-1002 1061-1062 1064-1077 1079-1080 1082-1102 1128 1143 1146 1192-1194 1196-1199 1201-1206 1208-1216 1218-1219 1221-1222 1225-1227 1229-1230 1232 1256 1260 1265 1282 1285 1288-1289 1293 1296 1321-1322 1324-1336 1338-1346 1348-1357 1359 1361-1362 1388 1402 1412 1423 1425 1451-1452 1454-1459 1461-1492 1518 1525 1581-1622 1711-1714 1716-1729 1731-1734 1736-1737 1739-1742 1744-1750 1752 1780 1795 1800 1803 1808 1816 1841-1882 1971-2012 2101-2110 2113-2129 2131-2139 2141-2142 2177 2195 2205 2231 2234-2236 2238 2240-2243 2245-2251 2253-2259 2261 2263-2266 2269 2271-2272 2297-2298 2302 2304 2309 2317 2325 2327 2332-2333 2335 2361-2362 2365-2366 2368-2370 2373 2375-2381 2383-2391 2394 2396-2402 2428-2429 2432 2436-2437 2447 2458 2460 2491-2494 2496-2504 2506-2507 2510-2512 2514-2518 2520-2529 2560 2570 2573-2574 2578 2584 2595-2597 2621-2629 2632-2633 2635-2651 2654-2655 2658-2662 2751-2752 2754 2758-2759 2762-2763 2766-2767 2770-2771 2774-2778 2780-2781 2784-2785 2788-2790 2818 2820-2822 2830 2833-2834 2837-2838 2844 2856-2857 2881-2889 2892-2893 2895-2904 2906-2911 2914-2915 2918-2922 3011-3014 3016-3019 3022-3023 3026-3027 3030-3032 3034 3036-3038 3040-3041 3044-3045 3048-3050 3080 3090 3093-3094 3098 3104 3116-3117 3141-3142 3145-3156 3158 3160 3162-3168 3170-3182 3208-3209 3222 3224 3226 3234 3273 3278-3282 3286 3288 3290-3293 3295 3297-3298 3301-3302 3304-3310 3312 3336-3337 3339-3342 3348-3350 3359 3361 3365 3368 3376 3405-3406 3408 3410-3412 3416 3418 3420 3422-3425 3427-3428 3431-3436 3438-3439 3441-3442 3466-3469 3472 3474 3478-3480 3482 3484 3486 3491 3494-3495 3502 3505 3531-3532 3534-3572 3598 3661-3663 3665-3679 3681-3702 3745 3793 3796 3798 3802-3803 3805-3809 3811 3813 3816 3819-3822 3824-3825 3828-3830 3832 3856-3857 3860 3862 3864-3866 3869 3877 3879-3880 3882-3883 3888 3891-3892 3896 3921-3928 3930-3939 3941-3943 3945-3962 3994 4005 4009 4051-4092}}
+  {input 1060 table_fill_entries {29 31 50 60 86-93 95-114 116-124 126-127 153 156-157 164 168 173 180 182 187-188 190 216-217 219-220 223-228 230-232 234-237 239-244 246 248-251 254 256-257 291 294 296 298 303 311-313 315 346-355 357-360 362 364-367 369-375 377 379 381-387 450 476-514 516-517 551 554 565 572-573 576-577 606-647 673 675-677 681 684-685 688-689 693 695 699 702-703 706-707 711-712 736-737 739 743-749 751-752 755-757 759-763 765-775 811 814 825 832-833 836-837 866-907 933 936-937 940-941 944 955 962-963 966-967 996-997 999-1000 1003-1037 1063 1078 1081 1126-1127 1129-1142 1144-1145 1147-1167 1191 1195 1200 1207 1217 1220 1223-1224 1228 1231 1257-1259 1261-1264 1266-1281 1283-1284 1286-1287 1290-1292 1294-1295 1297 1323 1337 1347 1358 1360 1386-1387 1389-1401 1403-1411 1413-1422 1424 1426-1427 1453 1460 1516-1517 1519-1524 1526-1557 1646-1687 1715 1730 1735 1738 1743 1751 1776-1779 1781-1794 1796-1799 1801-1802 1804-1807 1809-1815 1817 1906-1947 2036-2077 2111-2112 2130 2140 2166-2176 2178-2194 2196-2204 2206-2207 2232-2233 2237 2239 2244 2252 2260 2262 2267-2268 2270 2296 2299-2301 2303 2305-2308 2310-2316 2318-2324 2326 2328-2331 2334 2336-2337 2363-2364 2367 2371-2372 2374 2382 2392-2393 2395 2426-2427 2430-2431 2433-2435 2438-2446 2448-2457 2459 2461-2467 2495 2505 2508-2509 2513 2519 2530-2532 2556-2559 2561-2569 2571-2572 2575-2577 2579-2583 2585-2594 2630-2631 2634 2652-2653 2656-2657 2686-2727 2753 2755-2757 2760-2761 2764-2765 2768-2769 2772-2773 2779 2782-2783 2786-2787 2791-2792 2816-2817 2819 2823-2829 2831-2832 2835-2836 2839-2843 2845-2855 2890-2891 2894 2905 2912-2913 2916-2917 2946-2987 3015 3020-3021 3024-3025 3028-3029 3033 3035 3039 3042-3043 3046-3047 3051-3052 3076-3079 3081-3089 3091-3092 3095-3097 3099-3103 3105-3115 3143-3144 3157 3159 3161 3169 3206-3207 3210-3221 3223 3225 3227-3233 3235-3247 3271-3272 3274-3277 3283-3285 3287 3289 3294 3296 3299-3300 3303 3311 3338 3343-3347 3351-3358 3360 3362-3364 3366-3367 3369-3375 3377 3401-3404 3407 3409 3413-3415 3417 3419 3421 3426 3429-3430 3437 3440 3470-3471 3473 3475-3477 3481 3483 3485 3487-3490 3492-3493 3496-3501 3503-3504 3506-3507 3533 3596-3597 3599-3637 3664 3680 3726-3744 3746-3767 3791-3792 3794-3795 3797 3799-3801 3804 3810 3812 3814-3815 3817-3818 3823 3826-3827 3831 3858-3859 3861 3863 3867-3868 3870-3876 3878 3881 3884-3887 3889-3890 3893-3895 3897 3929 3940 3944 3986-3993 3995-4004 4006-4008 4010-4027 4116-4157}}
+  {input 560 target_fill_data_f2 {0-17}}
+}
+dict set part_port_budgets sfl_mshr_table {
+  {input 980 fill_table_claim_f0 {0}}
+  {input 1020 fill_table_claim_f0 {3}}
+  {input 1045 fill_table_claim_f0 {1}}
+  {input 1080 fill_table_claim_f0 {2}}
+  {input 1090 fill_table_claim_f0 {5}}
+  {input 1095 fill_table_claim_f0 {4}}
+  {input 1330 fill_table_claim_f0 {6}}
+  {input 520 fill_table_head_f0 {0}}
+  {input 580 fill_table_head_f0 {3}}
+  {input 585 fill_table_head_f0 {1}}
+  {input 600 fill_table_head_f0 {2}}
+  {input 615 fill_table_head_f0 {4 6}}
+  {input 655 fill_table_head_f0 {5}}
+  {input 925 fill_table_release_f5 {6}}
+  {input 955 fill_table_release_f5 {4-5}}
+  {input 965 fill_table_release_f5 {3}}
+  {input 970 fill_table_release_f5 {0-1}}
+  {input 975 fill_table_release_f5 {2}}
+  {input 915 fill_table_write_f3 {0-1 3}}
+  {input 940 fill_table_write_f3 {2}}
+  {input 945 fill_table_write_f3 {4-5}}
+  {input 1505 fill_table_write_f3 {6}}
+  {output 1055 mshr_any_free {}}
+  {output 1505 mshr_pipe_free_count {0}}
+  {output 1540 mshr_pipe_free_count {2}}
+  {output 1545 mshr_pipe_free_count {5}}
+  {output 1565 mshr_pipe_free_count {3}}
+  {output 1570 mshr_pipe_free_count {1 4}}
+  {output 1585 mshr_pipe_free_count {6}}
+  {output 965 mshr_pipe_free_index {1}}
+  {output 1000 mshr_pipe_free_index {0}}
+  {output 1020 mshr_pipe_free_index {2}}
+  {output 1085 mshr_pipe_free_index {3}}
+  {output 1105 mshr_pipe_free_index {5}}
+  {output 1120 mshr_pipe_free_index {4}}
+  {output 920 mshr_pipe_join_ok_p3 {}}
+  {output 490 mshr_pipe_lookup_p1 {22}}
+  {output 510 mshr_pipe_lookup_p1 {20}}
+  {output 550 mshr_pipe_lookup_p1 {2 6}}
+  {output 555 mshr_pipe_lookup_p1 {0 5 7}}
+  {output 560 mshr_pipe_lookup_p1 {1 8 12-15 21}}
+  {output 565 mshr_pipe_lookup_p1 {3-4 10-11}}
+  {output 570 mshr_pipe_lookup_p1 {9}}
+  {output 580 mshr_pipe_lookup_p1 {19}}
+  {output 635 mshr_pipe_lookup_p1 {18}}
+  {output 640 mshr_pipe_lookup_p1 {17}}
+  {output 670 mshr_pipe_lookup_p1 {16}}
+  {input 125 pipe_mshr_check_p3 {45}}
+  {input 145 pipe_mshr_check_p3 {43}}
+  {input 150 pipe_mshr_check_p3 {44}}
+  {input 210 pipe_mshr_check_p3 {48}}
+  {input 225 pipe_mshr_check_p3 {46}}
+  {input 235 pipe_mshr_check_p3 {47}}
+  {input 320 pipe_mshr_check_p3 {1 11-13 16 23 25 27-28 32 36 39 41}}
+  {input 330 pipe_mshr_check_p3 {5 7 9}}
+  {input 340 pipe_mshr_check_p3 {15 17 19-20 24 38}}
+  {input 345 pipe_mshr_check_p3 {14 30 33 37 40}}
+  {input 350 pipe_mshr_check_p3 {2-3 8 10 18 21 35}}
+  {input 355 pipe_mshr_check_p3 {4 6 29 34 42}}
+  {input 375 pipe_mshr_check_p3 {26 31}}
+  {input 385 pipe_mshr_check_p3 {22}}
+  {input 395 pipe_mshr_check_p3 {0}}
+  {input 920 pipe_mshr_cmd_p3 {17}}
+  {input 965 pipe_mshr_cmd_p3 {31-32 35-37 39-71}}
+  {input 970 pipe_mshr_cmd_p3 {33-34 38 72}}
+  {input 985 pipe_mshr_cmd_p3 {30}}
+  {input 1010 pipe_mshr_cmd_p3 {24 27}}
+  {input 1020 pipe_mshr_cmd_p3 {23 25-26 28-29}}
+  {input 1030 pipe_mshr_cmd_p3 {0-4}}
+  {input 1035 pipe_mshr_cmd_p3 {5-16}}
+  {input 1245 pipe_mshr_cmd_p3 {19}}
+  {input 1250 pipe_mshr_cmd_p3 {20-21}}
+  {input 1255 pipe_mshr_cmd_p3 {22}}
+  {input 1270 pipe_mshr_cmd_p3 {18}}
+  {input 1305 pipe_mshr_cmd_p3 {78}}
+  {input 1310 pipe_mshr_cmd_p3 {77}}
+  {input 1315 pipe_mshr_cmd_p3 {74}}
+  {input 1325 pipe_mshr_cmd_p3 {75 79}}
+  {input 1330 pipe_mshr_cmd_p3 {73}}
+  {input 1340 pipe_mshr_cmd_p3 {76}}
+  {input 1480 pipe_mshr_cmd_p3 {80}}
+  {input 475 pipe_mshr_lookup_p1 {0 7}}
+  {input 485 pipe_mshr_lookup_p1 {6}}
+  {input 495 pipe_mshr_lookup_p1 {5}}
+  {input 500 pipe_mshr_lookup_p1 {54}}
+  {input 505 pipe_mshr_lookup_p1 {1}}
+  {input 510 pipe_mshr_lookup_p1 {2 4 50 52}}
+  {input 520 pipe_mshr_lookup_p1 {3}}
+  {input 525 pipe_mshr_lookup_p1 {8}}
+  {input 535 pipe_mshr_lookup_p1 {51 53}}
+  {input 545 pipe_mshr_lookup_p1 {9 37}}
+  {input 550 pipe_mshr_lookup_p1 {19 24 26 31 34}}
+  {input 555 pipe_mshr_lookup_p1 {14-15 44}}
+  {input 560 pipe_mshr_lookup_p1 {30}}
+  {input 565 pipe_mshr_lookup_p1 {18 20-22 41 43 48}}
+  {input 570 pipe_mshr_lookup_p1 {12 17 25 42 45}}
+  {input 575 pipe_mshr_lookup_p1 {10 13 27-29 32 35-36 38 46 49}}
+  {input 580 pipe_mshr_lookup_p1 {11 16 33 39-40 47}}
+  {input 590 pipe_mshr_lookup_p1 {23}}
+  {input 785 pipe_mshr_lookup_p1 {55}}
+  {output 920 table_fill_entries {29 31 50 60 86-93 95-114 116-124 126-127 153 156-157 164 168 173 180 182 187-188 190 216-217 219-220 223-228 230-232 234-237 239-244 246 248-251 254 256-257 291 294 296 298 303 311-313 315 346-355 357-360 362 364-367 369-375 377 379 381-387 450 476-514 516-517 551 554 565 572-573 576-577 606-647 673 675-677 681 684-685 688-689 693 695 699 702-703 706-707 711-712 736-737 739 743-749 751-752 755-757 759-763 765-775 811 814 825 832-833 836-837 866-907 933 936-937 940-941 944 955 962-963 966-967 996-997 999-1000 1003-1037 1063 1078 1081 1126-1127 1129-1142 1144-1145 1147-1167 1191 1195 1200 1207 1217 1220 1223-1224 1228 1231 1257-1259 1261-1264 1266-1281 1283-1284 1286-1287 1290-1292 1294-1295 1297 1323 1337 1347 1358 1360 1386-1387 1389-1401 1403-1411 1413-1422 1424 1426-1427 1453 1460 1516-1517 1519-1524 1526-1557 1646-1687 1715 1730 1735 1738 1743 1751 1776-1779 1781-1794 1796-1799 1801-1802 1804-1807 1809-1815 1817 1906-1947 2036-2077 2111-2112 2130 2140 2166-2176 2178-2194 2196-2204 2206-2207 2232-2233 2237 2239 2244 2252 2260 2262 2267-2268 2270 2296 2299-2301 2303 2305-2308 2310-2316 2318-2324 2326 2328-2331 2334 2336-2337 2363-2364 2367 2371-2372 2374 2382 2392-2393 2395 2426-2427 2430-2431 2433-2435 2438-2446 2448-2457 2459 2461-2467 2495 2505 2508-2509 2513 2519 2530-2532 2556-2559 2561-2569 2571-2572 2575-2577 2579-2583 2585-2594 2630-2631 2634 2652-2653 2656-2657 2686-2727 2753 2755-2757 2760-2761 2764-2765 2768-2769 2772-2773 2779 2782-2783 2786-2787 2791-2792 2816-2817 2819 2823-2829 2831-2832 2835-2836 2839-2843 2845-2855 2890-2891 2894 2905 2912-2913 2916-2917 2946-2987 3015 3020-3021 3024-3025 3028-3029 3033 3035 3039 3042-3043 3046-3047 3051-3052 3076-3079 3081-3089 3091-3092 3095-3097 3099-3103 3105-3115 3143-3144 3157 3159 3161 3169 3206-3207 3210-3221 3223 3225 3227-3233 3235-3247 3271-3272 3274-3277 3283-3285 3287 3289 3294 3296 3299-3300 3303 3311 3338 3343-3347 3351-3358 3360 3362-3364 3366-3367 3369-3375 3377 3401-3404 3407 3409 3413-3415 3417 3419 3421 3426 3429-3430 3437 3440 3470-3471 3473 3475-3477 3481 3483 3485 3487-3490 3492-3493 3496-3501 3503-3504 3506-3507 3533 3596-3597 3599-3637 3664 3680 3726-3744 3746-3767 3791-3792 3794-3795 3797 3799-3801 3804 3810 3812 3814-3815 3817-3818 3823 3826-3827 3831 3858-3859 3861 3863 3867-3868 3870-3876 3878 3881 3884-3887 3889-3890 3893-3895 3897 3929 3940 3944 3986-3993 3995-4004 4006-4008 4010-4027 4116-4157}}
+  {output 925 table_fill_entries {21-28 30 32-49 51-59 61-62 94 115 125 151-152 154-155 158-163 165-167 169-172 174-179 181 183-186 189 191-192 218 221-222 229 233 238 245 247 252-253 255 281-290 292-293 295 297 299-302 304-310 314 316-322 356 361 363 368 376 378 380 411-449 451-452 515 541-550 552-553 555-564 566-571 574-575 578-582 671-672 674 678-680 682-683 686-687 690-692 694 696-698 700-701 704-705 708-710 738 740-742 750 753-754 758 764 776-777 801-810 812-813 815-824 826-831 834-835 838-842 931-932 934-935 938-939 942-943 945-954 956-961 964-965 968-972 998 1001-1002 1061-1062 1064-1077 1079-1080 1082-1102 1128 1143 1146 1192-1194 1196-1199 1201-1206 1208-1216 1218-1219 1221-1222 1225-1227 1229-1230 1232 1256 1260 1265 1282 1285 1288-1289 1293 1296 1321-1322 1324-1336 1338-1346 1348-1357 1359 1361-1362 1388 1402 1412 1423 1425 1451-1452 1454-1459 1461-1492 1518 1525 1581-1622 1711-1714 1716-1729 1731-1734 1736-1737 1739-1742 1744-1750 1752 1780 1795 1800 1803 1808 1816 1841-1882 1971-2012 2101-2110 2113-2129 2131-2139 2141-2142 2177 2195 2205 2231 2234-2236 2238 2240-2243 2245-2251 2253-2259 2261 2263-2266 2269 2271-2272 2297-2298 2302 2304 2309 2317 2325 2327 2332-2333 2335 2361-2362 2365-2366 2368-2370 2373 2375-2381 2383-2391 2394 2396-2402 2428-2429 2432 2436-2437 2447 2458 2460 2491-2494 2496-2504 2506-2507 2510-2512 2514-2518 2520-2529 2560 2570 2573-2574 2578 2584 2595-2597 2621-2629 2632-2633 2635-2651 2654-2655 2658-2662 2751-2752 2754 2758-2759 2762-2763 2766-2767 2770-2771 2774-2778 2780-2781 2784-2785 2788-2790 2818 2820-2822 2830 2833-2834 2837-2838 2844 2856-2857 2881-2889 2892-2893 2895-2904 2906-2911 2914-2915 2918-2922 3011-3014 3016-3019 3022-3023 3026-3027 3030-3032 3034 3036-3038 3040-3041 3044-3045 3048-3050 3080 3090 3093-3094 3098 3104 3116-3117 3141-3142 3145-3156 3158 3160 3162-3168 3170-3182 3208-3209 3222 3224 3226 3234 3273 3278-3282 3286 3288 3290-3293 3295 3297-3298 3301-3302 3304-3310 3312 3336-3337 3339-3342 3348-3350 3359 3361 3365 3368 3376 3405-3406 3408 3410-3412 3416 3418 3420 3422-3425 3427-3428 3431-3436 3438-3439 3441-3442 3466-3469 3472 3474 3478-3480 3482 3484 3486 3491 3494-3495 3502 3505 3531-3532 3534-3572 3598 3661-3663 3665-3679 3681-3702 3745 3793 3796 3798 3802-3803 3805-3809 3811 3813 3816 3819-3822 3824-3825 3828-3830 3832 3856-3857 3860 3862 3864-3866 3869 3877 3879-3880 3882-3883 3888 3891-3892 3896 3921-3928 3930-3939 3941-3943 3945-3962 3994 4005 4009 4051-4092}}
+  {output 1035 table_fill_entries {3521-3522}}
+  {output 1040 table_fill_entries {857 920 1115 1181 1374-1375 1635 2286-2287 2546 2611 2870 2999-3000 3781}}
+  {output 1045 table_fill_entries {9-10 139-140 205 399 401-402 465 531-532 596 659-660 791-792 919 1051-1052 1311-1312 1439-1440 1442 1569-1570 1829-1830 1896 1959-1960 2027 2091-2092 2219 2349-2350 2481-2482 2609-2610 2612 2742 2869 2871-2872 3065 3067 3131-3132 3196 3261-3262 3391-3392 3651-3652 3782 3909-3912}}
+  {output 1050 table_fill_entries {76-77 204 336-337 464 467 597 726-727 856 986-987 1114 1246-1247 1634 1766-1767 2479 2547 2805 2807 2934-2935 3064 3197 3324-3325 3456-3457 3586-3587 3716-3717 3846-3847 3976-3977 4106-4107}}
+  {output 1055 table_fill_entries {4 11-12 134 141-142 207 264-265 269-272 394 524 529-530 654 661-662 784-785 789-790 914 921-922 1044 1049-1050 1174-1175 1179-1180 1182 1244-1245 1304-1305 1309-1310 1434-1435 1441 1564 1571-1572 1694 1699-1702 1824-1825 1831-1832 1897 1954-1955 1961-1962 2084 2089-2090 2156-2157 2214 2220-2222 2344 2351-2352 2416-2417 2474 2480 2604 2677 2734 2739-2741 2804 2865 2936-2937 2994 3001-3002 3124 3129-3130 3255 3259-3260 3327 3384-3385 3389-3390 3514-3515 3519-3520 3645 3649-3650 3774 3779-3780 3844-3845 3904-3905 4035 4039-4042}}
+  {output 1060 table_fill_entries {5 69-70 73-75 135 199-200 203 206 266 329-330 333-335 395-396 459-460 463 466 525 589-590 593-595 655 719-720 724-725 849-850 853-855 915 979-980 983-985 1045 1109-1110 1113 1116-1117 1176 1178 1239-1240 1243 1306 1308 1369-1370 1373 1376-1377 1436 1438 1499-1500 1503-1507 1565 1568 1629-1630 1633 1636-1637 1695 1759-1760 1763-1765 1826 1889-1890 1893-1895 1956 2019-2020 2023-2026 2085-2086 2149-2150 2153-2155 2215-2216 2279-2280 2283-2285 2345-2346 2353-2360 2409-2410 2413-2415 2475-2476 2539-2540 2543-2545 2605-2606 2669-2670 2673-2676 2735-2736 2799-2800 2803 2806 2864 2868 2929-2930 2933 2995-2996 3059-3060 3063 3066 3125-3126 3133-3140 3189-3190 3193-3195 3254 3319-3320 3323 3326 3393-3400 3449-3450 3453-3455 3516 3523-3530 3579-3580 3583-3585 3644 3709-3710 3713-3715 3775-3776 3839-3840 3843 3906 3908 3913-3920 3969-3970 3973-3975 4034 4043-4050 4099-4100 4103-4105}}
+  {output 1065 table_fill_entries {6-8 13-20 71-72 78-85 136-138 143-150 201-202 267-268 273-280 331-332 338-345 397-398 400 403-410 461-462 468-475 526-528 533-540 591-592 656 658 663-670 721-723 786-788 793-800 851-852 858-865 916-918 923-930 982 1046-1048 1053-1060 1111-1112 1118-1125 1177 1183-1190 1241-1242 1248-1255 1307 1313-1320 1371-1372 1378-1385 1437 1443-1450 1501-1502 1508-1515 1566-1567 1573-1580 1631-1632 1638-1645 1696-1698 1703-1710 1761-1762 1768-1775 1827-1828 1833-1840 1891-1892 1898-1905 1957-1958 1963-1970 2022 2028-2035 2087-2088 2093-2100 2151-2152 2158-2165 2218 2223-2230 2281-2282 2288-2295 2347-2348 2411-2412 2418-2425 2477-2478 2483-2490 2541-2542 2548-2555 2608 2613-2620 2671-2672 2678-2685 2738 2743-2750 2801-2802 2808-2815 2866-2867 2873-2880 2931-2932 2938-2945 2998 3003-3010 3061-3062 3068-3075 3127-3128 3191-3192 3198-3205 3256-3258 3263-3270 3321-3322 3328-3335 3386-3388 3451-3452 3458-3465 3517-3518 3581-3582 3588-3595 3646-3648 3653-3660 3711-3712 3718-3725 3778 3783-3790 3841-3842 3848-3855 3907 3971-3972 3978-3985 4036-4038 4101-4102 4108-4115}}
+  {output 1070 table_fill_entries {208-215 598-605 657 728-735 981 988-995 2021 2217 2607 2737 2997 3777}}
+  {output 1215 table_fill_entries {3443 3508}}
+  {output 1220 table_fill_entries {3509}}
+  {output 1225 table_fill_entries {3313 3378 3444}}
+  {output 1230 table_fill_entries {2273 2338 2403 2468 2793 2858 2923 2988 3379 3573 3638 3833 3898 3963 4028}}
+  {output 1235 table_fill_entries {713 1363 1428 2339 2469 2859 2989 3314 3639 3899 4029}}
+  {output 1240 table_fill_entries {193 258-259 323 388 778-779 843 908-909 1364 1429 2274 2404 2794 2924 3574 3834 3964}}
+  {output 1245 table_fill_entries {194 324 389 714 844 1233 1298 3183 3248}}
+  {output 1250 table_fill_entries {1299 1493 1558 1753 2143 2208 2533 2598 2663 2728 3053 3118 3249 3703 3768 4093 4158}}
+  {output 1255 table_fill_entries {128 453 518 583 973 1038 1234 1559 1818 1883 1948-1949 2144 2209 2599 2729 3054 3119 3184 3704 3769 4159}}
+  {output 1260 table_fill_entries {63 129 519 648-649 1039 1494 1754 1819 1884 2534 2664 4094}}
+  {output 1265 table_fill_entries {64 454 584 974 1103 1168}}
+  {output 1270 table_fill_entries {1104 1169 1623 1688 2013 2078}}
+  {output 1275 table_fill_entries {1689 2079}}
+  {output 1280 table_fill_entries {1624 2014}}
+  {output 1325 table_fill_entries {198 263 393 1563 1758}}
+  {output 1330 table_fill_entries {133 390 520 523 718 845 1108 1173 1235 1238 1368 1498 1560 1628 1693 1823 1885 1888 2278 2343 2473 3708 3968 4033 4098}}
+  {output 1335 table_fill_entries {325 328 455 585 588 653 780 848 913 1040 1043 1170 1300 1303 1365-1366 1433 1625 1820 1953 2018 2213 2603 2733 2798 2928 2993 3123 3318 3643 3773 3838 3903}}
+  {output 1340 table_fill_entries {0 65 130 195 260 458 650 715 783 910 975 978 1105 1430 1495 1690 1755 1950 2015 2408 2600 2665 2668 2730 2860 2925 2990 3188 3250 3253 3380 3383 3448 3513 3578}}
+  {output 1345 table_fill_entries {2080 2145 2210 2275 2340 2405 2470 2535 2538 2795 2863 3055 3058 3120 3185 3315 3445 3510 3575 3640 3705 3770 3835 3900 3965 4030 4095}}
+  {output 1350 table_fill_entries {3 68 326 1301 2083 2211 2601 2666 2731 2796 2991 3641 3706 3771 3836 3901 3966 4031 4096}}
+  {output 1355 table_fill_entries {132 197 261-262 327 391-392 457 522 652 782 847 912 1106 1172 1236 1302 1432 1496 1562 1692 1822 1952 2081-2082 2146 2148 2212 2276 2341-2342 2406 2471-2472 2536 2602 2732 2861 2926 2992 3056 3121-3122 3186 3251 3316 3381 3446 3511-3512 3576 3772 3902}}
+  {output 1360 table_fill_entries {1-2 66-67 131 196 456 587 717 1107 1237 1367 1497 1627 1757 1887 2147 2407 2537 2667 2797 2927 3317 3447 3707 4097}}
+  {output 1365 table_fill_entries {521 586 651 781 846 911 976-977 1041-1042 1171 1561 1691 1821 1886 1951 2016-2017 2862 3057 3252 3382 3577 3642 3967 4032}}
+  {output 1370 table_fill_entries {716 1431 1626 1756 2277 3187 3837}}
+}
+# END GENERATED PART BUDGETS sfl_mshr
+# BEGIN GENERATED PART BUDGETS sfl_ingress
+# Written by syn/port_budget.py --parent sfl_ingress from the synthesized port timing
+# of its parts and its own budgets above, with 100 ps of route between parts.
+dict set part_port_budgets sfl_ingress_issue {
+  {output 705 ingress_maint_op_taken {}}
+  {output 720 ingress_pipe_op_p0 {64}}
+  {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
+  {output 760 ingress_pipe_op_p0 {69-71 78-81}}
+  {output 775 ingress_pipe_op_p0 {110-137}}
+  {output 800 ingress_pipe_op_p0 {138}}
+  {output 835 ingress_pipe_op_p0 {141}}
+  {output 860 ingress_pipe_op_p0 {94-100 140 142}}
+  {output 865 ingress_pipe_op_p0 {102-108}}
+  {output 875 ingress_pipe_op_p0 {143}}
+  {output 880 ingress_pipe_op_p0 {101}}
+  {output 885 ingress_pipe_op_p0 {54-55 109}}
+  {output 895 ingress_pipe_op_p0 {144}}
+  {output 910 ingress_pipe_op_p0 {3}}
+  {output 915 ingress_pipe_op_p0 {28-51 53 139}}
+  {output 920 ingress_pipe_op_p0 {52}}
+  {output 930 ingress_pipe_op_p0 {0-2}}
+  {output 950 ingress_pipe_op_p0 {8-10}}
+  {output 965 ingress_pipe_op_p0 {4-7}}
+  {output 975 ingress_pipe_op_p0 {11}}
+  {output 1005 ingress_pipe_op_p0 {12-18}}
+  {output 1010 ingress_pipe_op_p0 {20-26}}
+  {output 1030 ingress_pipe_op_p0 {19 27}}
+  {output 1040 ingress_pipe_op_p0 {57}}
+  {output 1045 ingress_pipe_op_p0 {56}}
+  {output 1070 ingress_pipe_op_p0 {58}}
+  {output 1125 ingress_pipe_op_p0 {146}}
+  {output 1175 ingress_pipe_op_p0 {145}}
+  {input 560 ingress_table_accept {}}
+  {output 660 issue_table_pick {7}}
+  {output 665 issue_table_pick {2}}
+  {output 670 issue_table_pick {15 22}}
+  {output 675 issue_table_pick {3 13}}
+  {output 680 issue_table_pick {10 31}}
+  {output 690 issue_table_pick {6}}
+  {output 695 issue_table_pick {1}}
+  {output 700 issue_table_pick {11 19}}
+  {output 705 issue_table_pick {4-5}}
+  {output 710 issue_table_pick {0 9}}
+  {output 720 issue_table_pick {20}}
+  {output 730 issue_table_pick {12}}
+  {output 735 issue_table_pick {24 28}}
+  {output 740 issue_table_pick {8 14 25 29}}
+  {output 745 issue_table_pick {16 21}}
+  {output 755 issue_table_pick {18}}
+  {output 760 issue_table_pick {23}}
+  {output 765 issue_table_pick {27}}
+  {output 800 issue_table_pick {26}}
+  {output 805 issue_table_pick {30}}
+  {output 810 issue_table_pick {17}}
+  {output 1545 issue_table_read_entry {4}}
+  {output 1590 issue_table_read_entry {3}}
+  {output 1600 issue_table_read_entry {2}}
+  {output 1630 issue_table_read_entry {1}}
+  {output 1655 issue_table_read_entry {0}}
+  {input 830 lock_issue_maint_ready {}}
+  {input 390 maint_ingress_op {56}}
+  {input 395 maint_ingress_op {12 19-20 27}}
+  {input 400 maint_ingress_op {58}}
+  {input 405 maint_ingress_op {57}}
+  {input 410 maint_ingress_op {13-15 21-23}}
+  {input 415 maint_ingress_op {16-17 24-25}}
+  {input 420 maint_ingress_op {18 26}}
+  {input 435 maint_ingress_op {7-8}}
+  {input 440 maint_ingress_op {4 11}}
+  {input 450 maint_ingress_op {6 9}}
+  {input 455 maint_ingress_op {5}}
+  {input 460 maint_ingress_op {10}}
+  {input 1060 maint_ingress_op {0-3 28-55}}
+  {input 625 pipe_ingress_hold {}}
+  {input 670 pipe_stall {}}
+  {input 690 table_ingress_accept_index {3}}
+  {input 710 table_ingress_accept_index {4}}
+  {input 760 table_ingress_accept_index {2}}
+  {input 825 table_ingress_accept_index {1}}
+  {input 905 table_ingress_accept_index {0}}
+  {input 1535 table_issue_free {14}}
+  {input 1570 table_issue_free {5}}
+  {input 1575 table_issue_free {4}}
+  {input 1590 table_issue_free {3}}
+  {input 1595 table_issue_free {15-16}}
+  {input 1605 table_issue_free {8 23}}
+  {input 1610 table_issue_free {0 18}}
+  {input 1615 table_issue_free {24 31}}
+  {input 1620 table_issue_free {9 19 28}}
+  {input 1625 table_issue_free {20}}
+  {input 1630 table_issue_free {29}}
+  {input 1635 table_issue_free {10 30}}
+  {input 1640 table_issue_free {1 6-7}}
+  {input 1645 table_issue_free {22}}
+  {input 1650 table_issue_free {21 27}}
+  {input 1655 table_issue_free {12}}
+  {input 1660 table_issue_free {25}}
+  {input 1665 table_issue_free {2 17}}
+  {input 1700 table_issue_free {13}}
+  {input 1710 table_issue_free {11}}
+  {input 1715 table_issue_free {26}}
+  {input 870 table_issue_read_req {42 50}}
+  {input 880 table_issue_read_req {35 37-41 43-49}}
+  {input 895 table_issue_read_req {36}}
+  {input 910 table_issue_read_req {79}}
+  {input 925 table_issue_read_req {51-71 73-78}}
+  {input 930 table_issue_read_req {10-12 19-22}}
+  {input 935 table_issue_read_req {0-4 6-9 13-18 23-34 72}}
+  {input 950 table_issue_read_req {5}}
+  {input 320 table_issue_ready {0-1 7 15-18 23-25 31}}
+  {input 325 table_issue_ready {6 8-9 14 26}}
+  {input 350 table_issue_ready {2-3 10 19-21 27-29}}
+  {input 355 table_issue_ready {4-5 11-13 22 30}}
+  {input 725 table_issue_valid {31}}
+  {input 750 table_issue_valid {11}}
+  {input 755 table_issue_valid {13 18 29}}
+  {input 770 table_issue_valid {3}}
+  {input 775 table_issue_valid {4-5 16}}
+  {input 780 table_issue_valid {0 8 12}}
+  {input 785 table_issue_valid {15}}
+  {input 790 table_issue_valid {1 10 14 27 30}}
+  {input 795 table_issue_valid {2 19 21 23 25}}
+  {input 800 table_issue_valid {7 22 24 26}}
+  {input 815 table_issue_valid {6 17}}
+  {input 820 table_issue_valid {28}}
+  {input 825 table_issue_valid {9 20}}
+}
+dict set part_port_budgets sfl_maint_lock {
+  {input 560 ingress_lock_accept_set {0-7}}
+  {input 560 ingress_table_accept {}}
+  {input 560 issue_lock_maint_pick {}}
+  {output 1150 lock_issue_maint_ready {}}
+  {output 475 lock_table_block_next {17}}
+  {output 485 lock_table_block_next {11}}
+  {output 490 lock_table_block_next {7 20 23}}
+  {output 495 lock_table_block_next {2 5 25 28}}
+  {output 500 lock_table_block_next {4 9}}
+  {output 505 lock_table_block_next {22 24 27}}
+  {output 510 lock_table_block_next {6 14}}
+  {output 515 lock_table_block_next {8 13 19 26}}
+  {output 520 lock_table_block_next {21}}
+  {output 525 lock_table_block_next {10}}
+  {output 530 lock_table_block_next {0 16}}
+  {output 535 lock_table_block_next {1 15 30}}
+  {output 540 lock_table_block_next {3}}
+  {output 545 lock_table_block_next {12}}
+  {output 555 lock_table_block_next {18 31}}
+  {output 560 lock_table_block_next {29}}
+  {input 390 maint_ingress_op {56}}
+  {input 395 maint_ingress_op {12 19-20 27}}
+  {input 400 maint_ingress_op {58}}
+  {input 405 maint_ingress_op {57}}
+  {input 410 maint_ingress_op {13-15 21-23}}
+  {input 415 maint_ingress_op {16-17 24-25}}
+  {input 420 maint_ingress_op {18 26}}
+  {input 435 maint_ingress_op {7-8}}
+  {input 440 maint_ingress_op {4 11}}
+  {input 450 maint_ingress_op {6 9}}
+  {input 455 maint_ingress_op {5}}
+  {input 460 maint_ingress_op {10}}
+  {input 1060 maint_ingress_op {0-3 28-55}}
+  {input 525 maint_ingress_op_valid {}}
+  {input 670 pipe_stall {}}
+  {input 690 table_ingress_accept_index {3}}
+  {input 710 table_ingress_accept_index {4}}
+  {input 760 table_ingress_accept_index {2}}
+  {input 825 table_ingress_accept_index {1}}
+  {input 905 table_ingress_accept_index {0}}
+  {input 725 table_issue_valid {31}}
+  {input 750 table_issue_valid {11}}
+  {input 755 table_issue_valid {13 18 29}}
+  {input 770 table_issue_valid {3}}
+  {input 775 table_issue_valid {4-5 16}}
+  {input 780 table_issue_valid {0 8 12}}
+  {input 785 table_issue_valid {15}}
+  {input 790 table_issue_valid {1 10 14 27 30}}
+  {input 795 table_issue_valid {2 19 21 23 25}}
+  {input 800 table_issue_valid {7 22 24 26}}
+  {input 815 table_issue_valid {6 17}}
+  {input 820 table_issue_valid {28}}
+  {input 825 table_issue_valid {9 20}}
+  {input 1540 table_lock_in_flight_next {27}}
+  {input 1550 table_lock_in_flight_next {23}}
+  {input 1555 table_lock_in_flight_next {21 25}}
+  {input 1565 table_lock_in_flight_next {20}}
+  {input 1570 table_lock_in_flight_next {28-29}}
+  {input 1575 table_lock_in_flight_next {24 30}}
+  {input 1580 table_lock_in_flight_next {17}}
+  {input 1585 table_lock_in_flight_next {16 26}}
+  {input 1600 table_lock_in_flight_next {11 18}}
+  {input 1610 table_lock_in_flight_next {9}}
+  {input 1630 table_lock_in_flight_next {7}}
+  {input 1635 table_lock_in_flight_next {2 10 12-13}}
+  {input 1640 table_lock_in_flight_next {8 15}}
+  {input 1645 table_lock_in_flight_next {3 14 22 31}}
+  {input 1665 table_lock_in_flight_next {1 6}}
+  {input 1675 table_lock_in_flight_next {4-5 19}}
+  {input 1680 table_lock_in_flight_next {0}}
+  {input 605 table_lock_set {93}}
+  {input 610 table_lock_set {95 104-105 107-108 110-111 148}}
+  {input 615 table_lock_set {88 109 144 147}}
+  {input 620 table_lock_set {89 106}}
+  {input 625 table_lock_set {37 39 91-92 131-133 149 235 237-239 253}}
+  {input 630 table_lock_set {33 135 208 210 234 248 250-252 254}}
+  {input 635 table_lock_set {11 15 34 64 134 232-233 236 249}}
+  {input 640 table_lock_set {12 27 31 35 129-130 151 222 255}}
+  {input 645 table_lock_set {8 14 24-25 96 128 145}}
+  {input 650 table_lock_set {10 36 38 67 99 146 215 217-220}}
+  {input 655 table_lock_set {20 103 152 171}}
+  {input 660 table_lock_set {9 21 40 45 65 71 94 98 100-101 155 158-159 168 184 209 214 216 223 244}}
+  {input 665 table_lock_set {18 41 56 62 112 116 185 189 221}}
+  {input 670 table_lock_set {58 68 73 75 90 156 169 172 187 199}}
+  {input 675 table_lock_set {13 22 60 72 78 102 119 125 150 154 170 175 181 188 191 205 207 211-213 243 246}}
+  {input 680 table_lock_set {43 46 57 59 61 63 113 115 118 121 177 182 192-193 195 245}}
+  {input 685 table_lock_set {44 161 197 201 203-204 206 228-230}}
+  {input 690 table_lock_set {16 23 26 28 30 32 123 127 157 178-180 198 200 202 227}}
+  {input 695 table_lock_set {2 5 7 17 29 76 79-81 84 196 240 247}}
+  {input 700 table_lock_set {1 3-4 66 69-70 82-83 85-86 164 174 176 183 241}}
+  {input 705 table_lock_set {0 42 97 153 160 165 167 186 224 231}}
+  {input 710 table_lock_set {6 120 124 190 194 225-226 242}}
+  {input 715 table_lock_set {19 47 87 114 122 126 138}}
+  {input 720 table_lock_set {173}}
+  {input 725 table_lock_set {48-50 55 117 136}}
+  {input 730 table_lock_set {52-54 77 137 140 143}}
+  {input 740 table_lock_set {51 139 141-142 163}}
+  {input 745 table_lock_set {74}}
+  {input 750 table_lock_set {162 166}}
+}
+dict set part_port_budgets sfl_req_table {
+  {input 560 ingress_table_accept {}}
+  {input 560 ingress_table_accept_data {}}
+  {input 560 ingress_table_pair {}}
+  {input 560 ingress_table_pair_entry {0-4}}
+  {input 1050 ingress_table_pair_wdb {2}}
+  {input 1055 ingress_table_pair_wdb {1}}
+  {input 1060 ingress_table_pair_wdb {3}}
+  {input 1065 ingress_table_pair_wdb {4}}
+  {input 1085 ingress_table_pair_wdb {0}}
+  {input 560 ingress_table_req {0-79}}
+  {input 1170 issue_table_pick {17}}
+  {input 1175 issue_table_pick {30}}
+  {input 1180 issue_table_pick {26}}
+  {input 1215 issue_table_pick {27}}
+  {input 1220 issue_table_pick {23}}
+  {input 1230 issue_table_pick {18}}
+  {input 1235 issue_table_pick {21}}
+  {input 1240 issue_table_pick {14 16 25}}
+  {input 1245 issue_table_pick {8 24 28-29}}
+  {input 1250 issue_table_pick {12}}
+  {input 1260 issue_table_pick {20}}
+  {input 1270 issue_table_pick {0 9}}
+  {input 1275 issue_table_pick {4-5}}
+  {input 1280 issue_table_pick {11 19}}
+  {input 1285 issue_table_pick {1}}
+  {input 1290 issue_table_pick {6}}
+  {input 1300 issue_table_pick {31}}
+  {input 1305 issue_table_pick {10 13}}
+  {input 1310 issue_table_pick {3 15 22}}
+  {input 1315 issue_table_pick {2}}
+  {input 1325 issue_table_pick {7}}
+  {input 325 issue_table_read_entry {0}}
+  {input 350 issue_table_read_entry {1}}
+  {input 380 issue_table_read_entry {2}}
+  {input 390 issue_table_read_entry {3}}
+  {input 435 issue_table_read_entry {4}}
+  {input 1420 lock_table_block_next {29}}
+  {input 1425 lock_table_block_next {18 31}}
+  {input 1435 lock_table_block_next {12}}
+  {input 1440 lock_table_block_next {3}}
+  {input 1445 lock_table_block_next {1 15 30}}
+  {input 1450 lock_table_block_next {0}}
+  {input 1455 lock_table_block_next {16}}
+  {input 1460 lock_table_block_next {10 21}}
+  {input 1465 lock_table_block_next {13 26}}
+  {input 1470 lock_table_block_next {6 8 14 19}}
+  {input 1475 lock_table_block_next {22 24 27}}
+  {input 1480 lock_table_block_next {9}}
+  {input 1485 lock_table_block_next {2 4-5 28}}
+  {input 1490 lock_table_block_next {7 20 23 25}}
+  {input 1495 lock_table_block_next {11}}
+  {input 1505 lock_table_block_next {17}}
+  {input 825 maint_ingress_init_done {}}
+  {input 675 pipe_ingress_outcome_p3 {13-14}}
+  {input 685 pipe_ingress_outcome_p3 {12 15}}
+  {input 695 pipe_ingress_outcome_p3 {11}}
+  {input 815 pipe_ingress_outcome_p3 {16}}
+  {input 1105 pipe_ingress_outcome_p3 {8}}
+  {input 1215 pipe_ingress_outcome_p3 {10}}
+  {input 1295 pipe_ingress_outcome_p3 {0}}
+  {input 1330 pipe_ingress_outcome_p3 {1}}
+  {input 1345 pipe_ingress_outcome_p3 {2-3}}
+  {input 1375 pipe_ingress_outcome_p3 {6}}
+  {input 1380 pipe_ingress_outcome_p3 {9}}
+  {input 1390 pipe_ingress_outcome_p3 {5}}
+  {input 1395 pipe_ingress_outcome_p3 {4 7}}
+  {output 560 table_credit_free {}}
+  {output 1075 table_ingress_accept_index {0}}
+  {output 1155 table_ingress_accept_index {1}}
+  {output 1220 table_ingress_accept_index {2}}
+  {output 1275 table_ingress_accept_index {4}}
+  {output 1290 table_ingress_accept_index {3}}
+  {output 560 table_ingress_space {}}
+  {output 265 table_issue_free {26}}
+  {output 270 table_issue_free {11}}
+  {output 280 table_issue_free {13}}
+  {output 315 table_issue_free {2 17}}
+  {output 320 table_issue_free {25}}
+  {output 330 table_issue_free {12}}
+  {output 335 table_issue_free {21-22 27}}
+  {output 340 table_issue_free {6-7}}
+  {output 345 table_issue_free {1 10 30}}
+  {output 350 table_issue_free {29}}
+  {output 355 table_issue_free {20}}
+  {output 360 table_issue_free {9 19 28}}
+  {output 365 table_issue_free {24 31}}
+  {output 370 table_issue_free {0 18}}
+  {output 375 table_issue_free {8}}
+  {output 380 table_issue_free {23}}
+  {output 385 table_issue_free {15-16}}
+  {output 390 table_issue_free {3}}
+  {output 405 table_issue_free {4}}
+  {output 415 table_issue_free {5}}
+  {output 445 table_issue_free {14}}
+  {output 1030 table_issue_read_req {5}}
+  {output 1045 table_issue_read_req {0-4 6-9 13-18 23-34 72}}
+  {output 1050 table_issue_read_req {10-12 19-22}}
+  {output 1055 table_issue_read_req {77-78}}
+  {output 1060 table_issue_read_req {51-71 73-76}}
+  {output 1070 table_issue_read_req {79}}
+  {output 1090 table_issue_read_req {36}}
+  {output 1100 table_issue_read_req {35 37-41}}
+  {output 1105 table_issue_read_req {43-49}}
+  {output 1110 table_issue_read_req {42}}
+  {output 1115 table_issue_read_req {50}}
+  {output 1625 table_issue_ready {5 12-13 22 30}}
+  {output 1630 table_issue_ready {2-4 10-11 20-21 27-29}}
+  {output 1635 table_issue_ready {19}}
+  {output 1655 table_issue_ready {6 9 14}}
+  {output 1660 table_issue_ready {0-1 7-8 15-18 23-26 31}}
+  {output 1155 table_issue_valid {9 20}}
+  {output 1160 table_issue_valid {28}}
+  {output 1165 table_issue_valid {6 17}}
+  {output 1180 table_issue_valid {7 22 26}}
+  {output 1185 table_issue_valid {2 19 21 23-25}}
+  {output 1190 table_issue_valid {1 14 27}}
+  {output 1195 table_issue_valid {10 15 30}}
+  {output 1200 table_issue_valid {8}}
+  {output 1205 table_issue_valid {0 4-5 12 16}}
+  {output 1210 table_issue_valid {3}}
+  {output 1225 table_issue_valid {13 18 29}}
+  {output 1235 table_issue_valid {11}}
+  {output 1255 table_issue_valid {31}}
+  {output 300 table_lock_in_flight_next {0}}
+  {output 305 table_lock_in_flight_next {4-5}}
+  {output 310 table_lock_in_flight_next {19}}
+  {output 315 table_lock_in_flight_next {6}}
+  {output 320 table_lock_in_flight_next {1}}
+  {output 335 table_lock_in_flight_next {3 14 22 31}}
+  {output 340 table_lock_in_flight_next {15}}
+  {output 345 table_lock_in_flight_next {2 8 10 12-13}}
+  {output 350 table_lock_in_flight_next {7}}
+  {output 370 table_lock_in_flight_next {9}}
+  {output 380 table_lock_in_flight_next {11 18}}
+  {output 395 table_lock_in_flight_next {16}}
+  {output 400 table_lock_in_flight_next {17 26}}
+  {output 405 table_lock_in_flight_next {24 30}}
+  {output 410 table_lock_in_flight_next {28-29}}
+  {output 415 table_lock_in_flight_next {20}}
+  {output 425 table_lock_in_flight_next {21 25}}
+  {output 430 table_lock_in_flight_next {23}}
+  {output 440 table_lock_in_flight_next {27}}
+  {output 1230 table_lock_set {162}}
+  {output 1235 table_lock_set {74 166}}
+  {output 1240 table_lock_set {51 139 141-142 163}}
+  {output 1250 table_lock_set {53 77 137}}
+  {output 1255 table_lock_set {50 52 54-55 117 136 140 143}}
+  {output 1260 table_lock_set {48-49 173}}
+  {output 1265 table_lock_set {19 47 87 114 126}}
+  {output 1270 table_lock_set {120 122 124 138 190 194 226 242}}
+  {output 1275 table_lock_set {6 42 153 160 165 186 224-225 231}}
+  {output 1280 table_lock_set {0-1 3-4 66 69-70 83 85-86 97 167 174 176 183}}
+  {output 1285 table_lock_set {2 5 7 17 29 76 79-82 84 164 196 240-241 247}}
+  {output 1290 table_lock_set {16 26 28 30 127 157 178-180 198 202}}
+  {output 1295 table_lock_set {23 32 44 123 161 197 200-201 203-204 206 227-230}}
+  {output 1300 table_lock_set {43 46 57 59 63 113 115 118 121 177 192-193 195 245}}
+  {output 1305 table_lock_set {22 60-61 72 125 150 154 170 175 181-182 191 205 207 211-212 243 246}}
+  {output 1310 table_lock_set {13 68 73 75 78 90 102 119 156 169 172 187-188 213}}
+  {output 1315 table_lock_set {56 58 62 185 189 199 221}}
+  {output 1320 table_lock_set {9 18 21 40-41 45 65 71 94 98 100-101 112 116 155 158-159 184 209 214 216 223 244}}
+  {output 1325 table_lock_set {20 103 152 168 171}}
+  {output 1330 table_lock_set {10 36 38 67 99 146 215 217-220}}
+  {output 1335 table_lock_set {8 14 24-25 96 145}}
+  {output 1340 table_lock_set {12 27 31 35 128-130 151 222 255}}
+  {output 1345 table_lock_set {11 15 34 64 134 232-233 249}}
+  {output 1350 table_lock_set {33 135 208 210 234 236 248 251-252 254}}
+  {output 1355 table_lock_set {37 39 92 131-133 149 237-238 250 253}}
+  {output 1360 table_lock_set {89 91 106 235 239}}
+  {output 1365 table_lock_set {88 109 144 147}}
+  {output 1370 table_lock_set {95 104-105 107-108 110-111 148}}
+  {output 1375 table_lock_set {93}}
+  {input 465 wake {3-4 19-20 35-36 51-52}}
+  {input 470 wake {5-6 12 21-22 28 37-38 44 53-54 60}}
+  {input 475 wake {14 30 46 62}}
+  {input 480 wake {7-8 13 15-16 18 23-24 29 31-32 34 39-40 45 47-48 55-56 61 63-64}}
+  {input 485 wake {9-10 17 25-27 33 41-43 49-50 57-59 65-66}}
+  {input 490 wake {11}}
+  {input 525 wake {78}}
+  {input 530 wake {86}}
+  {input 535 wake {118}}
+  {input 540 wake {77 102}}
+  {input 545 wake {83 85 99 115 128}}
+  {input 550 wake {84 93-94 96 110 112}}
+  {input 555 wake {100-101 109 116-117}}
+  {input 560 wake {67 76 79-80 87-89 91 103-104 107 119-120 122 124}}
+  {input 565 wake {74-75 81-82 90 106 113-114 129-130}}
+  {input 570 wake {68 105 121 125-126}}
+  {input 575 wake {69-70 97-98}}
+  {input 580 wake {71-72 92 95 111 127}}
+  {input 585 wake {73 108}}
+  {input 595 wake {123}}
+  {input 705 wake {0-1}}
+  {input 925 wake {2}}
+}
+dict set part_port_budgets sfl_wdb {
+  {input 805 data_ingress_wdb_free_p5 {0}}
+  {input 815 data_ingress_wdb_free_p5 {1 4-5}}
+  {input 820 data_ingress_wdb_free_p5 {2}}
+  {input 825 data_ingress_wdb_free_p5 {3}}
+  {input 935 data_ingress_wdb_read_p4 {5}}
+  {input 970 data_ingress_wdb_read_p4 {0-4}}
+  {output 855 ingress_mshr_wdb_grant {}}
+  {output 1700 ingress_pipe_stall_req {}}
+  {output 990 ingress_wdb_rdata {73 79-80 82 93-94 96 98 101 118-119 121-123 129 132-133 146 151 154-155 157 159-160 173 185-188 190-191 212 227 251 253 257 264 266 268-269 274 284-285 290-291 298-299 302 308 316 329 339 353 355 385 394 421 424 433 437 448 460 462-464 466-467 471 482-487 498-499 502 517 520 524-529 531-533 535-537 540-544 546-547 549 551-569 571 573-576 578 580-581}}
+  {output 995 ingress_wdb_rdata {72 74 76-78 90-92 95 105-111 124-126 134 139 156 158 169-172 174-175 177 183 189 219 245-247 249-250 252 256 270-273 305 328 330 340 354 368 386 392-393 395 402-408 417 419-420 422-423 432 434 438-440 455 461 465 468-470 472 488 501 503 516 521-523 530 534 538-539 545 548 550 570 572 577 579 582-583}}
+  {output 1005 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
+  {output 1020 ingress_wdb_rdata {1-2 5}}
+  {output 1040 ingress_wdb_rdata {15 35 46 56-59 62-70}}
+  {output 1045 ingress_wdb_rdata {12-14 32-34 44-45 47 60-61 71}}
+  {output 1055 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
+  {output 1060 ingress_wdb_rdata {16-17 21 48 52}}
+  {output 1075 ingress_wdb_rdata {8-11 36-43}}
+  {input 560 ingress_wdb_store {}}
+  {input 560 ingress_wdb_store_data {0-583}}
+  {input 775 mshr_ingress_wdb_free {3}}
+  {input 780 mshr_ingress_wdb_free {2}}
+  {input 785 mshr_ingress_wdb_free {1 4}}
+  {input 795 mshr_ingress_wdb_free {5}}
+  {input 805 mshr_ingress_wdb_free {0}}
+  {input 730 mshr_ingress_wdb_read {5}}
+  {input 1100 mshr_ingress_wdb_read {3}}
+  {input 1105 mshr_ingress_wdb_read {0-2 4}}
+  {output 560 wdb_busy {0-31}}
+  {output 560 wdb_credit_free_count {0-1}}
+  {output 560 wdb_ingress_space {}}
+  {output 895 wdb_ingress_store_index {0}}
+  {output 915 wdb_ingress_store_index {4}}
+  {output 920 wdb_ingress_store_index {3}}
+  {output 925 wdb_ingress_store_index {1}}
+  {output 930 wdb_ingress_store_index {2}}
+}
+# END GENERATED PART BUDGETS sfl_ingress
+# END PART BUDGETS
+
+set design [current_design]
+
+# JOINT AND PART TOPS
+# A joint layout top (syn/<top>.sv) wraps units wired as the slice wires
+# them. Its ports take the budgets of the units' ports of the same name and
+# direction, and a port between the units is inside the top. A part of a
+# large unit takes the budgets of its own generated block.
+set joint_tops {
+  sfl_joint_victim_part {sfl_victim_sel sfl_partition_ctrl}
+}
+set design_budgets {}
+set design_budgeted 0
+set port_query get_ports
+if { [dict exists $unit_port_budgets $design] } {
+  set design_budgets [dict get $unit_port_budgets $design]
+  set design_budgeted 1
+} elseif { [dict exists $joint_tops $design] } {
+  foreach unit [dict get $joint_tops $design] {
+    lappend design_budgets {*}[dict get $unit_port_budgets $unit]
+  }
+  set design_budgeted 1
+  set port_query {get_ports -quiet}
+} elseif { [dict exists $part_port_budgets $design] } {
+  set design_budgets [dict get $part_port_budgets $design]
+  set design_budgeted 1
+}
+
 # A unit laid out as its own top has its own clock tree, while its
 # neighbours' flops sit on the same balanced tree as its own. Its port delays
 # are therefore taken from the clock at one of its flops, so that the
 # insertion delay of its tree is not counted as a hold margin on the inputs
 # or as lost time on the outputs.
-set design [current_design]
 set reference_args {}
-if { [dict exists $unit_port_budgets $design] } {
+if { $design_budgeted } {
   set reference_args [list -reference_pin [lindex [all_registers -clock_pins] 0]]
 }
 
@@ -2002,30 +2819,37 @@ set_output_delay -clock $clk_name -min $output_min {*}$reference_args [all_outpu
 set unit_input_min 35
 set unit_output_min -35
 
-if { [dict exists $unit_port_budgets $design] } {
-  foreach budget [dict get $unit_port_budgets $design] {
-    lassign $budget direction delay bus bits
-    set ports {}
-    if { $bits == "" } {
-      set ports [get_ports $bus]
-    } else {
-      foreach run $bits {
-        lassign [split $run -] first last
-        if { $last == "" } {
-          set last $first
-        }
-        for { set bit $first } { $bit <= $last } { incr bit } {
-          lappend ports [get_ports "$bus\[$bit\]"]
-        }
+foreach budget $design_budgets {
+  lassign $budget direction delay bus bits
+  set ports {}
+  if { $bits == "" } {
+    set candidates [{*}$port_query $bus]
+  } else {
+    set candidates {}
+    foreach run $bits {
+      lassign [split $run -] first last
+      if { $last == "" } {
+        set last $first
+      }
+      for { set bit $first } { $bit <= $last } { incr bit } {
+        lappend candidates {*}[{*}$port_query "$bus\[$bit\]"]
       }
     }
-    if { $direction == "input" } {
-      set_input_delay -clock $clk_name -max $delay {*}$reference_args $ports
-      set_input_delay -clock $clk_name -min $unit_input_min {*}$reference_args $ports
-    } else {
-      set_output_delay -clock $clk_name -max $delay {*}$reference_args $ports
-      set_output_delay -clock $clk_name -min $unit_output_min {*}$reference_args $ports
+  }
+  foreach port $candidates {
+    if { [get_property $port direction] == $direction } {
+      lappend ports $port
     }
+  }
+  if { [llength $ports] == 0 } {
+    continue
+  }
+  if { $direction == "input" } {
+    set_input_delay -clock $clk_name -max $delay {*}$reference_args $ports
+    set_input_delay -clock $clk_name -min $unit_input_min {*}$reference_args $ports
+  } else {
+    set_output_delay -clock $clk_name -max $delay {*}$reference_args $ports
+    set_output_delay -clock $clk_name -min $unit_output_min {*}$reference_args $ports
   }
 }
 
