@@ -38,61 +38,59 @@ within 35 s except these: ``mshr_table__count`` 70 s, ``ingress_issue__bmc``
 79 s, ``wbb__bmc`` 161 s, ``tag_pipe__prove`` 205 s, ``mshr_table__prove``
 258 s and ``ingress__bmc`` 315 s.
 
-The host was later loaded to an average of 25 to 30 on 8 cores, where a
-solver under ``nice`` gets about a seventh of a core. In a run of ``make
-formal`` with ``FORMAL_JOBS=2`` at the default ``FORMAL_TIMEOUT`` of 900 s,
-the MSHR table induction, ``wbb``, ingress and the tag pipeline cut timed out.
-With the time-out raised, the run passed in 1 hour 40 minutes, so we timed the
-proofs by CPU instead. The
-table gives the CPU time SymbiYosys reports for each task (solver included),
-from runs with the time-out raised, before and after the issue bound became
-an induction.
+The host is often loaded to an average of 25 to 30 on 8 cores, where a
+solver under ``nice`` gets an eighth to a fifth of a core, and there several
+proofs exceed the default ``FORMAL_TIMEOUT`` of 900 s. We therefore time the
+proofs by CPU. The table gives the CPU time SymbiYosys reports for each task
+(solver included) in a run of ``make formal`` with ``FORMAL_JOBS=2`` and
+``FORMAL_TIMEOUT=5000`` on the branch with the count induction, at a load of
+about 25, where every proof passed.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - CPU before
-     - CPU after
+     - CPU
+     - Wall clock
    * - ``fifo`` (three depths), ``credits4``, ``age_matrix__n4``
-     - 6 s
-     - 4 s
+     - 5 s
+     - 36 s
    * - ``credits32``
-     - 38 s
-     - 73 s
+     - 74 s
+     - 448 s
    * - ``age_matrix__n5``
-     - 26 s
-     - 27 s
-   * - ``mshr_table__count``
-     - 55 s
-     - 52 s
-   * - ``mshr_table__prove``
-     - 264 s
-     - not finished
-   * - ``wbb__bmc``
-     - 175 s
-     - not finished
-   * - ``ingress__bmc``
-     - 362 s
-     - not finished
-   * - ``tag_pipe__prove``
+     - 30 s
      - 203 s
-     - not finished
-   * - ``ingress_issue__bmc``, then ``ingress_issue__prove``
-     - 66 s
+   * - ``mshr_table__count`` (induction)
      - 23 s
-   * - ``fill_engine__prove``, ``maint__prove``
+     - 212 s
+   * - ``mshr_table__prove``
+     - 199 s
+     - 1,333 s
+   * - ``wbb__bmc``
+     - 131 s
+     - 793 s
+   * - ``ingress__bmc``
+     - 371 s
+     - 2,133 s
+   * - ``tag_pipe__prove``
+     - 210 s
+     - 1,405 s
+   * - ``ingress_issue__prove``
      - 24 s
-     - not finished
+     - 135 s
+   * - ``fill_engine__prove``, ``maint__prove``
+     - 23 s
+     - 88 s
 
-Before, all 15 proofs passed in 1 hour 40 minutes and 1,238 s of CPU (the
-tasks 1,219 s, the rest Yosys and make). The after column is from a run of the
-merged branch that was stopped before it finished, except the issue induction,
-which is from a run of that task alone. Its finished tasks took 0.7 to 1.9
-times their earlier CPU. Only the issue task and the tag pipeline RTL differ
-between the two runs, so we expect about 1,180 s of CPU after (43 s less),
-give or take the change in the tag pipeline cut. No proof takes more than
-362 s of CPU, and only the ingress BMC takes more than 300 s.
+All 15 proofs passed in 57 minutes and 1,106 s of CPU (the tasks 1,090 s,
+the rest Yosys and make). Only the count task differs from the branch before
+this change. Its 12-step BMC took 53 s of CPU in a run of the same host an
+hour earlier, which was stopped after its first tasks, so we put the whole
+run before this change at about 1,136 s of CPU, against 1,106 s after. The sum of the
+tasks moves by about a fifth between runs of the same code (``wbb__bmc`` took
+160 s in that earlier run and 131 s here). Only the ingress BMC takes more
+than 300 s of CPU.
 
 Sizes
 -----
@@ -114,6 +112,25 @@ free inputs. The harness drives the free word through a hierarchical
 assignment. With the net left undriven, for Yosys to fill with a free value,
 the proof failed on states that no RAM word can produce (a way that matched
 without being valid), and it passed once the word came from a harness input.
+
+Count trees
+-----------
+
+A free count that a unit keeps by increments equals the number of its idle
+entries, but a k-induction step does not see this in practice. It would have
+to show that a population count of 64 bits falls by one when the bit at a free
+index is cleared, and neither bitwuzla nor abc pdr decided that fact alone
+in 5 minutes.
+The bound checker therefore keeps a heap of shadow counters over the entry
+bits (``dv/formal/sfl_count_tree.sv``). Node n sits over nodes 2n and 2n+1,
+each leaf is one entry bit, and every counter moves by one when a bit under it
+is set or cleared. The checker asserts that each counter equals the sum of its
+two children and never exceeds its number of leaves, and that the unit's count
+equals both the root counter and the sum of the bits added up in the same tree
+shape. Each of these rules follows from the same rules one cycle earlier, one
+node at a time, so 1-induction closes. The tree counts only allocations and
+releases, so the other assertions of the task must show that an allocation
+takes an idle entry and a release a live one.
 
 Properties
 ----------
@@ -167,10 +184,12 @@ every task are under Running.
      - proved
      - 111 s
    * - ``sfl_mshr_table``, 64 entries
-     - The free count equals the number of idle entries, for any lines.
-     - smtbmc bitwuzla
-     - BMC, 12 steps
-     - 64 s
+     - The free count equals the number of idle entries, for any lines. A
+       shadow count tree over the idle bits (see Count trees) holds at every
+       node.
+     - smtbmc bitwuzla, 1-induction
+     - proved
+     - 212 s (23 s of CPU)
    * - ``sfl_wbb``, 32 write-back and 64 tracker entries
      - The offered write-back and tracker entries are never live when
        allocated. The free counts equal the idle entries. The live and freed
@@ -348,13 +367,16 @@ The assumptions are the unit contract and nothing more, except where noted.
   strict order, the checker's arrival model agrees with the ready matrix, and
   a closed wait window holds no count, limit or picks.
 * ``sfl_mshr_table``: an allocation takes the offered entry for a line that
-  no live entry holds, and a join follows a successful recheck of the same
-  entry, line and write flag. The fill engine claims on the head R beat of a
+  no live entry holds, and a join follows a successful check of the same
+  entry, line and write flag, which the checker holds for P3 from the check
+  made in P2. No command comes in a cycle the pipe stalls, and none names the
+  line of a valid P2 check (the set interlock). The checker proves the
+  registered result equal to the whole check made in P3. The fill engine claims on the head R beat of a
   pending entry, as ``sfl_fill_engine`` does, the head names a pending or
   draining entry, the walk ends only on a draining entry and the release only
   on a writing one. For the induction the allocation is gated by the
   any-free level in place of the free count. The count task proves the two
-  equal within its depth, with the line rule dropped.
+  equal for every depth, with the line rule dropped.
 * ``sfl_wbb``: allocations take the offered indices while both free counts
   are non-zero, P5 data comes once for each reserved entry, and a B comes
   once for each write request that completed. AXI ready is free.
@@ -401,6 +423,13 @@ in BMC mode unless stated:
   2,048 cycles.
 * ``sfl_fill_engine`` popping only when the free credits exceed the head's
   read count: the wait bound fails at step 17.
+
+The induction of the MSHR free count was run the same way:
+
+* ``sfl_mshr_table`` adding one to the free count on a release that meets an
+  allocation in the same cycle: the count task is not proved (induction
+  fails, result UNKNOWN), and the same task as a 12-step BMC fails at step 5
+  on the free count against both the root counter and the idle entries.
 
 The slice-level checker was run against the tracker-hit fault above at the
 top level, as mutant M31 (Mutation testing, Rows added by hand).
@@ -463,16 +492,23 @@ the proof.
 Not proved
 ----------
 
-* Unbounded results for ingress and the write-back buffer, and the MSHR free
-  count beyond twelve steps. We tried both again: k-induction of the free
-  count with the lines left free (yices) did not finish in 15 minutes, and
-  abc pdr reached frame 21 in 15 minutes without a result. The step needs
-  the solver to see that a population count falls by one when one idle bit is
-  cleared. That fact alone, as a combinational 64-bit lemma, was not decided
-  in 5 minutes by bitwuzla, nor by abc pdr, so the free counts of the MSHR
-  table and the write-back buffer stay bounded. The ingress and write-back
-  runs were not deepened, because each 10- or 12-step BMC already takes
-  minutes of CPU.
+* An unbounded result for the write-back buffer. We wrote a 1-induction on
+  ``sfl_wbb`` with count trees for the free write-back and tracker entries
+  and for the filled entries, and with helper invariants: the offered entries
+  are idle while a count is non-zero, a busy entry owns a live and unsent
+  tracker entry that names it back, the send queue holds each filled entry
+  once (its slot is recorded when its data arrives, and the tail is the head
+  plus the count) with its tracker entry, and the send slot holds a filled
+  entry that is not also queued. The base case passed, and an earlier draft
+  gave an induction counterexample that led to the rule on the tail. The
+  final set was still undecided when we stopped it, after about 230 s of
+  solver CPU with bitwuzla and 280 s with yices, so it would not fit the
+  budget of 300 s for a task. It is not committed, and ``wbb`` stays a BMC.
+* An unbounded or deeper result for ingress. Its 10-step BMC already takes
+  about 370 s of CPU with bitwuzla. For abc bmc3 the AIGER conversion of the
+  harness grew past 4 GB in Yosys before the solver started, and we stopped
+  it. The earlier induction attempts are described under the set interlock
+  below.
 * The issue bound for more than four filled entries. The proof holds for
   every depth, with four of the 32 request-table entries in use.
 * The set interlock as an unbounded property, which the ownership proof

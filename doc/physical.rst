@@ -111,33 +111,98 @@ Units over 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``sfl_axi_master``, ``sfl_data_array``, ``sfl_ingress`` and ``sfl_mshr`` have
-not been laid out. The first layout of ``sfl_mshr`` ran an hour and a half and
-stopped in clock tree synthesis, and a unit of this size needs several hours
-from floorplan to sign-off here, with one layout at a time on a shared
-machine. A smaller set count would not help much, because these units hold
-per-entry and per-way logic rather than per-set state. We propose to lay each
-out in parts along its own module boundaries, with port budgets for the new
-boundaries made the same way as those between units:
+not been laid out whole. The first layout of ``sfl_mshr`` ran an hour and a
+half and stopped in clock tree synthesis, and a unit of this size needs
+several hours from floorplan to sign-off here, with one layout at a time on a
+shared machine. A smaller set count would not help much, because these units
+hold per-entry and per-way logic rather than per-set state.
 
-- ``sfl_mshr`` (10,615 flops, 4 macros): the state table
-  (``sfl_mshr_table``), with its 64 entries and the lookup compares, as one
-  part, and the fill engine (``sfl_fill_engine``) with the target-list RAM and
-  the read request queue as the other.
-- ``sfl_ingress`` (8,703 flops, 10 macros): the request table
-  (``sfl_req_table``), the issue select with its age matrices
-  (``sfl_ingress_issue``) together with the maintenance lock and credit
-  returns, and the write-data buffer (``sfl_wdb``) with its RAM.
-- ``sfl_data_array`` (1,962 flops, 48 macros): most of its cells are the
-  16-way read select and the per-way write-data and address selects over
-  576-bit words. One macro row already holds all 256 sets, so a smaller size
-  saves neither macros nor cells. The banks (``sfl_ram_1p`` per way, with
-  their selects) would be laid out in groups of four ways, and the ECC
-  encoders, decoder and P4 to P7 stages as one more part. A group of ways
-  needs a wrapper module that does not exist yet.
-- ``sfl_axi_master`` (8,868 flops, no macro): the read and write ID tables
-  (``sfl_ram_1r1w``, 64 entries each, below the macro threshold and so built
-  of flops) as one part, and the channel logic with the read FIFO as the
-  other.
+We lay them out in parts along their own module boundaries. A part is one
+module instance of the unit, laid out as its own top (``make pnr
+PNR_TOP=sfl_mshr_table``). ``syn/syn.mk`` names the parts of each unit
+(``SFL_PARTS_<unit>``), and ``make pnr-part-budgets PNR_PARENT=<unit>``
+budgets their ports with ``syn/port_budget.py --parent``:
+
+- Every part is synthesized at 256 sets and its port timing taken, as for a
+  unit (``make budget-unit-<part>``).
+- A port between two parts is split from both parts' timing with 100 ps of
+  route, as between units.
+- A port wired straight to a port of the unit takes the unit's own budget for
+  that bit, so that the parts meet the unit's neighbours as the unit does.
+- A port that meets the unit's own logic between its parts (FIFOs, RAM
+  wrappers, selects and registers in the unit's body) takes the budgets of the
+  slice's own ports, 560 ps on each side, because that logic is not
+  synthesized on its own. The unit's body is laid out in no part.
+
+The budgets go into a generated block of ``syn/constraint.sdc`` per unit,
+which the SDC applies when the design is one of the parts. The figures below
+come from ``make pnr-part-budgets`` on the RTL of commit 37d4e03.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 10 8 44
+
+   * - Unit
+     - Part
+     - Cells
+     - Macros
+     - Boundaries between parts
+   * - ``sfl_mshr``
+     - ``sfl_mshr_table``
+     - 31,026
+     - 0
+     - 5 boundaries, all fit (the tightest, the fill engine's head event
+       into the table, with 86 ps to spare)
+   * - ``sfl_mshr``
+     - ``sfl_fill_engine``
+     - 16,610
+     - 0
+     -
+   * - ``sfl_ingress``
+     - ``sfl_req_table``
+     - 39,329
+     - 0
+     - 12 boundaries, 4 do not fit (-502 ps, below)
+   * - ``sfl_ingress``
+     - ``sfl_ingress_issue``
+     - 4,800
+     - 0
+     -
+   * - ``sfl_ingress``
+     - ``sfl_maint_lock``
+     - 2,166
+     - 0
+     -
+   * - ``sfl_ingress``
+     - ``sfl_wdb``
+     - 444
+     - 10
+     -
+
+The MSHR file's body holds the target-list RAM (its 4 macros) with its write
+register and the 64-entry read request queue, about 15,500 cells. The
+ingress's body holds the pending-write queue, the flit pairing, the two credit
+returns and the error events, about 10,500 cells.
+
+The ingress splits badly. Its issue decision runs in one cycle through three
+of its parts: the request table's in-flight sets, the maintenance lock's
+ready, the issue slot's pick and back into the request table. Along its own
+module boundaries this chain crosses three boundaries and is 502 ps short
+with 100 ps of route at each, and 202 ps short with none, so the request
+table, the issue slot and the maintenance lock have to be laid out together.
+The fourth, the request table's free entries into the issue slot, is 483 ps
+short with route and 383 ps with none, because it starts from the tag
+pipeline's request outcome, which arrives late in the unit's own budget (the
+AXI read response chain under Combinational boundaries). The write-data
+buffer has 1,145 ps to spare on its one boundary with them.
+
+``sfl_axi_master`` and ``sfl_data_array`` have no module boundary to split
+along. The AXI master is one module with its two ID tables (``sfl_ram_1r1w``,
+64 entries each, built of flops) and its read FIFO, and the data array is one
+module whose 16 ways of banks are a generate loop of ``sfl_ram_1p`` with
+their selects, beside the ECC encoders and decoder. Parts of them need new
+modules (groups of four ways, the ID tables with their lookups), which is an
+RTL change for their designers, so they have no parts yet.
 
 Port budgets
 ------------
@@ -192,8 +257,8 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 11 of the 97 boundaries do not
-fit the period, and 5 do not fit even with no route. The worst are listed
+With unit-level synthesis and 100 ps of route, 6 of the 97 boundaries do not
+fit the period, and 4 do not fit even with no route. The worst are listed
 below (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
 ``syn/port_budget.py`` run on the same port timing with ``--route 0``). A
@@ -214,24 +279,30 @@ boundary by half of it.
    * - -472
      - -172
      - tag pipeline P3 check into the MSHR file
-   * - -309
-     - -9
-     - tag pipeline P3 access into the sampler
-   * - -246
-     - +54
-     - victim selector P3 result to tag pipeline, occupancy update to
-       partition controller, quota flags back to the tag pipeline and the
-       victim request of P2 (four boundaries on one path)
-   * - -208
-     - +92
-     - tag pipeline P3 outcome into the maintenance unit
    * - -197
      - +103
      - tag pipeline P3 command into the MSHR file
+   * - -99
+     - +101
+     - victim selector P3 result into the tag pipeline, on through the
+       request outcome to the ingress
 
-These figures come from each unit synthesized alone, on the present RTL, with
-the six units changed by the timing work synthesized again and the others
-taken from the previous run of the same RTL. Before the error record
+These figures come from each unit synthesized alone (``make
+budget-unit-<unit> PNR_SET_BITS=8``). The port timing is that of the budgets
+of commit 60edc22, with the maintenance unit from commit 788d9e2, the
+victim selector, partition controller and tag pipeline from commit eed1424
+the sampler from commit 46928ab and the stash and response unit from commit
+e1a4040 synthesized again. The maintenance unit
+now registers a retried operation before its retry store, which took its
+outcome boundary from -208 ps to +116 ps. The sampler registers its P3 access
+at its input (489.4 ps to 35.2 ps), which took that boundary from -309 ps to
++35 ps. The stash and response unit registers the P3 slot release (commit
+e1a4040, 278.4 ps to 35.2 ps), which took that boundary from -113 ps to
++130 ps. The victim selector now selects each partition's registered quota
+compare by the P3 update itself, so the partition controller has no path
+from the update to the quota flags and left the chain. The occupancy update
+has 142 ps to spare and the quota flags 681 ps, where the four boundaries of
+that chain were 246 ps short. Before the error record
 registered its inputs and the chains below were shortened, 27 boundaries did
 not fit with route and 14 without. The victim and partition chain was then
 -728 ps, the hit-slot release -574 ps, the data array stall request -533 ps and
@@ -263,8 +334,10 @@ The stall request was -533 ps before the data array changed. A P7 write that mee
 and the stall is requested in that cycle from the held write's flop and the
 fill starvation flop (Microarchitecture, Stalls and bypasses).
 ``make budget-unit-sfl_data_array PNR_SET_BITS=8`` gives 212.0 ps from a
-register to ``data_pipe_stall_req``, where it took 370.5 ps. The cost is 2%
-of cell area (104,903 to 107,015 um2), and the fill data input takes 801.1 ps
+register to ``data_pipe_stall_req``, where it took 370.5 ps. The cost is
+22,567 standard cells (57,186 to 79,753) and about 2,100 um2 of standard-cell
+area (36%), which is 2% of the unit's area with its 48 macros (104,903 to
+107,015 um2), both from the same two runs. The fill data input takes 801.1 ps
 (was 730.6), ``pipe_stall`` 743.9 ps (was 707.9) and ``data_mshr_fill_ready``
 353.2 ps (was 323.3), from the held write's place in the bank selects.
 
@@ -293,7 +366,9 @@ Tag pipeline chains
 
 We shortened three of the chains of the tag pipeline without changing a
 latency, a throughput target or an ordering rule. Every ``top/perf_*`` case
-gives the same figure as before. ``make quality`` was not rerun.
+gives the same figure as before. ``make quality`` in the CI run at commit
+4871a15, after these changes, gave 95.5% of the LRU-to-MIN gap closed and
+-1.18% against SRRIP.
 
 - The partition controller takes the learned flags straight from the dueling
   selectors. Before, the P3 miss was forwarded into them, which put the miss
@@ -371,7 +446,7 @@ every unit, the other units as synthesized from the same commit of main.
 
    * - Chain
      - Before, no route / 100 ps route (ps)
-     - After (ps)
+     - After the tag pipeline changes (ps)
    * - victim selector P3 result, tag pipeline, partition controller, quota
        flags into P2
      - -368 / -768
@@ -396,7 +471,11 @@ either a cycle between the P3 update and the P2 eligibility, which breaks the
 quota rule for back-to-back misses (design review DR-7), or a joint layout of
 the tag pipeline, victim selector and partition controller.
 
-The error event chain is now limited by the error record's input logic. The
+The "After" column was taken before the error record registered its inputs.
+With that change (budgets of commit 60edc22, the table under Combinational
+boundaries) the error event boundary has 960 ps to spare with route and
+1,160 ps with none, and the AXI read chain reads -353 ps with no route and
+-653 ps with route, the figures of its three boundaries in that table. The
 MSHR lookup fits with 260 ps to spare, although the set and way compare added
 30 ps inside the MSHR file.
 
@@ -412,6 +491,40 @@ decision after the join check (636 ps to the RAM write port) and the slot
 release (286 ps). The rest lies in the AXI master, the MSHR file's compare of
 the head against the checked entry (621 ps, most of it fanout buffering of the
 head index) and the response unit.
+
+Joint layout tops
+~~~~~~~~~~~~~~~~~
+
+A boundary that no split of the period can close is either restructured in
+RTL or laid out inside one top. A joint layout top wraps two units wired as
+``rtl/sfl_slice.sv`` wires them. It is flow collateral in ``syn/`` and not
+product RTL, and ``syn/config.mk`` reads it only when it is the top. Its
+ports take the budgets of the units' ports of the same name and direction
+(the ``joint_tops`` list in ``syn/constraint.sdc``), so it meets its
+neighbours exactly as the two units do, and a port between the two units is
+inside it and has no budget.
+
+The first is ``sfl_joint_victim_part``, the victim selector and the
+partition controller, which takes the quota flags inside (``make pnr
+PNR_TOP=sfl_joint_victim_part``). Synthesized alone at 256 sets it has
+2,256 um2 of cell area, and its path from ``pipe_part_update_p3`` through the
+quota flags to the victim selector's stage register takes 914.7 ps, where
+the two units took 511 and 452 ps with a boundary and its route between them.
+The tag pipeline still sits between the victim result and the occupancy
+update, so the chain keeps three boundaries. ``make pnr-joint-boundaries``
+times the slice with the joint top in place of its units (on the port timing
+of commit 60edc22 and the joint top's own). The chain then reads -130 ps with
+100 ps of route and +70 ps with none, against -246 ps and +54 ps for the units
+alone. A joint top of the two units therefore cannot close the chain on its
+own. That needs the tag pipeline in the same top, or the quota flags
+restructured in RTL.
+
+The quota flags were then restructured (commit eed1424, under Combinational
+boundaries), which takes the partition controller off the chain, so the
+joint top was not laid out. It now also feeds the occupancy update to the
+victim selector, as the slice does. The victim result is still 99 ps short
+with route, on its way through the tag pipeline's request outcome into the
+ingress, which the joint top does not contain.
 
 Full-size synthesis
 -------------------
@@ -697,25 +810,53 @@ The following was not done or is not covered:
 - The Verilator flop models are two-state, so X start is checked only in
   Icarus, and the Verilator runs start from random values.
 - The runs were made with seed 1 only.
-- A change to a unit's RTL after ``37d4e03`` is refused by every ``gls``
-  target until that unit is synthesized again.
+- The timing changes merged into main after these runs change
+  ``rtl/sfl_pkg.sv``, the RTL of most units and ``syn/config.mk``, which
+  every digest covers. Every ``gls`` target therefore refuses all 14
+  netlists on the present tree until they are synthesized again, and none of
+  the results above is of that RTL. The change to ``syn/config.mk`` (a joint
+  layout top) does not shape a unit netlist, but the digest covers the whole
+  file.
 
 Results
 -------
 
-Layout results are collected by ``make pnr-table``.
+Sign-off reports
+~~~~~~~~~~~~~~~~
+
+``syn/pnr_check.tcl`` extracts the parasitics of the routed layout and writes
+these reports into the top's report folder:
+
+- ``summary.txt``, with the cells, macros, area, utilization, unrouted nets,
+  router DRC count, worst and total slack of setup and hold at each corner,
+  and the result.
+- ``<corner>_setup_paths.txt`` and ``<corner>_hold_paths.txt``, the 50 worst
+  endpoints of the clock's path group, sorted by slack. The reset's recovery
+  and removal checks go to ``<corner>_recovery_paths.txt`` and
+  ``<corner>_removal_paths.txt``. Before, one file per corner held ten paths
+  of each group, and the reset's group came first.
+- ``setup_by_boundary.txt``, the worst setup path and the count of failing
+  endpoints of the register-to-register paths and of every input and output
+  bus at each corner. It tells a failure on a port budget from one in the
+  unit's own logic.
+
+The layout queue keeps every layout's report folder with its ``pnr.log`` and
+the commit it ran on, and an earlier attempt of a top is kept beside it as
+``<top>.attempt<N>``, with a ``note.txt`` where its reports were lost. ``make
+pnr-table PNR_REPORTS=<folder>`` gives a row to every attempt. A top whose
+second attempt also fails is a MISS with its best setup slack.
 
 Layouts
 ~~~~~~~
 
-Each layout below ran ``make pnr PNR_TOP=<unit>`` at 256 sets, and the table
-is that of ``make pnr-table`` over the kept reports. The first ``sfl_err_rec``
-layout ran on the RTL and budgets before the timing restructure, and its
-figures are copied from that run.
+Each layout ran ``make pnr PNR_TOP=<unit>`` at 256 sets on the commit in its
+row, and the table is that of ``make pnr-table`` over the kept reports. The
+first attempts of ``sfl_err_rec`` and ``sfl_stash_rsp`` left no reports, and
+their rows give the reason kept in their notes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 8 7 8 7 9 8 9 8 5 8
+   :widths: 18 7 6 7 6 8 8 8 8 5 6 10 22
 
    * - Unit
      - Cells
@@ -728,17 +869,8 @@ figures are copied from that run.
      - BC hold (ps)
      - DRC
      - Unrouted
-   * - ``sfl_err_rec``
-     - 3,432
-     - 0
-     - 375
-     - 52
-     - -140.7
-     - +36.6
-     - +407.1
-     - +24.5
-     - 0
-     - 0
+     - Commit
+     - Result
    * - ``sfl_predictor``
      - 3,546
      - 16
@@ -750,7 +882,74 @@ figures are copied from that run.
      - +9.6
      - 0
      - 0
-   * - ``sfl_victim_sel``
+     -
+     - PASS
+   * - ``sfl_err_rec`` (attempt 1)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - FAIL (no sign-off summary: routed with no DRC violation, WC setup -140.7 ps from err_events into the error status on the RTL before its inputs were registered, reports not kept)
+   * - ``sfl_err_rec`` (attempt 2)
+     - 6,237
+     - 0
+     - 808
+     - 48
+     - +80.9
+     - +26.4
+     - +440.6
+     - +27.0
+     - 0
+     - 0
+     - main a580e82
+     - PASS
+   * - ``sfl_stash_rsp`` (attempt 1)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - FAIL (no sign-off summary: stopped in clock tree synthesis (DPL-0036, a dummy load found no site between macros at 40% utilization), reports not kept)
+   * - ``sfl_stash_rsp`` (attempt 2)
+     - 7,367
+     - 18
+     - 5,842
+     - 27
+     - -94.7
+     - +0.4
+     - +26.1
+     - -85.1
+     - 0
+     - 0
+     - main 37d4e03
+     - FAIL (WC setup slack -94.7 ps, BC hold slack -85.1 ps)
+   * - ``sfl_stash_rsp``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - MISS (2 attempts failed, best setup slack -94.7 ps in sfl_stash_rsp (attempt 2))
+   * - ``sfl_victim_sel`` (attempt 1)
      - 6,123
      - 0
      - 665
@@ -761,48 +960,128 @@ figures are copied from that run.
      - +35.3
      - 0
      - 0
+     - main 90c439f
+     - FAIL (WC setup slack -388.6 ps, BC setup slack -142.8 ps)
+   * - ``sfl_maint`` (attempt 1)
+     - 9,875
+     - 0
+     - 1,353
+     - 46
+     - -163.6
+     - +27.4
+     - -78.4
+     - +28.7
+     - 0
+     - 0
+     - main 86866b9
+     - FAIL (WC setup slack -163.6 ps, BC setup slack -78.4 ps)
+   * - ``sfl_regs``
+     - 16,182
+     - 0
+     - 1,883
+     - 47
+     - +10.9
+     - +42.4
+     - +165.4
+     - +27.8
+     - 0
+     - 0
+     - main a580e82
+     - PASS
+
 
 Every unit by its state:
 
-- ``sfl_predictor`` passes: every net routed, no router DRC violation, and
-  positive setup and hold slack at both corners. It ran with the budgets of
-  the earlier RTL, whose predictor ports are unchanged.
-- ``sfl_err_rec`` failed WC setup by 140.7 ps in its first layout, on a path
-  from ``err_events[91]`` into the error status, with the error-event boundary
-  637 ps short at synthesis. The error record now registers those inputs
-  (275 ps from input to register instead of 1,545 ps), and its budgets were
-  regenerated. The second layout has not run.
-- ``sfl_stash_rsp`` stopped in clock tree synthesis in its first layout
-  (DPL-0036), for the reason given under Floorplan. The second layout, at
-  25% utilization, has not run. A trial of the earlier netlist through clock
-  tree synthesis at 25% placed every cell.
+- ``sfl_predictor`` passes. It ran with the budgets of the earlier RTL, whose
+  predictor ports are unchanged.
+- ``sfl_err_rec`` passes in its second layout, on main a580e82 with the
+  budgets of commit 60edc22: +80.9 ps of setup slack at WC and +440.6 ps at
+  BC, hold +26.4 ps and +27.0 ps, every net routed and no router DRC
+  violation. The first layout failed WC setup by 140.7 ps from
+  ``err_events[91]`` into the error status, before the error record
+  registered its inputs.
+- ``sfl_regs`` passes in its first layout, on main a580e82 with the budgets
+  of commit 60edc22: +10.9 ps of setup slack at WC and +165.4 ps at BC, hold
+  +42.4 ps and +27.8 ps, every net routed and no router DRC violation. It
+  took 66 minutes, most of it in detailed routing, which started from 3,968
+  violations.
+- ``sfl_stash_rsp`` is a miss. The first layout stopped in clock tree
+  synthesis (DPL-0036, see Floorplan). The second, at 25% utilization, routes
+  every net with no router DRC violation but fails WC setup by 94.7 ps and BC
+  hold by 85.1 ps. Its register-to-register paths have 1,010.7 ps to spare at
+  WC, and every failure is on a port (``setup_by_boundary.txt`` of the
+  present check, rerun on the same routed database):
+
+  - ``pipe_rsp_slot_release_p3`` into the slot count, -94.7 ps at 5
+    endpoints. The boundary is 113 ps short at synthesis, because the tag
+    pipeline drives the release at 1,611 ps. The unit now registers the
+    release (commit e1a4040), and the boundary has 130 ps to spare.
+  - The P1 partition lookup, combinational from ``cfg``,
+    ``pipe_rsp_opcode_p1`` and ``pipe_rsp_partition_p1`` to
+    ``rsp_pipe_partition_p1``, -66.8 ps at 4 endpoints, although it had
+    747 ps to spare at synthesis. At 25% the die is wide and the ports at
+    the two ends of the path lie far apart.
+  - The write data of the hit and fill queues' macros from
+    ``data_rsp_push_p5``, -39.7 ps of setup at WC and -85.1 ps of hold at BC.
+    The macros' clock arrives 144 ps after the registers' clock at BC.
+    Clock tree synthesis builds the macro clock pins into a tree of their
+    own, puts four of the 25 fF clock pins on one leaf buffer, and its
+    latency balancing inserted no delay buffer, so the last stage to a macro
+    clock pin alone takes 168.8 ps. Hold repair after global route stopped
+    29.6 ps short, routing added the rest, and the hold buffers it did insert
+    cost setup on the same inputs. A trial of clock tree synthesis with one
+    macro per leaf buffer (``-macro_clustering_size 2``) made hold worse
+    (-104 ps before repair, which then stopped at its buffer limit). We have
+    not found the clock tree setting for a third attempt.
+
 - ``sfl_victim_sel`` fails setup in its first layout (-388.6 ps at WC,
-  -142.8 ps at BC), with every net routed, no router DRC violation and
-  positive hold slack. It ran with the budgets of the present RTL before the
-  error record change, whose victim selector ports are the same. Both worst
-  paths are on the chain through the partition controller, which was 768 ps
-  short in the budgets it ran with (728 ps now). One runs from the stage register to
-  ``victim_pipe_result_p3``, whose output budget of 1,765 ps leaves the unit
-  111 ps, and the other from ``pipe_victim_req_p2`` into the stage register.
-  Repair after clock tree synthesis and after global route did not move the
-  worst slack. The unit has 1,103 ports on a 41 um die, and detailed routing
-  needed several passes to clear 2,176 violations.
-- ``make pnr PNR_TOP=sfl_maint`` (9,875 cells, 46% utilization), with the
-  budgets regenerated after the error record change, on RTL in which the tag
-  pipeline has changed since, routes every net with no router DRC violation
-  and meets hold (+27.4 ps WC, +28.7 ps BC), but fails setup by 163.6 ps at WC
-  and 78.4 ps at BC. The worst WC path runs from the ``maint_status`` register
-  to its output port, and the next from ``pipe_maint_outcome_p3`` into the
-  retry register of the issue stage. This was its first attempt. ``sfl_regs``,
-  ``sfl_partition_ctrl``, ``sfl_sampler``, ``sfl_wbb`` and ``sfl_tag_pipe``
-  have not been laid out on this RTL.
+  -142.8 ps at BC) on main 90c439f with the budgets of commit 9c49164, with
+  every net routed, no router DRC violation and positive hold slack. The
+  present check on the same routed database gives its register-to-register
+  paths 1,542.3 ps to spare at WC. Every failure is on the three ports of the
+  victim and partition chain: ``pipe_victim_req_p2`` (-383.1 ps, 122
+  endpoints), ``victim_pipe_result_p3`` (-388.6 ps, 18) and ``part_flags``
+  (-134.9 ps, 47). The budgets of 60edc22 give the unit 745 ps more on the
+  worst request bit, 260 ps more at the result and 50 ps more at the flags,
+  but the chain is still 246 ps short, so the unit alone would fail by about
+  half of that. The victim selector now selects the quota compares itself
+  (commit eed1424), which leaves the victim result 99 ps short with route.
+  Its second layout runs on that RTL and is expected to fail by about half
+  of that on the result.
+- ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
+  main 86866b9 with the budgets of commit 212bb92. Its own logic has
+  889.5 ps to spare at WC, and every failure is on a port: the busy bit of
+  ``maint_status`` (-163.6 ps, a flop, an inverter and the output buffer,
+  whose output budget of 1,885 ps left the unit no time at all),
+  ``pipe_maint_outcome_p3`` into the retry store (-120.0 ps at 616
+  endpoints) and ``ingress_maint_op_taken`` (-37.7 ps at 103). The outcome's
+  boundary was 208 ps short at synthesis, because its retry bit drove the
+  enable and data select of all eight retry slots. The maintenance unit now
+  registers a retried operation before it joins the retry store (commit
+  788d9e2, merged into this branch for the layout), which takes the retry
+  bit from 407.0 ps to 61.9 ps and the boundary to +116 ps (``make
+  budget-unit-sfl_maint PNR_SET_BITS=8``). The budgets were regenerated with
+  it. The tightest maintenance boundary is now ``ingress_maint_op_taken``,
+  with 28 ps to spare at synthesis.
+- ``sfl_partition_ctrl`` has no path from the occupancy update to the quota
+  flags since commit eed1424, and its boundaries have 142 ps and 681 ps to
+  spare. Its first layout runs on that RTL.
+- ``sfl_sampler`` met a boundary 309 ps short at ``pipe_sampler_access_p3``
+  (the tag pipeline drives it at 1,706 ps and the sampler needed 489 ps to
+  its registers). The sampler now registers the access at its input (commit
+  46928ab), which leaves the boundary 35 ps to spare, and its first layout
+  runs on that RTL.
+- ``sfl_tag_pipe`` has not been queued. It meets every short boundary of the
+  table under Combinational boundaries, so a layout of it cannot pass before
+  the chains are restructured.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
-  three units over 40,000 cells are not laid out, as described under Units.
+  three units over 40,000 cells are not laid out. Their parts (Units over
+  40,000 cells) are budgeted and have not been laid out.
 
-A layout here takes about two hours at a load of 35 to 40 (``sfl_victim_sel``
-ran 2 hours and 6 minutes). The timing
-repair after clock tree synthesis spent 21 minutes on ``sfl_victim_sel``
-without gain, because ``TNS_END_PERCENT`` of 100 makes it work on all 187
-failing endpoints, and the worst of them lie on a chain that does not fit the
-period.
+A small unit now takes 14 to 66 minutes from synthesis to sign-off at a load
+of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
+``sfl_regs`` 66 minutes, most of it in detailed routing). The layouts of
+``sfl_maint``, ``sfl_partition_ctrl``, ``sfl_wbb``, ``sfl_sampler`` and
+``sfl_victim_sel`` on the changed RTL and budgets are queued in that order,
+and had not finished when these notes were written.

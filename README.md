@@ -86,6 +86,7 @@ make -j$JOBS -k --output-sync=target lint elab test quality coverage formal form
 | `make synth` | full-size synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
 | `make pnr PNR_TOP=<unit>`, `make pnr-units`, `make pnr-table` | layout of one unit or a list of units at 256 sets to route and sign-off, and the table of their results (outside CI) |
 | `make pnr-budgets` | per-unit port budgets from each unit's synthesized port timing, into `syn/constraint.sdc` (outside CI) |
+| `make pnr-part-budgets PNR_PARENT=<unit>`, `make pnr-joint-boundaries` | port budgets of the parts of a large unit, each laid out with `make pnr PNR_TOP=<part>`, and the boundary table with a joint layout top of two units in their place (outside CI) |
 | `make gls`, `make gls-top GLS_UNITS="<units>"`, `make gls-reset`, `make gls-reset-slice`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the 256-set unit netlists: top-level cases with the named units as gates, each unit's and the whole slice's reset from X in Icarus, or a unit test (outside CI) |
 
 Tools: Verilator 5.052, slang, Verible (`verible-verilog-format`), Yosys with `read_slang`, SymbiYosys with
@@ -113,7 +114,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +181.3 ps, no failing endpoint (809,375 cells, 683 macros), on the RTL before the last timing changes | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 1 of 14 units passes (`sfl_predictor`), 4 failed a first attempt (`sfl_err_rec`, `sfl_stash_rsp`, `sfl_victim_sel`, `sfl_maint`), 9 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 3 of 14 units pass (`sfl_predictor`, `sfl_err_rec` in its second layout, `sfl_regs`), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` and `sfl_maint` failed a first attempt, 8 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (361,036 cells, 153 macros, synthesized from main at `37d4e03`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, from `37d4e03`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets, from `37d4e03`) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates (128,161 cells, 61 macros), and with the data array, the MSHR file or the ingress alone as gates (3,200 reads, or 2,800 requests and 240 write-backs, checked, memory compared after a whole-slice clean); `secondary_misses` with the tag pipeline alone as gates (533 requests checked); not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
@@ -126,7 +127,7 @@ variants with a fix removed finds its counterexample.
 
 Error injection, the soak and the invariants run in `make test`. Fourteen top-level cases plant correctable and
 uncorrectable errors in the tag RAM, data banks, predictor and sampler through a test-side backdoor bound into
-the RAM models, two more drive AXI error responses and mesh protocol errors beside four requesters, and six soak seeds run every feature at once with one reset in mid-traffic. Every random case
+the RAM models, two more drive AXI error responses and mesh protocol errors beside four requesters, and six soak seeds run every feature at once with one reset in mid-traffic, planting sampler and predictor upsets while traffic runs. Six more cases cover errors that coincide (an AXI read error on a fill with tag or data ECC errors in its line, several errors in one cycle), error B responses during a way disable and a whole-slice clean, saturation of the corrected-tag count, APB accesses to every address under traffic, and a reset during each maintenance command and during the initialization sweep. Every random case
 ends with a whole-slice clean, compares memory with the data checker's shadow and compares `OCCUPANCY` with
 the tagged lines, and every case fails a write-back of a line that was not dirtied since its previous one.
 
@@ -135,27 +136,37 @@ the tagged lines, and every case fails a write-back of a line that was not dirti
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
-  256-set slice has about 360,000 cells (the sum of the unit table in `doc/physical.rst`). Only `sfl_predictor` passes `make pnr PNR_TOP=<unit>` (setup
-  +14.6 ps WC and +211.9 ps BC, hold +47.4 ps and +9.6 ps, every net routed, no router DRC violation). The
-  first `sfl_err_rec` layout failed WC setup by 140.7 ps on its error-event inputs, which are now registered,
-  and the first `sfl_stash_rsp` layout stopped in clock tree synthesis when a clock-tree cell found no site
-  among its 18 macros, which a lower core utilization for that unit addresses. Neither second layout has
-  run. `sfl_victim_sel` routes with no DRC violation but fails setup by 388.6 ps (WC) and 142.8 ps (BC) on
-  its ports of the chain through the partition controller, which was 768 ps short in its budgets. `sfl_maint`
-  routes with no DRC violation and meets hold but fails setup by 163.6 ps (WC) and 78.4 ps (BC), from its
-  `maint_status` register to the output budget and from the tag pipeline's P3 maintenance outcome into its
-  retry register, whose budgets were made before the tag pipeline's last changes. `sfl_regs`, `sfl_partition_ctrl`, `sfl_sampler`, `sfl_wbb` and
-  `sfl_tag_pipe` have not been laid out, because a layout takes about two hours on this machine at its
-  present load (`doc/physical.rst`).
-- Unit-level port timing (`make pnr-budgets`) finds 11 of 97 unit boundaries that do not fit 1,876 ps with
-  100 ps of route at each, and 5 that do not fit even with no route. The worst with no route are -353 ps
-  (AXI read response through the MSHR join check into the tag pipeline's P3 and on to the ingress) and
-  -172 ps (the tag pipeline's P3 check into the MSHR file). Whole-slice synthesis optimizes across these boundaries, so the chains need
-  registering or a joint layout before unit layouts can close.
+  256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor`, `sfl_err_rec` and
+  `sfl_regs` pass `make pnr PNR_TOP=<unit>`, the error record in its second layout now that it registers its
+  inputs (setup +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0 ps) and the registers in their first
+  (setup +10.9 ps WC and +165.4 ps BC, hold +42.4 ps and +27.8 ps), each with every net routed and no
+  router DRC violation.
+  `sfl_stash_rsp` is a miss after two attempts (WC setup -94.7 ps, BC hold -85.1 ps). Its slot release input
+  met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps after
+  its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on the victim and quota chain, and
+  `sfl_maint` by 163.6 ps on its retry input. Both have changed in RTL since, and the budgets were
+  regenerated. The layouts of `sfl_maint`, `sfl_partition_ctrl`, `sfl_wbb`, `sfl_sampler` and
+  `sfl_victim_sel` on the changed RTL are queued and had not finished. `sfl_tag_pipe` is
+  not queued, because it meets every short boundary. Every attempt and its cause is in Physical design,
+  Layouts (`make pnr-table`).
+- Unit-level port timing (`make pnr-budgets`) finds 6 of 97 unit boundaries that do not fit 1,876 ps with 100
+  ps of route at each, and 4 that do not fit even with no route, now that the maintenance unit, the sampler
+  and the response unit register their late inputs and the victim selector selects its own quota compares. The
+  worst with no route are -353 ps (AXI read response through the MSHR join check into the tag pipeline's P3
+  and on to the ingress) and -172 ps (the tag pipeline's P3 check into the MSHR file). With route, the tag
+  pipeline's P3 command into the MSHR file (-197 ps) and the victim result into the tag pipeline (-99 ps) do
+  not fit either. These figures do not yet include the MSHR join check made in P2 (commit 92264ba).
+  Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a joint layout
+  before unit layouts can close (Physical design, Combinational boundaries). A joint layout top of two units
+  is prepared (`syn/`), but the one tried, the victim selector with the partition controller, would not close
+  its chain alone.
 - The four units over 40,000 cells (`sfl_axi_master`, `sfl_data_array`, `sfl_ingress`, `sfl_mshr`) have not
-  been laid out, because one of them needs several hours from floorplan to sign-off on this machine with one
-  layout at a time. A smaller set count would barely shrink them, since their logic is per entry or per way.
-  We propose to lay each out in two to five parts along its own module boundaries (`doc/physical.rst`).
+  been laid out whole, because one of them needs several hours from floorplan to sign-off on this machine
+  with one layout at a time. The MSHR file and the ingress are budgeted as parts along their own module
+  boundaries (`make pnr-part-budgets PNR_PARENT=<unit>`, then `make pnr PNR_TOP=<part>`), but no part has
+  been laid out. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is
+  502 ps short across their three boundaries, so they must be laid out together, and the AXI master and the
+  data array have no module boundary to split along (Physical design, Units over 40,000 cells).
 - `make synth` passes with +181.3 ps of setup slack at the slow corner before placement, but it ran on the RTL
   before the last timing changes to the error record, sampler, tag pipeline, MSHR file, partition controller,
   response unit and data array, which have not been synthesized at full size. The run took two hours, an hour
@@ -175,11 +186,14 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   `secondary_misses`. Every unit has passed a top-level case as gates, but only alone or among the 10 units of
   `make gls`, so no run had two of the ingress, tag pipeline, data array and MSHR file as gates at once.
   Every gate-level figure is of the unit netlists synthesized from main at `37d4e03`, and every `gls` target
-  refuses a netlist whose recorded source digest differs from the tree.
+  refuses a netlist whose recorded source digest differs from the tree. The timing changes merged after those
+  runs touch `rtl/sfl_pkg.sv` and `syn/config.mk`, which every digest covers, so on the present tree every
+  unit must be synthesized again (37 minutes two at a time) before any `gls` target runs.
 - Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
-  entries in use. The ingress ordering rules (10 steps), the write-back buffer (12 steps) and the MSHR free count
-  (12 steps) are still bounded, because the induction step of a free count needs a population-count fact the
-  solvers did not decide, and a 1-induction of the set interlock with helper invariants was not decided either.
+  entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree. The
+  ingress ordering rules (10 steps) and the write-back buffer (12 steps) are still bounded. A 1-induction of the
+  write-back buffer with count trees and helper invariants was not decided within the CPU budget of a task, and
+  a 1-induction of the set interlock with helper invariants was not decided either.
   The ownership proof on the tag pipeline cut therefore still assumes a set interlock proved only to 10 steps,
   and cannot exclude two tracker entries for one line, which only the slice checker covers in simulation. That
   a retried entry is issued again is not proved. Its sleep and readiness rule is checked in simulation only
