@@ -2,6 +2,7 @@
 module sfl_mshr_cov
   import sfl_pkg::*;
 (
+    // cover points watch whole port structs and read only some fields
     // verilator lint_off UNUSEDSIGNAL
     input logic                       clk,
     input logic                       rst_n,

@@ -34,6 +34,7 @@ module sfl_fifo_order_chk #(
     level_d = level_q;
     word_d  = word_q;
     if (model_pop) begin
+      // the bound is zero for a one-entry FIFO
       // verilator lint_off UNSIGNED
       for (int k = 0; k < DEPTH - 1; k++) word_d[k] = word_q[k+1];
       // verilator lint_on UNSIGNED

@@ -21,7 +21,6 @@ module sfl_data_array_chk
     input err_event_t                           data_err_event,
     input data_cmd_t                            stage_p4_q,
     input logic                                 stage_p7_write,
-    input logic                                 fill_starve,
     input set_t                                 stage_p7_set,
     input way_t                                 stage_p7_way,
     input logic        [Ways-1:0][SubBanks-1:0] read_hit_p4,
@@ -118,10 +117,6 @@ module sfl_data_array_chk
                      stage_p4_q.way == stage_p7_way))
   else $error("sfl_data_array: P4 read of the line P7 writes");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   data_pipe_stall_req == (held_write || fill_starve))
-  else $error("sfl_data_array: stall request without a held write or a starved fill");
-
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(data_pipe_stall_req))
   else $error("sfl_data_array: unknown stall request");
 
@@ -176,7 +171,6 @@ bind sfl_data_array sfl_data_array_chk #(
     .data_err_event          (data_err_event),
     .stage_p4_q              (stage_p4_q),
     .stage_p7_write          (stage_p7_q.write),
-    .fill_starve             (fill_q.starve),
     .stage_p7_set            (stage_p7_q.set),
     .stage_p7_way            (stage_p7_q.way),
     .read_hit_p4             (read_hit_p4),

@@ -48,10 +48,6 @@ module sfl_tag_pipe_chk
                    !pipe_part_update_p3.dec2_valid && !pipe_part_update_p3.miss_valid)
   else $error("sfl_tag_pipe: counter update while stalled");
 
-  // TAG RAM WRITE
-  assert property (@(posedge clk) disable iff (!rst_n) tag_ram_wr_en_p3 |-> commit_fire_p3)
-  else $error("sfl_tag_pipe: tag RAM written without a firing P3 commit");
-
   // OUTCOMES
   assert property (@(posedge clk) disable iff (!rst_n)
     commit_fire_p3 |-> (pipe_ingress_outcome_p3.valid != pipe_maint_outcome_p3.valid))

@@ -4,6 +4,7 @@ module sfl_ram_1r1w #(
     parameter  int unsigned WIDTH  = 32,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
+    // the stand-in ignores the write port and the read address
     // verilator lint_off UNUSEDSIGNAL
     input  logic              clk,
     input  logic              rd_en,
