@@ -114,7 +114,6 @@ module sfl_stash_rsp
   // HIT-RESPONSE SLOTS
   // The P3 release settles late in the cycle, so it is registered first and frees its slot a
   // cycle later. A slot then looks taken for one more cycle, which only delays a reservation.
-  // The register loads every cycle, because the release is its own valid bit.
   logic        release_p4_q;
   logic        release_p4_en;
   slot_state_t slot_q;
