@@ -18,6 +18,7 @@ import argparse
 import concurrent.futures
 import csv
 import fnmatch
+import heapq
 import os
 import shlex
 import shutil
@@ -370,8 +371,11 @@ def main():
     # Every test used must pass on the unchanged RTL. The baselines and the
     # rows share one pool, and a row starts once its test has passed there, so
     # its build finds the baseline's objects in the compiler cache. The top
-    # level is built once for every case. The top level, the slowest unit
-    # builds (MUTANT_FIRST) and the tests with the most rows go first.
+    # level is built once for every case. Work is taken longest chain first:
+    # a ready row goes ahead of a baseline, a row with an equivalence proof
+    # ahead of the others, and the baselines go in the order of their groups.
+    # The top level, the groups with a proof, the slowest unit builds
+    # (MUTANT_FIRST) and the tests with the most rows come first.
     tests = sorted({row["test"] for row in rows})
     groups = {}
     for test in tests:
@@ -380,20 +384,26 @@ def main():
                for group, tests_of in groups.items()}
     first = os.environ.get("MUTANT_FIRST", "").split()
     order = sorted(groups, key=lambda group: (
-        group != "top", not any(fnmatch.fnmatch(group, pattern) for pattern in first),
+        group != "top", not any(row["id"] in equivalent for row in rows_of[group]),
+        not any(fnmatch.fnmatch(group, pattern) for pattern in first),
         -len(rows_of[group]), group))
+    rank = {group: index for index, group in enumerate(order)}
     baseline_tree = os.path.join(base, "baseline", "src")
     copy_tree(baseline_tree)
     baseline = {}
     outcomes = {}
+    ready = []
+    for group in order:
+        work = os.path.join(base, "baseline", group.replace("/", "_"))
+        heapq.heappush(ready, ((1, rank[group], group), "baseline", group,
+                               (run_baseline, baseline_tree, groups[group], work,
+                                flags, plusargs, 2)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         pending = {}
-        for group in order:
-            work = os.path.join(base, "baseline", group.replace("/", "_"))
-            future = pool.submit(with_slot, run_baseline, baseline_tree, groups[group], work,
-                                 flags, plusargs, 2)
-            pending[future] = ("baseline", group)
-        while pending:
+        while ready or pending:
+            while ready and len(pending) < workers:
+                _, kind, name, call = heapq.heappop(ready)
+                pending[pool.submit(with_slot, *call)] = (kind, name)
             done, _ = concurrent.futures.wait(pending,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
@@ -404,9 +414,10 @@ def main():
                 baseline.update(future.result())
                 for row in rows_of[name]:
                     if baseline[row["test"]][0] == "pass":
-                        future = pool.submit(with_slot, run_row, row, base, flags, plusargs, 2,
-                                             equivalent)
-                        pending[future] = ("row", row["id"])
+                        key = (0, row["id"] not in equivalent, rank[name], row["id"])
+                        heapq.heappush(ready, (key, "row", row["id"],
+                                               (run_row, row, base, flags, plusargs, 2,
+                                                equivalent)))
                     else:
                         outcomes[row["id"]] = (row, "untested",
                                                "its test fails on the unchanged RTL", 0.0)
