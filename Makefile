@@ -25,10 +25,19 @@ JOB_MAKE := $(abspath dv/jobserver_make.sh)
 # function of tens of thousands of statements (the data array's bank writes).
 VERILATOR_BUILD_JOBS ?= 2
 VERILATOR_SPLIT ?= 2000
-VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal \
+VERILATOR_SIM_BASE := --binary --timing --assert -Wno-fatal \
 	--x-assign unique --x-initial unique \
-	--output-split-cfuncs $(VERILATOR_SPLIT) --build-jobs $(VERILATOR_BUILD_JOBS) \
-	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+	--output-split-cfuncs $(VERILATOR_SPLIT) --build-jobs $(VERILATOR_BUILD_JOBS)
+VERILATOR_SIM_FLAGS := $(VERILATOR_SIM_BASE) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
+
+# Most unit and formal-sim tests run for a second or two, and their C++ is
+# compiled at -O0, which saves more build time than the run loses. The tests
+# in SIM_OPTIMIZED run for ten seconds or more at -O1 and keep it.
+SIM_OPTIMIZED ?= data_array/tb_sfl_data_array ingress/tb_sfl_ingress mshr/tb_sfl_mshr \
+	predictor/tb_sfl_sampler formal/tb_sfl_ingress_order formal/tb_sfl_mshr_table \
+	formal/tb_sfl_fill_engine_progress formal/tb_sfl_ingress_issue_progress formal/tb_sfl_wbb_life
+sim_flags = $(VERILATOR_SIM_BASE) -MAKEFLAGS \
+	"$(if $(filter $(SIM_OPTIMIZED),$(1)),OPT_FAST=-O1 OPT_SLOW=-O1,OPT_FAST=-O0 OPT_SLOW=-O0) OPT_GLOBAL=-O1"
 SIM_PLUSARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # COMPILER CACHE
@@ -210,7 +219,7 @@ test-top:
 $(RESULTS)/unit/%.result: FORCE
 	@mkdir -p $(@D) $(BUILD)/unit/$* $(dir $(COV_DATA)/unit/$*)
 	@rm -f $(COV_DATA)/unit/$*.dat
-	@if MAKE=$(JOB_MAKE) $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(COV_FLAGS) -f dv/unit/$*.f \
+	@if MAKE=$(JOB_MAKE) $(VERILATOR) $(call sim_flags,$*) $(COV_FLAGS) -f dv/unit/$*.f \
 	    $$($(PYTHON) dv/coverage/coverage.py binds dv/unit/$*.f $(COV_BINDS)) \
 	    --Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*/build.log 2>&1 \
 	  && timeout $(TEST_TIMEOUT) $(BUILD)/unit/$*/sim $(SIM_PLUSARGS) \
@@ -247,9 +256,10 @@ mutants:
 
 FORCE:
 
-# Simulation flags for scripts that build one test on their own
+# Simulation flags for scripts that build one test on their own, with
+# SIM_TEST=<folder>/<test> the flags that make test uses for that test
 print-sim-flags:
-	@echo '$(VERILATOR_SIM_FLAGS)'
+	@echo '$(if $(SIM_TEST),$(call sim_flags,$(SIM_TEST)),$(VERILATOR_SIM_FLAGS))'
 
 print-sim-plusargs:
 	@echo '$(SIM_PLUSARGS)'

@@ -29,9 +29,13 @@ FORMAL_ORDERED := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,\
 FORMAL_SIM_LISTS := $(sort $(wildcard dv/formal/*.f))
 FORMAL_SIM_RESULTS := $(patsubst dv/formal/%.f,$(FORMAL_BUILD)/results/sim_%.result,$(FORMAL_SIM_LISTS))
 # The root Makefile sets the simulation flags. They go to the sub-make through the environment.
-VERILATOR_SIM_FLAGS ?= --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
+# Each test is compiled at the level the root Makefile gives its name in SIM_OPTIMIZED.
+VERILATOR_SIM_BASE ?= --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
+SIM_OPTIMIZED ?=
+sim_flags ?= $(VERILATOR_SIM_BASE) -MAKEFLAGS \
+	"$(if $(filter $(SIM_OPTIMIZED),$(1)),OPT_FAST=-O1 OPT_SLOW=-O1,OPT_FAST=-O0 OPT_SLOW=-O0) OPT_GLOBAL=-O1"
 SIM_PLUSARGS ?= +verilator+seed+1
-export VERILATOR_SIM_FLAGS SIM_PLUSARGS
+export VERILATOR_SIM_BASE SIM_OPTIMIZED SIM_PLUSARGS
 # Under make -j the proofs and builds take their jobs from the shared jobserver
 FORMAL_PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(FORMAL_JOBS))
 FORMAL_MAKE := $(abspath dv/jobserver_make.sh)
@@ -73,7 +77,7 @@ $(FORMAL_BUILD)/results/%.result: FORCE
 
 $(FORMAL_BUILD)/results/sim_%.result: FORCE
 	@mkdir -p $(@D) $(FORMAL_BUILD)/sim/$*
-	@if MAKE=$(FORMAL_MAKE) $(VERILATOR) $(VERILATOR_SIM_FLAGS) -f dv/formal/$*.f --Mdir $(FORMAL_BUILD)/sim/$* -o sim \
+	@if MAKE=$(FORMAL_MAKE) $(VERILATOR) $(call sim_flags,formal/$*) -f dv/formal/$*.f --Mdir $(FORMAL_BUILD)/sim/$* -o sim \
 	    > $(FORMAL_BUILD)/sim/$*/build.log 2>&1 \
 	  && timeout $(TEST_TIMEOUT) $(FORMAL_BUILD)/sim/$*/sim $(SIM_PLUSARGS) > $(FORMAL_BUILD)/sim/$*/run.log 2>&1 \
 	  && grep -q '^PASS' $(FORMAL_BUILD)/sim/$*/run.log; then \

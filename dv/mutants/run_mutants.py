@@ -146,9 +146,9 @@ def read_table():
                                    delimiter="\t"))
 
 
-def make_value(target):
-    out = subprocess.run(["make", "-s", "-C", ROOT, target], capture_output=True, text=True,
-                         check=True)
+def make_value(target, *variables):
+    out = subprocess.run(["make", "-s", "-C", ROOT, target] + list(variables),
+                         capture_output=True, text=True, check=True)
     return shlex.split(out.stdout.strip())
 
 
@@ -360,7 +360,6 @@ def main():
         rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         sys.exit("no mutant of an active unit in the table")
-    flags = make_value("print-sim-flags")
     plusargs = make_value("print-sim-plusargs")
     # Without a jobserver every build runs its own two compile jobs
     global SLOTS
@@ -382,6 +381,9 @@ def main():
         groups.setdefault("top" if test.startswith("top/") else test, []).append(test)
     rows_of = {group: [row for row in rows if row["test"] in tests_of]
                for group, tests_of in groups.items()}
+    # Each unit test is built with the flags make test gives it
+    flags = {test: make_value("print-sim-flags", "SIM_TEST=" + test) for test in tests
+             if not test.startswith("top/")}
     first = os.environ.get("MUTANT_FIRST", "").split()
     order = sorted(groups, key=lambda group: (
         group != "top", not any(row["id"] in equivalent for row in rows_of[group]),
@@ -397,7 +399,7 @@ def main():
         work = os.path.join(base, "baseline", group.replace("/", "_"))
         heapq.heappush(ready, ((1, rank[group], group), "baseline", group,
                                (run_baseline, baseline_tree, groups[group], work,
-                                flags, plusargs, 2)))
+                                flags.get(group), plusargs, 2)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         pending = {}
         while ready or pending:
@@ -416,8 +418,8 @@ def main():
                     if baseline[row["test"]][0] == "pass":
                         key = (0, row["id"] not in equivalent, rank[name], row["id"])
                         heapq.heappush(ready, (key, "row", row["id"],
-                                               (run_row, row, base, flags, plusargs, 2,
-                                                equivalent)))
+                                               (run_row, row, base, flags.get(row["test"]),
+                                                plusargs, 2, equivalent)))
                     else:
                         outcomes[row["id"]] = (row, "untested",
                                                "its test fails on the unchanged RTL", 0.0)
