@@ -39,6 +39,14 @@ performance and maintenance cases of the top level (``TOP_FIRST``) and the
 six longest proofs (``FORMAL_FIRST``). These lists only order the work. A
 name missing from them still runs.
 
+The mutant runner keeps its own queue, taken longest chain first. A row whose
+baseline has passed goes ahead of any baseline still waiting, and a row with
+an equivalence proof goes ahead of the other rows, because its eqy run is the
+longest single job of the target. The baselines start in this order: the top
+level, the tests with a row in ``equivalent.txt``, the ``UNIT_FIRST`` tests,
+then the tests with the most rows. In the last 8-core run the two eqy proofs
+started 27 and 32 minutes in and ended the target at 44 minutes.
+
 ``-k`` lets every target finish and report after another one has failed, and
 the run still fails. ``--output-sync=target`` keeps the lines of one job
 together. ``make formal`` no longer removes the whole results folder, because
@@ -77,7 +85,44 @@ Verilator is run with ``--output-split-cfuncs 2000`` for the unit tests and
 the top level. Without it the data array's bank writes form one ordered
 function of about 40,000 lines, which GCC compiled for over ten minutes at
 ``-O2`` and which held up every top-level build. The top level is compiled at
-``-O1``, with ``-O0`` for code that runs once. An ``-O`` flag in ``CFLAGS``
+``-O1``, with ``-O0`` for code that runs once.
+
+Most unit and formal-sim tests run for a second or two, so their C++ is
+compiled at ``-O0``, in ``make test``, ``make formal-sim`` and ``make
+mutants`` alike. The tests named in ``SIM_OPTIMIZED`` run for five seconds or
+more and stay at ``-O1``: the data array, ingress, MSHR and sampler unit tests
+and five formal-sim tests. The Verilator runtime is compiled at ``-O1`` for
+every test, so the compiler cache shares it. The mutant runner asks the
+Makefile for each test's flags (``make print-sim-flags SIM_TEST=<test>``), so
+a mutant is built exactly as its test is in ``make test``, without coverage.
+Measured by hand with one compile job and no cache, on cores 0 to 3 at a load
+average of 22 to 29:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build CPU at ``-O1``
+     - Build CPU at ``-O0``
+     - Run CPU at ``-O1``
+     - Run CPU at ``-O0``
+   * - ``regs/tb_sfl_regs``
+     - 51 s
+     - 43 s
+     - 0.5 s
+     - 3.2 s
+   * - ``tag_pipe/tb_sfl_tag_pipe``
+     - 73 s
+     - 55 s
+     - 1.8 s
+     - 6.4 s
+
+Of the ``tb_sfl_regs`` build, 17 s is the Verilator runtime, which the cache
+holds after the first build, and 10 s the two precompiled headers. Compiling
+only the code that runs once at ``-O0`` saved nothing measurable (72 s
+against 73 s for ``tb_sfl_tag_pipe``). The mutant builds leave out the
+precompiled headers so that the cache can hit, which cost 15 s more for
+``tb_sfl_regs`` (66 s against 51 s). An ``-O`` flag in ``CFLAGS``
 must be avoided, because it overrides the level of every file class.
 
 The top-level harness without coverage, compiled one file at a time with the
@@ -154,18 +199,15 @@ run's build folder:
      - the data array baseline, done 9 minutes after the start, then its two
        mutants
 
-The data array unit test lies on the critical path twice. Its testbench
-calls the bank access functions, which reach into every way and sub-bank by a
-hierarchical name, from many places, and Verilator inlines them into the one
-coroutine that holds the stimulus. That coroutine is a single C++ function of
-237,665 lines (23 MB), which Verilator cannot split. GCC takes 455 s of CPU time
-to compile that file at ``-O1`` and 73 s at ``-O0``, measured by hand on the
-loaded machine, and ``-ftime-report`` puts 64% of the time in incremental SSA
-updates. The test then runs for more than four minutes of CPU time instead of
-20 s, so building it at ``-O0`` saves little, and we left it at ``-O1``. The
-cure belongs in the testbench, which should inline fewer copies of the bank
-access. The run builds it with
-coverage in ``make test`` and without coverage as a mutant baseline.
+The data array unit test was on the critical path twice in that run, because
+Verilator inlined every call of the bank access functions into the one
+coroutine that held the stimulus, a single C++ function of 237,665 lines. Since
+the testbench's bank access was changed, its largest generated file has 80,357
+lines (6.4 MB). We built the whole test without coverage by hand at ``-O1``
+with one compile job and no compiler cache, on cores 0 to 3 at a load average
+of 22 to 29: the build took 177 s of CPU time (172 user, 6 system) and the run
+12 s. The test is no longer an outlier among the unit builds, so we keep it at
+``-O1``.
 
 Run time
 --------
