@@ -32,7 +32,7 @@ VERILATOR_SIM_FLAGS := $(VERILATOR_SIM_BASE) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-
 
 # Most unit and formal-sim tests run for a second or two, and their C++ is
 # compiled at -O0, which saves more build time than the run loses. The tests
-# in SIM_OPTIMIZED run for ten seconds or more at -O1 and keep it.
+# in SIM_OPTIMIZED run for five seconds or more at -O1 and keep it.
 SIM_OPTIMIZED ?= data_array/tb_sfl_data_array ingress/tb_sfl_ingress mshr/tb_sfl_mshr \
 	predictor/tb_sfl_sampler formal/tb_sfl_ingress_order formal/tb_sfl_mshr_table \
 	formal/tb_sfl_fill_engine_progress formal/tb_sfl_ingress_issue_progress formal/tb_sfl_wbb_life
