@@ -212,7 +212,7 @@ of 22 to 29: the build took 177 s of CPU time (172 user, 6 system) and the run
 Run time
 --------
 
-Both runs are full ``.ci/run`` runs on a fresh clone with an empty ``HOME``
+All runs are full ``.ci/run`` runs on a fresh clone with an empty ``HOME``
 and ``CI=true``, on this 8-core machine while other work shared it. CPU time is
 the user and system time of the run and every process it started.
 
@@ -246,17 +246,25 @@ the user and system time of the run and every process it started.
        formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived
      - a unit layout on six threads (detailed routing) for the first 43
        minutes and ``make quality-full`` with ``JOBS=3`` throughout
+   * - Targets side by side, 2 cores (``taskset -c 6,7``), ``JOBS=2``,
+       commit ``4406adc`` (main at ``a580e82`` with the mutant queue and the
+       ``-O0`` test builds)
+     - 84 minutes 10 seconds (5,050 s)
+     - 150 minutes (141 user, 8 system)
+     - every target passed, as in the 8-core run above
+     - other builds, layouts and simulations on cores 0 to 5, load average
+       of the whole machine falling from 26 to 11
 
 In the 8-core run ``make mutants`` ran for 2,606 s of the 2,653 s and was
 the longest target.
 
-The 2-core run kept both cores busy for all but about 2.5 minutes. Its wall
-time is 3% above half its CPU time. Sampled once a minute, no process
-outside the run was running on cores 6 or 7 except twice, briefly. The
-results were those of the 8-core run: 89 tests passed with ``top/ecc_sampler``
-failing as a listed known issue, both quality targets met, 98.9% of line and
-99.6% of branch points and 89 of 89 cover points, 15 proofs, 9 formal-sim
-tests, and 27 mutants killed, 2 proved equivalent and 1 waived.
+The first 2-core run (commit ``fc86732``) kept both cores busy for all but
+about 2.5 minutes. Its wall time is 3% above half its CPU time. Sampled once a
+minute, no process outside the run was running on cores 6 or 7 except twice,
+briefly. Its results were those of the 8-core run: 89 tests passed with
+``top/ecc_sampler`` failing as a listed known issue, both quality targets met,
+98.9% of line and 99.6% of branch points and 89 of 89 cover points, 15 proofs,
+9 formal-sim tests, and 27 mutants killed, 2 proved equivalent and 1 waived.
 
 With ``JOBS=2`` a target holds one of the two slots until it ends, so the
 targets ran in about this order (times from the files each wrote):
@@ -281,27 +289,94 @@ targets ran in about this order (times from the files each wrote):
    * - ``make lint``, ``make elab``, ``make coverage``
      - 53 to 69
 
-The CPU time did not go down, because no test, proof or mutant was dropped
-and no build is done twice with the same flags. It rose by 6 minutes against
-the earlier run, which we put down to the heavier load on the machine. The
-time on 2 cores is therefore about half the CPU time, and the two-hour limit
-leaves about 37 minutes of margin. The largest items are the mutant run
-(38 minutes on the two cores) and the data array testbench, which is built
-twice and whose largest file alone takes 455 s of CPU time to compile.
+The second 2-core run (commit ``4406adc``, main at ``a580e82`` with the
+changes of this section) has the top-level mutant M31, the issue-slot
+induction proof, the mutant queue and the ``-O0`` test builds. Every target
+passed: 94 tests, both quality targets, 98.9% of line and 99.5% of branch
+points, 89 of 89 cover points, 15 proofs, 9 formal-sim tests, and 29 mutants
+killed, 2 proved equivalent and 1 waived. It took 84 minutes 10 seconds (5,050
+s) and 150 minutes of CPU time (141 user, 8 system), so its wall time is 12%
+above half its CPU time. Sampled once a minute, a process from outside the run
+was running on core 6 or 7 at 9 of 83 samples: the layout of the moment
+(allowed cores 4 to 7) at the first, a top-level simulation with no core
+affinity at four, and kernel threads at the others. The load average of the
+whole machine fell from 26 to 11 during the run, as other work ended.
 
-The measured tree lacks two later additions to main. The top-level mutant
-M31 adds two builds of the top-level harness without coverage to
-``make mutants`` (the baseline's and its own), and the issue-slot bound
-became an induction proof (``ingress_issue__prove``). Neither has been timed
-in a whole 2-core run. ``make mutants MUTANT_ROWS=M31 JOBS=2`` on the merged
-tree, on cores shared with other work, killed M31 and took 14.6 minutes of CPU
-time (17 minutes of wall time), so we expect the row to add about 7 minutes
-to a 2-core run, to about 90 minutes.
+We sampled every process of this run once a second and added up the user and
+system time each had used when last seen. Those samples cover 85% of the
+run's CPU time, because processes that ended within a second of their last
+sample, or lived less than a second, are missed in part or whole. Per target:
 
-The side-by-side run has not been timed on 8 cores, because the other cores
-were busy throughout this work. Its CPU time divided by eight is 20 minutes,
-and the longest chain of jobs is the data array testbench build and run
-followed by its two mutants, about 12 minutes of CPU time in one job at a
-time. We expect it to finish in about 20 to 25 minutes on an idle 8-core
-machine, inside the half hour aimed at, but that is an estimate and not a
-measurement.
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Sampled CPU time
+     - Minutes after the start
+   * - ``make mutants``
+     - 44.6 minutes
+     - 47.9 to 84.1
+   * - ``make test``
+     - 42.6 minutes
+     - 0 to 47.7
+   * - ``make formal``
+     - 18.3 minutes
+     - 18.4 to 38.4
+   * - ``make quality``
+     - 9.6 minutes
+     - 0 to 12.5
+   * - ``make formal-sim``
+     - 8.8 minutes
+     - 38.7 to 49.2
+   * - ``make elab``
+     - 2.5 minutes
+     - 50.9 to 54.6
+   * - ``make lint``
+     - 0.7 minutes
+     - 49.9 to 50.9
+   * - ``make coverage``
+     - under 0.1 minutes
+     - 60.9 to 61.0
+
+``make lint``, ``make elab`` and ``make coverage`` ran beside ``make
+mutants`` and took 3.2 minutes of sampled CPU time together. The largest
+single jobs, in sampled CPU time, were:
+
+- the top-level harness without coverage as the mutant baseline (376 s) and
+  again with M31 (356 s), and with coverage in ``make test`` (365 s)
+- ``ingress__bmc`` (353 s), ``mshr_table__prove`` (267 s), ``wbb__bmc``
+  (172 s) and ``tag_pipe__prove`` (170 s)
+- the data array unit test with coverage (283 s) and as a mutant baseline
+  (145 s)
+- the 256-set quality harness (221 s) and its seven families (14 to 63 s
+  each)
+- the six soak cases (77 to 97 s each)
+- the eqy proofs of M20 and M23 (158 s and 143 s sampled, an undercount,
+  because each of their 1,214 partitions is a process of under a second)
+
+No build is made twice with the same flags. The builds that repeat a design
+do so with other flags or other RTL: the top level is built with coverage in
+``make test``, at 256 sets in ``make quality`` and twice without coverage in
+``make mutants`` (the baseline and M31), and every unit testbench that a
+mutant names is built with coverage in ``make test`` and without it as a
+mutant baseline. The formal-sim tests are unit testbenches with extra checkers
+bound in.
+
+On 2 cores the run is close to half its CPU time, so the CPU time is what to
+cut. Against the first 2-core run, the CPU time fell from 162 to 150 minutes
+although M31 and the induction proof were added, and M31 alone took 12 minutes
+of it in its two builds of the top level. We put most of the fall down to the
+``-O0`` builds of the short tests and part to the lighter load at the end of
+the run, but we did not compare the two runs job by job. The wall time stayed
+at 84 minutes, because the run's own processes used the two cores for 89% of
+it, against 97% before, and we did not find where the rest went.
+
+On 8 cores the targets run side by side and the run is bounded by its CPU time
+divided by eight, about 19 minutes, and by its longest chain of jobs. The
+longest chains are the mutant runner's top level (the harness built without
+coverage, ``top/dirty_victims`` on it, then the harness built again with M31
+and run), the regs baseline followed by the eqy proofs of M20 and M23, and
+``ingress__bmc``. The queue now starts the top level and the proofs first. We
+expect the 8-core run to take about 20 to 25 minutes on a machine with nothing
+else on it. That is an estimate from this run, not a measurement, and the
+8-core run at the end of this work will give the figure.

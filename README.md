@@ -119,7 +119,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | top-level case with unit netlists in place of their RTL (256 sets) | pass | pass, `reads` with 10 of the 14 units as gates (125,856 cells, 61 macros), 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched; not run with every unit as gates | `make gls-top GLS_UNITS="<units>"` (units in `doc/physical.rst`), `make gls` |
 | gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 44.2 minutes and 172 minutes of CPU time with the targets side by side, every target passed, with a unit layout on six threads and `make quality-full` on three jobs sharing the machine; `make mutants` took 43.4 minutes of it | `.ci/run` |
-| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 83.3 minutes and 162 minutes of CPU time, every target passed, with the other six cores fully busy (main before the top-level mutant M31 and the issue-slot induction proof, which are not timed) | `.ci/run` |
+| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 84.2 minutes and 150 minutes of CPU time, every target passed (29 mutants killed, 2 proved equivalent, 1 waived), with the load average of the rest of the machine falling from 26 to 11 | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
@@ -162,11 +162,11 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   and 39 minutes of it in Yosys and ABC, on a machine at a load of about 35. Its worst path is inside the data
   array, from one error-event register through a fanout tree of buffers into the error-event output register.
 - CI took 44.2 minutes on 8 cores with the targets side by side (172 minutes of CPU time), above the half
-  hour aimed at, while a unit layout and `make quality-full` shared the machine. `make mutants` is the
-  longest target (43.4 minutes). On 2 cores CI took 83.3 minutes, inside the two-hour limit with 37 minutes to spare, on the tree
-  before M31 and the issue-slot induction proof, which add about 7 minutes there by estimate, not by run
-  (`doc/ci.rst`). The data array testbench now reaches its bank access functions from one process, but its
-  compile time has not been measured again.
+  hour aimed at, while a unit layout and `make quality-full` shared the machine. `make mutants` was the
+  longest target (43.4 minutes). On 2 cores CI took 84.2 minutes and 150 minutes of CPU time on the present
+  tree, with M31 and the issue-slot induction proof, inside the two-hour limit with 36 minutes to spare. The
+  8-core run has not been repeated since the mutant queue and the `-O0` builds of the short tests; we expect
+  20 to 25 minutes on an idle machine by estimate, not by run (`doc/ci.rst`).
 - The top-level harness has not run with every unit as gates. One Verilator build of all 14 unit netlists
   had not finished its front end after 12 CPU minutes, and a hierarchical build (one block per netlist) was
   stopped twice, once when the machine ran short of memory and once to leave room for a smaller run. With
