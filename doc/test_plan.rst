@@ -759,10 +759,12 @@ We check, beside the data checker and the port rules of every case:
      - ``WAY_STATUS`` shows the way as disabling just after a
        ``WAY_DISABLE`` and as disabled or enabled after each command ends
    * - ``WB_ERROR``
-     - set after a clean only if an error B response came after the command
-       write or at most 8 cycles before it, and set whenever one came while
-       the command was seen busy. The slice sets the bit a few cycles after
-       the B handshake, so an error B just before the write can still set it.
+     - set after a clean only if an error B response was taken in the cycle
+       before the access phase of the ``MAINT_CMD`` write or later, and set
+       whenever one was taken from that cycle to two cycles before the latest
+       poll that saw the command busy. A B reaches the bit two cycles after
+       its handshake, and the access cycle comes from the testbench's APB
+       driver.
    * - reset
      - ``STATUS`` reads 0 in the first cycle after reset, and the first
        request goes out in the cycle after the first credit pulse

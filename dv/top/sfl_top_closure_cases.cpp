@@ -1153,18 +1153,19 @@ bool err_wb_error_during_walks(const CaseArgs& args) {
   add_background(tb, background_lines(rng, used, 3000), 0.6);
   tb.step(6000);
 
-  // Expected WB_ERROR from the error B responses around a command. The slice
-  // takes a B into the bit two cycles after its handshake, so an error just
-  // before the command write may or may not count.
-  auto wb_error_rule = [&](uint64_t written, uint64_t done, size_t errors_from, bool seen,
+  // Expected WB_ERROR from the error B responses around a command. A B
+  // reaches the bit two cycles after its handshake, so an error B from the
+  // cycle before the access phase of the command write on sets it, and one
+  // the latest busy poll could see must have set it.
+  auto wb_error_rule = [&](uint64_t written, uint64_t last_busy, size_t errors_from, bool seen,
                            const std::string& where) {
     bool required = false;
     bool allowed = false;
     for (size_t i = errors_from; i < tb.axi_errors().size(); ++i) {
       const TopTb::AxiError& error = tb.axi_errors()[i];
-      if (!error.write || error.cycle + 8 < written) continue;
+      if (!error.write || error.cycle + 1 < written) continue;
       allowed = true;
-      required = required || (error.cycle > written + 2 && error.cycle + 8 < done);
+      required = required || error.cycle + 2 <= last_busy;
     }
     if (seen ? !allowed : required) {
       tb.fail(where + ": MAINT_STATUS.WB_ERROR " + (seen ? "set" : "clear") + " against the error B responses");
@@ -1192,17 +1193,20 @@ bool err_wb_error_during_walks(const CaseArgs& args) {
   tb.force_write_error(victim, resp);
   tb.write_reg(SFL_MAINT_ARG_OFFSET, setway_arg(0, way));
   tb.write_reg(SFL_MAINT_STATUS_OFFSET, 0xffffffff);
-  uint64_t written = tb.cycle();
   tb.write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_WAY_DISABLE);
+  uint64_t written = tb.apb_access_cycle();
+  uint64_t last_busy = written;
   check_reg(tb, "WAY_STATUS just after WAY_DISABLE", SFL_WAY_STATUS_OFFSET,
             SFL_WAY_STATUS_DISABLING | (way << SFL_WAY_STATUS_DISABLING_WAY_SHIFT));
-  wait_for(tb, [&] {
+  auto poll_done = [&] {
     tb.step(16);
-    return (tb.read_reg(SFL_MAINT_STATUS_OFFSET) & SFL_MAINT_STATUS_CACHE_DONE) != 0;
-  }, 200000, "WAY_DISABLE done");
-  uint64_t done = tb.cycle();
+    uint32_t polled = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+    if (polled & SFL_MAINT_STATUS_CACHE_BUSY) last_busy = tb.apb_access_cycle();
+    return (polled & SFL_MAINT_STATUS_CACHE_DONE) != 0;
+  };
+  wait_for(tb, poll_done, 200000, "WAY_DISABLE done");
   uint32_t status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
-  wb_error_rule(written, done, errors_from, status & SFL_MAINT_STATUS_WB_ERROR, "WAY_DISABLE");
+  wb_error_rule(written, last_busy, errors_from, status & SFL_MAINT_STATUS_WB_ERROR, "WAY_DISABLE");
   check_reg(tb, "WAY_STATUS after WAY_DISABLE", SFL_WAY_STATUS_OFFSET, 1u << way);
   // A copy, because the list grows while the case runs on
   bool victim_error_seen = false;
@@ -1242,8 +1246,9 @@ bool err_wb_error_during_walks(const CaseArgs& args) {
   uint64_t line = fresh_line(rng, used);
   resp = 1 + unsigned(rng.below(3));
   tb.force_write_error(line, resp);
-  written = tb.cycle();
   tb.write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_CLEAN_ALL);
+  written = tb.apb_access_cycle();
+  last_busy = written;
   status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
   if (status & SFL_MAINT_STATUS_WB_ERROR) {
     tb.fail("MAINT_STATUS " + hex64(status) + " just after CLEAN_ALL was accepted, WB_ERROR not cleared");
@@ -1251,13 +1256,10 @@ bool err_wb_error_during_walks(const CaseArgs& args) {
   tb.step(2000);
   MeshRequest request = mesh_request(rng, kOpWriteFull, line, through);
   tb.send(request);
-  wait_for(tb, [&] {
-    tb.step(16);
-    return (tb.read_reg(SFL_MAINT_STATUS_OFFSET) & SFL_MAINT_STATUS_CACHE_DONE) != 0;
-  }, 400000, "CLEAN_ALL done");
-  done = tb.cycle();
+  wait_for(tb, poll_done, 400000, "CLEAN_ALL done");
+  uint64_t done = tb.cycle();
   status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
-  wb_error_rule(written, done, errors_from, status & SFL_MAINT_STATUS_WB_ERROR, "CLEAN_ALL");
+  wb_error_rule(written, last_busy, errors_from, status & SFL_MAINT_STATUS_WB_ERROR, "CLEAN_ALL");
   bool through_error_seen = false;
   TopTb::AxiError through_error;
   for (size_t i = errors_from; i < tb.axi_errors().size(); ++i) {

@@ -213,7 +213,7 @@ class Soak {
   void attempt_while_busy(Running& running, const Command& command);
   void poll();
   void completed(Running& running, uint32_t status);
-  void replaced(Running& running, uint32_t code);
+  void replaced(Running& running, uint32_t code, uint64_t command_cycle);
   bool wait_commands(uint64_t limit);
   bool run_quiet(const Command& command);
 
@@ -422,6 +422,7 @@ bool Soak::start(const Command& command) {
   tb_.write_reg(SFL_MAINT_ARG_OFFSET, arg);
   if (!quiet_) unsettle(command.code, command.line_addr, command.arg);
   tb_.write_reg(SFL_MAINT_CMD_OFFSET, command.code);
+  uint64_t command_cycle = tb_.apb_access_cycle();
   last_accepted_ = command.code;
   unsigned way = (command.arg & SFL_MAINT_ARG_WAY_MASK) >> SFL_MAINT_ARG_WAY_SHIFT;
   running.active = true;
@@ -429,8 +430,8 @@ bool Soak::start(const Command& command) {
                  command.code == SFL_MAINT_INVAL_ALL ||
                  (command.code == SFL_MAINT_WAY_DISABLE && !((disabled_ >> way) & 1));
   running.command = command;
-  running.written = tb_.cycle();
-  running.last_busy = tb_.cycle();
+  running.written = command_cycle;
+  running.last_busy = command_cycle;
   ++commands_;
   uint32_t status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
   if (status & SFL_MAINT_STATUS_REFUSED) {
@@ -466,6 +467,7 @@ void Soak::attempt_while_busy(Running& running, const Command& command) {
   // Taken in place of a command that just ended, it runs with that command's arguments
   if (&running == &cache_) unsettle(command.code, running.command.line_addr, running.command.arg);
   tb_.write_reg(SFL_MAINT_CMD_OFFSET, command.code);
+  uint64_t command_cycle = tb_.apb_access_cycle();
   uint32_t status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
   if (status & SFL_MAINT_STATUS_REFUSED) {
     ++refused_;
@@ -484,13 +486,13 @@ void Soak::attempt_while_busy(Running& running, const Command& command) {
              hex64(running.command.code));
   }
 
-  replaced(running, command.code);
+  replaced(running, command.code, command_cycle);
 }
 
 // The running command had ended just before the attempt, and the attempt took
 // its place with the old arguments. Accepting it cleared the done and
 // WB_ERROR bits, so the old command is not checked.
-void Soak::replaced(Running& running, uint32_t code) {
+void Soak::replaced(Running& running, uint32_t code, uint64_t command_cycle) {
   last_accepted_ = code;
   const Command& old = running.command;
   if (old.code == SFL_MAINT_WAY_DISABLE || old.code == SFL_MAINT_WAY_ENABLE) {
@@ -498,8 +500,8 @@ void Soak::replaced(Running& running, uint32_t code) {
   }
   running.command.code = code;
   running.walk = false;
-  running.written = tb_.cycle();
-  running.last_busy = tb_.cycle();
+  running.written = command_cycle;
+  running.last_busy = command_cycle;
   ++commands_;
 }
 
@@ -510,27 +512,28 @@ void Soak::completed(Running& running, uint32_t status) {
     bool error_during = false;
     bool error_inside = false;
     uint64_t latest = 0;
-    // An error B taken up to 8 cycles before the command write may still set
-    // WB_ERROR after the acceptance clears it, because the slice sees the B a
-    // few cycles after the handshake
+    // A B reaches WB_ERROR two cycles after its handshake, so an error B from
+    // the cycle before the access phase of the command write on sets the bit,
+    // and one the latest busy poll could see must have set it
     for (const TopTb::AxiError& error : tb_.axi_errors()) {
       if (!error.write) continue;
-      if (error.cycle + 8 < running.written) {
+      if (error.cycle + 1 < running.written) {
         latest = error.cycle;
         continue;
       }
       error_during = true;
-      if (error.cycle > running.written + 8 && error.cycle + 8 < running.last_busy) error_inside = true;
+      if (error.cycle + 2 <= running.last_busy) error_inside = true;
     }
     bool wb_error = status & SFL_MAINT_STATUS_WB_ERROR;
     if (wb_error && !error_during) {
       tb_.fail("MAINT_STATUS.WB_ERROR after command " + hex64(command.code) + " written in cycle " +
-               std::to_string(running.written) + " with no error B response since then (latest in cycle " +
-               std::to_string(latest) + ")");
+               std::to_string(running.written) + " with no error B response from the cycle before " +
+               "(latest in cycle " + std::to_string(latest) + ")");
     }
     if (!wb_error && error_inside) {
-      tb_.fail("MAINT_STATUS.WB_ERROR clear after command " + hex64(command.code) +
-               " although an error B response came while it ran");
+      tb_.fail("MAINT_STATUS.WB_ERROR clear after command " + hex64(command.code) + " written in cycle " +
+               std::to_string(running.written) + " although an error B response came by cycle " +
+               std::to_string(running.last_busy - 2) + " of its latest busy poll");
     }
   }
   if (command.code == SFL_MAINT_WAY_DISABLE || command.code == SFL_MAINT_WAY_ENABLE) {
@@ -554,6 +557,7 @@ void Soak::completed(Running& running, uint32_t status) {
 void Soak::poll() {
   if (!cache_.active && !predictor_.active) return;
   uint32_t status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
+  uint64_t read_cycle = tb_.apb_access_cycle();
   if (cache_.active) {
     if (status & SFL_MAINT_STATUS_CACHE_DONE) {
       completed(cache_, status);
@@ -562,7 +566,7 @@ void Soak::poll() {
                " neither busy nor done");
       cache_.active = false;
     } else {
-      cache_.last_busy = tb_.cycle();
+      cache_.last_busy = read_cycle;
     }
   }
   if (predictor_.active) {
@@ -573,7 +577,7 @@ void Soak::poll() {
                hex64(predictor_.command.code) + " neither busy nor done");
       predictor_.active = false;
     } else {
-      predictor_.last_busy = tb_.cycle();
+      predictor_.last_busy = read_cycle;
     }
   }
 }

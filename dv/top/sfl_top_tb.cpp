@@ -868,6 +868,7 @@ void TopTb::sample_apb() {
   ApbOp op = std::move(apb_.front());
   apb_.pop_front();
   apb_phase_ = ApbPhase::kIdle;
+  apb_access_cycle_ = cycle_;
   last_progress_ = cycle_;
   if (op.done) op.done(dut_->apb_prdata, dut_->apb_pslverr);
 }

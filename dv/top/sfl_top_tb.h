@@ -192,6 +192,8 @@ class TopTb {
   void apb_post(bool write, uint32_t addr, uint32_t data, uint8_t strobe,
                 std::function<void(uint32_t, bool)> done);
   bool apb_busy() const { return !apb_.empty(); }
+  // Cycle of the access phase of the latest completed APB access
+  uint64_t apb_access_cycle() const { return apb_access_cycle_; }
   bool irq() const;
 
   // CHECKING
@@ -374,6 +376,7 @@ class TopTb {
   // APB master
   std::deque<ApbOp> apb_;
   enum class ApbPhase { kIdle, kSetup, kAccess } apb_phase_ = ApbPhase::kIdle;
+  uint64_t apb_access_cycle_ = 0;
 };
 
 // Reference-model runner for requests that are each alone in the slice
