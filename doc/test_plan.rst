@@ -757,7 +757,8 @@ We check, beside the data checker and the port rules of every case:
        last accepted opcode
    * - way state
      - ``WAY_STATUS`` shows the way as disabling just after a
-       ``WAY_DISABLE`` and as disabled or enabled after each command ends
+       ``WAY_DISABLE`` and as disabled or enabled after each command ends,
+       also when the next command took its place before it was seen done
    * - ``WB_ERROR``
      - set after a clean only if an error B response was taken in the cycle
        before the access phase of the ``MAINT_CMD`` write or later, and set

@@ -491,12 +491,27 @@ void Soak::attempt_while_busy(Running& running, const Command& command) {
 
 // The running command had ended just before the attempt, and the attempt took
 // its place with the old arguments. Accepting it cleared the done and
-// WB_ERROR bits, so the old command is not checked.
+// WB_ERROR bits, so only the way state of the old command is checked.
 void Soak::replaced(Running& running, uint32_t code, uint64_t command_cycle) {
   last_accepted_ = code;
   const Command& old = running.command;
   if (old.code == SFL_MAINT_WAY_DISABLE || old.code == SFL_MAINT_WAY_ENABLE) {
-    disabled_ = uint16_t(tb_.read_reg(SFL_WAY_STATUS_OFFSET) & SFL_WAY_STATUS_DISABLED_MASK);
+    unsigned way = (old.arg & SFL_MAINT_ARG_WAY_MASK) >> SFL_MAINT_ARG_WAY_SHIFT;
+    uint16_t bit = uint16_t(1u << way);
+    if (old.code == SFL_MAINT_WAY_DISABLE) {
+      disabled_ |= bit;
+    } else {
+      disabled_ &= uint16_t(~bit);
+    }
+
+    // A WAY_ENABLE taking the place runs on the same way and may already have
+    // ended, and a WAY_DISABLE shows its own walk above the disabled ways
+    uint16_t way_status = uint16_t(tb_.read_reg(SFL_WAY_STATUS_OFFSET) & SFL_WAY_STATUS_DISABLED_MASK);
+    bool enabled_since = code == SFL_MAINT_WAY_ENABLE && way_status == (disabled_ & uint16_t(~bit));
+    if (way_status != disabled_ && !enabled_since) {
+      tb_.fail("WAY_STATUS disabled ways " + hex64(way_status) + " after command " + hex64(old.code) +
+               " of way " + std::to_string(way) + " ended unobserved, expected " + hex64(disabled_));
+    }
   }
   running.command.code = code;
   running.walk = false;
