@@ -840,19 +840,22 @@ bool apb_sweep_under_traffic(const CaseArgs& args) {
   check_reg(tb, "ERR_ID after refused writes", SFL_ERR_ID_OFFSET, 0);
 
   // Read-write registers under random byte lanes, reserved bits read 0
+  // Each expected value follows from the reset value and the writes since
   unsigned lane_writes = 0;
+  std::vector<uint32_t> shadow;
+  for (const RegClass& reg : rw) shadow.push_back(reg.reset);
   for (unsigned pass = 0; pass < 4 && tb.ok(); ++pass) {
-    for (const RegClass& reg : rw) {
+    for (size_t i = 0; i < rw.size(); ++i) {
+      const RegClass& reg = rw[i];
       uint32_t value = uint32_t(rng.next());
       uint8_t strobe = uint8_t(rng.below(16));
-      uint32_t old = tb.read_reg(reg.addr);
       if (!tb.write_reg(reg.addr, value, strobe)) {
         tb.fail(std::string(reg.name) + " write with PSLVERR");
       }
       uint32_t lanes = lane_mask(strobe);
-      uint32_t expected = ((old & ~lanes) | (value & lanes)) & reg.writable;
+      shadow[i] = ((shadow[i] & ~lanes) | (value & lanes)) & reg.writable;
       check_reg(tb, std::string(reg.name) + " after a write of " + hex64(value) + " under lanes " +
-                        hex64(strobe), reg.addr, expected);
+                        hex64(strobe), reg.addr, shadow[i]);
       ++lane_writes;
     }
   }
