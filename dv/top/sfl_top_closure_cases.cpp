@@ -840,19 +840,22 @@ bool apb_sweep_under_traffic(const CaseArgs& args) {
   check_reg(tb, "ERR_ID after refused writes", SFL_ERR_ID_OFFSET, 0);
 
   // Read-write registers under random byte lanes, reserved bits read 0
+  // Each expected value follows from the reset value and the writes since
   unsigned lane_writes = 0;
+  std::vector<uint32_t> shadow;
+  for (const RegClass& reg : rw) shadow.push_back(reg.reset);
   for (unsigned pass = 0; pass < 4 && tb.ok(); ++pass) {
-    for (const RegClass& reg : rw) {
+    for (size_t i = 0; i < rw.size(); ++i) {
+      const RegClass& reg = rw[i];
       uint32_t value = uint32_t(rng.next());
       uint8_t strobe = uint8_t(rng.below(16));
-      uint32_t old = tb.read_reg(reg.addr);
       if (!tb.write_reg(reg.addr, value, strobe)) {
         tb.fail(std::string(reg.name) + " write with PSLVERR");
       }
       uint32_t lanes = lane_mask(strobe);
-      uint32_t expected = ((old & ~lanes) | (value & lanes)) & reg.writable;
+      shadow[i] = ((shadow[i] & ~lanes) | (value & lanes)) & reg.writable;
       check_reg(tb, std::string(reg.name) + " after a write of " + hex64(value) + " under lanes " +
-                        hex64(strobe), reg.addr, expected);
+                        hex64(strobe), reg.addr, shadow[i]);
       ++lane_writes;
     }
   }
@@ -1153,18 +1156,19 @@ bool err_wb_error_during_walks(const CaseArgs& args) {
   add_background(tb, background_lines(rng, used, 3000), 0.6);
   tb.step(6000);
 
-  // Expected WB_ERROR from the error B responses around a command. The slice
-  // takes a B into the bit two cycles after its handshake, so an error just
-  // before the command write may or may not count.
-  auto wb_error_rule = [&](uint64_t written, uint64_t done, size_t errors_from, bool seen,
+  // Expected WB_ERROR from the error B responses around a command. A B
+  // reaches the bit two cycles after its handshake, so an error B from the
+  // cycle before the access phase of the command write on sets it, and one
+  // the latest busy poll could see must have set it.
+  auto wb_error_rule = [&](uint64_t written, uint64_t last_busy, size_t errors_from, bool seen,
                            const std::string& where) {
     bool required = false;
     bool allowed = false;
     for (size_t i = errors_from; i < tb.axi_errors().size(); ++i) {
       const TopTb::AxiError& error = tb.axi_errors()[i];
-      if (!error.write || error.cycle + 8 < written) continue;
+      if (!error.write || error.cycle + 1 < written) continue;
       allowed = true;
-      required = required || (error.cycle > written + 2 && error.cycle + 8 < done);
+      required = required || error.cycle + 2 <= last_busy;
     }
     if (seen ? !allowed : required) {
       tb.fail(where + ": MAINT_STATUS.WB_ERROR " + (seen ? "set" : "clear") + " against the error B responses");
@@ -1192,17 +1196,20 @@ bool err_wb_error_during_walks(const CaseArgs& args) {
   tb.force_write_error(victim, resp);
   tb.write_reg(SFL_MAINT_ARG_OFFSET, setway_arg(0, way));
   tb.write_reg(SFL_MAINT_STATUS_OFFSET, 0xffffffff);
-  uint64_t written = tb.cycle();
   tb.write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_WAY_DISABLE);
+  uint64_t written = tb.apb_access_cycle();
+  uint64_t last_busy = written;
   check_reg(tb, "WAY_STATUS just after WAY_DISABLE", SFL_WAY_STATUS_OFFSET,
             SFL_WAY_STATUS_DISABLING | (way << SFL_WAY_STATUS_DISABLING_WAY_SHIFT));
-  wait_for(tb, [&] {
+  auto poll_done = [&] {
     tb.step(16);
-    return (tb.read_reg(SFL_MAINT_STATUS_OFFSET) & SFL_MAINT_STATUS_CACHE_DONE) != 0;
-  }, 200000, "WAY_DISABLE done");
-  uint64_t done = tb.cycle();
+    uint32_t polled = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+    if (polled & SFL_MAINT_STATUS_CACHE_BUSY) last_busy = tb.apb_access_cycle();
+    return (polled & SFL_MAINT_STATUS_CACHE_DONE) != 0;
+  };
+  wait_for(tb, poll_done, 200000, "WAY_DISABLE done");
   uint32_t status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
-  wb_error_rule(written, done, errors_from, status & SFL_MAINT_STATUS_WB_ERROR, "WAY_DISABLE");
+  wb_error_rule(written, last_busy, errors_from, status & SFL_MAINT_STATUS_WB_ERROR, "WAY_DISABLE");
   check_reg(tb, "WAY_STATUS after WAY_DISABLE", SFL_WAY_STATUS_OFFSET, 1u << way);
   // A copy, because the list grows while the case runs on
   bool victim_error_seen = false;
@@ -1242,8 +1249,9 @@ bool err_wb_error_during_walks(const CaseArgs& args) {
   uint64_t line = fresh_line(rng, used);
   resp = 1 + unsigned(rng.below(3));
   tb.force_write_error(line, resp);
-  written = tb.cycle();
   tb.write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_CLEAN_ALL);
+  written = tb.apb_access_cycle();
+  last_busy = written;
   status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
   if (status & SFL_MAINT_STATUS_WB_ERROR) {
     tb.fail("MAINT_STATUS " + hex64(status) + " just after CLEAN_ALL was accepted, WB_ERROR not cleared");
@@ -1251,13 +1259,10 @@ bool err_wb_error_during_walks(const CaseArgs& args) {
   tb.step(2000);
   MeshRequest request = mesh_request(rng, kOpWriteFull, line, through);
   tb.send(request);
-  wait_for(tb, [&] {
-    tb.step(16);
-    return (tb.read_reg(SFL_MAINT_STATUS_OFFSET) & SFL_MAINT_STATUS_CACHE_DONE) != 0;
-  }, 400000, "CLEAN_ALL done");
-  done = tb.cycle();
+  wait_for(tb, poll_done, 400000, "CLEAN_ALL done");
+  uint64_t done = tb.cycle();
   status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
-  wb_error_rule(written, done, errors_from, status & SFL_MAINT_STATUS_WB_ERROR, "CLEAN_ALL");
+  wb_error_rule(written, last_busy, errors_from, status & SFL_MAINT_STATUS_WB_ERROR, "CLEAN_ALL");
   bool through_error_seen = false;
   TopTb::AxiError through_error;
   for (size_t i = errors_from; i < tb.axi_errors().size(); ++i) {
