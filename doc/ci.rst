@@ -261,10 +261,11 @@ the longest target.
 The first 2-core run (commit ``fc86732``) kept both cores busy for all but
 about 2.5 minutes. Its wall time is 3% above half its CPU time. Sampled once a
 minute, no process outside the run was running on cores 6 or 7 except twice,
-briefly. Its results were those of the 8-core run: 89 tests passed with
-``top/ecc_sampler`` failing as a listed known issue, both quality targets met,
-98.9% of line and 99.6% of branch points and 89 of 89 cover points, 15 proofs,
-9 formal-sim tests, and 27 mutants killed, 2 proved equivalent and 1 waived.
+briefly. Its results were those of the serial 8-core run before it: 89 tests
+passed with ``top/ecc_sampler`` failing as a listed known issue, both quality
+targets met, 98.9% of line and 99.6% of branch points and 89 of 89 cover
+points, 15 proofs, 9 formal-sim tests, and 27 mutants killed, 2 proved
+equivalent and 1 waived.
 
 With ``JOBS=2`` a target holds one of the two slots until it ends, so the
 targets ran in about this order (times from the files each wrote):

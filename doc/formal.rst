@@ -32,11 +32,13 @@ because two tasks of one ``.sby`` file that share a prefix also share its
 status database, and SymbiYosys then stops with a database I/O error when both
 start at once.
 
-In the CI run of ``.ci/run`` on 8 cores, with a full-size synthesis and a
-quality run sharing the machine, all 15 proofs passed. Every proof finished
-within 35 s except these: ``mshr_table__count`` 70 s, ``ingress_issue__bmc``
-79 s, ``wbb__bmc`` 161 s, ``tag_pipe__prove`` 205 s, ``mshr_table__prove``
-258 s and ``ingress__bmc`` 315 s.
+In the serial CI run of ``.ci/run`` on 8 cores at ``90c439f``, with a
+full-size synthesis and a quality run sharing the machine, all 15 proofs
+passed. Every proof finished within 35 s except these: ``mshr_table__count``
+70 s, ``ingress_issue__bmc`` 79 s, ``wbb__bmc`` 161 s, ``tag_pipe__prove``
+205 s, ``mshr_table__prove`` 258 s and ``ingress__bmc`` 315 s. The issue-slot
+proof has since become ``ingress_issue__prove`` and the count proof an
+induction.
 
 The host is often loaded to an average of 25 to 30 on 8 cores, where a
 solver under ``nice`` gets an eighth to a fifth of a core, and there several
@@ -341,11 +343,9 @@ An install is a tag write of a valid word into a way that did not hold the
 same line valid, so hit, join and clean writes do not count as installs.
 ECC repair writes are not checked.
 
-The top-level harness was built with this list (``make -f dv/top/top.mk``) and
-every one of its 44 cases passed with seed 1, with all checkers on. The
-harness fails a case on any assertion message, so none of these rules fired.
-The binary was built before the checker file was reformatted with Verible,
-which changed only its layout.
+The top-level harness is built with this list in ``make test``, and every
+case of the last CI run passed with all checkers on. The harness fails a case
+on any assertion message, so none of these rules fired.
 
 Harness rules
 -------------

@@ -201,8 +201,8 @@ along. The AXI master is one module with its two ID tables (``sfl_ram_1r1w``,
 64 entries each, built of flops) and its read FIFO, and the data array is one
 module whose 16 ways of banks are a generate loop of ``sfl_ram_1p`` with
 their selects, beside the ECC encoders and decoder. Parts of them need new
-modules (groups of four ways, the ID tables with their lookups), which is an
-RTL change for their designers, so they have no parts yet.
+modules (groups of four ways, the ID tables with their lookups), which have
+not been written, so they have no parts yet.
 
 Port budgets
 ------------
@@ -1065,7 +1065,7 @@ Every unit by its state:
   with 28 ps to spare at synthesis.
 - ``sfl_partition_ctrl`` has no path from the occupancy update to the quota
   flags since commit eed1424, and its boundaries have 142 ps and 681 ps to
-  spare. Its first layout runs on that RTL.
+  spare. Its first layout is queued on that RTL.
 - ``sfl_sampler`` met a boundary 309 ps short at ``pipe_sampler_access_p3``
   (the tag pipeline drives it at 1,706 ps and the sampler needed 489 ps to
   its registers). The sampler now registers the access at its input (commit

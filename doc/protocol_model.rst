@@ -248,6 +248,13 @@ response. When it is a partial write it has been acknowledged and its bytes
 are lost. With the fix the beat claims MSHR 0 in that cycle, P3 treats it as
 closed, and the request retries until MSHR 0 is freed and then hits.
 
+The model makes the join check in P3 in one step. The RTL checks the entry in
+P2, registers the result and clears it in P3 when the R beat at the engine's
+head belongs to that entry (Microarchitecture, MSHRs and fills). That the two agree
+rests on the MSHR checker's assertion that the registered result equals the
+whole check made in P3, which runs in simulation and in the ``mshr_table``
+proofs. ``pipe.m`` was not changed, and ``make model`` was not rerun for it.
+
 DR-2, ``msg.m``. The engine takes the R beat and reads the count, the second
 read commits as a join, and the engine frees the MSHR after one target.
 
