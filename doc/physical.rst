@@ -531,37 +531,47 @@ Full-size synthesis
 
 ``make synth`` synthesizes the 2,048-set slice through the flow and times the
 netlist with OpenSTA at the WC corner, once high-fanout nets are buffered with
-no wires (``syn/sta_report.tcl``). It passes on the RTL before the last
-timing changes to the error record, sampler, tag pipeline, MSHR file,
-partition controller, response unit and data array, which were not
-synthesized at full size. The run took two hours, of
-which Yosys and ABC took an hour and 39 minutes, at a load of about 35.
+no wires (``syn/sta_report.tcl``). The last run is of main at ``37d4e03``.
+The timing changes merged after it (the maintenance unit's retry register, the
+sampler's input register, the response unit's registered slot release, the
+victim selector's own quota select and the MSHR join check in P2) have not been
+synthesized at full size. The run took about two hours at a load of 20 to 30,
+most of it in Yosys and ABC.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Figure
-     - ``make synth``
+     - ``make synth`` at ``37d4e03``
+     - ``make synth`` at ``90c439f``
    * - Worst setup slack
+     - +160.2 ps, no failing endpoint
      - +181.3 ps, no failing endpoint
    * - Worst slack, register to register
+     - +160.2 ps
      - +181.3 ps
    * - Worst slack, input to register
+     - +172.8 ps
      - +209.9 ps
    * - Worst slack, register to output
+     - +916.3 ps
      - +958.0 ps
    * - Standard cells, after buffering
+     - 967,658 (106,325 um2)
      - 809,375 (89,655 um2)
    * - Macros
+     - 683, 874,824 um2
      - 683 (256 of 256x256, 128 of 256x64, 299 register files), 874,824 um2
 
-The worst path runs inside the data array, from one bit of its error-event
-register (``err_event_d``) to the registered error event it sends out
-(``data_err_event``). It is 41 cells deep, about half of them buffers of the
-tree that drives the ten-way fanouts, and arrives at 1,661 ps. The previous
-complete run, of the RTL before the tag word moved into P2, had +90.6 ps and
-824,347 cells.
+The worst path of the ``37d4e03`` run runs inside the data array, from one bit
+of its error-event register (``err_event_d``) through the buffer tree of its
+ten-way fanout into the P6 stage register, 44 cells deep. In the ``90c439f``
+run it ended in the registered error event the unit sends out, 41 cells deep.
+The second run has 158,283 more standard cells than the first. The timing
+changes between the two commits added registers and selects in several units,
+but we have not broken the growth down by unit. The run before both, of the
+RTL before the tag word moved into P2, had +90.6 ps and 824,347 cells.
 
 Gate-level simulation
 ---------------------

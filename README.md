@@ -47,7 +47,7 @@ and is configured over APB4. It is written for one 533 MHz clock on ASAP7.
 - Maintenance: clean and invalidate by address, set and way, or the whole slice, way flush-and-disable under
   traffic, predictor flush, sampler rotation, ECC scrubber, error records and an interrupt.
 - AXI4 master with read and write ID pools and out-of-order returns; APB4 registers described in
-  `doc/interface.rst` and `sw/include/sfl_regs.h`.
+  the interface specification (Sweetfern-LLC slice interface, Register map) and `sw/include/sfl_regs.h`.
 
 
 ## Documents
@@ -65,7 +65,7 @@ and is configured over APB4. It is written for one 533 MHz clock on ASAP7.
 ## Use
 
 The test command, which CI runs (`.ci/run`, which also checks that every tool is present, with `JOBS` the
-number of cores unless given). The targets run side by side and share the one job limit (`doc/ci.rst`):
+number of cores unless given). The targets run side by side and share the one job limit (Continuous integration, Jobs):
 
 ```
 make -j$JOBS -k --output-sync=target lint elab test quality coverage formal formal-sim mutants
@@ -113,7 +113,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.5% of branch points | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
-| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +181.3 ps, no failing endpoint (809,375 cells, 683 macros), on the RTL before the last timing changes | `make synth` |
+| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +160.2 ps, no failing endpoint (967,658 cells, 683 macros), on main at `37d4e03`, before the later timing changes | `make synth` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 3 of 14 units pass (`sfl_predictor`, `sfl_err_rec` in its second layout, `sfl_regs`), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` and `sfl_maint` failed a first attempt, 8 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (361,036 cells, 153 macros, synthesized from main at `37d4e03`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, from `37d4e03`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
@@ -127,7 +127,7 @@ variants with a fix removed finds its counterexample.
 
 Error injection, the soak and the invariants run in `make test`. Fourteen top-level cases plant correctable and
 uncorrectable errors in the tag RAM, data banks, predictor and sampler through a test-side backdoor bound into
-the RAM models, two more drive AXI error responses and mesh protocol errors beside four requesters, and six soak seeds run every feature at once with one reset in mid-traffic, planting sampler and predictor upsets while traffic runs. Six more cases cover errors that coincide (an AXI read error on a fill with tag or data ECC errors in its line, several errors in one cycle), error B responses during a way disable and a whole-slice clean, saturation of the corrected-tag count, APB accesses to every address under traffic, and a reset during each maintenance command and during the initialization sweep. Every random case
+the RAM models, two more drive AXI error responses and mesh protocol errors beside four requesters, and six soak seeds run every feature at once with one reset in mid-traffic, planting sampler and predictor upsets while traffic runs. Six more cases cover errors that coincide (an AXI read error on a fill with tag or data ECC errors in its line, three errors driven in one cycle at the ports), error B responses during a way disable and a whole-slice clean, saturation of the corrected-tag count, APB accesses to every address under traffic, and a reset during or just after each maintenance command and during the initialization sweep. Every random case
 ends with a whole-slice clean, compares memory with the data checker's shadow and compares `OCCUPANCY` with
 the tagged lines, and every case fails a write-back of a line that was not dirtied since its previous one.
 
@@ -167,11 +167,12 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   been laid out. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is
   502 ps short across their three boundaries, so they must be laid out together, and the AXI master and the
   data array have no module boundary to split along (Physical design, Units over 40,000 cells).
-- `make synth` passes with +181.3 ps of setup slack at the slow corner before placement, but it ran on the RTL
-  before the last timing changes to the error record, sampler, tag pipeline, MSHR file, partition controller,
-  response unit and data array, which have not been synthesized at full size. The run took two hours, an hour
-  and 39 minutes of it in Yosys and ABC, on a machine at a load of about 35. Its worst path is inside the data
-  array, from one error-event register through a fanout tree of buffers into the error-event output register.
+- `make synth` passes with +160.2 ps of setup slack at the slow corner before placement (967,658 cells, 683
+  macros), on main at `37d4e03`. The timing changes merged after it (the maintenance unit's retry register,
+  the sampler's input register, the response unit's registered slot release, the victim selector's own quota
+  select and the MSHR join check in P2) have not been synthesized at full size. The run took about two hours
+  at a load of 20 to 30. Its worst path is inside the data array, from one error-event register through a
+  fanout tree of buffers into the P6 stage register, 44 cells deep (Physical design, Full-size synthesis).
 - CI took 44.2 minutes on 8 cores with the targets side by side (172 minutes of CPU time), above the half
   hour aimed at, while a unit layout and `make quality-full` shared the machine. `make mutants` was the
   longest target (43.4 minutes). On 2 cores CI took 84.2 minutes and 150 minutes of CPU time on the present
@@ -213,6 +214,19 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - On the aliased-signature family the forced learned policy takes 17.4% more misses than SRRIP and 2.0% more
   than LRU at 256 sets, and 10.9% more than SRRIP and 5.1% more than LRU at 2,048 sets, where dueling stays
   within 1.0% of SRRIP. No target covers that family.
+- If the way of a line being fetched takes an uncorrectable tag error while its R beat is held, the fill does
+  not rewrite the tag word, so the next lookup loses the line with a write already completed to its requester
+  (recorded with `DIRTY_LOSS`). The interface specification allows this, as it allows losing any dirty line to a
+  tag UE. It does not say whether a stash over an uncorrectable data granule records a `DATA_UE`, and
+  `top/err_fill_error_then_ecc` accepts either.
+- Two of the soak's tightened checks were not reached with seed 1: the way state after a command replaces a
+  way disable or enable that ended unobserved, and an error B response in the cycle before the `MAINT_CMD`
+  access or in it. None of the three tightened checks has been shown to fail on a planted fault.
+- Unit port timing moves by up to about 100 ps between two syntheses of nearly the same RTL, so a boundary
+  with less margin (`ingress_maint_op_taken`, 28 ps) can fail in layout. The budgets of the parts of a large
+  unit do not check the unit's own logic between its parts. `syn/sfl_joint_victim_part.sv` is not read by
+  `make lint` or `make elab`, and for a joint top a budget line whose port is not found is skipped without a
+  message.
 - The soak's write-back check cannot see a duplicate write-back that leaves the line's bytes and poison
   unchanged. Lines touched by an invalidate under traffic go unchecked until the next quiet point, the
   whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.44 times
