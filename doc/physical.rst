@@ -37,11 +37,11 @@ areas are those of the synthesized netlist.
      - 18
      - 5,396
    * - ``sfl_victim_sel``
-     - 4,995
+     - 8,671
      - 0
      - 552
    * - ``sfl_maint``
-     - 8,661
+     - 8,684
      - 0
      - 1,192
    * - ``sfl_sampler``
@@ -53,7 +53,7 @@ areas are those of the synthesized netlist.
      - 0
      - 1,612
    * - ``sfl_partition_ctrl``
-     - 13,257
+     - 12,888
      - 0
      - 1,670
    * - ``sfl_wbb``
@@ -656,14 +656,12 @@ the largest set of units that has run to the end (``GLS_TOP_DEFAULT``, the 10
 units in the table below).
 
 Every netlist below was synthesized at 256 sets from main at commit
-``37d4e03``, two units at a time, with the flow call of the netlist rule and
-into the folders it reads. Their digests were written with ``gls_prep.py
-digest`` on that tree. Twelve of them record commit ``a0efeaa`` of the
-gate-level branch, which differs from ``37d4e03`` only under ``dv/gls``. The RTL and ``syn/config.mk`` are the same at main's
-``a580e82``, on which every run below was made, and each run checked the
-digests. Together the netlists hold 361,036 standard cells and 153 macros. The
-14 syntheses took 37 minutes, the longest the data array (16 minutes), the
-ingress and the MSHR file (13 minutes each).
+``b003239``, three units at a time, by ``make gls-netlists GLS_UNITS=all``,
+which wrote each digest before its synthesis. The RTL, the file lists and
+``syn/config.mk`` of every unit are unchanged from ``b003239`` to the present
+main, and every digest matches the present tree (``gls_prep.py
+digest-check``). Together the netlists hold 364,921 standard cells and 153
+macros. The 14 syntheses took 26 minutes at a load of about 10.
 
 .. list-table::
    :header-rows: 1
@@ -678,7 +676,7 @@ ingress and the MSHR file (13 minutes each).
      - 10
      - PASS, 8 fields, 2,120 checks
    * - ``sfl_tag_pipe``
-     - 32,666
+     - 32,956
      - 30
      - PASS, 20 fields, 5,300 checks
    * - ``sfl_victim_sel``
@@ -694,7 +692,7 @@ ingress and the MSHR file (13 minutes each).
      - 48
      - PASS, 7 fields, 1,855 checks
    * - ``sfl_mshr``
-     - 63,181
+     - 63,196
      - 4
      - PASS, 11 fields (80 bits), 2,915 checks
    * - ``sfl_wbb``
@@ -710,7 +708,7 @@ ingress and the MSHR file (13 minutes each).
      - 16
      - PASS, 5 fields, 1,325 checks
    * - ``sfl_sampler``
-     - 11,567
+     - 11,805
      - 17
      - PASS, 3 fields (34 bits), 795 checks
    * - ``sfl_maint``
@@ -718,7 +716,7 @@ ingress and the MSHR file (13 minutes each).
      - 0
      - PASS, 13 fields (43 bits), 3,445 checks
    * - ``sfl_stash_rsp``
-     - 3,252
+     - 3,264
      - 18
      - PASS, 5 fields, 1,325 checks
    * - ``sfl_regs``
@@ -742,7 +740,7 @@ Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
    * - ``make gls-reset-slice``, the whole slice from all 14 netlists
      - PASS. The 11 control outputs are known in each of 1,417 cycles and low
        in reset, and 32 request and 32 write-data credits come back, the
-       first 1,028 cycles after the release. The run took 15 minutes.
+       first 1,028 cycles after the release. The run took 9 minutes.
    * - ``make gls-reset-probe``
      - PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``,
        ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim
@@ -751,38 +749,38 @@ Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
    * - ``make gls-top GLS_UNITS="sfl_victim_sel sfl_err_rec sfl_predictor
        sfl_stash_rsp sfl_maint sfl_regs sfl_sampler sfl_partition_ctrl
        sfl_wbb sfl_axi_master"`` (``GLS_TOP_DEFAULT``)
-     - PASS, ``reads`` with these 10 units as gates (128,161 cells, 61
+     - PASS, ``reads`` with these 10 units as gates (131,741 cells, 61
        macros) and the ingress, tag pipeline, data array and MSHR file in
        RTL. 3,200 reads were checked against the harness's memory, a
        whole-slice clean of 4,160 cycles was compared with memory, and the
-       occupancy of the 885 valid lines matched, in 10,279 cycles. The build
-       took 29 minutes at a load of about 25 on four cores.
-       ``dirty_victims`` (``GLS_CASES=dirty_victims``) also passes on the
-       same build: 920 reads and 1,880 completions checked, 240 write-backs
-       compared with memory (240 AXI writes), a whole-slice clean compared,
-       in 13,258 cycles.
+       occupancy of the 878 valid lines matched, in 10,406 cycles.
+       On the netlists of ``37d4e03`` (128,161 cells) the same build also
+       passed ``dirty_victims`` (``GLS_CASES=dirty_victims``): 920 reads and
+       1,880 completions checked, 240 write-backs compared with memory (240
+       AXI writes), a whole-slice clean compared, in 13,258 cycles. It was
+       not run on the present netlists.
    * - ``make gls-top GLS_UNITS=sfl_tag_pipe``
-     - PASS, ``secondary_misses`` with the tag pipeline as gates (32,666
+     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``secondary_misses`` with the tag pipeline as gates (32,666
        cells, 30 macros) and every other unit in RTL. 358 reads and 175
        completions were checked, and each of the 20 bursts of eight reads to
        one missing line made exactly one AXI read, in 21,013 cycles.
    * - ``make gls-top GLS_UNITS=sfl_data_array``
-     - PASS, ``reads`` with the data array as gates (79,753 cells, 48
-       macros) and every other unit in RTL, with the same figures as the
-       10-unit run (3,200 reads, a whole-slice clean compared with memory,
+     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``reads`` with the data array as gates (79,753 cells, 48
+       macros) and every other unit in RTL, with the figures of the 10-unit
+       run on those netlists (3,200 reads, a whole-slice clean compared with memory,
        885 lines of occupancy matched, 10,279 cycles), and ``dirty_victims``
        with the same figures as above.
    * - ``make gls-top GLS_UNITS=sfl_mshr``
-     - PASS, ``reads`` and ``dirty_victims`` with the MSHR file as gates
+     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``reads`` and ``dirty_victims`` with the MSHR file as gates
        (63,181 cells, 4 macros), with the same figures.
    * - ``make gls-top GLS_UNITS=sfl_ingress``
-     - PASS, ``reads`` and ``dirty_victims`` with the ingress as gates
+     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``reads`` and ``dirty_victims`` with the ingress as gates
        (57,275 cells, 10 macros), with the same figures.
    * - ``make gls-top GLS_UNITS=all GLS_HIERARCHY=--hierarchical``
      - not run to the end (see below).
    * - ``make gls-unit GLS_UNIT=victim_sel``
-     - PASS, 40,041 checks of the victim selector test on its 4,995-cell
-       netlist.
+     - On the netlist of ``37d4e03`` (4,995 cells), not rerun on the present
+       one (8,671 cells): PASS, 40,041 checks of the victim selector test.
 
 The following was not done or is not covered:
 
@@ -820,13 +818,10 @@ The following was not done or is not covered:
 - The Verilator flop models are two-state, so X start is checked only in
   Icarus, and the Verilator runs start from random values.
 - The runs were made with seed 1 only.
-- The timing changes merged into main after these runs change
-  ``rtl/sfl_pkg.sv``, the RTL of most units and ``syn/config.mk``, which
-  every digest covers. Every ``gls`` target therefore refuses all 14
-  netlists on the present tree until they are synthesized again, and none of
-  the results above is of that RTL. The change to ``syn/config.mk`` (a joint
-  layout top) does not shape a unit netlist, but the digest covers the whole
-  file.
+- The runs marked as of the netlists of ``37d4e03`` were not repeated on the
+  present netlists. The digest covers the whole of ``syn/config.mk``, so an
+  edit there that does not shape a unit netlist (a joint layout top) still
+  makes every netlist be synthesized again.
 
 Results
 -------
@@ -985,6 +980,19 @@ their rows give the reason kept in their notes.
      - 0
      - main 86866b9
      - FAIL (WC setup slack -163.6 ps, BC setup slack -78.4 ps)
+   * - ``sfl_maint`` (attempt 2)
+     - 9,591
+     - 0
+     - 1,323
+     - 43
+     - +18.8
+     - +36.3
+     - +69.3
+     - +28.4
+     - 0
+     - 0
+     - phys c21cd39
+     - PASS
    * - ``sfl_regs``
      - 16,182
      - 0
@@ -1072,7 +1080,10 @@ Every unit by its state:
   bit from 407.0 ps to 61.9 ps and the boundary to +116 ps (``make
   budget-unit-sfl_maint PNR_SET_BITS=8``). The budgets were regenerated with
   it. The tightest maintenance boundary is now ``ingress_maint_op_taken``,
-  with 28 ps to spare at synthesis.
+  with 28 ps to spare at synthesis. The second layout, of that RTL with those
+  budgets (branch commit c21cd39, whose maintenance RTL is that of main),
+  passes with +18.8 ps of setup slack at WC and +69.3 ps at BC, and hold met
+  at both corners by 36.3 ps and 28.4 ps.
 - ``sfl_partition_ctrl`` has no path from the occupancy update to the quota
   flags since commit eed1424, and its boundaries have 142 ps and 681 ps to
   spare. Its first layout is queued on that RTL.
@@ -1091,7 +1102,7 @@ Every unit by its state:
 
 A small unit now takes 14 to 66 minutes from synthesis to sign-off at a load
 of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
-``sfl_regs`` 66 minutes, most of it in detailed routing). The layouts of
-``sfl_maint``, ``sfl_partition_ctrl``, ``sfl_wbb``, ``sfl_sampler`` and
-``sfl_victim_sel`` on the changed RTL and budgets are queued in that order,
-and had not finished when these notes were written.
+``sfl_regs`` 66 minutes, ``sfl_maint`` 53 minutes on two cores, most of it in
+detailed routing). The layouts of ``sfl_partition_ctrl``, ``sfl_wbb``,
+``sfl_sampler`` and ``sfl_victim_sel`` on the changed RTL and budgets are
+queued in that order, and had not finished when these notes were written.

@@ -114,11 +114,11 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +160.2 ps, no failing endpoint (967,658 cells, 683 macros), on main at `37d4e03`, before the later timing changes | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 3 of 14 units pass (`sfl_predictor`, `sfl_err_rec` in its second layout, `sfl_regs`), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` and `sfl_maint` failed a first attempt, 8 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
-| whole 256-set slice from its 14 unit netlists (361,036 cells, 153 macros, synthesized from main at `37d4e03`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist (256 sets, from `37d4e03`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
-| top-level cases with unit netlists in place of their RTL (256 sets, from `37d4e03`) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates (128,161 cells, 61 macros), and with the data array, the MSHR file or the ingress alone as gates (3,200 reads, or 2,800 requests and 240 write-backs, checked, memory compared after a whole-slice clean); `secondary_misses` with the tag pipeline alone as gates (533 requests checked); not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
-| gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets, from `37d4e03`) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 4 of 14 units pass (`sfl_predictor`, `sfl_err_rec` and `sfl_maint` in their second layouts, `sfl_regs`), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` failed a first attempt, 8 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| whole 256-set slice from its 14 unit netlists (364,921 cells, 153 macros, synthesized from main at `b003239`, whose unit sources are those of the present tree), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| each unit netlist (256 sets, from `b003239`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
+| top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` with 10 of the 14 units as gates from `b003239` (131,741 cells, 61 macros; 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched). On the netlists of `37d4e03` only: `dirty_victims` with the same 10 units, `reads` and `dirty_victims` with the data array, the MSHR file or the ingress alone as gates (2,800 requests and 240 write-backs checked), and `secondary_misses` with the tag pipeline alone as gates (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
+| gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets, from `37d4e03`, before the victim selector's own quota select; not rerun on the present 8,671-cell netlist) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 44.2 minutes and 172 minutes of CPU time with the targets side by side, every target passed, with a unit layout on six threads and `make quality-full` on three jobs sharing the machine; `make mutants` took 43.4 minutes of it | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 84.2 minutes and 150 minutes of CPU time, every target passed (29 mutants killed, 2 proved equivalent, 1 waived), with the load average of the rest of the machine falling from 26 to 11 | `.ci/run` |
 
@@ -136,19 +136,19 @@ the tagged lines, and every case fails a write-back of a line that was not dirti
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
-  256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor`, `sfl_err_rec` and
-  `sfl_regs` pass `make pnr PNR_TOP=<unit>`, the error record in its second layout now that it registers its
-  inputs (setup +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0 ps) and the registers in their first
-  (setup +10.9 ps WC and +165.4 ps BC, hold +42.4 ps and +27.8 ps), each with every net routed and no
-  router DRC violation.
+  256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor`, `sfl_err_rec`, `sfl_regs`
+  and `sfl_maint` pass `make pnr PNR_TOP=<unit>`, each with every net routed and no router DRC violation: the
+  error record in its second layout now that it registers its inputs (setup +80.9 ps WC and +440.6 ps BC, hold
+  +26.4 ps and +27.0 ps), the registers in their first (setup +10.9 ps WC and +165.4 ps BC, hold +42.4 ps and
+  +27.8 ps) and the maintenance unit in its second now that it registers a retried operation (setup +18.8 ps
+  WC and +69.3 ps BC, hold +36.3 ps and +28.4 ps).
   `sfl_stash_rsp` is a miss after two attempts (WC setup -94.7 ps, BC hold -85.1 ps). Its slot release input
   met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps after
-  its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on the victim and quota chain, and
-  `sfl_maint` by 163.6 ps on its retry input. Both have changed in RTL since, and the budgets were
-  regenerated. The layouts of `sfl_maint`, `sfl_partition_ctrl`, `sfl_wbb`, `sfl_sampler` and
-  `sfl_victim_sel` on the changed RTL are queued and had not finished. `sfl_tag_pipe` is
-  not queued, because it meets every short boundary. Every attempt and its cause is in Physical design,
-  Layouts (`make pnr-table`).
+  its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on the
+  victim and quota chain in its first layout, and has changed in RTL since. The layouts of
+  `sfl_partition_ctrl`, `sfl_wbb`, `sfl_sampler` and `sfl_victim_sel` on the changed RTL are queued and had
+  not finished. `sfl_tag_pipe` is not queued, because it meets every short boundary. Every attempt and its
+  cause is in Physical design, Layouts (`make pnr-table`).
 - Unit-level port timing (`make pnr-budgets`) finds 6 of 97 unit boundaries that do not fit 1,876 ps with 100
   ps of route at each, and 4 that do not fit even with no route, now that the maintenance unit, the sampler
   and the response unit register their late inputs and the victim selector selects its own quota compares. The
@@ -186,10 +186,10 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   With the tag pipeline in gates the harness cannot read the tags, so such a run can only use
   `secondary_misses`. Every unit has passed a top-level case as gates, but only alone or among the 10 units of
   `make gls`, so no run had two of the ingress, tag pipeline, data array and MSHR file as gates at once.
-  Every gate-level figure is of the unit netlists synthesized from main at `37d4e03`, and every `gls` target
-  refuses a netlist whose recorded source digest differs from the tree. The timing changes merged after those
-  runs touch `rtl/sfl_pkg.sv` and `syn/config.mk`, which every digest covers, so on the present tree every
-  unit must be synthesized again (37 minutes two at a time) before any `gls` target runs.
+  The reset runs and the 10-unit `reads` run are of unit netlists synthesized from main at `b003239`, whose
+  unit sources match the present tree by their recorded digests, and every `gls` target refuses a netlist
+  whose digest differs from the tree. The other top-level gate runs and the victim selector's unit test are
+  of the netlists of `37d4e03`, before the latest timing changes, and were not repeated.
 - Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
   entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree. The
   ingress ordering rules (10 steps) and the write-back buffer (12 steps) are still bounded. A 1-induction of the
