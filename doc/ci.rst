@@ -254,9 +254,23 @@ the user and system time of the run and every process it started.
      - every target passed, as in the 8-core run above
      - other builds, layouts and simulations on cores 0 to 5, load average
        of the whole machine falling from 26 to 11
+   * - Targets side by side, 8 cores, ``JOBS=8``, commit ``129c117``
+     - 33 minutes 20 seconds (2,000 s)
+     - 178 minutes (169 user, 10 system)
+     - every target passed: 100 tests (75 top-level cases), both quality
+       targets, 98.9% of line and 99.2% of branch points, 89 of 89 cover
+       points, 15 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved
+       equivalent, 1 waived
+     - a unit layout on cores 4 and 5 and a gate-level synthesis and
+       simulation on cores 0 to 3, both at ``nice 19``, load average 9 to 13
 
-In the 8-core run ``make mutants`` ran for 2,606 s of the 2,653 s and was
-the longest target.
+In the 8-core run at ``4871a15`` ``make mutants`` ran for 2,606 s of the
+2,653 s and was the longest target. In the run at ``129c117`` it took 1,821 s,
+and the top-level cases of ``make test`` with the coverage report ended last.
+The CPU time grew by about 28 minutes over the 2-core run at ``4406adc``,
+mostly from the six new top-level cases, the sampler and predictor upsets of
+the soak and the count-tree proof. On 2 cores that would add about 14
+minutes, which has not been measured.
 
 The first 2-core run (commit ``fc86732``) kept both cores busy for all but
 about 2.5 minutes. Its wall time is 3% above half its CPU time. Sampled once a

@@ -91,8 +91,12 @@ When the new tag word moved to P2, the line of M18 moved with its text into
 and M13 occur more than once in ``sfl_tag_commit.sv``, so their rows give the
 new line numbers of the same statements.
 
-- 27 faults are killed. Two of them needed a different test than the one
-  drawn, and the table now names it.
+In the last CI run (``make mutants`` in ``.ci/run`` at ``129c117``, 1,821 s
+with ``JOBS=8``) every one of the 32 rows ran, the 30 drawn and the two added
+by hand below:
+
+- 29 faults are killed. Two of the drawn ones needed a different test than
+  the one drawn, and the table now names it.
 - 2 faults are proved equivalent by eqy (M20, M23).
 - 1 fault is waived as equivalent (M10).
 
@@ -177,8 +181,7 @@ merged into main, and got the same first failures both times. The runs took
 1,315 s on a host at a load of about 40 and 328 s at a load of about 20, the
 second with most objects already in the compiler cache. Verilator warns that
 the bit M24 reads lies outside the 10-bit selector and builds the fault. The
-other 29 rows of the table have not been run since the RTL changes that moved
-these three.
+whole table has run since, in the CI run above.
 
 Rows added by hand
 ~~~~~~~~~~~~~~~~~~
@@ -211,8 +214,8 @@ the tag pipeline change that moved M31's line by one. Both tests passed on the
 unchanged copy and both faults were killed each time, with the same first
 failure, in 3,169 s and 2,217 s on a host at a load of 30 to 40, most of it
 two top-level builds. M31 adds two top-level builds to
-``make mutants``, the baseline's and its own. The whole table of 32 rows has
-not been run since the two rows were added.
+``make mutants``, the baseline's and its own. Both were killed again in the
+CI run above, with the whole table.
 
 .. list-table::
    :header-rows: 1

@@ -145,117 +145,117 @@ the better of RTL learned and RTL SRRIP.
      - 81,920
      - 23,232
      - 81,920
-     - 30,867
+     - 30,868
      - 81,920
      - 81,920
      - 20,480
      - 23,236
      - 30,865
      - 95.5%
-     - +32.86%
+     - +32.87%
    * - cyclic
      - half2
      - 40,960
      - 9,600
      - 40,960
-     - 13,272
+     - 13,274
      - 40,960
      - 40,960
      - 8,192
      - 9,608
      - 13,255
      - 95.7%
-     - +38.25%
+     - +38.27%
    * - alternating
      - all
      - 65,536
-     - 42,750
+     - 42,756
      - 45,056
-     - 47,601
+     - 47,603
      - 45,056
      - 45,056
      - 35,840
      - 42,764
      - 47,578
      - 25.0%
-     - +11.35%
+     - +11.34%
    * - alternating
      - half2
      - 32,768
      - 16,736
      - 22,528
-     - 24,269
+     - 24,271
      - 22,528
      - 22,528
      - 16,384
      - 16,736
      - 24,228
      - 94.3%
-     - +45.01%
+     - +45.02%
    * - aliased
      - all
      - 81,920
-     - 50,914
+     - 50,995
      - 43,362
-     - 46,245
+     - 46,246
      - 49,900
      - 43,362
      - 43,322
      - 51,135
      - 46,342
-     - -15.4%
+     - -16.6%
      - +6.65%
    * - aliased
      - half2
      - 40,960
-     - 22,144
+     - 22,225
      - 20,614
-     - 21,061
+     - 21,062
      - 24,419
      - 20,614
      - 20,614
      - 22,365
      - 21,102
-     - 59.8%
+     - 57.7%
      - +2.17%
    * - imbalanced
      - all
      - 81,920
-     - 66,711
+     - 66,725
      - 81,920
-     - 65,898
+     - 65,908
      - 81,920
      - 81,920
      - 60,183
      - 66,744
      - 65,874
-     - 70.0%
+     - 69.9%
      - -1.22%
    * - imbalanced
      - half2
      - 40,960
-     - 31,726
+     - 31,737
      - 40,960
-     - 30,890
+     - 30,899
      - 40,960
      - 40,960
      - 28,592
      - 31,761
      - 30,871
-     - 74.7%
+     - 74.6%
      - -2.64%
    * - stream over resident
      - all
      - 81,920
-     - 43,137
+     - 43,133
      - 43,653
-     - 43,249
+     - 43,247
      - 46,548
      - 43,653
      - 42,949
      - 43,196
      - 43,296
-     - 94.8%
+     - 94.9%
      - +0.26%
    * - stream over resident
      - half2
@@ -273,29 +273,29 @@ the better of RTL learned and RTL SRRIP.
    * - partition mix
      - all
      - 81,920
-     - 30,412
+     - 30,418
      - 62,700
-     - 32,525
+     - 31,826
      - 67,600
      - 62,744
      - 24,096
      - 30,100
      - 32,241
      - 85.5%
-     - +6.95%
+     - +4.63%
    * - partition mix
      - half2
      - 40,960
-     - 11,084
+     - 11,076
      - 30,700
-     - 11,983
+     - 11,533
      - 32,884
      - 30,700
      - 10,338
      - 10,995
      - 11,756
      - 96.7%
-     - +8.11%
+     - +4.13%
 
 .. list-table::
    :header-rows: 1
@@ -315,7 +315,7 @@ the better of RTL learned and RTL SRRIP.
      - PASS, 95.9%
    * - stream over resident, at most +2% against SRRIP
      - all
-     - PASS, -1.18%
+     - PASS, -1.19%
      - PASS, +0.00%
    * - stream over resident, at most +2% against SRRIP
      - half2
@@ -701,7 +701,9 @@ constants) and P3 carries the two 16-bit vectors to the partition controller,
 which no longer compares the missing partition. The learned flags were later
 taken from the registered selectors without the P3 miss of the same cycle (see
 Microarchitecture, Stalls and bypasses). The RTL figures at 256 sets are
-those of ``make quality`` in the CI run after that change.
+those of ``make quality`` in the last CI run, after that change and after the
+sampler began to register its input. ``make quality-full`` has not been run
+since the sampler change.
 
 With the change, dueling beats both forced policies on the imbalanced family
 at 2,048 sets, and on the second half of the partition mix. No other family
@@ -709,8 +711,8 @@ moved by more than 0.2 points in the model.
 
 In the RTL at 256 sets dueling now beats both forced policies on the
 imbalanced family (-1.22% all, -2.64% half2 against the better one). It
-trails the better forced policy on cyclic (+32.86%), alternating (+11.35%),
-aliased (+6.65%) and the partition mix (+6.95%), all over the whole trace.
+trails the better forced policy on cyclic (+32.87%), alternating (+11.34%),
+aliased (+6.65%) and the partition mix (+4.63%), all over the whole trace.
 In the model at 2,048 sets the same families trail by 8.9%, 12.9%, 1.0% and
 4.2%. We found these causes:
 

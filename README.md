@@ -108,9 +108,9 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | the same counted as responses lost per commit | 4 | 3.8 | `make test` (`top/perf_commit_bubbles`) |
 | way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,446 | `make test` (`top/perf_way_disable`) |
 | learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity (256-set build) | at least 50% | 95.5% | `make quality` |
-| learned against SRRIP misses, stream over a resident set (256-set build) | at most +2% | -1.18% | `make quality` |
-| the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6%, +0.00% (with the learned flags taken from the registered selectors; before the P2 pick of the repaired way and the MSHR lookup by way, which do not choose victims) | `make quality-full` |
-| RTL line and branch coverage | 90% | 98.9% of line points, 99.5% of branch points | `make coverage` |
+| learned against SRRIP misses, stream over a resident set (256-set build) | at most +2% | -1.19% | `make quality` |
+| the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6%, +0.00% (with the learned flags taken from the registered selectors; before the sampler registered its input, which delays training by a cycle, and before the P2 pick of the repaired way and the MSHR lookup by way, which do not choose victims) | `make quality-full` |
+| RTL line and branch coverage | 90% | 98.9% of line points, 99.2% of branch points (CI run at `129c117`) | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +160.2 ps, no failing endpoint (967,658 cells, 683 macros), on main at `37d4e03`, before the later timing changes | `make synth` |
@@ -119,8 +119,8 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | each unit netlist (256 sets, from `b003239`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` with 10 of the 14 units as gates from `b003239` (131,741 cells, 61 macros; 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched). On the netlists of `37d4e03` only: `dirty_victims` with the same 10 units, `reads` and `dirty_victims` with the data array, the MSHR file or the ingress alone as gates (2,800 requests and 240 write-backs checked), and `secondary_misses` with the tag pipeline alone as gates (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
 | gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets, from `37d4e03`, before the victim selector's own quota select; not rerun on the present 8,671-cell netlist) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI, `.ci/run` on this machine with 8 cores | half an hour | 44.2 minutes and 172 minutes of CPU time with the targets side by side, every target passed, with a unit layout on six threads and `make quality-full` on three jobs sharing the machine; `make mutants` took 43.4 minutes of it | `.ci/run` |
-| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 84.2 minutes and 150 minutes of CPU time, every target passed (29 mutants killed, 2 proved equivalent, 1 waived), with the load average of the rest of the machine falling from 26 to 11 | `.ci/run` |
+| CI, `.ci/run` on this machine with 8 cores | half an hour | 33.3 minutes and 178 minutes of CPU time with the targets side by side, every target passed (at `129c117`), with a unit layout on two cores and a gate-level run on four sharing the machine at the lowest priority (`nice 19`); `make mutants` took 30.4 minutes of it, and `make test` with `make coverage` ended last | `.ci/run` |
+| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 84.2 minutes and 150 minutes of CPU time, every target passed (29 mutants killed, 2 proved equivalent, 1 waived), with the load average of the rest of the machine falling from 26 to 11, on the tree at `4406adc`, before the six new top-level cases, the soak's sampler upsets and the count-tree proof | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
@@ -173,12 +173,12 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   select and the MSHR join check in P2) have not been synthesized at full size. The run took about two hours
   at a load of 20 to 30. Its worst path is inside the data array, from one error-event register through a
   fanout tree of buffers into the P6 stage register, 44 cells deep (Physical design, Full-size synthesis).
-- CI took 44.2 minutes on 8 cores with the targets side by side (172 minutes of CPU time), above the half
-  hour aimed at, while a unit layout and `make quality-full` shared the machine. `make mutants` was the
-  longest target (43.4 minutes). On 2 cores CI took 84.2 minutes and 150 minutes of CPU time on the present
-  tree, with M31 and the issue-slot induction proof, inside the two-hour limit with 36 minutes to spare. The
-  8-core run has not been repeated since the mutant queue and the `-O0` builds of the short tests; we expect
-  20 to 25 minutes on an idle machine by estimate, not by run (`doc/ci.rst`).
+- CI took 33.3 minutes on 8 cores with the targets side by side (178 minutes of CPU time), above the half
+  hour aimed at, with a unit layout and a gate-level run at the lowest priority on the same machine. The top
+  level's cases with coverage ended last, and `make mutants` took 30.4 minutes. On 2 cores CI took 84.2
+  minutes and 150 minutes of CPU time on the tree at `4406adc`, inside the two-hour limit with 36 minutes to
+  spare. The cases and proofs added since raise the CPU time by about 28 minutes, which on 2 cores would
+  add about 14 minutes, by estimate and not by run (Continuous integration, Run time).
 - The top-level harness has not run with every unit as gates. A hierarchical Verilator build of all 14 unit
   netlists (one block per netlist) Verilated every block in 54 minutes, but its planning run was killed
   (signal 9, most likely out of memory) and the C++ had only begun to compile when it was stopped 61 minutes
@@ -207,11 +207,11 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `MAINT_STATUS.WB_ERROR` is also set by an error B response taken in the cycle before the `MAINT_CMD`
   access, or in that cycle, as the interface specification states.
 - Set dueling trails the better forced policy on several families. At 256 sets (`make quality`) it takes
-  32.9% more misses on the cyclic family, 11.4% on alternating phases, 6.7% on aliased signatures and 6.9%
+  32.9% more misses on the cyclic family, 11.4% on alternating phases, 6.7% on aliased signatures and 4.6%
   on the partition mix, mostly because 32 leader sets per policy are one set in eight at that size. At 2,048
   sets (`make quality-full`) it takes 8.9% more on the cyclic family and 12.9% on alternating phases, where
   the selector follows the previous phase.
-- On the aliased-signature family the forced learned policy takes 17.4% more misses than SRRIP and 2.0% more
+- On the aliased-signature family the forced learned policy takes 17.6% more misses than SRRIP and 2.2% more
   than LRU at 256 sets, and 10.9% more than SRRIP and 5.1% more than LRU at 2,048 sets, where dueling stays
   within 1.0% of SRRIP. No target covers that family.
 - If the way of a line being fetched takes an uncorrectable tag error while its R beat is held, the fill does
