@@ -392,6 +392,8 @@ longest chains are the mutant runner's top level (the harness built without
 coverage, ``top/dirty_victims`` on it, then the harness built again with M31
 and run), the regs baseline followed by the eqy proofs of M20 and M23, and
 ``ingress__bmc``. The queue now starts the top level and the proofs first. We
-expect the 8-core run to take about 20 to 25 minutes on a machine with nothing
-else on it. That is an estimate from this run, not a measurement, and the
-8-core run at the end of this work will give the figure.
+expected the 8-core run to take about 20 to 25 minutes on a machine with
+nothing else on it, as an estimate from this run. The 8-core run at
+``129c117`` (Run time) took 33 minutes 20 seconds, with 178 minutes of CPU
+time and low-priority work beside it, so the estimate was not met. Its last
+jobs to end were the top-level cases with coverage, not the mutant chains.
