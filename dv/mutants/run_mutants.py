@@ -331,13 +331,31 @@ def run_row(row, base, flags, plusargs, jobs, equivalent):
     verdict, detail = build_and_run(tree, row["test"], os.path.join(base, row["id"], "obj"),
                                     flags, plusargs, jobs)
     outcome = {"pass": "survived", "fail": "killed"}.get(verdict, verdict)
+    prune_logs_only(os.path.join(base, row["id"], "obj"))
     if outcome == "survived" and row["id"] in equivalent:
         top = equivalent[row["id"]].split()[0]
         proved, proof = prove_equivalent(gold_tree, tree, row, top,
                                          os.path.join(base, row["id"], "eqy"))
         outcome = "equivalent" if proved else "survived"
         detail = proof
+        prune_logs_only(os.path.join(base, row["id"], "eqy"))
     return row, outcome, detail, time.time() - start
+
+
+def prune_logs_only(work):
+    """Keep only the logs of a finished mutant's folder.
+
+    A mutant's model or proof is never used again once its verdict is known,
+    and 32 of them would fill several gigabytes of a CI disk.
+    """
+    if not os.path.isdir(work):
+        return
+    for name in os.listdir(work):
+        path = os.path.join(work, name)
+        if os.path.isdir(path) and not os.path.islink(path):
+            shutil.rmtree(path)
+        elif not name.endswith(".log") and not name.endswith(".status"):
+            os.remove(path)
 
 
 def main():
