@@ -2771,23 +2771,32 @@ set design [current_design]
 # JOINT AND PART TOPS
 # A joint layout top (syn/<top>.sv) wraps units wired as the slice wires
 # them. Its ports take the budgets of the units' ports of the same name and
-# direction, and a port between the units is inside the top. A part of a
-# large unit takes the budgets of its own generated block.
+# direction. A bus that one of its units drives and another receives is
+# inside the top and keeps no budget, even where the top also brings it out.
+# A part of a large unit takes the budgets of its own generated block.
 set joint_tops {
   sfl_joint_victim_part {sfl_victim_sel sfl_partition_ctrl}
 }
 set design_budgets {}
 set design_budgeted 0
-set port_query get_ports
+set inside_buses {}
 if { [dict exists $unit_port_budgets $design] } {
   set design_budgets [dict get $unit_port_budgets $design]
   set design_budgeted 1
 } elseif { [dict exists $joint_tops $design] } {
+  set bus_directions {}
   foreach unit [dict get $joint_tops $design] {
-    lappend design_budgets {*}[dict get $unit_port_budgets $unit]
+    foreach budget [dict get $unit_port_budgets $unit] {
+      lappend design_budgets $budget
+      dict lappend bus_directions [lindex $budget 2] [lindex $budget 0]
+    }
+  }
+  dict for {bus directions} $bus_directions {
+    if { [llength [lsort -unique $directions]] > 1 } {
+      lappend inside_buses $bus
+    }
   }
   set design_budgeted 1
-  set port_query {get_ports -quiet}
 } elseif { [dict exists $part_port_budgets $design] } {
   set design_budgets [dict get $part_port_budgets $design]
   set design_budgeted 1
@@ -2819,31 +2828,41 @@ set_output_delay -clock $clk_name -min $output_min {*}$reference_args [all_outpu
 set unit_input_min 35
 set unit_output_min -35
 
+# A budget bit that is not a port of the top, or is a port of the other
+# direction, stops the run, because its budgets were made from other RTL.
+set budgeted_bits 0
+set inside_bits 0
+set unmatched {}
 foreach budget $design_budgets {
   lassign $budget direction delay bus bits
-  set ports {}
+  set names {}
   if { $bits == "" } {
-    set candidates [{*}$port_query $bus]
-  } else {
-    set candidates {}
-    foreach run $bits {
-      lassign [split $run -] first last
-      if { $last == "" } {
-        set last $first
-      }
-      for { set bit $first } { $bit <= $last } { incr bit } {
-        lappend candidates {*}[{*}$port_query "$bus\[$bit\]"]
-      }
+    lappend names $bus
+  }
+  foreach run $bits {
+    lassign [split $run -] first last
+    if { $last == "" } {
+      set last $first
+    }
+    for { set bit $first } { $bit <= $last } { incr bit } {
+      lappend names "$bus\[$bit\]"
     }
   }
-  foreach port $candidates {
-    if { [get_property $port direction] == $direction } {
+  set ports {}
+  foreach name $names {
+    set port [get_ports -quiet $name]
+    if { [llength $port] == 1 && [get_property $port direction] == $direction } {
       lappend ports $port
+    } elseif { [lsearch -exact $inside_buses $bus] >= 0 } {
+      incr inside_bits
+    } else {
+      lappend unmatched "$direction $name"
     }
   }
   if { [llength $ports] == 0 } {
     continue
   }
+  incr budgeted_bits [llength $ports]
   if { $direction == "input" } {
     set_input_delay -clock $clk_name -max $delay {*}$reference_args $ports
     set_input_delay -clock $clk_name -min $unit_input_min {*}$reference_args $ports
@@ -2851,6 +2870,14 @@ foreach budget $design_budgets {
     set_output_delay -clock $clk_name -max $delay {*}$reference_args $ports
     set_output_delay -clock $clk_name -min $unit_output_min {*}$reference_args $ports
   }
+}
+if { $design_budgeted } {
+  puts "port budgets of $design: $budgeted_bits bits set, $inside_bits inside the top,\
+    [llength $unmatched] not matched"
+}
+if { [llength $unmatched] > 0 } {
+  error "[llength $unmatched] budget bits of $design match no port of that\
+    direction, regenerate the budgets (first: [lrange $unmatched 0 4])"
 }
 
 # rst_n carries the same budgets as the other inputs and is timed after

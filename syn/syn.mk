@@ -146,13 +146,50 @@ pnr-budgets: syn-tools
 # from the port timing of make pnr-budgets and the joint top's own. The
 # budgets it computes go to a scratch copy of constraint.sdc, because the
 # committed budgets are those of the units laid out alone.
-PNR_JOINT ?= sfl_joint_victim_part=sfl_victim_sel,sfl_partition_ctrl
+PNR_JOINT ?= sfl_joint_victim_part=$(subst $(eval) ,$(comma),$(SFL_JOINT_sfl_joint_victim_part))
 
 pnr-joint-boundaries: syn-tools budget-unit-$(firstword $(subst =, ,$(PNR_JOINT)))
 	@cp $(SYN_DIR)/constraint.sdc $(BUDGET_WORK)/joint.sdc
 	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(SYN_DIR)/../rtl/sfl_slice.sv \
 	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(BUDGET_WORK)/joint.sdc --route $(BUDGET_ROUTE) --joint $(PNR_JOINT) \
 	  --table $(BUDGET_WORK)/boundaries_$(firstword $(subst =, ,$(PNR_JOINT))).txt
+
+# JOINT TOPS IN LINT AND ELAB
+# make lint and make elab read only the builds of rtl/*.f, so every joint top
+# here is added to both, read from its units' file lists and checkers. A port
+# renamed in a unit then fails here rather than in a layout.
+SFL_JOINT_sfl_joint_victim_part = sfl_victim_sel sfl_partition_ctrl
+SYN_JOINT_TOPS := $(basename $(notdir $(wildcard $(SYN_DIR)/sfl_joint_*.sv)))
+joint_lists = $(addprefix rtl/,$(addsuffix .f,$(SFL_JOINT_$(1))))
+joint_top = $(patsubst joint__%,%,$(basename $(notdir $@)))
+joint_checker_lists = $(wildcard $(addprefix rtl/chk/,$(addsuffix _chk.f,$(SFL_JOINT_$(1)))))
+
+SYN_JOINT_LINT := $(addprefix $(BUILD)/lint/joint__,$(addsuffix .ok,$(SYN_JOINT_TOPS)))
+SYN_JOINT_ELAB := $(addprefix $(BUILD)/elab/joint__,$(addsuffix .ok,$(SYN_JOINT_TOPS)))
+lint: $(SYN_JOINT_LINT)
+elab: $(SYN_JOINT_ELAB)
+
+# The units' lists share the package and the common library, so each line is
+# kept once.
+$(SYN_JOINT_LINT:.ok=.f) $(SYN_JOINT_ELAB:.ok=.f): $(BUILD)/%.f: FORCE
+	@mkdir -p $(@D)
+	@test -n "$(SFL_JOINT_$(joint_top))" || { echo "ERROR: no units named for joint top $(joint_top)"; exit 1; }
+	@awk '!seen[$$0]++' $(call joint_lists,$(joint_top)) $(if $(filter $(BUILD)/lint/%,$@),$(call joint_checker_lists,$(joint_top))) > $@
+
+$(SYN_JOINT_LINT): $(BUILD)/lint/joint__%.ok: $(BUILD)/lint/joint__%.f FORCE
+	@echo "lint $* (syn/$*.sv with $(call joint_lists,$*))"
+	@$(VERILATOR) --lint-only --quiet -Wall --assert rtl/lint/verilator.vlt -f $< syn/$*.sv --top-module $*
+	@$(SLANG) -q -Wextra -Werror --allow-dup-initial-drivers -f $< syn/$*.sv --top $*
+	@touch $@
+
+$(SYN_JOINT_ELAB): $(BUILD)/elab/joint__%.ok: $(BUILD)/elab/joint__%.f FORCE
+	@echo "elab $* (syn/$*.sv with $(call joint_lists,$*))"
+	@$(YOSYS) -q -l $(BUILD)/elab/joint__$*.log -p "\
+	  read_slang -f $< syn/$*.sv --top $*; \
+	  hierarchy -check -top $*; proc; write_rtlil $(BUILD)/elab/joint__$*.il; flatten; \
+	  select -assert-none $(ELAB_LATCHES); check -assert"
+	@awk -f rtl/lint/undriven.awk $(BUILD)/elab/joint__$*.il
+	@touch $@
 
 # PARTS OF LARGE UNITS
 # A unit too large for one layout is laid out as parts, each one of its own
