@@ -504,6 +504,17 @@ ports take the budgets of the units' ports of the same name and direction
 neighbours exactly as the two units do, and a port between the two units is
 inside it and has no budget.
 
+A joint top is checked like a unit. ``make lint`` and ``make elab`` read it
+with the file lists and bound checkers of its units (``SFL_JOINT_<top>`` in
+``syn/syn.mk``), so a port renamed in a unit stops the lint rather than a
+layout an hour later. The SDC counts the budget bits of the top as it applies
+them and prints the count. A bit that is not a port of the top, or is a port
+of the other direction, stops the run, unless one unit of the top drives that
+bus and another receives it, which puts the bus inside the top. The same check
+applies to a unit or part laid out alone, where every bit must match. Before
+this, such a bit was skipped without a message, so budgets made from older RTL
+could go unnoticed.
+
 The first is ``sfl_joint_victim_part``, the victim selector and the
 partition controller, which takes the quota flags inside (``make pnr
 PNR_TOP=sfl_joint_victim_part``). Synthesized alone at 256 sets it has
