@@ -509,11 +509,15 @@ with the file lists and bound checkers of its units (``SFL_JOINT_<top>`` in
 ``syn/syn.mk``), so a port renamed in a unit stops the lint rather than a
 layout an hour later. The SDC counts the budget bits of the top as it applies
 them and prints the count. A bit that is not a port of the top, or is a port
-of the other direction, stops the run, unless one unit of the top drives that
-bus and another receives it, which puts the bus inside the top. The same check
-applies to a unit or part laid out alone, where every bit must match. Before
-this, such a bit was skipped without a message, so budgets made from older RTL
-could go unnoticed.
+of the other direction, stops a layout (``make pnr`` runs the flow with
+``SFL_BUDGET_CHECK=strict``), unless one unit of the top drives that bus and
+another receives it, which puts the bus inside the top. The same check applies
+to a unit or part laid out alone, where every bit must match. Any other run
+of the flow prints the count and the first such bits and goes on, because the
+synthesis that measures port timing (``make budget-unit-<unit>``) or writes a
+gate-level netlist runs before the budgets of new RTL exist. Before this, such
+a bit was skipped without a message, so budgets made from older RTL could go
+unnoticed.
 
 The first is ``sfl_joint_victim_part``, the victim selector and the
 partition controller, which takes the quota flags inside (``make pnr

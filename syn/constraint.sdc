@@ -2829,7 +2829,9 @@ set unit_input_min 35
 set unit_output_min -35
 
 # A budget bit that is not a port of the top, or is a port of the other
-# direction, stops the run, because its budgets were made from other RTL.
+# direction, was budgeted from other RTL. It stops a layout (make pnr sets
+# SFL_BUDGET_CHECK to strict), and is counted in any other run, because a
+# synthesis for port timing or a netlist is made before its budgets are.
 set budgeted_bits 0
 set inside_bits 0
 set unmatched {}
@@ -2876,8 +2878,12 @@ if { $design_budgeted } {
     [llength $unmatched] not matched"
 }
 if { [llength $unmatched] > 0 } {
-  error "[llength $unmatched] budget bits of $design match no port of that\
+  set message "[llength $unmatched] budget bits of $design match no port of that\
     direction, regenerate the budgets (first: [lrange $unmatched 0 4])"
+  if { [info exists ::env(SFL_BUDGET_CHECK)] && $::env(SFL_BUDGET_CHECK) == "strict" } {
+    error $message
+  }
+  puts "WARNING: $message"
 }
 
 # rst_n carries the same budgets as the other inputs and is timed after

@@ -107,7 +107,7 @@ pnr: syn-tools
 	@mkdir -p $(PNR_WORK)/src $(SYN_REPORTS)/pnr/$(PNR_TOP)
 	@cp -rp rtl $(SYN_DIR) $(PNR_WORK)/src/
 	@echo "pnr $(PNR_TOP) ($(PNR_SET_BITS) set-index bits), log in $(PNR_WORK)/pnr.log"
-	@$(call syn_flow,$(PNR_WORK)/src/syn,$(PNR_WORK),$(PNR_TOP),$(PNR_SET_BITS)) route \
+	@$(call syn_flow,$(PNR_WORK)/src/syn,$(PNR_WORK),$(PNR_TOP),$(PNR_SET_BITS)) route SFL_BUDGET_CHECK=strict \
 	  > $(PNR_WORK)/pnr.log 2>&1 \
 	  || { echo "FAIL pnr $(PNR_TOP): flow stopped, see $(PNR_WORK)/pnr.log"; exit 1; }
 	@$(call syn_flow,$(PNR_WORK)/src/syn,$(PNR_WORK),$(PNR_TOP),$(PNR_SET_BITS)) run \
