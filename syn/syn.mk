@@ -229,10 +229,12 @@ budget-unit-%: syn-tools
 
 # LAYOUT TABLE
 # One row per attempt from its sign-off summary, read from PNR_REPORTS (the
-# report folders of make pnr unless given). A top that has not been laid out
-# is a FAIL row.
-PNR_TABLE_TOPS ?= $(SYN_UNITS)
+# report folders of make pnr unless given). A unit that has not been laid out
+# is a FAIL row. A part or joint top gets rows once it has been laid out.
 PNR_REPORTS ?= $(SYN_REPORTS)/pnr
+PNR_OTHER_TOPS = $(foreach unit,$(SYN_UNITS),$(SFL_PARTS_$(unit))) $(SYN_JOINT_TOPS)
+PNR_TABLE_TOPS ?= $(SYN_UNITS) \
+	$(foreach top,$(PNR_OTHER_TOPS),$(if $(wildcard $(PNR_REPORTS)/$(top) $(PNR_REPORTS)/$(top).attempt*),$(top)))
 
 pnr-table:
 	@mkdir -p $(SYN_REPORTS)/pnr
