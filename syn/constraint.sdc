@@ -26,18 +26,18 @@ set data_inputs [all_inputs -no_clocks]
 # unit with 100 ps of route between units. Regenerate, do not edit.
 set unit_port_budgets {
   sfl_axi_master {
-    {output 830 axi_mshr_read_req_ready {}}
+    {output 840 axi_mshr_read_req_ready {}}
     {output 795 axi_mshr_read_rsp {7-516}}
     {output 800 axi_mshr_read_rsp {517-520}}
     {output 830 axi_mshr_read_rsp {1-6}}
     {output 865 axi_mshr_read_rsp {0}}
     {output 1555 axi_mshr_read_rsp {525}}
-    {output 1585 axi_mshr_read_rsp {526}}
-    {output 1595 axi_mshr_read_rsp {523}}
-    {output 1635 axi_mshr_read_rsp {522}}
-    {output 1660 axi_mshr_read_rsp {524}}
-    {output 1750 axi_mshr_read_rsp {521}}
-    {output 1625 axi_mshr_read_rsp_valid {}}
+    {output 1590 axi_mshr_read_rsp {524}}
+    {output 1595 axi_mshr_read_rsp {526}}
+    {output 1660 axi_mshr_read_rsp {521}}
+    {output 1665 axi_mshr_read_rsp {523}}
+    {output 1670 axi_mshr_read_rsp {522}}
+    {output 1610 axi_mshr_read_rsp_valid {}}
     {output 900 axi_read_err_event {44-83}}
     {output 920 axi_read_err_event {86}}
     {output 930 axi_read_err_event {43 84}}
@@ -58,11 +58,10 @@ set unit_port_budgets {
     {output 940 axi_write_err_event {43-44 84}}
     {output 945 axi_write_err_event {16-21}}
     {output 1020 axi_write_err_event {0-7 10-15 22-42 86-89}}
-    {input 1165 mshr_axi_read_req {42-43 45 47}}
-    {input 1170 mshr_axi_read_req {0-13 15-16 18-25 27-29 31-38 40 44}}
-    {input 1175 mshr_axi_read_req {41}}
-    {input 1180 mshr_axi_read_req {14 17 26 30 39}}
-    {input 1185 mshr_axi_read_req {46}}
+    {input 1165 mshr_axi_read_req {42-45 47}}
+    {input 1170 mshr_axi_read_req {0-7 10-23 26-39}}
+    {input 1175 mshr_axi_read_req {46}}
+    {input 1180 mshr_axi_read_req {8-9 24-25 40-41}}
     {input 875 mshr_axi_read_req_valid {}}
     {input 1615 mshr_axi_read_rsp_ready {}}
     {input 760 wbb_axi_write_req {584-594 596-625}}
@@ -81,10 +80,10 @@ set unit_port_budgets {
     {output 1155 data_ingress_wdb_free_p5 {3}}
     {output 1165 data_ingress_wdb_free_p5 {1-2 4-5}}
     {output 1175 data_ingress_wdb_free_p5 {0}}
+    {output 990 data_ingress_wdb_read_p4 {5}}
     {output 1010 data_ingress_wdb_read_p4 {0-4}}
-    {output 1045 data_ingress_wdb_read_p4 {5}}
-    {output 905 data_mshr_fill_ready {}}
-    {output 1655 data_pipe_stall_req {}}
+    {output 860 data_mshr_fill_ready {}}
+    {output 1680 data_pipe_stall_req {}}
     {output 365 data_rsp_push_p5 {31-32 46-47 62-63 328 338 341 353 356 368}}
     {output 370 data_rsp_push_p5 {30 45 61}}
     {output 375 data_rsp_push_p5 {333 348 361-363 378-380}}
@@ -156,8 +155,9 @@ set unit_port_budgets {
     {input 975 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
     {input 985 ingress_wdb_rdata {72 74 76-78 90-92 95 105-111 124-126 134 139 156 158 169-172 174-175 177 183 189 219 245-247 249-250 252 256 270-273 305 328 330 340 354 368 386 392-393 395 402-408 417 419-420 422-423 432 434 438-440 455 461 465 468-470 472 488 501 503 516 521-523 530 534 538-539 545 548 550 570 572 577 579 582-583}}
     {input 990 ingress_wdb_rdata {73 79-80 82 93-94 96 98 101 118-119 121-123 129 132-133 146 151 154-155 157 159-160 173 185-188 190-191 212 227 251 253 257 264 266 268-269 274 284-285 290-291 298-299 302 308 316 329 339 353 355 385 394 421 424 433 437 448 460 462-464 466-467 471 482-487 498-499 502 517 520 524-529 531-533 535-537 540-544 546-547 549 551-569 571 573-576 578 580-581}}
-    {input 485 mshr_data_fill {520-523}}
-    {input 575 mshr_data_fill {532}}
+    {input 500 mshr_data_fill {521-523}}
+    {input 505 mshr_data_fill {520}}
+    {input 580 mshr_data_fill {532}}
     {input 645 mshr_data_fill {504}}
     {input 650 mshr_data_fill {459 462 464 469 471 473 479-481 484 487 495 502 510 512 517-519}}
     {input 655 mshr_data_fill {460-461 466 468 470 476 482-483 490 498 501 506}}
@@ -184,34 +184,28 @@ set unit_port_budgets {
     {input 895 mshr_data_fill {530}}
     {input 1030 pipe_data_cmd_p3 {26-30}}
     {input 1035 pipe_data_cmd_p3 {1-12}}
-    {input 1060 pipe_data_cmd_p3 {86}}
-    {input 1090 pipe_data_cmd_p3 {80 83}}
-    {input 1095 pipe_data_cmd_p3 {20 79 81-82 84}}
-    {input 1100 pipe_data_cmd_p3 {17 85}}
-    {input 1115 pipe_data_cmd_p3 {0 19}}
+    {input 1065 pipe_data_cmd_p3 {86}}
+    {input 1095 pipe_data_cmd_p3 {20 79-85}}
+    {input 1100 pipe_data_cmd_p3 {0 17}}
+    {input 1115 pipe_data_cmd_p3 {19}}
     {input 1120 pipe_data_cmd_p3 {18}}
+    {input 1135 pipe_data_cmd_p3 {24}}
     {input 1145 pipe_data_cmd_p3 {16}}
-    {input 1150 pipe_data_cmd_p3 {24}}
-    {input 1195 pipe_data_cmd_p3 {13}}
-    {input 1200 pipe_data_cmd_p3 {15}}
-    {input 1490 pipe_data_cmd_p3 {23}}
-    {input 1500 pipe_data_cmd_p3 {21}}
-    {input 1510 pipe_data_cmd_p3 {78}}
-    {input 1515 pipe_data_cmd_p3 {25 31-32}}
-    {input 1535 pipe_data_cmd_p3 {22}}
+    {input 1185 pipe_data_cmd_p3 {13}}
+    {input 1195 pipe_data_cmd_p3 {15}}
+    {input 1460 pipe_data_cmd_p3 {32}}
+    {input 1475 pipe_data_cmd_p3 {21}}
+    {input 1495 pipe_data_cmd_p3 {22-23}}
+    {input 1510 pipe_data_cmd_p3 {25 31}}
+    {input 1555 pipe_data_cmd_p3 {77-78}}
     {input 1560 pipe_data_cmd_p3 {76}}
-    {input 1565 pipe_data_cmd_p3 {77}}
-    {input 1585 pipe_data_cmd_p3 {75}}
-    {input 1645 pipe_data_cmd_p3 {43-46}}
-    {input 1650 pipe_data_cmd_p3 {41-42 47-48}}
-    {input 1665 pipe_data_cmd_p3 {35-36}}
-    {input 1670 pipe_data_cmd_p3 {37-38}}
-    {input 1675 pipe_data_cmd_p3 {33-34 39-40 49-53 74}}
-    {input 1685 pipe_data_cmd_p3 {73}}
-    {input 1690 pipe_data_cmd_p3 {54-72}}
-    {input 1730 pipe_data_cmd_p3 {14}}
-    {input 1780 pipe_data_cmd_p3 {87}}
-    {input 670 pipe_stall {}}
+    {input 1605 pipe_data_cmd_p3 {14}}
+    {input 1620 pipe_data_cmd_p3 {75}}
+    {input 1635 pipe_data_cmd_p3 {87}}
+    {input 1655 pipe_data_cmd_p3 {41-48}}
+    {input 1680 pipe_data_cmd_p3 {33-40}}
+    {input 1720 pipe_data_cmd_p3 {49-74}}
+    {input 705 pipe_stall {}}
   }
   sfl_err_rec {
     {input 935 err_events {629}}
@@ -228,22 +222,21 @@ set unit_port_budgets {
     {input 1045 err_events {266 458-459 627-628}}
     {input 1050 err_events {86 403 444 535}}
     {input 1055 err_events {358 716}}
-    {input 1060 err_events {129 446}}
+    {input 1060 err_events {446}}
+    {input 1065 err_events {129}}
     {input 1070 err_events {495-524}}
     {input 1075 err_events {525-533 718}}
     {input 1085 err_events {404-443}}
-    {input 1090 err_events {123 126}}
-    {input 1100 err_events {98-100 122 124-125 127-128}}
+    {input 1095 err_events {98-100 124-128}}
+    {input 1100 err_events {122-123}}
     {input 1105 err_events {96}}
-    {input 1115 err_events {90}}
-    {input 1120 err_events {106-112 117 178}}
-    {input 1135 err_events {133-136}}
-    {input 1140 err_events {118-121}}
-    {input 1145 err_events {179}}
-    {input 1150 err_events {97 176}}
-    {input 1155 err_events {137-174}}
-    {input 1160 err_events {113-116}}
-    {input 1170 err_events {91-95}}
+    {input 1115 err_events {90 97 106-112 117 178}}
+    {input 1120 err_events {133-134 176}}
+    {input 1125 err_events {118-121}}
+    {input 1130 err_events {135-174}}
+    {input 1155 err_events {113-116}}
+    {input 1160 err_events {179}}
+    {input 1165 err_events {91-95}}
     {output 970 err_regs_status {41}}
     {output 975 err_regs_status {5 21 40 100}}
     {output 980 err_regs_status {33 58 108}}
@@ -291,20 +284,22 @@ set unit_port_budgets {
     {input 815 data_ingress_wdb_free_p5 {1 4-5}}
     {input 820 data_ingress_wdb_free_p5 {2}}
     {input 825 data_ingress_wdb_free_p5 {3}}
-    {input 935 data_ingress_wdb_read_p4 {5}}
     {input 970 data_ingress_wdb_read_p4 {0-4}}
+    {input 990 data_ingress_wdb_read_p4 {5}}
     {output 935 ingress_err_event {86}}
     {output 945 ingress_err_event {88}}
     {output 955 ingress_err_event {16-27 32-39 43-85 87}}
     {output 1000 ingress_err_event {89}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
-    {output 705 ingress_maint_op_taken {}}
-    {output 855 ingress_mshr_wdb_grant {}}
+    {output 675 ingress_maint_op_taken {}}
+    {output 800 ingress_mshr_wdb_grant {}}
     {output 720 ingress_pipe_op_p0 {64}}
     {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {output 760 ingress_pipe_op_p0 {69-71 78-81}}
-    {output 775 ingress_pipe_op_p0 {110-137}}
-    {output 800 ingress_pipe_op_p0 {138}}
+    {output 775 ingress_pipe_op_p0 {110-135}}
+    {output 785 ingress_pipe_op_p0 {138}}
+    {output 790 ingress_pipe_op_p0 {136}}
+    {output 795 ingress_pipe_op_p0 {137}}
     {output 835 ingress_pipe_op_p0 {141}}
     {output 860 ingress_pipe_op_p0 {94-100 140 142}}
     {output 865 ingress_pipe_op_p0 {102-108}}
@@ -325,9 +320,9 @@ set unit_port_budgets {
     {output 1040 ingress_pipe_op_p0 {57}}
     {output 1045 ingress_pipe_op_p0 {56}}
     {output 1070 ingress_pipe_op_p0 {58}}
-    {output 1125 ingress_pipe_op_p0 {146}}
-    {output 1175 ingress_pipe_op_p0 {145}}
-    {output 1700 ingress_pipe_stall_req {}}
+    {output 1130 ingress_pipe_op_p0 {146}}
+    {output 1170 ingress_pipe_op_p0 {145}}
+    {output 1725 ingress_pipe_stall_req {}}
     {output 905 ingress_req_err_event {88}}
     {output 925 ingress_req_err_event {86}}
     {output 960 ingress_req_err_event {8-10 16-27 43-84}}
@@ -338,7 +333,8 @@ set unit_port_budgets {
     {output 1005 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
     {output 1020 ingress_wdb_rdata {1-2 5}}
     {output 1040 ingress_wdb_rdata {15 35 46 56-59 62-70}}
-    {output 1045 ingress_wdb_rdata {12-14 32-34 44-45 47 60-61 71}}
+    {output 1045 ingress_wdb_rdata {12-14 32-34 44-45 47 60-61}}
+    {output 1050 ingress_wdb_rdata {71}}
     {output 1055 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
     {output 1060 ingress_wdb_rdata {16-17 21 48 52}}
     {output 1075 ingress_wdb_rdata {8-11 36-43}}
@@ -362,46 +358,48 @@ set unit_port_budgets {
     {input 785 mshr_ingress_wdb_free {1 4}}
     {input 795 mshr_ingress_wdb_free {5}}
     {input 805 mshr_ingress_wdb_free {0}}
-    {input 730 mshr_ingress_wdb_read {5}}
+    {input 765 mshr_ingress_wdb_read {5}}
     {input 1100 mshr_ingress_wdb_read {3}}
     {input 1105 mshr_ingress_wdb_read {0-2 4}}
     {input 625 pipe_ingress_hold {}}
     {input 675 pipe_ingress_outcome_p3 {13-14}}
     {input 685 pipe_ingress_outcome_p3 {12 15}}
     {input 695 pipe_ingress_outcome_p3 {11}}
-    {input 815 pipe_ingress_outcome_p3 {16}}
-    {input 1105 pipe_ingress_outcome_p3 {8}}
-    {input 1215 pipe_ingress_outcome_p3 {10}}
-    {input 1295 pipe_ingress_outcome_p3 {0}}
-    {input 1330 pipe_ingress_outcome_p3 {1}}
-    {input 1345 pipe_ingress_outcome_p3 {2-3}}
-    {input 1375 pipe_ingress_outcome_p3 {6}}
-    {input 1380 pipe_ingress_outcome_p3 {9}}
-    {input 1390 pipe_ingress_outcome_p3 {5}}
-    {input 1395 pipe_ingress_outcome_p3 {4 7}}
-    {input 670 pipe_stall {}}
+    {input 830 pipe_ingress_outcome_p3 {16}}
+    {input 1065 pipe_ingress_outcome_p3 {8}}
+    {input 1215 pipe_ingress_outcome_p3 {0}}
+    {input 1225 pipe_ingress_outcome_p3 {10}}
+    {input 1245 pipe_ingress_outcome_p3 {6}}
+    {input 1250 pipe_ingress_outcome_p3 {1}}
+    {input 1265 pipe_ingress_outcome_p3 {2-3 7}}
+    {input 1280 pipe_ingress_outcome_p3 {9}}
+    {input 1310 pipe_ingress_outcome_p3 {5}}
+    {input 1315 pipe_ingress_outcome_p3 {4}}
+    {input 705 pipe_stall {}}
     {input 465 wake {3-4 19-20 35-36 51-52}}
-    {input 470 wake {5-6 12 21-22 28 37-38 44 53-54 60}}
-    {input 475 wake {14 30 46 62}}
-    {input 480 wake {7-8 13 15-16 18 23-24 29 31-32 34 39-40 45 47-48 55-56 61 63-64}}
-    {input 485 wake {9-10 17 25-27 33 41-43 49-50 57-59 65-66}}
-    {input 490 wake {11}}
-    {input 525 wake {78}}
-    {input 530 wake {86}}
-    {input 535 wake {118}}
-    {input 540 wake {77 102}}
-    {input 545 wake {83 85 99 115 128}}
-    {input 550 wake {84 93-94 96 110 112}}
-    {input 555 wake {100-101 109 116-117}}
-    {input 560 wake {67 76 79-80 87-89 91 103-104 107 119-120 122 124}}
-    {input 565 wake {74-75 81-82 90 106 113-114 129-130}}
-    {input 570 wake {68 105 121 125-126}}
-    {input 575 wake {69-70 97-98}}
-    {input 580 wake {71-72 92 95 111 127}}
-    {input 585 wake {73 108}}
+    {input 470 wake {5-6 21-22 37-38 53-54 60}}
+    {input 475 wake {12 28 44}}
+    {input 480 wake {7-8 14-16 23-24 29-32 39-40 46-48 55-56 62-64}}
+    {input 485 wake {9-10 13 17-18 25-26 33-34 41-42 45 49-50 57-58 61 65-66}}
+    {input 490 wake {11 27 43 59}}
+    {input 520 wake {84}}
+    {input 525 wake {76 86 116}}
+    {input 530 wake {78 100}}
+    {input 535 wake {68 80 88-89 102 118}}
+    {input 540 wake {70 83 115 120}}
+    {input 545 wake {85 99 101 104 121}}
+    {input 550 wake {71 92 94 105 117}}
+    {input 555 wake {81 110 112 129}}
+    {input 560 wake {67 72-73 77 79 87 93 95-97 103 108 119}}
+    {input 565 wake {69 75 91}}
+    {input 570 wake {113}}
+    {input 575 wake {127-128}}
+    {input 580 wake {109 111 122 124}}
+    {input 585 wake {74 82 90 98 106-107 114 126 130}}
+    {input 590 wake {125}}
     {input 595 wake {123}}
     {input 705 wake {0-1}}
-    {input 925 wake {2}}
+    {input 915 wake {2}}
   }
   sfl_maint {
     {input 605 cfg_live {66}}
@@ -419,7 +417,7 @@ set unit_port_budgets {
     {input 910 cfg_live {2 20-21 28-29}}
     {input 915 cfg_live {4-5 7 10 12-13 22-23 30-31}}
     {input 920 cfg_live {15}}
-    {input 1275 ingress_maint_op_taken {}}
+    {input 1305 ingress_maint_op_taken {}}
     {output 1160 maint_ingress_init_done {}}
     {output 920 maint_ingress_op {0-3 55}}
     {output 925 maint_ingress_op {28-54}}
@@ -442,28 +440,31 @@ set unit_port_budgets {
     {output 1000 maint_status {38}}
     {output 1005 maint_status {36}}
     {output 1020 maint_status {34}}
-    {output 1030 maint_status {24 26}}
-    {output 1035 maint_status {0 28 33}}
-    {output 1040 maint_status {1 22 30 37}}
-    {output 1045 maint_status {21}}
-    {output 1050 maint_status {19 23 25 29 32}}
-    {output 1055 maint_status {18}}
-    {output 1060 maint_status {2 4}}
-    {output 1065 maint_status {3 5 31 35}}
+    {output 1025 maint_status {32}}
+    {output 1035 maint_status {0}}
+    {output 1040 maint_status {1 26 37}}
+    {output 1045 maint_status {21 25}}
+    {output 1050 maint_status {24 28-29 31}}
+    {output 1055 maint_status {23 30}}
+    {output 1060 maint_status {2 4 20 33}}
+    {output 1065 maint_status {3 5 18 27 35}}
+    {output 1070 maint_status {22}}
     {output 1080 maint_status {9 11-16}}
-    {output 1085 maint_status {6-8 10 17 20 27}}
-    {output 1595 maint_status {39}}
-    {input 1045 pipe_maint_outcome_p3 {19}}
+    {output 1085 maint_status {6-8 10 17}}
+    {output 1120 maint_status {19}}
+    {output 1555 maint_status {39}}
     {input 1135 pipe_maint_outcome_p3 {3-6}}
+    {input 1165 pipe_maint_outcome_p3 {19}}
     {input 1180 pipe_maint_outcome_p3 {2}}
-    {input 1195 pipe_maint_outcome_p3 {18}}
     {input 1200 pipe_maint_outcome_p3 {1}}
-    {input 1270 pipe_maint_outcome_p3 {0}}
-    {input 1495 pipe_maint_outcome_p3 {16}}
-    {input 1565 pipe_maint_outcome_p3 {7}}
-    {input 1750 pipe_maint_outcome_p3 {8-13 17}}
-    {input 1755 pipe_maint_outcome_p3 {14}}
-    {input 1760 pipe_maint_outcome_p3 {15}}
+    {input 1300 pipe_maint_outcome_p3 {0}}
+    {input 1315 pipe_maint_outcome_p3 {18}}
+    {input 1455 pipe_maint_outcome_p3 {16}}
+    {input 1525 pipe_maint_outcome_p3 {7}}
+    {input 1620 pipe_maint_outcome_p3 {14}}
+    {input 1630 pipe_maint_outcome_p3 {15}}
+    {input 1650 pipe_maint_outcome_p3 {17}}
+    {input 1670 pipe_maint_outcome_p3 {8-13}}
     {input 1020 pred_init_done {}}
     {input 1005 pred_maint_flush_done {}}
     {input 790 regs_maint_cmd {7}}
@@ -494,27 +495,26 @@ set unit_port_budgets {
     {input 935 wbb_tracker_error {1 8 11-19 23-25 32-33 39-40 42 44 46 53-54 56 61}}
     {input 940 wbb_tracker_error {5 20 27 50}}
     {input 465 wbb_tracker_freed {0-1 16-17 32-33 48-49}}
-    {input 470 wbb_tracker_freed {2-3 9 18-19 25 34-35 41 50-51 57}}
-    {input 475 wbb_tracker_freed {11 27 43 59}}
-    {input 480 wbb_tracker_freed {4-5 10 12-13 15 20-21 26 28-29 31 36-37 42 44-45 52-53 58 60-61}}
-    {input 485 wbb_tracker_freed {6-7 14 22-24 30 38-40 46-47 54-56 62-63}}
-    {input 490 wbb_tracker_freed {8}}
+    {input 470 wbb_tracker_freed {2-3 18-19 34-35 50-51 57}}
+    {input 475 wbb_tracker_freed {9 25 41}}
+    {input 480 wbb_tracker_freed {4-5 11-13 20-21 26-29 36-37 43-45 52-53 59-61}}
+    {input 485 wbb_tracker_freed {6-7 10 14-15 22-23 30-31 38-39 42 46-47 54-55 58 62-63}}
+    {input 490 wbb_tracker_freed {8 24 40 56}}
   }
   sfl_mshr {
-    {input 1150 axi_mshr_read_req_ready {}}
-    {input 230 axi_mshr_read_rsp {521}}
-    {input 320 axi_mshr_read_rsp {524}}
-    {input 345 axi_mshr_read_rsp {522}}
-    {input 385 axi_mshr_read_rsp {523}}
-    {input 395 axi_mshr_read_rsp {526}}
+    {input 1140 axi_mshr_read_req_ready {}}
+    {input 310 axi_mshr_read_rsp {522}}
+    {input 320 axi_mshr_read_rsp {521 523}}
+    {input 385 axi_mshr_read_rsp {526}}
+    {input 390 axi_mshr_read_rsp {524}}
     {input 425 axi_mshr_read_rsp {525}}
     {input 1115 axi_mshr_read_rsp {0}}
     {input 1150 axi_mshr_read_rsp {1-6}}
     {input 1185 axi_mshr_read_rsp {7-8 447-520}}
     {input 1190 axi_mshr_read_rsp {9-446}}
-    {input 355 axi_mshr_read_rsp_valid {}}
-    {input 1075 data_mshr_fill_ready {}}
-    {input 1125 ingress_mshr_wdb_grant {}}
+    {input 370 axi_mshr_read_rsp_valid {}}
+    {input 1125 data_mshr_fill_ready {}}
+    {input 1180 ingress_mshr_wdb_grant {}}
     {input 905 ingress_wdb_rdata {8-10 36-37 39-41 43}}
     {input 910 ingress_wdb_rdata {11 38 42}}
     {input 925 ingress_wdb_rdata {16-26 28-30 48-55}}
@@ -525,13 +525,13 @@ set unit_port_budgets {
     {input 975 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
     {input 985 ingress_wdb_rdata {72 74 76-78 90-92 95 105-111 124-126 134 139 156 158 169-172 174-175 177 183 189 219 245-247 249-250 252 256 270-273 305 328 330 340 354 368 386 392-393 395 402-408 417 419-420 422-423 432 434 438-440 455 461 465 468-470 472 488 501 503 516 521-523 530 534 538-539 545 548 550 570 572 577 579 582-583}}
     {input 990 ingress_wdb_rdata {73 79-80 82 93-94 96 98 101 118-119 121-123 129 132-133 146 151 154-155 157 159-160 173 185-188 190-191 212 227 251 253 257 264 266 268-269 274 284-285 290-291 298-299 302 308 316 329 339 353 355 385 394 421 424 433 437 448 460 462-464 466-467 471 482-487 498-499 502 517 520 524-529 531-533 535-537 540-544 546-547 549 551-569 571 573-576 578 580-581}}
-    {output 1055 mshr_any_free {}}
-    {output 795 mshr_axi_read_req {46}}
-    {output 805 mshr_axi_read_req {14 17 26 30 39}}
-    {output 810 mshr_axi_read_req {0-13 15-16 18-25 27-29 31-38 40-41 44}}
-    {output 820 mshr_axi_read_req {42-43 45 47}}
+    {output 1065 mshr_any_free {}}
+    {output 800 mshr_axi_read_req {41}}
+    {output 805 mshr_axi_read_req {8-9 24-25 40 46}}
+    {output 810 mshr_axi_read_req {0-7 10-23 26-39}}
+    {output 820 mshr_axi_read_req {42-45 47}}
     {output 1105 mshr_axi_read_req_valid {}}
-    {output 370 mshr_axi_read_rsp_ready {}}
+    {output 365 mshr_axi_read_rsp_ready {}}
     {output 1085 mshr_data_fill {530}}
     {output 1105 mshr_data_fill {524-529 531}}
     {output 1175 mshr_data_fill {2 7}}
@@ -556,23 +556,25 @@ set unit_port_budgets {
     {output 1325 mshr_data_fill {460-461 466 468 476 482-483 498 506}}
     {output 1330 mshr_data_fill {459 462 464 469-471 473 479-481 484 487 490 495 501-502 510 512 517-519}}
     {output 1335 mshr_data_fill {504}}
-    {output 1410 mshr_data_fill {532}}
-    {output 1495 mshr_data_fill {520 522-523}}
-    {output 1500 mshr_data_fill {521}}
-    {output 1390 mshr_freed {56}}
-    {output 1395 mshr_freed {6}}
-    {output 1400 mshr_freed {4 25 28 41 44}}
-    {output 1405 mshr_freed {2-3 5 30-31 60}}
-    {output 1410 mshr_freed {1 58}}
-    {output 1415 mshr_freed {8 15 38-39 46-47 54 59 63}}
-    {output 1420 mshr_freed {0 7 9 12-14 21-24 36-37 52 55 57 62}}
-    {output 1425 mshr_freed {20 34 40 42 49 53}}
-    {output 1430 mshr_freed {17 26-27 33 43 45 50}}
-    {output 1435 mshr_freed {16 18 29 32 48}}
-    {output 1440 mshr_freed {10 61}}
-    {output 1445 mshr_freed {35 51}}
-    {output 1450 mshr_freed {19}}
-    {output 1455 mshr_freed {11}}
+    {output 1400 mshr_data_fill {532}}
+    {output 1475 mshr_data_fill {520}}
+    {output 1480 mshr_data_fill {521-523}}
+    {output 1385 mshr_freed {56}}
+    {output 1390 mshr_freed {58}}
+    {output 1395 mshr_freed {7 23 39-40 47 59 63}}
+    {output 1400 mshr_freed {15 31 42 44 55 57}}
+    {output 1405 mshr_freed {60-61}}
+    {output 1410 mshr_freed {46}}
+    {output 1415 mshr_freed {8 24}}
+    {output 1420 mshr_freed {2 6 12 20 26 28 30 36 41 52}}
+    {output 1425 mshr_freed {0 5 10 14 29 43 45 62}}
+    {output 1430 mshr_freed {25 27 38}}
+    {output 1435 mshr_freed {4 18 32 34 37 50 54}}
+    {output 1440 mshr_freed {3 16 48 53}}
+    {output 1445 mshr_freed {1 13 21-22 35}}
+    {output 1450 mshr_freed {11 33 51}}
+    {output 1455 mshr_freed {9 19 49}}
+    {output 1465 mshr_freed {17}}
     {output 1180 mshr_ingress_wdb_free {0}}
     {output 1185 mshr_ingress_wdb_free {5}}
     {output 1195 mshr_ingress_wdb_free {1 4}}
@@ -580,89 +582,91 @@ set unit_port_budgets {
     {output 1205 mshr_ingress_wdb_free {3}}
     {output 875 mshr_ingress_wdb_read {4}}
     {output 880 mshr_ingress_wdb_read {0-3}}
-    {output 1250 mshr_ingress_wdb_read {5}}
-    {output 1505 mshr_pipe_free_count {0}}
-    {output 1540 mshr_pipe_free_count {2}}
-    {output 1545 mshr_pipe_free_count {5}}
-    {output 1565 mshr_pipe_free_count {3}}
-    {output 1570 mshr_pipe_free_count {1 4}}
-    {output 1585 mshr_pipe_free_count {6}}
-    {output 965 mshr_pipe_free_index {1}}
-    {output 1000 mshr_pipe_free_index {0}}
-    {output 1020 mshr_pipe_free_index {2}}
+    {output 1220 mshr_ingress_wdb_read {5}}
+    {output 1525 mshr_pipe_free_count {0}}
+    {output 1540 mshr_pipe_free_count {3}}
+    {output 1545 mshr_pipe_free_count {2}}
+    {output 1575 mshr_pipe_free_count {1 4-5}}
+    {output 1580 mshr_pipe_free_count {6}}
+    {output 1010 mshr_pipe_free_index {1}}
+    {output 1050 mshr_pipe_free_index {2}}
+    {output 1075 mshr_pipe_free_index {0}}
     {output 1085 mshr_pipe_free_index {3}}
-    {output 1105 mshr_pipe_free_index {5}}
-    {output 1120 mshr_pipe_free_index {4}}
-    {output 920 mshr_pipe_join_ok_p3 {}}
-    {output 490 mshr_pipe_lookup_p1 {22}}
-    {output 510 mshr_pipe_lookup_p1 {20}}
-    {output 550 mshr_pipe_lookup_p1 {2 6}}
-    {output 555 mshr_pipe_lookup_p1 {0 5 7}}
-    {output 560 mshr_pipe_lookup_p1 {1 8 12-15 21}}
-    {output 565 mshr_pipe_lookup_p1 {3-4 10-11}}
-    {output 570 mshr_pipe_lookup_p1 {9}}
-    {output 580 mshr_pipe_lookup_p1 {19}}
-    {output 635 mshr_pipe_lookup_p1 {18}}
-    {output 640 mshr_pipe_lookup_p1 {17}}
-    {output 670 mshr_pipe_lookup_p1 {16}}
-    {output 960 mshr_rsp_fill_push {0-519}}
-    {output 965 mshr_rsp_fill_push {520-532}}
+    {output 1095 mshr_pipe_free_index {5}}
+    {output 1110 mshr_pipe_free_index {4}}
+    {output 1090 mshr_pipe_join_ok_p3 {}}
+    {output 510 mshr_pipe_lookup_p1 {22}}
+    {output 535 mshr_pipe_lookup_p1 {14}}
+    {output 545 mshr_pipe_lookup_p1 {2 6}}
+    {output 550 mshr_pipe_lookup_p1 {3-4}}
+    {output 555 mshr_pipe_lookup_p1 {0-1 5 8-9}}
+    {output 560 mshr_pipe_lookup_p1 {7 13 20}}
+    {output 565 mshr_pipe_lookup_p1 {10-12 15 21}}
+    {output 610 mshr_pipe_lookup_p1 {19}}
+    {output 640 mshr_pipe_lookup_p1 {18}}
+    {output 665 mshr_pipe_lookup_p1 {17}}
+    {output 680 mshr_pipe_lookup_p1 {16}}
+    {output 965 mshr_rsp_fill_push {0-532}}
     {output 1025 mshr_rsp_fill_push {533}}
     {output 1150 mshr_rsp_fill_push_valid {}}
-    {input 125 pipe_mshr_check_p3 {45}}
-    {input 145 pipe_mshr_check_p3 {43}}
-    {input 150 pipe_mshr_check_p3 {44}}
-    {input 210 pipe_mshr_check_p3 {48}}
-    {input 225 pipe_mshr_check_p3 {46}}
-    {input 235 pipe_mshr_check_p3 {47}}
-    {input 320 pipe_mshr_check_p3 {1 11-13 16 23 25 27-28 32 36 39 41}}
-    {input 330 pipe_mshr_check_p3 {5 7 9}}
-    {input 340 pipe_mshr_check_p3 {15 17 19-20 24 38}}
-    {input 345 pipe_mshr_check_p3 {14 30 33 37 40}}
-    {input 350 pipe_mshr_check_p3 {2-3 8 10 18 21 35}}
-    {input 355 pipe_mshr_check_p3 {4 6 29 34 42}}
-    {input 375 pipe_mshr_check_p3 {26 31}}
-    {input 385 pipe_mshr_check_p3 {22}}
-    {input 395 pipe_mshr_check_p3 {0}}
-    {input 920 pipe_mshr_cmd_p3 {17}}
-    {input 965 pipe_mshr_cmd_p3 {31-32 35-37 39-71}}
-    {input 970 pipe_mshr_cmd_p3 {33-34 38 72}}
-    {input 985 pipe_mshr_cmd_p3 {30}}
-    {input 1010 pipe_mshr_cmd_p3 {24 27}}
-    {input 1020 pipe_mshr_cmd_p3 {23 25-26 28-29}}
+    {input 765 pipe_mshr_check_p2 {44}}
+    {input 770 pipe_mshr_check_p2 {43}}
+    {input 790 pipe_mshr_check_p2 {45}}
+    {input 835 pipe_mshr_check_p2 {46}}
+    {input 845 pipe_mshr_check_p2 {48}}
+    {input 870 pipe_mshr_check_p2 {47}}
+    {input 935 pipe_mshr_check_p2 {27 37}}
+    {input 940 pipe_mshr_check_p2 {12-13 15 23-24 26 31}}
+    {input 945 pipe_mshr_check_p2 {10 25 32}}
+    {input 950 pipe_mshr_check_p2 {2 5-7 11 16-17 19 22 38 42}}
+    {input 955 pipe_mshr_check_p2 {28 35-36}}
+    {input 960 pipe_mshr_check_p2 {8 21 29}}
+    {input 965 pipe_mshr_check_p2 {3 14 30 33}}
+    {input 970 pipe_mshr_check_p2 {1 9 34 39}}
+    {input 975 pipe_mshr_check_p2 {20}}
+    {input 980 pipe_mshr_check_p2 {18 40}}
+    {input 985 pipe_mshr_check_p2 {4 41}}
+    {input 990 pipe_mshr_check_p2 {0}}
+    {input 1080 pipe_mshr_check_p2 {50}}
+    {input 1220 pipe_mshr_check_p2 {49}}
+    {input 925 pipe_mshr_cmd_p3 {17}}
+    {input 955 pipe_mshr_cmd_p3 {43 46-72}}
+    {input 960 pipe_mshr_cmd_p3 {39-42 45}}
+    {input 965 pipe_mshr_cmd_p3 {31-38 44}}
+    {input 990 pipe_mshr_cmd_p3 {30}}
+    {input 1020 pipe_mshr_cmd_p3 {23-29}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
     {input 1245 pipe_mshr_cmd_p3 {19}}
-    {input 1250 pipe_mshr_cmd_p3 {20-21}}
-    {input 1255 pipe_mshr_cmd_p3 {22}}
-    {input 1270 pipe_mshr_cmd_p3 {18}}
-    {input 1305 pipe_mshr_cmd_p3 {78}}
-    {input 1310 pipe_mshr_cmd_p3 {77}}
-    {input 1315 pipe_mshr_cmd_p3 {74}}
-    {input 1325 pipe_mshr_cmd_p3 {75 79}}
-    {input 1330 pipe_mshr_cmd_p3 {73}}
-    {input 1340 pipe_mshr_cmd_p3 {76}}
-    {input 1480 pipe_mshr_cmd_p3 {80}}
-    {input 475 pipe_mshr_lookup_p1 {0 7}}
-    {input 485 pipe_mshr_lookup_p1 {6}}
-    {input 495 pipe_mshr_lookup_p1 {5}}
-    {input 500 pipe_mshr_lookup_p1 {54}}
-    {input 505 pipe_mshr_lookup_p1 {1}}
-    {input 510 pipe_mshr_lookup_p1 {2 4 50 52}}
-    {input 520 pipe_mshr_lookup_p1 {3}}
-    {input 525 pipe_mshr_lookup_p1 {8}}
-    {input 535 pipe_mshr_lookup_p1 {51 53}}
-    {input 545 pipe_mshr_lookup_p1 {9 37}}
-    {input 550 pipe_mshr_lookup_p1 {19 24 26 31 34}}
-    {input 555 pipe_mshr_lookup_p1 {14-15 44}}
-    {input 560 pipe_mshr_lookup_p1 {30}}
-    {input 565 pipe_mshr_lookup_p1 {18 20-22 41 43 48}}
-    {input 570 pipe_mshr_lookup_p1 {12 17 25 42 45}}
-    {input 575 pipe_mshr_lookup_p1 {10 13 27-29 32 35-36 38 46 49}}
-    {input 580 pipe_mshr_lookup_p1 {11 16 33 39-40 47}}
-    {input 590 pipe_mshr_lookup_p1 {23}}
-    {input 785 pipe_mshr_lookup_p1 {55}}
-    {input 1035 rsp_mshr_fill_freed {}}
+    {input 1250 pipe_mshr_cmd_p3 {18 20}}
+    {input 1255 pipe_mshr_cmd_p3 {21-22}}
+    {input 1265 pipe_mshr_cmd_p3 {74}}
+    {input 1275 pipe_mshr_cmd_p3 {73}}
+    {input 1280 pipe_mshr_cmd_p3 {78}}
+    {input 1285 pipe_mshr_cmd_p3 {79}}
+    {input 1290 pipe_mshr_cmd_p3 {77}}
+    {input 1295 pipe_mshr_cmd_p3 {75-76}}
+    {input 1370 pipe_mshr_cmd_p3 {80}}
+    {input 480 pipe_mshr_lookup_p1 {0}}
+    {input 485 pipe_mshr_lookup_p1 {1}}
+    {input 495 pipe_mshr_lookup_p1 {3-4 6}}
+    {input 500 pipe_mshr_lookup_p1 {2 7}}
+    {input 510 pipe_mshr_lookup_p1 {5}}
+    {input 520 pipe_mshr_lookup_p1 {52}}
+    {input 525 pipe_mshr_lookup_p1 {50 53}}
+    {input 535 pipe_mshr_lookup_p1 {51 54}}
+    {input 540 pipe_mshr_lookup_p1 {9}}
+    {input 555 pipe_mshr_lookup_p1 {16 19 25 29 31 42}}
+    {input 560 pipe_mshr_lookup_p1 {18 41}}
+    {input 565 pipe_mshr_lookup_p1 {8 17}}
+    {input 570 pipe_mshr_lookup_p1 {10 12 15 20 22 26-28 30 39 43-45 49}}
+    {input 575 pipe_mshr_lookup_p1 {13 23 32 36-37 47}}
+    {input 580 pipe_mshr_lookup_p1 {11 14 24 35 40 48}}
+    {input 585 pipe_mshr_lookup_p1 {38 46}}
+    {input 590 pipe_mshr_lookup_p1 {21 33}}
+    {input 595 pipe_mshr_lookup_p1 {34}}
+    {input 730 pipe_mshr_lookup_p1 {55}}
+    {input 1050 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
     {input 605 cfg {3}}
@@ -806,34 +810,35 @@ set unit_port_budgets {
     {input 765 pipe_part_update_p3 {40 47}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1055 pipe_part_update_p3 {41}}
-    {input 1140 pipe_part_update_p3 {43}}
-    {input 1150 pipe_part_update_p3 {42 44-45}}
-    {input 1190 pipe_part_update_p3 {51}}
-    {input 1210 pipe_part_update_p3 {46}}
-    {input 1225 pipe_part_update_p3 {36}}
-    {input 1270 pipe_part_update_p3 {16}}
-    {input 1300 pipe_part_update_p3 {24}}
-    {input 1305 pipe_part_update_p3 {18 21}}
-    {input 1310 pipe_part_update_p3 {26}}
-    {input 1315 pipe_part_update_p3 {19 31}}
-    {input 1320 pipe_part_update_p3 {17 30}}
-    {input 1325 pipe_part_update_p3 {25}}
-    {input 1330 pipe_part_update_p3 {27}}
-    {input 1335 pipe_part_update_p3 {28-29}}
-    {input 1340 pipe_part_update_p3 {23}}
-    {input 1345 pipe_part_update_p3 {20 22}}
-    {input 1350 pipe_part_update_p3 {15}}
-    {input 1360 pipe_part_update_p3 {10}}
-    {input 1375 pipe_part_update_p3 {3}}
-    {input 1380 pipe_part_update_p3 {13}}
-    {input 1385 pipe_part_update_p3 {4 11}}
-    {input 1390 pipe_part_update_p3 {0 2}}
-    {input 1395 pipe_part_update_p3 {1 7 14}}
-    {input 1400 pipe_part_update_p3 {12}}
-    {input 1405 pipe_part_update_p3 {6 8}}
-    {input 1410 pipe_part_update_p3 {5}}
-    {input 1420 pipe_part_update_p3 {9}}
+    {input 1030 pipe_part_update_p3 {41}}
+    {input 1130 pipe_part_update_p3 {43}}
+    {input 1150 pipe_part_update_p3 {42 44}}
+    {input 1155 pipe_part_update_p3 {45}}
+    {input 1165 pipe_part_update_p3 {51}}
+    {input 1195 pipe_part_update_p3 {46}}
+    {input 1200 pipe_part_update_p3 {36}}
+    {input 1245 pipe_part_update_p3 {16}}
+    {input 1275 pipe_part_update_p3 {24}}
+    {input 1280 pipe_part_update_p3 {18 21}}
+    {input 1285 pipe_part_update_p3 {26 31}}
+    {input 1290 pipe_part_update_p3 {19}}
+    {input 1295 pipe_part_update_p3 {17 30}}
+    {input 1300 pipe_part_update_p3 {25}}
+    {input 1305 pipe_part_update_p3 {27}}
+    {input 1310 pipe_part_update_p3 {28-29}}
+    {input 1315 pipe_part_update_p3 {23}}
+    {input 1320 pipe_part_update_p3 {20 22}}
+    {input 1325 pipe_part_update_p3 {15}}
+    {input 1335 pipe_part_update_p3 {10}}
+    {input 1350 pipe_part_update_p3 {3}}
+    {input 1355 pipe_part_update_p3 {13}}
+    {input 1360 pipe_part_update_p3 {4 11}}
+    {input 1365 pipe_part_update_p3 {0 2 7}}
+    {input 1370 pipe_part_update_p3 {1 12 14}}
+    {input 1375 pipe_part_update_p3 {8}}
+    {input 1380 pipe_part_update_p3 {6}}
+    {input 1385 pipe_part_update_p3 {5}}
+    {input 1395 pipe_part_update_p3 {9}}
   }
   sfl_predictor {
     {input 605 cfg_live {66}}
@@ -909,18 +914,20 @@ set unit_port_budgets {
     {input 1000 err_regs_status {33 58 65 123}}
     {input 1005 err_regs_status {5 21 40 100 108}}
     {input 1010 err_regs_status {41}}
-    {input 385 maint_status {39}}
-    {input 895 maint_status {6-8 17 20 27}}
+    {input 425 maint_status {39}}
+    {input 860 maint_status {19}}
+    {input 895 maint_status {6-8 17}}
     {input 900 maint_status {9-12 14-16}}
     {input 905 maint_status {13}}
-    {input 915 maint_status {5 31}}
-    {input 920 maint_status {2-4 35}}
-    {input 925 maint_status {18}}
-    {input 930 maint_status {19 25 29 32}}
-    {input 935 maint_status {21 23}}
-    {input 940 maint_status {1 22 30 37}}
-    {input 945 maint_status {0 33}}
-    {input 950 maint_status {24 26 28}}
+    {input 910 maint_status {22}}
+    {input 915 maint_status {5 18}}
+    {input 920 maint_status {2-4 20 27 33 35}}
+    {input 925 maint_status {23}}
+    {input 930 maint_status {24 28-30}}
+    {input 935 maint_status {21 25 31}}
+    {input 940 maint_status {1 26 37}}
+    {input 945 maint_status {0}}
+    {input 955 maint_status {32}}
     {input 960 maint_status {34}}
     {input 975 maint_status {36}}
     {input 985 maint_status {38}}
@@ -1119,11 +1126,10 @@ set unit_port_budgets {
     {input 1040 pipe_sampler_access_p3 {4-6 9-34}}
     {input 1050 pipe_sampler_access_p3 {0-3 7}}
     {input 1060 pipe_sampler_access_p3 {35-44}}
-    {input 1075 pipe_sampler_access_p3 {52}}
-    {input 1090 pipe_sampler_access_p3 {8}}
-    {input 1100 pipe_sampler_access_p3 {46 49}}
-    {input 1110 pipe_sampler_access_p3 {45 47-48 50-51}}
-    {input 1825 pipe_sampler_access_p3 {53}}
+    {input 1075 pipe_sampler_access_p3 {8}}
+    {input 1080 pipe_sampler_access_p3 {52}}
+    {input 1110 pipe_sampler_access_p3 {45-51}}
+    {input 1720 pipe_sampler_access_p3 {53}}
     {input 980 pred_sampler_train_ready {}}
     {output 965 sampler_init_done {}}
     {output 785 sampler_pred_train {15}}
@@ -1228,8 +1234,7 @@ set unit_port_budgets {
     {input 1615 data_rsp_push_p5 {30-32 45-47 61-63 328 338 341 353 356 368}}
     {input 855 data_rsp_push_valid_p5 {}}
     {input 955 mshr_rsp_fill_push {533}}
-    {input 1015 mshr_rsp_fill_push {520-532}}
-    {input 1020 mshr_rsp_fill_push {0-519}}
+    {input 1015 mshr_rsp_fill_push {0-532}}
     {input 830 mshr_rsp_fill_push_valid {}}
     {input 620 pipe_rsp_opcode_p1 {0-1}}
     {input 630 pipe_rsp_opcode_p1 {2}}
@@ -1237,19 +1242,19 @@ set unit_port_budgets {
     {input 705 pipe_rsp_partition_p1 {1}}
     {input 735 pipe_rsp_partition_p1 {2}}
     {input 755 pipe_rsp_partition_p1 {3}}
-    {input 1780 pipe_rsp_slot_release_p3 {}}
-    {input 1125 pipe_rsp_slot_reserve_p0 {}}
+    {input 1685 pipe_rsp_slot_release_p3 {}}
+    {input 1120 pipe_rsp_slot_reserve_p0 {}}
     {output 940 rsp_err_event {87-88}}
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
     {output 1045 rsp_err_event {89}}
     {output 1275 rsp_hit_slot_freed {}}
-    {output 945 rsp_mshr_fill_freed {}}
+    {output 930 rsp_mshr_fill_freed {}}
     {output 1020 rsp_pipe_partition_p1 {3}}
     {output 1040 rsp_pipe_partition_p1 {2}}
     {output 1070 rsp_pipe_partition_p1 {1}}
     {output 1110 rsp_pipe_partition_p1 {0}}
-    {output 1405 rsp_pipe_slot_available {}}
+    {output 1410 rsp_pipe_slot_available {}}
   }
   sfl_tag_pipe {
     {input 605 cfg {3}}
@@ -1306,7 +1311,7 @@ set unit_port_budgets {
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
     {input 940 cfg {0 343}}
-    {input 325 data_pipe_stall_req {}}
+    {input 300 data_pipe_stall_req {}}
     {input 810 ingress_pipe_op_p0 {145}}
     {input 855 ingress_pipe_op_p0 {146}}
     {input 910 ingress_pipe_op_p0 {58}}
@@ -1330,51 +1335,56 @@ set unit_port_budgets {
     {input 1120 ingress_pipe_op_p0 {94-100 140}}
     {input 1125 ingress_pipe_op_p0 {142}}
     {input 1145 ingress_pipe_op_p0 {141}}
-    {input 1180 ingress_pipe_op_p0 {138}}
-    {input 1205 ingress_pipe_op_p0 {110-137}}
+    {input 1185 ingress_pipe_op_p0 {137}}
+    {input 1190 ingress_pipe_op_p0 {136}}
+    {input 1195 ingress_pipe_op_p0 {138}}
+    {input 1205 ingress_pipe_op_p0 {110-135}}
     {input 1220 ingress_pipe_op_p0 {69-71 78-81}}
     {input 1230 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {input 1265 ingress_pipe_op_p0 {64}}
-    {input 280 ingress_pipe_stall_req {}}
-    {input 385 maint_status {39}}
-    {input 895 maint_status {6-8 17 20 27}}
+    {input 255 ingress_pipe_stall_req {}}
+    {input 425 maint_status {39}}
+    {input 860 maint_status {19}}
+    {input 895 maint_status {6-8 17}}
     {input 900 maint_status {9-12 14-16}}
     {input 905 maint_status {13}}
-    {input 915 maint_status {5 31}}
-    {input 920 maint_status {2-4 35}}
-    {input 925 maint_status {18}}
-    {input 930 maint_status {19 25 29 32}}
-    {input 935 maint_status {21 23}}
-    {input 940 maint_status {1 22 30 37}}
-    {input 945 maint_status {0 33}}
-    {input 950 maint_status {24 26 28}}
+    {input 910 maint_status {22}}
+    {input 915 maint_status {5 18}}
+    {input 920 maint_status {2-4 20 27 33 35}}
+    {input 925 maint_status {23}}
+    {input 930 maint_status {24 28-30}}
+    {input 935 maint_status {21 25 31}}
+    {input 940 maint_status {1 26 37}}
+    {input 945 maint_status {0}}
+    {input 955 maint_status {32}}
     {input 960 maint_status {34}}
     {input 975 maint_status {36}}
     {input 985 maint_status {38}}
     {input 1000 maint_status {40}}
-    {input 395 mshr_pipe_free_count {6}}
-    {input 410 mshr_pipe_free_count {1 4}}
-    {input 415 mshr_pipe_free_count {3}}
-    {input 435 mshr_pipe_free_count {5}}
-    {input 440 mshr_pipe_free_count {2}}
-    {input 475 mshr_pipe_free_count {0}}
-    {input 860 mshr_pipe_free_index {4}}
-    {input 875 mshr_pipe_free_index {5}}
+    {input 400 mshr_pipe_free_count {6}}
+    {input 405 mshr_pipe_free_count {4-5}}
+    {input 410 mshr_pipe_free_count {1}}
+    {input 435 mshr_pipe_free_count {2}}
+    {input 440 mshr_pipe_free_count {3}}
+    {input 460 mshr_pipe_free_count {0}}
+    {input 875 mshr_pipe_free_index {4}}
+    {input 885 mshr_pipe_free_index {5}}
     {input 900 mshr_pipe_free_index {3}}
-    {input 965 mshr_pipe_free_index {2}}
-    {input 980 mshr_pipe_free_index {0}}
-    {input 1015 mshr_pipe_free_index {1}}
-    {input 1060 mshr_pipe_join_ok_p3 {}}
-    {input 1310 mshr_pipe_lookup_p1 {16}}
-    {input 1340 mshr_pipe_lookup_p1 {17}}
-    {input 1345 mshr_pipe_lookup_p1 {18}}
-    {input 1405 mshr_pipe_lookup_p1 {19}}
-    {input 1415 mshr_pipe_lookup_p1 {3-4 9}}
-    {input 1420 mshr_pipe_lookup_p1 {1 8 10-14}}
-    {input 1425 mshr_pipe_lookup_p1 {0 5 7 15 21}}
-    {input 1430 mshr_pipe_lookup_p1 {2 6}}
-    {input 1470 mshr_pipe_lookup_p1 {20}}
-    {input 1490 mshr_pipe_lookup_p1 {22}}
+    {input 905 mshr_pipe_free_index {0}}
+    {input 930 mshr_pipe_free_index {2}}
+    {input 970 mshr_pipe_free_index {1}}
+    {input 890 mshr_pipe_join_ok_p3 {}}
+    {input 1300 mshr_pipe_lookup_p1 {16}}
+    {input 1315 mshr_pipe_lookup_p1 {17}}
+    {input 1340 mshr_pipe_lookup_p1 {18}}
+    {input 1370 mshr_pipe_lookup_p1 {19}}
+    {input 1415 mshr_pipe_lookup_p1 {10-11 15 21}}
+    {input 1420 mshr_pipe_lookup_p1 {7 12-13 20}}
+    {input 1425 mshr_pipe_lookup_p1 {0-1 5 8-9}}
+    {input 1430 mshr_pipe_lookup_p1 {3}}
+    {input 1435 mshr_pipe_lookup_p1 {2 4 6}}
+    {input 1445 mshr_pipe_lookup_p1 {14}}
+    {input 1470 mshr_pipe_lookup_p1 {22}}
     {input 555 part_flags {8-9 12-13}}
     {input 560 part_flags {0-3 5 10-11 14-15}}
     {input 565 part_flags {7}}
@@ -1393,155 +1403,151 @@ set unit_port_budgets {
     {input 815 part_flags {33 163 171 195 203}}
     {input 820 part_flags {16 24 32 40-41 48 50 56-58 64 72 179 187}}
     {input 825 part_flags {73 147 155}}
-    {output 200 pipe_data_cmd_p3 {87}}
-    {output 250 pipe_data_cmd_p3 {14}}
-    {output 290 pipe_data_cmd_p3 {54-63}}
-    {output 295 pipe_data_cmd_p3 {64-73}}
-    {output 305 pipe_data_cmd_p3 {33-34 39-40 49-53 74}}
-    {output 310 pipe_data_cmd_p3 {37-38}}
-    {output 315 pipe_data_cmd_p3 {35-36}}
-    {output 330 pipe_data_cmd_p3 {41-42 47-48}}
-    {output 335 pipe_data_cmd_p3 {43-46}}
-    {output 395 pipe_data_cmd_p3 {75}}
-    {output 420 pipe_data_cmd_p3 {76-77}}
-    {output 445 pipe_data_cmd_p3 {22}}
-    {output 465 pipe_data_cmd_p3 {25 31}}
-    {output 470 pipe_data_cmd_p3 {32}}
-    {output 475 pipe_data_cmd_p3 {78}}
-    {output 480 pipe_data_cmd_p3 {21}}
-    {output 490 pipe_data_cmd_p3 {23}}
-    {output 780 pipe_data_cmd_p3 {15}}
-    {output 785 pipe_data_cmd_p3 {13}}
-    {output 830 pipe_data_cmd_p3 {24}}
+    {output 260 pipe_data_cmd_p3 {49-74}}
+    {output 305 pipe_data_cmd_p3 {33-40}}
+    {output 325 pipe_data_cmd_p3 {41-48}}
+    {output 350 pipe_data_cmd_p3 {87}}
+    {output 360 pipe_data_cmd_p3 {75}}
+    {output 375 pipe_data_cmd_p3 {14}}
+    {output 420 pipe_data_cmd_p3 {76}}
+    {output 425 pipe_data_cmd_p3 {77-78}}
+    {output 475 pipe_data_cmd_p3 {25 31}}
+    {output 485 pipe_data_cmd_p3 {22-23}}
+    {output 505 pipe_data_cmd_p3 {21}}
+    {output 520 pipe_data_cmd_p3 {32}}
+    {output 785 pipe_data_cmd_p3 {15}}
+    {output 795 pipe_data_cmd_p3 {13}}
     {output 835 pipe_data_cmd_p3 {16}}
+    {output 845 pipe_data_cmd_p3 {24}}
     {output 860 pipe_data_cmd_p3 {18}}
-    {output 865 pipe_data_cmd_p3 {0 19}}
-    {output 880 pipe_data_cmd_p3 {17}}
-    {output 885 pipe_data_cmd_p3 {20 79 81-82 84-85}}
-    {output 890 pipe_data_cmd_p3 {80 83}}
-    {output 920 pipe_data_cmd_p3 {86}}
+    {output 865 pipe_data_cmd_p3 {19}}
+    {output 880 pipe_data_cmd_p3 {0 17}}
+    {output 885 pipe_data_cmd_p3 {20 79-85}}
+    {output 915 pipe_data_cmd_p3 {86}}
     {output 945 pipe_data_cmd_p3 {1-12}}
     {output 950 pipe_data_cmd_p3 {26-30}}
-    {output 810 pipe_err_event {1-5}}
-    {output 825 pipe_err_event {23-26 47-84}}
-    {output 830 pipe_err_event {7 86}}
-    {output 840 pipe_err_event {28-31 89}}
-    {output 845 pipe_err_event {43-46}}
-    {output 860 pipe_err_event {16-22 27 88}}
-    {output 865 pipe_err_event {0}}
+    {output 815 pipe_err_event {1-5}}
+    {output 820 pipe_err_event {89}}
+    {output 830 pipe_err_event {23-26}}
+    {output 850 pipe_err_event {45-84}}
+    {output 860 pipe_err_event {28-31 43-44 86}}
+    {output 865 pipe_err_event {88}}
+    {output 870 pipe_err_event {0 7 16-22 27}}
     {output 875 pipe_err_event {6}}
-    {output 880 pipe_err_event {8-10}}
-    {output 885 pipe_err_event {32 34-35 37-38}}
-    {output 890 pipe_err_event {33 36}}
-    {output 920 pipe_err_event {39}}
+    {output 885 pipe_err_event {8-10 32-38}}
+    {output 915 pipe_err_event {39}}
     {output 965 pipe_err_event {85}}
     {output 1020 pipe_err_event {11-15 40-42 87}}
     {output 1355 pipe_ingress_hold {}}
-    {output 585 pipe_ingress_outcome_p3 {4 7}}
-    {output 590 pipe_ingress_outcome_p3 {5}}
-    {output 600 pipe_ingress_outcome_p3 {9}}
-    {output 610 pipe_ingress_outcome_p3 {6}}
-    {output 635 pipe_ingress_outcome_p3 {2-3}}
-    {output 655 pipe_ingress_outcome_p3 {1}}
-    {output 685 pipe_ingress_outcome_p3 {0}}
-    {output 770 pipe_ingress_outcome_p3 {10}}
-    {output 880 pipe_ingress_outcome_p3 {8}}
-    {output 1165 pipe_ingress_outcome_p3 {16}}
+    {output 665 pipe_ingress_outcome_p3 {4}}
+    {output 670 pipe_ingress_outcome_p3 {5}}
+    {output 700 pipe_ingress_outcome_p3 {9}}
+    {output 715 pipe_ingress_outcome_p3 {2-3 7}}
+    {output 735 pipe_ingress_outcome_p3 {1 6}}
+    {output 755 pipe_ingress_outcome_p3 {10}}
+    {output 765 pipe_ingress_outcome_p3 {0}}
+    {output 915 pipe_ingress_outcome_p3 {8}}
+    {output 1150 pipe_ingress_outcome_p3 {16}}
     {output 1290 pipe_ingress_outcome_p3 {11}}
     {output 1295 pipe_ingress_outcome_p3 {15}}
     {output 1300 pipe_ingress_outcome_p3 {12}}
     {output 1305 pipe_ingress_outcome_p3 {13-14}}
-    {output 220 pipe_maint_outcome_p3 {15}}
-    {output 230 pipe_maint_outcome_p3 {14}}
-    {output 235 pipe_maint_outcome_p3 {8-13 17}}
-    {output 415 pipe_maint_outcome_p3 {7}}
-    {output 485 pipe_maint_outcome_p3 {16}}
-    {output 710 pipe_maint_outcome_p3 {0}}
+    {output 315 pipe_maint_outcome_p3 {8-13}}
+    {output 330 pipe_maint_outcome_p3 {17}}
+    {output 350 pipe_maint_outcome_p3 {15}}
+    {output 360 pipe_maint_outcome_p3 {14}}
+    {output 455 pipe_maint_outcome_p3 {7}}
+    {output 525 pipe_maint_outcome_p3 {16}}
+    {output 665 pipe_maint_outcome_p3 {18}}
+    {output 680 pipe_maint_outcome_p3 {0}}
     {output 780 pipe_maint_outcome_p3 {1}}
-    {output 785 pipe_maint_outcome_p3 {18}}
     {output 800 pipe_maint_outcome_p3 {2}}
+    {output 815 pipe_maint_outcome_p3 {19}}
     {output 845 pipe_maint_outcome_p3 {3-6}}
-    {output 940 pipe_maint_outcome_p3 {19}}
-    {output 1585 pipe_mshr_check_p3 {0}}
-    {output 1595 pipe_mshr_check_p3 {22}}
-    {output 1605 pipe_mshr_check_p3 {26 31}}
-    {output 1625 pipe_mshr_check_p3 {4 6 29 34 42}}
-    {output 1630 pipe_mshr_check_p3 {2-3 10 18 21 35}}
-    {output 1635 pipe_mshr_check_p3 {8 14 40}}
-    {output 1640 pipe_mshr_check_p3 {15 17 19-20 24 30 33 37-38}}
-    {output 1650 pipe_mshr_check_p3 {5 7 9}}
-    {output 1660 pipe_mshr_check_p3 {1 11-13 16 23 25 27-28 32 36 39 41}}
-    {output 1745 pipe_mshr_check_p3 {47}}
-    {output 1755 pipe_mshr_check_p3 {46}}
-    {output 1770 pipe_mshr_check_p3 {48}}
-    {output 1835 pipe_mshr_check_p3 {43-44}}
-    {output 1855 pipe_mshr_check_p3 {45}}
-    {output 500 pipe_mshr_cmd_p3 {80}}
-    {output 640 pipe_mshr_cmd_p3 {76}}
-    {output 650 pipe_mshr_cmd_p3 {73}}
-    {output 655 pipe_mshr_cmd_p3 {75 79}}
-    {output 665 pipe_mshr_cmd_p3 {74}}
-    {output 670 pipe_mshr_cmd_p3 {77}}
-    {output 675 pipe_mshr_cmd_p3 {78}}
-    {output 710 pipe_mshr_cmd_p3 {18}}
-    {output 725 pipe_mshr_cmd_p3 {22}}
-    {output 730 pipe_mshr_cmd_p3 {21}}
-    {output 735 pipe_mshr_cmd_p3 {19-20}}
+    {output 760 pipe_mshr_check_p2 {49}}
+    {output 900 pipe_mshr_check_p2 {50}}
+    {output 995 pipe_mshr_check_p2 {0 4}}
+    {output 1000 pipe_mshr_check_p2 {18 40-41}}
+    {output 1010 pipe_mshr_check_p2 {1 9 20 34}}
+    {output 1015 pipe_mshr_check_p2 {3 14 30 33 39}}
+    {output 1020 pipe_mshr_check_p2 {8 21 29}}
+    {output 1025 pipe_mshr_check_p2 {35-36}}
+    {output 1030 pipe_mshr_check_p2 {2 5-7 11 16-17 19 22 28 38}}
+    {output 1035 pipe_mshr_check_p2 {10 25 32 42}}
+    {output 1040 pipe_mshr_check_p2 {12 15 23-24 26 31}}
+    {output 1045 pipe_mshr_check_p2 {13 27 37}}
+    {output 1115 pipe_mshr_check_p2 {47}}
+    {output 1135 pipe_mshr_check_p2 {48}}
+    {output 1145 pipe_mshr_check_p2 {46}}
+    {output 1190 pipe_mshr_check_p2 {45}}
+    {output 1210 pipe_mshr_check_p2 {43}}
+    {output 1215 pipe_mshr_check_p2 {44}}
+    {output 615 pipe_mshr_cmd_p3 {80}}
+    {output 685 pipe_mshr_cmd_p3 {75}}
+    {output 690 pipe_mshr_cmd_p3 {76-77}}
+    {output 695 pipe_mshr_cmd_p3 {79}}
+    {output 700 pipe_mshr_cmd_p3 {78}}
+    {output 710 pipe_mshr_cmd_p3 {73}}
+    {output 715 pipe_mshr_cmd_p3 {74}}
+    {output 725 pipe_mshr_cmd_p3 {21-22}}
+    {output 730 pipe_mshr_cmd_p3 {18 20}}
+    {output 735 pipe_mshr_cmd_p3 {19}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
-    {output 960 pipe_mshr_cmd_p3 {23 25-26 28-29}}
-    {output 970 pipe_mshr_cmd_p3 {24 27}}
-    {output 995 pipe_mshr_cmd_p3 {30}}
-    {output 1010 pipe_mshr_cmd_p3 {33-34 38 72}}
-    {output 1015 pipe_mshr_cmd_p3 {31-32 35-37 39-71}}
+    {output 960 pipe_mshr_cmd_p3 {23-29}}
+    {output 990 pipe_mshr_cmd_p3 {30}}
+    {output 1015 pipe_mshr_cmd_p3 {31-38 44}}
+    {output 1025 pipe_mshr_cmd_p3 {39-43 45-72}}
     {output 1060 pipe_mshr_cmd_p3 {17}}
-    {output 1195 pipe_mshr_lookup_p1 {55}}
-    {output 1390 pipe_mshr_lookup_p1 {23}}
-    {output 1400 pipe_mshr_lookup_p1 {11 16 40 47}}
-    {output 1405 pipe_mshr_lookup_p1 {10 28-29 32-33 35-36 38-39 49}}
-    {output 1410 pipe_mshr_lookup_p1 {12-13 25 27 45-46}}
-    {output 1415 pipe_mshr_lookup_p1 {17-18 20-22 41-43 48}}
-    {output 1425 pipe_mshr_lookup_p1 {14-15 30 44}}
-    {output 1430 pipe_mshr_lookup_p1 {19 26 31 34}}
-    {output 1435 pipe_mshr_lookup_p1 {9 24 37}}
-    {output 1445 pipe_mshr_lookup_p1 {51 53}}
-    {output 1455 pipe_mshr_lookup_p1 {8}}
-    {output 1460 pipe_mshr_lookup_p1 {3}}
-    {output 1470 pipe_mshr_lookup_p1 {2 4 50}}
-    {output 1475 pipe_mshr_lookup_p1 {1 52}}
-    {output 1480 pipe_mshr_lookup_p1 {54}}
-    {output 1485 pipe_mshr_lookup_p1 {5}}
-    {output 1495 pipe_mshr_lookup_p1 {6}}
-    {output 1505 pipe_mshr_lookup_p1 {7}}
-    {output 1510 pipe_mshr_lookup_p1 {0}}
-    {output 565 pipe_part_update_p3 {9}}
-    {output 570 pipe_part_update_p3 {5}}
-    {output 580 pipe_part_update_p3 {6 8}}
-    {output 585 pipe_part_update_p3 {1 12 14}}
-    {output 590 pipe_part_update_p3 {2 7}}
-    {output 595 pipe_part_update_p3 {0 11}}
-    {output 600 pipe_part_update_p3 {4 13}}
-    {output 605 pipe_part_update_p3 {3}}
-    {output 620 pipe_part_update_p3 {10}}
-    {output 630 pipe_part_update_p3 {15}}
-    {output 635 pipe_part_update_p3 {20 22}}
-    {output 640 pipe_part_update_p3 {23}}
-    {output 645 pipe_part_update_p3 {28-29}}
-    {output 650 pipe_part_update_p3 {27}}
-    {output 655 pipe_part_update_p3 {25}}
-    {output 660 pipe_part_update_p3 {17 30}}
-    {output 665 pipe_part_update_p3 {19}}
-    {output 670 pipe_part_update_p3 {26 31}}
-    {output 675 pipe_part_update_p3 {18 21}}
-    {output 680 pipe_part_update_p3 {24}}
-    {output 710 pipe_part_update_p3 {16}}
-    {output 755 pipe_part_update_p3 {36}}
-    {output 770 pipe_part_update_p3 {46}}
-    {output 790 pipe_part_update_p3 {51}}
-    {output 830 pipe_part_update_p3 {42 45}}
+    {output 1250 pipe_mshr_lookup_p1 {55}}
+    {output 1385 pipe_mshr_lookup_p1 {34}}
+    {output 1390 pipe_mshr_lookup_p1 {33}}
+    {output 1395 pipe_mshr_lookup_p1 {21 38 46}}
+    {output 1400 pipe_mshr_lookup_p1 {14 24 48}}
+    {output 1405 pipe_mshr_lookup_p1 {11 13 23 32 35-37 40 47}}
+    {output 1410 pipe_mshr_lookup_p1 {10 12 15 22 26-27 30 39 43-44 49}}
+    {output 1415 pipe_mshr_lookup_p1 {17 20 28 45}}
+    {output 1420 pipe_mshr_lookup_p1 {8 18 41}}
+    {output 1425 pipe_mshr_lookup_p1 {16 25 31 42}}
+    {output 1430 pipe_mshr_lookup_p1 {19 29}}
+    {output 1440 pipe_mshr_lookup_p1 {9}}
+    {output 1445 pipe_mshr_lookup_p1 {51 54}}
+    {output 1455 pipe_mshr_lookup_p1 {50 53}}
+    {output 1460 pipe_mshr_lookup_p1 {52}}
+    {output 1475 pipe_mshr_lookup_p1 {5}}
+    {output 1480 pipe_mshr_lookup_p1 {2 7}}
+    {output 1485 pipe_mshr_lookup_p1 {3-4 6}}
+    {output 1495 pipe_mshr_lookup_p1 {1}}
+    {output 1505 pipe_mshr_lookup_p1 {0}}
+    {output 590 pipe_part_update_p3 {9}}
+    {output 595 pipe_part_update_p3 {5}}
+    {output 605 pipe_part_update_p3 {6 8}}
+    {output 610 pipe_part_update_p3 {1 12 14}}
+    {output 615 pipe_part_update_p3 {2 7}}
+    {output 620 pipe_part_update_p3 {0 11}}
+    {output 625 pipe_part_update_p3 {4 13}}
+    {output 630 pipe_part_update_p3 {3}}
+    {output 645 pipe_part_update_p3 {10}}
+    {output 655 pipe_part_update_p3 {15}}
+    {output 660 pipe_part_update_p3 {22}}
+    {output 665 pipe_part_update_p3 {20 23}}
+    {output 670 pipe_part_update_p3 {28-29}}
+    {output 675 pipe_part_update_p3 {27}}
+    {output 680 pipe_part_update_p3 {25}}
+    {output 685 pipe_part_update_p3 {17}}
+    {output 690 pipe_part_update_p3 {19 30}}
+    {output 695 pipe_part_update_p3 {26 31}}
+    {output 700 pipe_part_update_p3 {21}}
+    {output 705 pipe_part_update_p3 {18 24}}
+    {output 735 pipe_part_update_p3 {16}}
+    {output 780 pipe_part_update_p3 {36}}
+    {output 790 pipe_part_update_p3 {46}}
+    {output 815 pipe_part_update_p3 {51}}
+    {output 825 pipe_part_update_p3 {45}}
+    {output 830 pipe_part_update_p3 {42}}
     {output 835 pipe_part_update_p3 {44}}
-    {output 840 pipe_part_update_p3 {43}}
-    {output 925 pipe_part_update_p3 {41}}
+    {output 850 pipe_part_update_p3 {43}}
+    {output 950 pipe_part_update_p3 {41}}
     {output 995 pipe_part_update_p3 {32 35}}
     {output 1005 pipe_part_update_p3 {33-34}}
     {output 1215 pipe_part_update_p3 {40 47}}
@@ -1561,72 +1567,70 @@ set unit_port_budgets {
     {output 1245 pipe_rsp_partition_p1 {2}}
     {output 1275 pipe_rsp_partition_p1 {1}}
     {output 1310 pipe_rsp_partition_p1 {0}}
-    {output 205 pipe_rsp_slot_release_p3 {}}
-    {output 855 pipe_rsp_slot_reserve_p0 {}}
-    {output 155 pipe_sampler_access_p3 {53}}
-    {output 870 pipe_sampler_access_p3 {45 47-48 50-51}}
-    {output 880 pipe_sampler_access_p3 {46 49}}
-    {output 890 pipe_sampler_access_p3 {8}}
-    {output 905 pipe_sampler_access_p3 {52}}
+    {output 295 pipe_rsp_slot_release_p3 {}}
+    {output 860 pipe_rsp_slot_reserve_p0 {}}
+    {output 260 pipe_sampler_access_p3 {53}}
+    {output 870 pipe_sampler_access_p3 {45-51}}
+    {output 900 pipe_sampler_access_p3 {52}}
+    {output 905 pipe_sampler_access_p3 {8}}
     {output 920 pipe_sampler_access_p3 {35-44}}
     {output 930 pipe_sampler_access_p3 {0-3 7}}
     {output 940 pipe_sampler_access_p3 {4-6 9-34}}
-    {output 1310 pipe_stall {}}
+    {output 1280 pipe_stall {}}
     {output 580 pipe_victim_req_p2 {195}}
     {output 760 pipe_victim_req_p2 {196}}
-    {output 880 pipe_victim_req_p2 {202}}
-    {output 930 pipe_victim_req_p2 {176}}
+    {output 895 pipe_victim_req_p2 {202}}
+    {output 910 pipe_victim_req_p2 {176}}
     {output 965 pipe_victim_req_p2 {178}}
     {output 975 pipe_victim_req_p2 {1}}
-    {output 980 pipe_victim_req_p2 {12}}
-    {output 985 pipe_victim_req_p2 {4-5 9 14 181 185}}
-    {output 990 pipe_victim_req_p2 {0 3 15 177 184 191}}
-    {output 995 pipe_victim_req_p2 {179 188}}
-    {output 1005 pipe_victim_req_p2 {182 187}}
-    {output 1010 pipe_victim_req_p2 {2 180 186}}
-    {output 1015 pipe_victim_req_p2 {6-7 10-11 183 190}}
-    {output 1020 pipe_victim_req_p2 {189 197}}
-    {output 1025 pipe_victim_req_p2 {13}}
+    {output 980 pipe_victim_req_p2 {9 12 181 191}}
+    {output 985 pipe_victim_req_p2 {3 5 177 185}}
+    {output 990 pipe_victim_req_p2 {0 4 14-15 179}}
+    {output 995 pipe_victim_req_p2 {188}}
+    {output 1000 pipe_victim_req_p2 {184}}
+    {output 1005 pipe_victim_req_p2 {2 180 183 186-187}}
+    {output 1010 pipe_victim_req_p2 {190}}
+    {output 1015 pipe_victim_req_p2 {6-7 10-11 189}}
+    {output 1020 pipe_victim_req_p2 {197}}
+    {output 1025 pipe_victim_req_p2 {13 182}}
     {output 1035 pipe_victim_req_p2 {8}}
     {output 1070 pipe_victim_req_p2 {80 104}}
     {output 1075 pipe_victim_req_p2 {50}}
-    {output 1085 pipe_victim_req_p2 {38 62 68 74 86 92 98}}
-    {output 1090 pipe_victim_req_p2 {41 47 53 56 58 64 79}}
-    {output 1095 pipe_victim_req_p2 {20 26 28 34 70-71 76 91 101 103 110 194}}
-    {output 1100 pipe_victim_req_p2 {16-17 19 23 25 35 40 49 52 55 59 61 65 67 73 77 95}}
+    {output 1080 pipe_victim_req_p2 {38}}
+    {output 1085 pipe_victim_req_p2 {56 62 68 74 86 92 98}}
+    {output 1090 pipe_victim_req_p2 {26 41 47 53 58 64 79}}
+    {output 1095 pipe_victim_req_p2 {20 28 34 49 70-71 76 91 101 103 110 194}}
+    {output 1100 pipe_victim_req_p2 {16-17 19 23 25 35 40 52 55 59 61 65 67 73 77 95}}
     {output 1105 pipe_victim_req_p2 {22 32 83 88-89 97}}
-    {output 1110 pipe_victim_req_p2 {29 44 46 48 85 94}}
-    {output 1115 pipe_victim_req_p2 {42 54 72 75 81 109}}
-    {output 1120 pipe_victim_req_p2 {18 21 24 37 39 43 45 57 78 102 106}}
-    {output 1125 pipe_victim_req_p2 {36 51 60 66 82 84 90 93 96 100}}
-    {output 1130 pipe_victim_req_p2 {27 31 33 69 99 192}}
-    {output 1135 pipe_victim_req_p2 {30 63 111}}
+    {output 1110 pipe_victim_req_p2 {29 44 46 48 54 72 75 85 94}}
+    {output 1115 pipe_victim_req_p2 {42 81 102 109}}
+    {output 1120 pipe_victim_req_p2 {18 21 24 36-37 39 43 45 57 60 78 106}}
+    {output 1125 pipe_victim_req_p2 {51 66 82 84 90 93 96 100}}
+    {output 1130 pipe_victim_req_p2 {27 30-31 33 63 69 99 192}}
+    {output 1135 pipe_victim_req_p2 {111}}
     {output 1140 pipe_victim_req_p2 {122}}
-    {output 1145 pipe_victim_req_p2 {87 105 121 126 134-135 151 163 167 193}}
-    {output 1150 pipe_victim_req_p2 {125 130 133 146 149-150 161-162 166}}
-    {output 1155 pipe_victim_req_p2 {107 129 165}}
-    {output 1160 pipe_victim_req_p2 {138 142 154 158 174}}
-    {output 1165 pipe_victim_req_p2 {127-128 145 175}}
-    {output 1170 pipe_victim_req_p2 {112 116 118 144 152-153 156-157}}
-    {output 1175 pipe_victim_req_p2 {108 119 137 140-141 147 172-173}}
-    {output 1180 pipe_victim_req_p2 {113-114 117 120 124 136 169}}
-    {output 1185 pipe_victim_req_p2 {115 123 131-132 139 143 148 155 159 170}}
-    {output 1190 pipe_victim_req_p2 {160 164}}
-    {output 1195 pipe_victim_req_p2 {168 171}}
+    {output 1145 pipe_victim_req_p2 {87 105 126 134 167 193}}
+    {output 1150 pipe_victim_req_p2 {121 130 135 146 149-151 161-163 166 174}}
+    {output 1155 pipe_victim_req_p2 {107 125 129 133 138 142 165}}
+    {output 1160 pipe_victim_req_p2 {128 154 158 175}}
+    {output 1165 pipe_victim_req_p2 {116 127 172}}
+    {output 1170 pipe_victim_req_p2 {112 136 140-141 144-145 153 173}}
+    {output 1175 pipe_victim_req_p2 {108 117-119 137 147 152 156-157}}
+    {output 1180 pipe_victim_req_p2 {120 139 169-170}}
+    {output 1185 pipe_victim_req_p2 {113-115 123-124 131-132 143 148 155 159-160 164}}
+    {output 1190 pipe_victim_req_p2 {168}}
+    {output 1195 pipe_victim_req_p2 {171}}
     {output 1205 pipe_victim_req_p2 {199}}
-    {output 1215 pipe_victim_req_p2 {201}}
-    {output 1220 pipe_victim_req_p2 {200}}
+    {output 1215 pipe_victim_req_p2 {200-201}}
     {output 1230 pipe_victim_req_p2 {198}}
-    {output 480 pipe_wbb_alloc_p3 {40}}
-    {output 490 pipe_wbb_alloc_p3 {11 13-31}}
-    {output 495 pipe_wbb_alloc_p3 {32-39}}
-    {output 500 pipe_wbb_alloc_p3 {4 41}}
-    {output 505 pipe_wbb_alloc_p3 {1}}
-    {output 515 pipe_wbb_alloc_p3 {2-3 7 9 12}}
-    {output 525 pipe_wbb_alloc_p3 {8 10}}
-    {output 540 pipe_wbb_alloc_p3 {0 5-6}}
-    {output 650 pipe_wbb_alloc_p3 {54}}
-    {output 805 pipe_wbb_alloc_p3 {53}}
+    {output 565 pipe_wbb_alloc_p3 {40}}
+    {output 580 pipe_wbb_alloc_p3 {0-1 11 14 21-39}}
+    {output 590 pipe_wbb_alloc_p3 {2-3 6}}
+    {output 595 pipe_wbb_alloc_p3 {5 12 15-20 41}}
+    {output 600 pipe_wbb_alloc_p3 {4 7-10}}
+    {output 610 pipe_wbb_alloc_p3 {13}}
+    {output 690 pipe_wbb_alloc_p3 {54}}
+    {output 810 pipe_wbb_alloc_p3 {53}}
     {output 975 pipe_wbb_alloc_p3 {42}}
     {output 980 pipe_wbb_alloc_p3 {48}}
     {output 1000 pipe_wbb_alloc_p3 {50}}
@@ -1638,18 +1642,17 @@ set unit_port_budgets {
     {output 1050 pipe_wbb_alloc_p3 {45-46}}
     {output 910 pipe_wbb_lookup_p1 {0-7}}
     {output 975 pipe_wbb_lookup_p1 {50}}
-    {output 1445 pipe_wbb_lookup_p1 {34}}
-    {output 1450 pipe_wbb_lookup_p1 {39}}
-    {output 1455 pipe_wbb_lookup_p1 {31 33}}
+    {output 1450 pipe_wbb_lookup_p1 {34}}
+    {output 1455 pipe_wbb_lookup_p1 {31 33 39}}
     {output 1460 pipe_wbb_lookup_p1 {38 48}}
-    {output 1465 pipe_wbb_lookup_p1 {8 17 20 22-25 30 37 40 42 46}}
-    {output 1470 pipe_wbb_lookup_p1 {26 28-29 32 35 45}}
-    {output 1475 pipe_wbb_lookup_p1 {10 12 47}}
-    {output 1480 pipe_wbb_lookup_p1 {16 21 27 43-44}}
-    {output 1485 pipe_wbb_lookup_p1 {9 41}}
-    {output 1490 pipe_wbb_lookup_p1 {13-14 18-19}}
-    {output 1495 pipe_wbb_lookup_p1 {11 36 49}}
-    {output 1500 pipe_wbb_lookup_p1 {15}}
+    {output 1465 pipe_wbb_lookup_p1 {8 17 23-25 30 37 40 46}}
+    {output 1470 pipe_wbb_lookup_p1 {20 22 26 28 35 42 45}}
+    {output 1475 pipe_wbb_lookup_p1 {29 32}}
+    {output 1480 pipe_wbb_lookup_p1 {10 12 16 21 27 43-44 47}}
+    {output 1490 pipe_wbb_lookup_p1 {9 13-14 18-19 41}}
+    {output 1495 pipe_wbb_lookup_p1 {36 49}}
+    {output 1500 pipe_wbb_lookup_p1 {11}}
+    {output 1505 pipe_wbb_lookup_p1 {15}}
     {input 1215 pred_pipe_row_p2 {12}}
     {input 1220 pred_pipe_row_p2 {13}}
     {input 1345 pred_pipe_row_p2 {10-11}}
@@ -1663,53 +1666,52 @@ set unit_port_budgets {
     {input 910 rsp_pipe_partition_p1 {1}}
     {input 940 rsp_pipe_partition_p1 {2}}
     {input 960 rsp_pipe_partition_p1 {3}}
-    {input 575 rsp_pipe_slot_available {}}
-    {input 540 victim_pipe_result_p3 {14-15}}
-    {input 545 victim_pipe_result_p3 {6}}
-    {input 550 victim_pipe_result_p3 {10}}
-    {input 560 victim_pipe_result_p3 {4 18}}
-    {input 570 victim_pipe_result_p3 {5 8 11 17}}
-    {input 575 victim_pipe_result_p3 {7 12-13 16}}
-    {input 580 victim_pipe_result_p3 {9}}
-    {input 585 victim_pipe_result_p3 {19}}
-    {input 615 victim_pipe_result_p3 {2}}
-    {input 635 victim_pipe_result_p3 {24}}
-    {input 965 victim_pipe_result_p3 {22}}
-    {input 975 victim_pipe_result_p3 {20}}
-    {input 995 victim_pipe_result_p3 {21}}
-    {input 1000 victim_pipe_result_p3 {23}}
-    {input 1070 victim_pipe_result_p3 {1}}
-    {input 1090 victim_pipe_result_p3 {0}}
+    {input 570 rsp_pipe_slot_available {}}
+    {input 550 victim_pipe_result_p3 {14}}
+    {input 555 victim_pipe_result_p3 {15}}
+    {input 560 victim_pipe_result_p3 {16}}
+    {input 565 victim_pipe_result_p3 {6-7 10-11 17}}
+    {input 570 victim_pipe_result_p3 {9}}
+    {input 575 victim_pipe_result_p3 {4 18}}
+    {input 580 victim_pipe_result_p3 {5 8 13 19}}
+    {input 590 victim_pipe_result_p3 {12}}
+    {input 600 victim_pipe_result_p3 {2}}
+    {input 620 victim_pipe_result_p3 {24}}
+    {input 945 victim_pipe_result_p3 {20}}
+    {input 1015 victim_pipe_result_p3 {21}}
+    {input 1035 victim_pipe_result_p3 {23}}
+    {input 1045 victim_pipe_result_p3 {1}}
+    {input 1050 victim_pipe_result_p3 {22}}
+    {input 1070 victim_pipe_result_p3 {0}}
     {input 1240 victim_pipe_result_p3 {3}}
     {input 465 wake {3-4 19-20 35-36 51-52}}
-    {input 470 wake {5-6 12 21-22 28 37-38 44 53-54 60}}
-    {input 475 wake {14 30 46 62}}
-    {input 480 wake {7-8 13 15-16 18 23-24 29 31-32 34 39-40 45 47-48 55-56 61 63-64}}
-    {input 485 wake {9-10 17 25-27 33 41-43 49-50 57-59 65-66}}
-    {input 490 wake {11}}
-    {input 525 wake {78}}
-    {input 530 wake {86}}
-    {input 535 wake {118}}
-    {input 540 wake {77 102}}
-    {input 545 wake {83 85 99 115 128}}
-    {input 550 wake {84 93-94 96 110 112}}
-    {input 555 wake {100-101 109 116-117}}
-    {input 560 wake {67 76 79-80 87-89 91 103-104 107 119-120 122 124}}
-    {input 565 wake {74-75 81-82 90 106 113-114 129-130}}
-    {input 570 wake {68 105 121 125-126}}
-    {input 575 wake {69-70 97-98}}
-    {input 580 wake {71-72 92 95 111 127}}
-    {input 585 wake {73 108}}
+    {input 470 wake {5-6 21-22 37-38 53-54 60}}
+    {input 475 wake {12 28 44}}
+    {input 480 wake {7-8 14-16 23-24 29-32 39-40 46-48 55-56 62-64}}
+    {input 485 wake {9-10 13 17-18 25-26 33-34 41-42 45 49-50 57-58 61 65-66}}
+    {input 490 wake {11 27 43 59}}
+    {input 520 wake {84}}
+    {input 525 wake {76 86 116}}
+    {input 530 wake {78 100}}
+    {input 535 wake {68 80 88-89 102 118}}
+    {input 540 wake {70 83 115 120}}
+    {input 545 wake {85 99 101 104 121}}
+    {input 550 wake {71 92 94 105 117}}
+    {input 555 wake {81 110 112 129}}
+    {input 560 wake {67 72-73 77 79 87 93 95-97 103 108 119}}
+    {input 565 wake {69 75 91}}
+    {input 570 wake {113}}
+    {input 575 wake {127-128}}
+    {input 580 wake {109 111 122 124}}
+    {input 585 wake {74 82 90 98 106-107 114 126 130}}
+    {input 590 wake {125}}
     {input 595 wake {123}}
     {input 705 wake {0-1}}
-    {input 925 wake {2}}
-    {input 390 wbb_pipe_free {12}}
-    {input 395 wbb_pipe_free {13}}
-    {input 415 wbb_pipe_free {11}}
-    {input 420 wbb_pipe_free {17 23}}
-    {input 425 wbb_pipe_free {16}}
-    {input 430 wbb_pipe_free {15 18-22}}
-    {input 435 wbb_pipe_free {14}}
+    {input 915 wake {2}}
+    {input 415 wbb_pipe_free {12}}
+    {input 425 wbb_pipe_free {13 23}}
+    {input 430 wbb_pipe_free {17}}
+    {input 440 wbb_pipe_free {11 14-16 18-22}}
     {input 790 wbb_pipe_free {3-4}}
     {input 795 wbb_pipe_free {5}}
     {input 800 wbb_pipe_free {2}}
@@ -1722,9 +1724,9 @@ set unit_port_budgets {
     {input 1235 wbb_pipe_lookup_p1 {0}}
     {input 1250 wbb_pipe_lookup_p1 {1}}
     {input 1270 wbb_pipe_lookup_p1 {2}}
-    {input 1310 wbb_pipe_lookup_p1 {3}}
+    {input 1305 wbb_pipe_lookup_p1 {3}}
     {input 1340 wbb_pipe_lookup_p1 {5}}
-    {input 1375 wbb_pipe_lookup_p1 {4}}
+    {input 1370 wbb_pipe_lookup_p1 {4}}
     {input 1395 wbb_pipe_lookup_p1 {6}}
   }
   sfl_victim_sel {
@@ -1806,98 +1808,100 @@ set unit_port_budgets {
     {input 765 pipe_part_update_p3 {40 47}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1055 pipe_part_update_p3 {41}}
-    {input 1140 pipe_part_update_p3 {43}}
-    {input 1150 pipe_part_update_p3 {42 44-45}}
-    {input 1190 pipe_part_update_p3 {51}}
-    {input 1210 pipe_part_update_p3 {46}}
-    {input 1225 pipe_part_update_p3 {36}}
-    {input 1270 pipe_part_update_p3 {16}}
-    {input 1300 pipe_part_update_p3 {24}}
-    {input 1305 pipe_part_update_p3 {18 21}}
-    {input 1310 pipe_part_update_p3 {26}}
-    {input 1315 pipe_part_update_p3 {19 31}}
-    {input 1320 pipe_part_update_p3 {17 30}}
-    {input 1325 pipe_part_update_p3 {25}}
-    {input 1330 pipe_part_update_p3 {27}}
-    {input 1335 pipe_part_update_p3 {28-29}}
-    {input 1340 pipe_part_update_p3 {23}}
-    {input 1345 pipe_part_update_p3 {20 22}}
-    {input 1350 pipe_part_update_p3 {15}}
-    {input 1360 pipe_part_update_p3 {10}}
-    {input 1375 pipe_part_update_p3 {3}}
-    {input 1380 pipe_part_update_p3 {13}}
-    {input 1385 pipe_part_update_p3 {4 11}}
-    {input 1390 pipe_part_update_p3 {0 2}}
-    {input 1395 pipe_part_update_p3 {1 7 14}}
-    {input 1400 pipe_part_update_p3 {12}}
-    {input 1405 pipe_part_update_p3 {6 8}}
-    {input 1410 pipe_part_update_p3 {5}}
-    {input 1420 pipe_part_update_p3 {9}}
-    {input 670 pipe_stall {}}
+    {input 1030 pipe_part_update_p3 {41}}
+    {input 1130 pipe_part_update_p3 {43}}
+    {input 1150 pipe_part_update_p3 {42 44}}
+    {input 1155 pipe_part_update_p3 {45}}
+    {input 1165 pipe_part_update_p3 {51}}
+    {input 1195 pipe_part_update_p3 {46}}
+    {input 1200 pipe_part_update_p3 {36}}
+    {input 1245 pipe_part_update_p3 {16}}
+    {input 1275 pipe_part_update_p3 {24}}
+    {input 1280 pipe_part_update_p3 {18 21}}
+    {input 1285 pipe_part_update_p3 {26 31}}
+    {input 1290 pipe_part_update_p3 {19}}
+    {input 1295 pipe_part_update_p3 {17 30}}
+    {input 1300 pipe_part_update_p3 {25}}
+    {input 1305 pipe_part_update_p3 {27}}
+    {input 1310 pipe_part_update_p3 {28-29}}
+    {input 1315 pipe_part_update_p3 {23}}
+    {input 1320 pipe_part_update_p3 {20 22}}
+    {input 1325 pipe_part_update_p3 {15}}
+    {input 1335 pipe_part_update_p3 {10}}
+    {input 1350 pipe_part_update_p3 {3}}
+    {input 1355 pipe_part_update_p3 {13}}
+    {input 1360 pipe_part_update_p3 {4 11}}
+    {input 1365 pipe_part_update_p3 {0 2 7}}
+    {input 1370 pipe_part_update_p3 {1 12 14}}
+    {input 1375 pipe_part_update_p3 {8}}
+    {input 1380 pipe_part_update_p3 {6}}
+    {input 1385 pipe_part_update_p3 {5}}
+    {input 1395 pipe_part_update_p3 {9}}
+    {input 705 pipe_stall {}}
     {input 755 pipe_victim_req_p2 {198}}
-    {input 760 pipe_victim_req_p2 {200}}
-    {input 765 pipe_victim_req_p2 {201}}
+    {input 765 pipe_victim_req_p2 {200-201}}
     {input 775 pipe_victim_req_p2 {199}}
-    {input 785 pipe_victim_req_p2 {168 171}}
-    {input 790 pipe_victim_req_p2 {160}}
-    {input 795 pipe_victim_req_p2 {123 131-132 139 143 148 159 164 170}}
-    {input 800 pipe_victim_req_p2 {113-115 120 124 136 155 169}}
-    {input 805 pipe_victim_req_p2 {117 119 137 140-141 147 172-173}}
-    {input 810 pipe_victim_req_p2 {108 112 116 118 144 152-153 156-157}}
-    {input 815 pipe_victim_req_p2 {127 145 175}}
-    {input 820 pipe_victim_req_p2 {128 138 142 154 158}}
-    {input 825 pipe_victim_req_p2 {107 129 165 174}}
-    {input 830 pipe_victim_req_p2 {125 130 133 146 149-150 161-162}}
-    {input 835 pipe_victim_req_p2 {87 105 121 126 134-135 151 163 166-167 193}}
+    {input 785 pipe_victim_req_p2 {171}}
+    {input 790 pipe_victim_req_p2 {168}}
+    {input 795 pipe_victim_req_p2 {115 123-124 131-132 148 155 159-160}}
+    {input 800 pipe_victim_req_p2 {113-114 120 139 143 164 169-170}}
+    {input 805 pipe_victim_req_p2 {117-119 137 147 152 156-157}}
+    {input 810 pipe_victim_req_p2 {108 112 136 140-141 144-145 153 173}}
+    {input 815 pipe_victim_req_p2 {116 172}}
+    {input 820 pipe_victim_req_p2 {127-128 154 158 175}}
+    {input 825 pipe_victim_req_p2 {107 125 129 138 142 165}}
+    {input 830 pipe_victim_req_p2 {121 130 133 135 146 149-151 161-163 166 174}}
+    {input 835 pipe_victim_req_p2 {87 105 126 134 167 193}}
     {input 840 pipe_victim_req_p2 {122}}
     {input 845 pipe_victim_req_p2 {111}}
     {input 850 pipe_victim_req_p2 {27 30 33 63 69 99 192}}
-    {input 855 pipe_victim_req_p2 {31 36 51 82 84 90 100}}
-    {input 860 pipe_victim_req_p2 {18 21 24 37 39 43 45 57 60 66 78 93 96 102 106}}
-    {input 865 pipe_victim_req_p2 {42 72 75 81 109}}
-    {input 870 pipe_victim_req_p2 {48 54 85 94}}
-    {input 875 pipe_victim_req_p2 {22 29 32 44 46 83 88-89 97}}
-    {input 880 pipe_victim_req_p2 {16-17 19 23 25 35 40 49 52 55 59 61 65 67 73 77 95}}
-    {input 885 pipe_victim_req_p2 {20 28 34 70-71 76 91 101 110}}
-    {input 890 pipe_victim_req_p2 {26 41 47 53 58 64 79 103 194}}
+    {input 855 pipe_victim_req_p2 {31 51 82 84 90 100}}
+    {input 860 pipe_victim_req_p2 {18 21 24 36-37 39 45 57 60 66 78 93 96 106}}
+    {input 865 pipe_victim_req_p2 {42-43 81 102 109}}
+    {input 870 pipe_victim_req_p2 {29 48 54 72 75 85 94}}
+    {input 875 pipe_victim_req_p2 {22 32 44 46 83 88-89 97}}
+    {input 880 pipe_victim_req_p2 {16-17 19 23 35 40 52 55 59 61 65 67 73 77 95}}
+    {input 885 pipe_victim_req_p2 {25 28 34 49 70-71 76 91 101 103 110}}
+    {input 890 pipe_victim_req_p2 {20 26 41 47 53 58 64 79 194}}
     {input 895 pipe_victim_req_p2 {56 62 68 74 86 92 98}}
     {input 900 pipe_victim_req_p2 {38}}
     {input 905 pipe_victim_req_p2 {50}}
     {input 910 pipe_victim_req_p2 {80 104}}
     {input 945 pipe_victim_req_p2 {8}}
-    {input 955 pipe_victim_req_p2 {13}}
-    {input 960 pipe_victim_req_p2 {189 197}}
-    {input 965 pipe_victim_req_p2 {7 10-11 190}}
-    {input 970 pipe_victim_req_p2 {2 6 180 183 186}}
-    {input 975 pipe_victim_req_p2 {187}}
-    {input 980 pipe_victim_req_p2 {182}}
-    {input 985 pipe_victim_req_p2 {179 188}}
-    {input 990 pipe_victim_req_p2 {0 3 15 177 184 191}}
-    {input 995 pipe_victim_req_p2 {4-5 9 14}}
-    {input 1000 pipe_victim_req_p2 {12 181 185}}
+    {input 955 pipe_victim_req_p2 {13 182}}
+    {input 960 pipe_victim_req_p2 {197}}
+    {input 965 pipe_victim_req_p2 {189}}
+    {input 970 pipe_victim_req_p2 {6-7 10-11 190}}
+    {input 975 pipe_victim_req_p2 {2 180 183 186-187}}
+    {input 980 pipe_victim_req_p2 {184}}
+    {input 985 pipe_victim_req_p2 {188}}
+    {input 990 pipe_victim_req_p2 {0 4 14-15 179}}
+    {input 995 pipe_victim_req_p2 {3 5 177}}
+    {input 1000 pipe_victim_req_p2 {12 181 185 191}}
+    {input 1005 pipe_victim_req_p2 {9}}
     {input 1010 pipe_victim_req_p2 {1}}
     {input 1015 pipe_victim_req_p2 {178}}
-    {input 1050 pipe_victim_req_p2 {176}}
-    {input 1100 pipe_victim_req_p2 {202}}
+    {input 1070 pipe_victim_req_p2 {176}}
+    {input 1085 pipe_victim_req_p2 {202}}
     {input 1220 pipe_victim_req_p2 {196}}
     {input 1400 pipe_victim_req_p2 {195}}
     {output 740 victim_pipe_result_p3 {3}}
-    {output 890 victim_pipe_result_p3 {0}}
-    {output 910 victim_pipe_result_p3 {1}}
-    {output 985 victim_pipe_result_p3 {21 23}}
-    {output 1005 victim_pipe_result_p3 {20}}
-    {output 1015 victim_pipe_result_p3 {22}}
-    {output 1345 victim_pipe_result_p3 {24}}
-    {output 1365 victim_pipe_result_p3 {2}}
-    {output 1395 victim_pipe_result_p3 {19}}
-    {output 1400 victim_pipe_result_p3 {9}}
-    {output 1405 victim_pipe_result_p3 {7 12-13}}
-    {output 1410 victim_pipe_result_p3 {5 8 11 16-17}}
-    {output 1420 victim_pipe_result_p3 {4 18}}
-    {output 1435 victim_pipe_result_p3 {6 10}}
-    {output 1440 victim_pipe_result_p3 {15}}
-    {output 1445 victim_pipe_result_p3 {14}}
+    {output 910 victim_pipe_result_p3 {0}}
+    {output 930 victim_pipe_result_p3 {22}}
+    {output 935 victim_pipe_result_p3 {1}}
+    {output 945 victim_pipe_result_p3 {23}}
+    {output 965 victim_pipe_result_p3 {21}}
+    {output 1035 victim_pipe_result_p3 {20}}
+    {output 1365 victim_pipe_result_p3 {24}}
+    {output 1380 victim_pipe_result_p3 {2}}
+    {output 1395 victim_pipe_result_p3 {12}}
+    {output 1400 victim_pipe_result_p3 {5 8 13}}
+    {output 1405 victim_pipe_result_p3 {4 18-19}}
+    {output 1410 victim_pipe_result_p3 {9}}
+    {output 1415 victim_pipe_result_p3 {6-7 10}}
+    {output 1420 victim_pipe_result_p3 {11 16-17}}
+    {output 1425 victim_pipe_result_p3 {15}}
+    {output 1430 victim_pipe_result_p3 {14}}
   }
   sfl_wbb {
     {input 1075 axi_wbb_write_req_ready {}}
@@ -1949,25 +1953,24 @@ set unit_port_budgets {
     {input 980 pipe_wbb_alloc_p3 {50}}
     {input 1000 pipe_wbb_alloc_p3 {48}}
     {input 1010 pipe_wbb_alloc_p3 {42}}
-    {input 1180 pipe_wbb_alloc_p3 {53}}
-    {input 1330 pipe_wbb_alloc_p3 {54}}
-    {input 1440 pipe_wbb_alloc_p3 {0 5-6}}
-    {input 1455 pipe_wbb_alloc_p3 {8 10}}
-    {input 1465 pipe_wbb_alloc_p3 {2-3 7 9 12}}
-    {input 1475 pipe_wbb_alloc_p3 {1}}
-    {input 1480 pipe_wbb_alloc_p3 {4 41}}
-    {input 1485 pipe_wbb_alloc_p3 {32-39}}
-    {input 1490 pipe_wbb_alloc_p3 {11 13-31}}
-    {input 1500 pipe_wbb_alloc_p3 {40}}
-    {input 480 pipe_wbb_lookup_p1 {15}}
-    {input 485 pipe_wbb_lookup_p1 {11 36 49}}
-    {input 490 pipe_wbb_lookup_p1 {13 18}}
-    {input 495 pipe_wbb_lookup_p1 {9 14 19 41}}
-    {input 500 pipe_wbb_lookup_p1 {43}}
-    {input 505 pipe_wbb_lookup_p1 {10 12 16 21 27 44 47}}
-    {input 510 pipe_wbb_lookup_p1 {26 28-29 32 35 45}}
+    {input 1170 pipe_wbb_alloc_p3 {53}}
+    {input 1290 pipe_wbb_alloc_p3 {54}}
+    {input 1370 pipe_wbb_alloc_p3 {13}}
+    {input 1380 pipe_wbb_alloc_p3 {4 7-10}}
+    {input 1385 pipe_wbb_alloc_p3 {12 15-20 41}}
+    {input 1390 pipe_wbb_alloc_p3 {2-3 5-6}}
+    {input 1400 pipe_wbb_alloc_p3 {0-1 11 14 21-39}}
+    {input 1415 pipe_wbb_alloc_p3 {40}}
+    {input 480 pipe_wbb_lookup_p1 {11 15}}
+    {input 485 pipe_wbb_lookup_p1 {36 49}}
+    {input 490 pipe_wbb_lookup_p1 {13-14 18-19 41}}
+    {input 495 pipe_wbb_lookup_p1 {9}}
+    {input 500 pipe_wbb_lookup_p1 {16 21 27 43-44}}
+    {input 505 pipe_wbb_lookup_p1 {10 12 32 47}}
+    {input 510 pipe_wbb_lookup_p1 {26 28-29 35 45}}
     {input 515 pipe_wbb_lookup_p1 {8 17 20 22-25 30 37 40 42 46}}
-    {input 525 pipe_wbb_lookup_p1 {31 33 38 48}}
+    {input 520 pipe_wbb_lookup_p1 {38 48}}
+    {input 525 pipe_wbb_lookup_p1 {31 33}}
     {input 530 pipe_wbb_lookup_p1 {39}}
     {input 535 pipe_wbb_lookup_p1 {34}}
     {input 1005 pipe_wbb_lookup_p1 {50}}
@@ -1987,19 +1990,19 @@ set unit_port_budgets {
     {output 1170 wbb_pipe_free {10}}
     {output 1180 wbb_pipe_free {2 7}}
     {output 1190 wbb_pipe_free {3-5}}
-    {output 1550 wbb_pipe_free {14-15 18-19 21}}
-    {output 1555 wbb_pipe_free {16 20 22}}
-    {output 1560 wbb_pipe_free {17}}
-    {output 1565 wbb_pipe_free {11 23}}
-    {output 1585 wbb_pipe_free {13}}
-    {output 1590 wbb_pipe_free {12}}
-    {output 590 wbb_pipe_lookup_p1 {6}}
+    {output 1540 wbb_pipe_free {11 15-16 18-22}}
+    {output 1545 wbb_pipe_free {14}}
+    {output 1550 wbb_pipe_free {17}}
+    {output 1555 wbb_pipe_free {23}}
+    {output 1560 wbb_pipe_free {13}}
+    {output 1565 wbb_pipe_free {12}}
+    {output 585 wbb_pipe_lookup_p1 {6}}
     {output 610 wbb_pipe_lookup_p1 {4}}
     {output 640 wbb_pipe_lookup_p1 {5}}
     {output 675 wbb_pipe_lookup_p1 {3}}
     {output 710 wbb_pipe_lookup_p1 {2}}
     {output 730 wbb_pipe_lookup_p1 {1}}
-    {output 745 wbb_pipe_lookup_p1 {0}}
+    {output 750 wbb_pipe_lookup_p1 {0}}
     {output 950 wbb_tracker_busy {16 20 35 59}}
     {output 955 wbb_tracker_busy {28-29 40 44-45}}
     {output 960 wbb_tracker_busy {7 10}}
@@ -2011,11 +2014,12 @@ set unit_port_budgets {
     {output 1060 wbb_tracker_error {6 49}}
     {output 1065 wbb_tracker_error {0 2-3 7 9-10 21 26 29 31 34-38 41 43 45 48 52 58-60 63}}
     {output 1070 wbb_tracker_error {4 22 47 51 57 62}}
-    {output 1495 wbb_tracker_freed {6 8 22 24 38-40 46 54 56}}
-    {output 1500 wbb_tracker_freed {4-5 7 10 12-15 20-21 23 26 28-31 36-37 42 44-45 47 52-53 55 58 60-63}}
+    {output 1490 wbb_tracker_freed {8}}
+    {output 1495 wbb_tracker_freed {6-7 14 22-24 30 38-40 46-47 54-56 62-63}}
+    {output 1500 wbb_tracker_freed {4-5 10 12-13 15 20-21 26 28-29 31 36-37 42 44-45 52-53 58 60-61}}
     {output 1505 wbb_tracker_freed {11 27 43 59}}
-    {output 1510 wbb_tracker_freed {2-3 9 18-19 25 34-35 41 50 57}}
-    {output 1515 wbb_tracker_freed {0-1 16-17 32-33 48-49 51}}
+    {output 1510 wbb_tracker_freed {2-3 9 18-19 25 34-35 41 50-51 57}}
+    {output 1515 wbb_tracker_freed {0-1 16-17 32-33 48-49}}
   }
 }
 # END GENERATED BUDGETS
