@@ -257,9 +257,10 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 6 of the 97 boundaries do not
-fit the period, and 4 do not fit even with no route. The worst are listed
-below (``make pnr-budgets`` writes the whole table to
+With unit-level synthesis and 100 ps of route, 7 of the 97 boundaries do not
+fit the period, and 3 do not fit even with no route. They lie on three chains,
+and every boundary of a chain has the chain's slack. The table lists each of
+them (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
 ``syn/port_budget.py`` run on the same port timing with ``--route 0``). A
 negative slack is split between the two sides, so both units fail on that
@@ -267,50 +268,110 @@ boundary by half of it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 12 76
+   :widths: 10 10 36 44
 
    * - Slack (ps)
      - With no route
-     - Boundary and the chain through it
-   * - -653
-     - -353
-     - AXI read response through the MSHR join check into the tag pipeline's
-       P3 and the request outcome to the ingress (three boundaries)
-   * - -472
-     - -172
-     - tag pipeline P3 check into the MSHR file
-   * - -197
-     - +103
-     - tag pipeline P3 command into the MSHR file
-   * - -99
-     - +101
-     - victim selector P3 result into the tag pipeline, on through the
-       request outcome to the ingress
+     - Boundary
+     - Chain, each unit's part on the worst bit
+   * - -493
+     - -193
+     - ``axi_mshr_read_rsp``, AXI master to MSHR file
+     - AXI read response (455 ps from the AXI master's register), the MSHR
+       file's join check against the fill engine head (480 ps), the tag
+       pipeline's request outcome (224 ps) and the ingress's request table
+       (910 ps from ``pipe_ingress_outcome_p3[0]`` to its registers)
+   * - -493
+     - -193
+     - ``mshr_pipe_join_ok_p3``, MSHR file to tag pipeline
+     - the same chain
+   * - -493
+     - -193
+     - ``pipe_ingress_outcome_p3``, tag pipeline to ingress
+     - the same chain
+   * - -72
+     - +128
+     - ``victim_pipe_result_p3``, victim selector to tag pipeline
+     - victim result (522 ps from the victim selector's register), the tag
+       pipeline's request outcome (428 ps) and the ingress (798 ps from
+       ``pipe_ingress_outcome_p3[9]``)
+   * - -31
+     - +269
+     - ``data_pipe_stall_req``, data array to tag pipeline
+     - stall request (212 ps from the data array's register), the tag
+       pipeline's ``pipe_stall`` (304 ps), the ingress's maintenance grant
+       (503 ps to ``ingress_maint_op_taken``) and the maintenance unit
+       (588 ps to its registers)
+   * - -31
+     - +269
+     - ``pipe_stall``, tag pipeline to data array, ingress and victim selector
+     - the same chain
+   * - -31
+     - +269
+     - ``ingress_maint_op_taken``, ingress to maintenance unit
+     - the same chain
 
-These figures come from each unit synthesized alone (``make
-budget-unit-<unit> PNR_SET_BITS=8``). The port timing is that of the budgets
-of commit 60edc22, with the maintenance unit from commit 788d9e2, the
-victim selector, partition controller and tag pipeline from commit eed1424
-the sampler from commit 46928ab and the stash and response unit from commit
-e1a4040 synthesized again. The maintenance unit
-now registers a retried operation before its retry store, which took its
-outcome boundary from -208 ps to +116 ps. The sampler registers its P3 access
-at its input (489.4 ps to 35.2 ps), which took that boundary from -309 ps to
-+35 ps. The stash and response unit registers the P3 slot release (commit
-e1a4040, 278.4 ps to 35.2 ps), which took that boundary from -113 ps to
-+130 ps. The victim selector now selects each partition's registered quota
-compare by the P3 update itself, so the partition controller has no path
-from the update to the quota flags and left the chain. The occupancy update
-has 142 ps to spare and the quota flags 681 ps, where the four boundaries of
-that chain were 246 ps short. Before the error record
-registered its inputs and the chains below were shortened, 27 boundaries did
-not fit with route and 14 without. The victim and partition chain was then
--728 ps, the hit-slot release -574 ps, the data array stall request -533 ps and
-the error event -504 ps. The hit-slot release now has 187 ps to spare with no
-route and the stall request 19 ps with route, and the error event 960 ps. The
-last complete full-size synthesis of the whole slice, which can optimize
-across unit boundaries, reported no failing path, so the table shows what
-unit-by-unit layout can close rather than the timing of the slice itself.
+These figures come from each unit synthesized alone at 256 sets. The MSHR
+file and the tag pipeline were synthesized again on main at ``ee3579e``,
+which holds the MSHR join check in P2 (commit 92264ba), with ``make
+budget-unit-sfl_mshr PNR_SET_BITS=8`` and ``make budget-unit-sfl_tag_pipe
+PNR_SET_BITS=8``. The other units keep the port timing of earlier budget
+runs, and the RTL of each is unchanged since then except for comments:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Units
+     - Port timing synthesized from
+   * - ``sfl_mshr``, ``sfl_tag_pipe``
+     - main ``ee3579e``
+   * - ``sfl_stash_rsp``
+     - ``e1a4040``
+   * - ``sfl_sampler``
+     - ``46928ab``
+   * - ``sfl_victim_sel``, ``sfl_partition_ctrl``
+     - ``eed1424``
+   * - ``sfl_maint``
+     - ``788d9e2``
+   * - ``sfl_data_array``, ``sfl_err_rec``
+     - ``60edc22``
+   * - ``sfl_axi_master``, ``sfl_ingress``, ``sfl_predictor``, ``sfl_regs``,
+       ``sfl_wbb``
+     - ``9c49164``
+
+The budgets in ``syn/constraint.sdc`` were then written by ``python3
+syn/port_budget.py build/syn/budget rtl/sfl_slice.sv rtl/sfl_pkg.sv
+syn/constraint.sdc --route 100``, with every unit's ``ports.tsv`` in
+``build/syn/budget``.
+
+Checking the join in P2 took the P3 check off the chains. Its boundary
+(``pipe_mshr_check_p2``) now has 762 ps to spare, where the P3 check was
+472 ps short, and the P3 command into the MSHR file went from -197 ps to
++83 ps. The AXI read chain went from -653 ps to -493 ps (-353 to -193 ps
+with no route). The MSHR file's part fell from 728 to 480 ps, while the tag
+pipeline's grew from 136 to 224 ps. The largest part is now the ingress's,
+910 ps from the outcome into its request table. The stall chain, which had
+19 ps to spare, is now 31 ps short, because the tag pipeline's path from the
+stall request to ``pipe_stall`` grew from 246 to 304 ps. Unit synthesis moves
+a path by up to about 100 ps from one netlist to the next (AXI read response
+chain below), so a chain within that of zero is not settled by these figures.
+
+The maintenance unit registers a retried operation before its retry store,
+which took its outcome boundary from -208 ps to +116 ps. The sampler registers
+its P3 access at its input (489.4 ps to 35.2 ps), which took that boundary
+from -309 ps to +35 ps. The stash and response unit registers the P3 slot
+release (commit e1a4040, 278.4 ps to 35.2 ps), which took that boundary from
+-113 ps to +130 ps. The victim selector now selects each partition's
+registered quota compare by the P3 update itself, so the partition controller
+has no path from the update to the quota flags and left the chain. Before the
+error record registered its inputs and the chains below were shortened, 27
+boundaries did not fit with route and 14 without. The victim and partition
+chain was then -728 ps, the hit-slot release -574 ps, the data array stall
+request -533 ps and the error event -504 ps. The last complete full-size
+synthesis of the whole slice, which can optimize across unit boundaries,
+reported no failing path, so the table shows what unit-by-unit layout can
+close rather than the timing of the slice itself.
 
 The error record's side of its boundary takes 275.2 ps from ``err_events`` to
 a register, where it took 1,544.9 ps, and the unit's worst register-to-register
@@ -472,12 +533,12 @@ quota rule for back-to-back misses (design review DR-7), or a joint layout of
 the tag pipeline, victim selector and partition controller.
 
 The "After" column was taken before the error record registered its inputs.
-With that change (budgets of commit 60edc22, the table under Combinational
-boundaries) the error event boundary has 960 ps to spare with route and
-1,160 ps with none, and the AXI read chain reads -353 ps with no route and
--653 ps with route, the figures of its three boundaries in that table. The
-MSHR lookup fits with 260 ps to spare, although the set and way compare added
-30 ps inside the MSHR file.
+With that change (budgets of commit 60edc22) the error event boundary had
+960 ps to spare with route and 1,160 ps with none, and the AXI read chain read
+-353 ps with no route and -653 ps with route. The MSHR lookup fit with 260 ps
+to spare, although the set and way compare added 30 ps inside the MSHR file.
+The join check has since moved to P2, with the figures under Combinational
+boundaries.
 
 The AXI read response chain was not changed, and it came out 78 ps worse. The
 MSHR file's path from the AXI head to the join check went from 621 to 728 ps
@@ -537,7 +598,7 @@ restructured in RTL.
 The quota flags were then restructured (commit eed1424, under Combinational
 boundaries), which takes the partition controller off the chain, so the
 joint top was not laid out. It now also feeds the occupancy update to the
-victim selector, as the slice does. The victim result is still 99 ps short
+victim selector, as the slice does. The victim result is still 72 ps short
 with route, on its way through the tag pipeline's request outcome into the
 ingress, which the joint top does not contain.
 
