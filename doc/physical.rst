@@ -931,9 +931,12 @@ Layouts
 ~~~~~~~
 
 Each layout ran ``make pnr PNR_TOP=<unit>`` at 256 sets on the commit in its
-row, and the table is that of ``make pnr-table`` over the kept reports. The
-first attempts of ``sfl_err_rec`` and ``sfl_stash_rsp`` left no reports, and
-their rows give the reason kept in their notes.
+row. The table is the one ``make pnr-table PNR_REPORTS=<folder>`` writes
+(``build/syn/reports/pnr/table.rst``) over the kept reports of every layout,
+with a row per attempt. It leaves out the units that have not been laid out.
+The first attempts of ``sfl_err_rec`` and ``sfl_stash_rsp`` left no reports,
+and their rows give the reason kept in their notes. The predictor's layout
+predates the record of commits.
 
 .. list-table::
    :header-rows: 1
@@ -952,6 +955,32 @@ their rows give the reason kept in their notes.
      - Unrouted
      - Commit
      - Result
+   * - ``sfl_victim_sel`` (attempt 1)
+     - 6,123
+     - 0
+     - 665
+     - 48
+     - -388.6
+     - +43.1
+     - -142.8
+     - +35.3
+     - 0
+     - 0
+     - main 90c439f
+     - FAIL (WC setup slack -388.6 ps, BC setup slack -142.8 ps)
+   * - ``sfl_partition_ctrl``
+     - 15,538
+     - 0
+     - 1,823
+     - 46
+     - +31.9
+     - +37.7
+     - +299.4
+     - +21.8
+     - 0
+     - 0
+     - main 1b51cfd
+     - PASS
    * - ``sfl_predictor``
      - 3,546
      - 16
@@ -965,31 +994,31 @@ their rows give the reason kept in their notes.
      - 0
      -
      - PASS
-   * - ``sfl_err_rec`` (attempt 1)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - FAIL (no sign-off summary: routed with no DRC violation, WC setup -140.7 ps from err_events into the error status on the RTL before its inputs were registered, reports not kept)
-   * - ``sfl_err_rec`` (attempt 2)
-     - 6,237
+   * - ``sfl_maint`` (attempt 1)
+     - 9,875
      - 0
-     - 808
-     - 48
-     - +80.9
-     - +26.4
-     - +440.6
-     - +27.0
+     - 1,353
+     - 46
+     - -163.6
+     - +27.4
+     - -78.4
+     - +28.7
      - 0
      - 0
-     - main a580e82
+     - main 86866b9
+     - FAIL (WC setup slack -163.6 ps, BC setup slack -78.4 ps)
+   * - ``sfl_maint`` (attempt 2)
+     - 9,591
+     - 0
+     - 1,323
+     - 43
+     - +18.8
+     - +36.3
+     - +69.3
+     - +28.4
+     - 0
+     - 0
+     - phys c21cd39
      - PASS
    * - ``sfl_stash_rsp`` (attempt 1)
      -
@@ -1030,45 +1059,6 @@ their rows give the reason kept in their notes.
      -
      -
      - MISS (2 attempts failed, best setup slack -94.7 ps in sfl_stash_rsp (attempt 2))
-   * - ``sfl_victim_sel`` (attempt 1)
-     - 6,123
-     - 0
-     - 665
-     - 48
-     - -388.6
-     - +43.1
-     - -142.8
-     - +35.3
-     - 0
-     - 0
-     - main 90c439f
-     - FAIL (WC setup slack -388.6 ps, BC setup slack -142.8 ps)
-   * - ``sfl_maint`` (attempt 1)
-     - 9,875
-     - 0
-     - 1,353
-     - 46
-     - -163.6
-     - +27.4
-     - -78.4
-     - +28.7
-     - 0
-     - 0
-     - main 86866b9
-     - FAIL (WC setup slack -163.6 ps, BC setup slack -78.4 ps)
-   * - ``sfl_maint`` (attempt 2)
-     - 9,591
-     - 0
-     - 1,323
-     - 43
-     - +18.8
-     - +36.3
-     - +69.3
-     - +28.4
-     - 0
-     - 0
-     - phys c21cd39
-     - PASS
    * - ``sfl_regs``
      - 16,182
      - 0
@@ -1078,6 +1068,32 @@ their rows give the reason kept in their notes.
      - +42.4
      - +165.4
      - +27.8
+     - 0
+     - 0
+     - main a580e82
+     - PASS
+   * - ``sfl_err_rec`` (attempt 1)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - FAIL (no sign-off summary: routed with no DRC violation, WC setup -140.7 ps from err_events into the error status on the RTL before its inputs were registered, reports not kept)
+   * - ``sfl_err_rec`` (attempt 2)
+     - 6,237
+     - 0
+     - 808
+     - 48
+     - +80.9
+     - +26.4
+     - +440.6
+     - +27.0
      - 0
      - 0
      - main a580e82
@@ -1139,9 +1155,10 @@ Every unit by its state:
   worst request bit, 260 ps more at the result and 50 ps more at the flags,
   but the chain is still 246 ps short, so the unit alone would fail by about
   half of that. The victim selector now selects the quota compares itself
-  (commit eed1424), which leaves the victim result 99 ps short with route.
-  Its second layout runs on that RTL and is expected to fail by about half
-  of that on the result.
+  (commit eed1424), which left the victim result 99 ps short with route,
+  and 72 ps short with the budgets of the MSHR join check in P2. A second
+  layout on that RTL is expected to fail by about half of that on the
+  result, so it waits for a change to the victim chain.
 - ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
   main 86866b9 with the budgets of commit 212bb92. Its own logic has
   889.5 ps to spare at WC, and every failure is on a port: the busy bit of
@@ -1160,17 +1177,27 @@ Every unit by its state:
   budgets (branch commit c21cd39, whose maintenance RTL is that of main),
   passes with +18.8 ps of setup slack at WC and +69.3 ps at BC, and hold met
   at both corners by 36.3 ps and 28.4 ps.
-- ``sfl_partition_ctrl`` has no path from the occupancy update to the quota
-  flags since commit eed1424, and its boundaries have 142 ps and 681 ps to
-  spare. Its first layout is queued on that RTL.
+- ``sfl_partition_ctrl`` passes in its first layout, on main 1b51cfd with the
+  budgets of commit 0b40b34: +31.9 ps of setup slack at WC and +299.4 ps at
+  BC, hold +37.7 ps and +21.8 ps, every net routed and no router DRC
+  violation, in 41 minutes. It has had no path from the occupancy update to
+  the quota flags since commit eed1424. Its tightest path is the occupancy
+  update into the occupancy counters (``pipe_part_update_p3[46]``, +31.9 ps),
+  and its register-to-register paths have 718.8 ps to spare at WC. The
+  budgets regenerated for the MSHR join check in P2 give that input bit 15 ps
+  more than the layout had.
 - ``sfl_sampler`` met a boundary 309 ps short at ``pipe_sampler_access_p3``
   (the tag pipeline drives it at 1,706 ps and the sampler needed 489 ps to
   its registers). The sampler now registers the access at its input (commit
   46928ab), which leaves the boundary 35 ps to spare, and its first layout
   runs on that RTL.
-- ``sfl_tag_pipe`` has not been queued. It meets every short boundary of the
-  table under Combinational boundaries, so a layout of it cannot pass before
-  the chains are restructured.
+- ``sfl_tag_pipe`` has not been laid out. It meets all three short chains
+  under Combinational boundaries, so with the present budgets it is expected
+  to fail on ``pipe_ingress_outcome_p3``, ``mshr_pipe_join_ok_p3`` and
+  ``victim_pipe_result_p3`` by about half of each chain's shortfall. A layout
+  still shows whether its own logic and its other ports close at 33,000
+  cells, so it is queued after the sampler on the budgets of the MSHR join
+  check in P2.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
   three units over 40,000 cells are not laid out. Their parts (Units over

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Collect the sign-off summaries of make pnr into one table.
 
-Usage: pnr_table.py REPORT_DIR TOP [TOP ...]
+Usage: pnr_table.py [--rst FILE] REPORT_DIR TOP [TOP ...]
 
 REPORT_DIR holds one folder per layout top with the summary.txt that
 syn/pnr_check.tcl writes, and the commit.txt of the layout queue when there
@@ -10,7 +10,9 @@ and gets a row of its own, and a folder without a summary may hold a
 note.txt that says why. A top without a summary, or a summary that lacks a
 field, is a FAIL row. A top whose latest attempt fails after an earlier one
 also failed is a MISS, with the best worst setup slack of its attempts. The
-exit status is 1 when any top does not pass.
+exit status is 1 when any top does not pass. With --rst the rows of the tops
+that have been laid out are also written as a reStructuredText list table, for
+the physical design notes.
 """
 
 import re
@@ -32,6 +34,7 @@ FIELDS = [
 ]
 SLACKS = ("WC setup", "WC hold", "BC setup", "BC hold")
 
+NOT_LAID_OUT = "FAIL (not laid out)"
 NUMBER = re.compile(r"^-?[0-9]+(\.[0-9]+)?$")
 
 
@@ -112,7 +115,7 @@ def top_rows(report_dir, top):
     # An attempt is kept before the next layout of its top replaces the folder
     rerun = latest.is_dir() and not (earlier and same_layout(earlier[-1], latest))
     if not rerun and not rows:
-        return [[top] + ["-"] * len(FIELDS) + ["-", "FAIL (not laid out)"]], False
+        return [[top] + ["-"] * len(FIELDS) + ["-", NOT_LAID_OUT]], False
     if rerun:
         rows.append(table_row(latest, top if not rows else f"{top} (attempt {len(rows) + 1})"))
     passed = rows[-1][-1].startswith("PASS")
@@ -123,13 +126,47 @@ def top_rows(report_dir, top):
     return rows, passed
 
 
+RST_HEADER = ["Unit", "Cells", "Macros", "Area (um2)", "Util. (%)", "WC setup (ps)", "WC hold (ps)",
+              "BC setup (ps)", "BC hold (ps)", "DRC", "Unrouted", "Commit", "Result"]
+RST_WIDTHS = "18 7 6 7 6 8 8 8 8 5 6 10 22"
+
+
+def rst_cell(index, cell):
+    """a figure with thousands separators and a sign on slacks, a unit name as code"""
+    if cell in ("", "-"):
+        return ""
+    if index == 0:
+        name, _, attempt = cell.partition(" ")
+        return f"``{name}``" + (f" {attempt}" if attempt else "")
+    if 0 < index <= len(FIELDS) and NUMBER.match(cell):
+        if FIELDS[index - 1][0] in SLACKS:
+            return f"{float(cell):+.1f}"
+        return f"{float(cell):,.0f}"
+    return cell
+
+
+def rst_table(rows):
+    lines = [".. list-table::", "   :header-rows: 1", f"   :widths: {RST_WIDTHS}", ""]
+    for row in [RST_HEADER] + [row for row in rows if row[-1] != NOT_LAID_OUT]:
+        cells = [rst_cell(i, str(cell)) if row is not RST_HEADER else cell for i, cell in enumerate(row)]
+        lines.append(f"   * - {cells[0]}")
+        lines += [f"     - {cell}".rstrip() for cell in cells[1:]]
+    return "\n".join(lines) + "\n"
+
+
 def main():
-    if len(sys.argv) < 3:
+    args = sys.argv[1:]
+    rst = None
+    if args[:1] == ["--rst"]:
+        if len(args) < 2:
+            sys.exit(__doc__)
+        rst, args = Path(args[1]), args[2:]
+    if len(args) < 2:
         sys.exit(__doc__)
-    report_dir = Path(sys.argv[1])
+    report_dir = Path(args[0])
     rows = []
     failed = []
-    for top in sys.argv[2:]:
+    for top in args[1:]:
         top_table, passed = top_rows(report_dir, top)
         rows += top_table
         if not passed:
@@ -140,8 +177,10 @@ def main():
         cells = [str(cell).rjust(width) if 0 < i < len(FIELDS) + 1 else str(cell).ljust(width)
                  for i, (cell, width) in enumerate(zip(row, widths))]
         print("  ".join(cells + [row[-1]]))
-    tops = len(sys.argv) - 2
+    tops = len(args) - 1
     print(f"{tops - len(failed)} of {tops} layout tops pass")
+    if rst:
+        rst.write_text(rst_table(rows))
     return 1 if failed else 0
 
 

@@ -238,5 +238,6 @@ PNR_TABLE_TOPS ?= $(SYN_UNITS) \
 
 pnr-table:
 	@mkdir -p $(SYN_REPORTS)/pnr
-	@$(PYTHON) $(SYN_DIR)/pnr_table.py $(PNR_REPORTS) $(PNR_TABLE_TOPS) > $(SYN_REPORTS)/pnr/table.txt; \
+	@$(PYTHON) $(SYN_DIR)/pnr_table.py --rst $(SYN_REPORTS)/pnr/table.rst $(PNR_REPORTS) $(PNR_TABLE_TOPS) \
+	  > $(SYN_REPORTS)/pnr/table.txt; \
 	  status=$$?; cat $(SYN_REPORTS)/pnr/table.txt; exit $$status
