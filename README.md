@@ -114,7 +114,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +160.2 ps, no failing endpoint (967,658 cells, 683 macros), on main at `37d4e03`, before the later timing changes | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 4 of 14 units pass (`sfl_predictor`, `sfl_err_rec` and `sfl_maint` in their second layouts, `sfl_regs`), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` failed a first attempt, 8 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` failed a first attempt, 7 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,921 cells, 153 macros, synthesized from main at `b003239`, whose unit sources are those of the present tree), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, from `b003239`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` with 10 of the 14 units as gates from `b003239` (131,741 cells, 61 macros; 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched). On the netlists of `37d4e03` only: `dirty_victims` with the same 10 units, `reads` and `dirty_victims` with the data array, the MSHR file or the ingress alone as gates (2,800 requests and 240 write-backs checked), and `secondary_misses` with the tag pipeline alone as gates (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
@@ -136,30 +136,29 @@ the tagged lines, and every case fails a write-back of a line that was not dirti
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
-  256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor`, `sfl_err_rec`, `sfl_regs`
-  and `sfl_maint` pass `make pnr PNR_TOP=<unit>`, each with every net routed and no router DRC violation: the
-  error record in its second layout now that it registers its inputs (setup +80.9 ps WC and +440.6 ps BC, hold
-  +26.4 ps and +27.0 ps), the registers in their first (setup +10.9 ps WC and +165.4 ps BC, hold +42.4 ps and
-  +27.8 ps) and the maintenance unit in its second now that it registers a retried operation (setup +18.8 ps
-  WC and +69.3 ps BC, hold +36.3 ps and +28.4 ps).
-  `sfl_stash_rsp` is a miss after two attempts (WC setup -94.7 ps, BC hold -85.1 ps). Its slot release input
-  met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps after
-  its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on the
-  victim and quota chain in its first layout, and has changed in RTL since. The layouts of
-  `sfl_partition_ctrl`, `sfl_wbb`, `sfl_sampler` and `sfl_victim_sel` on the changed RTL are queued and had
-  not finished. `sfl_tag_pipe` is not queued, because it meets every short boundary. Every attempt and its
-  cause is in Physical design, Layouts (`make pnr-table`).
-- Unit-level port timing (`make pnr-budgets`) finds 6 of 97 unit boundaries that do not fit 1,876 ps with 100
-  ps of route at each, and 4 that do not fit even with no route, now that the maintenance unit, the sampler
-  and the response unit register their late inputs and the victim selector selects its own quota compares. The
-  worst with no route are -353 ps (AXI read response through the MSHR join check into the tag pipeline's P3
-  and on to the ingress) and -172 ps (the tag pipeline's P3 check into the MSHR file). With route, the tag
-  pipeline's P3 command into the MSHR file (-197 ps) and the victim result into the tag pipeline (-99 ps) do
-  not fit either. These figures do not yet include the MSHR join check made in P2 (commit 92264ba).
-  Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a joint layout
-  before unit layouts can close (Physical design, Combinational boundaries). A joint layout top of two units
-  is prepared (`syn/`), but the one tried, the victim selector with the partition controller, would not close
-  its chain alone.
+  256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor`, `sfl_regs`,
+  `sfl_partition_ctrl`, `sfl_err_rec` and `sfl_maint` pass `make pnr PNR_TOP=<unit>`, each with every net
+  routed and no router DRC violation: the error record in its second layout now that it registers its inputs
+  (setup +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0 ps), the registers in their first (setup +10.9 ps
+  WC and +165.4 ps BC, hold +42.4 ps and +27.8 ps), the maintenance unit in its second now that it registers a
+  retried operation (setup +18.8 ps WC and +69.3 ps BC, hold +36.3 ps and +28.4 ps) and the partition
+  controller in its first (setup +31.9 ps WC and +299.4 ps BC, hold +37.7 ps and +21.8 ps).
+  `sfl_stash_rsp` is a miss after two attempts (best WC setup -94.7 ps, BC hold -85.1 ps). Its slot release
+  input met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps
+  after its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on
+  the victim and quota chain in its first layout, and has changed in RTL since. Its victim result is still
+  72 ps short with route, so its second layout waits for a change to that chain. `sfl_wbb` is being laid
+  out and `sfl_sampler` is queued after it. Every attempt and its cause is in Physical design, Layouts (`make pnr-table`).
+- Unit-level port timing (`make pnr-budgets`) finds 7 of 97 unit boundaries that do not fit 1,876 ps with 100
+  ps of route at each, and 3 that do not fit even with no route, with the MSHR join check in P2. They lie on
+  three chains: the AXI read response through the MSHR file's join check and the tag pipeline's request
+  outcome into the ingress (-493 ps with route, -193 ps without), the victim result through the same outcome
+  (-72 ps, +128 ps) and the data array's stall request through `pipe_stall` and the ingress into the
+  maintenance unit (-31 ps, +269 ps). The join check in P2 took the P3 check off the chains (-472 ps before,
+  +762 ps now). Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a
+  joint layout before the tag pipeline, MSHR file and ingress can close alone (Physical design, Combinational
+  boundaries). A joint layout top of two units is prepared (`syn/`), but the one tried, the victim selector
+  with the partition controller, would not close its chain alone.
 - The four units over 40,000 cells (`sfl_axi_master`, `sfl_data_array`, `sfl_ingress`, `sfl_mshr`) have not
   been laid out whole, because one of them needs several hours from floorplan to sign-off on this machine
   with one layout at a time. The MSHR file and the ingress are budgeted as parts along their own module
