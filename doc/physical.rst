@@ -14,7 +14,8 @@ Units
 We took the cell count of every unit from a synthesis-only run at 256 sets
 (``make budget-unit-<unit>``, which also measures the port timing below), and
 lay the units out from the smallest up. Cell counts include the macros, and
-areas are those of the synthesized netlist.
+areas are those of the synthesized netlist. The MSHR file and the tag pipeline
+were synthesized on main at ``ee3579e``, with the join check in P2.
 
 .. list-table::
    :header-rows: 1
@@ -61,9 +62,9 @@ areas are those of the synthesized netlist.
      - 10
      - 6,127
    * - ``sfl_tag_pipe``
-     - 32,696
+     - 32,986
      - 30
-     - 12,243
+     - 12,278
    * - ``sfl_axi_master``
      - 43,702
      - 0
@@ -73,9 +74,9 @@ areas are those of the synthesized netlist.
      - 10
      - 10,512
    * - ``sfl_mshr``
-     - 63,185
+     - 63,200
      - 4
-     - 9,831
+     - 9,843
    * - ``sfl_data_array``
      - 79,801
      - 48
