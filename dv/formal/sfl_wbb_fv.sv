@@ -83,9 +83,39 @@ module sfl_wbb_fv
     else env_q <= env_d;
   end
 
+`ifdef SFL_FORMAL_COUNT
   always_comb
     assume (!alloc_valid || (wbb_pipe_free.wb_free != '0 && wbb_pipe_free.tracker_free != '0));
+`else
+  always_comb assume (!alloc_valid || (u_dut.wb_busy != '1 && wbb_tracker_busy != '1));
+`endif
   always_comb assume (!data_valid || env_q.waiting[data_wb_index]);
   always_comb assume (!axi_wbb_write_rsp_valid || env_q.sent[axi_wbb_write_rsp.tag]);
+
+  // HELPER INVARIANTS
+  // The environment records agree with the checker's shadow, so the induction step sees data and
+  // B responses only for entries that can take them.
+  logic waiting_ok;
+  logic sent_ok;
+  logic waiting_ok_q;
+
+  assign waiting_ok = env_q.waiting == (u_dut.wb_busy & ~u_dut.u_sfl_wbb_life_chk.shadow_q.filled);
+  assign sent_ok = env_q.sent == u_dut.u_sfl_wbb_life_chk.shadow_q.sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) waiting_ok_q <= 1'b1;
+    else waiting_ok_q <= waiting_ok;
+  end
+
+`ifdef SFL_FORMAL_ENTRIES
+  always_comb if (rst_n) assert (waiting_ok);
+`elsif SFL_FORMAL_TRACKER
+  always_comb if (rst_n) assume (waiting_ok);
+  always_comb if (rst_n) assert (sent_ok);
+`elsif SFL_FORMAL_COUNT
+  always_comb if (rst_n) assume (waiting_ok && sent_ok);
+`else
+  always_comb if (rst_n) assume (waiting_ok_q);
+`endif
 
 endmodule
