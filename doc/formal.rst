@@ -134,6 +134,48 @@ node at a time, so 1-induction closes. The tree counts only allocations and
 releases, so the other assertions of the task must show that an allocation
 takes an idle entry and a release a live one.
 
+The write-back buffer keeps three trees: over its idle write-back entries, its
+idle tracker entries, and the entries whose data waits in the send queue. The
+last one bounds the queue's own count, so a push never meets a full queue.
+
+Tasks that assume each other
+----------------------------
+
+The write-back buffer is proved by six 1-inductions. A single task holding
+every rule was still undecided after 3.5 minutes of solver CPU, and so was the
+send queue part of a split into three tasks. Each task asserts one group of
+rules and assumes the rules of other tasks:
+
+* ``wbb__offer``: the offered write-back entry is idle whenever any entry is
+  idle, so an allocation takes an idle entry.
+* ``wbb__queue``: the send queue count equals the queued entries (a count
+  tree), and its tail is the head plus the count.
+* ``wbb__entries``: a filled entry is busy, a queued entry sits inside the
+  queue window at the slot recorded when its data arrived, with its own index
+  and tracker index, and the send slot holds a filled entry under that entry's
+  tracker index. The environment's record of entries that wait for data
+  equals the busy entries without data.
+* ``wbb__slots``: every slot of the queue window holds a queued entry that
+  recorded that slot.
+* ``wbb__tracker``: the offered tracker entry is idle whenever any is idle, the
+  live and freed tracker vectors equal the shadow, a sent tracker entry is
+  live, and each busy write-back entry owns a live, unsent tracker entry whose
+  recorded owner is that write-back entry. A write request leaves under a
+  live tracker entry that has not been sent.
+* ``wbb__count``: both free counts equal the idle entries, through the two
+  idle trees.
+
+The first four tasks need each other. Each of them assumes the rules of the
+other three only as they held in the previous cycle, through a flop reset to
+one. The tracker task assumes the rules of the first four in the same cycle,
+and the count task assumes those of all five. The argument is an induction over
+time. If every rule holds up to cycle n - 1, the first four tasks give their
+rules at cycle n, then the tracker task, then the count task. The first five
+tasks allocate while an entry of each kind is idle, where the contract allows
+an allocation while both free counts are non-zero. The count task keeps the
+contract and shows the two conditions equal in every cycle up to n, so every
+trace of the contract is also a trace of the other tasks.
+
 Properties
 ----------
 
@@ -199,9 +241,11 @@ every task are under Running.
        a B frees exactly its own entry. A write request leaves only for an
        entry whose data arrived, under its own tracker entry, and once per
        tracker life.
-     - abc bmc3
-     - BMC, 12 steps
-     - 87 s
+       The helper rules of the six tasks (see Tasks that assume each other)
+       are proved with them.
+     - smtbmc bitwuzla, 1-induction, six tasks
+     - proved
+     - 1,334 s (358 s of CPU, ``wbb__entries`` 905 s and 200 s of CPU)
    * - ``sfl_ingress``, 32 entries
      - An entry is never picked while an older entry of its line is in the
        table. No two operations of one set are between pick and P3 (requests
@@ -379,7 +423,9 @@ The assumptions are the unit contract and nothing more, except where noted.
   equal for every depth, with the line rule dropped.
 * ``sfl_wbb``: allocations take the offered indices while both free counts
   are non-zero, P5 data comes once for each reserved entry, and a B comes
-  once for each write request that completed. AXI ready is free.
+  once for each write request that completed. AXI ready is free. Every task
+  but ``wbb__count`` allocates while an entry of each kind is idle in place of
+  the free counts, which ``wbb__count`` proves to be the same condition.
 * ``sfl_tag_pipe``: the contracts listed under exclusive ownership. A B is
   never for the tracker entry allocated in the same cycle.
 * ``sfl_fill_engine``: the rules listed under progress bounds. Data-array
@@ -430,6 +476,38 @@ The induction of the MSHR free count was run the same way:
   allocation in the same cycle: the count task is not proved (induction
   fails, result UNKNOWN), and the same task as a 12-step BMC fails at step 5
   on the free count against both the root counter and the idle entries.
+
+The write-back tasks were run the same way, each against a copy of ``sfl_wbb``
+with one fault. SymbiYosys reports a failed induction as UNKNOWN, and a BMC
+of the same task, with the same helper rules and assumptions, gives the trace:
+
+* The lowest-free search leaving out write-back entry 31: ``wbb__offer`` fails
+  its induction on the rule that the offered entry is idle while any entry is
+  idle. A trace needs 31 allocations first, so the former 12-step BMC could
+  not reach it. We did not run a BMC deep enough to show that trace.
+* The next tracker index taken from the free entries without leaving out the
+  entry being allocated: ``wbb__tracker`` fails its induction, and its BMC
+  fails at step 2, both on the rule that the offered tracker entry is idle.
+* A write-back free count that misses a release meeting an allocation in the
+  same cycle: ``wbb__count`` fails its induction, and its BMC fails at step 5
+  on the free count against both the idle entries and the root counter.
+* Data that arrives in a cycle that launches a request is not pushed into the
+  send queue: ``wbb__queue`` fails its induction, and its BMC fails at step 4,
+  both on the queue count against the root counter and the queued entries.
+* The send queue recording the tracker index offered for allocation in place
+  of the filled entry's: ``wbb__entries`` fails its induction, and its BMC
+  fails at step 3, both on the rule that a queued entry's slot holds its own
+  index and tracker index.
+* The send queue also pushing in every cycle in which a write request is
+  taken: ``wbb__slots`` fails its induction, and its BMC fails at step 5, both
+  on the rule that every slot of the window holds a queued entry that recorded
+  it.
+
+The tracker and count faults were run before ``wbb__entries`` and
+``wbb__slots`` were split out of one task, and the inductions of the last two
+faults before the full-queue rule was added to ``wbb__queue``. Those tasks
+assert the same rules in both forms, and their assumptions have only grown
+since. The other runs are of the committed tasks.
 
 The slice-level checker was run against the tracker-hit fault above at the
 top level, as mutant M31 (Mutation testing, Rows added by hand).
@@ -492,23 +570,12 @@ the proof.
 Not proved
 ----------
 
-* An unbounded result for the write-back buffer. We wrote a 1-induction on
-  ``sfl_wbb`` with count trees for the free write-back and tracker entries
-  and for the filled entries, and with helper invariants: the offered entries
-  are idle while a count is non-zero, a busy entry owns a live and unsent
-  tracker entry that names it back, the send queue holds each filled entry
-  once (its slot is recorded when its data arrives, and the tail is the head
-  plus the count) with its tracker entry, and the send slot holds a filled
-  entry that is not also queued. The base case passed, and an earlier draft
-  gave an induction counterexample that led to the rule on the tail. The
-  final set was still undecided when we stopped it, after about 230 s of
-  solver CPU with bitwuzla and 280 s with yices, so it would not fit the
-  budget of 300 s for a task. It is not committed, and ``wbb`` stays a BMC.
 * An unbounded or deeper result for ingress. Its 10-step BMC already takes
   about 370 s of CPU with bitwuzla. For abc bmc3 the AIGER conversion of the
   harness grew past 4 GB in Yosys before the solver started, and we stopped
   it. The earlier induction attempts are described under the set interlock
-  below.
+  below. Ingress was not tried again after the write-back buffer became an
+  induction.
 * The issue bound for more than four filled entries. The proof holds for
   every depth, with four of the 32 request-table entries in use.
 * The set interlock as an unbounded property, which the ownership proof

@@ -190,10 +190,10 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   whose digest differs from the tree. The other top-level gate runs and the victim selector's unit test are
   of the netlists of `37d4e03`, before the latest timing changes, and were not repeated.
 - Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
-  entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree. The
-  ingress ordering rules (10 steps) and the write-back buffer (12 steps) are still bounded. A 1-induction of the
-  write-back buffer with count trees and helper invariants was not decided within the CPU budget of a task, and
-  a 1-induction of the set interlock with helper invariants was not decided either.
+  entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree, and
+  the write-back buffer by six 1-inductions that assume each other's rules (see "Formal proofs", section
+  Tasks that assume each other). The ingress ordering rules are still bounded to 10 steps, and a 1-induction of
+  the set interlock with helper invariants was not decided.
   The ownership proof on the tag pipeline cut therefore still assumes a set interlock proved only to 10 steps,
   and cannot exclude two tracker entries for one line, which only the slice checker covers in simulation. That
   a retried entry is issued again is not proved. Its sleep and readiness rule is checked in simulation only
