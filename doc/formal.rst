@@ -37,8 +37,8 @@ full-size synthesis and a quality run sharing the machine, all 15 proofs
 passed. Every proof finished within 35 s except these: ``mshr_table__count``
 70 s, ``ingress_issue__bmc`` 79 s, ``wbb__bmc`` 161 s, ``tag_pipe__prove``
 205 s, ``mshr_table__prove`` 258 s and ``ingress__bmc`` 315 s. The issue-slot
-proof has since become ``ingress_issue__prove`` and the count proof an
-induction.
+proof has since become ``ingress_issue__prove``, the count proof an
+induction, and the write-back BMC six inductions.
 
 The host is often loaded to an average of 25 to 30 on 8 cores, where a
 solver under ``nice`` gets an eighth to a fifth of a core, and there several
@@ -149,7 +149,8 @@ rules and assumes the rules of other tasks:
 * ``wbb__offer``: the offered write-back entry is idle whenever any entry is
   idle, so an allocation takes an idle entry.
 * ``wbb__queue``: the send queue count equals the queued entries (a count
-  tree), and its tail is the head plus the count.
+  tree), the queue is full only when every entry is queued, and its tail is
+  the head plus the count.
 * ``wbb__entries``: a filled entry is busy, a queued entry sits inside the
   queue window at the slot recorded when its data arrived, with its own index
   and tracker index, and the send slot holds a filled entry under that entry's
@@ -174,7 +175,9 @@ rules at cycle n, then the tracker task, then the count task. The first five
 tasks allocate while an entry of each kind is idle, where the contract allows
 an allocation while both free counts are non-zero. The count task keeps the
 contract and shows the two conditions equal in every cycle up to n, so every
-trace of the contract is also a trace of the other tasks.
+trace of the contract is also a trace of the other tasks. Every helper rule is
+also a concurrent assertion of ``sfl_wbb_life_chk``, so the unit testbench
+checks them all in simulation.
 
 Properties
 ----------
@@ -183,7 +186,8 @@ The induction and PDR results hold for every depth. A BMC result holds for
 every trace of the stated number of steps, counting the reset cycle as the
 first. Run times are wall-clock times on a shared host under heavy load, and
 will be shorter on an idle machine. The first seven rows were timed at a load
-average of about 30 on 8 cores. The last four are from an earlier full run at
+average of about 30 on 8 cores, the write-back row in a later run at a similar
+load. The last four are from an earlier full run at
 a load of 35 to 55, where a solver at times got a fifth of a core, except the
 issue bound, which was timed alone at a load of about 30. The CPU times of
 every task are under Running.
