@@ -180,6 +180,17 @@ struct DataInjection {
   uint8_t granules = 0;
 };
 
+// How often each maintenance check ran
+struct CheckCounts {
+  uint64_t wb_error = 0;           // cleans checked against the error B responses
+  uint64_t wb_error_required = 0;  // of those, with an error B the bit had to show
+  uint64_t wb_error_edge = 0;      // with an error B in the cycle before the access or in it, seen busy after
+  uint64_t wb_error_before = 0;    // with an error B in the two cycles before that, and none later
+  uint64_t way_state = 0;          // way disables and enables checked when seen done
+  uint64_t replaced_disable = 0;   // way disables checked after another command took their place
+  uint64_t replaced_enable = 0;    // the same for way enables
+};
+
 struct Running {
   bool active = false;
   bool walk = false;  // visits every set, so it cannot end within a thousand cycles
@@ -194,6 +205,9 @@ class Soak {
       : tb_(args.name, seed, args.verilator_seed), rng_(tb_.rng()) {}
 
   bool run();
+  // Directed runs that must reach the rare branches of the maintenance checks
+  bool run_wb_error_window();
+  bool run_replaced_way();
 
  private:
   // PHASES
@@ -216,6 +230,10 @@ class Soak {
   void replaced(Running& running, uint32_t code, uint64_t command_cycle);
   bool wait_commands(uint64_t limit);
   bool run_quiet(const Command& command);
+  bool warm_up();
+  bool probe_wb_error(int offset, const std::string& where);
+  bool probe_replaced(uint32_t first, uint32_t next);
+  void print_counts();
 
   // ECC
   void inject_errors();
@@ -250,6 +268,7 @@ class Soak {
   uint64_t refused_ = 0;
   uint64_t retried_ = 0;
   uint64_t refusals_required_ = 0;
+  CheckCounts counts_;
   uint32_t status_seen_ = 0;  // ERR_STATUS bits found at quiet points
   uint32_t records_seen_ = 0;  // error record types matched
   bool record_cleared_ = false;  // ERR_INFO cleared under traffic since the latest quiet point
@@ -434,6 +453,9 @@ bool Soak::start(const Command& command) {
   running.last_busy = command_cycle;
   ++commands_;
   uint32_t status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
+  if (status & (predictor ? SFL_MAINT_STATUS_PRED_BUSY : SFL_MAINT_STATUS_CACHE_BUSY)) {
+    running.last_busy = tb_.apb_access_cycle();
+  }
   if (status & SFL_MAINT_STATUS_REFUSED) {
     tb_.fail("maintenance command " + hex64(command.code) + " refused with its class idle");
     tb_.write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_REFUSED);
@@ -469,6 +491,7 @@ void Soak::attempt_while_busy(Running& running, const Command& command) {
   tb_.write_reg(SFL_MAINT_CMD_OFFSET, command.code);
   uint64_t command_cycle = tb_.apb_access_cycle();
   uint32_t status = tb_.read_reg(SFL_MAINT_STATUS_OFFSET);
+  uint64_t status_cycle = tb_.apb_access_cycle();
   if (status & SFL_MAINT_STATUS_REFUSED) {
     ++refused_;
     tb_.write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_REFUSED);
@@ -487,6 +510,8 @@ void Soak::attempt_while_busy(Running& running, const Command& command) {
   }
 
   replaced(running, command.code, command_cycle);
+  uint32_t busy = &running == &cache_ ? SFL_MAINT_STATUS_CACHE_BUSY : SFL_MAINT_STATUS_PRED_BUSY;
+  if (status & busy) running.last_busy = status_cycle;
 }
 
 // The running command had ended just before the attempt, and the attempt took
@@ -508,6 +533,7 @@ void Soak::replaced(Running& running, uint32_t code, uint64_t command_cycle) {
     // ended, and a WAY_DISABLE shows its own walk above the disabled ways
     uint16_t way_status = uint16_t(tb_.read_reg(SFL_WAY_STATUS_OFFSET) & SFL_WAY_STATUS_DISABLED_MASK);
     bool enabled_since = code == SFL_MAINT_WAY_ENABLE && way_status == (disabled_ & uint16_t(~bit));
+    ++(old.code == SFL_MAINT_WAY_DISABLE ? counts_.replaced_disable : counts_.replaced_enable);
     if (way_status != disabled_ && !enabled_since) {
       tb_.fail("WAY_STATUS disabled ways " + hex64(way_status) + " after command " + hex64(old.code) +
                " of way " + std::to_string(way) + " ended unobserved, expected " + hex64(disabled_));
@@ -526,6 +552,7 @@ void Soak::completed(Running& running, uint32_t status) {
   if (is_clean(command.code) && &running == &cache_) {
     bool error_during = false;
     bool error_inside = false;
+    bool error_edge = false;
     uint64_t latest = 0;
     // A B reaches WB_ERROR two cycles after its handshake, so an error B from
     // the cycle before the access phase of the command write on sets the bit,
@@ -538,7 +565,12 @@ void Soak::completed(Running& running, uint32_t status) {
       }
       error_during = true;
       if (error.cycle + 2 <= running.last_busy) error_inside = true;
+      if (error.cycle <= running.written && error.cycle + 2 <= running.last_busy) error_edge = true;
     }
+    ++counts_.wb_error;
+    if (error_inside) ++counts_.wb_error_required;
+    if (error_edge) ++counts_.wb_error_edge;
+    if (!error_during && latest + 3 >= running.written) ++counts_.wb_error_before;
     bool wb_error = status & SFL_MAINT_STATUS_WB_ERROR;
     if (wb_error && !error_during) {
       tb_.fail("MAINT_STATUS.WB_ERROR after command " + hex64(command.code) + " written in cycle " +
@@ -558,6 +590,7 @@ void Soak::completed(Running& running, uint32_t status) {
     } else {
       disabled_ &= uint16_t(~(1u << way));
     }
+    ++counts_.way_state;
     uint32_t way_status = tb_.read_reg(SFL_WAY_STATUS_OFFSET);
     if (way_status != disabled_) {
       tb_.fail("WAY_STATUS " + hex64(way_status) + " after command " + hex64(command.code) +
@@ -1069,20 +1102,256 @@ bool Soak::run() {
   std::printf("soak: %llu sampler upsets, %llu predictor errors planted under traffic, SAMPLER_DROPS %s\n",
               (unsigned long long)sampler_upsets_, (unsigned long long)predictor_upsets_,
               hex64(tb_.read_reg(SFL_SAMPLER_DROPS_OFFSET)).c_str());
+  print_counts();
+  if (counts_.wb_error == 0 || counts_.way_state == 0) {
+    tb_.fail("the WB_ERROR check or the way state check never ran");
+  }
+  tb_.set_final_clean(true);
+  return tb_.finish();
+}
+
+void Soak::print_counts() {
+  std::printf("checks: WB_ERROR %llu (%llu required, %llu with an error B in the cycle before the access or in "
+              "it, %llu with one just before that), way state %llu when done and %llu and %llu after a way "
+              "disable and enable were replaced\n",
+              (unsigned long long)counts_.wb_error, (unsigned long long)counts_.wb_error_required,
+              (unsigned long long)counts_.wb_error_edge, (unsigned long long)counts_.wb_error_before,
+              (unsigned long long)counts_.way_state, (unsigned long long)counts_.replaced_disable,
+              (unsigned long long)counts_.replaced_enable);
+}
+
+// DIRECTED RUNS
+// Traffic from the soak's agents with no maintenance, so the probes start
+// from a warm cache with dirty lines, then nothing in flight
+bool Soak::warm_up() {
+  if (!tb_.wait_init()) return false;
+  pools_ = make_pools(rng_);
+  for (unsigned r = 0; r < 4; ++r) tb_.add_agent(soak_requester(r, pools_));
+  tb_.add_agent(soak_stash_agent(pools_));
+  random_commit();
+  tb_.timing() = soak_memory(rng_);
+  start_traffic();
+  tb_.step(12000);
+  stop_traffic();
+  quiet_ = true;
+  if (!tb_.wait_idle(400000)) return false;
+  tb_.write_reg(SFL_SCRUB_INTERVAL_OFFSET, 0);
+  tb_.write_reg(SFL_SAMPLER_INTERVAL_OFFSET, 0);
+  MemoryTiming timing;
+  timing.latency_min = 20;
+  timing.latency_max = 40;
+  timing.ar_ready = 1.0;
+  timing.aw_ready = 1.0;
+  timing.w_ready = 1.0;
+  timing.r_stall = 0.0;
+  timing.b_stall = 0.0;
+  tb_.timing() = timing;
+  return tb_.ok();
+}
+
+// A write-through whose error B is held and let go at the given offset from
+// the access phase of a CLEAN_ADDR write. A second write-through with an OKAY
+// B held 48 cycles into the clean keeps the clean busy, because the clean
+// waits for every live write, so a poll sees it busy after either B.
+bool Soak::probe_wb_error(int offset, const std::string& where) {
+  const uint8_t through = 9;
+  uint64_t error_line = pools_->stream_next++;
+  uint64_t held_line = pools_->stream_next++;
+  tb_.force_write_error(error_line, 1 + unsigned(rng_.below(3)));
+  uint64_t writes = tb_.aw_count();
+  for (uint64_t line : {error_line, held_line}) {
+    MeshRequest request;
+    request.opcode = kOpWriteFull;
+    request.line_addr = line;
+    request.partition = through;
+    request.wdata = soak_line(rng_, false);
+    pools_->written.insert(line);
+    tb_.hold_write(line);
+    tb_.send(request);
+  }
+  uint64_t start_cycle = tb_.cycle();
+  while (tb_.aw_count() < writes + 2 || tb_.outstanding() != 0 || tb_.direct_pending() != 0) {
+    if (!tb_.ok()) return false;
+    if (tb_.cycle() - start_cycle > 2000) {
+      tb_.fail(where + ": writes to partition " + std::to_string(through) + " not written through, " +
+               std::to_string(tb_.aw_count() - writes) + " AW, " + std::to_string(tb_.outstanding()) +
+               " requests open and " + std::to_string(tb_.direct_pending()) + " not sent");
+      return false;
+    }
+    tb_.step();
+  }
+  tb_.step(64);
+  if (!tb_.write_pending(error_line) || !tb_.write_pending(held_line)) {
+    tb_.fail(where + ": a held B went out");
+    return false;
+  }
+
+  // Three argument writes, then the command, two cycles each
+  Command clean;
+  clean.code = SFL_MAINT_CLEAN_ADDR;
+  clean.line_addr = pools_->hot[rng_.below(pools_->hot.size())];
+  uint64_t access = tb_.cycle() + 7;
+  tb_.release_write_at(error_line, uint64_t(int64_t(access) + offset));
+  tb_.release_write_at(held_line, access + 48);
+  if (!start(clean)) return false;
+  if (cache_.written != access) {
+    tb_.fail(where + ": MAINT_CMD access phase in cycle " + std::to_string(cache_.written) + ", meant " +
+             std::to_string(access));
+    return false;
+  }
+  tb_.step(8);
+  poll();
+  if (!wait_commands(20000)) return false;
+  const TopTb::AxiError* error = nullptr;
+  for (const TopTb::AxiError& seen : tb_.axi_errors()) {
+    if (seen.write && seen.line_addr == error_line) error = &seen;
+  }
+  if (error == nullptr) {
+    tb_.fail(where + ": no error B of line " + hex64(error_line) + " by the end of the clean");
+    return false;
+  }
+  int64_t seen_offset = int64_t(error->cycle) - int64_t(access);
+  std::printf("%s: error B %lld cycles from the access phase of the clean, busy seen %llu cycles after it\n",
+              where.c_str(), (long long)seen_offset, (unsigned long long)(cache_.last_busy - access));
+  if (seen_offset != offset) {
+    tb_.fail(where + ": error B taken " + std::to_string(seen_offset) + " cycles from the access phase, meant " +
+             std::to_string(offset));
+  }
+  return tb_.ok();
+}
+
+bool Soak::run_wb_error_window() {
+  if (!warm_up()) return tb_.finish();
+
+  // Partition 9 holds no line after the invalidate and may hold none, so it
+  // has no eligible way and each of its writes is written through
+  Command all;
+  all.code = SFL_MAINT_INVAL_ALL;
+  if (!run_quiet(all)) return tb_.finish();
+  tb_.write_reg(SFL_WAY_MASK_OFFSET(9), 0);
+  tb_.write_reg(SFL_QUOTA_OFFSET(9), 0);
+  tb_.write_reg(SFL_COMMIT_OFFSET, SFL_COMMIT_GO);
+  tb_.step(8);
+  if (tb_.read_reg(SFL_OCCUPANCY_OFFSET(9)) != 0) tb_.fail("OCCUPANCY[9] not 0 after INVAL_ALL");
+
+  // Each offset twice. The first two fall before the window, the next two
+  // are its edge, and the last two are inside the command.
+  const int offsets[] = {-3, -2, -1, 0, 1, 2};
+  CheckCounts before = counts_;
+  for (unsigned round = 0; round < 2 && tb_.ok(); ++round) {
+    for (int offset : offsets) {
+      CheckCounts at = counts_;
+      std::string where = "offset " + std::to_string(offset);
+      if (!probe_wb_error(offset, where)) break;
+      bool reached = offset < -1   ? counts_.wb_error_before > at.wb_error_before
+                     : offset <= 0 ? counts_.wb_error_edge > at.wb_error_edge
+                                   : counts_.wb_error_required > at.wb_error_required;
+      if (!reached) tb_.fail(where + ": the WB_ERROR check did not take the branch meant for it");
+    }
+  }
+  if (tb_.ok() && counts_.wb_error - before.wb_error != 12) {
+    tb_.fail("the WB_ERROR check ran " + std::to_string(counts_.wb_error - before.wb_error) +
+             " times for 12 cleans");
+  }
+  check_errors();
+  tb_.check_occupancy();
+  print_counts();
+  tb_.set_final_clean(true);
+  return tb_.finish();
+}
+
+// A way command, then the next cache command written again and again with
+// no poll between, until it is accepted in place of the way command
+bool Soak::probe_replaced(uint32_t first, uint32_t next) {
+  Command way_command;
+  way_command.code = first;
+  unsigned way = unsigned(rng_.below(kWays));
+  for (unsigned tried = 0; tried < kWays; ++tried, way = (way + 1) % kWays) {
+    bool disabled = (disabled_ >> way) & 1;
+    if (disabled == (first == SFL_MAINT_WAY_ENABLE)) break;
+  }
+  way_command.line_addr = pools_->hot[rng_.below(pools_->hot.size())];
+  way_command.arg = setway_arg(unsigned(rng_.below(kSets)), way);
+  Command follow;
+  follow.code = next;
+  follow.line_addr = way_command.line_addr;
+  follow.arg = way_command.arg;
+
+  uint64_t replaced_before = counts_.replaced_disable + counts_.replaced_enable;
+  unsigned attempts = 0;
+  if (!start(way_command)) return false;
+  uint64_t first_written = cache_.written;
+  uint64_t start_cycle = tb_.cycle();
+  while (counts_.replaced_disable + counts_.replaced_enable == replaced_before && tb_.ok()) {
+    if (tb_.cycle() - start_cycle > 200000) {
+      tb_.fail("command " + hex64(first) + " of way " + std::to_string(way) + " still refusing " + hex64(next) +
+               " after 200000 cycles");
+      return false;
+    }
+    attempt_while_busy(cache_, follow);
+    ++attempts;
+  }
+  retries_.clear();
+  std::printf("command %s of way %u replaced by %s at attempt %u, %llu cycles after it was written\n",
+              hex64(first).c_str(), way, hex64(next).c_str(), attempts,
+              (unsigned long long)(cache_.written - first_written));
+  return wait_commands(400000);
+}
+
+bool Soak::run_replaced_way() {
+  if (!warm_up()) return tb_.finish();
+  const uint32_t pairs[][2] = {
+      {SFL_MAINT_WAY_DISABLE, SFL_MAINT_CLEAN_ADDR}, {SFL_MAINT_WAY_ENABLE, SFL_MAINT_CLEAN_ADDR},
+      {SFL_MAINT_WAY_DISABLE, SFL_MAINT_WAY_ENABLE}, {SFL_MAINT_WAY_DISABLE, SFL_MAINT_WAY_DISABLE},
+      {SFL_MAINT_WAY_ENABLE, SFL_MAINT_WAY_DISABLE}, {SFL_MAINT_WAY_ENABLE, SFL_MAINT_WAY_ENABLE},
+  };
+  CheckCounts before = counts_;
+  for (const auto& pair : pairs) {
+    if (!probe_replaced(pair[0], pair[1])) break;
+  }
+  if (tb_.ok() && (counts_.replaced_disable - before.replaced_disable != 3 ||
+                   counts_.replaced_enable - before.replaced_enable != 3)) {
+    tb_.fail("the replaced way state check ran " +
+             std::to_string(counts_.replaced_disable - before.replaced_disable) + " times after a disable and " +
+             std::to_string(counts_.replaced_enable - before.replaced_enable) + " after an enable, 3 each meant");
+  }
+
+  // Traffic again after the probes
+  quiet_ = false;
+  start_traffic();
+  tb_.step(6000);
+  stop_traffic();
+  quiet_ = true;
+  if (tb_.wait_idle(400000)) check_errors();
+  tb_.check_occupancy();
+  print_counts();
   tb_.set_final_clean(true);
   return tb_.finish();
 }
 
 // Rows differ by seed. A --seed other than 1 reseeds the traffic as well as
 // the RAM and flop start-up, for extra seeds outside CI.
-bool soak(const CaseArgs& args) {
+uint64_t soak_seed(const CaseArgs& args) {
   uint64_t seed = args.seed;
   if (args.verilator_seed != 1) seed ^= 0x9e3779b97f4a7c15ull * args.verilator_seed;
+  return seed;
+}
 
+bool soak(const CaseArgs& args) {
   // Line buffered, so a long run shows its quiet points as it goes
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
-  Soak run(args, seed);
+  Soak run(args, soak_seed(args));
   return run.run();
+}
+
+bool soak_wb_error_window(const CaseArgs& args) {
+  Soak run(args, soak_seed(args));
+  return run.run_wb_error_window();
+}
+
+bool soak_replaced_way(const CaseArgs& args) {
+  Soak run(args, soak_seed(args));
+  return run.run_replaced_way();
 }
 
 // CASE TABLE
@@ -1093,6 +1362,8 @@ const CaseEntry kSoakCases[] = {
     {"soak_4", 0x5f1c8004, soak},
     {"soak_5", 0x5f1c8005, soak},
     {"soak_6", 0x5f1c8006, soak},
+    {"soak_wb_error_window", 0x5f1c8007, soak_wb_error_window},
+    {"soak_replaced_way", 0x5f1c8008, soak_replaced_way},
 };
 
 const int kSoakRegistered = register_cases(kSoakCases, sizeof(kSoakCases) / sizeof(kSoakCases[0]));

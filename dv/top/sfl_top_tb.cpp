@@ -602,6 +602,14 @@ void TopTb::drive_axi() {
   }
 
   // B
+  for (auto release = write_releases_.begin(); release != write_releases_.end();) {
+    if (release->second <= cycle_) {
+      held_writes_.erase(release->first);
+      release = write_releases_.erase(release);
+    } else {
+      ++release;
+    }
+  }
   if (!b_active_) {
     if (!stray_b_.empty()) {
       auto [id, resp] = stray_b_.front();

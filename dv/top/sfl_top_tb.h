@@ -157,6 +157,8 @@ class TopTb {
   void release_read(uint64_t line_addr) { held_reads_.erase(line_addr); }
   void hold_write(uint64_t line_addr) { held_writes_.insert(line_addr); }
   void release_write(uint64_t line_addr) { held_writes_.erase(line_addr); }
+  // The held B of the line may go out from the given cycle on
+  void release_write_at(uint64_t line_addr, uint64_t cycle) { write_releases_[line_addr] = cycle; }
   bool read_pending(uint64_t line_addr) const;
   bool write_pending(uint64_t line_addr) const;
   void inject_stray_r(unsigned id, unsigned resp = 0) { stray_r_.push_back({id, resp}); }
@@ -353,6 +355,7 @@ class TopTb {
   std::map<uint64_t, unsigned> forced_write_errors_;
   std::set<uint64_t> held_reads_;
   std::set<uint64_t> held_writes_;
+  std::map<uint64_t, uint64_t> write_releases_;  // line, first cycle its B may go out
   std::deque<std::pair<unsigned, unsigned>> stray_r_;  // ID, response
   std::deque<std::pair<unsigned, unsigned>> stray_b_;
   bool ar_ready_now_ = false;
