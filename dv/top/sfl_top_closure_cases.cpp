@@ -840,8 +840,12 @@ bool apb_sweep_under_traffic(const CaseArgs& args) {
   check_reg(tb, "ERR_ID after refused writes", SFL_ERR_ID_OFFSET, 0);
 
   // Read-write registers under random byte lanes, reserved bits read 0
-  // Each expected value follows from the reset value and the writes since
+  // Each expected value follows from the reset value and the writes since.
+  // Every register is read again after each pass, so a write that changes
+  // another register is found too.
   unsigned lane_writes = 0;
+  unsigned kept_lanes = 0;  // writes that left a writable lane to the shadow
+  unsigned pass_reads = 0;
   std::vector<uint32_t> shadow;
   for (const RegClass& reg : rw) shadow.push_back(reg.reset);
   for (unsigned pass = 0; pass < 4 && tb.ok(); ++pass) {
@@ -853,11 +857,22 @@ bool apb_sweep_under_traffic(const CaseArgs& args) {
         tb.fail(std::string(reg.name) + " write with PSLVERR");
       }
       uint32_t lanes = lane_mask(strobe);
+      if (reg.writable & ~lanes) ++kept_lanes;
       shadow[i] = ((shadow[i] & ~lanes) | (value & lanes)) & reg.writable;
       check_reg(tb, std::string(reg.name) + " after a write of " + hex64(value) + " under lanes " +
                         hex64(strobe), reg.addr, shadow[i]);
       ++lane_writes;
     }
+    for (size_t i = 0; i < rw.size(); ++i) {
+      check_reg(tb, std::string(rw[i].name) + " after byte-lane pass " + std::to_string(pass), rw[i].addr,
+                shadow[i]);
+      ++pass_reads;
+    }
+  }
+  if (tb.ok() && (lane_writes != 4 * rw.size() || pass_reads != 4 * rw.size() || kept_lanes == 0)) {
+    tb.fail("the byte-lane check ran " + std::to_string(lane_writes) + " writes and " +
+            std::to_string(pass_reads) + " reads with " + std::to_string(kept_lanes) +
+            " kept lanes, for " + std::to_string(rw.size()) + " registers in 4 passes");
   }
   for (const RegClass& reg : rw) tb.write_reg(reg.addr, reg.reset);
   for (const RegClass& reg : rw) check_reg(tb, std::string(reg.name) + " restored", reg.addr, reg.reset);
@@ -926,8 +941,10 @@ bool apb_sweep_under_traffic(const CaseArgs& args) {
   stop_background(tb);
   tb.wait_idle(200000);
   check_reg(tb, "ERR_STATUS after the traffic", SFL_ERR_STATUS_OFFSET, 0);
-  std::printf("apb: %u unmapped words, %zu read-only registers, %u lane writes, %u refusals, %llu requests\n",
-              unmapped, read_only.size(), lane_writes, refusals, (unsigned long long)tb.accepted());
+  std::printf("apb: %u unmapped words, %zu read-only registers, %u lane writes (%u keeping a lane), %u reads "
+              "after passes, %u refusals, %llu requests\n",
+              unmapped, read_only.size(), lane_writes, kept_lanes, pass_reads, refusals,
+              (unsigned long long)tb.accepted());
   return tb.finish();
 }
 
@@ -1253,6 +1270,7 @@ bool err_wb_error_during_walks(const CaseArgs& args) {
   written = tb.apb_access_cycle();
   last_busy = written;
   status = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+  if (status & SFL_MAINT_STATUS_CACHE_BUSY) last_busy = tb.apb_access_cycle();
   if (status & SFL_MAINT_STATUS_WB_ERROR) {
     tb.fail("MAINT_STATUS " + hex64(status) + " just after CLEAN_ALL was accepted, WB_ERROR not cleared");
   }
