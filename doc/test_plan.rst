@@ -118,7 +118,8 @@ Features
        ``unit/ram/tb_sfl_ram_macro``, ``unit/secded/tb_sfl_secded``
    * - every feature at once under mixed traffic, a mid-traffic reset and
        injected ECC errors, with the invariants below
-     - ``top/soak_1`` to ``top/soak_6``
+     - ``top/soak_1`` to ``top/soak_6``, with ``top/soak_wb_error_window``
+       and ``top/soak_replaced_way`` for the rare branches of its checks
    * - throughput, latency and bandwidth targets
      - ``top/perf_hit_throughput``, ``top/perf_read_hit_latency``,
        ``top/perf_stream_miss``, ``top/perf_stream_dirty``,
@@ -486,7 +487,9 @@ AXI memory behind every response and write-back.
      - beside four requesters: every word address read, every unmapped one
        and three unaligned offsets of every mapped one written, then every
        read-write register unchanged. Every read-write register written four
-       times with random data under random lanes and read back. Two commit
+       times with random data under random lanes and read back, each value
+       expected from a shadow kept from the reset value, and every one read
+       again after each pass. Two commit
        writes back to back leave ``COMMIT_PENDING`` clear 8 cycles after the
        second. A ``MAINT_CMD`` write without lane 0 starts nothing. During a
        ``CLEAN_ALL`` every other cache code and every reserved code is
@@ -555,7 +558,8 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
    * - ``top/apb_sweep_under_traffic``
      - pass
      - 918 unmapped word addresses, 57 read-only registers, 164 lane writes
-       and 14 refused codes beside about 40,000 requests
+       (138 of them keeping a lane) and 164 reads after the passes, and 14
+       refused codes beside about 40,000 requests
    * - ``top/err_wb_error_during_walks``
      - pass
      - the disable's error B came 108 cycles after the command write, the
@@ -765,10 +769,157 @@ We check, beside the data checker and the port rules of every case:
        whenever one was taken from that cycle to two cycles before the latest
        poll that saw the command busy. A B reaches the bit two cycles after
        its handshake, and the access cycle comes from the testbench's APB
-       driver.
+       driver. The ``MAINT_STATUS`` read just after an accepted command counts
+       as a poll, so an error B in the cycle before the access or in it must
+       set the bit whenever that read finds the command busy.
    * - reset
      - ``STATUS`` reads 0 in the first cycle after reset, and the first
        request goes out in the cycle after the first credit pulse
+
+Every soak run prints how often the ``WB_ERROR`` and way state checks ran,
+split by branch (the ``checks:`` line of its log), and fails if either check
+never ran. Random traffic seldom reaches two branches. An error B in the
+cycle before the access phase or in it falls in a two-cycle window, and a way
+command is replaced unseen only when it ends between the poll of a
+maintenance step and the next command write, a few cycles later. Seed 1 of
+``top/soak_1`` checked ``WB_ERROR`` 36 times (10 with the bit required) and
+the way state 21 times, and reached neither branch.
+
+Two directed cases drive those branches through the soak's own checking
+code, after 12,000 cycles of the soak's traffic with no maintenance. Each
+fails if a branch it was written for did not run.
+
+- ``top/soak_wb_error_window`` invalidates the slice, so that partition 9 can
+  be given no eligible way, and then writes two lines of partition 9. Both
+  are written through, and their B responses are held. A ``CLEAN_ADDR`` is
+  written with the first B, an error, let go 3 or 2 cycles before the access
+  phase of the ``MAINT_CMD`` write, in the cycle before it, in it, or 1 or 2
+  cycles after it. The second B, an OKAY, is let go 48 cycles after the
+  access phase, and the clean waits for it, so the command is seen busy after
+  the error. Each offset runs twice. The case fails unless each error B came
+  in the cycle meant, the check took the branch meant for its offset (bit
+  required clear before the window, and set at its edge and inside the
+  command), and the check ran 12 times.
+- ``top/soak_replaced_way`` writes a ``WAY_DISABLE`` or ``WAY_ENABLE`` and
+  then writes the next command again and again with no poll between, until
+  it is accepted in place of the way command. The pairs are disable then
+  clean, enable then clean, disable then enable, disable then disable,
+  enable then disable and enable then enable. The case fails unless the
+  replaced-command check ran three times after a disable and three times
+  after an enable. Traffic then runs again over the ways left as they are.
+
+``top/apb_sweep_under_traffic`` likewise counts its byte-lane writes, the
+writes whose strobe leaves a writable lane to the shadow, and its reads of
+every read-write register after each pass, and fails if any count falls
+short.
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Case
+     - Result
+     - Checks run
+   * - ``top/soak_wb_error_window``
+     - pass
+     - ``WB_ERROR`` 12 times: 4 with the error B 3 or 2 cycles before the
+       access phase and the bit clear, 4 with it in the cycle before the
+       access or in it and the bit set, and 4 more with it 1 or 2 cycles in,
+       also set. 82,390 cycles with the final clean.
+   * - ``top/soak_replaced_way``
+     - pass
+     - way state 3 times after a replaced disable and 3 times after a
+       replaced enable, and 4 times when seen done. A disable was replaced
+       at the 261st or 262nd attempt, about 2,080 cycles after its write,
+       and an enable at the first. 62,068 cycles.
+   * - ``top/apb_sweep_under_traffic``
+     - pass
+     - 164 lane writes, 138 of them keeping a lane, and 164 reads after the
+       passes
+   * - ``top/soak_1``
+     - pass
+     - 36 ``WB_ERROR`` checks (10 required) and 21 way state checks, no
+       edge and no replaced command, 348,193 cycles
+   * - ``top/err_wb_error_during_walks``
+     - pass
+     - 113,617 cycles, with the busy read after ``CLEAN_ALL`` counted as a
+       poll
+
+The first version of ``top/soak_wb_error_window`` wrote to partition 9 after
+the traffic without the invalidate. Partition 9 then still held lines, and a
+partition at or over its maximum may replace its own lines, so a write that
+met one of them in its set was allocated, not written through, and the case
+waited for an AXI write that never came. The slice followed the eligibility
+rules there, and the case now invalidates first and reads ``OCCUPANCY[9]``
+as 0 before the writes.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+To show that the three checks can fail, we planted faults on the observation
+side of each, in a throw-away copy of ``dv/top/sfl_top_soak.cpp`` and
+``dv/top/sfl_top_closure_cases.cpp`` linked with the objects of the same
+build. The faults were deliberate test faults, selected by an environment
+variable in the copy only. The committed testbench has no such switch. Each
+run is the case named at seed 1, and every one failed with the check's own
+message. The same copy with no fault selected passes
+``top/soak_wb_error_window``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Fault planted in the copy
+     - Case
+     - Failure seen
+   * - the record of the first error B within the window dropped from the
+       list the ``WB_ERROR`` check reads
+     - ``top/soak_wb_error_window``
+     - ``MAINT_STATUS.WB_ERROR after command 0x1 written in cycle 47851 with
+       no error B response from the cycle before``, at the first edge probe
+   * - an error B in or just after the window recorded one cycle early (the
+       one in the cycle before the access now two cycles before it)
+     - ``top/soak_wb_error_window``
+     - the same message, with the latest error in cycle 47849 for a command
+       written in cycle 47851
+   * - every error B recorded one cycle late (one taken two cycles before
+       the access now in the cycle before it)
+     - ``top/soak_wb_error_window``
+     - ``MAINT_STATUS.WB_ERROR clear after command 0x1 written in cycle
+       47683 although an error B response came by cycle 47729 of its latest
+       busy poll``
+   * - ``WB_ERROR`` reported clear to the check for the first command whose
+       bit was required
+     - ``top/soak_wb_error_window``
+     - ``MAINT_STATUS.WB_ERROR clear after command 0x1 written in cycle 47851
+       although an error B response came ...``
+   * - ``WAY_STATUS`` with one way flipped as the replaced-command check
+       reads it
+     - ``top/soak_replaced_way``
+     - ``WAY_STATUS disabled ways 0x8010 after command 0xa of way 15 ended
+       unobserved, expected 0x8000``
+   * - ``WAY_STATUS`` with the command's way flipped as the check of a
+       command seen done reads it
+     - ``top/soak_replaced_way``
+     - ``WAY_STATUS 0x400 after command 0xb of way 10, expected 0x0``
+   * - one bit of the ``PART_GROUP`` shadow flipped in a lane the next write
+       leaves alone
+     - ``top/apb_sweep_under_traffic``
+     - ``PART_GROUP after a write of 0x29e11570 under lanes 0x7 (0x14) reads
+       0xe4e11570, expected 0xe5e11570``, and the same at the read after the
+       pass
+   * - bit 31 of the ``MAINT_ADDR_LO`` shadow flipped after its write was
+       checked
+     - ``top/apb_sweep_under_traffic``
+     - ``MAINT_ADDR_LO after byte-lane pass 2 (0x34) reads 0x6dc66ef6,
+       expected 0xedc66ef6``, from the reads after each pass
+
+In the two ``apb_sweep_under_traffic`` runs a later step also failed
+(``MAINT_STATUS after both commands``), because the case's wait for the two
+commands returns at the first failure.
 
 A ``--seed`` other than 1 reseeds the traffic as well as the start-up state,
 so more seeds run outside CI with
