@@ -833,8 +833,8 @@ binary:
      - pass
      - way state 3 times after a replaced disable and 3 times after a
        replaced enable, and 4 times when seen done. A disable was replaced
-       at the 261st or 262nd attempt, about 2,080 cycles after its write,
-       and an enable at the first. 62,068 cycles.
+       at the 261st or 262nd attempt, 2,088 to 2,096 cycles after its write,
+       and an enable at the first, 6 cycles after its write. 62,068 cycles.
    * - ``top/apb_sweep_under_traffic``
      - pass
      - 164 lane writes, 138 of them keeping a lane, and 164 reads after the
@@ -865,8 +865,7 @@ side of each, in a throw-away copy of ``dv/top/sfl_top_soak.cpp`` and
 build. The faults were deliberate test faults, selected by an environment
 variable in the copy only. The committed testbench has no such switch. Each
 run is the case named at seed 1, and every one failed with the check's own
-message. The same copy with no fault selected passes
-``top/soak_wb_error_window``.
+message. The same copy with no fault selected passes all three cases.
 
 .. list-table::
    :header-rows: 1
