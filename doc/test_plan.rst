@@ -916,6 +916,13 @@ message. The same copy with no fault selected passes all three cases.
      - ``MAINT_ADDR_LO after byte-lane pass 2 (0x34) reads 0x6dc66ef6,
        expected 0xedc66ef6``, from the reads after each pass
 
+The soak's random run uses the same checks. With the copy's ``WB_ERROR``
+fault above, ``top/soak_1`` at seed 1 failed with ``MAINT_STATUS.WB_ERROR
+clear after command 0xa written in cycle 2982 although an error B response
+came by cycle 7202 of its latest busy poll``, and with the command's way
+flipped in ``WAY_STATUS`` it failed with ``WAY_STATUS 0x0 after command 0xa of
+way 2, expected 0x4``, each at the first command checked.
+
 In the two ``apb_sweep_under_traffic`` runs a later step also failed
 (``MAINT_STATUS after both commands``), because the case's wait for the two
 commands returns at the first failure.
