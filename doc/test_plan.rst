@@ -952,13 +952,15 @@ predictor errors under traffic, no sampler upset reaches ``ERR_STATUS`` or
 
 Extra seeds outside CI, ``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"``
 and then ``SOAK_SEEDS="105 106"``, with 24 phases each, on the same harness.
-Seeds 107 to 112 ran later on the soak that plants upsets under traffic, with
-the command the soak target runs (``SFL_SOAK_PHASES=24`` and ``--case soak_1
---seed <seed>`` on the harness binary), two at a time, because the target
-builds the harness again first. Seed 107 planted 314 sampler upsets and 37
-predictor errors under traffic, seed 108 planted 249 and 18, seed 109 planted
-250 and 15, seed 110 planted 279 and 21, seed 111 planted 283 and 23, and seed
-112 planted 301 and 28.
+Seeds 107 to 112 ran again on the present harness, with the tightened
+``WB_ERROR``, way state and byte-lane checks and the counts of how often each
+ran, with the command the soak target runs (``SFL_SOAK_PHASES=24`` and
+``--case soak_1 --seed <seed>`` on the harness binary), two at a time. All six
+pass. Their rows replace those of an earlier run of the same seeds, before
+the checks were tightened. Seed 107 planted 293 sampler upsets and 24
+predictor errors under traffic, seed 108 planted 263 and 26, seed 109 planted
+269 and 23, seed 110 planted 316 and 19, seed 111 planted 292 and 28, and seed
+112 planted 268 and 27.
 Turnover is the number of fetches over the capacity of the cache in lines.
 
 .. list-table::
@@ -1009,40 +1011,94 @@ Turnover is the number of fetches over the capacity of the cache in lines.
      - 228
    * - 107
      - pass
-     - 1,286,806
-     - 396,471
-     - 5.63
-     - 237
+     - 1,222,088
+     - 380,743
+     - 5.43
+     - 221
    * - 108
      - pass
-     - 1,328,948
-     - 378,650
-     - 5.31
-     - 240
+     - 1,154,281
+     - 377,702
+     - 5.39
+     - 204
    * - 109
      - pass
-     - 1,178,669
-     - 376,251
-     - 5.32
-     - 216
+     - 1,275,716
+     - 383,804
+     - 5.48
+     - 215
    * - 110
      - pass
-     - 1,185,442
-     - 374,520
-     - 5.14
-     - 249
+     - 1,152,470
+     - 369,465
+     - 5.15
+     - 190
    * - 111
      - pass
-     - 1,169,912
-     - 365,265
-     - 5.09
-     - 235
+     - 1,110,476
+     - 399,493
+     - 5.44
+     - 200
    * - 112
      - pass
-     - 1,242,621
-     - 382,152
-     - 5.33
-     - 236
+     - 1,268,593
+     - 380,779
+     - 5.34
+     - 242
+
+How often the maintenance checks ran in seeds 107 to 112 (the ``checks:``
+line of each log). No seed had an error B in the cycle before the access
+phase or in it, so that branch is reached only by
+``top/soak_wb_error_window``. Seeds 108 and 111 each checked the way state of
+one way disable that another command replaced, and no seed did so for a way
+enable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 18 18 16 18
+
+   * - Seed
+     - ``WB_ERROR`` checks
+     - bit required
+     - error B at the edge
+     - way state when done
+     - way command replaced
+   * - 107
+     - 311
+     - 38
+     - 0
+     - 147
+     - 0
+   * - 108
+     - 298
+     - 34
+     - 0
+     - 125
+     - 1
+   * - 109
+     - 288
+     - 34
+     - 0
+     - 127
+     - 0
+   * - 110
+     - 299
+     - 44
+     - 0
+     - 147
+     - 0
+   * - 111
+     - 334
+     - 36
+     - 0
+     - 158
+     - 1
+   * - 112
+     - 289
+     - 34
+     - 0
+     - 134
+     - 0
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
