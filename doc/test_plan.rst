@@ -950,6 +950,12 @@ the capacity of the cache. Each plants 64 to 85 sampler upsets and 6 to 11
 predictor errors under traffic, no sampler upset reaches ``ERR_STATUS`` or
 ``ERR_INFO``, and ``SAMPLER_DROPS`` reads 0 at the end of each.
 
+With the busy read after acceptance counted as a poll and the checks
+counted, the six CI seeds pass again at seed 1, each run from the harness
+binary. They run 302,893 to 348,193 cycles, check ``WB_ERROR`` 36 to 80 times
+(8 to 15 times with the bit required) and the way state 16 to 36 times, and
+none reaches the edge of the ``WB_ERROR`` window or a replaced way command.
+
 Extra seeds outside CI, ``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"``
 and then ``SOAK_SEEDS="105 106"``, with 24 phases each, on the same harness.
 Seeds 107 to 112 ran again on the present harness, with the tightened
