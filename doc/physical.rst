@@ -137,7 +137,9 @@ budgets their ports with ``syn/port_budget.py --parent``:
 
 The budgets go into a generated block of ``syn/constraint.sdc`` per unit,
 which the SDC applies when the design is one of the parts. The figures below
-come from ``make pnr-part-budgets`` on the RTL of commit 37d4e03.
+come from ``make pnr-part-budgets``, for the MSHR file on main at ``ee3579e``
+(its parts synthesized again for the join check in P2, with the unit budgets
+of that commit) and for the ingress on the RTL of commit 37d4e03.
 
 .. list-table::
    :header-rows: 1
@@ -150,10 +152,10 @@ come from ``make pnr-part-budgets`` on the RTL of commit 37d4e03.
      - Boundaries between parts
    * - ``sfl_mshr``
      - ``sfl_mshr_table``
-     - 31,026
+     - 30,973
      - 0
      - 5 boundaries, all fit (the tightest, the fill engine's head event
-       into the table, with 86 ps to spare)
+       into the table, with 84 ps to spare)
    * - ``sfl_mshr``
      - ``sfl_fill_engine``
      - 16,610
