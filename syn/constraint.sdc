@@ -31,13 +31,11 @@ set unit_port_budgets {
     {output 800 axi_mshr_read_rsp {517-520}}
     {output 830 axi_mshr_read_rsp {1-6}}
     {output 865 axi_mshr_read_rsp {0}}
-    {output 1555 axi_mshr_read_rsp {525}}
-    {output 1590 axi_mshr_read_rsp {524}}
-    {output 1595 axi_mshr_read_rsp {526}}
-    {output 1660 axi_mshr_read_rsp {521}}
-    {output 1665 axi_mshr_read_rsp {523}}
-    {output 1670 axi_mshr_read_rsp {522}}
-    {output 1610 axi_mshr_read_rsp_valid {}}
+    {output 1490 axi_mshr_read_rsp {525}}
+    {output 1510 axi_mshr_read_rsp {524}}
+    {output 1540 axi_mshr_read_rsp {526}}
+    {output 1545 axi_mshr_read_rsp {521-523}}
+    {output 1640 axi_mshr_read_rsp_valid {}}
     {output 900 axi_read_err_event {44-83}}
     {output 920 axi_read_err_event {86}}
     {output 930 axi_read_err_event {43 84}}
@@ -45,7 +43,7 @@ set unit_port_budgets {
     {output 945 axi_read_err_event {16-21}}
     {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-89}}
     {output 1025 axi_read_err_event {5}}
-    {output 905 axi_wbb_write_req_ready {}}
+    {output 815 axi_wbb_write_req_ready {}}
     {output 1025 axi_wbb_write_rsp {0}}
     {output 1220 axi_wbb_write_rsp {6}}
     {output 1225 axi_wbb_write_rsp {4-5}}
@@ -63,12 +61,12 @@ set unit_port_budgets {
     {input 1175 mshr_axi_read_req {46}}
     {input 1180 mshr_axi_read_req {8-9 24-25 40-41}}
     {input 875 mshr_axi_read_req_valid {}}
-    {input 1615 mshr_axi_read_rsp_ready {}}
+    {input 1620 mshr_axi_read_rsp_ready {}}
     {input 760 wbb_axi_write_req {584-594 596-625}}
     {input 765 wbb_axi_write_req {595}}
     {input 800 wbb_axi_write_req {0-583}}
     {input 960 wbb_axi_write_req {626-631}}
-    {input 665 wbb_axi_write_req_valid {}}
+    {input 540 wbb_axi_write_req_valid {}}
   }
   sfl_data_array {
     {output 940 data_err_event {86}}
@@ -82,8 +80,8 @@ set unit_port_budgets {
     {output 1175 data_ingress_wdb_free_p5 {0}}
     {output 990 data_ingress_wdb_read_p4 {5}}
     {output 1010 data_ingress_wdb_read_p4 {0-4}}
-    {output 860 data_mshr_fill_ready {}}
-    {output 1680 data_pipe_stall_req {}}
+    {output 855 data_mshr_fill_ready {}}
+    {output 1670 data_pipe_stall_req {}}
     {output 365 data_rsp_push_p5 {31-32 46-47 62-63 328 338 341 353 356 368}}
     {output 370 data_rsp_push_p5 {30 45 61}}
     {output 375 data_rsp_push_p5 {333 348 361-363 378-380}}
@@ -111,53 +109,43 @@ set unit_port_budgets {
     {output 860 data_rsp_push_p5 {533}}
     {output 950 data_rsp_push_p5 {520-532}}
     {output 1125 data_rsp_push_valid_p5 {}}
-    {output 345 data_wbb_data_p5 {96}}
-    {output 350 data_wbb_data_p5 {94}}
-    {output 355 data_wbb_data_p5 {127}}
-    {output 360 data_wbb_data_p5 {95 101 110-111 126 392 405 417 420}}
-    {output 365 data_wbb_data_p5 {98 109 125 159 173 190-191 397 402 412 425-427 432 444 467}}
-    {output 370 data_wbb_data_p5 {155 160 185-188 394 414 442-443 445 482-484 498}}
-    {output 375 data_wbb_data_p5 {75 89 103-104 118-120 129 135 398 400 410 413 416 424 428-431 446}}
-    {output 380 data_wbb_data_p5 {99-100 102 385 393 401 447 500}}
-    {output 385 data_wbb_data_p5 {73 113-114 122 133 157-158 174-175 189 407-409 422-423 469 485-487}}
-    {output 390 data_wbb_data_p5 {112 116 123 156 169-172 285 316 339 355 369 387 389 391 471 474 478 489 502 505 509 520 528-529 531 533 535 541 547 551-552 556 558-559 563-564 566 568 571 574}}
-    {output 395 data_wbb_data_p5 {97 106 115 117 128 257 284 331 386 388 390 395 440 455 524-527 540 542 549 553-555 557 561 565 569 573}}
-    {output 400 data_wbb_data_p5 {74 76-77 92 134 151 212 227 290 298-299 319 356 396 411 433 441 493 497 499}}
-    {output 405 data_wbb_data_p5 {82 84 86-88 90 105 107-108 121 154 208 215 219 223 226 261 288 303 345 360 399 404 406 415 437 448 459 470 488 496 503-504}}
-    {output 410 data_wbb_data_p5 {79 83 85 91 93 132 147-150 152 161-165 167 202 204-205 209 211 224 230-231 233 235 258 262 275 283 305-308 313-315 317 321 340 342-344 354 357-359 421 436 449-451 473 481 512 519 522-523 539 570 572}}
-    {output 415 data_wbb_data_p5 {0 5 80 130-131 181-182 192 207 220 237 239 260 282 286 297 300-301 341 346-352 361-367 374 377-380 403 452-454 472 501 506 538}}
-    {output 420 data_wbb_data_p5 {72 78 124 166 176 178 251 371-373 375-376 383 418-419 434-435 438-439 462-463 466 468 475-477 479 491-492 495 507 510}}
-    {output 425 data_wbb_data_p5 {81 142 153 168 179-180 184 199 238 242 253 278 289 292 294-295 324 329 460 464 532 536-537 543-544 546 560 562 567 575-576}}
-    {output 430 data_wbb_data_p5 {177 183 206 234 236 245 249 277 279-280 287 291 293 304 309 318 320 323 325-326 332-333 335 337 353 480 490 494 508 511}}
-    {output 435 data_wbb_data_p5 {4 139 146 200-201 210 213-214 218 228-229 241 243-244 267 276 296 302 310-312 328 330 334 336 457 517 578 580-581}}
-    {output 440 data_wbb_data_p5 {2 6 140-141 203 217 221-222 232 246 248 250 252 254-255 259 263 281 322 327 456 461 465}}
-    {output 445 data_wbb_data_p5 {137 143-144 216 225 247 268-269 338 370 381-382 458 514-515 521 530 534 545 548 550}}
-    {output 450 data_wbb_data_p5 {7 145 256 264 266 274 368 384 513 518 582}}
-    {output 455 data_wbb_data_p5 {194 198 240 516 577 579 583}}
-    {output 460 data_wbb_data_p5 {136 138 193 195-197 265 272}}
-    {output 465 data_wbb_data_p5 {3 270-271 273}}
-    {output 475 data_wbb_data_p5 {1}}
-    {output 835 data_wbb_data_p5 {9 11 13 15-17 19 21 23 33-48 50 52 54-56 58 60-63}}
-    {output 840 data_wbb_data_p5 {8 10 12 14 18 20 22 24-32 49 51 53 57 59 64-71}}
+    {output 285 data_wbb_data_p5 {96}}
+    {output 290 data_wbb_data_p5 {94}}
+    {output 295 data_wbb_data_p5 {127}}
+    {output 300 data_wbb_data_p5 {95 98 101 109-111 125-126 159 173 190-191 392 397 402 405 412 417 420 425-427 432 444 467 482-484 498}}
+    {output 305 data_wbb_data_p5 {75 89 103-104 118-120 129 135 155 160 185-188 394 398 400 410 413-414 416 424 428-431 442-443 445-446}}
+    {output 310 data_wbb_data_p5 {99-100 102 133 158 174 385 393 401 422 447 500}}
+    {output 315 data_wbb_data_p5 {73 112-114 116 122-123 156-157 169-172 175 189 285 316 391 407-409 423 469 471 478 485-487 502 509}}
+    {output 320 data_wbb_data_p5 {97 106 115 117 128 257 284 331 339 355 369 386-390 395 411 440 455 474 489 505 520 524-529 531 533 535 540-542 547 549 551-559 561 563-566 568-569 571 573-574}}
+    {output 325 data_wbb_data_p5 {74 76-77 82 84 86 88 92 107 134 151 208 212 215 223 226-227 261 288 290 298-299 303 319 356 396 399 433 437 441 448 459 493 496-497 499 504}}
+    {output 330 data_wbb_data_p5 {0 79-80 83 85 87 90-91 93 105 108 121 132 147-150 152 154 161-165 167 202 204-205 209 211 219-220 224 230-231 233 235 258 262 275 283 300 305-308 313-315 317 321 340 342-345 354 357-367 404 406 415 421 436 449-451 470 473 481 488 501 503 512 519 522-523 538-539 570 572}}
+    {output 335 data_wbb_data_p5 {5 72 78 130-131 166 176 181-182 192 207 237 239 260 282 286 297 301 341 346-352 371-380 383 403 419 438-439 452-454 468 472 475 506}}
+    {output 340 data_wbb_data_p5 {81 124 142 153 168 177-180 183-184 199 206 236 238 242 251 253 278 289 292 294-295 324 329 418 434-435 460 462-464 466 476-477 479-480 491-492 494-495 507-508 510-511 532 536-537 543-544 546 560 562 567 575-576}}
+    {output 345 data_wbb_data_p5 {146 200 210 214 218 229 234 241 243-245 249 267 276-277 279-280 287 291 293 296 302 304 309-312 318 320 323 325-326 328 330 332-337 353 457 490 517 578 581}}
+    {output 350 data_wbb_data_p5 {2 4 6 137 139-141 201 203 213 216-217 221-222 228 232 246 248 250 252 254-255 259 263 281 322 327 338 456 461 465 580}}
+    {output 355 data_wbb_data_p5 {7 143-145 225 247 264 266 268-269 274 368 370 381-382 384 458 514-515 521 530 534 545 548 550}}
+    {output 360 data_wbb_data_p5 {138 193-198 240 256 513 516 518 577 579 582-583}}
+    {output 365 data_wbb_data_p5 {136 265 270-273}}
+    {output 370 data_wbb_data_p5 {3}}
+    {output 375 data_wbb_data_p5 {1}}
+    {output 615 data_wbb_data_p5 {8-71}}
     {output 1150 data_wbb_data_p5 {588}}
     {output 1185 data_wbb_data_p5 {589}}
     {output 1200 data_wbb_data_p5 {587}}
     {output 1230 data_wbb_data_p5 {586}}
     {output 1260 data_wbb_data_p5 {585}}
     {output 1290 data_wbb_data_p5 {584}}
-    {input 905 ingress_wdb_rdata {8-10 36-37 39-41 43}}
-    {input 910 ingress_wdb_rdata {11 38 42}}
-    {input 925 ingress_wdb_rdata {16-26 28-30 48-55}}
-    {input 930 ingress_wdb_rdata {27 31}}
-    {input 935 ingress_wdb_rdata {12-13 33-34 44-45 47 71}}
-    {input 940 ingress_wdb_rdata {14-15 32 35 46 56-70}}
-    {input 960 ingress_wdb_rdata {1-2 5}}
-    {input 975 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
-    {input 985 ingress_wdb_rdata {72 74 76-78 90-92 95 105-111 124-126 134 139 156 158 169-172 174-175 177 183 189 219 245-247 249-250 252 256 270-273 305 328 330 340 354 368 386 392-393 395 402-408 417 419-420 422-423 432 434 438-440 455 461 465 468-470 472 488 501 503 516 521-523 530 534 538-539 545 548 550 570 572 577 579 582-583}}
-    {input 990 ingress_wdb_rdata {73 79-80 82 93-94 96 98 101 118-119 121-123 129 132-133 146 151 154-155 157 159-160 173 185-188 190-191 212 227 251 253 257 264 266 268-269 274 284-285 290-291 298-299 302 308 316 329 339 353 355 385 394 421 424 433 437 448 460 462-464 466-467 471 482-487 498-499 502 517 520 524-529 531-533 535-537 540-544 546-547 549 551-569 571 573-576 578 580-581}}
-    {input 500 mshr_data_fill {521-523}}
-    {input 505 mshr_data_fill {520}}
-    {input 580 mshr_data_fill {532}}
+    {input 710 ingress_wdb_rdata {8-11 36-43}}
+    {input 720 ingress_wdb_rdata {16-17 21 48 52}}
+    {input 725 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
+    {input 730 ingress_wdb_rdata {12-14 32-34 44-45 47 60-61 71}}
+    {input 735 ingress_wdb_rdata {15 35 46 56-59 62-70}}
+    {input 750 ingress_wdb_rdata {1-2 5}}
+    {input 755 ingress_wdb_rdata {7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
+    {input 760 ingress_wdb_rdata {0 3-4 6}}
+    {input 765 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
+    {input 370 mshr_data_fill {520-523}}
+    {input 415 mshr_data_fill {532}}
     {input 645 mshr_data_fill {504}}
     {input 650 mshr_data_fill {459 462 464 469 471 473 479-481 484 487 495 502 510 512 517-519}}
     {input 655 mshr_data_fill {460-461 466 468 470 476 482-483 490 498 501 506}}
@@ -185,27 +173,28 @@ set unit_port_budgets {
     {input 1030 pipe_data_cmd_p3 {26-30}}
     {input 1035 pipe_data_cmd_p3 {1-12}}
     {input 1065 pipe_data_cmd_p3 {86}}
-    {input 1095 pipe_data_cmd_p3 {20 79-85}}
-    {input 1100 pipe_data_cmd_p3 {0 17}}
-    {input 1115 pipe_data_cmd_p3 {19}}
-    {input 1120 pipe_data_cmd_p3 {18}}
+    {input 1095 pipe_data_cmd_p3 {79-85}}
+    {input 1100 pipe_data_cmd_p3 {0}}
     {input 1135 pipe_data_cmd_p3 {24}}
-    {input 1145 pipe_data_cmd_p3 {16}}
     {input 1185 pipe_data_cmd_p3 {13}}
     {input 1195 pipe_data_cmd_p3 {15}}
-    {input 1460 pipe_data_cmd_p3 {32}}
-    {input 1475 pipe_data_cmd_p3 {21}}
-    {input 1495 pipe_data_cmd_p3 {22-23}}
-    {input 1510 pipe_data_cmd_p3 {25 31}}
-    {input 1555 pipe_data_cmd_p3 {77-78}}
-    {input 1560 pipe_data_cmd_p3 {76}}
-    {input 1605 pipe_data_cmd_p3 {14}}
-    {input 1620 pipe_data_cmd_p3 {75}}
-    {input 1635 pipe_data_cmd_p3 {87}}
-    {input 1655 pipe_data_cmd_p3 {41-48}}
-    {input 1680 pipe_data_cmd_p3 {33-40}}
-    {input 1720 pipe_data_cmd_p3 {49-74}}
-    {input 705 pipe_stall {}}
+    {input 1335 pipe_data_cmd_p3 {20}}
+    {input 1340 pipe_data_cmd_p3 {17}}
+    {input 1350 pipe_data_cmd_p3 {19}}
+    {input 1355 pipe_data_cmd_p3 {18}}
+    {input 1370 pipe_data_cmd_p3 {16}}
+    {input 1580 pipe_data_cmd_p3 {32}}
+    {input 1590 pipe_data_cmd_p3 {21}}
+    {input 1600 pipe_data_cmd_p3 {23}}
+    {input 1605 pipe_data_cmd_p3 {22}}
+    {input 1610 pipe_data_cmd_p3 {25 31}}
+    {input 1645 pipe_data_cmd_p3 {76-78}}
+    {input 1685 pipe_data_cmd_p3 {75}}
+    {input 1710 pipe_data_cmd_p3 {14 41-48}}
+    {input 1720 pipe_data_cmd_p3 {87}}
+    {input 1725 pipe_data_cmd_p3 {33-40}}
+    {input 1750 pipe_data_cmd_p3 {49-74}}
+    {input 710 pipe_stall {}}
   }
   sfl_err_rec {
     {input 935 err_events {629}}
@@ -235,8 +224,8 @@ set unit_port_budgets {
     {input 1125 err_events {118-121}}
     {input 1130 err_events {135-174}}
     {input 1155 err_events {113-116}}
-    {input 1160 err_events {179}}
     {input 1165 err_events {91-95}}
+    {input 1315 err_events {179}}
     {output 970 err_regs_status {41}}
     {output 975 err_regs_status {5 21 40 100}}
     {output 980 err_regs_status {33 58 108}}
@@ -291,7 +280,7 @@ set unit_port_budgets {
     {output 955 ingress_err_event {16-27 32-39 43-85 87}}
     {output 1000 ingress_err_event {89}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
-    {output 675 ingress_maint_op_taken {}}
+    {output 680 ingress_maint_op_taken {}}
     {output 800 ingress_mshr_wdb_grant {}}
     {output 720 ingress_pipe_op_p0 {64}}
     {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
@@ -320,94 +309,91 @@ set unit_port_budgets {
     {output 1040 ingress_pipe_op_p0 {57}}
     {output 1045 ingress_pipe_op_p0 {56}}
     {output 1070 ingress_pipe_op_p0 {58}}
-    {output 1130 ingress_pipe_op_p0 {146}}
-    {output 1170 ingress_pipe_op_p0 {145}}
-    {output 1725 ingress_pipe_stall_req {}}
+    {output 1310 ingress_pipe_op_p0 {146}}
+    {output 1325 ingress_pipe_op_p0 {145}}
+    {output 1745 ingress_pipe_stall_req {}}
     {output 905 ingress_req_err_event {88}}
     {output 925 ingress_req_err_event {86}}
     {output 960 ingress_req_err_event {8-10 16-27 43-84}}
     {output 1005 ingress_req_err_event {89}}
     {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
-    {output 990 ingress_wdb_rdata {73 79-80 82 93-94 96 98 101 118-119 121-123 129 132-133 146 151 154-155 157 159-160 173 185-188 190-191 212 227 251 253 257 264 266 268-269 274 284-285 290-291 298-299 302 308 316 329 339 353 355 385 394 421 424 433 437 448 460 462-464 466-467 471 482-487 498-499 502 517 520 524-529 531-533 535-537 540-544 546-547 549 551-569 571 573-576 578 580-581}}
-    {output 995 ingress_wdb_rdata {72 74 76-78 90-92 95 105-111 124-126 134 139 156 158 169-172 174-175 177 183 189 219 245-247 249-250 252 256 270-273 305 328 330 340 354 368 386 392-393 395 402-408 417 419-420 422-423 432 434 438-440 455 461 465 468-470 472 488 501 503 516 521-523 530 534 538-539 545 548 550 570 572 577 579 582-583}}
-    {output 1005 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
-    {output 1020 ingress_wdb_rdata {1-2 5}}
-    {output 1040 ingress_wdb_rdata {15 35 46 56-59 62-70}}
-    {output 1045 ingress_wdb_rdata {12-14 32-34 44-45 47 60-61}}
-    {output 1050 ingress_wdb_rdata {71}}
-    {output 1055 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
-    {output 1060 ingress_wdb_rdata {16-17 21 48 52}}
-    {output 1075 ingress_wdb_rdata {8-11 36-43}}
+    {output 1215 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
+    {output 1225 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
+    {output 1235 ingress_wdb_rdata {1-2 5}}
+    {output 1245 ingress_wdb_rdata {58-59 62 66-67 70}}
+    {output 1250 ingress_wdb_rdata {12-15 32-35 44-47 56-57 60-61 63-65 68-69 71}}
+    {output 1255 ingress_wdb_rdata {18-19 22-23 26-27 30-31 50-51 54}}
+    {output 1260 ingress_wdb_rdata {16-17 20-21 24-25 28-29 48-49 52-53 55}}
+    {output 1270 ingress_wdb_rdata {8-11 36-43}}
     {input 825 maint_ingress_init_done {}}
-    {input 390 maint_ingress_op {56}}
-    {input 395 maint_ingress_op {12 19-20 27}}
-    {input 400 maint_ingress_op {58}}
-    {input 405 maint_ingress_op {57}}
-    {input 410 maint_ingress_op {13-15 21-23}}
-    {input 415 maint_ingress_op {16-17 24-25}}
-    {input 420 maint_ingress_op {18 26}}
-    {input 435 maint_ingress_op {7-8}}
-    {input 440 maint_ingress_op {4 11}}
-    {input 450 maint_ingress_op {6 9}}
-    {input 455 maint_ingress_op {5}}
-    {input 460 maint_ingress_op {10}}
+    {input 365 maint_ingress_op {12 19-20 27 56}}
+    {input 370 maint_ingress_op {57-58}}
+    {input 375 maint_ingress_op {13-15 21-23}}
+    {input 380 maint_ingress_op {16-18 24-26}}
+    {input 390 maint_ingress_op {7-8}}
+    {input 395 maint_ingress_op {4 11}}
+    {input 400 maint_ingress_op {6 9}}
+    {input 405 maint_ingress_op {5}}
+    {input 410 maint_ingress_op {10}}
     {input 1060 maint_ingress_op {0-3 28-55}}
-    {input 525 maint_ingress_op_valid {}}
+    {input 430 maint_ingress_op_valid {}}
     {input 775 mshr_ingress_wdb_free {3}}
     {input 780 mshr_ingress_wdb_free {2}}
     {input 785 mshr_ingress_wdb_free {1 4}}
     {input 795 mshr_ingress_wdb_free {5}}
     {input 805 mshr_ingress_wdb_free {0}}
-    {input 765 mshr_ingress_wdb_read {5}}
+    {input 630 mshr_ingress_wdb_read {5}}
     {input 1100 mshr_ingress_wdb_read {3}}
     {input 1105 mshr_ingress_wdb_read {0-2 4}}
     {input 625 pipe_ingress_hold {}}
     {input 675 pipe_ingress_outcome_p3 {13-14}}
     {input 685 pipe_ingress_outcome_p3 {12 15}}
     {input 695 pipe_ingress_outcome_p3 {11}}
-    {input 830 pipe_ingress_outcome_p3 {16}}
-    {input 1065 pipe_ingress_outcome_p3 {8}}
-    {input 1215 pipe_ingress_outcome_p3 {0}}
-    {input 1225 pipe_ingress_outcome_p3 {10}}
-    {input 1245 pipe_ingress_outcome_p3 {6}}
-    {input 1250 pipe_ingress_outcome_p3 {1}}
-    {input 1265 pipe_ingress_outcome_p3 {2-3 7}}
-    {input 1280 pipe_ingress_outcome_p3 {9}}
-    {input 1310 pipe_ingress_outcome_p3 {5}}
-    {input 1315 pipe_ingress_outcome_p3 {4}}
-    {input 705 pipe_stall {}}
-    {input 465 wake {3-4 19-20 35-36 51-52}}
-    {input 470 wake {5-6 21-22 37-38 53-54 60}}
-    {input 475 wake {12 28 44}}
-    {input 480 wake {7-8 14-16 23-24 29-32 39-40 46-48 55-56 62-64}}
-    {input 485 wake {9-10 13 17-18 25-26 33-34 41-42 45 49-50 57-58 61 65-66}}
-    {input 490 wake {11 27 43 59}}
-    {input 520 wake {84}}
-    {input 525 wake {76 86 116}}
-    {input 530 wake {78 100}}
-    {input 535 wake {68 80 88-89 102 118}}
-    {input 540 wake {70 83 115 120}}
-    {input 545 wake {85 99 101 104 121}}
-    {input 550 wake {71 92 94 105 117}}
-    {input 555 wake {81 110 112 129}}
-    {input 560 wake {67 72-73 77 79 87 93 95-97 103 108 119}}
-    {input 565 wake {69 75 91}}
-    {input 570 wake {113}}
-    {input 575 wake {127-128}}
-    {input 580 wake {109 111 122 124}}
-    {input 585 wake {74 82 90 98 106-107 114 126 130}}
-    {input 590 wake {125}}
-    {input 595 wake {123}}
+    {input 900 pipe_ingress_outcome_p3 {16}}
+    {input 1070 pipe_ingress_outcome_p3 {8}}
+    {input 1090 pipe_ingress_outcome_p3 {0}}
+    {input 1140 pipe_ingress_outcome_p3 {1}}
+    {input 1165 pipe_ingress_outcome_p3 {3}}
+    {input 1170 pipe_ingress_outcome_p3 {2}}
+    {input 1175 pipe_ingress_outcome_p3 {6}}
+    {input 1180 pipe_ingress_outcome_p3 {9}}
+    {input 1200 pipe_ingress_outcome_p3 {7}}
+    {input 1235 pipe_ingress_outcome_p3 {5}}
+    {input 1240 pipe_ingress_outcome_p3 {4}}
+    {input 1440 pipe_ingress_outcome_p3 {10}}
+    {input 710 pipe_stall {}}
+    {input 385 wake {3-4 19-20 35-36 38 51-52}}
+    {input 390 wake {5-6 12 21-22 28 37 44 53-54 60}}
+    {input 395 wake {7-8 10 13-18 23-24 26 29-34 39-40 45-48 50 55-56 58 61-66}}
+    {input 400 wake {9 11 25 27 41-43 49 57 59}}
+    {input 475 wake {84}}
+    {input 480 wake {76 86}}
+    {input 485 wake {78 80 88-89 116}}
+    {input 490 wake {100 118}}
+    {input 495 wake {102 120-121}}
+    {input 500 wake {68 70 104}}
+    {input 505 wake {71 83 101 105 115}}
+    {input 510 wake {81 85 92 94 99 117 129}}
+    {input 515 wake {73 77 97 110 112}}
+    {input 520 wake {72 75 79 87 93 95-96 103 119}}
+    {input 525 wake {91}}
+    {input 530 wake {67 69 108 113}}
+    {input 540 wake {128}}
+    {input 545 wake {109 122 127}}
+    {input 550 wake {74 82 90 98 106-107 111 114 124 130}}
+    {input 555 wake {126}}
+    {input 560 wake {123 125}}
     {input 705 wake {0-1}}
     {input 915 wake {2}}
   }
   sfl_maint {
-    {input 605 cfg_live {66}}
-    {input 635 cfg_live {68}}
-    {input 665 cfg_live {65}}
-    {input 675 cfg_live {64}}
-    {input 695 cfg_live {67 70}}
-    {input 710 cfg_live {69}}
+    {input 460 cfg_live {70}}
+    {input 465 cfg_live {69}}
+    {input 480 cfg_live {66}}
+    {input 495 cfg_live {68}}
+    {input 515 cfg_live {65}}
+    {input 525 cfg_live {64}}
+    {input 540 cfg_live {67}}
     {input 860 cfg_live {32-33 35 41 48-51 56 59}}
     {input 865 cfg_live {38 40 43 46 57-58}}
     {input 880 cfg_live {0-1 16-19 24 27}}
@@ -417,22 +403,20 @@ set unit_port_budgets {
     {input 910 cfg_live {2 20-21 28-29}}
     {input 915 cfg_live {4-5 7 10 12-13 22-23 30-31}}
     {input 920 cfg_live {15}}
-    {input 1305 ingress_maint_op_taken {}}
+    {input 1300 ingress_maint_op_taken {}}
     {output 1160 maint_ingress_init_done {}}
     {output 920 maint_ingress_op {0-3 55}}
     {output 925 maint_ingress_op {28-54}}
-    {output 1520 maint_ingress_op {10}}
-    {output 1525 maint_ingress_op {5}}
-    {output 1530 maint_ingress_op {6 9}}
-    {output 1540 maint_ingress_op {4 11}}
-    {output 1545 maint_ingress_op {7-8}}
-    {output 1560 maint_ingress_op {18 26}}
-    {output 1565 maint_ingress_op {16-17 24-25}}
-    {output 1570 maint_ingress_op {13-15 21-23}}
-    {output 1580 maint_ingress_op {57}}
-    {output 1585 maint_ingress_op {12 19-20 27 58}}
-    {output 1590 maint_ingress_op {56}}
-    {output 1455 maint_ingress_op_valid {}}
+    {output 1575 maint_ingress_op {5 10}}
+    {output 1580 maint_ingress_op {6 9}}
+    {output 1585 maint_ingress_op {11}}
+    {output 1590 maint_ingress_op {4 7-8}}
+    {output 1600 maint_ingress_op {16 18 26}}
+    {output 1605 maint_ingress_op {13-15 17 21-25}}
+    {output 1610 maint_ingress_op {57}}
+    {output 1615 maint_ingress_op {12 19-20 27 58}}
+    {output 1620 maint_ingress_op {56}}
+    {output 1550 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
     {output 1230 maint_sampler_rotate {}}
@@ -452,19 +436,19 @@ set unit_port_budgets {
     {output 1080 maint_status {9 11-16}}
     {output 1085 maint_status {6-8 10 17}}
     {output 1120 maint_status {19}}
-    {output 1555 maint_status {39}}
-    {input 1135 pipe_maint_outcome_p3 {3-6}}
-    {input 1165 pipe_maint_outcome_p3 {19}}
-    {input 1180 pipe_maint_outcome_p3 {2}}
-    {input 1200 pipe_maint_outcome_p3 {1}}
-    {input 1300 pipe_maint_outcome_p3 {0}}
-    {input 1315 pipe_maint_outcome_p3 {18}}
-    {input 1455 pipe_maint_outcome_p3 {16}}
-    {input 1525 pipe_maint_outcome_p3 {7}}
-    {input 1620 pipe_maint_outcome_p3 {14}}
-    {input 1630 pipe_maint_outcome_p3 {15}}
-    {input 1650 pipe_maint_outcome_p3 {17}}
-    {input 1670 pipe_maint_outcome_p3 {8-13}}
+    {output 1615 maint_status {39}}
+    {input 1290 pipe_maint_outcome_p3 {19}}
+    {input 1380 pipe_maint_outcome_p3 {3-6}}
+    {input 1415 pipe_maint_outcome_p3 {2}}
+    {input 1425 pipe_maint_outcome_p3 {1}}
+    {input 1495 pipe_maint_outcome_p3 {0}}
+    {input 1505 pipe_maint_outcome_p3 {18}}
+    {input 1575 pipe_maint_outcome_p3 {16}}
+    {input 1645 pipe_maint_outcome_p3 {7}}
+    {input 1720 pipe_maint_outcome_p3 {14}}
+    {input 1725 pipe_maint_outcome_p3 {15}}
+    {input 1735 pipe_maint_outcome_p3 {17}}
+    {input 1745 pipe_maint_outcome_p3 {8-13}}
     {input 1020 pred_init_done {}}
     {input 1005 pred_maint_flush_done {}}
     {input 790 regs_maint_cmd {7}}
@@ -494,44 +478,40 @@ set unit_port_budgets {
     {input 930 wbb_tracker_error {28 30 55}}
     {input 935 wbb_tracker_error {1 8 11-19 23-25 32-33 39-40 42 44 46 53-54 56 61}}
     {input 940 wbb_tracker_error {5 20 27 50}}
-    {input 465 wbb_tracker_freed {0-1 16-17 32-33 48-49}}
-    {input 470 wbb_tracker_freed {2-3 18-19 34-35 50-51 57}}
-    {input 475 wbb_tracker_freed {9 25 41}}
-    {input 480 wbb_tracker_freed {4-5 11-13 20-21 26-29 36-37 43-45 52-53 59-61}}
-    {input 485 wbb_tracker_freed {6-7 10 14-15 22-23 30-31 38-39 42 46-47 54-55 58 62-63}}
-    {input 490 wbb_tracker_freed {8 24 40 56}}
+    {input 385 wbb_tracker_freed {0-1 16-17 32-33 35 48-49}}
+    {input 390 wbb_tracker_freed {2-3 9 18-19 25 34 41 50-51 57}}
+    {input 395 wbb_tracker_freed {4-5 7 10-15 20-21 23 26-31 36-37 42-45 47 52-53 55 58-63}}
+    {input 400 wbb_tracker_freed {6 8 22 24 38-40 46 54 56}}
   }
   sfl_mshr {
     {input 1140 axi_mshr_read_req_ready {}}
-    {input 310 axi_mshr_read_rsp {522}}
-    {input 320 axi_mshr_read_rsp {521 523}}
-    {input 385 axi_mshr_read_rsp {526}}
-    {input 390 axi_mshr_read_rsp {524}}
-    {input 425 axi_mshr_read_rsp {525}}
+    {input 435 axi_mshr_read_rsp {522}}
+    {input 440 axi_mshr_read_rsp {521 523 526}}
+    {input 475 axi_mshr_read_rsp {524}}
+    {input 490 axi_mshr_read_rsp {525}}
     {input 1115 axi_mshr_read_rsp {0}}
     {input 1150 axi_mshr_read_rsp {1-6}}
     {input 1185 axi_mshr_read_rsp {7-8 447-520}}
     {input 1190 axi_mshr_read_rsp {9-446}}
-    {input 370 axi_mshr_read_rsp_valid {}}
+    {input 345 axi_mshr_read_rsp_valid {}}
     {input 1125 data_mshr_fill_ready {}}
     {input 1180 ingress_mshr_wdb_grant {}}
-    {input 905 ingress_wdb_rdata {8-10 36-37 39-41 43}}
-    {input 910 ingress_wdb_rdata {11 38 42}}
-    {input 925 ingress_wdb_rdata {16-26 28-30 48-55}}
-    {input 930 ingress_wdb_rdata {27 31}}
-    {input 935 ingress_wdb_rdata {12-13 33-34 44-45 47 71}}
-    {input 940 ingress_wdb_rdata {14-15 32 35 46 56-70}}
-    {input 960 ingress_wdb_rdata {1-2 5}}
-    {input 975 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
-    {input 985 ingress_wdb_rdata {72 74 76-78 90-92 95 105-111 124-126 134 139 156 158 169-172 174-175 177 183 189 219 245-247 249-250 252 256 270-273 305 328 330 340 354 368 386 392-393 395 402-408 417 419-420 422-423 432 434 438-440 455 461 465 468-470 472 488 501 503 516 521-523 530 534 538-539 545 548 550 570 572 577 579 582-583}}
-    {input 990 ingress_wdb_rdata {73 79-80 82 93-94 96 98 101 118-119 121-123 129 132-133 146 151 154-155 157 159-160 173 185-188 190-191 212 227 251 253 257 264 266 268-269 274 284-285 290-291 298-299 302 308 316 329 339 353 355 385 394 421 424 433 437 448 460 462-464 466-467 471 482-487 498-499 502 517 520 524-529 531-533 535-537 540-544 546-547 549 551-569 571 573-576 578 580-581}}
+    {input 710 ingress_wdb_rdata {8-11 36-43}}
+    {input 720 ingress_wdb_rdata {16-17 21 48 52}}
+    {input 725 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
+    {input 730 ingress_wdb_rdata {12-14 32-34 44-45 47 60-61 71}}
+    {input 735 ingress_wdb_rdata {15 35 46 56-59 62-70}}
+    {input 750 ingress_wdb_rdata {1-2 5}}
+    {input 755 ingress_wdb_rdata {7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
+    {input 760 ingress_wdb_rdata {0 3-4 6}}
+    {input 765 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
     {output 1065 mshr_any_free {}}
     {output 800 mshr_axi_read_req {41}}
     {output 805 mshr_axi_read_req {8-9 24-25 40 46}}
     {output 810 mshr_axi_read_req {0-7 10-23 26-39}}
     {output 820 mshr_axi_read_req {42-45 47}}
     {output 1105 mshr_axi_read_req_valid {}}
-    {output 365 mshr_axi_read_rsp_ready {}}
+    {output 360 mshr_axi_read_rsp_ready {}}
     {output 1085 mshr_data_fill {530}}
     {output 1105 mshr_data_fill {524-529 531}}
     {output 1175 mshr_data_fill {2 7}}
@@ -556,25 +536,25 @@ set unit_port_budgets {
     {output 1325 mshr_data_fill {460-461 466 468 476 482-483 498 506}}
     {output 1330 mshr_data_fill {459 462 464 469-471 473 479-481 484 487 490 495 501-502 510 512 517-519}}
     {output 1335 mshr_data_fill {504}}
-    {output 1400 mshr_data_fill {532}}
-    {output 1475 mshr_data_fill {520}}
-    {output 1480 mshr_data_fill {521-523}}
-    {output 1385 mshr_freed {56}}
-    {output 1390 mshr_freed {58}}
-    {output 1395 mshr_freed {7 23 39-40 47 59 63}}
-    {output 1400 mshr_freed {15 31 42 44 55 57}}
-    {output 1405 mshr_freed {60-61}}
-    {output 1410 mshr_freed {46}}
-    {output 1415 mshr_freed {8 24}}
-    {output 1420 mshr_freed {2 6 12 20 26 28 30 36 41 52}}
-    {output 1425 mshr_freed {0 5 10 14 29 43 45 62}}
-    {output 1430 mshr_freed {25 27 38}}
-    {output 1435 mshr_freed {4 18 32 34 37 50 54}}
-    {output 1440 mshr_freed {3 16 48 53}}
-    {output 1445 mshr_freed {1 13 21-22 35}}
-    {output 1450 mshr_freed {11 33 51}}
-    {output 1455 mshr_freed {9 19 49}}
-    {output 1465 mshr_freed {17}}
+    {output 1565 mshr_data_fill {532}}
+    {output 1610 mshr_data_fill {520-523}}
+    {output 1420 mshr_freed {56 58}}
+    {output 1425 mshr_freed {59}}
+    {output 1430 mshr_freed {7 15 23 31 39-40 47 57 63}}
+    {output 1435 mshr_freed {42 44 55}}
+    {output 1440 mshr_freed {60-61}}
+    {output 1450 mshr_freed {2 46}}
+    {output 1455 mshr_freed {0 24 41}}
+    {output 1460 mshr_freed {8 26 28-29 36 52}}
+    {output 1465 mshr_freed {5-6 10 12 20 30 43 45}}
+    {output 1470 mshr_freed {14 25 27 32 50 62}}
+    {output 1475 mshr_freed {4 16 18 34 38 48}}
+    {output 1480 mshr_freed {1 3 37}}
+    {output 1485 mshr_freed {53-54}}
+    {output 1490 mshr_freed {33 35 51}}
+    {output 1495 mshr_freed {11 13 21-22 49}}
+    {output 1500 mshr_freed {9 19}}
+    {output 1505 mshr_freed {17}}
     {output 1180 mshr_ingress_wdb_free {0}}
     {output 1185 mshr_ingress_wdb_free {5}}
     {output 1195 mshr_ingress_wdb_free {1 4}}
@@ -582,30 +562,29 @@ set unit_port_budgets {
     {output 1205 mshr_ingress_wdb_free {3}}
     {output 875 mshr_ingress_wdb_read {4}}
     {output 880 mshr_ingress_wdb_read {0-3}}
-    {output 1220 mshr_ingress_wdb_read {5}}
-    {output 1525 mshr_pipe_free_count {0}}
-    {output 1540 mshr_pipe_free_count {3}}
-    {output 1545 mshr_pipe_free_count {2}}
-    {output 1575 mshr_pipe_free_count {1 4-5}}
-    {output 1580 mshr_pipe_free_count {6}}
-    {output 1010 mshr_pipe_free_index {1}}
-    {output 1050 mshr_pipe_free_index {2}}
-    {output 1075 mshr_pipe_free_index {0}}
-    {output 1085 mshr_pipe_free_index {3}}
-    {output 1095 mshr_pipe_free_index {5}}
-    {output 1110 mshr_pipe_free_index {4}}
+    {output 1350 mshr_ingress_wdb_read {5}}
+    {output 1595 mshr_pipe_free_count {0}}
+    {output 1605 mshr_pipe_free_count {2-3}}
+    {output 1630 mshr_pipe_free_count {1 4-5}}
+    {output 1635 mshr_pipe_free_count {6}}
+    {output 1090 mshr_pipe_free_index {1}}
+    {output 1165 mshr_pipe_free_index {2}}
+    {output 1185 mshr_pipe_free_index {0}}
+    {output 1205 mshr_pipe_free_index {3}}
+    {output 1220 mshr_pipe_free_index {5}}
+    {output 1235 mshr_pipe_free_index {4}}
     {output 1090 mshr_pipe_join_ok_p3 {}}
-    {output 510 mshr_pipe_lookup_p1 {22}}
-    {output 535 mshr_pipe_lookup_p1 {14}}
-    {output 545 mshr_pipe_lookup_p1 {2 6}}
-    {output 550 mshr_pipe_lookup_p1 {3-4}}
-    {output 555 mshr_pipe_lookup_p1 {0-1 5 8-9}}
-    {output 560 mshr_pipe_lookup_p1 {7 13 20}}
-    {output 565 mshr_pipe_lookup_p1 {10-12 15 21}}
-    {output 610 mshr_pipe_lookup_p1 {19}}
-    {output 640 mshr_pipe_lookup_p1 {18}}
-    {output 665 mshr_pipe_lookup_p1 {17}}
-    {output 680 mshr_pipe_lookup_p1 {16}}
+    {output 405 mshr_pipe_lookup_p1 {22}}
+    {output 420 mshr_pipe_lookup_p1 {14}}
+    {output 430 mshr_pipe_lookup_p1 {2-4 6}}
+    {output 435 mshr_pipe_lookup_p1 {0-1 5 8-9}}
+    {output 440 mshr_pipe_lookup_p1 {7 10-13 15}}
+    {output 455 mshr_pipe_lookup_p1 {20}}
+    {output 475 mshr_pipe_lookup_p1 {21}}
+    {output 520 mshr_pipe_lookup_p1 {19}}
+    {output 575 mshr_pipe_lookup_p1 {18}}
+    {output 605 mshr_pipe_lookup_p1 {17}}
+    {output 635 mshr_pipe_lookup_p1 {16}}
     {output 965 mshr_rsp_fill_push {0-532}}
     {output 1025 mshr_rsp_fill_push {533}}
     {output 1150 mshr_rsp_fill_push_valid {}}
@@ -628,7 +607,7 @@ set unit_port_budgets {
     {input 985 pipe_mshr_check_p2 {4 41}}
     {input 990 pipe_mshr_check_p2 {0}}
     {input 1080 pipe_mshr_check_p2 {50}}
-    {input 1220 pipe_mshr_check_p2 {49}}
+    {input 1375 pipe_mshr_check_p2 {49}}
     {input 925 pipe_mshr_cmd_p3 {17}}
     {input 955 pipe_mshr_cmd_p3 {43 46-72}}
     {input 960 pipe_mshr_cmd_p3 {39-42 45}}
@@ -637,55 +616,61 @@ set unit_port_budgets {
     {input 1020 pipe_mshr_cmd_p3 {23-29}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
-    {input 1245 pipe_mshr_cmd_p3 {19}}
-    {input 1250 pipe_mshr_cmd_p3 {18 20}}
-    {input 1255 pipe_mshr_cmd_p3 {21-22}}
-    {input 1265 pipe_mshr_cmd_p3 {74}}
-    {input 1275 pipe_mshr_cmd_p3 {73}}
-    {input 1280 pipe_mshr_cmd_p3 {78}}
-    {input 1285 pipe_mshr_cmd_p3 {79}}
-    {input 1290 pipe_mshr_cmd_p3 {77}}
-    {input 1295 pipe_mshr_cmd_p3 {75-76}}
-    {input 1370 pipe_mshr_cmd_p3 {80}}
-    {input 480 pipe_mshr_lookup_p1 {0}}
-    {input 485 pipe_mshr_lookup_p1 {1}}
-    {input 495 pipe_mshr_lookup_p1 {3-4 6}}
-    {input 500 pipe_mshr_lookup_p1 {2 7}}
-    {input 510 pipe_mshr_lookup_p1 {5}}
-    {input 520 pipe_mshr_lookup_p1 {52}}
-    {input 525 pipe_mshr_lookup_p1 {50 53}}
-    {input 535 pipe_mshr_lookup_p1 {51 54}}
-    {input 540 pipe_mshr_lookup_p1 {9}}
-    {input 555 pipe_mshr_lookup_p1 {16 19 25 29 31 42}}
-    {input 560 pipe_mshr_lookup_p1 {18 41}}
-    {input 565 pipe_mshr_lookup_p1 {8 17}}
-    {input 570 pipe_mshr_lookup_p1 {10 12 15 20 22 26-28 30 39 43-45 49}}
-    {input 575 pipe_mshr_lookup_p1 {13 23 32 36-37 47}}
-    {input 580 pipe_mshr_lookup_p1 {11 14 24 35 40 48}}
-    {input 585 pipe_mshr_lookup_p1 {38 46}}
-    {input 590 pipe_mshr_lookup_p1 {21 33}}
-    {input 595 pipe_mshr_lookup_p1 {34}}
-    {input 730 pipe_mshr_lookup_p1 {55}}
+    {input 1300 pipe_mshr_cmd_p3 {74}}
+    {input 1310 pipe_mshr_cmd_p3 {73}}
+    {input 1320 pipe_mshr_cmd_p3 {78}}
+    {input 1325 pipe_mshr_cmd_p3 {77 79}}
+    {input 1330 pipe_mshr_cmd_p3 {76}}
+    {input 1340 pipe_mshr_cmd_p3 {75}}
+    {input 1385 pipe_mshr_cmd_p3 {19-20}}
+    {input 1390 pipe_mshr_cmd_p3 {18 22 80}}
+    {input 1395 pipe_mshr_cmd_p3 {21}}
+    {input 405 pipe_mshr_lookup_p1 {0}}
+    {input 410 pipe_mshr_lookup_p1 {1}}
+    {input 420 pipe_mshr_lookup_p1 {3-4 6-7}}
+    {input 425 pipe_mshr_lookup_p1 {2 5}}
+    {input 435 pipe_mshr_lookup_p1 {50 52-53}}
+    {input 445 pipe_mshr_lookup_p1 {51}}
+    {input 455 pipe_mshr_lookup_p1 {54}}
+    {input 480 pipe_mshr_lookup_p1 {9}}
+    {input 495 pipe_mshr_lookup_p1 {8}}
+    {input 505 pipe_mshr_lookup_p1 {16 19 25 29 31 42}}
+    {input 510 pipe_mshr_lookup_p1 {18}}
+    {input 515 pipe_mshr_lookup_p1 {10 12 15 17 20 22 26-28 30 41 43-45 49}}
+    {input 520 pipe_mshr_lookup_p1 {11 13-14 23-24 39 47}}
+    {input 525 pipe_mshr_lookup_p1 {21 32 35-37 40 46 48}}
+    {input 530 pipe_mshr_lookup_p1 {38}}
+    {input 535 pipe_mshr_lookup_p1 {33-34}}
+    {input 615 pipe_mshr_lookup_p1 {55}}
     {input 1050 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
-    {input 605 cfg {3}}
-    {input 645 cfg {4 74}}
-    {input 650 cfg {2 72-73}}
-    {input 660 cfg {1 136}}
+    {input 415 cfg {3}}
+    {input 430 cfg {4}}
+    {input 450 cfg {5}}
+    {input 465 cfg {6}}
+    {input 475 cfg {7}}
+    {input 510 cfg {2}}
+    {input 515 cfg {1}}
+    {input 595 cfg {14}}
+    {input 600 cfg {8 10 12 16 18 20 22 24 26 28 30 32 34 36 38}}
+    {input 615 cfg {9 11 13 15 17 19 21 23 25 27 29 31 33 35 37 39}}
+    {input 645 cfg {74}}
+    {input 650 cfg {72-73}}
+    {input 660 cfg {136}}
     {input 665 cfg {120-121 184 200 251 255}}
     {input 670 cfg {248 253}}
-    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 680 cfg {104 122 143 216 254 283}}
     {input 685 cfg {76 250}}
     {input 690 cfg {40 75 137 185 201 210}}
     {input 695 cfg {77 129 138 140 249 256}}
-    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 700 cfg {0 141 145 186 202 217 224-225 280 282 285 444-445}}
     {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
-    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 710 cfg {61 106 188 209 218 252 264 334 538}}
     {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
     {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
     {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
-    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 730 cfg {111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
     {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
     {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
     {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
@@ -696,13 +681,13 @@ set unit_port_budgets {
     {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
     {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
     {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
-    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 785 cfg {96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {178 260 368 371 466-467 499 533}}
     {input 795 cfg {84 97-98 116-117 162 276-277 436}}
     {input 800 cfg {85-86 262 437 516-517}}
     {input 805 cfg {149 230 295 325-326 337-338 389}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 810 cfg {55 198 244 373 386 450-451}}
+    {input 815 cfg {99 387-388 419-420 548}}
     {input 820 cfg {71 166-167 403-404 421}}
     {input 825 cfg {242 468}}
     {input 830 cfg {100-101 103 229 243 308 339 356 454}}
@@ -722,7 +707,7 @@ set unit_port_budgets {
     {input 900 cfg {359 502 535}}
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
-    {input 940 cfg {0 343}}
+    {input 940 cfg {343}}
     {output 1155 part_flags {73 147 155}}
     {output 1160 part_flags {16 24 32 40-41 48 50 56 58 64 72 179 187}}
     {output 1165 part_flags {57 163 171 195 203}}
@@ -736,11 +721,10 @@ set unit_port_budgets {
     {output 1205 part_flags {90 100-101 104-105 114 122 129 132 140 199}}
     {output 1210 part_flags {29 82-83 86 91 94 118 126 128 206}}
     {output 1215 part_flags {87 95}}
-    {output 1395 part_flags {4}}
-    {output 1405 part_flags {6}}
-    {output 1415 part_flags {7}}
-    {output 1420 part_flags {2-3 5 10-11 14-15}}
-    {output 1425 part_flags {0-1 8-9 12-13}}
+    {output 1520 part_flags {4}}
+    {output 1525 part_flags {6}}
+    {output 1535 part_flags {0-3 5 7 9-11 14-15}}
+    {output 1540 part_flags {8 12-13}}
     {output 1040 part_regs_misses {9 73}}
     {output 1045 part_regs_misses {41 105 137 169 201 233}}
     {output 1050 part_regs_misses {70 93 198 253 285 317 326 341 349 413 454 469 477 509}}
@@ -810,43 +794,46 @@ set unit_port_budgets {
     {input 765 pipe_part_update_p3 {40 47}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1030 pipe_part_update_p3 {41}}
-    {input 1130 pipe_part_update_p3 {43}}
-    {input 1150 pipe_part_update_p3 {42 44}}
-    {input 1155 pipe_part_update_p3 {45}}
-    {input 1165 pipe_part_update_p3 {51}}
-    {input 1195 pipe_part_update_p3 {46}}
-    {input 1200 pipe_part_update_p3 {36}}
-    {input 1245 pipe_part_update_p3 {16}}
-    {input 1275 pipe_part_update_p3 {24}}
-    {input 1280 pipe_part_update_p3 {18 21}}
-    {input 1285 pipe_part_update_p3 {26 31}}
-    {input 1290 pipe_part_update_p3 {19}}
-    {input 1295 pipe_part_update_p3 {17 30}}
-    {input 1300 pipe_part_update_p3 {25}}
-    {input 1305 pipe_part_update_p3 {27}}
-    {input 1310 pipe_part_update_p3 {28-29}}
-    {input 1315 pipe_part_update_p3 {23}}
-    {input 1320 pipe_part_update_p3 {20 22}}
-    {input 1325 pipe_part_update_p3 {15}}
-    {input 1335 pipe_part_update_p3 {10}}
-    {input 1350 pipe_part_update_p3 {3}}
-    {input 1355 pipe_part_update_p3 {13}}
-    {input 1360 pipe_part_update_p3 {4 11}}
-    {input 1365 pipe_part_update_p3 {0 2 7}}
-    {input 1370 pipe_part_update_p3 {1 12 14}}
-    {input 1375 pipe_part_update_p3 {8}}
-    {input 1380 pipe_part_update_p3 {6}}
-    {input 1385 pipe_part_update_p3 {5}}
-    {input 1395 pipe_part_update_p3 {9}}
+    {input 1115 pipe_part_update_p3 {41}}
+    {input 1175 pipe_part_update_p3 {43}}
+    {input 1195 pipe_part_update_p3 {44}}
+    {input 1200 pipe_part_update_p3 {42 45 51}}
+    {input 1225 pipe_part_update_p3 {46}}
+    {input 1235 pipe_part_update_p3 {36}}
+    {input 1290 pipe_part_update_p3 {16}}
+    {input 1315 pipe_part_update_p3 {18 24}}
+    {input 1320 pipe_part_update_p3 {21}}
+    {input 1325 pipe_part_update_p3 {26}}
+    {input 1330 pipe_part_update_p3 {31}}
+    {input 1335 pipe_part_update_p3 {19 30}}
+    {input 1345 pipe_part_update_p3 {25}}
+    {input 1355 pipe_part_update_p3 {17 27}}
+    {input 1360 pipe_part_update_p3 {28-29}}
+    {input 1365 pipe_part_update_p3 {23}}
+    {input 1370 pipe_part_update_p3 {20}}
+    {input 1375 pipe_part_update_p3 {22}}
+    {input 1380 pipe_part_update_p3 {15}}
+    {input 1395 pipe_part_update_p3 {10}}
+    {input 1410 pipe_part_update_p3 {3}}
+    {input 1420 pipe_part_update_p3 {13}}
+    {input 1425 pipe_part_update_p3 {4 11}}
+    {input 1430 pipe_part_update_p3 {2}}
+    {input 1435 pipe_part_update_p3 {7}}
+    {input 1440 pipe_part_update_p3 {12 14}}
+    {input 1445 pipe_part_update_p3 {0}}
+    {input 1450 pipe_part_update_p3 {6 8}}
+    {input 1455 pipe_part_update_p3 {1}}
+    {input 1460 pipe_part_update_p3 {5}}
+    {input 1470 pipe_part_update_p3 {9}}
   }
   sfl_predictor {
-    {input 605 cfg_live {66}}
-    {input 635 cfg_live {68}}
-    {input 665 cfg_live {65}}
-    {input 675 cfg_live {64}}
-    {input 695 cfg_live {67 70}}
-    {input 710 cfg_live {69}}
+    {input 460 cfg_live {70}}
+    {input 465 cfg_live {69}}
+    {input 480 cfg_live {66}}
+    {input 495 cfg_live {68}}
+    {input 515 cfg_live {65}}
+    {input 525 cfg_live {64}}
+    {input 540 cfg_live {67}}
     {input 860 cfg_live {32-33 35 41 48-51 56 59}}
     {input 865 cfg_live {38 40 43 46 57-58}}
     {input 880 cfg_live {0-1 16-19 24 27}}
@@ -861,9 +848,9 @@ set unit_port_budgets {
     {input 950 pipe_pred_lookup_p1 {4-6}}
     {input 960 pipe_pred_lookup_p1 {0-3}}
     {input 995 pipe_pred_lookup_p1 {7}}
-    {input 1215 pipe_pred_lookup_p1 {10}}
-    {input 1270 pipe_pred_lookup_p1 {8}}
-    {input 1295 pipe_pred_lookup_p1 {9}}
+    {input 1370 pipe_pred_lookup_p1 {10}}
+    {input 1460 pipe_pred_lookup_p1 {8}}
+    {input 1495 pipe_pred_lookup_p1 {9}}
     {output 925 pred_err_event {88}}
     {output 955 pred_err_event {32-39 41-42}}
     {output 960 pred_err_event {40}}
@@ -871,15 +858,15 @@ set unit_port_budgets {
     {output 1020 pred_err_event {0-31 43-87}}
     {output 960 pred_init_done {}}
     {output 975 pred_maint_flush_done {}}
-    {output 560 pred_pipe_row_p2 {0}}
-    {output 575 pred_pipe_row_p2 {1-2}}
-    {output 580 pred_pipe_row_p2 {7}}
-    {output 585 pred_pipe_row_p2 {8-9}}
-    {output 625 pred_pipe_row_p2 {3-6}}
-    {output 635 pred_pipe_row_p2 {10-11}}
+    {output 410 pred_pipe_row_p2 {0}}
+    {output 415 pred_pipe_row_p2 {1-2}}
+    {output 420 pred_pipe_row_p2 {7}}
+    {output 425 pred_pipe_row_p2 {8-9}}
+    {output 485 pred_pipe_row_p2 {3-6}}
+    {output 490 pred_pipe_row_p2 {10-11}}
     {output 765 pred_pipe_row_p2 {12-13}}
     {output 1005 pred_sampler_train_ready {}}
-    {output 1300 pred_srrip_force {}}
+    {output 1450 pred_srrip_force {}}
     {input 1370 regs_pred_force_clear {}}
     {input 1040 sampler_pred_train {18}}
     {input 1085 sampler_pred_train {7-12}}
@@ -914,7 +901,7 @@ set unit_port_budgets {
     {input 1000 err_regs_status {33 58 65 123}}
     {input 1005 err_regs_status {5 21 40 100 108}}
     {input 1010 err_regs_status {41}}
-    {input 425 maint_status {39}}
+    {input 365 maint_status {39}}
     {input 860 maint_status {19}}
     {input 895 maint_status {6-8 17}}
     {input 900 maint_status {9-12 14-16}}
@@ -963,8 +950,8 @@ set unit_port_budgets {
     {input 900 part_regs_occupancy {1 49 62 65 74 125 138 173 189 193 206}}
     {input 905 part_regs_occupancy {10 46 113 196 207 238 241 254}}
     {input 910 part_regs_occupancy {31 45 68 127 129 202 234 244 250}}
-    {input 915 part_regs_occupancy {15 47 58 63 79 95 111 124 159 170 174 186 191 223 239 255}}
-    {input 920 part_regs_occupancy {83 92 106 116 126 161 163 177 227}}
+    {input 915 part_regs_occupancy {47 58 63 79 95 111 124 159 170 174 186 191 223 239 255}}
+    {input 920 part_regs_occupancy {15 83 92 106 116 126 161 163 177 227}}
     {input 925 part_regs_occupancy {12 34 52 114 122 140 143 147 164 175 204 228 240}}
     {input 930 part_regs_occupancy {16 23 28 33 42 60 87 100 130 172 179 199 225}}
     {input 935 part_regs_occupancy {48 50 55 97 108 133 236}}
@@ -981,8 +968,8 @@ set unit_port_budgets {
     {input 865 part_regs_selectors {54}}
     {input 870 part_regs_selectors {37 57 134}}
     {input 875 part_regs_selectors {24 44 97 137}}
-    {input 880 part_regs_selectors {27 52 92 124 154}}
-    {input 885 part_regs_selectors {17 32 38 47 58 98 132 138 157}}
+    {input 880 part_regs_selectors {52 92 124 154}}
+    {input 885 part_regs_selectors {17 27 32 38 47 58 98 132 138 157}}
     {input 890 part_regs_selectors {14 22 74 77 84 87 114 117 127}}
     {input 895 part_regs_selectors {10-11 42 82 91 104 112 144 152}}
     {input 900 part_regs_selectors {18 28 48 51 67 78 88 90 107 122 128 130}}
@@ -995,9 +982,8 @@ set unit_port_budgets {
     {input 935 part_regs_selectors {85 141}}
     {input 940 part_regs_selectors {20-21 30 60-61 100}}
     {input 945 part_regs_selectors {9 69 101 109 140 149}}
-    {input 975 pipe_regs_commit_ack {}}
-    {input 680 pred_srrip_force {}}
-    {output 1040 regs_cfg {0}}
+    {input 1170 pipe_regs_commit_ack {}}
+    {input 530 pred_srrip_force {}}
     {output 1045 regs_cfg {343}}
     {output 1060 regs_cfg {358}}
     {output 1075 regs_cfg {342 503}}
@@ -1018,13 +1004,13 @@ set unit_port_budgets {
     {output 1150 regs_cfg {100-101 103 229 243 246 308 339 356 454 549}}
     {output 1155 regs_cfg {242 468}}
     {output 1160 regs_cfg {166-167 403-404}}
-    {output 1165 regs_cfg {9 13 17 21 25 29 33 37 71 388 419-421 548}}
-    {output 1170 regs_cfg {11 15 19 23 27 31 35 39 99 198 244 373 386-387 451}}
+    {output 1165 regs_cfg {71 388 419-421 548}}
+    {output 1170 regs_cfg {99 198 244 373 386-387 451}}
     {output 1175 regs_cfg {55 149 230 295 325-326 337-338 450}}
     {output 1180 regs_cfg {86 262 389 516-517}}
     {output 1185 regs_cfg {84-85 97-98 116-117 162 276-277 436-437}}
-    {output 1190 regs_cfg {8 12 16 20 24 28 32 36 178 260 368 466-467 533}}
-    {output 1195 regs_cfg {10 14 18 22 26 30 34 38 96 115 321 370-371 475 491 497-499}}
+    {output 1190 regs_cfg {178 260 368 466-467 533}}
+    {output 1195 regs_cfg {96 115 321 370-371 475 491 497-499}}
     {output 1200 regs_cfg {67 114 163 228 245 372 429 481 514 523}}
     {output 1205 regs_cfg {44 181 293 317 322-323 354-355 414 428 435 477-479}}
     {output 1210 regs_cfg {46 50 113 180 197 258 261 274-275 294 316 324 347 351 369 381 460-461 485 496 515 527-529 532 547}}
@@ -1035,24 +1021,33 @@ set unit_port_budgets {
     {output 1235 regs_cfg {43 51 58 60 90 93 189 195 237-238 299 305-307 319 332 349 365 380 399-400 459 476 483-484 489 492}}
     {output 1240 regs_cfg {89 92 110 147-148 154 169 174 176 204 257 267 290 300-301 346 360 384 395-396 424-425 448-449 456-457 472-473}}
     {output 1245 regs_cfg {42 59 62-64 88 91 107 152-153 157 172-173 194 207 213 223 240-241 361 378 410 412 416 510 524 541-542}}
-    {output 1250 regs_cfg {7 111 126 134 159 196 206 212 222 270-273 289 344-345 377 409 446-447 522 539}}
+    {output 1250 regs_cfg {111 126 134 159 196 206 212 222 270-273 289 344-345 377 409 446-447 522 539}}
     {output 1255 regs_cfg {112 131 133 158 160-161 187 192-193 219 221 234 284 286-287 298 330 408 442 506 520-521}}
     {output 1260 regs_cfg {57 78 80-81 108-109 127 130 132 168 170 190-191 226-227 233 236 297 328 544 546}}
     {output 1265 regs_cfg {41 56 79 128 139 155 232 266 296 329 415 440-441 488 504-505 509 545}}
-    {output 1270 regs_cfg {6 61 106 146 156 188 205 209 218 252 264 334 538}}
+    {output 1270 regs_cfg {61 106 146 156 188 205 209 218 252 264 334 538}}
     {output 1275 regs_cfg {105 125 142 144 211 220 265 281 288 333 348 536-537}}
-    {output 1280 regs_cfg {123-124 141 145 186 202 217 224-225 280 282 285 376 444-445}}
+    {output 1280 regs_cfg {0 123-124 141 145 186 202 217 224-225 280 282 285 376 444-445}}
     {output 1285 regs_cfg {77 129 138 140}}
     {output 1290 regs_cfg {40 185 201 249 256}}
     {output 1295 regs_cfg {75 137 210 250}}
-    {output 1300 regs_cfg {5 76 104 122 143 254 283}}
+    {output 1300 regs_cfg {76 104 122 143 254 283}}
     {output 1305 regs_cfg {216}}
     {output 1310 regs_cfg {248}}
     {output 1315 regs_cfg {120-121 184 200 253 255}}
-    {output 1320 regs_cfg {1 136 251}}
-    {output 1330 regs_cfg {2 72-73}}
-    {output 1335 regs_cfg {4 74}}
-    {output 1375 regs_cfg {3}}
+    {output 1320 regs_cfg {136 251}}
+    {output 1330 regs_cfg {72-73}}
+    {output 1335 regs_cfg {74}}
+    {output 1365 regs_cfg {9 11 13 15 17 19 21 23 25 27 29 31 33 35 37 39}}
+    {output 1380 regs_cfg {8 12 16 20 24 28 32 34 36}}
+    {output 1385 regs_cfg {10 14 18 22 26 30 38}}
+    {output 1465 regs_cfg {1}}
+    {output 1475 regs_cfg {2}}
+    {output 1505 regs_cfg {7}}
+    {output 1515 regs_cfg {6}}
+    {output 1530 regs_cfg {5}}
+    {output 1550 regs_cfg {4}}
+    {output 1570 regs_cfg {3}}
     {output 1060 regs_cfg_live {15}}
     {output 1065 regs_cfg_live {4 7 12-13 22 30-31}}
     {output 1070 regs_cfg_live {2 5 10 20-21 23 28-29}}
@@ -1062,13 +1057,13 @@ set unit_port_budgets {
     {output 1100 regs_cfg_live {0-1 16-19 24 27}}
     {output 1115 regs_cfg_live {38 43 46 57}}
     {output 1120 regs_cfg_live {32-33 35 40-41 48-51 56 58-59}}
-    {output 1270 regs_cfg_live {69}}
-    {output 1285 regs_cfg_live {67}}
-    {output 1290 regs_cfg_live {70}}
-    {output 1305 regs_cfg_live {64}}
-    {output 1320 regs_cfg_live {65}}
-    {output 1350 regs_cfg_live {68}}
-    {output 1375 regs_cfg_live {66}}
+    {output 1445 regs_cfg_live {67}}
+    {output 1455 regs_cfg_live {64}}
+    {output 1465 regs_cfg_live {65}}
+    {output 1485 regs_cfg_live {68}}
+    {output 1505 regs_cfg_live {66}}
+    {output 1515 regs_cfg_live {69}}
+    {output 1525 regs_cfg_live {70}}
     {output 775 regs_err_ctrl {20}}
     {output 795 regs_err_ctrl {21}}
     {output 800 regs_err_ctrl {16}}
@@ -1104,7 +1099,7 @@ set unit_port_budgets {
     {output 1165 regs_maint_cmd {8}}
     {output 1175 regs_maint_cmd {6}}
     {output 1190 regs_maint_cmd {7}}
-    {output 1550 regs_pipe_commit_req {}}
+    {output 1655 regs_pipe_commit_req {}}
     {output 610 regs_pred_force_clear {}}
     {input 945 sampler_regs_drops {4 15}}
     {input 950 sampler_regs_drops {25 27}}
@@ -1129,7 +1124,7 @@ set unit_port_budgets {
     {input 1075 pipe_sampler_access_p3 {8}}
     {input 1080 pipe_sampler_access_p3 {52}}
     {input 1110 pipe_sampler_access_p3 {45-51}}
-    {input 1720 pipe_sampler_access_p3 {53}}
+    {input 1780 pipe_sampler_access_p3 {53}}
     {input 980 pred_sampler_train_ready {}}
     {output 965 sampler_init_done {}}
     {output 785 sampler_pred_train {15}}
@@ -1154,23 +1149,32 @@ set unit_port_budgets {
     {output 1040 sampler_regs_drops {4}}
   }
   sfl_stash_rsp {
-    {input 605 cfg {3}}
-    {input 645 cfg {4 74}}
-    {input 650 cfg {2 72-73}}
-    {input 660 cfg {1 136}}
+    {input 415 cfg {3}}
+    {input 430 cfg {4}}
+    {input 450 cfg {5}}
+    {input 465 cfg {6}}
+    {input 475 cfg {7}}
+    {input 510 cfg {2}}
+    {input 515 cfg {1}}
+    {input 595 cfg {14}}
+    {input 600 cfg {8 10 12 16 18 20 22 24 26 28 30 32 34 36 38}}
+    {input 615 cfg {9 11 13 15 17 19 21 23 25 27 29 31 33 35 37 39}}
+    {input 645 cfg {74}}
+    {input 650 cfg {72-73}}
+    {input 660 cfg {136}}
     {input 665 cfg {120-121 184 200 251 255}}
     {input 670 cfg {248 253}}
-    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 680 cfg {104 122 143 216 254 283}}
     {input 685 cfg {76 250}}
     {input 690 cfg {40 75 137 185 201 210}}
     {input 695 cfg {77 129 138 140 249 256}}
-    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 700 cfg {0 141 145 186 202 217 224-225 280 282 285 444-445}}
     {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
-    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 710 cfg {61 106 188 209 218 252 264 334 538}}
     {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
     {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
     {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
-    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 730 cfg {111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
     {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
     {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
     {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
@@ -1181,13 +1185,13 @@ set unit_port_budgets {
     {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
     {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
     {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
-    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 785 cfg {96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {178 260 368 371 466-467 499 533}}
     {input 795 cfg {84 97-98 116-117 162 276-277 436}}
     {input 800 cfg {85-86 262 437 516-517}}
     {input 805 cfg {149 230 295 325-326 337-338 389}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 810 cfg {55 198 244 373 386 450-451}}
+    {input 815 cfg {99 387-388 419-420 548}}
     {input 820 cfg {71 166-167 403-404 421}}
     {input 825 cfg {242 468}}
     {input 830 cfg {100-101 103 229 243 308 339 356 454}}
@@ -1207,7 +1211,7 @@ set unit_port_budgets {
     {input 900 cfg {359 502 535}}
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
-    {input 940 cfg {0 343}}
+    {input 940 cfg {343}}
     {input 1030 data_rsp_push_p5 {520-532}}
     {input 1120 data_rsp_push_p5 {533}}
     {input 1500 data_rsp_push_p5 {1}}
@@ -1236,14 +1240,13 @@ set unit_port_budgets {
     {input 955 mshr_rsp_fill_push {533}}
     {input 1015 mshr_rsp_fill_push {0-532}}
     {input 830 mshr_rsp_fill_push_valid {}}
-    {input 620 pipe_rsp_opcode_p1 {0-1}}
-    {input 630 pipe_rsp_opcode_p1 {2}}
-    {input 670 pipe_rsp_partition_p1 {0}}
-    {input 705 pipe_rsp_partition_p1 {1}}
-    {input 735 pipe_rsp_partition_p1 {2}}
-    {input 755 pipe_rsp_partition_p1 {3}}
-    {input 1685 pipe_rsp_slot_release_p3 {}}
-    {input 1120 pipe_rsp_slot_reserve_p0 {}}
+    {input 435 pipe_rsp_opcode_p1 {0-2}}
+    {input 455 pipe_rsp_partition_p1 {0}}
+    {input 475 pipe_rsp_partition_p1 {1}}
+    {input 490 pipe_rsp_partition_p1 {2}}
+    {input 500 pipe_rsp_partition_p1 {3}}
+    {input 1765 pipe_rsp_slot_release_p3 {}}
+    {input 1275 pipe_rsp_slot_reserve_p0 {}}
     {output 940 rsp_err_event {87-88}}
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
@@ -1254,26 +1257,35 @@ set unit_port_budgets {
     {output 1040 rsp_pipe_partition_p1 {2}}
     {output 1070 rsp_pipe_partition_p1 {1}}
     {output 1110 rsp_pipe_partition_p1 {0}}
-    {output 1410 rsp_pipe_slot_available {}}
+    {output 1490 rsp_pipe_slot_available {}}
   }
   sfl_tag_pipe {
-    {input 605 cfg {3}}
-    {input 645 cfg {4 74}}
-    {input 650 cfg {2 72-73}}
-    {input 660 cfg {1 136}}
+    {input 415 cfg {3}}
+    {input 430 cfg {4}}
+    {input 450 cfg {5}}
+    {input 465 cfg {6}}
+    {input 475 cfg {7}}
+    {input 510 cfg {2}}
+    {input 515 cfg {1}}
+    {input 595 cfg {14}}
+    {input 600 cfg {8 10 12 16 18 20 22 24 26 28 30 32 34 36 38}}
+    {input 615 cfg {9 11 13 15 17 19 21 23 25 27 29 31 33 35 37 39}}
+    {input 645 cfg {74}}
+    {input 650 cfg {72-73}}
+    {input 660 cfg {136}}
     {input 665 cfg {120-121 184 200 251 255}}
     {input 670 cfg {248 253}}
-    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 680 cfg {104 122 143 216 254 283}}
     {input 685 cfg {76 250}}
     {input 690 cfg {40 75 137 185 201 210}}
     {input 695 cfg {77 129 138 140 249 256}}
-    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 700 cfg {0 141 145 186 202 217 224-225 280 282 285 444-445}}
     {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
-    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 710 cfg {61 106 188 209 218 252 264 334 538}}
     {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
     {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
     {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
-    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 730 cfg {111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
     {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
     {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
     {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
@@ -1284,13 +1296,13 @@ set unit_port_budgets {
     {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
     {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
     {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
-    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 785 cfg {96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {178 260 368 371 466-467 499 533}}
     {input 795 cfg {84 97-98 116-117 162 276-277 436}}
     {input 800 cfg {85-86 262 437 516-517}}
     {input 805 cfg {149 230 295 325-326 337-338 389}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 810 cfg {55 198 244 373 386 450-451}}
+    {input 815 cfg {99 387-388 419-420 548}}
     {input 820 cfg {71 166-167 403-404 421}}
     {input 825 cfg {242 468}}
     {input 830 cfg {100-101 103 229 243 308 339 356 454}}
@@ -1310,10 +1322,10 @@ set unit_port_budgets {
     {input 900 cfg {359 502 535}}
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
-    {input 940 cfg {0 343}}
-    {input 300 data_pipe_stall_req {}}
-    {input 810 ingress_pipe_op_p0 {145}}
-    {input 855 ingress_pipe_op_p0 {146}}
+    {input 940 cfg {343}}
+    {input 310 data_pipe_stall_req {}}
+    {input 655 ingress_pipe_op_p0 {145}}
+    {input 670 ingress_pipe_op_p0 {146}}
     {input 910 ingress_pipe_op_p0 {58}}
     {input 935 ingress_pipe_op_p0 {56}}
     {input 940 ingress_pipe_op_p0 {57}}
@@ -1342,8 +1354,8 @@ set unit_port_budgets {
     {input 1220 ingress_pipe_op_p0 {69-71 78-81}}
     {input 1230 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {input 1265 ingress_pipe_op_p0 {64}}
-    {input 255 ingress_pipe_stall_req {}}
-    {input 425 maint_status {39}}
+    {input 235 ingress_pipe_stall_req {}}
+    {input 365 maint_status {39}}
     {input 860 maint_status {19}}
     {input 895 maint_status {6-8 17}}
     {input 900 maint_status {9-12 14-16}}
@@ -1361,73 +1373,73 @@ set unit_port_budgets {
     {input 975 maint_status {36}}
     {input 985 maint_status {38}}
     {input 1000 maint_status {40}}
-    {input 400 mshr_pipe_free_count {6}}
-    {input 405 mshr_pipe_free_count {4-5}}
-    {input 410 mshr_pipe_free_count {1}}
-    {input 435 mshr_pipe_free_count {2}}
-    {input 440 mshr_pipe_free_count {3}}
-    {input 460 mshr_pipe_free_count {0}}
-    {input 875 mshr_pipe_free_index {4}}
-    {input 885 mshr_pipe_free_index {5}}
-    {input 900 mshr_pipe_free_index {3}}
-    {input 905 mshr_pipe_free_index {0}}
-    {input 930 mshr_pipe_free_index {2}}
-    {input 970 mshr_pipe_free_index {1}}
+    {input 345 mshr_pipe_free_count {6}}
+    {input 350 mshr_pipe_free_count {4-5}}
+    {input 355 mshr_pipe_free_count {1}}
+    {input 375 mshr_pipe_free_count {2-3}}
+    {input 385 mshr_pipe_free_count {0}}
+    {input 750 mshr_pipe_free_index {4}}
+    {input 765 mshr_pipe_free_index {5}}
+    {input 780 mshr_pipe_free_index {3}}
+    {input 795 mshr_pipe_free_index {0}}
+    {input 815 mshr_pipe_free_index {2}}
+    {input 890 mshr_pipe_free_index {1}}
     {input 890 mshr_pipe_join_ok_p3 {}}
-    {input 1300 mshr_pipe_lookup_p1 {16}}
-    {input 1315 mshr_pipe_lookup_p1 {17}}
-    {input 1340 mshr_pipe_lookup_p1 {18}}
-    {input 1370 mshr_pipe_lookup_p1 {19}}
-    {input 1415 mshr_pipe_lookup_p1 {10-11 15 21}}
-    {input 1420 mshr_pipe_lookup_p1 {7 12-13 20}}
-    {input 1425 mshr_pipe_lookup_p1 {0-1 5 8-9}}
-    {input 1430 mshr_pipe_lookup_p1 {3}}
-    {input 1435 mshr_pipe_lookup_p1 {2 4 6}}
-    {input 1445 mshr_pipe_lookup_p1 {14}}
-    {input 1470 mshr_pipe_lookup_p1 {22}}
-    {input 555 part_flags {8-9 12-13}}
-    {input 560 part_flags {0-3 5 10-11 14-15}}
-    {input 565 part_flags {7}}
-    {input 575 part_flags {6}}
-    {input 585 part_flags {4}}
+    {input 1350 mshr_pipe_lookup_p1 {16}}
+    {input 1375 mshr_pipe_lookup_p1 {17}}
+    {input 1405 mshr_pipe_lookup_p1 {18}}
+    {input 1460 mshr_pipe_lookup_p1 {19}}
+    {input 1510 mshr_pipe_lookup_p1 {21}}
+    {input 1525 mshr_pipe_lookup_p1 {20}}
+    {input 1540 mshr_pipe_lookup_p1 {7 10-12 15}}
+    {input 1545 mshr_pipe_lookup_p1 {0-1 5 8-9 13}}
+    {input 1550 mshr_pipe_lookup_p1 {2-4}}
+    {input 1555 mshr_pipe_lookup_p1 {6}}
+    {input 1560 mshr_pipe_lookup_p1 {14}}
+    {input 1575 mshr_pipe_lookup_p1 {22}}
+    {input 445 part_flags {0-3 5 8-15}}
+    {input 450 part_flags {7}}
+    {input 455 part_flags {6}}
+    {input 465 part_flags {4}}
     {input 765 part_flags {87 95}}
     {input 770 part_flags {29 83 86 91 94 118 126 206}}
     {input 775 part_flags {82 90 100-101 104-105 114 122 128 140 199}}
     {input 780 part_flags {21 46-47 96-97 108-109 119 127 129 132-133 136 141 148 156 164 172 180 188 196-198 204-205}}
-    {input 785 part_flags {31 39 45 70-71 78-79 103 111 115 123 130 134-135 137-138 142-143 189-190}}
-    {input 790 part_flags {23 30 38 55 61 63 77 99 107 131 139 150 166 170 173 194 202}}
+    {input 785 part_flags {31 39 45 70-71 79 103 111 115 123 130 134-135 137-138 142-143 189-190}}
+    {input 790 part_flags {23 30 38 55 61 63 77-78 99 107 131 139 150 166 170 173 194 202}}
     {input 795 part_flags {37 53 62 85 89 98 106 113 125 158 162 167 174-175 178 207}}
     {input 800 part_flags {20 22 26 28 36 43-44 49 52 54 60 68-69 76 81 93 102 110 117 121 151 159 161 168-169 183-184 186 191 193 201}}
-    {input 805 part_flags {18 25 34 144 152-154 160 165 176 181-182 185 192 200}}
-    {input 810 part_flags {17 19 27 35 42 51 59 65-67 74-75 80 84 88 92 112 116 120 124 145-146 149 157 177}}
+    {input 805 part_flags {18 34 144 152-154 160 165 176 181-182 185 192 200}}
+    {input 810 part_flags {17 19 25 27 35 42 51 59 65-67 74-75 80 84 88 92 112 116 120 124 145-146 149 157 177}}
     {input 815 part_flags {33 163 171 195 203}}
     {input 820 part_flags {16 24 32 40-41 48 50 56-58 64 72 179 187}}
     {input 825 part_flags {73 147 155}}
-    {output 260 pipe_data_cmd_p3 {49-74}}
-    {output 305 pipe_data_cmd_p3 {33-40}}
-    {output 325 pipe_data_cmd_p3 {41-48}}
-    {output 350 pipe_data_cmd_p3 {87}}
-    {output 360 pipe_data_cmd_p3 {75}}
-    {output 375 pipe_data_cmd_p3 {14}}
-    {output 420 pipe_data_cmd_p3 {76}}
-    {output 425 pipe_data_cmd_p3 {77-78}}
-    {output 475 pipe_data_cmd_p3 {25 31}}
-    {output 485 pipe_data_cmd_p3 {22-23}}
-    {output 505 pipe_data_cmd_p3 {21}}
-    {output 520 pipe_data_cmd_p3 {32}}
+    {output 230 pipe_data_cmd_p3 {49-74}}
+    {output 255 pipe_data_cmd_p3 {33-40}}
+    {output 260 pipe_data_cmd_p3 {87}}
+    {output 270 pipe_data_cmd_p3 {14 41-48}}
+    {output 295 pipe_data_cmd_p3 {75}}
+    {output 335 pipe_data_cmd_p3 {76 78}}
+    {output 340 pipe_data_cmd_p3 {77}}
+    {output 370 pipe_data_cmd_p3 {25 31}}
+    {output 380 pipe_data_cmd_p3 {22-23}}
+    {output 390 pipe_data_cmd_p3 {21}}
+    {output 400 pipe_data_cmd_p3 {32}}
+    {output 610 pipe_data_cmd_p3 {16}}
+    {output 625 pipe_data_cmd_p3 {18}}
+    {output 635 pipe_data_cmd_p3 {19}}
+    {output 640 pipe_data_cmd_p3 {17}}
+    {output 645 pipe_data_cmd_p3 {20}}
     {output 785 pipe_data_cmd_p3 {15}}
     {output 795 pipe_data_cmd_p3 {13}}
-    {output 835 pipe_data_cmd_p3 {16}}
     {output 845 pipe_data_cmd_p3 {24}}
-    {output 860 pipe_data_cmd_p3 {18}}
-    {output 865 pipe_data_cmd_p3 {19}}
-    {output 880 pipe_data_cmd_p3 {0 17}}
-    {output 885 pipe_data_cmd_p3 {20 79-85}}
+    {output 880 pipe_data_cmd_p3 {0}}
+    {output 885 pipe_data_cmd_p3 {79-85}}
     {output 915 pipe_data_cmd_p3 {86}}
     {output 945 pipe_data_cmd_p3 {1-12}}
     {output 950 pipe_data_cmd_p3 {26-30}}
+    {output 665 pipe_err_event {89}}
     {output 815 pipe_err_event {1-5}}
-    {output 820 pipe_err_event {89}}
     {output 830 pipe_err_event {23-26}}
     {output 850 pipe_err_event {45-84}}
     {output 860 pipe_err_event {28-31 43-44 86}}
@@ -1439,32 +1451,34 @@ set unit_port_budgets {
     {output 965 pipe_err_event {85}}
     {output 1020 pipe_err_event {11-15 40-42 87}}
     {output 1355 pipe_ingress_hold {}}
-    {output 665 pipe_ingress_outcome_p3 {4}}
-    {output 670 pipe_ingress_outcome_p3 {5}}
-    {output 700 pipe_ingress_outcome_p3 {9}}
-    {output 715 pipe_ingress_outcome_p3 {2-3 7}}
-    {output 735 pipe_ingress_outcome_p3 {1 6}}
-    {output 755 pipe_ingress_outcome_p3 {10}}
-    {output 765 pipe_ingress_outcome_p3 {0}}
+    {output 540 pipe_ingress_outcome_p3 {10}}
+    {output 740 pipe_ingress_outcome_p3 {4}}
+    {output 745 pipe_ingress_outcome_p3 {5}}
+    {output 785 pipe_ingress_outcome_p3 {7}}
+    {output 800 pipe_ingress_outcome_p3 {9}}
+    {output 805 pipe_ingress_outcome_p3 {6}}
+    {output 815 pipe_ingress_outcome_p3 {2-3}}
+    {output 840 pipe_ingress_outcome_p3 {1}}
+    {output 890 pipe_ingress_outcome_p3 {0}}
     {output 915 pipe_ingress_outcome_p3 {8}}
-    {output 1150 pipe_ingress_outcome_p3 {16}}
+    {output 1080 pipe_ingress_outcome_p3 {16}}
     {output 1290 pipe_ingress_outcome_p3 {11}}
     {output 1295 pipe_ingress_outcome_p3 {15}}
     {output 1300 pipe_ingress_outcome_p3 {12}}
     {output 1305 pipe_ingress_outcome_p3 {13-14}}
-    {output 315 pipe_maint_outcome_p3 {8-13}}
-    {output 330 pipe_maint_outcome_p3 {17}}
-    {output 350 pipe_maint_outcome_p3 {15}}
-    {output 360 pipe_maint_outcome_p3 {14}}
-    {output 455 pipe_maint_outcome_p3 {7}}
-    {output 525 pipe_maint_outcome_p3 {16}}
-    {output 665 pipe_maint_outcome_p3 {18}}
-    {output 680 pipe_maint_outcome_p3 {0}}
-    {output 780 pipe_maint_outcome_p3 {1}}
-    {output 800 pipe_maint_outcome_p3 {2}}
-    {output 815 pipe_maint_outcome_p3 {19}}
-    {output 845 pipe_maint_outcome_p3 {3-6}}
-    {output 760 pipe_mshr_check_p2 {49}}
+    {output 240 pipe_maint_outcome_p3 {8-13}}
+    {output 250 pipe_maint_outcome_p3 {17}}
+    {output 255 pipe_maint_outcome_p3 {15}}
+    {output 260 pipe_maint_outcome_p3 {14}}
+    {output 335 pipe_maint_outcome_p3 {7}}
+    {output 405 pipe_maint_outcome_p3 {16}}
+    {output 475 pipe_maint_outcome_p3 {18}}
+    {output 490 pipe_maint_outcome_p3 {0}}
+    {output 555 pipe_maint_outcome_p3 {1}}
+    {output 565 pipe_maint_outcome_p3 {2}}
+    {output 600 pipe_maint_outcome_p3 {3-6}}
+    {output 690 pipe_maint_outcome_p3 {19}}
+    {output 605 pipe_mshr_check_p2 {49}}
     {output 900 pipe_mshr_check_p2 {50}}
     {output 995 pipe_mshr_check_p2 {0 4}}
     {output 1000 pipe_mshr_check_p2 {18 40-41}}
@@ -1482,16 +1496,14 @@ set unit_port_budgets {
     {output 1190 pipe_mshr_check_p2 {45}}
     {output 1210 pipe_mshr_check_p2 {43}}
     {output 1215 pipe_mshr_check_p2 {44}}
-    {output 615 pipe_mshr_cmd_p3 {80}}
-    {output 685 pipe_mshr_cmd_p3 {75}}
-    {output 690 pipe_mshr_cmd_p3 {76-77}}
-    {output 695 pipe_mshr_cmd_p3 {79}}
-    {output 700 pipe_mshr_cmd_p3 {78}}
-    {output 710 pipe_mshr_cmd_p3 {73}}
-    {output 715 pipe_mshr_cmd_p3 {74}}
-    {output 725 pipe_mshr_cmd_p3 {21-22}}
-    {output 730 pipe_mshr_cmd_p3 {18 20}}
-    {output 735 pipe_mshr_cmd_p3 {19}}
+    {output 590 pipe_mshr_cmd_p3 {18 21-22 80}}
+    {output 595 pipe_mshr_cmd_p3 {19-20}}
+    {output 640 pipe_mshr_cmd_p3 {75}}
+    {output 650 pipe_mshr_cmd_p3 {76}}
+    {output 655 pipe_mshr_cmd_p3 {77 79}}
+    {output 660 pipe_mshr_cmd_p3 {78}}
+    {output 670 pipe_mshr_cmd_p3 {73}}
+    {output 680 pipe_mshr_cmd_p3 {74}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
     {output 960 pipe_mshr_cmd_p3 {23-29}}
@@ -1499,87 +1511,88 @@ set unit_port_budgets {
     {output 1015 pipe_mshr_cmd_p3 {31-38 44}}
     {output 1025 pipe_mshr_cmd_p3 {39-43 45-72}}
     {output 1060 pipe_mshr_cmd_p3 {17}}
-    {output 1250 pipe_mshr_lookup_p1 {55}}
-    {output 1385 pipe_mshr_lookup_p1 {34}}
-    {output 1390 pipe_mshr_lookup_p1 {33}}
-    {output 1395 pipe_mshr_lookup_p1 {21 38 46}}
-    {output 1400 pipe_mshr_lookup_p1 {14 24 48}}
-    {output 1405 pipe_mshr_lookup_p1 {11 13 23 32 35-37 40 47}}
-    {output 1410 pipe_mshr_lookup_p1 {10 12 15 22 26-27 30 39 43-44 49}}
-    {output 1415 pipe_mshr_lookup_p1 {17 20 28 45}}
-    {output 1420 pipe_mshr_lookup_p1 {8 18 41}}
-    {output 1425 pipe_mshr_lookup_p1 {16 25 31 42}}
-    {output 1430 pipe_mshr_lookup_p1 {19 29}}
-    {output 1440 pipe_mshr_lookup_p1 {9}}
-    {output 1445 pipe_mshr_lookup_p1 {51 54}}
-    {output 1455 pipe_mshr_lookup_p1 {50 53}}
-    {output 1460 pipe_mshr_lookup_p1 {52}}
-    {output 1475 pipe_mshr_lookup_p1 {5}}
-    {output 1480 pipe_mshr_lookup_p1 {2 7}}
-    {output 1485 pipe_mshr_lookup_p1 {3-4 6}}
-    {output 1495 pipe_mshr_lookup_p1 {1}}
-    {output 1505 pipe_mshr_lookup_p1 {0}}
-    {output 590 pipe_part_update_p3 {9}}
-    {output 595 pipe_part_update_p3 {5}}
-    {output 605 pipe_part_update_p3 {6 8}}
-    {output 610 pipe_part_update_p3 {1 12 14}}
-    {output 615 pipe_part_update_p3 {2 7}}
-    {output 620 pipe_part_update_p3 {0 11}}
-    {output 625 pipe_part_update_p3 {4 13}}
-    {output 630 pipe_part_update_p3 {3}}
-    {output 645 pipe_part_update_p3 {10}}
-    {output 655 pipe_part_update_p3 {15}}
-    {output 660 pipe_part_update_p3 {22}}
-    {output 665 pipe_part_update_p3 {20 23}}
-    {output 670 pipe_part_update_p3 {28-29}}
-    {output 675 pipe_part_update_p3 {27}}
-    {output 680 pipe_part_update_p3 {25}}
-    {output 685 pipe_part_update_p3 {17}}
-    {output 690 pipe_part_update_p3 {19 30}}
-    {output 695 pipe_part_update_p3 {26 31}}
-    {output 700 pipe_part_update_p3 {21}}
-    {output 705 pipe_part_update_p3 {18 24}}
-    {output 735 pipe_part_update_p3 {16}}
-    {output 780 pipe_part_update_p3 {36}}
-    {output 790 pipe_part_update_p3 {46}}
-    {output 815 pipe_part_update_p3 {51}}
-    {output 825 pipe_part_update_p3 {45}}
-    {output 830 pipe_part_update_p3 {42}}
-    {output 835 pipe_part_update_p3 {44}}
-    {output 850 pipe_part_update_p3 {43}}
-    {output 950 pipe_part_update_p3 {41}}
+    {output 1365 pipe_mshr_lookup_p1 {55}}
+    {output 1445 pipe_mshr_lookup_p1 {33-34}}
+    {output 1450 pipe_mshr_lookup_p1 {38}}
+    {output 1455 pipe_mshr_lookup_p1 {21 32 35-37 40 46}}
+    {output 1460 pipe_mshr_lookup_p1 {11 13-14 23-24 39 47-48}}
+    {output 1465 pipe_mshr_lookup_p1 {10 12 15 17 20 22 26-28 30 43-45 49}}
+    {output 1470 pipe_mshr_lookup_p1 {41}}
+    {output 1475 pipe_mshr_lookup_p1 {16 18-19 25 29 31 42}}
+    {output 1490 pipe_mshr_lookup_p1 {8}}
+    {output 1500 pipe_mshr_lookup_p1 {9}}
+    {output 1525 pipe_mshr_lookup_p1 {54}}
+    {output 1540 pipe_mshr_lookup_p1 {51}}
+    {output 1545 pipe_mshr_lookup_p1 {50 53}}
+    {output 1550 pipe_mshr_lookup_p1 {52}}
+    {output 1555 pipe_mshr_lookup_p1 {5}}
+    {output 1560 pipe_mshr_lookup_p1 {2-3 6-7}}
+    {output 1565 pipe_mshr_lookup_p1 {4}}
+    {output 1570 pipe_mshr_lookup_p1 {1}}
+    {output 1575 pipe_mshr_lookup_p1 {0}}
+    {output 510 pipe_part_update_p3 {9}}
+    {output 520 pipe_part_update_p3 {5}}
+    {output 525 pipe_part_update_p3 {1}}
+    {output 530 pipe_part_update_p3 {6 8}}
+    {output 535 pipe_part_update_p3 {0}}
+    {output 540 pipe_part_update_p3 {12}}
+    {output 545 pipe_part_update_p3 {7 14}}
+    {output 550 pipe_part_update_p3 {2}}
+    {output 555 pipe_part_update_p3 {11}}
+    {output 560 pipe_part_update_p3 {4}}
+    {output 565 pipe_part_update_p3 {13}}
+    {output 570 pipe_part_update_p3 {3}}
+    {output 585 pipe_part_update_p3 {10}}
+    {output 600 pipe_part_update_p3 {15}}
+    {output 610 pipe_part_update_p3 {20 22}}
+    {output 615 pipe_part_update_p3 {23}}
+    {output 620 pipe_part_update_p3 {28-29}}
+    {output 625 pipe_part_update_p3 {17 27}}
+    {output 635 pipe_part_update_p3 {25}}
+    {output 645 pipe_part_update_p3 {19 30}}
+    {output 650 pipe_part_update_p3 {31}}
+    {output 655 pipe_part_update_p3 {26}}
+    {output 665 pipe_part_update_p3 {18 21 24}}
+    {output 690 pipe_part_update_p3 {16}}
+    {output 750 pipe_part_update_p3 {36}}
+    {output 760 pipe_part_update_p3 {46}}
+    {output 780 pipe_part_update_p3 {42 45 51}}
+    {output 785 pipe_part_update_p3 {44}}
+    {output 810 pipe_part_update_p3 {43}}
+    {output 865 pipe_part_update_p3 {41}}
     {output 995 pipe_part_update_p3 {32 35}}
     {output 1005 pipe_part_update_p3 {33-34}}
     {output 1215 pipe_part_update_p3 {40 47}}
     {output 1220 pipe_part_update_p3 {37}}
     {output 1230 pipe_part_update_p3 {39 50}}
     {output 1235 pipe_part_update_p3 {38 48-49}}
-    {output 685 pipe_pred_lookup_p1 {9}}
-    {output 710 pipe_pred_lookup_p1 {8}}
-    {output 765 pipe_pred_lookup_p1 {10}}
+    {output 485 pipe_pred_lookup_p1 {9}}
+    {output 520 pipe_pred_lookup_p1 {8}}
+    {output 615 pipe_pred_lookup_p1 {10}}
     {output 985 pipe_pred_lookup_p1 {7}}
     {output 1020 pipe_pred_lookup_p1 {0-3}}
     {output 1030 pipe_pred_lookup_p1 {4-6}}
-    {output 1005 pipe_regs_commit_ack {}}
-    {output 1355 pipe_rsp_opcode_p1 {2}}
-    {output 1360 pipe_rsp_opcode_p1 {0-1}}
-    {output 1225 pipe_rsp_partition_p1 {3}}
-    {output 1245 pipe_rsp_partition_p1 {2}}
-    {output 1275 pipe_rsp_partition_p1 {1}}
-    {output 1310 pipe_rsp_partition_p1 {0}}
-    {output 295 pipe_rsp_slot_release_p3 {}}
-    {output 860 pipe_rsp_slot_reserve_p0 {}}
-    {output 260 pipe_sampler_access_p3 {53}}
+    {output 815 pipe_regs_commit_ack {}}
+    {output 1545 pipe_rsp_opcode_p1 {1-2}}
+    {output 1550 pipe_rsp_opcode_p1 {0}}
+    {output 1480 pipe_rsp_partition_p1 {3}}
+    {output 1490 pipe_rsp_partition_p1 {2}}
+    {output 1510 pipe_rsp_partition_p1 {1}}
+    {output 1525 pipe_rsp_partition_p1 {0}}
+    {output 215 pipe_rsp_slot_release_p3 {}}
+    {output 705 pipe_rsp_slot_reserve_p0 {}}
+    {output 200 pipe_sampler_access_p3 {53}}
     {output 870 pipe_sampler_access_p3 {45-51}}
     {output 900 pipe_sampler_access_p3 {52}}
     {output 905 pipe_sampler_access_p3 {8}}
     {output 920 pipe_sampler_access_p3 {35-44}}
     {output 930 pipe_sampler_access_p3 {0-3 7}}
     {output 940 pipe_sampler_access_p3 {4-6 9-34}}
-    {output 1280 pipe_stall {}}
-    {output 580 pipe_victim_req_p2 {195}}
-    {output 760 pipe_victim_req_p2 {196}}
+    {output 1275 pipe_stall {}}
+    {output 425 pipe_victim_req_p2 {195}}
+    {output 565 pipe_victim_req_p2 {196}}
     {output 895 pipe_victim_req_p2 {202}}
+    {output 905 pipe_victim_req_p2 {197}}
     {output 910 pipe_victim_req_p2 {176}}
     {output 965 pipe_victim_req_p2 {178}}
     {output 975 pipe_victim_req_p2 {1}}
@@ -1591,7 +1604,6 @@ set unit_port_budgets {
     {output 1005 pipe_victim_req_p2 {2 180 183 186-187}}
     {output 1010 pipe_victim_req_p2 {190}}
     {output 1015 pipe_victim_req_p2 {6-7 10-11 189}}
-    {output 1020 pipe_victim_req_p2 {197}}
     {output 1025 pipe_victim_req_p2 {13 182}}
     {output 1035 pipe_victim_req_p2 {8}}
     {output 1070 pipe_victim_req_p2 {80 104}}
@@ -1623,130 +1635,135 @@ set unit_port_budgets {
     {output 1205 pipe_victim_req_p2 {199}}
     {output 1215 pipe_victim_req_p2 {200-201}}
     {output 1230 pipe_victim_req_p2 {198}}
-    {output 565 pipe_wbb_alloc_p3 {40}}
-    {output 580 pipe_wbb_alloc_p3 {0-1 11 14 21-39}}
-    {output 590 pipe_wbb_alloc_p3 {2-3 6}}
-    {output 595 pipe_wbb_alloc_p3 {5 12 15-20 41}}
-    {output 600 pipe_wbb_alloc_p3 {4 7-10}}
-    {output 610 pipe_wbb_alloc_p3 {13}}
-    {output 690 pipe_wbb_alloc_p3 {54}}
-    {output 810 pipe_wbb_alloc_p3 {53}}
-    {output 975 pipe_wbb_alloc_p3 {42}}
-    {output 980 pipe_wbb_alloc_p3 {48}}
-    {output 1000 pipe_wbb_alloc_p3 {50}}
-    {output 1010 pipe_wbb_alloc_p3 {43 51}}
-    {output 1025 pipe_wbb_alloc_p3 {52}}
-    {output 1035 pipe_wbb_alloc_p3 {49}}
-    {output 1040 pipe_wbb_alloc_p3 {44}}
-    {output 1045 pipe_wbb_alloc_p3 {47}}
-    {output 1050 pipe_wbb_alloc_p3 {45-46}}
+    {output 475 pipe_wbb_alloc_p3 {40}}
+    {output 490 pipe_wbb_alloc_p3 {0-1 11 14 21-39}}
+    {output 500 pipe_wbb_alloc_p3 {2-3 5-6 12 15-20 41}}
+    {output 505 pipe_wbb_alloc_p3 {4 7-10}}
+    {output 510 pipe_wbb_alloc_p3 {13}}
+    {output 650 pipe_wbb_alloc_p3 {54}}
+    {output 805 pipe_wbb_alloc_p3 {48}}
+    {output 810 pipe_wbb_alloc_p3 {42 53}}
+    {output 815 pipe_wbb_alloc_p3 {50}}
+    {output 820 pipe_wbb_alloc_p3 {51}}
+    {output 835 pipe_wbb_alloc_p3 {52}}
+    {output 850 pipe_wbb_alloc_p3 {43 49}}
+    {output 855 pipe_wbb_alloc_p3 {44}}
+    {output 865 pipe_wbb_alloc_p3 {47}}
+    {output 870 pipe_wbb_alloc_p3 {45-46}}
     {output 910 pipe_wbb_lookup_p1 {0-7}}
-    {output 975 pipe_wbb_lookup_p1 {50}}
-    {output 1450 pipe_wbb_lookup_p1 {34}}
-    {output 1455 pipe_wbb_lookup_p1 {31 33 39}}
-    {output 1460 pipe_wbb_lookup_p1 {38 48}}
-    {output 1465 pipe_wbb_lookup_p1 {8 17 23-25 30 37 40 46}}
-    {output 1470 pipe_wbb_lookup_p1 {20 22 26 28 35 42 45}}
-    {output 1475 pipe_wbb_lookup_p1 {29 32}}
-    {output 1480 pipe_wbb_lookup_p1 {10 12 16 21 27 43-44 47}}
-    {output 1490 pipe_wbb_lookup_p1 {9 13-14 18-19 41}}
-    {output 1495 pipe_wbb_lookup_p1 {36 49}}
-    {output 1500 pipe_wbb_lookup_p1 {11}}
-    {output 1505 pipe_wbb_lookup_p1 {15}}
+    {output 1185 pipe_wbb_lookup_p1 {50}}
+    {output 1535 pipe_wbb_lookup_p1 {34}}
+    {output 1540 pipe_wbb_lookup_p1 {31 33 39}}
+    {output 1545 pipe_wbb_lookup_p1 {38 48}}
+    {output 1550 pipe_wbb_lookup_p1 {8 17 20 22-26 28 30 35 37 40 42 45-46}}
+    {output 1555 pipe_wbb_lookup_p1 {10 12 21 29 32 44 47}}
+    {output 1560 pipe_wbb_lookup_p1 {16 27 43}}
+    {output 1565 pipe_wbb_lookup_p1 {9 13-14 18-19 41}}
+    {output 1570 pipe_wbb_lookup_p1 {11 36 49}}
+    {output 1575 pipe_wbb_lookup_p1 {15}}
     {input 1215 pred_pipe_row_p2 {12}}
     {input 1220 pred_pipe_row_p2 {13}}
-    {input 1345 pred_pipe_row_p2 {10-11}}
-    {input 1355 pred_pipe_row_p2 {3-6}}
-    {input 1395 pred_pipe_row_p2 {8-9}}
-    {input 1405 pred_pipe_row_p2 {1-2 7}}
-    {input 1420 pred_pipe_row_p2 {0}}
-    {input 680 pred_srrip_force {}}
-    {input 430 regs_pipe_commit_req {}}
+    {input 1490 pred_pipe_row_p2 {10-11}}
+    {input 1495 pred_pipe_row_p2 {3-6}}
+    {input 1555 pred_pipe_row_p2 {8-9}}
+    {input 1560 pred_pipe_row_p2 {7}}
+    {input 1565 pred_pipe_row_p2 {1-2}}
+    {input 1570 pred_pipe_row_p2 {0}}
+    {input 530 pred_srrip_force {}}
+    {input 325 regs_pipe_commit_req {}}
     {input 875 rsp_pipe_partition_p1 {0}}
     {input 910 rsp_pipe_partition_p1 {1}}
     {input 940 rsp_pipe_partition_p1 {2}}
     {input 960 rsp_pipe_partition_p1 {3}}
-    {input 570 rsp_pipe_slot_available {}}
-    {input 550 victim_pipe_result_p3 {14}}
-    {input 555 victim_pipe_result_p3 {15}}
+    {input 490 rsp_pipe_slot_available {}}
+    {input 555 victim_pipe_result_p3 {14-15}}
     {input 560 victim_pipe_result_p3 {16}}
-    {input 565 victim_pipe_result_p3 {6-7 10-11 17}}
-    {input 570 victim_pipe_result_p3 {9}}
-    {input 575 victim_pipe_result_p3 {4 18}}
-    {input 580 victim_pipe_result_p3 {5 8 13 19}}
-    {input 590 victim_pipe_result_p3 {12}}
-    {input 600 victim_pipe_result_p3 {2}}
-    {input 620 victim_pipe_result_p3 {24}}
-    {input 945 victim_pipe_result_p3 {20}}
-    {input 1015 victim_pipe_result_p3 {21}}
-    {input 1035 victim_pipe_result_p3 {23}}
+    {input 565 victim_pipe_result_p3 {6 11 17}}
+    {input 570 victim_pipe_result_p3 {7 10}}
+    {input 575 victim_pipe_result_p3 {9}}
+    {input 585 victim_pipe_result_p3 {4 8 18-19}}
+    {input 590 victim_pipe_result_p3 {5 13}}
+    {input 595 victim_pipe_result_p3 {2}}
+    {input 600 victim_pipe_result_p3 {12}}
+    {input 615 victim_pipe_result_p3 {24}}
+    {input 860 victim_pipe_result_p3 {20}}
+    {input 905 victim_pipe_result_p3 {21}}
+    {input 925 victim_pipe_result_p3 {23}}
+    {input 935 victim_pipe_result_p3 {22}}
     {input 1045 victim_pipe_result_p3 {1}}
-    {input 1050 victim_pipe_result_p3 {22}}
     {input 1070 victim_pipe_result_p3 {0}}
     {input 1240 victim_pipe_result_p3 {3}}
-    {input 465 wake {3-4 19-20 35-36 51-52}}
-    {input 470 wake {5-6 21-22 37-38 53-54 60}}
-    {input 475 wake {12 28 44}}
-    {input 480 wake {7-8 14-16 23-24 29-32 39-40 46-48 55-56 62-64}}
-    {input 485 wake {9-10 13 17-18 25-26 33-34 41-42 45 49-50 57-58 61 65-66}}
-    {input 490 wake {11 27 43 59}}
-    {input 520 wake {84}}
-    {input 525 wake {76 86 116}}
-    {input 530 wake {78 100}}
-    {input 535 wake {68 80 88-89 102 118}}
-    {input 540 wake {70 83 115 120}}
-    {input 545 wake {85 99 101 104 121}}
-    {input 550 wake {71 92 94 105 117}}
-    {input 555 wake {81 110 112 129}}
-    {input 560 wake {67 72-73 77 79 87 93 95-97 103 108 119}}
-    {input 565 wake {69 75 91}}
-    {input 570 wake {113}}
-    {input 575 wake {127-128}}
-    {input 580 wake {109 111 122 124}}
-    {input 585 wake {74 82 90 98 106-107 114 126 130}}
-    {input 590 wake {125}}
-    {input 595 wake {123}}
+    {input 385 wake {3-4 19-20 35-36 38 51-52}}
+    {input 390 wake {5-6 12 21-22 28 37 44 53-54 60}}
+    {input 395 wake {7-8 10 13-18 23-24 26 29-34 39-40 45-48 50 55-56 58 61-66}}
+    {input 400 wake {9 11 25 27 41-43 49 57 59}}
+    {input 475 wake {84}}
+    {input 480 wake {76 86}}
+    {input 485 wake {78 80 88-89 116}}
+    {input 490 wake {100 118}}
+    {input 495 wake {102 120-121}}
+    {input 500 wake {68 70 104}}
+    {input 505 wake {71 83 101 105 115}}
+    {input 510 wake {81 85 92 94 99 117 129}}
+    {input 515 wake {73 77 97 110 112}}
+    {input 520 wake {72 75 79 87 93 95-96 103 119}}
+    {input 525 wake {91}}
+    {input 530 wake {67 69 108 113}}
+    {input 540 wake {128}}
+    {input 545 wake {109 122 127}}
+    {input 550 wake {74 82 90 98 106-107 111 114 124 130}}
+    {input 555 wake {126}}
+    {input 560 wake {123 125}}
     {input 705 wake {0-1}}
     {input 915 wake {2}}
-    {input 415 wbb_pipe_free {12}}
-    {input 425 wbb_pipe_free {13 23}}
-    {input 430 wbb_pipe_free {17}}
-    {input 440 wbb_pipe_free {11 14-16 18-22}}
-    {input 790 wbb_pipe_free {3-4}}
-    {input 795 wbb_pipe_free {5}}
-    {input 800 wbb_pipe_free {2}}
-    {input 805 wbb_pipe_free {7}}
-    {input 810 wbb_pipe_free {10}}
-    {input 830 wbb_pipe_free {1 9}}
-    {input 840 wbb_pipe_free {8}}
-    {input 860 wbb_pipe_free {6}}
-    {input 865 wbb_pipe_free {0}}
-    {input 1235 wbb_pipe_lookup_p1 {0}}
-    {input 1250 wbb_pipe_lookup_p1 {1}}
-    {input 1270 wbb_pipe_lookup_p1 {2}}
-    {input 1305 wbb_pipe_lookup_p1 {3}}
-    {input 1340 wbb_pipe_lookup_p1 {5}}
-    {input 1370 wbb_pipe_lookup_p1 {4}}
-    {input 1395 wbb_pipe_lookup_p1 {6}}
+    {input 355 wbb_pipe_free {12}}
+    {input 360 wbb_pipe_free {23}}
+    {input 365 wbb_pipe_free {13 17}}
+    {input 370 wbb_pipe_free {14}}
+    {input 375 wbb_pipe_free {11 15-16 18-22}}
+    {input 610 wbb_pipe_free {3-5}}
+    {input 615 wbb_pipe_free {2 7}}
+    {input 620 wbb_pipe_free {10}}
+    {input 645 wbb_pipe_free {9}}
+    {input 655 wbb_pipe_free {8}}
+    {input 665 wbb_pipe_free {1}}
+    {input 685 wbb_pipe_free {6}}
+    {input 705 wbb_pipe_free {0}}
+    {input 1305 wbb_pipe_lookup_p1 {0}}
+    {input 1335 wbb_pipe_lookup_p1 {1}}
+    {input 1360 wbb_pipe_lookup_p1 {2}}
+    {input 1420 wbb_pipe_lookup_p1 {3}}
+    {input 1460 wbb_pipe_lookup_p1 {5}}
+    {input 1495 wbb_pipe_lookup_p1 {4}}
+    {input 1525 wbb_pipe_lookup_p1 {6}}
   }
   sfl_victim_sel {
-    {input 605 cfg {3}}
-    {input 645 cfg {4 74}}
-    {input 650 cfg {2 72-73}}
-    {input 660 cfg {1 136}}
+    {input 415 cfg {3}}
+    {input 430 cfg {4}}
+    {input 450 cfg {5}}
+    {input 465 cfg {6}}
+    {input 475 cfg {7}}
+    {input 510 cfg {2}}
+    {input 515 cfg {1}}
+    {input 595 cfg {14}}
+    {input 600 cfg {8 10 12 16 18 20 22 24 26 28 30 32 34 36 38}}
+    {input 615 cfg {9 11 13 15 17 19 21 23 25 27 29 31 33 35 37 39}}
+    {input 645 cfg {74}}
+    {input 650 cfg {72-73}}
+    {input 660 cfg {136}}
     {input 665 cfg {120-121 184 200 251 255}}
     {input 670 cfg {248 253}}
-    {input 680 cfg {5 104 122 143 216 254 283}}
+    {input 680 cfg {104 122 143 216 254 283}}
     {input 685 cfg {76 250}}
     {input 690 cfg {40 75 137 185 201 210}}
     {input 695 cfg {77 129 138 140 249 256}}
-    {input 700 cfg {141 145 186 202 217 224-225 280 282 285 444-445}}
+    {input 700 cfg {0 141 145 186 202 217 224-225 280 282 285 444-445}}
     {input 705 cfg {105 123-125 142 144 211 220 265 281 288 333 348 376 536-537}}
-    {input 710 cfg {6 61 106 188 209 218 252 264 334 538}}
+    {input 710 cfg {61 106 188 209 218 252 264 334 538}}
     {input 715 cfg {41 56 79 128 146 156 205 232 266 329 440 488 504-505 509}}
     {input 720 cfg {57 78 80-81 108-109 127 130 132 139 155 168 170 190-191 233 236 296-297 328 415 441 544-546}}
     {input 725 cfg {131 133 158 187 192-193 219 221 226-227 234 284 298 330 408 442 506 520-521}}
-    {input 730 cfg {7 111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
+    {input 730 cfg {111-112 126 159-161 196 212 222 270 272-273 286-287 289 344 377 409 446}}
     {input 735 cfg {42 59 62-64 88 91 107 134 152 157 172-173 194 206-207 213 223 271 345 361 378 410 416 447 510 522 524 539 541-542}}
     {input 740 cfg {89 92 110 147-148 153-154 169 174 176 204 240-241 257 290 300 346 360 384 395-396 412 424-425 448-449 456}}
     {input 745 cfg {43 51 58 60 90 93 189 195 237 267 299 301 305-306 319 332 349 399-400 457 459 472-473 476 483 489}}
@@ -1757,13 +1774,13 @@ set unit_port_budgets {
     {input 770 cfg {46 50 69 83 113 180 258 261 274-275 294 324 369 381 413 460-461 485 496 508 513 515 527-529 532 547}}
     {input 775 cfg {44 181 197 293 316-317 322 347 351 354-355 414 428 435 477 479}}
     {input 780 cfg {67 163 228 245 323 372 429 478 481 514 523}}
-    {input 785 cfg {10 14 18 22 26 30 38 96 114-115 321 370 475 491 497-498}}
-    {input 790 cfg {8 12 16 20 24 28 32 34 36 178 260 368 371 466-467 499 533}}
+    {input 785 cfg {96 114-115 321 370 475 491 497-498}}
+    {input 790 cfg {178 260 368 371 466-467 499 533}}
     {input 795 cfg {84 97-98 116-117 162 276-277 436}}
     {input 800 cfg {85-86 262 437 516-517}}
     {input 805 cfg {149 230 295 325-326 337-338 389}}
-    {input 810 cfg {11 15 19 23 27 31 35 39 55 198 244 373 386 450-451}}
-    {input 815 cfg {9 13 17 21 25 29 33 37 99 387-388 419-420 548}}
+    {input 810 cfg {55 198 244 373 386 450-451}}
+    {input 815 cfg {99 387-388 419-420 548}}
     {input 820 cfg {71 166-167 403-404 421}}
     {input 825 cfg {242 468}}
     {input 830 cfg {100-101 103 229 243 308 339 356 454}}
@@ -1783,22 +1800,21 @@ set unit_port_budgets {
     {input 900 cfg {359 502 535}}
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
-    {input 940 cfg {0 343}}
-    {input 555 part_flags {8-9 12-13}}
-    {input 560 part_flags {0-3 5 10-11 14-15}}
-    {input 565 part_flags {7}}
-    {input 575 part_flags {6}}
-    {input 585 part_flags {4}}
+    {input 940 cfg {343}}
+    {input 445 part_flags {0-3 5 8-15}}
+    {input 450 part_flags {7}}
+    {input 455 part_flags {6}}
+    {input 465 part_flags {4}}
     {input 765 part_flags {87 95}}
     {input 770 part_flags {29 83 86 91 94 118 126 206}}
     {input 775 part_flags {82 90 100-101 104-105 114 122 128 140 199}}
     {input 780 part_flags {21 46-47 96-97 108-109 119 127 129 132-133 136 141 148 156 164 172 180 188 196-198 204-205}}
-    {input 785 part_flags {31 39 45 70-71 78-79 103 111 115 123 130 134-135 137-138 142-143 189-190}}
-    {input 790 part_flags {23 30 38 55 61 63 77 99 107 131 139 150 166 170 173 194 202}}
+    {input 785 part_flags {31 39 45 70-71 79 103 111 115 123 130 134-135 137-138 142-143 189-190}}
+    {input 790 part_flags {23 30 38 55 61 63 77-78 99 107 131 139 150 166 170 173 194 202}}
     {input 795 part_flags {37 53 62 85 89 98 106 113 125 158 162 167 174-175 178 207}}
     {input 800 part_flags {20 22 26 28 36 43-44 49 52 54 60 68-69 76 81 93 102 110 117 121 151 159 161 168-169 183-184 186 191 193 201}}
-    {input 805 part_flags {18 25 34 144 152-154 160 165 176 181-182 185 192 200}}
-    {input 810 part_flags {17 19 27 35 42 51 59 65-67 74-75 80 84 88 92 112 116 120 124 145-146 149 157 177}}
+    {input 805 part_flags {18 34 144 152-154 160 165 176 181-182 185 192 200}}
+    {input 810 part_flags {17 19 25 27 35 42 51 59 65-67 74-75 80 84 88 92 112 116 120 124 145-146 149 157 177}}
     {input 815 part_flags {33 163 171 195 203}}
     {input 820 part_flags {16 24 32 40-41 48 50 56-58 64 72 179 187}}
     {input 825 part_flags {73 147 155}}
@@ -1808,36 +1824,38 @@ set unit_port_budgets {
     {input 765 pipe_part_update_p3 {40 47}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1030 pipe_part_update_p3 {41}}
-    {input 1130 pipe_part_update_p3 {43}}
-    {input 1150 pipe_part_update_p3 {42 44}}
-    {input 1155 pipe_part_update_p3 {45}}
-    {input 1165 pipe_part_update_p3 {51}}
-    {input 1195 pipe_part_update_p3 {46}}
-    {input 1200 pipe_part_update_p3 {36}}
-    {input 1245 pipe_part_update_p3 {16}}
-    {input 1275 pipe_part_update_p3 {24}}
-    {input 1280 pipe_part_update_p3 {18 21}}
-    {input 1285 pipe_part_update_p3 {26 31}}
-    {input 1290 pipe_part_update_p3 {19}}
-    {input 1295 pipe_part_update_p3 {17 30}}
-    {input 1300 pipe_part_update_p3 {25}}
-    {input 1305 pipe_part_update_p3 {27}}
-    {input 1310 pipe_part_update_p3 {28-29}}
-    {input 1315 pipe_part_update_p3 {23}}
-    {input 1320 pipe_part_update_p3 {20 22}}
-    {input 1325 pipe_part_update_p3 {15}}
-    {input 1335 pipe_part_update_p3 {10}}
-    {input 1350 pipe_part_update_p3 {3}}
-    {input 1355 pipe_part_update_p3 {13}}
-    {input 1360 pipe_part_update_p3 {4 11}}
-    {input 1365 pipe_part_update_p3 {0 2 7}}
-    {input 1370 pipe_part_update_p3 {1 12 14}}
-    {input 1375 pipe_part_update_p3 {8}}
-    {input 1380 pipe_part_update_p3 {6}}
-    {input 1385 pipe_part_update_p3 {5}}
-    {input 1395 pipe_part_update_p3 {9}}
-    {input 705 pipe_stall {}}
+    {input 1115 pipe_part_update_p3 {41}}
+    {input 1175 pipe_part_update_p3 {43}}
+    {input 1195 pipe_part_update_p3 {44}}
+    {input 1200 pipe_part_update_p3 {42 45 51}}
+    {input 1225 pipe_part_update_p3 {46}}
+    {input 1235 pipe_part_update_p3 {36}}
+    {input 1290 pipe_part_update_p3 {16}}
+    {input 1315 pipe_part_update_p3 {18 24}}
+    {input 1320 pipe_part_update_p3 {21}}
+    {input 1325 pipe_part_update_p3 {26}}
+    {input 1330 pipe_part_update_p3 {31}}
+    {input 1335 pipe_part_update_p3 {19 30}}
+    {input 1345 pipe_part_update_p3 {25}}
+    {input 1355 pipe_part_update_p3 {17 27}}
+    {input 1360 pipe_part_update_p3 {28-29}}
+    {input 1365 pipe_part_update_p3 {23}}
+    {input 1370 pipe_part_update_p3 {20}}
+    {input 1375 pipe_part_update_p3 {22}}
+    {input 1380 pipe_part_update_p3 {15}}
+    {input 1395 pipe_part_update_p3 {10}}
+    {input 1410 pipe_part_update_p3 {3}}
+    {input 1420 pipe_part_update_p3 {13}}
+    {input 1425 pipe_part_update_p3 {4 11}}
+    {input 1430 pipe_part_update_p3 {2}}
+    {input 1435 pipe_part_update_p3 {7}}
+    {input 1440 pipe_part_update_p3 {12 14}}
+    {input 1445 pipe_part_update_p3 {0}}
+    {input 1450 pipe_part_update_p3 {6 8}}
+    {input 1455 pipe_part_update_p3 {1}}
+    {input 1460 pipe_part_update_p3 {5}}
+    {input 1470 pipe_part_update_p3 {9}}
+    {input 710 pipe_stall {}}
     {input 755 pipe_victim_req_p2 {198}}
     {input 765 pipe_victim_req_p2 {200-201}}
     {input 775 pipe_victim_req_p2 {199}}
@@ -1869,7 +1887,6 @@ set unit_port_budgets {
     {input 910 pipe_victim_req_p2 {80 104}}
     {input 945 pipe_victim_req_p2 {8}}
     {input 955 pipe_victim_req_p2 {13 182}}
-    {input 960 pipe_victim_req_p2 {197}}
     {input 965 pipe_victim_req_p2 {189}}
     {input 970 pipe_victim_req_p2 {6-7 10-11 190}}
     {input 975 pipe_victim_req_p2 {2 180 183 186-187}}
@@ -1882,29 +1899,32 @@ set unit_port_budgets {
     {input 1010 pipe_victim_req_p2 {1}}
     {input 1015 pipe_victim_req_p2 {178}}
     {input 1070 pipe_victim_req_p2 {176}}
+    {input 1075 pipe_victim_req_p2 {197}}
     {input 1085 pipe_victim_req_p2 {202}}
-    {input 1220 pipe_victim_req_p2 {196}}
-    {input 1400 pipe_victim_req_p2 {195}}
+    {input 1415 pipe_victim_req_p2 {196}}
+    {input 1555 pipe_victim_req_p2 {195}}
     {output 740 victim_pipe_result_p3 {3}}
     {output 910 victim_pipe_result_p3 {0}}
-    {output 930 victim_pipe_result_p3 {22}}
     {output 935 victim_pipe_result_p3 {1}}
-    {output 945 victim_pipe_result_p3 {23}}
-    {output 965 victim_pipe_result_p3 {21}}
-    {output 1035 victim_pipe_result_p3 {20}}
+    {output 1045 victim_pipe_result_p3 {22}}
+    {output 1055 victim_pipe_result_p3 {23}}
+    {output 1075 victim_pipe_result_p3 {21}}
+    {output 1120 victim_pipe_result_p3 {20}}
     {output 1365 victim_pipe_result_p3 {24}}
-    {output 1380 victim_pipe_result_p3 {2}}
-    {output 1395 victim_pipe_result_p3 {12}}
-    {output 1400 victim_pipe_result_p3 {5 8 13}}
-    {output 1405 victim_pipe_result_p3 {4 18-19}}
-    {output 1410 victim_pipe_result_p3 {9}}
-    {output 1415 victim_pipe_result_p3 {6-7 10}}
-    {output 1420 victim_pipe_result_p3 {11 16-17}}
+    {output 1380 victim_pipe_result_p3 {12}}
+    {output 1385 victim_pipe_result_p3 {2}}
+    {output 1390 victim_pipe_result_p3 {5 13}}
+    {output 1395 victim_pipe_result_p3 {8 19}}
+    {output 1400 victim_pipe_result_p3 {4 18}}
+    {output 1405 victim_pipe_result_p3 {9}}
+    {output 1410 victim_pipe_result_p3 {7 10}}
+    {output 1415 victim_pipe_result_p3 {6 11 17}}
+    {output 1420 victim_pipe_result_p3 {16}}
     {output 1425 victim_pipe_result_p3 {15}}
     {output 1430 victim_pipe_result_p3 {14}}
   }
   sfl_wbb {
-    {input 1075 axi_wbb_write_req_ready {}}
+    {input 1165 axi_wbb_write_req_ready {}}
     {input 720 axi_wbb_write_rsp {2}}
     {input 755 axi_wbb_write_rsp {1 3-5}}
     {input 760 axi_wbb_write_rsp {6}}
@@ -1916,64 +1936,50 @@ set unit_port_budgets {
     {input 780 data_wbb_data_p5 {587}}
     {input 795 data_wbb_data_p5 {589}}
     {input 830 data_wbb_data_p5 {588}}
-    {input 1140 data_wbb_data_p5 {12 14 24-32}}
-    {input 1145 data_wbb_data_p5 {8-11 13 15-23 33-71}}
-    {input 1505 data_wbb_data_p5 {1}}
-    {input 1515 data_wbb_data_p5 {3 270-271}}
-    {input 1520 data_wbb_data_p5 {136 193 265 272-273}}
-    {input 1525 data_wbb_data_p5 {138 194-198 240 516 577 579 583}}
-    {input 1530 data_wbb_data_p5 {7 145 256 264 266 274 368 384 513 518 582}}
-    {input 1535 data_wbb_data_p5 {137 143-144 225 247 268-269 370 381-382 458 514-515 521 530 534 545 548 550}}
-    {input 1540 data_wbb_data_p5 {6 140-141 203 216-217 232 246 248 250 252 254-255 259 263 281 322 327 338 456 461}}
-    {input 1545 data_wbb_data_p5 {2 4 139 146 201 213-214 218 221-222 228-229 241 243-244 267 276 296 310-312 328 330 457 465 578 580-581}}
-    {input 1550 data_wbb_data_p5 {200 206 210 234 245 249 277 279-280 287 291 293 302 304 309 318 320 323 325-326 332-337 353 490 517}}
-    {input 1555 data_wbb_data_p5 {81 142 153 168 177 183-184 199 236 238 242 253 329 460 464 480 494 508 511 532 536-537 543-544 546 560 562 567 575-576}}
-    {input 1560 data_wbb_data_p5 {72 78 124 178-180 251 278 289 292 294-295 324 376 418-419 434-435 438-439 462-463 466 476-477 479 491-492 495 507 510}}
-    {input 1565 data_wbb_data_p5 {0 5 130-131 166 176 181-182 192 207 237 239 260 282 286 297 301 341 346-352 371-375 377-380 383 403 452-454 468 472 475 506}}
-    {input 1570 data_wbb_data_p5 {79-80 83 85 91 147-150 152 161-165 167 202 205 209 220 224 231 233 235 283 300 305-308 313-315 317 321 340 342-344 354 357-359 361-367 421 436 449-451 473 481 501 512 519 522-523 538-539 570 572}}
-    {input 1575 data_wbb_data_p5 {82 84 86-88 90 93 105 108 121 132 154 204 208 211 215 219 223 226 230 258 261-262 275 345 360 399 404 406 415 437 459 470 488 503}}
-    {input 1580 data_wbb_data_p5 {74 76-77 92 107 134 151 212 227 288 290 298-299 303 319 356 396 411 433 441 448 493 496-497 499 504}}
-    {input 1585 data_wbb_data_p5 {97 106 128 257 284 331 390 395 440 455 526 553 565 573}}
-    {input 1590 data_wbb_data_p5 {112 115 117 123 156 169-172 285 339 355 369 386-389 391 471 474 478 489 505 509 520 524-525 527-529 531 533 535 540-542 547 549 551-552 554-559 561 563-564 566 568-569 571 574}}
-    {input 1595 data_wbb_data_p5 {73 113-114 116 122 157-158 175 189 316 407-409 422-423 469 485-487 502}}
-    {input 1600 data_wbb_data_p5 {99-100 102 133 174 393 401 447 500}}
-    {input 1605 data_wbb_data_p5 {75 89 103-104 118-120 129 135 385 410 424}}
-    {input 1610 data_wbb_data_p5 {155 160 185-188 394 398 400 413-414 416 428-431 442-443 445-446}}
-    {input 1615 data_wbb_data_p5 {98 109 125 159 173 190-191 397 412 425-427 444 467 482-484 498}}
-    {input 1620 data_wbb_data_p5 {95 101 110-111 126 392 402 405 417 420 432}}
-    {input 1625 data_wbb_data_p5 {127}}
-    {input 1635 data_wbb_data_p5 {94 96}}
-    {input 930 pipe_wbb_alloc_p3 {45-46}}
-    {input 935 pipe_wbb_alloc_p3 {47}}
-    {input 940 pipe_wbb_alloc_p3 {44}}
-    {input 945 pipe_wbb_alloc_p3 {49}}
-    {input 955 pipe_wbb_alloc_p3 {52}}
-    {input 970 pipe_wbb_alloc_p3 {43}}
-    {input 975 pipe_wbb_alloc_p3 {51}}
-    {input 980 pipe_wbb_alloc_p3 {50}}
-    {input 1000 pipe_wbb_alloc_p3 {48}}
-    {input 1010 pipe_wbb_alloc_p3 {42}}
-    {input 1170 pipe_wbb_alloc_p3 {53}}
-    {input 1290 pipe_wbb_alloc_p3 {54}}
-    {input 1370 pipe_wbb_alloc_p3 {13}}
-    {input 1380 pipe_wbb_alloc_p3 {4 7-10}}
-    {input 1385 pipe_wbb_alloc_p3 {12 15-20 41}}
-    {input 1390 pipe_wbb_alloc_p3 {2-3 5-6}}
-    {input 1400 pipe_wbb_alloc_p3 {0-1 11 14 21-39}}
-    {input 1415 pipe_wbb_alloc_p3 {40}}
-    {input 480 pipe_wbb_lookup_p1 {11 15}}
-    {input 485 pipe_wbb_lookup_p1 {36 49}}
-    {input 490 pipe_wbb_lookup_p1 {13-14 18-19 41}}
-    {input 495 pipe_wbb_lookup_p1 {9}}
-    {input 500 pipe_wbb_lookup_p1 {16 21 27 43-44}}
-    {input 505 pipe_wbb_lookup_p1 {10 12 32 47}}
-    {input 510 pipe_wbb_lookup_p1 {26 28-29 35 45}}
-    {input 515 pipe_wbb_lookup_p1 {8 17 20 22-25 30 37 40 42 46}}
-    {input 520 pipe_wbb_lookup_p1 {38 48}}
-    {input 525 pipe_wbb_lookup_p1 {31 33}}
-    {input 530 pipe_wbb_lookup_p1 {39}}
-    {input 535 pipe_wbb_lookup_p1 {34}}
-    {input 1005 pipe_wbb_lookup_p1 {50}}
+    {input 1365 data_wbb_data_p5 {8-71}}
+    {input 1610 data_wbb_data_p5 {1}}
+    {input 1615 data_wbb_data_p5 {3 136 265 270-271 273}}
+    {input 1620 data_wbb_data_p5 {138 193-198 240 272 516 577 579 583}}
+    {input 1625 data_wbb_data_p5 {7 144-145 225 256 264 266 268-269 274 368 370 381-382 384 458 513-515 518 534 582}}
+    {input 1630 data_wbb_data_p5 {6 137 140-141 143 203 216-217 221-222 232 246-248 250 252 254-255 259 263 281 322 327 338 456 461 465 521 530 545 548 550}}
+    {input 1635 data_wbb_data_p5 {2 4 139 146 200-201 210 213-214 218 228-229 241 243-245 249 267 276 287 291 296 302 310-312 318 328 330 332-337 353 457 490 517 578 580-581}}
+    {input 1640 data_wbb_data_p5 {81 142 153 168 177 179-180 183-184 199 206 234 236 238 242 253 277-280 289 292-295 304 309 320 323-326 329 460 464 480 494 508 511 532 536-537 543-544 546 560 562 567 575-576}}
+    {input 1645 data_wbb_data_p5 {5 72 78 124 166 176 178 207 237 239 251 260 346-352 371-380 383 403 418-419 434-435 438-439 462-463 466 468 475-477 479 491-492 495 506-507 510}}
+    {input 1650 data_wbb_data_p5 {0 79-80 83 85 91 93 130-132 147-150 152 161-165 167 181-182 192 202 205 209 220 224 231 233 235 258 262 275 282-283 286 297 300-301 305-308 313-315 317 321 340-344 354 357-359 361-367 421 436 449-454 472-473 481 501 512 519 522-523 538-539 570 572}}
+    {input 1655 data_wbb_data_p5 {74 76-77 82 84 86-88 90 92 105 107-108 121 134 151 154 204 208 211 215 219 223 226 230 261 288 298-299 303 319 345 356 360 399 404 406 415 433 437 448 459 470 488 493 496-497 503-504}}
+    {input 1660 data_wbb_data_p5 {97 106 128 212 227 257 284 290 331 386 388 390 395-396 411 440-441 455 499 524-527 540 542 549 553-555 557 561 565 569 573}}
+    {input 1665 data_wbb_data_p5 {112-117 123 156-157 169-172 175 189 285 316 339 355 369 387 389 391 407 469 471 474 478 485-487 489 502 505 509 520 528-529 531 533 535 541 547 551-552 556 558-559 563-564 566 568 571 574}}
+    {input 1670 data_wbb_data_p5 {73 99-100 102 122 133 158 174 385 393 401 408-409 422-423 447 500}}
+    {input 1675 data_wbb_data_p5 {75 89 103-104 118-120 129 135 155 185-188 394 398 400 410 413-414 416 424 428-431 442 445-446}}
+    {input 1680 data_wbb_data_p5 {98 109 125 159-160 173 190-191 397 402 412 425-427 432 443-444 467 482-484 498}}
+    {input 1685 data_wbb_data_p5 {95 101 110-111 126-127 392 405 417 420}}
+    {input 1690 data_wbb_data_p5 {94}}
+    {input 1695 data_wbb_data_p5 {96}}
+    {input 1110 pipe_wbb_alloc_p3 {45-46}}
+    {input 1115 pipe_wbb_alloc_p3 {47}}
+    {input 1125 pipe_wbb_alloc_p3 {44}}
+    {input 1130 pipe_wbb_alloc_p3 {43 49}}
+    {input 1150 pipe_wbb_alloc_p3 {52}}
+    {input 1160 pipe_wbb_alloc_p3 {51}}
+    {input 1165 pipe_wbb_alloc_p3 {50}}
+    {input 1170 pipe_wbb_alloc_p3 {42 53}}
+    {input 1175 pipe_wbb_alloc_p3 {48}}
+    {input 1335 pipe_wbb_alloc_p3 {54}}
+    {input 1470 pipe_wbb_alloc_p3 {13}}
+    {input 1475 pipe_wbb_alloc_p3 {4 7-10}}
+    {input 1480 pipe_wbb_alloc_p3 {5 12 15-20 41}}
+    {input 1485 pipe_wbb_alloc_p3 {2-3 6}}
+    {input 1490 pipe_wbb_alloc_p3 {0-1 11 14 21-39}}
+    {input 1510 pipe_wbb_alloc_p3 {40}}
+    {input 410 pipe_wbb_lookup_p1 {11 15 36 49}}
+    {input 415 pipe_wbb_lookup_p1 {13-14 18-19 41}}
+    {input 420 pipe_wbb_lookup_p1 {9 43}}
+    {input 425 pipe_wbb_lookup_p1 {10 12 16 21 27 32 44 47}}
+    {input 430 pipe_wbb_lookup_p1 {17 20 22-23 25-26 28-30 35 37 42 45}}
+    {input 435 pipe_wbb_lookup_p1 {8 24 38 40 46 48}}
+    {input 440 pipe_wbb_lookup_p1 {31 33 39}}
+    {input 445 pipe_wbb_lookup_p1 {34}}
+    {input 795 pipe_wbb_lookup_p1 {50}}
     {input 1070 pipe_wbb_lookup_p1 {0-1 3-7}}
     {input 1075 pipe_wbb_lookup_p1 {2}}
     {output 1275 wbb_any_free {}}
@@ -1982,31 +1988,31 @@ set unit_port_budgets {
     {output 1215 wbb_axi_write_req {595}}
     {output 1220 wbb_axi_write_req {585 587-588 590 592-593 596-625}}
     {output 1225 wbb_axi_write_req {584 586 589 591 594}}
-    {output 1315 wbb_axi_write_req_valid {}}
-    {output 1115 wbb_pipe_free {0}}
-    {output 1120 wbb_pipe_free {6}}
-    {output 1140 wbb_pipe_free {8}}
-    {output 1150 wbb_pipe_free {1 9}}
-    {output 1170 wbb_pipe_free {10}}
-    {output 1180 wbb_pipe_free {2 7}}
-    {output 1190 wbb_pipe_free {3-5}}
-    {output 1540 wbb_pipe_free {11 15-16 18-22}}
-    {output 1545 wbb_pipe_free {14}}
-    {output 1550 wbb_pipe_free {17}}
-    {output 1555 wbb_pipe_free {23}}
-    {output 1560 wbb_pipe_free {13}}
-    {output 1565 wbb_pipe_free {12}}
-    {output 585 wbb_pipe_lookup_p1 {6}}
-    {output 610 wbb_pipe_lookup_p1 {4}}
-    {output 640 wbb_pipe_lookup_p1 {5}}
-    {output 675 wbb_pipe_lookup_p1 {3}}
-    {output 710 wbb_pipe_lookup_p1 {2}}
-    {output 730 wbb_pipe_lookup_p1 {1}}
-    {output 750 wbb_pipe_lookup_p1 {0}}
+    {output 1445 wbb_axi_write_req_valid {}}
+    {output 1275 wbb_pipe_free {0}}
+    {output 1295 wbb_pipe_free {6}}
+    {output 1315 wbb_pipe_free {1}}
+    {output 1325 wbb_pipe_free {8}}
+    {output 1335 wbb_pipe_free {9}}
+    {output 1360 wbb_pipe_free {10}}
+    {output 1365 wbb_pipe_free {2 7}}
+    {output 1370 wbb_pipe_free {3-5}}
+    {output 1605 wbb_pipe_free {11 15-16 18-22}}
+    {output 1610 wbb_pipe_free {14}}
+    {output 1615 wbb_pipe_free {13 17}}
+    {output 1620 wbb_pipe_free {23}}
+    {output 1625 wbb_pipe_free {12}}
+    {output 455 wbb_pipe_lookup_p1 {6}}
+    {output 485 wbb_pipe_lookup_p1 {4}}
+    {output 525 wbb_pipe_lookup_p1 {5}}
+    {output 560 wbb_pipe_lookup_p1 {3}}
+    {output 620 wbb_pipe_lookup_p1 {2}}
+    {output 650 wbb_pipe_lookup_p1 {1}}
+    {output 680 wbb_pipe_lookup_p1 {0}}
     {output 950 wbb_tracker_busy {16 20 35 59}}
     {output 955 wbb_tracker_busy {28-29 40 44-45}}
-    {output 960 wbb_tracker_busy {7 10}}
-    {output 965 wbb_tracker_busy {0-6 8-9 11-15 17-19 21-25 27 30-34 36-39 41-43 46-58 60-63}}
+    {output 960 wbb_tracker_busy {7}}
+    {output 965 wbb_tracker_busy {0-6 8-15 17-19 21-25 27 30-34 36-39 41-43 46-58 60-63}}
     {output 970 wbb_tracker_busy {26}}
     {output 1040 wbb_tracker_error {20}}
     {output 1045 wbb_tracker_error {1 5 11-18 23-25 27 32-33 39-40 42 44 46 50 53 56}}
@@ -2014,12 +2020,10 @@ set unit_port_budgets {
     {output 1060 wbb_tracker_error {6 49}}
     {output 1065 wbb_tracker_error {0 2-3 7 9-10 21 26 29 31 34-38 41 43 45 48 52 58-60 63}}
     {output 1070 wbb_tracker_error {4 22 47 51 57 62}}
-    {output 1490 wbb_tracker_freed {8}}
-    {output 1495 wbb_tracker_freed {6-7 14 22-24 30 38-40 46-47 54-56 62-63}}
-    {output 1500 wbb_tracker_freed {4-5 10 12-13 15 20-21 26 28-29 31 36-37 42 44-45 52-53 58 60-61}}
-    {output 1505 wbb_tracker_freed {11 27 43 59}}
-    {output 1510 wbb_tracker_freed {2-3 9 18-19 25 34-35 41 50-51 57}}
-    {output 1515 wbb_tracker_freed {0-1 16-17 32-33 48-49}}
+    {output 1580 wbb_tracker_freed {6 8 24 40 56}}
+    {output 1585 wbb_tracker_freed {4-5 7 10 12-15 20-23 26 28-31 36-39 42 44-47 52-55 58 60-63}}
+    {output 1590 wbb_tracker_freed {2 9 11 25 27 41 43 57 59}}
+    {output 1595 wbb_tracker_freed {0-1 3 16-19 32-35 48-51}}
   }
 }
 # END GENERATED BUDGETS
@@ -2032,29 +2036,27 @@ set part_port_budgets {}
 # Written by syn/port_budget.py --parent sfl_mshr from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_fill_engine {
-  {input 310 axi_mshr_read_rsp {522}}
-  {input 320 axi_mshr_read_rsp {521 523}}
-  {input 385 axi_mshr_read_rsp {526}}
-  {input 390 axi_mshr_read_rsp {524}}
-  {input 425 axi_mshr_read_rsp {525}}
+  {input 435 axi_mshr_read_rsp {522}}
+  {input 440 axi_mshr_read_rsp {521 523 526}}
+  {input 475 axi_mshr_read_rsp {524}}
+  {input 490 axi_mshr_read_rsp {525}}
   {input 1115 axi_mshr_read_rsp {0}}
   {input 1150 axi_mshr_read_rsp {1-6}}
   {input 1185 axi_mshr_read_rsp {7-8 447-520}}
   {input 1190 axi_mshr_read_rsp {9-446}}
-  {input 370 axi_mshr_read_rsp_valid {}}
+  {input 345 axi_mshr_read_rsp_valid {}}
   {input 1125 data_mshr_fill_ready {}}
-  {output 610 fill_table_claim_f0 {6}}
-  {output 890 fill_table_claim_f0 {4}}
-  {output 900 fill_table_claim_f0 {5}}
-  {output 925 fill_table_claim_f0 {3}}
-  {output 955 fill_table_claim_f0 {1-2}}
-  {output 960 fill_table_claim_f0 {0}}
-  {output 1365 fill_table_head_f0 {6}}
-  {output 1370 fill_table_head_f0 {4}}
-  {output 1375 fill_table_head_f0 {5}}
-  {output 1385 fill_table_head_f0 {3}}
-  {output 1410 fill_table_head_f0 {1-2}}
-  {output 1415 fill_table_head_f0 {0}}
+  {output 485 fill_table_claim_f0 {6}}
+  {output 855 fill_table_claim_f0 {4}}
+  {output 875 fill_table_claim_f0 {5}}
+  {output 885 fill_table_claim_f0 {3}}
+  {output 895 fill_table_claim_f0 {1-2}}
+  {output 900 fill_table_claim_f0 {0}}
+  {output 1335 fill_table_head_f0 {4}}
+  {output 1340 fill_table_head_f0 {3}}
+  {output 1350 fill_table_head_f0 {1-2 5}}
+  {output 1355 fill_table_head_f0 {0}}
+  {output 1380 fill_table_head_f0 {6}}
   {output 1025 fill_table_release_f5 {0-3}}
   {output 1035 fill_table_release_f5 {4-5}}
   {output 1055 fill_table_release_f5 {6}}
@@ -2064,17 +2066,16 @@ dict set part_port_budgets sfl_fill_engine {
   {output 560 fill_target_read_addr_f1 {0-8}}
   {output 560 fill_target_read_en_f1 {}}
   {input 1180 ingress_mshr_wdb_grant {}}
-  {input 905 ingress_wdb_rdata {8-10 36-37 39-41 43}}
-  {input 910 ingress_wdb_rdata {11 38 42}}
-  {input 925 ingress_wdb_rdata {16-26 28-30 48-55}}
-  {input 930 ingress_wdb_rdata {27 31}}
-  {input 935 ingress_wdb_rdata {12-13 33-34 44-45 47 71}}
-  {input 940 ingress_wdb_rdata {14-15 32 35 46 56-70}}
-  {input 960 ingress_wdb_rdata {1-2 5}}
-  {input 975 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
-  {input 985 ingress_wdb_rdata {72 74 76-78 90-92 95 105-111 124-126 134 139 156 158 169-172 174-175 177 183 189 219 245-247 249-250 252 256 270-273 305 328 330 340 354 368 386 392-393 395 402-408 417 419-420 422-423 432 434 438-440 455 461 465 468-470 472 488 501 503 516 521-523 530 534 538-539 545 548 550 570 572 577 579 582-583}}
-  {input 990 ingress_wdb_rdata {73 79-80 82 93-94 96 98 101 118-119 121-123 129 132-133 146 151 154-155 157 159-160 173 185-188 190-191 212 227 251 253 257 264 266 268-269 274 284-285 290-291 298-299 302 308 316 329 339 353 355 385 394 421 424 433 437 448 460 462-464 466-467 471 482-487 498-499 502 517 520 524-529 531-533 535-537 540-544 546-547 549 551-569 571 573-576 578 580-581}}
-  {output 365 mshr_axi_read_rsp_ready {}}
+  {input 710 ingress_wdb_rdata {8-11 36-43}}
+  {input 720 ingress_wdb_rdata {16-17 21 48 52}}
+  {input 725 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
+  {input 730 ingress_wdb_rdata {12-14 32-34 44-45 47 60-61 71}}
+  {input 735 ingress_wdb_rdata {15 35 46 56-59 62-70}}
+  {input 750 ingress_wdb_rdata {1-2 5}}
+  {input 755 ingress_wdb_rdata {7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
+  {input 760 ingress_wdb_rdata {0 3-4 6}}
+  {input 765 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
+  {output 360 mshr_axi_read_rsp_ready {}}
   {output 1085 mshr_data_fill {530}}
   {output 1105 mshr_data_fill {524-529 531}}
   {output 1175 mshr_data_fill {2 7}}
@@ -2099,25 +2100,25 @@ dict set part_port_budgets sfl_fill_engine {
   {output 1325 mshr_data_fill {460-461 466 468 476 482-483 498 506}}
   {output 1330 mshr_data_fill {459 462 464 469-471 473 479-481 484 487 490 495 501-502 510 512 517-519}}
   {output 1335 mshr_data_fill {504}}
-  {output 1400 mshr_data_fill {532}}
-  {output 1475 mshr_data_fill {520}}
-  {output 1480 mshr_data_fill {521-523}}
-  {output 1385 mshr_freed {56}}
-  {output 1390 mshr_freed {58}}
-  {output 1395 mshr_freed {7 23 39-40 47 59 63}}
-  {output 1400 mshr_freed {15 31 42 44 55 57}}
-  {output 1405 mshr_freed {60-61}}
-  {output 1410 mshr_freed {46}}
-  {output 1415 mshr_freed {8 24}}
-  {output 1420 mshr_freed {2 6 12 20 26 28 30 36 41 52}}
-  {output 1425 mshr_freed {0 5 10 14 29 43 45 62}}
-  {output 1430 mshr_freed {25 27 38}}
-  {output 1435 mshr_freed {4 18 32 34 37 50 54}}
-  {output 1440 mshr_freed {3 16 48 53}}
-  {output 1445 mshr_freed {1 13 21-22 35}}
-  {output 1450 mshr_freed {11 33 51}}
-  {output 1455 mshr_freed {9 19 49}}
-  {output 1465 mshr_freed {17}}
+  {output 1565 mshr_data_fill {532}}
+  {output 1610 mshr_data_fill {520-523}}
+  {output 1420 mshr_freed {56 58}}
+  {output 1425 mshr_freed {59}}
+  {output 1430 mshr_freed {7 15 23 31 39-40 47 57 63}}
+  {output 1435 mshr_freed {42 44 55}}
+  {output 1440 mshr_freed {60-61}}
+  {output 1450 mshr_freed {2 46}}
+  {output 1455 mshr_freed {0 24 41}}
+  {output 1460 mshr_freed {8 26 28-29 36 52}}
+  {output 1465 mshr_freed {5-6 10 12 20 30 43 45}}
+  {output 1470 mshr_freed {14 25 27 32 50 62}}
+  {output 1475 mshr_freed {4 16 18 34 38 48}}
+  {output 1480 mshr_freed {1 3 37}}
+  {output 1485 mshr_freed {53-54}}
+  {output 1490 mshr_freed {33 35 51}}
+  {output 1495 mshr_freed {11 13 21-22 49}}
+  {output 1500 mshr_freed {9 19}}
+  {output 1505 mshr_freed {17}}
   {output 1180 mshr_ingress_wdb_free {0}}
   {output 1185 mshr_ingress_wdb_free {5}}
   {output 1195 mshr_ingress_wdb_free {1 4}}
@@ -2125,35 +2126,31 @@ dict set part_port_budgets sfl_fill_engine {
   {output 1205 mshr_ingress_wdb_free {3}}
   {output 875 mshr_ingress_wdb_read {4}}
   {output 880 mshr_ingress_wdb_read {0-3}}
-  {output 1220 mshr_ingress_wdb_read {5}}
+  {output 1350 mshr_ingress_wdb_read {5}}
   {output 965 mshr_rsp_fill_push {0-532}}
   {output 1025 mshr_rsp_fill_push {533}}
   {output 1150 mshr_rsp_fill_push_valid {}}
   {input 1050 rsp_mshr_fill_freed {}}
-  {input 615 table_fill_entries {586 716 846 976 1041 1171 1237 1431 1626 1756 1886 2016 2277 3057 3187 3577 3837 3967}}
-  {input 620 table_fill_entries {2 196 521 651 781 911 977 1561 1691 1821-1822 1951 2017 2862 3252 3382 3642 3707 4032}}
-  {input 625 table_fill_entries {1 66-67 131 197 261 327 456-457 587 717 847 1042 1107 1367 1497 1562 1627 1692 1757 1887 2082 2147-2148 2212 2407 2537 2602 2667 2732 2797 2927 3122 3317 3447 3772 3902 4097}}
-  {input 630 table_fill_entries {132 262 326 391-392 522 652 782 912 1106 1172 1236 1302 1432 1496 1952 2081 2083 2146 2211 2276 2341-2342 2406 2471-2472 2536 2601 2666 2731 2796 2861 2926 2991-2992 3056 3121 3186 3251 3316 3381 3446 3511-3512 3576 3966 4096}}
-  {input 635 table_fill_entries {3 68 1301 2275 3641 3706 3771 3835-3836 3901 4031 4095}}
-  {input 640 table_fill_entries {195 2080 2145 2210 2340 2405 2408 2470 2535 2538 2665 2730 2795 2863 2990 3055 3058 3120 3185 3250 3315 3380 3383 3445 3510 3575 3640 3705 3770 3900 3965 4030}}
-  {input 645 table_fill_entries {0 65 130 260 328 455 458 588 650 715 780 783 910 975 978 1040 1105 1170 1300 1366 1430 1495 1690 1755 1820 1950 2015 2600 2668 2733 2860 2925 2928 3123 3188 3253 3318 3448 3513 3578}}
-  {input 650 table_fill_entries {325 390 523 585 653 845 848 913 1043 1173 1235 1238 1303 1365 1368 1433 1498 1625 1823 1885 1953 2018 2213 2278 2603 2798 2993 3643 3708 3773 3838 3903 4098}}
-  {input 655 table_fill_entries {133 520 718 1108 1560 1563 1628 1693 1888 2343 2473 3968 4033}}
-  {input 660 table_fill_entries {198 263 393 1758}}
-  {input 695 table_fill_entries {1624 2014}}
-  {input 700 table_fill_entries {1689 2079}}
-  {input 705 table_fill_entries {1104 1623 1688 2013 2078}}
-  {input 710 table_fill_entries {64 454 584 974 1103 1168-1169}}
-  {input 715 table_fill_entries {129 519 649 1039 1754 1884}}
-  {input 720 table_fill_entries {63 128 453 518 583 648 973 1038 1494 1559 1819 1883 1949 2144 2209 2534 2599 2664 3054 3119 3704 4094}}
-  {input 725 table_fill_entries {1234 1493 1558 1753 1818 1948 2143 2208 2533 2598 2663 2728-2729 3118 3184 3249 3769 4158-4159}}
-  {input 730 table_fill_entries {194 324 714 844 1233 1298-1299 3053 3183 3248 3703 3768 4093}}
-  {input 735 table_fill_entries {258-259 389 779 909 1364 1429 2274 2794 3574}}
-  {input 740 table_fill_entries {193 323 388 713 778 843 908 1363 1428 2404 2469 2859 2924 2989 3314 3639 3834 3899 3964}}
-  {input 745 table_fill_entries {2273 2338-2339 2403 2468 2793 2858 2923 2988 3379 3573 3638 3833 3898 3963 4028-4029}}
-  {input 750 table_fill_entries {3313 3378 3444}}
-  {input 755 table_fill_entries {3509}}
-  {input 760 table_fill_entries {3443 3508}}
+  {input 545 table_fill_entries {1624 2014 2079}}
+  {input 550 table_fill_entries {1623 1688-1689 2078}}
+  {input 555 table_fill_entries {64 454 584 974 1103-1104 1168-1169 2013}}
+  {input 560 table_fill_entries {63 128-129 453 518-519 583 648-649 973 1038-1039 1234 1494 1559 1754 1819 1883-1884 1949 2144 2534 2599 2664 3054 3704 4094 4159}}
+  {input 565 table_fill_entries {194 714 1298-1299 1493 1558 1753 1818 1948 2143 2208-2209 2533 2598 2663 2728-2729 3053 3118-3119 3183-3184 3249 3703 3768-3769 4158}}
+  {input 570 table_fill_entries {258-259 324 779 844 909 1233 1364 2274 2794 3248 3574 3834 4093}}
+  {input 575 table_fill_entries {193 323 388-389 713 778 843 908 1363 1428-1429 2404 2469 2859 2924 2989 3314 3639 3899 3964 4029}}
+  {input 580 table_fill_entries {2273 2338-2339 2403 2468 2793 2858 2923 2988 3313 3378-3379 3444 3573 3638 3833 3898 3963 4028}}
+  {input 585 table_fill_entries {3509}}
+  {input 590 table_fill_entries {3443 3508}}
+  {input 620 table_fill_entries {521 586 651 716 846 911 976-977 1041 1171 1237 1431 1561 1626 1691 1756 1886 1951 2016-2017 2277 3057 3187 3252 3577 3642 3837 3967}}
+  {input 625 table_fill_entries {1-2 66 131 196 456 781 1107 1627 1757 1821-1822 2147 2407 2537 2667 2797 2862 2927 3317 3382 3447 3707 4032 4097}}
+  {input 630 table_fill_entries {67 132 197 261-262 327 391 457 522 587 652 717 782 847 912 1042 1172 1236 1302 1367 1432 1496-1497 1562 1692 1887 1952 2082 2148 2212 2341-2342 2406 2471-2472 2536 2602 2732 2926 2992 3056 3122 3186 3316 3381 3446 3511-3512 3576 3772 3902}}
+  {input 635 table_fill_entries {68 326 392 1106 1301 2081 2083 2146 2211 2276 2601 2666 2731 2796 2861 2991 3121 3251 3641 3706 3771 3836 3901 3966 4031 4096}}
+  {input 640 table_fill_entries {3 2080 2145 2210 2275 2405 2470 2535 2538 2863 3185 3575 3640 3705 3770 3835 3900 3965 4030 4095}}
+  {input 645 table_fill_entries {0 65 130 195 650 715 783 975 978 1495 1690 1755 2015 2340 2408 2600 2665 2668 2730 2795 2860 2925 2990 3055 3058 3120 3188 3250 3253 3315 3380 3383 3445 3510 3513 3578}}
+  {input 650 table_fill_entries {260 325 328 455 458 585 588 653 780 848 910 1040 1105 1170 1300 1366 1430 1433 1625 1820 1950 2018 2213 2603 2733 2928 2993 3123 3318 3448 3643 3773 3838}}
+  {input 655 table_fill_entries {390 520 523 718 845 913 1043 1108 1173 1235 1238 1303 1365 1368 1498 1560 1628 1693 1823 1885 1888 1953 2278 2343 2473 2798 3708 3903 3968 4033 4098}}
+  {input 660 table_fill_entries {133 393 1563 1758}}
+  {input 665 table_fill_entries {198 263}}
   {input 910 table_fill_entries {2802}}
   {input 915 table_fill_entries {6-8 13-20 71-72 78-85 137-138 141 143-150 201-202 267-268 331-332 338-345 397-398 403-410 461-462 468-475 527-528 533-540 591-592 598-605 657-658 663-670 721-722 728-735 787 851-852 858-865 917-918 923-930 981-982 988-995 1047-1048 1111-1112 1118-1125 1177-1178 1183-1190 1241-1242 1248-1255 1308 1371-1372 1378-1385 1437-1438 1501-1502 1508-1515 1567-1568 1573-1580 1631-1632 1638-1645 1697-1698 1703-1710 1761-1762 1768-1775 1827-1828 1891-1892 1898-1905 1957-1958 1963-1970 2021-2023 2028-2035 2087-2088 2151-2152 2158-2165 2217-2218 2281-2282 2288-2295 2347 2411-2412 2418-2425 2477-2478 2541-2543 2548-2555 2607-2608 2671-2672 2678-2685 2737-2738 2743-2750 2801 2808-2815 2867-2868 2931-2932 2938-2945 2997 3061-3062 3068-3075 3127 3191-3192 3197-3205 3256-3258 3321-3322 3328-3335 3387 3451-3452 3458-3465 3517-3518 3581-3582 3588-3595 3646-3648 3711-3712 3718-3725 3777 3841-3842 3848-3855 3907 3971-3972 3978-3985 4036-4038 4101-4103 4108-4115}}
   {input 920 table_fill_entries {69-70 73-77 136 199-200 203 205 207-215 266 273-280 329-330 333-335 396 459-460 463-465 526 589-590 593 596-597 656 719-720 723 726-727 786 849-850 853-855 916 979-980 983-986 1046 1053-1060 1109-1110 1113 1116-1117 1176 1239-1240 1243-1245 1306-1307 1313-1320 1370 1373-1375 1436 1443-1450 1499-1500 1503 1506-1507 1566 1629-1630 1633-1635 1696 1759-1760 1763-1765 1826 1833-1840 1889-1890 1893-1895 1956 2019-2020 2024-2025 2086 2093-2100 2149-2150 2153 2156-2157 2216 2223-2230 2279-2280 2283 2346 2348 2353-2360 2409-2410 2413 2476 2483-2490 2539-2540 2544-2545 2606 2613-2620 2669-2670 2673-2675 2677 2735-2736 2799-2800 2803-2806 2866 2873-2880 2929-2930 2933 2936-2937 2996 2998 3003-3010 3059-3060 3063-3065 3126 3128 3131 3133-3140 3189-3190 3193 3263-3270 3319-3320 3323 3326-3327 3386 3388 3393-3400 3449-3450 3453 3516 3523-3530 3579-3580 3583 3653-3660 3709-3710 3713-3715 3776 3778 3783-3790 3839-3840 3843-3845 3906 3908 3913-3920 3969-3970 3973 4043-4050 4099-4100 4105}}
@@ -2168,17 +2165,17 @@ dict set part_port_budgets sfl_fill_engine {
   {input 560 target_fill_data_f2 {0-17}}
 }
 dict set part_port_budgets sfl_mshr_table {
-  {input 1020 fill_table_claim_f0 {0}}
-  {input 1025 fill_table_claim_f0 {1-2}}
-  {input 1055 fill_table_claim_f0 {3}}
-  {input 1080 fill_table_claim_f0 {5}}
-  {input 1090 fill_table_claim_f0 {4}}
-  {input 1375 fill_table_claim_f0 {6}}
-  {input 565 fill_table_head_f0 {0}}
-  {input 570 fill_table_head_f0 {1-2}}
-  {input 595 fill_table_head_f0 {3}}
-  {input 605 fill_table_head_f0 {5}}
-  {input 615 fill_table_head_f0 {4 6}}
+  {input 1080 fill_table_claim_f0 {0}}
+  {input 1085 fill_table_claim_f0 {1-2}}
+  {input 1095 fill_table_claim_f0 {3}}
+  {input 1110 fill_table_claim_f0 {5}}
+  {input 1125 fill_table_claim_f0 {4}}
+  {input 1495 fill_table_claim_f0 {6}}
+  {input 600 fill_table_head_f0 {6}}
+  {input 625 fill_table_head_f0 {0}}
+  {input 630 fill_table_head_f0 {1-2 5}}
+  {input 640 fill_table_head_f0 {3}}
+  {input 645 fill_table_head_f0 {4}}
   {input 925 fill_table_release_f5 {6}}
   {input 945 fill_table_release_f5 {5}}
   {input 950 fill_table_release_f5 {4}}
@@ -2188,29 +2185,28 @@ dict set part_port_budgets sfl_mshr_table {
   {input 925 fill_table_write_f3 {5}}
   {input 1515 fill_table_write_f3 {6}}
   {output 1065 mshr_any_free {}}
-  {output 1525 mshr_pipe_free_count {0}}
-  {output 1540 mshr_pipe_free_count {3}}
-  {output 1545 mshr_pipe_free_count {2}}
-  {output 1575 mshr_pipe_free_count {1 4-5}}
-  {output 1580 mshr_pipe_free_count {6}}
-  {output 1010 mshr_pipe_free_index {1}}
-  {output 1050 mshr_pipe_free_index {2}}
-  {output 1075 mshr_pipe_free_index {0}}
-  {output 1085 mshr_pipe_free_index {3}}
-  {output 1095 mshr_pipe_free_index {5}}
-  {output 1110 mshr_pipe_free_index {4}}
+  {output 1595 mshr_pipe_free_count {0}}
+  {output 1605 mshr_pipe_free_count {2-3}}
+  {output 1630 mshr_pipe_free_count {1 4-5}}
+  {output 1635 mshr_pipe_free_count {6}}
+  {output 1090 mshr_pipe_free_index {1}}
+  {output 1165 mshr_pipe_free_index {2}}
+  {output 1185 mshr_pipe_free_index {0}}
+  {output 1205 mshr_pipe_free_index {3}}
+  {output 1220 mshr_pipe_free_index {5}}
+  {output 1235 mshr_pipe_free_index {4}}
   {output 1090 mshr_pipe_join_ok_p3 {}}
-  {output 510 mshr_pipe_lookup_p1 {22}}
-  {output 535 mshr_pipe_lookup_p1 {14}}
-  {output 545 mshr_pipe_lookup_p1 {2 6}}
-  {output 550 mshr_pipe_lookup_p1 {3-4}}
-  {output 555 mshr_pipe_lookup_p1 {0-1 5 8-9}}
-  {output 560 mshr_pipe_lookup_p1 {7 13 20}}
-  {output 565 mshr_pipe_lookup_p1 {10-12 15 21}}
-  {output 610 mshr_pipe_lookup_p1 {19}}
-  {output 640 mshr_pipe_lookup_p1 {18}}
-  {output 665 mshr_pipe_lookup_p1 {17}}
-  {output 680 mshr_pipe_lookup_p1 {16}}
+  {output 405 mshr_pipe_lookup_p1 {22}}
+  {output 420 mshr_pipe_lookup_p1 {14}}
+  {output 430 mshr_pipe_lookup_p1 {2-4 6}}
+  {output 435 mshr_pipe_lookup_p1 {0-1 5 8-9}}
+  {output 440 mshr_pipe_lookup_p1 {7 10-13 15}}
+  {output 455 mshr_pipe_lookup_p1 {20}}
+  {output 475 mshr_pipe_lookup_p1 {21}}
+  {output 520 mshr_pipe_lookup_p1 {19}}
+  {output 575 mshr_pipe_lookup_p1 {18}}
+  {output 605 mshr_pipe_lookup_p1 {17}}
+  {output 635 mshr_pipe_lookup_p1 {16}}
   {input 765 pipe_mshr_check_p2 {44}}
   {input 770 pipe_mshr_check_p2 {43}}
   {input 790 pipe_mshr_check_p2 {45}}
@@ -2230,7 +2226,7 @@ dict set part_port_budgets sfl_mshr_table {
   {input 985 pipe_mshr_check_p2 {4 41}}
   {input 990 pipe_mshr_check_p2 {0}}
   {input 1080 pipe_mshr_check_p2 {50}}
-  {input 1220 pipe_mshr_check_p2 {49}}
+  {input 1375 pipe_mshr_check_p2 {49}}
   {input 925 pipe_mshr_cmd_p3 {17}}
   {input 955 pipe_mshr_cmd_p3 {43 46-72}}
   {input 960 pipe_mshr_cmd_p3 {39-42 45}}
@@ -2239,35 +2235,32 @@ dict set part_port_budgets sfl_mshr_table {
   {input 1020 pipe_mshr_cmd_p3 {23-29}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
-  {input 1245 pipe_mshr_cmd_p3 {19}}
-  {input 1250 pipe_mshr_cmd_p3 {18 20}}
-  {input 1255 pipe_mshr_cmd_p3 {21-22}}
-  {input 1265 pipe_mshr_cmd_p3 {74}}
-  {input 1275 pipe_mshr_cmd_p3 {73}}
-  {input 1280 pipe_mshr_cmd_p3 {78}}
-  {input 1285 pipe_mshr_cmd_p3 {79}}
-  {input 1290 pipe_mshr_cmd_p3 {77}}
-  {input 1295 pipe_mshr_cmd_p3 {75-76}}
-  {input 1370 pipe_mshr_cmd_p3 {80}}
-  {input 480 pipe_mshr_lookup_p1 {0}}
-  {input 485 pipe_mshr_lookup_p1 {1}}
-  {input 495 pipe_mshr_lookup_p1 {3-4 6}}
-  {input 500 pipe_mshr_lookup_p1 {2 7}}
-  {input 510 pipe_mshr_lookup_p1 {5}}
-  {input 520 pipe_mshr_lookup_p1 {52}}
-  {input 525 pipe_mshr_lookup_p1 {50 53}}
-  {input 535 pipe_mshr_lookup_p1 {51 54}}
-  {input 540 pipe_mshr_lookup_p1 {9}}
-  {input 555 pipe_mshr_lookup_p1 {16 19 25 29 31 42}}
-  {input 560 pipe_mshr_lookup_p1 {18 41}}
-  {input 565 pipe_mshr_lookup_p1 {8 17}}
-  {input 570 pipe_mshr_lookup_p1 {10 12 15 20 22 26-28 30 39 43-45 49}}
-  {input 575 pipe_mshr_lookup_p1 {13 23 32 36-37 47}}
-  {input 580 pipe_mshr_lookup_p1 {11 14 24 35 40 48}}
-  {input 585 pipe_mshr_lookup_p1 {38 46}}
-  {input 590 pipe_mshr_lookup_p1 {21 33}}
-  {input 595 pipe_mshr_lookup_p1 {34}}
-  {input 730 pipe_mshr_lookup_p1 {55}}
+  {input 1300 pipe_mshr_cmd_p3 {74}}
+  {input 1310 pipe_mshr_cmd_p3 {73}}
+  {input 1320 pipe_mshr_cmd_p3 {78}}
+  {input 1325 pipe_mshr_cmd_p3 {77 79}}
+  {input 1330 pipe_mshr_cmd_p3 {76}}
+  {input 1340 pipe_mshr_cmd_p3 {75}}
+  {input 1385 pipe_mshr_cmd_p3 {19-20}}
+  {input 1390 pipe_mshr_cmd_p3 {18 22 80}}
+  {input 1395 pipe_mshr_cmd_p3 {21}}
+  {input 405 pipe_mshr_lookup_p1 {0}}
+  {input 410 pipe_mshr_lookup_p1 {1}}
+  {input 420 pipe_mshr_lookup_p1 {3-4 6-7}}
+  {input 425 pipe_mshr_lookup_p1 {2 5}}
+  {input 435 pipe_mshr_lookup_p1 {50 52-53}}
+  {input 445 pipe_mshr_lookup_p1 {51}}
+  {input 455 pipe_mshr_lookup_p1 {54}}
+  {input 480 pipe_mshr_lookup_p1 {9}}
+  {input 495 pipe_mshr_lookup_p1 {8}}
+  {input 505 pipe_mshr_lookup_p1 {16 19 25 29 31 42}}
+  {input 510 pipe_mshr_lookup_p1 {18}}
+  {input 515 pipe_mshr_lookup_p1 {10 12 15 17 20 22 26-28 30 41 43-45 49}}
+  {input 520 pipe_mshr_lookup_p1 {11 13-14 23-24 39 47}}
+  {input 525 pipe_mshr_lookup_p1 {21 32 35-37 40 46 48}}
+  {input 530 pipe_mshr_lookup_p1 {38}}
+  {input 535 pipe_mshr_lookup_p1 {33-34}}
+  {input 615 pipe_mshr_lookup_p1 {55}}
   {output 920 table_fill_entries {29 34-35 37 43 45 48-51 53 86-93 95-98 101 103-107 109 111-112 117 119-127 151-156 159 161 163-165 167-169 171-176 178-181 183-184 186 189 191 216-257 282-283 285 287 296 306 318 346 349 351 353-360 362-370 372-382 384-387 412-415 417 419 426 430 436 438-439 448 451 476 481 483 485-490 492-494 496-500 502 505-512 514-515 517 606-647 674 676 681 683 688-689 691-692 694 704 706 709 711 736-738 740 742-745 747 749-752 755 758 760-768 770 772-773 775 777 801-842 866-907 934 971 996-998 1000-1035 1037 1082 1126-1146 1148-1167 1191 1194-1196 1201 1203 1205 1207-1208 1219 1230 1257-1258 1262-1265 1267 1269 1271 1274-1283 1285-1294 1296-1297 1321 1340 1387-1404 1406-1427 1489 1516-1553 1555-1557 1581 1594 1616 1647-1687 1711-1712 1715-1719 1721-1722 1724-1725 1727-1729 1733-1734 1736 1742-1744 1746-1748 1750 1752 1776 1778-1779 1785 1788-1789 1791 1795-1797 1800 1802-1806 1810-1811 1814 1816 1841 1866 1907-1947 1975-1976 1981 1984 1994 1996 2006 2036-2039 2042-2045 2047-2048 2050-2058 2060 2062-2070 2072-2077 2101-2103 2105 2114-2116 2121 2123 2125-2126 2130-2131 2133 2169 2171-2178 2182-2185 2187 2189 2192-2194 2197 2199-2207 2231-2236 2239 2241 2243-2246 2248-2249 2251-2256 2258-2261 2263-2264 2266 2269 2271 2302-2303 2305 2307 2312 2315-2316 2322 2327 2330 2332-2333 2335 2337 2367 2369 2377 2381 2388-2389 2397-2398 2400 2426-2431 2433 2435-2441 2443-2445 2447-2452 2455-2461 2464 2466-2467 2492-2495 2497 2499 2507 2516 2518-2519 2527-2528 2531 2556 2561 2563 2565-2571 2573-2580 2582 2585-2591 2594-2595 2597 2686-2727 2754 2770 2816-2818 2820-2834 2836-2857 2946-2987 3014 3016 3021 3029 3031-3032 3034 3044 3076-3078 3080 3082-3085 3087-3093 3095 3098 3100-3108 3110-3117 3142 3151-3152 3206 3208-3215 3218-3247 3271-3272 3276 3281-3282 3284-3285 3287 3294 3296 3304 3306 3337-3340 3342-3348 3351 3353-3358 3360 3362-3368 3370 3372-3377 3402 3411-3412 3424 3432 3439 3466 3468-3475 3478-3488 3490-3496 3498-3503 3505-3507 3562 3596-3626 3628-3637 3684 3726-3748 3750-3767 3797 3802-3804 3807 3814-3817 3819 3823-3824 3826-3827 3830 3832 3856-3861 3863-3866 3870-3871 3873-3879 3883 3885-3887 3890 3893-3894 3896 3944-3945 3986-4008 4011-4027 4064-4065 4076 4116-4128 4131-4140 4142-4157}}
   {output 925 table_fill_entries {21-28 30-33 36 38-42 44 46-47 52 54-62 94 99-100 102 108 110 113-116 118 157-158 160 162 166 170 177 182 185 187-188 190 192 281 284 286 288-295 297-305 307-317 319-322 347-348 350 352 361 371 383 411 416 418 420-425 427-429 431-435 437 440-447 449-450 452 477-480 482 484 491 495 501 503-504 513 516 541-582 671-673 675 677-680 682 684-687 690 693 695-703 705 707-708 710 712 739 741 746 748 753-754 756-757 759 769 771 774 776 931-933 935-970 972 999 1036 1061-1081 1083-1102 1147 1192-1193 1197-1200 1202 1204 1206 1209-1218 1220-1229 1231-1232 1256 1259-1261 1266 1268 1270 1272-1273 1284 1295 1322-1339 1341-1362 1386 1405 1451-1488 1490-1492 1554 1582-1593 1595-1615 1617-1622 1646 1713-1714 1720 1723 1726 1730-1732 1735 1737-1741 1745 1749 1751 1777 1780-1784 1786-1787 1790 1792-1794 1798-1799 1801 1807-1809 1812-1813 1815 1817 1842-1865 1867-1882 1906 1971-1974 1977-1980 1982-1983 1985-1993 1995 1997-2005 2007-2012 2040-2041 2046 2049 2059 2061 2071 2104 2106-2113 2117-2120 2122 2124 2127-2129 2132 2134-2142 2166-2168 2170 2179-2181 2186 2188 2190-2191 2195-2196 2198 2237-2238 2240 2242 2247 2250 2257 2262 2265 2267-2268 2270 2272 2296-2301 2304 2306 2308-2311 2313-2314 2317-2321 2323-2326 2328-2329 2331 2334 2336 2361-2366 2368 2370-2376 2378-2380 2382-2387 2390-2396 2399 2401-2402 2432 2434 2442 2446 2453-2454 2462-2463 2465 2491 2496 2498 2500-2506 2508-2515 2517 2520-2526 2529-2530 2532 2557-2560 2562 2564 2572 2581 2583-2584 2592-2593 2596 2621-2662 2751-2753 2755-2769 2771-2792 2819 2835 2881-2922 3011-3013 3015 3017-3020 3022-3028 3030 3033 3035-3043 3045-3052 3079 3081 3086 3094 3096-3097 3099 3109 3141 3143-3150 3153-3182 3207 3216-3217 3273-3275 3277-3280 3283 3286 3288-3293 3295 3297-3303 3305 3307-3312 3336 3341 3349-3350 3352 3359 3361 3369 3371 3401 3403-3410 3413-3423 3425-3431 3433-3438 3440-3442 3467 3476-3477 3489 3497 3504 3531-3561 3563-3572 3627 3661-3683 3685-3702 3749 3791-3796 3798-3801 3805-3806 3808-3813 3818 3820-3822 3825 3828-3829 3831 3862 3867-3869 3872 3880-3882 3884 3888-3889 3891-3892 3895 3897 3921-3943 3946-3962 4009-4010 4051-4063 4066-4075 4077-4092 4129-4130 4141}}
   {output 1035 table_fill_entries {2872}}
@@ -2278,30 +2271,26 @@ dict set part_port_budgets sfl_mshr_table {
   {output 1060 table_fill_entries {69-70 73-77 135 199-200 203-205 207-215 266 329-330 333-335 395-396 459-460 463-466 525 589-590 593 596-597 655 719-720 726-727 785 788 849-850 853-855 915 979-980 983-986 1046 1109-1110 1113 1116-1117 1176 1239-1240 1243-1245 1306 1369-1370 1373-1375 1436 1499-1500 1503 1506-1507 1565 1629-1630 1633-1635 1695 1759-1760 1763-1765 1826 1889-1890 1893-1895 1956 2019-2020 2024-2025 2085-2086 2149-2150 2153 2156-2157 2215-2216 2279-2280 2283 2345-2346 2353-2360 2409-2410 2413-2415 2475-2476 2539-2540 2544-2545 2605-2606 2669-2670 2673-2675 2677 2735-2736 2799-2800 2803-2806 2865-2866 2929-2930 2933 2936-2937 2995-2996 2998 3059-3060 3063-3065 3125-3126 3131 3133-3140 3189-3190 3193-3195 3254 3319-3320 3323 3326-3327 3393-3400 3449-3450 3453 3456 3516 3523-3530 3579-3580 3583-3585 3644 3709-3710 3713-3715 3775-3776 3778 3839-3840 3843-3845 3906 3913-3920 3969-3970 3973-3975 4034 4099-4100 4104-4105}}
   {output 1065 table_fill_entries {6-8 13-20 71 78-85 136-138 141 143-150 201 267-268 273-280 331-332 338-345 397-398 403-410 461 468-475 526-528 533-540 591 656-658 663-670 721 723 786-787 851 858-865 916-917 923-930 1047-1048 1053-1060 1111-1112 1118-1125 1177-1178 1183-1190 1241-1242 1248-1255 1307-1308 1313-1320 1371-1372 1378-1385 1437-1438 1443-1450 1501-1502 1508-1515 1566-1568 1573-1580 1631 1638-1645 1696-1698 1703-1710 1761 1768-1775 1827-1828 1833-1840 1891-1892 1898-1905 1957-1958 1963-1970 2022-2023 2028-2035 2087-2088 2093-2100 2151 2158-2165 2217-2218 2223-2230 2281 2288-2295 2347-2348 2411 2418-2425 2477-2478 2483-2490 2541 2543 2548-2555 2607-2608 2613-2620 2671 2678-2685 2737-2738 2743-2750 2801 2808-2815 2867-2868 2873-2880 2931 2938-2945 2997 3003-3010 3061 3068-3075 3127-3128 3191-3192 3197-3205 3256-3258 3263-3270 3321 3328-3335 3386-3388 3451-3452 3458-3465 3517-3518 3581-3582 3588-3595 3646-3648 3653-3660 3711 3718-3725 3777 3783-3790 3841 3848-3855 3907-3908 3971-3972 3978-3985 4036-4038 4043-4050 4101 4103 4108-4115}}
   {output 1070 table_fill_entries {72 202 462 592 598-605 722 728-735 852 918 981-982 988-995 1632 1762 2021 2152 2282 2412 2542 2672 2802 2932 3062 3322 3712 3842 4102}}
-  {output 1220 table_fill_entries {3443 3508}}
-  {output 1225 table_fill_entries {3509}}
-  {output 1230 table_fill_entries {3313 3444}}
-  {output 1235 table_fill_entries {2273 2338-2339 2403 2468 2793 2858 2923 2988 3378-3379 3573 3638 3833 3898 3963 4028}}
-  {output 1240 table_fill_entries {323 908 1363 1428 2469 2859 2924 2989 3314 3639 3899 3964 4029}}
-  {output 1245 table_fill_entries {193 258-259 388-389 713 778-779 843 909 1429 2274 2404 2794 3574 3834}}
-  {output 1250 table_fill_entries {194 324 714 844 1233 1298 1364 3183 3248 4093}}
-  {output 1255 table_fill_entries {1299 1493 1558 1753 1818 2143 2208 2533 2598 2663 2728 3053 3118 3184 3249 3703 3768 4158}}
-  {output 1260 table_fill_entries {128 453 518 583 648 973 1038 1234 1559 1819 1883 1948-1949 2144 2209 2534 2599 2664 2729 3054 3119 3704 3769 4094 4159}}
-  {output 1265 table_fill_entries {63 129 519 649 1039 1494 1754 1884}}
-  {output 1270 table_fill_entries {64 454 584 974 1103 1168}}
-  {output 1275 table_fill_entries {1104 1169 1623 1688 2013 2078}}
-  {output 1280 table_fill_entries {1689 2079}}
-  {output 1285 table_fill_entries {1624 2014}}
-  {output 1320 table_fill_entries {198 263 393}}
-  {output 1325 table_fill_entries {133 718 1563 1758 2343 3968 4033}}
-  {output 1330 table_fill_entries {325 390 520 523 653 845 848 913 1043 1108 1173 1235 1238 1303 1365 1368 1433 1498 1560 1625 1628 1693 1823 1885 1888 1953 2018 2213 2278 2473 2603 2798 3643 3708 3773 3903 4098}}
-  {output 1335 table_fill_entries {0 65 260 328 455 458 585 588 650 780 783 910 975 1040 1105 1170 1300 1366 1430 1495 1690 1820 1950 2015 2668 2733 2928 2993 3123 3188 3253 3318 3448 3513 3838}}
-  {output 1340 table_fill_entries {130 195 715 978 1755 2080 2145 2210 2340 2405 2408 2470 2538 2600 2665 2730 2795 2860 2863 2925 2990 3055 3058 3120 3185 3250 3315 3380 3383 3445 3510 3575 3578 3640 3705 3900 3965 4030}}
-  {output 1345 table_fill_entries {3 2275 2535 3641 3770-3771 3835-3836 4095}}
-  {output 1350 table_fill_entries {68 132 262 326 391-392 522 652 782 912 1106 1236 1301-1302 1432 1496 1952 2081 2083 2146 2211 2276 2341 2471 2536 2601 2666 2731 2796 2861 2926 2991 3056 3121 3186 3251 3316 3381 3511 3706 3901 3966 4031 4096}}
-  {output 1355 table_fill_entries {1 66-67 197 261 327 456-457 587 717 847 1042 1107 1172 1367 1497 1562 1627 1692 1757 1887 2082 2148 2212 2342 2406-2407 2472 2537 2602 2732 2927 2992 3122 3446-3447 3512 3576 3772 3902 4097}}
-  {output 1360 table_fill_entries {2 131 196 521 651 781 911 977 1561 1691 1821-1822 1951 2147 2667 2797 2862 3252 3317 3382 3707 4032}}
-  {output 1365 table_fill_entries {586 716 846 976 1041 1171 1237 1431 1626 1756 1886 2016-2017 2277 3057 3187 3577 3642 3837 3967}}
+  {output 1320 table_fill_entries {198 263 393 1563 1758}}
+  {output 1325 table_fill_entries {133 390 520 523 718 845 1043 1108 1173 1235 1368 1498 1560 1628 1693 1885 1888 2278 2343 2473 3708 3968 4033 4098}}
+  {output 1330 table_fill_entries {325 328 455 585 588 653 780 848 913 1040 1170 1238 1300 1303 1365-1366 1433 1625 1820 1823 1953 2018 2213 2603 2733 2798 2928 2993 3123 3318 3643 3773 3838 3903}}
+  {output 1335 table_fill_entries {0 65 130 195 260 458 650 715 783 910 975 978 1105 1430 1495 1690 1755 1950 2015 2408 2600 2665 2668 2730 2860 2925 2990 3188 3250 3253 3380 3383 3448 3513 3578}}
+  {output 1340 table_fill_entries {2080 2145 2210 2275 2340 2405 2470 2535 2538 2795 2863 3055 3058 3120 3185 3315 3445 3510 3575 3640 3705 3770 3835 3900 3965 4030 4095}}
+  {output 1345 table_fill_entries {3 68 326 1301 2083 2211 2601 2666 2731 2796 2991 3641 3706 3771 3836 3901 3966 4031 4096}}
+  {output 1350 table_fill_entries {132 197 261-262 327 391-392 457 522 652 782 847 912 1042 1106 1172 1236 1302 1432 1496 1562 1692 1952 2081-2082 2146 2148 2212 2276 2341-2342 2406 2471-2472 2536 2602 2732 2861 2926 2992 3056 3121-3122 3186 3251 3316 3381 3446 3511-3512 3576 3772 3902}}
+  {output 1355 table_fill_entries {1-2 66-67 131 196 456 587 717 1107 1367 1497 1627 1757 1822 1887 2147 2407 2537 2667 2797 2927 3317 3447 3707 4097}}
+  {output 1360 table_fill_entries {521 586 651 781 846 911 976-977 1041 1171 1237 1561 1691 1821 1886 1951 2016-2017 2862 3057 3252 3382 3577 3642 3967 4032}}
+  {output 1365 table_fill_entries {716 1431 1626 1756 2277 3187 3837}}
+  {output 1390 table_fill_entries {3443 3508}}
+  {output 1395 table_fill_entries {3509}}
+  {output 1400 table_fill_entries {2338-2339 2403 2468 2858 2988 3313 3378-3379 3444 3573 3638 3833 3898 4028}}
+  {output 1405 table_fill_entries {323 388 778 908 1363 1428 2273 2469 2793 2859 2923-2924 2989 3314 3639 3899 3963-3964 4029}}
+  {output 1410 table_fill_entries {193 258-259 389 713 779 843-844 909 1233 1364 1429 2274 2404 2794 3248 3574 3834}}
+  {output 1415 table_fill_entries {194 324 714 1298-1299 1493 1558 1753 1818 1948 2143 2208 2533 2598 2663 2728 3053 3118 3183-3184 3249 3703 3768 4093 4158}}
+  {output 1420 table_fill_entries {63 128 453 518 583 648 973 1038 1234 1494 1559 1754 1819 1883-1884 1949 2144 2209 2534 2599 2664 2729 3054 3119 3704 3769 4094 4159}}
+  {output 1425 table_fill_entries {64 129 454 519 584 649 974 1039 1103 1168}}
+  {output 1430 table_fill_entries {1104 1169 1623 1688-1689 2013 2078}}
+  {output 1435 table_fill_entries {1624 2014 2079}}
 }
 # END GENERATED PART BUDGETS sfl_mshr
 # BEGIN GENERATED PART BUDGETS sfl_ingress

@@ -13,12 +13,16 @@ field order of the wake-up struct that the slice assembles.
 
 Every boundary bit is timed like a point on a path: its latest arrival at
 the driver's pin and its earliest required time at the receivers' pins, over
-all paths through it, with the route added at every boundary. The period is
-split at the middle of the spare time. Along any path the splits then grow by
-at least the delay between them, so the driver's output delay, the route and
-the receiver's input delay add up to the period, through a unit's
-combinational paths as well. Budgets are rounded up to 5 ps, which only
-tightens them.
+all paths through it, with the route added at every boundary. The spare time
+is shared equally among the units' parts of the path: a bit with at most U
+parts before it and D after it (a unit's combinational path counts as a part
+of its own) is split U / (U + D) of the way from its arrival to its required
+time. Between two registers that is the middle, and a combinational part in
+the middle of a chain gets its share rather than none. U grows and D falls
+along any path, so along a path with spare time the splits grow by at least
+the delay between them, and the driver's output delay, the route and the
+receiver's input delay add up to the period, through a unit's combinational
+paths as well. Budgets are rounded up to 5 ps, which only tightens them.
 
 The budgets replace the block between the BEGIN and END lines of SDC. The
 table lists every boundary bus, tightest first. The exit status is 1 when a
@@ -303,24 +307,35 @@ def main():
             return required[node_of[(unit, name)]]
         return PERIOD - outer_budget(unit, name, "output")
 
+    # Parts of the slice's paths before and after each bit, counted like the times
+    parts_before = {node: 1 for node in nodes}
+    parts_after = {node: 1 for node in nodes}
     for sweep in range(100):
         changed = False
         for node in nodes:
             unit, name = drivers[node][0]
             latest = timing[unit][1][name] or 0.0
+            before = 1
             for source, delay in reverse[(unit, name)].items():
                 start = input_arrival(unit, source)
                 if start is not None:
                     latest = max(latest, start + delay)
+                if (unit, source) in node_of:
+                    before = max(before, parts_before[node_of[(unit, source)]] + 1)
             earliest = PERIOD
+            after = 1
             for unit, name in receivers[node]:
                 if timing[unit][0][name] is not None:
                     earliest = min(earliest, PERIOD - timing[unit][0][name])
                 for target, delay in timing[unit][2].get(name, {}).items():
                     earliest = min(earliest, output_required(unit, target) - delay)
+                    if (unit, target) in node_of:
+                        after = max(after, parts_after[node_of[(unit, target)]] + 1)
             earliest -= args.route
-            if latest != arrival[node] or earliest != required[node]:
+            if (latest, earliest, before, after) != (arrival[node], required[node], parts_before[node],
+                                                     parts_after[node]):
                 arrival[node], required[node] = latest, earliest
+                parts_before[node], parts_after[node] = before, after
                 changed = True
         if not changed:
             break
@@ -332,7 +347,8 @@ def main():
     budgets = defaultdict(lambda: defaultdict(list))  # unit -> (direction, delay, bus) -> indices
     buses = {}
     for node in nodes:
-        split = (arrival[node] + required[node]) / 2
+        share = parts_before[node] / (parts_before[node] + parts_after[node])
+        split = arrival[node] + (required[node] - arrival[node]) * share
         entries = [("output", PERIOD - split, unit, name) for unit, name in drivers[node]]
         entries += [("input", split + args.route, unit, name) for unit, name in receivers[node]]
         for direction, delay, unit, name in entries:
