@@ -224,9 +224,12 @@ delay add up to the period. ``make pnr-budgets`` produces them in three steps:
   bit by bit, with the error-event slices and the wake-up struct resolved from
   ``rtl/sfl_pkg.sv``. Each boundary bit gets its latest arrival and its earliest
   required time over every path through it, with 100 ps of route added at every
-  boundary. The period is split at the middle of the spare time. Along any path
-  the splits then grow by at least the delay between them, so the budgets also
-  add up through a unit's combinational paths.
+  boundary. The spare time of the worst path through a bit is shared equally
+  among the units' parts of that path, where a unit's combinational path from
+  an input to an output is a part of its own. Between two registers this
+  splits the spare time at the middle. Along any path the splits then grow by
+  at least the delay between them, so the budgets also add up through a
+  unit's combinational paths.
 - The budgets are written, rounded up to 5 ps, into the generated block of
   ``syn/constraint.sdc``, keyed on the design name. The SDC applies them only
   when the design is that unit.
@@ -234,6 +237,64 @@ delay add up to the period. ``make pnr-budgets`` produces them in three steps:
 Minimum delays are 35 ps on both sides of a unit boundary. A receiver assumes
 its earliest input is a flop's clock-to-output with no logic, so every driver
 must hold its outputs that long.
+
+The budgets used to split every boundary at the middle of its spare time.
+That gave a unit's combinational path between two boundaries of one chain no
+margin at all, however much the chain had, because each end took half. With
+the rounding to 5 ps such a path was budgeted 6 to 9 ps below its own
+synthesized delay. Two layouts failed on exactly such a path: the response
+unit's P1 partition lookup (-66.8 ps, on a chain with 747 ps to spare) and the
+write-back buffer's P1 lookup (-160.8 ps after global route, on a chain with
+419 ps to spare). ``syn/port_budget.py`` now shares the spare time by parts,
+which leaves every split between two registers as it was. The worst margin of
+each unit's combinational paths, with the port timing of the table under
+Combinational boundaries (``1876 - input budget - output budget - delay``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Unit
+     - Worst combinational path
+     - Middle split (ps)
+     - Shared by parts (ps)
+   * - ``sfl_wbb``
+     - ``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1``
+     - -9.1
+     - +130.9
+   * - ``sfl_stash_rsp``
+     - ``pipe_rsp_opcode_p1`` to ``rsp_pipe_partition_p1``
+     - -6.4
+     - +178.6
+   * - ``sfl_predictor``
+     - ``cfg_live`` to ``pred_pipe_row_p2``
+     - +305.8
+     - +550.8
+   * - ``sfl_axi_master``
+     - ``wbb_axi_write_req_valid`` to ``axi_wbb_write_req_ready``
+     - +105.2
+     - +320.2
+   * - ``sfl_data_array``
+     - ``pipe_stall`` to the write-data buffer read
+     - +13.4
+     - +8.5
+   * - ``sfl_tag_pipe``
+     - ``mshr_pipe_join_ok_p3`` to ``pipe_ingress_outcome_p3``, on the AXI
+       read chain
+     - -8.9 (another path)
+     - -128.0
+   * - ``sfl_mshr``
+     - ``axi_mshr_read_rsp`` to ``mshr_pipe_join_ok_p3``, on the same chain
+     - -6.4 (another path)
+     - -129.2
+
+A chain that is short now fails in each of its units by its share, where the
+two end units took half each before. The AXI read chain (-493 ps) gives the
+AXI master -123.6 ps on ``axi_mshr_read_rsp`` and the ingress -124.4 ps on
+``pipe_ingress_outcome_p3``, where they had -248.6 and -249.4 ps. The ends of
+chains with spare time get less than before: the sampler's P3 access input
+keeps 60.8 ps (was 120.8) and the partition controller's occupancy update
+55.7 ps (was 85.7). The layouts that passed ran on the middle split.
 
 A unit laid out on its own has its own clock tree, while its neighbours sit on
 the same balanced tree. Its port delays are therefore taken from the clock at
