@@ -139,7 +139,12 @@ The budgets go into a generated block of ``syn/constraint.sdc`` per unit,
 which the SDC applies when the design is one of the parts. The figures below
 come from ``make pnr-part-budgets``, for the MSHR file on main at ``ee3579e``
 (its parts synthesized again for the join check in P2, with the unit budgets
-of that commit) and for the ingress on the RTL of commit 37d4e03.
+of that commit) and for the ingress on the RTL of commit 37d4e03. The
+ingress's block in ``syn/constraint.sdc`` was written from the unit budgets
+of commit 019d0e5 with the middle split (Port budgets) and has not been
+regenerated, because its parts' port timing was not kept. It must be
+regenerated with ``make pnr-part-budgets PNR_PARENT=sfl_ingress`` before a
+part of the ingress is laid out.
 
 .. list-table::
    :header-rows: 1

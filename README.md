@@ -155,7 +155,9 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   outcome into the ingress (-493 ps with route, -193 ps without), the victim result through the same outcome
   (-72 ps, +128 ps) and the data array's stall request through `pipe_stall` and the ingress into the
   maintenance unit (-31 ps, +269 ps). The join check in P2 took the P3 check off the chains (-472 ps before,
-  +762 ps now). Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a
+  +762 ps now). The budgets split a chain's spare time equally among its units' parts. The split at the
+  middle of each boundary, used for every layout so far, left a unit's combinational path in mid-chain no
+  margin, and two layouts failed on such a path (Physical design, Port budgets). Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a
   joint layout before the tag pipeline, MSHR file and ingress can close alone (Physical design, Combinational
   boundaries). A joint layout top of two units is prepared (`syn/`), but the one tried, the victim selector
   with the partition controller, would not close its chain alone.
