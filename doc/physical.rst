@@ -1225,9 +1225,23 @@ Every unit by its state:
   but the chain is still 246 ps short, so the unit alone would fail by about
   half of that. The victim selector now selects the quota compares itself
   (commit eed1424), which left the victim result 99 ps short with route,
-  and 72 ps short with the budgets of the MSHR join check in P2. A second
-  layout on that RTL is expected to fail by about half of that on the
-  result, so it waits for a change to the victim chain.
+  and 72 ps short with the budgets of the MSHR join check in P2. The victim
+  selector now also folds its classes and ranks into one registered order in
+  P2, so P3 only picks the way (commit 18f97d8, on a designer's branch). Its
+  register to the result falls from 632.7 to 424.7 ps, and its inputs take
+  longer (``pipe_victim_req_p2`` 791.6 ps, ``pipe_part_update_p3``
+  791.0 ps), but every boundary of the unit fits: the result +105 ps, the
+  occupancy update +204 ps, the request +359 ps and the flags +652 ps (``make
+  budget-unit-sfl_victim_sel PNR_SET_BITS=8`` on that commit, with the tag
+  pipeline of main ``ee3579e``). The second layout is queued on branch
+  ``phys_victim``, which is this branch at the budgets of the MSHR join check
+  in P2 with that commit merged and the budgets regenerated from its port
+  timing, with the middle split (commit c4aa3ce). The tag pipeline's late
+  select of its commit decision (commit 02808e7, on the same branch) was left
+  out, because synthesized alone it adds a path of 476.5 ps from
+  ``mshr_pipe_join_ok_p3`` to ``pipe_part_update_p3``, which carries the AXI
+  read chain on into the victim selector and the partition controller
+  (-554 ps with route), and lengthens the stall chain to -90 ps.
 - ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
   main 86866b9 with the budgets of commit 212bb92. Its own logic has
   889.5 ps to spare at WC, and every failure is on a port: the busy bit of
@@ -1258,23 +1272,31 @@ Every unit by its state:
 - ``sfl_sampler`` met a boundary 309 ps short at ``pipe_sampler_access_p3``
   (the tag pipeline drives it at 1,706 ps and the sampler needed 489 ps to
   its registers). The sampler now registers the access at its input (commit
-  46928ab), which leaves the boundary 35 ps to spare, and its first layout
-  runs on that RTL.
+  46928ab), which leaves the boundary 35 ps to spare. Its first layout is
+  queued on this branch, after the victim selector's second.
 - ``sfl_tag_pipe`` has not been laid out. It meets all three short chains
   under Combinational boundaries, so with the present budgets it is expected
   to fail on ``pipe_ingress_outcome_p3``, ``mshr_pipe_join_ok_p3`` and
   ``victim_pipe_result_p3`` by about half of each chain's shortfall. A layout
   still shows whether its own logic and its other ports close at 33,000
-  cells, so it is queued after the sampler on the budgets of the MSHR join
-  check in P2.
+  cells, so it is queued last, after the MSHR file's fill engine, on the
+  budgets of the MSHR join check in P2. The late select in the tag pipeline
+  (commit 02808e7, under ``sfl_victim_sel``) is not in that layout.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
   three units over 40,000 cells are not laid out. Their parts (Units over
-  40,000 cells) are budgeted and have not been laid out.
+  40,000 cells) are budgeted and have not been laid out. The MSHR file's
+  fill engine (16,610 cells), whose boundaries with the state table fit with
+  84 ps to spare, is queued on this branch after the sampler, as the first
+  part to be laid out.
 
 A small unit now takes 14 to 66 minutes from synthesis to sign-off at a load
 of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
 ``sfl_regs`` 66 minutes, ``sfl_maint`` 53 minutes on two cores, most of it in
-detailed routing). The layouts of ``sfl_partition_ctrl``, ``sfl_wbb``,
-``sfl_sampler`` and ``sfl_victim_sel`` on the changed RTL and budgets are
-queued in that order, and had not finished when these notes were written.
+detailed routing), and ``sfl_partition_ctrl`` took 41 minutes. The queue
+holds, in this order, the second layout of ``sfl_victim_sel``, the first of
+``sfl_sampler``, the fill engine and ``sfl_tag_pipe``. We put the victim
+selector first because its designer's change targets the only chain its
+first layout failed on, and the fill engine ahead of the tag pipeline because
+all its boundaries fit, while the tag pipeline meets all three short chains
+and its RTL is still changing.
