@@ -146,9 +146,10 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   `sfl_stash_rsp` is a miss after two attempts (best WC setup -94.7 ps, BC hold -85.1 ps). Its slot release
   input met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps
   after its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on
-  the victim and quota chain in its first layout, and has changed in RTL since. Its victim result is still
-  72 ps short with route, so its second layout waits for a change to that chain. `sfl_wbb` is being laid
-  out and `sfl_sampler` is queued after it. Every attempt and its cause is in Physical design, Layouts (`make pnr-table`).
+  the victim and quota chain in its first layout. It now also registers its victim order in P2 (commit
+  18f97d8, on a designer's branch), which leaves every boundary of the unit fitting (the result +105 ps), and
+  its second layout is queued on that RTL. `sfl_wbb` is being laid out, and `sfl_sampler`, the MSHR file's
+  fill engine and `sfl_tag_pipe` are queued after the victim selector. Every attempt and its cause is in Physical design, Layouts (`make pnr-table`).
 - Unit-level port timing (`make pnr-budgets`) finds 7 of 97 unit boundaries that do not fit 1,876 ps with 100
   ps of route at each, and 3 that do not fit even with no route, with the MSHR join check in P2. They lie on
   three chains: the AXI read response through the MSHR file's join check and the tag pipeline's request
@@ -157,7 +158,8 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   maintenance unit (-31 ps, +269 ps). The join check in P2 took the P3 check off the chains (-472 ps before,
   +762 ps now). The budgets split a chain's spare time equally among its units' parts. The split at the
   middle of each boundary, used for every layout so far, left a unit's combinational path in mid-chain no
-  margin, and two layouts failed on such a path (Physical design, Port budgets). Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a
+  margin. The response unit's second layout failed on such a path among others (-66.8 ps), and the
+  write-back buffer's missed one by 160.8 ps after global route (Physical design, Port budgets). Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a
   joint layout before the tag pipeline, MSHR file and ingress can close alone (Physical design, Combinational
   boundaries). A joint layout top of two units is prepared (`syn/`), but the one tried, the victim selector
   with the partition controller, would not close its chain alone.
