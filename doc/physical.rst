@@ -108,6 +108,18 @@ design by name. Units whose macros would take over half of the core get 25%:
 ``sfl_predictor`` has macros that fill 63% of its core at 40%, but it passed
 there and keeps that setting.
 
+The pin placer spreads a unit's pins around its die. In the slice both ends
+of a combinational path through a unit face the same neighbour, but laid out
+alone the path can cross the die twice. ``syn/pre_place.tcl`` therefore places
+the buses of such a path as one pin group on one edge, for the units it lists
+by design name (``pin_groups``). It sets the group once the core exists and
+before the pins are placed, and the database keeps it for the pin placement
+step. The first entry is the write-back buffer's P1 lookup, whose 58 pins the
+first layout spread over all four edges of its 128 um die. On that layout's
+floorplan the group put them within 5.5 um of one another on one edge. The
+file is not part of the gate-level netlists' digest, so the setting does not
+make them stale.
+
 Units over 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -247,10 +259,10 @@ The budgets used to split every boundary at the middle of its spare time.
 That gave a unit's combinational path between two boundaries of one chain no
 margin at all, however much the chain had, because each end took half. With
 the rounding to 5 ps such a path was budgeted 6 to 9 ps below its own
-synthesized delay. Two layouts failed on exactly such a path: the response
-unit's P1 partition lookup (-66.8 ps, on a chain with 747 ps to spare) and the
-write-back buffer's P1 lookup (-160.8 ps after global route, on a chain with
-419 ps to spare). ``syn/port_budget.py`` now shares the spare time by parts,
+synthesized delay. Two layouts missed on exactly such a path: the response
+unit's second layout on its P1 partition lookup (-66.8 ps, on a chain with
+747 ps to spare), and the write-back buffer's first on its P1 lookup
+(-160.8 ps after global route, on a chain with 419 ps to spare). ``syn/port_budget.py`` now shares the spare time by parts,
 which leaves every split between two registers as it was. The worst margin of
 each unit's combinational paths, with the port timing of the table under
 Combinational boundaries (``1876 - input budget - output budget - delay``):
@@ -1274,6 +1286,15 @@ Every unit by its state:
   its registers). The sampler now registers the access at its input (commit
   46928ab), which leaves the boundary 35 ps to spare. Its first layout is
   queued on this branch, after the victim selector's second.
+- ``sfl_wbb`` is in its first layout, on main ``ee3579e`` with the budgets
+  of commit 0b40b34 (the middle split), and had not finished routing when
+  these notes were written. After global route its setup slack at WC was
+  -160.8 ps (total -855 ps), all of it on the P1 lookup from
+  ``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1``, the combinational path
+  that the middle split left 9 ps short of its own delay, and whose pins lay
+  on all four edges. A second layout with the lookup pins in one group and the budgets shared by
+  parts (+130.9 ps of margin on that path) is queued on this branch, to be
+  dropped if the first passes.
 - ``sfl_tag_pipe`` has not been laid out. It meets all three short chains
   under Combinational boundaries, so with the present budgets it is expected
   to fail on ``pipe_ingress_outcome_p3``, ``mshr_pipe_join_ok_p3`` and
@@ -1295,7 +1316,8 @@ of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
 ``sfl_regs`` 66 minutes, ``sfl_maint`` 53 minutes on two cores, most of it in
 detailed routing), and ``sfl_partition_ctrl`` took 41 minutes. The queue
 holds, in this order, the second layout of ``sfl_victim_sel``, the first of
-``sfl_sampler``, the fill engine and ``sfl_tag_pipe``. We put the victim
+``sfl_sampler``, the fill engine, the second of ``sfl_wbb`` and
+``sfl_tag_pipe``. We put the victim
 selector first because its designer's change targets the only chain its
 first layout failed on, and the fill engine ahead of the tag pipeline because
 all its boundaries fit, while the tag pipeline meets all three short chains
