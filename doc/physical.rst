@@ -1289,8 +1289,9 @@ Every unit by its state:
 - ``sfl_wbb`` is in its first layout, on main ``ee3579e`` with the budgets
   of commit 0b40b34 (the middle split), and had not finished routing when
   these notes were written. After global route its setup slack at WC was
-  -160.8 ps (total -855 ps), all of it on the P1 lookup from
-  ``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1``, the combinational path
+  -160.8 ps (total -855 ps, of which the report names only the worst path),
+  on the P1 lookup from ``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1``,
+  the combinational path
   that the middle split left 9 ps short of its own delay, and whose pins lay
   on all four edges. A second layout with the lookup pins in one group and the budgets shared by
   parts (+130.9 ps of margin on that path) is queued on this branch, to be
