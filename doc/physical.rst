@@ -344,8 +344,8 @@ and every boundary of a chain has the chain's slack. The table lists each of
 them (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
 ``syn/port_budget.py`` run on the same port timing with ``--route 0``). A
-negative slack is split between the two sides, so both units fail on that
-boundary by half of it.
+negative slack is shared among the units' parts of its chain (Port budgets),
+so each unit on the chain fails by its share.
 
 .. list-table::
    :header-rows: 1
@@ -1299,9 +1299,9 @@ Every unit by its state:
 - ``sfl_tag_pipe`` has not been laid out. It meets all three short chains
   under Combinational boundaries, so with the present budgets it is expected
   to fail on ``pipe_ingress_outcome_p3``, ``mshr_pipe_join_ok_p3`` and
-  ``victim_pipe_result_p3`` by about half of each chain's shortfall. A layout
-  still shows whether its own logic and its other ports close at 33,000
-  cells, so it is queued last, after the MSHR file's fill engine, on the
+  ``victim_pipe_result_p3`` by its share of each chain's shortfall (about
+  130 ps on the AXI read chain). A layout still shows whether its own logic
+  and its other ports close at 33,000 cells, so it is queued last, on the
   budgets of the MSHR join check in P2. The late select in the tag pipeline
   (commit 02808e7, under ``sfl_victim_sel``) is not in that layout.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
