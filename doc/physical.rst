@@ -311,12 +311,13 @@ AXI master -123.6 ps on ``axi_mshr_read_rsp`` and the ingress -124.4 ps on
 ``pipe_ingress_outcome_p3``, where they had -248.6 and -249.4 ps. The ends of
 chains with spare time get less than before: the sampler's P3 access input
 keeps 60.8 ps (was 120.8) and the partition controller's occupancy update
-55.7 ps (was 85.7). The layouts that passed ran on the middle split. On the present port timing,
-each of the 5,613 combinational paths whose two boundary bits fit gets at
-least its own delay between its splits before rounding (the least margin is
-1.9 ps, the ingress's write-data buffer read into its grant, on a chain with
-12 ps to spare). This was checked with a scratch copy of
-``syn/port_budget.py`` that is not kept.
+55.7 ps (was 85.7). The layouts that passed ran on the middle split. ``syn/port_budget.py`` now
+checks that every combinational path whose two boundary bits fit gets at
+least its own delay between its splits before rounding, and stops otherwise.
+On the present port timing that holds for all 5,613 such paths, the least
+margin being 1.9 ps (the ingress's write-data buffer read into its grant, on
+a chain with 12 ps to spare). With the shares reversed on purpose, the check
+stops on the response unit's partition lookup.
 
 A unit laid out on its own has its own clock tree, while its neighbours sit on
 the same balanced tree. Its port delays are therefore taken from the clock at

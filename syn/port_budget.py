@@ -343,12 +343,33 @@ def main():
         print("ERROR: boundary times did not settle, a loop runs through the units", file=sys.stderr)
         return 1
 
+    # SPLITS
+    split_at = {}
+    for node in nodes:
+        share = parts_before[node] / (parts_before[node] + parts_after[node])
+        split_at[node] = arrival[node] + (required[node] - arrival[node]) * share
+
+    # Every combinational path between two bits that fit must get its delay
+    # between their splits, or the budgets of its unit do not add up.
+    combinational = unbudgeted = 0
+    for unit, (_, _, through) in timing.items():
+        for source, targets in through.items():
+            for target, delay in targets.items():
+                ends = [node_of.get((unit, source)), node_of.get((unit, target))]
+                if None in ends or any(required[node] < arrival[node] for node in ends):
+                    continue
+                combinational += 1
+                if split_at[ends[1]] - split_at[ends[0]] - args.route < delay - 1e-6:
+                    print(f"ERROR: {unit} {source} -> {target} gets less than its {delay} ps", file=sys.stderr)
+                    unbudgeted += 1
+    if unbudgeted:
+        return 1
+
     # BUDGETS
     budgets = defaultdict(lambda: defaultdict(list))  # unit -> (direction, delay, bus) -> indices
     buses = {}
     for node in nodes:
-        share = parts_before[node] / (parts_before[node] + parts_after[node])
-        split = arrival[node] + (required[node] - arrival[node]) * share
+        split = split_at[node]
         entries = [("output", PERIOD - split, unit, name) for unit, name in drivers[node]]
         entries += [("input", split + args.route, unit, name) for unit, name in receivers[node]]
         for direction, delay, unit, name in entries:
@@ -426,6 +447,7 @@ def main():
         failed += slack < 0
     table.append(f"{len(buses)} boundaries ({len(nodes)} bits), {failed} do not fit {PERIOD:.0f} ps "
                  f"with {args.route:.0f} ps of route at each")
+    table.append(f"{combinational} combinational paths between bits that fit, each given its delay")
     if args.parent:
         table.append(f"{len(outer_bits)} part port bits take {args.parent}'s budgets, "
                      f"{len(glue_ports)} meet its own logic and take the slice port budgets")
