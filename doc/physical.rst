@@ -108,6 +108,18 @@ design by name. Units whose macros would take over half of the core get 25%:
 ``sfl_predictor`` has macros that fill 63% of its core at 40%, but it passed
 there and keeps that setting.
 
+The pin placer spreads a unit's pins around its die. In the slice both ends
+of a combinational path through a unit face the same neighbour, but laid out
+alone the path can cross the die twice. ``syn/pre_place.tcl`` therefore places
+the buses of such a path as one pin group on one edge, for the units it lists
+by design name (``pin_groups``). It sets the group once the core exists and
+before the pins are placed, and the database keeps it for the pin placement
+step. The first entry is the write-back buffer's P1 lookup, whose 58 pins the
+first layout spread over all four edges of its 128 um die. On that layout's
+floorplan the group put them within 5.5 um of one another on one edge. The
+file is not part of the gate-level netlists' digest, so the setting does not
+make them stale.
+
 Units over 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -137,7 +149,14 @@ budgets their ports with ``syn/port_budget.py --parent``:
 
 The budgets go into a generated block of ``syn/constraint.sdc`` per unit,
 which the SDC applies when the design is one of the parts. The figures below
-come from ``make pnr-part-budgets`` on the RTL of commit 37d4e03.
+come from ``make pnr-part-budgets``, for the MSHR file on main at ``ee3579e``
+(its parts synthesized again for the join check in P2, with the unit budgets
+of that commit) and for the ingress on the RTL of commit 37d4e03. The
+ingress's block in ``syn/constraint.sdc`` was written from the unit budgets
+of commit 019d0e5 with the middle split (Port budgets) and has not been
+regenerated, because its parts' port timing was not kept. It must be
+regenerated with ``make pnr-part-budgets PNR_PARENT=sfl_ingress`` before a
+part of the ingress is laid out.
 
 .. list-table::
    :header-rows: 1
@@ -150,10 +169,10 @@ come from ``make pnr-part-budgets`` on the RTL of commit 37d4e03.
      - Boundaries between parts
    * - ``sfl_mshr``
      - ``sfl_mshr_table``
-     - 31,026
+     - 30,973
      - 0
      - 5 boundaries, all fit (the tightest, the fill engine's head event
-       into the table, with 86 ps to spare)
+       into the table, with 84 ps to spare)
    * - ``sfl_mshr``
      - ``sfl_fill_engine``
      - 16,610
@@ -222,9 +241,12 @@ delay add up to the period. ``make pnr-budgets`` produces them in three steps:
   bit by bit, with the error-event slices and the wake-up struct resolved from
   ``rtl/sfl_pkg.sv``. Each boundary bit gets its latest arrival and its earliest
   required time over every path through it, with 100 ps of route added at every
-  boundary. The period is split at the middle of the spare time. Along any path
-  the splits then grow by at least the delay between them, so the budgets also
-  add up through a unit's combinational paths.
+  boundary. The spare time of the worst path through a bit is shared equally
+  among the units' parts of that path, where a unit's combinational path from
+  an input to an output is a part of its own. Between two registers this
+  splits the spare time at the middle. Along any path the splits then grow by
+  at least the delay between them, so the budgets also add up through a
+  unit's combinational paths.
 - The budgets are written, rounded up to 5 ps, into the generated block of
   ``syn/constraint.sdc``, keyed on the design name. The SDC applies them only
   when the design is that unit.
@@ -232,6 +254,70 @@ delay add up to the period. ``make pnr-budgets`` produces them in three steps:
 Minimum delays are 35 ps on both sides of a unit boundary. A receiver assumes
 its earliest input is a flop's clock-to-output with no logic, so every driver
 must hold its outputs that long.
+
+The budgets used to split every boundary at the middle of its spare time.
+That gave a unit's combinational path between two boundaries of one chain no
+margin at all, however much the chain had, because each end took half. With
+the rounding to 5 ps such a path was budgeted 6 to 9 ps below its own
+synthesized delay. Two layouts missed on exactly such a path: the response
+unit's second layout on its P1 partition lookup (-66.8 ps, on a chain with
+747 ps to spare), and the write-back buffer's first on its P1 lookup
+(-160.8 ps after global route, on a chain with 419 ps to spare). ``syn/port_budget.py`` now shares the spare time by parts,
+which leaves every split between two registers as it was. The worst margin of
+each unit's combinational paths, with the port timing of the table under
+Combinational boundaries (``1876 - input budget - output budget - delay``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Unit
+     - Worst combinational path
+     - Middle split (ps)
+     - Shared by parts (ps)
+   * - ``sfl_wbb``
+     - ``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1``
+     - -9.1
+     - +130.9
+   * - ``sfl_stash_rsp``
+     - ``pipe_rsp_opcode_p1`` to ``rsp_pipe_partition_p1``
+     - -6.4
+     - +178.6
+   * - ``sfl_predictor``
+     - ``cfg_live`` to ``pred_pipe_row_p2``
+     - +305.8
+     - +550.8
+   * - ``sfl_axi_master``
+     - ``wbb_axi_write_req_valid`` to ``axi_wbb_write_req_ready``
+     - +105.2
+     - +320.2
+   * - ``sfl_data_array``
+     - ``pipe_stall`` to the write-data buffer read
+     - +13.4
+     - +8.5
+   * - ``sfl_tag_pipe``
+     - ``mshr_pipe_join_ok_p3`` to ``pipe_ingress_outcome_p3``, on the AXI
+       read chain
+     - -8.9 (another path)
+     - -128.0
+   * - ``sfl_mshr``
+     - ``axi_mshr_read_rsp`` to ``mshr_pipe_join_ok_p3``, on the same chain
+     - -6.4 (another path)
+     - -129.2
+
+A chain that is short now fails in each of its units by its share, where the
+two end units took half each before. The AXI read chain (-493 ps) gives the
+AXI master -123.6 ps on ``axi_mshr_read_rsp`` and the ingress -124.4 ps on
+``pipe_ingress_outcome_p3``, where they had -248.6 and -249.4 ps. The ends of
+chains with spare time get less than before: the sampler's P3 access input
+keeps 60.8 ps (was 120.8) and the partition controller's occupancy update
+55.7 ps (was 85.7). The layouts that passed ran on the middle split. ``syn/port_budget.py`` now
+checks that every combinational path whose two boundary bits fit gets at
+least its own delay between its splits before rounding, and stops otherwise.
+On the present port timing that holds for all 5,613 such paths, the least
+margin being 1.9 ps (the ingress's write-data buffer read into its grant, on
+a chain with 12 ps to spare). With the shares reversed on purpose, the check
+stops on the response unit's partition lookup.
 
 A unit laid out on its own has its own clock tree, while its neighbours sit on
 the same balanced tree. Its port delays are therefore taken from the clock at
@@ -264,8 +350,8 @@ and every boundary of a chain has the chain's slack. The table lists each of
 them (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
 ``syn/port_budget.py`` run on the same port timing with ``--route 0``). A
-negative slack is split between the two sides, so both units fail on that
-boundary by half of it.
+negative slack is shared among the units' parts of its chain (Port budgets),
+so each unit on the chain fails by its share.
 
 .. list-table::
    :header-rows: 1
@@ -1157,9 +1243,23 @@ Every unit by its state:
   but the chain is still 246 ps short, so the unit alone would fail by about
   half of that. The victim selector now selects the quota compares itself
   (commit eed1424), which left the victim result 99 ps short with route,
-  and 72 ps short with the budgets of the MSHR join check in P2. A second
-  layout on that RTL is expected to fail by about half of that on the
-  result, so it waits for a change to the victim chain.
+  and 72 ps short with the budgets of the MSHR join check in P2. The victim
+  selector now also folds its classes and ranks into one registered order in
+  P2, so P3 only picks the way (commit 18f97d8, on a designer's branch). Its
+  register to the result falls from 632.7 to 424.7 ps, and its inputs take
+  longer (``pipe_victim_req_p2`` 791.6 ps, ``pipe_part_update_p3``
+  791.0 ps), but every boundary of the unit fits: the result +105 ps, the
+  occupancy update +204 ps, the request +359 ps and the flags +652 ps (``make
+  budget-unit-sfl_victim_sel PNR_SET_BITS=8`` on that commit, with the tag
+  pipeline of main ``ee3579e``). The second layout is queued on branch
+  ``phys_victim``, which is this branch at the budgets of the MSHR join check
+  in P2 with that commit merged and the budgets regenerated from its port
+  timing, with the middle split (commit c4aa3ce). The tag pipeline's late
+  select of its commit decision (commit 02808e7, on the same branch) was left
+  out, because synthesized alone it adds a path of 476.5 ps from
+  ``mshr_pipe_join_ok_p3`` to ``pipe_part_update_p3``, which carries the AXI
+  read chain on into the victim selector and the partition controller
+  (-554 ps with route), and lengthens the stall chain to -90 ps.
 - ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
   main 86866b9 with the budgets of commit 212bb92. Its own logic has
   889.5 ps to spare at WC, and every failure is on a port: the busy bit of
@@ -1190,23 +1290,42 @@ Every unit by its state:
 - ``sfl_sampler`` met a boundary 309 ps short at ``pipe_sampler_access_p3``
   (the tag pipeline drives it at 1,706 ps and the sampler needed 489 ps to
   its registers). The sampler now registers the access at its input (commit
-  46928ab), which leaves the boundary 35 ps to spare, and its first layout
-  runs on that RTL.
+  46928ab), which leaves the boundary 35 ps to spare. Its first layout is
+  queued on this branch, after the victim selector's second.
+- ``sfl_wbb`` is in its first layout, on main ``ee3579e`` with the budgets
+  of commit 0b40b34 (the middle split), and had not finished routing when
+  these notes were written. After global route its setup slack at WC was
+  -160.8 ps (total -855 ps, of which the report names only the worst path),
+  on the P1 lookup from ``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1``,
+  the combinational path
+  that the middle split left 9 ps short of its own delay, and whose pins lay
+  on all four edges. A second layout with the lookup pins in one group and the budgets shared by
+  parts (+130.9 ps of margin on that path) is queued on this branch, to be
+  dropped if the first passes.
 - ``sfl_tag_pipe`` has not been laid out. It meets all three short chains
   under Combinational boundaries, so with the present budgets it is expected
   to fail on ``pipe_ingress_outcome_p3``, ``mshr_pipe_join_ok_p3`` and
-  ``victim_pipe_result_p3`` by about half of each chain's shortfall. A layout
-  still shows whether its own logic and its other ports close at 33,000
-  cells, so it is queued after the sampler on the budgets of the MSHR join
-  check in P2.
+  ``victim_pipe_result_p3`` by its share of each chain's shortfall (about
+  130 ps on the AXI read chain). A layout still shows whether its own logic
+  and its other ports close at 33,000 cells, so it is queued last, on the
+  budgets of the MSHR join check in P2. The late select in the tag pipeline
+  (commit 02808e7, under ``sfl_victim_sel``) is not in that layout.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
   three units over 40,000 cells are not laid out. Their parts (Units over
-  40,000 cells) are budgeted and have not been laid out.
+  40,000 cells) are budgeted and have not been laid out. The MSHR file's
+  fill engine (16,610 cells), whose boundaries with the state table fit with
+  84 ps to spare, is queued on this branch after the sampler, as the first
+  part to be laid out.
 
 A small unit now takes 14 to 66 minutes from synthesis to sign-off at a load
 of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
 ``sfl_regs`` 66 minutes, ``sfl_maint`` 53 minutes on two cores, most of it in
-detailed routing). The layouts of ``sfl_partition_ctrl``, ``sfl_wbb``,
-``sfl_sampler`` and ``sfl_victim_sel`` on the changed RTL and budgets are
-queued in that order, and had not finished when these notes were written.
+detailed routing), and ``sfl_partition_ctrl`` took 41 minutes. The queue
+holds, in this order, the second layout of ``sfl_victim_sel``, the first of
+``sfl_sampler``, the fill engine, the second of ``sfl_wbb`` and
+``sfl_tag_pipe``. We put the victim
+selector first because its designer's change targets the only chain its
+first layout failed on, and the fill engine ahead of the tag pipeline because
+all its boundaries fit, while the tag pipeline meets all three short chains
+and its RTL is still changing.
