@@ -37,10 +37,27 @@ for arg do
   set -- "$@" "$arg"
 done
 
+# STAND-INS FOR UNUSED PRECOMPILED HEADERS
+# A build given VK_PCH_I_FAST= compiles without the precompiled headers, so
+# that the compiler cache can hit, but every object still depends on them.
+# Empty stand-ins newer than the header keep make from compiling two headers
+# that nothing reads.
+for arg do
+  if [ "$arg" = "VK_PCH_I_FAST=" ]; then
+    for header in "$dir"/*__pch.h; do
+      [ -f "$header" ] && touch "$header.fast.gch" "$header.slow.gch"
+    done
+  fi
+done
+
 # BUILD AND PRUNE
-# The two precompiled headers take about 170 MB in every model folder, nine
-# tenths of it, and are needed only while the model compiles. They are removed
-# once the model is linked, so that a full run fits a small CI disk. A later
-# build in the same folder makes them again, from the compiler cache.
-make "$@" || exit $?
-rm -f "$dir"/*.gch
+# The two precompiled headers take about 170 MB in every model folder, and the
+# objects most of the rest. Neither is read once the model is linked, and a
+# later build in the same folder recompiles every object anyway, because each
+# depends on a header that is gone. Both are removed, built or not, so that a
+# full run fits a small CI disk. The generated sources, the logs and the
+# executable stay.
+status=0
+make "$@" || status=$?
+rm -f "$dir"/*.gch "$dir"/*.o "$dir"/*.a
+exit "$status"

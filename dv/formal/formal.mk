@@ -3,6 +3,7 @@
 # when SymbiYosys reports PASS within FORMAL_TIMEOUT seconds; a failed, undecided or timed-out
 # proof fails the target. Each task gets a work folder of its own, because two tasks of one
 # .sby file sharing a prefix also share its status database, which fails when both start at once.
+# A passed proof keeps its logs but not its model. A failed one keeps everything.
 BUILD ?= build
 VERILATOR ?= verilator
 TEST_TIMEOUT ?= 900
@@ -70,6 +71,7 @@ $(FORMAL_BUILD)/results/%.result: FORCE
 	  > $(FORMAL_BUILD)/$*.log 2>&1; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if grep -q 'DONE (PASS' $(FORMAL_BUILD)/$*_$${task}/logfile.txt 2>/dev/null; then \
+	  rm -rf $(FORMAL_BUILD)/$*_$${task}/model; \
 	  echo PASS > $@; echo "PASS formal/$* ($${seconds} s)"; \
 	else \
 	  echo FAIL > $@; echo "FAIL formal/$* ($${seconds} s, log in $(FORMAL_BUILD)/$*_$${task})"; \

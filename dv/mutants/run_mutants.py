@@ -272,12 +272,15 @@ def run_baseline(tree, tests, work, flags, plusargs, jobs):
     """
     verdict, command = build_test(tree, tests[0], work, flags, plusargs, jobs)
     if verdict != "built":
-        return {test: (verdict, command) for test in tests}
-    outcome = {}
-    for test in tests:
-        if test.startswith("top/"):
-            command = command[:1] + ["--case", test[len("top/"):], "--seed", SEED]
-        outcome[test] = run_test(tree, test, work, command)
+        outcome = {test: (verdict, command) for test in tests}
+    else:
+        outcome = {}
+        for test in tests:
+            if test.startswith("top/"):
+                command = command[:1] + ["--case", test[len("top/"):], "--seed", SEED]
+            outcome[test] = run_test(tree, test, work, command)
+    # The rows find the baseline's objects in the compiler cache, not here
+    prune_logs_only(work)
     return outcome
 
 
@@ -339,6 +342,10 @@ def run_row(row, base, flags, plusargs, jobs, equivalent):
         outcome = "equivalent" if proved else "survived"
         detail = proof
         prune_logs_only(os.path.join(base, row["id"], "eqy"))
+    # The row is known from the table, so its copies of the tree go too
+    for copy in (tree, gold_tree):
+        if os.path.isdir(copy):
+            shutil.rmtree(copy)
     return row, outcome, detail, time.time() - start
 
 
@@ -450,6 +457,8 @@ def main():
                     else:
                         outcomes[row["id"]] = (row, "untested",
                                                "its test fails on the unchanged RTL", 0.0)
+
+    shutil.rmtree(baseline_tree)
 
     broken = [test for test in tests if baseline[test][0] != "pass"]
     for test in broken:
