@@ -7,7 +7,7 @@ the number of cores unless it is given:
 
 .. code-block:: none
 
-   make -j$JOBS -k --output-sync=target lint elab test quality coverage formal formal-sim mutants
+   make -j$JOBS -k --output-sync=target mutants test coverage formal quality formal-sim lint elab
 
 Verilator, slang, Yosys with ``read_slang``, SymbiYosys, eqy, bitwuzla and
 ``verible-verilog-format`` are not packaged by Debian in the versions we use,
@@ -33,7 +33,10 @@ before it runs:
   jobserver it runs ``JOBS / 2`` of them at once, as before. eqy is started
   without ``-j`` under a jobserver, so the make it runs joins the same limit.
 
-The slowest jobs start first: the data array, tag pipeline and MSHR unit
+The targets are named longest chain first, because make starts them in that
+order: ``make mutants`` and ``make test`` take the first two slots, and the
+short ``make lint`` and ``make elab`` come last. Within the targets, the
+slowest jobs start first: the data array, tag pipeline and MSHR unit
 tests (``UNIT_FIRST``, also used for the mutant baselines), the soak,
 performance and maintenance cases of the top level (``TOP_FIRST``) and the
 six longest proofs (``FORMAL_FIRST``). These lists only order the work. A

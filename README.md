@@ -68,7 +68,7 @@ The test command, which CI runs (`.ci/run`, which also checks that every tool is
 number of cores unless given). The targets run side by side and share the one job limit (Continuous integration, Jobs):
 
 ```
-make -j$JOBS -k --output-sync=target lint elab test quality coverage formal formal-sim mutants
+make -j$JOBS -k --output-sync=target mutants test coverage formal quality formal-sim lint elab
 ```
 
 | target | what it does |
