@@ -45,7 +45,12 @@ name missing from them still runs.
 The mutant runner keeps its own queue, taken longest chain first. A row whose
 baseline has passed goes ahead of any baseline still waiting, and a row with
 an equivalence proof goes ahead of the other rows, because its eqy run is the
-longest single job of the target. The baselines start in this order: the top
+longest single job of the target. A worker takes a job slot before it takes a
+job from the queue. Until the run at ``2537699`` it took the job first, so a
+job that waited for a slot from another target kept its place while the jobs
+behind it ran on the runner's own slot. In that 2-core run the ``regs``
+baseline, second in the queue and the head of the two eqy proofs, waited in
+this way behind every other baseline and row. The baselines start in this order: the top
 level, the tests with a row in ``equivalent.txt``, the ``UNIT_FIRST`` tests,
 then the tests with the most rows. In the last 8-core run the two eqy proofs
 started 27 and 32 minutes in and ended the target at 44 minutes.
@@ -125,8 +130,12 @@ holds after the first build, and 10 s the two precompiled headers. Compiling
 only the code that runs once at ``-O0`` saved nothing measurable (72 s
 against 73 s for ``tb_sfl_tag_pipe``). The mutant builds leave out the
 precompiled headers so that the cache can hit, which cost 15 s more for
-``tb_sfl_regs`` (66 s against 51 s). An ``-O`` flag in ``CFLAGS``
-must be avoided, because it overrides the level of every file class.
+``tb_sfl_regs`` (66 s against 51 s). Verilator's makefile still compiled both
+headers for such a build, because every object depends on them, although
+nothing read them. ``dv/jobserver_make.sh`` now gives a build made without
+them two empty stand-ins, newer than the header, so they are no longer
+compiled. An ``-O`` flag in ``CFLAGS`` must be avoided, because it overrides
+the level of every file class.
 
 The top-level harness without coverage, compiled one file at a time with the
 CPU time of each compile added up:

@@ -20,6 +20,7 @@ import csv
 import fnmatch
 import heapq
 import os
+import select
 import shlex
 import shutil
 import subprocess
@@ -71,7 +72,7 @@ class JobSlots:
                 if flag.startswith(prefix):
                     auth = flag[len(prefix):]
         if auth and auth.startswith("fifo:"):
-            self.read_fd = os.open(auth[len("fifo:"):], os.O_RDONLY)
+            self.read_fd = os.open(auth[len("fifo:"):], os.O_RDONLY | os.O_NONBLOCK)
             self.write_fd = os.open(auth[len("fifo:"):], os.O_WRONLY)
         elif auth:
             try:
@@ -86,18 +87,26 @@ class JobSlots:
             self.local = threading.Semaphore(local_jobs)
 
     def acquire(self):
-        """Return a token to give back to release()."""
+        """Return a token to give back to release().
+
+        The wait polls, because the runner's own slot can come free while a
+        worker waits on the jobserver, and a worker blocked in read() would
+        leave it idle until another target ended.
+        """
         if self.local is not None:
             self.local.acquire()
             return None
-        with self.lock:
-            if self.own_free:
-                self.own_free = False
-                return "own"
         while True:
+            with self.lock:
+                if self.own_free:
+                    self.own_free = False
+                    return "own"
+            readable, _, _ = select.select([self.read_fd], [], [], 0.5)
+            if not readable:
+                continue
             try:
                 token = os.read(self.read_fd, 1)
-            except InterruptedError:
+            except (BlockingIOError, InterruptedError):
                 continue
             if token:
                 return token
@@ -113,15 +122,6 @@ class JobSlots:
 
 
 SLOTS = None
-
-
-def with_slot(function, *args):
-    """Run function holding one job slot."""
-    token = SLOTS.acquire()
-    try:
-        return function(*args)
-    finally:
-        SLOTS.release(token)
 
 
 def read_list(path):
@@ -434,29 +434,57 @@ def main():
         heapq.heappush(ready, ((1, rank[group], group), "baseline", group,
                                (run_baseline, baseline_tree, groups[group], work,
                                 flags.get(group), plusargs, 2)))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        pending = {}
-        while ready or pending:
-            while ready and len(pending) < workers:
+    # A worker takes a job slot first and only then the most urgent ready job.
+    # Were the job chosen first, a baseline waiting for a slot from another
+    # target would keep its place while the next jobs went ahead on the
+    # runner's own slot, and the longest chain would end the run. A finished
+    # baseline queues its rows before its slot is given back.
+    lock = threading.Lock()
+    popped = [0]
+
+    def settle(kind, name, result):
+        if kind == "row":
+            outcomes[name] = result
+            return
+        baseline.update(result)
+        for row in rows_of[name]:
+            if baseline[row["test"]][0] == "pass":
+                key = (0, row["id"] not in equivalent, rank[name], row["id"])
+                heapq.heappush(ready, (key, "row", row["id"],
+                                       (run_row, row, base, flags.get(row["test"]), plusargs,
+                                        2, equivalent)))
+            else:
+                outcomes[row["id"]] = (row, "untested", "its test fails on the unchanged RTL",
+                                       0.0)
+
+    def run_most_urgent():
+        token = SLOTS.acquire()
+        try:
+            with lock:
                 _, kind, name, call = heapq.heappop(ready)
-                pending[pool.submit(with_slot, *call)] = (kind, name)
-            done, _ = concurrent.futures.wait(pending,
-                                              return_when=concurrent.futures.FIRST_COMPLETED)
+                popped[0] += 1
+            result = call[0](*call[1:])
+            with lock:
+                settle(kind, name, result)
+        finally:
+            SLOTS.release(token)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        pending = set()
+        submitted = 0
+        while True:
+            # Every worker not yet holding a job pops exactly one, so there are
+            # never more of them than ready jobs.
+            with lock:
+                while len(pending) < workers and len(ready) > submitted - popped[0]:
+                    pending.add(pool.submit(run_most_urgent))
+                    submitted += 1
+            if not pending:
+                break
+            done, pending = concurrent.futures.wait(
+                pending, return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
-                kind, name = pending.pop(future)
-                if kind == "row":
-                    outcomes[name] = future.result()
-                    continue
-                baseline.update(future.result())
-                for row in rows_of[name]:
-                    if baseline[row["test"]][0] == "pass":
-                        key = (0, row["id"] not in equivalent, rank[name], row["id"])
-                        heapq.heappush(ready, (key, "row", row["id"],
-                                               (run_row, row, base, flags.get(row["test"]),
-                                                plusargs, 2, equivalent)))
-                    else:
-                        outcomes[row["id"]] = (row, "untested",
-                                               "its test fails on the unchanged RTL", 0.0)
+                future.result()
 
     shutil.rmtree(baseline_tree)
 
