@@ -151,7 +151,8 @@ $(BUILD)/lint/%.ok: FORCE
 # ELABORATION
 # check -assert finds multiple drivers and combinational loops, select finds
 # latches left by proc, and undriven.awk finds the x ties that read_slang puts
-# on undriven bits, which check does not report.
+# on undriven bits, which check does not report. The netlist is kept only when
+# a check fails, because the 25 of them take about 240 MB.
 ELAB_LATCHES := t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$_DLATCH_* t:\$$_DLATCHSR_*
 
 elab: tools
@@ -168,6 +169,7 @@ $(BUILD)/elab/macro__%.ok: FORCE
 	  hierarchy -check -top $*; proc; write_rtlil $(BUILD)/elab/macro__$*.il; flatten; \
 	  select -assert-none $(ELAB_LATCHES); check -assert"
 	@awk -f rtl/lint/undriven.awk $(BUILD)/elab/macro__$*.il
+	@rm -f $(BUILD)/elab/macro__$*.il
 	@touch $@
 
 $(BUILD)/elab/%.ok: FORCE
@@ -178,6 +180,7 @@ $(BUILD)/elab/%.ok: FORCE
 	  hierarchy -check -top $(call stem_top,$*); proc; write_rtlil $(BUILD)/elab/$*.il; flatten; \
 	  select -assert-none $(ELAB_LATCHES); check -assert"
 	@awk -f rtl/lint/undriven.awk $(BUILD)/elab/$*.il
+	@rm -f $(BUILD)/elab/$*.il
 	@touch $@
 
 # TESTS
