@@ -171,6 +171,62 @@ without them, and the generated files that a mutant leaves unchanged come from
 the cache. A mutant that changes the model's header (a width, for example)
 still recompiles every file.
 
+Disk
+----
+
+A CI run on the CI machine once failed with I/O errors when its build folder
+reached about 15 GB, because every Verilator model kept its two precompiled
+headers of about 85 MB each. The build folder is now kept small:
+
+- Every Verilator build in CI runs its C++ build through
+  ``dv/jobserver_make.sh``: the unit and formal-sim tests, the top level, the
+  quality harness and every mutant baseline and row. Once the model is linked,
+  or its build has failed, the script removes the precompiled headers, the
+  objects and the archives. The generated sources, the logs and the executable
+  stay. A later build in the same folder recompiles every object anyway,
+  because each object depends on a precompiled header.
+- The mutant runner cuts each baseline's folder to its logs once its tests
+  have run, and each row's folders (the copies of the tree, the model and the
+  eqy work folder) once the row has a verdict.
+- A passed proof keeps its logs and loses its model. A failed one keeps
+  everything, with its trace.
+- The compiler cache lives in ``build/ccache``, within ccache's own limit.
+
+``make gls-unit`` (outside CI) does not build through the script, so its model
+keeps its headers.
+
+``.ci/run`` measures the build folder every 30 s while make runs, writes the
+samples to ``build/disk_samples.txt`` and prints the largest at the end.
+In the 2-core run at ``2537699`` (Run time) the build folder peaked at 1,470
+MB, 106 minutes in, while the formal-sim tests compiled, and held 1,186 MB at
+the end. No precompiled header, object or archive was left in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Folder
+     - At the end
+   * - ``build/ccache``, the compiler cache
+     - 464 MB
+   * - ``build/elab``, one netlist per elaborated top
+     - 242 MB
+   * - ``build/unit``, generated sources and executables
+     - 227 MB
+   * - ``build/formal``, proof logs and formal-sim tests
+     - 102 MB
+   * - ``build/top``, the top-level harness
+     - 78 MB
+   * - ``build/quality``, the 256-set harness
+     - 39 MB
+   * - ``build/cov``, coverage data
+     - 29 MB
+   * - ``build/mutants``, logs only
+     - 3 MB
+
+After that run, ``make elab`` was changed to remove each netlist once its
+checks pass, which takes about 240 MB off both figures. That change has not
+been through a full run.
+
 Where the time went
 -------------------
 
@@ -275,6 +331,71 @@ the user and system time of the run and every process it started.
        equivalent, 1 waived
      - a unit layout on cores 4 and 5 and a gate-level synthesis and
        simulation on cores 0 to 3, both at ``nice 19``, load average 9 to 13
+   * - Targets side by side, 2 cores (``taskset -c 6,7``), ``JOBS=2``,
+       commit ``2537699`` (main at ``ee3579e`` with the disk changes and the
+       target order above, before the mutant runner's slot fix)
+     - 107 minutes 11 seconds (6,431 s)
+     - 159 minutes (149 user, 10 system)
+     - every target passed: 100 tests (75 top-level cases), both quality
+       targets, 98.9% of line and 99.2% of branch points, 89 of 89 cover
+       points, 15 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved
+       equivalent, 1 waived. Build folder peak 1,470 MB
+     - other builds, proofs, a full-size synthesis and a layout on cores 0
+       to 5, load average of the whole machine 24 to 36, free memory down
+       to 189 MB with no swap, and 6% of cores 6 and 7 taken by the
+       hypervisor (steal) over the last 33 minutes
+
+The 2-core run at ``2537699`` is inside the two-hour limit by 13 minutes, and
+23 minutes slower than the run at ``4406adc``, although its 159 minutes of CPU
+time are 19 minutes under the 178 of the 8-core run at ``129c117`` on the same
+tests. Its wall time is 35% above half its CPU time. Most of the loss is the
+mutant runner's wait for a slot (Jobs). From minute 60 to 82 the runner's only
+job, the ``regs`` baseline, waited on the jobserver while the runner's own
+slot stood idle, so only the proofs ran, one at a time. The ``regs`` rows and
+eqy proofs then ran from minute 82 to 101. Sampled once a second, counting
+each target's processes with the children they waited for:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Sampled CPU time
+     - Minutes after the start
+   * - ``make mutants``
+     - 65 minutes
+     - 0 to 101
+   * - ``make test``
+     - 52 minutes
+     - 0 to 61
+   * - ``make formal``
+     - 20 minutes
+     - 61 to 83
+   * - ``make quality``
+     - 6 minutes for the seven families, the harness build not caught
+     - 83 to 97
+   * - ``make formal-sim``
+     - 7 minutes
+     - 101 to 107
+   * - ``make elab``
+     - 2 minutes
+     - 103 to 105
+   * - ``make lint``
+     - 1 minute
+     - 101 to 103
+   * - ``make coverage``
+     - under 0.1 minutes
+     - 101
+
+The largest jobs were the two top-level builds of ``make mutants`` without
+coverage (about 450 s of CPU time for the baseline and 370 s for M31, which
+took a fifth less from the compiler cache), the top level with
+coverage in ``make test`` (about 420 s), and the six soak cases (63 to 88 s
+each). The runner now takes a slot before it takes a job, and polls for its
+own slot while it waits (commit ``28430c6``). That has been tried on a few
+rows under a make jobserver but not in a full run. With both cores busy, as
+in the run at ``fc86732`` (3% above half the CPU time), a 2-core run would
+take about 80 to 85 minutes. The rest of the idle time, about 16% of cores 6
+and 7 over the last 33 minutes, we did not trace.
 
 In the 8-core run at ``4871a15`` ``make mutants`` ran for 2,606 s of the
 2,653 s and was the longest target. In the run at ``129c117`` it took 1,821 s,
@@ -409,3 +530,11 @@ nothing else on it, as an estimate from this run. The 8-core run at
 ``129c117`` (Run time) took 33 minutes 20 seconds, with 178 minutes of CPU
 time and low-priority work beside it, so the estimate was not met. Its last
 jobs to end were the top-level cases with coverage, not the mutant chains.
+
+For the present tree we expect about 30 minutes on 8 cores, between 28 and 33.
+The 2-core run at ``2537699`` used 159 minutes of CPU time, 20 minutes on 8
+cores if every core were busy, and the 8-core run at ``129c117`` took 1.5 times
+its CPU time over eight. The same ratio gives 30 minutes. The target order and
+the mutant runner's slot fix may bring the run closer to its CPU time, and an
+8-core run has often used more CPU time than a 2-core run of a similar tree,
+which would raise it. This is an estimate, not a run.
