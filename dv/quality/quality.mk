@@ -35,9 +35,14 @@ quality-full:
 	@$(MAKE) --no-print-directory -f dv/quality/quality.mk BUILD=$(BUILD) QUALITY_SET_BITS=11 \
 	  QUALITY_BUILD=$(BUILD)/quality_full QUALITY_TIMEOUT=$(QUALITY_FULL_TIMEOUT) quality
 
-# A family that fails its checks, times out or misses a target fails the target
+# A family that fails its checks, times out, exits with an unexpected code or
+# misses a target fails the target, as does a family list that differs from
+# the harness's own
 quality:
 	@$(MAKE) --no-print-directory -f dv/quality/quality.mk BUILD=$(BUILD) quality-build
+	@listed="$$($(QUALITY_BUILD)/obj/sfl_quality --list)" && \
+	  test "$$listed" = "$$(printf '%s\n' $(QUALITY_FAMILIES))" \
+	  || { echo "ERROR: QUALITY_FAMILIES ($(QUALITY_FAMILIES)) differs from sfl_quality --list"; exit 1; }
 	@rm -f $(QUALITY_LOGS)
 	@$(MAKE) --no-print-directory -f dv/quality/quality.mk BUILD=$(BUILD) $(QUALITY_PARALLEL) -k \
 	  quality-runs || true
@@ -49,10 +54,10 @@ quality:
 	@cat $(QUALITY_BUILD)/table.txt
 	@status=0; for family in $(QUALITY_FAMILIES); do \
 	  log=$(QUALITY_BUILD)/$$family.log; \
-	  if grep -q "^PASS $$family$$" $$log; then :; \
-	  elif grep -q "^MISS $$family$$" $$log; then status=1; \
+	  if grep -q "^PASS $$family$$" $$log && grep -qx "exit 0" $$log; then :; \
+	  elif grep -q "^MISS $$family$$" $$log && grep -qx "exit 3" $$log; then status=1; \
 	  else status=1; echo "FAIL quality/$$family (log in $$log)"; fi; \
-	  grep '^\(PASS\|MISS\) quality/' $$log; \
+	  grep '^\(PASS\|MISS\|FAIL\) quality/' $$log; \
 	done; test $$status -eq 0
 
 quality-build:

@@ -4,6 +4,7 @@
 #include <cstring>
 #include <memory>
 #include <string>
+#include <unordered_set>
 #include <vector>
 
 #include "sfl_policy_sim.h"
@@ -40,6 +41,7 @@ const Family kFamilies[] = {
     {"partition_mix", false, false},
 };
 
+// An unknown name gives an empty trace, which run_family refuses
 Trace make_trace(const std::string& family) {
   uint64_t capacity = capacity_lines(kSetBits);
   if (family == "stream") return make_stream(kSetBits, capacity * 4);
@@ -47,8 +49,21 @@ Trace make_trace(const std::string& family) {
   if (family == "alternating") return make_alternating(kSetBits, 8, capacity * 2);
   if (family == "aliased") return make_aliased(RefModel(kSetBits), kSetBits, capacity * 20);
   if (family == "imbalanced") return make_imbalanced(kSetBits, capacity * 20);
+  if (family == "stream_over_resident") return make_stream_over_resident(kSetBits, 0.5, 0.5, capacity * 20);
   if (family == "partition_mix") return make_partition_mix(RefModel(kSetBits), kSetBits, capacity * 20);
-  return make_stream_over_resident(kSetBits, 0.5, 0.5, capacity * 20);
+  return Trace{};
+}
+
+// Lines first read at or after count_from. Each is a primary miss of a
+// cold slice under any policy, so it bounds every window from below.
+uint64_t compulsory_misses(const Trace& trace, uint64_t count_from) {
+  std::unordered_set<uint64_t> seen;
+  uint64_t misses = 0;
+  for (uint64_t time = 0; time < trace.records.size(); ++time) {
+    bool first = seen.insert(trace.records[time].line_addr).second;
+    misses += first && time >= count_from;
+  }
+  return misses;
 }
 
 // RTL RUN
@@ -183,7 +198,37 @@ struct Row {
   uint64_t rtl_dueling = 0;
   PolicyMisses model;
   uint64_t model_srrip_slice = 0;
+  uint64_t compulsory = 0;
 };
+
+// BOUNDS
+// A count outside these bounds is a broken run or reference, not a figure
+bool check_bounds(const std::string& family, const Row& row) {
+  std::vector<std::string> errors;
+  auto within = [&](const char* what, uint64_t count) {
+    if (count < row.compulsory || count > row.accesses) {
+      errors.push_back(std::string(what) + " " + std::to_string(count) + " outside [" +
+                       std::to_string(row.compulsory) + ", " + std::to_string(row.accesses) + "]");
+    }
+  };
+  within("RTL learned", row.rtl_learned);
+  within("RTL SRRIP", row.rtl_srrip);
+  within("RTL dueling", row.rtl_dueling);
+  within("model LRU", row.model.lru);
+  within("model SRRIP", row.model.srrip);
+  within("model MIN", row.model.min);
+  if (row.model.min > row.model.lru || row.model.min > row.model.srrip) {
+    errors.push_back("model MIN " + std::to_string(row.model.min) + " above LRU or SRRIP");
+  }
+  if (row.model.accesses != row.accesses) {
+    errors.push_back("model counted " + std::to_string(row.model.accesses) + " accesses, the window has " +
+                     std::to_string(row.accesses));
+  }
+  for (const std::string& error : errors) {
+    std::printf("FAIL quality/%s (%s): %s\n", family.c_str(), row.window.c_str(), error.c_str());
+  }
+  return errors.empty();
+}
 
 // Fraction of the LRU-to-MIN gap closed, negative when worse than LRU
 bool gap_closed(const Row& row, double* value) {
@@ -243,6 +288,10 @@ unsigned judge(const std::string& family, const Family& spec, const Row& row) {
 
 int run_family(const Family& spec, unsigned verilator_seed) {
   Trace trace = make_trace(spec.name);
+  if (trace.records.empty() || trace.set_bits != kSetBits) {
+    std::printf("FAIL quality/%s: no trace of %u set-index bits for this family\n", spec.name, kSetBits);
+    return 1;
+  }
   trace.name = spec.name;
   uint64_t length = trace.records.size();
   uint64_t half = length / 2;
@@ -265,6 +314,7 @@ int run_family(const Family& spec, unsigned verilator_seed) {
   rows[0].rtl_dueling = dueling.whole.misses;
   rows[0].model = all_policies(trace, 0);
   rows[0].model_srrip_slice = model_misses(trace, kModeForceSrrip, 0);
+  rows[0].compulsory = compulsory_misses(trace, 0);
   rows[1].window = "half2";
   rows[1].accesses = length - half;
   rows[1].rtl_learned = learned.second_half.misses;
@@ -272,12 +322,16 @@ int run_family(const Family& spec, unsigned verilator_seed) {
   rows[1].rtl_dueling = dueling.second_half.misses;
   rows[1].model = all_policies(trace, half);
   rows[1].model_srrip_slice = model_misses(trace, kModeForceSrrip, half);
+  rows[1].compulsory = compulsory_misses(trace, half);
 
   if (!learned.good || !srrip.good || !dueling.good) {
     std::printf("FAIL quality/%s: an RTL run failed its checks, so no figure is reported\n",
                 spec.name);
     return 1;
   }
+  bool bounded = true;
+  for (const Row& row : rows) bounded = check_bounds(spec.name, row) && bounded;
+  if (!bounded) return 1;
   unsigned missed = 0;
   for (const Row& row : rows) print_row(spec.name, row);
   for (const Row& row : rows) missed += judge(spec.name, spec, row);
