@@ -83,11 +83,23 @@ runs as its own process, ``JOBS`` at a time, and the table is written to
 - Every read response is compared with memory by the data checker, and a run
   also fails on an RTL assertion, a missing response, a credit error, or
   ``STATUS.SRRIP_FORCE`` found set at the end.
+- Every miss count of a window, RTL or model, must lie between the window's
+  compulsory misses (lines first read in the window) and its reads, and MIN
+  must not exceed LRU or SRRIP. A count outside these bounds fails the family
+  with no figure, because it comes from a broken run or reference.
+
+The expected values are those of the model. The gap uses the LRU and MIN
+counts of the policy simulators. The stream-over-resident target compares the
+RTL learned count with the SRRIP count of the policy simulator, and with the
+RTL's own SRRIP run as well, so an RTL SRRIP that takes extra misses cannot
+ease the target. Both comparisons must stay within 2%.
 
 A target is printed as ``PASS`` or ``MISS`` for each window, with its figure.
-The make target fails when a family fails its checks or misses a target.
-Dueling has no target, and its column is reported against the better of the
-two forced RTL runs of the same window.
+The make target fails when a family fails its checks, misses a target, or
+exits with any code but that of a pass or a miss, and when its list of
+families differs from the harness's own (``sfl_quality --list``). Dueling has
+no target, and its column is reported against the better of the two forced
+RTL runs of the same window.
 Results at 256 sets
 -------------------
 

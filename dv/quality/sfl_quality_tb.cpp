@@ -276,12 +276,17 @@ unsigned judge(const std::string& family, const Family& spec, const Row& row) {
     std::printf("%s %s: LRU-to-MIN gap closed by the RTL learned policy %.1f%% (target >= %.0f%%)\n",
                 pass ? "PASS" : "MISS", where.c_str(), has_gap ? gap : 0.0, kGapTarget);
   }
+  // SRRIP from the model's policy simulator is the reference. The RTL's own
+  // SRRIP run must agree, so a slack SRRIP in the RTL cannot ease the target.
   if (spec.srrip_target) {
-    double ratio = versus_srrip(row.rtl_learned, row.rtl_srrip);
-    bool pass = ratio <= kVersusSrripTarget;
+    double ratio = versus_srrip(row.rtl_learned, row.model.srrip);
+    double rtl_ratio = versus_srrip(row.rtl_learned, row.rtl_srrip);
+    bool pass = ratio <= kVersusSrripTarget && rtl_ratio <= kVersusSrripTarget;
     missed += !pass;
-    std::printf("%s %s: RTL learned misses %+.2f%% against RTL SRRIP (target <= +%.0f%%)\n",
-                pass ? "PASS" : "MISS", where.c_str(), ratio, kVersusSrripTarget);
+    std::printf(
+        "%s %s: RTL learned misses %+.2f%% against model SRRIP, %+.2f%% against RTL SRRIP (target <= "
+        "+%.0f%%)\n",
+        pass ? "PASS" : "MISS", where.c_str(), ratio, rtl_ratio, kVersusSrripTarget);
   }
   return missed;
 }
