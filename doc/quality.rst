@@ -349,10 +349,127 @@ Results at 2,048 sets
 ---------------------
 
 ``make quality-full`` runs the same families on the 2,048-set RTL with traces
-eight times longer. Misses per window, with LRU and MIN from the model's
-policy simulators. The gap is the share of the LRU-to-MIN gap that the RTL
-learned policy closes, and the last column is RTL dueling against the better
-forced RTL policy.
+eight times longer. The figures below are from main at ``ee3579e``, after the
+sampler began to register its input and after the P2 pick of the repaired way
+and the MSHR lookup by way. That run finished three families: stream, cyclic
+and the stream over a resident set. The host gave the run about a third of a
+core, so we stopped the alternating family after 32 minutes and did not start
+the other four, to let both target families finish. The stream over a resident
+set ran alone with the harness binary and command of the make rule.
+
+Misses per window, with LRU, SRRIP and MIN from the model's policy simulators.
+The gap is the share of the LRU-to-MIN gap that the RTL learned policy closes.
+Learned vs SRRIP is against the model's SRRIP, which the RTL SRRIP run matches
+exactly in all three families. The last column is RTL dueling against the
+better forced RTL policy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 7 9 9 9 9 9 9 9 7 9 9
+
+   * - Trace
+     - Window
+     - Accesses
+     - RTL learned
+     - RTL SRRIP
+     - RTL dueling
+     - LRU
+     - SRRIP
+     - MIN
+     - Gap
+     - Learned vs SRRIP
+     - Dueling vs better
+   * - stream
+     - all
+     - 131,072
+     - 131,072
+     - 131,072
+     - 131,072
+     - 131,072
+     - 131,072
+     - 131,072
+     - n/a
+     - +0.00%
+     - +0.00%
+   * - stream
+     - half2
+     - 65,536
+     - 65,536
+     - 65,536
+     - 65,536
+     - 65,536
+     - 65,536
+     - 65,536
+     - n/a
+     - +0.00%
+     - +0.00%
+   * - cyclic
+     - all
+     - 655,360
+     - 185,600
+     - 655,360
+     - 202,053
+     - 655,360
+     - 655,360
+     - 163,840
+     - 95.6%
+     - -71.68%
+     - +8.86%
+   * - cyclic
+     - half2
+     - 327,680
+     - 76,288
+     - 327,680
+     - 83,047
+     - 327,680
+     - 327,680
+     - 65,536
+     - 95.9%
+     - -76.72%
+     - +8.86%
+   * - stream over resident
+     - all
+     - 655,360
+     - 343,829
+     - 343,829
+     - 343,829
+     - 353,235
+     - 343,829
+     - 343,829
+     - 100.0%
+     - +0.00%
+     - +0.00%
+   * - stream over resident
+     - half2
+     - 327,680
+     - 163,682
+     - 163,682
+     - 163,682
+     - 173,088
+     - 163,682
+     - 163,682
+     - 100.0%
+     - +0.00%
+     - +0.00%
+
+Both targets hold in the RTL at full size. The learned policy closes 95.6%
+(all) and 95.9% (half2) of the gap on the cyclic family, and takes exactly as
+many misses as SRRIP on the stream over a resident set in both windows. Every
+run passed the data checker with no harness or assertion failure. The learned
+and SRRIP counts are the same as in the run before the sampler change, and
+dueling took one miss fewer on the cyclic family (202,053 against 202,054).
+Dueling still trails the better forced policy there by 8.86% in both windows.
+
+The run took 1 hour 50 minutes of wall time and 22.3 minutes of CPU (build,
+stream, cyclic and the stopped alternating family), and the stream over a
+resident set 62 minutes of wall time and 8.3 minutes of CPU, all at a host load
+of 25 to 40. The cyclic family alone took about 10 minutes of CPU. Every
+process of the run stayed under 1.5 GB, and the run as a whole peaked at about
+2.4 GB while the harness compiled. A simulation used under 140 MB.
+
+The four other families were last run before the sampler change, with the
+harness of that time (no model SRRIP column, and learned vs SRRIP against the
+RTL SRRIP run):
 
 .. list-table::
    :header-rows: 1
@@ -369,39 +486,6 @@ forced RTL policy.
      - Gap
      - Learned vs SRRIP
      - Dueling vs better
-   * - stream
-     - all
-     - 131,072
-     - 131,072
-     - 131,072
-     - 131,072
-     - 131,072
-     - 131,072
-     - n/a
-     - +0.00%
-     - +0.00%
-   * - cyclic
-     - all
-     - 655,360
-     - 185,600
-     - 655,360
-     - 202,054
-     - 655,360
-     - 163,840
-     - 95.6%
-     - -71.68%
-     - +8.87%
-   * - cyclic
-     - half2
-     - 327,680
-     - 76,288
-     - 327,680
-     - 83,048
-     - 327,680
-     - 65,536
-     - 95.9%
-     - -76.72%
-     - +8.86%
    * - alternating
      - all
      - 524,288
@@ -468,28 +552,6 @@ forced RTL policy.
      - 60.1%
      - -17.93%
      - -13.72%
-   * - stream over resident
-     - all
-     - 655,360
-     - 343,829
-     - 343,829
-     - 343,829
-     - 353,235
-     - 343,829
-     - 100.0%
-     - +0.00%
-     - +0.00%
-   * - stream over resident
-     - half2
-     - 327,680
-     - 163,682
-     - 163,682
-     - 163,682
-     - 173,088
-     - 163,682
-     - 100.0%
-     - +0.00%
-     - +0.00%
    * - partition mix
      - all
      - 655,360
@@ -513,14 +575,10 @@ forced RTL policy.
      - -63.72%
      - -7.07%
 
-Both targets hold in the RTL at full size: the learned policy closes 95.6%
-(all) and 95.9% (half2) of the gap on the cyclic family, and takes exactly as
-many misses as SRRIP on the stream over a resident set. Every family passed
-the data checker with no harness or assertion failure. On the aliased
-family the forced learned policy takes 10.9% more misses than SRRIP and 5.1%
-more than LRU, while dueling stays within 1.0% of SRRIP. Dueling trails the
-better forced policy by 8.9% on the cyclic family and 12.9% on the
-alternating one.
+In that run the forced learned policy took 10.9% more misses than SRRIP on
+the aliased family and 5.1% more than LRU, while dueling stayed within 1.0% of
+SRRIP. Dueling trailed the better forced policy by 12.9% on the alternating
+family.
 
 The same targets in the reference model alone (``make -C dv/model quality``,
 2,048 sets by default), which runs one request at a time, for comparison.
@@ -714,8 +772,11 @@ which no longer compares the missing partition. The learned flags were later
 taken from the registered selectors without the P3 miss of the same cycle (see
 Microarchitecture, Stalls and bypasses). The RTL figures at 256 sets are
 those of ``make quality`` in the last CI run, after that change and after the
-sampler began to register its input. ``make quality-full`` has not been run
-since the sampler change.
+sampler began to register its input. On main at ``ee3579e`` the cyclic and
+alternating families at 256 sets gave the same counts again, miss for miss.
+``make quality-full`` at ``ee3579e`` finished the stream, cyclic and
+stream-over-resident families, and the other 2,048-set figures predate the
+sampler change.
 
 With the change, dueling beats both forced policies on the imbalanced family
 at 2,048 sets, and on the second half of the partition mix. No other family
@@ -725,8 +786,9 @@ In the RTL at 256 sets dueling now beats both forced policies on the
 imbalanced family (-1.22% all, -2.64% half2 against the better one). It
 trails the better forced policy on cyclic (+32.87%), alternating (+11.34%),
 aliased (+6.65%) and the partition mix (+4.63%), all over the whole trace.
-In the model at 2,048 sets the same families trail by 8.9%, 12.9%, 1.0% and
-4.2%. We found these causes:
+In the RTL at 2,048 sets (``make quality-full``) cyclic trails by 8.86% at
+``ee3579e``, and alternating, aliased and the partition mix trailed by 12.9%,
+1.0% and 4.1% in the run before the sampler change. We found these causes:
 
 - Leader overhead at 256 sets. There are 32 leader sets of each policy per
   partition at every size, so at 256 sets one set in eight is a fixed SRRIP
@@ -847,10 +909,14 @@ Known issues
 - Dueling trails the better forced policy on the alternating family at both
   sizes, because the selector follows the previous phase. It also trails on
   cyclic, aliased and the partition mix, mostly through the fixed leader sets,
-  whose share is eight times larger at 256 sets than at 2,048.
+  whose share is eight times larger at 256 sets than at 2,048. On main at
+  ``ee3579e`` it takes 32.87% more misses on the cyclic family and 11.34% more
+  on the alternating one at 256 sets, and 8.86% more on the cyclic family at
+  2,048 sets. The alternating family was not rerun at 2,048 sets.
 - The learned policy takes 17.4% more misses than SRRIP on aliased signatures
-  at 256 sets (``make quality``) and 10.9% more at 2,048 sets
-  (``make quality-full``), where it is also 5.1% above LRU.
+  at 256 sets (``make quality``) and took 10.9% more at 2,048 sets
+  (``make quality-full`` before the sampler change, not rerun), where it was
+  also 5.1% above LRU.
 
 Run time
 --------
@@ -858,4 +924,7 @@ Run time
 The harness builds in about two minutes with the split functions and the -O1
 level of the top-level build. ``make quality`` took under 5 minutes of wall
 time in CI on 8 cores. ``make quality-full`` took 29 minutes of wall time
-and 54 minutes of CPU with ``JOBS=3`` on 8 cores shared with a CI run.
+and 54 minutes of CPU with ``JOBS=3`` on 8 cores shared with a CI run. With
+``JOBS=2`` on four cores at a load of 25 to 40 it had about a third of a core,
+and the cyclic family alone took about 85 minutes of wall time for 10 minutes of
+CPU, so the whole target would have needed several hours.

@@ -109,7 +109,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,446 | `make test` (`top/perf_way_disable`) |
 | learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity (256-set build) | at least 50% | 95.5% | `make quality` |
 | learned against SRRIP misses, stream over a resident set (256-set build) | at most +2% | -1.19% | `make quality` |
-| the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6%, +0.00% (with the learned flags taken from the registered selectors; before the sampler registered its input, which delays training by a cycle, and before the P2 pick of the repaired way and the MSHR lookup by way, which do not choose victims) | `make quality-full` |
+| the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6% (95.9% in the second half), +0.00% against both the model's and the RTL's SRRIP, on main at `ee3579e`; the run finished the stream, cyclic and stream-over-resident families only (Replacement quality, Results at 2,048 sets) | `make quality-full` |
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.2% of branch points (CI run at `129c117`) | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
@@ -208,12 +208,16 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   access, or in that cycle, as the interface specification states.
 - Set dueling trails the better forced policy on several families. At 256 sets (`make quality`) it takes
   32.9% more misses on the cyclic family, 11.4% on alternating phases, 6.7% on aliased signatures and 4.6%
-  on the partition mix, mostly because 32 leader sets per policy are one set in eight at that size. At 2,048
-  sets (`make quality-full`) it takes 8.9% more on the cyclic family and 12.9% on alternating phases, where
-  the selector follows the previous phase.
+  on the partition mix, mostly because 32 leader sets per policy are one set in eight at that size. The
+  cyclic and alternating figures were measured again on main at `ee3579e` and are unchanged. At 2,048 sets
+  (`make quality-full`) it takes 8.9% more on the cyclic family at `ee3579e`, and took 12.9% more on
+  alternating phases, where the selector follows the previous phase, in a run before the sampler registered
+  its input. The alternating family was not rerun at 2,048 sets.
 - On the aliased-signature family the forced learned policy takes 17.6% more misses than SRRIP and 2.2% more
-  than LRU at 256 sets, and 10.9% more than SRRIP and 5.1% more than LRU at 2,048 sets, where dueling stays
-  within 1.0% of SRRIP. No target covers that family.
+  than LRU at 256 sets, and took 10.9% more than SRRIP and 5.1% more than LRU at 2,048 sets before the
+  sampler change (not rerun), where dueling stayed within 1.0% of SRRIP. No target covers that family.
+- `make quality-full` took 54 minutes of CPU for its seven families in its last complete run. On a loaded host with four
+  cores it gets about a third of a core, and the last run finished three families in the time it had.
 - If the way of a line being fetched takes an uncorrectable tag error while its R beat is held, the fill does
   not rewrite the tag word, so the next lookup loses the line with a write already completed to its requester
   (recorded with `DIRTY_LOSS`). The interface specification allows this, as it allows losing any dirty line to a
