@@ -216,8 +216,9 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - On the aliased-signature family the forced learned policy takes 17.6% more misses than SRRIP and 2.2% more
   than LRU at 256 sets, and took 10.9% more than SRRIP and 5.1% more than LRU at 2,048 sets before the
   sampler change (not rerun), where dueling stayed within 1.0% of SRRIP. No target covers that family.
-- `make quality-full` took 54 minutes of CPU for its seven families in its last complete run. On a loaded host with four
-  cores it gets about a third of a core, and the last run finished three families in the time it had.
+- `make quality-full` took 54 minutes of CPU for its seven families in its last complete run. On a loaded
+  host with four cores it gets about a third of a core, and the last run finished three families in the time
+  it had.
 - If the way of a line being fetched takes an uncorrectable tag error while its R beat is held, the fill does
   not rewrite the tag word, so the next lookup loses the line with a write already completed to its requester
   (recorded with `DIRTY_LOSS`). The interface specification allows this, as it allows losing any dirty line to a
