@@ -14,7 +14,8 @@ Units
 We took the cell count of every unit from a synthesis-only run at 256 sets
 (``make budget-unit-<unit>``, which also measures the port timing below), and
 lay the units out from the smallest up. Cell counts include the macros, and
-areas are those of the synthesized netlist.
+areas are those of the synthesized netlist. The MSHR file and the tag pipeline
+were synthesized on main at ``ee3579e``, with the join check in P2.
 
 .. list-table::
    :header-rows: 1
@@ -61,9 +62,9 @@ areas are those of the synthesized netlist.
      - 10
      - 6,127
    * - ``sfl_tag_pipe``
-     - 32,696
+     - 32,986
      - 30
-     - 12,243
+     - 12,278
    * - ``sfl_axi_master``
      - 43,702
      - 0
@@ -73,9 +74,9 @@ areas are those of the synthesized netlist.
      - 10
      - 10,512
    * - ``sfl_mshr``
-     - 63,185
+     - 63,200
      - 4
-     - 9,831
+     - 9,843
    * - ``sfl_data_array``
      - 79,801
      - 48
@@ -257,9 +258,10 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 6 of the 97 boundaries do not
-fit the period, and 4 do not fit even with no route. The worst are listed
-below (``make pnr-budgets`` writes the whole table to
+With unit-level synthesis and 100 ps of route, 7 of the 97 boundaries do not
+fit the period, and 3 do not fit even with no route. They lie on three chains,
+and every boundary of a chain has the chain's slack. The table lists each of
+them (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
 ``syn/port_budget.py`` run on the same port timing with ``--route 0``). A
 negative slack is split between the two sides, so both units fail on that
@@ -267,50 +269,110 @@ boundary by half of it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 12 76
+   :widths: 10 10 36 44
 
    * - Slack (ps)
      - With no route
-     - Boundary and the chain through it
-   * - -653
-     - -353
-     - AXI read response through the MSHR join check into the tag pipeline's
-       P3 and the request outcome to the ingress (three boundaries)
-   * - -472
-     - -172
-     - tag pipeline P3 check into the MSHR file
-   * - -197
-     - +103
-     - tag pipeline P3 command into the MSHR file
-   * - -99
-     - +101
-     - victim selector P3 result into the tag pipeline, on through the
-       request outcome to the ingress
+     - Boundary
+     - Chain, each unit's part on the worst bit
+   * - -493
+     - -193
+     - ``axi_mshr_read_rsp``, AXI master to MSHR file
+     - AXI read response (455 ps from the AXI master's register), the MSHR
+       file's join check against the fill engine head (480 ps), the tag
+       pipeline's request outcome (224 ps) and the ingress's request table
+       (910 ps from ``pipe_ingress_outcome_p3[0]`` to its registers)
+   * - -493
+     - -193
+     - ``mshr_pipe_join_ok_p3``, MSHR file to tag pipeline
+     - the same chain
+   * - -493
+     - -193
+     - ``pipe_ingress_outcome_p3``, tag pipeline to ingress
+     - the same chain
+   * - -72
+     - +128
+     - ``victim_pipe_result_p3``, victim selector to tag pipeline
+     - victim result (522 ps from the victim selector's register), the tag
+       pipeline's request outcome (428 ps) and the ingress (798 ps from
+       ``pipe_ingress_outcome_p3[9]``)
+   * - -31
+     - +269
+     - ``data_pipe_stall_req``, data array to tag pipeline
+     - stall request (212 ps from the data array's register), the tag
+       pipeline's ``pipe_stall`` (304 ps), the ingress's maintenance grant
+       (503 ps to ``ingress_maint_op_taken``) and the maintenance unit
+       (588 ps to its registers)
+   * - -31
+     - +269
+     - ``pipe_stall``, tag pipeline to data array, ingress and victim selector
+     - the same chain
+   * - -31
+     - +269
+     - ``ingress_maint_op_taken``, ingress to maintenance unit
+     - the same chain
 
-These figures come from each unit synthesized alone (``make
-budget-unit-<unit> PNR_SET_BITS=8``). The port timing is that of the budgets
-of commit 60edc22, with the maintenance unit from commit 788d9e2, the
-victim selector, partition controller and tag pipeline from commit eed1424
-the sampler from commit 46928ab and the stash and response unit from commit
-e1a4040 synthesized again. The maintenance unit
-now registers a retried operation before its retry store, which took its
-outcome boundary from -208 ps to +116 ps. The sampler registers its P3 access
-at its input (489.4 ps to 35.2 ps), which took that boundary from -309 ps to
-+35 ps. The stash and response unit registers the P3 slot release (commit
-e1a4040, 278.4 ps to 35.2 ps), which took that boundary from -113 ps to
-+130 ps. The victim selector now selects each partition's registered quota
-compare by the P3 update itself, so the partition controller has no path
-from the update to the quota flags and left the chain. The occupancy update
-has 142 ps to spare and the quota flags 681 ps, where the four boundaries of
-that chain were 246 ps short. Before the error record
-registered its inputs and the chains below were shortened, 27 boundaries did
-not fit with route and 14 without. The victim and partition chain was then
--728 ps, the hit-slot release -574 ps, the data array stall request -533 ps and
-the error event -504 ps. The hit-slot release now has 187 ps to spare with no
-route and the stall request 19 ps with route, and the error event 960 ps. The
-last complete full-size synthesis of the whole slice, which can optimize
-across unit boundaries, reported no failing path, so the table shows what
-unit-by-unit layout can close rather than the timing of the slice itself.
+These figures come from each unit synthesized alone at 256 sets. The MSHR
+file and the tag pipeline were synthesized again on main at ``ee3579e``,
+which holds the MSHR join check in P2 (commit 92264ba), with ``make
+budget-unit-sfl_mshr PNR_SET_BITS=8`` and ``make budget-unit-sfl_tag_pipe
+PNR_SET_BITS=8``. The other units keep the port timing of earlier budget
+runs, and the RTL of each is unchanged since then except for comments:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Units
+     - Port timing synthesized from
+   * - ``sfl_mshr``, ``sfl_tag_pipe``
+     - main ``ee3579e``
+   * - ``sfl_stash_rsp``
+     - ``e1a4040``
+   * - ``sfl_sampler``
+     - ``46928ab``
+   * - ``sfl_victim_sel``, ``sfl_partition_ctrl``
+     - ``eed1424``
+   * - ``sfl_maint``
+     - ``788d9e2``
+   * - ``sfl_data_array``, ``sfl_err_rec``
+     - ``60edc22``
+   * - ``sfl_axi_master``, ``sfl_ingress``, ``sfl_predictor``, ``sfl_regs``,
+       ``sfl_wbb``
+     - ``9c49164``
+
+The budgets in ``syn/constraint.sdc`` were then written by ``python3
+syn/port_budget.py build/syn/budget rtl/sfl_slice.sv rtl/sfl_pkg.sv
+syn/constraint.sdc --route 100``, with every unit's ``ports.tsv`` in
+``build/syn/budget``.
+
+Checking the join in P2 took the P3 check off the chains. Its boundary
+(``pipe_mshr_check_p2``) now has 762 ps to spare, where the P3 check was
+472 ps short, and the P3 command into the MSHR file went from -197 ps to
++83 ps. The AXI read chain went from -653 ps to -493 ps (-353 to -193 ps
+with no route). The MSHR file's part fell from 728 to 480 ps, while the tag
+pipeline's grew from 136 to 224 ps. The largest part is now the ingress's,
+910 ps from the outcome into its request table. The stall chain, which had
+19 ps to spare, is now 31 ps short, because the tag pipeline's path from the
+stall request to ``pipe_stall`` grew from 246 to 304 ps. Unit synthesis moves
+a path by up to about 100 ps from one netlist to the next (AXI read response
+chain below), so a chain within that of zero is not settled by these figures.
+
+The maintenance unit registers a retried operation before its retry store,
+which took its outcome boundary from -208 ps to +116 ps. The sampler registers
+its P3 access at its input (489.4 ps to 35.2 ps), which took that boundary
+from -309 ps to +35 ps. The stash and response unit registers the P3 slot
+release (commit e1a4040, 278.4 ps to 35.2 ps), which took that boundary from
+-113 ps to +130 ps. The victim selector now selects each partition's
+registered quota compare by the P3 update itself, so the partition controller
+has no path from the update to the quota flags and left the chain. Before the
+error record registered its inputs and the chains below were shortened, 27
+boundaries did not fit with route and 14 without. The victim and partition
+chain was then -728 ps, the hit-slot release -574 ps, the data array stall
+request -533 ps and the error event -504 ps. The last complete full-size
+synthesis of the whole slice, which can optimize across unit boundaries,
+reported no failing path, so the table shows what unit-by-unit layout can
+close rather than the timing of the slice itself.
 
 The error record's side of its boundary takes 275.2 ps from ``err_events`` to
 a register, where it took 1,544.9 ps, and the unit's worst register-to-register
@@ -472,12 +534,12 @@ quota rule for back-to-back misses (design review DR-7), or a joint layout of
 the tag pipeline, victim selector and partition controller.
 
 The "After" column was taken before the error record registered its inputs.
-With that change (budgets of commit 60edc22, the table under Combinational
-boundaries) the error event boundary has 960 ps to spare with route and
-1,160 ps with none, and the AXI read chain reads -353 ps with no route and
--653 ps with route, the figures of its three boundaries in that table. The
-MSHR lookup fits with 260 ps to spare, although the set and way compare added
-30 ps inside the MSHR file.
+With that change (budgets of commit 60edc22) the error event boundary had
+960 ps to spare with route and 1,160 ps with none, and the AXI read chain read
+-353 ps with no route and -653 ps with route. The MSHR lookup fit with 260 ps
+to spare, although the set and way compare added 30 ps inside the MSHR file.
+The join check has since moved to P2, with the figures under Combinational
+boundaries.
 
 The AXI read response chain was not changed, and it came out 78 ps worse. The
 MSHR file's path from the AXI head to the join check went from 621 to 728 ps
@@ -504,6 +566,21 @@ ports take the budgets of the units' ports of the same name and direction
 neighbours exactly as the two units do, and a port between the two units is
 inside it and has no budget.
 
+A joint top is checked like a unit. ``make lint`` and ``make elab`` read it
+with the file lists and bound checkers of its units (``SFL_JOINT_<top>`` in
+``syn/syn.mk``), so a port renamed in a unit stops the lint rather than a
+layout an hour later. The SDC counts the budget bits of the top as it applies
+them and prints the count. A bit that is not a port of the top, or is a port
+of the other direction, stops a layout (``make pnr`` runs the flow with
+``SFL_BUDGET_CHECK=strict``), unless one unit of the top drives that bus and
+another receives it, which puts the bus inside the top. The same check applies
+to a unit or part laid out alone, where every bit must match. Any other run
+of the flow prints the count and the first such bits and goes on, because the
+synthesis that measures port timing (``make budget-unit-<unit>``) or writes a
+gate-level netlist runs before the budgets of new RTL exist. Before this, such
+a bit was skipped without a message, so budgets made from older RTL could go
+unnoticed.
+
 The first is ``sfl_joint_victim_part``, the victim selector and the
 partition controller, which takes the quota flags inside (``make pnr
 PNR_TOP=sfl_joint_victim_part``). Synthesized alone at 256 sets it has
@@ -522,7 +599,7 @@ restructured in RTL.
 The quota flags were then restructured (commit eed1424, under Combinational
 boundaries), which takes the partition controller off the chain, so the
 joint top was not laid out. It now also feeds the occupancy update to the
-victim selector, as the slice does. The victim result is still 99 ps short
+victim selector, as the slice does. The victim result is still 72 ps short
 with route, on its way through the tag pipeline's request outcome into the
 ingress, which the joint top does not contain.
 
@@ -855,9 +932,12 @@ Layouts
 ~~~~~~~
 
 Each layout ran ``make pnr PNR_TOP=<unit>`` at 256 sets on the commit in its
-row, and the table is that of ``make pnr-table`` over the kept reports. The
-first attempts of ``sfl_err_rec`` and ``sfl_stash_rsp`` left no reports, and
-their rows give the reason kept in their notes.
+row. The table is the one ``make pnr-table PNR_REPORTS=<folder>`` writes
+(``build/syn/reports/pnr/table.rst``) over the kept reports of every layout,
+with a row per attempt. It leaves out the units that have not been laid out.
+The first attempts of ``sfl_err_rec`` and ``sfl_stash_rsp`` left no reports,
+and their rows give the reason kept in their notes. The predictor's layout
+predates the record of commits.
 
 .. list-table::
    :header-rows: 1
@@ -876,6 +956,32 @@ their rows give the reason kept in their notes.
      - Unrouted
      - Commit
      - Result
+   * - ``sfl_victim_sel`` (attempt 1)
+     - 6,123
+     - 0
+     - 665
+     - 48
+     - -388.6
+     - +43.1
+     - -142.8
+     - +35.3
+     - 0
+     - 0
+     - main 90c439f
+     - FAIL (WC setup slack -388.6 ps, BC setup slack -142.8 ps)
+   * - ``sfl_partition_ctrl``
+     - 15,538
+     - 0
+     - 1,823
+     - 46
+     - +31.9
+     - +37.7
+     - +299.4
+     - +21.8
+     - 0
+     - 0
+     - main 1b51cfd
+     - PASS
    * - ``sfl_predictor``
      - 3,546
      - 16
@@ -889,31 +995,31 @@ their rows give the reason kept in their notes.
      - 0
      -
      - PASS
-   * - ``sfl_err_rec`` (attempt 1)
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - FAIL (no sign-off summary: routed with no DRC violation, WC setup -140.7 ps from err_events into the error status on the RTL before its inputs were registered, reports not kept)
-   * - ``sfl_err_rec`` (attempt 2)
-     - 6,237
+   * - ``sfl_maint`` (attempt 1)
+     - 9,875
      - 0
-     - 808
-     - 48
-     - +80.9
-     - +26.4
-     - +440.6
-     - +27.0
+     - 1,353
+     - 46
+     - -163.6
+     - +27.4
+     - -78.4
+     - +28.7
      - 0
      - 0
-     - main a580e82
+     - main 86866b9
+     - FAIL (WC setup slack -163.6 ps, BC setup slack -78.4 ps)
+   * - ``sfl_maint`` (attempt 2)
+     - 9,591
+     - 0
+     - 1,323
+     - 43
+     - +18.8
+     - +36.3
+     - +69.3
+     - +28.4
+     - 0
+     - 0
+     - phys c21cd39
      - PASS
    * - ``sfl_stash_rsp`` (attempt 1)
      -
@@ -954,45 +1060,6 @@ their rows give the reason kept in their notes.
      -
      -
      - MISS (2 attempts failed, best setup slack -94.7 ps in sfl_stash_rsp (attempt 2))
-   * - ``sfl_victim_sel`` (attempt 1)
-     - 6,123
-     - 0
-     - 665
-     - 48
-     - -388.6
-     - +43.1
-     - -142.8
-     - +35.3
-     - 0
-     - 0
-     - main 90c439f
-     - FAIL (WC setup slack -388.6 ps, BC setup slack -142.8 ps)
-   * - ``sfl_maint`` (attempt 1)
-     - 9,875
-     - 0
-     - 1,353
-     - 46
-     - -163.6
-     - +27.4
-     - -78.4
-     - +28.7
-     - 0
-     - 0
-     - main 86866b9
-     - FAIL (WC setup slack -163.6 ps, BC setup slack -78.4 ps)
-   * - ``sfl_maint`` (attempt 2)
-     - 9,591
-     - 0
-     - 1,323
-     - 43
-     - +18.8
-     - +36.3
-     - +69.3
-     - +28.4
-     - 0
-     - 0
-     - phys c21cd39
-     - PASS
    * - ``sfl_regs``
      - 16,182
      - 0
@@ -1002,6 +1069,32 @@ their rows give the reason kept in their notes.
      - +42.4
      - +165.4
      - +27.8
+     - 0
+     - 0
+     - main a580e82
+     - PASS
+   * - ``sfl_err_rec`` (attempt 1)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - FAIL (no sign-off summary: routed with no DRC violation, WC setup -140.7 ps from err_events into the error status on the RTL before its inputs were registered, reports not kept)
+   * - ``sfl_err_rec`` (attempt 2)
+     - 6,237
+     - 0
+     - 808
+     - 48
+     - +80.9
+     - +26.4
+     - +440.6
+     - +27.0
      - 0
      - 0
      - main a580e82
@@ -1063,9 +1156,10 @@ Every unit by its state:
   worst request bit, 260 ps more at the result and 50 ps more at the flags,
   but the chain is still 246 ps short, so the unit alone would fail by about
   half of that. The victim selector now selects the quota compares itself
-  (commit eed1424), which leaves the victim result 99 ps short with route.
-  Its second layout runs on that RTL and is expected to fail by about half
-  of that on the result.
+  (commit eed1424), which left the victim result 99 ps short with route,
+  and 72 ps short with the budgets of the MSHR join check in P2. A second
+  layout on that RTL is expected to fail by about half of that on the
+  result, so it waits for a change to the victim chain.
 - ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
   main 86866b9 with the budgets of commit 212bb92. Its own logic has
   889.5 ps to spare at WC, and every failure is on a port: the busy bit of
@@ -1084,17 +1178,27 @@ Every unit by its state:
   budgets (branch commit c21cd39, whose maintenance RTL is that of main),
   passes with +18.8 ps of setup slack at WC and +69.3 ps at BC, and hold met
   at both corners by 36.3 ps and 28.4 ps.
-- ``sfl_partition_ctrl`` has no path from the occupancy update to the quota
-  flags since commit eed1424, and its boundaries have 142 ps and 681 ps to
-  spare. Its first layout is queued on that RTL.
+- ``sfl_partition_ctrl`` passes in its first layout, on main 1b51cfd with the
+  budgets of commit 0b40b34: +31.9 ps of setup slack at WC and +299.4 ps at
+  BC, hold +37.7 ps and +21.8 ps, every net routed and no router DRC
+  violation, in 41 minutes. It has had no path from the occupancy update to
+  the quota flags since commit eed1424. Its tightest path is the occupancy
+  update into the occupancy counters (``pipe_part_update_p3[46]``, +31.9 ps),
+  and its register-to-register paths have 718.8 ps to spare at WC. The
+  budgets regenerated for the MSHR join check in P2 give that input bit 15 ps
+  more than the layout had.
 - ``sfl_sampler`` met a boundary 309 ps short at ``pipe_sampler_access_p3``
   (the tag pipeline drives it at 1,706 ps and the sampler needed 489 ps to
   its registers). The sampler now registers the access at its input (commit
   46928ab), which leaves the boundary 35 ps to spare, and its first layout
   runs on that RTL.
-- ``sfl_tag_pipe`` has not been queued. It meets every short boundary of the
-  table under Combinational boundaries, so a layout of it cannot pass before
-  the chains are restructured.
+- ``sfl_tag_pipe`` has not been laid out. It meets all three short chains
+  under Combinational boundaries, so with the present budgets it is expected
+  to fail on ``pipe_ingress_outcome_p3``, ``mshr_pipe_join_ok_p3`` and
+  ``victim_pipe_result_p3`` by about half of each chain's shortfall. A layout
+  still shows whether its own logic and its other ports close at 33,000
+  cells, so it is queued after the sampler on the budgets of the MSHR join
+  check in P2.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
   three units over 40,000 cells are not laid out. Their parts (Units over

@@ -118,7 +118,8 @@ Features
        ``unit/ram/tb_sfl_ram_macro``, ``unit/secded/tb_sfl_secded``
    * - every feature at once under mixed traffic, a mid-traffic reset and
        injected ECC errors, with the invariants below
-     - ``top/soak_1`` to ``top/soak_6``
+     - ``top/soak_1`` to ``top/soak_6``, with ``top/soak_wb_error_window``
+       and ``top/soak_replaced_way`` for the rare branches of its checks
    * - throughput, latency and bandwidth targets
      - ``top/perf_hit_throughput``, ``top/perf_read_hit_latency``,
        ``top/perf_stream_miss``, ``top/perf_stream_dirty``,
@@ -486,7 +487,9 @@ AXI memory behind every response and write-back.
      - beside four requesters: every word address read, every unmapped one
        and three unaligned offsets of every mapped one written, then every
        read-write register unchanged. Every read-write register written four
-       times with random data under random lanes and read back. Two commit
+       times with random data under random lanes and read back, each value
+       expected from a shadow kept from the reset value, and every one read
+       again after each pass. Two commit
        writes back to back leave ``COMMIT_PENDING`` clear 8 cycles after the
        second. A ``MAINT_CMD`` write without lane 0 starts nothing. During a
        ``CLEAN_ALL`` every other cache code and every reserved code is
@@ -555,7 +558,8 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
    * - ``top/apb_sweep_under_traffic``
      - pass
      - 918 unmapped word addresses, 57 read-only registers, 164 lane writes
-       and 14 refused codes beside about 40,000 requests
+       (138 of them keeping a lane) and 164 reads after the passes, and 14
+       refused codes beside about 40,000 requests
    * - ``top/err_wb_error_during_walks``
      - pass
      - the disable's error B came 108 cycles after the command write, the
@@ -765,10 +769,163 @@ We check, beside the data checker and the port rules of every case:
        whenever one was taken from that cycle to two cycles before the latest
        poll that saw the command busy. A B reaches the bit two cycles after
        its handshake, and the access cycle comes from the testbench's APB
-       driver.
+       driver. The ``MAINT_STATUS`` read just after an accepted command counts
+       as a poll, so an error B in the cycle before the access or in it must
+       set the bit whenever that read finds the command busy.
    * - reset
      - ``STATUS`` reads 0 in the first cycle after reset, and the first
        request goes out in the cycle after the first credit pulse
+
+Every soak run prints how often the ``WB_ERROR`` and way state checks ran,
+split by branch (the ``checks:`` line of its log), and fails if either check
+never ran. Random traffic seldom reaches two branches. An error B in the
+cycle before the access phase or in it falls in a two-cycle window, and a way
+command is replaced unseen only when it ends between the poll of a
+maintenance step and the next command write, a few cycles later. Seed 1 of
+``top/soak_1`` checked ``WB_ERROR`` 36 times (10 with the bit required) and
+the way state 21 times, and reached neither branch.
+
+Two directed cases drive those branches through the soak's own checking
+code, after 12,000 cycles of the soak's traffic with no maintenance. Each
+fails if a branch it was written for did not run.
+
+- ``top/soak_wb_error_window`` invalidates the slice, so that partition 9 can
+  be given no eligible way, and then writes two lines of partition 9. Both
+  are written through, and their B responses are held. A ``CLEAN_ADDR`` is
+  written with the first B, an error, let go 3 or 2 cycles before the access
+  phase of the ``MAINT_CMD`` write, in the cycle before it, in it, or 1 or 2
+  cycles after it. The second B, an OKAY, is let go 48 cycles after the
+  access phase, and the clean waits for it, so the command is seen busy after
+  the error. Each offset runs twice. The case fails unless each error B came
+  in the cycle meant, the check took the branch meant for its offset (bit
+  required clear before the window, and set at its edge and inside the
+  command), and the check ran 12 times.
+- ``top/soak_replaced_way`` writes a ``WAY_DISABLE`` or ``WAY_ENABLE`` and
+  then writes the next command again and again with no poll between, until
+  it is accepted in place of the way command. The pairs are disable then
+  clean, enable then clean, disable then enable, disable then disable,
+  enable then disable and enable then enable. The case fails unless the
+  replaced-command check ran three times after a disable and three times
+  after an enable. Traffic then runs again over the ways left as they are.
+
+``top/apb_sweep_under_traffic`` likewise counts its byte-lane writes, the
+writes whose strobe leaves a writable lane to the shadow, and its reads of
+every read-write register after each pass, and fails if any count falls
+short.
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Case
+     - Result
+     - Checks run
+   * - ``top/soak_wb_error_window``
+     - pass
+     - ``WB_ERROR`` 12 times: 4 with the error B 3 or 2 cycles before the
+       access phase and the bit clear, 4 with it in the cycle before the
+       access or in it and the bit set, and 4 more with it 1 or 2 cycles in,
+       also set. 82,390 cycles with the final clean.
+   * - ``top/soak_replaced_way``
+     - pass
+     - way state 3 times after a replaced disable and 3 times after a
+       replaced enable, and 4 times when seen done. A disable was replaced
+       at the 261st or 262nd attempt, 2,088 to 2,096 cycles after its write,
+       and an enable at the first, 6 cycles after its write. 62,068 cycles.
+   * - ``top/apb_sweep_under_traffic``
+     - pass
+     - 164 lane writes, 138 of them keeping a lane, and 164 reads after the
+       passes
+   * - ``top/soak_1``
+     - pass
+     - 36 ``WB_ERROR`` checks (10 required) and 21 way state checks, no
+       edge and no replaced command, 348,193 cycles
+   * - ``top/err_wb_error_during_walks``
+     - pass
+     - 113,617 cycles, with the busy read after ``CLEAN_ALL`` counted as a
+       poll
+
+The first version of ``top/soak_wb_error_window`` wrote to partition 9 after
+the traffic without the invalidate. Partition 9 then still held lines, and a
+partition at or over its maximum may replace its own lines, so a write that
+met one of them in its set was allocated, not written through, and the case
+waited for an AXI write that never came. The slice followed the eligibility
+rules there, and the case now invalidates first and reads ``OCCUPANCY[9]``
+as 0 before the writes.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+To show that the three checks can fail, we planted faults on the observation
+side of each, in a throw-away copy of ``dv/top/sfl_top_soak.cpp`` and
+``dv/top/sfl_top_closure_cases.cpp`` linked with the objects of the same
+build. The faults were deliberate test faults, selected by an environment
+variable in the copy only. The committed testbench has no such switch. Each
+run is the case named at seed 1, and every one failed with the check's own
+message. The same copy with no fault selected passes all three cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Fault planted in the copy
+     - Case
+     - Failure seen
+   * - the record of the first error B within the window dropped from the
+       list the ``WB_ERROR`` check reads
+     - ``top/soak_wb_error_window``
+     - ``MAINT_STATUS.WB_ERROR after command 0x1 written in cycle 47851 with
+       no error B response from the cycle before``, at the first edge probe
+   * - an error B in or just after the window recorded one cycle early (the
+       one in the cycle before the access now two cycles before it)
+     - ``top/soak_wb_error_window``
+     - the same message, with the latest error in cycle 47849 for a command
+       written in cycle 47851
+   * - every error B recorded one cycle late (one taken two cycles before
+       the access now in the cycle before it)
+     - ``top/soak_wb_error_window``
+     - ``MAINT_STATUS.WB_ERROR clear after command 0x1 written in cycle
+       47683 although an error B response came by cycle 47729 of its latest
+       busy poll``
+   * - ``WB_ERROR`` reported clear to the check for the first command whose
+       bit was required
+     - ``top/soak_wb_error_window``
+     - ``MAINT_STATUS.WB_ERROR clear after command 0x1 written in cycle 47851
+       although an error B response came ...``
+   * - ``WAY_STATUS`` with one way flipped as the replaced-command check
+       reads it
+     - ``top/soak_replaced_way``
+     - ``WAY_STATUS disabled ways 0x8010 after command 0xa of way 15 ended
+       unobserved, expected 0x8000``
+   * - ``WAY_STATUS`` with the command's way flipped as the check of a
+       command seen done reads it
+     - ``top/soak_replaced_way``
+     - ``WAY_STATUS 0x400 after command 0xb of way 10, expected 0x0``
+   * - one bit of the ``PART_GROUP`` shadow flipped in a lane the next write
+       leaves alone
+     - ``top/apb_sweep_under_traffic``
+     - ``PART_GROUP after a write of 0x29e11570 under lanes 0x7 (0x14) reads
+       0xe4e11570, expected 0xe5e11570``, and the same at the read after the
+       pass
+   * - bit 31 of the ``MAINT_ADDR_LO`` shadow flipped after its write was
+       checked
+     - ``top/apb_sweep_under_traffic``
+     - ``MAINT_ADDR_LO after byte-lane pass 2 (0x34) reads 0x6dc66ef6,
+       expected 0xedc66ef6``, from the reads after each pass
+
+The soak's random run uses the same checks. With the copy's ``WB_ERROR``
+fault above, ``top/soak_1`` at seed 1 failed with ``MAINT_STATUS.WB_ERROR
+clear after command 0xa written in cycle 2982 although an error B response
+came by cycle 7202 of its latest busy poll``, and with the command's way
+flipped in ``WAY_STATUS`` it failed with ``WAY_STATUS 0x0 after command 0xa of
+way 2, expected 0x4``, each at the first command checked.
+
+In the two ``apb_sweep_under_traffic`` runs a later step also failed
+(``MAINT_STATUS after both commands``), because the case's wait for the two
+commands returns at the first failure.
 
 A ``--seed`` other than 1 reseeds the traffic as well as the start-up state,
 so more seeds run outside CI with
@@ -793,15 +950,23 @@ the capacity of the cache. Each plants 64 to 85 sampler upsets and 6 to 11
 predictor errors under traffic, no sampler upset reaches ``ERR_STATUS`` or
 ``ERR_INFO``, and ``SAMPLER_DROPS`` reads 0 at the end of each.
 
+With the busy read after acceptance counted as a poll and the checks
+counted, the six CI seeds pass again at seed 1, each run from the harness
+binary. They run 302,893 to 348,193 cycles, check ``WB_ERROR`` 36 to 80 times
+(8 to 15 times with the bit required) and the way state 16 to 36 times, and
+none reaches the edge of the ``WB_ERROR`` window or a replaced way command.
+
 Extra seeds outside CI, ``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"``
 and then ``SOAK_SEEDS="105 106"``, with 24 phases each, on the same harness.
-Seeds 107 to 112 ran later on the soak that plants upsets under traffic, with
-the command the soak target runs (``SFL_SOAK_PHASES=24`` and ``--case soak_1
---seed <seed>`` on the harness binary), two at a time, because the target
-builds the harness again first. Seed 107 planted 314 sampler upsets and 37
-predictor errors under traffic, seed 108 planted 249 and 18, seed 109 planted
-250 and 15, seed 110 planted 279 and 21, seed 111 planted 283 and 23, and seed
-112 planted 301 and 28.
+Seeds 107 to 112 ran again on the present harness, with the tightened
+``WB_ERROR``, way state and byte-lane checks and the counts of how often each
+ran, with the command the soak target runs (``SFL_SOAK_PHASES=24`` and
+``--case soak_1 --seed <seed>`` on the harness binary), two at a time. All six
+pass. Their rows replace those of an earlier run of the same seeds, before
+the checks were tightened. Seed 107 planted 293 sampler upsets and 24
+predictor errors under traffic, seed 108 planted 263 and 26, seed 109 planted
+269 and 23, seed 110 planted 316 and 19, seed 111 planted 292 and 28, and seed
+112 planted 268 and 27.
 Turnover is the number of fetches over the capacity of the cache in lines.
 
 .. list-table::
@@ -852,40 +1017,94 @@ Turnover is the number of fetches over the capacity of the cache in lines.
      - 228
    * - 107
      - pass
-     - 1,286,806
-     - 396,471
-     - 5.63
-     - 237
+     - 1,222,088
+     - 380,743
+     - 5.43
+     - 221
    * - 108
      - pass
-     - 1,328,948
-     - 378,650
-     - 5.31
-     - 240
+     - 1,154,281
+     - 377,702
+     - 5.39
+     - 204
    * - 109
      - pass
-     - 1,178,669
-     - 376,251
-     - 5.32
-     - 216
+     - 1,275,716
+     - 383,804
+     - 5.48
+     - 215
    * - 110
      - pass
-     - 1,185,442
-     - 374,520
-     - 5.14
-     - 249
+     - 1,152,470
+     - 369,465
+     - 5.15
+     - 190
    * - 111
      - pass
-     - 1,169,912
-     - 365,265
-     - 5.09
-     - 235
+     - 1,110,476
+     - 399,493
+     - 5.44
+     - 200
    * - 112
      - pass
-     - 1,242,621
-     - 382,152
-     - 5.33
-     - 236
+     - 1,268,593
+     - 380,779
+     - 5.34
+     - 242
+
+How often the maintenance checks ran in seeds 107 to 112 (the ``checks:``
+line of each log). No seed had an error B in the cycle before the access
+phase or in it, so that branch is reached only by
+``top/soak_wb_error_window``. Seeds 108 and 111 each checked the way state of
+one way disable that another command replaced, and no seed did so for a way
+enable.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 18 18 16 18
+
+   * - Seed
+     - ``WB_ERROR`` checks
+     - bit required
+     - error B at the edge
+     - way state when done
+     - way command replaced
+   * - 107
+     - 311
+     - 38
+     - 0
+     - 147
+     - 0
+   * - 108
+     - 298
+     - 34
+     - 0
+     - 125
+     - 1
+   * - 109
+     - 288
+     - 34
+     - 0
+     - 127
+     - 0
+   * - 110
+     - 299
+     - 44
+     - 0
+     - 147
+     - 0
+   * - 111
+     - 334
+     - 36
+     - 0
+     - 158
+     - 1
+   * - 112
+     - 289
+     - 34
+     - 0
+     - 134
+     - 0
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
