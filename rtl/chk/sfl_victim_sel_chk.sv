@@ -221,7 +221,7 @@ bind sfl_victim_sel sfl_victim_sel_chk u_sfl_victim_sel_chk (
     .pipe_part_update_p3  (pipe_part_update_p3),
     .pipe_victim_req_p2   (pipe_victim_req_p2),
     .victim_pipe_result_p3(victim_pipe_result_p3),
-    .invalid_p2           (stage_d.invalid),
-    .preferred_p2         (stage_d.preferred),
-    .rest_p2              (stage_d.rest)
+    .invalid_p2           (invalid_p2),
+    .preferred_p2         (preferred_p2),
+    .rest_p2              (rest_p2)
 );

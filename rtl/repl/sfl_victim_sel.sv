@@ -1,4 +1,4 @@
-// Victim choice: eligibility classes in P2, ranking and bypass in P3.
+// Victim choice: eligibility and one order over the ways in P2, a one-hot pick in P3.
 module sfl_victim_sel
   import sfl_pkg::*;
 (
@@ -20,18 +20,15 @@ module sfl_victim_sel
   typedef logic [EtrBits-1:0] etr_magnitude_t;
 
   typedef struct packed {
-    logic             valid;
-    logic             srrip;
-    logic             may_bypass;
-    way_mask_t        invalid;      // eligible invalid ways
-    way_mask_t        preferred;    // eligible lines outside their owner's mask or quota
-    way_mask_t        rest;         // remaining eligible lines
-    logic [Pairs-1:0] ranks_above;  // per pair i < j: way i ranks at or above way j
-    way_mask_t        value_above;  // bypass value above the line's |ETR|
-    rrpv_t [Ways-1:0] rrpv;
+    logic             found;
+    logic             victim_valid;
+    logic             bypass;
+    way_mask_t        eligible;
+    logic [Pairs-1:0] ahead;         // per pair i < j: way i is taken ahead of way j
+    rrpv_t [Ways-1:0] age;           // SRRIP aging if the way is taken
   } stage_t;
 
-  // Position of the pair (low, high), low < high, in the upper triangle of the rank matrix.
+  // Position of the pair (low, high), low < high, in the upper triangle of the order matrix.
   function automatic int unsigned pair_index(int unsigned low, int unsigned high);
     int unsigned base;
     base = 0;
@@ -39,38 +36,36 @@ module sfl_victim_sel
     return base + high - low - 1;
   endfunction
 
-  victim_req_t    req_p2;
-  quota_step_t    requester_step_p2;
-  quota_step_t    owner_step_p2         [Ways];
-  logic           requester_full_p2;
-  way_mask_t      requester_mask_p2;
-  way_mask_t      owner_in_mask_p2;
-  way_mask_t      owner_over_max_p2;
-  way_mask_t      owner_at_min_p2;
-  way_mask_t      owner_is_requester_p2;
-  way_mask_t      protected_p2;
-  way_mask_t      open_p2;
-  way_mask_t      eligible_p2;
-  etr_magnitude_t etr_magnitude_p2      [Ways];
-  rank_key_t      rank_key_p2           [Ways];
+  victim_req_t                req_p2;
+  quota_step_t                requester_step_p2;
+  quota_step_t                owner_step_p2         [Ways];
+  logic                       requester_full_p2;
+  way_mask_t                  requester_mask_p2;
+  way_mask_t                  owner_in_mask_p2;
+  way_mask_t                  owner_over_max_p2;
+  way_mask_t                  owner_at_min_p2;
+  way_mask_t                  owner_is_requester_p2;
+  way_mask_t                  protected_p2;
+  way_mask_t                  open_p2;
+  way_mask_t                  eligible_p2;
+  way_mask_t                  invalid_p2;
+  way_mask_t                  preferred_p2;
+  way_mask_t                  rest_p2;
+  way_mask_t                  resident_p2;
+  logic                       invalid_any_p2;
+  logic                       found_p2;
+  logic                       predicted_bypass_p2;
+  etr_magnitude_t             etr_magnitude_p2      [Ways];
+  rank_key_t                  rank_key_p2           [Ways];
+  logic           [Pairs-1:0] ranks_above_p2;
 
-  stage_t         stage_d;
-  stage_t         stage_q;
-  logic           stage_en;
+  stage_t                     stage_d;
+  stage_t                     stage_q;
+  logic                       stage_en;
 
-  way_mask_t      resident_p3;
-  logic           invalid_any_p3;
-  logic           preferred_any_p3;
-  logic           rest_any_p3;
-  way_mask_t      invalid_pick_p3;
-  way_mask_t      preferred_pick_p3;
-  way_mask_t      rest_pick_p3;
-  way_mask_t      pick_p3;
-  way_t           pick_way_p3;
-  rrpv_t          pick_rrpv_p3;
-  logic           found_p3;
-  logic           victim_valid_p3;
-  logic           predicted_bypass_p3;
+  way_mask_t                  pick_p3;
+  way_t                       pick_way_p3;
+  rrpv_t                      pick_age_p3;
 
   assign req_p2 = pipe_victim_req_p2;
 
@@ -113,6 +108,13 @@ module sfl_victim_sel
 
   assign eligible_p2 = req_p2.valid ? (open_p2 & ~req_p2.excluded) : '0;
 
+  // CLASSES
+  // Invalid ways go first, then lines outside their owner's mask or quota, then the rest.
+  assign invalid_p2 = eligible_p2 & ~req_p2.way_valid;
+  assign preferred_p2 = eligible_p2 & req_p2.way_valid & (~owner_in_mask_p2 | owner_over_max_p2);
+  assign rest_p2 = eligible_p2 & req_p2.way_valid & owner_in_mask_p2 & ~owner_over_max_p2;
+  assign resident_p2 = preferred_p2 | rest_p2;
+
   // RANK KEYS
   // SRRIP ranks by RRPV alone. Learned ranks by |ETR| and then a negative sign, so -8 is on top.
   always_comb begin
@@ -122,22 +124,53 @@ module sfl_victim_sel
       rank_key_p2[w] = req_p2.learned ? {etr_magnitude_p2[w], req_p2.repl[w].etr[EtrBits-1]}
           : rank_key_t'(req_p2.repl[w].rrpv);
     end
+    for (int unsigned i = 0; i < Ways; i++) begin
+      for (int unsigned j = i + 1; j < Ways; j++) begin
+        ranks_above_p2[pair_index(i, j)] = rank_key_p2[i] >= rank_key_p2[j];
+      end
+    end
+  end
+
+  // RESULT FLAGS
+  // Predicted bypass needs every eligible resident below the bypass value, so a set of lines
+  // overdue at -8 is refilled rather than bypassed.
+  always_comb begin
+    invalid_any_p2 = |invalid_p2;
+    found_p2 = |eligible_p2;
+    predicted_bypass_p2 = req_p2.may_bypass && !invalid_any_p2;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (resident_p2[w] && !(req_p2.bypass_value > etr_magnitude_p2[w])) begin
+        predicted_bypass_p2 = 1'b0;
+      end
+    end
   end
 
   // STAGE P2 TO P3
+  // The classes and ranks are folded here into one order over all 16 ways: class first, then
+  // rank, then the lower way. Ineligible ways come last, so P3 only looks for the way that
+  // comes before every other, and the late quota flags stop at this register.
   always_comb begin
-    stage_d.valid      = req_p2.valid;
-    stage_d.srrip      = !req_p2.learned;
-    stage_d.may_bypass = req_p2.may_bypass;
-    stage_d.invalid    = eligible_p2 & ~req_p2.way_valid;
-    stage_d.preferred  = eligible_p2 & req_p2.way_valid & (~owner_in_mask_p2 | owner_over_max_p2);
-    stage_d.rest       = eligible_p2 & req_p2.way_valid & owner_in_mask_p2 & ~owner_over_max_p2;
+    stage_d.found        = found_p2;
+    stage_d.victim_valid = found_p2 && !invalid_any_p2;
+    stage_d.bypass       = req_p2.valid && (!found_p2 || predicted_bypass_p2);
+    stage_d.eligible     = eligible_p2;
     for (int unsigned i = 0; i < Ways; i++) begin
       for (int unsigned j = i + 1; j < Ways; j++) begin
-        stage_d.ranks_above[pair_index(i, j)] = rank_key_p2[i] >= rank_key_p2[j];
+        if (invalid_p2[i] || invalid_p2[j]) begin
+          stage_d.ahead[pair_index(i, j)] = invalid_p2[i];
+        end else if (preferred_p2[i] || preferred_p2[j]) begin
+          stage_d.ahead[pair_index(i, j)] = !preferred_p2[j] ||
+              (preferred_p2[i] && ranks_above_p2[pair_index(i, j)]);
+        end else if (rest_p2[i] || rest_p2[j]) begin
+          stage_d.ahead[pair_index(i, j)] = !rest_p2[j] ||
+              (rest_p2[i] && ranks_above_p2[pair_index(i, j)]);
+        end else begin
+          stage_d.ahead[pair_index(i, j)] = 1'b1;
+        end
       end
-      stage_d.value_above[i] = req_p2.bypass_value > etr_magnitude_p2[i];
-      stage_d.rrpv[i]        = req_p2.repl[i].rrpv;
+      // an invalid way and every way outside SRRIP age nothing
+      stage_d.age[i] = (!req_p2.learned && req_p2.way_valid[i]) ? RrpvMax - req_p2.repl[i].rrpv
+          : '0;
     end
   end
 
@@ -148,64 +181,35 @@ module sfl_victim_sel
     else if (stage_en) stage_q <= stage_d;
   end
 
-  // CLASS PICKS
-  // Each class is ranked in parallel through the registered pair matrix, then the first
-  // non-empty class wins.
-  assign invalid_any_p3   = |stage_q.invalid;
-  assign preferred_any_p3 = |stage_q.preferred;
-  assign rest_any_p3      = |stage_q.rest;
-
+  // PICK
+  // The victim is the eligible way that comes before every other way.
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
-      invalid_pick_p3[w]   = stage_q.invalid[w];
-      preferred_pick_p3[w] = stage_q.preferred[w];
-      rest_pick_p3[w]      = stage_q.rest[w];
+      pick_p3[w] = stage_q.eligible[w];
       for (int unsigned j = 0; j < Ways; j++) begin
-        if (j < w) begin
-          invalid_pick_p3[w] = invalid_pick_p3[w] & !stage_q.invalid[j];
-          preferred_pick_p3[w] = preferred_pick_p3[w]
-              & (!stage_q.preferred[j] | !stage_q.ranks_above[pair_index(j, w)]);
-          rest_pick_p3[w] = rest_pick_p3[w] &
-              (!stage_q.rest[j] | !stage_q.ranks_above[pair_index(j, w)]);
-        end else if (j > w) begin
-          preferred_pick_p3[w] = preferred_pick_p3[w]
-              & (!stage_q.preferred[j] | stage_q.ranks_above[pair_index(w, j)]);
-          rest_pick_p3[w] = rest_pick_p3[w] &
-              (!stage_q.rest[j] | stage_q.ranks_above[pair_index(w, j)]);
-        end
+        if (j < w) pick_p3[w] = pick_p3[w] & !stage_q.ahead[pair_index(j, w)];
+        else if (j > w) pick_p3[w] = pick_p3[w] & stage_q.ahead[pair_index(w, j)];
       end
     end
   end
 
-  assign pick_p3 = invalid_any_p3 ? invalid_pick_p3
-      : (preferred_any_p3 ? preferred_pick_p3 : rest_pick_p3);
-
   always_comb begin
-    pick_way_p3  = '0;
-    pick_rrpv_p3 = '0;
+    pick_way_p3 = '0;
+    pick_age_p3 = '0;
     for (int unsigned w = 0; w < Ways; w++) begin
-      pick_way_p3  = pick_way_p3 | (pick_p3[w] ? way_t'(w) : '0);
-      pick_rrpv_p3 = pick_rrpv_p3 | (pick_p3[w] ? stage_q.rrpv[w] : '0);
+      pick_way_p3 = pick_way_p3 | (pick_p3[w] ? way_t'(w) : '0);
+      pick_age_p3 = pick_age_p3 | (pick_p3[w] ? stage_q.age[w] : '0);
     end
   end
 
   // RESULT
-  // Predicted bypass needs every eligible resident below the bypass value, so a set of lines
-  // overdue at -8 is refilled rather than bypassed.
-  assign resident_p3 = stage_q.preferred | stage_q.rest;
-  assign found_p3 = invalid_any_p3 | preferred_any_p3 | rest_any_p3;
-  assign victim_valid_p3 = found_p3 & !invalid_any_p3;
-  assign predicted_bypass_p3 = stage_q.may_bypass & !invalid_any_p3
-      & ((resident_p3 & ~stage_q.value_above) == '0);
-
   always_comb begin
-    victim_pipe_result_p3.found = found_p3;
-    victim_pipe_result_p3.way = pick_way_p3;
-    victim_pipe_result_p3.way_onehot = pick_p3;
-    victim_pipe_result_p3.victim_valid = victim_valid_p3;
-    victim_pipe_result_p3.bypass = stage_q.valid & (!found_p3 | predicted_bypass_p3);
-    victim_pipe_result_p3.srrip_age    = (stage_q.srrip && victim_valid_p3)
-        ? RrpvMax - pick_rrpv_p3 : '0;
+    victim_pipe_result_p3.found        = stage_q.found;
+    victim_pipe_result_p3.way          = pick_way_p3;
+    victim_pipe_result_p3.way_onehot   = pick_p3;
+    victim_pipe_result_p3.victim_valid = stage_q.victim_valid;
+    victim_pipe_result_p3.bypass       = stage_q.bypass;
+    victim_pipe_result_p3.srrip_age    = pick_age_p3;
   end
 
   // UNUSED INPUTS
