@@ -139,11 +139,13 @@ gets at least every other slot while it has work.
    * - P2
      - policy and leader set (``sfl_tag_resolve``), predictor row decoded,
        eligibility classes from the forwarded quota flags and the pairwise rank
-       matrix, MSHR join check of the entry found in P1, the parts of the P3
-       decision that do not need the victim (``sfl_tag_prepare``), registered
+       matrix folded into one order over the 16 ways, bypass prediction, MSHR
+       join check of the entry found in P1, the parts of the P3 decision that
+       do not need the victim (``sfl_tag_prepare``), registered
    * - P3
-     - class pick, ranking and bypass, join check closed against the R beat at
-       the fill engine head, resource check and reservation, decision
+     - one-hot victim pick from the registered order, join check closed
+       against the R beat at the fill engine head, resource check and
+       reservation, decision
        (``sfl_tag_commit``), tag and replacement-state writes, counter and
        sampler updates, outcome back to ingress or maintenance, hit-response
        slot released unless the operation responds
@@ -174,6 +176,14 @@ that way's own dirty bit against the write-back resources, so the victim's
 state is not reduced to one bit on the way to the write mask. The tag RAM write
 enable is the OR of the way selects, so a miss that retries with no repair to
 make does not enable the RAM.
+
+The decision itself needs only two late bits: the victim's dirty bit and the
+MSHR join check. ``sfl_tag_commit`` works the decision out four times, once
+for each pair of their values, from inputs that settle early, and the late pair
+selects one at the end. The victim's own fields (its way, tag, partition and
+counted bit) are taken through one-hot selects and join the selected decision
+after it. The victim's found and bypass flags come straight from the victim
+selector's P2 register.
 
 Measured latency and throughput are given in the README.
 
@@ -430,9 +440,13 @@ III-B.
 - Classes. Invalid eligible ways first, lowest way. Then preferred lines,
   those outside their owner's current mask or owned by a partition over its
   maximum. Then the rest. Ranking applies within a class.
-- Ranking. P2 builds a pairwise rank matrix over the 16 ways and registers
-  it. P3 ranks each class through the matrix in parallel and takes the first
-  non-empty class.
+- Ranking. P2 builds a pairwise rank matrix over the 16 ways and folds the
+  classes into it, which gives one order over all 16 ways: class, then rank,
+  then the lower way, with ineligible ways last. P2 registers that order
+  (one bit per pair of ways), the eligible mask and the found, valid-victim
+  and bypass flags. P3 only picks the eligible way that comes ahead of every
+  other, a 16-input AND per way, because the P3 result is on a one-cycle path
+  through the tag pipeline's decision and back into P2's quota flags.
 - SRRIP ranks by largest RRPV and inserts at 2. A hit sets 0. When SRRIP picks
   a valid victim, the other valid lines age by three minus the victim's RRPV
   in the same write.
@@ -442,8 +456,8 @@ III-B.
   access to a set decrements every valid ETR in it, saturating at -8.
 - Bypass takes a read miss whose miss entry is 96 or more, unless an eligible
   way is invalid or an eligible line is overdue at -8, so a set of overdue
-  lines still refills. P2 turns the entry into a value of 8 or 0, which P3
-  compares against the absolute ETR of every eligible line.
+  lines still refills. P2 turns the entry into a value of 8 or 0 and
+  compares it against the absolute ETR of every eligible line.
 - A signature whose samples mix short and long reuse trains to somewhere in
   between. Below 96 its lines are installed at their predicted ETR and age
   out like any other line, because a bypass would also keep out the lines
