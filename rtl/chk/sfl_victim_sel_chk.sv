@@ -20,6 +20,8 @@ module sfl_victim_sel_chk
     input way_mask_t                          rest_p2
 );
 
+  localparam rrpv_t RrpvMax = '1;
+
   typedef struct packed {
     logic        valid;
     victim_req_t req;
@@ -36,6 +38,7 @@ module sfl_victim_sel_chk
   shadow_t                    shadow_q;
   logic                       shadow_en;
 
+  logic                       bypass_ref_p3;
   logic                       victim_eligible_p3;
   logic                       class_order_ok_p3;
   logic                       rank_ok_p3;
@@ -142,6 +145,22 @@ module sfl_victim_sel_chk
     end
   end
 
+  // BYPASS RULE
+  // Every eligible resident line must rank below the bypass value, and no eligible way may be
+  // invalid.
+  always_comb begin
+    logic predicted;
+    predicted = shadow_q.req.may_bypass;
+    for (int unsigned w = 0; w < Ways; w++) begin
+      if (shadow_q.eligible[w] && !shadow_q.req.way_valid[w]) predicted = 1'b0;
+      if (shadow_q.eligible[w] && shadow_q.req.way_valid[w] && etr_magnitude(
+              shadow_q.req.repl[w].etr
+          ) >= int'(shadow_q.req.bypass_value))
+        predicted = 1'b0;
+    end
+    bypass_ref_p3 = shadow_q.valid && (shadow_q.eligible == '0 || predicted);
+  end
+
   // P2 CLASSES
   assert property (@(posedge clk) disable iff (!rst_n)
       (invalid_p2 | preferred_p2 | rest_p2) == eligible_ref_p2)
@@ -197,6 +216,15 @@ module sfl_victim_sel_chk
       (shadow_q.req.learned || !victim_pipe_result_p3.victim_valid)
       |-> victim_pipe_result_p3.srrip_age == '0)
   else $error("sfl_victim_sel: SRRIP aging outside an SRRIP eviction");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      shadow_q.valid && !shadow_q.req.learned && victim_pipe_result_p3.victim_valid
+      |-> victim_pipe_result_p3.srrip_age == RrpvMax - shadow_q.req.repl[victim_way_p3].rrpv)
+  else $error("sfl_victim_sel: SRRIP aging differs from the victim's RRPV");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      victim_pipe_result_p3.bypass == bypass_ref_p3)
+  else $error("sfl_victim_sel: bypass differs from the bypass rule");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       !shadow_q.valid |-> victim_pipe_result_p3 == '0)
