@@ -177,12 +177,10 @@ state is not reduced to one bit on the way to the write mask. The tag RAM write
 enable is the OR of the way selects, so a miss that retries with no repair to
 make does not enable the RAM.
 
-The decision itself needs only two late bits: the victim's dirty bit and the
-MSHR join check. ``sfl_tag_commit`` works the decision out four times, once
-for each pair of their values, from inputs that settle early, and the late pair
-selects one at the end. The victim's own fields (its way, tag, partition and
-counted bit) are taken through one-hot selects and join the selected decision
-after it. The victim's found and bypass flags come straight from the victim
+The victim's tag, partition, dirty and counted bits are taken through one-hot
+selects, and so is the line address of the data command of a miss that
+installs, so no path from the victim runs through its encoded way and a second
+select by it. The victim's found and bypass flags come straight from the victim
 selector's P2 register.
 
 Measured latency and throughput are given in the README.

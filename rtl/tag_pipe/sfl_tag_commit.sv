@@ -123,271 +123,6 @@ module sfl_tag_commit
   assign wb_ok = (wbb_pipe_free.wb_free > wb_floor) && (wbb_pipe_free.tracker_free > tracker_floor);
 
   // DECISION
-  // The victim's dirty bit and the MSHR join check arrive late in P3. The decision is worked out
-  // for each pair of their values from the early inputs, and the late pair selects one of the
-  // four at the end. The victim's own fields join the selected decision after it.
-  typedef enum logic [1:0] {
-    WB_FROM_REQ,
-    WB_FROM_VICTIM,
-    WB_FROM_MAINT
-  } wb_source_e;
-
-  typedef struct packed {
-    logic        done;
-    logic        retry;
-    wait_kind_e  wait_kind;
-    logic [5:0]  wait_index;
-    logic        mshr_alloc;
-    logic        mshr_join;
-    logic        mshr_bypass;
-    logic        wb_take;
-    wb_source_e  wb_source;
-    logic        read_line;
-    logic        use_wdb;
-    logic        merge;
-    logic        write_line;
-    logic        to_writeback;
-    logic        write_through;
-    logic        scrub;
-    logic        respond;
-    rsp_header_t rsp;
-    logic        data_victim;        // data command on the victim way
-    way_t        data_way;           // otherwise on this way
-    logic        target_write;
-    logic        install_ready;
-    logic        install_need_mshr;
-    repl_kind_e  repl_kind;
-    logic        repl_victim;        // replacement row written at the victim way
-    logic        occ_inc;
-    logic        occ_dec_victim;     // the victim is decremented if counted
-    logic        occ_dec_maint;      // the maintenance target is decremented
-    logic        miss;
-    logic        opcode_error;
-    logic        found;
-    logic        starve_mshr;
-    logic        starve_wb;
-  } decision_t;
-
-  function automatic decision_t decide(logic victim_dirty_in, logic join_ok_in);
-    decision_t d;
-    logic      need_mshr;
-    logic      need_wb;
-
-    d.done = 1'b0;
-    d.retry = 1'b0;
-    d.wait_kind = WAIT_NONE;
-    d.wait_index = '0;
-    d.mshr_alloc = 1'b0;
-    d.mshr_join = 1'b0;
-    d.mshr_bypass = 1'b0;
-    d.wb_take = 1'b0;
-    d.wb_source = WB_FROM_REQ;
-    d.read_line = 1'b0;
-    d.use_wdb = 1'b0;
-    d.merge = 1'b0;
-    d.write_line = 1'b0;
-    d.to_writeback = 1'b0;
-    d.write_through = 1'b0;
-    d.scrub = 1'b0;
-    d.respond = 1'b0;
-    d.rsp.opcode = RSP_COMPLETION;
-    d.rsp.txn_id = op.req.txn_id;
-    d.rsp.status = STATUS_OK;
-    d.data_victim = 1'b0;
-    d.data_way = hit_way;
-    d.target_write = 1'b0;
-    d.install_ready = 1'b0;
-    d.install_need_mshr = 1'b0;
-    d.repl_kind = REPL_NONE;
-    d.repl_victim = 1'b0;
-    d.occ_inc = 1'b0;
-    d.occ_dec_victim = 1'b0;
-    d.occ_dec_maint = 1'b0;
-    d.miss = 1'b0;
-    d.opcode_error = 1'b0;
-    d.found = 1'b0;
-    d.starve_mshr = 1'b0;
-    d.starve_wb = 1'b0;
-    need_mshr = 1'b0;
-    need_wb = 1'b0;
-
-    if (mesh) begin
-      if (!s1.slot_ok) begin
-        d.retry = 1'b1;
-        // A slot freed while the op was in P1 or P2 sent its pulse too early
-        // for this entry, so with a slot free now the entry is ready at once.
-        d.wait_kind = slot_available_p3 ? WAIT_NONE : WAIT_HIT_SLOT;
-
-      end else if (kind.unknown) begin
-        // UNKNOWN OPCODE
-        d.done = 1'b1;
-        d.respond = 1'b1;
-        d.rsp.status = STATUS_ERROR;
-        d.opcode_error = 1'b1;
-
-      end else if (s2.tracker.hit) begin
-        d.retry = 1'b1;
-        d.wait_kind = WAIT_TRACKER;
-        d.wait_index = 6'(s2.tracker.index);
-
-      end else if (s2.mshr.hit) begin
-        // JOIN A PENDING MISS
-        if (join_ok_in) begin
-          d.done = 1'b1;
-          d.mshr_join = 1'b1;
-          d.repl_kind = REPL_ACCESS;
-          if (is_write) begin
-            d.respond = 1'b1;
-            d.target_write = prep.join_write;
-          end
-        end else begin
-          d.retry = 1'b1;
-          d.wait_kind = WAIT_MSHR;
-          d.wait_index = 6'(s2.mshr.index);
-        end
-
-      end else if (hit) begin
-        // HIT
-        d.done = 1'b1;
-        d.respond = 1'b1;
-        d.repl_kind = REPL_HIT;
-        d.target_write = prep.hit_write;
-        if (kind.read) begin
-          d.read_line  = 1'b1;
-          d.rsp.opcode = RSP_READ_DATA;
-        end else begin
-          d.use_wdb = 1'b1;
-          d.write_line = 1'b1;
-          d.merge = kind.write_partial;
-          d.read_line = kind.write_partial;
-        end
-
-      end else begin
-        // MISS
-        // The install and its replacement-state row are formed ahead of the resource
-        // checks, which gate only their enables.
-        need_mshr = kind.read || (kind.write_partial && victim_alloc);
-        need_wb = victim_alloc ? victim_dirty_in : !kind.read;
-        d.install_ready = 1'b1;
-        d.install_need_mshr = kind.read || kind.write_partial;
-        d.repl_kind = victim_alloc ? REPL_INSTALL : REPL_ACCESS;
-        d.repl_victim = 1'b1;
-        if (need_mshr && !mshr_ok) begin
-          d.retry = 1'b1;
-          d.wait_kind = WAIT_ANY_MSHR;
-          d.starve_mshr = op.oldest;
-        end else if (need_wb && !wb_ok) begin
-          d.retry = 1'b1;
-          d.wait_kind = WAIT_ANY_WB;
-          d.starve_wb = op.oldest;
-        end else begin
-          d.done = 1'b1;
-          d.miss = 1'b1;
-          d.mshr_alloc = need_mshr;
-          d.mshr_bypass = kind.read && !victim_alloc;
-          d.respond = is_write;
-          if (victim_alloc) begin
-            // INSTALL IN THE VICTIM WAY
-            d.data_victim = 1'b1;
-            d.occ_inc = 1'b1;
-            d.occ_dec_victim = 1'b1;
-            if (victim_dirty_in) begin
-              d.wb_take = 1'b1;
-              d.wb_source = WB_FROM_VICTIM;
-              d.read_line = 1'b1;
-              d.to_writeback = 1'b1;
-            end
-            if (kind.write_full || kind.stash) begin
-              d.use_wdb = 1'b1;
-              d.write_line = 1'b1;
-            end
-          end else if (is_write) begin
-            // WRITE-THROUGH
-            d.wb_take = 1'b1;
-            d.use_wdb = 1'b1;
-            d.to_writeback = 1'b1;
-            d.write_through = 1'b1;
-          end
-        end
-      end
-
-    end else if (maint) begin
-      case (op.maint.kind)
-        MOP_INIT: begin
-          d.done = 1'b1;
-        end
-
-        MOP_SCRUB: begin
-          d.done = 1'b1;
-          d.data_way = op.maint.way;
-          d.found = way_valid[op.maint.way];
-          if (way_valid[op.maint.way] && !s2.mshr.reserved_ways[op.maint.way]) begin
-            d.scrub = 1'b1;
-            d.read_line = 1'b1;
-          end
-        end
-
-        default: begin
-          // CLEAN AND INVALIDATE
-          d.data_way = maint_way;
-          if (op.maint.kind == MOP_ADDR && s2.mshr.hit && hit) begin
-            d.retry = 1'b1;
-            d.wait_kind = WAIT_MSHR;
-            d.wait_index = 6'(s2.mshr.index);
-          end else if (op.maint.kind != MOP_ADDR && s2.checked[maint_way] &&
-                       s2.mshr.reserved_ways[maint_way]) begin
-            d.retry = 1'b1;
-            d.wait_kind = s2.mshr.hit ? WAIT_MSHR : WAIT_ANY_MSHR;
-            d.wait_index = 6'(s2.mshr.index);
-          end else if (op.maint.kind == MOP_ADDR ? !hit : !way_valid[maint_way]) begin
-            d.done = 1'b1;
-          end else begin
-            need_wb = op.maint.clean && maint_word.dirty;
-            if (need_wb && !wb_ok) begin
-              d.retry = 1'b1;
-              d.wait_kind = WAIT_ANY_WB;
-            end else begin
-              d.done  = 1'b1;
-              d.found = 1'b1;
-              if (need_wb) begin
-                d.wb_take = 1'b1;
-                d.wb_source = WB_FROM_MAINT;
-                d.read_line = 1'b1;
-                d.to_writeback = 1'b1;
-              end
-              d.target_write  = op.maint.invalidate || need_wb;
-              d.occ_dec_maint = op.maint.invalidate;
-            end
-          end
-        end
-      endcase
-    end
-    return d;
-  endfunction
-
-  // LATE SELECT
-  decision_t decision_clean;
-  decision_t decision_clean_join;
-  decision_t decision_dirty;
-  decision_t decision_dirty_join;
-  decision_t decision;
-
-  assign decision_clean      = decide(1'b0, 1'b0);
-  assign decision_clean_join = decide(1'b0, 1'b1);
-  assign decision_dirty      = decide(1'b1, 1'b0);
-  assign decision_dirty_join = decide(1'b1, 1'b1);
-
-  always_comb begin
-    case ({
-      victim_dirty, mshr_pipe_join_ok_p3
-    })
-      2'b00:   decision = decision_clean;
-      2'b01:   decision = decision_clean_join;
-      2'b10:   decision = decision_dirty;
-      default: decision = decision_dirty_join;
-    endcase
-  end
-
   logic              done;
   logic              retry;
   wait_kind_e        wait_kind;
@@ -407,7 +142,6 @@ module sfl_tag_commit
   logic              respond;
   rsp_header_t       rsp;
   way_t              data_way;
-  tag_t              data_tag;
   logic              target_write;
   logic              install_ready;
   logic              install_need_mshr;
@@ -421,48 +155,220 @@ module sfl_tag_commit
   logic              found;
   logic              starve_mshr;
   logic              starve_wb;
+  logic              need_mshr;
+  logic              need_wb;
 
   always_comb begin
-    done = decision.done;
-    retry = decision.retry;
-    wait_kind = decision.wait_kind;
-    wait_index = decision.wait_index;
-    mshr_alloc = decision.mshr_alloc;
-    mshr_join = decision.mshr_join;
-    mshr_bypass = decision.mshr_bypass;
-    wb_take = decision.wb_take;
-    read_line = decision.read_line;
-    use_wdb = decision.use_wdb;
-    merge = decision.merge;
-    write_line = decision.write_line;
-    to_writeback = decision.to_writeback;
-    write_through = decision.write_through;
-    scrub = decision.scrub;
-    respond = decision.respond;
-    rsp = decision.rsp;
-    target_write = decision.target_write;
-    install_ready = decision.install_ready;
-    install_need_mshr = decision.install_need_mshr;
-    repl_kind = decision.repl_kind;
-    occ_inc = decision.occ_inc;
-    miss = decision.miss;
-    opcode_error = decision.opcode_error;
-    found = decision.found;
-    starve_mshr = decision.starve_mshr;
-    starve_wb = decision.starve_wb;
+    done = 1'b0;
+    retry = 1'b0;
+    wait_kind = WAIT_NONE;
+    wait_index = '0;
+    mshr_alloc = 1'b0;
+    mshr_join = 1'b0;
+    mshr_bypass = 1'b0;
+    wb_take = 1'b0;
+    wb_addr = op.req.addr;
+    read_line = 1'b0;
+    use_wdb = 1'b0;
+    merge = 1'b0;
+    write_line = 1'b0;
+    to_writeback = 1'b0;
+    write_through = 1'b0;
+    scrub = 1'b0;
+    respond = 1'b0;
+    rsp.opcode = RSP_COMPLETION;
+    rsp.txn_id = op.req.txn_id;
+    rsp.status = STATUS_OK;
+    data_way = hit_way;
+    target_write = 1'b0;
+    install_ready = 1'b0;
+    install_need_mshr = 1'b0;
+    repl_kind = REPL_NONE;
+    repl_onehot = prep.hit_onehot;
+    occ_inc = 1'b0;
+    occ_dec = 1'b0;
+    occ_dec_part = victim_part;
+    miss = 1'b0;
+    opcode_error = 1'b0;
+    found = 1'b0;
+    starve_mshr = 1'b0;
+    starve_wb = 1'b0;
+    need_mshr = 1'b0;
+    need_wb = 1'b0;
 
-    // victim fields after the select
-    case (decision.wb_source)
-      WB_FROM_VICTIM: wb_addr = line_from_tag(victim_tag, s1.set);
-      WB_FROM_MAINT:  wb_addr = line_from_tag(maint_word.tag, s1.set);
-      default:        wb_addr = op.req.addr;
-    endcase
-    data_way = decision.data_victim ? victim_way : decision.data_way;
-    data_tag = decision.data_victim ? victim_tag : s2.word[decision.data_way].tag;
-    repl_onehot = decision.repl_victim ? victim_onehot : prep.hit_onehot;
-    occ_dec = decision.occ_dec_maint || (decision.occ_dec_victim && victim_counted);
-    occ_dec_part = decision.occ_dec_maint ? maint_word.partition : victim_part;
+    if (mesh) begin
+      if (!s1.slot_ok) begin
+        retry = 1'b1;
+        // A slot freed while the op was in P1 or P2 sent its pulse too early
+        // for this entry, so with a slot free now the entry is ready at once.
+        wait_kind = slot_available_p3 ? WAIT_NONE : WAIT_HIT_SLOT;
+
+      end else if (kind.unknown) begin
+        // UNKNOWN OPCODE
+        done = 1'b1;
+        respond = 1'b1;
+        rsp.status = STATUS_ERROR;
+        opcode_error = 1'b1;
+
+      end else if (s2.tracker.hit) begin
+        retry = 1'b1;
+        wait_kind = WAIT_TRACKER;
+        wait_index = 6'(s2.tracker.index);
+
+      end else if (s2.mshr.hit) begin
+        // JOIN A PENDING MISS
+        if (mshr_pipe_join_ok_p3) begin
+          done = 1'b1;
+          mshr_join = 1'b1;
+          repl_kind = REPL_ACCESS;
+          if (is_write) begin
+            respond = 1'b1;
+            target_write = prep.join_write;
+          end
+        end else begin
+          retry = 1'b1;
+          wait_kind = WAIT_MSHR;
+          wait_index = 6'(s2.mshr.index);
+        end
+
+      end else if (hit) begin
+        // HIT
+        done = 1'b1;
+        respond = 1'b1;
+        repl_kind = REPL_HIT;
+        target_write = prep.hit_write;
+        if (kind.read) begin
+          read_line  = 1'b1;
+          rsp.opcode = RSP_READ_DATA;
+        end else begin
+          use_wdb = 1'b1;
+          write_line = 1'b1;
+          merge = kind.write_partial;
+          read_line = kind.write_partial;
+        end
+
+      end else begin
+        // MISS
+        // The install and its replacement-state row are formed ahead of the resource
+        // checks, which gate only their enables.
+        need_mshr = kind.read || (kind.write_partial && victim_alloc);
+        need_wb = victim_alloc ? victim_dirty : !kind.read;
+        install_ready = 1'b1;
+        install_need_mshr = kind.read || kind.write_partial;
+        repl_kind = victim_alloc ? REPL_INSTALL : REPL_ACCESS;
+        repl_onehot = victim_onehot;
+        if (need_mshr && !mshr_ok) begin
+          retry = 1'b1;
+          wait_kind = WAIT_ANY_MSHR;
+          starve_mshr = op.oldest;
+        end else if (need_wb && !wb_ok) begin
+          retry = 1'b1;
+          wait_kind = WAIT_ANY_WB;
+          starve_wb = op.oldest;
+        end else begin
+          done = 1'b1;
+          miss = 1'b1;
+          mshr_alloc = need_mshr;
+          mshr_bypass = kind.read && !victim_alloc;
+          respond = is_write;
+          if (victim_alloc) begin
+            // INSTALL IN THE VICTIM WAY
+            data_way = victim_way;
+            occ_inc  = 1'b1;
+            occ_dec  = victim_counted;
+            if (victim_dirty) begin
+              wb_take = 1'b1;
+              wb_addr = line_from_tag(victim_tag, s1.set);
+              read_line = 1'b1;
+              to_writeback = 1'b1;
+            end
+            if (kind.write_full || kind.stash) begin
+              use_wdb = 1'b1;
+              write_line = 1'b1;
+            end
+          end else if (is_write) begin
+            // WRITE-THROUGH
+            wb_take = 1'b1;
+            use_wdb = 1'b1;
+            to_writeback = 1'b1;
+            write_through = 1'b1;
+          end
+        end
+      end
+
+    end else if (maint) begin
+      case (op.maint.kind)
+        MOP_INIT: begin
+          done = 1'b1;
+        end
+
+        MOP_SCRUB: begin
+          done = 1'b1;
+          data_way = op.maint.way;
+          found = way_valid[op.maint.way];
+          if (way_valid[op.maint.way] && !s2.mshr.reserved_ways[op.maint.way]) begin
+            scrub = 1'b1;
+            read_line = 1'b1;
+          end
+        end
+
+        default: begin
+          // CLEAN AND INVALIDATE
+          data_way = maint_way;
+          if (op.maint.kind == MOP_ADDR && s2.mshr.hit && hit) begin
+            retry = 1'b1;
+            wait_kind = WAIT_MSHR;
+            wait_index = 6'(s2.mshr.index);
+          end else if (op.maint.kind != MOP_ADDR && s2.checked[maint_way] &&
+                       s2.mshr.reserved_ways[maint_way]) begin
+            retry = 1'b1;
+            wait_kind = s2.mshr.hit ? WAIT_MSHR : WAIT_ANY_MSHR;
+            wait_index = 6'(s2.mshr.index);
+          end else if (op.maint.kind == MOP_ADDR ? !hit : !way_valid[maint_way]) begin
+            done = 1'b1;
+          end else begin
+            need_wb = op.maint.clean && maint_word.dirty;
+            if (need_wb && !wb_ok) begin
+              retry = 1'b1;
+              wait_kind = WAIT_ANY_WB;
+            end else begin
+              done  = 1'b1;
+              found = 1'b1;
+              if (need_wb) begin
+                wb_take = 1'b1;
+                wb_addr = line_from_tag(maint_word.tag, s1.set);
+                read_line = 1'b1;
+                to_writeback = 1'b1;
+              end
+              target_write = op.maint.invalidate || need_wb;
+              if (op.maint.invalidate) begin
+                occ_dec = 1'b1;
+                occ_dec_part = maint_word.partition;
+              end
+            end
+          end
+        end
+      endcase
+    end
   end
+
+  // DATA COMMAND TAG
+  // A miss that installs takes the victim's tag through its one-hot select, so the line address
+  // does not wait for the encoded way and a second select by it.
+  logic data_victim;
+  way_t data_way_other;
+  tag_t data_tag;
+
+  assign data_victim = mesh && s1.slot_ok && !kind.unknown && !s2.tracker.hit && !s2.mshr.hit
+      && !hit && done && victim_alloc;
+
+  always_comb begin
+    data_way_other = hit_way;
+    if (maint && op.maint.kind == MOP_SCRUB) data_way_other = op.maint.way;
+    else if (maint && op.maint.kind != MOP_INIT) data_way_other = maint_way;
+  end
+
+  assign data_tag = data_victim ? victim_tag : s2.word[data_way_other].tag;
 
   // ECC REPAIR AND ERROR EVENT
   tag_err_prep_t err;
