@@ -177,11 +177,8 @@ state is not reduced to one bit on the way to the write mask. The tag RAM write
 enable is the OR of the way selects, so a miss that retries with no repair to
 make does not enable the RAM.
 
-The victim's tag, partition, dirty and counted bits are taken through one-hot
-selects, and so is the line address of the data command of a miss that
-installs, so no path from the victim runs through its encoded way and a second
-select by it. The victim's found and bypass flags come straight from the victim
-selector's P2 register.
+The victim's found and bypass flags come straight from the victim selector's
+P2 register, and its one-hot way from a 16-input AND of registered order bits.
 
 Measured latency and throughput are given in the README.
 

@@ -352,24 +352,6 @@ module sfl_tag_commit
     end
   end
 
-  // DATA COMMAND TAG
-  // A miss that installs takes the victim's tag through its one-hot select, so the line address
-  // does not wait for the encoded way and a second select by it.
-  logic data_victim;
-  way_t data_way_other;
-  tag_t data_tag;
-
-  assign data_victim = mesh && s1.slot_ok && !kind.unknown && !s2.tracker.hit && !s2.mshr.hit
-      && !hit && done && victim_alloc;
-
-  always_comb begin
-    data_way_other = hit_way;
-    if (maint && op.maint.kind == MOP_SCRUB) data_way_other = op.maint.way;
-    else if (maint && op.maint.kind != MOP_INIT) data_way_other = maint_way;
-  end
-
-  assign data_tag = data_victim ? victim_tag : s2.word[data_way_other].tag;
-
   // ECC REPAIR AND ERROR EVENT
   tag_err_prep_t err;
   // only the tag, valid and dirty bits and partition of the word are read
@@ -482,7 +464,7 @@ module sfl_tag_commit
                              (read_line || use_wdb || respond || scrub || write_line);
     pipe_data_cmd_p3.set = s1.set;
     pipe_data_cmd_p3.way = data_way;
-    pipe_data_cmd_p3.addr = line_from_tag(data_tag, s1.set);
+    pipe_data_cmd_p3.addr = line_from_tag(s2.word[data_way].tag, s1.set);
     pipe_data_cmd_p3.read_line = read_line;
     pipe_data_cmd_p3.use_wdb = use_wdb;
     pipe_data_cmd_p3.wdb_index = op.req.wdb_index;
