@@ -162,22 +162,37 @@ rules and assumes the rules of other tasks:
   live and freed tracker vectors equal the shadow, a sent tracker entry is
   live, and each busy write-back entry owns a live, unsent tracker entry whose
   recorded owner is that write-back entry. A write request leaves under a
-  live tracker entry that has not been sent.
+  live tracker entry that has not been sent. The environment's record of sent
+  tracker entries equals the shadow.
 * ``wbb__count``: both free counts equal the idle entries, through the two
   idle trees.
 
-The first four tasks need each other. Each of them assumes the rules of the
-other three only as they held in the previous cycle, through a flop reset to
-one. The tracker task assumes the rules of the first four in the same cycle,
-and the count task assumes those of all five. The argument is an induction over
-time. If every rule holds up to cycle n - 1, the first four tasks give their
-rules at cycle n, then the tracker task, then the count task. The first five
-tasks allocate while an entry of each kind is idle, where the contract allows
-an allocation while both free counts are non-zero. The count task keeps the
-contract and shows the two conditions equal in every cycle up to n, so every
-trace of the contract is also a trace of the other tasks. Every helper rule is
-also a concurrent assertion of ``sfl_wbb_life_chk``, so the unit testbench
-checks them all in simulation.
+The argument is an induction over cycles on a trace that keeps the contract.
+Suppose every rule holds up to cycle n - 1.
+
+* The offer, queue, entries and slots tasks assume each other's rules only
+  one cycle late, through a flop reset to one. They give their own rules at
+  cycle n from rules that held before n, so a first violation at n would need
+  a violation before n.
+* The tracker task assumes the rules of the first four in the same cycle, and
+  the count task those of all five. None of the first five assumes a rule of
+  a later task, so the rules of cycle n follow in that order. The environment
+  records of waiting entries and sent tracker entries are rules of the
+  entries and tracker tasks, and are assumed in the same pattern.
+* The first five tasks allocate while an entry of each kind is idle, where the
+  contract allocates while both free counts are non-zero. The free counts and
+  the idle entries are registers, so whether they are equal at cycle n does
+  not depend on the allocation of cycle n. The same trace without that
+  allocation reaches the same state at n. It keeps the environment of the
+  first five tasks before n, where the counts equal the idle entries, and at
+  n, where it does not allocate. So the rules of the first five tasks hold at
+  n on it, and the count task gives the equality at n. The original trace
+  then keeps that environment at n as well. The two rules the count task
+  assumes that name the allocation of cycle n (the allocated entries are
+  idle) hold trivially on the trace without it.
+
+Every rule except the two environment records is also a concurrent assertion
+of ``sfl_wbb_life_chk``, so the unit testbench checks them in simulation.
 
 Properties
 ----------

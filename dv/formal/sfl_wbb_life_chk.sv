@@ -214,7 +214,8 @@ module sfl_wbb_life_chk
   // assume the rules of the other three in the previous cycle only, which keeps the argument an
   // induction over time. The tracker task assumes their rules, and the count task those of all
   // five. Every task but the count task allocates while an entry of each kind is idle, which the
-  // count task shows to be the same as both free counts being non-zero.
+  // count task shows to be the same as both free counts being non-zero. Counts and busy bits are
+  // registers, so an allocation cannot change whether they agree in its own cycle.
   logic offer_ok;
   logic queue_ok;
   logic entries_ok;
