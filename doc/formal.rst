@@ -46,7 +46,8 @@ proofs exceed the default ``FORMAL_TIMEOUT`` of 900 s. We therefore time the
 proofs by CPU. The table gives the CPU time SymbiYosys reports for each task
 (solver included) in a run of ``make formal`` with ``FORMAL_JOBS=2`` and
 ``FORMAL_TIMEOUT=5000`` on the branch with the count induction, at a load of
-about 25, where every proof passed.
+about 25, where every proof passed. The write-back rows are from a later run
+(see below).
 
 .. list-table::
    :header-rows: 1
@@ -69,9 +70,15 @@ about 25, where every proof passed.
    * - ``mshr_table__prove``
      - 199 s
      - 1,333 s
-   * - ``wbb__bmc``
-     - 131 s
-     - 793 s
+   * - ``wbb__offer``, ``wbb__queue``
+     - 6 s, 11 s
+     - 48 s, 76 s
+   * - ``wbb__entries``
+     - 104 s
+     - 937 s
+   * - ``wbb__slots``, ``wbb__tracker``, ``wbb__count``
+     - 34 s, 27 s, 20 s
+     - 194 s, 239 s, 212 s
    * - ``ingress__bmc``
      - 371 s
      - 2,133 s
@@ -86,13 +93,28 @@ about 25, where every proof passed.
      - 88 s
 
 All 15 proofs passed in 57 minutes and 1,106 s of CPU (the tasks 1,090 s,
-the rest Yosys and make). Only the count task differs from the branch before
+the rest Yosys and make), with ``wbb__bmc`` in place of the six write-back
+tasks (131 s of CPU, 793 s). Only the count task differs from the branch before
 this change. Its 12-step BMC took 53 s of CPU in a run of the same host an
 hour earlier, which was stopped after its first tasks, so we put the whole
 run before this change at about 1,136 s of CPU, against 1,106 s after. The sum of the
 tasks moves by about a fifth between runs of the same code (``wbb__bmc`` took
 160 s in that earlier run and 131 s here). Only the ingress BMC takes more
 than 300 s of CPU.
+
+The write-back rows come from a later run of the six tasks alone, two at a
+time, each with the command that ``make formal`` gives it, timed with GNU time
+at a load of 20 to 29. Together they took 202 s of CPU. ``wbb__entries``
+passed after 937 s, so under ``make formal`` on that host it would have hit the
+900 s time-out.
+
+CI runs ``make -j`` with one job for each core, so on a 2-core machine a proof
+shares the cores with one other job and should get about one core. A task
+stays within 900 s as long as it gets more than its CPU time divided by 900 of
+a core: 0.12 of a core for ``wbb__entries``, 0.23 for ``tag_pipe__prove`` and
+0.41 for ``ingress__bmc``. We have not run CI on a 2-core machine. Load from
+outside CI, as on our host, can starve a task that far, and ``ingress__bmc``
+is then the first to fail.
 
 Sizes
 -----
@@ -264,7 +286,7 @@ every task are under Running.
        are proved with them.
      - smtbmc bitwuzla, 1-induction, six tasks
      - proved
-     - 1,334 s (358 s of CPU, ``wbb__entries`` 905 s and 200 s of CPU)
+     - 1,706 s (202 s of CPU, ``wbb__entries`` 937 s and 104 s of CPU)
    * - ``sfl_ingress``, 32 entries
      - An entry is never picked while an older entry of its line is in the
        table. No two operations of one set are between pick and P3 (requests

@@ -203,8 +203,9 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   The ownership proof on the tag pipeline cut therefore still assumes a set interlock proved only to 10 steps,
   and cannot exclude two tracker entries for one line, which only the slice checker covers in simulation. That
   a retried entry is issued again is not proved. Its sleep and readiness rule is checked in simulation only
-  (`sfl_req_table_wait_chk`). With the host at a load of 25 to 30, four proofs of `make formal` exceed the default 900 s time-out
-  (see "Formal proofs", section Running).
+  (`sfl_req_table_wait_chk`). With the host at a load of 20 to 30, four proofs of `make formal` exceed the default 900 s
+  time-out, `wbb__entries` among them (937 s for 104 s of CPU). On a 2-core CI machine a proof should get about a core,
+  which no proof needs, but that was not run (see "Formal proofs", section Running).
 - A two-bit tag error that flips the raw valid bit or partition field moves the wrong occupancy counter,
   which the record flags as `OCC_SUSPECT`. The same holds for an uncorrectable way that a miss overwrites as
   its victim, whose raw owner is decremented without a record of its own (`MULTIPLE` is set). A `TAG_UE`
