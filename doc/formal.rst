@@ -5,8 +5,9 @@ We prove with SymbiYosys the properties that random simulation reaches least
 often: word order in the queues, credit conservation, the age order of the
 pick, same-line order and the set interlock in ingress, exclusive line
 ownership in the MSHR table and across the tag pipeline, MSHRs and write
-tracker, the lifetime of write-back and tracker entries, and four progress
-bounds (issue, the starvation hold, the fill engine head and the clean drain).
+tracker, the lifetime of write-back and tracker entries, the retry sleep and
+readiness of request-table entries, and four progress bounds (issue, the
+starvation hold, the fill engine head and the clean drain).
 Every proof runs on one unit inside a small harness under ``dv/formal``. The
 harness drives the unit ports freely and constrains them with ``assume`` to
 the rules its neighbours keep by contract. A bound checker module holds the
@@ -46,8 +47,8 @@ proofs exceed the default ``FORMAL_TIMEOUT`` of 900 s. We therefore time the
 proofs by CPU. The table gives the CPU time SymbiYosys reports for each task
 (solver included) in a run of ``make formal`` with ``FORMAL_JOBS=2`` and
 ``FORMAL_TIMEOUT=5000`` on the branch with the count induction, at a load of
-about 25, where every proof passed. The write-back rows are from a later run
-(see below).
+about 25, where every proof passed. The write-back and request-table rows are
+from later runs (see below).
 
 .. list-table::
    :header-rows: 1
@@ -82,6 +83,9 @@ about 25, where every proof passed. The write-back rows are from a later run
    * - ``ingress__bmc``
      - 371 s
      - 2,133 s
+   * - ``req_table__prove``
+     - 232 s
+     - 880 s
    * - ``tag_pipe__prove``
      - 210 s
      - 1,405 s
@@ -106,15 +110,17 @@ The write-back rows come from a later run of the six tasks alone, two at a
 time, each with the command that ``make formal`` gives it, timed with GNU time
 at a load of 20 to 29. Together they took 202 s of CPU. ``wbb__entries``
 passed after 937 s, so under ``make formal`` on that host it would have hit the
-900 s time-out.
+900 s time-out. ``req_table__prove`` was added later and timed in a run of
+``make formal FORMAL_PROOFS=req_table__prove FORMAL_TIMEOUT=5000`` beside one
+other solver, at a load of 27 to 30.
 
 CI runs ``make -j`` with one job for each core, so on a 2-core machine a proof
 shares the cores with one other job and should get about one core. A task
 stays within 900 s as long as it gets more than its CPU time divided by 900 of
-a core: 0.12 of a core for ``wbb__entries``, 0.23 for ``tag_pipe__prove`` and
-0.41 for ``ingress__bmc``. We have not run CI on a 2-core machine. Load from
-outside CI, as on our host, can starve a task that far, and ``ingress__bmc``
-is then the first to fail.
+a core: 0.12 of a core for ``wbb__entries``, 0.23 for ``tag_pipe__prove``,
+0.26 for ``req_table__prove`` and 0.41 for ``ingress__bmc``. We have not run
+CI on a 2-core machine. Load from outside CI, as on our host, can starve a
+task that far, and ``ingress__bmc`` is then the first to fail.
 
 Sizes
 -----
@@ -224,7 +230,8 @@ every trace of the stated number of steps, counting the reset cycle as the
 first. Run times are wall-clock times on a shared host under heavy load, and
 will be shorter on an idle machine. The first seven rows were timed at a load
 average of about 30 on 8 cores, the write-back row in a later run at a similar
-load. The last four are from an earlier full run at
+load, and the request-table row beside one other solver at a load of 27 to 30.
+The last four are from an earlier full run at
 a load of 35 to 55, where a solver at times got a fifth of a core, except the
 issue bound, which was timed alone at a load of about 30. The CPU times of
 every task are under Running.
@@ -297,6 +304,17 @@ every task are under Running.
      - smtbmc bitwuzla
      - BMC, 10 steps
      - 202 s
+   * - ``sfl_req_table``, 32 entries, one watched entry
+     - An entry is ready exactly when initialization is done and the entry is
+       live, not in flight, holds its write data, is not asleep, has no older
+       live entry of its line, shares its set with no other entry in flight
+       and is not held by the maintenance set compare of the previous cycle.
+       A retried entry sleeps from a retry whose named event did not come in
+       the outcome cycle until the first cycle that event comes, so it is
+       ready again once its event has come and no order rule holds it.
+     - smtbmc bitwuzla, 1-induction
+     - proved
+     - 880 s (232 s of CPU)
    * - ``sfl_tag_pipe`` cut, full size
      - A line is never installed in the tag RAM, allocated an MSHR (bypass
        fetches included) or written through while an MSHR or a tracker entry
@@ -472,6 +490,11 @@ The assumptions are the unit contract and nothing more, except where noted.
 * ``sfl_fill_engine``: the rules listed under progress bounds. Data-array
   ready and write-data grant are free.
 * ``sfl_maint``: every input is free.
+* ``sfl_req_table``: a request is accepted only while the table has space, a
+  pick takes only ready entries (several in one cycle are allowed), and an
+  outcome comes only for an entry that was picked and has had no outcome
+  since. Requests, write-data pairing, the maintenance set compare,
+  initialization and wake events are free.
 
 Checking the checks
 -------------------
@@ -550,6 +573,24 @@ faults before the full-queue rule was added to ``wbb__queue``. Those tasks
 assert the same rules in both forms, and their assumptions have only grown
 since. The other runs are of the committed tasks.
 
+The request-table proof was run against copies of ``sfl_req_table`` with one
+fault each, as an 8-step BMC of the same harness:
+
+* An entry that sleeps after every retry, even when its event comes in the
+  outcome cycle: the BMC fails at step 4 on the rule that the watched entry's
+  sleep equals the record, and the induction fails (UNKNOWN) on the same
+  rule. With only the ready rule asserted, the BMC fails at step 4 on it.
+* An entry that never records a later entry of its set, because its
+  same-set bit for the new entry comes from the compare of the new entry's
+  own slot: the BMC fails at step 3 on the same-set rule.
+* The same-line compare at acceptance counting an entry that is done in
+  that cycle: the BMC fails at step 4 on the line-order rule.
+* Readiness without the in-flight term: the BMC fails at step 3 on the rule
+  that a ready entry is live and not in flight.
+* Write-data pairing that writes the whole request from the mesh port in
+  place of the buffer index: the BMC fails at step 3 on the rule that a live
+  entry's address equals the record.
+
 The slice-level checker was run against the tracker-hit fault above at the
 top level, as mutant M31 (Mutation testing, Rows added by hand).
 ``top/dirty_victims`` fails at cycle 2,449 on the assertion of
@@ -593,20 +634,33 @@ The concurrent assertions run in the unit testbenches with Verilator through
 The set interlock is also asserted in ``sfl_ingress_chk``, which the ingress
 testbench binds on its own.
 
-``sfl_req_table_wait_chk`` runs in simulation only. It keeps its own record
-of every entry's retry sleep, write data and older entries of its line, and
-asserts that an entry is ready exactly when initialization is done and the
-entry is live, not in flight, holds its write data, is not asleep, has no
-older live entry of its line, shares its set with no other entry in flight
-and is not held by the maintenance set compare of the previous cycle. An
+``sfl_req_table_wait_chk`` keeps its own record of every entry's retry
+sleep, write data and older entries of its line, and asserts that an entry is
+ready exactly when initialization is done and the entry is live, not in
+flight, holds its write data, is not asleep, has no older live entry of its
+line, shares its set with no other entry in flight and is not held by the
+maintenance set compare of the previous cycle. An
 entry sleeps from a retry whose named event did not come in the outcome cycle
 until the first cycle that event comes. The ingress testbench, which retries
-about 30% of its outcomes with every wait kind, passes with it bound. With
-``sfl_req_table`` changed in a copy to sleep after every retry, even when the
-event comes in the outcome cycle, the same test stops on the checker's
-message that an entry is not ready although its event came. The MSHR pair compare runs over every pair of
-entries in simulation and over one free pair, fixed from the first cycle, in
-the proof.
+about 30% of its outcomes with every wait kind, passes with it bound, and so
+do its helper rules for every entry. With ``sfl_req_table`` changed in a copy
+to sleep after every retry, even when the event comes in the outcome cycle,
+the same test stops on the checker's message that an entry is not ready
+although its event came.
+
+The proof (``req_table__prove``) watches one entry, fixed from the first
+cycle and otherwise free. Its helper rules are proved with it: the watched
+entry's sleep, wait kind, wait index and write data equal the record, its
+line-order row equals the record's and names only live entries, and its
+same-set row holds exactly the other live entries of its set. Every live
+entry's address equals the record's, an entry in flight or ready is live,
+and the in-flight vector equals the one the checker registers and the
+harness's record of picks. An earlier attempt without the row rules was
+stopped undecided after 3 minutes of solver CPU. With them the proof needs
+about 4 minutes of CPU (Running).
+
+The MSHR pair compare runs over every pair of entries in simulation and over
+one free pair, fixed from the first cycle, in the proof.
 
 Not proved
 ----------
@@ -615,8 +669,12 @@ Not proved
   about 370 s of CPU with bitwuzla. For abc bmc3 the AIGER conversion of the
   harness grew past 4 GB in Yosys before the solver started, and we stopped
   it. The earlier induction attempts are described under the set interlock
-  below. Ingress was not tried again after the write-back buffer became an
-  induction.
+  below. A later bitwuzla run of the same harness with 14 steps was stopped
+  after it had passed 11 steps, 35 minutes in at a load of 25 to 30. The
+  first ten steps took about 210 s of solver CPU and the eleventh alone about
+  260 s. An 11-step task would need about twice the CPU of the present one,
+  more than half a core to stay within the 900 s time-out, so the task stays
+  at ten steps. The induction was not tried again.
 * The issue bound for more than four filled entries. The proof holds for
   every depth, with four of the 32 request-table entries in use.
 * The set interlock as an unbounded property, which the ownership proof
@@ -632,12 +690,9 @@ Not proved
   clean. The cut leaves tag RAM contents free, so this is checked only in
   simulation by ``sfl_slice_own_chk``.
 * That a retried entry is issued again. The starvation hold is proved in the
-  pipe, and the issue bound holds only while the entry is ready. The rule that
-  a retried entry sleeps only until its event and is then ready unless an
-  order rule holds it is checked in simulation (``sfl_req_table_wait_chk``).
-  A 1-induction of that rule on ``sfl_req_table`` alone, watching one entry,
-  was left undecided after 3 minutes of solver CPU (40 minutes on the loaded
-  host), so it is not part of ``make formal``. That the named event comes, and
-  that the order rules release the entry, are not proved either.
+  pipe, and the issue bound holds only while the entry is ready. That a
+  retried entry sleeps only until its event and is then ready unless an order
+  rule holds it is proved on ``sfl_req_table``. That the named event comes,
+  and that the order rules release the entry, are not proved.
 * Write-data pairing in ingress (the k-th flit with the k-th write), the fill
   engine walk order, and the response unit queues.

@@ -18,12 +18,12 @@ FORMAL_PROOFS := fifo__depth4 fifo__depth3 fifo__depth1 \
 	age_matrix__n4 age_matrix__n5 \
 	mshr_table__prove mshr_table__count \
 	wbb__offer wbb__queue wbb__entries wbb__slots wbb__tracker wbb__count \
-	ingress__bmc \
+	ingress__bmc req_table__prove \
 	tag_pipe__prove ingress_issue__prove fill_engine__prove maint__prove
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,$(FORMAL_PROOFS)))
 # The longest proofs start first
-FORMAL_FIRST ?= ingress__bmc mshr_table__prove tag_pipe__prove wbb__entries wbb__slots ingress_issue__prove \
-	mshr_table__count
+FORMAL_FIRST ?= ingress__bmc req_table__prove mshr_table__prove tag_pipe__prove wbb__entries wbb__slots \
+	ingress_issue__prove mshr_table__count
 FORMAL_ORDERED := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,\
 	$(filter $(FORMAL_FIRST),$(FORMAL_PROOFS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))))
 

@@ -3,23 +3,29 @@
 // verilator lint_off UNUSEDSIGNAL
 module sfl_req_table_wait_chk
   import sfl_pkg::*;
-(
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          maint_ingress_init_done,
-    input logic                          ingress_table_accept,
-    input mesh_req_t                     ingress_table_req,
-    input logic                          ingress_table_accept_data,
-    input req_index_t                    table_ingress_accept_index,
-    input logic                          ingress_table_pair,
-    input req_index_t                    ingress_table_pair_entry,
-    input logic         [ReqEntries-1:0] lock_table_block_next,
-    input logic         [ReqEntries-1:0] table_issue_ready,
-    input logic         [ReqEntries-1:0] table_issue_valid,
-    input logic         [ReqEntries-1:0] table_lock_in_flight_next,
-    input set_t         [ReqEntries-1:0] table_lock_set,
-    input req_outcome_t                  pipe_ingress_outcome_p3,
-    input wake_t                         wake
+#(
+    parameter int unsigned TableEntryBits = 13  // the table's entry width, checked below
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                                              maint_ingress_init_done,
+    input logic                                              ingress_table_accept,
+    input mesh_req_t                                         ingress_table_req,
+    input logic                                              ingress_table_accept_data,
+    input req_index_t                                        table_ingress_accept_index,
+    input logic                                              ingress_table_pair,
+    input req_index_t                                        ingress_table_pair_entry,
+    input logic         [ReqEntries-1:0]                     lock_table_block_next,
+    input logic         [ReqEntries-1:0]                     table_issue_ready,
+    input logic         [ReqEntries-1:0]                     table_issue_valid,
+    input logic         [ReqEntries-1:0]                     table_lock_in_flight_next,
+    input set_t         [ReqEntries-1:0]                     table_lock_set,
+    input req_outcome_t                                      pipe_ingress_outcome_p3,
+    input wake_t                                             wake,
+    input logic         [ReqEntries-1:0][TableEntryBits-1:0] table_entries,
+    input logic         [ReqEntries-1:0][    ReqEntries-1:0] table_line_dep,
+    input logic         [ReqEntries-1:0][    ReqEntries-1:0] table_same_set,
+    input mesh_req_t                                         table_reqs                [ReqEntries]
 );
 
   localparam int unsigned N = ReqEntries;
@@ -30,6 +36,20 @@ module sfl_req_table_wait_chk
     logic [5:0] wait_index;
     logic       has_data;    // no write of the entry waits for its flit
   } wait_t;
+
+  // Same layout as an entry of the table
+  typedef struct packed {
+    logic       valid;
+    logic       in_flight;
+    logic       data_ready;
+    logic       waiting;
+    wait_kind_e wait_kind;
+    logic [5:0] wait_index;
+  } table_entry_t;
+
+  if ($bits(table_entry_t) != TableEntryBits) begin : g_layout_check
+    $error("sfl_req_table_wait_chk: table entry layout differs from the checker's");
+  end
 
   typedef struct packed {
     logic         init_done;
@@ -134,16 +154,77 @@ module sfl_req_table_wait_chk
     end
   end
 
+  // TABLE AGAINST THE SHADOW
+  // Each entry's sleep, write data and line order match the shadow, and its same-set row holds
+  // exactly the other live entries of its set. These make the ready rule inductive.
+  table_entry_t [N-1:0] entry;
+  logic         [N-1:0] entry_wait_ok;
+  logic         [N-1:0] entry_line_ok;
+  logic         [N-1:0] entry_set_ok;
+  logic         [N-1:0] entry_addr_ok;
+  logic         [N-1:0] in_flight;
+  logic                 flight_ok;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      entry[i] = table_entry_t'(table_entries[i]);
+      in_flight[i] = entry[i].in_flight;
+      entry_wait_ok[i] = entry[i].waiting == wait_q[i].asleep &&
+          entry[i].data_ready == wait_q[i].has_data &&
+          (!wait_q[i].asleep || (entry[i].wait_kind == wait_q[i].wait_kind &&
+                                 entry[i].wait_index == wait_q[i].wait_index));
+      entry_line_ok[i] = table_line_dep[i] == older_q[i] && (older_q[i] & ~table_issue_valid) == '0;
+      entry_set_ok[i] = 1'b1;
+      for (int j = 0; j < N; j++) begin
+        if (table_same_set[i][j] != (j != i && table_issue_valid[i] && table_issue_valid[j] &&
+                                     table_lock_set[i] == table_lock_set[j]))
+          entry_set_ok[i] = 1'b0;
+      end
+      entry_addr_ok[i] = !table_issue_valid[i] || table_reqs[i].addr == addr_q[i];
+    end
+  end
+
+  assign flight_ok = in_flight == view_q.in_flight && (in_flight & ~table_issue_valid) == '0 &&
+      (table_issue_ready & ~(table_issue_valid & ~in_flight)) == '0;
+
+`ifdef SFL_FORMAL
+  // One entry, fixed at the start and otherwise free, stands for every entry.
+  req_index_t watch_q;
+
+  always_ff @(posedge clk) watch_q <= watch_q;
+
+  always_comb if (rst_n) assert (table_issue_ready[watch_q] == expect_ready[watch_q]);
+  always_comb if (rst_n) assert (entry_wait_ok[watch_q]);
+  always_comb if (rst_n) assert (entry_line_ok[watch_q]);
+  always_comb if (rst_n) assert (entry_set_ok[watch_q]);
+  always_comb if (rst_n) assert (entry_addr_ok == '1);
+  always_comb if (rst_n) assert (flight_ok);
+`else
   assert property (@(posedge clk) disable iff (!rst_n) (table_issue_ready & ~expect_ready) == '0)
   else $error("sfl_req_table: entry ready while asleep, in flight or held by an order rule");
 
   assert property (@(posedge clk) disable iff (!rst_n) (expect_ready & ~table_issue_ready) == '0)
   else $error("sfl_req_table: entry not ready although its event came and no order rule holds it");
 
+  assert property (@(posedge clk) disable iff (!rst_n) entry_wait_ok == '1)
+  else $error("sfl_req_table: entry sleep or write data differs from the shadow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) entry_line_ok == '1 && entry_addr_ok == '1)
+  else $error("sfl_req_table: same-line order differs from the shadow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) entry_set_ok == '1)
+  else $error("sfl_req_table: same-set matrix differs from the live entries' sets");
+
+  assert property (@(posedge clk) disable iff (!rst_n) flight_ok)
+  else $error("sfl_req_table: in-flight or ready entry that is not live");
+`endif
+
 endmodule
 // verilator lint_on UNUSEDSIGNAL
 
-bind sfl_req_table sfl_req_table_wait_chk u_sfl_req_table_wait_chk (
+bind sfl_req_table sfl_req_table_wait_chk #(
+    .TableEntryBits($bits(entry_t))
+) u_sfl_req_table_wait_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .maint_ingress_init_done   (maint_ingress_init_done),
@@ -159,5 +240,9 @@ bind sfl_req_table sfl_req_table_wait_chk u_sfl_req_table_wait_chk (
     .table_lock_in_flight_next (table_lock_in_flight_next),
     .table_lock_set            (table_lock_set),
     .pipe_ingress_outcome_p3   (pipe_ingress_outcome_p3),
-    .wake                      (wake)
+    .wake                      (wake),
+    .table_entries             (entry_q),
+    .table_line_dep            (order_q.line_dep),
+    .table_same_set            (order_q.same_set),
+    .table_reqs                (req_q)
 );

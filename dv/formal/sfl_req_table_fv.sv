@@ -1,0 +1,78 @@
+// Formal harness of sfl_req_table: free traffic, picks of ready entries and outcomes of picked ones.
+module sfl_req_table_fv
+  import sfl_pkg::*;
+(
+    input logic                          clk,
+    input logic                          maint_ingress_init_done,
+    input logic                          ingress_table_accept,
+    input mesh_req_t                     ingress_table_req,
+    input logic                          ingress_table_accept_data,
+    input logic                          ingress_table_pair,
+    input req_index_t                    ingress_table_pair_entry,
+    input wdb_index_t                    ingress_table_pair_wdb,
+    input logic         [ReqEntries-1:0] issue_table_pick,
+    input logic         [ReqEntries-1:0] lock_table_block_next,
+    input req_index_t                    issue_table_read_entry,
+    input req_outcome_t                  pipe_ingress_outcome_p3,
+    input wake_t                         wake
+);
+
+  logic                        rst_n;
+  logic                        start_q = 1'b1;
+  logic                        table_ingress_space;
+  req_index_t                  table_ingress_accept_index;
+  logic       [ReqEntries-1:0] table_issue_ready;
+  logic       [ReqEntries-1:0] table_issue_valid;
+  logic       [ReqEntries-1:0] table_issue_free;
+  logic       [ReqEntries-1:0] table_lock_in_flight_next;
+  set_t       [ReqEntries-1:0] table_lock_set;
+  mesh_req_t                   table_issue_read_req;
+  logic                        table_credit_free;
+  logic       [ReqEntries-1:0] picked_q;  // picked, no outcome yet
+
+  // RESET IN THE FIRST CYCLE
+  always_ff @(posedge clk) start_q <= 1'b0;
+  assign rst_n = !start_q;
+
+  sfl_req_table u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .maint_ingress_init_done   (maint_ingress_init_done),
+      .ingress_table_accept      (ingress_table_accept),
+      .ingress_table_req         (ingress_table_req),
+      .ingress_table_accept_data (ingress_table_accept_data),
+      .table_ingress_space       (table_ingress_space),
+      .table_ingress_accept_index(table_ingress_accept_index),
+      .ingress_table_pair        (ingress_table_pair),
+      .ingress_table_pair_entry  (ingress_table_pair_entry),
+      .ingress_table_pair_wdb    (ingress_table_pair_wdb),
+      .issue_table_pick          (issue_table_pick),
+      .lock_table_block_next     (lock_table_block_next),
+      .table_issue_ready         (table_issue_ready),
+      .table_issue_valid         (table_issue_valid),
+      .table_issue_free          (table_issue_free),
+      .table_lock_in_flight_next (table_lock_in_flight_next),
+      .table_lock_set            (table_lock_set),
+      .issue_table_read_entry    (issue_table_read_entry),
+      .table_issue_read_req      (table_issue_read_req),
+      .pipe_ingress_outcome_p3   (pipe_ingress_outcome_p3),
+      .wake                      (wake),
+      .table_credit_free         (table_credit_free)
+  );
+
+  // ISSUE AND OUTCOME
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) picked_q <= '0;
+    else
+      picked_q <= (picked_q & ~(pipe_ingress_outcome_p3.valid ?
+          (ReqEntries'(1) << pipe_ingress_outcome_p3.entry) : '0)) | issue_table_pick;
+  end
+
+  always_comb assume (!ingress_table_accept || table_ingress_space);
+  always_comb assume ((issue_table_pick & ~table_issue_ready) == '0);
+  always_comb assume (!pipe_ingress_outcome_p3.valid || picked_q[pipe_ingress_outcome_p3.entry]);
+
+  // The record of picks is the table's own in-flight vector.
+  always_comb if (rst_n) assert (picked_q == u_dut.u_sfl_req_table_wait_chk.view_q.in_flight);
+
+endmodule
