@@ -72,14 +72,14 @@ from later runs (see below).
      - 199 s
      - 1,333 s
    * - ``wbb__offer``, ``wbb__queue``
-     - 6 s, 11 s
-     - 48 s, 76 s
+     - 4 s, 10 s
+     - 18 s, 31 s
    * - ``wbb__entries``
-     - 104 s
-     - 937 s
+     - 87 s
+     - 346 s
    * - ``wbb__slots``, ``wbb__tracker``, ``wbb__count``
-     - 34 s, 27 s, 20 s
-     - 194 s, 239 s, 212 s
+     - 32 s, 22 s, 15 s
+     - 137 s, 73 s, 51 s
    * - ``ingress__bmc``
      - 371 s
      - 2,133 s
@@ -106,13 +106,15 @@ tasks moves by about a fifth between runs of the same code (``wbb__bmc`` took
 160 s in that earlier run and 131 s here). Only the ingress BMC takes more
 than 300 s of CPU.
 
-The write-back rows come from a later run of the six tasks alone, two at a
-time, each with the command that ``make formal`` gives it, timed with GNU time
-at a load of 20 to 29. Together they took 202 s of CPU. ``wbb__entries``
-passed after 937 s, so under ``make formal`` on that host it would have hit the
-900 s time-out. ``req_table__prove`` was added later and timed in a run of
-``make formal FORMAL_PROOFS=req_table__prove FORMAL_TIMEOUT=5000`` beside one
-other solver, at a load of 27 to 30.
+The write-back rows come from a later run of ``make formal`` with
+``FORMAL_PROOFS`` set to the six tasks, ``JOBS=2`` and ``FORMAL_TIMEOUT=5000``,
+at a load of 20 to 27. It passed in 348 s, and the tasks took 170 s of CPU.
+In an earlier run of the same tasks, two at a time with the same ``sby``
+commands at a load of 20 to 29, they took 202 s of CPU, and ``wbb__entries``
+passed only after 937 s (104 s of CPU), so there it would have hit the 900 s
+time-out. ``req_table__prove`` was timed in a run of ``make formal`` with
+``FORMAL_PROOFS=req_table__prove`` and ``FORMAL_TIMEOUT=5000``, beside one
+other solver at a load of 27 to 30.
 
 CI runs ``make -j`` with one job for each core, so on a 2-core machine a proof
 shares the cores with one other job and should get about one core. A task
@@ -293,7 +295,8 @@ every task are under Running.
        are proved with them.
      - smtbmc bitwuzla, 1-induction, six tasks
      - proved
-     - 1,706 s (202 s of CPU, ``wbb__entries`` 937 s and 104 s of CPU)
+     - 348 s for the six tasks, two at a time (170 s of CPU, ``wbb__entries``
+       346 s and 87 s of CPU)
    * - ``sfl_ingress``, 32 entries
      - An entry is never picked while an older entry of its line is in the
        table. No two operations of one set are between pick and P3 (requests

@@ -204,10 +204,10 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   and cannot exclude two tracker entries for one line, which only the slice checker covers in simulation. That
   a retried entry is issued again is not proved. Its sleep and readiness rule is proved on the request table by
   1-induction, but not that its named event comes or that the order rules release it. With the host at a load of 20
-  to 30, four proofs of `make formal` exceed the default 900 s time-out, among them `wbb__entries` (937 s for 104 s of
-  CPU), and `req_table__prove` came within 20 s of it (880 s for 232 s). On a 2-core CI machine a proof should get
-  about one core, and none needs more than 0.41 of a core to finish in time, but CI was not run on 2 cores (see
-  "Formal proofs", section Running).
+  to 30, four proofs of `make formal` can exceed the default 900 s time-out (`wbb__entries` took 346 s in one run and
+  937 s in another), and `req_table__prove` took 880 s. On a 2-core CI machine a proof should get about one core, and
+  none needs more than 0.41 of a core to finish in time, but CI was not run on 2 cores (see "Formal proofs", section
+  Running).
 - A two-bit tag error that flips the raw valid bit or partition field moves the wrong occupancy counter,
   which the record flags as `OCC_SUSPECT`. The same holds for an uncorrectable way that a miss overwrites as
   its victim, whose raw owner is decremented without a record of its own (`MULTIPLE` is set). A `TAG_UE`
