@@ -674,8 +674,8 @@ Not proved
   it. The earlier induction attempts are described under the set interlock
   below. A later bitwuzla run of the same harness with 14 steps was stopped
   after it had passed 11 steps, 35 minutes in at a load of 25 to 30. The
-  first ten steps took about 210 s of solver CPU and the eleventh alone about
-  260 s. An 11-step task would need about twice the CPU of the present one,
+  first ten steps took about 210 s of CPU in bitwuzla alone and the eleventh
+  about 260 s more. An 11-step task would need about twice the CPU of the present one,
   more than half a core to stay within the 900 s time-out, so the task stays
   at ten steps. The induction was not tried again.
 * The issue bound for more than four filled entries. The proof holds for
