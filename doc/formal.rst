@@ -658,8 +658,8 @@ line-order row equals the record's and names only live entries, and its
 same-set row holds exactly the other live entries of its set. Every live
 entry's address equals the record's, an entry in flight or ready is live,
 and the in-flight vector equals the one the checker registers and the
-harness's record of picks. An earlier attempt without the row rules was
-stopped undecided after 3 minutes of solver CPU. With them the proof needs
+harness's record of picks. An earlier 1-induction of the rule, also watching
+one entry, was stopped undecided after 3 minutes of solver CPU. This one needs
 about 4 minutes of CPU (Running).
 
 The MSHR pair compare runs over every pair of entries in simulation and over
