@@ -660,7 +660,9 @@ entry's address equals the record's, an entry in flight or ready is live,
 and the in-flight vector equals the one the checker registers and the
 harness's record of picks. An earlier 1-induction of the rule, also watching
 one entry, was stopped undecided after 3 minutes of solver CPU. This one needs
-about 4 minutes of CPU (Running).
+about 4 minutes of CPU (Running). With yices in place of bitwuzla the same
+induction was still undecided after 8 minutes of CPU, and abc pdr stopped with
+an error after 6 minutes, so the task keeps bitwuzla.
 
 The MSHR pair compare runs over every pair of entries in simulation and over
 one free pair, fixed from the first cycle, in the proof.
