@@ -652,13 +652,13 @@ the same test stops on the checker's message that an entry is not ready
 although its event came.
 
 The proof (``req_table__prove``) watches one entry, fixed from the first
-cycle and otherwise free. Its helper rules are proved with it: the watched
-entry's sleep, wait kind, wait index and write data equal the record, its
-line-order row equals the record's and names only live entries, and its
-same-set row holds exactly the other live entries of its set. Every live
-entry's address equals the record's, an entry in flight or ready is live,
-and the in-flight vector equals the one the checker registers and the
-harness's record of picks. An earlier 1-induction of the rule, also watching
+cycle and otherwise free. Its helper rules are proved with it. The watched
+entry's sleep and write data equal the record, and so do its wait kind and
+index while it sleeps. Its line-order row equals the record's and names only
+live entries, and its same-set row holds exactly the other live entries of
+its set. Every live entry's address equals the record's, an entry in flight
+is live, a ready entry is live and not in flight, and the in-flight vector
+equals the one the checker registers and the harness's record of picks. An earlier 1-induction of the rule, also watching
 one entry, was stopped undecided after 3 minutes of solver CPU. This one needs
 about 4 minutes of CPU (Running). With yices in place of bitwuzla the same
 induction was still undecided after 8 minutes of CPU, and abc pdr stopped with
