@@ -90,8 +90,8 @@ from later runs (see below).
      - 210 s
      - 1,405 s
    * - ``ingress_issue__prove``
-     - 24 s
-     - 135 s
+     - 85 s
+     - 150 s
    * - ``fill_engine__prove``, ``maint__prove``
      - 23 s
      - 88 s
@@ -114,7 +114,8 @@ commands at a load of 20 to 29, they took 202 s of CPU, and ``wbb__entries``
 passed only after 937 s (104 s of CPU), so there it would have hit the 900 s
 time-out. ``req_table__prove`` was timed in a run of ``make formal`` with
 ``FORMAL_PROOFS=req_table__prove`` and ``FORMAL_TIMEOUT=5000``, beside one
-other solver at a load of 27 to 30.
+other solver at a load of 27 to 30, and ``ingress_issue__prove``, once it had
+16 entries, beside one other solver at a load of about 14.
 
 CI runs ``make -j`` with one job for each core, so on a 2-core machine a proof
 shares the cores with one other job and should get about one core. A task
@@ -131,7 +132,7 @@ The entry counts of the request table (32), MSHR table (64), write-back buffer
 (32) and tracker (64) are package constants, so those units are proved at full
 size. To keep the solvers fast the ingress harness draws addresses from eight
 lines in four sets (line address bits 0, 1 and 11 free), so that every set is
-shared by two lines, and the issue harness fills four of the 32 request-table
+shared by two lines, and the issue harness fills 16 of the 32 request-table
 entries. The library blocks (``sfl_fifo``, ``sfl_age_matrix``,
 ``sfl_credit_return``) take parameters and are proved at small sizes.
 ``SFL_SET_BITS`` keeps its default of 11.
@@ -235,7 +236,7 @@ average of about 30 on 8 cores, the write-back row in a later run at a similar
 load, and the request-table row beside one other solver at a load of 27 to 30.
 The last four are from an earlier full run at
 a load of 35 to 55, where a solver at times got a fifth of a core, except the
-issue bound, which was timed alone at a load of about 30. The CPU times of
+issue bound, which was timed at a load of about 14. The CPU times of
 every task are under Running.
 
 .. list-table::
@@ -332,7 +333,7 @@ every task are under Running.
      - smtbmc bitwuzla, 2-induction
      - proved
      - 109 s
-   * - ``sfl_ingress_issue``, 32 entries of which four are filled
+   * - ``sfl_ingress_issue``, 32 entries of which 16 are filled
      - Maintenance never takes two enabled slots in a row while a request is
        ready. A ready entry is issued within 2(k + 1) enabled slots, where k
        is the number of entries that arrived before it and are still in the
@@ -340,7 +341,7 @@ every task are under Running.
        wait becomes ready again.
      - smtbmc bitwuzla, 2-induction
      - proved
-     - 321 s (23 s of CPU)
+     - 150 s (85 s of CPU)
    * - ``sfl_fill_engine``
      - The R beat at the head of the fill engine is popped within 16
        consecutive cycles in which every output of the engine is taken.
@@ -375,7 +376,7 @@ each condition is written as an assumption or built into the checker's count.
   picked again in the same wait, so a retry that comes back ready at once
   restarts the wait. Maintenance takes at most every other enabled slot while
   a request is ready, so the wait is below 2(k + 1) slots, which is 64 slots
-  for a full table. The proof runs with four entries.
+  for a full table. The proof runs with 16 entries.
 * Starvation hold. The hold makes every other operation see one MSHR (or one
   write-back and tracker entry) fewer, so once an entry of the class frees it
   stays free until the holding entry reaches P3 again, and there it does not
@@ -465,7 +466,7 @@ The assumptions are the unit contract and nothing more, except where noted.
   its outcome in that cycle, with retry, wait kind and wait index free. Mesh
   traffic, hold, stall and wake events are free. The write-data read and free
   ports are idle, so no buffer entry is freed within the trace.
-* ``sfl_ingress_issue``: a request table of four entries accepts into a free
+* ``sfl_ingress_issue``: a request table of 16 entries accepts into a free
   entry, an entry is ready only while live and not in flight, and an outcome
   comes only for an entry in flight. Readiness is otherwise free, as are
   stall, hold and maintenance. The induction rests on helper invariants that
@@ -529,7 +530,9 @@ in BMC mode unless stated:
 * ``sfl_age_matrix`` picking the youngest requesting entry in place of the
   oldest, under the issue proof: the induction fails (UNKNOWN), and a BMC of
   the same harness fails at step 4 on the helper that only entries older than
-  the waiting one are picked during its wait.
+  the waiting one are picked during its wait. The run was repeated with 16
+  entries, where the induction fails (UNKNOWN) and the BMC fails at step 4,
+  both on that helper.
 * ``sfl_maint`` never clearing a pending tracker entry on its freed pulse: the
   drain assertion is not proved (induction fails, result UNKNOWN). A BMC
   cannot reach a drain, because the initialization sweep alone takes more than
@@ -680,8 +683,11 @@ Not proved
   about 260 s more. An 11-step task would need about twice the CPU of the present one,
   more than half a core to stay within the 900 s time-out, so the task stays
   at ten steps. The induction was not tried again.
-* The issue bound for more than four filled entries. The proof holds for
-  every depth, with four of the 32 request-table entries in use.
+* The issue bound for more than 16 filled entries. The proof holds for
+  every depth, with 16 of the 32 request-table entries in use. Single runs
+  with 8 and 12 entries took 14 s and 35 s of CPU. With 32 entries Yosys was
+  still elaborating the harness's transitivity rule (32 cubed terms) after 10
+  minutes, and we stopped it.
 * The set interlock as an unbounded property, which the ownership proof
   assumes. It is proved for ten steps in ingress and checked in simulation.
   We wrote helper invariants for a 1-induction on ``sfl_ingress`` (every

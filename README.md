@@ -195,7 +195,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   unit sources match the present tree by their recorded digests, and every `gls` target refuses a netlist
   whose digest differs from the tree. The other top-level gate runs and the victim selector's unit test are
   of the netlists of `37d4e03`, before the latest timing changes, and were not repeated.
-- Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
+- Formal: the issue-slot progress bound is proved for every depth by 2-induction, with 16 request-table
   entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree, and
   the write-back buffer by six 1-inductions that assume each other's rules (see "Formal proofs", section
   Tasks that assume each other). The ingress ordering rules are still bounded to 10 steps, and a 1-induction of
