@@ -190,14 +190,23 @@ def apply_mutant(tree, row):
 
 
 def run_command(command, cwd, timeout, log, environment=None):
-    """Return code of command, or None after a wall-clock time-out."""
+    """Return code of command, or None after a wall-clock time-out.
+
+    The limit is kept by timeout(1), as in the Makefile, because it stops the
+    whole process group. Killing only the direct child would leave a build's
+    compiles or a proof's solvers running outside the job limit, writing into
+    a folder that is pruned once the verdict is known.
+    """
+    start = time.time()
     with open(log, "w", encoding="utf-8") as handle:
-        try:
-            return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout, env=environment,
-                                  pass_fds=SLOTS.pass_fds if SLOTS else ()).returncode
-        except subprocess.TimeoutExpired:
-            return None
+        code = subprocess.run(["timeout", "-k", "10", str(timeout)] + command, cwd=cwd,
+                              stdin=subprocess.DEVNULL, stdout=handle, stderr=subprocess.STDOUT,
+                              env=environment,
+                              pass_fds=SLOTS.pass_fds if SLOTS else ()).returncode
+    # 124 after TERM, 137 when KILL was needed
+    if code in (124, 137) and time.time() - start >= timeout:
+        return None
+    return code
 
 
 def tail(path, size=1500):
@@ -213,6 +222,8 @@ def build_unit(tree, test, work, flags):
     code = run_command([VERILATOR] + flags + ["-MAKEFLAGS", NO_PCH, "-f", arg_file, "--Mdir", work,
                                                "-o", "sim"],
                        tree, BUILD_TIMEOUT, log, dict(os.environ, MAKE=JOB_MAKE))
+    if code is None:
+        return "timeout", "no model after %d s" % BUILD_TIMEOUT
     if code != 0:
         return "nobuild", tail(log)
     return "built", [os.path.join(work, "sim")]
@@ -226,6 +237,8 @@ def build_top(tree, case, work, jobs):
                         "JOBS=%d" % jobs, "VERILATOR=" + VERILATOR,
                         "TOP_EXTRA_FLAGS=-MAKEFLAGS '%s'" % NO_PCH, status],
                        tree, BUILD_TIMEOUT, log)
+    if code is None:
+        return "timeout", "no model after %d s" % BUILD_TIMEOUT
     if code != 0 or not os.path.exists(status) or open(status).read().strip() != "PASS":
         detail = os.path.join(work, "build.log")
         return "nobuild", tail(detail if os.path.exists(detail) else log)
@@ -233,7 +246,7 @@ def build_top(tree, case, work, jobs):
 
 
 def build_test(tree, test, work, flags, plusargs, jobs):
-    """Return ('built', command) or ('nobuild', detail)."""
+    """Return ('built', command) or ('nobuild' | 'timeout', detail)."""
     os.makedirs(work, exist_ok=True)
     if test.startswith("top/"):
         return build_top(tree, test[len("top/"):], work, jobs)
