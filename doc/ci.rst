@@ -9,10 +9,10 @@ the number of cores unless it is given:
 
    make -j$JOBS -k --output-sync=target mutants test coverage formal quality formal-sim lint elab
 
-Verilator, slang, Yosys with ``read_slang``, SymbiYosys, eqy, bitwuzla and
-``verible-verilog-format`` are not packaged by Debian in the versions we use,
-so the script stops with an error naming the tool when one is missing. ccache
-is installed from Debian.
+Verilator, slang, Yosys with ``read_slang``, SymbiYosys with
+``yosys-smtbmc``, eqy, bitwuzla and ``verible-verilog-format`` are not
+packaged by Debian in the versions we use, so the script stops with an error
+naming the tool when one is missing. ccache is installed from Debian.
 
 Jobs
 ----
