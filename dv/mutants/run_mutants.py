@@ -378,10 +378,22 @@ def prune_logs_only(work):
             os.remove(path)
 
 
+def dry_run():
+    """True under make -n, whose flag letters lead MAKEFLAGS."""
+    flags = os.environ.get("MAKEFLAGS", "").split()
+    return bool(flags) and not flags[0].startswith("-") and "n" in flags[0]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rows", help="comma-separated ids to run (default: every active row)")
     args = parser.parse_args()
+
+    # make runs this recipe under -n too, because it is marked as a sub-make
+    # to reach the jobserver, so a dry run must stop here
+    if dry_run():
+        print("mutants: make -n, nothing built or run")
+        return
 
     start = time.time()
     build = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build")))
