@@ -44,13 +44,16 @@ SIM_PLUSARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 # ccache is used when it is installed. Every test build compiles the same
 # Verilator runtime, and a mutant copy compiles mostly the same files as its
 # baseline. Paths are hashed relative to the worktree, so that a copy under the
-# build folder can hit the objects of the original.
+# build folder can hit the objects of the original. A full run fills about
+# 0.5 GB, and the limit keeps a build folder that CI reuses from growing to
+# ccache's default of 5 GB.
 ifneq ($(shell command -v ccache 2>/dev/null),)
 OBJCACHE ?= ccache
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 CCACHE_BASEDIR ?= $(CURDIR)
 CCACHE_NOHASHDIR ?= 1
-export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR
+CCACHE_MAXSIZE ?= 1G
+export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_MAXSIZE
 endif
 
 # BUILDS
