@@ -32,6 +32,11 @@ before it runs:
   baseline and mutant it builds and runs, and returns it afterwards. Without a
   jobserver it runs ``JOBS / 2`` of them at once, as before. eqy is started
   without ``-j`` under a jobserver, so the make it runs joins the same limit.
+  A build, run or proof of the runner is started under ``timeout``, which
+  stops its whole process group at the time-out, so none of its compiles or
+  solvers goes on outside the limit. Because make runs the runner's recipe
+  even under ``make -n`` (it is marked as a sub-make to reach the jobserver),
+  the runner does nothing under ``-n``.
 
 The targets are named longest chain first, because make starts them in that
 order: ``make mutants`` and ``make test`` take the first two slots, and the
@@ -50,10 +55,14 @@ job from the queue. Until the run at ``2537699`` it took the job first, so a
 job that waited for a slot from another target kept its place while the jobs
 behind it ran on the runner's own slot. In that 2-core run the ``regs``
 baseline, second in the queue and the head of the two eqy proofs, waited in
-this way behind every other baseline and row. The baselines start in this order: the top
-level, the tests with a row in ``equivalent.txt``, the ``UNIT_FIRST`` tests,
-then the tests with the most rows. In the last 8-core run the two eqy proofs
-started 27 and 32 minutes in and ended the target at 44 minutes.
+this way behind every other baseline and row. In the 2-core run at
+``28940bc``, the first with the fix, the runner held one slot from the start
+and ran its queue one job after another on it to minute 44. Its longest dip,
+about 20 s at under a fifth of a core, came between the two eqy proofs.
+The baselines start in this order: the top level, the tests with a row in
+``equivalent.txt``, the ``UNIT_FIRST`` tests, then the tests with the most
+rows. In the 8-core run at ``4871a15`` the two eqy proofs started 27 and 32
+minutes in and ended the target at 44 minutes.
 
 ``-k`` lets every target finish and report after another one has failed, and
 the run still fails. ``--output-sync=target`` keeps the lines of one job
@@ -68,7 +77,46 @@ Builds
 ------
 
 We build each design once per set of flags and let the targets share the
-results.
+results. Three points were asked of the builds to keep CI time down. We read
+the Makefile, ``dv/top/top.mk``, ``dv/coverage/coverage.mk``,
+``dv/quality/quality.mk``, ``dv/formal/formal.mk`` and
+``dv/mutants/run_mutants.py`` to check each of them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - State
+     - How
+   * - The coverage model is built once and every test runs on it.
+     - done
+     - ``make test`` builds each unit testbench and the top-level harness
+       once, with coverage. Every top-level case depends on the one
+       ``build/top/build.status`` and runs the one executable with
+       ``--case``. ``make coverage`` builds nothing and only merges the data
+       of those runs.
+   * - Each mutant is built only into the test meant to kill it.
+     - done
+     - A row builds only the test named in its row: one unit testbench, or
+       the top-level harness for a ``top/<case>`` row, which then runs that
+       one case. The unchanged baseline of a test is built once for all its
+       rows, and the top-level baseline once for all its cases.
+   * - Builds are shared between targets where their flags match.
+     - done where flags match, which is at the level of object files
+     - No two targets build the same sources with the same flags (the list
+       below), so there is no whole model to share. The compiler cache shares
+       every object whose compile is the same: the Verilator runtime among
+       the builds of one flag set, and the files a mutant leaves unchanged,
+       from its baseline. In the 2-core run at ``28940bc`` it served 566 of
+       1,310 compiles (43%).
+
+Two savings would need the flags of two targets made equal, and we have not
+made them. Building the mutant baselines and rows with coverage would let
+``make test`` serve as the baseline and save 16 builds, one of them the top
+level, but every row would build and run slower and ``make mutants`` would
+wait for ``make test``. Binding the formal-sim checkers into the unit tests of
+``make test`` would save the nine formal-sim builds, at the cost of running
+every unit test with them. Neither has been tried.
 
 - ``make lint`` runs Verilator and slang on every build in ``rtl/*.f`` and
   checks that every file under ``rtl`` is unchanged by
@@ -190,16 +238,16 @@ headers of about 85 MB each. The build folder is now kept small:
   eqy work folder) once the row has a verdict.
 - A passed proof keeps its logs and loses its model. A failed one keeps
   everything, with its trace.
-- The compiler cache lives in ``build/ccache``, within ccache's own limit.
+- The compiler cache lives in ``build/ccache``, limited to 1 GB.
 
 ``make gls-unit`` (outside CI) does not build through the script, so its model
 keeps its headers.
 
 ``.ci/run`` measures the build folder every 30 s while make runs, writes the
 samples to ``build/disk_samples.txt`` and prints the largest at the end.
-In the 2-core run at ``2537699`` (Run time) the build folder peaked at 1,470
-MB, 106 minutes in, while the formal-sim tests compiled, and held 1,186 MB at
-the end. No precompiled header, object or archive was left in it.
+In the 2-core run at ``28940bc`` (Run time) the build folder peaked at 1,229
+MB, 51.6 minutes in, while the last two formal-sim tests compiled, and held
+950 MB at the end. No precompiled header, object or archive was left in it.
 
 .. list-table::
    :header-rows: 1
@@ -208,24 +256,27 @@ the end. No precompiled header, object or archive was left in it.
      - At the end
    * - ``build/ccache``, the compiler cache
      - 464 MB
-   * - ``build/elab``, one netlist per elaborated top
-     - 242 MB
    * - ``build/unit``, generated sources and executables
      - 227 MB
    * - ``build/formal``, proof logs and formal-sim tests
      - 102 MB
    * - ``build/top``, the top-level harness
-     - 78 MB
+     - 80 MB
    * - ``build/quality``, the 256-set harness
-     - 39 MB
+     - 38 MB
    * - ``build/cov``, coverage data
-     - 29 MB
+     - 30 MB
+   * - ``build/model``, the model self-test
+     - 5 MB
+   * - ``build/elab``, logs only
+     - 4 MB
    * - ``build/mutants``, logs only
      - 3 MB
 
-After that run, ``make elab`` was changed to remove each netlist once its
-checks pass, which takes about 240 MB off both figures. That change has not
-been through a full run.
+In the run at ``2537699``, before ``make elab`` removed each netlist once its
+checks pass, ``build/elab`` held 242 MB at the end and the folder peaked at
+1,470 MB. The compiler cache is held to 1 GB (``CCACHE_MAXSIZE``), so that a
+build folder that CI keeps from run to run stays small.
 
 Where the time went
 -------------------
@@ -280,9 +331,10 @@ of 22 to 29: the build took 177 s of CPU time (172 user, 6 system) and the run
 Run time
 --------
 
-All runs are full ``.ci/run`` runs on a fresh clone with an empty ``HOME``
-and ``CI=true``, on this 8-core machine while other work shared it. CPU time is
-the user and system time of the run and every process it started.
+All runs are full ``.ci/run`` runs on a fresh clone with an empty ``HOME``,
+on this 8-core machine while other work shared it. The runs up to ``2537699``
+also set ``CI=true``, which nothing in the tree reads. CPU time is the user and
+system time of the run and every process it started, from ``/usr/bin/time``.
 
 .. list-table::
    :header-rows: 1
@@ -344,6 +396,78 @@ the user and system time of the run and every process it started.
        to 5, load average of the whole machine 24 to 36, free memory down
        to 189 MB with no swap, and 6% of cores 6 and 7 taken by the
        hypervisor (steal) over the last 33 minutes
+   * - Targets side by side, 2 cores (``taskset -c 6,7``), ``JOBS=2``,
+       commit ``28940bc`` (main with the mutant runner's slot fix and
+       ``make elab`` removing its netlists)
+     - 53 minutes 18 seconds (3,198 s)
+     - 103 minutes (95 user, 8 system)
+     - every target passed: 102 tests (77 top-level cases), both quality
+       targets, 98.9% of line and 99.2% of branch points, 89 of 89 cover
+       points, 15 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved
+       equivalent, 1 waived. Build folder peak 1,229 MB
+     - a layout allowed cores 4 to 7, a full-size synthesis on core 3 and
+       other builds and proofs on cores 0 to 2, load average of the whole
+       machine about 27 at the end
+
+The 2-core run at ``28940bc`` is the first full run with the mutant runner's
+slot fix (commit ``28430c6``) and with ``make elab`` removing its netlists. It
+took 53 minutes 18 seconds, 67 minutes inside the two-hour limit and 3% above
+half its CPU time.
+``make`` itself ran for 3,194 s. We sampled cores 6 and 7 and every process
+of the run every 2 s, from minute 2.3 to the end. Over those 51 minutes the
+run's own processes used 97% of the two cores, other processes about 1% (the
+layout was allowed cores 4 to 7), the hypervisor 0.5%, and the cores stood
+idle for 1.0 core-minute in all. About half of that fell in two places: 20 s
+at minute 14.5, between the two eqy proofs, when the hypervisor also took 9%
+of the cores, and the last 40 s, when ``make elab`` ran alone. No mutant
+baseline or row lost a file: all 16 baselines and 32 rows built, and none of
+their build logs holds an error. Counting each target's processes with the
+children they waited for:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Sampled CPU time from minute 2.3
+     - Minutes after the start
+   * - ``make mutants``
+     - 40.4 minutes
+     - 0 to 43.8
+   * - ``make test``
+     - 35.4 minutes
+     - 0 to 38.9 (the top level built by minute 4.7, its 77 cases done by
+       22.2, then the unit tests)
+   * - ``make formal``
+     - 9.0 minutes
+     - 38.9 to 46.7
+   * - ``make quality``
+     - 5.3 minutes (2.0 for the harness build)
+     - 45.1 to 50.5
+   * - ``make formal-sim``
+     - 6.6 minutes
+     - 46.7 to 52.0
+   * - ``make coverage``
+     - under 0.1 minutes
+     - 51.3
+   * - ``make lint``
+     - 0.7 minutes
+     - 51.8 to 52.6
+   * - ``make elab``
+     - 1.4 minutes
+     - 52.0 to 53.2
+
+With two slots, ``make mutants`` and ``make test`` each held one from the
+start, and the runner ran its queue on its own slot: the top-level baseline
+to minute 5.5, M31 to 10.2, the ``regs`` baseline and the eqy proofs of M20
+and M23 to 19.3, then the other baselines and rows. ``make formal`` took the
+slot that ``make test`` gave back, and both slots when ``make mutants`` ended.
+
+The CPU time, 103 minutes, is 56 minutes under that of the run at
+``2537699``, although the tree now has two more top-level cases. We did not
+compare the runs job by job. The proofs alone show that the same job took
+less CPU time here: ``ingress__bmc``, whose RTL and proof have not changed
+since ``4406adc``, took 206 s against 353 s of sampled CPU time in the run at
+``4406adc``, and ``make formal`` took 9 minutes against 20 at ``2537699``.
 
 The 2-core run at ``2537699`` is inside the two-hour limit by 13 minutes, and
 23 minutes slower than the run at ``4406adc``, although its 159 minutes of CPU
@@ -391,11 +515,9 @@ coverage (about 450 s of CPU time for the baseline and 370 s for M31, which
 took a fifth less from the compiler cache), the top level with
 coverage in ``make test`` (about 420 s), and the six soak cases (63 to 88 s
 each). The runner now takes a slot before it takes a job, and polls for its
-own slot while it waits (commit ``28430c6``). That has been tried on a few
-rows under a make jobserver but not in a full run. With both cores busy, as
-in the run at ``fc86732`` (3% above half the CPU time), a 2-core run would
-take about 80 to 85 minutes. The rest of the idle time, about 16% of cores 6
-and 7 over the last 33 minutes, we did not trace.
+own slot while it waits (commit ``28430c6``). The run at ``28940bc`` above
+is the first full run with it. The rest of the idle time at ``2537699``,
+about 16% of cores 6 and 7 over the last 33 minutes, we did not trace.
 
 In the 8-core run at ``4871a15`` ``make mutants`` ran for 2,606 s of the
 2,653 s and was the longest target. In the run at ``129c117`` it took 1,821 s,
@@ -537,4 +659,7 @@ cores if every core were busy, and the 8-core run at ``129c117`` took 1.5 times
 its CPU time over eight. The same ratio gives 30 minutes. The target order and
 the mutant runner's slot fix may bring the run closer to its CPU time, and an
 8-core run has often used more CPU time than a 2-core run of a similar tree,
-which would raise it. This is an estimate, not a run.
+which would raise it. This is an estimate, not a run. The 2-core run at
+``28940bc`` used 103 minutes of CPU time, which by the same ratio would give
+about 19 minutes. Because the CPU time of much the same tests has varied this
+much between runs, we do not change the estimate on that figure alone.
