@@ -464,10 +464,12 @@ slot that ``make test`` gave back, and both slots when ``make mutants`` ended.
 
 The CPU time, 103 minutes, is 56 minutes under that of the run at
 ``2537699``, although the tree now has two more top-level cases. We did not
-compare the runs job by job. The proofs alone show that the same job took
-less CPU time here: ``ingress__bmc``, whose RTL and proof have not changed
-since ``4406adc``, took 206 s against 353 s of sampled CPU time in the run at
-``4406adc``, and ``make formal`` took 9 minutes against 20 at ``2537699``.
+compare the runs job by job. The proofs show that the same job took less CPU
+time here. Their files have not changed since ``2537699``, and ``make
+formal`` took 9 minutes of sampled CPU time against 20 in that run.
+``ingress__bmc``, unchanged since ``4406adc``, took 206 s against 353 s of
+sampled CPU time in the run at ``4406adc``. Part of the fall therefore comes
+from the state of the machine, not from the tree.
 
 The 2-core run at ``2537699`` is inside the two-hour limit by 13 minutes, and
 23 minutes slower than the run at ``4406adc``, although its 159 minutes of CPU

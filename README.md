@@ -120,8 +120,8 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` with 10 of the 14 units as gates from `b003239` (131,741 cells, 61 macros; 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched). On the netlists of `37d4e03` only: `dirty_victims` with the same 10 units, `reads` and `dirty_victims` with the data array, the MSHR file or the ingress alone as gates (2,800 requests and 240 write-backs checked), and `secondary_misses` with the tag pipeline alone as gates (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
 | gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets, from `37d4e03`, before the victim selector's own quota select; not rerun on the present 8,671-cell netlist) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 33.3 minutes and 178 minutes of CPU time with the targets side by side, every target passed (at `129c117`), with a unit layout on two cores and a gate-level run on four sharing the machine at the lowest priority (`nice 19`); `make mutants` took 30.4 minutes of it, and `make test` with `make coverage` ended last. About 30 minutes (28 to 33) expected for the present tree, by estimate from the 2-core run (Continuous integration, Run time) | `.ci/run` |
-| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 107.2 minutes and 159 minutes of CPU time, every target passed (29 mutants killed, 2 proved equivalent, 1 waived), at `2537699`, before the mutant runner's slot fix, with the load average of the whole machine at 24 to 36. About 80 to 85 minutes expected with the fix, by estimate and not by run (Continuous integration, Run time) | `.ci/run` |
-| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,470 MB in the 2-core run at `2537699` (1,186 MB at the end), no precompiled header or object left | `.ci/run` |
+| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes and 103 minutes of CPU time with the targets side by side, every target passed (102 tests, 29 mutants killed, 2 proved equivalent, 1 waived), at `28940bc`, the first run with the mutant runner's slot fix; cores 6 and 7 ran the run's own processes 97% of the time and stood idle for 1.0 core-minute, with the load average of the whole machine about 27 (Continuous integration, Run time) | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,229 MB in the 2-core run at `28940bc` (950 MB at the end), no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
@@ -179,11 +179,13 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   fanout tree of buffers into the P6 stage register, 44 cells deep (Physical design, Full-size synthesis).
 - CI took 33.3 minutes on 8 cores with the targets side by side (178 minutes of CPU time), above the half
   hour aimed at, with a unit layout and a gate-level run at the lowest priority on the same machine. The top
-  level's cases with coverage ended last. On 2 cores CI took 107.2 minutes and 159 minutes of CPU time at
-  `2537699`, inside the two-hour limit by 13 minutes only, because the mutant runner left its own slot idle
-  for 22 minutes while one of its jobs waited for a slot from another target. The runner now takes a slot
-  before it takes a job. That fix has not been through a full run. We expect about 30 minutes on 8 cores and
-  80 to 85 minutes on 2, by estimate (Continuous integration, Run time).
+  level's cases with coverage ended last. On 2 cores `.ci/run` took 53.3 minutes and 103 minutes of CPU time
+  at `28940bc`, the first full run since the mutant runner takes a job slot before it takes a job. The run
+  before it (`2537699`) took 107.2 minutes and 159 minutes of CPU time, with the runner's own slot idle for
+  22 minutes. We did not trace the 56 minutes of CPU time between the two runs job by job. The 15 proofs,
+  whose files had not changed, took 9 minutes of sampled CPU time against 20, so part of the gain comes from
+  the state of the machine, not the tree. We expect about 30 minutes on 8 cores, by estimate (Continuous
+  integration, Run time).
 - The top-level harness has not run with every unit as gates. A hierarchical Verilator build of all 14 unit
   netlists (one block per netlist) Verilated every block in 54 minutes, but its planning run was killed
   (signal 9, most likely out of memory) and the C++ had only begun to compile when it was stopped 61 minutes
