@@ -34,7 +34,9 @@ before it runs:
   without ``-j`` under a jobserver, so the make it runs joins the same limit.
   A build, run or proof of the runner is started under ``timeout``, which
   stops its whole process group at the time-out, so none of its compiles or
-  solvers goes on outside the limit. Because make runs the runner's recipe
+  solvers goes on outside the limit. A test run ended by SIGKILL, which a
+  test never sends itself, counts as an error and not as a kill, because the
+  machine sends it when memory runs out. Because make runs the runner's recipe
   even under ``make -n`` (it is marked as a sub-make to reach the jobserver),
   the runner does nothing under ``-n``.
 

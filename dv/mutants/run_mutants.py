@@ -4,9 +4,10 @@
 The rows are deliberate test bugs. Each one is applied to its own copy of the
 repository under BUILD, never to the product. Only rows of the units named
 in active_units.txt run. A mutant is killed when its test fails, including by
-the testbench's cycle watchdog. A build error or a wall-clock time-out is no
-kill and fails the run, as does a row whose line no longer holds its old text
-or whose test fails on the unchanged RTL.
+the testbench's cycle watchdog. A build error, a wall-clock time-out or a run
+ended by SIGKILL (the machine out of memory) is no kill and fails the run, as
+does a row whose line no longer holds its old text or whose test fails on the
+unchanged RTL.
 A survivor fails the run unless equivalent.txt names it and its eqy proof
 passes again here, or waivers.txt names it with a reason (at most two).
 
@@ -203,8 +204,8 @@ def run_command(command, cwd, timeout, log, environment=None):
                               stdin=subprocess.DEVNULL, stdout=handle, stderr=subprocess.STDOUT,
                               env=environment,
                               pass_fds=SLOTS.pass_fds if SLOTS else ()).returncode
-    # 124 after TERM, 137 when KILL was needed
-    if code in (124, 137) and time.time() - start >= timeout:
+    # 124 after TERM. When KILL is needed, timeout(1) dies of it too.
+    if code in (124, -9, 137) and time.time() - start >= timeout:
         return None
     return code
 
@@ -255,11 +256,15 @@ def build_test(tree, test, work, flags, plusargs, jobs):
 
 
 def run_test(tree, test, work, command):
-    """Return ('pass' | 'fail' | 'timeout', detail)."""
+    """Return ('pass' | 'fail' | 'timeout' | 'error', detail)."""
     log = os.path.join(work, test.replace("/", "_") + ".log")
     code = run_command(command, tree, RUN_TIMEOUT, log)
     if code is None:
         return "timeout", "no result after %d s" % RUN_TIMEOUT
+    # A test never sends itself SIGKILL. The machine does, when memory runs
+    # out, and that is no verdict on the mutant.
+    if code in (-9, 137):
+        return "error", "ended by SIGKILL, most likely for lack of memory"
     with open(log, encoding="utf-8", errors="replace") as handle:
         lines = handle.read().split("\n")
     if test.startswith("top/"):
@@ -270,7 +275,7 @@ def run_test(tree, test, work, command):
 
 
 def build_and_run(tree, test, work, flags, plusargs, jobs):
-    """Return ('pass' | 'fail' | 'nobuild' | 'timeout', detail)."""
+    """Return ('pass' | 'fail' | 'nobuild' | 'timeout' | 'error', detail)."""
     verdict, command = build_test(tree, test, work, flags, plusargs, jobs)
     if verdict != "built":
         return verdict, command
