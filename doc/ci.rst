@@ -38,7 +38,7 @@ before it runs:
   test never sends itself, counts as an error and not as a kill, because the
   machine sends it when memory runs out. Because make runs the runner's recipe
   even under ``make -n`` (it is marked as a sub-make to reach the jobserver),
-  the runner does nothing under ``-n``.
+  the runner does nothing under ``-n``, ``-q`` or ``-t``.
 
 The targets are named longest chain first, because make starts them in that
 order: ``make mutants`` and ``make test`` take the first two slots, and the

@@ -384,9 +384,10 @@ def prune_logs_only(work):
 
 
 def dry_run():
-    """True under make -n, whose flag letters lead MAKEFLAGS."""
+    """True under make -n, -q or -t, whose flag letters lead MAKEFLAGS."""
     flags = os.environ.get("MAKEFLAGS", "").split()
-    return bool(flags) and not flags[0].startswith("-") and "n" in flags[0]
+    return bool(flags) and not flags[0].startswith("-") and any(
+        letter in flags[0] for letter in "nqt")
 
 
 def main():
@@ -394,10 +395,10 @@ def main():
     parser.add_argument("--rows", help="comma-separated ids to run (default: every active row)")
     args = parser.parse_args()
 
-    # make runs this recipe under -n too, because it is marked as a sub-make
-    # to reach the jobserver, so a dry run must stop here
+    # make runs this recipe under -n, -q and -t too, because it is marked as
+    # a sub-make to reach the jobserver, so such a run must stop here
     if dry_run():
-        print("mutants: make -n, nothing built or run")
+        print("mutants: make -n, -q or -t, nothing built or run")
         return
 
     start = time.time()
