@@ -229,9 +229,12 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   (recorded with `DIRTY_LOSS`). The interface specification allows this, as it allows losing any dirty line to a
   tag UE. It does not say whether a stash over an uncorrectable data granule records a `DATA_UE`, and
   `top/err_fill_error_then_ecc` accepts either.
-- Two of the soak's tightened checks were not reached with seed 1: the way state after a command replaces a
-  way disable or enable that ended unobserved, and an error B response in the cycle before the `MAINT_CMD`
-  access or in it. None of the three tightened checks has been shown to fail on a planted fault.
+- The soak's random traffic seldom reaches two branches of its checks: a way disable or enable replaced by the
+  next command before it was seen done (twice in seeds 107 to 112, both disables) and an error B response in
+  the cycle before the `MAINT_CMD` access or in it (never). `top/soak_wb_error_window` and
+  `top/soak_replaced_way` reach both through the soak's own checks and fail if they do not. Each of the three
+  tightened checks failed with its own message on faults planted on the observation side of a copy of the
+  harness (Test plan, Soak, Planted faults). No fault was planted in the RTL.
 - Unit port timing moves by up to about 100 ps between two syntheses of nearly the same RTL, so a boundary
   with less margin (`ingress_maint_op_taken`, 28 ps) can fail in layout. The budgets of the parts of a large
   unit do not check the unit's own logic between its parts. `syn/sfl_joint_victim_part.sv` is not read by
