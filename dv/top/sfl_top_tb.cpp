@@ -191,12 +191,13 @@ void TopTb::reset(unsigned low_cycles, bool in_flight_traffic) {
   wdata_credits_ = 0;
   req_credit_pulses_ = 0;
   wdata_credit_pulses_ = 0;
-  rsp_owed_ = kRequestCredits;
+  rsp_owed_ = rsp_grant_after_reset_;
   rsp_held_ = 0;
   first_credit_cycle_ = 0;
   first_accept_cycle_ = 0;
   uncredited_pending_ = false;
   orphan_pending_ = false;
+  uncredited_wdata_pending_ = false;
   reads_.clear();
   r_active_ = false;
   aw_queue_.clear();
@@ -212,11 +213,28 @@ void TopTb::reset(unsigned low_cycles, bool in_flight_traffic) {
   unknown_requests_.clear();
   apb_.clear();
   apb_phase_ = ApbPhase::kIdle;
+  bool first_access = apb_first_pending_;
+  apb_first_pending_ = false;
+  if (first_access) apb_.push_back(std::move(apb_first_));
+  apb_quiet_in_reset_ = first_access;
   if (in_flight_traffic) std::printf("reset at cycle %llu\n", (unsigned long long)cycle_);
 
-  step(low_cycles);
+  if (low_cycles == 0) {
+    // Asserted and released while clk is low, with no edge in between
+    dut_->eval();
+    check_reset_quiet();
+  } else {
+    step(low_cycles);
+  }
   dut_->rst_n = 1;
-  step(2);
+  step(1);
+  apb_setup_in_reset_ = first_access;
+  step(1);
+  apb_setup_in_reset_ = false;
+  apb_quiet_in_reset_ = false;
+  if (first_access) apb_phase_ = ApbPhase::kAccess;
+  apb_reset_end_access_ = first_access;
+  apb_reset_end_stalled_ = false;
   in_reset_ = false;
   reset_end_ = cycle_;
   last_progress_ = cycle_;
@@ -318,6 +336,9 @@ void TopTb::sample() {
   if (in_reset_) {
     check_reset_quiet();
   } else {
+    if (cycle_ == reset_end_ && (dut_->axi_rready || dut_->axi_bready)) {
+      fail("axi_rready or axi_bready high in the first cycle after reset");
+    }
     sample_mesh();
     sample_axi();
     sample_apb();
@@ -429,7 +450,15 @@ void TopTb::drive_mesh() {
   // for the flit of a write
   bool write_now = dut_->mesh_req_valid && dut_->mesh_req_opcode >= kOpWriteFull &&
                    dut_->mesh_req_opcode <= kOpStash;
-  if (orphan_pending_ && wdata_queue_.empty() && !write_now && wdata_credits_ > 0) {
+  if (uncredited_wdata_pending_ && wdata_credits_ == 0 && wdata_queue_.empty()) {
+    uncredited_wdata_pending_ = false;
+    wdata_valid_now_ = true;
+    dut_->mesh_wdata_valid = 1;
+    dut_->mesh_wdata_txn_id = uncredited_wdata_id_;
+    put_line(dut_->mesh_wdata_data, uncredited_wdata_);
+    dut_->mesh_wdata_byte_en = rng_.next();
+    dut_->mesh_wdata_poison = uncredited_wdata_.poison;
+  } else if (orphan_pending_ && wdata_queue_.empty() && !write_now && wdata_credits_ > 0) {
     orphan_pending_ = false;
     --wdata_credits_;
     wdata_valid_now_ = true;
@@ -838,7 +867,29 @@ bool TopTb::write_reg(uint32_t addr, uint32_t data, uint8_t strobe) {
 
 bool TopTb::irq() const { return dut_->slice_irq; }
 
+void TopTb::apb_at_reset_end(bool write, uint32_t addr, uint32_t data, uint8_t strobe,
+                             std::function<void(uint32_t, bool)> done) {
+  apb_first_ = ApbOp{write, addr, data, strobe, std::move(done)};
+  apb_first_pending_ = true;
+}
+
 void TopTb::drive_apb() {
+  if (in_reset_ && apb_setup_in_reset_) {
+    const ApbOp& op = apb_.front();
+    dut_->apb_psel = 1;
+    dut_->apb_penable = 0;
+    dut_->apb_pwrite = op.write;
+    dut_->apb_paddr = op.addr;
+    dut_->apb_pwdata = op.data;
+    dut_->apb_pstrb = op.write ? op.strobe : 0;
+    dut_->apb_pprot = 0;
+    return;
+  }
+  if (in_reset_ && apb_quiet_in_reset_) {
+    dut_->apb_psel = 0;
+    dut_->apb_penable = 0;
+    return;
+  }
   if (in_reset_) {
     // An access attempted during reset must not complete
     dut_->apb_psel = 1;
@@ -869,10 +920,18 @@ void TopTb::sample_apb() {
     return;
   }
   if (apb_phase_ != ApbPhase::kAccess) return;
+  if (!dut_->apb_pready && apb_reset_end_access_) {
+    apb_reset_end_stalled_ = true;
+    apb_reset_end_access_ = false;
+    apb_.pop_front();
+    apb_phase_ = ApbPhase::kIdle;
+    return;
+  }
   if (!dut_->apb_pready) {
     fail("APB access phase with PREADY low");
     return;
   }
+  apb_reset_end_access_ = false;
   ApbOp op = std::move(apb_.front());
   apb_.pop_front();
   apb_phase_ = ApbPhase::kIdle;

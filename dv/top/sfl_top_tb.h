@@ -92,8 +92,16 @@ class TopTb {
   // CLOCK AND RESET
   void step(unsigned cycles = 1);
   // rst_n low for the given cycles, then the two synchronizer cycles. Returns
-  // with the next step being the first cycle after reset.
+  // with the next step being the first cycle after reset. With 0 cycles
+  // rst_n pulses low between two rising edges of clk.
   void reset(unsigned low_cycles, bool in_flight_traffic);
+  // The next reset ends with the setup phase of this access, so that its
+  // access phase is the first cycle after reset. APB is idle before it.
+  void apb_at_reset_end(bool write, uint32_t addr, uint32_t data, uint8_t strobe,
+                        std::function<void(uint32_t, bool)> done);
+  // That access met PREADY low in its access phase and was dropped, so the
+  // case can go on with APB idle. It is not counted as a failure here.
+  bool apb_reset_end_stalled() const { return apb_reset_end_stalled_; }
   uint64_t cycle() const { return cycle_; }
   uint64_t reset_end() const { return reset_end_; }
   bool wait_init(uint64_t limit = 6000);
@@ -144,6 +152,17 @@ class TopTb {
     orphan_pending_ = true;
   }
   bool orphan_pending() const { return orphan_pending_; }
+  // Drives one write-data flit in the first cycle the mesh holds no
+  // write-data credit and no flit of a write is waiting, spending no credit.
+  // A request sent without a credit in the same cycle goes beside it.
+  void send_wdata_without_credit(uint16_t txn_id, const LineData& data) {
+    uncredited_wdata_id_ = txn_id;
+    uncredited_wdata_ = data;
+    uncredited_wdata_pending_ = true;
+  }
+  bool send_pending_without_credit() const { return uncredited_pending_ || uncredited_wdata_pending_; }
+  // Response credits the mesh grants from the first cycle after each reset
+  void set_rsp_grant_after_reset(unsigned count) { rsp_grant_after_reset_ = count; }
 
   // AXI MEMORY
   MemoryTiming& timing() { return timing_; }
@@ -335,6 +354,10 @@ class TopTb {
   uint16_t orphan_txn_id_ = 0;
   LineData orphan_data_;
   bool orphan_pending_ = false;
+  uint16_t uncredited_wdata_id_ = 0;
+  LineData uncredited_wdata_;
+  bool uncredited_wdata_pending_ = false;
+  unsigned rsp_grant_after_reset_ = kRequestCredits;
 
   // AXI slave
   MemoryTiming timing_;
@@ -380,6 +403,12 @@ class TopTb {
   std::deque<ApbOp> apb_;
   enum class ApbPhase { kIdle, kSetup, kAccess } apb_phase_ = ApbPhase::kIdle;
   uint64_t apb_access_cycle_ = 0;
+  bool apb_first_pending_ = false;
+  ApbOp apb_first_;
+  bool apb_quiet_in_reset_ = false;
+  bool apb_setup_in_reset_ = false;
+  bool apb_reset_end_access_ = false;
+  bool apb_reset_end_stalled_ = false;
 };
 
 // Reference-model runner for requests that are each alone in the slice
