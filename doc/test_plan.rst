@@ -69,16 +69,17 @@ Features
        ``unit/axi_master/tb_sfl_axi_master``
    * - AXI read and write errors, stray beats
      - ``top/axi_errors``, ``top/err_axi_targets_under_load``,
-       ``top/rr_stray_beat``,
+       ``top/err_fetch_error_meets_maint``, ``top/rr_stray_beat``,
        ``unit/axi_master/tb_sfl_axi_master``,
        ``unit/axi_master/tb_sfl_axi_master_id3``
    * - reset in mid-traffic, access in the first cycle after reset
-     - ``top/rr_reset_mid_traffic``, ``top/reset_alone``
+     - ``top/rr_reset_mid_traffic``, ``top/reset_alone``,
+       ``top/reset_first_cycle``
    * - reset while each maintenance command runs
      - ``top/reset_mid_maint``
    * - registers, reset values, PSLVERR, commit handshake
      - ``top/apb_reset_values``, ``top/apb_sweep_under_traffic``,
-       ``unit/regs/tb_sfl_regs``,
+       ``top/apb_mixed_fields_under_traffic``, ``unit/regs/tb_sfl_regs``,
        ``unit/regs/tb_sfl_regs_ce_clear``
    * - configuration commit under traffic, commit bubbles
      - ``top/commit_under_traffic``, ``top/exact_reconfig``,
@@ -108,7 +109,7 @@ Features
        cases under ECC and poison below
    * - mesh protocol errors
      - ``top/mesh_protocol_errors``, ``top/err_mesh_credit_orphan``,
-       ``unit/ingress/tb_sfl_ingress``
+       ``top/reset_first_cycle``, ``unit/ingress/tb_sfl_ingress``
    * - error records and interrupt
      - ``unit/regs/tb_sfl_regs``, ``top/err_axi_targets_under_load``,
        ``top/err_mesh_credit_orphan``, and the soak
@@ -587,9 +588,84 @@ The harness drives the three errors of ``top/err_record_overflow_traffic`` in
 one cycle at its ports, but cannot see whether they reach the error record in
 one cycle, so the case checks the rule that holds either way.
 ``unit/regs/tb_sfl_regs`` still drives two sources into one cycle at the
-record itself. A write-data flit sent with no write-data credit at all still
-has no top-level case. The harness cannot use up the write-data credits on
-purpose, so only flits that spent a credit are driven.
+record itself. The harness cannot use up the write-data credits under
+traffic on purpose, so a write-data flit sent with no write-data credit is
+driven only during the initialization sweep, before any credit is returned
+(``top/reset_first_cycle`` below).
+
+The cases in ``dv/top/sfl_top_reset_err_cases.cpp`` add the reset rules at the
+first cycle after reset, a failed fetch meeting each kind of cache command,
+and writes to the read-only fields of registers that also hold a writable
+field. Traffic there carries no error of any kind, so every recorded error is
+one the case caused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Rule
+     - Case
+     - What is checked
+   * - From the first cycle after reset APB is served with ``PREADY`` high in
+       every access phase, ``mesh_rsp_credit`` pulses are counted and none
+       from before or during the reset, and ``axi_rready`` and
+       ``axi_bready`` are low. A request flit sent without a credit is
+       dropped and recorded with line, ID and opcode. A write-data flit sent
+       without a write-data credit is dropped, recorded as
+       ``MESH_WDATA_ORPHAN`` with its ID, and no credit comes back for it. A
+       command written before ``INIT_DONE`` is refused.
+     - ``top/reset_first_cycle``, ``top/reset_first_cycle_setup_after``
+     - four resets beside four requesters, with rst_n low for 3 cycles, for a
+       pulse between two clock edges, for 1 cycle and for 17 cycles. In the
+       first cycle after each: an APB access (a read of ``STATUS``, a write of
+       ``IRQ_ENABLE``, a write of ``ID`` with ``PSLVERR``, a ``MAINT_CMD``
+       write) and, in the first three, a read request without a credit, a
+       write-data flit without a credit, or a full-line write and its flit
+       together without credits. The record (either one with ``OVERFLOW``
+       for the pair), ``ERR_STATUS``, the interrupt and the effect of the
+       APB access after the sweep. With 120 unspent response credits held
+       before the first reset and none granted after it, no response for
+       600 cycles, then exactly one response on one credit. In the second
+       round the one credit is granted in the first cycle after reset.
+       After each round, exactly 32 credits of each kind with the slice
+       idle. ``top/reset_first_cycle`` sets up each APB access in the last
+       cycle of reset, so that its access phase is the first cycle after
+       reset. ``top/reset_first_cycle_setup_after`` sets it up in the first
+       cycle, so that the rest of the rules are checked in CI while the
+       first case is a known issue. The harness checks ``axi_rready`` and
+       ``axi_bready`` in the first cycle after every reset of every case.
+   * - A maintenance operation on a line being fetched waits until the fill,
+       then applies. A fetch that gets an AXI read error installs the line
+       poisoned wherever no merged write covered a granule whole, and a
+       clean writes that line back with its poison
+     - ``top/err_fetch_error_meets_maint``
+     - eight rounds, each in a full set of mostly dirty lines under forced
+       SRRIP: a partial write or a read misses, its R beat is held with
+       ``SLVERR``, ``DECERR`` or ``EXOKAY``, and ``CLEAN_ADDR``,
+       ``CLEAN_INVAL_ADDR``, ``INVAL_ADDR``, ``CLEAN_SETWAY``,
+       ``CLEAN_INVAL_SETWAY``, ``INVAL_SETWAY`` (on the way the fetch holds)
+       or ``WAY_DISABLE`` (of that way) is written. ``MAINT_STATUS`` reads
+       busy alone for 40 polls while the R beat is held, and no write of the
+       line goes out. After the fill: the response of the miss, every AXI
+       write (the victim's and the command's) with data, poison and strobe
+       against the reference model, which takes the fill before the
+       command, the ``AXI_RD_ERR`` record alone, a read of the line and
+       every partition counter against the model, and ``WAY_STATUS`` after
+       the disable and the enable that follows it.
+   * - A register with a writable field takes every write without
+       ``PSLVERR``, and the write changes none of its read-only fields.
+       Reserved bits ignore writes
+     - ``top/apb_mixed_fields_under_traffic``
+     - beside four requesters: ``STATUS`` written with ones and zeros reads
+       ``INIT_DONE`` alone, ``COMMIT`` written without ``GO`` reads 0 and
+       commits nothing, ``MAINT_STATUS`` busy bits written while a way
+       disable and a predictor flush run (and a third command is refused)
+       stay set, ``MAINT_CMD`` written with reserved bits reads the opcode
+       alone, ``ERR_INFO`` written with every bit but ``VALID`` and with
+       ``OVERFLOW`` alone keeps the record of two unknown opcodes and its
+       overflow, and ``ERR_STATUS`` keeps its bit through a write of its
+       reserved bits and a write without the lane of its bit. The case
+       fails unless all 20 register checks ran.
 
 Review findings
 ---------------
