@@ -667,6 +667,38 @@ one the case caused.
        reserved bits and a write without the lane of its bit. The case
        fails unless all 20 register checks ran.
 
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary built by ``make -f dv/top/top.mk`` (without coverage). CPU time is the
+user time of the run on a loaded host.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/reset_first_cycle``
+     - fail (known issue)
+     - ``PREADY`` was low in the access phase in the first cycle after reset
+       in all four resets, the glitch included, so the harness dropped each
+       access. In a first run, where the harness held the access, ``PREADY``
+       stayed low for over 3,000 cycles. Every other check of the case
+       passed, with the final clean and occupancy check. 57,999 cycles,
+       5.8 s of CPU time.
+   * - ``top/reset_first_cycle_setup_after``
+     - pass
+     - four first-cycle accesses completed, the three protocol errors
+       recorded, no response on no credit and exactly one on one credit,
+       32 credits of each kind after each round. 58,520 cycles, 6.6 s.
+   * - ``top/err_fetch_error_meets_maint``
+     - pass
+     - all eight commands busy for the 40 polls while their fill was held.
+       53,465 cycles with the final clean, 3.7 s.
+   * - ``top/apb_mixed_fields_under_traffic``
+     - pass
+     - 20 register checks beside about 4,500 requests. 42,906 cycles, 3.6 s.
+
 Review findings
 ---------------
 
