@@ -699,6 +699,19 @@ user time of the run on a loaded host.
      - pass
      - 20 register checks beside about 4,500 requests. 42,906 cycles, 3.6 s.
 
+The whole top-level suite, ``make -f dv/top/top.mk JOBS=2`` at seed 1 with
+these cases and the harness's check of ``axi_rready`` and ``axi_bready``
+after every reset, passed 80 of its 81 cases, with ``top/reset_first_cycle``
+failing as listed. It took 14.7 minutes and 541 s of CPU time on three
+shared cores, without coverage. The four cases were not run with coverage,
+so whether they reach the cover points they aim at is not measured:
+``cov_ingress_req_credit``, ``cov_ingress_wdata_orphan`` and
+``cov_maint_refused_before_init`` for the reset cases,
+``cov_mshr_read_error_with_write``, ``cov_axi_read_error`` and
+``cov_maint_walk_retry`` for the failed fetch, and
+``cov_maint_both_classes_busy`` and ``cov_maint_refused_busy`` for the
+read-only fields.
+
 Review findings
 ---------------
 
@@ -1063,6 +1076,9 @@ counted, the six CI seeds pass again at seed 1, each run from the harness
 binary. They run 302,893 to 348,193 cycles, check ``WB_ERROR`` 36 to 80 times
 (8 to 15 times with the bit required) and the way state 16 to 36 times, and
 none reaches the edge of the ``WB_ERROR`` window or a replaced way command.
+A full run of ``make -f dv/top/top.mk`` with the harness's first-cycle checks
+gave the same figures, and the six seeds fetched 1.29 to 1.39 times the
+capacity of the cache.
 
 Extra seeds outside CI, ``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"``
 and then ``SOAK_SEEDS="105 106"``, with 24 phases each, on the same harness.
@@ -1159,6 +1175,10 @@ Turnover is the number of fetches over the capacity of the cache in lines.
      - 380,779
      - 5.34
      - 242
+
+Seeds 108 and 111 were run again from the harness binary of main before the
+first-cycle checks, with the same cycles, requests, turnover and check counts
+as in the tables.
 
 How often the maintenance checks ran in seeds 107 to 112 (the ``checks:``
 line of each log). No seed had an error B in the cycle before the access

@@ -251,5 +251,5 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   (`top/reset_first_cycle_setup_after`). The RTL is unchanged.
 - The soak's write-back check cannot see a duplicate write-back that leaves the line's bytes and poison
   unchanged. Lines touched by an invalidate under traffic go unchecked until the next quiet point, the
-  whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.44 times
-  (5.2 to 5.3 times on the 24-phase seeds 101 to 106 of `make soak`).
+  whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.39 times
+  at seed 1 (5.15 to 5.48 times on the 24-phase seeds 101 to 112 of `make soak`).
