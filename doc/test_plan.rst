@@ -699,6 +699,9 @@ user time of the run on a loaded host.
      - pass
      - 20 register checks beside about 4,500 requests. 42,906 cycles, 3.6 s.
 
+The four cases gave the same results with Verilator start-up seeds 2 to 4
+(``--seed``, which leaves their traffic as it is).
+
 The whole top-level suite, ``make -f dv/top/top.mk JOBS=2`` at seed 1 with
 these cases and the harness's check of ``axi_rready`` and ``axi_bready``
 after every reset, passed 80 of its 81 cases, with ``top/reset_first_cycle``

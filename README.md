@@ -129,9 +129,9 @@ variants with a fix removed finds its counterexample.
 Error injection, the soak and the invariants run in `make test`. Fourteen top-level cases plant correctable and
 uncorrectable errors in the tag RAM, data banks, predictor and sampler through a test-side backdoor bound into
 the RAM models, two more drive AXI error responses and mesh protocol errors beside four requesters, and six soak seeds run every feature at once with one reset in mid-traffic, planting sampler and predictor upsets while traffic runs. Six more cases cover errors that coincide (an AXI read error on a fill with tag or data ECC errors in its line, three errors driven in one cycle at the ports), error B responses during a way disable and a whole-slice clean, saturation of the corrected-tag count, APB accesses to every address under traffic, and a reset during or just after each maintenance command and during the initialization sweep. Four more cases
-check the first cycle after four resets in mid-traffic (an APB access, requests and write-data flits without
-credits, response credits granted one at a time), a failed fetch that each kind of cache command meets, and
-writes to the read-only fields of registers that also hold writable ones. Every random case
+check the first cycle after each of four resets in mid-traffic (two cases, with an APB access, requests and
+write-data flits without credits, and a single response credit), a failed fetch that each kind of cache command
+meets, and writes to the read-only fields of registers that also hold writable ones. Every random case
 ends with a whole-slice clean, compares memory with the data checker's shadow and compares `OCCUPANCY` with
 the tagged lines, and every case fails a write-back of a line that was not dirtied since its previous one.
 
@@ -244,11 +244,11 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   `make lint` or `make elab`, and for a joint top a budget line whose port is not found is skipped without a
   message.
 - An APB transfer whose setup phase is the last cycle of reset, where `rst_n` is already high and the logic is
-  still in reset, never completes. `PREADY` stays low in its access phase in the first cycle after reset and
-  after it, which the interface specification does not allow (Clock and reset), and the APB bus hangs until
-  the master drops the transfer. `top/reset_first_cycle` fails on it in each of its four resets and is listed
-  as a known issue. A transfer set up in the first cycle after reset completes
-  (`top/reset_first_cycle_setup_after`). The RTL is unchanged.
+  still in reset, never completes. `PREADY` stays low in its access phase in the first cycle after reset and in
+  every cycle after it, against the rule that `PREADY` is high in every access phase from the first cycle after
+  reset (Interface, Clock and reset), so the APB bus hangs until the master drops the transfer.
+  `top/reset_first_cycle` fails on it in each of its four resets and is listed as a known issue. A transfer
+  set up in the first cycle after reset completes (`top/reset_first_cycle_setup_after`).
 - The soak's write-back check cannot see a duplicate write-back that leaves the line's bytes and poison
   unchanged. Lines touched by an invalidate under traffic go unchecked until the next quiet point, the
   whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.39 times
