@@ -128,7 +128,10 @@ variants with a fix removed finds its counterexample.
 
 Error injection, the soak and the invariants run in `make test`. Fourteen top-level cases plant correctable and
 uncorrectable errors in the tag RAM, data banks, predictor and sampler through a test-side backdoor bound into
-the RAM models, two more drive AXI error responses and mesh protocol errors beside four requesters, and six soak seeds run every feature at once with one reset in mid-traffic, planting sampler and predictor upsets while traffic runs. Six more cases cover errors that coincide (an AXI read error on a fill with tag or data ECC errors in its line, three errors driven in one cycle at the ports), error B responses during a way disable and a whole-slice clean, saturation of the corrected-tag count, APB accesses to every address under traffic, and a reset during or just after each maintenance command and during the initialization sweep. Every random case
+the RAM models, two more drive AXI error responses and mesh protocol errors beside four requesters, and six soak seeds run every feature at once with one reset in mid-traffic, planting sampler and predictor upsets while traffic runs. Six more cases cover errors that coincide (an AXI read error on a fill with tag or data ECC errors in its line, three errors driven in one cycle at the ports), error B responses during a way disable and a whole-slice clean, saturation of the corrected-tag count, APB accesses to every address under traffic, and a reset during or just after each maintenance command and during the initialization sweep. Four more cases
+check the first cycle after each of four resets in mid-traffic (two cases, with an APB access, requests and
+write-data flits without credits, and a single response credit), a failed fetch that each kind of cache command
+meets, and writes to the read-only fields of registers that also hold writable ones. Every random case
 ends with a whole-slice clean, compares memory with the data checker's shadow and compares `OCCUPANCY` with
 the tagged lines, and every case fails a write-back of a line that was not dirtied since its previous one.
 
@@ -231,15 +234,24 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   (recorded with `DIRTY_LOSS`). The interface specification allows this, as it allows losing any dirty line to a
   tag UE. It does not say whether a stash over an uncorrectable data granule records a `DATA_UE`, and
   `top/err_fill_error_then_ecc` accepts either.
-- Two of the soak's tightened checks were not reached with seed 1: the way state after a command replaces a
-  way disable or enable that ended unobserved, and an error B response in the cycle before the `MAINT_CMD`
-  access or in it. None of the three tightened checks has been shown to fail on a planted fault.
+- The soak's random traffic seldom reaches two branches of its checks: a way disable or enable replaced by the
+  next command before it was seen done (twice in seeds 107 to 112, both disables) and an error B response in
+  the cycle before the `MAINT_CMD` access or in it (never). `top/soak_wb_error_window` and
+  `top/soak_replaced_way` reach both through the soak's own checks and fail if they do not. Each of the three
+  tightened checks failed with its own message on faults planted on the observation side of a copy of the
+  harness (Test plan, Soak, Planted faults). No fault was planted in the RTL.
 - Unit port timing moves by up to about 100 ps between two syntheses of nearly the same RTL, so a boundary
   with less margin (`ingress_maint_op_taken`, 28 ps) can fail in layout. The budgets of the parts of a large
   unit do not check the unit's own logic between its parts. `syn/sfl_joint_victim_part.sv` is not read by
   `make lint` or `make elab`, and for a joint top a budget line whose port is not found is skipped without a
   message.
+- An APB transfer whose setup phase is the last cycle of reset, where `rst_n` is already high and the logic is
+  still in reset, never completes. `PREADY` stays low in its access phase in the first cycle after reset and for
+  more than 3,000 cycles after it, against the rule that `PREADY` is high in every access phase from the first cycle after
+  reset (Interface, Clock and reset), so the APB bus hangs until the master drops the transfer.
+  `top/reset_first_cycle` fails on it in each of its four resets and is listed as a known issue. A transfer
+  set up in the first cycle after reset completes (`top/reset_first_cycle_setup_after`).
 - The soak's write-back check cannot see a duplicate write-back that leaves the line's bytes and poison
   unchanged. Lines touched by an invalidate under traffic go unchecked until the next quiet point, the
-  whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.44 times
-  (5.2 to 5.3 times on the 24-phase seeds 101 to 106 of `make soak`).
+  whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.39 times
+  at seed 1 (5.15 to 5.48 times on the 24-phase seeds 101 to 112 of `make soak`).
