@@ -120,15 +120,18 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` with 10 of the 14 units as gates from `b003239` (131,741 cells, 61 macros; 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched). On the netlists of `37d4e03` only: `dirty_victims` with the same 10 units, `reads` and `dirty_victims` with the data array, the MSHR file or the ingress alone as gates (2,800 requests and 240 write-backs checked), and `secondary_misses` with the tag pipeline alone as gates (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
 | gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets, from `37d4e03`, before the victim selector's own quota select; not rerun on the present 8,671-cell netlist) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 33.3 minutes and 178 minutes of CPU time with the targets side by side, every target passed (at `129c117`), with a unit layout on two cores and a gate-level run on four sharing the machine at the lowest priority (`nice 19`); `make mutants` took 30.4 minutes of it, and `make test` with `make coverage` ended last. About 30 minutes (28 to 33) expected for the present tree, by estimate from the 2-core run (Continuous integration, Run time) | `.ci/run` |
-| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 107.2 minutes and 159 minutes of CPU time, every target passed (29 mutants killed, 2 proved equivalent, 1 waived), at `2537699`, before the mutant runner's slot fix, with the load average of the whole machine at 24 to 36. About 80 to 85 minutes expected with the fix, by estimate and not by run (Continuous integration, Run time) | `.ci/run` |
-| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,470 MB in the 2-core run at `2537699` (1,186 MB at the end), no precompiled header or object left | `.ci/run` |
+| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes and 103 minutes of CPU time with the targets side by side, every target passed (102 tests, 29 mutants killed, 2 proved equivalent, 1 waived), at `28940bc`, the first run with the mutant runner's slot fix; cores 6 and 7 ran the run's own processes 97% of the time and stood idle for 1.0 core-minute, with the load average of the whole machine about 27 (Continuous integration, Run time) | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,229 MB in the 2-core run at `28940bc` (950 MB at the end), no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
 
 Error injection, the soak and the invariants run in `make test`. Fourteen top-level cases plant correctable and
 uncorrectable errors in the tag RAM, data banks, predictor and sampler through a test-side backdoor bound into
-the RAM models, two more drive AXI error responses and mesh protocol errors beside four requesters, and six soak seeds run every feature at once with one reset in mid-traffic, planting sampler and predictor upsets while traffic runs. Six more cases cover errors that coincide (an AXI read error on a fill with tag or data ECC errors in its line, three errors driven in one cycle at the ports), error B responses during a way disable and a whole-slice clean, saturation of the corrected-tag count, APB accesses to every address under traffic, and a reset during or just after each maintenance command and during the initialization sweep. Every random case
+the RAM models, two more drive AXI error responses and mesh protocol errors beside four requesters, and six soak seeds run every feature at once with one reset in mid-traffic, planting sampler and predictor upsets while traffic runs. Six more cases cover errors that coincide (an AXI read error on a fill with tag or data ECC errors in its line, three errors driven in one cycle at the ports), error B responses during a way disable and a whole-slice clean, saturation of the corrected-tag count, APB accesses to every address under traffic, and a reset during or just after each maintenance command and during the initialization sweep. Four more cases
+check the first cycle after each of four resets in mid-traffic (two cases, with an APB access, requests and
+write-data flits without credits, and a single response credit), a failed fetch that each kind of cache command
+meets, and writes to the read-only fields of registers that also hold writable ones. Every random case
 ends with a whole-slice clean, compares memory with the data checker's shadow and compares `OCCUPANCY` with
 the tagged lines, and every case fails a write-back of a line that was not dirtied since its previous one.
 
@@ -179,11 +182,13 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   fanout tree of buffers into the P6 stage register, 44 cells deep (Physical design, Full-size synthesis).
 - CI took 33.3 minutes on 8 cores with the targets side by side (178 minutes of CPU time), above the half
   hour aimed at, with a unit layout and a gate-level run at the lowest priority on the same machine. The top
-  level's cases with coverage ended last. On 2 cores CI took 107.2 minutes and 159 minutes of CPU time at
-  `2537699`, inside the two-hour limit by 13 minutes only, because the mutant runner left its own slot idle
-  for 22 minutes while one of its jobs waited for a slot from another target. The runner now takes a slot
-  before it takes a job. That fix has not been through a full run. We expect about 30 minutes on 8 cores and
-  80 to 85 minutes on 2, by estimate (Continuous integration, Run time).
+  level's cases with coverage ended last. On 2 cores `.ci/run` took 53.3 minutes and 103 minutes of CPU time
+  at `28940bc`, the first full run since the mutant runner takes a job slot before it takes a job. The run
+  before it (`2537699`) took 107.2 minutes and 159 minutes of CPU time, with the runner's own slot idle for
+  22 minutes. We did not trace the 56 minutes of CPU time between the two runs job by job. The 15 proofs,
+  whose files had not changed, took 9 minutes of sampled CPU time against 20, so part of the gain comes from
+  the state of the machine, not the tree. We expect about 30 minutes on 8 cores, by estimate (Continuous
+  integration, Run time).
 - The top-level harness has not run with every unit as gates. A hierarchical Verilator build of all 14 unit
   netlists (one block per netlist) Verilated every block in 54 minutes, but its planning run was killed
   (signal 9, most likely out of memory) and the C++ had only begun to compile when it was stopped 61 minutes
@@ -232,15 +237,24 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   (recorded with `DIRTY_LOSS`). The interface specification allows this, as it allows losing any dirty line to a
   tag UE. It does not say whether a stash over an uncorrectable data granule records a `DATA_UE`, and
   `top/err_fill_error_then_ecc` accepts either.
-- Two of the soak's tightened checks were not reached with seed 1: the way state after a command replaces a
-  way disable or enable that ended unobserved, and an error B response in the cycle before the `MAINT_CMD`
-  access or in it. None of the three tightened checks has been shown to fail on a planted fault.
+- The soak's random traffic seldom reaches two branches of its checks: a way disable or enable replaced by the
+  next command before it was seen done (twice in seeds 107 to 112, both disables) and an error B response in
+  the cycle before the `MAINT_CMD` access or in it (never). `top/soak_wb_error_window` and
+  `top/soak_replaced_way` reach both through the soak's own checks and fail if they do not. Each of the three
+  tightened checks failed with its own message on faults planted on the observation side of a copy of the
+  harness (Test plan, Soak, Planted faults). No fault was planted in the RTL.
 - Unit port timing moves by up to about 100 ps between two syntheses of nearly the same RTL, so a boundary
   with less margin (`ingress_maint_op_taken`, 28 ps) can fail in layout. The budgets of the parts of a large
   unit do not check the unit's own logic between its parts. `syn/sfl_joint_victim_part.sv` is not read by
   `make lint` or `make elab`, and for a joint top a budget line whose port is not found is skipped without a
   message.
+- An APB transfer whose setup phase is the last cycle of reset, where `rst_n` is already high and the logic is
+  still in reset, never completes. `PREADY` stays low in its access phase in the first cycle after reset and for
+  more than 3,000 cycles after it, against the rule that `PREADY` is high in every access phase from the first cycle after
+  reset (Interface, Clock and reset), so the APB bus hangs until the master drops the transfer.
+  `top/reset_first_cycle` fails on it in each of its four resets and is listed as a known issue. A transfer
+  set up in the first cycle after reset completes (`top/reset_first_cycle_setup_after`).
 - The soak's write-back check cannot see a duplicate write-back that leaves the line's bytes and poison
   unchanged. Lines touched by an invalidate under traffic go unchecked until the next quiet point, the
-  whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.44 times
-  (5.2 to 5.3 times on the 24-phase seeds 101 to 106 of `make soak`).
+  whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.39 times
+  at seed 1 (5.15 to 5.48 times on the 24-phase seeds 101 to 112 of `make soak`).
