@@ -318,7 +318,12 @@ never be taken for a new one.
 From the first cycle after reset:
 
 - APB is served. ``apb_pready`` is high in every access phase, so every APB
-  transfer takes two cycles with no wait state.
+  transfer takes two cycles with no wait state. The one exception is a
+  transfer whose setup phase falls while the logic is still in reset (the APB
+  master shares ``rst_n`` and can leave its own reset two cycles earlier). The
+  slice takes the first access-phase cycle after reset as that transfer's
+  setup phase, so the transfer ends with one wait state instead of waiting for
+  ``apb_pready`` forever.
 - ``mesh_rsp_credit`` pulses are counted. The slice holds no response credit
   until the mesh grants some.
 - ``axi_rready`` and ``axi_bready`` are still low. They may be high from the

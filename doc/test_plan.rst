@@ -607,7 +607,8 @@ one the case caused.
      - Case
      - What is checked
    * - From the first cycle after reset APB is served with ``PREADY`` high in
-       every access phase, ``mesh_rsp_credit`` pulses are counted and none
+       every access phase, and a transfer set up in the last cycle of reset
+       ends after one wait state, ``mesh_rsp_credit`` pulses are counted and none
        from before or during the reset, and ``axi_rready`` and
        ``axi_bready`` are low. A request flit sent without a credit is
        dropped and recorded with line, ID and opcode. A write-data flit sent
@@ -629,10 +630,10 @@ one the case caused.
        round the one credit is granted in the first cycle after reset.
        After each round, exactly 32 credits of each kind with the slice
        idle. ``top/reset_first_cycle`` sets up each APB access in the last
-       cycle of reset, so that its access phase is the first cycle after
-       reset. ``top/reset_first_cycle_setup_after`` sets it up in the first
-       cycle, so that the rest of the rules are checked in CI while the
-       first case is a known issue. The harness checks ``axi_rready`` and
+       cycle of reset, so that its access phase starts in the first cycle
+       after reset, and allows that access one wait state and no more.
+       ``top/reset_first_cycle_setup_after`` sets it up in the first cycle,
+       with no wait state. The harness checks ``axi_rready`` and
        ``axi_bready`` in the first cycle after every reset of every case.
    * - A maintenance operation on a line being fetched waits until the fill,
        then applies. A fetch that gets an AXI read error installs the line
@@ -679,13 +680,14 @@ user time of the run on a loaded host.
      - Result
      - Notes
    * - ``top/reset_first_cycle``
-     - fail (known issue)
-     - ``PREADY`` was low in the access phase in the first cycle after reset
-       in all four resets, the glitch included, so the harness dropped each
-       access. In a first run, where the harness held the access, ``PREADY``
-       stayed low for over 3,000 cycles. Every other check of the case
-       passed, with the final clean and occupancy check. 57,999 cycles,
-       5.8 s of CPU time.
+     - pass
+     - found a fault, since fixed. ``PREADY`` stayed low in the access phase
+       of a transfer set up in the last cycle of reset, for over 3,000
+       cycles when the harness held the access, so the APB bus hung. The
+       register block now takes such an access phase as the setup phase
+       (Interface, Clock and reset). With the fix, four first-cycle
+       accesses completed after one wait state each, 58,101 cycles. The
+       case with the earlier register block fails on all four accesses.
    * - ``top/reset_first_cycle_setup_after``
      - pass
      - four first-cycle accesses completed, the three protocol errors

@@ -218,10 +218,19 @@ bool first_cycle_case(const CaseArgs& args, bool setup_in_reset) {
     if (index == 1 || index == 2) tb.send_wdata_without_credit(orphan_id, random_line(rng));
     tb.step();
     if (!setup_in_reset) tb.step();
-    uint64_t access_expected = setup_in_reset ? first : first + 1;
+    unsigned granted = std::min(round.rsp_grant, setup_in_reset ? 1u : 2u);
+    if (tb.rsp_credits_held() != granted) {
+      tb.fail(where + ": the mesh holds " + std::to_string(tb.rsp_credits_held()) +
+              " granted response credits, expected " + std::to_string(granted));
+    }
+    if (tb.send_pending_without_credit()) tb.fail(where + ": flits without credit not driven in the first cycle");
+    // A setup phase in reset is taken in the first cycle after reset, so
+    // that access ends one cycle later, as one set up in that cycle does
+    if (setup_in_reset) tb.step();
+    uint64_t access_expected = first + 1;
     if (setup_in_reset && tb.apb_reset_end_stalled()) {
       ++stalled;
-      std::printf("%s: PREADY low in the access phase in the first cycle after reset, access dropped\n",
+      std::printf("%s: PREADY low in the first two cycles after reset, access dropped\n",
                   where.c_str());
     } else if (!access_done || access_cycle != access_expected) {
       tb.fail(where + ": APB access not completed in cycle " + std::to_string(access_expected));
@@ -236,12 +245,6 @@ bool first_cycle_case(const CaseArgs& args, bool setup_in_reset) {
                 " in the first cycle after reset, expected " + hex64(round.apb_read));
       }
     }
-    unsigned granted = std::min(round.rsp_grant, setup_in_reset ? 1u : 2u);
-    if (tb.rsp_credits_held() != granted) {
-      tb.fail(where + ": the mesh holds " + std::to_string(tb.rsp_credits_held()) +
-              " granted response credits, expected " + std::to_string(granted));
-    }
-    if (tb.send_pending_without_credit()) tb.fail(where + ": flits without credit not driven in the first cycle");
 
     // The mesh returns a spent response credit at once, so it withholds
     // every grant while the rounds with one credit count their responses
@@ -356,8 +359,8 @@ bool first_cycle_case(const CaseArgs& args, bool setup_in_reset) {
   if (stalled && tb.ok()) {
     if (tb.wait_quiet(40) && tb.clean_and_compare()) tb.check_occupancy();
     tb.set_final_clean(false);
-    tb.fail("PREADY low in " + std::to_string(stalled) +
-            " of 4 access phases in the first cycle after reset whose setup phase was the last cycle of reset");
+    tb.fail("PREADY low in the first two cycles after reset in " + std::to_string(stalled) +
+            " of 4 access phases whose setup phase was the last cycle of reset");
   }
   return tb.finish();
 }

@@ -235,6 +235,7 @@ void TopTb::reset(unsigned low_cycles, bool in_flight_traffic) {
   if (first_access) apb_phase_ = ApbPhase::kAccess;
   apb_reset_end_access_ = first_access;
   apb_reset_end_stalled_ = false;
+  apb_reset_end_waited_ = false;
   in_reset_ = false;
   reset_end_ = cycle_;
   last_progress_ = cycle_;
@@ -920,6 +921,11 @@ void TopTb::sample_apb() {
     return;
   }
   if (apb_phase_ != ApbPhase::kAccess) return;
+  if (!dut_->apb_pready && apb_reset_end_access_ && !apb_reset_end_waited_) {
+    // Its setup phase fell in reset, so the access phase may wait one cycle
+    apb_reset_end_waited_ = true;
+    return;
+  }
   if (!dut_->apb_pready && apb_reset_end_access_) {
     apb_reset_end_stalled_ = true;
     apb_reset_end_access_ = false;

@@ -99,8 +99,9 @@ class TopTb {
   // access phase is the first cycle after reset. APB is idle before it.
   void apb_at_reset_end(bool write, uint32_t addr, uint32_t data, uint8_t strobe,
                         std::function<void(uint32_t, bool)> done);
-  // That access met PREADY low in its access phase and was dropped, so the
-  // case can go on with APB idle. It is not counted as a failure here.
+  // That access met PREADY low in the second cycle of its access phase and
+  // was dropped, so the case can go on with APB idle. It is not counted as a
+  // failure here.
   bool apb_reset_end_stalled() const { return apb_reset_end_stalled_; }
   uint64_t cycle() const { return cycle_; }
   uint64_t reset_end() const { return reset_end_; }
@@ -409,6 +410,7 @@ class TopTb {
   bool apb_setup_in_reset_ = false;
   bool apb_reset_end_access_ = false;
   bool apb_reset_end_stalled_ = false;
+  bool apb_reset_end_waited_ = false;
 };
 
 // Reference-model runner for requests that are each alone in the slice

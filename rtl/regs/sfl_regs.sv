@@ -232,7 +232,9 @@ module sfl_regs
   decode_t   setup_decode;
   word_t     read_value;
 
-  assign apb_setup = apb_psel && !apb_penable;
+  // An access phase met without its setup phase is taken as the setup. This is a transfer set up in the
+  // last cycle of reset, which would otherwise wait for PREADY forever, and it ends after one wait state.
+  assign apb_setup = apb_psel && (!apb_penable || !apb_q.ready);
   assign apb_access = apb_psel && apb_penable && apb_q.ready;
   assign apb_write = apb_access && apb_pwrite && !apb_q.error;
   assign setup_decode = decode(apb_paddr);

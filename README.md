@@ -248,12 +248,6 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   unit do not check the unit's own logic between its parts. `syn/sfl_joint_victim_part.sv` is not read by
   `make lint` or `make elab`, and for a joint top a budget line whose port is not found is skipped without a
   message.
-- An APB transfer whose setup phase is the last cycle of reset, where `rst_n` is already high and the logic is
-  still in reset, never completes. `PREADY` stays low in its access phase in the first cycle after reset and for
-  more than 3,000 cycles after it, against the rule that `PREADY` is high in every access phase from the first cycle after
-  reset (Interface, Clock and reset), so the APB bus hangs until the master drops the transfer.
-  `top/reset_first_cycle` fails on it in each of its four resets and is listed as a known issue. A transfer
-  set up in the first cycle after reset completes (`top/reset_first_cycle_setup_after`).
 - The soak's write-back check cannot see a duplicate write-back that leaves the line's bytes and poison
   unchanged. Lines touched by an invalidate under traffic go unchecked until the next quiet point, the
   whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.39 times
