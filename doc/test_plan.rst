@@ -707,8 +707,9 @@ The four cases gave the same results with Verilator start-up seeds 2 to 4
 The whole top-level suite, ``make -f dv/top/top.mk JOBS=2`` at seed 1 with
 these cases and the harness's check of ``axi_rready`` and ``axi_bready``
 after every reset, passed 80 of its 81 cases, with ``top/reset_first_cycle``
-failing as listed. It took 14.7 minutes and 541 s of CPU time on three
-shared cores, without coverage. The four cases were not run with coverage,
+failing on the fault described above. It took 14.7 minutes and 541 s of CPU
+time on three shared cores, without coverage. With the register block's fix
+the same command passed all 81 cases. The four cases were not run with coverage,
 so whether they reach the cover points they aim at is not measured:
 ``cov_ingress_req_credit``, ``cov_ingress_wdata_orphan`` and
 ``cov_maint_refused_before_init`` for the reset cases,
