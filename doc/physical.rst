@@ -680,11 +680,11 @@ macros. The 14 syntheses took 26 minutes at a load of about 10.
      - 30
      - PASS, 20 fields, 5,300 checks
    * - ``sfl_victim_sel``
-     - 4,995
+     - 8,671
      - 0
      - PASS, 3 fields, 795 checks
    * - ``sfl_partition_ctrl``
-     - 13,257
+     - 12,888
      - 0
      - PASS, 2 fields (768 bits), 530 checks
    * - ``sfl_data_array``
@@ -712,7 +712,7 @@ macros. The 14 syntheses took 26 minutes at a load of about 10.
      - 17
      - PASS, 3 fields (34 bits), 795 checks
    * - ``sfl_maint``
-     - 8,661
+     - 8,684
      - 0
      - PASS, 13 fields (43 bits), 3,445 checks
    * - ``sfl_stash_rsp``
