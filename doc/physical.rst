@@ -651,15 +651,15 @@ build that gives another value stops at elaboration.
   that unit's netlist, checked and prepared as above, without its bound
   checker.
 
-``make gls`` runs the three reset targets on every unit, and ``gls-top`` on
-the largest set of units that has run to the end (``GLS_TOP_DEFAULT``, the 10
-units in the table below).
+``make gls`` runs the three reset targets on every unit, and ``gls-top`` with
+the 10 units of ``GLS_TOP_DEFAULT`` as gates, the most units that have run
+together to the end.
 
 Every netlist below was synthesized at 256 sets from main at commit
 ``b003239``, three units at a time, by ``make gls-netlists GLS_UNITS=all``,
 which wrote each digest before its synthesis. The RTL, the file lists and
-``syn/config.mk`` of every unit are unchanged from ``b003239`` to the present
-main, and every digest matches the present tree (``gls_prep.py
+``syn/config.mk`` of every unit are unchanged from ``b003239`` to main at
+``ee3579e``, and every digest matches that tree (``gls_prep.py
 digest-check``). Together the netlists hold 364,921 standard cells and 153
 macros. The 14 syntheses took 26 minutes at a load of about 10.
 
@@ -731,6 +731,12 @@ macros. The 14 syntheses took 26 minutes at a load of about 10.
 Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
 265 checks per field over 8 cycles of reset and 256 after it.
 
+The reset runs were made on the tree at ``b003239``. The top-level and unit
+runs below were made on the tree at ``ee3579e``, whose unit sources, slice
+wiring and ``dv/gls`` files are those of ``b003239``, with every digest
+checked by the target. They ran on four cores shared with other jobs at a
+load of about 30, where one top-level build of the 10 units took 34 minutes.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 66
@@ -748,67 +754,73 @@ Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
        the check before the first clock edge.
    * - ``make gls-top GLS_UNITS="sfl_victim_sel sfl_err_rec sfl_predictor
        sfl_stash_rsp sfl_maint sfl_regs sfl_sampler sfl_partition_ctrl
-       sfl_wbb sfl_axi_master"`` (``GLS_TOP_DEFAULT``)
-     - PASS, ``reads`` with these 10 units as gates (131,741 cells, 61
+       sfl_wbb sfl_axi_master" GLS_CASES="reads dirty_victims"``
+       (``GLS_TOP_DEFAULT``)
+     - PASS, both cases, with these 10 units as gates (131,741 cells, 61
        macros) and the ingress, tag pipeline, data array and MSHR file in
-       RTL. 3,200 reads were checked against the harness's memory, a
-       whole-slice clean of 4,160 cycles was compared with memory, and the
-       occupancy of the 878 valid lines matched, in 10,406 cycles.
-       On the netlists of ``37d4e03`` (128,161 cells) the same build also
-       passed ``dirty_victims`` (``GLS_CASES=dirty_victims``): 920 reads and
-       1,880 completions checked, 240 write-backs compared with memory (240
-       AXI writes), a whole-slice clean compared, in 13,258 cycles. It was
-       not run on the present netlists.
-   * - ``make gls-top GLS_UNITS=sfl_tag_pipe``
-     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``secondary_misses`` with the tag pipeline as gates (32,666
-       cells, 30 macros) and every other unit in RTL. 358 reads and 175
-       completions were checked, and each of the 20 bursts of eight reads to
-       one missing line made exactly one AXI read, in 21,013 cycles.
-   * - ``make gls-top GLS_UNITS=sfl_data_array``
-     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``reads`` with the data array as gates (79,753 cells, 48
+       RTL. ``reads`` checked 3,200 reads against the harness's memory,
+       compared a whole-slice clean of 4,160 cycles with memory and matched
+       the occupancy of the 878 valid lines, in 10,406 cycles.
+       ``dirty_victims`` checked 974 reads and 1,826 completions, compared
+       240 write-backs (240 AXI writes) and then the whole-slice clean with
+       memory, and matched the occupancy of 240 lines, in 13,207 cycles.
+   * - ``make gls-top GLS_UNITS="sfl_data_array sfl_mshr" GLS_CASES="reads
+       dirty_victims"``
+     - Not finished when this was written.
+   * - ``make gls-top GLS_UNITS=sfl_tag_pipe GLS_CASES=secondary_misses``
+     - PASS, with the tag pipeline as gates (32,956 cells, 30 macros) and
+       every other unit in RTL. 358 reads and 175 completions were checked,
+       and each of the 20 bursts of eight reads to one missing line made
+       exactly one AXI read, in 21,013 cycles.
+   * - ``make gls-top GLS_UNITS=sfl_data_array GLS_CASES="reads
+       dirty_victims"``
+     - PASS, both cases, with the data array as gates (79,753 cells, 48
        macros) and every other unit in RTL, with the figures of the 10-unit
-       run on those netlists (3,200 reads, a whole-slice clean compared with memory,
-       885 lines of occupancy matched, 10,279 cycles), and ``dirty_victims``
-       with the same figures as above.
-   * - ``make gls-top GLS_UNITS=sfl_mshr``
-     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``reads`` and ``dirty_victims`` with the MSHR file as gates
-       (63,181 cells, 4 macros), with the same figures.
-   * - ``make gls-top GLS_UNITS=sfl_ingress``
-     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``reads`` and ``dirty_victims`` with the ingress as gates
-       (57,275 cells, 10 macros), with the same figures.
-   * - ``make gls-top GLS_UNITS=all GLS_HIERARCHY=--hierarchical``
-     - not run to the end (see below).
+       run above.
+   * - ``make gls-top GLS_UNITS=sfl_mshr`` and ``GLS_UNITS=sfl_ingress``
+     - Not rerun on the present netlists. On the netlists of ``37d4e03``:
+       PASS, ``reads`` and ``dirty_victims``, with the MSHR file (63,181
+       cells, 4 macros) or the ingress (57,275 cells, 10 macros) alone as
+       gates.
+   * - ``make gls-top GLS_UNITS=all GLS_CASES=secondary_misses``, flat
+     - Not finished, stopped by us in Verilation (see below).
    * - ``make gls-unit GLS_UNIT=victim_sel``
-     - On the netlist of ``37d4e03`` (4,995 cells), not rerun on the present
-       one (8,671 cells): PASS, 40,041 checks of the victim selector test.
+     - PASS, 40,041 checks of the victim selector test on its 8,671-cell
+       netlist.
 
 The following was not done or is not covered:
 
-- The top-level harness has not run with every unit as gates. The
-  hierarchical build of all 14 netlists was started once. Its first
-  Verilator pass, which reads the whole design and plans the blocks, grew to
-  3.4 GB and was killed (signal 9) after 5 minutes, most likely by the
-  kernel's out-of-memory killer, as the machine then had less than 1 GB free.
-  We had raised the kill priority of our own runs so that a shortage would
-  stop them rather than the layout beside them. The target then reported a
-  failed build, but the make that Verilator had started carried on and
-  Verilated all 14 blocks, two at a time, in 54 minutes. Each block's Verilator run parses every netlist and cell model
-  again (about 2.4 GB and one to seven CPU minutes each), and each got a
-  quarter to a third of a core. The C++ of the blocks, about 200 MB, had
-  begun to compile when we stopped the run, 61 minutes in, because it could
-  not finish in the time left and the top level would still have had to be
-  Verilated, compiled and run. Verilator's generated makefile also ran the
-  error record's block twice at once under ``-j 2``. A run on a quiet
-  machine with the memory to spare is the next step. Icarus cannot take the
+- The top-level harness has not run with every unit as gates. A flat build
+  (``make gls-top GLS_UNITS=all GLS_CASES=secondary_misses JOBS=1``, at
+  ``-O0``, functions split at 2,000 statements) was started on the tree at
+  ``ee3579e``. Verilator's memory rose to 3.5 GB in its first 4 minutes and
+  stayed there. After 47 minutes, 22 of them on a core, it had not finished
+  Verilating, and we stopped it because it could not be compiled and run in
+  the time left. The whole Verilation of the 10-unit build took 10 CPU
+  minutes, so the flat build has a stage that grows faster than the design.
+  Every debugger sample we took over its last 25 minutes stopped in one
+  loop that counts a linked list of about 5,000 to 21,000 entries, which
+  looks like the edge list of one graph vertex of very high fanout, counted
+  again at each step. If that stage grows with the square of the design, the Verilation
+  needs about 75 CPU minutes (estimated, not run). A machine with a free
+  core for about two hours and 4 GB, or a Verilator without that stage,
+  should finish it. The hierarchical build (``GLS_HIERARCHY=--hierarchical``)
+  was tried once before. Its planning run
+  grew to 3.4 GB and was killed (signal 9, most likely out of memory, as the
+  machine then had less than 1 GB free). The make that Verilator had started
+  carried on and Verilated all 14 blocks, two at a time, in 54 minutes, each
+  block's run parsing every netlist again (about 2.4 GB and one to seven CPU
+  minutes each). Its C++, about 200 MB, had begun to compile when it was
+  stopped at 61 minutes. Verilator's generated makefile also ran the error
+  record's block twice at once under ``-j 2``. Icarus cannot take the
   harness's place, because the harness is C++ built around the Verilated
   model.
-- Every unit has passed a top-level case as gates, but only in runs with one
-  unit or with the 10 units of ``GLS_TOP_DEFAULT`` as gates, so no run had
-  two of the ingress, tag pipeline, data array and MSHR file as gates at once.
-  With the tag pipeline in gates the harness cannot read the tags, so it
-  ran only ``secondary_misses``, which has no final clean and writes nothing
-  back to memory. Only ``reads``, ``dirty_victims`` and ``secondary_misses``
-  were run on gates.
+- No case has run with the ingress and the tag pipeline as gates at once,
+  or with either of them beside another unit in gates. With the tag pipeline
+  in gates the harness cannot read the tags, so it ran only
+  ``secondary_misses``, which has no final clean and writes nothing back to
+  memory. Only ``reads``, ``dirty_victims`` and ``secondary_misses`` were run
+  on gates.
 - The reset check reads only the listed control fields, not data outputs.
   A flop left out of reset is seen only when its X reaches a listed field.
   On the earlier tag pipeline netlist, tying off the reset of the flop
@@ -818,10 +830,9 @@ The following was not done or is not covered:
 - The Verilator flop models are two-state, so X start is checked only in
   Icarus, and the Verilator runs start from random values.
 - The runs were made with seed 1 only.
-- The runs marked as of the netlists of ``37d4e03`` were not repeated on the
-  present netlists. The digest covers the whole of ``syn/config.mk``, so an
-  edit there that does not shape a unit netlist (a joint layout top) still
-  makes every netlist be synthesized again.
+- The digest covers the whole of ``syn/config.mk``, so an edit there that
+  does not shape a unit netlist (a joint layout top) still makes every
+  netlist be synthesized again.
 
 Results
 -------

@@ -31,12 +31,13 @@ ASAP7_MODELS = $(sort $(wildcard $(ASAP7_MODEL_DIR)/*RVT*.v)) $(ASAP7_MODEL_DIR)
 GLS_VERILATOR_MODELS = $(foreach model,$(ASAP7_MODELS),$(if $(findstring _SEQ_,$(notdir $(model))),,$(model))) \
 	$(abspath dv/gls/sfl_gls_flops.v)
 # The Verilated netlists are compiled without optimization to shorten the
-# compile. One Verilator run over all 14 netlists, with the platform's flop
-# models, had not finished its front end after 12 CPU minutes, so
-# GLS_HIERARCHY=--hierarchical builds each netlist as a block of its own
-# (every netlist is marked as one). Each block's Verilator run parses every
-# netlist again, about 2.4 GB apiece, and the planning run before them takes
-# 3.4 GB. That build has not yet been run to the end.
+# compile. A flat Verilator run over all 14 netlists held 3.5 GB and had not
+# finished Verilating after 22 CPU minutes, against under 10 for the whole
+# Verilation of the 10 units of GLS_TOP_DEFAULT, so one of its stages grows
+# faster than the design. GLS_HIERARCHY=--hierarchical builds each netlist as
+# a block of its own (every netlist is marked as one). Each block's Verilator
+# run parses every netlist again, about 2.4 GB apiece, and the planning run
+# before them takes 3.4 GB. Neither build has been run to the end.
 GLS_OPT ?= -O0
 GLS_HIERARCHY ?=
 
