@@ -132,10 +132,10 @@ ends with a whole-slice clean, compares memory with the data checker's shadow an
 the tagged lines, and every case fails a write-back of a line that was not dirtied since its previous one.
 
 Gate-level runs use the 14 unit netlists that the OpenROAD flow synthesized at 256 sets from main at `b003239`
-(364,921 cells, 153 macros), because synthesis of the whole 256-set slice as one netlist has not completed. Their
-recorded source digests match main at `ee3579e`. The whole slice, built from all 14 netlists and its RTL wiring,
-leaves reset from X in Icarus with its 11 control outputs known. In Verilator, top-level cases have run with
-the 10 smaller units as gates, with the data array alone and with the tag pipeline alone, and the victim
+(364,921 cells, 153 macros), because synthesis of the whole 256-set slice as one netlist has not completed.
+Their recorded source digests match main at `ee3579e`. The whole slice, built from all 14 netlists and its RTL
+wiring, leaves reset from X in Icarus with its 11 control outputs known. In Verilator, top-level cases have run
+with the 10 smaller units as gates, with the data array alone and with the tag pipeline alone, and the victim
 selector's unit test has run on its netlist. The cell models carry no delays, so timing is not simulated, the
 Verilator runs start from random rather than X values, and only seed 1 was run (Physical design, Gate-level
 simulation).
