@@ -766,7 +766,11 @@ load of about 30, where one top-level build of the 10 units took 34 minutes.
        memory, and matched the occupancy of 240 lines, in 13,207 cycles.
    * - ``make gls-top GLS_UNITS="sfl_data_array sfl_mshr" GLS_CASES="reads
        dirty_victims"``
-     - Not finished when this was written.
+     - PASS, both cases, with the data array and the MSHR file as gates
+       together (142,949 cells, 52 macros) and every other unit in RTL, with
+       the figures of the 10-unit run above. Its Verilation took 16 CPU
+       minutes against 7 and 3 for the two units alone, and debugger
+       samples found it in the loop described below.
    * - ``make gls-top GLS_UNITS=sfl_tag_pipe GLS_CASES=secondary_misses``
      - PASS, with the tag pipeline as gates (32,956 cells, 30 macros) and
        every other unit in RTL. 358 reads and 175 completions were checked,
@@ -777,11 +781,13 @@ load of about 30, where one top-level build of the 10 units took 34 minutes.
      - PASS, both cases, with the data array as gates (79,753 cells, 48
        macros) and every other unit in RTL, with the figures of the 10-unit
        run above.
-   * - ``make gls-top GLS_UNITS=sfl_mshr`` and ``GLS_UNITS=sfl_ingress``
+   * - ``make gls-top GLS_UNITS=sfl_mshr GLS_CASES="reads dirty_victims"``
+     - PASS, both cases, with the MSHR file as gates (63,196 cells, 4 macros)
+       and every other unit in RTL, with the same figures.
+   * - ``make gls-top GLS_UNITS=sfl_ingress``
      - Not rerun on the present netlists. On the netlists of ``37d4e03``:
-       PASS, ``reads`` and ``dirty_victims``, with the MSHR file (63,181
-       cells, 4 macros) or the ingress (57,275 cells, 10 macros) alone as
-       gates.
+       PASS, ``reads`` and ``dirty_victims``, with the ingress (57,275 cells,
+       10 macros) alone as gates.
    * - ``make gls-top GLS_UNITS=all GLS_CASES=secondary_misses``, flat
      - Not finished, stopped by us in Verilation (see below).
    * - ``make gls-unit GLS_UNIT=victim_sel``
@@ -815,9 +821,10 @@ The following was not done or is not covered:
   record's block twice at once under ``-j 2``. Icarus cannot take the
   harness's place, because the harness is C++ built around the Verilated
   model.
-- No case has run with the ingress and the tag pipeline as gates at once,
-  or with either of them beside another unit in gates. With the tag pipeline
-  in gates the harness cannot read the tags, so it ran only
+- Of the ingress, tag pipeline, data array and MSHR file, only the data
+  array and the MSHR file have run as gates at once. The ingress and the tag
+  pipeline have run as gates only with every other unit in RTL. With the tag
+  pipeline in gates the harness cannot read the tags, so it ran only
   ``secondary_misses``, which has no final clean and writes nothing back to
   memory. Only ``reads``, ``dirty_victims`` and ``secondary_misses`` were run
   on gates.
