@@ -198,10 +198,10 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   `secondary_misses`. Every unit has passed a top-level case as gates. Of the ingress, tag pipeline, data
   array and MSHR file, only the data array and the MSHR file have run as gates at once, and the ingress and the
   tag pipeline only with every other unit in RTL.
-  Every gate-level result is of the unit netlists synthesized at 256 sets from main at `b003239`, whose unit
+  The gate-level results are of the unit netlists synthesized at 256 sets from main at `b003239`, whose unit
   sources match main at `ee3579e` by their recorded digests, and every `gls` target refuses a netlist whose
-  digest differs from the tree. The ingress alone was run as gates only on the netlists of `37d4e03`, before
-  the latest timing changes.
+  digest differs from the tree. The one exception is the ingress alone as gates, which was run only on the
+  netlists of `37d4e03`, before the latest timing changes.
 - Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
   entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree. The
   ingress ordering rules (10 steps) and the write-back buffer (12 steps) are still bounded. A 1-induction of the
