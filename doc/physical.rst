@@ -784,10 +784,10 @@ load of about 30, where one top-level build of the 10 units took 34 minutes.
    * - ``make gls-top GLS_UNITS=sfl_mshr GLS_CASES="reads dirty_victims"``
      - PASS, both cases, with the MSHR file as gates (63,196 cells, 4 macros)
        and every other unit in RTL, with the same figures.
-   * - ``make gls-top GLS_UNITS=sfl_ingress``
-     - Not rerun on the present netlists. On the netlists of ``37d4e03``:
-       PASS, ``reads`` and ``dirty_victims``, with the ingress (57,275 cells,
-       10 macros) alone as gates.
+   * - ``make gls-top GLS_UNITS=sfl_ingress GLS_CASES="reads
+       dirty_victims"``
+     - PASS, both cases, with the ingress as gates (57,275 cells, 10 macros)
+       and every other unit in RTL, with the same figures.
    * - ``make gls-top GLS_UNITS=all GLS_CASES=secondary_misses``, flat
      - Not finished, stopped by us in Verilation (see below).
    * - ``make gls-unit GLS_UNIT=victim_sel``
