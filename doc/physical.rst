@@ -732,8 +732,8 @@ Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
 265 checks per field over 8 cycles of reset and 256 after it.
 
 ``make gls-reset`` and ``make gls-reset-probe`` were run on the tree at
-``b003239``. The other runs below were made on the tree at ``ee3579e`` (``make
-gls-reset-slice`` on both, with the same result), whose unit sources, slice
+``b003239``. The other runs below were made on the tree at ``ee3579e``
+(``make gls-reset-slice`` on both, with the same result), whose unit sources, slice
 wiring and ``dv/gls`` files are those of ``b003239``, with every digest
 checked by the target. They ran on four cores shared with other jobs at a load
 of about 30, where one top-level build of the 10 units took 34 minutes.
