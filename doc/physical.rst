@@ -772,6 +772,11 @@ of about 30, where one top-level build of the 10 units took 34 minutes.
        the figures of the 10-unit run above. Its Verilation took 16 CPU
        minutes against 7 and 3 for the two units alone, and debugger
        samples found it in the loop described below.
+   * - ``make gls-top GLS_UNITS="sfl_ingress sfl_tag_pipe"
+       GLS_CASES=secondary_misses``
+     - PASS, with the ingress and the tag pipeline as gates together (90,231
+       cells, 40 macros) and every other unit in RTL, with the figures of the
+       tag pipeline alone below.
    * - ``make gls-top GLS_UNITS=sfl_tag_pipe GLS_CASES=secondary_misses``
      - PASS, with the tag pipeline as gates (32,956 cells, 30 macros) and
        every other unit in RTL. 358 reads and 175 completions were checked,
@@ -822,10 +827,9 @@ The following was not done or is not covered:
   record's block twice at once under ``-j 2``. Icarus cannot take the
   harness's place, because the harness is C++ built around the Verilated
   model.
-- Of the ingress, tag pipeline, data array and MSHR file, only the data
-  array and the MSHR file have run as gates at once. The ingress and the tag
-  pipeline have run as gates only with every other unit in RTL. With the tag
-  pipeline in gates the harness cannot read the tags, so it ran only
+- Of the ingress, tag pipeline, data array and MSHR file, two have run as
+  gates at once (the data array with the MSHR file, and the ingress with the
+  tag pipeline), but never three or four. With the tag pipeline in gates the harness cannot read the tags, so it ran only
   ``secondary_misses``, which has no final clean and writes nothing back to
   memory. Only ``reads``, ``dirty_victims`` and ``secondary_misses`` were run
   on gates.

@@ -117,7 +117,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 4 of 14 units pass (`sfl_predictor`, `sfl_err_rec` and `sfl_maint` in their second layouts, `sfl_regs`), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` failed a first attempt, 8 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,921 cells, 153 macros, synthesized from main at `b003239`, whose unit sources are those of main at `ee3579e`, run on both trees), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, from `b003239`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
-| top-level cases with unit netlists in place of their RTL (256 sets, netlists from `b003239`, run on the tree at `ee3579e`) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates (131,741 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the tag pipeline alone as gates (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
+| top-level cases with unit netlists in place of their RTL (256 sets, netlists from `b003239`, run on the tree at `ee3579e`) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates (131,741 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
 | gate-level unit test of the victim selector on its 8,671-cell netlist (256 sets, from `b003239`) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 33.3 minutes and 178 minutes of CPU time with the targets side by side, every target passed (at `129c117`), with a unit layout on two cores and a gate-level run on four sharing the machine at the lowest priority (`nice 19`); `make mutants` took 30.4 minutes of it, and `make test` with `make coverage` ended last | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 84.2 minutes and 150 minutes of CPU time, every target passed (29 mutants killed, 2 proved equivalent, 1 waived), with the load average of the rest of the machine falling from 26 to 11, on the tree at `4406adc`, before the six new top-level cases, the soak's sampler upsets and the count-tree proof | `.ci/run` |
@@ -135,10 +135,11 @@ Gate-level runs use the 14 unit netlists that the OpenROAD flow synthesized at 2
 (364,921 cells, 153 macros), because synthesis of the whole 256-set slice as one netlist has not completed.
 Their recorded source digests match main at `ee3579e`. The whole slice, built from all 14 netlists and its RTL
 wiring, leaves reset from X in Icarus with its 11 control outputs known. In Verilator, top-level cases have run
-with the 10 smaller units as gates, with the data array and the MSHR file together, and with each of the
-ingress, tag pipeline, data array and MSHR file alone, and the victim selector's unit test has run on its
-netlist. The cell models carry no delays, so timing is not simulated, the Verilator runs start from random
-rather than X values, and only seed 1 was run (Physical design, Gate-level simulation).
+with the 10 smaller units as gates, with the data array and the MSHR file together, with the ingress and the tag
+pipeline together, and with each of the ingress, tag pipeline, data array and MSHR file alone, and the victim
+selector's unit test has run on its netlist. The cell models carry no delays, so timing is not simulated, the
+Verilator runs start from random rather than X values, and only seed 1 was run (Physical design, Gate-level
+simulation).
 
 ## Known issues
 
@@ -191,15 +192,14 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The top-level harness has not run with every unit as gates. A flat Verilator build of all 14 unit netlists
   held 3.5 GB and had not finished Verilating after 47 minutes (22 CPU minutes) on four cores shared at a load
   of about 30, so we stopped it. The 10-unit build Verilates in about 10 CPU minutes, so one of Verilator's
-  stages grows faster than the design, and by that rate the flat build needs about 75 CPU minutes of
-  Verilation, by estimate and not by run. An earlier hierarchical build was killed in its planning run (signal
-  9, most likely out of memory) and stopped while compiling (Physical design, Gate-level simulation).
-  With the tag pipeline in gates the harness cannot read the tags, so such a run can only use
-  `secondary_misses`. Every unit has passed a top-level case as gates. Of the ingress, tag pipeline, data
-  array and MSHR file, only the data array and the MSHR file have run as gates at once, and the ingress and the
-  tag pipeline only with every other unit in RTL.
-  The gate-level results are of the unit netlists synthesized at 256 sets from main at `b003239`, whose unit
-  sources match main at `ee3579e` by their recorded digests, and every `gls` target refuses a netlist whose
+  stages grows faster than the design, and by that rate the flat build needs about 75 CPU minutes of Verilation,
+  by estimate and not by run. An earlier hierarchical build was killed in its planning run (signal 9, most
+  likely out of memory) and stopped while compiling (Physical design, Gate-level simulation). With the tag
+  pipeline in gates the harness cannot read the tags, so such a run can only use `secondary_misses`. Every unit
+  has passed a top-level case as gates. Of the ingress, tag pipeline, data array and MSHR file, two have run as
+  gates at once (the data array with the MSHR file, and the ingress with the tag pipeline), but never three or
+  four. The gate-level results are of the unit netlists synthesized at 256 sets from main at `b003239`, whose
+  unit sources match main at `ee3579e` by their recorded digests, and every `gls` target refuses a netlist whose
   digest differs from the tree.
 - Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
   entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree. The
