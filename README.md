@@ -68,7 +68,7 @@ The test command, which CI runs (`.ci/run`, which also checks that every tool is
 number of cores unless given). The targets run side by side and share the one job limit (Continuous integration, Jobs):
 
 ```
-make -j$JOBS -k --output-sync=target lint elab test quality coverage formal formal-sim mutants
+make -j$JOBS -k --output-sync=target mutants test coverage formal quality formal-sim lint elab
 ```
 
 | target | what it does |
@@ -109,18 +109,19 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,446 | `make test` (`top/perf_way_disable`) |
 | learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity (256-set build) | at least 50% | 95.5% | `make quality` |
 | learned against SRRIP misses, stream over a resident set (256-set build) | at most +2% | -1.19% | `make quality` |
-| the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6%, +0.00% (with the learned flags taken from the registered selectors; before the sampler registered its input, which delays training by a cycle, and before the P2 pick of the repaired way and the MSHR lookup by way, which do not choose victims) | `make quality-full` |
+| the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6% (95.9% in the second half), +0.00% against both the model's and the RTL's SRRIP, on main at `ee3579e`; the run finished the stream, cyclic and stream-over-resident families only (Replacement quality, Results at 2,048 sets) | `make quality-full` |
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.2% of branch points (CI run at `129c117`) | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +160.2 ps, no failing endpoint (967,658 cells, 683 macros), on main at `37d4e03`, before the later timing changes | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 4 of 14 units pass (`sfl_predictor`, `sfl_err_rec` and `sfl_maint` in their second layouts, `sfl_regs`), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` failed a first attempt, 8 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` failed a first attempt, 7 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,921 cells, 153 macros, synthesized from main at `b003239`, whose unit sources are those of main at `ee3579e`, run on both trees), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, from `b003239`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets, netlists from `b003239`, run on the tree at `ee3579e`) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates (131,741 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
 | gate-level unit test of the victim selector on its 8,671-cell netlist (256 sets, from `b003239`) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI, `.ci/run` on this machine with 8 cores | half an hour | 33.3 minutes and 178 minutes of CPU time with the targets side by side, every target passed (at `129c117`), with a unit layout on two cores and a gate-level run on four sharing the machine at the lowest priority (`nice 19`); `make mutants` took 30.4 minutes of it, and `make test` with `make coverage` ended last | `.ci/run` |
-| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 84.2 minutes and 150 minutes of CPU time, every target passed (29 mutants killed, 2 proved equivalent, 1 waived), with the load average of the rest of the machine falling from 26 to 11, on the tree at `4406adc`, before the six new top-level cases, the soak's sampler upsets and the count-tree proof | `.ci/run` |
+| CI, `.ci/run` on this machine with 8 cores | half an hour | 33.3 minutes and 178 minutes of CPU time with the targets side by side, every target passed (at `129c117`), with a unit layout on two cores and a gate-level run on four sharing the machine at the lowest priority (`nice 19`); `make mutants` took 30.4 minutes of it, and `make test` with `make coverage` ended last. About 30 minutes (28 to 33) expected for the present tree, by estimate from the 2-core run (Continuous integration, Run time) | `.ci/run` |
+| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 107.2 minutes and 159 minutes of CPU time, every target passed (29 mutants killed, 2 proved equivalent, 1 waived), at `2537699`, before the mutant runner's slot fix, with the load average of the whole machine at 24 to 36. About 80 to 85 minutes expected with the fix, by estimate and not by run (Continuous integration, Run time) | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,470 MB in the 2-core run at `2537699` (1,186 MB at the end), no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
@@ -146,30 +147,33 @@ simulation).
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
-  256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor`, `sfl_err_rec`, `sfl_regs`
-  and `sfl_maint` pass `make pnr PNR_TOP=<unit>`, each with every net routed and no router DRC violation: the
-  error record in its second layout now that it registers its inputs (setup +80.9 ps WC and +440.6 ps BC, hold
-  +26.4 ps and +27.0 ps), the registers in their first (setup +10.9 ps WC and +165.4 ps BC, hold +42.4 ps and
-  +27.8 ps) and the maintenance unit in its second now that it registers a retried operation (setup +18.8 ps
-  WC and +69.3 ps BC, hold +36.3 ps and +28.4 ps).
-  `sfl_stash_rsp` is a miss after two attempts (WC setup -94.7 ps, BC hold -85.1 ps). Its slot release input
-  met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps after
-  its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on the
-  victim and quota chain in its first layout, and has changed in RTL since. The layouts of
-  `sfl_partition_ctrl`, `sfl_wbb`, `sfl_sampler` and `sfl_victim_sel` on the changed RTL are queued and had
-  not finished. `sfl_tag_pipe` is not queued, because it meets every short boundary. Every attempt and its
-  cause is in Physical design, Layouts (`make pnr-table`).
-- Unit-level port timing (`make pnr-budgets`) finds 6 of 97 unit boundaries that do not fit 1,876 ps with 100
-  ps of route at each, and 4 that do not fit even with no route, now that the maintenance unit, the sampler
-  and the response unit register their late inputs and the victim selector selects its own quota compares. The
-  worst with no route are -353 ps (AXI read response through the MSHR join check into the tag pipeline's P3
-  and on to the ingress) and -172 ps (the tag pipeline's P3 check into the MSHR file). With route, the tag
-  pipeline's P3 command into the MSHR file (-197 ps) and the victim result into the tag pipeline (-99 ps) do
-  not fit either. These figures do not yet include the MSHR join check made in P2 (commit 92264ba).
-  Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a joint layout
-  before unit layouts can close (Physical design, Combinational boundaries). A joint layout top of two units
-  is prepared (`syn/`), but the one tried, the victim selector with the partition controller, would not close
-  its chain alone.
+  256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor`, `sfl_regs`,
+  `sfl_partition_ctrl`, `sfl_err_rec` and `sfl_maint` pass `make pnr PNR_TOP=<unit>`, each with every net
+  routed and no router DRC violation: the error record in its second layout now that it registers its inputs
+  (setup +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0 ps), the registers in their first (setup +10.9 ps
+  WC and +165.4 ps BC, hold +42.4 ps and +27.8 ps), the maintenance unit in its second now that it registers a
+  retried operation (setup +18.8 ps WC and +69.3 ps BC, hold +36.3 ps and +28.4 ps) and the partition
+  controller in its first (setup +31.9 ps WC and +299.4 ps BC, hold +37.7 ps and +21.8 ps).
+  `sfl_stash_rsp` is a miss after two attempts (best WC setup -94.7 ps, BC hold -85.1 ps). Its slot release
+  input met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps
+  after its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on
+  the victim and quota chain in its first layout. It now also registers its victim order in P2 (commit
+  18f97d8, on a designer's branch), which leaves every boundary of the unit fitting (the result +105 ps), and
+  its second layout is queued on that RTL. `sfl_wbb` is being laid out, and `sfl_sampler`, the MSHR file's
+  fill engine and `sfl_tag_pipe` are queued after the victim selector. Every attempt and its cause is in Physical design, Layouts (`make pnr-table`).
+- Unit-level port timing (`make pnr-budgets`) finds 7 of 97 unit boundaries that do not fit 1,876 ps with 100
+  ps of route at each, and 3 that do not fit even with no route, with the MSHR join check in P2. They lie on
+  three chains: the AXI read response through the MSHR file's join check and the tag pipeline's request
+  outcome into the ingress (-493 ps with route, -193 ps without), the victim result through the same outcome
+  (-72 ps, +128 ps) and the data array's stall request through `pipe_stall` and the ingress into the
+  maintenance unit (-31 ps, +269 ps). The join check in P2 took the P3 check off the chains (-472 ps before,
+  +762 ps now). The budgets split a chain's spare time equally among its units' parts. The split at the
+  middle of each boundary, used for every layout so far, left a unit's combinational path in mid-chain no
+  margin. The response unit's second layout failed on such a path among others (-66.8 ps), and the
+  write-back buffer's missed one by 160.8 ps after global route (Physical design, Port budgets). Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a
+  joint layout before the tag pipeline, MSHR file and ingress can close alone (Physical design, Combinational
+  boundaries). A joint layout top of two units is prepared (`syn/`), but the one tried, the victim selector
+  with the partition controller, would not close its chain alone.
 - The four units over 40,000 cells (`sfl_axi_master`, `sfl_data_array`, `sfl_ingress`, `sfl_mshr`) have not
   been laid out whole, because one of them needs several hours from floorplan to sign-off on this machine
   with one layout at a time. The MSHR file and the ingress are budgeted as parts along their own module
@@ -185,10 +189,11 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   fanout tree of buffers into the P6 stage register, 44 cells deep (Physical design, Full-size synthesis).
 - CI took 33.3 minutes on 8 cores with the targets side by side (178 minutes of CPU time), above the half
   hour aimed at, with a unit layout and a gate-level run at the lowest priority on the same machine. The top
-  level's cases with coverage ended last, and `make mutants` took 30.4 minutes. On 2 cores CI took 84.2
-  minutes and 150 minutes of CPU time on the tree at `4406adc`, inside the two-hour limit with 36 minutes to
-  spare. The cases and proofs added since raise the CPU time by about 28 minutes, which on 2 cores would
-  add about 14 minutes, by estimate and not by run (Continuous integration, Run time).
+  level's cases with coverage ended last. On 2 cores CI took 107.2 minutes and 159 minutes of CPU time at
+  `2537699`, inside the two-hour limit by 13 minutes only, because the mutant runner left its own slot idle
+  for 22 minutes while one of its jobs waited for a slot from another target. The runner now takes a slot
+  before it takes a job. That fix has not been through a full run. We expect about 30 minutes on 8 cores and
+  80 to 85 minutes on 2, by estimate (Continuous integration, Run time).
 - The top-level harness has not run with every unit as gates. A flat Verilator build of all 14 unit netlists
   held 3.5 GB and had not finished Verilating after 47 minutes (22 CPU minutes) on four cores shared at a load
   of about 30, so we stopped it. The 10-unit build Verilates in about 10 CPU minutes, so one of Verilator's
@@ -219,12 +224,17 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   access, or in that cycle, as the interface specification states.
 - Set dueling trails the better forced policy on several families. At 256 sets (`make quality`) it takes
   32.9% more misses on the cyclic family, 11.4% on alternating phases, 6.7% on aliased signatures and 4.6%
-  on the partition mix, mostly because 32 leader sets per policy are one set in eight at that size. At 2,048
-  sets (`make quality-full`) it takes 8.9% more on the cyclic family and 12.9% on alternating phases, where
-  the selector follows the previous phase.
+  on the partition mix, mostly because 32 leader sets per policy are one set in eight at that size. The
+  cyclic and alternating figures were measured again on main at `ee3579e` and are unchanged. At 2,048 sets
+  (`make quality-full`) it takes 8.9% more on the cyclic family at `ee3579e`, and took 12.9% more on
+  alternating phases, where the selector follows the previous phase, in a run before the sampler registered
+  its input. The alternating family was not rerun at 2,048 sets.
 - On the aliased-signature family the forced learned policy takes 17.6% more misses than SRRIP and 2.2% more
-  than LRU at 256 sets, and 10.9% more than SRRIP and 5.1% more than LRU at 2,048 sets, where dueling stays
-  within 1.0% of SRRIP. No target covers that family.
+  than LRU at 256 sets, and took 10.9% more than SRRIP and 5.1% more than LRU at 2,048 sets before the
+  sampler change (not rerun), where dueling stayed within 1.0% of SRRIP. No target covers that family.
+- `make quality-full` took 54 minutes of CPU for its seven families in its last complete run. On a loaded
+  host with four cores it gets about a third of a core, and the last run finished three families in the time
+  it had.
 - If the way of a line being fetched takes an uncorrectable tag error while its R beat is held, the fill does
   not rewrite the tag word, so the next lookup loses the line with a write already completed to its requester
   (recorded with `DIRTY_LOSS`). The interface specification allows this, as it allows losing any dirty line to a
