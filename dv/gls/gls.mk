@@ -71,7 +71,9 @@ gls-netlists: gls-models
 # port of the netlist against them by direction and width, and declares the
 # unit's parameters at their synthesized values. The prepared netlist is
 # written under a name of its own and replaced only when it changes, so two
-# gate-level targets can run side by side on one build folder.
+# gate-level targets can run side by side on one build folder. The flow runs
+# with -j1 because its Makefile names the Yosys netlist and SDC as two targets
+# of one recipe, so a parallel make runs the whole synthesis twice at once.
 $(GLS_WORK)/netlists/%.v: FORCE
 	@mkdir -p $(@D) $(GLS_WORK)/syn
 	@test -n "$(call gls_unit_file,$*)" || { echo "ERROR: no RTL file for $* under rtl/"; exit 1; }
@@ -81,7 +83,7 @@ $(GLS_WORK)/netlists/%.v: FORCE
 	elif [ ! -f $$netlist ]; then \
 	  echo "synth $* ($(GLS_SET_BITS) set-index bits), log in $(GLS_WORK)/syn/$*.log"; \
 	  $(GLS_PREP) digest $* $(GLS_SET_BITS) $(GLS_WORK)/syn/$*.digest || exit 1; \
-	  $(call syn_flow,$(SYN_DIR),$(GLS_WORK)/syn/$*,$*,$(GLS_SET_BITS)) synth \
+	  $(call syn_flow,$(SYN_DIR),$(GLS_WORK)/syn/$*,$*,$(GLS_SET_BITS)) -j1 synth \
 	    > $(GLS_WORK)/syn/$*.log 2>&1 && test -f $$netlist \
 	    || { echo "FAIL synthesis of $* (log in $(GLS_WORK)/syn/$*.log)"; exit 1; }; \
 	  mv $(GLS_WORK)/syn/$*.digest $${netlist%.v}.digest; \
