@@ -961,7 +961,7 @@ of about 30, where one top-level build of the 10 units took 34 minutes.
      - Not finished, stopped by us in Verilation (see below).
    * - ``make gls-unit GLS_UNIT=victim_sel``
      - PASS, 40,041 checks of the victim selector test on its 8,671-cell
-       netlist.
+       netlist. Repeated on the netlist of the present RTL (see below).
 
 The following was not done or is not covered:
 

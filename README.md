@@ -118,7 +118,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | whole 256-set slice from its 14 unit netlists (364,921 cells, 153 macros, synthesized from main at `b003239`, whose unit sources are those of main at `ee3579e`, run on both trees), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, from `b003239`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets, netlists from `b003239`, run on the tree at `ee3579e`) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates (131,741 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
-| gate-level unit test of the victim selector on its 8,671-cell netlist (256 sets, from `b003239`) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
+| gate-level unit test of the victim selector on its 8,492-cell netlist (256 sets, synthesized from `944ab3c`, with the victim order registered in P2) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 33.3 minutes and 178 minutes of CPU time with the targets side by side, every target passed (at `129c117`), with a unit layout on two cores and a gate-level run on four sharing the machine at the lowest priority (`nice 19`); `make mutants` took 30.4 minutes of it, and `make test` with `make coverage` ended last. About 30 minutes (28 to 33) expected for the present tree, by estimate from the 2-core run (Continuous integration, Run time) | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 107.2 minutes and 159 minutes of CPU time, every target passed (29 mutants killed, 2 proved equivalent, 1 waived), at `2537699`, before the mutant runner's slot fix, with the load average of the whole machine at 24 to 36. About 80 to 85 minutes expected with the fix, by estimate and not by run (Continuous integration, Run time) | `.ci/run` |
 | CI build folder at its peak, sampled every 30 s | under 3 GB | 1,470 MB in the 2-core run at `2537699` (1,186 MB at the end), no precompiled header or object left | `.ci/run` |
@@ -134,13 +134,14 @@ the tagged lines, and every case fails a write-back of a line that was not dirti
 
 Gate-level runs use the 14 unit netlists that the OpenROAD flow synthesized at 256 sets from main at `b003239`
 (364,921 cells, 153 macros), because synthesis of the whole 256-set slice as one netlist has not completed.
-Their recorded source digests match main at `ee3579e`. The whole slice, built from all 14 netlists and its RTL
+Their recorded source digests match main at `ee3579e`, but not the present tree, whose victim selector
+registers its victim order in P2 (commit `18f97d8`). The whole slice, built from all 14 netlists and its RTL
 wiring, leaves reset from X in Icarus with its 11 control outputs known. In Verilator, top-level cases have run
 with the 10 smaller units as gates, with the data array and the MSHR file together, with the ingress and the tag
-pipeline together, and with each of the ingress, tag pipeline, data array and MSHR file alone, and the victim
-selector's unit test has run on its netlist. The cell models carry no delays, so timing is not simulated, the
-Verilator runs start from random rather than X values, and only seed 1 was run (Physical design, Gate-level
-simulation).
+pipeline together, and with each of the ingress, tag pipeline, data array and MSHR file alone. The victim
+selector's unit test has run on its netlist synthesized from the present tree at `944ab3c`. The cell models
+carry no delays, so timing is not simulated, the Verilator runs start from random rather than X values, and
+only seed 1 was run (Physical design, Gate-level simulation).
 
 ## Known issues
 
