@@ -818,81 +818,117 @@ build that gives another value stops at elaboration.
 the 10 units of ``GLS_TOP_DEFAULT`` as gates, the most units that have run
 together to the end.
 
-Every netlist below was synthesized at 256 sets from main at commit
-``b003239``, three units at a time, by ``make gls-netlists GLS_UNITS=all``,
-which wrote each digest before its synthesis. The RTL, the file lists and
-``syn/config.mk`` of every unit are unchanged from ``b003239`` to main at
-``ee3579e``, and every digest matches that tree (``gls_prep.py
-digest-check``). Together the netlists hold 364,921 standard cells and 153
-macros. The 14 syntheses took 26 minutes at a load of about 10.
+The unit netlists have been synthesized twice, both times at 256 sets by
+``make gls-netlists``, which writes each digest before its synthesis.
+
+- The first set was synthesized from main at ``b003239``, three units at a
+  time, in 26 minutes at a load of about 10. The RTL, the file lists and
+  ``syn/config.mk`` of every unit were unchanged from ``b003239`` to main at
+  ``ee3579e``, and every digest matched that tree. Main at ``18f97d8``
+  registers the victim selector's order over the ways in P2, so the victim
+  selector's netlist of that set no longer matches the tree and every
+  ``gls`` target refuses it. The set is no longer kept.
+- The present set carries the RTL and ``syn/config.mk`` of main at
+  ``28940bc``. The digests record commit ``944ab3c`` for the victim selector,
+  ``12ed10c`` for the data array, MSHR file and AXI master, and ``0295bae``
+  for the other ten units. These three commits differ from ``28940bc`` only in
+  the documents and ``dv/gls/gls.mk``. The victim selector took 6 minutes
+  alone, and the other 13 units took 45 minutes, at most three at a time on
+  three cores shared with other jobs at a load of 25 to 37. The flow's own
+  make runs each synthesis with ``-j1``, because its Makefile names the
+  netlist and the SDC file as two targets of one recipe, and a parallel make
+  started the same synthesis twice.
+
+Only the victim selector's netlist changed between the two sets. The other
+13 have the same cell and macro counts. The present netlists hold 364,742
+standard cells and 153 macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 8 60
+   :widths: 22 12 12 8 46
 
    * - Unit
-     - Standard cells
+     - Cells, ``b003239``
+     - Cells, present RTL
      - Macros
-     - Reset from X in Icarus (``make gls-reset``)
+     - Reset from X in Icarus, present RTL (``make gls-reset``)
    * - ``sfl_ingress``
+     - 57,275
      - 57,275
      - 10
      - PASS, 8 fields, 2,120 checks
    * - ``sfl_tag_pipe``
      - 32,956
+     - 32,956
      - 30
      - PASS, 20 fields, 5,300 checks
    * - ``sfl_victim_sel``
      - 8,671
+     - 8,492
      - 0
      - PASS, 3 fields, 795 checks
    * - ``sfl_partition_ctrl``
+     - 12,888
      - 12,888
      - 0
      - PASS, 2 fields (768 bits), 530 checks
    * - ``sfl_data_array``
      - 79,753
+     - 79,753
      - 48
      - PASS, 7 fields, 1,855 checks
    * - ``sfl_mshr``
+     - 63,196
      - 63,196
      - 4
      - PASS, 11 fields (80 bits), 2,915 checks
    * - ``sfl_wbb``
      - 23,508
+     - 23,508
      - 10
      - PASS, 8 fields (208 bits), 2,120 checks
    * - ``sfl_axi_master``
+     - 43,702
      - 43,702
      - 0
      - PASS, 11 fields, 2,915 checks
    * - ``sfl_predictor``
      - 1,874
+     - 1,874
      - 16
      - PASS, 5 fields, 1,325 checks
    * - ``sfl_sampler``
+     - 11,805
      - 11,805
      - 17
      - PASS, 3 fields (34 bits), 795 checks
    * - ``sfl_maint``
      - 8,684
+     - 8,684
      - 0
      - PASS, 13 fields (43 bits), 3,445 checks
    * - ``sfl_stash_rsp``
+     - 3,264
      - 3,264
      - 18
      - PASS, 5 fields, 1,325 checks
    * - ``sfl_regs``
      - 12,740
+     - 12,740
      - 0
      - PASS, 11 fields (292 bits), 2,915 checks
    * - ``sfl_err_rec``
      - 4,605
+     - 4,605
      - 0
      - PASS, 4 fields (47 bits), 1,060 checks
 
-Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
-265 checks per field over 8 cycles of reset and 256 after it.
+Every unit passes on the present netlists, 111 fields (1,531 bits) and 29,415
+checks in all, each in 265 checks per field over 8 cycles of reset and 256
+after it. The first set passed with the same counts. The present run was
+split in two commands by the order in which the netlists were finished
+(``make gls-reset GLS_UNITS="<units>"``, eight units and then six), on the
+tree at ``0295bae``.
 
 ``make gls-reset`` and ``make gls-reset-probe`` were run on the tree at
 ``b003239``. The other runs below were made on the tree at ``ee3579e``

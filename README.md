@@ -116,7 +116,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +160.2 ps, no failing endpoint (967,658 cells, 683 macros), on main at `37d4e03`, before the later timing changes | `make synth` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` failed a first attempt, 7 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,921 cells, 153 macros, synthesized from main at `b003239`, whose unit sources are those of main at `ee3579e`, run on both trees), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist (256 sets, from `b003239`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
+| each unit netlist (256 sets, present RTL, synthesized from `944ab3c`, `12ed10c` and `0295bae`, which carry the RTL of main at `28940bc`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught (the same on the netlists of `b003239`) | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets, netlists from `b003239`, run on the tree at `ee3579e`) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates (131,741 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist (256 sets, synthesized from `944ab3c`, with the victim order registered in P2) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 33.3 minutes and 178 minutes of CPU time with the targets side by side, every target passed (at `129c117`), with a unit layout on two cores and a gate-level run on four sharing the machine at the lowest priority (`nice 19`); `make mutants` took 30.4 minutes of it, and `make test` with `make coverage` ended last. About 30 minutes (28 to 33) expected for the present tree, by estimate from the 2-core run (Continuous integration, Run time) | `.ci/run` |
