@@ -930,28 +930,61 @@ split in two commands by the order in which the netlists were finished
 (``make gls-reset GLS_UNITS="<units>"``, eight units and then six), on the
 tree at ``0295bae``.
 
-``make gls-reset`` and ``make gls-reset-probe`` were run on the tree at
-``b003239``. The other runs below were made on the tree at ``ee3579e``
-(``make gls-reset-slice`` on both, with the same result), whose unit sources, slice
-wiring and ``dv/gls`` files are those of ``b003239``, with every digest
-checked by the target. They ran on four cores shared with other jobs at a load
-of about 30, where one top-level build of the 10 units took 34 minutes.
+The runs on the present netlists were made on the tree at ``12ed10c`` (the
+unit test) and ``0295bae`` (the others), whose RTL, ``dv/gls``, ``dv/unit``
+and ``dv/top`` files are those of main at ``28940bc``. They ran on three cores
+shared with other jobs at a load of 25 to 37.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 66
 
-   * - Run
+   * - Run on the present netlists
+     - Result
+   * - ``make gls-unit GLS_UNIT=victim_sel``
+     - PASS, 40,041 checks of the victim selector test on its 8,492-cell
+       netlist, in 8 minutes.
+   * - ``make gls-reset``, in two commands
+     - PASS, 14 of 14 units (table above).
+   * - ``make gls-reset-probe``
+     - PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``,
+       ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim
+       selector's ``found`` and the partition occupancy), each as an X at
+       the check before the first clock edge.
+   * - ``make gls-reset-slice``
+     - Not finished. Killed twice when the machine ran short of memory, with
+       two layouts holding 17 GB of its 23 GB: once in simulation after 8
+       minutes, and once while Icarus compiled the slice, which takes about
+       2.9 GB.
+   * - ``make gls-top GLS_UNITS="<the 10 units of GLS_TOP_DEFAULT>"
+       GLS_CASES="reads dirty_victims"``
+     - Not finished. Verilator was killed (signal 9) after 5 minutes, when
+       the machine ran short of memory, with the whole-slice reset run
+       beside it.
+
+The runs below used the netlists of ``b003239``. ``make gls-reset`` and
+``make gls-reset-probe`` were run on the tree at ``b003239``, the others on
+the tree at ``ee3579e`` (``make gls-reset-slice`` on both, with the same
+result), whose unit sources, slice wiring and ``dv/gls`` files are those of
+``b003239``, with every digest checked by the target. They ran on four cores
+shared with other jobs at a load of about 30, where one top-level build of
+the 10 units took 34 minutes. Only the runs marked as repeated were made
+again on the present netlists. The others were not, for lack of time and
+memory on a shared machine, and the top-level harness has changed since ``ee3579e``
+(new closure cases and soak checks).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run on the netlists of ``b003239``
      - Result
    * - ``make gls-reset-slice``, the whole slice from all 14 netlists
      - PASS. The 11 control outputs are known in each of 1,417 cycles and low
        in reset, and 32 request and 32 write-data credits come back, the
        first 1,028 cycles after the release. The run took 9 minutes.
    * - ``make gls-reset-probe``
-     - PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``,
-       ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim
-       selector's ``found`` and the partition occupancy), each as an X at
-       the check before the first clock edge.
+     - PASS, 7 of 7 probes caught. Repeated.
    * - ``make gls-top GLS_UNITS="sfl_victim_sel sfl_err_rec sfl_predictor
        sfl_stash_rsp sfl_maint sfl_regs sfl_sampler sfl_partition_ctrl
        sfl_wbb sfl_axi_master" GLS_CASES="reads dirty_victims"``
@@ -997,10 +1030,17 @@ of about 30, where one top-level build of the 10 units took 34 minutes.
      - Not finished, stopped by us in Verilation (see below).
    * - ``make gls-unit GLS_UNIT=victim_sel``
      - PASS, 40,041 checks of the victim selector test on its 8,671-cell
-       netlist. Repeated on the netlist of the present RTL (see below).
+       netlist. Repeated.
 
 The following was not done or is not covered:
 
+- On the present netlists, the whole-slice reset and the top-level cases
+  have no result (see above). ``make gls`` as one command was not run,
+  because its parts were run, or started, one by one. The top-level runs
+  with the data array and MSHR file together, with the ingress and tag
+  pipeline together, and with each of the four large units alone were not
+  repeated, for lack of time and memory. Their results are those of the
+  netlists of ``b003239`` on the tree at ``ee3579e``.
 - The top-level harness has not run with every unit as gates. A flat build
   (``make gls-top GLS_UNITS=all GLS_CASES=secondary_misses JOBS=1``, at
   ``-O0``, functions split at 2,000 statements) was started on the tree at
