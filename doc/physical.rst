@@ -970,8 +970,8 @@ result), whose unit sources, slice wiring and ``dv/gls`` files are those of
 shared with other jobs at a load of about 30, where one top-level build of
 the 10 units took 34 minutes. Only the runs marked as repeated were made
 again on the present netlists. The others were not, for lack of time and
-memory on a shared machine, and the top-level harness has changed since ``ee3579e``
-(new closure cases and soak checks).
+memory on a shared machine, and the top-level harness has changed since
+``ee3579e`` (new closure cases and soak checks).
 
 .. list-table::
    :header-rows: 1
