@@ -829,7 +829,7 @@ The unit netlists have been synthesized twice, both times at 256 sets by
   selector's netlist of that set no longer matches the tree and every
   ``gls`` target refuses it. The set is no longer kept.
 - The present set carries the RTL and ``syn/config.mk`` of main at
-  ``28940bc``. The digests record commit ``944ab3c`` for the victim selector,
+  ``28940bc``, which are unchanged up to main at ``e5882a2``. The digests record commit ``944ab3c`` for the victim selector,
   ``12ed10c`` for the data array, MSHR file and AXI master, and ``0295bae``
   for the other ten units. These three commits differ from ``28940bc`` only in
   the documents and ``dv/gls/gls.mk``. The victim selector took 6 minutes

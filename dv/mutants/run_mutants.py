@@ -4,9 +4,10 @@
 The rows are deliberate test bugs. Each one is applied to its own copy of the
 repository under BUILD, never to the product. Only rows of the units named
 in active_units.txt run. A mutant is killed when its test fails, including by
-the testbench's cycle watchdog. A build error or a wall-clock time-out is no
-kill and fails the run, as does a row whose line no longer holds its old text
-or whose test fails on the unchanged RTL.
+the testbench's cycle watchdog. A build error, a wall-clock time-out or a run
+ended by SIGKILL (the machine out of memory) is no kill and fails the run, as
+does a row whose line no longer holds its old text or whose test fails on the
+unchanged RTL.
 A survivor fails the run unless equivalent.txt names it and its eqy proof
 passes again here, or waivers.txt names it with a reason (at most two).
 
@@ -190,14 +191,23 @@ def apply_mutant(tree, row):
 
 
 def run_command(command, cwd, timeout, log, environment=None):
-    """Return code of command, or None after a wall-clock time-out."""
+    """Return code of command, or None after a wall-clock time-out.
+
+    The limit is kept by timeout(1), as in the Makefile, because it stops the
+    whole process group. Killing only the direct child would leave a build's
+    compiles or a proof's solvers running outside the job limit, writing into
+    a folder that is pruned once the verdict is known.
+    """
+    start = time.time()
     with open(log, "w", encoding="utf-8") as handle:
-        try:
-            return subprocess.run(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
-                                  timeout=timeout, env=environment,
-                                  pass_fds=SLOTS.pass_fds if SLOTS else ()).returncode
-        except subprocess.TimeoutExpired:
-            return None
+        code = subprocess.run(["timeout", "-k", "10", str(timeout)] + command, cwd=cwd,
+                              stdin=subprocess.DEVNULL, stdout=handle, stderr=subprocess.STDOUT,
+                              env=environment,
+                              pass_fds=SLOTS.pass_fds if SLOTS else ()).returncode
+    # 124 after TERM. When KILL is needed, timeout(1) dies of it too.
+    if code in (124, -9, 137) and time.time() - start >= timeout:
+        return None
+    return code
 
 
 def tail(path, size=1500):
@@ -213,6 +223,8 @@ def build_unit(tree, test, work, flags):
     code = run_command([VERILATOR] + flags + ["-MAKEFLAGS", NO_PCH, "-f", arg_file, "--Mdir", work,
                                                "-o", "sim"],
                        tree, BUILD_TIMEOUT, log, dict(os.environ, MAKE=JOB_MAKE))
+    if code is None:
+        return "timeout", "no model after %d s" % BUILD_TIMEOUT
     if code != 0:
         return "nobuild", tail(log)
     return "built", [os.path.join(work, "sim")]
@@ -226,6 +238,8 @@ def build_top(tree, case, work, jobs):
                         "JOBS=%d" % jobs, "VERILATOR=" + VERILATOR,
                         "TOP_EXTRA_FLAGS=-MAKEFLAGS '%s'" % NO_PCH, status],
                        tree, BUILD_TIMEOUT, log)
+    if code is None:
+        return "timeout", "no model after %d s" % BUILD_TIMEOUT
     if code != 0 or not os.path.exists(status) or open(status).read().strip() != "PASS":
         detail = os.path.join(work, "build.log")
         return "nobuild", tail(detail if os.path.exists(detail) else log)
@@ -233,7 +247,7 @@ def build_top(tree, case, work, jobs):
 
 
 def build_test(tree, test, work, flags, plusargs, jobs):
-    """Return ('built', command) or ('nobuild', detail)."""
+    """Return ('built', command) or ('nobuild' | 'timeout', detail)."""
     os.makedirs(work, exist_ok=True)
     if test.startswith("top/"):
         return build_top(tree, test[len("top/"):], work, jobs)
@@ -242,11 +256,15 @@ def build_test(tree, test, work, flags, plusargs, jobs):
 
 
 def run_test(tree, test, work, command):
-    """Return ('pass' | 'fail' | 'timeout', detail)."""
+    """Return ('pass' | 'fail' | 'timeout' | 'error', detail)."""
     log = os.path.join(work, test.replace("/", "_") + ".log")
     code = run_command(command, tree, RUN_TIMEOUT, log)
     if code is None:
         return "timeout", "no result after %d s" % RUN_TIMEOUT
+    # A test never sends itself SIGKILL. The machine does, when memory runs
+    # out, and that is no verdict on the mutant.
+    if code in (-9, 137):
+        return "error", "ended by SIGKILL, most likely for lack of memory"
     with open(log, encoding="utf-8", errors="replace") as handle:
         lines = handle.read().split("\n")
     if test.startswith("top/"):
@@ -257,7 +275,7 @@ def run_test(tree, test, work, command):
 
 
 def build_and_run(tree, test, work, flags, plusargs, jobs):
-    """Return ('pass' | 'fail' | 'nobuild' | 'timeout', detail)."""
+    """Return ('pass' | 'fail' | 'nobuild' | 'timeout' | 'error', detail)."""
     verdict, command = build_test(tree, test, work, flags, plusargs, jobs)
     if verdict != "built":
         return verdict, command
@@ -365,10 +383,23 @@ def prune_logs_only(work):
             os.remove(path)
 
 
+def dry_run():
+    """True under make -n, -q or -t, whose flag letters lead MAKEFLAGS."""
+    flags = os.environ.get("MAKEFLAGS", "").split()
+    return bool(flags) and not flags[0].startswith("-") and any(
+        letter in flags[0] for letter in "nqt")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--rows", help="comma-separated ids to run (default: every active row)")
     args = parser.parse_args()
+
+    # make runs this recipe under -n, -q and -t too, because it is marked as
+    # a sub-make to reach the jobserver, so such a run must stop here
+    if dry_run():
+        print("mutants: make -n, -q or -t, nothing built or run")
+        return
 
     start = time.time()
     build = os.path.abspath(os.environ.get("BUILD", os.path.join(ROOT, "build")))
