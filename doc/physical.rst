@@ -952,10 +952,11 @@ shared with other jobs at a load of 25 to 37.
        selector's ``found`` and the partition occupancy), each as an X at
        the check before the first clock edge.
    * - ``make gls-reset-slice``
-     - Not finished. Killed twice when the machine ran short of memory, with
-       two layouts holding 17 GB of its 23 GB: once in simulation after 8
-       minutes, and once while Icarus compiled the slice, which takes about
-       2.9 GB.
+     - PASS, with the figures of the run on the first set (below). It was
+       killed twice before when the machine ran short of memory, with two
+       layouts holding 17 GB of its 23 GB, once in simulation and once
+       while Icarus compiled the slice (about 2.9 GB). The third run, on the
+       tree at ``446ccde``, took 14 minutes.
    * - ``make gls-top GLS_UNITS="<the 10 units of GLS_TOP_DEFAULT>"
        GLS_CASES="reads dirty_victims"``
      - Not finished. Verilator was killed (signal 9) after 5 minutes, when
@@ -1034,8 +1035,8 @@ memory on a shared machine, and the top-level harness has changed since
 
 The following was not done or is not covered:
 
-- On the present netlists, the whole-slice reset and the top-level cases
-  have no result (see above). ``make gls`` as one command was not run,
+- On the present netlists, the top-level cases have no result (see
+  above). ``make gls`` as one command was not run,
   because its parts were run, or started, one by one. The top-level runs
   with the data array and MSHR file together, with the ingress and tag
   pipeline together, and with each of the four large units alone were not

@@ -115,7 +115,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +160.2 ps, no failing endpoint (967,658 cells, 683 macros), on main at `37d4e03`, before the later timing changes | `make synth` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` failed a first attempt, 7 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
-| whole 256-set slice from its 14 unit netlists (364,921 cells, 153 macros, synthesized from main at `b003239`, run on the trees at `b003239` and `ee3579e`; the run on the present netlists was killed twice when the machine ran short of memory), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| whole 256-set slice from its 14 unit netlists (364,742 cells, 153 macros, present RTL, synthesized from `944ab3c`, `12ed10c` and `0295bae`, run on the tree at `446ccde`; the same on the netlists of `b003239`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, present RTL, synthesized from `944ab3c`, `12ed10c` and `0295bae`, which carry the RTL of main from `28940bc` to `e5882a2`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught (the same on the netlists of `b003239`) | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets, netlists from `b003239`, run on the tree at `ee3579e`; the 10-unit run on the present netlists was killed when the machine ran short of memory, and the others were not repeated) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates (131,741 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist (256 sets, synthesized from `944ab3c`, with the victim order registered in P2) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
@@ -144,9 +144,9 @@ outputs known. In Verilator, top-level cases ran with the 10 smaller units as ga
 the MSHR file together, with the ingress and the tag pipeline together, and with each of the ingress, tag
 pipeline, data array and MSHR file alone. The present set carries the RTL of main from `28940bc` to `e5882a2`
 (364,742 cells, 153 macros, only the victim selector changed). On it, every unit leaves reset from X with its control fields
-known, the reset probes are caught and the victim selector's unit test passes. The whole-slice reset and the
-10-unit top-level run were started on it but killed when the machine ran short of memory, and the other
-top-level runs were not repeated. The cell models carry no delays, so timing is not simulated, the Verilator
+known, the reset probes are caught, the whole slice leaves reset with its control outputs known and the
+victim selector's unit test passes. The 10-unit top-level run was started on it but killed when the machine
+ran short of memory, and the other top-level runs were not repeated. The cell models carry no delays, so timing is not simulated, the Verilator
 runs start from random rather than X values, and only seed 1 was run (Physical design, Gate-level simulation).
 
 ## Known issues
@@ -214,9 +214,9 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   gates at once (the data array with the MSHR file, and the ingress with the tag pipeline), but never three or
   four. Those top-level results and the whole-slice reset are of the unit netlists synthesized from main at
   `b003239`, which match main at `ee3579e` but not the present victim selector, and every `gls` target
-  refuses a netlist whose digest differs from the tree. On the netlists of the present RTL only the unit
-  resets, the reset probes and the victim selector's unit test have run. The whole-slice reset and the 10-unit
-  top-level run were killed twice and once when the machine ran short of memory, with two layouts holding 17 GB.
+  refuses a netlist whose digest differs from the tree. On the netlists of the present RTL the unit and
+  whole-slice resets, the reset probes and the victim selector's unit test have run, but no top-level case
+  has (the 10-unit run was killed when the machine ran short of memory).
 - Formal: the issue-slot progress bound is proved for every depth by 2-induction, with four request-table
   entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree. The
   ingress ordering rules (10 steps) and the write-back buffer (12 steps) are still bounded. A 1-induction of the
