@@ -829,15 +829,15 @@ The unit netlists have been synthesized twice, both times at 256 sets by
   selector's netlist of that set no longer matches the tree and every
   ``gls`` target refuses it. The set is no longer kept.
 - The present set carries the RTL and ``syn/config.mk`` of main at
-  ``28940bc``, which are unchanged up to main at ``e5882a2``. The digests record commit ``944ab3c`` for the victim selector,
-  ``12ed10c`` for the data array, MSHR file and AXI master, and ``0295bae``
-  for the other ten units. These three commits differ from ``28940bc`` only in
-  the documents and ``dv/gls/gls.mk``. The victim selector took 6 minutes
-  alone, and the other 13 units took 45 minutes, at most three at a time on
-  three cores shared with other jobs at a load of 25 to 37. The flow's own
-  make runs each synthesis with ``-j1``, because its Makefile names the
-  netlist and the SDC file as two targets of one recipe, and a parallel make
-  started the same synthesis twice.
+  ``28940bc``, which are unchanged up to main at ``e5882a2``. The digests
+  record commit ``944ab3c`` for the victim selector, ``12ed10c`` for the data
+  array, MSHR file and AXI master, and ``0295bae`` for the other ten units.
+  These three commits differ from ``28940bc`` only in the documents and
+  ``dv/gls/gls.mk``. The victim selector took 6 minutes alone, and the other
+  13 units took 45 minutes, at most three at a time on three cores shared with
+  other jobs at a load of 25 to 37. The flow's own make runs each synthesis
+  with ``-j1``, because its Makefile names the netlist and the SDC file as two
+  targets of one recipe, and a parallel make started the same synthesis twice.
 
 Only the victim selector's netlist changed between the two sets. The other
 13 have the same cell and macro counts. The present netlists hold 364,742
@@ -930,10 +930,13 @@ split in two commands by the order in which the netlists were finished
 (``make gls-reset GLS_UNITS="<units>"``, eight units and then six), on the
 tree at ``0295bae``.
 
-The runs on the present netlists were made on the tree at ``12ed10c`` (the
-unit test) and ``0295bae`` (the others), whose RTL, ``dv/gls``, ``dv/unit``
-and ``dv/top`` files are those of main at ``28940bc``. They ran on three cores
-shared with other jobs at a load of 25 to 37.
+The unit test, the unit resets and the probes on the present netlists were
+run on the tree at ``12ed10c`` and ``0295bae``, whose RTL, ``dv/gls``,
+``dv/unit`` and ``dv/top`` files are those of main at ``28940bc``, on three
+cores shared with other jobs at a load of 25 to 37. The whole-slice reset and
+the top-level cases were run on the tree at ``446ccde``, with the RTL of main
+at ``e5882a2`` (the same) and its top-level harness, and with every digest
+checked by the target.
 
 .. list-table::
    :header-rows: 1
@@ -959,9 +962,11 @@ shared with other jobs at a load of 25 to 37.
        tree at ``446ccde``, took 14 minutes.
    * - ``make gls-top GLS_UNITS="<the 10 units of GLS_TOP_DEFAULT>"
        GLS_CASES="reads dirty_victims"``
-     - Not finished. Verilator was killed (signal 9) after 5 minutes, when
-       the machine ran short of memory, with the whole-slice reset run
-       beside it.
+     - PASS, both cases, with these 10 units as gates (131,562 cells, 61
+       macros) and the same figures as the run on the first set (below). A
+       first try was killed in Verilation when the machine ran short of
+       memory. The run on the tree at ``446ccde``, on five cores shared at a
+       load of about 25, took 16 minutes, 7 CPU minutes of them Verilating.
 
 The runs below used the netlists of ``b003239``. ``make gls-reset`` and
 ``make gls-reset-probe`` were run on the tree at ``b003239``, the others on
@@ -984,6 +989,7 @@ memory on a shared machine, and the top-level harness has changed since
      - PASS. The 11 control outputs are known in each of 1,417 cycles and low
        in reset, and 32 request and 32 write-data credits come back, the
        first 1,028 cycles after the release. The run took 9 minutes.
+       Repeated.
    * - ``make gls-reset-probe``
      - PASS, 7 of 7 probes caught. Repeated.
    * - ``make gls-top GLS_UNITS="sfl_victim_sel sfl_err_rec sfl_predictor
@@ -998,6 +1004,7 @@ memory on a shared machine, and the top-level harness has changed since
        ``dirty_victims`` checked 974 reads and 1,826 completions, compared
        240 write-backs (240 AXI writes) and then the whole-slice clean with
        memory, and matched the occupancy of 240 lines, in 13,207 cycles.
+       Repeated.
    * - ``make gls-top GLS_UNITS="sfl_data_array sfl_mshr" GLS_CASES="reads
        dirty_victims"``
      - PASS, both cases, with the data array and the MSHR file as gates
@@ -1035,9 +1042,9 @@ memory on a shared machine, and the top-level harness has changed since
 
 The following was not done or is not covered:
 
-- On the present netlists, the top-level cases have no result (see
-  above). ``make gls`` as one command was not run,
-  because its parts were run, or started, one by one. The top-level runs
+- On the present netlists, ``make gls`` as one command was not run,
+  because its parts were run one by one (its last step is the 10-unit
+  ``gls-top`` run above, with ``reads`` only by default). The top-level runs
   with the data array and MSHR file together, with the ingress and tag
   pipeline together, and with each of the four large units alone were not
   repeated, for lack of time and memory. Their results are those of the
