@@ -966,7 +966,7 @@ checked by the target.
        macros) and the same figures as the run on the first set (below). A
        first try was killed in Verilation when the machine ran short of
        memory. The run on the tree at ``446ccde``, on five cores shared at a
-       load of about 25, took 16 minutes, 7 CPU minutes of them Verilating.
+       load of about 15, took 16 minutes, 7 CPU minutes of them Verilating.
 
 The runs below used the netlists of ``b003239``. ``make gls-reset`` and
 ``make gls-reset-probe`` were run on the tree at ``b003239``, the others on
