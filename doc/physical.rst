@@ -814,164 +814,272 @@ build that gives another value stops at elaboration.
   that unit's netlist, checked and prepared as above, without its bound
   checker.
 
-``make gls`` runs the three reset targets on every unit, and ``gls-top`` on
-the largest set of units that has run to the end (``GLS_TOP_DEFAULT``, the 10
-units in the table below).
+``make gls`` runs the three reset targets on every unit, and ``gls-top`` with
+the 10 units of ``GLS_TOP_DEFAULT`` as gates, the most units that have run
+together to the end.
 
-Every netlist below was synthesized at 256 sets from main at commit
-``b003239``, three units at a time, by ``make gls-netlists GLS_UNITS=all``,
-which wrote each digest before its synthesis. The RTL, the file lists and
-``syn/config.mk`` of every unit are unchanged from ``b003239`` to the present
-main, and every digest matches the present tree (``gls_prep.py
-digest-check``). Together the netlists hold 364,921 standard cells and 153
-macros. The 14 syntheses took 26 minutes at a load of about 10.
+The unit netlists have been synthesized twice, both times at 256 sets by
+``make gls-netlists``, which writes each digest before its synthesis.
+
+- The first set was synthesized from main at ``b003239``, three units at a
+  time, in 26 minutes at a load of about 10. The RTL, the file lists and
+  ``syn/config.mk`` of every unit were unchanged from ``b003239`` to main at
+  ``ee3579e``, and every digest matched that tree. Main at ``18f97d8``
+  registers the victim selector's order over the ways in P2, so the victim
+  selector's netlist of that set no longer matches the tree and every
+  ``gls`` target refuses it. The set is no longer kept.
+- The present set carries the RTL and ``syn/config.mk`` of main at
+  ``28940bc``, which are unchanged up to main at ``e5882a2``. The digests
+  record commit ``944ab3c`` for the victim selector, ``12ed10c`` for the data
+  array, MSHR file and AXI master, and ``0295bae`` for the other ten units.
+  These three commits differ from ``28940bc`` only in the documents and
+  ``dv/gls/gls.mk``. The victim selector took 6 minutes alone, and the other
+  13 units took 45 minutes, at most three at a time on three cores shared with
+  other jobs at a load of 25 to 37. The flow's own make runs each synthesis
+  with ``-j1``, because its Makefile names the netlist and the SDC file as two
+  targets of one recipe, and a parallel make started the same synthesis twice.
+
+Only the victim selector's netlist changed between the two sets. The other
+13 have the same cell and macro counts. The present netlists hold 364,742
+standard cells and 153 macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 10 8 60
+   :widths: 22 12 12 8 46
 
    * - Unit
-     - Standard cells
+     - Cells, ``b003239``
+     - Cells, present RTL
      - Macros
-     - Reset from X in Icarus (``make gls-reset``)
+     - Reset from X in Icarus, present RTL (``make gls-reset``)
    * - ``sfl_ingress``
+     - 57,275
      - 57,275
      - 10
      - PASS, 8 fields, 2,120 checks
    * - ``sfl_tag_pipe``
      - 32,956
+     - 32,956
      - 30
      - PASS, 20 fields, 5,300 checks
    * - ``sfl_victim_sel``
-     - 4,995
+     - 8,671
+     - 8,492
      - 0
      - PASS, 3 fields, 795 checks
    * - ``sfl_partition_ctrl``
-     - 13,257
+     - 12,888
+     - 12,888
      - 0
      - PASS, 2 fields (768 bits), 530 checks
    * - ``sfl_data_array``
+     - 79,753
      - 79,753
      - 48
      - PASS, 7 fields, 1,855 checks
    * - ``sfl_mshr``
      - 63,196
+     - 63,196
      - 4
      - PASS, 11 fields (80 bits), 2,915 checks
    * - ``sfl_wbb``
+     - 23,508
      - 23,508
      - 10
      - PASS, 8 fields (208 bits), 2,120 checks
    * - ``sfl_axi_master``
      - 43,702
+     - 43,702
      - 0
      - PASS, 11 fields, 2,915 checks
    * - ``sfl_predictor``
+     - 1,874
      - 1,874
      - 16
      - PASS, 5 fields, 1,325 checks
    * - ``sfl_sampler``
      - 11,805
+     - 11,805
      - 17
      - PASS, 3 fields (34 bits), 795 checks
    * - ``sfl_maint``
-     - 8,661
+     - 8,684
+     - 8,684
      - 0
      - PASS, 13 fields (43 bits), 3,445 checks
    * - ``sfl_stash_rsp``
+     - 3,264
      - 3,264
      - 18
      - PASS, 5 fields, 1,325 checks
    * - ``sfl_regs``
      - 12,740
+     - 12,740
      - 0
      - PASS, 11 fields (292 bits), 2,915 checks
    * - ``sfl_err_rec``
      - 4,605
+     - 4,605
      - 0
      - PASS, 4 fields (47 bits), 1,060 checks
 
-Every unit passes, 111 fields (1,531 bits) and 29,415 checks in all, each in
-265 checks per field over 8 cycles of reset and 256 after it.
+Every unit passes on the present netlists, 111 fields (1,531 bits) and 29,415
+checks in all, each in 265 checks per field over 8 cycles of reset and 256
+after it. The first set passed with the same counts. The present run was
+split in two commands by the order in which the netlists were finished
+(``make gls-reset GLS_UNITS="<units>"``, eight units and then six), on the
+tree at ``0295bae``.
+
+The unit test, the unit resets and the probes on the present netlists were
+run on the tree at ``12ed10c`` and ``0295bae``, whose RTL, ``dv/gls``,
+``dv/unit`` and ``dv/top`` files are those of main at ``28940bc``, on three
+cores shared with other jobs at a load of 25 to 37. The whole-slice reset and
+the top-level cases were run on the tree at ``446ccde``, with the RTL of main
+at ``e5882a2`` (the same) and its top-level harness, and with every digest
+checked by the target.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 66
 
-   * - Run
+   * - Run on the present netlists
      - Result
-   * - ``make gls-reset-slice``, the whole slice from all 14 netlists
-     - PASS. The 11 control outputs are known in each of 1,417 cycles and low
-       in reset, and 32 request and 32 write-data credits come back, the
-       first 1,028 cycles after the release. The run took 9 minutes.
+   * - ``make gls-unit GLS_UNIT=victim_sel``
+     - PASS, 40,041 checks of the victim selector test on its 8,492-cell
+       netlist, in 8 minutes.
+   * - ``make gls-reset``, in two commands
+     - PASS, 14 of 14 units (table above).
    * - ``make gls-reset-probe``
      - PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``,
        ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim
        selector's ``found`` and the partition occupancy), each as an X at
        the check before the first clock edge.
+   * - ``make gls-reset-slice``
+     - PASS, with the figures of the run on the first set (below). It was
+       killed twice before when the machine ran short of memory, with two
+       layouts holding 17 GB of its 23 GB, once in simulation and once
+       while Icarus compiled the slice (about 2.9 GB). The third run, on the
+       tree at ``446ccde``, took 14 minutes.
+   * - ``make gls-top GLS_UNITS="<the 10 units of GLS_TOP_DEFAULT>"
+       GLS_CASES="reads dirty_victims"``
+     - PASS, both cases, with these 10 units as gates (131,562 cells, 61
+       macros) and the same figures as the run on the first set (below). A
+       first try was killed in Verilation when the machine ran short of
+       memory. The run on the tree at ``446ccde``, on five cores shared at a
+       load of about 15, took 16 minutes, 7 CPU minutes of them Verilating.
+
+The runs below used the netlists of ``b003239``. ``make gls-reset`` and
+``make gls-reset-probe`` were run on the tree at ``b003239``, the others on
+the tree at ``ee3579e`` (``make gls-reset-slice`` on both, with the same
+result), whose unit sources, slice wiring and ``dv/gls`` files are those of
+``b003239``, with every digest checked by the target. They ran on four cores
+shared with other jobs at a load of about 30, where one top-level build of
+the 10 units took 34 minutes. Only the runs marked as repeated were made
+again on the present netlists. The others were not, for lack of time and
+memory on a shared machine, and the top-level harness has changed since
+``ee3579e`` (new closure cases and soak checks).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Run on the netlists of ``b003239``
+     - Result
+   * - ``make gls-reset-slice``, the whole slice from all 14 netlists
+     - PASS. The 11 control outputs are known in each of 1,417 cycles and low
+       in reset, and 32 request and 32 write-data credits come back, the
+       first 1,028 cycles after the release. The run took 9 minutes.
+       Repeated.
+   * - ``make gls-reset-probe``
+     - PASS, 7 of 7 probes caught. Repeated.
    * - ``make gls-top GLS_UNITS="sfl_victim_sel sfl_err_rec sfl_predictor
        sfl_stash_rsp sfl_maint sfl_regs sfl_sampler sfl_partition_ctrl
-       sfl_wbb sfl_axi_master"`` (``GLS_TOP_DEFAULT``)
-     - PASS, ``reads`` with these 10 units as gates (131,741 cells, 61
+       sfl_wbb sfl_axi_master" GLS_CASES="reads dirty_victims"``
+       (``GLS_TOP_DEFAULT``)
+     - PASS, both cases, with these 10 units as gates (131,741 cells, 61
        macros) and the ingress, tag pipeline, data array and MSHR file in
-       RTL. 3,200 reads were checked against the harness's memory, a
-       whole-slice clean of 4,160 cycles was compared with memory, and the
-       occupancy of the 878 valid lines matched, in 10,406 cycles.
-       On the netlists of ``37d4e03`` (128,161 cells) the same build also
-       passed ``dirty_victims`` (``GLS_CASES=dirty_victims``): 920 reads and
-       1,880 completions checked, 240 write-backs compared with memory (240
-       AXI writes), a whole-slice clean compared, in 13,258 cycles. It was
-       not run on the present netlists.
-   * - ``make gls-top GLS_UNITS=sfl_tag_pipe``
-     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``secondary_misses`` with the tag pipeline as gates (32,666
-       cells, 30 macros) and every other unit in RTL. 358 reads and 175
-       completions were checked, and each of the 20 bursts of eight reads to
-       one missing line made exactly one AXI read, in 21,013 cycles.
-   * - ``make gls-top GLS_UNITS=sfl_data_array``
-     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``reads`` with the data array as gates (79,753 cells, 48
+       RTL. ``reads`` checked 3,200 reads against the harness's memory,
+       compared a whole-slice clean of 4,160 cycles with memory and matched
+       the occupancy of the 878 valid lines, in 10,406 cycles.
+       ``dirty_victims`` checked 974 reads and 1,826 completions, compared
+       240 write-backs (240 AXI writes) and then the whole-slice clean with
+       memory, and matched the occupancy of 240 lines, in 13,207 cycles.
+       Repeated.
+   * - ``make gls-top GLS_UNITS="sfl_data_array sfl_mshr" GLS_CASES="reads
+       dirty_victims"``
+     - PASS, both cases, with the data array and the MSHR file as gates
+       together (142,949 cells, 52 macros) and every other unit in RTL, with
+       the figures of the 10-unit run above. Its Verilation took 16 CPU
+       minutes against 7 and 3 for the two units alone, and debugger
+       samples found it in the loop described below.
+   * - ``make gls-top GLS_UNITS="sfl_ingress sfl_tag_pipe"
+       GLS_CASES=secondary_misses``
+     - PASS, with the ingress and the tag pipeline as gates together (90,231
+       cells, 40 macros) and every other unit in RTL, with the figures of the
+       tag pipeline alone below.
+   * - ``make gls-top GLS_UNITS=sfl_tag_pipe GLS_CASES=secondary_misses``
+     - PASS, with the tag pipeline as gates (32,956 cells, 30 macros) and
+       every other unit in RTL. 358 reads and 175 completions were checked,
+       and each of the 20 bursts of eight reads to one missing line made
+       exactly one AXI read, in 21,013 cycles.
+   * - ``make gls-top GLS_UNITS=sfl_data_array GLS_CASES="reads
+       dirty_victims"``
+     - PASS, both cases, with the data array as gates (79,753 cells, 48
        macros) and every other unit in RTL, with the figures of the 10-unit
-       run on those netlists (3,200 reads, a whole-slice clean compared with memory,
-       885 lines of occupancy matched, 10,279 cycles), and ``dirty_victims``
-       with the same figures as above.
-   * - ``make gls-top GLS_UNITS=sfl_mshr``
-     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``reads`` and ``dirty_victims`` with the MSHR file as gates
-       (63,181 cells, 4 macros), with the same figures.
-   * - ``make gls-top GLS_UNITS=sfl_ingress``
-     - On the netlists of ``37d4e03``, not rerun on the present ones: PASS, ``reads`` and ``dirty_victims`` with the ingress as gates
-       (57,275 cells, 10 macros), with the same figures.
-   * - ``make gls-top GLS_UNITS=all GLS_HIERARCHY=--hierarchical``
-     - not run to the end (see below).
+       run above.
+   * - ``make gls-top GLS_UNITS=sfl_mshr GLS_CASES="reads dirty_victims"``
+     - PASS, both cases, with the MSHR file as gates (63,196 cells, 4 macros)
+       and every other unit in RTL, with the same figures.
+   * - ``make gls-top GLS_UNITS=sfl_ingress GLS_CASES="reads
+       dirty_victims"``
+     - PASS, both cases, with the ingress as gates (57,275 cells, 10 macros)
+       and every other unit in RTL, with the same figures.
+   * - ``make gls-top GLS_UNITS=all GLS_CASES=secondary_misses``, flat
+     - Not finished, stopped by us in Verilation (see below).
    * - ``make gls-unit GLS_UNIT=victim_sel``
-     - On the netlist of ``37d4e03`` (4,995 cells), not rerun on the present
-       one (8,671 cells): PASS, 40,041 checks of the victim selector test.
+     - PASS, 40,041 checks of the victim selector test on its 8,671-cell
+       netlist. Repeated.
 
 The following was not done or is not covered:
 
-- The top-level harness has not run with every unit as gates. The
-  hierarchical build of all 14 netlists was started once. Its first
-  Verilator pass, which reads the whole design and plans the blocks, grew to
-  3.4 GB and was killed (signal 9) after 5 minutes, most likely by the
-  kernel's out-of-memory killer, as the machine then had less than 1 GB free.
-  We had raised the kill priority of our own runs so that a shortage would
-  stop them rather than the layout beside them. The target then reported a
-  failed build, but the make that Verilator had started carried on and
-  Verilated all 14 blocks, two at a time, in 54 minutes. Each block's Verilator run parses every netlist and cell model
-  again (about 2.4 GB and one to seven CPU minutes each), and each got a
-  quarter to a third of a core. The C++ of the blocks, about 200 MB, had
-  begun to compile when we stopped the run, 61 minutes in, because it could
-  not finish in the time left and the top level would still have had to be
-  Verilated, compiled and run. Verilator's generated makefile also ran the
-  error record's block twice at once under ``-j 2``. A run on a quiet
-  machine with the memory to spare is the next step. Icarus cannot take the
+- On the present netlists, ``make gls`` as one command was not run,
+  because its parts were run one by one (its last step is the 10-unit
+  ``gls-top`` run above, with ``reads`` only by default). The top-level runs
+  with the data array and MSHR file together, with the ingress and tag
+  pipeline together, and with each of the four large units alone were not
+  repeated, for lack of time and memory. Their results are those of the
+  netlists of ``b003239`` on the tree at ``ee3579e``.
+- The top-level harness has not run with every unit as gates. A flat build
+  (``make gls-top GLS_UNITS=all GLS_CASES=secondary_misses JOBS=1``, at
+  ``-O0``, functions split at 2,000 statements) was started on the tree at
+  ``ee3579e``. Verilator's memory rose to 3.5 GB in its first 4 minutes and
+  stayed there. After 47 minutes, 22 of them on a core, it had not finished
+  Verilating, and we stopped it because it could not be compiled and run in
+  the time left. The whole Verilation of the 10-unit build took 10 CPU
+  minutes, so the flat build has a stage that grows faster than the design.
+  Every debugger sample we took over its last 25 minutes stopped in one
+  loop that counts a linked list of about 5,000 to 21,000 entries, which
+  looks like the edge list of one graph vertex of very high fanout, counted
+  again at each step. If that stage grows with the square of the design, the Verilation
+  needs about 75 CPU minutes (estimated, not run). A machine with a free
+  core for about two hours and 4 GB, or a Verilator without that stage,
+  should finish it. The hierarchical build (``GLS_HIERARCHY=--hierarchical``)
+  was tried once before. Its planning run
+  grew to 3.4 GB and was killed (signal 9, most likely out of memory, as the
+  machine then had less than 1 GB free). The make that Verilator had started
+  carried on and Verilated all 14 blocks, two at a time, in 54 minutes, each
+  block's run parsing every netlist again (about 2.4 GB and one to seven CPU
+  minutes each). Its C++, about 200 MB, had begun to compile when it was
+  stopped at 61 minutes. Verilator's generated makefile also ran the error
+  record's block twice at once under ``-j 2``. Icarus cannot take the
   harness's place, because the harness is C++ built around the Verilated
   model.
-- Every unit has passed a top-level case as gates, but only in runs with one
-  unit or with the 10 units of ``GLS_TOP_DEFAULT`` as gates, so no run had
-  two of the ingress, tag pipeline, data array and MSHR file as gates at once.
-  With the tag pipeline in gates the harness cannot read the tags, so it
-  ran only ``secondary_misses``, which has no final clean and writes nothing
-  back to memory. Only ``reads``, ``dirty_victims`` and ``secondary_misses``
-  were run on gates.
+- Of the ingress, tag pipeline, data array and MSHR file, two have run as
+  gates at once (the data array with the MSHR file, and the ingress with the
+  tag pipeline), but never three or four. With the tag pipeline in gates the harness cannot read the tags, so it ran only
+  ``secondary_misses``, which has no final clean and writes nothing back to
+  memory. Only ``reads``, ``dirty_victims`` and ``secondary_misses`` were run
+  on gates.
 - The reset check reads only the listed control fields, not data outputs.
   A flop left out of reset is seen only when its X reaches a listed field.
   On the earlier tag pipeline netlist, tying off the reset of the flop
@@ -981,10 +1089,9 @@ The following was not done or is not covered:
 - The Verilator flop models are two-state, so X start is checked only in
   Icarus, and the Verilator runs start from random values.
 - The runs were made with seed 1 only.
-- The runs marked as of the netlists of ``37d4e03`` were not repeated on the
-  present netlists. The digest covers the whole of ``syn/config.mk``, so an
-  edit there that does not shape a unit netlist (a joint layout top) still
-  makes every netlist be synthesized again.
+- The digest covers the whole of ``syn/config.mk``, so an edit there that
+  does not shape a unit netlist (a joint layout top) still makes every
+  netlist be synthesized again.
 
 Results
 -------

@@ -31,12 +31,13 @@ ASAP7_MODELS = $(sort $(wildcard $(ASAP7_MODEL_DIR)/*RVT*.v)) $(ASAP7_MODEL_DIR)
 GLS_VERILATOR_MODELS = $(foreach model,$(ASAP7_MODELS),$(if $(findstring _SEQ_,$(notdir $(model))),,$(model))) \
 	$(abspath dv/gls/sfl_gls_flops.v)
 # The Verilated netlists are compiled without optimization to shorten the
-# compile. One Verilator run over all 14 netlists, with the platform's flop
-# models, had not finished its front end after 12 CPU minutes, so
-# GLS_HIERARCHY=--hierarchical builds each netlist as a block of its own
-# (every netlist is marked as one). Each block's Verilator run parses every
-# netlist again, about 2.4 GB apiece, and the planning run before them takes
-# 3.4 GB. That build has not yet been run to the end.
+# compile. A flat Verilator run over all 14 netlists held 3.5 GB and had not
+# finished Verilating after 22 CPU minutes, against under 10 for the whole
+# Verilation of the 10 units of GLS_TOP_DEFAULT, so one of its stages grows
+# faster than the design. GLS_HIERARCHY=--hierarchical builds each netlist as
+# a block of its own (every netlist is marked as one). Each block's Verilator
+# run parses every netlist again, about 2.4 GB apiece, and the planning run
+# before them takes 3.4 GB. Neither build has been run to the end.
 GLS_OPT ?= -O0
 GLS_HIERARCHY ?=
 
@@ -70,7 +71,9 @@ gls-netlists: gls-models
 # port of the netlist against them by direction and width, and declares the
 # unit's parameters at their synthesized values. The prepared netlist is
 # written under a name of its own and replaced only when it changes, so two
-# gate-level targets can run side by side on one build folder.
+# gate-level targets can run side by side on one build folder. The flow runs
+# with -j1 because its Makefile names the Yosys netlist and SDC as two targets
+# of one recipe, so a parallel make runs the whole synthesis twice at once.
 $(GLS_WORK)/netlists/%.v: FORCE
 	@mkdir -p $(@D) $(GLS_WORK)/syn
 	@test -n "$(call gls_unit_file,$*)" || { echo "ERROR: no RTL file for $* under rtl/"; exit 1; }
@@ -80,7 +83,7 @@ $(GLS_WORK)/netlists/%.v: FORCE
 	elif [ ! -f $$netlist ]; then \
 	  echo "synth $* ($(GLS_SET_BITS) set-index bits), log in $(GLS_WORK)/syn/$*.log"; \
 	  $(GLS_PREP) digest $* $(GLS_SET_BITS) $(GLS_WORK)/syn/$*.digest || exit 1; \
-	  $(call syn_flow,$(SYN_DIR),$(GLS_WORK)/syn/$*,$*,$(GLS_SET_BITS)) synth \
+	  $(call syn_flow,$(SYN_DIR),$(GLS_WORK)/syn/$*,$*,$(GLS_SET_BITS)) -j1 synth \
 	    > $(GLS_WORK)/syn/$*.log 2>&1 && test -f $$netlist \
 	    || { echo "FAIL synthesis of $* (log in $(GLS_WORK)/syn/$*.log)"; exit 1; }; \
 	  mv $(GLS_WORK)/syn/$*.digest $${netlist%.v}.digest; \

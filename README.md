@@ -115,10 +115,10 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +160.2 ps, no failing endpoint (967,658 cells, 683 macros), on main at `37d4e03`, before the later timing changes | `make synth` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` failed a first attempt, 7 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
-| whole 256-set slice from its 14 unit netlists (364,921 cells, 153 macros, synthesized from main at `b003239`, whose unit sources are those of the present tree), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist (256 sets, from `b003239`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
-| top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` with 10 of the 14 units as gates from `b003239` (131,741 cells, 61 macros; 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched). On the netlists of `37d4e03` only: `dirty_victims` with the same 10 units, `reads` and `dirty_victims` with the data array, the MSHR file or the ingress alone as gates (2,800 requests and 240 write-backs checked), and `secondary_misses` with the tag pipeline alone as gates (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
-| gate-level unit test of the victim selector on its 4,995-cell netlist (256 sets, from `37d4e03`, before the victim selector's own quota select; not rerun on the present 8,671-cell netlist) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
+| whole 256-set slice from its 14 unit netlists (364,742 cells, 153 macros, present RTL, synthesized from `944ab3c`, `12ed10c` and `0295bae`, run on the tree at `446ccde`; the same on the netlists of `b003239`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| each unit netlist (256 sets, present RTL, synthesized from `944ab3c`, `12ed10c` and `0295bae`, which carry the RTL of main from `28940bc` to `e5882a2`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught (the same on the netlists of `b003239`) | `make gls-reset`, `make gls-reset-probe` |
+| top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates, on the present netlists at `446ccde` (131,562 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), with the same figures on the netlists of `b003239`. On the netlists of `b003239` only, run on the tree at `ee3579e`: the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
+| gate-level unit test of the victim selector on its 8,492-cell netlist (256 sets, synthesized from `944ab3c`, with the victim order registered in P2) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 33.3 minutes and 178 minutes of CPU time with the targets side by side, every target passed (at `129c117`), with a unit layout on two cores and a gate-level run on four sharing the machine at the lowest priority (`nice 19`); `make mutants` took 30.4 minutes of it, and `make test` with `make coverage` ended last. About 30 minutes (28 to 33) expected for the present tree, by estimate from the 2-core run (Continuous integration, Run time) | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes and 103 minutes of CPU time with the targets side by side, every target passed (102 tests, 29 mutants killed, 2 proved equivalent, 1 waived), at `28940bc`, the first run with the mutant runner's slot fix; cores 6 and 7 ran the run's own processes 97% of the time and stood idle for 1.0 core-minute, with the load average of the whole machine about 27 (Continuous integration, Run time) | `.ci/run` |
 | CI build folder at its peak, sampled every 30 s | under 3 GB | 1,229 MB in the 2-core run at `28940bc` (950 MB at the end), no precompiled header or object left | `.ci/run` |
@@ -134,6 +134,21 @@ write-data flits without credits, and a single response credit), a failed fetch 
 meets, and writes to the read-only fields of registers that also hold writable ones. Every random case
 ends with a whole-slice clean, compares memory with the data checker's shadow and compares `OCCUPANCY` with
 the tagged lines, and every case fails a write-back of a line that was not dirtied since its previous one.
+
+Gate-level runs use unit netlists that the OpenROAD flow synthesized at 256 sets, because synthesis of the
+whole 256-set slice as one netlist has not completed. Two sets have been used. The first was synthesized from
+main at `b003239` (364,921 cells, 153 macros), and its digests match main at `ee3579e` but not the present
+tree, whose victim selector registers its victim order in P2 (commit `18f97d8`). On the first set the whole
+slice, built from all 14 netlists and its RTL wiring, leaves reset from X in Icarus with its 11 control
+outputs known. In Verilator, top-level cases ran with the 10 smaller units as gates, with the data array and
+the MSHR file together, with the ingress and the tag pipeline together, and with each of the ingress, tag
+pipeline, data array and MSHR file alone. The present set carries the RTL of main from `28940bc` to `e5882a2`
+(364,742 cells, 153 macros, only the victim selector changed). On it, every unit leaves reset from X with its
+control fields known, the reset probes are caught, the whole slice leaves reset with its control outputs known
+and the victim selector's unit test passes. The top-level cases ran with the 10 smaller units as gates, and
+the other top-level runs were not repeated, for lack of time and memory on the shared machine. The cell models
+carry no delays, so timing is not simulated, the Verilator runs start from random rather than X values, and
+only seed 1 was run (Physical design, Gate-level simulation).
 
 ## Known issues
 
@@ -189,17 +204,20 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   whose files had not changed, took 9 minutes of sampled CPU time against 20, so part of the gain comes from
   the state of the machine, not the tree. We expect about 30 minutes on 8 cores, by estimate (Continuous
   integration, Run time).
-- The top-level harness has not run with every unit as gates. A hierarchical Verilator build of all 14 unit
-  netlists (one block per netlist) Verilated every block in 54 minutes, but its planning run was killed
-  (signal 9, most likely out of memory) and the C++ had only begun to compile when it was stopped 61 minutes
-  in (Physical design, Gate-level simulation). Each block's Verilator run parses every netlist again.
-  With the tag pipeline in gates the harness cannot read the tags, so such a run can only use
-  `secondary_misses`. Every unit has passed a top-level case as gates, but only alone or among the 10 units of
-  `make gls`, so no run had two of the ingress, tag pipeline, data array and MSHR file as gates at once.
-  The reset runs and the 10-unit `reads` run are of unit netlists synthesized from main at `b003239`, whose
-  unit sources match the present tree by their recorded digests, and every `gls` target refuses a netlist
-  whose digest differs from the tree. The other top-level gate runs and the victim selector's unit test are
-  of the netlists of `37d4e03`, before the latest timing changes, and were not repeated.
+- The top-level harness has not run with every unit as gates. A flat Verilator build of all 14 unit netlists
+  held 3.5 GB and had not finished Verilating after 47 minutes (22 CPU minutes) on four cores shared at a load
+  of about 30, so we stopped it. The 10-unit build Verilates in about 10 CPU minutes, so one of Verilator's
+  stages grows faster than the design, and by that rate the flat build needs about 75 CPU minutes of Verilation,
+  by estimate and not by run. An earlier hierarchical build was killed in its planning run (signal 9, most
+  likely out of memory) and stopped while compiling (Physical design, Gate-level simulation). With the tag
+  pipeline in gates the harness cannot read the tags, so such a run can only use `secondary_misses`. Every unit
+  has passed a top-level case as gates. Of the ingress, tag pipeline, data array and MSHR file, two have run as
+  gates at once (the data array with the MSHR file, and the ingress with the tag pipeline), but never three or
+  four. Those top-level results and the whole-slice reset are of the unit netlists synthesized from main at
+  `b003239`, which match main at `ee3579e` but not the present victim selector, and every `gls` target
+  refuses a netlist whose digest differs from the tree. On the netlists of the present RTL the unit and
+  whole-slice resets, the reset probes, the victim selector's unit test and the 10-unit top-level cases have
+  run, and the runs with the larger units as gates have not been repeated.
 - Formal: the issue-slot progress bound is proved for every depth by 2-induction, with 16 request-table
   entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree, and
   the write-back buffer by six 1-inductions that assume each other's rules (see "Formal proofs", section
