@@ -384,7 +384,11 @@ covers the line until the data is in place. Because the engine reserves
 fill-response places before it pops, it never competes with P5 for the
 hit-response queue. A fill with one target walks in one cycle, so the engine
 sustains a fill per cycle. R beats wait in a 4-entry FIFO in the AXI master
-while the engine stalls, and RREADY falls when it is full.
+while the engine stalls, and RREADY falls when it is full. The FIFO keeps the
+MSHR index of each beat in a copy of its own with the same pushes and pops.
+The head's index then leaves a small multiplexer rather than the one that
+selects the 512-bit line, because it runs on into the join check and the P3
+outcome.
 
 A read miss with no eligible way, or one the predictor bypasses, gets a bypass
 MSHR. It fetches and answers its read targets without installing the line.
@@ -696,7 +700,8 @@ At S = 11 the data macros take 804,895 um2 by their LEF outlines (33.25 by
 tiles per row, which leave a quarter of the bits unused, would take
 1,072,512 um2.
 
-The queues held in flops are the R FIFO (4 x 527), the AR request queue
+The queues held in flops are the R FIFO (4 x 521, with its MSHR index in a
+copy of its own, 4 x 6), the AR request queue
 (64 x 48), the pending write queue that pairs write-data flits with requests
 (32 x 60), the write-back send queue (32 x 11), the maintenance in-flight queue
 (8 x 63 at S = 11) and the sampler access and training queues (4 x 34 at

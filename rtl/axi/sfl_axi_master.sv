@@ -133,7 +133,6 @@ module sfl_axi_master
 
   localparam int unsigned ReadEntryBits = $bits(read_entry_t);
   localparam int unsigned WriteEntryBits = $bits(write_entry_t);
-  localparam int unsigned ReadRspBits = $bits(axi_read_rsp_t);
 
   function automatic id_pick_t lowest_id(id_vector_t free);
     id_pick_t pick;
@@ -295,37 +294,71 @@ module sfl_axi_master
   assign axi_rready = active_q && (read_fifo_claimed < (ReadCountBits + 1)'(ReadFifoDepth));
 
   // R FIFO
-  axi_read_rsp_t read_fifo_push_data;
+  // The MSHR tag has its own copy of the queue. The beat queue's head pointer selects over 600
+  // bits, and its buffer tree would sit ahead of the tag on the join check into the tag pipeline.
+  typedef struct packed {
+    line_data_t data;
+    poison_t    poison;
+    logic       error;
+  } read_beat_entry_t;
+
+  localparam int unsigned ReadBeatBits = $bits(read_beat_entry_t);
+  localparam int unsigned ReadTagBits = $bits(mshr_index_t);
+
+  read_beat_entry_t read_fifo_push_beat;
+  read_beat_entry_t read_fifo_pop_beat;
+  mshr_index_t read_fifo_pop_tag;
   logic read_fifo_push;
   logic read_fifo_pop;
   logic read_fifo_full;
   logic read_fifo_empty;
-  logic [ReadRspBits-1:0] read_fifo_pop_data;
+  // verilator lint_off UNUSEDSIGNAL
+  logic read_tag_full;  // same as the beat queue's
+  logic [ReadCountBits-1:0] read_tag_count;
+  // verilator lint_on UNUSEDSIGNAL
+  logic read_tag_empty;
 
   assign read_fifo_push = r_stage_q.valid && !r_stage_q.stray;
-  assign read_fifo_push_data.tag = read_table_rdata.tag;
-  assign read_fifo_push_data.data = r_beat_q.data;
-  assign read_fifo_push_data.poison = r_beat_q.user;
-  assign read_fifo_push_data.error = r_stage_q.resp != AxiRespOkay;
+  assign read_fifo_push_beat.data = r_beat_q.data;
+  assign read_fifo_push_beat.poison = r_beat_q.user;
+  assign read_fifo_push_beat.error = r_stage_q.resp != AxiRespOkay;
   assign read_fifo_pop = axi_mshr_read_rsp_valid && mshr_axi_read_rsp_ready;
 
   sfl_fifo #(
       .DEPTH(ReadFifoDepth),
-      .WIDTH(ReadRspBits)
+      .WIDTH(ReadBeatBits)
   ) u_read_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .push     (read_fifo_push),
-      .push_data(read_fifo_push_data),
+      .push_data(read_fifo_push_beat),
       .pop      (read_fifo_pop),
-      .pop_data (read_fifo_pop_data),
+      .pop_data (read_fifo_pop_beat),
       .full     (read_fifo_full),
       .empty    (read_fifo_empty),
       .count    (read_fifo_count)
   );
 
-  assign axi_mshr_read_rsp_valid = !read_fifo_empty;
-  assign axi_mshr_read_rsp = axi_read_rsp_t'(read_fifo_pop_data);
+  sfl_fifo #(
+      .DEPTH(ReadFifoDepth),
+      .WIDTH(ReadTagBits)
+  ) u_read_tag_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (read_fifo_push),
+      .push_data(read_table_rdata.tag),
+      .pop      (read_fifo_pop),
+      .pop_data (read_fifo_pop_tag),
+      .full     (read_tag_full),
+      .empty    (read_tag_empty),
+      .count    (read_tag_count)
+  );
+
+  assign axi_mshr_read_rsp_valid = !read_tag_empty;
+  assign axi_mshr_read_rsp.tag = read_fifo_pop_tag;
+  assign axi_mshr_read_rsp.data = read_fifo_pop_beat.data;
+  assign axi_mshr_read_rsp.poison = read_fifo_pop_beat.poison;
+  assign axi_mshr_read_rsp.error = read_fifo_pop_beat.error;
 
   // READ ERRORS
   assign axi_read_err_event = axi_event(
@@ -478,6 +511,6 @@ module sfl_axi_master
   // UNUSED
   // RLAST is always high for single-beat bursts and is not checked.
   logic unused_inputs;
-  assign unused_inputs = ^{axi_rlast, read_fifo_full};
+  assign unused_inputs = ^{axi_rlast, read_fifo_full, read_fifo_empty};
 
 endmodule
