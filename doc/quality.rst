@@ -103,9 +103,10 @@ RTL runs of the same window.
 Results at 256 sets
 -------------------
 
-Misses per window from ``make quality``. LRU, SRRIP and MIN come from the
-plain policy simulators of the model, and the model learned and dueling
-figures from the slice model with one request at a time. Gap closed is
+Misses per window from ``make quality`` on main at ``28940bc``, which gave
+every count of the earlier runs again, miss for miss. LRU, SRRIP and MIN come
+from the plain policy simulators of the model, and the model learned and
+dueling figures from the slice model with one request at a time. Gap closed is
 (LRU - RTL learned) / (LRU - MIN), and the last column is RTL dueling against
 the better of RTL learned and RTL SRRIP.
 
@@ -339,7 +340,7 @@ Every run passed the data checker with no harness or assertion failure.
 The RTL SRRIP count equals the model SRRIP count in every family but the
 partition mix, where it is 44 misses (0.07%) lower. The RTL learned count is
 within 1.1% of the model learned count in every family, and the RTL dueling
-count within 2.6%. The model is exact only for requests that are each alone in
+count within 1.9%. The model is exact only for requests that are each alone in
 the slice. With 32 reads in flight a way reserved by a fetch is not eligible,
 a predictor lookup can see a training update later than the model does, and
 the sampler may drop updates under load. These effects move the counts a
@@ -771,9 +772,9 @@ constants) and P3 carries the two 16-bit vectors to the partition controller,
 which no longer compares the missing partition. The learned flags were later
 taken from the registered selectors without the P3 miss of the same cycle (see
 Microarchitecture, Stalls and bypasses). The RTL figures at 256 sets are
-those of ``make quality`` in the last CI run, after that change and after the
-sampler began to register its input. On main at ``ee3579e`` the cyclic and
-alternating families at 256 sets gave the same counts again, miss for miss.
+those of ``make quality`` on main at ``28940bc``, after that change and after
+the sampler began to register its input. Every count is the same as in the
+earlier runs, miss for miss.
 ``make quality-full`` at ``ee3579e`` finished the stream, cyclic and
 stream-over-resident families, and the other 2,048-set figures predate the
 sampler change.
@@ -895,10 +896,11 @@ The adopted rule is in the specification (doc: Sweetfern-LLC slice interface,
 Victim choice and Predictor, and ``PRED_RESET_VALUE`` resets to 0x60). The
 model and the RTL changed together.
 
-In the RTL (``make quality``, 256 sets) the learned policy now takes 50,914
-misses over the whole trace and 22,144 in the second half, where LRU takes
-24,419 and SRRIP 20,614. It still loses to SRRIP, and over the whole trace to
-LRU by 2.0%. A single shared entry cannot tell the two signatures apart, and a
+In the RTL (``make quality`` on main at ``28940bc``, 256 sets) the learned
+policy now takes 50,995 misses over the whole trace and 22,225 in the second
+half. LRU takes 49,900 and 24,419, and SRRIP 43,362 and 20,614. The learned
+policy still loses to SRRIP (+17.6% and +7.8%), and over the whole trace to LRU
+by 2.2%. A single shared entry cannot tell the two signatures apart, and a
 loop line that misses is installed at ETR 7 and is often the next victim
 before its reuse. We see no fix of this within the present predictor entry,
 which holds one distance per signature and no confidence.
@@ -913,7 +915,7 @@ Known issues
   ``ee3579e`` it takes 32.87% more misses on the cyclic family and 11.34% more
   on the alternating one at 256 sets, and 8.86% more on the cyclic family at
   2,048 sets. The alternating family was not rerun at 2,048 sets.
-- The learned policy takes 17.4% more misses than SRRIP on aliased signatures
+- The learned policy takes 17.6% more misses than SRRIP on aliased signatures
   at 256 sets (``make quality``) and took 10.9% more at 2,048 sets
   (``make quality-full`` before the sampler change, not rerun), where it was
   also 5.1% above LRU.
