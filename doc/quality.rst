@@ -100,6 +100,7 @@ exits with any code but that of a pass or a miss, and when its list of
 families differs from the harness's own (``sfl_quality --list``). Dueling has
 no target, and its column is reported against the better of the two forced
 RTL runs of the same window.
+
 Results at 256 sets
 -------------------
 
@@ -704,6 +705,7 @@ The same targets in the reference model alone (``make -C dv/model quality``,
 The model closes 95.6% (all) and 95.9% (half2) of the LRU-to-MIN gap on the
 cyclic family, and the learned policy takes exactly as many misses as SRRIP
 (+0.00%) on the stream over a resident set in both windows, as the RTL does.
+
 Set dueling
 -----------
 
