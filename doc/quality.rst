@@ -311,6 +311,8 @@ the better of RTL learned and RTL SRRIP.
      - 96.7%
      - +4.13%
 
+The verdicts at both sizes, on main at ``28940bc``, are these.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 12 24 24
@@ -351,35 +353,31 @@ Results at 2,048 sets
 ---------------------
 
 ``make quality-full`` runs the same families on the 2,048-set RTL with traces
-eight times longer. The figures below are from main at ``ee3579e``, after the
-sampler began to register its input and after the P2 pick of the repaired way
-and the MSHR lookup by way. That run finished three families: stream, cyclic
-and the stream over a resident set. The host gave the run about a third of a
-core, so we stopped the alternating family after 32 minutes and did not start
-the other four, to let both target families finish. The stream over a resident
-set ran alone with the harness binary and command of the make rule.
-
-Misses per window, with LRU, SRRIP and MIN from the model's policy simulators.
-The gap is the share of the LRU-to-MIN gap that the RTL learned policy closes.
-Learned vs SRRIP is against the model's SRRIP, which the RTL SRRIP run matches
-exactly in all three families. The last column is RTL dueling against the
-better forced RTL policy.
+eight times longer. The figures below are from main at ``28940bc``, where all
+seven families were run again. We ran the families one at a time through the
+rule that ``make quality-full`` uses for each family's log
+(``build/quality_full/<family>.log`` in ``dv/quality/quality.mk``, with 11
+set-index bits and the three-hour time-out), up to three at once, and put the
+table and the verdicts together from the logs in the same way as the target.
+The harness's family list matched the make fragment's. The columns are those
+of the 256-set table.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 7 9 9 9 9 9 9 9 7 9 9
+   :widths: 18 7 9 9 9 9 9 9 9 9 9 9 9
 
    * - Trace
      - Window
-     - Accesses
+     - Reads
      - RTL learned
      - RTL SRRIP
      - RTL dueling
-     - LRU
-     - SRRIP
-     - MIN
-     - Gap
-     - Learned vs SRRIP
+     - Model LRU
+     - Model SRRIP
+     - Model MIN
+     - Model learned
+     - Model dueling
+     - Gap closed
      - Dueling vs better
    * - stream
      - all
@@ -390,8 +388,9 @@ better forced RTL policy.
      - 131,072
      - 131,072
      - 131,072
-     - n/a
-     - +0.00%
+     - 131,072
+     - 131,072
+     - no gap
      - +0.00%
    * - stream
      - half2
@@ -402,8 +401,9 @@ better forced RTL policy.
      - 65,536
      - 65,536
      - 65,536
-     - n/a
-     - +0.00%
+     - 65,536
+     - 65,536
+     - no gap
      - +0.00%
    * - cyclic
      - all
@@ -414,8 +414,9 @@ better forced RTL policy.
      - 655,360
      - 655,360
      - 163,840
+     - 185,624
+     - 202,049
      - 95.6%
-     - -71.68%
      - +8.86%
    * - cyclic
      - half2
@@ -426,9 +427,88 @@ better forced RTL policy.
      - 327,680
      - 327,680
      - 65,536
+     - 76,336
+     - 83,064
      - 95.9%
-     - -76.72%
      - +8.86%
+   * - alternating
+     - all
+     - 524,288
+     - 341,626
+     - 360,448
+     - 385,768
+     - 360,448
+     - 360,448
+     - 286,720
+     - 341,640
+     - 385,768
+     - 25.5%
+     - +12.92%
+   * - alternating
+     - half2
+     - 262,144
+     - 134,048
+     - 180,224
+     - 205,106
+     - 180,224
+     - 180,224
+     - 131,072
+     - 134,048
+     - 205,106
+     - 93.9%
+     - +53.01%
+   * - aliased
+     - all
+     - 655,360
+     - 389,134
+     - 350,465
+     - 353,999
+     - 369,658
+     - 350,480
+     - 344,997
+     - 388,646
+     - 354,031
+     - -79.0%
+     - +1.01%
+   * - aliased
+     - half2
+     - 327,680
+     - 171,923
+     - 164,059
+     - 164,278
+     - 177,239
+     - 164,059
+     - 164,059
+     - 171,625
+     - 164,298
+     - 40.3%
+     - +0.13%
+   * - imbalanced
+     - all
+     - 655,360
+     - 560,840
+     - 655,360
+     - 508,474
+     - 655,360
+     - 655,360
+     - 482,173
+     - 560,856
+     - 508,474
+     - 54.6%
+     - -9.34%
+   * - imbalanced
+     - half2
+     - 327,680
+     - 268,936
+     - 327,680
+     - 232,046
+     - 327,680
+     - 327,680
+     - 229,896
+     - 268,950
+     - 232,046
+     - 60.1%
+     - -13.72%
    * - stream over resident
      - all
      - 655,360
@@ -438,8 +518,9 @@ better forced RTL policy.
      - 353,235
      - 343,829
      - 343,829
+     - 343,829
+     - 343,829
      - 100.0%
-     - +0.00%
      - +0.00%
    * - stream over resident
      - half2
@@ -450,140 +531,69 @@ better forced RTL policy.
      - 173,088
      - 163,682
      - 163,682
+     - 163,682
+     - 163,682
      - 100.0%
      - +0.00%
-     - +0.00%
+   * - partition mix
+     - all
+     - 655,360
+     - 250,792
+     - 501,237
+     - 261,015
+     - 517,120
+     - 501,336
+     - 192,505
+     - 250,470
+     - 260,984
+     - 82.0%
+     - +4.08%
+   * - partition mix
+     - half2
+     - 327,680
+     - 89,145
+     - 245,519
+     - 82,765
+     - 256,129
+     - 245,519
+     - 82,116
+     - 88,871
+     - 82,755
+     - 96.0%
+     - -7.16%
 
 Both targets hold in the RTL at full size. The learned policy closes 95.6%
 (all) and 95.9% (half2) of the gap on the cyclic family, and takes exactly as
-many misses as SRRIP on the stream over a resident set in both windows. Every
-run passed the data checker with no harness or assertion failure. The learned
-and SRRIP counts are the same as in the run before the sampler change, and
-dueling took one miss fewer on the cyclic family (202,053 against 202,054).
-Dueling still trails the better forced policy there by 8.86% in both windows.
+many misses as SRRIP on the stream over a resident set in both windows, against
+the model's SRRIP and the RTL's own. Every family exited with the code of a
+pass, and every run passed the data checker with no harness or assertion
+failure.
 
-The run took 1 hour 50 minutes of wall time and 22.3 minutes of CPU (build,
-stream, cyclic and the stopped alternating family), and the stream over a
-resident set 62 minutes of wall time and 8.3 minutes of CPU, all at a host load
-of 25 to 40. The cyclic family alone took about 10 minutes of CPU. Every
-process of the run stayed under 1.5 GB, and the run as a whole peaked at about
-2.4 GB while the harness compiled. A simulation used under 140 MB.
+The RTL SRRIP count equals the model SRRIP count in every window but the whole
+trace of two families, aliased (15 misses lower) and the partition mix (99
+lower). The RTL learned count is within 0.31% of the model learned count in
+every window, and the RTL dueling count within 0.02%.
 
-The four other families were last run before the sampler change, with the
-harness of that time (no model SRRIP column, and learned vs SRRIP against the
-RTL SRRIP run):
+Dueling beats both forced policies on the imbalanced family (-9.34% all,
+-13.72% half2) and on the second half of the partition mix (-7.16%). It trails
+the better forced policy on the alternating family by 12.92% (all) and 53.01%
+(half2), on cyclic by 8.86%, on the whole partition mix by 4.08% and on aliased
+by 1.01%. On the aliased family the forced learned policy takes 11.03% more
+misses than the model's SRRIP over the whole trace and 4.79% more in the
+second half, and 5.3% more than LRU over the whole trace.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 18 8 10 10 10 10 10 10 8 9 9
-
-   * - Trace
-     - Window
-     - Accesses
-     - RTL learned
-     - RTL SRRIP
-     - RTL dueling
-     - LRU
-     - MIN
-     - Gap
-     - Learned vs SRRIP
-     - Dueling vs better
-   * - alternating
-     - all
-     - 524,288
-     - 341,624
-     - 360,448
-     - 385,768
-     - 360,448
-     - 286,720
-     - 25.5%
-     - -5.22%
-     - +12.92%
-   * - alternating
-     - half2
-     - 262,144
-     - 134,048
-     - 180,224
-     - 205,106
-     - 180,224
-     - 131,072
-     - 93.9%
-     - -25.62%
-     - +53.01%
-   * - aliased
-     - all
-     - 655,360
-     - 388,570
-     - 350,465
-     - 354,022
-     - 369,658
-     - 344,997
-     - -76.7%
-     - +10.87%
-     - +1.01%
-   * - aliased
-     - half2
-     - 327,680
-     - 171,500
-     - 164,059
-     - 164,298
-     - 177,239
-     - 164,059
-     - 43.5%
-     - +4.54%
-     - +0.15%
-   * - imbalanced
-     - all
-     - 655,360
-     - 560,840
-     - 655,360
-     - 508,473
-     - 655,360
-     - 482,173
-     - 54.6%
-     - -14.42%
-     - -9.34%
-   * - imbalanced
-     - half2
-     - 327,680
-     - 268,936
-     - 327,680
-     - 232,046
-     - 327,680
-     - 229,896
-     - 60.1%
-     - -17.93%
-     - -13.72%
-   * - partition mix
-     - all
-     - 655,360
-     - 250,679
-     - 501,237
-     - 261,064
-     - 517,120
-     - 192,505
-     - 82.1%
-     - -49.99%
-     - +4.14%
-   * - partition mix
-     - half2
-     - 327,680
-     - 89,065
-     - 245,519
-     - 82,769
-     - 256,129
-     - 82,116
-     - 96.0%
-     - -63.72%
-     - -7.07%
-
-In that run the forced learned policy took 10.9% more misses than SRRIP on
-the aliased family and 5.1% more than LRU, while dueling stayed within 1.0% of
-SRRIP. Dueling trailed the better forced policy by 12.9% on the alternating
-family.
+The stream, cyclic and stream-over-resident counts are those of the run at
+``ee3579e``, miss for miss. The four other families were last run before the
+sampler began to register its input. Against that run the learned policy took
+2 more misses on the alternating family, 564 more on aliased (389,134) and 113
+more on the partition mix (250,792), and dueling took 23 fewer on aliased, 49
+fewer on the partition mix and 1 more on the imbalanced family. No verdict and
+no sign of a dueling figure changed.
 
 The same targets in the reference model alone (``make -C dv/model quality``,
-2,048 sets by default), which runs one request at a time, for comparison.
+2,048 sets by default), which runs one request at a time, for comparison. We
+did not run that target again at ``28940bc``, but every rate below equals the
+matching model count of the table above divided by the reads.
 
 .. list-table::
    :header-rows: 1
@@ -776,10 +786,8 @@ taken from the registered selectors without the P3 miss of the same cycle (see
 Microarchitecture, Stalls and bypasses). The RTL figures at 256 sets are
 those of ``make quality`` on main at ``28940bc``, after that change and after
 the sampler began to register its input. Every count is the same as in the
-earlier runs, miss for miss.
-``make quality-full`` at ``ee3579e`` finished the stream, cyclic and
-stream-over-resident families, and the other 2,048-set figures predate the
-sampler change.
+earlier runs, miss for miss. The 2,048-set figures are those of
+``make quality-full`` at ``28940bc``, for all seven families.
 
 With the change, dueling beats both forced policies on the imbalanced family
 at 2,048 sets, and on the second half of the partition mix. No other family
@@ -789,9 +797,11 @@ In the RTL at 256 sets dueling now beats both forced policies on the
 imbalanced family (-1.22% all, -2.64% half2 against the better one). It
 trails the better forced policy on cyclic (+32.87%), alternating (+11.34%),
 aliased (+6.65%) and the partition mix (+4.63%), all over the whole trace.
-In the RTL at 2,048 sets (``make quality-full``) cyclic trails by 8.86% at
-``ee3579e``, and alternating, aliased and the partition mix trailed by 12.9%,
-1.0% and 4.1% in the run before the sampler change. We found these causes:
+In the RTL at 2,048 sets (``make quality-full`` at ``28940bc``) dueling beats
+both forced policies on the imbalanced family (-9.34% all, -13.72% half2) and
+on the second half of the partition mix (-7.16%). It trails the better forced
+policy on alternating (+12.92%), cyclic (+8.86%), the partition mix (+4.08%)
+and aliased (+1.01%), all over the whole trace. We found these causes:
 
 - Leader overhead at 256 sets. There are 32 leader sets of each policy per
   partition at every size, so at 256 sets one set in eight is a fixed SRRIP
@@ -911,24 +921,31 @@ Known issues
 ------------
 
 - Dueling trails the better forced policy on the alternating family at both
-  sizes, because the selector follows the previous phase. It also trails on
-  cyclic, aliased and the partition mix, mostly through the fixed leader sets,
-  whose share is eight times larger at 256 sets than at 2,048. On main at
-  ``ee3579e`` it takes 32.87% more misses on the cyclic family and 11.34% more
-  on the alternating one at 256 sets, and 8.86% more on the cyclic family at
-  2,048 sets. The alternating family was not rerun at 2,048 sets.
+  sizes, because the selector follows the previous phase. Over the whole trace
+  it takes 11.34% more misses at 256 sets (``make quality``) and 12.92% more at
+  2,048 sets (``make quality-full``), both on main at ``28940bc``.
+- Dueling also trails on cyclic, aliased and the partition mix, mostly through
+  the fixed leader sets, whose share is eight times larger at 256 sets than at
+  2,048. Over the whole trace on main at ``28940bc`` it takes 32.87%, 6.65% and
+  4.63% more misses than the better forced policy at 256 sets
+  (``make quality``), and 8.86%, 1.01% and 4.08% more at 2,048 sets
+  (``make quality-full``).
 - The learned policy takes 17.6% more misses than SRRIP on aliased signatures
-  at 256 sets (``make quality``) and took 10.9% more at 2,048 sets
-  (``make quality-full`` before the sampler change, not rerun), where it was
-  also 5.1% above LRU.
+  at 256 sets (``make quality``) and 11.0% more at 2,048 sets
+  (``make quality-full``), both on main at ``28940bc``. It is also 2.2% and
+  5.3% above LRU there. No target covers that family.
 
 Run time
 --------
 
-The harness builds in about two minutes with the split functions and the -O1
-level of the top-level build. ``make quality`` took under 5 minutes of wall
-time in CI on 8 cores. ``make quality-full`` took 29 minutes of wall time
-and 54 minutes of CPU with ``JOBS=3`` on 8 cores shared with a CI run. With
-``JOBS=2`` on four cores at a load of 25 to 40 it had about a third of a core,
-and the cyclic family alone took about 85 minutes of wall time for 10 minutes of
-CPU, so the whole target would have needed several hours.
+On main at ``28940bc`` ``make quality`` took 23 minutes of wall time and 7.1
+minutes of CPU, build included, with ``JOBS=2`` on three cores shared with
+other work at a load of about 25. An earlier CI run on 8 cores took under 5
+minutes of wall time.
+
+The 2,048-set harness build took 5.3 minutes of CPU and peaked at 1.5 GB. The
+seven families of ``make quality-full`` took 34.6 minutes of CPU together,
+from 1.4 minutes for the stream to 6.3 minutes for the imbalanced family, so
+the whole target needs about 40 minutes of CPU. At a load of about 25 a family
+got a quarter of a core and took 17 to 25 minutes of wall time. On a quieter
+host the cyclic family took 9 minutes of wall time. No simulation used more than 180 MB.
