@@ -107,9 +107,9 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | configuration commit, accepted requests lost per commit | 4 | 0.0 | `make test` (`top/perf_commit_bubbles`) |
 | the same counted as responses lost per commit | 4 | 3.8 | `make test` (`top/perf_commit_bubbles`) |
 | way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,446 | `make test` (`top/perf_way_disable`) |
-| learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity (256-set build) | at least 50% | 95.5% | `make quality` |
-| learned against SRRIP misses, stream over a resident set (256-set build) | at most +2% | -1.19% | `make quality` |
-| the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6% (95.9% in the second half), +0.00% against both the model's and the RTL's SRRIP, on main at `ee3579e`; the run finished the stream, cyclic and stream-over-resident families only (Replacement quality, Results at 2,048 sets) | `make quality-full` |
+| learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity (256-set build) | at least 50% | 95.5% (95.7% in the second half), on main at `28940bc` | `make quality` |
+| learned against SRRIP misses, stream over a resident set (256-set build) | at most +2% | -1.19% (+0.00% in the second half), on main at `28940bc` | `make quality` |
+| the same two targets on the 2,048-set build | at least 50%, at most +2% | 95.6% (95.9% in the second half), and +0.00% in both windows against both the model's and the RTL's SRRIP, on main at `28940bc` with all seven families run (Replacement quality, Results at 2,048 sets) | `make quality-full` |
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.2% of branch points (CI run at `129c117`) | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
@@ -211,19 +211,18 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   record gives set and way but no line address, because the stored tag is the damaged word.
 - `MAINT_STATUS.WB_ERROR` is also set by an error B response taken in the cycle before the `MAINT_CMD`
   access, or in that cycle, as the interface specification states.
-- Set dueling trails the better forced policy on several families. At 256 sets (`make quality`) it takes
-  32.9% more misses on the cyclic family, 11.4% on alternating phases, 6.7% on aliased signatures and 4.6%
-  on the partition mix, mostly because 32 leader sets per policy are one set in eight at that size. The
-  cyclic and alternating figures were measured again on main at `ee3579e` and are unchanged. At 2,048 sets
-  (`make quality-full`) it takes 8.9% more on the cyclic family at `ee3579e`, and took 12.9% more on
-  alternating phases, where the selector follows the previous phase, in a run before the sampler registered
-  its input. The alternating family was not rerun at 2,048 sets.
+- Set dueling trails the better forced policy on several families. On main at `28940bc` at 256 sets
+  (`make quality`) it takes 32.9% more misses on the cyclic family, 11.3% on alternating phases, 6.7% on
+  aliased signatures and 4.6% on the partition mix, over the whole trace, mostly because 32 leader sets per
+  policy are one set in eight at that size. At 2,048 sets (`make quality-full`, same commit) it takes 12.9%
+  more on alternating phases, where the selector follows the previous phase, 8.9% on cyclic, 4.1% on the
+  partition mix and 1.0% on aliased signatures.
 - On the aliased-signature family the forced learned policy takes 17.6% more misses than SRRIP and 2.2% more
-  than LRU at 256 sets, and took 10.9% more than SRRIP and 5.1% more than LRU at 2,048 sets before the
-  sampler change (not rerun), where dueling stayed within 1.0% of SRRIP. No target covers that family.
-- `make quality-full` took 54 minutes of CPU for its seven families in its last complete run. On a loaded
-  host with four cores it gets about a third of a core, and the last run finished three families in the time
-  it had.
+  than LRU at 256 sets (`make quality`), and 11.0% more than SRRIP and 5.3% more than LRU at 2,048 sets
+  (`make quality-full`), both on main at `28940bc`. Dueling takes 1.0% more than SRRIP there at 2,048 sets.
+  No target covers that family.
+- `make quality-full` takes about 40 minutes of CPU (5.3 for the build and 34.6 for its seven families on
+  main at `28940bc`). On a loaded host a family gets about a quarter of a core and takes 17 to 25 minutes.
 - If the way of a line being fetched takes an uncorrectable tag error while its R beat is held, the fill does
   not rewrite the tag word, so the next lookup loses the line with a write already completed to its requester
   (recorded with `DIRTY_LOSS`). The interface specification allows this, as it allows losing any dirty line to a
