@@ -943,9 +943,39 @@ minutes of CPU, build included, with ``JOBS=2`` on three cores shared with
 other work at a load of about 25. An earlier CI run on 8 cores took under 5
 minutes of wall time.
 
-The 2,048-set harness build took 5.3 minutes of CPU and peaked at 1.5 GB. The
-seven families of ``make quality-full`` took 34.6 minutes of CPU together,
-from 1.4 minutes for the stream to 6.3 minutes for the imbalanced family, so
-the whole target needs about 40 minutes of CPU. At a load of about 25 a family
-got a quarter of a core and took 17 to 25 minutes of wall time. On a quieter
-host the cyclic family took 9 minutes of wall time. No simulation used more than 180 MB.
+The 2,048-set harness build took 5.3 minutes of CPU and peaked at 1.5 GB in
+one compiler process. Two other attempts at the build were killed while other
+work held most of the host's memory. The seven families of
+``make quality-full`` took 34.6 minutes of CPU together, so the whole target
+needs about 40 minutes of CPU. No simulation used more than
+180 MB. The wall times below depend on the host's load, which fell from about
+25 to about 10 during the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Family (``make quality-full``, ``28940bc``)
+     - CPU, minutes
+     - Wall time, minutes
+   * - stream
+     - 1.4
+     - 3.4
+   * - cyclic
+     - 5.2
+     - 8.8
+   * - alternating
+     - 5.4
+     - 24.5
+   * - aliased
+     - 5.4
+     - 24.8
+   * - imbalanced
+     - 6.3
+     - 19.4
+   * - stream over resident
+     - 5.5
+     - 5.5
+   * - partition mix
+     - 5.3
+     - 17.1
