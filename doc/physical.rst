@@ -1018,12 +1018,17 @@ Layouts
 ~~~~~~~
 
 Each layout ran ``make pnr PNR_TOP=<unit>`` at 256 sets on the commit in its
-row. The table is the one ``make pnr-table PNR_REPORTS=<folder>`` writes
-(``build/syn/reports/pnr/table.rst``) over the kept reports of every layout,
-with a row per attempt. It leaves out the units that have not been laid out.
-The first attempts of ``sfl_err_rec`` and ``sfl_stash_rsp`` left no reports,
-and their rows give the reason kept in their notes. The predictor's layout
-predates the record of commits.
+row. The rows are those ``make pnr-table PNR_REPORTS=<folder>`` writes
+(``build/syn/reports/pnr/table.rst``) from the kept reports of each layout,
+with a row per attempt. The reports of the earlier layouts and of those run
+since main 28940bc were kept in different folders, so the two tables were
+joined by hand, with the MISS rows the tool gives for two failed attempts.
+The table leaves out the units that have not been laid out. The first
+attempts of ``sfl_err_rec`` and ``sfl_stash_rsp`` left no reports, and
+their rows give the reason kept in their notes. The write-back buffer's
+first layout did not finish and its row was written by hand, because the
+tool would count it as a failed attempt. The predictor's layout predates
+the record of commits.
 
 .. list-table::
    :header-rows: 1
@@ -1055,6 +1060,32 @@ predates the record of commits.
      - 0
      - main 90c439f
      - FAIL (WC setup slack -388.6 ps, BC setup slack -142.8 ps)
+   * - ``sfl_victim_sel`` (attempt 2)
+     - 9,087
+     - 0
+     - 967
+     - 44
+     - -124.4
+     - +42.9
+     - +112.0
+     - +31.4
+     - 0
+     - 0
+     - main 28940bc
+     - FAIL (WC setup slack -124.4 ps)
+   * - ``sfl_victim_sel``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - MISS (2 attempts failed, best setup slack -124.4 ps in sfl_victim_sel (attempt 2))
    * - ``sfl_partition_ctrl``
      - 15,538
      - 0
@@ -1068,6 +1099,19 @@ predates the record of commits.
      - 0
      - main 1b51cfd
      - PASS
+   * - ``sfl_wbb`` (not finished)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - main ee3579e
+     - not finished (cut off by a machine restart after global route, where WC setup slack was -160.8 ps, no sign-off result)
    * - ``sfl_predictor``
      - 3,546
      - 16
@@ -1231,35 +1275,35 @@ Every unit by its state:
     (-104 ps before repair, which then stopped at its buffer limit). We have
     not found the clock tree setting for a third attempt.
 
-- ``sfl_victim_sel`` fails setup in its first layout (-388.6 ps at WC,
-  -142.8 ps at BC) on main 90c439f with the budgets of commit 9c49164, with
-  every net routed, no router DRC violation and positive hold slack. The
-  present check on the same routed database gives its register-to-register
-  paths 1,542.3 ps to spare at WC. Every failure is on the three ports of the
-  victim and partition chain: ``pipe_victim_req_p2`` (-383.1 ps, 122
-  endpoints), ``victim_pipe_result_p3`` (-388.6 ps, 18) and ``part_flags``
-  (-134.9 ps, 47). The budgets of 60edc22 give the unit 745 ps more on the
-  worst request bit, 260 ps more at the result and 50 ps more at the flags,
-  but the chain is still 246 ps short, so the unit alone would fail by about
-  half of that. The victim selector now selects the quota compares itself
-  (commit eed1424), which left the victim result 99 ps short with route,
-  and 72 ps short with the budgets of the MSHR join check in P2. The victim
-  selector now also folds its classes and ranks into one registered order in
-  P2, so P3 only picks the way (commit 18f97d8, on a designer's branch). Its
-  register to the result falls from 632.7 to 424.7 ps, and its inputs take
-  longer (``pipe_victim_req_p2`` 791.6 ps, ``pipe_part_update_p3``
-  791.0 ps), but every boundary of the unit fits: the result +105 ps, the
-  occupancy update +204 ps, the request +359 ps and the flags +652 ps (``make
-  budget-unit-sfl_victim_sel PNR_SET_BITS=8`` on that commit, with the tag
-  pipeline of main ``ee3579e``). The second layout is queued on branch
-  ``phys_victim``, which is this branch at the budgets of the MSHR join check
-  in P2 with that commit merged and the budgets regenerated from its port
-  timing, with the middle split (commit c4aa3ce). The tag pipeline's late
-  select of its commit decision (commit 02808e7, on the same branch) was left
-  out, because synthesized alone it adds a path of 476.5 ps from
-  ``mshr_pipe_join_ok_p3`` to ``pipe_part_update_p3``, which carries the AXI
-  read chain on into the victim selector and the partition controller
-  (-554 ps with route), and lengthens the stall chain to -90 ps.
+- ``sfl_victim_sel`` is a miss after two layouts, the better being the
+  second with -124.4 ps of WC setup slack. Both routed every net with no
+  router DRC violation and met hold at both corners, and every failure of
+  both is on a port.
+
+  - The first, on main 90c439f with the budgets of commit 9c49164, failed
+    by 388.6 ps at WC and 142.8 ps at BC on the three ports of the victim
+    and partition chain: ``pipe_victim_req_p2`` (-383.1 ps, 122 endpoints),
+    ``victim_pipe_result_p3`` (-388.6 ps, 18) and ``part_flags`` (-134.9 ps,
+    47). Its register-to-register paths had 1,542.3 ps to spare at WC. The
+    victim selector has since selected the quota compares itself (commit
+    eed1424), and folds its classes and ranks into one registered order in
+    P2 so that P3 only picks the way (commit 18f97d8).
+  - The second, on main 28940bc, which holds both changes, fails WC setup
+    by 124.4 ps and passes at BC (+112.0 ps). The result output has
+    49.1 ps to spare and the register-to-register paths 1,627.8 ps. Two
+    inputs into the P2 order register fail: ``pipe_victim_req_p2[195]``
+    (-124.4 ps at one endpoint) and ``pipe_part_update_p3`` (-96.1 ps at
+    134). The budgets of main were generated from the victim selector's
+    port timing of eed1424, before the order was registered, and give these
+    inputs up to 1,555 ps and 1,200 ps. ``make budget-unit-sfl_victim_sel
+    PNR_SET_BITS=8`` on 28940bc gives 423.8 ps from the request bit and
+    789.7 ps from ``pipe_part_update_p3[42]`` to the register, so the two
+    fail by 102.8 ps and 113.7 ps before placement. The budgets regenerated
+    from the unit's own port timing (commit c4aa3ce, middle split) were
+    made for this layout but are not on main, and with them every port of
+    the unit fits at synthesis, the tightest being the result with 49.5 ps.
+    This layout therefore measured the budgets rather than the RTL.
+
 - ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
   main 86866b9 with the budgets of commit 212bb92. Its own logic has
   889.5 ps to spare at WC, and every failure is on a port: the busy bit of
@@ -1291,41 +1335,41 @@ Every unit by its state:
   (the tag pipeline drives it at 1,706 ps and the sampler needed 489 ps to
   its registers). The sampler now registers the access at its input (commit
   46928ab), which leaves the boundary 35 ps to spare. Its first layout is
-  queued on this branch, after the victim selector's second.
-- ``sfl_wbb`` is in its first layout, on main ``ee3579e`` with the budgets
-  of commit 0b40b34 (the middle split), and had not finished routing when
-  these notes were written. After global route its setup slack at WC was
-  -160.8 ps (total -855 ps, of which the report names only the worst path),
-  on the P1 lookup from ``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1``,
-  the combinational path
-  that the middle split left 9 ps short of its own delay, and whose pins lay
-  on all four edges. A second layout with the lookup pins in one group and the budgets shared by
-  parts (+130.9 ps of margin on that path) is queued on this branch, to be
-  dropped if the first passes.
+  queued on main 28940bc, after the write-back buffer's.
+- ``sfl_wbb`` has not finished a layout. The first, on main ``ee3579e``
+  with the budgets of commit 0b40b34 (the middle split), was cut off by a
+  restart of the machine after global route and left no sign-off result, so
+  we count it as not finished rather than failed. After global route its
+  setup slack at WC was -160.8 ps (total -855 ps, of which the report names
+  only the worst path), on the P1 lookup from ``pipe_wbb_lookup_p1`` to
+  ``wbb_pipe_lookup_p1``, the combinational path that the middle split left
+  9 ps short of its own delay, and whose pins lay on all four edges. Its
+  first complete layout, on main 28940bc with the lookup pins in one group
+  and the budgets shared by parts (+130.9 ps of margin on that path), is
+  running.
 - ``sfl_tag_pipe`` has not been laid out. It meets all three short chains
   under Combinational boundaries, so with the present budgets it is expected
   to fail on ``pipe_ingress_outcome_p3``, ``mshr_pipe_join_ok_p3`` and
   ``victim_pipe_result_p3`` by its share of each chain's shortfall (about
   130 ps on the AXI read chain). A layout still shows whether its own logic
   and its other ports close at 33,000 cells, so it is queued last, on the
-  budgets of the MSHR join check in P2. The late select in the tag pipeline
-  (commit 02808e7, under ``sfl_victim_sel``) is not in that layout.
+  budgets of the MSHR join check in P2. The late select of its commit
+  decision (commit 02808e7) was taken back on main (commits ef96e59 and
+  fa21fef), so the tag pipeline's RTL on main 28940bc is that of ``ee3579e``.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
   three units over 40,000 cells are not laid out. Their parts (Units over
   40,000 cells) are budgeted and have not been laid out. The MSHR file's
   fill engine (16,610 cells), whose boundaries with the state table fit with
-  84 ps to spare, is queued on this branch after the sampler, as the first
+  84 ps to spare, is queued on main 28940bc after the sampler, as the first
   part to be laid out.
 
-A small unit now takes 14 to 66 minutes from synthesis to sign-off at a load
+A small unit takes 14 to 66 minutes from synthesis to sign-off at a load
 of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
 ``sfl_regs`` 66 minutes, ``sfl_maint`` 53 minutes on two cores, most of it in
-detailed routing), and ``sfl_partition_ctrl`` took 41 minutes. The queue
-holds, in this order, the second layout of ``sfl_victim_sel``, the first of
-``sfl_sampler``, the fill engine, the second of ``sfl_wbb`` and
-``sfl_tag_pipe``. We put the victim
-selector first because its designer's change targets the only chain its
-first layout failed on, and the fill engine ahead of the tag pipeline because
-all its boundaries fit, while the tag pipeline meets all three short chains
-and its RTL is still changing.
+detailed routing), ``sfl_partition_ctrl`` took 41 minutes, and the victim
+selector's second layout 37 minutes on four cores with a peak of 4.3 GB.
+The queue runs on a clone of main 28940bc and holds, in this order, the
+write-back buffer, ``sfl_sampler``, the fill engine and ``sfl_tag_pipe``.
+The fill engine goes ahead of the tag pipeline because all its boundaries
+fit, while the tag pipeline meets all three short chains.

@@ -114,7 +114,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +160.2 ps, no failing endpoint (967,658 cells, 683 macros), on main at `37d4e03`, before the later timing changes | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` failed a first attempt, 7 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), 2 are misses after two attempts, `sfl_stash_rsp` (best WC setup -94.7 ps) and `sfl_victim_sel` (best WC setup -124.4 ps, on budgets made from its earlier RTL), `sfl_wbb` has no finished layout (its first was cut off after global route), 6 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,921 cells, 153 macros, synthesized from main at `b003239`, whose unit sources are those of the present tree), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, from `b003239`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` with 10 of the 14 units as gates from `b003239` (131,741 cells, 61 macros; 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched). On the netlists of `37d4e03` only: `dirty_victims` with the same 10 units, `reads` and `dirty_victims` with the data array, the MSHR file or the ingress alone as gates (2,800 requests and 240 write-backs checked), and `secondary_misses` with the tag pipeline alone as gates (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
@@ -146,11 +146,14 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   controller in its first (setup +31.9 ps WC and +299.4 ps BC, hold +37.7 ps and +21.8 ps).
   `sfl_stash_rsp` is a miss after two attempts (best WC setup -94.7 ps, BC hold -85.1 ps). Its slot release
   input met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps
-  after its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on
-  the victim and quota chain in its first layout. It now also registers its victim order in P2 (commit
-  18f97d8, on a designer's branch), which leaves every boundary of the unit fitting (the result +105 ps), and
-  its second layout is queued on that RTL. `sfl_wbb` is being laid out, and `sfl_sampler`, the MSHR file's
-  fill engine and `sfl_tag_pipe` are queued after the victim selector. Every attempt and its cause is in Physical design, Layouts (`make pnr-table`).
+  after its registers' tree, which hold repair does not absorb. `sfl_victim_sel` is a miss after two attempts
+  (best WC setup -124.4 ps). The first failed by 388.6 ps on the victim and quota chain. The second, on the
+  RTL that registers the victim order in P2, fails only on two inputs into that register, whose budgets on
+  main were generated from the unit's port timing before the change and leave it 102.8 ps and 113.7 ps
+  short at synthesis. With budgets from its own port timing every port of the unit fits. `sfl_wbb` has no
+  finished layout: the first was cut off by a machine restart after global route (WC setup -160.8 ps there)
+  and left no sign-off result. Its first complete layout is running, and `sfl_sampler`, the MSHR file's fill
+  engine and `sfl_tag_pipe` are queued after it. Every attempt and its cause is in Physical design, Layouts (`make pnr-table`).
 - Unit-level port timing (`make pnr-budgets`) finds 7 of 97 unit boundaries that do not fit 1,876 ps with 100
   ps of route at each, and 3 that do not fit even with no route, with the MSHR join check in P2. They lie on
   three chains: the AXI read response through the MSHR file's join check and the tag pipeline's request
