@@ -694,47 +694,76 @@ Full-size synthesis
 
 ``make synth`` synthesizes the 2,048-set slice through the flow and times the
 netlist with OpenSTA at the WC corner, once high-fanout nets are buffered with
-no wires (``syn/sta_report.tcl``). The last run is of main at ``37d4e03``.
-The timing changes merged after it (the maintenance unit's retry register, the
-sampler's input register, the response unit's registered slot release, the
-victim selector's own quota select and the MSHR join check in P2) have not been
-synthesized at full size. The run took about two hours at a load of 20 to 30,
-most of it in Yosys and ABC.
+no wires (``syn/sta_report.tcl``). The last run is of main at 28940bc, which
+holds the timing changes merged since ``37d4e03``: the maintenance unit's
+retry register, the sampler's input register, the response unit's registered
+slot release, the victim selector's own quota select and its registered order
+in P2, and the MSHR join check in P2. It ran on one core beside a layout, a CI
+run and other builds, at a load of about 25, and took 54 minutes with a peak
+resident size of 4.7 GB in its largest process (``/usr/bin/time -v``). The
+run of ``37d4e03`` took about two hours at a load of 20 to 30, most of it in
+Yosys and ABC. We have not looked into why the last run was faster.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 24 24 24
 
    * - Figure
+     - ``make synth`` at 28940bc
      - ``make synth`` at ``37d4e03``
      - ``make synth`` at ``90c439f``
    * - Worst setup slack
+     - +161.9 ps, no failing endpoint
      - +160.2 ps, no failing endpoint
      - +181.3 ps, no failing endpoint
    * - Worst slack, register to register
+     - +196.9 ps
      - +160.2 ps
      - +181.3 ps
    * - Worst slack, input to register
+     - +161.9 ps
      - +172.8 ps
      - +209.9 ps
    * - Worst slack, register to output
+     - +920.8 ps
      - +916.3 ps
      - +958.0 ps
    * - Standard cells, after buffering
+     - 977,514 (107,212 um2)
      - 967,658 (106,325 um2)
      - 809,375 (89,655 um2)
    * - Macros
+     - 683 (256 of 256x256, 128 of 256x64, 299 register files),
+       874,824 um2
      - 683, 874,824 um2
      - 683 (256 of 256x256, 128 of 256x64, 299 register files), 874,824 um2
+   * - Run time, peak memory
+     - 54 minutes, 4.7 GB
+     - about two hours, not recorded
+     - not recorded
 
-The worst path of the ``37d4e03`` run runs inside the data array, from one bit
-of its error-event register (``err_event_d``) through the buffer tree of its
-ten-way fanout into the P6 stage register, 44 cells deep. In the ``90c439f``
-run it ended in the registered error event the unit sends out, 41 cells deep.
-The second run has 158,283 more standard cells than the first. The timing
-changes between the two commits added registers and selects in several units,
-but we have not broken the growth down by unit. The run before both, of the
-RTL before the tag word moved into P2, had +90.6 ps and 824,347 cells.
+The worst path of the 28940bc run enters at ``axi_bid`` with the 560 ps
+input budget of the slice's own ports, and runs through the AXI master's
+write ID lookup into its write pool register (``write_pool_q``), 27 cells
+deep, among them a chain of eight OA211 gates. Its worst register-to-register
+path is inside the data array, from one bit of the error-event register
+(``err_event_d``) into the P6 line register, 40 cells deep. The worst path of
+the ``37d4e03`` run ran inside the data array, from one bit of the same
+register through the buffer tree of its ten-way fanout into the P6 stage
+register, 44 cells deep. In the ``90c439f`` run it ended in the registered
+error event the unit sends out, 41 cells deep. The ``37d4e03`` run has
+158,283 more standard cells than the ``90c439f`` run, and the 28940bc run
+9,856 more than the ``37d4e03`` run. The timing changes between the commits
+added registers and selects in several units, but we have not broken the
+growth down by unit. The run before these, of the RTL before the tag word
+moved into P2, had +90.6 ps and 824,347 cells.
+
+The macro area is the same in all three runs, because the RAM tiling has not
+changed since the 576-bit data word was put across two wide tiles and one
+narrow tile (Microarchitecture, RAMs). By the liberty areas of the last run the
+data array's 384 tiles take 792,542 um2 of the 874,824 um2 and the 299
+register files 82,281 um2. The standard cells take 107,212 um2, 11% of the
+cell area.
 
 Gate-level simulation
 ---------------------

@@ -113,7 +113,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.2% of branch points (CI run at `129c117`) | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
-| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +160.2 ps, no failing endpoint (967,658 cells, 683 macros), on main at `37d4e03`, before the later timing changes | `make synth` |
+| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +161.9 ps, no failing endpoint (977,514 cells, 683 macros of 874,824 um2), on main at `28940bc` | `make synth` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), 2 are misses after two attempts, `sfl_stash_rsp` (best WC setup -94.7 ps) and `sfl_victim_sel` (best WC setup -124.4 ps, on budgets made from its earlier RTL), `sfl_wbb` has no finished layout (its first was cut off after global route), 6 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,921 cells, 153 macros, synthesized from main at `b003239`, whose unit sources are those of the present tree), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, from `b003239`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
@@ -174,12 +174,14 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   been laid out. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is
   502 ps short across their three boundaries, so they must be laid out together, and the AXI master and the
   data array have no module boundary to split along (Physical design, Units over 40,000 cells).
-- `make synth` passes with +160.2 ps of setup slack at the slow corner before placement (967,658 cells, 683
-  macros), on main at `37d4e03`. The timing changes merged after it (the maintenance unit's retry register,
-  the sampler's input register, the response unit's registered slot release, the victim selector's own quota
-  select and the MSHR join check in P2) have not been synthesized at full size. The run took about two hours
-  at a load of 20 to 30. Its worst path is inside the data array, from one error-event register through a
-  fanout tree of buffers into the P6 stage register, 44 cells deep (Physical design, Full-size synthesis).
+- `make synth` passes with +161.9 ps of setup slack at the slow corner before placement (977,514 cells, 683
+  macros), on main at `28940bc`, which holds the timing changes merged since the run before it. The run took
+  54 minutes on one core at a load of about 25, with a peak of 4.7 GB in its largest process. Its worst path
+  runs from `axi_bid` through the AXI master's write ID lookup into its write pool, 27 cells deep, and its
+  worst register-to-register path (+196.9 ps) is inside the data array, from an error-event register into the
+  P6 line register, 40 cells deep. The macros take 874,824 um2, nine tenths of the cell area, as in the two
+  runs before. The data array's 384 tiles take 792,542 um2 of it, with the 576-bit data word across two wide
+  tiles and one narrow tile (Physical design, Full-size synthesis, and Microarchitecture, RAMs).
 - CI took 33.3 minutes on 8 cores with the targets side by side (178 minutes of CPU time), above the half
   hour aimed at, with a unit layout and a gate-level run at the lowest priority on the same machine. The top
   level's cases with coverage ended last. On 2 cores CI took 107.2 minutes and 159 minutes of CPU time at
