@@ -314,10 +314,18 @@ keeps 60.8 ps (was 120.8) and the partition controller's occupancy update
 55.7 ps (was 85.7). The layouts that passed ran on the middle split. ``syn/port_budget.py`` now
 checks that every combinational path whose two boundary bits fit gets at
 least its own delay between its splits before rounding, and stops otherwise.
-On the present port timing that holds for all 5,613 such paths, the least
-margin being 1.9 ps (the ingress's write-data buffer read into its grant, on
-a chain with 12 ps to spare). With the shares reversed on purpose, the check
-stops on the response unit's partition lookup.
+On the port timing of main 28940bc that holds for all 7,878 such paths, the
+least margin being 1.9 ps (the ingress's write-data buffer read into its
+grant, on a chain with 12 ps to spare). The earlier port timing had 5,613
+such paths with the same least margin. With the shares reversed on purpose,
+the check stops on the response unit's partition lookup.
+
+With the budgets regenerated on main 28940bc (Combinational boundaries) the
+margins in the table above are the same, except the predictor's, which falls
+from +550.8 to +455.8 ps. Its row output now takes 890 ps of output budget
+where it took 765 ps, because the chains through the victim selector
+changed when it registered its order. The partition controller's occupancy
+update keeps 123.3 ps, where it kept 55.7 ps.
 
 A unit laid out on its own has its own clock tree, while its neighbours sit on
 the same balanced tree. Its port delays are therefore taken from the clock at
@@ -344,8 +352,8 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 7 of the 97 boundaries do not
-fit the period, and 3 do not fit even with no route. They lie on three chains,
+With unit-level synthesis and 100 ps of route, 6 of the 97 boundaries do not
+fit the period, and 3 do not fit even with no route. They lie on two chains,
 and every boundary of a chain has the chain's slack. The table lists each of
 them (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
@@ -376,12 +384,6 @@ so each unit on the chain fails by its share.
      - -193
      - ``pipe_ingress_outcome_p3``, tag pipeline to ingress
      - the same chain
-   * - -72
-     - +128
-     - ``victim_pipe_result_p3``, victim selector to tag pipeline
-     - victim result (522 ps from the victim selector's register), the tag
-       pipeline's request outcome (428 ps) and the ingress (798 ps from
-       ``pipe_ingress_outcome_p3[9]``)
    * - -31
      - +269
      - ``data_pipe_stall_req``, data array to tag pipeline
@@ -398,34 +400,24 @@ so each unit on the chain fails by its share.
      - ``ingress_maint_op_taken``, ingress to maintenance unit
      - the same chain
 
-These figures come from each unit synthesized alone at 256 sets. The MSHR
-file and the tag pipeline were synthesized again on main at ``ee3579e``,
-which holds the MSHR join check in P2 (commit 92264ba), with ``make
-budget-unit-sfl_mshr PNR_SET_BITS=8`` and ``make budget-unit-sfl_tag_pipe
-PNR_SET_BITS=8``. The other units keep the port timing of earlier budget
-runs, and the RTL of each is unchanged since then except for comments:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Units
-     - Port timing synthesized from
-   * - ``sfl_mshr``, ``sfl_tag_pipe``
-     - main ``ee3579e``
-   * - ``sfl_stash_rsp``
-     - ``e1a4040``
-   * - ``sfl_sampler``
-     - ``46928ab``
-   * - ``sfl_victim_sel``, ``sfl_partition_ctrl``
-     - ``eed1424``
-   * - ``sfl_maint``
-     - ``788d9e2``
-   * - ``sfl_data_array``, ``sfl_err_rec``
-     - ``60edc22``
-   * - ``sfl_axi_master``, ``sfl_ingress``, ``sfl_predictor``, ``sfl_regs``,
-       ``sfl_wbb``
-     - ``9c49164``
+These figures come from each unit synthesized alone at 256 sets. All 14
+units were synthesized again on main 28940bc, one at a time, with ``make
+budget-unit-<unit> PNR_SET_BITS=8``. The budgets before that mixed the port
+timing of several commits, and the victim selector's was of commit eed1424,
+before it registered its order in P2 (commit 18f97d8). Its second layout ran
+on those budgets (Layouts). Every other unit's RTL was unchanged since its
+earlier budget run except for comments. The budgets moved only on the chains
+that pass through the victim selector (its own ports, the tag pipeline's P2
+and P3 ports, the partition controller's ports, the configuration buses, the
+predictor's row and force flag, and the P3 inputs of the data array, MSHR
+file, write-back buffer, maintenance unit and ingress). Every other budget
+came out the same, as did the margins in the table under Port budgets apart
+from the predictor's. The victim result, 72 ps
+short before, now has 105 ps to spare (305 ps with no route), because it
+leaves 342 ps after the victim selector's register where it took 522 ps.
+With its own budgets every port of the victim selector fits at synthesis,
+the result with 34.5 ps, ``pipe_part_update_p3`` with 67.3 ps and
+``pipe_victim_req_p2`` with 87.2 ps.
 
 The budgets in ``syn/constraint.sdc`` were then written by ``python3
 syn/port_budget.py build/syn/budget rtl/sfl_slice.sv rtl/sfl_pkg.sv
@@ -685,9 +677,9 @@ restructured in RTL.
 The quota flags were then restructured (commit eed1424, under Combinational
 boundaries), which takes the partition controller off the chain, so the
 joint top was not laid out. It now also feeds the occupancy update to the
-victim selector, as the slice does. The victim result is still 72 ps short
-with route, on its way through the tag pipeline's request outcome into the
-ingress, which the joint top does not contain.
+victim selector, as the slice does. Since the victim selector registered its
+order in P2, the victim result fits with 105 ps to spare (Combinational
+boundaries).
 
 Full-size synthesis
 -------------------
@@ -1327,11 +1319,15 @@ Every unit by its state:
     inputs up to 1,555 ps and 1,200 ps. ``make budget-unit-sfl_victim_sel
     PNR_SET_BITS=8`` on 28940bc gives 423.8 ps from the request bit and
     789.7 ps from ``pipe_part_update_p3[42]`` to the register, so the two
-    fail by 102.8 ps and 113.7 ps before placement. The budgets regenerated
-    from the unit's own port timing (commit c4aa3ce, middle split) were
-    made for this layout but are not on main, and with them every port of
-    the unit fits at synthesis, the tightest being the result with 49.5 ps.
-    This layout therefore measured the budgets rather than the RTL.
+    fail by 102.8 ps and 113.7 ps before placement. Budgets regenerated
+    from the unit's own port timing had been made for this layout on a
+    branch (commit c4aa3ce, middle split) but did not reach main. This
+    layout therefore measured stale budgets rather than the RTL. With the
+    budgets now regenerated from every unit's port timing on main 28940bc
+    (Combinational boundaries), every port of the unit fits at synthesis,
+    the tightest being the result with 34.5 ps. Only a layout on them
+    would show whether the unit closes. We list the unit as a miss after
+    its two attempts.
 
 - ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
   main 86866b9 with the budgets of commit 212bb92. Its own logic has

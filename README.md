@@ -154,19 +154,22 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   finished layout: the first was cut off by a machine restart after global route (WC setup -160.8 ps there)
   and left no sign-off result. Its first complete layout is running, and `sfl_sampler`, the MSHR file's fill
   engine and `sfl_tag_pipe` are queued after it. Every attempt and its cause is in Physical design, Layouts (`make pnr-table`).
-- Unit-level port timing (`make pnr-budgets`) finds 7 of 97 unit boundaries that do not fit 1,876 ps with 100
-  ps of route at each, and 3 that do not fit even with no route, with the MSHR join check in P2. They lie on
-  three chains: the AXI read response through the MSHR file's join check and the tag pipeline's request
-  outcome into the ingress (-493 ps with route, -193 ps without), the victim result through the same outcome
-  (-72 ps, +128 ps) and the data array's stall request through `pipe_stall` and the ingress into the
-  maintenance unit (-31 ps, +269 ps). The join check in P2 took the P3 check off the chains (-472 ps before,
-  +762 ps now). The budgets split a chain's spare time equally among its units' parts. The split at the
-  middle of each boundary, used for every layout so far, left a unit's combinational path in mid-chain no
+- Unit-level port timing (`make pnr-budgets`, every unit synthesized again on main `28940bc`) finds 6 of 97
+  unit boundaries that do not fit 1,876 ps with 100 ps of route at each, and 3 that do not fit even with no
+  route. They lie on two chains: the AXI read response through the MSHR file's join check and the tag
+  pipeline's request outcome into the ingress (-493 ps with route, -193 ps without), and the data array's
+  stall request through `pipe_stall` and the ingress into the maintenance unit (-31 ps, +269 ps). The victim
+  result, 72 ps short before, has 105 ps to spare since the victim selector registered its order in P2. The
+  budgets split a chain's spare time equally among its units' parts. The split at the middle of each
+  boundary, used for every layout before main `28940bc`, left a unit's combinational path in mid-chain no
   margin. The response unit's second layout failed on such a path among others (-66.8 ps), and the
-  write-back buffer's missed one by 160.8 ps after global route (Physical design, Port budgets). Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a
-  joint layout before the tag pipeline, MSHR file and ingress can close alone (Physical design, Combinational
-  boundaries). A joint layout top of two units is prepared (`syn/`), but the one tried, the victim selector
-  with the partition controller, would not close its chain alone.
+  write-back buffer's unfinished first layout was 160.8 ps short on one after global route (Physical design,
+  Port budgets). The budgets on main before this regeneration still held the victim selector's port timing
+  from before its registered order, so its second layout failed on them. Whole-slice synthesis optimizes
+  across these boundaries, so the chains need registering or a joint layout before the tag pipeline, MSHR
+  file and ingress can close alone (Physical design, Combinational boundaries). A joint layout top of two
+  units is prepared (`syn/`), but the one tried, the victim selector with the partition controller, would not
+  close its chain alone.
 - The four units over 40,000 cells (`sfl_axi_master`, `sfl_data_array`, `sfl_ingress`, `sfl_mshr`) have not
   been laid out whole, because one of them needs several hours from floorplan to sign-off on this machine
   with one layout at a time. The MSHR file and the ingress are budgeted as parts along their own module
