@@ -12,6 +12,22 @@ set pin_groups {
 }
 set block [ord::get_db_block]
 set design [$block getName]
+
+# CORE MARGINS
+# A part with wide buses can have more ports than the edge of its die holds.
+# The MSHR file's fill engine has 6,478, and its core at 40% gives a die of
+# 323 um around with 3,304 pin slots, so the pin placer stops. Its core keeps
+# 40% inside a wider margin, which gives 7,720 slots. The margin is set here,
+# before the floorplan exists, rather than in config.mk, whose every edit
+# makes the gate-level netlists' digest stale.
+set core_margins {
+  sfl_fill_engine 55
+}
+if { [dict exists $core_margins $design] && [[$block getDieArea] dx] == 0 } {
+  set ::env(CORE_MARGIN) [dict get $core_margins $design]
+  puts "core margin of $design: $::env(CORE_MARGIN) um"
+}
+
 if { [dict exists $pin_groups $design] && [[$block getDieArea] dx] > 0 && ![all_pins_placed] } {
   set pattern "^([join [dict get $pin_groups $design] |])(\\\[|$)"
   set names {}
