@@ -108,6 +108,19 @@ design by name. Units whose macros would take over half of the core get 25%:
 ``sfl_predictor`` has macros that fill 63% of its core at 40%, but it passed
 there and keeps that setting.
 
+A part with wide buses can have more ports than its die edge holds. The MSHR
+file's fill engine has 6,478 ports, and its core at 40% gives a die of 323 um
+around with 3,304 pin slots on M4 and M5, so its first layout stopped in pin
+placement (PPL-0024). ``syn/pre_place.tcl`` now draws its core at 40% inside
+a 55 um margin (``core_margins``), which gives a die of 187 um on a side and
+7,720 slots. The standard cells keep their density, and every port gets up
+to 55 um of wire to the core. A floorplan of the same netlist with the
+margin placed all its pins (an OpenROAD run of ``initialize_floorplan`` and
+``place_pins`` only). The margin is set there rather than in
+``syn/config.mk``, because every edit of that file makes the gate-level
+netlists' digest stale. A core at 9% would also have given enough slots,
+but it spreads the logic over the die.
+
 The pin placer spreads a unit's pins around its die. In the slice both ends
 of a combinational path through a unit face the same neighbour, but laid out
 alone the path can cross the die twice. ``syn/pre_place.tcl`` therefore places
@@ -1120,7 +1133,7 @@ the record of commits.
      - 0
      - main 1b51cfd
      - PASS
-   * - ``sfl_wbb`` (not finished)
+   * - ``sfl_wbb`` (first run, not finished)
      -
      -
      -
@@ -1133,6 +1146,19 @@ the record of commits.
      -
      - main ee3579e
      - not finished (cut off by a machine restart after global route, where WC setup slack was -160.8 ps, no sign-off result)
+   * - ``sfl_wbb`` (second run, not finished)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - main 28940bc
+     - not finished (stopped by the memory guard in detailed routing, after global route at -45.1 ps of WC setup slack, no sign-off result)
    * - ``sfl_predictor``
      - 3,546
      - 16
@@ -1251,6 +1277,19 @@ the record of commits.
      - main a580e82
      - PASS
 
+   * - ``sfl_fill_engine`` (attempt 1)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - main 28940bc
+     - FAIL (no sign-off summary: stopped in pin placement (PPL-0024, 6,478 ports for 3,304 pin slots on a die of 323 um around at 40% utilization))
 
 Every unit by its state:
 
@@ -1368,10 +1407,19 @@ Every unit by its state:
   setup slack at WC was -160.8 ps (total -855 ps, of which the report names
   only the worst path), on the P1 lookup from ``pipe_wbb_lookup_p1`` to
   ``wbb_pipe_lookup_p1``, the combinational path that the middle split left
-  9 ps short of its own delay, and whose pins lay on all four edges. Its
-  first complete layout, on main 28940bc with the lookup pins in one group
-  and the budgets shared by parts (+130.9 ps of margin on that path), is
-  running.
+  9 ps short of its own delay, and whose pins lay on all four edges. The
+  second, on main 28940bc with the lookup pins in one group and the budgets
+  shared by parts (+130.9 ps of margin on that path), did not finish
+  either. Another layout was started beside it, and the machine's memory
+  guard stopped its detailed route at 30% with 7.9 GB resident (signal 9).
+  After global route it had -45.1 ps of WC setup slack (the repair's own
+  estimate was -25.8 ps at 25 endpoints), on the write data from
+  ``data_wbb_data_p5`` into the data RAM macros. The path is the port's
+  wire, an input buffer and its wire to the macro pin, 176 ps where the
+  synthesized port timing of the bus needs at most 68 ps, with an input
+  budget of 1,665 ps and the macros' clock 30 ps ahead of the reference
+  flop's. The P1 lookup was no longer the worst
+  path. It is queued again on the same commit.
 - ``sfl_tag_pipe`` has not been laid out. It meets all three short chains
   under Combinational boundaries, so with the present budgets it is expected
   to fail on ``pipe_ingress_outcome_p3``, ``mshr_pipe_join_ok_p3`` and
@@ -1384,17 +1432,20 @@ Every unit by its state:
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
   three units over 40,000 cells are not laid out. Their parts (Units over
-  40,000 cells) are budgeted and have not been laid out. The MSHR file's
-  fill engine (16,610 cells), whose boundaries with the state table fit with
-  84 ps to spare, is queued on main 28940bc after the sampler, as the first
-  part to be laid out.
+  40,000 cells) are budgeted. The MSHR file's fill engine (16,610 cells),
+  whose boundaries with the state table fit with 84 ps to spare, is the
+  first part to be laid out. Its first layout, on main 28940bc, stopped in
+  pin placement after 2 minutes, because its 6,478 ports need a die of at
+  least 622 um around (Floorplan). Its second needs the core margin of
+  ``syn/pre_place.tcl`` on main.
 
 A small unit takes 14 to 66 minutes from synthesis to sign-off at a load
 of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
 ``sfl_regs`` 66 minutes, ``sfl_maint`` 53 minutes on two cores, most of it in
 detailed routing), ``sfl_partition_ctrl`` took 41 minutes, and the victim
 selector's second layout 37 minutes on four cores with a peak of 4.3 GB.
-The queue runs on a clone of main 28940bc and holds, in this order, the
-write-back buffer, ``sfl_sampler``, the fill engine and ``sfl_tag_pipe``.
-The fill engine goes ahead of the tag pipeline because all its boundaries
-fit, while the tag pipeline meets all three short chains.
+The queue runs on a clone of main 28940bc, one layout at a time, because
+a routing layout can take 8 GB and the machine is shared. The sampler's
+first layout and the write-back buffer's third run are in it, and the tag
+pipeline follows on main once the budgets regenerated on 28940bc are
+merged. The fill engine waits for its core margin.
