@@ -2247,15 +2247,16 @@ dict set part_port_budgets sfl_mshr_table {
   {input 1020 pipe_mshr_cmd_p3 {23-29}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
-  {input 1300 pipe_mshr_cmd_p3 {74}}
-  {input 1310 pipe_mshr_cmd_p3 {73}}
-  {input 1320 pipe_mshr_cmd_p3 {78}}
-  {input 1325 pipe_mshr_cmd_p3 {77 79}}
-  {input 1330 pipe_mshr_cmd_p3 {76}}
-  {input 1340 pipe_mshr_cmd_p3 {75}}
-  {input 1385 pipe_mshr_cmd_p3 {19-20}}
-  {input 1390 pipe_mshr_cmd_p3 {18 22 80}}
-  {input 1395 pipe_mshr_cmd_p3 {21}}
+  {input 1240 pipe_mshr_cmd_p3 {74}}
+  {input 1250 pipe_mshr_cmd_p3 {73}}
+  {input 1265 pipe_mshr_cmd_p3 {77-78}}
+  {input 1270 pipe_mshr_cmd_p3 {76 79}}
+  {input 1280 pipe_mshr_cmd_p3 {75}}
+  {input 1295 pipe_mshr_cmd_p3 {18}}
+  {input 1320 pipe_mshr_cmd_p3 {22}}
+  {input 1325 pipe_mshr_cmd_p3 {19 21}}
+  {input 1330 pipe_mshr_cmd_p3 {20}}
+  {input 1390 pipe_mshr_cmd_p3 {80}}
   {input 405 pipe_mshr_lookup_p1 {0}}
   {input 410 pipe_mshr_lookup_p1 {1}}
   {input 420 pipe_mshr_lookup_p1 {3-4 6-7}}
