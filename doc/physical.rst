@@ -162,9 +162,13 @@ budgets their ports with ``syn/port_budget.py --parent``:
 
 The budgets go into a generated block of ``syn/constraint.sdc`` per unit,
 which the SDC applies when the design is one of the parts. The figures below
-come from ``make pnr-part-budgets``, for the MSHR file on main at ``ee3579e``
-(its parts synthesized again for the join check in P2, with the unit budgets
-of that commit) and for the ingress on the RTL of commit 37d4e03. The
+come from ``make pnr-part-budgets``, for the MSHR file on main 28940bc with
+the unit budgets regenerated there, and for the ingress on the RTL of commit
+37d4e03. The MSHR file's block moved only on ``pipe_mshr_cmd_p3`` into the
+state table, by 55 to 95 ps, with the unit budgets. The same run on the unit
+budgets before that regeneration writes the block as it was committed, with
+19 ps to spare on the fill engine's head event, where these notes gave
+84 ps. The
 ingress's block in ``syn/constraint.sdc`` was written from the unit budgets
 of commit 019d0e5 with the middle split (Port budgets) and has not been
 regenerated, because its parts' port timing was not kept. It must be
@@ -185,7 +189,7 @@ part of the ingress is laid out.
      - 30,973
      - 0
      - 5 boundaries, all fit (the tightest, the fill engine's head event
-       into the table, with 84 ps to spare)
+       into the table, with 19 ps to spare)
    * - ``sfl_mshr``
      - ``sfl_fill_engine``
      - 16,610
@@ -1433,7 +1437,7 @@ Every unit by its state:
   560 ps on every port, as described under Port budgets. It and the other
   three units over 40,000 cells are not laid out. Their parts (Units over
   40,000 cells) are budgeted. The MSHR file's fill engine (16,610 cells),
-  whose boundaries with the state table fit with 84 ps to spare, is the
+  whose boundaries with the state table fit with 19 ps to spare, is the
   first part to be laid out. Its first layout, on main 28940bc, stopped in
   pin placement after 2 minutes, because its 6,478 ports need a die of at
   least 622 um around (Floorplan). Its second needs the core margin of
