@@ -156,7 +156,8 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   (-45.1 ps after global route, on the write data into its RAM macros). It is queued again. The MSHR file's
   fill engine, the first part of a large unit, stopped in pin placement, because its 6,478 ports need a die
   edge twice that of its core at 40%. Its core now sits inside a 55 um margin for a second attempt.
-  `sfl_sampler` is being laid out and `sfl_tag_pipe` waits for the regenerated budgets. Every attempt and its cause is in Physical design, Layouts (`make pnr-table`).
+  `sfl_sampler` is being laid out and `sfl_tag_pipe` waits for the regenerated budgets. Every attempt and its
+  cause is in Physical design, Layouts (`make pnr-table`).
 - Unit-level port timing (`make pnr-budgets`, every unit synthesized again on main `28940bc`) finds 6 of 97
   unit boundaries that do not fit 1,876 ps with 100 ps of route at each, and 3 that do not fit even with no
   route. They lie on two chains: the AXI read response through the MSHR file's join check and the tag
@@ -177,8 +178,9 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   been laid out whole, because one of them needs several hours from floorplan to sign-off on this machine
   with one layout at a time. The MSHR file and the ingress are budgeted as parts along their own module
   boundaries (`make pnr-part-budgets PNR_PARENT=<unit>`, then `make pnr PNR_TOP=<part>`), but no part has
-  been laid out. The first, the MSHR file's fill engine, stopped in pin placement on its 6,478 ports. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is
-  502 ps short across their three boundaries, so they must be laid out together, and the AXI master and the
+  finished a layout. The first tried, the MSHR file's fill engine, stopped in pin placement on its 6,478
+  ports. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is 502 ps
+  short across their three boundaries, so they must be laid out together, and the AXI master and the
   data array have no module boundary to split along (Physical design, Units over 40,000 cells).
 - `make synth` passes with +161.9 ps of setup slack at the slow corner before placement (977,514 cells, 683
   macros), on main at `28940bc`, which holds the timing changes merged since the run before it. The run took
