@@ -1163,6 +1163,19 @@ the record of commits.
      -
      - main 28940bc
      - not finished (stopped by the memory guard in detailed routing, after global route at -45.1 ps of WC setup slack, no sign-off result)
+   * - ``sfl_wbb`` (third run, not finished)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - main 28940bc
+     - not finished (stopped in the second iteration of detailed routing, with 4,504 violations left and 10.7 GB resident, to free memory, no sign-off result)
    * - ``sfl_predictor``
      - 3,546
      - 16
@@ -1422,8 +1435,12 @@ Every unit by its state:
   wire, an input buffer and its wire to the macro pin, 176 ps where the
   synthesized port timing of the bus needs at most 68 ps, with an input
   budget of 1,665 ps and the macros' clock 30 ps ahead of the reference
-  flop's. The P1 lookup was no longer the worst
-  path. It is queued again on the same commit.
+  flop's. The P1 lookup was no longer the worst path. A third run of the
+  same commit reached the same global route figures. Its detailed route
+  left 7,988 violations after the first iteration and had 4,504 left at
+  70% of the second, when it was stopped at 10.7 GB resident to free
+  memory for other work on the machine. The write-back buffer therefore
+  needs a layout with the machine to itself, of about an hour and 11 GB.
 - ``sfl_tag_pipe`` has not been laid out. It meets all three short chains
   under Combinational boundaries, so with the present budgets it is expected
   to fail on ``pipe_ingress_outcome_p3``, ``mshr_pipe_join_ok_p3`` and
@@ -1448,8 +1465,9 @@ of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
 ``sfl_regs`` 66 minutes, ``sfl_maint`` 53 minutes on two cores, most of it in
 detailed routing), ``sfl_partition_ctrl`` took 41 minutes, and the victim
 selector's second layout 37 minutes on four cores with a peak of 4.3 GB.
-The queue runs on a clone of main 28940bc, one layout at a time, because
-a routing layout can take 8 GB and the machine is shared. The sampler's
-first layout and the write-back buffer's third run are in it, and the tag
-pipeline follows on main once the budgets regenerated on 28940bc are
-merged. The fill engine waits for its core margin.
+The queue runs on a clone of main 28940bc. Detailed routing took 7 to
+11 GB for the write-back buffer and the sampler, so two layouts beside each
+other and the other work on the machine ran it out of memory. The tag
+pipeline was taken off the queue, to run on main once the budgets
+regenerated on 28940bc are merged, and the fill engine waits for its core
+margin.
