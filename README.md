@@ -114,7 +114,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +161.9 ps, no failing endpoint (977,514 cells, 683 macros of 874,824 um2), on main at `28940bc` | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), 2 are misses after two attempts, `sfl_stash_rsp` (best WC setup -94.7 ps) and `sfl_victim_sel` (best WC setup -124.4 ps, on budgets made from its earlier RTL), `sfl_wbb` has no finished layout (one run cut off after global route, one stopped in detailed routing), 6 not laid out; the MSHR file's fill engine failed a first attempt in pin placement | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), 2 are misses after two attempts, `sfl_stash_rsp` (best WC setup -94.7 ps) and `sfl_victim_sel` (best WC setup -124.4 ps, on budgets made from its earlier RTL), `sfl_wbb` has no finished layout (three runs stopped before sign-off, none by the design), 6 not laid out; the MSHR file's fill engine failed a first attempt in pin placement | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,921 cells, 153 macros, synthesized from main at `b003239`, whose unit sources are those of the present tree), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, from `b003239`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` with 10 of the 14 units as gates from `b003239` (131,741 cells, 61 macros; 3,200 reads checked, memory compared after a whole-slice clean, occupancy matched). On the netlists of `37d4e03` only: `dirty_victims` with the same 10 units, `reads` and `dirty_victims` with the data array, the MSHR file or the ingress alone as gates (2,800 requests and 240 write-backs checked), and `secondary_misses` with the tag pipeline alone as gates (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
@@ -152,10 +152,11 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   main were generated from the unit's port timing before the change and leave it 102.8 ps and 113.7 ps
   short at synthesis. With the budgets regenerated on `28940bc` every port of the unit fits. `sfl_wbb` has no
   finished layout: the first was cut off by a machine restart after global route (WC setup -160.8 ps there),
-  and the second was stopped by the memory guard in detailed routing while another layout ran beside it
-  (-45.1 ps after global route, on the write data into its RAM macros). It is queued again. The MSHR file's
-  fill engine, the first part of a large unit, stopped in pin placement, because its 6,478 ports need a die
-  edge twice that of its core at 40%. Its core now sits inside a 55 um margin for a second attempt.
+  the second was stopped by the memory guard in detailed routing while another layout ran beside it (-45.1 ps
+  after global route, on the write data into its RAM macros), and a third was stopped in detailed routing at
+  10.7 GB to free memory. It needs about an hour and 11 GB with the machine to itself. The MSHR file's fill
+  engine, the first part of a large unit, stopped in pin placement, because its 6,478 ports need a die edge
+  twice that of its core at 40%. Its core now sits inside a 55 um margin for a second attempt.
   `sfl_sampler` is being laid out and `sfl_tag_pipe` waits for the regenerated budgets. Every attempt and its
   cause is in Physical design, Layouts (`make pnr-table`).
 - Unit-level port timing (`make pnr-budgets`, every unit synthesized again on main `28940bc`) finds 6 of 97
