@@ -1441,15 +1441,18 @@ Every unit by its state:
   70% of the second, when it was stopped at 10.7 GB resident to free
   memory for other work on the machine. The write-back buffer therefore
   needs a layout with the machine to itself, of about an hour and 11 GB.
-- ``sfl_tag_pipe`` has not been laid out. It meets all three short chains
-  under Combinational boundaries, so with the present budgets it is expected
-  to fail on ``pipe_ingress_outcome_p3``, ``mshr_pipe_join_ok_p3`` and
-  ``victim_pipe_result_p3`` by its share of each chain's shortfall (about
-  130 ps on the AXI read chain). A layout still shows whether its own logic
-  and its other ports close at 33,000 cells, so it is queued last, on the
-  budgets of the MSHR join check in P2. The late select of its commit
-  decision (commit 02808e7) was taken back on main (commits ef96e59 and
-  fa21fef), so the tag pipeline's RTL on main 28940bc is that of ``ee3579e``.
+- ``sfl_tag_pipe`` has not been laid out. It meets both short chains under
+  Combinational boundaries, so it is expected to fail on its share of each:
+  128.0 ps from ``mshr_pipe_join_ok_p3`` to ``pipe_ingress_outcome_p3`` on
+  the AXI read chain and 13.3 ps from ``data_pipe_stall_req`` to
+  ``pipe_stall`` on the stall chain, with either the budgets of main or
+  those regenerated on 28940bc. A layout still shows whether its own logic
+  and its other ports close at 33,000 cells. Its boundaries with the victim
+  selector moved by 30 to 90 ps with the regeneration, all with room to
+  spare, so it is held for the regenerated budgets. The late select of its
+  commit decision (commit 02808e7) was taken back on main (commits ef96e59
+  and fa21fef), so the tag pipeline's RTL on main 28940bc is that of
+  ``ee3579e``.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
   three units over 40,000 cells are not laid out. Their parts (Units over
