@@ -1447,9 +1447,10 @@ Every unit by its state:
   the AXI read chain and 13.3 ps from ``data_pipe_stall_req`` to
   ``pipe_stall`` on the stall chain, with either the budgets of main or
   those regenerated on 28940bc. A layout still shows whether its own logic
-  and its other ports close at 33,000 cells. Its boundaries with the victim
-  selector moved by 30 to 90 ps with the regeneration, all with room to
-  spare, so it is held for the regenerated budgets. The late select of its
+  and its other ports close at 33,000 cells. Its tightest paths through the
+  victim selector's boundaries keep 86 to 94 ps at synthesis with the
+  regenerated budgets, and kept 30 to 148 ps with those of main, so it is
+  held for the regenerated budgets. The late select of its
   commit decision (commit 02808e7) was taken back on main (commits ef96e59
   and fa21fef), so the tag pipeline's RTL on main 28940bc is that of
   ``ee3579e``.
