@@ -1435,7 +1435,17 @@ Every unit by its state:
   wire, an input buffer and its wire to the macro pin, 176 ps where the
   synthesized port timing of the bus needs at most 68 ps, with an input
   budget of 1,665 ps and the macros' clock 30 ps ahead of the reference
-  flop's. The P1 lookup was no longer the worst path. A third run of the
+  flop's. The pin of that bit lies 4.9 um from its macro's pin, but the
+  macro stands against the die edge, with only its halo and the core margin
+  between, where no standard-cell row is. The port's input buffer was
+  therefore placed 27.6 um away on the far side of the macro, and both
+  wires run around it. Of the bus's 590 port loads, 558 lie more than
+  20 um from their pins (read from the routed database after global
+  route). The macro placer puts the 10 data macros at the die edges and the
+  pin placer then puts each bit next to its macro. Pins kept off the edge
+  behind a macro, or macros kept off the edge, would remove the detour, but
+  neither is a setting of the present flow configuration, and we have not
+  tried them. The P1 lookup was no longer the worst path. A third run of the
   same commit reached the same global route figures. Its detailed route
   left 7,988 violations after the first iteration and had 4,504 left at
   70% of the second, when it was stopped at 10.7 GB resident to free
