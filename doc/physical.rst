@@ -1443,9 +1443,9 @@ Every unit by its state:
   20 um from their pins (read from the routed database after global
   route). The macro placer puts the 10 data macros at the die edges and the
   pin placer then puts each bit next to its macro. Pins kept off the edge
-  behind a macro, or macros kept off the edge, would remove the detour, but
-  neither is a setting of the present flow configuration, and we have not
-  tried them. The P1 lookup was no longer the worst path. A third run of the
+  behind a macro (a pin constraint set after macro placement) or macros
+  kept off the edges (the macro placer's boundary weight) would remove the
+  detour. We have not tried either. The P1 lookup was no longer the worst path. A third run of the
   same commit reached the same global route figures. Its detailed route
   left 7,988 violations after the first iteration and had 4,504 left at
   70% of the second, when it was stopped at 10.7 GB resident to free
