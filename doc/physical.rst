@@ -1064,8 +1064,8 @@ joined by hand, with the MISS rows the tool gives for two failed attempts.
 The table leaves out the units that have not been laid out. The first
 attempts of ``sfl_err_rec`` and ``sfl_stash_rsp`` left no reports, and
 their rows give the reason kept in their notes. The write-back buffer's
-first layout did not finish and its row was written by hand, because the
-tool would count it as a failed attempt. The predictor's layout predates
+runs did not finish, and their rows were written by hand, because the tool
+would count each as a failed attempt. The predictor's layout predates
 the record of commits.
 
 .. list-table::
