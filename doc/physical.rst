@@ -108,6 +108,19 @@ design by name. Units whose macros would take over half of the core get 25%:
 ``sfl_predictor`` has macros that fill 63% of its core at 40%, but it passed
 there and keeps that setting.
 
+A part with wide buses can have more ports than its die edge holds. The MSHR
+file's fill engine has 6,478 ports, and its core at 40% gives a die of 323 um
+around with 3,304 pin slots on M4 and M5, so its first layout stopped in pin
+placement (PPL-0024). ``syn/pre_place.tcl`` now draws its core at 40% inside
+a 55 um margin (``core_margins``), which gives a die of 187 um on a side and
+7,720 slots. The standard cells keep their density, and every port gets up
+to 55 um of wire to the core. A floorplan of the same netlist with the
+margin placed all its pins (an OpenROAD run of ``initialize_floorplan`` and
+``place_pins`` only). The margin is set there rather than in
+``syn/config.mk``, because every edit of that file makes the gate-level
+netlists' digest stale. A core at 9% would also have given enough slots,
+but it spreads the logic over the die.
+
 The pin placer spreads a unit's pins around its die. In the slice both ends
 of a combinational path through a unit face the same neighbour, but laid out
 alone the path can cross the die twice. ``syn/pre_place.tcl`` therefore places
@@ -149,9 +162,13 @@ budgets their ports with ``syn/port_budget.py --parent``:
 
 The budgets go into a generated block of ``syn/constraint.sdc`` per unit,
 which the SDC applies when the design is one of the parts. The figures below
-come from ``make pnr-part-budgets``, for the MSHR file on main at ``ee3579e``
-(its parts synthesized again for the join check in P2, with the unit budgets
-of that commit) and for the ingress on the RTL of commit 37d4e03. The
+come from ``make pnr-part-budgets``, for the MSHR file on main 28940bc with
+the unit budgets regenerated there, and for the ingress on the RTL of commit
+37d4e03. The MSHR file's block moved only on ``pipe_mshr_cmd_p3`` into the
+state table, by 55 to 95 ps, with the unit budgets. The same run on the unit
+budgets before that regeneration writes the block as it was committed, with
+19 ps to spare on the fill engine's head event, where these notes gave
+84 ps. The
 ingress's block in ``syn/constraint.sdc`` was written from the unit budgets
 of commit 019d0e5 with the middle split (Port budgets) and has not been
 regenerated, because its parts' port timing was not kept. It must be
@@ -172,7 +189,7 @@ part of the ingress is laid out.
      - 30,973
      - 0
      - 5 boundaries, all fit (the tightest, the fill engine's head event
-       into the table, with 84 ps to spare)
+       into the table, with 19 ps to spare)
    * - ``sfl_mshr``
      - ``sfl_fill_engine``
      - 16,610
@@ -314,10 +331,18 @@ keeps 60.8 ps (was 120.8) and the partition controller's occupancy update
 55.7 ps (was 85.7). The layouts that passed ran on the middle split. ``syn/port_budget.py`` now
 checks that every combinational path whose two boundary bits fit gets at
 least its own delay between its splits before rounding, and stops otherwise.
-On the present port timing that holds for all 5,613 such paths, the least
-margin being 1.9 ps (the ingress's write-data buffer read into its grant, on
-a chain with 12 ps to spare). With the shares reversed on purpose, the check
-stops on the response unit's partition lookup.
+On the port timing of main 28940bc that holds for all 7,878 such paths, the
+least margin being 1.9 ps (the ingress's write-data buffer read into its
+grant, on a chain with 12 ps to spare). The earlier port timing had 5,613
+such paths with the same least margin. With the shares reversed on purpose,
+the check stops on the response unit's partition lookup.
+
+With the budgets regenerated on main 28940bc (Combinational boundaries) the
+margins in the table above are the same, except the predictor's, which falls
+from +550.8 to +455.8 ps. Its row output now takes 890 ps of output budget
+where it took 765 ps, because the chains through the victim selector
+changed when it registered its order. The partition controller's occupancy
+update keeps 123.3 ps, where it kept 55.7 ps.
 
 A unit laid out on its own has its own clock tree, while its neighbours sit on
 the same balanced tree. Its port delays are therefore taken from the clock at
@@ -344,8 +369,8 @@ We considered the three choices for them:
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
-With unit-level synthesis and 100 ps of route, 7 of the 97 boundaries do not
-fit the period, and 3 do not fit even with no route. They lie on three chains,
+With unit-level synthesis and 100 ps of route, 6 of the 97 boundaries do not
+fit the period, and 3 do not fit even with no route. They lie on two chains,
 and every boundary of a chain has the chain's slack. The table lists each of
 them (``make pnr-budgets`` writes the whole table to
 ``build/syn/budget/boundaries.txt``, and the column with no route comes from
@@ -376,12 +401,6 @@ so each unit on the chain fails by its share.
      - -193
      - ``pipe_ingress_outcome_p3``, tag pipeline to ingress
      - the same chain
-   * - -72
-     - +128
-     - ``victim_pipe_result_p3``, victim selector to tag pipeline
-     - victim result (522 ps from the victim selector's register), the tag
-       pipeline's request outcome (428 ps) and the ingress (798 ps from
-       ``pipe_ingress_outcome_p3[9]``)
    * - -31
      - +269
      - ``data_pipe_stall_req``, data array to tag pipeline
@@ -398,34 +417,24 @@ so each unit on the chain fails by its share.
      - ``ingress_maint_op_taken``, ingress to maintenance unit
      - the same chain
 
-These figures come from each unit synthesized alone at 256 sets. The MSHR
-file and the tag pipeline were synthesized again on main at ``ee3579e``,
-which holds the MSHR join check in P2 (commit 92264ba), with ``make
-budget-unit-sfl_mshr PNR_SET_BITS=8`` and ``make budget-unit-sfl_tag_pipe
-PNR_SET_BITS=8``. The other units keep the port timing of earlier budget
-runs, and the RTL of each is unchanged since then except for comments:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 40
-
-   * - Units
-     - Port timing synthesized from
-   * - ``sfl_mshr``, ``sfl_tag_pipe``
-     - main ``ee3579e``
-   * - ``sfl_stash_rsp``
-     - ``e1a4040``
-   * - ``sfl_sampler``
-     - ``46928ab``
-   * - ``sfl_victim_sel``, ``sfl_partition_ctrl``
-     - ``eed1424``
-   * - ``sfl_maint``
-     - ``788d9e2``
-   * - ``sfl_data_array``, ``sfl_err_rec``
-     - ``60edc22``
-   * - ``sfl_axi_master``, ``sfl_ingress``, ``sfl_predictor``, ``sfl_regs``,
-       ``sfl_wbb``
-     - ``9c49164``
+These figures come from each unit synthesized alone at 256 sets. All 14
+units were synthesized again on main 28940bc, one at a time, with ``make
+budget-unit-<unit> PNR_SET_BITS=8``. The budgets before that mixed the port
+timing of several commits, and the victim selector's was of commit eed1424,
+before it registered its order in P2 (commit 18f97d8). Its second layout ran
+on those budgets (Layouts). Every other unit's RTL was unchanged since its
+earlier budget run except for comments. The budgets moved only on the chains
+that pass through the victim selector (its own ports, the tag pipeline's P2
+and P3 ports, the partition controller's ports, the configuration buses, the
+predictor's row and force flag, and the P3 inputs of the data array, MSHR
+file, write-back buffer, maintenance unit and ingress). Every other budget
+came out the same, as did the margins in the table under Port budgets apart
+from the predictor's. The victim result, 72 ps
+short before, now has 105 ps to spare (305 ps with no route), because it
+leaves 342 ps after the victim selector's register where it took 522 ps.
+With its own budgets every port of the victim selector fits at synthesis,
+the result with 34.5 ps, ``pipe_part_update_p3`` with 67.3 ps and
+``pipe_victim_req_p2`` with 87.2 ps.
 
 The budgets in ``syn/constraint.sdc`` were then written by ``python3
 syn/port_budget.py build/syn/budget rtl/sfl_slice.sv rtl/sfl_pkg.sv
@@ -685,56 +694,85 @@ restructured in RTL.
 The quota flags were then restructured (commit eed1424, under Combinational
 boundaries), which takes the partition controller off the chain, so the
 joint top was not laid out. It now also feeds the occupancy update to the
-victim selector, as the slice does. The victim result is still 72 ps short
-with route, on its way through the tag pipeline's request outcome into the
-ingress, which the joint top does not contain.
+victim selector, as the slice does. Since the victim selector registered its
+order in P2, the victim result fits with 105 ps to spare (Combinational
+boundaries).
 
 Full-size synthesis
 -------------------
 
 ``make synth`` synthesizes the 2,048-set slice through the flow and times the
 netlist with OpenSTA at the WC corner, once high-fanout nets are buffered with
-no wires (``syn/sta_report.tcl``). The last run is of main at ``37d4e03``.
-The timing changes merged after it (the maintenance unit's retry register, the
-sampler's input register, the response unit's registered slot release, the
-victim selector's own quota select and the MSHR join check in P2) have not been
-synthesized at full size. The run took about two hours at a load of 20 to 30,
-most of it in Yosys and ABC.
+no wires (``syn/sta_report.tcl``). The last run is of main at 28940bc, which
+holds the timing changes merged since ``37d4e03``: the maintenance unit's
+retry register, the sampler's input register, the response unit's registered
+slot release, the victim selector's own quota select and its registered order
+in P2, and the MSHR join check in P2. It ran on one core beside a layout, a CI
+run and other builds, at a load of about 25, and took 54 minutes with a peak
+resident size of 4.7 GB in its largest process (``/usr/bin/time -v``). The
+run of ``37d4e03`` took about two hours at a load of 20 to 30, most of it in
+Yosys and ABC. We have not looked into why the last run was faster.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 24 24 24
 
    * - Figure
+     - ``make synth`` at 28940bc
      - ``make synth`` at ``37d4e03``
      - ``make synth`` at ``90c439f``
    * - Worst setup slack
+     - +161.9 ps, no failing endpoint
      - +160.2 ps, no failing endpoint
      - +181.3 ps, no failing endpoint
    * - Worst slack, register to register
+     - +196.9 ps
      - +160.2 ps
      - +181.3 ps
    * - Worst slack, input to register
+     - +161.9 ps
      - +172.8 ps
      - +209.9 ps
    * - Worst slack, register to output
+     - +920.8 ps
      - +916.3 ps
      - +958.0 ps
    * - Standard cells, after buffering
+     - 977,514 (107,212 um2)
      - 967,658 (106,325 um2)
      - 809,375 (89,655 um2)
    * - Macros
+     - 683 (256 of 256x256, 128 of 256x64, 299 register files),
+       874,824 um2
      - 683, 874,824 um2
      - 683 (256 of 256x256, 128 of 256x64, 299 register files), 874,824 um2
+   * - Run time, peak memory
+     - 54 minutes, 4.7 GB
+     - about two hours, not recorded
+     - not recorded
 
-The worst path of the ``37d4e03`` run runs inside the data array, from one bit
-of its error-event register (``err_event_d``) through the buffer tree of its
-ten-way fanout into the P6 stage register, 44 cells deep. In the ``90c439f``
-run it ended in the registered error event the unit sends out, 41 cells deep.
-The second run has 158,283 more standard cells than the first. The timing
-changes between the two commits added registers and selects in several units,
-but we have not broken the growth down by unit. The run before both, of the
-RTL before the tag word moved into P2, had +90.6 ps and 824,347 cells.
+The worst path of the 28940bc run enters at ``axi_bid`` with the 560 ps
+input budget of the slice's own ports, and runs through the AXI master's
+write ID lookup into its write pool register (``write_pool_q``), 27 cells
+deep, among them a chain of eight OA211 gates. Its worst register-to-register
+path is inside the data array, from one bit of the error-event register
+(``err_event_d``) into the P6 line register, 40 cells deep. The worst path of
+the ``37d4e03`` run ran inside the data array, from one bit of the same
+register through the buffer tree of its ten-way fanout into the P6 stage
+register, 44 cells deep. In the ``90c439f`` run it ended in the registered
+error event the unit sends out, 41 cells deep. The ``37d4e03`` run has
+158,283 more standard cells than the ``90c439f`` run, and the 28940bc run
+9,856 more than the ``37d4e03`` run. The timing changes between the commits
+added registers and selects in several units, but we have not broken the
+growth down by unit. The run before these, of the RTL before the tag word
+moved into P2, had +90.6 ps and 824,347 cells.
+
+The macro area is the same in all three runs, because the RAM tiling has not
+changed since the 576-bit data word was put across two wide tiles and one
+narrow tile (Microarchitecture, RAMs). By the liberty areas of the last run the
+data array's 384 tiles take 792,542 um2 of the 874,824 um2 and the 299
+register files 82,281 um2. The standard cells take 107,212 um2, 11% of the
+cell area.
 
 Gate-level simulation
 ---------------------
@@ -1125,12 +1163,17 @@ Layouts
 ~~~~~~~
 
 Each layout ran ``make pnr PNR_TOP=<unit>`` at 256 sets on the commit in its
-row. The table is the one ``make pnr-table PNR_REPORTS=<folder>`` writes
-(``build/syn/reports/pnr/table.rst``) over the kept reports of every layout,
-with a row per attempt. It leaves out the units that have not been laid out.
-The first attempts of ``sfl_err_rec`` and ``sfl_stash_rsp`` left no reports,
-and their rows give the reason kept in their notes. The predictor's layout
-predates the record of commits.
+row. The rows are those ``make pnr-table PNR_REPORTS=<folder>`` writes
+(``build/syn/reports/pnr/table.rst``) from the kept reports of each layout,
+with a row per attempt. The reports of the earlier layouts and of those run
+since main 28940bc were kept in different folders, so the two tables were
+joined by hand, with the MISS rows the tool gives for two failed attempts.
+The table leaves out the units that have not been laid out. The first
+attempts of ``sfl_err_rec`` and ``sfl_stash_rsp`` left no reports, and
+their rows give the reason kept in their notes. The write-back buffer's
+runs did not finish, and their rows were written by hand, because the tool
+would count each as a failed attempt. The predictor's layout predates
+the record of commits.
 
 .. list-table::
    :header-rows: 1
@@ -1162,6 +1205,32 @@ predates the record of commits.
      - 0
      - main 90c439f
      - FAIL (WC setup slack -388.6 ps, BC setup slack -142.8 ps)
+   * - ``sfl_victim_sel`` (attempt 2)
+     - 9,087
+     - 0
+     - 967
+     - 44
+     - -124.4
+     - +42.9
+     - +112.0
+     - +31.4
+     - 0
+     - 0
+     - main 28940bc
+     - FAIL (WC setup slack -124.4 ps)
+   * - ``sfl_victim_sel``
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - MISS (2 attempts failed, best setup slack -124.4 ps in sfl_victim_sel (attempt 2))
    * - ``sfl_partition_ctrl``
      - 15,538
      - 0
@@ -1175,6 +1244,45 @@ predates the record of commits.
      - 0
      - main 1b51cfd
      - PASS
+   * - ``sfl_wbb`` (first run, not finished)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - main ee3579e
+     - not finished (cut off by a machine restart after global route, where WC setup slack was -160.8 ps, no sign-off result)
+   * - ``sfl_wbb`` (second run, not finished)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - main 28940bc
+     - not finished (stopped by the memory guard in detailed routing, after global route at -45.1 ps of WC setup slack, no sign-off result)
+   * - ``sfl_wbb`` (third run, not finished)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - main 28940bc
+     - not finished (stopped in the second iteration of detailed routing, with 4,504 violations left and 10.7 GB resident, to free memory, no sign-off result)
    * - ``sfl_predictor``
      - 3,546
      - 16
@@ -1293,6 +1401,19 @@ predates the record of commits.
      - main a580e82
      - PASS
 
+   * - ``sfl_fill_engine`` (attempt 1)
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     - main 28940bc
+     - FAIL (no sign-off summary: stopped in pin placement (PPL-0024, 6,478 ports for 3,304 pin slots on a die of 323 um around at 40% utilization))
 
 Every unit by its state:
 
@@ -1338,35 +1459,39 @@ Every unit by its state:
     (-104 ps before repair, which then stopped at its buffer limit). We have
     not found the clock tree setting for a third attempt.
 
-- ``sfl_victim_sel`` fails setup in its first layout (-388.6 ps at WC,
-  -142.8 ps at BC) on main 90c439f with the budgets of commit 9c49164, with
-  every net routed, no router DRC violation and positive hold slack. The
-  present check on the same routed database gives its register-to-register
-  paths 1,542.3 ps to spare at WC. Every failure is on the three ports of the
-  victim and partition chain: ``pipe_victim_req_p2`` (-383.1 ps, 122
-  endpoints), ``victim_pipe_result_p3`` (-388.6 ps, 18) and ``part_flags``
-  (-134.9 ps, 47). The budgets of 60edc22 give the unit 745 ps more on the
-  worst request bit, 260 ps more at the result and 50 ps more at the flags,
-  but the chain is still 246 ps short, so the unit alone would fail by about
-  half of that. The victim selector now selects the quota compares itself
-  (commit eed1424), which left the victim result 99 ps short with route,
-  and 72 ps short with the budgets of the MSHR join check in P2. The victim
-  selector now also folds its classes and ranks into one registered order in
-  P2, so P3 only picks the way (commit 18f97d8, on a designer's branch). Its
-  register to the result falls from 632.7 to 424.7 ps, and its inputs take
-  longer (``pipe_victim_req_p2`` 791.6 ps, ``pipe_part_update_p3``
-  791.0 ps), but every boundary of the unit fits: the result +105 ps, the
-  occupancy update +204 ps, the request +359 ps and the flags +652 ps (``make
-  budget-unit-sfl_victim_sel PNR_SET_BITS=8`` on that commit, with the tag
-  pipeline of main ``ee3579e``). The second layout is queued on branch
-  ``phys_victim``, which is this branch at the budgets of the MSHR join check
-  in P2 with that commit merged and the budgets regenerated from its port
-  timing, with the middle split (commit c4aa3ce). The tag pipeline's late
-  select of its commit decision (commit 02808e7, on the same branch) was left
-  out, because synthesized alone it adds a path of 476.5 ps from
-  ``mshr_pipe_join_ok_p3`` to ``pipe_part_update_p3``, which carries the AXI
-  read chain on into the victim selector and the partition controller
-  (-554 ps with route), and lengthens the stall chain to -90 ps.
+- ``sfl_victim_sel`` is a miss after two layouts, the better being the
+  second with -124.4 ps of WC setup slack. Both routed every net with no
+  router DRC violation and met hold at both corners, and every failure of
+  both is on a port.
+
+  - The first, on main 90c439f with the budgets of commit 9c49164, failed
+    by 388.6 ps at WC and 142.8 ps at BC on the three ports of the victim
+    and partition chain: ``pipe_victim_req_p2`` (-383.1 ps, 122 endpoints),
+    ``victim_pipe_result_p3`` (-388.6 ps, 18) and ``part_flags`` (-134.9 ps,
+    47). Its register-to-register paths had 1,542.3 ps to spare at WC. The
+    victim selector has since selected the quota compares itself (commit
+    eed1424), and folds its classes and ranks into one registered order in
+    P2 so that P3 only picks the way (commit 18f97d8).
+  - The second, on main 28940bc, which holds both changes, fails WC setup
+    by 124.4 ps and passes at BC (+112.0 ps). The result output has
+    49.1 ps to spare and the register-to-register paths 1,627.8 ps. Two
+    inputs into the P2 order register fail: ``pipe_victim_req_p2[195]``
+    (-124.4 ps at one endpoint) and ``pipe_part_update_p3`` (-96.1 ps at
+    134). The budgets of main were generated from the victim selector's
+    port timing of eed1424, before the order was registered, and give these
+    inputs up to 1,555 ps and 1,200 ps. ``make budget-unit-sfl_victim_sel
+    PNR_SET_BITS=8`` on 28940bc gives 423.8 ps from the request bit and
+    789.7 ps from ``pipe_part_update_p3[42]`` to the register, so the two
+    fail by 102.8 ps and 113.7 ps before placement. Budgets regenerated
+    from the unit's own port timing had been made for this layout on a
+    branch (commit c4aa3ce, middle split) but did not reach main. This
+    layout therefore measured stale budgets rather than the RTL. With the
+    budgets now regenerated from every unit's port timing on main 28940bc
+    (Combinational boundaries), every port of the unit fits at synthesis,
+    the tightest being the result with 34.5 ps. Only a layout on them
+    would show whether the unit closes. We list the unit as a miss after
+    its two attempts.
+
 - ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
   main 86866b9 with the budgets of commit 212bb92. Its own logic has
   889.5 ps to spare at WC, and every failure is on a port: the busy bit of
@@ -1398,41 +1523,72 @@ Every unit by its state:
   (the tag pipeline drives it at 1,706 ps and the sampler needed 489 ps to
   its registers). The sampler now registers the access at its input (commit
   46928ab), which leaves the boundary 35 ps to spare. Its first layout is
-  queued on this branch, after the victim selector's second.
-- ``sfl_wbb`` is in its first layout, on main ``ee3579e`` with the budgets
-  of commit 0b40b34 (the middle split), and had not finished routing when
-  these notes were written. After global route its setup slack at WC was
-  -160.8 ps (total -855 ps, of which the report names only the worst path),
-  on the P1 lookup from ``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1``,
-  the combinational path
-  that the middle split left 9 ps short of its own delay, and whose pins lay
-  on all four edges. A second layout with the lookup pins in one group and the budgets shared by
-  parts (+130.9 ps of margin on that path) is queued on this branch, to be
-  dropped if the first passes.
-- ``sfl_tag_pipe`` has not been laid out. It meets all three short chains
-  under Combinational boundaries, so with the present budgets it is expected
-  to fail on ``pipe_ingress_outcome_p3``, ``mshr_pipe_join_ok_p3`` and
-  ``victim_pipe_result_p3`` by its share of each chain's shortfall (about
-  130 ps on the AXI read chain). A layout still shows whether its own logic
-  and its other ports close at 33,000 cells, so it is queued last, on the
-  budgets of the MSHR join check in P2. The late select in the tag pipeline
-  (commit 02808e7, under ``sfl_victim_sel``) is not in that layout.
+  queued on main 28940bc, after the write-back buffer's.
+- ``sfl_wbb`` has not finished a layout. The first, on main ``ee3579e``
+  with the budgets of commit 0b40b34 (the middle split), was cut off by a
+  restart of the machine after global route and left no sign-off result, so
+  we count it as not finished rather than failed. After global route its
+  setup slack at WC was -160.8 ps (total -855 ps, of which the report names
+  only the worst path), on the P1 lookup from ``pipe_wbb_lookup_p1`` to
+  ``wbb_pipe_lookup_p1``, the combinational path that the middle split left
+  9 ps short of its own delay, and whose pins lay on all four edges. The
+  second, on main 28940bc with the lookup pins in one group and the budgets
+  shared by parts (+130.9 ps of margin on that path), did not finish
+  either. Another layout was started beside it, and the machine's memory
+  guard stopped its detailed route at 30% with 7.9 GB resident (signal 9).
+  After global route it had -45.1 ps of WC setup slack (the repair's own
+  estimate was -25.8 ps at 25 endpoints), on the write data from
+  ``data_wbb_data_p5`` into the data RAM macros. The path is the port's
+  wire, an input buffer and its wire to the macro pin, 176 ps where the
+  synthesized port timing of the bus needs at most 68 ps, with an input
+  budget of 1,665 ps and the macros' clock 30 ps ahead of the reference
+  flop's. The pin of that bit lies 4.9 um from its macro's pin, but the
+  macro stands against the die edge, with only its halo and the core margin
+  between, where no standard-cell row is. The port's input buffer was
+  therefore placed 27.6 um away on the far side of the macro, and both
+  wires run around it. Of the bus's 590 port loads, 558 lie more than
+  20 um from their pins (read from the routed database after global
+  route). The macro placer puts the 10 data macros at the die edges and the
+  pin placer then puts each bit next to its macro. Pins kept off the edge
+  behind a macro (a pin constraint set after macro placement) or macros
+  kept off the edges (the macro placer's boundary weight) would remove the
+  detour. We have not tried either. The P1 lookup was no longer the worst path. A third run of the
+  same commit reached the same global route figures. Its detailed route
+  left 7,988 violations after the first iteration and had 4,504 left at
+  70% of the second, when it was stopped at 10.7 GB resident to free
+  memory for other work on the machine. The write-back buffer therefore
+  needs a layout with the machine to itself, of about an hour and 11 GB.
+- ``sfl_tag_pipe`` has not been laid out. It meets both short chains under
+  Combinational boundaries, so it is expected to fail on its share of each:
+  128.0 ps from ``mshr_pipe_join_ok_p3`` to ``pipe_ingress_outcome_p3`` on
+  the AXI read chain and 13.3 ps from ``data_pipe_stall_req`` to
+  ``pipe_stall`` on the stall chain, with either the budgets of main or
+  those regenerated on 28940bc. A layout still shows whether its own logic
+  and its other ports close at 33,000 cells. Its tightest paths through the
+  victim selector's boundaries keep 86 to 94 ps at synthesis with the
+  regenerated budgets, and kept 30 to 148 ps with those of main, so it is
+  held for the regenerated budgets. The late select of its
+  commit decision (commit 02808e7) was taken back on main (commits ef96e59
+  and fa21fef), so the tag pipeline's RTL on main 28940bc is that of
+  ``ee3579e``.
 - ``sfl_mshr`` stopped in clock tree synthesis in its first layout, with
   560 ps on every port, as described under Port budgets. It and the other
   three units over 40,000 cells are not laid out. Their parts (Units over
-  40,000 cells) are budgeted and have not been laid out. The MSHR file's
-  fill engine (16,610 cells), whose boundaries with the state table fit with
-  84 ps to spare, is queued on this branch after the sampler, as the first
-  part to be laid out.
+  40,000 cells) are budgeted. The MSHR file's fill engine (16,610 cells),
+  whose boundaries with the state table fit with 19 ps to spare, is the
+  first part to be laid out. Its first layout, on main 28940bc, stopped in
+  pin placement after 2 minutes, because its 6,478 ports need a die of at
+  least 622 um around (Floorplan). Its second needs the core margin of
+  ``syn/pre_place.tcl`` on main.
 
-A small unit now takes 14 to 66 minutes from synthesis to sign-off at a load
+A small unit takes 14 to 66 minutes from synthesis to sign-off at a load
 of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
 ``sfl_regs`` 66 minutes, ``sfl_maint`` 53 minutes on two cores, most of it in
-detailed routing), and ``sfl_partition_ctrl`` took 41 minutes. The queue
-holds, in this order, the second layout of ``sfl_victim_sel``, the first of
-``sfl_sampler``, the fill engine, the second of ``sfl_wbb`` and
-``sfl_tag_pipe``. We put the victim
-selector first because its designer's change targets the only chain its
-first layout failed on, and the fill engine ahead of the tag pipeline because
-all its boundaries fit, while the tag pipeline meets all three short chains
-and its RTL is still changing.
+detailed routing), ``sfl_partition_ctrl`` took 41 minutes, and the victim
+selector's second layout 37 minutes on four cores with a peak of 4.3 GB.
+The queue runs on a clone of main 28940bc. Detailed routing took 7 to
+11 GB for the write-back buffer and the sampler, so two layouts beside each
+other and the other work on the machine ran it out of memory. The tag
+pipeline was taken off the queue, to run on main once the budgets
+regenerated on 28940bc are merged, and the fill engine waits for its core
+margin.

@@ -113,8 +113,8 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | RTL line and branch coverage | 90% | 98.9% of line points, 99.2% of branch points (CI run at `129c117`) | `make coverage` |
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
-| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +160.2 ps, no failing endpoint (967,658 cells, 683 macros), on main at `37d4e03`, before the later timing changes | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), `sfl_stash_rsp` a miss after two (best WC setup -94.7 ps), `sfl_victim_sel` failed a first attempt, 7 not laid out | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +161.9 ps, no failing endpoint (977,514 cells, 683 macros of 874,824 um2), on main at `28940bc` | `make synth` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), 2 are misses after two attempts, `sfl_stash_rsp` (best WC setup -94.7 ps) and `sfl_victim_sel` (best WC setup -124.4 ps, on budgets made from its earlier RTL), `sfl_wbb` has no finished layout (three runs stopped before sign-off, none by the design), 6 not laid out; the MSHR file's fill engine failed a first attempt in pin placement | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,742 cells, 153 macros, present RTL, synthesized from `944ab3c`, `12ed10c` and `0295bae`, run on the tree at `446ccde`; the same on the netlists of `b003239`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, present RTL, synthesized from `944ab3c`, `12ed10c` and `0295bae`, which carry the RTL of main from `28940bc` to `e5882a2`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught (the same on the netlists of `b003239`) | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates, on the present netlists at `446ccde` (131,562 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), with the same figures on the netlists of `b003239`. On the netlists of `b003239` only, run on the tree at `ee3579e`: the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
@@ -164,37 +164,51 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   controller in its first (setup +31.9 ps WC and +299.4 ps BC, hold +37.7 ps and +21.8 ps).
   `sfl_stash_rsp` is a miss after two attempts (best WC setup -94.7 ps, BC hold -85.1 ps). Its slot release
   input met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps
-  after its registers' tree, which hold repair does not absorb. `sfl_victim_sel` failed setup by 388.6 ps on
-  the victim and quota chain in its first layout. It now also registers its victim order in P2 (commit
-  18f97d8, on a designer's branch), which leaves every boundary of the unit fitting (the result +105 ps), and
-  its second layout is queued on that RTL. `sfl_wbb` is being laid out, and `sfl_sampler`, the MSHR file's
-  fill engine and `sfl_tag_pipe` are queued after the victim selector. Every attempt and its cause is in Physical design, Layouts (`make pnr-table`).
-- Unit-level port timing (`make pnr-budgets`) finds 7 of 97 unit boundaries that do not fit 1,876 ps with 100
-  ps of route at each, and 3 that do not fit even with no route, with the MSHR join check in P2. They lie on
-  three chains: the AXI read response through the MSHR file's join check and the tag pipeline's request
-  outcome into the ingress (-493 ps with route, -193 ps without), the victim result through the same outcome
-  (-72 ps, +128 ps) and the data array's stall request through `pipe_stall` and the ingress into the
-  maintenance unit (-31 ps, +269 ps). The join check in P2 took the P3 check off the chains (-472 ps before,
-  +762 ps now). The budgets split a chain's spare time equally among its units' parts. The split at the
-  middle of each boundary, used for every layout so far, left a unit's combinational path in mid-chain no
+  after its registers' tree, which hold repair does not absorb. `sfl_victim_sel` is a miss after two attempts
+  (best WC setup -124.4 ps). The first failed by 388.6 ps on the victim and quota chain. The second, on the
+  RTL that registers the victim order in P2, fails only on two inputs into that register, whose budgets on
+  main were generated from the unit's port timing before the change and leave it 102.8 ps and 113.7 ps
+  short at synthesis. With the budgets regenerated on `28940bc` every port of the unit fits. `sfl_wbb` has no
+  finished layout: the first was cut off by a machine restart after global route (WC setup -160.8 ps there),
+  the second was stopped by the memory guard in detailed routing while another layout ran beside it (-45.1 ps
+  after global route, on the write data into its RAM macros), and a third was stopped in detailed routing at
+  10.7 GB to free memory. It needs about an hour and 11 GB with the machine to itself. The MSHR file's fill
+  engine, the first part of a large unit, stopped in pin placement, because its 6,478 ports need a die edge
+  twice that of its core at 40%. Its core now sits inside a 55 um margin for a second attempt.
+  `sfl_sampler` is being laid out and `sfl_tag_pipe` waits for the regenerated budgets. Every attempt and its
+  cause is in Physical design, Layouts (`make pnr-table`).
+- Unit-level port timing (`make pnr-budgets`, every unit synthesized again on main `28940bc`) finds 6 of 97
+  unit boundaries that do not fit 1,876 ps with 100 ps of route at each, and 3 that do not fit even with no
+  route. They lie on two chains: the AXI read response through the MSHR file's join check and the tag
+  pipeline's request outcome into the ingress (-493 ps with route, -193 ps without), and the data array's
+  stall request through `pipe_stall` and the ingress into the maintenance unit (-31 ps, +269 ps). The victim
+  result, 72 ps short before, has 105 ps to spare since the victim selector registered its order in P2. The
+  budgets split a chain's spare time equally among its units' parts. The split at the middle of each
+  boundary, used for every layout before main `28940bc`, left a unit's combinational path in mid-chain no
   margin. The response unit's second layout failed on such a path among others (-66.8 ps), and the
-  write-back buffer's missed one by 160.8 ps after global route (Physical design, Port budgets). Whole-slice synthesis optimizes across these boundaries, so the chains need registering or a
-  joint layout before the tag pipeline, MSHR file and ingress can close alone (Physical design, Combinational
-  boundaries). A joint layout top of two units is prepared (`syn/`), but the one tried, the victim selector
-  with the partition controller, would not close its chain alone.
+  write-back buffer's unfinished first layout was 160.8 ps short on one after global route (Physical design,
+  Port budgets). The budgets on main before this regeneration still held the victim selector's port timing
+  from before its registered order, so its second layout failed on them. Whole-slice synthesis optimizes
+  across these boundaries, so the chains need registering or a joint layout before the tag pipeline, MSHR
+  file and ingress can close alone (Physical design, Combinational boundaries). A joint layout top of two
+  units is prepared (`syn/`), but the one tried, the victim selector with the partition controller, would not
+  close its chain alone.
 - The four units over 40,000 cells (`sfl_axi_master`, `sfl_data_array`, `sfl_ingress`, `sfl_mshr`) have not
   been laid out whole, because one of them needs several hours from floorplan to sign-off on this machine
   with one layout at a time. The MSHR file and the ingress are budgeted as parts along their own module
   boundaries (`make pnr-part-budgets PNR_PARENT=<unit>`, then `make pnr PNR_TOP=<part>`), but no part has
-  been laid out. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is
-  502 ps short across their three boundaries, so they must be laid out together, and the AXI master and the
+  finished a layout. The first tried, the MSHR file's fill engine, stopped in pin placement on its 6,478
+  ports. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is 502 ps
+  short across their three boundaries, so they must be laid out together, and the AXI master and the
   data array have no module boundary to split along (Physical design, Units over 40,000 cells).
-- `make synth` passes with +160.2 ps of setup slack at the slow corner before placement (967,658 cells, 683
-  macros), on main at `37d4e03`. The timing changes merged after it (the maintenance unit's retry register,
-  the sampler's input register, the response unit's registered slot release, the victim selector's own quota
-  select and the MSHR join check in P2) have not been synthesized at full size. The run took about two hours
-  at a load of 20 to 30. Its worst path is inside the data array, from one error-event register through a
-  fanout tree of buffers into the P6 stage register, 44 cells deep (Physical design, Full-size synthesis).
+- `make synth` passes with +161.9 ps of setup slack at the slow corner before placement (977,514 cells, 683
+  macros), on main at `28940bc`, which holds the timing changes merged since the run before it. The run took
+  54 minutes on one core at a load of about 25, with a peak of 4.7 GB in its largest process. Its worst path
+  runs from `axi_bid` through the AXI master's write ID lookup into its write pool, 27 cells deep, and its
+  worst register-to-register path (+196.9 ps) is inside the data array, from an error-event register into the
+  P6 line register, 40 cells deep. The macros take 874,824 um2, nine tenths of the cell area, as in the two
+  runs before. The data array's 384 tiles take 792,542 um2 of it, with the 576-bit data word across two wide
+  tiles and one narrow tile (Physical design, Full-size synthesis, and Microarchitecture, RAMs).
 - CI took 33.3 minutes on 8 cores with the targets side by side (178 minutes of CPU time), above the half
   hour aimed at, with a unit layout and a gate-level run at the lowest priority on the same machine. The top
   level's cases with coverage ended last. On 2 cores `.ci/run` took 53.3 minutes and 103 minutes of CPU time
