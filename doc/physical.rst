@@ -323,9 +323,10 @@ Combinational boundaries (``1876 - input budget - output budget - delay``):
      - -129.2
 
 A chain that is short now fails in each of its units by its share, where the
-two end units took half each before. The AXI read chain (-493 ps) gives the
-AXI master -123.6 ps on ``axi_mshr_read_rsp`` and the ingress -124.4 ps on
-``pipe_ingress_outcome_p3``, where they had -248.6 and -249.4 ps. The ends of
+two end units took half each before. The AXI read chain (-493 ps before the AXI master's
+own index queue) gave the AXI master -123.6 ps on ``axi_mshr_read_rsp`` and
+the ingress -124.4 ps on ``pipe_ingress_outcome_p3``, where they had -248.6
+and -249.4 ps. The ends of
 chains with spare time get less than before: the sampler's P3 access input
 keeps 60.8 ps (was 120.8) and the partition controller's occupancy update
 55.7 ps (was 85.7). The layouts that passed ran on the middle split. ``syn/port_budget.py`` now
@@ -386,19 +387,19 @@ so each unit on the chain fails by its share.
      - With no route
      - Boundary
      - Chain, each unit's part on the worst bit
-   * - -493
-     - -193
+   * - -366
+     - -66
      - ``axi_mshr_read_rsp``, AXI master to MSHR file
-     - AXI read response (455 ps from the AXI master's register), the MSHR
+     - AXI read response (328 ps from the AXI master's register), the MSHR
        file's join check against the fill engine head (480 ps), the tag
        pipeline's request outcome (224 ps) and the ingress's request table
        (910 ps from ``pipe_ingress_outcome_p3[0]`` to its registers)
-   * - -493
-     - -193
+   * - -366
+     - -66
      - ``mshr_pipe_join_ok_p3``, MSHR file to tag pipeline
      - the same chain
-   * - -493
-     - -193
+   * - -366
+     - -66
      - ``pipe_ingress_outcome_p3``, tag pipeline to ingress
      - the same chain
    * - -31
@@ -440,6 +441,18 @@ The budgets in ``syn/constraint.sdc`` were then written by ``python3
 syn/port_budget.py build/syn/budget rtl/sfl_slice.sv rtl/sfl_pkg.sv
 syn/constraint.sdc --route 100``, with every unit's ``ports.tsv`` in
 ``build/syn/budget``.
+
+The AXI master then gave the MSHR index of its R FIFO a queue of its own
+(Microarchitecture, MSHRs and fills), so the head's index leaves a small
+multiplexer instead of the buffer tree of the 521-bit beat select. In
+``make budget-unit-sfl_axi_master PNR_SET_BITS=8`` the index left the unit
+328 ps after its register, where it took 455 ps, and the unit grew from
+43,702 to 43,869 cells. The AXI read chain went from -493 to -366 ps (-193
+to -66 ps with no route). The unit budgets and the MSHR file's part budgets
+were written again with that one ``ports.tsv`` replaced. The other ports of
+the AXI master moved by up to about 30 ps between the two syntheses, which no
+other boundary noticed. The ingress part budgets were not written again
+(Units over 40,000 cells).
 
 Checking the join in P2 took the P3 check off the chains. Its boundary
 (``pipe_mshr_check_p2``) now has 762 ps to spare, where the P3 check was

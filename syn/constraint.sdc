@@ -27,21 +27,24 @@ set data_inputs [all_inputs -no_clocks]
 set unit_port_budgets {
   sfl_axi_master {
     {output 840 axi_mshr_read_req_ready {}}
-    {output 795 axi_mshr_read_rsp {7-516}}
-    {output 800 axi_mshr_read_rsp {517-520}}
-    {output 830 axi_mshr_read_rsp {1-6}}
-    {output 865 axi_mshr_read_rsp {0}}
-    {output 1490 axi_mshr_read_rsp {525}}
-    {output 1510 axi_mshr_read_rsp {524}}
-    {output 1540 axi_mshr_read_rsp {526}}
-    {output 1545 axi_mshr_read_rsp {521-523}}
-    {output 1640 axi_mshr_read_rsp_valid {}}
-    {output 900 axi_read_err_event {44-83}}
-    {output 920 axi_read_err_event {86}}
-    {output 930 axi_read_err_event {43 84}}
+    {output 805 axi_mshr_read_rsp {350-449}}
+    {output 810 axi_mshr_read_rsp {9-349}}
+    {output 815 axi_mshr_read_rsp {1-8 450-519}}
+    {output 840 axi_mshr_read_rsp {520}}
+    {output 850 axi_mshr_read_rsp {0}}
+    {output 1585 axi_mshr_read_rsp {525}}
+    {output 1595 axi_mshr_read_rsp {526}}
+    {output 1605 axi_mshr_read_rsp {524}}
+    {output 1640 axi_mshr_read_rsp {522-523}}
+    {output 1645 axi_mshr_read_rsp {521}}
+    {output 1665 axi_mshr_read_rsp_valid {}}
+    {output 895 axi_read_err_event {44-83}}
+    {output 915 axi_read_err_event {86}}
+    {output 925 axi_read_err_event {43 84}}
     {output 940 axi_read_err_event {8-9}}
     {output 945 axi_read_err_event {16-21}}
-    {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-89}}
+    {output 1015 axi_read_err_event {89}}
+    {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-88}}
     {output 1025 axi_read_err_event {5}}
     {output 815 axi_wbb_write_req_ready {}}
     {output 1025 axi_wbb_write_rsp {0}}
@@ -49,24 +52,23 @@ set unit_port_budgets {
     {output 1225 axi_wbb_write_rsp {4-5}}
     {output 1230 axi_wbb_write_rsp {1 3}}
     {output 1260 axi_wbb_write_rsp {2}}
-    {output 1215 axi_wbb_write_rsp_valid {}}
-    {output 910 axi_write_err_event {45-83}}
-    {output 930 axi_write_err_event {85}}
+    {output 1210 axi_wbb_write_rsp_valid {}}
+    {output 900 axi_write_err_event {44-83}}
+    {output 920 axi_write_err_event {85}}
+    {output 930 axi_write_err_event {43 84}}
     {output 935 axi_write_err_event {8-9}}
-    {output 940 axi_write_err_event {43-44 84}}
     {output 945 axi_write_err_event {16-21}}
     {output 1020 axi_write_err_event {0-7 10-15 22-42 86-89}}
-    {input 1165 mshr_axi_read_req {42-45 47}}
+    {input 1165 mshr_axi_read_req {42-47}}
     {input 1170 mshr_axi_read_req {0-7 10-23 26-39}}
-    {input 1175 mshr_axi_read_req {46}}
     {input 1180 mshr_axi_read_req {8-9 24-25 40-41}}
-    {input 875 mshr_axi_read_req_valid {}}
-    {input 1620 mshr_axi_read_rsp_ready {}}
+    {input 865 mshr_axi_read_req_valid {}}
+    {input 1640 mshr_axi_read_rsp_ready {}}
     {input 760 wbb_axi_write_req {584-594 596-625}}
     {input 765 wbb_axi_write_req {595}}
     {input 800 wbb_axi_write_req {0-583}}
     {input 960 wbb_axi_write_req {626-631}}
-    {input 540 wbb_axi_write_req_valid {}}
+    {input 535 wbb_axi_write_req_valid {}}
   }
   sfl_data_array {
     {output 940 data_err_event {86}}
@@ -78,9 +80,9 @@ set unit_port_budgets {
     {output 1155 data_ingress_wdb_free_p5 {3}}
     {output 1165 data_ingress_wdb_free_p5 {1-2 4-5}}
     {output 1175 data_ingress_wdb_free_p5 {0}}
-    {output 990 data_ingress_wdb_read_p4 {5}}
+    {output 975 data_ingress_wdb_read_p4 {5}}
     {output 1010 data_ingress_wdb_read_p4 {0-4}}
-    {output 855 data_mshr_fill_ready {}}
+    {output 840 data_mshr_fill_ready {}}
     {output 1670 data_pipe_stall_req {}}
     {output 365 data_rsp_push_p5 {31-32 46-47 62-63 328 338 341 353 356 368}}
     {output 370 data_rsp_push_p5 {30 45 61}}
@@ -144,8 +146,9 @@ set unit_port_budgets {
     {input 755 ingress_wdb_rdata {7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
     {input 760 ingress_wdb_rdata {0 3-4 6}}
     {input 765 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
-    {input 370 mshr_data_fill {520-523}}
-    {input 415 mshr_data_fill {532}}
+    {input 375 mshr_data_fill {521-522}}
+    {input 380 mshr_data_fill {520 523}}
+    {input 425 mshr_data_fill {532}}
     {input 645 mshr_data_fill {504}}
     {input 650 mshr_data_fill {459 462 464 469 471 473 479-481 484 487 495 502 510 512 517-519}}
     {input 655 mshr_data_fill {460-461 466 468 470 476 482-483 490 498 501 506}}
@@ -192,30 +195,30 @@ set unit_port_budgets {
     {input 1625 pipe_data_cmd_p3 {75}}
     {input 1650 pipe_data_cmd_p3 {41-48}}
     {input 1665 pipe_data_cmd_p3 {33-40}}
+    {input 1680 pipe_data_cmd_p3 {14}}
+    {input 1690 pipe_data_cmd_p3 {87}}
     {input 1695 pipe_data_cmd_p3 {49-74}}
-    {input 1710 pipe_data_cmd_p3 {14}}
-    {input 1720 pipe_data_cmd_p3 {87}}
     {input 710 pipe_stall {}}
   }
   sfl_err_rec {
     {input 935 err_events {629}}
     {input 955 err_events {365}}
-    {input 960 err_events {0-15 28-31 40-42 101-105 130-132 177 185-187 196-207 220-222 268 270-301 313-357 360-364 366-367 370-375 382-402 445 447-457 460-465 472-492 536-624 626 630-637 641-645 658-672 715 717}}
-    {input 965 err_events {359}}
+    {input 960 err_events {0-15 28-31 40-42 101-105 130-132 177 185-187 196-207 220-222 268 270-301 313-357 360-364 366-367 370-375 382-402 445 447-448 450-457 460-465 472-492 536-624 626 630-637 641-645 658-672 715 717}}
+    {input 965 err_events {359 449}}
     {input 975 err_events {269 719}}
     {input 985 err_events {89}}
     {input 1015 err_events {175 180-183}}
     {input 1020 err_events {184 188-195 208-211 265 267 310 625 638-640 646-657 673-714}}
     {input 1025 err_events {16-27 32-39 43-85 87 212-219 223-264 302-309 311-312}}
     {input 1035 err_events {376-381 466-471}}
-    {input 1040 err_events {88 368-369 493-494 534}}
+    {input 1040 err_events {88 368-369}}
     {input 1045 err_events {266 458-459 627-628}}
-    {input 1050 err_events {86 403 444 535}}
-    {input 1055 err_events {358 716}}
-    {input 1060 err_events {446}}
-    {input 1065 err_events {129}}
-    {input 1070 err_events {495-524}}
-    {input 1075 err_events {525-533 718}}
+    {input 1050 err_events {86 493 534}}
+    {input 1055 err_events {358 403 444 716}}
+    {input 1060 err_events {535}}
+    {input 1065 err_events {129 446}}
+    {input 1075 err_events {718}}
+    {input 1080 err_events {494-533}}
     {input 1085 err_events {404-443}}
     {input 1095 err_events {98-100 124-128}}
     {input 1100 err_events {122-123}}
@@ -275,14 +278,14 @@ set unit_port_budgets {
     {input 820 data_ingress_wdb_free_p5 {2}}
     {input 825 data_ingress_wdb_free_p5 {3}}
     {input 970 data_ingress_wdb_read_p4 {0-4}}
-    {input 990 data_ingress_wdb_read_p4 {5}}
+    {input 1005 data_ingress_wdb_read_p4 {5}}
     {output 935 ingress_err_event {86}}
     {output 945 ingress_err_event {88}}
     {output 955 ingress_err_event {16-27 32-39 43-85 87}}
     {output 1000 ingress_err_event {89}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
     {output 680 ingress_maint_op_taken {}}
-    {output 800 ingress_mshr_wdb_grant {}}
+    {output 785 ingress_mshr_wdb_grant {}}
     {output 720 ingress_pipe_op_p0 {64}}
     {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {output 760 ingress_pipe_op_p0 {69-71 78-81}}
@@ -343,7 +346,7 @@ set unit_port_budgets {
     {input 785 mshr_ingress_wdb_free {1 4}}
     {input 795 mshr_ingress_wdb_free {5}}
     {input 805 mshr_ingress_wdb_free {0}}
-    {input 630 mshr_ingress_wdb_read {5}}
+    {input 635 mshr_ingress_wdb_read {5}}
     {input 1100 mshr_ingress_wdb_read {3}}
     {input 1105 mshr_ingress_wdb_read {0-2 4}}
     {input 625 pipe_ingress_hold {}}
@@ -352,15 +355,14 @@ set unit_port_budgets {
     {input 695 pipe_ingress_outcome_p3 {11}}
     {input 900 pipe_ingress_outcome_p3 {16}}
     {input 1010 pipe_ingress_outcome_p3 {8}}
-    {input 1090 pipe_ingress_outcome_p3 {0}}
-    {input 1140 pipe_ingress_outcome_p3 {1}}
-    {input 1165 pipe_ingress_outcome_p3 {3}}
-    {input 1170 pipe_ingress_outcome_p3 {2}}
-    {input 1175 pipe_ingress_outcome_p3 {6}}
-    {input 1180 pipe_ingress_outcome_p3 {9}}
-    {input 1200 pipe_ingress_outcome_p3 {7}}
-    {input 1235 pipe_ingress_outcome_p3 {5}}
-    {input 1240 pipe_ingress_outcome_p3 {4}}
+    {input 1060 pipe_ingress_outcome_p3 {0}}
+    {input 1110 pipe_ingress_outcome_p3 {1}}
+    {input 1135 pipe_ingress_outcome_p3 {2-3}}
+    {input 1145 pipe_ingress_outcome_p3 {6}}
+    {input 1150 pipe_ingress_outcome_p3 {9}}
+    {input 1165 pipe_ingress_outcome_p3 {7}}
+    {input 1205 pipe_ingress_outcome_p3 {5}}
+    {input 1210 pipe_ingress_outcome_p3 {4}}
     {input 1440 pipe_ingress_outcome_p3 {10}}
     {input 710 pipe_stall {}}
     {input 385 wake {3-4 19-20 35-36 38 51-52}}
@@ -445,10 +447,9 @@ set unit_port_budgets {
     {input 1505 pipe_maint_outcome_p3 {18}}
     {input 1520 pipe_maint_outcome_p3 {16}}
     {input 1585 pipe_maint_outcome_p3 {7}}
-    {input 1720 pipe_maint_outcome_p3 {14}}
-    {input 1725 pipe_maint_outcome_p3 {15}}
-    {input 1735 pipe_maint_outcome_p3 {17}}
-    {input 1745 pipe_maint_outcome_p3 {8-13}}
+    {input 1690 pipe_maint_outcome_p3 {14-15}}
+    {input 1700 pipe_maint_outcome_p3 {17}}
+    {input 1710 pipe_maint_outcome_p3 {8-13}}
     {input 1020 pred_init_done {}}
     {input 1005 pred_maint_flush_done {}}
     {input 790 regs_maint_cmd {7}}
@@ -485,17 +486,18 @@ set unit_port_budgets {
   }
   sfl_mshr {
     {input 1140 axi_mshr_read_req_ready {}}
-    {input 435 axi_mshr_read_rsp {522}}
-    {input 440 axi_mshr_read_rsp {521 523 526}}
-    {input 475 axi_mshr_read_rsp {524}}
-    {input 490 axi_mshr_read_rsp {525}}
-    {input 1115 axi_mshr_read_rsp {0}}
-    {input 1150 axi_mshr_read_rsp {1-6}}
-    {input 1185 axi_mshr_read_rsp {7-8 447-520}}
-    {input 1190 axi_mshr_read_rsp {9-446}}
-    {input 345 axi_mshr_read_rsp_valid {}}
-    {input 1125 data_mshr_fill_ready {}}
-    {input 1180 ingress_mshr_wdb_grant {}}
+    {input 340 axi_mshr_read_rsp {521-523}}
+    {input 380 axi_mshr_read_rsp {524}}
+    {input 385 axi_mshr_read_rsp {526}}
+    {input 395 axi_mshr_read_rsp {525}}
+    {input 1135 axi_mshr_read_rsp {0}}
+    {input 1140 axi_mshr_read_rsp {520}}
+    {input 1165 axi_mshr_read_rsp {1-8 450-519}}
+    {input 1170 axi_mshr_read_rsp {9-349}}
+    {input 1175 axi_mshr_read_rsp {350-449}}
+    {input 315 axi_mshr_read_rsp_valid {}}
+    {input 1140 data_mshr_fill_ready {}}
+    {input 1200 ingress_mshr_wdb_grant {}}
     {input 710 ingress_wdb_rdata {8-11 36-43}}
     {input 720 ingress_wdb_rdata {16-17 21 48 52}}
     {input 725 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
@@ -507,11 +509,11 @@ set unit_port_budgets {
     {input 765 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
     {output 1065 mshr_any_free {}}
     {output 800 mshr_axi_read_req {41}}
-    {output 805 mshr_axi_read_req {8-9 24-25 40 46}}
+    {output 805 mshr_axi_read_req {8-9 24-25 40}}
     {output 810 mshr_axi_read_req {0-7 10-23 26-39}}
-    {output 820 mshr_axi_read_req {42-45 47}}
-    {output 1105 mshr_axi_read_req_valid {}}
-    {output 360 mshr_axi_read_rsp_ready {}}
+    {output 820 mshr_axi_read_req {42-47}}
+    {output 1115 mshr_axi_read_req_valid {}}
+    {output 340 mshr_axi_read_rsp_ready {}}
     {output 1085 mshr_data_fill {530}}
     {output 1105 mshr_data_fill {524-529 531}}
     {output 1175 mshr_data_fill {2 7}}
@@ -536,8 +538,9 @@ set unit_port_budgets {
     {output 1325 mshr_data_fill {460-461 466 468 476 482-483 498 506}}
     {output 1330 mshr_data_fill {459 462 464 469-471 473 479-481 484 487 490 495 501-502 510 512 517-519}}
     {output 1335 mshr_data_fill {504}}
-    {output 1565 mshr_data_fill {532}}
-    {output 1610 mshr_data_fill {520-523}}
+    {output 1560 mshr_data_fill {532}}
+    {output 1600 mshr_data_fill {520}}
+    {output 1605 mshr_data_fill {521-523}}
     {output 1420 mshr_freed {56 58}}
     {output 1425 mshr_freed {59}}
     {output 1430 mshr_freed {7 15 23 31 39-40 47 57 63}}
@@ -562,7 +565,7 @@ set unit_port_budgets {
     {output 1205 mshr_ingress_wdb_free {3}}
     {output 875 mshr_ingress_wdb_read {4}}
     {output 880 mshr_ingress_wdb_read {0-3}}
-    {output 1350 mshr_ingress_wdb_read {5}}
+    {output 1345 mshr_ingress_wdb_read {5}}
     {output 1595 mshr_pipe_free_count {0}}
     {output 1605 mshr_pipe_free_count {2-3}}
     {output 1630 mshr_pipe_free_count {1 4-5}}
@@ -573,7 +576,7 @@ set unit_port_budgets {
     {output 1205 mshr_pipe_free_index {3}}
     {output 1220 mshr_pipe_free_index {5}}
     {output 1235 mshr_pipe_free_index {4}}
-    {output 1090 mshr_pipe_join_ok_p3 {}}
+    {output 1155 mshr_pipe_join_ok_p3 {}}
     {output 405 mshr_pipe_lookup_p1 {22}}
     {output 420 mshr_pipe_lookup_p1 {14}}
     {output 430 mshr_pipe_lookup_p1 {2-4 6}}
@@ -625,7 +628,7 @@ set unit_port_budgets {
     {input 1320 pipe_mshr_cmd_p3 {22}}
     {input 1325 pipe_mshr_cmd_p3 {19 21}}
     {input 1330 pipe_mshr_cmd_p3 {20}}
-    {input 1390 pipe_mshr_cmd_p3 {80}}
+    {input 1355 pipe_mshr_cmd_p3 {80}}
     {input 405 pipe_mshr_lookup_p1 {0}}
     {input 410 pipe_mshr_lookup_p1 {1}}
     {input 420 pipe_mshr_lookup_p1 {3-4 6-7}}
@@ -1124,7 +1127,7 @@ set unit_port_budgets {
     {input 1075 pipe_sampler_access_p3 {8}}
     {input 1080 pipe_sampler_access_p3 {52}}
     {input 1110 pipe_sampler_access_p3 {45-51}}
-    {input 1780 pipe_sampler_access_p3 {53}}
+    {input 1750 pipe_sampler_access_p3 {53}}
     {input 980 pred_sampler_train_ready {}}
     {output 965 sampler_init_done {}}
     {output 785 sampler_pred_train {15}}
@@ -1246,7 +1249,7 @@ set unit_port_budgets {
     {input 475 pipe_rsp_partition_p1 {1}}
     {input 490 pipe_rsp_partition_p1 {2}}
     {input 500 pipe_rsp_partition_p1 {3}}
-    {input 1765 pipe_rsp_slot_release_p3 {}}
+    {input 1735 pipe_rsp_slot_release_p3 {}}
     {input 1275 pipe_rsp_slot_reserve_p0 {}}
     {output 940 rsp_err_event {87-88}}
     {output 960 rsp_err_event {85}}
@@ -1386,7 +1389,7 @@ set unit_port_budgets {
     {input 795 mshr_pipe_free_index {0}}
     {input 815 mshr_pipe_free_index {2}}
     {input 890 mshr_pipe_free_index {1}}
-    {input 890 mshr_pipe_join_ok_p3 {}}
+    {input 825 mshr_pipe_join_ok_p3 {}}
     {input 1350 mshr_pipe_lookup_p1 {16}}
     {input 1375 mshr_pipe_lookup_p1 {17}}
     {input 1405 mshr_pipe_lookup_p1 {18}}
@@ -1415,9 +1418,8 @@ set unit_port_budgets {
     {input 745 part_flags {16 31 35 55-56 82 90 98 102 106 110 114 122 130 134 138 142}}
     {input 750 part_flags {19 27 32 40}}
     {input 760 part_flags {94 126}}
-    {output 260 pipe_data_cmd_p3 {87}}
-    {output 270 pipe_data_cmd_p3 {14}}
-    {output 290 pipe_data_cmd_p3 {49-74}}
+    {output 290 pipe_data_cmd_p3 {49-74 87}}
+    {output 300 pipe_data_cmd_p3 {14}}
     {output 315 pipe_data_cmd_p3 {33-40}}
     {output 330 pipe_data_cmd_p3 {41-48}}
     {output 355 pipe_data_cmd_p3 {75}}
@@ -1454,24 +1456,24 @@ set unit_port_budgets {
     {output 1020 pipe_err_event {11-15 40-42 87}}
     {output 1355 pipe_ingress_hold {}}
     {output 540 pipe_ingress_outcome_p3 {10}}
-    {output 740 pipe_ingress_outcome_p3 {4}}
-    {output 745 pipe_ingress_outcome_p3 {5}}
-    {output 785 pipe_ingress_outcome_p3 {7}}
-    {output 800 pipe_ingress_outcome_p3 {9}}
-    {output 805 pipe_ingress_outcome_p3 {6}}
-    {output 815 pipe_ingress_outcome_p3 {2-3}}
-    {output 840 pipe_ingress_outcome_p3 {1}}
-    {output 890 pipe_ingress_outcome_p3 {0}}
+    {output 770 pipe_ingress_outcome_p3 {4}}
+    {output 780 pipe_ingress_outcome_p3 {5}}
+    {output 815 pipe_ingress_outcome_p3 {7}}
+    {output 830 pipe_ingress_outcome_p3 {9}}
+    {output 835 pipe_ingress_outcome_p3 {6}}
+    {output 845 pipe_ingress_outcome_p3 {2-3}}
+    {output 870 pipe_ingress_outcome_p3 {1}}
+    {output 920 pipe_ingress_outcome_p3 {0}}
     {output 970 pipe_ingress_outcome_p3 {8}}
     {output 1080 pipe_ingress_outcome_p3 {16}}
     {output 1290 pipe_ingress_outcome_p3 {11}}
     {output 1295 pipe_ingress_outcome_p3 {15}}
     {output 1300 pipe_ingress_outcome_p3 {12}}
     {output 1305 pipe_ingress_outcome_p3 {13-14}}
-    {output 240 pipe_maint_outcome_p3 {8-13}}
-    {output 250 pipe_maint_outcome_p3 {17}}
-    {output 255 pipe_maint_outcome_p3 {15}}
-    {output 260 pipe_maint_outcome_p3 {14}}
+    {output 270 pipe_maint_outcome_p3 {8-13}}
+    {output 280 pipe_maint_outcome_p3 {17}}
+    {output 290 pipe_maint_outcome_p3 {15}}
+    {output 295 pipe_maint_outcome_p3 {14}}
     {output 395 pipe_maint_outcome_p3 {7}}
     {output 465 pipe_maint_outcome_p3 {16}}
     {output 475 pipe_maint_outcome_p3 {18}}
@@ -1498,7 +1500,7 @@ set unit_port_budgets {
     {output 1190 pipe_mshr_check_p2 {45}}
     {output 1210 pipe_mshr_check_p2 {43}}
     {output 1215 pipe_mshr_check_p2 {44}}
-    {output 590 pipe_mshr_cmd_p3 {80}}
+    {output 625 pipe_mshr_cmd_p3 {80}}
     {output 650 pipe_mshr_cmd_p3 {20}}
     {output 655 pipe_mshr_cmd_p3 {19}}
     {output 660 pipe_mshr_cmd_p3 {21-22}}
@@ -1583,9 +1585,9 @@ set unit_port_budgets {
     {output 1490 pipe_rsp_partition_p1 {2}}
     {output 1510 pipe_rsp_partition_p1 {1}}
     {output 1525 pipe_rsp_partition_p1 {0}}
-    {output 215 pipe_rsp_slot_release_p3 {}}
+    {output 250 pipe_rsp_slot_release_p3 {}}
     {output 705 pipe_rsp_slot_reserve_p0 {}}
-    {output 200 pipe_sampler_access_p3 {53}}
+    {output 230 pipe_sampler_access_p3 {53}}
     {output 870 pipe_sampler_access_p3 {45-51}}
     {output 900 pipe_sampler_access_p3 {52}}
     {output 905 pipe_sampler_access_p3 {8}}
@@ -1941,7 +1943,7 @@ set unit_port_budgets {
     {input 755 axi_wbb_write_rsp {1 3-5}}
     {input 760 axi_wbb_write_rsp {6}}
     {input 955 axi_wbb_write_rsp {0}}
-    {input 765 axi_wbb_write_rsp_valid {}}
+    {input 775 axi_wbb_write_rsp_valid {}}
     {input 695 data_wbb_data_p5 {584}}
     {input 720 data_wbb_data_p5 {585}}
     {input 750 data_wbb_data_p5 {586}}
@@ -2048,36 +2050,40 @@ set part_port_budgets {}
 # Written by syn/port_budget.py --parent sfl_mshr from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_fill_engine {
-  {input 435 axi_mshr_read_rsp {522}}
-  {input 440 axi_mshr_read_rsp {521 523 526}}
-  {input 475 axi_mshr_read_rsp {524}}
-  {input 490 axi_mshr_read_rsp {525}}
-  {input 1115 axi_mshr_read_rsp {0}}
-  {input 1150 axi_mshr_read_rsp {1-6}}
-  {input 1185 axi_mshr_read_rsp {7-8 447-520}}
-  {input 1190 axi_mshr_read_rsp {9-446}}
-  {input 345 axi_mshr_read_rsp_valid {}}
-  {input 1125 data_mshr_fill_ready {}}
-  {output 485 fill_table_claim_f0 {6}}
-  {output 855 fill_table_claim_f0 {4}}
-  {output 875 fill_table_claim_f0 {5}}
-  {output 885 fill_table_claim_f0 {3}}
-  {output 895 fill_table_claim_f0 {1-2}}
-  {output 900 fill_table_claim_f0 {0}}
-  {output 1335 fill_table_head_f0 {4}}
-  {output 1340 fill_table_head_f0 {3}}
-  {output 1350 fill_table_head_f0 {1-2 5}}
-  {output 1355 fill_table_head_f0 {0}}
-  {output 1380 fill_table_head_f0 {6}}
+  {input 340 axi_mshr_read_rsp {521-523}}
+  {input 380 axi_mshr_read_rsp {524}}
+  {input 385 axi_mshr_read_rsp {526}}
+  {input 395 axi_mshr_read_rsp {525}}
+  {input 1135 axi_mshr_read_rsp {0}}
+  {input 1140 axi_mshr_read_rsp {520}}
+  {input 1165 axi_mshr_read_rsp {1-8 450-519}}
+  {input 1170 axi_mshr_read_rsp {9-349}}
+  {input 1175 axi_mshr_read_rsp {350-449}}
+  {input 315 axi_mshr_read_rsp_valid {}}
+  {input 1140 data_mshr_fill_ready {}}
+  {output 515 fill_table_claim_f0 {6}}
+  {output 900 fill_table_claim_f0 {5}}
+  {output 905 fill_table_claim_f0 {4}}
+  {output 930 fill_table_claim_f0 {3}}
+  {output 940 fill_table_claim_f0 {1}}
+  {output 945 fill_table_claim_f0 {2}}
+  {output 950 fill_table_claim_f0 {0}}
+  {output 1410 fill_table_head_f0 {5}}
+  {output 1415 fill_table_head_f0 {4}}
+  {output 1420 fill_table_head_f0 {3}}
+  {output 1425 fill_table_head_f0 {6}}
+  {output 1430 fill_table_head_f0 {1}}
+  {output 1435 fill_table_head_f0 {2}}
+  {output 1440 fill_table_head_f0 {0}}
   {output 1025 fill_table_release_f5 {0-3}}
   {output 1035 fill_table_release_f5 {4-5}}
   {output 1055 fill_table_release_f5 {6}}
-  {output 465 fill_table_write_f3 {6}}
+  {output 455 fill_table_write_f3 {6}}
   {output 1060 fill_table_write_f3 {4-5}}
   {output 1070 fill_table_write_f3 {0-3}}
   {output 560 fill_target_read_addr_f1 {0-8}}
   {output 560 fill_target_read_en_f1 {}}
-  {input 1180 ingress_mshr_wdb_grant {}}
+  {input 1200 ingress_mshr_wdb_grant {}}
   {input 710 ingress_wdb_rdata {8-11 36-43}}
   {input 720 ingress_wdb_rdata {16-17 21 48 52}}
   {input 725 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
@@ -2087,7 +2093,7 @@ dict set part_port_budgets sfl_fill_engine {
   {input 755 ingress_wdb_rdata {7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
   {input 760 ingress_wdb_rdata {0 3-4 6}}
   {input 765 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
-  {output 360 mshr_axi_read_rsp_ready {}}
+  {output 340 mshr_axi_read_rsp_ready {}}
   {output 1085 mshr_data_fill {530}}
   {output 1105 mshr_data_fill {524-529 531}}
   {output 1175 mshr_data_fill {2 7}}
@@ -2112,8 +2118,9 @@ dict set part_port_budgets sfl_fill_engine {
   {output 1325 mshr_data_fill {460-461 466 468 476 482-483 498 506}}
   {output 1330 mshr_data_fill {459 462 464 469-471 473 479-481 484 487 490 495 501-502 510 512 517-519}}
   {output 1335 mshr_data_fill {504}}
-  {output 1565 mshr_data_fill {532}}
-  {output 1610 mshr_data_fill {520-523}}
+  {output 1560 mshr_data_fill {532}}
+  {output 1600 mshr_data_fill {520}}
+  {output 1605 mshr_data_fill {521-523}}
   {output 1420 mshr_freed {56 58}}
   {output 1425 mshr_freed {59}}
   {output 1430 mshr_freed {7 15 23 31 39-40 47 57 63}}
@@ -2138,7 +2145,7 @@ dict set part_port_budgets sfl_fill_engine {
   {output 1205 mshr_ingress_wdb_free {3}}
   {output 875 mshr_ingress_wdb_read {4}}
   {output 880 mshr_ingress_wdb_read {0-3}}
-  {output 1350 mshr_ingress_wdb_read {5}}
+  {output 1345 mshr_ingress_wdb_read {5}}
   {output 965 mshr_rsp_fill_push {0-532}}
   {output 1025 mshr_rsp_fill_push {533}}
   {output 1150 mshr_rsp_fill_push_valid {}}
@@ -2153,16 +2160,16 @@ dict set part_port_budgets sfl_fill_engine {
   {input 580 table_fill_entries {2273 2338-2339 2403 2468 2793 2858 2923 2988 3313 3378-3379 3444 3573 3638 3833 3898 3963 4028}}
   {input 585 table_fill_entries {3509}}
   {input 590 table_fill_entries {3443 3508}}
-  {input 620 table_fill_entries {521 586 651 716 846 911 976-977 1041 1171 1237 1431 1561 1626 1691 1756 1886 1951 2016-2017 2277 3057 3187 3252 3577 3642 3837 3967}}
-  {input 625 table_fill_entries {1-2 66 131 196 456 781 1107 1627 1757 1821-1822 2147 2407 2537 2667 2797 2862 2927 3317 3382 3447 3707 4032 4097}}
-  {input 630 table_fill_entries {67 132 197 261-262 327 391 457 522 587 652 717 782 847 912 1042 1172 1236 1302 1367 1432 1496-1497 1562 1692 1887 1952 2082 2148 2212 2341-2342 2406 2471-2472 2536 2602 2732 2926 2992 3056 3122 3186 3316 3381 3446 3511-3512 3576 3772 3902}}
-  {input 635 table_fill_entries {68 326 392 1106 1301 2081 2083 2146 2211 2276 2601 2666 2731 2796 2861 2991 3121 3251 3641 3706 3771 3836 3901 3966 4031 4096}}
-  {input 640 table_fill_entries {3 2080 2145 2210 2275 2405 2470 2535 2538 2863 3185 3575 3640 3705 3770 3835 3900 3965 4030 4095}}
-  {input 645 table_fill_entries {0 65 130 195 650 715 783 975 978 1495 1690 1755 2015 2340 2408 2600 2665 2668 2730 2795 2860 2925 2990 3055 3058 3120 3188 3250 3253 3315 3380 3383 3445 3510 3513 3578}}
-  {input 650 table_fill_entries {260 325 328 455 458 585 588 653 780 848 910 1040 1105 1170 1300 1366 1430 1433 1625 1820 1950 2018 2213 2603 2733 2928 2993 3123 3318 3448 3643 3773 3838}}
-  {input 655 table_fill_entries {390 520 523 718 845 913 1043 1108 1173 1235 1238 1303 1365 1368 1498 1560 1628 1693 1823 1885 1888 1953 2278 2343 2473 2798 3708 3903 3968 4033 4098}}
-  {input 660 table_fill_entries {133 393 1563 1758}}
-  {input 665 table_fill_entries {198 263}}
+  {input 630 table_fill_entries {521 586 651 716 846 911 976-977 1041 1171 1237 1431 1561 1626 1691 1756 1886 1951 2016-2017 2277 3057 3187 3252 3577 3642 3837 3967}}
+  {input 635 table_fill_entries {1-2 66 131 196 456 781 1107 1627 1757 1821-1822 2147 2407 2537 2667 2797 2862 2927 3317 3382 3447 3707 4032 4097}}
+  {input 640 table_fill_entries {67 132 197 261-262 327 391 457 522 587 652 717 782 847 912 1042 1172 1236 1302 1367 1432 1496-1497 1562 1692 1887 1952 2082 2148 2212 2341-2342 2406 2471-2472 2536 2602 2732 2926 2992 3056 3122 3186 3316 3381 3446 3511-3512 3576 3772 3902}}
+  {input 645 table_fill_entries {68 326 392 1106 1301 2081 2083 2146 2211 2276 2601 2666 2731 2796 2861 2991 3121 3251 3641 3706 3771 3836 3901 3966 4031 4096}}
+  {input 650 table_fill_entries {3 2080 2145 2210 2275 2405 2470 2535 2538 2863 3185 3575 3640 3705 3770 3835 3900 3965 4030 4095}}
+  {input 655 table_fill_entries {0 65 130 195 650 715 783 975 978 1495 1690 1755 2015 2340 2408 2600 2665 2668 2730 2795 2860 2925 2990 3055 3058 3120 3188 3250 3253 3315 3380 3383 3445 3510 3513 3578}}
+  {input 660 table_fill_entries {260 325 328 455 458 585 588 653 780 848 910 1040 1105 1170 1300 1366 1430 1433 1625 1820 1950 2018 2213 2603 2733 2928 2993 3123 3318 3448 3643 3773 3838}}
+  {input 665 table_fill_entries {390 520 523 718 845 913 1043 1108 1173 1235 1238 1303 1365 1368 1498 1560 1628 1693 1823 1885 1888 1953 2278 2343 2473 2798 3708 3903 3968 4033 4098}}
+  {input 670 table_fill_entries {133 393 1563 1758}}
+  {input 675 table_fill_entries {198 263}}
   {input 910 table_fill_entries {2802}}
   {input 915 table_fill_entries {6-8 13-20 71-72 78-85 137-138 141 143-150 201-202 267-268 331-332 338-345 397-398 403-410 461-462 468-475 527-528 533-540 591-592 598-605 657-658 663-670 721-722 728-735 787 851-852 858-865 917-918 923-930 981-982 988-995 1047-1048 1111-1112 1118-1125 1177-1178 1183-1190 1241-1242 1248-1255 1308 1371-1372 1378-1385 1437-1438 1501-1502 1508-1515 1567-1568 1573-1580 1631-1632 1638-1645 1697-1698 1703-1710 1761-1762 1768-1775 1827-1828 1891-1892 1898-1905 1957-1958 1963-1970 2021-2023 2028-2035 2087-2088 2151-2152 2158-2165 2217-2218 2281-2282 2288-2295 2347 2411-2412 2418-2425 2477-2478 2541-2543 2548-2555 2607-2608 2671-2672 2678-2685 2737-2738 2743-2750 2801 2808-2815 2867-2868 2931-2932 2938-2945 2997 3061-3062 3068-3075 3127 3191-3192 3197-3205 3256-3258 3321-3322 3328-3335 3387 3451-3452 3458-3465 3517-3518 3581-3582 3588-3595 3646-3648 3711-3712 3718-3725 3777 3841-3842 3848-3855 3907 3971-3972 3978-3985 4036-4038 4101-4103 4108-4115}}
   {input 920 table_fill_entries {69-70 73-77 136 199-200 203 205 207-215 266 273-280 329-330 333-335 396 459-460 463-465 526 589-590 593 596-597 656 719-720 723 726-727 786 849-850 853-855 916 979-980 983-986 1046 1053-1060 1109-1110 1113 1116-1117 1176 1239-1240 1243-1245 1306-1307 1313-1320 1370 1373-1375 1436 1443-1450 1499-1500 1503 1506-1507 1566 1629-1630 1633-1635 1696 1759-1760 1763-1765 1826 1833-1840 1889-1890 1893-1895 1956 2019-2020 2024-2025 2086 2093-2100 2149-2150 2153 2156-2157 2216 2223-2230 2279-2280 2283 2346 2348 2353-2360 2409-2410 2413 2476 2483-2490 2539-2540 2544-2545 2606 2613-2620 2669-2670 2673-2675 2677 2735-2736 2799-2800 2803-2806 2866 2873-2880 2929-2930 2933 2936-2937 2996 2998 3003-3010 3059-3060 3063-3065 3126 3128 3131 3133-3140 3189-3190 3193 3263-3270 3319-3320 3323 3326-3327 3386 3388 3393-3400 3449-3450 3453 3516 3523-3530 3579-3580 3583 3653-3660 3709-3710 3713-3715 3776 3778 3783-3790 3839-3840 3843-3845 3906 3908 3913-3920 3969-3970 3973 4043-4050 4099-4100 4105}}
@@ -2177,17 +2184,19 @@ dict set part_port_budgets sfl_fill_engine {
   {input 560 target_fill_data_f2 {0-17}}
 }
 dict set part_port_budgets sfl_mshr_table {
-  {input 1080 fill_table_claim_f0 {0}}
-  {input 1085 fill_table_claim_f0 {1-2}}
-  {input 1095 fill_table_claim_f0 {3}}
-  {input 1110 fill_table_claim_f0 {5}}
-  {input 1125 fill_table_claim_f0 {4}}
-  {input 1495 fill_table_claim_f0 {6}}
-  {input 600 fill_table_head_f0 {6}}
-  {input 625 fill_table_head_f0 {0}}
-  {input 630 fill_table_head_f0 {1-2 5}}
-  {input 640 fill_table_head_f0 {3}}
-  {input 645 fill_table_head_f0 {4}}
+  {input 1030 fill_table_claim_f0 {0}}
+  {input 1035 fill_table_claim_f0 {2}}
+  {input 1040 fill_table_claim_f0 {1}}
+  {input 1050 fill_table_claim_f0 {3}}
+  {input 1075 fill_table_claim_f0 {4}}
+  {input 1080 fill_table_claim_f0 {5}}
+  {input 1465 fill_table_claim_f0 {6}}
+  {input 545 fill_table_head_f0 {0 2}}
+  {input 550 fill_table_head_f0 {1}}
+  {input 555 fill_table_head_f0 {6}}
+  {input 560 fill_table_head_f0 {3}}
+  {input 565 fill_table_head_f0 {4}}
+  {input 570 fill_table_head_f0 {5}}
   {input 925 fill_table_release_f5 {6}}
   {input 945 fill_table_release_f5 {5}}
   {input 950 fill_table_release_f5 {4}}
@@ -2195,7 +2204,7 @@ dict set part_port_budgets sfl_mshr_table {
   {input 915 fill_table_write_f3 {0-3}}
   {input 920 fill_table_write_f3 {4}}
   {input 925 fill_table_write_f3 {5}}
-  {input 1515 fill_table_write_f3 {6}}
+  {input 1525 fill_table_write_f3 {6}}
   {output 1065 mshr_any_free {}}
   {output 1595 mshr_pipe_free_count {0}}
   {output 1605 mshr_pipe_free_count {2-3}}
@@ -2207,7 +2216,7 @@ dict set part_port_budgets sfl_mshr_table {
   {output 1205 mshr_pipe_free_index {3}}
   {output 1220 mshr_pipe_free_index {5}}
   {output 1235 mshr_pipe_free_index {4}}
-  {output 1090 mshr_pipe_join_ok_p3 {}}
+  {output 1155 mshr_pipe_join_ok_p3 {}}
   {output 405 mshr_pipe_lookup_p1 {22}}
   {output 420 mshr_pipe_lookup_p1 {14}}
   {output 430 mshr_pipe_lookup_p1 {2-4 6}}
@@ -2256,7 +2265,7 @@ dict set part_port_budgets sfl_mshr_table {
   {input 1320 pipe_mshr_cmd_p3 {22}}
   {input 1325 pipe_mshr_cmd_p3 {19 21}}
   {input 1330 pipe_mshr_cmd_p3 {20}}
-  {input 1390 pipe_mshr_cmd_p3 {80}}
+  {input 1355 pipe_mshr_cmd_p3 {80}}
   {input 405 pipe_mshr_lookup_p1 {0}}
   {input 410 pipe_mshr_lookup_p1 {1}}
   {input 420 pipe_mshr_lookup_p1 {3-4 6-7}}
@@ -2284,16 +2293,16 @@ dict set part_port_budgets sfl_mshr_table {
   {output 1060 table_fill_entries {69-70 73-77 135 199-200 203-205 207-215 266 329-330 333-335 395-396 459-460 463-466 525 589-590 593 596-597 655 719-720 726-727 785 788 849-850 853-855 915 979-980 983-986 1046 1109-1110 1113 1116-1117 1176 1239-1240 1243-1245 1306 1369-1370 1373-1375 1436 1499-1500 1503 1506-1507 1565 1629-1630 1633-1635 1695 1759-1760 1763-1765 1826 1889-1890 1893-1895 1956 2019-2020 2024-2025 2085-2086 2149-2150 2153 2156-2157 2215-2216 2279-2280 2283 2345-2346 2353-2360 2409-2410 2413-2415 2475-2476 2539-2540 2544-2545 2605-2606 2669-2670 2673-2675 2677 2735-2736 2799-2800 2803-2806 2865-2866 2929-2930 2933 2936-2937 2995-2996 2998 3059-3060 3063-3065 3125-3126 3131 3133-3140 3189-3190 3193-3195 3254 3319-3320 3323 3326-3327 3393-3400 3449-3450 3453 3456 3516 3523-3530 3579-3580 3583-3585 3644 3709-3710 3713-3715 3775-3776 3778 3839-3840 3843-3845 3906 3913-3920 3969-3970 3973-3975 4034 4099-4100 4104-4105}}
   {output 1065 table_fill_entries {6-8 13-20 71 78-85 136-138 141 143-150 201 267-268 273-280 331-332 338-345 397-398 403-410 461 468-475 526-528 533-540 591 656-658 663-670 721 723 786-787 851 858-865 916-917 923-930 1047-1048 1053-1060 1111-1112 1118-1125 1177-1178 1183-1190 1241-1242 1248-1255 1307-1308 1313-1320 1371-1372 1378-1385 1437-1438 1443-1450 1501-1502 1508-1515 1566-1568 1573-1580 1631 1638-1645 1696-1698 1703-1710 1761 1768-1775 1827-1828 1833-1840 1891-1892 1898-1905 1957-1958 1963-1970 2022-2023 2028-2035 2087-2088 2093-2100 2151 2158-2165 2217-2218 2223-2230 2281 2288-2295 2347-2348 2411 2418-2425 2477-2478 2483-2490 2541 2543 2548-2555 2607-2608 2613-2620 2671 2678-2685 2737-2738 2743-2750 2801 2808-2815 2867-2868 2873-2880 2931 2938-2945 2997 3003-3010 3061 3068-3075 3127-3128 3191-3192 3197-3205 3256-3258 3263-3270 3321 3328-3335 3386-3388 3451-3452 3458-3465 3517-3518 3581-3582 3588-3595 3646-3648 3653-3660 3711 3718-3725 3777 3783-3790 3841 3848-3855 3907-3908 3971-3972 3978-3985 4036-4038 4043-4050 4101 4103 4108-4115}}
   {output 1070 table_fill_entries {72 202 462 592 598-605 722 728-735 852 918 981-982 988-995 1632 1762 2021 2152 2282 2412 2542 2672 2802 2932 3062 3322 3712 3842 4102}}
-  {output 1320 table_fill_entries {198 263 393 1563 1758}}
-  {output 1325 table_fill_entries {133 390 520 523 718 845 1043 1108 1173 1235 1368 1498 1560 1628 1693 1885 1888 2278 2343 2473 3708 3968 4033 4098}}
-  {output 1330 table_fill_entries {325 328 455 585 588 653 780 848 913 1040 1170 1238 1300 1303 1365-1366 1433 1625 1820 1823 1953 2018 2213 2603 2733 2798 2928 2993 3123 3318 3643 3773 3838 3903}}
-  {output 1335 table_fill_entries {0 65 130 195 260 458 650 715 783 910 975 978 1105 1430 1495 1690 1755 1950 2015 2408 2600 2665 2668 2730 2860 2925 2990 3188 3250 3253 3380 3383 3448 3513 3578}}
-  {output 1340 table_fill_entries {2080 2145 2210 2275 2340 2405 2470 2535 2538 2795 2863 3055 3058 3120 3185 3315 3445 3510 3575 3640 3705 3770 3835 3900 3965 4030 4095}}
-  {output 1345 table_fill_entries {3 68 326 1301 2083 2211 2601 2666 2731 2796 2991 3641 3706 3771 3836 3901 3966 4031 4096}}
-  {output 1350 table_fill_entries {132 197 261-262 327 391-392 457 522 652 782 847 912 1042 1106 1172 1236 1302 1432 1496 1562 1692 1952 2081-2082 2146 2148 2212 2276 2341-2342 2406 2471-2472 2536 2602 2732 2861 2926 2992 3056 3121-3122 3186 3251 3316 3381 3446 3511-3512 3576 3772 3902}}
-  {output 1355 table_fill_entries {1-2 66-67 131 196 456 587 717 1107 1367 1497 1627 1757 1822 1887 2147 2407 2537 2667 2797 2927 3317 3447 3707 4097}}
-  {output 1360 table_fill_entries {521 586 651 781 846 911 976-977 1041 1171 1237 1561 1691 1821 1886 1951 2016-2017 2862 3057 3252 3382 3577 3642 3967 4032}}
-  {output 1365 table_fill_entries {716 1431 1626 1756 2277 3187 3837}}
+  {output 1310 table_fill_entries {198 263 393 1563 1758}}
+  {output 1315 table_fill_entries {133 390 520 523 718 845 1043 1108 1173 1235 1368 1498 1560 1628 1693 1885 1888 2278 2343 2473 3708 3968 4033 4098}}
+  {output 1320 table_fill_entries {325 328 455 585 588 653 780 848 913 1040 1170 1238 1300 1303 1365-1366 1433 1625 1820 1823 1953 2018 2213 2603 2733 2798 2928 2993 3123 3318 3643 3773 3838 3903}}
+  {output 1325 table_fill_entries {0 65 130 195 260 458 650 715 783 910 975 978 1105 1430 1495 1690 1755 1950 2015 2408 2600 2665 2668 2730 2860 2925 2990 3188 3250 3253 3380 3383 3448 3513 3578}}
+  {output 1330 table_fill_entries {2080 2145 2210 2275 2340 2405 2470 2535 2538 2795 2863 3055 3058 3120 3185 3315 3445 3510 3575 3640 3705 3770 3835 3900 3965 4030 4095}}
+  {output 1335 table_fill_entries {3 68 326 1301 2083 2211 2601 2666 2731 2796 2991 3641 3706 3771 3836 3901 3966 4031 4096}}
+  {output 1340 table_fill_entries {132 197 261-262 327 391-392 457 522 652 782 847 912 1042 1106 1172 1236 1302 1432 1496 1562 1692 1952 2081-2082 2146 2148 2212 2276 2341-2342 2406 2471-2472 2536 2602 2732 2861 2926 2992 3056 3121-3122 3186 3251 3316 3381 3446 3511-3512 3576 3772 3902}}
+  {output 1345 table_fill_entries {1-2 66-67 131 196 456 587 717 1107 1367 1497 1627 1757 1822 1887 2147 2407 2537 2667 2797 2927 3317 3447 3707 4097}}
+  {output 1350 table_fill_entries {521 586 651 781 846 911 976-977 1041 1171 1237 1561 1691 1821 1886 1951 2016-2017 2862 3057 3252 3382 3577 3642 3967 4032}}
+  {output 1355 table_fill_entries {716 1431 1626 1756 2277 3187 3837}}
   {output 1390 table_fill_entries {3443 3508}}
   {output 1395 table_fill_entries {3509}}
   {output 1400 table_fill_entries {2338-2339 2403 2468 2858 2988 3313 3378-3379 3444 3573 3638 3833 3898 4028}}

@@ -180,7 +180,8 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - Unit-level port timing (`make pnr-budgets`, every unit synthesized again on main `28940bc`) finds 6 of 97
   unit boundaries that do not fit 1,876 ps with 100 ps of route at each, and 3 that do not fit even with no
   route. They lie on two chains: the AXI read response through the MSHR file's join check and the tag
-  pipeline's request outcome into the ingress (-493 ps with route, -193 ps without), and the data array's
+  pipeline's request outcome into the ingress (-366 ps with route, -66 ps without, since the AXI master keeps
+  its R FIFO's MSHR index in a queue of its own; -493 and -193 ps before), and the data array's
   stall request through `pipe_stall` and the ingress into the maintenance unit (-31 ps, +269 ps). The victim
   result, 72 ps short before, has 105 ps to spare since the victim selector registered its order in P2. The
   budgets split a chain's spare time equally among its units' parts. The split at the middle of each
