@@ -1054,6 +1054,50 @@ In the two ``apb_sweep_under_traffic`` runs a later step also failed
 (``MAINT_STATUS after both commands``), because the case's wait for the two
 commands returns at the first failure.
 
+We also planted faults in the RTL, each in its own throw-away copy of the
+tree at ``28940bc``, built with the flags of ``dv/top/top.mk`` (no coverage)
+and run at seed 1 with the harness binary as that makefile runs it. These
+are deliberate test faults, and none is in the product.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Fault in the copy
+     - Caught by
+     - Missed by
+   * - ``WB_ERROR`` also cleared when a predictor command is accepted
+     - ``top/soak_1`` to ``top/soak_6``, each at its first required
+       ``WB_ERROR`` check (``soak_1`` in cycle 7,444)
+     - ``top/soak_wb_error_window``, which writes no predictor command
+   * - the error B reaching ``WB_ERROR`` one cycle later than specified, so
+       the window moves
+     - ``top/soak_wb_error_window`` in cycle 47,766, at the probe two cycles
+       before the access
+     - ``top/soak_1`` to ``top/soak_6``, which have no error B at the window's
+       edge
+   * - a way disable replaced before it was seen done loses its update of
+       the disabled-way mask
+     - ``top/soak_replaced_way`` in cycle 16,419
+     - ``top/soak_1`` to ``top/soak_6``, which replace no way command
+   * - ``QUOTA`` writes with the strobe of lane 2 ignored (never written, or
+       always written)
+     - ``top/apb_sweep_under_traffic``, by its byte-lane check (cycles 9,021
+       and 9,013)
+     - none of the cases run
+
+A first try at the moved window registered the ``WB_ERROR`` update a cycle
+late but still sampled the busy and clean state in the cycle of the B, so the
+window itself did not move. Every case missed it. It differs from the
+specified timing only for an error B in the last cycles of a command, where
+the bit can show after ``CACHE_DONE`` and the check does not require it, so
+we count it as missed and close to equivalent.
+
+Every catch came from a testbench check. No bound checker assertion fired,
+because ``sfl_maint_chk`` has no property on ``WB_ERROR`` or on the
+disabled-way mask. CI runs all the cases above, so it catches each of these
+faults, but only through the directed case where the random seeds miss it.
+
 A ``--seed`` other than 1 reseeds the traffic as well as the start-up state,
 so more seeds run outside CI with
 ``make -f dv/top/top.mk soak SOAK_SEEDS="101 102 103"``. That target runs 24

@@ -73,7 +73,7 @@ make -j$JOBS -k --output-sync=target mutants test coverage formal quality formal
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on every build in `rtl/*.f` (the slice and each unit), waivers in `rtl/lint/verilator.vlt`, and `verible-verilog-format` (default style) leaves every file under `rtl/` unchanged |
+| `make lint` | Verilator `-Wall` and slang on every build in `rtl/*.f` (the slice and each unit), waivers in `rtl/lint/verilator.vlt` and in-line beside the signals they cover, each with its reason, and `verible-verilog-format` (default style) leaves every file under `rtl/` unchanged |
 | `make elab` | Yosys (`read_slang`) finds no latch, combinational loop, undriven or multiply driven net |
 | `make test` | unit tests in `dv/unit/`, the reference model's self-test, and the top-level cases in `dv/top/`, each built once with assertions, bound checkers and coverage |
 | `make quality` | the adversarial trace families through the 256-set RTL, forced learned, forced SRRIP and dueling, against LRU, SRRIP and MIN from the model |
@@ -274,12 +274,14 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   the cycle before the `MAINT_CMD` access or in it (never). `top/soak_wb_error_window` and
   `top/soak_replaced_way` reach both through the soak's own checks and fail if they do not. Each of the three
   tightened checks failed with its own message on faults planted on the observation side of a copy of the
-  harness (Test plan, Soak, Planted faults). No fault was planted in the RTL.
+  harness (Test plan, Soak, Planted faults). Of four faults planted in copies of the RTL, each was caught
+  in CI, but a shifted `WB_ERROR` window and a lost disabled-way update of a replaced disable only by the
+  directed cases, and `WB_ERROR` cleared by a predictor command only by the random seeds. No bound checker
+  asserts `WB_ERROR` or the disabled-way mask, so every catch came from a testbench check.
 - Unit port timing moves by up to about 100 ps between two syntheses of nearly the same RTL, so a boundary
   with less margin (`ingress_maint_op_taken`, 28 ps) can fail in layout. The budgets of the parts of a large
-  unit do not check the unit's own logic between its parts. `syn/sfl_joint_victim_part.sv` is not read by
-  `make lint` or `make elab`, and for a joint top a budget line whose port is not found is skipped without a
-  message.
+  unit do not check the unit's own logic between its parts. The Verible format check of `make lint` reads
+  `rtl/` only, so the joint layout top in `syn/` is linted and elaborated but its format is not checked.
 - The soak's write-back check cannot see a duplicate write-back that leaves the line's bytes and poison
   unchanged. Lines touched by an invalidate under traffic go unchecked until the next quiet point, the
   whole-slice invalidate runs at quiet points only, and the CI seeds turn the cache over 1.29 to 1.39 times
