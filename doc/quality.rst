@@ -359,8 +359,9 @@ rule that ``make quality-full`` uses for each family's log
 (``build/quality_full/<family>.log`` in ``dv/quality/quality.mk``, with 11
 set-index bits and the three-hour time-out), up to three at once, and put the
 table and the verdicts together from the logs in the same way as the target.
-The harness's family list matched the make fragment's. The columns are those
-of the 256-set table.
+The harness's family list matched the make fragment's. A run of the whole
+target afterwards, on the same commit, passed and gave the same table, miss
+for miss. The columns are those of the 256-set table.
 
 .. list-table::
    :header-rows: 1
@@ -943,12 +944,13 @@ minutes of CPU, build included, with ``JOBS=2`` on three cores shared with
 other work at a load of about 25. An earlier CI run on 8 cores took under 5
 minutes of wall time.
 
-The 2,048-set harness build took 5.3 minutes of CPU and peaked at 1.5 GB in
-one compiler process. Two other attempts at the build were killed while other
-work held most of the host's memory. The seven families of
-``make quality-full`` took 34.6 minutes of CPU together, so the whole target
-needs about 40 minutes of CPU. No simulation used more than
-180 MB. The wall times below depend on the host's load, which fell from about
+The whole of ``make quality-full`` took 28 minutes of wall time and 43 minutes
+of CPU, build included, with ``JOBS=2`` on five cores at a load of 10 to 12.
+Timed on its own, the 2,048-set harness build took 5.3 minutes of CPU and
+peaked at 1.5 GB in one compiler process. Two other attempts at the build were
+killed while other work held most of the host's memory. In the runs of one
+family at a time the seven families took 34.6 minutes of CPU together. No
+simulation used more than 180 MB. The wall times below depend on the host's load, which fell from about
 25 to about 10 during the run.
 
 .. list-table::

@@ -221,8 +221,8 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   than LRU at 256 sets (`make quality`), and 11.0% more than SRRIP and 5.3% more than LRU at 2,048 sets
   (`make quality-full`), both on main at `28940bc`. Dueling takes 1.0% more than SRRIP there at 2,048 sets.
   No target covers that family.
-- `make quality-full` takes about 40 minutes of CPU (5.3 for the build and 34.6 for its seven families on
-  main at `28940bc`). On a loaded host a family gets about a quarter of a core and takes 17 to 25 minutes.
+- `make quality-full` took 43 minutes of CPU and 28 minutes of wall time with `JOBS=2` on five cores on main
+  at `28940bc`. On a loaded host a family gets about a quarter of a core and takes 17 to 25 minutes.
 - If the way of a line being fetched takes an uncorrectable tag error while its R beat is held, the fill does
   not rewrite the tag word, so the next lookup loses the line with a write already completed to its requester
   (recorded with `DIRTY_LOSS`). The interface specification allows this, as it allows losing any dirty line to a
