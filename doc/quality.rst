@@ -950,8 +950,9 @@ Timed on its own, the 2,048-set harness build took 5.3 minutes of CPU and
 peaked at 1.5 GB in one compiler process. Two other attempts at the build were
 killed while other work held most of the host's memory. In the runs of one
 family at a time the seven families took 34.6 minutes of CPU together. No
-simulation used more than 180 MB. The wall times below depend on the host's load, which fell from about
-25 to about 10 during the run.
+simulation used more than 180 MB. The wall times below are those of the runs
+of one family at a time. They depend on the host's load, which fell from about
+25 to about 10 during those runs.
 
 .. list-table::
    :header-rows: 1
