@@ -25,7 +25,7 @@ module sfl_commit_drain (
   assign pipe_regs_commit_ack = request && !pipe_busy_p1_p3;
 
   assign drain_d.acked = pipe_regs_commit_ack;
-  assign drain_en = drain_d != drain_q;
+  assign drain_en = pipe_regs_commit_ack || drain_q.acked;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
