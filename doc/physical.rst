@@ -869,8 +869,9 @@ build that gives another value stops at elaboration.
 the 10 units of ``GLS_TOP_DEFAULT`` as gates, the most units that have run
 together to the end.
 
-The unit netlists have been synthesized twice, both times at 256 sets by
-``make gls-netlists``, which writes each digest before its synthesis.
+The unit netlists have been synthesized at 256 sets by ``make
+gls-netlists``, which writes each digest before its synthesis. Two sets have
+been used.
 
 - The first set was synthesized from main at ``b003239``, three units at a
   time, in 26 minutes at a load of about 10. The RTL, the file lists and
@@ -880,19 +881,30 @@ The unit netlists have been synthesized twice, both times at 256 sets by
   selector's netlist of that set no longer matches the tree and every
   ``gls`` target refuses it. The set is no longer kept.
 - The present set carries the RTL and ``syn/config.mk`` of main at
-  ``28940bc``, which are unchanged up to main at ``e5882a2``. The digests
-  record commit ``944ab3c`` for the victim selector, ``12ed10c`` for the data
-  array, MSHR file and AXI master, and ``0295bae`` for the other ten units.
-  These three commits differ from ``28940bc`` only in the documents and
-  ``dv/gls/gls.mk``. The victim selector took 6 minutes alone, and the other
-  13 units took 45 minutes, at most three at a time on three cores shared with
-  other jobs at a load of 25 to 37. The flow's own make runs each synthesis
-  with ``-j1``, because its Makefile names the netlist and the SDC file as two
-  targets of one recipe, and a parallel make started the same synthesis twice.
+  ``2ed9def``. Eleven of its netlists were synthesized for main at
+  ``28940bc``, and the sources of those units are unchanged up to
+  ``2ed9def``. Their digests record commit ``944ab3c`` for the victim
+  selector, ``12ed10c`` for the data array and MSHR file, and ``0295bae`` for
+  the other eight units. These three commits differ from ``28940bc`` only in
+  the documents and ``dv/gls/gls.mk``. The victim selector took 6 minutes
+  alone, and the other 13 units of that run took 45 minutes, at most three at
+  a time on three cores shared with other jobs at a load of 25 to 37.
+- Three netlists were synthesized again after their RTL changed, one at a
+  time at a load of about 4 to 12. The register block was synthesized from
+  ``ff9d759``, after main at ``6a53dcf`` took an APB access phase that met no
+  setup phase as the setup. The AXI master was synthesized from ``910f3ee``,
+  after main at ``9f8b5a2`` moved the R FIFO's MSHR index into a queue of its
+  own. The tag pipeline was synthesized from ``2ed9def``, after main at that
+  commit changed the enable of the commit drain's flop. Each took under
+  two minutes.
 
-Only the victim selector's netlist changed between the two sets. The other
-13 have the same cell and macro counts. The present netlists hold 364,742
-standard cells and 153 macros.
+The flow's own make runs each synthesis with ``-j1``, because its Makefile
+names the netlist and the SDC file as two targets of one recipe, and a
+parallel make started the same synthesis twice.
+
+Between the two sets the netlists of the victim selector, tag pipeline,
+AXI master and register block changed. The other 10 have the same cell and
+macro counts. The present netlists hold 364,491 standard cells and 153 macros.
 
 .. list-table::
    :header-rows: 1
@@ -910,7 +922,7 @@ standard cells and 153 macros.
      - PASS, 8 fields, 2,120 checks
    * - ``sfl_tag_pipe``
      - 32,956
-     - 32,956
+     - 32,659
      - 30
      - PASS, 20 fields, 5,300 checks
    * - ``sfl_victim_sel``
@@ -940,7 +952,7 @@ standard cells and 153 macros.
      - PASS, 8 fields (208 bits), 2,120 checks
    * - ``sfl_axi_master``
      - 43,702
-     - 43,702
+     - 43,869
      - 0
      - PASS, 11 fields, 2,915 checks
    * - ``sfl_predictor``
@@ -965,7 +977,7 @@ standard cells and 153 macros.
      - PASS, 5 fields, 1,325 checks
    * - ``sfl_regs``
      - 12,740
-     - 12,740
+     - 12,619
      - 0
      - PASS, 11 fields (292 bits), 2,915 checks
    * - ``sfl_err_rec``
@@ -976,18 +988,20 @@ standard cells and 153 macros.
 
 Every unit passes on the present netlists, 111 fields (1,531 bits) and 29,415
 checks in all, each in 265 checks per field over 8 cycles of reset and 256
-after it. The first set passed with the same counts. The present run was
-split in two commands by the order in which the netlists were finished
-(``make gls-reset GLS_UNITS="<units>"``, eight units and then six), on the
-tree at ``0295bae``.
+after it. The first set passed with the same counts.
 
-The unit test, the unit resets and the probes on the present netlists were
-run on the tree at ``12ed10c`` and ``0295bae``, whose RTL, ``dv/gls``,
-``dv/unit`` and ``dv/top`` files are those of main at ``28940bc``, on three
-cores shared with other jobs at a load of 25 to 37. The whole-slice reset and
-the top-level cases were run on the tree at ``446ccde``, with the RTL of main
-at ``e5882a2`` (the same) and its top-level harness, and with every digest
-checked by the target.
+The victim selector's unit test was run on the tree at ``12ed10c``, whose
+RTL, ``dv/gls`` and ``dv/unit`` files are those of main at ``28940bc``, and
+its netlist has not changed since. The other runs were repeated after each
+netlist was synthesized again, with every digest checked by the target. The
+runs at ``ff9d759``, ``910f3ee`` and ``2ed9def`` shared five cores with other
+jobs at a load of about 4 to 13, and the earlier ones shared three to five
+cores at a load of 15 to 37. The last runs, on the tree at ``2ed9def``, used
+the present set. The runs at ``910f3ee`` used it
+with the tag pipeline of ``0295bae``, those at ``ff9d759`` also with the AXI
+master of ``12ed10c``, and those at ``0295bae`` and ``446ccde`` also with the
+register block of ``0295bae``, before its change. Every run at every tree
+passed with the same check counts.
 
 .. list-table::
    :header-rows: 1
@@ -997,27 +1011,34 @@ checked by the target.
      - Result
    * - ``make gls-unit GLS_UNIT=victim_sel``
      - PASS, 40,041 checks of the victim selector test on its 8,492-cell
-       netlist, in 8 minutes.
-   * - ``make gls-reset``, in two commands
-     - PASS, 14 of 14 units (table above).
+       netlist, in 8 minutes, on the tree at ``12ed10c``. Not repeated,
+       because that netlist has not changed.
+   * - ``make gls-reset``
+     - PASS, 14 of 14 units (table above), in under 3 minutes, on the tree at
+       ``2ed9def``. Also at ``910f3ee`` and ``ff9d759``, with the tag
+       pipeline alone at ``2ed9def`` (``GLS_UNITS=sfl_tag_pipe``), and in two
+       commands at ``0295bae``.
    * - ``make gls-reset-probe``
      - PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``,
        ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim
        selector's ``found`` and the partition occupancy), each as an X at
-       the check before the first clock edge.
+       the check before the first clock edge, on the tree at ``2ed9def``.
+       Also at ``910f3ee``, ``ff9d759`` and ``0295bae``.
    * - ``make gls-reset-slice``
-     - PASS, with the figures of the run on the first set (below). It was
-       killed twice before when the machine ran short of memory, with two
-       layouts holding 17 GB of its 23 GB, once in simulation and once
-       while Icarus compiled the slice (about 2.9 GB). The third run, on the
-       tree at ``446ccde``, took 14 minutes.
+     - PASS, with the figures of the run on the first set (below), in
+       9 minutes on the tree at ``2ed9def``. Also at ``910f3ee`` (8 minutes),
+       ``ff9d759`` (9 minutes) and ``446ccde`` (14 minutes, after two runs
+       there were killed when the machine ran short of memory, with two
+       layouts holding 17 GB of its 23 GB, once in simulation and once while
+       Icarus compiled the slice, at about 2.9 GB).
    * - ``make gls-top GLS_UNITS="<the 10 units of GLS_TOP_DEFAULT>"
        GLS_CASES="reads dirty_victims"``
-     - PASS, both cases, with these 10 units as gates (131,562 cells, 61
-       macros) and the same figures as the run on the first set (below). A
-       first try was killed in Verilation when the machine ran short of
-       memory. The run on the tree at ``446ccde``, on five cores shared at a
-       load of about 15, took 16 minutes, 7 CPU minutes of them Verilating.
+     - PASS, both cases, with these 10 units as gates (131,608 cells, 61
+       macros) and the same figures as the run on the first set (below), in
+       11 minutes on the tree at ``2ed9def``. Also at ``910f3ee`` (9 minutes),
+       ``ff9d759`` (131,441 cells, 12 minutes) and ``446ccde`` (131,562
+       cells, 16 minutes, 7 CPU minutes of them Verilating, after a first try
+       there was killed in Verilation when the machine ran short of memory).
 
 The runs below used the netlists of ``b003239``. ``make gls-reset`` and
 ``make gls-reset-probe`` were run on the tree at ``b003239``, the others on
