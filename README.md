@@ -115,9 +115,9 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +161.9 ps, no failing endpoint (977,514 cells, 683 macros of 874,824 um2), on main at `28940bc` | `make synth` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), 2 are misses after two attempts, `sfl_stash_rsp` (best WC setup -94.7 ps) and `sfl_victim_sel` (best WC setup -124.4 ps, on budgets made from its earlier RTL), `sfl_wbb` has no finished layout (three runs stopped before sign-off, none by the design), 6 not laid out; the MSHR file's fill engine failed a first attempt in pin placement | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
-| whole 256-set slice from its 14 unit netlists (364,742 cells, 153 macros, present RTL, synthesized from `944ab3c`, `12ed10c` and `0295bae`, run on the tree at `446ccde`; the same on the netlists of `b003239`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist (256 sets, present RTL, synthesized from `944ab3c`, `12ed10c` and `0295bae`, which carry the RTL of main from `28940bc` to `e5882a2`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught (the same on the netlists of `b003239`) | `make gls-reset`, `make gls-reset-probe` |
-| top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates, on the present netlists at `446ccde` (131,562 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), with the same figures on the netlists of `b003239`. On the netlists of `b003239` only, run on the tree at `ee3579e`: the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
+| whole 256-set slice from its 14 unit netlists (364,491 cells, 153 macros, present RTL, synthesized from `944ab3c`, `12ed10c`, `0295bae`, `ff9d759`, `910f3ee` and `2ed9def`, run on the tree at `2ed9def`; repeated after each of the register block's, AXI master's and tag pipeline's changes, and the same at `446ccde` before them and on the netlists of `b003239`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| each unit netlist (256 sets, present RTL, synthesized from `944ab3c`, `12ed10c`, `0295bae`, `ff9d759`, `910f3ee` and `2ed9def`, which carry the RTL of main at `2ed9def`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught; both on the tree at `2ed9def` and repeated after each netlist was synthesized again (the same on the netlists of `b003239`) | `make gls-reset`, `make gls-reset-probe` |
+| top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates, on the present netlists at `2ed9def` (131,608 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), repeated after each of the register block's, AXI master's and tag pipeline's changes, with the same figures at `446ccde` before them and on the netlists of `b003239`. On the netlists of `b003239` only, run on the tree at `ee3579e`: the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist (256 sets, synthesized from `944ab3c`, with the victim order registered in P2) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 33.3 minutes and 178 minutes of CPU time with the targets side by side, every target passed (at `129c117`), with a unit layout on two cores and a gate-level run on four sharing the machine at the lowest priority (`nice 19`); `make mutants` took 30.4 minutes of it, and `make test` with `make coverage` ended last. About 30 minutes (28 to 33) expected for the present tree, by estimate from the 2-core run (Continuous integration, Run time) | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes and 103 minutes of CPU time with the targets side by side, every target passed (102 tests, 29 mutants killed, 2 proved equivalent, 1 waived), at `28940bc`, the first run with the mutant runner's slot fix; cores 6 and 7 ran the run's own processes 97% of the time and stood idle for 1.0 core-minute, with the load average of the whole machine about 27 (Continuous integration, Run time) | `.ci/run` |
@@ -228,11 +228,13 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   pipeline in gates the harness cannot read the tags, so such a run can only use `secondary_misses`. Every unit
   has passed a top-level case as gates. Of the ingress, tag pipeline, data array and MSHR file, two have run as
   gates at once (the data array with the MSHR file, and the ingress with the tag pipeline), but never three or
-  four. Those top-level results and the whole-slice reset are of the unit netlists synthesized from main at
-  `b003239`, which match main at `ee3579e` but not the present victim selector, and every `gls` target
-  refuses a netlist whose digest differs from the tree. On the netlists of the present RTL the unit and
-  whole-slice resets, the reset probes, the victim selector's unit test and the 10-unit top-level cases have
-  run, and the runs with the larger units as gates have not been repeated.
+  four. Those runs with the larger units as gates are of the unit netlists synthesized from main at
+  `b003239`, which match main at `ee3579e` but not the present victim selector, tag pipeline, AXI master or
+  register block, and every `gls` target refuses a netlist whose digest differs from the tree. They have not
+  been repeated. The present netlists carry the RTL of main at `2ed9def`, with the register block, AXI master
+  and tag pipeline synthesized again after their changes at `6a53dcf`, `9f8b5a2` and `2ed9def`. After each of
+  those the unit and whole-slice resets, the reset probes and the 10-unit top-level cases were run again, and
+  all passed at `2ed9def`. The victim selector's unit test ran at `12ed10c` on its netlist, which has not changed.
 - Formal: the issue-slot progress bound is proved for every depth by 2-induction, with 16 request-table
   entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree, and
   the write-back buffer by six 1-inductions that assume each other's rules (see "Formal proofs", section
