@@ -142,8 +142,9 @@ tree, whose victim selector registers its victim order in P2 (commit `18f97d8`).
 slice, built from all 14 netlists and its RTL wiring, leaves reset from X in Icarus with its 11 control
 outputs known. In Verilator, top-level cases ran with the 10 smaller units as gates, with the data array and
 the MSHR file together, with the ingress and the tag pipeline together, and with each of the ingress, tag
-pipeline, data array and MSHR file alone. The present set carries the RTL of main from `28940bc` to `e5882a2`
-(364,742 cells, 153 macros, only the victim selector changed). On it, every unit leaves reset from X with its
+pipeline, data array and MSHR file alone. The present set carries the RTL of main at `2ed9def` (364,491 cells, 153
+macros), with the victim selector, register block, AXI master and tag pipeline synthesized again after their
+RTL changed. On it, every unit leaves reset from X with its
 control fields known, the reset probes are caught, the whole slice leaves reset with its control outputs known
 and the victim selector's unit test passes. The top-level cases ran with the 10 smaller units as gates, and
 the other top-level runs were not repeated, for lack of time and memory on the shared machine. The cell models
