@@ -410,6 +410,16 @@ system time of the run and every process it started, from ``/usr/bin/time``.
      - a layout allowed cores 4 to 7, a full-size synthesis on core 3 and
        other builds and proofs on cores 0 to 2, load average of the whole
        machine about 27 at the end
+   * - Targets side by side, 8 cores, ``JOBS=8``, commit ``2ed9def``
+     - 24 minutes 45 seconds (1,484 s)
+     - 138 minutes (129 user, 9 system)
+     - every target passed: 106 tests (81 top-level cases), both quality
+       targets, 98.9% of line and 99.2% of branch points, 89 of 89 cover
+       points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved
+       equivalent, 1 waived. Build folder peak 1,519 MB
+     - a unit layout on three threads at ``nice 15`` and gate-level
+       synthesis and simulation at ``nice 10`` on up to five cores, load
+       average of the whole machine about 12 to 13
 
 The 2-core run at ``28940bc`` is the first full run with the mutant runner's
 slot fix (commit ``28430c6``) and with ``make elab`` removing its netlists. It
@@ -657,7 +667,14 @@ nothing else on it, as an estimate from this run. The 8-core run at
 time and low-priority work beside it, so the estimate was not met. Its last
 jobs to end were the top-level cases with coverage, not the mutant chains.
 
-For the present tree we expect about 30 minutes on 8 cores, between 28 and 33.
+The 8-core run at ``2ed9def`` took 24 minutes 45 seconds, inside the half
+hour, with 138 minutes of CPU time, 1.35 times its CPU time over eight. It
+has four top-level cases and six proofs more than the 2-core run at
+``28940bc``. That tree has not been run on 2 cores. By the ratio of the two
+CPU times, the 2-core run would take about 71 minutes, which is an estimate
+and not a run.
+
+Before that run we expected about 30 minutes on 8 cores, between 28 and 33.
 The 2-core run at ``2537699`` used 159 minutes of CPU time, 20 minutes on 8
 cores if every core were busy, and the 8-core run at ``129c117`` took 1.5 times
 its CPU time over eight. The same ratio gives 30 minutes. The target order and

@@ -119,9 +119,9 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | each unit netlist (256 sets, present RTL, synthesized from `944ab3c`, `12ed10c`, `0295bae`, `ff9d759`, `910f3ee` and `2ed9def`, which carry the RTL of main at `2ed9def`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught; both on the tree at `2ed9def` and repeated after each netlist was synthesized again (the same on the netlists of `b003239`) | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates, on the present netlists at `2ed9def` (131,608 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), repeated after each of the register block's, AXI master's and tag pipeline's changes, with the same figures at `446ccde` before them and on the netlists of `b003239`. On the netlists of `b003239` only, run on the tree at `ee3579e`: the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist (256 sets, synthesized from `944ab3c`, with the victim order registered in P2) | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI, `.ci/run` on this machine with 8 cores | half an hour | 33.3 minutes and 178 minutes of CPU time with the targets side by side, every target passed (at `129c117`), with a unit layout on two cores and a gate-level run on four sharing the machine at the lowest priority (`nice 19`); `make mutants` took 30.4 minutes of it, and `make test` with `make coverage` ended last. About 30 minutes (28 to 33) expected for the present tree, by estimate from the 2-core run (Continuous integration, Run time) | `.ci/run` |
-| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes and 103 minutes of CPU time with the targets side by side, every target passed (102 tests, 29 mutants killed, 2 proved equivalent, 1 waived), at `28940bc`, the first run with the mutant runner's slot fix; cores 6 and 7 ran the run's own processes 97% of the time and stood idle for 1.0 core-minute, with the load average of the whole machine about 27 (Continuous integration, Run time) | `.ci/run` |
-| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,229 MB in the 2-core run at `28940bc` (950 MB at the end), no precompiled header or object left | `.ci/run` |
+| CI, `.ci/run` on this machine with 8 cores | half an hour | 24.7 minutes (1,484 s) and 138 minutes of CPU time with the targets side by side, every target passed (106 tests with 81 top-level cases, 21 proofs, 29 mutants killed, 2 proved equivalent, 1 waived), at `2ed9def`, with a unit layout and gate-level runs at lower priority on the same machine (Continuous integration, Run time) | `.ci/run` |
+| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes and 103 minutes of CPU time with the targets side by side, every target passed (102 tests, 29 mutants killed, 2 proved equivalent, 1 waived), at `28940bc`, the first run with the mutant runner's slot fix, before four top-level cases and six proofs were added (about 71 minutes expected for `2ed9def` from its CPU time, by estimate and not by run); cores 6 and 7 ran the run's own processes 97% of the time and stood idle for 1.0 core-minute, with the load average of the whole machine about 27 (Continuous integration, Run time) | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,519 MB in the 8-core run at `2ed9def` (955 MB at the end), 1,229 MB in the 2-core run at `28940bc`, no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
@@ -211,15 +211,10 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   P6 line register, 40 cells deep. The macros take 874,824 um2, nine tenths of the cell area, as in the two
   runs before. The data array's 384 tiles take 792,542 um2 of it, with the 576-bit data word across two wide
   tiles and one narrow tile (Physical design, Full-size synthesis, and Microarchitecture, RAMs).
-- CI took 33.3 minutes on 8 cores with the targets side by side (178 minutes of CPU time), above the half
-  hour aimed at, with a unit layout and a gate-level run at the lowest priority on the same machine. The top
-  level's cases with coverage ended last. On 2 cores `.ci/run` took 53.3 minutes and 103 minutes of CPU time
-  at `28940bc`, the first full run since the mutant runner takes a job slot before it takes a job. The run
-  before it (`2537699`) took 107.2 minutes and 159 minutes of CPU time, with the runner's own slot idle for
-  22 minutes. We did not trace the 56 minutes of CPU time between the two runs job by job. The 15 proofs,
-  whose files had not changed, took 9 minutes of sampled CPU time against 20, so part of the gain comes from
-  the state of the machine, not the tree. We expect about 30 minutes on 8 cores, by estimate (Continuous
-  integration, Run time).
+- CI on 2 cores was last run at `28940bc` (53.3 minutes, 103 minutes of CPU time), before four top-level cases
+  and six proofs were added. The 8-core run at `2ed9def` took 138 minutes of CPU time, so we expect about 71
+  minutes on 2 cores, by estimate and not by run. The CPU time of much the same tests has varied by a third
+  between runs on this shared machine (Continuous integration, Run time).
 - The top-level harness has not run with every unit as gates. A flat Verilator build of all 14 unit netlists
   held 3.5 GB and had not finished Verilating after 47 minutes (22 CPU minutes) on four cores shared at a load
   of about 30, so we stopped it. The 10-unit build Verilates in about 10 CPU minutes, so one of Verilator's
