@@ -1309,6 +1309,19 @@ the record of commits.
      - 0
      -
      - PASS
+   * - ``sfl_sampler``
+     - 12,583
+     - 17
+     - 6,333
+     - 26
+     - +3.1
+     - +28.0
+     - +46.3
+     - +4.6
+     - 0
+     - 0
+     - main 28940bc
+     - PASS
    * - ``sfl_maint`` (attempt 1)
      - 9,875
      - 0
@@ -1503,7 +1516,8 @@ Every unit by its state:
     (Combinational boundaries), every port of the unit fits at synthesis,
     the tightest being the result with 34.5 ps. Only a layout on them
     would show whether the unit closes. We list the unit as a miss after
-    its two attempts.
+    its two attempts, and a third layout, on main 9bf77a4 with the
+    regenerated budgets, is running.
 
 - ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
   main 86866b9 with the budgets of commit 212bb92. Its own logic has
@@ -1535,8 +1549,16 @@ Every unit by its state:
 - ``sfl_sampler`` met a boundary 309 ps short at ``pipe_sampler_access_p3``
   (the tag pipeline drives it at 1,706 ps and the sampler needed 489 ps to
   its registers). The sampler now registers the access at its input (commit
-  46928ab), which leaves the boundary 35 ps to spare. Its first layout is
-  queued on main 28940bc, after the write-back buffer's.
+  46928ab), which leaves the boundary 35 ps to spare. Its first layout, on
+  main 28940bc at 25% utilization, passes with +3.1 ps of setup slack at WC
+  and +46.3 ps at BC, hold +28.0 ps and +4.6 ps, every net routed and no
+  router DRC violation, in 77 minutes with a peak of 8.3 GB (on two cores,
+  with another layout beside it for most of the run). Its tightest path is
+  that registered access input (``pipe_sampler_access_p3[53]``, a port
+  wire and the input flop), and its register-to-register paths have
+  43.8 ps to spare at WC, from a row RAM macro's read data into the
+  evaluation register. The budgets of main 9bf77a4 give that input bit
+  30 ps more than the layout had.
 - ``sfl_wbb`` has not finished a layout. The first, on main ``ee3579e``
   with the budgets of commit 0b40b34 (the middle split), was cut off by a
   restart of the machine after global route and left no sign-off result, so
@@ -1599,9 +1621,10 @@ of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
 ``sfl_regs`` 66 minutes, ``sfl_maint`` 53 minutes on two cores, most of it in
 detailed routing), ``sfl_partition_ctrl`` took 41 minutes, and the victim
 selector's second layout 37 minutes on four cores with a peak of 4.3 GB.
-The queue runs on a clone of main 28940bc. Detailed routing took 7 to
+The queue ran on a clone of main 28940bc until the budgets regenerated
+there were merged, and now runs on main 9bf77a4. Detailed routing took 7 to
 11 GB for the write-back buffer and the sampler, so two layouts beside each
-other and the other work on the machine ran it out of memory. The tag
-pipeline was taken off the queue, to run on main once the budgets
-regenerated on 28940bc are merged, and the fill engine waits for its core
-margin.
+other and the other work on the machine ran it out of memory. The victim
+selector is being laid out a third time, on the regenerated budgets, and
+the fill engine's second attempt follows it. The tag pipeline and the
+write-back buffer are not queued.
