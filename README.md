@@ -164,12 +164,12 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   the partition controller in its first (setup +31.9 ps WC and +299.4 ps BC, hold +37.7 ps and +21.8 ps). The
   sampler passes in its first, now that it registers its P3 access (setup +3.1 ps WC and +46.3 ps BC, hold
   +28.0 ps and +4.6 ps, at 25% utilization). `sfl_stash_rsp` is a miss after two attempts (best WC setup
-  -94.7 ps, BC hold -85.1 ps). Its slot release input met a boundary 113 ps short, which the unit now registers, and
-  its macros' clock tree arrives 144 ps after its registers' tree, which hold repair does not absorb.
-  `sfl_victim_sel` is a miss after two attempts (best WC setup -124.4 ps). The first failed by 388.6 ps on the
-  victim and quota chain. The second, on the RTL that registers the victim order in P2, fails only on two
-  inputs into that register, whose budgets on main were generated from the unit's port timing before the
-  change and leave it 102.8 ps and 113.7 ps short at synthesis. With the budgets regenerated on `28940bc`
+  -94.7 ps, BC hold -85.1 ps). Its slot release input met a boundary 113 ps short, which the unit now
+  registers, and its macros' clock tree arrives 144 ps after its registers' tree, which hold repair does not
+  absorb. `sfl_victim_sel` is a miss after two attempts (best WC setup -124.4 ps). The first failed by 388.6
+  ps on the victim and quota chain. The second, on the RTL that registers the victim order in P2, fails only
+  on two inputs into that register, whose budgets on main were generated from the unit's port timing before
+  the change and leave it 102.8 ps and 113.7 ps short at synthesis. With the budgets regenerated on `28940bc`
   every port of the unit fits, and a third layout on them is running. `sfl_wbb` has no finished layout: the
   first was cut off by a machine restart after global route (WC setup -160.8 ps there), the second was stopped
   by the memory guard in detailed routing while another layout ran beside it (-45.1 ps after global route, on
@@ -177,8 +177,8 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   It needs about an hour and 11 GB with the machine to itself. The MSHR file's fill engine, the first part of
   a large unit, stopped in pin placement, because its 6,478 ports need a die edge twice that of its core at
   40%. Its core now sits inside a 55 um margin, and its second attempt is queued after the victim selector's
-  third. `sfl_tag_pipe` has not been laid out. Every attempt and its cause is in Physical
-  design, Layouts (`make pnr-table`).
+  third. `sfl_tag_pipe` has not been laid out. Every attempt and its cause is in Physical design, Layouts
+  (`make pnr-table`).
 - Unit-level port timing (`make pnr-budgets`, every unit synthesized again on main `28940bc`) finds 6 of 97
   unit boundaries that do not fit 1,876 ps with 100 ps of route at each, and 3 that do not fit even with no
   route. They lie on two chains: the AXI read response through the MSHR file's join check and the tag
