@@ -2319,12 +2319,14 @@ dict set part_port_budgets sfl_mshr_table {
 # Written by syn/port_budget.py --parent sfl_ingress from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_ingress_issue {
-  {output 705 ingress_maint_op_taken {}}
+  {output 680 ingress_maint_op_taken {}}
   {output 720 ingress_pipe_op_p0 {64}}
   {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
   {output 760 ingress_pipe_op_p0 {69-71 78-81}}
-  {output 775 ingress_pipe_op_p0 {110-137}}
-  {output 800 ingress_pipe_op_p0 {138}}
+  {output 775 ingress_pipe_op_p0 {110-135}}
+  {output 785 ingress_pipe_op_p0 {138}}
+  {output 790 ingress_pipe_op_p0 {136}}
+  {output 795 ingress_pipe_op_p0 {137}}
   {output 835 ingress_pipe_op_p0 {141}}
   {output 860 ingress_pipe_op_p0 {94-100 140 142}}
   {output 865 ingress_pipe_op_p0 {102-108}}
@@ -2345,203 +2347,184 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 1040 ingress_pipe_op_p0 {57}}
   {output 1045 ingress_pipe_op_p0 {56}}
   {output 1070 ingress_pipe_op_p0 {58}}
-  {output 1125 ingress_pipe_op_p0 {146}}
-  {output 1175 ingress_pipe_op_p0 {145}}
+  {output 1310 ingress_pipe_op_p0 {146}}
+  {output 1325 ingress_pipe_op_p0 {145}}
   {input 560 ingress_table_accept {}}
-  {output 660 issue_table_pick {7}}
-  {output 665 issue_table_pick {2}}
-  {output 670 issue_table_pick {15 22}}
-  {output 675 issue_table_pick {3 13}}
-  {output 680 issue_table_pick {10 31}}
-  {output 690 issue_table_pick {6}}
-  {output 695 issue_table_pick {1}}
-  {output 700 issue_table_pick {11 19}}
-  {output 705 issue_table_pick {4-5}}
-  {output 710 issue_table_pick {0 9}}
-  {output 720 issue_table_pick {20}}
-  {output 730 issue_table_pick {12}}
-  {output 735 issue_table_pick {24 28}}
-  {output 740 issue_table_pick {8 14 25 29}}
-  {output 745 issue_table_pick {16 21}}
-  {output 755 issue_table_pick {18}}
-  {output 760 issue_table_pick {23}}
-  {output 765 issue_table_pick {27}}
-  {output 800 issue_table_pick {26}}
-  {output 805 issue_table_pick {30}}
-  {output 810 issue_table_pick {17}}
-  {output 1545 issue_table_read_entry {4}}
-  {output 1590 issue_table_read_entry {3}}
-  {output 1600 issue_table_read_entry {2}}
-  {output 1630 issue_table_read_entry {1}}
-  {output 1655 issue_table_read_entry {0}}
-  {input 830 lock_issue_maint_ready {}}
-  {input 390 maint_ingress_op {56}}
-  {input 395 maint_ingress_op {12 19-20 27}}
-  {input 400 maint_ingress_op {58}}
-  {input 405 maint_ingress_op {57}}
-  {input 410 maint_ingress_op {13-15 21-23}}
-  {input 415 maint_ingress_op {16-17 24-25}}
-  {input 420 maint_ingress_op {18 26}}
-  {input 435 maint_ingress_op {7-8}}
-  {input 440 maint_ingress_op {4 11}}
-  {input 450 maint_ingress_op {6 9}}
-  {input 455 maint_ingress_op {5}}
-  {input 460 maint_ingress_op {10}}
+  {output 685 issue_table_pick {7}}
+  {output 690 issue_table_pick {2}}
+  {output 695 issue_table_pick {15 22}}
+  {output 700 issue_table_pick {3 13}}
+  {output 705 issue_table_pick {10 31}}
+  {output 715 issue_table_pick {6}}
+  {output 720 issue_table_pick {1}}
+  {output 725 issue_table_pick {11 19}}
+  {output 730 issue_table_pick {4-5}}
+  {output 735 issue_table_pick {0 9}}
+  {output 745 issue_table_pick {20}}
+  {output 755 issue_table_pick {12}}
+  {output 760 issue_table_pick {24 28}}
+  {output 765 issue_table_pick {8 14 25 29}}
+  {output 770 issue_table_pick {16 21}}
+  {output 780 issue_table_pick {18}}
+  {output 785 issue_table_pick {23}}
+  {output 790 issue_table_pick {27}}
+  {output 825 issue_table_pick {26}}
+  {output 830 issue_table_pick {30}}
+  {output 835 issue_table_pick {17}}
+  {output 1605 issue_table_read_entry {4}}
+  {output 1635 issue_table_read_entry {3}}
+  {output 1645 issue_table_read_entry {2}}
+  {output 1665 issue_table_read_entry {1}}
+  {output 1680 issue_table_read_entry {0}}
+  {input 910 lock_issue_maint_ready {}}
+  {input 365 maint_ingress_op {12 19-20 27 56}}
+  {input 370 maint_ingress_op {57-58}}
+  {input 375 maint_ingress_op {13-15 21-23}}
+  {input 380 maint_ingress_op {16-18 24-26}}
+  {input 390 maint_ingress_op {7-8}}
+  {input 395 maint_ingress_op {4 11}}
+  {input 400 maint_ingress_op {6 9}}
+  {input 405 maint_ingress_op {5}}
+  {input 410 maint_ingress_op {10}}
   {input 1060 maint_ingress_op {0-3 28-55}}
   {input 625 pipe_ingress_hold {}}
-  {input 670 pipe_stall {}}
-  {input 690 table_ingress_accept_index {3}}
-  {input 710 table_ingress_accept_index {4}}
-  {input 760 table_ingress_accept_index {2}}
-  {input 825 table_ingress_accept_index {1}}
-  {input 905 table_ingress_accept_index {0}}
-  {input 1535 table_issue_free {14}}
-  {input 1570 table_issue_free {5}}
-  {input 1575 table_issue_free {4}}
-  {input 1590 table_issue_free {3}}
-  {input 1595 table_issue_free {15-16}}
-  {input 1605 table_issue_free {8 23}}
-  {input 1610 table_issue_free {0 18}}
-  {input 1615 table_issue_free {24 31}}
-  {input 1620 table_issue_free {9 19 28}}
-  {input 1625 table_issue_free {20}}
-  {input 1630 table_issue_free {29}}
-  {input 1635 table_issue_free {10 30}}
-  {input 1640 table_issue_free {1 6-7}}
-  {input 1645 table_issue_free {22}}
-  {input 1650 table_issue_free {21 27}}
-  {input 1655 table_issue_free {12}}
-  {input 1660 table_issue_free {25}}
-  {input 1665 table_issue_free {2 17}}
-  {input 1700 table_issue_free {13}}
-  {input 1710 table_issue_free {11}}
-  {input 1715 table_issue_free {26}}
-  {input 870 table_issue_read_req {42 50}}
-  {input 880 table_issue_read_req {35 37-41 43-49}}
-  {input 895 table_issue_read_req {36}}
-  {input 910 table_issue_read_req {79}}
-  {input 925 table_issue_read_req {51-71 73-78}}
-  {input 930 table_issue_read_req {10-12 19-22}}
-  {input 935 table_issue_read_req {0-4 6-9 13-18 23-34 72}}
-  {input 950 table_issue_read_req {5}}
-  {input 320 table_issue_ready {0-1 7 15-18 23-25 31}}
-  {input 325 table_issue_ready {6 8-9 14 26}}
-  {input 350 table_issue_ready {2-3 10 19-21 27-29}}
-  {input 355 table_issue_ready {4-5 11-13 22 30}}
-  {input 725 table_issue_valid {31}}
-  {input 750 table_issue_valid {11}}
-  {input 755 table_issue_valid {13 18 29}}
-  {input 770 table_issue_valid {3}}
-  {input 775 table_issue_valid {4-5 16}}
-  {input 780 table_issue_valid {0 8 12}}
-  {input 785 table_issue_valid {15}}
-  {input 790 table_issue_valid {1 10 14 27 30}}
-  {input 795 table_issue_valid {2 19 21 23 25}}
-  {input 800 table_issue_valid {7 22 24 26}}
-  {input 815 table_issue_valid {6 17}}
-  {input 820 table_issue_valid {28}}
-  {input 825 table_issue_valid {9 20}}
+  {input 710 pipe_stall {}}
+  {input 610 table_ingress_accept_index {3}}
+  {input 635 table_ingress_accept_index {4}}
+  {input 700 table_ingress_accept_index {2}}
+  {input 785 table_ingress_accept_index {1}}
+  {input 895 table_ingress_accept_index {0}}
+  {input 1420 table_issue_free {14}}
+  {input 1455 table_issue_free {5}}
+  {input 1460 table_issue_free {4}}
+  {input 1475 table_issue_free {3}}
+  {input 1480 table_issue_free {15-16}}
+  {input 1490 table_issue_free {8 23}}
+  {input 1495 table_issue_free {0 18}}
+  {input 1500 table_issue_free {24 31}}
+  {input 1505 table_issue_free {9 19 28}}
+  {input 1510 table_issue_free {20}}
+  {input 1515 table_issue_free {29}}
+  {input 1520 table_issue_free {10 30}}
+  {input 1525 table_issue_free {1 6-7}}
+  {input 1530 table_issue_free {22}}
+  {input 1535 table_issue_free {21 27}}
+  {input 1540 table_issue_free {12}}
+  {input 1545 table_issue_free {25}}
+  {input 1550 table_issue_free {2 17}}
+  {input 1585 table_issue_free {13}}
+  {input 1595 table_issue_free {11}}
+  {input 1600 table_issue_free {26}}
+  {input 895 table_issue_read_req {42 50}}
+  {input 905 table_issue_read_req {43-49}}
+  {input 910 table_issue_read_req {35 37-41}}
+  {input 920 table_issue_read_req {36}}
+  {input 955 table_issue_read_req {77-78}}
+  {input 960 table_issue_read_req {79}}
+  {input 965 table_issue_read_req {51-71 73-76}}
+  {input 975 table_issue_read_req {10-12 19-22 72}}
+  {input 985 table_issue_read_req {0-4 6-9 13-18 23-34}}
+  {input 1005 table_issue_read_req {5}}
+  {input 265 table_issue_ready {16}}
+  {input 270 table_issue_ready {0-1 6-9 14-15 17-18 23-26 31}}
+  {input 280 table_issue_ready {19}}
+  {input 285 table_issue_ready {2-5 10-13 20-22 27-30}}
+  {input 575 table_issue_valid {31}}
+  {input 595 table_issue_valid {11 13 29}}
+  {input 600 table_issue_valid {18}}
+  {input 610 table_issue_valid {0 3-5 12}}
+  {input 615 table_issue_valid {8 10 16 30}}
+  {input 620 table_issue_valid {2 15}}
+  {input 625 table_issue_valid {1 7 14 19 21-27}}
+  {input 635 table_issue_valid {6 17}}
+  {input 640 table_issue_valid {20 28}}
+  {input 645 table_issue_valid {9}}
 }
 dict set part_port_budgets sfl_maint_lock {
   {input 560 ingress_lock_accept_set {0-7}}
   {input 560 ingress_table_accept {}}
   {input 560 issue_lock_maint_pick {}}
-  {output 1150 lock_issue_maint_ready {}}
-  {output 475 lock_table_block_next {17}}
-  {output 485 lock_table_block_next {11}}
-  {output 490 lock_table_block_next {7 20 23}}
-  {output 495 lock_table_block_next {2 5 25 28}}
-  {output 500 lock_table_block_next {4 9}}
-  {output 505 lock_table_block_next {22 24 27}}
-  {output 510 lock_table_block_next {6 14}}
-  {output 515 lock_table_block_next {8 13 19 26}}
-  {output 520 lock_table_block_next {21}}
-  {output 525 lock_table_block_next {10}}
-  {output 530 lock_table_block_next {0 16}}
-  {output 535 lock_table_block_next {1 15 30}}
-  {output 540 lock_table_block_next {3}}
-  {output 545 lock_table_block_next {12}}
-  {output 555 lock_table_block_next {18 31}}
-  {output 560 lock_table_block_next {29}}
-  {input 390 maint_ingress_op {56}}
-  {input 395 maint_ingress_op {12 19-20 27}}
-  {input 400 maint_ingress_op {58}}
-  {input 405 maint_ingress_op {57}}
-  {input 410 maint_ingress_op {13-15 21-23}}
-  {input 415 maint_ingress_op {16-17 24-25}}
-  {input 420 maint_ingress_op {18 26}}
-  {input 435 maint_ingress_op {7-8}}
-  {input 440 maint_ingress_op {4 11}}
-  {input 450 maint_ingress_op {6 9}}
-  {input 455 maint_ingress_op {5}}
-  {input 460 maint_ingress_op {10}}
+  {output 1075 lock_issue_maint_ready {}}
+  {output 425 lock_table_block_next {20}}
+  {output 435 lock_table_block_next {25 28}}
+  {output 440 lock_table_block_next {17}}
+  {output 445 lock_table_block_next {9}}
+  {output 450 lock_table_block_next {27}}
+  {output 455 lock_table_block_next {6 14}}
+  {output 465 lock_table_block_next {5 7 23}}
+  {output 470 lock_table_block_next {4 11}}
+  {output 475 lock_table_block_next {2 22 24 26}}
+  {output 480 lock_table_block_next {16}}
+  {output 485 lock_table_block_next {0 19 21}}
+  {output 490 lock_table_block_next {1 8 10 15 30}}
+  {output 495 lock_table_block_next {3 13}}
+  {output 500 lock_table_block_next {12}}
+  {output 525 lock_table_block_next {29 31}}
+  {output 540 lock_table_block_next {18}}
+  {input 365 maint_ingress_op {12 19-20 27 56}}
+  {input 370 maint_ingress_op {57-58}}
+  {input 375 maint_ingress_op {13-15 21-23}}
+  {input 380 maint_ingress_op {16-18 24-26}}
+  {input 390 maint_ingress_op {7-8}}
+  {input 395 maint_ingress_op {4 11}}
+  {input 400 maint_ingress_op {6 9}}
+  {input 405 maint_ingress_op {5}}
+  {input 410 maint_ingress_op {10}}
   {input 1060 maint_ingress_op {0-3 28-55}}
-  {input 525 maint_ingress_op_valid {}}
-  {input 670 pipe_stall {}}
-  {input 690 table_ingress_accept_index {3}}
-  {input 710 table_ingress_accept_index {4}}
-  {input 760 table_ingress_accept_index {2}}
-  {input 825 table_ingress_accept_index {1}}
-  {input 905 table_ingress_accept_index {0}}
-  {input 725 table_issue_valid {31}}
-  {input 750 table_issue_valid {11}}
-  {input 755 table_issue_valid {13 18 29}}
-  {input 770 table_issue_valid {3}}
-  {input 775 table_issue_valid {4-5 16}}
-  {input 780 table_issue_valid {0 8 12}}
-  {input 785 table_issue_valid {15}}
-  {input 790 table_issue_valid {1 10 14 27 30}}
-  {input 795 table_issue_valid {2 19 21 23 25}}
-  {input 800 table_issue_valid {7 22 24 26}}
-  {input 815 table_issue_valid {6 17}}
-  {input 820 table_issue_valid {28}}
-  {input 825 table_issue_valid {9 20}}
-  {input 1540 table_lock_in_flight_next {27}}
-  {input 1550 table_lock_in_flight_next {23}}
-  {input 1555 table_lock_in_flight_next {21 25}}
-  {input 1565 table_lock_in_flight_next {20}}
-  {input 1570 table_lock_in_flight_next {28-29}}
-  {input 1575 table_lock_in_flight_next {24 30}}
-  {input 1580 table_lock_in_flight_next {17}}
-  {input 1585 table_lock_in_flight_next {16 26}}
-  {input 1600 table_lock_in_flight_next {11 18}}
-  {input 1610 table_lock_in_flight_next {9}}
-  {input 1630 table_lock_in_flight_next {7}}
-  {input 1635 table_lock_in_flight_next {2 10 12-13}}
-  {input 1640 table_lock_in_flight_next {8 15}}
-  {input 1645 table_lock_in_flight_next {3 14 22 31}}
-  {input 1665 table_lock_in_flight_next {1 6}}
-  {input 1675 table_lock_in_flight_next {4-5 19}}
-  {input 1680 table_lock_in_flight_next {0}}
-  {input 605 table_lock_set {93}}
-  {input 610 table_lock_set {95 104-105 107-108 110-111 148}}
-  {input 615 table_lock_set {88 109 144 147}}
-  {input 620 table_lock_set {89 106}}
-  {input 625 table_lock_set {37 39 91-92 131-133 149 235 237-239 253}}
-  {input 630 table_lock_set {33 135 208 210 234 248 250-252 254}}
-  {input 635 table_lock_set {11 15 34 64 134 232-233 236 249}}
-  {input 640 table_lock_set {12 27 31 35 129-130 151 222 255}}
-  {input 645 table_lock_set {8 14 24-25 96 128 145}}
-  {input 650 table_lock_set {10 36 38 67 99 146 215 217-220}}
-  {input 655 table_lock_set {20 103 152 171}}
-  {input 660 table_lock_set {9 21 40 45 65 71 94 98 100-101 155 158-159 168 184 209 214 216 223 244}}
-  {input 665 table_lock_set {18 41 56 62 112 116 185 189 221}}
-  {input 670 table_lock_set {58 68 73 75 90 156 169 172 187 199}}
-  {input 675 table_lock_set {13 22 60 72 78 102 119 125 150 154 170 175 181 188 191 205 207 211-213 243 246}}
-  {input 680 table_lock_set {43 46 57 59 61 63 113 115 118 121 177 182 192-193 195 245}}
-  {input 685 table_lock_set {44 161 197 201 203-204 206 228-230}}
-  {input 690 table_lock_set {16 23 26 28 30 32 123 127 157 178-180 198 200 202 227}}
-  {input 695 table_lock_set {2 5 7 17 29 76 79-81 84 196 240 247}}
-  {input 700 table_lock_set {1 3-4 66 69-70 82-83 85-86 164 174 176 183 241}}
-  {input 705 table_lock_set {0 42 97 153 160 165 167 186 224 231}}
-  {input 710 table_lock_set {6 120 124 190 194 225-226 242}}
-  {input 715 table_lock_set {19 47 87 114 122 126 138}}
-  {input 720 table_lock_set {173}}
-  {input 725 table_lock_set {48-50 55 117 136}}
-  {input 730 table_lock_set {52-54 77 137 140 143}}
-  {input 740 table_lock_set {51 139 141-142 163}}
-  {input 745 table_lock_set {74}}
-  {input 750 table_lock_set {162 166}}
+  {input 430 maint_ingress_op_valid {}}
+  {input 710 pipe_stall {}}
+  {input 610 table_ingress_accept_index {3}}
+  {input 635 table_ingress_accept_index {4}}
+  {input 700 table_ingress_accept_index {2}}
+  {input 785 table_ingress_accept_index {1}}
+  {input 895 table_ingress_accept_index {0}}
+  {input 575 table_issue_valid {31}}
+  {input 595 table_issue_valid {11 13 29}}
+  {input 600 table_issue_valid {18}}
+  {input 610 table_issue_valid {0 3-5 12}}
+  {input 615 table_issue_valid {8 10 16 30}}
+  {input 620 table_issue_valid {2 15}}
+  {input 625 table_issue_valid {1 7 14 19 21-27}}
+  {input 635 table_issue_valid {6 17}}
+  {input 640 table_issue_valid {20 28}}
+  {input 645 table_issue_valid {9}}
+  {input 1465 table_lock_in_flight_next {27}}
+  {input 1480 table_lock_in_flight_next {17 24}}
+  {input 1485 table_lock_in_flight_next {26}}
+  {input 1490 table_lock_in_flight_next {23}}
+  {input 1495 table_lock_in_flight_next {9 11 30}}
+  {input 1505 table_lock_in_flight_next {21 29}}
+  {input 1510 table_lock_in_flight_next {8 20 25 28}}
+  {input 1515 table_lock_in_flight_next {14}}
+  {input 1520 table_lock_in_flight_next {16}}
+  {input 1530 table_lock_in_flight_next {18}}
+  {input 1540 table_lock_in_flight_next {10 12-13}}
+  {input 1545 table_lock_in_flight_next {2 7 15 31}}
+  {input 1550 table_lock_in_flight_next {3}}
+  {input 1555 table_lock_in_flight_next {1 22}}
+  {input 1560 table_lock_in_flight_next {6}}
+  {input 1565 table_lock_in_flight_next {4-5 19}}
+  {input 1570 table_lock_in_flight_next {0}}
+  {input 475 table_lock_set {93 104 107}}
+  {input 480 table_lock_set {88 95 105 108-111 144 147-148}}
+  {input 485 table_lock_set {89 91 106 132-133 235 237 239}}
+  {input 490 table_lock_set {33 37 39 92 131 135 149 208 210 234 238 248 250-254}}
+  {input 495 table_lock_set {11 15 34 64 129-130 134 232-233 236 249}}
+  {input 500 table_lock_set {8 12 14 24-25 27 31 35 96 128 145 151 222 255}}
+  {input 505 table_lock_set {10 36 38 67 99 103 146 152 215 217-220}}
+  {input 510 table_lock_set {9 20-21 65 71 94 98 100-101 112 155 158-159 168 171 184 209 214 216 223 244}}
+  {input 515 table_lock_set {18 40-41 45 56 58 62 68 90 116 156 169 185 189 199 221}}
+  {input 520 table_lock_set {13 22 60 72-73 75 78 102 119 125 150 154 170 172 175 181 187-188 191 207 211-213 243 246}}
+  {input 525 table_lock_set {43-44 46 57 59 61 63 113 115 118 121 177 182 192-193 195 201 205 230 245}}
+  {input 530 table_lock_set {16 23 26 28 30 32 123 127 157 161 178-180 197-198 200 202-204 206 227-229}}
+  {input 535 table_lock_set {2 4-5 7 17 29 69 76 79-82 84 164 196 240-241 247}}
+  {input 540 table_lock_set {0-1 3 66 70 83 85-86 97 153 160 165 167 174 176 183 186 224 231}}
+  {input 545 table_lock_set {6 42 47 114 120 122 124 126 138 190 194 225-226 242}}
+  {input 550 table_lock_set {19 87 173}}
+  {input 555 table_lock_set {48-50 52-55 117 136 140 143}}
+  {input 560 table_lock_set {77 137}}
+  {input 565 table_lock_set {51 139 141-142 163}}
+  {input 570 table_lock_set {74 162 166}}
 }
 dict set part_port_budgets sfl_req_table {
   {input 560 ingress_table_accept {}}
@@ -2554,208 +2537,196 @@ dict set part_port_budgets sfl_req_table {
   {input 1065 ingress_table_pair_wdb {4}}
   {input 1085 ingress_table_pair_wdb {0}}
   {input 560 ingress_table_req {0-79}}
-  {input 1170 issue_table_pick {17}}
-  {input 1175 issue_table_pick {30}}
-  {input 1180 issue_table_pick {26}}
-  {input 1215 issue_table_pick {27}}
-  {input 1220 issue_table_pick {23}}
-  {input 1230 issue_table_pick {18}}
-  {input 1235 issue_table_pick {21}}
-  {input 1240 issue_table_pick {14 16 25}}
-  {input 1245 issue_table_pick {8 24 28-29}}
-  {input 1250 issue_table_pick {12}}
-  {input 1260 issue_table_pick {20}}
-  {input 1270 issue_table_pick {0 9}}
-  {input 1275 issue_table_pick {4-5}}
-  {input 1280 issue_table_pick {11 19}}
-  {input 1285 issue_table_pick {1}}
-  {input 1290 issue_table_pick {6}}
-  {input 1300 issue_table_pick {31}}
-  {input 1305 issue_table_pick {10 13}}
-  {input 1310 issue_table_pick {3 15 22}}
-  {input 1315 issue_table_pick {2}}
-  {input 1325 issue_table_pick {7}}
-  {input 325 issue_table_read_entry {0}}
-  {input 350 issue_table_read_entry {1}}
-  {input 380 issue_table_read_entry {2}}
-  {input 390 issue_table_read_entry {3}}
-  {input 435 issue_table_read_entry {4}}
-  {input 1420 lock_table_block_next {29}}
-  {input 1425 lock_table_block_next {18 31}}
-  {input 1435 lock_table_block_next {12}}
-  {input 1440 lock_table_block_next {3}}
-  {input 1445 lock_table_block_next {1 15 30}}
-  {input 1450 lock_table_block_next {0}}
-  {input 1455 lock_table_block_next {16}}
-  {input 1460 lock_table_block_next {10 21}}
-  {input 1465 lock_table_block_next {13 26}}
-  {input 1470 lock_table_block_next {6 8 14 19}}
-  {input 1475 lock_table_block_next {22 24 27}}
-  {input 1480 lock_table_block_next {9}}
-  {input 1485 lock_table_block_next {2 4-5 28}}
-  {input 1490 lock_table_block_next {7 20 23 25}}
-  {input 1495 lock_table_block_next {11}}
-  {input 1505 lock_table_block_next {17}}
+  {input 1145 issue_table_pick {17}}
+  {input 1150 issue_table_pick {30}}
+  {input 1155 issue_table_pick {26}}
+  {input 1190 issue_table_pick {27}}
+  {input 1195 issue_table_pick {23}}
+  {input 1205 issue_table_pick {18}}
+  {input 1210 issue_table_pick {21}}
+  {input 1215 issue_table_pick {14 16 25}}
+  {input 1220 issue_table_pick {8 24 28-29}}
+  {input 1225 issue_table_pick {12}}
+  {input 1235 issue_table_pick {20}}
+  {input 1245 issue_table_pick {0 9}}
+  {input 1250 issue_table_pick {4-5}}
+  {input 1255 issue_table_pick {11 19}}
+  {input 1260 issue_table_pick {1}}
+  {input 1265 issue_table_pick {6}}
+  {input 1275 issue_table_pick {31}}
+  {input 1280 issue_table_pick {10 13}}
+  {input 1285 issue_table_pick {3 15 22}}
+  {input 1290 issue_table_pick {2}}
+  {input 1300 issue_table_pick {7}}
+  {input 300 issue_table_read_entry {0}}
+  {input 315 issue_table_read_entry {1}}
+  {input 335 issue_table_read_entry {2}}
+  {input 345 issue_table_read_entry {3}}
+  {input 375 issue_table_read_entry {4}}
+  {input 1440 lock_table_block_next {18}}
+  {input 1455 lock_table_block_next {29 31}}
+  {input 1480 lock_table_block_next {12}}
+  {input 1485 lock_table_block_next {3 13}}
+  {input 1490 lock_table_block_next {1 8 10}}
+  {input 1495 lock_table_block_next {0 15 19 30}}
+  {input 1500 lock_table_block_next {16 21}}
+  {input 1505 lock_table_block_next {22 24 26}}
+  {input 1510 lock_table_block_next {2 11}}
+  {input 1515 lock_table_block_next {4-5 7 23}}
+  {input 1525 lock_table_block_next {14}}
+  {input 1530 lock_table_block_next {6 27}}
+  {input 1535 lock_table_block_next {9}}
+  {input 1540 lock_table_block_next {17}}
+  {input 1545 lock_table_block_next {25}}
+  {input 1550 lock_table_block_next {28}}
+  {input 1555 lock_table_block_next {20}}
   {input 825 maint_ingress_init_done {}}
   {input 675 pipe_ingress_outcome_p3 {13-14}}
   {input 685 pipe_ingress_outcome_p3 {12 15}}
   {input 695 pipe_ingress_outcome_p3 {11}}
-  {input 815 pipe_ingress_outcome_p3 {16}}
-  {input 1105 pipe_ingress_outcome_p3 {8}}
-  {input 1215 pipe_ingress_outcome_p3 {10}}
-  {input 1295 pipe_ingress_outcome_p3 {0}}
-  {input 1330 pipe_ingress_outcome_p3 {1}}
-  {input 1345 pipe_ingress_outcome_p3 {2-3}}
-  {input 1375 pipe_ingress_outcome_p3 {6}}
-  {input 1380 pipe_ingress_outcome_p3 {9}}
-  {input 1390 pipe_ingress_outcome_p3 {5}}
-  {input 1395 pipe_ingress_outcome_p3 {4 7}}
+  {input 900 pipe_ingress_outcome_p3 {16}}
+  {input 1010 pipe_ingress_outcome_p3 {8}}
+  {input 1060 pipe_ingress_outcome_p3 {0}}
+  {input 1110 pipe_ingress_outcome_p3 {1}}
+  {input 1135 pipe_ingress_outcome_p3 {2-3}}
+  {input 1145 pipe_ingress_outcome_p3 {6}}
+  {input 1150 pipe_ingress_outcome_p3 {9}}
+  {input 1165 pipe_ingress_outcome_p3 {7}}
+  {input 1205 pipe_ingress_outcome_p3 {5}}
+  {input 1210 pipe_ingress_outcome_p3 {4}}
+  {input 1440 pipe_ingress_outcome_p3 {10}}
   {output 560 table_credit_free {}}
-  {output 1075 table_ingress_accept_index {0}}
-  {output 1155 table_ingress_accept_index {1}}
-  {output 1220 table_ingress_accept_index {2}}
-  {output 1275 table_ingress_accept_index {4}}
-  {output 1290 table_ingress_accept_index {3}}
+  {output 1090 table_ingress_accept_index {0}}
+  {output 1195 table_ingress_accept_index {1}}
+  {output 1280 table_ingress_accept_index {2}}
+  {output 1350 table_ingress_accept_index {4}}
+  {output 1370 table_ingress_accept_index {3}}
   {output 560 table_ingress_space {}}
-  {output 265 table_issue_free {26}}
-  {output 270 table_issue_free {11}}
-  {output 280 table_issue_free {13}}
-  {output 315 table_issue_free {2 17}}
-  {output 320 table_issue_free {25}}
-  {output 330 table_issue_free {12}}
-  {output 335 table_issue_free {21-22 27}}
-  {output 340 table_issue_free {6-7}}
-  {output 345 table_issue_free {1 10 30}}
-  {output 350 table_issue_free {29}}
-  {output 355 table_issue_free {20}}
-  {output 360 table_issue_free {9 19 28}}
-  {output 365 table_issue_free {24 31}}
-  {output 370 table_issue_free {0 18}}
-  {output 375 table_issue_free {8}}
-  {output 380 table_issue_free {23}}
-  {output 385 table_issue_free {15-16}}
-  {output 390 table_issue_free {3}}
-  {output 405 table_issue_free {4}}
-  {output 415 table_issue_free {5}}
-  {output 445 table_issue_free {14}}
-  {output 1030 table_issue_read_req {5}}
-  {output 1045 table_issue_read_req {0-4 6-9 13-18 23-34 72}}
-  {output 1050 table_issue_read_req {10-12 19-22}}
-  {output 1055 table_issue_read_req {77-78}}
-  {output 1060 table_issue_read_req {51-71 73-76}}
-  {output 1070 table_issue_read_req {79}}
-  {output 1090 table_issue_read_req {36}}
-  {output 1100 table_issue_read_req {35 37-41}}
-  {output 1105 table_issue_read_req {43-49}}
-  {output 1110 table_issue_read_req {42}}
-  {output 1115 table_issue_read_req {50}}
-  {output 1625 table_issue_ready {5 12-13 22 30}}
-  {output 1630 table_issue_ready {2-4 10-11 20-21 27-29}}
-  {output 1635 table_issue_ready {19}}
-  {output 1655 table_issue_ready {6 9 14}}
-  {output 1660 table_issue_ready {0-1 7-8 15-18 23-26 31}}
-  {output 1155 table_issue_valid {9 20}}
-  {output 1160 table_issue_valid {28}}
-  {output 1165 table_issue_valid {6 17}}
-  {output 1180 table_issue_valid {7 22 26}}
-  {output 1185 table_issue_valid {2 19 21 23-25}}
-  {output 1190 table_issue_valid {1 14 27}}
-  {output 1195 table_issue_valid {10 15 30}}
-  {output 1200 table_issue_valid {8}}
-  {output 1205 table_issue_valid {0 4-5 12 16}}
-  {output 1210 table_issue_valid {3}}
-  {output 1225 table_issue_valid {13 18 29}}
-  {output 1235 table_issue_valid {11}}
-  {output 1255 table_issue_valid {31}}
-  {output 300 table_lock_in_flight_next {0}}
-  {output 305 table_lock_in_flight_next {4-5}}
-  {output 310 table_lock_in_flight_next {19}}
-  {output 315 table_lock_in_flight_next {6}}
-  {output 320 table_lock_in_flight_next {1}}
-  {output 335 table_lock_in_flight_next {3 14 22 31}}
-  {output 340 table_lock_in_flight_next {15}}
-  {output 345 table_lock_in_flight_next {2 8 10 12-13}}
-  {output 350 table_lock_in_flight_next {7}}
-  {output 370 table_lock_in_flight_next {9}}
-  {output 380 table_lock_in_flight_next {11 18}}
-  {output 395 table_lock_in_flight_next {16}}
-  {output 400 table_lock_in_flight_next {17 26}}
-  {output 405 table_lock_in_flight_next {24 30}}
-  {output 410 table_lock_in_flight_next {28-29}}
-  {output 415 table_lock_in_flight_next {20}}
-  {output 425 table_lock_in_flight_next {21 25}}
-  {output 430 table_lock_in_flight_next {23}}
-  {output 440 table_lock_in_flight_next {27}}
-  {output 1230 table_lock_set {162}}
-  {output 1235 table_lock_set {74 166}}
-  {output 1240 table_lock_set {51 139 141-142 163}}
-  {output 1250 table_lock_set {53 77 137}}
-  {output 1255 table_lock_set {50 52 54-55 117 136 140 143}}
-  {output 1260 table_lock_set {48-49 173}}
-  {output 1265 table_lock_set {19 47 87 114 126}}
-  {output 1270 table_lock_set {120 122 124 138 190 194 226 242}}
-  {output 1275 table_lock_set {6 42 153 160 165 186 224-225 231}}
-  {output 1280 table_lock_set {0-1 3-4 66 69-70 83 85-86 97 167 174 176 183}}
-  {output 1285 table_lock_set {2 5 7 17 29 76 79-82 84 164 196 240-241 247}}
-  {output 1290 table_lock_set {16 26 28 30 127 157 178-180 198 202}}
-  {output 1295 table_lock_set {23 32 44 123 161 197 200-201 203-204 206 227-230}}
-  {output 1300 table_lock_set {43 46 57 59 63 113 115 118 121 177 192-193 195 245}}
-  {output 1305 table_lock_set {22 60-61 72 125 150 154 170 175 181-182 191 205 207 211-212 243 246}}
-  {output 1310 table_lock_set {13 68 73 75 78 90 102 119 156 169 172 187-188 213}}
-  {output 1315 table_lock_set {56 58 62 185 189 199 221}}
-  {output 1320 table_lock_set {9 18 21 40-41 45 65 71 94 98 100-101 112 116 155 158-159 184 209 214 216 223 244}}
-  {output 1325 table_lock_set {20 103 152 168 171}}
-  {output 1330 table_lock_set {10 36 38 67 99 146 215 217-220}}
-  {output 1335 table_lock_set {8 14 24-25 96 145}}
-  {output 1340 table_lock_set {12 27 31 35 128-130 151 222 255}}
-  {output 1345 table_lock_set {11 15 34 64 134 232-233 249}}
-  {output 1350 table_lock_set {33 135 208 210 234 236 248 251-252 254}}
-  {output 1355 table_lock_set {37 39 92 131-133 149 237-238 250 253}}
-  {output 1360 table_lock_set {89 91 106 235 239}}
-  {output 1365 table_lock_set {88 109 144 147}}
-  {output 1370 table_lock_set {95 104-105 107-108 110-111 148}}
-  {output 1375 table_lock_set {93}}
-  {input 465 wake {3-4 19-20 35-36 51-52}}
-  {input 470 wake {5-6 12 21-22 28 37-38 44 53-54 60}}
-  {input 475 wake {14 30 46 62}}
-  {input 480 wake {7-8 13 15-16 18 23-24 29 31-32 34 39-40 45 47-48 55-56 61 63-64}}
-  {input 485 wake {9-10 17 25-27 33 41-43 49-50 57-59 65-66}}
-  {input 490 wake {11}}
-  {input 525 wake {78}}
-  {input 530 wake {86}}
-  {input 535 wake {118}}
-  {input 540 wake {77 102}}
-  {input 545 wake {83 85 99 115 128}}
-  {input 550 wake {84 93-94 96 110 112}}
-  {input 555 wake {100-101 109 116-117}}
-  {input 560 wake {67 76 79-80 87-89 91 103-104 107 119-120 122 124}}
-  {input 565 wake {74-75 81-82 90 106 113-114 129-130}}
-  {input 570 wake {68 105 121 125-126}}
-  {input 575 wake {69-70 97-98}}
-  {input 580 wake {71-72 92 95 111 127}}
-  {input 585 wake {73 108}}
-  {input 595 wake {123}}
+  {output 380 table_issue_free {26}}
+  {output 385 table_issue_free {11}}
+  {output 395 table_issue_free {13}}
+  {output 430 table_issue_free {2 17}}
+  {output 435 table_issue_free {25}}
+  {output 445 table_issue_free {12}}
+  {output 450 table_issue_free {21-22 27}}
+  {output 455 table_issue_free {6-7}}
+  {output 460 table_issue_free {1 10 30}}
+  {output 465 table_issue_free {29}}
+  {output 470 table_issue_free {20}}
+  {output 475 table_issue_free {9 19 28}}
+  {output 480 table_issue_free {24 31}}
+  {output 485 table_issue_free {0 18}}
+  {output 490 table_issue_free {8}}
+  {output 495 table_issue_free {23}}
+  {output 500 table_issue_free {15-16}}
+  {output 505 table_issue_free {3}}
+  {output 520 table_issue_free {4}}
+  {output 530 table_issue_free {5}}
+  {output 560 table_issue_free {14}}
+  {output 975 table_issue_read_req {5}}
+  {output 995 table_issue_read_req {0-4 6-9 13-18 23-34}}
+  {output 1005 table_issue_read_req {10-12 19-22 72}}
+  {output 1015 table_issue_read_req {51-71 73-76}}
+  {output 1020 table_issue_read_req {79}}
+  {output 1025 table_issue_read_req {77-78}}
+  {output 1060 table_issue_read_req {36}}
+  {output 1070 table_issue_read_req {35 37-41}}
+  {output 1075 table_issue_read_req {43-49}}
+  {output 1085 table_issue_read_req {42 50}}
+  {output 1695 table_issue_ready {3-5 10-13 21-22 29-30}}
+  {output 1700 table_issue_ready {2 19-20 27-28}}
+  {output 1710 table_issue_ready {0-1 6-9 14 23 25-26}}
+  {output 1715 table_issue_ready {15-18 24 31}}
+  {output 1340 table_issue_valid {9 20 28}}
+  {output 1345 table_issue_valid {6 17}}
+  {output 1355 table_issue_valid {1 7 19 21-23 25-27}}
+  {output 1360 table_issue_valid {2 14 24}}
+  {output 1365 table_issue_valid {10 15-16 30}}
+  {output 1370 table_issue_valid {0 4-5 8 12}}
+  {output 1375 table_issue_valid {3}}
+  {output 1380 table_issue_valid {18}}
+  {output 1385 table_issue_valid {13 29}}
+  {output 1390 table_issue_valid {11}}
+  {output 1405 table_issue_valid {31}}
+  {output 410 table_lock_in_flight_next {0}}
+  {output 415 table_lock_in_flight_next {4 19}}
+  {output 420 table_lock_in_flight_next {5-6}}
+  {output 425 table_lock_in_flight_next {1}}
+  {output 430 table_lock_in_flight_next {3 22}}
+  {output 435 table_lock_in_flight_next {7 15 31}}
+  {output 440 table_lock_in_flight_next {2 12}}
+  {output 445 table_lock_in_flight_next {10 13}}
+  {output 450 table_lock_in_flight_next {18}}
+  {output 460 table_lock_in_flight_next {16}}
+  {output 465 table_lock_in_flight_next {14}}
+  {output 470 table_lock_in_flight_next {8 20 25}}
+  {output 475 table_lock_in_flight_next {21 28-29}}
+  {output 485 table_lock_in_flight_next {9 30}}
+  {output 490 table_lock_in_flight_next {11 23}}
+  {output 495 table_lock_in_flight_next {26}}
+  {output 500 table_lock_in_flight_next {17 24}}
+  {output 515 table_lock_in_flight_next {27}}
+  {output 1410 table_lock_set {162 166}}
+  {output 1415 table_lock_set {51 74 139 141-142}}
+  {output 1420 table_lock_set {77 163}}
+  {output 1425 table_lock_set {50 52-55 117 136-137 140 143}}
+  {output 1430 table_lock_set {48-49 173}}
+  {output 1435 table_lock_set {19 47 87 114 120 122 124 126 138 190 194 226 242}}
+  {output 1440 table_lock_set {0-1 3 6 42 66 70 83 85-86 97 153 160 165 167 174 186 224-225 231}}
+  {output 1445 table_lock_set {2 4-5 7 17 29 69 79-82 84 164 176 183 240-241 247}}
+  {output 1450 table_lock_set {16 23 26 28 30 32 76 123 127 157 161 178-180 196 198 200 202-203 206 227}}
+  {output 1455 table_lock_set {43-44 46 57 59 63 115 118 121 192-193 195 197 201 204 228-230 245}}
+  {output 1460 table_lock_set {13 22 60-61 72-73 75 78 102 113 119 125 150 154 170 175 177 181-182 187-188 191 205 207 211-213 243 246}}
+  {output 1465 table_lock_set {56 58 62 68 90 156 169 172 185 189 199 221}}
+  {output 1470 table_lock_set {9 18 21 40-41 45 65 71 94 98 100-101 112 116 155 158-159 168 171 184 209 214 216 223 244}}
+  {output 1475 table_lock_set {20 36 38 67 99 103 146 152 215 217-220}}
+  {output 1480 table_lock_set {8 10 12 14 24-25 27 31 35 96 128 145 222}}
+  {output 1485 table_lock_set {11 15 34 64 129-130 134 151 232-233 249 255}}
+  {output 1490 table_lock_set {33 37 135 208 210 234 236 248 250-254}}
+  {output 1495 table_lock_set {39 89 91-92 106 131-133 149 235 237-239}}
+  {output 1500 table_lock_set {88 95 109 144 147}}
+  {output 1505 table_lock_set {93 104-105 107-108 110-111 148}}
+  {input 385 wake {3-4 19-20 35-36 38 51-52}}
+  {input 390 wake {5-6 12 21-22 28 37 44 53-54 60}}
+  {input 395 wake {7-8 10 13-18 23-24 26 29-34 39-40 45-48 50 55-56 58 61-66}}
+  {input 400 wake {9 11 25 27 41-43 49 57 59}}
+  {input 475 wake {84}}
+  {input 480 wake {76 86}}
+  {input 485 wake {78 80 88-89 116}}
+  {input 490 wake {100 118}}
+  {input 495 wake {102 120-121}}
+  {input 500 wake {68 70 104}}
+  {input 505 wake {71 83 101 105 115}}
+  {input 510 wake {81 85 92 94 99 117 129}}
+  {input 515 wake {73 77 97 110 112}}
+  {input 520 wake {72 75 79 87 93 95-96 103 119}}
+  {input 525 wake {91}}
+  {input 530 wake {67 69 108 113}}
+  {input 540 wake {128}}
+  {input 545 wake {109 122 127}}
+  {input 550 wake {74 82 90 98 106-107 111 114 124 130}}
+  {input 555 wake {126}}
+  {input 560 wake {123 125}}
   {input 705 wake {0-1}}
-  {input 925 wake {2}}
+  {input 915 wake {2}}
 }
 dict set part_port_budgets sfl_wdb {
   {input 805 data_ingress_wdb_free_p5 {0}}
   {input 815 data_ingress_wdb_free_p5 {1 4-5}}
   {input 820 data_ingress_wdb_free_p5 {2}}
   {input 825 data_ingress_wdb_free_p5 {3}}
-  {input 935 data_ingress_wdb_read_p4 {5}}
   {input 970 data_ingress_wdb_read_p4 {0-4}}
-  {output 855 ingress_mshr_wdb_grant {}}
-  {output 1700 ingress_pipe_stall_req {}}
-  {output 990 ingress_wdb_rdata {73 79-80 82 93-94 96 98 101 118-119 121-123 129 132-133 146 151 154-155 157 159-160 173 185-188 190-191 212 227 251 253 257 264 266 268-269 274 284-285 290-291 298-299 302 308 316 329 339 353 355 385 394 421 424 433 437 448 460 462-464 466-467 471 482-487 498-499 502 517 520 524-529 531-533 535-537 540-544 546-547 549 551-569 571 573-576 578 580-581}}
-  {output 995 ingress_wdb_rdata {72 74 76-78 90-92 95 105-111 124-126 134 139 156 158 169-172 174-175 177 183 189 219 245-247 249-250 252 256 270-273 305 328 330 340 354 368 386 392-393 395 402-408 417 419-420 422-423 432 434 438-440 455 461 465 468-470 472 488 501 503 516 521-523 530 534 538-539 545 548 550 570 572 577 579 582-583}}
-  {output 1005 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
-  {output 1020 ingress_wdb_rdata {1-2 5}}
-  {output 1040 ingress_wdb_rdata {15 35 46 56-59 62-70}}
-  {output 1045 ingress_wdb_rdata {12-14 32-34 44-45 47 60-61 71}}
-  {output 1055 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
-  {output 1060 ingress_wdb_rdata {16-17 21 48 52}}
-  {output 1075 ingress_wdb_rdata {8-11 36-43}}
+  {input 1005 data_ingress_wdb_read_p4 {5}}
+  {output 785 ingress_mshr_wdb_grant {}}
+  {output 1745 ingress_pipe_stall_req {}}
+  {output 1215 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
+  {output 1225 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
+  {output 1235 ingress_wdb_rdata {1-2 5}}
+  {output 1245 ingress_wdb_rdata {58-59 62 66-67 70}}
+  {output 1250 ingress_wdb_rdata {12-15 32-35 44-47 56-57 60-61 63-65 68-69 71}}
+  {output 1255 ingress_wdb_rdata {18-19 22-23 26-27 30-31 50-51 54}}
+  {output 1260 ingress_wdb_rdata {16-17 20-21 24-25 28-29 48-49 52-53 55}}
+  {output 1270 ingress_wdb_rdata {8-11 36-43}}
   {input 560 ingress_wdb_store {}}
   {input 560 ingress_wdb_store_data {0-583}}
   {input 775 mshr_ingress_wdb_free {3}}
@@ -2763,7 +2734,7 @@ dict set part_port_budgets sfl_wdb {
   {input 785 mshr_ingress_wdb_free {1 4}}
   {input 795 mshr_ingress_wdb_free {5}}
   {input 805 mshr_ingress_wdb_free {0}}
-  {input 730 mshr_ingress_wdb_read {5}}
+  {input 635 mshr_ingress_wdb_read {5}}
   {input 1100 mshr_ingress_wdb_read {3}}
   {input 1105 mshr_ingress_wdb_read {0-2 4}}
   {output 560 wdb_busy {0-31}}
