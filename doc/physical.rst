@@ -163,17 +163,15 @@ budgets their ports with ``syn/port_budget.py --parent``:
 The budgets go into a generated block of ``syn/constraint.sdc`` per unit,
 which the SDC applies when the design is one of the parts. The figures below
 come from ``make pnr-part-budgets``, for the MSHR file on main 28940bc with
-the unit budgets regenerated there, and for the ingress on the RTL of commit
-37d4e03. The MSHR file's block moved only on ``pipe_mshr_cmd_p3`` into the
-state table, by 55 to 95 ps, with the unit budgets. The same run on the unit
-budgets before that regeneration writes the block as it was committed, with
-19 ps to spare on the fill engine's head event, where these notes gave
-84 ps. The
-ingress's block in ``syn/constraint.sdc`` was written from the unit budgets
-of commit 019d0e5 with the middle split (Port budgets) and has not been
-regenerated, because its parts' port timing was not kept. It must be
-regenerated with ``make pnr-part-budgets PNR_PARENT=sfl_ingress`` before a
-part of the ingress is laid out.
+the unit budgets regenerated there, and for the ingress on main 9bf77a4
+with the unit budgets of that commit. The MSHR file's block moved only on
+``pipe_mshr_cmd_p3`` into the state table, by 55 to 95 ps, with the unit
+budgets. The same run on the unit budgets before that regeneration writes
+the block as it was committed, with 19 ps to spare on the fill engine's head
+event, where these notes gave 84 ps. The ingress's block had been written
+from the unit budgets of commit 019d0e5 with the middle split (Port
+budgets), and its parts have now been synthesized again (the same cell
+counts as on 37d4e03) and the block written anew.
 
 .. list-table::
    :header-rows: 1
@@ -199,7 +197,7 @@ part of the ingress is laid out.
      - ``sfl_req_table``
      - 39,329
      - 0
-     - 12 boundaries, 4 do not fit (-502 ps, below)
+     - 12 boundaries, 4 do not fit (-417 ps, below)
    * - ``sfl_ingress``
      - ``sfl_ingress_issue``
      - 4,800
@@ -224,13 +222,14 @@ returns and the error events, about 10,500 cells.
 The ingress splits badly. Its issue decision runs in one cycle through three
 of its parts: the request table's in-flight sets, the maintenance lock's
 ready, the issue slot's pick and back into the request table. Along its own
-module boundaries this chain crosses three boundaries and is 502 ps short
-with 100 ps of route at each, and 202 ps short with none, so the request
+module boundaries this chain crosses three boundaries and is 417 ps short
+with 100 ps of route at each, and 117 ps short with none, so the request
 table, the issue slot and the maintenance lock have to be laid out together.
-The fourth, the request table's free entries into the issue slot, is 483 ps
-short with route and 383 ps with none, because it starts from the tag
+The fourth, the request table's free entries into the issue slot, is 253 ps
+short with route and 153 ps with none, because it starts from the tag
 pipeline's request outcome, which arrives late in the unit's own budget (the
-AXI read response chain under Combinational boundaries). The write-data
+AXI read response chain under Combinational boundaries). On the unit budgets
+of 019d0e5 the two were 502 ps and 483 ps short with route. The write-data
 buffer has 1,145 ps to spare on its one boundary with them.
 
 ``sfl_axi_master`` and ``sfl_data_array`` have no module boundary to split
@@ -451,8 +450,8 @@ multiplexer instead of the buffer tree of the 521-bit beat select. In
 to -66 ps with no route). The unit budgets and the MSHR file's part budgets
 were written again with that one ``ports.tsv`` replaced. The other ports of
 the AXI master moved by up to about 30 ps between the two syntheses, which no
-other boundary noticed. The ingress part budgets were not written again
-(Units over 40,000 cells).
+other boundary noticed. The ingress part budgets were written afterwards,
+on these unit budgets (Units over 40,000 cells).
 
 Checking the join in P2 took the P3 check off the chains. Its boundary
 (``pipe_mshr_check_p2``) now has 762 ps to spare, where the P3 check was

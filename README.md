@@ -201,7 +201,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   with one layout at a time. The MSHR file and the ingress are budgeted as parts along their own module
   boundaries (`make pnr-part-budgets PNR_PARENT=<unit>`, then `make pnr PNR_TOP=<part>`), but no part has
   finished a layout. The first tried, the MSHR file's fill engine, stopped in pin placement on its 6,478
-  ports. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is 502 ps
+  ports. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is 417 ps
   short across their three boundaries, so they must be laid out together, and the AXI master and the
   data array have no module boundary to split along (Physical design, Units over 40,000 cells).
 - `make synth` passes with +161.9 ps of setup slack at the slow corner before placement (977,514 cells, 683
