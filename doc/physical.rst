@@ -1230,19 +1230,19 @@ the record of commits.
      - 0
      - main 28940bc
      - FAIL (WC setup slack -124.4 ps)
-   * - ``sfl_victim_sel``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - MISS (2 attempts failed, best setup slack -124.4 ps in sfl_victim_sel (attempt 2))
+   * - ``sfl_victim_sel`` (attempt 3)
+     - 8,892
+     - 0
+     - 933
+     - 43
+     - +0.6
+     - +50.2
+     - +173.5
+     - +31.1
+     - 0
+     - 0
+     - main 9bf77a4
+     - PASS
    * - ``sfl_partition_ctrl``
      - 15,538
      - 0
@@ -1484,10 +1484,15 @@ Every unit by its state:
     (-104 ps before repair, which then stopped at its buffer limit). We have
     not found the clock tree setting for a third attempt.
 
-- ``sfl_victim_sel`` is a miss after two layouts, the better being the
-  second with -124.4 ps of WC setup slack. Both routed every net with no
-  router DRC violation and met hold at both corners, and every failure of
-  both is on a port.
+- ``sfl_victim_sel`` passes in its third layout, on main 9bf77a4 with the
+  regenerated budgets: +0.6 ps of setup slack at WC and +173.5 ps at BC,
+  hold +50.2 ps and +31.1 ps, every net routed and no router DRC violation,
+  in 44 minutes on three cores with a peak of 3.8 GB. Its tightest paths
+  are the result output (+0.6 ps), ``pipe_part_update_p3`` (+11.4 ps) and
+  ``pipe_victim_req_p2`` (+23.4 ps), and its register-to-register paths
+  have 1,587.8 ps to spare. The first two layouts failed. Both routed every
+  net with no router DRC violation and met hold at both corners, and every
+  failure of both is on a port.
 
   - The first, on main 90c439f with the budgets of commit 9c49164, failed
     by 388.6 ps at WC and 142.8 ps at BC on the three ports of the victim
@@ -1513,10 +1518,8 @@ Every unit by its state:
     layout therefore measured stale budgets rather than the RTL. With the
     budgets now regenerated from every unit's port timing on main 28940bc
     (Combinational boundaries), every port of the unit fits at synthesis,
-    the tightest being the result with 34.5 ps. Only a layout on them
-    would show whether the unit closes. We list the unit as a miss after
-    its two attempts, and a third layout, on main 9bf77a4 with the
-    regenerated budgets, is running.
+    the tightest being the result with 34.5 ps. The third layout, above,
+    ran on them.
 
 - ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
   main 86866b9 with the budgets of commit 212bb92. Its own logic has
@@ -1624,6 +1627,6 @@ The queue ran on a clone of main 28940bc until the budgets regenerated
 there were merged, and now runs on main 9bf77a4. Detailed routing took 7 to
 11 GB for the write-back buffer and the sampler, so two layouts beside each
 other and the other work on the machine ran it out of memory. The victim
-selector is being laid out a third time, on the regenerated budgets, and
-the fill engine's second attempt follows it. The tag pipeline and the
-write-back buffer are not queued.
+selector's third layout passed on the regenerated budgets, and the fill
+engine's second attempt is running. The tag pipeline and the write-back
+buffer are not queued.

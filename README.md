@@ -114,7 +114,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +161.9 ps, no failing endpoint (977,514 cells, 683 macros of 874,824 um2), on main at `28940bc` | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 6 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, `sfl_sampler`, and `sfl_err_rec` and `sfl_maint` in their second layouts), 2 are misses after two attempts, `sfl_stash_rsp` (best WC setup -94.7 ps) and `sfl_victim_sel` (best WC setup -124.4 ps, on budgets made from its earlier RTL), `sfl_wbb` has no finished layout (three runs stopped before sign-off, none by the design), 5 not laid out; the MSHR file's fill engine failed a first attempt in pin placement | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, `sfl_sampler`, `sfl_err_rec` and `sfl_maint` in their second layouts, and `sfl_victim_sel` in its third, +0.6 ps WC, on budgets regenerated after its second ran on budgets made from its earlier RTL), `sfl_stash_rsp` is a miss after two attempts (best WC setup -94.7 ps), `sfl_wbb` has no finished layout (three runs stopped before sign-off, none by the design), 5 not laid out; the MSHR file's fill engine failed a first attempt in pin placement | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,742 cells, 153 macros, present RTL, synthesized from `944ab3c`, `12ed10c` and `0295bae`, run on the tree at `446ccde`; the same on the netlists of `b003239`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, present RTL, synthesized from `944ab3c`, `12ed10c` and `0295bae`, which carry the RTL of main from `28940bc` to `e5882a2`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught (the same on the netlists of `b003239`) | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates, on the present netlists at `446ccde` (131,562 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), with the same figures on the netlists of `b003239`. On the netlists of `b003239` only, run on the tree at `ee3579e`: the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
@@ -156,29 +156,28 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
   256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor`, `sfl_regs`,
-  `sfl_partition_ctrl`, `sfl_sampler`, `sfl_err_rec` and `sfl_maint` pass `make pnr PNR_TOP=<unit>`, each with
-  every net routed and no router DRC violation: the error record in its second layout now that it registers
-  its inputs (setup +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0 ps), the registers in their first
-  (setup +10.9 ps WC and +165.4 ps BC, hold +42.4 ps and +27.8 ps), the maintenance unit in its second now
-  that it registers a retried operation (setup +18.8 ps WC and +69.3 ps BC, hold +36.3 ps and +28.4 ps) and
-  the partition controller in its first (setup +31.9 ps WC and +299.4 ps BC, hold +37.7 ps and +21.8 ps). The
-  sampler passes in its first, now that it registers its P3 access (setup +3.1 ps WC and +46.3 ps BC, hold
-  +28.0 ps and +4.6 ps, at 25% utilization). `sfl_stash_rsp` is a miss after two attempts (best WC setup
-  -94.7 ps, BC hold -85.1 ps). Its slot release input met a boundary 113 ps short, which the unit now
-  registers, and its macros' clock tree arrives 144 ps after its registers' tree, which hold repair does not
-  absorb. `sfl_victim_sel` is a miss after two attempts (best WC setup -124.4 ps). The first failed by 388.6
-  ps on the victim and quota chain. The second, on the RTL that registers the victim order in P2, fails only
-  on two inputs into that register, whose budgets on main were generated from the unit's port timing before
-  the change and leave it 102.8 ps and 113.7 ps short at synthesis. With the budgets regenerated on `28940bc`
-  every port of the unit fits, and a third layout on them is running. `sfl_wbb` has no finished layout: the
-  first was cut off by a machine restart after global route (WC setup -160.8 ps there), the second was stopped
-  by the memory guard in detailed routing while another layout ran beside it (-45.1 ps after global route, on
-  the write data into its RAM macros), and a third was stopped in detailed routing at 10.7 GB to free memory.
-  It needs about an hour and 11 GB with the machine to itself. The MSHR file's fill engine, the first part of
-  a large unit, stopped in pin placement, because its 6,478 ports need a die edge twice that of its core at
-  40%. Its core now sits inside a 55 um margin, and its second attempt is queued after the victim selector's
-  third. `sfl_tag_pipe` has not been laid out. Every attempt and its cause is in Physical design, Layouts
-  (`make pnr-table`).
+  `sfl_partition_ctrl`, `sfl_sampler`, `sfl_err_rec`, `sfl_maint` and `sfl_victim_sel` pass
+  `make pnr PNR_TOP=<unit>`, each with every net routed and no router DRC violation: the error record in its
+  second layout now that it registers its inputs (setup +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0
+  ps), the registers in their first (setup +10.9 ps WC and +165.4 ps BC, hold +42.4 ps and +27.8 ps), the
+  maintenance unit in its second now that it registers a retried operation (setup +18.8 ps WC and +69.3 ps BC,
+  hold +36.3 ps and +28.4 ps) and the partition controller in its first (setup +31.9 ps WC and +299.4 ps BC,
+  hold +37.7 ps and +21.8 ps). The sampler passes in its first, now that it registers its P3 access (setup
+  +3.1 ps WC and +46.3 ps BC, hold +28.0 ps and +4.6 ps, at 25% utilization). `sfl_stash_rsp` is a miss after
+  two attempts (best WC setup -94.7 ps, BC hold -85.1 ps). Its slot release input met a boundary 113 ps short,
+  which the unit now registers, and its macros' clock tree arrives 144 ps after its registers' tree, which
+  hold repair does not absorb. `sfl_victim_sel` passes in its third layout (setup +0.6 ps WC and +173.5 ps BC,
+  hold +50.2 ps and +31.1 ps). The first failed by 388.6 ps on the victim and quota chain. The second, on the
+  RTL that registers the victim order in P2, failed only on two inputs into that register (-124.4 ps), whose
+  budgets on main were generated from the unit's port timing before the change. The third ran on budgets
+  regenerated from every unit's port timing. `sfl_wbb` has no finished layout: the first was cut off by a
+  machine restart after global route (WC setup -160.8 ps there), the second was stopped by the memory guard in
+  detailed routing while another layout ran beside it (-45.1 ps after global route, on the write data into its
+  RAM macros), and a third was stopped in detailed routing at 10.7 GB to free memory. It needs about an hour
+  and 11 GB with the machine to itself. The MSHR file's fill engine, the first part of a large unit, stopped
+  in pin placement, because its 6,478 ports need a die edge twice that of its core at 40%. Its core now sits
+  inside a 55 um margin, and its second attempt is running. `sfl_tag_pipe` has not been laid out. Every
+  attempt and its cause is in Physical design, Layouts (`make pnr-table`).
 - Unit-level port timing (`make pnr-budgets`, every unit synthesized again on main `28940bc`) finds 6 of 97
   unit boundaries that do not fit 1,876 ps with 100 ps of route at each, and 3 that do not fit even with no
   route. They lie on two chains: the AXI read response through the MSHR file's join check and the tag
