@@ -163,17 +163,15 @@ budgets their ports with ``syn/port_budget.py --parent``:
 The budgets go into a generated block of ``syn/constraint.sdc`` per unit,
 which the SDC applies when the design is one of the parts. The figures below
 come from ``make pnr-part-budgets``, for the MSHR file on main 28940bc with
-the unit budgets regenerated there, and for the ingress on the RTL of commit
-37d4e03. The MSHR file's block moved only on ``pipe_mshr_cmd_p3`` into the
-state table, by 55 to 95 ps, with the unit budgets. The same run on the unit
-budgets before that regeneration writes the block as it was committed, with
-19 ps to spare on the fill engine's head event, where these notes gave
-84 ps. The
-ingress's block in ``syn/constraint.sdc`` was written from the unit budgets
-of commit 019d0e5 with the middle split (Port budgets) and has not been
-regenerated, because its parts' port timing was not kept. It must be
-regenerated with ``make pnr-part-budgets PNR_PARENT=sfl_ingress`` before a
-part of the ingress is laid out.
+the unit budgets regenerated there, and for the ingress on main 9bf77a4
+with the unit budgets of that commit. The MSHR file's block moved only on
+``pipe_mshr_cmd_p3`` into the state table, by 55 to 95 ps, with the unit
+budgets. The same run on the unit budgets before that regeneration writes
+the block as it was committed, with 19 ps to spare on the fill engine's head
+event, where these notes gave 84 ps. The ingress's block had been written
+from the unit budgets of commit 019d0e5 with the middle split (Port
+budgets), and its parts have now been synthesized again (the same cell
+counts as on 37d4e03) and the block written anew.
 
 .. list-table::
    :header-rows: 1
@@ -199,7 +197,7 @@ part of the ingress is laid out.
      - ``sfl_req_table``
      - 39,329
      - 0
-     - 12 boundaries, 4 do not fit (-502 ps, below)
+     - 12 boundaries, 4 do not fit (-417 ps, below)
    * - ``sfl_ingress``
      - ``sfl_ingress_issue``
      - 4,800
@@ -224,13 +222,14 @@ returns and the error events, about 10,500 cells.
 The ingress splits badly. Its issue decision runs in one cycle through three
 of its parts: the request table's in-flight sets, the maintenance lock's
 ready, the issue slot's pick and back into the request table. Along its own
-module boundaries this chain crosses three boundaries and is 502 ps short
-with 100 ps of route at each, and 202 ps short with none, so the request
+module boundaries this chain crosses three boundaries and is 417 ps short
+with 100 ps of route at each, and 117 ps short with none, so the request
 table, the issue slot and the maintenance lock have to be laid out together.
-The fourth, the request table's free entries into the issue slot, is 483 ps
-short with route and 383 ps with none, because it starts from the tag
+The fourth, the request table's free entries into the issue slot, is 253 ps
+short with route and 153 ps with none, because it starts from the tag
 pipeline's request outcome, which arrives late in the unit's own budget (the
-AXI read response chain under Combinational boundaries). The write-data
+AXI read response chain under Combinational boundaries). On the unit budgets
+of 019d0e5 the two were 502 ps and 483 ps short with route. The write-data
 buffer has 1,145 ps to spare on its one boundary with them.
 
 ``sfl_axi_master`` and ``sfl_data_array`` have no module boundary to split
@@ -451,8 +450,8 @@ multiplexer instead of the buffer tree of the 521-bit beat select. In
 to -66 ps with no route). The unit budgets and the MSHR file's part budgets
 were written again with that one ``ports.tsv`` replaced. The other ports of
 the AXI master moved by up to about 30 ps between the two syntheses, which no
-other boundary noticed. The ingress part budgets were not written again
-(Units over 40,000 cells).
+other boundary noticed. The ingress part budgets were written afterwards,
+on these unit budgets (Units over 40,000 cells).
 
 Checking the join in P2 took the P3 check off the chains. Its boundary
 (``pipe_mshr_check_p2``) now has 762 ps to spare, where the P3 check was
@@ -1252,19 +1251,19 @@ the record of commits.
      - 0
      - main 28940bc
      - FAIL (WC setup slack -124.4 ps)
-   * - ``sfl_victim_sel``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - MISS (2 attempts failed, best setup slack -124.4 ps in sfl_victim_sel (attempt 2))
+   * - ``sfl_victim_sel`` (attempt 3)
+     - 8,892
+     - 0
+     - 933
+     - 43
+     - +0.6
+     - +50.2
+     - +173.5
+     - +31.1
+     - 0
+     - 0
+     - main 9bf77a4
+     - PASS
    * - ``sfl_partition_ctrl``
      - 15,538
      - 0
@@ -1329,6 +1328,19 @@ the record of commits.
      - 0
      - 0
      -
+     - PASS
+   * - ``sfl_sampler``
+     - 12,583
+     - 17
+     - 6,333
+     - 26
+     - +3.1
+     - +28.0
+     - +46.3
+     - +4.6
+     - 0
+     - 0
+     - main 28940bc
      - PASS
    * - ``sfl_maint`` (attempt 1)
      - 9,875
@@ -1493,10 +1505,15 @@ Every unit by its state:
     (-104 ps before repair, which then stopped at its buffer limit). We have
     not found the clock tree setting for a third attempt.
 
-- ``sfl_victim_sel`` is a miss after two layouts, the better being the
-  second with -124.4 ps of WC setup slack. Both routed every net with no
-  router DRC violation and met hold at both corners, and every failure of
-  both is on a port.
+- ``sfl_victim_sel`` passes in its third layout, on main 9bf77a4 with the
+  regenerated budgets: +0.6 ps of setup slack at WC and +173.5 ps at BC,
+  hold +50.2 ps and +31.1 ps, every net routed and no router DRC violation,
+  in 44 minutes on three cores with a peak of 3.8 GB. Its tightest paths
+  are the result output (+0.6 ps), ``pipe_part_update_p3`` (+11.4 ps) and
+  ``pipe_victim_req_p2`` (+23.4 ps), and its register-to-register paths
+  have 1,587.8 ps to spare. The first two layouts failed. Both routed every
+  net with no router DRC violation and met hold at both corners, and every
+  failure of both is on a port.
 
   - The first, on main 90c439f with the budgets of commit 9c49164, failed
     by 388.6 ps at WC and 142.8 ps at BC on the three ports of the victim
@@ -1522,9 +1539,8 @@ Every unit by its state:
     layout therefore measured stale budgets rather than the RTL. With the
     budgets now regenerated from every unit's port timing on main 28940bc
     (Combinational boundaries), every port of the unit fits at synthesis,
-    the tightest being the result with 34.5 ps. Only a layout on them
-    would show whether the unit closes. We list the unit as a miss after
-    its two attempts.
+    the tightest being the result with 34.5 ps. The third layout, above,
+    ran on them.
 
 - ``sfl_maint`` failed its first layout (-163.6 ps at WC, -78.4 ps at BC) on
   main 86866b9 with the budgets of commit 212bb92. Its own logic has
@@ -1556,8 +1572,16 @@ Every unit by its state:
 - ``sfl_sampler`` met a boundary 309 ps short at ``pipe_sampler_access_p3``
   (the tag pipeline drives it at 1,706 ps and the sampler needed 489 ps to
   its registers). The sampler now registers the access at its input (commit
-  46928ab), which leaves the boundary 35 ps to spare. Its first layout is
-  queued on main 28940bc, after the write-back buffer's.
+  46928ab), which leaves the boundary 35 ps to spare. Its first layout, on
+  main 28940bc at 25% utilization, passes with +3.1 ps of setup slack at WC
+  and +46.3 ps at BC, hold +28.0 ps and +4.6 ps, every net routed and no
+  router DRC violation, in 77 minutes with a peak of 8.3 GB (on two cores,
+  with another layout beside it for most of the run). Its tightest path is
+  that registered access input (``pipe_sampler_access_p3[53]``, a port
+  wire and the input flop), and its register-to-register paths have
+  43.8 ps to spare at WC, from a row RAM macro's read data into the
+  evaluation register. The budgets of main 9bf77a4 give that input bit
+  30 ps more than the layout had.
 - ``sfl_wbb`` has not finished a layout. The first, on main ``ee3579e``
   with the budgets of commit 0b40b34 (the middle split), was cut off by a
   restart of the machine after global route and left no sign-off result, so
@@ -1620,9 +1644,10 @@ of about 25 (``sfl_err_rec`` 14 minutes, ``sfl_stash_rsp`` 51 minutes,
 ``sfl_regs`` 66 minutes, ``sfl_maint`` 53 minutes on two cores, most of it in
 detailed routing), ``sfl_partition_ctrl`` took 41 minutes, and the victim
 selector's second layout 37 minutes on four cores with a peak of 4.3 GB.
-The queue runs on a clone of main 28940bc. Detailed routing took 7 to
+The queue ran on a clone of main 28940bc until the budgets regenerated
+there were merged, and now runs on main 9bf77a4. Detailed routing took 7 to
 11 GB for the write-back buffer and the sampler, so two layouts beside each
-other and the other work on the machine ran it out of memory. The tag
-pipeline was taken off the queue, to run on main once the budgets
-regenerated on 28940bc are merged, and the fill engine waits for its core
-margin.
+other and the other work on the machine ran it out of memory. The victim
+selector's third layout passed on the regenerated budgets, and the fill
+engine's second attempt is running. The tag pipeline and the write-back
+buffer are not queued.

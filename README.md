@@ -114,7 +114,7 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | test-plan cover points | all | 89 of 89 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +161.9 ps, no failing endpoint (977,514 cells, 683 macros of 874,824 um2), on main at `28940bc` | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 5 of 14 units pass (`sfl_predictor`, `sfl_regs`, `sfl_partition_ctrl`, and `sfl_err_rec` and `sfl_maint` in their second layouts), 2 are misses after two attempts, `sfl_stash_rsp` (best WC setup -94.7 ps) and `sfl_victim_sel` (best WC setup -124.4 ps, on budgets made from its earlier RTL), `sfl_wbb` has no finished layout (three runs stopped before sign-off, none by the design), 6 not laid out; the MSHR file's fill engine failed a first attempt in pin placement | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass (`sfl_predictor`, `sfl_regs` on its RTL before the APB setup-phase fix, `sfl_partition_ctrl`, `sfl_sampler`, `sfl_err_rec` and `sfl_maint` in their second layouts, and `sfl_victim_sel` in its third, +0.6 ps WC, on budgets regenerated after its second ran on budgets made from its earlier RTL), `sfl_stash_rsp` is a miss after two attempts (best WC setup -94.7 ps), `sfl_wbb` has no finished layout (three runs stopped before sign-off, none by the design), 5 not laid out; the MSHR file's fill engine failed a first attempt in pin placement (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,491 cells, 153 macros, present RTL, synthesized from `944ab3c`, `12ed10c`, `0295bae`, `ff9d759`, `910f3ee` and `2ed9def`, run on the tree at `2ed9def`; repeated after each of the register block's, AXI master's and tag pipeline's changes, and the same at `446ccde` before them and on the netlists of `b003239`), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist (256 sets, present RTL, synthesized from `944ab3c`, `12ed10c`, `0295bae`, `ff9d759`, `910f3ee` and `2ed9def`, which carry the RTL of main at `2ed9def`), reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks; 7 of 7 reset probes caught; both on the tree at `2ed9def` and repeated after each netlist was synthesized again (the same on the netlists of `b003239`) | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with unit netlists in place of their RTL (256 sets) | pass | pass: `reads` and `dirty_victims` with 10 of the 14 units as gates, on the present netlists at `2ed9def` (131,608 cells, 61 macros; 3,200 reads, then 974 reads, 1,826 completions and 240 write-backs checked, memory compared after a whole-slice clean, occupancy matched), repeated after each of the register block's, AXI master's and tag pipeline's changes, with the same figures at `446ccde` before them and on the netlists of `b003239`. On the netlists of `b003239` only, run on the tree at `ee3579e`: the same two cases with the data array and the MSHR file as gates together (142,949 cells, 52 macros) and with each of them or the ingress alone, and `secondary_misses` with the ingress and the tag pipeline as gates together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked). Not run with every unit as gates | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` (runs in Physical design, Gate-level simulation), `make gls` |
@@ -122,6 +122,28 @@ Figures from the targets named beside them, on the default build (2,048 sets) un
 | CI, `.ci/run` on this machine with 8 cores | half an hour | 24.7 minutes (1,484 s) and 138 minutes of CPU time with the targets side by side, every target passed (106 tests with 81 top-level cases, 21 proofs, 29 mutants killed, 2 proved equivalent, 1 waived), at `2ed9def`, with a unit layout and gate-level runs at lower priority on the same machine (Continuous integration, Run time) | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes and 103 minutes of CPU time with the targets side by side, every target passed (102 tests, 29 mutants killed, 2 proved equivalent, 1 waived), at `28940bc`, the first run with the mutant runner's slot fix, before four top-level cases and six proofs were added (about 71 minutes expected for `2ed9def` from its CPU time, by estimate and not by run); cores 6 and 7 ran the run's own processes 97% of the time and stood idle for 1.0 core-minute, with the load average of the whole machine about 27 (Continuous integration, Run time) | `.ci/run` |
 | CI build folder at its peak, sampled every 30 s | under 3 GB | 1,519 MB in the 8-core run at `2ed9def` (955 MB at the end), 1,229 MB in the 2-core run at `28940bc`, no precompiled header or object left | `.ci/run` |
+
+### Unit layouts
+
+Each unit's latest layout from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876 ps, WC and BC corners, as
+`make pnr-table` reads its sign-off reports (every attempt is in Physical design, Layouts). Slacks are in ps,
+area in um2. Apart from comments, the RTL of each unit is that of its commit, except where the result says
+otherwise.
+
+| unit | commit | cells | macros | area | util. | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `sfl_predictor` | before commits were recorded | 3,546 | 16 | 4,846 | 41% | +14.6 | +47.4 | +211.9 | +9.6 | 0 | 0 | pass |
+| `sfl_err_rec` (second) | `a580e82` | 6,237 | 0 | 808 | 48% | +80.9 | +26.4 | +440.6 | +27.0 | 0 | 0 | pass |
+| `sfl_stash_rsp` (second) | `37d4e03` | 7,367 | 18 | 5,842 | 27% | -94.7 | +0.4 | +26.1 | -85.1 | 0 | 0 | miss after two attempts, before its slot release was registered |
+| `sfl_victim_sel` (third) | `9bf77a4` | 8,892 | 0 | 933 | 43% | +0.6 | +50.2 | +173.5 | +31.1 | 0 | 0 | pass |
+| `sfl_maint` (second) | `c21cd39` | 9,591 | 0 | 1,323 | 43% | +18.8 | +36.3 | +69.3 | +28.4 | 0 | 0 | pass |
+| `sfl_sampler` | `28940bc` | 12,583 | 17 | 6,333 | 26% | +3.1 | +28.0 | +46.3 | +4.6 | 0 | 0 | pass |
+| `sfl_partition_ctrl` | `1b51cfd` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass |
+| `sfl_regs` | `a580e82` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, on the RTL before the APB setup-phase fix |
+| `sfl_wbb` | `28940bc` | | | | | | | | | | | no finished layout: three runs stopped before sign-off, none by the design |
+| `sfl_tag_pipe` | | | | | | | | | | | | not laid out |
+| `sfl_mshr` (as its parts) | | | | | | | | | | | | not laid out; the fill engine's first attempt stopped in pin placement, the whole unit's first layout in clock tree synthesis |
+| `sfl_axi_master`, `sfl_ingress`, `sfl_data_array` | | | | | | | | | | | | not laid out (over 40,000 cells) |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
@@ -157,27 +179,28 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 
 - Layout is done unit by unit at 256 sets from one config and SDC, with per-unit port budgets, because the
   256-set slice has about 360,000 cells (Physical design, Units). `sfl_predictor`, `sfl_regs`,
-  `sfl_partition_ctrl`, `sfl_err_rec` and `sfl_maint` pass `make pnr PNR_TOP=<unit>`, each with every net
-  routed and no router DRC violation: the error record in its second layout now that it registers its inputs
-  (setup +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0 ps), the registers in their first (setup +10.9 ps
-  WC and +165.4 ps BC, hold +42.4 ps and +27.8 ps), the maintenance unit in its second now that it registers a
-  retried operation (setup +18.8 ps WC and +69.3 ps BC, hold +36.3 ps and +28.4 ps) and the partition
-  controller in its first (setup +31.9 ps WC and +299.4 ps BC, hold +37.7 ps and +21.8 ps).
-  `sfl_stash_rsp` is a miss after two attempts (best WC setup -94.7 ps, BC hold -85.1 ps). Its slot release
-  input met a boundary 113 ps short, which the unit now registers, and its macros' clock tree arrives 144 ps
-  after its registers' tree, which hold repair does not absorb. `sfl_victim_sel` is a miss after two attempts
-  (best WC setup -124.4 ps). The first failed by 388.6 ps on the victim and quota chain. The second, on the
-  RTL that registers the victim order in P2, fails only on two inputs into that register, whose budgets on
-  main were generated from the unit's port timing before the change and leave it 102.8 ps and 113.7 ps
-  short at synthesis. With the budgets regenerated on `28940bc` every port of the unit fits. `sfl_wbb` has no
-  finished layout: the first was cut off by a machine restart after global route (WC setup -160.8 ps there),
-  the second was stopped by the memory guard in detailed routing while another layout ran beside it (-45.1 ps
-  after global route, on the write data into its RAM macros), and a third was stopped in detailed routing at
-  10.7 GB to free memory. It needs about an hour and 11 GB with the machine to itself. The MSHR file's fill
-  engine, the first part of a large unit, stopped in pin placement, because its 6,478 ports need a die edge
-  twice that of its core at 40%. Its core now sits inside a 55 um margin for a second attempt.
-  `sfl_sampler` is being laid out and `sfl_tag_pipe` waits for the regenerated budgets. Every attempt and its
-  cause is in Physical design, Layouts (`make pnr-table`).
+  `sfl_partition_ctrl`, `sfl_sampler`, `sfl_err_rec`, `sfl_maint` and `sfl_victim_sel` pass
+  `make pnr PNR_TOP=<unit>`, each with every net routed and no router DRC violation: the error record in its
+  second layout now that it registers its inputs (setup +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0
+  ps), the registers in their first (setup +10.9 ps WC and +165.4 ps BC, hold +42.4 ps and +27.8 ps), the
+  maintenance unit in its second now that it registers a retried operation (setup +18.8 ps WC and +69.3 ps BC,
+  hold +36.3 ps and +28.4 ps) and the partition controller in its first (setup +31.9 ps WC and +299.4 ps BC,
+  hold +37.7 ps and +21.8 ps). The sampler passes in its first, now that it registers its P3 access (setup
+  +3.1 ps WC and +46.3 ps BC, hold +28.0 ps and +4.6 ps, at 25% utilization). `sfl_stash_rsp` is a miss after
+  two attempts (best WC setup -94.7 ps, BC hold -85.1 ps). Its slot release input met a boundary 113 ps short,
+  which the unit now registers, and its macros' clock tree arrives 144 ps after its registers' tree, which
+  hold repair does not absorb. `sfl_victim_sel` passes in its third layout (setup +0.6 ps WC and +173.5 ps BC,
+  hold +50.2 ps and +31.1 ps). The first failed by 388.6 ps on the victim and quota chain. The second, on the
+  RTL that registers the victim order in P2, failed only on two inputs into that register (-124.4 ps), whose
+  budgets on main were generated from the unit's port timing before the change. The third ran on budgets
+  regenerated from every unit's port timing. `sfl_wbb` has no finished layout: the first was cut off by a
+  machine restart after global route (WC setup -160.8 ps there), the second was stopped by the memory guard in
+  detailed routing while another layout ran beside it (-45.1 ps after global route, on the write data into its
+  RAM macros), and a third was stopped in detailed routing at 10.7 GB to free memory. It needs about an hour
+  and 11 GB with the machine to itself. The MSHR file's fill engine, the first part of a large unit, stopped
+  in pin placement, because its 6,478 ports need a die edge twice that of its core at 40%. Its core now sits
+  inside a 55 um margin, and its second attempt is running. `sfl_tag_pipe` has not been laid out. Every
+  attempt and its cause is in Physical design, Layouts (`make pnr-table`).
 - Unit-level port timing (`make pnr-budgets`, every unit synthesized again on main `28940bc`) finds 6 of 97
   unit boundaries that do not fit 1,876 ps with 100 ps of route at each, and 3 that do not fit even with no
   route. They lie on two chains: the AXI read response through the MSHR file's join check and the tag
@@ -200,7 +223,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   with one layout at a time. The MSHR file and the ingress are budgeted as parts along their own module
   boundaries (`make pnr-part-budgets PNR_PARENT=<unit>`, then `make pnr PNR_TOP=<part>`), but no part has
   finished a layout. The first tried, the MSHR file's fill engine, stopped in pin placement on its 6,478
-  ports. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is 502 ps
+  ports. The ingress's request table, issue slot and maintenance lock share a one-cycle chain that is 417 ps
   short across their three boundaries, so they must be laid out together, and the AXI master and the
   data array have no module boundary to split along (Physical design, Units over 40,000 cells).
 - `make synth` passes with +161.9 ps of setup slack at the slow corner before placement (977,514 cells, 683
