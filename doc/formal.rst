@@ -46,7 +46,7 @@ solver under ``nice`` gets an eighth to a fifth of a core, and there several
 proofs exceed the default ``FORMAL_TIMEOUT`` of 900 s. We therefore time the
 proofs by CPU. The table gives the CPU time SymbiYosys reports for each task
 (solver included) in a run of ``make formal`` with ``FORMAL_JOBS=2`` and
-``FORMAL_TIMEOUT=5000`` on the branch with the count induction, at a load of
+``FORMAL_TIMEOUT=5000`` on the tree with the count induction, at a load of
 about 25, where every proof passed. The write-back and request-table rows are
 from later runs (see below).
 

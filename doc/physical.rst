@@ -1366,7 +1366,7 @@ the record of commits.
      - +28.4
      - 0
      - 0
-     - phys c21cd39
+     - c21cd39
      - PASS
    * - ``sfl_stash_rsp`` (attempt 1)
      -
@@ -1552,12 +1552,12 @@ Every unit by its state:
   boundary was 208 ps short at synthesis, because its retry bit drove the
   enable and data select of all eight retry slots. The maintenance unit now
   registers a retried operation before it joins the retry store (commit
-  788d9e2, merged into this branch for the layout), which takes the retry
+  788d9e2), which takes the retry
   bit from 407.0 ps to 61.9 ps and the boundary to +116 ps (``make
   budget-unit-sfl_maint PNR_SET_BITS=8``). The budgets were regenerated with
   it. The tightest maintenance boundary is now ``ingress_maint_op_taken``,
   with 28 ps to spare at synthesis. The second layout, of that RTL with those
-  budgets (branch commit c21cd39, whose maintenance RTL is that of main),
+  budgets (commit c21cd39, whose maintenance RTL is that of main),
   passes with +18.8 ps of setup slack at WC and +69.3 ps at BC, and hold met
   at both corners by 36.3 ps and 28.4 ps.
 - ``sfl_partition_ctrl`` passes in its first layout, on main 1b51cfd with the
