@@ -182,7 +182,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   `sfl_partition_ctrl`, `sfl_sampler`, `sfl_err_rec`, `sfl_maint` and `sfl_victim_sel` pass
   `make pnr PNR_TOP=<unit>`, each with every net routed and no router DRC violation: the error record in its
   second layout now that it registers its inputs (setup +80.9 ps WC and +440.6 ps BC, hold +26.4 ps and +27.0
-  ps), the registers in their first (setup +10.9 ps WC and +165.4 ps BC, hold +42.4 ps and +27.8 ps), the
+  ps), the registers in their first, before the APB setup-phase fix (setup +10.9 ps WC and +165.4 ps BC, hold +42.4 ps and +27.8 ps), the
   maintenance unit in its second now that it registers a retried operation (setup +18.8 ps WC and +69.3 ps BC,
   hold +36.3 ps and +28.4 ps) and the partition controller in its first (setup +31.9 ps WC and +299.4 ps BC,
   hold +37.7 ps and +21.8 ps). The sampler passes in its first, now that it registers its P3 access (setup
@@ -199,7 +199,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   RAM macros), and a third was stopped in detailed routing at 10.7 GB to free memory. It needs about an hour
   and 11 GB with the machine to itself. The MSHR file's fill engine, the first part of a large unit, stopped
   in pin placement, because its 6,478 ports need a die edge twice that of its core at 40%. Its core now sits
-  inside a 55 um margin, and its second attempt is running. `sfl_tag_pipe` has not been laid out. Every
+  inside a 55 um margin. A second attempt reached placement but has no result. `sfl_tag_pipe` has not been laid out. Every
   attempt and its cause is in Physical design, Layouts (`make pnr-table`).
 - Unit-level port timing (`make pnr-budgets`, every unit synthesized again on main `28940bc`) finds 6 of 97
   unit boundaries that do not fit 1,876 ps with 100 ps of route at each, and 3 that do not fit even with no
@@ -227,7 +227,9 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
   short across their three boundaries, so they must be laid out together, and the AXI master and the
   data array have no module boundary to split along (Physical design, Units over 40,000 cells).
 - `make synth` passes with +161.9 ps of setup slack at the slow corner before placement (977,514 cells, 683
-  macros), on main at `28940bc`, which holds the timing changes merged since the run before it. The run took
+  macros), on main at `28940bc`, which holds the timing changes merged since the run before it. The AXI
+  master's own R index queue, the register block's APB setup-phase fix and the commit drain's enable came
+  after it and have not been synthesized at full size. The run took
   54 minutes on one core at a load of about 25, with a peak of 4.7 GB in its largest process. Its worst path
   runs from `axi_bid` through the AXI master's write ID lookup into its write pool, 27 cells deep, and its
   worst register-to-register path (+196.9 ps) is inside the data array, from an error-event register into the
