@@ -451,7 +451,8 @@ same line valid, so hit, join and clean writes do not count as installs.
 ECC repair writes are not checked.
 
 The top-level harness is built with this list in ``make test``, and every
-case of the last CI run passed with all checkers on. The harness fails a case
+case of the CI run at ``2ed9def`` (81 top-level cases) passed with all
+checkers on. The harness fails a case
 on any assertion message, so none of these rules fired.
 
 Harness rules

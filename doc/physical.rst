@@ -365,7 +365,12 @@ We considered the three choices for them:
   partition controller and MSHR file into one layout of over 110,000 cells,
   which does not route in the time a machine is held here.
 - Registering a boundary is an RTL change of the pipeline, which belongs to
-  the timing work and would change the cycle behaviour the tests check.
+  the timing work and would change the cycle behaviour the tests check. We
+  did it where the receiving unit could take the extra cycle without moving
+  a latency or throughput target: the maintenance unit's retried operation,
+  the sampler's P3 access, the response unit's slot release and the victim
+  selector's order in P2. The boundaries in the table below stay
+  combinational.
 - We set each side's budget from the synthesized timing, as above. This keeps
   one SDC and makes every shortfall visible at the boundary where it is.
 
