@@ -259,16 +259,18 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - Formal: the issue-slot progress bound is proved for every depth by 2-induction, with 16 request-table
   entries in use. The MSHR free count is proved for every depth by 1-induction over a shadow count tree, and
   the write-back buffer by six 1-inductions that assume each other's rules (see "Formal proofs", section
-  Tasks that assume each other). The ingress ordering rules are still bounded to 10 steps, and a 1-induction of
-  the set interlock with helper invariants was not decided.
+  Tasks that assume each other). The ingress ordering rules are still bounded to 10 steps, which never fill
+  the request table, an 11th step would double the proof's CPU time, and a 1-induction of the set interlock
+  with helper invariants was not decided.
   The ownership proof on the tag pipeline cut therefore still assumes a set interlock proved only to 10 steps,
   and cannot exclude two tracker entries for one line, which only the slice checker covers in simulation. That
   a retried entry is issued again is not proved. Its sleep and readiness rule is proved on the request table by
   1-induction, but not that its named event comes or that the order rules release it. With the host at a load of 20
   to 30, four proofs of `make formal` can exceed the default 900 s time-out (`wbb__entries` took 346 s in one run and
   937 s in another), and `req_table__prove` took 880 s. On a 2-core CI machine a proof should get about one core, and
-  none needs more than 0.41 of a core to finish in time, but CI was not run on 2 cores (see "Formal proofs", section
-  Running).
+  none needs more than 0.41 of a core to finish in time. The last 2-core CI run (`28940bc`) came before the
+  write-back tasks were split and the request-table proof was added (see "Formal proofs", section Running). In
+  the 8-core CI run at `2ed9def` all 21 proofs passed.
 - A two-bit tag error that flips the raw valid bit or partition field moves the wrong occupancy counter,
   which the record flags as `OCC_SUSPECT`. The same holds for an uncorrectable way that a miss overwrites as
   its victim, whose raw owner is decremented without a record of its own (`MULTIPLE` is set). A `TAG_UE`
