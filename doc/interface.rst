@@ -504,12 +504,12 @@ has returned, and then takes its own outcome.
 Data and ordering
 -----------------
 
-The data rule is the one a checker needs. A read returns, for every byte, the
+A read returns, for every byte, the
 value of the latest write to that line accepted before the read, or the
 memory contents if there was none. Order is set at acceptance, and the slice
 keeps it for same-line requests up to their commit. Bytes of granules returned
 poisoned are unspecified and are not compared. Three events break the chain on
-purpose: an invalidate command discards dirty data, an AXI write error loses
+purpose. An invalidate command discards dirty data, an AXI write error loses
 the written line, and a reset drops every line. After them the line holds
 memory's contents, or is unknown after a write error.
 
@@ -779,8 +779,8 @@ quota fields taken as active at the request's commit:
 - If occ(p) >= max(p), the way is eligible only when its line is valid and
   o = p.
 - Otherwise it is eligible when w is in mask(p), or the line is valid and
-  occ(o) > max(o). A protected line is not eligible: valid, o differs from p,
-  occ(o) <= min(o) and w in mask(o).
+  occ(o) > max(o). A protected line (valid, o differs from p,
+  occ(o) <= min(o) and w in mask(o)) is not eligible.
 - A way with an uncorrectable tag error counts as invalid.
 
 Here mask, min and max are ``WAY_MASK``, ``QUOTA.MIN`` and ``QUOTA.MAX`` and
@@ -840,7 +840,7 @@ accesses to a set, where 127 means no reuse. The index of a request is
 
 After reset and after a flush of its group every entry holds
 ``PRED_RESET_VALUE`` (default 96). A training step with sample d moves entry
-P toward d: with e = d - P, P becomes P + max(1, e >> 4) when e > 0 and
+P toward d. With e = d - P, P becomes P + max(1, e >> 4) when e > 0 and
 P - max(1, (-e) >> 4) when e < 0, and stays when e = 0. Every training update
 of a request is applied before the lookup of a request accepted one quiet
 period later (see Model exactness).
@@ -985,7 +985,7 @@ effect.
 
 A ``WAY_ENABLE`` written while a ``WAY_DISABLE`` runs is refused like any other
 cache command, also when it names the way being disabled. The flush goes on
-unchanged: ``MAINT_CMD`` still reads 0xA, the way ends disabled, and every dirty
+unchanged. ``MAINT_CMD`` still reads 0xA, the way ends disabled, and every dirty
 line it held is written back before ``CACHE_DONE``. Software that wants the way
 back writes ``WAY_ENABLE`` again after ``CACHE_DONE``.
 
