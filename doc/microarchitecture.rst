@@ -6,8 +6,7 @@ Every operation that reads or changes tag state goes through that slot, and
 every such change happens in one stage, P3. Data always moves as whole 64-byte
 lines, one line per cycle on each data path. Sizes are parameters, so the
 256-set place-and-route build is the same RTL with ``SFL_SET_BITS`` set to 8.
-Port behaviour is specified in doc: Sweetfern-LLC slice interface. These notes
-describe how the slice gets there.
+Port behaviour is given in the Sweetfern-LLC slice interface.
 
 Units
 -----
@@ -205,8 +204,8 @@ The pipeline has exactly these.
   nor a held write uses it. Once a fill has waited 16 cycles, the data array
   requests a stall until the fill is written. That takes at most 5 cycles,
   because P5 to P7 and the held write still drain during the stall and each
-  may hold the bank. The architecture gave the stall as exactly one cycle,
-  which is not enough for the same reason.
+  may hold the bank. A one-cycle stall, as in the architecture, is not
+  enough for the same reason.
 - Write-data buffer port bound. The data path owns the buffer's read port
   whenever P4 reads it, and the fill engine gets it otherwise. A fill engine
   read that has waited 16 cycles stalls the pipeline for one cycle, in which
@@ -221,8 +220,8 @@ The pipeline has exactly these.
   each step the next update can make (-2 to +1 lines), and sends them from
   registers. The victim selector decodes from the P3 update the step of the
   requester and of each way's owner, and selects their compares. The path from
-  the P3 decision thus ends at the victim selector's P2 register and no longer
-  runs through the partition controller. The dueling selectors are not
+  the P3 decision therefore ends at the victim selector's P2 register and does
+  not run through the partition controller. The dueling selectors are not
   forwarded. A P2 policy choice sees them as they were before the P3 operation
   of the same cycle, which can only matter with more than one request in
   flight, where the specification does not fix the victim. This keeps the P3
@@ -302,8 +301,8 @@ entry and retry until its B response.
 MSHRs, write-back entries and tracker entries are allocated lowest free index
 first.
 
-The ordering and retry rules were model-checked in Murphi, see doc: Protocol
-model. That model has no stall beyond the set interlock.
+The ordering and retry rules are model-checked in Murphi (Protocol model).
+That model has no stall beyond the set interlock.
 
 MSHRs and fills
 ---------------
@@ -382,7 +381,7 @@ The fill engine has six stages.
 Only after the data array accepts the line is the MSHR freed, so its CAM
 covers the line until the data is in place. Because the engine reserves
 fill-response places before it pops, it never competes with P5 for the
-hit-response queue. A fill with one target walks in one cycle, so the engine
+hit-response queue. A fill with one target walks in one cycle, and the engine
 sustains a fill per cycle. R beats wait in a 4-entry FIFO in the AXI master
 while the engine stalls, and RREADY falls when it is full. The FIFO keeps the
 MSHR index of each beat in a copy of its own with the same pushes and pops.
@@ -414,8 +413,8 @@ writes of one line off AXI together. While maintenance has work, 8 tracker
 entries and 4 write-back entries are kept for it.
 
 The AXI master hands each read and each write a free ID from its own pool and
-keeps the MSHR or tracker index and the line address in an ID table. An ID returns to its pool only
-at the R or B handshake, so every return is matched by ID alone. A beat whose
+keeps the MSHR or tracker index and the line address in an ID table. An ID
+returns to its pool only at the R or B handshake, so every return is matched by ID alone. A beat whose
 ID is not in flight is dropped and recorded. AW and W of one write-back are
 driven from the same held request, and its ID is kept until both handshakes
 are done. RREADY and BREADY come up one cycle after reset ends.
@@ -500,7 +499,7 @@ the index and age of one entry. The other expiring entry stays and ages past
 trains with the age mod 128. None of this reaches a response or a register.
 
 Dueling selectors are per partition, with 32 leader sets of each policy per
-partition chosen by the function in doc: Sweetfern-LLC slice interface,
+partition chosen by the function in Sweetfern-LLC slice interface,
 Policy of a request. A primary miss of any partition counts toward every
 partition the set leads for. P2 evaluates the leader function for all 16
 partitions and P3 carries the two 16-bit vectors to the partition
@@ -582,8 +581,10 @@ are handled by later accesses. P2 picks the way to repair and the fields of the
 record, so P3 only gates them. A miss may still take one of them as its victim
 first, and the install then decrements the counter named by that way's raw
 fields. P2 marks these ways with the valid lines (``way_counted``), so P3 takes
-the decrement through the same one-hot victim select as for a valid line. An operation reports one tag error event. An
-uncorrectable way takes precedence, and otherwise the event carries the number
+the decrement through the same one-hot victim select as for a valid line.
+
+An operation reports one tag error event. An uncorrectable way takes
+precedence, and otherwise the event carries the number
 of corrected ways, capped at 8.
 
 Data errors are found in P5. Single-bit errors are corrected. A double-bit

@@ -2,8 +2,7 @@ Protocol model
 ==============
 
 The ordering and retry rules of the slice are model-checked in Murphi with
-rumur before the ingress and MSHR RTL is written. We keep two models in
-``dv/murphi``. Both are built at the smallest size at which requests still
+rumur. We keep two models in ``dv/murphi``. Both are built at the smallest size at which requests still
 collide.
 
 * ``msg.m`` is a message model. Every mesh flit, table update, AXI beat and
@@ -168,10 +167,10 @@ Left out
 * AXI write errors. The slice handles a B with SLVERR like one with OKAY,
   apart from the error record.
 * Victim ranking. Any eligible way can be chosen, invalid ways first.
-* ``pipe.m`` was cut to meet the five-minute limit: a request table of two, no
-  AXI read errors (``msg.m`` has them), one environment event per cycle, and
-  writes to two of the three lines only. A table of three ran past 25 million
-  states in five minutes without finishing.
+* In ``pipe.m``, AXI read errors (``msg.m`` has them) and writes to the line
+  in set 1. With a request table of two and one environment event per cycle,
+  these cuts keep the model inside the five-minute limit. A table of three did
+  not finish in five minutes (more than 25 million states).
 
 Runs
 ----
@@ -180,7 +179,7 @@ Runs
 in, and fails if either reports an error or runs past five minutes.
 ``make -C dv/murphi bugs`` runs the variants with one fix removed and passes
 only if each reports its counterexample. Output goes to ``build/murphi``.
-Times were taken on an 8-core machine shared with other builds, so they vary.
+Times are wall-clock on a shared 8-core machine and vary between runs.
 
 .. list-table::
    :header-rows: 1
@@ -241,8 +240,8 @@ write, the fill, the response of the first read and the whole miss of Z all
 between the write's lookup and its commit.
 
 DR-2, ``pipe.m`` (15 cycles). A miss to a line takes MSHR 0. A second request
-for the line reaches P3 in the cycle the line's R beat arrives. Without the claim the engine reads a target count
-of one in that cycle, the request joins as target 1, and the engine answers
+for the line reaches P3 in the cycle the line's R beat arrives. Without the
+claim the engine reads a target count of one in that cycle, the request joins as target 1, and the engine answers
 target 0 and frees MSHR 0. When the second request is a read it never gets a
 response. When it is a partial write it has been acknowledged and its bytes
 are lost. With the fix the beat claims MSHR 0 in that cycle, P3 treats it as
@@ -250,16 +249,17 @@ closed, and the request retries until MSHR 0 is freed and then hits.
 
 The model makes the join check in P3 in one step. The RTL checks the entry in
 P2, registers the result and clears it in P3 when the R beat at the engine's
-head belongs to that entry (Microarchitecture, MSHRs and fills). That the two agree
-rests on the MSHR checker's assertion that the registered result equals the
-whole check made in P3, which runs in simulation and in the ``mshr_table``
-proofs. ``pipe.m`` was not changed, and ``make model`` was not rerun for it.
+head belongs to that entry (Microarchitecture, MSHRs and fills). That the
+two agree rests on the MSHR checker's assertion that the registered result
+equals the whole check made in P3, which runs in simulation and in the
+``mshr_table`` proofs. ``pipe.m`` keeps the one-step check and does not model
+the split.
 
 DR-2, ``msg.m``. The engine takes the R beat and reads the count, the second
 read commits as a join, and the engine frees the MSHR after one target.
 
-Starvation, ``pipe.m`` (56 to 63 cycles). A write of X misses and holds MSHR 0, whose
-R beat never comes. A read of Z (set 1) becomes the oldest entry and retries
+Starvation, ``pipe.m`` (56 to 63 cycles). A write of X misses and holds MSHR
+0, whose R beat never comes. A read of Z (set 1) becomes the oldest entry and retries
 for lack of an MSHR. Reads of Y (set 0, whose only way is reserved) arrive
 behind it, reach P3 first each time MSHR 1 is freed, and take it as bypass
 reads. Z retries a seventh time and the bound fails. With the rule, MSHR 1
