@@ -1,16 +1,15 @@
 Design review
 =============
 
-The plan was reviewed before any RTL was written, by working concrete cases
-through it. Every fault found is listed below with its failing case, its
-severity, the fix now in the design, and the test or run that covers it. The
-second table holds the cases found in a later review of the reset, quota,
-maintenance and fill rules.
+The design was reviewed by working concrete cases through it. Each fault
+is listed below with its failing case, its severity, the fix in the design and
+the test or run that covers it. The second table holds the cases from a
+further review of the reset, quota, maintenance and fill rules.
 
 Top-level cases run in ``make test`` (``top/<case>``), unit tests in
 ``dv/unit/<unit>``, the Murphi models in ``make model``, replacement quality
 in ``make quality`` and timing in ``make synth``. A covering entry names only
-tests that exist and pass today.
+tests that exist and pass.
 
 First review
 ------------
@@ -43,8 +42,8 @@ First review
      - ``top/dr2_join_vs_claim``, the MSHR unit test (joins refused in the
        claim cycle), both Murphi models with the fix removed
    * - DR-3
-     - Every read held a response slot from issue, and a miss kept it for the
-       whole round trip. With 16 slots only 16 misses were outstanding, about
+     - Every read holds a response slot from issue, and a miss keeps it for the
+       whole round trip. With 16 slots only 16 misses are outstanding, about
        8 bytes per cycle.
      - miss bandwidth
      - P3 releases the slot unless the request hit. The fill engine takes
@@ -62,7 +61,7 @@ First review
        signed ETR reads as -1, so a dead line looks like near reuse.
      - replacement quality
      - the stored ETR is clamped at +7. The bypass value is 8 from a
-       predicted distance of 96 up and 0 below, a later change for the
+       predicted distance of 96 up and 0 below, which suits the
        aliased-signature traces.
      - the sampler test ``dv/unit/predictor/tb_sfl_sampler`` at distances 56, 64,
        72 and 127, the model self-test, and ``make quality``
@@ -117,8 +116,8 @@ First review
      - the scrubber skips invalid, reserved and disabled ways
      - ``top/dr11_scrub_after_reset``
    * - DR-12
-     - Write-back entries were held until the B response. Dirty-victim
-       streams ran near 16 bytes per cycle, and flush-and-disable missed its
+     - Write-back entries are held until the B response. Dirty-victim
+       streams run near 16 bytes per cycle, and flush-and-disable misses its
        budget above about a 34% traffic miss rate.
      - miss bandwidth, flush time
      - write-back entries hold data until the W handshake, and a 64-entry
@@ -127,8 +126,8 @@ First review
      - ``top/perf_stream_dirty`` (30.9 bytes per cycle) and
        ``top/perf_way_disable`` (4,400 cycles)
    * - DR-13
-     - The issue stage did a same-set compare, an oldest-ready pick over 32
-       entries and a set mux ahead of the RAM address, and P5 did decode,
+     - The issue stage does a same-set compare, an oldest-ready pick over 32
+       entries and a set mux ahead of the RAM address, and P5 does decode,
        correction, merge and re-encode. Neither fits 1,876 ps.
      - timing
      - a pick stage fed by a same-set matrix built at acceptance, and
@@ -136,9 +135,9 @@ First review
      - ``top/perf_read_hit_latency`` (10 cycles) and ``make synth`` (slack
        at the slow corner in the README)
    * - DR-14
-     - A sampler entry replaced as oldest trained nothing, and with a stream
-       taking half the accesses its entries never reached age 127. The
-       stream's signature never learned that it has no reuse.
+     - A sampler entry replaced as oldest trains nothing, and with a stream
+       taking half the accesses its entries never reach age 127. The
+       stream's signature never learns that it has no reuse.
      - replacement quality
      - an entry replaced as oldest trains its index with 127
      - the sampler test (streams that never match train 127) and
@@ -184,17 +183,17 @@ Second review
        current mask
      - ``top/rr_min_quota_mask`` and the victim selector unit test
    * - Requester over its maximum quota
-     - A partition at its maximum still took invalid ways and other
-       partitions' lines in its mask, so its occupancy grew past the maximum.
+     - A partition at its maximum still takes invalid ways and other
+       partitions' lines in its mask, so its occupancy grows past the maximum.
      - quota broken
      - at or above its maximum a partition may replace only its own lines. With
        none, a read is bypassed and a write or stash is written through.
      - ``top/rr_max_quota``, ``top/rr_max_quota_own_lines`` and the victim
        selector unit test
    * - Fill engine starved of the write-data port
-     - The fill engine waited for a cycle the pipeline left free on the
+     - The fill engine waits for a cycle the pipeline leaves free on the
        write-data buffer read port. Under back-to-back write hits no such cycle
-       came, fills with write targets never landed and the MSHRs ran out.
+       comes, fills with write targets never land and the MSHRs run out.
      - hang
      - after waiting 16 cycles the fill engine stalls the pipeline for one
        cycle and takes the port
@@ -212,8 +211,8 @@ Second review
    * - Uncorrectable victim above the lowest uncorrectable way
      - A partition's way mask leaves out the lowest uncorrectable tag way of
        a set and takes a higher one. The miss rewrites the lowest way invalid
-       and installs over the higher one, whose raw owner was never
-       decremented, so its occupancy stayed one high for good.
+       and installs over the higher one, whose raw owner is never
+       decremented, so its occupancy stays one high for good.
      - quota decisions on a wrong count
      - the install decrements the partition in the victim's raw partition
        field when its raw valid bit is set, unless the victim is the lowest
@@ -224,8 +223,8 @@ Second review
 Occupancy after a two-bit tag error
 -----------------------------------
 
-We looked for a better rule than the decrement by raw fields and found none
-within the specification. A double-bit error is detected but not located, so
+No better rule than the decrement by raw fields exists within the
+specification. A double-bit error is detected but not located, so
 the raw valid bit and partition field are the only record of the owner, and
 either can be one of the flipped bits. The specification fixes the rule
 (decrement the raw partition when the raw valid bit is set, saturating at zero)
