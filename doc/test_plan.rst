@@ -12,8 +12,7 @@ the targets below on the data of those runs.
 
 A test is named here by its place: ``unit/<folder>/<test>`` for a unit test
 (with the directed phase in parentheses where there is one) and
-``top/<case>`` for a top-level case. "Not covered yet" means that no test
-exercises the item on purpose today.
+``top/<case>`` for a top-level case.
 
 Targets
 -------
@@ -285,13 +284,12 @@ line within 16 x 2^S intervals. The case allows 64 cycles more for the
 pipeline, which gives 4,160 cycles for a tag word and 65,600 cycles for a data
 line at S = 11 with an interval of 2.
 
-Results of ``make test`` at seed 1 on the 2,048-set build of main with the
-timing and RAS changes merged. The same cases were also run by hand on a
-256-set build (``TOP_DEFINES=+define+SFL_SET_BITS=8``) with the same results,
-``top/ecc_sampler`` failing there too. Once the sampler took one entry per
-update, the ECC cases were run again by hand on the 2,048-set build, and
-``top/ecc_sampler`` passes there. It has not been run at 256 sets since. The last ``.ci/run`` passed
-every top-level case, ``top/ecc_sampler`` included, with no known issue listed.
+Results at seed 1 on the 2,048-set build are below, and the last ``.ci/run``
+passed every one of these cases with no known issue listed. On a 256-set build
+(``TOP_DEFINES=+define+SFL_SET_BITS=8``) the cases were run only with a
+sampler that could train more than one entry per update, where
+``top/ecc_sampler`` failed and the others passed, so ``top/ecc_sampler`` is
+not verified at 256 sets.
 
 .. list-table::
    :header-rows: 1
@@ -330,15 +328,13 @@ every top-level case, ``top/ecc_sampler`` included, with no known issue listed.
 Errors at the top level
 -----------------------
 
-We went through the error rules of the interface specification (AXI4 master,
-Poison and ECC, Mesh port, Maintenance, Errors and interrupt, Register map)
-and listed the top-level case that checks each one. The rules below had no
-top-level case before the ``err_`` cases in ``dv/top/sfl_top_err_cases.cpp``
-were written, and those cases now check them. The ``err_`` cases compute
-their expected values from the specification and the reference model, and
-the two traffic cases run four requesters on lines of their own beside the
-directed requests, with no other error source, so that every recorded error
-is one the case planted.
+Every error rule of the interface specification (AXI4 master, Poison and ECC,
+Mesh port, Maintenance, Errors and interrupt, Register map) has a top-level
+case. The rules below are checked by the ``err_`` cases in
+``dv/top/sfl_top_err_cases.cpp``, which compute their expected values from
+the specification and the reference model. The two traffic cases run four
+requesters on lines of their own beside the directed requests, with no other
+error source, so every recorded error is one the case planted.
 
 .. list-table::
    :header-rows: 1
@@ -401,10 +397,10 @@ is one the case planted.
      - an R beat with ``SLVERR`` and a B beat with ``EXOKAY``, after the
        traffic
 
-Results at seed 1 on the 2,048-set build with the tag pipeline's fix. Before
-the fix the same cases were also run by hand on a 256-set build
-(``TOP_DEFINES=+define+SFL_SET_BITS=8``), with the same results as on the
-2,048-set build then.
+Results at seed 1 on the 2,048-set build are below. The three cases were
+also run on a 256-set build (``TOP_DEFINES=+define+SFL_SET_BITS=8``) only
+before the tag pipeline decremented the raw owner of a damaged victim, and
+gave the same results as the 2,048-set build did on that RTL.
 
 .. list-table::
    :header-rows: 1
@@ -415,11 +411,9 @@ the fix the same cases were also run by hand on a 256-set build
      - Notes
    * - ``top/err_tag_ue_masked_victim``
      - pass
-     - ``OCCUPANCY[3]`` falls to 14, 13, 12 and 11 over the four rounds, with
-       the tag pipeline's decrement of a damaged victim's raw owner. Before
-       that fix the response, the AXI traffic, the record and the rewrite of
-       both damaged words were as expected, but ``OCCUPANCY[3]`` stayed at
-       15 in every round.
+     - ``OCCUPANCY[3]`` falls to 14, 13, 12 and 11 over the four rounds.
+       Without the decrement of a damaged victim's raw owner it stays at 15
+       and the case fails.
    * - ``top/err_axi_targets_under_load``
      - pass
      - 61 directed responses compared exactly beside about 6,300 requests
@@ -579,10 +573,9 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
 
 The six cases and ``top/ecc_predictor`` also pass on a 256-set build
 (``TOP_DEFINES=+define+SFL_SET_BITS=8``, seed 1), where ``MAINT_ARG.SET`` is
-8 bits wide and ``PARAMS`` reads 0x06401008. The first run there showed that
-``top/reset_mid_maint`` assumed a way disable of 2,048 sets, which ended
-before its reset at 256 sets, so the reset point of a walk now scales with
-the set count.
+8 bits wide and ``PARAMS`` reads 0x06401008. In ``top/reset_mid_maint`` the
+reset point of a walk scales with the set count, so a way disable is still
+running when the reset comes at 256 sets.
 
 The harness drives the three errors of ``top/err_record_overflow_traffic`` in
 one cycle at its ports, but cannot see whether they reach the error record in
@@ -670,7 +663,7 @@ one the case caused.
 
 Results at seed 1 on the 2,048-set build, each case run from the harness
 binary built by ``make -f dv/top/top.mk`` (without coverage). CPU time is the
-user time of the run on a loaded host.
+user time of the run.
 
 .. list-table::
    :header-rows: 1
@@ -681,13 +674,11 @@ user time of the run on a loaded host.
      - Notes
    * - ``top/reset_first_cycle``
      - pass
-     - found a fault, since fixed. ``PREADY`` stayed low in the access phase
-       of a transfer set up in the last cycle of reset, for over 3,000
-       cycles when the harness held the access, so the APB bus hung. The
-       register block now takes such an access phase as the setup phase
-       (Interface, Clock and reset). With the fix, four first-cycle
-       accesses completed after one wait state each, 58,101 cycles. The
-       case with the earlier register block fails on all four accesses.
+     - four first-cycle accesses completed after one wait state each,
+       58,101 cycles. If the register block does not take such an access
+       phase as the setup phase (Sweetfern-LLC slice interface, Clock and
+       reset), the case fails on all four accesses, with ``PREADY`` low for
+       over 3,000 cycles and the APB bus hung.
    * - ``top/reset_first_cycle_setup_after``
      - pass
      - four first-cycle accesses completed, the three protocol errors
@@ -704,13 +695,13 @@ user time of the run on a loaded host.
 The four cases gave the same results with Verilator start-up seeds 2 to 4
 (``--seed``, which leaves their traffic as it is).
 
-The whole top-level suite, ``make -f dv/top/top.mk JOBS=2`` at seed 1 with
-these cases and the harness's check of ``axi_rready`` and ``axi_bready``
-after every reset, passed 80 of its 81 cases, with ``top/reset_first_cycle``
-failing on the fault described above. It took 14.7 minutes and 541 s of CPU
-time on three shared cores, without coverage. With the register block's fix
-the same command passed all 81 cases. The four cases were not run with coverage,
-so whether they reach the cover points they aim at is not measured:
+The whole top-level suite, ``make -f dv/top/top.mk JOBS=2`` at seed 1 without
+coverage, with these cases and the harness's check of ``axi_rready`` and
+``axi_bready`` after every reset, passes all 81 cases. Against a register
+block without the setup-phase rule it passed 80 and failed
+``top/reset_first_cycle``, taking 14.7 minutes and 541 s of CPU time on three
+cores. The four cases were not run with coverage, so whether they reach the
+cover points they aim at is not measured:
 ``cov_ingress_req_credit``, ``cov_ingress_wdata_orphan`` and
 ``cov_maint_refused_before_init`` for the reset cases,
 ``cov_mshr_read_error_with_write``, ``cov_axi_read_error`` and
@@ -721,8 +712,8 @@ read-only fields.
 Review findings
 ---------------
 
-The findings are those of doc: Design review. Top-level tests named there
-that do not exist are marked as not written.
+The findings are those of the Design review. Every test named there
+exists.
 
 .. list-table::
    :header-rows: 1
@@ -916,8 +907,11 @@ Two directed cases drive those branches through the soak's own checking
 code, after 12,000 cycles of the soak's traffic with no maintenance. Each
 fails if a branch it was written for did not run.
 
-- ``top/soak_wb_error_window`` invalidates the slice, so that partition 9 can
-  be given no eligible way, and then writes two lines of partition 9. Both
+- ``top/soak_wb_error_window`` invalidates the slice and reads
+  ``OCCUPANCY[9]`` as 0, so that partition 9 can be given no eligible way,
+  and then writes two lines of partition 9. The invalidate is needed because
+  a partition at or over its maximum may still replace its own lines, and a
+  write meeting one would be allocated rather than written through. Both
   are written through, and their B responses are held. A ``CLEAN_ADDR`` is
   written with the first B, an error, let go 3 or 2 cycles before the access
   phase of the ``MAINT_CMD`` write, in the cycle before it, in it, or 1 or 2
@@ -974,14 +968,6 @@ binary:
      - pass
      - 113,617 cycles, with the busy read after ``CLEAN_ALL`` counted as a
        poll
-
-The first version of ``top/soak_wb_error_window`` wrote to partition 9 after
-the traffic without the invalidate. Partition 9 then still held lines, and a
-partition at or over its maximum may replace its own lines, so a write that
-met one of them in its set was allocated, not written through, and the case
-waited for an AXI write that never came. The slice followed the eligibility
-rules there, and the case now invalidates first and reads ``OCCUPANCY[9]``
-as 0 before the writes.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -1055,9 +1041,9 @@ In the two ``apb_sweep_under_traffic`` runs a later step also failed
 commands returns at the first failure.
 
 We also planted faults in the RTL, each in its own throw-away copy of the
-tree at ``28940bc``, built with the flags of ``dv/top/top.mk`` (no coverage)
-and run at seed 1 with the harness binary as that makefile runs it. These
-are deliberate test faults, and none is in the product.
+tree, built with the flags of ``dv/top/top.mk`` (no coverage) and run at
+seed 1 with the harness binary as that makefile runs it. These are
+deliberate test faults, and none is in the product.
 
 .. list-table::
    :header-rows: 1
@@ -1086,12 +1072,12 @@ are deliberate test faults, and none is in the product.
        and 9,013)
      - none of the cases run
 
-A first try at the moved window registered the ``WB_ERROR`` update a cycle
-late but still sampled the busy and clean state in the cycle of the B, so the
-window itself did not move. Every case missed it. It differs from the
-specified timing only for an error B in the last cycles of a command, where
-the bit can show after ``CACHE_DONE`` and the check does not require it, so
-we count it as missed and close to equivalent.
+A variant that registers the ``WB_ERROR`` update a cycle late but still
+samples the busy and clean state in the cycle of the B does not move the
+window, and every case misses it. It differs from the specified timing only
+for an error B in the last cycles of a command, where the bit can show after
+``CACHE_DONE`` and the check does not require it, so we count it as missed
+and close to equivalent.
 
 Every catch came from a testbench check. No bound checker assertion fired,
 because ``sfl_maint_chk`` has no property on ``WB_ERROR`` or on the
@@ -1105,47 +1091,35 @@ phases per seed (``SOAK_PHASES``, passed to the case as
 ``SFL_SOAK_PHASES``), and ``SOAK_CASE`` picks the row, ``soak_1`` by
 default.
 
-The six CI seeds pass with invalidates under traffic, EXOKAY errors and the
-version rule of the data checker on (``make -f dv/top/top.mk``, seed 1).
-Each runs 300,000 to 400,000 cycles and fetches 1.29 to 1.44 times the
-capacity of the cache, against 1.11 to 1.28 before the short-latency phases
-and the larger stream share. Between 49 and 80 invalidates per seed run under
-traffic, and 315 to 449 lines are settled after them. Run side by side on
-the same loaded machine, ``top/soak_1`` took 51.2 s of CPU time against 47.7 s
-before these changes.
+The six CI seeds pass at seed 1 on the 2,048-set build, each run from the
+harness binary. They run 302,893 to 348,193 cycles, check ``WB_ERROR`` 36 to
+80 times (8 to 15 times with the bit required) and the way state 16 to 36
+times, and none reaches the edge of the ``WB_ERROR`` window or a replaced way
+command. A full run of ``make -f dv/top/top.mk`` gave the same figures, and
+there the six seeds fetched 1.29 to 1.39 times the capacity of the cache. The
+remaining figures come
+from two earlier runs of the same seeds, before the maintenance checks were
+counted:
 
-With sampler and predictor upsets planted under traffic, the six CI seeds
-pass again at seed 1 on the 2,048-set build, each run from the harness binary
-on its own. They run 342,399 to 431,400 cycles and fetch 1.24 to 1.41 times
-the capacity of the cache. Each plants 64 to 85 sampler upsets and 6 to 11
-predictor errors under traffic, no sampler upset reaches ``ERR_STATUS`` or
-``ERR_INFO``, and ``SAMPLER_DROPS`` reads 0 at the end of each.
+- with invalidates under traffic, 49 to 80 invalidates per seed ran under
+  traffic and 315 to 449 lines were settled after them, and ``top/soak_1``
+  took 51.2 s of CPU time
+- with upsets under traffic, each seed planted 64 to 85 sampler upsets and 6
+  to 11 predictor errors, no sampler upset reached ``ERR_STATUS`` or
+  ``ERR_INFO``, and ``SAMPLER_DROPS`` read 0 at the end
 
-With the busy read after acceptance counted as a poll and the checks
-counted, the six CI seeds pass again at seed 1, each run from the harness
-binary. They run 302,893 to 348,193 cycles, check ``WB_ERROR`` 36 to 80 times
-(8 to 15 times with the bit required) and the way state 16 to 36 times, and
-none reaches the edge of the ``WB_ERROR`` window or a replaced way command.
-A full run of ``make -f dv/top/top.mk`` with the harness's first-cycle checks
-gave the same figures, and the six seeds fetched 1.29 to 1.39 times the
-capacity of the cache.
-
-Extra seeds outside CI, ``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"``
-and then ``SOAK_SEEDS="105 106"``, with 24 phases each, on the same harness.
-Seeds 107 to 112 ran again on the present harness, with the tightened
-``WB_ERROR``, way state and byte-lane checks and the counts of how often each
-ran, with the command the soak target runs (``SFL_SOAK_PHASES=24`` and
-``--case soak_1 --seed <seed>`` on the harness binary), two at a time. All six
-pass. Their rows replace those of an earlier run of the same seeds, before
-the checks were tightened. Seed 107 planted 293 sampler upsets and 24
-predictor errors under traffic, seed 108 planted 263 and 26, seed 109 planted
-269 and 23, seed 110 planted 316 and 19, seed 111 planted 292 and 28, and seed
-112 planted 268 and 27.
-Turnover is the number of fetches over the capacity of the cache in lines.
+Extra seeds run outside CI with 24 phases each. Seeds 101 to 106 ran with
+``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"`` and then
+``SOAK_SEEDS="105 106"``, on the harness before the ``WB_ERROR``, way state
+and byte-lane checks were tightened. Seeds 107 to 112 ran on the present
+harness with the command the soak target runs (``SFL_SOAK_PHASES=24`` and
+``--case soak_1 --seed <seed>`` on the harness binary), two at a time. All
+twelve pass. Upsets planted under traffic are given for seeds 107 to 112
+only. Turnover is the number of fetches over the capacity of the cache in lines.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 12 20 20 16 20
+   :widths: 8 8 16 16 12 14 13 13
 
    * - Seed
      - Result
@@ -1153,82 +1127,107 @@ Turnover is the number of fetches over the capacity of the cache in lines.
      - Requests
      - Turnover
      - Invalidates under traffic
+     - Sampler upsets
+     - Predictor errors
    * - 101
      - pass
      - 1,225,735
      - 385,647
      - 5.33
      - 257
+     -
+     -
    * - 102
      - pass
      - 1,307,311
      - 363,921
      - 5.19
      - 228
+     -
+     -
    * - 103
      - pass
      - 1,239,160
      - 386,450
      - 5.33
      - 232
+     -
+     -
    * - 104
      - pass
      - 1,175,012
      - 372,322
      - 5.19
      - 249
+     -
+     -
    * - 105
      - pass
      - 1,160,906
      - 388,777
      - 5.29
      - 216
+     -
+     -
    * - 106
      - pass
      - 1,170,610
      - 375,318
      - 5.31
      - 228
+     -
+     -
    * - 107
      - pass
      - 1,222,088
      - 380,743
      - 5.43
      - 221
+     - 293
+     - 24
    * - 108
      - pass
      - 1,154,281
      - 377,702
      - 5.39
      - 204
+     - 263
+     - 26
    * - 109
      - pass
      - 1,275,716
      - 383,804
      - 5.48
      - 215
+     - 269
+     - 23
    * - 110
      - pass
      - 1,152,470
      - 369,465
      - 5.15
      - 190
+     - 316
+     - 19
    * - 111
      - pass
      - 1,110,476
      - 399,493
      - 5.44
      - 200
+     - 292
+     - 28
    * - 112
      - pass
      - 1,268,593
      - 380,779
      - 5.34
      - 242
+     - 268
+     - 27
 
-Seeds 108 and 111 were run again from the harness binary of main before the
-first-cycle checks, with the same cycles, requests, turnover and check counts
-as in the tables.
+Seeds 108 and 111 give the same cycles, requests, turnover and check counts
+on a harness without the first-cycle checks.
 
 How often the maintenance checks ran in seeds 107 to 112 (the ``checks:``
 line of each log). No seed had an error B in the cycle before the access
