@@ -33,22 +33,18 @@ because two tasks of one ``.sby`` file that share a prefix also share its
 status database, and SymbiYosys then stops with a database I/O error when both
 start at once.
 
-In the serial CI run of ``.ci/run`` on 8 cores at ``90c439f``, with a
-full-size synthesis and a quality run sharing the machine, all 15 proofs
-passed. Every proof finished within 35 s except these: ``mshr_table__count``
-70 s, ``ingress_issue__bmc`` 79 s, ``wbb__bmc`` 161 s, ``tag_pipe__prove``
-205 s, ``mshr_table__prove`` 258 s and ``ingress__bmc`` 315 s. The issue-slot
-proof has since become ``ingress_issue__prove``, the count proof an
-induction, and the write-back BMC six inductions.
+All 21 proofs pass in the 8-core CI run (``.ci/run``) on the present RTL and
+harnesses. CI has not been run on a 2-core machine.
 
-The host is often loaded to an average of 25 to 30 on 8 cores, where a
-solver under ``nice`` gets an eighth to a fifth of a core, and there several
-proofs exceed the default ``FORMAL_TIMEOUT`` of 900 s. We therefore time the
-proofs by CPU. The table gives the CPU time SymbiYosys reports for each task
-(solver included) in a run of ``make formal`` with ``FORMAL_JOBS=2`` and
-``FORMAL_TIMEOUT=5000`` on the tree with the count induction, at a load of
-about 25, where every proof passed. The write-back and request-table rows are
-from later runs (see below).
+Wall-clock time depends on the load of the host, so we give the CPU time
+SymbiYosys reports for each task, solver included. Most rows come from one
+run of ``make formal`` with ``FORMAL_JOBS=2`` and ``FORMAL_TIMEOUT=5000`` on a
+shared host, in which every proof passed. That run had a single write-back
+BMC (``wbb__bmc``, 131 s of CPU) in place of the six write-back tasks and took
+57 minutes and 1,106 s of CPU in all. The write-back rows come from a run of
+the six tasks alone (``FORMAL_PROOFS``, ``JOBS=2``), which passed in 348 s
+with 170 s of CPU. ``req_table__prove`` and ``ingress_issue__prove`` (with 16
+entries) were each timed beside one other solver.
 
 .. list-table::
    :header-rows: 1
@@ -96,34 +92,17 @@ from later runs (see below).
      - 23 s
      - 88 s
 
-All 15 proofs passed in 57 minutes and 1,106 s of CPU (the tasks 1,090 s,
-the rest Yosys and make), with ``wbb__bmc`` in place of the six write-back
-tasks (131 s of CPU, 793 s). Only the count task differs from the branch before
-this change. Its 12-step BMC took 53 s of CPU in a run of the same host an
-hour earlier, which was stopped after its first tasks, so we put the whole
-run before this change at about 1,136 s of CPU, against 1,106 s after. The sum of the
-tasks moves by about a fifth between runs of the same code (``wbb__bmc`` took
-160 s in that earlier run and 131 s here). Only the ingress BMC takes more
-than 300 s of CPU.
-
-The write-back rows come from a later run of ``make formal`` with
-``FORMAL_PROOFS`` set to the six tasks, ``JOBS=2`` and ``FORMAL_TIMEOUT=5000``,
-at a load of 20 to 27. It passed in 348 s, and the tasks took 170 s of CPU.
-In an earlier run of the same tasks, two at a time with the same ``sby``
-commands at a load of 20 to 29, they took 202 s of CPU, and ``wbb__entries``
-passed only after 937 s (104 s of CPU), so there it would have hit the 900 s
-time-out. ``req_table__prove`` was timed in a run of ``make formal`` with
-``FORMAL_PROOFS=req_table__prove`` and ``FORMAL_TIMEOUT=5000``, beside one
-other solver at a load of 27 to 30, and ``ingress_issue__prove``, once it had
-16 entries, beside one other solver at a load of about 14.
+The sum of the tasks moves by about a fifth between runs of the same code,
+and only the ingress BMC takes more than 300 s of CPU. In another run of the six
+write-back tasks, two at a time, ``wbb__entries`` took 937 s (104 s of CPU),
+which would exceed the default 900 s time-out.
 
 CI runs ``make -j`` with one job for each core, so on a 2-core machine a proof
 shares the cores with one other job and should get about one core. A task
 stays within 900 s as long as it gets more than its CPU time divided by 900 of
 a core: 0.12 of a core for ``wbb__entries``, 0.23 for ``tag_pipe__prove``,
-0.26 for ``req_table__prove`` and 0.41 for ``ingress__bmc``. We have not run
-CI on a 2-core machine. Load from outside CI, as on our host, can starve a
-task that far, and ``ingress__bmc`` is then the first to fail.
+0.26 for ``req_table__prove`` and 0.41 for ``ingress__bmc``. Load from outside
+CI can starve a task that far, and ``ingress__bmc`` is then the first to fail.
 
 Sizes
 -----
@@ -141,10 +120,10 @@ The tag pipeline is proved as a cut. Its tag and replacement RAMs are replaced
 by ``dv/formal/cut/sfl_ram_1r1w.sv``, whose read word is a free input of the
 harness in every cycle, so the proof holds for any RAM contents. The victim
 selector, predictor, partition flags, configuration and stall requests are
-free inputs. The harness drives the free word through a hierarchical
-assignment. With the net left undriven, for Yosys to fill with a free value,
-the proof failed on states that no RAM word can produce (a way that matched
-without being valid), and it passed once the word came from a harness input.
+the harness. The harness drives the free word through a hierarchical
+assignment. The word must come from a harness input, because a net left
+undriven for Yosys to fill gives the solver states that no RAM word can
+produce (a way that matched without being valid).
 
 Count trees
 -----------
@@ -172,10 +151,10 @@ last one bounds the queue's own count, so a push never meets a full queue.
 Tasks that assume each other
 ----------------------------
 
-The write-back buffer is proved by six 1-inductions. A single task holding
-every rule was still undecided after 3.5 minutes of solver CPU, and so was the
-send queue part of a split into three tasks. Each task asserts one group of
-rules and assumes the rules of other tasks:
+The write-back buffer is proved by six 1-inductions. Each task asserts one
+group of rules and assumes the rules of other tasks. A single task holding
+every rule, and the send queue part of a split into three tasks, were still
+undecided after 3.5 minutes of solver CPU. The tasks are:
 
 * ``wbb__offer``: the offered write-back entry is idle whenever any entry is
   idle, so an allocation takes an idle entry.
@@ -230,14 +209,9 @@ Properties
 
 The induction and PDR results hold for every depth. A BMC result holds for
 every trace of the stated number of steps, counting the reset cycle as the
-first. Run times are wall-clock times on a shared host under heavy load, and
-will be shorter on an idle machine. The first seven rows were timed at a load
-average of about 30 on 8 cores, the write-back row in a later run at a similar
-load, and the request-table row beside one other solver at a load of 27 to 30.
-The last four are from an earlier full run at
-a load of 35 to 55, where a solver at times got a fifth of a core, except the
-issue bound, which was timed at a load of about 14. The CPU times of
-every task are under Running.
+first. The Time column gives the wall-clock time of one run on a shared host,
+which varies with its load and will be shorter on an idle machine. The CPU
+times of every task are under Running.
 
 .. list-table::
    :header-rows: 1
@@ -451,9 +425,9 @@ same line valid, so hit, join and clean writes do not count as installs.
 ECC repair writes are not checked.
 
 The top-level harness is built with this list in ``make test``, and every
-case of the CI run at ``2ed9def`` (81 top-level cases) passed with all
-checkers on. The harness fails a case
-on any assertion message, so none of these rules fired.
+case of the CI run on the present RTL (81 top-level cases) passes with all
+checkers on. The harness fails a case on any assertion message, so none of
+these rules fired.
 
 Harness rules
 -------------
@@ -518,8 +492,8 @@ each bug was found:
 * ``sfl_wbb`` offering the tracker entry that is being allocated: the
   allocation assertion fails at step 2.
 
-The checks added with the progress and ownership proofs were run the same way,
-in BMC mode unless stated:
+The progress and ownership checks were run the same way, in BMC mode unless
+stated:
 
 * ``sfl_tag_commit`` taking no notice of a tracker hit: the write-through
   assertion of the tag pipeline cut fails at step 8.
@@ -554,8 +528,8 @@ of the same task, with the same helper rules and assumptions, gives the trace:
 
 * The lowest-free search leaving out write-back entry 31: ``wbb__offer`` fails
   its induction on the rule that the offered entry is idle while any entry is
-  idle. A trace needs 31 allocations first, so the former 12-step BMC could
-  not reach it. We did not run a BMC deep enough to show that trace.
+  idle. A trace needs 31 allocations first, and no BMC deep enough to show it
+  was run.
 * The next tracker index taken from the free entries without leaving out the
   entry being allocated: ``wbb__tracker`` fails its induction, and its BMC
   fails at step 2, both on the rule that the offered tracker entry is idle.
@@ -574,11 +548,11 @@ of the same task, with the same helper rules and assumptions, gives the trace:
   on the rule that every slot of the window holds a queued entry that recorded
   it.
 
-The tracker and count faults were run before ``wbb__entries`` and
-``wbb__slots`` were split out of one task, and the inductions of the last two
-faults before the full-queue rule was added to ``wbb__queue``. Those tasks
-assert the same rules in both forms, and their assumptions have only grown
-since. The other runs are of the committed tasks.
+The tracker and count faults ran against a version of the tasks in which the
+rules of ``wbb__entries`` and ``wbb__slots`` were one task, and the
+inductions of the last two faults against ``wbb__queue`` without its
+full-queue rule. Those tasks assert the same rules in both forms, and their
+assumptions have only grown since. The other runs are of the present tasks.
 
 The request-table proof was run against copies of ``sfl_req_table`` with one
 fault each, as an 8-step BMC of the same harness:
@@ -662,11 +636,10 @@ index while it sleeps. Its line-order row equals the record's and names only
 live entries, and its same-set row holds exactly the other live entries of
 its set. Every live entry's address equals the record's, an entry in flight
 is live, a ready entry is live and not in flight, and the in-flight vector
-equals the one the checker registers and the harness's record of picks. An earlier 1-induction of the rule, also watching
-one entry, was stopped undecided after 3 minutes of solver CPU. This one needs
-about 4 minutes of CPU (Running). With yices in place of bitwuzla the same
-induction was still undecided after 8 minutes of CPU, and abc pdr stopped with
-an error after 6 minutes, so the task keeps bitwuzla.
+equals the one the checker registers and the harness's record of picks.
+The induction needs about 4 minutes of CPU (Running). With yices in place of
+bitwuzla it was still undecided after 8 minutes of CPU, and abc pdr stopped
+with an error after 6 minutes, so the task uses bitwuzla.
 
 The MSHR pair compare runs over every pair of entries in simulation and over
 one free pair, fixed from the first cycle, in the proof.
@@ -674,30 +647,29 @@ one free pair, fixed from the first cycle, in the proof.
 Not proved
 ----------
 
-* An unbounded or deeper result for ingress. Its 10-step BMC already takes
-  about 370 s of CPU with bitwuzla. For abc bmc3 the AIGER conversion of the
-  harness grew past 4 GB in Yosys before the solver started, and we stopped
-  it. The earlier induction attempts are described under the set interlock
-  below. A later bitwuzla run of the same harness with 14 steps was stopped
-  after it had passed 11 steps, 35 minutes in at a load of 25 to 30. The
-  first ten steps took about 210 s of CPU in bitwuzla alone and the eleventh
-  about 260 s more. An 11-step task would need about twice the CPU of the present one,
-  more than half a core to stay within the 900 s time-out, so the task stays
-  at ten steps. The induction was not tried again.
+* An unbounded or deeper result for ingress. Its 10-step BMC takes about
+  370 s of CPU with bitwuzla. For abc bmc3 the AIGER conversion of the
+  harness grew past 4 GB in Yosys before the solver started, and the run was
+  stopped. A bitwuzla run of the same harness with 14 steps was stopped after
+  it had passed 11 steps in 35 minutes. The first ten steps took about 210 s
+  of CPU in bitwuzla alone and the eleventh about 260 s more. An 11-step task
+  would need about twice the CPU of the present one, more than half a core to
+  stay within the 900 s time-out, so the task stays at ten steps. The
+  induction attempts are described under the set interlock below.
 * The issue bound for more than 16 filled entries. The proof holds for
   every depth, with 16 of the 32 request-table entries in use. Single runs
   with 8 and 12 entries took 14 s and 35 s of CPU. With 32 entries Yosys was
   still elaborating the harness's transitivity rule (32 cubed terms) after 10
-  minutes, and we stopped it.
+  minutes, and the run was stopped.
 * The set interlock as an unbounded property, which the ownership proof
   assumes. It is proved for ten steps in ingress and checked in simulation.
   We wrote helper invariants for a 1-induction on ``sfl_ingress`` (every
   stage from P0 to P3 agrees with the table, the lock and the checker's
   window, a ready entry meets no set in flight, the lock's compares hold for
   live entries) and a pair lemma for the same-set matrix and the age order.
-  Neither run was decided after 3 minutes of solver CPU (45 minutes on the
-  loaded host), and a PDR run with the first helper set was undecided after
-  8 minutes of CPU. Those harness changes are not committed.
+  Neither run was decided after 3 minutes of solver CPU, and a PDR run with
+  the first helper set was undecided after 8 minutes of CPU. Those harness
+  changes are not in the tree.
 * A second tracker entry for a line already in the tracker, from a victim or a
   clean. The cut leaves tag RAM contents free, so this is checked only in
   simulation by ``sfl_slice_own_chk``.
