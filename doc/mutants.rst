@@ -81,28 +81,20 @@ unit's own file list, between an unchanged copy and the mutated copy.
 Results
 -------
 
-All 30 rows ran in the last full run of the table. No row was removed, because
-every fault built and every line still existed then. Seven lines had moved by
-one to ten lines by the time of that run (M05, M12, M15, M23, M24, M26 and
-M28) and were followed by their text.
+All 32 rows run in the 8-core CI run (``.ci/run``) on the present RTL, the 30
+drawn and the two added by hand below:
 
-When the new tag word moved to P2, the line of M18 moved with its text into
-``sfl_tag_prepare.sv``, and the row now names that file. The texts of M07
-and M13 occur more than once in ``sfl_tag_commit.sv``, so their rows give the
-new line numbers of the same statements.
-
-In the last CI run (``make mutants`` in ``.ci/run`` at ``129c117``, 1,821 s
-with ``JOBS=8``) every one of the 32 rows ran, the 30 drawn and the two added
-by hand below:
-
-- 29 faults are killed. Two of the drawn ones needed a different test than
-  the one drawn, and the table now names it.
+- 29 faults are killed. Two of the drawn ones (M07, M08) are killed by a test
+  other than the one drawn, and the table names that test.
 - 2 faults are proved equivalent by eqy (M20, M23).
 - 1 fault is waived as equivalent (M10).
 
+No row has been removed, because every fault builds and every line still
+exists.
+
 M07 stops a maintenance clean from retrying when no write-back entry is
-free. The tag pipeline testbench never ran short of write-back entries, so we
-added ``tag_pipe/tb_sfl_tag_pipe_wb_scarce``, the same testbench with one
+free. The tag pipeline testbench never runs short of write-back entries, so
+``tag_pipe/tb_sfl_tag_pipe_wb_scarce`` runs the same testbench with one
 usable write-back entry. It reaches that retry a few hundred times and kills
 the fault. M08 stops the tag correctable-error counter. The default register
 test does not read the counters, and ``regs/tb_sfl_regs_ce_clear`` does, so
@@ -111,52 +103,48 @@ it catches the fault.
 M20 and M23 only widen a constant or a slice whose value is truncated back to
 the same field. M10 widens the zero padding of a one-hot constant that is
 truncated back to N bits. Its eqy proof splits ``sfl_req_table`` into about
-11,700 partitions and did not finish in the time we had, so we waived it.
+11,700 partitions and did not finish in the time available, so it is waived.
 
-A full run of the 30 rows took 696 s with ``JOBS=8`` on an 8-core host that
-was also running other jobs. The baseline took about 330 s of it, most of
-that building the data array testbench. The rows took 1,421 s added over
-rows, each with about two cores, so we expect about 40 minutes on a 2-core
-CI machine.
+``make mutants`` took 1,821 s with ``JOBS=8`` in an 8-core CI run of the
+whole table. Outside CI, a run of the 30 drawn rows took 696 s with
+``JOBS=8`` on a shared 8-core host. The baseline took about 330 s of it, most
+of that building the data array testbench. The rows took 1,421 s added over
+rows, each with about two cores, so we expect about 40 minutes on a 2-core CI
+machine.
 
-Rows run again on the present RTL
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Rows that follow a changed statement
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-M07 and M13 moved up by one more line, to 339 and 348, when the separate tag
-RAM write enable of P3 was removed. Their rows give the new line numbers.
+File and line in the table are those of ``dv/mutants/mutants.tsv``, as
+drawn or as last updated. When a line has moved, the runner follows the
+row's text if it occurs exactly once in the file. The texts of M07 and M13
+occur more than once in ``sfl_tag_commit.sv``, so their rows must give the
+present line of the same statement. Three rows follow a statement that moved to another place:
 
-M24 was drawn on the learned flag of a partition whose selector does not move
-in that cycle. That statement went away when the learned flags stopped
-forwarding the selector update of the same cycle, and one statement now sets
-the flag from the registered selector alone. A row whose line is gone would
-normally leave the table, but this statement does the same job as the old one
-and takes the same fault, so we moved M24 to it (line 206, the bit read two
-places above the selector's top bit) and kept its test.
+- M18 moved with its text into ``sfl_tag_prepare.sv`` when the new tag word
+  is built in P2, and the row names that file.
+- M24 was drawn on the learned flag of a partition whose selector does not
+  move in that cycle. One statement now sets the flag from the registered
+  selector alone. It does the same job as the drawn one and takes the same
+  fault, so M24 is kept on it (the bit read two places above the selector's
+  top bit) with its test, in place of leaving the table as a row whose line
+  is gone.
+- M26 was drawn on the select of a partition's "at or under minimum" compare
+  by the step of the P3 update. That select is now made in the victim
+  selector, which picks each owner's compare in P2, so M26 applies the same
+  operator to the owner's select and runs the victim selector test.
 
-We then ran those three rows alone, with the compiler cache set as
+These rows were also run alone with the compiler cache set as
 ``make mutants`` sets it:
 
 .. code-block:: sh
 
-   taskset -c 0-5 nice -n 10 env BUILD=build JOBS=2 \
-       python3 dv/mutants/run_mutants.py --rows M07,M13,M24
+   env BUILD=build JOBS=2 python3 dv/mutants/run_mutants.py --rows M07,M13,M24
+   env BUILD=build JOBS=1 python3 dv/mutants/run_mutants.py --rows M24,M26
 
-The three tests passed on the unchanged copy, and every fault was killed.
-
-M26 was drawn on the select of a partition's "at or under minimum" compare by
-the step of the P3 update. That select moved from the partition controller
-into the victim selector, which now picks each owner's compare in P2, so M26
-moved with it to the same operator on the owner's select and now runs the
-victim selector test. M24 and the tag pipeline rows only moved by lines, and
-their rows give the new numbers. We ran the two partition rows alone:
-
-.. code-block:: sh
-
-   taskset -c 0-3 nice -n 10 env BUILD=build JOBS=1 \
-       python3 dv/mutants/run_mutants.py --rows M24,M26
-
-Both tests passed on the unchanged copy, and both faults were killed, M24 by
-``sfl_partition_ctrl_chk`` and M26 by ``sfl_victim_sel_chk``.
+Every test passed on the unchanged copy, and every fault was killed with the
+first failure below. Verilator warns that the bit M24 reads lies outside the
+10-bit selector and builds the fault.
 
 .. list-table::
    :header-rows: 1
@@ -170,18 +158,15 @@ Both tests passed on the unchanged copy, and both faults were killed, M24 by
        write-back entry (``maint_retry_wb``)
    * - M13
      - ``tag_pipe/tb_sfl_tag_pipe``
-     - ``sfl_tag_pipe_chk``, a write-back entry taken without its data command
+     - ``sfl_tag_pipe_chk``, a write-back entry taken without its data
+       command
    * - M24
      - ``partition_ctrl/tb_sfl_partition_ctrl``
      - ``sfl_partition_ctrl_chk``, just after reset, a learned flag that
        differs from its selector
-
-We ran the command twice, before and after the last tag pipeline changes
-merged into main, and got the same first failures both times. The runs took
-1,315 s on a host at a load of about 40 and 328 s at a load of about 20, the
-second with most objects already in the compiler cache. Verilator warns that
-the bit M24 reads lies outside the 10-bit selector and builds the fault. The
-whole table has run since, in the CI run above.
+   * - M26
+     - ``victim_sel/tb_sfl_victim_sel``
+     - ``sfl_victim_sel_chk``
 
 Rows added by hand
 ~~~~~~~~~~~~~~~~~~
@@ -199,8 +184,8 @@ its comment lines, so the reasons are kept here too.
   checker had found nothing by then. We took the tracker check rather than
   the MSHR check, because an MSHR hit is acted on twice. P2 asks for no
   victim when the lookup hits, and P3 takes the join branch before the miss
-  branch, so neither change alone installs a line an MSHR holds. We found
-  this by reading the RTL and did not run those faults.
+  branch, so neither change alone installs a line an MSHR holds. This was
+  found by reading the RTL, and those faults were not run.
 - M32 makes the sampler write its row time minus one instead of plus one.
   ``predictor/tb_sfl_sampler`` kills it in its first phase through
   ``sfl_sampler_chk`` (an entry read at age 0 or past 127), before the
@@ -208,21 +193,19 @@ its comment lines, so the reasons are kept here too.
   shadow of the rows the sampler wrote, so it stays quiet on the upsets the
   same testbench plants in the row RAM.
 
-Both rows ran alone with ``run_mutants.py --rows M31,M32``, with ``JOBS=2`` and
-the compiler cache set as ``make mutants`` sets it, once before and once after
-the tag pipeline change that moved M31's line by one. Both tests passed on the
-unchanged copy and both faults were killed each time, with the same first
-failure, in 3,169 s and 2,217 s on a host at a load of 30 to 40, most of it
-two top-level builds. M31 adds two top-level builds to
-``make mutants``, the baseline's and its own. Both were killed again in the
-CI run above, with the whole table.
+Both rows were also run alone with ``run_mutants.py --rows M31,M32``, with
+``JOBS=2`` and the compiler cache set as ``make mutants`` sets it. Both tests
+passed on the unchanged copy and both faults were killed with the first
+failures above, in two runs of 3,169 s and 2,217 s, most of it two top-level
+builds. M31 adds two top-level builds to ``make mutants``, the baseline's and
+its own.
 
 .. list-table::
    :header-rows: 1
 
    * - Id
      - Unit
-     - File and line (as drawn)
+     - File and line
      - Old text
      - New text
      - Class
@@ -230,7 +213,7 @@ CI run above, with the whole table.
      - Result
    * - M01
      - axi_master
-     - ``axi/sfl_axi_master.sv:365``
+     - ``axi/sfl_axi_master.sv:398``
      - ``(write_slot_q.w_done || w_fire);``
      - ``(write_slot_q.w_done && w_fire);``
      - control
@@ -246,7 +229,7 @@ CI run above, with the whole table.
      - killed
    * - M03
      - axi_master
-     - ``axi/sfl_axi_master.sv:224``
+     - ``axi/sfl_axi_master.sv:223``
      - ``ar_d.valid = 1'b0;``
      - ``ar_d.valid = 1'b1;``
      - control
@@ -278,7 +261,7 @@ CI run above, with the whole table.
      - killed
    * - M07
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:339``
+     - ``tag_pipe/sfl_tag_commit.sv:332``
      - ``retry = 1'b1;``
      - ``retry = 1'b0;``
      - control
@@ -294,7 +277,7 @@ CI run above, with the whole table.
      - killed (second test)
    * - M09
      - tag_pipe
-     - ``tag_pipe/sfl_tag_pipe.sv:322``
+     - ``tag_pipe/sfl_tag_pipe.sv:339``
      - ``freed_seen_p3.mshr = freed_p3_q.mshr || wake.mshr_freed[stage_p3_q.base.mshr.index];``
      - ``freed_seen_p3.mshr = freed_p3_q.mshr && wake.mshr_freed[stage_p3_q.base.mshr.index];``
      - data
@@ -310,7 +293,7 @@ CI run above, with the whole table.
      - waived, equivalent
    * - M11
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:186``
+     - ``tag_pipe/sfl_tag_commit.sv:178``
      - ``respond = 1'b0;``
      - ``respond = 1'b1;``
      - control
@@ -326,7 +309,7 @@ CI run above, with the whole table.
      - killed
    * - M13
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:348``
+     - ``tag_pipe/sfl_tag_commit.sv:341``
      - ``to_writeback = 1'b1;``
      - ``to_writeback = 1'b0;``
      - control
@@ -398,7 +381,7 @@ CI run above, with the whole table.
      - killed
    * - M22
      - axi_master
-     - ``axi/sfl_axi_master.sv:442``
+     - ``axi/sfl_axi_master.sv:475``
      - ``.wr_mask({WriteEntryBits{1'b1}}),``
      - ``.wr_mask({WriteEntryBits{1'b0}}),``
      - data
@@ -430,7 +413,7 @@ CI run above, with the whole table.
      - killed
    * - M26
      - victim_sel
-     - ``repl/sfl_victim_sel.sv:100``
+     - ``repl/sfl_victim_sel.sv:95``
      - ``owner_at_min_p2[w] = |(owner_step_p2[w] & part_flags.at_or_under_min[req_p2.owner[w]]);``
      - ``owner_at_min_p2[w] = |(owner_step_p2[w] | part_flags.at_or_under_min[req_p2.owner[w]]);``
      - data
@@ -470,7 +453,7 @@ CI run above, with the whole table.
      - killed
    * - M31
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:220``
+     - ``tag_pipe/sfl_tag_commit.sv:213``
      - ``end else if (s2.tracker.hit) begin``
      - ``end else if (1'b0) begin``
      - control
