@@ -104,8 +104,14 @@ RTL runs of the same window.
 Results at 256 sets
 -------------------
 
-Misses per window from ``make quality`` on main at ``28940bc``, which gave
-every count of the earlier runs again, miss for miss. LRU, SRRIP and MIN come
+The figures at both sizes were measured on an RTL and harness that differ
+from the present ones only in the APB reset rule, the R FIFO's MSHR index
+queue, the commit drain's flop enable and the harness's reset stimulus, none
+of which touches replacement. ``make
+quality`` has passed both targets again in CI on the present RTL, and ``make
+quality-full`` has not been run on it.
+
+Misses per window from ``make quality``. LRU, SRRIP and MIN come
 from the plain policy simulators of the model, and the model learned and
 dueling figures from the slice model with one request at a time. Gap closed is
 (LRU - RTL learned) / (LRU - MIN), and the last column is RTL dueling against
@@ -311,7 +317,7 @@ the better of RTL learned and RTL SRRIP.
      - 96.7%
      - +4.13%
 
-The verdicts at both sizes, on main at ``28940bc``, are these.
+The verdicts at both sizes are these.
 
 .. list-table::
    :header-rows: 1
@@ -353,15 +359,14 @@ Results at 2,048 sets
 ---------------------
 
 ``make quality-full`` runs the same families on the 2,048-set RTL with traces
-eight times longer. The figures below are from main at ``28940bc``, where all
-seven families were run again. We ran the families one at a time through the
-rule that ``make quality-full`` uses for each family's log
+eight times longer. The families were run one at a time through the rule that
+``make quality-full`` uses for each family's log
 (``build/quality_full/<family>.log`` in ``dv/quality/quality.mk``, with 11
-set-index bits and the three-hour time-out), up to three at once, and put the
-table and the verdicts together from the logs in the same way as the target.
-The harness's family list matched the make fragment's. A run of the whole
-target afterwards, on the same commit, passed and gave the same table, miss
-for miss. The columns are those of the 256-set table.
+set-index bits and the three-hour time-out), up to three at once, and the
+table and verdicts were put together from the logs in the same way as the
+target. The harness's family list matched the make fragment's. A run of the
+whole target on the same RTL passed and gave the same table, miss for miss.
+The columns are those of the 256-set table.
 
 .. list-table::
    :header-rows: 1
@@ -583,18 +588,11 @@ by 1.01%. On the aliased family the forced learned policy takes 11.03% more
 misses than the model's SRRIP over the whole trace and 4.79% more in the
 second half, and 5.3% more than LRU over the whole trace.
 
-The stream, cyclic and stream-over-resident counts are those of the run at
-``ee3579e``, miss for miss. The four other families were last run before the
-sampler began to register its input. Against that run the learned policy took
-2 more misses on the alternating family, 564 more on aliased (389,134) and 113
-more on the partition mix (250,792), and dueling took 23 fewer on aliased, 49
-fewer on the partition mix and 1 more on the imbalanced family. No verdict and
-no sign of a dueling figure changed.
-
 The same targets in the reference model alone (``make -C dv/model quality``,
-2,048 sets by default), which runs one request at a time, for comparison. We
-did not run that target again at ``28940bc``, but every rate below equals the
-matching model count of the table above divided by the reads.
+2,048 sets by default), which runs one request at a time, for comparison.
+That target was not run again on the RTL of the tables above, but every rate
+below equals the matching model count of the table above divided by the
+reads.
 
 .. list-table::
    :header-rows: 1
@@ -721,10 +719,10 @@ Set dueling
 -----------
 
 Dueling is meant to keep every partition near the better of the two policies.
-Before this change each selector counted only its own partition's misses in
-its own leader sets. In the model (``make -C dv/model quality``, with
-``SET_BITS=8`` for 256 sets) dueling fell well behind the better forced policy
-on two families:
+A primary miss of any partition counts toward every selector whose leader
+set it falls in. A selector that counts only its own partition's misses falls well behind the
+better forced policy on two families in the model (``make -C dv/model
+quality``, with ``SET_BITS=8`` for 256 sets):
 
 .. list-table::
    :header-rows: 1
@@ -773,36 +771,31 @@ on two families:
      - 38.52%
      - 25.26%
 
-The figures are miss rates of the reference model with the bypass rule of the
-time. In the imbalanced family partition 0 streams. Its own misses are the
-same under both policies, so its selector drifts around 512 and half the time
-its followers insert the stream with SRRIP, which pushes out the loops of
-partitions 1 to 3. The cost of a partition's policy shows in the misses of the
-others, so we now count a primary miss of any partition toward every selector
-whose leader set it falls in. The RTL change is small. P2 evaluates the leader
-function for all 16 partitions (32 compares of the set index against
-constants) and P3 carries the two 16-bit vectors to the partition controller,
-which no longer compares the missing partition. The learned flags were later
-taken from the registered selectors without the P3 miss of the same cycle (see
-Microarchitecture, Stalls and bypasses). The RTL figures at 256 sets are
-those of ``make quality`` on main at ``28940bc``, after that change and after
-the sampler began to register its input. Every count is the same as in the
-earlier runs, miss for miss. The 2,048-set figures are those of
-``make quality-full`` at ``28940bc``, for all seven families.
+The figures are miss rates of the reference model with the bypass from a
+predicted distance of 64 and a reset value of 64 (see the next section). In
+the imbalanced family partition 0 streams. Its own misses are the same under both policies, so its
+selector drifts around 512 and half the time its followers insert the stream
+with SRRIP, which pushes out the loops of partitions 1 to 3. The cost of a
+partition's policy shows in the misses of the others, which is why every
+partition's misses count. P2 evaluates the leader function for all 16
+partitions (32 compares of the set index against constants) and P3 carries
+the two 16-bit vectors to the partition controller. The learned flags are
+taken from the registered selectors without the P3 miss of the same cycle
+(Microarchitecture, Stalls and bypasses).
 
-With the change, dueling beats both forced policies on the imbalanced family
-at 2,048 sets, and on the second half of the partition mix. No other family
-moved by more than 0.2 points in the model.
+Counting every partition's misses, dueling beats both forced policies in the
+model on the imbalanced family at 2,048 sets and on the second half of the
+partition mix, and moves no other family by more than 0.2 points.
 
-In the RTL at 256 sets dueling now beats both forced policies on the
-imbalanced family (-1.22% all, -2.64% half2 against the better one). It
+In the RTL at 256 sets (``make quality``) dueling beats both forced policies
+on the imbalanced family (-1.22% all, -2.64% half2 against the better one). It
 trails the better forced policy on cyclic (+32.87%), alternating (+11.34%),
 aliased (+6.65%) and the partition mix (+4.63%), all over the whole trace.
-In the RTL at 2,048 sets (``make quality-full`` at ``28940bc``) dueling beats
-both forced policies on the imbalanced family (-9.34% all, -13.72% half2) and
+In the RTL at 2,048 sets (``make quality-full``) dueling beats both forced
+policies on the imbalanced family (-9.34% all, -13.72% half2) and
 on the second half of the partition mix (-7.16%). It trails the better forced
 policy on alternating (+12.92%), cyclic (+8.86%), the partition mix (+4.08%)
-and aliased (+1.01%), all over the whole trace. We found these causes:
+and aliased (+1.01%), all over the whole trace. The causes are these:
 
 - Leader overhead at 256 sets. There are 32 leader sets of each policy per
   partition at every size, so at 256 sets one set in eight is a fixed SRRIP
@@ -815,10 +808,10 @@ and aliased (+1.01%), all over the whole trace. We found these causes:
   loop's first pass. The selector needs more leader misses than that pass
   gives to cross 512, so it follows the previous phase and dueling takes more
   misses than either forced policy. A selector limited to plus or minus 128
-  around 512 brought the alternating family from 72.40% to 68.88% (model, 256
-  sets, all window) and changed no other family by more than 0.5 points. We
-  did not adopt it, because it changes ``DUEL_SEL`` as software sees it and
-  still leaves dueling behind the learned policy (65.25%).
+  around 512 brings the alternating family from 72.40% to 68.88% (model, 256
+  sets, all window) and changes no other family by more than 0.5 points. It
+  is not used, because it changes ``DUEL_SEL`` as software sees it and still
+  leaves dueling behind the learned policy (65.25%).
 - Leader placement against the sampled sets has no effect on training,
   because the sampler records every access to a sampled set whatever policy
   the set runs. Only the hit bit of the recorded index depends on the policy.
@@ -828,21 +821,23 @@ The learned policy on aliased signatures
 
 The aliased family interleaves a loop over half the capacity with a stream.
 Both use two signatures, and the stream's fold onto the same miss entries of
-the predictor as the loop's. Before this change ``make quality`` gave 54,993
-misses for the forced learned policy at 256 sets, against 43,362 for SRRIP
-and 49,900 for LRU. The model took 54,845.
+the predictor as the loop's. The bypass threshold and the predictor's reset
+value are set by this family. With the bypass from a predicted distance of
+64 and a reset value of 64, ``make quality`` gave 54,993 misses for the
+forced learned policy at 256 sets, against 43,362 for SRRIP and 49,900 for
+LRU, and the model took 54,845.
 
 The cause is the bypass. The shared miss entry is trained with 127 by every
 stream line and with about 16 by a loop line that missed and came back, and
-with steps of a sixteenth it settles near 127. From 64 up the predicted value
-was 8, which beats every ETR but an overdue -8, so a loop line that had missed
-once was bypassed on every later pass. Its hit entry was never used again, and
-the loop's misses only moved the miss entry a few steps down before the
-stream pushed it back. The ETR assignment alone does no such harm. A line
-installed at ETR 7 with an aliased signature is the first victim, but it gets
-the hit entry's ETR at its first hit.
+with steps of a sixteenth it settles near 127. With a threshold of 64 the
+predicted value is 8, which beats every ETR but an overdue -8, so a loop line
+that has missed once is bypassed on every later pass. Its hit entry is never
+used again, and the loop's misses only move the miss entry a few steps down
+before the stream pushes it back. The ETR assignment alone does no such harm.
+A line installed at ETR 7 with an aliased signature is the first victim, but
+it gets the hit entry's ETR at its first hit.
 
-We tried these variants on a copy of the reference model, one at a time,
+These variants were compared on a copy of the reference model, one at a time,
 against the model's quality table at 256 sets (learned miss rate, all window,
 and half2 in parentheses):
 
@@ -855,7 +850,7 @@ and half2 in parentheses):
      - Stream over resident
      - Cyclic
      - Imbalanced
-   * - before (bypass from a value above every ETR, reset 64)
+   * - bypass from a value above every ETR, reset 64
      - 66.95 (60.22)
      - 52.75 (49.66)
      - 28.20 (23.75)
@@ -905,12 +900,11 @@ goes from 36.83% to 36.74% (all) and from 26.06% to 26.84% (half2). A bypass
 only at 127 helps aliased a little more but takes the partition mix to 37.77%
 and 28.43%.
 
-The adopted rule is in the specification (doc: Sweetfern-LLC slice interface,
-Victim choice and Predictor, and ``PRED_RESET_VALUE`` resets to 0x60). The
-model and the RTL changed together.
+The adopted rule is in the specification (Sweetfern-LLC slice interface,
+Victim choice and Predictor, and ``PRED_RESET_VALUE`` resets to 0x60), and
+the model and the RTL follow it.
 
-In the RTL (``make quality`` on main at ``28940bc``, 256 sets) the learned
-policy now takes 50,995 misses over the whole trace and 22,225 in the second
+In the RTL (``make quality``, 256 sets) the learned policy takes 50,995 misses over the whole trace and 22,225 in the second
 half. LRU takes 49,900 and 24,419, and SRRIP 43,362 and 20,614. The learned
 policy still loses to SRRIP (+17.6% and +7.8%), and over the whole trace to LRU
 by 2.2%. A single shared entry cannot tell the two signatures apart, and a
@@ -924,41 +918,38 @@ Known issues
 - Dueling trails the better forced policy on the alternating family at both
   sizes, because the selector follows the previous phase. Over the whole trace
   it takes 11.34% more misses at 256 sets (``make quality``) and 12.92% more at
-  2,048 sets (``make quality-full``), both on main at ``28940bc``.
+  2,048 sets (``make quality-full``).
 - Dueling also trails on cyclic, aliased and the partition mix, mostly through
   the fixed leader sets, whose share is eight times larger at 256 sets than at
-  2,048. Over the whole trace on main at ``28940bc`` it takes 32.87%, 6.65% and
+  2,048. Over the whole trace it takes 32.87%, 6.65% and
   4.63% more misses than the better forced policy at 256 sets
   (``make quality``), and 8.86%, 1.01% and 4.08% more at 2,048 sets
   (``make quality-full``).
 - The learned policy takes 17.6% more misses than SRRIP on aliased signatures
   at 256 sets (``make quality``) and 11.0% more at 2,048 sets
-  (``make quality-full``), both on main at ``28940bc``. It is also 2.2% and
+  (``make quality-full``). It is also 2.2% and
   5.3% above LRU there. No target covers that family.
 
 Run time
 --------
 
-On main at ``28940bc`` ``make quality`` took 23 minutes of wall time and 7.1
-minutes of CPU, build included, with ``JOBS=2`` on three cores shared with
-other work at a load of about 25. An earlier CI run on 8 cores took under 5
-minutes of wall time.
+``make quality`` took 23 minutes of wall time and 7.1 minutes of CPU, build
+included, with ``JOBS=2`` on three shared cores. A CI run on 8 cores took
+under 5 minutes of wall time.
 
 The whole of ``make quality-full`` took 28 minutes of wall time and 43 minutes
-of CPU, build included, with ``JOBS=2`` on five cores at a load of 10 to 12.
-Timed on its own, the 2,048-set harness build took 5.3 minutes of CPU and
-peaked at 1.5 GB in one compiler process. Two other attempts at the build were
-killed while other work held most of the host's memory. In the runs of one
+of CPU, build included, with ``JOBS=2`` on five cores. Timed on its own, the
+2,048-set harness build took 5.3 minutes of CPU and peaked at 1.5 GB in one
+compiler process, so it needs that much free memory. In the runs of one
 family at a time the seven families took 34.6 minutes of CPU together. No
 simulation used more than 180 MB. The wall times below are those of the runs
-of one family at a time. They depend on the host's load, which fell from about
-25 to about 10 during those runs.
+of one family at a time on a shared host, and vary with its load.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20
 
-   * - Family (``make quality-full``, ``28940bc``)
+   * - Family (``make quality-full``)
      - CPU, minutes
      - Wall time, minutes
    * - stream
