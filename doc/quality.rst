@@ -107,9 +107,8 @@ Results at 256 sets
 The figures at both sizes were measured on an RTL and harness that differ
 from the present ones only in the APB reset rule, the R FIFO's MSHR index
 queue, the commit drain's flop enable and the harness's reset stimulus, none
-of which touches replacement. ``make
-quality`` has passed both targets again in CI on the present RTL, and ``make
-quality-full`` has not been run on it.
+of which touches replacement. ``make quality`` has passed both targets again
+in CI on the present RTL, and ``make quality-full`` has not been run on it.
 
 Misses per window from ``make quality``. LRU, SRRIP and MIN come
 from the plain policy simulators of the model, and the model learned and
@@ -117,205 +116,25 @@ dueling figures from the slice model with one request at a time. Gap closed is
 (LRU - RTL learned) / (LRU - MIN), and the last column is RTL dueling against
 the better of RTL learned and RTL SRRIP.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
    :widths: 18 7 9 9 9 9 9 9 9 9 9 9 9
 
-   * - Trace
-     - Window
-     - Reads
-     - RTL learned
-     - RTL SRRIP
-     - RTL dueling
-     - Model LRU
-     - Model SRRIP
-     - Model MIN
-     - Model learned
-     - Model dueling
-     - Gap closed
-     - Dueling vs better
-   * - stream
-     - all
-     - 16,384
-     - 16,384
-     - 16,384
-     - 16,384
-     - 16,384
-     - 16,384
-     - 16,384
-     - 16,384
-     - 16,384
-     - no gap
-     - +0.00%
-   * - stream
-     - half2
-     - 8,192
-     - 8,192
-     - 8,192
-     - 8,192
-     - 8,192
-     - 8,192
-     - 8,192
-     - 8,192
-     - 8,192
-     - no gap
-     - +0.00%
-   * - cyclic
-     - all
-     - 81,920
-     - 23,232
-     - 81,920
-     - 30,868
-     - 81,920
-     - 81,920
-     - 20,480
-     - 23,236
-     - 30,865
-     - 95.5%
-     - +32.87%
-   * - cyclic
-     - half2
-     - 40,960
-     - 9,600
-     - 40,960
-     - 13,274
-     - 40,960
-     - 40,960
-     - 8,192
-     - 9,608
-     - 13,255
-     - 95.7%
-     - +38.27%
-   * - alternating
-     - all
-     - 65,536
-     - 42,756
-     - 45,056
-     - 47,603
-     - 45,056
-     - 45,056
-     - 35,840
-     - 42,764
-     - 47,578
-     - 25.0%
-     - +11.34%
-   * - alternating
-     - half2
-     - 32,768
-     - 16,736
-     - 22,528
-     - 24,271
-     - 22,528
-     - 22,528
-     - 16,384
-     - 16,736
-     - 24,228
-     - 94.3%
-     - +45.02%
-   * - aliased
-     - all
-     - 81,920
-     - 50,995
-     - 43,362
-     - 46,246
-     - 49,900
-     - 43,362
-     - 43,322
-     - 51,135
-     - 46,342
-     - -16.6%
-     - +6.65%
-   * - aliased
-     - half2
-     - 40,960
-     - 22,225
-     - 20,614
-     - 21,062
-     - 24,419
-     - 20,614
-     - 20,614
-     - 22,365
-     - 21,102
-     - 57.7%
-     - +2.17%
-   * - imbalanced
-     - all
-     - 81,920
-     - 66,725
-     - 81,920
-     - 65,908
-     - 81,920
-     - 81,920
-     - 60,183
-     - 66,744
-     - 65,874
-     - 69.9%
-     - -1.22%
-   * - imbalanced
-     - half2
-     - 40,960
-     - 31,737
-     - 40,960
-     - 30,899
-     - 40,960
-     - 40,960
-     - 28,592
-     - 31,761
-     - 30,871
-     - 74.6%
-     - -2.64%
-   * - stream over resident
-     - all
-     - 81,920
-     - 43,133
-     - 43,653
-     - 43,247
-     - 46,548
-     - 43,653
-     - 42,949
-     - 43,196
-     - 43,296
-     - 94.9%
-     - +0.26%
-   * - stream over resident
-     - half2
-     - 40,960
-     - 20,339
-     - 20,339
-     - 20,339
-     - 21,051
-     - 20,339
-     - 20,339
-     - 20,339
-     - 20,351
-     - 100.0%
-     - +0.00%
-   * - partition mix
-     - all
-     - 81,920
-     - 30,418
-     - 62,700
-     - 31,826
-     - 67,600
-     - 62,744
-     - 24,096
-     - 30,100
-     - 32,241
-     - 85.5%
-     - +4.63%
-   * - partition mix
-     - half2
-     - 40,960
-     - 11,076
-     - 30,700
-     - 11,533
-     - 32,884
-     - 30,700
-     - 10,338
-     - 10,995
-     - 11,756
-     - 96.7%
-     - +4.13%
+   Trace, Window, Reads, RTL learned, RTL SRRIP, RTL dueling, Model LRU, Model SRRIP, Model MIN, Model learned, Model dueling, Gap closed, Dueling vs better
+   stream, all, "16,384", "16,384", "16,384", "16,384", "16,384", "16,384", "16,384", "16,384", "16,384", no gap, +0.00%
+   stream, half2, "8,192", "8,192", "8,192", "8,192", "8,192", "8,192", "8,192", "8,192", "8,192", no gap, +0.00%
+   cyclic, all, "81,920", "23,232", "81,920", "30,868", "81,920", "81,920", "20,480", "23,236", "30,865", 95.5%, +32.87%
+   cyclic, half2, "40,960", "9,600", "40,960", "13,274", "40,960", "40,960", "8,192", "9,608", "13,255", 95.7%, +38.27%
+   alternating, all, "65,536", "42,756", "45,056", "47,603", "45,056", "45,056", "35,840", "42,764", "47,578", 25.0%, +11.34%
+   alternating, half2, "32,768", "16,736", "22,528", "24,271", "22,528", "22,528", "16,384", "16,736", "24,228", 94.3%, +45.02%
+   aliased, all, "81,920", "50,995", "43,362", "46,246", "49,900", "43,362", "43,322", "51,135", "46,342", -16.6%, +6.65%
+   aliased, half2, "40,960", "22,225", "20,614", "21,062", "24,419", "20,614", "20,614", "22,365", "21,102", 57.7%, +2.17%
+   imbalanced, all, "81,920", "66,725", "81,920", "65,908", "81,920", "81,920", "60,183", "66,744", "65,874", 69.9%, -1.22%
+   imbalanced, half2, "40,960", "31,737", "40,960", "30,899", "40,960", "40,960", "28,592", "31,761", "30,871", 74.6%, -2.64%
+   stream over resident, all, "81,920", "43,133", "43,653", "43,247", "46,548", "43,653", "42,949", "43,196", "43,296", 94.9%, +0.26%
+   stream over resident, half2, "40,960", "20,339", "20,339", "20,339", "21,051", "20,339", "20,339", "20,339", "20,351", 100.0%, +0.00%
+   partition mix, all, "81,920", "30,418", "62,700", "31,826", "67,600", "62,744", "24,096", "30,100", "32,241", 85.5%, +4.63%
+   partition mix, half2, "40,960", "11,076", "30,700", "11,533", "32,884", "30,700", "10,338", "10,995", "11,756", 96.7%, +4.13%
 
 The verdicts at both sizes are these.
 
@@ -368,205 +187,25 @@ target. The harness's family list matched the make fragment's. A run of the
 whole target on the same RTL passed and gave the same table, miss for miss.
 The columns are those of the 256-set table.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
    :widths: 18 7 9 9 9 9 9 9 9 9 9 9 9
 
-   * - Trace
-     - Window
-     - Reads
-     - RTL learned
-     - RTL SRRIP
-     - RTL dueling
-     - Model LRU
-     - Model SRRIP
-     - Model MIN
-     - Model learned
-     - Model dueling
-     - Gap closed
-     - Dueling vs better
-   * - stream
-     - all
-     - 131,072
-     - 131,072
-     - 131,072
-     - 131,072
-     - 131,072
-     - 131,072
-     - 131,072
-     - 131,072
-     - 131,072
-     - no gap
-     - +0.00%
-   * - stream
-     - half2
-     - 65,536
-     - 65,536
-     - 65,536
-     - 65,536
-     - 65,536
-     - 65,536
-     - 65,536
-     - 65,536
-     - 65,536
-     - no gap
-     - +0.00%
-   * - cyclic
-     - all
-     - 655,360
-     - 185,600
-     - 655,360
-     - 202,053
-     - 655,360
-     - 655,360
-     - 163,840
-     - 185,624
-     - 202,049
-     - 95.6%
-     - +8.86%
-   * - cyclic
-     - half2
-     - 327,680
-     - 76,288
-     - 327,680
-     - 83,047
-     - 327,680
-     - 327,680
-     - 65,536
-     - 76,336
-     - 83,064
-     - 95.9%
-     - +8.86%
-   * - alternating
-     - all
-     - 524,288
-     - 341,626
-     - 360,448
-     - 385,768
-     - 360,448
-     - 360,448
-     - 286,720
-     - 341,640
-     - 385,768
-     - 25.5%
-     - +12.92%
-   * - alternating
-     - half2
-     - 262,144
-     - 134,048
-     - 180,224
-     - 205,106
-     - 180,224
-     - 180,224
-     - 131,072
-     - 134,048
-     - 205,106
-     - 93.9%
-     - +53.01%
-   * - aliased
-     - all
-     - 655,360
-     - 389,134
-     - 350,465
-     - 353,999
-     - 369,658
-     - 350,480
-     - 344,997
-     - 388,646
-     - 354,031
-     - -79.0%
-     - +1.01%
-   * - aliased
-     - half2
-     - 327,680
-     - 171,923
-     - 164,059
-     - 164,278
-     - 177,239
-     - 164,059
-     - 164,059
-     - 171,625
-     - 164,298
-     - 40.3%
-     - +0.13%
-   * - imbalanced
-     - all
-     - 655,360
-     - 560,840
-     - 655,360
-     - 508,474
-     - 655,360
-     - 655,360
-     - 482,173
-     - 560,856
-     - 508,474
-     - 54.6%
-     - -9.34%
-   * - imbalanced
-     - half2
-     - 327,680
-     - 268,936
-     - 327,680
-     - 232,046
-     - 327,680
-     - 327,680
-     - 229,896
-     - 268,950
-     - 232,046
-     - 60.1%
-     - -13.72%
-   * - stream over resident
-     - all
-     - 655,360
-     - 343,829
-     - 343,829
-     - 343,829
-     - 353,235
-     - 343,829
-     - 343,829
-     - 343,829
-     - 343,829
-     - 100.0%
-     - +0.00%
-   * - stream over resident
-     - half2
-     - 327,680
-     - 163,682
-     - 163,682
-     - 163,682
-     - 173,088
-     - 163,682
-     - 163,682
-     - 163,682
-     - 163,682
-     - 100.0%
-     - +0.00%
-   * - partition mix
-     - all
-     - 655,360
-     - 250,792
-     - 501,237
-     - 261,015
-     - 517,120
-     - 501,336
-     - 192,505
-     - 250,470
-     - 260,984
-     - 82.0%
-     - +4.08%
-   * - partition mix
-     - half2
-     - 327,680
-     - 89,145
-     - 245,519
-     - 82,765
-     - 256,129
-     - 245,519
-     - 82,116
-     - 88,871
-     - 82,755
-     - 96.0%
-     - -7.16%
+   Trace, Window, Reads, RTL learned, RTL SRRIP, RTL dueling, Model LRU, Model SRRIP, Model MIN, Model learned, Model dueling, Gap closed, Dueling vs better
+   stream, all, "131,072", "131,072", "131,072", "131,072", "131,072", "131,072", "131,072", "131,072", "131,072", no gap, +0.00%
+   stream, half2, "65,536", "65,536", "65,536", "65,536", "65,536", "65,536", "65,536", "65,536", "65,536", no gap, +0.00%
+   cyclic, all, "655,360", "185,600", "655,360", "202,053", "655,360", "655,360", "163,840", "185,624", "202,049", 95.6%, +8.86%
+   cyclic, half2, "327,680", "76,288", "327,680", "83,047", "327,680", "327,680", "65,536", "76,336", "83,064", 95.9%, +8.86%
+   alternating, all, "524,288", "341,626", "360,448", "385,768", "360,448", "360,448", "286,720", "341,640", "385,768", 25.5%, +12.92%
+   alternating, half2, "262,144", "134,048", "180,224", "205,106", "180,224", "180,224", "131,072", "134,048", "205,106", 93.9%, +53.01%
+   aliased, all, "655,360", "389,134", "350,465", "353,999", "369,658", "350,480", "344,997", "388,646", "354,031", -79.0%, +1.01%
+   aliased, half2, "327,680", "171,923", "164,059", "164,278", "177,239", "164,059", "164,059", "171,625", "164,298", 40.3%, +0.13%
+   imbalanced, all, "655,360", "560,840", "655,360", "508,474", "655,360", "655,360", "482,173", "560,856", "508,474", 54.6%, -9.34%
+   imbalanced, half2, "327,680", "268,936", "327,680", "232,046", "327,680", "327,680", "229,896", "268,950", "232,046", 60.1%, -13.72%
+   stream over resident, all, "655,360", "343,829", "343,829", "343,829", "353,235", "343,829", "343,829", "343,829", "343,829", 100.0%, +0.00%
+   stream over resident, half2, "327,680", "163,682", "163,682", "163,682", "173,088", "163,682", "163,682", "163,682", "163,682", 100.0%, +0.00%
+   partition mix, all, "655,360", "250,792", "501,237", "261,015", "517,120", "501,336", "192,505", "250,470", "260,984", 82.0%, +4.08%
+   partition mix, half2, "327,680", "89,145", "245,519", "82,765", "256,129", "245,519", "82,116", "88,871", "82,755", 96.0%, -7.16%
 
 Both targets hold in the RTL at full size. The learned policy closes 95.6%
 (all) and 95.9% (half2) of the gap on the cyclic family, and takes exactly as
@@ -594,122 +233,24 @@ That target was not run again on the RTL of the tables above, but every rate
 below equals the matching model count of the table above divided by the
 reads.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
    :widths: 22 8 10 10 10 10 10 10
 
-   * - Trace
-     - Window
-     - Accesses
-     - LRU
-     - SRRIP
-     - MIN
-     - Learned
-     - Dueling
-   * - cyclic
-     - all
-     - 655,360
-     - 100.00%
-     - 100.00%
-     - 25.00%
-     - 28.32%
-     - 30.83%
-   * - cyclic
-     - half2
-     - 327,680
-     - 100.00%
-     - 100.00%
-     - 20.00%
-     - 23.30%
-     - 25.35%
-   * - stream over resident
-     - all
-     - 655,360
-     - 53.90%
-     - 52.46%
-     - 52.46%
-     - 52.46%
-     - 52.46%
-   * - stream over resident
-     - half2
-     - 327,680
-     - 52.82%
-     - 49.95%
-     - 49.95%
-     - 49.95%
-     - 49.95%
-   * - stream
-     - all
-     - 131,072
-     - 100.00%
-     - 100.00%
-     - 100.00%
-     - 100.00%
-     - 100.00%
-   * - alternating
-     - all
-     - 524,288
-     - 68.75%
-     - 68.75%
-     - 54.69%
-     - 65.16%
-     - 73.58%
-   * - alternating
-     - half2
-     - 262,144
-     - 68.75%
-     - 68.75%
-     - 50.00%
-     - 51.14%
-     - 78.24%
-   * - aliased
-     - all
-     - 655,360
-     - 56.41%
-     - 53.48%
-     - 52.64%
-     - 59.30%
-     - 54.02%
-   * - aliased
-     - half2
-     - 327,680
-     - 54.09%
-     - 50.07%
-     - 50.07%
-     - 52.38%
-     - 50.14%
-   * - imbalanced
-     - all
-     - 655,360
-     - 100.00%
-     - 100.00%
-     - 73.57%
-     - 85.58%
-     - 77.59%
-   * - imbalanced
-     - half2
-     - 327,680
-     - 100.00%
-     - 100.00%
-     - 70.16%
-     - 82.08%
-     - 70.81%
-   * - partition mix
-     - all
-     - 655,360
-     - 78.91%
-     - 76.50%
-     - 29.37%
-     - 38.22%
-     - 39.82%
-   * - partition mix
-     - half2
-     - 327,680
-     - 78.16%
-     - 74.93%
-     - 25.06%
-     - 27.12%
-     - 25.25%
+   Trace, Window, Accesses, LRU, SRRIP, MIN, Learned, Dueling
+   cyclic, all, "655,360", 100.00%, 100.00%, 25.00%, 28.32%, 30.83%
+   cyclic, half2, "327,680", 100.00%, 100.00%, 20.00%, 23.30%, 25.35%
+   stream over resident, all, "655,360", 53.90%, 52.46%, 52.46%, 52.46%, 52.46%
+   stream over resident, half2, "327,680", 52.82%, 49.95%, 49.95%, 49.95%, 49.95%
+   stream, all, "131,072", 100.00%, 100.00%, 100.00%, 100.00%, 100.00%
+   alternating, all, "524,288", 68.75%, 68.75%, 54.69%, 65.16%, 73.58%
+   alternating, half2, "262,144", 68.75%, 68.75%, 50.00%, 51.14%, 78.24%
+   aliased, all, "655,360", 56.41%, 53.48%, 52.64%, 59.30%, 54.02%
+   aliased, half2, "327,680", 54.09%, 50.07%, 50.07%, 52.38%, 50.14%
+   imbalanced, all, "655,360", 100.00%, 100.00%, 73.57%, 85.58%, 77.59%
+   imbalanced, half2, "327,680", 100.00%, 100.00%, 70.16%, 82.08%, 70.81%
+   partition mix, all, "655,360", 78.91%, 76.50%, 29.37%, 38.22%, 39.82%
+   partition mix, half2, "327,680", 78.16%, 74.93%, 25.06%, 27.12%, 25.25%
 
 The model closes 95.6% (all) and 95.9% (half2) of the LRU-to-MIN gap on the
 cyclic family, and the learned policy takes exactly as many misses as SRRIP
@@ -724,52 +265,17 @@ set it falls in. A selector that counts only its own partition's misses falls we
 better forced policy on two families in the model (``make -C dv/model
 quality``, with ``SET_BITS=8`` for 256 sets):
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
    :widths: 28 12 15 15 15 15
 
-   * - Family, window
-     - Sets
-     - Learned
-     - SRRIP
-     - Dueling, own misses
-     - Dueling, all misses
-   * - imbalanced, all
-     - 256
-     - 80.77%
-     - 100.00%
-     - 97.08%
-     - 80.27%
-   * - imbalanced, all
-     - 2,048
-     - 85.53%
-     - 100.00%
-     - 98.03%
-     - 77.60%
-   * - imbalanced, half2
-     - 2,048
-     - 81.93%
-     - 100.00%
-     - 97.22%
-     - 70.82%
-   * - partition mix, all
-     - 256
-     - 36.83%
-     - 76.59%
-     - 45.08%
-     - 39.73%
-   * - partition mix, all
-     - 2,048
-     - 38.03%
-     - 76.50%
-     - 45.24%
-     - 39.99%
-   * - partition mix, half2
-     - 2,048
-     - 27.41%
-     - 74.93%
-     - 38.52%
-     - 25.26%
+   "Family, window", Sets, Learned, SRRIP, "Dueling, own misses", "Dueling, all misses"
+   "imbalanced, all", 256, 80.77%, 100.00%, 97.08%, 80.27%
+   "imbalanced, all", "2,048", 85.53%, 100.00%, 98.03%, 77.60%
+   "imbalanced, half2", "2,048", 81.93%, 100.00%, 97.22%, 70.82%
+   "partition mix, all", 256, 36.83%, 76.59%, 45.08%, 39.73%
+   "partition mix, all", "2,048", 38.03%, 76.50%, 45.24%, 39.99%
+   "partition mix, half2", "2,048", 27.41%, 74.93%, 38.52%, 25.26%
 
 The figures are miss rates of the reference model with the bypass from a
 predicted distance of 64 and a reset value of 64 (see the next section). In
@@ -945,31 +451,15 @@ family at a time the seven families took 34.6 minutes of CPU together. No
 simulation used more than 180 MB. The wall times below are those of the runs
 of one family at a time on a shared host, and vary with its load.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
    :widths: 40 20 20
 
-   * - Family (``make quality-full``)
-     - CPU, minutes
-     - Wall time, minutes
-   * - stream
-     - 1.4
-     - 3.4
-   * - cyclic
-     - 5.2
-     - 8.8
-   * - alternating
-     - 5.4
-     - 24.5
-   * - aliased
-     - 5.4
-     - 24.8
-   * - imbalanced
-     - 6.3
-     - 19.4
-   * - stream over resident
-     - 5.5
-     - 5.5
-   * - partition mix
-     - 5.3
-     - 17.1
+   Family (``make quality-full``), "CPU, minutes", "Wall time, minutes"
+   stream, 1.4, 3.4
+   cyclic, 5.2, 8.8
+   alternating, 5.4, 24.5
+   aliased, 5.4, 24.8
+   imbalanced, 6.3, 19.4
+   stream over resident, 5.5, 5.5
+   partition mix, 5.3, 17.1

@@ -1117,114 +1117,23 @@ harness with the command the soak target runs (``SFL_SOAK_PHASES=24`` and
 twelve pass. Upsets planted under traffic are given for seeds 107 to 112
 only. Turnover is the number of fetches over the capacity of the cache in lines.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
    :widths: 8 8 16 16 12 14 13 13
 
-   * - Seed
-     - Result
-     - Cycles
-     - Requests
-     - Turnover
-     - Invalidates under traffic
-     - Sampler upsets
-     - Predictor errors
-   * - 101
-     - pass
-     - 1,225,735
-     - 385,647
-     - 5.33
-     - 257
-     -
-     -
-   * - 102
-     - pass
-     - 1,307,311
-     - 363,921
-     - 5.19
-     - 228
-     -
-     -
-   * - 103
-     - pass
-     - 1,239,160
-     - 386,450
-     - 5.33
-     - 232
-     -
-     -
-   * - 104
-     - pass
-     - 1,175,012
-     - 372,322
-     - 5.19
-     - 249
-     -
-     -
-   * - 105
-     - pass
-     - 1,160,906
-     - 388,777
-     - 5.29
-     - 216
-     -
-     -
-   * - 106
-     - pass
-     - 1,170,610
-     - 375,318
-     - 5.31
-     - 228
-     -
-     -
-   * - 107
-     - pass
-     - 1,222,088
-     - 380,743
-     - 5.43
-     - 221
-     - 293
-     - 24
-   * - 108
-     - pass
-     - 1,154,281
-     - 377,702
-     - 5.39
-     - 204
-     - 263
-     - 26
-   * - 109
-     - pass
-     - 1,275,716
-     - 383,804
-     - 5.48
-     - 215
-     - 269
-     - 23
-   * - 110
-     - pass
-     - 1,152,470
-     - 369,465
-     - 5.15
-     - 190
-     - 316
-     - 19
-   * - 111
-     - pass
-     - 1,110,476
-     - 399,493
-     - 5.44
-     - 200
-     - 292
-     - 28
-   * - 112
-     - pass
-     - 1,268,593
-     - 380,779
-     - 5.34
-     - 242
-     - 268
-     - 27
+   Seed, Result, Cycles, Requests, Turnover, Invalidates under traffic, Sampler upsets, Predictor errors
+   101, pass, "1,225,735", "385,647", 5.33, 257, "", ""
+   102, pass, "1,307,311", "363,921", 5.19, 228, "", ""
+   103, pass, "1,239,160", "386,450", 5.33, 232, "", ""
+   104, pass, "1,175,012", "372,322", 5.19, 249, "", ""
+   105, pass, "1,160,906", "388,777", 5.29, 216, "", ""
+   106, pass, "1,170,610", "375,318", 5.31, 228, "", ""
+   107, pass, "1,222,088", "380,743", 5.43, 221, 293, 24
+   108, pass, "1,154,281", "377,702", 5.39, 204, 263, 26
+   109, pass, "1,275,716", "383,804", 5.48, 215, 269, 23
+   110, pass, "1,152,470", "369,465", 5.15, 190, 316, 19
+   111, pass, "1,110,476", "399,493", 5.44, 200, 292, 28
+   112, pass, "1,268,593", "380,779", 5.34, 242, 268, 27
 
 Seeds 108 and 111 give the same cycles, requests, turnover and check counts
 on a harness without the first-cycle checks.
@@ -1236,52 +1145,17 @@ phase or in it, so that branch is reached only by
 one way disable that another command replaced, and no seed did so for a way
 enable.
 
-.. list-table::
+.. csv-table::
    :header-rows: 1
    :widths: 12 18 18 18 16 18
 
-   * - Seed
-     - ``WB_ERROR`` checks
-     - bit required
-     - error B at the edge
-     - way state when done
-     - way command replaced
-   * - 107
-     - 311
-     - 38
-     - 0
-     - 147
-     - 0
-   * - 108
-     - 298
-     - 34
-     - 0
-     - 125
-     - 1
-   * - 109
-     - 288
-     - 34
-     - 0
-     - 127
-     - 0
-   * - 110
-     - 299
-     - 44
-     - 0
-     - 147
-     - 0
-   * - 111
-     - 334
-     - 36
-     - 0
-     - 158
-     - 1
-   * - 112
-     - 289
-     - 34
-     - 0
-     - 134
-     - 0
+   Seed, ``WB_ERROR`` checks, bit required, error B at the edge, way state when done, way command replaced
+   107, 311, 38, 0, 147, 0
+   108, 298, 34, 0, 125, 1
+   109, 288, 34, 0, 127, 0
+   110, 299, 44, 0, 147, 0
+   111, 334, 36, 0, 158, 1
+   112, 289, 34, 0, 134, 0
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
