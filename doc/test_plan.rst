@@ -286,8 +286,8 @@ line at S = 11 with an interval of 2.
 
 Results at seed 1 on the 2,048-set build are below, and the last ``.ci/run``
 passed every one of these cases with no known issue listed. On a 256-set build
-(``TOP_DEFINES=+define+SFL_SET_BITS=8``) the cases were run only with a
-sampler that could train more than one entry per update, where
+(``TOP_DEFINES=+define+SFL_SET_BITS=8``) the cases were run only on an
+earlier RTL, whose sampler could take more than one entry per update. There
 ``top/ecc_sampler`` failed and the others passed, so ``top/ecc_sampler`` is
 not verified at 256 sets.
 
@@ -397,10 +397,10 @@ error source, so every recorded error is one the case planted.
      - an R beat with ``SLVERR`` and a B beat with ``EXOKAY``, after the
        traffic
 
-Results at seed 1 on the 2,048-set build are below. The three cases were
-also run on a 256-set build (``TOP_DEFINES=+define+SFL_SET_BITS=8``) only
-before the tag pipeline decremented the raw owner of a damaged victim, and
-gave the same results as the 2,048-set build did on that RTL.
+Results at seed 1 on the 2,048-set build are below. On a 256-set build
+(``TOP_DEFINES=+define+SFL_SET_BITS=8``) the three cases were run only on an
+RTL without the decrement of a damaged victim's raw owner, where they gave
+the same results as the 2,048-set build on that RTL.
 
 .. list-table::
    :header-rows: 1
@@ -1042,7 +1042,9 @@ commands returns at the first failure.
 
 We also planted faults in the RTL, each in its own throw-away copy of the
 tree, built with the flags of ``dv/top/top.mk`` (no coverage) and run at
-seed 1 with the harness binary as that makefile runs it. These are
+seed 1 with the harness binary as that makefile runs it. The copies were
+taken before the APB reset rule, the R FIFO's MSHR index queue and the commit
+drain's flop enable went in, none of which touches the faulted logic. These are
 deliberate test faults, and none is in the product.
 
 .. list-table::
