@@ -66,8 +66,8 @@ The notes are kept in `doc/` and cited by title and section.
 ## Build and test
 
 CI runs `.ci/run`, which checks that every tool is present and then runs one make command, with `JOBS` set
-to the number of cores unless given. The targets run side by side under one job limit (Continuous
-integration, Jobs).
+to the number of cores unless given. The targets run side by side under one job limit
+(Continuous integration, Jobs).
 
 ```
 make -j$JOBS -k --output-sync=target mutants test coverage formal quality formal-sim lint elab
@@ -161,10 +161,10 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
-- `sfl_stash_rsp` misses (WC setup -94.7 ps, BC hold -85.1 ps) on its ports, because its slot release met a boundary 113 ps short (since registered), its P1 lookup had no margin under the old middle split of budgets, and its macros' clock arrives 144 ps after its registers' clock, which hold repair does not absorb (Physical design, Layouts).
+- `sfl_stash_rsp` misses (WC setup -94.7 ps, BC hold -85.1 ps) on its ports, because its slot release met a boundary 113 ps short (since registered), its P1 lookup had no margin under the old middle split of budgets, and its macros' clock arrives 144 ps after its registers' clock, which hold repair does not absorb (Physical design, Misses and unfinished layouts).
 - `sfl_regs` has not been laid out since the APB setup-phase fix, and `sfl_stash_rsp` not since its slot release was registered (Physical design, Layouts).
-- `sfl_wbb` has no finished layout, because it needs about an hour and 11 GB of memory with the machine to itself, and its last global route was 45.1 ps short on the write data into its RAM macros (Physical design, Layouts).
-- `sfl_tag_pipe` has not been laid out, and it is expected to fail by its share of both short chains, 128.0 ps and 13.3 ps (Physical design, Layouts).
+- `sfl_wbb` has no finished layout, because it needs about an hour and 11 GB of memory with the machine to itself, and its last global route was 45.1 ps short on the write data into its RAM macros (Physical design, Misses and unfinished layouts).
+- `sfl_tag_pipe` has not been laid out, and it is expected to fail by its share of both short chains (128.0 ps of the AXI read chain before the AXI master's R index queue, and 13.3 ps) (Physical design, Misses and unfinished layouts).
 - 6 of 97 unit boundaries do not fit 1,876 ps with 100 ps of route and 3 do not fit with none, on the AXI read response chain (-366 ps) and the data array stall chain (-31 ps) (Physical design, Combinational boundaries).
 - The tag pipeline, MSHR file and ingress cannot close alone until those chains are registered or laid out jointly, because only whole-slice synthesis optimizes across the boundaries (Physical design, Combinational boundaries).
 - The one joint layout top prepared, the victim selector with the partition controller, was timed but not laid out, because it could not close its chain alone and the quota flags were restructured instead (Physical design, Joint layout tops).
