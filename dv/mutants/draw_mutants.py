@@ -1,18 +1,4 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults for the mutant table.
-
-The candidate lines are the code lines of the unit RTL (the files of the
-rtl/<dir>/files.f lists and of rtl/common.f) on which an operator of the fixed
-list applies. Comments, declarations, package localparams, elaboration
-messages and simulation-only code are left out. The lines are shuffled once
-with shuf, fed by a seeded byte stream, and the first 15 control lines and
-the first 15 data lines are taken. The operator of each line is picked from
-the operators that apply to it by a second seeded shuf. The rows are
-deliberate test bugs, applied only to copies of the RTL by run_mutants.py.
-
-A table that exists is never redrawn. A later draw (--add, with a new seed)
-only appends rows, on lines that hold no row yet.
-"""
 
 import argparse
 import csv
@@ -25,8 +11,8 @@ import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-# FIXED OPERATOR LIST
-# name, pattern, replacement; the first match on the line is replaced
+# OPERATORS
+# The first match on the line is replaced
 OPERATORS = [
     ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
     ("ne_to_eq", r"!=(?!=)", "=="),
@@ -46,8 +32,6 @@ OPERATORS = [
 ]
 
 # UNITS AND TESTS
-# unit: (RTL file list, test). A test is dv/unit/<folder>/<name>.f, written
-# <folder>/<name>, or a top-level case, written top/<case>.
 UNITS = {
     "ingress": ("rtl/sfl_ingress.f", "ingress/tb_sfl_ingress"),
     "tag_pipe": ("rtl/sfl_tag_pipe.f", "tag_pipe/tb_sfl_tag_pipe"),
@@ -65,8 +49,7 @@ UNITS = {
     "maint": ("rtl/sfl_maint.f", "maint/tb_sfl_maint"),
 }
 
-# The library has one test per module. The reset synchronizer has no unit
-# test and is checked by the top-level reset case.
+# The reset synchronizer has no unit test of its own
 COMMON_LIST = "rtl/common.f"
 COMMON_TESTS = {
     "sfl_secded_pkg": "secded/tb_sfl_secded",
@@ -83,9 +66,6 @@ COMMON_TESTS = {
 MACRO_BLOCK_TEST = "ram/tb_sfl_ram_macro"
 
 # CLASSIFICATION
-# Control: a statement with a branch or select condition, one that sets a
-# decision flag to a constant bit, or one that names a handshake, state,
-# enable or counter signal. Data: every other statement.
 CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?(if|case|unique\s+case|priority\s+case)\b|\?")
 CONTROL_TOKENS = {
     "valid", "ready", "state", "busy", "retry", "stall", "grant", "free", "hold", "credit",
@@ -105,30 +85,22 @@ FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test
 
 
 def read_list(path):
-    """Files of a .f list, following nested -f lists."""
     files = []
-    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
-        for line in handle:
-            line = line.strip()
-            if line.startswith("-f "):
-                files += read_list(line[3:].strip())
-            elif line.endswith(".sv"):
-                files.append(line)
+    for line in open(os.path.join(ROOT, path), encoding="utf-8"):
+        line = line.strip()
+        if line.startswith("-f "):
+            files += read_list(line[3:].strip())
+        elif line.endswith(".sv"):
+            files.append(line)
     return files
 
 
 def unit_files():
-    """(unit, file, test) of every unit RTL file under rtl/<dir>/."""
     common = read_list(COMMON_LIST)
-    result = []
-    for path in common:
-        stem = os.path.splitext(os.path.basename(path))[0]
-        result.append(("common", path, COMMON_TESTS[stem]))
+    result = [("common", path, COMMON_TESTS[os.path.basename(path)[:-3]]) for path in common]
     for unit, (listing, test) in UNITS.items():
-        for path in read_list(listing):
-            if path in common or os.path.dirname(path) == "rtl":
-                continue
-            result.append((unit, path, test))
+        result += [(unit, path, test) for path in read_list(listing)
+                   if path not in common and os.path.dirname(path) != "rtl"]
     return result
 
 
@@ -137,7 +109,6 @@ def strip_comment(text):
 
 
 def code_lines(path):
-    """(line number, text, statement, in macro block) of the lines that may be mutated."""
     with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
         lines = handle.read().split("\n")
     codes = [strip_comment(text).strip() for text in lines]
@@ -168,7 +139,6 @@ CONTINUED_START = re.compile(r"^(&&|\|\||[&|^?:)+\-}])")
 
 
 def statement(codes, index):
-    """The code lines of the statement that holds line index."""
     first = last = index
     while first > 0 and (CONTINUED_START.match(codes[first]) or CONTINUED_END.search(codes[first - 1])):
         first -= 1
@@ -179,7 +149,6 @@ def statement(codes, index):
 
 
 def applicable(code):
-    """Operators that change the line, with the mutated code."""
     result = []
     for name, pattern, replacement in OPERATORS:
         match = re.search(pattern, code)
@@ -199,7 +168,7 @@ def classify(code):
 
 
 def random_source(seed, directory):
-    """A seeded byte stream for shuf (SHA-256 in counter mode)."""
+    # SHA-256 in counter mode
     path = os.path.join(directory, "random.bin")
     with open(path, "wb") as handle:
         for block in range(1 << 14):
@@ -212,12 +181,6 @@ def shuf(count, source):
     out = subprocess.run(["shuf", "--random-source=" + source], input=lines, text=True,
                          capture_output=True, check=True).stdout.split()
     return [int(index) for index in out]
-
-
-def read_table(path):
-    with open(path, encoding="utf-8") as handle:
-        return list(csv.DictReader((line for line in handle if not line.startswith("#")),
-                                   delimiter="\t"))
 
 
 def main():
@@ -234,7 +197,9 @@ def main():
     if os.path.exists(table):
         if not args.add:
             sys.exit("%s exists; a later draw only adds rows (--add --seed NEW)" % args.table)
-        existing = read_table(table)
+        with open(table, encoding="utf-8") as handle:
+            existing = list(csv.DictReader((line for line in handle if not line.startswith("#")),
+                                           delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in existing}
 
     # CANDIDATE LINES
@@ -275,14 +240,14 @@ def main():
             row["old"] = row["text"].strip()
             row["new"] = (new + row["text"][len(row["code"]):]).strip()
 
-    os.makedirs(os.path.dirname(table), exist_ok=True)
-    with open(table, "w", encoding="utf-8", newline="") as handle:
-        handle.write("# Deliberate test bugs. Each row is a one-line RTL fault that run_mutants.py\n")
-        handle.write("# applies to a copy of the RTL, never to the product. Drawn by draw_mutants.py.\n")
+    # A later draw appends, so the rows and notes already committed stay as they are
+    with open(table, "a" if existing else "w", encoding="utf-8", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        for row in existing + picked:
-            writer.writerow({key: row[key] for key in FIELDS})
+        if not existing:
+            handle.write("# Deliberate test bugs. Each row is a one-line RTL fault that run_mutants.py\n"
+                         "# applies to a copy of the RTL, never to the product. Drawn by draw_mutants.py.\n")
+            writer.writeheader()
+        writer.writerows({key: row[key] for key in FIELDS} for row in picked)
     print("%d candidate lines (%d control), table has %d rows, %d new"
           % (len(pool), sum(row["class"] == "control" for row in pool),
              len(existing) + len(picked), len(picked)))
