@@ -1434,9 +1434,9 @@ assertions and bound checkers, and each run writes its data under
 ``build/cov/data``. The tests run once, with the suite seed, and there is no
 separate coverage build. ``make coverage`` runs ``make test`` (once, when both
 are named on one command line), merges the data with ``verilator_coverage``,
-and prints per-unit line and branch figures, the largest uncovered areas per
-unit and every cover point. The merged data, an lcov file and annotated
-sources are left in ``build/cov``. A failing test is reported and its data is
+and prints per-unit line and branch figures and every cover point. The merged
+data, an lcov file and the sources annotated by ``verilator_coverage``, which
+marks every uncovered point, are left in ``build/cov``. A failing test is reported and its data is
 not counted unless the known-issues list names it.
 
 The coverage counters and cover modules add variables to the model, so the

@@ -13,9 +13,7 @@ extract_parasitics -ext_model_file $::env(RCX_RULES)
 write_spef $::env(RESULTS_DIR)/5_route.spef
 read_spef $::env(RESULTS_DIR)/5_route.spef
 
-# ROUTING
-# A net counts as unrouted when it joins two or more terminals and has no
-# wire. Supply nets are routed by the PDN and left out.
+# UNROUTED NETS
 set block [ord::get_db_block]
 set unrouted 0
 foreach net [$block getNets] {
@@ -35,8 +33,7 @@ if { !$routed || $unrouted > 0 } {
 }
 
 # ROUTER DRC
-# Without the router's violation report the count comes from the last
-# iteration in its log, and without either the check fails.
+# The router's log gives the count when its violation report is missing
 set drc_count unknown
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 set route_log $::env(LOG_DIR)/5_2_route.log
@@ -63,7 +60,6 @@ if { $drc_count == "unknown" } {
 }
 
 # CELLS AND AREA
-# Taps, fillers and end caps are physical only and are not counted as cells.
 set cell_count 0
 set macro_count 0
 foreach inst [$block getInsts] {
@@ -85,10 +81,8 @@ if { ![regexp {Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization} $area_line ->
 }
 
 # TIMING PER CORNER
-# The clock group holds the data paths and the asynchronous group the reset's
-# recovery and removal checks, and report_checks lists the asynchronous group
-# first. Each group gets its own file, sorted by slack, so that the worst
-# data paths of a corner are the first in its file.
+# report_checks lists the reset's asynchronous group first, so each group
+# gets a file of its own.
 set path_count 50
 set summary [open $reports/summary.txt w]
 puts $summary "top                       $::env(DESIGN_NAME)"
@@ -119,9 +113,6 @@ foreach corner $::env(CORNERS) {
 }
 
 # SETUP BY BOUNDARY
-# The worst setup path of every input bus, every output bus and of the
-# register-to-register paths at each corner, with its failing endpoints, so
-# that a failure can be put down to a port budget or to the unit's own logic.
 proc bus_name { port } {
   regsub {\[[0-9]+\]$} [get_full_name $port] {} name
   return $name

@@ -14,10 +14,7 @@ link_design $top
 set sta_recovery_removal_checks_enabled 0
 
 # ZERO PORT DELAYS
-# The clock and port loads are those of constraint.sdc. Its port budgets are
-# left out, because with the port delays at zero the slack of a port path
-# gives the time the unit itself needs on that side of the boundary, setup
-# included.
+# With no port budget, a port path's slack gives the unit's own share of the period
 set period 1876
 create_clock -name clk -period $period [get_ports clk]
 set data_inputs [all_inputs -no_clocks]
@@ -54,8 +51,7 @@ puts $table "# kind\tport\tto\tdelay_ps"
 set far 1000000
 
 # INPUT TO REGISTER
-# Outputs are made to require data far in the future, so the slack at an
-# input bit comes from its paths into registers alone.
+# Outputs require data far in the future, so only register paths count
 set_output_delay -clock clk -$far [all_outputs]
 foreach port $data_inputs {
   puts $table "input\t[get_full_name $port]\t-\t[slack_delay $period $port]"
@@ -69,7 +65,6 @@ foreach port [all_outputs] {
 }
 
 # INPUT TO OUTPUT
-# Buses are searched first, then each bit of a bus that reaches an output.
 set_input_delay -clock clk 0 $data_inputs
 set buses [dict create]
 foreach port $data_inputs {

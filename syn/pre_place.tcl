@@ -1,12 +1,9 @@
 set sta_recovery_removal_checks_enabled 0
 
 # PIN GROUPS
-# A unit laid out alone has its pins spread around the die, while in the
-# slice the two ends of a combinational path through it face the same
-# neighbour. Such a path then crosses the die twice over. The buses of each
-# listed path are placed as one group on one edge instead. The group is set
-# once the core exists and before the pins are placed, and the database keeps
-# it for the pin placement step.
+# Both ends of a combinational path through a unit face the same neighbour in
+# the slice, so their buses are placed as one group on one edge. Spread around
+# the die, such a path would cross it twice.
 set pin_groups {
   sfl_wbb {pipe_wbb_lookup_p1 wbb_pipe_lookup_p1}
 }
@@ -14,12 +11,9 @@ set block [ord::get_db_block]
 set design [$block getName]
 
 # CORE MARGINS
-# A part with wide buses can have more ports than the edge of its die holds.
-# The MSHR file's fill engine has 6,478, and its core at 40% gives a die of
-# 323 um around with 3,304 pin slots, so the pin placer stops. Its core keeps
-# 40% inside a wider margin, which gives 7,720 slots. The margin is set here,
-# before the floorplan exists, rather than in config.mk, whose every edit
-# makes the gate-level netlists' digest stale.
+# The fill engine's 6,478 ports need 7,720 pin slots from a wider margin
+# around its 40% core, where the default gives 3,304. The margin is set here
+# because an edit of config.mk makes every netlist digest stale.
 set core_margins {
   sfl_fill_engine 55
 }

@@ -14,8 +14,7 @@ read_verilog $::env(SFL_NETLIST)
 link_design $top
 read_sdc $::env(SFL_SDC)
 
-# The reset tree is still one unbuffered net after synthesis, so only data
-# pins are timed here. Recovery and removal come back after placement.
+# The reset tree is one unbuffered net until placement, so only data pins are timed
 set sta_recovery_removal_checks_enabled 0
 
 # HIGH-FANOUT NETS
@@ -24,10 +23,8 @@ report_check_types -max_fanout -violators > $reports/high_fanout.txt
 set unbuffered_wns [worst_slack -max]
 
 # BUFFERING
-# Synthesis leaves high-fanout nets, such as a write mask bit that reaches
-# every macro column, as single nets. They are buffered by gain here, with
-# no wires, as the layout will buffer them, so the paths below show the
-# logic and not an unbuffered load.
+# High-fanout nets (a write mask bit reaches every macro column) are buffered
+# by gain without wires, as the layout will, so that paths show the logic.
 set_dont_use $::env(SFL_DONT_USE)
 repair_design -pre_placement
 
@@ -53,9 +50,7 @@ foreach cell [get_cells *] {
 }
 
 # LOGIC DEPTH AND FANOUT
-# Depth counts the cells from the launching point to the endpoint, less the
-# launching flop or macro, buffers included. Fanout is the largest on the
-# path.
+# Depth counts buffers but not the launching flop or macro
 proc path_shape { path_end } {
   set depth 0
   set fanout 0
@@ -101,9 +96,6 @@ report_checks -path_delay min -group_path_count 10 -endpoint_path_count 1 \
   -digits 1 > $reports/hold_paths.txt
 
 # PATH CLASSES
-# Port paths depend on the 560 ps port budgets, which stand for a neighbour
-# block. Inside the slice a unit's port paths join other units' paths, so
-# register-to-register slack is the figure a unit owns outright.
 set data_inputs [all_inputs -no_clocks]
 set register_clocks [all_registers -clock_pins]
 set register_data [all_registers -data_pins]

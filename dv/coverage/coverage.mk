@@ -1,18 +1,12 @@
 # COVERAGE
-# Included from the root Makefile. make test builds every unit test and the
-# top-level harness with line, branch and user coverage and the cover-point
-# modules of dv/coverage bound in, and writes one data file per run. make
-# coverage runs the suite that way and dv/coverage/coverage.py merges the data
-# of the runs it counts and checks the targets.
-
+# make test builds every test with coverage, so this target builds nothing of its own
 COV_DIR ?= $(BUILD)/cov
 COV_DATA := $(COV_DIR)/data
 COV_FLAGS := --coverage-line --coverage-user
 COV_BINDS := $(sort $(wildcard dv/coverage/sfl_*_cov.sv))
 COV_DUMP := dv/coverage/sfl_cov_dump.sv dv/coverage/sfl_cov_dump.cpp
 
-# The top level takes the bound modules as an extra file list. Its paths are
-# absolute because the C++ compile runs in the object folder.
+# Absolute paths, because the C++ compile runs in the object folder
 COV_TOP_LIST := $(COV_DIR)/top/cov_top.f
 
 .PHONY: coverage
