@@ -13,16 +13,13 @@ PYTHON ?= python3
 RESULTS := $(BUILD)/results
 
 # JOBS
-# Under make -j the sub-makes below share one job limit through make's
-# jobserver, so several targets can run at once within it. Run alone, each
-# sub-make takes JOBS jobs of its own. Verilator runs its generated makefile
-# through JOB_MAKE, which drops Verilator's -j under a jobserver.
+# Sub-makes join the jobserver under make -j, and take JOBS of their own alone
 PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
 JOB_MAKE := $(abspath dv/jobserver_make.sh)
 
 # VERILATOR SIMULATION
-# Large ordered functions are split, because GCC slows down sharply on one
-# function of tens of thousands of statements (the data array's bank writes).
+# Functions are split, because GCC slows down sharply on the one function of
+# tens of thousands of statements that the data array's bank writes make.
 VERILATOR_BUILD_JOBS ?= 2
 VERILATOR_SPLIT ?= 2000
 VERILATOR_SIM_BASE := --binary --timing --assert -Wno-fatal \
@@ -30,9 +27,8 @@ VERILATOR_SIM_BASE := --binary --timing --assert -Wno-fatal \
 	--output-split-cfuncs $(VERILATOR_SPLIT) --build-jobs $(VERILATOR_BUILD_JOBS)
 VERILATOR_SIM_FLAGS := $(VERILATOR_SIM_BASE) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"
 
-# Most unit and formal-sim tests run for a second or two, and their C++ is
-# compiled at -O0, which saves more build time than the run loses. The tests
-# in SIM_OPTIMIZED run for five seconds or more at -O1 and keep it.
+# Tests are compiled at -O0, which saves more build time than their short
+# runs lose, except those of SIM_OPTIMIZED, which run five seconds or more.
 SIM_OPTIMIZED ?= data_array/tb_sfl_data_array ingress/tb_sfl_ingress mshr/tb_sfl_mshr \
 	predictor/tb_sfl_sampler formal/tb_sfl_ingress_order formal/tb_sfl_mshr_table \
 	formal/tb_sfl_fill_engine_progress formal/tb_sfl_ingress_issue_progress formal/tb_sfl_wbb_life
@@ -41,12 +37,8 @@ sim_flags = $(VERILATOR_SIM_BASE) -MAKEFLAGS \
 SIM_PLUSARGS := +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # COMPILER CACHE
-# ccache is used when it is installed. Every test build compiles the same
-# Verilator runtime, and a mutant copy compiles mostly the same files as its
-# baseline. Paths are hashed relative to the worktree, so that a copy under the
-# build folder can hit the objects of the original. A full run fills about
-# 0.5 GB, and the limit keeps a build folder that CI reuses from growing to
-# ccache's default of 5 GB.
+# Paths are hashed relative to the worktree, so that a mutant's copy of the
+# tree hits the objects of its baseline. A full run fills about 0.5 GB.
 ifneq ($(shell command -v ccache 2>/dev/null),)
 OBJCACHE ?= ccache
 CCACHE_DIR ?= $(abspath $(BUILD))/ccache
@@ -57,10 +49,8 @@ export OBJCACHE CCACHE_DIR CCACHE_BASEDIR CCACHE_NOHASHDIR CCACHE_MAXSIZE
 endif
 
 # BUILDS
-# rtl/<top>.f lints and elaborates <top>. rtl/common.f holds a library, so
-# every module in it is taken as its own top.
+# Every module of the library rtl/common.f is a top of its own
 BUILD_LISTS := $(sort $(wildcard rtl/*.f))
-# rtl/chk/<build>_chk.f holds the bound checkers of rtl/<build>.f
 checker_list = $(wildcard rtl/chk/$(basename $(notdir $(1)))_chk.f)
 LIBRARY_LISTS := rtl/common.f
 list_tops = $(basename $(notdir $(filter-out %_pkg.sv,$(filter %.sv,$(shell cat $(1))))))
@@ -76,9 +66,7 @@ MACRO_FLAGS := +define+SFL_ASAP7_MACROS $(addprefix dv/macros/,$(addsuffix .sv,$
 MACRO_PARAMS := -GDEPTH=600 -GWIDTH=300
 
 # UNIT TESTS
-# Every dv/unit/<unit>/<test>.f is one Verilator test. A folder with its own
-# test.mk runs that instead and writes <name>.result files into RESULTS.
-# UNITS="fifo ram" restricts the run to those folders.
+# A folder with a test.mk of its own runs it instead of its .f tests
 UNITS ?= *
 UNIT_MK := $(sort $(wildcard $(patsubst %,dv/unit/%/test.mk,$(UNITS))))
 UNIT_MK_DIRS := $(patsubst %/test.mk,%,$(UNIT_MK))
@@ -111,8 +99,6 @@ lint: tools
 	@echo "lint: $(words $(BUILD_TOPS) $(MACRO_TOPS)) tops clean, $(words $(RTL_SOURCES)) RTL files formatted"
 
 # RTL FORMAT
-# The tree is formatted with the default style of verible-verilog-format, so
-# no flag is given here or when formatting a file.
 RTL_SOURCES := $(sort $(shell find rtl -name '*.sv'))
 
 $(BUILD)/lint/format.ok: FORCE
@@ -131,31 +117,27 @@ $(BUILD)/lint/format.ok: FORCE
 	test $$status -eq 0
 	@touch $@
 
+# file lists and defines, top. The RAM models start from random contents in
+# an initial block, which writes the array that always_ff writes.
+lint_top = $(VERILATOR) --lint-only --quiet -Wall --assert rtl/lint/verilator.vlt $(1) --top-module $(2) \
+	&& $(SLANG) -q -Wextra -Werror --allow-dup-initial-drivers $(1) --top $(2)
+
 $(BUILD)/lint/macro__%.ok: FORCE
 	@mkdir -p $(@D)
 	@echo "lint $* (macro-mapped)"
-	@$(VERILATOR) --lint-only --quiet -Wall --assert rtl/lint/verilator.vlt -f rtl/common.f \
-	  -f rtl/chk/common_chk.f $(MACRO_FLAGS) $(MACRO_PARAMS) --top-module $*
-	@$(SLANG) -q -Wextra -Werror --allow-dup-initial-drivers -f rtl/common.f \
-	  -f rtl/chk/common_chk.f $(MACRO_FLAGS) $(MACRO_PARAMS) --top $*
+	@$(call lint_top,-f rtl/common.f -f rtl/chk/common_chk.f $(MACRO_FLAGS) $(MACRO_PARAMS),$*)
 	@touch $@
 
-# slang: the RAM simulation models start from random contents in an initial
-# block, which writes the array that always_ff writes.
 $(BUILD)/lint/%.ok: FORCE
 	@mkdir -p $(@D)
 	@echo "lint $(call stem_top,$*) ($(call stem_list,$*))"
-	@$(VERILATOR) --lint-only --quiet -Wall --assert rtl/lint/verilator.vlt -f $(call stem_list,$*) \
-	  $(addprefix -f ,$(call checker_list,$(call stem_list,$*))) --top-module $(call stem_top,$*)
-	@$(SLANG) -q -Wextra -Werror --allow-dup-initial-drivers -f $(call stem_list,$*) \
-	  $(addprefix -f ,$(call checker_list,$(call stem_list,$*))) --top $(call stem_top,$*)
+	@$(call lint_top,-f $(call stem_list,$*) $(addprefix -f ,$(call checker_list,$(call stem_list,$*))),$(call stem_top,$*))
 	@touch $@
 
 # ELABORATION
-# check -assert finds multiple drivers and combinational loops, select finds
-# latches left by proc, and undriven.awk finds the x ties that read_slang puts
-# on undriven bits, which check does not report. The netlist is kept only when
-# a check fails, because the 25 of them take about 240 MB.
+# undriven.awk finds the x ties that read_slang puts on undriven bits, which
+# check does not report. The netlist is kept only when a check fails, because
+# the 25 of them take about 240 MB.
 ELAB_LATCHES := t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$_DLATCH_* t:\$$_DLATCHSR_*
 
 elab: tools
@@ -163,34 +145,26 @@ elab: tools
 	@$(MAKE) --no-print-directory $(PARALLEL) $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(BUILD_TOPS) $(addprefix macro__,$(MACRO_TOPS))))
 	@echo "elab: $(words $(BUILD_TOPS) $(MACRO_TOPS)) tops clean"
 
+# read_slang arguments, top, netlist stem
+elab_top = $(YOSYS) -q -l $(3).log -p "read_slang $(1) --top $(2); hierarchy -check -top $(2); proc; \
+	  write_rtlil $(3).il; flatten; select -assert-none $(ELAB_LATCHES); check -assert" \
+	&& awk -f rtl/lint/undriven.awk $(3).il && rm -f $(3).il
+
 $(BUILD)/elab/macro__%.ok: FORCE
 	@mkdir -p $(@D)
 	@echo "elab $* (macro-mapped)"
-	@$(YOSYS) -q -l $(BUILD)/elab/macro__$*.log -p "\
-	  read_slang -f rtl/common.f $(MACRO_FLAGS) $(subst -G,-G ,$(MACRO_PARAMS)) --top $* \
-	    $(addprefix --blackboxed-module ,$(MACRO_MODELS)); \
-	  hierarchy -check -top $*; proc; write_rtlil $(BUILD)/elab/macro__$*.il; flatten; \
-	  select -assert-none $(ELAB_LATCHES); check -assert"
-	@awk -f rtl/lint/undriven.awk $(BUILD)/elab/macro__$*.il
-	@rm -f $(BUILD)/elab/macro__$*.il
+	@$(call elab_top,-f rtl/common.f $(MACRO_FLAGS) $(subst -G,-G ,$(MACRO_PARAMS)) \
+	  $(addprefix --blackboxed-module ,$(MACRO_MODELS)),$*,$(BUILD)/elab/macro__$*)
 	@touch $@
 
 $(BUILD)/elab/%.ok: FORCE
 	@mkdir -p $(@D)
 	@echo "elab $(call stem_top,$*) ($(call stem_list,$*))"
-	@$(YOSYS) -q -l $(BUILD)/elab/$*.log -p "\
-	  read_slang -f $(call stem_list,$*) --top $(call stem_top,$*); \
-	  hierarchy -check -top $(call stem_top,$*); proc; write_rtlil $(BUILD)/elab/$*.il; flatten; \
-	  select -assert-none $(ELAB_LATCHES); check -assert"
-	@awk -f rtl/lint/undriven.awk $(BUILD)/elab/$*.il
-	@rm -f $(BUILD)/elab/$*.il
+	@$(call elab_top,-f $(call stem_list,$*),$(call stem_top,$*),$(BUILD)/elab/$*)
 	@touch $@
 
 # TESTS
-# Every test is built with coverage and the cover-point modules bound in, so
-# make coverage reports on these runs and builds nothing of its own. The top
-# level and the unit tests share one job limit, and the slowest builds start
-# first.
+# Every test is built with coverage, and the slowest builds start first
 UNIT_FIRST ?= data_array/% tag_pipe/% mshr/%
 UNIT_ORDERED := $(filter $(addprefix $(RESULTS)/unit/,$(UNIT_FIRST)),$(UNIT_RESULTS)) \
 	$(filter-out $(addprefix $(RESULTS)/unit/,$(UNIT_FIRST)),$(UNIT_RESULTS))
@@ -243,13 +217,11 @@ $(RESULTS)/unit/%.mkrun: FORCE
 	  || echo FAIL > $(RESULTS)/unit/$*/test_mk.result
 
 # EXTRA SOAK SEEDS
-# Outside CI: make soak SOAK_SEEDS="101 102 103", on a top-level build of its own
 soak:
 	@$(MAKE) --no-print-directory -f dv/top/top.mk BUILD=$(BUILD)/soak RESULTS=$(BUILD)/soak/results \
 	  JOBS=$(JOBS) VERILATOR=$(VERILATOR) SOAK_SEEDS="$(SOAK_SEEDS)" soak
 
 # MODEL CHECKING AND MUTANTS
-# make mutants MUTANT_ROWS=M19,M27 runs only those rows
 model:
 	@test -d dv/murphi || { echo "ERROR: dv/murphi is missing"; exit 1; }
 	@command -v rumur >/dev/null || { echo "ERROR: rumur not found (Debian package rumur)"; exit 1; }
@@ -262,8 +234,7 @@ mutants:
 
 FORCE:
 
-# Simulation flags for scripts that build one test on their own, with
-# SIM_TEST=<folder>/<test> the flags that make test uses for that test
+# SIMULATION FLAGS FOR SCRIPTS
 print-sim-flags:
 	@echo '$(if $(SIM_TEST),$(call sim_flags,$(SIM_TEST)),$(VERILATOR_SIM_FLAGS))'
 

@@ -1,7 +1,6 @@
 #!/bin/sh
-# Verilator runs its generated makefile with its own -j, which would add its
-# jobs to those make already runs. Under make's jobserver the -j is dropped,
-# so the C++ compiles draw from the shared job limit instead.
+# Verilator passes its own -j to the make it runs. Under make's jobserver it
+# is dropped here, so the C++ compiles share the job limit.
 jobserver=0
 case " $MAKEFLAGS " in
   *" --jobserver-auth="* | *" --jobserver-fds="*) jobserver=1 ;;
@@ -37,11 +36,9 @@ for arg do
   set -- "$@" "$arg"
 done
 
-# STAND-INS FOR UNUSED PRECOMPILED HEADERS
-# A build given VK_PCH_I_FAST= compiles without the precompiled headers, so
-# that the compiler cache can hit, but every object still depends on them.
-# Empty stand-ins newer than the header keep make from compiling two headers
-# that nothing reads.
+# UNUSED PRECOMPILED HEADERS
+# A build without them (VK_PCH_I_FAST=) still depends on them, so empty
+# stand-ins newer than the header keep make from compiling them.
 for arg do
   if [ "$arg" = "VK_PCH_I_FAST=" ]; then
     for header in "$dir"/*__pch.h; do
@@ -51,12 +48,8 @@ for arg do
 done
 
 # BUILD AND PRUNE
-# The two precompiled headers take about 170 MB in every model folder, and the
-# objects most of the rest. Neither is read once the model is linked, and a
-# later build in the same folder recompiles every object anyway, because each
-# depends on a header that is gone. Both are removed, built or not, so that a
-# full run fits a small CI disk. The generated sources, the logs and the
-# executable stay.
+# Headers and objects take most of a model folder and are not read once the
+# model is linked, so they go, built or not, to fit a small CI disk.
 status=0
 make "$@" || status=$?
 rm -f "$dir"/*.gch "$dir"/*.o "$dir"/*.a

@@ -1,12 +1,4 @@
 #!/usr/bin/env python3
-"""Count test results and apply the known-issues list.
-
-Every <name>.result file under the results folder holds PASS or FAIL. A
-failing test named in the known-issues list is reported as a known issue and
-does not fail the run. A listed test that passes is reported, so the list can
-be cleaned up. The run fails when any other test fails or when no test ran.
-"""
-
 import os
 import sys
 

@@ -1,25 +1,14 @@
 #!/usr/bin/env python3
-"""Collect the sign-off summaries of make pnr into one table.
+"""Usage: pnr_table.py [--rst FILE] REPORT_DIR TOP [TOP ...]
 
-Usage: pnr_table.py [--rst FILE] REPORT_DIR TOP [TOP ...]
-
-REPORT_DIR holds one folder per layout top with the summary.txt that
-syn/pnr_check.tcl writes, and the commit.txt of the layout queue when there
-is one. An earlier attempt of a top is kept beside it as <top>.attempt<N>
-and gets a row of its own, and a folder without a summary may hold a
-note.txt that says why. A top without a summary, or a summary that lacks a
-field, is a FAIL row. A top whose latest attempt fails after an earlier one
-also failed is a MISS, with the best worst setup slack of its attempts. The
-exit status is 1 when any top does not pass. With --rst the rows of the tops
-that have been laid out are also written as a reStructuredText list table, for
-the physical design notes.
+An earlier attempt of a top is kept beside it as <top>.attempt<N>. A top
+whose latest attempt fails after an earlier one also failed is a MISS.
 """
 
 import re
 import sys
 from pathlib import Path
 
-# Summary line prefix of every column taken from it
 FIELDS = [
     ("cells", "standard cells"),
     ("macros", "macros"),

@@ -23,6 +23,14 @@ syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$
 
 comma := ,
 
+# work folder, top, report folder: OpenROAD on the synthesized netlist with
+# the flow's libraries, LEFs and cells not to use, before a script
+syn_sta = SFL_TOP=$(2) SFL_REPORTS=$(3) SFL_NETLIST=$(1)/results/asap7/$(2)/base/1_2_yosys.v \
+	SFL_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(1)/flow_vars.txt)" \
+	SFL_LEFS="$$(sed -n 's/^\(TECH_LEF\|SC_LEF\|ADDITIONAL_LEFS\): //p' $(1)/flow_vars.txt | tr '\n' ' ')" \
+	SFL_DONT_USE="$$(sed -n 's/^DONT_USE_CELLS: //p' $(1)/flow_vars.txt)" \
+	$(OPENROAD) -no_splash -exit
+
 # FLOW_HOME names the OpenROAD flow scripts
 syn-tools:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" \
@@ -46,13 +54,8 @@ define syn_top_recipe
 	    print-SC_LEF print-ADDITIONAL_LEFS print-DONT_USE_CELLS > $(SYN_BUILD)/$(1)/flow_vars.txt 2>&1; then \
 	  echo "FAIL flow variables" > $(SYN_BUILD)/$(1)/status; \
 	else \
-	  flow_var() { sed -n "s/^$$1: //p" $(SYN_BUILD)/$(1)/flow_vars.txt; }; \
-	  SFL_TOP=$(1) SFL_SDC=$(SYN_DIR)/constraint.sdc SFL_LIBS="$$(flow_var WC_LIB_FILES)" \
-	  SFL_LEFS="$$(flow_var TECH_LEF) $$(flow_var SC_LEF) $$(flow_var ADDITIONAL_LEFS)" \
-	  SFL_DONT_USE="$$(flow_var DONT_USE_CELLS)" \
-	  SFL_NETLIST=$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v \
-	  SFL_REPORTS=$(SYN_REPORTS)/$(1) \
-	    $(OPENROAD) -no_splash -exit $(SYN_DIR)/sta_report.tcl > $(SYN_BUILD)/$(1)/sta.log 2>&1; \
+	  SFL_SDC=$(SYN_DIR)/constraint.sdc $(call syn_sta,$(SYN_BUILD)/$(1),$(1),$(SYN_REPORTS)/$(1)) \
+	    $(SYN_DIR)/sta_report.tcl > $(SYN_BUILD)/$(1)/sta.log 2>&1; \
 	  cp $(SYN_BUILD)/$(1)/reports/asap7/$(1)/base/synth_stat.txt $(SYN_REPORTS)/$(1)/ 2>/dev/null; \
 	  if ! grep -q '^sta $(1):' $(SYN_BUILD)/$(1)/sta.log \
 	      || ! test -s $(SYN_REPORTS)/$(1)/summary.txt -a -s $(SYN_REPORTS)/$(1)/paths.txt \
@@ -178,17 +181,12 @@ $(SYN_JOINT_LINT:.ok=.f) $(SYN_JOINT_ELAB:.ok=.f): $(BUILD)/%.f: FORCE
 
 $(SYN_JOINT_LINT): $(BUILD)/lint/joint__%.ok: $(BUILD)/lint/joint__%.f FORCE
 	@echo "lint $* (syn/$*.sv with $(call joint_lists,$*))"
-	@$(VERILATOR) --lint-only --quiet -Wall --assert rtl/lint/verilator.vlt -f $< syn/$*.sv --top-module $*
-	@$(SLANG) -q -Wextra -Werror --allow-dup-initial-drivers -f $< syn/$*.sv --top $*
+	@$(call lint_top,-f $< syn/$*.sv,$*)
 	@touch $@
 
 $(SYN_JOINT_ELAB): $(BUILD)/elab/joint__%.ok: $(BUILD)/elab/joint__%.f FORCE
 	@echo "elab $* (syn/$*.sv with $(call joint_lists,$*))"
-	@$(YOSYS) -q -l $(BUILD)/elab/joint__$*.log -p "\
-	  read_slang -f $< syn/$*.sv --top $*; \
-	  hierarchy -check -top $*; proc; write_rtlil $(BUILD)/elab/joint__$*.il; flatten; \
-	  select -assert-none $(ELAB_LATCHES); check -assert"
-	@awk -f rtl/lint/undriven.awk $(BUILD)/elab/joint__$*.il
+	@$(call elab_top,-f $< syn/$*.sv,$*,$(BUILD)/elab/joint__$*)
 	@touch $@
 
 # PARTS OF LARGE UNITS
@@ -219,12 +217,8 @@ budget-unit-%: syn-tools
 	  > $(BUDGET_WORK)/$*/synth.log 2>&1 || { echo "FAIL synthesis of $*"; exit 1; }
 	@$(call syn_flow,$(SYN_DIR),$(BUDGET_WORK)/$*,$*,$(PNR_SET_BITS)) print-WC_LIB_FILES print-TECH_LEF \
 	  print-SC_LEF print-ADDITIONAL_LEFS print-DONT_USE_CELLS > $(BUDGET_WORK)/$*/flow_vars.txt 2>&1
-	@flow_var() { sed -n "s/^$$1: //p" $(BUDGET_WORK)/$*/flow_vars.txt; }; \
-	  SFL_TOP=$* SFL_LIBS="$$(flow_var WC_LIB_FILES)" \
-	  SFL_LEFS="$$(flow_var TECH_LEF) $$(flow_var SC_LEF) $$(flow_var ADDITIONAL_LEFS)" \
-	  SFL_DONT_USE="$$(flow_var DONT_USE_CELLS)" \
-	  SFL_NETLIST=$(BUDGET_WORK)/$*/results/asap7/$*/base/1_2_yosys.v SFL_REPORTS=$(BUDGET_WORK)/$* \
-	    $(OPENROAD) -no_splash -exit $(SYN_DIR)/port_timing.tcl > $(BUDGET_WORK)/$*/ports.log 2>&1 \
+	@$(call syn_sta,$(BUDGET_WORK)/$*,$*,$(BUDGET_WORK)/$*) \
+	    $(SYN_DIR)/port_timing.tcl > $(BUDGET_WORK)/$*/ports.log 2>&1 \
 	  && test -s $(BUDGET_WORK)/$*/ports.tsv || { echo "FAIL port timing of $*"; exit 1; }
 
 # LAYOUT TABLE

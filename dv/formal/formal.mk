@@ -1,9 +1,7 @@
 # FORMAL PROOFS
-# Every <file>__<task> below is one SymbiYosys task of dv/formal/<file>.sby. A task passes only
-# when SymbiYosys reports PASS within FORMAL_TIMEOUT seconds; a failed, undecided or timed-out
-# proof fails the target. Each task gets a work folder of its own, because two tasks of one
-# .sby file sharing a prefix also share its status database, which fails when both start at once.
-# A passed proof keeps its logs but not its model. A failed one keeps everything.
+# Each task has a folder of its own, because two tasks of one .sby file
+# sharing a prefix also share a status database, which fails when both start
+# at once.
 BUILD ?= build
 VERILATOR ?= verilator
 TEST_TIMEOUT ?= 900
@@ -30,8 +28,7 @@ FORMAL_ORDERED := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,\
 # The same properties as concurrent assertions, bound into the unit testbenches.
 FORMAL_SIM_LISTS := $(sort $(wildcard dv/formal/*.f))
 FORMAL_SIM_RESULTS := $(patsubst dv/formal/%.f,$(FORMAL_BUILD)/results/sim_%.result,$(FORMAL_SIM_LISTS))
-# The root Makefile sets the simulation flags. They go to the sub-make through the environment.
-# Each test is compiled at the level the root Makefile gives its name in SIM_OPTIMIZED.
+# The root Makefile's simulation flags reach the sub-make through the environment
 VERILATOR_SIM_BASE ?= --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
 SIM_OPTIMIZED ?=
 sim_flags ?= $(VERILATOR_SIM_BASE) -MAKEFLAGS \

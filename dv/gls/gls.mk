@@ -1,10 +1,5 @@
 # GATE-LEVEL SIMULATION
-# The 256-set slice is simulated unit by unit as the OpenROAD flow synthesizes
-# each unit from syn/config.mk, with the ASAP7 cell models and the macro
-# models. A netlist is synthesized by the flow into the build folder, or taken
-# from GLS_NETLIST_DIR when that is set, laid out as the flow writes it
-# (<dir>/<unit>/results/asap7/<unit>/base/1_2_yosys.v). GLS_UNITS=all names
-# every unit of the slice.
+# Unit netlists come from the flow, run here or in GLS_NETLIST_DIR
 GLS_SET_BITS ?= 8
 GLS_UNITS ?= all
 GLS_TIMEOUT ?= 3600
@@ -12,8 +7,7 @@ GLS_NETLIST_DIR ?=
 GLS_WORK = $(abspath $(BUILD))/gls
 GLS_UNIT_LIST = $(if $(filter all,$(GLS_UNITS)),$(SYN_UNITS),$(GLS_UNITS))
 GLS_NETLISTS = $(addprefix $(GLS_WORK)/netlists/,$(addsuffix .v,$(GLS_UNIT_LIST)))
-# With the tag pipeline in gates the harness's backdoor finds no tag RAM, so
-# the case has no final clean, whose occupancy check reads the tags.
+# The harness's backdoor cannot read the tags of a tag pipeline in gates
 GLS_CASES ?= $(if $(filter sfl_tag_pipe,$(GLS_UNIT_LIST)),secondary_misses,reads)
 GLS_PREP = $(PYTHON) dv/gls/gls_prep.py
 SLANG ?= slang
@@ -24,20 +18,11 @@ ASAP7_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_MODELS = $(sort $(wildcard $(ASAP7_MODEL_DIR)/*RVT*.v)) $(ASAP7_MODEL_DIR)/empty.v
 
 # Verilator turns the table primitives of the platform's flop models into
-# code for every instance, which nearly doubles the C++ of a netlist (48 MB
-# against 27 MB for the tag pipeline). The top-level builds take the two flops
-# the netlists use from dv/gls/sfl_gls_flops.v and every other cell from the
-# platform models. Icarus takes the platform models unchanged.
+# code for every instance, which nearly doubles a netlist's C++, so its builds
+# take the two flops in use from dv/gls/sfl_gls_flops.v.
 GLS_VERILATOR_MODELS = $(foreach model,$(ASAP7_MODELS),$(if $(findstring _SEQ_,$(notdir $(model))),,$(model))) \
 	$(abspath dv/gls/sfl_gls_flops.v)
-# The Verilated netlists are compiled without optimization to shorten the
-# compile. A flat Verilator run over all 14 netlists held 3.5 GB and had not
-# finished Verilating after 22 CPU minutes, against under 10 for the whole
-# Verilation of the 10 units of GLS_TOP_DEFAULT, so one of its stages grows
-# faster than the design. GLS_HIERARCHY=--hierarchical builds each netlist as
-# a block of its own (every netlist is marked as one). Each block's Verilator
-# run parses every netlist again, about 2.4 GB apiece, and the planning run
-# before them takes 3.4 GB. Neither build has been run to the end.
+# GLS_HIERARCHY=--hierarchical builds each netlist as a block of its own
 GLS_OPT ?= -O0
 GLS_HIERARCHY ?=
 
@@ -46,9 +31,8 @@ gls_unit_file = $(wildcard rtl/*/$(1).sv)
 
 .PHONY: gls gls-models gls-netlists gls-reset gls-reset-probe gls-reset-slice gls-top gls-unit
 
-# make gls runs the top-level case on the largest set of unit netlists that
-# has been run to the end, because no build with every unit at once has
-# finished yet.
+# No build with every unit as gates has finished, so make gls runs the
+# largest set that has
 GLS_TOP_DEFAULT ?= sfl_victim_sel sfl_err_rec sfl_predictor sfl_stash_rsp sfl_maint sfl_regs \
 	sfl_sampler sfl_partition_ctrl sfl_wbb sfl_axi_master
 
@@ -63,17 +47,11 @@ gls-netlists: gls-models
 	@$(MAKE) --no-print-directory -j$(JOBS) $(GLS_NETLISTS)
 
 # NETLIST OF ONE UNIT
-# The digest of the unit's sources is written before synthesis starts and
-# kept beside the netlist (1_2_yosys.digest). Every use of a netlist checks it
-# against the tree, and a netlist without one is refused, so a netlist is
-# never simulated against RTL other than its own. The port types come from
-# slang's elaboration of the unit at the same size. gls_prep.py checks every
-# port of the netlist against them by direction and width, and declares the
-# unit's parameters at their synthesized values. The prepared netlist is
-# written under a name of its own and replaced only when it changes, so two
-# gate-level targets can run side by side on one build folder. The flow runs
-# with -j1 because its Makefile names the Yosys netlist and SDC as two targets
-# of one recipe, so a parallel make runs the whole synthesis twice at once.
+# The source digest is written before synthesis and checked at every use, and
+# a netlist without one is refused. The prepared netlist is replaced only
+# when it changes, so two targets can share a build folder. The flow runs
+# with -j1, because its Makefile makes the netlist and SDC in one recipe of
+# two targets, which a parallel make runs twice at once.
 $(GLS_WORK)/netlists/%.v: FORCE
 	@mkdir -p $(@D) $(GLS_WORK)/syn
 	@test -n "$(call gls_unit_file,$*)" || { echo "ERROR: no RTL file for $* under rtl/"; exit 1; }
@@ -102,10 +80,7 @@ $(GLS_WORK)/netlists/%.v: FORCE
 	if cmp -s $@.$$$$ $@; then rm $@.$$$$; else mv $@.$$$$ $@; fi
 
 # RESET FROM X
-# Icarus starts every net and every macro word at X. The macro models of
-# dv/gls/macros differ from dv/macros only in leaving out the random start.
-# Each unit's testbench is generated from its ports and the control fields
-# that dv/gls/controls.txt lists for it.
+# The macro models of dv/gls/macros leave out the random start
 GLS_RESET = $(GLS_WORK)/reset
 GLS_RESET_CYCLES ?= 256
 GLS_X_MACROS = $(wildcard dv/gls/macros/*.sv)
@@ -113,7 +88,7 @@ GLS_X_MACROS = $(wildcard dv/gls/macros/*.sv)
 # unit, netlist, folder: builds and runs one reset testbench in the shell
 gls_reset_run = $(GLS_PREP) reset-tb $(GLS_WORK)/netlists/$(1).json $(1) dv/gls/controls.txt \
 	  $(3)/tb.sv $(GLS_RESET_CYCLES) > $(3)/build.log 2>&1 \
-	&& $(IVERILOG) -g2012 -o $(3)/sim -s sfl_gls_reset_$(patsubst sfl_%,%,$(1))_tb $(3)/tb.sv $(2) \
+	&& $(IVERILOG) -g2012 -I dv/gls -o $(3)/sim -s sfl_gls_reset_$(patsubst sfl_%,%,$(1))_tb $(3)/tb.sv $(2) \
 	  $(ASAP7_MODELS) $(GLS_X_MACROS) >> $(3)/build.log 2>&1 \
 	&& timeout $(GLS_TIMEOUT) $(VVP) -n $(3)/sim > $(3)/run.log 2>&1
 
@@ -132,9 +107,8 @@ gls-reset: gls-netlists
 	echo "gls reset: $$pass units passed, $$fail failed"; test $$fail -eq 0
 
 # RESET PROBES
-# Each <unit>:<field> of GLS_PROBES runs the reset testbench on a copy of the
-# unit's netlist in which the flop nearest to that control field has its
-# reset pin tied high. The probe passes when the testbench reports an error.
+# The reset testbench must fail on a netlist with the reset of the flop
+# behind <unit>:<field> tied off
 GLS_PROBES ?= sfl_err_rec:slice_irq sfl_ingress:slice_req_credit sfl_axi_master:axi_arvalid \
 	sfl_stash_rsp:slice_rsp_valid sfl_regs:apb_pready sfl_victim_sel:victim_pipe_result_p3.found \
 	sfl_partition_ctrl:part_regs_occupancy
@@ -161,8 +135,6 @@ gls-reset-probe:
 	echo "gls reset probes: $$pass caught, $$fail missed"; test $$fail -eq 0
 
 # RESET OF THE WHOLE SLICE FROM X
-# Every unit as gates, joined by the slice's own RTL wiring and reset
-# synchronizer, with dv/gls/sfl_gls_reset_tb.sv on the slice ports.
 GLS_SLICE_WIRING = rtl/sfl_pkg.sv rtl/common/sfl_rst_sync.sv rtl/sfl_slice.sv
 
 gls-reset-slice:
@@ -184,12 +156,8 @@ gls-reset-slice:
 	fi
 
 # TOP-LEVEL CASES ON UNIT NETLISTS
-# The top-level harness of dv/top is built at 256 sets with the units of
-# GLS_UNITS as gates and the rest of the slice in RTL. A parameter given to a
-# netlist other than its synthesized value stops the build (USERFATAL made an
-# error, because the harness builds with -Wno-fatal). The checkers bound into
-# a replaced unit are left out, and so is the slice's ownership checker once
-# it would read inside one.
+# USERFATAL is made an error, because the harness builds with -Wno-fatal and
+# a netlist stops on a parameter other than its synthesized value
 GLS_TOP_NAME ?= top
 GLS_TOP = $(GLS_WORK)/$(GLS_TOP_NAME)
 
@@ -217,8 +185,6 @@ gls-top: gls-netlists
 	echo "gls top: $$pass passed, $$fail failed"; test $$fail -eq 0
 
 # UNIT TEST ON A UNIT NETLIST
-# The unit's own test from dv/unit, on the unit's netlist at 256 sets as the
-# netlist rule above checks and prepares it, without its bound checker.
 GLS_UNIT ?= victim_sel
 GLS_UNIT_TOP = sfl_$(GLS_UNIT)
 GLS_UNIT_NETLIST = $(GLS_WORK)/netlists/$(GLS_UNIT_TOP).v

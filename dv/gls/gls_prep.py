@@ -285,70 +285,7 @@ def cmd_digest_check(unit, set_bits, recorded_path):
 
 
 # RESET FROM X
-# The clock stays low for the first 20 ns, so the first check sees what the
-# asynchronous reset alone makes of an unknown start. Every listed field must
-# be known at every check, and at its reset value until the first falling
-# edge after the release.
-TB_BODY = """
-  initial begin
-    clk = 1'b0;
-    #20;
-    forever #5 clk = ~clk;
-  end
-
-  // CHECKS
-  int unsigned errors = 0;
-  int unsigned cycle = 0;
-  int unsigned checks = 0;
-  logic checking = 1'b0;
-  logic at_reset_value = 1'b1;
-
-  task automatic check(input string name, input logic [1023:0] seen, input logic [1023:0] expected,
-                       input int unsigned width);
-    logic [1023:0] mask;
-    mask = (1024'b1 << width) - 1;
-    checks++;
-    if ($isunknown(seen & mask) || (at_reset_value && ((seen ^ expected) & mask) != '0)) begin
-      errors++;
-      if (errors <= 20)
-        $display("ERROR cycle %0d: %s is %0h, expected %0h", cycle, name, seen[63:0] & mask[63:0],
-                 expected[63:0] & mask[63:0]);
-    end
-  endtask
-
-  task automatic check_all();
-{calls}
-  endtask
-
-  always @(negedge clk) begin
-    cycle++;
-    if (checking) check_all();
-  end
-
-  // SEQUENCE
-  // rst_n is low from time zero, so no flop is clocked before the reset
-  // reaches it.
-  initial begin
-    rst_n = 1'b0;
-    #15 check_all();
-    checking = 1'b1;
-    repeat (ResetCycles) @(posedge clk);
-    #1 rst_n = 1'b1;
-    @(posedge clk);
-    #1 at_reset_value = 1'b0;
-    repeat (RunCycles) @(posedge clk);
-    @(negedge clk);
-    $display("gls reset {unit}: %0d checks of {fields} control fields ({bits} bits) in %0d cycles",
-             checks, cycle);
-    if (errors == 0 && checks > 0) $display("PASS gls_reset_{unit}");
-    else $display("FAIL gls_reset_{unit} (%0d errors)", errors);
-    $finish;
-  end
-
-endmodule
-"""
-
-
+# The clock, checks and sequence are in dv/gls/sfl_gls_reset_unit.svh
 def cmd_reset_tb(ast_path, unit, controls_path, target, cycles):
     ast = Ast(ast_path, unit)
     calls, bits = [], 0
@@ -379,6 +316,9 @@ def cmd_reset_tb(ast_path, unit, controls_path, target, cycles):
     names = [port["name"] for port in ast.ports]
     out = [f"// Reset of the {unit} netlist from an unknown start, in Icarus.",
            "`timescale 1ns / 1ps", "", f"module sfl_gls_reset_{unit.removeprefix('sfl_')}_tb;", "",
+           f'  localparam string Unit = "{unit}";',
+           f"  localparam int unsigned Fields = {len(calls)};",
+           f"  localparam int unsigned Bits = {bits};",
            "  localparam int unsigned ResetCycles = 8;",
            f"  localparam int unsigned RunCycles = {cycles};", "", "  logic clk;", "  logic rst_n;"]
     out += [f"  logic [{ast.width(port['type']) - 1}:0] {port['name']};" for port in ast.ports
@@ -389,8 +329,8 @@ def cmd_reset_tb(ast_path, unit, controls_path, target, cycles):
     out += ["  );", ""]
     out += [f"  assign {port['name']} = '0;" for port in ast.ports
             if port["direction"] == "In" and port["name"] not in ("clk", "rst_n")]
-    out += TB_BODY.format(calls="\n".join(calls), unit=unit, fields=len(calls),
-                          bits=bits).splitlines()
+    out += ["", "  task automatic check_all();"] + calls + ["  endtask", ""]
+    out += ['`include "sfl_gls_reset_unit.svh"', "", "endmodule"]
     Path(target).write_text("\n".join(out) + "\n")
 
 

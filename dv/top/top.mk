@@ -29,11 +29,9 @@ TOP_RESULTS := $(addprefix $(RESULTS)/,$(addsuffix .result,$(filter $(TOP_FIRST)
 TOP_PARALLEL = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
 TOP_MAKE := $(abspath dv/jobserver_make.sh)
 
-# Assertions on, random flop and RAM start-up, no host-specific code
-# Functions are split at 2,000 statements, because the data array's bank writes
-# otherwise form one function that GCC takes over ten minutes to compile. -O1,
-# with -O0 for code that runs once, halves the compile time for about a fifth
-# more run time. An -O flag in CFLAGS would override these levels.
+# Functions are split, because GCC takes over ten minutes on the one function
+# that the data array's bank writes make. An -O flag in CFLAGS would override
+# these levels.
 TOP_SPLIT ?= 2000
 TOP_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert -Wno-fatal \
 	--x-assign unique --x-initial unique --output-split-cfuncs $(TOP_SPLIT) \
@@ -59,9 +57,8 @@ all:
 	test $$fail -eq 0
 
 # BUILD
-# A missing file list or a failed build fails every case. The cases run are
-# scraped from the case tables, so the build also fails when the harness
-# registers a case that the scrape missed, or the other way round.
+# The cases are scraped from the case tables, so the build fails when the
+# harness registers another set
 $(BUILD)/build.status: $(TOP_SOURCES) $(wildcard dv/top/*.h dv/top/*.sv) $(TOP_BACKDOOR) FORCE
 	@mkdir -p $(BUILD)
 	@if [ ! -f $(TOP_LIST) ]; then \
@@ -99,9 +96,6 @@ $(RESULTS)/%.result: $(BUILD)/build.status
 	@sed -n 's/^FIGURE /  top\/$*: /p' $(BUILD)/$*.log 2>/dev/null || true
 
 # EXTRA SOAK SEEDS
-# Outside CI: make -f dv/top/top.mk soak SOAK_SEEDS="101 102 103" runs the
-# soak case once per seed, each seed reseeding traffic and start-up alike,
-# with SOAK_PHASES traffic phases rather than the six of CI.
 SOAK_SEEDS ?=
 SOAK_CASE ?= soak_1
 SOAK_PHASES ?= 24
