@@ -188,8 +188,8 @@ Rows added by hand
 
 Two rows were written by hand after the draw. Each one shows that a bound
 checker fails on a design fault of the kind it guards, so their operators are
-not from the fixed list. A later ``--add`` draw rewrites the table and drops
-its comment lines, so the reasons are kept here too.
+not from the fixed list. A later ``--add`` draw appends its rows below them
+and leaves the table's comment lines as they are.
 
 - M31 drops the tag pipeline's check of a write tracker hit in P3. A miss on a
   line whose write-back is still in flight then installs the line and fetches

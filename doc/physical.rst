@@ -843,9 +843,10 @@ build that gives another value stops at elaboration.
   ``PARAMS`` value of 2,048 sets and fails at 256, and the cases that compare
   against the reference model (``exact_*``, ``write_through``, ``bypass``)
   build it for 2,048 sets, so none of them is used here.
-- ``make gls-reset`` runs a testbench per unit netlist in Icarus, generated
-  from the unit's ports and the control fields that ``dv/gls/controls.txt``
-  lists for it (valids, readies, credits, grants, enables, free counts and
+- ``make gls-reset`` runs a testbench per unit netlist in Icarus. The checks
+  and sequence are in ``dv/gls/sfl_gls_reset_unit.svh``, and the rest is
+  generated from the unit's ports and the control fields that
+  ``dv/gls/controls.txt`` lists for it (valids, readies, credits, grants, enables, free counts and
   interrupt-like outputs). The platform's cell models and the macro models of
   ``dv/gls/macros`` start every net, flop and macro word at X. Every input is
   zero and ``rst_n`` is low from time zero. The clock is held low for 20 ns and

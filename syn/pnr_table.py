@@ -29,20 +29,16 @@ NUMBER = re.compile(r"^-?[0-9]+(\.[0-9]+)?$")
 
 def read_summary(path):
     values = {}
-    for line in path.read_text().splitlines():
-        words = line.split()
-        if len(words) < 2:
-            continue
-        if words[0] == "result":
+    for words in (line.split() for line in path.read_text().splitlines()):
+        if words[:1] == ["result"]:
             values["result"] = " ".join(words[1:])
-        else:
+        elif len(words) >= 2:
             values[" ".join(words[:-1])] = words[-1]
     return values
 
 
-def figures_pass(figures):
-    slacks = [float(figures[name]) for name in SLACKS]
-    return min(slacks) >= 0 and int(figures["DRC"]) == 0 and int(figures["unrouted"]) == 0
+def figures_of(row):
+    return dict(zip([name for name, _ in FIELDS], row[1:]))
 
 
 def commit_of(folder):
@@ -51,51 +47,43 @@ def commit_of(folder):
 
 
 def table_row(folder, label):
-    """label, the figures, the commit and the result of one attempt"""
     summary = folder / "summary.txt"
     if not summary.is_file():
         note = folder / "note.txt"
         reason = "no sign-off summary" + (": " + " ".join(note.read_text().split()) if note.is_file() else "")
         return [label] + ["-"] * len(FIELDS) + [commit_of(folder), f"FAIL ({reason})"]
     values = read_summary(summary)
-    row = [label]
-    missing = []
-    for _, key in FIELDS:
-        value = values.get(key)
-        if value is None or not NUMBER.match(value):
-            missing.append(key)
-            row.append("missing")
-        else:
-            row.append(value)
+    row = [label] + [values.get(key, "") for _, key in FIELDS]
+    missing = [key for (_, key), value in zip(FIELDS, row[1:]) if not NUMBER.match(value)]
+    row = [value if NUMBER.match(value) or index == 0 else "missing" for index, value in enumerate(row)]
+    figures = figures_of(row)
     result = values.get("result")
     if missing:
         result = "FAIL (no " + ", ".join(missing) + ")"
     elif result is None:
         result = "FAIL (no result line)"
-    elif result == "PASS" and not figures_pass(dict(zip([name for name, _ in FIELDS], row[1:]))):
+    elif result == "PASS" and (min(float(figures[name]) for name in SLACKS) < 0
+                               or int(figures["DRC"]) or int(figures["unrouted"])):
         result = "FAIL (figures disagree with the summary result)"
-    row += [commit_of(folder), result]
-    return row
+    return row + [commit_of(folder), result]
 
 
 def worst_setup(row):
-    figures = dict(zip([name for name, _ in FIELDS], row[1:]))
     try:
-        return min(float(figures["WC setup"]), float(figures["BC setup"]))
+        return min(float(figures_of(row)["WC setup"]), float(figures_of(row)["BC setup"]))
     except ValueError:
         return None
 
 
 def same_layout(first, second):
     """Two folders that hold the reports of one layout"""
-    names = ("summary.txt", "commit.txt")
-    return all((first / name).is_file() == (second / name).is_file() and
-               (not (first / name).is_file() or (first / name).read_text() == (second / name).read_text())
-               for name in names) and (first / "summary.txt").is_file()
+    def text(folder, name):
+        return (folder / name).read_text() if (folder / name).is_file() else None
+    return (first / "summary.txt").is_file() and all(
+        text(first, name) == text(second, name) for name in ("summary.txt", "commit.txt"))
 
 
 def top_rows(report_dir, top):
-    """Rows of a top's earlier attempts and its latest, and whether it passes"""
     earlier = sorted((path for path in report_dir.glob(f"{top}.attempt*")
                       if re.fullmatch(re.escape(top) + r"\.attempt[0-9]+", path.name)),
                      key=lambda path: int(path.name.rsplit("attempt", 1)[1]))
@@ -121,7 +109,6 @@ RST_WIDTHS = "18 7 6 7 6 8 8 8 8 5 6 10 22"
 
 
 def rst_cell(index, cell):
-    """a figure with thousands separators and a sign on slacks, a unit name as code"""
     if cell in ("", "-"):
         return ""
     if index == 0:
