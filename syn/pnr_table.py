@@ -1,9 +1,4 @@
 #!/usr/bin/env python3
-"""Usage: pnr_table.py [--rst FILE] REPORT_DIR TOP [TOP ...]
-
-An earlier attempt of a top is kept beside it as <top>.attempt<N>. A top
-whose latest attempt fails after an earlier one also failed is a MISS.
-"""
 
 import re
 import sys
@@ -23,6 +18,7 @@ FIELDS = [
 ]
 SLACKS = ("WC setup", "WC hold", "BC setup", "BC hold")
 
+USAGE = "usage: pnr_table.py [--rst FILE] REPORT_DIR TOP [TOP ...]"
 NOT_LAID_OUT = "FAIL (not laid out)"
 NUMBER = re.compile(r"^-?[0-9]+(\.[0-9]+)?$")
 
@@ -84,6 +80,8 @@ def same_layout(first, second):
 
 
 def top_rows(report_dir, top):
+    # An earlier attempt is kept beside its top as <top>.attempt<N>, and a top
+    # that fails again after a failed attempt is a MISS
     earlier = sorted((path for path in report_dir.glob(f"{top}.attempt*")
                       if re.fullmatch(re.escape(top) + r"\.attempt[0-9]+", path.name)),
                      key=lambda path: int(path.name.rsplit("attempt", 1)[1]))
@@ -135,10 +133,10 @@ def main():
     rst = None
     if args[:1] == ["--rst"]:
         if len(args) < 2:
-            sys.exit(__doc__)
+            sys.exit(USAGE)
         rst, args = Path(args[1]), args[2:]
     if len(args) < 2:
-        sys.exit(__doc__)
+        sys.exit(USAGE)
     report_dir = Path(args[0])
     rows = []
     failed = []

@@ -1,13 +1,4 @@
 #!/usr/bin/env python3
-"""Split the clock period across every unit boundary of the slice.
-
-A boundary bit with at most U unit parts on its paths before it and D after
-it is split U / (U + D) of the way from its latest arrival to its earliest
-required time, with the route added at each boundary, so the budgets along
-a path add up to the period. With --parent the parts of one large unit are
-budgeted instead, and their ports on the unit's own boundary take the unit's
-budgets from the generated block.
-"""
 
 import argparse
 import math
@@ -104,7 +95,7 @@ def index_list(indices):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(description="Split the clock period across every unit boundary of the slice.")
     parser.add_argument("ports_dir", type=Path)
     parser.add_argument("slice_sv", type=Path)
     parser.add_argument("pkg_sv", type=Path)
@@ -290,6 +281,9 @@ def main():
         fail("boundary times did not settle, a loop runs through the units")
 
     # SPLITS
+    # A bit with at most U unit parts on its paths before it and D after it is
+    # split U / (U + D) of the way from arrival to required time, so a
+    # combinational part in mid-chain gets its share of the spare time.
     split_at = {}
     for node in nodes:
         share = parts_before[node] / (parts_before[node] + parts_after[node])

@@ -1,20 +1,19 @@
 #!/usr/bin/env python3
-"""usage:
-  gls_prep.py netlist AST UNIT IN OUT
-  gls_prep.py top-list SLICE_LIST UNIT_FILES OUT [ENTRY ...]
-  gls_prep.py checkers CHECKER_LIST UNITS OUT
-  gls_prep.py reset-tb AST UNIT CONTROLS OUT CYCLES
-  gls_prep.py unreset AST UNIT IN OUT FIELD
-  gls_prep.py digest UNIT SET_BITS OUT
-  gls_prep.py digest-check UNIT SET_BITS DIGEST
-"""
-
 import hashlib
 import json
 import re
 import subprocess
 import sys
 from pathlib import Path
+
+USAGE = """usage:
+  gls_prep.py netlist AST UNIT IN OUT
+  gls_prep.py top-list SLICE_LIST UNIT_FILES OUT [ENTRY ...]
+  gls_prep.py checkers CHECKER_LIST UNITS OUT
+  gls_prep.py reset-tb AST UNIT CONTROLS OUT CYCLES
+  gls_prep.py unreset AST UNIT IN OUT FIELD
+  gls_prep.py digest UNIT SET_BITS OUT
+  gls_prep.py digest-check UNIT SET_BITS DIGEST"""
 
 DIRECTIONS = {"In": "input", "Out": "output", "InOut": "inout"}
 INTEGER_WIDTHS = {"int": 32, "shortint": 16, "longint": 64, "byte": 8, "integer": 32}
@@ -394,7 +393,7 @@ def main(argv):
     elif command in COMMANDS and len(args) == COMMANDS[command][1]:
         COMMANDS[command][0](*args)
     else:
-        fail(__doc__)
+        fail(USAGE)
 
 
 if __name__ == "__main__":
