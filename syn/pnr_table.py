@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-
 import re
 import sys
 from pathlib import Path

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-
 import argparse
 import math
 import re
@@ -95,7 +94,8 @@ def index_list(indices):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Split the clock period across every unit boundary of the slice.")
+    parser = argparse.ArgumentParser(
+        description="Split the clock period across every unit boundary of the slice.")
     parser.add_argument("ports_dir", type=Path)
     parser.add_argument("slice_sv", type=Path)
     parser.add_argument("pkg_sv", type=Path)
