@@ -415,7 +415,8 @@ elaboration of the unit by name, direction and width.
   (``DFFASRHQNx1`` and ``DFFHQx4``) come from ``dv/gls/sfl_gls_flops.v``,
   because Verilator turns the table primitives of the platform's flop models
   into code for every instance.
-- ``make gls-reset`` runs an Icarus testbench per unit netlist on the
+- ``make gls-reset`` runs an Icarus testbench per unit netlist, with its
+  sequence and checks in ``dv/gls/sfl_gls_reset_unit.svh``, on the
   control fields listed in ``dv/gls/controls.txt`` (valids, readies, credits,
   grants, enables, free counts and interrupt-like outputs). Every net, flop
   and macro word starts at X, and ``rst_n`` is low from time zero. The fields
