@@ -235,26 +235,6 @@ granted the fill engine on its own stall request rather than when the data
 path does not read, ``pipe_stall`` would leave the chain through the
 write-data buffer read, the ingress grant, the MSHR file and the AXI master.
 
-Joint layout tops
-~~~~~~~~~~~~~~~~~
-
-A joint layout top wraps two units wired as ``rtl/sfl_slice.sv`` wires them,
-so a boundary between them needs no budget. It is flow collateral in
-``syn/``, not product RTL. Its ports take the budgets of the units' ports of
-the same name and direction (``joint_tops`` in ``syn/constraint.sdc``), and
-the budget check passes a bus that one of its units drives and the other
-receives. ``make lint`` and ``make elab`` read it with the file lists and
-bound checkers of its units (``SFL_JOINT_<top>`` in ``syn/syn.mk``), but the
-Verible format check reads ``rtl/`` only, so its format is not checked.
-
-The one joint top, ``sfl_joint_victim_part`` (the victim selector and the
-partition controller), has 2,256 um2 of cell area at 256 sets. With it in
-place of its units (``make pnr-joint-boundaries``), the victim and quota chain
-read -130 ps with 100 ps of route and +70 ps with none, because the tag
-pipeline still sat between the victim result and the occupancy update. The
-quota flags were restructured in RTL instead, which took the partition
-controller off the chain, so the joint top has not been laid out.
-
 Layouts
 -------
 
@@ -525,5 +505,5 @@ Not run or not covered
   in Icarus, and the Verilator runs start from random values.
 - Only seed 1 was run.
 - The digest covers the whole of ``syn/config.mk``, so an edit there that does
-  not shape a unit netlist (a joint layout top) still makes every netlist be
+  not shape a unit netlist (a comment, for example) still makes every netlist be
   synthesized again.

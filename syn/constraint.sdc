@@ -2751,34 +2751,12 @@ dict set part_port_budgets sfl_wdb {
 
 set design [current_design]
 
-# JOINT AND PART TOPS
-# A joint layout top (syn/<top>.sv) wraps units wired as the slice wires
-# them. Its ports take the budgets of the units' ports of the same name and
-# direction. A bus that one of its units drives and another receives is
-# inside the top and keeps no budget, even where the top also brings it out.
+# PART TOPS
 # A part of a large unit takes the budgets of its own generated block.
-set joint_tops {
-  sfl_joint_victim_part {sfl_victim_sel sfl_partition_ctrl}
-}
 set design_budgets {}
 set design_budgeted 0
-set inside_buses {}
 if { [dict exists $unit_port_budgets $design] } {
   set design_budgets [dict get $unit_port_budgets $design]
-  set design_budgeted 1
-} elseif { [dict exists $joint_tops $design] } {
-  set bus_directions {}
-  foreach unit [dict get $joint_tops $design] {
-    foreach budget [dict get $unit_port_budgets $unit] {
-      lappend design_budgets $budget
-      dict lappend bus_directions [lindex $budget 2] [lindex $budget 0]
-    }
-  }
-  dict for {bus directions} $bus_directions {
-    if { [llength [lsort -unique $directions]] > 1 } {
-      lappend inside_buses $bus
-    }
-  }
   set design_budgeted 1
 } elseif { [dict exists $part_port_budgets $design] } {
   set design_budgets [dict get $part_port_budgets $design]
@@ -2816,7 +2794,6 @@ set unit_output_min -35
 # SFL_BUDGET_CHECK to strict), and is counted in any other run, because a
 # synthesis for port timing or a netlist is made before its budgets are.
 set budgeted_bits 0
-set inside_bits 0
 set unmatched {}
 foreach budget $design_budgets {
   lassign $budget direction delay bus bits
@@ -2838,8 +2815,6 @@ foreach budget $design_budgets {
     set port [get_ports -quiet $name]
     if { [llength $port] == 1 && [get_property $port direction] == $direction } {
       lappend ports $port
-    } elseif { [lsearch -exact $inside_buses $bus] >= 0 } {
-      incr inside_bits
     } else {
       lappend unmatched "$direction $name"
     }
@@ -2857,7 +2832,7 @@ foreach budget $design_budgets {
   }
 }
 if { $design_budgeted } {
-  puts "port budgets of $design: $budgeted_bits bits set, $inside_bits inside the top,\
+  puts "port budgets of $design: $budgeted_bits bits set,\
     [llength $unmatched] not matched"
 }
 if { [llength $unmatched] > 0 } {

@@ -32,19 +32,16 @@ def read_ports(path):
             continue
         kind, port, to, delay = line.split("\t")
         value = None if delay == "none" else float(delay)
-        if kind == "input":
-            inputs[port] = value
-        elif kind == "output":
-            outputs[port] = value
-        elif kind == "through":
+        if kind == "through":
             through[port][to] = value
+        elif kind in ("input", "output"):
+            (inputs if kind == "input" else outputs)[port] = value
         else:
             raise ValueError(f"{path}: unknown line {line!r}")
     return inputs, outputs, through
 
 
 def read_slice(path):
-    """Instance connections, struct field assigns and ports of the slice."""
     text = re.sub(r"//.*", "", path.read_text())
     pattern = re.compile(r"\b(sfl_\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(u_\w+)\s*\((.*?)\);",
                          re.S)
@@ -66,7 +63,7 @@ def read_package(path):
 
 
 def read_unit_budgets(sdc_text, unit):
-    """(bus, bit) to (direction, delay) of one unit, bit None for a whole bus."""
+    # (bus, bit) to (direction, delay), bit None for a whole bus
     block = sdc_text.split(BEGIN, 1)[1].split(END, 1)[0]
     match = re.search(r"^  " + re.escape(unit) + r" \{\n(.*?)^  \}", block, re.S | re.M)
     budgets = {}
@@ -83,7 +80,6 @@ def read_unit_budgets(sdc_text, unit):
 
 
 def index_list(indices):
-    """0 1 2 5 7 8 as 0-2 5 7-8"""
     runs = []
     for index in sorted(indices):
         if runs and index == runs[-1][1] + 1:
@@ -104,8 +100,6 @@ def main():
     parser.add_argument("--table", type=Path)
     parser.add_argument("--parent", help="unit whose parts are budgeted")
     parser.add_argument("--parts", help="comma-separated parts of the unit")
-    parser.add_argument("--joint", action="append", default=[], metavar="TOP=UNIT,UNIT",
-                        help="time the slice with a joint layout top in place of its units")
     args = parser.parse_args()
     if bool(args.parent) != bool(args.parts):
         parser.error("--parent and --parts go together")
@@ -113,17 +107,6 @@ def main():
     # INPUTS
     instances, assigns, top_ports = read_slice(args.slice_sv)
     constants, structs = read_package(args.pkg_sv)
-    for joint in args.joint:
-        # A port between the joint top's units is inside it
-        top, _, members = joint.partition("=")
-        members = members.split(",")
-        connections = {}
-        for unit, unit_connections in instances:
-            if unit in members:
-                connections.update(unit_connections)
-        if not connections:
-            fail(f"{args.slice_sv} has no instance of " + " ".join(members))
-        instances = [(unit, c) for unit, c in instances if unit not in members] + [(top, connections)]
     unit_budgets = {}
     if args.parent:
         parts = args.parts.split(",")
@@ -223,11 +206,11 @@ def main():
     # boundary's times to another's.
     arrival = {node: 0.0 for node in nodes}
     required = {node: PERIOD for node in nodes}
+    paths = [(unit, source, target, delay) for unit, (_, _, through) in timing.items()
+             for source, targets in through.items() for target, delay in targets.items()]
     reverse = defaultdict(dict)
-    for unit, (_, _, through) in timing.items():
-        for source, targets in through.items():
-            for target, delay in targets.items():
-                reverse[(unit, target)][source] = delay
+    for unit, source, target, delay in paths:
+        reverse[(unit, target)][source] = delay
 
     def outer_budget(unit, name, direction):
         if (unit, name) in outer_bits:
@@ -284,25 +267,20 @@ def main():
     # A bit with at most U unit parts on its paths before it and D after it is
     # split U / (U + D) of the way from arrival to required time, so a
     # combinational part in mid-chain gets its share of the spare time.
-    split_at = {}
-    for node in nodes:
-        share = parts_before[node] / (parts_before[node] + parts_after[node])
-        split_at[node] = arrival[node] + (required[node] - arrival[node]) * share
+    split_at = {node: arrival[node] + (required[node] - arrival[node])
+                * (parts_before[node] / (parts_before[node] + parts_after[node])) for node in nodes}
 
     # A combinational path between two bits that fit must get its delay
     # between their splits
     combinational = unbudgeted = 0
-    for unit, (_, _, through) in timing.items():
-        for source, targets in through.items():
-            for target, delay in targets.items():
-                ends = [node_of.get((unit, source)), node_of.get((unit, target))]
-                if None in ends or any(required[node] < arrival[node] for node in ends):
-                    continue
-                combinational += 1
-                if split_at[ends[1]] - split_at[ends[0]] - args.route < delay - 1e-6:
-                    print(f"ERROR: {unit} {source} -> {target} gets less than its {delay} ps",
-                          file=sys.stderr)
-                    unbudgeted += 1
+    for unit, source, target, delay in paths:
+        ends = [node_of.get((unit, source)), node_of.get((unit, target))]
+        if None in ends or any(required[node] < arrival[node] for node in ends):
+            continue
+        combinational += 1
+        if split_at[ends[1]] - split_at[ends[0]] - args.route < delay - 1e-6:
+            print(f"ERROR: {unit} {source} -> {target} gets less than its {delay} ps", file=sys.stderr)
+            unbudgeted += 1
     if unbudgeted:
         return 1
 
@@ -346,15 +324,12 @@ def main():
         for unit in sorted(budgets):
             lines += [f"dict set part_port_budgets {unit} {{"] + budget_lines(unit, "  ") + ["}"]
         lines.append(end)
-        if begin in sdc and end in sdc:
-            head, rest = sdc.split(begin, 1)
-            tail = rest.split(end, 1)[1]
-        elif PART_ANCHOR in sdc:
-            head, tail = sdc.split(PART_ANCHOR, 1)
-            tail = "\n" + PART_ANCHOR + tail
-        else:
-            fail(f"{args.sdc} has no part budget section")
+        if begin not in sdc or end not in sdc:
+            if PART_ANCHOR not in sdc:
+                fail(f"{args.sdc} has no part budget section")
+            sdc = sdc.replace(PART_ANCHOR, f"{begin}{end}\n{PART_ANCHOR}", 1)
     else:
+        begin, end = BEGIN, END
         lines = [BEGIN,
                  "# Written by syn/port_budget.py from the synthesized port timing of every",
                  f"# unit with {args.route:.0f} ps of route between units. Regenerate, do not edit.",
@@ -362,9 +337,8 @@ def main():
         for unit in sorted(budgets):
             lines += [f"  {unit} {{"] + budget_lines(unit, "    ") + ["  }"]
         lines += ["}", END]
-        head, rest = sdc.split(BEGIN, 1)
-        tail = rest.split(END, 1)[1]
-    args.sdc.write_text(head + "\n".join(lines) + tail)
+    head, rest = sdc.split(begin, 1)
+    args.sdc.write_text(head + "\n".join(lines) + rest.split(end, 1)[1])
 
     # BOUNDARY TABLE
     table = [f"{'slack':>6} {'arrive':>6} {'needed':>6} {'split':>6}  driver -> receivers (worst bit)"]

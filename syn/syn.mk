@@ -19,7 +19,7 @@ PNR_SET_BITS ?= 8
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/config.mk \
 	WORK_HOME=$(2) SFL_TOP=$(3) SFL_SET_BITS=$(4)
 
-.PHONY: synth synth-units pnr pnr-units pnr-table pnr-budgets pnr-joint-boundaries pnr-part-budgets syn-tools
+.PHONY: synth synth-units pnr pnr-units pnr-table pnr-budgets pnr-part-budgets syn-tools
 
 comma := ,
 
@@ -144,51 +144,6 @@ pnr-budgets: syn-tools
 	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(SYN_DIR)/../rtl/sfl_slice.sv \
 	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --route $(BUDGET_ROUTE) --table $(BUDGET_WORK)/boundaries.txt
 
-# JOINT LAYOUT TOPS
-# The boundary table of the slice with a joint top in place of its units,
-# from the port timing of make pnr-budgets and the joint top's own. The
-# budgets it computes go to a scratch copy of constraint.sdc, because the
-# committed budgets are those of the units laid out alone.
-PNR_JOINT ?= sfl_joint_victim_part=$(subst $(eval) ,$(comma),$(SFL_JOINT_sfl_joint_victim_part))
-
-pnr-joint-boundaries: syn-tools budget-unit-$(firstword $(subst =, ,$(PNR_JOINT)))
-	@cp $(SYN_DIR)/constraint.sdc $(BUDGET_WORK)/joint.sdc
-	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(SYN_DIR)/../rtl/sfl_slice.sv \
-	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(BUDGET_WORK)/joint.sdc --route $(BUDGET_ROUTE) --joint $(PNR_JOINT) \
-	  --table $(BUDGET_WORK)/boundaries_$(firstword $(subst =, ,$(PNR_JOINT))).txt
-
-# JOINT TOPS IN LINT AND ELAB
-# make lint and make elab read only the builds of rtl/*.f, so every joint top
-# here is added to both, read from its units' file lists and checkers. A port
-# renamed in a unit then fails here rather than in a layout.
-SFL_JOINT_sfl_joint_victim_part = sfl_victim_sel sfl_partition_ctrl
-SYN_JOINT_TOPS := $(basename $(notdir $(wildcard $(SYN_DIR)/sfl_joint_*.sv)))
-joint_lists = $(addprefix rtl/,$(addsuffix .f,$(SFL_JOINT_$(1))))
-joint_top = $(patsubst joint__%,%,$(basename $(notdir $@)))
-joint_checker_lists = $(wildcard $(addprefix rtl/chk/,$(addsuffix _chk.f,$(SFL_JOINT_$(1)))))
-
-SYN_JOINT_LINT := $(addprefix $(BUILD)/lint/joint__,$(addsuffix .ok,$(SYN_JOINT_TOPS)))
-SYN_JOINT_ELAB := $(addprefix $(BUILD)/elab/joint__,$(addsuffix .ok,$(SYN_JOINT_TOPS)))
-lint: $(SYN_JOINT_LINT)
-elab: $(SYN_JOINT_ELAB)
-
-# The units' lists share the package and the common library, so each line is
-# kept once.
-$(SYN_JOINT_LINT:.ok=.f) $(SYN_JOINT_ELAB:.ok=.f): $(BUILD)/%.f: FORCE
-	@mkdir -p $(@D)
-	@test -n "$(SFL_JOINT_$(joint_top))" || { echo "ERROR: no units named for joint top $(joint_top)"; exit 1; }
-	@awk '!seen[$$0]++' $(call joint_lists,$(joint_top)) $(if $(filter $(BUILD)/lint/%,$@),$(call joint_checker_lists,$(joint_top))) > $@
-
-$(SYN_JOINT_LINT): $(BUILD)/lint/joint__%.ok: $(BUILD)/lint/joint__%.f FORCE
-	@echo "lint $* (syn/$*.sv with $(call joint_lists,$*))"
-	@$(call lint_top,-f $< syn/$*.sv,$*)
-	@touch $@
-
-$(SYN_JOINT_ELAB): $(BUILD)/elab/joint__%.ok: $(BUILD)/elab/joint__%.f FORCE
-	@echo "elab $* (syn/$*.sv with $(call joint_lists,$*))"
-	@$(call elab_top,-f $< syn/$*.sv,$*,$(BUILD)/elab/joint__$*)
-	@touch $@
-
 # PARTS OF LARGE UNITS
 # A unit too large for one layout is laid out as parts, each one of its own
 # module instances and a top of its own (make pnr PNR_TOP=<part>). Each part
@@ -224,14 +179,14 @@ budget-unit-%: syn-tools
 # LAYOUT TABLE
 # One row per attempt from its sign-off summary, read from PNR_REPORTS (the
 # report folders of make pnr unless given). A unit that has not been laid out
-# is a FAIL row. A part or joint top gets rows once it has been laid out.
+# is a FAIL row. A part gets rows once it has been laid out.
 PNR_REPORTS ?= $(SYN_REPORTS)/pnr
-PNR_OTHER_TOPS = $(foreach unit,$(SYN_UNITS),$(SFL_PARTS_$(unit))) $(SYN_JOINT_TOPS)
+PNR_OTHER_TOPS = $(foreach unit,$(SYN_UNITS),$(SFL_PARTS_$(unit)))
 PNR_TABLE_TOPS ?= $(SYN_UNITS) \
 	$(foreach top,$(PNR_OTHER_TOPS),$(if $(wildcard $(PNR_REPORTS)/$(top) $(PNR_REPORTS)/$(top).attempt*),$(top)))
 
 pnr-table:
 	@mkdir -p $(SYN_REPORTS)/pnr
-	@$(PYTHON) $(SYN_DIR)/pnr_table.py --rst $(SYN_REPORTS)/pnr/table.rst $(PNR_REPORTS) $(PNR_TABLE_TOPS) \
+	@$(PYTHON) $(SYN_DIR)/pnr_table.py $(PNR_REPORTS) $(PNR_TABLE_TOPS) \
 	  > $(SYN_REPORTS)/pnr/table.txt; \
 	  status=$$?; cat $(SYN_REPORTS)/pnr/table.txt; exit $$status

@@ -88,7 +88,7 @@ make -j$JOBS -k --output-sync=target mutants test coverage formal quality formal
 | `make synth` | full-size synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
 | `make pnr PNR_TOP=<unit>`, `make pnr-units`, `make pnr-table` | layout of one unit or a list of units at 256 sets to route and sign-off, and the table of their results (outside CI) |
 | `make pnr-budgets` | per-unit port budgets from each unit's synthesized port timing, into `syn/constraint.sdc` (outside CI) |
-| `make pnr-part-budgets PNR_PARENT=<unit>`, `make pnr-joint-boundaries` | port budgets of the parts of a large unit, each laid out with `make pnr PNR_TOP=<part>`, and the boundary table with a joint layout top of two units in their place (outside CI) |
+| `make pnr-part-budgets PNR_PARENT=<unit>` | port budgets of the parts of a large unit, each laid out with `make pnr PNR_TOP=<part>` (outside CI) |
 | `make gls`, `make gls-top GLS_UNITS="<units>"`, `make gls-reset`, `make gls-reset-slice`, `make gls-reset-probe`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the 256-set unit netlists: top-level cases with the named units as gates, each unit's and the whole slice's reset from X in Icarus, the reset probes, or a unit test (outside CI) |
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with bitwuzla and ABC, GNU make,
@@ -167,7 +167,6 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `sfl_tag_pipe` has not been laid out, and it is expected to fail by its share of both short chains (128.0 ps of the AXI read chain before the AXI master's R index queue, and 13.3 ps) (Physical design, Misses and unfinished layouts).
 - 6 of 97 unit boundaries do not fit 1,876 ps with 100 ps of route and 3 do not fit with none, on the AXI read response chain (-366 ps) and the data array stall chain (-31 ps) (Physical design, Combinational boundaries).
 - The tag pipeline, MSHR file and ingress cannot close alone until those chains are registered or laid out jointly, because only whole-slice synthesis optimizes across the boundaries (Physical design, Combinational boundaries).
-- The one joint layout top prepared, the victim selector with the partition controller, was timed but not laid out, because it could not close its chain alone and the quota flags were restructured instead (Physical design, Joint layout tops).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - No part of the MSHR file or the ingress has finished a layout, and the fill engine's second attempt, with its core inside a 55 um margin, has no result (Physical design, Units over 40,000 cells).
 - The ingress's request table, issue slot and maintenance lock must be laid out together, because their one-cycle chain is 417 ps short across three boundaries (Physical design, Units over 40,000 cells).
@@ -199,4 +198,3 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - Lines in the scope of an invalidate under traffic go unchecked until the next quiet point, because the invalidate may drop a write completed before it or keep a later one (Test plan, Soak).
 - The whole-slice invalidate runs at quiet points only, because under traffic it would leave every written line unknown until the next one (Test plan, Soak).
 - The CI soak seeds turn the cache over only 1.29 to 1.39 times at seed 1, against 5.15 to 5.48 times on the 24-phase seeds 101 to 112 of `make soak` (Test plan, Soak).
-- The Verible format check of `make lint` reads `rtl/` only, so the joint layout top in `syn/` is linted and elaborated but its format is not checked.
