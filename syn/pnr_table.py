@@ -17,8 +17,7 @@ FIELDS = [
 ]
 SLACKS = ("WC setup", "WC hold", "BC setup", "BC hold")
 
-USAGE = "usage: pnr_table.py [--rst FILE] REPORT_DIR TOP [TOP ...]"
-NOT_LAID_OUT = "FAIL (not laid out)"
+USAGE = "usage: pnr_table.py REPORT_DIR TOP [TOP ...]"
 NUMBER = re.compile(r"^-?[0-9]+(\.[0-9]+)?$")
 
 
@@ -89,7 +88,7 @@ def top_rows(report_dir, top):
     # An attempt is kept before the next layout of its top replaces the folder
     rerun = latest.is_dir() and not (earlier and same_layout(earlier[-1], latest))
     if not rerun and not rows:
-        return [[top] + ["-"] * len(FIELDS) + ["-", NOT_LAID_OUT]], False
+        return [[top] + ["-"] * len(FIELDS) + ["-", "FAIL (not laid out)"]], False
     if rerun:
         rows.append(table_row(latest, top if not rows else f"{top} (attempt {len(rows) + 1})"))
     passed = rows[-1][-1].startswith("PASS")
@@ -100,47 +99,13 @@ def top_rows(report_dir, top):
     return rows, passed
 
 
-RST_HEADER = ["Unit", "Cells", "Macros", "Area (um2)", "Util. (%)", "WC setup (ps)", "WC hold (ps)",
-              "BC setup (ps)", "BC hold (ps)", "DRC", "Unrouted", "Commit", "Result"]
-RST_WIDTHS = "18 7 6 7 6 8 8 8 8 5 6 10 22"
-
-
-def rst_cell(index, cell):
-    if cell in ("", "-"):
-        return ""
-    if index == 0:
-        name, _, attempt = cell.partition(" ")
-        return f"``{name}``" + (f" {attempt}" if attempt else "")
-    if 0 < index <= len(FIELDS) and NUMBER.match(cell):
-        if FIELDS[index - 1][0] in SLACKS:
-            return f"{float(cell):+.1f}"
-        return f"{float(cell):,.0f}"
-    return cell
-
-
-def rst_table(rows):
-    lines = [".. list-table::", "   :header-rows: 1", f"   :widths: {RST_WIDTHS}", ""]
-    for row in [RST_HEADER] + [row for row in rows if row[-1] != NOT_LAID_OUT]:
-        cells = [rst_cell(i, str(cell)) if row is not RST_HEADER else cell for i, cell in enumerate(row)]
-        lines.append(f"   * - {cells[0]}")
-        lines += [f"     - {cell}".rstrip() for cell in cells[1:]]
-    return "\n".join(lines) + "\n"
-
-
 def main():
     args = sys.argv[1:]
-    rst = None
-    if args[:1] == ["--rst"]:
-        if len(args) < 2:
-            sys.exit(USAGE)
-        rst, args = Path(args[1]), args[2:]
     if len(args) < 2:
         sys.exit(USAGE)
-    report_dir = Path(args[0])
-    rows = []
-    failed = []
+    rows, failed = [], []
     for top in args[1:]:
-        top_table, passed = top_rows(report_dir, top)
+        top_table, passed = top_rows(Path(args[0]), top)
         rows += top_table
         if not passed:
             failed.append(top)
@@ -152,8 +117,6 @@ def main():
         print("  ".join(cells + [row[-1]]))
     tops = len(args) - 1
     print(f"{tops - len(failed)} of {tops} layout tops pass")
-    if rst:
-        rst.write_text(rst_table(rows))
     return 1 if failed else 0
 
 
