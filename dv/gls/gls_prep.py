@@ -24,7 +24,6 @@ def fail(message):
 
 
 def nodes(tree):
-    """Every object of a JSON tree, depth first in file order."""
     stack = [tree]
     while stack:
         node = stack.pop()
@@ -86,12 +85,10 @@ class Ast:
 
     def port(self, name):
         found = [port for port in self.ports if port["name"] == name]
-        if not found:
-            fail(f"no port {name}")
-        return found[0]
+        return found[0] if found else fail(f"no port {name}")
 
     def select(self, field):
-        """Bit offset, width and direction of port.field[index]... in the flat port."""
+        # Offset, width and direction of port.field[index] in the flat port
         name = re.match(r"\w+", field).group(0)
         entry = self.port(name)
         node = entry["type"]
@@ -169,7 +166,6 @@ def cmd_netlist(ast_path, unit, source, target):
 
 # FILE LISTS
 def expand(list_path, root, lists=None):
-    """Entries of a file list, following -f, with the nested lists in lists."""
     if not Path(list_path).is_file():
         fail(f"no file list {list_path}")
     entries = []
@@ -252,8 +248,8 @@ def cmd_digest(unit, set_bits, target):
     except (OSError, subprocess.CalledProcessError):
         commit = "unknown"
     lines = [f"digest {whole}", f"unit {unit}", f"set_bits {set_bits}", f"commit {commit}"]
-    lines += [f"file {digest}  {relative}" for digest, relative in rows]
-    Path(target).write_text("\n".join(lines) + "\n")
+    Path(target).write_text("".join(line + "\n" for line in lines + [f"file {digest}  {relative}"
+                                                                      for digest, relative in rows]))
 
 
 def cmd_digest_check(unit, set_bits, recorded_path):
@@ -319,7 +315,7 @@ def cmd_reset_tb(ast_path, unit, controls_path, target, cycles):
            f"  localparam int unsigned Fields = {len(calls)};",
            f"  localparam int unsigned Bits = {bits};",
            "  localparam int unsigned ResetCycles = 8;",
-           f"  localparam int unsigned RunCycles = {cycles};", "", "  logic clk;", "  logic rst_n;"]
+           f"  localparam int unsigned RunCycles = {int(cycles)};", "", "  logic clk;", "  logic rst_n;"]
     out += [f"  logic [{ast.width(port['type']) - 1}:0] {port['name']};" for port in ast.ports
             if port["name"] not in ("clk", "rst_n")]
     out += ["", "  // Inputs are held at zero, so only the reset moves the unit", f"  {unit} u_dut ("]
@@ -381,20 +377,13 @@ def cmd_unreset(ast_path, unit, source, target, field):
 
 COMMANDS = {"netlist": (cmd_netlist, 4), "checkers": (cmd_checkers, 3),
             "unreset": (cmd_unreset, 5), "digest": (cmd_digest, 3),
-            "digest-check": (cmd_digest_check, 3)}
+            "digest-check": (cmd_digest_check, 3), "reset-tb": (cmd_reset_tb, 5)}
 
-
-def main(argv):
-    command, args = (argv[1], argv[2:]) if len(argv) > 1 else ("", [])
+if __name__ == "__main__":
+    command, args = (sys.argv[1], sys.argv[2:]) if len(sys.argv) > 1 else ("", [])
     if command == "top-list" and len(args) >= 3:
         cmd_top_list(args[0], args[1], args[2], args[3:])
-    elif command == "reset-tb" and len(args) == 5:
-        cmd_reset_tb(*args[:4], int(args[4]))
     elif command in COMMANDS and len(args) == COMMANDS[command][1]:
         COMMANDS[command][0](*args)
     else:
         fail(USAGE)
-
-
-if __name__ == "__main__":
-    main(sys.argv)
