@@ -27,9 +27,8 @@ JOB_MAKE = os.path.join(ROOT, "dv", "jobserver_make.sh")
 NO_PCH = "VK_PCH_I_FAST= VK_PCH_I_SLOW="
 
 
+# The runner's own slot plus tokens from make's jobserver, if there is one
 class JobSlots:
-    """The runner's own slot plus tokens from make's jobserver, if there is one."""
-
     def __init__(self, local_jobs):
         self.lock = threading.Lock()
         self.own_free = True
@@ -124,8 +123,8 @@ def copy_tree(dest):
             shutil.copy2(source, os.path.join(dest, name))
 
 
+# Only the logs are kept, because 32 models and proofs fill several GB
 def prune(work):
-    """Keep only the logs, because 32 models and proofs fill several GB."""
     if os.path.isdir(work):
         for name in os.listdir(work):
             path = os.path.join(work, name)
@@ -135,11 +134,8 @@ def prune(work):
                 os.remove(path)
 
 
+# A moved line is followed when its old text occurs exactly once in the file
 def apply_mutant(tree, row):
-    """Return the line changed, or 0 when the old text is gone.
-
-    A moved line is followed when its old text occurs exactly once in the file.
-    """
     path = os.path.join(tree, row["file"])
     if not os.path.exists(path):
         return 0
@@ -156,12 +152,9 @@ def apply_mutant(tree, row):
     return index + 1
 
 
+# timeout(1) stops the whole process group, so no compile or solver is left
+# running outside the job limit
 def run(command, cwd, limit, log, environment=None):
-    """Return code, or None after a wall-clock time-out.
-
-    timeout(1) stops the whole process group, so no compile or solver is left
-    running outside the job limit.
-    """
     start = time.time()
     with open(log, "w", encoding="utf-8") as handle:
         code = subprocess.run(["timeout", "-k", "10", str(limit)] + command, cwd=cwd,
@@ -173,7 +166,6 @@ def run(command, cwd, limit, log, environment=None):
 
 
 def build(tree, test, work, flags):
-    """Return ('built', executable) or ('nobuild' | 'timeout', detail)."""
     os.makedirs(work, exist_ok=True)
     log = os.path.join(work, "build.log")
     if test.startswith("top/"):
@@ -204,7 +196,6 @@ def build(tree, test, work, flags):
 
 
 def run_test(tree, test, work, executable, plusargs):
-    """Return ('pass' | 'fail' | 'timeout' | 'error', detail)."""
     case = test[4:] if test.startswith("top/") else None
     command = [executable, "--case", case, "--seed", SEED] if case else [executable] + plusargs
     log = os.path.join(work, test.replace("/", "_") + ".log")
@@ -224,7 +215,6 @@ def run_test(tree, test, work, executable, plusargs):
 
 
 def run_baseline(tree, tests, work, flags, plusargs):
-    """Build once and run every test of the group on the unchanged copy."""
     verdict, executable = build(tree, tests[0], work, flags)
     if verdict == "built":
         outcome = {test: run_test(tree, test, work, executable, plusargs) for test in tests}
@@ -296,8 +286,8 @@ def run_row(row, base, flags, plusargs, equivalent):
     return row, outcome, detail, time.time() - start
 
 
+# make -n, -q or -t, whose letters lead MAKEFLAGS
 def dry_run():
-    """True under make -n, -q or -t, whose letters lead MAKEFLAGS."""
     flags = os.environ.get("MAKEFLAGS", "").split()
     return bool(flags) and not flags[0].startswith("-") and any(
         letter in flags[0] for letter in "nqt")
