@@ -27,8 +27,8 @@ def list_sources(path, seen):
     return sources
 
 
+# Cover-point modules whose bound module the argument file compiles
 def binds(args):
-    """Cover-point modules whose bound module the argument file compiles."""
     compiled = {os.path.basename(source) for source in list_sources(args.list, set())}
     print(" ".join(bind for bind in args.bind_files
                    if os.path.basename(bind)[:-len("_cov.sv")] + ".sv" in compiled))
@@ -53,8 +53,8 @@ def load_exclusions(path):
     return exclusions
 
 
+# Unit tests with an argument file and top-level cases are coverage runs
 def collect_runs(results, data_dir, known):
-    """Unit tests with an argument file and top-level cases are coverage runs."""
     runs = []
     for result in sorted(glob.glob(os.path.join(results, "unit", "*", "*.result"))):
         test = os.path.relpath(result, os.path.join(results, "unit"))[:-len(".result")]
@@ -87,12 +87,9 @@ def unit_of(path):
     return parts[1]
 
 
+# A source point counts once, however many instances, parameter sets and runs
+# compile it, and it is covered when any of them reached it.
 def summarize(merged, exclusions, root):
-    """Line and branch totals of rtl/ outside the checkers, and user point counts.
-
-    A source point counts once, however many instances, parameter sets and
-    runs compile it, and it is covered when any of them reached it.
-    """
     points = collections.defaultdict(int)
     user = collections.defaultdict(int)
     for line in open(merged, encoding="utf-8", errors="replace"):
@@ -119,10 +116,6 @@ def summarize(merged, exclusions, root):
             totals[(unit, kind)][0] += 1
             totals[(unit, kind)][1] += count > 0
     return totals, user
-
-
-def percent(total, hit):
-    return 100.0 * hit / total if total else 0.0
 
 
 def report(args):
@@ -158,7 +151,7 @@ def report(args):
         row = []
         for kind in ("line", "branch"):
             total, hit = totals[(unit, kind)]
-            row += ["%d/%d" % (hit, total), percent(total, hit)]
+            row += ["%d/%d" % (hit, total), 100.0 * hit / total if total else 0.0]
         out.append("%-16s %8s %8.1f %8s %8.1f" % tuple([unit] + row))
     for exclusion in exclusions:
         out.append("excluded %s %d-%d: %d points (%s)" % (
@@ -178,26 +171,18 @@ def report(args):
         out.append("cover %-40s not in the cover-point list (%d)" % (name, user[name]))
 
     # TARGETS
-    status = 0
+    def verdict(met, name):
+        return "PASS" if met else "KNOWN ISSUE" if name in known else "FAIL"
+
     out += ["", "SUMMARY"]
     for label, kind in (("lines", "line"), ("branches", "branch")):
-        figure = percent(*totals[("total", kind)])
-        if figure >= TARGET_PERCENT:
-            verdict = "PASS"
-        elif KNOWN_LINES in known:
-            verdict = "KNOWN ISSUE"
-        else:
-            verdict, status = "FAIL", 1
-        out.append("%s coverage/%s %.1f%% (target %.0f%%)" % (verdict, label, figure,
-                                                             TARGET_PERCENT))
-    if not missed:
-        verdict = "PASS"
-    elif KNOWN_COVER_POINTS in known:
-        verdict = "KNOWN ISSUE"
-    else:
-        verdict, status = "FAIL", 1
-    out.append("%s coverage/cover_points %d of %d hit" % (verdict, len(cover_points) - len(missed),
-                                                          len(cover_points)))
+        total, hit = totals[("total", kind)]
+        figure = 100.0 * hit / total if total else 0.0
+        out.append("%s coverage/%s %.1f%% (target %.0f%%)" % (
+            verdict(figure >= TARGET_PERCENT, KNOWN_LINES), label, figure, TARGET_PERCENT))
+    out.append("%s coverage/cover_points %d of %d hit" % (
+        verdict(not missed, KNOWN_COVER_POINTS), len(cover_points) - len(missed), len(cover_points)))
+    status = int(any(line.startswith("FAIL coverage/") for line in out))
     if failed or missing:
         out.append("FAIL coverage/runs %d failed, %d without data" % (len(failed), len(missing)))
         status = 1
@@ -220,10 +205,7 @@ def main():
     for option in ("--results", "--data", "--exclusions", "--cover-points", "--known-issues"):
         report_parser.add_argument(option, required=True)
     args = parser.parse_args()
-    if args.command == "binds":
-        binds(args)
-        return 0
-    return report(args)
+    return binds(args) if args.command == "binds" else report(args)
 
 
 if __name__ == "__main__":
