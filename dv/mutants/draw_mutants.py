@@ -31,22 +31,9 @@ OPERATORS = [
 ]
 
 # UNITS AND TESTS
-UNITS = {
-    "ingress": ("rtl/sfl_ingress.f", "ingress/tb_sfl_ingress"),
-    "tag_pipe": ("rtl/sfl_tag_pipe.f", "tag_pipe/tb_sfl_tag_pipe"),
-    "victim_sel": ("rtl/sfl_victim_sel.f", "victim_sel/tb_sfl_victim_sel"),
-    "partition_ctrl": ("rtl/sfl_partition_ctrl.f", "partition_ctrl/tb_sfl_partition_ctrl"),
-    "predictor": ("rtl/sfl_predictor.f", "predictor/tb_sfl_predictor"),
-    "sampler": ("rtl/sfl_sampler.f", "predictor/tb_sfl_sampler"),
-    "data_array": ("rtl/sfl_data_array.f", "data_array/tb_sfl_data_array"),
-    "mshr": ("rtl/sfl_mshr.f", "mshr/tb_sfl_mshr"),
-    "wbb": ("rtl/sfl_wbb.f", "wbb/tb_sfl_wbb"),
-    "axi_master": ("rtl/sfl_axi_master.f", "axi_master/tb_sfl_axi_master"),
-    "stash_rsp": ("rtl/sfl_stash_rsp.f", "stash_rsp/tb_sfl_stash_rsp"),
-    "regs": ("rtl/sfl_regs.f", "regs/tb_sfl_regs"),
-    "err_rec": ("rtl/sfl_err_rec.f", "regs/tb_sfl_regs"),
-    "maint": ("rtl/sfl_maint.f", "maint/tb_sfl_maint"),
-}
+UNITS = ["ingress", "tag_pipe", "victim_sel", "partition_ctrl", "predictor", "sampler", "data_array",
+         "mshr", "wbb", "axi_master", "stash_rsp", "regs", "err_rec", "maint"]
+SHARED_TESTS = {"sampler": "predictor/tb_sfl_sampler", "err_rec": "regs/tb_sfl_regs"}
 
 # The reset synchronizer has no unit test of its own
 COMMON_LIST = "rtl/common.f"
@@ -81,6 +68,8 @@ SKIP = re.compile(r"^\s*(`|import|parameter|module|endmodule|package|endpackage|
                   r"assert|assume|cover|property|sequence|typedef)\b|\$(error|fatal|warning|info|display)")
 
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+TABLE = os.path.join("dv", "mutants", "mutants.tsv")
+COUNT = 30
 
 
 def read_list(path):
@@ -97,20 +86,17 @@ def read_list(path):
 def unit_files():
     common = read_list(COMMON_LIST)
     result = [("common", path, COMMON_TESTS[os.path.basename(path)[:-3]]) for path in common]
-    for unit, (listing, test) in UNITS.items():
-        result += [(unit, path, test) for path in read_list(listing)
+    for unit in UNITS:
+        test = SHARED_TESTS.get(unit, f"{unit}/tb_sfl_{unit}")
+        result += [(unit, path, test) for path in read_list(f"rtl/sfl_{unit}.f")
                    if path not in common and os.path.dirname(path) != "rtl"]
     return result
-
-
-def strip_comment(text):
-    return text.split("//", 1)[0]
 
 
 def code_lines(path):
     with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    codes = [strip_comment(text).strip() for text in lines]
+    codes = [text.split("//", 1)[0].strip() for text in lines]
     is_package = any(re.match(r"^package\b", code) for code in codes)
     conditional = 0
     macro_block = False
@@ -184,18 +170,16 @@ def shuf(count, source):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default=os.path.join("dv", "mutants", "mutants.tsv"))
-    parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="sfl-mutants-1")
     parser.add_argument("--add", action="store_true",
                         help="append rows to an existing table (use a new seed)")
     args = parser.parse_args()
-    table = os.path.join(ROOT, args.table)
+    table = os.path.join(ROOT, TABLE)
 
     existing = []
     if os.path.exists(table):
         if not args.add:
-            sys.exit("%s exists; a later draw only adds rows (--add --seed NEW)" % args.table)
+            sys.exit("%s exists; a later draw only adds rows (--add --seed NEW)" % TABLE)
         with open(table, encoding="utf-8") as handle:
             existing = list(csv.DictReader((line for line in handle if not line.startswith("#")),
                                            delimiter="\t"))
@@ -207,7 +191,7 @@ def main():
         for number, text, whole, macro_block in code_lines(path):
             if (path, str(number)) in taken:
                 continue
-            code = strip_comment(text)
+            code = text.split("//", 1)[0]
             operators = applicable(code)
             if not operators:
                 continue
@@ -219,7 +203,7 @@ def main():
     with tempfile.TemporaryDirectory() as scratch:
         source = random_source(args.seed, scratch)
         order = shuf(len(pool), source)
-        want = {"control": args.count // 2, "data": args.count - args.count // 2}
+        want = {"control": COUNT // 2, "data": COUNT - COUNT // 2}
         picked = []
         for index in order:
             row = pool[index]
@@ -227,7 +211,7 @@ def main():
                 want[row["class"]] -= 1
                 picked.append(row)
         if any(want.values()):
-            sys.exit("not enough candidate lines for %d mutants" % args.count)
+            sys.exit("not enough candidate lines for %d mutants" % COUNT)
 
         # OPERATOR PER LINE
         for offset, row in enumerate(picked):
