@@ -1,45 +1,25 @@
 #!/usr/bin/env python3
-import os
 import sys
-
-
-def load_known(path):
-    known = {}
-    if not os.path.exists(path):
-        return known
-    with open(path, encoding="utf-8") as handle:
-        for line in handle:
-            line = line.strip()
-            if not line or line.startswith("#"):
-                continue
-            name, _, reason = line.partition(" ")
-            if not reason.strip():
-                sys.exit(f"ERROR: {path}: {name} is listed without a reason")
-            known[name] = reason.strip()
-    return known
+from pathlib import Path
 
 
 def main():
-    results, known_path = sys.argv[1], sys.argv[2]
-    known = load_known(known_path)
-    passed, failed, known_failed = [], [], []
-    for root, _, files in os.walk(results):
-        for name in files:
-            if not name.endswith(".result"):
-                continue
-            path = os.path.join(root, name)
-            test = os.path.relpath(path, results)[: -len(".result")]
-            with open(path, encoding="utf-8") as handle:
-                verdict = handle.read().strip()
-            if verdict == "PASS":
-                passed.append(test)
-            elif test in known:
-                known_failed.append(test)
-            else:
-                failed.append(test)
-    for test in sorted(failed):
+    results, known_path = Path(sys.argv[1]), Path(sys.argv[2])
+    known = {}
+    for line in known_path.read_text().splitlines() if known_path.exists() else []:
+        name, _, reason = line.strip().partition(" ")
+        if name and not name.startswith("#"):
+            if not reason.strip():
+                sys.exit(f"ERROR: {known_path}: {name} is listed without a reason")
+            known[name] = reason.strip()
+    verdicts = {str(path.relative_to(results))[:-len(".result")]: path.read_text().strip()
+                for path in results.rglob("*.result")}
+    passed = [test for test, verdict in verdicts.items() if verdict == "PASS"]
+    failed = sorted(test for test, verdict in verdicts.items() if verdict != "PASS" and test not in known)
+    known_failed = sorted(test for test, verdict in verdicts.items() if verdict != "PASS" and test in known)
+    for test in failed:
         print("FAILED " + test)
-    for test in sorted(known_failed):
+    for test in known_failed:
         print("KNOWN ISSUE " + test + ": " + known[test])
     for test in sorted(set(known) & set(passed)):
         print("NOTE " + test + " is listed as a known issue but passed")
