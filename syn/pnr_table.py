@@ -3,18 +3,10 @@ import re
 import sys
 from pathlib import Path
 
-FIELDS = [
-    ("cells", "standard cells"),
-    ("macros", "macros"),
-    ("area um2", "design area (um2)"),
-    ("util %", "utilization (%)"),
-    ("WC setup", "WC setup wns (ps)"),
-    ("WC hold", "WC hold wns (ps)"),
-    ("BC setup", "BC setup wns (ps)"),
-    ("BC hold", "BC hold wns (ps)"),
-    ("DRC", "router DRC violations"),
-    ("unrouted", "unrouted nets"),
-]
+FIELDS = [("cells", "standard cells"), ("macros", "macros"), ("area um2", "design area (um2)"),
+          ("util %", "utilization (%)"), ("WC setup", "WC setup wns (ps)"), ("WC hold", "WC hold wns (ps)"),
+          ("BC setup", "BC setup wns (ps)"), ("BC hold", "BC hold wns (ps)"),
+          ("DRC", "router DRC violations"), ("unrouted", "unrouted nets")]
 SLACKS = ("WC setup", "WC hold", "BC setup", "BC hold")
 
 USAGE = "usage: pnr_table.py REPORT_DIR TOP [TOP ...]"
@@ -69,14 +61,6 @@ def worst_setup(row):
         return None
 
 
-def same_layout(first, second):
-    """Two folders that hold the reports of one layout"""
-    def text(folder, name):
-        return (folder / name).read_text() if (folder / name).is_file() else None
-    return (first / "summary.txt").is_file() and all(
-        text(first, name) == text(second, name) for name in ("summary.txt", "commit.txt"))
-
-
 def top_rows(report_dir, top):
     # An earlier attempt is kept beside its top as <top>.attempt<N>, and a top
     # that fails again after a failed attempt is a MISS
@@ -85,8 +69,12 @@ def top_rows(report_dir, top):
                      key=lambda path: int(path.name.rsplit("attempt", 1)[1]))
     rows = [table_row(path, f"{top} (attempt {path.name.rsplit('attempt', 1)[1]})") for path in earlier]
     latest = report_dir / top
+
     # An attempt is kept before the next layout of its top replaces the folder
-    rerun = latest.is_dir() and not (earlier and same_layout(earlier[-1], latest))
+    def text(folder, name):
+        return (folder / name).read_text() if (folder / name).is_file() else None
+    rerun = latest.is_dir() and not (earlier and (earlier[-1] / "summary.txt").is_file() and all(
+        text(earlier[-1], name) == text(latest, name) for name in ("summary.txt", "commit.txt")))
     if not rerun and not rows:
         return [[top] + ["-"] * len(FIELDS) + ["-", "FAIL (not laid out)"]], False
     if rerun:
@@ -107,8 +95,7 @@ def main():
     for top in args[1:]:
         top_table, passed = top_rows(Path(args[0]), top)
         rows += top_table
-        if not passed:
-            failed.append(top)
+        failed += [] if passed else [top]
     header = ["unit"] + [name for name, _ in FIELDS] + ["commit", "result"]
     widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header) - 1)]
     for row in [header] + rows:
