@@ -225,15 +225,13 @@ def source_digest(unit, set_bits):
     lists = [f"rtl/{unit}.f"]
     files = [entry for entry in expand(root / lists[0], root, lists)
              if not entry.startswith(("+", "-"))]
-    rows = []
-    for relative in sorted(set(lists + files + DIGEST_CONFIG)):
+    names = sorted(set(lists + files + DIGEST_CONFIG))
+    for relative in names:
         if not (root / relative).is_file():
             fail(f"{unit}: source {relative} is missing")
-        rows.append((hashlib.sha256((root / relative).read_bytes()).hexdigest(), relative))
-    whole = hashlib.sha256(f"{unit} {set_bits}\n".encode())
-    for digest, relative in rows:
-        whole.update(f"{digest}  {relative}\n".encode())
-    return whole.hexdigest(), rows
+    rows = [(hashlib.sha256((root / relative).read_bytes()).hexdigest(), relative) for relative in names]
+    text = f"{unit} {set_bits}\n" + "".join(f"{digest}  {relative}\n" for digest, relative in rows)
+    return hashlib.sha256(text.encode()).hexdigest(), rows
 
 
 def cmd_digest(unit, set_bits, target):
@@ -256,14 +254,10 @@ def cmd_digest_check(unit, set_bits, recorded_path):
     if not Path(recorded_path).is_file():
         fail(f"netlist of {unit} has no source digest ({recorded_path}), so the RTL it was "
              "synthesized from is unknown. Synthesize it again with the gate-level netlist rule.")
-    recorded, files = {}, {}
-    for line in Path(recorded_path).read_text().splitlines():
-        key, _, value = line.partition(" ")
-        if key == "file":
-            digest, _, relative = value.partition("  ")
-            files[relative] = digest
-        else:
-            recorded[key] = value
+    lines = [line.partition(" ") for line in Path(recorded_path).read_text().splitlines()]
+    recorded = {key: value for key, _, value in lines if key != "file"}
+    files = {relative: digest for digest, _, relative in
+             (value.partition("  ") for key, _, value in lines if key == "file")}
     if "digest" not in recorded:
         fail(f"{recorded_path} has no digest line")
     whole, rows = source_digest(unit, set_bits)
