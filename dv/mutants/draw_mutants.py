@@ -112,9 +112,8 @@ def code_lines(path):
             macro_block = True
         elif re.search(r":\s*g_flop\b", code):
             macro_block = False
-        if not code or SKIP.search(code) or DECLARATION.match(code) or re.match(r"^for\s*\(", code):
-            continue
-        if is_package and re.match(r"^localparam\b", code):
+        if (not code or SKIP.search(code) or DECLARATION.match(code) or re.match(r"^for\s*\(", code)
+                or is_package and re.match(r"^localparam\b", code)):
             continue
         yield number, text, statement(codes, number - 1), macro_block
 
@@ -152,16 +151,12 @@ def classify(code):
     return "control" if tokens & CONTROL_TOKENS else "data"
 
 
-def random_source(seed, directory):
-    # SHA-256 in counter mode
-    path = os.path.join(directory, "random.bin")
-    with open(path, "wb") as handle:
+# shuf reads its random bytes from SHA-256 in counter mode
+def shuf(count, seed, directory):
+    source = os.path.join(directory, "random.bin")
+    with open(source, "wb") as handle:
         for block in range(1 << 14):
             handle.write(hashlib.sha256(("%s:%d" % (seed, block)).encode()).digest())
-    return path
-
-
-def shuf(count, source):
     lines = "".join("%d\n" % index for index in range(count))
     out = subprocess.run(["shuf", "--random-source=" + source], input=lines, text=True,
                          capture_output=True, check=True).stdout.split()
@@ -201,8 +196,7 @@ def main():
 
     # DRAW
     with tempfile.TemporaryDirectory() as scratch:
-        source = random_source(args.seed, scratch)
-        order = shuf(len(pool), source)
+        order = shuf(len(pool), args.seed, scratch)
         want = {"control": COUNT // 2, "data": COUNT - COUNT // 2}
         picked = []
         for index in order:
@@ -216,8 +210,7 @@ def main():
         # OPERATOR PER LINE
         for offset, row in enumerate(picked):
             row["id"] = "M%02d" % (len(existing) + offset + 1)
-            choice = shuf(len(row["operators"]), random_source(args.seed + ":" + row["id"],
-                                                               scratch))[0]
+            choice = shuf(len(row["operators"]), args.seed + ":" + row["id"], scratch)[0]
             name, new = row["operators"][choice]
             row["operator"] = name
             row["old"] = row["text"].strip()
