@@ -35,9 +35,7 @@ def binds(args):
 
 
 def read_lines(path):
-    if not os.path.exists(path):
-        return []
-    lines = [line.strip() for line in open(path, encoding="utf-8")]
+    lines = [line.strip() for line in open(path, encoding="utf-8")] if os.path.exists(path) else []
     return [line for line in lines if line and not line.startswith("#")]
 
 
@@ -67,11 +65,10 @@ def collect_runs(results, data_dir, known):
                             + glob.glob(os.path.join(data_dir, "top", case + ".*.dat")))))
     counted, failed, missing = [], [], []
     for name, result, data in runs:
+        present = [path for path in data if os.path.exists(path)]
         if open(result, encoding="utf-8").read().strip() != "PASS" and name not in known:
             failed.append(name)
-            continue
-        present = [path for path in data if os.path.exists(path)]
-        if present:
+        elif present:
             counted.append((name, present))
         else:
             missing.append(name)
