@@ -24,12 +24,6 @@ else
 SFL_SOURCES := $(SFL_UNIT_SOURCES)
 endif
 
-# A joint layout top in syn/ wraps two units wired as the slice wires them.
-# It is flow collateral, read only when it is the top.
-ifneq ($(wildcard $(SFL_SYN_DIR)/$(SFL_TOP).sv),)
-SFL_SOURCES += $(SFL_SYN_DIR)/$(SFL_TOP).sv
-endif
-
 # DESIGN
 export DESIGN_NAME = $(SFL_TOP)
 export DESIGN_NICKNAME = $(SFL_TOP)
