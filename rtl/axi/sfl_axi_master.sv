@@ -15,6 +15,8 @@ module sfl_axi_master
     output logic          axi_mshr_read_rsp_valid,
     output axi_read_rsp_t axi_mshr_read_rsp,
     input  logic          mshr_axi_read_rsp_ready,
+    output logic          axi_mshr_accept_valid,
+    output mshr_index_t   axi_mshr_accept_tag,
 
     // WRITE-BACK BUFFER WRITES
     input  logic           wbb_axi_write_req_valid,
@@ -295,7 +297,7 @@ module sfl_axi_master
 
   // R FIFO
   // The MSHR tag has its own copy of the queue. The beat queue's head pointer selects over 600
-  // bits, and its buffer tree would sit ahead of the tag on the join check into the tag pipeline.
+  // bits, and its buffer tree would sit ahead of the tag on the fill engine's claim.
   typedef struct packed {
     line_data_t data;
     poison_t    poison;
@@ -359,6 +361,12 @@ module sfl_axi_master
   assign axi_mshr_read_rsp.data = read_fifo_pop_beat.data;
   assign axi_mshr_read_rsp.poison = read_fifo_pop_beat.poison;
   assign axi_mshr_read_rsp.error = read_fifo_pop_beat.error;
+
+  // MSHR CLOSE ON PUSH
+  // The MSHR file stops joins to the entry from the next cycle. The FIFO has no bypass, so the
+  // beat reaches the head, and the fill engine, one cycle after its push at the earliest.
+  assign axi_mshr_accept_valid = read_fifo_push;
+  assign axi_mshr_accept_tag = read_table_rdata.tag;
 
   // READ ERRORS
   assign axi_read_err_event = axi_event(
