@@ -192,6 +192,8 @@ module sfl_slice
   logic                                                      axi_mshr_read_rsp_valid;
   axi_read_rsp_t                                             axi_mshr_read_rsp;
   logic                                                      mshr_axi_read_rsp_ready;
+  logic                                                      axi_mshr_accept_valid;
+  mshr_index_t                                               axi_mshr_accept_tag;
   logic                                                      wbb_axi_write_req_valid;
   axi_write_req_t                                            wbb_axi_write_req;
   logic                                                      axi_wbb_write_req_ready;
@@ -360,6 +362,8 @@ module sfl_slice
       .axi_mshr_read_rsp_valid (axi_mshr_read_rsp_valid),
       .axi_mshr_read_rsp       (axi_mshr_read_rsp),
       .mshr_axi_read_rsp_ready (mshr_axi_read_rsp_ready),
+      .axi_mshr_accept_valid   (axi_mshr_accept_valid),
+      .axi_mshr_accept_tag     (axi_mshr_accept_tag),
       .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
       .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),
       .ingress_wdb_rdata       (ingress_wdb_rdata),
@@ -405,6 +409,8 @@ module sfl_slice
       .axi_mshr_read_rsp_valid(axi_mshr_read_rsp_valid),
       .axi_mshr_read_rsp      (axi_mshr_read_rsp),
       .mshr_axi_read_rsp_ready(mshr_axi_read_rsp_ready),
+      .axi_mshr_accept_valid  (axi_mshr_accept_valid),
+      .axi_mshr_accept_tag    (axi_mshr_accept_tag),
       .wbb_axi_write_req_valid(wbb_axi_write_req_valid),
       .wbb_axi_write_req      (wbb_axi_write_req),
       .axi_wbb_write_req_ready(axi_wbb_write_req_ready),

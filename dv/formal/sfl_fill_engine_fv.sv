@@ -34,7 +34,6 @@ module sfl_fill_engine_fv
   logic                             rst_n;
   logic                             start_q = 1'b1;
   logic                             mshr_axi_read_rsp_ready;
-  mshr_event_t                      fill_table_head_f0;
   mshr_event_t                      fill_table_claim_f0;
   mshr_event_t                      fill_table_write_f3;
   mshr_event_t                      fill_table_release_f5;
@@ -62,7 +61,6 @@ module sfl_fill_engine_fv
       .axi_mshr_read_rsp       (axi_mshr_read_rsp),
       .mshr_axi_read_rsp_ready (mshr_axi_read_rsp_ready),
       .table_fill_entries      (table_fill_entries),
-      .fill_table_head_f0      (fill_table_head_f0),
       .fill_table_claim_f0     (fill_table_claim_f0),
       .fill_table_write_f3     (fill_table_write_f3),
       .fill_table_release_f5   (fill_table_release_f5),

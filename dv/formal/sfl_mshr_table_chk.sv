@@ -15,7 +15,6 @@ module sfl_mshr_table_chk
     input mshr_index_t              mshr_pipe_free_index,
     input logic        [MshrBits:0] mshr_pipe_free_count,
     input logic                     mshr_any_free,
-    input mshr_event_t              fill_table_head_f0,
     input mshr_event_t              fill_table_release_f5,
     input mshr_entry_t [ Mshrs-1:0] table_fill_entries
 );
@@ -70,7 +69,7 @@ module sfl_mshr_table_chk
 
   assign check_entry = table_fill_entries[check_p3_q.index];
   assign check_open_p3 = check_p3_q.valid && check_entry.state == MSHR_PENDING &&
-      check_entry.addr == check_p3_q.addr && 32'(check_entry.targets) < MshrTargets &&
+      !check_entry.closed && check_entry.addr == check_p3_q.addr && 32'(check_entry.targets) < MshrTargets &&
       !(check_entry.bypass && check_p3_q.is_write);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -145,16 +144,12 @@ module sfl_mshr_table_chk
   always_comb
     if (rst_n)
       assert (!mshr_pipe_join_ok_p3 ||
-      (check_entry.state == MSHR_PENDING && check_entry.addr == check_p3_q.addr &&
-       32'(check_entry.targets) < MshrTargets &&
-       !(fill_table_head_f0.valid && fill_table_head_f0.index == check_p3_q.index)));
-  // The registered check is the check made in P3, less the head of the P3 cycle.
+      (check_entry.state == MSHR_PENDING && !check_entry.closed &&
+       check_entry.addr == check_p3_q.addr && 32'(check_entry.targets) < MshrTargets));
+  // The registered check is the check made in P3.
   always_comb if (rst_n) assert (join_check_index == check_p3_q.index);
-  always_comb if (rst_n) assert (!join_check_ok || check_open_p3);
-  always_comb
-    if (rst_n)
-      assert (mshr_pipe_join_ok_p3 == (check_open_p3 &&
-      !(fill_table_head_f0.valid && fill_table_head_f0.index == check_p3_q.index)));
+  always_comb if (rst_n) assert (mshr_pipe_join_ok_p3 == join_check_ok);
+  always_comb if (rst_n) assert (mshr_pipe_join_ok_p3 == check_open_p3);
   // A join follows the check of the same entry and line in the same cycle.
   always_comb
     assume (!(pipe_mshr_cmd_p3.valid && !pipe_mshr_cmd_p3.allocate) ||
@@ -184,14 +179,11 @@ module sfl_mshr_table_chk
   else $error("sfl_mshr_table: free index names a live entry");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mshr_pipe_join_ok_p3 |-> check_entry.state == MSHR_PENDING &&
-      check_entry.addr == check_p3_q.addr && 32'(check_entry.targets) < MshrTargets &&
-      !(fill_table_head_f0.valid && fill_table_head_f0.index == check_p3_q.index))
+      mshr_pipe_join_ok_p3 |-> check_entry.state == MSHR_PENDING && !check_entry.closed &&
+      check_entry.addr == check_p3_q.addr && 32'(check_entry.targets) < MshrTargets)
   else $error("sfl_mshr_table: join offered to a full, claimed or closed entry");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mshr_pipe_join_ok_p3 == (check_open_p3 &&
-      !(fill_table_head_f0.valid && fill_table_head_f0.index == check_p3_q.index)))
+  assert property (@(posedge clk) disable iff (!rst_n) mshr_pipe_join_ok_p3 == check_open_p3)
   else $error("sfl_mshr_table: registered join check differs from the check made in P3");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -213,7 +205,6 @@ bind sfl_mshr_table sfl_mshr_table_chk u_sfl_mshr_table_chk (
     .mshr_pipe_free_index (mshr_pipe_free_index),
     .mshr_pipe_free_count (mshr_pipe_free_count),
     .mshr_any_free        (mshr_any_free),
-    .fill_table_head_f0   (fill_table_head_f0),
     .fill_table_release_f5(fill_table_release_f5),
     .table_fill_entries   (table_fill_entries)
 );

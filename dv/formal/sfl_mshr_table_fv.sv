@@ -7,6 +7,7 @@ module sfl_mshr_table_fv
     input mshr_lookup_req_t pipe_mshr_lookup_p1,
     input mshr_check_t pipe_mshr_check_p2,
     input mshr_cmd_t   pipe_mshr_cmd_p3,
+    input mshr_event_t axi_table_accept,
     input mshr_event_t fill_table_head_f0,
     input mshr_event_t fill_table_write_f3,
     input mshr_event_t fill_table_release_f5
@@ -38,23 +39,27 @@ module sfl_mshr_table_fv
       .mshr_pipe_free_index (mshr_pipe_free_index),
       .mshr_pipe_free_count (mshr_pipe_free_count),
       .mshr_any_free        (mshr_any_free),
-      .fill_table_head_f0   (fill_table_head_f0),
+      .axi_table_accept     (axi_table_accept),
       .fill_table_claim_f0  (fill_table_claim_f0),
       .fill_table_write_f3  (fill_table_write_f3),
       .fill_table_release_f5(fill_table_release_f5),
       .table_fill_entries   (entries)
   );
 
-  // FILL ENGINE
-  // The head R beat claims its entry while the entry is still pending, as sfl_fill_engine does.
+  // AXI MASTER AND FILL ENGINE
+  // A beat is pushed into the R FIFO for a pending entry and reaches the head in a later cycle, so
+  // the head entry is already closed. The head claims its entry while the entry is still pending,
+  // as sfl_fill_engine does.
   assign fill_table_claim_f0.valid = fill_table_head_f0.valid &&
       entries[fill_table_head_f0.index].state == MSHR_PENDING;
   assign fill_table_claim_f0.index = fill_table_head_f0.index;
 
   always_comb
-    assume (!fill_table_head_f0.valid ||
-      entries[fill_table_head_f0.index].state == MSHR_PENDING ||
-      entries[fill_table_head_f0.index].state == MSHR_DRAINING);
+    assume (!axi_table_accept.valid || entries[axi_table_accept.index].state == MSHR_PENDING);
+  always_comb
+    assume (!fill_table_head_f0.valid || (entries[fill_table_head_f0.index].closed &&
+      (entries[fill_table_head_f0.index].state == MSHR_PENDING ||
+       entries[fill_table_head_f0.index].state == MSHR_DRAINING)));
   always_comb
     assume (!fill_table_write_f3.valid ||
       entries[fill_table_write_f3.index].state == MSHR_DRAINING);

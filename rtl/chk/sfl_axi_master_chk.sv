@@ -20,6 +20,8 @@ module sfl_axi_master_chk
     input logic           axi_mshr_read_rsp_valid,
     input axi_read_rsp_t  axi_mshr_read_rsp,
     input logic           mshr_axi_read_rsp_ready,
+    input logic           axi_mshr_accept_valid,
+    input mshr_index_t    axi_mshr_accept_tag,
     input logic           wbb_axi_write_req_valid,
     input axi_write_req_t wbb_axi_write_req,
     input logic           axi_wbb_write_req_ready,
@@ -227,6 +229,34 @@ module sfl_axi_master_chk
   ))
   else $error("sfl_axi_master: write request dropped or changed before ready");
 
+  // PUSH BEFORE HEAD
+  // The MSHR file closes an entry to joins on the push, and the fill engine relies on that having
+  // happened in an earlier cycle than the one the beat is first at the head.
+  logic [Mshrs-1:0] pushed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pushed_q <= '0;
+    end else begin
+      if (axi_mshr_accept_valid) pushed_q[axi_mshr_accept_tag] <= 1'b1;
+      if (axi_mshr_read_rsp_valid && mshr_axi_read_rsp_ready) begin
+        pushed_q[axi_mshr_read_rsp.tag] <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_mshr_accept_valid == (r_stage_valid && !r_stage_stray))
+  else $error("sfl_axi_master: push report differs from the R FIFO push");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_mshr_accept_valid |-> !pushed_q[axi_mshr_accept_tag])
+  else $error("sfl_axi_master: second R beat pushed for one MSHR");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_mshr_read_rsp_valid |-> pushed_q[axi_mshr_read_rsp.tag])
+  else $error("sfl_axi_master: R beat at the head in its push cycle or never reported");
+
   // RETURNS AND ERRORS
   assert property (@(posedge clk) disable iff (!rst_n)
       axi_wbb_write_rsp_valid |-> b_stage_valid && !b_stage_stray)
@@ -264,6 +294,8 @@ bind sfl_axi_master sfl_axi_master_chk #(
     .axi_mshr_read_rsp_valid(axi_mshr_read_rsp_valid),
     .axi_mshr_read_rsp      (axi_mshr_read_rsp),
     .mshr_axi_read_rsp_ready(mshr_axi_read_rsp_ready),
+    .axi_mshr_accept_valid  (axi_mshr_accept_valid),
+    .axi_mshr_accept_tag    (axi_mshr_accept_tag),
     .wbb_axi_write_req_valid(wbb_axi_write_req_valid),
     .wbb_axi_write_req      (wbb_axi_write_req),
     .axi_wbb_write_req_ready(axi_wbb_write_req_ready),

@@ -20,6 +20,8 @@ module sfl_mshr_chk
     input logic                          axi_mshr_read_rsp_valid,
     input axi_read_rsp_t                 axi_mshr_read_rsp,
     input logic                          mshr_axi_read_rsp_ready,
+    input logic                          axi_mshr_accept_valid,
+    input mshr_index_t                   axi_mshr_accept_tag,
     input wdb_ref_t                      mshr_ingress_wdb_read,
     input logic                          ingress_mshr_wdb_grant,
     input wdb_ref_t                      mshr_ingress_wdb_free,
@@ -76,9 +78,8 @@ module sfl_mshr_chk
 
   // the join check made whole in P3
   assign join_direct_p3 = check_p3_q.valid && check_entry.state == MSHR_PENDING &&
-      check_entry.addr == check_p3_q.addr && 32'(check_entry.targets) < MshrTargets &&
-      !(check_entry.bypass && check_p3_q.is_write) &&
-      !(axi_mshr_read_rsp_valid && axi_mshr_read_rsp.tag == check_p3_q.index);
+      !check_entry.closed && check_entry.addr == check_p3_q.addr &&
+      32'(check_entry.targets) < MshrTargets && !(check_entry.bypass && check_p3_q.is_write);
 
   // fill-response pushes not yet given back by the queue
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,12 +140,12 @@ module sfl_mshr_chk
       pipe_mshr_cmd_p3.valid && !pipe_mshr_cmd_p3.allocate |->
       cmd_entry.state == MSHR_PENDING && cmd_entry.addr == pipe_mshr_cmd_p3.addr &&
       32'(cmd_entry.targets) < MshrTargets &&
-      !(cmd_entry.bypass && pipe_mshr_cmd_p3.target.is_write) &&
+      !(cmd_entry.bypass && pipe_mshr_cmd_p3.target.is_write) && !cmd_entry.closed &&
       !(fill_table_claim_f0.valid && fill_table_claim_f0.index == pipe_mshr_cmd_p3.index))
   else $error("sfl_mshr: join of an entry that does not take targets");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mshr_pipe_join_ok_p3 |-> check_entry.state == MSHR_PENDING &&
+      mshr_pipe_join_ok_p3 |-> check_entry.state == MSHR_PENDING && !check_entry.closed &&
       check_entry.addr == check_p3_q.addr)
   else $error("sfl_mshr: join accepted for a closed entry or another line");
 
@@ -189,6 +190,23 @@ module sfl_mshr_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       mshr_any_free == (mshr_pipe_free_count != '0))
   else $error("sfl_mshr: any-free level disagrees with the free count");
+
+  // CLOSE BEFORE CLAIM
+  // A beat is pushed into the R FIFO at least a cycle before it is at the head, so its entry has
+  // stopped taking joins before the engine reads the target count.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_mshr_accept_valid |->
+      table_fill_entries[axi_mshr_accept_tag].state == MSHR_PENDING &&
+      !table_fill_entries[axi_mshr_accept_tag].closed)
+  else $error("sfl_mshr: R beat pushed for an entry not pending or already closed");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_mshr_read_rsp_valid |-> head_entry.closed)
+  else $error("sfl_mshr: R beat at the head of an entry still open to joins");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_table_claim_f0.valid |-> table_fill_entries[fill_table_claim_f0.index].closed)
+  else $error("sfl_mshr: claim of an entry still open to joins");
 
   // ENTRY STATE ORDER
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -240,6 +258,8 @@ bind sfl_mshr sfl_mshr_chk u_sfl_mshr_chk (
     .axi_mshr_read_rsp_valid (axi_mshr_read_rsp_valid),
     .axi_mshr_read_rsp       (axi_mshr_read_rsp),
     .mshr_axi_read_rsp_ready (mshr_axi_read_rsp_ready),
+    .axi_mshr_accept_valid   (axi_mshr_accept_valid),
+    .axi_mshr_accept_tag     (axi_mshr_accept_tag),
     .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
     .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),
     .mshr_ingress_wdb_free   (mshr_ingress_wdb_free),

@@ -9,7 +9,6 @@ module sfl_fill_engine
     input  axi_read_rsp_t             axi_mshr_read_rsp,
     output logic                      mshr_axi_read_rsp_ready,
     input  mshr_entry_t   [Mshrs-1:0] table_fill_entries,
-    output mshr_event_t               fill_table_head_f0,
     output mshr_event_t               fill_table_claim_f0,
     output mshr_event_t               fill_table_write_f3,
     output mshr_event_t               fill_table_release_f5,
@@ -140,8 +139,9 @@ module sfl_fill_engine
   logic          release_f5_en;
 
   // F0: CLAIM, CREDIT CHECK AND POP
-  // The claim closes the entry the first cycle its beat is at the head, so the target count is
-  // final here and the credit check may pop in the same cycle. Targets are read from F1 on.
+  // The entry was closed to joins when its beat was pushed into the R FIFO, a cycle before the
+  // head at the latest, so the target count is final here and the credit check may pop in the
+  // same cycle. Targets are read from F1 on.
   assign head_state_f0 = table_fill_entries[axi_mshr_read_rsp.tag].state;
   assign head_targets_f0 = table_fill_entries[axi_mshr_read_rsp.tag].targets;
   assign head_reads_f0 = table_fill_entries[axi_mshr_read_rsp.tag].reads;
@@ -151,8 +151,6 @@ module sfl_fill_engine
   assign head_credit_ok_f0 = credit_q.free >= FillCreditBits'(head_reads_f0);
   assign head_pop_f0 = axi_mshr_read_rsp_valid && head_credit_ok_f0 && walk_ready_f1;
 
-  assign fill_table_head_f0.valid = axi_mshr_read_rsp_valid;
-  assign fill_table_head_f0.index = axi_mshr_read_rsp.tag;
   assign fill_table_claim_f0.valid = axi_mshr_read_rsp_valid && head_state_f0 == MSHR_PENDING;
   assign fill_table_claim_f0.index = axi_mshr_read_rsp.tag;
   assign mshr_axi_read_rsp_ready = head_pop_f0;

@@ -18,6 +18,8 @@ module sfl_mshr
     input  logic                          axi_mshr_read_rsp_valid,
     input  axi_read_rsp_t                 axi_mshr_read_rsp,
     output logic                          mshr_axi_read_rsp_ready,
+    input  logic                          axi_mshr_accept_valid,
+    input  mshr_index_t                   axi_mshr_accept_tag,
     output wdb_ref_t                      mshr_ingress_wdb_read,
     input  logic                          ingress_mshr_wdb_grant,
     input  wdb_data_t                     ingress_wdb_rdata,
@@ -40,7 +42,7 @@ module sfl_mshr
   } target_write_t;
 
   mshr_entry_t   [Mshrs-1:0] table_fill_entries;
-  mshr_event_t               fill_table_head_f0;
+  mshr_event_t               axi_table_accept;
   mshr_event_t               fill_table_claim_f0;
   mshr_event_t               fill_table_write_f3;
   mshr_event_t               fill_table_release_f5;
@@ -57,6 +59,9 @@ module sfl_mshr
   logic                      read_queue_empty;
 
   // STATE TABLE AND CAMS
+  assign axi_table_accept.valid = axi_mshr_accept_valid;
+  assign axi_table_accept.index = axi_mshr_accept_tag;
+
   sfl_mshr_table u_table (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -68,7 +73,7 @@ module sfl_mshr
       .mshr_pipe_free_index (mshr_pipe_free_index),
       .mshr_pipe_free_count (mshr_pipe_free_count),
       .mshr_any_free        (mshr_any_free),
-      .fill_table_head_f0   (fill_table_head_f0),
+      .axi_table_accept     (axi_table_accept),
       .fill_table_claim_f0  (fill_table_claim_f0),
       .fill_table_write_f3  (fill_table_write_f3),
       .fill_table_release_f5(fill_table_release_f5),
@@ -78,7 +83,8 @@ module sfl_mshr
   // TARGET LISTS
   // One RAM row per target place. The write is registered to take the late P3 command off the
   // RAM inputs. The walk reads a list no earlier than two cycles after its last join, because
-  // a join is refused in the claim cycle and the walk starts the cycle after it.
+  // joins stop the cycle after the R beat's push, the claim comes a cycle after the push at the
+  // earliest, and the walk starts the cycle after the claim.
   assign cmd_slot_p3 = pipe_mshr_cmd_p3.allocate ? '0 :
       target_slot_t'(table_fill_entries[pipe_mshr_cmd_p3.index].targets);
 
@@ -144,7 +150,6 @@ module sfl_mshr
       .axi_mshr_read_rsp       (axi_mshr_read_rsp),
       .mshr_axi_read_rsp_ready (mshr_axi_read_rsp_ready),
       .table_fill_entries      (table_fill_entries),
-      .fill_table_head_f0      (fill_table_head_f0),
       .fill_table_claim_f0     (fill_table_claim_f0),
       .fill_table_write_f3     (fill_table_write_f3),
       .fill_table_release_f5   (fill_table_release_f5),

@@ -29,6 +29,7 @@ package sfl_mshr_pkg;
     set_t          set;
     way_t          way;
     logic          bypass;
+    logic          closed;   // R beat pushed into the R FIFO, no more joins
     target_count_t targets;  // targets held, in arrival order
     target_count_t reads;    // read targets among them
   } mshr_entry_t;

@@ -13,7 +13,7 @@ module sfl_mshr_table
     output mshr_index_t                   mshr_pipe_free_index,
     output logic             [MshrBits:0] mshr_pipe_free_count,
     output logic                          mshr_any_free,
-    input  mshr_event_t                   fill_table_head_f0,
+    input  mshr_event_t                   axi_table_accept,
     input  mshr_event_t                   fill_table_claim_f0,
     input  mshr_event_t                   fill_table_write_f3,
     input  mshr_event_t                   fill_table_release_f5,
@@ -27,6 +27,7 @@ module sfl_mshr_table
   mshr_entry_t   [Mshrs-1:0] entry_q;
   mshr_entry_t   [Mshrs-1:0] entry_d;
   logic          [Mshrs-1:0] entry_en;
+  logic          [Mshrs-1:0] closed_d;  // next closed flag, allocation aside
   free_state_t               free_q;
   free_state_t               free_d;
   logic                      free_en;
@@ -47,11 +48,13 @@ module sfl_mshr_table
   // ENTRY UPDATES
   for (genvar i = 0; i < Mshrs; i++) begin : g_entry
     logic cmd_hit;
+    logic accept_hit;
     logic claim_hit;
     logic write_hit;
     logic release_hit;
 
     assign cmd_hit = pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.index == MshrBits'(i);
+    assign accept_hit = axi_table_accept.valid && axi_table_accept.index == MshrBits'(i);
     assign claim_hit = fill_table_claim_f0.valid && fill_table_claim_f0.index == MshrBits'(i);
     assign write_hit = fill_table_write_f3.valid && fill_table_write_f3.index == MshrBits'(i);
     assign release_hit = fill_table_release_f5.valid && fill_table_release_f5.index == MshrBits'(i);
@@ -64,18 +67,24 @@ module sfl_mshr_table
         entry_d[i].set     = pipe_mshr_cmd_p3.set;
         entry_d[i].way     = pipe_mshr_cmd_p3.way;
         entry_d[i].bypass  = pipe_mshr_cmd_p3.bypass;
+        entry_d[i].closed  = 1'b0;
         entry_d[i].targets = target_count_t'(1);
         entry_d[i].reads   = target_count_t'(cmd_is_read_p3);
       end else if (cmd_hit) begin
         entry_d[i].targets = entry_q[i].targets + 1'b1;
         entry_d[i].reads   = entry_q[i].reads + target_count_t'(cmd_is_read_p3);
       end
+      if (accept_hit) entry_d[i].closed = 1'b1;
       if (claim_hit) entry_d[i].state = MSHR_DRAINING;
       if (write_hit) entry_d[i].state = MSHR_WRITING;
       if (release_hit) entry_d[i].state = MSHR_IDLE;
     end
 
-    assign entry_en[i] = cmd_hit || claim_hit || write_hit || release_hit;
+    assign entry_en[i] = cmd_hit || accept_hit || claim_hit || write_hit || release_hit;
+
+    // An allocation only takes an idle entry, which fails the join check on its state, so the
+    // clear is left out here to keep the late P3 command off the join register.
+    assign closed_d[i] = entry_q[i].closed || accept_hit;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) entry_q[i] <= '0;
@@ -135,11 +144,12 @@ module sfl_mshr_table
   end
 
   // P3 JOIN CHECK
-  // The entry is checked in P2 and the result registered, so P3 only closes it against the R beat
-  // at the engine head. The entry reads in P3 as it read in P2, apart from a claim: the P3 command
-  // of the P2 cycle cannot name the same line, because the set interlock keeps one set out of P2
-  // and P3 at once, and no command is made while the pipe stalls. A head in the P2 cycle, or in
-  // any cycle P3 holds its operation, has claimed the entry by P3.
+  // The entry is checked in P2 and the result registered, so the tag pipeline sees a flop. The
+  // entry reads in P3 as it read in P2, apart from its closed flag: the P3 command of the P2
+  // cycle cannot name the same line, because the set interlock keeps one set out of P2 and P3
+  // at once, and no command is made while the pipe stalls. A push in the P2 cycle, or in any
+  // cycle P3 holds its operation, clears the registered result. The beat reaches the fill engine
+  // a cycle after its push at the earliest, so the claim never meets a join in P3.
   typedef struct packed {
     logic        ok;
     mshr_index_t index;
@@ -149,28 +159,23 @@ module sfl_mshr_table
   join_check_t join_check_d;
   logic        join_check_en;
   logic        check_open_p2;
-  logic        check_head_p2;
-  logic        check_head_p3;
 
   assign check_state = entry_q[pipe_mshr_check_p2.index].state;
   assign check_addr = entry_q[pipe_mshr_check_p2.index].addr;
   assign check_targets = entry_q[pipe_mshr_check_p2.index].targets;
   assign check_bypass = entry_q[pipe_mshr_check_p2.index].bypass;
-  assign check_head_p2 = fill_table_head_f0.valid &&
-      fill_table_head_f0.index == pipe_mshr_check_p2.index;
-  assign check_head_p3 = fill_table_head_f0.valid && fill_table_head_f0.index == join_check_q.index;
 
   assign check_open_p2 = pipe_mshr_check_p2.valid && check_state == MSHR_PENDING &&
       check_addr == pipe_mshr_check_p2.addr &&
       check_targets < target_count_t'(MshrTargets) &&
-      !(check_bypass && pipe_mshr_check_p2.is_write) && !check_head_p2;
+      !(check_bypass && pipe_mshr_check_p2.is_write) && !closed_d[pipe_mshr_check_p2.index];
 
   always_comb begin
     if (pipe_mshr_check_p2.advance) begin
       join_check_d.ok = check_open_p2;
       join_check_d.index = pipe_mshr_check_p2.index;
     end else begin
-      join_check_d.ok = join_check_q.ok && !check_head_p3;
+      join_check_d.ok = join_check_q.ok && !closed_d[join_check_q.index];
       join_check_d.index = join_check_q.index;
     end
   end
@@ -182,6 +187,6 @@ module sfl_mshr_table
     else if (join_check_en) join_check_q <= join_check_d;
   end
 
-  assign mshr_pipe_join_ok_p3 = join_check_q.ok && !check_head_p3;
+  assign mshr_pipe_join_ok_p3 = join_check_q.ok;
 
 endmodule

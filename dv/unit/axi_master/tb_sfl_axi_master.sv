@@ -56,6 +56,8 @@ module tb_sfl_axi_master
   logic axi_mshr_read_rsp_valid;
   axi_read_rsp_t axi_mshr_read_rsp;
   logic mshr_axi_read_rsp_ready;
+  logic axi_mshr_accept_valid;
+  mshr_index_t axi_mshr_accept_tag;
   logic wbb_axi_write_req_valid;
   axi_write_req_t wbb_axi_write_req;
   logic axi_wbb_write_req_ready;
@@ -110,6 +112,8 @@ module tb_sfl_axi_master
       .axi_mshr_read_rsp_valid(axi_mshr_read_rsp_valid),
       .axi_mshr_read_rsp      (axi_mshr_read_rsp),
       .mshr_axi_read_rsp_ready(mshr_axi_read_rsp_ready),
+      .axi_mshr_accept_valid  (axi_mshr_accept_valid),
+      .axi_mshr_accept_tag    (axi_mshr_accept_tag),
       .wbb_axi_write_req_valid(wbb_axi_write_req_valid),
       .wbb_axi_write_req      (wbb_axi_write_req),
       .axi_wbb_write_req_ready(axi_wbb_write_req_ready),
@@ -182,6 +186,10 @@ module tb_sfl_axi_master
   bit write_tag_busy[Tags];
   line_addr_t write_tag_addr[Tags];
   bit line_live[line_addr_t];
+  bit read_tag_pushed[Tags];  // push into the R FIFO reported in an earlier cycle
+  bit push_expect;
+  int push_expect_tag;
+  int pushes_seen;
   int reads_issued;
   int reads_returned;
   int writes_issued;
@@ -252,6 +260,11 @@ module tb_sfl_axi_master
       if (!busy[id]) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  function automatic int read_tag_of(line_addr_t addr);
+    for (int i = 0; i < Tags; i++) if (read_tag_busy[i] && read_tag_addr[i] == addr) return i;
+    return -1;
   endfunction
 
   function automatic int free_tag(bit busy[Tags]);
@@ -437,6 +450,21 @@ module tb_sfl_axi_master
   // SAMPLE HANDSHAKES OF ONE CYCLE
   task automatic sample ();
     event_exp_t expect_event;
+    int pushed_tag;
+
+    // A beat taken at R is pushed into the R FIFO, and reported to the MSHR file, one cycle later.
+    checks++;
+    pushed_tag = -1;
+    if (push_expect) begin
+      if (!axi_mshr_accept_valid) fail("R beat pushed without its report");
+      else if (int'(axi_mshr_accept_tag) != push_expect_tag)
+        fail($sformatf("push reported for tag %0d, expected %0d", axi_mshr_accept_tag,
+                       push_expect_tag));
+      else pushed_tag = push_expect_tag;
+    end else if (axi_mshr_accept_valid) begin
+      fail($sformatf("push reported for tag %0d with no R beat", axi_mshr_accept_tag));
+    end
+    push_expect = 1'b0;
 
     // AR
     if (axi_arvalid && axi_arready) begin
@@ -468,6 +496,8 @@ module tb_sfl_axi_master
         expect_read.poison = axi_ruser;
         expect_read.error = axi_rresp != AxiRespOkay;
         read_exp[r_addr_pending] = expect_read;
+        push_expect = 1'b1;
+        push_expect_tag = read_tag_of(r_addr_pending);
         if (axi_rresp != AxiRespOkay) read_events.push_back(expect_event);
       end
       drop_r = 1'b1;
@@ -487,6 +517,8 @@ module tb_sfl_axi_master
         fail($sformatf("read return for idle tag %0d", tag));
       end else begin
         addr = read_tag_addr[tag];
+        if (!read_tag_pushed[tag]) fail($sformatf("read return for tag %0d in its push cycle", tag));
+        read_tag_pushed[tag] = 1'b0;
         if (!read_exp.exists(addr)) begin
           fail($sformatf("read return for tag %0d before its R beat", tag));
         end else begin
@@ -584,6 +616,11 @@ module tb_sfl_axi_master
 
     if (!axi_rready) rready_low_cycles++;
 
+    if (pushed_tag >= 0) begin
+      read_tag_pushed[pushed_tag] = 1'b1;
+      pushes_seen++;
+    end
+
     // error events, in beat order per channel
     if (axi_read_err_event.valid) check_event(axi_read_err_event, read_events, 1'b0);
     if (axi_write_err_event.valid) check_event(axi_write_err_event, write_events, 1'b1);
@@ -615,6 +652,8 @@ module tb_sfl_axi_master
 
   function automatic void clear_models();
     foreach (read_tag_busy[i]) read_tag_busy[i] = 1'b0;
+    foreach (read_tag_pushed[i]) read_tag_pushed[i] = 1'b0;
+    push_expect = 1'b0;
     foreach (write_tag_busy[i]) write_tag_busy[i] = 1'b0;
     foreach (slave_read_busy[i]) slave_read_busy[i] = 1'b0;
     foreach (slave_write_busy[i]) slave_write_busy[i] = 1'b0;
@@ -697,6 +736,7 @@ module tb_sfl_axi_master
     writes_issued = 0;
     writes_returned = 0;
     strays_sent = 0;
+    pushes_seen = 0;
     rready_low_cycles = 0;
     error_events_seen = 0;
     traffic_on = 1'b0;
@@ -787,7 +827,7 @@ module tb_sfl_axi_master
     run_phase("after reset", ReadsPerPhase, WritesPerPhase);
 
     if (errors == 0 && checks > 0 && strays_sent > 0 && error_events_seen > 0 &&
-        rready_low_cycles > 0) begin
+        rready_low_cycles > 0 && pushes_seen >= reads_returned) begin
       $display("PASS tb_sfl_axi_master: %0d checks, %0d reads, %0d writes, %0d strays, %0d stalls",
                checks, reads_returned, writes_returned, strays_sent, rready_low_cycles);
       $finish;

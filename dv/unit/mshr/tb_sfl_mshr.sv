@@ -12,6 +12,7 @@ module tb_sfl_mshr;
   localparam int HotLines = 40;
   localparam int HotSets = 8;
   localparam int RateFills = 32;
+  localparam int ReadFifoDepth = 4;
 
   localparam int KindRead = 0;
   localparam int KindPartial = 1;
@@ -43,6 +44,8 @@ module tb_sfl_mshr;
   logic                       axi_mshr_read_rsp_valid;
   axi_read_rsp_t              axi_mshr_read_rsp;
   logic                       mshr_axi_read_rsp_ready;
+  logic                       axi_mshr_accept_valid;
+  mshr_index_t                axi_mshr_accept_tag;
   wdb_ref_t                   mshr_ingress_wdb_read;
   logic                       ingress_mshr_wdb_grant;
   wdb_data_t                  ingress_wdb_rdata;
@@ -71,6 +74,8 @@ module tb_sfl_mshr;
       .axi_mshr_read_rsp_valid (axi_mshr_read_rsp_valid),
       .axi_mshr_read_rsp       (axi_mshr_read_rsp),
       .mshr_axi_read_rsp_ready (mshr_axi_read_rsp_ready),
+      .axi_mshr_accept_valid   (axi_mshr_accept_valid),
+      .axi_mshr_accept_tag     (axi_mshr_accept_tag),
       .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
       .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),
       .ingress_wdb_rdata       (ingress_wdb_rdata),
@@ -150,7 +155,8 @@ module tb_sfl_mshr;
   // MODEL STATE
   typedef struct {
     bit         live;
-    bit         closed;          // its R beat has reached the engine
+    bit         closed;          // its R beat has been pushed into the R FIFO
+    longint     closed_at;       // cycle of that push
     bit         ar_seen;
     bit         returned;        // R beat popped
     bit         filled;
@@ -201,9 +207,10 @@ module tb_sfl_mshr;
   bit          expect_error                                            [int];
   int          expect_mshr                                             [int];
 
-  // AXI read model
+  // AXI read model: beats due from memory, then the R FIFO in front of the engine
   int          axi_tag_q                                               [         $];
   longint      axi_due_q                                               [         $];
+  int          axi_fifo_q                                              [         $];
   bit          axi_presenting;
   int          axi_present_tag;
   bit          axi_auto;
@@ -251,6 +258,7 @@ module tb_sfl_mshr;
   int          cov_joins;
   int          cov_join_refused;
   int          cov_claim_refused;
+  int          cov_push_refused;
   int          cov_completion_probe;
   int          cov_full_mshr;
   int          cov_error_mixed;
@@ -406,9 +414,9 @@ module tb_sfl_mshr;
   way_t probe_way;
   int   cov_by_way_hits = 0;
 
+  // An entry takes no join from the cycle after its R beat is pushed into the R FIFO.
   function automatic bit model_join_ok(int index, line_addr_t addr, bit is_write);
     if (!mshr[index].live || mshr[index].closed) return 1'b0;
-    if (axi_mshr_read_rsp_valid && int'(axi_mshr_read_rsp.tag) == index) return 1'b0;
     if (mshr[index].addr != addr) return 1'b0;
     if (mshr[index].targets >= MshrTargets) return 1'b0;
     if (mshr[index].bypass && is_write) return 1'b0;
@@ -475,8 +483,19 @@ module tb_sfl_mshr;
       pipe_mshr_lookup_p1.addr   = line_addr_t'({rnd32(), rnd32()});
     end
 
-    // AXI R beat, held until taken
-    if (!axi_presenting && axi_tag_q.size() != 0) begin
+    // R FIFO head, held until taken. A beat pushed in this cycle is not at the head before the
+    // next one.
+    axi_presenting = axi_fifo_q.size() != 0;
+    if (axi_presenting) begin
+      axi_present_tag   = axi_fifo_q[0];
+      axi_mshr_read_rsp = axi_beat(axi_present_tag);
+    end
+    axi_mshr_read_rsp_valid = axi_presenting;
+
+    // R beat from memory pushed into the FIFO
+    axi_mshr_accept_valid = 1'b0;
+    axi_mshr_accept_tag = '0;
+    if (axi_fifo_q.size() < ReadFifoDepth && axi_tag_q.size() != 0) begin
       pick = -1;
       if (axi_force_tag >= 0 && axi_force_at == cycle) begin
         for (int i = 0; i < axi_tag_q.size(); i++) if (axi_tag_q[i] == axi_force_tag) pick = i;
@@ -497,14 +516,12 @@ module tb_sfl_mshr;
         end
       end
       if (pick >= 0) begin
-        axi_presenting  = 1'b1;
-        axi_present_tag = axi_tag_q[pick];
+        axi_mshr_accept_valid = 1'b1;
+        axi_mshr_accept_tag = MshrBits'(axi_tag_q[pick]);
         axi_tag_q.delete(pick);
         axi_due_q.delete(pick);
-        axi_mshr_read_rsp = axi_beat(axi_present_tag);
       end
     end
-    axi_mshr_read_rsp_valid = axi_presenting;
     axi_mshr_read_req_ready = chance(axi_ready_percent);
 
     // P3 join check of the check driven a cycle earlier
@@ -661,13 +678,19 @@ module tb_sfl_mshr;
       cov_completion_probe++;
       check(!mshr_pipe_join_ok_p3, "DR-1: join accepted in the cycle of the fill completion");
     end
-    if (!predicted_join && axi_mshr_read_rsp_valid &&
-        check_p3.valid && check_p3.index == axi_mshr_read_rsp.tag && mshr[axi_present_tag].live &&
-        !mshr[axi_present_tag].closed && mshr[axi_present_tag].addr == check_p3.addr &&
+    if (axi_mshr_read_rsp_valid && check_p3.valid && check_p3.index == axi_mshr_read_rsp.tag &&
+        mshr[axi_present_tag].live && mshr[axi_present_tag].addr == check_p3.addr &&
         mshr[axi_present_tag].targets < MshrTargets &&
         !(mshr[axi_present_tag].bypass && check_p3.is_write)) begin
       cov_claim_refused++;
       check(!mshr_pipe_join_ok_p3, "DR-2: join accepted in the claim cycle");
+    end
+    if (check_p3.valid && mshr[check_p3.index].live && mshr[check_p3.index].closed &&
+        mshr[check_p3.index].closed_at == cycle - 1 && mshr[check_p3.index].addr == check_p3.addr &&
+        mshr[check_p3.index].targets < MshrTargets &&
+        !(mshr[check_p3.index].bypass && check_p3.is_write)) begin
+      cov_push_refused++;
+      check(!mshr_pipe_join_ok_p3, "join accepted the cycle after the R beat's push");
     end
 
     // directed probes
@@ -720,16 +743,20 @@ module tb_sfl_mshr;
       end
     end
 
-    // R beat reaching the engine closes its entry
-    if (axi_mshr_read_rsp_valid) begin
-      mshr[axi_present_tag].closed = 1'b1;
-      if (mshr_axi_read_rsp_ready) begin
-        check(mshr[axi_present_tag].live && !mshr[axi_present_tag].returned,
-              "R beat taken for an entry not fetching");
-        mshr[axi_present_tag].returned = 1'b1;
-        axi_presenting = 1'b0;
-      end
+    // R FIFO pop, then push, which closes its entry
+    if (axi_mshr_read_rsp_valid && mshr_axi_read_rsp_ready) begin
+      check(mshr[axi_present_tag].live && !mshr[axi_present_tag].returned,
+            "R beat taken for an entry not fetching");
+      mshr[axi_present_tag].returned = 1'b1;
+      void'(axi_fifo_q.pop_front());
     end
+    if (axi_mshr_accept_valid) begin
+      index = int'(axi_mshr_accept_tag);
+      mshr[index].closed = 1'b1;
+      mshr[index].closed_at = cycle;
+      axi_fifo_q.push_back(index);
+    end
+    axi_presenting = axi_fifo_q.size() != 0;
 
     // AR
     if (mshr_axi_read_req_valid && axi_mshr_read_req_ready) begin
@@ -861,6 +888,8 @@ module tb_sfl_mshr;
     axi_force_tag = -1;
     axi_ready_percent = 70;
     axi_presenting = 1'b0;
+    axi_mshr_accept_valid = 1'b0;
+    axi_mshr_accept_tag = '0;
     fill_queue_count = 0;
     wdb_served_q = 1'b0;
     dr1_probe_slot = -1;
@@ -950,7 +979,9 @@ module tb_sfl_mshr;
     return line_from_tag(tag_t'({rnd32(), rnd32()}), set_t'(set));
   endfunction
 
-  // DR-2: sweep the join P3 cycle against the cycle the R beat reaches the engine
+  // DR-2: sweep the join P3 cycle against the cycle the R beat is pushed into the R FIFO. The
+  // join is taken when its P3 is no later than the push cycle, and the beat reaches the engine
+  // after it.
   task automatic directed_claim_sweep();
     line_addr_t line;
     int slot;
@@ -973,12 +1004,12 @@ module tb_sfl_mshr;
         axi_force_at = cycle + 4 + longint'(offset);
         repeat (8) next_cycle();
         check(dr2_result != 0, "claim sweep: the join never reached P3");
-        if (offset <= 0)
+        if (offset < 0)
           check(dr2_result == 1, $sformatf(
-                "DR-2: join at offset %0d from the claim was accepted", offset));
+                "DR-2: join %0d cycles after the push was accepted", -offset));
         else
           check(dr2_result == 2, $sformatf(
-                "claim sweep: join %0d cycles before the claim refused", offset));
+                "claim sweep: join %0d cycles before the push refused", offset));
         axi_auto = 1'b1;
         dr2_slot = -1;
       end
@@ -1109,14 +1140,16 @@ module tb_sfl_mshr;
     check(mshr_pipe_free_count == (MshrBits + 1)'(Mshrs), "entries still busy at the end");
     check(cov_completion_probe > 0, "coverage: no probe in a fill-completion cycle");
     check(cov_claim_refused > 0, "coverage: no join refused in a claim cycle");
+    check(cov_push_refused > 0, "coverage: no join refused the cycle after a push");
     check(cov_full_mshr > 0, "coverage: no entry reached 8 targets");
     check(cov_error_mixed > 0, "coverage: no AXI error fill with mixed targets");
     check(cov_bypass_fills > 0, "coverage: no bypass fill");
     check(cov_no_free > 0, "coverage: entries never ran out");
     check(cov_wdb_hold > 0, "coverage: write-data read never waited");
     check(cov_by_way_hits > 0, "coverage: no way lookup found its MSHR");
-    $display("joins %0d, refused %0d, claim-cycle refusals %0d, completion probes %0d", cov_joins,
-             cov_join_refused, cov_claim_refused, cov_completion_probe);
+    $display("joins %0d, refused %0d, claim-cycle refusals %0d, push refusals %0d", cov_joins,
+             cov_join_refused, cov_claim_refused, cov_push_refused);
+    $display("completion probes %0d", cov_completion_probe);
     $display("fills %0d, bypass %0d, error with mixed targets %0d, full entries %0d, responses %0d",
              cov_fills, cov_bypass_fills, cov_error_mixed, cov_full_mshr, cov_responses);
     $display("seed %0d, cycles %0d, checks %0d, errors %0d", seed_arg, cycle, checks, errors);
