@@ -27,7 +27,6 @@ module sfl_mshr_table
   mshr_entry_t   [Mshrs-1:0] entry_q;
   mshr_entry_t   [Mshrs-1:0] entry_d;
   logic          [Mshrs-1:0] entry_en;
-  logic          [Mshrs-1:0] closed_d;  // next closed flag, allocation aside
   free_state_t               free_q;
   free_state_t               free_d;
   logic                      free_en;
@@ -81,10 +80,6 @@ module sfl_mshr_table
     end
 
     assign entry_en[i] = cmd_hit || accept_hit || claim_hit || write_hit || release_hit;
-
-    // An allocation only takes an idle entry, which fails the join check on its state, so the
-    // clear is left out here to keep the late P3 command off the join register.
-    assign closed_d[i] = entry_q[i].closed || accept_hit;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) entry_q[i] <= '0;
@@ -159,23 +154,33 @@ module sfl_mshr_table
   join_check_t join_check_d;
   logic        join_check_en;
   logic        check_open_p2;
+  logic        check_closed_p2;
+  logic        check_closed_p3;
 
   assign check_state = entry_q[pipe_mshr_check_p2.index].state;
   assign check_addr = entry_q[pipe_mshr_check_p2.index].addr;
   assign check_targets = entry_q[pipe_mshr_check_p2.index].targets;
   assign check_bypass = entry_q[pipe_mshr_check_p2.index].bypass;
 
+  // Closed flag as it will be at the edge. The push index is compared rather than decoded, so
+  // the AXI master's ID-table read meets one 6-bit compare on its way to the join register. The
+  // clear at allocation is left out, because an allocated entry was idle and fails on its state.
+  assign check_closed_p2 = entry_q[pipe_mshr_check_p2.index].closed ||
+      (axi_table_accept.valid && axi_table_accept.index == pipe_mshr_check_p2.index);
+  assign check_closed_p3 = entry_q[join_check_q.index].closed ||
+      (axi_table_accept.valid && axi_table_accept.index == join_check_q.index);
+
   assign check_open_p2 = pipe_mshr_check_p2.valid && check_state == MSHR_PENDING &&
       check_addr == pipe_mshr_check_p2.addr &&
       check_targets < target_count_t'(MshrTargets) &&
-      !(check_bypass && pipe_mshr_check_p2.is_write) && !closed_d[pipe_mshr_check_p2.index];
+      !(check_bypass && pipe_mshr_check_p2.is_write) && !check_closed_p2;
 
   always_comb begin
     if (pipe_mshr_check_p2.advance) begin
       join_check_d.ok = check_open_p2;
       join_check_d.index = pipe_mshr_check_p2.index;
     end else begin
-      join_check_d.ok = join_check_q.ok && !closed_d[join_check_q.index];
+      join_check_d.ok = join_check_q.ok && !check_closed_p3;
       join_check_d.index = join_check_q.index;
     end
   end
