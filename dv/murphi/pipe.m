@@ -2,7 +2,7 @@
 
 const
   FIX_DR1: true;      -- P3 join rechecks that the MSHR still holds the line
-  FIX_DR2: true;      -- fill engine claims one cycle before reading targets
+  FIX_DR2: true;      -- joins stop the cycle after the R beat's push, before its claim
   FIX_STARVE: true;   -- next freed entry of a class is kept for the oldest retry
 
   NUM_LINES: 3;       -- lines 0 and 1 share set 0, the last line sits in set 1
@@ -17,8 +17,8 @@ const
   MAX_RETRIES: 6;     -- bound on retries of the oldest entry
 
   EV_ARRIVAL: 1;      -- reads of every line, then writes of all but the last
-  EV_BEAT: EV_ARRIVAL + 2 * NUM_LINES - 1;
-  EV_WDONE: EV_BEAT + NUM_MSHRS;
+  EV_PUSH: EV_ARRIVAL + 2 * NUM_LINES - 1;
+  EV_WDONE: EV_PUSH + NUM_MSHRS;
   EV_BRESP: EV_WDONE + NUM_TRACKERS;
   EVENTS: EV_BRESP + NUM_TRACKERS;
 
@@ -83,6 +83,7 @@ type
     state: mshr_state_t;
     line: line_t;
     bypass: boolean;
+    closed: boolean;          -- R beat pushed into the R FIFO
     way: way_t;
     count: target_count_t;
     targets: array [target_t] of target_rec;
@@ -266,10 +267,10 @@ function event_legal(c: slice_t; ev: 0..EVENTS-1): boolean;
 begin
   if ev = 0 then
     return true;
-  elsif ev < EV_BEAT then
+  elsif ev < EV_PUSH then
     return c.entry_count < NUM_ENTRIES;
   elsif ev < EV_WDONE then
-    return c.mshrs[ev - EV_BEAT].state = M_PENDING & (!c.claim.valid | claim_moving(c));
+    return c.mshrs[ev - EV_PUSH].state = M_PENDING & !c.mshrs[ev - EV_PUSH].closed;
   elsif ev < EV_BRESP then
     return c.trackers[ev - EV_WDONE].state = T_DATA;
   end;
@@ -321,8 +322,8 @@ end;
 
 -- ONE CLOCK CYCLE
 
--- One environment event per cycle: a mesh request, an R beat, a W accept
--- or a B response. Line NUM_LINES-1 is only read.
+-- One environment event per cycle: a mesh request, an R beat pushed into the
+-- R FIFO, a W accept or a B response. Line NUM_LINES-1 is only read.
 ruleset event: 0..EVENTS-1; victim: way_t do
 rule "cycle"
   event_legal(s, event)
@@ -332,11 +333,11 @@ rule "cycle"
 ==>
 var
   arrival: 0..2*NUM_LINES;
+  push: 0..NUM_MSHRS;
   beat: 0..NUM_MSHRS;
   wdone: 0..NUM_TRACKERS;
   bresp: 0..NUM_TRACKERS;
   c: slice_t;
-  claim_now: array [mshr_t] of boolean;
   mshr_freed: array [mshr_t] of boolean;
   tracker_freed: array [tracker_t] of boolean;
   wb_freed: boolean;
@@ -362,20 +363,20 @@ var
 begin
   c := s;
   arrival := 0;
+  push := 0;
   beat := 0;
   wdone := 0;
   bresp := 0;
-  if event >= EV_ARRIVAL & event < EV_BEAT then
+  if event >= EV_ARRIVAL & event < EV_PUSH then
     arrival := event - EV_ARRIVAL + 1;
-  elsif event >= EV_BEAT & event < EV_WDONE then
-    beat := event - EV_BEAT + 1;
+  elsif event >= EV_PUSH & event < EV_WDONE then
+    push := event - EV_PUSH + 1;
   elsif event >= EV_WDONE & event < EV_BRESP then
     wdone := event - EV_WDONE + 1;
   elsif event >= EV_BRESP then
     bresp := event - EV_BRESP + 1;
   end;
   for i: mshr_t do
-    claim_now[i] := false;
     mshr_freed[i] := false;
   end;
   for i: tracker_t do
@@ -438,11 +439,24 @@ begin
     s.claim.valid := false;
   end;
 
-  -- R BEAT CLAIMS ITS MSHR
+  -- R BEAT PUSHED INTO THE R FIFO CLOSES ITS MSHR
+  if push != 0 then
+    s.mshrs[push - 1].closed := true;
+  end;
+
+  -- R BEAT AT THE HEAD CLAIMS ITS MSHR
+  -- The beat pushed in the cycle before is at the head. With two MSHRs and no
+  -- fill-response stall the claim register is free or moving by then.
+  for i: mshr_t do
+    if c.mshrs[i].state = M_PENDING & c.mshrs[i].closed then
+      assert beat = 0 "two R beats at the head";
+      assert !c.claim.valid | claim_moving(c) "R beat at the head waits for the claim register";
+      beat := i + 1;
+    end;
+  end;
   if beat != 0 then
     m := beat - 1;
     l := c.mshrs[m].line;
-    claim_now[m] := true;
     s.claim.valid := true;
     s.claim.mshr := m;
     s.claim.resp_error := false;
@@ -478,7 +492,7 @@ begin
     if c.p3.mshr_hit then
       m := c.p3.mshr;
       if c.mshrs[m].state = M_PENDING
-         & !(FIX_DR2 & claim_now[m])
+         & !(FIX_DR2 & c.mshrs[m].closed)
          & c.mshrs[m].count < NUM_TARGETS
          & !(c.mshrs[m].bypass & r.op = WRITE)
          & (!FIX_DR1 | c.mshrs[m].line = l) then
@@ -548,6 +562,7 @@ begin
         s.mshrs[m].state := M_PENDING;
         s.mshrs[m].line := l;
         s.mshrs[m].bypass := false;
+        s.mshrs[m].closed := false;
         s.mshrs[m].way := victim;
         s.mshrs[m].count := 1;
         s.mshrs[m].targets[0].op := r.op;
@@ -572,6 +587,7 @@ begin
         s.mshrs[m].state := M_PENDING;
         s.mshrs[m].line := l;
         s.mshrs[m].bypass := true;
+        s.mshrs[m].closed := false;
         s.mshrs[m].count := 1;
         s.mshrs[m].targets[0].op := READ;
         s.mshrs[m].targets[0].data := c.latest[l];
