@@ -12,6 +12,7 @@ module sfl_ingress_cov
     input logic       ingress_maint_op_taken,
     input pipe_op_t   ingress_pipe_op_p0,
     input logic       pipe_ingress_hold,
+    input logic       pipe_stall,
     input logic       ingress_pipe_stall_req,
     input err_event_t ingress_err_event,
     input err_event_t ingress_req_err_event
@@ -28,6 +29,10 @@ module sfl_ingress_cov
   cover property (@(posedge clk) disable iff (!rst_n)
                   maint_ingress_op_valid && !ingress_maint_op_taken && ingress_pipe_op_p0.valid
                   && !ingress_pipe_op_p0.is_maint);
+
+  // registered grant during a stall
+  cov_ingress_maint_grant_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(ingress_maint_op_taken) && pipe_stall);
 
   cov_ingress_hold :
   cover property (@(posedge clk) disable iff (!rst_n) pipe_ingress_hold && mesh_req_valid);
@@ -55,6 +60,7 @@ bind sfl_ingress sfl_ingress_cov u_sfl_ingress_cov (
     .ingress_maint_op_taken(ingress_maint_op_taken),
     .ingress_pipe_op_p0    (ingress_pipe_op_p0),
     .pipe_ingress_hold     (pipe_ingress_hold),
+    .pipe_stall            (pipe_stall),
     .ingress_pipe_stall_req(ingress_pipe_stall_req),
     .ingress_err_event     (ingress_err_event),
     .ingress_req_err_event (ingress_req_err_event)

@@ -15,6 +15,8 @@ module sfl_maint_chk
     input pred_flush_t          maint_pred_flush,
     input logic                 maint_sampler_rotate,
     input logic                 maint_ingress_init_done,
+    input logic                 flight_push,
+    input maint_op_t            flight_push_op,
     input logic                 flight_full,
     input logic                 flight_empty,
     input logic           [3:0] held
@@ -41,8 +43,15 @@ module sfl_maint_chk
       maint_ingress_op_valid && maint_ingress_init_done |-> maint_ingress_op.kind != MOP_INIT)
   else $error("sfl_maint: MOP_INIT after the sweep");
 
+  // REGISTERED GRANT
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingress_maint_op_taken |=> flight_push && flight_push_op == $past(
+      maint_ingress_op
+  ))
+  else $error("sfl_maint: in-flight queue did not record the operation taken");
+
   // QUEUES
-  assert property (@(posedge clk) disable iff (!rst_n) ingress_maint_op_taken |-> !flight_full)
+  assert property (@(posedge clk) disable iff (!rst_n) flight_push |-> !flight_full)
   else $error("sfl_maint: in-flight queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) pipe_maint_outcome_p3.valid |-> !flight_empty)
@@ -97,6 +106,8 @@ bind sfl_maint sfl_maint_chk u_sfl_maint_chk (
     .maint_pred_flush       (maint_pred_flush),
     .maint_sampler_rotate   (maint_sampler_rotate),
     .maint_ingress_init_done(maint_ingress_init_done),
+    .flight_push            (u_issue.grant_q),
+    .flight_push_op         (u_issue.present_q.head.item.op),
     .flight_full            (u_issue.flight_full),
     .flight_empty           (u_issue.flight_empty),
     .held                   (u_issue.held_total)

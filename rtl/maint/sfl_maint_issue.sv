@@ -1,4 +1,4 @@
-// Maintenance issue slot: presented operation, operations in flight and retries waiting to go again.
+// Maintenance issue slot: presented operations, operations in flight and retries waiting to go again.
 module sfl_maint_issue
   import sfl_pkg::*;
 #(
@@ -42,6 +42,11 @@ module sfl_maint_issue
   } present_t;
 
   typedef struct packed {
+    present_t next;  // presented in the cycle after a grant
+    present_t head;
+  } skid_t;
+
+  typedef struct packed {
     logic                 valid;
     logic                 ready;
     item_t                item;
@@ -63,30 +68,43 @@ module sfl_maint_issue
     logic                 last_scrub;  // the previous new operation was a scrub
   } count_t;
 
-  present_t                 present_q;
-  present_t                 present_d;
-  logic                     present_en;
-  retry_t   [    Slots-1:0] retry_q;
-  retry_t   [    Slots-1:0] retry_d;
-  logic                     retry_en;
-  capture_t                 capture_q;
-  capture_t                 capture_d;
-  logic                     capture_en;
-  count_t                   count_q;
-  count_t                   count_d;
-  logic                     count_en;
+  skid_t                present_q;
+  skid_t                present_d;
+  logic                 present_en;
+  logic                 grant_q;
+  logic                 grant_en;
+  skid_t                kept;
+  retry_t   [Slots-1:0] retry_q;
+  retry_t   [Slots-1:0] retry_d;
+  logic                 retry_en;
+  capture_t             capture_q;
+  capture_t             capture_d;
+  logic                 capture_en;
+  count_t               count_q;
+  count_t               count_d;
+  logic                 count_en;
+
+  // REGISTERED GRANT
+  // The grant is registered before the engine acts on it, because it settles late behind the
+  // pipeline stall. The head then still holds the operation granted in the previous cycle.
+  assign grant_en = ingress_maint_op_taken || grant_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grant_q <= 1'b0;
+    else if (grant_en) grant_q <= ingress_maint_op_taken;
+  end
 
   // OPERATIONS IN FLIGHT
   // Outcomes come back in issue order, so the head of the queue is the operation answered.
-  item_t                    flight_head;
+  item_t                 flight_head;
   // Queue levels are read by the checker.
   // verilator lint_off UNUSEDSIGNAL
-  logic                     flight_full;
-  logic                     flight_empty;
-  logic     [CountBits-1:0] flight_count;
+  logic                  flight_full;
+  logic                  flight_empty;
+  logic  [CountBits-1:0] flight_count;
   // verilator lint_on UNUSEDSIGNAL
-  logic                     outcome_valid;
-  logic                     outcome_retry;
+  logic                  outcome_valid;
+  logic                  outcome_retry;
 
   assign outcome_valid = pipe_maint_outcome_p3.valid;
   assign outcome_retry = pipe_maint_outcome_p3.outcome.retry;
@@ -97,8 +115,8 @@ module sfl_maint_issue
   ) u_flight (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (ingress_maint_op_taken),
-      .push_data(present_q.item),
+      .push     (grant_q),
+      .push_data(present_q.head.item),
       .pop      (outcome_valid),
       .pop_data (flight_head),
       .full     (flight_full),
@@ -168,7 +186,16 @@ module sfl_maint_issue
     end
   end
 
-  assign load = !present_q.valid || ingress_maint_op_taken;
+  // The granted head leaves, and one new operation fills a free entry.
+  always_comb begin
+    kept = present_q;
+    if (grant_q) begin
+      kept.head = present_q.next;
+      kept.next = '0;
+    end
+  end
+
+  assign load = !kept.next.valid;
   assign pick_retry = load && retry_ready != '0;
   // The last slot is kept for the scrubber, so waiting retries never hold back its pacing.
   assign held_total = count_q.held + CountBits'(capture_q.valid);
@@ -193,27 +220,34 @@ module sfl_maint_issue
   assign issue_walk_take  = take_walk;
   assign issue_scrub_take = take_scrub;
 
-  // PRESENTED OPERATION
-  // It stays unchanged until ingress takes it.
+  // PRESENTED OPERATIONS
+  // A presented operation stays unchanged until ingress takes it. The entry behind the head is
+  // presented in the cycle after a grant, so the slot can take one operation every cycle.
+  present_t fresh;
+
   always_comb begin
-    present_d = present_q;
-    if (load) begin
-      present_d.valid = pick_retry || take_walk || take_scrub;
-      if (pick_retry) present_d.item = retry_q[retry_pick].item;
-      else if (take_walk) present_d.item = '{scrub: 1'b0, op: walk_issue_op};
-      else if (take_scrub) present_d.item = '{scrub: 1'b1, op: scrub_issue_op};
-    end
+    fresh.valid = pick_retry || take_walk || take_scrub;
+    fresh.item  = '0;
+    if (pick_retry) fresh.item = retry_q[retry_pick].item;
+    else if (take_walk) fresh.item = '{scrub: 1'b0, op: walk_issue_op};
+    else if (take_scrub) fresh.item = '{scrub: 1'b1, op: scrub_issue_op};
   end
 
-  assign present_en = load;
+  always_comb begin
+    present_d = kept;
+    if (!kept.head.valid) present_d.head = fresh;
+    else if (!kept.next.valid) present_d.next = fresh;
+  end
+
+  assign present_en = load || grant_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) present_q <= '0;
     else if (present_en) present_q <= present_d;
   end
 
-  assign maint_ingress_op_valid = present_q.valid;
-  assign maint_ingress_op = present_q.item.op;
+  assign maint_ingress_op_valid = grant_q ? present_q.next.valid : present_q.head.valid;
+  assign maint_ingress_op = grant_q ? present_q.next.item.op : present_q.head.item.op;
 
   // RETRY STORE
   always_comb begin
