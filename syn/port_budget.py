@@ -83,7 +83,8 @@ def read_slice(path):
     """Instance connections of the slice, its struct field assigns and its ports."""
     text = re.sub(r"//.*", "", path.read_text())
     instances = []
-    pattern = re.compile(r"\b(sfl_\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(u_\w+)\s*\((.*?)\);", re.S)
+    pattern = re.compile(r"\b(sfl_\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(u_\w+|g_\w+\s*\[[^\]]*\])\s*\((.*?)\);",
+                         re.S)
     for match in pattern.finditer(text):
         connections = dict((port, expr.strip())
                            for port, expr in re.findall(r"\.(\w+)\s*\(([^()]*)\)", match.group(3)))

@@ -199,6 +199,7 @@ $(SYN_JOINT_ELAB): $(BUILD)/elab/joint__%.ok: $(BUILD)/elab/joint__%.f FORCE
 # the unit's budgets, in a block of constraint.sdc per unit.
 SFL_PARTS_sfl_mshr = sfl_mshr_table sfl_fill_engine
 SFL_PARTS_sfl_ingress = sfl_req_table sfl_ingress_issue sfl_maint_lock sfl_wdb
+SFL_PARTS_sfl_data_array = sfl_data_way
 PNR_PARENT ?= sfl_mshr
 PNR_PARTS ?= $(SFL_PARTS_$(PNR_PARENT))
 

@@ -1,3 +1,5 @@
+rtl/data/sfl_data_pkg.sv
 rtl/data/sfl_data_line_enc.sv
 rtl/data/sfl_data_line_dec.sv
+rtl/data/sfl_data_way.sv
 rtl/data/sfl_data_array.sv

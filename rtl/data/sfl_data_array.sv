@@ -1,6 +1,7 @@
 // Data array with its P4 to P7 stages and the fill write port.
 module sfl_data_array
   import sfl_pkg::*;
+  import sfl_data_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -31,19 +32,6 @@ module sfl_data_array
   localparam int unsigned ByteBits = 8;
   localparam int unsigned GranuleBytes = GranuleBits / ByteBits;
   localparam int unsigned WaitBits = $clog2(StarveCycles);
-
-  // Each way bank is split by the high set bits into sub-banks of one macro
-  // depth, so a read and a write of one way only conflict in one sub-bank.
-  localparam int unsigned MacroSetBits = 8;
-  localparam int unsigned SubBankBits = (SetBits > MacroSetBits) ? SetBits - MacroSetBits : 0;
-  localparam int unsigned SubBanks = 1 << SubBankBits;
-  localparam int unsigned SubBankSetBits = SetBits - SubBankBits;
-  localparam int unsigned SubBankSets = 1 << SubBankSetBits;
-  localparam int unsigned SubBankIdBits = (SubBankBits > 0) ? SubBankBits : 1;
-
-  typedef logic [DataWordBits-1:0] data_word_t;
-  typedef logic [SubBankIdBits-1:0] sub_bank_t;
-  typedef logic [SubBankSetBits-1:0] bank_addr_t;
 
   typedef struct packed {
     way_t      way;
@@ -184,57 +172,61 @@ module sfl_data_array
       .word  (fill_word)
   );
 
-  // WAY AND SUB-BANK RAMS
-  bank_addr_t                          addr_p4;
-  bank_addr_t                          addr_p7;
-  bank_addr_t                          addr_held;
-  bank_addr_t                          addr_fill;
-  logic       [Ways-1:0][SubBanks-1:0] read_hit_p4;
-  logic       [Ways-1:0][SubBanks-1:0] write_hit_p7;
-  logic       [Ways-1:0][SubBanks-1:0] write_hit_held;
-  logic       [Ways-1:0][SubBanks-1:0] fill_hit;
-  logic       [Ways-1:0][SubBanks-1:0] bank_en;
-  logic       [Ways-1:0][SubBanks-1:0] bank_we;
-  bank_addr_t [Ways-1:0][SubBanks-1:0] bank_addr;
-  data_word_t [Ways-1:0][SubBanks-1:0] bank_wdata;
-  data_word_t [Ways-1:0][SubBanks-1:0] bank_rdata;
+  // BANK SELECTS
+  bank_addr_t                            addr_p4;
+  bank_addr_t                            addr_p7;
+  bank_addr_t                            addr_held;
+  bank_addr_t                            addr_fill;
+  logic         [Ways-1:0][SubBanks-1:0] read_hit_p4;
+  logic         [Ways-1:0][SubBanks-1:0] write_hit_p7;
+  logic         [Ways-1:0][SubBanks-1:0] write_hit_held;
+  logic         [Ways-1:0][SubBanks-1:0] fill_hit;
+  bank_select_t [Ways-1:0][SubBanks-1:0] bank_select;
+  sub_bank_t                             sub_bank_p5;
+  data_word_t   [Ways-1:0]               way_rdata_p5;
 
-  assign addr_p4   = bank_addr_t'(stage_p4_q.set);
-  assign addr_p7   = bank_addr_t'(stage_p7_q.set);
+  assign addr_p4 = bank_addr_t'(stage_p4_q.set);
+  assign addr_p7 = bank_addr_t'(stage_p7_q.set);
   assign addr_held = bank_addr_t'(held_q.set);
   assign addr_fill = bank_addr_t'(mshr_data_fill.set);
+  assign sub_bank_p5 = sub_bank_of(stage_p5_q.set);
 
-  for (genvar w = 0; w < Ways; w++) begin : g_way
-    for (genvar s = 0; s < SubBanks; s++) begin : g_sub_bank
+  for (genvar w = 0; w < Ways; w++) begin : g_select_way
+    for (genvar s = 0; s < SubBanks; s++) begin : g_select_sub_bank
       localparam bank_t Bank = '{way: way_t'(w), sub_bank: sub_bank_t'(s)};
 
-      // The data selects leave out the late P4 read, which only takes the address.
       assign read_hit_p4[w][s] = read_now_p4 && bank_p4 == Bank;
       assign write_hit_held[w][s] = held_q.write && bank_held == Bank;
       assign write_hit_p7[w][s] = stage_p7_q.write && !hold_p7 && bank_p7 == Bank;
       assign fill_hit[w][s] = data_mshr_fill_ready && bank_fill == Bank;
 
-      assign bank_en[w][s] = read_hit_p4[w][s] || write_hit_p7[w][s] || write_hit_held[w][s] ||
-          fill_hit[w][s];
-      assign bank_we[w][s] = write_hit_p7[w][s] || write_hit_held[w][s] || fill_hit[w][s];
-      assign bank_addr[w][s] = write_hit_held[w][s] ? addr_held : write_hit_p7[w][s] ? addr_p7 :
-          fill_hit[w][s] ? addr_fill : addr_p4;
-      assign bank_wdata[w][s] = write_hit_held[w][s] ? word_held_q :
-          (stage_p7_q.write && bank_p7 == Bank) ? word_p7_q : fill_word;
-
-      sfl_ram_1p #(
-          .DEPTH(SubBankSets),
-          .WIDTH(DataWordBits)
-      ) u_bank (
-          .clk  (clk),
-          .en   (bank_en[w][s]),
-          .we   (bank_we[w][s]),
-          .addr (bank_addr[w][s]),
-          .wdata(bank_wdata[w][s]),
-          .rdata(bank_rdata[w][s])
-      );
+      // The data selects leave out the late P4 read, which only takes the address.
+      always_comb begin
+        bank_select[w][s].read_p4    = read_hit_p4[w][s];
+        bank_select[w][s].write_p7   = write_hit_p7[w][s];
+        bank_select[w][s].write_held = write_hit_held[w][s];
+        bank_select[w][s].write_fill = fill_hit[w][s];
+        bank_select[w][s].data_p7    = stage_p7_q.write && bank_p7 == Bank;
+      end
     end
   end
+
+  // WAYS
+  // The instance array keeps the name of the generate loop it replaced, so the
+  // bank paths g_way[w].g_sub_bank[s].u_bank used for backdoor access still hold.
+  sfl_data_way g_way[Ways-1:0] (
+      .clk                  (clk),
+      .array_way_select     (bank_select),
+      .array_way_addr_p4    (addr_p4),
+      .array_way_addr_p7    (addr_p7),
+      .array_way_addr_held  (addr_held),
+      .array_way_addr_fill  (addr_fill),
+      .array_way_word_p7    (word_p7_q),
+      .array_way_word_held  (word_held_q),
+      .array_way_word_fill  (fill_word),
+      .array_way_sub_bank_p5(sub_bank_p5),
+      .way_array_word_p5    (way_rdata_p5)
+  );
 
   // P5 STAGE
   always_comb begin
@@ -258,7 +250,7 @@ module sfl_data_array
   poison_t    data_ue_p5;
 
   sfl_data_line_dec u_dec (
-      .word         (bank_rdata[stage_p5_q.way][sub_bank_of(stage_p5_q.set)]),
+      .word         (way_rdata_p5[stage_p5_q.way]),
       .data         (line_fixed_p5),
       .corrected    (dec_corrected_p5),
       .uncorrectable(dec_uncorrectable_p5),
