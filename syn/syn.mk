@@ -200,6 +200,7 @@ $(SYN_JOINT_ELAB): $(BUILD)/elab/joint__%.ok: $(BUILD)/elab/joint__%.f FORCE
 SFL_PARTS_sfl_mshr = sfl_mshr_table sfl_fill_engine
 SFL_PARTS_sfl_ingress = sfl_req_table sfl_ingress_issue sfl_maint_lock sfl_wdb
 SFL_PARTS_sfl_data_array = sfl_data_way
+SFL_PARTS_sfl_axi_master = sfl_axi_id_table
 PNR_PARENT ?= sfl_mshr
 PNR_PARTS ?= $(SFL_PARTS_$(PNR_PARENT))
 

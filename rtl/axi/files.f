@@ -1,1 +1,2 @@
+rtl/axi/sfl_axi_id_table.sv
 rtl/axi/sfl_axi_master.sv

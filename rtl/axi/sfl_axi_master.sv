@@ -73,7 +73,6 @@ module sfl_axi_master
     output err_event_t axi_write_err_event
 );
 
-  localparam int unsigned Ids = 1 << AxiIdBits;
   localparam int unsigned ReadFifoDepth = 4;
   localparam int unsigned ReadCountBits = $clog2(ReadFifoDepth + 1);
 
@@ -83,18 +82,6 @@ module sfl_axi_master
   localparam logic ChannelWrite = 1'b1;
 
   typedef logic [AxiIdBits-1:0] axi_id_t;
-  typedef logic [Ids-1:0] id_vector_t;
-
-  typedef struct packed {
-    logic    any;
-    axi_id_t id;
-  } id_pick_t;
-
-  typedef struct packed {
-    id_vector_t busy;    // allocated to a request
-    id_vector_t issued;  // address phase done, a response is expected
-    id_pick_t   next;    // lowest free ID
-  } id_pool_t;
 
   typedef struct packed {
     logic       valid;
@@ -134,25 +121,6 @@ module sfl_axi_master
   localparam int unsigned ReadEntryBits = $bits(read_entry_t);
   localparam int unsigned WriteEntryBits = $bits(write_entry_t);
 
-  function automatic id_pick_t lowest_id(id_vector_t free);
-    id_pick_t pick;
-    pick = '0;
-    for (int i = Ids - 1; i >= 0; i--) begin
-      if (free[i]) begin
-        pick.any = 1'b1;
-        pick.id  = axi_id_t'(i);
-      end
-    end
-    return pick;
-  endfunction
-
-  function automatic id_vector_t id_onehot(logic enable, axi_id_t id);
-    id_vector_t vector;
-    vector = '0;
-    vector[id] = enable;
-    return vector;
-  endfunction
-
   function automatic err_event_t axi_event(logic valid, logic stray, err_kind_e kind,
                                            line_addr_t addr, axi_id_t id, logic channel,
                                            logic [1:0] resp);
@@ -175,49 +143,51 @@ module sfl_axi_master
     else if (!active_q) active_q <= 1'b1;
   end
 
-  // READ ID POOL
+  // READ IDS
   ar_slot_t ar_q;
   ar_slot_t ar_d;
   logic ar_en;
-  id_pool_t read_pool_q;
-  id_pool_t read_pool_d;
-  logic read_pool_en;
+  logic read_next_any;
+  axi_id_t read_next_id;
   logic read_accept;
   logic ar_fire;
   logic r_accept;
   logic r_in_flight;
-  id_vector_t read_clear;
-  id_vector_t read_free;
+  read_entry_t read_table_wdata;
+  read_entry_t read_table_rdata;
 
-  assign axi_mshr_read_req_ready = read_pool_q.next.any && (!ar_q.valid || axi_arready);
+  assign axi_mshr_read_req_ready = read_next_any && (!ar_q.valid || axi_arready);
   assign read_accept = mshr_axi_read_req_valid && axi_mshr_read_req_ready;
   assign ar_fire = axi_arvalid && axi_arready;
   assign r_accept = axi_rvalid && axi_rready;
-  assign r_in_flight = read_pool_q.issued[axi_rid];
-  assign read_clear = id_onehot(r_accept && r_in_flight, axi_rid);
-  assign read_free = ~read_pool_q.busy | read_clear;
 
-  always_comb begin
-    read_pool_d.busy = (read_pool_q.busy |
-                        id_onehot(read_accept, read_pool_q.next.id)) & ~read_clear;
-    read_pool_d.issued = (read_pool_q.issued | id_onehot(ar_fire, ar_q.id)) & ~read_clear;
-    read_pool_d.next = read_accept ? lowest_id(read_free & ~id_onehot(1'b1, read_pool_q.next.id)) :
-        lowest_id(read_free);
-  end
+  assign read_table_wdata.tag = mshr_axi_read_req.tag;
+  assign read_table_wdata.addr = mshr_axi_read_req.addr;
 
-  assign read_pool_en = read_accept || ar_fire || r_accept || !read_pool_q.next.any;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) read_pool_q <= '0;
-    else if (read_pool_en) read_pool_q <= read_pool_d;
-  end
+  sfl_axi_id_table #(
+      .AxiIdBits(AxiIdBits),
+      .EntryBits(ReadEntryBits)
+  ) u_read_ids (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .master_ids_allocate (read_accept),
+      .master_ids_entry    (read_table_wdata),
+      .ids_master_next_any (read_next_any),
+      .ids_master_next_id  (read_next_id),
+      .master_ids_issue    (ar_fire),
+      .master_ids_issue_id (ar_q.id),
+      .master_ids_return   (r_accept),
+      .master_ids_return_id(axi_rid),
+      .ids_master_in_flight(r_in_flight),
+      .ids_master_entry    (read_table_rdata)
+  );
 
   // AR CHANNEL
   always_comb begin
     ar_d = ar_q;
     if (read_accept) begin
       ar_d.valid = 1'b1;
-      ar_d.id    = read_pool_q.next.id;
+      ar_d.id    = read_next_id;
       ar_d.addr  = mshr_axi_read_req.addr;
     end else if (ar_fire) begin
       ar_d.valid = 1'b0;
@@ -239,27 +209,6 @@ module sfl_axi_master
   assign axi_arburst = AxiBurstIncr;
   assign axi_arcache = AxiCache;
   assign axi_arprot = AxiProt;
-
-  // READ ID TABLE
-  read_entry_t read_table_wdata;
-  read_entry_t read_table_rdata;
-
-  assign read_table_wdata.tag  = mshr_axi_read_req.tag;
-  assign read_table_wdata.addr = mshr_axi_read_req.addr;
-
-  sfl_ram_1r1w #(
-      .DEPTH(Ids),
-      .WIDTH(ReadEntryBits)
-  ) u_read_table (
-      .clk    (clk),
-      .rd_en  (r_accept),
-      .rd_addr(axi_rid),
-      .rd_data(read_table_rdata),
-      .wr_en  (read_accept),
-      .wr_addr(read_pool_q.next.id),
-      .wr_mask({ReadEntryBits{1'b1}}),
-      .wr_data(read_table_wdata)
-  );
 
   // R STAGE
   // The beat is registered while the ID table is read. RREADY counts the
@@ -371,12 +320,11 @@ module sfl_axi_master
       r_stage_q.resp
   );
 
-  // WRITE ID POOL
-  id_pool_t write_pool_q;
-  id_pool_t write_pool_d;
-  logic write_pool_en;
+  // WRITE IDS
   write_slot_t write_slot_q;
   write_slot_t write_slot_d;
+  logic write_next_any;
+  axi_id_t write_next_id;
   logic write_can_issue;
   logic write_start;
   logic write_done;
@@ -385,38 +333,39 @@ module sfl_axi_master
   axi_id_t write_id;
   logic b_accept;
   logic b_in_flight;
-  id_vector_t write_clear;
-  id_vector_t write_free;
+  write_entry_t write_table_wdata;
+  write_entry_t write_table_rdata;
 
-  assign write_can_issue = wbb_axi_write_req_valid &&
-      (write_slot_q.active || write_pool_q.next.any);
+  assign write_can_issue = wbb_axi_write_req_valid && (write_slot_q.active || write_next_any);
   assign write_start = write_can_issue && !write_slot_q.active;
-  assign write_id = write_slot_q.active ? write_slot_q.id : write_pool_q.next.id;
+  assign write_id = write_slot_q.active ? write_slot_q.id : write_next_id;
   assign aw_fire = axi_awvalid && axi_awready;
   assign w_fire = axi_wvalid && axi_wready;
   assign write_done = write_can_issue && (write_slot_q.aw_done || aw_fire) &&
       (write_slot_q.w_done || w_fire);
   assign axi_wbb_write_req_ready = write_done;
-
   assign b_accept = axi_bvalid && axi_bready;
-  assign b_in_flight = write_pool_q.issued[axi_bid];
-  assign write_clear = id_onehot(b_accept && b_in_flight, axi_bid);
-  assign write_free = ~write_pool_q.busy | write_clear;
 
-  always_comb begin
-    write_pool_d.busy = (write_pool_q.busy |
-                         id_onehot(write_start, write_pool_q.next.id)) & ~write_clear;
-    write_pool_d.issued = (write_pool_q.issued | id_onehot(write_done, write_id)) & ~write_clear;
-    write_pool_d.next = write_start ?
-        lowest_id(write_free & ~id_onehot(1'b1, write_pool_q.next.id)) : lowest_id(write_free);
-  end
+  assign write_table_wdata.tag = wbb_axi_write_req.tag;
+  assign write_table_wdata.addr = wbb_axi_write_req.addr;
 
-  assign write_pool_en = write_start || write_done || b_accept || !write_pool_q.next.any;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) write_pool_q <= '0;
-    else if (write_pool_en) write_pool_q <= write_pool_d;
-  end
+  sfl_axi_id_table #(
+      .AxiIdBits(AxiIdBits),
+      .EntryBits(WriteEntryBits)
+  ) u_write_ids (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .master_ids_allocate (write_start),
+      .master_ids_entry    (write_table_wdata),
+      .ids_master_next_any (write_next_any),
+      .ids_master_next_id  (write_next_id),
+      .master_ids_issue    (write_done),
+      .master_ids_issue_id (write_id),
+      .master_ids_return   (b_accept),
+      .master_ids_return_id(axi_bid),
+      .ids_master_in_flight(b_in_flight),
+      .ids_master_entry    (write_table_rdata)
+  );
 
   // WRITE SLOT
   // AW and W are driven straight from the write-back buffer's held request.
@@ -454,27 +403,6 @@ module sfl_axi_master
   assign axi_wstrb = wbb_axi_write_req.strobe;
   assign axi_wlast = 1'b1;
   assign axi_wuser = wbb_axi_write_req.poison;
-
-  // WRITE ID TABLE
-  write_entry_t write_table_wdata;
-  write_entry_t write_table_rdata;
-
-  assign write_table_wdata.tag  = wbb_axi_write_req.tag;
-  assign write_table_wdata.addr = wbb_axi_write_req.addr;
-
-  sfl_ram_1r1w #(
-      .DEPTH(Ids),
-      .WIDTH(WriteEntryBits)
-  ) u_write_table (
-      .clk    (clk),
-      .rd_en  (b_accept),
-      .rd_addr(axi_bid),
-      .rd_data(write_table_rdata),
-      .wr_en  (write_start),
-      .wr_addr(write_pool_q.next.id),
-      .wr_mask({WriteEntryBits{1'b1}}),
-      .wr_data(write_table_wdata)
-  );
 
   // B STAGE
   beat_stage_t b_stage_q;
