@@ -36,6 +36,9 @@ the parts meet the unit's neighbours as the unit does. A port that meets the
 unit's logic between its parts, or a slice port, takes the budgets of the
 slice's own ports, because that logic is not timed on its own. The parts'
 budgets go into a block of their own in SDC, keyed on the unit.
+A part with several instances (an instance array or two instances of one
+module) is laid out once, so each of its ports takes the tightest budget over
+its instances.
 """
 
 import argparse
@@ -208,7 +211,7 @@ def main():
         return bit
 
     port_bits = {}  # (unit, port bit name) -> slice bit
-    outer_bits = {}  # (part, port bit name) -> bit of a port of the parent unit
+    outer_bits = defaultdict(list)  # (part, port bit name) -> bits of ports of the parent unit
     glue_ports = set()  # (part, port bit name) met by the parent's own logic
     for unit, connections in instances:
         if unit not in timing:
@@ -236,7 +239,7 @@ def main():
                 offset = (int(select) if select.isdigit() else constants[select]) * widths[(unit, bus)]
             if net in top_ports:
                 if args.parent:
-                    outer_bits[(unit, name)] = (net, offset + (index or 0))
+                    outer_bits[(unit, name)].append((net, offset + (index or 0)))
                 continue
             port_bits[(unit, name)] = (net, offset + (index or 0))
 
@@ -291,12 +294,14 @@ def main():
 
     def outer_budget(unit, name, direction):
         """budget of a part port from its parent's port, or the slice's own"""
-        if (unit, name) in outer_bits:
-            bus, bit = outer_bits[(unit, name)]
+        default = TOP_INPUT_DELAY if direction == "input" else TOP_OUTPUT_DELAY
+        delays = []
+        for bus, bit in outer_bits.get((unit, name), []):
             budget = unit_budgets.get((bus, bit)) or unit_budgets.get((bus, None))
-            if budget is not None and budget[0] == direction:
-                return budget[1]
-        return TOP_INPUT_DELAY if direction == "input" else TOP_OUTPUT_DELAY
+            delays.append(budget[1] if budget is not None and budget[0] == direction else default)
+        if not delays or (unit, name) in glue_ports:
+            delays.append(default)
+        return max(delays)
 
     def input_arrival(unit, name):
         if (unit, name) in node_of:
