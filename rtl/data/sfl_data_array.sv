@@ -212,8 +212,8 @@ module sfl_data_array
   end
 
   // WAYS
-  // The instance array keeps the name of the generate loop it replaced, so the
-  // bank paths g_way[w].g_sub_bank[s].u_bank used for backdoor access still hold.
+  // The instance array takes a generate-block name, so the testbenches reach every bank for
+  // backdoor access at g_way[w].g_sub_bank[s].u_bank.
   sfl_data_way g_way[Ways-1:0] (
       .clk                  (clk),
       .array_way_select     (bank_select),
