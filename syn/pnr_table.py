@@ -1,25 +1,8 @@
 #!/usr/bin/env python3
-"""Collect the sign-off summaries of make pnr into one table.
-
-Usage: pnr_table.py [--rst FILE] REPORT_DIR TOP [TOP ...]
-
-REPORT_DIR holds one folder per layout top with the summary.txt that
-syn/pnr_check.tcl writes, and the commit.txt of the layout queue when there
-is one. An earlier attempt of a top is kept beside it as <top>.attempt<N>
-and gets a row of its own, and a folder without a summary may hold a
-note.txt that says why. A top without a summary, or a summary that lacks a
-field, is a FAIL row. A top whose latest attempt fails after an earlier one
-also failed is a MISS, with the best worst setup slack of its attempts. The
-exit status is 1 when any top does not pass. With --rst the rows of the tops
-that have been laid out are also written as a reStructuredText list table, for
-the physical design notes.
-"""
-
 import re
 import sys
 from pathlib import Path
 
-# Summary line prefix of every column taken from it
 FIELDS = [
     ("cells", "standard cells"),
     ("macros", "macros"),
@@ -34,26 +17,23 @@ FIELDS = [
 ]
 SLACKS = ("WC setup", "WC hold", "BC setup", "BC hold")
 
+USAGE = "usage: pnr_table.py [--rst FILE] REPORT_DIR TOP [TOP ...]"
 NOT_LAID_OUT = "FAIL (not laid out)"
 NUMBER = re.compile(r"^-?[0-9]+(\.[0-9]+)?$")
 
 
 def read_summary(path):
     values = {}
-    for line in path.read_text().splitlines():
-        words = line.split()
-        if len(words) < 2:
-            continue
-        if words[0] == "result":
+    for words in (line.split() for line in path.read_text().splitlines()):
+        if words[:1] == ["result"]:
             values["result"] = " ".join(words[1:])
-        else:
+        elif len(words) >= 2:
             values[" ".join(words[:-1])] = words[-1]
     return values
 
 
-def figures_pass(figures):
-    slacks = [float(figures[name]) for name in SLACKS]
-    return min(slacks) >= 0 and int(figures["DRC"]) == 0 and int(figures["unrouted"]) == 0
+def figures_of(row):
+    return dict(zip([name for name, _ in FIELDS], row[1:]))
 
 
 def commit_of(folder):
@@ -62,51 +42,45 @@ def commit_of(folder):
 
 
 def table_row(folder, label):
-    """label, the figures, the commit and the result of one attempt"""
     summary = folder / "summary.txt"
     if not summary.is_file():
         note = folder / "note.txt"
         reason = "no sign-off summary" + (": " + " ".join(note.read_text().split()) if note.is_file() else "")
         return [label] + ["-"] * len(FIELDS) + [commit_of(folder), f"FAIL ({reason})"]
     values = read_summary(summary)
-    row = [label]
-    missing = []
-    for _, key in FIELDS:
-        value = values.get(key)
-        if value is None or not NUMBER.match(value):
-            missing.append(key)
-            row.append("missing")
-        else:
-            row.append(value)
+    row = [label] + [values.get(key, "") for _, key in FIELDS]
+    missing = [key for (_, key), value in zip(FIELDS, row[1:]) if not NUMBER.match(value)]
+    row = [value if NUMBER.match(value) or index == 0 else "missing" for index, value in enumerate(row)]
+    figures = figures_of(row)
     result = values.get("result")
     if missing:
         result = "FAIL (no " + ", ".join(missing) + ")"
     elif result is None:
         result = "FAIL (no result line)"
-    elif result == "PASS" and not figures_pass(dict(zip([name for name, _ in FIELDS], row[1:]))):
+    elif result == "PASS" and (min(float(figures[name]) for name in SLACKS) < 0
+                               or int(figures["DRC"]) or int(figures["unrouted"])):
         result = "FAIL (figures disagree with the summary result)"
-    row += [commit_of(folder), result]
-    return row
+    return row + [commit_of(folder), result]
 
 
 def worst_setup(row):
-    figures = dict(zip([name for name, _ in FIELDS], row[1:]))
     try:
-        return min(float(figures["WC setup"]), float(figures["BC setup"]))
+        return min(float(figures_of(row)["WC setup"]), float(figures_of(row)["BC setup"]))
     except ValueError:
         return None
 
 
 def same_layout(first, second):
     """Two folders that hold the reports of one layout"""
-    names = ("summary.txt", "commit.txt")
-    return all((first / name).is_file() == (second / name).is_file() and
-               (not (first / name).is_file() or (first / name).read_text() == (second / name).read_text())
-               for name in names) and (first / "summary.txt").is_file()
+    def text(folder, name):
+        return (folder / name).read_text() if (folder / name).is_file() else None
+    return (first / "summary.txt").is_file() and all(
+        text(first, name) == text(second, name) for name in ("summary.txt", "commit.txt"))
 
 
 def top_rows(report_dir, top):
-    """Rows of a top's earlier attempts and its latest, and whether it passes"""
+    # An earlier attempt is kept beside its top as <top>.attempt<N>, and a top
+    # that fails again after a failed attempt is a MISS
     earlier = sorted((path for path in report_dir.glob(f"{top}.attempt*")
                       if re.fullmatch(re.escape(top) + r"\.attempt[0-9]+", path.name)),
                      key=lambda path: int(path.name.rsplit("attempt", 1)[1]))
@@ -132,7 +106,6 @@ RST_WIDTHS = "18 7 6 7 6 8 8 8 8 5 6 10 22"
 
 
 def rst_cell(index, cell):
-    """a figure with thousands separators and a sign on slacks, a unit name as code"""
     if cell in ("", "-"):
         return ""
     if index == 0:
@@ -159,10 +132,10 @@ def main():
     rst = None
     if args[:1] == ["--rst"]:
         if len(args) < 2:
-            sys.exit(__doc__)
+            sys.exit(USAGE)
         rst, args = Path(args[1]), args[2:]
     if len(args) < 2:
-        sys.exit(__doc__)
+        sys.exit(USAGE)
     report_dir = Path(args[0])
     rows = []
     failed = []
