@@ -24,7 +24,6 @@ def fail(message):
 
 
 def nodes(tree):
-    """Every object of a JSON tree, depth first in file order."""
     stack = [tree]
     while stack:
         node = stack.pop()
@@ -86,12 +85,10 @@ class Ast:
 
     def port(self, name):
         found = [port for port in self.ports if port["name"] == name]
-        if not found:
-            fail(f"no port {name}")
-        return found[0]
+        return found[0] if found else fail(f"no port {name}")
 
     def select(self, field):
-        """Bit offset, width and direction of port.field[index]... in the flat port."""
+        # Offset, width and direction of port.field[index] in the flat port
         name = re.match(r"\w+", field).group(0)
         entry = self.port(name)
         node = entry["type"]
@@ -169,7 +166,6 @@ def cmd_netlist(ast_path, unit, source, target):
 
 # FILE LISTS
 def expand(list_path, root, lists=None):
-    """Entries of a file list, following -f, with the nested lists in lists."""
     if not Path(list_path).is_file():
         fail(f"no file list {list_path}")
     entries = []
@@ -229,15 +225,13 @@ def source_digest(unit, set_bits):
     lists = [f"rtl/{unit}.f"]
     files = [entry for entry in expand(root / lists[0], root, lists)
              if not entry.startswith(("+", "-"))]
-    rows = []
-    for relative in sorted(set(lists + files + DIGEST_CONFIG)):
+    names = sorted(set(lists + files + DIGEST_CONFIG))
+    for relative in names:
         if not (root / relative).is_file():
             fail(f"{unit}: source {relative} is missing")
-        rows.append((hashlib.sha256((root / relative).read_bytes()).hexdigest(), relative))
-    whole = hashlib.sha256(f"{unit} {set_bits}\n".encode())
-    for digest, relative in rows:
-        whole.update(f"{digest}  {relative}\n".encode())
-    return whole.hexdigest(), rows
+    rows = [(hashlib.sha256((root / relative).read_bytes()).hexdigest(), relative) for relative in names]
+    text = f"{unit} {set_bits}\n" + "".join(f"{digest}  {relative}\n" for digest, relative in rows)
+    return hashlib.sha256(text.encode()).hexdigest(), rows
 
 
 def cmd_digest(unit, set_bits, target):
@@ -252,22 +246,18 @@ def cmd_digest(unit, set_bits, target):
     except (OSError, subprocess.CalledProcessError):
         commit = "unknown"
     lines = [f"digest {whole}", f"unit {unit}", f"set_bits {set_bits}", f"commit {commit}"]
-    lines += [f"file {digest}  {relative}" for digest, relative in rows]
-    Path(target).write_text("\n".join(lines) + "\n")
+    Path(target).write_text("".join(line + "\n" for line in lines + [f"file {digest}  {relative}"
+                                                                      for digest, relative in rows]))
 
 
 def cmd_digest_check(unit, set_bits, recorded_path):
     if not Path(recorded_path).is_file():
         fail(f"netlist of {unit} has no source digest ({recorded_path}), so the RTL it was "
              "synthesized from is unknown. Synthesize it again with the gate-level netlist rule.")
-    recorded, files = {}, {}
-    for line in Path(recorded_path).read_text().splitlines():
-        key, _, value = line.partition(" ")
-        if key == "file":
-            digest, _, relative = value.partition("  ")
-            files[relative] = digest
-        else:
-            recorded[key] = value
+    lines = [line.partition(" ") for line in Path(recorded_path).read_text().splitlines()]
+    recorded = {key: value for key, _, value in lines if key != "file"}
+    files = {relative: digest for digest, _, relative in
+             (value.partition("  ") for key, _, value in lines if key == "file")}
     if "digest" not in recorded:
         fail(f"{recorded_path} has no digest line")
     whole, rows = source_digest(unit, set_bits)
@@ -319,7 +309,7 @@ def cmd_reset_tb(ast_path, unit, controls_path, target, cycles):
            f"  localparam int unsigned Fields = {len(calls)};",
            f"  localparam int unsigned Bits = {bits};",
            "  localparam int unsigned ResetCycles = 8;",
-           f"  localparam int unsigned RunCycles = {cycles};", "", "  logic clk;", "  logic rst_n;"]
+           f"  localparam int unsigned RunCycles = {int(cycles)};", "", "  logic clk;", "  logic rst_n;"]
     out += [f"  logic [{ast.width(port['type']) - 1}:0] {port['name']};" for port in ast.ports
             if port["name"] not in ("clk", "rst_n")]
     out += ["", "  // Inputs are held at zero, so only the reset moves the unit", f"  {unit} u_dut ("]
@@ -381,20 +371,13 @@ def cmd_unreset(ast_path, unit, source, target, field):
 
 COMMANDS = {"netlist": (cmd_netlist, 4), "checkers": (cmd_checkers, 3),
             "unreset": (cmd_unreset, 5), "digest": (cmd_digest, 3),
-            "digest-check": (cmd_digest_check, 3)}
+            "digest-check": (cmd_digest_check, 3), "reset-tb": (cmd_reset_tb, 5)}
 
-
-def main(argv):
-    command, args = (argv[1], argv[2:]) if len(argv) > 1 else ("", [])
+if __name__ == "__main__":
+    command, args = (sys.argv[1], sys.argv[2:]) if len(sys.argv) > 1 else ("", [])
     if command == "top-list" and len(args) >= 3:
         cmd_top_list(args[0], args[1], args[2], args[3:])
-    elif command == "reset-tb" and len(args) == 5:
-        cmd_reset_tb(*args[:4], int(args[4]))
     elif command in COMMANDS and len(args) == COMMANDS[command][1]:
         COMMANDS[command][0](*args)
     else:
         fail(USAGE)
-
-
-if __name__ == "__main__":
-    main(sys.argv)
