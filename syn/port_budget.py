@@ -43,7 +43,7 @@ def read_ports(path):
 
 def read_slice(path):
     text = re.sub(r"//.*", "", path.read_text())
-    pattern = re.compile(r"\b(sfl_\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(u_\w+)\s*\((.*?)\);",
+    pattern = re.compile(r"\b(sfl_\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(u_\w+|g_\w+\s*\[[^\]]*\])\s*\((.*?)\);",
                          re.S)
     instances = [(match.group(1), {port: expr.strip() for port, expr in
                                    re.findall(r"\.(\w+)\s*\(([^()]*)\)", match.group(3))})
@@ -143,7 +143,7 @@ def main():
         return bit
 
     port_bits = {}  # (unit, port bit) to slice bit
-    outer_bits = {}  # (part, port bit) to a bit of a port of the parent unit
+    outer_bits = defaultdict(list)  # (part, port bit) to bits of ports of the parent unit
     glue_ports = set()  # (part, port bit) met by the parent's own logic
     for unit, connections in instances:
         if unit not in timing:
@@ -167,7 +167,7 @@ def main():
             if net not in top_ports:
                 port_bits[(unit, name)] = (net, offset + (index or 0))
             elif args.parent:
-                outer_bits[(unit, name)] = (net, offset + (index or 0))
+                outer_bits[(unit, name)].append((net, offset + (index or 0)))
 
     # Fields assigned into a packed struct, the first field the most significant
     source_width, source_of = {}, {}
@@ -212,13 +212,17 @@ def main():
     for unit, source, target, delay in paths:
         reverse[(unit, target)][source] = delay
 
+    # A part with several instances is laid out once, so each of its ports
+    # takes the tightest budget over its instances.
     def outer_budget(unit, name, direction):
-        if (unit, name) in outer_bits:
-            bus, bit = outer_bits[(unit, name)]
+        default = TOP_INPUT_DELAY if direction == "input" else TOP_OUTPUT_DELAY
+        delays = []
+        for bus, bit in outer_bits.get((unit, name), []):
             budget = unit_budgets.get((bus, bit)) or unit_budgets.get((bus, None))
-            if budget is not None and budget[0] == direction:
-                return budget[1]
-        return TOP_INPUT_DELAY if direction == "input" else TOP_OUTPUT_DELAY
+            delays.append(budget[1] if budget is not None and budget[0] == direction else default)
+        if not delays or (unit, name) in glue_ports:
+            delays.append(default)
+        return max(delays)
 
     def input_arrival(unit, name):
         if (unit, name) in node_of:
