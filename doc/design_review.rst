@@ -37,10 +37,10 @@ First review
        count. The engine walks one target fewer and frees m, so the write is
        lost or never answered.
      - lost write or hang
-     - the fill engine claims the MSHR one cycle before it reads the targets,
-       and P3 treats a claimed entry as closed
-     - ``top/dr2_join_vs_claim``, the MSHR unit test (joins refused in the
-       claim cycle), both Murphi models with the fix removed
+     - an MSHR is closed to joins from the cycle after its R beat is pushed
+       into the R FIFO, a cycle before the fill engine can claim it
+     - ``top/dr2_join_vs_claim``, the MSHR unit test (joins swept around the
+       push), both Murphi models with the fix removed
    * - DR-3
      - Every read holds a response slot from issue, and a miss keeps it for the
        whole round trip. With 16 slots only 16 misses are outstanding, about

@@ -501,6 +501,13 @@ completed when it joins, because its place in the line's order is fixed from
 then on. A write does not join a bypass fetch. It waits until the bypass read
 has returned, and then takes its own outcome.
 
+A fetch stops taking new targets two cycles after the R handshake of its line
+(``axi_rvalid`` and ``axi_rready`` high), which is the cycle after the beat is
+written into the AXI master's R FIFO. A request for the line that commits in
+that cycle or later retries. It waits until the fill has freed the MSHR and is then served
+as a hit, or after a bypass fetch takes its own outcome. A fetch also stops
+taking targets when it holds 8.
+
 Data and ordering
 -----------------
 

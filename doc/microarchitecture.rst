@@ -142,9 +142,8 @@ gets at least every other slot while it has work.
        join check of the entry found in P1, the parts of the P3 decision that
        do not need the victim (``sfl_tag_prepare``), registered
    * - P3
-     - one-hot victim pick from the registered order, join check closed
-       against the R beat at the fill engine head, resource check and
-       reservation, decision
+     - one-hot victim pick from the registered order, registered join check,
+       resource check and reservation, decision
        (``sfl_tag_commit``), tag and replacement-state writes, counter and
        sampler updates, outcome back to ingress or maintenance, hit-response
        slot released unless the operation responds
@@ -325,7 +324,7 @@ MSHR states:
    * - idle
      - no line
    * - pending
-     - fetch queued for AR or issued, takes new targets
+     - fetch queued for AR or issued, takes new targets until it is closed
    * - draining
      - claimed by the fill engine, targets being walked
    * - writing
@@ -338,18 +337,29 @@ that missed. Target writes are registered one cycle after P3.
 
 Join check. P3 joins a request to an MSHR only if, in P3, the entry is still
 pending, still holds the same line (it may have been freed and reallocated
-since P1), is not being claimed, has a free target place, and is not a bypass
-fetch when the request writes. Otherwise the request retries.
+since P1), is not closed, has a free target place, and is not a bypass fetch
+when the request writes. Otherwise the request retries and waits for that
+MSHR to be freed. An entry is closed from the cycle after its R beat is
+written into the R FIFO of the AXI master, which reports the push with its
+MSHR index (``axi_mshr_accept_valid``, ``axi_mshr_accept_tag``). The flag is
+cleared when the entry is next allocated.
 
 The MSHR file makes the check while the request is in P2 and registers the
-result, so P3 only closes it against the R beat at the engine head. Nothing
-else can change the entry between the two cycles. The P3 command of the P2
-cycle never names the same line, because the set interlock keeps one set out
-of P2 and P3 at once, and the pipe makes no command while it stalls. A head
-beat of the entry in the P2 cycle, or in any cycle that P3 holds its
-operation, has claimed it, so the registered result is cleared then. The
-MSHR checker compares the registered result with the whole check made in P3
-in every cycle.
+result, and ``mshr_pipe_join_ok_p3`` is that flop. Only a push can change the
+answer between the two cycles. The P3 command of the P2 cycle never names the
+same line, because the set interlock keeps one set out of P2 and P3 at once,
+and the pipe makes no command while it stalls. A claim, a walk or a release
+of the entry needs a push in an earlier cycle. A push in the P2 cycle, or in
+any cycle that P3 holds its operation, clears the registered result. The MSHR
+checker compares the registered result with the whole check made in P3 in
+every cycle.
+
+The R FIFO has no bypass, so a beat is at its head no earlier than the cycle
+after its push. Joins therefore stop at least one cycle before the fill
+engine claims the entry and reads its target count, and neither the AXI
+master's head nor a compare against it lies on the path into the tag
+pipeline. The bound checkers of the AXI master and the MSHR file assert this
+order.
 
 The fill engine has six stages.
 
@@ -361,10 +371,9 @@ The fill engine has six stages.
      - Work
    * - F0
      - R beat at the head of the R FIFO. The entry is claimed in the first
-       cycle its beat is at the head, and the join check treats the head entry
-       as closed in that cycle, so the target count read here is final. The
-       beat is popped once the fill-response queue has a place for every read
-       target and F1 is free.
+       cycle its beat is at the head. It was closed at least a cycle earlier,
+       so the target count read here is final. The beat is popped once the
+       fill-response queue has a place for every read target and F1 is free.
    * - F1
      - target walk, one target RAM read per cycle
    * - F2
@@ -386,8 +395,8 @@ sustains a fill per cycle. R beats wait in a 4-entry FIFO in the AXI master
 while the engine stalls, and RREADY falls when it is full. The FIFO keeps the
 MSHR index of each beat in a copy of its own with the same pushes and pops.
 The head's index then leaves a small multiplexer rather than the one that
-selects the 512-bit line, because it runs on into the join check and the P3
-outcome.
+selects the 512-bit line, because it runs on into the claim and the credit
+check of F0.
 
 A read miss with no eligible way, or one the predictor bypasses, gets a bypass
 MSHR. It fetches and answers its read targets without installing the line.

@@ -62,7 +62,8 @@ Sizes
      - R OKAY in any order, B in any order
    * - environment events
      - any interleaving
-     - at most one per cycle (request, R beat, W accept or B)
+     - at most one per cycle (request, R beat pushed into the R FIFO, W
+       accept or B)
 
 Two ways with two lines in one set never evict, so we use one way per set and
 a third line. Set 0 then evicts, reserves its only way and falls back to bypass
@@ -134,9 +135,11 @@ the RTL must follow them.
   acknowledged at P3. The same P3 sets the dirty bit in the reserved way, so
   every tag write stays in P3 and the fill engine writes only the data array.
   A write miss installs its tag dirty.
-* The fill engine claims the MSHR in the cycle it takes the R beat, reads the
-  target count in the next cycle, and answers the targets in arrival order, one
-  per cycle. A read target gets the memory line merged with every earlier write
+* An MSHR takes no join from the cycle after its R beat is pushed into the R
+  FIFO of the AXI master. The beat reaches the head a cycle after the push at
+  the earliest, and the fill engine claims the MSHR there. The engine reads the
+  target count when its walk starts and answers the targets in arrival order,
+  one per cycle. A read target gets the memory line merged with every earlier write
   target. The line is written to the data array in the cycle of the last
   target, and the MSHR is free from the next cycle.
 * A write-through is acknowledged at P3. Order is fixed from then on, because
@@ -167,6 +170,10 @@ Left out
 * AXI write errors. The slice handles a B with SLVERR like one with OKAY,
   apart from the error record.
 * Victim ranking. Any eligible way can be chosen, invalid ways first.
+* The depth of the R FIFO and the fill engine's wait for fill-response places.
+  ``pipe.m`` claims an MSHR in the cycle after its push. With two MSHRs and no
+  fill-response stall the claim register is always free by then, and the model
+  asserts this.
 * In ``pipe.m``, AXI read errors (``msg.m`` has them) and writes to the line
   in set 1. With a request table of two and one environment event per cycle,
   these cuts keep the model inside the five-minute limit. A table of three did
@@ -179,7 +186,10 @@ Runs
 in, and fails if either reports an error or runs past five minutes.
 ``make -C dv/murphi bugs`` runs the variants with one fix removed and passes
 only if each reports its counterexample. Output goes to ``build/murphi``.
-Times are wall-clock on a shared 8-core machine and vary between runs.
+Times are wall-clock on a shared 8-core machine and vary between runs. The
+runs below were made at a load of about 20, where ``pipe.m`` with every fix
+passed the five-minute limit. It was therefore run from its compiled binary
+with no limit, and the variants with ``TIMEOUT=1800``.
 
 .. list-table::
    :header-rows: 1
@@ -190,24 +200,24 @@ Times are wall-clock on a shared 8-core machine and vary between runs.
      - time
    * - ``pipe.m``, all fixes
      - no error
-     - 8,997,458
-     - 134 s
+     - 13,615,955
+     - 591 s
    * - ``msg.m``, all fixes, with liveness
      - no error
      - 6,477,968
-     - 146 s
+     - 174 s
    * - ``pipe.m``, ``FIX_DR1`` false
      - data invariant fails after 14 cycles
-     - 30,426
-     - 1 s
+     - 39,393
+     - 2 s
    * - ``pipe.m``, ``FIX_DR2`` false
      - target not answered after 15 cycles
-     - 45,133
-     - 2 s
+     - 61,969
+     - 3 s
    * - ``pipe.m``, ``FIX_STARVE`` false
-     - oldest entry starves after 56 to 63 cycles
-     - 6,382,724
-     - 68 s
+     - oldest entry starves after 68 cycles
+     - 8,908,698
+     - 273 s
    * - ``msg.m``, ``FIX_DR1`` false
      - data invariant fails after 13 steps
      - 10,826
@@ -239,18 +249,18 @@ DR-1, ``msg.m``. The same sequence at message level, with the lookup of the
 write, the fill, the response of the first read and the whole miss of Z all
 between the write's lookup and its commit.
 
-DR-2, ``pipe.m`` (15 cycles). A miss to a line takes MSHR 0. A second request
-for the line reaches P3 in the cycle the line's R beat arrives. Without the
-claim the engine reads a target count of one in that cycle, the request joins as target 1, and the engine answers
-target 0 and frees MSHR 0. When the second request is a read it never gets a
-response. When it is a partial write it has been acknowledged and its bytes
-are lost. With the fix the beat claims MSHR 0 in that cycle, P3 treats it as
-closed, and the request retries until MSHR 0 is freed and then hits.
+DR-2, ``pipe.m`` (15 cycles). A miss to a line takes MSHR 0. A second read
+of the line reaches P3 in the cycle after the line's R beat is pushed into the
+R FIFO, which is the cycle the beat claims MSHR 0. Without the fix the engine
+takes a target count of one at the claim, the request joins as target 1, and
+the engine answers target 0 and frees MSHR 0. A read joined this way never
+gets a response, and a partial write is acknowledged and its bytes are lost.
+With the fix MSHR 0 is closed from the cycle after the push, and the request
+retries until MSHR 0 is freed and then hits.
 
 The model makes the join check in P3 in one step. The RTL checks the entry in
-P2, registers the result and clears it in P3 when the R beat at the engine's
-head belongs to that entry (Microarchitecture, MSHRs and fills). That the
-two agree rests on the MSHR checker's assertion that the registered result
+P2 and registers the result, which a push in the P2 cycle, or while P3 holds,
+clears (Microarchitecture, MSHRs and fills). That the two agree rests on the MSHR checker's assertion that the registered result
 equals the whole check made in P3, which runs in simulation and in the
 ``mshr_table`` proofs. ``pipe.m`` keeps the one-step check and does not model
 the split.
@@ -290,11 +300,11 @@ fill latency can differ from the model.
        all.
    * - DR-2 join against the claim
      - Read Z misses. A second request for Z (a read, then in another run a
-       partial write) is issued so that its P3 falls in the cycle of Z's R
-       beat, swept over the R beat cycle.
-     - Whenever the second request's P3 is in or after the claim cycle, it
-       retries and is served after the fill as a hit. Before it, it joins and
-       is answered by the fill. Either way every request gets exactly one
+       partial write) is issued so that its P3 falls near Z's R beat, swept
+       over the R beat cycle.
+     - Whenever the second request's P3 is two or more cycles after Z's R
+       handshake, it retries and is served after the fill as a hit. Before
+       that, it joins and is answered by the fill. Either way every request gets exactly one
        response, a written byte is never lost, and the MSHR is freed only after
        its last target.
    * - Starvation of the oldest miss

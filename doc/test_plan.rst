@@ -1242,6 +1242,8 @@ MSHR file (``sfl_mshr_cov``):
 - ``cov_mshr_read_error_with_write``: an AXI read error on a fetch with a write target
 - ``cov_mshr_fill_waits_bank``, ``cov_mshr_wdb_port_waits``,
   ``cov_mshr_r_backpressure``: fill engine waits
+- ``cov_mshr_join_closed_by_push``: a P3 join refused because the entry's R
+  beat was pushed into the R FIFO in the cycle before
 
 Data array (``sfl_data_array_cov``):
 
