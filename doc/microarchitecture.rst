@@ -547,6 +547,16 @@ flush and sampler rotation run beside them with their own busy bit.
   from the capture register, so neither the counts nor the walk's end wait on
   the retry bit. A retried operation goes again one cycle later than it would
   with the bit used at once, and the walk ends in the same cycle.
+- The grant from ingress (``ingress_maint_op_taken``) settles late in its
+  cycle, behind the pipeline stall. The engine registers it and acts on it
+  one cycle later. The presented operation sits in a two-entry skid. In the
+  cycle after a grant the head still holds the granted operation, which
+  enters the in-flight queue then, and the entry behind it is presented
+  instead. The slot can still take a maintenance operation in every cycle,
+  as the sweep after reset does, and a taken operation is never presented
+  again.
+- The entry behind the head is filled while the head waits. A retry that
+  becomes ready in that time goes after the operation already there.
 - A clean's end waits for every tracker entry live at the end of its walk,
   traffic's included, to get its B.
 - ``MAINT_STATUS.WB_ERROR`` is set when any tracker entry is freed by an error
