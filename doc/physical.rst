@@ -222,11 +222,14 @@ synthesis, which optimizes across unit boundaries, reports no failing path
 (Full-size synthesis), so the table shows what unit-by-unit layout can close
 rather than the timing of the slice.
 
-The AXI read chain stays combinational, because the MSHR file's join check
-needs the R beat at the head of the fill engine in the same cycle, where the
-engine claims the entry and reads its final target count. Registering the head
-would delay every fill by a cycle and change the claim rule that the protocol
-model checks (Design review, DR-2).
+The MSHR file now closes an entry to joins when its R beat is pushed into the
+AXI master's R FIFO, a cycle before the fill engine can claim it
+(Microarchitecture, MSHRs and fills). ``mshr_pipe_join_ok_p3`` is then a flop
+of the MSHR file, and the AXI read chain no longer reaches the tag pipeline.
+In ``make budget-unit-sfl_mshr PNR_SET_BITS=8`` the join result leaves the
+unit 121 ps after its register, and ``axi_mshr_accept_tag`` needs 327 ps to
+the join register. The three rows of the AXI read chain above were timed
+before this change, and the table has not been regenerated since.
 
 The stall chain could be shortened in two ways, neither taken. A stall
 request flop of its own in the data array would save about 110 ps, because
