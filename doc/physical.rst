@@ -228,7 +228,7 @@ AXI master's R FIFO, a cycle before the fill engine can claim it
 of the MSHR file, and the AXI read chain no longer reaches the tag pipeline.
 In ``make budget-unit-sfl_mshr PNR_SET_BITS=8`` the join result leaves the
 unit 121 ps after its register, and ``axi_mshr_accept_tag`` needs 327 ps to
-the join register. The three rows of the AXI read chain above were timed
+its registers. The three rows of the AXI read chain above were timed
 before this change, and the table has not been regenerated since.
 
 The stall chain could be shortened in two ways, neither taken. A stall
