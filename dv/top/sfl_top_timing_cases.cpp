@@ -396,8 +396,9 @@ bool timing_join_read(const CaseArgs& args) { return join_case(args, kOpRead); }
 bool timing_join_partial(const CaseArgs& args) { return join_case(args, kOpWritePartial); }
 
 // MAINTENANCE AGAINST DATA-ARRAY STALLS
-// Every third request is a partial write hit in way 0, so its P7 write meets
-// the P4 read of the hit issued three slots later and the pipeline stalls.
+// Three requests in four are partial write hits in way 0, so a P7 write meets
+// the P4 read of a hit or clean in that bank three slots later and the
+// pipeline stalls.
 struct StallBench {
   TopTb& tb;
   RefModel model;
@@ -429,9 +430,10 @@ struct StallBench {
     Agent agent;
     agent.name = "bank0";
     agent.rate = rate;
+    agent.max_outstanding = 256;
     agent.generate = [lines, position](Rng& rng, MeshRequest& request) {
       uint64_t n = (*position)++;
-      uint8_t opcode = n % 3 == 0 ? kOpWritePartial : kOpRead;
+      uint8_t opcode = n % 4 == 3 ? kOpRead : kOpWritePartial;
       request = make_request(rng, opcode, (*lines)[n % lines->size()], 0);
     };
     tb.add_agent(agent);
@@ -440,6 +442,8 @@ struct StallBench {
   void stop_traffic() {
     for (size_t a = 0; a < tb.agents(); ++a) tb.agent(a).limit = tb.agent(a).issued;
     tb.wait_idle();
+    std::printf("traffic: %llu requests, no request credit in %llu cycles\n",
+                (unsigned long long)tb.agent(0).issued, (unsigned long long)tb.credit_starved_cycles());
   }
 };
 
@@ -562,7 +566,7 @@ bool timing_maint_single_ops(const CaseArgs& args) {
   tb.timing() = fixed_memory();
   if (!tb.wait_init()) return tb.finish();
   StallBench bench(tb);
-  const unsigned offsets = 12;
+  const unsigned offsets = 48;
   bench.preload(64);
   std::vector<uint64_t> clean_lines;
   std::vector<uint64_t> inval_lines;
@@ -631,24 +635,46 @@ bool timing_maint_walks(const CaseArgs& args) {
   StallBench bench(tb);
   bench.preload(64);
   if (!tb.ok()) return tb.finish();
+
+  // A third of the sets with a dirty line in way 0
+  std::map<uint64_t, LineData> bank0;
+  std::vector<MeshRequest> writes;
+  for (unsigned i = 0; i < 640; ++i) {
+    writes.push_back(make_request(tb.rng(), kOpWriteFull, line_in_set(bench.model, bench.sets.take(), tb.rng()), 0));
+  }
+  auto dirty_again = [&] {
+    std::vector<MeshRequest> again = writes;
+    for (MeshRequest& write : again) {
+      write.wdata = random_line(tb.rng());
+      bank0[write.line_addr] = write.wdata;
+    }
+    for (uint64_t line : bench.way1_lines) {
+      again.push_back(make_request(tb.rng(), kOpWriteFull, line, 0));
+      bench.model.access(to_request(again.back()));
+    }
+    send_answered(tb, again);
+  };
+  dirty_again();
+  for (const auto& [line, data] : bank0) {
+    TagView tag;
+    backdoor::read_tag(bench.model.set_index(line), 0, &tag);
+    if (!tag.valid || tag.line_addr != line) tb.fail("line " + hex64(line) + " not installed in way 0");
+  }
   std::set<uint64_t> way1(bench.way1_lines.begin(), bench.way1_lines.end());
   std::set<uint64_t> way0(bench.traffic_lines->begin(), bench.traffic_lines->end());
+  std::set<uint64_t> loaded;
+  for (const auto& [line, data] : bank0) loaded.insert(line);
+  auto bank0_writes = [&] {
+    std::vector<MemoryWrite> expected;
+    for (const auto& [line, data] : bank0) expected.push_back(MemoryWrite{line, data, kAllBytes});
+    return expected;
+  };
   bench.start_traffic(1.0);
   tb.step(200);
 
-  // Way 1 dirtied and answered before each command
-  auto dirty_way1 = [&](uint8_t opcode) {
-    std::vector<MeshRequest> writes;
-    for (uint64_t line : bench.way1_lines) {
-      writes.push_back(make_request(tb.rng(), opcode, line, 0));
-      bench.model.access(to_request(writes.back()));
-    }
-    send_answered(tb, writes);
-  };
-
   // Whole-slice clean
-  for (unsigned k = 0; k < 3 && tb.ok(); ++k) {
-    if (k) dirty_way1(k % 2 ? kOpWriteFull : kOpWritePartial);
+  for (unsigned k = 0; k < 2 && tb.ok(); ++k) {
+    if (k) dirty_again();
     MaintCommand clean;
     clean.op = MaintOp::kCleanAll;
     MaintOutcome expected = bench.model.maintain(clean);
@@ -659,25 +685,26 @@ bool timing_maint_walks(const CaseArgs& args) {
     std::string where = "CLEAN_ALL at offset " + std::to_string(k);
     std::printf("%s: done %llu cycles after the command, %zu AXI writes\n", where.c_str(),
                 (unsigned long long)(run.done - run.written), tb.write_log.size());
-    compare_axi_writes(tb, writes_of(tb, way1), expected_of(expected, way1), where);
+    compare_axi_writes(tb, writes_of(tb, way1), expected_of(expected, way1), where + ", way 1");
+    compare_axi_writes(tb, writes_of(tb, loaded), bank0_writes(), where + ", way 0");
     check_traffic_writes(tb, bench, where);
     for (uint64_t line : bench.way1_lines) check_cached(tb, bench.model, line, where);
   }
 
   // Way disable at the load of its bound
-  dirty_way1(kOpWritePartial);
+  dirty_again();
   tb.agent(0).rate = 0.5;
   tb.step(200);
   MaintCommand disable;
   disable.op = MaintOp::kWayDisable;
-  disable.way = 1;
+  disable.way = 0;
   MaintOutcome expected = bench.model.maintain(disable);
   tb.write_log.clear();
   tb.keep_logs = true;
-  uint32_t disabling = SFL_WAY_STATUS_DISABLING | (1u << SFL_WAY_STATUS_DISABLING_WAY_SHIFT);
-  CommandRun run = run_command(tb, disable, 3, bench.way1_lines[3], 200, 200000, [&] {
+  uint32_t disabling = SFL_WAY_STATUS_DISABLING;
+  CommandRun run = run_command(tb, disable, 2, writes[0].line_addr, 200, 200000, [&] {
     uint32_t status = tb.read_reg(SFL_WAY_STATUS_OFFSET);
-    if (status != disabling) tb.fail("WAY_STATUS " + hex64(status) + " while way 1 is being disabled");
+    if (status != disabling) tb.fail("WAY_STATUS " + hex64(status) + " while way 0 is being disabled");
   });
   tb.keep_logs = false;
   tb.figure("way_disable_cycles_under_stalls", double(run.done - run.written), "<= 10000");
@@ -685,14 +712,24 @@ bool timing_maint_walks(const CaseArgs& args) {
     tb.fail("way flush-and-disable above 10000 cycles");
   }
   uint32_t way_status = tb.read_reg(SFL_WAY_STATUS_OFFSET);
-  if (way_status != 2u) tb.fail("WAY_STATUS " + hex64(way_status) + " after WAY_DISABLE of way 1");
-  compare_axi_writes(tb, writes_of(tb, way1), expected_of(expected, way1), "WAY_DISABLE");
-  if (!writes_of(tb, way0).empty()) tb.fail("WAY_DISABLE of way 1 wrote back a line of way 0");
+  if (way_status != 1u) tb.fail("WAY_STATUS " + hex64(way_status) + " after WAY_DISABLE of way 0");
+  compare_axi_writes(tb, writes_of(tb, loaded), bank0_writes(), "WAY_DISABLE, way 0");
+  if (!writes_of(tb, way1).empty()) tb.fail("WAY_DISABLE of way 0 wrote back a line of way 1");
+  check_traffic_writes(tb, bench, "WAY_DISABLE");
   for (uint64_t line : bench.way1_lines) check_cached(tb, bench.model, line, "WAY_DISABLE");
+  for (const auto& [line, data] : bank0) {
+    for (unsigned way = 0; way < kWays; ++way) {
+      TagView tag;
+      backdoor::read_tag(bench.model.set_index(line), way, &tag);
+      if (tag.valid && tag.line_addr == line) {
+        tb.fail("line " + hex64(line) + " still in way " + std::to_string(way) + " after WAY_DISABLE");
+      }
+    }
+  }
 
   MaintCommand enable;
   enable.op = MaintOp::kWayEnable;
-  enable.way = 1;
+  enable.way = 0;
   bench.model.maintain(enable);
   run_command(tb, enable, 0, 0, 0, 20000);
   way_status = tb.read_reg(SFL_WAY_STATUS_OFFSET);
