@@ -396,9 +396,9 @@ bool timing_join_read(const CaseArgs& args) { return join_case(args, kOpRead); }
 bool timing_join_partial(const CaseArgs& args) { return join_case(args, kOpWritePartial); }
 
 // MAINTENANCE AGAINST DATA-ARRAY STALLS
-// Three requests in four are partial write hits in way 0, so a P7 write meets
-// the P4 read of a hit or clean in that bank three slots later and the
-// pipeline stalls.
+// Three requests in four are partial write hits in way 0, whose P7 writes
+// meet the P4 reads of later hits and cleans in that bank and stall the
+// pipeline.
 struct StallBench {
   TopTb& tb;
   RefModel model;
@@ -692,6 +692,7 @@ bool timing_maint_walks(const CaseArgs& args) {
   }
 
   // Way disable at the load of its bound
+  if (!tb.ok()) return tb.finish();
   dirty_again();
   tb.agent(0).rate = 0.5;
   tb.step(200);
