@@ -15,10 +15,14 @@
 namespace sfl {
 namespace {
 
-// Acceptance to P3 of a lone request is an estimate (table write, ready
-// vector, pick, P0 to P3). The sweeps hold if it is off by kDepthMargin.
-constexpr int kAcceptToP3 = 6;
+// The shortest acceptance to P3 the pipeline allows is 5 cycles (table and
+// ready vector written at acceptance, then pick and P0 to P3). P3 may come up
+// to kDepthMargin later, so a request is only required to join when it is
+// that much early. The first P3 cycle that must retry is kFirstClosed after
+// the R handshake.
+constexpr int kAcceptToP3 = 5;
 constexpr int kDepthMargin = 3;
+constexpr int kFirstClosed = 1;
 constexpr int kJoinSweep = 6;
 constexpr unsigned kJoinRounds = 3;
 // A retried request is answered well past this, after its MSHR is freed and
@@ -347,13 +351,13 @@ void check_join_rule(TopTb& tb, const std::vector<JoinTrial>& trials) {
   for (const JoinTrial& trial : trials) {
     if (trial.joined) {
       last_joined = std::max(last_joined, trial.offset);
-      if (trial.offset > kDepthMargin) {
+      if (trial.offset >= kFirstClosed) {
         tb.fail(std::string(trial.backlog ? "backlogged " : "") + "request at offset " +
                 std::to_string(trial.offset) + " joined after its MSHR's R beat was taken");
       }
     } else {
       first_retried = std::min(first_retried, trial.offset);
-      if (trial.offset < -kDepthMargin) {
+      if (trial.offset < kFirstClosed - kDepthMargin) {
         tb.fail(std::string(trial.backlog ? "backlogged " : "") + "request at offset " +
                 std::to_string(trial.offset) + " retried before its MSHR's R beat was taken");
       }
