@@ -19,9 +19,17 @@ PNR_SET_BITS ?= 8
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/config.mk \
 	WORK_HOME=$(2) SFL_TOP=$(3) SFL_SET_BITS=$(4)
 
-.PHONY: synth synth-units pnr pnr-units pnr-table pnr-budgets pnr-joint-boundaries pnr-part-budgets syn-tools
+.PHONY: synth synth-units pnr pnr-units pnr-table pnr-budgets pnr-part-budgets syn-tools
 
 comma := ,
+
+# work folder, top, report folder: OpenROAD on the synthesized netlist with
+# the flow's libraries, LEFs and cells not to use, before a script
+syn_sta = SFL_TOP=$(2) SFL_REPORTS=$(3) SFL_NETLIST=$(1)/results/asap7/$(2)/base/1_2_yosys.v \
+	SFL_LIBS="$$(sed -n 's/^WC_LIB_FILES: //p' $(1)/flow_vars.txt)" \
+	SFL_LEFS="$$(sed -n 's/^\(TECH_LEF\|SC_LEF\|ADDITIONAL_LEFS\): //p' $(1)/flow_vars.txt | tr '\n' ' ')" \
+	SFL_DONT_USE="$$(sed -n 's/^DONT_USE_CELLS: //p' $(1)/flow_vars.txt)" \
+	$(OPENROAD) -no_splash -exit
 
 # FLOW_HOME names the OpenROAD flow scripts
 syn-tools:
@@ -46,13 +54,8 @@ define syn_top_recipe
 	    print-SC_LEF print-ADDITIONAL_LEFS print-DONT_USE_CELLS > $(SYN_BUILD)/$(1)/flow_vars.txt 2>&1; then \
 	  echo "FAIL flow variables" > $(SYN_BUILD)/$(1)/status; \
 	else \
-	  flow_var() { sed -n "s/^$$1: //p" $(SYN_BUILD)/$(1)/flow_vars.txt; }; \
-	  SFL_TOP=$(1) SFL_SDC=$(SYN_DIR)/constraint.sdc SFL_LIBS="$$(flow_var WC_LIB_FILES)" \
-	  SFL_LEFS="$$(flow_var TECH_LEF) $$(flow_var SC_LEF) $$(flow_var ADDITIONAL_LEFS)" \
-	  SFL_DONT_USE="$$(flow_var DONT_USE_CELLS)" \
-	  SFL_NETLIST=$(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v \
-	  SFL_REPORTS=$(SYN_REPORTS)/$(1) \
-	    $(OPENROAD) -no_splash -exit $(SYN_DIR)/sta_report.tcl > $(SYN_BUILD)/$(1)/sta.log 2>&1; \
+	  SFL_SDC=$(SYN_DIR)/constraint.sdc $(call syn_sta,$(SYN_BUILD)/$(1),$(1),$(SYN_REPORTS)/$(1)) \
+	    $(SYN_DIR)/sta_report.tcl > $(SYN_BUILD)/$(1)/sta.log 2>&1; \
 	  cp $(SYN_BUILD)/$(1)/reports/asap7/$(1)/base/synth_stat.txt $(SYN_REPORTS)/$(1)/ 2>/dev/null; \
 	  if ! grep -q '^sta $(1):' $(SYN_BUILD)/$(1)/sta.log \
 	      || ! test -s $(SYN_REPORTS)/$(1)/summary.txt -a -s $(SYN_REPORTS)/$(1)/paths.txt \
@@ -141,56 +144,6 @@ pnr-budgets: syn-tools
 	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(SYN_DIR)/../rtl/sfl_slice.sv \
 	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --route $(BUDGET_ROUTE) --table $(BUDGET_WORK)/boundaries.txt
 
-# JOINT LAYOUT TOPS
-# The boundary table of the slice with a joint top in place of its units,
-# from the port timing of make pnr-budgets and the joint top's own. The
-# budgets it computes go to a scratch copy of constraint.sdc, because the
-# committed budgets are those of the units laid out alone.
-PNR_JOINT ?= sfl_joint_victim_part=$(subst $(eval) ,$(comma),$(SFL_JOINT_sfl_joint_victim_part))
-
-pnr-joint-boundaries: syn-tools budget-unit-$(firstword $(subst =, ,$(PNR_JOINT)))
-	@cp $(SYN_DIR)/constraint.sdc $(BUDGET_WORK)/joint.sdc
-	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(SYN_DIR)/../rtl/sfl_slice.sv \
-	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(BUDGET_WORK)/joint.sdc --route $(BUDGET_ROUTE) --joint $(PNR_JOINT) \
-	  --table $(BUDGET_WORK)/boundaries_$(firstword $(subst =, ,$(PNR_JOINT))).txt
-
-# JOINT TOPS IN LINT AND ELAB
-# make lint and make elab read only the builds of rtl/*.f, so every joint top
-# here is added to both, read from its units' file lists and checkers. A port
-# renamed in a unit then fails here rather than in a layout.
-SFL_JOINT_sfl_joint_victim_part = sfl_victim_sel sfl_partition_ctrl
-SYN_JOINT_TOPS := $(basename $(notdir $(wildcard $(SYN_DIR)/sfl_joint_*.sv)))
-joint_lists = $(addprefix rtl/,$(addsuffix .f,$(SFL_JOINT_$(1))))
-joint_top = $(patsubst joint__%,%,$(basename $(notdir $@)))
-joint_checker_lists = $(wildcard $(addprefix rtl/chk/,$(addsuffix _chk.f,$(SFL_JOINT_$(1)))))
-
-SYN_JOINT_LINT := $(addprefix $(BUILD)/lint/joint__,$(addsuffix .ok,$(SYN_JOINT_TOPS)))
-SYN_JOINT_ELAB := $(addprefix $(BUILD)/elab/joint__,$(addsuffix .ok,$(SYN_JOINT_TOPS)))
-lint: $(SYN_JOINT_LINT)
-elab: $(SYN_JOINT_ELAB)
-
-# The units' lists share the package and the common library, so each line is
-# kept once.
-$(SYN_JOINT_LINT:.ok=.f) $(SYN_JOINT_ELAB:.ok=.f): $(BUILD)/%.f: FORCE
-	@mkdir -p $(@D)
-	@test -n "$(SFL_JOINT_$(joint_top))" || { echo "ERROR: no units named for joint top $(joint_top)"; exit 1; }
-	@awk '!seen[$$0]++' $(call joint_lists,$(joint_top)) $(if $(filter $(BUILD)/lint/%,$@),$(call joint_checker_lists,$(joint_top))) > $@
-
-$(SYN_JOINT_LINT): $(BUILD)/lint/joint__%.ok: $(BUILD)/lint/joint__%.f FORCE
-	@echo "lint $* (syn/$*.sv with $(call joint_lists,$*))"
-	@$(VERILATOR) --lint-only --quiet -Wall --assert rtl/lint/verilator.vlt -f $< syn/$*.sv --top-module $*
-	@$(SLANG) -q -Wextra -Werror --allow-dup-initial-drivers -f $< syn/$*.sv --top $*
-	@touch $@
-
-$(SYN_JOINT_ELAB): $(BUILD)/elab/joint__%.ok: $(BUILD)/elab/joint__%.f FORCE
-	@echo "elab $* (syn/$*.sv with $(call joint_lists,$*))"
-	@$(YOSYS) -q -l $(BUILD)/elab/joint__$*.log -p "\
-	  read_slang -f $< syn/$*.sv --top $*; \
-	  hierarchy -check -top $*; proc; write_rtlil $(BUILD)/elab/joint__$*.il; flatten; \
-	  select -assert-none $(ELAB_LATCHES); check -assert"
-	@awk -f rtl/lint/undriven.awk $(BUILD)/elab/joint__$*.il
-	@touch $@
-
 # PARTS OF LARGE UNITS
 # A unit too large for one layout is laid out as parts, each one of its own
 # module instances and a top of its own (make pnr PNR_TOP=<part>). Each part
@@ -199,6 +152,8 @@ $(SYN_JOINT_ELAB): $(BUILD)/elab/joint__%.ok: $(BUILD)/elab/joint__%.f FORCE
 # the unit's budgets, in a block of constraint.sdc per unit.
 SFL_PARTS_sfl_mshr = sfl_mshr_table sfl_fill_engine
 SFL_PARTS_sfl_ingress = sfl_req_table sfl_ingress_issue sfl_maint_lock sfl_wdb
+SFL_PARTS_sfl_data_array = sfl_data_way
+SFL_PARTS_sfl_axi_master = sfl_axi_id_table
 PNR_PARENT ?= sfl_mshr
 PNR_PARTS ?= $(SFL_PARTS_$(PNR_PARENT))
 
@@ -219,25 +174,21 @@ budget-unit-%: syn-tools
 	  > $(BUDGET_WORK)/$*/synth.log 2>&1 || { echo "FAIL synthesis of $*"; exit 1; }
 	@$(call syn_flow,$(SYN_DIR),$(BUDGET_WORK)/$*,$*,$(PNR_SET_BITS)) print-WC_LIB_FILES print-TECH_LEF \
 	  print-SC_LEF print-ADDITIONAL_LEFS print-DONT_USE_CELLS > $(BUDGET_WORK)/$*/flow_vars.txt 2>&1
-	@flow_var() { sed -n "s/^$$1: //p" $(BUDGET_WORK)/$*/flow_vars.txt; }; \
-	  SFL_TOP=$* SFL_LIBS="$$(flow_var WC_LIB_FILES)" \
-	  SFL_LEFS="$$(flow_var TECH_LEF) $$(flow_var SC_LEF) $$(flow_var ADDITIONAL_LEFS)" \
-	  SFL_DONT_USE="$$(flow_var DONT_USE_CELLS)" \
-	  SFL_NETLIST=$(BUDGET_WORK)/$*/results/asap7/$*/base/1_2_yosys.v SFL_REPORTS=$(BUDGET_WORK)/$* \
-	    $(OPENROAD) -no_splash -exit $(SYN_DIR)/port_timing.tcl > $(BUDGET_WORK)/$*/ports.log 2>&1 \
+	@$(call syn_sta,$(BUDGET_WORK)/$*,$*,$(BUDGET_WORK)/$*) \
+	    $(SYN_DIR)/port_timing.tcl > $(BUDGET_WORK)/$*/ports.log 2>&1 \
 	  && test -s $(BUDGET_WORK)/$*/ports.tsv || { echo "FAIL port timing of $*"; exit 1; }
 
 # LAYOUT TABLE
 # One row per attempt from its sign-off summary, read from PNR_REPORTS (the
 # report folders of make pnr unless given). A unit that has not been laid out
-# is a FAIL row. A part or joint top gets rows once it has been laid out.
+# is a FAIL row. A part gets rows once it has been laid out.
 PNR_REPORTS ?= $(SYN_REPORTS)/pnr
-PNR_OTHER_TOPS = $(foreach unit,$(SYN_UNITS),$(SFL_PARTS_$(unit))) $(SYN_JOINT_TOPS)
+PNR_OTHER_TOPS = $(foreach unit,$(SYN_UNITS),$(SFL_PARTS_$(unit)))
 PNR_TABLE_TOPS ?= $(SYN_UNITS) \
 	$(foreach top,$(PNR_OTHER_TOPS),$(if $(wildcard $(PNR_REPORTS)/$(top) $(PNR_REPORTS)/$(top).attempt*),$(top)))
 
 pnr-table:
 	@mkdir -p $(SYN_REPORTS)/pnr
-	@$(PYTHON) $(SYN_DIR)/pnr_table.py --rst $(SYN_REPORTS)/pnr/table.rst $(PNR_REPORTS) $(PNR_TABLE_TOPS) \
+	@$(PYTHON) $(SYN_DIR)/pnr_table.py $(PNR_REPORTS) $(PNR_TABLE_TOPS) \
 	  > $(SYN_REPORTS)/pnr/table.txt; \
 	  status=$$?; cat $(SYN_REPORTS)/pnr/table.txt; exit $$status

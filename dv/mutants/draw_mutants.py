@@ -1,19 +1,4 @@
 #!/usr/bin/env python3
-"""Draw one-line RTL faults for the mutant table.
-
-The candidate lines are the code lines of the unit RTL (the files of the
-rtl/<dir>/files.f lists and of rtl/common.f) on which an operator of the fixed
-list applies. Comments, declarations, package localparams, elaboration
-messages and simulation-only code are left out. The lines are shuffled once
-with shuf, fed by a seeded byte stream, and the first 15 control lines and
-the first 15 data lines are taken. The operator of each line is picked from
-the operators that apply to it by a second seeded shuf. The rows are
-deliberate test bugs, applied only to copies of the RTL by run_mutants.py.
-
-A table that exists is never redrawn. A later draw (--add, with a new seed)
-only appends rows, on lines that hold no row yet.
-"""
-
 import argparse
 import csv
 import hashlib
@@ -25,8 +10,8 @@ import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 
-# FIXED OPERATOR LIST
-# name, pattern, replacement; the first match on the line is replaced
+# OPERATORS
+# The first match on the line is replaced
 OPERATORS = [
     ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
     ("ne_to_eq", r"!=(?!=)", "=="),
@@ -46,27 +31,11 @@ OPERATORS = [
 ]
 
 # UNITS AND TESTS
-# unit: (RTL file list, test). A test is dv/unit/<folder>/<name>.f, written
-# <folder>/<name>, or a top-level case, written top/<case>.
-UNITS = {
-    "ingress": ("rtl/sfl_ingress.f", "ingress/tb_sfl_ingress"),
-    "tag_pipe": ("rtl/sfl_tag_pipe.f", "tag_pipe/tb_sfl_tag_pipe"),
-    "victim_sel": ("rtl/sfl_victim_sel.f", "victim_sel/tb_sfl_victim_sel"),
-    "partition_ctrl": ("rtl/sfl_partition_ctrl.f", "partition_ctrl/tb_sfl_partition_ctrl"),
-    "predictor": ("rtl/sfl_predictor.f", "predictor/tb_sfl_predictor"),
-    "sampler": ("rtl/sfl_sampler.f", "predictor/tb_sfl_sampler"),
-    "data_array": ("rtl/sfl_data_array.f", "data_array/tb_sfl_data_array"),
-    "mshr": ("rtl/sfl_mshr.f", "mshr/tb_sfl_mshr"),
-    "wbb": ("rtl/sfl_wbb.f", "wbb/tb_sfl_wbb"),
-    "axi_master": ("rtl/sfl_axi_master.f", "axi_master/tb_sfl_axi_master"),
-    "stash_rsp": ("rtl/sfl_stash_rsp.f", "stash_rsp/tb_sfl_stash_rsp"),
-    "regs": ("rtl/sfl_regs.f", "regs/tb_sfl_regs"),
-    "err_rec": ("rtl/sfl_err_rec.f", "regs/tb_sfl_regs"),
-    "maint": ("rtl/sfl_maint.f", "maint/tb_sfl_maint"),
-}
+UNITS = ["ingress", "tag_pipe", "victim_sel", "partition_ctrl", "predictor", "sampler", "data_array",
+         "mshr", "wbb", "axi_master", "stash_rsp", "regs", "err_rec", "maint"]
+SHARED_TESTS = {"sampler": "predictor/tb_sfl_sampler", "err_rec": "regs/tb_sfl_regs"}
 
-# The library has one test per module. The reset synchronizer has no unit
-# test and is checked by the top-level reset case.
+# The reset synchronizer has no unit test of its own
 COMMON_LIST = "rtl/common.f"
 COMMON_TESTS = {
     "sfl_secded_pkg": "secded/tb_sfl_secded",
@@ -83,9 +52,6 @@ COMMON_TESTS = {
 MACRO_BLOCK_TEST = "ram/tb_sfl_ram_macro"
 
 # CLASSIFICATION
-# Control: a statement with a branch or select condition, one that sets a
-# decision flag to a constant bit, or one that names a handshake, state,
-# enable or counter signal. Data: every other statement.
 CONDITION = re.compile(r"^\s*(end\s+)?(else\s+)?(if|case|unique\s+case|priority\s+case)\b|\?")
 CONTROL_TOKENS = {
     "valid", "ready", "state", "busy", "retry", "stall", "grant", "free", "hold", "credit",
@@ -102,45 +68,35 @@ SKIP = re.compile(r"^\s*(`|import|parameter|module|endmodule|package|endpackage|
                   r"assert|assume|cover|property|sequence|typedef)\b|\$(error|fatal|warning|info|display)")
 
 FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test"]
+TABLE = os.path.join("dv", "mutants", "mutants.tsv")
+COUNT = 30
 
 
 def read_list(path):
-    """Files of a .f list, following nested -f lists."""
     files = []
-    with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
-        for line in handle:
-            line = line.strip()
-            if line.startswith("-f "):
-                files += read_list(line[3:].strip())
-            elif line.endswith(".sv"):
-                files.append(line)
+    for line in open(os.path.join(ROOT, path), encoding="utf-8"):
+        line = line.strip()
+        if line.startswith("-f "):
+            files += read_list(line[3:].strip())
+        elif line.endswith(".sv"):
+            files.append(line)
     return files
 
 
 def unit_files():
-    """(unit, file, test) of every unit RTL file under rtl/<dir>/."""
     common = read_list(COMMON_LIST)
-    result = []
-    for path in common:
-        stem = os.path.splitext(os.path.basename(path))[0]
-        result.append(("common", path, COMMON_TESTS[stem]))
-    for unit, (listing, test) in UNITS.items():
-        for path in read_list(listing):
-            if path in common or os.path.dirname(path) == "rtl":
-                continue
-            result.append((unit, path, test))
+    result = [("common", path, COMMON_TESTS[os.path.basename(path)[:-3]]) for path in common]
+    for unit in UNITS:
+        test = SHARED_TESTS.get(unit, f"{unit}/tb_sfl_{unit}")
+        result += [(unit, path, test) for path in read_list(f"rtl/sfl_{unit}.f")
+                   if path not in common and os.path.dirname(path) != "rtl"]
     return result
 
 
-def strip_comment(text):
-    return text.split("//", 1)[0]
-
-
 def code_lines(path):
-    """(line number, text, statement, in macro block) of the lines that may be mutated."""
     with open(os.path.join(ROOT, path), encoding="utf-8") as handle:
         lines = handle.read().split("\n")
-    codes = [strip_comment(text).strip() for text in lines]
+    codes = [text.split("//", 1)[0].strip() for text in lines]
     is_package = any(re.match(r"^package\b", code) for code in codes)
     conditional = 0
     macro_block = False
@@ -156,9 +112,8 @@ def code_lines(path):
             macro_block = True
         elif re.search(r":\s*g_flop\b", code):
             macro_block = False
-        if not code or SKIP.search(code) or DECLARATION.match(code) or re.match(r"^for\s*\(", code):
-            continue
-        if is_package and re.match(r"^localparam\b", code):
+        if (not code or SKIP.search(code) or DECLARATION.match(code) or re.match(r"^for\s*\(", code)
+                or is_package and re.match(r"^localparam\b", code)):
             continue
         yield number, text, statement(codes, number - 1), macro_block
 
@@ -168,7 +123,6 @@ CONTINUED_START = re.compile(r"^(&&|\|\||[&|^?:)+\-}])")
 
 
 def statement(codes, index):
-    """The code lines of the statement that holds line index."""
     first = last = index
     while first > 0 and (CONTINUED_START.match(codes[first]) or CONTINUED_END.search(codes[first - 1])):
         first -= 1
@@ -179,7 +133,6 @@ def statement(codes, index):
 
 
 def applicable(code):
-    """Operators that change the line, with the mutated code."""
     result = []
     for name, pattern, replacement in OPERATORS:
         match = re.search(pattern, code)
@@ -198,43 +151,33 @@ def classify(code):
     return "control" if tokens & CONTROL_TOKENS else "data"
 
 
-def random_source(seed, directory):
-    """A seeded byte stream for shuf (SHA-256 in counter mode)."""
-    path = os.path.join(directory, "random.bin")
-    with open(path, "wb") as handle:
+# shuf reads its random bytes from SHA-256 in counter mode
+def shuf(count, seed, directory):
+    source = os.path.join(directory, "random.bin")
+    with open(source, "wb") as handle:
         for block in range(1 << 14):
             handle.write(hashlib.sha256(("%s:%d" % (seed, block)).encode()).digest())
-    return path
-
-
-def shuf(count, source):
     lines = "".join("%d\n" % index for index in range(count))
     out = subprocess.run(["shuf", "--random-source=" + source], input=lines, text=True,
                          capture_output=True, check=True).stdout.split()
     return [int(index) for index in out]
 
 
-def read_table(path):
-    with open(path, encoding="utf-8") as handle:
-        return list(csv.DictReader((line for line in handle if not line.startswith("#")),
-                                   delimiter="\t"))
-
-
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--table", default=os.path.join("dv", "mutants", "mutants.tsv"))
-    parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="sfl-mutants-1")
     parser.add_argument("--add", action="store_true",
                         help="append rows to an existing table (use a new seed)")
     args = parser.parse_args()
-    table = os.path.join(ROOT, args.table)
+    table = os.path.join(ROOT, TABLE)
 
     existing = []
     if os.path.exists(table):
         if not args.add:
-            sys.exit("%s exists; a later draw only adds rows (--add --seed NEW)" % args.table)
-        existing = read_table(table)
+            sys.exit("%s exists; a later draw only adds rows (--add --seed NEW)" % TABLE)
+        with open(table, encoding="utf-8") as handle:
+            existing = list(csv.DictReader((line for line in handle if not line.startswith("#")),
+                                           delimiter="\t"))
     taken = {(row["file"], row["line"]) for row in existing}
 
     # CANDIDATE LINES
@@ -243,7 +186,7 @@ def main():
         for number, text, whole, macro_block in code_lines(path):
             if (path, str(number)) in taken:
                 continue
-            code = strip_comment(text)
+            code = text.split("//", 1)[0]
             operators = applicable(code)
             if not operators:
                 continue
@@ -253,9 +196,8 @@ def main():
 
     # DRAW
     with tempfile.TemporaryDirectory() as scratch:
-        source = random_source(args.seed, scratch)
-        order = shuf(len(pool), source)
-        want = {"control": args.count // 2, "data": args.count - args.count // 2}
+        order = shuf(len(pool), args.seed, scratch)
+        want = {"control": COUNT // 2, "data": COUNT - COUNT // 2}
         picked = []
         for index in order:
             row = pool[index]
@@ -263,26 +205,25 @@ def main():
                 want[row["class"]] -= 1
                 picked.append(row)
         if any(want.values()):
-            sys.exit("not enough candidate lines for %d mutants" % args.count)
+            sys.exit("not enough candidate lines for %d mutants" % COUNT)
 
         # OPERATOR PER LINE
         for offset, row in enumerate(picked):
             row["id"] = "M%02d" % (len(existing) + offset + 1)
-            choice = shuf(len(row["operators"]), random_source(args.seed + ":" + row["id"],
-                                                               scratch))[0]
+            choice = shuf(len(row["operators"]), args.seed + ":" + row["id"], scratch)[0]
             name, new = row["operators"][choice]
             row["operator"] = name
             row["old"] = row["text"].strip()
             row["new"] = (new + row["text"][len(row["code"]):]).strip()
 
-    os.makedirs(os.path.dirname(table), exist_ok=True)
-    with open(table, "w", encoding="utf-8", newline="") as handle:
-        handle.write("# Deliberate test bugs. Each row is a one-line RTL fault that run_mutants.py\n")
-        handle.write("# applies to a copy of the RTL, never to the product. Drawn by draw_mutants.py.\n")
+    # A later draw appends, so the rows and notes already committed stay as they are
+    with open(table, "a" if existing else "w", encoding="utf-8", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        for row in existing + picked:
-            writer.writerow({key: row[key] for key in FIELDS})
+        if not existing:
+            handle.write("# Deliberate test bugs. Each row is a one-line RTL fault that run_mutants.py\n"
+                         "# applies to a copy of the RTL, never to the product. Drawn by draw_mutants.py.\n")
+            writer.writeheader()
+        writer.writerows({key: row[key] for key in FIELDS} for row in picked)
     print("%d candidate lines (%d control), table has %d rows, %d new"
           % (len(pool), sum(row["class"] == "control" for row in pool),
              len(existing) + len(picked), len(picked)))
