@@ -34,6 +34,10 @@ module sfl_ingress_cov
   cov_ingress_maint_grant_stall :
   cover property (@(posedge clk) disable iff (!rst_n) $past(ingress_maint_op_taken) && pipe_stall);
 
+  // grant right after a stall
+  cov_ingress_maint_grant_after_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) ingress_maint_op_taken && $past(pipe_stall));
+
   cov_ingress_hold :
   cover property (@(posedge clk) disable iff (!rst_n) pipe_ingress_hold && mesh_req_valid);
 
