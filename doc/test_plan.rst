@@ -158,6 +158,96 @@ Corner cases
        lower one outside the mask is handled). The soak cases also inject tag
        UEs under traffic.
      - ``cov_tag_ue_victim_search``, ``cov_pipe_tag_ue_dec2``
+   * - a read reaching P3 in the cycle its fetch's R beat is accepted on AXI,
+       one cycle before or one after, with the R FIFO empty or with beats
+       waiting ahead of it
+     - ``top/timing_join_read``
+     - ``cov_mshr_join_closed_by_push``, ``cov_pipe_mshr_join``
+   * - the same for a partial write
+     - ``top/timing_join_partial``
+     - ``cov_mshr_join_closed_by_push``, ``cov_pipe_mshr_join``
+   * - a clean by set and way of a dirty line and an invalidate by address
+       granted the issue slot next to data-array stalls
+     - ``top/timing_maint_single_ops``
+     - ``cov_ingress_maint_grant_stall``,
+       ``cov_ingress_maint_grant_after_stall``, ``cov_data_stall_req``
+   * - a whole-slice clean and a way flush-and-disable walking under
+       data-array stalls
+     - ``top/timing_maint_walks``
+     - ``cov_ingress_maint_grant_stall``,
+       ``cov_ingress_maint_grant_after_stall``, ``cov_data_stall_req``
+
+Re-timed chains
+~~~~~~~~~~~~~~~
+
+The cases in ``dv/top/sfl_top_timing_cases.cpp`` exercise the two chains
+that were registered for timing: the P3 join check against the AXI R
+handshake, and the maintenance grant next to a data-array stall.
+
+The join cases hold the R beat of a read miss in memory and place a second
+request for the line so that it reaches P3 at a chosen offset from the beat's
+R handshake (``axi_rvalid`` and ``axi_rready``). Both cycles are taken at the
+ports, and P3 is taken as the acceptance cycle plus 5, the shortest path the
+pipeline allows (request table and ready vector written at acceptance, then
+pick and P0 to P3). We sweep offsets -6 to +6 three times with the R FIFO
+empty. Then every response credit is spent, so that the fill-response queue
+fills and two beats wait in the R FIFO ahead of the line's beat, and six
+offsets from -20 to +40 are run that way.
+
+- A joined read is answered one cycle after the first read, and a joined
+  partial write completes before the fill. A retried request is answered
+  several cycles after the fill lands.
+- A request at offset +1 or later must retry. One at offset -3 or earlier
+  must join, because P3 may come up to three cycles later than the shortest
+  path. Joins and retries must split at one offset.
+- Responses are compared with the reference model and the data checker, the
+  line's tag and data are read back through the backdoor against the model,
+  and each line must be read from AXI exactly once.
+
+The maintenance cases run traffic at full rate over 64 lines in way 0, three
+requests in four being partial write hits, so the pipeline stalls in about 7%
+of the cycles. ``top/timing_maint_single_ops`` writes a clean by set and way
+of a dirty way-0 line and an invalidate by address of another at 48
+successive offsets. The clean must write the line back exactly once with the
+model's data and must not report done while the harness holds its B. The
+invalidate must write nothing and drop the line. ``top/timing_maint_walks``
+adds 640 dirty lines in way 0 and runs two ``CLEAN_ALL`` commands and a
+``WAY_DISABLE`` of way 0 at 50% load, each with one B held. Every dirty line
+outside the traffic must be written back exactly once with its latest data,
+and a traffic line at most once. The disable must end within 10,000 cycles
+with ``WAY_STATUS`` reading the way disabled. ``MAINT_STATUS`` must read
+``CACHE_DONE`` alone after every command, and both cases end with the
+whole-slice clean, the memory comparison and the occupancy check.
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary built by ``make -f dv/top/top.mk`` with coverage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/timing_join_read``
+     - fail
+     - Reads at offsets -20 to 0 joined and reads at +2 to +40 retried,
+       backlogged ones included, but the three reads at +1 joined. Data,
+       responses and single AXI reads were correct. Listed in the known
+       issues.
+   * - ``top/timing_join_partial``
+     - fail
+     - the same split for partial writes, with the three at +1 joined
+   * - ``top/timing_maint_single_ops``
+     - pass
+     - 96 commands beside 9,738 requests, 1,195 stall cycles,
+       ``cov_ingress_maint_grant_stall`` hit 12 times and
+       ``cov_ingress_maint_grant_after_stall`` 20 times
+   * - ``top/timing_maint_walks``
+     - pass
+     - each ``CLEAN_ALL`` done about 65,600 cycles after its command, the
+       disable in 4,499 cycles, 210 stall cycles, the two grant cover points
+       hit 11 and 141 times
 
 ECC and poison
 --------------
@@ -1254,6 +1344,8 @@ Ingress (``sfl_ingress_cov``):
 - ``cov_ingress_fill_port_stall``: the 16-cycle fill port bound fires
 - ``cov_ingress_req_and_wdata``: request and write data in one cycle
 - ``cov_ingress_maint_waits``: maintenance waits while a request issues
+- ``cov_ingress_maint_grant_after_stall``: a maintenance grant in the cycle
+  after a stall
 - ``cov_ingress_hold``: requests arrive during a commit hold
 - ``cov_ingress_wdata_orphan``, ``cov_ingress_wdata_id``,
   ``cov_ingress_req_credit``: mesh protocol errors
