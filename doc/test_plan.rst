@@ -197,9 +197,10 @@ offsets from -20 to +40 are run that way.
 - A joined read is answered one cycle after the first read, and a joined
   partial write completes before the fill. A retried request is answered
   several cycles after the fill lands.
-- A request at offset +1 or later must retry. One at offset -3 or earlier
-  must join, because P3 may come up to three cycles later than the shortest
-  path. Joins and retries must split at one offset.
+- A fetch stops taking targets two cycles after the R handshake, so a
+  request at offset +2 or later must retry. One at offset -2 or earlier must
+  join, because P3 may come up to three cycles later than the shortest path.
+  Joins and retries must split at one offset.
 - Responses are compared with the reference model and the data checker, the
   line's tag and data are read back through the backdoor against the model,
   and each line must be read from AXI exactly once.
@@ -230,14 +231,15 @@ binary built by ``make -f dv/top/top.mk`` with coverage.
      - Result
      - Notes
    * - ``top/timing_join_read``
-     - fail
-     - Reads at offsets -20 to 0 joined and reads at +2 to +40 retried,
-       backlogged ones included, but the three reads at +1 joined. Data,
-       responses and single AXI reads were correct. Listed in the known
-       issues.
+     - pass
+     - Reads at offsets -20 to +1 joined and reads at +2 to +40 retried, the
+       backlogged ones included. ``cov_mshr_join_closed_by_push`` hit 3
+       times. On the RTL before the join was registered the case fails,
+       because backlogged reads at +4 to +40 joined.
    * - ``top/timing_join_partial``
-     - fail
-     - the same split for partial writes, with the three at +1 joined
+     - pass
+     - the same split for partial writes, and the same failure on the RTL
+       before the change
    * - ``top/timing_maint_single_ops``
      - pass
      - 96 commands beside 9,738 requests, 1,195 stall cycles,
@@ -1346,7 +1348,8 @@ Ingress (``sfl_ingress_cov``):
 - ``cov_ingress_fill_port_stall``: the 16-cycle fill port bound fires
 - ``cov_ingress_req_and_wdata``: request and write data in one cycle
 - ``cov_ingress_maint_waits``: maintenance waits while a request issues
-- ``cov_ingress_maint_grant_after_stall``: a maintenance grant in the cycle
+- ``cov_ingress_maint_grant_stall``, ``cov_ingress_maint_grant_after_stall``:
+  a stall in the cycle after a maintenance grant, and a grant in the cycle
   after a stall
 - ``cov_ingress_hold``: requests arrive during a commit hold
 - ``cov_ingress_wdata_orphan``, ``cov_ingress_wdata_id``,

@@ -18,11 +18,11 @@ namespace {
 // The shortest acceptance to P3 the pipeline allows is 5 cycles (table and
 // ready vector written at acceptance, then pick and P0 to P3). P3 may come up
 // to kDepthMargin later, so a request is only required to join when it is
-// that much early. The first P3 cycle that must retry is kFirstClosed after
-// the R handshake.
+// that much early. A fetch stops taking targets kFirstClosed cycles after the
+// R handshake of its line.
 constexpr int kAcceptToP3 = 5;
 constexpr int kDepthMargin = 3;
-constexpr int kFirstClosed = 1;
+constexpr int kFirstClosed = 2;
 constexpr int kJoinSweep = 6;
 constexpr unsigned kJoinRounds = 3;
 // A retried request is answered well past this, after its MSHR is freed and
