@@ -61,7 +61,8 @@ the package and the common library.
        every step of the next update
    * - Data array
      - ``data``
-     - ``sfl_data_array``, ``sfl_data_line_enc``, ``sfl_data_line_dec``
+     - ``sfl_data_array``, ``sfl_data_way``, ``sfl_data_line_enc``,
+       ``sfl_data_line_dec``
      - P4 to P7, 16 way banks, SECDED per granule, byte merge, poison, the fill
        write port
    * - MSHR file
@@ -76,7 +77,7 @@ the package and the common library.
        write tracker holding the line address until B, the tracker CAM
    * - AXI4 master
      - ``axi``
-     - ``sfl_axi_master``
+     - ``sfl_axi_master``, ``sfl_axi_id_table``
      - read and write ID pools and ID tables, AR, AW and W issue, the R FIFO,
        R and B matching, stray beat filter
    * - Stash and response unit
@@ -422,7 +423,11 @@ writes of one line off AXI together. While maintenance has work, 8 tracker
 entries and 4 write-back entries are kept for it.
 
 The AXI master hands each read and each write a free ID from its own pool and
-keeps the MSHR or tracker index and the line address in an ID table. An ID
+keeps the MSHR or tracker index and the line address in an ID table. Each
+channel's pool, its in-flight lookup and its ID table form one
+``sfl_axi_id_table``, instantiated for reads (``u_read_ids``) and for writes
+(``u_write_ids``). The R index queue stays beside the R beat FIFO, with which
+it pops. An ID
 returns to its pool only at the R or B handshake, so every return is matched by ID alone. A beat whose
 ID is not in flight is dropped and recorded. AW and W of one write-back are
 driven from the same held request, and its ID is kept until both handshakes
@@ -714,6 +719,13 @@ flops.
      - 1R1W
      - flops
      - flops
+
+Each way bank is one ``sfl_data_way``, instantiated 16 times as the instance
+array ``g_way``. It contains the way's sub-bank RAMs with their address and
+write-data selects and the P5 sub-bank read select. The bank-select decode,
+the held write, the fill port, the read multiplexer across ways, the ECC
+encoders and decoder and the P4 to P7 stage registers stay in
+``sfl_data_array``, so each way can be laid out as a part.
 
 At S = 11 the data macros take 804,895 um2 by their LEF outlines (33.25 by
 84.0 um for the wide tile, 16.72 by 42.0 um for the narrow one). Three wide

@@ -119,7 +119,12 @@ File and line in the table are those of ``dv/mutants/mutants.tsv``, as
 drawn or as last updated. When a line has moved, the runner follows the
 row's text if it occurs exactly once in the file. The texts of M07 and M13
 occur more than once in ``sfl_tag_commit.sv``, so their rows must give the
-present line of the same statement. Three rows follow a statement that moved to another place:
+present line of the same statement. Four rows follow a statement that moved to another place:
+
+- M22 moved with its text into ``sfl_axi_id_table.sv`` when each channel's ID
+  pool and table became a module of their own, so the one fault now applies
+  to the table of both channels. The row names that file and its parameter
+  name.
 
 - M18 moved with its text into ``sfl_tag_prepare.sv`` when the new tag word
   is built in P2, and the row names that file.
@@ -381,9 +386,9 @@ its own.
      - killed
    * - M22
      - axi_master
-     - ``axi/sfl_axi_master.sv:475``
-     - ``.wr_mask({WriteEntryBits{1'b1}}),``
-     - ``.wr_mask({WriteEntryBits{1'b0}}),``
+     - ``axi/sfl_axi_id_table.sv:102``
+     - ``.wr_mask({EntryBits{1'b1}}),``
+     - ``.wr_mask({EntryBits{1'b0}}),``
      - data
      - ``axi_master/tb_sfl_axi_master``
      - killed

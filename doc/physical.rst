@@ -31,10 +31,10 @@ by at most about 330 cells per unit.
    ``sfl_partition_ctrl``, "12,888", 0, "1,670", whole
    ``sfl_wbb``, "23,518", 10, "6,127", whole
    ``sfl_tag_pipe``, "32,986", 30, "12,278", whole
-   ``sfl_axi_master``, "43,702", 0, "6,439", "not split, no module boundary"
+   ``sfl_axi_master``, "43,702", 0, "6,439", as parts
    ``sfl_ingress``, "57,285", 10, "10,512", as parts
    ``sfl_mshr``, "63,200", 4, "9,843", as parts
-   ``sfl_data_array``, "79,801", 48, "107,015", "not split, no module boundary"
+   ``sfl_data_array``, "79,801", 48, "107,015", as parts
 
 Floorplan
 ~~~~~~~~~
@@ -112,12 +112,19 @@ issue slot, is 253 ps short with route (153 ps with none), because it starts
 from the tag pipeline's request outcome, which arrives late on the AXI read
 chain (Combinational boundaries). The write-data buffer has 1,145 ps to spare.
 
-``sfl_axi_master`` and ``sfl_data_array`` have no module boundary to split
-along. The AXI master is one module with its two ID tables (``sfl_ram_1r1w``,
-64 entries each, built of flops) and its read FIFO. The data array is one
-module whose 16 ways of banks are a generate loop of ``sfl_ram_1p`` with their
-selects, beside the ECC encoders and decoder. Parts would need new modules
-(groups of four ways, or the ID tables with their lookups).
+The data array is laid out as 16 instances of one part, ``sfl_data_way``
+(2,619 cells with 3 macros), and a body of 37,695 cells (the bank-select
+decode, the held write, the fill port, the read multiplexer across ways, ECC
+and the P4 to P7 registers). The AXI master is laid out as two instances of
+``sfl_axi_id_table`` (14,705 cells each, the ID pool, its in-flight lookup and
+the ID table of one channel) and a body of 13,817 cells. A part with several
+instances is laid out once, so ``syn/port_budget.py --parent`` gives each of
+its ports the tightest budget over its instances. Every port of these parts
+meets the unit's body, so every part port takes the slice port budget of
+560 ps, against at most 315 ps needed on an input and 218 ps on an output.
+The part figures come from ``make budget-unit-<part> PNR_SET_BITS=8`` and the
+body figures from the same synthesis with the part as a black box, which
+gives cell counts but no port timing. None of these parts has been laid out.
 
 Port budgets
 ------------
