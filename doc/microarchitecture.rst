@@ -201,16 +201,22 @@ The pipeline has exactly these.
   The held write cannot be read stale, because the set interlock keeps a
   younger operation of the same set two cycles behind the older one's P7.
 - Fill port bound. Fills write a way bank only in cycles that neither P4, P7
-  nor a held write uses it. Once a fill has waited 16 cycles, the data array
-  requests a stall until the fill is written. That takes at most 5 cycles,
-  because P5 to P7 and the held write still drain during the stall and each
-  may hold the bank. A one-cycle stall, as in the architecture, is not
-  enough for the same reason.
+  nor a held write uses it. P4 counts as using its bank whenever it holds a
+  read, also in a stall cycle, so the fill port does not wait for
+  ``pipe_stall``. Once a fill has waited 16 cycles, the data array requests a
+  stall until the fill is written, and P4 no longer counts. That takes at
+  most 5 cycles, because P5 to P7 and the held write still drain during the
+  stall and each may hold the bank. A one-cycle stall, as in the
+  architecture, is not enough for the same reason.
 - Write-data buffer port bound. The data path owns the buffer's read port
-  whenever P4 reads it, and the fill engine gets it otherwise. A fill engine
-  read that has waited 16 cycles stalls the pipeline for one cycle, in which
-  P4 is held and the fill engine is served. Without these bounds a stream of
-  write hits would keep fills with write targets out for good.
+  whenever P4 holds a write, also in a stall cycle, and the fill engine gets
+  it otherwise. A read made in a stall cycle is not used, because P5 is empty
+  in the next cycle. A fill engine read that has waited 16 cycles makes the
+  ingress request a one-cycle stall, in which P4 is held and the fill engine
+  is served. Without these bounds a stream of write hits would keep fills
+  with write targets out for good. Neither port choice reads ``pipe_stall``,
+  so the stall does not run on through the grant into the fill engine and
+  the AXI master's RREADY.
 - Commit drain. A commit stops issue until P1 to P3 are empty, then copies
   shadow into active configuration in one cycle, for at most 4 bubbles.
 - Occupancy forwarding. The quota flags that P2 uses already include the

@@ -48,8 +48,8 @@ module sfl_data_array_chk
   else $error("sfl_data_array: P4 moved during a stall");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-                   data_ingress_wdb_read_p4.valid |-> !pipe_stall && stage_p4_q.use_wdb)
-  else $error("sfl_data_array: write-data buffer read in a stall cycle");
+                   data_ingress_wdb_read_p4.valid |-> stage_p4_q.valid && stage_p4_q.use_wdb)
+  else $error("sfl_data_array: write-data buffer read without a P4 write");
 
   // BANKS
   for (genvar w = 0; w < Ways; w++) begin : g_way

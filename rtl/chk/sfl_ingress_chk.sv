@@ -213,13 +213,18 @@ module sfl_ingress_chk
 
   // WRITE-DATA BUFFER
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_ingress_wdb_read_p4.valid |-> !pipe_stall && wdb_busy[data_ingress_wdb_read_p4.index])
-  else $error("sfl_ingress: data-path read under a stall or of a free entry");
+      data_ingress_wdb_read_p4.valid |-> wdb_busy[data_ingress_wdb_read_p4.index])
+  else $error("sfl_ingress: data-path read of a free entry");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      ingress_mshr_wdb_grant |-> mshr_ingress_wdb_read.valid && !data_ingress_wdb_read_p4.valid
+      ingress_mshr_wdb_grant |-> mshr_ingress_wdb_read.valid
+      && (!data_ingress_wdb_read_p4.valid || ingress_pipe_stall_req)
       && wdb_busy[mshr_ingress_wdb_read.index])
   else $error("sfl_ingress: fill engine granted a busy port or a free entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_ingress_wdb_read_p4.valid && !pipe_stall |-> !ingress_mshr_wdb_grant)
+  else $error("sfl_ingress: fill engine took the port from an advancing P4 read");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       ingress_pipe_stall_req |=> !ingress_pipe_stall_req)

@@ -96,7 +96,7 @@ module sfl_data_array
   end
 
   always_comb begin
-    data_ingress_wdb_read_p4.valid = stage_p4_q.valid && stage_p4_q.use_wdb && !pipe_stall;
+    data_ingress_wdb_read_p4.valid = stage_p4_q.valid && stage_p4_q.use_wdb;
     data_ingress_wdb_read_p4.index = stage_p4_q.wdb_index;
   end
 
@@ -139,10 +139,14 @@ module sfl_data_array
   // FILL PORT
   // A stall keeps P4 off the banks but not P7 or the held write, so the starvation stall is
   // held until the fill is written. Both are empty after at most four stall cycles.
+  // P4 counts as busy in any other stall too, so the fill port does not wait for pipe_stall,
+  // which arrives late from the tag pipeline.
   logic       fill_blocked;
+  logic       fill_p4_busy;
   data_word_t fill_word;
 
-  assign fill_blocked = (read_now_p4 && bank_p4 == bank_fill) ||
+  assign fill_p4_busy = stage_p4_q.valid && stage_p4_q.read_line && !fill_q.starve;
+  assign fill_blocked = (fill_p4_busy && bank_p4 == bank_fill) ||
                         (stage_p7_q.write && bank_p7 == bank_fill) ||
                         (held_q.write && bank_held == bank_fill);
   assign data_mshr_fill_ready = mshr_data_fill.valid && !fill_blocked;

@@ -51,13 +51,15 @@ module sfl_wdb
   assign wdb_ingress_space = !(&state_q.busy);
 
   // READ PORT
-  // The data path owns the port whenever it reads. In the stall cycle the pipe is held, so the data
-  // path is idle and the fill engine is served.
-  assign ingress_mshr_wdb_grant = state_q.active && mshr_ingress_wdb_read.valid
-      && !data_ingress_wdb_read_p4.valid;
-  assign read_en = data_ingress_wdb_read_p4.valid || ingress_mshr_wdb_grant;
-  assign read_index = data_ingress_wdb_read_p4.valid ? data_ingress_wdb_read_p4.index
-      : mshr_ingress_wdb_read.index;
+  // The data path owns the port whenever P4 holds a read, stalled or not, so the grant does not
+  // wait for pipe_stall. In the cycle of this unit's own stall request P4 is held, so the fill
+  // engine is served and the data path's read that cycle is dropped.
+  logic data_read_owns;
+
+  assign data_read_owns = data_ingress_wdb_read_p4.valid && !state_q.stall_req;
+  assign ingress_mshr_wdb_grant = state_q.active && mshr_ingress_wdb_read.valid && !data_read_owns;
+  assign read_en = data_read_owns || ingress_mshr_wdb_grant;
+  assign read_index = data_read_owns ? data_ingress_wdb_read_p4.index : mshr_ingress_wdb_read.index;
 
   // ENTRY TRACKING
   assign store_onehot = ingress_wdb_store ? ({{(WdbEntries-1){1'b0}}, 1'b1} << wdb_ingress_store_index) : '0;

@@ -663,7 +663,7 @@ module tb_sfl_data_array;
     #2;
 
     // WRITE-DATA BUFFER READ
-    expect_wdb_read = track_p4.valid && track_p4.cmd.use_wdb && !pipe_stall;
+    expect_wdb_read = track_p4.valid && track_p4.cmd.use_wdb;
     check(data_ingress_wdb_read_p4.valid == expect_wdb_read, "write-data buffer read valid");
     if (expect_wdb_read) begin
       check(data_ingress_wdb_read_p4.index == track_p4.cmd.wdb_index,
@@ -729,7 +729,7 @@ module tb_sfl_data_array;
 
     // FILL PORT
     expect_ready = fill.valid &&
-        !(track_p4.valid && track_p4.cmd.read_line && !pipe_stall &&
+        !(track_p4.valid && track_p4.cmd.read_line && !fill_starve &&
           same_bank(track_p4.cmd.set, int'(track_p4.cmd.way), fill.set, int'(fill.way))) &&
         !(track_p7.valid && track_p7.write &&
           same_bank(track_p7.cmd.set, int'(track_p7.cmd.way), fill.set, int'(fill.way))) &&

@@ -552,10 +552,11 @@ module tb_sfl_ingress;
       data_ingress_wdb_free_p5.valid = 1'b1;
       data_ingress_wdb_free_p5.index = wdb_index_t'(p5_wdb);
     end
-    if (!pipe_stall && p4_valid) begin
+    // The data array asks for the port whenever P4 holds a write, stalled or not
+    if (p4_valid) begin
       data_ingress_wdb_read_p4.valid = 1'b1;
       data_ingress_wdb_read_p4.index = wdb_index_t'(p4_wdb);
-    end else if (!pipe_stall && hog_mode && fill_active) begin
+    end else if (hog_mode && fill_active) begin
       data_ingress_wdb_read_p4.valid = 1'b1;
       data_ingress_wdb_read_p4.index = wdb_index_t'(fill_jobs[0].wdb);
     end
