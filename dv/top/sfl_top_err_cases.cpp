@@ -729,7 +729,9 @@ bool err_mesh_credit_orphan(const CaseArgs& args) {
     }
     check_reg(tb, "ERR_STATUS after response credits past 255", SFL_ERR_STATUS_OFFSET,
               SFL_ERR_BIT(SFL_ERR_MESH_RSP_CREDIT));
-    wait_for(tb, [&] { return tb.rsp_credits_owed() < 4; }, 20000, "extra response credits granted");
+    // Grants past the limit go on until every owed credit is granted. Traffic only
+    // swaps a spent credit for a grant, so none is recorded after that.
+    wait_for(tb, [&] { return tb.rsp_credits_owed() == 0; }, 20000, "extra response credits granted");
     tb.step(8);
     clear_errors(tb);
   }
