@@ -26,25 +26,30 @@ set data_inputs [all_inputs -no_clocks]
 # unit with 100 ps of route between units. Regenerate, do not edit.
 set unit_port_budgets {
   sfl_axi_master {
-    {output 840 axi_mshr_read_req_ready {}}
-    {output 805 axi_mshr_read_rsp {350-449}}
-    {output 810 axi_mshr_read_rsp {9-349}}
-    {output 815 axi_mshr_read_rsp {1-8 450-519}}
-    {output 840 axi_mshr_read_rsp {520}}
+    {output 1035 axi_mshr_accept_tag {5}}
+    {output 1045 axi_mshr_accept_tag {4}}
+    {output 1055 axi_mshr_accept_tag {2-3}}
+    {output 1065 axi_mshr_accept_tag {0-1}}
+    {output 1000 axi_mshr_accept_valid {}}
+    {output 810 axi_mshr_read_req_ready {}}
+    {output 810 axi_mshr_read_rsp {9-121 123-203 212-214 217-218 220-222 224-225 227-230 232-233 235-236 239-254 264-265 269-274 276-280 282-283 285-288 290-291 293-294 297-298 300-301 305 310-311 314-320 323-326 329-330 332-343 347-348 352-354 356-357 360-362 365 370-371 374-375 377-381 384-390 392-394 399-400 403-407 412 415-417 419-422 424-427 430-435 438-440 443-445 448 451-454 456 459-473 476-477 484 486-488 491-493 496 501-504 507-517}}
+    {output 815 axi_mshr_read_rsp {1-8 204-211 215-216 219 223 226 231 234 237-238 255-263 266-268 275 281 284 289 292 295-296 299 302-304 306-309 312-313 321-322 327-328 331 344-346 349-351 355 358-359 363-364 366-369 372-373 382-383 391 395-398 401-402 410-411 413-414 428-429 436-437 441-442 446-447 449-450 455 457-458 474-475 478-483 489-490 497-500 506 518-519}}
+    {output 820 axi_mshr_read_rsp {376 408-409 418 423 485 494-495 505}}
+    {output 840 axi_mshr_read_rsp {122 520}}
     {output 850 axi_mshr_read_rsp {0}}
-    {output 1585 axi_mshr_read_rsp {525}}
-    {output 1595 axi_mshr_read_rsp {526}}
-    {output 1605 axi_mshr_read_rsp {524}}
-    {output 1640 axi_mshr_read_rsp {522-523}}
-    {output 1645 axi_mshr_read_rsp {521}}
-    {output 1665 axi_mshr_read_rsp_valid {}}
-    {output 895 axi_read_err_event {44-83}}
-    {output 915 axi_read_err_event {86}}
-    {output 925 axi_read_err_event {43 84}}
+    {output 1320 axi_mshr_read_rsp {526}}
+    {output 1360 axi_mshr_read_rsp {525}}
+    {output 1370 axi_mshr_read_rsp {523}}
+    {output 1385 axi_mshr_read_rsp {521}}
+    {output 1390 axi_mshr_read_rsp {524}}
+    {output 1395 axi_mshr_read_rsp {522}}
+    {output 1390 axi_mshr_read_rsp_valid {}}
+    {output 900 axi_read_err_event {44-83}}
+    {output 920 axi_read_err_event {86}}
+    {output 930 axi_read_err_event {43 84}}
     {output 940 axi_read_err_event {8-9}}
     {output 945 axi_read_err_event {16-21}}
-    {output 1015 axi_read_err_event {89}}
-    {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-88}}
+    {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-89}}
     {output 1025 axi_read_err_event {5}}
     {output 815 axi_wbb_write_req_ready {}}
     {output 1025 axi_wbb_write_rsp {0}}
@@ -52,18 +57,18 @@ set unit_port_budgets {
     {output 1225 axi_wbb_write_rsp {4-5}}
     {output 1230 axi_wbb_write_rsp {1 3}}
     {output 1260 axi_wbb_write_rsp {2}}
-    {output 1210 axi_wbb_write_rsp_valid {}}
-    {output 900 axi_write_err_event {44-83}}
-    {output 920 axi_write_err_event {85}}
-    {output 930 axi_write_err_event {43 84}}
+    {output 1215 axi_wbb_write_rsp_valid {}}
+    {output 910 axi_write_err_event {45-83}}
+    {output 930 axi_write_err_event {85}}
     {output 935 axi_write_err_event {8-9}}
+    {output 940 axi_write_err_event {43-44 84}}
     {output 945 axi_write_err_event {16-21}}
     {output 1020 axi_write_err_event {0-7 10-15 22-42 86-89}}
-    {input 1165 mshr_axi_read_req {42-47}}
-    {input 1170 mshr_axi_read_req {0-7 10-23 26-39}}
-    {input 1180 mshr_axi_read_req {8-9 24-25 40-41}}
-    {input 865 mshr_axi_read_req_valid {}}
-    {input 1640 mshr_axi_read_rsp_ready {}}
+    {input 1155 mshr_axi_read_req {0-8 10-16 18-19 21-24 26-29 31-40}}
+    {input 1160 mshr_axi_read_req {41-42 44-46}}
+    {input 1165 mshr_axi_read_req {9 17 20 25 30 43 47}}
+    {input 885 mshr_axi_read_req_valid {}}
+    {input 1555 mshr_axi_read_rsp_ready {}}
     {input 760 wbb_axi_write_req {584-594 596-625}}
     {input 765 wbb_axi_write_req {595}}
     {input 800 wbb_axi_write_req {0-583}}
@@ -71,65 +76,88 @@ set unit_port_budgets {
     {input 535 wbb_axi_write_req_valid {}}
   }
   sfl_data_array {
-    {output 940 data_err_event {86}}
-    {output 955 data_err_event {32-39 43-84}}
-    {output 960 data_err_event {4 28-31 85 87}}
-    {output 965 data_err_event {0-3 8-15}}
-    {output 1005 data_err_event {89}}
+    {output 935 data_err_event {86}}
+    {output 955 data_err_event {0 11-12 85 87}}
+    {output 960 data_err_event {28-39 43-84}}
+    {output 965 data_err_event {1-4 8-10 13-15}}
     {output 1020 data_err_event {5-7 16-27 40-42 88}}
-    {output 1155 data_ingress_wdb_free_p5 {3}}
-    {output 1165 data_ingress_wdb_free_p5 {1-2 4-5}}
-    {output 1175 data_ingress_wdb_free_p5 {0}}
-    {output 975 data_ingress_wdb_read_p4 {5}}
+    {output 1050 data_err_event {89}}
+    {output 1080 data_ingress_wdb_free_p5 {0-1}}
+    {output 1120 data_ingress_wdb_free_p5 {5}}
+    {output 1125 data_ingress_wdb_free_p5 {3-4}}
+    {output 1135 data_ingress_wdb_free_p5 {2}}
     {output 1010 data_ingress_wdb_read_p4 {0-4}}
-    {output 840 data_mshr_fill_ready {}}
-    {output 1670 data_pipe_stall_req {}}
-    {output 365 data_rsp_push_p5 {31-32 46-47 62-63 328 338 341 353 356 368}}
-    {output 370 data_rsp_push_p5 {30 45 61}}
-    {output 375 data_rsp_push_p5 {333 348 361-363 378-380}}
-    {output 380 data_rsp_push_p5 {37 39 334 336 346 349-350 352 364-367 381-382}}
-    {output 385 data_rsp_push_p5 {11 25 34-36 38 40 56 71 94-95 109-110 126-127 337 383 403}}
-    {output 390 data_rsp_push_p5 {91-92 96 105-108 111 121-125 329-330 344-345 358-360 405 418-420 434 436}}
-    {output 395 data_rsp_push_p5 {49-50 52 54-55 65 305 321 323 325 327 343 414 445}}
-    {output 400 data_rsp_push_p5 {9 42 48 51 53 58 69 322 324 326 331 376 391 410 425 441}}
-    {output 405 data_rsp_push_p5 {12 33 64 267 332 347 377 421-423}}
-    {output 410 data_rsp_push_p5 {10 13 20 22 24 26 28 41 43-44 59 70 93 144 151 159 162 197 221 224 239 252 255 275-276 281 290-292 296 335 351 395 406-407 424 429 432-433 438-440 456 459-461 464-465 467 469 471 476-477 483 487-488 490-492 494-495 499-500 502 504 506-507 510}}
-    {output 415 data_rsp_push_p5 {19 21 23 27 84 98-101 103 138 140-141 145 147-148 155 160 163 166-167 169 171 193-194 198 211 219-220 241-243 249 253 257 278 293 340 342 372 385-387 408-409 417 437 448 455 458 462-463 474-475 478 485 489 493 497 501 505 508-509}}
-    {output 420 data_rsp_push_p5 {0 66-67 83 85-88 97 117-118 128 156 218 222 226 233-237 250-251 277 279-280 282 284 286-288 294-295 297-303 339 369 384 388-390 404 435}}
-    {output 425 data_rsp_push_p5 {5 8 14 18 57 90 102 112 143 173 175 196 283 285 307-316 319 355 373-375 411 442}}
-    {output 430 data_rsp_push_p5 {15-17 29 60 68 89 104 114-116 120 135 174 178 214 225 228 230-231 244 260 354 357 370-371 412-413 415 427-428 431 443 446}}
-    {output 435 data_rsp_push_p5 {78 113 119 142 170 172 213 215-216 229 240 245 254 256 259 261-262 269 416 426 430 444 447}}
-    {output 440 data_rsp_push_p5 {4 136 146 149-150 154 164-165 177 179-181 185 187 203 212 223 232 246-248 264 266 268 270-273 393 398-399 401-402}}
-    {output 445 data_rsp_push_p5 {75-77 137 139 153 157-158 168 182-184 186 188-189 191 195 199 265 392 396-397 400 457 466 468 472-473 479-482 484 486 496 498 503 511-512}}
-    {output 450 data_rsp_push_p5 {73 79-80 152 161 190 217 227 238 258 263 274 289 304 453 470}}
-    {output 455 data_rsp_push_p5 {81-82 306 317-318 320 394 450-452 454 513-514 516-519}}
-    {output 460 data_rsp_push_p5 {2 130 134 176 192 208 449 515}}
-    {output 465 data_rsp_push_p5 {6 74 129 131-133 204-207 209}}
-    {output 470 data_rsp_push_p5 {3 72 200-202 210}}
-    {output 475 data_rsp_push_p5 {7}}
-    {output 480 data_rsp_push_p5 {1}}
-    {output 860 data_rsp_push_p5 {533}}
+    {output 1565 data_ingress_wdb_read_p4 {5}}
+    {output 1110 data_mshr_fill_ready {}}
+    {output 1575 data_pipe_stall_req {}}
+    {output 285 data_rsp_push_p5 {24}}
+    {output 290 data_rsp_push_p5 {10 39 70}}
+    {output 305 data_rsp_push_p5 {11}}
+    {output 310 data_rsp_push_p5 {25 56}}
+    {output 315 data_rsp_push_p5 {37 40 53-55 68 71}}
+    {output 320 data_rsp_push_p5 {22}}
+    {output 325 data_rsp_push_p5 {38 42 45 62-64}}
+    {output 330 data_rsp_push_p5 {9 15-18 23 27 30-33 46-48 58 69}}
+    {output 335 data_rsp_push_p5 {12 61}}
+    {output 340 data_rsp_push_p5 {19 34 65}}
+    {output 345 data_rsp_push_p5 {59-60 84 86}}
+    {output 350 data_rsp_push_p5 {8 13 21 29 35-36 43-44 66-67}}
+    {output 355 data_rsp_push_p5 {14 20 28 98 168 184 199 284 312}}
+    {output 360 data_rsp_push_p5 {73 99 102-103 136 139 143 145 149 153-155 160 164 169 171-173 175 190-191 272-273 285 287 297-298 300 302-303 313 318-319}}
+    {output 365 data_rsp_push_p5 {1 41 140 144 147-148 150 156-157 174 188-189 192 268-269 281 286 288 299 301 314 317}}
+    {output 370 data_rsp_push_p5 {26 76 85 92 97 100 107 170 178-180 183 267 276 279-280 289 292-295 304 311}}
+    {output 375 data_rsp_push_p5 {50-52 77 82 91 105-106 112 121-123 128 137-138 151-152 166-167 177 181-182 271 296 306-307 310 320 327}}
+    {output 380 data_rsp_push_p5 {72 163 165 176 305 308-309}}
+    {output 385 data_rsp_push_p5 {57 80-81 95-96 110-111 113-114 116-119 126-127 162}}
+    {output 390 data_rsp_push_p5 {49 74 83 87-88 101 115 141-142 158-159 185-187 270 282-283 315-316 333-334 342 344 347-348 357 359 363 390}}
+    {output 395 data_rsp_push_p5 {146 161 195-197 241 332 336 338 343 346 351-353 361 364 366 368 379 382 456 469 484 500}}
+    {output 400 data_rsp_push_p5 {4 193-194 198 243 256 264-266 274-275 278 330 358 388 391 461-462 468 475-477 483 490-492 506 508}}
+    {output 405 data_rsp_push_p5 {75 78-79 89-90 93-94 104 108-109 120 124-125 135 209 224 239 242 246-247 255 277 290-291 321-326 367 384 466-467 481-482 496 498 512}}
+    {output 410 data_rsp_push_p5 {0 202 216 218 223 231 233 394 397 406 409-411 413 421 425-426 441 443-444 452 499}}
+    {output 415 data_rsp_push_p5 {130-131 133 206-208 221 230 236 238 252 393 396 408 423 438 454 457 463 478 493 497 509}}
+    {output 420 data_rsp_push_p5 {129 132 134 201 210-211 215 222 225-227 249 254 329 331 340-341 345 349 355-356 360 362 369-370 373 376-378 380 386-387 389 400-402 415-416 429-432 437 446-447 459 488}}
+    {output 425 data_rsp_push_p5 {203 212 214 229 232 237 240 253 337 339 354 383 385 398 404-405 420 428 439 450-451 458 470-473 485-487 501-503}}
+    {output 430 data_rsp_push_p5 {200 213 228 244-245 365 392 460 474 489 504-505 507}}
+    {output 435 data_rsp_push_p5 {2 328 335 371-372 374-375 412 418-419 442 449 464-465 494 510-511}}
+    {output 440 data_rsp_push_p5 {3 204-205 217 219 234 248 263 350 381 395 424 427 440 479-480 495}}
+    {output 445 data_rsp_push_p5 {7 250 403 407 422 434-436 453 455}}
+    {output 450 data_rsp_push_p5 {220 235 251 260 417}}
+    {output 455 data_rsp_push_p5 {257 261 399 414 445 448 516-517 519}}
+    {output 460 data_rsp_push_p5 {259 433 513 518}}
+    {output 465 data_rsp_push_p5 {5 514-515}}
+    {output 475 data_rsp_push_p5 {6}}
+    {output 480 data_rsp_push_p5 {262}}
+    {output 485 data_rsp_push_p5 {258}}
+    {output 870 data_rsp_push_p5 {533}}
     {output 950 data_rsp_push_p5 {520-532}}
     {output 1125 data_rsp_push_valid_p5 {}}
-    {output 285 data_wbb_data_p5 {96}}
-    {output 290 data_wbb_data_p5 {94}}
-    {output 295 data_wbb_data_p5 {127}}
-    {output 300 data_wbb_data_p5 {95 98 101 109-111 125-126 159 173 190-191 392 397 402 405 412 417 420 425-427 432 444 467 482-484 498}}
-    {output 305 data_wbb_data_p5 {75 89 103-104 118-120 129 135 155 160 185-188 394 398 400 410 413-414 416 424 428-431 442-443 445-446}}
-    {output 310 data_wbb_data_p5 {99-100 102 133 158 174 385 393 401 422 447 500}}
-    {output 315 data_wbb_data_p5 {73 112-114 116 122-123 156-157 169-172 175 189 285 316 391 407-409 423 469 471 478 485-487 502 509}}
-    {output 320 data_wbb_data_p5 {97 106 115 117 128 257 284 331 339 355 369 386-390 395 411 440 455 474 489 505 520 524-529 531 533 535 540-542 547 549 551-559 561 563-566 568-569 571 573-574}}
-    {output 325 data_wbb_data_p5 {74 76-77 82 84 86 88 92 107 134 151 208 212 215 223 226-227 261 288 290 298-299 303 319 356 396 399 433 437 441 448 459 493 496-497 499 504}}
-    {output 330 data_wbb_data_p5 {0 79-80 83 85 87 90-91 93 105 108 121 132 147-150 152 154 161-165 167 202 204-205 209 211 219-220 224 230-231 233 235 258 262 275 283 300 305-308 313-315 317 321 340 342-345 354 357-367 404 406 415 421 436 449-451 470 473 481 488 501 503 512 519 522-523 538-539 570 572}}
-    {output 335 data_wbb_data_p5 {5 72 78 130-131 166 176 181-182 192 207 237 239 260 282 286 297 301 341 346-352 371-380 383 403 419 438-439 452-454 468 472 475 506}}
-    {output 340 data_wbb_data_p5 {81 124 142 153 168 177-180 183-184 199 206 236 238 242 251 253 278 289 292 294-295 324 329 418 434-435 460 462-464 466 476-477 479-480 491-492 494-495 507-508 510-511 532 536-537 543-544 546 560 562 567 575-576}}
-    {output 345 data_wbb_data_p5 {146 200 210 214 218 229 234 241 243-245 249 267 276-277 279-280 287 291 293 296 302 304 309-312 318 320 323 325-326 328 330 332-337 353 457 490 517 578 581}}
-    {output 350 data_wbb_data_p5 {2 4 6 137 139-141 201 203 213 216-217 221-222 228 232 246 248 250 252 254-255 259 263 281 322 327 338 456 461 465 580}}
-    {output 355 data_wbb_data_p5 {7 143-145 225 247 264 266 268-269 274 368 370 381-382 384 458 514-515 521 530 534 545 548 550}}
-    {output 360 data_wbb_data_p5 {138 193-198 240 256 513 516 518 577 579 582-583}}
-    {output 365 data_wbb_data_p5 {136 265 270-273}}
-    {output 370 data_wbb_data_p5 {3}}
-    {output 375 data_wbb_data_p5 {1}}
+    {output 240 data_wbb_data_p5 {74 103}}
+    {output 245 data_wbb_data_p5 {88 134}}
+    {output 250 data_wbb_data_p5 {89}}
+    {output 255 data_wbb_data_p5 {75 86 104 118 120 135}}
+    {output 260 data_wbb_data_p5 {102 119}}
+    {output 265 data_wbb_data_p5 {73 80 82 94 101 106 112 117 128 132}}
+    {output 270 data_wbb_data_p5 {79 81 87 91 95-97 109-111 122 126-127 129 133}}
+    {output 275 data_wbb_data_p5 {76 100 125}}
+    {output 280 data_wbb_data_p5 {83-84 98 130 148 150 348}}
+    {output 285 data_wbb_data_p5 {72 77 85 93 99 107-108 123-124 131 137 163 236 377}}
+    {output 290 data_wbb_data_p5 {1 78 92 162 166-167 187 200 203 207 209 213 217 224 228 232 237 239 248 254-255 263 349 361-362 364 368 376 382-383}}
+    {output 295 data_wbb_data_p5 {105 115 136 141 186 204 208 211-212 214 218-221 233-235 238 241 245-247 252-253 256 332-333 336-337 345 350-352 363 365-367 378 381}}
+    {output 300 data_wbb_data_p5 {90 121 140 144 146 149 155-156 161 164 169-171 176 180 185 191-192 202 215-216 226 229 231 242-244 331 335 340 343-344 353 356-360 370-371 374-375 384 391}}
+    {output 305 data_wbb_data_p5 {113-114 116 174 190 201 227 230 240 259 369 372-373 397-398 411 428 454}}
+    {output 310 data_wbb_data_p5 {4 138 145 147 151-152 159-160 165 175 177-179 181-183 222-223 334 346-347 379-380 396 400 412 427 540 548}}
+    {output 315 data_wbb_data_p5 {205-206 210 225 249-251 260-261 305-307 310-311 402 406-408 410 415-417 421 423 425 430 432 443 446 452 455 520 533 564}}
+    {output 320 data_wbb_data_p5 {139 142-143 153-154 157-158 168 172-173 184 188-189 199 257-258 262 265 279 288 294-295 320 328-330 338-339 341-342 354-355 394 422 431 448 460 525-526 531-532 539 541 546-547 554-556 562 570 572 576}}
+    {output 325 data_wbb_data_p5 {0 194 197 266 273 280 282 285 287 290 297 303 316 319 385-390 457 461 464-465 472-475 477 487 489-490 502 505 507-508 516 527 530 545 560 563}}
+    {output 330 data_wbb_data_p5 {193 195-196 198 270-272 275 291 293 300 302 393 395 404 409 419 424 433-434 437 440 450-451 453 458 470 485 494 501 518 521 523 542 552 557 561 565 573}}
+    {output 335 data_wbb_data_p5 {267 274 276 278 286 289 296 301 304 313 317-318 327 401 403 405 413-414 418 420 426 435 439 441-442 444 447 449 456 466 468-469 479-480 484 492-493 495-496 503 510-511 514-515 522 534-537 549-551 566-568}}
+    {output 340 data_wbb_data_p5 {3 264 277 281 292 308-309 312 392 399 429 436 438 445 459 462 482-483 506 513 519 524 528-529 538 543-544 553 558-559 569 571 575}}
+    {output 345 data_wbb_data_p5 {2 268-269 283 298 476 488 491 504 574}}
+    {output 350 data_wbb_data_p5 {7 314 463 467 471 478 486 497-500 517}}
+    {output 355 data_wbb_data_p5 {5 284 299 315 321 324-325 481 509 512 578 580-583}}
+    {output 360 data_wbb_data_p5 {6 323 577 579}}
+    {output 370 data_wbb_data_p5 {326}}
+    {output 375 data_wbb_data_p5 {322}}
     {output 615 data_wbb_data_p5 {8-71}}
     {output 1150 data_wbb_data_p5 {588}}
     {output 1185 data_wbb_data_p5 {589}}
@@ -137,162 +165,159 @@ set unit_port_budgets {
     {output 1230 data_wbb_data_p5 {586}}
     {output 1260 data_wbb_data_p5 {585}}
     {output 1290 data_wbb_data_p5 {584}}
-    {input 710 ingress_wdb_rdata {8-11 36-43}}
-    {input 720 ingress_wdb_rdata {16-17 21 48 52}}
-    {input 725 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
-    {input 730 ingress_wdb_rdata {12-14 32-34 44-45 47 60-61 71}}
-    {input 735 ingress_wdb_rdata {15 35 46 56-59 62-70}}
-    {input 750 ingress_wdb_rdata {1-2 5}}
-    {input 755 ingress_wdb_rdata {7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
-    {input 760 ingress_wdb_rdata {0 3-4 6}}
-    {input 765 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
-    {input 375 mshr_data_fill {521-522}}
-    {input 380 mshr_data_fill {520 523}}
-    {input 425 mshr_data_fill {532}}
-    {input 645 mshr_data_fill {504}}
-    {input 650 mshr_data_fill {459 462 464 469 471 473 479-481 484 487 495 502 510 512 517-519}}
-    {input 655 mshr_data_fill {460-461 466 468 470 476 482-483 490 498 501 506}}
-    {input 670 mshr_data_fill {91-93 95 107 115 139 149 152-153 157-158 160-161 174 176 182 190 192 210 222-223 231 246 256 273 281 285 289 341 344 350-351 358 366-367 374 376 378-383 390 456-457 475 477 488 492 494 496 499-500 507-509 516}}
-    {input 675 mshr_data_fill {80-82 88 96-97 102 106 108 111 116 122-123 136 142 144 146 148 150-151 156 159 164-166 178-179 184 186-189 191 203 207 211 213 215-217 219-221 224-226 232 234-242 245 247 250 254 259 261-263 269 274 276 278-280 282-283 288 290-291 298-301 303-304 315 320 331 337 343 345 349 352 357 359 368-371 373 375 389 391 472 478 491 493 503 511 513 515}}
-    {input 680 mshr_data_fill {77-78 87 89 100 103 112 130-131 134-135 193 197 205 218 230 257 268 286 297 305-307 314 342 348 353 458 474}}
-    {input 690 mshr_data_fill {415 442-443 447}}
-    {input 695 mshr_data_fill {56 72 84 90 94 114 118 128 155 167-168 170-171 175 181 183 209 229 248 251 255 277 284 296 372 384 388 401 410 412 414 416 432 444-446 467 497 505}}
-    {input 700 mshr_data_fill {16 21 23 28-29 31 35-36 38-39 44 48 51-55 58-63 66-67 70-71 79 86 101 104-105 109-110 113 119 124-127 129 133 137 141 143 145 147 154 162 172-173 177 194-195 198-202 206 212 214 228 233 243-244 252-253 260 272 275 287 292 294-295 302 308-311 313 316-317 319 321 325-327 329-330 332-333 335-336 338 340 346 354-355 360 362-363 365 385-386 395 405 407 409 417 420 423 426-431 433-434 439-440 449 451 453-455 463 465 489}}
-    {input 705 mshr_data_fill {14 18-19 27 34 37 40 50 65 69 249 258 293 334 364 387 406 422 438 448 450 514}}
-    {input 715 mshr_data_fill {32 83 180 339 377 408}}
-    {input 720 mshr_data_fill {9 11 25 33 47 49 73 85 98 120-121 138 140 163 185 196 204 267 312 318 324 347 356 392-394 397-400 402-403 411 413 418 424-425 436 441 452 486}}
-    {input 725 mshr_data_fill {8 15 20 22 30 46 57 64 74 76 99 132 208 264-266 270-271 322}}
-    {input 730 mshr_data_fill {41 43 45 117}}
-    {input 735 mshr_data_fill {1 4 6}}
-    {input 740 mshr_data_fill {17 24 68 169 396}}
-    {input 745 mshr_data_fill {0 10 12 42 435 437 485}}
-    {input 750 mshr_data_fill {227 328 361 404 419 421}}
-    {input 755 mshr_data_fill {3 5}}
-    {input 770 mshr_data_fill {13 26 75}}
-    {input 775 mshr_data_fill {323}}
-    {input 805 mshr_data_fill {2 7}}
+    {input 705 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
+    {input 710 ingress_wdb_rdata {10-11 65-67}}
+    {input 715 ingress_wdb_rdata {33}}
+    {input 720 ingress_wdb_rdata {25 28-29 34-35}}
+    {input 725 ingress_wdb_rdata {13 15 17 23 26-27 30-31 39 44-47 49 55-56 60 71}}
+    {input 730 ingress_wdb_rdata {12 14 18-22 36-38 50-54 57-58 61-63 68-70}}
+    {input 745 ingress_wdb_rdata {2}}
+    {input 750 ingress_wdb_rdata {4}}
+    {input 755 ingress_wdb_rdata {0-1 6-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
+    {input 760 ingress_wdb_rdata {3 5}}
+    {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
+    {input 370 mshr_data_fill {522}}
+    {input 375 mshr_data_fill {520-521 523}}
+    {input 430 mshr_data_fill {532}}
+    {input 665 mshr_data_fill {40 64 139 152 160 447-448}}
+    {input 670 mshr_data_fill {31 82 88 93 95-97 99 103-104 108 111 114 126 142 153 158 161 165 176 182 202 216-217 222-225 231 256 261 279 285 289 314 316-320 368 376 409 415-418 420 422-423 426 428 431 445-446}}
+    {input 675 mshr_data_fill {8 18 21 25 28-29 33 35-36 38-39 43-44 46-47 51-52 56-60 62 66 70 75 83 85-87 90-91 98 100 102 106 110 112 116-117 119-120 122 127-128 131 135 146 148-151 156-157 159 166-168 179-181 184 192-193 200 206 209 213-214 218-219 221 226 228-229 234 236 238-239 242 244-248 252 257 259 262-263 265 267 271 274 276-278 290 293-294 296 298 300-304 307-310 312 321 325-328 333-334 340 345 353 355 360 363 365-367 375 380 382 384 387 389-391 394 402 405 407-408 412 424 434 437-439 453-455 459 462 464 466 469 471 473 476-479 483 490-492 495-496 499 502-504 508 510 515 517-519}}
+    {input 680 mshr_data_fill {10 20 24 30 37 42 48 50 74 92 129 133 140 145 162 175 186-187 190-191 194 198 208 215 227 230 241 243 258 264 272-273 286-287 291 295 299 406 430 472 481 486 494 509 513}}
+    {input 690 mshr_data_fill {11 138 507}}
+    {input 695 mshr_data_fill {23 27 45 53 63 69 71 78 80 89 124 136-137 164 171-172 174 183 188 210 250 281 306 315 331 336-338 343 351-352 358-359 383 395 401 414 419 421 440-442 444 461}}
+    {input 700 mshr_data_fill {12-14 16-17 19 22 34 54 67 76 81 84 94 107 109 113 115 118 121 123 130 134 144 154-155 178 195 197 199 201 203 205 207 211-212 220 233 251 255 260 270 275 280 283-284 292 297 305 311 313 324 341 344 347-349 357 369 371 379 381 385 388 393 397-399 403-404 411 427 432 436 451-452 457 465 468 470 480 482 488-489 501 506 511-512 516}}
+    {input 705 mshr_data_fill {26 65 101 170 266 288 361 364 373 449-450 458 467 475 484 487 514}}
+    {input 715 mshr_data_fill {32 72 173 189 329-330 350 429 505}}
+    {input 720 mshr_data_fill {41 61 68 77 105 125 132 141 143 147 177 185 196 232 237 240 268 282 339 342 400 413 425 433 443 456 498 500}}
+    {input 725 mshr_data_fill {49 55 73 79 163 204 253-254 322-323 332 354 356 372 374 377-378 386 396}}
+    {input 730 mshr_data_fill {1-2 5-6 370 410 435 460 463}}
+    {input 735 mshr_data_fill {3-4}}
+    {input 740 mshr_data_fill {9 15 485 493}}
+    {input 745 mshr_data_fill {169 235 249 335 346 392 497}}
+    {input 750 mshr_data_fill {269 474}}
+    {input 755 mshr_data_fill {7}}
+    {input 770 mshr_data_fill {362}}
+    {input 775 mshr_data_fill {0}}
     {input 875 mshr_data_fill {524-529 531}}
     {input 895 mshr_data_fill {530}}
     {input 1030 pipe_data_cmd_p3 {26-30}}
     {input 1035 pipe_data_cmd_p3 {1-12}}
     {input 1065 pipe_data_cmd_p3 {86}}
-    {input 1095 pipe_data_cmd_p3 {79-85}}
-    {input 1100 pipe_data_cmd_p3 {0}}
-    {input 1135 pipe_data_cmd_p3 {24}}
+    {input 1085 pipe_data_cmd_p3 {79 84}}
+    {input 1090 pipe_data_cmd_p3 {0 85}}
+    {input 1095 pipe_data_cmd_p3 {80-83}}
+    {input 1165 pipe_data_cmd_p3 {24}}
     {input 1185 pipe_data_cmd_p3 {13}}
-    {input 1195 pipe_data_cmd_p3 {15}}
+    {input 1245 pipe_data_cmd_p3 {15}}
     {input 1335 pipe_data_cmd_p3 {20}}
     {input 1340 pipe_data_cmd_p3 {17}}
     {input 1350 pipe_data_cmd_p3 {19}}
     {input 1355 pipe_data_cmd_p3 {18}}
     {input 1370 pipe_data_cmd_p3 {16}}
     {input 1520 pipe_data_cmd_p3 {32}}
-    {input 1530 pipe_data_cmd_p3 {21}}
-    {input 1540 pipe_data_cmd_p3 {23}}
-    {input 1545 pipe_data_cmd_p3 {22}}
-    {input 1550 pipe_data_cmd_p3 {25 31}}
-    {input 1585 pipe_data_cmd_p3 {76-78}}
-    {input 1625 pipe_data_cmd_p3 {75}}
-    {input 1650 pipe_data_cmd_p3 {41-48}}
-    {input 1665 pipe_data_cmd_p3 {33-40}}
-    {input 1680 pipe_data_cmd_p3 {14}}
-    {input 1690 pipe_data_cmd_p3 {87}}
-    {input 1695 pipe_data_cmd_p3 {49-74}}
-    {input 710 pipe_stall {}}
+    {input 1535 pipe_data_cmd_p3 {21}}
+    {input 1545 pipe_data_cmd_p3 {14 22-23 87}}
+    {input 1555 pipe_data_cmd_p3 {25 31}}
+    {input 1565 pipe_data_cmd_p3 {76-77}}
+    {input 1585 pipe_data_cmd_p3 {75}}
+    {input 1600 pipe_data_cmd_p3 {78}}
+    {input 1620 pipe_data_cmd_p3 {41-47}}
+    {input 1625 pipe_data_cmd_p3 {48}}
+    {input 1635 pipe_data_cmd_p3 {33-39}}
+    {input 1640 pipe_data_cmd_p3 {40}}
+    {input 1655 pipe_data_cmd_p3 {49-74}}
+    {input 900 pipe_stall {}}
   }
   sfl_err_rec {
+    {input 930 err_events {269}}
     {input 935 err_events {629}}
     {input 955 err_events {365}}
-    {input 960 err_events {0-15 28-31 40-42 101-105 130-132 177 185-187 196-207 220-222 268 270-301 313-357 360-364 366-367 370-375 382-402 445 447-448 450-457 460-465 472-492 536-624 626 630-637 641-645 658-672 715 717}}
-    {input 965 err_events {359 449}}
-    {input 975 err_events {269 719}}
-    {input 985 err_events {89}}
-    {input 1015 err_events {175 180-183}}
-    {input 1020 err_events {184 188-195 208-211 265 267 310 625 638-640 646-657 673-714}}
-    {input 1025 err_events {16-27 32-39 43-85 87 212-219 223-264 302-309 311-312}}
+    {input 960 err_events {0-15 28-31 40-42 89 101-105 130-132 177 185-187 196-207 220-222 268 270-301 313-357 360-364 366-367 370-375 382-402 445 447-457 460-465 472-492 536-624 626 630-637 641-645 658-672 715 717}}
+    {input 965 err_events {359}}
+    {input 975 err_events {719}}
+    {input 1015 err_events {175 181-184}}
+    {input 1020 err_events {16-27 59-85 188-190 193-195 212-219 223-264 310 625 638-640 646-657 673-714}}
+    {input 1025 err_events {32-39 43-58 87 180 191-192 208-211 265 267 302-309 311-312}}
+    {input 1030 err_events {88}}
     {input 1035 err_events {376-381 466-471}}
-    {input 1040 err_events {88 368-369}}
+    {input 1040 err_events {86 368-369 493-494 534}}
     {input 1045 err_events {266 458-459 627-628}}
-    {input 1050 err_events {86 493 534}}
-    {input 1055 err_events {358 403 444 716}}
-    {input 1060 err_events {535}}
-    {input 1065 err_events {129 446}}
-    {input 1075 err_events {718}}
-    {input 1080 err_events {494-533}}
-    {input 1085 err_events {404-443}}
-    {input 1095 err_events {98-100 124-128}}
-    {input 1100 err_events {122-123}}
+    {input 1050 err_events {403 444 535}}
+    {input 1055 err_events {358 716}}
+    {input 1060 err_events {446}}
+    {input 1065 err_events {129}}
+    {input 1070 err_events {495-524}}
+    {input 1075 err_events {525-533 718}}
+    {input 1085 err_events {127 404-443}}
+    {input 1090 err_events {122 128}}
+    {input 1095 err_events {98-100 125}}
+    {input 1100 err_events {123-124 126}}
     {input 1105 err_events {96}}
-    {input 1115 err_events {90 97 106-112 117 178}}
-    {input 1120 err_events {133-134 176}}
-    {input 1125 err_events {118-121}}
+    {input 1115 err_events {90 97 106-112 117-121 178}}
+    {input 1120 err_events {176}}
+    {input 1125 err_events {133-134}}
     {input 1130 err_events {135-174}}
     {input 1155 err_events {113-116}}
     {input 1165 err_events {91-95}}
     {input 1315 err_events {179}}
-    {output 970 err_regs_status {41}}
-    {output 975 err_regs_status {5 21 40 100}}
-    {output 980 err_regs_status {33 58 108}}
-    {output 985 err_regs_status {65 102 123}}
-    {output 990 err_regs_status {49 88 117-118}}
-    {output 995 err_regs_status {3 24 45 83}}
-    {output 1000 err_regs_status {6-7 10 19 23 30 51 68 78-79 93 96 111-112 126}}
-    {output 1005 err_regs_status {0 2 8 17 39 46 53 62 91-92 101 109 124}}
-    {output 1010 err_regs_status {1 15 35 37-38 42-43 59 72 74 76 94 99 104-106 110 125}}
-    {output 1015 err_regs_status {54 84 120-121 130-131}}
-    {output 1020 err_regs_status {11 22 34 85-87}}
-    {output 1025 err_regs_status {16 27 32}}
-    {output 1030 err_regs_status {12 26 44 52 71 80-82 90 95 98}}
-    {output 1035 err_regs_status {9 14 18 25 48 56-57 61 63 70 73 119 128}}
-    {output 1040 err_regs_status {28 50 66 69 75 77 97 103}}
-    {output 1045 err_regs_status {29 47 60 127}}
-    {output 1050 err_regs_status {36 89 122}}
-    {output 1055 err_regs_status {31 67 107}}
-    {output 1060 err_regs_status {55 129}}
-    {output 1070 err_regs_status {20 64}}
-    {output 1075 err_regs_status {115}}
-    {output 1080 err_regs_status {13 116}}
-    {output 1085 err_regs_status {4}}
-    {output 1095 err_regs_status {113-114}}
+    {output 970 err_regs_status {39}}
+    {output 975 err_regs_status {24 35 40-41 43 99}}
+    {output 980 err_regs_status {37 102 120}}
+    {output 985 err_regs_status {13 30 56}}
+    {output 990 err_regs_status {5 15 17 21 31 42 118}}
+    {output 995 err_regs_status {6 16 22 29 34 88 117 124}}
+    {output 1000 err_regs_status {2 20 33 48 65 71 79 90 93 101 107 111 126}}
+    {output 1005 err_regs_status {12 14 32 38 62 83 96 130-131}}
+    {output 1010 err_regs_status {18-19 28 57 59 85-86 95 97 100 122-123}}
+    {output 1015 err_regs_status {8 36 58 98 104 121}}
+    {output 1020 err_regs_status {4 44 49 52 60-61 66 84 87 92 94 103 108 127}}
+    {output 1025 err_regs_status {0 11 45-46 54 64 68 74-75 89 105}}
+    {output 1030 err_regs_status {47 63 67 72 78 82}}
+    {output 1035 err_regs_status {1 3 9 25 51 69 81 129}}
+    {output 1040 err_regs_status {10 26 55 70 73 76 91 115 119 125}}
+    {output 1045 err_regs_status {7 23 112 116 128}}
+    {output 1050 err_regs_status {106}}
+    {output 1055 err_regs_status {27 50 77 110 113-114}}
+    {output 1060 err_regs_status {109}}
+    {output 1065 err_regs_status {53 80}}
     {input 775 regs_err_ctrl {17}}
     {input 790 regs_err_ctrl {2 13}}
     {input 810 regs_err_ctrl {5 8}}
     {input 820 regs_err_ctrl {6-7 12}}
     {input 830 regs_err_ctrl {1 4 9-11}}
     {input 875 regs_err_ctrl {3}}
-    {input 975 regs_err_ctrl {15}}
-    {input 990 regs_err_ctrl {0 14}}
-    {input 1100 regs_err_ctrl {19}}
-    {input 1115 regs_err_ctrl {30}}
-    {input 1140 regs_err_ctrl {18}}
-    {input 1165 regs_err_ctrl {22 25 29}}
-    {input 1170 regs_err_ctrl {24 26-28}}
-    {input 1175 regs_err_ctrl {23}}
-    {input 1180 regs_err_ctrl {16}}
-    {input 1185 regs_err_ctrl {21}}
-    {input 1205 regs_err_ctrl {20}}
+    {input 970 regs_err_ctrl {15}}
+    {input 985 regs_err_ctrl {14}}
+    {input 990 regs_err_ctrl {0}}
+    {input 1120 regs_err_ctrl {19}}
+    {input 1130 regs_err_ctrl {30}}
+    {input 1150 regs_err_ctrl {22 25 29}}
+    {input 1155 regs_err_ctrl {26-28}}
+    {input 1160 regs_err_ctrl {18 23-24}}
+    {input 1165 regs_err_ctrl {16}}
+    {input 1170 regs_err_ctrl {21}}
+    {input 1190 regs_err_ctrl {20}}
   }
   sfl_ingress {
-    {input 805 data_ingress_wdb_free_p5 {0}}
-    {input 815 data_ingress_wdb_free_p5 {1 4-5}}
-    {input 820 data_ingress_wdb_free_p5 {2}}
-    {input 825 data_ingress_wdb_free_p5 {3}}
-    {input 970 data_ingress_wdb_read_p4 {0-4}}
-    {input 1005 data_ingress_wdb_read_p4 {5}}
-    {output 935 ingress_err_event {86}}
-    {output 945 ingress_err_event {88}}
-    {output 955 ingress_err_event {16-27 32-39 43-85 87}}
-    {output 1000 ingress_err_event {89}}
+    {input 845 data_ingress_wdb_free_p5 {2}}
+    {input 855 data_ingress_wdb_free_p5 {3-4}}
+    {input 860 data_ingress_wdb_free_p5 {5}}
+    {input 900 data_ingress_wdb_free_p5 {0-1}}
+    {input 415 data_ingress_wdb_read_p4 {5}}
+    {input 975 data_ingress_wdb_read_p4 {0-4}}
+    {output 940 ingress_err_event {86}}
+    {output 950 ingress_err_event {88}}
+    {output 955 ingress_err_event {32-39 43-58 87}}
+    {output 960 ingress_err_event {16-27 59-85}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
-    {output 680 ingress_maint_op_taken {}}
-    {output 785 ingress_mshr_wdb_grant {}}
+    {output 1025 ingress_err_event {89}}
+    {output 300 ingress_maint_op_taken {}}
+    {output 1060 ingress_mshr_wdb_grant {}}
     {output 720 ingress_pipe_op_p0 {64}}
     {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {output 760 ingress_pipe_op_p0 {69-71 78-81}}
-    {output 775 ingress_pipe_op_p0 {110-135}}
-    {output 785 ingress_pipe_op_p0 {138}}
-    {output 790 ingress_pipe_op_p0 {136}}
-    {output 795 ingress_pipe_op_p0 {137}}
+    {output 775 ingress_pipe_op_p0 {110-137}}
+    {output 800 ingress_pipe_op_p0 {138}}
     {output 835 ingress_pipe_op_p0 {141}}
     {output 860 ingress_pipe_op_p0 {94-100 140 142}}
     {output 865 ingress_pipe_op_p0 {102-108}}
@@ -315,338 +340,350 @@ set unit_port_budgets {
     {output 1070 ingress_pipe_op_p0 {58}}
     {output 1310 ingress_pipe_op_p0 {146}}
     {output 1325 ingress_pipe_op_p0 {145}}
-    {output 1745 ingress_pipe_stall_req {}}
+    {output 1610 ingress_pipe_stall_req {}}
     {output 905 ingress_req_err_event {88}}
     {output 925 ingress_req_err_event {86}}
     {output 960 ingress_req_err_event {8-10 16-27 43-84}}
     {output 1005 ingress_req_err_event {89}}
     {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
-    {output 1215 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
-    {output 1225 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
-    {output 1235 ingress_wdb_rdata {1-2 5}}
-    {output 1245 ingress_wdb_rdata {58-59 62 66-67 70}}
-    {output 1250 ingress_wdb_rdata {12-15 32-35 44-47 56-57 60-61 63-65 68-69 71}}
-    {output 1255 ingress_wdb_rdata {18-19 22-23 26-27 30-31 50-51 54}}
-    {output 1260 ingress_wdb_rdata {16-17 20-21 24-25 28-29 48-49 52-53 55}}
-    {output 1270 ingress_wdb_rdata {8-11 36-43}}
-    {input 825 maint_ingress_init_done {}}
-    {input 365 maint_ingress_op {12 19-20 27 56}}
-    {input 370 maint_ingress_op {57-58}}
-    {input 375 maint_ingress_op {13-15 21-23}}
-    {input 380 maint_ingress_op {16-18 24-26}}
-    {input 390 maint_ingress_op {7-8}}
-    {input 395 maint_ingress_op {4 11}}
-    {input 400 maint_ingress_op {6 9}}
-    {input 405 maint_ingress_op {5}}
-    {input 410 maint_ingress_op {10}}
-    {input 1060 maint_ingress_op {0-3 28-55}}
-    {input 430 maint_ingress_op_valid {}}
-    {input 775 mshr_ingress_wdb_free {3}}
-    {input 780 mshr_ingress_wdb_free {2}}
-    {input 785 mshr_ingress_wdb_free {1 4}}
-    {input 795 mshr_ingress_wdb_free {5}}
-    {input 805 mshr_ingress_wdb_free {0}}
+    {output 1215 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
+    {output 1220 ingress_wdb_rdata {3}}
+    {output 1225 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
+    {output 1230 ingress_wdb_rdata {4}}
+    {output 1235 ingress_wdb_rdata {2}}
+    {output 1250 ingress_wdb_rdata {14 19-22 36-38 51-54 57-58 62-63 68-70}}
+    {output 1255 ingress_wdb_rdata {12-13 15 17-18 23 27 31 39 44-47 49-50 55-56 60-61 71}}
+    {output 1260 ingress_wdb_rdata {25-26 28-30 35}}
+    {output 1265 ingress_wdb_rdata {33-34}}
+    {output 1270 ingress_wdb_rdata {10-11 65-67}}
+    {output 1275 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
+    {input 790 maint_ingress_init_done {}}
+    {input 560 maint_ingress_op {58}}
+    {input 605 maint_ingress_op {22}}
+    {input 610 maint_ingress_op {18 26}}
+    {input 620 maint_ingress_op {14 20 24 56-57}}
+    {input 625 maint_ingress_op {23}}
+    {input 630 maint_ingress_op {19 21 25 27}}
+    {input 635 maint_ingress_op {12 16}}
+    {input 640 maint_ingress_op {6 10 15}}
+    {input 645 maint_ingress_op {8 13 17}}
+    {input 655 maint_ingress_op {4 9}}
+    {input 660 maint_ingress_op {5 7 11}}
+    {input 1090 maint_ingress_op {0-3}}
+    {input 1120 maint_ingress_op {28-29 39}}
+    {input 1125 maint_ingress_op {30-38 40-47}}
+    {input 1135 maint_ingress_op {48-55}}
+    {input 685 maint_ingress_op_valid {}}
+    {input 840 mshr_ingress_wdb_free {4-5}}
+    {input 845 mshr_ingress_wdb_free {3}}
+    {input 855 mshr_ingress_wdb_free {2}}
+    {input 860 mshr_ingress_wdb_free {1}}
+    {input 880 mshr_ingress_wdb_free {0}}
     {input 635 mshr_ingress_wdb_read {5}}
-    {input 1100 mshr_ingress_wdb_read {3}}
-    {input 1105 mshr_ingress_wdb_read {0-2 4}}
-    {input 625 pipe_ingress_hold {}}
-    {input 675 pipe_ingress_outcome_p3 {13-14}}
-    {input 685 pipe_ingress_outcome_p3 {12 15}}
-    {input 695 pipe_ingress_outcome_p3 {11}}
-    {input 900 pipe_ingress_outcome_p3 {16}}
-    {input 1010 pipe_ingress_outcome_p3 {8}}
-    {input 1060 pipe_ingress_outcome_p3 {0}}
-    {input 1110 pipe_ingress_outcome_p3 {1}}
-    {input 1135 pipe_ingress_outcome_p3 {2-3}}
-    {input 1145 pipe_ingress_outcome_p3 {6}}
-    {input 1150 pipe_ingress_outcome_p3 {9}}
-    {input 1165 pipe_ingress_outcome_p3 {7}}
-    {input 1205 pipe_ingress_outcome_p3 {5}}
-    {input 1210 pipe_ingress_outcome_p3 {4}}
-    {input 1440 pipe_ingress_outcome_p3 {10}}
-    {input 710 pipe_stall {}}
-    {input 385 wake {3-4 19-20 35-36 38 51-52}}
-    {input 390 wake {5-6 12 21-22 28 37 44 53-54 60}}
-    {input 395 wake {7-8 10 13-18 23-24 26 29-34 39-40 45-48 50 55-56 58 61-66}}
-    {input 400 wake {9 11 25 27 41-43 49 57 59}}
-    {input 475 wake {84}}
-    {input 480 wake {76 86}}
-    {input 485 wake {78 80 88-89 116}}
-    {input 490 wake {100 118}}
-    {input 495 wake {102 120-121}}
-    {input 500 wake {68 70 104}}
-    {input 505 wake {71 83 101 105 115}}
-    {input 510 wake {81 85 92 94 99 117 129}}
-    {input 515 wake {73 77 97 110 112}}
-    {input 520 wake {72 75 79 87 93 95-96 103 119}}
-    {input 525 wake {91}}
-    {input 530 wake {67 69 108 113}}
-    {input 540 wake {128}}
-    {input 545 wake {109 122 127}}
-    {input 550 wake {74 82 90 98 106-107 111 114 124 130}}
-    {input 555 wake {126}}
-    {input 560 wake {123 125}}
-    {input 705 wake {0-1}}
-    {input 915 wake {2}}
+    {input 1105 mshr_ingress_wdb_read {0-4}}
+    {input 785 pipe_ingress_hold {}}
+    {input 680 pipe_ingress_outcome_p3 {11 13}}
+    {input 685 pipe_ingress_outcome_p3 {14-15}}
+    {input 700 pipe_ingress_outcome_p3 {12}}
+    {input 915 pipe_ingress_outcome_p3 {0 16}}
+    {input 980 pipe_ingress_outcome_p3 {1}}
+    {input 1020 pipe_ingress_outcome_p3 {2}}
+    {input 1045 pipe_ingress_outcome_p3 {9}}
+    {input 1050 pipe_ingress_outcome_p3 {3}}
+    {input 1055 pipe_ingress_outcome_p3 {5}}
+    {input 1085 pipe_ingress_outcome_p3 {7}}
+    {input 1095 pipe_ingress_outcome_p3 {4}}
+    {input 1155 pipe_ingress_outcome_p3 {6}}
+    {input 1160 pipe_ingress_outcome_p3 {8}}
+    {input 1465 pipe_ingress_outcome_p3 {10}}
+    {input 900 pipe_stall {}}
+    {input 435 wake {3-4 6 19-20 22 35-38 51-54}}
+    {input 440 wake {5 12 21 28 30 44 46 60 62}}
+    {input 445 wake {7-8 10 13-18 23-26 29 31-34 39-42 45 47-50 55-58 61 63-66}}
+    {input 450 wake {9 11 27 43 59}}
+    {input 525 wake {115}}
+    {input 540 wake {99}}
+    {input 545 wake {75-76 81 100 102 108 116-118 129}}
+    {input 550 wake {67 77-80 119 121}}
+    {input 555 wake {74 84-86 101 104 114 120}}
+    {input 560 wake {87 92 103 106 110 112 122}}
+    {input 565 wake {83 88-90 94-97 105 107 109 113}}
+    {input 570 wake {70 93 111 127-128}}
+    {input 575 wake {68-69 91}}
+    {input 580 wake {71 73}}
+    {input 585 wake {72}}
+    {input 595 wake {125-126}}
+    {input 600 wake {82 98 123 130}}
+    {input 630 wake {124}}
+    {input 780 wake {0-1}}
+    {input 945 wake {2}}
   }
   sfl_maint {
     {input 435 cfg_live {69-70}}
     {input 480 cfg_live {66}}
-    {input 495 cfg_live {68}}
+    {input 505 cfg_live {68}}
     {input 515 cfg_live {65}}
-    {input 525 cfg_live {64}}
+    {input 520 cfg_live {64}}
     {input 540 cfg_live {67}}
-    {input 860 cfg_live {32-33 35 41 48-51 56 59}}
-    {input 865 cfg_live {38 40 43 46 57-58}}
-    {input 880 cfg_live {0-1 16-19 24 27}}
-    {input 885 cfg_live {3 6 8-9 11 14 25-26}}
-    {input 890 cfg_live {34 37 42 52-53 55 60-61}}
-    {input 895 cfg_live {36 39 44-45 47 54 62-63}}
-    {input 910 cfg_live {2 20-21 28-29}}
-    {input 915 cfg_live {4-5 7 10 12-13 22-23 30-31}}
-    {input 920 cfg_live {15}}
-    {input 1300 ingress_maint_op_taken {}}
-    {output 1160 maint_ingress_init_done {}}
-    {output 920 maint_ingress_op {0-3 55}}
-    {output 925 maint_ingress_op {28-54}}
-    {output 1575 maint_ingress_op {5 10}}
-    {output 1580 maint_ingress_op {6 9}}
-    {output 1585 maint_ingress_op {11}}
-    {output 1590 maint_ingress_op {4 7-8}}
-    {output 1600 maint_ingress_op {16 18 26}}
-    {output 1605 maint_ingress_op {13-15 17 21-25}}
-    {output 1610 maint_ingress_op {57}}
-    {output 1615 maint_ingress_op {12 19-20 27 58}}
-    {output 1620 maint_ingress_op {56}}
-    {output 1550 maint_ingress_op_valid {}}
+    {input 875 cfg_live {33 48-49 51}}
+    {input 880 cfg_live {32 38 40-41 43 57-59}}
+    {input 885 cfg_live {16 19 35 46 50 56}}
+    {input 890 cfg_live {0-1 3 6 8-9 11 18 24-27}}
+    {input 895 cfg_live {14 17}}
+    {input 905 cfg_live {34 52-53}}
+    {input 910 cfg_live {36-37 42 44-45 54-55 60-61 63}}
+    {input 915 cfg_live {20-21 29 39 47 62}}
+    {input 920 cfg_live {2 4-5 10 12-13 22-23 28 31}}
+    {input 925 cfg_live {7 15 30}}
+    {input 1685 ingress_maint_op_taken {}}
+    {output 1195 maint_ingress_init_done {}}
+    {output 850 maint_ingress_op {48-55}}
+    {output 860 maint_ingress_op {28-47}}
+    {output 890 maint_ingress_op {3}}
+    {output 895 maint_ingress_op {0-2}}
+    {output 1320 maint_ingress_op {5 7 11}}
+    {output 1325 maint_ingress_op {4 9}}
+    {output 1335 maint_ingress_op {8 13 17}}
+    {output 1340 maint_ingress_op {6 10 15}}
+    {output 1345 maint_ingress_op {12 16}}
+    {output 1350 maint_ingress_op {21 25}}
+    {output 1355 maint_ingress_op {19 23 27}}
+    {output 1360 maint_ingress_op {14 20 56-57}}
+    {output 1365 maint_ingress_op {24}}
+    {output 1370 maint_ingress_op {18 26}}
+    {output 1375 maint_ingress_op {22}}
+    {output 1420 maint_ingress_op {58}}
+    {output 1300 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
     {output 1230 maint_sampler_rotate {}}
     {output 980 maint_status {40}}
-    {output 1000 maint_status {38}}
-    {output 1005 maint_status {36}}
-    {output 1020 maint_status {34}}
-    {output 1025 maint_status {32}}
-    {output 1035 maint_status {0}}
-    {output 1040 maint_status {1 26 37}}
-    {output 1045 maint_status {21 25}}
-    {output 1050 maint_status {24 28-29 31}}
-    {output 1055 maint_status {23 30}}
-    {output 1060 maint_status {2 4 20 33}}
-    {output 1065 maint_status {3 5 18 27 35}}
-    {output 1070 maint_status {22}}
-    {output 1080 maint_status {9 11-16}}
-    {output 1085 maint_status {6-8 10 17}}
-    {output 1120 maint_status {19}}
-    {output 1615 maint_status {39}}
-    {input 1290 pipe_maint_outcome_p3 {19}}
+    {output 1000 maint_status {0}}
+    {output 1020 maint_status {35}}
+    {output 1030 maint_status {1 29 34}}
+    {output 1035 maint_status {18 23 36}}
+    {output 1040 maint_status {26 37-38}}
+    {output 1045 maint_status {22}}
+    {output 1050 maint_status {20 33}}
+    {output 1055 maint_status {28}}
+    {output 1060 maint_status {21 30}}
+    {output 1065 maint_status {19}}
+    {output 1070 maint_status {24 27 31}}
+    {output 1075 maint_status {25}}
+    {output 1080 maint_status {2 4-5 13}}
+    {output 1085 maint_status {3 9 12 16-17}}
+    {output 1090 maint_status {6-8 10-11 14-15}}
+    {output 1115 maint_status {32}}
+    {output 1620 maint_status {39}}
+    {input 1275 pipe_maint_outcome_p3 {19}}
     {input 1380 pipe_maint_outcome_p3 {3-6}}
     {input 1415 pipe_maint_outcome_p3 {2}}
     {input 1425 pipe_maint_outcome_p3 {1}}
-    {input 1495 pipe_maint_outcome_p3 {0}}
-    {input 1505 pipe_maint_outcome_p3 {18}}
-    {input 1520 pipe_maint_outcome_p3 {16}}
-    {input 1585 pipe_maint_outcome_p3 {7}}
-    {input 1690 pipe_maint_outcome_p3 {14-15}}
-    {input 1700 pipe_maint_outcome_p3 {17}}
-    {input 1710 pipe_maint_outcome_p3 {8-13}}
+    {input 1460 pipe_maint_outcome_p3 {15}}
+    {input 1465 pipe_maint_outcome_p3 {8-13}}
+    {input 1475 pipe_maint_outcome_p3 {0}}
+    {input 1490 pipe_maint_outcome_p3 {18}}
+    {input 1530 pipe_maint_outcome_p3 {16}}
+    {input 1535 pipe_maint_outcome_p3 {17}}
+    {input 1555 pipe_maint_outcome_p3 {14}}
+    {input 1590 pipe_maint_outcome_p3 {7}}
     {input 1020 pred_init_done {}}
     {input 1005 pred_maint_flush_done {}}
-    {input 790 regs_maint_cmd {7}}
-    {input 805 regs_maint_cmd {6}}
-    {input 815 regs_maint_cmd {8}}
-    {input 835 regs_maint_cmd {9}}
-    {input 1000 regs_maint_cmd {14}}
-    {input 1005 regs_maint_cmd {10-13 16-17}}
-    {input 1015 regs_maint_cmd {4-5 15}}
-    {input 1020 regs_maint_cmd {18-21 23-42 44-57}}
-    {input 1025 regs_maint_cmd {22 43 58-59}}
-    {input 1050 regs_maint_cmd {60-61}}
-    {input 1070 regs_maint_cmd {63}}
-    {input 1075 regs_maint_cmd {62}}
-    {input 1220 regs_maint_cmd {64}}
-    {input 1355 regs_maint_cmd {0 2}}
-    {input 1365 regs_maint_cmd {3}}
-    {input 1380 regs_maint_cmd {1}}
+    {input 785 regs_maint_cmd {7}}
+    {input 795 regs_maint_cmd {6}}
+    {input 845 regs_maint_cmd {8-9}}
+    {input 1000 regs_maint_cmd {10}}
+    {input 1005 regs_maint_cmd {4-5 11-12 14-17}}
+    {input 1010 regs_maint_cmd {13}}
+    {input 1020 regs_maint_cmd {18-22 24-39 42-57 63}}
+    {input 1025 regs_maint_cmd {23 40-41 58-59}}
+    {input 1045 regs_maint_cmd {60 62}}
+    {input 1050 regs_maint_cmd {61}}
+    {input 1170 regs_maint_cmd {64}}
+    {input 1365 regs_maint_cmd {0}}
+    {input 1375 regs_maint_cmd {2-3}}
+    {input 1390 regs_maint_cmd {1}}
     {input 1015 sampler_init_done {}}
     {input 1010 wbb_tracker_busy {26}}
     {input 1015 wbb_tracker_busy {0-1 3-6 9 12 14-15 17-19 21-24 27 32 34 36-38 41-43 46-47 50-58 61-62}}
     {input 1020 wbb_tracker_busy {2 7-8 10-11 13 25 30-31 33 39 48-49 60 63}}
     {input 1025 wbb_tracker_busy {28-29 40 44-45}}
     {input 1030 wbb_tracker_busy {16 20 35 59}}
-    {input 915 wbb_tracker_error {2-4 7 10 21-22 26 29 31 34 36-38 41 43 45 47-48 51-52 57-60 62}}
-    {input 920 wbb_tracker_error {0 6 9 35 49 63}}
-    {input 930 wbb_tracker_error {28 30 55}}
-    {input 935 wbb_tracker_error {1 8 11-19 23-25 32-33 39-40 42 44 46 53-54 56 61}}
-    {input 940 wbb_tracker_error {5 20 27 50}}
-    {input 385 wbb_tracker_freed {0-1 16-17 32-33 35 48-49}}
-    {input 390 wbb_tracker_freed {2-3 9 18-19 25 34 41 50-51 57}}
-    {input 395 wbb_tracker_freed {4-5 7 10-15 20-21 23 26-31 36-37 42-45 47 52-53 55 58-63}}
-    {input 400 wbb_tracker_freed {6 8 22 24 38-40 46 54 56}}
+    {input 910 wbb_tracker_error {19 31 40 47}}
+    {input 915 wbb_tracker_error {0 3 9 11-14 22-23 27-29 36-38 41 44-46 48 50 52 57 59-60 63}}
+    {input 920 wbb_tracker_error {2 5 20 62}}
+    {input 930 wbb_tracker_error {21 25 53}}
+    {input 935 wbb_tracker_error {1 4 6-7 10 15 18 24 30 32-35 39 42-43 49 56 58 61}}
+    {input 940 wbb_tracker_error {8 16-17 26 51 54-55}}
+    {input 435 wbb_tracker_freed {0-1 3 16-17 19 32-35 48-51}}
+    {input 440 wbb_tracker_freed {2 9 18 25 27 41 43 57 59}}
+    {input 445 wbb_tracker_freed {4-5 7 10-15 20-23 26 28-31 36-39 42 44-47 52-55 58 60-63}}
+    {input 450 wbb_tracker_freed {6 8 24 40 56}}
   }
   sfl_mshr {
-    {input 1140 axi_mshr_read_req_ready {}}
-    {input 340 axi_mshr_read_rsp {521-523}}
-    {input 380 axi_mshr_read_rsp {524}}
-    {input 385 axi_mshr_read_rsp {526}}
-    {input 395 axi_mshr_read_rsp {525}}
+    {input 915 axi_mshr_accept_tag {0-1}}
+    {input 925 axi_mshr_accept_tag {2-3}}
+    {input 935 axi_mshr_accept_tag {4}}
+    {input 945 axi_mshr_accept_tag {5}}
+    {input 985 axi_mshr_accept_valid {}}
+    {input 1170 axi_mshr_read_req_ready {}}
+    {input 585 axi_mshr_read_rsp {522}}
+    {input 590 axi_mshr_read_rsp {524}}
+    {input 595 axi_mshr_read_rsp {521}}
+    {input 615 axi_mshr_read_rsp {523}}
+    {input 620 axi_mshr_read_rsp {525}}
+    {input 660 axi_mshr_read_rsp {526}}
     {input 1135 axi_mshr_read_rsp {0}}
-    {input 1140 axi_mshr_read_rsp {520}}
-    {input 1165 axi_mshr_read_rsp {1-8 450-519}}
-    {input 1170 axi_mshr_read_rsp {9-349}}
-    {input 1175 axi_mshr_read_rsp {350-449}}
-    {input 315 axi_mshr_read_rsp_valid {}}
-    {input 1140 data_mshr_fill_ready {}}
-    {input 1200 ingress_mshr_wdb_grant {}}
-    {input 710 ingress_wdb_rdata {8-11 36-43}}
-    {input 720 ingress_wdb_rdata {16-17 21 48 52}}
-    {input 725 ingress_wdb_rdata {18-20 22-31 49-51 53-55}}
-    {input 730 ingress_wdb_rdata {12-14 32-34 44-45 47 60-61 71}}
-    {input 735 ingress_wdb_rdata {15 35 46 56-59 62-70}}
-    {input 750 ingress_wdb_rdata {1-2 5}}
-    {input 755 ingress_wdb_rdata {7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
-    {input 760 ingress_wdb_rdata {0 3-4 6}}
-    {input 765 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
-    {output 1065 mshr_any_free {}}
-    {output 800 mshr_axi_read_req {41}}
-    {output 805 mshr_axi_read_req {8-9 24-25 40}}
-    {output 810 mshr_axi_read_req {0-7 10-23 26-39}}
-    {output 820 mshr_axi_read_req {42-47}}
-    {output 1115 mshr_axi_read_req_valid {}}
-    {output 340 mshr_axi_read_rsp_ready {}}
+    {input 1140 axi_mshr_read_rsp {122 520}}
+    {input 1165 axi_mshr_read_rsp {1-8 204-211 215-216 219 223 226 231 234 237-238 255-263 266-268 275 281 284 289 292 295-296 299 302-304 306-309 312-313 321-322 327-328 331 344-346 349-351 355 358-359 363-364 366-369 372-373 376 382-383 391 395-398 401-402 408-411 413-414 418 423 428-429 436-437 441-442 446-447 449-450 455 457-458 474-475 478-483 485 489-490 494-495 497-500 505-506 518-519}}
+    {input 1170 axi_mshr_read_rsp {9-121 123-203 212-214 217-218 220-222 224-225 227-230 232-233 235-236 239-254 264-265 269-274 276-280 282-283 285-288 290-291 293-294 297-298 300-301 305 310-311 314-320 323-326 329-330 332-343 347-348 352-354 356-357 360-362 365 370-371 374-375 377-381 384-390 392-394 399-400 403-407 412 415-417 419-422 424-427 430-435 438-440 443-445 448 451-454 456 459-473 476-477 484 486-488 491-493 496 501-504 507-517}}
+    {input 590 axi_mshr_read_rsp_valid {}}
+    {input 875 data_mshr_fill_ready {}}
+    {input 920 ingress_mshr_wdb_grant {}}
+    {input 705 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
+    {input 710 ingress_wdb_rdata {10-11 65-67}}
+    {input 715 ingress_wdb_rdata {33}}
+    {input 720 ingress_wdb_rdata {25 28-29 34-35}}
+    {input 725 ingress_wdb_rdata {13 15 17 23 26-27 30-31 39 44-47 49 55-56 60 71}}
+    {input 730 ingress_wdb_rdata {12 14 18-22 36-38 50-54 57-58 61-63 68-70}}
+    {input 745 ingress_wdb_rdata {2}}
+    {input 750 ingress_wdb_rdata {4}}
+    {input 755 ingress_wdb_rdata {0-1 6-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
+    {input 760 ingress_wdb_rdata {3 5}}
+    {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
+    {output 1035 mshr_any_free {}}
+    {output 815 mshr_axi_read_req {9 17 20 25 30 43 47}}
+    {output 820 mshr_axi_read_req {42 44-46}}
+    {output 825 mshr_axi_read_req {0-8 10-16 18-19 21-24 26-29 31-41}}
+    {output 1095 mshr_axi_read_req_valid {}}
+    {output 425 mshr_axi_read_rsp_ready {}}
     {output 1085 mshr_data_fill {530}}
     {output 1105 mshr_data_fill {524-529 531}}
-    {output 1175 mshr_data_fill {2 7}}
-    {output 1205 mshr_data_fill {323}}
-    {output 1210 mshr_data_fill {13 26 75}}
-    {output 1225 mshr_data_fill {3 5}}
-    {output 1230 mshr_data_fill {227 328 361 404 421}}
-    {output 1235 mshr_data_fill {0 10 42 419 435 437 485}}
-    {output 1240 mshr_data_fill {12 17 24 68 169 396}}
-    {output 1250 mshr_data_fill {1 4 6}}
-    {output 1255 mshr_data_fill {8 15 20 30 41 43 45-46 74 76 99 117 132 265-266 270-271 322}}
-    {output 1260 mshr_data_fill {9 11 22 25 33 47 49 57 64 73 85 98 120-121 138 140 163 185 204 208 264 267 312 318 324 347 356 392-393 397-399 402-403 411 413 418 424-425 436 441 452 486}}
-    {output 1265 mshr_data_fill {32 83 180 196 339 377 394 400 408}}
-    {output 1275 mshr_data_fill {34 37 40 50 249 293 364 406 448}}
-    {output 1280 mshr_data_fill {14 16 18-19 21 23 27-29 31 35-36 38-39 44 48 51-55 58-63 65-67 69-71 79 86 104-105 109 119 125-127 141 143 145 147 162 172-173 194-195 200 202 206 212 214 228 233 243-244 258 260 272 275 287 292 294-295 302 308-311 313 319 321 325-327 329-330 332-334 338 354-355 362-363 385-387 395 405 407 420 422-423 426-430 433-434 438-440 449-451 453-455 463 465 489 514}}
-    {output 1285 mshr_data_fill {56 72 84 90 94 101 110 113-114 118 124 128-129 133 137 154-155 168 170-171 175 177 181 183 198-199 201 209 229 248 251-253 255 277 284 296 316-317 335-336 340 346 360 365 372 384 388 409-410 412 414 416-417 431-432 444-445 467 497 505}}
-    {output 1290 mshr_data_fill {167 401 415 442-443 446-447}}
-    {output 1300 mshr_data_fill {77-78 100 130 134 193 197 205 218 286 306 314 353}}
-    {output 1305 mshr_data_fill {80-82 87-89 96-97 102-103 108 112 116 122-123 131 135-136 142 144 146 151 156 159 164-166 178-179 184 188-189 191 203 207 211 213 215-217 219-221 224-226 230 234 236-242 245 247 250 254 257 259 261-263 268-269 276 278-279 282-283 290-291 297-301 303-305 307 315 320 331 337 342-343 348-349 357 368-371 373 375 458 472 474 478 503 511 513 515}}
-    {output 1310 mshr_data_fill {91-93 106-107 111 115 139 148-150 152 157-158 161 174 176 182 186-187 190 192 210 222-223 231-232 235 246 273-274 280-281 285 288-289 341 344-345 350-352 358-359 366-367 374 376 378-383 389-391 456-457 475 477 488 491-494 496 499-500 507-509 516}}
-    {output 1315 mshr_data_fill {95 153 160 256}}
-    {output 1325 mshr_data_fill {460-461 466 468 476 482-483 498 506}}
-    {output 1330 mshr_data_fill {459 462 464 469-471 473 479-481 484 487 490 495 501-502 510 512 517-519}}
-    {output 1335 mshr_data_fill {504}}
-    {output 1560 mshr_data_fill {532}}
-    {output 1600 mshr_data_fill {520}}
-    {output 1605 mshr_data_fill {521-523}}
-    {output 1420 mshr_freed {56 58}}
-    {output 1425 mshr_freed {59}}
-    {output 1430 mshr_freed {7 15 23 31 39-40 47 57 63}}
-    {output 1435 mshr_freed {42 44 55}}
-    {output 1440 mshr_freed {60-61}}
-    {output 1450 mshr_freed {2 46}}
-    {output 1455 mshr_freed {0 24 41}}
-    {output 1460 mshr_freed {8 26 28-29 36 52}}
-    {output 1465 mshr_freed {5-6 10 12 20 30 43 45}}
-    {output 1470 mshr_freed {14 25 27 32 50 62}}
-    {output 1475 mshr_freed {4 16 18 34 38 48}}
-    {output 1480 mshr_freed {1 3 37}}
-    {output 1485 mshr_freed {53-54}}
-    {output 1490 mshr_freed {33 35 51}}
-    {output 1495 mshr_freed {11 13 21-22 49}}
-    {output 1500 mshr_freed {9 19}}
-    {output 1505 mshr_freed {17}}
-    {output 1180 mshr_ingress_wdb_free {0}}
-    {output 1185 mshr_ingress_wdb_free {5}}
-    {output 1195 mshr_ingress_wdb_free {1 4}}
-    {output 1200 mshr_ingress_wdb_free {2}}
-    {output 1205 mshr_ingress_wdb_free {3}}
+    {output 1205 mshr_data_fill {0}}
+    {output 1210 mshr_data_fill {362}}
+    {output 1225 mshr_data_fill {7}}
+    {output 1230 mshr_data_fill {474}}
+    {output 1235 mshr_data_fill {169 249 269 346 392}}
+    {output 1240 mshr_data_fill {9 15 235 335 485 493 497}}
+    {output 1250 mshr_data_fill {2-5 370 435 463}}
+    {output 1255 mshr_data_fill {1 6 49 55 73 79 163 322 354 378 386 396 410 460}}
+    {output 1260 mshr_data_fill {41 61 68 77 105 125 132 141 143 147 177 196 204 232 237 240 253-254 268 282 323 332 339 342 356 372 374 377 400 413 425 433 443 498 500}}
+    {output 1265 mshr_data_fill {32 72 173 185 189 329-330 429 456 505}}
+    {output 1270 mshr_data_fill {350}}
+    {output 1275 mshr_data_fill {65 170 361 373 450 458 467 484}}
+    {output 1280 mshr_data_fill {12-14 16-17 19 26 34 54 67 76 81 84 94 101 107 109 113 115 118 121 123 130 134 144 154-155 178 195 197 199 201 203 207 211-212 220 233 251 255 266 280 283-284 288 292 297 305 311 324 341 344 347-349 364 369 371 381 385 388 399 403-404 411 436 449 451-452 457 465 470 475 480 482 487 489 501 506 511-512 514 516}}
+    {output 1285 mshr_data_fill {22-23 27 45 53 69 71 78 80 89 136-137 164 171-172 174 183 188 205 210 250 260 270 275 281 306 313 315 331 336-338 343 352 357-359 379 383 393 395 397-398 414 419 421 427 432 440-442 461 468 488}}
+    {output 1290 mshr_data_fill {11 63 124 138 351 401 444 507}}
+    {output 1300 mshr_data_fill {10 24 37 48 129 133 145 162 175 187 191 194 198 208 230 272 286-287 481 494}}
+    {output 1305 mshr_data_fill {8 20 25 28-30 33 35-36 38-39 42-44 46-47 50-52 56-59 66 70 74-75 83 85-87 90-92 98 100 102 106 112 116-117 119-120 122 127-128 131 135 140 146 148-151 157 159 166-168 179-181 184 186 190 192-193 200 209 213-215 226-229 234 238-239 241-248 252 257-259 262-265 267 271 273-274 276 278 290-291 293-295 298-304 307-310 312 321 326-328 333-334 340 345 353 355 360 363 365-366 380 382 384 387 389-391 394 405-408 412 430 434 437 439 453-455 459 462 464 466 469 471-473 476-479 483 486 490-492 495-496 499 502-504 508-510 513 515 517-519}}
+    {output 1310 mshr_data_fill {18 21 31 60 62 82 88 95-97 99 103-104 108 110-111 114 126 142 153 156 158 161 165 176 182 202 206 216-219 221-225 231 236 256 261 277 279 285 289 296 314 316-320 325 367-368 375-376 402 409 415-418 420 422-424 426 428 431 438 445-446}}
+    {output 1315 mshr_data_fill {40 64 93 139 152 160 447-448}}
+    {output 1555 mshr_data_fill {532}}
+    {output 1605 mshr_data_fill {520-521 523}}
+    {output 1610 mshr_data_fill {522}}
+    {output 1355 mshr_freed {57}}
+    {output 1380 mshr_freed {15 31 56}}
+    {output 1385 mshr_freed {58-59 63}}
+    {output 1400 mshr_freed {4-6}}
+    {output 1405 mshr_freed {2 24}}
+    {output 1410 mshr_freed {1 26 44 60-61}}
+    {output 1415 mshr_freed {3 16 22 27-29 40 46}}
+    {output 1420 mshr_freed {20-21 23 25 30 36 38-39 42-43 45 55}}
+    {output 1425 mshr_freed {7 17-19 34 47 53}}
+    {output 1430 mshr_freed {0 10-13 37 52}}
+    {output 1435 mshr_freed {9 14 33 35 41 49-51 54 62}}
+    {output 1440 mshr_freed {8 32}}
+    {output 1455 mshr_freed {48}}
+    {output 1100 mshr_ingress_wdb_free {0}}
+    {output 1120 mshr_ingress_wdb_free {1}}
+    {output 1125 mshr_ingress_wdb_free {2}}
+    {output 1135 mshr_ingress_wdb_free {3}}
+    {output 1140 mshr_ingress_wdb_free {4-5}}
     {output 875 mshr_ingress_wdb_read {4}}
     {output 880 mshr_ingress_wdb_read {0-3}}
     {output 1345 mshr_ingress_wdb_read {5}}
-    {output 1595 mshr_pipe_free_count {0}}
-    {output 1605 mshr_pipe_free_count {2-3}}
-    {output 1630 mshr_pipe_free_count {1 4-5}}
-    {output 1635 mshr_pipe_free_count {6}}
-    {output 1090 mshr_pipe_free_index {1}}
-    {output 1165 mshr_pipe_free_index {2}}
-    {output 1185 mshr_pipe_free_index {0}}
+    {output 1605 mshr_pipe_free_count {0}}
+    {output 1620 mshr_pipe_free_count {2-3}}
+    {output 1640 mshr_pipe_free_count {1 4-5}}
+    {output 1650 mshr_pipe_free_count {6}}
+    {output 1090 mshr_pipe_free_index {2}}
+    {output 1100 mshr_pipe_free_index {1}}
+    {output 1120 mshr_pipe_free_index {0}}
     {output 1205 mshr_pipe_free_index {3}}
-    {output 1220 mshr_pipe_free_index {5}}
+    {output 1210 mshr_pipe_free_index {5}}
     {output 1235 mshr_pipe_free_index {4}}
-    {output 1155 mshr_pipe_join_ok_p3 {}}
+    {output 1600 mshr_pipe_join_ok_p3 {}}
     {output 405 mshr_pipe_lookup_p1 {22}}
-    {output 420 mshr_pipe_lookup_p1 {14}}
-    {output 430 mshr_pipe_lookup_p1 {2-4 6}}
-    {output 435 mshr_pipe_lookup_p1 {0-1 5 8-9}}
-    {output 440 mshr_pipe_lookup_p1 {7 10-13 15}}
-    {output 455 mshr_pipe_lookup_p1 {20}}
+    {output 430 mshr_pipe_lookup_p1 {1-6 8-9 11-12 14}}
+    {output 435 mshr_pipe_lookup_p1 {0 13 15}}
+    {output 440 mshr_pipe_lookup_p1 {7 10}}
+    {output 445 mshr_pipe_lookup_p1 {20}}
     {output 475 mshr_pipe_lookup_p1 {21}}
-    {output 520 mshr_pipe_lookup_p1 {19}}
+    {output 500 mshr_pipe_lookup_p1 {19}}
     {output 575 mshr_pipe_lookup_p1 {18}}
-    {output 605 mshr_pipe_lookup_p1 {17}}
+    {output 600 mshr_pipe_lookup_p1 {17}}
     {output 635 mshr_pipe_lookup_p1 {16}}
     {output 965 mshr_rsp_fill_push {0-532}}
     {output 1025 mshr_rsp_fill_push {533}}
     {output 1150 mshr_rsp_fill_push_valid {}}
-    {input 765 pipe_mshr_check_p2 {44}}
-    {input 770 pipe_mshr_check_p2 {43}}
-    {input 790 pipe_mshr_check_p2 {45}}
-    {input 835 pipe_mshr_check_p2 {46}}
-    {input 845 pipe_mshr_check_p2 {48}}
-    {input 870 pipe_mshr_check_p2 {47}}
-    {input 935 pipe_mshr_check_p2 {27 37}}
-    {input 940 pipe_mshr_check_p2 {12-13 15 23-24 26 31}}
-    {input 945 pipe_mshr_check_p2 {10 25 32}}
-    {input 950 pipe_mshr_check_p2 {2 5-7 11 16-17 19 22 38 42}}
-    {input 955 pipe_mshr_check_p2 {28 35-36}}
-    {input 960 pipe_mshr_check_p2 {8 21 29}}
-    {input 965 pipe_mshr_check_p2 {3 14 30 33}}
-    {input 970 pipe_mshr_check_p2 {1 9 34 39}}
-    {input 975 pipe_mshr_check_p2 {20}}
-    {input 980 pipe_mshr_check_p2 {18 40}}
-    {input 985 pipe_mshr_check_p2 {4 41}}
-    {input 990 pipe_mshr_check_p2 {0}}
-    {input 1080 pipe_mshr_check_p2 {50}}
-    {input 1375 pipe_mshr_check_p2 {49}}
-    {input 925 pipe_mshr_cmd_p3 {17}}
-    {input 955 pipe_mshr_cmd_p3 {43 46-72}}
-    {input 960 pipe_mshr_cmd_p3 {39-42 45}}
-    {input 965 pipe_mshr_cmd_p3 {31-38 44}}
-    {input 990 pipe_mshr_cmd_p3 {30}}
-    {input 1020 pipe_mshr_cmd_p3 {23-29}}
+    {input 720 pipe_mshr_check_p2 {45}}
+    {input 740 pipe_mshr_check_p2 {43}}
+    {input 765 pipe_mshr_check_p2 {48}}
+    {input 810 pipe_mshr_check_p2 {44}}
+    {input 815 pipe_mshr_check_p2 {46}}
+    {input 865 pipe_mshr_check_p2 {47}}
+    {input 910 pipe_mshr_check_p2 {27}}
+    {input 920 pipe_mshr_check_p2 {17 40}}
+    {input 925 pipe_mshr_check_p2 {3 5 7 14 20 38}}
+    {input 930 pipe_mshr_check_p2 {8 19 21 29 31 37 39}}
+    {input 935 pipe_mshr_check_p2 {9}}
+    {input 940 pipe_mshr_check_p2 {23 35}}
+    {input 945 pipe_mshr_check_p2 {25-26}}
+    {input 950 pipe_mshr_check_p2 {6 22 41}}
+    {input 960 pipe_mshr_check_p2 {2 10-13 15-16 18 28 30 32-34 36 42}}
+    {input 975 pipe_mshr_check_p2 {0}}
+    {input 980 pipe_mshr_check_p2 {4}}
+    {input 985 pipe_mshr_check_p2 {1 24}}
+    {input 1065 pipe_mshr_check_p2 {50}}
+    {input 1405 pipe_mshr_check_p2 {49}}
+    {input 920 pipe_mshr_cmd_p3 {17}}
+    {input 950 pipe_mshr_cmd_p3 {71}}
+    {input 955 pipe_mshr_cmd_p3 {40-41 72}}
+    {input 960 pipe_mshr_cmd_p3 {31 35 37 39 42-44 47 49 53 65 67-69}}
+    {input 965 pipe_mshr_cmd_p3 {33 36 38 45-46 48 50-52 54-64 66 70}}
+    {input 970 pipe_mshr_cmd_p3 {32 34}}
+    {input 985 pipe_mshr_cmd_p3 {30}}
+    {input 1010 pipe_mshr_cmd_p3 {23 28-29}}
+    {input 1020 pipe_mshr_cmd_p3 {24-27}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
-    {input 1240 pipe_mshr_cmd_p3 {74}}
-    {input 1250 pipe_mshr_cmd_p3 {73}}
-    {input 1265 pipe_mshr_cmd_p3 {77-78}}
-    {input 1270 pipe_mshr_cmd_p3 {76 79}}
-    {input 1280 pipe_mshr_cmd_p3 {75}}
-    {input 1295 pipe_mshr_cmd_p3 {18}}
-    {input 1320 pipe_mshr_cmd_p3 {22}}
-    {input 1325 pipe_mshr_cmd_p3 {19 21}}
+    {input 1245 pipe_mshr_cmd_p3 {79}}
+    {input 1250 pipe_mshr_cmd_p3 {80}}
+    {input 1260 pipe_mshr_cmd_p3 {74}}
+    {input 1265 pipe_mshr_cmd_p3 {77}}
+    {input 1270 pipe_mshr_cmd_p3 {73 78}}
+    {input 1290 pipe_mshr_cmd_p3 {18}}
+    {input 1295 pipe_mshr_cmd_p3 {76}}
+    {input 1305 pipe_mshr_cmd_p3 {75}}
+    {input 1320 pipe_mshr_cmd_p3 {21-22}}
+    {input 1325 pipe_mshr_cmd_p3 {19}}
     {input 1330 pipe_mshr_cmd_p3 {20}}
-    {input 1355 pipe_mshr_cmd_p3 {80}}
-    {input 405 pipe_mshr_lookup_p1 {0}}
-    {input 410 pipe_mshr_lookup_p1 {1}}
-    {input 420 pipe_mshr_lookup_p1 {3-4 6-7}}
-    {input 425 pipe_mshr_lookup_p1 {2 5}}
+    {input 415 pipe_mshr_lookup_p1 {4}}
+    {input 425 pipe_mshr_lookup_p1 {0-1 3 5 7}}
+    {input 430 pipe_mshr_lookup_p1 {51}}
     {input 435 pipe_mshr_lookup_p1 {50 52-53}}
-    {input 445 pipe_mshr_lookup_p1 {51}}
-    {input 455 pipe_mshr_lookup_p1 {54}}
-    {input 480 pipe_mshr_lookup_p1 {9}}
-    {input 495 pipe_mshr_lookup_p1 {8}}
-    {input 505 pipe_mshr_lookup_p1 {16 19 25 29 31 42}}
-    {input 510 pipe_mshr_lookup_p1 {18}}
-    {input 515 pipe_mshr_lookup_p1 {10 12 15 17 20 22 26-28 30 41 43-45 49}}
-    {input 520 pipe_mshr_lookup_p1 {11 13-14 23-24 39 47}}
-    {input 525 pipe_mshr_lookup_p1 {21 32 35-37 40 46 48}}
-    {input 530 pipe_mshr_lookup_p1 {38}}
-    {input 535 pipe_mshr_lookup_p1 {33-34}}
-    {input 615 pipe_mshr_lookup_p1 {55}}
-    {input 1050 rsp_mshr_fill_freed {}}
+    {input 440 pipe_mshr_lookup_p1 {2 6}}
+    {input 465 pipe_mshr_lookup_p1 {54}}
+    {input 470 pipe_mshr_lookup_p1 {9}}
+    {input 475 pipe_mshr_lookup_p1 {8}}
+    {input 505 pipe_mshr_lookup_p1 {15 17 19-20 23 25-26 30 42-43 46 48}}
+    {input 510 pipe_mshr_lookup_p1 {11-13 21 24 28-29 45 47}}
+    {input 515 pipe_mshr_lookup_p1 {10 18 22 27 31-32 36 39 44 49}}
+    {input 520 pipe_mshr_lookup_p1 {16 38}}
+    {input 525 pipe_mshr_lookup_p1 {14 34 37 41}}
+    {input 530 pipe_mshr_lookup_p1 {33 35 40}}
+    {input 660 pipe_mshr_lookup_p1 {55}}
+    {input 1045 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
     {input 415 cfg {3}}
@@ -730,122 +767,117 @@ set unit_port_budgets {
     {output 1535 part_flags {6}}
     {output 1540 part_flags {7}}
     {output 1545 part_flags {0-3 5 8-15}}
-    {output 1040 part_regs_misses {9 73}}
-    {output 1045 part_regs_misses {41 105 137 169 201 233}}
-    {output 1050 part_regs_misses {70 93 198 253 285 317 326 341 349 413 454 469 477 509}}
-    {output 1055 part_regs_misses {0 16 21-22 29 32 64 125 128 157 189 192 208 213-214 221 256 288 320 336 342 381 384 445 448 457 464 470}}
-    {output 1060 part_regs_misses {14 48 61 78 96 142 160 206 224 270 329 334 352 366 398 416 462 480 488 501}}
-    {output 1065 part_regs_misses {3 5 8 17 28 49 53 69 72 92 102 110 113 133 136 145 156 165 174 195 197 200 209 212 220 230 238 240 261 264 273 284 302 323 325 328 337 340 348 357-358 369 373 389 392 401 412 421 430 433 451 453 456 465 468 476 485 494 497}}
-    {output 1070 part_regs_misses {6 20 23-24 27 31 37 40 46 54 60 75 80-81 86-87 95 101 104 124 134 149 151-152 159 168 177 188 215-216 219 223 229 232 245-246 252 262 277-280 287 293 296 311 316 343-344 347 351 360 368 374 380 390 405-408 415 424 444 471-472 475 479 496 508}}
-    {output 1075 part_regs_misses {7 10-11 26 30 63 85 88 94 107 119-120 127 139 144 150 158 183-184 191 199 202-203 218 222 235 241 247 255 265 267 272 286 299 305 319 327 330-331 346 350 361 363 375-376 383 393 395 400 414 439-440 446-447 455 458-459 474 478 486 489 491 502 504 511}}
-    {output 1080 part_regs_misses {2 19 35 55-56 62 65 82 126 171 190 194 210-211 227 248 254 259 289 312 318 322 338-339 355 372 377 382 387 427 450 466-467 483 500 503 510}}
-    {output 1085 part_regs_misses {12 38 42-43 59 67 131 148 166 181 193 204 234 257 276 294 304 310 321 332 353 379 385 404 417 422 437-438 449 460 481}}
-    {output 1090 part_regs_misses {4 13 39 52 68 74 84 112 117-118 132 155 176 182 196 205 231 244 250 260 283 297 309 324 333 359 362 378 388 411 425 432 452 461 487 506-507}}
-    {output 1095 part_regs_misses {34 36 58 71 79 90 100 114 130 135 138 154 164 225-226 228 242-243 251 258 263 266 282 291-292 345 354 356 370-371 386 391 394 410 419-420 482 484 490 498}}
-    {output 1100 part_regs_misses {1 15 18 44 66 83 91 97 99 116 129 143 146-147 163 180 207 236 239 271 274-275 303 335 364 399 402-403 436 463 492 495}}
-    {output 1105 part_regs_misses {25 45 51 76 111 123 140 153 175 187 217 268 281 298 308 365 367 396 409 431 443 473 499}}
-    {output 1110 part_regs_misses {47 57 103 106 121-122 141 162 167 170 185-186 269 290 295 314-315 397 418 423 426 441-442 505}}
-    {output 1115 part_regs_misses {33 89 98 115 161 178-179 237 306-307 313 434-435 493}}
-    {output 1120 part_regs_misses {50 77 108 172 249 300 428}}
-    {output 1125 part_regs_misses {109 173 429}}
-    {output 1130 part_regs_misses {301}}
-    {output 1000 part_regs_occupancy {9 185}}
-    {output 1005 part_regs_occupancy {8 41 80 104 134 136 168 249}}
-    {output 1010 part_regs_occupancy {37 89 176 184}}
-    {output 1015 part_regs_occupancy {39-40 70 85 137 166 182 192 213 232 246}}
-    {output 1020 part_regs_occupancy {22 25 51 57 73 88 103 105 118 120 149 152-153 200 216 245 248}}
-    {output 1025 part_regs_occupancy {38 64 69 82 112 150 165 201 217 229-230}}
-    {output 1030 part_regs_occupancy {5-6 21 53 67 72 76 101 117 128 131 156 160 162 167 169 178 210-211 214-215 231 243 252}}
-    {output 1035 part_regs_occupancy {7 18-19 32 54 71 98 102 115 121 146 181 195 197-198 226 242 247}}
-    {output 1040 part_regs_occupancy {0 2-3 24 35-36 44 56 66 86 96 99 119 135 144 151 183 208 220 224 233}}
-    {output 1045 part_regs_occupancy {48 50 55 97 133 188 194 236}}
-    {output 1050 part_regs_occupancy {16 28 33 60 108 130 172 199 225}}
-    {output 1055 part_regs_occupancy {12 23 34 42 52 87 100 114 122 143 147 164 175 179 228 240}}
-    {output 1060 part_regs_occupancy {106 116 126 140 161 163 177 204 227}}
-    {output 1065 part_regs_occupancy {15 47 79 83 92 111 124 174 186 191 239}}
-    {output 1070 part_regs_occupancy {31 45 58 63 68 95 127 129 159 170 202 223 234 244 250 255}}
-    {output 1075 part_regs_occupancy {10 46 113 196 207 238 241 254}}
-    {output 1080 part_regs_occupancy {1 49 62 65 74 138 173 193}}
-    {output 1085 part_regs_occupancy {13 77 81 90 125 141-142 189 205-206 209 218 237}}
-    {output 1090 part_regs_occupancy {20 26 43 61 75 78 109-110 180 187 253}}
-    {output 1095 part_regs_occupancy {4 17 107 132 145 154}}
-    {output 1100 part_regs_occupancy {14 93 219}}
-    {output 1105 part_regs_occupancy {59 157 171 190 203 222 235}}
-    {output 1110 part_regs_occupancy {84 123 148 158 221 251}}
-    {output 1115 part_regs_occupancy {30 94}}
-    {output 1120 part_regs_occupancy {11 29 91}}
-    {output 1125 part_regs_occupancy {27 139 212}}
-    {output 1140 part_regs_occupancy {155}}
-    {output 1035 part_regs_selectors {69 101 109 149}}
-    {output 1040 part_regs_selectors {9 20-21 30 60-61 100 140}}
-    {output 1050 part_regs_selectors {19 79 85 133 141 151 159}}
-    {output 1055 part_regs_selectors {3 6 13 23 29 31 43 46 49 63 71 83 86 89 103 111 113 119 121 123 129 143 153}}
-    {output 1060 part_regs_selectors {1 5 16 25-26 33 36 45 53 65-66 70 73 76 81 93 96 102 105-106 110 116 125-126 136 145-146 150 156}}
-    {output 1065 part_regs_selectors {8 15 35 40 55-56 68 75 80 95 108 115 120 135 148 155}}
-    {output 1070 part_regs_selectors {2 39 41 59 62 99 139 142}}
-    {output 1075 part_regs_selectors {0 4 7 12 64 72 118 131}}
-    {output 1080 part_regs_selectors {18 28 48 50 67 78 90 107 122 128 130 147 158}}
-    {output 1085 part_regs_selectors {11 51 82 88 91 104 112 144 152}}
-    {output 1090 part_regs_selectors {10 14 22 42 74 77 84 114 117 127}}
-    {output 1095 part_regs_selectors {17 32 58 87 98 132 138 157}}
-    {output 1100 part_regs_selectors {27 38 47 92 124 154}}
-    {output 1105 part_regs_selectors {24 44 52 137}}
-    {output 1110 part_regs_selectors {97 134}}
-    {output 1115 part_regs_selectors {37 54 57}}
-    {output 1120 part_regs_selectors {34 94}}
+    {output 1040 part_regs_misses {220 348 476}}
+    {output 1045 part_regs_misses {17 92 145 209}}
+    {output 1050 part_regs_misses {13 49 87 113 177 205 215 269 329 333 337 343 393 397 457 461 465 471}}
+    {output 1055 part_regs_misses {9 41 45 73 81 93 105 109 124 137 141 169 173 201 221 233 252 265 297 349 361 365 380 425 429 477 508}}
+    {output 1060 part_regs_misses {0 28 64 76-77 79 86 128 156 204 214 241 284 301 332 342 412 460 470 489}}
+    {output 1065 part_regs_misses {5 24 32 68 82-83 119 133 152 160 192 196-197 213 216 224 237 247 261 280 324-325 338 341 344 369 375 389 407-408 452-453 463 466-467 469 472 493 497 504 509}}
+    {output 1070 part_regs_misses {3 7 11 23 37 65 69 71 75 80 85 88 96 101 120 125 131 135 139 151 165 184 195 199 203 207-208 210-211 229 253 263 267 273 279 287 293 327 331 335-336 339 351 357 376 381 391 395 401 415 421 440 455 459 464 479 485 491 503}}
+    {output 1075 part_regs_misses {29-31 35 39 56 60 63 67 94-95 99 103 107-108 118 127 157-159 163 167 171 188 191 193 222-223 227 231 235-236 239 246 248 255 276 285-286 295 299 312 316 318-319 321 340 350 359 363-364 374 382-383 404 413-414 423 427 444 446-447 449 468 478 487-488 492 495 501 511}}
+    {output 1080 part_regs_misses {12 22 25 43 62 66 72 78 100 117 121 126 140 150 153 190 194 206 217 228 242-243 254 264 268 278 281 311 320 322 328 334 345 356 370 372-373 377 392 396 406 409 436 439 441 448 450 456 462 473 484 498 500 502 505 510}}
+    {output 1085 part_regs_misses {4 8 15 18-19 21 40 57 89-90 104 111-112 114-115 132 136 143 146-147 149 168 183 185 200 218 225 232 240 245 260 271 274-275 277 296 308 317 323 346 360 367-368 371 388 399 402-403 405 424 433 451 474 496}}
+    {output 1090 part_regs_misses {1 16 55 74 97 129 144 189 219 249 272 300 305 313 347 353 400 445 475 481 499}}
+    {output 1095 part_regs_misses {42 44 48 53-54 61 98 110 172 182 202 212 226 234 238 257 266 298 303 310 330 352 354 366 384-385 394 428 438 454 458 480 482 494}}
+    {output 1100 part_regs_misses {2 10 14 36 70 84 91 106 122 130 138 142 164 170 175 178-179 181 198 250 256 258 270 292 304 306-307 309 326 355 362 378 386 398 420 426 431 434-435 437 483}}
+    {output 1105 part_regs_misses {26 33 47 50 123 154 161 176 259 282-283 289 379 387 410-411 432 490 506}}
+    {output 1110 part_regs_misses {27 51 116 155 288 416-417 507}}
+    {output 1115 part_regs_misses {6 20 34 102 134 148 162 174 230 244 251 262 290 302 358 390 418 430}}
+    {output 1120 part_regs_misses {46 186 291 314 419 442-443 486}}
+    {output 1125 part_regs_misses {58-59 187}}
+    {output 1130 part_regs_misses {38 166 180 294 315 422}}
+    {output 1135 part_regs_misses {52}}
+    {output 1010 part_regs_occupancy {37}}
+    {output 1015 part_regs_occupancy {41 85 134 149 213 245}}
+    {output 1020 part_regs_occupancy {8 104 136 165 168}}
+    {output 1025 part_regs_occupancy {21 36 39 52 69 166 176 184-185 229 246}}
+    {output 1030 part_regs_occupancy {5 9 13 22 40 51 53 70 77 101 103 105 117 126 141 160 181-182 192 205 232 249}}
+    {output 1035 part_regs_occupancy {32 44-45 68 80 88 93 97 100 116 118 120 125 152 164 189 197 200 216 230 248 252}}
+    {output 1040 part_regs_occupancy {6 20 33 38 61 67 96 108 112 122 131 150 157 167 169 175 196 214 221 224-225 228 231 236 243-244 253}}
+    {output 1045 part_regs_occupancy {19 54 57 64 71-73 76 98 102 115 133 137 162 172-174 195 198 206 211 215 226 247 254}}
+    {output 1050 part_regs_occupancy {3 7 10 35 42-43 47 58 75 89-90 99 111 128 135 142 161 177 186 188 201-202 233 237 239}}
+    {output 1055 part_regs_occupancy {0 24 26 29 46 48 55-56 60 62 78 86 106 109 119 121 151 156 178 183 187 218 222 242 250}}
+    {output 1060 part_regs_occupancy {4 25 74 84 107 129 132 138 143 154 158 199 219 238}}
+    {output 1065 part_regs_occupancy {12 14-15 23 30 34 59 63 82 87 94 113 127 147-148 153 170 179-180 191 203 220 235 241 255}}
+    {output 1070 part_regs_occupancy {1-2 49-50 65-66 79 110 123-124 140 144 163 171 193 204 208 217 227 234 240 251}}
+    {output 1075 part_regs_occupancy {28 81 83 146 190 194 209-210}}
+    {output 1080 part_regs_occupancy {16 18 91 114 130 207 212}}
+    {output 1085 part_regs_occupancy {11 17 31 95 139 145 159 223}}
+    {output 1090 part_regs_occupancy {27 92}}
+    {output 1100 part_regs_occupancy {155}}
+    {output 1020 part_regs_selectors {109}}
+    {output 1025 part_regs_selectors {9 29 39 49 69 89 119 129 149}}
+    {output 1030 part_regs_selectors {19 59 79 99 139 159}}
+    {output 1050 part_regs_selectors {1 21 102 140}}
+    {output 1055 part_regs_selectors {20 25 30-31 60-61 65 71 100 145}}
+    {output 1060 part_regs_selectors {41 62 85 101 105 142}}
+    {output 1065 part_regs_selectors {6 11 22 46 51 64 72 86 116 126 146}}
+    {output 1070 part_regs_selectors {16 26 32 36 56 66 75-76 96 106 108 115 122 133 136 148 156}}
+    {output 1075 part_regs_selectors {3 5 13 23-24 28 35 43 45 53 63 68 70 73 83 103-104 110 112-113 123 125 141 143-144 150-153 155}}
+    {output 1080 part_regs_selectors {2 33 40 42 74 80 82 84 93 111 114 120}}
+    {output 1085 part_regs_selectors {4 12 81 118 121 132 158}}
+    {output 1090 part_regs_selectors {0 15 34 38 48 50 55 78 88 95 124 128 135 154}}
+    {output 1095 part_regs_selectors {8 44 52 90 92 130 147}}
+    {output 1100 part_regs_selectors {10 14 27 67 107 131 134}}
+    {output 1105 part_regs_selectors {18 58 98 138}}
+    {output 1110 part_regs_selectors {54 77 87 91 94 117 127}}
+    {output 1115 part_regs_selectors {7 37 157}}
+    {output 1120 part_regs_selectors {47}}
+    {output 1125 part_regs_selectors {97 137}}
+    {output 1135 part_regs_selectors {17 57}}
     {input 670 pipe_part_update_p3 {37-39}}
     {input 675 pipe_part_update_p3 {40}}
     {input 680 pipe_part_update_p3 {47-50}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1005 pipe_part_update_p3 {42 44}}
-    {input 1010 pipe_part_update_p3 {43 45}}
-    {input 1020 pipe_part_update_p3 {41}}
-    {input 1060 pipe_part_update_p3 {46}}
-    {input 1070 pipe_part_update_p3 {51}}
-    {input 1175 pipe_part_update_p3 {36}}
-    {input 1230 pipe_part_update_p3 {16}}
-    {input 1255 pipe_part_update_p3 {18 24}}
-    {input 1260 pipe_part_update_p3 {21}}
-    {input 1270 pipe_part_update_p3 {26 31}}
-    {input 1275 pipe_part_update_p3 {19}}
-    {input 1280 pipe_part_update_p3 {30}}
-    {input 1290 pipe_part_update_p3 {25}}
-    {input 1295 pipe_part_update_p3 {27}}
-    {input 1300 pipe_part_update_p3 {17 28-29}}
-    {input 1305 pipe_part_update_p3 {23}}
-    {input 1310 pipe_part_update_p3 {20}}
-    {input 1315 pipe_part_update_p3 {22}}
-    {input 1325 pipe_part_update_p3 {15}}
-    {input 1335 pipe_part_update_p3 {10}}
-    {input 1350 pipe_part_update_p3 {3}}
-    {input 1360 pipe_part_update_p3 {13}}
-    {input 1365 pipe_part_update_p3 {4 11}}
-    {input 1370 pipe_part_update_p3 {2}}
-    {input 1375 pipe_part_update_p3 {7}}
-    {input 1380 pipe_part_update_p3 {14}}
-    {input 1385 pipe_part_update_p3 {12}}
-    {input 1390 pipe_part_update_p3 {0 6 8}}
-    {input 1395 pipe_part_update_p3 {1}}
-    {input 1400 pipe_part_update_p3 {5}}
-    {input 1410 pipe_part_update_p3 {9}}
+    {input 1005 pipe_part_update_p3 {43}}
+    {input 1010 pipe_part_update_p3 {42 44}}
+    {input 1015 pipe_part_update_p3 {41 45}}
+    {input 1065 pipe_part_update_p3 {46 51}}
+    {input 1155 pipe_part_update_p3 {36}}
+    {input 1215 pipe_part_update_p3 {16}}
+    {input 1235 pipe_part_update_p3 {18 24}}
+    {input 1240 pipe_part_update_p3 {21}}
+    {input 1250 pipe_part_update_p3 {26 31}}
+    {input 1255 pipe_part_update_p3 {19}}
+    {input 1260 pipe_part_update_p3 {30}}
+    {input 1270 pipe_part_update_p3 {25}}
+    {input 1275 pipe_part_update_p3 {27}}
+    {input 1280 pipe_part_update_p3 {17 28-29}}
+    {input 1285 pipe_part_update_p3 {23}}
+    {input 1290 pipe_part_update_p3 {20}}
+    {input 1295 pipe_part_update_p3 {22}}
+    {input 1305 pipe_part_update_p3 {15}}
+    {input 1315 pipe_part_update_p3 {10}}
+    {input 1330 pipe_part_update_p3 {3}}
+    {input 1340 pipe_part_update_p3 {13}}
+    {input 1345 pipe_part_update_p3 {4 11}}
+    {input 1350 pipe_part_update_p3 {2}}
+    {input 1355 pipe_part_update_p3 {7}}
+    {input 1360 pipe_part_update_p3 {14}}
+    {input 1365 pipe_part_update_p3 {12}}
+    {input 1370 pipe_part_update_p3 {0 6 8}}
+    {input 1375 pipe_part_update_p3 {1}}
+    {input 1380 pipe_part_update_p3 {5}}
+    {input 1390 pipe_part_update_p3 {9}}
   }
   sfl_predictor {
     {input 435 cfg_live {69-70}}
     {input 480 cfg_live {66}}
-    {input 495 cfg_live {68}}
+    {input 505 cfg_live {68}}
     {input 515 cfg_live {65}}
-    {input 525 cfg_live {64}}
+    {input 520 cfg_live {64}}
     {input 540 cfg_live {67}}
-    {input 860 cfg_live {32-33 35 41 48-51 56 59}}
-    {input 865 cfg_live {38 40 43 46 57-58}}
-    {input 880 cfg_live {0-1 16-19 24 27}}
-    {input 885 cfg_live {3 6 8-9 11 14 25-26}}
-    {input 890 cfg_live {34 37 42 52-53 55 60-61}}
-    {input 895 cfg_live {36 39 44-45 47 54 62-63}}
-    {input 910 cfg_live {2 20-21 28-29}}
-    {input 915 cfg_live {4-5 7 10 12-13 22-23 30-31}}
-    {input 920 cfg_live {15}}
+    {input 875 cfg_live {33 48-49 51}}
+    {input 880 cfg_live {32 38 40-41 43 57-59}}
+    {input 885 cfg_live {16 19 35 46 50 56}}
+    {input 890 cfg_live {0-1 3 6 8-9 11 18 24-27}}
+    {input 895 cfg_live {14 17}}
+    {input 905 cfg_live {34 52-53}}
+    {input 910 cfg_live {36-37 42 44-45 54-55 60-61 63}}
+    {input 915 cfg_live {20-21 29 39 47 62}}
+    {input 920 cfg_live {2 4-5 10 12-13 22-23 28 31}}
+    {input 925 cfg_live {7 15 30}}
     {input 935 maint_pred_flush {2}}
     {input 965 maint_pred_flush {0-1}}
     {input 950 pipe_pred_lookup_p1 {4-6}}
@@ -870,7 +902,7 @@ set unit_port_budgets {
     {output 890 pred_pipe_row_p2 {12-13}}
     {output 1005 pred_sampler_train_ready {}}
     {output 1460 pred_srrip_force {}}
-    {input 1370 regs_pred_force_clear {}}
+    {input 1350 regs_pred_force_clear {}}
     {input 1040 sampler_pred_train {18}}
     {input 1085 sampler_pred_train {7-12}}
     {input 1105 sampler_pred_train {13}}
@@ -880,111 +912,100 @@ set unit_port_budgets {
     {input 1195 sampler_pred_train {15}}
   }
   sfl_regs {
-    {input 885 err_regs_status {113-114}}
-    {input 895 err_regs_status {4}}
-    {input 900 err_regs_status {13}}
-    {input 905 err_regs_status {116}}
-    {input 910 err_regs_status {20 64 115}}
-    {input 920 err_regs_status {55 129}}
-    {input 925 err_regs_status {67 107}}
-    {input 930 err_regs_status {31 36 89 122}}
-    {input 935 err_regs_status {29 47}}
-    {input 940 err_regs_status {28 50 60 66 69 77 97 103 127}}
-    {input 945 err_regs_status {14 18 25 48 57 61 73 75 128}}
-    {input 950 err_regs_status {9 12 26 44 52 56 63 70-71 80-82 95 98 119}}
-    {input 955 err_regs_status {16 32 90}}
-    {input 960 err_regs_status {11 22 27 34 85-87}}
-    {input 965 err_regs_status {54 84 120 131}}
-    {input 970 err_regs_status {1 15 35 37-38 42-43 59 72 74 76 94 104-106 110 121 125 130}}
-    {input 975 err_regs_status {0 2 8 17 39 46 91-92 99 101 109 124}}
-    {input 980 err_regs_status {6-7 10 19 23 30 51 53 62 78-79 93 96 111-112 126}}
-    {input 985 err_regs_status {3 45 68 83}}
-    {input 990 err_regs_status {24 49 88 117-118}}
-    {input 995 err_regs_status {102}}
-    {input 1000 err_regs_status {33 58 65 123}}
-    {input 1005 err_regs_status {5 21 40 100 108}}
-    {input 1010 err_regs_status {41}}
+    {input 915 err_regs_status {53 80}}
+    {input 920 err_regs_status {109}}
+    {input 925 err_regs_status {27 50 77 110 113-114}}
+    {input 935 err_regs_status {7 23 106 112 116 128}}
+    {input 940 err_regs_status {26 55 70 73 76 91 115 119 125}}
+    {input 945 err_regs_status {3 9-10 69 81 129}}
+    {input 950 err_regs_status {1 25 47 51 63 67 72 78}}
+    {input 955 err_regs_status {0 11 45 54 64 68 74 82 89 105}}
+    {input 960 err_regs_status {4 44 46 49 52 60-61 66 75 94 108}}
+    {input 965 err_regs_status {8 36 58 84 87 92 98 103-104 121 127}}
+    {input 970 err_regs_status {18-19 57 59 85-86 95 97 100 122-123}}
+    {input 975 err_regs_status {12 14 28 32 38 62 83 96 130}}
+    {input 980 err_regs_status {2 33 48 65 79 90 93 101 107 111 126 131}}
+    {input 985 err_regs_status {6 16 20 22 29 34 71 88 117 124}}
+    {input 990 err_regs_status {5 15 17 21 31 42 118}}
+    {input 995 err_regs_status {13 30 56}}
+    {input 1000 err_regs_status {37 120}}
+    {input 1005 err_regs_status {24 40-41 43 99 102}}
+    {input 1010 err_regs_status {35 39}}
     {input 365 maint_status {39}}
-    {input 860 maint_status {19}}
-    {input 895 maint_status {6-8 17}}
-    {input 900 maint_status {9-12 14-16}}
-    {input 905 maint_status {13}}
-    {input 910 maint_status {22}}
-    {input 915 maint_status {5 18}}
-    {input 920 maint_status {2-4 20 27 33 35}}
-    {input 925 maint_status {23}}
-    {input 930 maint_status {24 28-30}}
-    {input 935 maint_status {21 25 31}}
-    {input 940 maint_status {1 26 37}}
-    {input 945 maint_status {0}}
-    {input 955 maint_status {32}}
-    {input 960 maint_status {34}}
-    {input 975 maint_status {36}}
-    {input 985 maint_status {38}}
+    {input 865 maint_status {32}}
+    {input 890 maint_status {6-8 14-15}}
+    {input 895 maint_status {9-12 16-17}}
+    {input 900 maint_status {3-5 13}}
+    {input 905 maint_status {2}}
+    {input 910 maint_status {24-25 27 31}}
+    {input 915 maint_status {19}}
+    {input 925 maint_status {21 28 30}}
+    {input 930 maint_status {20 33}}
+    {input 935 maint_status {22}}
+    {input 940 maint_status {26 37}}
+    {input 945 maint_status {18 23 38}}
+    {input 950 maint_status {29 34 36}}
+    {input 955 maint_status {1}}
+    {input 960 maint_status {35}}
+    {input 985 maint_status {0}}
     {input 1000 maint_status {40}}
-    {input 850 part_regs_misses {301}}
-    {input 855 part_regs_misses {109 173}}
-    {input 860 part_regs_misses {50 108 172 300 428-429}}
-    {input 865 part_regs_misses {33 77 89 115 161 178-179 237 249 306-307 313 434-435}}
-    {input 870 part_regs_misses {57 98 103 106 121-122 141 162 167 170 185-186 269 290 295 315 418 423 441 493}}
-    {input 875 part_regs_misses {25 45 47 51 76 111 123 140 153 175 187 217 268 281 308 314 365 367 396-397 409 426 431 442 473 499 505}}
-    {input 880 part_regs_misses {1 15 18 44 83 97 99 116 129 143 146-147 163 180 207 236 239 271 274-275 298 335 364 399 402-403 436 443 463 492}}
-    {input 885 part_regs_misses {34 36 58 66 71 79 90-91 114 130 135 138 154 225-226 228 242-243 251 258 263 282 291-292 303 345 354 370-371 386 391 419 495 498}}
-    {input 890 part_regs_misses {4 13 39 68 74 84 100 112 132 155 164 176 196 205 231 250 260 266 283 297 309 324 333 356 359 362 378 388 394 410 420 425 452 461 482 484 487 490 506-507}}
-    {input 895 part_regs_misses {12 38 42-43 52 59 67 117-118 131 148 166 181-182 193 204 234 244 257 276 294 304 310 321 332 353 379 385 404 411 417 422 432 437-438 449 460 481}}
-    {input 900 part_regs_misses {2 19 35 55-56 62 65 82 126 171 194 210-211 227 248 254 259 289 338-339 355 372 377 387 466-467 500 503}}
-    {input 905 part_regs_misses {7 10-11 26 30 63 85 88 94 107 119-120 127 139 144 158 183-184 190-191 199 202-203 218 222 235 241 255 265 272 286 299 305 312 318-319 322 327 330 346 350 363 382-383 393 395 414 427 446 450 455 458-459 474 478 483 486 489 491 510-511}}
-    {input 910 part_regs_misses {6 23-24 27 31 40 46 60 75 80-81 86-87 95 104 124 134 149-152 159 168 188 215-216 219 223 229 232 245 247 252 262 267 277-280 287 311 316 331 343-344 347 351 361 368 375-376 380 390 400 405-408 415 424 439-440 444 447 471-472 475 479 496 502 504 508}}
-    {input 915 part_regs_misses {3 5 8 17 20 28 37 49 54 69 72 92 101-102 113 133 136 145 156 165 174 177 195 197 200 209 212 220 230 238 240 246 261 264 284 293 296 323 325 328 340 348 357-358 360 369 373-374 392 412 421 430 433 451 453 456 468 476 485 494 497}}
-    {input 920 part_regs_misses {14 48 53 61 78 96 110 142 206 270 273 302 334 337 352 366 389 398 401 416 462 465 480 488 501}}
-    {input 925 part_regs_misses {0 16 21-22 32 64 125 128 160 189 192 208 213-214 224 256 288 320 329 336 381 384 445 448 457 464}}
-    {input 930 part_regs_misses {29 70 157 198 221 253 285 317 326 341-342 349 413 454 469-470 477 509}}
-    {input 935 part_regs_misses {41 93 105 137 169 201 233}}
-    {input 940 part_regs_misses {9 73}}
-    {input 840 part_regs_occupancy {155}}
-    {input 855 part_regs_occupancy {27 139 212}}
-    {input 860 part_regs_occupancy {11 29 91}}
-    {input 870 part_regs_occupancy {30 94 123 148 251}}
-    {input 875 part_regs_occupancy {84 157-158 171 190 203 221-222 235}}
-    {input 880 part_regs_occupancy {14 59 93 219}}
-    {input 885 part_regs_occupancy {4 17 107 132 145 154}}
-    {input 890 part_regs_occupancy {26 43 75 78 110 180 187}}
-    {input 895 part_regs_occupancy {13 20 61 77 81 90 109 141-142 205 209 218 237 253}}
-    {input 900 part_regs_occupancy {1 49 62 65 74 125 138 173 189 193 206}}
-    {input 905 part_regs_occupancy {10 46 113 196 207 238 241 254}}
-    {input 910 part_regs_occupancy {31 45 68 127 129 202 234 244 250}}
-    {input 915 part_regs_occupancy {47 58 63 79 95 111 124 159 170 174 186 191 223 239 255}}
-    {input 920 part_regs_occupancy {15 83 92 106 116 126 161 163 177 227}}
-    {input 925 part_regs_occupancy {12 34 52 114 122 140 143 147 164 175 204 228 240}}
-    {input 930 part_regs_occupancy {16 23 28 33 42 60 87 100 130 172 179 199 225}}
-    {input 935 part_regs_occupancy {48 50 55 97 108 133 236}}
-    {input 940 part_regs_occupancy {2-3 24 35-36 44 66 86 96 99 119 144 151 183 188 194 208 220 224}}
-    {input 945 part_regs_occupancy {0 7 18-19 32 54 56 71 98 102 115 121 135 146 195 197-198 233}}
-    {input 950 part_regs_occupancy {5 53 67 72 76 101 117 128 131 156 160 162 178 181 210-211 215 226 231 242-243 247}}
-    {input 955 part_regs_occupancy {6 21 38 64 69 82 112 150 167 169 214 217 229-230 252}}
-    {input 960 part_regs_occupancy {22 25 51 57 88 103 105 118 120 152-153 165 201 216 248}}
-    {input 965 part_regs_occupancy {39-40 70 73 85 137 149 166 182 200 213 232 245-246}}
-    {input 970 part_regs_occupancy {37 89 176 184 192}}
-    {input 975 part_regs_occupancy {8 104 249}}
-    {input 980 part_regs_occupancy {9 41 80 134 136 168 185}}
-    {input 860 part_regs_selectors {34 94}}
-    {input 865 part_regs_selectors {54}}
-    {input 870 part_regs_selectors {37 57 134}}
-    {input 875 part_regs_selectors {24 44 97 137}}
-    {input 880 part_regs_selectors {52 92 124 154}}
-    {input 885 part_regs_selectors {17 27 32 38 47 58 98 132 138 157}}
-    {input 890 part_regs_selectors {14 22 74 77 84 87 114 117 127}}
-    {input 895 part_regs_selectors {10-11 42 82 91 104 112 144 152}}
-    {input 900 part_regs_selectors {18 28 48 51 67 78 88 90 107 122 128 130}}
-    {input 905 part_regs_selectors {0 4 7 12 50 64 72 118 147 158}}
-    {input 910 part_regs_selectors {2 39 41 59 62 99 131 139 142}}
-    {input 915 part_regs_selectors {8 15 35 40 55-56 68 75 80 95 115 155}}
-    {input 920 part_regs_selectors {1 5 16 25-26 33 36 45 53 65-66 70 73 76 81 96 102 105-106 108 110 116 120 125 135-136 145 148 150 156}}
-    {input 925 part_regs_selectors {3 6 13 23 29 31 43 46 49 63 71 83 86 89 93 103 111 113 121 123 126 129 143 146 153}}
-    {input 930 part_regs_selectors {19 79 119 133 151 159}}
-    {input 935 part_regs_selectors {85 141}}
-    {input 940 part_regs_selectors {20-21 30 60-61 100}}
-    {input 945 part_regs_selectors {9 69 101 109 140 149}}
+    {input 845 part_regs_misses {52}}
+    {input 850 part_regs_misses {38 166 180 294 315 422}}
+    {input 855 part_regs_misses {58 187}}
+    {input 860 part_regs_misses {46 59 186 291 314 419 442-443 486}}
+    {input 865 part_regs_misses {6 20 34 134 148 162 174 244 262 302 390 430}}
+    {input 870 part_regs_misses {27 51 102 116 155 230 251 288 290 358 416-418}}
+    {input 875 part_regs_misses {26 47 50 123 154 176 259 282-283 379 387 410-411 432 506-507}}
+    {input 880 part_regs_misses {2 14 33 36 84 106 122 130 142 161 164 170 175 178-179 250 270 289 292 304 306-307 309 355 362 378 398 420 426 431 434-435 483 490}}
+    {input 885 part_regs_misses {10 42 44 48 61 70 91 98 110 138 172 181-182 198 202 212 226 234 238 256-258 266 298 303 326 330 352 354 366 384-386 394 428 437-438 454 458 480 482 494}}
+    {input 890 part_regs_misses {16 53-55 74 97 144 189 219 249 272 300 305 310 313 347 353 400 445 481 499}}
+    {input 895 part_regs_misses {1 4 15 18-19 40 57 89-90 104 112 129 132 143 146-147 168 218 225 232 260 271 274-275 296 308 317 323 346 360 368 388 399 402-403 424 451 474-475 496}}
+    {input 900 part_regs_misses {8 12 21-22 25 43 62 66 72 78 100 111 114-115 117 121 126 136 140 149-150 153 183 185 190 194 200 206 217 228 240 242-243 245 254 264 268 277-278 311 320 322 328 334 356 367 370-373 377 392 396 405-406 433 436 439 441 448 450 456 462 484 498 500 502 505}}
+    {input 905 part_regs_misses {29-30 35 39 60 63 94 99 103 107-108 118 127 157-158 163 167 171 188 191 193 222-223 227 231 236 239 246 248 255 276 281 285-286 295 316 318-319 321 340 345 350 363-364 374 382-383 404 409 413-414 423 427 444 446-447 449 468 473 478 488 492 495 501 510-511}}
+    {input 910 part_regs_misses {3 7 11 31 37 56 65 67 71 75 88 95 101 120 125 131 135 139 159 165 184 195 199 203 208 229 235 263 267 287 293 299 312 327 331 336 351 357 359 381 391 395 415 421 455 459 464 479 485 487 491 503}}
+    {input 915 part_regs_misses {5 23-24 32 68-69 80 82-83 85 96 119 133 151-152 160 192 196-197 207 210-211 213 216 224 237 253 261 273 279-280 324-325 335 338-339 341 344 369 375-376 389 401 407-408 440 452-453 463 466-467 469 472 504 509}}
+    {input 920 part_regs_misses {0 28 64 76-77 79 86 128 156 204 214 247 284 301 332 342 412 460 470 489 493 497}}
+    {input 925 part_regs_misses {41 45 81 105 109 124 137 169 173 221 233 241 252 297 349 361 380 425 429 477 508}}
+    {input 930 part_regs_misses {9 13 49 73 87 93 113 141 177 201 205 215 265 269 329 333 337 343 365 393 397 457 461 465 471}}
+    {input 935 part_regs_misses {17 145 209}}
+    {input 940 part_regs_misses {92 220 348 476}}
+    {input 880 part_regs_occupancy {155}}
+    {input 890 part_regs_occupancy {27}}
+    {input 895 part_regs_occupancy {11 17 31 92 139 145 159 223}}
+    {input 900 part_regs_occupancy {16 91 95 114 130 207}}
+    {input 905 part_regs_occupancy {18 28 81 83 146 190 194 209-210 212}}
+    {input 910 part_regs_occupancy {1-2 50 65-66 79 110 123-124 140 144 163 204 208 227 234 251}}
+    {input 915 part_regs_occupancy {12 14-15 23 30 34 49 59 63 82 87 94 113 127 147-148 153 170-171 179 191 193 203 217 220 235 240-241 255}}
+    {input 920 part_regs_occupancy {4 25 74 84 132 143 154 158 180 199 219}}
+    {input 925 part_regs_occupancy {0 24 26 46 48 55-56 60 78 106-107 121 129 138 156 178 183 222 238 242}}
+    {input 930 part_regs_occupancy {3 7 10 29 35 43 47 58 62 75 86 89-90 99 109 111 119 128 135 142 151 161 177 186-187 201 218 233 237 239 250}}
+    {input 935 part_regs_occupancy {19 42 54 57 71-73 76 98 102 115 133 137 162 172-174 188 195 198 202 206 211 215 226 247 254}}
+    {input 940 part_regs_occupancy {6 20 33 61 64 67 96 108 112 131 157 167 169 175 196 214 221 224-225 228 231 236 243-244 253}}
+    {input 945 part_regs_occupancy {32 38 44-45 68 80 88 93 97 100 120 122 125 150 152 164 189 197 216 230 248 252}}
+    {input 950 part_regs_occupancy {5 9 13 22 40 51 53 77 101 103 105 116 118 126 141 160 181 192 200 205 232 249}}
+    {input 955 part_regs_occupancy {21 36 39 52 69-70 117 166 182 184-185 229 246}}
+    {input 960 part_regs_occupancy {8 104 165 176}}
+    {input 965 part_regs_occupancy {41 85 134 136 149 168 245}}
+    {input 970 part_regs_occupancy {37 213}}
+    {input 850 part_regs_selectors {17 57}}
+    {input 855 part_regs_selectors {97 137}}
+    {input 865 part_regs_selectors {37 47}}
+    {input 870 part_regs_selectors {7 77 87 91 94 127 157}}
+    {input 875 part_regs_selectors {18 54 58 98 117 138}}
+    {input 880 part_regs_selectors {10 14 27 67 131 134}}
+    {input 885 part_regs_selectors {44 52 107 147}}
+    {input 890 part_regs_selectors {0 8 15 34 38 48 50 55 88 90 92 95 124 128 130 135 154}}
+    {input 895 part_regs_selectors {4 12 78 81 118 132 158}}
+    {input 900 part_regs_selectors {2 42 74 84 111 114 121}}
+    {input 905 part_regs_selectors {3 5 13 23-24 33 40 43 45 53 63 68 70 73 80 82-83 93 104 110 112-113 120 125 141 143-144 150-153}}
+    {input 910 part_regs_selectors {16 26 28 32 35-36 56 75-76 103 108 115 122-123 133 136 148 155-156}}
+    {input 915 part_regs_selectors {6 11 22 46 51 64 66 72 86 96 106 116 126 146}}
+    {input 920 part_regs_selectors {41 62 85 101 142}}
+    {input 925 part_regs_selectors {20 25 30-31 60 65 71 105 145}}
+    {input 930 part_regs_selectors {1 21 61 100 102 140}}
+    {input 950 part_regs_selectors {59 79 139 159}}
+    {input 955 part_regs_selectors {9 19 39 49 69 89 99 119 129}}
+    {input 960 part_regs_selectors {29 109 149}}
     {input 1170 pipe_regs_commit_ack {}}
     {input 520 pred_srrip_force {}}
     {output 1045 regs_cfg {343}}
@@ -1052,82 +1073,83 @@ set unit_port_budgets {
     {output 1530 regs_cfg {5}}
     {output 1550 regs_cfg {4}}
     {output 1570 regs_cfg {3}}
-    {output 1060 regs_cfg_live {15}}
-    {output 1065 regs_cfg_live {4 7 12-13 22 30-31}}
-    {output 1070 regs_cfg_live {2 5 10 20-21 23 28-29}}
-    {output 1085 regs_cfg_live {39 44 47 54 62}}
-    {output 1090 regs_cfg_live {34 36-37 42 45 52 55 60-61 63}}
-    {output 1095 regs_cfg_live {3 6 8-9 11 14 25-26 53}}
-    {output 1100 regs_cfg_live {0-1 16-19 24 27}}
-    {output 1115 regs_cfg_live {38 43 46 57}}
-    {output 1120 regs_cfg_live {32-33 35 40-41 48-51 56 58-59}}
+    {output 1055 regs_cfg_live {15}}
+    {output 1060 regs_cfg_live {4-5 7 10 12-13 22-23 28 30-31}}
+    {output 1065 regs_cfg_live {2 20-21 29 47 62}}
+    {output 1070 regs_cfg_live {36 39 42 44-45 54-55 60-61 63}}
+    {output 1075 regs_cfg_live {34 37 52-53}}
+    {output 1090 regs_cfg_live {0 3 6 8-9 11 14 17 25-27}}
+    {output 1095 regs_cfg_live {1 16 18-19 24 35}}
+    {output 1100 regs_cfg_live {38 40-41 43 46 50 56-58}}
+    {output 1105 regs_cfg_live {32-33 48-49 51 59}}
     {output 1445 regs_cfg_live {67}}
-    {output 1455 regs_cfg_live {64}}
+    {output 1460 regs_cfg_live {64}}
     {output 1465 regs_cfg_live {65}}
-    {output 1485 regs_cfg_live {68}}
+    {output 1480 regs_cfg_live {68}}
     {output 1505 regs_cfg_live {66}}
     {output 1545 regs_cfg_live {69-70}}
-    {output 775 regs_err_ctrl {20}}
-    {output 795 regs_err_ctrl {21}}
-    {output 800 regs_err_ctrl {16}}
-    {output 810 regs_err_ctrl {23-24 26-28}}
-    {output 815 regs_err_ctrl {25}}
-    {output 820 regs_err_ctrl {22 29}}
-    {output 840 regs_err_ctrl {18}}
-    {output 870 regs_err_ctrl {30}}
-    {output 880 regs_err_ctrl {19}}
-    {output 990 regs_err_ctrl {0 14}}
-    {output 1010 regs_err_ctrl {15}}
+    {output 790 regs_err_ctrl {20}}
+    {output 810 regs_err_ctrl {21}}
+    {output 815 regs_err_ctrl {16}}
+    {output 820 regs_err_ctrl {23}}
+    {output 825 regs_err_ctrl {18 24 26-28}}
+    {output 830 regs_err_ctrl {22 25 29}}
+    {output 850 regs_err_ctrl {30}}
+    {output 860 regs_err_ctrl {19}}
+    {output 990 regs_err_ctrl {0}}
+    {output 995 regs_err_ctrl {14}}
+    {output 1015 regs_err_ctrl {15}}
     {output 1105 regs_err_ctrl {3}}
     {output 1150 regs_err_ctrl {1 4 9-11}}
     {output 1160 regs_err_ctrl {6-7 12}}
     {output 1170 regs_err_ctrl {5 8}}
     {output 1190 regs_err_ctrl {2 13}}
     {output 1205 regs_err_ctrl {17}}
-    {output 600 regs_maint_cmd {1}}
-    {output 615 regs_maint_cmd {3}}
-    {output 625 regs_maint_cmd {0}}
-    {output 630 regs_maint_cmd {2}}
-    {output 760 regs_maint_cmd {64}}
-    {output 905 regs_maint_cmd {62}}
-    {output 910 regs_maint_cmd {63}}
-    {output 930 regs_maint_cmd {60-61}}
-    {output 955 regs_maint_cmd {22 43 58-59}}
-    {output 960 regs_maint_cmd {18-21 23-42 44-57}}
-    {output 965 regs_maint_cmd {4-5}}
-    {output 970 regs_maint_cmd {15}}
-    {output 975 regs_maint_cmd {10-11 13 16-17}}
-    {output 980 regs_maint_cmd {12 14}}
-    {output 1145 regs_maint_cmd {9}}
-    {output 1165 regs_maint_cmd {8}}
-    {output 1175 regs_maint_cmd {6}}
-    {output 1190 regs_maint_cmd {7}}
-    {output 1655 regs_pipe_commit_req {}}
-    {output 610 regs_pred_force_clear {}}
-    {input 945 sampler_regs_drops {4 15}}
-    {input 950 sampler_regs_drops {25 27}}
-    {input 955 sampler_regs_drops {9 13 18-19}}
-    {input 960 sampler_regs_drops {1}}
-    {input 965 sampler_regs_drops {24}}
-    {input 970 sampler_regs_drops {3 11 29}}
-    {input 980 sampler_regs_drops {26}}
-    {input 985 sampler_regs_drops {5 10}}
-    {input 990 sampler_regs_drops {2 7 14 21 23 28}}
-    {input 995 sampler_regs_drops {8 30}}
-    {input 1000 sampler_regs_drops {16-17}}
-    {input 1005 sampler_regs_drops {12 20 22}}
-    {input 1010 sampler_regs_drops {0 6}}
-    {input 1015 sampler_regs_drops {31}}
+    {output 595 regs_maint_cmd {1}}
+    {output 605 regs_maint_cmd {2-3}}
+    {output 620 regs_maint_cmd {0}}
+    {output 810 regs_maint_cmd {64}}
+    {output 930 regs_maint_cmd {61}}
+    {output 935 regs_maint_cmd {60 62}}
+    {output 955 regs_maint_cmd {23 40-41}}
+    {output 960 regs_maint_cmd {31 46 48-49 58-59 63}}
+    {output 965 regs_maint_cmd {18-22 24-30 32-39 42-45 47 50-57}}
+    {output 970 regs_maint_cmd {13}}
+    {output 975 regs_maint_cmd {4-5 11 14-17}}
+    {output 980 regs_maint_cmd {10 12}}
+    {output 1135 regs_maint_cmd {8-9}}
+    {output 1185 regs_maint_cmd {6}}
+    {output 1195 regs_maint_cmd {7}}
+    {output 1575 regs_pipe_commit_req {}}
+    {output 630 regs_pred_force_clear {}}
+    {input 950 sampler_regs_drops {14}}
+    {input 955 sampler_regs_drops {7}}
+    {input 960 sampler_regs_drops {9 20}}
+    {input 965 sampler_regs_drops {10}}
+    {input 975 sampler_regs_drops {15}}
+    {input 980 sampler_regs_drops {5 11 19}}
+    {input 985 sampler_regs_drops {4 16-17}}
+    {input 990 sampler_regs_drops {6 8}}
+    {input 995 sampler_regs_drops {1-2 25 27}}
+    {input 1000 sampler_regs_drops {24 26}}
+    {input 1005 sampler_regs_drops {3 12}}
+    {input 1010 sampler_regs_drops {0}}
+    {input 1015 sampler_regs_drops {21}}
+    {input 1020 sampler_regs_drops {18 28 30-31}}
+    {input 1025 sampler_regs_drops {13 23}}
+    {input 1035 sampler_regs_drops {22}}
+    {input 1040 sampler_regs_drops {29}}
   }
   sfl_sampler {
     {input 750 maint_sampler_rotate {}}
     {input 1040 pipe_sampler_access_p3 {4-6 9-34}}
     {input 1050 pipe_sampler_access_p3 {0-3 7}}
     {input 1060 pipe_sampler_access_p3 {35-44}}
-    {input 1075 pipe_sampler_access_p3 {8}}
-    {input 1080 pipe_sampler_access_p3 {52}}
-    {input 1110 pipe_sampler_access_p3 {45-51}}
-    {input 1750 pipe_sampler_access_p3 {53}}
+    {input 1075 pipe_sampler_access_p3 {52}}
+    {input 1085 pipe_sampler_access_p3 {8}}
+    {input 1100 pipe_sampler_access_p3 {45 50-51}}
+    {input 1110 pipe_sampler_access_p3 {46-49}}
+    {input 1605 pipe_sampler_access_p3 {53}}
     {input 980 pred_sampler_train_ready {}}
     {output 965 sampler_init_done {}}
     {output 785 sampler_pred_train {15}}
@@ -1136,20 +1158,23 @@ set unit_port_budgets {
     {output 875 sampler_pred_train {13 17}}
     {output 900 sampler_pred_train {7-12}}
     {output 940 sampler_pred_train {18}}
-    {output 965 sampler_regs_drops {31}}
-    {output 970 sampler_regs_drops {6}}
-    {output 975 sampler_regs_drops {0 20 22}}
-    {output 980 sampler_regs_drops {12 16-17}}
-    {output 990 sampler_regs_drops {2 7-8 14 21 23 28 30}}
-    {output 995 sampler_regs_drops {5 10}}
-    {output 1000 sampler_regs_drops {26}}
-    {output 1010 sampler_regs_drops {11 29}}
-    {output 1015 sampler_regs_drops {3 24}}
-    {output 1020 sampler_regs_drops {1}}
-    {output 1025 sampler_regs_drops {9 13 19}}
-    {output 1030 sampler_regs_drops {18 25}}
-    {output 1035 sampler_regs_drops {15 27}}
-    {output 1040 sampler_regs_drops {4}}
+    {output 945 sampler_regs_drops {29}}
+    {output 950 sampler_regs_drops {22}}
+    {output 955 sampler_regs_drops {13 23}}
+    {output 960 sampler_regs_drops {28 30}}
+    {output 965 sampler_regs_drops {18 31}}
+    {output 970 sampler_regs_drops {0 21}}
+    {output 975 sampler_regs_drops {3 12}}
+    {output 980 sampler_regs_drops {24 26}}
+    {output 985 sampler_regs_drops {2 25}}
+    {output 990 sampler_regs_drops {1 6 8 27}}
+    {output 995 sampler_regs_drops {4 16-17}}
+    {output 1000 sampler_regs_drops {5 11 19}}
+    {output 1005 sampler_regs_drops {15}}
+    {output 1015 sampler_regs_drops {10}}
+    {output 1020 sampler_regs_drops {9 20}}
+    {output 1025 sampler_regs_drops {7}}
+    {output 1030 sampler_regs_drops {14}}
   }
   sfl_stash_rsp {
     {input 415 cfg {3}}
@@ -1217,29 +1242,44 @@ set unit_port_budgets {
     {input 925 cfg {358}}
     {input 940 cfg {343}}
     {input 1030 data_rsp_push_p5 {520-532}}
-    {input 1120 data_rsp_push_p5 {533}}
-    {input 1500 data_rsp_push_p5 {1}}
-    {input 1510 data_rsp_push_p5 {3 7 200 202 210}}
-    {input 1515 data_rsp_push_p5 {72 74 129 131-133 201 204-207 209}}
-    {input 1520 data_rsp_push_p5 {6 130 134 176 192 208 449}}
-    {input 1525 data_rsp_push_p5 {2 81-82 306 320 452 454 513 515-516 518-519}}
-    {input 1530 data_rsp_push_p5 {73 79-80 161 190 227 238 258 263 274 289 304 317-318 394 450-451 453 514 517}}
-    {input 1535 data_rsp_push_p5 {75-77 137 139 152-153 158 168 183-184 188-189 191 195 199 217 265 392 396-397 400 457 466 468 470 472-473 479-482 484 486 496 498 503 511-512}}
-    {input 1540 data_rsp_push_p5 {4 136 146 149-150 154 157 164-165 177 179-182 185-187 203 212 232 246-248 264 266 270 272-273 393 398-399 401-402}}
-    {input 1545 data_rsp_push_p5 {78 119 142 170 172 213 215-216 223 229 240 245 254 256 259 261-262 268-269 271 416 426 430 444 447}}
-    {input 1550 data_rsp_push_p5 {15-17 89 104 113-116 120 135 174 178 214 225 228 230-231 244 260 354 357 370-371 415 431 443 446}}
-    {input 1555 data_rsp_push_p5 {5 8 14 18 29 57 60 68 90 102 112 143 173 175 308-316 319 355 373-375 411-413 427-428 442}}
-    {input 1560 data_rsp_push_p5 {0 66-67 87 117-118 128 156 196 218 222 233-237 251 277 279 282-288 294 297-303 307 339 369 384 388-390 404 435}}
-    {input 1565 data_rsp_push_p5 {19 21 23 83-86 88 97-101 103 138 141 145 148 155 160 163 167 169 171 211 219-220 226 241-243 249-250 253 257 278 280 293 295 372 385-387 408-409 417 437 448 455 458 462 474 508}}
-    {input 1570 data_rsp_push_p5 {10 13 20 22 24 26-28 41 43-44 59 70 140 144 147 151 159 162 166 193-194 197-198 221 224 239 255 275-276 281 290-292 296 335 340 342 351 395 406 424 432 439-440 456 459-461 463-465 467 469 471 475-478 483 485 487-495 497 499-502 504-507 509-510}}
-    {input 1575 data_rsp_push_p5 {64 93 252 267 332 347 377 407 421-423 429 433 438}}
-    {input 1580 data_rsp_push_p5 {9 12 33 42 51 53 58 69 322 324 326 410 425}}
-    {input 1585 data_rsp_push_p5 {48 52 65 305 321 323 325 327 331 376 391 414 441 445}}
-    {input 1590 data_rsp_push_p5 {49-50 54-55 91-92 96 105-108 111 121-125 329-330 343-345 358-360}}
-    {input 1595 data_rsp_push_p5 {34-36 38 94-95 109-110 126-127 337 383 403 405 418-420 434 436}}
-    {input 1600 data_rsp_push_p5 {11 25 37 39-40 56 71 334 336 346 349-350 352 364-367 381-382}}
-    {input 1605 data_rsp_push_p5 {333 348 361-363 378-380}}
-    {input 1615 data_rsp_push_p5 {30-32 45-47 61-63 328 338 341 353 356 368}}
+    {input 1115 data_rsp_push_p5 {533}}
+    {input 1495 data_rsp_push_p5 {258}}
+    {input 1505 data_rsp_push_p5 {6 262}}
+    {input 1515 data_rsp_push_p5 {514-515}}
+    {input 1520 data_rsp_push_p5 {5 259 513}}
+    {input 1525 data_rsp_push_p5 {257 261 399 414 433 445 516-519}}
+    {input 1530 data_rsp_push_p5 {220 235 251 260 417 448}}
+    {input 1535 data_rsp_push_p5 {7 250 403 434-435 453}}
+    {input 1540 data_rsp_push_p5 {3 204-205 217 234 248 263 350 381 395 407 422 424 427 436 455 479-480 495}}
+    {input 1545 data_rsp_push_p5 {2 219 335 371 374-375 412 419 440 442 464-465 494 510-511}}
+    {input 1550 data_rsp_push_p5 {200 213 228 244-245 328 365 372 418 449 460 474 489 505 507}}
+    {input 1555 data_rsp_push_p5 {203 229 232 237 240 253 337 339 354 383 385 392 398 404-405 420 428 439 450-451 458 470-473 485-487 501-504}}
+    {input 1560 data_rsp_push_p5 {210-212 214 222 225-227 249 254 329 331 340-341 345 349 355-356 360 362 369-370 373 376-378 380 386-387 389 400-402 415-416 429-432 437 446-447}}
+    {input 1565 data_rsp_push_p5 {129 131-132 134 201 206-208 215 230 236 238 457 459 463 478 488 493 497 509}}
+    {input 1570 data_rsp_push_p5 {130 133 202 216 218 221 223 231 233 252 393-394 396-397 406 408-411 413 421 423 425-426 438 441 443-444 452 454 499}}
+    {input 1575 data_rsp_push_p5 {0 90 125 135 209 224 239 242 246-247 255 321-326 466-467 481-482 496 498 512}}
+    {input 1580 data_rsp_push_p5 {75 78-79 89 93-94 104 108-109 120 124 193-194 198 256 264-266 274-275 277-278 290-291 330 358 367 384 461-462 468 475 477 483 491-492}}
+    {input 1585 data_rsp_push_p5 {4 195-197 241 243 336 338 343 346 351-353 361 366 368 379 382 388 391 456 469 476 484 490 500 506 508}}
+    {input 1590 data_rsp_push_p5 {49 74 83 87-88 101 115 141-142 146 158-159 161 185-187 270 282-283 315-316 332-334 342 344 347-348 357 359 363-364 390}}
+    {input 1595 data_rsp_push_p5 {57 80-81 95-96 110-111 113-114 116-119 126-127 162}}
+    {input 1600 data_rsp_push_p5 {163 165 176 305 308-309}}
+    {input 1605 data_rsp_push_p5 {50-52 72 77 137-138 166 177 181-182 271 306-307 310}}
+    {input 1610 data_rsp_push_p5 {26 76 82 85 91-92 97 100 105-107 112 121-123 128 151-152 167 178-180 183 267 276 279 293 295-296 304 311 320 327}}
+    {input 1615 data_rsp_push_p5 {41 140 144 147-148 150 156-157 170 174 188-189 192 268-269 280 286 288-289 292 294 299 301 314 317}}
+    {input 1620 data_rsp_push_p5 {1 73 99 102-103 136 143 145 154-155 160 164 169 171-172 175 190-191 272-273 281 287 302-303 313 318-319}}
+    {input 1625 data_rsp_push_p5 {14 20 28 98 139 149 153 168 173 184 199 284-285 297-298 300 312}}
+    {input 1630 data_rsp_push_p5 {8 13 21 29 35-36 43-44 66-67}}
+    {input 1635 data_rsp_push_p5 {59-60 84 86}}
+    {input 1640 data_rsp_push_p5 {19 65}}
+    {input 1645 data_rsp_push_p5 {12 34 61}}
+    {input 1650 data_rsp_push_p5 {9 17-18 27 30-32 46-48 58 69}}
+    {input 1655 data_rsp_push_p5 {15-16 23 33 38 42 45 62-64}}
+    {input 1665 data_rsp_push_p5 {22 37 40 53-54 68 71}}
+    {input 1670 data_rsp_push_p5 {55}}
+    {input 1675 data_rsp_push_p5 {25 56}}
+    {input 1680 data_rsp_push_p5 {11}}
+    {input 1690 data_rsp_push_p5 {39}}
+    {input 1695 data_rsp_push_p5 {10 24 70}}
     {input 855 data_rsp_push_valid_p5 {}}
     {input 955 mshr_rsp_fill_push {533}}
     {input 1015 mshr_rsp_fill_push {0-532}}
@@ -1249,19 +1289,19 @@ set unit_port_budgets {
     {input 475 pipe_rsp_partition_p1 {1}}
     {input 490 pipe_rsp_partition_p1 {2}}
     {input 500 pipe_rsp_partition_p1 {3}}
-    {input 1735 pipe_rsp_slot_release_p3 {}}
-    {input 1275 pipe_rsp_slot_reserve_p0 {}}
+    {input 1575 pipe_rsp_slot_release_p3 {}}
+    {input 1295 pipe_rsp_slot_reserve_p0 {}}
     {output 940 rsp_err_event {87-88}}
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
     {output 1045 rsp_err_event {89}}
-    {output 1275 rsp_hit_slot_freed {}}
-    {output 930 rsp_mshr_fill_freed {}}
+    {output 1200 rsp_hit_slot_freed {}}
+    {output 935 rsp_mshr_fill_freed {}}
     {output 1020 rsp_pipe_partition_p1 {3}}
     {output 1040 rsp_pipe_partition_p1 {2}}
     {output 1070 rsp_pipe_partition_p1 {1}}
     {output 1110 rsp_pipe_partition_p1 {0}}
-    {output 1490 rsp_pipe_slot_available {}}
+    {output 1440 rsp_pipe_slot_available {}}
   }
   sfl_tag_pipe {
     {input 415 cfg {3}}
@@ -1328,7 +1368,7 @@ set unit_port_budgets {
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
     {input 940 cfg {343}}
-    {input 310 data_pipe_stall_req {}}
+    {input 405 data_pipe_stall_req {}}
     {input 655 ingress_pipe_op_p0 {145}}
     {input 670 ingress_pipe_op_p0 {146}}
     {input 910 ingress_pipe_op_p0 {58}}
@@ -1352,56 +1392,53 @@ set unit_port_budgets {
     {input 1120 ingress_pipe_op_p0 {94-100 140}}
     {input 1125 ingress_pipe_op_p0 {142}}
     {input 1145 ingress_pipe_op_p0 {141}}
-    {input 1185 ingress_pipe_op_p0 {137}}
-    {input 1190 ingress_pipe_op_p0 {136}}
-    {input 1195 ingress_pipe_op_p0 {138}}
-    {input 1205 ingress_pipe_op_p0 {110-135}}
+    {input 1180 ingress_pipe_op_p0 {138}}
+    {input 1205 ingress_pipe_op_p0 {110-137}}
     {input 1220 ingress_pipe_op_p0 {69-71 78-81}}
     {input 1230 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {input 1265 ingress_pipe_op_p0 {64}}
-    {input 235 ingress_pipe_stall_req {}}
+    {input 370 ingress_pipe_stall_req {}}
     {input 365 maint_status {39}}
-    {input 860 maint_status {19}}
-    {input 895 maint_status {6-8 17}}
-    {input 900 maint_status {9-12 14-16}}
-    {input 905 maint_status {13}}
-    {input 910 maint_status {22}}
-    {input 915 maint_status {5 18}}
-    {input 920 maint_status {2-4 20 27 33 35}}
-    {input 925 maint_status {23}}
-    {input 930 maint_status {24 28-30}}
-    {input 935 maint_status {21 25 31}}
-    {input 940 maint_status {1 26 37}}
-    {input 945 maint_status {0}}
-    {input 955 maint_status {32}}
-    {input 960 maint_status {34}}
-    {input 975 maint_status {36}}
-    {input 985 maint_status {38}}
+    {input 865 maint_status {32}}
+    {input 890 maint_status {6-8 14-15}}
+    {input 895 maint_status {9-12 16-17}}
+    {input 900 maint_status {3-5 13}}
+    {input 905 maint_status {2}}
+    {input 910 maint_status {24-25 27 31}}
+    {input 915 maint_status {19}}
+    {input 925 maint_status {21 28 30}}
+    {input 930 maint_status {20 33}}
+    {input 935 maint_status {22}}
+    {input 940 maint_status {26 37}}
+    {input 945 maint_status {18 23 38}}
+    {input 950 maint_status {29 34 36}}
+    {input 955 maint_status {1}}
+    {input 960 maint_status {35}}
+    {input 985 maint_status {0}}
     {input 1000 maint_status {40}}
-    {input 345 mshr_pipe_free_count {6}}
-    {input 350 mshr_pipe_free_count {4-5}}
-    {input 355 mshr_pipe_free_count {1}}
-    {input 375 mshr_pipe_free_count {2-3}}
-    {input 385 mshr_pipe_free_count {0}}
-    {input 750 mshr_pipe_free_index {4}}
-    {input 765 mshr_pipe_free_index {5}}
-    {input 780 mshr_pipe_free_index {3}}
-    {input 795 mshr_pipe_free_index {0}}
-    {input 815 mshr_pipe_free_index {2}}
-    {input 890 mshr_pipe_free_index {1}}
-    {input 825 mshr_pipe_join_ok_p3 {}}
-    {input 1350 mshr_pipe_lookup_p1 {16}}
-    {input 1375 mshr_pipe_lookup_p1 {17}}
+    {input 330 mshr_pipe_free_count {6}}
+    {input 340 mshr_pipe_free_count {1 4-5}}
+    {input 360 mshr_pipe_free_count {2}}
+    {input 365 mshr_pipe_free_count {3}}
+    {input 375 mshr_pipe_free_count {0}}
+    {input 745 mshr_pipe_free_index {4}}
+    {input 770 mshr_pipe_free_index {5}}
+    {input 775 mshr_pipe_free_index {3}}
+    {input 860 mshr_pipe_free_index {0}}
+    {input 880 mshr_pipe_free_index {1}}
+    {input 890 mshr_pipe_free_index {2}}
+    {input 380 mshr_pipe_join_ok_p3 {}}
+    {input 1345 mshr_pipe_lookup_p1 {16}}
+    {input 1380 mshr_pipe_lookup_p1 {17}}
     {input 1405 mshr_pipe_lookup_p1 {18}}
-    {input 1460 mshr_pipe_lookup_p1 {19}}
-    {input 1510 mshr_pipe_lookup_p1 {21}}
-    {input 1525 mshr_pipe_lookup_p1 {20}}
-    {input 1540 mshr_pipe_lookup_p1 {7 10-12 15}}
-    {input 1545 mshr_pipe_lookup_p1 {0-1 5 8-9 13}}
-    {input 1550 mshr_pipe_lookup_p1 {2-4}}
-    {input 1555 mshr_pipe_lookup_p1 {6}}
-    {input 1560 mshr_pipe_lookup_p1 {14}}
-    {input 1575 mshr_pipe_lookup_p1 {22}}
+    {input 1480 mshr_pipe_lookup_p1 {19}}
+    {input 1505 mshr_pipe_lookup_p1 {21}}
+    {input 1535 mshr_pipe_lookup_p1 {20}}
+    {input 1540 mshr_pipe_lookup_p1 {7 10}}
+    {input 1545 mshr_pipe_lookup_p1 {13 15}}
+    {input 1550 mshr_pipe_lookup_p1 {0-1 3 5-6 8 11-12 14}}
+    {input 1555 mshr_pipe_lookup_p1 {2 4 9}}
+    {input 1580 mshr_pipe_lookup_p1 {22}}
     {input 435 part_flags {0-3 5 8-15}}
     {input 440 part_flags {7}}
     {input 445 part_flags {6}}
@@ -1418,155 +1455,161 @@ set unit_port_budgets {
     {input 745 part_flags {16 31 35 55-56 82 90 98 102 106 110 114 122 130 134 138 142}}
     {input 750 part_flags {19 27 32 40}}
     {input 760 part_flags {94 126}}
-    {output 290 pipe_data_cmd_p3 {49-74 87}}
-    {output 300 pipe_data_cmd_p3 {14}}
-    {output 315 pipe_data_cmd_p3 {33-40}}
-    {output 330 pipe_data_cmd_p3 {41-48}}
-    {output 355 pipe_data_cmd_p3 {75}}
-    {output 395 pipe_data_cmd_p3 {76-78}}
-    {output 430 pipe_data_cmd_p3 {25 31}}
-    {output 435 pipe_data_cmd_p3 {22}}
-    {output 440 pipe_data_cmd_p3 {23}}
-    {output 450 pipe_data_cmd_p3 {21}}
+    {output 325 pipe_data_cmd_p3 {49-74}}
+    {output 340 pipe_data_cmd_p3 {40}}
+    {output 345 pipe_data_cmd_p3 {33-39}}
+    {output 355 pipe_data_cmd_p3 {48}}
+    {output 360 pipe_data_cmd_p3 {41-47}}
+    {output 380 pipe_data_cmd_p3 {78}}
+    {output 395 pipe_data_cmd_p3 {75}}
+    {output 415 pipe_data_cmd_p3 {76-77}}
+    {output 425 pipe_data_cmd_p3 {25 31}}
+    {output 435 pipe_data_cmd_p3 {14 22-23 87}}
+    {output 445 pipe_data_cmd_p3 {21}}
     {output 460 pipe_data_cmd_p3 {32}}
     {output 610 pipe_data_cmd_p3 {16}}
     {output 625 pipe_data_cmd_p3 {18}}
     {output 635 pipe_data_cmd_p3 {19}}
     {output 640 pipe_data_cmd_p3 {17}}
     {output 645 pipe_data_cmd_p3 {20}}
-    {output 785 pipe_data_cmd_p3 {15}}
+    {output 740 pipe_data_cmd_p3 {15}}
     {output 795 pipe_data_cmd_p3 {13}}
-    {output 845 pipe_data_cmd_p3 {24}}
-    {output 880 pipe_data_cmd_p3 {0}}
-    {output 885 pipe_data_cmd_p3 {79-85}}
+    {output 815 pipe_data_cmd_p3 {24}}
+    {output 885 pipe_data_cmd_p3 {80-83}}
+    {output 890 pipe_data_cmd_p3 {0}}
+    {output 895 pipe_data_cmd_p3 {79 84-85}}
     {output 915 pipe_data_cmd_p3 {86}}
     {output 945 pipe_data_cmd_p3 {1-12}}
     {output 950 pipe_data_cmd_p3 {26-30}}
-    {output 665 pipe_err_event {89}}
+    {output 670 pipe_err_event {89}}
     {output 815 pipe_err_event {1-5}}
     {output 830 pipe_err_event {23-26}}
     {output 850 pipe_err_event {45-84}}
-    {output 860 pipe_err_event {28-31 43-44 86}}
-    {output 865 pipe_err_event {88}}
+    {output 855 pipe_err_event {43-44}}
+    {output 860 pipe_err_event {86}}
+    {output 865 pipe_err_event {28-31 88}}
     {output 870 pipe_err_event {0 7 16-22 27}}
     {output 875 pipe_err_event {6}}
-    {output 885 pipe_err_event {8-10 32-38}}
+    {output 885 pipe_err_event {8-10 33-36}}
+    {output 895 pipe_err_event {32 37-38}}
     {output 915 pipe_err_event {39}}
     {output 965 pipe_err_event {85}}
     {output 1020 pipe_err_event {11-15 40-42 87}}
-    {output 1355 pipe_ingress_hold {}}
-    {output 540 pipe_ingress_outcome_p3 {10}}
-    {output 770 pipe_ingress_outcome_p3 {4}}
-    {output 780 pipe_ingress_outcome_p3 {5}}
-    {output 815 pipe_ingress_outcome_p3 {7}}
-    {output 830 pipe_ingress_outcome_p3 {9}}
-    {output 835 pipe_ingress_outcome_p3 {6}}
-    {output 845 pipe_ingress_outcome_p3 {2-3}}
-    {output 870 pipe_ingress_outcome_p3 {1}}
-    {output 920 pipe_ingress_outcome_p3 {0}}
-    {output 970 pipe_ingress_outcome_p3 {8}}
-    {output 1080 pipe_ingress_outcome_p3 {16}}
-    {output 1290 pipe_ingress_outcome_p3 {11}}
-    {output 1295 pipe_ingress_outcome_p3 {15}}
-    {output 1300 pipe_ingress_outcome_p3 {12}}
-    {output 1305 pipe_ingress_outcome_p3 {13-14}}
-    {output 270 pipe_maint_outcome_p3 {8-13}}
-    {output 280 pipe_maint_outcome_p3 {17}}
-    {output 290 pipe_maint_outcome_p3 {15}}
-    {output 295 pipe_maint_outcome_p3 {14}}
+    {output 1195 pipe_ingress_hold {}}
+    {output 520 pipe_ingress_outcome_p3 {10}}
+    {output 820 pipe_ingress_outcome_p3 {8}}
+    {output 825 pipe_ingress_outcome_p3 {6}}
+    {output 890 pipe_ingress_outcome_p3 {4}}
+    {output 895 pipe_ingress_outcome_p3 {7}}
+    {output 925 pipe_ingress_outcome_p3 {5}}
+    {output 930 pipe_ingress_outcome_p3 {3}}
+    {output 935 pipe_ingress_outcome_p3 {9}}
+    {output 965 pipe_ingress_outcome_p3 {2}}
+    {output 1005 pipe_ingress_outcome_p3 {1}}
+    {output 1065 pipe_ingress_outcome_p3 {0 16}}
+    {output 1280 pipe_ingress_outcome_p3 {12}}
+    {output 1295 pipe_ingress_outcome_p3 {14}}
+    {output 1300 pipe_ingress_outcome_p3 {11 15}}
+    {output 1305 pipe_ingress_outcome_p3 {13}}
     {output 395 pipe_maint_outcome_p3 {7}}
-    {output 465 pipe_maint_outcome_p3 {16}}
-    {output 475 pipe_maint_outcome_p3 {18}}
-    {output 490 pipe_maint_outcome_p3 {0}}
+    {output 425 pipe_maint_outcome_p3 {14}}
+    {output 445 pipe_maint_outcome_p3 {17}}
+    {output 455 pipe_maint_outcome_p3 {16}}
+    {output 495 pipe_maint_outcome_p3 {18}}
+    {output 510 pipe_maint_outcome_p3 {0}}
+    {output 515 pipe_maint_outcome_p3 {8-13}}
+    {output 520 pipe_maint_outcome_p3 {15}}
     {output 555 pipe_maint_outcome_p3 {1}}
     {output 565 pipe_maint_outcome_p3 {2}}
     {output 600 pipe_maint_outcome_p3 {3-6}}
-    {output 690 pipe_maint_outcome_p3 {19}}
-    {output 605 pipe_mshr_check_p2 {49}}
-    {output 900 pipe_mshr_check_p2 {50}}
-    {output 995 pipe_mshr_check_p2 {0 4}}
-    {output 1000 pipe_mshr_check_p2 {18 40-41}}
-    {output 1010 pipe_mshr_check_p2 {1 9 20 34}}
-    {output 1015 pipe_mshr_check_p2 {3 14 30 33 39}}
-    {output 1020 pipe_mshr_check_p2 {8 21 29}}
-    {output 1025 pipe_mshr_check_p2 {35-36}}
-    {output 1030 pipe_mshr_check_p2 {2 5-7 11 16-17 19 22 28 38}}
-    {output 1035 pipe_mshr_check_p2 {10 25 32 42}}
-    {output 1040 pipe_mshr_check_p2 {12 15 23-24 26 31}}
-    {output 1045 pipe_mshr_check_p2 {13 27 37}}
+    {output 705 pipe_maint_outcome_p3 {19}}
+    {output 575 pipe_mshr_check_p2 {49}}
+    {output 915 pipe_mshr_check_p2 {50}}
+    {output 995 pipe_mshr_check_p2 {24}}
+    {output 1000 pipe_mshr_check_p2 {1 4}}
+    {output 1005 pipe_mshr_check_p2 {0}}
+    {output 1020 pipe_mshr_check_p2 {2 10-13 18 28 30 32 34 42}}
+    {output 1025 pipe_mshr_check_p2 {15-16 33 36}}
+    {output 1030 pipe_mshr_check_p2 {6 22}}
+    {output 1035 pipe_mshr_check_p2 {25-26 41}}
+    {output 1040 pipe_mshr_check_p2 {23}}
+    {output 1045 pipe_mshr_check_p2 {9 35}}
+    {output 1050 pipe_mshr_check_p2 {8 21 29 37 39}}
+    {output 1055 pipe_mshr_check_p2 {3 5 7 19 31 38}}
+    {output 1060 pipe_mshr_check_p2 {14 17 20 40}}
+    {output 1070 pipe_mshr_check_p2 {27}}
     {output 1115 pipe_mshr_check_p2 {47}}
-    {output 1135 pipe_mshr_check_p2 {48}}
-    {output 1145 pipe_mshr_check_p2 {46}}
-    {output 1190 pipe_mshr_check_p2 {45}}
-    {output 1210 pipe_mshr_check_p2 {43}}
-    {output 1215 pipe_mshr_check_p2 {44}}
-    {output 625 pipe_mshr_cmd_p3 {80}}
+    {output 1165 pipe_mshr_check_p2 {46}}
+    {output 1175 pipe_mshr_check_p2 {44}}
+    {output 1215 pipe_mshr_check_p2 {48}}
+    {output 1240 pipe_mshr_check_p2 {43}}
+    {output 1260 pipe_mshr_check_p2 {45}}
     {output 650 pipe_mshr_cmd_p3 {20}}
     {output 655 pipe_mshr_cmd_p3 {19}}
     {output 660 pipe_mshr_cmd_p3 {21-22}}
-    {output 685 pipe_mshr_cmd_p3 {18}}
-    {output 700 pipe_mshr_cmd_p3 {75}}
-    {output 710 pipe_mshr_cmd_p3 {76}}
-    {output 715 pipe_mshr_cmd_p3 {77 79}}
-    {output 720 pipe_mshr_cmd_p3 {78}}
-    {output 730 pipe_mshr_cmd_p3 {73}}
-    {output 740 pipe_mshr_cmd_p3 {74}}
+    {output 675 pipe_mshr_cmd_p3 {75}}
+    {output 685 pipe_mshr_cmd_p3 {76}}
+    {output 690 pipe_mshr_cmd_p3 {18}}
+    {output 710 pipe_mshr_cmd_p3 {73 78}}
+    {output 715 pipe_mshr_cmd_p3 {77}}
+    {output 725 pipe_mshr_cmd_p3 {74}}
+    {output 730 pipe_mshr_cmd_p3 {80}}
+    {output 735 pipe_mshr_cmd_p3 {79}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
-    {output 960 pipe_mshr_cmd_p3 {23-29}}
-    {output 990 pipe_mshr_cmd_p3 {30}}
-    {output 1015 pipe_mshr_cmd_p3 {31-38 44}}
-    {output 1025 pipe_mshr_cmd_p3 {39-43 45-72}}
+    {output 960 pipe_mshr_cmd_p3 {24-27}}
+    {output 970 pipe_mshr_cmd_p3 {23 28-29}}
+    {output 995 pipe_mshr_cmd_p3 {30}}
+    {output 1010 pipe_mshr_cmd_p3 {32 34}}
+    {output 1015 pipe_mshr_cmd_p3 {33 36 38}}
+    {output 1020 pipe_mshr_cmd_p3 {31 35 37 45-46 48 50-52 54-64 66 70}}
+    {output 1025 pipe_mshr_cmd_p3 {39-44 47 49 53 65 67-69 72}}
+    {output 1030 pipe_mshr_cmd_p3 {71}}
     {output 1060 pipe_mshr_cmd_p3 {17}}
-    {output 1365 pipe_mshr_lookup_p1 {55}}
-    {output 1445 pipe_mshr_lookup_p1 {33-34}}
-    {output 1450 pipe_mshr_lookup_p1 {38}}
-    {output 1455 pipe_mshr_lookup_p1 {21 32 35-37 40 46}}
-    {output 1460 pipe_mshr_lookup_p1 {11 13-14 23-24 39 47-48}}
-    {output 1465 pipe_mshr_lookup_p1 {10 12 15 17 20 22 26-28 30 43-45 49}}
-    {output 1470 pipe_mshr_lookup_p1 {41}}
-    {output 1475 pipe_mshr_lookup_p1 {16 18-19 25 29 31 42}}
-    {output 1490 pipe_mshr_lookup_p1 {8}}
-    {output 1500 pipe_mshr_lookup_p1 {9}}
-    {output 1525 pipe_mshr_lookup_p1 {54}}
-    {output 1540 pipe_mshr_lookup_p1 {51}}
-    {output 1545 pipe_mshr_lookup_p1 {50 53}}
-    {output 1550 pipe_mshr_lookup_p1 {52}}
-    {output 1555 pipe_mshr_lookup_p1 {5}}
-    {output 1560 pipe_mshr_lookup_p1 {2-3 6-7}}
+    {output 1320 pipe_mshr_lookup_p1 {55}}
+    {output 1450 pipe_mshr_lookup_p1 {33 35 40}}
+    {output 1455 pipe_mshr_lookup_p1 {14 34 41}}
+    {output 1460 pipe_mshr_lookup_p1 {37}}
+    {output 1465 pipe_mshr_lookup_p1 {10 16 18 22 27 31-32 36 38-39 44 49}}
+    {output 1470 pipe_mshr_lookup_p1 {11 24 28}}
+    {output 1475 pipe_mshr_lookup_p1 {12-13 15 17 19-21 23 25-26 29-30 42-43 45-48}}
+    {output 1505 pipe_mshr_lookup_p1 {8}}
+    {output 1510 pipe_mshr_lookup_p1 {9}}
+    {output 1520 pipe_mshr_lookup_p1 {54}}
+    {output 1540 pipe_mshr_lookup_p1 {6}}
+    {output 1545 pipe_mshr_lookup_p1 {2 50 52-53}}
+    {output 1550 pipe_mshr_lookup_p1 {51}}
+    {output 1555 pipe_mshr_lookup_p1 {0 3}}
+    {output 1560 pipe_mshr_lookup_p1 {1 5 7}}
     {output 1565 pipe_mshr_lookup_p1 {4}}
-    {output 1570 pipe_mshr_lookup_p1 {1}}
-    {output 1575 pipe_mshr_lookup_p1 {0}}
-    {output 570 pipe_part_update_p3 {9}}
-    {output 580 pipe_part_update_p3 {5}}
-    {output 585 pipe_part_update_p3 {1}}
-    {output 590 pipe_part_update_p3 {6 8}}
-    {output 595 pipe_part_update_p3 {0}}
-    {output 600 pipe_part_update_p3 {12 14}}
-    {output 605 pipe_part_update_p3 {7}}
-    {output 610 pipe_part_update_p3 {2}}
-    {output 615 pipe_part_update_p3 {4 11}}
-    {output 620 pipe_part_update_p3 {13}}
-    {output 630 pipe_part_update_p3 {3}}
-    {output 645 pipe_part_update_p3 {10}}
-    {output 660 pipe_part_update_p3 {15}}
-    {output 670 pipe_part_update_p3 {20 22}}
-    {output 675 pipe_part_update_p3 {23}}
-    {output 680 pipe_part_update_p3 {28-29}}
-    {output 685 pipe_part_update_p3 {17 27}}
-    {output 695 pipe_part_update_p3 {25}}
-    {output 705 pipe_part_update_p3 {19 30}}
-    {output 710 pipe_part_update_p3 {31}}
-    {output 715 pipe_part_update_p3 {26}}
-    {output 720 pipe_part_update_p3 {21}}
-    {output 725 pipe_part_update_p3 {18 24}}
-    {output 750 pipe_part_update_p3 {16}}
-    {output 805 pipe_part_update_p3 {36}}
-    {output 910 pipe_part_update_p3 {51}}
-    {output 920 pipe_part_update_p3 {46}}
-    {output 960 pipe_part_update_p3 {41}}
-    {output 970 pipe_part_update_p3 {43 45}}
-    {output 975 pipe_part_update_p3 {42 44}}
+    {output 590 pipe_part_update_p3 {9}}
+    {output 600 pipe_part_update_p3 {5}}
+    {output 605 pipe_part_update_p3 {1}}
+    {output 610 pipe_part_update_p3 {0 6 8}}
+    {output 620 pipe_part_update_p3 {12 14}}
+    {output 625 pipe_part_update_p3 {7}}
+    {output 630 pipe_part_update_p3 {2}}
+    {output 635 pipe_part_update_p3 {4 11}}
+    {output 640 pipe_part_update_p3 {13}}
+    {output 650 pipe_part_update_p3 {3}}
+    {output 665 pipe_part_update_p3 {10}}
+    {output 680 pipe_part_update_p3 {15}}
+    {output 690 pipe_part_update_p3 {20 22}}
+    {output 695 pipe_part_update_p3 {23}}
+    {output 700 pipe_part_update_p3 {17 28-29}}
+    {output 705 pipe_part_update_p3 {27}}
+    {output 715 pipe_part_update_p3 {25}}
+    {output 725 pipe_part_update_p3 {19 30}}
+    {output 730 pipe_part_update_p3 {31}}
+    {output 735 pipe_part_update_p3 {26}}
+    {output 740 pipe_part_update_p3 {21}}
+    {output 745 pipe_part_update_p3 {18 24}}
+    {output 770 pipe_part_update_p3 {16}}
+    {output 825 pipe_part_update_p3 {36}}
+    {output 915 pipe_part_update_p3 {46 51}}
+    {output 965 pipe_part_update_p3 {45}}
+    {output 970 pipe_part_update_p3 {41-42}}
+    {output 975 pipe_part_update_p3 {43-44}}
     {output 995 pipe_part_update_p3 {32 35}}
     {output 1005 pipe_part_update_p3 {33-34}}
     {output 1300 pipe_part_update_p3 {47 49-50}}
@@ -1574,7 +1617,7 @@ set unit_port_budgets {
     {output 1310 pipe_part_update_p3 {37-40}}
     {output 485 pipe_pred_lookup_p1 {9}}
     {output 520 pipe_pred_lookup_p1 {8}}
-    {output 615 pipe_pred_lookup_p1 {10}}
+    {output 610 pipe_pred_lookup_p1 {10}}
     {output 985 pipe_pred_lookup_p1 {7}}
     {output 1020 pipe_pred_lookup_p1 {0-3}}
     {output 1030 pipe_pred_lookup_p1 {4-6}}
@@ -1585,75 +1628,81 @@ set unit_port_budgets {
     {output 1490 pipe_rsp_partition_p1 {2}}
     {output 1510 pipe_rsp_partition_p1 {1}}
     {output 1525 pipe_rsp_partition_p1 {0}}
-    {output 250 pipe_rsp_slot_release_p3 {}}
-    {output 705 pipe_rsp_slot_reserve_p0 {}}
-    {output 230 pipe_sampler_access_p3 {53}}
-    {output 870 pipe_sampler_access_p3 {45-51}}
-    {output 900 pipe_sampler_access_p3 {52}}
-    {output 905 pipe_sampler_access_p3 {8}}
+    {output 410 pipe_rsp_slot_release_p3 {}}
+    {output 685 pipe_rsp_slot_reserve_p0 {}}
+    {output 375 pipe_sampler_access_p3 {53}}
+    {output 870 pipe_sampler_access_p3 {46-49}}
+    {output 880 pipe_sampler_access_p3 {45 50-51}}
+    {output 900 pipe_sampler_access_p3 {8}}
+    {output 905 pipe_sampler_access_p3 {52}}
     {output 920 pipe_sampler_access_p3 {35-44}}
     {output 930 pipe_sampler_access_p3 {0-3 7}}
     {output 940 pipe_sampler_access_p3 {4-6 9-34}}
-    {output 1275 pipe_stall {}}
+    {output 1080 pipe_stall {}}
     {output 615 pipe_victim_req_p2 {195}}
     {output 655 pipe_victim_req_p2 {196}}
     {output 925 pipe_victim_req_p2 {197}}
-    {output 980 pipe_victim_req_p2 {202}}
     {output 995 pipe_victim_req_p2 {176}}
-    {output 1050 pipe_victim_req_p2 {181 184 191}}
-    {output 1065 pipe_victim_req_p2 {188-189}}
-    {output 1070 pipe_victim_req_p2 {6 8 187 190}}
-    {output 1075 pipe_victim_req_p2 {5 13-14}}
-    {output 1080 pipe_victim_req_p2 {2 11 179 186}}
-    {output 1085 pipe_victim_req_p2 {3 9-10 15 182}}
-    {output 1090 pipe_victim_req_p2 {0-1 12 40 178 180 185}}
-    {output 1095 pipe_victim_req_p2 {59 77}}
-    {output 1100 pipe_victim_req_p2 {4 7 29 64 183}}
+    {output 1000 pipe_victim_req_p2 {202}}
+    {output 1040 pipe_victim_req_p2 {184}}
+    {output 1055 pipe_victim_req_p2 {191}}
+    {output 1060 pipe_victim_req_p2 {8 189}}
+    {output 1065 pipe_victim_req_p2 {5 181}}
+    {output 1070 pipe_victim_req_p2 {6 187-188 190}}
+    {output 1075 pipe_victim_req_p2 {14 179}}
+    {output 1080 pipe_victim_req_p2 {1-2 11-12}}
+    {output 1085 pipe_victim_req_p2 {3 10 13 15 182 186}}
+    {output 1090 pipe_victim_req_p2 {0 4 40 178 185}}
+    {output 1095 pipe_victim_req_p2 {9 29 59 77 180}}
+    {output 1100 pipe_victim_req_p2 {7 64 183}}
     {output 1105 pipe_victim_req_p2 {34 58 65 70 76}}
     {output 1110 pipe_victim_req_p2 {22 35 41 46 82}}
     {output 1115 pipe_victim_req_p2 {52 88-89 94}}
-    {output 1120 pipe_victim_req_p2 {32 47 53 71 83 101}}
-    {output 1125 pipe_victim_req_p2 {28 95 98}}
-    {output 1130 pipe_victim_req_p2 {16 23 44 62 80}}
-    {output 1135 pipe_victim_req_p2 {106 177}}
-    {output 1140 pipe_victim_req_p2 {17 26 38 50 68 104 107}}
+    {output 1120 pipe_victim_req_p2 {32 53 71 83 101}}
+    {output 1125 pipe_victim_req_p2 {28 44 47 95 98}}
+    {output 1130 pipe_victim_req_p2 {16 23 62 80}}
+    {output 1135 pipe_victim_req_p2 {106}}
+    {output 1140 pipe_victim_req_p2 {17 26 38 50 68 104 107 177}}
     {output 1145 pipe_victim_req_p2 {110}}
     {output 1150 pipe_victim_req_p2 {31 56 74 79 86 100}}
-    {output 1155 pipe_victim_req_p2 {30 33 42 61 97}}
-    {output 1160 pipe_victim_req_p2 {20 36 39 43 45 48 51 60 63 78 81 92}}
+    {output 1155 pipe_victim_req_p2 {30 33 61 97}}
+    {output 1160 pipe_victim_req_p2 {20 36 39 42-43 45 48 51 60 63 78 81 92}}
     {output 1165 pipe_victim_req_p2 {37 49 66-67 69 102 108-109 111}}
-    {output 1170 pipe_victim_req_p2 {96 99 103 105}}
-    {output 1175 pipe_victim_req_p2 {18-19 21 24-25 55 72-73 75 85}}
-    {output 1180 pipe_victim_req_p2 {27 54 57 90-91 93}}
-    {output 1185 pipe_victim_req_p2 {84 87}}
-    {output 1195 pipe_victim_req_p2 {134 154 194}}
-    {output 1205 pipe_victim_req_p2 {146 162}}
-    {output 1210 pipe_victim_req_p2 {114}}
-    {output 1220 pipe_victim_req_p2 {161 170}}
-    {output 1225 pipe_victim_req_p2 {133 147 153 174}}
-    {output 1230 pipe_victim_req_p2 {121 126 135 145 163 169}}
-    {output 1235 pipe_victim_req_p2 {144 150 171}}
-    {output 1240 pipe_victim_req_p2 {122 132 137-139 165 175}}
-    {output 1245 pipe_victim_req_p2 {118 123 155 160 164 173}}
-    {output 1250 pipe_victim_req_p2 {113 125 127 141-143 166-167 192}}
-    {output 1255 pipe_victim_req_p2 {149 151-152 168 172 193}}
-    {output 1260 pipe_victim_req_p2 {112 115-116 124}}
-    {output 1265 pipe_victim_req_p2 {117 119 129 136}}
-    {output 1270 pipe_victim_req_p2 {120 131}}
-    {output 1275 pipe_victim_req_p2 {157 159}}
-    {output 1280 pipe_victim_req_p2 {148 158 199-200}}
-    {output 1285 pipe_victim_req_p2 {128 130 140}}
-    {output 1290 pipe_victim_req_p2 {156 201}}
-    {output 1295 pipe_victim_req_p2 {198}}
-    {output 530 pipe_wbb_alloc_p3 {40}}
-    {output 550 pipe_wbb_alloc_p3 {0-1 11 14 21-39}}
-    {output 555 pipe_wbb_alloc_p3 {2-3 6}}
-    {output 560 pipe_wbb_alloc_p3 {5 12 15-20 41}}
-    {output 565 pipe_wbb_alloc_p3 {4 7-10}}
-    {output 570 pipe_wbb_alloc_p3 {13}}
+    {output 1170 pipe_victim_req_p2 {19 96 99 103 105}}
+    {output 1175 pipe_victim_req_p2 {18 21 24-25 55 72-73 75}}
+    {output 1180 pipe_victim_req_p2 {27 54 57 85 90 93}}
+    {output 1185 pipe_victim_req_p2 {84 87 91}}
+    {output 1190 pipe_victim_req_p2 {154}}
+    {output 1195 pipe_victim_req_p2 {194}}
+    {output 1200 pipe_victim_req_p2 {134}}
+    {output 1205 pipe_victim_req_p2 {146}}
+    {output 1210 pipe_victim_req_p2 {114 162}}
+    {output 1215 pipe_victim_req_p2 {161}}
+    {output 1220 pipe_victim_req_p2 {170}}
+    {output 1225 pipe_victim_req_p2 {126 133 145 147 174}}
+    {output 1230 pipe_victim_req_p2 {121 135 144 153 163 169}}
+    {output 1235 pipe_victim_req_p2 {150 165 171}}
+    {output 1240 pipe_victim_req_p2 {118 122 132 137 175}}
+    {output 1245 pipe_victim_req_p2 {113 125 138 155 160 164 173 199}}
+    {output 1250 pipe_victim_req_p2 {123 127 139 141 143 149 152 167 192}}
+    {output 1255 pipe_victim_req_p2 {112 142 151 166 168 172 193}}
+    {output 1260 pipe_victim_req_p2 {115-116 124 129}}
+    {output 1265 pipe_victim_req_p2 {117 119 131 136}}
+    {output 1270 pipe_victim_req_p2 {159}}
+    {output 1275 pipe_victim_req_p2 {120 157}}
+    {output 1280 pipe_victim_req_p2 {128 148 158 198}}
+    {output 1285 pipe_victim_req_p2 {130 140 156 200}}
+    {output 1295 pipe_victim_req_p2 {201}}
+    {output 505 pipe_wbb_alloc_p3 {40}}
+    {output 525 pipe_wbb_alloc_p3 {21-39}}
+    {output 535 pipe_wbb_alloc_p3 {8-15}}
+    {output 540 pipe_wbb_alloc_p3 {0 2-7}}
+    {output 545 pipe_wbb_alloc_p3 {16-20 41}}
+    {output 565 pipe_wbb_alloc_p3 {1}}
     {output 705 pipe_wbb_alloc_p3 {54}}
+    {output 750 pipe_wbb_alloc_p3 {53}}
     {output 805 pipe_wbb_alloc_p3 {48}}
-    {output 810 pipe_wbb_alloc_p3 {42 53}}
+    {output 810 pipe_wbb_alloc_p3 {42}}
     {output 815 pipe_wbb_alloc_p3 {50}}
     {output 820 pipe_wbb_alloc_p3 {51}}
     {output 835 pipe_wbb_alloc_p3 {52}}
@@ -1680,59 +1729,58 @@ set unit_port_budgets {
     {input 1565 pred_pipe_row_p2 {1-2}}
     {input 1570 pred_pipe_row_p2 {0}}
     {input 520 pred_srrip_force {}}
-    {input 325 regs_pipe_commit_req {}}
+    {input 405 regs_pipe_commit_req {}}
     {input 875 rsp_pipe_partition_p1 {0}}
     {input 910 rsp_pipe_partition_p1 {1}}
     {input 940 rsp_pipe_partition_p1 {2}}
     {input 960 rsp_pipe_partition_p1 {3}}
-    {input 490 rsp_pipe_slot_available {}}
-    {input 365 victim_pipe_result_p3 {2}}
-    {input 375 victim_pipe_result_p3 {24}}
-    {input 420 victim_pipe_result_p3 {12}}
-    {input 425 victim_pipe_result_p3 {16-17}}
-    {input 430 victim_pipe_result_p3 {15}}
-    {input 435 victim_pipe_result_p3 {18-19}}
+    {input 545 rsp_pipe_slot_available {}}
+    {input 355 victim_pipe_result_p3 {2}}
+    {input 365 victim_pipe_result_p3 {24}}
+    {input 420 victim_pipe_result_p3 {16}}
+    {input 425 victim_pipe_result_p3 {17}}
+    {input 435 victim_pipe_result_p3 {12 19}}
     {input 445 victim_pipe_result_p3 {5 14}}
+    {input 450 victim_pipe_result_p3 {15 18}}
     {input 455 victim_pipe_result_p3 {6}}
-    {input 460 victim_pipe_result_p3 {9 11 13}}
-    {input 465 victim_pipe_result_p3 {10}}
-    {input 475 victim_pipe_result_p3 {4 8}}
+    {input 460 victim_pipe_result_p3 {10}}
+    {input 465 victim_pipe_result_p3 {13}}
+    {input 470 victim_pipe_result_p3 {8}}
+    {input 475 victim_pipe_result_p3 {9 11}}
     {input 480 victim_pipe_result_p3 {7}}
-    {input 740 victim_pipe_result_p3 {20}}
-    {input 785 victim_pipe_result_p3 {23}}
-    {input 795 victim_pipe_result_p3 {22}}
-    {input 800 victim_pipe_result_p3 {21}}
-    {input 950 victim_pipe_result_p3 {1}}
-    {input 965 victim_pipe_result_p3 {0}}
+    {input 490 victim_pipe_result_p3 {4}}
+    {input 740 victim_pipe_result_p3 {23}}
+    {input 750 victim_pipe_result_p3 {20}}
+    {input 780 victim_pipe_result_p3 {22}}
+    {input 795 victim_pipe_result_p3 {21}}
+    {input 975 victim_pipe_result_p3 {1}}
+    {input 990 victim_pipe_result_p3 {0}}
     {input 1060 victim_pipe_result_p3 {3}}
-    {input 385 wake {3-4 19-20 35-36 38 51-52}}
-    {input 390 wake {5-6 12 21-22 28 37 44 53-54 60}}
-    {input 395 wake {7-8 10 13-18 23-24 26 29-34 39-40 45-48 50 55-56 58 61-66}}
-    {input 400 wake {9 11 25 27 41-43 49 57 59}}
-    {input 475 wake {84}}
-    {input 480 wake {76 86}}
-    {input 485 wake {78 80 88-89 116}}
-    {input 490 wake {100 118}}
-    {input 495 wake {102 120-121}}
-    {input 500 wake {68 70 104}}
-    {input 505 wake {71 83 101 105 115}}
-    {input 510 wake {81 85 92 94 99 117 129}}
-    {input 515 wake {73 77 97 110 112}}
-    {input 520 wake {72 75 79 87 93 95-96 103 119}}
-    {input 525 wake {91}}
-    {input 530 wake {67 69 108 113}}
-    {input 540 wake {128}}
-    {input 545 wake {109 122 127}}
-    {input 550 wake {74 82 90 98 106-107 111 114 124 130}}
-    {input 555 wake {126}}
-    {input 560 wake {123 125}}
-    {input 705 wake {0-1}}
-    {input 915 wake {2}}
-    {input 355 wbb_pipe_free {12}}
-    {input 360 wbb_pipe_free {23}}
-    {input 365 wbb_pipe_free {13 17}}
-    {input 370 wbb_pipe_free {14}}
-    {input 375 wbb_pipe_free {11 15-16 18-22}}
+    {input 435 wake {3-4 6 19-20 22 35-38 51-54}}
+    {input 440 wake {5 12 21 28 30 44 46 60 62}}
+    {input 445 wake {7-8 10 13-18 23-26 29 31-34 39-42 45 47-50 55-58 61 63-66}}
+    {input 450 wake {9 11 27 43 59}}
+    {input 525 wake {115}}
+    {input 540 wake {99}}
+    {input 545 wake {75-76 81 100 102 108 116-118 129}}
+    {input 550 wake {67 77-80 119 121}}
+    {input 555 wake {74 84-86 101 104 114 120}}
+    {input 560 wake {87 92 103 106 110 112 122}}
+    {input 565 wake {83 88-90 94-97 105 107 109 113}}
+    {input 570 wake {70 93 111 127-128}}
+    {input 575 wake {68-69 91}}
+    {input 580 wake {71 73}}
+    {input 585 wake {72}}
+    {input 595 wake {125-126}}
+    {input 600 wake {82 98 123 130}}
+    {input 630 wake {124}}
+    {input 780 wake {0-1}}
+    {input 945 wake {2}}
+    {input 350 wbb_pipe_free {12}}
+    {input 355 wbb_pipe_free {23}}
+    {input 360 wbb_pipe_free {13 17}}
+    {input 365 wbb_pipe_free {14}}
+    {input 370 wbb_pipe_free {11 15-16 18-22}}
     {input 610 wbb_pipe_free {3-5}}
     {input 615 wbb_pipe_free {2 7}}
     {input 620 wbb_pipe_free {10}}
@@ -1741,11 +1789,11 @@ set unit_port_budgets {
     {input 665 wbb_pipe_free {1}}
     {input 685 wbb_pipe_free {6}}
     {input 705 wbb_pipe_free {0}}
-    {input 1305 wbb_pipe_lookup_p1 {0}}
-    {input 1335 wbb_pipe_lookup_p1 {1}}
+    {input 1300 wbb_pipe_lookup_p1 {0}}
+    {input 1330 wbb_pipe_lookup_p1 {1}}
     {input 1360 wbb_pipe_lookup_p1 {2}}
     {input 1420 wbb_pipe_lookup_p1 {3}}
-    {input 1460 wbb_pipe_lookup_p1 {5}}
+    {input 1455 wbb_pipe_lookup_p1 {5}}
     {input 1495 wbb_pipe_lookup_p1 {4}}
     {input 1525 wbb_pipe_lookup_p1 {6}}
   }
@@ -1835,107 +1883,109 @@ set unit_port_budgets {
     {input 680 pipe_part_update_p3 {47-50}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1005 pipe_part_update_p3 {42 44}}
-    {input 1010 pipe_part_update_p3 {43 45}}
-    {input 1020 pipe_part_update_p3 {41}}
-    {input 1060 pipe_part_update_p3 {46}}
-    {input 1070 pipe_part_update_p3 {51}}
-    {input 1175 pipe_part_update_p3 {36}}
-    {input 1230 pipe_part_update_p3 {16}}
-    {input 1255 pipe_part_update_p3 {18 24}}
-    {input 1260 pipe_part_update_p3 {21}}
-    {input 1270 pipe_part_update_p3 {26 31}}
-    {input 1275 pipe_part_update_p3 {19}}
-    {input 1280 pipe_part_update_p3 {30}}
-    {input 1290 pipe_part_update_p3 {25}}
-    {input 1295 pipe_part_update_p3 {27}}
-    {input 1300 pipe_part_update_p3 {17 28-29}}
-    {input 1305 pipe_part_update_p3 {23}}
-    {input 1310 pipe_part_update_p3 {20}}
-    {input 1315 pipe_part_update_p3 {22}}
-    {input 1325 pipe_part_update_p3 {15}}
-    {input 1335 pipe_part_update_p3 {10}}
-    {input 1350 pipe_part_update_p3 {3}}
-    {input 1360 pipe_part_update_p3 {13}}
-    {input 1365 pipe_part_update_p3 {4 11}}
-    {input 1370 pipe_part_update_p3 {2}}
-    {input 1375 pipe_part_update_p3 {7}}
-    {input 1380 pipe_part_update_p3 {14}}
-    {input 1385 pipe_part_update_p3 {12}}
-    {input 1390 pipe_part_update_p3 {0 6 8}}
-    {input 1395 pipe_part_update_p3 {1}}
-    {input 1400 pipe_part_update_p3 {5}}
-    {input 1410 pipe_part_update_p3 {9}}
-    {input 710 pipe_stall {}}
-    {input 690 pipe_victim_req_p2 {156 198 201}}
-    {input 695 pipe_victim_req_p2 {130 140}}
-    {input 700 pipe_victim_req_p2 {128 148 158 199-200}}
-    {input 705 pipe_victim_req_p2 {157 159}}
-    {input 710 pipe_victim_req_p2 {120 131}}
-    {input 715 pipe_victim_req_p2 {117 119 129}}
-    {input 720 pipe_victim_req_p2 {115-116 124 136}}
-    {input 725 pipe_victim_req_p2 {112 151 168 172 193}}
-    {input 730 pipe_victim_req_p2 {113 127 141-143 149 152 166-167 192}}
-    {input 735 pipe_victim_req_p2 {123 125 155 160 164 173}}
-    {input 740 pipe_victim_req_p2 {118 132 138-139 165 175}}
-    {input 745 pipe_victim_req_p2 {122 137 150 171}}
-    {input 750 pipe_victim_req_p2 {121 126 144 163 169}}
-    {input 755 pipe_victim_req_p2 {133 135 145 147 153 174}}
+    {input 1005 pipe_part_update_p3 {43}}
+    {input 1010 pipe_part_update_p3 {42 44}}
+    {input 1015 pipe_part_update_p3 {41 45}}
+    {input 1065 pipe_part_update_p3 {46 51}}
+    {input 1155 pipe_part_update_p3 {36}}
+    {input 1215 pipe_part_update_p3 {16}}
+    {input 1235 pipe_part_update_p3 {18 24}}
+    {input 1240 pipe_part_update_p3 {21}}
+    {input 1250 pipe_part_update_p3 {26 31}}
+    {input 1255 pipe_part_update_p3 {19}}
+    {input 1260 pipe_part_update_p3 {30}}
+    {input 1270 pipe_part_update_p3 {25}}
+    {input 1275 pipe_part_update_p3 {27}}
+    {input 1280 pipe_part_update_p3 {17 28-29}}
+    {input 1285 pipe_part_update_p3 {23}}
+    {input 1290 pipe_part_update_p3 {20}}
+    {input 1295 pipe_part_update_p3 {22}}
+    {input 1305 pipe_part_update_p3 {15}}
+    {input 1315 pipe_part_update_p3 {10}}
+    {input 1330 pipe_part_update_p3 {3}}
+    {input 1340 pipe_part_update_p3 {13}}
+    {input 1345 pipe_part_update_p3 {4 11}}
+    {input 1350 pipe_part_update_p3 {2}}
+    {input 1355 pipe_part_update_p3 {7}}
+    {input 1360 pipe_part_update_p3 {14}}
+    {input 1365 pipe_part_update_p3 {12}}
+    {input 1370 pipe_part_update_p3 {0 6 8}}
+    {input 1375 pipe_part_update_p3 {1}}
+    {input 1380 pipe_part_update_p3 {5}}
+    {input 1390 pipe_part_update_p3 {9}}
+    {input 900 pipe_stall {}}
+    {input 685 pipe_victim_req_p2 {201}}
+    {input 695 pipe_victim_req_p2 {130 140 156}}
+    {input 700 pipe_victim_req_p2 {128 148 158 198 200}}
+    {input 705 pipe_victim_req_p2 {120}}
+    {input 710 pipe_victim_req_p2 {157}}
+    {input 715 pipe_victim_req_p2 {117 119 131 136 159}}
+    {input 720 pipe_victim_req_p2 {115-116 129}}
+    {input 725 pipe_victim_req_p2 {112 124 151 172 193}}
+    {input 730 pipe_victim_req_p2 {123 127 141-143 149 152 166-168 192}}
+    {input 735 pipe_victim_req_p2 {113 125 138-139 155 160 164 173}}
+    {input 740 pipe_victim_req_p2 {118 122 132 175 199}}
+    {input 745 pipe_victim_req_p2 {137 150 165 171}}
+    {input 750 pipe_victim_req_p2 {121 144 163 169}}
+    {input 755 pipe_victim_req_p2 {126 133 135 145 147 153 174}}
     {input 760 pipe_victim_req_p2 {170}}
     {input 765 pipe_victim_req_p2 {161}}
     {input 770 pipe_victim_req_p2 {114}}
     {input 775 pipe_victim_req_p2 {146 162}}
-    {input 785 pipe_victim_req_p2 {134 154 194}}
-    {input 795 pipe_victim_req_p2 {84 87}}
-    {input 800 pipe_victim_req_p2 {54 57 90-91 93}}
-    {input 805 pipe_victim_req_p2 {18 21 27 55 72-73 85}}
-    {input 810 pipe_victim_req_p2 {19 24-25 75 96 99 103 105}}
-    {input 815 pipe_victim_req_p2 {49 66-67 69 102 108-109 111}}
-    {input 820 pipe_victim_req_p2 {20 36-37 39 45 48 51 60 63 78 81 92}}
-    {input 825 pipe_victim_req_p2 {33 42-43 61 97}}
+    {input 780 pipe_victim_req_p2 {134}}
+    {input 785 pipe_victim_req_p2 {194}}
+    {input 790 pipe_victim_req_p2 {154}}
+    {input 795 pipe_victim_req_p2 {84 87 91}}
+    {input 800 pipe_victim_req_p2 {54 57 90 93}}
+    {input 805 pipe_victim_req_p2 {18 21 25 27 55 72-73 85}}
+    {input 810 pipe_victim_req_p2 {19 24 75 96 99 103 105}}
+    {input 815 pipe_victim_req_p2 {37 49 66-67 69 102 108-109 111}}
+    {input 820 pipe_victim_req_p2 {20 36 39 42-43 45 48 51 60 63 78 81 92}}
+    {input 825 pipe_victim_req_p2 {33 61 97}}
     {input 830 pipe_victim_req_p2 {30-31 56 74 79 86 100}}
-    {input 840 pipe_victim_req_p2 {17 26 38 68 107 110}}
-    {input 845 pipe_victim_req_p2 {50 104 106 177}}
-    {input 850 pipe_victim_req_p2 {16 44 62}}
-    {input 855 pipe_victim_req_p2 {23 28 80 95}}
-    {input 860 pipe_victim_req_p2 {32 47 71 83 98 101}}
-    {input 865 pipe_victim_req_p2 {52-53 94}}
+    {input 840 pipe_victim_req_p2 {17 26 38 50 68 107 110 177}}
+    {input 845 pipe_victim_req_p2 {104 106}}
+    {input 850 pipe_victim_req_p2 {16 62}}
+    {input 855 pipe_victim_req_p2 {23 28 44 80 95 98}}
+    {input 860 pipe_victim_req_p2 {32 47 53 71 83 101}}
+    {input 865 pipe_victim_req_p2 {52 94}}
     {input 870 pipe_victim_req_p2 {22 35 41 46 82 88-89}}
     {input 875 pipe_victim_req_p2 {34 58 65 76}}
-    {input 880 pipe_victim_req_p2 {7 29 64 70 183}}
-    {input 885 pipe_victim_req_p2 {4 59 77}}
-    {input 890 pipe_victim_req_p2 {0-1 40 178 180 185}}
-    {input 895 pipe_victim_req_p2 {3 9-10 12 15 182}}
-    {input 900 pipe_victim_req_p2 {11 179 186}}
-    {input 905 pipe_victim_req_p2 {2 5 13-14}}
-    {input 910 pipe_victim_req_p2 {6 8 187 190}}
-    {input 915 pipe_victim_req_p2 {188-189}}
-    {input 930 pipe_victim_req_p2 {184 191}}
-    {input 935 pipe_victim_req_p2 {181}}
-    {input 990 pipe_victim_req_p2 {176}}
-    {input 1000 pipe_victim_req_p2 {202}}
+    {input 880 pipe_victim_req_p2 {7 64 70 183}}
+    {input 885 pipe_victim_req_p2 {29 59 77}}
+    {input 890 pipe_victim_req_p2 {0 4 9 40 178 180 185}}
+    {input 895 pipe_victim_req_p2 {3 10 13 15 182}}
+    {input 900 pipe_victim_req_p2 {1 11 186}}
+    {input 905 pipe_victim_req_p2 {2 12 14 179}}
+    {input 910 pipe_victim_req_p2 {6 187-188 190}}
+    {input 915 pipe_victim_req_p2 {181}}
+    {input 920 pipe_victim_req_p2 {5 8 189}}
+    {input 925 pipe_victim_req_p2 {191}}
+    {input 940 pipe_victim_req_p2 {184}}
+    {input 980 pipe_victim_req_p2 {202}}
+    {input 985 pipe_victim_req_p2 {176}}
     {input 1055 pipe_victim_req_p2 {197}}
     {input 1330 pipe_victim_req_p2 {196}}
     {input 1365 pipe_victim_req_p2 {195}}
     {output 920 victim_pipe_result_p3 {3}}
-    {output 1015 victim_pipe_result_p3 {0}}
-    {output 1035 victim_pipe_result_p3 {1}}
-    {output 1185 victim_pipe_result_p3 {21-22}}
-    {output 1195 victim_pipe_result_p3 {23}}
-    {output 1240 victim_pipe_result_p3 {20}}
-    {output 1500 victim_pipe_result_p3 {7}}
-    {output 1505 victim_pipe_result_p3 {4}}
+    {output 995 victim_pipe_result_p3 {0}}
+    {output 1005 victim_pipe_result_p3 {1}}
+    {output 1185 victim_pipe_result_p3 {21}}
+    {output 1205 victim_pipe_result_p3 {22}}
+    {output 1230 victim_pipe_result_p3 {20}}
+    {output 1240 victim_pipe_result_p3 {23}}
+    {output 1495 victim_pipe_result_p3 {4}}
+    {output 1505 victim_pipe_result_p3 {7 9 11}}
     {output 1510 victim_pipe_result_p3 {8}}
-    {output 1520 victim_pipe_result_p3 {9-11 13}}
+    {output 1520 victim_pipe_result_p3 {10 13}}
     {output 1525 victim_pipe_result_p3 {6}}
-    {output 1535 victim_pipe_result_p3 {5}}
-    {output 1540 victim_pipe_result_p3 {14}}
-    {output 1545 victim_pipe_result_p3 {18-19}}
-    {output 1550 victim_pipe_result_p3 {15}}
-    {output 1555 victim_pipe_result_p3 {16-17}}
-    {output 1565 victim_pipe_result_p3 {12}}
-    {output 1605 victim_pipe_result_p3 {24}}
-    {output 1615 victim_pipe_result_p3 {2}}
+    {output 1530 victim_pipe_result_p3 {15 18}}
+    {output 1535 victim_pipe_result_p3 {5 14}}
+    {output 1545 victim_pipe_result_p3 {19}}
+    {output 1550 victim_pipe_result_p3 {12}}
+    {output 1560 victim_pipe_result_p3 {16-17}}
+    {output 1615 victim_pipe_result_p3 {24}}
+    {output 1625 victim_pipe_result_p3 {2}}
   }
   sfl_wbb {
     {input 1165 axi_wbb_write_req_ready {}}
@@ -1943,7 +1993,7 @@ set unit_port_budgets {
     {input 755 axi_wbb_write_rsp {1 3-5}}
     {input 760 axi_wbb_write_rsp {6}}
     {input 955 axi_wbb_write_rsp {0}}
-    {input 775 axi_wbb_write_rsp_valid {}}
+    {input 765 axi_wbb_write_rsp_valid {}}
     {input 695 data_wbb_data_p5 {584}}
     {input 720 data_wbb_data_p5 {585}}
     {input 750 data_wbb_data_p5 {586}}
@@ -1951,24 +2001,34 @@ set unit_port_budgets {
     {input 795 data_wbb_data_p5 {589}}
     {input 830 data_wbb_data_p5 {588}}
     {input 1365 data_wbb_data_p5 {8-71}}
-    {input 1610 data_wbb_data_p5 {1}}
-    {input 1615 data_wbb_data_p5 {3 136 265 270-271 273}}
-    {input 1620 data_wbb_data_p5 {138 193-198 240 272 516 577 579 583}}
-    {input 1625 data_wbb_data_p5 {7 144-145 225 256 264 266 268-269 274 368 370 381-382 384 458 513-515 518 534 582}}
-    {input 1630 data_wbb_data_p5 {6 137 140-141 143 203 216-217 221-222 232 246-248 250 252 254-255 259 263 281 322 327 338 456 461 465 521 530 545 548 550}}
-    {input 1635 data_wbb_data_p5 {2 4 139 146 200-201 210 213-214 218 228-229 241 243-245 249 267 276 287 291 296 302 310-312 318 328 330 332-337 353 457 490 517 578 580-581}}
-    {input 1640 data_wbb_data_p5 {81 142 153 168 177 179-180 183-184 199 206 234 236 238 242 253 277-280 289 292-295 304 309 320 323-326 329 460 464 480 494 508 511 532 536-537 543-544 546 560 562 567 575-576}}
-    {input 1645 data_wbb_data_p5 {5 72 78 124 166 176 178 207 237 239 251 260 346-352 371-380 383 403 418-419 434-435 438-439 462-463 466 468 475-477 479 491-492 495 506-507 510}}
-    {input 1650 data_wbb_data_p5 {0 79-80 83 85 91 93 130-132 147-150 152 161-165 167 181-182 192 202 205 209 220 224 231 233 235 258 262 275 282-283 286 297 300-301 305-308 313-315 317 321 340-344 354 357-359 361-367 421 436 449-454 472-473 481 501 512 519 522-523 538-539 570 572}}
-    {input 1655 data_wbb_data_p5 {74 76-77 82 84 86-88 90 92 105 107-108 121 134 151 154 204 208 211 215 219 223 226 230 261 288 298-299 303 319 345 356 360 399 404 406 415 433 437 448 459 470 488 493 496-497 503-504}}
-    {input 1660 data_wbb_data_p5 {97 106 128 212 227 257 284 290 331 386 388 390 395-396 411 440-441 455 499 524-527 540 542 549 553-555 557 561 565 569 573}}
-    {input 1665 data_wbb_data_p5 {112-117 123 156-157 169-172 175 189 285 316 339 355 369 387 389 391 407 469 471 474 478 485-487 489 502 505 509 520 528-529 531 533 535 541 547 551-552 556 558-559 563-564 566 568 571 574}}
-    {input 1670 data_wbb_data_p5 {73 99-100 102 122 133 158 174 385 393 401 408-409 422-423 447 500}}
-    {input 1675 data_wbb_data_p5 {75 89 103-104 118-120 129 135 155 185-188 394 398 400 410 413-414 416 424 428-431 442 445-446}}
-    {input 1680 data_wbb_data_p5 {98 109 125 159-160 173 190-191 397 402 412 425-427 432 443-444 467 482-484 498}}
-    {input 1685 data_wbb_data_p5 {95 101 110-111 126-127 392 405 417 420}}
-    {input 1690 data_wbb_data_p5 {94}}
-    {input 1695 data_wbb_data_p5 {96}}
+    {input 1605 data_wbb_data_p5 {322}}
+    {input 1610 data_wbb_data_p5 {326}}
+    {input 1620 data_wbb_data_p5 {577 579}}
+    {input 1625 data_wbb_data_p5 {5-6 284 299 315 321 323-325 481 509 512 578 580-583}}
+    {input 1630 data_wbb_data_p5 {7 463 478 497-498 517}}
+    {input 1635 data_wbb_data_p5 {2 268-269 283 298 314 467 471 476 486 488 491 499-500 504}}
+    {input 1640 data_wbb_data_p5 {3 264 277 292 308-309 392 399 436 438 445 459 482-483 506 513 519 524 528-529 538 543-544 553 558-559 569 571 574-575}}
+    {input 1645 data_wbb_data_p5 {267 274 276 278 281 286 289 296 301 304 312 317-318 327 401 403 414 418 429 435 439 447 449 456 462 468-469 484 492 503 514-515 522 534-537 549-551 566-568}}
+    {input 1650 data_wbb_data_p5 {193 196 198 270-272 275 291 293 300 302 313 393 395 404-405 409 413 419-420 424 426 433-434 437 440-442 444 450-451 453 466 479-480 493-496 501 510-511 521 523 542 552 557 561 565 573}}
+    {input 1655 data_wbb_data_p5 {0 194-195 197 266 280 282 285 287 290 297 316 385 388-389 457-458 461 464-465 470 472-475 477 485 487 489-490 502 505 507-508 516 518 527 563}}
+    {input 1660 data_wbb_data_p5 {139 142-143 153-154 157-158 168 172-173 184 188-189 199 257-258 265 273 279 288 294-295 303 319-320 328-330 338-339 341-342 354-355 386-387 390 431 448 460 525-526 530-532 539 541 545-547 554 556 560 562 570 572 576}}
+    {input 1665 data_wbb_data_p5 {205-206 210 225 249-251 260-262 305-307 310-311 394 402 408 410 415-417 422 425 430 432 443 446 452 455 533 555 564}}
+    {input 1670 data_wbb_data_p5 {4 138 145 147 151-152 165 177-179 181-183 222-223 334 346-347 379-380 396 406-407 412 421 423 427 520 540 548}}
+    {input 1675 data_wbb_data_p5 {113-114 116 159-160 175 201 227 230 240 259 369 372-373 400 428 454}}
+    {input 1680 data_wbb_data_p5 {90 121 140 144 146 149 155-156 161 164 169-171 174 176 180 185 190-192 215-216 226 229 231 242-244 331 335 340 343-344 353 356-360 370-371 374-375 384 391 397-398 411}}
+    {input 1685 data_wbb_data_p5 {105 115 136 141 202 204 208 211-212 214 220-221 234 238 245 252-253 256 332-333 345 350 363 365 378 381}}
+    {input 1690 data_wbb_data_p5 {1 78 92 162 166-167 186-187 200 203 207 209 213 217-219 224 228 232-233 235 237 239 241 246-248 254-255 263 336-337 349 351-352 361-362 364 366-368 376 382-383}}
+    {input 1695 data_wbb_data_p5 {72 77 85 93 99 107-108 123-124 131 137 163 236 377}}
+    {input 1700 data_wbb_data_p5 {83-84 130 148 150 348}}
+    {input 1705 data_wbb_data_p5 {76 98 100 125}}
+    {input 1710 data_wbb_data_p5 {79 81 87 91 95-97 109-111 122 126-127 129 133}}
+    {input 1715 data_wbb_data_p5 {73 82 94 101 112 117 132}}
+    {input 1720 data_wbb_data_p5 {80 102 106 119 128}}
+    {input 1725 data_wbb_data_p5 {75 86 104 118 120 135}}
+    {input 1730 data_wbb_data_p5 {89}}
+    {input 1735 data_wbb_data_p5 {134}}
+    {input 1740 data_wbb_data_p5 {74 88}}
+    {input 1745 data_wbb_data_p5 {103}}
     {input 1110 pipe_wbb_alloc_p3 {45-46}}
     {input 1115 pipe_wbb_alloc_p3 {47}}
     {input 1125 pipe_wbb_alloc_p3 {44}}
@@ -1976,15 +2036,16 @@ set unit_port_budgets {
     {input 1150 pipe_wbb_alloc_p3 {52}}
     {input 1160 pipe_wbb_alloc_p3 {51}}
     {input 1165 pipe_wbb_alloc_p3 {50}}
-    {input 1170 pipe_wbb_alloc_p3 {42 53}}
+    {input 1170 pipe_wbb_alloc_p3 {42}}
     {input 1175 pipe_wbb_alloc_p3 {48}}
+    {input 1230 pipe_wbb_alloc_p3 {53}}
     {input 1275 pipe_wbb_alloc_p3 {54}}
-    {input 1410 pipe_wbb_alloc_p3 {13}}
-    {input 1415 pipe_wbb_alloc_p3 {8-10}}
-    {input 1420 pipe_wbb_alloc_p3 {4-5 7 12 15-20 41}}
-    {input 1425 pipe_wbb_alloc_p3 {2-3 6}}
-    {input 1430 pipe_wbb_alloc_p3 {0-1 11 14 21-39}}
-    {input 1450 pipe_wbb_alloc_p3 {40}}
+    {input 1420 pipe_wbb_alloc_p3 {1}}
+    {input 1435 pipe_wbb_alloc_p3 {16-20 41}}
+    {input 1440 pipe_wbb_alloc_p3 {0 2-7}}
+    {input 1445 pipe_wbb_alloc_p3 {8-15}}
+    {input 1455 pipe_wbb_alloc_p3 {21-39}}
+    {input 1475 pipe_wbb_alloc_p3 {40}}
     {input 410 pipe_wbb_lookup_p1 {11 15 36 49}}
     {input 415 pipe_wbb_lookup_p1 {13-14 18-19 41}}
     {input 420 pipe_wbb_lookup_p1 {9 43}}
@@ -1993,10 +2054,10 @@ set unit_port_budgets {
     {input 435 pipe_wbb_lookup_p1 {8 24 38 40 46 48}}
     {input 440 pipe_wbb_lookup_p1 {31 33 39}}
     {input 445 pipe_wbb_lookup_p1 {34}}
-    {input 795 pipe_wbb_lookup_p1 {50}}
+    {input 800 pipe_wbb_lookup_p1 {50}}
     {input 1070 pipe_wbb_lookup_p1 {0-1 3-7}}
     {input 1075 pipe_wbb_lookup_p1 {2}}
-    {output 1275 wbb_any_free {}}
+    {output 1200 wbb_any_free {}}
     {output 1020 wbb_axi_write_req {626-631}}
     {output 1180 wbb_axi_write_req {0-583}}
     {output 1215 wbb_axi_write_req {595}}
@@ -2011,11 +2072,10 @@ set unit_port_budgets {
     {output 1360 wbb_pipe_free {10}}
     {output 1365 wbb_pipe_free {2 7}}
     {output 1370 wbb_pipe_free {3-5}}
-    {output 1605 wbb_pipe_free {11 15-16 18-22}}
-    {output 1610 wbb_pipe_free {14}}
-    {output 1615 wbb_pipe_free {13 17}}
-    {output 1620 wbb_pipe_free {23}}
-    {output 1625 wbb_pipe_free {12}}
+    {output 1610 wbb_pipe_free {11 15 18-22}}
+    {output 1615 wbb_pipe_free {14 16}}
+    {output 1620 wbb_pipe_free {13 17}}
+    {output 1630 wbb_pipe_free {12 23}}
     {output 455 wbb_pipe_lookup_p1 {6}}
     {output 485 wbb_pipe_lookup_p1 {4}}
     {output 525 wbb_pipe_lookup_p1 {5}}
@@ -2028,16 +2088,16 @@ set unit_port_budgets {
     {output 960 wbb_tracker_busy {7}}
     {output 965 wbb_tracker_busy {0-6 8-15 17-19 21-25 27 30-34 36-39 41-43 46-58 60-63}}
     {output 970 wbb_tracker_busy {26}}
-    {output 1040 wbb_tracker_error {20}}
-    {output 1045 wbb_tracker_error {1 5 11-18 23-25 27 32-33 39-40 42 44 46 50 53 56}}
-    {output 1050 wbb_tracker_error {8 19 28 30 54-55 61}}
-    {output 1060 wbb_tracker_error {6 49}}
-    {output 1065 wbb_tracker_error {0 2-3 7 9-10 21 26 29 31 34-38 41 43 45 48 52 58-60 63}}
-    {output 1070 wbb_tracker_error {4 22 47 51 57 62}}
-    {output 1580 wbb_tracker_freed {6 8 24 40 56}}
-    {output 1585 wbb_tracker_freed {4-5 7 10 12-15 20-23 26 28-31 36-39 42 44-47 52-55 58 60-63}}
-    {output 1590 wbb_tracker_freed {2 9 11 25 27 41 43 57 59}}
-    {output 1595 wbb_tracker_freed {0-1 3 16-19 32-35 48-51}}
+    {output 1040 wbb_tracker_error {8 17 54}}
+    {output 1045 wbb_tracker_error {1 4 7 10 15-16 18 26 30 32-33 35 39 42-43 49 51 55-56 61}}
+    {output 1050 wbb_tracker_error {6 21 24-25 34 53 58}}
+    {output 1060 wbb_tracker_error {2 62}}
+    {output 1065 wbb_tracker_error {3 5 12-14 20 23 27-29 36-38 41 45-46 48 52 59 63}}
+    {output 1070 wbb_tracker_error {0 9 11 19 22 31 40 44 47 50 57 60}}
+    {output 1530 wbb_tracker_freed {8 24 40 56}}
+    {output 1535 wbb_tracker_freed {4-7 10 12-15 20-23 26 29-31 36-39 42 44 46-47 52 54-55 58 61-63}}
+    {output 1540 wbb_tracker_freed {9 11 25 27-28 41 43 45 53 59-60}}
+    {output 1545 wbb_tracker_freed {0-3 16-19 32-35 48-51 57}}
   }
 }
 # END GENERATED BUDGETS
