@@ -158,18 +158,13 @@ netlists are synthesized before the budgets of new RTL exist.
 
 ``syn/port_budget.py`` checks that every combinational path whose two boundary
 bits fit gets at least its own delay between its splits before rounding, and
-stops otherwise. When the budgets were regenerated this held for all 7,878
-such paths, the least margin being 1.9 ps (the ingress's write-data buffer read
-into its grant).
+stops otherwise. The present budgets meet this on all 8,205 such paths.
 
-Earlier budgets split every boundary at the middle of its spare time, which
-left a unit's combinational path in mid-chain with no margin however much the
-chain had. The response unit's second attempt failed on such a path
-(-66.8 ps, Layouts), and so did the write-back buffer's first global route
-(-160.8 ps on its P1 lookup, which now keeps +130.9 ps). Only the paths of a
-short chain are left without margin. Before the AXI master's R index queue
-shortened the AXI read chain, the tag pipeline's and the MSHR file's paths on
-it had -128.0 ps and -129.2 ps.
+The spare time of a chain is shared among all of its parts, rather than split
+at the middle of each boundary, because a middle split leaves a unit's
+combinational path in mid-chain with no margin however much the chain has.
+The response unit's second layout and the write-back buffer's first global
+route failed on such paths (Misses and unfinished layouts).
 
 Minimum delays are 35 ps on both sides of a unit boundary. A receiver assumes
 its earliest input is a flop's clock-to-output with no logic, so every driver
@@ -192,58 +187,39 @@ choices for them:
 - Lay the units out together. The tag pipeline, victim selector, partition
   controller and MSHR file make one layout of over 110,000 cells, which does
   not route in the time a machine is held.
-- Register the boundary. This changes the cycle behaviour the tests check, so
-  we did it only where the receiving unit could take the extra cycle without
-  moving a latency or throughput target: the maintenance unit's retried
-  operation (now +116 ps), the sampler's P3 access (+35 ps), the response
-  unit's slot release (+130 ps) and the victim selector's order in P2 (the
-  victim result, +105 ps).
+- Register the boundary, or take the late signal off the path, where the
+  receiving unit can do so without moving a latency or throughput target.
 - Budget each side from its synthesized timing, as above, which keeps one
   SDC and shows every shortfall at its boundary.
 
-With unit-level synthesis and 100 ps of route, 6 of the 97 boundaries do not
-fit the period, and 3 do not fit with no route. They lie on two chains, and
-every boundary of a chain has the chain's slack. ``make pnr-budgets`` writes
-the whole table to ``build/syn/budget/boundaries.txt``, and the column with no
-route comes from ``syn/port_budget.py --route 0``.
+We registered or cut every chain that did not fit, and budget the rest. The
+chains that crossed three unit boundaries in one cycle are closed as follows
+(Microarchitecture, Stalls and bypasses, MSHRs and fills, and Maintenance):
 
 .. csv-table::
-   :header: "Slack (ps)", "No route (ps)", "Boundary", "Chain, each unit's part on the worst bit"
-   :widths: 10, 10, 34, 46
+   :header: "Chain", "Change", "Slack now, route / no route (ps)"
+   :widths: 36, 44, 20
 
-   -366, -66, "``axi_mshr_read_rsp``, AXI master to MSHR file", "AXI read response (328 ps from the AXI master's register), the MSHR file's join check against the fill engine head (480 ps), the tag pipeline's request outcome (224 ps), the ingress's request table (910 ps from ``pipe_ingress_outcome_p3[0]`` to its registers)"
-   -366, -66, "``mshr_pipe_join_ok_p3``, MSHR file to tag pipeline", the same chain
-   -366, -66, "``pipe_ingress_outcome_p3``, tag pipeline to ingress", the same chain
-   -31, +269, "``data_pipe_stall_req``, data array to tag pipeline", "stall request (212 ps from the data array's register), the tag pipeline's ``pipe_stall`` (304 ps), the ingress's maintenance grant (503 ps to ``ingress_maint_op_taken``), the maintenance unit (588 ps to its registers)"
-   -31, +269, "``pipe_stall``, tag pipeline to data array, ingress and victim selector", the same chain
-   -31, +269, "``ingress_maint_op_taken``, ingress to maintenance unit", the same chain
+   "AXI R beat, MSHR join check, tag pipeline outcome, ingress request table", "An MSHR is closed to joins from the cycle after its R beat is pushed into the R FIFO, so ``mshr_pipe_join_ok_p3`` is a flop of the MSHR file", "+477 / +677 at the join result, +103 / +303 at the outcome"
+   "data array stall request, ``pipe_stall``, ingress maintenance grant, maintenance unit", "The maintenance unit registers ``ingress_maint_op_taken`` and presents the next operation from a two-entry skid", "+547 / +747"
+   "``pipe_stall``, data array write-data buffer read, ingress grant, fill engine, ``axi_rready``", "The data array asks for the buffer port and counts P4 against the fill port whenever P4 holds an operation, stalled or not, and the ingress serves the fill engine in its own stall cycle", "+426 / +626 at the grant, +360 / +560 at the stall request"
+   "victim selector P3 result, tag pipeline, partition controller", "The victim selector registers its order in P2", "+103 / +303"
+   "maintenance retry, sampler P3 access, response unit slot release", "Each is registered at the receiving unit", "all fit"
 
-These figures come from each unit synthesized alone at 256 sets. The AXI
-master's port timing includes its R index queue, and that of the register
-block and the tag pipeline predates the APB setup-phase fix and the commit
-drain's enable. Unit synthesis moves a path by up to about 100 ps from one
-netlist of nearly the same RTL to the next, so a chain within that of zero is
-not settled by these figures, and a boundary with little margin
-(``ingress_maint_op_taken``, 28 ps) can still fail in layout. The full-size
-synthesis, which optimizes across unit boundaries, reports no failing path
-(Full-size synthesis), so the table shows what unit-by-unit layout can close
-rather than the timing of the slice.
+With unit-level synthesis and 100 ps of route at each crossing, all 99
+boundaries fit 1,876 ps (``make pnr-budgets``, which writes the whole table to
+``build/syn/budget/boundaries.txt``). The tightest are the tag pipeline's
+request outcome into the ingress and the victim result into the tag pipeline,
+both +103 ps, and the register block's error controls into the error record,
++137 ps. With no route (``syn/port_budget.py --route 0``) every boundary has
+at least +237 ps. The ingress's part of the outcome path is 910 ps, from the
+outcome through its wake-up lookup into the ready register of all 32 entries.
 
-The MSHR file now closes an entry to joins when its R beat is pushed into the
-AXI master's R FIFO, a cycle before the fill engine can claim it
-(Microarchitecture, MSHRs and fills). ``mshr_pipe_join_ok_p3`` is then a flop
-of the MSHR file, and the AXI read chain no longer reaches the tag pipeline.
-In ``make budget-unit-sfl_mshr PNR_SET_BITS=8`` the join result leaves the
-unit 121 ps after its register, and ``axi_mshr_accept_tag`` needs 327 ps to
-its registers. The three rows of the AXI read chain above were timed
-before this change, and the table has not been regenerated since.
-
-The stall chain could be shortened in two ways, neither taken. A stall
-request flop of its own in the data array would save about 110 ps, because
-the held write's flop also drives every bank select. And if the ingress
-granted the fill engine on its own stall request rather than when the data
-path does not read, ``pipe_stall`` would leave the chain through the
-write-data buffer read, the ingress grant, the MSHR file and the AXI master.
+These figures come from each unit synthesized alone at 256 sets. Unit
+synthesis moves a path by up to about 100 ps from one netlist of nearly the
+same RTL to the next, so the tightest boundaries are not settled by them. The
+full-size synthesis optimizes across unit boundaries, so its slack
+(Full-size synthesis) says nothing about unit-by-unit layout.
 
 Layouts
 -------
@@ -273,7 +249,7 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_sampler``, "12,583", 17, "6,333", 26, +3.1, +28.0, +46.3, +4.6, 0, 0, PASS
    ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, PASS
    ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, PASS
-   ``sfl_wbb``, , , , , , , , , , , "no finished layout"
+   ``sfl_wbb``, "25,215", 10, "6,462", 42, -42.6, +50.4, +60.5, +10.4, 0, 0, "FAIL, first finished attempt, on the budgets before the registered chains"
    ``sfl_fill_engine``, , , , , , , , , , , "FAIL, first attempt (PPL-0024), second without a result"
 
 The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix, and the
@@ -281,9 +257,7 @@ The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix, and the
 The predictor's layout predates the record of commits, and its ports have not
 changed since. The other passes are of the present unit sources, apart from
 comments and the shared package. Every pass but the victim selector's ran on
-budgets older than the present ones, which give the tightest inputs of the
-partition controller and the sampler 15 ps and 30 ps more than their layouts
-had. ``sfl_tag_pipe``, ``sfl_axi_master``, ``sfl_ingress``, ``sfl_data_array``
+budgets older than the present ones. ``sfl_tag_pipe``, ``sfl_axi_master``, ``sfl_ingress``, ``sfl_data_array``
 and ``sfl_mshr`` have not been laid out.
 
 Passing units
@@ -323,22 +297,21 @@ last stage alone takes 168.8 ps, and hold repair does not absorb it. One macro
 per leaf buffer (``-macro_clustering_size 2``) made hold worse (-104 ps before
 repair), and we have not found the clock tree setting for a third attempt.
 
-``sfl_wbb`` has no finished layout. No run has reached sign-off for lack of
-memory on the shared machine, because the layout needs about an hour and
-11 GB, so the figures here are from global route. Its WC setup slack there was
--45.1 ps on the write data from
-``data_wbb_data_p5`` into the data RAM macros. The macro placer puts the 10
-data macros at the die edges and the pin placer puts each bit next to its
-macro, so the port's input buffer is placed on the far side of the macro,
-27.6 um away, and both wires run around it. A pin constraint that keeps the
-pins off the edge behind a macro, or the macro placer's boundary weight, would
-remove the detour. Neither has been tried.
+``sfl_wbb`` fails its first finished layout by 42.6 ps of WC setup, with
+every net routed, no DRC violation and hold met at both corners. The layout
+ran on the budgets before the chains were registered. All 57 failing
+endpoints are the write data from ``data_wbb_data_p5`` into the data RAM
+macros, and one is the P1 lookup (-8.8 ps). The macro placer puts the 10 data
+macros at the die edges and the pin placer puts each bit next to its macro,
+so the port's input buffer lies on the far side of the macro and both wires
+run around it. The present budgets give the latest bit of this input 50 ps
+less than the layout had (an input delay of 1,745 ps against 1,695 ps), so a
+second attempt needs the write data registered at the unit's input (one
+cycle more before the W beat, which the write-back entry holds anyway) or a
+pin constraint that keeps the pins off the edge behind a macro.
 
-``sfl_tag_pipe`` has not been laid out. It sits on both short chains, so it is
-expected to fail by its share of each. Before the AXI master's R index queue
-shortened the AXI read chain, that share was 128.0 ps, and it is 13.3 ps from
-``data_pipe_stall_req`` to ``pipe_stall``. A layout would still
-show whether its own logic and its other ports close at 33,000 cells.
+``sfl_tag_pipe`` has not been laid out. Its ports now fit the present
+budgets with at least 103 ps to spare at unit synthesis.
 
 ``sfl_fill_engine``, the first part of the MSHR file, failed its first attempt
 in pin placement on its 6,478 ports (Floorplan). Its second attempt, with the
