@@ -91,9 +91,9 @@ budgets their ports with ``syn/port_budget.py --parent``:
    :header: "Unit", "Part", "Cells", "Macros", "Boundaries between parts"
    :widths: 16, 22, 10, 8, 44
 
-   ``sfl_mshr``, ``sfl_mshr_table``, "30,973", 0, "5, all fit (tightest: fill engine head event into the table, 19 ps)"
-   ``sfl_mshr``, ``sfl_fill_engine``, "16,610", 0,
-   ``sfl_ingress``, ``sfl_req_table``, "39,329", 0, "12, of which 4 do not fit (-417 ps)"
+   ``sfl_mshr``, ``sfl_mshr_table``, "31,382", 0, "4, all fit (tightest: the fill engine's claim into the table, +197 ps)"
+   ``sfl_mshr``, ``sfl_fill_engine``, "16,629", 0,
+   ``sfl_ingress``, ``sfl_req_table``, "39,329", 0, "12, of which 5 do not fit (-659 ps)"
    ``sfl_ingress``, ``sfl_ingress_issue``, "4,800", 0,
    ``sfl_ingress``, ``sfl_maint_lock``, "2,166", 0,
    ``sfl_ingress``, ``sfl_wdb``, 444, 10,
@@ -105,12 +105,13 @@ queue, flit pairing, credit returns and error events) about 10,500.
 The ingress does not split well. Its issue decision runs in one cycle through
 the request table's in-flight sets, the maintenance lock's ready and the issue
 slot's pick, and back into the request table. That chain crosses three part
-boundaries and is 417 ps short with 100 ps of route at each (117 ps with
+boundaries and is 659 ps short with 100 ps of route at each (359 ps with
 none), so the request table, issue slot and maintenance lock must be laid out
-together. The fourth short boundary, the request table's free entries into the
-issue slot, is 253 ps short with route (153 ps with none), because it starts
-from the tag pipeline's request outcome, which arrives late on the AXI read
-chain (Combinational boundaries). The write-data buffer has 1,145 ps to spare.
+together. It grew from 417 ps short when the maintenance unit began to present
+its next operation through a two-entry skid, whose output multiplexer gives
+the lock's ready a later input. The request table's free entries into the
+issue slot (-148 ps) and the lock's block into the request table (-106 ps) are
+also short with route. The write-data buffer has 1,144 ps to spare.
 
 The data array is laid out as 16 instances of one part, ``sfl_data_way``
 (2,619 cells with 3 macros), and a body of 37,695 cells (the bank-select

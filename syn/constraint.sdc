@@ -2369,14 +2369,12 @@ dict set part_port_budgets sfl_mshr_table {
 # Written by syn/port_budget.py --parent sfl_ingress from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_ingress_issue {
-  {output 680 ingress_maint_op_taken {}}
+  {output 300 ingress_maint_op_taken {}}
   {output 720 ingress_pipe_op_p0 {64}}
   {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
   {output 760 ingress_pipe_op_p0 {69-71 78-81}}
-  {output 775 ingress_pipe_op_p0 {110-135}}
-  {output 785 ingress_pipe_op_p0 {138}}
-  {output 790 ingress_pipe_op_p0 {136}}
-  {output 795 ingress_pipe_op_p0 {137}}
+  {output 775 ingress_pipe_op_p0 {110-137}}
+  {output 800 ingress_pipe_op_p0 {138}}
   {output 835 ingress_pipe_op_p0 {141}}
   {output 860 ingress_pipe_op_p0 {94-100 140 142}}
   {output 865 ingress_pipe_op_p0 {102-108}}
@@ -2400,78 +2398,78 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 1310 ingress_pipe_op_p0 {146}}
   {output 1325 ingress_pipe_op_p0 {145}}
   {input 560 ingress_table_accept {}}
-  {output 685 issue_table_pick {7}}
-  {output 690 issue_table_pick {2}}
-  {output 695 issue_table_pick {15 22}}
-  {output 700 issue_table_pick {3 13}}
-  {output 705 issue_table_pick {10 31}}
-  {output 715 issue_table_pick {6}}
-  {output 720 issue_table_pick {1}}
-  {output 725 issue_table_pick {11 19}}
-  {output 730 issue_table_pick {4-5}}
-  {output 735 issue_table_pick {0 9}}
-  {output 745 issue_table_pick {20}}
-  {output 755 issue_table_pick {12}}
-  {output 760 issue_table_pick {24 28}}
-  {output 765 issue_table_pick {8 14 25 29}}
-  {output 770 issue_table_pick {16 21}}
-  {output 780 issue_table_pick {18}}
-  {output 785 issue_table_pick {23}}
-  {output 790 issue_table_pick {27}}
-  {output 825 issue_table_pick {26}}
-  {output 830 issue_table_pick {30}}
-  {output 835 issue_table_pick {17}}
+  {output 560 issue_table_pick {7}}
+  {output 570 issue_table_pick {2}}
+  {output 575 issue_table_pick {3 15 22}}
+  {output 580 issue_table_pick {10 13}}
+  {output 585 issue_table_pick {31}}
+  {output 595 issue_table_pick {6}}
+  {output 600 issue_table_pick {1}}
+  {output 605 issue_table_pick {11 19}}
+  {output 610 issue_table_pick {4-5}}
+  {output 615 issue_table_pick {0 9}}
+  {output 625 issue_table_pick {20}}
+  {output 635 issue_table_pick {12}}
+  {output 640 issue_table_pick {8 24 28-29}}
+  {output 645 issue_table_pick {14 25}}
+  {output 650 issue_table_pick {16 21}}
+  {output 655 issue_table_pick {18}}
+  {output 665 issue_table_pick {23}}
+  {output 670 issue_table_pick {27}}
+  {output 705 issue_table_pick {26}}
+  {output 710 issue_table_pick {30}}
+  {output 715 issue_table_pick {17}}
   {output 1605 issue_table_read_entry {4}}
   {output 1635 issue_table_read_entry {3}}
   {output 1645 issue_table_read_entry {2}}
   {output 1665 issue_table_read_entry {1}}
   {output 1680 issue_table_read_entry {0}}
-  {input 910 lock_issue_maint_ready {}}
-  {input 365 maint_ingress_op {12 19-20 27 56}}
-  {input 370 maint_ingress_op {57-58}}
-  {input 375 maint_ingress_op {13-15 21-23}}
-  {input 380 maint_ingress_op {16-18 24-26}}
-  {input 390 maint_ingress_op {7-8}}
-  {input 395 maint_ingress_op {4 11}}
-  {input 400 maint_ingress_op {6 9}}
-  {input 405 maint_ingress_op {5}}
-  {input 410 maint_ingress_op {10}}
-  {input 1060 maint_ingress_op {0-3 28-55}}
-  {input 625 pipe_ingress_hold {}}
-  {input 710 pipe_stall {}}
+  {input 1090 lock_issue_maint_ready {}}
+  {input 560 maint_ingress_op {58}}
+  {input 605 maint_ingress_op {22}}
+  {input 610 maint_ingress_op {18 26}}
+  {input 620 maint_ingress_op {14 20 24 56-57}}
+  {input 625 maint_ingress_op {23}}
+  {input 630 maint_ingress_op {19 21 25 27}}
+  {input 635 maint_ingress_op {12 16}}
+  {input 640 maint_ingress_op {6 10 15}}
+  {input 645 maint_ingress_op {8 13 17}}
+  {input 655 maint_ingress_op {4 9}}
+  {input 660 maint_ingress_op {5 7 11}}
+  {input 1090 maint_ingress_op {0-3}}
+  {input 1120 maint_ingress_op {28-29 39}}
+  {input 1125 maint_ingress_op {30-38 40-47}}
+  {input 1135 maint_ingress_op {48-55}}
+  {input 785 pipe_ingress_hold {}}
+  {input 900 pipe_stall {}}
   {input 610 table_ingress_accept_index {3}}
   {input 635 table_ingress_accept_index {4}}
   {input 700 table_ingress_accept_index {2}}
   {input 785 table_ingress_accept_index {1}}
   {input 895 table_ingress_accept_index {0}}
-  {input 1420 table_issue_free {14}}
-  {input 1455 table_issue_free {5}}
-  {input 1460 table_issue_free {4}}
-  {input 1475 table_issue_free {3}}
-  {input 1480 table_issue_free {15-16}}
-  {input 1490 table_issue_free {8 23}}
-  {input 1495 table_issue_free {0 18}}
-  {input 1500 table_issue_free {24 31}}
-  {input 1505 table_issue_free {9 19 28}}
-  {input 1510 table_issue_free {20}}
-  {input 1515 table_issue_free {29}}
-  {input 1520 table_issue_free {10 30}}
-  {input 1525 table_issue_free {1 6-7}}
-  {input 1530 table_issue_free {22}}
-  {input 1535 table_issue_free {21 27}}
-  {input 1540 table_issue_free {12}}
-  {input 1545 table_issue_free {25}}
-  {input 1550 table_issue_free {2 17}}
-  {input 1585 table_issue_free {13}}
-  {input 1595 table_issue_free {11}}
-  {input 1600 table_issue_free {26}}
+  {input 1365 table_issue_free {14}}
+  {input 1400 table_issue_free {5}}
+  {input 1410 table_issue_free {4}}
+  {input 1425 table_issue_free {3 16}}
+  {input 1430 table_issue_free {15}}
+  {input 1435 table_issue_free {8 23}}
+  {input 1445 table_issue_free {0 18}}
+  {input 1450 table_issue_free {24 28 31}}
+  {input 1455 table_issue_free {9 19-20}}
+  {input 1465 table_issue_free {29}}
+  {input 1470 table_issue_free {1 6-7 10 30}}
+  {input 1480 table_issue_free {21-22 27}}
+  {input 1485 table_issue_free {12}}
+  {input 1495 table_issue_free {2 17 25}}
+  {input 1535 table_issue_free {13}}
+  {input 1545 table_issue_free {11}}
+  {input 1550 table_issue_free {26}}
   {input 895 table_issue_read_req {42 50}}
   {input 905 table_issue_read_req {43-49}}
   {input 910 table_issue_read_req {35 37-41}}
   {input 920 table_issue_read_req {36}}
-  {input 955 table_issue_read_req {77-78}}
-  {input 960 table_issue_read_req {79}}
-  {input 965 table_issue_read_req {51-71 73-76}}
+  {input 950 table_issue_read_req {79}}
+  {input 965 table_issue_read_req {51-71 73-78}}
   {input 975 table_issue_read_req {10-12 19-22 72}}
   {input 985 table_issue_read_req {0-4 6-9 13-18 23-34}}
   {input 1005 table_issue_read_req {5}}
@@ -2494,35 +2492,40 @@ dict set part_port_budgets sfl_maint_lock {
   {input 560 ingress_lock_accept_set {0-7}}
   {input 560 ingress_table_accept {}}
   {input 560 issue_lock_maint_pick {}}
-  {output 1075 lock_issue_maint_ready {}}
-  {output 425 lock_table_block_next {20}}
-  {output 435 lock_table_block_next {25 28}}
-  {output 440 lock_table_block_next {17}}
-  {output 445 lock_table_block_next {9}}
-  {output 450 lock_table_block_next {27}}
-  {output 455 lock_table_block_next {6 14}}
-  {output 465 lock_table_block_next {5 7 23}}
-  {output 470 lock_table_block_next {4 11}}
-  {output 475 lock_table_block_next {2 22 24 26}}
-  {output 480 lock_table_block_next {16}}
-  {output 485 lock_table_block_next {0 19 21}}
-  {output 490 lock_table_block_next {1 8 10 15 30}}
-  {output 495 lock_table_block_next {3 13}}
-  {output 500 lock_table_block_next {12}}
-  {output 525 lock_table_block_next {29 31}}
-  {output 540 lock_table_block_next {18}}
-  {input 365 maint_ingress_op {12 19-20 27 56}}
-  {input 370 maint_ingress_op {57-58}}
-  {input 375 maint_ingress_op {13-15 21-23}}
-  {input 380 maint_ingress_op {16-18 24-26}}
-  {input 390 maint_ingress_op {7-8}}
-  {input 395 maint_ingress_op {4 11}}
-  {input 400 maint_ingress_op {6 9}}
-  {input 405 maint_ingress_op {5}}
-  {input 410 maint_ingress_op {10}}
-  {input 1060 maint_ingress_op {0-3 28-55}}
-  {input 430 maint_ingress_op_valid {}}
-  {input 710 pipe_stall {}}
+  {output 890 lock_issue_maint_ready {}}
+  {output 365 lock_table_block_next {20}}
+  {output 370 lock_table_block_next {25 28}}
+  {output 380 lock_table_block_next {9 17}}
+  {output 385 lock_table_block_next {27}}
+  {output 390 lock_table_block_next {6}}
+  {output 395 lock_table_block_next {14}}
+  {output 405 lock_table_block_next {4-5}}
+  {output 410 lock_table_block_next {7 22-24 26}}
+  {output 415 lock_table_block_next {16}}
+  {output 420 lock_table_block_next {2 21}}
+  {output 425 lock_table_block_next {0-1 10 15 19 30}}
+  {output 435 lock_table_block_next {3 8 11-12}}
+  {output 440 lock_table_block_next {13}}
+  {output 460 lock_table_block_next {29}}
+  {output 465 lock_table_block_next {31}}
+  {output 475 lock_table_block_next {18}}
+  {input 560 maint_ingress_op {58}}
+  {input 605 maint_ingress_op {22}}
+  {input 610 maint_ingress_op {18 26}}
+  {input 620 maint_ingress_op {14 20 24 56-57}}
+  {input 625 maint_ingress_op {23}}
+  {input 630 maint_ingress_op {19 21 25 27}}
+  {input 635 maint_ingress_op {12 16}}
+  {input 640 maint_ingress_op {6 10 15}}
+  {input 645 maint_ingress_op {8 13 17}}
+  {input 655 maint_ingress_op {4 9}}
+  {input 660 maint_ingress_op {5 7 11}}
+  {input 1090 maint_ingress_op {0-3}}
+  {input 1120 maint_ingress_op {28-29 39}}
+  {input 1125 maint_ingress_op {30-38 40-47}}
+  {input 1135 maint_ingress_op {48-55}}
+  {input 685 maint_ingress_op_valid {}}
+  {input 900 pipe_stall {}}
   {input 610 table_ingress_accept_index {3}}
   {input 635 table_ingress_accept_index {4}}
   {input 700 table_ingress_accept_index {2}}
@@ -2538,23 +2541,22 @@ dict set part_port_budgets sfl_maint_lock {
   {input 635 table_issue_valid {6 17}}
   {input 640 table_issue_valid {20 28}}
   {input 645 table_issue_valid {9}}
-  {input 1465 table_lock_in_flight_next {27}}
-  {input 1480 table_lock_in_flight_next {17 24}}
-  {input 1485 table_lock_in_flight_next {26}}
-  {input 1490 table_lock_in_flight_next {23}}
-  {input 1495 table_lock_in_flight_next {9 11 30}}
-  {input 1505 table_lock_in_flight_next {21 29}}
-  {input 1510 table_lock_in_flight_next {8 20 25 28}}
-  {input 1515 table_lock_in_flight_next {14}}
-  {input 1520 table_lock_in_flight_next {16}}
-  {input 1530 table_lock_in_flight_next {18}}
-  {input 1540 table_lock_in_flight_next {10 12-13}}
-  {input 1545 table_lock_in_flight_next {2 7 15 31}}
-  {input 1550 table_lock_in_flight_next {3}}
-  {input 1555 table_lock_in_flight_next {1 22}}
-  {input 1560 table_lock_in_flight_next {6}}
-  {input 1565 table_lock_in_flight_next {4-5 19}}
-  {input 1570 table_lock_in_flight_next {0}}
+  {input 1525 table_lock_in_flight_next {27}}
+  {input 1540 table_lock_in_flight_next {24}}
+  {input 1545 table_lock_in_flight_next {17}}
+  {input 1550 table_lock_in_flight_next {23 26}}
+  {input 1555 table_lock_in_flight_next {9 11 30}}
+  {input 1565 table_lock_in_flight_next {21 29}}
+  {input 1570 table_lock_in_flight_next {8 20 25 28}}
+  {input 1580 table_lock_in_flight_next {14 16}}
+  {input 1590 table_lock_in_flight_next {18}}
+  {input 1600 table_lock_in_flight_next {10 12-13}}
+  {input 1605 table_lock_in_flight_next {2 7 15 31}}
+  {input 1610 table_lock_in_flight_next {3}}
+  {input 1615 table_lock_in_flight_next {22}}
+  {input 1620 table_lock_in_flight_next {1}}
+  {input 1625 table_lock_in_flight_next {4-6 19}}
+  {input 1630 table_lock_in_flight_next {0}}
   {input 475 table_lock_set {93 104 107}}
   {input 480 table_lock_set {88 95 105 108-111 144 147-148}}
   {input 485 table_lock_set {89 91 106 132-133 235 237 239}}
@@ -2581,70 +2583,67 @@ dict set part_port_budgets sfl_req_table {
   {input 560 ingress_table_accept_data {}}
   {input 560 ingress_table_pair {}}
   {input 560 ingress_table_pair_entry {0-4}}
-  {input 1050 ingress_table_pair_wdb {2}}
-  {input 1055 ingress_table_pair_wdb {1}}
-  {input 1060 ingress_table_pair_wdb {3}}
-  {input 1065 ingress_table_pair_wdb {4}}
+  {input 1050 ingress_table_pair_wdb {1-2}}
+  {input 1055 ingress_table_pair_wdb {4}}
+  {input 1075 ingress_table_pair_wdb {3}}
   {input 1085 ingress_table_pair_wdb {0}}
   {input 560 ingress_table_req {0-79}}
-  {input 1145 issue_table_pick {17}}
-  {input 1150 issue_table_pick {30}}
-  {input 1155 issue_table_pick {26}}
-  {input 1190 issue_table_pick {27}}
-  {input 1195 issue_table_pick {23}}
-  {input 1205 issue_table_pick {18}}
-  {input 1210 issue_table_pick {21}}
-  {input 1215 issue_table_pick {14 16 25}}
-  {input 1220 issue_table_pick {8 24 28-29}}
-  {input 1225 issue_table_pick {12}}
-  {input 1235 issue_table_pick {20}}
-  {input 1245 issue_table_pick {0 9}}
-  {input 1250 issue_table_pick {4-5}}
-  {input 1255 issue_table_pick {11 19}}
-  {input 1260 issue_table_pick {1}}
-  {input 1265 issue_table_pick {6}}
-  {input 1275 issue_table_pick {31}}
-  {input 1280 issue_table_pick {10 13}}
-  {input 1285 issue_table_pick {3 15 22}}
-  {input 1290 issue_table_pick {2}}
-  {input 1300 issue_table_pick {7}}
+  {input 1270 issue_table_pick {17 30}}
+  {input 1275 issue_table_pick {26}}
+  {input 1310 issue_table_pick {27}}
+  {input 1315 issue_table_pick {23}}
+  {input 1325 issue_table_pick {18}}
+  {input 1330 issue_table_pick {21}}
+  {input 1335 issue_table_pick {14 16 25}}
+  {input 1340 issue_table_pick {8 24 28-29}}
+  {input 1345 issue_table_pick {12}}
+  {input 1355 issue_table_pick {20}}
+  {input 1365 issue_table_pick {0 9}}
+  {input 1370 issue_table_pick {5}}
+  {input 1375 issue_table_pick {4 11 19}}
+  {input 1380 issue_table_pick {1}}
+  {input 1385 issue_table_pick {6}}
+  {input 1395 issue_table_pick {31}}
+  {input 1400 issue_table_pick {10 13}}
+  {input 1405 issue_table_pick {3 15}}
+  {input 1410 issue_table_pick {2 22}}
+  {input 1420 issue_table_pick {7}}
   {input 300 issue_table_read_entry {0}}
   {input 315 issue_table_read_entry {1}}
   {input 335 issue_table_read_entry {2}}
   {input 345 issue_table_read_entry {3}}
   {input 375 issue_table_read_entry {4}}
-  {input 1440 lock_table_block_next {18}}
-  {input 1455 lock_table_block_next {29 31}}
-  {input 1480 lock_table_block_next {12}}
-  {input 1485 lock_table_block_next {3 13}}
-  {input 1490 lock_table_block_next {1 8 10}}
-  {input 1495 lock_table_block_next {0 15 19 30}}
-  {input 1500 lock_table_block_next {16 21}}
-  {input 1505 lock_table_block_next {22 24 26}}
-  {input 1510 lock_table_block_next {2 11}}
-  {input 1515 lock_table_block_next {4-5 7 23}}
-  {input 1525 lock_table_block_next {14}}
-  {input 1530 lock_table_block_next {6 27}}
-  {input 1535 lock_table_block_next {9}}
-  {input 1540 lock_table_block_next {17}}
-  {input 1545 lock_table_block_next {25}}
-  {input 1550 lock_table_block_next {28}}
-  {input 1555 lock_table_block_next {20}}
-  {input 825 maint_ingress_init_done {}}
-  {input 675 pipe_ingress_outcome_p3 {13-14}}
-  {input 685 pipe_ingress_outcome_p3 {12 15}}
-  {input 695 pipe_ingress_outcome_p3 {11}}
-  {input 900 pipe_ingress_outcome_p3 {16}}
-  {input 1010 pipe_ingress_outcome_p3 {8}}
-  {input 1060 pipe_ingress_outcome_p3 {0}}
-  {input 1110 pipe_ingress_outcome_p3 {1}}
-  {input 1135 pipe_ingress_outcome_p3 {2-3}}
-  {input 1145 pipe_ingress_outcome_p3 {6}}
-  {input 1150 pipe_ingress_outcome_p3 {9}}
-  {input 1165 pipe_ingress_outcome_p3 {7}}
-  {input 1205 pipe_ingress_outcome_p3 {5}}
-  {input 1210 pipe_ingress_outcome_p3 {4}}
-  {input 1440 pipe_ingress_outcome_p3 {10}}
+  {input 1505 lock_table_block_next {18}}
+  {input 1520 lock_table_block_next {29 31}}
+  {input 1545 lock_table_block_next {8 12-13}}
+  {input 1550 lock_table_block_next {3 11}}
+  {input 1555 lock_table_block_next {0-1 10 15 19 30}}
+  {input 1560 lock_table_block_next {2 21}}
+  {input 1565 lock_table_block_next {16}}
+  {input 1570 lock_table_block_next {7 22-24 26}}
+  {input 1575 lock_table_block_next {4}}
+  {input 1580 lock_table_block_next {5}}
+  {input 1585 lock_table_block_next {14}}
+  {input 1590 lock_table_block_next {6}}
+  {input 1595 lock_table_block_next {27}}
+  {input 1600 lock_table_block_next {9 17}}
+  {input 1610 lock_table_block_next {25 28}}
+  {input 1615 lock_table_block_next {20}}
+  {input 790 maint_ingress_init_done {}}
+  {input 680 pipe_ingress_outcome_p3 {11 13}}
+  {input 685 pipe_ingress_outcome_p3 {14-15}}
+  {input 700 pipe_ingress_outcome_p3 {12}}
+  {input 915 pipe_ingress_outcome_p3 {0 16}}
+  {input 980 pipe_ingress_outcome_p3 {1}}
+  {input 1020 pipe_ingress_outcome_p3 {2}}
+  {input 1045 pipe_ingress_outcome_p3 {9}}
+  {input 1050 pipe_ingress_outcome_p3 {3}}
+  {input 1055 pipe_ingress_outcome_p3 {5}}
+  {input 1085 pipe_ingress_outcome_p3 {7}}
+  {input 1095 pipe_ingress_outcome_p3 {4}}
+  {input 1155 pipe_ingress_outcome_p3 {6}}
+  {input 1160 pipe_ingress_outcome_p3 {8}}
+  {input 1465 pipe_ingress_outcome_p3 {10}}
   {output 560 table_credit_free {}}
   {output 1090 table_ingress_accept_index {0}}
   {output 1195 table_ingress_accept_index {1}}
@@ -2652,33 +2651,30 @@ dict set part_port_budgets sfl_req_table {
   {output 1350 table_ingress_accept_index {4}}
   {output 1370 table_ingress_accept_index {3}}
   {output 560 table_ingress_space {}}
-  {output 380 table_issue_free {26}}
-  {output 385 table_issue_free {11}}
-  {output 395 table_issue_free {13}}
-  {output 430 table_issue_free {2 17}}
-  {output 435 table_issue_free {25}}
-  {output 445 table_issue_free {12}}
-  {output 450 table_issue_free {21-22 27}}
-  {output 455 table_issue_free {6-7}}
-  {output 460 table_issue_free {1 10 30}}
-  {output 465 table_issue_free {29}}
-  {output 470 table_issue_free {20}}
-  {output 475 table_issue_free {9 19 28}}
-  {output 480 table_issue_free {24 31}}
-  {output 485 table_issue_free {0 18}}
-  {output 490 table_issue_free {8}}
-  {output 495 table_issue_free {23}}
-  {output 500 table_issue_free {15-16}}
-  {output 505 table_issue_free {3}}
-  {output 520 table_issue_free {4}}
-  {output 530 table_issue_free {5}}
-  {output 560 table_issue_free {14}}
+  {output 430 table_issue_free {26}}
+  {output 435 table_issue_free {11}}
+  {output 445 table_issue_free {13}}
+  {output 485 table_issue_free {2 17 25}}
+  {output 495 table_issue_free {12}}
+  {output 500 table_issue_free {21-22 27}}
+  {output 510 table_issue_free {1 6-7 10}}
+  {output 515 table_issue_free {30}}
+  {output 520 table_issue_free {29}}
+  {output 525 table_issue_free {9 19-20}}
+  {output 530 table_issue_free {28}}
+  {output 535 table_issue_free {0 18 24 31}}
+  {output 545 table_issue_free {8 23}}
+  {output 550 table_issue_free {15}}
+  {output 555 table_issue_free {16}}
+  {output 560 table_issue_free {3}}
+  {output 570 table_issue_free {4}}
+  {output 580 table_issue_free {5}}
+  {output 615 table_issue_free {14}}
   {output 975 table_issue_read_req {5}}
   {output 995 table_issue_read_req {0-4 6-9 13-18 23-34}}
   {output 1005 table_issue_read_req {10-12 19-22 72}}
-  {output 1015 table_issue_read_req {51-71 73-76}}
-  {output 1020 table_issue_read_req {79}}
-  {output 1025 table_issue_read_req {77-78}}
+  {output 1015 table_issue_read_req {51-71 73-78}}
+  {output 1030 table_issue_read_req {79}}
   {output 1060 table_issue_read_req {36}}
   {output 1070 table_issue_read_req {35 37-41}}
   {output 1075 table_issue_read_req {43-49}}
@@ -2698,24 +2694,24 @@ dict set part_port_budgets sfl_req_table {
   {output 1385 table_issue_valid {13 29}}
   {output 1390 table_issue_valid {11}}
   {output 1405 table_issue_valid {31}}
-  {output 410 table_lock_in_flight_next {0}}
-  {output 415 table_lock_in_flight_next {4 19}}
-  {output 420 table_lock_in_flight_next {5-6}}
-  {output 425 table_lock_in_flight_next {1}}
-  {output 430 table_lock_in_flight_next {3 22}}
-  {output 435 table_lock_in_flight_next {7 15 31}}
-  {output 440 table_lock_in_flight_next {2 12}}
-  {output 445 table_lock_in_flight_next {10 13}}
-  {output 450 table_lock_in_flight_next {18}}
-  {output 460 table_lock_in_flight_next {16}}
-  {output 465 table_lock_in_flight_next {14}}
-  {output 470 table_lock_in_flight_next {8 20 25}}
-  {output 475 table_lock_in_flight_next {21 28-29}}
-  {output 485 table_lock_in_flight_next {9 30}}
-  {output 490 table_lock_in_flight_next {11 23}}
-  {output 495 table_lock_in_flight_next {26}}
-  {output 500 table_lock_in_flight_next {17 24}}
-  {output 515 table_lock_in_flight_next {27}}
+  {output 350 table_lock_in_flight_next {0}}
+  {output 355 table_lock_in_flight_next {4 19}}
+  {output 360 table_lock_in_flight_next {5-6}}
+  {output 365 table_lock_in_flight_next {1}}
+  {output 370 table_lock_in_flight_next {3 22}}
+  {output 375 table_lock_in_flight_next {7 15 31}}
+  {output 380 table_lock_in_flight_next {2 12-13}}
+  {output 385 table_lock_in_flight_next {10}}
+  {output 390 table_lock_in_flight_next {18}}
+  {output 400 table_lock_in_flight_next {16}}
+  {output 405 table_lock_in_flight_next {14}}
+  {output 410 table_lock_in_flight_next {8 20 25}}
+  {output 415 table_lock_in_flight_next {21 28-29}}
+  {output 425 table_lock_in_flight_next {9 30}}
+  {output 430 table_lock_in_flight_next {11 23}}
+  {output 435 table_lock_in_flight_next {26}}
+  {output 440 table_lock_in_flight_next {17 24}}
+  {output 455 table_lock_in_flight_next {27}}
   {output 1410 table_lock_set {162 166}}
   {output 1415 table_lock_set {51 74 139 141-142}}
   {output 1420 table_lock_set {77 163}}
@@ -2736,65 +2732,63 @@ dict set part_port_budgets sfl_req_table {
   {output 1495 table_lock_set {39 89 91-92 106 131-133 149 235 237-239}}
   {output 1500 table_lock_set {88 95 109 144 147}}
   {output 1505 table_lock_set {93 104-105 107-108 110-111 148}}
-  {input 385 wake {3-4 19-20 35-36 38 51-52}}
-  {input 390 wake {5-6 12 21-22 28 37 44 53-54 60}}
-  {input 395 wake {7-8 10 13-18 23-24 26 29-34 39-40 45-48 50 55-56 58 61-66}}
-  {input 400 wake {9 11 25 27 41-43 49 57 59}}
-  {input 475 wake {84}}
-  {input 480 wake {76 86}}
-  {input 485 wake {78 80 88-89 116}}
-  {input 490 wake {100 118}}
-  {input 495 wake {102 120-121}}
-  {input 500 wake {68 70 104}}
-  {input 505 wake {71 83 101 105 115}}
-  {input 510 wake {81 85 92 94 99 117 129}}
-  {input 515 wake {73 77 97 110 112}}
-  {input 520 wake {72 75 79 87 93 95-96 103 119}}
-  {input 525 wake {91}}
-  {input 530 wake {67 69 108 113}}
-  {input 540 wake {128}}
-  {input 545 wake {109 122 127}}
-  {input 550 wake {74 82 90 98 106-107 111 114 124 130}}
-  {input 555 wake {126}}
-  {input 560 wake {123 125}}
-  {input 705 wake {0-1}}
-  {input 915 wake {2}}
+  {input 435 wake {3-4 6 19-20 22 35-38 51-54}}
+  {input 440 wake {5 12 21 28 30 44 46 60 62}}
+  {input 445 wake {7-8 10 13-18 23-26 29 31-34 39-42 45 47-50 55-58 61 63-66}}
+  {input 450 wake {9 11 27 43 59}}
+  {input 525 wake {115}}
+  {input 540 wake {99}}
+  {input 545 wake {75-76 81 100 102 108 116-118 129}}
+  {input 550 wake {67 77-80 119 121}}
+  {input 555 wake {74 84-86 101 104 114 120}}
+  {input 560 wake {87 92 103 106 110 112 122}}
+  {input 565 wake {83 88-90 94-97 105 107 109 113}}
+  {input 570 wake {70 93 111 127-128}}
+  {input 575 wake {68-69 91}}
+  {input 580 wake {71 73}}
+  {input 585 wake {72}}
+  {input 595 wake {125-126}}
+  {input 600 wake {82 98 123 130}}
+  {input 630 wake {124}}
+  {input 780 wake {0-1}}
+  {input 945 wake {2}}
 }
 dict set part_port_budgets sfl_wdb {
-  {input 805 data_ingress_wdb_free_p5 {0}}
-  {input 815 data_ingress_wdb_free_p5 {1 4-5}}
-  {input 820 data_ingress_wdb_free_p5 {2}}
-  {input 825 data_ingress_wdb_free_p5 {3}}
-  {input 970 data_ingress_wdb_read_p4 {0-4}}
-  {input 1005 data_ingress_wdb_read_p4 {5}}
-  {output 785 ingress_mshr_wdb_grant {}}
-  {output 1745 ingress_pipe_stall_req {}}
-  {output 1215 ingress_wdb_rdata {72-74 76-80 82 90-96 98 101 105-111 118-119 121-126 129 132-134 139 146 151 154-160 169-175 177 183 185-191 212 219 227 245-247 249-253 256-257 264 266 268-274 284-285 290-291 298-299 302 305 308 316 328-330 339-340 353-355 368 385-386 392-395 402-408 417 419-424 432-434 437-440 448 455 460-472 482-488 498-499 501-503 516-517 520-583}}
-  {output 1225 ingress_wdb_rdata {0 3-4 6-7 75 81 83-89 97 99-100 102-104 112-117 120 127-128 130-131 135-138 140-145 147-150 152-153 161-168 176 178-182 184 192-211 213-218 220-226 228-244 248 254-255 258-263 265 267 275-283 286-289 292-297 300-301 303-304 306-307 309-315 317-327 331-338 341-352 356-367 369-384 387-391 396-401 409-416 418 425-431 435-436 441-447 449-454 456-459 473-481 489-497 500 504-515 518-519}}
-  {output 1235 ingress_wdb_rdata {1-2 5}}
-  {output 1245 ingress_wdb_rdata {58-59 62 66-67 70}}
-  {output 1250 ingress_wdb_rdata {12-15 32-35 44-47 56-57 60-61 63-65 68-69 71}}
-  {output 1255 ingress_wdb_rdata {18-19 22-23 26-27 30-31 50-51 54}}
-  {output 1260 ingress_wdb_rdata {16-17 20-21 24-25 28-29 48-49 52-53 55}}
-  {output 1270 ingress_wdb_rdata {8-11 36-43}}
+  {input 845 data_ingress_wdb_free_p5 {2}}
+  {input 855 data_ingress_wdb_free_p5 {3-4}}
+  {input 860 data_ingress_wdb_free_p5 {5}}
+  {input 900 data_ingress_wdb_free_p5 {0-1}}
+  {input 415 data_ingress_wdb_read_p4 {5}}
+  {input 975 data_ingress_wdb_read_p4 {0-4}}
+  {output 1060 ingress_mshr_wdb_grant {}}
+  {output 1610 ingress_pipe_stall_req {}}
+  {output 1215 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
+  {output 1220 ingress_wdb_rdata {3}}
+  {output 1225 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
+  {output 1230 ingress_wdb_rdata {4}}
+  {output 1235 ingress_wdb_rdata {2}}
+  {output 1250 ingress_wdb_rdata {14 19-22 36-38 51-54 57-58 62-63 68-70}}
+  {output 1255 ingress_wdb_rdata {12-13 15 17-18 23 27 31 39 44-47 49-50 55-56 60-61 71}}
+  {output 1260 ingress_wdb_rdata {25-26 28-30 35}}
+  {output 1265 ingress_wdb_rdata {33-34}}
+  {output 1270 ingress_wdb_rdata {10-11 65-67}}
+  {output 1275 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
   {input 560 ingress_wdb_store {}}
   {input 560 ingress_wdb_store_data {0-583}}
-  {input 775 mshr_ingress_wdb_free {3}}
-  {input 780 mshr_ingress_wdb_free {2}}
-  {input 785 mshr_ingress_wdb_free {1 4}}
-  {input 795 mshr_ingress_wdb_free {5}}
-  {input 805 mshr_ingress_wdb_free {0}}
+  {input 840 mshr_ingress_wdb_free {4-5}}
+  {input 845 mshr_ingress_wdb_free {3}}
+  {input 855 mshr_ingress_wdb_free {2}}
+  {input 860 mshr_ingress_wdb_free {1}}
+  {input 880 mshr_ingress_wdb_free {0}}
   {input 635 mshr_ingress_wdb_read {5}}
-  {input 1100 mshr_ingress_wdb_read {3}}
-  {input 1105 mshr_ingress_wdb_read {0-2 4}}
+  {input 1105 mshr_ingress_wdb_read {0-4}}
   {output 560 wdb_busy {0-31}}
   {output 560 wdb_credit_free_count {0-1}}
   {output 560 wdb_ingress_space {}}
   {output 895 wdb_ingress_store_index {0}}
-  {output 915 wdb_ingress_store_index {4}}
-  {output 920 wdb_ingress_store_index {3}}
-  {output 925 wdb_ingress_store_index {1}}
-  {output 930 wdb_ingress_store_index {2}}
+  {output 905 wdb_ingress_store_index {3}}
+  {output 925 wdb_ingress_store_index {4}}
+  {output 930 wdb_ingress_store_index {1-2}}
 }
 # END GENERATED PART BUDGETS sfl_ingress
 # BEGIN GENERATED PART BUDGETS sfl_data_array

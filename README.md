@@ -163,15 +163,13 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
 - `sfl_stash_rsp` misses (WC setup -94.7 ps, BC hold -85.1 ps) on its ports, because its slot release met a boundary 113 ps short (since registered), its P1 lookup had no margin under the old middle split of budgets, and its macros' clock arrives 144 ps after its registers' clock, which hold repair does not absorb (Physical design, Misses and unfinished layouts).
 - `sfl_regs` has not been laid out since the APB setup-phase fix, and `sfl_stash_rsp` not since its slot release was registered (Physical design, Layouts).
-- `sfl_wbb` has no finished layout, because it needs about an hour and 11 GB of memory with the machine to itself, and its last global route was 45.1 ps short on the write data into its RAM macros (Physical design, Misses and unfinished layouts).
-- `sfl_tag_pipe` has not been laid out, and it is expected to fail by its share of both short chains (128.0 ps of the AXI read chain before the AXI master's R index queue, and 13.3 ps) (Physical design, Misses and unfinished layouts).
-- 6 of 97 unit boundaries do not fit 1,876 ps with 100 ps of route and 3 do not fit with none, on the AXI read response chain (-366 ps) and the data array stall chain (-31 ps) (Physical design, Combinational boundaries).
-- The tag pipeline, MSHR file and ingress cannot close alone until those chains are registered or laid out jointly, because only whole-slice synthesis optimizes across the boundaries (Physical design, Combinational boundaries).
+- `sfl_wbb` fails its first finished layout by 42.6 ps of WC setup on the P5 write-back data into its RAM macros, whose input buffers sit behind the macros, and it ran on the budgets before the chains were registered (Physical design, Misses and unfinished layouts).
+- `sfl_tag_pipe` has not been laid out, because the layout time went to the write-back buffer, and its ports fit the present budgets at unit synthesis (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - No part of the MSHR file or the ingress has finished a layout, and the fill engine's second attempt, with its core inside a 55 um margin, has no result (Physical design, Units over 40,000 cells).
-- The ingress's request table, issue slot and maintenance lock must be laid out together, because their one-cycle chain is 417 ps short across three boundaries (Physical design, Units over 40,000 cells).
-- `sfl_axi_master` and `sfl_data_array` cannot be laid out as parts, because they have no module boundary to split along (Physical design, Units over 40,000 cells).
-- Unit port timing moves by up to about 100 ps between two syntheses of nearly the same RTL, so a boundary with less margin (`ingress_maint_op_taken`, 28 ps) can still fail in layout (Physical design, Combinational boundaries).
+- The ingress's request table, issue slot and maintenance lock must be laid out together, because their one-cycle issue chain is 659 ps short across three part boundaries with route (359 ps without), and the three come to about 46,000 cells (Physical design, Units over 40,000 cells).
+- Every port of the data array's and AXI master's parts takes the slice port budget of 560 ps, because each meets the unit's body, which is timed only with the whole unit, and none of these parts has been laid out (Physical design, Units over 40,000 cells).
+- The tightest unit boundaries (the request outcome into the ingress and the victim result, +103 ps with route) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Combinational boundaries).
 - The budgets of the parts of a large unit do not check the unit's own logic between its parts, because that logic is not synthesized on its own (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+161.9 ps) is of older RTL, because the AXI master's R index queue, the APB setup-phase fix and the commit drain's enable have not been synthesized at full size (Physical design, Full-size synthesis).
 - The top-level harness has not run with every unit as gates, because the flat Verilator build did not finish Verilating (about 75 CPU minutes by estimate) and the hierarchical build ran out of memory (Physical design, Gate-level simulation).
