@@ -97,13 +97,13 @@ g++, Python 3, and ccache from Debian when it is installed. The gate-level runs 
 
 ## Measured results
 
-Figures are for the default build (2,048 sets) unless stated. Rows marked (older RTL) were measured before
-three later changes: the AXI master's own R index queue, the register block's APB setup-phase fix and the
-commit drain's enable.
+Figures are for the default build (2,048 sets) unless stated. Rows marked (older RTL) were measured on RTL
+from before the registered join and maintenance-grant chains, the stall taken off the write-data buffer grant
+and fill port, and the data array's and AXI master's parts; each such row says which tree it was measured on.
 
 | target | required | measured | make target |
 | --- | --- | --- | --- |
-| hit throughput, four requesters, random addresses, two reads per write, 4,096 lines resident | 0.95 requests per cycle | 0.991 | `make test` (`top/perf_hit_throughput`) |
+| hit throughput, four requesters, random addresses, two reads per write, 4,096 lines resident | 0.95 requests per cycle | 0.992 | `make test` (`top/perf_hit_throughput`) |
 | the same with every way of every set resident | 0.95 requests per cycle | 1.000 | `make test` (`top/perf_hit_throughput`) |
 | idle read-hit latency, acceptance to first data beat | 14 cycles | 10 cycles | `make test` (`top/perf_read_hit_latency`) |
 | streaming misses at a 120-cycle round trip, clean victims | 30 bytes per cycle | 30.26 | `make test` (`top/perf_stream_miss`) |
@@ -111,17 +111,17 @@ commit drain's enable.
 | configuration commit, accepted requests lost per commit | 4 | 0.0 | `make test` (`top/perf_commit_bubbles`) |
 | the same counted as responses lost per commit | 4 | 3.8 | `make test` (`top/perf_commit_bubbles`) |
 | way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,446 | `make test` (`top/perf_way_disable`) |
-| learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity, 256 sets | at least 50% | 95.5% (95.7% in the second half) (older RTL) | `make quality` |
-| learned against SRRIP misses, stream over a resident set, 256 sets | at most +2% | -1.19% (+0.00% in the second half) (older RTL) | `make quality` |
-| the same two targets at 2,048 sets, all seven families run | at least 50%, at most +2% | 95.6% (95.9% in the second half), and +0.00% in both windows against the model's and the RTL's SRRIP (older RTL) | `make quality-full` |
-| RTL line and branch coverage | 90% | 98.9% of line points, 99.2% of branch points | `make coverage` |
-| test-plan cover points | all | 89 of 89 hit | `make coverage` |
+| learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity, 256 sets | at least 50% | 95.5% (95.7% in the second half) | `make quality` |
+| learned against SRRIP misses, stream over a resident set, 256 sets | at most +2% | -1.19% (+0.00% in the second half) | `make quality` |
+| the same two targets at 2,048 sets, all seven families run | at least 50%, at most +2% | 95.6% (95.9% in the second half), and +0.00% in both windows against the model's and the RTL's SRRIP (older RTL, also before the AXI master's R index queue, the APB setup-phase fix and the commit drain's enable) | `make quality-full` |
+| RTL line and branch coverage | 90% | 99.0% of line points, 99.1% of branch points | `make coverage` |
+| test-plan cover points | all | 92 of 92 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
-| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +161.9 ps, no failing endpoint, 977,514 cells and 683 macros of 874,824 um2 (older RTL) | `make synth` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp` misses (best WC setup -94.7 ps), `sfl_wbb` has no finished layout, 5 not laid out (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
-| whole 256-set slice from its 14 unit netlists (364,491 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks, and 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
-| top-level cases with the 10 smaller units as gates (131,608 cells, 61 macros) | pass | pass, `reads` (3,200 reads) and `dirty_victims` (974 reads, 1,826 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
+| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +161.9 ps, no failing endpoint, 977,514 cells and 683 macros of 874,824 um2 (older RTL, also before the AXI master's R index queue, the APB setup-phase fix and the commit drain's enable) | `make synth` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp` misses (best WC setup -94.7 ps), `sfl_wbb` fails its first finished layout (WC setup -42.6 ps), 5 not laid out (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| whole 256-set slice from its 14 unit netlists (364,531 cells, 153 macros), reset from X in Icarus (older RTL, with the registered chains but before the stall was taken off the buffer grant and fill port) | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks (older RTL, as the row above), and the AXI master's R-accept output added as a 12th field of that unit (3,180 checks, on the same netlist); 7 of 7 reset probes caught (older RTL, not rerun on these netlists) | `make gls-reset`, `make gls-reset-probe` |
+| top-level cases with the 10 smaller units as gates (131,608 cells, 61 macros), older RTL, before the registered chains | pass | pass, `reads` (3,200 reads) and `dirty_victims` (974 reads, 1,826 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
 | top-level cases with the larger units as gates, on netlists from before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with the data array and MSHR file together (142,949 cells, 52 macros) and with each of them or the ingress alone, `secondary_misses` with the ingress and tag pipeline together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI on 8 cores | half an hour | 24.7 minutes (1,484 s), 138 minutes of CPU time, every target passed (106 tests with 81 top-level cases, 21 proofs) | `.ci/run` |
@@ -147,11 +147,11 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 | `sfl_err_rec` | 6,237 | 0 | 808 | 48% | +80.9 | +26.4 | +440.6 | +27.0 | 0 | 0 | pass, second layout |
 | `sfl_stash_rsp` | 7,367 | 18 | 5,842 | 27% | -94.7 | +0.4 | +26.1 | -85.1 | 0 | 0 | miss after two attempts, measured before its slot release was registered |
 | `sfl_victim_sel` | 8,892 | 0 | 933 | 43% | +0.6 | +50.2 | +173.5 | +31.1 | 0 | 0 | pass, third layout |
-| `sfl_maint` | 9,591 | 0 | 1,323 | 43% | +18.8 | +36.3 | +69.3 | +28.4 | 0 | 0 | pass, second layout |
+| `sfl_maint` | 9,591 | 0 | 1,323 | 43% | +18.8 | +36.3 | +69.3 | +28.4 | 0 | 0 | pass, second layout, before it registered the maintenance grant |
 | `sfl_sampler` | 12,583 | 17 | 6,333 | 26% | +3.1 | +28.0 | +46.3 | +4.6 | 0 | 0 | pass |
 | `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass |
 | `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, measured before the APB setup-phase fix |
-| `sfl_wbb` | | | | | | | | | | | no finished layout, needs about an hour and 11 GB alone |
+| `sfl_wbb` | 25,215 | 10 | 6,462 | 42% | -42.6 | +50.4 | +60.5 | +10.4 | 0 | 0 | fail, first finished layout, on the budgets before the registered chains |
 | `sfl_tag_pipe` | | | | | | | | | | | not laid out |
 | `sfl_mshr` | | | | | | | | | | | not laid out whole, no part finished |
 | `sfl_axi_master`, `sfl_ingress`, `sfl_data_array` | | | | | | | | | | | not laid out (over 40,000 cells) |
@@ -162,7 +162,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
 - `sfl_stash_rsp` misses (WC setup -94.7 ps, BC hold -85.1 ps) on its ports, because its slot release met a boundary 113 ps short (since registered), its P1 lookup had no margin under the old middle split of budgets, and its macros' clock arrives 144 ps after its registers' clock, which hold repair does not absorb (Physical design, Misses and unfinished layouts).
-- `sfl_regs` has not been laid out since the APB setup-phase fix, and `sfl_stash_rsp` not since its slot release was registered (Physical design, Layouts).
+- `sfl_regs` has not been laid out since the APB setup-phase fix, `sfl_stash_rsp` not since its slot release was registered, and `sfl_maint` not since it registered the maintenance grant (Physical design, Layouts).
 - `sfl_wbb` fails its first finished layout by 42.6 ps of WC setup on the P5 write-back data into its RAM macros, whose input buffers sit behind the macros, and it ran on the budgets before the chains were registered (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` has not been laid out, because the layout time went to the write-back buffer, and its ports fit the present budgets at unit synthesis (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
@@ -172,7 +172,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The tightest unit boundaries (the request outcome into the ingress and the victim result, +103 ps with route) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Combinational boundaries).
 - The budgets of the parts of a large unit do not check the unit's own logic between its parts, because that logic is not synthesized on its own (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+161.9 ps) is of older RTL, because the AXI master's R index queue, the APB setup-phase fix and the commit drain's enable have not been synthesized at full size (Physical design, Full-size synthesis).
-- The top-level harness has not run with every unit as gates, because the flat Verilator build did not finish Verilating (about 75 CPU minutes by estimate) and the hierarchical build ran out of memory (Physical design, Gate-level simulation).
+- The top-level harness has not run with every unit as gates, because in two attempts the flat Verilator build did not finish Verilating (the second stopped after 60 CPU minutes at 6.7 GB with no C++ written, to keep memory for a layout) and the hierarchical build ran out of memory (Physical design, Gate-level simulation).
 - At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and those runs are of netlists older than the present RTL and were not repeated (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - CI has not been run on 2 cores on the present tree, which by its CPU time should take about 71 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
