@@ -104,11 +104,15 @@ RTL runs of the same window.
 Results at 256 sets
 -------------------
 
-The figures at both sizes were measured on an RTL and harness that differ
-from the present ones only in the APB reset rule, the R FIFO's MSHR index
-queue, the commit drain's flop enable and the harness's reset stimulus, none
-of which touches replacement. ``make quality`` has passed both targets again
-in CI on the present RTL, and ``make quality-full`` has not been run on it.
+The 256-set figures below were measured by ``make quality`` in CI on the
+present RTL, and every miss count in the table came out the same as on the
+RTL before the registered chains. The 2,048-set figures were measured on an
+RTL and harness that differ from the present ones in the APB reset rule, the
+R FIFO's MSHR index queue, the commit drain's flop enable, the registered
+join and maintenance-grant chains, the stall taken off the write-data buffer
+grant and the fill port, and the harness's reset stimulus, none of which
+touches replacement. ``make quality-full`` has not been run on the present
+RTL.
 
 Misses per window from ``make quality``. LRU, SRRIP and MIN come
 from the plain policy simulators of the model, and the model learned and

@@ -186,9 +186,9 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `MAINT_STATUS.WB_ERROR` is also set by an error B response in the cycle before the `MAINT_CMD` access or in that cycle, as the interface specification states.
 - A line whose way takes an uncorrectable tag error while its fill's R beat is held is lost at the next lookup after a completed write (`DIRTY_LOSS`), because the fill does not rewrite the tag word, which the interface specification allows.
 - The interface specification does not say whether a stash over an uncorrectable data granule records `DATA_UE`, so `top/err_fill_error_then_ecc` accepts either.
-- Set dueling trails the better forced policy at 256 sets by 32.9% (cyclic), 11.3% (alternating phases), 6.7% (aliased signatures) and 4.6% (partition mix), because 32 leader sets per policy are one set in eight at that size (older RTL) (Replacement quality, Set dueling).
+- Set dueling trails the better forced policy at 256 sets by 32.9% (cyclic), 11.3% (alternating phases), 6.7% (aliased signatures) and 4.6% (partition mix), because 32 leader sets per policy are one set in eight at that size (Replacement quality, Set dueling).
 - At 2,048 sets dueling trails by 12.9% on alternating phases, where the selector follows the previous phase, and by 8.9%, 4.1% and 1.0% on cyclic, partition mix and aliased signatures (older RTL) (Replacement quality, Set dueling).
-- On aliased signatures the forced learned policy takes 17.6% more misses than SRRIP and 2.2% more than LRU at 256 sets, and 11.0% and 5.3% at 2,048 sets, and no target covers that family (older RTL) (Replacement quality, The learned policy on aliased signatures).
+- On aliased signatures the forced learned policy takes 17.6% more misses than SRRIP and 2.2% more than LRU at 256 sets, and 11.0% and 5.3% at 2,048 sets (older RTL), and no target covers that family (Replacement quality, The learned policy on aliased signatures).
 - `make quality-full` takes 43 minutes of CPU time and 28 minutes with `JOBS=2`, and a family can take 17 to 25 minutes on a busy host (Replacement quality, Run time).
 - The soak's random traffic seldom replaces a way disable or enable before it is seen done and never hits the `WB_ERROR` window, so `top/soak_replaced_way` and `top/soak_wb_error_window` drive both (Test plan, Soak).
 - No bound checker asserts `WB_ERROR` or the disabled-way mask, so each of the four faults planted in copies of the RTL was caught in CI by a testbench check, two only by the directed cases (Test plan, Planted faults).
