@@ -425,7 +425,7 @@ same line valid, so hit, join and clean writes do not count as installs.
 ECC repair writes are not checked.
 
 The top-level harness is built with this list in ``make test``, and every
-case of the CI run on the present RTL (81 top-level cases) passes with all
+case of the CI run on the present RTL (85 top-level cases) passes with all
 checkers on. The harness fails a case on any assertion message, so none of
 these rules fired.
 

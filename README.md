@@ -124,9 +124,9 @@ and fill port, and the data array's and AXI master's parts; each such row says w
 | top-level cases with the 10 smaller units as gates (131,608 cells, 61 macros), older RTL, before the registered chains | pass | pass, `reads` (3,200 reads) and `dirty_victims` (974 reads, 1,826 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
 | top-level cases with the larger units as gates, on netlists from before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with the data array and MSHR file together (142,949 cells, 52 macros) and with each of them or the ingress alone, `secondary_misses` with the ingress and tag pipeline together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI on 8 cores | half an hour | 24.7 minutes (1,484 s), 138 minutes of CPU time, every target passed (106 tests with 81 top-level cases, 21 proofs) | `.ci/run` |
-| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes, 103 minutes of CPU time, every target passed (102 tests), measured before four top-level cases and six proofs were added | `.ci/run` |
-| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,519 MB on 8 cores, 1,229 MB on 2 cores, no precompiled header or object left | `.ci/run` |
+| CI on 8 cores | half an hour | 26.6 minutes (1,597 s), 153 minutes of CPU time, every target passed (110 tests with 85 top-level cases, 21 proofs) | `.ci/run` |
+| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes, 103 minutes of CPU time, every target passed (102 tests), measured on an older tree, before eight top-level cases and six proofs were added | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,462 MB on 8 cores, 1,229 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
 variants with a fix removed finds its counterexample.
@@ -175,7 +175,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The top-level harness has not run with every unit as gates, because in two attempts the flat Verilator build did not finish Verilating (the second stopped after 60 CPU minutes at 6.7 GB with no C++ written, to keep memory for a layout) and the hierarchical build ran out of memory (Physical design, Gate-level simulation).
 - At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and those runs are of netlists older than the present RTL and were not repeated (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
-- CI has not been run on 2 cores on the present tree, which by its CPU time should take about 71 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
+- CI has not been run on 2 cores on the present tree, which by its CPU time should take about 77 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
 - That a retried entry is issued again is not proved, because only its sleep and readiness rule is proved, not that its named event comes or that the order rules release it (Formal proofs, Not proved).
