@@ -175,6 +175,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The top-level harness has not run with every unit as gates, because in two attempts the flat Verilator build did not finish Verilating (the second stopped after 60 CPU minutes at 6.7 GB with no C++ written, to keep memory for a layout) and the hierarchical build ran out of memory (Physical design, Gate-level simulation).
 - At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and those runs are of netlists older than the present RTL and were not repeated (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
+- The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,600 lines, a fifth less than before they were cut but short of half, because what remains is the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
 - CI has not been run on 2 cores on the present tree, which by its CPU time should take about 77 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
