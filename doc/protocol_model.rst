@@ -185,11 +185,11 @@ Runs
 ``make -C dv/murphi`` generates, compiles and runs both models with every fix
 in, and fails if either reports an error or runs past five minutes.
 ``make -C dv/murphi bugs`` runs the variants with one fix removed and passes
-only if each reports its counterexample. Output goes to ``build/murphi``.
-Times are wall-clock on a shared 8-core machine and vary between runs. The
-runs below were made at a load of about 20, where ``pipe.m`` with every fix
-passed the five-minute limit. It was therefore run from its compiled binary
-with no limit, and the variants with ``TIMEOUT=1800``.
+only if each reports its counterexample. Output goes to ``build/murphi``. The
+figures below are from one ``make model`` run on an 8-core machine shared with
+a full-size synthesis, which passed in 8 minutes 49 seconds. Times are
+wall-clock and vary with the load. On a host loaded about 20 deep ``pipe.m``
+took 591 s and passed the five-minute limit.
 
 .. list-table::
    :header-rows: 1
@@ -201,23 +201,23 @@ with no limit, and the variants with ``TIMEOUT=1800``.
    * - ``pipe.m``, all fixes
      - no error
      - 13,615,955
-     - 591 s
+     - 151 s
    * - ``msg.m``, all fixes, with liveness
      - no error
      - 6,477,968
-     - 174 s
+     - 125 s
    * - ``pipe.m``, ``FIX_DR1`` false
      - data invariant fails after 14 cycles
      - 39,393
-     - 2 s
+     - 1 s
    * - ``pipe.m``, ``FIX_DR2`` false
      - target not answered after 15 cycles
      - 61,969
      - 3 s
    * - ``pipe.m``, ``FIX_STARVE`` false
-     - oldest entry starves after 68 cycles
-     - 8,908,698
-     - 273 s
+     - oldest entry starves after 88 cycles
+     - 12,711,912
+     - 121 s
    * - ``msg.m``, ``FIX_DR1`` false
      - data invariant fails after 13 steps
      - 10,826
