@@ -324,9 +324,13 @@ Full-size synthesis
 
 ``make synth`` synthesizes the 2,048-set slice through the flow and times the
 netlist with OpenSTA at the WC corner once high-fanout nets are buffered with
-no wires (``syn/sta_report.tcl``). The run below was made before three later
-changes: the AXI master's own R index queue, the register block's APB
-setup-phase fix and the commit drain's enable. It took 54 minutes on one core,
+no wires (``syn/sta_report.tcl``). The run below was made before the AXI
+master's own R index queue, the register block's APB setup-phase fix, the
+commit drain's enable and the registered join and maintenance-grant chains.
+No run of the RTL with the registered chains has finished. One, on the RTL
+before the stall was taken off the write-data buffer grant, ended in ABC
+mapping after an hour, and one on the present RTL was still in ABC mapping
+when these notes were written. It took 54 minutes on one core,
 with a peak of 4.7 GB in its largest process.
 
 .. csv-table::

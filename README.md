@@ -171,7 +171,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - Every port of the data array's and AXI master's parts takes the slice port budget of 560 ps, because each meets the unit's body, which is timed only with the whole unit, and none of these parts has been laid out (Physical design, Units over 40,000 cells).
 - The tightest unit boundaries (the request outcome into the ingress and the victim result, +103 ps with route) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Combinational boundaries).
 - The budgets of the parts of a large unit do not check the unit's own logic between its parts, because that logic is not synthesized on its own (Physical design, Units over 40,000 cells).
-- The full-size synthesis (+161.9 ps) is of older RTL, because the AXI master's R index queue, the APB setup-phase fix and the commit drain's enable have not been synthesized at full size (Physical design, Full-size synthesis).
+- The full-size synthesis (+161.9 ps) is of older RTL, because no run of the RTL with the registered chains has finished: one on the RTL before the stall fix ended in technology mapping after an hour, and one on the present RTL was still mapping when these results were written (Physical design, Full-size synthesis).
 - The top-level harness has not run with every unit as gates, because in two attempts the flat Verilator build did not finish Verilating (the second stopped after 60 CPU minutes at 6.7 GB with no C++ written, to keep memory for a layout) and the hierarchical build ran out of memory (Physical design, Gate-level simulation).
 - At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and those runs are of netlists older than the present RTL and were not repeated (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
