@@ -417,12 +417,17 @@ Write-backs and the write tracker
 
 A dirty victim is evicted only when its write-back entry and a tracker entry
 are reserved in the same P3. That closes the deadlock in which fills wait for
-write-back space held by lines that wait for fills. The victim is read in P4,
-corrected in P5 and placed in the entry. Entries are sent in the order their
-data arrived, and an entry is freed when its W beat is accepted. The tracker
-entry holds the line address until B, so write-back entries are not held for
-the memory round trip. A write-through takes the same pair of entries and
-carries the write's byte enables as its strobe.
+write-back space held by lines that wait for fills. The victim is read in P4
+and corrected in P5. The write-back buffer registers it at its input and
+writes it into the entry's RAM word in P6, because the data RAM macros lie at
+the die edges, too far from the port for a P5 input. The entry joins the send
+queue in the same cycle as the RAM write, so a W beat never reads the RAM
+ahead of its data, and the write request is valid at the earliest three
+cycles after P5. Entries are sent in the order their data arrived, and an
+entry is freed when its W beat is accepted. The tracker entry holds the line
+address until B, so write-back entries are not held for the memory round
+trip. A write-through takes the same pair of entries and carries the write's
+byte enables as its strobe.
 
 Requests for a line in the tracker retry until its B. This also keeps two
 writes of one line off AXI together. While maintenance has work, 8 tracker

@@ -94,12 +94,21 @@ module sfl_wbb_fv
 
   // HELPER INVARIANTS
   // The environment records agree with the checker's shadow, so the induction step sees data and
-  // B responses only for entries that can take them.
-  logic waiting_ok;
-  logic sent_ok;
-  logic waiting_ok_q;
+  // B responses only for entries that can take them. An entry whose data sits in the input
+  // register is neither waiting nor filled.
+  logic [WbEntries-1:0] staged;
+  logic [WbEntries-1:0] unfilled;
+  logic                 waiting_ok;
+  logic                 sent_ok;
+  logic                 waiting_ok_q;
 
-  assign waiting_ok = env_q.waiting == (u_dut.wb_busy & ~u_dut.u_sfl_wbb_life_chk.shadow_q.filled);
+  always_comb begin
+    staged = '0;
+    staged[u_dut.write_p6_q.wb_index] = u_dut.write_p6_valid_q;
+  end
+
+  assign unfilled = u_dut.wb_busy & ~u_dut.u_sfl_wbb_life_chk.shadow_q.filled;
+  assign waiting_ok = env_q.waiting == (unfilled & ~staged) && (staged & ~unfilled) == '0;
   assign sent_ok = env_q.sent == u_dut.u_sfl_wbb_life_chk.shadow_q.sent;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -10,7 +10,8 @@ module sfl_wbb_life_chk
     input logic                                rst_n,
     input wbb_free_t                           wbb_pipe_free,
     input wb_alloc_t                           pipe_wbb_alloc_p3,
-    input wb_data_t                            data_wbb_data_p5,
+    input logic                                write_p6_valid,
+    input wb_index_t                           write_p6_wb_index,
     input logic                                wbb_axi_write_req_valid,
     input axi_write_req_t                      wbb_axi_write_req,
     input logic                                axi_wbb_write_req_ready,
@@ -37,7 +38,7 @@ module sfl_wbb_life_chk
   } queue_ref_t;
 
   typedef struct packed {
-    wb_vector_t      filled;  // data arrived, AW and W not yet done
+    wb_vector_t      filled;  // data in the RAM, AW and W not yet done
     tracker_vector_t live;    // reserved, B not yet seen
     tracker_vector_t sent;    // AW and W done, B not yet seen
     tracker_vector_t freed;   // B seen last cycle
@@ -81,7 +82,7 @@ module sfl_wbb_life_chk
     alloc_onehot = '0;
     send_onehot = '0;
     b_onehot = '0;
-    fill_onehot[data_wbb_data_p5.wb_index] = data_wbb_data_p5.valid;
+    fill_onehot[write_p6_wb_index] = write_p6_valid;
     send_wb_onehot[send_wb_index] = send_done;
     wb_alloc_onehot[pipe_wbb_alloc_p3.wb_index] = pipe_wbb_alloc_p3.valid;
     launch_onehot[head_ref.wb_index] = send_launch;
@@ -99,7 +100,7 @@ module sfl_wbb_life_chk
     shadow_d.freed  = b_onehot;
   end
 
-  assign shadow_en = data_wbb_data_p5.valid || send_done || pipe_wbb_alloc_p3.valid ||
+  assign shadow_en = write_p6_valid || send_done || pipe_wbb_alloc_p3.valid ||
       axi_wbb_write_rsp_valid || shadow_q.freed != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -119,7 +120,7 @@ module sfl_wbb_life_chk
       queue_slot_q <= '0;
     end else begin
       if (pipe_wbb_alloc_p3.valid) owner_q[pipe_wbb_alloc_p3.tracker] <= pipe_wbb_alloc_p3.wb_index;
-      if (data_wbb_data_p5.valid) queue_slot_q[data_wbb_data_p5.wb_index] <= queue_tail;
+      if (write_p6_valid) queue_slot_q[write_p6_wb_index] <= queue_tail;
     end
   end
 
@@ -335,7 +336,8 @@ bind sfl_wbb sfl_wbb_life_chk u_sfl_wbb_life_chk (
     .rst_n                  (rst_n),
     .wbb_pipe_free          (wbb_pipe_free),
     .pipe_wbb_alloc_p3      (pipe_wbb_alloc_p3),
-    .data_wbb_data_p5       (data_wbb_data_p5),
+    .write_p6_valid         (write_p6_valid_q),
+    .write_p6_wb_index      (write_p6_q.wb_index),
     .wbb_axi_write_req_valid(wbb_axi_write_req_valid),
     .wbb_axi_write_req      (wbb_axi_write_req),
     .axi_wbb_write_req_ready(axi_wbb_write_req_ready),

@@ -29,7 +29,11 @@ module sfl_wbb_chk
     input line_addr_t     [TrackerEntries-1:0] tracker_addr,
     input logic           [TrackerEntries-1:0] lookup_match,
     input logic                                send_valid,
-    input wb_index_t                           send_wb_index
+    input wb_index_t                           send_wb_index,
+    input logic                                send_launch,
+    input wb_index_t                           send_head_wb_index,
+    input logic                                write_p6_valid,
+    input wb_index_t                           write_p6_wb_index
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -67,9 +71,14 @@ module sfl_wbb_chk
   endfunction
 
   // SHADOW STATE
-  // Data written per write-back entry, and AW plus W done per tracker entry.
+  // Data taken at P5 and data in the RAM per write-back entry, and AW plus W done per tracker
+  // entry. The line, strobe and poison taken at P5 are kept to check the W beat.
   logic [WbEntries-1:0] wb_filled;
+  logic [WbEntries-1:0] wb_written;
   logic [TrackerEntries-1:0] tracker_issued;
+  line_data_t [WbEntries-1:0] wb_data;
+  byte_en_t [WbEntries-1:0] wb_strobe;
+  poison_t [WbEntries-1:0] wb_poison;
   logic send_done;
 
   assign send_done = wbb_axi_write_req_valid && axi_wbb_write_req_ready;
@@ -77,14 +86,25 @@ module sfl_wbb_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wb_filled      <= '0;
+      wb_written     <= '0;
       tracker_issued <= '0;
     end else begin
       if (data_wbb_data_p5.valid) wb_filled[data_wbb_data_p5.wb_index] <= 1'b1;
+      if (write_p6_valid) wb_written[write_p6_wb_index] <= 1'b1;
       if (send_done) begin
         wb_filled[send_wb_index] <= 1'b0;
+        wb_written[send_wb_index] <= 1'b0;
         tracker_issued[wbb_axi_write_req.tag] <= 1'b1;
       end
       if (axi_wbb_write_rsp_valid) tracker_issued[axi_wbb_write_rsp.tag] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_wbb_data_p5.valid) begin
+      wb_data[data_wbb_data_p5.wb_index]   <= data_wbb_data_p5.data;
+      wb_strobe[data_wbb_data_p5.wb_index] <= data_wbb_data_p5.byte_en;
+      wb_poison[data_wbb_data_p5.wb_index] <= data_wbb_data_p5.poison;
     end
   end
 
@@ -121,6 +141,29 @@ module sfl_wbb_chk
       !wb_filled[data_wbb_data_p5.wb_index])
   else $error("sfl_wbb: data for an entry not waiting for data");
 
+  // RAM WRITE AT P6
+  assert property (@(posedge clk) disable iff (!rst_n)
+      data_wbb_data_p5.valid |=> write_p6_valid && write_p6_wb_index == $past(
+      data_wbb_data_p5.wb_index
+  ))
+  else $error("sfl_wbb: P5 data not written to the RAM in the next cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_p6_valid |-> $past(
+      data_wbb_data_p5.valid
+  ))
+  else $error("sfl_wbb: RAM write without P5 data");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_p6_valid |-> wb_busy[write_p6_wb_index] && wb_filled[write_p6_wb_index] &&
+      !wb_written[write_p6_wb_index])
+  else $error("sfl_wbb: RAM write for an entry not waiting for it");
+
+  // The W beat reads the RAM only after the write of its entry, never in the same cycle.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_launch |-> wb_written[send_head_wb_index] &&
+      !(write_p6_valid && write_p6_wb_index == send_head_wb_index))
+  else $error("sfl_wbb: W beat read of an entry before its data reached the RAM");
+
   // SEND
   assert property (@(posedge clk) disable iff (!rst_n)
       wbb_axi_write_req_valid && !axi_wbb_write_req_ready |=>
@@ -131,10 +174,16 @@ module sfl_wbb_chk
 
   assert property (@(posedge clk) disable iff (!rst_n)
       send_valid |-> wb_busy[send_wb_index] && wb_filled[send_wb_index] &&
-      wb_tracker[send_wb_index] == wbb_axi_write_req.tag &&
+      wb_written[send_wb_index] && wb_tracker[send_wb_index] == wbb_axi_write_req.tag &&
       wbb_tracker_busy[wbb_axi_write_req.tag] && !tracker_issued[wbb_axi_write_req.tag] &&
       tracker_addr[wbb_axi_write_req.tag] == wbb_axi_write_req.addr)
   else $error("sfl_wbb: write request does not match its entries");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      send_valid |-> wbb_axi_write_req.data == wb_data[send_wb_index] &&
+      wbb_axi_write_req.strobe == wb_strobe[send_wb_index] &&
+      wbb_axi_write_req.poison == wb_poison[send_wb_index])
+  else $error("sfl_wbb: W beat does not carry the data taken at P5");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       axi_wbb_write_rsp_valid |-> wbb_tracker_busy[axi_wbb_write_rsp.tag] &&
@@ -144,6 +193,9 @@ module sfl_wbb_chk
   // ENTRY INVARIANTS
   assert property (@(posedge clk) disable iff (!rst_n) (wb_filled & ~wb_busy) == '0)
   else $error("sfl_wbb: data in a free entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (wb_written & ~wb_filled) == '0)
+  else $error("sfl_wbb: RAM written for an entry without P5 data");
 
   assert property (@(posedge clk) disable iff (!rst_n) (tracker_issued & ~wbb_tracker_busy) == '0)
   else $error("sfl_wbb: issued tracker entry not live");
@@ -230,5 +282,9 @@ bind sfl_wbb sfl_wbb_chk u_sfl_wbb_chk (
     .tracker_addr           (tracker_addr_q),
     .lookup_match           (lookup_match),
     .send_valid             (send_q.valid),
-    .send_wb_index          (send_q.wb_index)
+    .send_wb_index          (send_q.wb_index),
+    .send_launch            (send_launch),
+    .send_head_wb_index     (send_head.wb_index),
+    .write_p6_valid         (write_p6_valid_q),
+    .write_p6_wb_index      (write_p6_q.wb_index)
 );

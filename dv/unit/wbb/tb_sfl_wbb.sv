@@ -3,7 +3,9 @@ module tb_sfl_wbb;
   import sfl_pkg::*;
 
   localparam int unsigned AllocsPerPhase = 4000;
+  localparam int unsigned DirectedAllocs = 600;
   localparam int unsigned TimeoutCycles = 200000;
+  localparam int unsigned WriteLatency = 3;  // P5 data to its write request, queue empty
 
   typedef struct {
     int     wb_index;
@@ -14,6 +16,11 @@ module tb_sfl_wbb;
     int     tracker;
     longint ready_at;
   } b_due_t;
+
+  typedef struct {
+    longint     at;
+    line_addr_t addr;
+  } fill_log_t;
 
   typedef struct {
     line_addr_t addr;
@@ -83,6 +90,8 @@ module tb_sfl_wbb;
   b_due_t b_queue[$];
   line_addr_t recent_free[$];
   longint last_fill_due;
+  longint fill_cycle[WbEntries];
+  fill_log_t fill_log[$];
 
   int allocs_left;
   int allocs;
@@ -99,6 +108,18 @@ module tb_sfl_wbb;
   int ready_pct;
   int max_b_latency;
   int max_fill_delay;
+
+  // directed trials: one entry or two in successive cycles, each filled at the
+  // earliest P5, looked up and offered ready from a set number of cycles after it
+  bit directed;
+  int trial;
+  int trial_allocs_left;
+  int lookup_after;
+  int ready_after;
+  longint trial_fill;
+  longint last_send;
+  int directed_sends;
+  int directed_lookups;
 
   function automatic void fail(string message);
     errors++;
@@ -182,7 +203,6 @@ module tb_sfl_wbb;
   task automatic drive();
     int wb_index;
     int tracker;
-    int chosen;
 
     // allocation at P3 from the offered entries
     pipe_wbb_alloc_p3 = '0;
@@ -222,12 +242,17 @@ module tb_sfl_wbb;
           recent_free[$urandom_range(0, recent_free.size()-1)] : line_addr_t'($urandom);
       default: pipe_wbb_lookup_p1.addr = {$urandom, $urandom};
     endcase
-    pipe_wbb_lookup_p1.set = line_set(pipe_wbb_lookup_p1.addr);
+    pipe_wbb_lookup_p1.set  = line_set(pipe_wbb_lookup_p1.addr);
 
     // AW and W done
     axi_wbb_write_req_ready = $urandom_range(0, 99) < ready_pct;
 
-    // B return, one per cycle in any order
+    drive_b();
+  endtask
+
+  // B RETURN, ONE PER CYCLE IN ANY ORDER
+  task automatic drive_b();
+    int chosen;
     axi_wbb_write_rsp = '0;
     axi_wbb_write_rsp_valid = 1'b0;
     chosen = -1;
@@ -240,6 +265,64 @@ module tb_sfl_wbb;
       axi_wbb_write_rsp.error = $urandom_range(0, 9) == 0;
       b_queue.delete(chosen);
     end
+  endtask
+
+  function automatic bit unit_idle();
+    return fill_queue.size() == 0 && send_order.size() == 0 && count_free_wb() == WbEntries;
+  endfunction
+
+  // DRIVE ONE CYCLE OF A DIRECTED TRIAL
+  // Entry 0 is reused by every trial, so a W beat that read the RAM before its
+  // write would carry the previous trial's line.
+  task automatic drive_directed();
+    pipe_wbb_alloc_p3 = '0;
+    if (trial_allocs_left == 0 && allocs_left > 0 && unit_idle()) begin
+      trial++;
+      trial_allocs_left = (trial / 6) % 2 == 1 && allocs_left > 1 ? 2 : 1;
+      lookup_after = 1 + trial % 2;
+      case ((trial / 2) % 3)
+        0: ready_after = 1;
+        1: ready_after = 2;
+        default: ready_after = int'(WriteLatency) + 1;
+      endcase
+      trial_fill = -1;
+      last_send  = -1;
+    end
+    if (trial_allocs_left > 0 && wbb_pipe_free.wb_free != '0 &&
+        wbb_pipe_free.tracker_free != '0) begin
+      pipe_wbb_alloc_p3.valid = 1'b1;
+      pipe_wbb_alloc_p3.for_maint = 1'($urandom);
+      pipe_wbb_alloc_p3.wb_index = wbb_pipe_free.wb_index;
+      pipe_wbb_alloc_p3.tracker = wbb_pipe_free.tracker_index;
+      pipe_wbb_alloc_p3.addr = fresh_line();
+      trial_allocs_left--;
+    end
+
+    // data at the earliest P5
+    data_wbb_data_p5 = '0;
+    if (fill_queue.size() > 0 && fill_queue[0].due <= cycle) begin
+      data_wbb_data_p5.valid = 1'b1;
+      data_wbb_data_p5.wb_index = wb_index_t'(fill_queue[0].wb_index);
+      data_wbb_data_p5.data = random_line();
+      data_wbb_data_p5.byte_en = {$urandom, $urandom};
+      data_wbb_data_p5.poison = poison_t'($urandom);
+    end
+
+    // lookup of a line filled lookup_after cycles ago
+    pipe_wbb_lookup_p1 = '0;
+    foreach (fill_log[k]) begin
+      if (fill_log[k].at + longint'(lookup_after) == cycle) begin
+        pipe_wbb_lookup_p1.valid = 1'b1;
+        pipe_wbb_lookup_p1.addr  = fill_log[k].addr;
+        pipe_wbb_lookup_p1.set   = line_set(fill_log[k].addr);
+        directed_lookups++;
+        if (!line_is_live(fill_log[k].addr)) fail("directed lookup of a line that is not live");
+      end
+    end
+
+    axi_wbb_write_req_ready = trial_fill >= 0 && cycle >= trial_fill + longint'(ready_after);
+
+    drive_b();
   endtask
 
   // CHECK OUTPUTS AND ADVANCE THE MODEL BY ONE EDGE
@@ -294,6 +377,22 @@ module tb_sfl_wbb;
           fail("write request poison mismatch");
         if (!wb_busy[wb_index] || !wb_filled[wb_index]) fail("write request from an empty entry");
         if (tracker_sent[wb_expect[wb_index].tracker]) fail("tracker entry sent twice");
+        if (directed) begin
+          longint expected;
+          expected = fill_cycle[wb_index] + longint'(WriteLatency);
+          if (last_send + 1 > expected) expected = last_send + 1;
+          if (trial_fill + longint'(ready_after) > expected)
+            expected = trial_fill + longint'(ready_after);
+          if (cycle != expected)
+            fail($sformatf(
+                 "write request of entry %0d taken %0d cycles after P5, expected %0d",
+                 wb_index,
+                 cycle - fill_cycle[wb_index],
+                 expected - fill_cycle[wb_index]
+                 ));
+          last_send = cycle;
+          directed_sends++;
+        end
         wb_busy[wb_index] = 1'b0;
         wb_filled[wb_index] = 1'b0;
         tracker_sent[wb_expect[wb_index].tracker] = 1'b1;
@@ -327,6 +426,10 @@ module tb_sfl_wbb;
       wb_expect[wb_index].strobe = data_wbb_data_p5.byte_en;
       wb_expect[wb_index].poison = data_wbb_data_p5.poison;
       send_order.push_back(wb_index);
+      fill_cycle[wb_index] = cycle;
+      fill_log.push_back('{at: cycle, addr: wb_expect[wb_index].addr});
+      if (fill_log.size() > 4) void'(fill_log.pop_front());
+      if (trial_fill < 0) trial_fill = cycle;
       fills++;
     end
 
@@ -359,7 +462,8 @@ module tb_sfl_wbb;
       cycle++;
       if (!in_reset) begin
         check_state();
-        drive();
+        if (directed) drive_directed();
+        else drive();
         #1;
         sample ();
       end
@@ -396,6 +500,7 @@ module tb_sfl_wbb;
     freed_expect = '0;
     error_expect = '0;
     fill_queue.delete();
+    fill_log.delete();
     send_order.delete();
     b_queue.delete();
     last_fill_due = 0;
@@ -419,6 +524,13 @@ module tb_sfl_wbb;
     lookup_hits = 0;
     full_cycles = 0;
     allocs_left = 0;
+    directed = 1'b0;
+    trial = 0;
+    trial_allocs_left = 0;
+    trial_fill = -1;
+    last_send = -1;
+    directed_sends = 0;
+    directed_lookups = 0;
     foreach (tracker_addr[j]) tracker_addr[j] = '0;
     clear_model();
     in_reset = 1'b1;
@@ -448,6 +560,20 @@ module tb_sfl_wbb;
     max_b_latency = 300;
     max_fill_delay = 6;
     run_phase("full", AllocsPerPhase);
+
+    // W beat and lookup one and two cycles after P5, one or two entries at a time
+    max_b_latency = 4;
+    max_fill_delay = 0;
+    directed = 1'b1;
+    run_phase("next cycle", DirectedAllocs);
+    directed = 1'b0;
+    if (directed_sends != int'(DirectedAllocs) || directed_lookups != int'(DirectedAllocs))
+      fail($sformatf(
+           "directed trials made %0d sends and %0d lookups of %0d allocations",
+           directed_sends,
+           directed_lookups,
+           DirectedAllocs
+           ));
 
     // mixed rates
     alloc_pct = 40;
