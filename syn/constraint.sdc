@@ -51,13 +51,14 @@ set unit_port_budgets {
     {output 945 axi_read_err_event {16-21}}
     {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-89}}
     {output 1025 axi_read_err_event {5}}
-    {output 815 axi_wbb_write_req_ready {}}
+    {output 820 axi_wbb_write_req_ready {}}
     {output 1025 axi_wbb_write_rsp {0}}
-    {output 1220 axi_wbb_write_rsp {6}}
-    {output 1225 axi_wbb_write_rsp {4-5}}
-    {output 1230 axi_wbb_write_rsp {1 3}}
-    {output 1260 axi_wbb_write_rsp {2}}
-    {output 1215 axi_wbb_write_rsp_valid {}}
+    {output 1210 axi_wbb_write_rsp {1}}
+    {output 1225 axi_wbb_write_rsp {3}}
+    {output 1230 axi_wbb_write_rsp {2 6}}
+    {output 1240 axi_wbb_write_rsp {4}}
+    {output 1250 axi_wbb_write_rsp {5}}
+    {output 1235 axi_wbb_write_rsp_valid {}}
     {output 910 axi_write_err_event {45-83}}
     {output 930 axi_write_err_event {85}}
     {output 935 axi_write_err_event {8-9}}
@@ -69,11 +70,12 @@ set unit_port_budgets {
     {input 1165 mshr_axi_read_req {9 17 20 25 30 43 47}}
     {input 885 mshr_axi_read_req_valid {}}
     {input 1555 mshr_axi_read_rsp_ready {}}
-    {input 760 wbb_axi_write_req {584-594 596-625}}
-    {input 765 wbb_axi_write_req {595}}
+    {input 760 wbb_axi_write_req {584-591 593-625}}
+    {input 765 wbb_axi_write_req {592}}
     {input 800 wbb_axi_write_req {0-583}}
-    {input 960 wbb_axi_write_req {626-631}}
-    {input 535 wbb_axi_write_req_valid {}}
+    {input 960 wbb_axi_write_req {626-629 631}}
+    {input 965 wbb_axi_write_req {630}}
+    {input 530 wbb_axi_write_req_valid {}}
   }
   sfl_data_array {
     {output 935 data_err_event {86}}
@@ -135,46 +137,41 @@ set unit_port_budgets {
     {output 245 data_wbb_data_p5 {88 134}}
     {output 250 data_wbb_data_p5 {89}}
     {output 255 data_wbb_data_p5 {75 86 104 118 120 135}}
-    {output 260 data_wbb_data_p5 {102 119}}
-    {output 265 data_wbb_data_p5 {73 80 82 94 101 106 112 117 128 132}}
-    {output 270 data_wbb_data_p5 {79 81 87 91 95-97 109-111 122 126-127 129 133}}
-    {output 275 data_wbb_data_p5 {76 100 125}}
-    {output 280 data_wbb_data_p5 {83-84 98 130 148 150 348}}
-    {output 285 data_wbb_data_p5 {72 77 85 93 99 107-108 123-124 131 137 163 236 377}}
-    {output 290 data_wbb_data_p5 {1 78 92 162 166-167 187 200 203 207 209 213 217 224 228 232 237 239 248 254-255 263 349 361-362 364 368 376 382-383}}
-    {output 295 data_wbb_data_p5 {105 115 136 141 186 204 208 211-212 214 218-221 233-235 238 241 245-247 252-253 256 332-333 336-337 345 350-352 363 365-367 378 381}}
-    {output 300 data_wbb_data_p5 {90 121 140 144 146 149 155-156 161 164 169-171 176 180 185 191-192 202 215-216 226 229 231 242-244 331 335 340 343-344 353 356-360 370-371 374-375 384 391}}
-    {output 305 data_wbb_data_p5 {113-114 116 174 190 201 227 230 240 259 369 372-373 397-398 411 428 454}}
-    {output 310 data_wbb_data_p5 {4 138 145 147 151-152 159-160 165 175 177-179 181-183 222-223 334 346-347 379-380 396 400 412 427 540 548}}
-    {output 315 data_wbb_data_p5 {205-206 210 225 249-251 260-261 305-307 310-311 402 406-408 410 415-417 421 423 425 430 432 443 446 452 455 520 533 564}}
-    {output 320 data_wbb_data_p5 {139 142-143 153-154 157-158 168 172-173 184 188-189 199 257-258 262 265 279 288 294-295 320 328-330 338-339 341-342 354-355 394 422 431 448 460 525-526 531-532 539 541 546-547 554-556 562 570 572 576}}
-    {output 325 data_wbb_data_p5 {0 194 197 266 273 280 282 285 287 290 297 303 316 319 385-390 457 461 464-465 472-475 477 487 489-490 502 505 507-508 516 527 530 545 560 563}}
-    {output 330 data_wbb_data_p5 {193 195-196 198 270-272 275 291 293 300 302 393 395 404 409 419 424 433-434 437 440 450-451 453 458 470 485 494 501 518 521 523 542 552 557 561 565 573}}
-    {output 335 data_wbb_data_p5 {267 274 276 278 286 289 296 301 304 313 317-318 327 401 403 405 413-414 418 420 426 435 439 441-442 444 447 449 456 466 468-469 479-480 484 492-493 495-496 503 510-511 514-515 522 534-537 549-551 566-568}}
-    {output 340 data_wbb_data_p5 {3 264 277 281 292 308-309 312 392 399 429 436 438 445 459 462 482-483 506 513 519 524 528-529 538 543-544 553 558-559 569 571 575}}
-    {output 345 data_wbb_data_p5 {2 268-269 283 298 476 488 491 504 574}}
-    {output 350 data_wbb_data_p5 {7 314 463 467 471 478 486 497-500 517}}
-    {output 355 data_wbb_data_p5 {5 284 299 315 321 324-325 481 509 512 578 580-583}}
-    {output 360 data_wbb_data_p5 {6 323 577 579}}
+    {output 265 data_wbb_data_p5 {73 80 82 94 101-102 106 112 117 119 128 132}}
+    {output 270 data_wbb_data_p5 {79 81 87 91 95-97 109 111 122 126-127 129 133}}
+    {output 275 data_wbb_data_p5 {76 110 125}}
+    {output 280 data_wbb_data_p5 {83-84 98 100 130 148 150}}
+    {output 285 data_wbb_data_p5 {72 77 85 93 99 107-108 123-124 131 137 163 236 348 377}}
+    {output 290 data_wbb_data_p5 {1 78 92 162 166-167 203 207 209 213 217 224 228 232 237 239 248 254-255 263 349 361-362 364 376}}
+    {output 295 data_wbb_data_p5 {105 115 136 141 186-187 200 208 211-212 218-219 233 235 238 241 245-247 253 332-333 336-337 345 350-352 363 365-368 378 381-383}}
+    {output 300 data_wbb_data_p5 {90 121 140 144 146 149 155-156 161 164 169-171 176 180 185 191-192 202 204 214-216 220-221 226 229 231 234 242-244 252 256 331 340 343-344 353 356-360 370-371 374-375 384 391}}
+    {output 305 data_wbb_data_p5 {113-114 116 174 190 201 227 230 240 259 335 369 372-373 397-398 411 428 454}}
+    {output 310 data_wbb_data_p5 {4 145 159-160 175 177-179 181-183 334 346-347 379-380 396 400 412 548}}
+    {output 315 data_wbb_data_p5 {138 147 151-152 165 205-206 210 222-223 225 249-251 260-261 305-306 310-311 402 406-408 410 415-417 421 423 425 427 430 432 443 446 520 533 540 564}}
+    {output 320 data_wbb_data_p5 {139 142-143 153-154 157-158 168 172-173 184 188-189 199 257-258 262 294-295 307 320 328-330 338-339 341-342 354-355 394 422 431 448 452 455 460 525-526 531-532 539 541 546-547 554-556 562 570 572}}
+    {output 325 data_wbb_data_p5 {0 265-266 273 279-280 282 288 290 297 303 319 385-390 461 464-465 473-475 477 489-490 505 507-508 516 530 545 560 563 576}}
+    {output 330 data_wbb_data_p5 {193-198 270-272 275 285 287 291 293 300 302 316 457-458 470 472 485 487 501-502 518 521 523 527 542 552 557 561 565 573}}
+    {output 335 data_wbb_data_p5 {267 274 276 278 286 289 296 304 313 317-318 393 395 403-405 409 413 418-420 424 426 433-435 437 439-442 444 449-451 453 466 469 479-480 484 493-496 510-511 534-535 537 550 566-567}}
+    {output 340 data_wbb_data_p5 {3 264 277 281 292 301 308-309 312 327 392 401 414 429 436 445 447 456 459 462 468 482-483 492 503 506 513-515 519 522 524 536 538 549 551 553 558 568-569 571}}
+    {output 345 data_wbb_data_p5 {2 283 399 438 476 504 528-529 543-544 559 574-575}}
+    {output 350 data_wbb_data_p5 {7 268-269 298 314 463 467 471 478 486 488 491 497-500 517}}
+    {output 355 data_wbb_data_p5 {5 284 299 315 321 324-325 481 512 580-581 583}}
+    {output 360 data_wbb_data_p5 {6 323 509 577-579 582}}
     {output 370 data_wbb_data_p5 {326}}
     {output 375 data_wbb_data_p5 {322}}
     {output 615 data_wbb_data_p5 {8-71}}
-    {output 1150 data_wbb_data_p5 {588}}
-    {output 1185 data_wbb_data_p5 {589}}
-    {output 1200 data_wbb_data_p5 {587}}
-    {output 1230 data_wbb_data_p5 {586}}
-    {output 1260 data_wbb_data_p5 {585}}
-    {output 1290 data_wbb_data_p5 {584}}
+    {output 950 data_wbb_data_p5 {584-588}}
+    {output 1045 data_wbb_data_p5 {589}}
     {input 705 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
     {input 710 ingress_wdb_rdata {10-11 65-67}}
-    {input 715 ingress_wdb_rdata {33}}
-    {input 720 ingress_wdb_rdata {25 28-29 34-35}}
+    {input 715 ingress_wdb_rdata {33-34}}
+    {input 720 ingress_wdb_rdata {25 28-29 35}}
     {input 725 ingress_wdb_rdata {13 15 17 23 26-27 30-31 39 44-47 49 55-56 60 71}}
     {input 730 ingress_wdb_rdata {12 14 18-22 36-38 50-54 57-58 61-63 68-70}}
     {input 745 ingress_wdb_rdata {2}}
     {input 750 ingress_wdb_rdata {4}}
-    {input 755 ingress_wdb_rdata {0-1 6-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
-    {input 760 ingress_wdb_rdata {3 5}}
+    {input 755 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
+    {input 760 ingress_wdb_rdata {3}}
     {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
     {input 370 mshr_data_fill {522}}
     {input 375 mshr_data_fill {520-521 523}}
@@ -209,11 +206,8 @@ set unit_port_budgets {
     {input 1165 pipe_data_cmd_p3 {24}}
     {input 1185 pipe_data_cmd_p3 {13}}
     {input 1245 pipe_data_cmd_p3 {15}}
-    {input 1335 pipe_data_cmd_p3 {20}}
-    {input 1340 pipe_data_cmd_p3 {17}}
-    {input 1350 pipe_data_cmd_p3 {19}}
-    {input 1355 pipe_data_cmd_p3 {18}}
-    {input 1370 pipe_data_cmd_p3 {16}}
+    {input 1345 pipe_data_cmd_p3 {17}}
+    {input 1350 pipe_data_cmd_p3 {16 18-20}}
     {input 1520 pipe_data_cmd_p3 {32}}
     {input 1535 pipe_data_cmd_p3 {21}}
     {input 1545 pipe_data_cmd_p3 {14 22-23 87}}
@@ -353,10 +347,10 @@ set unit_port_budgets {
     {output 1235 ingress_wdb_rdata {2}}
     {output 1250 ingress_wdb_rdata {14 19-22 36-38 51-54 57-58 62-63 68-70}}
     {output 1255 ingress_wdb_rdata {12-13 15 17-18 23 27 31 39 44-47 49-50 55-56 60-61 71}}
-    {output 1260 ingress_wdb_rdata {25-26 28-30 35}}
-    {output 1265 ingress_wdb_rdata {33-34}}
-    {output 1270 ingress_wdb_rdata {10-11 65-67}}
-    {output 1275 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
+    {output 1260 ingress_wdb_rdata {25-26 28-30}}
+    {output 1265 ingress_wdb_rdata {33-35}}
+    {output 1270 ingress_wdb_rdata {10 65-67}}
+    {output 1275 ingress_wdb_rdata {8-9 11 16 24 32 40-43 48 59 64}}
     {input 790 maint_ingress_init_done {}}
     {input 560 maint_ingress_op {58}}
     {input 605 maint_ingress_op {22}}
@@ -476,9 +470,9 @@ set unit_port_budgets {
     {output 1115 maint_status {32}}
     {output 1620 maint_status {39}}
     {input 1275 pipe_maint_outcome_p3 {19}}
-    {input 1380 pipe_maint_outcome_p3 {3-6}}
-    {input 1415 pipe_maint_outcome_p3 {2}}
-    {input 1425 pipe_maint_outcome_p3 {1}}
+    {input 1390 pipe_maint_outcome_p3 {3-6}}
+    {input 1415 pipe_maint_outcome_p3 {1}}
+    {input 1430 pipe_maint_outcome_p3 {2}}
     {input 1460 pipe_maint_outcome_p3 {15}}
     {input 1465 pipe_maint_outcome_p3 {8-13}}
     {input 1475 pipe_maint_outcome_p3 {0}}
@@ -504,11 +498,10 @@ set unit_port_budgets {
     {input 1375 regs_maint_cmd {2-3}}
     {input 1390 regs_maint_cmd {1}}
     {input 1015 sampler_init_done {}}
-    {input 1010 wbb_tracker_busy {26}}
-    {input 1015 wbb_tracker_busy {0-1 3-6 9 12 14-15 17-19 21-24 27 32 34 36-38 41-43 46-47 50-58 61-62}}
-    {input 1020 wbb_tracker_busy {2 7-8 10-11 13 25 30-31 33 39 48-49 60 63}}
-    {input 1025 wbb_tracker_busy {28-29 40 44-45}}
-    {input 1030 wbb_tracker_busy {16 20 35 59}}
+    {input 1015 wbb_tracker_busy {0-10 12-14 16-29 32-36 38-43 45-49 53 56 60 62-63}}
+    {input 1020 wbb_tracker_busy {58-59}}
+    {input 1025 wbb_tracker_busy {15 30-31 37 50-52 54-55 61}}
+    {input 1030 wbb_tracker_busy {11 44 57}}
     {input 910 wbb_tracker_error {19 31 40 47}}
     {input 915 wbb_tracker_error {0 3 9 11-14 22-23 27-29 36-38 41 44-46 48 50 52 57 59-60 63}}
     {input 920 wbb_tracker_error {2 5 20 62}}
@@ -542,14 +535,14 @@ set unit_port_budgets {
     {input 920 ingress_mshr_wdb_grant {}}
     {input 705 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
     {input 710 ingress_wdb_rdata {10-11 65-67}}
-    {input 715 ingress_wdb_rdata {33}}
-    {input 720 ingress_wdb_rdata {25 28-29 34-35}}
+    {input 715 ingress_wdb_rdata {33-34}}
+    {input 720 ingress_wdb_rdata {25 28-29 35}}
     {input 725 ingress_wdb_rdata {13 15 17 23 26-27 30-31 39 44-47 49 55-56 60 71}}
     {input 730 ingress_wdb_rdata {12 14 18-22 36-38 50-54 57-58 61-63 68-70}}
     {input 745 ingress_wdb_rdata {2}}
     {input 750 ingress_wdb_rdata {4}}
-    {input 755 ingress_wdb_rdata {0-1 6-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
-    {input 760 ingress_wdb_rdata {3 5}}
+    {input 755 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
+    {input 760 ingress_wdb_rdata {3}}
     {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
     {output 1035 mshr_any_free {}}
     {output 815 mshr_axi_read_req {9 17 20 25 30 43 47}}
@@ -1467,11 +1460,9 @@ set unit_port_budgets {
     {output 435 pipe_data_cmd_p3 {14 22-23 87}}
     {output 445 pipe_data_cmd_p3 {21}}
     {output 460 pipe_data_cmd_p3 {32}}
-    {output 610 pipe_data_cmd_p3 {16}}
-    {output 625 pipe_data_cmd_p3 {18}}
-    {output 635 pipe_data_cmd_p3 {19}}
+    {output 630 pipe_data_cmd_p3 {16 18-19}}
+    {output 635 pipe_data_cmd_p3 {20}}
     {output 640 pipe_data_cmd_p3 {17}}
-    {output 645 pipe_data_cmd_p3 {20}}
     {output 740 pipe_data_cmd_p3 {15}}
     {output 795 pipe_data_cmd_p3 {13}}
     {output 815 pipe_data_cmd_p3 {24}}
@@ -1519,9 +1510,10 @@ set unit_port_budgets {
     {output 510 pipe_maint_outcome_p3 {0}}
     {output 515 pipe_maint_outcome_p3 {8-13}}
     {output 520 pipe_maint_outcome_p3 {15}}
-    {output 555 pipe_maint_outcome_p3 {1}}
-    {output 565 pipe_maint_outcome_p3 {2}}
-    {output 600 pipe_maint_outcome_p3 {3-6}}
+    {output 550 pipe_maint_outcome_p3 {2}}
+    {output 565 pipe_maint_outcome_p3 {1}}
+    {output 590 pipe_maint_outcome_p3 {4-6}}
+    {output 595 pipe_maint_outcome_p3 {3}}
     {output 705 pipe_maint_outcome_p3 {19}}
     {output 575 pipe_mshr_check_p2 {49}}
     {output 915 pipe_mshr_check_p2 {50}}
@@ -1693,34 +1685,30 @@ set unit_port_budgets {
     {output 1280 pipe_victim_req_p2 {128 148 158 198}}
     {output 1285 pipe_victim_req_p2 {130 140 156 200}}
     {output 1295 pipe_victim_req_p2 {201}}
-    {output 505 pipe_wbb_alloc_p3 {40}}
-    {output 525 pipe_wbb_alloc_p3 {21-39}}
+    {output 525 pipe_wbb_alloc_p3 {21-40}}
     {output 535 pipe_wbb_alloc_p3 {8-15}}
     {output 540 pipe_wbb_alloc_p3 {0 2-7}}
     {output 545 pipe_wbb_alloc_p3 {16-20 41}}
     {output 565 pipe_wbb_alloc_p3 {1}}
-    {output 705 pipe_wbb_alloc_p3 {54}}
+    {output 690 pipe_wbb_alloc_p3 {54}}
     {output 750 pipe_wbb_alloc_p3 {53}}
-    {output 805 pipe_wbb_alloc_p3 {48}}
-    {output 810 pipe_wbb_alloc_p3 {42}}
-    {output 815 pipe_wbb_alloc_p3 {50}}
-    {output 820 pipe_wbb_alloc_p3 {51}}
-    {output 835 pipe_wbb_alloc_p3 {52}}
-    {output 850 pipe_wbb_alloc_p3 {43 49}}
-    {output 855 pipe_wbb_alloc_p3 {44}}
-    {output 865 pipe_wbb_alloc_p3 {47}}
-    {output 870 pipe_wbb_alloc_p3 {45-46}}
+    {output 820 pipe_wbb_alloc_p3 {50-52}}
+    {output 825 pipe_wbb_alloc_p3 {42 48}}
+    {output 830 pipe_wbb_alloc_p3 {43}}
+    {output 845 pipe_wbb_alloc_p3 {49}}
+    {output 850 pipe_wbb_alloc_p3 {44}}
+    {output 865 pipe_wbb_alloc_p3 {45-47}}
     {output 910 pipe_wbb_lookup_p1 {0-7}}
     {output 1185 pipe_wbb_lookup_p1 {50}}
-    {output 1535 pipe_wbb_lookup_p1 {34}}
-    {output 1540 pipe_wbb_lookup_p1 {31 33 39}}
-    {output 1545 pipe_wbb_lookup_p1 {38 48}}
-    {output 1550 pipe_wbb_lookup_p1 {8 17 20 22-26 28 30 35 37 40 42 45-46}}
-    {output 1555 pipe_wbb_lookup_p1 {10 12 21 29 32 44 47}}
-    {output 1560 pipe_wbb_lookup_p1 {16 27 43}}
-    {output 1565 pipe_wbb_lookup_p1 {9 13-14 18-19 41}}
-    {output 1570 pipe_wbb_lookup_p1 {11 36 49}}
-    {output 1575 pipe_wbb_lookup_p1 {15}}
+    {output 1530 pipe_wbb_lookup_p1 {17 27}}
+    {output 1535 pipe_wbb_lookup_p1 {37}}
+    {output 1540 pipe_wbb_lookup_p1 {8 15 19 28}}
+    {output 1545 pipe_wbb_lookup_p1 {12 14 18 21-24 26 29-30 38 41 43-46 48}}
+    {output 1550 pipe_wbb_lookup_p1 {9-10 13 20 25 31 33 36 39-40 42 47}}
+    {output 1555 pipe_wbb_lookup_p1 {11 16 49}}
+    {output 1560 pipe_wbb_lookup_p1 {35}}
+    {output 1565 pipe_wbb_lookup_p1 {34}}
+    {output 1570 pipe_wbb_lookup_p1 {32}}
     {input 1090 pred_pipe_row_p2 {12-13}}
     {input 1490 pred_pipe_row_p2 {10-11}}
     {input 1495 pred_pipe_row_p2 {3-6}}
@@ -1781,21 +1769,20 @@ set unit_port_budgets {
     {input 360 wbb_pipe_free {13 17}}
     {input 365 wbb_pipe_free {14}}
     {input 370 wbb_pipe_free {11 15-16 18-22}}
-    {input 610 wbb_pipe_free {3-5}}
-    {input 615 wbb_pipe_free {2 7}}
-    {input 620 wbb_pipe_free {10}}
-    {input 645 wbb_pipe_free {9}}
-    {input 655 wbb_pipe_free {8}}
-    {input 665 wbb_pipe_free {1}}
-    {input 685 wbb_pipe_free {6}}
-    {input 705 wbb_pipe_free {0}}
-    {input 1300 wbb_pipe_lookup_p1 {0}}
-    {input 1330 wbb_pipe_lookup_p1 {1}}
+    {input 620 wbb_pipe_free {3-5}}
+    {input 625 wbb_pipe_free {7}}
+    {input 630 wbb_pipe_free {2}}
+    {input 640 wbb_pipe_free {6}}
+    {input 645 wbb_pipe_free {8-10}}
+    {input 680 wbb_pipe_free {0}}
+    {input 705 wbb_pipe_free {1}}
+    {input 1295 wbb_pipe_lookup_p1 {0}}
+    {input 1335 wbb_pipe_lookup_p1 {1}}
     {input 1360 wbb_pipe_lookup_p1 {2}}
     {input 1420 wbb_pipe_lookup_p1 {3}}
-    {input 1455 wbb_pipe_lookup_p1 {5}}
-    {input 1495 wbb_pipe_lookup_p1 {4}}
-    {input 1525 wbb_pipe_lookup_p1 {6}}
+    {input 1450 wbb_pipe_lookup_p1 {5}}
+    {input 1510 wbb_pipe_lookup_p1 {4}}
+    {input 1530 wbb_pipe_lookup_p1 {6}}
   }
   sfl_victim_sel {
     {input 415 cfg {3}}
@@ -1988,106 +1975,98 @@ set unit_port_budgets {
     {output 1625 victim_pipe_result_p3 {2}}
   }
   sfl_wbb {
-    {input 1165 axi_wbb_write_req_ready {}}
-    {input 720 axi_wbb_write_rsp {2}}
-    {input 755 axi_wbb_write_rsp {1 3-5}}
-    {input 760 axi_wbb_write_rsp {6}}
+    {input 1160 axi_wbb_write_req_ready {}}
+    {input 730 axi_wbb_write_rsp {5}}
+    {input 740 axi_wbb_write_rsp {4}}
+    {input 750 axi_wbb_write_rsp {2 6}}
+    {input 755 axi_wbb_write_rsp {3}}
+    {input 770 axi_wbb_write_rsp {1}}
     {input 955 axi_wbb_write_rsp {0}}
-    {input 765 axi_wbb_write_rsp_valid {}}
-    {input 695 data_wbb_data_p5 {584}}
-    {input 720 data_wbb_data_p5 {585}}
-    {input 750 data_wbb_data_p5 {586}}
-    {input 780 data_wbb_data_p5 {587}}
-    {input 795 data_wbb_data_p5 {589}}
-    {input 830 data_wbb_data_p5 {588}}
+    {input 745 axi_wbb_write_rsp_valid {}}
+    {input 935 data_wbb_data_p5 {589}}
+    {input 1030 data_wbb_data_p5 {584-588}}
     {input 1365 data_wbb_data_p5 {8-71}}
     {input 1605 data_wbb_data_p5 {322}}
     {input 1610 data_wbb_data_p5 {326}}
-    {input 1620 data_wbb_data_p5 {577 579}}
-    {input 1625 data_wbb_data_p5 {5-6 284 299 315 321 323-325 481 509 512 578 580-583}}
-    {input 1630 data_wbb_data_p5 {7 463 478 497-498 517}}
-    {input 1635 data_wbb_data_p5 {2 268-269 283 298 314 467 471 476 486 488 491 499-500 504}}
-    {input 1640 data_wbb_data_p5 {3 264 277 292 308-309 392 399 436 438 445 459 482-483 506 513 519 524 528-529 538 543-544 553 558-559 569 571 574-575}}
-    {input 1645 data_wbb_data_p5 {267 274 276 278 281 286 289 296 301 304 312 317-318 327 401 403 414 418 429 435 439 447 449 456 462 468-469 484 492 503 514-515 522 534-537 549-551 566-568}}
-    {input 1650 data_wbb_data_p5 {193 196 198 270-272 275 291 293 300 302 313 393 395 404-405 409 413 419-420 424 426 433-434 437 440-442 444 450-451 453 466 479-480 493-496 501 510-511 521 523 542 552 557 561 565 573}}
-    {input 1655 data_wbb_data_p5 {0 194-195 197 266 280 282 285 287 290 297 316 385 388-389 457-458 461 464-465 470 472-475 477 485 487 489-490 502 505 507-508 516 518 527 563}}
-    {input 1660 data_wbb_data_p5 {139 142-143 153-154 157-158 168 172-173 184 188-189 199 257-258 265 273 279 288 294-295 303 319-320 328-330 338-339 341-342 354-355 386-387 390 431 448 460 525-526 530-532 539 541 545-547 554 556 560 562 570 572 576}}
-    {input 1665 data_wbb_data_p5 {205-206 210 225 249-251 260-262 305-307 310-311 394 402 408 410 415-417 422 425 430 432 443 446 452 455 533 555 564}}
-    {input 1670 data_wbb_data_p5 {4 138 145 147 151-152 165 177-179 181-183 222-223 334 346-347 379-380 396 406-407 412 421 423 427 520 540 548}}
-    {input 1675 data_wbb_data_p5 {113-114 116 159-160 175 201 227 230 240 259 369 372-373 400 428 454}}
-    {input 1680 data_wbb_data_p5 {90 121 140 144 146 149 155-156 161 164 169-171 174 176 180 185 190-192 215-216 226 229 231 242-244 331 335 340 343-344 353 356-360 370-371 374-375 384 391 397-398 411}}
-    {input 1685 data_wbb_data_p5 {105 115 136 141 202 204 208 211-212 214 220-221 234 238 245 252-253 256 332-333 345 350 363 365 378 381}}
-    {input 1690 data_wbb_data_p5 {1 78 92 162 166-167 186-187 200 203 207 209 213 217-219 224 228 232-233 235 237 239 241 246-248 254-255 263 336-337 349 351-352 361-362 364 366-368 376 382-383}}
+    {input 1620 data_wbb_data_p5 {6 323 577 579}}
+    {input 1625 data_wbb_data_p5 {5 284 299 315 321 324-325 481 509 512 578 580-583}}
+    {input 1630 data_wbb_data_p5 {7 463 467 471 478 486 497-499 517}}
+    {input 1635 data_wbb_data_p5 {2 268-269 283 298 314 476 488 491 500 504 574}}
+    {input 1640 data_wbb_data_p5 {3 264 277 281 292 308-309 312 392 399 429 436 438 445 459 462 482-483 506 513 519 524 528-529 538 543-544 553 558-559 569 571 575}}
+    {input 1645 data_wbb_data_p5 {267 274 276 278 286 289 296 301 304 313 317-318 327 401 403 414 418 435 439 447 449 456 466 468-469 479-480 484 492-493 495-496 503 510-511 514-515 522 534-537 549-551 566-568}}
+    {input 1650 data_wbb_data_p5 {193 195-196 198 270-272 275 291 293 300 302 393 395 404-405 409 413 419-420 424 426 433-434 437 440-442 444 450-451 453 458 470 485 494 501 518 521 523 542 552 557 561 565 573}}
+    {input 1655 data_wbb_data_p5 {0 194 197 266 280 282 285 287 290 297 316 319 385-390 457 461 464-465 472-475 477 487 489-490 502 505 507-508 516 527 563}}
+    {input 1660 data_wbb_data_p5 {139 142-143 153-154 157-158 168 172-173 184 188-189 199 257-258 262 265 273 279 288 294-295 303 320 328-330 338-339 341-342 354-355 394 422 431 448 460 525-526 530-532 539 541 545-547 554-556 560 562 570 572 576}}
+    {input 1665 data_wbb_data_p5 {205-206 210 225 249-251 260-261 305-307 310-311 402 406-408 410 415-417 421 423 425 430 432 443 446 452 455 520 533 564}}
+    {input 1670 data_wbb_data_p5 {4 138 145 147 151-152 159-160 165 175 177-179 181-183 222-223 334 346-347 379-380 396 400 412 427 540 548}}
+    {input 1675 data_wbb_data_p5 {113-114 116 174 190 201 227 230 240 259 369 372-373 397-398 411 428 454}}
+    {input 1680 data_wbb_data_p5 {90 121 140 144 146 149 155-156 161 164 169-171 176 180 185 191-192 202 215-216 226 229 231 242-244 331 335 340 343-344 353 356-360 370-371 374-375 384 391}}
+    {input 1685 data_wbb_data_p5 {105 115 136 141 186 204 208 211-212 214 218-221 233-235 238 241 245-247 252-253 256 332-333 345 350 352 363 365 378 381}}
+    {input 1690 data_wbb_data_p5 {1 78 92 162 166-167 187 200 203 207 209 213 217 224 228 232 237 239 248 254-255 263 336-337 349 351 361-362 364 366-368 376 382-383}}
     {input 1695 data_wbb_data_p5 {72 77 85 93 99 107-108 123-124 131 137 163 236 377}}
-    {input 1700 data_wbb_data_p5 {83-84 130 148 150 348}}
-    {input 1705 data_wbb_data_p5 {76 98 100 125}}
+    {input 1700 data_wbb_data_p5 {83-84 98 130 148 150 348}}
+    {input 1705 data_wbb_data_p5 {76 100 125}}
     {input 1710 data_wbb_data_p5 {79 81 87 91 95-97 109-111 122 126-127 129 133}}
-    {input 1715 data_wbb_data_p5 {73 82 94 101 112 117 132}}
-    {input 1720 data_wbb_data_p5 {80 102 106 119 128}}
+    {input 1715 data_wbb_data_p5 {73 80 82 94 101 106 112 117 128 132}}
+    {input 1720 data_wbb_data_p5 {102 119}}
     {input 1725 data_wbb_data_p5 {75 86 104 118 120 135}}
     {input 1730 data_wbb_data_p5 {89}}
-    {input 1735 data_wbb_data_p5 {134}}
-    {input 1740 data_wbb_data_p5 {74 88}}
-    {input 1745 data_wbb_data_p5 {103}}
-    {input 1110 pipe_wbb_alloc_p3 {45-46}}
-    {input 1115 pipe_wbb_alloc_p3 {47}}
-    {input 1125 pipe_wbb_alloc_p3 {44}}
-    {input 1130 pipe_wbb_alloc_p3 {43 49}}
-    {input 1150 pipe_wbb_alloc_p3 {52}}
-    {input 1160 pipe_wbb_alloc_p3 {51}}
-    {input 1165 pipe_wbb_alloc_p3 {50}}
-    {input 1170 pipe_wbb_alloc_p3 {42}}
-    {input 1175 pipe_wbb_alloc_p3 {48}}
+    {input 1735 data_wbb_data_p5 {88 134}}
+    {input 1740 data_wbb_data_p5 {74 103}}
+    {input 1115 pipe_wbb_alloc_p3 {45-47}}
+    {input 1130 pipe_wbb_alloc_p3 {44}}
+    {input 1135 pipe_wbb_alloc_p3 {49}}
+    {input 1150 pipe_wbb_alloc_p3 {43}}
+    {input 1155 pipe_wbb_alloc_p3 {42 48}}
+    {input 1160 pipe_wbb_alloc_p3 {50-52}}
     {input 1230 pipe_wbb_alloc_p3 {53}}
-    {input 1275 pipe_wbb_alloc_p3 {54}}
+    {input 1290 pipe_wbb_alloc_p3 {54}}
     {input 1420 pipe_wbb_alloc_p3 {1}}
     {input 1435 pipe_wbb_alloc_p3 {16-20 41}}
     {input 1440 pipe_wbb_alloc_p3 {0 2-7}}
     {input 1445 pipe_wbb_alloc_p3 {8-15}}
-    {input 1455 pipe_wbb_alloc_p3 {21-39}}
-    {input 1475 pipe_wbb_alloc_p3 {40}}
-    {input 410 pipe_wbb_lookup_p1 {11 15 36 49}}
-    {input 415 pipe_wbb_lookup_p1 {13-14 18-19 41}}
-    {input 420 pipe_wbb_lookup_p1 {9 43}}
-    {input 425 pipe_wbb_lookup_p1 {10 12 16 21 27 32 44 47}}
-    {input 430 pipe_wbb_lookup_p1 {17 20 22-23 25-26 28-30 35 37 42 45}}
-    {input 435 pipe_wbb_lookup_p1 {8 24 38 40 46 48}}
-    {input 440 pipe_wbb_lookup_p1 {31 33 39}}
-    {input 445 pipe_wbb_lookup_p1 {34}}
+    {input 1455 pipe_wbb_alloc_p3 {40}}
+    {input 1460 pipe_wbb_alloc_p3 {21-39}}
+    {input 415 pipe_wbb_lookup_p1 {32 34}}
+    {input 420 pipe_wbb_lookup_p1 {35}}
+    {input 425 pipe_wbb_lookup_p1 {16 49}}
+    {input 430 pipe_wbb_lookup_p1 {10-11 13 20 25 33 36 39-40 42 47}}
+    {input 435 pipe_wbb_lookup_p1 {9 12 18 21-24 26 29-31 38 41 43-45 48}}
+    {input 440 pipe_wbb_lookup_p1 {8 14-15 19 28 46}}
+    {input 445 pipe_wbb_lookup_p1 {37}}
+    {input 450 pipe_wbb_lookup_p1 {17 27}}
     {input 800 pipe_wbb_lookup_p1 {50}}
     {input 1070 pipe_wbb_lookup_p1 {0-1 3-7}}
     {input 1075 pipe_wbb_lookup_p1 {2}}
     {output 1200 wbb_any_free {}}
-    {output 1020 wbb_axi_write_req {626-631}}
+    {output 1015 wbb_axi_write_req {630}}
+    {output 1020 wbb_axi_write_req {626-629 631}}
     {output 1180 wbb_axi_write_req {0-583}}
-    {output 1215 wbb_axi_write_req {595}}
-    {output 1220 wbb_axi_write_req {585 587-588 590 592-593 596-625}}
-    {output 1225 wbb_axi_write_req {584 586 589 591 594}}
-    {output 1445 wbb_axi_write_req_valid {}}
-    {output 1275 wbb_pipe_free {0}}
-    {output 1295 wbb_pipe_free {6}}
-    {output 1315 wbb_pipe_free {1}}
-    {output 1325 wbb_pipe_free {8}}
-    {output 1335 wbb_pipe_free {9}}
-    {output 1360 wbb_pipe_free {10}}
-    {output 1365 wbb_pipe_free {2 7}}
-    {output 1370 wbb_pipe_free {3-5}}
+    {output 1215 wbb_axi_write_req {592}}
+    {output 1220 wbb_axi_write_req {584-585 587 593-624}}
+    {output 1225 wbb_axi_write_req {586 588-591 625}}
+    {output 1450 wbb_axi_write_req_valid {}}
+    {output 1280 wbb_pipe_free {1}}
+    {output 1300 wbb_pipe_free {0}}
+    {output 1335 wbb_pipe_free {8-10}}
+    {output 1340 wbb_pipe_free {6}}
+    {output 1355 wbb_pipe_free {2 7}}
+    {output 1360 wbb_pipe_free {3-5}}
     {output 1610 wbb_pipe_free {11 15 18-22}}
     {output 1615 wbb_pipe_free {14 16}}
     {output 1620 wbb_pipe_free {13 17}}
     {output 1630 wbb_pipe_free {12 23}}
-    {output 455 wbb_pipe_lookup_p1 {6}}
-    {output 485 wbb_pipe_lookup_p1 {4}}
-    {output 525 wbb_pipe_lookup_p1 {5}}
-    {output 560 wbb_pipe_lookup_p1 {3}}
+    {output 450 wbb_pipe_lookup_p1 {6}}
+    {output 475 wbb_pipe_lookup_p1 {4}}
+    {output 535 wbb_pipe_lookup_p1 {5}}
+    {output 565 wbb_pipe_lookup_p1 {3}}
     {output 620 wbb_pipe_lookup_p1 {2}}
-    {output 650 wbb_pipe_lookup_p1 {1}}
-    {output 680 wbb_pipe_lookup_p1 {0}}
-    {output 950 wbb_tracker_busy {16 20 35 59}}
-    {output 955 wbb_tracker_busy {28-29 40 44-45}}
-    {output 960 wbb_tracker_busy {7}}
-    {output 965 wbb_tracker_busy {0-6 8-15 17-19 21-25 27 30-34 36-39 41-43 46-58 60-63}}
-    {output 970 wbb_tracker_busy {26}}
+    {output 645 wbb_pipe_lookup_p1 {1}}
+    {output 685 wbb_pipe_lookup_p1 {0}}
+    {output 950 wbb_tracker_busy {11 44 57}}
+    {output 955 wbb_tracker_busy {15 30-31 37 50-52 54-55 61}}
+    {output 960 wbb_tracker_busy {58}}
+    {output 965 wbb_tracker_busy {0-10 12-14 16-29 32-36 38-43 45-49 53 56 59-60 62-63}}
     {output 1040 wbb_tracker_error {8 17 54}}
     {output 1045 wbb_tracker_error {1 4 7 10 15-16 18 26 30 32-33 35 39 42-43 49 51 55-56 61}}
     {output 1050 wbb_tracker_error {6 21 24-25 34 53 58}}
