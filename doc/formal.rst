@@ -162,10 +162,11 @@ undecided after 3.5 minutes of solver CPU. The tasks are:
   tree), the queue is full only when every entry is queued, and its tail is
   the head plus the count.
 * ``wbb__entries``: a filled entry is busy, a queued entry sits inside the
-  queue window at the slot recorded when its data arrived, with its own index
-  and tracker index, and the send slot holds a filled entry under that entry's
-  tracker index. The environment's record of entries that wait for data
-  equals the busy entries without data.
+  queue window at the slot recorded when its data was written into the data
+  RAM, with its own index and tracker index, and the send slot holds a filled
+  entry under that entry's tracker index. The environment's record of entries
+  that wait for data equals the busy entries without data, less the one whose
+  data sits in the input register.
 * ``wbb__slots``: every slot of the queue window holds a queued entry that
   recorded that slot.
 * ``wbb__tracker``: the offered tracker entry is idle whenever any is idle, the
