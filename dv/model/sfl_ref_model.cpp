@@ -93,6 +93,8 @@ void RefModel::reset() {
   access_count_.assign(sets(), 0);
   reserved_.assign(sets(), 0);
   uncorrectable_.assign(sets(), 0);
+  data_ce_.assign(count, 0);
+  data_ue_.assign(count, 0);
   uncorrectable_raw_.clear();
   predictor_poisoned_.clear();
   shadow_ = Config{};
@@ -357,6 +359,7 @@ void RefModel::clear_uncorrectable(unsigned set) {
   }
   if (raw_valid && occupancy_[raw_partition] > 0) --occupancy_[raw_partition];
   state = LineState{};
+  drop_data_errors(set, way);
   uncorrectable_[set] &= uint16_t(~(1u << way));
 }
 
@@ -378,6 +381,37 @@ void RefModel::invalidate_way(unsigned set, unsigned way) {
   if (state.valid && occupancy_[state.partition] > 0) --occupancy_[state.partition];
   state.valid = false;
   state.dirty = false;
+  drop_data_errors(set, way);
+}
+
+// DATA ERRORS
+void RefModel::inject_data_errors(unsigned set, unsigned way, uint8_t correctable, uint8_t uncorrectable) {
+  unsigned i = set * kWays + way;
+  data_ue_[i] |= uncorrectable;
+  data_ce_[i] = uint8_t((data_ce_[i] | correctable) & ~data_ue_[i]);
+}
+
+void RefModel::drop_data_errors(unsigned set, unsigned way) {
+  data_ce_[set * kWays + way] = 0;
+  data_ue_[set * kWays + way] = 0;
+}
+
+// The line as read from the RAM, uncorrectable granules poisoned
+LineData RefModel::read_line(unsigned set, unsigned way, DataErrors* seen) const {
+  unsigned i = set * kWays + way;
+  uint8_t ce = data_ce_[i];
+  uint8_t ue = data_ue_[i];
+  seen->corrected += unsigned(__builtin_popcount(ce));
+  if (ue && seen->way < 0) {
+    seen->uncorrectable = ue;
+    seen->multiple = __builtin_popcount(unsigned(ce | ue)) > 1;
+    seen->way = int(way);
+    seen->set = set;
+    seen->line_addr = line_addr_of(line(set, way).tag, set);
+  }
+  LineData read = data_[i];
+  read.poison |= ue;
+  return read;
 }
 
 int RefModel::find_way(uint64_t line_addr) const {
@@ -487,12 +521,19 @@ Outcome RefModel::access(const Request& request) {
     unsigned way = unsigned(hit_way);
     LineState& state = line(set, way);
     LineData& line_data = data(set, way);
+    // A read or partial write reads the whole line and rewrites it, and a
+    // full-line write or stash replaces it without reading it
     if (read) {
+      line_data = read_line(set, way, &out.data_errors);
       out.rsp = line_data;
+    } else if (request.opcode == kOpWritePartial) {
+      line_data = merge_line(read_line(set, way, &out.data_errors), request.wdata, byte_en);
+      state.dirty = true;
     } else {
       line_data = merge_line(line_data, request.wdata, byte_en);
       state.dirty = true;
     }
+    drop_data_errors(set, way);
     state.rrpv = 0;
     state.etr = etr_from_distance(distance);
     state.reused = true;
@@ -556,12 +597,13 @@ Outcome RefModel::access(const Request& request) {
     out.victim_line_addr = line_addr_of(state.tag, set);
     out.victim_partition = state.partition;
     if (state.dirty) {
-      MemoryWrite write{out.victim_line_addr, data(set, way), kAllBytes};
+      MemoryWrite write{out.victim_line_addr, read_line(set, way, &out.data_errors), kAllBytes};
       out.memory_writes.push_back(write);
       memory_write(write);
     }
     invalidate_way(set, way);
   }
+  drop_data_errors(set, way);
 
   // Fill
   LineData fill;
@@ -596,7 +638,8 @@ MaintOutcome RefModel::maintain_line(unsigned set, unsigned way, bool clean, boo
   if (!state.valid || way_state_[way] == WayState::kDisabled) return out;
   if ((uncorrectable_[set] >> way) & 1) return out;
   if (state.dirty && clean) {
-    MemoryWrite write{line_addr_of(state.tag, set), data(set, way), kAllBytes};
+    // The line is read for the write-back and left in place as it was
+    MemoryWrite write{line_addr_of(state.tag, set), read_line(set, way, &out.data_errors), kAllBytes};
     out.memory_writes.push_back(write);
     memory_write(write);
     state.dirty = false;
@@ -620,6 +663,12 @@ static void append(MaintOutcome& total, const MaintOutcome& part) {
                              part.memory_writes.end());
   total.lines_invalidated += part.lines_invalidated;
   total.dirty_lines_dropped += part.dirty_lines_dropped;
+  total.data_errors.corrected += part.data_errors.corrected;
+  if (total.data_errors.way < 0 && part.data_errors.way >= 0) {
+    unsigned corrected = total.data_errors.corrected;
+    total.data_errors = part.data_errors;
+    total.data_errors.corrected = corrected;
+  }
 }
 
 MaintOutcome RefModel::maintain(const MaintCommand& command) {

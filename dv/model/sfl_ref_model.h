@@ -115,6 +115,18 @@ struct MemoryWrite {
   uint64_t strobe = kAllBytes;
 };
 
+// Stored data errors an operation met in the lines it read. Corrected
+// granules are counted, and the first line with an uncorrectable granule is
+// the one recorded.
+struct DataErrors {
+  unsigned corrected = 0;
+  uint8_t uncorrectable = 0;
+  bool multiple = false;  // the recorded line had more than one granule in error
+  int way = -1;           // -1 when nothing is recorded
+  unsigned set = 0;
+  uint64_t line_addr = 0;
+};
+
 struct Outcome {
   bool error = false;  // unknown opcode
   bool hit = false;
@@ -137,6 +149,7 @@ struct Outcome {
   bool rsp_error = false;
   unsigned predictor_index = 0;
   uint8_t predicted_distance = 0;
+  DataErrors data_errors;
 };
 
 enum class MaintOp : uint8_t {
@@ -170,6 +183,7 @@ struct MaintOutcome {
   std::vector<MemoryWrite> memory_writes;
   unsigned lines_invalidated = 0;
   unsigned dirty_lines_dropped = 0;
+  DataErrors data_errors;
 };
 
 struct VictimChoice {
@@ -236,6 +250,12 @@ class RefModel {
   // damaged word decide which occupancy counter falls
   void inject_tag_uncorrectable(unsigned set, unsigned way, bool raw_valid, uint8_t raw_partition);
   uint16_t uncorrectable_ways(unsigned set) const { return uncorrectable_[set]; }
+  // Errors planted in the stored data of a valid way. An operation that reads
+  // the line counts and records them, and one that writes the line whole or
+  // drops it removes them without either.
+  void inject_data_errors(unsigned set, unsigned way, uint8_t correctable, uint8_t uncorrectable);
+  uint8_t correctable_granules(unsigned set, unsigned way) const { return data_ce_[set * kWays + way]; }
+  uint8_t uncorrectable_granules(unsigned set, unsigned way) const { return data_ue_[set * kWays + way]; }
   // Lookups of the entry return PRED_RESET_VALUE until it is next written
   void inject_predictor_uncorrectable(unsigned index) { predictor_poisoned_.insert(index); }
 
@@ -289,6 +309,8 @@ class RefModel {
   void clear_uncorrectable(unsigned set);
   void count_miss(unsigned set, unsigned partition);
   void invalidate_way(unsigned set, unsigned way);
+  LineData read_line(unsigned set, unsigned way, DataErrors* seen) const;
+  void drop_data_errors(unsigned set, unsigned way);
   MaintOutcome maintain_line(unsigned set, unsigned way, bool clean, bool invalidate);
 
   unsigned set_bits_;
@@ -301,6 +323,8 @@ class RefModel {
   std::vector<uint8_t> access_count_;
   std::vector<uint16_t> reserved_;
   std::vector<uint16_t> uncorrectable_;
+  std::vector<uint8_t> data_ce_;
+  std::vector<uint8_t> data_ue_;
   std::unordered_map<unsigned, std::pair<bool, uint8_t>> uncorrectable_raw_;  // set * ways + way
   std::set<unsigned> predictor_poisoned_;
   std::array<uint8_t, kPredictorEntries> predictor_{};

@@ -1373,6 +1373,107 @@ static void test_operations() {
   check_eq(model.occupancy(0), 0, "reset clears occupancy");
 }
 
+// DATA ERRORS BY OPERATION
+// Reads, partial writes and write-backs read the whole line, full-line writes,
+// stashes, clean victims and invalidates do not
+static void test_data_errors() {
+  const unsigned bits = 6;
+  RefModel model(bits);
+  model.shadow().policy_mode = kModeForceSrrip;
+  model.commit();
+  std::vector<uint64_t> lines;
+  for (unsigned k = 0; k < kWays; ++k) {
+    lines.push_back(same_set_line(200 + k, bits));
+    model.access(write_request(kOpWriteFull, lines[k], pattern_line(lines[k], 1)));
+  }
+
+  // Read hit: counted, recorded, rewritten with the granule poisoned
+  unsigned way = unsigned(model.find_way(lines[0]));
+  model.inject_data_errors(0, way, 0x03, 0x10);
+  Outcome out = model.access(read_request(lines[0]));
+  check_eq(out.data_errors.corrected, 2u, "read hit counts two corrected granules");
+  check(out.data_errors.uncorrectable == 0x10 && out.data_errors.multiple && out.data_errors.way == int(way) &&
+            out.data_errors.line_addr == lines[0],
+        "read hit records the uncorrectable granule with MULTIPLE");
+  check_eq(out.rsp.poison, 0x10, "read hit returns the granule poisoned");
+  out = model.access(read_request(lines[0]));
+  check(out.data_errors.corrected == 0 && out.data_errors.way < 0 && out.rsp.poison == 0x10,
+        "second read sees no error and keeps the poison");
+
+  // Full-line write and stash: nothing seen, every granule replaced
+  for (uint8_t opcode : {kOpWriteFull, kOpStash}) {
+    way = unsigned(model.find_way(lines[1]));
+    model.inject_data_errors(0, way, 0x01, 0x80);
+    LineData written = pattern_line(lines[1], opcode);
+    written.poison = 0x02;
+    out = model.access(write_request(opcode, lines[1], written));
+    check(out.hit && out.data_errors.corrected == 0 && out.data_errors.way < 0,
+          "full-line write hit sees no error");
+    check(model.correctable_granules(0, way) == 0 && model.uncorrectable_granules(0, way) == 0 &&
+              model.data(0, way) == written,
+          "full-line write hit leaves the flit's line and poison");
+  }
+
+  // Partial write: the whole line is read, also granules it writes whole
+  way = unsigned(model.find_way(lines[2]));
+  model.inject_data_errors(0, way, 0x41, 0x06);
+  out = model.access(write_request(kOpWritePartial, lines[2], pattern_line(lines[2], 9), 0x00000000000fff00ull));
+  check_eq(out.data_errors.corrected, 2u, "partial write counts both corrected granules");
+  check(out.data_errors.uncorrectable == 0x06 && out.data_errors.multiple,
+        "partial write records both uncorrectable granules");
+  check_eq(model.data(0, way).poison, 0x04, "granule written whole is clean, the partial one stays poisoned");
+
+  // Clean: read for the write-back and left in place, so a later read sees it again
+  way = unsigned(model.find_way(lines[3]));
+  model.inject_data_errors(0, way, 0x00, 0x20);
+  MaintCommand clean;
+  clean.op = MaintOp::kCleanAddr;
+  clean.line_addr = lines[3];
+  MaintOutcome cleaned = model.maintain(clean);
+  check(cleaned.memory_writes.size() == 1 && cleaned.memory_writes[0].data.poison == 0x20 &&
+            cleaned.data_errors.uncorrectable == 0x20 && !cleaned.data_errors.multiple,
+        "clean writes the granule back poisoned and records it");
+  check_eq(model.uncorrectable_granules(0, way), 0x20, "clean leaves the line as it was");
+
+  // Invalidate: not read
+  way = unsigned(model.find_way(lines[4]));
+  model.inject_data_errors(0, way, 0x08, 0x01);
+  MaintCommand invalidate;
+  invalidate.op = MaintOp::kInvalidateAddr;
+  invalidate.line_addr = lines[4];
+  MaintOutcome dropped = model.maintain(invalidate);
+  check(dropped.memory_writes.empty() && dropped.data_errors.corrected == 0 && dropped.data_errors.way < 0 &&
+            model.correctable_granules(0, way) == 0 && model.uncorrectable_granules(0, way) == 0,
+        "invalidate sees no error and drops it");
+
+  // Victims: a dirty one is read for its write-back, a clean one is not
+  MaintCommand clean_all;
+  clean_all.op = MaintOp::kCleanAll;
+  model.maintain(clean_all);
+  VictimChoice choice = model.choose_victim(0, 0, Policy::kSrrip, true, 0);
+  check(choice.way >= 0 && !model.line(0, unsigned(choice.way)).dirty, "clean victim chosen");
+  model.inject_data_errors(0, unsigned(choice.way), 0x0f, 0xf0);
+  out = model.access(read_request(same_set_line(400, bits)));
+  check(out.victim_way == choice.way && out.data_errors.corrected == 0 && out.data_errors.way < 0,
+        "clean victim sees no error");
+  model.access(write_request(kOpWriteFull, same_set_line(400, bits), pattern_line(1, 2)));
+  for (unsigned k = 0; k < kWays; ++k) {
+    model.line(0, k).dirty = true;
+  }
+  choice = model.choose_victim(0, 0, Policy::kSrrip, true, 0);
+  model.inject_data_errors(0, unsigned(choice.way), 0x01, 0x02);
+  uint8_t stored = model.uncorrectable_granules(0, unsigned(choice.way));
+  uint64_t victim_line = model.line_addr_of(model.line(0, unsigned(choice.way)).tag, 0);
+  out = model.access(read_request(same_set_line(401, bits)));
+  check(out.victim_dirty && out.data_errors.corrected == 1 && (stored & 0x02) &&
+            out.data_errors.uncorrectable == stored && out.data_errors.line_addr == victim_line &&
+            out.memory_writes.size() == 1 && (out.memory_writes[0].data.poison & stored) == stored,
+        "dirty victim counts, records and writes back the granule poisoned");
+  check(model.correctable_granules(0, unsigned(choice.way)) == 0 &&
+            model.uncorrectable_granules(0, unsigned(choice.way)) == 0,
+        "the filled way carries no error");
+}
+
 int main() {
   test_min_against_brute_force();
   test_lru_by_hand();
@@ -1384,6 +1485,7 @@ int main() {
   test_learned_rules();
   test_invalid_priority();
   test_uncorrectable();
+  test_data_errors();
   test_eligibility();
   test_training();
   test_sampler();
