@@ -559,6 +559,11 @@ Where two operations meet on one address or resource, the outcome is:
      - a write completed before the command is discarded with the line if it
        was still dirty in the cache. For a write completed later the order is
        free.
+   * - invalidate command and a read of a line in scope
+     - a read accepted before the command is done returns either the line as
+       the cache held it or memory's contents, each whole and never a mix of
+       the two. A read accepted after ``CACHE_DONE`` is set returns memory's
+       contents.
    * - maintenance operation and a line being fetched
      - the operation waits until the fetch has filled the line, then applies
    * - configuration commit and requests in flight
@@ -713,6 +718,25 @@ models. The visible effects are:
    * - predictor error, correctable or not
      - sets the sticky ``STATUS.SRRIP_FORCE``, recorded as ``PRED_ECC``. A
        lookup that meets an uncorrectable entry uses ``PRED_RESET_VALUE``.
+
+An operation sees the errors of the data it reads. A read hit, a partial
+write hit, a scrub and the write-back of a dirty line (a dirty victim or a
+clean) read the whole line, so every granule in error is counted or recorded,
+also a granule that a partial write then writes whole. A full-line write or
+stash hit, a miss that replaces a clean victim and an invalidate do not read
+the data. The errors of the old line are then neither counted nor recorded,
+and a full-line write or stash leaves every granule with good check bits and
+the poison of its flit.
+
+The tag word of a line is written when its fetch allocates, and the fill
+writes only the data. A tag word that takes an error while its fetch is
+outstanding is therefore found by the first lookup of the set that reads it,
+before or after the fill, like the word of any other way. A correctable word
+is corrected and counted by that lookup. An uncorrectable word loses the line
+with every write merged into the fetch, and its ``TAG_UE`` record has
+``DIRTY_LOSS`` and ``OCC_SUSPECT`` set, because the raw valid bit was set at
+allocation. The fetch still answers its targets, and the next request for the
+line misses and fetches memory's contents.
 
 An operation records at most one tag error and one data error. An
 uncorrectable tag word takes precedence over correctable ones in the same
@@ -885,6 +909,9 @@ one request in flight it drops none.
 
 A rotation, by command or every ``SAMPLER_INTERVAL`` cycles when that is
 nonzero, increments the key, clears every entry and zeroes every timestamp.
+Whether a rotation by command restarts the interval is not specified, and a
+rotation by command that meets one by the interval may count as one rotation
+or two.
 
 Partitions and quotas
 ---------------------
@@ -932,8 +959,11 @@ enable) run one at a time. Predictor commands (predictor flush and sampler
 rotation) run one at a time beside them. A command written while another of
 its class runs, written before ``INIT_DONE``, or with a reserved opcode is
 refused. It has no effect and sets ``MAINT_STATUS.REFUSED``. Accepting a
-command sets the busy bit of its class and clears the done bit of its class.
-The done bit is set when it completes.
+command sets the busy bit of its class and clears the done bit of its class
+in the access phase of the write. The done bit is set when the command
+completes, and the busy bit clears in that cycle, so every read of
+``MAINT_STATUS`` after the write shows exactly one of the two. A command whose
+access phase falls in that cycle or later is accepted.
 
 .. list-table::
    :header-rows: 1
@@ -981,7 +1011,9 @@ The done bit is set when it completes.
      - ``PRED_FLUSH``
      - the 512 entries of group ``MAINT_ARG.GROUP`` are set to
        ``PRED_RESET_VALUE`` (predictor class). While the flush runs, lookups
-       in that group return ``PRED_RESET_VALUE``.
+       in that group return ``PRED_RESET_VALUE``. If ``PRED_RESET_VALUE`` is
+       written while the flush runs, each entry and lookup of the group may
+       take the old or the new value.
    * - 0xD
      - ``SAMPLER_ROTATE``
      - rotation as in Sampler (predictor class)
@@ -1020,7 +1052,11 @@ included, gets an error B response while a clean (any clean code or
 ``WAY_DISABLE``) runs. The command still completes. The bit is cleared when a
 cache command is accepted and by writing 1. A B response reaches the bit two
 cycles after its handshake, so an error B taken in the cycle before the
-access phase of the ``MAINT_CMD`` write, or in that cycle, also sets it.
+access phase of the ``MAINT_CMD`` write, or in that cycle, also sets it. An
+error B on a write that the command waits for reaches the bit no later than
+``CACHE_DONE``, so a read that shows ``CACHE_DONE`` also shows ``WB_ERROR``
+for it. For an error B on any other write taken in the last two cycles before
+``CACHE_DONE`` is set, the bit may or may not be set.
 
 The engine gets at least every other issue slot while it has work, so traffic
 cannot starve it.
@@ -1296,6 +1332,12 @@ is unmapped.
 raises no ``PSLVERR``. The same holds for ``STATUS``, ``MAINT_STATUS`` and the
 two correctable-error counters. The counters clear on a write with any byte
 lane enabled.
+
+A write never hides an event of its own cycle. A W1C bit that the slice sets
+in the cycle of a write that clears it stays set. An error that comes in the
+cycle a write of 1 to ``ERR_INFO.VALID`` clears the record starts a new record
+with ``OVERFLOW`` clear, unless several come together. A counter cleared in the
+cycle of an increment reads that increment afterwards.
 
 Performance
 -----------

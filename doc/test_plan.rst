@@ -98,14 +98,16 @@ Features
    * - maintenance commands, refusal, clean completion, way disable,
        scrubber
      - ``top/maint_clean_inval``, ``top/perf_way_disable``,
-       ``top/dr11_scrub_after_reset``, ``unit/maint/tb_sfl_maint``,
+       ``top/dr11_scrub_after_reset``, ``top/wb_error_at_done``,
+       ``top/inval_meets_read``, ``unit/maint/tb_sfl_maint``,
        ``unit/maint/tb_sfl_maint_full``, and
        ``unit/tag_pipe/tb_sfl_tag_pipe_wb_scarce``, which leaves one
        write-back entry so that maintenance retries for want of one
    * - tag and data ECC, poison
      - ``unit/tag_pipe/tb_sfl_tag_pipe``,
-       ``unit/data_array/tb_sfl_data_array``, ``top/axi_errors``, and the
-       cases under ECC and poison below
+       ``unit/data_array/tb_sfl_data_array``, ``top/axi_errors``,
+       ``top/err_write_over_ecc``, ``top/err_tag_error_during_fetch``, and
+       the cases under ECC and poison below
    * - mesh protocol errors
      - ``top/mesh_protocol_errors``, ``top/err_mesh_credit_orphan``,
        ``top/reset_first_cycle``, ``unit/ingress/tb_sfl_ingress``
@@ -539,22 +541,21 @@ AXI memory behind every response and write-back.
        ``MULTIPLE``, and the corrected granule rewritten. A second read hit
        records nothing.
    * - An uncorrectable granule under a stash. The stash writes every granule
-       whole, so the line carries the stash's poison only
+       whole without reading the old line, so nothing is recorded and the
+       line carries the stash's poison only
      - ``top/err_fill_error_then_ecc``
-     - the read after the stash, the stored granules, and the write-back of a
-       ``CLEAN_ADDR`` (data, poison and strobe). The stash may record the
-       granule or not, since the specification does not say whether a
-       full-line write reads the old line
+     - the read after the stash, the stored granules, the write-back of a
+       ``CLEAN_ADDR`` (data, poison and strobe), and ``ERR_STATUS`` and the
+       record empty
    * - A tag error in the way of a fetch that gets an AXI read error, planted
-       while its R beat is held
+       while its R beat is held. The fill writes only the data
      - ``top/err_fill_error_then_ecc``
      - two rounds each of a correctable and an uncorrectable word. A
-       correctable word changes no outcome and is counted at most once. For
-       an uncorrectable word the case accepts either the fill rewriting the
-       word (a hit with the merged line) or the line lost with its merged
-       writes (a fetch of memory's value, ``TAG_UE`` behind the fetch's
-       record with ``OVERFLOW``). No damaged word is left, and
-       ``OCCUPANCY`` equals the tagged lines.
+       correctable word changes no outcome and is counted exactly once, by
+       the read after the fill. An uncorrectable word loses the line with its
+       merged writes: the read fetches memory's value, and ``TAG_UE`` comes
+       behind the fetch's record with ``OVERFLOW``. No damaged word is left,
+       and ``OCCUPANCY`` equals the tagged lines.
    * - Several recorded errors at once keep one of them with ``OVERFLOW``.
        Writing 1 to ``ERR_INFO.VALID`` clears record and overflow, and the
        next error is recorded afresh
@@ -634,10 +635,9 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
      - pass
      - The stash over a fresh uncorrectable granule recorded nothing in all
        three rounds. Both correctable tag words were corrected and counted
-       by the read after the fill. Both uncorrectable words were still in
-       place after the fill, so the line was lost with its merged write and
-       fetched again, as the specification allows for a damaged tag word.
-       About 40,000 cycles with the final clean.
+       once by the read after the fill. Both uncorrectable words were found
+       by that read, so the line was lost with its merged write and fetched
+       again. 39,812 cycles with the final clean.
    * - ``top/err_record_overflow_traffic``
      - pass
      - an ``AXI_STRAY`` record with ``OVERFLOW`` in each of the three
@@ -800,6 +800,103 @@ cover points they aim at is not measured:
 ``cov_maint_walk_retry`` for the failed fetch, and
 ``cov_maint_both_classes_busy`` and ``cov_maint_refused_busy`` for the
 read-only fields.
+
+Meetings on one line or register
+--------------------------------
+
+The cases in ``dv/top/sfl_top_meeting_cases.cpp`` check the outcomes the
+interface specification gives where an error, a maintenance command or a
+register read meets a request or another event on one line or bit. The data
+error cases take their expected counters and records from the reference
+model, which tracks the planted errors of every way and which operations
+read them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 24 36
+
+   * - Rule
+     - Case
+     - What is checked
+   * - A read hit, a partial write hit and the write-back of a dirty victim
+       count and record every granule in error, also one the partial write
+       writes whole. A full-line write or stash hit, a clean victim and an
+       invalidate count and record nothing, and a full-line write leaves
+       every granule with good check bits
+     - ``top/err_write_over_ecc``
+     - two sets of 16 lines, each step one request or command alone with
+       correctable and uncorrectable granules planted first: responses, AXI
+       traffic, ``ERR_STATUS``, ``CE_DATA_COUNT`` and the record against
+       the model, the stored granules after each full-line write, and every
+       partition counter at the end. The case fails unless all 16 steps ran
+   * - A tag word damaged while its fetch is outstanding is found by the
+       first lookup of the set that reads it, before or after the fill. A
+       correctable word is counted once. An uncorrectable one loses the line
+       with its merged writes and records ``TAG_UE`` with ``DIRTY_LOSS`` and
+       ``OCC_SUSPECT``
+     - ``top/err_tag_error_during_fetch``
+     - six rounds, a read or partial write miss with a partial write joined
+       and the R beat held, the word damaged in the held way, and in half of
+       the rounds a read of another line of the set before the fill. Both
+       responses of the fetch, the record and counters at each lookup, the
+       read of the line afterwards (a hit, or a fetch of memory's value),
+       ``OCCUPANCY`` against the tagged lines and the model's counters
+   * - An error B on the last write a clean waits for is in ``WB_ERROR``
+       when ``CACHE_DONE`` is set. Every read of ``MAINT_STATUS`` after a
+       command write shows exactly one of busy and done, and a command
+       written just after the done is seen is accepted
+     - ``top/wb_error_at_done``
+     - 15 rounds of ``CLEAN_ADDR``, ``CLEAN_SETWAY``, ``CLEAN_INVAL_ADDR``,
+       ``CLEAN_INVAL_SETWAY`` and ``WAY_DISABLE`` on one dirty line whose B
+       is held and answered with an error at a different offset from the
+       back-to-back status reads in each round. For the disable the B is
+       held until after its walk, so that it is the last event
+   * - A read that meets an invalidate of its line returns the cached line
+       or memory's contents, each whole, and a read after ``CACHE_DONE``
+       returns memory's contents
+     - ``top/inval_meets_read``
+     - 24 rounds of ``INVAL_ADDR`` and ``INVAL_SETWAY`` on a dirty line,
+       with the read sent from 4 cycles before to 7 cycles after the command
+       write
+
+The rule that a write never hides an event of its own cycle (a W1C bit set
+in the cycle it is cleared stays set, an error in the cycle the record is
+cleared starts a new record, a counter cleared in the cycle of an increment
+keeps the increment) is checked by ``unit/regs/tb_sfl_regs`` and
+``unit/regs/tb_sfl_regs_ce_clear``, whose model applies the clear of each
+cycle before the events that reach the registers in that cycle. The harness cannot place an internal event in the cycle of
+an APB access. The outcomes the specification leaves free (a change of
+``PRED_RESET_VALUE`` during a flush, a rotation by command meeting one by the
+interval) have no case of their own.
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary built by ``make -f dv/top/top.mk`` (without coverage), as that
+makefile runs it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/err_write_over_ecc``
+     - pass
+     - 16 steps, 66 requests, 2 dirty victims written back. 7,913 cycles.
+   * - ``top/err_tag_error_during_fetch``
+     - pass
+     - all six rounds, the damaged word in way 1 each time. 6,341 cycles.
+   * - ``top/wb_error_at_done``
+     - pass
+     - 19,855 status reads. The first read with ``CACHE_DONE`` came 5 or 6
+       cycles after the error B, in both parities against the reads, and
+       showed ``WB_ERROR`` every time. 141,127 cycles.
+   * - ``top/inval_meets_read``
+     - pass
+     - 12 reads got the cached line and 12 memory's contents. 6,301 cycles.
+
+``unit/regs/tb_sfl_regs`` and ``unit/regs/tb_sfl_regs_ce_clear`` pass with
+``make test UNITS=regs TOP_TESTS=0``.
 
 Review findings
 ---------------

@@ -418,9 +418,9 @@ bool err_fill_error_then_ecc(const CaseArgs& args) {
     check_reg(tb, where + ": ERR_INFO after the second read", SFL_ERR_INFO_OFFSET, 0);
 
     // A fresh uncorrectable granule, then a stash. The stash writes every
-    // granule whole, so the line is clean of poison and its write-back carries
-    // the stash's data and poison. Whether the stash reads the old line is not
-    // specified, so a record of the granule is allowed but not required.
+    // granule whole without reading the old line, so nothing is recorded, the
+    // line is clean of poison and its write-back carries the stash's data and
+    // poison.
     backdoor::inject_data_error(set, unsigned(way), 6, 2, rng.next());
     std::vector<Directed> stash(2);
     stash[0].request = mesh_request(rng, kOpStash, line, 4);
@@ -442,16 +442,9 @@ bool err_fill_error_then_ecc(const CaseArgs& args) {
     }
     uint32_t status = tb.read_reg(SFL_ERR_STATUS_OFFSET);
     Record stash_record = read_record(tb);
-    Record granule6;
-    granule6.info = info_of(SFL_ERR_DATA_UE, (uint32_t(way) << SFL_ERR_INFO_WAY_SHIFT) |
-                                                 (0x40u << SFL_ERR_INFO_GRANULES_SHIFT));
-    granule6.line_addr = line;
-    granule6.set = set;
-    bool recorded = status == SFL_ERR_BIT(SFL_ERR_DATA_UE) && stash_record == granule6;
-    bool none = status == 0 && stash_record.info == 0;
-    if (!recorded && !none) {
+    if (status != 0 || !(stash_record == Record())) {
       tb.fail(where + ": ERR_STATUS " + hex64(status) + " and " + describe(stash_record) +
-              " after the stash and the clean, expected nothing or " + describe(granule6));
+              " after the stash and the clean, expected nothing");
     }
     data = DataView();
     backdoor::read_data(set, unsigned(way), &data);
@@ -460,18 +453,16 @@ bool err_fill_error_then_ecc(const CaseArgs& args) {
               hex64(stash[0].request.wdata.poison));
     }
     std::printf("%s: response %u, way %d, line poison 0xba, record of granule 2 with MULTIPLE, stash written "
-                "back, %s\n", where.c_str(), resp, way,
-                recorded ? "the stash recorded the UE under it" : "the stash recorded nothing");
+                "back, nothing recorded for the granule under the stash\n", where.c_str(), resp, way);
     clear_errors(tb);
   }
 
   // TAG ERRORS IN THE WAY A FAILED FETCH HOLDS
-  // The tag is written when the fetch allocates, so a word damaged while the
-  // R beat is held meets the fill. A correctable word changes no outcome. For
-  // an uncorrectable one the specification allows two outcomes: the fill
-  // rewrites the word, or a later lookup meets the damaged word and the line
-  // is lost with its merged writes. Either is accepted, each with its own
-  // data, record and counters.
+  // The tag is written when the fetch allocates and the fill writes only the
+  // data, so a word damaged while the R beat is held is found by the read
+  // after the fill. A correctable word is corrected and counted there and
+  // changes no outcome. An uncorrectable one loses the line with its merged
+  // writes, and the read fetches memory's value.
   unsigned picker_way = 0;
   uint64_t picker_seed = 0x7a0;
   for (unsigned round = 0; round < 4 && tb.ok(); ++round) {
@@ -540,26 +531,26 @@ bool err_fill_error_then_ecc(const CaseArgs& args) {
     for (const TopTb::AxiError& e : tb.axi_errors()) {
       if (!e.write && e.line_addr == line) fetch_error.id = e.id;
     }
-    const char* outcome = "hit";
-    if (!uncorrectable || !fetched) {
-      // The line as merged, with no error beyond the failed fetch
+    const char* outcome = "hit, the corrected word counted";
+    if (!uncorrectable) {
+      // The line as merged, with the corrected word counted once by the read
       if (fetched || response.error || !same_data(response.data, merged)) {
         tb.fail(where + ": read after the fill " + (fetched ? "fetched again" : "hit") + " with status " +
                 std::to_string(response.error) + "\n  expected " + hex_line(merged) + "\n  observed " +
                 hex_line(response.data));
       }
-      uint32_t allowed = SFL_ERR_BIT(SFL_ERR_AXI_RD_ERR) | (uncorrectable ? 0 : SFL_ERR_BIT(SFL_ERR_TAG_CE));
+      uint32_t want = SFL_ERR_BIT(SFL_ERR_AXI_RD_ERR) | SFL_ERR_BIT(SFL_ERR_TAG_CE);
       uint32_t count = tb.read_reg(SFL_CE_TAG_COUNT_OFFSET);
-      bool counted = (status >> SFL_ERR_TAG_CE) & 1;
-      if ((status & ~allowed) != 0 || !(status & SFL_ERR_BIT(SFL_ERR_AXI_RD_ERR)) || count > 1 ||
-          (count != 0) != counted) {
+      if (status != want || count != 1) {
         tb.fail(where + ": ERR_STATUS " + hex64(status) + " and CE_TAG_COUNT " + std::to_string(count) +
-                " after the read");
+                " after the read, expected " + hex64(want) + " and 1");
       }
       if (!(record == fetch_error)) {
         tb.fail(where + ": record " + describe(record) + ", expected the failed fetch's " + describe(fetch_error));
       }
-      outcome = counted ? "hit, the corrected word counted" : "hit, the word rewritten by the fill";
+    } else if (!fetched) {
+      outcome = "hit, the damaged word not found";
+      tb.fail(where + ": read after the fill hit, expected a miss behind the uncorrectable tag word");
     } else {
       // The damaged way counted as invalid: the merged writes are lost and the
       // line comes from memory, with the tag error recorded behind the fetch's
