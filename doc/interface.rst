@@ -459,7 +459,8 @@ Outcomes of a request
 
 Each request looks up its set and then takes exactly one of the outcomes
 below. A request to a line that is being fetched (it matches an MSHR) never
-reads the tag, even though the new tag is already written.
+reads the tag, even though the new tag is already written. Its lookup still
+checks every tag word of the set, as every lookup does.
 
 .. list-table::
    :header-rows: 1

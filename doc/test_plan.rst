@@ -835,12 +835,13 @@ read them.
        with its merged writes and records ``TAG_UE`` with ``DIRTY_LOSS`` and
        ``OCC_SUSPECT``
      - ``top/err_tag_error_during_fetch``
-     - six rounds, a read or partial write miss with a partial write joined
-       and the R beat held, the word damaged in the held way, and in half of
-       the rounds a read of another line of the set before the fill. Both
-       responses of the fetch, the record and counters at each lookup, the
-       read of the line afterwards (a hit, or a fetch of memory's value),
-       ``OCCUPANCY`` against the tagged lines and the model's counters
+     - eight rounds, a read or partial write miss with a partial write
+       joined and the R beat held, the word damaged in the held way, and in
+       five rounds a read before the fill, of another line of the set or of
+       the line itself (which joins the fetch). Every response, the record
+       and counters at each lookup, the read of the line afterwards (a hit,
+       or a fetch of memory's value), ``OCCUPANCY`` against the tagged lines
+       and the model's counters
    * - An error B on the last write a clean waits for is in ``WB_ERROR``
        when ``CACHE_DONE`` is set. Every read of ``MAINT_STATUS`` after a
        command write shows exactly one of busy and done, and a command
@@ -885,7 +886,7 @@ makefile runs it.
      - 16 steps, 66 requests, 2 dirty victims written back. 7,913 cycles.
    * - ``top/err_tag_error_during_fetch``
      - pass
-     - all six rounds, the damaged word in way 1 each time. 6,341 cycles.
+     - all eight rounds, the damaged word in way 1 each time. 8,149 cycles.
    * - ``top/wb_error_at_done``
      - pass
      - 19,855 status reads. The first read with ``CACHE_DONE`` came 5 or 6

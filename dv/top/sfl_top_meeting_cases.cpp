@@ -348,20 +348,24 @@ bool err_tag_error_during_fetch(const CaseArgs& args) {
   uint64_t picker_seed = 0x3c0;
   unsigned rounds_done = 0;
 
-  // Rounds: correctable or not, found after the fill or before it by a read
-  // of another line of the set
+  // Rounds: correctable or not, found after the fill, or before it by a read
+  // of another line of the set or by a read that joins the fetch
+  enum Finder { kAfterFill, kNeighbour, kJoinedRead };
   struct Round {
     bool uncorrectable;
-    bool found_before_fill;
+    Finder finder;
     uint8_t primary;
   };
-  const Round rounds[] = {{false, false, kOpWritePartial}, {false, true, kOpRead},
-                          {true, false, kOpWritePartial},  {true, false, kOpRead},
-                          {true, true, kOpWritePartial},   {true, true, kOpRead}};
+  const Round rounds[] = {{false, kAfterFill, kOpWritePartial}, {false, kNeighbour, kOpRead},
+                          {false, kJoinedRead, kOpRead},        {true, kAfterFill, kOpWritePartial},
+                          {true, kAfterFill, kOpRead},          {true, kNeighbour, kOpWritePartial},
+                          {true, kNeighbour, kOpRead},          {true, kJoinedRead, kOpWritePartial}};
+  const char* finder_names[] = {" found after the fill", " found by a read of another line",
+                                " found by a read joining the fetch"};
   for (const Round& round : rounds) {
     if (!tb.ok()) break;
-    std::string where = std::string(round.uncorrectable ? "tag UE" : "tag CE") +
-                        (round.found_before_fill ? " found before the fill" : " found after the fill") +
+    bool found_before_fill = round.finder != kAfterFill;
+    std::string where = std::string(round.uncorrectable ? "tag UE" : "tag CE") + finder_names[round.finder] +
                         (round.primary == kOpRead ? ", read miss" : ", partial write miss");
     unsigned set = unsigned(rng.below(set_count() - 1));
     std::vector<uint64_t> lines = new_lines(rng, set, 2, used);
@@ -432,31 +436,36 @@ bool err_tag_error_during_fetch(const CaseArgs& args) {
     }
     TagView damaged = tag_at(tb, set, way);
 
-    // Found before the fill by a read hit on the neighbour
-    if (round.found_before_fill) {
-      Outcome hit = model.access(make_request(rng, kOpRead, neighbour, 0));
-      tb.send(to_mesh(make_request(rng, kOpRead, neighbour, 0)));
+    // Found before the fill by a read hit on the neighbour, or by a read of
+    // the line that joins the fetch. A join changes no line, so the model
+    // is not stepped for it and handles the damaged way at its next access.
+    LineData third_expected = merged;
+    if (round.finder == kNeighbour) {
+      third_expected = model.access(make_request(rng, kOpRead, neighbour, 0)).rsp;
+    }
+    if (found_before_fill) {
+      tb.send(to_mesh(make_request(rng, kOpRead, round.finder == kNeighbour ? neighbour : line, 0)));
       start = tb.cycle();
       while (tb.direct_pending() != 0 && tb.cycle() - start < 20000 && tb.ok()) tb.step();
-      bool answered = false;
-      while (!answered && tb.cycle() - start < 20000 && tb.ok()) {
-        for (const MeshResponse& response : tb.rsp_log) {
-          if (tb.direct_log.size() == 3 && response.txn_id == tb.direct_log[2]) {
-            answered = true;
-            if (response.error || !same_data(response.data, hit.rsp)) {
-              tb.fail(where + ": read of the neighbour during the fetch\n  observed " + hex_line(response.data) +
-                      "\n  expected " + hex_line(hit.rsp));
-            }
-          }
-        }
-        if (!answered) tb.step();
-      }
-      if (!answered) tb.fail(where + ": read of the neighbour during the fetch not answered");
-      if (tag_at(tb, set, way).ecc != 0) tb.fail(where + ": damaged word left after the neighbour's lookup");
+      tb.step(100);
+      if (tag_at(tb, set, way).ecc != 0) tb.fail(where + ": damaged word left after the lookup before the fill");
     }
     tb.release_read(line);
     tb.wait_idle();
     tb.keep_logs = false;
+    if (found_before_fill) {
+      bool third = false;
+      for (const MeshResponse& response : tb.rsp_log) {
+        if (tb.direct_log.size() != 3 || response.txn_id != tb.direct_log[2]) continue;
+        third = true;
+        if (response.opcode != 0 || response.error || !same_data(response.data, third_expected)) {
+          tb.fail(where + ": read sent before the fill answered with opcode " + std::to_string(response.opcode) +
+                  " status " + std::to_string(response.error) + "\n  observed " + hex_line(response.data) +
+                  "\n  expected " + hex_line(third_expected));
+        }
+      }
+      if (!third) tb.fail(where + ": read sent before the fill not answered");
+    }
 
     // The primary and the joined write answered, the read from the fill
     unsigned answered = 0;
@@ -479,11 +488,11 @@ bool err_tag_error_during_fetch(const CaseArgs& args) {
     uint32_t count = tb.read_reg(SFL_CE_TAG_COUNT_OFFSET);
     Record record = read_record(tb);
     if (!round.uncorrectable) {
-      // Corrected by the neighbour's lookup or by the read below
-      if (round.found_before_fill) {
+      // Corrected by the lookup before the fill or by the read below
+      if (found_before_fill) {
         if (status != SFL_ERR_BIT(SFL_ERR_TAG_CE) || count != 1) {
           tb.fail(where + ": ERR_STATUS " + hex64(status) + " CE_TAG_COUNT " + std::to_string(count) +
-                  " after the neighbour's lookup, expected TAG_CE and 1");
+                  " after the lookup before the fill, expected TAG_CE and 1");
         }
       } else if (status != 0 || count != 0) {
         tb.fail(where + ": ERR_STATUS " + hex64(status) + " CE_TAG_COUNT " + std::to_string(count) +
@@ -493,9 +502,9 @@ bool err_tag_error_during_fetch(const CaseArgs& args) {
       runner.access(make_request(rng, kOpRead, line, partition));
       if (!runner.last().hit) tb.fail(where + ": model misses on the line");
       check_reg(tb, where + ": ERR_STATUS after the read", SFL_ERR_STATUS_OFFSET,
-                round.found_before_fill ? 0 : SFL_ERR_BIT(SFL_ERR_TAG_CE));
+                found_before_fill ? 0 : SFL_ERR_BIT(SFL_ERR_TAG_CE));
       check_reg(tb, where + ": CE_TAG_COUNT after the read", SFL_CE_TAG_COUNT_OFFSET,
-                round.found_before_fill ? 0 : 1);
+                found_before_fill ? 0 : 1);
       expect_record(tb, where + ", no record", Record());
       if (tag_at(tb, set, way).ecc != 0) tb.fail(where + ": corrected word not rewritten");
     } else {
@@ -503,12 +512,12 @@ bool err_tag_error_during_fetch(const CaseArgs& args) {
       tag_ue.info = SFL_ERR_INFO_VALID | (SFL_ERR_TAG_UE << SFL_ERR_INFO_TYPE_SHIFT) |
                     (way << SFL_ERR_INFO_WAY_SHIFT) | SFL_ERR_INFO_DIRTY_LOSS | SFL_ERR_INFO_OCC_SUSPECT;
       tag_ue.set = set;
-      if (round.found_before_fill) {
+      if (found_before_fill) {
         if (status != SFL_ERR_BIT(SFL_ERR_TAG_UE)) {
-          tb.fail(where + ": ERR_STATUS " + hex64(status) + " after the neighbour's lookup, expected TAG_UE");
+          tb.fail(where + ": ERR_STATUS " + hex64(status) + " after the lookup before the fill, expected TAG_UE");
         }
         if (!(record == tag_ue)) {
-          tb.fail(where + ": record " + describe(record) + " after the neighbour's lookup, expected " +
+          tb.fail(where + ": record " + describe(record) + " after the lookup before the fill, expected " +
                   describe(tag_ue));
         }
       } else if (status != 0 || !(record == Record())) {
@@ -525,8 +534,8 @@ bool err_tag_error_during_fetch(const CaseArgs& args) {
       if (tb.ar_count() != reads + 1) tb.fail(where + ": the read of the lost line was not fetched");
       if (same_data(runner.last().rsp, merged)) tb.fail(where + ": memory already held the merged line");
       check_reg(tb, where + ": ERR_STATUS after the read", SFL_ERR_STATUS_OFFSET,
-                round.found_before_fill ? 0 : SFL_ERR_BIT(SFL_ERR_TAG_UE));
-      expect_record(tb, where + ", after the read", round.found_before_fill ? Record() : tag_ue);
+                found_before_fill ? 0 : SFL_ERR_BIT(SFL_ERR_TAG_UE));
+      expect_record(tb, where + ", after the read", found_before_fill ? Record() : tag_ue);
       if (tag_at(tb, set, way).ecc != 0) tb.fail(where + ": damaged word left in place");
     }
     clear_errors(tb);
