@@ -859,16 +859,25 @@ read them.
      - 24 rounds of ``INVAL_ADDR`` and ``INVAL_SETWAY`` on a dirty line,
        with the read sent from 4 cycles before to 7 cycles after the command
        write
+   * - A W1C bit that the slice sets in the cycle of a write that clears it
+       stays set
+     - ``top/wb_error_clear_meets_set``
+     - 18 rounds under a ``CLEAN_ALL``, each a write-through whose error B
+       is released a few cycles around a write of 1 to ``WB_ERROR``. The bit
+       must read set when the write's access phase came no later than two
+       cycles after the B, and clear otherwise. The case fails unless the
+       write met the cycle the bit is set and the cycle after it
 
-The rule that a write never hides an event of its own cycle (a W1C bit set
-in the cycle it is cleared stays set, an error in the cycle the record is
-cleared starts a new record, a counter cleared in the cycle of an increment
-keeps the increment) is checked by ``unit/regs/tb_sfl_regs`` and
-``unit/regs/tb_sfl_regs_ce_clear``, whose model applies the clear of each
-cycle before the events that reach the registers in that cycle. The harness cannot place an internal event in the cycle of
-an APB access. The outcomes the specification leaves free (a change of
-``PRED_RESET_VALUE`` during a flush, a rotation by command meeting one by the
-interval) have no case of their own.
+``WB_ERROR`` is the one bit whose arrival the specification times from a
+port, so only it is checked at the top level. For ``ERR_STATUS``, the record
+and the correctable-error counters, the same rule is part of the model in
+``unit/regs/tb_sfl_regs`` and ``unit/regs/tb_sfl_regs_ce_clear``. That model
+applies the clear of each cycle before the events that reach the registers
+in that cycle, and every read and the interrupt are compared with it, but
+how often the random run puts a clear and an event in one cycle is not
+counted. The outcomes the specification
+leaves free (a change of ``PRED_RESET_VALUE`` during a flush, a rotation by
+command meeting one by the interval) have no case of their own.
 
 Results at seed 1 on the 2,048-set build, each case run from the harness
 binary built by ``make -f dv/top/top.mk`` (without coverage), as that
@@ -895,8 +904,15 @@ makefile runs it.
    * - ``top/inval_meets_read``
      - pass
      - 12 reads got the cached line and 12 memory's contents. 6,301 cycles.
+   * - ``top/wb_error_clear_meets_set``
+     - pass
+     - the write's access phase came from 1 cycle before to 4 cycles after
+       the error B. 35,027 cycles.
 
-``unit/regs/tb_sfl_regs`` and ``unit/regs/tb_sfl_regs_ce_clear`` pass with
+The five cases and ``top/err_fill_error_then_ecc`` give the same results
+with Verilator start-up seeds 2 and 3 (``--seed``, which leaves their
+requests as they are). ``unit/regs/tb_sfl_regs`` and
+``unit/regs/tb_sfl_regs_ce_clear`` pass with
 ``make test UNITS=regs TOP_TESTS=0``.
 
 Review findings

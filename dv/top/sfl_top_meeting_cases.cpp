@@ -791,12 +791,100 @@ bool inval_meets_read(const CaseArgs& args) {
   return tb.finish();
 }
 
+// A W1C WRITE MEETING THE EVENT THAT SETS THE BIT
+// An error B reaches MAINT_STATUS.WB_ERROR two cycles after its handshake.
+// A write of 1 to the bit in that cycle must leave it set, one in an earlier
+// cycle clears nothing, and one in a later cycle clears it. Write-throughs
+// (a partition with a maximum of 0) get error B responses at set cycles
+// around the write while a whole-slice clean runs.
+bool wb_error_clear_meets_set(const CaseArgs& args) {
+  TopTb tb(args.name, args.seed, args.verilator_seed);
+  tb.timing() = fixed_memory();
+  if (!tb.wait_init()) return tb.finish();
+  Rng& rng = tb.rng();
+  std::set<uint64_t> used;
+  const uint8_t through = 9;
+  tb.write_reg(SFL_QUOTA_OFFSET(through), 0);
+  tb.write_reg(SFL_COMMIT_OFFSET, SFL_COMMIT_GO);
+  tb.step(8);
+  tb.write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_CACHE_DONE | SFL_MAINT_STATUS_REFUSED |
+                                            SFL_MAINT_STATUS_WB_ERROR);
+  tb.write_reg(SFL_MAINT_CMD_OFFSET, SFL_MAINT_CLEAN_ALL);
+  std::set<int> deltas;
+  unsigned rounds_done = 0;
+
+  for (unsigned round = 0; round < 18 && tb.ok(); ++round) {
+    std::string where = "round " + std::to_string(round);
+    uint64_t line = new_lines(rng, unsigned(rng.below(set_count())), 1, used)[0];
+    tb.force_write_error(line, 1 + unsigned(rng.below(3)));
+    tb.hold_write(line);
+    tb.send(to_mesh(make_request(rng, kOpWriteFull, line, through)));
+    uint64_t start = tb.cycle();
+    while (!tb.write_pending(line) && tb.cycle() - start < 20000 && tb.ok()) tb.step();
+    tb.step(140);
+    tb.write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_WB_ERROR);
+    uint32_t before = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+    if ((before & SFL_MAINT_STATUS_WB_ERROR) || !(before & SFL_MAINT_STATUS_CACHE_BUSY)) {
+      tb.fail(where + ": MAINT_STATUS " + hex64(before) + " before the error B, expected the clean busy alone");
+      break;
+    }
+
+    // The B in cycle release, the write's access phase a few cycles around it
+    size_t errors_from = tb.axi_errors().size();
+    uint64_t release = tb.cycle() + 10;
+    tb.release_write_at(line, release);
+    tb.step(unsigned(8 + round % 6));
+    bool written = false;
+    tb.apb_post(true, SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_WB_ERROR, 0x1,
+                [&](uint32_t, bool) { written = true; });
+    while (!written && tb.ok()) tb.step();
+    uint64_t access = tb.apb_access_cycle();
+    tb.step(4);
+    uint32_t after = tb.read_reg(SFL_MAINT_STATUS_OFFSET);
+    uint64_t b_cycle = 0;
+    for (size_t i = errors_from; i < tb.axi_errors().size(); ++i) {
+      if (tb.axi_errors()[i].write && tb.axi_errors()[i].line_addr == line) b_cycle = tb.axi_errors()[i].cycle;
+    }
+    if (!b_cycle) {
+      tb.fail(where + ": no error B for the write-through");
+      break;
+    }
+    if (!(after & SFL_MAINT_STATUS_CACHE_BUSY)) {
+      tb.fail(where + ": the clean ended before the round, so the error B sets nothing");
+      break;
+    }
+    int delta = int(int64_t(access) - int64_t(b_cycle));
+    bool expected = access <= b_cycle + 2;
+    deltas.insert(delta);
+    if (bool(after & SFL_MAINT_STATUS_WB_ERROR) != expected) {
+      tb.fail(where + ": WB_ERROR " + ((after & SFL_MAINT_STATUS_WB_ERROR) ? "set" : "clear") +
+              " after a write of 1 whose access phase came " + std::to_string(delta) +
+              " cycles after the error B, expected " + (expected ? "set" : "clear"));
+    }
+    tb.wait_idle();
+    tb.line_relearned(line);
+    ++rounds_done;
+  }
+  std::string seen;
+  for (int delta : deltas) seen += " " + std::to_string(delta);
+  std::printf("%u rounds, write access minus error B in cycles:%s\n", rounds_done, seen.c_str());
+  if (!deltas.count(2) || !deltas.count(3)) tb.fail("the write never met the bit's arrival or the cycle after it");
+  tb.write_reg(SFL_MAINT_STATUS_OFFSET, SFL_MAINT_STATUS_WB_ERROR);
+  uint64_t start = tb.cycle();
+  while (!(tb.read_reg(SFL_MAINT_STATUS_OFFSET) & SFL_MAINT_STATUS_CACHE_DONE) && tb.ok() &&
+         tb.cycle() - start < 400000) {
+    tb.step(64);
+  }
+  return tb.finish();
+}
+
 // CASE TABLE
 const CaseEntry kMeetingCases[] = {
     {"err_write_over_ecc", 0x5f1c9001, err_write_over_ecc},
     {"err_tag_error_during_fetch", 0x5f1c9002, err_tag_error_during_fetch},
     {"wb_error_at_done", 0x5f1c9003, wb_error_at_done},
     {"inval_meets_read", 0x5f1c9004, inval_meets_read},
+    {"wb_error_clear_meets_set", 0x5f1c9005, wb_error_clear_meets_set},
 };
 
 const int kMeetingRegistered = register_cases(kMeetingCases, sizeof(kMeetingCases) / sizeof(kMeetingCases[0]));
