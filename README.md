@@ -186,8 +186,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - An uncorrectable way that a miss overwrites as its victim has its raw owner decremented without a record of its own, so `MULTIPLE` is set.
 - A `TAG_UE` record gives set and way but no line address, because the stored tag is the damaged word.
 - `MAINT_STATUS.WB_ERROR` is also set by an error B response in the cycle before the `MAINT_CMD` access or in that cycle, as the interface specification states.
-- A line whose way takes an uncorrectable tag error while its fill's R beat is held is lost at the next lookup after a completed write (`DIRTY_LOSS`), because the fill does not rewrite the tag word, which the interface specification allows.
-- The interface specification does not say whether a stash over an uncorrectable data granule records `DATA_UE`, so `top/err_fill_error_then_ecc` accepts either.
+- A line whose tag word takes an uncorrectable error while its fetch is outstanding is lost with the writes merged into the fetch at the first lookup of its set (`DIRTY_LOSS`), because the fill writes only the data, as the interface specification gives (Poison and ECC).
 - Set dueling trails the better forced policy at 256 sets by 32.9% (cyclic), 11.3% (alternating phases), 6.7% (aliased signatures) and 4.6% (partition mix), because 32 leader sets per policy are one set in eight at that size (Replacement quality, Set dueling).
 - At 2,048 sets dueling trails by 12.9% on alternating phases, where the selector follows the previous phase, and by 8.9%, 4.1% and 1.0% on cyclic, partition mix and aliased signatures (older RTL) (Replacement quality, Set dueling).
 - On aliased signatures the forced learned policy takes 17.6% more misses than SRRIP and 2.2% more than LRU at 256 sets, and 11.0% and 5.3% at 2,048 sets (older RTL), and no target covers that family (Replacement quality, The learned policy on aliased signatures).
