@@ -218,6 +218,9 @@ void TopTb::reset(unsigned low_cycles, bool in_flight_traffic) {
   if (first_access) apb_.push_back(std::move(apb_first_));
   apb_quiet_in_reset_ = first_access;
   if (in_flight_traffic) std::printf("reset at cycle %llu\n", (unsigned long long)cycle_);
+  reset_flit_now_ = reset_flit_pending_;
+  reset_flit_pending_ = false;
+  reset_flit_cycles_ = 0;
 
   if (low_cycles == 0) {
     // Asserted and released while clk is low, with no edge in between
@@ -236,6 +239,7 @@ void TopTb::reset(unsigned low_cycles, bool in_flight_traffic) {
   apb_reset_end_access_ = first_access;
   apb_reset_end_stalled_ = false;
   apb_reset_end_waited_ = false;
+  reset_flit_now_ = false;
   in_reset_ = false;
   reset_end_ = cycle_;
   last_progress_ = cycle_;
@@ -379,6 +383,21 @@ void TopTb::drive_mesh() {
   if (in_reset_) {
     // Credit pulses while in reset must be ignored
     dut_->mesh_rsp_credit = rng_.below(2);
+    if (reset_flit_now_) {
+      ++reset_flit_cycles_;
+      dut_->mesh_req_valid = 1;
+      dut_->mesh_req_opcode = reset_flit_.opcode;
+      dut_->mesh_req_addr = reset_flit_.line_addr;
+      dut_->mesh_req_txn_id = reset_flit_.txn_id;
+      dut_->mesh_req_partition = reset_flit_.partition;
+      dut_->mesh_req_prefetch = reset_flit_.prefetch;
+      dut_->mesh_req_signature = reset_flit_.signature;
+      dut_->mesh_wdata_valid = 1;
+      dut_->mesh_wdata_txn_id = reset_flit_.txn_id;
+      put_line(dut_->mesh_wdata_data, reset_flit_.wdata);
+      dut_->mesh_wdata_byte_en = reset_flit_.byte_en;
+      dut_->mesh_wdata_poison = reset_flit_.wdata.poison;
+    }
     return;
   }
 

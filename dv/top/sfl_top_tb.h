@@ -164,6 +164,15 @@ class TopTb {
   bool send_pending_without_credit() const { return uncredited_pending_ || uncredited_wdata_pending_; }
   // Response credits the mesh grants from the first cycle after each reset
   void set_rsp_grant_after_reset(unsigned count) { rsp_grant_after_reset_ = count; }
+  // During the next reset only, this request flit and a write-data flit with
+  // its ID and data are driven in every cycle the logic is in reset, rst_n
+  // low and the two synchronizer cycles. The slice must take neither.
+  void drive_flits_in_reset(const MeshRequest& request) {
+    reset_flit_ = request;
+    reset_flit_pending_ = true;
+  }
+  // Cycles of the latest reset in which those flits were driven
+  unsigned reset_flit_cycles() const { return reset_flit_cycles_; }
 
   // AXI MEMORY
   MemoryTiming& timing() { return timing_; }
@@ -359,6 +368,10 @@ class TopTb {
   LineData uncredited_wdata_;
   bool uncredited_wdata_pending_ = false;
   unsigned rsp_grant_after_reset_ = kRequestCredits;
+  MeshRequest reset_flit_;
+  bool reset_flit_pending_ = false;
+  bool reset_flit_now_ = false;
+  unsigned reset_flit_cycles_ = 0;
 
   // AXI slave
   MemoryTiming timing_;
