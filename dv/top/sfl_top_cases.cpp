@@ -1194,9 +1194,9 @@ double hit_rate(const CaseArgs& args, const std::string& name, size_t resident, 
   return rate;
 }
 
-// The target does not fix how many lines are resident. We gate on 4,096
-// lines (two ways per set in use) and report the full cache beside it,
-// because partial-write hits conflict on way banks when few ways hold lines.
+// The target does not fix how many lines are resident, so both runs must
+// meet it: 4,096 lines (two ways per set in use), where partial-write hits
+// conflict on way banks, and the full cache.
 bool perf_hit_throughput(const CaseArgs& args) {
   bool sparse_good = false;
   bool full_good = false;
@@ -1205,7 +1205,8 @@ bool perf_hit_throughput(const CaseArgs& args) {
   std::printf("FIGURE hit_throughput_requests_per_cycle %.3f (target >= 0.95)\n", sparse);
   std::printf("FIGURE hit_throughput_full_cache_requests_per_cycle %.3f (target >= 0.95)\n", full);
   if (sparse < 0.95) std::printf("ERROR hit throughput below 0.95 requests per cycle\n");
-  return sparse_good && full_good && sparse >= 0.95;
+  if (full < 0.95) std::printf("ERROR full-cache hit throughput below 0.95 requests per cycle\n");
+  return sparse_good && full_good && sparse >= 0.95 && full >= 0.95;
 }
 
 bool perf_read_hit_latency(const CaseArgs& args) {
