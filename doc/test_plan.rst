@@ -71,9 +71,10 @@ Features
        ``top/err_fetch_error_meets_maint``, ``top/rr_stray_beat``,
        ``unit/axi_master/tb_sfl_axi_master``,
        ``unit/axi_master/tb_sfl_axi_master_id3``
-   * - reset in mid-traffic, access in the first cycle after reset
+   * - reset in mid-traffic, access in the first cycle after reset, flits
+       driven while the logic is in reset
      - ``top/rr_reset_mid_traffic``, ``top/reset_alone``,
-       ``top/reset_first_cycle``
+       ``top/reset_first_cycle``, ``top/reset_flits_in_reset``
    * - reset while each maintenance command runs
      - ``top/reset_mid_maint``
    * - registers, reset values, PSLVERR, commit handshake
@@ -90,7 +91,8 @@ Features
      - ``unit/victim_sel/tb_sfl_victim_sel``
    * - occupancy, miss counters, dueling selectors, forwarding
      - ``unit/partition_ctrl/tb_sfl_partition_ctrl``,
-       ``unit/partition_ctrl/tb_sfl_quota_pipe``
+       ``unit/partition_ctrl/tb_sfl_quota_pipe``,
+       ``top/duel_sel_saturation``
    * - predictor lookup, training, flush, ECC
      - ``unit/predictor/tb_sfl_predictor``
    * - sampler expiry, match, replacement, rotation, row upsets
@@ -98,6 +100,7 @@ Features
    * - maintenance commands, refusal, clean completion, way disable,
        scrubber
      - ``top/maint_clean_inval``, ``top/perf_way_disable``,
+       ``top/way_disable_victim_rules``,
        ``top/dr11_scrub_after_reset``, ``unit/maint/tb_sfl_maint``,
        ``unit/maint/tb_sfl_maint_full``, and
        ``unit/tag_pipe/tb_sfl_tag_pipe_wb_scarce``, which leaves one
@@ -800,6 +803,127 @@ cover points they aim at is not measured:
 ``cov_maint_walk_retry`` for the failed fetch, and
 ``cov_maint_both_classes_busy`` and ``cov_maint_refused_busy`` for the
 read-only fields.
+
+Checklist rules
+---------------
+
+The cases in ``dv/top/sfl_top_checklist_cases.cpp`` check three rules of the
+requirements that no other top-level case asserted: the victim rules while a
+way is being disabled, the saturation of the dueling selectors, and flits
+driven while the logic is in reset. Their expected values come from the
+interface specification and the reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 24 44
+
+   * - Rule
+     - Case
+     - What is checked
+   * - A way being disabled is never chosen from the ``WAY_DISABLE`` write
+       on and serves hits until its set is walked. Under traffic every
+       victim of a partition with no quota limit lies in its ``WAY_MASK``
+     - ``top/way_disable_victim_rules``
+     - partitions 0 to 3 with masks 0x00FF, 0xFF00, 0x3C3C and 0xFFFF and
+       forced SRRIP miss into 16 full sets of dirty lines, beside the
+       default AXI memory. The tag words of those sets are read through the
+       backdoor every other cycle, and every line installed must lie in its
+       partition's mask. With the slice idle, way 5 is invalidated in eight
+       of the sets, where invalid-first ranking would take it, and holds a
+       dirty line in the other eight. After the ``WAY_DISABLE`` write a read
+       of each of those eight lines is sent and the traffic starts again. No
+       line may be installed in way 5 until ``WAY_ENABLE``, a probe read must
+       not fetch its line before the walk has written it back, and every
+       probe line must be written back before ``CACHE_DONE``. The case fails
+       unless a probe read hit and at least 8 misses filled a set holding
+       way 5 invalid during the walk. After the disable no set holds a valid
+       line in way 5, and after ``WAY_ENABLE`` the way is filled again.
+   * - ``DUEL_SEL[p]`` saturates at 1023 and 0. A primary miss in a learned
+       leader of p increments it and one in an SRRIP leader of p decrements
+       it
+     - ``top/duel_sel_saturation``
+     - partition 6 misses on new lines only, reads and full-line writes with
+       up to 64 fetches in flight: 511 and then 64 more in its learned
+       leaders, 1,023 and then 64 more in its SRRIP leaders, and 3 in its
+       learned leaders. A set leads for one partition at most, so the counts
+       do not depend on the order of commits. ``DUEL_SEL`` and
+       ``MISS_COUNT`` of every partition are compared with the reference
+       model after each batch.
+   * - While the logic is in reset no port accepts a transfer
+     - ``top/reset_flits_in_reset``
+     - a request flit and a write-data flit with its ID are driven in every
+       cycle the logic is in reset, for rst_n low 3 cycles, for a pulse
+       between two clock edges, for 1 cycle and for 20 cycles, all but the
+       third beside four requesters. The requests are a full-line write, a
+       read, a partial write and opcode 5, each to a line the traffic uses
+       and with an ID no requester uses. After the sweep ``ERR_STATUS`` and
+       ``ERR_INFO`` read 0, a read of the line returns memory's value to the
+       data checker, and no response comes for the flit. After the traffic
+       the error registers still read 0 and exactly 32 credits of each kind
+       are back.
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary built by ``make -f dv/top/top.mk`` (without coverage). CPU time is the
+user time of the run. The three cases also pass with Verilator start-up seeds
+2 and 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 54
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/way_disable_victim_rules``
+     - pass
+     - about 500 lines installed per partition up to the enable, 491 lines
+       installed during the walk in sets holding way 5 invalid, all 8 probe
+       reads hits, the disable done 4,473 cycles after its write, and way 5
+       filled 30 times after the enable. 12,833 cycles, 3.7 s.
+   * - ``top/duel_sel_saturation``
+     - pass
+     - ``DUEL_SEL[6]`` read 1023 after 511 misses and again after 64 more,
+       0 after 1,023 and again after 64 more, and 3 at the end, with every
+       other selector at 512. 5,901 cycles, 1.4 s.
+   * - ``top/reset_flits_in_reset``
+     - pass
+     - flits driven in 5, 2, 3 and 22 cycles of reset, nothing recorded.
+       17,563 cycles, 3.5 s.
+
+To show that the checks can fail, we planted faults on the observation side
+in a throw-away copy of the case file and the harness, built and run as
+above. Each failed with the check's own message, and the same copy with no
+fault selected passes all three cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 24 42
+
+   * - Fault planted in the copy
+     - Case
+     - Failure seen
+   * - the disabled-way check reads way 4 instead of way 5
+     - ``top/way_disable_victim_rules``
+     - ``line 0xfba67050ac of partition 2 installed in set 1702 way 4
+       between cycles 5895 and 5898, the way disabled by the command written
+       in cycle 5865``
+   * - partition 0's mask taken as 0x00FE by the mask check
+     - ``top/way_disable_victim_rules``
+     - ``line 0x368f4051cec of partition 0 installed in set 1103 way 0
+       between cycles 2499 and 2501, outside its WAY_MASK``
+   * - the selector expected without saturation
+     - ``top/duel_sel_saturation``
+     - the first compare after the ceiling, ``64 misses past the ceiling:
+       partition 6 DUEL_SEL 1023``
+   * - the two flits driven once more in the first cycle after reset
+     - ``top/reset_flits_in_reset``
+     - ``round 0: ERR_STATUS after the sweep (0x50) reads 0xc00``, the
+       ``MESH_REQ_CREDIT`` and ``MESH_WDATA_ORPHAN`` bits
+
+The cases add no cover point. They were not run with coverage on their own,
+so the cover points they reach (``cov_maint_way_disabled``,
+``cov_part_selector_floor`` and ``cov_part_selector_ceiling`` among them) are
+not measured for them.
 
 Review findings
 ---------------
