@@ -920,10 +920,13 @@ fault selected passes all three cases.
      - ``round 0: ERR_STATUS after the sweep (0x50) reads 0xc00``, the
        ``MESH_REQ_CREDIT`` and ``MESH_WDATA_ORPHAN`` bits
 
-The cases add no cover point. They were not run with coverage on their own,
-so the cover points they reach (``cov_maint_way_disabled``,
-``cov_part_selector_floor`` and ``cov_part_selector_ceiling`` among them) are
-not measured for them.
+The cases add no cover point. In the coverage data of ``make test
+TOP_TESTS=1 UNITS= JOBS=2``, ``top/duel_sel_saturation`` hits
+``cov_part_selector_ceiling`` and ``cov_part_selector_floor``, which no other
+top-level case reaches, and ``top/way_disable_victim_rules`` hits
+``cov_maint_way_disabled``. That run passed all 88 top-level cases and the
+model self-test, with the full-cache hit throughput now required to reach
+0.95 as well (1.000 measured).
 
 Review findings
 ---------------
