@@ -61,7 +61,8 @@ the package and the common library.
        every step of the next update
    * - Data array
      - ``data``
-     - ``sfl_data_array``, ``sfl_data_way``, ``sfl_data_line_enc``,
+     - ``sfl_data_array``, ``sfl_data_access``, ``sfl_data_way``,
+       ``sfl_data_read``, ``sfl_data_write``, ``sfl_data_line_enc``,
        ``sfl_data_line_dec``
      - P4 to P7, 16 way banks, SECDED per granule, byte merge, poison, the fill
        write port
@@ -728,10 +729,23 @@ flops.
 
 Each way bank is one ``sfl_data_way``, instantiated 16 times as the instance
 array ``g_way``. It contains the way's sub-bank RAMs with their address and
-write-data selects and the P5 sub-bank read select. The bank-select decode,
-the held write, the fill port, the read multiplexer across ways, the ECC
-encoders and decoder and the P4 to P7 stage registers stay in
-``sfl_data_array``, so each way can be laid out as a part.
+write-data selects and the P5 sub-bank read select. ``sfl_data_array`` holds
+only instances and the wires between them, so every part of it can be laid
+out on its own:
+
+- ``sfl_data_access`` holds the P4 register, the bank conflict check with the
+  held write and its word, the fill port with its encoder, and the bank-select
+  decode for every way and sub-bank.
+- ``sfl_data_read`` holds the P5 register, the read multiplexer across ways,
+  the decoder, the byte merge, the response, write-back and error outputs, and
+  the P6 registers of the line to write.
+- ``sfl_data_write`` encodes the P6 line and holds the P7 register, whose word
+  goes to the ways and to the held-write register.
+
+Every signal between these three parts leaves a register. Towards the ways,
+the bank selects are decoded in the cycle from the stall, the P7 and held
+writes and the fill port, and the fill address and word come from the fill
+port's inputs.
 
 At S = 11 the data macros take 804,895 um2 by their LEF outlines (33.25 by
 84.0 um for the wide tile, 16.72 by 42.0 um for the narrow one). Three wide

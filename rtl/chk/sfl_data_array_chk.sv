@@ -154,8 +154,8 @@ module sfl_data_array_chk
 endmodule
 
 bind sfl_data_array sfl_data_array_chk #(
-    .SubBanks      (SubBanks),
-    .SubBankSetBits(SubBankSetBits)
+    .SubBanks      (sfl_data_pkg::SubBanks),
+    .SubBankSetBits(sfl_data_pkg::SubBankSetBits)
 ) u_sfl_data_array_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
@@ -169,16 +169,16 @@ bind sfl_data_array sfl_data_array_chk #(
     .mshr_data_fill          (mshr_data_fill),
     .data_mshr_fill_ready    (data_mshr_fill_ready),
     .data_err_event          (data_err_event),
-    .stage_p4_q              (stage_p4_q),
-    .stage_p7_write          (stage_p7_q.write),
-    .stage_p7_set            (stage_p7_q.set),
-    .stage_p7_way            (stage_p7_q.way),
-    .read_hit_p4             (read_hit_p4),
-    .write_hit_p7            (write_hit_p7),
-    .write_hit_held          (write_hit_held),
-    .fill_hit                (fill_hit),
-    .hold_p7                 (hold_p7),
-    .held_write              (held_q.write),
-    .held_set                (held_q.set),
-    .held_way                (held_q.way)
+    .stage_p4_q              (access_read_cmd_p4),
+    .stage_p7_write          (write_access_stage_p7.write),
+    .stage_p7_set            (write_access_stage_p7.set),
+    .stage_p7_way            (write_access_stage_p7.way),
+    .read_hit_p4             (u_access.read_hit_p4),
+    .write_hit_p7            (u_access.write_hit_p7),
+    .write_hit_held          (u_access.write_hit_held),
+    .fill_hit                (u_access.fill_hit),
+    .hold_p7                 (u_access.hold_p7),
+    .held_write              (u_access.held_q.write),
+    .held_set                (u_access.held_q.set),
+    .held_way                (u_access.held_q.way)
 );

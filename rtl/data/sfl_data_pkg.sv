@@ -1,4 +1,4 @@
-// Bank geometry and bank selects shared by the data array and its ways.
+// Bank geometry, bank selects and stage writes shared by the parts of the data array.
 package sfl_data_pkg;
 
   import sfl_pkg::*;
@@ -16,6 +16,34 @@ package sfl_data_pkg;
   typedef logic [DataWordBits-1:0] data_word_t;
   typedef logic [SubBankIdBits-1:0] sub_bank_t;
   typedef logic [SubBankSetBits-1:0] bank_addr_t;
+
+  // BANKS AND STAGE WRITES
+  typedef struct packed {
+    way_t      way;
+    sub_bank_t sub_bank;
+  } bank_t;
+
+  typedef struct packed {
+    logic write;
+    set_t set;
+    way_t way;
+  } bank_write_t;
+
+  typedef struct packed {
+    line_data_t data;
+    poison_t    poison;
+  } line_t;
+
+  function automatic sub_bank_t sub_bank_of(set_t set);
+    return sub_bank_t'(32'(set) >> SubBankSetBits);
+  endfunction
+
+  function automatic bank_t bank_of(set_t set, way_t way);
+    bank_t bank;
+    bank.way = way;
+    bank.sub_bank = sub_bank_of(set);
+    return bank;
+  endfunction
 
   // USERS OF ONE SUB-BANK
   typedef struct packed {
