@@ -152,7 +152,7 @@ pnr-budgets: syn-tools
 # the unit's budgets, in a block of constraint.sdc per unit.
 SFL_PARTS_sfl_mshr = sfl_mshr_table sfl_fill_engine
 SFL_PARTS_sfl_ingress = sfl_req_table sfl_ingress_issue sfl_maint_lock sfl_wdb
-SFL_PARTS_sfl_data_array = sfl_data_way
+SFL_PARTS_sfl_data_array = sfl_data_way sfl_data_access sfl_data_read sfl_data_write
 SFL_PARTS_sfl_axi_master = sfl_axi_id_table
 PNR_PARENT ?= sfl_mshr
 PNR_PARTS ?= $(SFL_PARTS_$(PNR_PARENT))
