@@ -1,4 +1,4 @@
-// P4 stage of the data array, with bank conflicts, the held write, the fill port and the bank selects.
+// P4 stage, bank conflicts, held write, fill port and bank selects of the data array.
 module sfl_data_access
   import sfl_pkg::*;
   import sfl_data_pkg::*;

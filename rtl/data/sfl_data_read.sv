@@ -1,4 +1,4 @@
-// P5 stage of the data array: read multiplexer across ways, SECDED decode, merge and the P5 outputs.
+// P5 read multiplexer across ways, SECDED decoder, byte merge and outputs of the data array.
 module sfl_data_read
   import sfl_pkg::*;
   import sfl_data_pkg::*;
