@@ -119,13 +119,14 @@ File and line in the table are those of ``dv/mutants/mutants.tsv``, as
 drawn or as last updated. When a line has moved, the runner follows the
 row's text if it occurs exactly once in the file. The texts of M07 and M13
 occur more than once in ``sfl_tag_commit.sv``, so their rows must give the
-present line of the same statement. Four rows follow a statement that moved to another place:
+present line of the same statement. Five rows follow a statement that moved to another place:
 
 - M22 moved with its text into ``sfl_axi_id_table.sv`` when each channel's ID
   pool and table became a module of their own, so the one fault now applies
   to the table of both channels. The row names that file and its parameter
   name.
-
+- M12 moved with its text into ``sfl_data_read.sv`` when the data array's
+  P5 to P6 logic became a part of its own, and the row names that file.
 - M18 moved with its text into ``sfl_tag_prepare.sv`` when the new tag word
   is built in P2, and the row names that file.
 - M24 was drawn on the learned flag of a partition whose selector does not
@@ -306,7 +307,7 @@ its own.
      - killed
    * - M12
      - data_array
-     - ``data/sfl_data_array.sv:397``
+     - ``data/sfl_data_read.sv:209``
      - ``if (!rst_n) stage_p6_q <= '0;``
      - ``if (rst_n) stage_p6_q <= '0;``
      - control
