@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import itertools
 import math
 import re
 import sys
@@ -41,13 +42,51 @@ def read_ports(path):
     return inputs, outputs, through
 
 
-def read_slice(path):
+def evaluate(expression, constants):
+    text = re.sub(r"[A-Za-z_]\w*", lambda match: str(constants[match.group(0)]) if match.group(0) in constants
+                  else fail(f"no value for {match.group(0)} in {expression!r}"), expression)
+    if not re.fullmatch(r"[\d\s()+*-]+", text):
+        fail(f"cannot evaluate {expression!r}")
+    return eval(text)
+
+
+def read_slice(path, constants):
+    # Each instance as (unit, path, connections, lane). A generate loop's
+    # genvars are put in as numbers, and an instance of an instance array
+    # gets its lane (position, count).
     text = re.sub(r"//.*", "", path.read_text())
-    pattern = re.compile(r"\b(sfl_\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(u_\w+|g_\w+\s*\[[^\]]*\])\s*\((.*?)\);",
-                         re.S)
-    instances = [(match.group(1), {port: expr.strip() for port, expr in
-                                   re.findall(r"\.(\w+)\s*\(([^()]*)\)", match.group(3))})
-                 for match in pattern.finditer(text)]
+    loops = []
+    for match in re.finditer(r"\bfor\s*\(\s*genvar\s+(\w+)\s*=\s*([^;]+);\s*\1\s*(<=?)\s*([^;]+);\s*"
+                             r"\1\s*(?:\+\+|\+=\s*1|=\s*\1\s*\+\s*1)\s*\)\s*begin\s*:\s*(\w+)", text):
+        depth = 1
+        for token in re.finditer(r"\b(begin|end)\b", text[match.end():]):
+            depth += 1 if token.group(1) == "begin" else -1
+            if depth == 0:
+                loops.append((match, match.end() + token.start()))
+                break
+    pattern = re.compile(r"\b(sfl_\w+)\s*(?:#\s*\((?:[^()]|\([^()]*\))*\))?\s*(u_\w+|g_\w+)\s*(?:\[([^\]]*)\])?"
+                         r"\s*\((.*?)\);", re.S)
+    instances = []
+    for match in pattern.finditer(text):
+        connections = dict(re.findall(r"\.(\w+)\s*\(\s*([^()]*?)\s*\)", match.group(4)))
+        around = [loop for loop, last in loops if loop.start() < match.start() < last]
+        counts = [range(evaluate(loop.group(2), constants),
+                        evaluate(loop.group(4), constants) + (loop.group(3) == "<=")) for loop in around]
+        for values in itertools.product(*counts):
+            genvars = {loop.group(1): str(value) for loop, value in zip(around, values)}
+            name = "".join(f"{loop.group(5)}[{value}]." for loop, value in zip(around, values)) + match.group(2)
+            wired = {port: re.sub(r"\w+", lambda word: genvars.get(word.group(0), word.group(0)), expr)
+                     for port, expr in connections.items()}
+            if match.group(3) is None:
+                instances.append((match.group(1), name, wired, None))
+                continue
+            # The right-hand index of an instance array takes the lowest slice
+            left, _, right = match.group(3).partition(":")
+            left, right = (evaluate(left, constants), evaluate(right, constants)) if right else \
+                (0, evaluate(left, constants) - 1)
+            for index in range(min(left, right), max(left, right) + 1):
+                lane = (abs(index - right), abs(left - right) + 1)
+                instances.append((match.group(1), f"{name}[{index}]", wired, lane))
     assigns = re.findall(r"assign\s+(\w+)\.(\w+)\s*=\s*(\w+)\s*;", text)
     top_ports = set(re.findall(r"^\s*(?:input|output)\s+[^;]*?(\w+)\s*,?\s*$", text, re.M))
     return instances, assigns, top_ports
@@ -105,20 +144,20 @@ def main():
         parser.error("--parent and --parts go together")
 
     # INPUTS
-    instances, assigns, top_ports = read_slice(args.slice_sv)
     constants, structs = read_package(args.pkg_sv)
+    instances, assigns, top_ports = read_slice(args.slice_sv, constants)
     unit_budgets = {}
     if args.parent:
         parts = args.parts.split(",")
-        instances = [(unit, connections) for unit, connections in instances if unit in parts]
-        absent = sorted(set(parts) - {unit for unit, _ in instances})
+        instances = [instance for instance in instances if instance[0] in parts]
+        absent = sorted(set(parts) - {instance[0] for instance in instances})
         if absent:
             fail(f"{args.slice_sv} has no instance of " + " ".join(absent))
         assigns = []
         unit_budgets = read_unit_budgets(args.sdc.read_text(), args.parent)
         if not unit_budgets:
             fail(f"{args.sdc} has no budgets of {args.parent}")
-    units = [unit for unit, _ in instances if unit != "sfl_rst_sync"]
+    units = sorted({instance[0] for instance in instances} - {"sfl_rst_sync"})
     missing = [unit for unit in units if not (args.ports_dir / unit / "ports.tsv").is_file()]
     if missing:
         fail("no port timing for " + " ".join(missing))
@@ -142,32 +181,50 @@ def main():
             bit = parent[bit]
         return bit
 
-    port_bits = {}  # (unit, port bit) to slice bit
-    outer_bits = defaultdict(list)  # (part, port bit) to bits of ports of the parent unit
-    glue_ports = set()  # (part, port bit) met by the parent's own logic
-    for unit, connections in instances:
+    # A net as wide as all instances of an instance array is sliced across
+    # them, and any other net goes whole to each. A net that no other instance
+    # or parent port sizes meets only the parent's own logic, so it is taken whole.
+    net_widths = defaultdict(int)
+    for unit, _, connections, lane in instances:
+        for bus, expression in connections.items():
+            if lane is None and unit in timing and (unit, bus) in widths and re.fullmatch(r"\w+", expression):
+                net_widths[expression] = max(net_widths[expression], widths[(unit, bus)])
+    for bus, bit in unit_budgets:
+        net_widths[bus] = max(net_widths[bus], (bit or 0) + 1)
+
+    unit_of = {}  # instance path to unit
+    port_bits = {}  # (instance, port bit) to slice bit
+    outer_bits = defaultdict(list)  # (part instance, port bit) to bits of ports of the parent unit
+    glue_ports = set()  # (part instance, port bit) met by the parent's own logic
+    for unit, path, connections, lane in instances:
         if unit not in timing:
             continue
+        unit_of[path] = unit
         inputs, outputs, _ = timing[unit]
         for name in list(inputs) + list(outputs):
             bus, index = split_bit(name)
             if bus in NOT_BUDGETED:
                 continue
-            match = re.match(r"^(\w+)\s*(?:\[(\w+)\])?$", connections.get(bus, ""))
+            match = re.match(r"^(\w+)\s*(?:\[([^\[\]:]+)\])?$", connections.get(bus, ""))
             if match is None and bus in connections and not args.parent:
-                fail(f"{unit}.{bus} is wired to {connections[bus]!r}")
+                fail(f"{path}.{bus} is wired to {connections[bus]!r}")
             if match is None:
                 if args.parent:
-                    glue_ports.add((unit, name))
+                    glue_ports.add((path, name))
                 continue
             net, select = match.groups()
+            width = widths[(unit, bus)]
             offset = 0
             if select is not None:
-                offset = (int(select) if select.isdigit() else constants[select]) * widths[(unit, bus)]
+                offset = evaluate(select, constants) * width
+            elif lane is not None and net_widths.get(net, width) != width:
+                if net_widths[net] != lane[1] * width:
+                    fail(f"{path}.{bus} of {width} bits is wired to {net} of {net_widths[net]}")
+                offset = lane[0] * width
             if net not in top_ports:
-                port_bits[(unit, name)] = (net, offset + (index or 0))
+                port_bits[(path, name)] = (net, offset + (index or 0))
             elif args.parent:
-                outer_bits[(unit, name)].append((net, offset + (index or 0)))
+                outer_bits[(path, name)].append((net, offset + (index or 0)))
 
     # Fields assigned into a packed struct, the first field the most significant
     source_width, source_of = {}, {}
@@ -184,8 +241,8 @@ def main():
 
     drivers = defaultdict(list)
     receivers = defaultdict(list)
-    for (unit, name), bit in port_bits.items():
-        (drivers if name in timing[unit][1] else receivers)[find(bit)].append((unit, name))
+    for (path, name), bit in port_bits.items():
+        (drivers if name in timing[unit_of[path]][1] else receivers)[find(bit)].append((path, name))
     nodes = sorted(set(drivers) | set(receivers))
     if args.parent:
         # A net with a part on one side only meets the parent's own logic
@@ -206,57 +263,56 @@ def main():
     # boundary's times to another's.
     arrival = {node: 0.0 for node in nodes}
     required = {node: PERIOD for node in nodes}
-    paths = [(unit, source, target, delay) for unit, (_, _, through) in timing.items()
-             for source, targets in through.items() for target, delay in targets.items()]
     reverse = defaultdict(dict)
-    for unit, source, target, delay in paths:
-        reverse[(unit, target)][source] = delay
+    for unit, (_, _, through) in timing.items():
+        for source, targets in through.items():
+            for target, delay in targets.items():
+                reverse[(unit, target)][source] = delay
 
-    # A part with several instances is laid out once, so each of its ports
-    # takes the tightest budget over its instances.
-    def outer_budget(unit, name, direction):
+    def outer_budget(path, name, direction):
         default = TOP_INPUT_DELAY if direction == "input" else TOP_OUTPUT_DELAY
         delays = []
-        for bus, bit in outer_bits.get((unit, name), []):
+        for bus, bit in outer_bits.get((path, name), []):
             budget = unit_budgets.get((bus, bit)) or unit_budgets.get((bus, None))
             delays.append(budget[1] if budget is not None and budget[0] == direction else default)
-        if not delays or (unit, name) in glue_ports:
+        if not delays or (path, name) in glue_ports:
             delays.append(default)
         return max(delays)
 
-    def input_arrival(unit, name):
-        if (unit, name) in node_of:
-            return arrival[node_of[(unit, name)]] + args.route
-        return None if split_bit(name)[0] in NOT_BUDGETED else outer_budget(unit, name, "input")
+    def input_arrival(path, name):
+        if (path, name) in node_of:
+            return arrival[node_of[(path, name)]] + args.route
+        return None if split_bit(name)[0] in NOT_BUDGETED else outer_budget(path, name, "input")
 
-    def output_required(unit, name):
-        if (unit, name) in node_of:
-            return required[node_of[(unit, name)]]
-        return PERIOD - outer_budget(unit, name, "output")
+    def output_required(path, name):
+        if (path, name) in node_of:
+            return required[node_of[(path, name)]]
+        return PERIOD - outer_budget(path, name, "output")
 
     parts_before = {node: 1 for node in nodes}
     parts_after = {node: 1 for node in nodes}
     for _ in range(100):
         changed = False
         for node in nodes:
-            unit, name = drivers[node][0]
-            latest = timing[unit][1][name] or 0.0
+            path, name = drivers[node][0]
+            latest = timing[unit_of[path]][1][name] or 0.0
             before = 1
-            for source, delay in reverse[(unit, name)].items():
-                start = input_arrival(unit, source)
+            for source, delay in reverse[(unit_of[path], name)].items():
+                start = input_arrival(path, source)
                 if start is not None:
                     latest = max(latest, start + delay)
-                if (unit, source) in node_of:
-                    before = max(before, parts_before[node_of[(unit, source)]] + 1)
+                if (path, source) in node_of:
+                    before = max(before, parts_before[node_of[(path, source)]] + 1)
             earliest = PERIOD
             after = 1
-            for unit, name in receivers[node]:
-                if timing[unit][0][name] is not None:
-                    earliest = min(earliest, PERIOD - timing[unit][0][name])
-                for target, delay in timing[unit][2].get(name, {}).items():
-                    earliest = min(earliest, output_required(unit, target) - delay)
-                    if (unit, target) in node_of:
-                        after = max(after, parts_after[node_of[(unit, target)]] + 1)
+            for path, name in receivers[node]:
+                inputs, _, through = timing[unit_of[path]]
+                if inputs[name] is not None:
+                    earliest = min(earliest, PERIOD - inputs[name])
+                for target, delay in through.get(name, {}).items():
+                    earliest = min(earliest, output_required(path, target) - delay)
+                    if (path, target) in node_of:
+                        after = max(after, parts_after[node_of[(path, target)]] + 1)
             earliest -= args.route
             state = (latest, earliest, before, after)
             if state != (arrival[node], required[node], parts_before[node], parts_after[node]):
@@ -277,37 +333,46 @@ def main():
     # A combinational path between two bits that fit must get its delay
     # between their splits
     combinational = unbudgeted = 0
-    for unit, source, target, delay in paths:
-        ends = [node_of.get((unit, source)), node_of.get((unit, target))]
-        if None in ends or any(required[node] < arrival[node] for node in ends):
-            continue
-        combinational += 1
-        if split_at[ends[1]] - split_at[ends[0]] - args.route < delay - 1e-6:
-            print(f"ERROR: {unit} {source} -> {target} gets less than its {delay} ps", file=sys.stderr)
-            unbudgeted += 1
+    for path, unit in unit_of.items():
+        for source, targets in timing[unit][2].items():
+            for target, delay in targets.items():
+                ends = [node_of.get((path, source)), node_of.get((path, target))]
+                if None in ends or any(required[node] < arrival[node] for node in ends):
+                    continue
+                combinational += 1
+                if split_at[ends[1]] - split_at[ends[0]] - args.route < delay - 1e-6:
+                    print(f"ERROR: {path} {source} -> {target} gets less than its {delay} ps", file=sys.stderr)
+                    unbudgeted += 1
     if unbudgeted:
         return 1
 
     # BUDGETS
-    budgets = defaultdict(lambda: defaultdict(list))  # unit, (direction, delay, bus): indices
+    tightest = {}  # (unit, port bit) to (direction, delay)
     buses = {}
     for node in nodes:
         split = split_at[node]
-        entries = [("output", PERIOD - split, unit, name) for unit, name in drivers[node]]
-        entries += [("input", split + args.route, unit, name) for unit, name in receivers[node]]
-        for direction, delay, unit, name in entries:
-            bus, index = split_bit(name)
-            budgets[unit][(direction, math.ceil(delay / ROUNDING) * ROUNDING, bus)].append(index)
+        entries = [("output", PERIOD - split, path, name) for path, name in drivers[node]]
+        entries += [("input", split + args.route, path, name) for path, name in receivers[node]]
+        for direction, delay, path, name in entries:
+            key = (unit_of[path], name)
+            tightest[key] = max(tightest.get(key, (direction, 0.0)), (direction, delay))
         slack = required[node] - arrival[node]
-        ends = (drivers[node][0][0], split_bit(drivers[node][0][1])[0],
-                tuple(sorted({(u, split_bit(n)[0]) for u, n in receivers[node]})))
+        ends = (unit_of[drivers[node][0][0]], split_bit(drivers[node][0][1])[0],
+                tuple(sorted({(unit_of[p], split_bit(n)[0]) for p, n in receivers[node]})))
         if ends not in buses or slack < buses[ends][0]:
             buses[ends] = (slack, arrival[node], required[node] + args.route, split)
     # A part's other ports carry the budget of the unit's port or the slice's
-    for unit, name in sorted(set(outer_bits) | glue_ports):
-        direction = "output" if name in timing[unit][1] else "input"
+    for path, name in set(outer_bits) | glue_ports:
+        direction = "output" if name in timing[unit_of[path]][1] else "input"
+        key = (unit_of[path], name)
+        tightest[key] = max(tightest.get(key, (direction, 0.0)), (direction, outer_budget(path, name, direction)))
+
+    # A part with several instances is laid out once, so each of its ports
+    # takes the tightest budget over its instances
+    budgets = defaultdict(lambda: defaultdict(list))  # unit, (direction, delay, bus): indices
+    for (unit, name), (direction, delay) in tightest.items():
         bus, index = split_bit(name)
-        budgets[unit][(direction, outer_budget(unit, name, direction), bus)].append(index)
+        budgets[unit][(direction, math.ceil(delay / ROUNDING) * ROUNDING, bus)].append(index)
 
     def budget_lines(unit, indent):
         return [f"{indent}{{{direction} {delay:.0f} {bus} {{"
@@ -356,8 +421,10 @@ def main():
                  f"with {args.route:.0f} ps of route at each")
     table.append(f"{combinational} combinational paths between bits that fit, each given its delay")
     if args.parent:
-        table.append(f"{len(outer_bits)} part port bits take {args.parent}'s budgets, "
-                     f"{len(glue_ports)} meet its own logic and take the slice port budgets")
+        outer = {(unit_of[path], name) for path, name in outer_bits}
+        glue = {(unit_of[path], name) for path, name in glue_ports}
+        table.append(f"{len(outer)} part port bits take {args.parent}'s budgets, "
+                     f"{len(glue)} meet its own logic and take the slice port budgets")
     text = "\n".join(table) + "\n"
     if args.table:
         args.table.write_text(text)
