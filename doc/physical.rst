@@ -119,8 +119,10 @@ decode, the held write, the fill port, the read multiplexer across ways, ECC
 and the P4 to P7 registers). The AXI master is laid out as two instances of
 ``sfl_axi_id_table`` (14,705 cells each, the ID pool, its in-flight lookup and
 the ID table of one channel) and a body of 13,817 cells. A part with several
-instances is laid out once, so ``syn/port_budget.py --parent`` gives each of
-its ports the tightest budget over its instances. Every port of these parts
+instances is laid out once. ``syn/port_budget.py --parent`` budgets every
+instance with its own connections (each instance of an array or a generate
+loop takes its slice of the buses it is wired to) and gives each port of the
+part the tightest budget over its instances. Every port of these parts
 meets the unit's body, so every part port takes the slice port budget of
 560 ps, against at most 315 ps needed on an input and 218 ps on an output.
 The part figures come from ``make budget-unit-<part> PNR_SET_BITS=8`` and the
