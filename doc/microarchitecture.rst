@@ -77,7 +77,8 @@ the package and the common library.
        write tracker holding the line address until B, the tracker CAM
    * - AXI4 master
      - ``axi``
-     - ``sfl_axi_master``, ``sfl_axi_id_table``
+     - ``sfl_axi_master``, ``sfl_axi_reader``, ``sfl_axi_writer``,
+       ``sfl_axi_id_table``
      - read and write ID pools and ID tables, AR, AW and W issue, the R FIFO,
        R and B matching, stray beat filter
    * - Stash and response unit
@@ -431,13 +432,21 @@ entries and 4 write-back entries are kept for it.
 The AXI master hands each read and each write a free ID from its own pool and
 keeps the MSHR or tracker index and the line address in an ID table. Each
 channel's pool, its in-flight lookup and its ID table form one
-``sfl_axi_id_table``, instantiated for reads (``u_read_ids``) and for writes
-(``u_write_ids``). The R index queue stays beside the R beat FIFO, with which
-it pops. An ID
-returns to its pool only at the R or B handshake, so every return is matched by ID alone. A beat whose
-ID is not in flight is dropped and recorded. AW and W of one write-back are
+``sfl_axi_id_table``. An ID returns to its pool only at the R or B handshake,
+so every return is matched by ID alone. A beat whose ID is not in flight is
+dropped and recorded.
+
+The master is split into a read side and a write side, and
+``sfl_axi_master`` itself contains only their two instances, so each side can
+be laid out as a part. ``sfl_axi_reader`` (``u_reader``) holds the read ID
+table (``u_read_ids``), the AR register, the R stage, the R beat FIFO with the
+R index queue beside it, and the read error event. ``sfl_axi_writer``
+(``u_writer``) holds the write ID table (``u_write_ids``), the write slot that
+drives AW and W, the B stage, and the write error event. No signal passes
+between the two sides. Each keeps its own ready-enable flop, and RREADY and
+BREADY both come up one cycle after reset ends. AW and W of one write-back are
 driven from the same held request, and its ID is kept until both handshakes
-are done. RREADY and BREADY come up one cycle after reset ends.
+are done.
 
 Replacement
 -----------

@@ -153,7 +153,7 @@ pnr-budgets: syn-tools
 SFL_PARTS_sfl_mshr = sfl_mshr_table sfl_fill_engine
 SFL_PARTS_sfl_ingress = sfl_req_table sfl_ingress_issue sfl_maint_lock sfl_wdb
 SFL_PARTS_sfl_data_array = sfl_data_way
-SFL_PARTS_sfl_axi_master = sfl_axi_id_table
+SFL_PARTS_sfl_axi_master = sfl_axi_reader sfl_axi_writer
 PNR_PARENT ?= sfl_mshr
 PNR_PARTS ?= $(SFL_PARTS_$(PNR_PARENT))
 

@@ -76,377 +76,70 @@ module sfl_axi_master
 );
 
   localparam int unsigned ReadFifoDepth = 4;
-  localparam int unsigned ReadCountBits = $clog2(ReadFifoDepth + 1);
 
-  // The error event carries the AXI ID in its set field and the response
-  // with the channel (0 R, 1 B) in its way field.
-  localparam logic ChannelRead = 1'b0;
-  localparam logic ChannelWrite = 1'b1;
-
-  typedef logic [AxiIdBits-1:0] axi_id_t;
-
-  typedef struct packed {
-    logic       valid;
-    axi_id_t    id;
-    line_addr_t addr;
-  } ar_slot_t;
-
-  typedef struct packed {
-    logic    active;
-    axi_id_t id;
-    logic    aw_done;
-    logic    w_done;
-  } write_slot_t;
-
-  typedef struct packed {
-    logic       valid;
-    logic       stray;
-    axi_id_t    id;
-    logic [1:0] resp;
-  } beat_stage_t;
-
-  typedef struct packed {
-    line_data_t data;
-    poison_t    user;
-  } read_beat_t;
-
-  typedef struct packed {
-    mshr_index_t tag;
-    line_addr_t  addr;
-  } read_entry_t;
-
-  typedef struct packed {
-    tracker_index_t tag;
-    line_addr_t     addr;
-  } write_entry_t;
-
-  localparam int unsigned ReadEntryBits = $bits(read_entry_t);
-  localparam int unsigned WriteEntryBits = $bits(write_entry_t);
-
-  function automatic err_event_t axi_event(logic valid, logic stray, err_kind_e kind,
-                                           line_addr_t addr, axi_id_t id, logic channel,
-                                           logic [1:0] resp);
-    err_event_t event_out;
-    event_out = '0;
-    event_out.valid = valid;
-    event_out.kind = stray ? ERR_AXI_STRAY : kind;
-    event_out.addr = stray ? '0 : addr;
-    event_out.id = TxnIdBits'(id);
-    event_out.detail = {5'b00000, channel, resp};
-    return event_out;
-  endfunction
-
-  // INTERFACE ENABLE
-  // Ready outputs come up one cycle after reset so nothing is taken in reset.
-  logic active_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) active_q <= 1'b0;
-    else if (!active_q) active_q <= 1'b1;
-  end
-
-  // READ IDS
-  ar_slot_t ar_q;
-  ar_slot_t ar_d;
-  logic ar_en;
-  logic read_next_any;
-  axi_id_t read_next_id;
-  logic read_accept;
-  logic ar_fire;
-  logic r_accept;
-  logic r_in_flight;
-  read_entry_t read_table_wdata;
-  read_entry_t read_table_rdata;
-
-  assign axi_mshr_read_req_ready = read_next_any && (!ar_q.valid || axi_arready);
-  assign read_accept = mshr_axi_read_req_valid && axi_mshr_read_req_ready;
-  assign ar_fire = axi_arvalid && axi_arready;
-  assign r_accept = axi_rvalid && axi_rready;
-
-  assign read_table_wdata.tag = mshr_axi_read_req.tag;
-  assign read_table_wdata.addr = mshr_axi_read_req.addr;
-
-  sfl_axi_id_table #(
+  sfl_axi_reader #(
       .AxiIdBits(AxiIdBits),
-      .EntryBits(ReadEntryBits)
-  ) u_read_ids (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .master_ids_allocate (read_accept),
-      .master_ids_entry    (read_table_wdata),
-      .ids_master_next_any (read_next_any),
-      .ids_master_next_id  (read_next_id),
-      .master_ids_issue    (ar_fire),
-      .master_ids_issue_id (ar_q.id),
-      .master_ids_return   (r_accept),
-      .master_ids_return_id(axi_rid),
-      .ids_master_in_flight(r_in_flight),
-      .ids_master_entry    (read_table_rdata)
+      .FifoDepth(ReadFifoDepth)
+  ) u_reader (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .mshr_axi_read_req_valid(mshr_axi_read_req_valid),
+      .mshr_axi_read_req      (mshr_axi_read_req),
+      .axi_mshr_read_req_ready(axi_mshr_read_req_ready),
+      .axi_mshr_read_rsp_valid(axi_mshr_read_rsp_valid),
+      .axi_mshr_read_rsp      (axi_mshr_read_rsp),
+      .mshr_axi_read_rsp_ready(mshr_axi_read_rsp_ready),
+      .axi_mshr_accept_valid  (axi_mshr_accept_valid),
+      .axi_mshr_accept_tag    (axi_mshr_accept_tag),
+      .axi_arvalid            (axi_arvalid),
+      .axi_arready            (axi_arready),
+      .axi_arid               (axi_arid),
+      .axi_araddr             (axi_araddr),
+      .axi_arlen              (axi_arlen),
+      .axi_arsize             (axi_arsize),
+      .axi_arburst            (axi_arburst),
+      .axi_arcache            (axi_arcache),
+      .axi_arprot             (axi_arprot),
+      .axi_rvalid             (axi_rvalid),
+      .axi_rready             (axi_rready),
+      .axi_rid                (axi_rid),
+      .axi_rdata              (axi_rdata),
+      .axi_rresp              (axi_rresp),
+      .axi_rlast              (axi_rlast),
+      .axi_ruser              (axi_ruser),
+      .axi_read_err_event     (axi_read_err_event)
   );
 
-  // AR CHANNEL
-  always_comb begin
-    ar_d = ar_q;
-    if (read_accept) begin
-      ar_d.valid = 1'b1;
-      ar_d.id    = read_next_id;
-      ar_d.addr  = mshr_axi_read_req.addr;
-    end else if (ar_fire) begin
-      ar_d.valid = 1'b0;
-    end
-  end
-
-  assign ar_en = read_accept || ar_fire;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ar_q <= '0;
-    else if (ar_en) ar_q <= ar_d;
-  end
-
-  assign axi_arvalid = ar_q.valid;
-  assign axi_arid = ar_q.id;
-  assign axi_araddr = {ar_q.addr, LineOffsetBits'(0)};
-  assign axi_arlen = AxiLen;
-  assign axi_arsize = AxiSize;
-  assign axi_arburst = AxiBurstIncr;
-  assign axi_arcache = AxiCache;
-  assign axi_arprot = AxiProt;
-
-  // R STAGE
-  // The beat is registered while the ID table is read. RREADY counts the
-  // staged beat against the FIFO so a staged beat always finds room.
-  beat_stage_t r_stage_q;
-  beat_stage_t r_stage_d;
-  read_beat_t r_beat_q;
-  logic r_stage_en;
-  logic [ReadCountBits-1:0] read_fifo_count;
-  logic [ReadCountBits:0] read_fifo_claimed;
-
-  assign r_stage_d.valid = r_accept;
-  assign r_stage_d.stray = !r_in_flight;
-  assign r_stage_d.id = axi_rid;
-  assign r_stage_d.resp = axi_rresp;
-  assign r_stage_en = r_accept || r_stage_q.valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) r_stage_q <= '0;
-    else if (r_stage_en) r_stage_q <= r_stage_d;
-  end
-
-  always_ff @(posedge clk) begin
-    if (r_accept) begin
-      r_beat_q.data <= axi_rdata;
-      r_beat_q.user <= axi_ruser;
-    end
-  end
-
-  assign read_fifo_claimed = (ReadCountBits + 1)'(read_fifo_count) +
-      (ReadCountBits + 1)'(r_stage_q.valid);
-  assign axi_rready = active_q && (read_fifo_claimed < (ReadCountBits + 1)'(ReadFifoDepth));
-
-  // R FIFO
-  // The MSHR tag has its own copy of the queue. The beat queue's head pointer selects over 600
-  // bits, and its buffer tree would sit ahead of the tag on the fill engine's claim.
-  typedef struct packed {
-    line_data_t data;
-    poison_t    poison;
-    logic       error;
-  } read_beat_entry_t;
-
-  localparam int unsigned ReadBeatBits = $bits(read_beat_entry_t);
-  localparam int unsigned ReadTagBits = $bits(mshr_index_t);
-
-  read_beat_entry_t read_fifo_push_beat;
-  read_beat_entry_t read_fifo_pop_beat;
-  mshr_index_t read_fifo_pop_tag;
-  logic read_fifo_push;
-  logic read_fifo_pop;
-  logic read_fifo_full;
-  logic read_fifo_empty;
-  // verilator lint_off UNUSEDSIGNAL
-  logic read_tag_full;  // same as the beat queue's
-  logic [ReadCountBits-1:0] read_tag_count;
-  // verilator lint_on UNUSEDSIGNAL
-  logic read_tag_empty;
-
-  assign read_fifo_push = r_stage_q.valid && !r_stage_q.stray;
-  assign read_fifo_push_beat.data = r_beat_q.data;
-  assign read_fifo_push_beat.poison = r_beat_q.user;
-  assign read_fifo_push_beat.error = r_stage_q.resp != AxiRespOkay;
-  assign read_fifo_pop = axi_mshr_read_rsp_valid && mshr_axi_read_rsp_ready;
-
-  sfl_fifo #(
-      .DEPTH(ReadFifoDepth),
-      .WIDTH(ReadBeatBits)
-  ) u_read_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (read_fifo_push),
-      .push_data(read_fifo_push_beat),
-      .pop      (read_fifo_pop),
-      .pop_data (read_fifo_pop_beat),
-      .full     (read_fifo_full),
-      .empty    (read_fifo_empty),
-      .count    (read_fifo_count)
+  sfl_axi_writer #(
+      .AxiIdBits(AxiIdBits)
+  ) u_writer (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .wbb_axi_write_req_valid(wbb_axi_write_req_valid),
+      .wbb_axi_write_req      (wbb_axi_write_req),
+      .axi_wbb_write_req_ready(axi_wbb_write_req_ready),
+      .axi_wbb_write_rsp_valid(axi_wbb_write_rsp_valid),
+      .axi_wbb_write_rsp      (axi_wbb_write_rsp),
+      .axi_awvalid            (axi_awvalid),
+      .axi_awready            (axi_awready),
+      .axi_awid               (axi_awid),
+      .axi_awaddr             (axi_awaddr),
+      .axi_awlen              (axi_awlen),
+      .axi_awsize             (axi_awsize),
+      .axi_awburst            (axi_awburst),
+      .axi_awcache            (axi_awcache),
+      .axi_awprot             (axi_awprot),
+      .axi_wvalid             (axi_wvalid),
+      .axi_wready             (axi_wready),
+      .axi_wdata              (axi_wdata),
+      .axi_wstrb              (axi_wstrb),
+      .axi_wlast              (axi_wlast),
+      .axi_wuser              (axi_wuser),
+      .axi_bvalid             (axi_bvalid),
+      .axi_bready             (axi_bready),
+      .axi_bid                (axi_bid),
+      .axi_bresp              (axi_bresp),
+      .axi_write_err_event    (axi_write_err_event)
   );
-
-  sfl_fifo #(
-      .DEPTH(ReadFifoDepth),
-      .WIDTH(ReadTagBits)
-  ) u_read_tag_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (read_fifo_push),
-      .push_data(read_table_rdata.tag),
-      .pop      (read_fifo_pop),
-      .pop_data (read_fifo_pop_tag),
-      .full     (read_tag_full),
-      .empty    (read_tag_empty),
-      .count    (read_tag_count)
-  );
-
-  assign axi_mshr_read_rsp_valid = !read_tag_empty;
-  assign axi_mshr_read_rsp.tag = read_fifo_pop_tag;
-  assign axi_mshr_read_rsp.data = read_fifo_pop_beat.data;
-  assign axi_mshr_read_rsp.poison = read_fifo_pop_beat.poison;
-  assign axi_mshr_read_rsp.error = read_fifo_pop_beat.error;
-
-  // MSHR CLOSE ON PUSH
-  // The MSHR file stops joins to the entry from the next cycle. The FIFO has no bypass, so the
-  // beat reaches the head, and the fill engine, one cycle after its push at the earliest.
-  assign axi_mshr_accept_valid = read_fifo_push;
-  assign axi_mshr_accept_tag = read_table_rdata.tag;
-
-  // READ ERRORS
-  assign axi_read_err_event = axi_event(
-      r_stage_q.valid && (r_stage_q.stray || r_stage_q.resp != AxiRespOkay),
-      r_stage_q.stray,
-      ERR_AXI_READ,
-      read_table_rdata.addr,
-      r_stage_q.id,
-      ChannelRead,
-      r_stage_q.resp
-  );
-
-  // WRITE IDS
-  write_slot_t write_slot_q;
-  write_slot_t write_slot_d;
-  logic write_next_any;
-  axi_id_t write_next_id;
-  logic write_can_issue;
-  logic write_start;
-  logic write_done;
-  logic aw_fire;
-  logic w_fire;
-  axi_id_t write_id;
-  logic b_accept;
-  logic b_in_flight;
-  write_entry_t write_table_wdata;
-  write_entry_t write_table_rdata;
-
-  assign write_can_issue = wbb_axi_write_req_valid && (write_slot_q.active || write_next_any);
-  assign write_start = write_can_issue && !write_slot_q.active;
-  assign write_id = write_slot_q.active ? write_slot_q.id : write_next_id;
-  assign aw_fire = axi_awvalid && axi_awready;
-  assign w_fire = axi_wvalid && axi_wready;
-  assign write_done = write_can_issue && (write_slot_q.aw_done || aw_fire) &&
-      (write_slot_q.w_done || w_fire);
-  assign axi_wbb_write_req_ready = write_done;
-  assign b_accept = axi_bvalid && axi_bready;
-
-  assign write_table_wdata.tag = wbb_axi_write_req.tag;
-  assign write_table_wdata.addr = wbb_axi_write_req.addr;
-
-  sfl_axi_id_table #(
-      .AxiIdBits(AxiIdBits),
-      .EntryBits(WriteEntryBits)
-  ) u_write_ids (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .master_ids_allocate (write_start),
-      .master_ids_entry    (write_table_wdata),
-      .ids_master_next_any (write_next_any),
-      .ids_master_next_id  (write_next_id),
-      .master_ids_issue    (write_done),
-      .master_ids_issue_id (write_id),
-      .master_ids_return   (b_accept),
-      .master_ids_return_id(axi_bid),
-      .ids_master_in_flight(b_in_flight),
-      .ids_master_entry    (write_table_rdata)
-  );
-
-  // WRITE SLOT
-  // AW and W are driven straight from the write-back buffer's held request.
-  // The ID picked in the first cycle is kept until both handshakes are done.
-  always_comb begin
-    write_slot_d = write_slot_q;
-    if (write_done) begin
-      write_slot_d = '0;
-    end else begin
-      write_slot_d.active  = 1'b1;
-      write_slot_d.id      = write_id;
-      write_slot_d.aw_done = write_slot_q.aw_done || aw_fire;
-      write_slot_d.w_done  = write_slot_q.w_done || w_fire;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) write_slot_q <= '0;
-    else if (write_can_issue) write_slot_q <= write_slot_d;
-  end
-
-  // AW CHANNEL
-  assign axi_awvalid = write_can_issue && !write_slot_q.aw_done;
-  assign axi_awid = write_id;
-  assign axi_awaddr = {wbb_axi_write_req.addr, LineOffsetBits'(0)};
-  assign axi_awlen = AxiLen;
-  assign axi_awsize = AxiSize;
-  assign axi_awburst = AxiBurstIncr;
-  assign axi_awcache = AxiCache;
-  assign axi_awprot = AxiProt;
-
-  // W CHANNEL
-  assign axi_wvalid = write_can_issue && !write_slot_q.w_done;
-  assign axi_wdata = wbb_axi_write_req.data;
-  assign axi_wstrb = wbb_axi_write_req.strobe;
-  assign axi_wlast = 1'b1;
-  assign axi_wuser = wbb_axi_write_req.poison;
-
-  // B STAGE
-  beat_stage_t b_stage_q;
-  beat_stage_t b_stage_d;
-  logic b_stage_en;
-
-  assign axi_bready = active_q;
-  assign b_stage_d.valid = b_accept;
-  assign b_stage_d.stray = !b_in_flight;
-  assign b_stage_d.id = axi_bid;
-  assign b_stage_d.resp = axi_bresp;
-  assign b_stage_en = b_accept || b_stage_q.valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) b_stage_q <= '0;
-    else if (b_stage_en) b_stage_q <= b_stage_d;
-  end
-
-  assign axi_wbb_write_rsp_valid = b_stage_q.valid && !b_stage_q.stray;
-  assign axi_wbb_write_rsp.tag = write_table_rdata.tag;
-  assign axi_wbb_write_rsp.error = b_stage_q.resp != AxiRespOkay;
-
-  // WRITE ERRORS
-  assign axi_write_err_event = axi_event(
-      b_stage_q.valid && (b_stage_q.stray || b_stage_q.resp != AxiRespOkay),
-      b_stage_q.stray,
-      ERR_AXI_WRITE,
-      write_table_rdata.addr,
-      b_stage_q.id,
-      ChannelWrite,
-      b_stage_q.resp
-  );
-
-  // UNUSED
-  // RLAST is always high for single-beat bursts and is not checked.
-  logic unused_inputs;
-  assign unused_inputs = ^{axi_rlast, read_fifo_full, read_fifo_empty};
 
 endmodule
