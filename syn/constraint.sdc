@@ -2810,17 +2810,92 @@ dict set part_port_budgets sfl_data_way {
 # BEGIN GENERATED PART BUDGETS sfl_axi_master
 # Written by syn/port_budget.py --parent sfl_axi_master from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
-dict set part_port_budgets sfl_axi_id_table {
-  {output 560 ids_master_entry {0-47}}
-  {output 560 ids_master_in_flight {}}
-  {output 560 ids_master_next_any {}}
-  {output 560 ids_master_next_id {0-5}}
-  {input 560 master_ids_allocate {}}
-  {input 560 master_ids_entry {0-47}}
-  {input 560 master_ids_issue {}}
-  {input 560 master_ids_issue_id {0-5}}
-  {input 560 master_ids_return {}}
-  {input 560 master_ids_return_id {0-5}}
+dict set part_port_budgets sfl_axi_reader {
+  {output 560 axi_araddr {0-47}}
+  {output 560 axi_arburst {0-1}}
+  {output 560 axi_arcache {0-3}}
+  {output 560 axi_arid {0-5}}
+  {output 560 axi_arlen {0-7}}
+  {output 560 axi_arprot {0-2}}
+  {input 560 axi_arready {}}
+  {output 560 axi_arsize {0-2}}
+  {output 560 axi_arvalid {}}
+  {output 1035 axi_mshr_accept_tag {5}}
+  {output 1045 axi_mshr_accept_tag {4}}
+  {output 1055 axi_mshr_accept_tag {2-3}}
+  {output 1065 axi_mshr_accept_tag {0-1}}
+  {output 1000 axi_mshr_accept_valid {}}
+  {output 810 axi_mshr_read_req_ready {}}
+  {output 810 axi_mshr_read_rsp {9-121 123-203 212-214 217-218 220-222 224-225 227-230 232-233 235-236 239-254 264-265 269-274 276-280 282-283 285-288 290-291 293-294 297-298 300-301 305 310-311 314-320 323-326 329-330 332-343 347-348 352-354 356-357 360-362 365 370-371 374-375 377-381 384-390 392-394 399-400 403-407 412 415-417 419-422 424-427 430-435 438-440 443-445 448 451-454 456 459-473 476-477 484 486-488 491-493 496 501-504 507-517}}
+  {output 815 axi_mshr_read_rsp {1-8 204-211 215-216 219 223 226 231 234 237-238 255-263 266-268 275 281 284 289 292 295-296 299 302-304 306-309 312-313 321-322 327-328 331 344-346 349-351 355 358-359 363-364 366-369 372-373 382-383 391 395-398 401-402 410-411 413-414 428-429 436-437 441-442 446-447 449-450 455 457-458 474-475 478-483 489-490 497-500 506 518-519}}
+  {output 820 axi_mshr_read_rsp {376 408-409 418 423 485 494-495 505}}
+  {output 840 axi_mshr_read_rsp {122 520}}
+  {output 850 axi_mshr_read_rsp {0}}
+  {output 1320 axi_mshr_read_rsp {526}}
+  {output 1360 axi_mshr_read_rsp {525}}
+  {output 1370 axi_mshr_read_rsp {523}}
+  {output 1385 axi_mshr_read_rsp {521}}
+  {output 1390 axi_mshr_read_rsp {524}}
+  {output 1395 axi_mshr_read_rsp {522}}
+  {output 1390 axi_mshr_read_rsp_valid {}}
+  {input 560 axi_rdata {0-511}}
+  {output 900 axi_read_err_event {44-83}}
+  {output 920 axi_read_err_event {86}}
+  {output 930 axi_read_err_event {43 84}}
+  {output 940 axi_read_err_event {8-9}}
+  {output 945 axi_read_err_event {16-21}}
+  {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-89}}
+  {output 1025 axi_read_err_event {5}}
+  {input 560 axi_rid {0-5}}
+  {input 560 axi_rlast {}}
+  {output 560 axi_rready {}}
+  {input 560 axi_rresp {0-1}}
+  {input 560 axi_ruser {0-7}}
+  {input 560 axi_rvalid {}}
+  {input 1155 mshr_axi_read_req {0-8 10-16 18-19 21-24 26-29 31-40}}
+  {input 1160 mshr_axi_read_req {41-42 44-46}}
+  {input 1165 mshr_axi_read_req {9 17 20 25 30 43 47}}
+  {input 885 mshr_axi_read_req_valid {}}
+  {input 1555 mshr_axi_read_rsp_ready {}}
+}
+dict set part_port_budgets sfl_axi_writer {
+  {output 560 axi_awaddr {0-47}}
+  {output 560 axi_awburst {0-1}}
+  {output 560 axi_awcache {0-3}}
+  {output 560 axi_awid {0-5}}
+  {output 560 axi_awlen {0-7}}
+  {output 560 axi_awprot {0-2}}
+  {input 560 axi_awready {}}
+  {output 560 axi_awsize {0-2}}
+  {output 560 axi_awvalid {}}
+  {input 560 axi_bid {0-5}}
+  {output 560 axi_bready {}}
+  {input 560 axi_bresp {0-1}}
+  {input 560 axi_bvalid {}}
+  {output 815 axi_wbb_write_req_ready {}}
+  {output 1025 axi_wbb_write_rsp {0}}
+  {output 1220 axi_wbb_write_rsp {6}}
+  {output 1225 axi_wbb_write_rsp {4-5}}
+  {output 1230 axi_wbb_write_rsp {1 3}}
+  {output 1260 axi_wbb_write_rsp {2}}
+  {output 1215 axi_wbb_write_rsp_valid {}}
+  {output 560 axi_wdata {0-511}}
+  {output 560 axi_wlast {}}
+  {input 560 axi_wready {}}
+  {output 910 axi_write_err_event {45-83}}
+  {output 930 axi_write_err_event {85}}
+  {output 935 axi_write_err_event {8-9}}
+  {output 940 axi_write_err_event {43-44 84}}
+  {output 945 axi_write_err_event {16-21}}
+  {output 1020 axi_write_err_event {0-7 10-15 22-42 86-89}}
+  {output 560 axi_wstrb {0-63}}
+  {output 560 axi_wuser {0-7}}
+  {output 560 axi_wvalid {}}
+  {input 760 wbb_axi_write_req {584-594 596-625}}
+  {input 765 wbb_axi_write_req {595}}
+  {input 800 wbb_axi_write_req {0-583}}
+  {input 960 wbb_axi_write_req {626-631}}
+  {input 535 wbb_axi_write_req_valid {}}
 }
 # END GENERATED PART BUDGETS sfl_axi_master
 # END PART BUDGETS
