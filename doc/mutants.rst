@@ -119,12 +119,15 @@ File and line in the table are those of ``dv/mutants/mutants.tsv``, as
 drawn or as last updated. When a line has moved, the runner follows the
 row's text if it occurs exactly once in the file. The texts of M07 and M13
 occur more than once in ``sfl_tag_commit.sv``, so their rows must give the
-present line of the same statement. Five rows follow a statement that moved to another place:
+present line of the same statement. Seven rows follow a statement that moved to another place:
 
 - M22 moved with its text into ``sfl_axi_id_table.sv`` when each channel's ID
   pool and table became a module of their own, so the one fault now applies
   to the table of both channels. The row names that file and its parameter
   name.
+- M01 and M03 moved with their text into ``sfl_axi_writer.sv`` and
+  ``sfl_axi_reader.sv`` when the AXI master's write and read sides became
+  parts of their own, and the rows name those files.
 - M12 moved with its text into ``sfl_data_read.sv`` when the data array's
   P5 to P6 logic became a part of its own, and the row names that file.
 - M18 moved with its text into ``sfl_tag_prepare.sv`` when the new tag word
@@ -219,7 +222,7 @@ its own.
      - Result
    * - M01
      - axi_master
-     - ``axi/sfl_axi_master.sv:398``
+     - ``axi/sfl_axi_writer.sv:104``
      - ``(write_slot_q.w_done || w_fire);``
      - ``(write_slot_q.w_done && w_fire);``
      - control
@@ -235,7 +238,7 @@ its own.
      - killed
    * - M03
      - axi_master
-     - ``axi/sfl_axi_master.sv:223``
+     - ``axi/sfl_axi_reader.sv:133``
      - ``ar_d.valid = 1'b0;``
      - ``ar_d.valid = 1'b1;``
      - control
