@@ -67,7 +67,8 @@ the package and the common library.
        write port
    * - MSHR file
      - ``mshr``
-     - ``sfl_mshr``, ``sfl_mshr_table``, ``sfl_fill_engine``
+     - ``sfl_mshr``, ``sfl_mshr_table``, ``sfl_mshr_targets``,
+       ``sfl_mshr_read_queue``, ``sfl_fill_engine``
      - 64 fetches with up to 8 targets each, address and set CAMs, the P3 join
        check, the AR request queue, the fill engine F0 to F5
    * - Write-back buffer
@@ -411,6 +412,17 @@ Reads may join it and writes retry until it is freed.
 
 Full-line writes and stashes that miss and allocate need no fetch. They
 install the tag in P3 and write their data in P7.
+
+The MSHR file is split into four modules so that each can be laid out as a
+part, and ``sfl_mshr`` contains only their instances and the wires between
+them:
+
+- ``sfl_mshr_table`` holds the entries, the CAMs and the join check. It also
+  gives the target place of the P3 command, which is the entry's target count,
+  or zero for an allocation.
+- ``sfl_mshr_targets`` holds the target RAM and its registered write.
+- ``sfl_mshr_read_queue`` holds the AR request queue.
+- ``sfl_fill_engine`` holds F0 to F5.
 
 Write-backs and the write tracker
 ---------------------------------

@@ -33,30 +33,15 @@ module sfl_mshr
     output logic                          mshr_any_free
 );
 
-  localparam int unsigned ReadReqBits = $bits(axi_read_req_t);
-
-  typedef struct packed {
-    logic         valid;
-    target_addr_t addr;
-    mshr_target_t target;
-  } target_write_t;
-
-  mshr_entry_t   [Mshrs-1:0] table_fill_entries;
-  mshr_event_t               axi_table_accept;
-  mshr_event_t               fill_table_claim_f0;
-  mshr_event_t               fill_table_write_f3;
-  mshr_event_t               fill_table_release_f5;
-  logic                      fill_target_read_en_f1;
-  target_addr_t              fill_target_read_addr_f1;
-  mshr_target_t              target_fill_data_f2;
-  logic                      cmd_allocate_p3;
-  target_slot_t              cmd_slot_p3;
-  target_write_t             target_write_p4_q;
-  target_write_t             target_write_p4_d;
-  logic                      target_write_p4_en;
-  axi_read_req_t             cmd_read_req_p3;
-  logic                      read_queue_pop;
-  logic                      read_queue_empty;
+  mshr_entry_t  [Mshrs-1:0] table_fill_entries;
+  target_slot_t [Mshrs-1:0] table_target_slots;
+  mshr_event_t              axi_table_accept;
+  mshr_event_t              fill_table_claim_f0;
+  mshr_event_t              fill_table_write_f3;
+  mshr_event_t              fill_table_release_f5;
+  logic                     fill_target_read_en_f1;
+  target_addr_t             fill_target_read_addr_f1;
+  mshr_target_t             target_fill_data_f2;
 
   // STATE TABLE AND CAMS
   assign axi_table_accept.valid = axi_mshr_accept_valid;
@@ -77,70 +62,30 @@ module sfl_mshr
       .fill_table_claim_f0  (fill_table_claim_f0),
       .fill_table_write_f3  (fill_table_write_f3),
       .fill_table_release_f5(fill_table_release_f5),
-      .table_fill_entries   (table_fill_entries)
+      .table_fill_entries   (table_fill_entries),
+      .table_target_slots   (table_target_slots)
   );
 
   // TARGET LISTS
-  // One RAM row per target place. The write is registered to take the late P3 command off the
-  // RAM inputs. The walk reads a list no earlier than two cycles after its last join, because
-  // joins stop the cycle after the R beat's push, the claim comes a cycle after the push at the
-  // earliest, and the walk starts the cycle after the claim.
-  assign cmd_slot_p3 = pipe_mshr_cmd_p3.allocate ? '0 :
-      target_slot_t'(table_fill_entries[pipe_mshr_cmd_p3.index].targets);
-
-  always_comb begin
-    target_write_p4_d.valid  = pipe_mshr_cmd_p3.valid;
-    target_write_p4_d.addr   = {pipe_mshr_cmd_p3.index, cmd_slot_p3};
-    target_write_p4_d.target = pipe_mshr_cmd_p3.target;
-  end
-
-  assign target_write_p4_en = pipe_mshr_cmd_p3.valid || target_write_p4_q.valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) target_write_p4_q <= '0;
-    else if (target_write_p4_en) target_write_p4_q <= target_write_p4_d;
-  end
-
-  sfl_ram_1r1w #(
-      .DEPTH(TargetSlots),
-      .WIDTH(TargetWordBits)
-  ) u_targets (
-      .clk    (clk),
-      .rd_en  (fill_target_read_en_f1),
-      .rd_addr(fill_target_read_addr_f1),
-      .rd_data(target_fill_data_f2),
-      .wr_en  (target_write_p4_q.valid),
-      .wr_addr(target_write_p4_q.addr),
-      .wr_mask('1),
-      .wr_data(target_write_p4_q.target)
+  sfl_mshr_targets u_targets (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
+      .table_target_slots      (table_target_slots),
+      .fill_target_read_en_f1  (fill_target_read_en_f1),
+      .fill_target_read_addr_f1(fill_target_read_addr_f1),
+      .target_fill_data_f2     (target_fill_data_f2)
   );
 
   // AXI READ REQUESTS
-  // Every allocation fetches its line, in allocation order.
-  assign cmd_allocate_p3 = pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate;
-  assign cmd_read_req_p3.tag = pipe_mshr_cmd_p3.index;
-  assign cmd_read_req_p3.addr = pipe_mshr_cmd_p3.addr;
-  assign read_queue_pop = mshr_axi_read_req_valid && axi_mshr_read_req_ready;
-
-  // Fullness is never needed: at most one request per MSHR is queued.
-  // verilator lint_off PINCONNECTEMPTY
-  sfl_fifo #(
-      .DEPTH(Mshrs),
-      .WIDTH(ReadReqBits)
-  ) u_read_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (cmd_allocate_p3),
-      .push_data(cmd_read_req_p3),
-      .pop      (read_queue_pop),
-      .pop_data (mshr_axi_read_req),
-      .full     (),
-      .empty    (read_queue_empty),
-      .count    ()
+  sfl_mshr_read_queue u_read_queue (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .pipe_mshr_cmd_p3       (pipe_mshr_cmd_p3),
+      .mshr_axi_read_req_valid(mshr_axi_read_req_valid),
+      .mshr_axi_read_req      (mshr_axi_read_req),
+      .axi_mshr_read_req_ready(axi_mshr_read_req_ready)
   );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign mshr_axi_read_req_valid = !read_queue_empty;
 
   // FILL ENGINE
   sfl_fill_engine u_fill_engine (

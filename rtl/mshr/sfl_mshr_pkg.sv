@@ -1,4 +1,4 @@
-// Types shared by the MSHR table and the fill engine.
+// Types shared by the parts of the MSHR file.
 package sfl_mshr_pkg;
 
   import sfl_pkg::*;

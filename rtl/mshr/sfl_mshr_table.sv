@@ -17,7 +17,8 @@ module sfl_mshr_table
     input  mshr_event_t                   fill_table_claim_f0,
     input  mshr_event_t                   fill_table_write_f3,
     input  mshr_event_t                   fill_table_release_f5,
-    output mshr_entry_t      [ Mshrs-1:0] table_fill_entries
+    output mshr_entry_t      [ Mshrs-1:0] table_fill_entries,
+    output target_slot_t     [ Mshrs-1:0] table_target_slots
 );
 
   typedef struct packed {
@@ -90,6 +91,12 @@ module sfl_mshr_table
   end
 
   assign table_fill_entries = entry_q;
+
+  // NEXT TARGET PLACE OF EVERY ENTRY
+  // A full entry takes no join, so its count never needs the carry bit here.
+  for (genvar i = 0; i < Mshrs; i++) begin : g_slot
+    assign table_target_slots[i] = target_slot_t'(entry_q[i].targets);
+  end
 
   // FREE COUNT AND INDEX
   always_comb begin
