@@ -2334,6 +2334,7 @@ void list_cases() {
 int main(int argc, char** argv) {
   const char* name = nullptr;
   unsigned verilator_seed = 1;
+  unsigned traffic_seed = 0;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--list")) {
       sfl::list_cases();
@@ -2341,13 +2342,19 @@ int main(int argc, char** argv) {
     }
     if (!std::strcmp(argv[i], "--case") && i + 1 < argc) name = argv[++i];
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) verilator_seed = unsigned(std::atoi(argv[++i]));
+    if (!std::strcmp(argv[i], "--traffic-seed") && i + 1 < argc) traffic_seed = unsigned(std::atoi(argv[++i]));
   }
   const sfl::CaseEntry* entry = name ? sfl::find_case(name) : nullptr;
   if (!entry) {
     std::printf("FAIL unknown case %s\n", name ? name : "(none)");
     return 2;
   }
-  bool pass = entry->run(sfl::CaseArgs{entry->name, entry->seed, verilator_seed});
+
+  // A --seed alone changes only the RAM and flop start-up of a case other than
+  // the soak. --traffic-seed also moves its row seed, for extra seeds outside CI.
+  uint64_t seed = entry->seed;
+  if (traffic_seed != 0) seed ^= 0xbf58476d1ce4e5b9ull * traffic_seed;
+  bool pass = entry->run(sfl::CaseArgs{entry->name, seed, verilator_seed});
   std::printf("%s %s\n", pass ? "PASS" : "FAIL", entry->name);
   return pass ? 0 : 1;
 }
