@@ -189,7 +189,15 @@ struct CheckCounts {
   uint64_t way_state = 0;          // way disables and enables checked when seen done
   uint64_t replaced_disable = 0;   // way disables checked after another command took their place
   uint64_t replaced_enable = 0;    // the same for way enables
+  uint64_t ce_unseen = 0;          // corrected counts whose bit the scrubber set out of the check's sight
 };
+
+struct CorrectableWords {
+  unsigned tag = 0;
+  unsigned data = 0;
+};
+
+unsigned fewer(unsigned before, unsigned after) { return before > after ? before - after : 0; }
 
 struct Running {
   bool active = false;
@@ -246,6 +254,7 @@ class Soak {
   void settle();
 
   // CHECKS
+  CorrectableWords correctable_words();
   void check_errors();
   void sample_record();
   bool record_matches(uint32_t info, uint64_t line, uint32_t set, uint32_t id, size_t errors_from,
@@ -283,6 +292,7 @@ class Soak {
   std::vector<unsigned> predictor_errors_;
   bool tag_ce_ = false;
   bool data_ce_ = false;
+  CorrectableWords corrected_after_clear_;  // by the scrubber between the count and ERR_STATUS clears
   uint64_t injected_ = 0;
   uint64_t lines_lost_ = 0;
   uint64_t sampler_upsets_ = 0;
@@ -705,6 +715,21 @@ bool Soak::run_quiet(const Command& command) {
 }
 
 // ERROR RECORDS
+// Correctable tag words and data granules left in the RAMs, read through the
+// backdoor in no cycles
+CorrectableWords Soak::correctable_words() {
+  CorrectableWords words;
+  for (unsigned set = 0; set < backdoor::sets(); ++set) {
+    for (unsigned way = 0; way < kWays; ++way) {
+      TagView tag;
+      DataView data;
+      if (backdoor::read_tag(set, way, &tag) && tag.ecc == 1) ++words.tag;
+      if (backdoor::read_data(set, way, &data)) words.data += unsigned(__builtin_popcount(data.ce_granules));
+    }
+  }
+  return words;
+}
+
 // At a quiet point every AXI error and unknown opcode since the previous check
 // has reached the registers. Injected ECC errors may still wait for a lookup,
 // so their types are allowed but not required.
@@ -726,6 +751,7 @@ void Soak::check_errors() {
                      (predictor_errors_.empty() ? 0 : 1u << SFL_ERR_PRED_ECC);
   bool recorded_ecc = allowed & ((1u << SFL_ERR_TAG_UE) | (1u << SFL_ERR_DATA_UE) | (1u << SFL_ERR_PRED_ECC));
 
+  CorrectableWords before_status = correctable_words();
   uint32_t status = tb_.read_reg(SFL_ERR_STATUS_OFFSET);
   uint32_t enable = tb_.read_reg(SFL_IRQ_ENABLE_OFFSET);
   if ((status & required) != required || (status & ~allowed) != 0) {
@@ -735,13 +761,27 @@ void Soak::check_errors() {
   if (tb_.irq() != ((status & enable) != 0)) tb_.fail("slice_irq does not follow ERR_STATUS and IRQ_ENABLE");
   status_seen_ |= status;
 
-  // Corrected counts move together with their status bits
+  // Corrected counts move together with their status bits. The scrubber
+  // still runs at a quiet point, and a word it corrects after the ERR_STATUS
+  // read or between the two clears of the previous check leaves a count with
+  // no bit seen. Such a count may not exceed the words corrected then, which
+  // the backdoor sees as gone from the RAMs.
   uint32_t tag_count = tb_.read_reg(SFL_CE_TAG_COUNT_OFFSET);
   uint32_t data_count = tb_.read_reg(SFL_CE_DATA_COUNT_OFFSET);
-  if ((tag_count != 0) != bool((status >> SFL_ERR_TAG_CE) & 1) ||
-      (data_count != 0) != bool((status >> SFL_ERR_DATA_CE) & 1)) {
-    tb_.fail("CE_TAG_COUNT " + std::to_string(tag_count) + " and CE_DATA_COUNT " +
-             std::to_string(data_count) + " against ERR_STATUS " + hex64(status));
+  CorrectableWords before_clear = correctable_words();
+  unsigned tag_unseen = corrected_after_clear_.tag + fewer(before_status.tag, before_clear.tag);
+  unsigned data_unseen = corrected_after_clear_.data + fewer(before_status.data, before_clear.data);
+  bool tag_bit = (status >> SFL_ERR_TAG_CE) & 1;
+  bool data_bit = (status >> SFL_ERR_DATA_CE) & 1;
+  if ((tag_count != 0) != tag_bit || (data_count != 0) != data_bit) {
+    if ((tag_bit || tag_count <= tag_unseen) && (data_bit || data_count <= data_unseen)) {
+      ++counts_.ce_unseen;
+    } else {
+      tb_.fail("CE_TAG_COUNT " + std::to_string(tag_count) + " and CE_DATA_COUNT " +
+               std::to_string(data_count) + " against ERR_STATUS " + hex64(status) + " with " +
+               std::to_string(tag_unseen) + " tag words and " + std::to_string(data_unseen) +
+               " granules corrected out of its sight");
+    }
   }
   tb_.write_reg(SFL_CE_TAG_COUNT_OFFSET, 0);
   tb_.write_reg(SFL_CE_DATA_COUNT_OFFSET, 0);
@@ -764,6 +804,9 @@ void Soak::check_errors() {
              " ID " + hex64(id) + " matches no error event or injection");
   }
   tb_.write_reg(SFL_ERR_STATUS_OFFSET, 0x3ffe);
+  CorrectableWords after_clear = correctable_words();
+  corrected_after_clear_.tag = fewer(before_clear.tag, after_clear.tag);
+  corrected_after_clear_.data = fewer(before_clear.data, after_clear.data);
   tb_.write_reg(SFL_ERR_INFO_OFFSET, 1);
   errors_seen_ = errors.size();
   unknown_seen_ = unknown.size();
@@ -983,6 +1026,7 @@ void Soak::slice_reset() {
   data_ue_.clear();
   predictor_errors_.clear();
   tag_ce_ = data_ce_ = false;
+  corrected_after_clear_ = CorrectableWords{};
   unsettled_.clear();
 
   MeshRequest first;
@@ -1113,11 +1157,11 @@ bool Soak::run() {
 void Soak::print_counts() {
   std::printf("checks: WB_ERROR %llu (%llu required, %llu with an error B in the cycle before the access or in "
               "it, %llu with one just before that), way state %llu when done and %llu and %llu after a way "
-              "disable and enable were replaced\n",
+              "disable and enable were replaced, corrected counts %llu times ahead of their bit\n",
               (unsigned long long)counts_.wb_error, (unsigned long long)counts_.wb_error_required,
               (unsigned long long)counts_.wb_error_edge, (unsigned long long)counts_.wb_error_before,
               (unsigned long long)counts_.way_state, (unsigned long long)counts_.replaced_disable,
-              (unsigned long long)counts_.replaced_enable);
+              (unsigned long long)counts_.replaced_enable, (unsigned long long)counts_.ce_unseen);
 }
 
 // DIRECTED RUNS
