@@ -756,6 +756,7 @@ bool data_ue_traffic(TopTb& tb) {
   };
 
   unsigned planted = 0;
+  unsigned skipped = 0;
   for (unsigned round = 0; round < 3 && tb.failures() < 8; ++round) {
     tb.clear_agents();
     for (uint8_t p = 0; p < 4; ++p) tb.add_agent(agent(p, 250));
@@ -769,6 +770,18 @@ bool data_ue_traffic(TopTb& tb) {
         if (!view.valid || !view.dirty || view.ecc != 0 || rng.below(3) != 0) continue;
         uint8_t granules = uint8_t(1u << rng.below(kGranules));
         if (rng.below(2)) granules |= uint8_t(1u << rng.below(kGranules));
+
+        // Two more flips in a granule that is already in error or poisoned
+        // can read back as correctable, past what SECDED detects, so such a
+        // line is left alone
+        DataView before = data_at(tb, set, way);
+        if ((before.ce_granules | before.ue_granules) & granules) {
+          std::printf("cycle %llu: line %s left alone, granules %s already in error\n",
+                      (unsigned long long)tb.cycle(), hex64(view.line_addr).c_str(),
+                      hex64((before.ce_granules | before.ue_granules) & granules).c_str());
+          ++skipped;
+          continue;
+        }
         if (!tb.checker().poison_resident(view.line_addr, granules)) {
           tb.fail("data checker does not take line " + hex64(view.line_addr) + " as dirty");
           continue;
@@ -779,7 +792,7 @@ bool data_ue_traffic(TopTb& tb) {
     }
   }
   if (planted < 8) tb.fail("only " + std::to_string(planted) + " dirty lines poisoned");
-  std::printf("poisoned %u dirty lines under traffic\n", planted);
+  std::printf("poisoned %u dirty lines under traffic, %u left alone\n", planted, skipped);
 
   // Every poisoned granule must reach memory as it is
   if (run_command(tb, SFL_MAINT_CLEAN_ALL, 0)) {
