@@ -303,7 +303,9 @@ they check the fields again after each injection.
      - four requesters over six crowded sets. Dirty lines are poisoned at
        three idle points, and the data checker then expects exactly those
        granules poisoned in every read and write-back, up to a final
-       ``CLEAN_ALL`` and a memory check.
+       ``CLEAN_ALL`` and a memory check. A line is left alone when a granule
+       picked for it is already in error or poisoned, because two more
+       flips there can read back as correctable.
    * - ``top/ecc_predictor``
      - a correctable and an uncorrectable error in each predictor copy sets
        ``STATUS.SRRIP_FORCE`` and records ``PRED_ECC`` with the entry index.
@@ -959,7 +961,11 @@ We check, beside the data checker and the port rules of every case:
    * - error records
      - every AXI error and unknown opcode since the previous quiet point has
        its ``ERR_STATUS`` bit, no bit is set for an error not caused, and
-       the correctable counts are nonzero exactly when their bits are set. A
+       the correctable counts are nonzero exactly when their bits are set.
+       The scrubber runs on at a quiet point, so a count may lead its bit by
+       the tag words or granules it corrected after the ``ERR_STATUS`` read
+       or between the clears of the counts and of ``ERR_STATUS`` at the
+       previous quiet point, as the backdoor sees them leave the RAMs. A
        valid ``ERR_INFO`` matches one of the events or injections (line, ID,
        response, opcode, set, way, granules, ``DIRTY_LOSS``,
        ``OCC_SUSPECT``). ``VALID`` and ``OVERFLOW`` follow the event count
@@ -1250,6 +1256,138 @@ enable.
    110, 299, 44, 0, 147, 0
    111, 334, 36, 0, 158, 1
    112, 289, 34, 0, 134, 0
+
+Seeds 301 to 324 ran on the present RTL with ``make soak JOBS=2
+SOAK_SEEDS="301 302 ... 324"``, 24 phases each and two at a time. Twenty-three
+passed. Seed 303 failed at its 14th quiet point (cycle 729,460) with
+``CE_DATA_COUNT`` at 1 and ``ERR_STATUS.DATA_CE`` clear. The testbench was at
+fault. At the quiet point before, with ``SCRUB_INTERVAL`` at 1, the scrubber
+corrected a granule in the 12 cycles between the clear of the counts (cycle
+687,399) and the clear of ``ERR_STATUS`` (cycle 687,411), as a backdoor count
+of the correctable granules showed, and the next phase found no data error.
+The count kept 1 while its bit was cleared. With the rule given in the check
+table above, seed 303 passes with the command the soak target runs and takes
+the allowance once, and the table gives that run. The other 23 seeds were
+not run again. Their check never found a count ahead of its bit, and the
+backdoor reads of the rule take no cycles, so the rule should leave their
+runs as they were (``top/soak_1`` at seed 1 gives the same log with and
+without it).
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 8 8 16 16 12 14 13 13
+
+   Seed, Result, Cycles, Requests, Turnover, Invalidates under traffic, Sampler upsets, Predictor errors
+   301, pass, "1,336,990", "379,939", 5.26, 229, 284, 30
+   302, pass, "1,223,609", "369,965", 5.11, 222, 299, 22
+   303, pass, "1,224,195", "381,796", 5.21, 247, 299, 28
+   304, pass, "1,173,083", "378,177", 5.29, 212, 280, 22
+   305, pass, "1,373,422", "377,071", 5.31, 210, 225, 18
+   306, pass, "1,408,648", "385,688", 5.39, 169, 307, 26
+   307, pass, "1,474,239", "391,257", 5.30, 248, 270, 19
+   308, pass, "1,389,419", "363,935", 5.12, 231, 270, 21
+   309, pass, "1,367,859", "405,631", 5.67, 234, 310, 26
+   310, pass, "1,329,997", "371,875", 5.15, 197, 252, 23
+   311, pass, "1,340,322", "371,465", 5.17, 224, 273, 24
+   312, pass, "1,358,591", "378,667", 5.25, 192, 267, 22
+   313, pass, "1,133,860", "369,667", 5.08, 245, 257, 29
+   314, pass, "1,122,246", "412,544", 5.67, 187, 282, 33
+   315, pass, "1,230,681", "364,565", 5.19, 237, 282, 22
+   316, pass, "1,270,178", "384,706", 5.22, 198, 274, 24
+   317, pass, "1,244,336", "362,583", 5.12, 219, 274, 16
+   318, pass, "1,375,891", "404,071", 5.53, 206, 276, 23
+   319, pass, "1,525,021", "358,102", 5.02, 233, 264, 14
+   320, pass, "1,186,265", "364,519", 5.21, 196, 282, 22
+   321, pass, "1,414,581", "388,240", 5.35, 230, 267, 16
+   322, pass, "1,236,381", "372,684", 5.18, 244, 290, 22
+   323, pass, "1,382,559", "377,808", 5.21, 212, 238, 26
+   324, pass, "1,127,063", "352,623", 4.97, 257, 290, 22
+
+In longer runs random traffic does reach the edge of the ``WB_ERROR`` window.
+Seeds 304, 306, 308, 309, 316 and 324 took seven error B responses in the
+cycle before the access phase or in it (two in seed 324), and seeds 312 and
+317 one each just before it. Only seed 301 checked a replaced way disable, and
+no seed a replaced way enable. ``SAMPLER_DROPS`` read ``0x10000`` (one lost
+training pair) at the end of seeds 301, 305, 306, 309 and 321 and 0 in the
+others.
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 10 14 14 14 14 16 18
+
+   Seed, ``WB_ERROR`` checks, bit required, error B at the edge, error B just before it, way state when done, way command replaced
+   301, 289, 41, 0, 0, 139, 1
+   302, 297, 36, 0, 0, 151, 0
+   303, 307, 31, 0, 0, 142, 0
+   304, 293, 39, 1, 0, 168, 0
+   305, 277, 39, 0, 0, 119, 0
+   306, 329, 40, 1, 0, 135, 0
+   307, 346, 52, 0, 0, 161, 0
+   308, 254, 44, 1, 0, 112, 0
+   309, 315, 34, 1, 0, 169, 0
+   310, 238, 40, 0, 0, 131, 0
+   311, 297, 40, 0, 0, 130, 0
+   312, 311, 38, 0, 1, 146, 0
+   313, 344, 48, 0, 0, 163, 0
+   314, 349, 31, 0, 0, 157, 0
+   315, 249, 34, 0, 0, 132, 0
+   316, 339, 32, 1, 0, 130, 0
+   317, 303, 32, 0, 1, 132, 0
+   318, 325, 35, 0, 0, 147, 0
+   319, 287, 36, 0, 0, 142, 0
+   320, 327, 38, 0, 0, 147, 0
+   321, 330, 38, 0, 0, 170, 0
+   322, 276, 37, 0, 0, 142, 0
+   323, 295, 35, 0, 0, 113, 0
+   324, 273, 47, 2, 0, 120, 0
+
+The other random cases take their traffic from the seed of their row, so
+``--seed`` alone changes only their start-up state. ``--traffic-seed <n>`` on
+the harness binary also moves the row seed, which the case prints in its first
+line. The cases below ran from the harness binary with ``--case <case> --seed
+<n> --traffic-seed <n>``, two at a time, on the present RTL.
+``top/ecc_data_ue_traffic`` failed at 308 on the harness before it left
+alone a line whose picked granule was already poisoned. There a granule
+poisoned in an earlier round took two more flips and read back as
+correctable, so its poison was lost. This is a testbench fault, because
+SECDED detects two flipped bits in a clean word, not two more in a word
+already in error. With the rule all 16 of its seeds pass, and seeds 302,
+308, 314 and 316 each left one line alone. At seed 1 it still poisons 87
+lines and checks 722 memory writes.
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 40 14 16 30
+
+   Case, Traffic seeds, Result, Cycles
+   ``top/reads``, 301 to 316, 16 of 16 pass, "40,023 to 40,247"
+   ``top/writes``, 301 to 316, 16 of 16 pass, "39,025 to 39,506"
+   ``top/partial_writes``, 301 to 316, 16 of 16 pass, "40,878 to 41,960"
+   ``top/backpressure``, 301 to 316, 16 of 16 pass, "41,677 to 42,384"
+   ``top/same_line_stream``, 301 to 316, 16 of 16 pass, "39,571 to 40,187"
+   ``top/stashes``, 301 to 316, 16 of 16 pass, "49,190 to 51,712"
+   ``top/commit_under_traffic``, 301 to 316, 16 of 16 pass, "40,737 to 41,391"
+   ``top/rr_reset_mid_traffic``, 301 to 316, 16 of 16 pass, "50,258 to 53,719"
+   ``top/err_axi_targets_under_load``, 301 to 316, 16 of 16 pass, "41,692 to 43,145"
+   ``top/ecc_data_ue_traffic``, 301 to 316, 16 of 16 pass, "41,819 to 42,678"
+   ``top/axi_errors``, 301 to 316, 16 of 16 pass, "38,683 to 39,110"
+   ``top/err_record_overflow_traffic``, 301 to 316, 16 of 16 pass, "43,566 to 45,406"
+   ``top/apb_sweep_under_traffic``, 301 to 316, 16 of 16 pass, "108,872 to 109,007"
+   ``top/secondary_misses``, 301 to 308, 8 of 8 pass, "21,934 to 22,221"
+   ``top/write_through``, 301 to 308, 8 of 8 pass, "25,560 to 28,573"
+   ``top/dirty_victims``, 301 to 308, 8 of 8 pass, "74,510 to 75,144"
+   ``top/bypass``, 301 to 308, 8 of 8 pass, "26,137 to 28,871"
+   ``top/apb_mixed_fields_under_traffic``, 301 to 308, 8 of 8 pass, "42,324 to 42,787"
+   ``top/err_fill_error_then_ecc``, 301 to 308, 8 of 8 pass, "39,812"
+   ``top/err_wb_error_during_walks``, 301 to 308, 8 of 8 pass, "112,832 to 113,572"
+   ``top/exact_reconfig``, 301 to 308, 8 of 8 pass, "53,843 to 62,482"
+   ``top/dr4_hit_fill_mix``, 301 to 308, 8 of 8 pass, "43,139 to 43,295"
+   ``top/maint_clean_inval``, 301 to 308, 8 of 8 pass, "156,842 to 158,476"
+   ``top/reset_mid_maint``, 301 to 308, 8 of 8 pass, "285,893 to 291,237"
+   ``top/way_disable_write_race``, 301 to 308, 8 of 8 pass, "53,527 to 53,716"
+   ``top/err_mesh_credit_orphan``, 301 to 308, 8 of 8 pass, "41,419 to 42,499"
+   ``top/ras_multiple_errors``, 301 to 308, 8 of 8 pass, "2,724"
+   ``top/err_fetch_error_meets_maint``, 301 to 308, 8 of 8 pass, "53,455 to 53,465"
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
