@@ -191,9 +191,10 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - At 2,048 sets dueling trails by 12.9% on alternating phases, where the selector follows the previous phase, and by 8.9%, 4.1% and 1.0% on cyclic, partition mix and aliased signatures (older RTL) (Replacement quality, Set dueling).
 - On aliased signatures the forced learned policy takes 17.6% more misses than SRRIP and 2.2% more than LRU at 256 sets, and 11.0% and 5.3% at 2,048 sets (older RTL), and no target covers that family (Replacement quality, The learned policy on aliased signatures).
 - `make quality-full` takes 43 minutes of CPU time and 28 minutes with `JOBS=2`, and a family can take 17 to 25 minutes on a busy host (Replacement quality, Run time).
-- The soak's random traffic seldom replaces a way disable or enable before it is seen done and never hits the `WB_ERROR` window, so `top/soak_replaced_way` and `top/soak_wb_error_window` drive both (Test plan, Soak).
+- The soak's random traffic seldom replaces a way disable or enable before it is seen done, and at the CI seeds never hits the `WB_ERROR` window (9 times over the 24 seeds 301 to 324 of `make soak`), so `top/soak_replaced_way` and `top/soak_wb_error_window` drive both (Test plan, Soak).
 - No bound checker asserts `WB_ERROR` or the disabled-way mask, so each of the four faults planted in copies of the RTL was caught in CI by a testbench check, two only by the directed cases (Test plan, Planted faults).
 - The write-back checks cannot see a duplicate write-back that leaves the line's bytes and poison as they were, because such a write carries no later version of the line (Test plan, Invariants of the random cases).
 - Lines in the scope of an invalidate under traffic go unchecked until the next quiet point, because the invalidate may drop a write completed before it or keep a later one (Test plan, Soak).
 - The whole-slice invalidate runs at quiet points only, because under traffic it would leave every written line unknown until the next one (Test plan, Soak).
 - The CI soak seeds turn the cache over only 1.29 to 1.39 times at seed 1, against 5.15 to 5.48 times on the 24-phase seeds 101 to 112 of `make soak` (Test plan, Soak).
+- A data granule found uncorrectable keeps its stored word until it is written, so two more flipped bits in it can decode as a correctable word and lose its poison, because SECDED detects at most two flipped bits in a word (Test plan, Soak).
