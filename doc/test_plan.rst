@@ -355,6 +355,37 @@ they check the fields again after each injection.
        tag CE elsewhere in the set does not set ``MULTIPLE`` on a data
        record. A tag UE and a data UE in one read hit record the tag error
        and set ``OVERFLOW``.
+   * - ``top/ras_multiple_errors``
+     - correctable errors counted beside an uncorrectable one in the same
+       read. A tag UE between two correctable ways of a set with four lines
+       adds 2 to ``CE_TAG_COUNT``, sets ``TAG_CE`` and ``TAG_UE`` and records
+       the damaged way with ``MULTIPLE``, after which all three words read
+       clean and the damaged way invalid. A data UE beside two correctable
+       granules of the hit line returns memory's bytes with granule 1
+       poisoned, adds 2 to ``CE_DATA_COUNT`` and records line, way and
+       granule with ``MULTIPLE``. A lone UE of either kind records no
+       ``MULTIPLE`` and counts nothing, and sixteen correctable ways of a
+       full set add 16 to ``CE_TAG_COUNT`` and leave no record.
+   * - ``top/tag_ue_masked_victim``
+     - a miss of partition 1, whose mask holds only ways 8 to 15, in a full
+       set with uncorrectable words in ways 2 and 10. The lowest damaged way
+       is repaired to invalid, the miss installs in way 10, and the raw
+       owners of both ways (partitions 0 and 2) lose one line each. In a
+       second set the higher damaged way is invalid by its raw valid bit and
+       moves no counter. Tag words through the backdoor, ``OCCUPANCY`` after
+       every step, the record with ``MULTIPLE``, ``DIRTY_LOSS`` and
+       ``OCC_SUSPECT``, and ``ERR_SET``.
+   * - ``top/backdoor_self_check``
+     - the backdoor itself. Its set count matches ``PARAMS``, and it refuses
+       a row or way that does not exist. After 160 requests compared exactly
+       over 20 lines in each of three sets, the tag and data words of those
+       sets and of three sets picked at random read as the model holds them.
+       An injected correctable tag and data error reads back correctable with
+       the line unchanged, and the read hit that follows counts one of each
+       and sets ``TAG_CE`` and ``DATA_CE``. A stuck tag bit reads
+       correctable again after the repair and is counted on each of two
+       reads, an injected UE reads uncorrectable, and the predictor and
+       sampler injections are accepted.
 
 The sampler checker holds its row rules on a shadow of the rows the sampler
 wrote, not on the RAM read. Written entries are aged 1 to 127 when read, and
