@@ -92,9 +92,9 @@ Features
    * - occupancy, miss counters, dueling selectors, forwarding
      - ``unit/partition_ctrl/tb_sfl_partition_ctrl``,
        ``unit/partition_ctrl/tb_sfl_quota_pipe``,
-       ``top/duel_sel_saturation``
+       ``top/duel_sel_saturation``, ``top/quota_reserved_victim_rules``
    * - predictor lookup, training, flush, ECC
-     - ``unit/predictor/tb_sfl_predictor``
+     - ``unit/predictor/tb_sfl_predictor``, ``top/predictor_entry_saturation``
    * - sampler expiry, match, replacement, rotation, row upsets
      - ``unit/predictor/tb_sfl_sampler``
    * - maintenance commands, refusal, clean completion, way disable,
@@ -952,11 +952,13 @@ requests as they are). ``unit/regs/tb_sfl_regs`` and
 Checklist rules
 ---------------
 
-The cases in ``dv/top/sfl_top_checklist_cases.cpp`` check three rules of the
+The cases in ``dv/top/sfl_top_checklist_cases.cpp`` check rules of the
 requirements that no other top-level case asserted: the victim rules while a
-way is being disabled, the saturation of the dueling selectors, and flits
-driven while the logic is in reset. Their expected values come from the
-interface specification and the reference model.
+way is being disabled, the saturation of the dueling selectors, flits driven
+while the logic is in reset, the reserved-way and minimum-quota rules under
+traffic, and the saturation of a predictor entry. The table also holds
+``top/rr_max_quota_own_lines`` on the maximum quota. Their expected values
+come from the interface specification and the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -1006,11 +1008,66 @@ interface specification and the reference model.
        data checker, and no response comes for the flit. After the traffic
        the error registers still read 0 and exactly 32 credits of each kind
        are back.
+   * - A way reserved by a fetch is never eligible. A line inside its
+       owner's mask is not eligible for another partition while the owner
+       holds ``QUOTA.MIN`` lines or fewer
+     - ``top/quota_reserved_victim_rules``
+     - partitions 0 to 3 with masks 0xFFFF, 0x00FF, 0xFF00 and 0x0FF0,
+       minimum quotas 0, 40, 40 and 24, maximum quotas 0xFFFF, 80, 80 and 48,
+       and forced SRRIP send reads, full-line writes and partial writes to
+       16 sets only, with an AXI read latency of 300 to 900 cycles. The tag
+       words of those sets are read through the backdoor every other cycle,
+       and their valid lines are each partition's whole occupancy. A way may
+       not take a new line while its old line had an AXI read outstanding at
+       the scans before and after the change. A line inside its owner's mask
+       may go to another partition only while the owner holds more than
+       ``QUOTA.MIN`` lines, where the owner's installs seen up to 8 cycles
+       later and its losses seen up to 8 cycles earlier count in its favour,
+       because the order of installs close together is not known from the
+       scans. At each quiet point ``OCCUPANCY`` must equal the count, stay
+       within ``QUOTA.MAX``, and not fall below ``QUOTA.MIN`` once above it.
+       Then a read of partition 4 in each of eight sets has its R beat held,
+       and partition 4's mask is committed to 0, so that each held way is the
+       only line outside its owner's mask and the preferred victim of every
+       miss. Partition 0 misses 600 times into those sets beside the other
+       traffic. After the release a read miss of partition 0 in each set must
+       take the held way. The case fails unless at least 100 installs of the
+       traffic met a reserved way in their mask, 32 met a held way, each of
+       partitions 1 to 3 had a protected line met by 20 installs, and a loss
+       took each of them down to exactly ``QUOTA.MIN``.
+   * - A partition at or above ``QUOTA.MAX`` replaces only its own lines. A
+       miss with none of them eligible is bypassed or written through
+     - ``top/rr_max_quota_own_lines``
+     - requests one at a time against the reference model, with forced
+       SRRIP. Partition 3 holds four lines in a set whose other ways are
+       invalid, a second set holds ten lines of partition 0, and a full third
+       set holds three lines of partition 3 among thirteen of partition 0.
+       ``QUOTA.MAX[3]`` is committed equal to the occupancy of 7, and
+       partition 3 sends 36 reads, full-line writes and partial writes of new
+       lines to the three sets in turn. Response, AXI reads and write-backs
+       are compared after each, ``OCCUPANCY[3]`` must read 7 after each, and
+       every counter is compared at the end. The case fails unless the model
+       replaced an own line and bypassed or wrote through at least once.
+   * - A predictor entry saturates at 127
+     - ``top/predictor_entry_saturation``
+     - requests one at a time against the reference model, with forced
+       SRRIP. A stream of 240 new lines of one signature into a sampled set
+       trains its miss entry with 127 from the 33rd access on, and 150 read
+       hits of one line then train a hit entry with distance 1. After a
+       predictor flush with ``PRED_RESET_VALUE`` 0 the same hits train that
+       entry from 0 to 1. Both copies of the entry are read through the
+       backdoor after every request and must equal the model with a clean
+       check, and 64 random entries must read 96 after reset. The case fails
+       unless the model's entry was trained at least 100 times at 127 and
+       50 times at 1. The least distance the sampler can give is 1, so no
+       training step starts below 1 and the floor at 0 is met only through a
+       flush.
 
 Results at seed 1 on the 2,048-set build, each case run from the harness
 binary built by ``make -f dv/top/top.mk`` (without coverage). CPU time is the
-user time of the run. The three cases also pass with Verilator start-up seeds
-2 and 3.
+user time of the run. The five cases of the case file also pass with
+Verilator start-up seeds 2 and 3, which leave their requests as they are.
+``top/rr_max_quota_own_lines`` was run at seed 1 only, from the same binary.
 
 .. list-table::
    :header-rows: 1
@@ -1034,11 +1091,35 @@ user time of the run. The three cases also pass with Verilator start-up seeds
      - pass
      - flits driven in 5, 2, 3 and 22 cycles of reset, nothing recorded.
        17,563 cycles, 3.5 s.
+   * - ``top/quota_reserved_victim_rules``
+     - pass
+     - 3,846 installs, of which 2,811 in the traffic met a reserved way in
+       their mask and 533 met a held way. Protected lines of partitions 1, 2
+       and 3 were met by 1,484, 814 and 920 installs, and 33, 21 and 30
+       losses took those partitions down to ``QUOTA.MIN``. Occupancy read
+       152, 40, 40 and 24 at every quiet point of the traffic, and all 8
+       probes took the released way. 43,222 cycles, 16.3 s.
+   * - ``top/predictor_entry_saturation``
+     - pass
+     - the miss entry reached 127 after 63 stream accesses and was trained
+       177 times more there. The hit entry was trained 98 times at 1, and
+       read 0 after the flush and 1 after the next hit. 50,560 cycles, 6.3 s.
+   * - ``top/rr_max_quota_own_lines``
+     - pass
+     - 24 own lines replaced and 12 misses bypassed or written through.
+       9,693 cycles, 1.8 s.
+
+``SAMPLER_DROPS`` saturation has no top-level case and is checked in the unit
+tests only. Each of its fields needs 65,535 losses to a full queue, so at
+least 65,535 accesses to sampled sets even if every one were lost, while the
+soak, the heaviest traffic of the harness, ends with the register at 0.
 
 To show that the checks can fail, we planted faults on the observation side
 in a throw-away copy of the case file and the harness, built and run as
 above. Each failed with the check's own message, and the same copy with no
-fault selected passes all three cases.
+fault selected passes all three cases. The faults of the two later cases were
+selected at run time in one throw-away build, which passes both cases with
+none selected.
 
 .. list-table::
    :header-rows: 1
@@ -1064,6 +1145,35 @@ fault selected passes all three cases.
      - ``top/reset_flits_in_reset``
      - ``round 0: ERR_STATUS after the sweep (0x50) reads 0xc00``, the
        ``MESH_REQ_CREDIT`` and ``MESH_WDATA_ORPHAN`` bits
+   * - a way taken as reserved until its line is replaced, not until the
+       line's R beat
+     - ``top/quota_reserved_victim_rules``
+     - ``line 0x72e622b9a5 of partition 1 installed in set 1522 way 1
+       between cycles 2975 and 2977, a way reserved by the fetch of line
+       0x13928919fc1``
+   * - ``QUOTA.MIN`` of partition 1 taken as 41 by the loss check
+     - ``top/quota_reserved_victim_rules``
+     - ``partition 1 lost a line inside its mask by cycle 6435 with
+       occupancy at most 41, QUOTA.MIN 41``
+   * - the released way expected in the neighbouring way
+     - ``top/quota_reserved_victim_rules``
+     - ``miss of partition 0 in set 65 did not take way 14, whose line lies
+       outside its owner's mask``
+   * - the occupancy count taken one higher at quiet points
+     - ``top/quota_reserved_victim_rules``
+     - ``traffic round 0: OCCUPANCY[0] reads 152, 152 lines of the partition
+       in the watched sets``
+   * - a way counted as met when its read is no longer outstanding
+     - ``top/quota_reserved_victim_rules``
+     - ``only 29 installs in traffic met a reserved way in their mask`` and
+       ``only 0 installs met a held way outside its owner's mask``
+   * - the entry expected one past 127 instead of saturating
+     - ``top/predictor_entry_saturation``
+     - ``stream access 62: predictor entry 20 copy 0 reads 127``
+   * - the model's ``PRED_RESET_VALUE`` left at 96 for the flush
+     - ``top/predictor_entry_saturation``
+     - ``after the flush: predictor entry 436 copy 0 reads 0 ecc 0, model
+       96``
 
 The cases add no cover point. In the coverage data of ``make test
 TOP_TESTS=1 UNITS= JOBS=2``, ``top/duel_sel_saturation`` hits

@@ -230,6 +230,24 @@ bool read_data(unsigned set, unsigned way, DataView* view) {
   return true;
 }
 
+// The entry's check bits sit below its data bits, as in a tag word
+bool read_predictor(unsigned copy, unsigned index, unsigned* value, unsigned* ecc) {
+  if (copy > 1 || index >= kPredictorEntries) return false;
+  const Ram& ram = registry().predictor[copy];
+  if (ram.scope == nullptr) return false;
+  unsigned low = index & ((1u << kPredSweepBits) - 1);
+  unsigned row = ((index >> (kPredHitBit + 1)) << kPredSweepBits) | low;
+  bool hit = (index >> kPredHitBit) & 1;
+  unsigned base = hit ? 0 : kPredCodeBits;
+  uint64_t check = read_bits(ram, row, base, kPredCheckBits);
+  uint64_t data = read_bits(ram, row, base + kPredCheckBits, kReuseBits);
+  uint64_t fixed = 0;
+  Check result = decode(kReuseBits, data, check, &fixed);
+  *value = unsigned(fixed);
+  *ecc = result == Check::kClean ? 0 : result == Check::kCorrected ? 1 : 2;
+  return true;
+}
+
 // ERROR INJECTION
 bool inject_tag_error(unsigned set, unsigned way, unsigned bits, uint64_t seed) {
   if (!tag_ready(set, way) || bits < 1 || bits > 2) return false;

@@ -39,6 +39,9 @@ unsigned ways();
 // PEEK
 bool read_tag(unsigned set, unsigned way, TagView* view);
 bool read_data(unsigned set, unsigned way, DataView* view);
+// One predictor entry of one copy. ecc reads as in TagView, and value is the
+// corrected reuse distance.
+bool read_predictor(unsigned copy, unsigned index, unsigned* value, unsigned* ecc);
 
 // ERROR INJECTION
 // bits = 1 makes a correctable error, bits = 2 an uncorrectable one. The bits
