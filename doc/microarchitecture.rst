@@ -115,7 +115,10 @@ Operations that take the issue slot are mesh requests from the request table,
 maintenance and walk operations, scrub operations and initialization writes.
 Fills never take it. The maintenance engine takes the slot whenever it has an
 operation ready, unless it took the previous slot and a request is ready, so it
-gets at least every other slot while it has work.
+gets at least every other slot while it has work. In the cycle an operation is
+first presented, it can go only if no request is in flight or ready, which
+lets the sweep after reset take every slot. From its second cycle it waits
+only for the requests and operations of its own set.
 
 .. list-table::
    :header-rows: 1
@@ -187,8 +190,11 @@ Stalls and bypasses
 The pipeline has exactly these.
 
 - Set interlock. Two operations to one set are never between I and P3 at
-  once. An entry of the set becomes ready in the cycle the older operation is
-  in P3, so it is picked one cycle later at the earliest. There is no tag or
+  once. The request table applies a P3 outcome in the next cycle, from a
+  register, so an entry of the set becomes ready in the cycle after an older
+  request's P3 and is picked two cycles after that P3 at the earliest. Behind
+  a maintenance operation it becomes ready in the P3 cycle and is picked one
+  cycle later. There is no tag or
   replacement-state forwarding, and none is needed. The younger operation
   reads tags after the older one wrote them, and reaches P4 after the older
   one's P7 write. ``sfl_maint_lock`` applies the same rule between
@@ -253,16 +259,18 @@ A retried entry keeps its age and sleeps until its wait event. The events are:
 - any write-back entry and tracker entry free (a level)
 
 The any-free events are levels, so a sleeper also wakes when a starvation hold
-is released. The wait is judged in the P3 cycle, and an event in that cycle
-counts, so an entry never sleeps through it. A sleeping entry still blocks
-younger entries for its line.
+is released. The outcome is registered at the request table and applied in the
+cycle after P3, so a retried entry that is ready at once is picked two cycles
+after its P3. The wait is judged over the P3 cycle and the cycle after, and an
+event in either counts, so an entry never sleeps through it. A sleeping entry
+still blocks younger entries for its line.
 
 The hit-response slot's freed pulse is registered in the stash and response
 unit, so it comes the cycle after a queue pop. The P3 release settles late in
 its cycle, so the unit registers it before it frees the slot, and its pulse
 comes two cycles after P3. A slot popped in an entry's P3 cycle, or released
-in that cycle or the one before, therefore reaches the entry as a sleeper and
-wakes it. A slot popped the cycle before, or released two cycles before,
+in that cycle or the one before, therefore comes after P3 and wakes the
+entry. A slot popped the cycle before, or released two cycles before,
 shows in the slot count at P3, and its pulse comes in the P3 cycle, which
 counts.
 

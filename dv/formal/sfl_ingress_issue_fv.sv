@@ -14,6 +14,7 @@ module sfl_ingress_issue_fv
     input req_index_t                  outcome_index,
     input logic                        outcome_retry,
     input logic                        lock_issue_maint_ready,
+    input logic                        lock_issue_maint_first,
     input maint_op_t                   maint_ingress_op
 );
 
@@ -58,6 +59,7 @@ module sfl_ingress_issue_fv
 
   always_comb assume (!accept || (in_use[accept_index] && !table_q.live[accept_index]));
   always_comb assume (!outcome_valid || table_q.in_flight[outcome_index]);
+  always_comb assume (!(lock_issue_maint_ready && lock_issue_maint_first));
 
   // AGE ORDER
   // Induction helpers: both age matrices hold the live entries, in a strict order among the entries
@@ -122,6 +124,7 @@ module sfl_ingress_issue_fv
       .issue_table_read_entry    (issue_table_read_entry),
       .table_issue_read_req      ('0),
       .lock_issue_maint_ready    (lock_issue_maint_ready),
+      .lock_issue_maint_first    (lock_issue_maint_first),
       .maint_ingress_op          (maint_ingress_op),
       .ingress_maint_op_taken    (ingress_maint_op_taken),
       .ingress_pipe_op_p0        (ingress_pipe_op_p0)

@@ -30,23 +30,30 @@ module sfl_ingress_order_chk
     set_t set;
   } slot_t;
 
-  shadow_t                 shadow_q;
-  shadow_t                 shadow_d;
-  logic                    shadow_en;
-  line_addr_t              addr_q         [N];
-  logic       [     N-1:0] accept_onehot;
-  logic       [     N-1:0] done_onehot;
-  logic       [     N-1:0] outcome_onehot;
-  logic       [     N-1:0] pick_blocked;
-  slot_t      [Stages-1:1] window_q;
-  slot_t      [Stages-1:0] window;
-  logic                    sets_distinct;
-  logic                    p0_addr_ok;
+  shadow_t                   shadow_q;
+  shadow_t                   shadow_d;
+  logic                      shadow_en;
+  line_addr_t                addr_q         [N];
+  logic         [     N-1:0] accept_onehot;
+  logic         [     N-1:0] done_onehot;
+  logic         [     N-1:0] outcome_onehot;
+  req_outcome_t              outcome_q;
+  logic         [     N-1:0] pick_blocked;
+  slot_t        [Stages-1:1] window_q;
+  slot_t        [Stages-1:0] window;
+  logic                      sets_distinct;
+  logic                      p0_addr_ok;
 
   // SHADOW TABLE
+  // An outcome takes effect in the table one cycle after P3.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outcome_q <= '0;
+    else outcome_q <= pipe_ingress_outcome_p3;
+  end
+
   assign accept_onehot = req_accept ? (N'(1) << table_accept_index) : '0;
-  assign outcome_onehot = pipe_ingress_outcome_p3.valid ? (N'(1) << pipe_ingress_outcome_p3.entry) : '0;
-  assign done_onehot = pipe_ingress_outcome_p3.outcome.retry ? '0 : outcome_onehot;
+  assign outcome_onehot = outcome_q.valid ? (N'(1) << outcome_q.entry) : '0;
+  assign done_onehot = outcome_q.outcome.retry ? '0 : outcome_onehot;
 
   always_comb begin
     shadow_d = shadow_q;

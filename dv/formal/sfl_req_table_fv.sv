@@ -11,7 +11,7 @@ module sfl_req_table_fv
     input req_index_t                    ingress_table_pair_entry,
     input wdb_index_t                    ingress_table_pair_wdb,
     input logic         [ReqEntries-1:0] issue_table_pick,
-    input logic         [ReqEntries-1:0] lock_table_block_next,
+    input logic         [ReqEntries-1:0] lock_table_block,
     input req_index_t                    issue_table_read_entry,
     input req_outcome_t                  pipe_ingress_outcome_p3,
     input wake_t                         wake
@@ -24,11 +24,14 @@ module sfl_req_table_fv
   logic       [ReqEntries-1:0] table_issue_ready;
   logic       [ReqEntries-1:0] table_issue_valid;
   logic       [ReqEntries-1:0] table_issue_free;
-  logic       [ReqEntries-1:0] table_lock_in_flight_next;
+  logic       [ReqEntries-1:0] table_lock_in_flight;
   set_t       [ReqEntries-1:0] table_lock_set;
   mesh_req_t                   table_issue_read_req;
   logic                        table_credit_free;
   logic       [ReqEntries-1:0] picked_q;  // picked, no outcome yet
+  logic       [ReqEntries-1:0] flight_q;  // picked, outcome not yet applied
+  logic       [ReqEntries-1:0] outcome_onehot;
+  logic       [ReqEntries-1:0] outcome_last_q;
 
   // RESET IN THE FIRST CYCLE
   always_ff @(posedge clk) start_q <= 1'b0;
@@ -47,11 +50,11 @@ module sfl_req_table_fv
       .ingress_table_pair_entry  (ingress_table_pair_entry),
       .ingress_table_pair_wdb    (ingress_table_pair_wdb),
       .issue_table_pick          (issue_table_pick),
-      .lock_table_block_next     (lock_table_block_next),
+      .lock_table_block          (lock_table_block),
       .table_issue_ready         (table_issue_ready),
       .table_issue_valid         (table_issue_valid),
       .table_issue_free          (table_issue_free),
-      .table_lock_in_flight_next (table_lock_in_flight_next),
+      .table_lock_in_flight      (table_lock_in_flight),
       .table_lock_set            (table_lock_set),
       .issue_table_read_entry    (issue_table_read_entry),
       .table_issue_read_req      (table_issue_read_req),
@@ -61,18 +64,39 @@ module sfl_req_table_fv
   );
 
   // ISSUE AND OUTCOME
+  // The table takes an entry out of flight in the cycle after its outcome.
+  assign outcome_onehot = pipe_ingress_outcome_p3.valid ?
+      (ReqEntries'(1) << pipe_ingress_outcome_p3.entry) : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) picked_q <= '0;
-    else
-      picked_q <= (picked_q & ~(pipe_ingress_outcome_p3.valid ?
-          (ReqEntries'(1) << pipe_ingress_outcome_p3.entry) : '0)) | issue_table_pick;
+    if (!rst_n) begin
+      picked_q <= '0;
+      flight_q <= '0;
+      outcome_last_q <= '0;
+    end else begin
+      picked_q <= (picked_q & ~outcome_onehot) | issue_table_pick;
+      flight_q <= (flight_q & ~outcome_last_q) | issue_table_pick;
+      outcome_last_q <= outcome_onehot;
+    end
   end
 
   always_comb assume (!ingress_table_accept || table_ingress_space);
   always_comb assume ((issue_table_pick & ~table_issue_ready) == '0);
   always_comb assume (!pipe_ingress_outcome_p3.valid || picked_q[pipe_ingress_outcome_p3.entry]);
 
-  // The record of picks is the table's own in-flight vector.
-  always_comb if (rst_n) assert (picked_q == u_dut.u_sfl_req_table_wait_chk.view_q.in_flight);
+  // The record of picks is the table's own in-flight vector, and the table's outcome register
+  // agrees with the checker's.
+  always_comb if (rst_n) assert (flight_q == u_dut.u_sfl_req_table_wait_chk.view_q.in_flight);
+  always_comb if (rst_n) assert ((picked_q | outcome_last_q) == flight_q);
+  always_comb if (rst_n) assert ((picked_q & outcome_last_q) == '0);
+  always_comb
+    if (rst_n)
+      assert (u_dut.outcome_q.result == u_dut.u_sfl_req_table_wait_chk.late_q.result &&
+              u_dut.outcome_q.seen == u_dut.u_sfl_req_table_wait_chk.late_q.seen);
+  always_comb
+    if (rst_n)
+      assert (outcome_last_q == (u_dut.outcome_q.result.valid ?
+                                          (ReqEntries'(1) << u_dut.outcome_q.result.entry) : '0));
+  always_comb if (rst_n) assert ((u_dut.picked_q & ~picked_q) == '0);
 
 endmodule

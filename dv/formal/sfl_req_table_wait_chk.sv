@@ -15,10 +15,11 @@ module sfl_req_table_wait_chk
     input req_index_t                                        table_ingress_accept_index,
     input logic                                              ingress_table_pair,
     input req_index_t                                        ingress_table_pair_entry,
-    input logic         [ReqEntries-1:0]                     lock_table_block_next,
+    input logic         [ReqEntries-1:0]                     issue_table_pick,
+    input logic         [ReqEntries-1:0]                     lock_table_block,
     input logic         [ReqEntries-1:0]                     table_issue_ready,
     input logic         [ReqEntries-1:0]                     table_issue_valid,
-    input logic         [ReqEntries-1:0]                     table_lock_in_flight_next,
+    input logic         [ReqEntries-1:0]                     table_lock_in_flight,
     input set_t         [ReqEntries-1:0]                     table_lock_set,
     input req_outcome_t                                      pipe_ingress_outcome_p3,
     input wake_t                                             wake,
@@ -53,9 +54,14 @@ module sfl_req_table_wait_chk
 
   typedef struct packed {
     logic         init_done;
-    logic [N-1:0] block;      // maintenance set compare of the previous cycle
     logic [N-1:0] in_flight;
   } view_t;
+
+  // The table applies an outcome one cycle after P3 and counts the wait events of both cycles.
+  typedef struct packed {
+    req_outcome_t result;
+    logic         seen;    // wait event in the P3 cycle
+  } late_outcome_t;
 
   wait_t [N-1:0] wait_q;
   wait_t [N-1:0] wait_d;
@@ -63,6 +69,8 @@ module sfl_req_table_wait_chk
   logic [N-1:0][N-1:0] older_d;
   line_addr_t [N-1:0] addr_q;
   view_t view_q;
+  late_outcome_t late_q;
+  req_outcome_t outcome;
   logic [N-1:0] accept_onehot;
   logic [N-1:0] outcome_onehot;
   logic [N-1:0] done_onehot;
@@ -82,8 +90,9 @@ module sfl_req_table_wait_chk
   endfunction
 
   assign accept_onehot = ingress_table_accept ? (N'(1) << table_ingress_accept_index) : '0;
-  assign outcome_onehot = pipe_ingress_outcome_p3.valid ? (N'(1) << pipe_ingress_outcome_p3.entry) : '0;
-  assign done_onehot = pipe_ingress_outcome_p3.outcome.retry ? '0 : outcome_onehot;
+  assign outcome = late_q.result;
+  assign outcome_onehot = outcome.valid ? (N'(1) << outcome.entry) : '0;
+  assign done_onehot = outcome.outcome.retry ? '0 : outcome_onehot;
   assign pair_onehot = ingress_table_pair ? (N'(1) << ingress_table_pair_entry) : '0;
 
   // SHADOW WAITS
@@ -95,14 +104,11 @@ module sfl_req_table_wait_chk
         wait_d[i].has_data = !ingress_table_req.has_data || ingress_table_accept_data;
       end else begin
         if (pair_onehot[i]) wait_d[i].has_data = 1'b1;
-        if (outcome_onehot[i] && pipe_ingress_outcome_p3.outcome.retry) begin
-          wait_d[i].asleep = !event_seen(
-            pipe_ingress_outcome_p3.outcome.wait_kind,
-            pipe_ingress_outcome_p3.outcome.wait_index,
-            wake
-          );
-          wait_d[i].wait_kind = pipe_ingress_outcome_p3.outcome.wait_kind;
-          wait_d[i].wait_index = pipe_ingress_outcome_p3.outcome.wait_index;
+        if (outcome_onehot[i] && outcome.outcome.retry) begin
+          wait_d[i].asleep = !late_q.seen &&
+              !event_seen(outcome.outcome.wait_kind, outcome.outcome.wait_index, wake);
+          wait_d[i].wait_kind = outcome.outcome.wait_kind;
+          wait_d[i].wait_index = outcome.outcome.wait_index;
         end else if (wait_q[i].asleep && event_seen(
                 wait_q[i].wait_kind, wait_q[i].wait_index, wake
             )) begin
@@ -124,12 +130,18 @@ module sfl_req_table_wait_chk
       wait_q  <= '0;
       older_q <= '0;
       view_q  <= '0;
+      late_q  <= '0;
     end else begin
       wait_q <= wait_d;
       older_q <= older_d;
       view_q.init_done <= maint_ingress_init_done;
-      view_q.block <= lock_table_block_next;
-      view_q.in_flight <= table_lock_in_flight_next;
+      view_q.in_flight <= table_lock_in_flight | issue_table_pick;
+      late_q.result <= pipe_ingress_outcome_p3;
+      late_q.seen <= event_seen(
+          pipe_ingress_outcome_p3.outcome.wait_kind,
+          pipe_ingress_outcome_p3.outcome.wait_index,
+          wake
+      );
     end
   end
 
@@ -150,7 +162,7 @@ module sfl_req_table_wait_chk
       end
       expect_ready[i] = view_q.init_done && table_issue_valid[i] && !view_q.in_flight[i] &&
           wait_q[i].has_data && !wait_q[i].asleep && older_q[i] == '0 && !set_busy[i] &&
-          !view_q.block[i];
+          !lock_table_block[i];
     end
   end
 
@@ -234,10 +246,11 @@ bind sfl_req_table sfl_req_table_wait_chk #(
     .table_ingress_accept_index(table_ingress_accept_index),
     .ingress_table_pair        (ingress_table_pair),
     .ingress_table_pair_entry  (ingress_table_pair_entry),
-    .lock_table_block_next     (lock_table_block_next),
+    .issue_table_pick          (issue_table_pick),
+    .lock_table_block          (lock_table_block),
     .table_issue_ready         (table_issue_ready),
     .table_issue_valid         (table_issue_valid),
-    .table_lock_in_flight_next (table_lock_in_flight_next),
+    .table_lock_in_flight      (table_lock_in_flight),
     .table_lock_set            (table_lock_set),
     .pipe_ingress_outcome_p3   (pipe_ingress_outcome_p3),
     .wake                      (wake),

@@ -69,13 +69,14 @@ module sfl_ingress
   logic           [          N-1:0] table_ready;
   logic           [          N-1:0] table_valid;
   logic           [          N-1:0] table_free;
-  logic           [          N-1:0] table_in_flight_next;
+  logic           [          N-1:0] table_in_flight;
   set_t           [          N-1:0] table_set;
   mesh_req_t                        table_read_req;
   logic           [          N-1:0] issue_pick;
   req_index_t                       issue_read_entry;
   logic                             lock_maint_ready;
-  logic           [          N-1:0] lock_block_next;
+  logic                             lock_maint_first;
+  logic           [          N-1:0] lock_block;
 
   // write data
   logic                             wdata_spend_valid;
@@ -178,11 +179,11 @@ module sfl_ingress
       .ingress_table_pair_entry  (pending_head.entry),
       .ingress_table_pair_wdb    (wdb_store_index),
       .issue_table_pick          (issue_pick),
-      .lock_table_block_next     (lock_block_next),
+      .lock_table_block          (lock_block),
       .table_issue_ready         (table_ready),
       .table_issue_valid         (table_valid),
       .table_issue_free          (table_free),
-      .table_lock_in_flight_next (table_in_flight_next),
+      .table_lock_in_flight      (table_in_flight),
       .table_lock_set            (table_set),
       .issue_table_read_entry    (issue_read_entry),
       .table_issue_read_req      (table_read_req),
@@ -200,13 +201,15 @@ module sfl_ingress
       .maint_ingress_op          (maint_ingress_op),
       .issue_lock_maint_pick     (ingress_maint_op_taken),
       .lock_issue_maint_ready    (lock_maint_ready),
+      .lock_issue_maint_first    (lock_maint_first),
       .ingress_table_accept      (req_accept),
       .table_ingress_accept_index(table_accept_index),
       .ingress_lock_accept_set   (req_new_set),
+      .issue_lock_pick           (issue_pick),
       .table_issue_valid         (table_valid),
-      .table_lock_in_flight_next (table_in_flight_next),
+      .table_lock_in_flight      (table_in_flight),
       .table_lock_set            (table_set),
-      .lock_table_block_next     (lock_block_next)
+      .lock_table_block          (lock_block)
   );
 
   // ISSUE SLOT
@@ -224,6 +227,7 @@ module sfl_ingress
       .issue_table_read_entry    (issue_read_entry),
       .table_issue_read_req      (table_read_req),
       .lock_issue_maint_ready    (lock_maint_ready),
+      .lock_issue_maint_first    (lock_maint_first),
       .maint_ingress_op          (maint_ingress_op),
       .ingress_maint_op_taken    (ingress_maint_op_taken),
       .ingress_pipe_op_p0        (ingress_pipe_op_p0)

@@ -17,6 +17,7 @@ module sfl_ingress_issue
     input  mesh_req_t                   table_issue_read_req,
     // MAINTENANCE
     input  logic                        lock_issue_maint_ready,
+    input  logic                        lock_issue_maint_first,
     input  maint_op_t                   maint_ingress_op,
     output logic                        ingress_maint_op_taken,
     // P0
@@ -44,6 +45,8 @@ module sfl_ingress_issue
   logic               pick_enable;
   logic               table_any;
   logic               take_maint;
+  logic               take_held;
+  logic               take_first;
   logic       [N-1:0] ready_oldest;
   logic       [N-1:0] table_oldest;
   logic       [N-1:0] pick_onehot;
@@ -83,11 +86,14 @@ module sfl_ingress_issue
   );
 
   // PICK
-  // Maintenance wins unless it took the previous slot and a request is ready.
+  // Maintenance wins unless it took the previous slot and a request is ready. An operation in its
+  // first cycle goes only into a slot no request wants, so the pick does not wait for its compare.
   assign pick_enable = !pipe_stall && !pipe_ingress_hold;
   assign table_any   = table_issue_ready != '0;
-  assign take_maint  = pick_enable && lock_issue_maint_ready && (!table_any || !state_q.last_maint);
-  assign pick_onehot = (pick_enable && !take_maint) ? ready_oldest : '0;
+  assign take_held   = lock_issue_maint_ready && (!table_any || !state_q.last_maint);
+  assign take_first  = lock_issue_maint_first && !table_any;
+  assign take_maint  = pick_enable && (take_held || take_first);
+  assign pick_onehot = (pick_enable && !take_held) ? ready_oldest : '0;
 
   always_comb begin
     pick_index = '0;

@@ -2,24 +2,26 @@
 module sfl_maint_lock
   import sfl_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        pipe_stall,
+    input logic clk,
+    input logic rst_n,
+    input logic pipe_stall,
     // PRESENTED OPERATION
-    input  logic                        maint_ingress_op_valid,
+    input logic maint_ingress_op_valid,
     // verilator lint_off UNUSEDSIGNAL
-    input  maint_op_t                   maint_ingress_op,            // kind, address and set used
+    input maint_op_t maint_ingress_op,  // kind, address and set used
     // verilator lint_on UNUSEDSIGNAL
-    input  logic                        issue_lock_maint_pick,
-    output logic                        lock_issue_maint_ready,
+    input logic issue_lock_maint_pick,
+    output logic lock_issue_maint_ready,  // presented before, not blocked
+    output logic lock_issue_maint_first,  // new, with no table entry in flight
     // REQUEST TABLE
-    input  logic                        ingress_table_accept,
-    input  req_index_t                  table_ingress_accept_index,
-    input  set_t                        ingress_lock_accept_set,
-    input  logic       [ReqEntries-1:0] table_issue_valid,
-    input  logic       [ReqEntries-1:0] table_lock_in_flight_next,
-    input  set_t       [ReqEntries-1:0] table_lock_set,
-    output logic       [ReqEntries-1:0] lock_table_block_next
+    input logic ingress_table_accept,
+    input req_index_t table_ingress_accept_index,
+    input set_t ingress_lock_accept_set,
+    input logic [ReqEntries-1:0] issue_lock_pick,
+    input logic [ReqEntries-1:0] table_issue_valid,
+    input logic [ReqEntries-1:0] table_lock_in_flight,
+    input set_t [ReqEntries-1:0] table_lock_set,
+    output logic [ReqEntries-1:0] lock_table_block
 );
 
   localparam int unsigned N = ReqEntries;
@@ -28,7 +30,7 @@ module sfl_maint_lock
   typedef struct packed {
     logic         valid;
     set_t         set;
-    logic [N-1:0] block;  // table entries of the same set
+    logic [N-1:0] block;  // table entries of the same set, used while valid
   } stage_t;
 
   typedef struct packed {
@@ -38,6 +40,7 @@ module sfl_maint_lock
   } slot_t;
 
   stage_t [Stages-1:0] stage_q;
+  stage_t [Stages-1:0] stage_next;
   stage_t [Stages-1:0] stage_d;
   logic                stage_en;
   slot_t               slot_q;
@@ -46,6 +49,7 @@ module sfl_maint_lock
   set_t                maint_set;
   logic   [     N-1:0] accept_onehot;
   logic   [     N-1:0] match;
+  logic   [     N-1:0] in_flight_next;
   logic                stage_hit;
   logic                advance;
 
@@ -56,26 +60,26 @@ module sfl_maint_lock
   assign advance = !pipe_stall;
 
   // OPERATIONS IN FLIGHT
+  // The presented operation's set and block are loaded on every advance, and only the valid bit
+  // waits for the grant, which settles late.
   always_comb begin
-    stage_d = stage_q;
+    stage_next = stage_q;
     if (advance) begin
-      for (int k = Stages - 1; k > 0; k--) stage_d[k] = stage_q[k-1];
-      stage_d[0] = '0;
-      if (issue_lock_maint_pick) begin
-        stage_d[0].valid = 1'b1;
-        stage_d[0].set   = maint_set;
-        stage_d[0].block = match & table_issue_valid;
-      end
+      for (int k = Stages - 1; k > 0; k--) stage_next[k] = stage_q[k-1];
+      stage_next[0].valid = 1'b0;
+      stage_next[0].set   = maint_set;
+      stage_next[0].block = match & table_issue_valid;
     end
 
     // A new entry compares against every operation in flight.
     for (int k = 0; k < Stages; k++) begin
       for (int i = 0; i < N; i++) begin
-        if (accept_onehot[i]) begin
-          stage_d[k].block[i] = stage_d[k].valid && (stage_d[k].set == ingress_lock_accept_set);
-        end
+        if (accept_onehot[i]) stage_next[k].block[i] = stage_next[k].set == ingress_lock_accept_set;
       end
     end
+
+    stage_d = stage_next;
+    if (advance) stage_d[0].valid = issue_lock_maint_pick;
   end
 
   assign stage_en = advance || ingress_table_accept;
@@ -86,9 +90,9 @@ module sfl_maint_lock
   end
 
   always_comb begin
-    lock_table_block_next = '0;
+    lock_table_block = '0;
     for (int k = 0; k < Stages; k++) begin
-      if (stage_d[k].valid) lock_table_block_next |= stage_d[k].block;
+      if (stage_q[k].valid) lock_table_block |= stage_q[k].block;
     end
   end
 
@@ -96,7 +100,9 @@ module sfl_maint_lock
   // The table compare of a waiting operation is registered and used from its second cycle. In its
   // first cycle an operation may go only while no table entry is in flight, which needs just the
   // four compares against maintenance operations in flight. That keeps the initialization sweep
-  // at one operation per cycle. The engine holds an operation unchanged until it is taken.
+  // at one operation per cycle. The issue slot then also wants no table entry ready, so the late
+  // first-cycle compare never gates a table pick. The engine holds an operation unchanged until it
+  // is taken.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       match[i] = accept_onehot[i] ? (ingress_lock_accept_set == maint_set)
@@ -111,15 +117,18 @@ module sfl_maint_lock
     end
   end
 
+  assign in_flight_next = table_lock_in_flight | issue_lock_pick;
+
+  // A taken operation leaves the slot, so the compare leaves out its own stage.
   always_comb begin
     logic stage_hit_next;
     stage_hit_next = 1'b0;
     for (int k = 0; k < Stages; k++) begin
-      stage_hit_next |= stage_d[k].valid && (stage_d[k].set == maint_set);
+      stage_hit_next |= stage_next[k].valid && (stage_next[k].set == maint_set);
     end
     slot_d.present = maint_ingress_op_valid && !issue_lock_maint_pick;
-    slot_d.blocked = stage_hit_next || ((match & table_lock_in_flight_next) != '0);
-    slot_d.table_idle = table_lock_in_flight_next == '0;
+    slot_d.blocked = stage_hit_next || ((match & in_flight_next) != '0);
+    slot_d.table_idle = in_flight_next == '0;
   end
 
   assign slot_en = maint_ingress_op_valid || slot_q.present
@@ -130,7 +139,8 @@ module sfl_maint_lock
     else if (slot_en) slot_q <= slot_d;
   end
 
-  assign lock_issue_maint_ready = maint_ingress_op_valid
-      && (slot_q.present ? !slot_q.blocked : (slot_q.table_idle && !stage_hit));
+  assign lock_issue_maint_ready = maint_ingress_op_valid && slot_q.present && !slot_q.blocked;
+  assign lock_issue_maint_first = maint_ingress_op_valid && !slot_q.present && slot_q.table_idle
+      && !stage_hit;
 
 endmodule

@@ -17,11 +17,11 @@ module sfl_req_table
     input wdb_index_t ingress_table_pair_wdb,
     // ISSUE
     input logic [ReqEntries-1:0] issue_table_pick,
-    input logic [ReqEntries-1:0] lock_table_block_next,  // same set as a maintenance op in flight
+    input logic [ReqEntries-1:0] lock_table_block,  // same set as a maintenance op in flight
     output logic [ReqEntries-1:0] table_issue_ready,
     output logic [ReqEntries-1:0] table_issue_valid,
     output logic [ReqEntries-1:0] table_issue_free,
-    output logic [ReqEntries-1:0] table_lock_in_flight_next,
+    output logic [ReqEntries-1:0] table_lock_in_flight,  // without this cycle's pick
     output set_t [ReqEntries-1:0] table_lock_set,
     input req_index_t issue_table_read_entry,
     output mesh_req_t table_issue_read_req,
@@ -47,28 +47,39 @@ module sfl_req_table
     logic [N-1:0][N-1:0] same_set;  // symmetric, zero diagonal
   } order_t;
 
-  entry_t    [N-1:0] entry_q;
-  entry_t    [N-1:0] entry_d;
-  logic      [N-1:0] entry_en;
-  logic      [N-1:0] ready_q;
-  logic      [N-1:0] ready_d;
-  logic      [N-1:0] woken;
-  order_t            order_q;
-  order_t            order_d;
-  logic              order_en;
-  mesh_req_t         req_q         [N];
-  set_t              set_q         [N];
+  typedef struct packed {
+    req_outcome_t result;
+    logic         seen;    // wait event came in the P3 cycle
+  } outcome_reg_t;
 
-  logic      [N-1:0] valid_q;
-  logic      [N-1:0] in_flight_d;
-  logic      [N-1:0] accept_onehot;
-  logic      [N-1:0] done_onehot;
-  logic      [N-1:0] retry_onehot;
-  logic      [N-1:0] pair_onehot;
-  logic      [N-1:0] line_match;
-  logic      [N-1:0] set_match;
-  logic              retry_woken;
-  set_t              accept_set;
+  outcome_reg_t         outcome_q;
+  outcome_reg_t         outcome_d;
+  logic                 outcome_en;
+  entry_t       [N-1:0] entry_q;
+  entry_t       [N-1:0] entry_d;
+  logic         [N-1:0] entry_en;
+  logic         [N-1:0] ready_q;
+  logic         [N-1:0] ready_d;
+  logic         [N-1:0] woken;
+  order_t               order_q;
+  order_t               order_d;
+  logic                 order_en;
+  mesh_req_t            req_q           [N];
+  set_t                 set_q           [N];
+
+  logic         [N-1:0] valid_q;
+  logic         [N-1:0] in_flight_d;
+  logic         [N-1:0] in_flight_held;
+  logic         [N-1:0] picked_q;
+  logic         [N-1:0] picked_set_busy;
+  logic         [N-1:0] accept_onehot;
+  logic         [N-1:0] done_onehot;
+  logic         [N-1:0] retry_onehot;
+  logic         [N-1:0] pair_onehot;
+  logic         [N-1:0] line_match;
+  logic         [N-1:0] set_match;
+  logic                 retry_woken;
+  set_t                 accept_set;
 
   // WAKE-UP EVENTS
   function automatic logic wait_done(wait_kind_e kind, logic [5:0] index, wake_t events);
@@ -82,8 +93,24 @@ module sfl_req_table
     endcase
   endfunction
 
-  assign retry_woken = wait_done(
-      pipe_ingress_outcome_p3.outcome.wait_kind, pipe_ingress_outcome_p3.outcome.wait_index, wake
+  // OUTCOME REGISTER
+  // The outcome settles late in P3, so it is applied one cycle later from this register. Its wait
+  // event is looked up in both cycles, because the entry only starts to sleep after the second.
+  always_comb begin
+    outcome_d.result = pipe_ingress_outcome_p3;
+    outcome_d.seen = wait_done(pipe_ingress_outcome_p3.outcome.wait_kind,
+                               pipe_ingress_outcome_p3.outcome.wait_index, wake);
+  end
+
+  assign outcome_en = pipe_ingress_outcome_p3.valid || outcome_q.result.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outcome_q <= '0;
+    else if (outcome_en) outcome_q <= outcome_d;
+  end
+
+  assign retry_woken = outcome_q.seen || wait_done(
+      outcome_q.result.outcome.wait_kind, outcome_q.result.outcome.wait_index, wake
   );
 
   // DECODE
@@ -101,10 +128,10 @@ module sfl_req_table
   assign table_ingress_space = !(&valid_q);
   assign accept_onehot = ingress_table_accept ? ({{(N-1){1'b0}}, 1'b1} << table_ingress_accept_index) : '0;
   assign pair_onehot = ingress_table_pair ? ({{(N-1){1'b0}}, 1'b1} << ingress_table_pair_entry) : '0;
-  assign done_onehot = (pipe_ingress_outcome_p3.valid && !pipe_ingress_outcome_p3.outcome.retry)
-      ? ({{(N-1){1'b0}}, 1'b1} << pipe_ingress_outcome_p3.entry) : '0;
-  assign retry_onehot = (pipe_ingress_outcome_p3.valid && pipe_ingress_outcome_p3.outcome.retry)
-      ? ({{(N-1){1'b0}}, 1'b1} << pipe_ingress_outcome_p3.entry) : '0;
+  assign done_onehot = (outcome_q.result.valid && !outcome_q.result.outcome.retry)
+      ? ({{(N-1){1'b0}}, 1'b1} << outcome_q.result.entry) : '0;
+  assign retry_onehot = (outcome_q.result.valid && outcome_q.result.outcome.retry)
+      ? ({{(N-1){1'b0}}, 1'b1} << outcome_q.result.entry) : '0;
 
   // ACCEPTANCE COMPARES
   assign accept_set = line_set(ingress_table_req.addr);
@@ -144,8 +171,8 @@ module sfl_req_table
   // ENTRY STATE
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      in_flight_d[i] = (entry_q[i].in_flight && !done_onehot[i] && !retry_onehot[i])
-          || issue_table_pick[i];
+      in_flight_held[i] = entry_q[i].in_flight && !done_onehot[i] && !retry_onehot[i];
+      in_flight_d[i] = in_flight_held[i] || issue_table_pick[i];
       woken[i] = entry_q[i].waiting && wait_done(entry_q[i].wait_kind, entry_q[i].wait_index, wake);
     end
   end
@@ -168,28 +195,38 @@ module sfl_req_table
       if (pair_onehot[i] && !accept_onehot[i]) entry_d[i].data_ready = 1'b1;
       entry_d[i].in_flight = in_flight_d[i];
 
-      // An event in the outcome cycle counts, so the entry never sleeps through it.
+      // An event in the P3 cycle or the one after counts, so the entry never sleeps through it.
       if (retry_onehot[i]) begin
         entry_d[i].waiting = !retry_woken;
-        entry_d[i].wait_kind = pipe_ingress_outcome_p3.outcome.wait_kind;
-        entry_d[i].wait_index = pipe_ingress_outcome_p3.outcome.wait_index;
+        entry_d[i].wait_kind = outcome_q.result.outcome.wait_kind;
+        entry_d[i].wait_index = outcome_q.result.outcome.wait_index;
       end else if (woken[i]) begin
         entry_d[i].waiting = 1'b0;
       end
 
       // READY VECTOR
-      set_busy = |(order_d.same_set[i] & in_flight_d);
+      set_busy = |(order_d.same_set[i] & in_flight_held);
       ready_d[i] = maint_ingress_init_done && entry_d[i].valid && !entry_d[i].in_flight
           && entry_d[i].data_ready && !entry_d[i].waiting && (order_d.line_dep[i] == '0)
-          && !set_busy && !lock_table_block_next[i];
+          && !set_busy;
     end
   end
 
-  // Readiness depends on other entries and on the maintenance lock, so it is
-  // registered every cycle, apart from the entry state.
+  // Readiness depends on other entries, so it is registered every cycle, apart from the entry
+  // state. The set of this cycle's pick and the maintenance lock's block are applied behind the
+  // register, which keeps the pick and the lock off the path into it.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ready_q <= '0;
-    else ready_q <= ready_d;
+    if (!rst_n) begin
+      ready_q  <= '0;
+      picked_q <= '0;
+    end else begin
+      ready_q  <= ready_d;
+      picked_q <= issue_table_pick;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N; i++) picked_set_busy[i] = |(order_q.same_set[i] & picked_q);
   end
 
   for (genvar i = 0; i < N; i++) begin : g_entry
@@ -211,14 +248,14 @@ module sfl_req_table
       end
     end
 
-    assign table_issue_ready[i] = ready_q[i];
+    assign table_issue_ready[i] = ready_q[i] && !picked_set_busy[i] && !lock_table_block[i];
     assign table_lock_set[i] = set_q[i];
   end
 
   // OUTPUTS
   assign table_issue_valid = valid_q;
   assign table_issue_free = done_onehot;
-  assign table_lock_in_flight_next = in_flight_d;
+  assign table_lock_in_flight = in_flight_held;
   assign table_issue_read_req = req_q[issue_table_read_entry];
   assign table_credit_free = done_onehot != '0;
 

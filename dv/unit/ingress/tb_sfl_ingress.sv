@@ -129,6 +129,7 @@ module tb_sfl_ingress;
   int flit_queue[$];  // write requests waiting for their flit, in order
   int entry_seq[ReqEntries];
   stage_t stage[4];  // 0 is the DUT's P0 output
+  stage_t p3_last;  // request whose outcome came last cycle, still in flight in the table
   fill_job_t fill_jobs[$];
   event_t events[$];
   bit waiting_set[int];
@@ -503,7 +504,7 @@ module tb_sfl_ingress;
       end
       first_live = low_water;
       while (first_live < seq && requests[first_live].done
-          && requests[first_live].done_cycle <= cycle - 2) begin
+          && requests[first_live].done_cycle <= cycle - 3) begin
         first_live++;
       end
       oldest_checks++;
@@ -653,6 +654,8 @@ module tb_sfl_ingress;
       if (stage[k].valid && stage[k].set == maint_set(maint_ingress_op)) blocked = 1'b1;
       if (stage[k].valid && !stage[k].is_maint) tb_table_in_flight++;
     end
+    if (p3_last.valid && p3_last.set == maint_set(maint_ingress_op)) blocked = 1'b1;
+    if (p3_last.valid) tb_table_in_flight++;
     maint_eligible = maint_ingress_op_valid && maint_age >= 1 && !blocked;
     if (slot && maint_eligible) begin
       maint_share_slots++;
@@ -709,9 +712,12 @@ module tb_sfl_ingress;
       p4_seq   = p3_seq;
 
       if (stage[0].valid && !stage[0].is_maint) check_issue(ingress_pipe_op_p0, stage[0].seq);
+      p3_last = stage[3];
+      p3_last.valid = stage[3].valid && !stage[3].is_maint;
       for (int k = 3; k > 0; k--) stage[k] = stage[k-1];
     end else begin
       p5_valid = 1'b0;
+      p3_last.valid = 1'b0;
     end
 
     if (maint_ingress_op_valid && !ingress_maint_op_taken) maint_age++;
@@ -737,6 +743,7 @@ module tb_sfl_ingress;
     pending_err_kind = -1;
     for (int i = 0; i < ReqEntries; i++) entry_seq[i] = -1;
     for (int k = 0; k < 4; k++) stage[k] = '{valid: 1'b0, is_maint: 1'b0, seq: -1, set: '0};
+    p3_last = '{valid: 1'b0, is_maint: 1'b0, seq: -1, set: '0};
     for (int s = 0; s < int'(PoolSets); s++) begin
       for (int t = 0; t < int'(PoolTags); t++) begin
         pool_lines[s*PoolTags+t] = line_from_tag(tag_t'(t * 37 + 5), set_t'(s * 3));
