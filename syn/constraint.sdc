@@ -68,7 +68,7 @@ set unit_port_budgets {
     {input 1160 mshr_axi_read_req {41-42 44-46}}
     {input 1165 mshr_axi_read_req {9 17 20 25 30 43 47}}
     {input 885 mshr_axi_read_req_valid {}}
-    {input 1555 mshr_axi_read_rsp_ready {}}
+    {input 1550 mshr_axi_read_rsp_ready {}}
     {input 760 wbb_axi_write_req {584-594 596-625}}
     {input 765 wbb_axi_write_req {595}}
     {input 800 wbb_axi_write_req {0-583}}
@@ -82,14 +82,16 @@ set unit_port_budgets {
     {output 965 data_err_event {1-4 8-10 13-15}}
     {output 1020 data_err_event {5-7 16-27 40-42 88}}
     {output 1050 data_err_event {89}}
-    {output 1080 data_ingress_wdb_free_p5 {0-1}}
-    {output 1120 data_ingress_wdb_free_p5 {5}}
-    {output 1125 data_ingress_wdb_free_p5 {3-4}}
-    {output 1135 data_ingress_wdb_free_p5 {2}}
+    {output 1100 data_ingress_wdb_free_p5 {0}}
+    {output 1110 data_ingress_wdb_free_p5 {1}}
+    {output 1125 data_ingress_wdb_free_p5 {5}}
+    {output 1135 data_ingress_wdb_free_p5 {4}}
+    {output 1145 data_ingress_wdb_free_p5 {2}}
+    {output 1165 data_ingress_wdb_free_p5 {3}}
     {output 1010 data_ingress_wdb_read_p4 {0-4}}
-    {output 1565 data_ingress_wdb_read_p4 {5}}
+    {output 1560 data_ingress_wdb_read_p4 {5}}
     {output 1110 data_mshr_fill_ready {}}
-    {output 1575 data_pipe_stall_req {}}
+    {output 1570 data_pipe_stall_req {}}
     {output 285 data_rsp_push_p5 {24}}
     {output 290 data_rsp_push_p5 {10 39 70}}
     {output 305 data_rsp_push_p5 {11}}
@@ -226,26 +228,26 @@ set unit_port_budgets {
     {input 1635 pipe_data_cmd_p3 {33-39}}
     {input 1640 pipe_data_cmd_p3 {40}}
     {input 1655 pipe_data_cmd_p3 {49-74}}
-    {input 900 pipe_stall {}}
+    {input 995 pipe_stall {}}
   }
   sfl_err_rec {
     {input 930 err_events {269}}
     {input 935 err_events {629}}
     {input 955 err_events {365}}
-    {input 960 err_events {0-15 28-31 40-42 89 101-105 130-132 177 185-187 196-207 220-222 268 270-301 313-357 360-364 366-367 370-375 382-402 445 447-457 460-465 472-492 536-624 626 630-637 641-645 658-672 715 717}}
+    {input 960 err_events {0-15 28-31 40-42 101-105 130-132 177 185-187 196-207 220-222 268 270-301 313-357 360-364 366-367 370-375 382-402 445 447-457 460-465 472-492 536-624 626 630-637 641-645 658-672 715 717}}
     {input 965 err_events {359}}
     {input 975 err_events {719}}
+    {input 995 err_events {89}}
     {input 1015 err_events {175 181-184}}
-    {input 1020 err_events {16-27 59-85 188-190 193-195 212-219 223-264 310 625 638-640 646-657 673-714}}
-    {input 1025 err_events {32-39 43-58 87 180 191-192 208-211 265 267 302-309 311-312}}
-    {input 1030 err_events {88}}
+    {input 1020 err_events {16-27 32-39 85 87 188-190 193-195 212-219 223-264 310 625 638-640 646-657 673-714}}
+    {input 1025 err_events {43-84 180 191-192 208-211 265 267 302-309 311-312}}
     {input 1035 err_events {376-381 466-471}}
     {input 1040 err_events {86 368-369 493-494 534}}
     {input 1045 err_events {266 458-459 627-628}}
     {input 1050 err_events {403 444 535}}
     {input 1055 err_events {358 716}}
     {input 1060 err_events {446}}
-    {input 1065 err_events {129}}
+    {input 1065 err_events {88 129}}
     {input 1070 err_events {495-524}}
     {input 1075 err_events {525-533 718}}
     {input 1085 err_events {127 404-443}}
@@ -299,20 +301,22 @@ set unit_port_budgets {
     {input 1190 regs_err_ctrl {20}}
   }
   sfl_ingress {
-    {input 845 data_ingress_wdb_free_p5 {2}}
-    {input 855 data_ingress_wdb_free_p5 {3-4}}
-    {input 860 data_ingress_wdb_free_p5 {5}}
-    {input 900 data_ingress_wdb_free_p5 {0-1}}
-    {input 415 data_ingress_wdb_read_p4 {5}}
+    {input 820 data_ingress_wdb_free_p5 {3}}
+    {input 835 data_ingress_wdb_free_p5 {2}}
+    {input 850 data_ingress_wdb_free_p5 {4}}
+    {input 855 data_ingress_wdb_free_p5 {5}}
+    {input 870 data_ingress_wdb_free_p5 {1}}
+    {input 880 data_ingress_wdb_free_p5 {0}}
+    {input 420 data_ingress_wdb_read_p4 {5}}
     {input 975 data_ingress_wdb_read_p4 {0-4}}
+    {output 915 ingress_err_event {88}}
     {output 940 ingress_err_event {86}}
-    {output 950 ingress_err_event {88}}
-    {output 955 ingress_err_event {32-39 43-58 87}}
-    {output 960 ingress_err_event {16-27 59-85}}
+    {output 955 ingress_err_event {43-84}}
+    {output 960 ingress_err_event {16-27 32-39 85 87}}
+    {output 985 ingress_err_event {89}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
-    {output 1025 ingress_err_event {89}}
-    {output 300 ingress_maint_op_taken {}}
-    {output 1060 ingress_mshr_wdb_grant {}}
+    {output 315 ingress_maint_op_taken {}}
+    {output 1070 ingress_mshr_wdb_grant {}}
     {output 720 ingress_pipe_op_p0 {64}}
     {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {output 760 ingress_pipe_op_p0 {69-71 78-81}}
@@ -340,7 +344,7 @@ set unit_port_budgets {
     {output 1070 ingress_pipe_op_p0 {58}}
     {output 1310 ingress_pipe_op_p0 {146}}
     {output 1325 ingress_pipe_op_p0 {145}}
-    {output 1610 ingress_pipe_stall_req {}}
+    {output 1605 ingress_pipe_stall_req {}}
     {output 905 ingress_req_err_event {88}}
     {output 925 ingress_req_err_event {86}}
     {output 960 ingress_req_err_event {8-10 16-27 43-84}}
@@ -357,66 +361,69 @@ set unit_port_budgets {
     {output 1265 ingress_wdb_rdata {33-34}}
     {output 1270 ingress_wdb_rdata {10-11 65-67}}
     {output 1275 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
-    {input 790 maint_ingress_init_done {}}
-    {input 560 maint_ingress_op {58}}
-    {input 605 maint_ingress_op {22}}
-    {input 610 maint_ingress_op {18 26}}
-    {input 620 maint_ingress_op {14 20 24 56-57}}
-    {input 625 maint_ingress_op {23}}
-    {input 630 maint_ingress_op {19 21 25 27}}
-    {input 635 maint_ingress_op {12 16}}
-    {input 640 maint_ingress_op {6 10 15}}
-    {input 645 maint_ingress_op {8 13 17}}
-    {input 655 maint_ingress_op {4 9}}
-    {input 660 maint_ingress_op {5 7 11}}
+    {input 850 maint_ingress_init_done {}}
+    {input 600 maint_ingress_op {58}}
+    {input 660 maint_ingress_op {56-57}}
+    {input 675 maint_ingress_op {24-25}}
+    {input 680 maint_ingress_op {18-23 26-27}}
+    {input 695 maint_ingress_op {12 15-17}}
+    {input 700 maint_ingress_op {13-14}}
+    {input 705 maint_ingress_op {4 7-9}}
+    {input 710 maint_ingress_op {5-6 10-11}}
     {input 1090 maint_ingress_op {0-3}}
     {input 1120 maint_ingress_op {28-29 39}}
     {input 1125 maint_ingress_op {30-38 40-47}}
     {input 1135 maint_ingress_op {48-55}}
-    {input 685 maint_ingress_op_valid {}}
-    {input 840 mshr_ingress_wdb_free {4-5}}
-    {input 845 mshr_ingress_wdb_free {3}}
-    {input 855 mshr_ingress_wdb_free {2}}
-    {input 860 mshr_ingress_wdb_free {1}}
-    {input 880 mshr_ingress_wdb_free {0}}
-    {input 635 mshr_ingress_wdb_read {5}}
+    {input 730 maint_ingress_op_valid {}}
+    {input 810 mshr_ingress_wdb_free {2}}
+    {input 820 mshr_ingress_wdb_free {0 3}}
+    {input 825 mshr_ingress_wdb_free {4}}
+    {input 830 mshr_ingress_wdb_free {1 5}}
+    {input 640 mshr_ingress_wdb_read {5}}
     {input 1105 mshr_ingress_wdb_read {0-4}}
-    {input 785 pipe_ingress_hold {}}
-    {input 680 pipe_ingress_outcome_p3 {11 13}}
-    {input 685 pipe_ingress_outcome_p3 {14-15}}
-    {input 700 pipe_ingress_outcome_p3 {12}}
-    {input 915 pipe_ingress_outcome_p3 {0 16}}
-    {input 980 pipe_ingress_outcome_p3 {1}}
-    {input 1020 pipe_ingress_outcome_p3 {2}}
-    {input 1045 pipe_ingress_outcome_p3 {9}}
-    {input 1050 pipe_ingress_outcome_p3 {3}}
-    {input 1055 pipe_ingress_outcome_p3 {5}}
-    {input 1085 pipe_ingress_outcome_p3 {7}}
-    {input 1095 pipe_ingress_outcome_p3 {4}}
-    {input 1155 pipe_ingress_outcome_p3 {6}}
-    {input 1160 pipe_ingress_outcome_p3 {8}}
+    {input 860 pipe_ingress_hold {}}
+    {input 1050 pipe_ingress_outcome_p3 {11-15}}
+    {input 1130 pipe_ingress_outcome_p3 {0}}
+    {input 1170 pipe_ingress_outcome_p3 {1}}
+    {input 1180 pipe_ingress_outcome_p3 {2}}
+    {input 1275 pipe_ingress_outcome_p3 {3}}
+    {input 1300 pipe_ingress_outcome_p3 {5}}
+    {input 1340 pipe_ingress_outcome_p3 {4}}
+    {input 1360 pipe_ingress_outcome_p3 {16}}
+    {input 1400 pipe_ingress_outcome_p3 {7}}
+    {input 1425 pipe_ingress_outcome_p3 {8}}
+    {input 1450 pipe_ingress_outcome_p3 {6}}
     {input 1465 pipe_ingress_outcome_p3 {10}}
-    {input 900 pipe_stall {}}
-    {input 435 wake {3-4 6 19-20 22 35-38 51-54}}
-    {input 440 wake {5 12 21 28 30 44 46 60 62}}
-    {input 445 wake {7-8 10 13-18 23-26 29 31-34 39-42 45 47-50 55-58 61 63-66}}
-    {input 450 wake {9 11 27 43 59}}
-    {input 525 wake {115}}
-    {input 540 wake {99}}
-    {input 545 wake {75-76 81 100 102 108 116-118 129}}
-    {input 550 wake {67 77-80 119 121}}
-    {input 555 wake {74 84-86 101 104 114 120}}
-    {input 560 wake {87 92 103 106 110 112 122}}
-    {input 565 wake {83 88-90 94-97 105 107 109 113}}
-    {input 570 wake {70 93 111 127-128}}
-    {input 575 wake {68-69 91}}
-    {input 580 wake {71 73}}
-    {input 585 wake {72}}
-    {input 595 wake {125-126}}
-    {input 600 wake {82 98 123 130}}
-    {input 630 wake {124}}
-    {input 780 wake {0-1}}
-    {input 945 wake {2}}
+    {input 1535 pipe_ingress_outcome_p3 {9}}
+    {input 995 pipe_stall {}}
+    {input 520 wake {3-4}}
+    {input 525 wake {12 35-36 51-52}}
+    {input 530 wake {7-8 13 15-16 19-20 23-24 31-32 44 60}}
+    {input 535 wake {5-6 28 39-40 45 47-48 55-56 61 63-64}}
+    {input 540 wake {14 22 29 37-38 53-54}}
+    {input 545 wake {9-11 17-18 21 25-26 30 33-34 46 62}}
+    {input 550 wake {41-43 49-50 57-59 65-66}}
+    {input 555 wake {27}}
+    {input 640 wake {115}}
+    {input 650 wake {67 76 79}}
+    {input 655 wake {77 80 99-100}}
+    {input 660 wake {75 81 84 108 116}}
+    {input 665 wake {78 87-88 92 104 119}}
+    {input 670 wake {83 85-86 95-96 102 117 120 129}}
+    {input 675 wake {68 74 93 103 109 112 118 121}}
+    {input 680 wake {89-90 94 97 101 111}}
+    {input 685 wake {70-72 106 110 114 122 127-128}}
+    {input 690 wake {69 91 105 107}}
+    {input 695 wake {73 113}}
+    {input 710 wake {125}}
+    {input 715 wake {82 98}}
+    {input 720 wake {126}}
+    {input 725 wake {130}}
+    {input 730 wake {123}}
+    {input 735 wake {0}}
+    {input 740 wake {124}}
+    {input 775 wake {1}}
+    {input 930 wake {2}}
   }
   sfl_maint {
     {input 435 cfg_live {69-70}}
@@ -435,25 +442,21 @@ set unit_port_budgets {
     {input 915 cfg_live {20-21 29 39 47 62}}
     {input 920 cfg_live {2 4-5 10 12-13 22-23 28 31}}
     {input 925 cfg_live {7 15 30}}
-    {input 1685 ingress_maint_op_taken {}}
-    {output 1195 maint_ingress_init_done {}}
+    {input 1665 ingress_maint_op_taken {}}
+    {output 1135 maint_ingress_init_done {}}
     {output 850 maint_ingress_op {48-55}}
     {output 860 maint_ingress_op {28-47}}
     {output 890 maint_ingress_op {3}}
     {output 895 maint_ingress_op {0-2}}
-    {output 1320 maint_ingress_op {5 7 11}}
-    {output 1325 maint_ingress_op {4 9}}
-    {output 1335 maint_ingress_op {8 13 17}}
-    {output 1340 maint_ingress_op {6 10 15}}
-    {output 1345 maint_ingress_op {12 16}}
-    {output 1350 maint_ingress_op {21 25}}
-    {output 1355 maint_ingress_op {19 23 27}}
-    {output 1360 maint_ingress_op {14 20 56-57}}
-    {output 1365 maint_ingress_op {24}}
-    {output 1370 maint_ingress_op {18 26}}
-    {output 1375 maint_ingress_op {22}}
-    {output 1420 maint_ingress_op {58}}
-    {output 1300 maint_ingress_op_valid {}}
+    {output 1270 maint_ingress_op {5-6 10-11}}
+    {output 1275 maint_ingress_op {4 7-9}}
+    {output 1285 maint_ingress_op {12-15}}
+    {output 1290 maint_ingress_op {16-17}}
+    {output 1300 maint_ingress_op {18-22 26-27}}
+    {output 1305 maint_ingress_op {23-25}}
+    {output 1320 maint_ingress_op {56-57}}
+    {output 1380 maint_ingress_op {58}}
+    {output 1250 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
     {output 1230 maint_sampler_rotate {}}
@@ -474,7 +477,7 @@ set unit_port_budgets {
     {output 1085 maint_status {3 9 12 16-17}}
     {output 1090 maint_status {6-8 10-11 14-15}}
     {output 1115 maint_status {32}}
-    {output 1620 maint_status {39}}
+    {output 1590 maint_status {39}}
     {input 1275 pipe_maint_outcome_p3 {19}}
     {input 1380 pipe_maint_outcome_p3 {3-6}}
     {input 1415 pipe_maint_outcome_p3 {2}}
@@ -515,10 +518,14 @@ set unit_port_budgets {
     {input 930 wbb_tracker_error {21 25 53}}
     {input 935 wbb_tracker_error {1 4 6-7 10 15 18 24 30 32-35 39 42-43 49 56 58 61}}
     {input 940 wbb_tracker_error {8 16-17 26 51 54-55}}
-    {input 435 wbb_tracker_freed {0-1 3 16-17 19 32-35 48-51}}
-    {input 440 wbb_tracker_freed {2 9 18 25 27 41 43 57 59}}
-    {input 445 wbb_tracker_freed {4-5 7 10-15 20-23 26 28-31 36-39 42 44-47 52-55 58 60-63}}
-    {input 450 wbb_tracker_freed {6 8 24 40 56}}
+    {input 520 wbb_tracker_freed {0-1}}
+    {input 525 wbb_tracker_freed {9 32-33 48-49}}
+    {input 530 wbb_tracker_freed {4-5 10 12-13 16-17 20-21 28-29 41 57}}
+    {input 535 wbb_tracker_freed {2-3 25 36-37 42 44-45 52-53 58 60-61}}
+    {input 540 wbb_tracker_freed {11 19 26 34-35 50-51}}
+    {input 545 wbb_tracker_freed {6-8 14-15 18 22-23 27 30-31 43 59}}
+    {input 550 wbb_tracker_freed {38-40 46-47 54-56 62-63}}
+    {input 555 wbb_tracker_freed {24}}
   }
   sfl_mshr {
     {input 915 axi_mshr_accept_tag {0-1}}
@@ -539,7 +546,7 @@ set unit_port_budgets {
     {input 1170 axi_mshr_read_rsp {9-121 123-203 212-214 217-218 220-222 224-225 227-230 232-233 235-236 239-254 264-265 269-274 276-280 282-283 285-288 290-291 293-294 297-298 300-301 305 310-311 314-320 323-326 329-330 332-343 347-348 352-354 356-357 360-362 365 370-371 374-375 377-381 384-390 392-394 399-400 403-407 412 415-417 419-422 424-427 430-435 438-440 443-445 448 451-454 456 459-473 476-477 484 486-488 491-493 496 501-504 507-517}}
     {input 590 axi_mshr_read_rsp_valid {}}
     {input 875 data_mshr_fill_ready {}}
-    {input 920 ingress_mshr_wdb_grant {}}
+    {input 910 ingress_mshr_wdb_grant {}}
     {input 705 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
     {input 710 ingress_wdb_rdata {10-11 65-67}}
     {input 715 ingress_wdb_rdata {33}}
@@ -551,12 +558,12 @@ set unit_port_budgets {
     {input 755 ingress_wdb_rdata {0-1 6-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
     {input 760 ingress_wdb_rdata {3 5}}
     {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
-    {output 1035 mshr_any_free {}}
+    {output 1050 mshr_any_free {}}
     {output 815 mshr_axi_read_req {9 17 20 25 30 43 47}}
     {output 820 mshr_axi_read_req {42 44-46}}
     {output 825 mshr_axi_read_req {0-8 10-16 18-19 21-24 26-29 31-41}}
     {output 1095 mshr_axi_read_req_valid {}}
-    {output 425 mshr_axi_read_rsp_ready {}}
+    {output 430 mshr_axi_read_rsp_ready {}}
     {output 1085 mshr_data_fill {530}}
     {output 1105 mshr_data_fill {524-529 531}}
     {output 1205 mshr_data_fill {0}}
@@ -581,38 +588,42 @@ set unit_port_budgets {
     {output 1555 mshr_data_fill {532}}
     {output 1605 mshr_data_fill {520-521 523}}
     {output 1610 mshr_data_fill {522}}
-    {output 1355 mshr_freed {57}}
-    {output 1380 mshr_freed {15 31 56}}
-    {output 1385 mshr_freed {58-59 63}}
-    {output 1400 mshr_freed {4-6}}
-    {output 1405 mshr_freed {2 24}}
-    {output 1410 mshr_freed {1 26 44 60-61}}
-    {output 1415 mshr_freed {3 16 22 27-29 40 46}}
-    {output 1420 mshr_freed {20-21 23 25 30 36 38-39 42-43 45 55}}
-    {output 1425 mshr_freed {7 17-19 34 47 53}}
-    {output 1430 mshr_freed {0 10-13 37 52}}
-    {output 1435 mshr_freed {9 14 33 35 41 49-51 54 62}}
-    {output 1440 mshr_freed {8 32}}
-    {output 1455 mshr_freed {48}}
-    {output 1100 mshr_ingress_wdb_free {0}}
-    {output 1120 mshr_ingress_wdb_free {1}}
-    {output 1125 mshr_ingress_wdb_free {2}}
-    {output 1135 mshr_ingress_wdb_free {3}}
-    {output 1140 mshr_ingress_wdb_free {4-5}}
+    {output 1240 mshr_freed {57}}
+    {output 1255 mshr_freed {56 63}}
+    {output 1260 mshr_freed {59}}
+    {output 1265 mshr_freed {15 31}}
+    {output 1270 mshr_freed {58}}
+    {output 1285 mshr_freed {6}}
+    {output 1290 mshr_freed {2 24 38 40 46}}
+    {output 1295 mshr_freed {3-5 39 43 55 60-61}}
+    {output 1300 mshr_freed {22-23 27 30 34 44 47}}
+    {output 1305 mshr_freed {1 26 36 42 45 54}}
+    {output 1310 mshr_freed {7 18-19 28-29 35 50-51 62}}
+    {output 1315 mshr_freed {11 16 20-21 25 37 52-53}}
+    {output 1320 mshr_freed {8 14 41}}
+    {output 1325 mshr_freed {10 13 17 32-33 49}}
+    {output 1330 mshr_freed {0 9 12}}
+    {output 1340 mshr_freed {48}}
+    {output 1150 mshr_ingress_wdb_free {1 5}}
+    {output 1155 mshr_ingress_wdb_free {4}}
+    {output 1160 mshr_ingress_wdb_free {3}}
+    {output 1165 mshr_ingress_wdb_free {0}}
+    {output 1175 mshr_ingress_wdb_free {2}}
     {output 875 mshr_ingress_wdb_read {4}}
     {output 880 mshr_ingress_wdb_read {0-3}}
-    {output 1345 mshr_ingress_wdb_read {5}}
-    {output 1605 mshr_pipe_free_count {0}}
-    {output 1620 mshr_pipe_free_count {2-3}}
-    {output 1640 mshr_pipe_free_count {1 4-5}}
-    {output 1650 mshr_pipe_free_count {6}}
+    {output 1340 mshr_ingress_wdb_read {5}}
+    {output 1555 mshr_pipe_free_count {0}}
+    {output 1565 mshr_pipe_free_count {2-3}}
+    {output 1585 mshr_pipe_free_count {1 5}}
+    {output 1590 mshr_pipe_free_count {4}}
+    {output 1595 mshr_pipe_free_count {6}}
     {output 1090 mshr_pipe_free_index {2}}
     {output 1100 mshr_pipe_free_index {1}}
     {output 1120 mshr_pipe_free_index {0}}
     {output 1205 mshr_pipe_free_index {3}}
     {output 1210 mshr_pipe_free_index {5}}
     {output 1235 mshr_pipe_free_index {4}}
-    {output 1600 mshr_pipe_join_ok_p3 {}}
+    {output 1475 mshr_pipe_join_ok_p3 {}}
     {output 405 mshr_pipe_lookup_p1 {22}}
     {output 430 mshr_pipe_lookup_p1 {1-6 8-9 11-12 14}}
     {output 435 mshr_pipe_lookup_p1 {0 13 15}}
@@ -931,7 +942,7 @@ set unit_port_budgets {
     {input 1000 err_regs_status {37 120}}
     {input 1005 err_regs_status {24 40-41 43 99 102}}
     {input 1010 err_regs_status {35 39}}
-    {input 365 maint_status {39}}
+    {input 390 maint_status {39}}
     {input 865 maint_status {32}}
     {input 890 maint_status {6-8 14-15}}
     {input 895 maint_status {9-12 16-17}}
@@ -1120,7 +1131,7 @@ set unit_port_budgets {
     {output 1135 regs_maint_cmd {8-9}}
     {output 1185 regs_maint_cmd {6}}
     {output 1195 regs_maint_cmd {7}}
-    {output 1575 regs_pipe_commit_req {}}
+    {output 1540 regs_pipe_commit_req {}}
     {output 630 regs_pred_force_clear {}}
     {input 950 sampler_regs_drops {14}}
     {input 955 sampler_regs_drops {7}}
@@ -1295,13 +1306,13 @@ set unit_port_budgets {
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
     {output 1045 rsp_err_event {89}}
-    {output 1200 rsp_hit_slot_freed {}}
+    {output 1245 rsp_hit_slot_freed {}}
     {output 935 rsp_mshr_fill_freed {}}
     {output 1020 rsp_pipe_partition_p1 {3}}
     {output 1040 rsp_pipe_partition_p1 {2}}
     {output 1070 rsp_pipe_partition_p1 {1}}
     {output 1110 rsp_pipe_partition_p1 {0}}
-    {output 1440 rsp_pipe_slot_available {}}
+    {output 1295 rsp_pipe_slot_available {}}
   }
   sfl_tag_pipe {
     {input 415 cfg {3}}
@@ -1368,7 +1379,7 @@ set unit_port_budgets {
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
     {input 940 cfg {343}}
-    {input 405 data_pipe_stall_req {}}
+    {input 410 data_pipe_stall_req {}}
     {input 655 ingress_pipe_op_p0 {145}}
     {input 670 ingress_pipe_op_p0 {146}}
     {input 910 ingress_pipe_op_p0 {58}}
@@ -1397,8 +1408,8 @@ set unit_port_budgets {
     {input 1220 ingress_pipe_op_p0 {69-71 78-81}}
     {input 1230 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {input 1265 ingress_pipe_op_p0 {64}}
-    {input 370 ingress_pipe_stall_req {}}
-    {input 365 maint_status {39}}
+    {input 375 ingress_pipe_stall_req {}}
+    {input 390 maint_status {39}}
     {input 865 maint_status {32}}
     {input 890 maint_status {6-8 14-15}}
     {input 895 maint_status {9-12 16-17}}
@@ -1416,18 +1427,18 @@ set unit_port_budgets {
     {input 960 maint_status {35}}
     {input 985 maint_status {0}}
     {input 1000 maint_status {40}}
-    {input 330 mshr_pipe_free_count {6}}
-    {input 340 mshr_pipe_free_count {1 4-5}}
-    {input 360 mshr_pipe_free_count {2}}
-    {input 365 mshr_pipe_free_count {3}}
-    {input 375 mshr_pipe_free_count {0}}
+    {input 385 mshr_pipe_free_count {6}}
+    {input 395 mshr_pipe_free_count {1 4-5}}
+    {input 415 mshr_pipe_free_count {2}}
+    {input 420 mshr_pipe_free_count {3}}
+    {input 430 mshr_pipe_free_count {0}}
     {input 745 mshr_pipe_free_index {4}}
     {input 770 mshr_pipe_free_index {5}}
     {input 775 mshr_pipe_free_index {3}}
     {input 860 mshr_pipe_free_index {0}}
     {input 880 mshr_pipe_free_index {1}}
     {input 890 mshr_pipe_free_index {2}}
-    {input 380 mshr_pipe_join_ok_p3 {}}
+    {input 505 mshr_pipe_join_ok_p3 {}}
     {input 1345 mshr_pipe_lookup_p1 {16}}
     {input 1380 mshr_pipe_lookup_p1 {17}}
     {input 1405 mshr_pipe_lookup_p1 {18}}
@@ -1495,22 +1506,20 @@ set unit_port_budgets {
     {output 915 pipe_err_event {39}}
     {output 965 pipe_err_event {85}}
     {output 1020 pipe_err_event {11-15 40-42 87}}
-    {output 1195 pipe_ingress_hold {}}
+    {output 1125 pipe_ingress_hold {}}
+    {output 445 pipe_ingress_outcome_p3 {9}}
     {output 520 pipe_ingress_outcome_p3 {10}}
-    {output 820 pipe_ingress_outcome_p3 {8}}
-    {output 825 pipe_ingress_outcome_p3 {6}}
-    {output 890 pipe_ingress_outcome_p3 {4}}
-    {output 895 pipe_ingress_outcome_p3 {7}}
-    {output 925 pipe_ingress_outcome_p3 {5}}
-    {output 930 pipe_ingress_outcome_p3 {3}}
-    {output 935 pipe_ingress_outcome_p3 {9}}
-    {output 965 pipe_ingress_outcome_p3 {2}}
-    {output 1005 pipe_ingress_outcome_p3 {1}}
-    {output 1065 pipe_ingress_outcome_p3 {0 16}}
-    {output 1280 pipe_ingress_outcome_p3 {12}}
-    {output 1295 pipe_ingress_outcome_p3 {14}}
-    {output 1300 pipe_ingress_outcome_p3 {11 15}}
-    {output 1305 pipe_ingress_outcome_p3 {13}}
+    {output 530 pipe_ingress_outcome_p3 {6}}
+    {output 555 pipe_ingress_outcome_p3 {8}}
+    {output 580 pipe_ingress_outcome_p3 {7}}
+    {output 620 pipe_ingress_outcome_p3 {16}}
+    {output 640 pipe_ingress_outcome_p3 {4}}
+    {output 680 pipe_ingress_outcome_p3 {5}}
+    {output 705 pipe_ingress_outcome_p3 {3}}
+    {output 800 pipe_ingress_outcome_p3 {2}}
+    {output 810 pipe_ingress_outcome_p3 {1}}
+    {output 850 pipe_ingress_outcome_p3 {0}}
+    {output 930 pipe_ingress_outcome_p3 {11-15}}
     {output 395 pipe_maint_outcome_p3 {7}}
     {output 425 pipe_maint_outcome_p3 {14}}
     {output 445 pipe_maint_outcome_p3 {17}}
@@ -1638,7 +1647,7 @@ set unit_port_budgets {
     {output 920 pipe_sampler_access_p3 {35-44}}
     {output 930 pipe_sampler_access_p3 {0-3 7}}
     {output 940 pipe_sampler_access_p3 {4-6 9-34}}
-    {output 1080 pipe_stall {}}
+    {output 985 pipe_stall {}}
     {output 615 pipe_victim_req_p2 {195}}
     {output 655 pipe_victim_req_p2 {196}}
     {output 925 pipe_victim_req_p2 {197}}
@@ -1729,26 +1738,26 @@ set unit_port_budgets {
     {input 1565 pred_pipe_row_p2 {1-2}}
     {input 1570 pred_pipe_row_p2 {0}}
     {input 520 pred_srrip_force {}}
-    {input 405 regs_pipe_commit_req {}}
+    {input 440 regs_pipe_commit_req {}}
     {input 875 rsp_pipe_partition_p1 {0}}
     {input 910 rsp_pipe_partition_p1 {1}}
     {input 940 rsp_pipe_partition_p1 {2}}
     {input 960 rsp_pipe_partition_p1 {3}}
-    {input 545 rsp_pipe_slot_available {}}
-    {input 355 victim_pipe_result_p3 {2}}
-    {input 365 victim_pipe_result_p3 {24}}
-    {input 420 victim_pipe_result_p3 {16}}
-    {input 425 victim_pipe_result_p3 {17}}
-    {input 435 victim_pipe_result_p3 {12 19}}
-    {input 445 victim_pipe_result_p3 {5 14}}
-    {input 450 victim_pipe_result_p3 {15 18}}
-    {input 455 victim_pipe_result_p3 {6}}
-    {input 460 victim_pipe_result_p3 {10}}
-    {input 465 victim_pipe_result_p3 {13}}
-    {input 470 victim_pipe_result_p3 {8}}
-    {input 475 victim_pipe_result_p3 {9 11}}
-    {input 480 victim_pipe_result_p3 {7}}
-    {input 490 victim_pipe_result_p3 {4}}
+    {input 685 rsp_pipe_slot_available {}}
+    {input 400 victim_pipe_result_p3 {2}}
+    {input 410 victim_pipe_result_p3 {24}}
+    {input 450 victim_pipe_result_p3 {16}}
+    {input 455 victim_pipe_result_p3 {15 17}}
+    {input 460 victim_pipe_result_p3 {12}}
+    {input 465 victim_pipe_result_p3 {19}}
+    {input 475 victim_pipe_result_p3 {5 14 18}}
+    {input 480 victim_pipe_result_p3 {6}}
+    {input 490 victim_pipe_result_p3 {10}}
+    {input 495 victim_pipe_result_p3 {13}}
+    {input 500 victim_pipe_result_p3 {8}}
+    {input 505 victim_pipe_result_p3 {9 11}}
+    {input 510 victim_pipe_result_p3 {7}}
+    {input 515 victim_pipe_result_p3 {4}}
     {input 740 victim_pipe_result_p3 {23}}
     {input 750 victim_pipe_result_p3 {20}}
     {input 780 victim_pipe_result_p3 {22}}
@@ -1756,31 +1765,39 @@ set unit_port_budgets {
     {input 975 victim_pipe_result_p3 {1}}
     {input 990 victim_pipe_result_p3 {0}}
     {input 1060 victim_pipe_result_p3 {3}}
-    {input 435 wake {3-4 6 19-20 22 35-38 51-54}}
-    {input 440 wake {5 12 21 28 30 44 46 60 62}}
-    {input 445 wake {7-8 10 13-18 23-26 29 31-34 39-42 45 47-50 55-58 61 63-66}}
-    {input 450 wake {9 11 27 43 59}}
-    {input 525 wake {115}}
-    {input 540 wake {99}}
-    {input 545 wake {75-76 81 100 102 108 116-118 129}}
-    {input 550 wake {67 77-80 119 121}}
-    {input 555 wake {74 84-86 101 104 114 120}}
-    {input 560 wake {87 92 103 106 110 112 122}}
-    {input 565 wake {83 88-90 94-97 105 107 109 113}}
-    {input 570 wake {70 93 111 127-128}}
-    {input 575 wake {68-69 91}}
-    {input 580 wake {71 73}}
-    {input 585 wake {72}}
-    {input 595 wake {125-126}}
-    {input 600 wake {82 98 123 130}}
-    {input 630 wake {124}}
-    {input 780 wake {0-1}}
-    {input 945 wake {2}}
-    {input 350 wbb_pipe_free {12}}
-    {input 355 wbb_pipe_free {23}}
-    {input 360 wbb_pipe_free {13 17}}
-    {input 365 wbb_pipe_free {14}}
-    {input 370 wbb_pipe_free {11 15-16 18-22}}
+    {input 520 wake {3-4}}
+    {input 525 wake {12 35-36 51-52}}
+    {input 530 wake {7-8 13 15-16 19-20 23-24 31-32 44 60}}
+    {input 535 wake {5-6 28 39-40 45 47-48 55-56 61 63-64}}
+    {input 540 wake {14 22 29 37-38 53-54}}
+    {input 545 wake {9-11 17-18 21 25-26 30 33-34 46 62}}
+    {input 550 wake {41-43 49-50 57-59 65-66}}
+    {input 555 wake {27}}
+    {input 640 wake {115}}
+    {input 650 wake {67 76 79}}
+    {input 655 wake {77 80 99-100}}
+    {input 660 wake {75 81 84 108 116}}
+    {input 665 wake {78 87-88 92 104 119}}
+    {input 670 wake {83 85-86 95-96 102 117 120 129}}
+    {input 675 wake {68 74 93 103 109 112 118 121}}
+    {input 680 wake {89-90 94 97 101 111}}
+    {input 685 wake {70-72 106 110 114 122 127-128}}
+    {input 690 wake {69 91 105 107}}
+    {input 695 wake {73 113}}
+    {input 710 wake {125}}
+    {input 715 wake {82 98}}
+    {input 720 wake {126}}
+    {input 725 wake {130}}
+    {input 730 wake {123}}
+    {input 735 wake {0}}
+    {input 740 wake {124}}
+    {input 775 wake {1}}
+    {input 930 wake {2}}
+    {input 375 wbb_pipe_free {12}}
+    {input 380 wbb_pipe_free {23}}
+    {input 385 wbb_pipe_free {13 17}}
+    {input 395 wbb_pipe_free {11 14-16 20 22}}
+    {input 400 wbb_pipe_free {18-19 21}}
     {input 610 wbb_pipe_free {3-5}}
     {input 615 wbb_pipe_free {2 7}}
     {input 620 wbb_pipe_free {10}}
@@ -1913,7 +1930,7 @@ set unit_port_budgets {
     {input 1375 pipe_part_update_p3 {1}}
     {input 1380 pipe_part_update_p3 {5}}
     {input 1390 pipe_part_update_p3 {9}}
-    {input 900 pipe_stall {}}
+    {input 995 pipe_stall {}}
     {input 685 pipe_victim_req_p2 {201}}
     {input 695 pipe_victim_req_p2 {130 140 156}}
     {input 700 pipe_victim_req_p2 {128 148 158 198 200}}
@@ -1974,18 +1991,20 @@ set unit_port_budgets {
     {output 1205 victim_pipe_result_p3 {22}}
     {output 1230 victim_pipe_result_p3 {20}}
     {output 1240 victim_pipe_result_p3 {23}}
-    {output 1495 victim_pipe_result_p3 {4}}
-    {output 1505 victim_pipe_result_p3 {7 9 11}}
-    {output 1510 victim_pipe_result_p3 {8}}
-    {output 1520 victim_pipe_result_p3 {10 13}}
-    {output 1525 victim_pipe_result_p3 {6}}
-    {output 1530 victim_pipe_result_p3 {15 18}}
-    {output 1535 victim_pipe_result_p3 {5 14}}
-    {output 1545 victim_pipe_result_p3 {19}}
-    {output 1550 victim_pipe_result_p3 {12}}
-    {output 1560 victim_pipe_result_p3 {16-17}}
-    {output 1615 victim_pipe_result_p3 {24}}
-    {output 1625 victim_pipe_result_p3 {2}}
+    {output 1465 victim_pipe_result_p3 {4}}
+    {output 1470 victim_pipe_result_p3 {7}}
+    {output 1475 victim_pipe_result_p3 {9 11}}
+    {output 1480 victim_pipe_result_p3 {8}}
+    {output 1485 victim_pipe_result_p3 {13}}
+    {output 1490 victim_pipe_result_p3 {10}}
+    {output 1500 victim_pipe_result_p3 {6}}
+    {output 1505 victim_pipe_result_p3 {5 14 18}}
+    {output 1515 victim_pipe_result_p3 {19}}
+    {output 1520 victim_pipe_result_p3 {12}}
+    {output 1525 victim_pipe_result_p3 {15}}
+    {output 1530 victim_pipe_result_p3 {16-17}}
+    {output 1570 victim_pipe_result_p3 {24}}
+    {output 1580 victim_pipe_result_p3 {2}}
   }
   sfl_wbb {
     {input 1165 axi_wbb_write_req_ready {}}
@@ -2057,7 +2076,7 @@ set unit_port_budgets {
     {input 800 pipe_wbb_lookup_p1 {50}}
     {input 1070 pipe_wbb_lookup_p1 {0-1 3-7}}
     {input 1075 pipe_wbb_lookup_p1 {2}}
-    {output 1200 wbb_any_free {}}
+    {output 1205 wbb_any_free {}}
     {output 1020 wbb_axi_write_req {626-631}}
     {output 1180 wbb_axi_write_req {0-583}}
     {output 1215 wbb_axi_write_req {595}}
@@ -2072,10 +2091,11 @@ set unit_port_budgets {
     {output 1360 wbb_pipe_free {10}}
     {output 1365 wbb_pipe_free {2 7}}
     {output 1370 wbb_pipe_free {3-5}}
-    {output 1610 wbb_pipe_free {11 15 18-22}}
-    {output 1615 wbb_pipe_free {14 16}}
-    {output 1620 wbb_pipe_free {13 17}}
-    {output 1630 wbb_pipe_free {12 23}}
+    {output 1580 wbb_pipe_free {21}}
+    {output 1585 wbb_pipe_free {11 14-16 18-20 22}}
+    {output 1595 wbb_pipe_free {13 17}}
+    {output 1600 wbb_pipe_free {23}}
+    {output 1605 wbb_pipe_free {12}}
     {output 455 wbb_pipe_lookup_p1 {6}}
     {output 485 wbb_pipe_lookup_p1 {4}}
     {output 525 wbb_pipe_lookup_p1 {5}}
@@ -2094,10 +2114,13 @@ set unit_port_budgets {
     {output 1060 wbb_tracker_error {2 62}}
     {output 1065 wbb_tracker_error {3 5 12-14 20 23 27-29 36-38 41 45-46 48 52 59 63}}
     {output 1070 wbb_tracker_error {0 9 11 19 22 31 40 44 47 50 57 60}}
-    {output 1530 wbb_tracker_freed {8 24 40 56}}
-    {output 1535 wbb_tracker_freed {4-7 10 12-15 20-23 26 29-31 36-39 42 44 46-47 52 54-55 58 61-63}}
-    {output 1540 wbb_tracker_freed {9 11 25 27-28 41 43 45 53 59-60}}
-    {output 1545 wbb_tracker_freed {0-3 16-19 32-35 48-51 57}}
+    {output 1430 wbb_tracker_freed {24 38-40 46-47 54-56 62-63}}
+    {output 1435 wbb_tracker_freed {6-8 14 22-23 27 30-31 43 59}}
+    {output 1440 wbb_tracker_freed {11 15 18-19 26 34-35 50-51}}
+    {output 1445 wbb_tracker_freed {2-3 37 42 52-53 58 61}}
+    {output 1450 wbb_tracker_freed {4-5 10 12-13 16-17 20-21 25 28-29 36 41 44-45 57 60}}
+    {output 1455 wbb_tracker_freed {9 32-33 48-49}}
+    {output 1460 wbb_tracker_freed {0-1}}
   }
 }
 # END GENERATED BUDGETS
@@ -2369,7 +2392,7 @@ dict set part_port_budgets sfl_mshr_table {
 # Written by syn/port_budget.py --parent sfl_ingress from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_ingress_issue {
-  {output 300 ingress_maint_op_taken {}}
+  {output 315 ingress_maint_op_taken {}}
   {output 720 ingress_pipe_op_p0 {64}}
   {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
   {output 760 ingress_pipe_op_p0 {69-71 78-81}}
@@ -2398,185 +2421,183 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 1310 ingress_pipe_op_p0 {146}}
   {output 1325 ingress_pipe_op_p0 {145}}
   {input 560 ingress_table_accept {}}
-  {output 560 issue_table_pick {7}}
-  {output 570 issue_table_pick {2}}
-  {output 575 issue_table_pick {3 15 22}}
-  {output 580 issue_table_pick {10 13}}
-  {output 585 issue_table_pick {31}}
-  {output 595 issue_table_pick {6}}
-  {output 600 issue_table_pick {1}}
-  {output 605 issue_table_pick {11 19}}
-  {output 610 issue_table_pick {4-5}}
-  {output 615 issue_table_pick {0 9}}
-  {output 625 issue_table_pick {20}}
-  {output 635 issue_table_pick {12}}
-  {output 640 issue_table_pick {8 24 28-29}}
-  {output 645 issue_table_pick {14 25}}
-  {output 650 issue_table_pick {16 21}}
-  {output 655 issue_table_pick {18}}
-  {output 665 issue_table_pick {23}}
-  {output 670 issue_table_pick {27}}
-  {output 705 issue_table_pick {26}}
-  {output 710 issue_table_pick {30}}
-  {output 715 issue_table_pick {17}}
+  {output 510 issue_table_pick {0 2 12-13}}
+  {output 515 issue_table_pick {8 25}}
+  {output 530 issue_table_pick {10 18 27 30}}
+  {output 535 issue_table_pick {3 20}}
+  {output 545 issue_table_pick {1 26}}
+  {output 550 issue_table_pick {15 31}}
+  {output 555 issue_table_pick {14 21}}
+  {output 565 issue_table_pick {5-7}}
+  {output 570 issue_table_pick {4 11}}
+  {output 575 issue_table_pick {16}}
+  {output 580 issue_table_pick {9 22-24 29}}
+  {output 585 issue_table_pick {17 28}}
+  {output 595 issue_table_pick {19}}
   {output 1605 issue_table_read_entry {4}}
-  {output 1635 issue_table_read_entry {3}}
+  {output 1640 issue_table_read_entry {3}}
   {output 1645 issue_table_read_entry {2}}
   {output 1665 issue_table_read_entry {1}}
   {output 1680 issue_table_read_entry {0}}
-  {input 1090 lock_issue_maint_ready {}}
-  {input 560 maint_ingress_op {58}}
-  {input 605 maint_ingress_op {22}}
-  {input 610 maint_ingress_op {18 26}}
-  {input 620 maint_ingress_op {14 20 24 56-57}}
-  {input 625 maint_ingress_op {23}}
-  {input 630 maint_ingress_op {19 21 25 27}}
-  {input 635 maint_ingress_op {12 16}}
-  {input 640 maint_ingress_op {6 10 15}}
-  {input 645 maint_ingress_op {8 13 17}}
-  {input 655 maint_ingress_op {4 9}}
-  {input 660 maint_ingress_op {5 7 11}}
+  {input 1400 lock_issue_maint_first {}}
+  {input 970 lock_issue_maint_ready {}}
+  {input 600 maint_ingress_op {58}}
+  {input 660 maint_ingress_op {56-57}}
+  {input 675 maint_ingress_op {24-25}}
+  {input 680 maint_ingress_op {18-23 26-27}}
+  {input 695 maint_ingress_op {12 15-17}}
+  {input 700 maint_ingress_op {13-14}}
+  {input 705 maint_ingress_op {4 7-9}}
+  {input 710 maint_ingress_op {5-6 10-11}}
   {input 1090 maint_ingress_op {0-3}}
   {input 1120 maint_ingress_op {28-29 39}}
   {input 1125 maint_ingress_op {30-38 40-47}}
   {input 1135 maint_ingress_op {48-55}}
-  {input 785 pipe_ingress_hold {}}
-  {input 900 pipe_stall {}}
-  {input 610 table_ingress_accept_index {3}}
-  {input 635 table_ingress_accept_index {4}}
-  {input 700 table_ingress_accept_index {2}}
-  {input 785 table_ingress_accept_index {1}}
-  {input 895 table_ingress_accept_index {0}}
-  {input 1365 table_issue_free {14}}
-  {input 1400 table_issue_free {5}}
-  {input 1410 table_issue_free {4}}
-  {input 1425 table_issue_free {3 16}}
-  {input 1430 table_issue_free {15}}
-  {input 1435 table_issue_free {8 23}}
-  {input 1445 table_issue_free {0 18}}
-  {input 1450 table_issue_free {24 28 31}}
-  {input 1455 table_issue_free {9 19-20}}
-  {input 1465 table_issue_free {29}}
-  {input 1470 table_issue_free {1 6-7 10 30}}
-  {input 1480 table_issue_free {21-22 27}}
-  {input 1485 table_issue_free {12}}
-  {input 1495 table_issue_free {2 17 25}}
-  {input 1535 table_issue_free {13}}
-  {input 1545 table_issue_free {11}}
-  {input 1550 table_issue_free {26}}
-  {input 895 table_issue_read_req {42 50}}
-  {input 905 table_issue_read_req {43-49}}
-  {input 910 table_issue_read_req {35 37-41}}
-  {input 920 table_issue_read_req {36}}
+  {input 860 pipe_ingress_hold {}}
+  {input 995 pipe_stall {}}
+  {input 935 table_ingress_accept_index {4}}
+  {input 945 table_ingress_accept_index {3}}
+  {input 960 table_ingress_accept_index {2}}
+  {input 980 table_ingress_accept_index {0}}
+  {input 1025 table_ingress_accept_index {1}}
+  {input 945 table_issue_free {4}}
+  {input 955 table_issue_free {14}}
+  {input 960 table_issue_free {17}}
+  {input 980 table_issue_free {3}}
+  {input 985 table_issue_free {5 7 19}}
+  {input 990 table_issue_free {23}}
+  {input 995 table_issue_free {9}}
+  {input 1005 table_issue_free {16 22}}
+  {input 1010 table_issue_free {20 24 26}}
+  {input 1015 table_issue_free {8 10 21}}
+  {input 1020 table_issue_free {18}}
+  {input 1025 table_issue_free {1}}
+  {input 1035 table_issue_free {28}}
+  {input 1040 table_issue_free {6 15}}
+  {input 1045 table_issue_free {30-31}}
+  {input 1050 table_issue_free {29}}
+  {input 1070 table_issue_free {12}}
+  {input 1075 table_issue_free {27}}
+  {input 1080 table_issue_free {0 2}}
+  {input 1085 table_issue_free {13 25}}
+  {input 1105 table_issue_free {11}}
+  {input 895 table_issue_read_req {50}}
+  {input 900 table_issue_read_req {42}}
+  {input 910 table_issue_read_req {35-41 43-49}}
   {input 950 table_issue_read_req {79}}
-  {input 965 table_issue_read_req {51-71 73-78}}
-  {input 975 table_issue_read_req {10-12 19-22 72}}
+  {input 970 table_issue_read_req {51-78}}
+  {input 980 table_issue_read_req {10-12 19-22}}
   {input 985 table_issue_read_req {0-4 6-9 13-18 23-34}}
   {input 1005 table_issue_read_req {5}}
-  {input 265 table_issue_ready {16}}
-  {input 270 table_issue_ready {0-1 6-9 14-15 17-18 23-26 31}}
-  {input 280 table_issue_ready {19}}
-  {input 285 table_issue_ready {2-5 10-13 20-22 27-30}}
-  {input 575 table_issue_valid {31}}
-  {input 595 table_issue_valid {11 13 29}}
-  {input 600 table_issue_valid {18}}
-  {input 610 table_issue_valid {0 3-5 12}}
-  {input 615 table_issue_valid {8 10 16 30}}
-  {input 620 table_issue_valid {2 15}}
-  {input 625 table_issue_valid {1 7 14 19 21-27}}
-  {input 635 table_issue_valid {6 17}}
-  {input 640 table_issue_valid {20 28}}
-  {input 645 table_issue_valid {9}}
+  {input 780 table_issue_ready {31}}
+  {input 800 table_issue_ready {30}}
+  {input 805 table_issue_ready {0}}
+  {input 810 table_issue_ready {1 11}}
+  {input 815 table_issue_ready {2-3 7-8 10 15-21 24-25 27-29}}
+  {input 820 table_issue_ready {4-6 9 12-14 22-23 26}}
+  {input 855 table_issue_valid {14 16-17 21-22 27}}
+  {input 860 table_issue_valid {5 7 9-10 18}}
+  {input 865 table_issue_valid {1 3 8 13 23-24}}
+  {input 870 table_issue_valid {2 12 15 19 26 28-30}}
+  {input 875 table_issue_valid {11 25}}
+  {input 880 table_issue_valid {20 31}}
+  {input 885 table_issue_valid {0}}
+  {input 890 table_issue_valid {4}}
+  {input 895 table_issue_valid {6}}
 }
 dict set part_port_budgets sfl_maint_lock {
   {input 560 ingress_lock_accept_set {0-7}}
   {input 560 ingress_table_accept {}}
   {input 560 issue_lock_maint_pick {}}
-  {output 890 lock_issue_maint_ready {}}
-  {output 365 lock_table_block_next {20}}
-  {output 370 lock_table_block_next {25 28}}
-  {output 380 lock_table_block_next {9 17}}
-  {output 385 lock_table_block_next {27}}
-  {output 390 lock_table_block_next {6}}
-  {output 395 lock_table_block_next {14}}
-  {output 405 lock_table_block_next {4-5}}
-  {output 410 lock_table_block_next {7 22-24 26}}
-  {output 415 lock_table_block_next {16}}
-  {output 420 lock_table_block_next {2 21}}
-  {output 425 lock_table_block_next {0-1 10 15 19 30}}
-  {output 435 lock_table_block_next {3 8 11-12}}
-  {output 440 lock_table_block_next {13}}
-  {output 460 lock_table_block_next {29}}
-  {output 465 lock_table_block_next {31}}
-  {output 475 lock_table_block_next {18}}
-  {input 560 maint_ingress_op {58}}
-  {input 605 maint_ingress_op {22}}
-  {input 610 maint_ingress_op {18 26}}
-  {input 620 maint_ingress_op {14 20 24 56-57}}
-  {input 625 maint_ingress_op {23}}
-  {input 630 maint_ingress_op {19 21 25 27}}
-  {input 635 maint_ingress_op {12 16}}
-  {input 640 maint_ingress_op {6 10 15}}
-  {input 645 maint_ingress_op {8 13 17}}
-  {input 655 maint_ingress_op {4 9}}
-  {input 660 maint_ingress_op {5 7 11}}
+  {input 1385 issue_lock_pick {19}}
+  {input 1395 issue_lock_pick {17 28}}
+  {input 1400 issue_lock_pick {9 22-24 29}}
+  {input 1405 issue_lock_pick {16}}
+  {input 1410 issue_lock_pick {4}}
+  {input 1415 issue_lock_pick {5-7 11}}
+  {input 1425 issue_lock_pick {14 21}}
+  {input 1430 issue_lock_pick {15 31}}
+  {input 1435 issue_lock_pick {1 26}}
+  {input 1445 issue_lock_pick {3 20}}
+  {input 1450 issue_lock_pick {10 30}}
+  {input 1455 issue_lock_pick {18 27}}
+  {input 1465 issue_lock_pick {8}}
+  {input 1470 issue_lock_pick {0 2 12-13 25}}
+  {output 580 lock_issue_maint_first {}}
+  {output 1010 lock_issue_maint_ready {}}
+  {output 1505 lock_table_block {4-6 9 12-14 21-23 26 29}}
+  {output 1510 lock_table_block {2-3 7-8 10 15-20 24-25 27-28}}
+  {output 1520 lock_table_block {0 11}}
+  {output 1525 lock_table_block {1}}
+  {output 1535 lock_table_block {30}}
+  {output 1560 lock_table_block {31}}
+  {input 600 maint_ingress_op {58}}
+  {input 660 maint_ingress_op {56-57}}
+  {input 675 maint_ingress_op {24-25}}
+  {input 680 maint_ingress_op {18-23 26-27}}
+  {input 695 maint_ingress_op {12 15-17}}
+  {input 700 maint_ingress_op {13-14}}
+  {input 705 maint_ingress_op {4 7-9}}
+  {input 710 maint_ingress_op {5-6 10-11}}
   {input 1090 maint_ingress_op {0-3}}
   {input 1120 maint_ingress_op {28-29 39}}
   {input 1125 maint_ingress_op {30-38 40-47}}
   {input 1135 maint_ingress_op {48-55}}
-  {input 685 maint_ingress_op_valid {}}
-  {input 900 pipe_stall {}}
-  {input 610 table_ingress_accept_index {3}}
-  {input 635 table_ingress_accept_index {4}}
-  {input 700 table_ingress_accept_index {2}}
-  {input 785 table_ingress_accept_index {1}}
-  {input 895 table_ingress_accept_index {0}}
-  {input 575 table_issue_valid {31}}
-  {input 595 table_issue_valid {11 13 29}}
-  {input 600 table_issue_valid {18}}
-  {input 610 table_issue_valid {0 3-5 12}}
-  {input 615 table_issue_valid {8 10 16 30}}
-  {input 620 table_issue_valid {2 15}}
-  {input 625 table_issue_valid {1 7 14 19 21-27}}
-  {input 635 table_issue_valid {6 17}}
-  {input 640 table_issue_valid {20 28}}
-  {input 645 table_issue_valid {9}}
-  {input 1525 table_lock_in_flight_next {27}}
-  {input 1540 table_lock_in_flight_next {24}}
-  {input 1545 table_lock_in_flight_next {17}}
-  {input 1550 table_lock_in_flight_next {23 26}}
-  {input 1555 table_lock_in_flight_next {9 11 30}}
-  {input 1565 table_lock_in_flight_next {21 29}}
-  {input 1570 table_lock_in_flight_next {8 20 25 28}}
-  {input 1580 table_lock_in_flight_next {14 16}}
-  {input 1590 table_lock_in_flight_next {18}}
-  {input 1600 table_lock_in_flight_next {10 12-13}}
-  {input 1605 table_lock_in_flight_next {2 7 15 31}}
-  {input 1610 table_lock_in_flight_next {3}}
-  {input 1615 table_lock_in_flight_next {22}}
-  {input 1620 table_lock_in_flight_next {1}}
-  {input 1625 table_lock_in_flight_next {4-6 19}}
-  {input 1630 table_lock_in_flight_next {0}}
-  {input 475 table_lock_set {93 104 107}}
-  {input 480 table_lock_set {88 95 105 108-111 144 147-148}}
-  {input 485 table_lock_set {89 91 106 132-133 235 237 239}}
-  {input 490 table_lock_set {33 37 39 92 131 135 149 208 210 234 238 248 250-254}}
-  {input 495 table_lock_set {11 15 34 64 129-130 134 232-233 236 249}}
-  {input 500 table_lock_set {8 12 14 24-25 27 31 35 96 128 145 151 222 255}}
-  {input 505 table_lock_set {10 36 38 67 99 103 146 152 215 217-220}}
-  {input 510 table_lock_set {9 20-21 65 71 94 98 100-101 112 155 158-159 168 171 184 209 214 216 223 244}}
-  {input 515 table_lock_set {18 40-41 45 56 58 62 68 90 116 156 169 185 189 199 221}}
-  {input 520 table_lock_set {13 22 60 72-73 75 78 102 119 125 150 154 170 172 175 181 187-188 191 207 211-213 243 246}}
-  {input 525 table_lock_set {43-44 46 57 59 61 63 113 115 118 121 177 182 192-193 195 201 205 230 245}}
-  {input 530 table_lock_set {16 23 26 28 30 32 123 127 157 161 178-180 197-198 200 202-204 206 227-229}}
-  {input 535 table_lock_set {2 4-5 7 17 29 69 76 79-82 84 164 196 240-241 247}}
-  {input 540 table_lock_set {0-1 3 66 70 83 85-86 97 153 160 165 167 174 176 183 186 224 231}}
-  {input 545 table_lock_set {6 42 47 114 120 122 124 126 138 190 194 225-226 242}}
-  {input 550 table_lock_set {19 87 173}}
-  {input 555 table_lock_set {48-50 52-55 117 136 140 143}}
-  {input 560 table_lock_set {77 137}}
-  {input 565 table_lock_set {51 139 141-142 163}}
-  {input 570 table_lock_set {74 162 166}}
+  {input 730 maint_ingress_op_valid {}}
+  {input 995 pipe_stall {}}
+  {input 935 table_ingress_accept_index {4}}
+  {input 945 table_ingress_accept_index {3}}
+  {input 960 table_ingress_accept_index {2}}
+  {input 980 table_ingress_accept_index {0}}
+  {input 1025 table_ingress_accept_index {1}}
+  {input 855 table_issue_valid {14 16-17 21-22 27}}
+  {input 860 table_issue_valid {5 7 9-10 18}}
+  {input 865 table_issue_valid {1 3 8 13 23-24}}
+  {input 870 table_issue_valid {2 12 15 19 26 28-30}}
+  {input 875 table_issue_valid {11 25}}
+  {input 880 table_issue_valid {20 31}}
+  {input 885 table_issue_valid {0}}
+  {input 890 table_issue_valid {4}}
+  {input 895 table_issue_valid {6}}
+  {input 985 table_lock_in_flight {16}}
+  {input 1005 table_lock_in_flight {0 19}}
+  {input 1010 table_lock_in_flight {7 9 15}}
+  {input 1015 table_lock_in_flight {11 31}}
+  {input 1020 table_lock_in_flight {5 14 17 29}}
+  {input 1030 table_lock_in_flight {23}}
+  {input 1035 table_lock_in_flight {20-21}}
+  {input 1040 table_lock_in_flight {4 28}}
+  {input 1045 table_lock_in_flight {25}}
+  {input 1050 table_lock_in_flight {3}}
+  {input 1055 table_lock_in_flight {1 8 10 24}}
+  {input 1060 table_lock_in_flight {6 26}}
+  {input 1065 table_lock_in_flight {2 22}}
+  {input 1075 table_lock_in_flight {30}}
+  {input 1085 table_lock_in_flight {12-13}}
+  {input 1090 table_lock_in_flight {27}}
+  {input 1100 table_lock_in_flight {18}}
+  {input 825 table_lock_set {1-2 4-5}}
+  {input 830 table_lock_set {57 231}}
+  {input 835 table_lock_set {63 69 95}}
+  {input 840 table_lock_set {0 66 98 100-101 103 161 234 237}}
+  {input 845 table_lock_set {31 58-59 68 71-72 91-93 163 167 171 184-185 187 189 224 235-236 243-246}}
+  {input 850 table_lock_set {3 24 29 56 62 64 79 88 94 146-147 150 160 162 181 186 190 228-229}}
+  {input 855 table_lock_set {8 25-26 67 204 218-219 221 223 225 232}}
+  {input 860 table_lock_set {11 27 48 50 55 75 102 137 151 165 168 177 180 191 196 198-200 205 222 227 233 240 242}}
+  {input 865 table_lock_set {9-10 12-15 19 22 30 42 44 49 52 73-74 76-77 99 107 116 120 125 128 130 133 136 166 172 194 207 217 220 249 251 254-255}}
+  {input 870 table_lock_set {53-54 78 123 127 129 134 152-159 169 178-179 188 208 212 214-216}}
+  {input 875 table_lock_set {16-17 20 23 41 43 104 106 108-111 141 164 202 209-211 213 253}}
+  {input 880 table_lock_set {70 82-87 138 170 201}}
+  {input 885 table_lock_set {7 18 32 34-36 38 40 61 80-81 112 114 140 174-175 183 203}}
+  {input 890 table_lock_set {6 21 33 37 39 45 60 115 144 148-149 173 248 252}}
+  {input 895 table_lock_set {65 89-90 176 182 226 230 239 241 247 250}}
+  {input 900 table_lock_set {51 105 117 139 145 238}}
+  {input 905 table_lock_set {97 142}}
+  {input 910 table_lock_set {28 46-47 96 113 118 121-122 143}}
+  {input 915 table_lock_set {119 124 131-132 193 195}}
+  {input 920 table_lock_set {192 197}}
+  {input 925 table_lock_set {135 206}}
+  {input 935 table_lock_set {126}}
 }
 dict set part_port_budgets sfl_req_table {
   {input 560 ingress_table_accept {}}
@@ -2585,183 +2606,177 @@ dict set part_port_budgets sfl_req_table {
   {input 560 ingress_table_pair_entry {0-4}}
   {input 1050 ingress_table_pair_wdb {1-2}}
   {input 1055 ingress_table_pair_wdb {4}}
-  {input 1075 ingress_table_pair_wdb {3}}
+  {input 1070 ingress_table_pair_wdb {3}}
   {input 1085 ingress_table_pair_wdb {0}}
   {input 560 ingress_table_req {0-79}}
-  {input 1270 issue_table_pick {17 30}}
-  {input 1275 issue_table_pick {26}}
-  {input 1310 issue_table_pick {27}}
-  {input 1315 issue_table_pick {23}}
-  {input 1325 issue_table_pick {18}}
-  {input 1330 issue_table_pick {21}}
-  {input 1335 issue_table_pick {14 16 25}}
-  {input 1340 issue_table_pick {8 24 28-29}}
-  {input 1345 issue_table_pick {12}}
-  {input 1355 issue_table_pick {20}}
-  {input 1365 issue_table_pick {0 9}}
-  {input 1370 issue_table_pick {5}}
-  {input 1375 issue_table_pick {4 11 19}}
-  {input 1380 issue_table_pick {1}}
-  {input 1385 issue_table_pick {6}}
-  {input 1395 issue_table_pick {31}}
-  {input 1400 issue_table_pick {10 13}}
-  {input 1405 issue_table_pick {3 15}}
-  {input 1410 issue_table_pick {2 22}}
-  {input 1420 issue_table_pick {7}}
+  {input 1385 issue_table_pick {19}}
+  {input 1395 issue_table_pick {17 28}}
+  {input 1400 issue_table_pick {9 22-24 29}}
+  {input 1405 issue_table_pick {16}}
+  {input 1410 issue_table_pick {4}}
+  {input 1415 issue_table_pick {5-7 11}}
+  {input 1425 issue_table_pick {14 21}}
+  {input 1430 issue_table_pick {15 31}}
+  {input 1435 issue_table_pick {1 26}}
+  {input 1445 issue_table_pick {3 20}}
+  {input 1450 issue_table_pick {10 30}}
+  {input 1455 issue_table_pick {18 27}}
+  {input 1465 issue_table_pick {8}}
+  {input 1470 issue_table_pick {0 2 12-13 25}}
   {input 300 issue_table_read_entry {0}}
   {input 315 issue_table_read_entry {1}}
   {input 335 issue_table_read_entry {2}}
   {input 345 issue_table_read_entry {3}}
   {input 375 issue_table_read_entry {4}}
-  {input 1505 lock_table_block_next {18}}
-  {input 1520 lock_table_block_next {29 31}}
-  {input 1545 lock_table_block_next {8 12-13}}
-  {input 1550 lock_table_block_next {3 11}}
-  {input 1555 lock_table_block_next {0-1 10 15 19 30}}
-  {input 1560 lock_table_block_next {2 21}}
-  {input 1565 lock_table_block_next {16}}
-  {input 1570 lock_table_block_next {7 22-24 26}}
-  {input 1575 lock_table_block_next {4}}
-  {input 1580 lock_table_block_next {5}}
-  {input 1585 lock_table_block_next {14}}
-  {input 1590 lock_table_block_next {6}}
-  {input 1595 lock_table_block_next {27}}
-  {input 1600 lock_table_block_next {9 17}}
-  {input 1610 lock_table_block_next {25 28}}
-  {input 1615 lock_table_block_next {20}}
-  {input 790 maint_ingress_init_done {}}
-  {input 680 pipe_ingress_outcome_p3 {11 13}}
-  {input 685 pipe_ingress_outcome_p3 {14-15}}
-  {input 700 pipe_ingress_outcome_p3 {12}}
-  {input 915 pipe_ingress_outcome_p3 {0 16}}
-  {input 980 pipe_ingress_outcome_p3 {1}}
-  {input 1020 pipe_ingress_outcome_p3 {2}}
-  {input 1045 pipe_ingress_outcome_p3 {9}}
-  {input 1050 pipe_ingress_outcome_p3 {3}}
-  {input 1055 pipe_ingress_outcome_p3 {5}}
-  {input 1085 pipe_ingress_outcome_p3 {7}}
-  {input 1095 pipe_ingress_outcome_p3 {4}}
-  {input 1155 pipe_ingress_outcome_p3 {6}}
-  {input 1160 pipe_ingress_outcome_p3 {8}}
+  {input 420 lock_table_block {31}}
+  {input 445 lock_table_block {30}}
+  {input 460 lock_table_block {0-1 11}}
+  {input 470 lock_table_block {15-17 19}}
+  {input 475 lock_table_block {2-10 12-14 18 20-29}}
+  {input 850 maint_ingress_init_done {}}
+  {input 1050 pipe_ingress_outcome_p3 {11-15}}
+  {input 1130 pipe_ingress_outcome_p3 {0}}
+  {input 1170 pipe_ingress_outcome_p3 {1}}
+  {input 1180 pipe_ingress_outcome_p3 {2}}
+  {input 1275 pipe_ingress_outcome_p3 {3}}
+  {input 1300 pipe_ingress_outcome_p3 {5}}
+  {input 1340 pipe_ingress_outcome_p3 {4}}
+  {input 1360 pipe_ingress_outcome_p3 {16}}
+  {input 1400 pipe_ingress_outcome_p3 {7}}
+  {input 1425 pipe_ingress_outcome_p3 {8}}
+  {input 1450 pipe_ingress_outcome_p3 {6}}
   {input 1465 pipe_ingress_outcome_p3 {10}}
+  {input 1535 pipe_ingress_outcome_p3 {9}}
   {output 560 table_credit_free {}}
-  {output 1090 table_ingress_accept_index {0}}
-  {output 1195 table_ingress_accept_index {1}}
-  {output 1280 table_ingress_accept_index {2}}
-  {output 1350 table_ingress_accept_index {4}}
-  {output 1370 table_ingress_accept_index {3}}
+  {output 955 table_ingress_accept_index {1}}
+  {output 1005 table_ingress_accept_index {0}}
+  {output 1020 table_ingress_accept_index {2}}
+  {output 1035 table_ingress_accept_index {3}}
+  {output 1050 table_ingress_accept_index {4}}
   {output 560 table_ingress_space {}}
-  {output 430 table_issue_free {26}}
-  {output 435 table_issue_free {11}}
-  {output 445 table_issue_free {13}}
-  {output 485 table_issue_free {2 17 25}}
-  {output 495 table_issue_free {12}}
-  {output 500 table_issue_free {21-22 27}}
-  {output 510 table_issue_free {1 6-7 10}}
-  {output 515 table_issue_free {30}}
-  {output 520 table_issue_free {29}}
-  {output 525 table_issue_free {9 19-20}}
-  {output 530 table_issue_free {28}}
-  {output 535 table_issue_free {0 18 24 31}}
-  {output 545 table_issue_free {8 23}}
-  {output 550 table_issue_free {15}}
-  {output 555 table_issue_free {16}}
-  {output 560 table_issue_free {3}}
-  {output 570 table_issue_free {4}}
-  {output 580 table_issue_free {5}}
-  {output 615 table_issue_free {14}}
+  {output 875 table_issue_free {11}}
+  {output 895 table_issue_free {13}}
+  {output 900 table_issue_free {0 2 25}}
+  {output 905 table_issue_free {27}}
+  {output 910 table_issue_free {12}}
+  {output 930 table_issue_free {29}}
+  {output 935 table_issue_free {31}}
+  {output 940 table_issue_free {6 30}}
+  {output 945 table_issue_free {15}}
+  {output 950 table_issue_free {28}}
+  {output 955 table_issue_free {1}}
+  {output 960 table_issue_free {18}}
+  {output 965 table_issue_free {8 10 21}}
+  {output 970 table_issue_free {20 26}}
+  {output 975 table_issue_free {16 22 24}}
+  {output 985 table_issue_free {9}}
+  {output 990 table_issue_free {23}}
+  {output 995 table_issue_free {5 19}}
+  {output 1000 table_issue_free {3 7}}
+  {output 1025 table_issue_free {14 17}}
+  {output 1035 table_issue_free {4}}
   {output 975 table_issue_read_req {5}}
   {output 995 table_issue_read_req {0-4 6-9 13-18 23-34}}
-  {output 1005 table_issue_read_req {10-12 19-22 72}}
-  {output 1015 table_issue_read_req {51-71 73-78}}
+  {output 1005 table_issue_read_req {10-12 19-22}}
+  {output 1015 table_issue_read_req {51-78}}
   {output 1030 table_issue_read_req {79}}
-  {output 1060 table_issue_read_req {36}}
-  {output 1070 table_issue_read_req {35 37-41}}
+  {output 1070 table_issue_read_req {35-41}}
   {output 1075 table_issue_read_req {43-49}}
   {output 1085 table_issue_read_req {42 50}}
-  {output 1695 table_issue_ready {3-5 10-13 21-22 29-30}}
-  {output 1700 table_issue_ready {2 19-20 27-28}}
-  {output 1710 table_issue_ready {0-1 6-9 14 23 25-26}}
-  {output 1715 table_issue_ready {15-18 24 31}}
-  {output 1340 table_issue_valid {9 20 28}}
-  {output 1345 table_issue_valid {6 17}}
-  {output 1355 table_issue_valid {1 7 19 21-23 25-27}}
-  {output 1360 table_issue_valid {2 14 24}}
-  {output 1365 table_issue_valid {10 15-16 30}}
-  {output 1370 table_issue_valid {0 4-5 8 12}}
-  {output 1375 table_issue_valid {3}}
-  {output 1380 table_issue_valid {18}}
-  {output 1385 table_issue_valid {13 29}}
-  {output 1390 table_issue_valid {11}}
-  {output 1405 table_issue_valid {31}}
-  {output 350 table_lock_in_flight_next {0}}
-  {output 355 table_lock_in_flight_next {4 19}}
-  {output 360 table_lock_in_flight_next {5-6}}
-  {output 365 table_lock_in_flight_next {1}}
-  {output 370 table_lock_in_flight_next {3 22}}
-  {output 375 table_lock_in_flight_next {7 15 31}}
-  {output 380 table_lock_in_flight_next {2 12-13}}
-  {output 385 table_lock_in_flight_next {10}}
-  {output 390 table_lock_in_flight_next {18}}
-  {output 400 table_lock_in_flight_next {16}}
-  {output 405 table_lock_in_flight_next {14}}
-  {output 410 table_lock_in_flight_next {8 20 25}}
-  {output 415 table_lock_in_flight_next {21 28-29}}
-  {output 425 table_lock_in_flight_next {9 30}}
-  {output 430 table_lock_in_flight_next {11 23}}
-  {output 435 table_lock_in_flight_next {26}}
-  {output 440 table_lock_in_flight_next {17 24}}
-  {output 455 table_lock_in_flight_next {27}}
-  {output 1410 table_lock_set {162 166}}
-  {output 1415 table_lock_set {51 74 139 141-142}}
-  {output 1420 table_lock_set {77 163}}
-  {output 1425 table_lock_set {50 52-55 117 136-137 140 143}}
-  {output 1430 table_lock_set {48-49 173}}
-  {output 1435 table_lock_set {19 47 87 114 120 122 124 126 138 190 194 226 242}}
-  {output 1440 table_lock_set {0-1 3 6 42 66 70 83 85-86 97 153 160 165 167 174 186 224-225 231}}
-  {output 1445 table_lock_set {2 4-5 7 17 29 69 79-82 84 164 176 183 240-241 247}}
-  {output 1450 table_lock_set {16 23 26 28 30 32 76 123 127 157 161 178-180 196 198 200 202-203 206 227}}
-  {output 1455 table_lock_set {43-44 46 57 59 63 115 118 121 192-193 195 197 201 204 228-230 245}}
-  {output 1460 table_lock_set {13 22 60-61 72-73 75 78 102 113 119 125 150 154 170 175 177 181-182 187-188 191 205 207 211-213 243 246}}
-  {output 1465 table_lock_set {56 58 62 68 90 156 169 172 185 189 199 221}}
-  {output 1470 table_lock_set {9 18 21 40-41 45 65 71 94 98 100-101 112 116 155 158-159 168 171 184 209 214 216 223 244}}
-  {output 1475 table_lock_set {20 36 38 67 99 103 146 152 215 217-220}}
-  {output 1480 table_lock_set {8 10 12 14 24-25 27 31 35 96 128 145 222}}
-  {output 1485 table_lock_set {11 15 34 64 129-130 134 151 232-233 249 255}}
-  {output 1490 table_lock_set {33 37 135 208 210 234 236 248 250-254}}
-  {output 1495 table_lock_set {39 89 91-92 106 131-133 149 235 237-239}}
-  {output 1500 table_lock_set {88 95 109 144 147}}
-  {output 1505 table_lock_set {93 104-105 107-108 110-111 148}}
-  {input 435 wake {3-4 6 19-20 22 35-38 51-54}}
-  {input 440 wake {5 12 21 28 30 44 46 60 62}}
-  {input 445 wake {7-8 10 13-18 23-26 29 31-34 39-42 45 47-50 55-58 61 63-66}}
-  {input 450 wake {9 11 27 43 59}}
-  {input 525 wake {115}}
-  {input 540 wake {99}}
-  {input 545 wake {75-76 81 100 102 108 116-118 129}}
-  {input 550 wake {67 77-80 119 121}}
-  {input 555 wake {74 84-86 101 104 114 120}}
-  {input 560 wake {87 92 103 106 110 112 122}}
-  {input 565 wake {83 88-90 94-97 105 107 109 113}}
-  {input 570 wake {70 93 111 127-128}}
-  {input 575 wake {68-69 91}}
-  {input 580 wake {71 73}}
-  {input 585 wake {72}}
-  {input 595 wake {125-126}}
-  {input 600 wake {82 98 123 130}}
-  {input 630 wake {124}}
-  {input 780 wake {0-1}}
-  {input 945 wake {2}}
+  {output 1160 table_issue_ready {5-6 12-14 22}}
+  {output 1165 table_issue_ready {2-4 7-10 15-21 23-29}}
+  {output 1170 table_issue_ready {1}}
+  {output 1175 table_issue_ready {0 11}}
+  {output 1180 table_issue_ready {30}}
+  {output 1200 table_issue_ready {31}}
+  {output 1085 table_issue_valid {6}}
+  {output 1090 table_issue_valid {4}}
+  {output 1095 table_issue_valid {0}}
+  {output 1100 table_issue_valid {20 31}}
+  {output 1105 table_issue_valid {25}}
+  {output 1110 table_issue_valid {2 11 15 19 28-30}}
+  {output 1115 table_issue_valid {1 8 12 23-24 26}}
+  {output 1120 table_issue_valid {3 7 9-10 13 18}}
+  {output 1125 table_issue_valid {5 14 16-17 21-22 27}}
+  {output 880 table_lock_in_flight {18}}
+  {output 890 table_lock_in_flight {27}}
+  {output 895 table_lock_in_flight {12-13}}
+  {output 905 table_lock_in_flight {30}}
+  {output 915 table_lock_in_flight {2 22}}
+  {output 920 table_lock_in_flight {6 26}}
+  {output 925 table_lock_in_flight {1 8 10 24}}
+  {output 930 table_lock_in_flight {3}}
+  {output 935 table_lock_in_flight {25}}
+  {output 940 table_lock_in_flight {4 28}}
+  {output 945 table_lock_in_flight {20-21}}
+  {output 955 table_lock_in_flight {23}}
+  {output 960 table_lock_in_flight {5 29}}
+  {output 965 table_lock_in_flight {11 14 17}}
+  {output 970 table_lock_in_flight {7 9 15 31}}
+  {output 975 table_lock_in_flight {0 19}}
+  {output 995 table_lock_in_flight {16}}
+  {output 1045 table_lock_set {126}}
+  {output 1055 table_lock_set {135 206}}
+  {output 1060 table_lock_set {192 197}}
+  {output 1065 table_lock_set {119 131-132 193 195}}
+  {output 1070 table_lock_set {28 46-47 96 113 118 121-122 124}}
+  {output 1075 table_lock_set {97 143}}
+  {output 1080 table_lock_set {51 105 117 142}}
+  {output 1085 table_lock_set {65 90 139 145 176 182 226 230 238-239 241 247 250}}
+  {output 1090 table_lock_set {6 21 33 39 60 89 144 148-149 173 248 252}}
+  {output 1095 table_lock_set {7 18 32 34-38 45 61 80-81 112 114-115 140 174-175 183 203}}
+  {output 1100 table_lock_set {40 70 82-87 138 170 201}}
+  {output 1105 table_lock_set {16-17 23 41 43 104 106 108-110 164 202 209-211 253}}
+  {output 1110 table_lock_set {20 53-54 78 111 123 127 134 141 152-159 178-179 188 208 212-216}}
+  {output 1115 table_lock_set {9-10 13-15 19 22 30 42 44 49 52 73-74 76-77 116 120 125 128-130 133 136 169 172 194 207 217 220 249 255}}
+  {output 1120 table_lock_set {11-12 27 48 50 55 75 99 102 107 137 151 165-166 168 177 180 191 196 198-199 205 222 240 251 254}}
+  {output 1125 table_lock_set {8 26 67 200 204 218 221 223 225 227 233 242}}
+  {output 1130 table_lock_set {3 25 29 56 62 64 79 88 94 146-147 150 160 162 186 190 219 228-229 232}}
+  {output 1135 table_lock_set {24 31 58-59 68 72 91-93 163 167 171 181 184-185 187 189 224 236 243-246}}
+  {output 1140 table_lock_set {0 66 71 98 100 103 161 234-235 237}}
+  {output 1145 table_lock_set {63 69 95 101}}
+  {output 1150 table_lock_set {57 231}}
+  {output 1155 table_lock_set {1-2 4-5}}
+  {input 520 wake {3-4}}
+  {input 525 wake {12 35-36 51-52}}
+  {input 530 wake {7-8 13 15-16 19-20 23-24 31-32 44 60}}
+  {input 535 wake {5-6 28 39-40 45 47-48 55-56 61 63-64}}
+  {input 540 wake {14 22 29 37-38 53-54}}
+  {input 545 wake {9-11 17-18 21 25-26 30 33-34 46 62}}
+  {input 550 wake {41-43 49-50 57-59 65-66}}
+  {input 555 wake {27}}
+  {input 640 wake {115}}
+  {input 650 wake {67 76 79}}
+  {input 655 wake {77 80 99-100}}
+  {input 660 wake {75 81 84 108 116}}
+  {input 665 wake {78 87-88 92 104 119}}
+  {input 670 wake {83 85-86 95-96 102 117 120 129}}
+  {input 675 wake {68 74 93 103 109 112 118 121}}
+  {input 680 wake {89-90 94 97 101 111}}
+  {input 685 wake {70-72 106 110 114 122 127-128}}
+  {input 690 wake {69 91 105 107}}
+  {input 695 wake {73 113}}
+  {input 710 wake {125}}
+  {input 715 wake {82 98}}
+  {input 720 wake {126}}
+  {input 725 wake {130}}
+  {input 730 wake {123}}
+  {input 735 wake {0}}
+  {input 740 wake {124}}
+  {input 775 wake {1}}
+  {input 930 wake {2}}
 }
 dict set part_port_budgets sfl_wdb {
-  {input 845 data_ingress_wdb_free_p5 {2}}
-  {input 855 data_ingress_wdb_free_p5 {3-4}}
-  {input 860 data_ingress_wdb_free_p5 {5}}
-  {input 900 data_ingress_wdb_free_p5 {0-1}}
-  {input 415 data_ingress_wdb_read_p4 {5}}
+  {input 820 data_ingress_wdb_free_p5 {3}}
+  {input 835 data_ingress_wdb_free_p5 {2}}
+  {input 850 data_ingress_wdb_free_p5 {4}}
+  {input 855 data_ingress_wdb_free_p5 {5}}
+  {input 870 data_ingress_wdb_free_p5 {1}}
+  {input 880 data_ingress_wdb_free_p5 {0}}
+  {input 420 data_ingress_wdb_read_p4 {5}}
   {input 975 data_ingress_wdb_read_p4 {0-4}}
-  {output 1060 ingress_mshr_wdb_grant {}}
-  {output 1610 ingress_pipe_stall_req {}}
+  {output 1070 ingress_mshr_wdb_grant {}}
+  {output 1605 ingress_pipe_stall_req {}}
   {output 1215 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
   {output 1220 ingress_wdb_rdata {3}}
   {output 1225 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
@@ -2775,18 +2790,17 @@ dict set part_port_budgets sfl_wdb {
   {output 1275 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
   {input 560 ingress_wdb_store {}}
   {input 560 ingress_wdb_store_data {0-583}}
-  {input 840 mshr_ingress_wdb_free {4-5}}
-  {input 845 mshr_ingress_wdb_free {3}}
-  {input 855 mshr_ingress_wdb_free {2}}
-  {input 860 mshr_ingress_wdb_free {1}}
-  {input 880 mshr_ingress_wdb_free {0}}
-  {input 635 mshr_ingress_wdb_read {5}}
+  {input 810 mshr_ingress_wdb_free {2}}
+  {input 820 mshr_ingress_wdb_free {0 3}}
+  {input 825 mshr_ingress_wdb_free {4}}
+  {input 830 mshr_ingress_wdb_free {1 5}}
+  {input 640 mshr_ingress_wdb_read {5}}
   {input 1105 mshr_ingress_wdb_read {0-4}}
   {output 560 wdb_busy {0-31}}
   {output 560 wdb_credit_free_count {0-1}}
   {output 560 wdb_ingress_space {}}
   {output 895 wdb_ingress_store_index {0}}
-  {output 905 wdb_ingress_store_index {3}}
+  {output 910 wdb_ingress_store_index {3}}
   {output 925 wdb_ingress_store_index {4}}
   {output 930 wdb_ingress_store_index {1-2}}
 }
