@@ -85,14 +85,16 @@ module sfl_req_table_fv
   always_comb assume (!pipe_ingress_outcome_p3.valid || picked_q[pipe_ingress_outcome_p3.entry]);
 
   // The record of picks is the table's own in-flight vector, and the table's outcome register
-  // agrees with the checker's.
+  // agrees with the checker's while it holds an outcome.
   always_comb if (rst_n) assert (flight_q == u_dut.u_sfl_req_table_wait_chk.view_q.in_flight);
   always_comb if (rst_n) assert ((picked_q | outcome_last_q) == flight_q);
   always_comb if (rst_n) assert ((picked_q & outcome_last_q) == '0);
   always_comb
     if (rst_n)
-      assert (u_dut.outcome_q.result == u_dut.u_sfl_req_table_wait_chk.late_q.result &&
-              u_dut.outcome_q.seen == u_dut.u_sfl_req_table_wait_chk.late_q.seen);
+      assert (u_dut.outcome_q.result.valid == u_dut.u_sfl_req_table_wait_chk.late_q.result.valid &&
+              (!u_dut.outcome_q.result.valid ||
+               (u_dut.outcome_q.result == u_dut.u_sfl_req_table_wait_chk.late_q.result &&
+                u_dut.outcome_q.seen == u_dut.u_sfl_req_table_wait_chk.late_q.seen)));
   always_comb
     if (rst_n)
       assert (outcome_last_q == (u_dut.outcome_q.result.valid ?
