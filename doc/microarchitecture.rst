@@ -26,8 +26,9 @@ the package and the common library.
      - Job
    * - Ingress arbiter
      - ``ingress``
-     - ``sfl_ingress``, ``sfl_req_table``, ``sfl_ingress_issue``,
-       ``sfl_maint_lock``, ``sfl_wdb``, ``sfl_credit_return``
+     - ``sfl_ingress``, ``sfl_ingress_mesh``, ``sfl_req_table``,
+       ``sfl_ingress_issue``, ``sfl_maint_lock``, ``sfl_wdb``,
+       ``sfl_credit_return``
      - request and write-data credits, the 32-entry request table with its
        same-line and same-set order, retry waits, the pick stage, the set
        interlock for maintenance, the write-data buffer and its read port

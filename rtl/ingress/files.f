@@ -3,4 +3,5 @@ rtl/ingress/sfl_wdb.sv
 rtl/ingress/sfl_req_table.sv
 rtl/ingress/sfl_maint_lock.sv
 rtl/ingress/sfl_ingress_issue.sv
+rtl/ingress/sfl_ingress_mesh.sv
 rtl/ingress/sfl_ingress.sv

@@ -46,124 +46,74 @@ module sfl_ingress
 
   localparam int unsigned N = ReqEntries;
 
-  // write request waiting for its flit
-  typedef struct packed {
-    req_index_t entry;
-    txn_id_t    txn_id;
-    line_addr_t addr;
-    logic       full_line;  // every byte written whatever the flit's byte enables
-  } pending_write_t;
-
-  localparam int unsigned PendingBits = $bits(pending_write_t);
-
   // request table
-  logic                             req_spend_valid;
-  logic                             req_accept;
-  logic                             req_is_write;
-  mesh_req_t                        req_new;
-  set_t                             req_new_set;
-  logic                             table_space;
-  req_index_t                       table_accept_index;
-  logic                             table_pair;
-  logic                             table_credit_free;
-  logic           [          N-1:0] table_ready;
-  logic           [          N-1:0] table_valid;
-  logic           [          N-1:0] table_free;
-  logic           [          N-1:0] table_in_flight;
-  set_t           [          N-1:0] table_set;
-  mesh_req_t                        table_read_req;
-  logic           [          N-1:0] issue_pick;
-  req_index_t                       issue_read_entry;
-  logic                             lock_maint_ready;
-  logic                             lock_maint_first;
-  logic           [          N-1:0] lock_block;
+  logic                        req_accept;
+  mesh_req_t                   req_new;
+  set_t                        req_new_set;
+  logic                        table_space;
+  req_index_t                  table_accept_index;
+  logic                        table_pair;
+  req_index_t                  table_pair_entry;
+  logic                        table_credit_free;
+  logic       [         N-1:0] table_ready;
+  logic       [         N-1:0] table_valid;
+  logic       [         N-1:0] table_free;
+  logic       [         N-1:0] table_in_flight;
+  set_t       [         N-1:0] table_set;
+  mesh_req_t                   table_read_req;
+  logic       [         N-1:0] issue_pick;
+  req_index_t                  issue_read_entry;
+  logic                        lock_maint_ready;
+  logic                        lock_maint_first;
+  logic       [         N-1:0] lock_block;
 
   // write data
-  logic                             wdata_spend_valid;
-  logic                             flit_in_credit;
-  logic                             flit_pair;
-  logic                             flit_bypass;
-  logic                             flit_orphan;
-  logic                             flit_id_error;
-  pending_write_t                   pending_new;
-  pending_write_t                   pending_head;
+  logic                        flit_bypass;
+  logic                        flit_pair;
+  logic                        wdb_space;
+  wdb_index_t                  wdb_store_index;
+  wdb_data_t                   wdb_store_data;
+  logic       [           1:0] wdb_free_count;
   // verilator lint_off UNUSEDSIGNAL
-  pending_write_t                   pair_target;  // entry field unused
+  logic       [WdbEntries-1:0] wdb_busy;  // for the checker
   // verilator lint_on UNUSEDSIGNAL
-  logic                             pending_push;
-  logic                             pending_empty;
-  // verilator lint_off UNUSEDSIGNAL
-  logic                             pending_full;  // for the checker
-  logic           [$clog2(N+1)-1:0] pending_count;
-  logic           [ WdbEntries-1:0] wdb_busy;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                             wdb_space;
-  wdb_index_t                       wdb_store_index;
-  wdb_data_t                        wdb_store_data;
-  logic           [            1:0] wdb_free_count;
-  logic           [            1:0] wdata_free_count;
 
-  // errors
-  err_event_t                       err_d;
-  err_event_t                       err_q;
-  logic                             err_en;
-
-  // REQUEST ACCEPTANCE
-  // A request sent without a credit finds no entry reserved for it and is dropped.
-  assign req_accept = mesh_req_valid && req_spend_valid && table_space;
-  assign req_is_write = (mesh_req_opcode == OP_WRITE_FULL) || (mesh_req_opcode == OP_WRITE_PARTIAL)
-      || (mesh_req_opcode == OP_STASH);
-  assign req_new_set = line_set(mesh_req_addr);
-
-  always_comb begin
-    req_new = '0;
-    req_new.opcode = mesh_req_opcode;
-    req_new.addr = mesh_req_addr;
-    req_new.txn_id = mesh_req_txn_id;
-    req_new.partition = mesh_req_partition;
-    req_new.prefetch = mesh_req_prefetch && (mesh_req_opcode == OP_READ);
-    req_new.signature = mesh_req_signature;
-    req_new.has_data = req_is_write;
-    req_new.wdb_index = flit_bypass ? wdb_store_index : '0;
-  end
-
-  // WRITE-DATA PAIRING
-  // The k-th flit belongs to the k-th write request. With no write waiting in the queue the
-  // flit may pair with a write accepted in the same cycle.
-  assign pending_new.entry = table_accept_index;
-  assign pending_new.txn_id = mesh_req_txn_id;
-  assign pending_new.addr = mesh_req_addr;
-  assign pending_new.full_line = mesh_req_opcode != OP_WRITE_PARTIAL;
-
-  assign flit_in_credit = mesh_wdata_valid && wdata_spend_valid;
-  assign flit_bypass = flit_in_credit && wdb_space && pending_empty && req_accept && req_is_write;
-  assign flit_pair = flit_in_credit && wdb_space && (!pending_empty || (req_accept && req_is_write));
-  assign flit_orphan = flit_in_credit && !flit_pair;
-  assign pair_target = pending_empty ? pending_new : pending_head;
-  assign flit_id_error = flit_pair && (mesh_wdata_txn_id != pair_target.txn_id);
-  assign table_pair = flit_pair && !pending_empty;
-  assign pending_push = req_accept && req_is_write && !flit_bypass;
-
-  sfl_fifo #(
-      .DEPTH(N),
-      .WIDTH(PendingBits)
-  ) u_pending (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (pending_push),
-      .push_data(pending_new),
-      .pop      (table_pair),
-      .pop_data (pending_head),
-      .full     (pending_full),
-      .empty    (pending_empty),
-      .count    (pending_count)
+  // MESH SIDE
+  sfl_ingress_mesh u_mesh (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .maint_ingress_init_done   (maint_ingress_init_done),
+      .mesh_req_valid            (mesh_req_valid),
+      .mesh_req_opcode           (mesh_req_opcode),
+      .mesh_req_addr             (mesh_req_addr),
+      .mesh_req_txn_id           (mesh_req_txn_id),
+      .mesh_req_partition        (mesh_req_partition),
+      .mesh_req_prefetch         (mesh_req_prefetch),
+      .mesh_req_signature        (mesh_req_signature),
+      .slice_req_credit          (slice_req_credit),
+      .mesh_wdata_valid          (mesh_wdata_valid),
+      .mesh_wdata_txn_id         (mesh_wdata_txn_id),
+      .mesh_wdata_data           (mesh_wdata_data),
+      .mesh_wdata_byte_en        (mesh_wdata_byte_en),
+      .mesh_wdata_poison         (mesh_wdata_poison),
+      .slice_wdata_credit        (slice_wdata_credit),
+      .table_ingress_space       (table_space),
+      .table_ingress_accept_index(table_accept_index),
+      .table_credit_free         (table_credit_free),
+      .mesh_table_accept         (req_accept),
+      .mesh_table_req            (req_new),
+      .mesh_lock_accept_set      (req_new_set),
+      .mesh_table_accept_data    (flit_bypass),
+      .mesh_table_pair           (table_pair),
+      .mesh_table_pair_entry     (table_pair_entry),
+      .wdb_ingress_space         (wdb_space),
+      .wdb_ingress_store_index   (wdb_store_index),
+      .wdb_credit_free_count     (wdb_free_count),
+      .mesh_wdb_store            (flit_pair),
+      .mesh_wdb_store_data       (wdb_store_data),
+      .ingress_err_event         (ingress_err_event),
+      .ingress_req_err_event     (ingress_req_err_event)
   );
-
-  always_comb begin
-    wdb_store_data.data = mesh_wdata_data;
-    wdb_store_data.byte_en = pair_target.full_line ? '1 : mesh_wdata_byte_en;
-    wdb_store_data.poison = mesh_wdata_poison;
-  end
 
   // REQUEST TABLE
   sfl_req_table u_table (
@@ -176,7 +126,7 @@ module sfl_ingress
       .table_ingress_space       (table_space),
       .table_ingress_accept_index(table_accept_index),
       .ingress_table_pair        (table_pair),
-      .ingress_table_pair_entry  (pending_head.entry),
+      .ingress_table_pair_entry  (table_pair_entry),
       .ingress_table_pair_wdb    (wdb_store_index),
       .issue_table_pick          (issue_pick),
       .lock_table_block          (lock_block),
@@ -251,82 +201,5 @@ module sfl_ingress
       .wdb_credit_free_count   (wdb_free_count),
       .wdb_busy                (wdb_busy)
   );
-
-  // CREDITS
-  // An orphan flit spent a credit and stores nothing, so its credit goes straight back.
-  assign wdata_free_count = wdb_free_count + 2'(flit_orphan);
-
-  sfl_credit_return #(
-      .CREDITS(N),
-      .FREES  (1)
-  ) u_req_credit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_done   (maint_ingress_init_done),
-      .free_count  (table_credit_free),
-      .spend       (mesh_req_valid),
-      .spend_valid (req_spend_valid),
-      .credit_pulse(slice_req_credit)
-  );
-
-  sfl_credit_return #(
-      .CREDITS(WdbEntries),
-      .FREES  (3)
-  ) u_wdata_credit (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .init_done   (maint_ingress_init_done),
-      .free_count  (wdata_free_count),
-      .spend       (mesh_wdata_valid),
-      .spend_valid (wdata_spend_valid),
-      .credit_pulse(slice_wdata_credit)
-  );
-
-  // ERRORS
-  always_comb begin
-    err_d = '0;
-    if (mesh_wdata_valid && !flit_pair) begin
-      err_d.valid = 1'b1;
-      err_d.kind  = ERR_MESH_WDATA;
-      err_d.id    = mesh_wdata_txn_id;
-    end else if (flit_id_error) begin
-      err_d.valid = 1'b1;
-      err_d.kind  = ERR_MESH_ID;
-      err_d.addr  = pair_target.addr;
-      err_d.set   = err_index_t'(line_set(pair_target.addr));
-      err_d.id    = mesh_wdata_txn_id;
-    end
-  end
-
-  // a request sent without a credit is dropped and recorded
-  err_event_t req_err_d;
-  err_event_t req_err_q;
-
-  always_comb begin
-    req_err_d = '0;
-    if (mesh_req_valid && !req_spend_valid) begin
-      req_err_d.valid  = 1'b1;
-      req_err_d.kind   = ERR_MESH_REQ_CREDIT;
-      req_err_d.addr   = mesh_req_addr;
-      req_err_d.id     = mesh_req_txn_id;
-      req_err_d.detail = 8'(mesh_req_opcode);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) req_err_q <= '0;
-    else if (req_err_d.valid || req_err_q.valid) req_err_q <= req_err_d;
-  end
-
-  assign ingress_req_err_event = req_err_q;
-
-  assign err_en = err_d.valid || err_q.valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) err_q <= '0;
-    else if (err_en) err_q <= err_d;
-  end
-
-  assign ingress_err_event = err_q;
 
 endmodule

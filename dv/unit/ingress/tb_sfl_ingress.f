@@ -7,6 +7,7 @@ rtl/ingress/sfl_wdb.sv
 rtl/ingress/sfl_req_table.sv
 rtl/ingress/sfl_maint_lock.sv
 rtl/ingress/sfl_ingress_issue.sv
+rtl/ingress/sfl_ingress_mesh.sv
 rtl/ingress/sfl_ingress.sv
 rtl/chk/sfl_ingress_chk.sv
 dv/unit/ingress/tb_sfl_ingress.sv
