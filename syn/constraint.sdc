@@ -2420,7 +2420,7 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 1070 ingress_pipe_op_p0 {58}}
   {output 1310 ingress_pipe_op_p0 {146}}
   {output 1325 ingress_pipe_op_p0 {145}}
-  {input 560 ingress_table_accept {}}
+  {input 945 ingress_table_accept {}}
   {output 510 issue_table_pick {0 2 12-13}}
   {output 515 issue_table_pick {8 25}}
   {output 530 issue_table_pick {10 18 27 30}}
@@ -2505,9 +2505,85 @@ dict set part_port_budgets sfl_ingress_issue {
   {input 890 table_issue_valid {4}}
   {input 895 table_issue_valid {6}}
 }
+dict set part_port_budgets sfl_ingress_mesh {
+  {output 915 ingress_err_event {88}}
+  {output 940 ingress_err_event {86}}
+  {output 955 ingress_err_event {43-84}}
+  {output 960 ingress_err_event {16-27 32-39 85 87}}
+  {output 985 ingress_err_event {89}}
+  {output 1020 ingress_err_event {0-15 28-31 40-42}}
+  {output 905 ingress_req_err_event {88}}
+  {output 925 ingress_req_err_event {86}}
+  {output 960 ingress_req_err_event {8-10 16-27 43-84}}
+  {output 1005 ingress_req_err_event {89}}
+  {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
+  {input 850 maint_ingress_init_done {}}
+  {output 820 mesh_lock_accept_set {0}}
+  {output 840 mesh_lock_accept_set {3 5 7}}
+  {output 850 mesh_lock_accept_set {4}}
+  {output 855 mesh_lock_accept_set {2 6}}
+  {output 860 mesh_lock_accept_set {1}}
+  {input 560 mesh_req_addr {0-41}}
+  {input 560 mesh_req_opcode {0-2}}
+  {input 560 mesh_req_partition {0-3}}
+  {input 560 mesh_req_prefetch {}}
+  {input 560 mesh_req_signature {0-11}}
+  {input 560 mesh_req_txn_id {0-11}}
+  {input 560 mesh_req_valid {}}
+  {output 1035 mesh_table_accept {}}
+  {output 755 mesh_table_accept_data {}}
+  {output 820 mesh_table_pair {}}
+  {output 850 mesh_table_pair_entry {2}}
+  {output 855 mesh_table_pair_entry {0}}
+  {output 880 mesh_table_pair_entry {3-4}}
+  {output 890 mesh_table_pair_entry {1}}
+  {output 515 mesh_table_req {0-2 4}}
+  {output 525 mesh_table_req {3}}
+  {output 735 mesh_table_req {18}}
+  {output 760 mesh_table_req {77-79}}
+  {output 765 mesh_table_req {6-17 19-34}}
+  {output 910 mesh_table_req {5}}
+  {output 1040 mesh_table_req {59}}
+  {output 1045 mesh_table_req {51 73-74}}
+  {output 1050 mesh_table_req {52 57 61 67-68 70 72}}
+  {output 1055 mesh_table_req {39 42 53 55 65 71 76}}
+  {output 1060 mesh_table_req {36 47 50 54 56 60 62-63 66 69 75}}
+  {output 1065 mesh_table_req {58}}
+  {output 1070 mesh_table_req {35 37-38 41 43-46 64}}
+  {output 1075 mesh_table_req {40}}
+  {output 1080 mesh_table_req {48-49}}
+  {input 560 mesh_wdata_byte_en {0-63}}
+  {input 560 mesh_wdata_data {0-511}}
+  {input 560 mesh_wdata_poison {0-7}}
+  {input 560 mesh_wdata_txn_id {0-11}}
+  {input 560 mesh_wdata_valid {}}
+  {output 695 mesh_wdb_store {}}
+  {output 590 mesh_wdb_store_data {11-70}}
+  {output 625 mesh_wdb_store_data {8-10 71}}
+  {output 725 mesh_wdb_store_data {0-7 72-583}}
+  {output 560 slice_req_credit {}}
+  {output 560 slice_wdata_credit {}}
+  {input 975 table_credit_free {}}
+  {input 935 table_ingress_accept_index {4}}
+  {input 945 table_ingress_accept_index {3}}
+  {input 960 table_ingress_accept_index {2}}
+  {input 980 table_ingress_accept_index {0}}
+  {input 1025 table_ingress_accept_index {1}}
+  {input 665 table_ingress_space {}}
+  {input 1285 wdb_credit_free_count {1}}
+  {input 1455 wdb_credit_free_count {0}}
+  {input 710 wdb_ingress_space {}}
+  {input 830 wdb_ingress_store_index {1-2}}
+  {input 835 wdb_ingress_store_index {3-4}}
+  {input 875 wdb_ingress_store_index {0}}
+}
 dict set part_port_budgets sfl_maint_lock {
-  {input 560 ingress_lock_accept_set {0-7}}
-  {input 560 ingress_table_accept {}}
+  {input 1120 ingress_lock_accept_set {1}}
+  {input 1125 ingress_lock_accept_set {2 6}}
+  {input 1135 ingress_lock_accept_set {4}}
+  {input 1140 ingress_lock_accept_set {3 5 7}}
+  {input 1165 ingress_lock_accept_set {0}}
+  {input 945 ingress_table_accept {}}
   {input 560 issue_lock_maint_pick {}}
   {input 1385 issue_lock_pick {19}}
   {input 1395 issue_lock_pick {17 28}}
@@ -2600,15 +2676,31 @@ dict set part_port_budgets sfl_maint_lock {
   {input 935 table_lock_set {126}}
 }
 dict set part_port_budgets sfl_req_table {
-  {input 560 ingress_table_accept {}}
-  {input 560 ingress_table_accept_data {}}
-  {input 560 ingress_table_pair {}}
-  {input 560 ingress_table_pair_entry {0-4}}
-  {input 1050 ingress_table_pair_wdb {1-2}}
-  {input 1055 ingress_table_pair_wdb {4}}
-  {input 1070 ingress_table_pair_wdb {3}}
-  {input 1085 ingress_table_pair_wdb {0}}
-  {input 560 ingress_table_req {0-79}}
+  {input 945 ingress_table_accept {}}
+  {input 1225 ingress_table_accept_data {}}
+  {input 1160 ingress_table_pair {}}
+  {input 1090 ingress_table_pair_entry {1}}
+  {input 1100 ingress_table_pair_entry {3-4}}
+  {input 1125 ingress_table_pair_entry {0}}
+  {input 1130 ingress_table_pair_entry {2}}
+  {input 830 ingress_table_pair_wdb {1-2}}
+  {input 835 ingress_table_pair_wdb {3-4}}
+  {input 875 ingress_table_pair_wdb {0}}
+  {input 900 ingress_table_req {48-49}}
+  {input 905 ingress_table_req {40}}
+  {input 910 ingress_table_req {35 37-38 41 43-46 64}}
+  {input 915 ingress_table_req {58}}
+  {input 920 ingress_table_req {36 47 50 56 60 62-63 69}}
+  {input 925 ingress_table_req {39 42 53-54 65-66 71 75-76}}
+  {input 930 ingress_table_req {55 57 61 67-68 70 72}}
+  {input 935 ingress_table_req {51-52 73-74}}
+  {input 940 ingress_table_req {59}}
+  {input 1070 ingress_table_req {5}}
+  {input 1215 ingress_table_req {6-17 19-34}}
+  {input 1220 ingress_table_req {77-79}}
+  {input 1245 ingress_table_req {18}}
+  {input 1455 ingress_table_req {3}}
+  {input 1465 ingress_table_req {0-2 4}}
   {input 1385 issue_table_pick {19}}
   {input 1395 issue_table_pick {17 28}}
   {input 1400 issue_table_pick {9 22-24 29}}
@@ -2647,13 +2739,13 @@ dict set part_port_budgets sfl_req_table {
   {input 1450 pipe_ingress_outcome_p3 {6}}
   {input 1465 pipe_ingress_outcome_p3 {10}}
   {input 1535 pipe_ingress_outcome_p3 {9}}
-  {output 560 table_credit_free {}}
+  {output 1005 table_credit_free {}}
   {output 955 table_ingress_accept_index {1}}
   {output 1005 table_ingress_accept_index {0}}
   {output 1020 table_ingress_accept_index {2}}
   {output 1035 table_ingress_accept_index {3}}
   {output 1050 table_ingress_accept_index {4}}
-  {output 560 table_ingress_space {}}
+  {output 1315 table_ingress_space {}}
   {output 875 table_issue_free {11}}
   {output 895 table_issue_free {13}}
   {output 900 table_issue_free {0 2 25}}
@@ -2788,8 +2880,10 @@ dict set part_port_budgets sfl_wdb {
   {output 1265 ingress_wdb_rdata {33-34}}
   {output 1270 ingress_wdb_rdata {10-11 65-67}}
   {output 1275 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
-  {input 560 ingress_wdb_store {}}
-  {input 560 ingress_wdb_store_data {0-583}}
+  {input 1285 ingress_wdb_store {}}
+  {input 1255 ingress_wdb_store_data {0-7 72-583}}
+  {input 1360 ingress_wdb_store_data {8-10 71}}
+  {input 1390 ingress_wdb_store_data {11-70}}
   {input 810 mshr_ingress_wdb_free {2}}
   {input 820 mshr_ingress_wdb_free {0 3}}
   {input 825 mshr_ingress_wdb_free {4}}
@@ -2797,12 +2891,12 @@ dict set part_port_budgets sfl_wdb {
   {input 640 mshr_ingress_wdb_read {5}}
   {input 1105 mshr_ingress_wdb_read {0-4}}
   {output 560 wdb_busy {0-31}}
-  {output 560 wdb_credit_free_count {0-1}}
-  {output 560 wdb_ingress_space {}}
-  {output 895 wdb_ingress_store_index {0}}
-  {output 910 wdb_ingress_store_index {3}}
-  {output 925 wdb_ingress_store_index {4}}
-  {output 930 wdb_ingress_store_index {1-2}}
+  {output 530 wdb_credit_free_count {0}}
+  {output 695 wdb_credit_free_count {1}}
+  {output 1275 wdb_ingress_space {}}
+  {output 1105 wdb_ingress_store_index {0}}
+  {output 1145 wdb_ingress_store_index {3-4}}
+  {output 1150 wdb_ingress_store_index {1-2}}
 }
 # END GENERATED PART BUDGETS sfl_ingress
 # BEGIN GENERATED PART BUDGETS sfl_data_array

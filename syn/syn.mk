@@ -151,7 +151,7 @@ pnr-budgets: syn-tools
 # period across the boundaries between parts and gives the other part ports
 # the unit's budgets, in a block of constraint.sdc per unit.
 SFL_PARTS_sfl_mshr = sfl_mshr_table sfl_fill_engine
-SFL_PARTS_sfl_ingress = sfl_req_table sfl_ingress_issue sfl_maint_lock sfl_wdb
+SFL_PARTS_sfl_ingress = sfl_req_table sfl_ingress_issue sfl_maint_lock sfl_wdb sfl_ingress_mesh
 SFL_PARTS_sfl_data_array = sfl_data_way
 SFL_PARTS_sfl_axi_master = sfl_axi_id_table
 PNR_PARENT ?= sfl_mshr
