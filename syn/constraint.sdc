@@ -68,7 +68,7 @@ set unit_port_budgets {
     {input 1160 mshr_axi_read_req {41-42 44-46}}
     {input 1165 mshr_axi_read_req {9 17 20 25 30 43 47}}
     {input 885 mshr_axi_read_req_valid {}}
-    {input 1550 mshr_axi_read_rsp_ready {}}
+    {input 1555 mshr_axi_read_rsp_ready {}}
     {input 760 wbb_axi_write_req {584-594 596-625}}
     {input 765 wbb_axi_write_req {595}}
     {input 800 wbb_axi_write_req {0-583}}
@@ -82,14 +82,10 @@ set unit_port_budgets {
     {output 965 data_err_event {1-4 8-10 13-15}}
     {output 1020 data_err_event {5-7 16-27 40-42 88}}
     {output 1050 data_err_event {89}}
-    {output 1100 data_ingress_wdb_free_p5 {0}}
-    {output 1110 data_ingress_wdb_free_p5 {1}}
-    {output 1125 data_ingress_wdb_free_p5 {5}}
-    {output 1135 data_ingress_wdb_free_p5 {4}}
-    {output 1145 data_ingress_wdb_free_p5 {2}}
-    {output 1165 data_ingress_wdb_free_p5 {3}}
+    {output 1135 data_ingress_wdb_free_p5 {0-4}}
+    {output 1140 data_ingress_wdb_free_p5 {5}}
     {output 1010 data_ingress_wdb_read_p4 {0-4}}
-    {output 1560 data_ingress_wdb_read_p4 {5}}
+    {output 1565 data_ingress_wdb_read_p4 {5}}
     {output 1110 data_mshr_fill_ready {}}
     {output 1570 data_pipe_stall_req {}}
     {output 285 data_rsp_push_p5 {24}}
@@ -237,7 +233,7 @@ set unit_port_budgets {
     {input 960 err_events {0-15 28-31 40-42 101-105 130-132 177 185-187 196-207 220-222 268 270-301 313-357 360-364 366-367 370-375 382-402 445 447-457 460-465 472-492 536-624 626 630-637 641-645 658-672 715 717}}
     {input 965 err_events {359}}
     {input 975 err_events {719}}
-    {input 995 err_events {89}}
+    {input 990 err_events {89}}
     {input 1015 err_events {175 181-184}}
     {input 1020 err_events {16-27 32-39 85 87 188-190 193-195 212-219 223-264 310 625 638-640 646-657 673-714}}
     {input 1025 err_events {43-84 180 191-192 208-211 265 267 302-309 311-312}}
@@ -301,33 +297,30 @@ set unit_port_budgets {
     {input 1190 regs_err_ctrl {20}}
   }
   sfl_ingress {
-    {input 820 data_ingress_wdb_free_p5 {3}}
-    {input 835 data_ingress_wdb_free_p5 {2}}
-    {input 850 data_ingress_wdb_free_p5 {4}}
-    {input 855 data_ingress_wdb_free_p5 {5}}
-    {input 870 data_ingress_wdb_free_p5 {1}}
-    {input 880 data_ingress_wdb_free_p5 {0}}
-    {input 420 data_ingress_wdb_read_p4 {5}}
+    {input 840 data_ingress_wdb_free_p5 {5}}
+    {input 845 data_ingress_wdb_free_p5 {0-4}}
+    {input 415 data_ingress_wdb_read_p4 {5}}
     {input 975 data_ingress_wdb_read_p4 {0-4}}
-    {output 915 ingress_err_event {88}}
+    {output 920 ingress_err_event {88}}
     {output 940 ingress_err_event {86}}
     {output 955 ingress_err_event {43-84}}
-    {output 960 ingress_err_event {16-27 32-39 85 87}}
-    {output 985 ingress_err_event {89}}
+    {output 960 ingress_err_event {16-27 85}}
+    {output 965 ingress_err_event {32-39 87}}
+    {output 990 ingress_err_event {89}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
     {output 315 ingress_maint_op_taken {}}
-    {output 1070 ingress_mshr_wdb_grant {}}
-    {output 720 ingress_pipe_op_p0 {64}}
-    {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
-    {output 760 ingress_pipe_op_p0 {69-71 78-81}}
-    {output 775 ingress_pipe_op_p0 {110-137}}
-    {output 800 ingress_pipe_op_p0 {138}}
-    {output 835 ingress_pipe_op_p0 {141}}
-    {output 860 ingress_pipe_op_p0 {94-100 140 142}}
-    {output 865 ingress_pipe_op_p0 {102-108}}
+    {output 1060 ingress_mshr_wdb_grant {}}
+    {output 705 ingress_pipe_op_p0 {64}}
+    {output 735 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
+    {output 750 ingress_pipe_op_p0 {69-71 78-81}}
+    {output 765 ingress_pipe_op_p0 {110-137}}
+    {output 790 ingress_pipe_op_p0 {138}}
+    {output 850 ingress_pipe_op_p0 {94-100 102-108}}
+    {output 860 ingress_pipe_op_p0 {140 142}}
+    {output 870 ingress_pipe_op_p0 {101 109}}
     {output 875 ingress_pipe_op_p0 {143}}
-    {output 880 ingress_pipe_op_p0 {101}}
-    {output 885 ingress_pipe_op_p0 {54-55 109}}
+    {output 885 ingress_pipe_op_p0 {54-55}}
+    {output 890 ingress_pipe_op_p0 {141}}
     {output 895 ingress_pipe_op_p0 {144}}
     {output 910 ingress_pipe_op_p0 {3}}
     {output 915 ingress_pipe_op_p0 {28-51 53 139}}
@@ -361,69 +354,74 @@ set unit_port_budgets {
     {output 1265 ingress_wdb_rdata {33-34}}
     {output 1270 ingress_wdb_rdata {10-11 65-67}}
     {output 1275 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
-    {input 850 maint_ingress_init_done {}}
-    {input 600 maint_ingress_op {58}}
-    {input 660 maint_ingress_op {56-57}}
-    {input 675 maint_ingress_op {24-25}}
-    {input 680 maint_ingress_op {18-23 26-27}}
-    {input 695 maint_ingress_op {12 15-17}}
-    {input 700 maint_ingress_op {13-14}}
-    {input 705 maint_ingress_op {4 7-9}}
-    {input 710 maint_ingress_op {5-6 10-11}}
+    {input 845 maint_ingress_init_done {}}
+    {input 605 maint_ingress_op {58}}
+    {input 655 maint_ingress_op {19 27}}
+    {input 660 maint_ingress_op {18 20-21 26 57}}
+    {input 665 maint_ingress_op {24}}
+    {input 670 maint_ingress_op {56}}
+    {input 675 maint_ingress_op {12-13}}
+    {input 680 maint_ingress_op {16 22 25}}
+    {input 685 maint_ingress_op {23}}
+    {input 690 maint_ingress_op {4 11}}
+    {input 695 maint_ingress_op {5 8 10 14}}
+    {input 700 maint_ingress_op {17}}
+    {input 705 maint_ingress_op {15}}
+    {input 710 maint_ingress_op {6}}
+    {input 715 maint_ingress_op {9}}
+    {input 720 maint_ingress_op {7}}
     {input 1090 maint_ingress_op {0-3}}
     {input 1120 maint_ingress_op {28-29 39}}
     {input 1125 maint_ingress_op {30-38 40-47}}
     {input 1135 maint_ingress_op {48-55}}
-    {input 730 maint_ingress_op_valid {}}
-    {input 810 mshr_ingress_wdb_free {2}}
-    {input 820 mshr_ingress_wdb_free {0 3}}
-    {input 825 mshr_ingress_wdb_free {4}}
-    {input 830 mshr_ingress_wdb_free {1 5}}
-    {input 640 mshr_ingress_wdb_read {5}}
+    {input 745 maint_ingress_op_valid {}}
+    {input 810 mshr_ingress_wdb_free {5}}
+    {input 830 mshr_ingress_wdb_free {0 2-3}}
+    {input 835 mshr_ingress_wdb_free {1 4}}
+    {input 635 mshr_ingress_wdb_read {5}}
     {input 1105 mshr_ingress_wdb_read {0-4}}
-    {input 860 pipe_ingress_hold {}}
+    {input 880 pipe_ingress_hold {}}
     {input 1050 pipe_ingress_outcome_p3 {11-15}}
     {input 1130 pipe_ingress_outcome_p3 {0}}
     {input 1170 pipe_ingress_outcome_p3 {1}}
-    {input 1180 pipe_ingress_outcome_p3 {2}}
+    {input 1190 pipe_ingress_outcome_p3 {2}}
     {input 1275 pipe_ingress_outcome_p3 {3}}
     {input 1300 pipe_ingress_outcome_p3 {5}}
     {input 1340 pipe_ingress_outcome_p3 {4}}
-    {input 1360 pipe_ingress_outcome_p3 {16}}
+    {input 1350 pipe_ingress_outcome_p3 {16}}
     {input 1400 pipe_ingress_outcome_p3 {7}}
     {input 1425 pipe_ingress_outcome_p3 {8}}
     {input 1450 pipe_ingress_outcome_p3 {6}}
     {input 1465 pipe_ingress_outcome_p3 {10}}
     {input 1535 pipe_ingress_outcome_p3 {9}}
     {input 995 pipe_stall {}}
-    {input 520 wake {3-4}}
-    {input 525 wake {12 35-36 51-52}}
-    {input 530 wake {7-8 13 15-16 19-20 23-24 31-32 44 60}}
-    {input 535 wake {5-6 28 39-40 45 47-48 55-56 61 63-64}}
-    {input 540 wake {14 22 29 37-38 53-54}}
-    {input 545 wake {9-11 17-18 21 25-26 30 33-34 46 62}}
-    {input 550 wake {41-43 49-50 57-59 65-66}}
-    {input 555 wake {27}}
+    {input 525 wake {3-4 19-20 35-36 51-52}}
+    {input 530 wake {12 28 44 60}}
+    {input 535 wake {6-8 13 15-16 22-24 29 31-32 38-40 45 47-48 54-56 61 63-64}}
+    {input 540 wake {5 21 37 53}}
+    {input 545 wake {10 14 17-18 25-26 30 33-34 41-42 46 50 58 62 65-66}}
+    {input 550 wake {9 11 27 43 49 57 59}}
     {input 640 wake {115}}
-    {input 650 wake {67 76 79}}
-    {input 655 wake {77 80 99-100}}
-    {input 660 wake {75 81 84 108 116}}
-    {input 665 wake {78 87-88 92 104 119}}
-    {input 670 wake {83 85-86 95-96 102 117 120 129}}
-    {input 675 wake {68 74 93 103 109 112 118 121}}
-    {input 680 wake {89-90 94 97 101 111}}
-    {input 685 wake {70-72 106 110 114 122 127-128}}
-    {input 690 wake {69 91 105 107}}
-    {input 695 wake {73 113}}
+    {input 650 wake {75}}
+    {input 655 wake {84 99}}
+    {input 660 wake {79 100 104 108 116}}
+    {input 665 wake {76 80-81 87-88 92 107 119}}
+    {input 670 wake {67 83 85-86 95-96 103 112 117-118 120-121 129}}
+    {input 675 wake {77-78 93 102 111 114}}
+    {input 680 wake {74 89-90 94 97 106}}
+    {input 685 wake {101 105 109-110 113 122 127-128}}
+    {input 690 wake {91}}
+    {input 695 wake {68 71-72}}
+    {input 700 wake {70}}
+    {input 705 wake {69 73}}
     {input 710 wake {125}}
-    {input 715 wake {82 98}}
-    {input 720 wake {126}}
-    {input 725 wake {130}}
-    {input 730 wake {123}}
-    {input 735 wake {0}}
-    {input 740 wake {124}}
-    {input 775 wake {1}}
-    {input 930 wake {2}}
+    {input 715 wake {98}}
+    {input 720 wake {82 126 130}}
+    {input 725 wake {123}}
+    {input 745 wake {124}}
+    {input 750 wake {1}}
+    {input 755 wake {0}}
+    {input 950 wake {2}}
   }
   sfl_maint {
     {input 435 cfg_live {69-70}}
@@ -443,20 +441,26 @@ set unit_port_budgets {
     {input 920 cfg_live {2 4-5 10 12-13 22-23 28 31}}
     {input 925 cfg_live {7 15 30}}
     {input 1665 ingress_maint_op_taken {}}
-    {output 1135 maint_ingress_init_done {}}
+    {output 1140 maint_ingress_init_done {}}
     {output 850 maint_ingress_op {48-55}}
     {output 860 maint_ingress_op {28-47}}
     {output 890 maint_ingress_op {3}}
     {output 895 maint_ingress_op {0-2}}
-    {output 1270 maint_ingress_op {5-6 10-11}}
-    {output 1275 maint_ingress_op {4 7-9}}
-    {output 1285 maint_ingress_op {12-15}}
-    {output 1290 maint_ingress_op {16-17}}
-    {output 1300 maint_ingress_op {18-22 26-27}}
-    {output 1305 maint_ingress_op {23-25}}
-    {output 1320 maint_ingress_op {56-57}}
-    {output 1380 maint_ingress_op {58}}
-    {output 1250 maint_ingress_op_valid {}}
+    {output 1260 maint_ingress_op {7}}
+    {output 1265 maint_ingress_op {9}}
+    {output 1270 maint_ingress_op {6}}
+    {output 1280 maint_ingress_op {15}}
+    {output 1285 maint_ingress_op {5 8 14 17}}
+    {output 1290 maint_ingress_op {4 10-11}}
+    {output 1295 maint_ingress_op {23}}
+    {output 1300 maint_ingress_op {16 22 25}}
+    {output 1305 maint_ingress_op {12-13}}
+    {output 1310 maint_ingress_op {56}}
+    {output 1315 maint_ingress_op {24}}
+    {output 1320 maint_ingress_op {18 20-21 26 57}}
+    {output 1325 maint_ingress_op {19 27}}
+    {output 1375 maint_ingress_op {58}}
+    {output 1235 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
     {output 1230 maint_sampler_rotate {}}
@@ -518,14 +522,12 @@ set unit_port_budgets {
     {input 930 wbb_tracker_error {21 25 53}}
     {input 935 wbb_tracker_error {1 4 6-7 10 15 18 24 30 32-35 39 42-43 49 56 58 61}}
     {input 940 wbb_tracker_error {8 16-17 26 51 54-55}}
-    {input 520 wbb_tracker_freed {0-1}}
-    {input 525 wbb_tracker_freed {9 32-33 48-49}}
-    {input 530 wbb_tracker_freed {4-5 10 12-13 16-17 20-21 28-29 41 57}}
-    {input 535 wbb_tracker_freed {2-3 25 36-37 42 44-45 52-53 58 60-61}}
-    {input 540 wbb_tracker_freed {11 19 26 34-35 50-51}}
-    {input 545 wbb_tracker_freed {6-8 14-15 18 22-23 27 30-31 43 59}}
-    {input 550 wbb_tracker_freed {38-40 46-47 54-56 62-63}}
-    {input 555 wbb_tracker_freed {24}}
+    {input 525 wbb_tracker_freed {0-1 16-17 32-33 48-49}}
+    {input 530 wbb_tracker_freed {9 25 41 57}}
+    {input 535 wbb_tracker_freed {3-5 10 12-13 19-21 26 28-29 35-37 42 44-45 51-53 58 60-61}}
+    {input 540 wbb_tracker_freed {2 18 34 50}}
+    {input 545 wbb_tracker_freed {7 11 14-15 22-23 27 30-31 38-39 43 47 55 59 62-63}}
+    {input 550 wbb_tracker_freed {6 8 24 40 46 54 56}}
   }
   sfl_mshr {
     {input 915 axi_mshr_accept_tag {0-1}}
@@ -546,7 +548,7 @@ set unit_port_budgets {
     {input 1170 axi_mshr_read_rsp {9-121 123-203 212-214 217-218 220-222 224-225 227-230 232-233 235-236 239-254 264-265 269-274 276-280 282-283 285-288 290-291 293-294 297-298 300-301 305 310-311 314-320 323-326 329-330 332-343 347-348 352-354 356-357 360-362 365 370-371 374-375 377-381 384-390 392-394 399-400 403-407 412 415-417 419-422 424-427 430-435 438-440 443-445 448 451-454 456 459-473 476-477 484 486-488 491-493 496 501-504 507-517}}
     {input 590 axi_mshr_read_rsp_valid {}}
     {input 875 data_mshr_fill_ready {}}
-    {input 910 ingress_mshr_wdb_grant {}}
+    {input 920 ingress_mshr_wdb_grant {}}
     {input 705 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
     {input 710 ingress_wdb_rdata {10-11 65-67}}
     {input 715 ingress_wdb_rdata {33}}
@@ -558,12 +560,12 @@ set unit_port_budgets {
     {input 755 ingress_wdb_rdata {0-1 6-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
     {input 760 ingress_wdb_rdata {3 5}}
     {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
-    {output 1050 mshr_any_free {}}
+    {output 1030 mshr_any_free {}}
     {output 815 mshr_axi_read_req {9 17 20 25 30 43 47}}
     {output 820 mshr_axi_read_req {42 44-46}}
     {output 825 mshr_axi_read_req {0-8 10-16 18-19 21-24 26-29 31-41}}
     {output 1095 mshr_axi_read_req_valid {}}
-    {output 430 mshr_axi_read_rsp_ready {}}
+    {output 425 mshr_axi_read_rsp_ready {}}
     {output 1085 mshr_data_fill {530}}
     {output 1105 mshr_data_fill {524-529 531}}
     {output 1205 mshr_data_fill {0}}
@@ -589,29 +591,30 @@ set unit_port_budgets {
     {output 1605 mshr_data_fill {520-521 523}}
     {output 1610 mshr_data_fill {522}}
     {output 1240 mshr_freed {57}}
-    {output 1255 mshr_freed {56 63}}
-    {output 1260 mshr_freed {59}}
-    {output 1265 mshr_freed {15 31}}
+    {output 1255 mshr_freed {56}}
+    {output 1260 mshr_freed {15 63}}
+    {output 1265 mshr_freed {31 59}}
     {output 1270 mshr_freed {58}}
-    {output 1285 mshr_freed {6}}
-    {output 1290 mshr_freed {2 24 38 40 46}}
-    {output 1295 mshr_freed {3-5 39 43 55 60-61}}
-    {output 1300 mshr_freed {22-23 27 30 34 44 47}}
-    {output 1305 mshr_freed {1 26 36 42 45 54}}
-    {output 1310 mshr_freed {7 18-19 28-29 35 50-51 62}}
-    {output 1315 mshr_freed {11 16 20-21 25 37 52-53}}
-    {output 1320 mshr_freed {8 14 41}}
-    {output 1325 mshr_freed {10 13 17 32-33 49}}
-    {output 1330 mshr_freed {0 9 12}}
+    {output 1275 mshr_freed {2}}
+    {output 1280 mshr_freed {3 6}}
+    {output 1285 mshr_freed {1 5}}
+    {output 1290 mshr_freed {4 24}}
+    {output 1295 mshr_freed {34 42-43 46 60-61}}
+    {output 1300 mshr_freed {7 22-23 27 30 38 55}}
+    {output 1305 mshr_freed {10-11 26 35 39 44 47}}
+    {output 1310 mshr_freed {0 18-19 28-29 45 51 53-54}}
+    {output 1315 mshr_freed {9 13-14 16 20-21 25 36 40 50 52 62}}
+    {output 1320 mshr_freed {12 33 37 49}}
+    {output 1325 mshr_freed {17 32 41}}
+    {output 1330 mshr_freed {8}}
     {output 1340 mshr_freed {48}}
-    {output 1150 mshr_ingress_wdb_free {1 5}}
-    {output 1155 mshr_ingress_wdb_free {4}}
-    {output 1160 mshr_ingress_wdb_free {3}}
-    {output 1165 mshr_ingress_wdb_free {0}}
-    {output 1175 mshr_ingress_wdb_free {2}}
+    {output 1145 mshr_ingress_wdb_free {1 4}}
+    {output 1150 mshr_ingress_wdb_free {0 2}}
+    {output 1155 mshr_ingress_wdb_free {3}}
+    {output 1170 mshr_ingress_wdb_free {5}}
     {output 875 mshr_ingress_wdb_read {4}}
     {output 880 mshr_ingress_wdb_read {0-3}}
-    {output 1340 mshr_ingress_wdb_read {5}}
+    {output 1345 mshr_ingress_wdb_read {5}}
     {output 1555 mshr_pipe_free_count {0}}
     {output 1565 mshr_pipe_free_count {2-3}}
     {output 1585 mshr_pipe_free_count {1 5}}
@@ -1131,7 +1134,7 @@ set unit_port_budgets {
     {output 1135 regs_maint_cmd {8-9}}
     {output 1185 regs_maint_cmd {6}}
     {output 1195 regs_maint_cmd {7}}
-    {output 1540 regs_pipe_commit_req {}}
+    {output 1530 regs_pipe_commit_req {}}
     {output 630 regs_pred_force_clear {}}
     {input 950 sampler_regs_drops {14}}
     {input 955 sampler_regs_drops {7}}
@@ -1306,7 +1309,7 @@ set unit_port_budgets {
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
     {output 1045 rsp_err_event {89}}
-    {output 1245 rsp_hit_slot_freed {}}
+    {output 1225 rsp_hit_slot_freed {}}
     {output 935 rsp_mshr_fill_freed {}}
     {output 1020 rsp_pipe_partition_p1 {3}}
     {output 1040 rsp_pipe_partition_p1 {2}}
@@ -1395,19 +1398,18 @@ set unit_port_budgets {
     {input 1050 ingress_pipe_op_p0 {0-2}}
     {input 1065 ingress_pipe_op_p0 {28-53 139}}
     {input 1070 ingress_pipe_op_p0 {3}}
-    {input 1090 ingress_pipe_op_p0 {144}}
-    {input 1095 ingress_pipe_op_p0 {54-55 109}}
-    {input 1100 ingress_pipe_op_p0 {101}}
-    {input 1110 ingress_pipe_op_p0 {143}}
-    {input 1115 ingress_pipe_op_p0 {102-108}}
-    {input 1120 ingress_pipe_op_p0 {94-100 140}}
+    {input 1090 ingress_pipe_op_p0 {141 144}}
+    {input 1095 ingress_pipe_op_p0 {54-55}}
+    {input 1110 ingress_pipe_op_p0 {101 109 143}}
+    {input 1120 ingress_pipe_op_p0 {140}}
     {input 1125 ingress_pipe_op_p0 {142}}
-    {input 1145 ingress_pipe_op_p0 {141}}
-    {input 1180 ingress_pipe_op_p0 {138}}
-    {input 1205 ingress_pipe_op_p0 {110-137}}
-    {input 1220 ingress_pipe_op_p0 {69-71 78-81}}
-    {input 1230 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
-    {input 1265 ingress_pipe_op_p0 {64}}
+    {input 1130 ingress_pipe_op_p0 {94-100 102-108}}
+    {input 1190 ingress_pipe_op_p0 {138}}
+    {input 1215 ingress_pipe_op_p0 {110-135 137}}
+    {input 1220 ingress_pipe_op_p0 {136}}
+    {input 1235 ingress_pipe_op_p0 {69-71 78-81}}
+    {input 1245 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
+    {input 1275 ingress_pipe_op_p0 {64}}
     {input 375 ingress_pipe_stall_req {}}
     {input 390 maint_status {39}}
     {input 865 maint_status {32}}
@@ -1506,17 +1508,17 @@ set unit_port_budgets {
     {output 915 pipe_err_event {39}}
     {output 965 pipe_err_event {85}}
     {output 1020 pipe_err_event {11-15 40-42 87}}
-    {output 1125 pipe_ingress_hold {}}
+    {output 1105 pipe_ingress_hold {}}
     {output 445 pipe_ingress_outcome_p3 {9}}
     {output 520 pipe_ingress_outcome_p3 {10}}
     {output 530 pipe_ingress_outcome_p3 {6}}
     {output 555 pipe_ingress_outcome_p3 {8}}
     {output 580 pipe_ingress_outcome_p3 {7}}
-    {output 620 pipe_ingress_outcome_p3 {16}}
+    {output 630 pipe_ingress_outcome_p3 {16}}
     {output 640 pipe_ingress_outcome_p3 {4}}
     {output 680 pipe_ingress_outcome_p3 {5}}
-    {output 705 pipe_ingress_outcome_p3 {3}}
-    {output 800 pipe_ingress_outcome_p3 {2}}
+    {output 710 pipe_ingress_outcome_p3 {3}}
+    {output 790 pipe_ingress_outcome_p3 {2}}
     {output 810 pipe_ingress_outcome_p3 {1}}
     {output 850 pipe_ingress_outcome_p3 {0}}
     {output 930 pipe_ingress_outcome_p3 {11-15}}
@@ -1738,7 +1740,7 @@ set unit_port_budgets {
     {input 1565 pred_pipe_row_p2 {1-2}}
     {input 1570 pred_pipe_row_p2 {0}}
     {input 520 pred_srrip_force {}}
-    {input 440 regs_pipe_commit_req {}}
+    {input 450 regs_pipe_commit_req {}}
     {input 875 rsp_pipe_partition_p1 {0}}
     {input 910 rsp_pipe_partition_p1 {1}}
     {input 940 rsp_pipe_partition_p1 {2}}
@@ -1765,34 +1767,33 @@ set unit_port_budgets {
     {input 975 victim_pipe_result_p3 {1}}
     {input 990 victim_pipe_result_p3 {0}}
     {input 1060 victim_pipe_result_p3 {3}}
-    {input 520 wake {3-4}}
-    {input 525 wake {12 35-36 51-52}}
-    {input 530 wake {7-8 13 15-16 19-20 23-24 31-32 44 60}}
-    {input 535 wake {5-6 28 39-40 45 47-48 55-56 61 63-64}}
-    {input 540 wake {14 22 29 37-38 53-54}}
-    {input 545 wake {9-11 17-18 21 25-26 30 33-34 46 62}}
-    {input 550 wake {41-43 49-50 57-59 65-66}}
-    {input 555 wake {27}}
+    {input 525 wake {3-4 19-20 35-36 51-52}}
+    {input 530 wake {12 28 44 60}}
+    {input 535 wake {6-8 13 15-16 22-24 29 31-32 38-40 45 47-48 54-56 61 63-64}}
+    {input 540 wake {5 21 37 53}}
+    {input 545 wake {10 14 17-18 25-26 30 33-34 41-42 46 50 58 62 65-66}}
+    {input 550 wake {9 11 27 43 49 57 59}}
     {input 640 wake {115}}
-    {input 650 wake {67 76 79}}
-    {input 655 wake {77 80 99-100}}
-    {input 660 wake {75 81 84 108 116}}
-    {input 665 wake {78 87-88 92 104 119}}
-    {input 670 wake {83 85-86 95-96 102 117 120 129}}
-    {input 675 wake {68 74 93 103 109 112 118 121}}
-    {input 680 wake {89-90 94 97 101 111}}
-    {input 685 wake {70-72 106 110 114 122 127-128}}
-    {input 690 wake {69 91 105 107}}
-    {input 695 wake {73 113}}
+    {input 650 wake {75}}
+    {input 655 wake {84 99}}
+    {input 660 wake {79 100 104 108 116}}
+    {input 665 wake {76 80-81 87-88 92 107 119}}
+    {input 670 wake {67 83 85-86 95-96 103 112 117-118 120-121 129}}
+    {input 675 wake {77-78 93 102 111 114}}
+    {input 680 wake {74 89-90 94 97 106}}
+    {input 685 wake {101 105 109-110 113 122 127-128}}
+    {input 690 wake {91}}
+    {input 695 wake {68 71-72}}
+    {input 700 wake {70}}
+    {input 705 wake {69 73}}
     {input 710 wake {125}}
-    {input 715 wake {82 98}}
-    {input 720 wake {126}}
-    {input 725 wake {130}}
-    {input 730 wake {123}}
-    {input 735 wake {0}}
-    {input 740 wake {124}}
-    {input 775 wake {1}}
-    {input 930 wake {2}}
+    {input 715 wake {98}}
+    {input 720 wake {82 126 130}}
+    {input 725 wake {123}}
+    {input 745 wake {124}}
+    {input 750 wake {1}}
+    {input 755 wake {0}}
+    {input 950 wake {2}}
     {input 375 wbb_pipe_free {12}}
     {input 380 wbb_pipe_free {23}}
     {input 385 wbb_pipe_free {13 17}}
@@ -2076,7 +2077,7 @@ set unit_port_budgets {
     {input 800 pipe_wbb_lookup_p1 {50}}
     {input 1070 pipe_wbb_lookup_p1 {0-1 3-7}}
     {input 1075 pipe_wbb_lookup_p1 {2}}
-    {output 1205 wbb_any_free {}}
+    {output 1235 wbb_any_free {}}
     {output 1020 wbb_axi_write_req {626-631}}
     {output 1180 wbb_axi_write_req {0-583}}
     {output 1215 wbb_axi_write_req {595}}
@@ -2114,13 +2115,13 @@ set unit_port_budgets {
     {output 1060 wbb_tracker_error {2 62}}
     {output 1065 wbb_tracker_error {3 5 12-14 20 23 27-29 36-38 41 45-46 48 52 59 63}}
     {output 1070 wbb_tracker_error {0 9 11 19 22 31 40 44 47 50 57 60}}
-    {output 1430 wbb_tracker_freed {24 38-40 46-47 54-56 62-63}}
-    {output 1435 wbb_tracker_freed {6-8 14 22-23 27 30-31 43 59}}
-    {output 1440 wbb_tracker_freed {11 15 18-19 26 34-35 50-51}}
-    {output 1445 wbb_tracker_freed {2-3 37 42 52-53 58 61}}
-    {output 1450 wbb_tracker_freed {4-5 10 12-13 16-17 20-21 25 28-29 36 41 44-45 57 60}}
-    {output 1455 wbb_tracker_freed {9 32-33 48-49}}
-    {output 1460 wbb_tracker_freed {0-1}}
+    {output 1430 wbb_tracker_freed {8 24 40}}
+    {output 1435 wbb_tracker_freed {6-7 14-15 22-23 30-31 38-39 46-47 54-56 62-63}}
+    {output 1440 wbb_tracker_freed {11 27 43 59}}
+    {output 1445 wbb_tracker_freed {2-5 10 12-13 18-21 26 29 34-35 37 42 50-51 58 61}}
+    {output 1450 wbb_tracker_freed {9 25 28 36 41 44-45 52-53 60}}
+    {output 1455 wbb_tracker_freed {0-1 16-17 33 48-49 57}}
+    {output 1460 wbb_tracker_freed {32}}
   }
 }
 # END GENERATED BUDGETS
