@@ -348,18 +348,22 @@ set unit_port_budgets {
     {output 1265 ingress_wdb_rdata {33-35}}
     {output 1270 ingress_wdb_rdata {10 65-67}}
     {output 1275 ingress_wdb_rdata {8-9 11 16 24 32 40-43 48 59 64}}
-    {input 790 maint_ingress_init_done {}}
-    {input 560 maint_ingress_op {58}}
-    {input 605 maint_ingress_op {22}}
-    {input 610 maint_ingress_op {18 26}}
-    {input 620 maint_ingress_op {14 20 24 56-57}}
-    {input 625 maint_ingress_op {23}}
-    {input 630 maint_ingress_op {19 21 25 27}}
-    {input 635 maint_ingress_op {12 16}}
-    {input 640 maint_ingress_op {6 10 15}}
-    {input 645 maint_ingress_op {8 13 17}}
-    {input 655 maint_ingress_op {4 9}}
-    {input 660 maint_ingress_op {5 7 11}}
+    {input 845 maint_ingress_init_done {}}
+    {input 605 maint_ingress_op {58}}
+    {input 655 maint_ingress_op {19 27}}
+    {input 660 maint_ingress_op {18 20-21 26 57}}
+    {input 665 maint_ingress_op {24}}
+    {input 670 maint_ingress_op {56}}
+    {input 675 maint_ingress_op {12-13}}
+    {input 680 maint_ingress_op {16 22 25}}
+    {input 685 maint_ingress_op {23}}
+    {input 690 maint_ingress_op {4 11}}
+    {input 695 maint_ingress_op {5 8 10 14}}
+    {input 700 maint_ingress_op {17}}
+    {input 705 maint_ingress_op {15}}
+    {input 710 maint_ingress_op {6}}
+    {input 715 maint_ingress_op {9}}
+    {input 720 maint_ingress_op {7}}
     {input 1090 maint_ingress_op {0-3}}
     {input 1120 maint_ingress_op {28-29 39}}
     {input 1125 maint_ingress_op {30-38 40-47}}
@@ -1751,31 +1755,38 @@ set unit_port_budgets {
     {input 975 victim_pipe_result_p3 {1}}
     {input 990 victim_pipe_result_p3 {0}}
     {input 1060 victim_pipe_result_p3 {3}}
-    {input 435 wake {3-4 6 19-20 22 35-38 51-54}}
-    {input 440 wake {5 12 21 28 30 44 46 60 62}}
-    {input 445 wake {7-8 10 13-18 23-26 29 31-34 39-42 45 47-50 55-58 61 63-66}}
-    {input 450 wake {9 11 27 43 59}}
-    {input 525 wake {115}}
-    {input 540 wake {99}}
-    {input 545 wake {75-76 81 100 102 108 116-118 129}}
-    {input 550 wake {67 77-80 119 121}}
-    {input 555 wake {74 84-86 101 104 114 120}}
-    {input 560 wake {87 92 103 106 110 112 122}}
-    {input 565 wake {83 88-90 94-97 105 107 109 113}}
-    {input 570 wake {70 93 111 127-128}}
-    {input 575 wake {68-69 91}}
-    {input 580 wake {71 73}}
-    {input 585 wake {72}}
-    {input 595 wake {125-126}}
-    {input 600 wake {82 98 123 130}}
-    {input 630 wake {124}}
-    {input 780 wake {0-1}}
-    {input 945 wake {2}}
-    {input 350 wbb_pipe_free {12}}
-    {input 355 wbb_pipe_free {23}}
-    {input 360 wbb_pipe_free {13 17}}
-    {input 365 wbb_pipe_free {14}}
-    {input 370 wbb_pipe_free {11 15-16 18-22}}
+    {input 525 wake {3-4 19-20 35-36 51-52}}
+    {input 530 wake {12 28 44 60}}
+    {input 535 wake {6-8 13 15-16 22-24 29 31-32 38-40 45 47-48 54-56 61 63-64}}
+    {input 540 wake {5 21 37 53}}
+    {input 545 wake {10 14 17-18 25-26 30 33-34 41-42 46 50 58 62 65-66}}
+    {input 550 wake {9 11 27 43 49 57 59}}
+    {input 640 wake {115}}
+    {input 650 wake {75}}
+    {input 655 wake {84 99}}
+    {input 660 wake {79 100 104 108 116}}
+    {input 665 wake {76 80-81 87-88 92 107 119}}
+    {input 670 wake {67 83 85-86 95-96 103 112 117-118 120-121 129}}
+    {input 675 wake {77-78 93 102 111 114}}
+    {input 680 wake {74 89-90 94 97 106}}
+    {input 685 wake {101 105 109-110 113 122 127-128}}
+    {input 690 wake {91}}
+    {input 695 wake {68 71-72}}
+    {input 700 wake {70}}
+    {input 705 wake {69 73}}
+    {input 710 wake {125}}
+    {input 715 wake {98}}
+    {input 720 wake {82 126 130}}
+    {input 725 wake {123}}
+    {input 745 wake {124}}
+    {input 750 wake {1}}
+    {input 755 wake {0}}
+    {input 950 wake {2}}
+    {input 375 wbb_pipe_free {12}}
+    {input 380 wbb_pipe_free {23}}
+    {input 385 wbb_pipe_free {13 17}}
+    {input 395 wbb_pipe_free {11 14-16 20 22}}
+    {input 400 wbb_pipe_free {18-19 21}}
     {input 620 wbb_pipe_free {3-5}}
     {input 625 wbb_pipe_free {7}}
     {input 630 wbb_pipe_free {2}}
@@ -2047,7 +2058,7 @@ set unit_port_budgets {
     {input 800 pipe_wbb_lookup_p1 {50}}
     {input 1070 pipe_wbb_lookup_p1 {0-1 3-7}}
     {input 1075 pipe_wbb_lookup_p1 {2}}
-    {output 1200 wbb_any_free {}}
+    {output 1235 wbb_any_free {}}
     {output 1015 wbb_axi_write_req {630}}
     {output 1020 wbb_axi_write_req {626-629 631}}
     {output 1180 wbb_axi_write_req {0-583}}
@@ -2061,10 +2072,11 @@ set unit_port_budgets {
     {output 1340 wbb_pipe_free {6}}
     {output 1355 wbb_pipe_free {2 7}}
     {output 1360 wbb_pipe_free {3-5}}
-    {output 1610 wbb_pipe_free {11 15 18-22}}
-    {output 1615 wbb_pipe_free {14 16}}
-    {output 1620 wbb_pipe_free {13 17}}
-    {output 1630 wbb_pipe_free {12 23}}
+    {output 1580 wbb_pipe_free {21}}
+    {output 1585 wbb_pipe_free {11 14-16 18-20 22}}
+    {output 1595 wbb_pipe_free {13 17}}
+    {output 1600 wbb_pipe_free {23}}
+    {output 1605 wbb_pipe_free {12}}
     {output 450 wbb_pipe_lookup_p1 {6}}
     {output 475 wbb_pipe_lookup_p1 {4}}
     {output 535 wbb_pipe_lookup_p1 {5}}
@@ -2137,14 +2149,14 @@ dict set part_port_budgets sfl_fill_engine {
   {input 920 ingress_mshr_wdb_grant {}}
   {input 705 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
   {input 710 ingress_wdb_rdata {10-11 65-67}}
-  {input 715 ingress_wdb_rdata {33}}
-  {input 720 ingress_wdb_rdata {25 28-29 34-35}}
+  {input 715 ingress_wdb_rdata {33-34}}
+  {input 720 ingress_wdb_rdata {25 28-29 35}}
   {input 725 ingress_wdb_rdata {13 15 17 23 26-27 30-31 39 44-47 49 55-56 60 71}}
   {input 730 ingress_wdb_rdata {12 14 18-22 36-38 50-54 57-58 61-63 68-70}}
   {input 745 ingress_wdb_rdata {2}}
   {input 750 ingress_wdb_rdata {4}}
-  {input 755 ingress_wdb_rdata {0-1 6-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
-  {input 760 ingress_wdb_rdata {3 5}}
+  {input 755 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
+  {input 760 ingress_wdb_rdata {3}}
   {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
   {output 425 mshr_axi_read_rsp_ready {}}
   {output 1085 mshr_data_fill {530}}
@@ -2171,24 +2183,28 @@ dict set part_port_budgets sfl_fill_engine {
   {output 1555 mshr_data_fill {532}}
   {output 1605 mshr_data_fill {520-521 523}}
   {output 1610 mshr_data_fill {522}}
-  {output 1355 mshr_freed {57}}
-  {output 1380 mshr_freed {15 31 56}}
-  {output 1385 mshr_freed {58-59 63}}
-  {output 1400 mshr_freed {4-6}}
-  {output 1405 mshr_freed {2 24}}
-  {output 1410 mshr_freed {1 26 44 60-61}}
-  {output 1415 mshr_freed {3 16 22 27-29 40 46}}
-  {output 1420 mshr_freed {20-21 23 25 30 36 38-39 42-43 45 55}}
-  {output 1425 mshr_freed {7 17-19 34 47 53}}
-  {output 1430 mshr_freed {0 10-13 37 52}}
-  {output 1435 mshr_freed {9 14 33 35 41 49-51 54 62}}
-  {output 1440 mshr_freed {8 32}}
-  {output 1455 mshr_freed {48}}
-  {output 1100 mshr_ingress_wdb_free {0}}
-  {output 1120 mshr_ingress_wdb_free {1}}
-  {output 1125 mshr_ingress_wdb_free {2}}
-  {output 1135 mshr_ingress_wdb_free {3}}
-  {output 1140 mshr_ingress_wdb_free {4-5}}
+  {output 1240 mshr_freed {57}}
+  {output 1255 mshr_freed {56}}
+  {output 1260 mshr_freed {15 63}}
+  {output 1265 mshr_freed {31 59}}
+  {output 1270 mshr_freed {58}}
+  {output 1275 mshr_freed {2}}
+  {output 1280 mshr_freed {3 6}}
+  {output 1285 mshr_freed {1 5}}
+  {output 1290 mshr_freed {4 24}}
+  {output 1295 mshr_freed {34 42-43 46 60-61}}
+  {output 1300 mshr_freed {7 22-23 27 30 38 55}}
+  {output 1305 mshr_freed {10-11 26 35 39 44 47}}
+  {output 1310 mshr_freed {0 18-19 28-29 45 51 53-54}}
+  {output 1315 mshr_freed {9 13-14 16 20-21 25 36 40 50 52 62}}
+  {output 1320 mshr_freed {12 33 37 49}}
+  {output 1325 mshr_freed {17 32 41}}
+  {output 1330 mshr_freed {8}}
+  {output 1340 mshr_freed {48}}
+  {output 1145 mshr_ingress_wdb_free {1 4}}
+  {output 1150 mshr_ingress_wdb_free {0 2}}
+  {output 1155 mshr_ingress_wdb_free {3}}
+  {output 1170 mshr_ingress_wdb_free {5}}
   {output 875 mshr_ingress_wdb_read {4}}
   {output 880 mshr_ingress_wdb_read {0-3}}
   {output 1345 mshr_ingress_wdb_read {5}}
@@ -2276,18 +2292,19 @@ dict set part_port_budgets sfl_mshr_table {
   {input 940 fill_table_write_f3 {2}}
   {input 945 fill_table_write_f3 {4-5}}
   {input 1405 fill_table_write_f3 {6}}
-  {output 1035 mshr_any_free {}}
-  {output 1605 mshr_pipe_free_count {0}}
-  {output 1620 mshr_pipe_free_count {2-3}}
-  {output 1640 mshr_pipe_free_count {1 4-5}}
-  {output 1650 mshr_pipe_free_count {6}}
+  {output 1030 mshr_any_free {}}
+  {output 1555 mshr_pipe_free_count {0}}
+  {output 1565 mshr_pipe_free_count {2-3}}
+  {output 1585 mshr_pipe_free_count {1 5}}
+  {output 1590 mshr_pipe_free_count {4}}
+  {output 1595 mshr_pipe_free_count {6}}
   {output 1090 mshr_pipe_free_index {2}}
   {output 1100 mshr_pipe_free_index {1}}
   {output 1120 mshr_pipe_free_index {0}}
   {output 1205 mshr_pipe_free_index {3}}
   {output 1210 mshr_pipe_free_index {5}}
   {output 1235 mshr_pipe_free_index {4}}
-  {output 1600 mshr_pipe_join_ok_p3 {}}
+  {output 1475 mshr_pipe_join_ok_p3 {}}
   {output 405 mshr_pipe_lookup_p1 {22}}
   {output 430 mshr_pipe_lookup_p1 {1-6 8-9 11-12 14}}
   {output 435 mshr_pipe_lookup_p1 {0 13 15}}
@@ -2448,17 +2465,17 @@ dict set part_port_budgets sfl_mshr_targets {
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_ingress_issue {
   {output 315 ingress_maint_op_taken {}}
-  {output 720 ingress_pipe_op_p0 {64}}
-  {output 750 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
-  {output 760 ingress_pipe_op_p0 {69-71 78-81}}
-  {output 775 ingress_pipe_op_p0 {110-137}}
-  {output 800 ingress_pipe_op_p0 {138}}
-  {output 835 ingress_pipe_op_p0 {141}}
-  {output 860 ingress_pipe_op_p0 {94-100 140 142}}
-  {output 865 ingress_pipe_op_p0 {102-108}}
+  {output 705 ingress_pipe_op_p0 {64}}
+  {output 735 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
+  {output 750 ingress_pipe_op_p0 {69-71 78-81}}
+  {output 765 ingress_pipe_op_p0 {110-137}}
+  {output 790 ingress_pipe_op_p0 {138}}
+  {output 850 ingress_pipe_op_p0 {94-100 102-108}}
+  {output 860 ingress_pipe_op_p0 {140 142}}
+  {output 870 ingress_pipe_op_p0 {101 109}}
   {output 875 ingress_pipe_op_p0 {143}}
-  {output 880 ingress_pipe_op_p0 {101}}
-  {output 885 ingress_pipe_op_p0 {54-55 109}}
+  {output 885 ingress_pipe_op_p0 {54-55}}
+  {output 890 ingress_pipe_op_p0 {141}}
   {output 895 ingress_pipe_op_p0 {144}}
   {output 910 ingress_pipe_op_p0 {3}}
   {output 915 ingress_pipe_op_p0 {28-51 53 139}}
@@ -2489,26 +2506,33 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 580 issue_table_pick {9 22-24 29}}
   {output 585 issue_table_pick {17 28}}
   {output 595 issue_table_pick {19}}
-  {output 1605 issue_table_read_entry {4}}
-  {output 1640 issue_table_read_entry {3}}
-  {output 1645 issue_table_read_entry {2}}
-  {output 1665 issue_table_read_entry {1}}
-  {output 1680 issue_table_read_entry {0}}
-  {input 1400 lock_issue_maint_first {}}
-  {input 970 lock_issue_maint_ready {}}
-  {input 600 maint_ingress_op {58}}
-  {input 660 maint_ingress_op {56-57}}
-  {input 675 maint_ingress_op {24-25}}
-  {input 680 maint_ingress_op {18-23 26-27}}
-  {input 695 maint_ingress_op {12 15-17}}
-  {input 700 maint_ingress_op {13-14}}
-  {input 705 maint_ingress_op {4 7-9}}
-  {input 710 maint_ingress_op {5-6 10-11}}
+  {output 1600 issue_table_read_entry {4}}
+  {output 1635 issue_table_read_entry {3}}
+  {output 1640 issue_table_read_entry {2}}
+  {output 1660 issue_table_read_entry {1}}
+  {output 1675 issue_table_read_entry {0}}
+  {input 1390 lock_issue_maint_first {}}
+  {input 980 lock_issue_maint_ready {}}
+  {input 605 maint_ingress_op {58}}
+  {input 655 maint_ingress_op {19 27}}
+  {input 660 maint_ingress_op {18 20-21 26 57}}
+  {input 665 maint_ingress_op {24}}
+  {input 670 maint_ingress_op {56}}
+  {input 675 maint_ingress_op {12-13}}
+  {input 680 maint_ingress_op {16 22 25}}
+  {input 685 maint_ingress_op {23}}
+  {input 690 maint_ingress_op {4 11}}
+  {input 695 maint_ingress_op {5 8 10 14}}
+  {input 700 maint_ingress_op {17}}
+  {input 705 maint_ingress_op {15}}
+  {input 710 maint_ingress_op {6}}
+  {input 715 maint_ingress_op {9}}
+  {input 720 maint_ingress_op {7}}
   {input 1090 maint_ingress_op {0-3}}
   {input 1120 maint_ingress_op {28-29 39}}
   {input 1125 maint_ingress_op {30-38 40-47}}
   {input 1135 maint_ingress_op {48-55}}
-  {input 860 pipe_ingress_hold {}}
+  {input 880 pipe_ingress_hold {}}
   {input 995 pipe_stall {}}
   {input 935 table_ingress_accept_index {4}}
   {input 945 table_ingress_accept_index {3}}
@@ -2536,14 +2560,14 @@ dict set part_port_budgets sfl_ingress_issue {
   {input 1080 table_issue_free {0 2}}
   {input 1085 table_issue_free {13 25}}
   {input 1105 table_issue_free {11}}
-  {input 895 table_issue_read_req {50}}
-  {input 900 table_issue_read_req {42}}
-  {input 910 table_issue_read_req {35-41 43-49}}
-  {input 950 table_issue_read_req {79}}
-  {input 970 table_issue_read_req {51-78}}
-  {input 980 table_issue_read_req {10-12 19-22}}
-  {input 985 table_issue_read_req {0-4 6-9 13-18 23-34}}
-  {input 1005 table_issue_read_req {5}}
+  {input 905 table_issue_read_req {42 50}}
+  {input 915 table_issue_read_req {35-36}}
+  {input 920 table_issue_read_req {37-41 43-49}}
+  {input 960 table_issue_read_req {79}}
+  {input 975 table_issue_read_req {51-78}}
+  {input 985 table_issue_read_req {10-12 19-22}}
+  {input 995 table_issue_read_req {0-4 6-9 13-18 23-34}}
+  {input 1015 table_issue_read_req {5}}
   {input 780 table_issue_ready {31}}
   {input 800 table_issue_ready {30}}
   {input 805 table_issue_ready {0}}
@@ -2561,18 +2585,19 @@ dict set part_port_budgets sfl_ingress_issue {
   {input 895 table_issue_valid {6}}
 }
 dict set part_port_budgets sfl_ingress_mesh {
-  {output 915 ingress_err_event {88}}
+  {output 920 ingress_err_event {88}}
   {output 940 ingress_err_event {86}}
   {output 955 ingress_err_event {43-84}}
-  {output 960 ingress_err_event {16-27 32-39 85 87}}
-  {output 985 ingress_err_event {89}}
+  {output 960 ingress_err_event {16-27 85}}
+  {output 965 ingress_err_event {32-39 87}}
+  {output 990 ingress_err_event {89}}
   {output 1020 ingress_err_event {0-15 28-31 40-42}}
   {output 905 ingress_req_err_event {88}}
   {output 925 ingress_req_err_event {86}}
   {output 960 ingress_req_err_event {8-10 16-27 43-84}}
   {output 1005 ingress_req_err_event {89}}
   {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
-  {input 850 maint_ingress_init_done {}}
+  {input 845 maint_ingress_init_done {}}
   {output 820 mesh_lock_accept_set {0}}
   {output 840 mesh_lock_accept_set {3 5 7}}
   {output 850 mesh_lock_accept_set {4}}
@@ -2625,7 +2650,7 @@ dict set part_port_budgets sfl_ingress_mesh {
   {input 980 table_ingress_accept_index {0}}
   {input 1025 table_ingress_accept_index {1}}
   {input 665 table_ingress_space {}}
-  {input 1285 wdb_credit_free_count {1}}
+  {input 1275 wdb_credit_free_count {1}}
   {input 1455 wdb_credit_free_count {0}}
   {input 710 wdb_ingress_space {}}
   {input 830 wdb_ingress_store_index {1-2}}
@@ -2654,27 +2679,34 @@ dict set part_port_budgets sfl_maint_lock {
   {input 1455 issue_lock_pick {18 27}}
   {input 1465 issue_lock_pick {8}}
   {input 1470 issue_lock_pick {0 2 12-13 25}}
-  {output 580 lock_issue_maint_first {}}
-  {output 1010 lock_issue_maint_ready {}}
+  {output 590 lock_issue_maint_first {}}
+  {output 1000 lock_issue_maint_ready {}}
   {output 1505 lock_table_block {4-6 9 12-14 21-23 26 29}}
   {output 1510 lock_table_block {2-3 7-8 10 15-20 24-25 27-28}}
   {output 1520 lock_table_block {0 11}}
   {output 1525 lock_table_block {1}}
   {output 1535 lock_table_block {30}}
   {output 1560 lock_table_block {31}}
-  {input 600 maint_ingress_op {58}}
-  {input 660 maint_ingress_op {56-57}}
-  {input 675 maint_ingress_op {24-25}}
-  {input 680 maint_ingress_op {18-23 26-27}}
-  {input 695 maint_ingress_op {12 15-17}}
-  {input 700 maint_ingress_op {13-14}}
-  {input 705 maint_ingress_op {4 7-9}}
-  {input 710 maint_ingress_op {5-6 10-11}}
+  {input 605 maint_ingress_op {58}}
+  {input 655 maint_ingress_op {19 27}}
+  {input 660 maint_ingress_op {18 20-21 26 57}}
+  {input 665 maint_ingress_op {24}}
+  {input 670 maint_ingress_op {56}}
+  {input 675 maint_ingress_op {12-13}}
+  {input 680 maint_ingress_op {16 22 25}}
+  {input 685 maint_ingress_op {23}}
+  {input 690 maint_ingress_op {4 11}}
+  {input 695 maint_ingress_op {5 8 10 14}}
+  {input 700 maint_ingress_op {17}}
+  {input 705 maint_ingress_op {15}}
+  {input 710 maint_ingress_op {6}}
+  {input 715 maint_ingress_op {9}}
+  {input 720 maint_ingress_op {7}}
   {input 1090 maint_ingress_op {0-3}}
   {input 1120 maint_ingress_op {28-29 39}}
   {input 1125 maint_ingress_op {30-38 40-47}}
   {input 1135 maint_ingress_op {48-55}}
-  {input 730 maint_ingress_op_valid {}}
+  {input 745 maint_ingress_op_valid {}}
   {input 995 pipe_stall {}}
   {input 935 table_ingress_accept_index {4}}
   {input 945 table_ingress_accept_index {3}}
@@ -2770,25 +2802,25 @@ dict set part_port_budgets sfl_req_table {
   {input 1455 issue_table_pick {18 27}}
   {input 1465 issue_table_pick {8}}
   {input 1470 issue_table_pick {0 2 12-13 25}}
-  {input 300 issue_table_read_entry {0}}
-  {input 315 issue_table_read_entry {1}}
-  {input 335 issue_table_read_entry {2}}
-  {input 345 issue_table_read_entry {3}}
-  {input 375 issue_table_read_entry {4}}
+  {input 305 issue_table_read_entry {0}}
+  {input 320 issue_table_read_entry {1}}
+  {input 340 issue_table_read_entry {2}}
+  {input 350 issue_table_read_entry {3}}
+  {input 380 issue_table_read_entry {4}}
   {input 420 lock_table_block {31}}
   {input 445 lock_table_block {30}}
   {input 460 lock_table_block {0-1 11}}
   {input 470 lock_table_block {15-17 19}}
   {input 475 lock_table_block {2-10 12-14 18 20-29}}
-  {input 850 maint_ingress_init_done {}}
+  {input 845 maint_ingress_init_done {}}
   {input 1050 pipe_ingress_outcome_p3 {11-15}}
   {input 1130 pipe_ingress_outcome_p3 {0}}
   {input 1170 pipe_ingress_outcome_p3 {1}}
-  {input 1180 pipe_ingress_outcome_p3 {2}}
+  {input 1190 pipe_ingress_outcome_p3 {2}}
   {input 1275 pipe_ingress_outcome_p3 {3}}
   {input 1300 pipe_ingress_outcome_p3 {5}}
   {input 1340 pipe_ingress_outcome_p3 {4}}
-  {input 1360 pipe_ingress_outcome_p3 {16}}
+  {input 1350 pipe_ingress_outcome_p3 {16}}
   {input 1400 pipe_ingress_outcome_p3 {7}}
   {input 1425 pipe_ingress_outcome_p3 {8}}
   {input 1450 pipe_ingress_outcome_p3 {6}}
@@ -2822,14 +2854,13 @@ dict set part_port_budgets sfl_req_table {
   {output 1000 table_issue_free {3 7}}
   {output 1025 table_issue_free {14 17}}
   {output 1035 table_issue_free {4}}
-  {output 975 table_issue_read_req {5}}
-  {output 995 table_issue_read_req {0-4 6-9 13-18 23-34}}
-  {output 1005 table_issue_read_req {10-12 19-22}}
-  {output 1015 table_issue_read_req {51-78}}
-  {output 1030 table_issue_read_req {79}}
-  {output 1070 table_issue_read_req {35-41}}
-  {output 1075 table_issue_read_req {43-49}}
-  {output 1085 table_issue_read_req {42 50}}
+  {output 965 table_issue_read_req {5}}
+  {output 985 table_issue_read_req {0-4 6-9 13-18 23-34}}
+  {output 995 table_issue_read_req {10-12 19-22}}
+  {output 1005 table_issue_read_req {51-78}}
+  {output 1025 table_issue_read_req {79}}
+  {output 1065 table_issue_read_req {35-41 43-49}}
+  {output 1075 table_issue_read_req {42 50}}
   {output 1160 table_issue_ready {5-6 12-14 22}}
   {output 1165 table_issue_ready {2-4 7-10 15-21 23-29}}
   {output 1170 table_issue_ready {1}}
@@ -2884,45 +2915,40 @@ dict set part_port_budgets sfl_req_table {
   {output 1145 table_lock_set {63 69 95 101}}
   {output 1150 table_lock_set {57 231}}
   {output 1155 table_lock_set {1-2 4-5}}
-  {input 520 wake {3-4}}
-  {input 525 wake {12 35-36 51-52}}
-  {input 530 wake {7-8 13 15-16 19-20 23-24 31-32 44 60}}
-  {input 535 wake {5-6 28 39-40 45 47-48 55-56 61 63-64}}
-  {input 540 wake {14 22 29 37-38 53-54}}
-  {input 545 wake {9-11 17-18 21 25-26 30 33-34 46 62}}
-  {input 550 wake {41-43 49-50 57-59 65-66}}
-  {input 555 wake {27}}
+  {input 525 wake {3-4 19-20 35-36 51-52}}
+  {input 530 wake {12 28 44 60}}
+  {input 535 wake {6-8 13 15-16 22-24 29 31-32 38-40 45 47-48 54-56 61 63-64}}
+  {input 540 wake {5 21 37 53}}
+  {input 545 wake {10 14 17-18 25-26 30 33-34 41-42 46 50 58 62 65-66}}
+  {input 550 wake {9 11 27 43 49 57 59}}
   {input 640 wake {115}}
-  {input 650 wake {67 76 79}}
-  {input 655 wake {77 80 99-100}}
-  {input 660 wake {75 81 84 108 116}}
-  {input 665 wake {78 87-88 92 104 119}}
-  {input 670 wake {83 85-86 95-96 102 117 120 129}}
-  {input 675 wake {68 74 93 103 109 112 118 121}}
-  {input 680 wake {89-90 94 97 101 111}}
-  {input 685 wake {70-72 106 110 114 122 127-128}}
-  {input 690 wake {69 91 105 107}}
-  {input 695 wake {73 113}}
+  {input 650 wake {75}}
+  {input 655 wake {84 99}}
+  {input 660 wake {79 100 104 108 116}}
+  {input 665 wake {76 80-81 87-88 92 107 119}}
+  {input 670 wake {67 83 85-86 95-96 103 112 117-118 120-121 129}}
+  {input 675 wake {77-78 93 102 111 114}}
+  {input 680 wake {74 89-90 94 97 106}}
+  {input 685 wake {101 105 109-110 113 122 127-128}}
+  {input 690 wake {91}}
+  {input 695 wake {68 71-72}}
+  {input 700 wake {70}}
+  {input 705 wake {69 73}}
   {input 710 wake {125}}
-  {input 715 wake {82 98}}
-  {input 720 wake {126}}
-  {input 725 wake {130}}
-  {input 730 wake {123}}
-  {input 735 wake {0}}
-  {input 740 wake {124}}
-  {input 775 wake {1}}
-  {input 930 wake {2}}
+  {input 715 wake {98}}
+  {input 720 wake {82 126 130}}
+  {input 725 wake {123}}
+  {input 745 wake {124}}
+  {input 750 wake {1}}
+  {input 755 wake {0}}
+  {input 950 wake {2}}
 }
 dict set part_port_budgets sfl_wdb {
-  {input 820 data_ingress_wdb_free_p5 {3}}
-  {input 835 data_ingress_wdb_free_p5 {2}}
-  {input 850 data_ingress_wdb_free_p5 {4}}
-  {input 855 data_ingress_wdb_free_p5 {5}}
-  {input 870 data_ingress_wdb_free_p5 {1}}
-  {input 880 data_ingress_wdb_free_p5 {0}}
-  {input 420 data_ingress_wdb_read_p4 {5}}
+  {input 840 data_ingress_wdb_free_p5 {5}}
+  {input 845 data_ingress_wdb_free_p5 {0-4}}
+  {input 415 data_ingress_wdb_read_p4 {5}}
   {input 975 data_ingress_wdb_read_p4 {0-4}}
-  {output 1070 ingress_mshr_wdb_grant {}}
+  {output 1060 ingress_mshr_wdb_grant {}}
   {output 1605 ingress_pipe_stall_req {}}
   {output 1215 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
   {output 1220 ingress_wdb_rdata {3}}
@@ -2931,23 +2957,22 @@ dict set part_port_budgets sfl_wdb {
   {output 1235 ingress_wdb_rdata {2}}
   {output 1250 ingress_wdb_rdata {14 19-22 36-38 51-54 57-58 62-63 68-70}}
   {output 1255 ingress_wdb_rdata {12-13 15 17-18 23 27 31 39 44-47 49-50 55-56 60-61 71}}
-  {output 1260 ingress_wdb_rdata {25-26 28-30 35}}
-  {output 1265 ingress_wdb_rdata {33-34}}
-  {output 1270 ingress_wdb_rdata {10-11 65-67}}
-  {output 1275 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
+  {output 1260 ingress_wdb_rdata {25-26 28-30}}
+  {output 1265 ingress_wdb_rdata {33-35}}
+  {output 1270 ingress_wdb_rdata {10 65-67}}
+  {output 1275 ingress_wdb_rdata {8-9 11 16 24 32 40-43 48 59 64}}
   {input 1285 ingress_wdb_store {}}
   {input 1255 ingress_wdb_store_data {0-7 72-583}}
   {input 1360 ingress_wdb_store_data {8-10 71}}
   {input 1390 ingress_wdb_store_data {11-70}}
-  {input 810 mshr_ingress_wdb_free {2}}
-  {input 820 mshr_ingress_wdb_free {0 3}}
-  {input 825 mshr_ingress_wdb_free {4}}
-  {input 830 mshr_ingress_wdb_free {1 5}}
-  {input 640 mshr_ingress_wdb_read {5}}
+  {input 810 mshr_ingress_wdb_free {5}}
+  {input 830 mshr_ingress_wdb_free {0 2-3}}
+  {input 835 mshr_ingress_wdb_free {1 4}}
+  {input 635 mshr_ingress_wdb_read {5}}
   {input 1105 mshr_ingress_wdb_read {0-4}}
   {output 560 wdb_busy {0-31}}
-  {output 530 wdb_credit_free_count {0}}
-  {output 695 wdb_credit_free_count {1}}
+  {output 525 wdb_credit_free_count {0}}
+  {output 705 wdb_credit_free_count {1}}
   {output 1275 wdb_ingress_space {}}
   {output 1105 wdb_ingress_store_index {0}}
   {output 1145 wdb_ingress_store_index {3-4}}
@@ -2967,13 +2992,13 @@ dict set part_port_budgets sfl_data_access {
   {output 1000 access_way_addr_held {0-7}}
   {output 1010 access_way_addr_p4 {0-7}}
   {output 715 access_way_addr_p7 {0-7}}
-  {output 470 access_way_select {78}}
-  {output 475 access_way_select {63 68 73}}
-  {output 480 access_way_select {39 79}}
-  {output 485 access_way_select {4 9 14}}
-  {output 495 access_way_select {3 13 18-19 23 28 33 38 43-44 48-49 53-54 58 64}}
-  {output 500 access_way_select {8 29 34 59 69 74}}
-  {output 515 access_way_select {24}}
+  {output 430 access_way_select {39 79}}
+  {output 440 access_way_select {4 9 14 78}}
+  {output 445 access_way_select {19 44 49 54 63 68 73}}
+  {output 450 access_way_select {59 64}}
+  {output 455 access_way_select {29 34 69 74}}
+  {output 460 access_way_select {18 23 28 33 38 43 48 53 58}}
+  {output 465 access_way_select {3 8 13 24}}
   {output 645 access_way_select {1 6 11 16 21 36 56 76}}
   {output 650 access_way_select {26 31 41 46 51 61 66 71}}
   {output 735 access_way_select {5 15 35 55}}
@@ -3023,7 +3048,7 @@ dict set part_port_budgets sfl_data_access {
   {output 1010 data_ingress_wdb_read_p4 {0-4}}
   {output 1565 data_ingress_wdb_read_p4 {5}}
   {output 1110 data_mshr_fill_ready {}}
-  {output 1575 data_pipe_stall_req {}}
+  {output 1570 data_pipe_stall_req {}}
   {input 370 mshr_data_fill {522}}
   {input 375 mshr_data_fill {520-521 523}}
   {input 430 mshr_data_fill {532}}
@@ -3071,7 +3096,7 @@ dict set part_port_budgets sfl_data_access {
   {input 1635 pipe_data_cmd_p3 {33-39}}
   {input 1640 pipe_data_cmd_p3 {40}}
   {input 1655 pipe_data_cmd_p3 {49-74}}
-  {input 900 pipe_stall {}}
+  {input 995 pipe_stall {}}
   {input 330 write_access_stage_p7 {0 2}}
   {input 335 write_access_stage_p7 {3}}
   {input 340 write_access_stage_p7 {1}}
@@ -3090,10 +3115,8 @@ dict set part_port_budgets sfl_data_read {
   {output 965 data_err_event {1-4 8-10 13-15}}
   {output 1020 data_err_event {5-7 16-27 40-42 88}}
   {output 1050 data_err_event {89}}
-  {output 1080 data_ingress_wdb_free_p5 {0-1}}
-  {output 1120 data_ingress_wdb_free_p5 {5}}
-  {output 1125 data_ingress_wdb_free_p5 {3-4}}
-  {output 1135 data_ingress_wdb_free_p5 {2}}
+  {output 1135 data_ingress_wdb_free_p5 {0-4}}
+  {output 1140 data_ingress_wdb_free_p5 {5}}
   {output 285 data_rsp_push_p5 {24}}
   {output 290 data_rsp_push_p5 {10 39 70}}
   {output 305 data_rsp_push_p5 {11}}
@@ -3175,7 +3198,7 @@ dict set part_port_budgets sfl_data_read {
   {input 755 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
   {input 760 ingress_wdb_rdata {3}}
   {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
-  {input 900 pipe_stall {}}
+  {input 995 pipe_stall {}}
   {output 990 read_way_sub_bank_p5 {}}
   {output 1060 read_write_line_p6 {134}}
   {output 1070 read_write_line_p6 {1}}
@@ -3254,8 +3277,8 @@ dict set part_port_budgets sfl_data_way {
   {input 985 array_way_select {2}}
   {input 1245 array_way_select {0}}
   {input 1340 array_way_select {1}}
-  {input 1500 array_way_select {4}}
-  {input 1510 array_way_select {3}}
+  {input 1545 array_way_select {3}}
+  {input 1550 array_way_select {4}}
   {input 990 array_way_sub_bank_p5 {}}
   {input 1270 array_way_word_fill {32 56 99 147 150 160 168 173 218 232 238 240 303 341 408 456 463 485 487-488}}
   {input 1275 array_way_word_fill {0 2 10 13 16-17 20-23 25 27-31 35-36 38-39 43-44 49-52 54 58 62 74-75 82-83 85-88 90-93 95-98 100 102-104 106 108 110-112 114 116-117 119-120 122 126-128 131 135 148 154 156-159 161 164-167 169-170 174-176 184 187-190 192 194 200-201 216 222 224-225 229-230 233-235 237 239 241-247 250 252 254-255 257-258 260-264 268 272-273 275 277-279 288-289 291 295-296 298 300-302 309 313-315 317-318 320 322 324-328 331-334 336 338 340 342-345 349-351 360 365-366 372 377 385 387 392 395 397-400 407 412 414 416 419 421-423 434 442 445 447-449 452 455 457-458 460 462 464 466 468 471 474 477-479 486 493 495 507 510 512 517 519 521 524-527 531 538-540 543-544 547 550-552 556 558 563 565-567}}
@@ -3424,13 +3447,14 @@ dict set part_port_budgets sfl_axi_writer {
   {output 560 axi_bready {}}
   {input 560 axi_bresp {0-1}}
   {input 560 axi_bvalid {}}
-  {output 815 axi_wbb_write_req_ready {}}
+  {output 820 axi_wbb_write_req_ready {}}
   {output 1025 axi_wbb_write_rsp {0}}
-  {output 1220 axi_wbb_write_rsp {6}}
-  {output 1225 axi_wbb_write_rsp {4-5}}
-  {output 1230 axi_wbb_write_rsp {1 3}}
-  {output 1260 axi_wbb_write_rsp {2}}
-  {output 1215 axi_wbb_write_rsp_valid {}}
+  {output 1210 axi_wbb_write_rsp {1}}
+  {output 1225 axi_wbb_write_rsp {3}}
+  {output 1230 axi_wbb_write_rsp {2 6}}
+  {output 1240 axi_wbb_write_rsp {4}}
+  {output 1250 axi_wbb_write_rsp {5}}
+  {output 1235 axi_wbb_write_rsp_valid {}}
   {output 560 axi_wdata {0-511}}
   {output 560 axi_wlast {}}
   {input 560 axi_wready {}}
@@ -3443,11 +3467,12 @@ dict set part_port_budgets sfl_axi_writer {
   {output 560 axi_wstrb {0-63}}
   {output 560 axi_wuser {0-7}}
   {output 560 axi_wvalid {}}
-  {input 760 wbb_axi_write_req {584-594 596-625}}
-  {input 765 wbb_axi_write_req {595}}
+  {input 760 wbb_axi_write_req {584-591 593-625}}
+  {input 765 wbb_axi_write_req {592}}
   {input 800 wbb_axi_write_req {0-583}}
-  {input 960 wbb_axi_write_req {626-631}}
-  {input 535 wbb_axi_write_req_valid {}}
+  {input 960 wbb_axi_write_req {626-629 631}}
+  {input 965 wbb_axi_write_req {630}}
+  {input 530 wbb_axi_write_req_valid {}}
 }
 # END GENERATED PART BUDGETS sfl_axi_master
 # END PART BUDGETS
