@@ -287,10 +287,12 @@ times of every task are under Running.
      - An entry is ready exactly when initialization is done and the entry is
        live, not in flight, holds its write data, is not asleep, has no older
        live entry of its line, shares its set with no other entry in flight
-       and is not held by the maintenance set compare of the previous cycle.
-       A retried entry sleeps from a retry whose named event did not come in
-       the outcome cycle until the first cycle that event comes, so it is
-       ready again once its event has come and no order rule holds it.
+       and is not blocked by the maintenance lock, whose block comes from its
+       registered stages. The table applies an outcome one cycle after P3. A
+       retried entry sleeps from a retry whose named event came neither in the
+       P3 cycle nor in the cycle after, until the first cycle that event
+       comes, so it is ready again once its event has come and no order rule
+       holds it.
      - smtbmc bitwuzla, 1-induction
      - proved
      - 880 s (232 s of CPU)
@@ -620,13 +622,14 @@ testbench binds on its own.
 sleep, write data and older entries of its line, and asserts that an entry is
 ready exactly when initialization is done and the entry is live, not in
 flight, holds its write data, is not asleep, has no older live entry of its
-line, shares its set with no other entry in flight and is not held by the
-maintenance set compare of the previous cycle. An
-entry sleeps from a retry whose named event did not come in the outcome cycle
-until the first cycle that event comes. The ingress testbench, which retries
+line, shares its set with no other entry in flight (the entry picked in the
+previous cycle counts as in flight) and is not blocked by the maintenance
+lock. The table applies an outcome one cycle after P3, and an entry sleeps
+from a retry whose named event came neither in the P3 cycle nor in the cycle
+after, until the first cycle that event comes. The ingress testbench, which retries
 about 30% of its outcomes with every wait kind, passes with it bound, and so
 do its helper rules for every entry. With ``sfl_req_table`` changed in a copy
-to sleep after every retry, even when the event comes in the outcome cycle,
+to sleep after every retry, even when the event comes in those two cycles,
 the same test stops on the checker's message that an entry is not ready
 although its event came.
 
