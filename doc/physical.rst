@@ -13,8 +13,10 @@ Units
 
 Each unit was synthesized alone at 256 sets (``make budget-unit-<unit>``),
 which gives its size and the port timing used for its budgets. Cell counts
-include the macros, and areas are those of the synthesized netlist. The
-latest gate-level netlists (Gate-level simulation) differ from these counts
+include the macros, and areas are those of the synthesized netlist. The rows
+of the AXI master, MSHR file and data array were synthesized before each was
+divided into parts, which moved their logic into modules without changing it.
+The latest gate-level netlists (Gate-level simulation) differ from these counts
 by at most about 700 cells per unit.
 
 .. csv-table::
@@ -29,10 +31,10 @@ by at most about 700 cells per unit.
    ``sfl_sampler``, "11,584", 17, "6,026", "whole, at 25% utilization"
    ``sfl_regs``, "12,740", 0, "1,612", whole
    ``sfl_partition_ctrl``, "12,888", 0, "1,670", whole
-   ``sfl_wbb``, "23,518", 10, "6,127", whole
+   ``sfl_wbb``, "25,499", 10, "6,454", whole
    ``sfl_tag_pipe``, "32,986", 30, "12,278", whole
    ``sfl_axi_master``, "43,702", 0, "6,439", as parts
-   ``sfl_ingress``, "57,285", 10, "10,512", as parts
+   ``sfl_ingress``, "58,549", 10, "10,683", as parts
    ``sfl_mshr``, "63,200", 4, "9,843", as parts
    ``sfl_data_array``, "79,801", 48, "107,015", as parts
 
@@ -74,7 +76,9 @@ floorplan to sign-off. A smaller set count would not help, because these units
 hold per-entry and per-way logic rather than per-set state.
 
 We lay them out in parts, each one module instance of the unit laid out as its
-own top (``make pnr PNR_TOP=sfl_mshr_table``). ``syn/syn.mk`` names the parts
+own top (``make pnr PNR_TOP=sfl_mshr_table``). Each of these units contains
+only the instances of its parts and the wires between them, so every gate of
+the unit lies in some part. ``syn/syn.mk`` names the parts
 (``SFL_PARTS_<unit>``), and ``make pnr-part-budgets PNR_PARENT=<unit>``
 budgets their ports with ``syn/port_budget.py --parent``:
 
@@ -82,52 +86,59 @@ budgets their ports with ``syn/port_budget.py --parent``:
   100 ps of route, as between units.
 - A port wired straight to a port of the unit takes the unit's own budget for
   that bit, so the parts meet the unit's neighbours as the unit does.
-- A port that meets the unit's own logic between its parts (FIFOs, RAM
-  wrappers, selects and registers in the unit's body) takes the slice port
-  budget of 560 ps on each side. That logic is not synthesized on its own, and
-  it is laid out in no part.
+- A port that meets a few gates left in the unit itself (the MSHR file packs
+  its 7-bit AXI accept event, the ingress 32 bits) takes the slice port budget
+  of 560 ps on each side.
+
+A part with several instances is laid out once. ``syn/port_budget.py
+--parent`` budgets every instance with its own connections (each instance of
+an array or a generate loop takes its slice of the buses it is wired to) and
+gives each port of the part the tightest budget over its instances.
 
 .. csv-table::
    :header: "Unit", "Part", "Cells", "Macros", "Boundaries between parts"
    :widths: 16, 22, 10, 8, 44
 
-   ``sfl_mshr``, ``sfl_mshr_table``, "31,382", 0, "4, all fit (tightest: the fill engine's claim into the table, +197 ps)"
+   ``sfl_mshr``, ``sfl_mshr_table``, "31,568", 0, "8, all fit (tightest: the target RAM's read data into the fill engine, +13 ps)"
    ``sfl_mshr``, ``sfl_fill_engine``, "16,629", 0,
-   ``sfl_ingress``, ``sfl_req_table``, "39,329", 0, "12, of which 5 do not fit (-659 ps)"
-   ``sfl_ingress``, ``sfl_ingress_issue``, "4,800", 0,
-   ``sfl_ingress``, ``sfl_maint_lock``, "2,166", 0,
-   ``sfl_ingress``, ``sfl_wdb``, 444, 10,
+   ``sfl_mshr``, ``sfl_mshr_read_queue``, "17,101", 0,
+   ``sfl_mshr``, ``sfl_mshr_targets``, 661, 4,
+   ``sfl_ingress``, ``sfl_req_table``, "40,595", 0, "25, all fit (tightest: the issue slot's pick into the request table and lock, +73 ps)"
+   ``sfl_ingress``, ``sfl_ingress_mesh``, "12,322", 0,
+   ``sfl_ingress``, ``sfl_ingress_issue``, "4,807", 0,
+   ``sfl_ingress``, ``sfl_maint_lock``, "2,267", 0,
+   ``sfl_ingress``, ``sfl_wdb``, 420, 10,
+   ``sfl_data_array``, ``sfl_data_read``, "30,944", 0, "14, all fit (tightest: a way's P5 word into the read part, +110 ps at way 3)"
+   ``sfl_data_array``, ``sfl_data_access``, "4,175", 0,
+   ``sfl_data_array``, ``sfl_data_write``, "3,051", 0,
+   ``sfl_data_array``, "``sfl_data_way``, 16 instances", "2,619", 3,
+   ``sfl_axi_master``, ``sfl_axi_reader``, "28,171", 0, "none, the two sides share no signal"
+   ``sfl_axi_master``, ``sfl_axi_writer``, "15,779", 0,
 
-The MSHR file's body (the target-list RAM with its 4 macros and the read
-request queue) is about 15,500 cells, and the ingress's body (the pending-write
-queue, flit pairing, credit returns and error events) about 10,500.
+The parts are:
 
-The ingress does not split well. Its issue decision runs in one cycle through
-the request table's in-flight sets, the maintenance lock's ready and the issue
-slot's pick, and back into the request table. That chain crosses three part
-boundaries and is 659 ps short with 100 ps of route at each (359 ps with
-none), so the request table, issue slot and maintenance lock must be laid out
-together. It grew from 417 ps short when the maintenance unit began to present
-its next operation through a two-entry skid, whose output multiplexer gives
-the lock's ready a later input. The request table's free entries into the
-issue slot (-148 ps) and the lock's block into the request table (-106 ps) are
-also short with route. The write-data buffer has 1,144 ps to spare.
+- MSHR file: the entry table with its lookups, the fill engine, the AR request
+  queue, and the target lists with their RAM, the registered P4 write and the
+  choice of target place. The table hands every entry's next target place to
+  the target-list part, so the late P3 index selects it there.
+- Ingress: the request table, the mesh side (pending-write queue, flit
+  pairing, credit returns and error events), the issue slot, the maintenance
+  lock and the write-data buffer. The one-cycle issue decision no longer runs
+  through three parts. The table registers the request outcome and the pick,
+  the lock's block comes from its registered stages, and a maintenance
+  operation's first cycle goes only when no request is ready
+  (Microarchitecture, Ingress).
+- Data array: 16 way parts (banks, selects and macros), the access part (P4
+  register, bank conflicts, the held write, the fill port and the bank-select
+  decode), the read part (P5 register, the multiplexer across ways, ECC decode,
+  merge and the P6 registers) and the write part (P6 encoder and P7 register).
+- AXI master: the read side (read ID table, AR register, R stage and R beat
+  FIFO) and the write side (write ID table, AW and W slot and B stage).
 
-The data array is laid out as 16 instances of one part, ``sfl_data_way``
-(2,619 cells with 3 macros), and a body of 37,695 cells (the bank-select
-decode, the held write, the fill port, the read multiplexer across ways, ECC
-and the P4 to P7 registers). The AXI master is laid out as two instances of
-``sfl_axi_id_table`` (14,705 cells each, the ID pool, its in-flight lookup and
-the ID table of one channel) and a body of 13,817 cells. A part with several
-instances is laid out once. ``syn/port_budget.py --parent`` budgets every
-instance with its own connections (each instance of an array or a generate
-loop takes its slice of the buses it is wired to) and gives each port of the
-part the tightest budget over its instances. Every port of these parts
-meets the unit's body, so every part port takes the slice port budget of
-560 ps, against at most 315 ps needed on an input and 218 ps on an output.
-The part figures come from ``make budget-unit-<part> PNR_SET_BITS=8`` and the
-body figures from the same synthesis with the part as a black box, which
-gives cell counts but no port timing. None of these parts has been laid out.
+``sfl_req_table`` has 595 cells more than the 40,000 of the requirements'
+rule, most of them the mask of the previous cycle's pick. The figures come
+from ``make budget-unit-<part> PNR_SET_BITS=8``. None of these parts has been
+laid out.
 
 Port budgets
 ------------
@@ -203,20 +214,26 @@ chains that crossed three unit boundaries in one cycle are closed as follows
    :header: "Chain", "Change", "Slack now, route / no route (ps)"
    :widths: 36, 44, 20
 
-   "AXI R beat, MSHR join check, tag pipeline outcome, ingress request table", "An MSHR is closed to joins from the cycle after its R beat is pushed into the R FIFO, so ``mshr_pipe_join_ok_p3`` is a flop of the MSHR file", "+477 / +677 at the join result, +103 / +303 at the outcome"
+   "AXI R beat, MSHR join check, tag pipeline outcome, ingress request table", "An MSHR is closed to joins from the cycle after its R beat is pushed into the R FIFO, so ``mshr_pipe_join_ok_p3`` is a flop of the MSHR file", "+849 / +1,049 at the join result"
    "data array stall request, ``pipe_stall``, ingress maintenance grant, maintenance unit", "The maintenance unit registers ``ingress_maint_op_taken`` and presents the next operation from a two-entry skid", "+547 / +747"
    "``pipe_stall``, data array write-data buffer read, ingress grant, fill engine, ``axi_rready``", "The data array asks for the buffer port and counts P4 against the fill port whenever P4 holds an operation, stalled or not, and the ingress serves the fill engine in its own stall cycle", "+426 / +626 at the grant, +360 / +560 at the stall request"
-   "victim selector P3 result, tag pipeline, partition controller", "The victim selector registers its order in P2", "+103 / +303"
+   "tag pipeline outcome, ingress wake-up lookup, request-table ready registers", "The request table registers the outcome and applies it one cycle after P3, counting the wait events of both cycles", "+642 / +742"
+   "victim selector P3 result, tag pipeline, partition controller", "The victim selector registers its order in P2", "+195 / +295"
+   "P5 write-back data, write-back buffer RAM macros", "The write-back buffer registers the data at its input and writes its RAM in P6", "+202 / +302"
    "maintenance retry, sampler P3 access, response unit slot release", "Each is registered at the receiving unit", "all fit"
 
 With unit-level synthesis and 100 ps of route at each crossing, all 99
 boundaries fit 1,876 ps (``make pnr-budgets``, which writes the whole table to
-``build/syn/budget/boundaries.txt``). The tightest are the tag pipeline's
-request outcome into the ingress and the victim result into the tag pipeline,
-both +103 ps, and the register block's error controls into the error record,
-+137 ps. With no route (``syn/port_budget.py --route 0``) every boundary has
-at least +237 ps. The ingress's part of the outcome path is 910 ps, from the
-outcome through its wake-up lookup into the ready register of all 32 entries.
+``build/syn/budget/boundaries.txt``). The tightest are the register block's
+error controls into the error record (+137 ps) and the victim result and
+partition update between the victim selector and the tag pipeline (+195 ps
+each). With no route (``syn/port_budget.py --route 0``) every boundary has at
+least +237 ps. The ingress's part of the outcome path is 532 ps, most of it
+the wake-up lookup on the registered outcome's wait index. The present
+``syn/constraint.sdc`` comes from ``syn/port_budget.py`` on port timing from
+``make budget-unit-<unit>``, with the AXI master, MSHR file and data array
+taken from their synthesis before they were divided into parts (the same
+logic), and every part from its own synthesis.
 
 These figures come from each unit synthesized alone at 256 sets. Unit
 synthesis moves a path by up to about 100 ps from one netlist of nearly the

@@ -118,7 +118,8 @@ and fill port, and the data array's and AXI master's parts; each such row says w
 | test-plan cover points | all | 92 of 92 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +161.9 ps, no failing endpoint, 977,514 cells and 683 macros of 874,824 um2 (older RTL, also before the AXI master's R index queue, the APB setup-phase fix and the commit drain's enable) | `make synth` |
-| unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +103 ps (+237 ps or more with no route) | `make pnr-budgets` |
+| unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
+| boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 47 of 47 fit, the tightest with +13 ps (MSHR file), +73 ps (ingress) and +110 ps (data array), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp` misses (best WC setup -94.7 ps), `sfl_wbb` fails its first finished layout (WC setup -42.6 ps), 5 not laid out (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,531 cells, 153 macros), reset from X in Icarus (older RTL, with the registered chains but before the stall was taken off the buffer grant and fill port) | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks (older RTL, as the row above), and the AXI master's R-accept output added as a 12th field of that unit (3,180 checks, on the same netlist); 7 of 7 reset probes caught (older RTL, not rerun on these netlists) | `make gls-reset`, `make gls-reset-probe` |
@@ -167,11 +168,9 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `sfl_wbb` fails its first finished layout by 42.6 ps of WC setup on the P5 write-back data into its RAM macros, whose input buffers sit behind the macros, and it ran on the budgets before the chains were registered (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` has not been laid out, because the layout time went to the write-back buffer, and its ports fit the present budgets at unit synthesis (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
-- No part of the MSHR file or the ingress has finished a layout, and the fill engine's second attempt, with its core inside a 55 um margin, has no result (Physical design, Units over 40,000 cells).
-- The ingress's request table, issue slot and maintenance lock must be laid out together, because their one-cycle issue chain is 659 ps short across three part boundaries with route (359 ps without), and the three come to about 46,000 cells (Physical design, Units over 40,000 cells).
-- Every port of the data array's and AXI master's parts takes the slice port budget of 560 ps, because each meets the unit's body, which is timed only with the whole unit, and none of these parts has been laid out (Physical design, Units over 40,000 cells).
-- The tightest unit boundaries (the request outcome into the ingress and the victim result, +103 ps with route) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Combinational boundaries).
-- The budgets of the parts of a large unit do not check the unit's own logic between its parts, because that logic is not synthesized on its own (Physical design, Units over 40,000 cells).
+- No part of the four units over 40,000 cells has finished a layout, because the layout time went to the tag pipeline and the write-back buffer (Physical design, Units over 40,000 cells).
+- The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's pick into its request table, +73 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Units over 40,000 cells).
+- `sfl_req_table`, a part of the ingress, has 40,595 cells, above the 40,000 at which the requirements allow layout in parts, because it now also keeps the mask of the previous cycle's pick (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+161.9 ps) is of older RTL, because no run of the RTL with the registered chains has finished: one on the RTL before the stall fix ended in technology mapping after an hour, and one on the present RTL was still mapping when these results were written (Physical design, Full-size synthesis).
 - The top-level harness has not run with every unit as gates, because in two attempts the flat Verilator build did not finish Verilating (the second stopped after 60 CPU minutes at 6.7 GB with no C++ written, to keep memory for a layout) and the hierarchical build ran out of memory (Physical design, Gate-level simulation).
 - At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and those runs are of netlists older than the present RTL and were not repeated (Physical design, Gate-level simulation).
