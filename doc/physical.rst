@@ -135,8 +135,9 @@ The parts are:
 - AXI master: the read side (read ID table, AR register, R stage and R beat
   FIFO) and the write side (write ID table, AW and W slot and B stage).
 
-``sfl_req_table`` has 595 cells more than the 40,000 of the requirements'
-rule, most of them the mask of the previous cycle's pick. The figures come
+``sfl_req_table`` has 595 cells more than the 40,000 past which the
+requirements lay out a block at reduced size or in smaller pieces, most of
+them the mask of the previous cycle's pick. The figures come
 from ``make budget-unit-<part> PNR_SET_BITS=8``. None of these parts has been
 laid out.
 

@@ -170,7 +170,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - No part of the four units over 40,000 cells has finished a layout, because the layout time went to the tag pipeline and the write-back buffer (Physical design, Units over 40,000 cells).
 - The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's pick into its request table, +73 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Units over 40,000 cells).
-- `sfl_req_table`, a part of the ingress, has 40,595 cells, above the 40,000 at which the requirements allow layout in parts, because it now also keeps the mask of the previous cycle's pick (Physical design, Units over 40,000 cells).
+- `sfl_req_table`, a part of the ingress, has 40,595 cells, above the 40,000 past which the requirements lay out a block at reduced size or in smaller pieces, because it now also keeps the mask of the previous cycle's pick (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+161.9 ps) is of older RTL, because no run of the RTL with the registered chains has finished: one on the RTL before the stall fix ended in technology mapping after an hour, and one on the present RTL was still mapping when these results were written (Physical design, Full-size synthesis).
 - The top-level harness has not run with every unit as gates, because in two attempts the flat Verilator build did not finish Verilating (the second stopped after 60 CPU minutes at 6.7 GB with no C++ written, to keep memory for a layout) and the hierarchical build ran out of memory (Physical design, Gate-level simulation).
 - At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and those runs are of netlists older than the present RTL and were not repeated (Physical design, Gate-level simulation).
