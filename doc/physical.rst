@@ -344,32 +344,31 @@ Full-size synthesis
 
 ``make synth`` synthesizes the 2,048-set slice through the flow and times the
 netlist with OpenSTA at the WC corner once high-fanout nets are buffered with
-no wires (``syn/sta_report.tcl``). The run below was made before the AXI
-master's own R index queue, the register block's APB setup-phase fix, the
-commit drain's enable and the registered join and maintenance-grant chains.
-No run of the RTL with the registered chains has finished. One, on the RTL
-before the stall was taken off the write-data buffer grant, ended in ABC
-mapping after an hour, and one on the present RTL was still in ABC mapping
-when these notes were written. It took 54 minutes on one core,
-with a peak of 4.7 GB in its largest process.
+no wires (``syn/sta_report.tcl``). The run below is of the RTL with the
+registered join and maintenance-grant chains and the stall taken off the
+write-data buffer grant and fill port, before the write-back buffer registered
+its write data, the request table registered the outcome and the large units
+were divided into parts. It took 2 hours 27 minutes, most of it in ABC
+mapping on one core, with its largest process at 3.9 GB.
 
 .. csv-table::
    :header: "Figure", "``make synth``"
    :widths: 40, 60
 
-   Worst setup slack, "+161.9 ps, no failing endpoint"
-   "Worst slack, register to register", +196.9 ps
-   "Worst slack, input to register", +161.9 ps
-   "Worst slack, register to output", +920.8 ps
-   "Standard cells, after buffering", "977,514 (107,212 um2)"
+   Worst setup slack, "+92.3 ps, no failing endpoint"
+   "Worst slack, register to register", +92.3 ps
+   "Worst slack, input to register", +165.3 ps
+   "Worst slack, register to output", +942.1 ps
+   "Standard cells, after buffering", "987,861 (108,255 um2)"
    Macros, "683 (256 of 256x256, 128 of 256x64, 299 register files), 874,824 um2"
 
-The worst path enters at ``axi_bid`` with the 560 ps slice port budget and
-runs through the AXI master's write ID lookup into its write pool register
-(``write_pool_q``), 27 cells deep, among them a chain of eight OA211 gates.
-The worst register-to-register path is inside the data array, from one bit of
-the error-event register (``err_event_d``) into the P6 line register, 40
-cells deep.
+The worst path is inside the data array, 45 cells deep, from a P5 stage
+flop that also feeds the error event register (``err_event_d[41]``) into the
+P6 line register. About 400 ps of it is a six-level buffer tree on that one
+flop's fan-out across the ways, ahead of the read multiplexer, ECC decode and
+merge. It lies within 10% of the period, so it can fail once wires are in.
+The worst input path enters at ``axi_rid`` with the 560 ps slice port budget
+and ends in the read ID pool's next-ID register, 32 cells deep.
 
 By the liberty areas, the data array's 384 tiles take 792,542 um2 of the
 macro area and the 299 register files 82,281 um2, with the 576-bit data word

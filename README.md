@@ -117,7 +117,7 @@ and fill port, and the data array's and AXI master's parts; each such row says w
 | RTL line and branch coverage | 90% | 99.0% of line points, 99.1% of branch points | `make coverage` |
 | test-plan cover points | all | 92 of 92 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
-| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +161.9 ps, no failing endpoint, 977,514 cells and 683 macros of 874,824 um2 (older RTL, also before the AXI master's R index queue, the APB setup-phase fix and the commit drain's enable) | `make synth` |
+| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +92.3 ps, no failing endpoint, 987,861 cells and 683 macros of 874,824 um2, worst path inside the data array from a P5 stage flop to the P6 line register, 45 cells (older RTL, with the registered join and maintenance-grant chains but before the registered write-back data, the registered request outcome and the division of the large units into parts) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 47 of 47 fit, the tightest with +13 ps (MSHR file), +73 ps (ingress) and +110 ps (data array), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp` misses (best WC setup -94.7 ps), `sfl_wbb` fails its first finished layout (WC setup -42.6 ps), 5 not laid out (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
@@ -171,7 +171,8 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - No part of the four units over 40,000 cells has finished a layout, because the layout time went to the tag pipeline and the write-back buffer (Physical design, Units over 40,000 cells).
 - The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's pick into its request table, +73 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Units over 40,000 cells).
 - `sfl_req_table`, a part of the ingress, has 40,595 cells, above the 40,000 past which the requirements lay out a block at reduced size or in smaller pieces, because it now also keeps the mask of the previous cycle's pick (Physical design, Units over 40,000 cells).
-- The full-size synthesis (+161.9 ps) is of older RTL, because no run of the RTL with the registered chains has finished: one on the RTL before the stall fix ended in technology mapping after an hour, and one on the present RTL was still mapping when these results were written (Physical design, Full-size synthesis).
+- The full-size synthesis (+92.3 ps) is of the RTL before the write-back buffer registered its write data and the request table its outcome, because a run takes about two and a half hours (Physical design, Full-size synthesis).
+- The worst full-size path (+92.3 ps, the data array's P5 stage into its P6 line register) is within 10% of the period, so it can fail once wires are in, because one P5 flop fans out across the ways through a six-level buffer tree (Physical design, Full-size synthesis).
 - The top-level harness has not run with every unit as gates, because in two attempts the flat Verilator build did not finish Verilating (the second stopped after 60 CPU minutes at 6.7 GB with no C++ written, to keep memory for a layout) and the hierarchical build ran out of memory (Physical design, Gate-level simulation).
 - At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and those runs are of netlists older than the present RTL and were not repeated (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
