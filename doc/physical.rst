@@ -271,6 +271,7 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, PASS
    ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, PASS
    ``sfl_wbb``, "25,215", 10, "6,462", 42, -42.6, +50.4, +60.5, +10.4, 0, 0, "FAIL, first finished attempt, on the budgets before the registered chains"
+   ``sfl_tag_pipe``, , 30, "12,960", 42, -111.6, , , , , , "FAIL, first attempt stopped in detailed routing, figures after global route, on the budgets before the registered request outcome"
    ``sfl_fill_engine``, , , , , , , , , , , "FAIL, first attempt (PPL-0024), second without a result"
 
 The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix, and the
@@ -279,8 +280,8 @@ The predictor's layout predates the record of commits, and its ports have not
 changed since. The ``sfl_maint`` layout is of its RTL before it registered
 the maintenance grant. The other passes are of the present unit sources, apart from
 comments and the shared package. Every pass but the victim selector's ran on
-budgets older than the present ones. ``sfl_tag_pipe``, ``sfl_axi_master``, ``sfl_ingress``, ``sfl_data_array``
-and ``sfl_mshr`` have not been laid out.
+budgets older than the present ones. ``sfl_axi_master``, ``sfl_ingress``,
+``sfl_data_array`` and ``sfl_mshr`` have not been laid out.
 
 Passing units
 ~~~~~~~~~~~~~
@@ -332,8 +333,17 @@ second attempt needs the write data registered at the unit's input (one
 cycle more before the W beat, which the write-back entry holds anyway) or a
 pin constraint that keeps the pins off the edge behind a macro.
 
-``sfl_tag_pipe`` has not been laid out. Its ports now fit the present
-budgets with at least 103 ps to spare at unit synthesis.
+``sfl_tag_pipe`` has one layout, stopped in detailed routing, which after its
+first pass left 11,757 router violations to repair. After global route it
+missed WC setup by 111.6 ps on 7 endpoints (total -253.9 ps), with hold met
+and no slew or capacitance violation. Every failing path ran from a wake-up
+event (``wake``) through the retry decision to the request outcome
+(``pipe_ingress_outcome_p3``), a path combinational through the unit, which
+took 530 ps in the layout against the 421 ps that the budgets of that time
+left it. The request table now registers the outcome, and the present
+budgets give the outcome's latest bit an output delay of 530 ps in place of
+825 ps, so the same path would meet with about 180 ps to spare. The second
+attempt is to run on the present budgets.
 
 ``sfl_fill_engine``, the first part of the MSHR file, failed its first attempt
 in pin placement on its 6,478 ports (Floorplan). Its second attempt, with the

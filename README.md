@@ -154,7 +154,7 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 | `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass |
 | `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, measured before the APB setup-phase fix |
 | `sfl_wbb` | 25,215 | 10 | 6,462 | 42% | -42.6 | +50.4 | +60.5 | +10.4 | 0 | 0 | fail, first finished layout, on the budgets before the registered chains |
-| `sfl_tag_pipe` | | | | | | | | | | | not laid out |
+| `sfl_tag_pipe` | | 30 | 12,960 | 42% | -111.6 | | | | | | fail, first attempt stopped in detailed routing, figures after global route, on the budgets before the registered request outcome |
 | `sfl_mshr` | | | | | | | | | | | not laid out whole, no part finished |
 | `sfl_axi_master`, `sfl_ingress`, `sfl_data_array` | | | | | | | | | | | not laid out (over 40,000 cells) |
 
@@ -166,7 +166,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `sfl_stash_rsp` misses (WC setup -94.7 ps, BC hold -85.1 ps) on its ports, because its slot release met a boundary 113 ps short (since registered), its P1 lookup had no margin under the old middle split of budgets, and its macros' clock arrives 144 ps after its registers' clock, which hold repair does not absorb (Physical design, Misses and unfinished layouts).
 - `sfl_regs` has not been laid out since the APB setup-phase fix, `sfl_stash_rsp` not since its slot release was registered, and `sfl_maint` not since it registered the maintenance grant (Physical design, Layouts).
 - `sfl_wbb` fails its first finished layout by 42.6 ps of WC setup on the P5 write-back data into its RAM macros, whose input buffers sit behind the macros, and it ran on the budgets before the chains were registered (Physical design, Misses and unfinished layouts).
-- `sfl_tag_pipe` has not been laid out, because the layout time went to the write-back buffer, and its ports fit the present budgets at unit synthesis (Physical design, Misses and unfinished layouts).
+- `sfl_tag_pipe` has no finished layout: its first attempt was stopped in detailed routing with WC setup -111.6 ps after global route, on the wake-up-to-outcome path whose budget the registered request outcome has since widened by 295 ps, and it has not been laid out on the present budgets (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - No part of the four units over 40,000 cells has finished a layout, because the layout time went to the tag pipeline and the write-back buffer (Physical design, Units over 40,000 cells).
 - The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's pick into its request table, +73 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Units over 40,000 cells).
