@@ -342,8 +342,7 @@ event (``wake``) through the retry decision to the request outcome
 took 530 ps in the layout against the 421 ps that the budgets of that time
 left it. The request table now registers the outcome, and the present
 budgets give the outcome's latest bit an output delay of 530 ps in place of
-825 ps, so the same path would meet with about 180 ps to spare. The second
-attempt is to run on the present budgets.
+825 ps, so the same path would meet with about 180 ps to spare.
 
 ``sfl_fill_engine``, the first part of the MSHR file, failed its first attempt
 in pin placement on its 6,478 ports (Floorplan). Its second attempt, with the
