@@ -44,6 +44,8 @@ type
   mshr_state_t: enum { M_FREE, M_PENDING, M_DRAINING };
   tracker_state_t: enum { T_FREE, T_DATA, T_RESP };
   outcome_t: enum { NONE, DONE, RETRY };
+  mshr_flags_t: array [mshr_t] of boolean;
+  tracker_flags_t: array [tracker_t] of boolean;
 
   entry_rec: record
     op: op_t;
@@ -65,6 +67,16 @@ type
     tag_hit: boolean;
     way: way_t;
     reserved: array [way_t] of boolean;
+  end;
+
+  late_rec: record
+    valid: boolean;
+    entry: entry_t;
+    retry: boolean;
+    seen: boolean;            -- wait event came in the P3 cycle
+    wait: wait_t;
+    wait_mshr: mshr_t;
+    wait_tracker: tracker_t;
   end;
 
   way_rec: record
@@ -121,6 +133,7 @@ type
     p1: stage_rec;
     p2: stage_rec;
     p3: stage_rec;
+    late: late_rec;           -- P3 outcome on its way to the request table
     ways: array [set_t] of array [way_t] of way_rec;
     mshrs: array [mshr_t] of mshr_rec;
     trackers: array [tracker_t] of tracker_rec;
@@ -282,7 +295,9 @@ begin
   return (c.pick.valid & set_of(c.entries[c.pick.entry].line) = st)
        | (c.p0.valid & set_of(c.entries[c.p0.entry].line) = st)
        | (c.p1.valid & set_of(c.entries[c.p1.entry].line) = st)
-       | (c.p2.valid & set_of(c.entries[c.p2.entry].line) = st);
+       | (c.p2.valid & set_of(c.entries[c.p2.entry].line) = st)
+       | (c.p3.valid & set_of(c.entries[c.p3.entry].line) = st)
+       | (c.late.valid & set_of(c.entries[c.late.entry].line) = st);
 end;
 
 function ready(c: slice_t; e: entry_t): boolean;
@@ -300,11 +315,9 @@ begin
   st.valid := false;
 end;
 
--- Wait satisfied against the current resource state.
-function wait_met(c: slice_t; e: entry_t): boolean;
-var r: entry_rec;
+-- Wait of r, for table entry e, satisfied against the current resource state.
+function wait_over(c: slice_t; e: entry_t; r: entry_rec): boolean;
 begin
-  r := c.entries[e];
   switch r.wait
   case NO_WAIT:
     return true;
@@ -318,6 +331,35 @@ begin
     return free_wb(c, e = 0) > 0 & free_trackers(c, e = 0) > 0;
   end;
   return false;
+end;
+
+function wait_met(c: slice_t; e: entry_t): boolean;
+begin
+  return wait_over(c, e, c.entries[e]);
+end;
+
+procedure take_wait(var r: entry_rec; late: late_rec);
+begin
+  r.wait := late.wait;
+  if late.wait = WAIT_MSHR then r.wait_mshr := late.wait_mshr; end;
+  if late.wait = WAIT_TRACKER then r.wait_tracker := late.wait_tracker; end;
+end;
+
+-- Wait event of r in this cycle.
+function woken_by(r: entry_rec; mshr_freed: mshr_flags_t; tracker_freed: tracker_flags_t;
+                  wb_freed: boolean; hold_cleared: boolean): boolean;
+begin
+  switch r.wait
+  case WAIT_MSHR:
+    return mshr_freed[r.wait_mshr];
+  case WAIT_TRACKER:
+    return tracker_freed[r.wait_tracker];
+  case WAIT_ANY_MSHR:
+    return hold_cleared | exists j: mshr_t do mshr_freed[j] end;
+  case WAIT_ANY_WB:
+    return hold_cleared | wb_freed | exists j: tracker_t do tracker_freed[j] end;
+  end;
+  return true;
 end;
 
 -- ONE CLOCK CYCLE
@@ -338,14 +380,14 @@ var
   wdone: 0..NUM_TRACKERS;
   bresp: 0..NUM_TRACKERS;
   c: slice_t;
-  mshr_freed: array [mshr_t] of boolean;
-  tracker_freed: array [tracker_t] of boolean;
+  mshr_freed: mshr_flags_t;
+  tracker_freed: tracker_flags_t;
   wb_freed: boolean;
   hold_cleared: boolean;
   finishing: boolean;
   outcome: outcome_t;
-  retried: entry_t;
   e: entry_t;
+  le: entry_t;
   r: entry_rec;
   l: line_t;
   st: set_t;
@@ -479,6 +521,8 @@ begin
   end;
 
   -- P3 COMMIT OR RETRY
+  undefine s.late;
+  s.late.valid := false;
   if c.p3.valid then
     e := c.p3.entry;
     r := c.entries[e];
@@ -487,7 +531,6 @@ begin
     oldest := e = 0;
     hit := way_of(c, l, w);
     assert hit = c.p3.tag_hit "tags changed between P1 and P3";
-    retried := e;
 
     if c.p3.mshr_hit then
       m := c.p3.mshr;
@@ -512,14 +555,14 @@ begin
         outcome := DONE;
       else
         outcome := RETRY;
-        s.entries[e].wait := WAIT_MSHR;
-        s.entries[e].wait_mshr := m;
+        s.late.wait := WAIT_MSHR;
+        s.late.wait_mshr := m;
       end;
 
     elsif c.p3.tracker_hit then
       outcome := RETRY;
-      s.entries[e].wait := WAIT_TRACKER;
-      s.entries[e].wait_tracker := c.p3.tracker;
+      s.late.wait := WAIT_TRACKER;
+      s.late.wait_tracker := c.p3.tracker;
 
     elsif c.p3.tag_hit then
       w := c.p3.way;
@@ -539,11 +582,11 @@ begin
       found := c.ways[st][victim].valid & c.ways[st][victim].dirty;
       if free_mshrs(c, oldest) = 0 then
         outcome := RETRY;
-        s.entries[e].wait := WAIT_ANY_MSHR;
+        s.late.wait := WAIT_ANY_MSHR;
         if oldest & FIX_STARVE then s.hold_mshr := true; end;
       elsif found & (free_wb(c, oldest) = 0 | free_trackers(c, oldest) = 0) then
         outcome := RETRY;
-        s.entries[e].wait := WAIT_ANY_WB;
+        s.late.wait := WAIT_ANY_WB;
         if oldest & FIX_STARVE then s.hold_wb := true; end;
       else
         if found then
@@ -579,7 +622,7 @@ begin
       -- bypass read
       if free_mshrs(c, oldest) = 0 then
         outcome := RETRY;
-        s.entries[e].wait := WAIT_ANY_MSHR;
+        s.late.wait := WAIT_ANY_MSHR;
         if oldest & FIX_STARVE then s.hold_mshr := true; end;
       else
         m := 0;
@@ -598,7 +641,7 @@ begin
       -- write-through
       if free_wb(c, oldest) = 0 | free_trackers(c, oldest) = 0 then
         outcome := RETRY;
-        s.entries[e].wait := WAIT_ANY_WB;
+        s.late.wait := WAIT_ANY_WB;
         if oldest & FIX_STARVE then s.hold_wb := true; end;
       else
         t := 0;
@@ -621,12 +664,14 @@ begin
         s.oldest_retries := 0;
       end;
     else
-      s.entries[e].in_pipe := false;
       if oldest then
         s.oldest_retries := c.oldest_retries + 1;
         assert s.oldest_retries <= MAX_RETRIES "oldest entry starves";
       end;
     end;
+    s.late.valid := true;
+    s.late.entry := e;
+    s.late.retry := outcome = RETRY;
   end;
 
   -- P1 CAMS AND PIPELINE ADVANCE
@@ -648,65 +693,80 @@ begin
   s.p1 := c.p0;
   s.p0 := c.pick;
 
+  clear_stage(s.pick);
+
+  -- LATE OUTCOME INTO THE TABLE
+  -- The outcome of the previous cycle's P3 is applied now. Its entry stays in
+  -- flight until then, and a retry sleeps only if its event came neither in
+  -- the P3 cycle nor in this one.
+  if c.late.valid & c.late.retry then
+    le := c.late.entry;
+    s.entries[le].in_pipe := false;
+    if !c.late.seen then
+      r := s.entries[le];
+      take_wait(r, c.late);
+      if !woken_by(r, mshr_freed, tracker_freed, wb_freed, hold_cleared) then
+        s.entries[le] := r;
+      end;
+    end;
+  end;
+
+  -- WAKE-UP
+  for i: entry_t do
+    if i < c.entry_count & c.entries[i].wait != NO_WAIT then
+      if woken_by(c.entries[i], mshr_freed, tracker_freed, wb_freed, hold_cleared) then
+        s.entries[i].wait := NO_WAIT;
+        undefine s.entries[i].wait_mshr;
+        undefine s.entries[i].wait_tracker;
+      end;
+    end;
+  end;
+
+  -- REQUEST TABLE REMOVAL
+  if c.late.valid & !c.late.retry then
+    le := c.late.entry;
+    for i: entry_t do
+      if i >= le & i + 1 < NUM_ENTRIES then
+        s.entries[i] := s.entries[i + 1];
+      end;
+    end;
+    undefine s.entries[NUM_ENTRIES - 1];
+    s.entry_count := c.entry_count - 1;
+    if s.p0.valid & s.p0.entry > le then s.p0.entry := s.p0.entry - 1; end;
+    if s.p1.valid & s.p1.entry > le then s.p1.entry := s.p1.entry - 1; end;
+    if s.p2.valid & s.p2.entry > le then s.p2.entry := s.p2.entry - 1; end;
+    if s.p3.valid & s.p3.entry > le then s.p3.entry := s.p3.entry - 1; end;
+    if s.late.valid & s.late.entry > le then s.late.entry := s.late.entry - 1; end;
+  end;
+
   -- PICK OLDEST READY
+  -- The ready vector is registered from the table as this cycle leaves it, so
+  -- the pick sees this cycle's outcome, wake-ups and removal.
   picked := false;
   for i: entry_t do
-    if !picked & ready(c, i) then
+    if !picked & ready(s, i) then
       picked := true;
       pe := i;
     end;
   end;
-  clear_stage(s.pick);
   if picked then
     s.pick.valid := true;
     s.pick.entry := pe;
     s.entries[pe].in_pipe := true;
   end;
 
-  -- WAKE-UP
-  -- A retry is recorded against the resource state at the end of this cycle,
-  -- so a resource freed between P1 and P3 is not missed.
-  for i: entry_t do
-    if i < c.entry_count & s.entries[i].wait != NO_WAIT then
-      if outcome = RETRY & i = retried then
-        if wait_met(s, i) then
-          s.entries[i].wait := NO_WAIT;
-        end;
-      else
-        switch s.entries[i].wait
-        case WAIT_MSHR:
-          if mshr_freed[s.entries[i].wait_mshr] then s.entries[i].wait := NO_WAIT; end;
-        case WAIT_TRACKER:
-          if tracker_freed[s.entries[i].wait_tracker] then s.entries[i].wait := NO_WAIT; end;
-        case WAIT_ANY_MSHR:
-          if hold_cleared | exists j: mshr_t do mshr_freed[j] end then
-            s.entries[i].wait := NO_WAIT;
-          end;
-        case WAIT_ANY_WB:
-          if hold_cleared | wb_freed | exists j: tracker_t do tracker_freed[j] end then
-            s.entries[i].wait := NO_WAIT;
-          end;
-        end;
-      end;
-      if s.entries[i].wait != WAIT_MSHR then undefine s.entries[i].wait_mshr; end;
-      if s.entries[i].wait != WAIT_TRACKER then undefine s.entries[i].wait_tracker; end;
+  -- EVENT SEEN IN THE P3 CYCLE
+  -- The retry is judged against the resource state at the end of its P3
+  -- cycle, so a resource freed between P1 and P3 is not missed either.
+  if s.late.valid & s.late.retry then
+    r := s.entries[s.late.entry];
+    take_wait(r, s.late);
+    s.late.seen := wait_over(s, s.late.entry, r);
+    if s.late.seen then
+      undefine s.late.wait;
+      undefine s.late.wait_mshr;
+      undefine s.late.wait_tracker;
     end;
-  end;
-
-  -- REQUEST TABLE REMOVAL
-  if outcome = DONE then
-    for i: entry_t do
-      if i >= e & i + 1 < NUM_ENTRIES then
-        s.entries[i] := s.entries[i + 1];
-      end;
-    end;
-    undefine s.entries[NUM_ENTRIES - 1];
-    s.entry_count := c.entry_count - 1;
-    if s.pick.valid & s.pick.entry > e then s.pick.entry := s.pick.entry - 1; end;
-    if s.p0.valid & s.p0.entry > e then s.p0.entry := s.p0.entry - 1; end;
-    if s.p1.valid & s.p1.entry > e then s.p1.entry := s.p1.entry - 1; end;
-    if s.p2.valid & s.p2.entry > e then s.p2.entry := s.p2.entry - 1; end;
-    if s.p3.valid & s.p3.entry > e then s.p3.entry := s.p3.entry - 1; end;
   end;
 
   -- MESH ARRIVAL
@@ -748,6 +808,7 @@ begin
   clear_stage(s.p1);
   clear_stage(s.p2);
   clear_stage(s.p3);
+  s.late.valid := false;
   for i: set_t do
     for j: way_t do
       s.ways[i][j].valid := false;
@@ -803,7 +864,8 @@ invariant "set interlock"
      + (s.p0.valid & set_of(s.entries[s.p0.entry].line) = i ? 1 : 0)
      + (s.p1.valid & set_of(s.entries[s.p1.entry].line) = i ? 1 : 0)
      + (s.p2.valid & set_of(s.entries[s.p2.entry].line) = i ? 1 : 0)
-     + (s.p3.valid & set_of(s.entries[s.p3.entry].line) = i ? 1 : 0)) <= 1
+     + (s.p3.valid & set_of(s.entries[s.p3.entry].line) = i ? 1 : 0)
+     + (s.late.valid & set_of(s.entries[s.late.entry].line) = i ? 1 : 0)) <= 1
   end;
 
 -- DATA
@@ -839,7 +901,7 @@ invariant "no entry waits for a resource it could use"
 -- AXI answers, and the oldest entry retries a bounded number of times.
 invariant "no deadlock"
   s.entry_count > 0
-    -> (s.pick.valid | s.p0.valid | s.p1.valid | s.p2.valid | s.p3.valid
+    -> (s.pick.valid | s.p0.valid | s.p1.valid | s.p2.valid | s.p3.valid | s.late.valid
         | s.claim.valid | s.walk.valid
         | (exists i: entry_t do ready(s, i) end)
         | (exists i: mshr_t do s.mshrs[i].state != M_FREE end)
