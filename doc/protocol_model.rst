@@ -14,8 +14,9 @@ collide.
   entry here simply waits until its resource state allows it to issue, so
   this model checks what is decided and the cycle model checks when.
 * ``pipe.m`` is a cycle model. One rule is one clock. It contains pick, P0, P1,
-  P2 and P3 with the request table, the set interlock, the MSHR address and set
-  CAMs and the tracker CAM read at P1, the P3 recheck, the fill engine with its
+  P2 and P3, the outcome register between P3 and the request table, the
+  request table with its set interlock, the MSHR address and set CAMs and the
+  tracker CAM read at P1, the P3 recheck, the fill engine with its
   claim and walk registers, the write tracker and write-back buffer, the
   reservation rule for dirty victims, the retry wake-up and the starvation
   rule. It has no stall or bypass beyond the set interlock.
@@ -80,8 +81,8 @@ Ownership
 * A reserved way holds its MSHR line, is never hit and is never chosen as
   victim. The victim check uses the true reservation state at P3, while the
   selector uses the set CAM read at P1.
-* ``pipe.m`` only: no two operations of one set are between pick and P3, and
-  the tags an operation saw at P1 are unchanged at P3.
+* ``pipe.m`` only: no two operations of one set are between pick and the
+  outcome register, and the tags an operation saw at P1 are unchanged at P3.
 
 Data
 
@@ -116,8 +117,14 @@ Decisions
 The architecture leaves the following open. The models use these choices, and
 the RTL must follow them.
 
-* A retry records its wait against the resource state at the end of its P3
-  cycle. If the MSHR matched at P1 is free by then, or holds another line, the
+* The request table applies a P3 outcome one cycle later, from a register.
+  The entry stays in flight and keeps its set in the interlock until then. The
+  ready vector is registered from the table as it stands after that cycle, so
+  a retry that is ready at once, and the next request for the same line or
+  set, is picked two cycles after the older P3.
+* A retried entry sleeps only if its event came neither in its P3 cycle nor
+  in the cycle after. The P3 cycle is judged by the resource state at its
+  end. If the MSHR matched at P1 is free by then, or holds another line, the
   entry is ready at once and does not wait for the new owner. A stale tracker
   match from P1 is not rechecked at P3, and it gives a retry that is ready at
   once when the B response has already come.
@@ -148,8 +155,6 @@ the RTL must follow them.
 * A write is not ready to issue until its write-data flit is in the buffer,
   because the architecture has no stall at P5 for missing data.
 * MSHRs and tracker entries are allocated lowest index first.
-* An operation can be picked in the cycle an older operation of its set is at
-  P3, because the older one leaves the window at the end of that cycle.
 * After an AXI read error with no write target, the line is installed poisoned
   and clean. The model treats the memory line as bad from then on.
 
@@ -185,11 +190,12 @@ Runs
 ``make -C dv/murphi`` generates, compiles and runs both models with every fix
 in, and fails if either reports an error or runs past five minutes.
 ``make -C dv/murphi bugs`` runs the variants with one fix removed and passes
-only if each reports its counterexample. Output goes to ``build/murphi``. The
-figures below are from one ``make model`` run on an 8-core machine shared with
-a full-size synthesis, which passed in 8 minutes 49 seconds. Times are
-wall-clock and vary with the load. On a host loaded about 20 deep ``pipe.m``
-took 591 s and passed the five-minute limit.
+only if each reports its counterexample. Output goes to ``build/murphi``, or
+to ``murphi`` in the build folder under ``make model``. The figures below are
+from one ``make model`` run on an 8-core machine shared with other builds
+(load average 10 to 13), which passed in 13 minutes 36 seconds. Times are
+wall-clock and vary with the load. ``pipe.m`` used 259 s of its 300 s, so on a
+busier host it can reach the time-out, which fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -197,34 +203,42 @@ took 591 s and passed the five-minute limit.
    * - run
      - result
      - states
+     - rules fired
      - time
    * - ``pipe.m``, all fixes
      - no error
-     - 13,615,955
-     - 151 s
+     - 17,384,477
+     - 43,628,507
+     - 259 s
    * - ``msg.m``, all fixes, with liveness
      - no error
      - 6,477,968
-     - 125 s
+     - 23,647,865
+     - 145 s
    * - ``pipe.m``, ``FIX_DR1`` false
-     - data invariant fails after 14 cycles
-     - 39,393
-     - 1 s
+     - data invariant fails after 15 cycles
+     - 41,630
+     - 65,347
+     - 2 s
    * - ``pipe.m``, ``FIX_DR2`` false
      - target not answered after 15 cycles
-     - 61,969
-     - 3 s
+     - 41,866
+     - 65,634
+     - 2 s
    * - ``pipe.m``, ``FIX_STARVE`` false
-     - oldest entry starves after 88 cycles
-     - 12,711,912
-     - 121 s
+     - oldest entry starves after 87 cycles
+     - 13,001,962
+     - 31,658,938
+     - 212 s
    * - ``msg.m``, ``FIX_DR1`` false
      - data invariant fails after 13 steps
      - 10,826
+     - 23,486
      - under 1 s
    * - ``msg.m``, ``FIX_DR2`` false
      - target not answered after 8 steps
      - 695
+     - 1,171
      - under 1 s
 
 The DR-1 and DR-2 variants run on one thread, so their traces repeat. The
@@ -234,7 +248,7 @@ from run to run.
 Counterexamples
 ---------------
 
-DR-1, ``pipe.m`` (14 cycles). A read of X misses and takes MSHR 0. A read of Z
+DR-1, ``pipe.m`` (15 cycles). A read of X misses and takes MSHR 0. A read of Z
 (set 1) and a partial write of X are accepted, and Z is picked one cycle ahead
 of the write. X's R beat is claimed while Z is at P1 and the write at P0. The
 single-target fill walks in the next cycle and frees MSHR 0 at its end, while
@@ -268,7 +282,7 @@ the split.
 DR-2, ``msg.m``. The engine takes the R beat and reads the count, the second
 read commits as a join, and the engine frees the MSHR after one target.
 
-Starvation, ``pipe.m`` (56 to 63 cycles). A write of X misses and holds MSHR
+Starvation, ``pipe.m`` (87 cycles in the run above). A miss of X holds MSHR
 0, whose R beat never comes. A read of Z (set 1) becomes the oldest entry and retries
 for lack of an MSHR. Reads of Y (set 0, whose only way is reserved) arrive
 behind it, reach P3 first each time MSHR 1 is freed, and take it as bypass
