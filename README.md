@@ -130,8 +130,9 @@ and fill port, and the data array's and AXI master's parts; each such row says w
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes, 103 minutes of CPU time, every target passed (102 tests), measured on an older tree, before eight top-level cases and six proofs were added | `.ci/run` |
 | CI build folder at its peak, sampled every 30 s | under 3 GB | 1,462 MB on 8 cores, 1,229 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
 
-`make model` (outside CI) finds no error in either Murphi model with every fix in, and each of the five
-variants with a fix removed finds its counterexample.
+`make model` (outside CI) finds no error in either Murphi model with every fix in (`pipe.m` 17.4 million
+states in 259 s, with the request outcome applied one cycle after P3), and each of the five variants with a
+fix removed finds its counterexample.
 
 The gate-level runs use unit netlists that the OpenROAD flow synthesized at 256 sets, because synthesis of the
 whole 256-set slice as one netlist has not completed. The cell models carry no delays, so timing is not
@@ -178,6 +179,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,600 lines, a fifth less than before they were cut but short of half, because what remains is the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
 - CI has not been run on 2 cores on the present tree, which by its CPU time should take about 77 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
+- The pipeline model and its starvation variant take 259 s and 212 s of the five-minute limit that `make model` sets, so a busy host can time them out (Protocol model, Runs).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
 - That a retried entry is issued again is not proved, because only its sleep and readiness rule is proved, not that its named event comes or that the order rules release it (Formal proofs, Not proved).
