@@ -15,6 +15,7 @@ package sfl_data_pkg;
 
   typedef logic [DataWordBits-1:0] data_word_t;
   typedef logic [SubBankIdBits-1:0] sub_bank_t;
+  typedef logic [SubBanks-1:0] sub_bank_mask_t;
   typedef logic [SubBankSetBits-1:0] bank_addr_t;
 
   // BANKS AND STAGE WRITES

@@ -13,8 +13,8 @@ module sfl_data_read
     input data_cmd_t access_read_cmd_p4,
 
     // WAYS
-    output sub_bank_t             read_way_sub_bank_p5,
-    input  data_word_t [Ways-1:0] way_read_word_p5,
+    output sub_bank_mask_t [Ways-1:0] read_way_sub_bank_select_p5,
+    input  data_word_t     [Ways-1:0] way_read_word_p5,
 
     // WRITE-DATA BUFFER
     input  wdb_data_t ingress_wdb_rdata,
@@ -57,7 +57,48 @@ module sfl_data_read
     else if (stage_p5_d.valid || stage_p5_q.valid) stage_p5_q <= stage_p5_d;
   end
 
-  assign read_way_sub_bank_p5 = sub_bank_of(stage_p5_q.set);
+  // P5 ONE-HOT SELECTS
+  // The way and sub-bank are decoded in P4 and registered beside the stage, because a binary
+  // select bit in P5 fans out to every bit of the read multiplexers of all ways. Each way
+  // gets its own sub-bank select and each slice of the word its own way select. The keep
+  // attribute stops synthesis from merging the copies back into one register.
+  localparam int unsigned WaySelectCopies = Granules;
+  localparam int unsigned SliceBits = DataWordBits / WaySelectCopies;
+
+  way_mask_t      [WaySelectCopies-1:0] way_select_p5_q;
+  way_mask_t                            way_select_p5_d;
+  sub_bank_mask_t [           Ways-1:0] sub_bank_select_p5_q;
+  sub_bank_mask_t                       sub_bank_select_p5_d;
+
+  assign way_select_p5_d = way_mask_t'(1) << access_read_cmd_p4.way;
+  assign sub_bank_select_p5_d = sub_bank_mask_t'(1) << sub_bank_of(access_read_cmd_p4.set);
+
+  // Reset to the selects of way 0 and sub-bank 0, which match the reset stage.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      way_select_p5_q      <= {WaySelectCopies{way_mask_t'(1)}};
+      sub_bank_select_p5_q <= {Ways{sub_bank_mask_t'(1)}};
+    end else if (stage_p5_d.valid || stage_p5_q.valid) begin
+      way_select_p5_q      <= {WaySelectCopies{way_select_p5_d}};
+      sub_bank_select_p5_q <= {Ways{sub_bank_select_p5_d}};
+    end
+  end
+
+  assign read_way_sub_bank_select_p5 = sub_bank_select_p5_q;
+
+  // P5 WAY SELECT
+  data_word_t word_p5;
+
+  always_comb begin
+    word_p5 = '0;
+    for (int unsigned c = 0; c < WaySelectCopies; c++) begin
+      for (int unsigned w = 0; w < Ways; w++) begin
+        word_p5[c*SliceBits+:SliceBits] |=
+            way_read_word_p5[w][c*SliceBits+:SliceBits] & {SliceBits{way_select_p5_q[c][w]}};
+      end
+    end
+  end
 
   // P5 DECODE
   logic       line_read_p5;
@@ -70,7 +111,7 @@ module sfl_data_read
   poison_t    data_ue_p5;
 
   sfl_data_line_dec u_dec (
-      .word         (way_read_word_p5[stage_p5_q.way]),
+      .word         (word_p5),
       .data         (line_fixed_p5),
       .corrected    (dec_corrected_p5),
       .uncorrectable(dec_uncorrectable_p5),

@@ -3,17 +3,17 @@ module sfl_data_way
   import sfl_pkg::*;
   import sfl_data_pkg::*;
 (
-    input  logic                        clk,
-    input  bank_select_t [SubBanks-1:0] array_way_select,
-    input  bank_addr_t                  array_way_addr_p4,
-    input  bank_addr_t                  array_way_addr_p7,
-    input  bank_addr_t                  array_way_addr_held,
-    input  bank_addr_t                  array_way_addr_fill,
-    input  data_word_t                  array_way_word_p7,
-    input  data_word_t                  array_way_word_held,
-    input  data_word_t                  array_way_word_fill,
-    input  sub_bank_t                   array_way_sub_bank_p5,
-    output data_word_t                  way_array_word_p5
+    input  logic                          clk,
+    input  bank_select_t   [SubBanks-1:0] array_way_select,
+    input  bank_addr_t                    array_way_addr_p4,
+    input  bank_addr_t                    array_way_addr_p7,
+    input  bank_addr_t                    array_way_addr_held,
+    input  bank_addr_t                    array_way_addr_fill,
+    input  data_word_t                    array_way_word_p7,
+    input  data_word_t                    array_way_word_held,
+    input  data_word_t                    array_way_word_fill,
+    input  sub_bank_mask_t                array_way_sub_bank_select_p5,
+    output data_word_t                    way_array_word_p5
 );
 
   // SUB-BANK RAMS
@@ -50,6 +50,11 @@ module sfl_data_way
   end
 
   // P5 READ SELECT
-  assign way_array_word_p5 = bank_rdata[array_way_sub_bank_p5];
+  always_comb begin
+    way_array_word_p5 = '0;
+    for (int unsigned s = 0; s < SubBanks; s++) begin
+      way_array_word_p5 |= bank_rdata[s] & {DataWordBits{array_way_sub_bank_select_p5[s]}};
+    end
+  end
 
 endmodule
