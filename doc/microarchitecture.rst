@@ -777,6 +777,12 @@ out on its own:
 - ``sfl_data_write`` encodes the P6 line and holds the P7 register, whose word
   goes to the ways and to the held-write register.
 
+The P5 way and sub-bank selects are decoded to one-hot in P4 and registered
+in ``sfl_data_read`` beside the P5 stage. They are replicated, one way select
+per 72-bit slice of the word and one sub-bank select per way, and a keep
+attribute on their register block stops synthesis from merging the copies, so
+no select bit fans out across the read multiplexers of every way.
+
 Every signal between these three parts leaves a register. Towards the ways,
 the bank selects are decoded in the cycle from the stall, the P7 and held
 writes and the fill port, and the fill address and word come from the fill
