@@ -375,7 +375,14 @@ The worst path is inside the data array, 45 cells deep, from a P5 stage
 flop that also feeds the error event register (``err_event_d[41]``) into the
 P6 line register. About 400 ps of it is a six-level buffer tree on that one
 flop's fan-out across the ways, ahead of the read multiplexer, ECC decode and
-merge. It lies within 10% of the period, so it can fail once wires are in.
+merge. It lay within 10% of the period, so it could fail once wires are in.
+The data array now registers one-hot way and sub-bank selects, replicated per
+word slice and per way (Microarchitecture, RAMs). ``sfl_data_read``
+synthesized alone at 2,048 sets (``make syn-unit-sfl_data_read``) went from
++296.3 ps to +530.8 ps between registers, and from -101.6 ps to +37.9 ps on
+its worst path, which runs from the way words to the response port with the
+560 ps slice budget on both ends. The full slice has not been synthesized
+again since.
 The worst input path enters at ``axi_rid`` with the 560 ps slice port budget
 and ends in the read ID pool's next-ID register, 32 cells deep.
 
