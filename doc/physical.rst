@@ -380,8 +380,8 @@ The data array now registers one-hot way and sub-bank selects, replicated per
 word slice and per way (Microarchitecture, RAMs). ``sfl_data_read``
 synthesized alone at 2,048 sets (``make syn-unit-sfl_data_read``) went from
 +296.3 ps to +530.8 ps between registers, and from -101.6 ps to +37.9 ps on
-its worst path, which runs from the way words to the response port with the
-560 ps slice budget on both ends. The full slice has not been synthesized
+its worst path, from the way words through the part to the response port
+under the part's budgets. The full slice has not been synthesized
 again since.
 The worst input path enters at ``axi_rid`` with the 560 ps slice port budget
 and ends in the read ID pool's next-ID register, 32 cells deep.
