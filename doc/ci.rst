@@ -132,11 +132,12 @@ time of the run and every process it started (``/usr/bin/time``).
    :header: "Run", "Wall time", "CPU time", "Build folder peak", "Result"
    :widths: 22, 14, 14, 12, 38
 
-   "8 cores, ``JOBS=8``", "26 minutes 38 seconds (1,597 s)", "153 minutes (146 user, 7 system)", "1,462 MB", "every target passed: 110 tests (85 top-level cases), both quality targets, 99.0% of line and 99.1% of branch points, 92 of 92 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
+   "8 cores, ``JOBS=8``", "46 minutes 40 seconds (2,800 s)", "189 minutes (180 user, 9 system)", "1,508 MB", "every target passed: 120 tests (95 top-level cases), both quality targets, 99.0% of line and 99.1% of branch points, 92 of 92 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
    "2 cores, ``JOBS=2``, ``taskset -c 6,7``, on an older tree with eight top-level cases and six proofs fewer", "53 minutes 18 seconds (3,198 s)", "103 minutes (95 user, 8 system)", "1,229 MB", "every target passed: 102 tests (77 top-level cases), both quality targets, 98.9% of line and 99.2% of branch points, 89 of 89 cover points, 15 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
 
-The 8-core run is of the present tree, with a full-size synthesis and part
-syntheses sharing the machine, and took 1.39 times its CPU time over eight. Its longest chains are the mutant runner's top level (the harness built
+The 8-core run is of the present tree, with a unit layout and a part
+synthesis sharing the machine, and took 1.98 times its CPU time over eight, so
+it missed the half-hour aim. Its longest chains are the mutant runner's top level (the harness built
 without coverage, ``top/dirty_victims`` on it, then the harness built again
 with M31 and run), the ``regs`` baseline followed by the eqy proofs of M20 and
 M23, and ``ingress__bmc``.
@@ -147,6 +148,6 @@ the other targets take a slot as one is given back. Sampled every 2 s, the
 run's own processes kept the two cores busy 97% of the time.
 
 The present tree has not been run on 2 cores. By its CPU time it would take
-about 77 minutes, which is an estimate and not a run. The
+about 95 minutes, which is an estimate and not a run. The
 CPU time of much the same tests has varied by a third between runs on the
 shared machine.

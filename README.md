@@ -97,9 +97,8 @@ g++, Python 3, and ccache from Debian when it is installed. The gate-level runs 
 
 ## Measured results
 
-Figures are for the default build (2,048 sets) unless stated. Rows marked (older RTL) were measured on RTL
-from before the registered join and maintenance-grant chains, the stall taken off the write-data buffer grant
-and fill port, and the data array's and AXI master's parts; each such row says which tree it was measured on.
+Figures are for the default build (2,048 sets) unless stated. Rows marked (older RTL) were measured on
+earlier RTL, and each such row says which.
 
 | target | required | measured | make target |
 | --- | --- | --- | --- |
@@ -110,7 +109,7 @@ and fill port, and the data array's and AXI master's parts; each such row says w
 | the same with dirty victims | 30 bytes per cycle | 30.95 | `make test` (`top/perf_stream_dirty`) |
 | configuration commit, accepted requests lost per commit | 4 | 0.0 | `make test` (`top/perf_commit_bubbles`) |
 | the same counted as responses lost per commit | 4 | 3.8 | `make test` (`top/perf_commit_bubbles`) |
-| way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,446 | `make test` (`top/perf_way_disable`) |
+| way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,418 | `make test` (`top/perf_way_disable`) |
 | learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity, 256 sets | at least 50% | 95.5% (95.7% in the second half) | `make quality` |
 | learned against SRRIP misses, stream over a resident set, 256 sets | at most +2% | -1.19% (+0.00% in the second half) | `make quality` |
 | the same two targets at 2,048 sets, all seven families run | at least 50%, at most +2% | 95.6% (95.9% in the second half), and +0.00% in both windows against the model's and the RTL's SRRIP (older RTL, also before the AXI master's R index queue, the APB setup-phase fix and the commit drain's enable) | `make quality-full` |
@@ -126,9 +125,9 @@ and fill port, and the data array's and AXI master's parts; each such row says w
 | top-level cases with the 10 smaller units as gates (131,608 cells, 61 macros), older RTL, before the registered chains | pass | pass, `reads` (3,200 reads) and `dirty_victims` (974 reads, 1,826 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
 | top-level cases with the larger units as gates, on netlists from before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with the data array and MSHR file together (142,949 cells, 52 macros) and with each of them or the ingress alone, `secondary_misses` with the ingress and tag pipeline together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI on 8 cores | half an hour | 26.6 minutes (1,597 s), 153 minutes of CPU time, every target passed (110 tests with 85 top-level cases, 21 proofs) | `.ci/run` |
+| CI on 8 cores | half an hour | 46.7 minutes (2,800 s), 189 minutes of CPU time, every target passed (120 tests with 95 top-level cases, 21 proofs), run beside a layout and a unit synthesis on the same machine | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes, 103 minutes of CPU time, every target passed (102 tests), measured on an older tree, before eight top-level cases and six proofs were added | `.ci/run` |
-| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,462 MB on 8 cores, 1,229 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,508 MB on 8 cores, 1,229 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in (`pipe.m` 17.4 million
 states in 259 s, with the request outcome applied one cycle after P3), and each of the five variants with a
@@ -178,7 +177,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and those runs are of netlists older than the present RTL and were not repeated (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,600 lines, a fifth less than before they were cut but short of half, because what remains is the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
-- CI has not been run on 2 cores on the present tree, which by its CPU time should take about 77 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
+- CI missed its half-hour aim in its last run (46.7 minutes on 8 cores, beside a layout), and has not been run on 2 cores on the present tree, which by its 189 minutes of CPU time should take about 95 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
 - The pipeline model and its starvation variant take 259 s and 212 s of the five-minute limit that `make model` sets, so a busy host can time them out (Protocol model, Runs).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
