@@ -170,6 +170,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - No part of the four units over 40,000 cells has finished a layout, because the layout time went to the tag pipeline and the write-back buffer (Physical design, Units over 40,000 cells).
 - The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's pick into its request table, +73 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Units over 40,000 cells).
+- The data array's part budgets in `syn/constraint.sdc` still name the binary P5 sub-bank select that the ways had before their selects became one-hot, so `make pnr PNR_TOP=sfl_data_way` stops on that name until `make pnr-part-budgets PNR_PARENT=sfl_data_array` is run again (Physical design, Units over 40,000 cells).
 - `sfl_req_table`, a part of the ingress, has 40,595 cells, above the 40,000 past which the requirements lay out a block at reduced size or in smaller pieces, because it now also keeps the mask of the previous cycle's pick (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+92.3 ps) is of the RTL before the write-back buffer registered its write data and the request table its outcome, because a run takes about two and a half hours (Physical design, Full-size synthesis).
 - The worst full-size path (+92.3 ps, the data array's P5 stage into its P6 line register) was within 10% of the period, because one P5 flop fanned out across the ways through a six-level buffer tree. The P5 selects are now one-hot and replicated, which took `sfl_data_read` synthesized alone at 2,048 sets from +296.3 to +530.8 ps between registers, but `make synth` has not been run on that RTL (Physical design, Full-size synthesis).
