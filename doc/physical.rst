@@ -270,7 +270,7 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_sampler``, "12,583", 17, "6,333", 26, +3.1, +28.0, +46.3, +4.6, 0, 0, PASS
    ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, PASS
    ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, PASS
-   ``sfl_wbb``, "25,215", 10, "6,462", 42, -42.6, +50.4, +60.5, +10.4, 0, 0, "FAIL, first finished attempt, on the budgets before the registered chains"
+   ``sfl_wbb``, "27,850", 10, "6,873", 42, -10.9, +41.1, +89.5, -0.0, 0, 0, "MISS, two attempts, best WC setup -10.9 ps"
    ``sfl_tag_pipe``, , 30, "12,960", 42, -111.6, , , , , , "FAIL, first attempt stopped in detailed routing, figures after global route, on the budgets before the registered request outcome"
    ``sfl_fill_engine``, , , , , , , , , , , "FAIL, first attempt (PPL-0024), second without a result"
 
@@ -320,18 +320,17 @@ last stage alone takes 168.8 ps, and hold repair does not absorb it. One macro
 per leaf buffer (``-macro_clustering_size 2``) made hold worse (-104 ps before
 repair), and we have not found the clock tree setting for a third attempt.
 
-``sfl_wbb`` fails its first finished layout by 42.6 ps of WC setup, with
-every net routed, no DRC violation and hold met at both corners. The layout
-ran on the budgets before the chains were registered. All 57 failing
-endpoints are the write data from ``data_wbb_data_p5`` into the data RAM
-macros, and one is the P1 lookup (-8.8 ps). The macro placer puts the 10 data
-macros at the die edges and the pin placer puts each bit next to its macro,
-so the port's input buffer lies on the far side of the macro and both wires
-run around it. The present budgets give the latest bit of this input 50 ps
-less than the layout had (an input delay of 1,745 ps against 1,695 ps), so a
-second attempt needs the write data registered at the unit's input (one
-cycle more before the W beat, which the write-back entry holds anyway) or a
-pin constraint that keeps the pins off the edge behind a macro.
+``sfl_wbb`` misses after two attempts, with every net routed and no DRC
+violation in both. The first failed by 42.6 ps of WC setup on the write data
+from ``data_wbb_data_p5`` into the data RAM macros: the macro placer put the
+10 data macros at the die edges and the pin placer each bit next to its macro,
+so the input buffer lay behind the macro. The unit now registers that data at
+its input and writes its RAM in P6. The second attempt, on the present RTL and
+budgets, meets that input with 23.6 ps to spare and misses by 10.9 ps of WC
+setup on one endpoint of the P1 lookup, which runs combinationally from
+``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1`` (-8.8 ps in the first
+attempt), and by less than 0.05 ps of BC hold (shown as -0.0 ps). Its
+register-to-register paths have 321.0 ps to spare at WC.
 
 ``sfl_tag_pipe`` has one layout, stopped in detailed routing, which after its
 first pass left 11,757 router violations to repair. After global route it

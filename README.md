@@ -119,7 +119,7 @@ earlier RTL, and each such row says which.
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +92.3 ps, no failing endpoint, 987,861 cells and 683 macros of 874,824 um2, worst path inside the data array from a P5 stage flop to the P6 line register, 45 cells (older RTL, with the registered join and maintenance-grant chains but before the registered write-back data, the registered request outcome and the division of the large units into parts) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 47 of 47 fit, the tightest with +13 ps (MSHR file), +73 ps (ingress) and +110 ps (data array), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp` misses (best WC setup -94.7 ps), `sfl_wbb` fails its first finished layout (WC setup -42.6 ps), 5 not laid out (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp` and `sfl_wbb` miss after two attempts (best WC setup -94.7 ps and -10.9 ps), `sfl_tag_pipe` has one attempt stopped in routing, 4 units are not laid out (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,531 cells, 153 macros), reset from X in Icarus (older RTL, with the registered chains but before the stall was taken off the buffer grant and fill port) | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks (older RTL, as the row above), and the AXI master's R-accept output added as a 12th field of that unit (3,180 checks, on the same netlist); 7 of 7 reset probes caught (older RTL, not rerun on these netlists) | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with the 10 smaller units as gates (131,608 cells, 61 macros), older RTL, before the registered chains | pass | pass, `reads` (3,200 reads) and `dirty_victims` (974 reads, 1,826 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
@@ -153,7 +153,7 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 | `sfl_sampler` | 12,583 | 17 | 6,333 | 26% | +3.1 | +28.0 | +46.3 | +4.6 | 0 | 0 | pass |
 | `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass |
 | `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, measured before the APB setup-phase fix |
-| `sfl_wbb` | 25,215 | 10 | 6,462 | 42% | -42.6 | +50.4 | +60.5 | +10.4 | 0 | 0 | fail, first finished layout, on the budgets before the registered chains |
+| `sfl_wbb` | 27,850 | 10 | 6,873 | 42% | -10.9 | +41.1 | +89.5 | -0.0 | 0 | 0 | miss after two attempts, best WC setup -10.9 ps (the first: -42.6 ps) |
 | `sfl_tag_pipe` | | 30 | 12,960 | 42% | -111.6 | | | | | | fail, first attempt stopped in detailed routing, figures after global route, on the budgets before the registered request outcome |
 | `sfl_mshr` | | | | | | | | | | | not laid out whole, no part finished |
 | `sfl_axi_master`, `sfl_ingress`, `sfl_data_array` | | | | | | | | | | | not laid out (over 40,000 cells) |
@@ -165,7 +165,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
 - `sfl_stash_rsp` misses (WC setup -94.7 ps, BC hold -85.1 ps) on its ports, because its slot release met a boundary 113 ps short (since registered), its P1 lookup had no margin under the old middle split of budgets, and its macros' clock arrives 144 ps after its registers' clock, which hold repair does not absorb (Physical design, Misses and unfinished layouts).
 - `sfl_regs` has not been laid out since the APB setup-phase fix, `sfl_stash_rsp` not since its slot release was registered, and `sfl_maint` not since it registered the maintenance grant (Physical design, Layouts).
-- `sfl_wbb` fails its first finished layout by 42.6 ps of WC setup on the P5 write-back data into its RAM macros, whose input buffers sit behind the macros, and it ran on the budgets before the chains were registered (Physical design, Misses and unfinished layouts).
+- `sfl_wbb` misses after two attempts, by 10.9 ps of WC setup on one bit of its combinational P1 lookup (`pipe_wbb_lookup_p1` to `wbb_pipe_lookup_p1`, -8.8 ps in the first attempt) and by less than 0.05 ps of BC hold, now that its P5 write data, which failed the first attempt by 42.6 ps, is registered at its input (+23.6 ps) (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` has no finished layout: its first attempt was stopped in detailed routing with WC setup -111.6 ps after global route, on the wake-up-to-outcome path whose budget the registered request outcome has since widened by 295 ps, and it has not been laid out on the present budgets (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - No part of the four units over 40,000 cells has finished a layout, because the layout time went to the tag pipeline and the write-back buffer (Physical design, Units over 40,000 cells).
