@@ -108,10 +108,10 @@ gives each port of the part the tightest budget over its instances.
    ``sfl_ingress``, ``sfl_ingress_issue``, "4,807", 0,
    ``sfl_ingress``, ``sfl_maint_lock``, "2,267", 0,
    ``sfl_ingress``, ``sfl_wdb``, 420, 10,
-   ``sfl_data_array``, ``sfl_data_read``, "30,944", 0, "14, all fit (tightest: a way's P5 word into the read part, +110 ps at way 3)"
+   ``sfl_data_array``, ``sfl_data_read``, "15,739", 0, "14, all fit (tightest: the read part's P5 sub-bank select through a way and its P5 word back, +100 ps)"
    ``sfl_data_array``, ``sfl_data_access``, "4,175", 0,
    ``sfl_data_array``, ``sfl_data_write``, "3,051", 0,
-   ``sfl_data_array``, "``sfl_data_way``, 16 instances", "2,619", 3,
+   ``sfl_data_array``, "``sfl_data_way``, 16 instances", "3,259", 3,
    ``sfl_axi_master``, ``sfl_axi_reader``, "28,171", 0, "none, the two sides share no signal"
    ``sfl_axi_master``, ``sfl_axi_writer``, "15,779", 0,
 
