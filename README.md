@@ -56,6 +56,7 @@ The notes are kept in `doc/` and cited by title and section.
 | title | contents |
 | --- | --- |
 | Sweetfern-LLC slice interface | ports, channels, ordering rules and registers |
+| Integration | file lists, defines, RAM macros, clock and reset, constraints, bring-up and neighbours |
 | Microarchitecture | units, pipeline, stalls, RAMs and their macro mapping |
 | Design review | review findings, fixes and the tests that cover them |
 | Protocol model | the Murphi models of the ordering and retry protocol |
