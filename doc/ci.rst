@@ -75,7 +75,7 @@ the other rows, because its eqy run is the longest single job of the target.
 ``make formal`` does not remove its whole results folder, because ``make
 formal-sim`` writes into the same folder at the same time. Because no more
 than ``JOBS`` jobs run at once, a wall-clock time-out sees about the same
-share of a core as when the targets ran one after another.
+share of a core as it would with the targets run one after another.
 
 Builds
 ------
@@ -94,7 +94,7 @@ tests of ``make test``.
 
 - Verilator runs with ``--output-split-cfuncs 2000`` for the unit tests and
   the top level. Without it the data array's bank writes form one function
-  of about 40,000 lines, which GCC compiled for over ten minutes at ``-O2``.
+  of tens of thousands of statements, on which GCC slows down sharply.
 - The top level is compiled at ``-O1``, with ``-O0`` for code that runs
   once.
 - Unit and formal-sim tests that run for a second or two are compiled at
@@ -108,9 +108,8 @@ tests of ``make test``.
 - An ``-O`` flag in ``CFLAGS`` must be avoided, because it overrides the level
   of every file class.
 
-The build folder is kept small, because with two precompiled headers of about
-85 MB per model it once reached about 15 GB and a CI run failed with I/O
-errors. ``dv/jobserver_make.sh`` removes the
+The build folder is kept small, because the precompiled headers of every
+model would otherwise fill the disk. ``dv/jobserver_make.sh`` removes the
 precompiled headers, objects and archives of every CI build once the model is
 linked or the build has failed, and gives a build made without headers two
 empty stand-ins so that Verilator's makefile does not compile them. The
@@ -125,8 +124,9 @@ Run time
 --------
 
 Both runs are full ``.ci/run`` runs on a fresh clone with an empty ``HOME``,
-on an 8-core machine that other work shared. CPU time is the user and system
-time of the run and every process it started (``/usr/bin/time``).
+on an 8-core machine shared with other work, so their wall times are not
+clean figures. CPU time is the user and system time of the run and every
+process it started (``/usr/bin/time``).
 
 .. csv-table::
    :header: "Run", "Wall time", "CPU time", "Build folder peak", "Result"
@@ -135,19 +135,16 @@ time of the run and every process it started (``/usr/bin/time``).
    "8 cores, ``JOBS=8``", "46 minutes 40 seconds (2,800 s)", "189 minutes (180 user, 9 system)", "1,508 MB", "every target passed: 120 tests (95 top-level cases), both quality targets, 99.0% of line and 99.1% of branch points, 92 of 92 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
    "2 cores, ``JOBS=2``, ``taskset -c 6,7``, on an older tree with eight top-level cases and six proofs fewer", "53 minutes 18 seconds (3,198 s)", "103 minutes (95 user, 8 system)", "1,229 MB", "every target passed: 102 tests (77 top-level cases), both quality targets, 98.9% of line and 99.2% of branch points, 89 of 89 cover points, 15 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
 
-The 8-core run is of the present tree, with a unit layout and a part
-synthesis sharing the machine, and took 1.98 times its CPU time over eight, so
-it missed the half-hour aim. Its longest chains are the mutant runner's top level (the harness built
-without coverage, ``top/dirty_victims`` on it, then the harness built again
-with M31 and run), the ``regs`` baseline followed by the eqy proofs of M20 and
-M23, and ``ingress__bmc``.
+The 8-core run is of the present tree and took 1.98 times its CPU time over
+eight, so it missed the half-hour aim. Its longest chains are the mutant
+runner's top level (the harness built without coverage, ``top/dirty_victims``
+on it, then the harness built again with M31 and run), the ``regs`` baseline
+followed by the eqy proofs of M20 and M23, and ``ingress__bmc``.
 
 On 2 cores the run takes about half its CPU time (the run above took 3% more),
 because ``make mutants`` and ``make test`` each hold a slot from the start and
-the other targets take a slot as one is given back. Sampled every 2 s, the
-run's own processes kept the two cores busy 97% of the time.
+the other targets take a slot as one is given back.
 
 The present tree has not been run on 2 cores. By its CPU time it would take
-about 95 minutes, which is an estimate and not a run. The
-CPU time of much the same tests has varied by a third between runs on the
-shared machine.
+about 95 minutes, which is an estimate and not a run. The CPU time of much the
+same tests has varied by a third between runs on the shared machine.

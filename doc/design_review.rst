@@ -44,7 +44,7 @@ First review
    * - DR-3
      - Every read holds a response slot from issue, and a miss keeps it for the
        whole round trip. With 16 slots only 16 misses are outstanding, about
-       8 bytes per cycle.
+       8 bytes per cycle at a 120-cycle round trip.
      - miss bandwidth
      - P3 releases the slot unless the request hit. The fill engine takes
        slots in its own fill-response queue before it pops the R FIFO.
@@ -116,9 +116,9 @@ First review
      - the scrubber skips invalid, reserved and disabled ways
      - ``top/dr11_scrub_after_reset``
    * - DR-12
-     - Write-back entries are held until the B response. Dirty-victim
-       streams run near 16 bytes per cycle, and flush-and-disable misses its
-       budget above about a 34% traffic miss rate.
+     - Write-back entries are held until the B response. By estimate,
+       dirty-victim streams run near 16 bytes per cycle, and flush-and-disable
+       misses its budget above about a 34% traffic miss rate.
      - miss bandwidth, flush time
      - write-back entries hold data until the W handshake, and a 64-entry
        write tracker holds address and ID until B. Maintenance keeps 8
@@ -132,8 +132,8 @@ First review
      - timing
      - a pick stage fed by a same-set matrix built at acceptance, and
        re-encode in P6 with the array write in P7
-     - ``top/perf_read_hit_latency`` (10 cycles) and ``make synth`` (slack
-       at the slow corner in the README)
+     - ``top/perf_read_hit_latency`` (10 cycles) and ``make synth`` (Physical
+       design, Full-size synthesis)
    * - DR-14
      - A sampler entry replaced as oldest trains nothing, and with a stream
        taking half the accesses its entries never reach age 127. The

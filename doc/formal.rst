@@ -34,17 +34,16 @@ status database, and SymbiYosys then stops with a database I/O error when both
 start at once.
 
 All 21 proofs pass in the 8-core CI run (``.ci/run``) on the present RTL and
-harnesses. CI has not been run on a 2-core machine.
+harnesses. CI on the present tree has not been run on 2 cores.
 
 Wall-clock time depends on the load of the host, so we give the CPU time
-SymbiYosys reports for each task, solver included. Most rows come from one
-run of ``make formal`` with ``FORMAL_JOBS=2`` and ``FORMAL_TIMEOUT=5000`` on a
-shared host, in which every proof passed. That run had a single write-back
-BMC (``wbb__bmc``, 131 s of CPU) in place of the six write-back tasks and took
-57 minutes and 1,106 s of CPU in all. The write-back rows come from a run of
-the six tasks alone (``FORMAL_PROOFS``, ``JOBS=2``), which passed in 348 s
-with 170 s of CPU. ``req_table__prove`` and ``ingress_issue__prove`` (with 16
-entries) were each timed beside one other solver.
+SymbiYosys reports for each task, solver included. Most rows come from one run
+of ``make formal`` with ``FORMAL_JOBS=2`` and ``FORMAL_TIMEOUT=5000`` on a
+shared host, in which every proof passed. The write-back rows come from a run
+of the six write-back tasks alone (``FORMAL_PROOFS``, ``JOBS=2``), which
+passed in 348 s with 170 s of CPU. ``req_table__prove`` and
+``ingress_issue__prove`` (with 16 entries) were each timed beside one other
+solver.
 
 .. list-table::
    :header-rows: 1
@@ -131,8 +130,8 @@ Count trees
 A free count that a unit keeps by increments equals the number of its idle
 entries, but a k-induction step does not see this in practice. It would have
 to show that a population count of 64 bits falls by one when the bit at a free
-index is cleared, and neither bitwuzla nor abc pdr decided that fact alone
-in 5 minutes.
+index is cleared, and neither bitwuzla nor abc pdr decides that fact alone
+within 5 minutes.
 The bound checker therefore keeps a heap of shadow counters over the entry
 bits (``dv/formal/sfl_count_tree.sv``). Node n sits over nodes 2n and 2n+1,
 each leaf is one entry bit, and every counter moves by one when a bit under it
@@ -152,8 +151,8 @@ Tasks that assume each other
 ----------------------------
 
 The write-back buffer is proved by six 1-inductions. Each task asserts one
-group of rules and assumes the rules of other tasks. A single task holding
-every rule, and the send queue part of a split into three tasks, were still
+group of rules and assumes the rules of other tasks, because a single task
+holding every rule, and the send queue part of a split into three tasks, stay
 undecided after 3.5 minutes of solver CPU. The tasks are:
 
 * ``wbb__offer``: the offered write-back entry is idle whenever any entry is
@@ -210,9 +209,9 @@ Properties
 
 The induction and PDR results hold for every depth. A BMC result holds for
 every trace of the stated number of steps, counting the reset cycle as the
-first. The Time column gives the wall-clock time of one run on a shared host,
-which varies with its load and will be shorter on an idle machine. The CPU
-times of every task are under Running.
+first. The Time column gives the wall-clock time of one run of ``make
+formal``, which varies with the load of the host. The CPU times of every task
+are under Running.
 
 .. list-table::
    :header-rows: 1
@@ -551,11 +550,11 @@ of the same task, with the same helper rules and assumptions, gives the trace:
   on the rule that every slot of the window holds a queued entry that recorded
   it.
 
-The tracker and count faults ran against a version of the tasks in which the
-rules of ``wbb__entries`` and ``wbb__slots`` were one task, and the
-inductions of the last two faults against ``wbb__queue`` without its
-full-queue rule. Those tasks assert the same rules in both forms, and their
-assumptions have only grown since. The other runs are of the present tasks.
+The tracker and count faults were run on a split of the tasks in which the
+rules of ``wbb__entries`` and ``wbb__slots`` form one task, and the
+inductions of the last two faults on ``wbb__queue`` without its full-queue
+rule. Those tasks assert the same rules as the present ones, under fewer
+assumptions. The other runs are of the present tasks.
 
 The request-table proof was run against copies of ``sfl_req_table`` with one
 fault each, as an 8-step BMC of the same harness:
@@ -641,9 +640,9 @@ live entries, and its same-set row holds exactly the other live entries of
 its set. Every live entry's address equals the record's, an entry in flight
 is live, a ready entry is live and not in flight, and the in-flight vector
 equals the one the checker registers and the harness's record of picks.
-The induction needs about 4 minutes of CPU (Running). With yices in place of
-bitwuzla it was still undecided after 8 minutes of CPU, and abc pdr stopped
-with an error after 6 minutes, so the task uses bitwuzla.
+The induction needs about 4 minutes of CPU (Running). The task uses
+bitwuzla, because with yices it is undecided after 8 minutes of CPU and abc
+pdr stops with an error after 6 minutes.
 
 The MSHR pair compare runs over every pair of entries in simulation and over
 one free pair, fixed from the first cycle, in the proof.
@@ -652,28 +651,27 @@ Not proved
 ----------
 
 * An unbounded or deeper result for ingress. Its 10-step BMC takes about
-  370 s of CPU with bitwuzla. For abc bmc3 the AIGER conversion of the
-  harness grew past 4 GB in Yosys before the solver started, and the run was
-  stopped. A bitwuzla run of the same harness with 14 steps was stopped after
-  it had passed 11 steps in 35 minutes. The first ten steps took about 210 s
-  of CPU in bitwuzla alone and the eleventh about 260 s more. An 11-step task
+  370 s of CPU with bitwuzla. In bitwuzla alone the first ten steps take
+  about 210 s of CPU and the eleventh about 260 s more, so an 11-step task
   would need about twice the CPU of the present one, more than half a core to
-  stay within the 900 s time-out, so the task stays at ten steps. The
-  induction attempts are described under the set interlock below.
+  stay within the 900 s time-out. The task therefore stays at ten steps. For
+  abc bmc3 the AIGER conversion of the harness grows past 4 GB in Yosys
+  before the solver starts. Induction is covered under the set interlock
+  below.
 * The issue bound for more than 16 filled entries. The proof holds for
-  every depth, with 16 of the 32 request-table entries in use. Single runs
-  with 8 and 12 entries took 14 s and 35 s of CPU. With 32 entries Yosys was
-  still elaborating the harness's transitivity rule (32 cubed terms) after 10
-  minutes, and the run was stopped.
+  every depth, with 16 of the 32 request-table entries in use. With 8 and 12
+  entries it takes 14 s and 35 s of CPU. With 32 entries Yosys has not
+  finished elaborating the harness's transitivity rule (32 cubed terms) after
+  10 minutes.
 * The set interlock as an unbounded property, which the ownership proof
   assumes. It is proved for ten steps in ingress and checked in simulation.
   We wrote helper invariants for a 1-induction on ``sfl_ingress`` (every
   stage from P0 to P3 agrees with the table, the lock and the checker's
   window, a ready entry meets no set in flight, the lock's compares hold for
   live entries) and a pair lemma for the same-set matrix and the age order.
-  Neither run was decided after 3 minutes of solver CPU, and a PDR run with
-  the first helper set was undecided after 8 minutes of CPU. Those harness
-  changes are not in the tree.
+  Neither was decided after 3 minutes of solver CPU, and a PDR run with the
+  first helper set was undecided after 8 minutes of CPU. Those helpers are
+  not in the tree.
 * A second tracker entry for a line already in the tracker, from a victim or a
   clean. The cut leaves tag RAM contents free, so this is checked only in
   simulation by ``sfl_slice_own_chk``.

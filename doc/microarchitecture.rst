@@ -186,7 +186,8 @@ make does not enable the RAM.
 The victim's found and bypass flags come straight from the victim selector's
 P2 register, and its one-hot way from a 16-input AND of registered order bits.
 
-Measured latency and throughput are given in the README.
+Measured latency and throughput are given in Sweetfern-LLC system-cache
+slice, Measured results.
 
 Stalls and bypasses
 -------------------
@@ -216,8 +217,8 @@ The pipeline has exactly these.
   ``pipe_stall``. Once a fill has waited 16 cycles, the data array requests a
   stall until the fill is written, and P4 no longer counts. That takes at
   most 5 cycles, because P5 to P7 and the held write still drain during the
-  stall and each may hold the bank. A one-cycle stall, as in the
-  architecture, is not enough for the same reason.
+  stall and each may hold the bank. A one-cycle stall is not enough for the
+  same reason.
 - Write-data buffer port bound. The data path owns the buffer's read port
   whenever P4 holds a write, also in a stall cycle, and the fill engine gets
   it otherwise. A read made in a stall cycle is not used, because P5 is empty
@@ -789,9 +790,11 @@ writes and the fill port, and the fill address and word come from the fill
 port's inputs.
 
 At S = 11 the data macros take 804,895 um2 by their LEF outlines (33.25 by
-84.0 um for the wide tile, 16.72 by 42.0 um for the narrow one). Three wide
-tiles per row, which leave a quarter of the bits unused, would take
-1,072,512 um2.
+84.0 um for the wide tile, 16.72 by 42.0 um for the narrow one), worked out
+by hand from the LEF sizes rather than measured. Three wide tiles per row,
+which leave a quarter of the bits unused, would take 1,072,512 um2 by the
+same sum. ``make synth`` reports the macro areas of the Liberty files
+(Physical design, Full-size synthesis).
 
 The queues held in flops are the R FIFO (4 x 521, with its MSHR index in a
 copy of its own, 4 x 6), the AR request queue

@@ -40,7 +40,7 @@ its own unit test (``<folder>/<test>`` stands for
 ``dv/unit/<folder>/<test>.f``), and a library module to the test of that
 module. A top-level case can also be named, as ``top/<case>``.
 
-The table is ``dv/mutants/mutants.tsv``. It was committed before the first
+The table is ``dv/mutants/mutants.tsv``. It was drawn before any row was
 run. A row leaves it only if its fault does not build or its line is gone, and
 a later draw (``--add`` with a new seed) only appends rows.
 
@@ -106,11 +106,10 @@ truncated back to N bits. Its eqy proof splits ``sfl_req_table`` into about
 11,700 partitions and did not finish in the time available, so it is waived.
 
 ``make mutants`` took 1,821 s with ``JOBS=8`` in an 8-core CI run of the
-whole table. Outside CI, a run of the 30 drawn rows took 696 s with
-``JOBS=8`` on a shared 8-core host. The baseline took about 330 s of it, most
-of that building the data array testbench. The rows took 1,421 s added over
-rows, each with about two cores, so we expect about 40 minutes on a 2-core CI
-machine.
+whole table. A run of the 30 drawn rows alone with ``JOBS=8`` took 696 s,
+about 330 s of it in the baselines, most of that building the data array
+testbench. Its rows took 1,421 s added over rows, each with about two cores,
+so we estimate about 40 minutes on 2 cores, which has not been run.
 
 Rows that follow a changed statement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -119,29 +118,26 @@ File and line in the table are those of ``dv/mutants/mutants.tsv``, as
 drawn or as last updated. When a line has moved, the runner follows the
 row's text if it occurs exactly once in the file. The texts of M07 and M13
 occur more than once in ``sfl_tag_commit.sv``, so their rows must give the
-present line of the same statement. Seven rows follow a statement that moved to another place:
+line of the statement in the present file. Seven rows name a file other than
+the one they were drawn from, because their statement sits there:
 
-- M22 moved with its text into ``sfl_axi_id_table.sv`` when each channel's ID
-  pool and table became a module of their own, so the one fault now applies
-  to the table of both channels. The row names that file and its parameter
-  name.
-- M01 and M03 moved with their text into ``sfl_axi_writer.sv`` and
-  ``sfl_axi_reader.sv`` when the AXI master's write and read sides became
-  parts of their own, and the rows name those files.
-- M12 moved with its text into ``sfl_data_read.sv`` when the data array's
-  P5 to P6 logic became a part of its own, and the row names that file.
-- M18 moved with its text into ``sfl_tag_prepare.sv`` when the new tag word
-  is built in P2, and the row names that file.
+- M22 is in ``sfl_axi_id_table.sv``, the ID pool and table that each channel
+  instantiates, so the one fault applies to the table of both channels. The
+  row names that file and its parameter name.
+- M01 and M03 are in ``sfl_axi_writer.sv`` and ``sfl_axi_reader.sv``, the
+  write and read parts of the AXI master.
+- M12 is in ``sfl_data_read.sv``, the data array's part from P5 to P6.
+- M18 is in ``sfl_tag_prepare.sv``, which builds the new tag word in P2.
 - M24 was drawn on the learned flag of a partition whose selector does not
-  move in that cycle. One statement now sets the flag from the registered
+  move in that cycle. One statement sets the flag from the registered
   selector alone. It does the same job as the drawn one and takes the same
   fault, so M24 is kept on it (the bit read two places above the selector's
   top bit) with its test, in place of leaving the table as a row whose line
   is gone.
 - M26 was drawn on the select of a partition's "at or under minimum" compare
-  by the step of the P3 update. That select is now made in the victim
-  selector, which picks each owner's compare in P2, so M26 applies the same
-  operator to the owner's select and runs the victim selector test.
+  by the step of the P3 update. The victim selector makes that select, as it
+  picks each owner's compare in P2, so M26 applies the same operator to the
+  owner's select and runs the victim selector test.
 
 These rows were also run alone with the compiler cache set as
 ``make mutants`` sets it:
@@ -275,7 +271,7 @@ its own.
      - ``retry = 1'b0;``
      - control
      - ``tag_pipe/tb_sfl_tag_pipe_wb_scarce``
-     - killed (new test)
+     - killed (added test)
    * - M08
      - err_rec
      - ``regs/sfl_err_rec.sv:178``

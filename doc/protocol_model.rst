@@ -2,8 +2,8 @@ Protocol model
 ==============
 
 The ordering and retry rules of the slice are model-checked in Murphi with
-rumur. We keep two models in ``dv/murphi``. Both are built at the smallest size at which requests still
-collide.
+rumur. We keep two models in ``dv/murphi``. Both are built at the smallest
+size at which requests still collide.
 
 * ``msg.m`` is a message model. Every mesh flit, table update, AXI beat and
   fill step is one atomic step, in any order. The P1 lookup and the P3 commit
@@ -69,7 +69,7 @@ Sizes
 Two ways with two lines in one set never evict, so we use one way per set and
 a third line. Set 0 then evicts, reserves its only way and falls back to bypass
 reads and write-throughs, and set 1 gives an operation of another set for the
-cross-set races of DR-1.
+cross-set races of DR-1 (Design review, First review).
 
 Properties
 ----------
@@ -104,18 +104,18 @@ Progress
 * ``msg.m``: rumur liveness, from every reachable state a state with no
   transaction in flight is reachable, and a state with no enabled step is an
   error.
-* ``pipe.m``: liveness over nine million states did not finish in time, so we
-  check three invariants instead. No entry waits for a resource it could use
-  (no lost wake-up). When the table is not empty, something is in the pipe, an
-  entry is ready, or an MSHR or tracker entry is busy and will free once AXI
-  answers (no deadlock). The oldest entry retries at most six times before it
-  commits (no starvation).
+* ``pipe.m``: rumur liveness over its state space does not finish within the
+  time limit, so three invariants stand in for it. No entry waits for a
+  resource it could use (no lost wake-up). When the table is not empty,
+  something is in the pipe, an entry is ready, or an MSHR or tracker entry is
+  busy and will free once AXI answers (no deadlock). The oldest entry retries
+  at most six times before it commits (no starvation).
 
 Decisions
 ---------
 
-The architecture leaves the following open. The models use these choices, and
-the RTL must follow them.
+The interface specification leaves the following open. The models use these
+choices, and the RTL must follow them.
 
 * The request table applies a P3 outcome one cycle later, from a register.
   The entry stays in flight and keeps its set in the interlock until then. The
@@ -153,7 +153,7 @@ the RTL must follow them.
   later requests for the line match its tracker entry and retry until the B
   response.
 * A write is not ready to issue until its write-data flit is in the buffer,
-  because the architecture has no stall at P5 for missing data.
+  because the pipeline has no stall at P5 for missing data.
 * MSHRs and tracker entries are allocated lowest index first.
 * After an AXI read error with no write target, the line is installed poisoned
   and clean. The model treats the memory line as bad from then on.
@@ -181,8 +181,8 @@ Left out
   asserts this.
 * In ``pipe.m``, AXI read errors (``msg.m`` has them) and writes to the line
   in set 1. With a request table of two and one environment event per cycle,
-  these cuts keep the model inside the five-minute limit. A table of three did
-  not finish in five minutes (more than 25 million states).
+  these cuts keep the model inside the five-minute limit. A table of three
+  does not finish in five minutes (more than 25 million states).
 
 Runs
 ----
@@ -192,10 +192,9 @@ in, and fails if either reports an error or runs past five minutes.
 ``make -C dv/murphi bugs`` runs the variants with one fix removed and passes
 only if each reports its counterexample. Output goes to ``build/murphi``, or
 to ``murphi`` in the build folder under ``make model``. The figures below are
-from one ``make model`` run on an 8-core machine shared with other builds
-(load average 10 to 13), which passed in 13 minutes 36 seconds. Times are
-wall-clock and vary with the load. ``pipe.m`` used 259 s of its 300 s, so on a
-busier host it can reach the time-out, which fails the run.
+from one ``make model`` run, which passed in 13 minutes 36 seconds. Times are
+wall-clock and vary with the load of the host. ``pipe.m`` used 259 s of its
+300 s, so on a busier host it can reach the time-out, which fails the run.
 
 .. list-table::
    :header-rows: 1
@@ -274,8 +273,9 @@ retries until MSHR 0 is freed and then hits.
 
 The model makes the join check in P3 in one step. The RTL checks the entry in
 P2 and registers the result, which a push in the P2 cycle, or while P3 holds,
-clears (Microarchitecture, MSHRs and fills). That the two agree rests on the MSHR checker's assertion that the registered result
-equals the whole check made in P3, which runs in simulation and in the
+clears (Microarchitecture, MSHRs and fills). That the two agree rests on the
+MSHR checker's assertion that the registered result equals the whole check
+made in P3, which runs in simulation and in the
 ``mshr_table`` proofs. ``pipe.m`` keeps the one-step check and does not model
 the split.
 

@@ -105,8 +105,7 @@ Results at 256 sets
 -------------------
 
 The 256-set figures below were measured by ``make quality`` in CI on the
-present RTL, and every miss count in the table came out the same as on the
-RTL before the registered chains. The 2,048-set figures were measured on an
+present RTL. The 2,048-set figures were measured on an
 RTL and harness that differ from the present ones in the APB reset rule, the
 R FIFO's MSHR index queue, the commit drain's flop enable, the registered
 join and maintenance-grant chains, the stall taken off the write-data buffer
@@ -264,10 +263,10 @@ Set dueling
 -----------
 
 Dueling is meant to keep every partition near the better of the two policies.
-A primary miss of any partition counts toward every selector whose leader
-set it falls in. A selector that counts only its own partition's misses falls well behind the
-better forced policy on two families in the model (``make -C dv/model
-quality``, with ``SET_BITS=8`` for 256 sets):
+A primary miss of any partition counts toward every selector whose leader set
+it falls in. A selector that counts only its own partition's misses falls well
+behind the better forced policy on two families in the model (``make -C
+dv/model quality``, with ``SET_BITS=8`` for 256 sets):
 
 .. csv-table::
    :header-rows: 1
@@ -283,15 +282,15 @@ quality``, with ``SET_BITS=8`` for 256 sets):
 
 The figures are miss rates of the reference model with the bypass from a
 predicted distance of 64 and a reset value of 64 (see the next section). In
-the imbalanced family partition 0 streams. Its own misses are the same under both policies, so its
-selector drifts around 512 and half the time its followers insert the stream
-with SRRIP, which pushes out the loops of partitions 1 to 3. The cost of a
-partition's policy shows in the misses of the others, which is why every
-partition's misses count. P2 evaluates the leader function for all 16
-partitions (32 compares of the set index against constants) and P3 carries
-the two 16-bit vectors to the partition controller. The learned flags are
-taken from the registered selectors without the P3 miss of the same cycle
-(Microarchitecture, Stalls and bypasses).
+the imbalanced family partition 0 streams. Its own misses are the same under
+both policies, so its selector drifts around 512 and half the time its
+followers insert the stream with SRRIP, which pushes out the loops of
+partitions 1 to 3. The cost of a partition's policy shows in the misses of the
+others, which is why every partition's misses count. P2 evaluates the leader
+function for all 16 partitions (32 compares of the set index against
+constants) and P3 carries the two 16-bit vectors to the partition controller.
+The learned flags are taken from the registered selectors without the P3 miss
+of the same cycle (Microarchitecture, Stalls and bypasses).
 
 Counting every partition's misses, dueling beats both forced policies in the
 model on the imbalanced family at 2,048 sets and on the second half of the
@@ -414,13 +413,14 @@ The adopted rule is in the specification (Sweetfern-LLC slice interface,
 Victim choice and Predictor, and ``PRED_RESET_VALUE`` resets to 0x60), and
 the model and the RTL follow it.
 
-In the RTL (``make quality``, 256 sets) the learned policy takes 50,995 misses over the whole trace and 22,225 in the second
-half. LRU takes 49,900 and 24,419, and SRRIP 43,362 and 20,614. The learned
-policy still loses to SRRIP (+17.6% and +7.8%), and over the whole trace to LRU
-by 2.2%. A single shared entry cannot tell the two signatures apart, and a
-loop line that misses is installed at ETR 7 and is often the next victim
-before its reuse. We see no fix of this within the present predictor entry,
-which holds one distance per signature and no confidence.
+In the RTL (``make quality``, 256 sets) the learned policy takes 50,995 misses
+over the whole trace and 22,225 in the second half. LRU takes 49,900 and
+24,419, and SRRIP 43,362 and 20,614. The learned policy still loses to SRRIP
+(+17.6% and +7.8%), and over the whole trace to LRU by 2.2%. A single shared
+entry cannot tell the two signatures apart, and a loop line that misses is
+installed at ETR 7 and is often the next victim before its reuse. We see no
+fix of this within the present predictor entry, which holds one distance per
+signature and no confidence.
 
 Known issues
 ------------

@@ -239,12 +239,12 @@ binary built by ``make -f dv/top/top.mk`` with coverage.
      - pass
      - Reads at offsets -20 to +1 joined and reads at +2 to +40 retried, the
        backlogged ones included. ``cov_mshr_join_closed_by_push`` hit 3
-       times. On the RTL before the join was registered the case fails,
-       because backlogged reads at +4 to +40 joined.
+       times. On RTL without the registered join the case fails, because
+       backlogged reads at +4 to +40 join.
    * - ``top/timing_join_partial``
      - pass
-     - the same split for partial writes, and the same failure on the RTL
-       before the change
+     - the same split for partial writes, and the same failure on RTL
+       without the registered join
    * - ``top/timing_maint_single_ops``
      - pass
      - 96 commands beside 9,738 requests, 1,195 stall cycles,
@@ -295,7 +295,8 @@ they check the fields again after each injection.
        ``DIRTY_LOSS`` and ``OCC_SUSPECT`` and reads 0 in the address fields.
        An invalid way records neither flag and moves no counter. With two
        damaged ways each operation handles the lowest, the record sets
-       ``MULTIPLE``, and the second error sets ``OVERFLOW``. Writes and stashes to a lost dirty line complete.
+       ``MULTIPLE``, and the second error sets ``OVERFLOW``. Writes and
+       stashes to a lost dirty line complete.
    * - ``top/ecc_data_ce``
      - corrected data on a read hit, a partial write hit, a clean and a dirty
        victim. The line is rewritten after a read or write hit and left as it
@@ -414,12 +415,12 @@ line within 16 x 2^S intervals. The case allows 64 cycles more for the
 pipeline, which gives 4,160 cycles for a tag word and 65,600 cycles for a data
 line at S = 11 with an interval of 2.
 
-Results at seed 1 on the 2,048-set build are below, and the last ``.ci/run``
-passed every one of these cases with no known issue listed. On a 256-set build
-(``TOP_DEFINES=+define+SFL_SET_BITS=8``) the cases were run only on an
-earlier RTL, whose sampler could take more than one entry per update. There
-``top/ecc_sampler`` failed and the others passed, so ``top/ecc_sampler`` is
-not verified at 256 sets.
+Results of ``make test`` at seed 1 on the 2,048-set build are below, and the
+last ``.ci/run`` passed every one of these cases with no known issue listed.
+On a 256-set build (``TOP_DEFINES=+define+SFL_SET_BITS=8``) the cases were
+run only on earlier RTL, whose sampler could take more than one entry per
+update. There ``top/ecc_sampler`` failed and the others passed, so
+``top/ecc_sampler`` is not verified at 256 sets.
 
 .. list-table::
    :header-rows: 1
@@ -527,10 +528,10 @@ error source, so every recorded error is one the case planted.
      - an R beat with ``SLVERR`` and a B beat with ``EXOKAY``, after the
        traffic
 
-Results at seed 1 on the 2,048-set build are below. On a 256-set build
-(``TOP_DEFINES=+define+SFL_SET_BITS=8``) the three cases were run only on an
-RTL without the decrement of a damaged victim's raw owner, where they gave
-the same results as the 2,048-set build on that RTL.
+Results of ``make test`` at seed 1 on the 2,048-set build are below. On a
+256-set build (``TOP_DEFINES=+define+SFL_SET_BITS=8``) the three cases were
+run only on RTL without the decrement of a damaged victim's raw owner, where
+they gave the same results as the 2,048-set build on that RTL.
 
 .. list-table::
    :header-rows: 1
@@ -823,12 +824,10 @@ user time of the run.
 The four cases gave the same results with Verilator start-up seeds 2 to 4
 (``--seed``, which leaves their traffic as it is).
 
-The whole top-level suite, ``make -f dv/top/top.mk JOBS=2`` at seed 1 without
-coverage, with these cases and the harness's check of ``axi_rready`` and
-``axi_bready`` after every reset, passes all 81 cases. Against a register
-block without the setup-phase rule it passed 80 and failed
-``top/reset_first_cycle``, taking 14.7 minutes and 541 s of CPU time on three
-cores. The four cases were not run with coverage, so whether they reach the
+Against a register block without the setup-phase rule, the top-level suite
+of that time (``make -f dv/top/top.mk JOBS=2`` at seed 1 without coverage,
+81 cases) failed ``top/reset_first_cycle`` alone. The four cases were not run
+with coverage, so whether they reach the
 cover points they aim at is not measured:
 ``cov_ingress_req_credit``, ``cov_ingress_wdata_orphan`` and
 ``cov_maint_refused_before_init`` for the reset cases,
@@ -1119,9 +1118,10 @@ soak, the heaviest traffic of the harness, ends with the register at 0.
 To show that the checks can fail, we planted faults on the observation side
 in a throw-away copy of the case file and the harness, built and run as
 above. Each failed with the check's own message, and the same copy with no
-fault selected passes all three cases. The faults of the two later cases were
-selected at run time in one throw-away build, which passes both cases with
-none selected.
+fault selected passes all three cases. The faults of
+``top/quota_reserved_victim_rules`` and ``top/predictor_entry_saturation``
+were selected at run time in one throw-away build, which passes both cases
+with none selected.
 
 .. list-table::
    :header-rows: 1
@@ -1181,9 +1181,8 @@ The cases add no cover point. In the coverage data of ``make test
 TOP_TESTS=1 UNITS= JOBS=2``, ``top/duel_sel_saturation`` hits
 ``cov_part_selector_ceiling`` and ``cov_part_selector_floor``, which no other
 top-level case reaches, and ``top/way_disable_victim_rules`` hits
-``cov_maint_way_disabled``. That run passed all 88 top-level cases and the
-model self-test, with the full-cache hit throughput now required to reach
-0.95 as well (1.000 measured).
+``cov_maint_way_disabled``. That run passed its 88 top-level cases and the
+model self-test.
 
 Review findings
 ---------------
@@ -1415,7 +1414,7 @@ every read-write register after each pass, and fails if any count falls
 short.
 
 Results at seed 1 on the 2,048-set build, each case run from the harness
-binary:
+binary built by ``make -f dv/top/top.mk``:
 
 .. list-table::
    :header-rows: 1
@@ -1522,9 +1521,9 @@ commands returns at the first failure.
 
 We also planted faults in the RTL, each in its own throw-away copy of the
 tree, built with the flags of ``dv/top/top.mk`` (no coverage) and run at
-seed 1 with the harness binary as that makefile runs it. The copies were
-taken before the APB reset rule, the R FIFO's MSHR index queue and the commit
-drain's flop enable went in, none of which touches the faulted logic. These are
+seed 1 with the harness binary as that makefile runs it. The copies are of
+RTL without the APB reset rule, the R FIFO's MSHR index queue and the commit
+drain's flop enable, none of which touches the faulted logic. These are
 deliberate test faults, and none is in the product.
 
 .. list-table::
@@ -1574,14 +1573,14 @@ phases per seed (``SOAK_PHASES``, passed to the case as
 default.
 
 The six CI seeds pass at seed 1 on the 2,048-set build, each run from the
-harness binary. They run 302,893 to 348,193 cycles, check ``WB_ERROR`` 36 to
-80 times (8 to 15 times with the bit required) and the way state 16 to 36
-times, and none reaches the edge of the ``WB_ERROR`` window or a replaced way
-command. A full run of ``make -f dv/top/top.mk`` gave the same figures, and
-there the six seeds fetched 1.29 to 1.39 times the capacity of the cache. The
-remaining figures come
-from two earlier runs of the same seeds, before the maintenance checks were
-counted:
+harness binary of ``make -f dv/top/top.mk``. They run 302,893 to 348,193
+cycles, check ``WB_ERROR`` 36 to 80 times (8 to 15 times with the bit
+required) and the way state 16 to 36 times, and none reaches the edge of the
+``WB_ERROR`` window or a replaced way command. A full run of ``make -f
+dv/top/top.mk`` gave the same figures, and there the six seeds fetched 1.29 to
+1.39 times the capacity of the cache. The remaining figures come from two runs
+of the same seeds on an earlier harness, which did not count the maintenance
+checks:
 
 - with invalidates under traffic, 49 to 80 invalidates per seed ran under
   traffic and 315 to 449 lines were settled after them, and ``top/soak_1``
@@ -1592,12 +1591,13 @@ counted:
 
 Extra seeds run outside CI with 24 phases each. Seeds 101 to 106 ran with
 ``make soak JOBS=2 SOAK_SEEDS="101 102 103 104"`` and then
-``SOAK_SEEDS="105 106"``, on the harness before the ``WB_ERROR``, way state
-and byte-lane checks were tightened. Seeds 107 to 112 ran on the present
+``SOAK_SEEDS="105 106"``, on an earlier harness with looser ``WB_ERROR``,
+way state and byte-lane checks. Seeds 107 to 112 ran on the present
 harness with the command the soak target runs (``SFL_SOAK_PHASES=24`` and
 ``--case soak_1 --seed <seed>`` on the harness binary), two at a time. All
 twelve pass. Upsets planted under traffic are given for seeds 107 to 112
-only. Turnover is the number of fetches over the capacity of the cache in lines.
+only. Turnover is the number of fetches over the capacity of the cache in
+lines.
 
 .. csv-table::
    :header-rows: 1
@@ -1640,20 +1640,14 @@ enable.
    112, 289, 34, 0, 134, 0
 
 Seeds 301 to 324 ran on the present RTL with ``make soak JOBS=2
-SOAK_SEEDS="301 302 ... 324"``, 24 phases each and two at a time. Twenty-three
-passed. Seed 303 failed at its 14th quiet point (cycle 729,460) with
-``CE_DATA_COUNT`` at 1 and ``ERR_STATUS.DATA_CE`` clear. The testbench was at
-fault. At the quiet point before, with ``SCRUB_INTERVAL`` at 1, the scrubber
-corrected a granule in the 12 cycles between the clear of the counts (cycle
-687,399) and the clear of ``ERR_STATUS`` (cycle 687,411), as a backdoor count
-of the correctable granules showed, and the next phase found no data error.
-The count kept 1 while its bit was cleared. With the rule given in the check
-table above, seed 303 passes with the command the soak target runs and takes
-the allowance once, and the table gives that run. The other 23 seeds were
-not run again. Their check never found a count ahead of its bit, and the
-backdoor reads of the rule take no cycles, so the rule should leave their
-runs as they were (``top/soak_1`` at seed 1 gives the same log with and
-without it).
+SOAK_SEEDS="301 302 ... 324"``, 24 phases each and two at a time, and all
+pass. Seed 303 takes the allowance of the error-record check for a count that
+leads its bit once. At one of its quiet points, with ``SCRUB_INTERVAL`` at 1,
+the scrubber corrected a granule in the 12 cycles between the clear of the
+counts and the clear of ``ERR_STATUS``. The other 23 seeds ran on the harness
+without that allowance and were not run again with it. Their check never found
+a count ahead of its bit, and the backdoor reads of the allowance take no
+cycles (``top/soak_1`` at seed 1 gives the same log with and without it).
 
 .. csv-table::
    :header-rows: 1
@@ -1728,14 +1722,12 @@ The other random cases take their traffic from the seed of their row, so
 the harness binary also moves the row seed, which the case prints in its first
 line. The cases below ran from the harness binary with ``--case <case> --seed
 <n> --traffic-seed <n>``, two at a time, on the present RTL.
-``top/ecc_data_ue_traffic`` failed at 308 on the harness before it left
-alone a line whose picked granule was already poisoned. There a granule
-poisoned in an earlier round took two more flips and read back as
-correctable, so its poison was lost. This is a testbench fault, because
-SECDED detects two flipped bits in a clean word, not two more in a word
-already in error. With the rule all 16 of its seeds pass, and seeds 302,
-308, 314 and 316 each left one line alone. At seed 1 it still poisons 87
-lines and checks 722 memory writes.
+``top/ecc_data_ue_traffic`` leaves alone a line whose picked granule is
+already in error or poisoned, because two more flips there can read back as
+correctable and lose its poison (SECDED detects two flipped bits in a clean
+word, not two more in a word already in error). Seeds 302, 308, 314 and 316
+each left one line alone, and at seed 1 the case poisons 87 lines and checks
+722 memory writes.
 
 .. csv-table::
    :header-rows: 1
