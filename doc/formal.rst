@@ -209,9 +209,9 @@ Properties
 
 The induction and PDR results hold for every depth. A BMC result holds for
 every trace of the stated number of steps, counting the reset cycle as the
-first. The Time column gives the wall-clock time of one run of ``make
-formal``, which varies with the load of the host. The CPU times of every task
-are under Running.
+first. The Time column gives the wall-clock time of one run of each task,
+from other runs than those under Running, and varies with the load of the
+host. The CPU times of every task are under Running.
 
 .. list-table::
    :header-rows: 1
@@ -427,7 +427,7 @@ same line valid, so hit, join and clean writes do not count as installs.
 ECC repair writes are not checked.
 
 The top-level harness is built with this list in ``make test``, and every
-case of the CI run on the present RTL (85 top-level cases) passes with all
+case of the CI run on the present RTL (95 top-level cases) passes with all
 checkers on. The harness fails a case on any assertion message, so none of
 these rules fired.
 

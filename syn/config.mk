@@ -5,9 +5,9 @@ SFL_TOP ?= sfl_slice
 SFL_SET_BITS ?= 11
 
 # SOURCES
-# The slice builds from rtl/sfl_slice.f once it exists. Until then, and for a
-# unit taken as its own top, every file under the unit folders is read and
-# slang keeps what the top instantiates.
+# The slice builds from rtl/sfl_slice.f. For a unit taken as its own top,
+# every file under the unit folders is read and slang keeps what the top
+# instantiates.
 sfl_expand = $(if $(1),$(if $(filter -f,$(firstword $(1))),$(call sfl_read,$(word 2,$(1))) $(call sfl_expand,$(wordlist 3,$(words $(1)),$(1))),$(firstword $(1)) $(call sfl_expand,$(wordlist 2,$(words $(1)),$(1)))),)
 sfl_read = $(if $(1),$(call sfl_expand,$(shell sed -e 's://.*$$::' $(SFL_ROOT)/$(1))))
 
@@ -16,10 +16,8 @@ SFL_UNIT_SOURCES := $(SFL_ROOT)/rtl/sfl_pkg.sv \
 	$(addprefix $(SFL_ROOT)/,$(filter %.sv,$(call sfl_read,rtl/common.f))) \
 	$(filter-out $(SFL_ROOT)/rtl/common/%,$(sort $(foreach dir,$(SFL_UNIT_DIRS),$(wildcard $(SFL_ROOT)/rtl/$(dir)/*.sv))))
 
-ifeq ($(SFL_TOP)$(wildcard $(SFL_ROOT)/rtl/sfl_slice.f),sfl_slice$(SFL_ROOT)/rtl/sfl_slice.f)
+ifeq ($(SFL_TOP),sfl_slice)
 SFL_SOURCES := $(addprefix $(SFL_ROOT)/,$(filter %.sv,$(call sfl_read,rtl/sfl_slice.f)))
-else ifeq ($(SFL_TOP),sfl_slice)
-SFL_SOURCES := $(SFL_UNIT_SOURCES) $(SFL_ROOT)/rtl/sfl_slice.sv
 else
 SFL_SOURCES := $(SFL_UNIT_SOURCES)
 endif
@@ -34,7 +32,7 @@ export SDC_FILE = $(SFL_SYN_DIR)/constraint.sdc
 export ABC_CLOCK_PERIOD_IN_PS = 1876
 
 # SYNTHESIS
-# read_slang takes the packages, packed structs and interfaces of the RTL as
+# read_slang takes the packages and packed structs of the RTL as
 # written. With -noabc the coarse synth pass keeps its adders for the flow's
 # own ABC mapping against the Liberty cells. The empty ADDER_MAP_FILE keeps
 # adders out of the platform's ripple full-adder map, which is far slower than
