@@ -181,6 +181,20 @@ Corner cases
      - ``top/timing_maint_walks``
      - ``cov_ingress_maint_grant_stall``,
        ``cov_ingress_maint_grant_after_stall``, ``cov_data_stall_req``
+   * - a request to a dirty victim sent 1 to 5 cycles after the miss that
+       evicts it, with the victim's B response across the request's P1 to
+       P3, and the freed tracker entry taken at once by another victim
+     - ``top/lookup_victim_b_window``, and ``top/lookup_victim_stalls``
+       beside data-array stalls and withheld response credits
+     - none of its own
+   * - stashes, writes and reads in flight across a commit that changes the
+       stash partition, the override and the way masks
+     - ``top/lookup_stash_commit``
+     - none of its own
+   * - runs of hits to one line while the hit-response and fill-response
+       queues fill and drain
+     - ``top/lookup_rsp_queue_hits``
+     - none of its own
 
 Re-timed chains
 ~~~~~~~~~~~~~~~
@@ -255,6 +269,99 @@ binary built by ``make -f dv/top/top.mk`` with coverage.
      - each ``CLEAN_ALL`` done about 65,600 cycles after its command, the
        disable in 4,499 cycles, 210 stall cycles, the two grant cover points
        hit 11 and 141 times
+
+P1 lookups of the write tracker and the stash override
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/top/sfl_top_lookup_cases.cpp`` aim at the windows in which
+the write tracker's P1 lookup, the stash override in P1 and the writes into
+the response queues can go wrong.
+
+The two victim cases give partition 1 way 0 alone, with SRRIP forced and
+bypass off, so that a miss of that partition always evicts the line in way 0
+and the victim is known before the miss is sent.
+
+- ``top/lookup_victim_b_window`` runs 50 rounds. Each writes a line A into
+  way 0, evicts it with a full-line write or stash of another line, and
+  sends a read, full-line write, partial write or stash of A 1 to 5 cycles
+  after the miss. The memory latency of the round is 0 to 9 cycles, which
+  puts the B response of A's write-back 6 to 18 cycles after the request to
+  A is accepted, across its first P1 to P3 and its retries. A second set
+  does the same with lines C and D, with D sent so that its P3 comes 0 to 5
+  cycles after A's B, when A's tracker entry, the only one live, is again
+  the lowest free entry. A request to C follows D.
+- ``top/lookup_victim_stalls`` runs 60 such rounds beside partial write hits
+  to 48 lines in way 0 at 60% load, whose P7 writes meet later P4 reads and
+  stall the pipeline. Every response credit is withheld for the first 10 to
+  50 cycles of a round and half of them after that, so the round's requests
+  also retry for want of a hit-response slot.
+
+Each round is compared with the reference model after its fills have
+landed: the four responses, the AXI reads and writes of the four lines, and
+their tags, dirty bits, partitions and data through the backdoor. Requests
+to different lines of one set may commit in either order, for example when
+the older one retries for want of a hit-response slot. A round that does not
+match the model in acceptance order is therefore compared with either pair
+swapped, and fails if no order matches. At least half of the rounds must
+commit in acceptance order, and a read of A must be answered after A's B.
+A missed tracker match would also show as an AR or AW of a line while
+another AXI transaction of it is outstanding, which the harness fails.
+
+``top/lookup_stash_commit`` uses three configurations that differ in
+``STASH_PARTITION``, ``STASH_OVERRIDE`` and the way masks of partitions 3, 5
+and 7. They are chosen so that in an empty set each mix of a partition from
+one configuration and masks from another puts the line in a different way or
+partition. Each of 30 rounds sends 24 requests, each to an empty set
+(stashes of mesh partition 7, full-line writes of partition 3 and reads of
+partition 5), and writes ``COMMIT`` 0 to 14 cycles into the stream. Every
+line must be in the way and partition that the model gives under the
+configuration before the commit or the one after it, with the model's dirty
+bit and data. A request accepted after ``COMMIT_PENDING`` reads 0 must be
+placed by the one after.
+
+``top/lookup_rsp_queue_hits`` sends runs of four requests to one of 12
+resident lines (read, partial write, read, stash) at full rate, beside read
+misses of lines never used again at a rate of 0.15. Response credits are
+withheld for 20 to 150 cycles and then granted for 10 to 60 cycles in every
+cycle, in half of them or in a tenth, so the hit-response and fill-response
+queues fill and drain, and an entry is often popped in the cycle after its
+push. The data checker compares every read with the writes accepted before
+it. The case fails unless the withheld credits held back the request
+channel.
+
+All four cases end with the whole-slice clean, the memory comparison and the
+occupancy check.
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary built by ``make -f dv/top/top.mk`` (without coverage).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/lookup_victim_b_window``
+     - pass
+     - all 50 rounds in acceptance order, A's B 6 to 18 cycles after the
+       request to A, D's earliest P3 0 to 5 cycles after it. 44,836 cycles.
+   * - ``top/lookup_victim_stalls``
+     - pass
+     - 45 rounds in acceptance order and 15 with a pair swapped, 6,421
+       traffic requests, no request credit in 6,082 cycles. 57,221 cycles.
+   * - ``top/lookup_stash_commit``
+     - pass
+     - 720 requests placed, 218 of them accepted after ``COMMIT_PENDING``
+       read 0. Stashes took the configuration before the commit 134 times
+       and the one after 226 times. 40,637 cycles.
+   * - ``top/lookup_rsp_queue_hits``
+     - pass
+     - 2,180 hits in runs and 318 misses over 127 credit spells, at most 60
+       requests waiting, no request credit in 15,696 cycles. 51,778 cycles.
+
+The four cases also pass with Verilator start-up seeds 2 and 3. We have not
+run them with coverage, so the cover points they reach are not counted here.
 
 ECC and poison
 --------------
