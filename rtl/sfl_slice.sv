@@ -155,7 +155,7 @@ module sfl_slice
   mshr_cmd_t                                                 pipe_mshr_cmd_p3;
   mshr_index_t                                               mshr_pipe_free_index;
   logic              [        MshrBits:0]                    mshr_pipe_free_count;
-  lookup_t                                                   pipe_wbb_lookup_p1;
+  lookup_t                                                   pipe_wbb_lookup_p0;
   tracker_lookup_t                                           wbb_pipe_lookup_p1;
   wbb_free_t                                                 wbb_pipe_free;
   wb_alloc_t                                                 pipe_wbb_alloc_p3;
@@ -287,7 +287,7 @@ module sfl_slice
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
       .mshr_pipe_free_index    (mshr_pipe_free_index),
       .mshr_pipe_free_count    (mshr_pipe_free_count),
-      .pipe_wbb_lookup_p1      (pipe_wbb_lookup_p1),
+      .pipe_wbb_lookup_p0      (pipe_wbb_lookup_p0),
       .wbb_pipe_lookup_p1      (wbb_pipe_lookup_p1),
       .wbb_pipe_free           (wbb_pipe_free),
       .pipe_wbb_alloc_p3       (pipe_wbb_alloc_p3),
@@ -381,7 +381,8 @@ module sfl_slice
   sfl_wbb u_wbb (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
-      .pipe_wbb_lookup_p1     (pipe_wbb_lookup_p1),
+      .pipe_stall             (pipe_stall),
+      .pipe_wbb_lookup_p0     (pipe_wbb_lookup_p0),
       .wbb_pipe_lookup_p1     (wbb_pipe_lookup_p1),
       .wbb_pipe_free          (wbb_pipe_free),
       .pipe_wbb_alloc_p3      (pipe_wbb_alloc_p3),

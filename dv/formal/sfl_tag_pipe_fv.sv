@@ -42,7 +42,7 @@ module sfl_tag_pipe_fv
   mshr_lookup_req_t                       pipe_mshr_lookup_p1;
   mshr_check_t                            pipe_mshr_check_p2;
   mshr_cmd_t                              pipe_mshr_cmd_p3;
-  lookup_t                                pipe_wbb_lookup_p1;
+  lookup_t                                pipe_wbb_lookup_p0;
   wb_alloc_t                              pipe_wbb_alloc_p3;
   data_cmd_t                              pipe_data_cmd_p3;
   victim_req_t                            pipe_victim_req_p2;
@@ -90,7 +90,7 @@ module sfl_tag_pipe_fv
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
       .mshr_pipe_free_index    (mshr_pipe_free_index),
       .mshr_pipe_free_count    (mshr_pipe_free_count),
-      .pipe_wbb_lookup_p1      (pipe_wbb_lookup_p1),
+      .pipe_wbb_lookup_p0      (pipe_wbb_lookup_p0),
       .wbb_pipe_lookup_p1      (wbb_pipe_lookup_p1),
       .wbb_pipe_free           (wbb_pipe_free),
       .pipe_wbb_alloc_p3       (pipe_wbb_alloc_p3),
@@ -165,8 +165,9 @@ module sfl_tag_pipe_fv
   always_comb
     assume (!(tracker_b_valid && pipe_wbb_alloc_p3.valid &&
       pipe_wbb_alloc_p3.tracker == tracker_b_index));
+  // The tracker compares its own copy of the P1 op, which equals the op in P1.
   always_comb
-    assume (!(pipe_wbb_lookup_p1.valid && pipe_wbb_lookup_p1.addr == watch &&
-      tracker_live_q != '0) || wbb_pipe_lookup_p1.hit);
+    assume (!(u_dut.mesh_known_p1 && u_dut.op_p1.req.addr == watch && tracker_live_q != '0) ||
+            wbb_pipe_lookup_p1.hit);
 
 endmodule

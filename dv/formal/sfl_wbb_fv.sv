@@ -3,7 +3,8 @@ module sfl_wbb_fv
   import sfl_pkg::*;
 (
     input logic           clk,
-    input lookup_t        pipe_wbb_lookup_p1,
+    input logic           pipe_stall,
+    input lookup_t        pipe_wbb_lookup_p0,
     input logic           alloc_valid,
     input line_addr_t     alloc_addr,
     input logic           data_valid,
@@ -52,7 +53,8 @@ module sfl_wbb_fv
   sfl_wbb u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .pipe_wbb_lookup_p1     (pipe_wbb_lookup_p1),
+      .pipe_stall             (pipe_stall),
+      .pipe_wbb_lookup_p0     (pipe_wbb_lookup_p0),
       .wbb_pipe_lookup_p1     (wbb_pipe_lookup_p1),
       .wbb_pipe_free          (wbb_pipe_free),
       .pipe_wbb_alloc_p3      (pipe_wbb_alloc_p3),

@@ -14,3 +14,4 @@ rtl/chk/sfl_regs_chk.sv
 rtl/chk/sfl_err_rec_chk.sv
 rtl/chk/sfl_maint_chk.sv
 rtl/chk/sfl_slice_own_chk.sv
+rtl/chk/sfl_slice_copy_chk.sv

@@ -9,7 +9,8 @@ module sfl_wbb_chk
     input logic rst_n,
 
     // PORTS
-    input lookup_t                              pipe_wbb_lookup_p1,
+    input logic                                 pipe_stall,
+    input lookup_t                              pipe_wbb_lookup_p0,
     input tracker_lookup_t                      wbb_pipe_lookup_p1,
     input wbb_free_t                            wbb_pipe_free,
     input wb_alloc_t                            pipe_wbb_alloc_p3,
@@ -27,6 +28,7 @@ module sfl_wbb_chk
     input logic           [     WbEntries-1:0] wb_busy,
     input tracker_index_t [     WbEntries-1:0] wb_tracker,
     input line_addr_t     [TrackerEntries-1:0] tracker_addr,
+    input lookup_t                             lookup_p1,
     input logic           [TrackerEntries-1:0] lookup_match,
     input logic                                send_valid,
     input wb_index_t                           send_wb_index,
@@ -250,13 +252,21 @@ module sfl_wbb_chk
   else $error("sfl_wbb: any-free level disagrees with the counts");
 
   // LOOKUP
+  assert property (@(posedge clk) disable iff (!rst_n) !pipe_stall |=> lookup_p1 == $past(
+      pipe_wbb_lookup_p0
+  ))
+  else $error("sfl_wbb: P1 lookup copy did not load");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_stall |=> $stable(lookup_p1))
+  else $error("sfl_wbb: P1 lookup copy moved in a stall");
+
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_match))
   else $error("sfl_wbb: line in two tracker entries");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      wbb_pipe_lookup_p1.hit |-> pipe_wbb_lookup_p1.valid &&
+      wbb_pipe_lookup_p1.hit |-> lookup_p1.valid &&
       wbb_tracker_busy[wbb_pipe_lookup_p1.index] &&
-      tracker_addr[wbb_pipe_lookup_p1.index] == pipe_wbb_lookup_p1.addr)
+      tracker_addr[wbb_pipe_lookup_p1.index] == lookup_p1.addr)
   else $error("sfl_wbb: lookup hit on a wrong entry");
 
 endmodule
@@ -264,7 +274,8 @@ endmodule
 bind sfl_wbb sfl_wbb_chk u_sfl_wbb_chk (
     .clk                    (clk),
     .rst_n                  (rst_n),
-    .pipe_wbb_lookup_p1     (pipe_wbb_lookup_p1),
+    .pipe_stall             (pipe_stall),
+    .pipe_wbb_lookup_p0     (pipe_wbb_lookup_p0),
     .wbb_pipe_lookup_p1     (wbb_pipe_lookup_p1),
     .wbb_pipe_free          (wbb_pipe_free),
     .pipe_wbb_alloc_p3      (pipe_wbb_alloc_p3),
@@ -280,6 +291,7 @@ bind sfl_wbb sfl_wbb_chk u_sfl_wbb_chk (
     .wb_busy                (wb_busy),
     .wb_tracker             (wb_tracker),
     .tracker_addr           (tracker_addr_q),
+    .lookup_p1              (lookup_p1_q),
     .lookup_match           (lookup_match),
     .send_valid             (send_q.valid),
     .send_wb_index          (send_q.wb_index),

@@ -44,7 +44,7 @@ module sfl_tag_pipe
     input  logic             [MshrBits:0] mshr_pipe_free_count,
 
     // WRITE-BACK BUFFER AND TRACKER
-    output lookup_t         pipe_wbb_lookup_p1,
+    output lookup_t         pipe_wbb_lookup_p0,
     input  tracker_lookup_t wbb_pipe_lookup_p1,
     input  wbb_free_t       wbb_pipe_free,
     output wb_alloc_t       pipe_wbb_alloc_p3,
@@ -102,6 +102,14 @@ module sfl_tag_pipe
     stage_p1_d.tag = line_tag(addr_p0);
     stage_p1_d.kind = mesh_p0 ? decode_kind(op_p0.req.opcode) : '0;
     stage_p1_d.slot_ok = pipe_rsp_slot_reserve_p0;
+  end
+
+  // The write tracker keeps its own copy of the P1 lookup, loaded with the same enable.
+  always_comb begin
+    pipe_wbb_lookup_p0 = '0;
+    pipe_wbb_lookup_p0.valid = mesh_p0 && !stage_p1_d.kind.unknown;
+    pipe_wbb_lookup_p0.addr = op_p0.req.addr;
+    pipe_wbb_lookup_p0.set = set_p0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,11 +199,6 @@ module sfl_tag_pipe
     pipe_mshr_lookup_p1.way = op_p1.maint.way;
     pipe_mshr_lookup_p1.addr = op_p1.is_maint ? op_p1.maint.addr : op_p1.req.addr;
     pipe_mshr_lookup_p1.set = stage_p1_q.set;
-
-    pipe_wbb_lookup_p1 = '0;
-    pipe_wbb_lookup_p1.valid = mesh_known_p1;
-    pipe_wbb_lookup_p1.addr = op_p1.req.addr;
-    pipe_wbb_lookup_p1.set = stage_p1_q.set;
   end
 
   // stash partition override in the response unit
@@ -224,7 +227,7 @@ module sfl_tag_pipe
     stage_p2_d.ue = ue_p1;
     stage_p2_d.match = match_p1;
     if (pipe_mshr_lookup_p1.valid) stage_p2_d.mshr = mshr_pipe_lookup_p1;
-    if (pipe_wbb_lookup_p1.valid) stage_p2_d.tracker = wbb_pipe_lookup_p1;
+    if (mesh_known_p1) stage_p2_d.tracker = wbb_pipe_lookup_p1;
     stage_p2_d.repl = repl_ram_rd_data_p1;
   end
 

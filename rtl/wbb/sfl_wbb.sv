@@ -7,7 +7,8 @@ module sfl_wbb
     input logic rst_n,
 
     // TAG PIPELINE
-    input  lookup_t         pipe_wbb_lookup_p1,
+    input  logic            pipe_stall,
+    input  lookup_t         pipe_wbb_lookup_p0,
     output tracker_lookup_t wbb_pipe_lookup_p1,
     output wbb_free_t       wbb_pipe_free,
     input  wb_alloc_t       pipe_wbb_alloc_p3,
@@ -171,18 +172,26 @@ module sfl_wbb
   end
 
   // TRACKER LOOKUP AT P1
+  // The lookup is loaded here from P0 with the tag pipeline's own P1 enable, so the 64-entry
+  // compare starts at a flop of this unit and only the answer crosses back in P1.
+  lookup_t         lookup_p1_q;
   tracker_vector_t lookup_match;
   tracker_index_t  lookup_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lookup_p1_q <= '0;
+    else if (!pipe_stall) lookup_p1_q <= pipe_wbb_lookup_p0;
+  end
 
   always_comb begin
     lookup_index = '0;
     for (int j = 0; j < TrackerEntries; j++) begin
-      lookup_match[j] = tracker_q.live[j] && tracker_addr_q[j] == pipe_wbb_lookup_p1.addr;
+      lookup_match[j] = tracker_q.live[j] && tracker_addr_q[j] == lookup_p1_q.addr;
       lookup_index |= lookup_match[j] ? tracker_index_t'(j) : '0;
     end
   end
 
-  assign wbb_pipe_lookup_p1.hit   = pipe_wbb_lookup_p1.valid && (lookup_match != '0);
+  assign wbb_pipe_lookup_p1.hit   = lookup_p1_q.valid && (lookup_match != '0);
   assign wbb_pipe_lookup_p1.index = lookup_index;
 
   // FREE COUNTS AND LOWEST FREE ENTRIES
@@ -338,7 +347,7 @@ module sfl_wbb
   // UNUSED
   logic unused_inputs;
   assign unused_inputs = ^{
-      pipe_wbb_lookup_p1.set,
+      lookup_p1_q.set,
       pipe_wbb_alloc_p3.for_maint,
       send_queue_full,
       send_queue_count

@@ -53,7 +53,7 @@ module tb_sfl_tag_pipe
   mshr_cmd_t                              pipe_mshr_cmd_p3;
   mshr_index_t                            mshr_pipe_free_index;
   logic              [        MshrBits:0] mshr_pipe_free_count;
-  lookup_t                                pipe_wbb_lookup_p1;
+  lookup_t                                pipe_wbb_lookup_p0;
   tracker_lookup_t                        wbb_pipe_lookup_p1;
   wbb_free_t                              wbb_pipe_free;
   wb_alloc_t                              pipe_wbb_alloc_p3;
@@ -105,7 +105,7 @@ module tb_sfl_tag_pipe
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
       .mshr_pipe_free_index    (mshr_pipe_free_index),
       .mshr_pipe_free_count    (mshr_pipe_free_count),
-      .pipe_wbb_lookup_p1      (pipe_wbb_lookup_p1),
+      .pipe_wbb_lookup_p0      (pipe_wbb_lookup_p0),
       .wbb_pipe_lookup_p1      (wbb_pipe_lookup_p1),
       .wbb_pipe_free           (wbb_pipe_free),
       .pipe_wbb_alloc_p3       (pipe_wbb_alloc_p3),
@@ -284,10 +284,18 @@ module tb_sfl_tag_pipe
   end
 
   // TRACKER CAM AND FREE COUNTS
+  // The tracker compares its own copy of the P1 lookup, loaded from P0 with the pipeline's enable.
+  lookup_t wbb_lookup_p1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wbb_lookup_p1 <= '0;
+    else if (!pipe_stall) wbb_lookup_p1 <= pipe_wbb_lookup_p0;
+  end
+
   always_comb begin
     wbb_pipe_lookup_p1 = '0;
     for (int i = 0; i < TrackerEntries; i++) begin
-      if (tracker_busy[i] && tracker_line[i] == pipe_wbb_lookup_p1.addr) begin
+      if (wbb_lookup_p1.valid && tracker_busy[i] && tracker_line[i] == wbb_lookup_p1.addr) begin
         wbb_pipe_lookup_p1.hit   = 1'b1;
         wbb_pipe_lookup_p1.index = tracker_index_t'(i);
       end
@@ -1101,13 +1109,14 @@ module tb_sfl_tag_pipe
       if (st_p1.valid) begin
         logic mesh_known;
         mesh_known = !st_p1.op.is_maint && st_p1.op.req.opcode <= 3'd3;
-        check(pipe_wbb_lookup_p1.valid == mesh_known, "tracker lookup valid");
+        check(wbb_lookup_p1.valid == mesh_known, "tracker lookup valid");
         if (mesh_known) begin
           check(
               pipe_mshr_lookup_p1.valid && pipe_mshr_lookup_p1.addr == st_p1.op.req.addr &&
                 pipe_mshr_lookup_p1.set == st_p1.set,
               "MSHR lookup");
-          check(pipe_wbb_lookup_p1.addr == st_p1.op.req.addr, "tracker lookup address");
+          check(wbb_lookup_p1.addr == st_p1.op.req.addr && wbb_lookup_p1.set == st_p1.set,
+                "tracker lookup address");
           check(pipe_pred_lookup_p1.valid == advance, "predictor lookup valid");
           check(pipe_pred_lookup_p1.row == {cfg.part_group[rsp_pipe_partition_p1], pred_fold(
                 st_p1.op.req.signature, st_p1.op.req.prefetch)}, "predictor row");
@@ -1169,7 +1178,7 @@ module tb_sfl_tag_pipe
           st_p1.part = rsp_pipe_partition_p1;
           st_p1.group = cfg.part_group[rsp_pipe_partition_p1];
           if (!pipe_mshr_lookup_p1.valid) st_p1.mshr = '0;
-          if (!pipe_wbb_lookup_p1.valid) st_p1.tracker = '0;
+          if (!wbb_lookup_p1.valid) st_p1.tracker = '0;
           st_p1.mshr_freed = wake_tb.mshr_freed[st_p1.mshr.index];
           st_p1.tracker_freed = wake_tb.tracker_freed[st_p1.tracker.index];
         end

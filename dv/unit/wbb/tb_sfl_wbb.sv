@@ -33,7 +33,8 @@ module tb_sfl_wbb;
   logic clk;
   logic rst_n;
 
-  lookup_t pipe_wbb_lookup_p1;
+  logic pipe_stall;
+  lookup_t pipe_wbb_lookup_p0;
   tracker_lookup_t wbb_pipe_lookup_p1;
   wbb_free_t wbb_pipe_free;
   wb_alloc_t pipe_wbb_alloc_p3;
@@ -51,7 +52,8 @@ module tb_sfl_wbb;
   sfl_wbb u_dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .pipe_wbb_lookup_p1     (pipe_wbb_lookup_p1),
+      .pipe_stall             (pipe_stall),
+      .pipe_wbb_lookup_p0     (pipe_wbb_lookup_p0),
       .wbb_pipe_lookup_p1     (wbb_pipe_lookup_p1),
       .wbb_pipe_free          (wbb_pipe_free),
       .pipe_wbb_alloc_p3      (pipe_wbb_alloc_p3),
@@ -92,6 +94,7 @@ module tb_sfl_wbb;
   longint last_fill_due;
   longint fill_cycle[WbEntries];
   fill_log_t fill_log[$];
+  lookup_t lookup_p1;  // the lookup loaded at the last edge without a stall
 
   int allocs_left;
   int allocs;
@@ -108,6 +111,7 @@ module tb_sfl_wbb;
   int ready_pct;
   int max_b_latency;
   int max_fill_delay;
+  int stall_pct;
 
   // directed trials: one entry or two in successive cycles, each filled at the
   // earliest P5, looked up and offered ready from a set number of cycles after it
@@ -120,6 +124,7 @@ module tb_sfl_wbb;
   longint last_send;
   int directed_sends;
   int directed_lookups;
+  int stalled_hits;
 
   function automatic void fail(string message);
     errors++;
@@ -229,20 +234,21 @@ module tb_sfl_wbb;
       data_wbb_data_p5.poison = poison_t'($urandom);
     end
 
-    // lookup at P1, of a live line, a freed line or a new one
-    pipe_wbb_lookup_p1 = '0;
-    pipe_wbb_lookup_p1.valid = $urandom_range(0, 7) != 0;
+    // lookup at P0, of a live line, a freed line or a new one, held in P1 by a stall
+    pipe_stall = $urandom_range(0, 99) < stall_pct;
+    pipe_wbb_lookup_p0 = '0;
+    pipe_wbb_lookup_p0.valid = $urandom_range(0, 7) != 0;
     tracker = $urandom_range(0, TrackerEntries - 1);
     case ($urandom_range(
         0, 2
     ))
-      0: pipe_wbb_lookup_p1.addr = tracker_addr[tracker];
+      0: pipe_wbb_lookup_p0.addr = tracker_addr[tracker];
       1:
-      pipe_wbb_lookup_p1.addr = (recent_free.size() > 0) ?
+      pipe_wbb_lookup_p0.addr = (recent_free.size() > 0) ?
           recent_free[$urandom_range(0, recent_free.size()-1)] : line_addr_t'($urandom);
-      default: pipe_wbb_lookup_p1.addr = {$urandom, $urandom};
+      default: pipe_wbb_lookup_p0.addr = {$urandom, $urandom};
     endcase
-    pipe_wbb_lookup_p1.set  = line_set(pipe_wbb_lookup_p1.addr);
+    pipe_wbb_lookup_p0.set  = line_set(pipe_wbb_lookup_p0.addr);
 
     // AW and W done
     axi_wbb_write_req_ready = $urandom_range(0, 99) < ready_pct;
@@ -308,17 +314,25 @@ module tb_sfl_wbb;
       data_wbb_data_p5.poison = poison_t'($urandom);
     end
 
-    // lookup of a line filled lookup_after cycles ago
-    pipe_wbb_lookup_p1 = '0;
+    // P0 lookup of a line filled lookup_after - 1 cycles ago, so that it compares in P1
+    // lookup_after cycles after its P5
+    pipe_stall = 1'b0;
+    pipe_wbb_lookup_p0 = '0;
+    if (lookup_after == 1 && data_wbb_data_p5.valid) begin
+      pipe_wbb_lookup_p0.valid = 1'b1;
+      pipe_wbb_lookup_p0.addr  = wb_expect[data_wbb_data_p5.wb_index].addr;
+      directed_lookups++;
+    end
     foreach (fill_log[k]) begin
-      if (fill_log[k].at + longint'(lookup_after) == cycle) begin
-        pipe_wbb_lookup_p1.valid = 1'b1;
-        pipe_wbb_lookup_p1.addr  = fill_log[k].addr;
-        pipe_wbb_lookup_p1.set   = line_set(fill_log[k].addr);
+      if (fill_log[k].at + longint'(lookup_after) == cycle + 1) begin
+        pipe_wbb_lookup_p0.valid = 1'b1;
+        pipe_wbb_lookup_p0.addr  = fill_log[k].addr;
         directed_lookups++;
-        if (!line_is_live(fill_log[k].addr)) fail("directed lookup of a line that is not live");
       end
     end
+    pipe_wbb_lookup_p0.set = line_set(pipe_wbb_lookup_p0.addr);
+    if (pipe_wbb_lookup_p0.valid && !line_is_live(pipe_wbb_lookup_p0.addr))
+      fail("directed lookup of a line that is not live");
 
     axi_wbb_write_req_ready = trial_fill >= 0 && cycle >= trial_fill + longint'(ready_after);
 
@@ -330,20 +344,22 @@ module tb_sfl_wbb;
     bit hit;
     int index;
 
-    // lookup against the live entries before this edge
+    // P1 lookup against the live entries before this edge
     hit   = 1'b0;
     index = 0;
     foreach (tracker_live[j]) begin
-      if (tracker_live[j] && tracker_addr[j] == pipe_wbb_lookup_p1.addr) begin
+      if (tracker_live[j] && tracker_addr[j] == lookup_p1.addr) begin
         hit   = 1'b1;
         index = j;
       end
     end
-    hit &= pipe_wbb_lookup_p1.valid;
+    hit &= lookup_p1.valid;
     checks++;
     if (wbb_pipe_lookup_p1.hit !== hit) fail("lookup hit mismatch");
     if (hit && int'(wbb_pipe_lookup_p1.index) != index) fail("lookup index mismatch");
     if (hit) lookup_hits++;
+    if (hit && pipe_stall) stalled_hits++;
+    if (!pipe_stall) lookup_p1 = pipe_wbb_lookup_p0;
 
     // allocation takes the lowest free entries before this edge
     if (pipe_wbb_alloc_p3.valid) begin
@@ -506,7 +522,9 @@ module tb_sfl_wbb;
     last_fill_due = 0;
     pipe_wbb_alloc_p3 = '0;
     data_wbb_data_p5 = '0;
-    pipe_wbb_lookup_p1 = '0;
+    pipe_stall = 1'b0;
+    pipe_wbb_lookup_p0 = '0;
+    lookup_p1 = '0;
     axi_wbb_write_req_ready = 1'b0;
     axi_wbb_write_rsp_valid = 1'b0;
     axi_wbb_write_rsp = '0;
@@ -531,6 +549,8 @@ module tb_sfl_wbb;
     last_send = -1;
     directed_sends = 0;
     directed_lookups = 0;
+    stalled_hits = 0;
+    stall_pct = 0;
     foreach (tracker_addr[j]) tracker_addr[j] = '0;
     clear_model();
     in_reset = 1'b1;
@@ -553,7 +573,8 @@ module tb_sfl_wbb;
       fail($sformatf("streaming took %0d cycles, below one write-back per cycle", last_phase_cycles
            ));
 
-    // slow AW and W, long B latency: every entry fills up
+    // slow AW and W, long B latency: every entry fills up, P1 stalled now and then
+    stall_pct = 25;
     alloc_pct = 80;
     fill_pct = 70;
     ready_pct = 15;
@@ -562,6 +583,7 @@ module tb_sfl_wbb;
     run_phase("full", AllocsPerPhase);
 
     // W beat and lookup one and two cycles after P5, one or two entries at a time
+    stall_pct = 0;
     max_b_latency = 4;
     max_fill_delay = 0;
     directed = 1'b1;
@@ -576,6 +598,7 @@ module tb_sfl_wbb;
            ));
 
     // mixed rates
+    stall_pct = 25;
     alloc_pct = 40;
     fill_pct = 50;
     ready_pct = 50;
@@ -596,13 +619,14 @@ module tb_sfl_wbb;
     in_reset = 1'b0;
     run_phase("after reset", AllocsPerPhase);
 
-    if (errors == 0 && checks > 0 && lookup_hits > 0 && full_cycles > 0) begin
-      $display("PASS tb_sfl_wbb: %0d checks, %0d write-backs, %0d lookup hits, %0d full cycles",
-               checks, sends, lookup_hits, full_cycles);
+    if (errors == 0 && checks > 0 && lookup_hits > 0 && stalled_hits > 0 && full_cycles > 0) begin
+      $display(
+          "PASS tb_sfl_wbb: %0d checks, %0d write-backs, %0d lookup hits (%0d stalled), %0d full cycles",
+          checks, sends, lookup_hits, stalled_hits, full_cycles);
       $finish;
     end else begin
-      $fatal(1, "FAIL tb_sfl_wbb: %0d errors in %0d checks (%0d hits, %0d full cycles)", errors,
-             checks, lookup_hits, full_cycles);
+      $fatal(1, "FAIL tb_sfl_wbb: %0d errors in %0d checks (%0d hits, %0d stalled, %0d full cycles)",
+             errors, checks, lookup_hits, stalled_hits, full_cycles);
     end
   end
 
