@@ -142,8 +142,8 @@ module sfl_slice
   wdb_data_t                                                 ingress_wdb_rdata;
 
   // TAG PIPELINE TO ITS NEIGHBOURS
-  logic              [    OpcodeBits-1:0]                    pipe_rsp_opcode_p1;
-  part_t                                                     pipe_rsp_partition_p1;
+  logic              [    OpcodeBits-1:0]                    pipe_rsp_opcode_p0;
+  part_t                                                     pipe_rsp_partition_p0;
   part_t                                                     rsp_pipe_partition_p1;
   logic                                                      pipe_rsp_slot_reserve_p0;
   logic                                                      pipe_rsp_slot_release_p3;
@@ -274,8 +274,8 @@ module sfl_slice
       .data_pipe_stall_req     (data_pipe_stall_req),
       .ingress_pipe_stall_req  (ingress_pipe_stall_req),
       .pipe_stall              (pipe_stall),
-      .pipe_rsp_opcode_p1      (pipe_rsp_opcode_p1),
-      .pipe_rsp_partition_p1   (pipe_rsp_partition_p1),
+      .pipe_rsp_opcode_p0      (pipe_rsp_opcode_p0),
+      .pipe_rsp_partition_p0   (pipe_rsp_partition_p0),
       .rsp_pipe_partition_p1   (rsp_pipe_partition_p1),
       .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
@@ -512,8 +512,9 @@ module sfl_slice
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
       .cfg                     (regs_cfg),
-      .pipe_rsp_opcode_p1      (pipe_rsp_opcode_p1),
-      .pipe_rsp_partition_p1   (pipe_rsp_partition_p1),
+      .pipe_stall              (pipe_stall),
+      .pipe_rsp_opcode_p0      (pipe_rsp_opcode_p0),
+      .pipe_rsp_partition_p0   (pipe_rsp_partition_p0),
       .rsp_pipe_partition_p1   (rsp_pipe_partition_p1),
       .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),

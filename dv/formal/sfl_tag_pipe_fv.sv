@@ -35,8 +35,8 @@ module sfl_tag_pipe_fv
   maint_outcome_t                         pipe_maint_outcome_p3;
   logic                                   pipe_ingress_hold;
   logic                                   pipe_stall;
-  logic              [    OpcodeBits-1:0] pipe_rsp_opcode_p1;
-  part_t                                  pipe_rsp_partition_p1;
+  logic              [    OpcodeBits-1:0] pipe_rsp_opcode_p0;
+  part_t                                  pipe_rsp_partition_p0;
   logic                                   pipe_rsp_slot_reserve_p0;
   logic                                   pipe_rsp_slot_release_p3;
   mshr_lookup_req_t                       pipe_mshr_lookup_p1;
@@ -77,8 +77,8 @@ module sfl_tag_pipe_fv
       .data_pipe_stall_req     (data_pipe_stall_req),
       .ingress_pipe_stall_req  (ingress_pipe_stall_req),
       .pipe_stall              (pipe_stall),
-      .pipe_rsp_opcode_p1      (pipe_rsp_opcode_p1),
-      .pipe_rsp_partition_p1   (pipe_rsp_partition_p1),
+      .pipe_rsp_opcode_p0      (pipe_rsp_opcode_p0),
+      .pipe_rsp_partition_p0   (pipe_rsp_partition_p0),
       .rsp_pipe_partition_p1   (rsp_pipe_partition_p1),
       .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),

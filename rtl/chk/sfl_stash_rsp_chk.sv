@@ -11,6 +11,11 @@ module sfl_stash_rsp_chk
     // verilator lint_off UNUSEDSIGNAL
     input logic                          clk,
     input logic                          rst_n,
+    input logic                          pipe_stall,
+    input logic       [  OpcodeBits-1:0] pipe_rsp_opcode_p0,
+    input part_t                         pipe_rsp_partition_p0,
+    input logic       [  OpcodeBits-1:0] override_opcode_p1,
+    input part_t                         override_partition_p1,
     input logic                          pipe_rsp_slot_reserve_p0,
     input logic                          pipe_rsp_slot_release_p3,
     input logic                          release_p4,
@@ -31,6 +36,21 @@ module sfl_stash_rsp_chk
     input logic       [    CREDIT_W-1:0] credit_unspent
     // verilator lint_on UNUSEDSIGNAL
 );
+
+  // STASH OVERRIDE
+  assert property (@(posedge clk) disable iff (!rst_n) !pipe_stall |=> override_opcode_p1 == $past(
+      pipe_rsp_opcode_p0
+  ) && override_partition_p1 == $past(
+      pipe_rsp_partition_p0
+  ))
+  else $error("sfl_stash_rsp: P1 request copy did not load");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pipe_stall |=> $stable(
+      override_opcode_p1
+  ) && $stable(
+      override_partition_p1
+  ))
+  else $error("sfl_stash_rsp: P1 request copy moved in a stall");
 
   // SLOTS
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -88,6 +108,11 @@ bind sfl_stash_rsp sfl_stash_rsp_chk #(
 ) u_sfl_stash_rsp_chk (
     .clk                     (clk),
     .rst_n                   (rst_n),
+    .pipe_stall              (pipe_stall),
+    .pipe_rsp_opcode_p0      (pipe_rsp_opcode_p0),
+    .pipe_rsp_partition_p0   (pipe_rsp_partition_p0),
+    .override_opcode_p1      (override_p1_q.opcode),
+    .override_partition_p1   (override_p1_q.partition),
     .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
     .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
     .release_p4              (release_p4_q),

@@ -51,6 +51,30 @@ module sfl_rsp_queue
   assign empty = state_q.count == '0;
   assign full  = state_q.count == COUNT_W'(DEPTH);
 
+  // INPUT REGISTER
+  // The push is registered here and written a cycle later, because the macros' clock arrives well
+  // after the registers' clock and an input cannot meet their setup and hold. The pointers still
+  // move at the push, so a pop in the write cycle reads the old word and takes the bypass instead.
+  logic             write_valid_q;
+  logic [PTR_W-1:0] write_addr_q;
+  rsp_t             write_data_q;
+  logic             bypass;
+  logic             bypass_q;
+  rsp_t             bypass_data_q;
+  rsp_t             ram_rd_data;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) write_valid_q <= 1'b0;
+    else if (push || write_valid_q) write_valid_q <= push;
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      write_addr_q <= state_q.tail;
+      write_data_q <= push_data;
+    end
+  end
+
   // STORAGE
   sfl_ram_1r1w #(
       .DEPTH(DEPTH),
@@ -59,11 +83,25 @@ module sfl_rsp_queue
       .clk    (clk),
       .rd_en  (pop),
       .rd_addr(state_q.head),
-      .rd_data(pop_data),
-      .wr_en  (push),
-      .wr_addr(state_q.tail),
+      .rd_data(ram_rd_data),
+      .wr_en  (write_valid_q),
+      .wr_addr(write_addr_q),
       .wr_mask('1),
-      .wr_data(push_data)
+      .wr_data(write_data_q)
   );
+
+  // WRITE-CYCLE BYPASS
+  assign bypass = pop && write_valid_q && write_addr_q == state_q.head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bypass_q <= 1'b0;
+    else if (pop) bypass_q <= bypass;
+  end
+
+  always_ff @(posedge clk) begin
+    if (bypass) bypass_data_q <= write_data_q;
+  end
+
+  assign pop_data = bypass_q ? bypass_data_q : ram_rd_data;
 
 endmodule

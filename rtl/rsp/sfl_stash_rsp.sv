@@ -12,8 +12,9 @@ module sfl_stash_rsp
     // verilator lint_on UNUSEDSIGNAL
 
     // STASH OVERRIDE AT P1
-    input  logic  [OpcodeBits-1:0] pipe_rsp_opcode_p1,
-    input  part_t                  pipe_rsp_partition_p1,
+    input  logic                   pipe_stall,
+    input  logic  [OpcodeBits-1:0] pipe_rsp_opcode_p0,
+    input  part_t                  pipe_rsp_partition_p0,
     output part_t                  rsp_pipe_partition_p1,
 
     // HIT-RESPONSE SLOTS
@@ -64,10 +65,28 @@ module sfl_stash_rsp
     logic                  send;       // response on the port this cycle
   } port_state_t;
 
+  typedef struct packed {
+    logic [OpcodeBits-1:0] opcode;
+    part_t                 partition;
+  } override_req_t;
+
   // STASH OVERRIDE
+  // The request is loaded here from P0 with the tag pipeline's P1 enable, so only the chosen
+  // partition crosses back in P1.
+  override_req_t override_p1_q;
+  override_req_t override_p1_d;
+
+  assign override_p1_d.opcode = pipe_rsp_opcode_p0;
+  assign override_p1_d.partition = pipe_rsp_partition_p0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) override_p1_q <= '0;
+    else if (!pipe_stall) override_p1_q <= override_p1_d;
+  end
+
   assign rsp_pipe_partition_p1 =
-      (pipe_rsp_opcode_p1 == OP_STASH && cfg.stash_override) ? cfg.stash_partition
-                                                             : pipe_rsp_partition_p1;
+      (override_p1_q.opcode == OP_STASH && cfg.stash_override) ? cfg.stash_partition
+                                                               : override_p1_q.partition;
 
   // QUEUES
   logic                     hit_pop;

@@ -27,8 +27,8 @@ module sfl_tag_pipe
     output logic pipe_stall,
 
     // RESPONSE UNIT
-    output logic  [OpcodeBits-1:0] pipe_rsp_opcode_p1,
-    output part_t                  pipe_rsp_partition_p1,
+    output logic  [OpcodeBits-1:0] pipe_rsp_opcode_p0,
+    output part_t                  pipe_rsp_partition_p0,
     input  part_t                  rsp_pipe_partition_p1,
     output logic                   pipe_rsp_slot_reserve_p0,
     output logic                   pipe_rsp_slot_release_p3,
@@ -104,7 +104,11 @@ module sfl_tag_pipe
     stage_p1_d.slot_ok = pipe_rsp_slot_reserve_p0;
   end
 
-  // The write tracker keeps its own copy of the P1 lookup, loaded with the same enable.
+  // The write tracker and the response unit keep their own copies of the P1 lookups, loaded with
+  // the same enable.
+  assign pipe_rsp_opcode_p0 = op_p0.req.opcode;
+  assign pipe_rsp_partition_p0 = op_p0.req.partition;
+
   always_comb begin
     pipe_wbb_lookup_p0 = '0;
     pipe_wbb_lookup_p0.valid = mesh_p0 && !stage_p1_d.kind.unknown;
@@ -202,8 +206,6 @@ module sfl_tag_pipe
   end
 
   // stash partition override in the response unit
-  assign pipe_rsp_opcode_p1 = op_p1.req.opcode;
-  assign pipe_rsp_partition_p1 = op_p1.req.partition;
   assign part_p1 = rsp_pipe_partition_p1;
 
   // predictor row, read only when the row moves into P2 with its op

@@ -17,8 +17,9 @@ module tb_sfl_stash_rsp;
   logic                        clk;
   logic                        rst_n;
   cfg_t                        cfg;
-  logic       [OpcodeBits-1:0] pipe_rsp_opcode_p1;
-  part_t                       pipe_rsp_partition_p1;
+  logic                        pipe_stall;
+  logic       [OpcodeBits-1:0] pipe_rsp_opcode_p0;
+  part_t                       pipe_rsp_partition_p0;
   part_t                       rsp_pipe_partition_p1;
   logic                        pipe_rsp_slot_reserve_p0;
   logic                        pipe_rsp_slot_release_p3;
@@ -42,8 +43,9 @@ module tb_sfl_stash_rsp;
       .clk                     (clk),
       .rst_n                   (rst_n),
       .cfg                     (cfg),
-      .pipe_rsp_opcode_p1      (pipe_rsp_opcode_p1),
-      .pipe_rsp_partition_p1   (pipe_rsp_partition_p1),
+      .pipe_stall              (pipe_stall),
+      .pipe_rsp_opcode_p0      (pipe_rsp_opcode_p0),
+      .pipe_rsp_partition_p0   (pipe_rsp_partition_p0),
       .rsp_pipe_partition_p1   (rsp_pipe_partition_p1),
       .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
@@ -116,6 +118,10 @@ module tb_sfl_stash_rsp;
   int     cycle_count;
   int     errors;
   int     count_both_waiting;
+  logic   [OpcodeBits-1:0] opcode_p1;  // the request loaded at the last edge without a stall
+  part_t  partition_p1;
+  int     stash_overrides;
+  int     next_cycle_sends[2];  // responses popped in the cycle after their push
 
   task automatic check(logic ok, string message);
     if (!ok) begin
@@ -141,8 +147,10 @@ module tb_sfl_stash_rsp;
     cycle_count++;
 
     // STASH OVERRIDE
-    pipe_rsp_opcode_p1 = OpcodeBits'(rand64());
-    pipe_rsp_partition_p1 = part_t'(rand64());
+    // the P0 request is held in P1 by a stall
+    pipe_stall = rand_below(4) == 0;
+    pipe_rsp_opcode_p0 = rand_below(3) == 0 ? OP_STASH : OpcodeBits'(rand64());
+    pipe_rsp_partition_p0 = part_t'(rand64());
     if (rand_below(64) == 0) begin
       cfg.stash_override  = 1'(rand64());
       cfg.stash_partition = part_t'(rand64());
@@ -175,9 +183,11 @@ module tb_sfl_stash_rsp;
     #2;
 
     // OUTPUTS OF THIS CYCLE
-    expected_part = (pipe_rsp_opcode_p1 == OP_STASH && cfg.stash_override) ?
-        cfg.stash_partition : pipe_rsp_partition_p1;
+    expected_part = (opcode_p1 == OP_STASH && cfg.stash_override) ?
+        cfg.stash_partition : partition_p1;
     check(rsp_pipe_partition_p1 == expected_part, "stash partition override");
+    if (opcode_p1 == OP_STASH && cfg.stash_override && partition_p1 != cfg.stash_partition)
+      stash_overrides++;
 
     if (rsp_mshr_fill_freed) begin
       fill_freed++;
@@ -201,6 +211,10 @@ module tb_sfl_stash_rsp;
       else if (fill_expected.size() > 0 && fill_expected[0].rsp == sent) queue = 1;
       check(queue >= 0, $sformatf("response %0h is not the head of either queue", slice_rsp_txn_id
             ));
+      // popped in the cycle after its push, while its RAM write is in flight
+      if (queue >= 0 && (queue == 0 ? hit_expected[0].pushed : fill_expected[0].pushed) + 3 ==
+          cycle_count)
+        next_cycle_sends[queue]++;
       if (queue == 0) begin
         entry = hit_expected.pop_front();
         hit_sent++;
@@ -231,6 +245,12 @@ module tb_sfl_stash_rsp;
     release_last2 = release_last;
     release_last = release_slot;
     freed_last = rsp_hit_slot_freed;
+
+    // P1 COPY
+    if (!pipe_stall) begin
+      opcode_p1 = pipe_rsp_opcode_p0;
+      partition_p1 = pipe_rsp_partition_p0;
+    end
 
     // CREDIT MODEL
     if (mesh_rsp_credit && credit == CreditLimit && !slice_rsp_valid) drops++;
@@ -266,8 +286,13 @@ module tb_sfl_stash_rsp;
     cycle_count = 0;
     count_both_waiting = 0;
     cfg = '0;
-    pipe_rsp_opcode_p1 = '0;
-    pipe_rsp_partition_p1 = '0;
+    pipe_stall = 1'b0;
+    pipe_rsp_opcode_p0 = '0;
+    pipe_rsp_partition_p0 = '0;
+    opcode_p1 = '0;
+    partition_p1 = '0;
+    stash_overrides = 0;
+    next_cycle_sends = '{0, 0};
     pipe_rsp_slot_reserve_p0 = 1'b0;
     pipe_rsp_slot_release_p3 = 1'b0;
     data_rsp_push_valid_p5 = 1'b0;
@@ -326,9 +351,15 @@ module tb_sfl_stash_rsp;
           "%0d fill frees for %0d fill responses", fill_freed, fill_sent));
     check(fill_credit == FillCredits, "fill credits not all returned");
     check(count_both_waiting > 0, "round robin not exercised");
+    check(stash_overrides > 0, "stash override not exercised");
+    check(next_cycle_sends[0] > 0 && next_cycle_sends[1] > 0, $sformatf(
+          "%0d hit and %0d fill responses popped in the cycle after their push",
+          next_cycle_sends[0], next_cycle_sends[1]));
 
     $display("hit responses %0d fill responses %0d credits dropped %0d both waiting %0d", hit_sent,
              fill_sent, drops, count_both_waiting);
+    $display("stash overrides %0d, popped in the cycle after the push %0d hit %0d fill",
+             stash_overrides, next_cycle_sends[0], next_cycle_sends[1]);
     if (errors == 0) begin
       $display("PASS tb_sfl_stash_rsp");
       $finish;

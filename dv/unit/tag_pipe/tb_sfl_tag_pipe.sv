@@ -39,8 +39,8 @@ module tb_sfl_tag_pipe
   logic                                   data_pipe_stall_req;
   logic                                   ingress_pipe_stall_req;
   logic                                   pipe_stall;
-  logic              [    OpcodeBits-1:0] pipe_rsp_opcode_p1;
-  part_t                                  pipe_rsp_partition_p1;
+  logic              [    OpcodeBits-1:0] pipe_rsp_opcode_p0;
+  part_t                                  pipe_rsp_partition_p0;
   part_t                                  rsp_pipe_partition_p1;
   logic                                   pipe_rsp_slot_reserve_p0;
   logic                                   pipe_rsp_slot_release_p3;
@@ -92,8 +92,8 @@ module tb_sfl_tag_pipe
       .data_pipe_stall_req     (data_pipe_stall_req),
       .ingress_pipe_stall_req  (ingress_pipe_stall_req),
       .pipe_stall              (pipe_stall),
-      .pipe_rsp_opcode_p1      (pipe_rsp_opcode_p1),
-      .pipe_rsp_partition_p1   (pipe_rsp_partition_p1),
+      .pipe_rsp_opcode_p0      (pipe_rsp_opcode_p0),
+      .pipe_rsp_partition_p0   (pipe_rsp_partition_p0),
       .rsp_pipe_partition_p1   (rsp_pipe_partition_p1),
       .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
@@ -314,8 +314,22 @@ module tb_sfl_tag_pipe
   end
 
   // RESPONSE UNIT
-  assign rsp_pipe_partition_p1 = (pipe_rsp_opcode_p1 == OP_STASH && cfg.stash_override) ?
-                                 cfg.stash_partition : pipe_rsp_partition_p1;
+  // The override answers from its own copy of the P1 request, loaded like the tracker's.
+  logic [OpcodeBits-1:0] rsp_opcode_p1;
+  part_t                 rsp_partition_p1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_opcode_p1    <= '0;
+      rsp_partition_p1 <= '0;
+    end else if (!pipe_stall) begin
+      rsp_opcode_p1    <= pipe_rsp_opcode_p0;
+      rsp_partition_p1 <= pipe_rsp_partition_p0;
+    end
+  end
+
+  assign rsp_pipe_partition_p1 = (rsp_opcode_p1 == OP_STASH && cfg.stash_override) ?
+                                 cfg.stash_partition : rsp_partition_p1;
   assign rsp_pipe_slot_available = slots_free > 0 && !slot_block;
 
   // TAG RAM ACCESS FOR CHECKS AND INJECTION
@@ -1117,6 +1131,8 @@ module tb_sfl_tag_pipe
               "MSHR lookup");
           check(wbb_lookup_p1.addr == st_p1.op.req.addr && wbb_lookup_p1.set == st_p1.set,
                 "tracker lookup address");
+          check(rsp_opcode_p1 == st_p1.op.req.opcode &&
+                rsp_partition_p1 == st_p1.op.req.partition, "stash override request");
           check(pipe_pred_lookup_p1.valid == advance, "predictor lookup valid");
           check(pipe_pred_lookup_p1.row == {cfg.part_group[rsp_pipe_partition_p1], pred_fold(
                 st_p1.op.req.signature, st_p1.op.req.prefetch)}, "predictor row");
