@@ -51,14 +51,14 @@ set unit_port_budgets {
     {output 945 axi_read_err_event {16-21}}
     {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-89}}
     {output 1025 axi_read_err_event {5}}
-    {output 820 axi_wbb_write_req_ready {}}
+    {output 795 axi_wbb_write_req_ready {}}
     {output 1025 axi_wbb_write_rsp {0}}
-    {output 1210 axi_wbb_write_rsp {1}}
+    {output 1220 axi_wbb_write_rsp {2 4}}
     {output 1225 axi_wbb_write_rsp {3}}
-    {output 1230 axi_wbb_write_rsp {2 6}}
-    {output 1240 axi_wbb_write_rsp {4}}
-    {output 1250 axi_wbb_write_rsp {5}}
-    {output 1235 axi_wbb_write_rsp_valid {}}
+    {output 1230 axi_wbb_write_rsp {5}}
+    {output 1235 axi_wbb_write_rsp {6}}
+    {output 1255 axi_wbb_write_rsp {1}}
+    {output 1220 axi_wbb_write_rsp_valid {}}
     {output 910 axi_write_err_event {45-83}}
     {output 930 axi_write_err_event {85}}
     {output 935 axi_write_err_event {8-9}}
@@ -70,12 +70,12 @@ set unit_port_budgets {
     {input 1165 mshr_axi_read_req {9 17 20 25 30 43 47}}
     {input 885 mshr_axi_read_req_valid {}}
     {input 1555 mshr_axi_read_rsp_ready {}}
-    {input 760 wbb_axi_write_req {584-591 593-625}}
-    {input 765 wbb_axi_write_req {592}}
+    {input 760 wbb_axi_write_req {584 589 591-594 609 613 625}}
+    {input 765 wbb_axi_write_req {585-588 590 595-608 610-612 614-624}}
     {input 800 wbb_axi_write_req {0-583}}
-    {input 960 wbb_axi_write_req {626-629 631}}
-    {input 965 wbb_axi_write_req {630}}
-    {input 530 wbb_axi_write_req_valid {}}
+    {input 960 wbb_axi_write_req {626-630}}
+    {input 965 wbb_axi_write_req {631}}
+    {input 545 wbb_axi_write_req_valid {}}
   }
   sfl_data_array {
     {output 935 data_err_event {86}}
@@ -89,40 +89,39 @@ set unit_port_budgets {
     {output 1010 data_ingress_wdb_read_p4 {0-4}}
     {output 1565 data_ingress_wdb_read_p4 {5}}
     {output 1110 data_mshr_fill_ready {}}
-    {output 1570 data_pipe_stall_req {}}
-    {output 285 data_rsp_push_p5 {24}}
-    {output 290 data_rsp_push_p5 {10 39 70}}
+    {output 1580 data_pipe_stall_req {}}
+    {output 290 data_rsp_push_p5 {10 24 39 70}}
     {output 305 data_rsp_push_p5 {11}}
     {output 310 data_rsp_push_p5 {25 56}}
-    {output 315 data_rsp_push_p5 {37 40 53-55 68 71}}
-    {output 320 data_rsp_push_p5 {22}}
-    {output 325 data_rsp_push_p5 {38 42 45 62-64}}
-    {output 330 data_rsp_push_p5 {9 15-18 23 27 30-33 46-48 58 69}}
-    {output 335 data_rsp_push_p5 {12 61}}
+    {output 315 data_rsp_push_p5 {40 54-55 68 71}}
+    {output 320 data_rsp_push_p5 {22 37 53}}
+    {output 325 data_rsp_push_p5 {62-63}}
+    {output 330 data_rsp_push_p5 {15-16 18 23 27 30-33 38 42 45-48 58 64 69}}
+    {output 335 data_rsp_push_p5 {9 12 17 61}}
     {output 340 data_rsp_push_p5 {19 34 65}}
-    {output 345 data_rsp_push_p5 {59-60 84 86}}
-    {output 350 data_rsp_push_p5 {8 13 21 29 35-36 43-44 66-67}}
-    {output 355 data_rsp_push_p5 {14 20 28 98 168 184 199 284 312}}
-    {output 360 data_rsp_push_p5 {73 99 102-103 136 139 143 145 149 153-155 160 164 169 171-173 175 190-191 272-273 285 287 297-298 300 302-303 313 318-319}}
-    {output 365 data_rsp_push_p5 {1 41 140 144 147-148 150 156-157 174 188-189 192 268-269 281 286 288 299 301 314 317}}
-    {output 370 data_rsp_push_p5 {26 76 85 92 97 100 107 170 178-180 183 267 276 279-280 289 292-295 304 311}}
-    {output 375 data_rsp_push_p5 {50-52 77 82 91 105-106 112 121-123 128 137-138 151-152 166-167 177 181-182 271 296 306-307 310 320 327}}
+    {output 345 data_rsp_push_p5 {84 86}}
+    {output 350 data_rsp_push_p5 {8 13 21 29 35-36 43-44 59-60 66-67}}
+    {output 355 data_rsp_push_p5 {14 20 28 98 184 199 312}}
+    {output 360 data_rsp_push_p5 {73 99 102-103 136 139 143 145 149 153-155 160 164 168-169 171-173 175 190-191 272-273 284-285 287 297-298 300 302-303 313 318-319}}
+    {output 365 data_rsp_push_p5 {1 144 147-148 150 174 189 268-269 281 286 288 299 301 314 317}}
+    {output 370 data_rsp_push_p5 {41 76 85 92 97 100 107 140 156-157 170 180 183 188 192 276 279-280 289 292-295}}
+    {output 375 data_rsp_push_p5 {26 50-52 77 82 91 105-106 112 121-123 128 137-138 151-152 166-167 177-179 181-182 267 271 296 304 306-307 310-311 320 327}}
     {output 380 data_rsp_push_p5 {72 163 165 176 305 308-309}}
-    {output 385 data_rsp_push_p5 {57 80-81 95-96 110-111 113-114 116-119 126-127 162}}
-    {output 390 data_rsp_push_p5 {49 74 83 87-88 101 115 141-142 158-159 185-187 270 282-283 315-316 333-334 342 344 347-348 357 359 363 390}}
-    {output 395 data_rsp_push_p5 {146 161 195-197 241 332 336 338 343 346 351-353 361 364 366 368 379 382 456 469 484 500}}
-    {output 400 data_rsp_push_p5 {4 193-194 198 243 256 264-266 274-275 278 330 358 388 391 461-462 468 475-477 483 490-492 506 508}}
-    {output 405 data_rsp_push_p5 {75 78-79 89-90 93-94 104 108-109 120 124-125 135 209 224 239 242 246-247 255 277 290-291 321-326 367 384 466-467 481-482 496 498 512}}
-    {output 410 data_rsp_push_p5 {0 202 216 218 223 231 233 394 397 406 409-411 413 421 425-426 441 443-444 452 499}}
-    {output 415 data_rsp_push_p5 {130-131 133 206-208 221 230 236 238 252 393 396 408 423 438 454 457 463 478 493 497 509}}
-    {output 420 data_rsp_push_p5 {129 132 134 201 210-211 215 222 225-227 249 254 329 331 340-341 345 349 355-356 360 362 369-370 373 376-378 380 386-387 389 400-402 415-416 429-432 437 446-447 459 488}}
-    {output 425 data_rsp_push_p5 {203 212 214 229 232 237 240 253 337 339 354 383 385 398 404-405 420 428 439 450-451 458 470-473 485-487 501-503}}
-    {output 430 data_rsp_push_p5 {200 213 228 244-245 365 392 460 474 489 504-505 507}}
-    {output 435 data_rsp_push_p5 {2 328 335 371-372 374-375 412 418-419 442 449 464-465 494 510-511}}
-    {output 440 data_rsp_push_p5 {3 204-205 217 219 234 248 263 350 381 395 424 427 440 479-480 495}}
-    {output 445 data_rsp_push_p5 {7 250 403 407 422 434-436 453 455}}
-    {output 450 data_rsp_push_p5 {220 235 251 260 417}}
-    {output 455 data_rsp_push_p5 {257 261 399 414 445 448 516-517 519}}
+    {output 385 data_rsp_push_p5 {57 80-81 95-96 110-111 113 116 126-127 162}}
+    {output 390 data_rsp_push_p5 {49 74 83 87-88 101 114-115 117-119 158-159 270 282-283 315-316 333-334 347-348 359 363 390}}
+    {output 395 data_rsp_push_p5 {141-142 146 161 185-187 195-197 241 332 336 338 342-344 346 351-353 357 361 364 366 368 379 382 469 500}}
+    {output 400 data_rsp_push_p5 {4 193-194 198 243 256 264-266 274-275 278 330 358 388 391 456 461-462 475-477 484 490-492 506 508}}
+    {output 405 data_rsp_push_p5 {75 78-79 89-90 93-94 104 108-109 120 124-125 135 209 224 239 242 246-247 277 290-291 322-324 326 367 384 466-468 481-483 496 498 512}}
+    {output 410 data_rsp_push_p5 {0 202 216 218 233 255 321 325 397 410-411 413 425-426 441 443-444 499}}
+    {output 415 data_rsp_push_p5 {130-131 133 207-208 221 223 230-231 238 252 393-394 396 406 408-409 421 423 438 452 454 457 478 493 497}}
+    {output 420 data_rsp_push_p5 {129 132 134 201 206 210-211 215 222 226-227 236 249 254 329 331 340-341 345 349 355-356 360 362 369-370 373 376-378 380 386-387 389 401-402 415-416 429-432 437 446-447 459 463 488 509}}
+    {output 425 data_rsp_push_p5 {203 212 214 225 232 237 240 253 339 354 385 400 405 420 428 439 470-471 473 486 501-503}}
+    {output 430 data_rsp_push_p5 {200 213 228-229 244-245 337 365 383 392 398 404 450-451 458 460 472 474 485 487 489 504-505 507}}
+    {output 435 data_rsp_push_p5 {2 328 335 371-372 374-375 418-419 442 449 464-465 494 510-511}}
+    {output 440 data_rsp_push_p5 {3 217 219 248 263 350 381 412 424 427 440 479-480 495}}
+    {output 445 data_rsp_push_p5 {7 204-205 234 250 395 403 407 422 434-436 453 455}}
+    {output 450 data_rsp_push_p5 {220 235 251 260}}
+    {output 455 data_rsp_push_p5 {257 261 399 414 417 445 448 516-517 519}}
     {output 460 data_rsp_push_p5 {259 433 513 518}}
     {output 465 data_rsp_push_p5 {5 514-515}}
     {output 475 data_rsp_push_p5 {6}}
@@ -130,7 +129,7 @@ set unit_port_budgets {
     {output 485 data_rsp_push_p5 {258}}
     {output 870 data_rsp_push_p5 {533}}
     {output 950 data_rsp_push_p5 {520-532}}
-    {output 1125 data_rsp_push_valid_p5 {}}
+    {output 1040 data_rsp_push_valid_p5 {}}
     {output 240 data_wbb_data_p5 {74 103}}
     {output 245 data_wbb_data_p5 {88 134}}
     {output 250 data_wbb_data_p5 {89}}
@@ -198,26 +197,28 @@ set unit_port_budgets {
     {input 1030 pipe_data_cmd_p3 {26-30}}
     {input 1035 pipe_data_cmd_p3 {1-12}}
     {input 1065 pipe_data_cmd_p3 {86}}
-    {input 1085 pipe_data_cmd_p3 {79 84}}
-    {input 1090 pipe_data_cmd_p3 {0 85}}
-    {input 1095 pipe_data_cmd_p3 {80-83}}
-    {input 1165 pipe_data_cmd_p3 {24}}
-    {input 1185 pipe_data_cmd_p3 {13}}
-    {input 1245 pipe_data_cmd_p3 {15}}
+    {input 1085 pipe_data_cmd_p3 {0 84}}
+    {input 1090 pipe_data_cmd_p3 {79}}
+    {input 1095 pipe_data_cmd_p3 {80-83 85}}
+    {input 1130 pipe_data_cmd_p3 {24}}
+    {input 1180 pipe_data_cmd_p3 {13}}
+    {input 1210 pipe_data_cmd_p3 {15}}
     {input 1345 pipe_data_cmd_p3 {17}}
-    {input 1350 pipe_data_cmd_p3 {16 18-20}}
-    {input 1520 pipe_data_cmd_p3 {32}}
-    {input 1535 pipe_data_cmd_p3 {21}}
+    {input 1350 pipe_data_cmd_p3 {18-20}}
+    {input 1365 pipe_data_cmd_p3 {16}}
+    {input 1515 pipe_data_cmd_p3 {32}}
+    {input 1530 pipe_data_cmd_p3 {21}}
+    {input 1540 pipe_data_cmd_p3 {77}}
     {input 1545 pipe_data_cmd_p3 {14 22-23 87}}
+    {input 1550 pipe_data_cmd_p3 {78}}
     {input 1555 pipe_data_cmd_p3 {25 31}}
-    {input 1565 pipe_data_cmd_p3 {76-77}}
-    {input 1585 pipe_data_cmd_p3 {75}}
-    {input 1600 pipe_data_cmd_p3 {78}}
-    {input 1620 pipe_data_cmd_p3 {41-47}}
-    {input 1625 pipe_data_cmd_p3 {48}}
-    {input 1635 pipe_data_cmd_p3 {33-39}}
-    {input 1640 pipe_data_cmd_p3 {40}}
-    {input 1655 pipe_data_cmd_p3 {49-74}}
+    {input 1570 pipe_data_cmd_p3 {75-76}}
+    {input 1610 pipe_data_cmd_p3 {47-48}}
+    {input 1615 pipe_data_cmd_p3 {41-45}}
+    {input 1620 pipe_data_cmd_p3 {46}}
+    {input 1625 pipe_data_cmd_p3 {39-40}}
+    {input 1630 pipe_data_cmd_p3 {33-37}}
+    {input 1635 pipe_data_cmd_p3 {38 49-74}}
     {input 995 pipe_stall {}}
   }
   sfl_err_rec {
@@ -228,8 +229,8 @@ set unit_port_budgets {
     {input 965 err_events {359}}
     {input 975 err_events {719}}
     {input 990 err_events {89}}
-    {input 1015 err_events {175 181-184}}
-    {input 1020 err_events {16-27 32-39 85 87 188-190 193-195 212-219 223-264 310 625 638-640 646-657 673-714}}
+    {input 1015 err_events {181-184}}
+    {input 1020 err_events {16-27 32-39 85 87 175 188-190 193-195 212-219 223-264 310 625 638-640 646-657 673-714}}
     {input 1025 err_events {43-84 180 191-192 208-211 265 267 302-309 311-312}}
     {input 1035 err_events {376-381 466-471}}
     {input 1040 err_events {86 368-369 493-494 534}}
@@ -241,17 +242,19 @@ set unit_port_budgets {
     {input 1070 err_events {495-524}}
     {input 1075 err_events {525-533 718}}
     {input 1085 err_events {127 404-443}}
-    {input 1090 err_events {122 128}}
-    {input 1095 err_events {98-100 125}}
-    {input 1100 err_events {123-124 126}}
-    {input 1105 err_events {96}}
-    {input 1115 err_events {90 97 106-112 117-121 178}}
+    {input 1090 err_events {122}}
+    {input 1095 err_events {125 128}}
+    {input 1100 err_events {98-100 123-124 126}}
+    {input 1110 err_events {96}}
+    {input 1115 err_events {90 97 106-112 117 133-134 178}}
     {input 1120 err_events {176}}
-    {input 1125 err_events {133-134}}
-    {input 1130 err_events {135-174}}
+    {input 1130 err_events {118-121}}
+    {input 1135 err_events {135-144 147-149 152 158-159 162 166 168-170}}
+    {input 1140 err_events {145-146 150 165 167 171-174}}
+    {input 1150 err_events {151 153-157 160-161 163-164}}
     {input 1155 err_events {113-116}}
-    {input 1165 err_events {91-95}}
-    {input 1315 err_events {179}}
+    {input 1170 err_events {91-95}}
+    {input 1300 err_events {179}}
     {output 970 err_regs_status {39}}
     {output 975 err_regs_status {24 35 40-41 43 99}}
     {output 980 err_regs_status {37 102 120}}
@@ -306,12 +309,8 @@ set unit_port_budgets {
     {output 1060 ingress_mshr_wdb_grant {}}
     {output 705 ingress_pipe_op_p0 {64}}
     {output 735 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
-    {output 750 ingress_pipe_op_p0 {69-71 78-81}}
-    {output 765 ingress_pipe_op_p0 {110-137}}
-    {output 790 ingress_pipe_op_p0 {138}}
-    {output 850 ingress_pipe_op_p0 {94-100 102-108}}
+    {output 750 ingress_pipe_op_p0 {69-71}}
     {output 860 ingress_pipe_op_p0 {140 142}}
-    {output 870 ingress_pipe_op_p0 {101 109}}
     {output 875 ingress_pipe_op_p0 {143}}
     {output 885 ingress_pipe_op_p0 {54-55}}
     {output 890 ingress_pipe_op_p0 {141}}
@@ -320,18 +319,22 @@ set unit_port_budgets {
     {output 915 ingress_pipe_op_p0 {28-51 53 139}}
     {output 920 ingress_pipe_op_p0 {52}}
     {output 930 ingress_pipe_op_p0 {0-2}}
-    {output 950 ingress_pipe_op_p0 {8-10}}
-    {output 965 ingress_pipe_op_p0 {4-7}}
-    {output 975 ingress_pipe_op_p0 {11}}
-    {output 1005 ingress_pipe_op_p0 {12-18}}
-    {output 1010 ingress_pipe_op_p0 {20-26}}
-    {output 1030 ingress_pipe_op_p0 {19 27}}
-    {output 1040 ingress_pipe_op_p0 {57}}
-    {output 1045 ingress_pipe_op_p0 {56}}
-    {output 1070 ingress_pipe_op_p0 {58}}
-    {output 1310 ingress_pipe_op_p0 {146}}
-    {output 1325 ingress_pipe_op_p0 {145}}
-    {output 1605 ingress_pipe_stall_req {}}
+    {output 975 ingress_pipe_op_p0 {78-81 110-111 118-133 135}}
+    {output 980 ingress_pipe_op_p0 {112-117 134 136-137}}
+    {output 995 ingress_pipe_op_p0 {138}}
+    {output 1025 ingress_pipe_op_p0 {101 109}}
+    {output 1035 ingress_pipe_op_p0 {94-100 102-108}}
+    {output 1190 ingress_pipe_op_p0 {11}}
+    {output 1200 ingress_pipe_op_p0 {8-10}}
+    {output 1220 ingress_pipe_op_p0 {4-7}}
+    {output 1225 ingress_pipe_op_p0 {19}}
+    {output 1230 ingress_pipe_op_p0 {27}}
+    {output 1235 ingress_pipe_op_p0 {12-18}}
+    {output 1240 ingress_pipe_op_p0 {20-26 57}}
+    {output 1245 ingress_pipe_op_p0 {56}}
+    {output 1285 ingress_pipe_op_p0 {58 145}}
+    {output 1295 ingress_pipe_op_p0 {146}}
+    {output 1620 ingress_pipe_stall_req {}}
     {output 905 ingress_req_err_event {88}}
     {output 925 ingress_req_err_event {86}}
     {output 960 ingress_req_err_event {8-10 16-27 43-84}}
@@ -376,18 +379,18 @@ set unit_port_budgets {
     {input 1105 mshr_ingress_wdb_read {0-4}}
     {input 880 pipe_ingress_hold {}}
     {input 1050 pipe_ingress_outcome_p3 {11-15}}
-    {input 1130 pipe_ingress_outcome_p3 {0}}
-    {input 1170 pipe_ingress_outcome_p3 {1}}
-    {input 1190 pipe_ingress_outcome_p3 {2}}
-    {input 1275 pipe_ingress_outcome_p3 {3}}
-    {input 1300 pipe_ingress_outcome_p3 {5}}
-    {input 1340 pipe_ingress_outcome_p3 {4}}
+    {input 1120 pipe_ingress_outcome_p3 {0}}
+    {input 1160 pipe_ingress_outcome_p3 {1}}
+    {input 1180 pipe_ingress_outcome_p3 {2}}
+    {input 1260 pipe_ingress_outcome_p3 {3}}
+    {input 1290 pipe_ingress_outcome_p3 {5}}
+    {input 1330 pipe_ingress_outcome_p3 {4}}
     {input 1350 pipe_ingress_outcome_p3 {16}}
     {input 1400 pipe_ingress_outcome_p3 {7}}
-    {input 1425 pipe_ingress_outcome_p3 {8}}
+    {input 1420 pipe_ingress_outcome_p3 {8}}
     {input 1450 pipe_ingress_outcome_p3 {6}}
     {input 1465 pipe_ingress_outcome_p3 {10}}
-    {input 1535 pipe_ingress_outcome_p3 {9}}
+    {input 1530 pipe_ingress_outcome_p3 {9}}
     {input 995 pipe_stall {}}
     {input 525 wake {3-4 19-20 35-36 51-52}}
     {input 530 wake {12 28 44 60}}
@@ -460,34 +463,34 @@ set unit_port_budgets {
     {output 1230 maint_sampler_rotate {}}
     {output 980 maint_status {40}}
     {output 1000 maint_status {0}}
-    {output 1020 maint_status {35}}
+    {output 1020 maint_status {23 35}}
     {output 1030 maint_status {1 29 34}}
-    {output 1035 maint_status {18 23 36}}
-    {output 1040 maint_status {26 37-38}}
-    {output 1045 maint_status {22}}
-    {output 1050 maint_status {20 33}}
-    {output 1055 maint_status {28}}
-    {output 1060 maint_status {21 30}}
-    {output 1065 maint_status {19}}
-    {output 1070 maint_status {24 27 31}}
-    {output 1075 maint_status {25}}
+    {output 1035 maint_status {27 36}}
+    {output 1040 maint_status {37-38}}
+    {output 1045 maint_status {19 28}}
+    {output 1050 maint_status {22}}
+    {output 1055 maint_status {24}}
+    {output 1060 maint_status {18 21 30}}
+    {output 1070 maint_status {26 31}}
+    {output 1075 maint_status {20 25 32}}
     {output 1080 maint_status {2 4-5 13}}
     {output 1085 maint_status {3 9 12 16-17}}
     {output 1090 maint_status {6-8 10-11 14-15}}
-    {output 1115 maint_status {32}}
-    {output 1590 maint_status {39}}
-    {input 1275 pipe_maint_outcome_p3 {19}}
-    {input 1390 pipe_maint_outcome_p3 {3-6}}
-    {input 1415 pipe_maint_outcome_p3 {1}}
-    {input 1430 pipe_maint_outcome_p3 {2}}
-    {input 1460 pipe_maint_outcome_p3 {15}}
-    {input 1465 pipe_maint_outcome_p3 {8-13}}
-    {input 1475 pipe_maint_outcome_p3 {0}}
-    {input 1490 pipe_maint_outcome_p3 {18}}
-    {input 1530 pipe_maint_outcome_p3 {16}}
-    {input 1535 pipe_maint_outcome_p3 {17}}
+    {output 1120 maint_status {33}}
+    {output 1595 maint_status {39}}
+    {input 1210 pipe_maint_outcome_p3 {19}}
+    {input 1380 pipe_maint_outcome_p3 {4 6}}
+    {input 1385 pipe_maint_outcome_p3 {3}}
+    {input 1395 pipe_maint_outcome_p3 {5}}
+    {input 1410 pipe_maint_outcome_p3 {1}}
+    {input 1420 pipe_maint_outcome_p3 {18}}
+    {input 1425 pipe_maint_outcome_p3 {2}}
+    {input 1455 pipe_maint_outcome_p3 {8-13}}
+    {input 1460 pipe_maint_outcome_p3 {0 15}}
+    {input 1520 pipe_maint_outcome_p3 {16}}
+    {input 1530 pipe_maint_outcome_p3 {17}}
     {input 1555 pipe_maint_outcome_p3 {14}}
-    {input 1590 pipe_maint_outcome_p3 {7}}
+    {input 1585 pipe_maint_outcome_p3 {7}}
     {input 1020 pred_init_done {}}
     {input 1005 pred_maint_flush_done {}}
     {input 785 regs_maint_cmd {7}}
@@ -505,10 +508,10 @@ set unit_port_budgets {
     {input 1375 regs_maint_cmd {2-3}}
     {input 1390 regs_maint_cmd {1}}
     {input 1015 sampler_init_done {}}
-    {input 1015 wbb_tracker_busy {0-10 12-14 16-29 32-36 38-43 45-49 53 56 60 62-63}}
-    {input 1020 wbb_tracker_busy {58-59}}
-    {input 1025 wbb_tracker_busy {15 30-31 37 50-52 54-55 61}}
-    {input 1030 wbb_tracker_busy {11 44 57}}
+    {input 1015 wbb_tracker_busy {1-4 6-7 9-10 12-14 16-21 23 25-29 34-35 40 42 44 46-47 55 57 59}}
+    {input 1020 wbb_tracker_busy {5 22 33 41 43 45 48-50 52-54 56 58 60}}
+    {input 1025 wbb_tracker_busy {0 11 24 31 36-39 61-63}}
+    {input 1030 wbb_tracker_busy {8 15 30 32 51}}
     {input 910 wbb_tracker_error {19 31 40 47}}
     {input 915 wbb_tracker_error {0 3 9 11-14 22-23 27-29 36-38 41 44-46 48 50 52 57 59-60 63}}
     {input 920 wbb_tracker_error {2 5 20 62}}
@@ -609,21 +612,20 @@ set unit_port_budgets {
     {output 880 mshr_ingress_wdb_read {0-3}}
     {output 1345 mshr_ingress_wdb_read {5}}
     {output 1555 mshr_pipe_free_count {0}}
-    {output 1565 mshr_pipe_free_count {2-3}}
-    {output 1585 mshr_pipe_free_count {1 5}}
-    {output 1590 mshr_pipe_free_count {4}}
-    {output 1595 mshr_pipe_free_count {6}}
-    {output 1090 mshr_pipe_free_index {2}}
+    {output 1565 mshr_pipe_free_count {3}}
+    {output 1570 mshr_pipe_free_count {2}}
+    {output 1590 mshr_pipe_free_count {1 4-5}}
+    {output 1600 mshr_pipe_free_count {6}}
+    {output 1085 mshr_pipe_free_index {2}}
     {output 1100 mshr_pipe_free_index {1}}
-    {output 1120 mshr_pipe_free_index {0}}
-    {output 1205 mshr_pipe_free_index {3}}
-    {output 1210 mshr_pipe_free_index {5}}
-    {output 1235 mshr_pipe_free_index {4}}
+    {output 1115 mshr_pipe_free_index {0}}
+    {output 1195 mshr_pipe_free_index {3}}
+    {output 1200 mshr_pipe_free_index {5}}
+    {output 1230 mshr_pipe_free_index {4}}
     {output 1475 mshr_pipe_join_ok_p3 {}}
-    {output 405 mshr_pipe_lookup_p1 {22}}
-    {output 430 mshr_pipe_lookup_p1 {1-6 8-9 11-12 14}}
-    {output 435 mshr_pipe_lookup_p1 {0 13 15}}
-    {output 440 mshr_pipe_lookup_p1 {7 10}}
+    {output 405 mshr_pipe_lookup_p1 {2 4 9 22}}
+    {output 410 mshr_pipe_lookup_p1 {0-1 3 5-6 8 11-12 14}}
+    {output 415 mshr_pipe_lookup_p1 {7 10 13 15}}
     {output 445 mshr_pipe_lookup_p1 {20}}
     {output 475 mshr_pipe_lookup_p1 {21}}
     {output 500 mshr_pipe_lookup_p1 {19}}
@@ -632,7 +634,7 @@ set unit_port_budgets {
     {output 635 mshr_pipe_lookup_p1 {16}}
     {output 965 mshr_rsp_fill_push {0-532}}
     {output 1025 mshr_rsp_fill_push {533}}
-    {output 1150 mshr_rsp_fill_push_valid {}}
+    {output 1065 mshr_rsp_fill_push_valid {}}
     {input 720 pipe_mshr_check_p2 {45}}
     {input 740 pipe_mshr_check_p2 {43}}
     {input 765 pipe_mshr_check_p2 {48}}
@@ -651,53 +653,52 @@ set unit_port_budgets {
     {input 975 pipe_mshr_check_p2 {0}}
     {input 980 pipe_mshr_check_p2 {4}}
     {input 985 pipe_mshr_check_p2 {1 24}}
-    {input 1065 pipe_mshr_check_p2 {50}}
-    {input 1405 pipe_mshr_check_p2 {49}}
+    {input 1075 pipe_mshr_check_p2 {50}}
+    {input 1385 pipe_mshr_check_p2 {49}}
     {input 920 pipe_mshr_cmd_p3 {17}}
-    {input 950 pipe_mshr_cmd_p3 {71}}
-    {input 955 pipe_mshr_cmd_p3 {40-41 72}}
-    {input 960 pipe_mshr_cmd_p3 {31 35 37 39 42-44 47 49 53 65 67-69}}
-    {input 965 pipe_mshr_cmd_p3 {33 36 38 45-46 48 50-52 54-64 66 70}}
-    {input 970 pipe_mshr_cmd_p3 {32 34}}
-    {input 985 pipe_mshr_cmd_p3 {30}}
-    {input 1010 pipe_mshr_cmd_p3 {23 28-29}}
-    {input 1020 pipe_mshr_cmd_p3 {24-27}}
+    {input 950 pipe_mshr_cmd_p3 {49 53 65 69 71}}
+    {input 955 pipe_mshr_cmd_p3 {40-44 48 51-52 54-55 58-59 61-63 70 72}}
+    {input 960 pipe_mshr_cmd_p3 {33 35 39 47 67-68}}
+    {input 965 pipe_mshr_cmd_p3 {31-32 34 36-38 45-46 50 56-57 60 64 66}}
+    {input 990 pipe_mshr_cmd_p3 {30}}
+    {input 1010 pipe_mshr_cmd_p3 {23 28}}
+    {input 1020 pipe_mshr_cmd_p3 {24-27 29}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
     {input 1245 pipe_mshr_cmd_p3 {79}}
     {input 1250 pipe_mshr_cmd_p3 {80}}
     {input 1260 pipe_mshr_cmd_p3 {74}}
-    {input 1265 pipe_mshr_cmd_p3 {77}}
-    {input 1270 pipe_mshr_cmd_p3 {73 78}}
+    {input 1265 pipe_mshr_cmd_p3 {73}}
+    {input 1270 pipe_mshr_cmd_p3 {77-78}}
     {input 1290 pipe_mshr_cmd_p3 {18}}
-    {input 1295 pipe_mshr_cmd_p3 {76}}
+    {input 1300 pipe_mshr_cmd_p3 {76}}
     {input 1305 pipe_mshr_cmd_p3 {75}}
     {input 1320 pipe_mshr_cmd_p3 {21-22}}
     {input 1325 pipe_mshr_cmd_p3 {19}}
     {input 1330 pipe_mshr_cmd_p3 {20}}
-    {input 415 pipe_mshr_lookup_p1 {4}}
-    {input 425 pipe_mshr_lookup_p1 {0-1 3 5 7}}
+    {input 410 pipe_mshr_lookup_p1 {4}}
+    {input 420 pipe_mshr_lookup_p1 {1 3 5 7}}
+    {input 425 pipe_mshr_lookup_p1 {0}}
     {input 430 pipe_mshr_lookup_p1 {51}}
-    {input 435 pipe_mshr_lookup_p1 {50 52-53}}
-    {input 440 pipe_mshr_lookup_p1 {2 6}}
+    {input 435 pipe_mshr_lookup_p1 {2 6 50 52-53}}
     {input 465 pipe_mshr_lookup_p1 {54}}
     {input 470 pipe_mshr_lookup_p1 {9}}
     {input 475 pipe_mshr_lookup_p1 {8}}
-    {input 505 pipe_mshr_lookup_p1 {15 17 19-20 23 25-26 30 42-43 46 48}}
-    {input 510 pipe_mshr_lookup_p1 {11-13 21 24 28-29 45 47}}
-    {input 515 pipe_mshr_lookup_p1 {10 18 22 27 31-32 36 39 44 49}}
-    {input 520 pipe_mshr_lookup_p1 {16 38}}
-    {input 525 pipe_mshr_lookup_p1 {14 34 37 41}}
+    {input 505 pipe_mshr_lookup_p1 {15 17 20 23 25-26 30 43 46 48}}
+    {input 510 pipe_mshr_lookup_p1 {11-13 19 21 24 28-29 42 45 47}}
+    {input 515 pipe_mshr_lookup_p1 {10 18 22 27 31-32 36 38-39 44 49}}
+    {input 520 pipe_mshr_lookup_p1 {16 37}}
+    {input 525 pipe_mshr_lookup_p1 {14 34 41}}
     {input 530 pipe_mshr_lookup_p1 {33 35 40}}
-    {input 660 pipe_mshr_lookup_p1 {55}}
-    {input 1045 rsp_mshr_fill_freed {}}
+    {input 705 pipe_mshr_lookup_p1 {55}}
+    {input 1040 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
-    {input 415 cfg {3}}
-    {input 430 cfg {4}}
-    {input 450 cfg {5}}
-    {input 465 cfg {6}}
-    {input 475 cfg {7}}
+    {input 405 cfg {3}}
+    {input 440 cfg {4}}
+    {input 460 cfg {5}}
+    {input 475 cfg {6}}
+    {input 485 cfg {7}}
     {input 500 cfg {2}}
     {input 505 cfg {1}}
     {input 595 cfg {14}}
@@ -837,36 +838,32 @@ set unit_port_budgets {
     {input 680 pipe_part_update_p3 {47-50}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1005 pipe_part_update_p3 {43}}
-    {input 1010 pipe_part_update_p3 {42 44}}
-    {input 1015 pipe_part_update_p3 {41 45}}
-    {input 1065 pipe_part_update_p3 {46 51}}
-    {input 1155 pipe_part_update_p3 {36}}
-    {input 1215 pipe_part_update_p3 {16}}
-    {input 1235 pipe_part_update_p3 {18 24}}
-    {input 1240 pipe_part_update_p3 {21}}
-    {input 1250 pipe_part_update_p3 {26 31}}
-    {input 1255 pipe_part_update_p3 {19}}
-    {input 1260 pipe_part_update_p3 {30}}
-    {input 1270 pipe_part_update_p3 {25}}
-    {input 1275 pipe_part_update_p3 {27}}
-    {input 1280 pipe_part_update_p3 {17 28-29}}
-    {input 1285 pipe_part_update_p3 {23}}
-    {input 1290 pipe_part_update_p3 {20}}
-    {input 1295 pipe_part_update_p3 {22}}
-    {input 1305 pipe_part_update_p3 {15}}
-    {input 1315 pipe_part_update_p3 {10}}
-    {input 1330 pipe_part_update_p3 {3}}
-    {input 1340 pipe_part_update_p3 {13}}
-    {input 1345 pipe_part_update_p3 {4 11}}
-    {input 1350 pipe_part_update_p3 {2}}
-    {input 1355 pipe_part_update_p3 {7}}
-    {input 1360 pipe_part_update_p3 {14}}
-    {input 1365 pipe_part_update_p3 {12}}
-    {input 1370 pipe_part_update_p3 {0 6 8}}
-    {input 1375 pipe_part_update_p3 {1}}
-    {input 1380 pipe_part_update_p3 {5}}
-    {input 1390 pipe_part_update_p3 {9}}
+    {input 1015 pipe_part_update_p3 {42 44-45}}
+    {input 1020 pipe_part_update_p3 {43}}
+    {input 1030 pipe_part_update_p3 {41}}
+    {input 1050 pipe_part_update_p3 {46}}
+    {input 1070 pipe_part_update_p3 {51}}
+    {input 1165 pipe_part_update_p3 {36}}
+    {input 1220 pipe_part_update_p3 {16}}
+    {input 1245 pipe_part_update_p3 {18 21 24}}
+    {input 1255 pipe_part_update_p3 {26 31}}
+    {input 1265 pipe_part_update_p3 {19 30}}
+    {input 1275 pipe_part_update_p3 {25}}
+    {input 1285 pipe_part_update_p3 {17 27}}
+    {input 1290 pipe_part_update_p3 {23 28-29}}
+    {input 1300 pipe_part_update_p3 {20 22}}
+    {input 1310 pipe_part_update_p3 {15}}
+    {input 1325 pipe_part_update_p3 {10}}
+    {input 1340 pipe_part_update_p3 {3}}
+    {input 1345 pipe_part_update_p3 {13}}
+    {input 1350 pipe_part_update_p3 {4}}
+    {input 1355 pipe_part_update_p3 {11}}
+    {input 1360 pipe_part_update_p3 {2}}
+    {input 1365 pipe_part_update_p3 {7 14}}
+    {input 1370 pipe_part_update_p3 {12}}
+    {input 1375 pipe_part_update_p3 {0 6 8}}
+    {input 1385 pipe_part_update_p3 {1 5}}
+    {input 1395 pipe_part_update_p3 {9}}
   }
   sfl_predictor {
     {input 435 cfg_live {69-70}}
@@ -890,9 +887,9 @@ set unit_port_budgets {
     {input 950 pipe_pred_lookup_p1 {4-6}}
     {input 960 pipe_pred_lookup_p1 {0-3}}
     {input 995 pipe_pred_lookup_p1 {7}}
-    {input 1370 pipe_pred_lookup_p1 {10}}
+    {input 1340 pipe_pred_lookup_p1 {10}}
     {input 1460 pipe_pred_lookup_p1 {8}}
-    {input 1495 pipe_pred_lookup_p1 {9}}
+    {input 1500 pipe_pred_lookup_p1 {9}}
     {output 925 pred_err_event {88}}
     {output 955 pred_err_event {32-39 41-42}}
     {output 960 pred_err_event {40}}
@@ -938,22 +935,23 @@ set unit_port_budgets {
     {input 1000 err_regs_status {37 120}}
     {input 1005 err_regs_status {24 40-41 43 99 102}}
     {input 1010 err_regs_status {35 39}}
-    {input 390 maint_status {39}}
-    {input 865 maint_status {32}}
+    {input 385 maint_status {39}}
+    {input 865 maint_status {33}}
     {input 890 maint_status {6-8 14-15}}
     {input 895 maint_status {9-12 16-17}}
     {input 900 maint_status {3-5 13}}
-    {input 905 maint_status {2}}
-    {input 910 maint_status {24-25 27 31}}
-    {input 915 maint_status {19}}
-    {input 925 maint_status {21 28 30}}
-    {input 930 maint_status {20 33}}
-    {input 935 maint_status {22}}
-    {input 940 maint_status {26 37}}
-    {input 945 maint_status {18 23 38}}
+    {input 905 maint_status {2 20 32}}
+    {input 910 maint_status {25-26}}
+    {input 915 maint_status {31}}
+    {input 920 maint_status {18 21}}
+    {input 925 maint_status {24 30}}
+    {input 930 maint_status {22}}
+    {input 935 maint_status {19}}
+    {input 940 maint_status {28 37}}
+    {input 945 maint_status {27 38}}
     {input 950 maint_status {29 34 36}}
     {input 955 maint_status {1}}
-    {input 960 maint_status {35}}
+    {input 960 maint_status {23 35}}
     {input 985 maint_status {0}}
     {input 1000 maint_status {40}}
     {input 845 part_regs_misses {52}}
@@ -1075,11 +1073,11 @@ set unit_port_budgets {
     {output 1385 regs_cfg {10 14 18 22 26 30 38}}
     {output 1475 regs_cfg {1}}
     {output 1480 regs_cfg {2}}
-    {output 1505 regs_cfg {7}}
-    {output 1515 regs_cfg {6}}
-    {output 1530 regs_cfg {5}}
-    {output 1550 regs_cfg {4}}
-    {output 1570 regs_cfg {3}}
+    {output 1495 regs_cfg {7}}
+    {output 1505 regs_cfg {6}}
+    {output 1525 regs_cfg {5}}
+    {output 1540 regs_cfg {4}}
+    {output 1575 regs_cfg {3}}
     {output 1055 regs_cfg_live {15}}
     {output 1060 regs_cfg_live {4-5 7 10 12-13 22-23 28 30-31}}
     {output 1065 regs_cfg_live {2 20-21 29 47 62}}
@@ -1152,11 +1150,10 @@ set unit_port_budgets {
     {input 1040 pipe_sampler_access_p3 {4-6 9-34}}
     {input 1050 pipe_sampler_access_p3 {0-3 7}}
     {input 1060 pipe_sampler_access_p3 {35-44}}
-    {input 1075 pipe_sampler_access_p3 {52}}
-    {input 1085 pipe_sampler_access_p3 {8}}
-    {input 1100 pipe_sampler_access_p3 {45 50-51}}
-    {input 1110 pipe_sampler_access_p3 {46-49}}
-    {input 1605 pipe_sampler_access_p3 {53}}
+    {input 1080 pipe_sampler_access_p3 {8 52}}
+    {input 1100 pipe_sampler_access_p3 {45 50}}
+    {input 1110 pipe_sampler_access_p3 {46-49 51}}
+    {input 1620 pipe_sampler_access_p3 {53}}
     {input 980 pred_sampler_train_ready {}}
     {output 965 sampler_init_done {}}
     {output 785 sampler_pred_train {15}}
@@ -1184,11 +1181,11 @@ set unit_port_budgets {
     {output 1030 sampler_regs_drops {14}}
   }
   sfl_stash_rsp {
-    {input 415 cfg {3}}
-    {input 430 cfg {4}}
-    {input 450 cfg {5}}
-    {input 465 cfg {6}}
-    {input 475 cfg {7}}
+    {input 405 cfg {3}}
+    {input 440 cfg {4}}
+    {input 460 cfg {5}}
+    {input 475 cfg {6}}
+    {input 485 cfg {7}}
     {input 500 cfg {2}}
     {input 505 cfg {1}}
     {input 595 cfg {14}}
@@ -1249,73 +1246,70 @@ set unit_port_budgets {
     {input 925 cfg {358}}
     {input 940 cfg {343}}
     {input 1030 data_rsp_push_p5 {520-532}}
-    {input 1115 data_rsp_push_p5 {533}}
+    {input 1110 data_rsp_push_p5 {533}}
     {input 1495 data_rsp_push_p5 {258}}
     {input 1505 data_rsp_push_p5 {6 262}}
     {input 1515 data_rsp_push_p5 {514-515}}
-    {input 1520 data_rsp_push_p5 {5 259 513}}
-    {input 1525 data_rsp_push_p5 {257 261 399 414 433 445 516-519}}
+    {input 1520 data_rsp_push_p5 {5 259 433 513 518}}
+    {input 1525 data_rsp_push_p5 {257 261 399 414 445 516-517 519}}
     {input 1530 data_rsp_push_p5 {220 235 251 260 417 448}}
-    {input 1535 data_rsp_push_p5 {7 250 403 434-435 453}}
-    {input 1540 data_rsp_push_p5 {3 204-205 217 234 248 263 350 381 395 407 422 424 427 436 455 479-480 495}}
-    {input 1545 data_rsp_push_p5 {2 219 335 371 374-375 412 419 440 442 464-465 494 510-511}}
-    {input 1550 data_rsp_push_p5 {200 213 228 244-245 328 365 372 418 449 460 474 489 505 507}}
-    {input 1555 data_rsp_push_p5 {203 229 232 237 240 253 337 339 354 383 385 392 398 404-405 420 428 439 450-451 458 470-473 485-487 501-504}}
-    {input 1560 data_rsp_push_p5 {210-212 214 222 225-227 249 254 329 331 340-341 345 349 355-356 360 362 369-370 373 376-378 380 386-387 389 400-402 415-416 429-432 437 446-447}}
-    {input 1565 data_rsp_push_p5 {129 131-132 134 201 206-208 215 230 236 238 457 459 463 478 488 493 497 509}}
-    {input 1570 data_rsp_push_p5 {130 133 202 216 218 221 223 231 233 252 393-394 396-397 406 408-411 413 421 423 425-426 438 441 443-444 452 454 499}}
-    {input 1575 data_rsp_push_p5 {0 90 125 135 209 224 239 242 246-247 255 321-326 466-467 481-482 496 498 512}}
-    {input 1580 data_rsp_push_p5 {75 78-79 89 93-94 104 108-109 120 124 193-194 198 256 264-266 274-275 277-278 290-291 330 358 367 384 461-462 468 475 477 483 491-492}}
-    {input 1585 data_rsp_push_p5 {4 195-197 241 243 336 338 343 346 351-353 361 366 368 379 382 388 391 456 469 476 484 490 500 506 508}}
-    {input 1590 data_rsp_push_p5 {49 74 83 87-88 101 115 141-142 146 158-159 161 185-187 270 282-283 315-316 332-334 342 344 347-348 357 359 363-364 390}}
+    {input 1535 data_rsp_push_p5 {7 250 403 434-436 453 455}}
+    {input 1540 data_rsp_push_p5 {3 204-205 217 219 234 248 263 350 381 395 407 422 424 427 479-480 495}}
+    {input 1545 data_rsp_push_p5 {2 335 371 374-375 412 418-419 440 442 449 464-465 494 510-511}}
+    {input 1550 data_rsp_push_p5 {200 213 228 244-245 328 365 372 392 460 474 489 505 507}}
+    {input 1555 data_rsp_push_p5 {203 212 214 229 232 237 240 253 337 339 354 383 385 398 404-405 420 428 439 450-451 458 470-473 485-487 501-504}}
+    {input 1560 data_rsp_push_p5 {129 132 134 210-211 222 225-227 249 254 329 331 340-341 345 349 355-356 360 362 369-370 373 376-378 380 386-387 389 400-402 415-416 429-432 437 446-447 459 488}}
+    {input 1565 data_rsp_push_p5 {130-131 133 201 206-208 215 221 230 236 238 396 454 457 463 478 493 497 509}}
+    {input 1570 data_rsp_push_p5 {0 202 216 218 223 231 233 252 393-394 397 406 408-411 413 421 423 425-426 438 441 443-444 452 499}}
+    {input 1575 data_rsp_push_p5 {79 90 108 124-125 135 209 224 239 242 246-247 255 321-326 367 384 466-467 481-482 496 498 512}}
+    {input 1580 data_rsp_push_p5 {75 78 89 93-94 104 109 120 193-194 198 243 256 264-266 274-275 277-278 290-291 330 358 388 391 461-462 468 475-477 483 490-492 506 508}}
+    {input 1585 data_rsp_push_p5 {4 146 161 195-197 241 332 336 338 343 346 351-353 361 366 368 379 382 456 469 484 500}}
+    {input 1590 data_rsp_push_p5 {49 74 83 87-88 101 115 141-142 158-159 185-187 270 282-283 315-316 333-334 342 344 347-348 357 359 363-364 390}}
     {input 1595 data_rsp_push_p5 {57 80-81 95-96 110-111 113-114 116-119 126-127 162}}
-    {input 1600 data_rsp_push_p5 {163 165 176 305 308-309}}
-    {input 1605 data_rsp_push_p5 {50-52 72 77 137-138 166 177 181-182 271 306-307 310}}
-    {input 1610 data_rsp_push_p5 {26 76 82 85 91-92 97 100 105-107 112 121-123 128 151-152 167 178-180 183 267 276 279 293 295-296 304 311 320 327}}
-    {input 1615 data_rsp_push_p5 {41 140 144 147-148 150 156-157 170 174 188-189 192 268-269 280 286 288-289 292 294 299 301 314 317}}
-    {input 1620 data_rsp_push_p5 {1 73 99 102-103 136 143 145 154-155 160 164 169 171-172 175 190-191 272-273 281 287 302-303 313 318-319}}
-    {input 1625 data_rsp_push_p5 {14 20 28 98 139 149 153 168 173 184 199 284-285 297-298 300 312}}
+    {input 1600 data_rsp_push_p5 {72 163 165 176 305 308-309}}
+    {input 1605 data_rsp_push_p5 {50-52 77 91 105-106 121 137-138 166 177 181-182 271 306-307 310 320}}
+    {input 1610 data_rsp_push_p5 {26 76 82 85 92 97 100 107 112 122-123 128 151-152 167 170 178-180 183 267 276 279-280 289 292-296 304 311 327}}
+    {input 1615 data_rsp_push_p5 {41 140 144 147-148 150 156-157 174 188-189 192 268-269 286 288 299 301 314 317}}
+    {input 1620 data_rsp_push_p5 {1 73 99 102-103 136 143 145 149 154-155 160 164 169 171-173 175 190-191 272-273 281 287 302-303 313 318-319}}
+    {input 1625 data_rsp_push_p5 {14 20 28 98 139 153 168 184 199 284-285 297-298 300 312}}
     {input 1630 data_rsp_push_p5 {8 13 21 29 35-36 43-44 66-67}}
     {input 1635 data_rsp_push_p5 {59-60 84 86}}
-    {input 1640 data_rsp_push_p5 {19 65}}
-    {input 1645 data_rsp_push_p5 {12 34 61}}
-    {input 1650 data_rsp_push_p5 {9 17-18 27 30-32 46-48 58 69}}
-    {input 1655 data_rsp_push_p5 {15-16 23 33 38 42 45 62-64}}
-    {input 1665 data_rsp_push_p5 {22 37 40 53-54 68 71}}
-    {input 1670 data_rsp_push_p5 {55}}
-    {input 1675 data_rsp_push_p5 {25 56}}
-    {input 1680 data_rsp_push_p5 {11}}
-    {input 1690 data_rsp_push_p5 {39}}
-    {input 1695 data_rsp_push_p5 {10 24 70}}
-    {input 855 data_rsp_push_valid_p5 {}}
+    {input 1640 data_rsp_push_p5 {19 34 65}}
+    {input 1645 data_rsp_push_p5 {12 61}}
+    {input 1650 data_rsp_push_p5 {9 15-18 23 27 30-33 46-48 58 69}}
+    {input 1655 data_rsp_push_p5 {38 42 45 62-64}}
+    {input 1665 data_rsp_push_p5 {22 37 40 53-55 68 71}}
+    {input 1675 data_rsp_push_p5 {11 25 56}}
+    {input 1690 data_rsp_push_p5 {10 39 70}}
+    {input 1695 data_rsp_push_p5 {24}}
+    {input 945 data_rsp_push_valid_p5 {}}
     {input 955 mshr_rsp_fill_push {533}}
     {input 1015 mshr_rsp_fill_push {0-532}}
-    {input 830 mshr_rsp_fill_push_valid {}}
-    {input 435 pipe_rsp_opcode_p1 {0-2}}
-    {input 455 pipe_rsp_partition_p1 {0}}
-    {input 475 pipe_rsp_partition_p1 {1}}
-    {input 490 pipe_rsp_partition_p1 {2}}
-    {input 500 pipe_rsp_partition_p1 {3}}
-    {input 1575 pipe_rsp_slot_release_p3 {}}
-    {input 1295 pipe_rsp_slot_reserve_p0 {}}
+    {input 915 mshr_rsp_fill_push_valid {}}
+    {input 1480 pipe_rsp_opcode_p0 {0-1}}
+    {input 1485 pipe_rsp_opcode_p0 {2}}
+    {input 1475 pipe_rsp_partition_p0 {0-3}}
+    {input 1570 pipe_rsp_slot_release_p3 {}}
+    {input 1325 pipe_rsp_slot_reserve_p0 {}}
+    {input 995 pipe_stall {}}
     {output 940 rsp_err_event {87-88}}
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
     {output 1045 rsp_err_event {89}}
     {output 1225 rsp_hit_slot_freed {}}
-    {output 935 rsp_mshr_fill_freed {}}
-    {output 1020 rsp_pipe_partition_p1 {3}}
-    {output 1040 rsp_pipe_partition_p1 {2}}
-    {output 1070 rsp_pipe_partition_p1 {1}}
-    {output 1110 rsp_pipe_partition_p1 {0}}
-    {output 1295 rsp_pipe_slot_available {}}
+    {output 940 rsp_mshr_fill_freed {}}
+    {output 1015 rsp_pipe_partition_p1 {3}}
+    {output 1035 rsp_pipe_partition_p1 {2}}
+    {output 1065 rsp_pipe_partition_p1 {1}}
+    {output 1100 rsp_pipe_partition_p1 {0}}
+    {output 1305 rsp_pipe_slot_available {}}
   }
   sfl_tag_pipe {
-    {input 415 cfg {3}}
-    {input 430 cfg {4}}
-    {input 450 cfg {5}}
-    {input 465 cfg {6}}
-    {input 475 cfg {7}}
+    {input 405 cfg {3}}
+    {input 440 cfg {4}}
+    {input 460 cfg {5}}
+    {input 475 cfg {6}}
+    {input 485 cfg {7}}
     {input 500 cfg {2}}
     {input 505 cfg {1}}
     {input 595 cfg {14}}
@@ -1375,64 +1369,64 @@ set unit_port_budgets {
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
     {input 940 cfg {343}}
-    {input 410 data_pipe_stall_req {}}
-    {input 655 ingress_pipe_op_p0 {145}}
-    {input 670 ingress_pipe_op_p0 {146}}
-    {input 910 ingress_pipe_op_p0 {58}}
-    {input 935 ingress_pipe_op_p0 {56}}
-    {input 940 ingress_pipe_op_p0 {57}}
-    {input 950 ingress_pipe_op_p0 {27}}
-    {input 955 ingress_pipe_op_p0 {19}}
-    {input 970 ingress_pipe_op_p0 {20-26}}
-    {input 975 ingress_pipe_op_p0 {12-18}}
-    {input 1005 ingress_pipe_op_p0 {11}}
-    {input 1015 ingress_pipe_op_p0 {4-7}}
-    {input 1030 ingress_pipe_op_p0 {8-10}}
+    {input 400 data_pipe_stall_req {}}
+    {input 685 ingress_pipe_op_p0 {146}}
+    {input 695 ingress_pipe_op_p0 {58 145}}
+    {input 735 ingress_pipe_op_p0 {56}}
+    {input 740 ingress_pipe_op_p0 {57}}
+    {input 745 ingress_pipe_op_p0 {12-18 20-26}}
+    {input 750 ingress_pipe_op_p0 {27}}
+    {input 755 ingress_pipe_op_p0 {19}}
+    {input 760 ingress_pipe_op_p0 {4-7}}
+    {input 780 ingress_pipe_op_p0 {8-10}}
+    {input 790 ingress_pipe_op_p0 {11}}
+    {input 945 ingress_pipe_op_p0 {94-100 102-108}}
+    {input 955 ingress_pipe_op_p0 {101 109}}
+    {input 990 ingress_pipe_op_p0 {138}}
+    {input 1000 ingress_pipe_op_p0 {136-137}}
+    {input 1005 ingress_pipe_op_p0 {78-81 110-135}}
     {input 1050 ingress_pipe_op_p0 {0-2}}
     {input 1065 ingress_pipe_op_p0 {28-53 139}}
     {input 1070 ingress_pipe_op_p0 {3}}
     {input 1090 ingress_pipe_op_p0 {141 144}}
     {input 1095 ingress_pipe_op_p0 {54-55}}
-    {input 1110 ingress_pipe_op_p0 {101 109 143}}
+    {input 1110 ingress_pipe_op_p0 {143}}
     {input 1120 ingress_pipe_op_p0 {140}}
     {input 1125 ingress_pipe_op_p0 {142}}
-    {input 1130 ingress_pipe_op_p0 {94-100 102-108}}
-    {input 1190 ingress_pipe_op_p0 {138}}
-    {input 1215 ingress_pipe_op_p0 {110-135 137}}
-    {input 1220 ingress_pipe_op_p0 {136}}
-    {input 1235 ingress_pipe_op_p0 {69-71 78-81}}
+    {input 1235 ingress_pipe_op_p0 {69-71}}
     {input 1245 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
     {input 1275 ingress_pipe_op_p0 {64}}
-    {input 375 ingress_pipe_stall_req {}}
-    {input 390 maint_status {39}}
-    {input 865 maint_status {32}}
+    {input 365 ingress_pipe_stall_req {}}
+    {input 385 maint_status {39}}
+    {input 865 maint_status {33}}
     {input 890 maint_status {6-8 14-15}}
     {input 895 maint_status {9-12 16-17}}
     {input 900 maint_status {3-5 13}}
-    {input 905 maint_status {2}}
-    {input 910 maint_status {24-25 27 31}}
-    {input 915 maint_status {19}}
-    {input 925 maint_status {21 28 30}}
-    {input 930 maint_status {20 33}}
-    {input 935 maint_status {22}}
-    {input 940 maint_status {26 37}}
-    {input 945 maint_status {18 23 38}}
+    {input 905 maint_status {2 20 32}}
+    {input 910 maint_status {25-26}}
+    {input 915 maint_status {31}}
+    {input 920 maint_status {18 21}}
+    {input 925 maint_status {24 30}}
+    {input 930 maint_status {22}}
+    {input 935 maint_status {19}}
+    {input 940 maint_status {28 37}}
+    {input 945 maint_status {27 38}}
     {input 950 maint_status {29 34 36}}
     {input 955 maint_status {1}}
-    {input 960 maint_status {35}}
+    {input 960 maint_status {23 35}}
     {input 985 maint_status {0}}
     {input 1000 maint_status {40}}
     {input 385 mshr_pipe_free_count {6}}
-    {input 395 mshr_pipe_free_count {1 4-5}}
-    {input 415 mshr_pipe_free_count {2}}
-    {input 420 mshr_pipe_free_count {3}}
-    {input 430 mshr_pipe_free_count {0}}
-    {input 745 mshr_pipe_free_index {4}}
-    {input 770 mshr_pipe_free_index {5}}
-    {input 775 mshr_pipe_free_index {3}}
-    {input 860 mshr_pipe_free_index {0}}
+    {input 390 mshr_pipe_free_count {4-5}}
+    {input 395 mshr_pipe_free_count {1}}
+    {input 415 mshr_pipe_free_count {2-3}}
+    {input 425 mshr_pipe_free_count {0}}
+    {input 750 mshr_pipe_free_index {4}}
+    {input 780 mshr_pipe_free_index {5}}
+    {input 785 mshr_pipe_free_index {3}}
+    {input 865 mshr_pipe_free_index {0}}
     {input 880 mshr_pipe_free_index {1}}
-    {input 890 mshr_pipe_free_index {2}}
+    {input 895 mshr_pipe_free_index {2}}
     {input 505 mshr_pipe_join_ok_p3 {}}
     {input 1345 mshr_pipe_lookup_p1 {16}}
     {input 1380 mshr_pipe_lookup_p1 {17}}
@@ -1440,10 +1434,9 @@ set unit_port_budgets {
     {input 1480 mshr_pipe_lookup_p1 {19}}
     {input 1505 mshr_pipe_lookup_p1 {21}}
     {input 1535 mshr_pipe_lookup_p1 {20}}
-    {input 1540 mshr_pipe_lookup_p1 {7 10}}
-    {input 1545 mshr_pipe_lookup_p1 {13 15}}
-    {input 1550 mshr_pipe_lookup_p1 {0-1 3 5-6 8 11-12 14}}
-    {input 1555 mshr_pipe_lookup_p1 {2 4 9}}
+    {input 1565 mshr_pipe_lookup_p1 {7 10}}
+    {input 1570 mshr_pipe_lookup_p1 {0 5-6 8 11 13 15}}
+    {input 1575 mshr_pipe_lookup_p1 {1-4 9 12 14}}
     {input 1580 mshr_pipe_lookup_p1 {22}}
     {input 435 part_flags {0-3 5 8-15}}
     {input 440 part_flags {7}}
@@ -1461,73 +1454,77 @@ set unit_port_budgets {
     {input 745 part_flags {16 31 35 55-56 82 90 98 102 106 110 114 122 130 134 138 142}}
     {input 750 part_flags {19 27 32 40}}
     {input 760 part_flags {94 126}}
-    {output 325 pipe_data_cmd_p3 {49-74}}
-    {output 340 pipe_data_cmd_p3 {40}}
-    {output 345 pipe_data_cmd_p3 {33-39}}
-    {output 355 pipe_data_cmd_p3 {48}}
-    {output 360 pipe_data_cmd_p3 {41-47}}
-    {output 380 pipe_data_cmd_p3 {78}}
-    {output 395 pipe_data_cmd_p3 {75}}
-    {output 415 pipe_data_cmd_p3 {76-77}}
-    {output 425 pipe_data_cmd_p3 {25 31}}
-    {output 435 pipe_data_cmd_p3 {14 22-23 87}}
-    {output 445 pipe_data_cmd_p3 {21}}
-    {output 460 pipe_data_cmd_p3 {32}}
-    {output 630 pipe_data_cmd_p3 {16 18-19}}
-    {output 635 pipe_data_cmd_p3 {20}}
-    {output 640 pipe_data_cmd_p3 {17}}
-    {output 740 pipe_data_cmd_p3 {15}}
-    {output 795 pipe_data_cmd_p3 {13}}
-    {output 815 pipe_data_cmd_p3 {24}}
-    {output 885 pipe_data_cmd_p3 {80-83}}
-    {output 890 pipe_data_cmd_p3 {0}}
-    {output 895 pipe_data_cmd_p3 {79 84-85}}
+    {output 345 pipe_data_cmd_p3 {38 49-74}}
+    {output 350 pipe_data_cmd_p3 {33-37}}
+    {output 355 pipe_data_cmd_p3 {39-40}}
+    {output 365 pipe_data_cmd_p3 {42-44 46}}
+    {output 370 pipe_data_cmd_p3 {41 45 47-48}}
+    {output 410 pipe_data_cmd_p3 {76}}
+    {output 415 pipe_data_cmd_p3 {75}}
+    {output 430 pipe_data_cmd_p3 {25 31}}
+    {output 435 pipe_data_cmd_p3 {22 78 87}}
+    {output 440 pipe_data_cmd_p3 {14 23 77}}
+    {output 450 pipe_data_cmd_p3 {21}}
+    {output 465 pipe_data_cmd_p3 {32}}
+    {output 615 pipe_data_cmd_p3 {16}}
+    {output 630 pipe_data_cmd_p3 {18-20}}
+    {output 635 pipe_data_cmd_p3 {17}}
+    {output 775 pipe_data_cmd_p3 {15}}
+    {output 805 pipe_data_cmd_p3 {13}}
+    {output 850 pipe_data_cmd_p3 {24}}
+    {output 885 pipe_data_cmd_p3 {80-83 85}}
+    {output 890 pipe_data_cmd_p3 {79}}
+    {output 895 pipe_data_cmd_p3 {0 84}}
     {output 915 pipe_data_cmd_p3 {86}}
     {output 945 pipe_data_cmd_p3 {1-12}}
     {output 950 pipe_data_cmd_p3 {26-30}}
-    {output 670 pipe_err_event {89}}
-    {output 815 pipe_err_event {1-5}}
-    {output 830 pipe_err_event {23-26}}
-    {output 850 pipe_err_event {45-84}}
-    {output 855 pipe_err_event {43-44}}
+    {output 680 pipe_err_event {89}}
+    {output 810 pipe_err_event {1-5}}
+    {output 825 pipe_err_event {23-26}}
+    {output 830 pipe_err_event {61 63-67 70-71 73-74}}
+    {output 840 pipe_err_event {55-56 60 75 77 81-84}}
+    {output 845 pipe_err_event {45-54 57-59 62 68-69 72 76 78-80}}
+    {output 850 pipe_err_event {28-31}}
     {output 860 pipe_err_event {86}}
-    {output 865 pipe_err_event {28-31 88}}
-    {output 870 pipe_err_event {0 7 16-22 27}}
+    {output 865 pipe_err_event {0 7 16-22 27 88}}
+    {output 870 pipe_err_event {43-44}}
     {output 875 pipe_err_event {6}}
-    {output 885 pipe_err_event {8-10 33-36}}
-    {output 895 pipe_err_event {32 37-38}}
+    {output 880 pipe_err_event {8-10}}
+    {output 885 pipe_err_event {33-36 38}}
+    {output 890 pipe_err_event {32}}
+    {output 895 pipe_err_event {37}}
     {output 915 pipe_err_event {39}}
-    {output 965 pipe_err_event {85}}
+    {output 960 pipe_err_event {85}}
     {output 1020 pipe_err_event {11-15 40-42 87}}
     {output 1105 pipe_ingress_hold {}}
-    {output 445 pipe_ingress_outcome_p3 {9}}
-    {output 520 pipe_ingress_outcome_p3 {10}}
+    {output 450 pipe_ingress_outcome_p3 {9}}
+    {output 515 pipe_ingress_outcome_p3 {10}}
     {output 530 pipe_ingress_outcome_p3 {6}}
-    {output 555 pipe_ingress_outcome_p3 {8}}
+    {output 560 pipe_ingress_outcome_p3 {8}}
     {output 580 pipe_ingress_outcome_p3 {7}}
     {output 630 pipe_ingress_outcome_p3 {16}}
-    {output 640 pipe_ingress_outcome_p3 {4}}
-    {output 680 pipe_ingress_outcome_p3 {5}}
-    {output 710 pipe_ingress_outcome_p3 {3}}
-    {output 790 pipe_ingress_outcome_p3 {2}}
-    {output 810 pipe_ingress_outcome_p3 {1}}
-    {output 850 pipe_ingress_outcome_p3 {0}}
+    {output 655 pipe_ingress_outcome_p3 {4}}
+    {output 690 pipe_ingress_outcome_p3 {5}}
+    {output 720 pipe_ingress_outcome_p3 {3}}
+    {output 800 pipe_ingress_outcome_p3 {2}}
+    {output 825 pipe_ingress_outcome_p3 {1}}
+    {output 860 pipe_ingress_outcome_p3 {0}}
     {output 930 pipe_ingress_outcome_p3 {11-15}}
     {output 395 pipe_maint_outcome_p3 {7}}
-    {output 425 pipe_maint_outcome_p3 {14}}
-    {output 445 pipe_maint_outcome_p3 {17}}
-    {output 455 pipe_maint_outcome_p3 {16}}
-    {output 495 pipe_maint_outcome_p3 {18}}
-    {output 510 pipe_maint_outcome_p3 {0}}
-    {output 515 pipe_maint_outcome_p3 {8-13}}
-    {output 520 pipe_maint_outcome_p3 {15}}
-    {output 550 pipe_maint_outcome_p3 {2}}
-    {output 565 pipe_maint_outcome_p3 {1}}
-    {output 590 pipe_maint_outcome_p3 {4-6}}
+    {output 430 pipe_maint_outcome_p3 {14}}
+    {output 450 pipe_maint_outcome_p3 {17}}
+    {output 460 pipe_maint_outcome_p3 {16}}
+    {output 520 pipe_maint_outcome_p3 {0 15}}
+    {output 525 pipe_maint_outcome_p3 {8-13}}
+    {output 555 pipe_maint_outcome_p3 {2}}
+    {output 560 pipe_maint_outcome_p3 {18}}
+    {output 570 pipe_maint_outcome_p3 {1}}
+    {output 590 pipe_maint_outcome_p3 {5}}
     {output 595 pipe_maint_outcome_p3 {3}}
-    {output 705 pipe_maint_outcome_p3 {19}}
-    {output 575 pipe_mshr_check_p2 {49}}
-    {output 915 pipe_mshr_check_p2 {50}}
+    {output 600 pipe_maint_outcome_p3 {4 6}}
+    {output 775 pipe_maint_outcome_p3 {19}}
+    {output 595 pipe_mshr_check_p2 {49}}
+    {output 910 pipe_mshr_check_p2 {50}}
     {output 995 pipe_mshr_check_p2 {24}}
     {output 1000 pipe_mshr_check_p2 {1 4}}
     {output 1005 pipe_mshr_check_p2 {0}}
@@ -1550,94 +1547,88 @@ set unit_port_budgets {
     {output 650 pipe_mshr_cmd_p3 {20}}
     {output 655 pipe_mshr_cmd_p3 {19}}
     {output 660 pipe_mshr_cmd_p3 {21-22}}
-    {output 675 pipe_mshr_cmd_p3 {75}}
-    {output 685 pipe_mshr_cmd_p3 {76}}
+    {output 680 pipe_mshr_cmd_p3 {75-76}}
     {output 690 pipe_mshr_cmd_p3 {18}}
-    {output 710 pipe_mshr_cmd_p3 {73 78}}
-    {output 715 pipe_mshr_cmd_p3 {77}}
-    {output 725 pipe_mshr_cmd_p3 {74}}
+    {output 710 pipe_mshr_cmd_p3 {77}}
+    {output 715 pipe_mshr_cmd_p3 {73 78}}
+    {output 720 pipe_mshr_cmd_p3 {74}}
     {output 730 pipe_mshr_cmd_p3 {80}}
-    {output 735 pipe_mshr_cmd_p3 {79}}
+    {output 740 pipe_mshr_cmd_p3 {79}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
-    {output 960 pipe_mshr_cmd_p3 {24-27}}
-    {output 970 pipe_mshr_cmd_p3 {23 28-29}}
+    {output 960 pipe_mshr_cmd_p3 {24-27 29}}
+    {output 970 pipe_mshr_cmd_p3 {23 28}}
     {output 995 pipe_mshr_cmd_p3 {30}}
-    {output 1010 pipe_mshr_cmd_p3 {32 34}}
-    {output 1015 pipe_mshr_cmd_p3 {33 36 38}}
-    {output 1020 pipe_mshr_cmd_p3 {31 35 37 45-46 48 50-52 54-64 66 70}}
-    {output 1025 pipe_mshr_cmd_p3 {39-44 47 49 53 65 67-69 72}}
-    {output 1030 pipe_mshr_cmd_p3 {71}}
+    {output 1015 pipe_mshr_cmd_p3 {32 34 36-38}}
+    {output 1020 pipe_mshr_cmd_p3 {31 33 35 45-46 50 56-57 60 64 66}}
+    {output 1025 pipe_mshr_cmd_p3 {39-43 47-48 51-52 54-55 58-59 61-63 67-68 70 72}}
+    {output 1030 pipe_mshr_cmd_p3 {44 49 53 65 69 71}}
     {output 1060 pipe_mshr_cmd_p3 {17}}
-    {output 1320 pipe_mshr_lookup_p1 {55}}
-    {output 1450 pipe_mshr_lookup_p1 {33 35 40}}
-    {output 1455 pipe_mshr_lookup_p1 {14 34 41}}
-    {output 1460 pipe_mshr_lookup_p1 {37}}
+    {output 1275 pipe_mshr_lookup_p1 {55}}
+    {output 1450 pipe_mshr_lookup_p1 {35}}
+    {output 1455 pipe_mshr_lookup_p1 {14 33 40-41}}
+    {output 1460 pipe_mshr_lookup_p1 {34 37}}
     {output 1465 pipe_mshr_lookup_p1 {10 16 18 22 27 31-32 36 38-39 44 49}}
     {output 1470 pipe_mshr_lookup_p1 {11 24 28}}
     {output 1475 pipe_mshr_lookup_p1 {12-13 15 17 19-21 23 25-26 29-30 42-43 45-48}}
     {output 1505 pipe_mshr_lookup_p1 {8}}
     {output 1510 pipe_mshr_lookup_p1 {9}}
     {output 1520 pipe_mshr_lookup_p1 {54}}
-    {output 1540 pipe_mshr_lookup_p1 {6}}
-    {output 1545 pipe_mshr_lookup_p1 {2 50 52-53}}
+    {output 1545 pipe_mshr_lookup_p1 {2 6 50 52-53}}
     {output 1550 pipe_mshr_lookup_p1 {51}}
-    {output 1555 pipe_mshr_lookup_p1 {0 3}}
-    {output 1560 pipe_mshr_lookup_p1 {1 5 7}}
-    {output 1565 pipe_mshr_lookup_p1 {4}}
-    {output 590 pipe_part_update_p3 {9}}
-    {output 600 pipe_part_update_p3 {5}}
-    {output 605 pipe_part_update_p3 {1}}
-    {output 610 pipe_part_update_p3 {0 6 8}}
-    {output 620 pipe_part_update_p3 {12 14}}
-    {output 625 pipe_part_update_p3 {7}}
-    {output 630 pipe_part_update_p3 {2}}
-    {output 635 pipe_part_update_p3 {4 11}}
-    {output 640 pipe_part_update_p3 {13}}
-    {output 650 pipe_part_update_p3 {3}}
-    {output 665 pipe_part_update_p3 {10}}
-    {output 680 pipe_part_update_p3 {15}}
-    {output 690 pipe_part_update_p3 {20 22}}
-    {output 695 pipe_part_update_p3 {23}}
-    {output 700 pipe_part_update_p3 {17 28-29}}
-    {output 705 pipe_part_update_p3 {27}}
-    {output 715 pipe_part_update_p3 {25}}
-    {output 725 pipe_part_update_p3 {19 30}}
-    {output 730 pipe_part_update_p3 {31}}
-    {output 735 pipe_part_update_p3 {26}}
-    {output 740 pipe_part_update_p3 {21}}
-    {output 745 pipe_part_update_p3 {18 24}}
-    {output 770 pipe_part_update_p3 {16}}
-    {output 825 pipe_part_update_p3 {36}}
-    {output 915 pipe_part_update_p3 {46 51}}
-    {output 965 pipe_part_update_p3 {45}}
-    {output 970 pipe_part_update_p3 {41-42}}
-    {output 975 pipe_part_update_p3 {43-44}}
+    {output 1560 pipe_mshr_lookup_p1 {0 3 5 7}}
+    {output 1565 pipe_mshr_lookup_p1 {1}}
+    {output 1570 pipe_mshr_lookup_p1 {4}}
+    {output 585 pipe_part_update_p3 {9}}
+    {output 595 pipe_part_update_p3 {1 5}}
+    {output 605 pipe_part_update_p3 {0 6 8}}
+    {output 610 pipe_part_update_p3 {12}}
+    {output 615 pipe_part_update_p3 {7 14}}
+    {output 620 pipe_part_update_p3 {2}}
+    {output 630 pipe_part_update_p3 {4 11}}
+    {output 635 pipe_part_update_p3 {13}}
+    {output 640 pipe_part_update_p3 {3}}
+    {output 660 pipe_part_update_p3 {10}}
+    {output 670 pipe_part_update_p3 {15}}
+    {output 680 pipe_part_update_p3 {22}}
+    {output 685 pipe_part_update_p3 {20}}
+    {output 690 pipe_part_update_p3 {23 28}}
+    {output 695 pipe_part_update_p3 {17 29}}
+    {output 700 pipe_part_update_p3 {27}}
+    {output 705 pipe_part_update_p3 {25}}
+    {output 715 pipe_part_update_p3 {30}}
+    {output 720 pipe_part_update_p3 {19}}
+    {output 725 pipe_part_update_p3 {26 31}}
+    {output 735 pipe_part_update_p3 {18 21}}
+    {output 740 pipe_part_update_p3 {24}}
+    {output 760 pipe_part_update_p3 {16}}
+    {output 820 pipe_part_update_p3 {36}}
+    {output 910 pipe_part_update_p3 {51}}
+    {output 930 pipe_part_update_p3 {46}}
+    {output 950 pipe_part_update_p3 {41}}
+    {output 965 pipe_part_update_p3 {42-43 45}}
+    {output 970 pipe_part_update_p3 {44}}
     {output 995 pipe_part_update_p3 {32 35}}
     {output 1005 pipe_part_update_p3 {33-34}}
     {output 1300 pipe_part_update_p3 {47 49-50}}
     {output 1305 pipe_part_update_p3 {48}}
     {output 1310 pipe_part_update_p3 {37-40}}
-    {output 485 pipe_pred_lookup_p1 {9}}
+    {output 480 pipe_pred_lookup_p1 {9}}
     {output 520 pipe_pred_lookup_p1 {8}}
-    {output 610 pipe_pred_lookup_p1 {10}}
+    {output 640 pipe_pred_lookup_p1 {10}}
     {output 985 pipe_pred_lookup_p1 {7}}
     {output 1020 pipe_pred_lookup_p1 {0-3}}
     {output 1030 pipe_pred_lookup_p1 {4-6}}
     {output 815 pipe_regs_commit_ack {}}
-    {output 1545 pipe_rsp_opcode_p1 {1-2}}
-    {output 1550 pipe_rsp_opcode_p1 {0}}
-    {output 1480 pipe_rsp_partition_p1 {3}}
-    {output 1490 pipe_rsp_partition_p1 {2}}
-    {output 1510 pipe_rsp_partition_p1 {1}}
-    {output 1525 pipe_rsp_partition_p1 {0}}
+    {output 495 pipe_rsp_opcode_p0 {2}}
+    {output 500 pipe_rsp_opcode_p0 {0-1}}
+    {output 505 pipe_rsp_partition_p0 {0-3}}
     {output 410 pipe_rsp_slot_release_p3 {}}
-    {output 685 pipe_rsp_slot_reserve_p0 {}}
-    {output 375 pipe_sampler_access_p3 {53}}
-    {output 870 pipe_sampler_access_p3 {46-49}}
-    {output 880 pipe_sampler_access_p3 {45 50-51}}
-    {output 900 pipe_sampler_access_p3 {8}}
-    {output 905 pipe_sampler_access_p3 {52}}
+    {output 655 pipe_rsp_slot_reserve_p0 {}}
+    {output 360 pipe_sampler_access_p3 {53}}
+    {output 870 pipe_sampler_access_p3 {46-49 51}}
+    {output 880 pipe_sampler_access_p3 {45 50}}
+    {output 905 pipe_sampler_access_p3 {8 52}}
     {output 920 pipe_sampler_access_p3 {35-44}}
     {output 930 pipe_sampler_access_p3 {0-3 7}}
     {output 940 pipe_sampler_access_p3 {4-6 9-34}}
@@ -1645,81 +1636,77 @@ set unit_port_budgets {
     {output 615 pipe_victim_req_p2 {195}}
     {output 655 pipe_victim_req_p2 {196}}
     {output 925 pipe_victim_req_p2 {197}}
-    {output 995 pipe_victim_req_p2 {176}}
-    {output 1000 pipe_victim_req_p2 {202}}
+    {output 945 pipe_victim_req_p2 {202}}
+    {output 1010 pipe_victim_req_p2 {176}}
     {output 1040 pipe_victim_req_p2 {184}}
-    {output 1055 pipe_victim_req_p2 {191}}
-    {output 1060 pipe_victim_req_p2 {8 189}}
-    {output 1065 pipe_victim_req_p2 {5 181}}
-    {output 1070 pipe_victim_req_p2 {6 187-188 190}}
-    {output 1075 pipe_victim_req_p2 {14 179}}
-    {output 1080 pipe_victim_req_p2 {1-2 11-12}}
-    {output 1085 pipe_victim_req_p2 {3 10 13 15 182 186}}
-    {output 1090 pipe_victim_req_p2 {0 4 40 178 185}}
-    {output 1095 pipe_victim_req_p2 {9 29 59 77 180}}
-    {output 1100 pipe_victim_req_p2 {7 64 183}}
+    {output 1050 pipe_victim_req_p2 {181}}
+    {output 1055 pipe_victim_req_p2 {188-189 191}}
+    {output 1060 pipe_victim_req_p2 {6 8}}
+    {output 1070 pipe_victim_req_p2 {5 187}}
+    {output 1075 pipe_victim_req_p2 {13-14 179 182 190}}
+    {output 1080 pipe_victim_req_p2 {1-2 11 180}}
+    {output 1085 pipe_victim_req_p2 {3 10 12 15 186}}
+    {output 1090 pipe_victim_req_p2 {0 4 40}}
+    {output 1095 pipe_victim_req_p2 {9 29 59 77 185}}
+    {output 1100 pipe_victim_req_p2 {7 64 178 183}}
     {output 1105 pipe_victim_req_p2 {34 58 65 70 76}}
-    {output 1110 pipe_victim_req_p2 {22 35 41 46 82}}
-    {output 1115 pipe_victim_req_p2 {52 88-89 94}}
-    {output 1120 pipe_victim_req_p2 {32 53 71 83 101}}
-    {output 1125 pipe_victim_req_p2 {28 44 47 95 98}}
+    {output 1110 pipe_victim_req_p2 {22 41 46 82}}
+    {output 1115 pipe_victim_req_p2 {35 52 88-89 94}}
+    {output 1120 pipe_victim_req_p2 {32 47 53 71 83 101}}
+    {output 1125 pipe_victim_req_p2 {28 44 95 98}}
     {output 1130 pipe_victim_req_p2 {16 23 62 80}}
     {output 1135 pipe_victim_req_p2 {106}}
     {output 1140 pipe_victim_req_p2 {17 26 38 50 68 104 107 177}}
     {output 1145 pipe_victim_req_p2 {110}}
     {output 1150 pipe_victim_req_p2 {31 56 74 79 86 100}}
-    {output 1155 pipe_victim_req_p2 {30 33 61 97}}
-    {output 1160 pipe_victim_req_p2 {20 36 39 42-43 45 48 51 60 63 78 81 92}}
-    {output 1165 pipe_victim_req_p2 {37 49 66-67 69 102 108-109 111}}
-    {output 1170 pipe_victim_req_p2 {19 96 99 103 105}}
-    {output 1175 pipe_victim_req_p2 {18 21 24-25 55 72-73 75}}
-    {output 1180 pipe_victim_req_p2 {27 54 57 85 90 93}}
-    {output 1185 pipe_victim_req_p2 {84 87 91}}
+    {output 1155 pipe_victim_req_p2 {30 33 42 61 97}}
+    {output 1160 pipe_victim_req_p2 {20 39 43 45 48 51 60 63 78 81 92}}
+    {output 1165 pipe_victim_req_p2 {36-37 49 66-67 69 108-109 111}}
+    {output 1170 pipe_victim_req_p2 {55 96 99 102-103 105}}
+    {output 1175 pipe_victim_req_p2 {18-19 21 24-25 27 72 75}}
+    {output 1180 pipe_victim_req_p2 {54 57 73 85 90-91 93}}
+    {output 1185 pipe_victim_req_p2 {84 87}}
     {output 1190 pipe_victim_req_p2 {154}}
     {output 1195 pipe_victim_req_p2 {194}}
-    {output 1200 pipe_victim_req_p2 {134}}
-    {output 1205 pipe_victim_req_p2 {146}}
+    {output 1205 pipe_victim_req_p2 {134 146}}
     {output 1210 pipe_victim_req_p2 {114 162}}
     {output 1215 pipe_victim_req_p2 {161}}
     {output 1220 pipe_victim_req_p2 {170}}
-    {output 1225 pipe_victim_req_p2 {126 133 145 147 174}}
-    {output 1230 pipe_victim_req_p2 {121 135 144 153 163 169}}
-    {output 1235 pipe_victim_req_p2 {150 165 171}}
-    {output 1240 pipe_victim_req_p2 {118 122 132 137 175}}
-    {output 1245 pipe_victim_req_p2 {113 125 138 155 160 164 173 199}}
-    {output 1250 pipe_victim_req_p2 {123 127 139 141 143 149 152 167 192}}
-    {output 1255 pipe_victim_req_p2 {112 142 151 166 168 172 193}}
-    {output 1260 pipe_victim_req_p2 {115-116 124 129}}
-    {output 1265 pipe_victim_req_p2 {117 119 131 136}}
-    {output 1270 pipe_victim_req_p2 {159}}
-    {output 1275 pipe_victim_req_p2 {120 157}}
-    {output 1280 pipe_victim_req_p2 {128 148 158 198}}
-    {output 1285 pipe_victim_req_p2 {130 140 156 200}}
-    {output 1295 pipe_victim_req_p2 {201}}
-    {output 525 pipe_wbb_alloc_p3 {21-40}}
-    {output 535 pipe_wbb_alloc_p3 {8-15}}
-    {output 540 pipe_wbb_alloc_p3 {0 2-7}}
-    {output 545 pipe_wbb_alloc_p3 {16-20 41}}
-    {output 565 pipe_wbb_alloc_p3 {1}}
-    {output 690 pipe_wbb_alloc_p3 {54}}
-    {output 750 pipe_wbb_alloc_p3 {53}}
-    {output 820 pipe_wbb_alloc_p3 {50-52}}
-    {output 825 pipe_wbb_alloc_p3 {42 48}}
-    {output 830 pipe_wbb_alloc_p3 {43}}
-    {output 845 pipe_wbb_alloc_p3 {49}}
-    {output 850 pipe_wbb_alloc_p3 {44}}
-    {output 865 pipe_wbb_alloc_p3 {45-47}}
-    {output 910 pipe_wbb_lookup_p1 {0-7}}
-    {output 1185 pipe_wbb_lookup_p1 {50}}
-    {output 1530 pipe_wbb_lookup_p1 {17 27}}
-    {output 1535 pipe_wbb_lookup_p1 {37}}
-    {output 1540 pipe_wbb_lookup_p1 {8 15 19 28}}
-    {output 1545 pipe_wbb_lookup_p1 {12 14 18 21-24 26 29-30 38 41 43-46 48}}
-    {output 1550 pipe_wbb_lookup_p1 {9-10 13 20 25 31 33 36 39-40 42 47}}
-    {output 1555 pipe_wbb_lookup_p1 {11 16 49}}
-    {output 1560 pipe_wbb_lookup_p1 {35}}
-    {output 1565 pipe_wbb_lookup_p1 {34}}
-    {output 1570 pipe_wbb_lookup_p1 {32}}
+    {output 1225 pipe_victim_req_p2 {121 126 133 135 145 147 153 174}}
+    {output 1230 pipe_victim_req_p2 {163 169}}
+    {output 1235 pipe_victim_req_p2 {122 137 150 165 171}}
+    {output 1240 pipe_victim_req_p2 {118 132 144 175}}
+    {output 1245 pipe_victim_req_p2 {123 125 127 138-139 155 164 173 199}}
+    {output 1250 pipe_victim_req_p2 {113 141 143 149 152 166-168 192}}
+    {output 1255 pipe_victim_req_p2 {142 151 160 172 193}}
+    {output 1260 pipe_victim_req_p2 {115-116 124}}
+    {output 1265 pipe_victim_req_p2 {112 117 119 129 131 136}}
+    {output 1270 pipe_victim_req_p2 {120 157 159}}
+    {output 1280 pipe_victim_req_p2 {148 158}}
+    {output 1285 pipe_victim_req_p2 {140 156 200}}
+    {output 1290 pipe_victim_req_p2 {128 130}}
+    {output 1295 pipe_victim_req_p2 {198 201}}
+    {output 535 pipe_wbb_alloc_p3 {11-12 14-41}}
+    {output 540 pipe_wbb_alloc_p3 {0 5}}
+    {output 550 pipe_wbb_alloc_p3 {1-2 8-10 13}}
+    {output 560 pipe_wbb_alloc_p3 {4}}
+    {output 570 pipe_wbb_alloc_p3 {3 6-7}}
+    {output 700 pipe_wbb_alloc_p3 {54}}
+    {output 800 pipe_wbb_alloc_p3 {53}}
+    {output 805 pipe_wbb_alloc_p3 {43 48}}
+    {output 810 pipe_wbb_alloc_p3 {50}}
+    {output 815 pipe_wbb_alloc_p3 {51}}
+    {output 820 pipe_wbb_alloc_p3 {52}}
+    {output 825 pipe_wbb_alloc_p3 {42}}
+    {output 830 pipe_wbb_alloc_p3 {49}}
+    {output 850 pipe_wbb_alloc_p3 {46}}
+    {output 855 pipe_wbb_alloc_p3 {44}}
+    {output 870 pipe_wbb_alloc_p3 {45 47}}
+    {output 380 pipe_wbb_lookup_p0 {0-6}}
+    {output 405 pipe_wbb_lookup_p0 {7}}
+    {output 485 pipe_wbb_lookup_p0 {50}}
+    {output 495 pipe_wbb_lookup_p0 {10 22}}
+    {output 500 pipe_wbb_lookup_p0 {8-9 11-21 23-49}}
     {input 1090 pred_pipe_row_p2 {12-13}}
     {input 1490 pred_pipe_row_p2 {10-11}}
     {input 1495 pred_pipe_row_p2 {3-6}}
@@ -1729,30 +1716,28 @@ set unit_port_budgets {
     {input 1570 pred_pipe_row_p2 {0}}
     {input 520 pred_srrip_force {}}
     {input 450 regs_pipe_commit_req {}}
-    {input 875 rsp_pipe_partition_p1 {0}}
-    {input 910 rsp_pipe_partition_p1 {1}}
-    {input 940 rsp_pipe_partition_p1 {2}}
-    {input 960 rsp_pipe_partition_p1 {3}}
-    {input 685 rsp_pipe_slot_available {}}
-    {input 400 victim_pipe_result_p3 {2}}
-    {input 410 victim_pipe_result_p3 {24}}
-    {input 450 victim_pipe_result_p3 {16}}
-    {input 455 victim_pipe_result_p3 {15 17}}
-    {input 460 victim_pipe_result_p3 {12}}
+    {input 880 rsp_pipe_partition_p1 {0}}
+    {input 915 rsp_pipe_partition_p1 {1}}
+    {input 945 rsp_pipe_partition_p1 {2}}
+    {input 965 rsp_pipe_partition_p1 {3}}
+    {input 675 rsp_pipe_slot_available {}}
+    {input 385 victim_pipe_result_p3 {2}}
+    {input 400 victim_pipe_result_p3 {24}}
+    {input 445 victim_pipe_result_p3 {12}}
+    {input 450 victim_pipe_result_p3 {15}}
+    {input 460 victim_pipe_result_p3 {16-17}}
     {input 465 victim_pipe_result_p3 {19}}
-    {input 475 victim_pipe_result_p3 {5 14 18}}
-    {input 480 victim_pipe_result_p3 {6}}
-    {input 490 victim_pipe_result_p3 {10}}
-    {input 495 victim_pipe_result_p3 {13}}
-    {input 500 victim_pipe_result_p3 {8}}
-    {input 505 victim_pipe_result_p3 {9 11}}
-    {input 510 victim_pipe_result_p3 {7}}
-    {input 515 victim_pipe_result_p3 {4}}
-    {input 740 victim_pipe_result_p3 {23}}
-    {input 750 victim_pipe_result_p3 {20}}
-    {input 780 victim_pipe_result_p3 {22}}
-    {input 795 victim_pipe_result_p3 {21}}
-    {input 975 victim_pipe_result_p3 {1}}
+    {input 475 victim_pipe_result_p3 {18}}
+    {input 485 victim_pipe_result_p3 {5 14}}
+    {input 490 victim_pipe_result_p3 {6 13}}
+    {input 500 victim_pipe_result_p3 {11}}
+    {input 505 victim_pipe_result_p3 {9-10}}
+    {input 510 victim_pipe_result_p3 {4}}
+    {input 515 victim_pipe_result_p3 {7-8}}
+    {input 760 victim_pipe_result_p3 {20}}
+    {input 770 victim_pipe_result_p3 {22}}
+    {input 785 victim_pipe_result_p3 {21 23}}
+    {input 970 victim_pipe_result_p3 {1}}
     {input 990 victim_pipe_result_p3 {0}}
     {input 1060 victim_pipe_result_p3 {3}}
     {input 525 wake {3-4 19-20 35-36 51-52}}
@@ -1782,32 +1767,31 @@ set unit_port_budgets {
     {input 750 wake {1}}
     {input 755 wake {0}}
     {input 950 wake {2}}
-    {input 375 wbb_pipe_free {12}}
-    {input 380 wbb_pipe_free {23}}
-    {input 385 wbb_pipe_free {13 17}}
-    {input 395 wbb_pipe_free {11 14-16 20 22}}
-    {input 400 wbb_pipe_free {18-19 21}}
-    {input 620 wbb_pipe_free {3-5}}
-    {input 625 wbb_pipe_free {7}}
-    {input 630 wbb_pipe_free {2}}
-    {input 640 wbb_pipe_free {6}}
-    {input 645 wbb_pipe_free {8-10}}
-    {input 680 wbb_pipe_free {0}}
+    {input 375 wbb_pipe_free {12 23}}
+    {input 380 wbb_pipe_free {13 17}}
+    {input 390 wbb_pipe_free {11 14-16}}
+    {input 395 wbb_pipe_free {18-22}}
+    {input 610 wbb_pipe_free {3 5}}
+    {input 620 wbb_pipe_free {2}}
+    {input 635 wbb_pipe_free {4 7}}
+    {input 645 wbb_pipe_free {9-10}}
+    {input 650 wbb_pipe_free {8}}
+    {input 675 wbb_pipe_free {0 6}}
     {input 705 wbb_pipe_free {1}}
-    {input 1295 wbb_pipe_lookup_p1 {0}}
-    {input 1335 wbb_pipe_lookup_p1 {1}}
-    {input 1360 wbb_pipe_lookup_p1 {2}}
-    {input 1420 wbb_pipe_lookup_p1 {3}}
-    {input 1450 wbb_pipe_lookup_p1 {5}}
-    {input 1510 wbb_pipe_lookup_p1 {4}}
-    {input 1530 wbb_pipe_lookup_p1 {6}}
+    {input 1135 wbb_pipe_lookup_p1 {0}}
+    {input 1160 wbb_pipe_lookup_p1 {1}}
+    {input 1180 wbb_pipe_lookup_p1 {2}}
+    {input 1235 wbb_pipe_lookup_p1 {3}}
+    {input 1265 wbb_pipe_lookup_p1 {5}}
+    {input 1280 wbb_pipe_lookup_p1 {4}}
+    {input 1325 wbb_pipe_lookup_p1 {6}}
   }
   sfl_victim_sel {
-    {input 415 cfg {3}}
-    {input 430 cfg {4}}
-    {input 450 cfg {5}}
-    {input 465 cfg {6}}
-    {input 475 cfg {7}}
+    {input 405 cfg {3}}
+    {input 440 cfg {4}}
+    {input 460 cfg {5}}
+    {input 475 cfg {6}}
+    {input 485 cfg {7}}
     {input 500 cfg {2}}
     {input 505 cfg {1}}
     {input 595 cfg {14}}
@@ -1888,65 +1872,60 @@ set unit_port_budgets {
     {input 680 pipe_part_update_p3 {47-50}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1005 pipe_part_update_p3 {43}}
-    {input 1010 pipe_part_update_p3 {42 44}}
-    {input 1015 pipe_part_update_p3 {41 45}}
-    {input 1065 pipe_part_update_p3 {46 51}}
-    {input 1155 pipe_part_update_p3 {36}}
-    {input 1215 pipe_part_update_p3 {16}}
-    {input 1235 pipe_part_update_p3 {18 24}}
-    {input 1240 pipe_part_update_p3 {21}}
-    {input 1250 pipe_part_update_p3 {26 31}}
-    {input 1255 pipe_part_update_p3 {19}}
-    {input 1260 pipe_part_update_p3 {30}}
-    {input 1270 pipe_part_update_p3 {25}}
-    {input 1275 pipe_part_update_p3 {27}}
-    {input 1280 pipe_part_update_p3 {17 28-29}}
-    {input 1285 pipe_part_update_p3 {23}}
-    {input 1290 pipe_part_update_p3 {20}}
-    {input 1295 pipe_part_update_p3 {22}}
-    {input 1305 pipe_part_update_p3 {15}}
-    {input 1315 pipe_part_update_p3 {10}}
-    {input 1330 pipe_part_update_p3 {3}}
-    {input 1340 pipe_part_update_p3 {13}}
-    {input 1345 pipe_part_update_p3 {4 11}}
-    {input 1350 pipe_part_update_p3 {2}}
-    {input 1355 pipe_part_update_p3 {7}}
-    {input 1360 pipe_part_update_p3 {14}}
-    {input 1365 pipe_part_update_p3 {12}}
-    {input 1370 pipe_part_update_p3 {0 6 8}}
-    {input 1375 pipe_part_update_p3 {1}}
-    {input 1380 pipe_part_update_p3 {5}}
-    {input 1390 pipe_part_update_p3 {9}}
+    {input 1015 pipe_part_update_p3 {42 44-45}}
+    {input 1020 pipe_part_update_p3 {43}}
+    {input 1030 pipe_part_update_p3 {41}}
+    {input 1050 pipe_part_update_p3 {46}}
+    {input 1070 pipe_part_update_p3 {51}}
+    {input 1165 pipe_part_update_p3 {36}}
+    {input 1220 pipe_part_update_p3 {16}}
+    {input 1245 pipe_part_update_p3 {18 21 24}}
+    {input 1255 pipe_part_update_p3 {26 31}}
+    {input 1265 pipe_part_update_p3 {19 30}}
+    {input 1275 pipe_part_update_p3 {25}}
+    {input 1285 pipe_part_update_p3 {17 27}}
+    {input 1290 pipe_part_update_p3 {23 28-29}}
+    {input 1300 pipe_part_update_p3 {20 22}}
+    {input 1310 pipe_part_update_p3 {15}}
+    {input 1325 pipe_part_update_p3 {10}}
+    {input 1340 pipe_part_update_p3 {3}}
+    {input 1345 pipe_part_update_p3 {13}}
+    {input 1350 pipe_part_update_p3 {4}}
+    {input 1355 pipe_part_update_p3 {11}}
+    {input 1360 pipe_part_update_p3 {2}}
+    {input 1365 pipe_part_update_p3 {7 14}}
+    {input 1370 pipe_part_update_p3 {12}}
+    {input 1375 pipe_part_update_p3 {0 6 8}}
+    {input 1385 pipe_part_update_p3 {1 5}}
+    {input 1395 pipe_part_update_p3 {9}}
     {input 995 pipe_stall {}}
-    {input 685 pipe_victim_req_p2 {201}}
-    {input 695 pipe_victim_req_p2 {130 140 156}}
-    {input 700 pipe_victim_req_p2 {128 148 158 198 200}}
-    {input 705 pipe_victim_req_p2 {120}}
-    {input 710 pipe_victim_req_p2 {157}}
-    {input 715 pipe_victim_req_p2 {117 119 131 136 159}}
-    {input 720 pipe_victim_req_p2 {115-116 129}}
-    {input 725 pipe_victim_req_p2 {112 124 151 172 193}}
-    {input 730 pipe_victim_req_p2 {123 127 141-143 149 152 166-168 192}}
-    {input 735 pipe_victim_req_p2 {113 125 138-139 155 160 164 173}}
-    {input 740 pipe_victim_req_p2 {118 122 132 175 199}}
+    {input 685 pipe_victim_req_p2 {198 201}}
+    {input 690 pipe_victim_req_p2 {128}}
+    {input 695 pipe_victim_req_p2 {130 140 156 200}}
+    {input 700 pipe_victim_req_p2 {148 158}}
+    {input 710 pipe_victim_req_p2 {120}}
+    {input 715 pipe_victim_req_p2 {112 117 119 129 131 136 157 159}}
+    {input 720 pipe_victim_req_p2 {116 124}}
+    {input 725 pipe_victim_req_p2 {115 142 151 160 172 193}}
+    {input 730 pipe_victim_req_p2 {113 141 143 149 152 166-168 192}}
+    {input 735 pipe_victim_req_p2 {123 125 127 138 155 164 173}}
+    {input 740 pipe_victim_req_p2 {118 132 139 144 175 199}}
     {input 745 pipe_victim_req_p2 {137 150 165 171}}
-    {input 750 pipe_victim_req_p2 {121 144 163 169}}
-    {input 755 pipe_victim_req_p2 {126 133 135 145 147 153 174}}
-    {input 760 pipe_victim_req_p2 {170}}
+    {input 750 pipe_victim_req_p2 {122 163 169}}
+    {input 755 pipe_victim_req_p2 {121 126 133 135 147 153 174}}
+    {input 760 pipe_victim_req_p2 {145 170}}
     {input 765 pipe_victim_req_p2 {161}}
     {input 770 pipe_victim_req_p2 {114}}
-    {input 775 pipe_victim_req_p2 {146 162}}
-    {input 780 pipe_victim_req_p2 {134}}
+    {input 775 pipe_victim_req_p2 {134 146 162}}
     {input 785 pipe_victim_req_p2 {194}}
     {input 790 pipe_victim_req_p2 {154}}
-    {input 795 pipe_victim_req_p2 {84 87 91}}
-    {input 800 pipe_victim_req_p2 {54 57 90 93}}
-    {input 805 pipe_victim_req_p2 {18 21 25 27 55 72-73 85}}
-    {input 810 pipe_victim_req_p2 {19 24 75 96 99 103 105}}
+    {input 795 pipe_victim_req_p2 {84 87}}
+    {input 800 pipe_victim_req_p2 {54 57 90-91 93}}
+    {input 805 pipe_victim_req_p2 {18 21 27 72-73 75 85}}
+    {input 810 pipe_victim_req_p2 {19 24-25 55 96 99 103 105}}
     {input 815 pipe_victim_req_p2 {37 49 66-67 69 102 108-109 111}}
-    {input 820 pipe_victim_req_p2 {20 36 39 42-43 45 48 51 60 63 78 81 92}}
-    {input 825 pipe_victim_req_p2 {33 61 97}}
+    {input 820 pipe_victim_req_p2 {20 36 39 43 45 48 51 60 63 78 81 92}}
+    {input 825 pipe_victim_req_p2 {33 42 61 97}}
     {input 830 pipe_victim_req_p2 {30-31 56 74 79 86 100}}
     {input 840 pipe_victim_req_p2 {17 26 38 50 68 107 110 177}}
     {input 845 pipe_victim_req_p2 {104 106}}
@@ -1956,53 +1935,53 @@ set unit_port_budgets {
     {input 865 pipe_victim_req_p2 {52 94}}
     {input 870 pipe_victim_req_p2 {22 35 41 46 82 88-89}}
     {input 875 pipe_victim_req_p2 {34 58 65 76}}
-    {input 880 pipe_victim_req_p2 {7 64 70 183}}
-    {input 885 pipe_victim_req_p2 {29 59 77}}
-    {input 890 pipe_victim_req_p2 {0 4 9 40 178 180 185}}
-    {input 895 pipe_victim_req_p2 {3 10 13 15 182}}
-    {input 900 pipe_victim_req_p2 {1 11 186}}
-    {input 905 pipe_victim_req_p2 {2 12 14 179}}
-    {input 910 pipe_victim_req_p2 {6 187-188 190}}
-    {input 915 pipe_victim_req_p2 {181}}
-    {input 920 pipe_victim_req_p2 {5 8 189}}
-    {input 925 pipe_victim_req_p2 {191}}
+    {input 880 pipe_victim_req_p2 {7 64 70 178}}
+    {input 885 pipe_victim_req_p2 {29 59 77 183}}
+    {input 890 pipe_victim_req_p2 {0 4 9 40 185}}
+    {input 895 pipe_victim_req_p2 {3 10 12 15 186}}
+    {input 900 pipe_victim_req_p2 {1 11}}
+    {input 905 pipe_victim_req_p2 {2 13-14 179-180 182}}
+    {input 910 pipe_victim_req_p2 {5 187 190}}
+    {input 920 pipe_victim_req_p2 {6 8}}
+    {input 925 pipe_victim_req_p2 {188-189 191}}
+    {input 930 pipe_victim_req_p2 {181}}
     {input 940 pipe_victim_req_p2 {184}}
-    {input 980 pipe_victim_req_p2 {202}}
-    {input 985 pipe_victim_req_p2 {176}}
+    {input 975 pipe_victim_req_p2 {176}}
+    {input 1040 pipe_victim_req_p2 {202}}
     {input 1055 pipe_victim_req_p2 {197}}
     {input 1330 pipe_victim_req_p2 {196}}
     {input 1365 pipe_victim_req_p2 {195}}
     {output 920 victim_pipe_result_p3 {3}}
-    {output 995 victim_pipe_result_p3 {0}}
-    {output 1005 victim_pipe_result_p3 {1}}
-    {output 1185 victim_pipe_result_p3 {21}}
-    {output 1205 victim_pipe_result_p3 {22}}
-    {output 1230 victim_pipe_result_p3 {20}}
-    {output 1240 victim_pipe_result_p3 {23}}
-    {output 1465 victim_pipe_result_p3 {4}}
-    {output 1470 victim_pipe_result_p3 {7}}
-    {output 1475 victim_pipe_result_p3 {9 11}}
-    {output 1480 victim_pipe_result_p3 {8}}
-    {output 1485 victim_pipe_result_p3 {13}}
-    {output 1490 victim_pipe_result_p3 {10}}
-    {output 1500 victim_pipe_result_p3 {6}}
-    {output 1505 victim_pipe_result_p3 {5 14 18}}
+    {output 990 victim_pipe_result_p3 {0}}
+    {output 1010 victim_pipe_result_p3 {1}}
+    {output 1195 victim_pipe_result_p3 {23}}
+    {output 1200 victim_pipe_result_p3 {21}}
+    {output 1210 victim_pipe_result_p3 {22}}
+    {output 1220 victim_pipe_result_p3 {20}}
+    {output 1465 victim_pipe_result_p3 {7}}
+    {output 1470 victim_pipe_result_p3 {4 8}}
+    {output 1475 victim_pipe_result_p3 {10}}
+    {output 1480 victim_pipe_result_p3 {9 11}}
+    {output 1490 victim_pipe_result_p3 {6 13}}
+    {output 1495 victim_pipe_result_p3 {5}}
+    {output 1500 victim_pipe_result_p3 {14}}
+    {output 1505 victim_pipe_result_p3 {18}}
     {output 1515 victim_pipe_result_p3 {19}}
-    {output 1520 victim_pipe_result_p3 {12}}
-    {output 1525 victim_pipe_result_p3 {15}}
-    {output 1530 victim_pipe_result_p3 {16-17}}
-    {output 1570 victim_pipe_result_p3 {24}}
-    {output 1580 victim_pipe_result_p3 {2}}
+    {output 1520 victim_pipe_result_p3 {16-17}}
+    {output 1530 victim_pipe_result_p3 {15}}
+    {output 1535 victim_pipe_result_p3 {12}}
+    {output 1580 victim_pipe_result_p3 {24}}
+    {output 1595 victim_pipe_result_p3 {2}}
   }
   sfl_wbb {
-    {input 1160 axi_wbb_write_req_ready {}}
-    {input 730 axi_wbb_write_rsp {5}}
-    {input 740 axi_wbb_write_rsp {4}}
-    {input 750 axi_wbb_write_rsp {2 6}}
+    {input 1185 axi_wbb_write_req_ready {}}
+    {input 725 axi_wbb_write_rsp {1}}
+    {input 750 axi_wbb_write_rsp {5-6}}
     {input 755 axi_wbb_write_rsp {3}}
-    {input 770 axi_wbb_write_rsp {1}}
+    {input 760 axi_wbb_write_rsp {4}}
+    {input 765 axi_wbb_write_rsp {2}}
     {input 955 axi_wbb_write_rsp {0}}
-    {input 745 axi_wbb_write_rsp_valid {}}
+    {input 760 axi_wbb_write_rsp_valid {}}
     {input 935 data_wbb_data_p5 {589}}
     {input 1030 data_wbb_data_p5 {584-588}}
     {input 1365 data_wbb_data_p5 {8-71}}
@@ -2033,61 +2012,56 @@ set unit_port_budgets {
     {input 1730 data_wbb_data_p5 {89}}
     {input 1735 data_wbb_data_p5 {88 134}}
     {input 1740 data_wbb_data_p5 {74 103}}
-    {input 1115 pipe_wbb_alloc_p3 {45-47}}
-    {input 1130 pipe_wbb_alloc_p3 {44}}
-    {input 1135 pipe_wbb_alloc_p3 {49}}
-    {input 1150 pipe_wbb_alloc_p3 {43}}
-    {input 1155 pipe_wbb_alloc_p3 {42 48}}
-    {input 1160 pipe_wbb_alloc_p3 {50-52}}
-    {input 1230 pipe_wbb_alloc_p3 {53}}
-    {input 1290 pipe_wbb_alloc_p3 {54}}
-    {input 1420 pipe_wbb_alloc_p3 {1}}
-    {input 1435 pipe_wbb_alloc_p3 {16-20 41}}
-    {input 1440 pipe_wbb_alloc_p3 {0 2-7}}
-    {input 1445 pipe_wbb_alloc_p3 {8-15}}
-    {input 1455 pipe_wbb_alloc_p3 {40}}
-    {input 1460 pipe_wbb_alloc_p3 {21-39}}
-    {input 415 pipe_wbb_lookup_p1 {32 34}}
-    {input 420 pipe_wbb_lookup_p1 {35}}
-    {input 425 pipe_wbb_lookup_p1 {16 49}}
-    {input 430 pipe_wbb_lookup_p1 {10-11 13 20 25 33 36 39-40 42 47}}
-    {input 435 pipe_wbb_lookup_p1 {9 12 18 21-24 26 29-31 38 41 43-45 48}}
-    {input 440 pipe_wbb_lookup_p1 {8 14-15 19 28 46}}
-    {input 445 pipe_wbb_lookup_p1 {37}}
-    {input 450 pipe_wbb_lookup_p1 {17 27}}
-    {input 800 pipe_wbb_lookup_p1 {50}}
-    {input 1070 pipe_wbb_lookup_p1 {0-1 3-7}}
-    {input 1075 pipe_wbb_lookup_p1 {2}}
+    {input 995 pipe_stall {}}
+    {input 1110 pipe_wbb_alloc_p3 {45 47}}
+    {input 1125 pipe_wbb_alloc_p3 {44}}
+    {input 1130 pipe_wbb_alloc_p3 {46}}
+    {input 1150 pipe_wbb_alloc_p3 {49}}
+    {input 1155 pipe_wbb_alloc_p3 {42}}
+    {input 1160 pipe_wbb_alloc_p3 {52}}
+    {input 1165 pipe_wbb_alloc_p3 {51}}
+    {input 1175 pipe_wbb_alloc_p3 {43 48 50}}
+    {input 1185 pipe_wbb_alloc_p3 {53}}
+    {input 1280 pipe_wbb_alloc_p3 {54}}
+    {input 1410 pipe_wbb_alloc_p3 {3 6-7}}
+    {input 1425 pipe_wbb_alloc_p3 {4}}
+    {input 1430 pipe_wbb_alloc_p3 {1-2 8-10 13}}
+    {input 1440 pipe_wbb_alloc_p3 {0 5}}
+    {input 1445 pipe_wbb_alloc_p3 {11-12 14-41}}
+    {input 1480 pipe_wbb_lookup_p0 {8-9 11-21 23 26-31 33-38 41-48}}
+    {input 1485 pipe_wbb_lookup_p0 {10 22 24-25 32 39-40 49}}
+    {input 1495 pipe_wbb_lookup_p0 {50}}
+    {input 1580 pipe_wbb_lookup_p0 {7}}
+    {input 1605 pipe_wbb_lookup_p0 {0-6}}
     {output 1235 wbb_any_free {}}
-    {output 1015 wbb_axi_write_req {630}}
-    {output 1020 wbb_axi_write_req {626-629 631}}
+    {output 1015 wbb_axi_write_req {631}}
+    {output 1020 wbb_axi_write_req {626-630}}
     {output 1180 wbb_axi_write_req {0-583}}
-    {output 1215 wbb_axi_write_req {592}}
-    {output 1220 wbb_axi_write_req {584-585 587 593-624}}
-    {output 1225 wbb_axi_write_req {586 588-591 625}}
-    {output 1450 wbb_axi_write_req_valid {}}
-    {output 1280 wbb_pipe_free {1}}
-    {output 1300 wbb_pipe_free {0}}
-    {output 1335 wbb_pipe_free {8-10}}
-    {output 1340 wbb_pipe_free {6}}
-    {output 1355 wbb_pipe_free {2 7}}
-    {output 1360 wbb_pipe_free {3-5}}
-    {output 1580 wbb_pipe_free {21}}
-    {output 1585 wbb_pipe_free {11 14-16 18-20 22}}
-    {output 1595 wbb_pipe_free {13 17}}
-    {output 1600 wbb_pipe_free {23}}
-    {output 1605 wbb_pipe_free {12}}
-    {output 450 wbb_pipe_lookup_p1 {6}}
-    {output 475 wbb_pipe_lookup_p1 {4}}
-    {output 535 wbb_pipe_lookup_p1 {5}}
-    {output 565 wbb_pipe_lookup_p1 {3}}
-    {output 620 wbb_pipe_lookup_p1 {2}}
-    {output 645 wbb_pipe_lookup_p1 {1}}
-    {output 685 wbb_pipe_lookup_p1 {0}}
-    {output 950 wbb_tracker_busy {11 44 57}}
-    {output 955 wbb_tracker_busy {15 30-31 37 50-52 54-55 61}}
-    {output 960 wbb_tracker_busy {58}}
-    {output 965 wbb_tracker_busy {0-10 12-14 16-29 32-36 38-43 45-49 53 56 59-60 62-63}}
+    {output 1215 wbb_axi_write_req {585-588 590 595-608 610-612 614-624}}
+    {output 1225 wbb_axi_write_req {584 589 591-594 609 613 625}}
+    {output 1440 wbb_axi_write_req_valid {}}
+    {output 1275 wbb_pipe_free {1}}
+    {output 1305 wbb_pipe_free {0 6}}
+    {output 1330 wbb_pipe_free {8}}
+    {output 1335 wbb_pipe_free {9-10}}
+    {output 1345 wbb_pipe_free {4 7}}
+    {output 1365 wbb_pipe_free {2}}
+    {output 1370 wbb_pipe_free {3 5}}
+    {output 1585 wbb_pipe_free {18-19 21}}
+    {output 1590 wbb_pipe_free {11 14-16 20 22}}
+    {output 1600 wbb_pipe_free {13 17}}
+    {output 1605 wbb_pipe_free {12 23}}
+    {output 655 wbb_pipe_lookup_p1 {6}}
+    {output 700 wbb_pipe_lookup_p1 {4}}
+    {output 720 wbb_pipe_lookup_p1 {5}}
+    {output 745 wbb_pipe_lookup_p1 {3}}
+    {output 800 wbb_pipe_lookup_p1 {2}}
+    {output 820 wbb_pipe_lookup_p1 {1}}
+    {output 845 wbb_pipe_lookup_p1 {0}}
+    {output 950 wbb_tracker_busy {8 15 30 32 51}}
+    {output 955 wbb_tracker_busy {0 11 24 31 36-39 61-63}}
+    {output 960 wbb_tracker_busy {48}}
+    {output 965 wbb_tracker_busy {1-7 9-10 12-14 16-23 25-29 33-35 40-47 49-50 52-60}}
     {output 1040 wbb_tracker_error {8 17 54}}
     {output 1045 wbb_tracker_error {1 4 7 10 15-16 18 26 30 32-33 35 39 42-43 49 51 55-56 61}}
     {output 1050 wbb_tracker_error {6 21 24-25 34 53 58}}
