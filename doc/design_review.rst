@@ -219,6 +219,22 @@ Second review
        uncorrectable way, which the repair already counts
      - ``top/err_tag_ue_masked_victim``, ``top/tag_ue_masked_victim`` and the
        tag pipeline unit test (two uncorrectable ways in one set)
+   * - P1 lookups and response queue writes across unit boundaries
+     - The write tracker CAM and the stash override run combinationally from
+       the tag pipeline's P1 register through their own unit and back. Laid
+       out alone at 256 sets, the write-back buffer misses WC setup by 10.9 ps
+       on the tracker lookup and the response unit by 66.8 ps on the override
+       and by 39.7 ps setup and 85.1 ps BC hold on the queue macros' write
+       data from P5.
+     - timing
+     - both units load their own copy of the P1 request from P0 with the
+       pipeline's enable and still answer in P1. The response queues
+       register a push at their input, write their RAM in P6 and serve a pop in
+       the write cycle from a bypass register.
+     - the write-back buffer, response unit and tag pipeline unit tests
+       (lookups through stalls, pops in the cycle after the push), the slice
+       checker on the copies in every top-level case,
+       ``top/perf_read_hit_latency`` (10 cycles) and ``make pnr-budgets``
 
 Occupancy after a two-bit tag error
 -----------------------------------

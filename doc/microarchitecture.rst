@@ -160,10 +160,12 @@ only for the requests and operations of its own set.
        or scrub, write-data buffer read
    * - P5
      - SECDED decode and correction, byte merge of write data, response into
-       the hit-response queue, victim or write-through data into its
-       write-back entry, write-data buffer entry freed, data error event
+       the hit-response queue's input register, victim or write-through data
+       into the write-back buffer's input register, write-data buffer entry
+       freed, data error event
    * - P6
-     - SECDED encode of the line to be written
+     - SECDED encode of the line to be written, hit-response queue and
+       write-back RAM writes
    * - P7
      - data array write for write hits, full-line write misses, stashes and
        in-place corrections
@@ -185,6 +187,26 @@ make does not enable the RAM.
 
 The victim's found and bypass flags come straight from the victim selector's
 P2 register, and its one-hot way from a 16-input AND of registered order bits.
+
+The write tracker CAM and the stash override answer in P1, but neither reads
+the tag pipeline's P1 register. The tag pipeline sends the P0 values it is
+about to load (``pipe_wbb_lookup_p0``, ``pipe_rsp_opcode_p0`` and
+``pipe_rsp_partition_p0``), and the write-back buffer and the response unit
+each load their own copy with the same enable, ``!pipe_stall``. The copy
+therefore holds the op in P1 in every cycle, also through a stall. The 64-entry
+compare and the override start from a flop of their own unit, and only the
+answer crosses back to the tag pipeline, which registers it into P2.
+The compare reads the tracker as it stands in that cycle, so an entry
+allocated at P3 or freed by B is seen by the compare of the next cycle,
+stalled or not. A bound checker on the slice compares both
+copies with the tag pipeline's P1 fields in every cycle.
+
+Both response queues register a push at their input and write their RAM one
+cycle later, because the queue macros' clock arrives well after the clock of
+the registers. The pointers and count still move in the push cycle, so a
+response can be popped in the cycle after its push. The RAM then
+returns the old word, and the queue answers from a bypass register loaded
+from the input register in that cycle.
 
 Measured latency and throughput are given in the README.
 

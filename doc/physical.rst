@@ -173,7 +173,7 @@ netlists are synthesized before the budgets of new RTL exist.
 
 ``syn/port_budget.py`` checks that every combinational path whose two boundary
 bits fit gets at least its own delay between its splits before rounding, and
-stops otherwise. The present budgets meet this on all 8,205 such paths.
+stops otherwise. The present budgets meet this on all 8,018 such paths.
 
 The spare time of a chain is shared among all of its parts, rather than split
 at the middle of each boundary, because a middle split leaves a unit's
@@ -194,9 +194,11 @@ endpoints).
 Combinational boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Many boundaries are combinational on both sides. The lookups of the MSHR file
-and the write tracker return to the tag pipeline in the same cycle, and the
-victim selector's P3 result feeds the tag pipeline's commit. We had three
+Many boundaries are combinational on both sides. The MSHR file's lookup
+returns to the tag pipeline in the same cycle, and the victim selector's P3
+result feeds the tag pipeline's commit. The write tracker's lookup and the
+stash override also answer in P1, but each starts from its own unit's copy of
+the P1 request (Microarchitecture, Pipeline). We had three
 choices for them:
 
 - Lay the units out together. The tag pipeline, victim selector, partition
@@ -208,26 +210,30 @@ choices for them:
   SDC and shows every shortfall at its boundary.
 
 We registered or cut every chain that did not fit, and budget the rest. The
-chains that crossed three unit boundaries in one cycle are closed as follows
-(Microarchitecture, Stalls and bypasses, MSHRs and fills, and Maintenance):
+chains that crossed three unit boundaries in one cycle, and the port paths
+that failed a unit layout, are closed as follows (Microarchitecture,
+Pipeline, Stalls and bypasses, MSHRs and fills, and Maintenance):
 
 .. csv-table::
    :header: "Chain", "Change", "Slack now, route / no route (ps)"
    :widths: 36, 44, 20
 
-   "AXI R beat, MSHR join check, tag pipeline outcome, ingress request table", "An MSHR is closed to joins from the cycle after its R beat is pushed into the R FIFO, so ``mshr_pipe_join_ok_p3`` is a flop of the MSHR file", "+849 / +1,049 at the join result"
+   "AXI R beat, MSHR join check, tag pipeline outcome, ingress request table", "An MSHR is closed to joins from the cycle after its R beat is pushed into the R FIFO, so ``mshr_pipe_join_ok_p3`` is a flop of the MSHR file", "+841 / +1,041 at the join result"
    "data array stall request, ``pipe_stall``, ingress maintenance grant, maintenance unit", "The maintenance unit registers ``ingress_maint_op_taken`` and presents the next operation from a two-entry skid", "+547 / +747"
-   "``pipe_stall``, data array write-data buffer read, ingress grant, fill engine, ``axi_rready``", "The data array asks for the buffer port and counts P4 against the fill port whenever P4 holds an operation, stalled or not, and the ingress serves the fill engine in its own stall cycle", "+426 / +626 at the grant, +360 / +560 at the stall request"
-   "tag pipeline outcome, ingress wake-up lookup, request-table ready registers", "The request table registers the outcome and applies it one cycle after P3, counting the wait events of both cycles", "+642 / +742"
-   "victim selector P3 result, tag pipeline, partition controller", "The victim selector registers its order in P2", "+195 / +295"
+   "``pipe_stall``, data array write-data buffer read, ingress grant, fill engine, ``axi_rready``", "The data array asks for the buffer port and counts P4 against the fill port whenever P4 holds an operation, stalled or not, and the ingress serves the fill engine in its own stall cycle", "+425 / +725 at the grant, +336 / +536 at the stall request"
+   "tag pipeline outcome, ingress wake-up lookup, request-table ready registers", "The request table registers the outcome and applies it one cycle after P3, counting the wait events of both cycles", "+675 / +775"
+   "victim selector P3 result, tag pipeline, partition controller", "The victim selector registers its order in P2", "+220 / +420"
    "P5 write-back data, write-back buffer RAM macros", "The write-back buffer registers the data at its input and writes its RAM in P6", "+202 / +302"
+   "tag pipeline P1 register, write tracker CAM, tag pipeline P2 register", "The write-back buffer loads its own copy of the lookup from P0 with the pipeline's enable", "+630 / +730 at the lookup result"
+   "tag pipeline P1 register, stash override, predictor row read", "The response unit loads its own copy of the opcode and partition from P0 with the pipeline's enable", "+734 / +1,034 at the override"
+   "P5 response, response queue RAM macros", "Each response queue registers the push at its input and writes its RAM a cycle later", "+233 / +333"
    "maintenance retry, sampler P3 access, response unit slot release", "Each is registered at the receiving unit", "all fit"
 
 With unit-level synthesis and 100 ps of route at each crossing, all 99
 boundaries fit 1,876 ps (``make pnr-budgets``, which writes the whole table to
 ``build/syn/budget/boundaries.txt``). The tightest are the register block's
 error controls into the error record (+137 ps) and the victim result and
-partition update between the victim selector and the tag pipeline (+195 ps
+partition update between the victim selector and the tag pipeline (+220 ps
 each). With no route (``syn/port_budget.py --route 0``) every boundary has at
 least +237 ps. The ingress's part of the outcome path is 532 ps, most of it
 the wake-up lookup on the registered outcome's wait index. The present
@@ -274,8 +280,10 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_tag_pipe``, , 30, "12,960", 42, -111.6, , , , , , "FAIL, first attempt stopped in detailed routing, figures after global route, on the budgets before the registered request outcome"
    ``sfl_fill_engine``, , , , , , , , , , , "FAIL, first attempt (PPL-0024), second without a result"
 
-The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix, and the
-``sfl_stash_rsp`` layout of its RTL before the slot release was registered.
+The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix, the
+``sfl_stash_rsp`` layout of its RTL before the slot release, the P1 request
+and the queue writes were registered, and the ``sfl_wbb`` layout of its RTL
+before it loaded its own copy of the P1 lookup.
 The predictor's layout predates the record of commits, and its ports have not
 changed since. The ``sfl_maint`` layout is of its RTL before it registered
 the maintenance grant. The other passes are of the present unit sources, apart from
@@ -307,7 +315,9 @@ Misses and unfinished layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``sfl_stash_rsp`` misses by 94.7 ps of WC setup and 85.1 ps of BC hold, on
-ports only, with 1,010.7 ps to spare on its register-to-register paths. The
+ports only, with 1,010.7 ps to spare on its register-to-register paths. These
+figures were measured before the three changes below, and the unit has not
+been laid out since. The
 slot release (``pipe_rsp_slot_release_p3``, -94.7 ps) met a boundary 113 ps
 short, which the unit now registers (+130 ps). The P1 partition lookup
 (``pipe_rsp_opcode_p1`` to ``rsp_pipe_partition_p1``, -66.8 ps) had no margin
@@ -318,19 +328,26 @@ registers' clock at BC. CTS builds the macro clock pins into a tree of their
 own with four 25 fF pins on one leaf buffer and no balancing delay, so the
 last stage alone takes 168.8 ps, and hold repair does not absorb it. One macro
 per leaf buffer (``-macro_clustering_size 2``) made hold worse (-104 ps before
-repair), and we have not found the clock tree setting for a third attempt.
+repair). The unit now loads its own copy of the P1 opcode and partition from
+P0, so the override starts at its own register, and each queue registers a
+push at its input and writes its macros a cycle later. The macros' write data
+then comes from a register of the unit rather than from a port, which leaves
+the late macro clock to hold repair inside the unit. Whether that repair
+closes the 144 ps is not known until the unit is laid out again.
 
 ``sfl_wbb`` misses after two attempts, with every net routed and no DRC
 violation in both. The first failed by 42.6 ps of WC setup on the write data
 from ``data_wbb_data_p5`` into the data RAM macros: the macro placer put the
 10 data macros at the die edges and the pin placer each bit next to its macro,
 so the input buffer lay behind the macro. The unit now registers that data at
-its input and writes its RAM in P6. The second attempt, on the present RTL and
-budgets, meets that input with 23.6 ps to spare and misses by 10.9 ps of WC
-setup on one endpoint of the P1 lookup, which runs combinationally from
-``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1`` (-8.8 ps in the first
-attempt), and by less than 0.05 ps of BC hold (shown as -0.0 ps). Its
-register-to-register paths have 321.0 ps to spare at WC.
+its input and writes its RAM in P6. The second attempt, on the RTL and
+budgets of that time, meets that input with 23.6 ps to spare and misses by 10.9 ps of WC
+setup on one endpoint of the P1 lookup, which then ran combinationally from
+the port ``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1`` (-8.8 ps in the
+first attempt), and by less than 0.05 ps of BC hold (shown as -0.0 ps). Its
+register-to-register paths have 321.0 ps to spare at WC. The unit now loads
+the lookup from P0 (``pipe_wbb_lookup_p0``) into a register of its own, so the
+64-entry compare starts there. It has not been laid out since.
 
 ``sfl_tag_pipe`` has one layout, stopped in detailed routing, which after its
 first pass left 11,757 router violations to repair. After global route it

@@ -147,13 +147,13 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `sfl_predictor` | 3,546 | 16 | 4,846 | 41% | +14.6 | +47.4 | +211.9 | +9.6 | 0 | 0 | pass |
 | `sfl_err_rec` | 6,237 | 0 | 808 | 48% | +80.9 | +26.4 | +440.6 | +27.0 | 0 | 0 | pass, second layout |
-| `sfl_stash_rsp` | 7,367 | 18 | 5,842 | 27% | -94.7 | +0.4 | +26.1 | -85.1 | 0 | 0 | miss after two attempts, measured before its slot release was registered |
+| `sfl_stash_rsp` | 7,367 | 18 | 5,842 | 27% | -94.7 | +0.4 | +26.1 | -85.1 | 0 | 0 | miss after two attempts, measured before its slot release, P1 request and queue writes were registered |
 | `sfl_victim_sel` | 8,892 | 0 | 933 | 43% | +0.6 | +50.2 | +173.5 | +31.1 | 0 | 0 | pass, third layout |
 | `sfl_maint` | 9,591 | 0 | 1,323 | 43% | +18.8 | +36.3 | +69.3 | +28.4 | 0 | 0 | pass, second layout, before it registered the maintenance grant |
 | `sfl_sampler` | 12,583 | 17 | 6,333 | 26% | +3.1 | +28.0 | +46.3 | +4.6 | 0 | 0 | pass |
 | `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass |
 | `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, measured before the APB setup-phase fix |
-| `sfl_wbb` | 27,850 | 10 | 6,873 | 42% | -10.9 | +41.1 | +89.5 | -0.0 | 0 | 0 | miss after two attempts, best WC setup -10.9 ps (the first: -42.6 ps) |
+| `sfl_wbb` | 27,850 | 10 | 6,873 | 42% | -10.9 | +41.1 | +89.5 | -0.0 | 0 | 0 | miss after two attempts, best WC setup -10.9 ps (the first: -42.6 ps), measured before its P1 lookup was registered |
 | `sfl_tag_pipe` | | 30 | 12,960 | 42% | -111.6 | | | | | | fail, first attempt stopped in detailed routing, figures after global route, on the budgets before the registered request outcome |
 | `sfl_mshr` | | | | | | | | | | | not laid out whole, no part finished |
 | `sfl_axi_master`, `sfl_ingress`, `sfl_data_array` | | | | | | | | | | | not laid out (over 40,000 cells) |
@@ -163,9 +163,9 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
-- `sfl_stash_rsp` misses (WC setup -94.7 ps, BC hold -85.1 ps) on its ports, because its slot release met a boundary 113 ps short (since registered), its P1 lookup had no margin under the old middle split of budgets, and its macros' clock arrives 144 ps after its registers' clock, which hold repair does not absorb (Physical design, Misses and unfinished layouts).
-- `sfl_regs` has not been laid out since the APB setup-phase fix, `sfl_stash_rsp` not since its slot release was registered, and `sfl_maint` not since it registered the maintenance grant (Physical design, Layouts).
-- `sfl_wbb` misses after two attempts, by 10.9 ps of WC setup on one bit of its combinational P1 lookup (`pipe_wbb_lookup_p1` to `wbb_pipe_lookup_p1`, -8.8 ps in the first attempt) and by less than 0.05 ps of BC hold, now that its P5 write data, which failed the first attempt by 42.6 ps, is registered at its input (+23.6 ps) (Physical design, Misses and unfinished layouts).
+- `sfl_stash_rsp` missed (WC setup -94.7 ps, BC hold -85.1 ps) on its ports, because its slot release met a boundary 113 ps short, its P1 lookup had no margin under the old middle split of budgets, and its macros' clock arrived 144 ps after its registers' clock, which hold repair did not absorb at a port. The slot release, the P1 request and the queue write data are now registered at its inputs, but it has not been laid out since, so whether hold repair closes the late macro clock behind the new registers is not known (Physical design, Misses and unfinished layouts).
+- `sfl_regs` has not been laid out since the APB setup-phase fix, `sfl_stash_rsp` not since its slot release, P1 request and queue writes were registered, `sfl_wbb` not since its P1 lookup was registered, and `sfl_maint` not since it registered the maintenance grant (Physical design, Layouts).
+- `sfl_wbb` missed its second layout by 10.9 ps of WC setup on one bit of its then combinational P1 lookup (`pipe_wbb_lookup_p1` to `wbb_pipe_lookup_p1`, -8.8 ps in the first attempt) and by less than 0.05 ps of BC hold, with its registered P5 write data meeting its input by 23.6 ps. The lookup is now loaded from P0 into a register of the unit, but no layout has been run on that RTL (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` has no finished layout: its first attempt was stopped in detailed routing with WC setup -111.6 ps after global route, on the wake-up-to-outcome path whose budget the registered request outcome has since widened by 295 ps, and it has not been laid out on the present budgets (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - No part of the four units over 40,000 cells has finished a layout, because the layout time went to the tag pipeline and the write-back buffer (Physical design, Units over 40,000 cells).
