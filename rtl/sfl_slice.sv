@@ -142,8 +142,8 @@ module sfl_slice
   wdb_data_t                                                 ingress_wdb_rdata;
 
   // TAG PIPELINE TO ITS NEIGHBOURS
-  logic              [    OpcodeBits-1:0]                    pipe_rsp_opcode_p1;
-  part_t                                                     pipe_rsp_partition_p1;
+  logic              [    OpcodeBits-1:0]                    pipe_rsp_opcode_p0;
+  part_t                                                     pipe_rsp_partition_p0;
   part_t                                                     rsp_pipe_partition_p1;
   logic                                                      pipe_rsp_slot_reserve_p0;
   logic                                                      pipe_rsp_slot_release_p3;
@@ -155,7 +155,7 @@ module sfl_slice
   mshr_cmd_t                                                 pipe_mshr_cmd_p3;
   mshr_index_t                                               mshr_pipe_free_index;
   logic              [        MshrBits:0]                    mshr_pipe_free_count;
-  lookup_t                                                   pipe_wbb_lookup_p1;
+  lookup_t                                                   pipe_wbb_lookup_p0;
   tracker_lookup_t                                           wbb_pipe_lookup_p1;
   wbb_free_t                                                 wbb_pipe_free;
   wb_alloc_t                                                 pipe_wbb_alloc_p3;
@@ -274,8 +274,8 @@ module sfl_slice
       .data_pipe_stall_req     (data_pipe_stall_req),
       .ingress_pipe_stall_req  (ingress_pipe_stall_req),
       .pipe_stall              (pipe_stall),
-      .pipe_rsp_opcode_p1      (pipe_rsp_opcode_p1),
-      .pipe_rsp_partition_p1   (pipe_rsp_partition_p1),
+      .pipe_rsp_opcode_p0      (pipe_rsp_opcode_p0),
+      .pipe_rsp_partition_p0   (pipe_rsp_partition_p0),
       .rsp_pipe_partition_p1   (rsp_pipe_partition_p1),
       .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
@@ -287,7 +287,7 @@ module sfl_slice
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
       .mshr_pipe_free_index    (mshr_pipe_free_index),
       .mshr_pipe_free_count    (mshr_pipe_free_count),
-      .pipe_wbb_lookup_p1      (pipe_wbb_lookup_p1),
+      .pipe_wbb_lookup_p0      (pipe_wbb_lookup_p0),
       .wbb_pipe_lookup_p1      (wbb_pipe_lookup_p1),
       .wbb_pipe_free           (wbb_pipe_free),
       .pipe_wbb_alloc_p3       (pipe_wbb_alloc_p3),
@@ -381,7 +381,8 @@ module sfl_slice
   sfl_wbb u_wbb (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
-      .pipe_wbb_lookup_p1     (pipe_wbb_lookup_p1),
+      .pipe_stall             (pipe_stall),
+      .pipe_wbb_lookup_p0     (pipe_wbb_lookup_p0),
       .wbb_pipe_lookup_p1     (wbb_pipe_lookup_p1),
       .wbb_pipe_free          (wbb_pipe_free),
       .pipe_wbb_alloc_p3      (pipe_wbb_alloc_p3),
@@ -511,8 +512,9 @@ module sfl_slice
       .clk                     (clk),
       .rst_n                   (rst_sync_n),
       .cfg                     (regs_cfg),
-      .pipe_rsp_opcode_p1      (pipe_rsp_opcode_p1),
-      .pipe_rsp_partition_p1   (pipe_rsp_partition_p1),
+      .pipe_stall              (pipe_stall),
+      .pipe_rsp_opcode_p0      (pipe_rsp_opcode_p0),
+      .pipe_rsp_partition_p0   (pipe_rsp_partition_p0),
       .rsp_pipe_partition_p1   (rsp_pipe_partition_p1),
       .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),

@@ -35,14 +35,14 @@ module sfl_tag_pipe_fv
   maint_outcome_t                         pipe_maint_outcome_p3;
   logic                                   pipe_ingress_hold;
   logic                                   pipe_stall;
-  logic              [    OpcodeBits-1:0] pipe_rsp_opcode_p1;
-  part_t                                  pipe_rsp_partition_p1;
+  logic              [    OpcodeBits-1:0] pipe_rsp_opcode_p0;
+  part_t                                  pipe_rsp_partition_p0;
   logic                                   pipe_rsp_slot_reserve_p0;
   logic                                   pipe_rsp_slot_release_p3;
   mshr_lookup_req_t                       pipe_mshr_lookup_p1;
   mshr_check_t                            pipe_mshr_check_p2;
   mshr_cmd_t                              pipe_mshr_cmd_p3;
-  lookup_t                                pipe_wbb_lookup_p1;
+  lookup_t                                pipe_wbb_lookup_p0;
   wb_alloc_t                              pipe_wbb_alloc_p3;
   data_cmd_t                              pipe_data_cmd_p3;
   victim_req_t                            pipe_victim_req_p2;
@@ -77,8 +77,8 @@ module sfl_tag_pipe_fv
       .data_pipe_stall_req     (data_pipe_stall_req),
       .ingress_pipe_stall_req  (ingress_pipe_stall_req),
       .pipe_stall              (pipe_stall),
-      .pipe_rsp_opcode_p1      (pipe_rsp_opcode_p1),
-      .pipe_rsp_partition_p1   (pipe_rsp_partition_p1),
+      .pipe_rsp_opcode_p0      (pipe_rsp_opcode_p0),
+      .pipe_rsp_partition_p0   (pipe_rsp_partition_p0),
       .rsp_pipe_partition_p1   (rsp_pipe_partition_p1),
       .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
@@ -90,7 +90,7 @@ module sfl_tag_pipe_fv
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
       .mshr_pipe_free_index    (mshr_pipe_free_index),
       .mshr_pipe_free_count    (mshr_pipe_free_count),
-      .pipe_wbb_lookup_p1      (pipe_wbb_lookup_p1),
+      .pipe_wbb_lookup_p0      (pipe_wbb_lookup_p0),
       .wbb_pipe_lookup_p1      (wbb_pipe_lookup_p1),
       .wbb_pipe_free           (wbb_pipe_free),
       .pipe_wbb_alloc_p3       (pipe_wbb_alloc_p3),
@@ -165,8 +165,9 @@ module sfl_tag_pipe_fv
   always_comb
     assume (!(tracker_b_valid && pipe_wbb_alloc_p3.valid &&
       pipe_wbb_alloc_p3.tracker == tracker_b_index));
+  // The tracker compares its own copy of the P1 op, which equals the op in P1.
   always_comb
-    assume (!(pipe_wbb_lookup_p1.valid && pipe_wbb_lookup_p1.addr == watch &&
-      tracker_live_q != '0) || wbb_pipe_lookup_p1.hit);
+    assume (!(u_dut.mesh_known_p1 && u_dut.op_p1.req.addr == watch && tracker_live_q != '0) ||
+            wbb_pipe_lookup_p1.hit);
 
 endmodule

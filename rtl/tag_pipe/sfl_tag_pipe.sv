@@ -27,8 +27,8 @@ module sfl_tag_pipe
     output logic pipe_stall,
 
     // RESPONSE UNIT
-    output logic  [OpcodeBits-1:0] pipe_rsp_opcode_p1,
-    output part_t                  pipe_rsp_partition_p1,
+    output logic  [OpcodeBits-1:0] pipe_rsp_opcode_p0,
+    output part_t                  pipe_rsp_partition_p0,
     input  part_t                  rsp_pipe_partition_p1,
     output logic                   pipe_rsp_slot_reserve_p0,
     output logic                   pipe_rsp_slot_release_p3,
@@ -44,7 +44,7 @@ module sfl_tag_pipe
     input  logic             [MshrBits:0] mshr_pipe_free_count,
 
     // WRITE-BACK BUFFER AND TRACKER
-    output lookup_t         pipe_wbb_lookup_p1,
+    output lookup_t         pipe_wbb_lookup_p0,
     input  tracker_lookup_t wbb_pipe_lookup_p1,
     input  wbb_free_t       wbb_pipe_free,
     output wb_alloc_t       pipe_wbb_alloc_p3,
@@ -102,6 +102,18 @@ module sfl_tag_pipe
     stage_p1_d.tag = line_tag(addr_p0);
     stage_p1_d.kind = mesh_p0 ? decode_kind(op_p0.req.opcode) : '0;
     stage_p1_d.slot_ok = pipe_rsp_slot_reserve_p0;
+  end
+
+  // The write tracker and the response unit keep their own copies of the P1 lookups, loaded with
+  // the same enable.
+  assign pipe_rsp_opcode_p0 = op_p0.req.opcode;
+  assign pipe_rsp_partition_p0 = op_p0.req.partition;
+
+  always_comb begin
+    pipe_wbb_lookup_p0 = '0;
+    pipe_wbb_lookup_p0.valid = mesh_p0 && !stage_p1_d.kind.unknown;
+    pipe_wbb_lookup_p0.addr = op_p0.req.addr;
+    pipe_wbb_lookup_p0.set = set_p0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -191,16 +203,9 @@ module sfl_tag_pipe
     pipe_mshr_lookup_p1.way = op_p1.maint.way;
     pipe_mshr_lookup_p1.addr = op_p1.is_maint ? op_p1.maint.addr : op_p1.req.addr;
     pipe_mshr_lookup_p1.set = stage_p1_q.set;
-
-    pipe_wbb_lookup_p1 = '0;
-    pipe_wbb_lookup_p1.valid = mesh_known_p1;
-    pipe_wbb_lookup_p1.addr = op_p1.req.addr;
-    pipe_wbb_lookup_p1.set = stage_p1_q.set;
   end
 
   // stash partition override in the response unit
-  assign pipe_rsp_opcode_p1 = op_p1.req.opcode;
-  assign pipe_rsp_partition_p1 = op_p1.req.partition;
   assign part_p1 = rsp_pipe_partition_p1;
 
   // predictor row, read only when the row moves into P2 with its op
@@ -224,7 +229,7 @@ module sfl_tag_pipe
     stage_p2_d.ue = ue_p1;
     stage_p2_d.match = match_p1;
     if (pipe_mshr_lookup_p1.valid) stage_p2_d.mshr = mshr_pipe_lookup_p1;
-    if (pipe_wbb_lookup_p1.valid) stage_p2_d.tracker = wbb_pipe_lookup_p1;
+    if (mesh_known_p1) stage_p2_d.tracker = wbb_pipe_lookup_p1;
     stage_p2_d.repl = repl_ram_rd_data_p1;
   end
 
