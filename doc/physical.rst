@@ -16,8 +16,10 @@ which gives its size and the port timing used for its budgets. Cell counts
 include the macros, and areas are those of the synthesized netlist. The rows
 of the AXI master, MSHR file and data array were synthesized before each was
 divided into parts, which moved their logic into modules without changing it.
-The latest gate-level netlists (Gate-level simulation) differ from these counts
-by at most about 700 cells per unit.
+The gate-level netlists of the present RTL (Gate-level simulation) differ from
+these counts by at most about 500 cells per unit, except the data array, whose
+netlist has 66,228 cells with its macros. Its row here was synthesized before
+the division into parts and the one-hot P5 selects.
 
 .. csv-table::
    :header: "Unit", "Cells", "Macros", "Area (um2)", "Laid out"
@@ -443,30 +445,26 @@ elaboration of the unit by name, direction and width.
 Netlists
 ~~~~~~~~
 
-Three sets of netlists were run. The latest set carries the RTL with the
-registered join and maintenance-grant chains and the data array's and AXI
-master's parts, but not the later change that took the stall off the
-write-data buffer grant and the fill port, so its data array and ingress
-netlists differ from the present RTL. It holds 364,531 standard cells and 153
-macros, and every unit passes its reset check on it, 111 fields (1,531 bits)
-and 29,415 checks, 265 per field. The AXI master's R-accept output was then
-added to its listed fields and checked alone on the same netlist. The
-previous set carries the RTL before the registered chains (364,491 cells),
-and the older set the RTL before the victim selector registered its order in
-P2.
+The present set was synthesized from the present RTL by the netlist rule,
+and every digest matches the tree. It holds 354,470 standard cells and 153
+macros, and every unit passes its reset check on it, 112 fields (1,532 bits)
+and 29,680 checks, 265 per field. Two earlier sets appear in the runs below.
+The previous set carries the RTL before the registered join and
+maintenance-grant chains (364,491 cells), and the older set the RTL before the
+victim selector registered its order in P2.
 
 .. csv-table::
    :header: "Unit", "Cells", "Macros", "Reset from X (``make gls-reset``)"
    :widths: 24, 12, 10, 54
 
-   ``sfl_ingress``, "57,275", 10, "PASS, 8 fields, 2,120 checks"
+   ``sfl_ingress``, "58,539", 10, "PASS, 8 fields, 2,120 checks"
    ``sfl_tag_pipe``, "32,659", 30, "PASS, 20 fields, 5,300 checks"
    ``sfl_victim_sel``, "8,492", 0, "PASS, 3 fields, 795 checks"
    ``sfl_partition_ctrl``, "12,888", 0, "PASS, 2 fields (768 bits), 530 checks"
-   ``sfl_data_array``, "79,124", 48, "PASS, 7 fields, 1,855 checks"
-   ``sfl_mshr``, "63,330", 4, "PASS, 11 fields (80 bits), 2,915 checks"
-   ``sfl_wbb``, "23,508", 10, "PASS, 8 fields (208 bits), 2,120 checks"
-   ``sfl_axi_master``, "43,919", 0, "PASS, 11 fields, 2,915 checks, and 12 fields, 3,180 checks, with the R-accept output"
+   ``sfl_data_array``, "66,180", 48, "PASS, 7 fields, 1,855 checks"
+   ``sfl_mshr``, "63,497", 4, "PASS, 11 fields (80 bits), 2,915 checks"
+   ``sfl_wbb``, "25,489", 10, "PASS, 8 fields (208 bits), 2,120 checks"
+   ``sfl_axi_master``, "43,390", 0, "PASS, 12 fields, 3,180 checks"
    ``sfl_predictor``, "1,874", 16, "PASS, 5 fields, 1,325 checks"
    ``sfl_sampler``, "11,805", 17, "PASS, 3 fields (34 bits), 795 checks"
    ``sfl_maint``, "9,169", 0, "PASS, 13 fields (43 bits), 3,445 checks"
@@ -481,21 +479,21 @@ Runs
    :header: "Run", "Netlists", "Result"
    :widths: 36, 12, 52
 
-   ``make gls-reset``, latest, "PASS, 14 of 14 units (table above)"
-   ``make gls-reset-probe``, previous, "PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``, ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim selector's ``found`` and the partition occupancy), each as an X before the first clock edge"
-   ``make gls-reset-slice``, "latest, and previous", "PASS on both, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
-   "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (131,608 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", previous, "PASS. ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 878 lines, in 10,406 cycles. ``dirty_victims`` checked 974 reads and 1,826 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,207 cycles"
-   ``make gls-unit GLS_UNIT=victim_sel``, "previous (the same victim selector RTL as latest)", "PASS, 40,041 checks on the 8,492-cell netlist"
+   ``make gls-reset``, present, "PASS, 14 of 14 units (table above)"
+   ``make gls-reset-probe``, present, "PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``, ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim selector's ``found`` and the partition occupancy), each as an X before the first clock edge"
+   ``make gls-reset-slice``, present, "PASS, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
    "``make gls-top GLS_UNITS=""sfl_data_array sfl_mshr""``, ``reads dirty_victims``", older, "PASS, both units as gates together (142,949 cells, 52 macros), the figures of the 10-unit run"
-   "``make gls-top`` with ``sfl_data_array``, ``sfl_mshr`` or ``sfl_ingress`` alone, ``reads dirty_victims``", older, "PASS, each unit alone (79,753, 63,196 and 57,275 cells), the figures of the 10-unit run"
    "``make gls-top GLS_UNITS=""sfl_ingress sfl_tag_pipe""``, ``secondary_misses``", older, "PASS, both units as gates together (90,231 cells, 40 macros), the figures of the tag pipeline alone"
+   "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (131,608 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", previous, "PASS. ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 878 lines, in 10,406 cycles. ``dirty_victims`` checked 974 reads and 1,826 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,207 cycles"
+   ``make gls-unit GLS_UNIT=victim_sel``, "previous (the same victim selector RTL as present)", "PASS, 40,041 checks on the 8,492-cell netlist"
+   "``make gls-top`` with ``sfl_data_array``, ``sfl_mshr`` or ``sfl_ingress`` alone, ``reads dirty_victims``", older, "PASS, each unit alone (79,753, 63,196 and 57,275 cells), the figures of the 10-unit run"
    "``make gls-top GLS_UNITS=sfl_tag_pipe``, ``secondary_misses``", older, "PASS, 358 reads and 175 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,013 cycles"
    "``make gls-top GLS_UNITS=all``, ``secondary_misses``", "older, and previous", "not finished in two attempts (below)"
 
-The runs on the older and previous netlists were not repeated on the latest
-ones, no set carries the present data array and ingress, and the top-level
-harness has gained closure and timing cases since the older set. ``make gls``
-as one command was not run, because its parts were run one by one.
+The 10-unit run, the top-level runs with the larger units and the gate-level
+unit test were not repeated on the present set, and the top-level harness has
+gained closure and timing cases since the older set. ``make gls`` as one
+command was not run, because its parts were run one by one.
 
 Not run or not covered
 ~~~~~~~~~~~~~~~~~~~~~~
