@@ -123,7 +123,8 @@ earlier RTL, and each such row says which.
 | whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 112 fields, 29,680 checks, and 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with the 10 smaller units as gates (131,608 cells, 61 macros), older RTL, before the registered chains | pass | pass, `reads` (3,200 reads) and `dirty_victims` (974 reads, 1,826 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
-| top-level cases with the larger units as gates, on netlists from before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with the data array and MSHR file together (142,949 cells, 52 macros) and with each of them or the ingress alone, `secondary_misses` with the ingress and tag pipeline together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
+| top-level cases with the data array and MSHR file as gates (129,677 cells, 52 macros), and with the ingress and tag pipeline as gates (91,198 cells, 40 macros) | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched, and `secondary_misses` (562 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
+| top-level cases with the data array, MSHR file or ingress alone as gates, and with the tag pipeline alone, older RTL, before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with each of the three, `secondary_misses` with the tag pipeline (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI on 8 cores | half an hour | 46.7 minutes (2,800 s), 189 minutes of CPU time, every target passed (120 tests with 95 top-level cases, 21 proofs), run beside a layout and a unit synthesis on the same machine | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes, 103 minutes of CPU time, every target passed (102 tests), measured on an older tree, before eight top-level cases and six proofs were added | `.ci/run` |
@@ -174,7 +175,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The full-size synthesis (+92.3 ps) is of the RTL before the write-back buffer registered its write data and the request table its outcome, because a run takes about two and a half hours (Physical design, Full-size synthesis).
 - The worst full-size path (+92.3 ps, the data array's P5 stage into its P6 line register) was within 10% of the period, because one P5 flop fanned out across the ways through a six-level buffer tree. The P5 selects are now one-hot and replicated, which took `sfl_data_read` synthesized alone at 2,048 sets from +296.3 to +530.8 ps between registers, but `make synth` has not been run on that RTL (Physical design, Full-size synthesis).
 - The top-level harness has not run with every unit as gates, because in two attempts the flat Verilator build did not finish Verilating (the second stopped after 60 CPU minutes at 6.7 GB with no C++ written, to keep memory for a layout) and the hierarchical build ran out of memory (Physical design, Gate-level simulation).
-- At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and those runs are of netlists older than the present RTL and were not repeated (Physical design, Gate-level simulation).
+- At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once (the data array with the MSHR file, and the ingress with the tag pipeline), and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,600 lines, a fifth less than before they were cut but short of half, because what remains is the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
 - CI missed its half-hour aim in its last run (46.7 minutes on 8 cores, beside a layout), and has not been run on 2 cores on the present tree, which by its 189 minutes of CPU time should take about 95 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
