@@ -450,8 +450,8 @@ and every digest matches the tree. It holds 354,470 standard cells and 153
 macros, and every unit passes its reset check on it, 112 fields (1,532 bits)
 and 29,680 checks, 265 per field. Two earlier sets appear in the runs below.
 The previous set carries the RTL before the registered join and
-maintenance-grant chains (364,491 cells), and the older set the RTL before the
-victim selector registered its order in P2.
+maintenance-grant chains, and the older set the RTL before the victim
+selector registered its order in P2.
 
 .. csv-table::
    :header: "Unit", "Cells", "Macros", "Reset from X (``make gls-reset``)"
@@ -484,16 +484,16 @@ Runs
    ``make gls-reset-slice``, present, "PASS, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
    "``make gls-top GLS_UNITS=""sfl_data_array sfl_mshr""``, ``GLS_CASES=""reads dirty_victims""``", present, "PASS, both units as gates together (129,677 cells, 52 macros). ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 883 lines, in 10,414 cycles. ``dirty_victims`` checked 1,004 reads and 1,796 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,218 cycles"
    "``make gls-top GLS_UNITS=""sfl_ingress sfl_tag_pipe""``, ``GLS_CASES=secondary_misses``", present, "PASS, both units as gates together (91,198 cells, 40 macros). 383 reads and 179 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,221 cycles"
-   "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (131,608 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", previous, "PASS. ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 878 lines, in 10,406 cycles. ``dirty_victims`` checked 974 reads and 1,826 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,207 cycles"
-   ``make gls-unit GLS_UNIT=victim_sel``, "previous (the same victim selector RTL as present)", "PASS, 40,041 checks on the 8,492-cell netlist"
-   "``make gls-top`` with ``sfl_data_array``, ``sfl_mshr`` or ``sfl_ingress`` alone, ``reads dirty_victims``", older, "PASS, each unit alone (79,753, 63,196 and 57,275 cells), the figures of the 10-unit run"
+   "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (133,595 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", present, "PASS, the figures of the run with the data array and MSHR file"
+   ``make gls-unit GLS_UNIT=victim_sel``, present, "PASS, 40,041 checks on the 8,492-cell netlist"
+   "``make gls-top`` with ``sfl_data_array``, ``sfl_mshr`` or ``sfl_ingress`` alone, ``reads dirty_victims``", older, "PASS, each unit alone (79,753, 63,196 and 57,275 cells)"
    "``make gls-top GLS_UNITS=sfl_tag_pipe``, ``secondary_misses``", older, "PASS, 358 reads and 175 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,013 cycles"
    "``make gls-top GLS_UNITS=all``, ``secondary_misses``", "older, and previous", "not finished in two attempts (below)"
 
-The 10-unit run, the top-level runs with one large unit alone and the
-gate-level unit test were not repeated on the present set, and the top-level
-harness has gained closure and timing cases since the older set. ``make gls``
-as one command was not run, because its parts were run one by one.
+The top-level runs with one large unit alone were not repeated on the present
+set, and the top-level harness has gained closure and timing cases since the
+older set. ``make gls`` as one command was not run, because its parts were run
+one by one.
 
 Not run or not covered
 ~~~~~~~~~~~~~~~~~~~~~~
