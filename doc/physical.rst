@@ -16,7 +16,7 @@ which gives its size and the port timing used for its budgets. Cell counts
 include the macros, and areas are those of the synthesized netlist. The rows
 of the AXI master, MSHR file and data array were synthesized before each was
 divided into parts, which moved their logic into modules without changing it.
-The gate-level netlists of the present RTL (Gate-level simulation) differ from
+The newest gate-level netlists (Gate-level simulation) differ from
 these counts by at most about 500 cells per unit, except the data array, whose
 netlist has 66,228 cells with its macros. Its row here was synthesized before
 the division into parts and the one-hot P5 selects.
@@ -462,8 +462,12 @@ elaboration of the unit by name, direction and width.
 Netlists
 ~~~~~~~~
 
-The present set was synthesized from the present RTL by the netlist rule,
-and every digest matches the tree. It holds 354,470 standard cells and 153
+The newest set was synthesized by the netlist rule from the RTL just before
+the write-back buffer and the response unit registered their P1 lookups, a
+change to those two units and the tag pipeline. The other eleven units have
+the present RTL, but their digests no longer match the tree, because the
+digest covers ``syn/config.mk`` and its comments have changed since, so the
+``gls`` targets synthesize the set again. It holds 354,470 standard cells and 153
 macros, and every unit passes its reset check on it, 112 fields (1,532 bits)
 and 29,680 checks, 265 per field. Two earlier sets appear in the runs below.
 The previous set carries the RTL before the registered join and
@@ -496,18 +500,18 @@ Runs
    :header: "Run", "Netlists", "Result"
    :widths: 36, 12, 52
 
-   ``make gls-reset``, present, "PASS, 14 of 14 units (table above)"
-   ``make gls-reset-probe``, present, "PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``, ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim selector's ``found`` and the partition occupancy), each as an X before the first clock edge"
-   ``make gls-reset-slice``, present, "PASS, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
+   ``make gls-reset``, newest, "PASS, 14 of 14 units (table above)"
+   ``make gls-reset-probe``, newest, "PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``, ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim selector's ``found`` and the partition occupancy), each as an X before the first clock edge"
+   ``make gls-reset-slice``, newest, "PASS, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
    "``make gls-top GLS_UNITS=""sfl_data_array sfl_mshr""``, ``GLS_CASES=""reads dirty_victims""``", present, "PASS, both units as gates together (129,677 cells, 52 macros). ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 883 lines, in 10,414 cycles. ``dirty_victims`` checked 1,004 reads and 1,796 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,218 cycles"
    "``make gls-top GLS_UNITS=""sfl_ingress sfl_tag_pipe""``, ``GLS_CASES=secondary_misses``", present, "PASS, both units as gates together (91,198 cells, 40 macros). 383 reads and 179 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,221 cycles"
    "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (133,595 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", present, "PASS, the figures of the run with the data array and MSHR file"
-   ``make gls-unit GLS_UNIT=victim_sel``, present, "PASS, 40,041 checks on the 8,492-cell netlist"
+   ``make gls-unit GLS_UNIT=victim_sel``, newest, "PASS, 40,041 checks on the 8,492-cell netlist"
    "``make gls-top`` with ``sfl_data_array``, ``sfl_mshr`` or ``sfl_ingress`` alone, ``reads dirty_victims``", older, "PASS, each unit alone (79,753, 63,196 and 57,275 cells)"
    "``make gls-top GLS_UNITS=sfl_tag_pipe``, ``secondary_misses``", older, "PASS, 358 reads and 175 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,013 cycles"
    "``make gls-top GLS_UNITS=all``, ``secondary_misses``", "older, and previous", "not finished in two attempts (below)"
 
-The top-level runs with one large unit alone were not repeated on the present
+The top-level runs with one large unit alone were not repeated on the newest
 set, and the top-level harness has gained closure and timing cases since the
 older set. ``make gls`` as one command was not run, because its parts were run
 one by one.

@@ -121,10 +121,10 @@ earlier RTL, and each such row says which.
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 47 of 47 fit, the tightest with +13 ps (MSHR file), +73 ps (ingress) and +100 ps (data array), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp` and `sfl_wbb` miss after two attempts (best WC setup -94.7 ps and -10.9 ps), `sfl_tag_pipe` has one attempt stopped in routing, 4 units are not laid out (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
-| whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros), reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 112 fields, 29,680 checks, and 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
-| top-level cases with the 10 smaller units as gates (133,595 cells, 61 macros) | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
-| top-level cases with the data array and MSHR file as gates (129,677 cells, 52 macros), and with the ingress and tag pipeline as gates (91,198 cells, 40 macros) | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched, and `secondary_misses` (562 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
+| whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros), reset from X in Icarus, on netlists of the RTL before the registered P1 lookups of the write-back buffer and response unit | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| each unit netlist at 256 sets, reset from X in Icarus, on the netlists of the row above | listed control fields known and at their reset values | 14 of 14 units pass, 112 fields, 29,680 checks, and 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
+| top-level cases with the 10 smaller units as gates (133,595 cells, 61 macros), on the same netlists | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
+| top-level cases with the data array and MSHR file as gates (129,677 cells, 52 macros), and with the ingress and tag pipeline as gates (91,198 cells, 40 macros), on the same netlists | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched, and `secondary_misses` (562 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | top-level cases with the data array, MSHR file or ingress alone as gates, and with the tag pipeline alone, older RTL, before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with each of the three, `secondary_misses` with the tag pipeline (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI on 8 cores | half an hour | 46.7 minutes (2,800 s), 189 minutes of CPU time, every target passed (120 tests with 95 top-level cases, 21 proofs), run beside a layout and a unit synthesis on the same machine | `.ci/run` |
