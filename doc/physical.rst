@@ -503,9 +503,9 @@ Runs
    ``make gls-reset``, newest, "PASS, 14 of 14 units (table above)"
    ``make gls-reset-probe``, newest, "PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``, ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim selector's ``found`` and the partition occupancy), each as an X before the first clock edge"
    ``make gls-reset-slice``, newest, "PASS, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
-   "``make gls-top GLS_UNITS=""sfl_data_array sfl_mshr""``, ``GLS_CASES=""reads dirty_victims""``", present, "PASS, both units as gates together (129,677 cells, 52 macros). ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 883 lines, in 10,414 cycles. ``dirty_victims`` checked 1,004 reads and 1,796 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,218 cycles"
-   "``make gls-top GLS_UNITS=""sfl_ingress sfl_tag_pipe""``, ``GLS_CASES=secondary_misses``", present, "PASS, both units as gates together (91,198 cells, 40 macros). 383 reads and 179 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,221 cycles"
-   "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (133,595 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", present, "PASS, the figures of the run with the data array and MSHR file"
+   "``make gls-top GLS_UNITS=""sfl_data_array sfl_mshr""``, ``GLS_CASES=""reads dirty_victims""``", newest, "PASS, both units as gates together (129,677 cells, 52 macros). ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 883 lines, in 10,414 cycles. ``dirty_victims`` checked 1,004 reads and 1,796 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,218 cycles"
+   "``make gls-top GLS_UNITS=""sfl_ingress sfl_tag_pipe""``, ``GLS_CASES=secondary_misses``", newest, "PASS, both units as gates together (91,198 cells, 40 macros). 383 reads and 179 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,221 cycles"
+   "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (133,595 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", newest, "PASS, the figures of the run with the data array and MSHR file"
    ``make gls-unit GLS_UNIT=victim_sel``, newest, "PASS, 40,041 checks on the 8,492-cell netlist"
    "``make gls-top`` with ``sfl_data_array``, ``sfl_mshr`` or ``sfl_ingress`` alone, ``reads dirty_victims``", older, "PASS, each unit alone (79,753, 63,196 and 57,275 cells)"
    "``make gls-top GLS_UNITS=sfl_tag_pipe``, ``secondary_misses``", older, "PASS, 358 reads and 175 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,013 cycles"
