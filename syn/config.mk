@@ -66,11 +66,29 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # would fill 53%. The predictor's fill 63% but it passed at 40% and keeps it.
 SFL_CORE_UTILIZATION_sfl_stash_rsp = 25
 SFL_CORE_UTILIZATION_sfl_sampler = 25
+# The write-data buffer's 10 register files and the target lists' 4 would
+# fill over 90% of a core at 40% with the 4 um halos below.
+SFL_CORE_UTILIZATION_sfl_wdb = 25
+SFL_CORE_UTILIZATION_sfl_mshr_targets = 25
 export CORE_UTILIZATION ?= $(or $(SFL_CORE_UTILIZATION_$(SFL_TOP)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# MACRO HALOS
+# The macro placer packs macros halo to halo, and the rows stop 2 um from
+# every macro (the platform's MACRO_ROWS_HALO_X and _Y), so with a 2 um
+# placement halo a channel between two macros holds no row. A macro whose
+# pins face such a channel or the core edge leaves the load that CTS puts at
+# its clock pin no site, as in the stash (DPL-0036). A 4 um halo leaves 4 um
+# of rows in each channel.
+# At 2 um all 10 register files have their pins on a channel or the core edge.
+SFL_MACRO_PLACE_HALO_sfl_wdb = 4 4
+# At 2 um all 4 register files have their pins on a channel or the core edge.
+SFL_MACRO_PLACE_HALO_sfl_mshr_targets = 4 4
+# At 2 um one wide RAM has its pins on the channel to the other.
+SFL_MACRO_PLACE_HALO_sfl_data_way = 4 4
+export MACRO_PLACE_HALO = $(or $(SFL_MACRO_PLACE_HALO_$(SFL_TOP)),2 2)
 export TNS_END_PERCENT = 100
 
 # The reset tree is one unbuffered net until repair_design runs after global

@@ -1,4 +1,6 @@
-set sta_recovery_removal_checks_enabled 0
+# The flow sources this file inside a procedure, so the STA switch must be
+# set by its global name, or the recovery checks stay on.
+set ::sta_recovery_removal_checks_enabled 0
 
 # PIN GROUPS
 # Both ends of a combinational path through a unit face the same neighbour in
@@ -11,12 +13,19 @@ set block [ord::get_db_block]
 set design [$block getName]
 
 # CORE MARGINS
-# The fill engine's 6,478 ports need 7,720 pin slots from a wider margin
-# around its 40% core, where the default gives 3,304. The margin is set here
-# because an edit of config.mk makes every netlist digest stale.
-set core_margins {
-  sfl_fill_engine 55
-}
+# A part with more pins than the edge of a 40% core holds is drawn at 40%
+# inside a wider margin, which leaves about a fifth of the pin slots on M4
+# and M5 spare. The margins are set here because an edit of config.mk makes
+# every netlist digest stale.
+set core_margins {}
+# Its 6,535 pins fill 85% of the 7,720 slots that this margin gives.
+dict set core_margins sfl_fill_engine 55
+# Its 2,573 pins outnumber the 1,764 slots of the default margin.
+dict set core_margins sfl_data_access 20
+# Its 11,661 pins outnumber the 3,004 slots of the default margin.
+dict set core_margins sfl_data_read 135
+# Its 4,672 pins outnumber the 4,352 slots of the default margin.
+dict set core_margins sfl_mshr_table 18
 if { [dict exists $core_margins $design] && [[$block getDieArea] dx] == 0 } {
   set ::env(CORE_MARGIN) [dict get $core_margins $design]
   puts "core margin of $design: $::env(CORE_MARGIN) um"
