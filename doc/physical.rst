@@ -42,8 +42,8 @@ Floorplan
 ~~~~~~~~~
 
 Every unit is drawn square at 40% core utilization with a 2 um halo around
-each macro, unless ``syn/config.mk`` sets a utilization for that design. A
-unit whose macros would take over half of the core gets 25%:
+each macro, unless ``syn/config.mk`` sets a utilization or halo for that
+design. A unit whose macros would take over half of the core gets 25%:
 
 - ``sfl_stash_rsp``, whose 18 register-file macros with their halos fill 61%
   of a core at 40%. The channels between its macros then hold no cell row,
@@ -52,14 +52,33 @@ unit whose macros would take over half of the core gets 25%:
 
 ``sfl_predictor`` passes at 40% with macros that fill 63% of its core.
 
-A part with wide buses can have more ports than its die edge holds. The MSHR
-file's fill engine has 6,478 ports, and a core at 40% gives a die of 323 um
-around with only 3,304 pin slots on M4 and M5 (PPL-0024). ``syn/pre_place.tcl``
-therefore draws its core at 40% inside a 55 um margin (``core_margins``),
-which gives a die of 187 um on a side and 7,720 slots, and a floorplan-only
-run placed every pin. The margin is set there rather than in
-``syn/config.mk``, because every edit of that file makes the gate-level
-netlists' digest stale.
+The macro placer packs macros halo to halo, and the rows stop 2 um from every
+macro (the platform's ``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y``), so
+with the 2 um placement halo a channel between two macros holds no row. This
+is what left the stash's dummy load without a site. ``sfl_wdb``,
+``sfl_mshr_targets`` and ``sfl_data_way`` came out of the macro placer with
+macros whose pins face such a channel or the core edge, so ``syn/config.mk``
+gives them a 4 um placement halo, which leaves 4 um of rows in each channel.
+The write-data buffer and the target lists are also drawn at 25%, because
+their macros with the wider halos would fill over 90% of a core at 40%.
+
+A part with wide buses can have more pins than its die edge holds, and pin
+placement then stops (PPL-0024). ``syn/pre_place.tcl`` draws such a part's
+core at 40% inside a wider margin (``core_margins``), sized so that about a
+fifth of the pin slots on M4 and M5 stay free. The margin is set there rather
+than in ``syn/config.mk``, because every edit of that file makes the
+gate-level netlists' digest stale. The parts that need it are the fill
+engine, the data array's access and read parts and the MSHR table (Units over
+40,000 cells).
+
+The flow sources ``syn/pre_place.tcl`` inside a procedure, so the file sets
+``::sta_recovery_removal_checks_enabled`` by its global name to turn the
+recovery and removal checks off before placement. The layouts in the table of
+Layouts were made with a plain ``set``, which left those checks on until
+``repair_design``. A floorplan of ``sfl_ingress_issue`` with them on reports
+-1,454 ps of recovery slack on the unbuffered reset net, and RSZ-0062 from
+the floorplan's timing repair. With them off its worst slack is +40.1 ps, on a
+path from ``table_issue_read_req`` to ``ingress_pipe_op_p0``.
 
 In the slice both ends of a combinational path through a unit face the same
 neighbour, but laid out alone the path can cross the die twice.
@@ -140,6 +159,95 @@ requirements lay out a block at reduced size or in smaller pieces, most of
 them the mask of the previous cycle's pick. The figures come
 from ``make budget-unit-<part> PNR_SET_BITS=8``. None of these parts has been
 laid out.
+
+Each part, and the two units ``sfl_regs`` and ``sfl_maint``, was run through
+the stock flow to pin placement only, at 256 sets with the present
+``syn/config.mk``, ``syn/pre_place.tcl`` and ``syn/constraint.sdc``:
+``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk SFL_TOP=<part>
+SFL_SET_BITS=8 SFL_BUDGET_CHECK=strict synth floorplan 3_2_place_iop``. This
+covers synthesis, floorplan, macro placement, tap cells, the power grid, the
+global placement without pins and pin placement, and stops before global
+placement proper. ``syn/floorplan_check.tcl``, run on the result with the
+flow's ``run`` target (``RUN_SCRIPT=syn/floorplan_check.tcl``), measures the
+die and the pins and finds the side of each macro that holds its pins. A part
+passes when every step ends without an error, every pin is placed and every
+macro has at least one cell row beside its pins. Every budget bit of the SDC
+matched a port in every run.
+
+Cells are those of the synthesized netlist, core and die are square, and pins
+are counted against the slots that pin placement finds on M4 and M5. The last
+column gives the least time that the part's budgets leave inside it, over its
+input, output and through paths, from ``syn/port_margin.py`` on the port
+timing that ``syn/constraint.sdc`` was generated from.
+
+.. csv-table::
+   :header: "Part", "Cells", "Macros", "Core / die (um)", "Pins / slots", "Floorplan", "Least time left at a port (ps)"
+   :widths: 16, 7, 6, 9, 11, 28, 23
+
+   ``sfl_mshr_table``, "31,568", 0, 102 / 138, "4,672 / 5,688", "pass with an 18 um margin, PPL-0024 at the default (4,352 slots)", "+62.5, ``fill_table_claim_f0``"
+   ``sfl_fill_engine``, "16,629", 0, 77 / 187, "6,535 / 7,720", "pass with its 55 um margin", "+5.2, ``target_fill_data_f2`` to ``mshr_ingress_wdb_read``"
+   ``sfl_mshr_read_queue``, "17,101", 0, 76 / 80, "133 / 3,280", pass, "+218.1, ``pipe_mshr_cmd_p3``"
+   ``sfl_mshr_targets``, 661, 4, 69 / 73, "303 / 2,976", "pass at 25% with a 4 um halo, at 40% and 2 um all 4 macros had their pins on a channel or edge without a row", "+3.6, ``target_fill_data_f2``"
+   ``sfl_req_table``, "40,595", 0, 115 / 119, "784 / 4,912", pass, "+23.6, ``issue_table_pick``"
+   ``sfl_ingress_mesh``, "12,322", 0, 64 / 68, "1,553 / 2,760", pass, "+116.3, ``wdb_credit_free_count``"
+   ``sfl_ingress_issue``, "4,807", 0, 45 / 50, "432 / 2,000", pass, "+50.8, ``pipe_stall`` to ``issue_table_pick``"
+   ``sfl_maint_lock``, "2,267", 0, 27 / 31, "464 / 1,236", pass, "+13.7, ``issue_lock_pick``"
+   ``sfl_wdb``, 420, 10, 107 / 111, "1,237 / 4,560", "pass at 25% with a 4 um halo, at 40% and 2 um all 10 macros had their pins on a channel or edge without a row", "+107.3, ``ingress_pipe_stall_req``"
+   ``sfl_data_read``, "15,739", 0, 70 / 340, "11,661 / 14,088", "pass with a 135 um margin, PPL-0024 at the default (3,004 slots)", "+29.3, ``way_read_word_p5`` to ``data_rsp_push_p5``"
+   ``sfl_data_access``, "4,175", 0, 40 / 80, "2,573 / 3,264", "pass with a 20 um margin, PPL-0024 at the default (1,764 slots)", "+67.8, ``data_pipe_stall_req``"
+   ``sfl_data_write``, "3,051", 0, 36 / 40, "1,124 / 1,596", pass, "+88.4, ``write_access_stage_p7``"
+   ``sfl_data_way``, "3,259", 3, 128 / 132, "2,343 / 5,448", "pass with a 4 um halo, at 2 um one wide RAM had its pins on a channel without a row", "+24.0, ``array_way_sub_bank_select_p5`` to ``way_array_word_p5``"
+   ``sfl_axi_reader``, "28,171", 0, 102 / 106, "1,285 / 4,340", pass, "+104.1, ``mshr_axi_read_rsp_ready``"
+   ``sfl_axi_writer``, "15,779", 0, 76 / 80, "1,407 / 3,288", pass, "+350.7, ``wbb_axi_write_req_valid`` to ``axi_wbb_write_req_ready``"
+   ``sfl_regs``, "12,619", 0, 63 / 67, "2,202 / 2,744", pass, "+64.3, ``apb_pstrb`` to ``regs_err_ctrl``"
+   ``sfl_maint``, "9,169", 0, 57 / 61, "460 / 2,468", pass, "+141.8, ``maint_status``"
+
+The floorplans found no PDN, MPL or TAP error, and none took 6 minutes. With
+the default margin, pin placement stopped on the three parts whose pins
+outnumber the slots (PPL-0024). A part with a wide margin has its pins that
+far from its logic, so the read part's pins lie at least 135 um from its
+core.
+
+These ports have less than 150 ps inside their part under the present budgets:
+
+- ``sfl_mshr_table``: ``fill_table_claim_f0``, ``pipe_mshr_cmd_p3``,
+  ``pipe_mshr_check_p2``, ``pipe_mshr_lookup_p1`` to ``mshr_pipe_lookup_p1``,
+  ``mshr_pipe_free_count``.
+- ``sfl_fill_engine``: ``target_fill_data_f2`` to ``mshr_ingress_wdb_read``,
+  ``mshr_data_fill``, ``axi_mshr_read_rsp`` to ``fill_table_claim_f0``.
+- ``sfl_mshr_targets``: ``target_fill_data_f2``, ``fill_target_read_en_f1``.
+- ``sfl_req_table``: ``issue_table_pick``, ``issue_table_read_entry`` to
+  ``table_issue_read_req``, ``lock_table_block`` to ``table_issue_ready``,
+  ``ingress_table_accept``, ``table_ingress_space``.
+- ``sfl_ingress_mesh``: ``wdb_credit_free_count``, ``table_ingress_space`` to
+  ``mesh_table_accept``.
+- ``sfl_ingress_issue``: ``pipe_stall``, ``lock_issue_maint_ready`` and
+  ``table_issue_ready`` to ``issue_table_pick``, ``table_issue_read_req`` to
+  ``ingress_pipe_op_p0``, ``issue_table_read_entry``,
+  ``lock_issue_maint_first`` to ``ingress_maint_op_taken``.
+- ``sfl_maint_lock``: ``issue_lock_pick``, ``maint_ingress_op`` to
+  ``lock_issue_maint_first``, ``maint_ingress_op_valid`` to
+  ``lock_issue_maint_ready``, ``lock_table_block``.
+- ``sfl_wdb``: ``ingress_pipe_stall_req``, ``mshr_ingress_wdb_free`` and
+  ``data_ingress_wdb_free_p5`` to ``wdb_credit_free_count``,
+  ``mshr_ingress_wdb_read`` to ``ingress_mshr_wdb_grant``.
+- ``sfl_data_read``: ``way_read_word_p5`` to ``data_rsp_push_p5`` and to
+  ``data_wbb_data_p5``.
+- ``sfl_data_access``: ``data_pipe_stall_req``, ``pipe_stall`` to
+  ``access_way_select``, ``mshr_data_fill`` to ``data_mshr_fill_ready``.
+- ``sfl_data_write``: ``write_access_stage_p7``.
+- ``sfl_data_way``: ``array_way_sub_bank_select_p5`` to ``way_array_word_p5``,
+  ``array_way_select``.
+- ``sfl_axi_reader``: ``mshr_axi_read_rsp_ready``.
+- ``sfl_regs``: ``apb_pstrb``, ``apb_pwrite``, ``apb_psel`` and
+  ``apb_penable`` to ``regs_err_ctrl``.
+- ``sfl_maint``: ``maint_status``.
+
+``sfl_axi_writer`` and ``sfl_mshr_read_queue`` have 150 ps or more on every
+port. A path through a part crosses the margin twice, so we expect the fill
+engine's ``target_fill_data_f2`` path (+5.2 ps, with pins 55 um from the
+core) and the read part's P5 word paths (+29.3 ps, with pins 135 um out) to
+miss first once wires are in.
 
 Port budgets
 ------------
