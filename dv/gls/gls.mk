@@ -29,7 +29,8 @@ GLS_HIERARCHY ?=
 gls_flow_netlist = $(1)/$(2)/results/asap7/$(2)/base/1_2_yosys.v
 gls_unit_file = $(wildcard rtl/*/$(1).sv)
 
-.PHONY: gls gls-models gls-netlists gls-reset gls-reset-probe gls-reset-slice gls-top gls-unit
+.PHONY: gls gls-models gls-netlists gls-reset gls-reset-probe gls-reset-slice gls-top gls-unit \
+	gls-traffic-rtl gls-traffic-slice
 
 # No build with every unit as gates has finished, so make gls runs the
 # largest set that has
@@ -153,6 +154,45 @@ gls-reset-slice:
 	else \
 	  grep -h '^\(ERROR\|gls reset:\)' $(GLS_RESET)/sfl_slice/run.log 2>/dev/null | head -20; \
 	  echo "FAIL gls/reset/sfl_slice (logs in $(GLS_RESET)/sfl_slice)"; exit 1; \
+	fi
+
+# DIRECTED TRAFFIC THROUGH THE WHOLE SLICE
+# The same testbench runs on the RTL in Verilator, with the bound checkers,
+# and on the unit netlists in Icarus, which cannot parse the RTL
+GLS_TRAFFIC = $(GLS_WORK)/traffic
+GLS_TRAFFIC_TB = dv/gls/sfl_gls_traffic_tb.sv
+
+gls-traffic-rtl:
+	@rm -rf $(GLS_TRAFFIC)/rtl
+	@mkdir -p $(GLS_TRAFFIC)/rtl
+	@echo "gls traffic on the RTL ($(GLS_SET_BITS) set-index bits), log in $(GLS_TRAFFIC)/rtl"
+	@if $(VERILATOR) $(VERILATOR_SIM_FLAGS) --timescale 1ns/1ps +define+SFL_SET_BITS=$(GLS_SET_BITS) \
+	    -f rtl/sfl_slice.f -f rtl/chk/sfl_slice_chk.f $(GLS_TRAFFIC_TB) --top-module sfl_gls_traffic_tb \
+	    --Mdir $(GLS_TRAFFIC)/rtl -o sim > $(GLS_TRAFFIC)/rtl/build.log 2>&1 \
+	  && timeout $(GLS_TIMEOUT) $(GLS_TRAFFIC)/rtl/sim $(SIM_PLUSARGS) > $(GLS_TRAFFIC)/rtl/run.log 2>&1 \
+	  && grep -q '^PASS gls_traffic$$' $(GLS_TRAFFIC)/rtl/run.log; then \
+	  grep '^gls traffic:' $(GLS_TRAFFIC)/rtl/run.log; echo "PASS gls/traffic/rtl"; \
+	else \
+	  grep -h '^\(ERROR\|%Error\|gls traffic:\)' $(GLS_TRAFFIC)/rtl/*.log 2>/dev/null | head -20; \
+	  echo "FAIL gls/traffic/rtl (logs in $(GLS_TRAFFIC)/rtl)"; exit 1; \
+	fi
+
+gls-traffic-slice:
+	@$(MAKE) --no-print-directory gls-netlists GLS_UNITS=all
+	@command -v $(IVERILOG) >/dev/null || { echo "ERROR: $(IVERILOG) not found on PATH"; exit 1; }
+	@rm -rf $(GLS_TRAFFIC)/sfl_slice
+	@mkdir -p $(GLS_TRAFFIC)/sfl_slice
+	@echo "gls traffic sfl_slice: $(words $(SYN_UNITS)) unit netlists, log in $(GLS_TRAFFIC)/sfl_slice"
+	@if $(IVERILOG) -g2012 -DSFL_SET_BITS=$(GLS_SET_BITS) -o $(GLS_TRAFFIC)/sfl_slice/sim \
+	    -s sfl_gls_traffic_tb $(GLS_TRAFFIC_TB) $(GLS_SLICE_WIRING) \
+	    $(addprefix $(GLS_WORK)/netlists/,$(addsuffix .v,$(SYN_UNITS))) $(ASAP7_MODELS) $(GLS_X_MACROS) \
+	    > $(GLS_TRAFFIC)/sfl_slice/build.log 2>&1 \
+	  && timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_TRAFFIC)/sfl_slice/sim > $(GLS_TRAFFIC)/sfl_slice/run.log 2>&1 \
+	  && grep -q '^PASS gls_traffic$$' $(GLS_TRAFFIC)/sfl_slice/run.log; then \
+	  grep '^gls traffic:' $(GLS_TRAFFIC)/sfl_slice/run.log; echo "PASS gls/traffic/sfl_slice"; \
+	else \
+	  grep -h '^\(ERROR\|gls traffic:\)' $(GLS_TRAFFIC)/sfl_slice/run.log 2>/dev/null | head -20; \
+	  echo "FAIL gls/traffic/sfl_slice (logs in $(GLS_TRAFFIC)/sfl_slice)"; exit 1; \
 	fi
 
 # TOP-LEVEL CASES ON UNIT NETLISTS
