@@ -37,7 +37,7 @@ gls_unit_file = $(wildcard rtl/*/$(1).sv)
 GLS_TOP_DEFAULT ?= sfl_victim_sel sfl_err_rec sfl_predictor sfl_stash_rsp sfl_maint sfl_regs \
 	sfl_sampler sfl_partition_ctrl sfl_wbb sfl_axi_master
 
-gls: gls-reset gls-reset-slice gls-reset-probe
+gls: gls-reset gls-reset-slice gls-reset-probe gls-traffic-slice
 	@$(MAKE) --no-print-directory gls-top GLS_UNITS="$(GLS_TOP_DEFAULT)"
 
 gls-models: syn-tools
@@ -161,6 +161,7 @@ gls-reset-slice:
 # and on the unit netlists in Icarus, which cannot parse the RTL
 GLS_TRAFFIC = $(GLS_WORK)/traffic
 GLS_TRAFFIC_TB = dv/gls/sfl_gls_traffic_tb.sv
+GLS_TRAFFIC_TIMEOUT ?= 10800
 
 gls-traffic-rtl:
 	@rm -rf $(GLS_TRAFFIC)/rtl
@@ -187,7 +188,7 @@ gls-traffic-slice:
 	    -s sfl_gls_traffic_tb $(GLS_TRAFFIC_TB) $(GLS_SLICE_WIRING) \
 	    $(addprefix $(GLS_WORK)/netlists/,$(addsuffix .v,$(SYN_UNITS))) $(ASAP7_MODELS) $(GLS_X_MACROS) \
 	    > $(GLS_TRAFFIC)/sfl_slice/build.log 2>&1 \
-	  && timeout $(GLS_TIMEOUT) $(VVP) -n $(GLS_TRAFFIC)/sfl_slice/sim > $(GLS_TRAFFIC)/sfl_slice/run.log 2>&1 \
+	  && timeout $(GLS_TRAFFIC_TIMEOUT) $(VVP) -n $(GLS_TRAFFIC)/sfl_slice/sim > $(GLS_TRAFFIC)/sfl_slice/run.log 2>&1 \
 	  && grep -q '^PASS gls_traffic$$' $(GLS_TRAFFIC)/sfl_slice/run.log; then \
 	  grep '^gls traffic:' $(GLS_TRAFFIC)/sfl_slice/run.log; echo "PASS gls/traffic/sfl_slice"; \
 	else \

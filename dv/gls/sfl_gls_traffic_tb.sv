@@ -195,9 +195,15 @@ module sfl_gls_traffic_tb;
   int unsigned checks = 0;
   int unsigned cycle = 0;
 
+  // The log is flushed at every line, because a gate-level run takes an hour
+  task automatic note(input string message);
+    $display("%s", message);
+    $fflush();
+  endtask
+
   task automatic report(input string message);
     errors++;
-    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors <= 30) note($sformatf("ERROR cycle %0d: %s", cycle, message));
   endtask
 
   task automatic expect_true(input logic condition, input string message);
@@ -663,6 +669,7 @@ module sfl_gls_traffic_tb;
       next_awready = lfsr[5] | lfsr[6];
       next_wready = lfsr[8] | lfsr[9];
     end
+    if (cycle % 1000 == 0) note($sformatf("progress: cycle %0d", cycle));
     if (cycle > WatchdogCycles) begin
       report($sformatf("watchdog after %0d cycles", WatchdogCycles));
       finish();
@@ -734,13 +741,21 @@ module sfl_gls_traffic_tb;
 
   // RESULTS
   task automatic finish();
-    $display("gls traffic: %0d requests, %0d reads and %0d completions checked", requests,
-             reads_checked, completions_checked);
-    $display("gls traffic: %0d AXI reads, %0d AXI writes, %0d lines compared after the clean",
-             axi_reads, axi_writes, lines_compared);
-    $display("gls traffic: %0d checks in %0d cycles", checks, cycle);
-    if (errors == 0) $display("PASS gls_traffic");
-    else $display("FAIL gls_traffic (%0d errors)", errors);
+    note($sformatf(
+         "gls traffic: %0d requests, %0d reads and %0d completions checked",
+         requests,
+         reads_checked,
+         completions_checked
+         ));
+    note($sformatf(
+         "gls traffic: %0d AXI reads, %0d AXI writes, %0d lines compared after the clean",
+         axi_reads,
+         axi_writes,
+         lines_compared
+         ));
+    note($sformatf("gls traffic: %0d checks in %0d cycles", checks, cycle));
+    if (errors == 0) note("PASS gls_traffic");
+    else note($sformatf("FAIL gls_traffic (%0d errors)", errors));
     $finish;
   endtask
 
@@ -784,8 +799,8 @@ module sfl_gls_traffic_tb;
       apb_access(1'b0, RegStatus, '0, value);
     end
     while (req_credits < Credits || wdata_credits < Credits) @(negedge clk);
-    $display("gls traffic: init done and credits back %0d cycles after reset",
-             cycle - release_cycle);
+    note($sformatf(
+         "gls traffic: init done and credits back %0d cycles after reset", cycle - release_cycle));
 
     // WRITES
     // Full-line writes of every line of the full sets, set by set in turn,
@@ -817,8 +832,11 @@ module sfl_gls_traffic_tb;
     // READS
     for (int i = 0; i < Lines; i++) queue_op(OpRead, i, '0, '0);
     drain();
-    $display("gls traffic: writes and reads done %0d cycles after reset, %0d AXI writes",
-             cycle - release_cycle, axi_writes);
+    note($sformatf(
+         "gls traffic: writes and reads done %0d cycles after reset, %0d AXI writes",
+         cycle - release_cycle,
+         axi_writes
+         ));
 
     // CLEAN
     writes_before_clean = axi_writes;
@@ -850,8 +868,11 @@ module sfl_gls_traffic_tb;
     expect_true(req_credits == Credits && wdata_credits == Credits, $sformatf(
                 "%0d request and %0d write-data credits held at the end", req_credits, wdata_credits
                 ));
-    $display("gls traffic: clean done in %0d cycles, %0d AXI writes after it started",
-             clean_cycles, axi_writes - writes_before_clean);
+    note($sformatf(
+         "gls traffic: clean done in %0d cycles, %0d AXI writes after it started",
+         clean_cycles,
+         axi_writes - writes_before_clean
+         ));
     finish();
   end
 
