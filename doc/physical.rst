@@ -432,18 +432,47 @@ elaboration of the unit by name, direction and width.
   control outputs (credits, valids, readies, ``apb_pready``, ``apb_pslverr``
   and ``slice_irq``) must be low in reset and known in every cycle, and 32
   request and 32 write-data credits must come back within 1,408 cycles.
+- ``make gls-traffic-slice`` runs one directed test
+  (``dv/gls/sfl_gls_traffic_tb.sv``) through the mesh port of the same
+  whole-slice build in Icarus, and ``make gls-traffic-rtl`` runs the same
+  testbench on the 256-set RTL in Verilator with the bound checkers. The
+  testbench starts from X as the reset check does, reads ``ID`` and
+  ``PARAMS``, waits for ``STATUS.INIT_DONE`` and the 32 request and 32
+  write-data credits, and grants 32 response credits. It then sends a
+  full-line write of each of 20 lines in each of four sets, so that at least
+  four dirty victims per set are written back, partial writes to two of those
+  lines per set and to four lines of other sets, a read of each of the 88
+  lines, and last a ``CLEAN_ALL`` over APB, polled until ``CACHE_DONE``.
+- The expected data of ``gls-traffic-*`` comes from the testbench's own image
+  of the 88 lines, updated as each request is sent. Its AXI slave follows the
+  AXI4 rules and the constants of the interface specification. It drops
+  ``ARREADY``, ``AWREADY`` and ``WREADY`` in about one cycle in four, answers
+  reads 16 to 47 cycles after AR and out of order, and applies every W beat
+  with its strobes. The testbench checks the data, status, opcode and poison
+  of every response, that no credit of the 32 per channel is returned twice
+  and all are back at the end, that no response is sent without a response
+  credit, the 11 control outputs for X in every cycle, AXI IDs and lines
+  free at every AR and AW, every valid and payload held until its handshake,
+  at least 16 write-backs before the clean, ``MAINT_STATUS`` and
+  ``ERR_STATUS`` after it, and every line of memory against the image. It
+  fails on any of these and at a watchdog of 16,000 cycles. The Verilator
+  build starts from random values, so it first clocks four cycles with
+  ``rst_n`` high and assertions off, as the top-level harness does.
 - ``make gls-reset-probe`` ties high the reset pin of the flop nearest to each
   ``<unit>:<field>`` of ``GLS_PROBES`` in a copy of the netlist, and passes
   only when the testbench then reports an error.
 - ``make gls-unit GLS_UNIT=<unit>`` runs a unit's own test on its netlist,
   without its bound checker.
-- ``make gls`` runs the three reset targets on every unit, and ``gls-top``
-  with the 10 units of ``GLS_TOP_DEFAULT``, the most that have run together.
+- ``make gls`` runs the three reset targets on every unit, the traffic test
+  on the whole slice, and ``gls-top`` with the 10 units of
+  ``GLS_TOP_DEFAULT``, the most that the harness has run with together.
 
 Netlists
 ~~~~~~~~
 
-Three sets of netlists were run. The latest set carries the RTL with the
+Four sets of netlists were run. The present set is synthesized from the
+present RTL. It holds 354,470 standard cells and 153 macros, and only the
+traffic test has run on it. The latest set before it carries the RTL with the
 registered join and maintenance-grant chains and the data array's and AXI
 master's parts, but not the later change that took the stall off the
 write-data buffer grant and the fill port, so its data array and ingress
@@ -491,18 +520,21 @@ Runs
    "``make gls-top GLS_UNITS=""sfl_ingress sfl_tag_pipe""``, ``secondary_misses``", older, "PASS, both units as gates together (90,231 cells, 40 macros), the figures of the tag pipeline alone"
    "``make gls-top GLS_UNITS=sfl_tag_pipe``, ``secondary_misses``", older, "PASS, 358 reads and 175 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,013 cycles"
    "``make gls-top GLS_UNITS=all``, ``secondary_misses``", "older, and previous", "not finished in two attempts (below)"
+   ``make gls-traffic-slice``, present, "PASS, 180 requests sent, 88 reads and 92 completions checked, 88 AXI writes (67 before the clean, where at least 16 are required) and 74 AXI reads, the 88 lines matched in memory after a clean of 4,160 cycles, 70,576 checks in 5,672 cycles"
+   ``make gls-traffic-rtl``, "none (the RTL)", "PASS, the same counts, a clean of 4,161 cycles, 70,587 checks in 5,677 cycles"
 
-The runs on the older and previous netlists were not repeated on the latest
-ones, no set carries the present data array and ingress, and the top-level
-harness has gained closure and timing cases since the older set. ``make gls``
-as one command was not run, because its parts were run one by one.
+The runs on the older and previous netlists were not repeated on the later
+ones, the reset checks were not repeated on the present set, and the top-level
+harness has gained closure and timing cases since the older set.
+``make gls-traffic-slice`` took 42 minutes on the present set. ``make gls`` as
+one command was not run, because its parts were run one by one.
 
 Not run or not covered
 ~~~~~~~~~~~~~~~~~~~~~~
 
-- The top-level harness has not run with every unit as gates, in two
-  attempts of the flat build (``make gls-top GLS_UNITS=all``, which runs
-  ``secondary_misses``). The first held 3.5 GB and had not finished
+- The top-level harness, with its random cases and reference model, has not
+  run with every unit as gates, in two attempts of the flat build
+  (``make gls-top GLS_UNITS=all``, which runs ``secondary_misses``). The first held 3.5 GB and had not finished
   Verilating after 22 CPU minutes. The second held 3.5 GB for its first 59
   minutes, then 6.7 GB, and was stopped after 60 CPU minutes of Verilation,
   with no C++ written, to keep memory for a layout beside it. The 10-unit
@@ -511,9 +543,15 @@ Not run or not covered
   (``GLS_HIERARCHY=--hierarchical``) was killed in its planning run at 3.4 GB,
   most likely out of memory, and its C++ compile was stopped before it
   finished. Icarus cannot take the harness's place, because the harness is C++
-  built around the Verilated model.
-- Of the ingress, tag pipeline, data array and MSHR file, at most two have run
-  as gates at once.
+  built around the Verilated model, so the whole slice in gates runs only the
+  directed traffic test.
+- In the harness, at most two of the ingress, tag pipeline, data array and MSHR
+  file have run as gates at once.
+- The traffic test is one fixed sequence on the reset configuration. It sends
+  no stash, unknown opcode, poison or error response, and no maintenance
+  command but ``CLEAN_ALL``. It checks data and memory, not victim choice,
+  occupancy or the replacement state, and a read that the slice bypasses is
+  checked like any other read.
 - With the tag pipeline in gates the harness finds no tag RAM, so every case
   that ends with a whole-slice clean fails its occupancy check. Those runs use
   ``secondary_misses``, which has no final clean and writes nothing back.

@@ -90,6 +90,7 @@ make -j$JOBS -k --output-sync=target mutants test coverage formal quality formal
 | `make pnr-budgets` | per-unit port budgets from each unit's synthesized port timing, into `syn/constraint.sdc` (outside CI) |
 | `make pnr-part-budgets PNR_PARENT=<unit>` | port budgets of the parts of a large unit, each laid out with `make pnr PNR_TOP=<part>` (outside CI) |
 | `make gls`, `make gls-top GLS_UNITS="<units>"`, `make gls-reset`, `make gls-reset-slice`, `make gls-reset-probe`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the 256-set unit netlists: top-level cases with the named units as gates, each unit's and the whole slice's reset from X in Icarus, the reset probes, or a unit test (outside CI) |
+| `make gls-traffic-slice`, `make gls-traffic-rtl` | a directed test of writes with dirty victims, reads and a whole-slice clean through the mesh, AXI and APB ports of the whole 256-set slice, built from its 14 unit netlists in Icarus or from the RTL in Verilator (outside CI) |
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with bitwuzla and ABC, GNU make,
 g++, Python 3, and ccache from Debian when it is installed. The gate-level runs also need Icarus Verilog, and
@@ -121,6 +122,8 @@ earlier RTL, and each such row says which.
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 47 of 47 fit, the tightest with +13 ps (MSHR file), +73 ps (ingress) and +100 ps (data array), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp` and `sfl_wbb` miss after two attempts (best WC setup -94.7 ps and -10.9 ps), `sfl_tag_pipe` has one attempt stopped in routing, 4 units are not laid out (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,531 cells, 153 macros), reset from X in Icarus (older RTL, with the registered chains but before the stall was taken off the buffer grant and fill port) | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| whole 256-set slice from its 14 unit netlists of the present RTL (354,470 cells, 153 macros), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (67 dirty victims before the clean) and 74 AXI reads, the 88 lines matched in memory after the clean, 70,576 checks in 5,672 cycles | `make gls-traffic-slice` |
+| the same test on the 256-set RTL in Verilator, with the bound checkers | pass | pass, the same counts, 70,587 checks in 5,677 cycles | `make gls-traffic-rtl` |
 | each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks (older RTL, as the row above), and the AXI master's R-accept output added as a 12th field of that unit (3,180 checks, on the same netlist); 7 of 7 reset probes caught (older RTL, not rerun on these netlists) | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with the 10 smaller units as gates (131,608 cells, 61 macros), older RTL, before the registered chains | pass | pass, `reads` (3,200 reads) and `dirty_victims` (974 reads, 1,826 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
 | top-level cases with the larger units as gates, on netlists from before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with the data array and MSHR file together (142,949 cells, 52 macros) and with each of them or the ingress alone, `secondary_misses` with the ingress and tag pipeline together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
@@ -173,8 +176,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `sfl_req_table`, a part of the ingress, has 40,595 cells, above the 40,000 past which the requirements lay out a block at reduced size or in smaller pieces, because it now also keeps the mask of the previous cycle's pick (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+92.3 ps) is of the RTL before the write-back buffer registered its write data and the request table its outcome, because a run takes about two and a half hours (Physical design, Full-size synthesis).
 - The worst full-size path (+92.3 ps, the data array's P5 stage into its P6 line register) was within 10% of the period, because one P5 flop fanned out across the ways through a six-level buffer tree. The P5 selects are now one-hot and replicated, which took `sfl_data_read` synthesized alone at 2,048 sets from +296.3 to +530.8 ps between registers, but `make synth` has not been run on that RTL (Physical design, Full-size synthesis).
-- The top-level harness has not run with every unit as gates, because in two attempts the flat Verilator build did not finish Verilating (the second stopped after 60 CPU minutes at 6.7 GB with no C++ written, to keep memory for a layout) and the hierarchical build ran out of memory (Physical design, Gate-level simulation).
-- At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and those runs are of netlists older than the present RTL and were not repeated (Physical design, Gate-level simulation).
+- The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, on netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,600 lines, a fifth less than before they were cut but short of half, because what remains is the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
 - CI missed its half-hour aim in its last run (46.7 minutes on 8 cores, beside a layout), and has not been run on 2 cores on the present tree, which by its 189 minutes of CPU time should take about 95 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
