@@ -449,9 +449,9 @@ elaboration of the unit by name, direction and width.
   ``ARREADY``, ``AWREADY`` and ``WREADY`` in about one cycle in four, answers
   reads 16 to 47 cycles after AR and out of order, and applies every W beat
   with its strobes. The testbench checks the data, status, opcode and poison
-  of every response, that no credit of the 32 per channel is returned twice
-  and all are back at the end, that no response is sent without a response
-  credit, the 11 control outputs for X in every cycle, AXI IDs and lines
+  of every response, that the slice never returns more request or write-data
+  credits than the 32 of each channel and that all are back at the end, that
+  no response is sent without a response credit, the 11 control outputs for X in every cycle, AXI IDs and lines
   free at every AR and AW, every valid and payload held until its handshake,
   at least 16 write-backs before the clean, ``MAINT_STATUS`` and
   ``ERR_STATUS`` after it, and every line of memory against the image. It

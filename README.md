@@ -122,7 +122,7 @@ earlier RTL, and each such row says which.
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 47 of 47 fit, the tightest with +13 ps (MSHR file), +73 ps (ingress) and +100 ps (data array), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp` and `sfl_wbb` miss after two attempts (best WC setup -94.7 ps and -10.9 ps), `sfl_tag_pipe` has one attempt stopped in routing, 4 units are not laid out (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (364,531 cells, 153 macros), reset from X in Icarus (older RTL, with the registered chains but before the stall was taken off the buffer grant and fill port) | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| whole 256-set slice from its 14 unit netlists of the present RTL (354,470 cells, 153 macros), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (67 dirty victims before the clean) and 74 AXI reads, the 88 lines matched in memory after the clean, 70,576 checks in 5,672 cycles | `make gls-traffic-slice` |
+| whole 256-set slice from its 14 unit netlists of the present RTL (354,470 cells, 153 macros), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (67 before the clean, at least 16 required) and 74 AXI reads, the 88 lines matched in memory after the clean, 70,576 checks in 5,672 cycles | `make gls-traffic-slice` |
 | the same test on the 256-set RTL in Verilator, with the bound checkers | pass | pass, the same counts, 70,587 checks in 5,677 cycles | `make gls-traffic-rtl` |
 | each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks (older RTL, as the row above), and the AXI master's R-accept output added as a 12th field of that unit (3,180 checks, on the same netlist); 7 of 7 reset probes caught (older RTL, not rerun on these netlists) | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with the 10 smaller units as gates (131,608 cells, 61 macros), older RTL, before the registered chains | pass | pass, `reads` (3,200 reads) and `dirty_victims` (974 reads, 1,826 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
