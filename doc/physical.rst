@@ -526,7 +526,7 @@ Runs
 The runs on the older and previous netlists were not repeated on the later
 ones, the reset checks were not repeated on the present set, and the top-level
 harness has gained closure and timing cases since the older set.
-``make gls-traffic-slice`` took 42 minutes on the present set. ``make gls`` as
+``make gls-traffic-slice`` took 32 minutes on the present set. ``make gls`` as
 one command was not run, because its parts were run one by one.
 
 Not run or not covered
