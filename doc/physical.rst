@@ -559,13 +559,40 @@ elaboration of the unit by name, direction and width.
   control outputs (credits, valids, readies, ``apb_pready``, ``apb_pslverr``
   and ``slice_irq``) must be low in reset and known in every cycle, and 32
   request and 32 write-data credits must come back within 1,408 cycles.
+- ``make gls-traffic-slice`` runs one directed test
+  (``dv/gls/sfl_gls_traffic_tb.sv``) through the mesh port of the same
+  whole-slice build in Icarus, and ``make gls-traffic-rtl`` runs the same
+  testbench on the 256-set RTL in Verilator with the bound checkers. The
+  testbench starts from X as the reset check does, reads ``ID`` and
+  ``PARAMS``, waits for ``STATUS.INIT_DONE`` and the 32 request and 32
+  write-data credits, and grants 32 response credits. It then sends a
+  full-line write of each of 20 lines in each of four sets, so that at least
+  four dirty victims per set are written back, partial writes to two of those
+  lines per set and to four lines of other sets, a read of each of the 88
+  lines, and last a ``CLEAN_ALL`` over APB, polled until ``CACHE_DONE``.
+- The expected data of ``gls-traffic-*`` comes from the testbench's own image
+  of the 88 lines, updated as each request is sent. Its AXI slave follows the
+  AXI4 rules and the constants of the interface specification. It drops
+  ``ARREADY``, ``AWREADY`` and ``WREADY`` in about one cycle in four, answers
+  reads 16 to 47 cycles after AR and out of order, and applies every W beat
+  with its strobes. The testbench checks the data, status, opcode and poison
+  of every response, that the slice never returns more request or write-data
+  credits than the 32 of each channel and that all are back at the end, that
+  no response is sent without a response credit, the 11 control outputs for X in every cycle, AXI IDs and lines
+  free at every AR and AW, every valid and payload held until its handshake,
+  at least 16 write-backs before the clean, ``MAINT_STATUS`` and
+  ``ERR_STATUS`` after it, and every line of memory against the image. It
+  fails on any of these and at a watchdog of 16,000 cycles. The Verilator
+  build starts from random values, so it first clocks four cycles with
+  ``rst_n`` high and assertions off, as the top-level harness does.
 - ``make gls-reset-probe`` ties high the reset pin of the flop nearest to each
   ``<unit>:<field>`` of ``GLS_PROBES`` in a copy of the netlist, and passes
   only when the testbench then reports an error.
 - ``make gls-unit GLS_UNIT=<unit>`` runs a unit's own test on its netlist,
   without its bound checker.
-- ``make gls`` runs the three reset targets on every unit, and ``gls-top``
-  with the 10 units of ``GLS_TOP_DEFAULT``, the most that have run together.
+- ``make gls`` runs the three reset targets on every unit, the traffic test
+  on the whole slice, and ``gls-top`` with the 10 units of
+  ``GLS_TOP_DEFAULT``, the most that the harness has run with together.
 
 Netlists
 ~~~~~~~~
@@ -577,7 +604,7 @@ the present RTL, but their digests no longer match the tree, because the
 digest covers ``syn/config.mk`` and its comments have changed since, so the
 ``gls`` targets synthesize the set again. It holds 354,470 standard cells and 153
 macros, and every unit passes its reset check on it, 112 fields (1,532 bits)
-and 29,680 checks, 265 per field. Two earlier sets appear in the runs below.
+and 29,680 checks, 265 per field, and the traffic test passes on it. Two earlier sets appear in the runs below.
 The previous set carries the RTL before the registered join and
 maintenance-grant chains, and the older set the RTL before the victim
 selector registered its order in P2.
@@ -618,18 +645,20 @@ Runs
    "``make gls-top`` with ``sfl_data_array``, ``sfl_mshr`` or ``sfl_ingress`` alone, ``reads dirty_victims``", older, "PASS, each unit alone (79,753, 63,196 and 57,275 cells)"
    "``make gls-top GLS_UNITS=sfl_tag_pipe``, ``secondary_misses``", older, "PASS, 358 reads and 175 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,013 cycles"
    "``make gls-top GLS_UNITS=all``, ``secondary_misses``", "older, and previous", "not finished in two attempts (below)"
+   ``make gls-traffic-slice``, newest, "PASS, 180 requests sent, 88 reads and 92 completions checked, 88 AXI writes (67 before the clean, where at least 16 are required) and 74 AXI reads, the 88 lines matched in memory after a clean of 4,160 cycles, 70,576 checks in 5,672 cycles"
+   ``make gls-traffic-rtl``, "none (the RTL)", "PASS, the same counts, a clean of 4,161 cycles, 70,587 checks in 5,677 cycles"
 
 The top-level runs with one large unit alone were not repeated on the newest
 set, and the top-level harness has gained closure and timing cases since the
 older set. ``make gls`` as one command was not run, because its parts were run
-one by one.
+one by one. ``make gls-traffic-slice`` took 32 minutes on the newest set.
 
 Not run or not covered
 ~~~~~~~~~~~~~~~~~~~~~~
 
-- The top-level harness has not run with every unit as gates, in two
-  attempts of the flat build (``make gls-top GLS_UNITS=all``, which runs
-  ``secondary_misses``). The first held 3.5 GB and had not finished
+- The top-level harness, with its random cases and reference model, has not
+  run with every unit as gates, in two attempts of the flat build
+  (``make gls-top GLS_UNITS=all``, which runs ``secondary_misses``). The first held 3.5 GB and had not finished
   Verilating after 22 CPU minutes. The second held 3.5 GB for its first 59
   minutes, then 6.7 GB, and was stopped after 60 CPU minutes of Verilation,
   with no C++ written, to keep memory for a layout beside it. The 10-unit
@@ -638,9 +667,15 @@ Not run or not covered
   (``GLS_HIERARCHY=--hierarchical``) was killed in its planning run at 3.4 GB,
   most likely out of memory, and its C++ compile was stopped before it
   finished. Icarus cannot take the harness's place, because the harness is C++
-  built around the Verilated model.
-- Of the ingress, tag pipeline, data array and MSHR file, at most two have run
-  as gates at once.
+  built around the Verilated model, so the whole slice in gates runs only the
+  directed traffic test.
+- In the harness, at most two of the ingress, tag pipeline, data array and MSHR
+  file have run as gates at once.
+- The traffic test is one fixed sequence on the reset configuration. It sends
+  no stash, unknown opcode, poison or error response, and no maintenance
+  command but ``CLEAN_ALL``. It checks data and memory, not victim choice,
+  occupancy or the replacement state, and a read that the slice bypasses is
+  checked like any other read.
 - With the tag pipeline in gates the harness finds no tag RAM, so every case
   that ends with a whole-slice clean fails its occupancy check. Those runs use
   ``secondary_misses``, which has no final clean and writes nothing back.
