@@ -9,11 +9,12 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D SFL_FORMAL -D SYNTHESIS sfl_pkg.sv sfl_req_table.sv sfl_req_table_wait_chk.sv sfl_req_table_fv.sv --top sfl_req_table_fv
+read_slang -D SFL_FORMAL -D SYNTHESIS sfl_pkg.sv sfl_req_table.sv sfl_req_store.sv sfl_req_table_wait_chk.sv sfl_req_table_fv.sv --top sfl_req_table_fv
 prep -top sfl_req_table_fv
 
 [files]
 rtl/sfl_pkg.sv
 rtl/ingress/sfl_req_table.sv
+rtl/ingress/sfl_req_store.sv
 dv/formal/sfl_req_table_wait_chk.sv
 dv/formal/sfl_req_table_fv.sv

@@ -1,4 +1,4 @@
-// Formal harness of sfl_req_table: free traffic, picks of ready entries and outcomes of picked ones.
+// Formal harness of sfl_req_table and its store: free traffic, picks of ready entries and outcomes of picked ones.
 module sfl_req_table_fv
   import sfl_pkg::*;
 (
@@ -26,12 +26,14 @@ module sfl_req_table_fv
   logic       [ReqEntries-1:0] table_issue_free;
   logic       [ReqEntries-1:0] table_lock_in_flight;
   set_t       [ReqEntries-1:0] table_lock_set;
-  mesh_req_t                   table_issue_read_req;
+  logic       [ReqEntries-1:0] store_table_line_hit;
+  mesh_req_t                   store_issue_read_req;
   logic                        table_credit_free;
   logic       [ReqEntries-1:0] picked_q;  // picked, no outcome yet
   logic       [ReqEntries-1:0] flight_q;  // picked, outcome not yet applied
   logic       [ReqEntries-1:0] outcome_onehot;
   logic       [ReqEntries-1:0] outcome_last_q;
+  logic       [ReqEntries-1:0] store_addr_ok;
 
   // RESET IN THE FIRST CYCLE
   always_ff @(posedge clk) start_q <= 1'b0;
@@ -46,9 +48,9 @@ module sfl_req_table_fv
       .ingress_table_accept_data (ingress_table_accept_data),
       .table_ingress_space       (table_ingress_space),
       .table_ingress_accept_index(table_ingress_accept_index),
+      .store_table_line_hit      (store_table_line_hit),
       .ingress_table_pair        (ingress_table_pair),
       .ingress_table_pair_entry  (ingress_table_pair_entry),
-      .ingress_table_pair_wdb    (ingress_table_pair_wdb),
       .issue_table_pick          (issue_table_pick),
       .lock_table_block          (lock_table_block),
       .table_issue_ready         (table_issue_ready),
@@ -56,11 +58,22 @@ module sfl_req_table_fv
       .table_issue_free          (table_issue_free),
       .table_lock_in_flight      (table_lock_in_flight),
       .table_lock_set            (table_lock_set),
-      .issue_table_read_entry    (issue_table_read_entry),
-      .table_issue_read_req      (table_issue_read_req),
       .pipe_ingress_outcome_p3   (pipe_ingress_outcome_p3),
       .wake                      (wake),
       .table_credit_free         (table_credit_free)
+  );
+
+  sfl_req_store u_store (
+      .clk                     (clk),
+      .ingress_store_accept    (ingress_table_accept),
+      .ingress_store_req       (ingress_table_req),
+      .table_store_accept_index(table_ingress_accept_index),
+      .store_table_line_hit    (store_table_line_hit),
+      .ingress_store_pair      (ingress_table_pair),
+      .ingress_store_pair_entry(ingress_table_pair_entry),
+      .ingress_store_pair_wdb  (ingress_table_pair_wdb),
+      .issue_store_read_entry  (issue_table_read_entry),
+      .store_issue_read_req    (store_issue_read_req)
   );
 
   // ISSUE AND OUTCOME
@@ -100,5 +113,16 @@ module sfl_req_table_fv
       assert (outcome_last_q == (u_dut.outcome_q.result.valid ?
                                           (ReqEntries'(1) << u_dut.outcome_q.result.entry) : '0));
   always_comb if (rst_n) assert ((u_dut.picked_q & ~picked_q) == '0);
+
+  // STORED LINES
+  // The store's line of every live entry is the checker's, which makes its line order inductive.
+  always_comb begin
+    for (int i = 0; i < ReqEntries; i++) begin
+      store_addr_ok[i] = !table_issue_valid[i] ||
+          u_store.req_q[i].addr == u_dut.u_sfl_req_table_wait_chk.addr_q[i];
+    end
+  end
+
+  always_comb if (rst_n) assert (store_addr_ok == '1);
 
 endmodule

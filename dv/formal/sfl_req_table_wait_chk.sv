@@ -25,8 +25,7 @@ module sfl_req_table_wait_chk
     input wake_t                                             wake,
     input logic         [ReqEntries-1:0][TableEntryBits-1:0] table_entries,
     input logic         [ReqEntries-1:0][    ReqEntries-1:0] table_line_dep,
-    input logic         [ReqEntries-1:0][    ReqEntries-1:0] table_same_set,
-    input mesh_req_t                                         table_reqs                [ReqEntries]
+    input logic         [ReqEntries-1:0][    ReqEntries-1:0] table_same_set
 );
 
   localparam int unsigned N = ReqEntries;
@@ -173,7 +172,6 @@ module sfl_req_table_wait_chk
   logic         [N-1:0] entry_wait_ok;
   logic         [N-1:0] entry_line_ok;
   logic         [N-1:0] entry_set_ok;
-  logic         [N-1:0] entry_addr_ok;
   logic         [N-1:0] in_flight;
   logic                 flight_ok;
 
@@ -192,7 +190,6 @@ module sfl_req_table_wait_chk
                                      table_lock_set[i] == table_lock_set[j]))
           entry_set_ok[i] = 1'b0;
       end
-      entry_addr_ok[i] = !table_issue_valid[i] || table_reqs[i].addr == addr_q[i];
     end
   end
 
@@ -209,7 +206,6 @@ module sfl_req_table_wait_chk
   always_comb if (rst_n) assert (entry_wait_ok[watch_q]);
   always_comb if (rst_n) assert (entry_line_ok[watch_q]);
   always_comb if (rst_n) assert (entry_set_ok[watch_q]);
-  always_comb if (rst_n) assert (entry_addr_ok == '1);
   always_comb if (rst_n) assert (flight_ok);
 `else
   assert property (@(posedge clk) disable iff (!rst_n) (table_issue_ready & ~expect_ready) == '0)
@@ -221,7 +217,7 @@ module sfl_req_table_wait_chk
   assert property (@(posedge clk) disable iff (!rst_n) entry_wait_ok == '1)
   else $error("sfl_req_table: entry sleep or write data differs from the shadow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) entry_line_ok == '1 && entry_addr_ok == '1)
+  assert property (@(posedge clk) disable iff (!rst_n) entry_line_ok == '1)
   else $error("sfl_req_table: same-line order differs from the shadow");
 
   assert property (@(posedge clk) disable iff (!rst_n) entry_set_ok == '1)
@@ -256,6 +252,5 @@ bind sfl_req_table sfl_req_table_wait_chk #(
     .wake                      (wake),
     .table_entries             (entry_q),
     .table_line_dep            (order_q.line_dep),
-    .table_same_set            (order_q.same_set),
-    .table_reqs                (req_q)
+    .table_same_set            (order_q.same_set)
 );

@@ -1,6 +1,7 @@
 rtl/ingress/sfl_credit_return.sv
 rtl/ingress/sfl_wdb.sv
 rtl/ingress/sfl_req_table.sv
+rtl/ingress/sfl_req_store.sv
 rtl/ingress/sfl_maint_lock.sv
 rtl/ingress/sfl_ingress_issue.sv
 rtl/ingress/sfl_ingress_mesh.sv

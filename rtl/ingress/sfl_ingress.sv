@@ -1,4 +1,4 @@
-// Ingress arbiter: mesh credits, request table, write-data buffer and the issue slot.
+// Ingress arbiter: mesh credits, request table and store, write-data buffer and the issue slot.
 module sfl_ingress
   import sfl_pkg::*;
 (
@@ -52,6 +52,7 @@ module sfl_ingress
   set_t                        req_new_set;
   logic                        table_space;
   req_index_t                  table_accept_index;
+  logic       [         N-1:0] store_line_hit;
   logic                        table_pair;
   req_index_t                  table_pair_entry;
   logic                        table_credit_free;
@@ -60,7 +61,7 @@ module sfl_ingress
   logic       [         N-1:0] table_free;
   logic       [         N-1:0] table_in_flight;
   set_t       [         N-1:0] table_set;
-  mesh_req_t                   table_read_req;
+  mesh_req_t                   store_read_req;
   logic       [         N-1:0] issue_pick;
   req_index_t                  issue_read_entry;
   logic                        lock_maint_ready;
@@ -125,9 +126,9 @@ module sfl_ingress
       .ingress_table_accept_data (flit_bypass),
       .table_ingress_space       (table_space),
       .table_ingress_accept_index(table_accept_index),
+      .store_table_line_hit      (store_line_hit),
       .ingress_table_pair        (table_pair),
       .ingress_table_pair_entry  (table_pair_entry),
-      .ingress_table_pair_wdb    (wdb_store_index),
       .issue_table_pick          (issue_pick),
       .lock_table_block          (lock_block),
       .table_issue_ready         (table_ready),
@@ -135,11 +136,23 @@ module sfl_ingress
       .table_issue_free          (table_free),
       .table_lock_in_flight      (table_in_flight),
       .table_lock_set            (table_set),
-      .issue_table_read_entry    (issue_read_entry),
-      .table_issue_read_req      (table_read_req),
       .pipe_ingress_outcome_p3   (pipe_ingress_outcome_p3),
       .wake                      (wake),
       .table_credit_free         (table_credit_free)
+  );
+
+  // REQUEST STORE
+  sfl_req_store u_store (
+      .clk                     (clk),
+      .ingress_store_accept    (req_accept),
+      .ingress_store_req       (req_new),
+      .table_store_accept_index(table_accept_index),
+      .store_table_line_hit    (store_line_hit),
+      .ingress_store_pair      (table_pair),
+      .ingress_store_pair_entry(table_pair_entry),
+      .ingress_store_pair_wdb  (wdb_store_index),
+      .issue_store_read_entry  (issue_read_entry),
+      .store_issue_read_req    (store_read_req)
   );
 
   // MAINTENANCE SET INTERLOCK
@@ -175,7 +188,7 @@ module sfl_ingress
       .table_issue_free          (table_free),
       .issue_table_pick          (issue_pick),
       .issue_table_read_entry    (issue_read_entry),
-      .table_issue_read_req      (table_read_req),
+      .table_issue_read_req      (store_read_req),
       .lock_issue_maint_ready    (lock_maint_ready),
       .lock_issue_maint_first    (lock_maint_first),
       .maint_ingress_op          (maint_ingress_op),

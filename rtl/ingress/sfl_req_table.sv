@@ -1,4 +1,4 @@
-// Request table: accepted mesh requests, same-line and same-set order, retry waits and the ready vector.
+// Request table: entry state, same-line and same-set order, retry waits and the ready vector.
 module sfl_req_table
   import sfl_pkg::*;
 (
@@ -7,14 +7,17 @@ module sfl_req_table
     input logic maint_ingress_init_done,
     // ACCEPTANCE
     input logic ingress_table_accept,
+    // Only the line address and has_data are used. The store keeps the request.
+    // verilator lint_off UNUSEDSIGNAL
     input mesh_req_t ingress_table_req,
+    // verilator lint_on UNUSEDSIGNAL
     input logic ingress_table_accept_data,  // its flit pairs this cycle
     output logic table_ingress_space,
     output req_index_t table_ingress_accept_index,
+    input logic [ReqEntries-1:0] store_table_line_hit,
     // WRITE-DATA PAIRING
     input logic ingress_table_pair,
     input req_index_t ingress_table_pair_entry,
-    input wdb_index_t ingress_table_pair_wdb,
     // ISSUE
     input logic [ReqEntries-1:0] issue_table_pick,
     input logic [ReqEntries-1:0] lock_table_block,  // same set as a maintenance op in flight
@@ -23,8 +26,6 @@ module sfl_req_table
     output logic [ReqEntries-1:0] table_issue_free,
     output logic [ReqEntries-1:0] table_lock_in_flight,  // without this cycle's pick
     output set_t [ReqEntries-1:0] table_lock_set,
-    input req_index_t issue_table_read_entry,
-    output mesh_req_t table_issue_read_req,
     // OUTCOME AND WAKE-UP
     input req_outcome_t pipe_ingress_outcome_p3,
     input wake_t wake,
@@ -64,7 +65,6 @@ module sfl_req_table
   order_t               order_q;
   order_t               order_d;
   logic                 order_en;
-  mesh_req_t            req_q           [N];
   set_t                 set_q           [N];
 
   logic         [N-1:0] valid_q;
@@ -138,7 +138,7 @@ module sfl_req_table
 
   always_comb begin
     for (int j = 0; j < N; j++) begin
-      line_match[j] = valid_q[j] && !done_onehot[j] && (req_q[j].addr == ingress_table_req.addr);
+      line_match[j] = valid_q[j] && !done_onehot[j] && store_table_line_hit[j];
       set_match[j]  = valid_q[j] && !done_onehot[j] && (set_q[j] == accept_set);
     end
   end
@@ -206,14 +206,14 @@ module sfl_req_table
 
       // READY VECTOR
       set_busy = |(order_d.same_set[i] & in_flight_held);
-      ready_d[i] = maint_ingress_init_done && entry_d[i].valid && !entry_d[i].in_flight
+      ready_d[i] = maint_ingress_init_done && entry_d[i].valid && !in_flight_held[i]
           && entry_d[i].data_ready && !entry_d[i].waiting && (order_d.line_dep[i] == '0)
           && !set_busy;
     end
   end
 
   // Readiness depends on other entries, so it is registered every cycle, apart from the entry
-  // state. The set of this cycle's pick and the maintenance lock's block are applied behind the
+  // state. This cycle's pick, its set and the maintenance lock's block are applied behind the
   // register, which keeps the pick and the lock off the path into it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -238,17 +238,13 @@ module sfl_req_table
       else if (entry_en[i]) entry_q[i] <= entry_d[i];
     end
 
-    // CONTENTS
+    // SET OF EACH ENTRY
     always_ff @(posedge clk) begin
-      if (accept_onehot[i]) begin
-        req_q[i] <= ingress_table_req;
-        set_q[i] <= accept_set;
-      end else if (pair_onehot[i]) begin
-        req_q[i].wdb_index <= ingress_table_pair_wdb;
-      end
+      if (accept_onehot[i]) set_q[i] <= accept_set;
     end
 
-    assign table_issue_ready[i] = ready_q[i] && !picked_set_busy[i] && !lock_table_block[i];
+    assign table_issue_ready[i] = ready_q[i] && !picked_q[i] && !picked_set_busy[i] &&
+        !lock_table_block[i];
     assign table_lock_set[i] = set_q[i];
   end
 
@@ -256,7 +252,6 @@ module sfl_req_table
   assign table_issue_valid = valid_q;
   assign table_issue_free = done_onehot;
   assign table_lock_in_flight = in_flight_held;
-  assign table_issue_read_req = req_q[issue_table_read_entry];
   assign table_credit_free = done_onehot != '0;
 
 endmodule
