@@ -283,7 +283,7 @@ times of every task are under Running.
      - smtbmc bitwuzla
      - BMC, 10 steps
      - 202 s
-   * - ``sfl_req_table``, 32 entries, one watched entry
+   * - ``sfl_req_table`` and ``sfl_req_store``, 32 entries, one watched entry
      - An entry is ready exactly when initialization is done and the entry is
        live, not in flight, holds its write data, is not asleep, has no older
        live entry of its line, shares its set with no other entry in flight
@@ -638,9 +638,10 @@ cycle and otherwise free. Its helper rules are proved with it. The watched
 entry's sleep and write data equal the record, and so do its wait kind and
 index while it sleeps. Its line-order row equals the record's and names only
 live entries, and its same-set row holds exactly the other live entries of
-its set. Every live entry's address equals the record's, an entry in flight
-is live, a ready entry is live and not in flight, and the in-flight vector
-equals the one the checker registers and the harness's record of picks.
+its set. Every live entry's address in the store equals the record's (a rule
+of the harness, which holds both modules), an entry in flight is live, a ready
+entry is live and not in flight, and the in-flight vector equals the one the
+checker registers and the harness's record of picks.
 The induction needs about 4 minutes of CPU (Running). With yices in place of
 bitwuzla it was still undecided after 8 minutes of CPU, and abc pdr stopped
 with an error after 6 minutes, so the task uses bitwuzla.

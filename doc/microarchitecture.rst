@@ -27,8 +27,8 @@ the package and the common library.
    * - Ingress arbiter
      - ``ingress``
      - ``sfl_ingress``, ``sfl_ingress_mesh``, ``sfl_req_table``,
-       ``sfl_ingress_issue``, ``sfl_maint_lock``, ``sfl_wdb``,
-       ``sfl_credit_return``
+       ``sfl_req_store``, ``sfl_ingress_issue``, ``sfl_maint_lock``,
+       ``sfl_wdb``, ``sfl_credit_return``
      - request and write-data credits, the 32-entry request table with its
        same-line and same-set order, retry waits, the pick stage, the set
        interlock for maintenance, the write-data buffer and its read port
@@ -135,8 +135,9 @@ only for the requests and operations of its own set.
        the maintenance operation, and registers the grant with a flag that
        tells whether the entry is the oldest in the table
    * - P0
-     - reads the granted request table entry, reserves a hit-response slot for
-       every mesh request, drives the tag and replacement-state read addresses
+     - reads the granted request from the request store, reserves a
+       hit-response slot for every mesh request, drives the tag and
+       replacement-state read addresses
    * - P1
      - 16 tag words come out, SECDED check and tag compare (``sfl_tag_ecc``),
        MSHR line and set CAMs, write tracker CAM, stash override, predictor row
@@ -253,6 +254,11 @@ until its write-data flit is in the buffer, because there is no stall at P5
 for missing data. Across lines the arbiter takes the oldest ready entry. The
 ready vector comes from same-line and same-set matrices built at acceptance,
 so the pick stage needs no address compare.
+
+The table is two modules. ``sfl_req_store`` keeps the 32 requests, compares
+each stored line address with a new request's at acceptance and is read by the
+issue slot. ``sfl_req_table`` keeps each entry's state and set, the order
+matrices and the ready vector, and takes the store's line matches.
 
 A retried entry keeps its age and sleeps until its wait event. The events are:
 

@@ -15,7 +15,8 @@ Each unit was synthesized alone at 256 sets (``make budget-unit-<unit>``),
 which gives its size and the port timing used for its budgets. Cell counts
 include the macros, and areas are those of the synthesized netlist. The rows
 of the AXI master, MSHR file and data array were synthesized before each was
-divided into parts, which moved their logic into modules without changing it.
+divided into parts, which moved their logic into modules without changing it,
+and the ingress row before the request store was split from the request table.
 The latest gate-level netlists (Gate-level simulation) differ from these counts
 by at most about 700 cells per unit.
 
@@ -103,7 +104,8 @@ gives each port of the part the tightest budget over its instances.
    ``sfl_mshr``, ``sfl_fill_engine``, "16,629", 0,
    ``sfl_mshr``, ``sfl_mshr_read_queue``, "17,101", 0,
    ``sfl_mshr``, ``sfl_mshr_targets``, 661, 4,
-   ``sfl_ingress``, ``sfl_req_table``, "40,595", 0, "25, all fit (tightest: the issue slot's pick into the request table and lock, +73 ps)"
+   ``sfl_ingress``, ``sfl_req_table``, "23,926", 0, "26, all fit (tightest: the issue slot's pick into the request table and lock, +73 ps)"
+   ``sfl_ingress``, ``sfl_req_store``, "14,800", 0,
    ``sfl_ingress``, ``sfl_ingress_mesh``, "12,322", 0,
    ``sfl_ingress``, ``sfl_ingress_issue``, "4,807", 0,
    ``sfl_ingress``, ``sfl_maint_lock``, "2,267", 0,
@@ -121,13 +123,15 @@ The parts are:
   queue, and the target lists with their RAM, the registered P4 write and the
   choice of target place. The table hands every entry's next target place to
   the target-list part, so the late P3 index selects it there.
-- Ingress: the request table, the mesh side (pending-write queue, flit
-  pairing, credit returns and error events), the issue slot, the maintenance
-  lock and the write-data buffer. The one-cycle issue decision no longer runs
-  through three parts. The table registers the request outcome and the pick,
-  the lock's block comes from its registered stages, and a maintenance
-  operation's first cycle goes only when no request is ready
-  (Microarchitecture, Ingress).
+- Ingress: the request table (entry state, order matrices, retry waits and
+  the ready vector), the request store (the stored requests, their line
+  compare at acceptance and the issue read port), the mesh side (pending-write
+  queue, flit pairing, credit returns and error events), the issue slot, the
+  maintenance lock and the write-data buffer. The one-cycle issue decision no
+  longer runs through three parts. The table registers the request outcome and
+  the pick, and applies an entry's own pick behind its ready register. The
+  lock's block comes from its registered stages, and a maintenance operation's
+  first cycle goes only when no request is ready (Microarchitecture, Ingress).
 - Data array: 16 way parts (banks, selects and macros), the access part (P4
   register, bank conflicts, the held write, the fill port and the bank-select
   decode), the read part (P5 register, the multiplexer across ways, ECC decode,
@@ -135,11 +139,13 @@ The parts are:
 - AXI master: the read side (read ID table, AR register, R stage and R beat
   FIFO) and the write side (write ID table, AW and W slot and B stage).
 
-``sfl_req_table`` has 595 cells more than the 40,000 past which the
-requirements lay out a block at reduced size or in smaller pieces, most of
-them the mask of the previous cycle's pick. The figures come
-from ``make budget-unit-<part> PNR_SET_BITS=8``. None of these parts has been
-laid out.
+Every part is under the 40,000 cells past which the requirements lay out a
+block at reduced size or in smaller pieces. The boundaries of the request
+store (the new request into the store and table, and the store's line matches
+into the order matrices) fit with +116 ps. The figures come from
+``make budget-unit-<part> PNR_SET_BITS=8`` and
+``make pnr-part-budgets PNR_PARENT=<unit>``. None of these parts has been laid
+out.
 
 Port budgets
 ------------
