@@ -33,8 +33,11 @@ because two tasks of one ``.sby`` file that share a prefix also share its
 status database, and SymbiYosys then stops with a database I/O error when both
 start at once.
 
-All 21 proofs pass in the 8-core CI run (``.ci/run``) on the present RTL and
-harnesses. CI has not been run on a 2-core machine.
+All 21 proofs passed in the last 8-core CI run (``.ci/run``), which was made
+before the stored requests of the request table went to ``sfl_req_store``. Of
+the proofs that read these modules, ``req_table__prove`` has passed on the
+present RTL in a run of its own (330 s of CPU), and ``ingress__bmc`` has not
+been run on it. CI has not been run on a 2-core machine.
 
 Wall-clock time depends on the load of the host, so we give the CPU time
 SymbiYosys reports for each task, solver included. Most rows come from one
@@ -641,7 +644,10 @@ live entries, and its same-set row holds exactly the other live entries of
 its set. Every live entry's address in the store equals the record's (a rule
 of the harness, which holds both modules), an entry in flight is live, a ready
 entry is live and not in flight, and the in-flight vector equals the one the
-checker registers and the harness's record of picks.
+checker registers and the harness's record of picks. The proof maps the
+store's requests to flops (``memory_map`` in ``req_table.sby``), because the
+induction was still undecided after 18 minutes of CPU with them held as an SMT
+array.
 The induction needs about 4 minutes of CPU (Running). With yices in place of
 bitwuzla it was still undecided after 8 minutes of CPU, and abc pdr stopped
 with an error after 6 minutes, so the task uses bitwuzla.
