@@ -2184,8 +2184,8 @@ dict set part_port_budgets sfl_fill_engine {
   {output 1345 mshr_ingress_wdb_read {5}}
   {output 965 mshr_rsp_fill_push {0-532}}
   {output 1025 mshr_rsp_fill_push {533}}
-  {output 1150 mshr_rsp_fill_push_valid {}}
-  {input 1045 rsp_mshr_fill_freed {}}
+  {output 1065 mshr_rsp_fill_push_valid {}}
+  {input 1040 rsp_mshr_fill_freed {}}
   {input 550 table_fill_entries {1649 1715 2045 2111}}
   {input 555 table_fill_entries {461 527 593 1121 1187 1648 1714 1847 2044 2110}}
   {input 560 table_fill_entries {64-65 131 526 659 989 1055 1120 1186 1517 1781 1913 1979 2705}}
@@ -2228,23 +2228,22 @@ dict set part_port_budgets sfl_mshr_read_queue {
   {output 825 mshr_axi_read_req {0-8 10-16 18-19 21-24 26-29 31-41}}
   {output 1095 mshr_axi_read_req_valid {}}
   {input 920 pipe_mshr_cmd_p3 {17}}
-  {input 950 pipe_mshr_cmd_p3 {71}}
-  {input 955 pipe_mshr_cmd_p3 {40-41 72}}
-  {input 960 pipe_mshr_cmd_p3 {31 35 37 39 42-44 47 49 53 65 67-69}}
-  {input 965 pipe_mshr_cmd_p3 {33 36 38 45-46 48 50-52 54-64 66 70}}
-  {input 970 pipe_mshr_cmd_p3 {32 34}}
-  {input 985 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {23 28-29}}
-  {input 1020 pipe_mshr_cmd_p3 {24-27}}
+  {input 950 pipe_mshr_cmd_p3 {49 53 65 69 71}}
+  {input 955 pipe_mshr_cmd_p3 {40-44 48 51-52 54-55 58-59 61-63 70 72}}
+  {input 960 pipe_mshr_cmd_p3 {33 35 39 47 67-68}}
+  {input 965 pipe_mshr_cmd_p3 {31-32 34 36-38 45-46 50 56-57 60 64 66}}
+  {input 990 pipe_mshr_cmd_p3 {30}}
+  {input 1010 pipe_mshr_cmd_p3 {23 28}}
+  {input 1020 pipe_mshr_cmd_p3 {24-27 29}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
   {input 1245 pipe_mshr_cmd_p3 {79}}
   {input 1250 pipe_mshr_cmd_p3 {80}}
   {input 1260 pipe_mshr_cmd_p3 {74}}
-  {input 1265 pipe_mshr_cmd_p3 {77}}
-  {input 1270 pipe_mshr_cmd_p3 {73 78}}
+  {input 1265 pipe_mshr_cmd_p3 {73}}
+  {input 1270 pipe_mshr_cmd_p3 {77-78}}
   {input 1290 pipe_mshr_cmd_p3 {18}}
-  {input 1295 pipe_mshr_cmd_p3 {76}}
+  {input 1300 pipe_mshr_cmd_p3 {76}}
   {input 1305 pipe_mshr_cmd_p3 {75}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
@@ -2268,21 +2267,20 @@ dict set part_port_budgets sfl_mshr_table {
   {input 1405 fill_table_write_f3 {6}}
   {output 1030 mshr_any_free {}}
   {output 1555 mshr_pipe_free_count {0}}
-  {output 1565 mshr_pipe_free_count {2-3}}
-  {output 1585 mshr_pipe_free_count {1 5}}
-  {output 1590 mshr_pipe_free_count {4}}
-  {output 1595 mshr_pipe_free_count {6}}
-  {output 1090 mshr_pipe_free_index {2}}
+  {output 1565 mshr_pipe_free_count {3}}
+  {output 1570 mshr_pipe_free_count {2}}
+  {output 1590 mshr_pipe_free_count {1 4-5}}
+  {output 1600 mshr_pipe_free_count {6}}
+  {output 1085 mshr_pipe_free_index {2}}
   {output 1100 mshr_pipe_free_index {1}}
-  {output 1120 mshr_pipe_free_index {0}}
-  {output 1205 mshr_pipe_free_index {3}}
-  {output 1210 mshr_pipe_free_index {5}}
-  {output 1235 mshr_pipe_free_index {4}}
+  {output 1115 mshr_pipe_free_index {0}}
+  {output 1195 mshr_pipe_free_index {3}}
+  {output 1200 mshr_pipe_free_index {5}}
+  {output 1230 mshr_pipe_free_index {4}}
   {output 1475 mshr_pipe_join_ok_p3 {}}
-  {output 405 mshr_pipe_lookup_p1 {22}}
-  {output 430 mshr_pipe_lookup_p1 {1-6 8-9 11-12 14}}
-  {output 435 mshr_pipe_lookup_p1 {0 13 15}}
-  {output 440 mshr_pipe_lookup_p1 {7 10}}
+  {output 405 mshr_pipe_lookup_p1 {2 4 9 22}}
+  {output 410 mshr_pipe_lookup_p1 {0-1 3 5-6 8 11-12 14}}
+  {output 415 mshr_pipe_lookup_p1 {7 10 13 15}}
   {output 445 mshr_pipe_lookup_p1 {20}}
   {output 475 mshr_pipe_lookup_p1 {21}}
   {output 500 mshr_pipe_lookup_p1 {19}}
@@ -2307,45 +2305,44 @@ dict set part_port_budgets sfl_mshr_table {
   {input 975 pipe_mshr_check_p2 {0}}
   {input 980 pipe_mshr_check_p2 {4}}
   {input 985 pipe_mshr_check_p2 {1 24}}
-  {input 1065 pipe_mshr_check_p2 {50}}
-  {input 1405 pipe_mshr_check_p2 {49}}
+  {input 1075 pipe_mshr_check_p2 {50}}
+  {input 1385 pipe_mshr_check_p2 {49}}
   {input 920 pipe_mshr_cmd_p3 {17}}
-  {input 950 pipe_mshr_cmd_p3 {71}}
-  {input 955 pipe_mshr_cmd_p3 {40-41 72}}
-  {input 960 pipe_mshr_cmd_p3 {31 35 37 39 42-44 47 49 53 65 67-69}}
-  {input 965 pipe_mshr_cmd_p3 {33 36 38 45-46 48 50-52 54-64 66 70}}
-  {input 970 pipe_mshr_cmd_p3 {32 34}}
-  {input 985 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {23 28-29}}
-  {input 1020 pipe_mshr_cmd_p3 {24-27}}
+  {input 950 pipe_mshr_cmd_p3 {49 53 65 69 71}}
+  {input 955 pipe_mshr_cmd_p3 {40-44 48 51-52 54-55 58-59 61-63 70 72}}
+  {input 960 pipe_mshr_cmd_p3 {33 35 39 47 67-68}}
+  {input 965 pipe_mshr_cmd_p3 {31-32 34 36-38 45-46 50 56-57 60 64 66}}
+  {input 990 pipe_mshr_cmd_p3 {30}}
+  {input 1010 pipe_mshr_cmd_p3 {23 28}}
+  {input 1020 pipe_mshr_cmd_p3 {24-27 29}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
   {input 1245 pipe_mshr_cmd_p3 {79}}
   {input 1250 pipe_mshr_cmd_p3 {80}}
   {input 1260 pipe_mshr_cmd_p3 {74}}
-  {input 1265 pipe_mshr_cmd_p3 {77}}
-  {input 1270 pipe_mshr_cmd_p3 {73 78}}
+  {input 1265 pipe_mshr_cmd_p3 {73}}
+  {input 1270 pipe_mshr_cmd_p3 {77-78}}
   {input 1290 pipe_mshr_cmd_p3 {18}}
-  {input 1295 pipe_mshr_cmd_p3 {76}}
+  {input 1300 pipe_mshr_cmd_p3 {76}}
   {input 1305 pipe_mshr_cmd_p3 {75}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
   {input 1330 pipe_mshr_cmd_p3 {20}}
-  {input 415 pipe_mshr_lookup_p1 {4}}
-  {input 425 pipe_mshr_lookup_p1 {0-1 3 5 7}}
+  {input 410 pipe_mshr_lookup_p1 {4}}
+  {input 420 pipe_mshr_lookup_p1 {1 3 5 7}}
+  {input 425 pipe_mshr_lookup_p1 {0}}
   {input 430 pipe_mshr_lookup_p1 {51}}
-  {input 435 pipe_mshr_lookup_p1 {50 52-53}}
-  {input 440 pipe_mshr_lookup_p1 {2 6}}
+  {input 435 pipe_mshr_lookup_p1 {2 6 50 52-53}}
   {input 465 pipe_mshr_lookup_p1 {54}}
   {input 470 pipe_mshr_lookup_p1 {9}}
   {input 475 pipe_mshr_lookup_p1 {8}}
-  {input 505 pipe_mshr_lookup_p1 {15 17 19-20 23 25-26 30 42-43 46 48}}
-  {input 510 pipe_mshr_lookup_p1 {11-13 21 24 28-29 45 47}}
-  {input 515 pipe_mshr_lookup_p1 {10 18 22 27 31-32 36 39 44 49}}
-  {input 520 pipe_mshr_lookup_p1 {16 38}}
-  {input 525 pipe_mshr_lookup_p1 {14 34 37 41}}
+  {input 505 pipe_mshr_lookup_p1 {15 17 20 23 25-26 30 43 46 48}}
+  {input 510 pipe_mshr_lookup_p1 {11-13 19 21 24 28-29 42 45 47}}
+  {input 515 pipe_mshr_lookup_p1 {10 18 22 27 31-32 36 38-39 44 49}}
+  {input 520 pipe_mshr_lookup_p1 {16 37}}
+  {input 525 pipe_mshr_lookup_p1 {14 34 41}}
   {input 530 pipe_mshr_lookup_p1 {33 35 40}}
-  {input 660 pipe_mshr_lookup_p1 {55}}
+  {input 705 pipe_mshr_lookup_p1 {55}}
   {output 920 table_fill_entries {8 27 41 53-54 59 61 63 74 88-92 94-95 98-106 108-118 121-124 126 128 140 155 158-159 164 168 172-173 179-180 182-183 185-186 188-189 191 193 195 206 220 222-223 226-227 231-233 235-237 240-244 247 250 253 256 258 260 272 291 293 297-298 303 307 309 316 318 320-321 323 326 338 352-356 358 360-362 365-368 370-372 374 376-381 383 385-388 390-391 393 404 423 425 429 446-448 450 455 458 470 484-488 490 492-494 496-511 515 517-520 522-523 525 536 555 558-559 565 568 582 585 587 590 602 616-647 649-657 668 684 687 689-691 697 700-701 704 714 717 719 722 734 748-749 751-754 756-766 768-769 771-773 775-779 781-789 800 819 829 832 846 849 851 854 866 880-911 913-921 932 951 961 964 968 972 974 978 981 983 986 998 1012-1033 1035-1039 1041-1043 1045-1053 1064 1130 1144-1185 1196 1212 1215 1222 1233-1234 1239-1240 1244 1246-1248 1251 1262 1276-1277 1279-1280 1282-1287 1289-1299 1301-1304 1307-1309 1311 1315-1316 1328 1365 1371 1378-1379 1383 1394 1408-1430 1432-1436 1438-1443 1446-1448 1460 1476 1494 1498 1508 1513 1526 1540-1541 1543-1559 1561-1563 1565-1573 1575-1578 1580-1581 1592 1630 1658 1672-1695 1697-1713 1724 1739 1743 1745-1746 1748 1750 1753 1756 1758 1762 1771-1772 1775 1790 1804 1806-1808 1810 1813 1815 1817-1818 1820-1821 1823 1825-1827 1829-1836 1839-1840 1842-1845 1856 1875 1907 1922 1936-1940 1942-1972 1974-1977 1988 2035-2036 2054 2068-2100 2103-2109 2120 2139 2142-2143 2153 2162 2164-2166 2171 2186 2200-2204 2206-2218 2220-2227 2229 2233-2236 2238-2241 2252 2271 2274-2275 2284-2285 2292 2294 2296-2298 2300-2301 2303 2318 2332-2336 2338-2349 2352-2359 2361 2365 2368 2370-2373 2384 2403 2405 2408-2409 2424 2426 2428 2430 2433 2435 2437 2439 2450 2464-2468 2470 2472-2473 2476-2489 2491 2493 2495 2497-2500 2502 2504 2516 2535 2537-2539 2541 2558 2560 2562 2567 2569-2571 2582 2596-2600 2602 2606 2608-2623 2625 2627 2629-2632 2634 2648 2667 2670-2671 2677 2680 2688 2694 2697 2699 2702 2714 2728-2759 2761-2769 2780 2799 2802-2803 2807 2809 2812 2820 2826 2829 2831 2834 2846 2860-2872 2874-2891 2893-2901 2912 2931 2941 2944 2958 2961 2963 2966 2978 2992-3023 3025-3033 3044 3063 3073 3076 3090 3093 3095 3098 3110 3124-3155 3157-3165 3176 3242 3256-3297 3308 3342 3344 3347 3354-3355 3359 3362 3374 3388-3407 3409 3411-3412 3414-3419 3422-3424 3426-3427 3429 3440 3479 3486 3491 3494 3506 3520-3544 3546-3551 3553-3556 3558-3559 3561 3572 3606 3619 3625 3638 3652-3671 3673-3684 3686-3690 3692-3693 3704 3742 3770 3784-3807 3809-3825 3836 3851-3853 3860 3862 3865 3868 3870 3874-3875 3879 3882 3887 3889 3902 3916 3920-3925 3927 3929-3930 3932-3933 3935 3937-3939 3942-3944 3946-3947 3949-3952 3954 3956-3957 3968 4005 4019 4034 4048-4070 4072-4084 4086-4089 4100 4119 4140 4147 4154 4166 4180-4184 4186-4205 4207-4212 4214-4219 4221}}
   {output 925 table_fill_entries {22-26 28-40 42-52 55-58 60 62 93 96-97 107 119-120 125 127 129 154 156-157 160-163 165-167 169-171 174-178 181 184 187 190 192 194 221 224-225 228-230 234 238-239 245-246 248-249 251-252 254-255 257 259 261 286-290 292 294-296 299-302 304-306 308 310-315 317 319 322 324-325 327 357 359 363-364 369 373 375 382 384 389 392 418-422 424 426-428 430-445 449 451-454 456-457 459 489 491 495 512-514 516 521 524 550-554 556-557 560-564 566-567 569-581 583-584 586 588-589 591 648 682-683 685-686 688 692-696 698-699 702-703 705-713 715-716 718 720-721 723 750 755 767 770 774 780 814-818 820-828 830-831 833-845 847-848 850 852-853 855 912 946-950 952-960 962-963 965-967 969-971 973 975-977 979-980 982 984-985 987 1034 1040 1044 1078-1119 1210-1211 1213-1214 1216-1221 1223-1232 1235-1238 1241-1243 1245 1249-1250 1278 1281 1288 1300 1305-1306 1310 1312-1314 1317 1342-1364 1366-1370 1372-1377 1380-1382 1431 1437 1444-1445 1449 1474-1475 1477-1493 1495-1497 1499-1507 1509-1512 1514-1515 1542 1560 1564 1574 1579 1606-1629 1631-1647 1696 1738 1740-1742 1744 1747 1749 1751-1752 1754-1755 1757 1759-1761 1763-1770 1773-1774 1776-1779 1805 1809 1811-1812 1814 1816 1819 1822 1824 1828 1837-1838 1841 1870-1874 1876-1906 1908-1911 1941 1973 2002-2034 2037-2043 2101-2102 2134-2138 2140-2141 2144-2152 2154-2161 2163 2167-2170 2172-2175 2205 2219 2228 2230-2232 2237 2266-2270 2272-2273 2276-2283 2286-2291 2293 2295 2299 2302 2304-2307 2337 2350-2351 2360 2362-2364 2366-2367 2369 2398-2402 2404 2406-2407 2410-2423 2425 2427 2429 2431-2432 2434 2436 2438 2469 2471 2474-2475 2490 2492 2494 2496 2501 2503 2505 2530-2534 2536 2540 2542-2557 2559 2561 2563-2566 2568 2601 2603-2605 2607 2624 2626 2628 2633 2635-2637 2662-2666 2668-2669 2672-2676 2678-2679 2681-2687 2689-2693 2695-2696 2698 2700-2701 2703 2760 2794-2798 2800-2801 2804-2806 2808 2810-2811 2813-2819 2821-2825 2827-2828 2830 2832-2833 2835 2873 2892 2926-2930 2932-2940 2942-2943 2945-2957 2959-2960 2962 2964-2965 2967 3024 3058-3062 3064-3072 3074-3075 3077-3089 3091-3092 3094 3096-3097 3099 3156 3190-3231 3322-3341 3343 3345-3346 3348-3353 3356-3358 3360-3361 3363 3408 3410 3413 3420-3421 3425 3428 3454-3478 3480-3485 3487-3490 3492-3493 3495 3545 3552 3557 3560 3586-3605 3607-3618 3620-3624 3626-3627 3672 3685 3691 3718-3741 3743-3759 3808 3850 3854-3859 3861 3863-3864 3866-3867 3869 3871-3873 3876-3878 3880-3881 3883-3886 3888 3890-3891 3917-3919 3926 3928 3931 3934 3936 3940-3941 3945 3948 3953 3955 3982-4004 4006-4018 4020-4023 4071 4085 4114-4118 4120-4139 4141-4146 4148-4153 4155 4185 4206 4213 4220}}
   {output 1035 table_fill_entries {276 1198-1199 2122 2518 2782 3838}}
@@ -2397,23 +2394,22 @@ dict set part_port_budgets sfl_mshr_targets {
   {input 1040 fill_target_read_addr_f1 {0}}
   {input 1570 fill_target_read_en_f1 {}}
   {input 920 pipe_mshr_cmd_p3 {17}}
-  {input 950 pipe_mshr_cmd_p3 {71}}
-  {input 955 pipe_mshr_cmd_p3 {40-41 72}}
-  {input 960 pipe_mshr_cmd_p3 {31 35 37 39 42-44 47 49 53 65 67-69}}
-  {input 965 pipe_mshr_cmd_p3 {33 36 38 45-46 48 50-52 54-64 66 70}}
-  {input 970 pipe_mshr_cmd_p3 {32 34}}
-  {input 985 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {23 28-29}}
-  {input 1020 pipe_mshr_cmd_p3 {24-27}}
+  {input 950 pipe_mshr_cmd_p3 {49 53 65 69 71}}
+  {input 955 pipe_mshr_cmd_p3 {40-44 48 51-52 54-55 58-59 61-63 70 72}}
+  {input 960 pipe_mshr_cmd_p3 {33 35 39 47 67-68}}
+  {input 965 pipe_mshr_cmd_p3 {31-32 34 36-38 45-46 50 56-57 60 64 66}}
+  {input 990 pipe_mshr_cmd_p3 {30}}
+  {input 1010 pipe_mshr_cmd_p3 {23 28}}
+  {input 1020 pipe_mshr_cmd_p3 {24-27 29}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
   {input 1245 pipe_mshr_cmd_p3 {79}}
   {input 1250 pipe_mshr_cmd_p3 {80}}
   {input 1260 pipe_mshr_cmd_p3 {74}}
-  {input 1265 pipe_mshr_cmd_p3 {77}}
-  {input 1270 pipe_mshr_cmd_p3 {73 78}}
+  {input 1265 pipe_mshr_cmd_p3 {73}}
+  {input 1270 pipe_mshr_cmd_p3 {77-78}}
   {input 1290 pipe_mshr_cmd_p3 {18}}
-  {input 1295 pipe_mshr_cmd_p3 {76}}
+  {input 1300 pipe_mshr_cmd_p3 {76}}
   {input 1305 pipe_mshr_cmd_p3 {75}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
@@ -2441,12 +2437,8 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 315 ingress_maint_op_taken {}}
   {output 705 ingress_pipe_op_p0 {64}}
   {output 735 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
-  {output 750 ingress_pipe_op_p0 {69-71 78-81}}
-  {output 765 ingress_pipe_op_p0 {110-137}}
-  {output 790 ingress_pipe_op_p0 {138}}
-  {output 850 ingress_pipe_op_p0 {94-100 102-108}}
+  {output 750 ingress_pipe_op_p0 {69-71}}
   {output 860 ingress_pipe_op_p0 {140 142}}
-  {output 870 ingress_pipe_op_p0 {101 109}}
   {output 875 ingress_pipe_op_p0 {143}}
   {output 885 ingress_pipe_op_p0 {54-55}}
   {output 890 ingress_pipe_op_p0 {141}}
@@ -2455,24 +2447,30 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 915 ingress_pipe_op_p0 {28-51 53 139}}
   {output 920 ingress_pipe_op_p0 {52}}
   {output 930 ingress_pipe_op_p0 {0-2}}
-  {output 950 ingress_pipe_op_p0 {8-10}}
-  {output 965 ingress_pipe_op_p0 {4-7}}
-  {output 975 ingress_pipe_op_p0 {11}}
-  {output 1005 ingress_pipe_op_p0 {12-18}}
-  {output 1010 ingress_pipe_op_p0 {20-26}}
-  {output 1030 ingress_pipe_op_p0 {19 27}}
-  {output 1040 ingress_pipe_op_p0 {57}}
-  {output 1045 ingress_pipe_op_p0 {56}}
-  {output 1070 ingress_pipe_op_p0 {58}}
-  {output 1310 ingress_pipe_op_p0 {146}}
-  {output 1325 ingress_pipe_op_p0 {145}}
-  {input 945 ingress_table_accept {}}
-  {output 510 issue_table_pick {0 2 12-13}}
-  {output 515 issue_table_pick {8 25}}
-  {output 530 issue_table_pick {10 18 27 30}}
+  {output 975 ingress_pipe_op_p0 {78-81 110-111 118-133 135}}
+  {output 980 ingress_pipe_op_p0 {112-117 134 136-137}}
+  {output 995 ingress_pipe_op_p0 {138}}
+  {output 1025 ingress_pipe_op_p0 {101 109}}
+  {output 1035 ingress_pipe_op_p0 {94-100 102-108}}
+  {output 1190 ingress_pipe_op_p0 {11}}
+  {output 1200 ingress_pipe_op_p0 {8-10}}
+  {output 1220 ingress_pipe_op_p0 {4-7}}
+  {output 1225 ingress_pipe_op_p0 {19}}
+  {output 1230 ingress_pipe_op_p0 {27}}
+  {output 1235 ingress_pipe_op_p0 {12-18}}
+  {output 1240 ingress_pipe_op_p0 {20-26 57}}
+  {output 1245 ingress_pipe_op_p0 {56}}
+  {output 1285 ingress_pipe_op_p0 {58 145}}
+  {output 1295 ingress_pipe_op_p0 {146}}
+  {input 965 ingress_table_accept {}}
+  {output 505 issue_table_pick {0-1 8}}
+  {output 510 issue_table_pick {2 12-13}}
+  {output 515 issue_table_pick {25}}
+  {output 525 issue_table_pick {30}}
+  {output 530 issue_table_pick {10 18 27}}
   {output 535 issue_table_pick {3 20}}
-  {output 545 issue_table_pick {1 26}}
-  {output 550 issue_table_pick {15 31}}
+  {output 545 issue_table_pick {15 26}}
+  {output 550 issue_table_pick {31}}
   {output 555 issue_table_pick {14 21}}
   {output 565 issue_table_pick {5-7}}
   {output 570 issue_table_pick {4 11}}
@@ -2480,11 +2478,10 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 580 issue_table_pick {9 22-24 29}}
   {output 585 issue_table_pick {17 28}}
   {output 595 issue_table_pick {19}}
-  {output 1600 issue_table_read_entry {4}}
-  {output 1635 issue_table_read_entry {3}}
-  {output 1640 issue_table_read_entry {2}}
-  {output 1660 issue_table_read_entry {1}}
-  {output 1675 issue_table_read_entry {0}}
+  {output 1670 issue_table_read_entry {4}}
+  {output 1675 issue_table_read_entry {3}}
+  {output 1715 issue_table_read_entry {1-2}}
+  {output 1720 issue_table_read_entry {0}}
   {input 1390 lock_issue_maint_first {}}
   {input 980 lock_issue_maint_ready {}}
   {input 605 maint_ingress_op {58}}
@@ -2508,55 +2505,53 @@ dict set part_port_budgets sfl_ingress_issue {
   {input 1135 maint_ingress_op {48-55}}
   {input 880 pipe_ingress_hold {}}
   {input 995 pipe_stall {}}
-  {input 935 table_ingress_accept_index {4}}
-  {input 945 table_ingress_accept_index {3}}
-  {input 960 table_ingress_accept_index {2}}
-  {input 980 table_ingress_accept_index {0}}
-  {input 1025 table_ingress_accept_index {1}}
-  {input 945 table_issue_free {4}}
-  {input 955 table_issue_free {14}}
-  {input 960 table_issue_free {17}}
+  {input 940 table_ingress_accept_index {2-4}}
+  {input 990 table_ingress_accept_index {0}}
+  {input 1055 table_ingress_accept_index {1}}
+  {input 950 table_issue_free {5}}
+  {input 965 table_issue_free {23}}
+  {input 970 table_issue_free {4}}
+  {input 975 table_issue_free {24}}
   {input 980 table_issue_free {3}}
-  {input 985 table_issue_free {5 7 19}}
-  {input 990 table_issue_free {23}}
-  {input 995 table_issue_free {9}}
-  {input 1005 table_issue_free {16 22}}
-  {input 1010 table_issue_free {20 24 26}}
-  {input 1015 table_issue_free {8 10 21}}
-  {input 1020 table_issue_free {18}}
-  {input 1025 table_issue_free {1}}
-  {input 1035 table_issue_free {28}}
-  {input 1040 table_issue_free {6 15}}
-  {input 1045 table_issue_free {30-31}}
-  {input 1050 table_issue_free {29}}
-  {input 1070 table_issue_free {12}}
-  {input 1075 table_issue_free {27}}
-  {input 1080 table_issue_free {0 2}}
-  {input 1085 table_issue_free {13 25}}
-  {input 1105 table_issue_free {11}}
-  {input 905 table_issue_read_req {42 50}}
-  {input 915 table_issue_read_req {35-36}}
-  {input 920 table_issue_read_req {37-41 43-49}}
-  {input 960 table_issue_read_req {79}}
-  {input 975 table_issue_read_req {51-78}}
-  {input 985 table_issue_read_req {10-12 19-22}}
-  {input 995 table_issue_read_req {0-4 6-9 13-18 23-34}}
-  {input 1015 table_issue_read_req {5}}
-  {input 780 table_issue_ready {31}}
-  {input 800 table_issue_ready {30}}
-  {input 805 table_issue_ready {0}}
-  {input 810 table_issue_ready {1 11}}
-  {input 815 table_issue_ready {2-3 7-8 10 15-21 24-25 27-29}}
-  {input 820 table_issue_ready {4-6 9 12-14 22-23 26}}
-  {input 855 table_issue_valid {14 16-17 21-22 27}}
-  {input 860 table_issue_valid {5 7 9-10 18}}
-  {input 865 table_issue_valid {1 3 8 13 23-24}}
-  {input 870 table_issue_valid {2 12 15 19 26 28-30}}
-  {input 875 table_issue_valid {11 25}}
-  {input 880 table_issue_valid {20 31}}
-  {input 885 table_issue_valid {0}}
-  {input 890 table_issue_valid {4}}
-  {input 895 table_issue_valid {6}}
+  {input 995 table_issue_free {20}}
+  {input 1015 table_issue_free {19}}
+  {input 1020 table_issue_free {9 25 29}}
+  {input 1025 table_issue_free {7 10 15}}
+  {input 1030 table_issue_free {8 22 28}}
+  {input 1035 table_issue_free {2 14 16}}
+  {input 1040 table_issue_free {1 27}}
+  {input 1045 table_issue_free {18 21}}
+  {input 1055 table_issue_free {17}}
+  {input 1060 table_issue_free {26 31}}
+  {input 1070 table_issue_free {0 12}}
+  {input 1095 table_issue_free {6}}
+  {input 1100 table_issue_free {13}}
+  {input 1125 table_issue_free {11}}
+  {input 1145 table_issue_free {30}}
+  {input 785 table_issue_read_req {35-41 43-49}}
+  {input 790 table_issue_read_req {42 50}}
+  {input 810 table_issue_read_req {79}}
+  {input 820 table_issue_read_req {19-22 53-58 75 77-78}}
+  {input 825 table_issue_read_req {51-52 59-74 76}}
+  {input 970 table_issue_read_req {10-12}}
+  {input 980 table_issue_read_req {0-4 6-9 13-18 23-28}}
+  {input 985 table_issue_read_req {29-34}}
+  {input 1000 table_issue_read_req {5}}
+  {input 775 table_issue_ready {31}}
+  {input 790 table_issue_ready {0 11}}
+  {input 795 table_issue_ready {1 30}}
+  {input 800 table_issue_ready {2-4 7-8 10 15-21 23-25 28}}
+  {input 805 table_issue_ready {6 12-14 22}}
+  {input 810 table_issue_ready {9 26-27 29}}
+  {input 815 table_issue_ready {5}}
+  {input 855 table_issue_valid {16}}
+  {input 860 table_issue_valid {5 7 9-10 13-14 17 22 27}}
+  {input 865 table_issue_valid {2-3 8 12 18 21 23 28}}
+  {input 870 table_issue_valid {24 29-30}}
+  {input 875 table_issue_valid {1 4 11 15 19 26}}
+  {input 880 table_issue_valid {20 25}}
+  {input 885 table_issue_valid {0 31}}
+  {input 890 table_issue_valid {6}}
 }
 dict set part_port_budgets sfl_ingress_mesh {
   {output 920 ingress_err_event {88}}
@@ -2584,28 +2579,28 @@ dict set part_port_budgets sfl_ingress_mesh {
   {input 560 mesh_req_signature {0-11}}
   {input 560 mesh_req_txn_id {0-11}}
   {input 560 mesh_req_valid {}}
-  {output 1035 mesh_table_accept {}}
-  {output 755 mesh_table_accept_data {}}
-  {output 820 mesh_table_pair {}}
-  {output 850 mesh_table_pair_entry {2}}
-  {output 855 mesh_table_pair_entry {0}}
-  {output 880 mesh_table_pair_entry {3-4}}
-  {output 890 mesh_table_pair_entry {1}}
-  {output 515 mesh_table_req {0-2 4}}
-  {output 525 mesh_table_req {3}}
+  {output 1015 mesh_table_accept {}}
+  {output 780 mesh_table_accept_data {}}
+  {output 815 mesh_table_pair {}}
+  {output 875 mesh_table_pair_entry {1 4}}
+  {output 880 mesh_table_pair_entry {3}}
+  {output 890 mesh_table_pair_entry {0}}
+  {output 900 mesh_table_pair_entry {2}}
+  {output 515 mesh_table_req {0-4}}
   {output 735 mesh_table_req {18}}
-  {output 760 mesh_table_req {77-79}}
-  {output 765 mesh_table_req {6-17 19-34}}
-  {output 910 mesh_table_req {5}}
-  {output 1040 mesh_table_req {59}}
-  {output 1045 mesh_table_req {51 73-74}}
-  {output 1050 mesh_table_req {52 57 61 67-68 70 72}}
-  {output 1055 mesh_table_req {39 42 53 55 65 71 76}}
-  {output 1060 mesh_table_req {36 47 50 54 56 60 62-63 66 69 75}}
-  {output 1065 mesh_table_req {58}}
-  {output 1070 mesh_table_req {35 37-38 41 43-46 64}}
-  {output 1075 mesh_table_req {40}}
-  {output 1080 mesh_table_req {48-49}}
+  {output 755 mesh_table_req {77-79}}
+  {output 760 mesh_table_req {23-34}}
+  {output 765 mesh_table_req {6-17 19-22}}
+  {output 905 mesh_table_req {5}}
+  {output 1195 mesh_table_req {58}}
+  {output 1200 mesh_table_req {76}}
+  {output 1205 mesh_table_req {54 56 66 68}}
+  {output 1210 mesh_table_req {73}}
+  {output 1215 mesh_table_req {40-41 51-53 55 61-64 67 69 72 74}}
+  {output 1220 mesh_table_req {38-39 44 47 50 57 60 65}}
+  {output 1225 mesh_table_req {37 42 45-46 48 59 70-71 75}}
+  {output 1230 mesh_table_req {36 43 49}}
+  {output 1235 mesh_table_req {35}}
   {input 560 mesh_wdata_byte_en {0-63}}
   {input 560 mesh_wdata_data {0-511}}
   {input 560 mesh_wdata_poison {0-7}}
@@ -2617,18 +2612,17 @@ dict set part_port_budgets sfl_ingress_mesh {
   {output 725 mesh_wdb_store_data {0-7 72-583}}
   {output 560 slice_req_credit {}}
   {output 560 slice_wdata_credit {}}
-  {input 975 table_credit_free {}}
-  {input 935 table_ingress_accept_index {4}}
-  {input 945 table_ingress_accept_index {3}}
-  {input 960 table_ingress_accept_index {2}}
-  {input 980 table_ingress_accept_index {0}}
-  {input 1025 table_ingress_accept_index {1}}
-  {input 665 table_ingress_space {}}
+  {input 1020 table_credit_free {}}
+  {input 940 table_ingress_accept_index {2-4}}
+  {input 990 table_ingress_accept_index {0}}
+  {input 1055 table_ingress_accept_index {1}}
+  {input 630 table_ingress_space {}}
   {input 1275 wdb_credit_free_count {1}}
   {input 1455 wdb_credit_free_count {0}}
   {input 710 wdb_ingress_space {}}
   {input 830 wdb_ingress_store_index {1-2}}
-  {input 835 wdb_ingress_store_index {3-4}}
+  {input 835 wdb_ingress_store_index {4}}
+  {input 840 wdb_ingress_store_index {3}}
   {input 875 wdb_ingress_store_index {0}}
 }
 dict set part_port_budgets sfl_maint_lock {
@@ -2637,7 +2631,7 @@ dict set part_port_budgets sfl_maint_lock {
   {input 1135 ingress_lock_accept_set {4}}
   {input 1140 ingress_lock_accept_set {3 5 7}}
   {input 1165 ingress_lock_accept_set {0}}
-  {input 945 ingress_table_accept {}}
+  {input 965 ingress_table_accept {}}
   {input 560 issue_lock_maint_pick {}}
   {input 1385 issue_lock_pick {19}}
   {input 1395 issue_lock_pick {17 28}}
@@ -2646,20 +2640,19 @@ dict set part_port_budgets sfl_maint_lock {
   {input 1410 issue_lock_pick {4}}
   {input 1415 issue_lock_pick {5-7 11}}
   {input 1425 issue_lock_pick {14 21}}
-  {input 1430 issue_lock_pick {15 31}}
-  {input 1435 issue_lock_pick {1 26}}
+  {input 1430 issue_lock_pick {31}}
+  {input 1435 issue_lock_pick {15 26}}
   {input 1445 issue_lock_pick {3 20}}
-  {input 1450 issue_lock_pick {10 30}}
-  {input 1455 issue_lock_pick {18 27}}
-  {input 1465 issue_lock_pick {8}}
-  {input 1470 issue_lock_pick {0 2 12-13 25}}
+  {input 1450 issue_lock_pick {10}}
+  {input 1455 issue_lock_pick {18 27 30}}
+  {input 1470 issue_lock_pick {2 12-13 25}}
+  {input 1475 issue_lock_pick {0-1 8}}
   {output 590 lock_issue_maint_first {}}
   {output 1000 lock_issue_maint_ready {}}
-  {output 1505 lock_table_block {4-6 9 12-14 21-23 26 29}}
-  {output 1510 lock_table_block {2-3 7-8 10 15-20 24-25 27-28}}
-  {output 1520 lock_table_block {0 11}}
-  {output 1525 lock_table_block {1}}
-  {output 1535 lock_table_block {30}}
+  {output 1500 lock_table_block {2-4 6-8 10 12-25 28}}
+  {output 1505 lock_table_block {5 9 26-27 29}}
+  {output 1515 lock_table_block {0-1 11}}
+  {output 1530 lock_table_block {30}}
   {output 1560 lock_table_block {31}}
   {input 605 maint_ingress_op {58}}
   {input 655 maint_ingress_op {19 27}}
@@ -2682,37 +2675,34 @@ dict set part_port_budgets sfl_maint_lock {
   {input 1135 maint_ingress_op {48-55}}
   {input 745 maint_ingress_op_valid {}}
   {input 995 pipe_stall {}}
-  {input 935 table_ingress_accept_index {4}}
-  {input 945 table_ingress_accept_index {3}}
-  {input 960 table_ingress_accept_index {2}}
-  {input 980 table_ingress_accept_index {0}}
-  {input 1025 table_ingress_accept_index {1}}
-  {input 855 table_issue_valid {14 16-17 21-22 27}}
-  {input 860 table_issue_valid {5 7 9-10 18}}
-  {input 865 table_issue_valid {1 3 8 13 23-24}}
-  {input 870 table_issue_valid {2 12 15 19 26 28-30}}
-  {input 875 table_issue_valid {11 25}}
-  {input 880 table_issue_valid {20 31}}
-  {input 885 table_issue_valid {0}}
-  {input 890 table_issue_valid {4}}
-  {input 895 table_issue_valid {6}}
-  {input 985 table_lock_in_flight {16}}
-  {input 1005 table_lock_in_flight {0 19}}
-  {input 1010 table_lock_in_flight {7 9 15}}
-  {input 1015 table_lock_in_flight {11 31}}
-  {input 1020 table_lock_in_flight {5 14 17 29}}
-  {input 1030 table_lock_in_flight {23}}
-  {input 1035 table_lock_in_flight {20-21}}
-  {input 1040 table_lock_in_flight {4 28}}
-  {input 1045 table_lock_in_flight {25}}
-  {input 1050 table_lock_in_flight {3}}
-  {input 1055 table_lock_in_flight {1 8 10 24}}
-  {input 1060 table_lock_in_flight {6 26}}
-  {input 1065 table_lock_in_flight {2 22}}
-  {input 1075 table_lock_in_flight {30}}
-  {input 1085 table_lock_in_flight {12-13}}
-  {input 1090 table_lock_in_flight {27}}
-  {input 1100 table_lock_in_flight {18}}
+  {input 940 table_ingress_accept_index {2-4}}
+  {input 990 table_ingress_accept_index {0}}
+  {input 1055 table_ingress_accept_index {1}}
+  {input 855 table_issue_valid {16}}
+  {input 860 table_issue_valid {5 7 9-10 13-14 17 22 27}}
+  {input 865 table_issue_valid {2-3 8 12 18 21 23 28}}
+  {input 870 table_issue_valid {24 29-30}}
+  {input 875 table_issue_valid {1 4 11 15 19 26}}
+  {input 880 table_issue_valid {20 25}}
+  {input 885 table_issue_valid {0 31}}
+  {input 890 table_issue_valid {6}}
+  {input 975 table_lock_in_flight {19}}
+  {input 980 table_lock_in_flight {22}}
+  {input 985 table_lock_in_flight {11 23}}
+  {input 990 table_lock_in_flight {4}}
+  {input 995 table_lock_in_flight {28}}
+  {input 1000 table_lock_in_flight {5 20}}
+  {input 1005 table_lock_in_flight {16 27}}
+  {input 1025 table_lock_in_flight {3 9 15 17}}
+  {input 1035 table_lock_in_flight {6 24}}
+  {input 1040 table_lock_in_flight {7 31}}
+  {input 1045 table_lock_in_flight {1 8 12 29}}
+  {input 1050 table_lock_in_flight {25 30}}
+  {input 1055 table_lock_in_flight {14 18 21}}
+  {input 1075 table_lock_in_flight {13}}
+  {input 1100 table_lock_in_flight {10}}
+  {input 1110 table_lock_in_flight {2 26}}
+  {input 1140 table_lock_in_flight {0}}
   {input 825 table_lock_set {1-2 4-5}}
   {input 830 table_lock_set {57 231}}
   {input 835 table_lock_set {63 69 95}}
@@ -2720,15 +2710,15 @@ dict set part_port_budgets sfl_maint_lock {
   {input 845 table_lock_set {31 58-59 68 71-72 91-93 163 167 171 184-185 187 189 224 235-236 243-246}}
   {input 850 table_lock_set {3 24 29 56 62 64 79 88 94 146-147 150 160 162 181 186 190 228-229}}
   {input 855 table_lock_set {8 25-26 67 204 218-219 221 223 225 232}}
-  {input 860 table_lock_set {11 27 48 50 55 75 102 137 151 165 168 177 180 191 196 198-200 205 222 227 233 240 242}}
-  {input 865 table_lock_set {9-10 12-15 19 22 30 42 44 49 52 73-74 76-77 99 107 116 120 125 128 130 133 136 166 172 194 207 217 220 249 251 254-255}}
+  {input 860 table_lock_set {11 48 50 55 75 137 151 165-166 168 177 180 191 196 198-200 205 222 227 233 240 242}}
+  {input 865 table_lock_set {9-10 12-15 19 22 27 30 42 44 49 52 73-74 76-77 99 102 107 116 120 125 128 130 133 136 172 194 207 217 220 249 251 254-255}}
   {input 870 table_lock_set {53-54 78 123 127 129 134 152-159 169 178-179 188 208 212 214-216}}
   {input 875 table_lock_set {16-17 20 23 41 43 104 106 108-111 141 164 202 209-211 213 253}}
   {input 880 table_lock_set {70 82-87 138 170 201}}
   {input 885 table_lock_set {7 18 32 34-36 38 40 61 80-81 112 114 140 174-175 183 203}}
   {input 890 table_lock_set {6 21 33 37 39 45 60 115 144 148-149 173 248 252}}
-  {input 895 table_lock_set {65 89-90 176 182 226 230 239 241 247 250}}
-  {input 900 table_lock_set {51 105 117 139 145 238}}
+  {input 895 table_lock_set {65 89-90 145 176 182 226 230 239 241 247 250}}
+  {input 900 table_lock_set {51 105 117 139 238}}
   {input 905 table_lock_set {97 142}}
   {input 910 table_lock_set {28 46-47 96 113 118 121-122 143}}
   {input 915 table_lock_set {119 124 131-132 193 195}}
@@ -2736,32 +2726,83 @@ dict set part_port_budgets sfl_maint_lock {
   {input 925 table_lock_set {135 206}}
   {input 935 table_lock_set {126}}
 }
+dict set part_port_budgets sfl_req_store {
+  {input 965 ingress_store_accept {}}
+  {input 1170 ingress_store_pair {}}
+  {input 1080 ingress_store_pair_entry {2}}
+  {input 1090 ingress_store_pair_entry {0}}
+  {input 1105 ingress_store_pair_entry {1 3-4}}
+  {input 830 ingress_store_pair_wdb {1-2}}
+  {input 835 ingress_store_pair_wdb {4}}
+  {input 840 ingress_store_pair_wdb {3}}
+  {input 875 ingress_store_pair_wdb {0}}
+  {input 750 ingress_store_req {35-36}}
+  {input 755 ingress_store_req {37 42-43 45-46 49 70}}
+  {input 760 ingress_store_req {38-39 48 50 57 59 71 75}}
+  {input 765 ingress_store_req {40-41 44 47 51-53 55 60-65 67 69 72 74}}
+  {input 775 ingress_store_req {54 56 66 68 73}}
+  {input 780 ingress_store_req {76}}
+  {input 785 ingress_store_req {58}}
+  {input 1075 ingress_store_req {5}}
+  {input 1220 ingress_store_req {6-17 19-34}}
+  {input 1225 ingress_store_req {77-79}}
+  {input 1245 ingress_store_req {18}}
+  {input 1465 ingress_store_req {0-4}}
+  {input 260 issue_store_read_entry {0}}
+  {input 265 issue_store_read_entry {1-2}}
+  {input 305 issue_store_read_entry {3}}
+  {input 310 issue_store_read_entry {4}}
+  {output 980 store_issue_read_req {5}}
+  {output 1000 store_issue_read_req {0-4 6-9 13-18 23-34}}
+  {output 1010 store_issue_read_req {10-12}}
+  {output 1155 store_issue_read_req {51-52 59-74 76}}
+  {output 1160 store_issue_read_req {19-22 53-58 75 77-78}}
+  {output 1170 store_issue_read_req {79}}
+  {output 1190 store_issue_read_req {42 50}}
+  {output 1195 store_issue_read_req {38-41 43-49}}
+  {output 1200 store_issue_read_req {35-37}}
+  {output 585 store_table_line_hit {20}}
+  {output 595 store_table_line_hit {16}}
+  {output 600 store_table_line_hit {28}}
+  {output 605 store_table_line_hit {0 24}}
+  {output 620 store_table_line_hit {3}}
+  {output 630 store_table_line_hit {14}}
+  {output 635 store_table_line_hit {12-13 21}}
+  {output 645 store_table_line_hit {29}}
+  {output 650 store_table_line_hit {11}}
+  {output 655 store_table_line_hit {7-8 30-31}}
+  {output 660 store_table_line_hit {2 19}}
+  {output 665 store_table_line_hit {1 27}}
+  {output 670 store_table_line_hit {17}}
+  {output 675 store_table_line_hit {5 18}}
+  {output 680 store_table_line_hit {22 25}}
+  {output 685 store_table_line_hit {10 15}}
+  {output 690 store_table_line_hit {26}}
+  {output 705 store_table_line_hit {6 9 23}}
+  {output 715 store_table_line_hit {4}}
+  {input 940 table_store_accept_index {2-4}}
+  {input 990 table_store_accept_index {0}}
+  {input 1055 table_store_accept_index {1}}
+}
 dict set part_port_budgets sfl_req_table {
-  {input 945 ingress_table_accept {}}
-  {input 1225 ingress_table_accept_data {}}
-  {input 1160 ingress_table_pair {}}
-  {input 1090 ingress_table_pair_entry {1}}
-  {input 1100 ingress_table_pair_entry {3-4}}
-  {input 1125 ingress_table_pair_entry {0}}
-  {input 1130 ingress_table_pair_entry {2}}
-  {input 830 ingress_table_pair_wdb {1-2}}
-  {input 835 ingress_table_pair_wdb {3-4}}
-  {input 875 ingress_table_pair_wdb {0}}
-  {input 900 ingress_table_req {48-49}}
-  {input 905 ingress_table_req {40}}
-  {input 910 ingress_table_req {35 37-38 41 43-46 64}}
-  {input 915 ingress_table_req {58}}
-  {input 920 ingress_table_req {36 47 50 56 60 62-63 69}}
-  {input 925 ingress_table_req {39 42 53-54 65-66 71 75-76}}
-  {input 930 ingress_table_req {55 57 61 67-68 70 72}}
-  {input 935 ingress_table_req {51-52 73-74}}
-  {input 940 ingress_table_req {59}}
-  {input 1070 ingress_table_req {5}}
-  {input 1215 ingress_table_req {6-17 19-34}}
-  {input 1220 ingress_table_req {77-79}}
+  {input 965 ingress_table_accept {}}
+  {input 1205 ingress_table_accept_data {}}
+  {input 1170 ingress_table_pair {}}
+  {input 1080 ingress_table_pair_entry {2}}
+  {input 1090 ingress_table_pair_entry {0}}
+  {input 1105 ingress_table_pair_entry {1 3-4}}
+  {input 750 ingress_table_req {35-36}}
+  {input 755 ingress_table_req {37 42-43 45-46 49 70}}
+  {input 760 ingress_table_req {38-39 48 50 57 59 71 75}}
+  {input 765 ingress_table_req {40-41 44 47 51-53 55 60-65 67 69 72 74}}
+  {input 775 ingress_table_req {54 56 66 68 73}}
+  {input 780 ingress_table_req {76}}
+  {input 785 ingress_table_req {58}}
+  {input 1075 ingress_table_req {5}}
+  {input 1220 ingress_table_req {6-17 19-34}}
+  {input 1225 ingress_table_req {77-79}}
   {input 1245 ingress_table_req {18}}
-  {input 1455 ingress_table_req {3}}
-  {input 1465 ingress_table_req {0-2 4}}
+  {input 1465 ingress_table_req {0-4}}
   {input 1385 issue_table_pick {19}}
   {input 1395 issue_table_pick {17 28}}
   {input 1400 issue_table_pick {9 22-24 29}}
@@ -2769,123 +2810,127 @@ dict set part_port_budgets sfl_req_table {
   {input 1410 issue_table_pick {4}}
   {input 1415 issue_table_pick {5-7 11}}
   {input 1425 issue_table_pick {14 21}}
-  {input 1430 issue_table_pick {15 31}}
-  {input 1435 issue_table_pick {1 26}}
+  {input 1430 issue_table_pick {31}}
+  {input 1435 issue_table_pick {15 26}}
   {input 1445 issue_table_pick {3 20}}
-  {input 1450 issue_table_pick {10 30}}
-  {input 1455 issue_table_pick {18 27}}
-  {input 1465 issue_table_pick {8}}
-  {input 1470 issue_table_pick {0 2 12-13 25}}
-  {input 305 issue_table_read_entry {0}}
-  {input 320 issue_table_read_entry {1}}
-  {input 340 issue_table_read_entry {2}}
-  {input 350 issue_table_read_entry {3}}
-  {input 380 issue_table_read_entry {4}}
+  {input 1450 issue_table_pick {10}}
+  {input 1455 issue_table_pick {18 27 30}}
+  {input 1470 issue_table_pick {2 12-13 25}}
+  {input 1475 issue_table_pick {0-1 8}}
   {input 420 lock_table_block {31}}
-  {input 445 lock_table_block {30}}
-  {input 460 lock_table_block {0-1 11}}
-  {input 470 lock_table_block {15-17 19}}
-  {input 475 lock_table_block {2-10 12-14 18 20-29}}
+  {input 450 lock_table_block {30}}
+  {input 465 lock_table_block {0-1 11}}
+  {input 475 lock_table_block {9 27 29}}
+  {input 480 lock_table_block {2-8 10 12 14-26 28}}
+  {input 485 lock_table_block {13}}
   {input 845 maint_ingress_init_done {}}
   {input 1050 pipe_ingress_outcome_p3 {11-15}}
-  {input 1130 pipe_ingress_outcome_p3 {0}}
-  {input 1170 pipe_ingress_outcome_p3 {1}}
-  {input 1190 pipe_ingress_outcome_p3 {2}}
-  {input 1275 pipe_ingress_outcome_p3 {3}}
-  {input 1300 pipe_ingress_outcome_p3 {5}}
-  {input 1340 pipe_ingress_outcome_p3 {4}}
+  {input 1120 pipe_ingress_outcome_p3 {0}}
+  {input 1160 pipe_ingress_outcome_p3 {1}}
+  {input 1180 pipe_ingress_outcome_p3 {2}}
+  {input 1260 pipe_ingress_outcome_p3 {3}}
+  {input 1290 pipe_ingress_outcome_p3 {5}}
+  {input 1330 pipe_ingress_outcome_p3 {4}}
   {input 1350 pipe_ingress_outcome_p3 {16}}
   {input 1400 pipe_ingress_outcome_p3 {7}}
-  {input 1425 pipe_ingress_outcome_p3 {8}}
+  {input 1420 pipe_ingress_outcome_p3 {8}}
   {input 1450 pipe_ingress_outcome_p3 {6}}
   {input 1465 pipe_ingress_outcome_p3 {10}}
-  {input 1535 pipe_ingress_outcome_p3 {9}}
-  {output 1005 table_credit_free {}}
-  {output 955 table_ingress_accept_index {1}}
-  {output 1005 table_ingress_accept_index {0}}
-  {output 1020 table_ingress_accept_index {2}}
-  {output 1035 table_ingress_accept_index {3}}
-  {output 1050 table_ingress_accept_index {4}}
-  {output 1315 table_ingress_space {}}
-  {output 875 table_issue_free {11}}
-  {output 895 table_issue_free {13}}
-  {output 900 table_issue_free {0 2 25}}
-  {output 905 table_issue_free {27}}
-  {output 910 table_issue_free {12}}
-  {output 930 table_issue_free {29}}
-  {output 935 table_issue_free {31}}
-  {output 940 table_issue_free {6 30}}
-  {output 945 table_issue_free {15}}
-  {output 950 table_issue_free {28}}
-  {output 955 table_issue_free {1}}
-  {output 960 table_issue_free {18}}
-  {output 965 table_issue_free {8 10 21}}
-  {output 970 table_issue_free {20 26}}
-  {output 975 table_issue_free {16 22 24}}
-  {output 985 table_issue_free {9}}
-  {output 990 table_issue_free {23}}
-  {output 995 table_issue_free {5 19}}
-  {output 1000 table_issue_free {3 7}}
-  {output 1025 table_issue_free {14 17}}
-  {output 1035 table_issue_free {4}}
-  {output 965 table_issue_read_req {5}}
-  {output 985 table_issue_read_req {0-4 6-9 13-18 23-34}}
-  {output 995 table_issue_read_req {10-12 19-22}}
-  {output 1005 table_issue_read_req {51-78}}
-  {output 1025 table_issue_read_req {79}}
-  {output 1065 table_issue_read_req {35-41 43-49}}
-  {output 1075 table_issue_read_req {42 50}}
-  {output 1160 table_issue_ready {5-6 12-14 22}}
-  {output 1165 table_issue_ready {2-4 7-10 15-21 23-29}}
-  {output 1170 table_issue_ready {1}}
-  {output 1175 table_issue_ready {0 11}}
-  {output 1180 table_issue_ready {30}}
-  {output 1200 table_issue_ready {31}}
-  {output 1085 table_issue_valid {6}}
-  {output 1090 table_issue_valid {4}}
+  {input 1530 pipe_ingress_outcome_p3 {9}}
+  {input 1265 store_table_line_hit {4}}
+  {input 1275 store_table_line_hit {6 9 23}}
+  {input 1290 store_table_line_hit {26}}
+  {input 1295 store_table_line_hit {10}}
+  {input 1300 store_table_line_hit {15 22}}
+  {input 1305 store_table_line_hit {5 18 25}}
+  {input 1310 store_table_line_hit {17}}
+  {input 1315 store_table_line_hit {1 27}}
+  {input 1320 store_table_line_hit {2 19}}
+  {input 1325 store_table_line_hit {7-8 31}}
+  {input 1330 store_table_line_hit {11 30}}
+  {input 1335 store_table_line_hit {29}}
+  {input 1345 store_table_line_hit {12-13 21}}
+  {input 1350 store_table_line_hit {14}}
+  {input 1365 store_table_line_hit {3}}
+  {input 1375 store_table_line_hit {0}}
+  {input 1380 store_table_line_hit {24 28}}
+  {input 1385 store_table_line_hit {16}}
+  {input 1400 store_table_line_hit {20}}
+  {output 960 table_credit_free {}}
+  {output 925 table_ingress_accept_index {1}}
+  {output 990 table_ingress_accept_index {0}}
+  {output 1040 table_ingress_accept_index {3-4}}
+  {output 1045 table_ingress_accept_index {2}}
+  {output 1350 table_ingress_space {}}
+  {output 840 table_issue_free {30}}
+  {output 855 table_issue_free {11}}
+  {output 880 table_issue_free {13}}
+  {output 890 table_issue_free {6}}
+  {output 910 table_issue_free {0 12}}
+  {output 920 table_issue_free {26 31}}
+  {output 925 table_issue_free {17}}
+  {output 935 table_issue_free {18 21}}
+  {output 940 table_issue_free {27}}
+  {output 945 table_issue_free {1-2 14 16}}
+  {output 955 table_issue_free {7-8 10 22 28}}
+  {output 960 table_issue_free {9 15 25}}
+  {output 965 table_issue_free {19 29}}
+  {output 985 table_issue_free {20}}
+  {output 1000 table_issue_free {3}}
+  {output 1005 table_issue_free {24}}
+  {output 1010 table_issue_free {4}}
+  {output 1015 table_issue_free {23}}
+  {output 1030 table_issue_free {5}}
+  {output 1170 table_issue_ready {5 9 26-27 29}}
+  {output 1175 table_issue_ready {13-14}}
+  {output 1180 table_issue_ready {2-4 6-8 10 12 15-25 28}}
+  {output 1190 table_issue_ready {0-1 11 30}}
+  {output 1210 table_issue_ready {31}}
+  {output 1090 table_issue_valid {6}}
   {output 1095 table_issue_valid {0}}
-  {output 1100 table_issue_valid {20 31}}
-  {output 1105 table_issue_valid {25}}
-  {output 1110 table_issue_valid {2 11 15 19 28-30}}
-  {output 1115 table_issue_valid {1 8 12 23-24 26}}
-  {output 1120 table_issue_valid {3 7 9-10 13 18}}
-  {output 1125 table_issue_valid {5 14 16-17 21-22 27}}
-  {output 880 table_lock_in_flight {18}}
-  {output 890 table_lock_in_flight {27}}
-  {output 895 table_lock_in_flight {12-13}}
-  {output 905 table_lock_in_flight {30}}
-  {output 915 table_lock_in_flight {2 22}}
-  {output 920 table_lock_in_flight {6 26}}
-  {output 925 table_lock_in_flight {1 8 10 24}}
-  {output 930 table_lock_in_flight {3}}
-  {output 935 table_lock_in_flight {25}}
-  {output 940 table_lock_in_flight {4 28}}
-  {output 945 table_lock_in_flight {20-21}}
-  {output 955 table_lock_in_flight {23}}
-  {output 960 table_lock_in_flight {5 29}}
-  {output 965 table_lock_in_flight {11 14 17}}
-  {output 970 table_lock_in_flight {7 9 15 31}}
-  {output 975 table_lock_in_flight {0 19}}
-  {output 995 table_lock_in_flight {16}}
+  {output 1100 table_issue_valid {20 25 31}}
+  {output 1105 table_issue_valid {1 4 11 15 26}}
+  {output 1110 table_issue_valid {19 29}}
+  {output 1115 table_issue_valid {2-3 8 12 18 21 23-24 28 30}}
+  {output 1120 table_issue_valid {7 9-10 13 17 22 27}}
+  {output 1125 table_issue_valid {5 14 16}}
+  {output 845 table_lock_in_flight {0}}
+  {output 870 table_lock_in_flight {2 26}}
+  {output 880 table_lock_in_flight {10}}
+  {output 905 table_lock_in_flight {13}}
+  {output 925 table_lock_in_flight {14 18}}
+  {output 930 table_lock_in_flight {21 25 30}}
+  {output 935 table_lock_in_flight {1 8 12}}
+  {output 940 table_lock_in_flight {7 29 31}}
+  {output 945 table_lock_in_flight {6 24}}
+  {output 955 table_lock_in_flight {3 15 17}}
+  {output 960 table_lock_in_flight {9}}
+  {output 975 table_lock_in_flight {16}}
+  {output 980 table_lock_in_flight {5 27}}
+  {output 985 table_lock_in_flight {20 28}}
+  {output 990 table_lock_in_flight {4}}
+  {output 995 table_lock_in_flight {11 23}}
+  {output 1000 table_lock_in_flight {22}}
+  {output 1005 table_lock_in_flight {19}}
   {output 1045 table_lock_set {126}}
   {output 1055 table_lock_set {135 206}}
   {output 1060 table_lock_set {192 197}}
   {output 1065 table_lock_set {119 131-132 193 195}}
   {output 1070 table_lock_set {28 46-47 96 113 118 121-122 124}}
-  {output 1075 table_lock_set {97 143}}
-  {output 1080 table_lock_set {51 105 117 142}}
-  {output 1085 table_lock_set {65 90 139 145 176 182 226 230 238-239 241 247 250}}
+  {output 1075 table_lock_set {97 142-143}}
+  {output 1080 table_lock_set {51 105 117 238}}
+  {output 1085 table_lock_set {65 90 139 145 176 182 226 230 239 241 247 250}}
   {output 1090 table_lock_set {6 21 33 39 60 89 144 148-149 173 248 252}}
   {output 1095 table_lock_set {7 18 32 34-38 45 61 80-81 112 114-115 140 174-175 183 203}}
   {output 1100 table_lock_set {40 70 82-87 138 170 201}}
-  {output 1105 table_lock_set {16-17 23 41 43 104 106 108-110 164 202 209-211 253}}
-  {output 1110 table_lock_set {20 53-54 78 111 123 127 134 141 152-159 178-179 188 208 212-216}}
+  {output 1105 table_lock_set {16-17 23 41 43 104 106 108-111 164 202 209-211 253}}
+  {output 1110 table_lock_set {20 53-54 78 123 127 134 141 152-159 178-179 188 208 212-216}}
   {output 1115 table_lock_set {9-10 13-15 19 22 30 42 44 49 52 73-74 76-77 116 120 125 128-130 133 136 169 172 194 207 217 220 249 255}}
-  {output 1120 table_lock_set {11-12 27 48 50 55 75 99 102 107 137 151 165-166 168 177 180 191 196 198-199 205 222 240 251 254}}
-  {output 1125 table_lock_set {8 26 67 200 204 218 221 223 225 227 233 242}}
+  {output 1120 table_lock_set {11-12 27 48 50 55 75 99 102 107 137 151 165-166 168 177 180 191 196 198-200 205 222 240 251 254}}
+  {output 1125 table_lock_set {8 26 67 204 218 221 223 225 227 233 242}}
   {output 1130 table_lock_set {3 25 29 56 62 64 79 88 94 146-147 150 160 162 186 190 219 228-229 232}}
-  {output 1135 table_lock_set {24 31 58-59 68 72 91-93 163 167 171 181 184-185 187 189 224 236 243-246}}
-  {output 1140 table_lock_set {0 66 71 98 100 103 161 234-235 237}}
+  {output 1135 table_lock_set {24 31 58-59 68 72 92-93 163 167 171 181 184-185 187 189 224 236 243-246}}
+  {output 1140 table_lock_set {0 66 71 91 98 100 103 161 234-235 237}}
   {output 1145 table_lock_set {63 69 95 101}}
   {output 1150 table_lock_set {57 231}}
   {output 1155 table_lock_set {1-2 4-5}}
@@ -2923,7 +2968,7 @@ dict set part_port_budgets sfl_wdb {
   {input 415 data_ingress_wdb_read_p4 {5}}
   {input 975 data_ingress_wdb_read_p4 {0-4}}
   {output 1060 ingress_mshr_wdb_grant {}}
-  {output 1605 ingress_pipe_stall_req {}}
+  {output 1620 ingress_pipe_stall_req {}}
   {output 1215 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
   {output 1220 ingress_wdb_rdata {3}}
   {output 1225 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
@@ -2947,9 +2992,10 @@ dict set part_port_budgets sfl_wdb {
   {output 560 wdb_busy {0-31}}
   {output 525 wdb_credit_free_count {0}}
   {output 705 wdb_credit_free_count {1}}
-  {output 1275 wdb_ingress_space {}}
+  {output 1270 wdb_ingress_space {}}
   {output 1105 wdb_ingress_store_index {0}}
-  {output 1145 wdb_ingress_store_index {3-4}}
+  {output 1140 wdb_ingress_store_index {3}}
+  {output 1145 wdb_ingress_store_index {4}}
   {output 1150 wdb_ingress_store_index {1-2}}
 }
 # END GENERATED PART BUDGETS sfl_ingress
@@ -3025,7 +3071,7 @@ dict set part_port_budgets sfl_data_access {
   {output 1010 data_ingress_wdb_read_p4 {0-4}}
   {output 1565 data_ingress_wdb_read_p4 {5}}
   {output 1110 data_mshr_fill_ready {}}
-  {output 1570 data_pipe_stall_req {}}
+  {output 1580 data_pipe_stall_req {}}
   {input 370 mshr_data_fill {522}}
   {input 375 mshr_data_fill {520-521 523}}
   {input 430 mshr_data_fill {532}}
@@ -3053,26 +3099,28 @@ dict set part_port_budgets sfl_data_access {
   {input 1030 pipe_data_cmd_p3 {26-30}}
   {input 1035 pipe_data_cmd_p3 {1-12}}
   {input 1065 pipe_data_cmd_p3 {86}}
-  {input 1085 pipe_data_cmd_p3 {79 84}}
-  {input 1090 pipe_data_cmd_p3 {0 85}}
-  {input 1095 pipe_data_cmd_p3 {80-83}}
-  {input 1165 pipe_data_cmd_p3 {24}}
-  {input 1185 pipe_data_cmd_p3 {13}}
-  {input 1245 pipe_data_cmd_p3 {15}}
+  {input 1085 pipe_data_cmd_p3 {0 84}}
+  {input 1090 pipe_data_cmd_p3 {79}}
+  {input 1095 pipe_data_cmd_p3 {80-83 85}}
+  {input 1130 pipe_data_cmd_p3 {24}}
+  {input 1180 pipe_data_cmd_p3 {13}}
+  {input 1210 pipe_data_cmd_p3 {15}}
   {input 1345 pipe_data_cmd_p3 {17}}
-  {input 1350 pipe_data_cmd_p3 {16 18-20}}
-  {input 1520 pipe_data_cmd_p3 {32}}
-  {input 1535 pipe_data_cmd_p3 {21}}
+  {input 1350 pipe_data_cmd_p3 {18-20}}
+  {input 1365 pipe_data_cmd_p3 {16}}
+  {input 1515 pipe_data_cmd_p3 {32}}
+  {input 1530 pipe_data_cmd_p3 {21}}
+  {input 1540 pipe_data_cmd_p3 {77}}
   {input 1545 pipe_data_cmd_p3 {14 22-23 87}}
+  {input 1550 pipe_data_cmd_p3 {78}}
   {input 1555 pipe_data_cmd_p3 {25 31}}
-  {input 1565 pipe_data_cmd_p3 {76-77}}
-  {input 1585 pipe_data_cmd_p3 {75}}
-  {input 1600 pipe_data_cmd_p3 {78}}
-  {input 1620 pipe_data_cmd_p3 {41-47}}
-  {input 1625 pipe_data_cmd_p3 {48}}
-  {input 1635 pipe_data_cmd_p3 {33-39}}
-  {input 1640 pipe_data_cmd_p3 {40}}
-  {input 1655 pipe_data_cmd_p3 {49-74}}
+  {input 1570 pipe_data_cmd_p3 {75-76}}
+  {input 1610 pipe_data_cmd_p3 {47-48}}
+  {input 1615 pipe_data_cmd_p3 {41-45}}
+  {input 1620 pipe_data_cmd_p3 {46}}
+  {input 1625 pipe_data_cmd_p3 {39-40}}
+  {input 1630 pipe_data_cmd_p3 {33-37}}
+  {input 1635 pipe_data_cmd_p3 {38 49-74}}
   {input 995 pipe_stall {}}
   {input 330 write_access_stage_p7 {0 2}}
   {input 335 write_access_stage_p7 {3}}
@@ -3095,39 +3143,38 @@ dict set part_port_budgets sfl_data_read {
   {output 1050 data_err_event {89}}
   {output 1135 data_ingress_wdb_free_p5 {0-4}}
   {output 1140 data_ingress_wdb_free_p5 {5}}
-  {output 285 data_rsp_push_p5 {24}}
-  {output 290 data_rsp_push_p5 {10 39 70}}
+  {output 290 data_rsp_push_p5 {10 24 39 70}}
   {output 305 data_rsp_push_p5 {11}}
   {output 310 data_rsp_push_p5 {25 56}}
-  {output 315 data_rsp_push_p5 {37 40 53-55 68 71}}
-  {output 320 data_rsp_push_p5 {22}}
-  {output 325 data_rsp_push_p5 {38 42 45 62-64}}
-  {output 330 data_rsp_push_p5 {9 15-18 23 27 30-33 46-48 58 69}}
-  {output 335 data_rsp_push_p5 {12 61}}
+  {output 315 data_rsp_push_p5 {40 54-55 68 71}}
+  {output 320 data_rsp_push_p5 {22 37 53}}
+  {output 325 data_rsp_push_p5 {62-63}}
+  {output 330 data_rsp_push_p5 {15-16 18 23 27 30-33 38 42 45-48 58 64 69}}
+  {output 335 data_rsp_push_p5 {9 12 17 61}}
   {output 340 data_rsp_push_p5 {19 34 65}}
-  {output 345 data_rsp_push_p5 {59-60 84 86}}
-  {output 350 data_rsp_push_p5 {8 13 21 29 35-36 43-44 66-67}}
-  {output 355 data_rsp_push_p5 {14 20 28 98 168 184 199 284 312}}
-  {output 360 data_rsp_push_p5 {73 99 102-103 136 139 143 145 149 153-155 160 164 169 171-173 175 190-191 272-273 285 287 297-298 300 302-303 313 318-319}}
-  {output 365 data_rsp_push_p5 {1 41 140 144 147-148 150 156-157 174 188-189 192 268-269 281 286 288 299 301 314 317}}
-  {output 370 data_rsp_push_p5 {26 76 85 92 97 100 107 170 178-180 183 267 276 279-280 289 292-295 304 311}}
-  {output 375 data_rsp_push_p5 {50-52 77 82 91 105-106 112 121-123 128 137-138 151-152 166-167 177 181-182 271 296 306-307 310 320 327}}
+  {output 345 data_rsp_push_p5 {84 86}}
+  {output 350 data_rsp_push_p5 {8 13 21 29 35-36 43-44 59-60 66-67}}
+  {output 355 data_rsp_push_p5 {14 20 28 98 184 199 312}}
+  {output 360 data_rsp_push_p5 {73 99 102-103 136 139 143 145 149 153-155 160 164 168-169 171-173 175 190-191 272-273 284-285 287 297-298 300 302-303 313 318-319}}
+  {output 365 data_rsp_push_p5 {1 144 147-148 150 174 189 268-269 281 286 288 299 301 314 317}}
+  {output 370 data_rsp_push_p5 {41 76 85 92 97 100 107 140 156-157 170 180 183 188 192 276 279-280 289 292-295}}
+  {output 375 data_rsp_push_p5 {26 50-52 77 82 91 105-106 112 121-123 128 137-138 151-152 166-167 177-179 181-182 267 271 296 304 306-307 310-311 320 327}}
   {output 380 data_rsp_push_p5 {72 163 165 176 305 308-309}}
-  {output 385 data_rsp_push_p5 {57 80-81 95-96 110-111 113-114 116-119 126-127 162}}
-  {output 390 data_rsp_push_p5 {49 74 83 87-88 101 115 141-142 158-159 185-187 270 282-283 315-316 333-334 342 344 347-348 357 359 363 390}}
-  {output 395 data_rsp_push_p5 {146 161 195-197 241 332 336 338 343 346 351-353 361 364 366 368 379 382 456 469 484 500}}
-  {output 400 data_rsp_push_p5 {4 193-194 198 243 256 264-266 274-275 278 330 358 388 391 461-462 468 475-477 483 490-492 506 508}}
-  {output 405 data_rsp_push_p5 {75 78-79 89-90 93-94 104 108-109 120 124-125 135 209 224 239 242 246-247 255 277 290-291 321-326 367 384 466-467 481-482 496 498 512}}
-  {output 410 data_rsp_push_p5 {0 202 216 218 223 231 233 394 397 406 409-411 413 421 425-426 441 443-444 452 499}}
-  {output 415 data_rsp_push_p5 {130-131 133 206-208 221 230 236 238 252 393 396 408 423 438 454 457 463 478 493 497 509}}
-  {output 420 data_rsp_push_p5 {129 132 134 201 210-211 215 222 225-227 249 254 329 331 340-341 345 349 355-356 360 362 369-370 373 376-378 380 386-387 389 400-402 415-416 429-432 437 446-447 459 488}}
-  {output 425 data_rsp_push_p5 {203 212 214 229 232 237 240 253 337 339 354 383 385 398 404-405 420 428 439 450-451 458 470-473 485-487 501-503}}
-  {output 430 data_rsp_push_p5 {200 213 228 244-245 365 392 460 474 489 504-505 507}}
-  {output 435 data_rsp_push_p5 {2 328 335 371-372 374-375 412 418-419 442 449 464-465 494 510-511}}
-  {output 440 data_rsp_push_p5 {3 204-205 217 219 234 248 263 350 381 395 424 427 440 479-480 495}}
-  {output 445 data_rsp_push_p5 {7 250 403 407 422 434-436 453 455}}
-  {output 450 data_rsp_push_p5 {220 235 251 260 417}}
-  {output 455 data_rsp_push_p5 {257 261 399 414 445 448 516-517 519}}
+  {output 385 data_rsp_push_p5 {57 80-81 95-96 110-111 113 116 126-127 162}}
+  {output 390 data_rsp_push_p5 {49 74 83 87-88 101 114-115 117-119 158-159 270 282-283 315-316 333-334 347-348 359 363 390}}
+  {output 395 data_rsp_push_p5 {141-142 146 161 185-187 195-197 241 332 336 338 342-344 346 351-353 357 361 364 366 368 379 382 469 500}}
+  {output 400 data_rsp_push_p5 {4 193-194 198 243 256 264-266 274-275 278 330 358 388 391 456 461-462 475-477 484 490-492 506 508}}
+  {output 405 data_rsp_push_p5 {75 78-79 89-90 93-94 104 108-109 120 124-125 135 209 224 239 242 246-247 277 290-291 322-324 326 367 384 466-468 481-483 496 498 512}}
+  {output 410 data_rsp_push_p5 {0 202 216 218 233 255 321 325 397 410-411 413 425-426 441 443-444 499}}
+  {output 415 data_rsp_push_p5 {130-131 133 207-208 221 223 230-231 238 252 393-394 396 406 408-409 421 423 438 452 454 457 478 493 497}}
+  {output 420 data_rsp_push_p5 {129 132 134 201 206 210-211 215 222 226-227 236 249 254 329 331 340-341 345 349 355-356 360 362 369-370 373 376-378 380 386-387 389 401-402 415-416 429-432 437 446-447 459 463 488 509}}
+  {output 425 data_rsp_push_p5 {203 212 214 225 232 237 240 253 339 354 385 400 405 420 428 439 470-471 473 486 501-503}}
+  {output 430 data_rsp_push_p5 {200 213 228-229 244-245 337 365 383 392 398 404 450-451 458 460 472 474 485 487 489 504-505 507}}
+  {output 435 data_rsp_push_p5 {2 328 335 371-372 374-375 418-419 442 449 464-465 494 510-511}}
+  {output 440 data_rsp_push_p5 {3 217 219 248 263 350 381 412 424 427 440 479-480 495}}
+  {output 445 data_rsp_push_p5 {7 204-205 234 250 395 403 407 422 434-436 453 455}}
+  {output 450 data_rsp_push_p5 {220 235 251 260}}
+  {output 455 data_rsp_push_p5 {257 261 399 414 417 445 448 516-517 519}}
   {output 460 data_rsp_push_p5 {259 433 513 518}}
   {output 465 data_rsp_push_p5 {5 514-515}}
   {output 475 data_rsp_push_p5 {6}}
@@ -3135,7 +3182,7 @@ dict set part_port_budgets sfl_data_read {
   {output 485 data_rsp_push_p5 {258}}
   {output 870 data_rsp_push_p5 {533}}
   {output 950 data_rsp_push_p5 {520-532}}
-  {output 1125 data_rsp_push_valid_p5 {}}
+  {output 1040 data_rsp_push_valid_p5 {}}
   {output 240 data_wbb_data_p5 {74 103}}
   {output 245 data_wbb_data_p5 {88 134}}
   {output 250 data_wbb_data_p5 {89}}
@@ -3415,14 +3462,14 @@ dict set part_port_budgets sfl_axi_writer {
   {output 560 axi_bready {}}
   {input 560 axi_bresp {0-1}}
   {input 560 axi_bvalid {}}
-  {output 820 axi_wbb_write_req_ready {}}
+  {output 795 axi_wbb_write_req_ready {}}
   {output 1025 axi_wbb_write_rsp {0}}
-  {output 1210 axi_wbb_write_rsp {1}}
+  {output 1220 axi_wbb_write_rsp {2 4}}
   {output 1225 axi_wbb_write_rsp {3}}
-  {output 1230 axi_wbb_write_rsp {2 6}}
-  {output 1240 axi_wbb_write_rsp {4}}
-  {output 1250 axi_wbb_write_rsp {5}}
-  {output 1235 axi_wbb_write_rsp_valid {}}
+  {output 1230 axi_wbb_write_rsp {5}}
+  {output 1235 axi_wbb_write_rsp {6}}
+  {output 1255 axi_wbb_write_rsp {1}}
+  {output 1220 axi_wbb_write_rsp_valid {}}
   {output 560 axi_wdata {0-511}}
   {output 560 axi_wlast {}}
   {input 560 axi_wready {}}
@@ -3435,12 +3482,12 @@ dict set part_port_budgets sfl_axi_writer {
   {output 560 axi_wstrb {0-63}}
   {output 560 axi_wuser {0-7}}
   {output 560 axi_wvalid {}}
-  {input 760 wbb_axi_write_req {584-591 593-625}}
-  {input 765 wbb_axi_write_req {592}}
+  {input 760 wbb_axi_write_req {584 589 591-594 609 613 625}}
+  {input 765 wbb_axi_write_req {585-588 590 595-608 610-612 614-624}}
   {input 800 wbb_axi_write_req {0-583}}
-  {input 960 wbb_axi_write_req {626-629 631}}
-  {input 965 wbb_axi_write_req {630}}
-  {input 530 wbb_axi_write_req_valid {}}
+  {input 960 wbb_axi_write_req {626-630}}
+  {input 965 wbb_axi_write_req {631}}
+  {input 545 wbb_axi_write_req_valid {}}
 }
 # END GENERATED PART BUDGETS sfl_axi_master
 # END PART BUDGETS

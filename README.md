@@ -120,7 +120,7 @@ earlier RTL, and each such row says which.
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +92.3 ps, no failing endpoint, 987,861 cells and 683 macros of 874,824 um2, worst path inside the data array from a P5 stage flop to the P6 line register, 45 cells (older RTL, with the registered join and maintenance-grant chains but before the registered write-back data, the registered request outcome and the division of the large units into parts) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
-| boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 47 of 47 fit, the tightest with +13 ps (MSHR file), +73 ps (ingress) and +100 ps (data array), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
+| boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +13 ps (MSHR file), +33 ps (ingress) and +100 ps (data array), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp` and `sfl_wbb` miss after two attempts (best WC setup -94.7 ps and -10.9 ps), `sfl_tag_pipe` has one attempt stopped in routing, 4 units are not laid out (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros) of the RTL before the registered P1 lookups of the write-back buffer and response unit, started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (67 before the clean, at least 16 required) and 74 AXI reads, the 88 lines matched in memory after the clean, 70,576 checks in 5,672 cycles | `make gls-traffic-slice` |
 | the same test on that 256-set RTL in Verilator, with the bound checkers | pass | pass, the same counts, 70,587 checks in 5,677 cycles | `make gls-traffic-rtl` |
@@ -174,8 +174,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `sfl_tag_pipe` has no finished layout: its first attempt was stopped in detailed routing with WC setup -111.6 ps after global route, on the wake-up-to-outcome path whose budget the registered request outcome has since widened by 295 ps, and it has not been laid out on the present budgets (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - No part of the four units over 40,000 cells has finished a layout, because the layout time went to the tag pipeline and the write-back buffer (Physical design, Units over 40,000 cells).
-- The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's pick into its request table, +73 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Units over 40,000 cells).
-- `sfl_req_table`, a part of the ingress, has 40,595 cells, above the 40,000 past which the requirements lay out a block at reduced size or in smaller pieces, because it now also keeps the mask of the previous cycle's pick (Physical design, Units over 40,000 cells).
+- The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's read of a picked request from its request store into its issue slot, +33 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+92.3 ps) is of the RTL before the write-back buffer registered its write data and the request table its outcome, because a run takes about two and a half hours (Physical design, Full-size synthesis).
 - The worst full-size path (+92.3 ps, the data array's P5 stage into its P6 line register) was within 10% of the period, because one P5 flop fanned out across the ways through a six-level buffer tree. The P5 selects are now one-hot and replicated, which took `sfl_data_read` synthesized alone at 2,048 sets from +296.3 to +530.8 ps between registers, but `make synth` has not been run on that RTL (Physical design, Full-size synthesis).
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
