@@ -1723,6 +1723,62 @@ others.
    323, 295, 35, 0, 0, 113, 0
    324, 273, 47, 2, 0, 120, 0
 
+Seeds 401 to 416 ran on the present RTL and harness with ``make soak JOBS=2
+SOAK_SEEDS="401 402 ... 416"``, 24 phases each and two at a time. All 16
+passed. Requests checked are the reads and completions that the data checker
+compared.
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 8 8 16 16 12 14 13 13
+
+   Seed, Result, Cycles, Requests checked, Turnover, Invalidates under traffic, Sampler upsets, Predictor errors
+   401, pass, "1,100,139", "417,139", 5.67, 220, 269, 16
+   402, pass, "1,257,499", "361,738", 4.99, 178, 302, 24
+   403, pass, "1,409,307", "362,850", 5.12, 228, 252, 26
+   404, pass, "1,084,638", "398,605", 5.58, 211, 292, 26
+   405, pass, "1,496,454", "354,283", 5.12, 218, 292, 22
+   406, pass, "1,153,964", "376,672", 5.20, 217, 275, 20
+   407, pass, "1,262,304", "377,609", 5.29, 224, 274, 32
+   408, pass, "1,186,659", "373,701", 5.23, 244, 268, 25
+   409, pass, "1,326,065", "399,341", 5.56, 244, 275, 29
+   410, pass, "1,381,034", "372,093", 5.11, 201, 282, 22
+   411, pass, "1,333,531", "384,858", 5.31, 237, 279, 24
+   412, pass, "1,212,074", "368,983", 5.09, 232, 263, 14
+   413, pass, "1,303,817", "392,316", 5.48, 226, 291, 24
+   414, pass, "1,230,627", "362,397", 5.16, 244, 300, 18
+   415, pass, "1,121,701", "398,465", 5.59, 237, 259, 17
+   416, pass, "1,409,072", "373,280", 5.34, 212, 256, 25
+
+Seeds 402, 403, 406 and 415 each took one error B response in the cycle
+before the access phase or in it, and seeds 401, 403 (two), 405 and 412 one
+just before it. Seeds 407, 409 and 413 each checked one replaced way disable
+and seed 415 two, and no seed a replaced way enable. ``SAMPLER_DROPS`` read
+``0x10000`` at the end of seeds 407, 414 and 415, ``0x50000`` at the end of
+seed 416 and 0 in the others.
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 10 14 14 14 14 16 18
+
+   Seed, ``WB_ERROR`` checks, bit required, error B at the edge, error B just before it, way state when done, way command replaced
+   401, 298, 34, 0, 1, 131, 0
+   402, 292, 31, 1, 0, 122, 0
+   403, 317, 44, 1, 2, 130, 0
+   404, 346, 37, 0, 0, 140, 0
+   405, 245, 39, 0, 1, 121, 0
+   406, 338, 35, 1, 0, 149, 0
+   407, 259, 32, 0, 0, 92, 1
+   408, 320, 44, 0, 0, 154, 0
+   409, 257, 35, 0, 0, 103, 1
+   410, 329, 38, 0, 0, 160, 0
+   411, 293, 33, 0, 0, 138, 0
+   412, 312, 37, 0, 1, 147, 0
+   413, 309, 42, 0, 0, 148, 1
+   414, 291, 50, 0, 0, 151, 0
+   415, 343, 34, 1, 0, 160, 2
+   416, 292, 41, 0, 0, 141, 0
+
 The other random cases take their traffic from the seed of their row, so
 ``--seed`` alone changes only their start-up state. ``--traffic-seed <n>`` on
 the harness binary also moves the row seed, which the case prints in its first
@@ -1770,6 +1826,46 @@ lines and checks 722 memory writes.
    ``top/err_mesh_credit_orphan``, 301 to 308, 8 of 8 pass, "41,419 to 42,499"
    ``top/ras_multiple_errors``, 301 to 308, 8 of 8 pass, "2,724"
    ``top/err_fetch_error_meets_maint``, 301 to 308, 8 of 8 pass, "53,455 to 53,465"
+
+Traffic seeds 401 to 413 ran on the present RTL and harness for each of the
+28 cases above, with the same command, two at a time, from the binary that
+``make soak`` built. All 364 runs pass. Seeds 414 to 416 were not run.
+Requests checked are the reads and completions that the data checker
+compared, and the cycles include the final clean.
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 34 12 14 20 20
+
+   Case, Traffic seeds, Result, Cycles, Requests checked
+   ``top/reads``, 401 to 413, 13 of 13 pass, "40,051 to 40,273", "3,200"
+   ``top/writes``, 401 to 413, 13 of 13 pass, "39,091 to 39,531", "3,200"
+   ``top/partial_writes``, 401 to 413, 13 of 13 pass, "40,611 to 41,493", "3,200"
+   ``top/backpressure``, 401 to 413, 13 of 13 pass, "41,772 to 42,307", "2,000"
+   ``top/same_line_stream``, 401 to 413, 13 of 13 pass, "40,304 to 41,117", "3,100"
+   ``top/stashes``, 401 to 413, 13 of 13 pass, "49,815 to 52,177", "2,360"
+   ``top/commit_under_traffic``, 401 to 413, 13 of 13 pass, "40,856 to 41,201", "4,000"
+   ``top/rr_reset_mid_traffic``, 401 to 413, 13 of 13 pass, "50,316 to 53,414", "5,881 to 9,095"
+   ``top/err_axi_targets_under_load``, 401 to 413, 13 of 13 pass, "42,253 to 43,076", "6,314 to 6,980"
+   ``top/ecc_data_ue_traffic``, 401 to 413, 13 of 13 pass, "41,926 to 42,698", "3,000"
+   ``top/axi_errors``, 401 to 413, 13 of 13 pass, "38,713 to 39,132", "1,581 to 1,594"
+   ``top/err_record_overflow_traffic``, 401 to 413, 13 of 13 pass, "42,846 to 45,169", "7,072 to 9,383"
+   ``top/secondary_misses``, 401 to 413, 13 of 13 pass, "21,959 to 22,391", "503 to 592"
+   ``top/write_through``, 401 to 413, 13 of 13 pass, "25,703 to 29,096", "250"
+   ``top/bypass``, 401 to 413, 13 of 13 pass, "26,508 to 29,922", "270"
+   ``top/apb_mixed_fields_under_traffic``, 401 to 413, 13 of 13 pass, "42,423 to 43,117", "4,373 to 4,631"
+   ``top/err_fill_error_then_ecc``, 401 to 413, 13 of 13 pass, "39,812", "26"
+   ``top/dr4_hit_fill_mix``, 401 to 413, 13 of 13 pass, "43,104 to 43,353", "6,268"
+   ``top/way_disable_write_race``, 401 to 413, 13 of 13 pass, "53,577 to 53,843", "9,936 to 10,095"
+   ``top/err_mesh_credit_orphan``, 401 to 413, 13 of 13 pass, "41,199 to 42,343", "4,386 to 5,449"
+   ``top/ras_multiple_errors``, 401 to 413, 13 of 13 pass, "2,742", "25"
+   ``top/err_fetch_error_meets_maint``, 401 to 413, 13 of 13 pass, "53,455 to 53,575", "142"
+   ``top/exact_reconfig``, 401 to 413, 13 of 13 pass, "54,642 to 62,529", "560"
+   ``top/dirty_victims``, 401 to 413, 13 of 13 pass, "74,543 to 75,278", "2,800"
+   ``top/apb_sweep_under_traffic``, 401 to 413, 13 of 13 pass, "108,935 to 109,070", "40,203 to 40,375"
+   ``top/err_wb_error_during_walks``, 401 to 413, 13 of 13 pass, "112,887 to 113,743", "36,066 to 37,361"
+   ``top/maint_clean_inval``, 401 to 413, 13 of 13 pass, "156,109 to 157,756", "259"
+   ``top/reset_mid_maint``, 401 to 413, 13 of 13 pass, "286,207 to 289,106", "99,547 to 101,991"
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
