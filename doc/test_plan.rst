@@ -1578,8 +1578,9 @@ harness binary. They run 302,893 to 348,193 cycles, check ``WB_ERROR`` 36 to
 80 times (8 to 15 times with the bit required) and the way state 16 to 36
 times, and none reaches the edge of the ``WB_ERROR`` window or a replaced way
 command. A full run of ``make -f dv/top/top.mk`` gave the same figures, and
-there the six seeds fetched 1.29 to 1.39 times the capacity of the cache. The
-remaining figures come
+there the six seeds fetched 1.29 to 1.39 times the capacity of the cache. On
+the present RTL, each run from the harness binary that ``make soak`` builds,
+they fetch 1.28 to 1.44 times. The remaining figures come
 from two earlier runs of the same seeds, before the maintenance checks were
 counted:
 

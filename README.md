@@ -197,5 +197,5 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The write-back checks cannot see a duplicate write-back that leaves the line's bytes and poison as they were, because such a write carries no later version of the line (Test plan, Invariants of the random cases).
 - Lines in the scope of an invalidate under traffic go unchecked until the next quiet point, because the invalidate may drop a write completed before it or keep a later one (Test plan, Soak).
 - The whole-slice invalidate runs at quiet points only, because under traffic it would leave every written line unknown until the next one (Test plan, Soak).
-- The CI soak seeds turn the cache over only 1.29 to 1.39 times at seed 1, against 5.15 to 5.48 times on the 24-phase seeds 101 to 112 of `make soak` (Test plan, Soak).
+- The CI soak seeds turn the cache over only 1.28 to 1.44 times at seed 1, against 4.99 to 5.67 times on the 24-phase seeds 401 to 416 of `make soak` (Test plan, Soak).
 - A data granule found uncorrectable keeps its stored word until it is written, so two more flipped bits in it can decode as a correctable word and lose its poison, because SECDED detects at most two flipped bits in a word (Test plan, Soak).
