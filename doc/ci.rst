@@ -66,10 +66,11 @@ order, so ``make mutants`` and ``make test`` take the first two slots and
 ``make lint`` and ``make elab`` come last. Within the targets the slowest jobs
 start first: the data array, tag pipeline and MSHR unit tests
 (``UNIT_FIRST``, also used for the mutant baselines), the soak, performance
-and maintenance cases (``TOP_FIRST``) and the six longest proofs
-(``FORMAL_FIRST``). These lists only order the work, and a name missing from
-them still runs. The mutant runner puts a row whose baseline has passed ahead
-of any baseline still waiting, and a row with an equivalence proof ahead of
+and maintenance cases (``TOP_FIRST``) and the longest proofs
+(``FORMAL_FIRST``), which start in the order of that list, ``ingress__bmc``
+first. These lists only order the work, and a name missing from them still
+runs. The mutant runner puts a row whose baseline has passed ahead of any
+baseline still waiting, and a row with an equivalence proof ahead of
 the other rows, because its eqy run is the longest single job of the target.
 
 ``make formal`` does not remove its whole results folder, because ``make
@@ -87,6 +88,7 @@ models. When ccache is on the path, every Verilator build uses it
 the Verilator runtime among the builds of one flag set and the files a mutant
 leaves unchanged from its baseline. GCC's precompiled headers differ from
 build to build and defeat the cache, so the mutant builds leave them out.
+
 Two further savings would need the flags of two targets made equal and have
 not been made: building the mutants with coverage, so that ``make test``
 serves as their baseline, and binding the formal-sim checkers into the unit

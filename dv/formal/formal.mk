@@ -19,11 +19,11 @@ FORMAL_PROOFS := fifo__depth4 fifo__depth3 fifo__depth1 \
 	ingress__bmc req_table__prove \
 	tag_pipe__prove ingress_issue__prove fill_engine__prove maint__prove
 FORMAL_RESULTS := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,$(FORMAL_PROOFS)))
-# The longest proofs start first
+# The longest proofs start first, in the order of FORMAL_FIRST
 FORMAL_FIRST ?= ingress__bmc req_table__prove mshr_table__prove tag_pipe__prove wbb__entries wbb__slots \
 	ingress_issue__prove mshr_table__count
 FORMAL_ORDERED := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,\
-	$(filter $(FORMAL_FIRST),$(FORMAL_PROOFS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))))
+	$(filter $(FORMAL_PROOFS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))))
 
 # The same properties as concurrent assertions, bound into the unit testbenches.
 FORMAL_SIM_LISTS := $(sort $(wildcard dv/formal/*.f))
