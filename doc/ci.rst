@@ -89,6 +89,21 @@ the Verilator runtime among the builds of one flag set and the files a mutant
 leaves unchanged from its baseline. GCC's precompiled headers differ from
 build to build and defeat the cache, so the mutant builds leave them out.
 
+A mutant row gains less from the cache than its one-line fault suggests.
+Verilator numbers its temporaries over the whole model, so a fault that adds
+or removes one renumbers the rest, and the root class header that every model
+file includes changes with them. Verilated with ``--output-groups 0``, which
+keeps a file for each class rather than one group for each build job, the
+fault of M31 changes 68 of the 128 C++ files and headers of the top level,
+that header among them, so even then every model file would miss. In a 2-core
+``.ci/run`` beside a layout, the row builds of ``make mutants`` took from 2%
+(M23, whose model hit the cache in full, as did that of M20) to 103% (M14) of
+the CPU time of their baseline, and M31 took 406 s against 495 s. The headers
+that the mutant builds leave out also cost time: the tag pipeline testbench
+took 67 s of CPU as a mutant baseline and 40 s in ``make test``, which
+compiles it with coverage and with headers. These are the CPU times of each
+build's processes, read from ``/proc`` every second.
+
 Two further savings would need the flags of two targets made equal and have
 not been made: building the mutants with coverage, so that ``make test``
 serves as their baseline, and binding the formal-sim checkers into the unit
