@@ -150,7 +150,7 @@ time of the run and every process it started (``/usr/bin/time``).
    :widths: 22, 14, 14, 12, 38
 
    "8 cores, ``JOBS=8``", "46 minutes 40 seconds (2,800 s)", "189 minutes (180 user, 9 system)", "1,508 MB", "every target passed: 120 tests (95 top-level cases), both quality targets, 99.0% of line and 99.1% of branch points, 92 of 92 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
-   "2 cores, ``JOBS=2``, ``taskset -c 6,7``, on an older tree with eight top-level cases and six proofs fewer", "53 minutes 18 seconds (3,198 s)", "103 minutes (95 user, 8 system)", "1,229 MB", "every target passed: 102 tests (77 top-level cases), both quality targets, 98.9% of line and 99.2% of branch points, 89 of 89 cover points, 15 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
+   "2 cores, ``JOBS=2``, ``taskset -c 6,7``", "151 minutes 39 seconds (9,099 s)", "175 minutes (167 user, 8 system)", "1,189 MB", "every target passed: 120 tests (95 top-level cases), both quality targets, 99.0% of line and 99.1% of branch points, 92 of 92 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
 
 The 8-core run is of the present tree, with a unit layout and a part
 synthesis sharing the machine, and took 1.98 times its CPU time over eight, so
@@ -159,12 +159,27 @@ without coverage, ``top/dirty_victims`` on it, then the harness built again
 with M31 and run), the ``regs`` baseline followed by the eqy proofs of M20 and
 M23, and ``ingress__bmc``.
 
-On 2 cores the run takes about half its CPU time (the run above took 3% more),
-because ``make mutants`` and ``make test`` each hold a slot from the start and
-the other targets take a slot as one is given back. Sampled every 2 s, the
-run's own processes kept the two cores busy 97% of the time.
+Both runs are of the present tree. The 2-core run shared its two cores with a
+layout and a full-size synthesis at the same priority, so its processes got
+1.16 of the two cores on average (its CPU time over its wall time), and its
+wall time is an upper bound. On a 2-core machine of its own it would take
+about half its CPU time, 88 minutes, which is an estimate. ``make mutants``
+and ``make test`` held one slot each for the first 116 minutes, and the other
+six targets started as ``make test`` and then ``make mutants`` (at 128
+minutes) gave theirs back. The CPU time of much the same tests has varied by a
+third between runs on the shared machine.
 
-The present tree has not been run on 2 cores. By its CPU time it would take
-about 95 minutes, which is an estimate and not a run. The
-CPU time of much the same tests has varied by a third between runs on the
-shared machine.
+CPU time of the 2-core run by target, summed over the processes of each job
+as read from ``/proc`` every second (the sum is within 1 minute of
+``/usr/bin/time``):
+
+.. csv-table::
+   :header: "Target", "CPU time", "Largest parts"
+   :widths: 14, 12, 74
+
+   "``make mutants``", "66.7 minutes", "48 builds 50.6 minutes (top-level baseline 8.3, M31 6.8, 16 unit baselines 15.8, unit rows 19.8), eqy proofs of M20 and M23 11.9, runs 3.2"
+   "``make test``", "57.1 minutes", "95 top-level cases 26.7 (the six soak cases 9.4), 24 unit builds 20.1, top-level build 7.3, unit runs 2.0"
+   "``make formal``", "26.0 minutes", "21 proofs, the longest ``ingress__bmc`` 5.5 and ``req_table__prove`` 5.4"
+   "``make formal-sim``", "10.8 minutes", "9 builds 10.3"
+   "``make quality``", "8.8 minutes", "7 families 5.3, 256-set build 3.5"
+   "``make elab``, ``make lint``, ``make coverage``", "5.0 minutes", "elaboration 3.4"

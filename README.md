@@ -126,8 +126,8 @@ earlier RTL, and each such row says which.
 | top-level cases with the larger units as gates, on netlists from before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with the data array and MSHR file together (142,949 cells, 52 macros) and with each of them or the ingress alone, `secondary_misses` with the ingress and tag pipeline together (90,231 cells, 40 macros) and with the tag pipeline alone (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI on 8 cores | half an hour | 46.7 minutes (2,800 s), 189 minutes of CPU time, every target passed (120 tests with 95 top-level cases, 21 proofs), run beside a layout and a unit synthesis on the same machine | `.ci/run` |
-| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 53.3 minutes, 103 minutes of CPU time, every target passed (102 tests), measured on an older tree, before eight top-level cases and six proofs were added | `.ci/run` |
-| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,508 MB on 8 cores, 1,229 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
+| CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 151.7 minutes (9,099 s), 175 minutes of CPU time, every target passed (120 tests with 95 top-level cases, 21 proofs), run beside a layout and a full-size synthesis that shared its two cores and left it 1.16 of them, so the wall time is an upper bound, and about 88 minutes on 2 cores of its own by its CPU time (estimate) | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,508 MB on 8 cores, 1,189 MB on 2 cores, no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in (`pipe.m` 17.4 million
 states in 259 s, with the request outcome applied one cycle after P3), and each of the five variants with a
@@ -177,7 +177,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - At most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and those runs are of netlists older than the present RTL and were not repeated (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,600 lines, a fifth less than before they were cut but short of half, because what remains is the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
-- CI missed its half-hour aim in its last run (46.7 minutes on 8 cores, beside a layout), and has not been run on 2 cores on the present tree, which by its 189 minutes of CPU time should take about 95 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
+- CI missed its half-hour aim in its last run (46.7 minutes on 8 cores, beside a layout), and took 151.7 minutes on 2 cores beside a layout and a full-size synthesis, past the two-hour limit, with 175 minutes of CPU time, which on 2 cores of its own should take about 88 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
 - The pipeline model and its starvation variant take 259 s and 212 s of the five-minute limit that `make model` sets, so a busy host can time them out (Protocol model, Runs).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
