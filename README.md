@@ -168,18 +168,18 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
-- `sfl_stash_rsp` missed (WC setup -94.7 ps, BC hold -85.1 ps) on its ports, because its slot release met a boundary 113 ps short, its P1 lookup had no margin under the old middle split of budgets, and its macros' clock arrived 144 ps after its registers' clock, which hold repair did not absorb at a port. The slot release, the P1 request and the queue write data are now registered at its inputs, but it has not been laid out since, so whether hold repair closes the late macro clock behind the new registers is not known (Physical design, Misses and unfinished layouts).
-- `sfl_regs` has not been laid out since the APB setup-phase fix, `sfl_stash_rsp` not since its slot release, P1 request and queue writes were registered, `sfl_wbb` not since its P1 lookup was registered, and `sfl_maint` not since it registered the maintenance grant (Physical design, Layouts).
-- `sfl_wbb` missed its second layout by 10.9 ps of WC setup on one bit of its then combinational P1 lookup (`pipe_wbb_lookup_p1` to `wbb_pipe_lookup_p1`, -8.8 ps in the first attempt) and by less than 0.05 ps of BC hold, with its registered P5 write data meeting its input by 23.6 ps. The lookup is now loaded from P0 into a register of the unit, but no layout has been run on that RTL (Physical design, Misses and unfinished layouts).
+- `sfl_stash_rsp` missed both its layouts (best WC setup -94.7 ps, BC hold -85.1 ps) on RTL that did not yet register its slot release, P1 request and queue write data at its inputs, and it has no layout of the present RTL, so whether hold repair closes its macros' clock, 144 ps later than its registers' clock, behind the input registers is not known (Physical design, Misses and unfinished layouts).
+- `sfl_regs`, `sfl_maint`, `sfl_wbb` and `sfl_stash_rsp` have no layout of their present RTL, because layouts run one at a time and the tag pipeline's took the time (Physical design, Layouts).
+- `sfl_wbb` missed both its layouts, at best by 10.9 ps of WC setup on its P1 lookup, which then ran combinationally through the unit, and by under 0.05 ps of BC hold. The lookup now starts from a register of the unit loaded from P0 (+630 ps at that boundary in `make pnr-budgets`), but the unit has not been laid out on that RTL (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` has no finished layout: its first attempt was stopped in detailed routing with WC setup -111.6 ps after global route, on the wake-up-to-outcome path whose budget the registered request outcome has since widened by 295 ps, and it has not been laid out on the present budgets (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
-- No part of the four units over 40,000 cells has finished a layout, because the layout time went to the tag pipeline and the write-back buffer (Physical design, Units over 40,000 cells).
+- No part of the four units over 40,000 cells has a layout yet, because layouts run one at a time. Every part passes the flow up to pin placement (Physical design, Units over 40,000 cells).
 - The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's read of a picked request from its request store into its issue slot, +33 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+92.3 ps) is of the RTL before the write-back buffer registered its write data and the request table its outcome, because a run takes about two and a half hours (Physical design, Full-size synthesis).
 - The worst full-size path (+92.3 ps, the data array's P5 stage into its P6 line register) was within 10% of the period, because one P5 flop fanned out across the ways through a six-level buffer tree. The P5 selects are now one-hot and replicated, which took `sfl_data_read` synthesized alone at 2,048 sets from +296.3 to +530.8 ps between registers, but `make synth` has not been run on that RTL (Physical design, Full-size synthesis).
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
-- The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,600 lines, a fifth less than before they were cut but short of half, because what remains is the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
+- The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,900 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
 - CI missed its half-hour aim in its last run (46.7 minutes on 8 cores, beside a layout), and took 151.7 minutes on 2 cores beside a layout and a full-size synthesis, past the two-hour limit, with 175 minutes of CPU time, which on 2 cores of its own should take about 88 minutes (estimate, not run), and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
 - The pipeline model and its starvation variant take 259 s and 212 s of the five-minute limit that `make model` sets, so a busy host can time them out (Protocol model, Runs).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
