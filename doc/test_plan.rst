@@ -92,7 +92,10 @@ Features
    * - occupancy, miss counters, dueling selectors, forwarding
      - ``unit/partition_ctrl/tb_sfl_partition_ctrl``,
        ``unit/partition_ctrl/tb_sfl_quota_pipe``,
-       ``top/duel_sel_saturation``, ``top/quota_reserved_victim_rules``
+       ``top/duel_sel_saturation``, ``top/quota_reserved_victim_rules``,
+       ``top/quota_max_back_to_back``, ``top/quota_min_owner_change``,
+       ``top/quota_tag_ue_same_cycle``, ``top/quota_tag_ue_own_miss``,
+       ``top/quota_duel_back_to_back``
    * - predictor lookup, training, flush, ECC
      - ``unit/predictor/tb_sfl_predictor``, ``top/predictor_entry_saturation``
    * - sampler expiry, match, replacement, rotation, row upsets
@@ -194,6 +197,13 @@ Corner cases
    * - runs of hits to one line while the hit-response and fill-response
        queues fill and drain
      - ``top/lookup_rsp_queue_hits``
+     - none of its own
+   * - misses in consecutive cycles at the exact edge of a minimum or maximum
+       quota, with an uncorrectable tag decrement in the same commit as an
+       increment, and leader misses moving a selector across 512
+     - ``top/quota_max_back_to_back``, ``top/quota_min_owner_change``,
+       ``top/quota_tag_ue_same_cycle``, ``top/quota_tag_ue_own_miss``,
+       ``top/quota_duel_back_to_back``
      - none of its own
 
 Re-timed chains
@@ -362,6 +372,103 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
 
 The four cases also pass with Verilator start-up seeds 2 and 3. We have not
 run them with coverage, so the cover points they reach are not counted here.
+
+Back-to-back quota edges
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/top/sfl_top_quota_edge_cases.cpp`` send misses of one or
+two partitions in consecutive cycles, each to a different set, with the
+partition at the exact edge of a quota. The count that the first miss
+commits in P3 decides whether the next one may take a line, so a quota check
+that misses the change of the cycle before gives a wrong victim and a wrong
+count.
+
+Every burst is compared with the reference model once the slice is quiet,
+a few hundred cycles apart. We check every response, the AXI reads and
+writes, the tag, owner, dirty bit and data of every way of the burst's sets
+through the backdoor, and ``OCCUPANCY``, ``MISS_COUNT`` and ``DUEL_SEL`` of
+all 16 partitions. The model takes the burst in commit order. This is the
+acceptance order unless the first tag write of each set, read through the
+backdoor every cycle, shows another one. Requests must be accepted in
+consecutive cycles, and none of the sets is sampled, so the predictor keeps
+its reset value. Each case ends with the whole-slice clean, the memory
+comparison and the occupancy check.
+
+- ``top/quota_max_back_to_back`` holds ways 0 to 3 of 12 sets for partition
+  2 and the rest for partition 0, whose mask is then cut to ways 0 to 3.
+  Four more sets hold only lines of partition 3. Each of 36 rounds sets
+  ``QUOTA.MAX`` of partition 2 to its occupancy plus 1 (plus 0 or 2 in one
+  round in six) and sends 2 to 4 misses of partition 2 with random opcodes.
+  In two rounds of three a miss of partition 0 is placed among them, which
+  takes a line of partition 2 so that the next miss may grow again.
+- ``top/quota_min_owner_change`` fills 24 sets with lines of partition 1 and
+  sets its ``QUOTA.MIN`` to its occupancy less 1 or to its occupancy, in
+  turn. The first request of a burst moves the owner's count, either a miss
+  of partition 3 taking one of its lines or its own miss into an empty way
+  of another set. Misses of partitions 2 and 3 follow in the next cycles
+  into the sets holding most of its lines, and may take one only while the
+  owner is above its minimum. 40 rounds.
+- ``top/quota_tag_ue_same_cycle`` fills 24 sets with lines of partition 5
+  and holds it at its maximum. Each round plants an uncorrectable error that
+  keeps the valid bit and owner in one of its lines. The first request of the
+  burst, a miss of partition 6 (which takes the damaged way, so one commit
+  lowers partition 5 and raises partition 6) or a hit, handles it. Three
+  misses of partition 5 follow into 16 sets of partition 7, and exactly one
+  of them may grow it back to its maximum. 24 rounds.
+- ``top/quota_tag_ue_own_miss`` does the same with a miss of partition 5
+  itself as the first request, for 12 rounds.
+- ``top/quota_duel_back_to_back`` runs set dueling with bypass off. A burst
+  alternates a miss of a partition 0 to 3 in a leader set of partition 4,
+  chosen to move its selector across 512, with a miss of partition 4 in a
+  follower set whose learned and SRRIP victims differ. The selectors, miss
+  counts and occupancy must match exactly. The selectors are not forwarded
+  to the policy choice of the next cycle (Microarchitecture, Stalls and
+  bypasses), and the specification fixes no victim with more than one
+  request in flight, so a follower may take the victim of either policy and
+  the case counts which. 30 rounds.
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary built by ``make -f dv/top/top.mk`` (without coverage).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/quota_max_back_to_back``
+     - pass
+     - 68 bursts, 389 requests, 3 sent to memory at the maximum, all in
+       acceptance order. Partition 2 grew again after losing a line in the
+       same burst in 12 rounds. 49,088 cycles.
+   * - ``top/quota_min_owner_change``
+     - pass
+     - 60 bursts, 548 requests, 46 misses written through or bypassed
+       because the owner was at its minimum, and in 20 rounds the line the
+       owner gained was taken back in the next cycles. 49,327 cycles.
+   * - ``top/quota_tag_ue_same_cycle``
+     - pass
+     - 24 rounds, 736 requests, 25 misses of partition 5 sent to memory at
+       its maximum. 46,285 cycles.
+   * - ``top/quota_tag_ue_own_miss``
+     - fail, listed as a known issue
+     - in the first round the RTL replaces a line of partition 5 and the
+       model takes the damaged way. The model takes the decrement for the
+       request's own damaged way before it decides eligibility, and the RTL
+       uses the occupancy after earlier commits, so the next miss of
+       partition 5 grows in the RTL only.
+   * - ``top/quota_duel_back_to_back``
+     - pass
+     - 62 bursts, 75 follower misses. All 75 took the victim of the selector
+       as it was before the leader miss of the cycle before. 45,108 cycles.
+
+A build of the case file in which the model took each burst in reverse
+order, standing in for a quota check that misses the change of the cycle
+before, failed the first three cases on the same RTL. That build is not
+committed. With Verilator start-up seeds 2 and 3 the four cases pass again
+and ``top/quota_tag_ue_own_miss`` fails in the same way. We have not run
+these cases with coverage.
 
 ECC and poison
 --------------
