@@ -452,12 +452,9 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
      - 24 rounds, 736 requests, 25 misses of partition 5 sent to memory at
        its maximum. 46,285 cycles.
    * - ``top/quota_tag_ue_own_miss``
-     - fail, listed as a known issue
-     - in the first round the RTL replaces a line of partition 5 and the
-       model takes the damaged way. The model takes the decrement for the
-       request's own damaged way before it decides eligibility, and the RTL
-       uses the occupancy after earlier commits, so the next miss of
-       partition 5 grows in the RTL only.
+     - pass
+     - 12 rounds, 688 requests, 16 misses of partition 5 sent to memory.
+       42,549 cycles.
    * - ``top/quota_duel_back_to_back``
      - pass
      - 62 bursts, 75 follower misses. All 75 took the victim of the selector
@@ -466,9 +463,12 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
 A build of the case file in which the model took each burst in reverse
 order, standing in for a quota check that misses the change of the cycle
 before, failed the first three cases on the same RTL. That build is not
-committed. With Verilator start-up seeds 2 and 3 the four cases pass again
-and ``top/quota_tag_ue_own_miss`` fails in the same way. We have not run
-these cases with coverage.
+committed. ``top/quota_tag_ue_own_miss`` first failed because the reference
+model took the count of the request's own damaged way off before it decided
+eligibility, where the interface specification (Eligibility) takes the
+occupancy after every earlier commit. The model now moves that count after
+the victim search, and the case passes. We have not run these cases with
+coverage.
 
 ECC and poison
 --------------

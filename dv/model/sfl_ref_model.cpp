@@ -343,9 +343,11 @@ void RefModel::sampler_access(unsigned set, uint64_t line_addr, unsigned index) 
 
 // One operation handles only the lowest uncorrectable way of its set. The
 // others stay invalid for hit and victim search until a later operation.
-void RefModel::clear_uncorrectable(unsigned set) {
+// With defer_count the caller moves the owner's count itself and gets the
+// owner back, or -1.
+int RefModel::clear_uncorrectable(unsigned set, bool defer_count) {
   uint16_t flagged = uncorrectable_[set] & uint16_t(~disabled_ways());
-  if (!flagged) return;
+  if (!flagged) return -1;
   unsigned way = 0;
   while (!((flagged >> way) & 1)) ++way;
   LineState& state = line(set, way);
@@ -357,10 +359,11 @@ void RefModel::clear_uncorrectable(unsigned set) {
     raw_partition = raw->second.second & 15;
     uncorrectable_raw_.erase(raw);
   }
-  if (raw_valid && occupancy_[raw_partition] > 0) --occupancy_[raw_partition];
+  if (!defer_count && raw_valid && occupancy_[raw_partition] > 0) --occupancy_[raw_partition];
   state = LineState{};
   drop_data_errors(set, way);
   uncorrectable_[set] &= uint16_t(~(1u << way));
+  return defer_count && raw_valid ? int(raw_partition) : -1;
 }
 
 void RefModel::count_miss(unsigned set, unsigned partition) {
@@ -496,7 +499,9 @@ Outcome RefModel::access(const Request& request) {
   out.partition = uint8_t(partition);
   out.rsp_data = read;
 
-  clear_uncorrectable(set);
+  // The damaged way leaves its owner's count in this commit, so the quota
+  // checks of the victim search still see the count of earlier commits
+  int damaged_owner = clear_uncorrectable(set, true);
   int hit_way = find_way(request.line_addr);
   bool hit = hit_way >= 0;
   Policy policy = policy_for(set, partition);
@@ -512,6 +517,7 @@ Outcome RefModel::access(const Request& request) {
   // The victim is ranked on the state read before this access updates it
   VictimChoice choice;
   if (!hit) choice = choose_victim(set, partition, policy, read, distance);
+  if (damaged_owner >= 0 && occupancy_[damaged_owner] > 0) --occupancy_[damaged_owner];
 
   // Access count
   access_count_[set] = uint8_t((access_count_[set] + 1) & 7);

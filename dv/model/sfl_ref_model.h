@@ -306,7 +306,7 @@ class RefModel {
   void age_srrip(unsigned set, uint16_t candidates);
   void sampler_access(unsigned set, uint64_t line_addr, unsigned index);
   void train(unsigned index, uint8_t sample);
-  void clear_uncorrectable(unsigned set);
+  int clear_uncorrectable(unsigned set, bool defer_count = false);
   void count_miss(unsigned set, unsigned partition);
   void invalidate_way(unsigned set, unsigned way);
   LineData read_line(unsigned set, unsigned way, DataErrors* seen) const;
