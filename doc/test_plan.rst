@@ -463,12 +463,11 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
 A build of the case file in which the model took each burst in reverse
 order, standing in for a quota check that misses the change of the cycle
 before, failed the first three cases on the same RTL. That build is not
-committed. ``top/quota_tag_ue_own_miss`` first failed because the reference
-model took the count of the request's own damaged way off before it decided
-eligibility, where the interface specification (Eligibility) takes the
-occupancy after every earlier commit. The model now moves that count after
-the victim search, and the case passes. We have not run these cases with
-coverage.
+committed. ``top/quota_tag_ue_own_miss`` checks that the count of a
+request's own damaged way moves only after its victim search, because the
+interface specification (Eligibility) takes the occupancy after every earlier
+commit. The reference model applies that count after the search. We have not
+run these cases with coverage.
 
 ECC and poison
 --------------
