@@ -393,13 +393,14 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, PASS
    ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, PASS
    ``sfl_wbb``, "27,850", 10, "6,873", 42, -10.9, +41.1, +89.5, -0.0, 0, 0, "MISS, two attempts, best WC setup -10.9 ps"
-   ``sfl_tag_pipe``, , 30, "12,960", 42, -111.6, , , , , , "FAIL, first attempt stopped in detailed routing, figures after global route, on the budgets before the registered request outcome"
+   ``sfl_tag_pipe``, "32,689", 30, "12,954", 42, -40.2, , , , , , "MISS, two attempts, both stopped in detailed routing, best WC setup -40.2 ps after global route, hold met there"
    ``sfl_fill_engine``, , , , , , , , , , , "FAIL, first attempt (PPL-0024), second without a result"
 
 The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix, the
 ``sfl_stash_rsp`` layout of its RTL before the slot release, the P1 request
 and the queue writes were registered, and the ``sfl_wbb`` layout of its RTL
-before it loaded its own copy of the P1 lookup.
+before it loaded its own copy of the P1 lookup. The ``sfl_tag_pipe`` figures
+are after global route, of its RTL before it sent the P1 lookups from P0.
 The predictor's layout predates the record of commits, and its ports have not
 changed since. The ``sfl_maint`` layout is of its RTL before it registered
 the maintenance grant. The other passes are of the present unit sources, apart from
@@ -465,16 +466,26 @@ register-to-register paths have 321.0 ps to spare at WC. The unit now loads
 the lookup from P0 (``pipe_wbb_lookup_p0``) into a register of its own, so the
 64-entry compare starts there. It has not been laid out since.
 
-``sfl_tag_pipe`` has one layout, stopped in detailed routing, which after its
-first pass left 11,757 router violations to repair. After global route it
-missed WC setup by 111.6 ps on 7 endpoints (total -253.9 ps), with hold met
-and no slew or capacitance violation. Every failing path ran from a wake-up
-event (``wake``) through the retry decision to the request outcome
-(``pipe_ingress_outcome_p3``), a path combinational through the unit, which
-took 530 ps in the layout against the 421 ps that the budgets of that time
-left it. The request table now registers the outcome, and the present
-budgets give the outcome's latest bit an output delay of 530 ps in place of
-825 ps, so the same path would meet with about 180 ps to spare.
+``sfl_tag_pipe`` misses after two attempts, both stopped in detailed routing.
+The second ran on the RTL before the registered P1 lookups and on the budgets
+of that RTL (32,689 cells after synthesis, 30 macros, 12,954 um2 at 42%).
+After global route and its repair it missed WC setup by 40.2 ps on 6
+endpoints (total -159.0 ps), and the repair found no hold violation. Every
+failing endpoint is a bit of the P3 partition update (``pipe_part_update_p3``),
+on a path from the write-back buffer's free entries (``wbb_pipe_free``)
+through the commit decision, about eight gates that took 534 ps against the
+501 ps that the input and output budgets leave it (-33.5 ps already after
+clock-tree synthesis). In ``make pnr-budgets`` that boundary has +220 ps, so
+the chain from the write-back buffer through the tag pipeline into the victim
+selector and the partition controller fits the period, but the tag
+pipeline's share of it does not. The RTL fix is to send the update's
+partitions, which come from registers, apart from its late fire bits and to
+select with the fire bits last in both receivers. That change is not in this
+tree. Detailed routing was stopped in its second iteration with 10,894 router
+violations open, holding 17 GB, to free memory for other runs. The first
+attempt stopped in the same step, with WC setup -111.6 ps after global route
+on the path from a wake-up event to the request outcome, which the request
+table now registers.
 
 ``sfl_fill_engine``, the first part of the MSHR file, failed its first attempt
 in pin placement on its 6,478 ports (Floorplan). Its second attempt, with the
