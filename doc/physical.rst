@@ -393,7 +393,7 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, PASS
    ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, PASS
    ``sfl_wbb``, "27,850", 10, "6,873", 42, -10.9, +41.1, +89.5, -0.0, 0, 0, "MISS, two attempts, best WC setup -10.9 ps"
-   ``sfl_tag_pipe``, "32,689", 30, "12,954", 42, -40.2, , , , , , "MISS, two attempts, both stopped in detailed routing, best WC setup -40.2 ps after global route, hold met there"
+   ``sfl_tag_pipe``, "38,121", 30, "12,954", 42, -40.2, , , , , , "MISS, two attempts, both stopped in detailed routing, best WC setup -40.2 ps after global route, hold met there"
    ``sfl_fill_engine``, , , , , , , , , , , "FAIL, first attempt (PPL-0024), second without a result"
 
 The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix, the
@@ -468,7 +468,7 @@ the lookup from P0 (``pipe_wbb_lookup_p0``) into a register of its own, so the
 
 ``sfl_tag_pipe`` misses after two attempts, both stopped in detailed routing.
 The second ran on the RTL before the registered P1 lookups and on the budgets
-of that RTL (32,689 cells after synthesis, 30 macros, 12,954 um2 at 42%).
+of that RTL (38,121 cells after global route, 30 macros, 12,954 um2 at 42%).
 After global route and its repair it missed WC setup by 40.2 ps on 6
 endpoints (total -159.0 ps), and the repair found no hold violation. Every
 failing endpoint is a bit of the P3 partition update (``pipe_part_update_p3``),

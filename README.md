@@ -159,7 +159,7 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 | `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass |
 | `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, measured before the APB setup-phase fix |
 | `sfl_wbb` | 27,850 | 10 | 6,873 | 42% | -10.9 | +41.1 | +89.5 | -0.0 | 0 | 0 | miss after two attempts, best WC setup -10.9 ps (the first: -42.6 ps), measured before its P1 lookup was registered |
-| `sfl_tag_pipe` | 32,689 | 30 | 12,954 | 42% | -40.2 | | | | | | miss after two attempts, both stopped in detailed routing, figures after global route (hold met there), measured before it sent its P1 lookups from P0 |
+| `sfl_tag_pipe` | 38,121 | 30 | 12,954 | 42% | -40.2 | | | | | | miss after two attempts, both stopped in detailed routing, figures after global route (hold met there), measured before it sent its P1 lookups from P0 |
 | `sfl_mshr` | | | | | | | | | | | not laid out whole, no part finished |
 | `sfl_axi_master`, `sfl_ingress`, `sfl_data_array` | | | | | | | | | | | not laid out (over 40,000 cells) |
 
