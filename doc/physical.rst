@@ -478,10 +478,12 @@ through the commit decision, about eight gates that took 534 ps against the
 clock-tree synthesis). In ``make pnr-budgets`` that boundary has +220 ps, so
 the chain from the write-back buffer through the tag pipeline into the victim
 selector and the partition controller fits the period, but the tag
-pipeline's share of it does not. The RTL fix is to send the update's
-partitions, which come from registers, apart from its late fire bits and to
-select with the fire bits last in both receivers. That change is not in this
-tree. Detailed routing was stopped in its second iteration with 10,894 router
+pipeline's share of it does not. Sending the update's partitions apart from
+its late fire bits, with the fire bits selected last in both receivers, gives
+those two boundaries +190 ps and +241 ps in ``make pnr-budgets``, against +220
+ps for the single update, because the write-back buffer's free-count compare
+and the victim selector's eligibility and class fold after the update stay
+long, so that change is not in this tree. Detailed routing was stopped in its second iteration with 10,894 router
 violations open, holding 17 GB, to free memory for other runs. The first
 attempt stopped in the same step, with WC setup -111.6 ps after global route
 on the path from a wake-up event to the request outcome, which the request

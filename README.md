@@ -171,7 +171,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `sfl_stash_rsp` missed both its layouts (best WC setup -94.7 ps, BC hold -85.1 ps) on RTL that did not yet register its slot release, P1 request and queue write data at its inputs, and it has no layout of the present RTL, so whether hold repair closes its macros' clock, 144 ps later than its registers' clock, behind the input registers is not known (Physical design, Misses and unfinished layouts).
 - `sfl_regs`, `sfl_maint`, `sfl_wbb` and `sfl_stash_rsp` have no layout of their present RTL, because layouts run one at a time and the tag pipeline's took the time (Physical design, Layouts).
 - `sfl_wbb` missed both its layouts, at best by 10.9 ps of WC setup on its P1 lookup, which then ran combinationally through the unit, and by under 0.05 ps of BC hold. The lookup now starts from a register of the unit loaded from P0 (+630 ps at that boundary in `make pnr-budgets`), but the unit has not been laid out on that RTL (Physical design, Misses and unfinished layouts).
-- `sfl_tag_pipe` misses after two attempts, both stopped in detailed routing. After global route the better one misses WC setup by 40.2 ps on 6 bits of the P3 partition update (`pipe_part_update_p3`), whose path from the write-back buffer's free entries through the commit decision took 534 ps of the 501 ps its budgets leave. The chain through the three units fits the period (+220 ps in `make pnr-budgets`), and the RTL fix, sending the update's partitions apart from its late fire bits and selecting with those last in the receivers, is not in this tree (Physical design, Misses and unfinished layouts).
+- `sfl_tag_pipe` misses after two attempts, both stopped in detailed routing. After global route the better one misses WC setup by 40.2 ps on 6 bits of the P3 partition update (`pipe_part_update_p3`), whose path from the write-back buffer's free entries through the commit decision took 534 ps of the 501 ps its budgets leave. The chain through the three units fits the period (+220 ps in `make pnr-budgets`), and sending the update's partitions apart from its late fire bits does not widen that boundary in synthesis (+190 and +241 ps), so the fix still needs the write-back free-count compare and the victim selector's class fold shortened (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - No part of the four units over 40,000 cells has a layout yet, because layouts run one at a time. Every part passes the flow up to pin placement (Physical design, Units over 40,000 cells).
 - The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's read of a picked request from its request store into its issue slot, +33 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Units over 40,000 cells).
