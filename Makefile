@@ -22,7 +22,9 @@ JOB_MAKE := $(abspath dv/jobserver_make.sh)
 # tens of thousands of statements that the data array's bank writes make.
 VERILATOR_BUILD_JOBS ?= 2
 VERILATOR_SPLIT ?= 2000
-VERILATOR_SIM_BASE := --binary --timing --assert -Wno-fatal \
+# A name that a bind or a port map does not find would become an undriven
+# implicit net, so that warning stays an error.
+VERILATOR_SIM_BASE := --binary --timing --assert -Wno-fatal -Werror-IMPLICIT \
 	--x-assign unique --x-initial unique \
 	--output-split-cfuncs $(VERILATOR_SPLIT) --build-jobs $(VERILATOR_BUILD_JOBS)
 VERILATOR_SIM_FLAGS := $(VERILATOR_SIM_BASE) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1 OPT_GLOBAL=-O1"

@@ -47,7 +47,7 @@ bind sfl_stash_rsp sfl_stash_rsp_cov u_sfl_stash_rsp_cov (
     .clk                     (clk),
     .rst_n                   (rst_n),
     .cfg                     (cfg),
-    .pipe_rsp_opcode_p1      (pipe_rsp_opcode_p1),
+    .pipe_rsp_opcode_p1      (override_p1_q.opcode),
     .rsp_pipe_slot_available (rsp_pipe_slot_available),
     .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
     .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),

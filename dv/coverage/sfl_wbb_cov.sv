@@ -41,7 +41,7 @@ bind sfl_wbb sfl_wbb_cov u_sfl_wbb_cov (
     .rst_n                  (rst_n),
     .wbb_pipe_free          (wbb_pipe_free),
     .wbb_pipe_lookup_p1     (wbb_pipe_lookup_p1),
-    .pipe_wbb_lookup_p1     (pipe_wbb_lookup_p1),
+    .pipe_wbb_lookup_p1     (lookup_p1_q),
     .wbb_axi_write_req_valid(wbb_axi_write_req_valid),
     .axi_wbb_write_req_ready(axi_wbb_write_req_ready),
     .axi_wbb_write_rsp_valid(axi_wbb_write_rsp_valid),

@@ -29,7 +29,7 @@ FORMAL_ORDERED := $(addprefix $(FORMAL_BUILD)/results/,$(addsuffix .result,\
 FORMAL_SIM_LISTS := $(sort $(wildcard dv/formal/*.f))
 FORMAL_SIM_RESULTS := $(patsubst dv/formal/%.f,$(FORMAL_BUILD)/results/sim_%.result,$(FORMAL_SIM_LISTS))
 # The root Makefile's simulation flags reach the sub-make through the environment
-VERILATOR_SIM_BASE ?= --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique
+VERILATOR_SIM_BASE ?= --binary --timing --assert -Wno-fatal -Werror-IMPLICIT --x-assign unique --x-initial unique
 SIM_OPTIMIZED ?=
 sim_flags ?= $(VERILATOR_SIM_BASE) -MAKEFLAGS \
 	"$(if $(filter $(SIM_OPTIMIZED),$(1)),OPT_FAST=-O1 OPT_SLOW=-O1,OPT_FAST=-O0 OPT_SLOW=-O0) OPT_GLOBAL=-O1"

@@ -19,7 +19,7 @@ QUALITY_FAMILIES := stream cyclic alternating aliased imbalanced stream_over_res
 QUALITY_LOGS := $(addprefix $(QUALITY_BUILD)/,$(addsuffix .log,$(QUALITY_FAMILIES)))
 
 # The same function split and optimization levels as the top-level harness
-QUALITY_FLAGS := --cc --exe --build --build-jobs $(QUALITY_JOBS) --assert -Wno-fatal \
+QUALITY_FLAGS := --cc --exe --build --build-jobs $(QUALITY_JOBS) --assert -Wno-fatal -Werror-IMPLICIT \
 	--x-assign unique --x-initial unique +define+SFL_SET_BITS=$(QUALITY_SET_BITS) \
 	--output-split-cfuncs 2000 \
 	-CFLAGS "-std=c++17 -DSFL_QUALITY_SET_BITS=$(QUALITY_SET_BITS) $(addprefix -I,$(abspath $(QUALITY_INCLUDES)))" \

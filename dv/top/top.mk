@@ -33,7 +33,7 @@ TOP_MAKE := $(abspath dv/jobserver_make.sh)
 # that the data array's bank writes make. An -O flag in CFLAGS would override
 # these levels.
 TOP_SPLIT ?= 2000
-TOP_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert -Wno-fatal \
+TOP_FLAGS := --cc --exe --build --build-jobs $(JOBS) --assert -Wno-fatal -Werror-IMPLICIT \
 	--x-assign unique --x-initial unique --output-split-cfuncs $(TOP_SPLIT) \
 	-CFLAGS "-std=c++17 $(addprefix -I,$(abspath $(TOP_INCLUDES)))" \
 	-MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
