@@ -499,37 +499,32 @@ Full-size synthesis
 ``make synth`` synthesizes the 2,048-set slice through the flow and times the
 netlist with OpenSTA at the WC corner once high-fanout nets are buffered with
 no wires (``syn/sta_report.tcl``). The run below is of the RTL with the
-registered join and maintenance-grant chains and the stall taken off the
-write-data buffer grant and fill port, before the write-back buffer registered
-its write data, the request table registered the outcome and the large units
-were divided into parts. It took 2 hours 27 minutes, most of it in ABC
-mapping on one core, with its largest process at 3.9 GB.
+registered join and maintenance-grant chains, the registered write-back data
+and request outcome, the one-hot P5 selects of the data array and the large
+units divided into parts, before the write-back buffer and the response unit
+registered their P1 lookups and before the request store was split from the
+request table. It took 3 hours 45 minutes on a shared host, most of it in ABC
+mapping on one core.
 
 .. csv-table::
    :header: "Figure", "``make synth``"
    :widths: 40, 60
 
-   Worst setup slack, "+92.3 ps, no failing endpoint"
-   "Worst slack, register to register", +92.3 ps
-   "Worst slack, input to register", +165.3 ps
-   "Worst slack, register to output", +942.1 ps
-   "Standard cells, after buffering", "987,861 (108,255 um2)"
+   Worst setup slack, "+139.8 ps, no failing endpoint"
+   "Worst slack, register to register", +307.7 ps
+   "Worst slack, input to register", +139.8 ps
+   "Worst slack, register to output", +941.9 ps
+   "Standard cells, after buffering", "875,474 (100,746 um2)"
    Macros, "683 (256 of 256x256, 128 of 256x64, 299 register files), 874,824 um2"
 
-The worst path is inside the data array, 45 cells deep, from a P5 stage
-flop that also feeds the error event register (``err_event_d[41]``) into the
-P6 line register. About 400 ps of it is a six-level buffer tree on that one
-flop's fan-out across the ways, ahead of the read multiplexer, ECC decode and
-merge. It lay within 10% of the period, so it could fail once wires are in.
-The data array now registers one-hot way and sub-bank selects, replicated per
-word slice and per way (Microarchitecture, RAMs). ``sfl_data_read``
-synthesized alone at 2,048 sets (``make syn-unit-sfl_data_read``) went from
-+296.3 ps to +530.8 ps between registers, and from -101.6 ps to +37.9 ps on
-its worst path, from the way words through the part to the response port
-under the part's budgets. The full slice has not been synthesized
-again since.
-The worst input path enters at ``axi_rid`` with the 560 ps slice port budget
-and ends in the read ID pool's next-ID register, 32 cells deep.
+The worst path enters at ``axi_rid`` with the 560 ps budget of the slice's
+AXI inputs and ends 30 cells later in the read ID pool's next-ID register
+(``ids_master_next_id``), so it lies within 10% of the period under that
+budget. The worst path between registers runs from a sampler row RAM macro's
+read data into the sampler's evaluation register, 36 cells deep. The data
+array's path from its P5 stage into the P6 line register, the worst path
+before its selects were made one-hot (+92.3 ps), is no longer among the 50
+worst paths.
 
 By the liberty areas, the data array's 384 tiles take 792,542 um2 of the
 macro area and the 299 register files 82,281 um2, with the 576-bit data word

@@ -118,7 +118,7 @@ earlier RTL, and each such row says which.
 | RTL line and branch coverage | 90% | 99.0% of line points, 99.1% of branch points | `make coverage` |
 | test-plan cover points | all | 92 of 92 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
-| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +92.3 ps, no failing endpoint, 987,861 cells and 683 macros of 874,824 um2, worst path inside the data array from a P5 stage flop to the P6 line register, 45 cells (older RTL, with the registered join and maintenance-grant chains but before the registered write-back data, the registered request outcome and the division of the large units into parts) | `make synth` |
+| slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +13 ps (MSHR file), +33 ps (ingress) and +100 ps (data array), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp`, `sfl_wbb` and `sfl_tag_pipe` miss after two attempts (best WC setup -94.7 ps, -10.9 ps and -40.2 ps, the last after global route), 4 units are not laid out (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
@@ -175,8 +175,8 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - No part of the four units over 40,000 cells has a layout yet, because layouts run one at a time. Every part passes the flow up to pin placement (Physical design, Units over 40,000 cells).
 - The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's read of a picked request from its request store into its issue slot, +33 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Units over 40,000 cells).
-- The full-size synthesis (+92.3 ps) is of the RTL before the write-back buffer registered its write data and the request table its outcome, because a run takes about two and a half hours (Physical design, Full-size synthesis).
-- The worst full-size path (+92.3 ps, the data array's P5 stage into its P6 line register) was within 10% of the period, because one P5 flop fanned out across the ways through a six-level buffer tree. The P5 selects are now one-hot and replicated, which took `sfl_data_read` synthesized alone at 2,048 sets from +296.3 to +530.8 ps between registers, but `make synth` has not been run on that RTL (Physical design, Full-size synthesis).
+- The full-size synthesis (+139.8 ps) is of the RTL before the write-back buffer and the response unit registered their P1 lookups and before the request store was split from the request table, because a run takes about three and a half hours on a shared host (Physical design, Full-size synthesis).
+- The worst full-size path (+139.8 ps, from `axi_rid` into the read ID pool's next-ID register) lies within 10% of the period under the 560 ps budget that the slice gives its AXI inputs, so it depends on the interconnect leaving the slice at least that much of the cycle (Physical design, Full-size synthesis).
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,900 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
