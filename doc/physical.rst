@@ -395,6 +395,9 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_wbb``, "27,850", 10, "6,873", 42, -10.9, +41.1, +89.5, -0.0, 0, 0, "MISS, two attempts, best WC setup -10.9 ps"
    ``sfl_tag_pipe``, "38,121", 30, "12,954", 42, -40.2, , , , , , "MISS, two attempts, both stopped in detailed routing, best WC setup -40.2 ps after global route, hold met there"
    ``sfl_fill_engine``, , , , , , , , , , , "FAIL, first attempt (PPL-0024), second without a result"
+   ``sfl_wdb``, "2,910", 10, "3,140", 28, +46.5, +37.5, +117.4, +4.6, 0, 0, PASS
+   ``sfl_mshr_targets``, "1,443", 4, "1,286", 27, -53.9, +33.8, +17.8, -2.6, 0, 0, "FAIL, first attempt"
+   ``sfl_maint_lock``, "2,833", 0, 343, 47, -41.4, +33.3, +77.4, +32.7, 0, 0, "FAIL, first attempt"
 
 The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix, the
 ``sfl_stash_rsp`` layout of its RTL before the slot release, the P1 request
@@ -491,7 +494,26 @@ table now registers.
 
 ``sfl_fill_engine``, the first part of the MSHR file, failed its first attempt
 in pin placement on its 6,478 ports (Floorplan). Its second attempt, with the
-core margin, reached placement but has no result. No other part has been laid out.
+core margin, reached placement but has no result.
+
+The parts below were laid out on the present RTL and budgets, with the halos
+and utilizations of Floorplan.
+
+- ``sfl_wdb`` passes with every slack positive, the least +4.6 ps of BC hold.
+- ``sfl_mshr_targets`` misses WC setup by 53.9 ps on its one output path, the
+  target RAM macro's read data out to the fill engine
+  (``target_fill_data_f2``), the boundary with the least time inside the part
+  (+3.6 ps under the budgets), and BC hold by 2.6 ps from the read address
+  input into a macro, whose clock arrives late as in the stash. Its registers
+  have 1,397.6 ps to spare.
+- ``sfl_maint_lock`` misses WC setup by 41.4 ps on the issue slot's pick
+  (``issue_lock_pick``) into its slot register, the boundary with +13.7 ps
+  inside the part under the budgets.
+
+Both misses lie on the tightest part boundaries, which the budget split
+leaves with almost no time inside the part, so the fix is a register at each
+boundary in the RTL rather than a second layout on the same budgets. The
+other parts have not been laid out.
 
 Full-size synthesis
 -------------------

@@ -160,8 +160,10 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 | `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, measured before the APB setup-phase fix |
 | `sfl_wbb` | 27,850 | 10 | 6,873 | 42% | -10.9 | +41.1 | +89.5 | -0.0 | 0 | 0 | miss after two attempts, best WC setup -10.9 ps (the first: -42.6 ps), measured before its P1 lookup was registered |
 | `sfl_tag_pipe` | 38,121 | 30 | 12,954 | 42% | -40.2 | | | | | | miss after two attempts, both stopped in detailed routing, figures after global route (hold met there), measured before it sent its P1 lookups from P0 |
-| `sfl_mshr` | | | | | | | | | | | not laid out whole, no part finished |
-| `sfl_axi_master`, `sfl_ingress`, `sfl_data_array` | | | | | | | | | | | not laid out (over 40,000 cells) |
+| `sfl_wdb` (ingress part) | 2,910 | 10 | 3,140 | 28% | +46.5 | +37.5 | +117.4 | +4.6 | 0 | 0 | pass |
+| `sfl_mshr_targets` (MSHR part) | 1,443 | 4 | 1,286 | 27% | -53.9 | +33.8 | +17.8 | -2.6 | 0 | 0 | fail, first attempt, on the target RAM read data out to the fill engine and on BC hold of the read address into a macro |
+| `sfl_maint_lock` (ingress part) | 2,833 | 0 | 343 | 47% | -41.4 | +33.3 | +77.4 | +32.7 | 0 | 0 | fail, first attempt, on the issue slot's pick (`issue_lock_pick`) |
+| other parts of `sfl_mshr`, `sfl_ingress`, `sfl_data_array`, `sfl_axi_master` | | | | | | | | | | | not laid out; the four units are laid out as parts (over 40,000 cells) |
 
 ## Known issues
 
@@ -173,8 +175,8 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `sfl_wbb` missed both its layouts, at best by 10.9 ps of WC setup on its P1 lookup, which then ran combinationally through the unit, and by under 0.05 ps of BC hold. The lookup now starts from a register of the unit loaded from P0 (+630 ps at that boundary in `make pnr-budgets`), but the unit has not been laid out on that RTL (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` misses after two attempts, both stopped in detailed routing. After global route the better one misses WC setup by 40.2 ps on 6 bits of the P3 partition update (`pipe_part_update_p3`), whose path from the write-back buffer's free entries through the commit decision took 534 ps of the 501 ps its budgets leave. The chain through the three units fits the period (+220 ps in `make pnr-budgets`), and sending the update's partitions apart from its late fire bits does not widen that boundary in synthesis (+190 and +241 ps), so the fix still needs the write-back free-count compare and the victim selector's class fold shortened (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
-- No part of the four units over 40,000 cells has a layout yet, because layouts run one at a time. Every part passes the flow up to pin placement (Physical design, Units over 40,000 cells).
-- The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's read of a picked request from its request store into its issue slot, +33 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, so they can still fail in layout (Physical design, Units over 40,000 cells).
+- Of the parts of the four units over 40,000 cells, only the write-data buffer passes layout. The MSHR target lists miss by 53.9 ps on their RAM read data out to the fill engine and the ingress maintenance lock by 41.4 ps on the issue slot's pick, the two tightest part boundaries of `make pnr-part-budgets`, which need a register at those boundaries, and the other parts have no layout yet, because layouts run one at a time (Physical design, Units over 40,000 cells).
+- The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's read of a picked request from its request store into its issue slot, +33 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, and the first two such boundaries laid out have failed (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+139.8 ps) is of the RTL before the write-back buffer and the response unit registered their P1 lookups and before the request store was split from the request table, because a run takes about three and a half hours on a shared host (Physical design, Full-size synthesis).
 - The worst full-size path (+139.8 ps, from `axi_rid` into the read ID pool's next-ID register) lies within 10% of the period under the 560 ps budget that the slice gives its AXI inputs, so it depends on the interconnect leaving the slice at least that much of the cycle (Physical design, Full-size synthesis).
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
