@@ -149,17 +149,14 @@ process it started (``/usr/bin/time``).
    :header: "Run", "Wall time", "CPU time", "Build folder peak", "Result"
    :widths: 22, 14, 14, 12, 38
 
-   "8 cores, ``JOBS=8``", "46 minutes 40 seconds (2,800 s)", "189 minutes (180 user, 9 system)", "1,508 MB", "every target passed: 120 tests (95 top-level cases), both quality targets, 99.0% of line and 99.1% of branch points, 92 of 92 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
-   "2 cores, ``JOBS=2``, ``taskset -c 6,7``", "151 minutes 39 seconds (9,099 s)", "175 minutes (167 user, 8 system)", "1,189 MB", "every target passed: 120 tests (95 top-level cases), both quality targets, 99.0% of line and 99.1% of branch points, 92 of 92 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
+   "8 cores, ``JOBS=8``", "26 minutes 11 seconds (1,572 s)", "146 minutes (139 user, 7 system)", "1,430 MB", "every target passed: 129 tests (104 top-level cases), both quality targets, 99.0% of line and 99.2% of branch points, 92 of 92 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
+   "2 cores, ``JOBS=2``, ``taskset -c 6,7``, older tree", "151 minutes 39 seconds (9,099 s)", "175 minutes (167 user, 8 system)", "1,189 MB", "every target passed: 120 tests (95 top-level cases), both quality targets, 99.0% of line and 99.1% of branch points, 92 of 92 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
 
-The 8-core run took 1.98 times its CPU time over
-eight, so it missed the half-hour aim. Its longest chains are the mutant
-runner's top level (the harness built without coverage, ``top/dirty_victims``
-on it, then the harness built again with M31 and run), the ``regs`` baseline
-followed by the eqy proofs of M20 and M23, and ``ingress__bmc``.
+The 8-core run is of the present tree, beside unit layouts of a few thousand
+cells, and took 1.44 times its CPU time over eight.
 
-Both runs are of the tree before the registered P1 lookups, the request
-store and the lookup cases. The 2-core run shared its two cores with a
+The 2-core run is of the tree before the registered P1 lookups, the request
+store and the lookup and quota cases. It shared its two cores with a
 layout and a full-size synthesis at the same priority, so its processes got
 1.16 of the two cores on average (its CPU time over its wall time), and its
 wall time is an upper bound. On a 2-core machine of its own it would take

@@ -33,11 +33,8 @@ because two tasks of one ``.sby`` file that share a prefix also share its
 status database, and SymbiYosys then stops with a database I/O error when both
 start at once.
 
-All 21 proofs passed in the last 8-core CI run (``.ci/run``), which was made
-before the stored requests of the request table went to ``sfl_req_store``. Of
-the proofs that read these modules, ``req_table__prove`` has passed on the
-present RTL in a run of its own (330 s of CPU), and ``ingress__bmc`` has not
-been run on it. CI on the present tree has not been run on 2 cores.
+All 21 proofs pass in the 8-core CI run (``.ci/run``) on the present RTL and
+harnesses. CI on the present tree has not been run on 2 cores.
 
 Wall-clock time depends on the load of the host, so we give the CPU time
 SymbiYosys reports for each task, solver included. Most rows come from one run
@@ -430,7 +427,7 @@ same line valid, so hit, join and clean writes do not count as installs.
 ECC repair writes are not checked.
 
 The top-level harness is built with this list in ``make test``, and every
-case of the CI run on the present RTL (95 top-level cases) passes with all
+case of the CI run on the present RTL (104 top-level cases) passes with all
 checkers on. The harness fails a case on any assertion message, so none of
 these rules fired.
 

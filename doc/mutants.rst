@@ -105,7 +105,7 @@ the same field. M10 widens the zero padding of a one-hot constant that is
 truncated back to N bits. Its eqy proof splits ``sfl_req_table`` into about
 11,700 partitions and did not finish in the time available, so it is waived.
 
-``make mutants`` took 1,821 s with ``JOBS=8`` in an 8-core CI run of the
+``make mutants`` took 1,570 s with ``JOBS=8`` in an 8-core CI run of the
 whole table. A run of the 30 drawn rows alone with ``JOBS=8`` took 696 s,
 about 330 s of it in the baselines, most of that building the data array
 testbench. Its rows took 1,421 s added over rows, each with about two cores,
