@@ -397,6 +397,7 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_fill_engine``, , , , , , , , , , , "FAIL, first attempt (PPL-0024), second without a result"
    ``sfl_wdb``, "2,910", 10, "3,140", 28, +46.5, +37.5, +117.4, +4.6, 0, 0, PASS
    ``sfl_mshr_targets``, "1,443", 4, "1,286", 27, -53.9, +33.8, +17.8, -2.6, 0, 0, "FAIL, first attempt"
+   ``sfl_data_write``, "4,145", 0, 615, 48, +68.4, +32.6, +152.7, +26.9, 0, 0, PASS
    ``sfl_maint_lock``, "2,833", 0, 343, 47, -41.4, +33.3, +77.4, +32.7, 0, 0, "FAIL, first attempt"
 
 The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix, the
@@ -500,6 +501,7 @@ The parts below were laid out on the present RTL and budgets, with the halos
 and utilizations of Floorplan.
 
 - ``sfl_wdb`` passes with every slack positive, the least +4.6 ps of BC hold.
+- ``sfl_data_write`` passes, the least slack +26.9 ps of BC hold.
 - ``sfl_mshr_targets`` misses WC setup by 53.9 ps on its one output path, the
   target RAM macro's read data out to the fill engine
   (``target_fill_data_f2``), the boundary with the least time inside the part
