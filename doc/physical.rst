@@ -398,6 +398,7 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_wdb``, "2,910", 10, "3,140", 28, +46.5, +37.5, +117.4, +4.6, 0, 0, PASS
    ``sfl_mshr_targets``, "1,443", 4, "1,286", 27, -53.9, +33.8, +17.8, -2.6, 0, 0, "FAIL, first attempt"
    ``sfl_data_write``, "4,145", 0, 615, 48, +68.4, +32.6, +152.7, +26.9, 0, 0, PASS
+   ``sfl_data_way``, "5,672", 3, "6,878", 42, -19.1, +90.8, +101.0, +30.6, 0, 0, "FAIL, first attempt"
    ``sfl_maint_lock``, "2,833", 0, 343, 47, -41.4, +33.3, +77.4, +32.7, 0, 0, "FAIL, first attempt"
 
 The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix, the
@@ -512,7 +513,13 @@ and utilizations of Floorplan.
   (``issue_lock_pick``) into its slot register, the boundary with +13.7 ps
   inside the part under the budgets.
 
-Both misses lie on the tightest part boundaries, which the budget split
+- ``sfl_data_way`` misses WC setup by 19.1 ps on 104 endpoints (total
+  -790.0 ps), all from the sub-bank select
+  (``array_way_sub_bank_select_p5``) through the way's output multiplexer to
+  its word output (``way_array_word_p5``), a path through the part with
+  +24.0 ps inside it under the budgets.
+
+The misses lie on the tightest part boundaries, which the budget split
 leaves with almost no time inside the part, so the fix is a register at each
 boundary in the RTL rather than a second layout on the same budgets. The
 other parts have not been laid out.
