@@ -398,6 +398,7 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_wdb``, "2,910", 10, "3,140", 28, +46.5, +37.5, +117.4, +4.6, 0, 0, PASS
    ``sfl_mshr_targets``, "1,443", 4, "1,286", 27, -53.9, +33.8, +17.8, -2.6, 0, 0, "FAIL, first attempt"
    ``sfl_data_write``, "4,145", 0, 615, 48, +68.4, +32.6, +152.7, +26.9, 0, 0, PASS
+   ``sfl_data_access``, "6,224", 0, 799, 51, +50.6, +13.0, +179.9, +6.2, 0, 0, PASS
    ``sfl_data_way``, "5,672", 3, "6,878", 42, -19.1, +90.8, +101.0, +30.6, 0, 0, "FAIL, first attempt"
    ``sfl_maint_lock``, "2,833", 0, 343, 47, -41.4, +33.3, +77.4, +32.7, 0, 0, "FAIL, first attempt"
 
@@ -503,6 +504,8 @@ and utilizations of Floorplan.
 
 - ``sfl_wdb`` passes with every slack positive, the least +4.6 ps of BC hold.
 - ``sfl_data_write`` passes, the least slack +26.9 ps of BC hold.
+- ``sfl_data_access`` passes inside its 20 um core margin, the least slack
+  +6.2 ps of BC hold.
 - ``sfl_mshr_targets`` misses WC setup by 53.9 ps on its one output path, the
   target RAM macro's read data out to the fill engine
   (``target_fill_data_f2``), the boundary with the least time inside the part

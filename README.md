@@ -121,7 +121,7 @@ earlier RTL, and each such row says which.
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +13 ps (MSHR file), +33 ps (ingress) and +100 ps (data array), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp`, `sfl_wbb` and `sfl_tag_pipe` miss after two attempts (best WC setup -94.7 ps, -10.9 ps and -40.2 ps, the last after global route), and the 4 units over 40,000 cells are laid out as parts, of which 5 of 16 have a layout and 2 pass (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp`, `sfl_wbb` and `sfl_tag_pipe` miss after two attempts (best WC setup -94.7 ps, -10.9 ps and -40.2 ps, the last after global route), and the 4 units over 40,000 cells are laid out as parts, of which 6 of 16 have a layout and 3 pass (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros) of the RTL before the registered P1 lookups of the write-back buffer and response unit, started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (67 before the clean, at least 16 required) and 74 AXI reads, the 88 lines matched in memory after the clean, 70,576 checks in 5,672 cycles | `make gls-traffic-slice` |
 | the same test on that 256-set RTL in Verilator, with the bound checkers | pass | pass, the same counts, 70,587 checks in 5,677 cycles | `make gls-traffic-rtl` |
 | whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros), reset from X in Icarus, on netlists of the RTL before the registered P1 lookups of the write-back buffer and response unit | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
@@ -163,6 +163,7 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 | `sfl_wdb` (ingress part) | 2,910 | 10 | 3,140 | 28% | +46.5 | +37.5 | +117.4 | +4.6 | 0 | 0 | pass |
 | `sfl_mshr_targets` (MSHR part) | 1,443 | 4 | 1,286 | 27% | -53.9 | +33.8 | +17.8 | -2.6 | 0 | 0 | fail, first attempt, on the target RAM read data out to the fill engine and on BC hold of the read address into a macro |
 | `sfl_data_write` (data array part) | 4,145 | 0 | 615 | 48% | +68.4 | +32.6 | +152.7 | +26.9 | 0 | 0 | pass |
+| `sfl_data_access` (data array part) | 6,224 | 0 | 799 | 51% | +50.6 | +13.0 | +179.9 | +6.2 | 0 | 0 | pass |
 | `sfl_data_way` (data array part) | 5,672 | 3 | 6,878 | 42% | -19.1 | +90.8 | +101.0 | +30.6 | 0 | 0 | fail, first attempt, on 104 bits from the sub-bank select through the way's RAM output multiplexer to its word output |
 | `sfl_maint_lock` (ingress part) | 2,833 | 0 | 343 | 47% | -41.4 | +33.3 | +77.4 | +32.7 | 0 | 0 | fail, first attempt, on the issue slot's pick (`issue_lock_pick`) |
 | other parts of `sfl_mshr`, `sfl_ingress`, `sfl_data_array`, `sfl_axi_master` | | | | | | | | | | | not laid out; the four units are laid out as parts (over 40,000 cells) |
@@ -177,7 +178,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `sfl_wbb` missed both its layouts, at best by 10.9 ps of WC setup on its P1 lookup, which then ran combinationally through the unit, and by under 0.05 ps of BC hold. The lookup now starts from a register of the unit loaded from P0 (+630 ps at that boundary in `make pnr-budgets`), but the unit has not been laid out on that RTL (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` misses after two attempts, both stopped in detailed routing. After global route the better one misses WC setup by 40.2 ps on 6 bits of the P3 partition update (`pipe_part_update_p3`), whose path from the write-back buffer's free entries through the commit decision took 534 ps of the 501 ps its budgets leave. The chain through the three units fits the period (+220 ps in `make pnr-budgets`), and sending the update's partitions apart from its late fire bits does not widen that boundary in synthesis (+190 and +241 ps), so the fix still needs the write-back free-count compare and the victim selector's class fold shortened (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
-- Of the parts of the four units over 40,000 cells, the write-data buffer and the data array's write part pass layout. The MSHR target lists miss by 53.9 ps on their RAM read data out to the fill engine, the ingress maintenance lock by 41.4 ps on the issue slot's pick and a data array way by 19.1 ps from its sub-bank select to its word output, three of the tightest part boundaries of `make pnr-part-budgets`, which need a register at those boundaries, and the other parts have no layout yet, because layouts run one at a time (Physical design, Units over 40,000 cells).
+- Of the parts of the four units over 40,000 cells, the write-data buffer and the data array's write and access parts pass layout. The MSHR target lists miss by 53.9 ps on their RAM read data out to the fill engine, the ingress maintenance lock by 41.4 ps on the issue slot's pick and a data array way by 19.1 ps from its sub-bank select to its word output, three of the tightest part boundaries of `make pnr-part-budgets`, which need a register at those boundaries, and the other parts have no layout yet, because layouts run one at a time (Physical design, Units over 40,000 cells).
 - The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's read of a picked request from its request store into its issue slot, +33 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, and the first two such boundaries laid out have failed (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+139.8 ps) is of the RTL before the write-back buffer and the response unit registered their P1 lookups and before the request store was split from the request table, because a run takes about three and a half hours on a shared host (Physical design, Full-size synthesis).
 - The worst full-size path (+139.8 ps, from `axi_rid` into the read ID pool's next-ID register) lies within 10% of the period under the 560 ps budget that the slice gives its AXI inputs, so it depends on the interconnect leaving the slice at least that much of the cycle (Physical design, Full-size synthesis).
