@@ -26,174 +26,152 @@ set data_inputs [all_inputs -no_clocks]
 # unit with 100 ps of route between units. Regenerate, do not edit.
 set unit_port_budgets {
   sfl_axi_master {
-    {output 1035 axi_mshr_accept_tag {5}}
-    {output 1045 axi_mshr_accept_tag {4}}
-    {output 1055 axi_mshr_accept_tag {2-3}}
-    {output 1065 axi_mshr_accept_tag {0-1}}
-    {output 1000 axi_mshr_accept_valid {}}
-    {output 810 axi_mshr_read_req_ready {}}
-    {output 810 axi_mshr_read_rsp {9-121 123-203 212-214 217-218 220-222 224-225 227-230 232-233 235-236 239-254 264-265 269-274 276-280 282-283 285-288 290-291 293-294 297-298 300-301 305 310-311 314-320 323-326 329-330 332-343 347-348 352-354 356-357 360-362 365 370-371 374-375 377-381 384-390 392-394 399-400 403-407 412 415-417 419-422 424-427 430-435 438-440 443-445 448 451-454 456 459-473 476-477 484 486-488 491-493 496 501-504 507-517}}
-    {output 815 axi_mshr_read_rsp {1-8 204-211 215-216 219 223 226 231 234 237-238 255-263 266-268 275 281 284 289 292 295-296 299 302-304 306-309 312-313 321-322 327-328 331 344-346 349-351 355 358-359 363-364 366-369 372-373 382-383 391 395-398 401-402 410-411 413-414 428-429 436-437 441-442 446-447 449-450 455 457-458 474-475 478-483 489-490 497-500 506 518-519}}
-    {output 820 axi_mshr_read_rsp {376 408-409 418 423 485 494-495 505}}
-    {output 840 axi_mshr_read_rsp {122 520}}
+    {output 1085 axi_mshr_accept_tag {5}}
+    {output 1095 axi_mshr_accept_tag {4}}
+    {output 1110 axi_mshr_accept_tag {1 3}}
+    {output 1120 axi_mshr_accept_tag {0 2}}
+    {output 1045 axi_mshr_accept_valid {}}
+    {output 830 axi_mshr_read_req_ready {}}
+    {output 805 axi_mshr_read_rsp {350-449}}
+    {output 810 axi_mshr_read_rsp {9-349}}
+    {output 815 axi_mshr_read_rsp {1-8 450-519}}
+    {output 840 axi_mshr_read_rsp {520}}
     {output 850 axi_mshr_read_rsp {0}}
-    {output 1320 axi_mshr_read_rsp {526}}
-    {output 1360 axi_mshr_read_rsp {525}}
-    {output 1370 axi_mshr_read_rsp {523}}
-    {output 1385 axi_mshr_read_rsp {521}}
-    {output 1390 axi_mshr_read_rsp {524}}
-    {output 1395 axi_mshr_read_rsp {522}}
-    {output 1390 axi_mshr_read_rsp_valid {}}
-    {output 900 axi_read_err_event {44-83}}
+    {output 1350 axi_mshr_read_rsp {525}}
+    {output 1390 axi_mshr_read_rsp {523 526}}
+    {output 1420 axi_mshr_read_rsp {522}}
+    {output 1425 axi_mshr_read_rsp {524}}
+    {output 1430 axi_mshr_read_rsp {521}}
+    {output 1355 axi_mshr_read_rsp_valid {}}
+    {output 900 axi_read_err_event {45-83}}
     {output 920 axi_read_err_event {86}}
-    {output 930 axi_read_err_event {43 84}}
+    {output 930 axi_read_err_event {43-44 84}}
     {output 940 axi_read_err_event {8-9}}
     {output 945 axi_read_err_event {16-21}}
     {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-89}}
     {output 1025 axi_read_err_event {5}}
-    {output 795 axi_wbb_write_req_ready {}}
+    {output 785 axi_wbb_write_req_ready {}}
     {output 1025 axi_wbb_write_rsp {0}}
     {output 1220 axi_wbb_write_rsp {2 4}}
     {output 1225 axi_wbb_write_rsp {3}}
     {output 1230 axi_wbb_write_rsp {5}}
     {output 1235 axi_wbb_write_rsp {6}}
     {output 1255 axi_wbb_write_rsp {1}}
-    {output 1220 axi_wbb_write_rsp_valid {}}
-    {output 910 axi_write_err_event {45-83}}
-    {output 930 axi_write_err_event {85}}
+    {output 1180 axi_wbb_write_rsp_valid {}}
+    {output 900 axi_write_err_event {43-56 58-59 61-83}}
+    {output 920 axi_write_err_event {85}}
+    {output 930 axi_write_err_event {57 60 84}}
     {output 935 axi_write_err_event {8-9}}
-    {output 940 axi_write_err_event {43-44 84}}
     {output 945 axi_write_err_event {16-21}}
     {output 1020 axi_write_err_event {0-7 10-15 22-42 86-89}}
-    {input 1155 mshr_axi_read_req {0-8 10-16 18-19 21-24 26-29 31-40}}
-    {input 1160 mshr_axi_read_req {41-42 44-46}}
-    {input 1165 mshr_axi_read_req {9 17 20 25 30 43 47}}
-    {input 885 mshr_axi_read_req_valid {}}
-    {input 1555 mshr_axi_read_rsp_ready {}}
+    {input 1165 mshr_axi_read_req {1-3 5 7-14 17-21 23-25 27-30 33-46}}
+    {input 1170 mshr_axi_read_req {0 47}}
+    {input 1175 mshr_axi_read_req {4 6 15-16 22 26 31-32}}
+    {input 875 mshr_axi_read_req_valid {}}
+    {input 1550 mshr_axi_read_rsp_ready {}}
     {input 760 wbb_axi_write_req {584 589 591-594 609 613 625}}
     {input 765 wbb_axi_write_req {585-588 590 595-608 610-612 614-624}}
     {input 800 wbb_axi_write_req {0-583}}
     {input 960 wbb_axi_write_req {626-630}}
     {input 965 wbb_axi_write_req {631}}
-    {input 545 wbb_axi_write_req_valid {}}
+    {input 540 wbb_axi_write_req_valid {}}
   }
   sfl_data_array {
     {output 935 data_err_event {86}}
-    {output 955 data_err_event {0 11-12 85 87}}
-    {output 960 data_err_event {28-39 43-84}}
-    {output 965 data_err_event {1-4 8-10 13-15}}
+    {output 955 data_err_event {2 85 87}}
+    {output 960 data_err_event {0-1 3-4 8 10 14-15 28-39 43-84}}
+    {output 965 data_err_event {9 11-13}}
     {output 1020 data_err_event {5-7 16-27 40-42 88}}
-    {output 1050 data_err_event {89}}
-    {output 1135 data_ingress_wdb_free_p5 {0-4}}
-    {output 1140 data_ingress_wdb_free_p5 {5}}
+    {output 1045 data_err_event {89}}
+    {output 1015 data_ingress_wdb_free_p5 {0}}
+    {output 1065 data_ingress_wdb_free_p5 {1}}
+    {output 1080 data_ingress_wdb_free_p5 {2 4}}
+    {output 1085 data_ingress_wdb_free_p5 {5}}
+    {output 1090 data_ingress_wdb_free_p5 {3}}
     {output 1010 data_ingress_wdb_read_p4 {0-4}}
-    {output 1565 data_ingress_wdb_read_p4 {5}}
-    {output 1110 data_mshr_fill_ready {}}
-    {output 1580 data_pipe_stall_req {}}
-    {output 290 data_rsp_push_p5 {10 24 39 70}}
-    {output 305 data_rsp_push_p5 {11}}
-    {output 310 data_rsp_push_p5 {25 56}}
-    {output 315 data_rsp_push_p5 {40 54-55 68 71}}
-    {output 320 data_rsp_push_p5 {22 37 53}}
-    {output 325 data_rsp_push_p5 {62-63}}
-    {output 330 data_rsp_push_p5 {15-16 18 23 27 30-33 38 42 45-48 58 64 69}}
-    {output 335 data_rsp_push_p5 {9 12 17 61}}
-    {output 340 data_rsp_push_p5 {19 34 65}}
-    {output 345 data_rsp_push_p5 {84 86}}
-    {output 350 data_rsp_push_p5 {8 13 21 29 35-36 43-44 59-60 66-67}}
-    {output 355 data_rsp_push_p5 {14 20 28 98 184 199 312}}
-    {output 360 data_rsp_push_p5 {73 99 102-103 136 139 143 145 149 153-155 160 164 168-169 171-173 175 190-191 272-273 284-285 287 297-298 300 302-303 313 318-319}}
-    {output 365 data_rsp_push_p5 {1 144 147-148 150 174 189 268-269 281 286 288 299 301 314 317}}
-    {output 370 data_rsp_push_p5 {41 76 85 92 97 100 107 140 156-157 170 180 183 188 192 276 279-280 289 292-295}}
-    {output 375 data_rsp_push_p5 {26 50-52 77 82 91 105-106 112 121-123 128 137-138 151-152 166-167 177-179 181-182 267 271 296 304 306-307 310-311 320 327}}
-    {output 380 data_rsp_push_p5 {72 163 165 176 305 308-309}}
-    {output 385 data_rsp_push_p5 {57 80-81 95-96 110-111 113 116 126-127 162}}
-    {output 390 data_rsp_push_p5 {49 74 83 87-88 101 114-115 117-119 158-159 270 282-283 315-316 333-334 347-348 359 363 390}}
-    {output 395 data_rsp_push_p5 {141-142 146 161 185-187 195-197 241 332 336 338 342-344 346 351-353 357 361 364 366 368 379 382 469 500}}
-    {output 400 data_rsp_push_p5 {4 193-194 198 243 256 264-266 274-275 278 330 358 388 391 456 461-462 475-477 484 490-492 506 508}}
-    {output 405 data_rsp_push_p5 {75 78-79 89-90 93-94 104 108-109 120 124-125 135 209 224 239 242 246-247 277 290-291 322-324 326 367 384 466-468 481-483 496 498 512}}
-    {output 410 data_rsp_push_p5 {0 202 216 218 233 255 321 325 397 410-411 413 425-426 441 443-444 499}}
-    {output 415 data_rsp_push_p5 {130-131 133 207-208 221 223 230-231 238 252 393-394 396 406 408-409 421 423 438 452 454 457 478 493 497}}
-    {output 420 data_rsp_push_p5 {129 132 134 201 206 210-211 215 222 226-227 236 249 254 329 331 340-341 345 349 355-356 360 362 369-370 373 376-378 380 386-387 389 401-402 415-416 429-432 437 446-447 459 463 488 509}}
-    {output 425 data_rsp_push_p5 {203 212 214 225 232 237 240 253 339 354 385 400 405 420 428 439 470-471 473 486 501-503}}
-    {output 430 data_rsp_push_p5 {200 213 228-229 244-245 337 365 383 392 398 404 450-451 458 460 472 474 485 487 489 504-505 507}}
-    {output 435 data_rsp_push_p5 {2 328 335 371-372 374-375 418-419 442 449 464-465 494 510-511}}
-    {output 440 data_rsp_push_p5 {3 217 219 248 263 350 381 412 424 427 440 479-480 495}}
-    {output 445 data_rsp_push_p5 {7 204-205 234 250 395 403 407 422 434-436 453 455}}
-    {output 450 data_rsp_push_p5 {220 235 251 260}}
-    {output 455 data_rsp_push_p5 {257 261 399 414 417 445 448 516-517 519}}
-    {output 460 data_rsp_push_p5 {259 433 513 518}}
-    {output 465 data_rsp_push_p5 {5 514-515}}
-    {output 475 data_rsp_push_p5 {6}}
-    {output 480 data_rsp_push_p5 {262}}
-    {output 485 data_rsp_push_p5 {258}}
-    {output 870 data_rsp_push_p5 {533}}
+    {output 1540 data_ingress_wdb_read_p4 {5}}
+    {output 1115 data_mshr_fill_ready {}}
+    {output 1615 data_pipe_stall_req {}}
+    {output 450 data_rsp_push_p5 {24 37-39 53-55}}
+    {output 455 data_rsp_push_p5 {9-11}}
+    {output 475 data_rsp_push_p5 {12-14 16-17 27-33 41-48 392 395 405 419-420 434 449-450}}
+    {output 480 data_rsp_push_p5 {25 40 56 68-71 393 433 435-436}}
+    {output 485 data_rsp_push_p5 {22-23 205-206 209-210 218-225 233-240 264-267 277 279-281 290-296 312 327 331 345 360 376 391 394 397-398 406-413 425 427 438 441 443-444 453-454}}
+    {output 490 data_rsp_push_p5 {19-21 50-52 269-270 273-274 282-289 297-304 338 353 368 384 414 422 428 445}}
+    {output 495 data_rsp_push_p5 {241 339-344 354-359 370-375}}
+    {output 500 data_rsp_push_p5 {141-142 154-157 169-172 202-203 211-217 226-232 248 263 399 416 431 446-447 461-462 474-477 489-492}}
+    {output 505 data_rsp_push_p5 {3 15 18 34-36 61-67 148 150 153 163 165 168 179 181 184 194 196 199 242-247 335-336 350-351 365-366 381-382 401 415 423 429 458-459 465-466 470-473 478-481 485-488 493-496}}
+    {output 510 data_rsp_push_p5 {26 57-60 136-138 145-147 149 151-152 158-161 164 167 173-176 178 180 182-183 193 195 197-198 333-334 346-349 361-364 400 421 424 437 439-440 442 452 455}}
+    {output 515 data_rsp_push_p5 {77-78 81-82 86 88 90-97 100-103 105-112 116-117 204 207-208 249-256 403-404 418 426 451 456 467 469 482 484 497-498 500}}
+    {output 520 data_rsp_push_p5 {49 87 139 162 166 177 305 369 396}}
+    {output 525 data_rsp_push_p5 {8 113 268 271-272 306-311 313-320 328-330 430}}
+    {output 530 data_rsp_push_p5 {75 89 104 120 135 337 352 367 383 460 505-508 513 515-517}}
+    {output 535 data_rsp_push_p5 {83-84 98-99 114-115 118-119 140 185-188 200-201 432 448 457 463-464 468 483 501-504 509-512}}
+    {output 540 data_rsp_push_p5 {5 143-144 189-192 275-276 278 499}}
+    {output 545 data_rsp_push_p5 {72-74 85 321-326 332 377-380 417 514 518-519}}
+    {output 550 data_rsp_push_p5 {4 76 79-80 121-128 402}}
+    {output 555 data_rsp_push_p5 {6 257-262}}
+    {output 560 data_rsp_push_p5 {385 387-390}}
+    {output 565 data_rsp_push_p5 {7 386}}
+    {output 570 data_rsp_push_p5 {129-134}}
+    {output 575 data_rsp_push_p5 {2}}
+    {output 580 data_rsp_push_p5 {0}}
+    {output 585 data_rsp_push_p5 {1}}
+    {output 905 data_rsp_push_p5 {533}}
     {output 950 data_rsp_push_p5 {520-532}}
     {output 1040 data_rsp_push_valid_p5 {}}
-    {output 240 data_wbb_data_p5 {74 103}}
-    {output 245 data_wbb_data_p5 {88 134}}
-    {output 250 data_wbb_data_p5 {89}}
-    {output 255 data_wbb_data_p5 {75 86 104 118 120 135}}
-    {output 265 data_wbb_data_p5 {73 80 82 94 101-102 106 112 117 119 128 132}}
-    {output 270 data_wbb_data_p5 {79 81 87 91 95-97 109 111 122 126-127 129 133}}
-    {output 275 data_wbb_data_p5 {76 110 125}}
-    {output 280 data_wbb_data_p5 {83-84 98 100 130 148 150}}
-    {output 285 data_wbb_data_p5 {72 77 85 93 99 107-108 123-124 131 137 163 236 348 377}}
-    {output 290 data_wbb_data_p5 {1 78 92 162 166-167 203 207 209 213 217 224 228 232 237 239 248 254-255 263 349 361-362 364 376}}
-    {output 295 data_wbb_data_p5 {105 115 136 141 186-187 200 208 211-212 218-219 233 235 238 241 245-247 253 332-333 336-337 345 350-352 363 365-368 378 381-383}}
-    {output 300 data_wbb_data_p5 {90 121 140 144 146 149 155-156 161 164 169-171 176 180 185 191-192 202 204 214-216 220-221 226 229 231 234 242-244 252 256 331 340 343-344 353 356-360 370-371 374-375 384 391}}
-    {output 305 data_wbb_data_p5 {113-114 116 174 190 201 227 230 240 259 335 369 372-373 397-398 411 428 454}}
-    {output 310 data_wbb_data_p5 {4 145 159-160 175 177-179 181-183 334 346-347 379-380 396 400 412 548}}
-    {output 315 data_wbb_data_p5 {138 147 151-152 165 205-206 210 222-223 225 249-251 260-261 305-306 310-311 402 406-408 410 415-417 421 423 425 427 430 432 443 446 520 533 540 564}}
-    {output 320 data_wbb_data_p5 {139 142-143 153-154 157-158 168 172-173 184 188-189 199 257-258 262 294-295 307 320 328-330 338-339 341-342 354-355 394 422 431 448 452 455 460 525-526 531-532 539 541 546-547 554-556 562 570 572}}
-    {output 325 data_wbb_data_p5 {0 265-266 273 279-280 282 288 290 297 303 319 385-390 461 464-465 473-475 477 489-490 505 507-508 516 530 545 560 563 576}}
-    {output 330 data_wbb_data_p5 {193-198 270-272 275 285 287 291 293 300 302 316 457-458 470 472 485 487 501-502 518 521 523 527 542 552 557 561 565 573}}
-    {output 335 data_wbb_data_p5 {267 274 276 278 286 289 296 304 313 317-318 393 395 403-405 409 413 418-420 424 426 433-435 437 439-442 444 449-451 453 466 469 479-480 484 493-496 510-511 534-535 537 550 566-567}}
-    {output 340 data_wbb_data_p5 {3 264 277 281 292 301 308-309 312 327 392 401 414 429 436 445 447 456 459 462 468 482-483 492 503 506 513-515 519 522 524 536 538 549 551 553 558 568-569 571}}
-    {output 345 data_wbb_data_p5 {2 283 399 438 476 504 528-529 543-544 559 574-575}}
-    {output 350 data_wbb_data_p5 {7 268-269 298 314 463 467 471 478 486 488 491 497-500 517}}
-    {output 355 data_wbb_data_p5 {5 284 299 315 321 324-325 481 512 580-581 583}}
-    {output 360 data_wbb_data_p5 {6 323 509 577-579 582}}
-    {output 370 data_wbb_data_p5 {326}}
-    {output 375 data_wbb_data_p5 {322}}
+    {output 355 data_wbb_data_p5 {73-75 88 101-103 117-119}}
+    {output 370 data_wbb_data_p5 {76-78 80-81 91-97 105-112 456 459 469 483-484 498 513-514}}
+    {output 375 data_wbb_data_p5 {86-87 89 104 120 132-135 269-270 273-274 282-289 297-304 328-331 341 343-345 354-360 376 391 457-458 461-462 470-477 489 491 497 499-500 502 505 507-508 517-518}}
+    {output 380 data_wbb_data_p5 {83-85 114-116 305 333-334 337-338 346-353 361-368 395 402-409 417-424 432 434-440 448 455 478 486 492 509}}
+    {output 385 data_wbb_data_p5 {205-206 218-221 233-236 266-267 275-281 290-296 312 327 463 480 495 525-526 538-541 553-556}}
+    {output 390 data_wbb_data_p5 {3 79 82 90 98-100 121-131 200-202 209-217 222-225 227-229 231-232 237-240 242-248 257-263 306-311 399-400 414-415 429-430 445-446 465 479 487 493 510-511 522-523 529-530 534-537 542-545 549-552 557-560}}
+    {output 395 data_wbb_data_p5 {4 141-142 145-146 150 152 154-161 164-167 169-176 180-181 268 271-272 313-320 397-398 410-413 425-428 464 467-468 482 485 488 490 501 503-504 506 515-516 519-520 531 533 546 548 561-562 564}}
+    {output 400 data_wbb_data_p5 {113 151 203 226 230 241 332 335-336 369 377-384 392-394 433 460}}
+    {output 405 data_wbb_data_p5 {72 139 153 168 177-179 182-184 199 370-375 401 416 431 494 524 569-572 577 579-581}}
+    {output 410 data_wbb_data_p5 {147-148 162-163 204 207-208 249-256 264-265 339-340 342 447 496 512 521 527-528 532 547 563 565-568 573-576}}
+    {output 415 data_wbb_data_p5 {5 136-138 149 385-390 396 441-444 481 578 582-583}}
+    {output 420 data_wbb_data_p5 {6 140 143-144 185-192 321-326 466}}
+    {output 425 data_wbb_data_p5 {2 449 451-454}}
+    {output 430 data_wbb_data_p5 {7 450}}
+    {output 435 data_wbb_data_p5 {0 193-198}}
+    {output 445 data_wbb_data_p5 {1}}
     {output 615 data_wbb_data_p5 {8-71}}
     {output 950 data_wbb_data_p5 {584-588}}
-    {output 1045 data_wbb_data_p5 {589}}
-    {input 705 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
-    {input 710 ingress_wdb_rdata {10-11 65-67}}
-    {input 715 ingress_wdb_rdata {33-34}}
-    {input 720 ingress_wdb_rdata {25 28-29 35}}
-    {input 725 ingress_wdb_rdata {13 15 17 23 26-27 30-31 39 44-47 49 55-56 60 71}}
-    {input 730 ingress_wdb_rdata {12 14 18-22 36-38 50-54 57-58 61-63 68-70}}
-    {input 745 ingress_wdb_rdata {2}}
-    {input 750 ingress_wdb_rdata {4}}
-    {input 755 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
-    {input 760 ingress_wdb_rdata {3}}
-    {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
-    {input 370 mshr_data_fill {522}}
-    {input 375 mshr_data_fill {520-521 523}}
-    {input 430 mshr_data_fill {532}}
-    {input 665 mshr_data_fill {40 64 139 152 160 447-448}}
-    {input 670 mshr_data_fill {31 82 88 93 95-97 99 103-104 108 111 114 126 142 153 158 161 165 176 182 202 216-217 222-225 231 256 261 279 285 289 314 316-320 368 376 409 415-418 420 422-423 426 428 431 445-446}}
-    {input 675 mshr_data_fill {8 18 21 25 28-29 33 35-36 38-39 43-44 46-47 51-52 56-60 62 66 70 75 83 85-87 90-91 98 100 102 106 110 112 116-117 119-120 122 127-128 131 135 146 148-151 156-157 159 166-168 179-181 184 192-193 200 206 209 213-214 218-219 221 226 228-229 234 236 238-239 242 244-248 252 257 259 262-263 265 267 271 274 276-278 290 293-294 296 298 300-304 307-310 312 321 325-328 333-334 340 345 353 355 360 363 365-367 375 380 382 384 387 389-391 394 402 405 407-408 412 424 434 437-439 453-455 459 462 464 466 469 471 473 476-479 483 490-492 495-496 499 502-504 508 510 515 517-519}}
-    {input 680 mshr_data_fill {10 20 24 30 37 42 48 50 74 92 129 133 140 145 162 175 186-187 190-191 194 198 208 215 227 230 241 243 258 264 272-273 286-287 291 295 299 406 430 472 481 486 494 509 513}}
-    {input 690 mshr_data_fill {11 138 507}}
-    {input 695 mshr_data_fill {23 27 45 53 63 69 71 78 80 89 124 136-137 164 171-172 174 183 188 210 250 281 306 315 331 336-338 343 351-352 358-359 383 395 401 414 419 421 440-442 444 461}}
-    {input 700 mshr_data_fill {12-14 16-17 19 22 34 54 67 76 81 84 94 107 109 113 115 118 121 123 130 134 144 154-155 178 195 197 199 201 203 205 207 211-212 220 233 251 255 260 270 275 280 283-284 292 297 305 311 313 324 341 344 347-349 357 369 371 379 381 385 388 393 397-399 403-404 411 427 432 436 451-452 457 465 468 470 480 482 488-489 501 506 511-512 516}}
-    {input 705 mshr_data_fill {26 65 101 170 266 288 361 364 373 449-450 458 467 475 484 487 514}}
-    {input 715 mshr_data_fill {32 72 173 189 329-330 350 429 505}}
-    {input 720 mshr_data_fill {41 61 68 77 105 125 132 141 143 147 177 185 196 232 237 240 268 282 339 342 400 413 425 433 443 456 498 500}}
-    {input 725 mshr_data_fill {49 55 73 79 163 204 253-254 322-323 332 354 356 372 374 377-378 386 396}}
-    {input 730 mshr_data_fill {1-2 5-6 370 410 435 460 463}}
-    {input 735 mshr_data_fill {3-4}}
-    {input 740 mshr_data_fill {9 15 485 493}}
-    {input 745 mshr_data_fill {169 235 249 335 346 392 497}}
-    {input 750 mshr_data_fill {269 474}}
-    {input 755 mshr_data_fill {7}}
-    {input 770 mshr_data_fill {362}}
-    {input 775 mshr_data_fill {0}}
-    {input 875 mshr_data_fill {524-529 531}}
-    {input 895 mshr_data_fill {530}}
+    {output 1050 data_wbb_data_p5 {589}}
+    {input 705 ingress_wdb_rdata {8 16 23-24 32 39-40 48 59 64 71}}
+    {input 710 ingress_wdb_rdata {20-22 36-38 44-47 68-70}}
+    {input 720 ingress_wdb_rdata {50-51 54-55 58 62-63}}
+    {input 725 ingress_wdb_rdata {9 15 17 19 25 31 33 35 41 49 52-53 56-57 60-61 65 67}}
+    {input 730 ingress_wdb_rdata {10-14 18 26-30 34 42-43 66}}
+    {input 745 ingress_wdb_rdata {5-6}}
+    {input 750 ingress_wdb_rdata {1 3}}
+    {input 755 ingress_wdb_rdata {0 2 7 72-583}}
+    {input 760 ingress_wdb_rdata {4}}
+    {input 360 mshr_data_fill {520}}
+    {input 370 mshr_data_fill {521-522}}
+    {input 380 mshr_data_fill {523}}
+    {input 425 mshr_data_fill {532}}
+    {input 665 mshr_data_fill {87 97 126 161 368 374}}
+    {input 670 mshr_data_fill {44 48 72 82-83 88 95 102 104 106 108-109 112 116 119 122-124 152 157 160 166 174 176 182 210 213 246 250 254-255 258 273 277 285 287 308 318 337 348 356 358 360 365 367 372 384 407 414 416-417 422 424 426-428 432 435-436 438 473 476 480-481}}
+    {input 675 mshr_data_fill {18 29 33 42 45-47 54 64 74 80-81 84-85 96 98 110-111 114 118 133 136 139 144-146 149 156 158-159 162-164 167-168 170-172 175 178-180 183-184 186-188 190 192 195 197-199 208-209 212 214-215 219-221 225-231 234 236-238 242 244 251 256 259 261-265 279 291 293-294 296 298-299 301-302 306-307 310 323 327 330 336 340 344-345 352-353 357 359 362-363 370-371 375-379 383 389-391 402 404-405 408-409 412-413 419-421 423 429-430 434 437 440 442-444 448 451 455-456 458 460-462 464-466 474 479 483-484 486 491 494-496 500 503 510-513}}
+    {input 680 mshr_data_fill {11 14 17 21 25 28 34 56 65 69 78 103 127 129-130 134 142 169 177 191 193-194 240 245 295 300 316 321 325 329 447 450 454 457 459 471 487 490 499 506-507 514}}
+    {input 690 mshr_data_fill {86 125 128 153}}
+    {input 695 mshr_data_fill {32 43 60 62 75 77 89 99-101 105 121 140 151 155 205-206 223-224 232 249 252 271-272 275 283 303 311-312 314-315 317 319 331 333 350 364 366 369 373 380 382 387 392 415 433 441 446 468 472 477 488 492}}
+    {input 700 mshr_data_fill {9 16 19 23 27 30-31 35-38 40-41 50 52-53 58-59 63 66-67 70-71 91-94 107 115 131 135 143 147-148 150 165 173 181 189 196 200-201 204 207 211 216 235 239 243 247-248 253 260 267 270 274 276 278 280-281 284 286 288-290 292 297 304 313 320 322 328 338 341 343 347 349 354-355 361 386 388 393 397-398 406 411 418 425 431 439 453 463 467 469 475 478 482 485 493 498 501-502 504 509 517-519}}
+    {input 705 mshr_data_fill {22 26 39 51 138 266 305 403}}
+    {input 710 mshr_data_fill {120}}
+    {input 715 mshr_data_fill {24 73 76 117 222 241 339 351 445}}
+    {input 720 mshr_data_fill {10 13 15 20 55 68 79 217-218 233 268-269 309 326 342 346 381 394 400 410 449 452 470 489 508 516}}
+    {input 725 mshr_data_fill {8 12 49 57 132 137 185 202 257}}
+    {input 730 mshr_data_fill {1 3 5 385}}
+    {input 735 mshr_data_fill {0 4}}
+    {input 740 mshr_data_fill {282 334 395-396}}
+    {input 745 mshr_data_fill {6 61 90 113 203 324 332 335 401 497 505}}
+    {input 750 mshr_data_fill {141 154 515}}
+    {input 755 mshr_data_fill {2 7}}
+    {input 775 mshr_data_fill {399}}
+    {input 875 mshr_data_fill {524-531}}
     {input 1030 pipe_data_cmd_p3 {26-30}}
     {input 1035 pipe_data_cmd_p3 {1-12}}
     {input 1065 pipe_data_cmd_p3 {86}}
@@ -219,29 +197,27 @@ set unit_port_budgets {
     {input 1625 pipe_data_cmd_p3 {39-40}}
     {input 1630 pipe_data_cmd_p3 {33-37}}
     {input 1635 pipe_data_cmd_p3 {38 49-74}}
-    {input 995 pipe_stall {}}
+    {input 970 pipe_stall {}}
   }
   sfl_err_rec {
-    {input 930 err_events {269}}
-    {input 935 err_events {629}}
+    {input 935 err_events {269 629}}
     {input 955 err_events {365}}
     {input 960 err_events {0-15 28-31 40-42 101-105 130-132 177 185-187 196-207 220-222 268 270-301 313-357 360-364 366-367 370-375 382-402 445 447-457 460-465 472-492 536-624 626 630-637 641-645 658-672 715 717}}
     {input 965 err_events {359}}
     {input 975 err_events {719}}
     {input 990 err_events {89}}
-    {input 1015 err_events {181-184}}
-    {input 1020 err_events {16-27 32-39 85 87 175 188-190 193-195 212-219 223-264 310 625 638-640 646-657 673-714}}
-    {input 1025 err_events {43-84 180 191-192 208-211 265 267 302-309 311-312}}
+    {input 1020 err_events {16-27 32-39 85 87 175 180-181 183-184 188-195 208-219 223-264 310 625 638-640 646-657 673-714}}
+    {input 1025 err_events {43-84 182 265 267 302-309 311-312}}
     {input 1035 err_events {376-381 466-471}}
-    {input 1040 err_events {86 368-369 493-494 534}}
+    {input 1040 err_events {86 368-369}}
     {input 1045 err_events {266 458-459 627-628}}
-    {input 1050 err_events {403 444 535}}
+    {input 1050 err_events {403-404 444 507 510 534}}
     {input 1055 err_events {358 716}}
-    {input 1060 err_events {446}}
+    {input 1060 err_events {446 535}}
     {input 1065 err_events {88 129}}
-    {input 1070 err_events {495-524}}
-    {input 1075 err_events {525-533 718}}
-    {input 1085 err_events {127 404-443}}
+    {input 1075 err_events {718}}
+    {input 1080 err_events {493-506 508-509 511-533}}
+    {input 1085 err_events {127 405-443}}
     {input 1090 err_events {122}}
     {input 1095 err_events {125 128}}
     {input 1100 err_events {98-100 123-124 126}}
@@ -254,7 +230,7 @@ set unit_port_budgets {
     {input 1150 err_events {151 153-157 160-161 163-164}}
     {input 1155 err_events {113-116}}
     {input 1170 err_events {91-95}}
-    {input 1300 err_events {179}}
+    {input 1290 err_events {179}}
     {output 970 err_regs_status {39}}
     {output 975 err_regs_status {24 35 40-41 43 99}}
     {output 980 err_regs_status {37 102 120}}
@@ -294,9 +270,13 @@ set unit_port_budgets {
     {input 1190 regs_err_ctrl {20}}
   }
   sfl_ingress {
-    {input 840 data_ingress_wdb_free_p5 {5}}
-    {input 845 data_ingress_wdb_free_p5 {0-4}}
-    {input 415 data_ingress_wdb_read_p4 {5}}
+    {input 890 data_ingress_wdb_free_p5 {3}}
+    {input 895 data_ingress_wdb_free_p5 {5}}
+    {input 900 data_ingress_wdb_free_p5 {2}}
+    {input 905 data_ingress_wdb_free_p5 {4}}
+    {input 920 data_ingress_wdb_free_p5 {1}}
+    {input 965 data_ingress_wdb_free_p5 {0}}
+    {input 440 data_ingress_wdb_read_p4 {5}}
     {input 975 data_ingress_wdb_read_p4 {0-4}}
     {output 920 ingress_err_event {88}}
     {output 940 ingress_err_event {86}}
@@ -306,24 +286,26 @@ set unit_port_budgets {
     {output 990 ingress_err_event {89}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
     {output 315 ingress_maint_op_taken {}}
-    {output 1060 ingress_mshr_wdb_grant {}}
-    {output 705 ingress_pipe_op_p0 {64}}
-    {output 735 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
-    {output 750 ingress_pipe_op_p0 {69-71}}
+    {output 1075 ingress_mshr_wdb_grant {}}
+    {output 720 ingress_pipe_op_p0 {64}}
+    {output 740 ingress_pipe_op_p0 {60-63}}
+    {output 745 ingress_pipe_op_p0 {59}}
+    {output 750 ingress_pipe_op_p0 {65-68 72-77 82-93}}
+    {output 760 ingress_pipe_op_p0 {69-71}}
+    {output 835 ingress_pipe_op_p0 {141}}
     {output 860 ingress_pipe_op_p0 {140 142}}
     {output 875 ingress_pipe_op_p0 {143}}
     {output 885 ingress_pipe_op_p0 {54-55}}
-    {output 890 ingress_pipe_op_p0 {141}}
     {output 895 ingress_pipe_op_p0 {144}}
     {output 910 ingress_pipe_op_p0 {3}}
     {output 915 ingress_pipe_op_p0 {28-51 53 139}}
     {output 920 ingress_pipe_op_p0 {52}}
     {output 930 ingress_pipe_op_p0 {0-2}}
-    {output 975 ingress_pipe_op_p0 {78-81 110-111 118-133 135}}
-    {output 980 ingress_pipe_op_p0 {112-117 134 136-137}}
-    {output 995 ingress_pipe_op_p0 {138}}
-    {output 1025 ingress_pipe_op_p0 {101 109}}
-    {output 1035 ingress_pipe_op_p0 {94-100 102-108}}
+    {output 990 ingress_pipe_op_p0 {78-81 110-111 118 125-126 135}}
+    {output 995 ingress_pipe_op_p0 {112-117 119-124 127-134 136-137}}
+    {output 1010 ingress_pipe_op_p0 {138}}
+    {output 1040 ingress_pipe_op_p0 {101 109}}
+    {output 1050 ingress_pipe_op_p0 {94-100 102-108}}
     {output 1190 ingress_pipe_op_p0 {11}}
     {output 1200 ingress_pipe_op_p0 {8-10}}
     {output 1220 ingress_pipe_op_p0 {4-7}}
@@ -340,85 +322,81 @@ set unit_port_budgets {
     {output 960 ingress_req_err_event {8-10 16-27 43-84}}
     {output 1005 ingress_req_err_event {89}}
     {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
-    {output 1215 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
-    {output 1220 ingress_wdb_rdata {3}}
-    {output 1225 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
-    {output 1230 ingress_wdb_rdata {4}}
-    {output 1235 ingress_wdb_rdata {2}}
-    {output 1250 ingress_wdb_rdata {14 19-22 36-38 51-54 57-58 62-63 68-70}}
-    {output 1255 ingress_wdb_rdata {12-13 15 17-18 23 27 31 39 44-47 49-50 55-56 60-61 71}}
-    {output 1260 ingress_wdb_rdata {25-26 28-30}}
-    {output 1265 ingress_wdb_rdata {33-35}}
-    {output 1270 ingress_wdb_rdata {10 65-67}}
-    {output 1275 ingress_wdb_rdata {8-9 11 16 24 32 40-43 48 59 64}}
-    {input 845 maint_ingress_init_done {}}
+    {output 1225 ingress_wdb_rdata {0 2 4 72-583}}
+    {output 1230 ingress_wdb_rdata {1 3 7}}
+    {output 1235 ingress_wdb_rdata {5-6}}
+    {output 1250 ingress_wdb_rdata {11-14 27-30 43}}
+    {output 1255 ingress_wdb_rdata {9-10 15 17-19 25-26 31 33-35 41-42 52 56 60 65-67}}
+    {output 1260 ingress_wdb_rdata {49-51 53-55 57-58 61-63}}
+    {output 1270 ingress_wdb_rdata {20-21 36-37 44-47 68-69}}
+    {output 1275 ingress_wdb_rdata {8 16 22-24 32 38-40 48 59 64 70-71}}
+    {input 830 maint_ingress_init_done {}}
     {input 605 maint_ingress_op {58}}
-    {input 655 maint_ingress_op {19 27}}
-    {input 660 maint_ingress_op {18 20-21 26 57}}
-    {input 665 maint_ingress_op {24}}
-    {input 670 maint_ingress_op {56}}
-    {input 675 maint_ingress_op {12-13}}
-    {input 680 maint_ingress_op {16 22 25}}
-    {input 685 maint_ingress_op {23}}
-    {input 690 maint_ingress_op {4 11}}
-    {input 695 maint_ingress_op {5 8 10 14}}
-    {input 700 maint_ingress_op {17}}
-    {input 705 maint_ingress_op {15}}
-    {input 710 maint_ingress_op {6}}
-    {input 715 maint_ingress_op {9}}
-    {input 720 maint_ingress_op {7}}
+    {input 665 maint_ingress_op {57}}
+    {input 670 maint_ingress_op {18 22 25-26}}
+    {input 680 maint_ingress_op {19 23 27}}
+    {input 685 maint_ingress_op {14 17 20-21 24}}
+    {input 690 maint_ingress_op {56}}
+    {input 700 maint_ingress_op {6 10 12-13 15-16}}
+    {input 705 maint_ingress_op {9}}
+    {input 715 maint_ingress_op {5 7 11}}
+    {input 720 maint_ingress_op {4 8}}
     {input 1090 maint_ingress_op {0-3}}
     {input 1120 maint_ingress_op {28-29 39}}
     {input 1125 maint_ingress_op {30-38 40-47}}
     {input 1135 maint_ingress_op {48-55}}
-    {input 745 maint_ingress_op_valid {}}
-    {input 810 mshr_ingress_wdb_free {5}}
-    {input 830 mshr_ingress_wdb_free {0 2-3}}
-    {input 835 mshr_ingress_wdb_free {1 4}}
-    {input 635 mshr_ingress_wdb_read {5}}
-    {input 1105 mshr_ingress_wdb_read {0-4}}
-    {input 880 pipe_ingress_hold {}}
+    {input 750 maint_ingress_op_valid {}}
+    {input 880 mshr_ingress_wdb_free {5}}
+    {input 900 mshr_ingress_wdb_free {3}}
+    {input 910 mshr_ingress_wdb_free {2}}
+    {input 915 mshr_ingress_wdb_free {1}}
+    {input 920 mshr_ingress_wdb_free {4}}
+    {input 975 mshr_ingress_wdb_free {0}}
+    {input 610 mshr_ingress_wdb_read {5}}
+    {input 1100 mshr_ingress_wdb_read {0 2-4}}
+    {input 1105 mshr_ingress_wdb_read {1}}
+    {input 920 pipe_ingress_hold {}}
     {input 1050 pipe_ingress_outcome_p3 {11-15}}
     {input 1120 pipe_ingress_outcome_p3 {0}}
     {input 1160 pipe_ingress_outcome_p3 {1}}
-    {input 1180 pipe_ingress_outcome_p3 {2}}
-    {input 1260 pipe_ingress_outcome_p3 {3}}
+    {input 1170 pipe_ingress_outcome_p3 {2}}
+    {input 1265 pipe_ingress_outcome_p3 {3}}
     {input 1290 pipe_ingress_outcome_p3 {5}}
     {input 1330 pipe_ingress_outcome_p3 {4}}
-    {input 1350 pipe_ingress_outcome_p3 {16}}
-    {input 1400 pipe_ingress_outcome_p3 {7}}
+    {input 1345 pipe_ingress_outcome_p3 {16}}
+    {input 1405 pipe_ingress_outcome_p3 {7}}
     {input 1420 pipe_ingress_outcome_p3 {8}}
-    {input 1450 pipe_ingress_outcome_p3 {6}}
-    {input 1465 pipe_ingress_outcome_p3 {10}}
-    {input 1530 pipe_ingress_outcome_p3 {9}}
-    {input 995 pipe_stall {}}
-    {input 525 wake {3-4 19-20 35-36 51-52}}
-    {input 530 wake {12 28 44 60}}
-    {input 535 wake {6-8 13 15-16 22-24 29 31-32 38-40 45 47-48 54-56 61 63-64}}
-    {input 540 wake {5 21 37 53}}
-    {input 545 wake {10 14 17-18 25-26 30 33-34 41-42 46 50 58 62 65-66}}
-    {input 550 wake {9 11 27 43 49 57 59}}
-    {input 640 wake {115}}
-    {input 650 wake {75}}
-    {input 655 wake {84 99}}
-    {input 660 wake {79 100 104 108 116}}
-    {input 665 wake {76 80-81 87-88 92 107 119}}
-    {input 670 wake {67 83 85-86 95-96 103 112 117-118 120-121 129}}
-    {input 675 wake {77-78 93 102 111 114}}
-    {input 680 wake {74 89-90 94 97 106}}
-    {input 685 wake {101 105 109-110 113 122 127-128}}
-    {input 690 wake {91}}
-    {input 695 wake {68 71-72}}
-    {input 700 wake {70}}
-    {input 705 wake {69 73}}
-    {input 710 wake {125}}
-    {input 715 wake {98}}
-    {input 720 wake {82 126 130}}
-    {input 725 wake {123}}
-    {input 745 wake {124}}
-    {input 750 wake {1}}
-    {input 755 wake {0}}
-    {input 950 wake {2}}
+    {input 1445 pipe_ingress_outcome_p3 {6}}
+    {input 1450 pipe_ingress_outcome_p3 {10}}
+    {input 1525 pipe_ingress_outcome_p3 {9}}
+    {input 970 pipe_stall {}}
+    {input 525 wake {19}}
+    {input 530 wake {3-4 20 35-36 51-52 60}}
+    {input 535 wake {12 28 31 39 44 47-48 55-56 63}}
+    {input 540 wake {7-8 13 15-16 23-24 29 32 40 45 61 64}}
+    {input 545 wake {5-6 21-22 37-38 53-54}}
+    {input 550 wake {14 18 30 34 46 58 62}}
+    {input 555 wake {9-11 17 25-27 33 41-43 49-50 57 59 65-66}}
+    {input 640 wake {80 116}}
+    {input 645 wake {84 120}}
+    {input 650 wake {76 118}}
+    {input 655 wake {78 100}}
+    {input 660 wake {83 110 115}}
+    {input 665 wake {88 99 104 108 121}}
+    {input 670 wake {70 86-87 89 102-103 111-112 119}}
+    {input 675 wake {68 72 77 92 109 117}}
+    {input 680 wake {79 101 105 127-128}}
+    {input 685 wake {85 93 95}}
+    {input 690 wake {75 81 94 96-97 114 124 129}}
+    {input 695 wake {67 73 91 107 113}}
+    {input 700 wake {69 71 125}}
+    {input 705 wake {126}}
+    {input 710 wake {74 90 106 122}}
+    {input 715 wake {123}}
+    {input 730 wake {82 98 130}}
+    {input 795 wake {0}}
+    {input 815 wake {1}}
+    {input 995 wake {2}}
   }
   sfl_maint {
     {input 435 cfg_live {69-70}}
@@ -438,26 +416,24 @@ set unit_port_budgets {
     {input 920 cfg_live {2 4-5 10 12-13 22-23 28 31}}
     {input 925 cfg_live {7 15 30}}
     {input 1665 ingress_maint_op_taken {}}
-    {output 1140 maint_ingress_init_done {}}
+    {output 1150 maint_ingress_init_done {}}
     {output 850 maint_ingress_op {48-55}}
     {output 860 maint_ingress_op {28-47}}
     {output 890 maint_ingress_op {3}}
     {output 895 maint_ingress_op {0-2}}
-    {output 1260 maint_ingress_op {7}}
-    {output 1265 maint_ingress_op {9}}
-    {output 1270 maint_ingress_op {6}}
-    {output 1280 maint_ingress_op {15}}
-    {output 1285 maint_ingress_op {5 8 14 17}}
-    {output 1290 maint_ingress_op {4 10-11}}
-    {output 1295 maint_ingress_op {23}}
-    {output 1300 maint_ingress_op {16 22 25}}
-    {output 1305 maint_ingress_op {12-13}}
-    {output 1310 maint_ingress_op {56}}
-    {output 1315 maint_ingress_op {24}}
-    {output 1320 maint_ingress_op {18 20-21 26 57}}
-    {output 1325 maint_ingress_op {19 27}}
+    {output 1260 maint_ingress_op {4 8}}
+    {output 1265 maint_ingress_op {5 7 11}}
+    {output 1275 maint_ingress_op {9}}
+    {output 1280 maint_ingress_op {6 10 12-13 16}}
+    {output 1285 maint_ingress_op {15}}
+    {output 1290 maint_ingress_op {56}}
+    {output 1295 maint_ingress_op {14 17 20 24}}
+    {output 1300 maint_ingress_op {19 21 23 27}}
+    {output 1310 maint_ingress_op {25}}
+    {output 1315 maint_ingress_op {18 22 26}}
+    {output 1320 maint_ingress_op {57}}
     {output 1375 maint_ingress_op {58}}
-    {output 1235 maint_ingress_op_valid {}}
+    {output 1230 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
     {output 1230 maint_sampler_rotate {}}
@@ -478,18 +454,19 @@ set unit_port_budgets {
     {output 1090 maint_status {6-8 10-11 14-15}}
     {output 1120 maint_status {33}}
     {output 1595 maint_status {39}}
-    {input 1210 pipe_maint_outcome_p3 {19}}
+    {input 1195 pipe_maint_outcome_p3 {19}}
     {input 1380 pipe_maint_outcome_p3 {4 6}}
     {input 1385 pipe_maint_outcome_p3 {3}}
     {input 1395 pipe_maint_outcome_p3 {5}}
+    {input 1405 pipe_maint_outcome_p3 {18}}
     {input 1410 pipe_maint_outcome_p3 {1}}
-    {input 1420 pipe_maint_outcome_p3 {18}}
     {input 1425 pipe_maint_outcome_p3 {2}}
     {input 1455 pipe_maint_outcome_p3 {8-13}}
-    {input 1460 pipe_maint_outcome_p3 {0 15}}
+    {input 1460 pipe_maint_outcome_p3 {0}}
+    {input 1465 pipe_maint_outcome_p3 {15}}
     {input 1520 pipe_maint_outcome_p3 {16}}
     {input 1530 pipe_maint_outcome_p3 {17}}
-    {input 1555 pipe_maint_outcome_p3 {14}}
+    {input 1545 pipe_maint_outcome_p3 {14}}
     {input 1585 pipe_maint_outcome_p3 {7}}
     {input 1020 pred_init_done {}}
     {input 1005 pred_maint_flush_done {}}
@@ -518,179 +495,176 @@ set unit_port_budgets {
     {input 930 wbb_tracker_error {21 25 53}}
     {input 935 wbb_tracker_error {1 4 6-7 10 15 18 24 30 32-35 39 42-43 49 56 58 61}}
     {input 940 wbb_tracker_error {8 16-17 26 51 54-55}}
-    {input 525 wbb_tracker_freed {0-1 16-17 32-33 48-49}}
-    {input 530 wbb_tracker_freed {9 25 41 57}}
-    {input 535 wbb_tracker_freed {3-5 10 12-13 19-21 26 28-29 35-37 42 44-45 51-53 58 60-61}}
-    {input 540 wbb_tracker_freed {2 18 34 50}}
-    {input 545 wbb_tracker_freed {7 11 14-15 22-23 27 30-31 38-39 43 47 55 59 62-63}}
-    {input 550 wbb_tracker_freed {6 8 24 40 46 54 56}}
+    {input 525 wbb_tracker_freed {16}}
+    {input 530 wbb_tracker_freed {0-1 17 32-33 48-49 57}}
+    {input 535 wbb_tracker_freed {9 25 28 36 41 44-45 52-53 60}}
+    {input 540 wbb_tracker_freed {4-5 10 12-13 20-21 26 29 37 42 58 61}}
+    {input 545 wbb_tracker_freed {2-3 18-19 34-35 50-51}}
+    {input 550 wbb_tracker_freed {11 15 27 31 43 55 59}}
+    {input 555 wbb_tracker_freed {6-8 14 22-24 30 38-40 46-47 54 56 62-63}}
   }
   sfl_mshr {
-    {input 915 axi_mshr_accept_tag {0-1}}
-    {input 925 axi_mshr_accept_tag {2-3}}
-    {input 935 axi_mshr_accept_tag {4}}
-    {input 945 axi_mshr_accept_tag {5}}
-    {input 985 axi_mshr_accept_valid {}}
-    {input 1170 axi_mshr_read_req_ready {}}
-    {input 585 axi_mshr_read_rsp {522}}
-    {input 590 axi_mshr_read_rsp {524}}
-    {input 595 axi_mshr_read_rsp {521}}
-    {input 615 axi_mshr_read_rsp {523}}
-    {input 620 axi_mshr_read_rsp {525}}
-    {input 660 axi_mshr_read_rsp {526}}
+    {input 860 axi_mshr_accept_tag {0 2}}
+    {input 870 axi_mshr_accept_tag {1 3}}
+    {input 885 axi_mshr_accept_tag {4}}
+    {input 895 axi_mshr_accept_tag {5}}
+    {input 940 axi_mshr_accept_valid {}}
+    {input 1150 axi_mshr_read_req_ready {}}
+    {input 555 axi_mshr_read_rsp {521 524}}
+    {input 560 axi_mshr_read_rsp {522}}
+    {input 590 axi_mshr_read_rsp {523 526}}
+    {input 630 axi_mshr_read_rsp {525}}
     {input 1135 axi_mshr_read_rsp {0}}
-    {input 1140 axi_mshr_read_rsp {122 520}}
-    {input 1165 axi_mshr_read_rsp {1-8 204-211 215-216 219 223 226 231 234 237-238 255-263 266-268 275 281 284 289 292 295-296 299 302-304 306-309 312-313 321-322 327-328 331 344-346 349-351 355 358-359 363-364 366-369 372-373 376 382-383 391 395-398 401-402 408-411 413-414 418 423 428-429 436-437 441-442 446-447 449-450 455 457-458 474-475 478-483 485 489-490 494-495 497-500 505-506 518-519}}
-    {input 1170 axi_mshr_read_rsp {9-121 123-203 212-214 217-218 220-222 224-225 227-230 232-233 235-236 239-254 264-265 269-274 276-280 282-283 285-288 290-291 293-294 297-298 300-301 305 310-311 314-320 323-326 329-330 332-343 347-348 352-354 356-357 360-362 365 370-371 374-375 377-381 384-390 392-394 399-400 403-407 412 415-417 419-422 424-427 430-435 438-440 443-445 448 451-454 456 459-473 476-477 484 486-488 491-493 496 501-504 507-517}}
-    {input 590 axi_mshr_read_rsp_valid {}}
-    {input 875 data_mshr_fill_ready {}}
-    {input 920 ingress_mshr_wdb_grant {}}
-    {input 705 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
-    {input 710 ingress_wdb_rdata {10-11 65-67}}
-    {input 715 ingress_wdb_rdata {33-34}}
-    {input 720 ingress_wdb_rdata {25 28-29 35}}
-    {input 725 ingress_wdb_rdata {13 15 17 23 26-27 30-31 39 44-47 49 55-56 60 71}}
-    {input 730 ingress_wdb_rdata {12 14 18-22 36-38 50-54 57-58 61-63 68-70}}
-    {input 745 ingress_wdb_rdata {2}}
-    {input 750 ingress_wdb_rdata {4}}
-    {input 755 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
-    {input 760 ingress_wdb_rdata {3}}
-    {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
-    {output 1030 mshr_any_free {}}
-    {output 815 mshr_axi_read_req {9 17 20 25 30 43 47}}
-    {output 820 mshr_axi_read_req {42 44-46}}
-    {output 825 mshr_axi_read_req {0-8 10-16 18-19 21-24 26-29 31-41}}
-    {output 1095 mshr_axi_read_req_valid {}}
-    {output 425 mshr_axi_read_rsp_ready {}}
-    {output 1085 mshr_data_fill {530}}
-    {output 1105 mshr_data_fill {524-529 531}}
-    {output 1205 mshr_data_fill {0}}
-    {output 1210 mshr_data_fill {362}}
-    {output 1225 mshr_data_fill {7}}
-    {output 1230 mshr_data_fill {474}}
-    {output 1235 mshr_data_fill {169 249 269 346 392}}
-    {output 1240 mshr_data_fill {9 15 235 335 485 493 497}}
-    {output 1250 mshr_data_fill {2-5 370 435 463}}
-    {output 1255 mshr_data_fill {1 6 49 55 73 79 163 322 354 378 386 396 410 460}}
-    {output 1260 mshr_data_fill {41 61 68 77 105 125 132 141 143 147 177 196 204 232 237 240 253-254 268 282 323 332 339 342 356 372 374 377 400 413 425 433 443 498 500}}
-    {output 1265 mshr_data_fill {32 72 173 185 189 329-330 429 456 505}}
-    {output 1270 mshr_data_fill {350}}
-    {output 1275 mshr_data_fill {65 170 361 373 450 458 467 484}}
-    {output 1280 mshr_data_fill {12-14 16-17 19 26 34 54 67 76 81 84 94 101 107 109 113 115 118 121 123 130 134 144 154-155 178 195 197 199 201 203 207 211-212 220 233 251 255 266 280 283-284 288 292 297 305 311 324 341 344 347-349 364 369 371 381 385 388 399 403-404 411 436 449 451-452 457 465 470 475 480 482 487 489 501 506 511-512 514 516}}
-    {output 1285 mshr_data_fill {22-23 27 45 53 69 71 78 80 89 136-137 164 171-172 174 183 188 205 210 250 260 270 275 281 306 313 315 331 336-338 343 352 357-359 379 383 393 395 397-398 414 419 421 427 432 440-442 461 468 488}}
-    {output 1290 mshr_data_fill {11 63 124 138 351 401 444 507}}
-    {output 1300 mshr_data_fill {10 24 37 48 129 133 145 162 175 187 191 194 198 208 230 272 286-287 481 494}}
-    {output 1305 mshr_data_fill {8 20 25 28-30 33 35-36 38-39 42-44 46-47 50-52 56-59 66 70 74-75 83 85-87 90-92 98 100 102 106 112 116-117 119-120 122 127-128 131 135 140 146 148-151 157 159 166-168 179-181 184 186 190 192-193 200 209 213-215 226-229 234 238-239 241-248 252 257-259 262-265 267 271 273-274 276 278 290-291 293-295 298-304 307-310 312 321 326-328 333-334 340 345 353 355 360 363 365-366 380 382 384 387 389-391 394 405-408 412 430 434 437 439 453-455 459 462 464 466 469 471-473 476-479 483 486 490-492 495-496 499 502-504 508-510 513 515 517-519}}
-    {output 1310 mshr_data_fill {18 21 31 60 62 82 88 95-97 99 103-104 108 110-111 114 126 142 153 156 158 161 165 176 182 202 206 216-219 221-225 231 236 256 261 277 279 285 289 296 314 316-320 325 367-368 375-376 402 409 415-418 420 422-424 426 428 431 438 445-446}}
-    {output 1315 mshr_data_fill {40 64 93 139 152 160 447-448}}
+    {input 1140 axi_mshr_read_rsp {520}}
+    {input 1165 axi_mshr_read_rsp {1-8 450-519}}
+    {input 1170 axi_mshr_read_rsp {9-349}}
+    {input 1175 axi_mshr_read_rsp {350-449}}
+    {input 630 axi_mshr_read_rsp_valid {}}
+    {input 870 data_mshr_fill_ready {}}
+    {input 905 ingress_mshr_wdb_grant {}}
+    {input 705 ingress_wdb_rdata {8 16 23-24 32 39-40 48 59 64 71}}
+    {input 710 ingress_wdb_rdata {20-22 36-38 44-47 68-70}}
+    {input 720 ingress_wdb_rdata {50-51 54-55 58 62-63}}
+    {input 725 ingress_wdb_rdata {9 15 17 19 25 31 33 35 41 49 52-53 56-57 60-61 65 67}}
+    {input 730 ingress_wdb_rdata {10-14 18 26-30 34 42-43 66}}
+    {input 745 ingress_wdb_rdata {5-6}}
+    {input 750 ingress_wdb_rdata {1 3}}
+    {input 755 ingress_wdb_rdata {0 2 7 72-583}}
+    {input 760 ingress_wdb_rdata {4}}
+    {output 985 mshr_any_free {}}
+    {output 810 mshr_axi_read_req {0 4 6 15-16 22 26 31-32}}
+    {output 815 mshr_axi_read_req {1-3 5 7-14 17-21 23-25 27-30 33-41 46-47}}
+    {output 820 mshr_axi_read_req {42-45}}
+    {output 1105 mshr_axi_read_req_valid {}}
+    {output 430 mshr_axi_read_rsp_ready {}}
+    {output 1105 mshr_data_fill {524-531}}
+    {output 1205 mshr_data_fill {399}}
+    {output 1225 mshr_data_fill {2 7}}
+    {output 1235 mshr_data_fill {6 90 113 141 154 203 324 332 335 401 497 515}}
+    {output 1240 mshr_data_fill {61 282 334 395-396 505}}
+    {output 1245 mshr_data_fill {4}}
+    {output 1250 mshr_data_fill {0-1 3 5}}
+    {output 1255 mshr_data_fill {8 12 137 202 257 385}}
+    {output 1260 mshr_data_fill {10 13 15 20 49 57 68 132 185 218 233 268-269 309 326 342 346 394 400 410 449 452 470 489 508 516}}
+    {output 1265 mshr_data_fill {24 55 73 76 79 117 217 222 241 339 351 381 445}}
+    {output 1270 mshr_data_fill {120}}
+    {output 1275 mshr_data_fill {22 26 138 266 403}}
+    {output 1280 mshr_data_fill {9 16 19 23 27 30-31 35-40 50-53 58 63 66-67 70-71 92-93 107 115 131 143 147-148 150 165 173 181 189 196 200-201 204 207 211 216 253 260 267 274 276 278 280-281 284 286 288-289 292 297 304-305 313 320 322 343 347 354 361 386 388 397 406 431 439 453 463 467 469 475 482 485 493 498 501-502 504 509 517-519}}
+    {output 1285 mshr_data_fill {32 41 43 59-60 62 75 77 89 91 94 99-101 105 121 135 140 151 155 205-206 223-224 232 235 239 243 247-249 252 270-272 275 283 290 303 311-312 314-315 319 328 333 338 341 349-350 355 366 369 380 382 387 392-393 398 411 415 418 425 433 441 446 468 472 477-478 488 492}}
+    {output 1290 mshr_data_fill {86 125 128 153 317 331 364 373}}
+    {output 1300 mshr_data_fill {11 14 17 21 25 34 69 78 103 130 134 142 193 240 245 295 316 329 499 514}}
+    {output 1305 mshr_data_fill {18 28-29 33 45-46 54 56 64-65 80-81 84 96 118 127 129 133 136 139 144-146 149 158-159 162-164 167-172 175 177-180 183-184 186-188 190-191 194-195 197-199 212 214-215 219-221 226 231 234 237-238 242 244 256 259 261-263 265 279 291 293-294 296 298-302 307 310 321 325 330 336 340 344-345 352-353 363 370-371 375-379 383 389-391 408-409 412-413 419-421 423 434 447 450-451 454-462 464-466 471 474 483-484 486-487 490-491 494-496 500 503 506-507 510-513}}
+    {output 1310 mshr_data_fill {42 44 47-48 72 74 82-83 85 88 95 98 102 104 106 108-112 114 116 119 122-124 152 156-157 160 166 174 176 182 192 208-210 213 225 227-230 236 246 250-251 254-255 258 264 273 277 285 287 306 308 318 323 327 337 348 356-360 362 365 367 372 384 402 404-405 407 414 416-417 422 424 426-430 432 435-438 440 442-444 448 473 476 479-481}}
+    {output 1315 mshr_data_fill {87 97 126 161 368 374}}
     {output 1555 mshr_data_fill {532}}
-    {output 1605 mshr_data_fill {520-521 523}}
-    {output 1610 mshr_data_fill {522}}
-    {output 1240 mshr_freed {57}}
-    {output 1255 mshr_freed {56}}
-    {output 1260 mshr_freed {15 63}}
-    {output 1265 mshr_freed {31 59}}
-    {output 1270 mshr_freed {58}}
-    {output 1275 mshr_freed {2}}
-    {output 1280 mshr_freed {3 6}}
-    {output 1285 mshr_freed {1 5}}
-    {output 1290 mshr_freed {4 24}}
-    {output 1295 mshr_freed {34 42-43 46 60-61}}
-    {output 1300 mshr_freed {7 22-23 27 30 38 55}}
-    {output 1305 mshr_freed {10-11 26 35 39 44 47}}
-    {output 1310 mshr_freed {0 18-19 28-29 45 51 53-54}}
-    {output 1315 mshr_freed {9 13-14 16 20-21 25 36 40 50 52 62}}
-    {output 1320 mshr_freed {12 33 37 49}}
-    {output 1325 mshr_freed {17 32 41}}
-    {output 1330 mshr_freed {8}}
-    {output 1340 mshr_freed {48}}
-    {output 1145 mshr_ingress_wdb_free {1 4}}
-    {output 1150 mshr_ingress_wdb_free {0 2}}
-    {output 1155 mshr_ingress_wdb_free {3}}
-    {output 1170 mshr_ingress_wdb_free {5}}
-    {output 875 mshr_ingress_wdb_read {4}}
-    {output 880 mshr_ingress_wdb_read {0-3}}
-    {output 1345 mshr_ingress_wdb_read {5}}
-    {output 1555 mshr_pipe_free_count {0}}
-    {output 1565 mshr_pipe_free_count {3}}
-    {output 1570 mshr_pipe_free_count {2}}
-    {output 1590 mshr_pipe_free_count {1 4-5}}
+    {output 1600 mshr_data_fill {523}}
+    {output 1610 mshr_data_fill {521-522}}
+    {output 1620 mshr_data_fill {520}}
+    {output 1250 mshr_freed {15 31 63}}
+    {output 1270 mshr_freed {23 39 55-56}}
+    {output 1275 mshr_freed {7 59}}
+    {output 1280 mshr_freed {2 4 58}}
+    {output 1285 mshr_freed {6 24 40}}
+    {output 1290 mshr_freed {0 8 14 27 29-30 46-47 57 62}}
+    {output 1295 mshr_freed {18 26}}
+    {output 1300 mshr_freed {12 28 38 60-61}}
+    {output 1305 mshr_freed {25 34 50}}
+    {output 1310 mshr_freed {1 3 5 10 19-20 22 35-36 42 44-45 52}}
+    {output 1315 mshr_freed {21 32 37 41 54}}
+    {output 1320 mshr_freed {16 43 48}}
+    {output 1325 mshr_freed {11 33}}
+    {output 1330 mshr_freed {51}}
+    {output 1335 mshr_freed {9 17 53}}
+    {output 1340 mshr_freed {13 49}}
+    {output 1005 mshr_ingress_wdb_free {0}}
+    {output 1060 mshr_ingress_wdb_free {4}}
+    {output 1065 mshr_ingress_wdb_free {1}}
+    {output 1075 mshr_ingress_wdb_free {2}}
+    {output 1080 mshr_ingress_wdb_free {3}}
+    {output 1100 mshr_ingress_wdb_free {5}}
+    {output 875 mshr_ingress_wdb_read {1}}
+    {output 880 mshr_ingress_wdb_read {0 2-4}}
+    {output 1370 mshr_ingress_wdb_read {5}}
+    {output 1540 mshr_pipe_free_count {0}}
+    {output 1565 mshr_pipe_free_count {2-3}}
+    {output 1575 mshr_pipe_free_count {1}}
+    {output 1590 mshr_pipe_free_count {4-5}}
     {output 1600 mshr_pipe_free_count {6}}
-    {output 1085 mshr_pipe_free_index {2}}
-    {output 1100 mshr_pipe_free_index {1}}
-    {output 1115 mshr_pipe_free_index {0}}
-    {output 1195 mshr_pipe_free_index {3}}
-    {output 1200 mshr_pipe_free_index {5}}
-    {output 1230 mshr_pipe_free_index {4}}
+    {output 1025 mshr_pipe_free_index {1}}
+    {output 1120 mshr_pipe_free_index {2}}
+    {output 1160 mshr_pipe_free_index {3}}
+    {output 1170 mshr_pipe_free_index {0}}
+    {output 1195 mshr_pipe_free_index {4}}
+    {output 1215 mshr_pipe_free_index {5}}
     {output 1475 mshr_pipe_join_ok_p3 {}}
-    {output 405 mshr_pipe_lookup_p1 {2 4 9 22}}
-    {output 410 mshr_pipe_lookup_p1 {0-1 3 5-6 8 11-12 14}}
-    {output 415 mshr_pipe_lookup_p1 {7 10 13 15}}
-    {output 445 mshr_pipe_lookup_p1 {20}}
-    {output 475 mshr_pipe_lookup_p1 {21}}
-    {output 500 mshr_pipe_lookup_p1 {19}}
-    {output 575 mshr_pipe_lookup_p1 {18}}
-    {output 600 mshr_pipe_lookup_p1 {17}}
-    {output 635 mshr_pipe_lookup_p1 {16}}
+    {output 395 mshr_pipe_lookup_p1 {22}}
+    {output 400 mshr_pipe_lookup_p1 {0 15}}
+    {output 405 mshr_pipe_lookup_p1 {2 4-7 10 14}}
+    {output 410 mshr_pipe_lookup_p1 {1 8-9 11 13}}
+    {output 415 mshr_pipe_lookup_p1 {3 12}}
+    {output 420 mshr_pipe_lookup_p1 {20}}
+    {output 465 mshr_pipe_lookup_p1 {21}}
+    {output 490 mshr_pipe_lookup_p1 {19}}
+    {output 560 mshr_pipe_lookup_p1 {18}}
+    {output 595 mshr_pipe_lookup_p1 {17}}
+    {output 630 mshr_pipe_lookup_p1 {16}}
     {output 965 mshr_rsp_fill_push {0-532}}
     {output 1025 mshr_rsp_fill_push {533}}
     {output 1065 mshr_rsp_fill_push_valid {}}
-    {input 720 pipe_mshr_check_p2 {45}}
-    {input 740 pipe_mshr_check_p2 {43}}
-    {input 765 pipe_mshr_check_p2 {48}}
-    {input 810 pipe_mshr_check_p2 {44}}
-    {input 815 pipe_mshr_check_p2 {46}}
-    {input 865 pipe_mshr_check_p2 {47}}
-    {input 910 pipe_mshr_check_p2 {27}}
-    {input 920 pipe_mshr_check_p2 {17 40}}
-    {input 925 pipe_mshr_check_p2 {3 5 7 14 20 38}}
-    {input 930 pipe_mshr_check_p2 {8 19 21 29 31 37 39}}
-    {input 935 pipe_mshr_check_p2 {9}}
-    {input 940 pipe_mshr_check_p2 {23 35}}
-    {input 945 pipe_mshr_check_p2 {25-26}}
-    {input 950 pipe_mshr_check_p2 {6 22 41}}
-    {input 960 pipe_mshr_check_p2 {2 10-13 15-16 18 28 30 32-34 36 42}}
+    {input 710 pipe_mshr_check_p2 {45}}
+    {input 755 pipe_mshr_check_p2 {44 47}}
+    {input 775 pipe_mshr_check_p2 {43}}
+    {input 815 pipe_mshr_check_p2 {48}}
+    {input 845 pipe_mshr_check_p2 {46}}
+    {input 875 pipe_mshr_check_p2 {23}}
+    {input 910 pipe_mshr_check_p2 {7}}
+    {input 925 pipe_mshr_check_p2 {5 14 25 35}}
+    {input 930 pipe_mshr_check_p2 {1-3 15 28-30 34 39 42}}
+    {input 935 pipe_mshr_check_p2 {6 21 24 32-33 38}}
+    {input 945 pipe_mshr_check_p2 {8-9 11 13 22 31 36}}
+    {input 955 pipe_mshr_check_p2 {19}}
+    {input 960 pipe_mshr_check_p2 {12 16-18 20}}
+    {input 965 pipe_mshr_check_p2 {10 26 41}}
+    {input 970 pipe_mshr_check_p2 {4 37 40}}
     {input 975 pipe_mshr_check_p2 {0}}
-    {input 980 pipe_mshr_check_p2 {4}}
-    {input 985 pipe_mshr_check_p2 {1 24}}
-    {input 1075 pipe_mshr_check_p2 {50}}
-    {input 1385 pipe_mshr_check_p2 {49}}
-    {input 920 pipe_mshr_cmd_p3 {17}}
-    {input 950 pipe_mshr_cmd_p3 {49 53 65 69 71}}
-    {input 955 pipe_mshr_cmd_p3 {40-44 48 51-52 54-55 58-59 61-63 70 72}}
-    {input 960 pipe_mshr_cmd_p3 {33 35 39 47 67-68}}
-    {input 965 pipe_mshr_cmd_p3 {31-32 34 36-38 45-46 50 56-57 60 64 66}}
+    {input 985 pipe_mshr_check_p2 {27}}
+    {input 1020 pipe_mshr_check_p2 {50}}
+    {input 1300 pipe_mshr_check_p2 {49}}
+    {input 910 pipe_mshr_cmd_p3 {17}}
+    {input 955 pipe_mshr_cmd_p3 {48 72}}
+    {input 960 pipe_mshr_cmd_p3 {39-44 49 51-55 58-59 61-63 65 69-71}}
+    {input 965 pipe_mshr_cmd_p3 {31 35 45-47 50 56-57 60 64 66-68}}
+    {input 970 pipe_mshr_cmd_p3 {32-34 36-38}}
     {input 990 pipe_mshr_cmd_p3 {30}}
     {input 1010 pipe_mshr_cmd_p3 {23 28}}
     {input 1020 pipe_mshr_cmd_p3 {24-27 29}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
-    {input 1245 pipe_mshr_cmd_p3 {79}}
-    {input 1250 pipe_mshr_cmd_p3 {80}}
-    {input 1260 pipe_mshr_cmd_p3 {74}}
-    {input 1265 pipe_mshr_cmd_p3 {73}}
-    {input 1270 pipe_mshr_cmd_p3 {77-78}}
-    {input 1290 pipe_mshr_cmd_p3 {18}}
-    {input 1300 pipe_mshr_cmd_p3 {76}}
-    {input 1305 pipe_mshr_cmd_p3 {75}}
-    {input 1320 pipe_mshr_cmd_p3 {21-22}}
-    {input 1325 pipe_mshr_cmd_p3 {19}}
-    {input 1330 pipe_mshr_cmd_p3 {20}}
-    {input 410 pipe_mshr_lookup_p1 {4}}
-    {input 420 pipe_mshr_lookup_p1 {1 3 5 7}}
-    {input 425 pipe_mshr_lookup_p1 {0}}
-    {input 430 pipe_mshr_lookup_p1 {51}}
-    {input 435 pipe_mshr_lookup_p1 {2 6 50 52-53}}
-    {input 465 pipe_mshr_lookup_p1 {54}}
-    {input 470 pipe_mshr_lookup_p1 {9}}
-    {input 475 pipe_mshr_lookup_p1 {8}}
-    {input 505 pipe_mshr_lookup_p1 {15 17 20 23 25-26 30 43 46 48}}
-    {input 510 pipe_mshr_lookup_p1 {11-13 19 21 24 28-29 42 45 47}}
-    {input 515 pipe_mshr_lookup_p1 {10 18 22 27 31-32 36 38-39 44 49}}
-    {input 520 pipe_mshr_lookup_p1 {16 37}}
-    {input 525 pipe_mshr_lookup_p1 {14 34 41}}
-    {input 530 pipe_mshr_lookup_p1 {33 35 40}}
-    {input 705 pipe_mshr_lookup_p1 {55}}
+    {input 1250 pipe_mshr_cmd_p3 {73}}
+    {input 1270 pipe_mshr_cmd_p3 {80}}
+    {input 1275 pipe_mshr_cmd_p3 {74 78}}
+    {input 1295 pipe_mshr_cmd_p3 {76 79}}
+    {input 1300 pipe_mshr_cmd_p3 {18 75}}
+    {input 1310 pipe_mshr_cmd_p3 {77}}
+    {input 1315 pipe_mshr_cmd_p3 {21-22}}
+    {input 1320 pipe_mshr_cmd_p3 {19}}
+    {input 1325 pipe_mshr_cmd_p3 {20}}
+    {input 400 pipe_mshr_lookup_p1 {5}}
+    {input 410 pipe_mshr_lookup_p1 {0-1 3-4 6-7}}
+    {input 415 pipe_mshr_lookup_p1 {2}}
+    {input 425 pipe_mshr_lookup_p1 {50}}
+    {input 440 pipe_mshr_lookup_p1 {51-53}}
+    {input 455 pipe_mshr_lookup_p1 {54}}
+    {input 480 pipe_mshr_lookup_p1 {9}}
+    {input 490 pipe_mshr_lookup_p1 {8}}
+    {input 500 pipe_mshr_lookup_p1 {22 47}}
+    {input 505 pipe_mshr_lookup_p1 {13 24 27 48}}
+    {input 510 pipe_mshr_lookup_p1 {18 35 43}}
+    {input 515 pipe_mshr_lookup_p1 {11-12 15-17 19-21 25-26 29-31 39 42 44 46 49}}
+    {input 520 pipe_mshr_lookup_p1 {23 33-34 36-37 41}}
+    {input 525 pipe_mshr_lookup_p1 {14 28 32 38 45}}
+    {input 530 pipe_mshr_lookup_p1 {10 40}}
+    {input 700 pipe_mshr_lookup_p1 {55}}
     {input 1040 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
@@ -838,9 +812,8 @@ set unit_port_budgets {
     {input 680 pipe_part_update_p3 {47-50}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1015 pipe_part_update_p3 {42 44-45}}
+    {input 1015 pipe_part_update_p3 {41-42 44-45}}
     {input 1020 pipe_part_update_p3 {43}}
-    {input 1030 pipe_part_update_p3 {41}}
     {input 1050 pipe_part_update_p3 {46}}
     {input 1070 pipe_part_update_p3 {51}}
     {input 1165 pipe_part_update_p3 {36}}
@@ -887,7 +860,7 @@ set unit_port_budgets {
     {input 950 pipe_pred_lookup_p1 {4-6}}
     {input 960 pipe_pred_lookup_p1 {0-3}}
     {input 995 pipe_pred_lookup_p1 {7}}
-    {input 1340 pipe_pred_lookup_p1 {10}}
+    {input 1325 pipe_pred_lookup_p1 {10}}
     {input 1460 pipe_pred_lookup_p1 {8}}
     {input 1500 pipe_pred_lookup_p1 {9}}
     {output 925 pred_err_event {88}}
@@ -1125,7 +1098,7 @@ set unit_port_budgets {
     {output 1135 regs_maint_cmd {8-9}}
     {output 1185 regs_maint_cmd {6}}
     {output 1195 regs_maint_cmd {7}}
-    {output 1530 regs_pipe_commit_req {}}
+    {output 1510 regs_pipe_commit_req {}}
     {output 630 regs_pred_force_clear {}}
     {input 950 sampler_regs_drops {14}}
     {input 955 sampler_regs_drops {7}}
@@ -1246,57 +1219,45 @@ set unit_port_budgets {
     {input 925 cfg {358}}
     {input 940 cfg {343}}
     {input 1030 data_rsp_push_p5 {520-532}}
-    {input 1110 data_rsp_push_p5 {533}}
-    {input 1495 data_rsp_push_p5 {258}}
-    {input 1505 data_rsp_push_p5 {6 262}}
-    {input 1515 data_rsp_push_p5 {514-515}}
-    {input 1520 data_rsp_push_p5 {5 259 433 513 518}}
-    {input 1525 data_rsp_push_p5 {257 261 399 414 445 516-517 519}}
-    {input 1530 data_rsp_push_p5 {220 235 251 260 417 448}}
-    {input 1535 data_rsp_push_p5 {7 250 403 434-436 453 455}}
-    {input 1540 data_rsp_push_p5 {3 204-205 217 219 234 248 263 350 381 395 407 422 424 427 479-480 495}}
-    {input 1545 data_rsp_push_p5 {2 335 371 374-375 412 418-419 440 442 449 464-465 494 510-511}}
-    {input 1550 data_rsp_push_p5 {200 213 228 244-245 328 365 372 392 460 474 489 505 507}}
-    {input 1555 data_rsp_push_p5 {203 212 214 229 232 237 240 253 337 339 354 383 385 398 404-405 420 428 439 450-451 458 470-473 485-487 501-504}}
-    {input 1560 data_rsp_push_p5 {129 132 134 210-211 222 225-227 249 254 329 331 340-341 345 349 355-356 360 362 369-370 373 376-378 380 386-387 389 400-402 415-416 429-432 437 446-447 459 488}}
-    {input 1565 data_rsp_push_p5 {130-131 133 201 206-208 215 221 230 236 238 396 454 457 463 478 493 497 509}}
-    {input 1570 data_rsp_push_p5 {0 202 216 218 223 231 233 252 393-394 397 406 408-411 413 421 423 425-426 438 441 443-444 452 499}}
-    {input 1575 data_rsp_push_p5 {79 90 108 124-125 135 209 224 239 242 246-247 255 321-326 367 384 466-467 481-482 496 498 512}}
-    {input 1580 data_rsp_push_p5 {75 78 89 93-94 104 109 120 193-194 198 243 256 264-266 274-275 277-278 290-291 330 358 388 391 461-462 468 475-477 483 490-492 506 508}}
-    {input 1585 data_rsp_push_p5 {4 146 161 195-197 241 332 336 338 343 346 351-353 361 366 368 379 382 456 469 484 500}}
-    {input 1590 data_rsp_push_p5 {49 74 83 87-88 101 115 141-142 158-159 185-187 270 282-283 315-316 333-334 342 344 347-348 357 359 363-364 390}}
-    {input 1595 data_rsp_push_p5 {57 80-81 95-96 110-111 113-114 116-119 126-127 162}}
-    {input 1600 data_rsp_push_p5 {72 163 165 176 305 308-309}}
-    {input 1605 data_rsp_push_p5 {50-52 77 91 105-106 121 137-138 166 177 181-182 271 306-307 310 320}}
-    {input 1610 data_rsp_push_p5 {26 76 82 85 92 97 100 107 112 122-123 128 151-152 167 170 178-180 183 267 276 279-280 289 292-296 304 311 327}}
-    {input 1615 data_rsp_push_p5 {41 140 144 147-148 150 156-157 174 188-189 192 268-269 286 288 299 301 314 317}}
-    {input 1620 data_rsp_push_p5 {1 73 99 102-103 136 143 145 149 154-155 160 164 169 171-173 175 190-191 272-273 281 287 302-303 313 318-319}}
-    {input 1625 data_rsp_push_p5 {14 20 28 98 139 153 168 184 199 284-285 297-298 300 312}}
-    {input 1630 data_rsp_push_p5 {8 13 21 29 35-36 43-44 66-67}}
-    {input 1635 data_rsp_push_p5 {59-60 84 86}}
-    {input 1640 data_rsp_push_p5 {19 34 65}}
-    {input 1645 data_rsp_push_p5 {12 61}}
-    {input 1650 data_rsp_push_p5 {9 15-18 23 27 30-33 46-48 58 69}}
-    {input 1655 data_rsp_push_p5 {38 42 45 62-64}}
-    {input 1665 data_rsp_push_p5 {22 37 40 53-55 68 71}}
-    {input 1675 data_rsp_push_p5 {11 25 56}}
-    {input 1690 data_rsp_push_p5 {10 39 70}}
-    {input 1695 data_rsp_push_p5 {24}}
+    {input 1075 data_rsp_push_p5 {533}}
+    {input 1400 data_rsp_push_p5 {0-1}}
+    {input 1405 data_rsp_push_p5 {2}}
+    {input 1410 data_rsp_push_p5 {129-134}}
+    {input 1415 data_rsp_push_p5 {7 386}}
+    {input 1420 data_rsp_push_p5 {385 387-390}}
+    {input 1425 data_rsp_push_p5 {6 257-262}}
+    {input 1430 data_rsp_push_p5 {76 121-124 402}}
+    {input 1435 data_rsp_push_p5 {4 79-80 125-128 321-326 332 377-380 417}}
+    {input 1440 data_rsp_push_p5 {5 72-74 85 143-144 189-192 275-276 278 499 514 518-519}}
+    {input 1445 data_rsp_push_p5 {200-201 432 448 457 463-464 468 483 501-504 509-512}}
+    {input 1450 data_rsp_push_p5 {83-84 98-99 114-115 118-119 140 185-188 337 352 367 383 460 505-508 513 515-517}}
+    {input 1455 data_rsp_push_p5 {8 75 89 104 113 120 135 268 306-311 313-316 430}}
+    {input 1460 data_rsp_push_p5 {49 87 139 162 166 177 271-272 305 317-320 328-330 369 396}}
+    {input 1465 data_rsp_push_p5 {77-78 81-82 86 88 90-97 100-103 105-112 116-117 204 207-208 249-256 403-404 418 426 451 456 467 469 482 484 497-498 500}}
+    {input 1470 data_rsp_push_p5 {136-138 147 149 151-152 164 167 178 180 182-183 193 195 197-198 333-334 346 348-349 361-364 400 421 424 437 439-440 442 452 455}}
+    {input 1475 data_rsp_push_p5 {3 15 18 26 34-36 57-67 145-146 148 150 153 158-161 163 165 168 173-176 179 181 184 194 196 199 242-247 347 423 458-459 465-466 470-473 478-481 485-488 493-496}}
+    {input 1480 data_rsp_push_p5 {141-142 154-157 169-172 202-203 211-217 226-232 248 263 335-336 350-351 365-366 381-382 399 401 415-416 429 431 446-447}}
+    {input 1485 data_rsp_push_p5 {461-462 474-477 489-492}}
+    {input 1490 data_rsp_push_p5 {19-21 50-52 241 269-270 273-274 282-289 297-304 339-344 354-359 370-375 414 445}}
+    {input 1495 data_rsp_push_p5 {205-206 218-221 233-236 264-267 277 279-281 290-296 312 327 331 338 345 353 360 368 376 384 391 394 397-398 406-413 422 425 427-428 438 441 443-444 453-454}}
+    {input 1500 data_rsp_push_p5 {22-23 25 40 56 68-71 209-210 222-225 237-240 393 433 435-436}}
+    {input 1505 data_rsp_push_p5 {12-14 16-17 27-33 41-48 392 395 405 419-420 434 449-450}}
+    {input 1530 data_rsp_push_p5 {9-11 24 37-39 53-55}}
     {input 945 data_rsp_push_valid_p5 {}}
     {input 955 mshr_rsp_fill_push {533}}
     {input 1015 mshr_rsp_fill_push {0-532}}
     {input 915 mshr_rsp_fill_push_valid {}}
-    {input 1480 pipe_rsp_opcode_p0 {0-1}}
-    {input 1485 pipe_rsp_opcode_p0 {2}}
-    {input 1475 pipe_rsp_partition_p0 {0-3}}
+    {input 1470 pipe_rsp_opcode_p0 {1}}
+    {input 1475 pipe_rsp_opcode_p0 {0 2}}
+    {input 1470 pipe_rsp_partition_p0 {0-3}}
     {input 1570 pipe_rsp_slot_release_p3 {}}
-    {input 1325 pipe_rsp_slot_reserve_p0 {}}
-    {input 995 pipe_stall {}}
+    {input 1315 pipe_rsp_slot_reserve_p0 {}}
+    {input 970 pipe_stall {}}
     {output 940 rsp_err_event {87-88}}
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
     {output 1045 rsp_err_event {89}}
-    {output 1225 rsp_hit_slot_freed {}}
+    {output 1185 rsp_hit_slot_freed {}}
     {output 940 rsp_mshr_fill_freed {}}
     {output 1015 rsp_pipe_partition_p1 {3}}
     {output 1035 rsp_pipe_partition_p1 {2}}
@@ -1369,7 +1330,7 @@ set unit_port_budgets {
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
     {input 940 cfg {343}}
-    {input 400 data_pipe_stall_req {}}
+    {input 370 data_pipe_stall_req {}}
     {input 685 ingress_pipe_op_p0 {146}}
     {input 695 ingress_pipe_op_p0 {58 145}}
     {input 735 ingress_pipe_op_p0 {56}}
@@ -1380,23 +1341,25 @@ set unit_port_budgets {
     {input 760 ingress_pipe_op_p0 {4-7}}
     {input 780 ingress_pipe_op_p0 {8-10}}
     {input 790 ingress_pipe_op_p0 {11}}
-    {input 945 ingress_pipe_op_p0 {94-100 102-108}}
-    {input 955 ingress_pipe_op_p0 {101 109}}
-    {input 990 ingress_pipe_op_p0 {138}}
-    {input 1000 ingress_pipe_op_p0 {136-137}}
-    {input 1005 ingress_pipe_op_p0 {78-81 110-135}}
+    {input 930 ingress_pipe_op_p0 {94-100 102-108}}
+    {input 940 ingress_pipe_op_p0 {101 109}}
+    {input 970 ingress_pipe_op_p0 {138}}
+    {input 985 ingress_pipe_op_p0 {112-117 119-124 127-134 136-137}}
+    {input 990 ingress_pipe_op_p0 {78-81 110-111 118 125-126 135}}
     {input 1050 ingress_pipe_op_p0 {0-2}}
     {input 1065 ingress_pipe_op_p0 {28-53 139}}
     {input 1070 ingress_pipe_op_p0 {3}}
-    {input 1090 ingress_pipe_op_p0 {141 144}}
+    {input 1090 ingress_pipe_op_p0 {144}}
     {input 1095 ingress_pipe_op_p0 {54-55}}
     {input 1110 ingress_pipe_op_p0 {143}}
-    {input 1120 ingress_pipe_op_p0 {140}}
-    {input 1125 ingress_pipe_op_p0 {142}}
-    {input 1235 ingress_pipe_op_p0 {69-71}}
-    {input 1245 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
-    {input 1275 ingress_pipe_op_p0 {64}}
-    {input 365 ingress_pipe_stall_req {}}
+    {input 1120 ingress_pipe_op_p0 {140 142}}
+    {input 1145 ingress_pipe_op_p0 {141}}
+    {input 1220 ingress_pipe_op_p0 {69-71}}
+    {input 1230 ingress_pipe_op_p0 {65-68 72-77 82-93}}
+    {input 1235 ingress_pipe_op_p0 {59}}
+    {input 1240 ingress_pipe_op_p0 {60-63}}
+    {input 1265 ingress_pipe_op_p0 {64}}
+    {input 360 ingress_pipe_stall_req {}}
     {input 385 maint_status {39}}
     {input 865 maint_status {33}}
     {input 890 maint_status {6-8 14-15}}
@@ -1416,28 +1379,30 @@ set unit_port_budgets {
     {input 960 maint_status {23 35}}
     {input 985 maint_status {0}}
     {input 1000 maint_status {40}}
-    {input 385 mshr_pipe_free_count {6}}
-    {input 390 mshr_pipe_free_count {4-5}}
-    {input 395 mshr_pipe_free_count {1}}
+    {input 380 mshr_pipe_free_count {6}}
+    {input 390 mshr_pipe_free_count {5}}
+    {input 395 mshr_pipe_free_count {4}}
+    {input 405 mshr_pipe_free_count {1}}
     {input 415 mshr_pipe_free_count {2-3}}
-    {input 425 mshr_pipe_free_count {0}}
-    {input 750 mshr_pipe_free_index {4}}
-    {input 780 mshr_pipe_free_index {5}}
-    {input 785 mshr_pipe_free_index {3}}
-    {input 865 mshr_pipe_free_index {0}}
-    {input 880 mshr_pipe_free_index {1}}
-    {input 895 mshr_pipe_free_index {2}}
+    {input 440 mshr_pipe_free_count {0}}
+    {input 770 mshr_pipe_free_index {5}}
+    {input 785 mshr_pipe_free_index {4}}
+    {input 815 mshr_pipe_free_index {0}}
+    {input 820 mshr_pipe_free_index {3}}
+    {input 865 mshr_pipe_free_index {2}}
+    {input 955 mshr_pipe_free_index {1}}
     {input 505 mshr_pipe_join_ok_p3 {}}
-    {input 1345 mshr_pipe_lookup_p1 {16}}
-    {input 1380 mshr_pipe_lookup_p1 {17}}
-    {input 1405 mshr_pipe_lookup_p1 {18}}
-    {input 1480 mshr_pipe_lookup_p1 {19}}
-    {input 1505 mshr_pipe_lookup_p1 {21}}
-    {input 1535 mshr_pipe_lookup_p1 {20}}
-    {input 1565 mshr_pipe_lookup_p1 {7 10}}
-    {input 1570 mshr_pipe_lookup_p1 {0 5-6 8 11 13 15}}
-    {input 1575 mshr_pipe_lookup_p1 {1-4 9 12 14}}
-    {input 1580 mshr_pipe_lookup_p1 {22}}
+    {input 1350 mshr_pipe_lookup_p1 {16}}
+    {input 1385 mshr_pipe_lookup_p1 {17}}
+    {input 1425 mshr_pipe_lookup_p1 {18}}
+    {input 1490 mshr_pipe_lookup_p1 {19}}
+    {input 1515 mshr_pipe_lookup_p1 {21}}
+    {input 1560 mshr_pipe_lookup_p1 {20}}
+    {input 1565 mshr_pipe_lookup_p1 {3 12}}
+    {input 1570 mshr_pipe_lookup_p1 {1 8-9 13}}
+    {input 1575 mshr_pipe_lookup_p1 {2 5-6 10-11 14}}
+    {input 1580 mshr_pipe_lookup_p1 {0 4 7 15}}
+    {input 1585 mshr_pipe_lookup_p1 {22}}
     {input 435 part_flags {0-3 5 8-15}}
     {input 440 part_flags {7}}
     {input 445 part_flags {6}}
@@ -1478,7 +1443,7 @@ set unit_port_budgets {
     {output 915 pipe_data_cmd_p3 {86}}
     {output 945 pipe_data_cmd_p3 {1-12}}
     {output 950 pipe_data_cmd_p3 {26-30}}
-    {output 680 pipe_err_event {89}}
+    {output 690 pipe_err_event {89}}
     {output 810 pipe_err_event {1-5}}
     {output 825 pipe_err_event {23-26}}
     {output 830 pipe_err_event {61 63-67 70-71 73-74}}
@@ -1496,89 +1461,88 @@ set unit_port_budgets {
     {output 915 pipe_err_event {39}}
     {output 960 pipe_err_event {85}}
     {output 1020 pipe_err_event {11-15 40-42 87}}
-    {output 1105 pipe_ingress_hold {}}
-    {output 450 pipe_ingress_outcome_p3 {9}}
-    {output 515 pipe_ingress_outcome_p3 {10}}
-    {output 530 pipe_ingress_outcome_p3 {6}}
+    {output 1065 pipe_ingress_hold {}}
+    {output 455 pipe_ingress_outcome_p3 {9}}
+    {output 530 pipe_ingress_outcome_p3 {10}}
+    {output 540 pipe_ingress_outcome_p3 {6}}
     {output 560 pipe_ingress_outcome_p3 {8}}
-    {output 580 pipe_ingress_outcome_p3 {7}}
-    {output 630 pipe_ingress_outcome_p3 {16}}
+    {output 575 pipe_ingress_outcome_p3 {7}}
+    {output 635 pipe_ingress_outcome_p3 {16}}
     {output 655 pipe_ingress_outcome_p3 {4}}
     {output 690 pipe_ingress_outcome_p3 {5}}
     {output 720 pipe_ingress_outcome_p3 {3}}
-    {output 800 pipe_ingress_outcome_p3 {2}}
+    {output 810 pipe_ingress_outcome_p3 {2}}
     {output 825 pipe_ingress_outcome_p3 {1}}
     {output 860 pipe_ingress_outcome_p3 {0}}
     {output 930 pipe_ingress_outcome_p3 {11-15}}
     {output 395 pipe_maint_outcome_p3 {7}}
-    {output 430 pipe_maint_outcome_p3 {14}}
+    {output 435 pipe_maint_outcome_p3 {14}}
     {output 450 pipe_maint_outcome_p3 {17}}
     {output 460 pipe_maint_outcome_p3 {16}}
-    {output 520 pipe_maint_outcome_p3 {0 15}}
+    {output 515 pipe_maint_outcome_p3 {15}}
+    {output 520 pipe_maint_outcome_p3 {0}}
     {output 525 pipe_maint_outcome_p3 {8-13}}
     {output 555 pipe_maint_outcome_p3 {2}}
-    {output 560 pipe_maint_outcome_p3 {18}}
     {output 570 pipe_maint_outcome_p3 {1}}
+    {output 575 pipe_maint_outcome_p3 {18}}
     {output 590 pipe_maint_outcome_p3 {5}}
     {output 595 pipe_maint_outcome_p3 {3}}
     {output 600 pipe_maint_outcome_p3 {4 6}}
-    {output 775 pipe_maint_outcome_p3 {19}}
-    {output 595 pipe_mshr_check_p2 {49}}
-    {output 910 pipe_mshr_check_p2 {50}}
-    {output 995 pipe_mshr_check_p2 {24}}
-    {output 1000 pipe_mshr_check_p2 {1 4}}
+    {output 785 pipe_maint_outcome_p3 {19}}
+    {output 685 pipe_mshr_check_p2 {49}}
+    {output 965 pipe_mshr_check_p2 {50}}
+    {output 995 pipe_mshr_check_p2 {27}}
     {output 1005 pipe_mshr_check_p2 {0}}
-    {output 1020 pipe_mshr_check_p2 {2 10-13 18 28 30 32 34 42}}
-    {output 1025 pipe_mshr_check_p2 {15-16 33 36}}
-    {output 1030 pipe_mshr_check_p2 {6 22}}
-    {output 1035 pipe_mshr_check_p2 {25-26 41}}
-    {output 1040 pipe_mshr_check_p2 {23}}
-    {output 1045 pipe_mshr_check_p2 {9 35}}
-    {output 1050 pipe_mshr_check_p2 {8 21 29 37 39}}
-    {output 1055 pipe_mshr_check_p2 {3 5 7 19 31 38}}
-    {output 1060 pipe_mshr_check_p2 {14 17 20 40}}
-    {output 1070 pipe_mshr_check_p2 {27}}
-    {output 1115 pipe_mshr_check_p2 {47}}
-    {output 1165 pipe_mshr_check_p2 {46}}
-    {output 1175 pipe_mshr_check_p2 {44}}
-    {output 1215 pipe_mshr_check_p2 {48}}
-    {output 1240 pipe_mshr_check_p2 {43}}
-    {output 1260 pipe_mshr_check_p2 {45}}
-    {output 650 pipe_mshr_cmd_p3 {20}}
-    {output 655 pipe_mshr_cmd_p3 {19}}
-    {output 660 pipe_mshr_cmd_p3 {21-22}}
-    {output 680 pipe_mshr_cmd_p3 {75-76}}
-    {output 690 pipe_mshr_cmd_p3 {18}}
-    {output 710 pipe_mshr_cmd_p3 {77}}
-    {output 715 pipe_mshr_cmd_p3 {73 78}}
-    {output 720 pipe_mshr_cmd_p3 {74}}
-    {output 730 pipe_mshr_cmd_p3 {80}}
-    {output 740 pipe_mshr_cmd_p3 {79}}
+    {output 1010 pipe_mshr_check_p2 {4 37 40}}
+    {output 1015 pipe_mshr_check_p2 {26 41}}
+    {output 1020 pipe_mshr_check_p2 {10 12 16-17 20}}
+    {output 1025 pipe_mshr_check_p2 {18-19}}
+    {output 1035 pipe_mshr_check_p2 {8 11 22 31 36}}
+    {output 1040 pipe_mshr_check_p2 {9 13}}
+    {output 1045 pipe_mshr_check_p2 {6 24 32-33}}
+    {output 1050 pipe_mshr_check_p2 {1-3 15 21 28-30 34 38-39 42}}
+    {output 1055 pipe_mshr_check_p2 {5 14 35}}
+    {output 1060 pipe_mshr_check_p2 {25}}
+    {output 1070 pipe_mshr_check_p2 {7}}
+    {output 1105 pipe_mshr_check_p2 {23}}
+    {output 1135 pipe_mshr_check_p2 {46}}
+    {output 1165 pipe_mshr_check_p2 {48}}
+    {output 1205 pipe_mshr_check_p2 {43}}
+    {output 1225 pipe_mshr_check_p2 {44 47}}
+    {output 1275 pipe_mshr_check_p2 {45}}
+    {output 655 pipe_mshr_cmd_p3 {20}}
+    {output 660 pipe_mshr_cmd_p3 {19}}
+    {output 665 pipe_mshr_cmd_p3 {21-22}}
+    {output 670 pipe_mshr_cmd_p3 {77}}
+    {output 685 pipe_mshr_cmd_p3 {18 75-76 79}}
+    {output 705 pipe_mshr_cmd_p3 {78}}
+    {output 710 pipe_mshr_cmd_p3 {74 80}}
+    {output 735 pipe_mshr_cmd_p3 {73}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
     {output 960 pipe_mshr_cmd_p3 {24-27 29}}
     {output 970 pipe_mshr_cmd_p3 {23 28}}
     {output 995 pipe_mshr_cmd_p3 {30}}
-    {output 1015 pipe_mshr_cmd_p3 {32 34 36-38}}
-    {output 1020 pipe_mshr_cmd_p3 {31 33 35 45-46 50 56-57 60 64 66}}
-    {output 1025 pipe_mshr_cmd_p3 {39-43 47-48 51-52 54-55 58-59 61-63 67-68 70 72}}
-    {output 1030 pipe_mshr_cmd_p3 {44 49 53 65 69 71}}
-    {output 1060 pipe_mshr_cmd_p3 {17}}
-    {output 1275 pipe_mshr_lookup_p1 {55}}
-    {output 1450 pipe_mshr_lookup_p1 {35}}
-    {output 1455 pipe_mshr_lookup_p1 {14 33 40-41}}
-    {output 1460 pipe_mshr_lookup_p1 {34 37}}
-    {output 1465 pipe_mshr_lookup_p1 {10 16 18 22 27 31-32 36 38-39 44 49}}
-    {output 1470 pipe_mshr_lookup_p1 {11 24 28}}
-    {output 1475 pipe_mshr_lookup_p1 {12-13 15 17 19-21 23 25-26 29-30 42-43 45-48}}
-    {output 1505 pipe_mshr_lookup_p1 {8}}
-    {output 1510 pipe_mshr_lookup_p1 {9}}
-    {output 1520 pipe_mshr_lookup_p1 {54}}
-    {output 1545 pipe_mshr_lookup_p1 {2 6 50 52-53}}
-    {output 1550 pipe_mshr_lookup_p1 {51}}
-    {output 1560 pipe_mshr_lookup_p1 {0 3 5 7}}
-    {output 1565 pipe_mshr_lookup_p1 {1}}
-    {output 1570 pipe_mshr_lookup_p1 {4}}
+    {output 1015 pipe_mshr_cmd_p3 {31-38 46 50 64 66-68}}
+    {output 1020 pipe_mshr_cmd_p3 {39-40 42-45 47 49 51-63 65 69-71}}
+    {output 1025 pipe_mshr_cmd_p3 {41 48 72}}
+    {output 1070 pipe_mshr_cmd_p3 {17}}
+    {output 1280 pipe_mshr_lookup_p1 {55}}
+    {output 1450 pipe_mshr_lookup_p1 {10 40}}
+    {output 1455 pipe_mshr_lookup_p1 {14 28 32 45}}
+    {output 1460 pipe_mshr_lookup_p1 {23 33-34 36-38 41}}
+    {output 1465 pipe_mshr_lookup_p1 {11-12 15-17 19-21 25-26 29-30 39 44 46 49}}
+    {output 1470 pipe_mshr_lookup_p1 {18 31 42-43}}
+    {output 1475 pipe_mshr_lookup_p1 {24 27 35}}
+    {output 1480 pipe_mshr_lookup_p1 {13 22 47-48}}
+    {output 1490 pipe_mshr_lookup_p1 {8}}
+    {output 1500 pipe_mshr_lookup_p1 {9}}
+    {output 1525 pipe_mshr_lookup_p1 {54}}
+    {output 1540 pipe_mshr_lookup_p1 {51-53}}
+    {output 1560 pipe_mshr_lookup_p1 {50}}
+    {output 1565 pipe_mshr_lookup_p1 {2}}
+    {output 1570 pipe_mshr_lookup_p1 {0-1 3-4 6-7}}
+    {output 1580 pipe_mshr_lookup_p1 {5}}
     {output 585 pipe_part_update_p3 {9}}
     {output 595 pipe_part_update_p3 {1 5}}
     {output 605 pipe_part_update_p3 {0 6 8}}
@@ -1605,8 +1569,7 @@ set unit_port_budgets {
     {output 820 pipe_part_update_p3 {36}}
     {output 910 pipe_part_update_p3 {51}}
     {output 930 pipe_part_update_p3 {46}}
-    {output 950 pipe_part_update_p3 {41}}
-    {output 965 pipe_part_update_p3 {42-43 45}}
+    {output 965 pipe_part_update_p3 {41-43 45}}
     {output 970 pipe_part_update_p3 {44}}
     {output 995 pipe_part_update_p3 {32 35}}
     {output 1005 pipe_part_update_p3 {33-34}}
@@ -1615,16 +1578,16 @@ set unit_port_budgets {
     {output 1310 pipe_part_update_p3 {37-40}}
     {output 480 pipe_pred_lookup_p1 {9}}
     {output 520 pipe_pred_lookup_p1 {8}}
-    {output 640 pipe_pred_lookup_p1 {10}}
+    {output 655 pipe_pred_lookup_p1 {10}}
     {output 985 pipe_pred_lookup_p1 {7}}
     {output 1020 pipe_pred_lookup_p1 {0-3}}
     {output 1030 pipe_pred_lookup_p1 {4-6}}
     {output 815 pipe_regs_commit_ack {}}
-    {output 495 pipe_rsp_opcode_p0 {2}}
-    {output 500 pipe_rsp_opcode_p0 {0-1}}
-    {output 505 pipe_rsp_partition_p0 {0-3}}
+    {output 505 pipe_rsp_opcode_p0 {2}}
+    {output 510 pipe_rsp_opcode_p0 {0-1}}
+    {output 510 pipe_rsp_partition_p0 {0-3}}
     {output 410 pipe_rsp_slot_release_p3 {}}
-    {output 655 pipe_rsp_slot_reserve_p0 {}}
+    {output 670 pipe_rsp_slot_reserve_p0 {}}
     {output 360 pipe_sampler_access_p3 {53}}
     {output 870 pipe_sampler_access_p3 {46-49 51}}
     {output 880 pipe_sampler_access_p3 {45 50}}
@@ -1632,7 +1595,7 @@ set unit_port_budgets {
     {output 920 pipe_sampler_access_p3 {35-44}}
     {output 930 pipe_sampler_access_p3 {0-3 7}}
     {output 940 pipe_sampler_access_p3 {4-6 9-34}}
-    {output 985 pipe_stall {}}
+    {output 1010 pipe_stall {}}
     {output 615 pipe_victim_req_p2 {195}}
     {output 655 pipe_victim_req_p2 {196}}
     {output 925 pipe_victim_req_p2 {197}}
@@ -1702,11 +1665,11 @@ set unit_port_budgets {
     {output 850 pipe_wbb_alloc_p3 {46}}
     {output 855 pipe_wbb_alloc_p3 {44}}
     {output 870 pipe_wbb_alloc_p3 {45 47}}
-    {output 380 pipe_wbb_lookup_p0 {0-6}}
-    {output 405 pipe_wbb_lookup_p0 {7}}
-    {output 485 pipe_wbb_lookup_p0 {50}}
-    {output 495 pipe_wbb_lookup_p0 {10 22}}
-    {output 500 pipe_wbb_lookup_p0 {8-9 11-21 23-49}}
+    {output 385 pipe_wbb_lookup_p0 {0-6}}
+    {output 410 pipe_wbb_lookup_p0 {7}}
+    {output 495 pipe_wbb_lookup_p0 {50}}
+    {output 505 pipe_wbb_lookup_p0 {10 16-25 32 39-40 49}}
+    {output 510 pipe_wbb_lookup_p0 {8-9 11-15 26-31 33-38 41-48}}
     {input 1090 pred_pipe_row_p2 {12-13}}
     {input 1490 pred_pipe_row_p2 {10-11}}
     {input 1495 pred_pipe_row_p2 {3-6}}
@@ -1715,7 +1678,7 @@ set unit_port_budgets {
     {input 1565 pred_pipe_row_p2 {1-2}}
     {input 1570 pred_pipe_row_p2 {0}}
     {input 520 pred_srrip_force {}}
-    {input 450 regs_pipe_commit_req {}}
+    {input 470 regs_pipe_commit_req {}}
     {input 880 rsp_pipe_partition_p1 {0}}
     {input 915 rsp_pipe_partition_p1 {1}}
     {input 945 rsp_pipe_partition_p1 {2}}
@@ -1740,33 +1703,33 @@ set unit_port_budgets {
     {input 970 victim_pipe_result_p3 {1}}
     {input 990 victim_pipe_result_p3 {0}}
     {input 1060 victim_pipe_result_p3 {3}}
-    {input 525 wake {3-4 19-20 35-36 51-52}}
-    {input 530 wake {12 28 44 60}}
-    {input 535 wake {6-8 13 15-16 22-24 29 31-32 38-40 45 47-48 54-56 61 63-64}}
-    {input 540 wake {5 21 37 53}}
-    {input 545 wake {10 14 17-18 25-26 30 33-34 41-42 46 50 58 62 65-66}}
-    {input 550 wake {9 11 27 43 49 57 59}}
-    {input 640 wake {115}}
-    {input 650 wake {75}}
-    {input 655 wake {84 99}}
-    {input 660 wake {79 100 104 108 116}}
-    {input 665 wake {76 80-81 87-88 92 107 119}}
-    {input 670 wake {67 83 85-86 95-96 103 112 117-118 120-121 129}}
-    {input 675 wake {77-78 93 102 111 114}}
-    {input 680 wake {74 89-90 94 97 106}}
-    {input 685 wake {101 105 109-110 113 122 127-128}}
-    {input 690 wake {91}}
-    {input 695 wake {68 71-72}}
-    {input 700 wake {70}}
-    {input 705 wake {69 73}}
-    {input 710 wake {125}}
-    {input 715 wake {98}}
-    {input 720 wake {82 126 130}}
-    {input 725 wake {123}}
-    {input 745 wake {124}}
-    {input 750 wake {1}}
-    {input 755 wake {0}}
-    {input 950 wake {2}}
+    {input 525 wake {19}}
+    {input 530 wake {3-4 20 35-36 51-52 60}}
+    {input 535 wake {12 28 31 39 44 47-48 55-56 63}}
+    {input 540 wake {7-8 13 15-16 23-24 29 32 40 45 61 64}}
+    {input 545 wake {5-6 21-22 37-38 53-54}}
+    {input 550 wake {14 18 30 34 46 58 62}}
+    {input 555 wake {9-11 17 25-27 33 41-43 49-50 57 59 65-66}}
+    {input 640 wake {80 116}}
+    {input 645 wake {84 120}}
+    {input 650 wake {76 118}}
+    {input 655 wake {78 100}}
+    {input 660 wake {83 110 115}}
+    {input 665 wake {88 99 104 108 121}}
+    {input 670 wake {70 86-87 89 102-103 111-112 119}}
+    {input 675 wake {68 72 77 92 109 117}}
+    {input 680 wake {79 101 105 127-128}}
+    {input 685 wake {85 93 95}}
+    {input 690 wake {75 81 94 96-97 114 124 129}}
+    {input 695 wake {67 73 91 107 113}}
+    {input 700 wake {69 71 125}}
+    {input 705 wake {126}}
+    {input 710 wake {74 90 106 122}}
+    {input 715 wake {123}}
+    {input 730 wake {82 98 130}}
+    {input 795 wake {0}}
+    {input 815 wake {1}}
+    {input 995 wake {2}}
     {input 375 wbb_pipe_free {12 23}}
     {input 380 wbb_pipe_free {13 17}}
     {input 390 wbb_pipe_free {11 14-16}}
@@ -1872,9 +1835,8 @@ set unit_port_budgets {
     {input 680 pipe_part_update_p3 {47-50}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1015 pipe_part_update_p3 {42 44-45}}
+    {input 1015 pipe_part_update_p3 {41-42 44-45}}
     {input 1020 pipe_part_update_p3 {43}}
-    {input 1030 pipe_part_update_p3 {41}}
     {input 1050 pipe_part_update_p3 {46}}
     {input 1070 pipe_part_update_p3 {51}}
     {input 1165 pipe_part_update_p3 {36}}
@@ -1898,7 +1860,7 @@ set unit_port_budgets {
     {input 1375 pipe_part_update_p3 {0 6 8}}
     {input 1385 pipe_part_update_p3 {1 5}}
     {input 1395 pipe_part_update_p3 {9}}
-    {input 995 pipe_stall {}}
+    {input 970 pipe_stall {}}
     {input 685 pipe_victim_req_p2 {198 201}}
     {input 690 pipe_victim_req_p2 {128}}
     {input 695 pipe_victim_req_p2 {130 140 156 200}}
@@ -1974,45 +1936,35 @@ set unit_port_budgets {
     {output 1595 victim_pipe_result_p3 {2}}
   }
   sfl_wbb {
-    {input 1185 axi_wbb_write_req_ready {}}
+    {input 1195 axi_wbb_write_req_ready {}}
     {input 725 axi_wbb_write_rsp {1}}
     {input 750 axi_wbb_write_rsp {5-6}}
     {input 755 axi_wbb_write_rsp {3}}
     {input 760 axi_wbb_write_rsp {4}}
     {input 765 axi_wbb_write_rsp {2}}
     {input 955 axi_wbb_write_rsp {0}}
-    {input 760 axi_wbb_write_rsp_valid {}}
+    {input 800 axi_wbb_write_rsp_valid {}}
     {input 935 data_wbb_data_p5 {589}}
     {input 1030 data_wbb_data_p5 {584-588}}
     {input 1365 data_wbb_data_p5 {8-71}}
-    {input 1605 data_wbb_data_p5 {322}}
-    {input 1610 data_wbb_data_p5 {326}}
-    {input 1620 data_wbb_data_p5 {6 323 577 579}}
-    {input 1625 data_wbb_data_p5 {5 284 299 315 321 324-325 481 509 512 578 580-583}}
-    {input 1630 data_wbb_data_p5 {7 463 467 471 478 486 497-499 517}}
-    {input 1635 data_wbb_data_p5 {2 268-269 283 298 314 476 488 491 500 504 574}}
-    {input 1640 data_wbb_data_p5 {3 264 277 281 292 308-309 312 392 399 429 436 438 445 459 462 482-483 506 513 519 524 528-529 538 543-544 553 558-559 569 571 575}}
-    {input 1645 data_wbb_data_p5 {267 274 276 278 286 289 296 301 304 313 317-318 327 401 403 414 418 435 439 447 449 456 466 468-469 479-480 484 492-493 495-496 503 510-511 514-515 522 534-537 549-551 566-568}}
-    {input 1650 data_wbb_data_p5 {193 195-196 198 270-272 275 291 293 300 302 393 395 404-405 409 413 419-420 424 426 433-434 437 440-442 444 450-451 453 458 470 485 494 501 518 521 523 542 552 557 561 565 573}}
-    {input 1655 data_wbb_data_p5 {0 194 197 266 280 282 285 287 290 297 316 319 385-390 457 461 464-465 472-475 477 487 489-490 502 505 507-508 516 527 563}}
-    {input 1660 data_wbb_data_p5 {139 142-143 153-154 157-158 168 172-173 184 188-189 199 257-258 262 265 273 279 288 294-295 303 320 328-330 338-339 341-342 354-355 394 422 431 448 460 525-526 530-532 539 541 545-547 554-556 560 562 570 572 576}}
-    {input 1665 data_wbb_data_p5 {205-206 210 225 249-251 260-261 305-307 310-311 402 406-408 410 415-417 421 423 425 430 432 443 446 452 455 520 533 564}}
-    {input 1670 data_wbb_data_p5 {4 138 145 147 151-152 159-160 165 175 177-179 181-183 222-223 334 346-347 379-380 396 400 412 427 540 548}}
-    {input 1675 data_wbb_data_p5 {113-114 116 174 190 201 227 230 240 259 369 372-373 397-398 411 428 454}}
-    {input 1680 data_wbb_data_p5 {90 121 140 144 146 149 155-156 161 164 169-171 176 180 185 191-192 202 215-216 226 229 231 242-244 331 335 340 343-344 353 356-360 370-371 374-375 384 391}}
-    {input 1685 data_wbb_data_p5 {105 115 136 141 186 204 208 211-212 214 218-221 233-235 238 241 245-247 252-253 256 332-333 345 350 352 363 365 378 381}}
-    {input 1690 data_wbb_data_p5 {1 78 92 162 166-167 187 200 203 207 209 213 217 224 228 232 237 239 248 254-255 263 336-337 349 351 361-362 364 366-368 376 382-383}}
-    {input 1695 data_wbb_data_p5 {72 77 85 93 99 107-108 123-124 131 137 163 236 377}}
-    {input 1700 data_wbb_data_p5 {83-84 98 130 148 150 348}}
-    {input 1705 data_wbb_data_p5 {76 100 125}}
-    {input 1710 data_wbb_data_p5 {79 81 87 91 95-97 109-111 122 126-127 129 133}}
-    {input 1715 data_wbb_data_p5 {73 80 82 94 101 106 112 117 128 132}}
-    {input 1720 data_wbb_data_p5 {102 119}}
-    {input 1725 data_wbb_data_p5 {75 86 104 118 120 135}}
-    {input 1730 data_wbb_data_p5 {89}}
-    {input 1735 data_wbb_data_p5 {88 134}}
-    {input 1740 data_wbb_data_p5 {74 103}}
-    {input 995 pipe_stall {}}
+    {input 1535 data_wbb_data_p5 {1}}
+    {input 1545 data_wbb_data_p5 {0 193-197}}
+    {input 1550 data_wbb_data_p5 {7 198 450}}
+    {input 1555 data_wbb_data_p5 {2 449 451-454}}
+    {input 1560 data_wbb_data_p5 {6 321-326 466}}
+    {input 1565 data_wbb_data_p5 {5 136-138 140 143-144 149 185-192 385-390 396 441-444 481 578 582-583}}
+    {input 1570 data_wbb_data_p5 {207-208 253-256 264-265 339-340 342 496 512 521 527-528 532 547 563 565-568 573-576}}
+    {input 1575 data_wbb_data_p5 {139 147-148 153 162-163 168 177-179 182-184 199 204 249-252 401 416 431 447 524 569-572 577 579-581}}
+    {input 1580 data_wbb_data_p5 {72 151 203 226 230 241 332 335-336 369-375 377-384 392-394 433 460 494}}
+    {input 1585 data_wbb_data_p5 {4 113 141-142 145-146 150 152 154-161 164-167 169-176 180-181 268 271-272 313-320 397-398 410 412-413 425-428 467-468 482 490 506 515 519-520 531 533 546 548 561-562 564}}
+    {input 1590 data_wbb_data_p5 {3 79 82 90 98-100 121-131 200-202 209-217 222-225 227-229 231-232 237-240 242-248 257-263 411 464-465 479 485 487-488 493 501 503-504 516 522-523 534-537 549-552}}
+    {input 1595 data_wbb_data_p5 {205-206 218-221 233-236 266-267 275-281 290-296 306-312 327 399-400 414-415 429-430 445-446 463 480 495 510-511 525-526 529-530 538-545 553-560}}
+    {input 1600 data_wbb_data_p5 {83-85 114-116 305 333-334 337-338 346-353 361-368 403-408 418-423 434-439 478 492 509}}
+    {input 1605 data_wbb_data_p5 {86-87 89 104 120 132-135 269-270 273-274 282-289 297-304 328-331 341 343-345 354-360 376 391 395 402 409 417 424 432 440 448 455 457-458 461-462 470-477 486 489 491 497 499-500 502 505 507-508 517-518}}
+    {input 1610 data_wbb_data_p5 {76-78 80-81 91-97 105-112 456 459 469 483-484 498 513-514}}
+    {input 1625 data_wbb_data_p5 {73-75}}
+    {input 1630 data_wbb_data_p5 {88 101-103 117-119}}
+    {input 970 pipe_stall {}}
     {input 1110 pipe_wbb_alloc_p3 {45 47}}
     {input 1125 pipe_wbb_alloc_p3 {44}}
     {input 1130 pipe_wbb_alloc_p3 {46}}
@@ -2028,18 +1980,18 @@ set unit_port_budgets {
     {input 1430 pipe_wbb_alloc_p3 {1-2 8-10 13}}
     {input 1440 pipe_wbb_alloc_p3 {0 5}}
     {input 1445 pipe_wbb_alloc_p3 {11-12 14-41}}
-    {input 1480 pipe_wbb_lookup_p0 {8-9 11-21 23 26-31 33-38 41-48}}
-    {input 1485 pipe_wbb_lookup_p0 {10 22 24-25 32 39-40 49}}
-    {input 1495 pipe_wbb_lookup_p0 {50}}
-    {input 1580 pipe_wbb_lookup_p0 {7}}
-    {input 1605 pipe_wbb_lookup_p0 {0-6}}
-    {output 1235 wbb_any_free {}}
-    {output 1015 wbb_axi_write_req {631}}
-    {output 1020 wbb_axi_write_req {626-630}}
+    {input 1470 pipe_wbb_lookup_p0 {26-31 33-38 41-48}}
+    {input 1475 pipe_wbb_lookup_p0 {8-25 32 39-40 49}}
+    {input 1485 pipe_wbb_lookup_p0 {50}}
+    {input 1570 pipe_wbb_lookup_p0 {7}}
+    {input 1595 pipe_wbb_lookup_p0 {0-6}}
+    {output 1170 wbb_any_free {}}
+    {output 1020 wbb_axi_write_req {631}}
+    {output 1025 wbb_axi_write_req {626-630}}
     {output 1180 wbb_axi_write_req {0-583}}
     {output 1215 wbb_axi_write_req {585-588 590 595-608 610-612 614-624}}
     {output 1225 wbb_axi_write_req {584 589 591-594 609 613 625}}
-    {output 1440 wbb_axi_write_req_valid {}}
+    {output 1445 wbb_axi_write_req_valid {}}
     {output 1275 wbb_pipe_free {1}}
     {output 1305 wbb_pipe_free {0 6}}
     {output 1330 wbb_pipe_free {8}}
@@ -2068,13 +2020,13 @@ set unit_port_budgets {
     {output 1060 wbb_tracker_error {2 62}}
     {output 1065 wbb_tracker_error {3 5 12-14 20 23 27-29 36-38 41 45-46 48 52 59 63}}
     {output 1070 wbb_tracker_error {0 9 11 19 22 31 40 44 47 50 57 60}}
-    {output 1430 wbb_tracker_freed {8 24 40}}
-    {output 1435 wbb_tracker_freed {6-7 14-15 22-23 30-31 38-39 46-47 54-56 62-63}}
-    {output 1440 wbb_tracker_freed {11 27 43 59}}
-    {output 1445 wbb_tracker_freed {2-5 10 12-13 18-21 26 29 34-35 37 42 50-51 58 61}}
-    {output 1450 wbb_tracker_freed {9 25 28 36 41 44-45 52-53 60}}
-    {output 1455 wbb_tracker_freed {0-1 16-17 33 48-49 57}}
-    {output 1460 wbb_tracker_freed {32}}
+    {output 1425 wbb_tracker_freed {6 8 22 24 30 38 40 46 54 56}}
+    {output 1430 wbb_tracker_freed {7 11 14-15 23 27 31 39 43 47 55 59 62-63}}
+    {output 1435 wbb_tracker_freed {2 18 34 50}}
+    {output 1440 wbb_tracker_freed {3 10 19 26 35 37 42 51 58}}
+    {output 1445 wbb_tracker_freed {4-5 12-13 20-21 28-29 36 44-45 52-53 60-61}}
+    {output 1450 wbb_tracker_freed {9 25 41 49 57}}
+    {output 1455 wbb_tracker_freed {0-1 16-17 32-33 48}}
   }
 }
 # END GENERATED BUDGETS
