@@ -125,7 +125,7 @@ bind sfl_mshr sfl_mshr_cov u_sfl_mshr_cov (
     .mshr_axi_read_rsp_ready(mshr_axi_read_rsp_ready),
     .axi_mshr_accept_valid  (axi_mshr_accept_valid),
     .axi_mshr_accept_tag    (axi_mshr_accept_tag),
-    .table_fill_entries     (table_fill_entries),
+    .table_fill_entries     (u_table.entry_q),
     .mshr_data_fill         (mshr_data_fill),
     .data_mshr_fill_ready   (data_mshr_fill_ready),
     .mshr_ingress_wdb_read  (mshr_ingress_wdb_read),

@@ -6,7 +6,7 @@ module sfl_fill_engine_fv
     input logic                      clk,
     input logic                      axi_mshr_read_rsp_valid,
     input axi_read_rsp_t             axi_mshr_read_rsp,
-    input mshr_entry_t   [Mshrs-1:0] table_fill_entries,
+    input fill_head_t                head_entry,
     input mshr_target_t              target_fill_data_f2,
     input wdb_data_t                 ingress_wdb_rdata,
     input logic                      ingress_mshr_wdb_grant,
@@ -26,26 +26,27 @@ module sfl_fill_engine_fv
   } head_t;
 
   typedef struct packed {
-    target_count_t targets_left;  // targets of the walk in F1 not yet read
+    target_count_t targets_left;  // targets of the walk in F1 not yet read from the RAM
     target_count_t reads_left;    // read targets among them
-    logic          is_write;      // the target now out of the RAM
+    logic          ram_is_write;  // the target on the RAM output
+    logic          is_write;      // the target in the F2 register
   } walk_t;
 
   logic                             rst_n;
   logic                             start_q = 1'b1;
   logic                             mshr_axi_read_rsp_ready;
-  mshr_event_t                      fill_table_claim_f0;
+  fill_head_t                       table_fill_head_f1;
   mshr_event_t                      fill_table_write_f3;
   mshr_event_t                      fill_table_release_f5;
-  logic                             fill_target_read_en_f1;
-  target_addr_t                     fill_target_read_addr_f1;
+  logic                             fill_target_read_en_f0;
+  target_addr_t                     fill_target_read_addr_f0;
+  logic                             fill_target_load_f1;
   wdb_ref_t                         mshr_ingress_wdb_read;
   wdb_ref_t                         mshr_ingress_wdb_free;
   fill_write_t                      mshr_data_fill;
   logic                             mshr_rsp_fill_push_valid;
   rsp_t                             mshr_rsp_fill_push;
   logic         [        Mshrs-1:0] mshr_freed;
-  mshr_entry_t                      head_entry;
   head_t                            head_q;
   logic         [PushCountBits-1:0] held_q;
   walk_t                            walk_q;
@@ -60,12 +61,12 @@ module sfl_fill_engine_fv
       .axi_mshr_read_rsp_valid (axi_mshr_read_rsp_valid),
       .axi_mshr_read_rsp       (axi_mshr_read_rsp),
       .mshr_axi_read_rsp_ready (mshr_axi_read_rsp_ready),
-      .table_fill_entries      (table_fill_entries),
-      .fill_table_claim_f0     (fill_table_claim_f0),
+      .table_fill_head_f1      (table_fill_head_f1),
       .fill_table_write_f3     (fill_table_write_f3),
       .fill_table_release_f5   (fill_table_release_f5),
-      .fill_target_read_en_f1  (fill_target_read_en_f1),
-      .fill_target_read_addr_f1(fill_target_read_addr_f1),
+      .fill_target_read_en_f0  (fill_target_read_en_f0),
+      .fill_target_read_addr_f0(fill_target_read_addr_f0),
+      .fill_target_load_f1     (fill_target_load_f1),
       .target_fill_data_f2     (target_fill_data_f2),
       .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
       .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),
@@ -81,8 +82,12 @@ module sfl_fill_engine_fv
 
   // R FIFO HEAD
   // The head beat stays until it is popped, and its entry is closed to joins from the first cycle
-  // at the head, so its target counts hold. Every entry holds one to eight targets.
-  assign head_entry = table_fill_entries[axi_mshr_read_rsp.tag];
+  // at the head, so its target counts hold. Every entry holds one to eight targets. The head
+  // entry's fields are free, and registered as sfl_mshr_table registers them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) table_fill_head_f1 <= '0;
+    else if (axi_mshr_read_rsp_valid) table_fill_head_f1 <= head_entry;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,26 +112,31 @@ module sfl_fill_engine_fv
        head_entry.reads <= head_entry.targets));
 
   // TARGET RAM
-  // The walk reads exactly the entry's targets, of which exactly its read count are reads. The RAM
-  // output holds between reads.
+  // The walk reads exactly the entry's targets, of which exactly its read count are reads. A pop
+  // reads the first target of the popped entry, and any other read the next target of the walk.
+  // The RAM output holds between reads, and the F2 register between loads.
+  target_count_t read_targets_left;
+  target_count_t read_reads_left;
+
+  assign read_targets_left = mshr_axi_read_rsp_ready ? head_entry.targets : walk_q.targets_left;
+  assign read_reads_left = mshr_axi_read_rsp_ready ? head_entry.reads : walk_q.reads_left;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       walk_q <= '0;
     end else begin
-      if (fill_target_read_en_f1) walk_q.is_write <= target_is_write;
-      if (mshr_axi_read_rsp_ready) begin
-        walk_q.targets_left <= head_entry.targets;
-        walk_q.reads_left   <= head_entry.reads;
-      end else if (fill_target_read_en_f1) begin
-        walk_q.targets_left <= walk_q.targets_left - 1'b1;
-        walk_q.reads_left   <= walk_q.reads_left - target_count_t'(!target_is_write);
+      if (fill_target_read_en_f0) begin
+        walk_q.ram_is_write <= target_is_write;
+        walk_q.targets_left <= read_targets_left - 1'b1;
+        walk_q.reads_left   <= read_reads_left - target_count_t'(!target_is_write);
       end
+      if (fill_target_load_f1) walk_q.is_write <= walk_q.ram_is_write;
     end
   end
 
   always_comb
-    assume (!fill_target_read_en_f1 ||
-      (target_is_write ? walk_q.reads_left < walk_q.targets_left : walk_q.reads_left != '0));
+    assume (!fill_target_read_en_f0 ||
+      (target_is_write ? read_reads_left < read_targets_left : read_reads_left != '0));
   always_comb assume (target_fill_data_f2.is_write == walk_q.is_write);
 
   // FILL-RESPONSE QUEUE
@@ -144,15 +154,20 @@ module sfl_fill_engine_fv
 
   // INDUCTION HELPERS
   // Fill-response credits are conserved: free, reserved for reads not yet pushed, and held by
-  // the queue add up to the queue size.
+  // the queue add up to the queue size. A walk reserves its reads as its first target issues.
   logic          [PushCountBits:0] reads_owed;
   logic                            walk_valid;
+  logic                            walk_reserved;
+  fill_head_t                      walk_head;
   target_count_t                   walk_targets_left;
 
   assign walk_valid = u_dut.walk_f1_q.valid;
+  assign walk_head = u_dut.walk_head_f1;
+  assign walk_reserved = walk_valid && u_dut.walk_f1_q.slot != '0;
   assign walk_targets_left = walk_valid ?
-      u_dut.walk_f1_q.targets - target_count_t'(u_dut.walk_f1_q.slot) : '0;
-  assign reads_owed = (PushCountBits + 1)'(walk_q.reads_left) +
+      walk_head.targets - target_count_t'(u_dut.walk_f1_q.slot) - 1'b1 : '0;
+  assign reads_owed =
+      (PushCountBits + 1)'(walk_reserved ? walk_q.reads_left + target_count_t'(!walk_q.ram_is_write) : '0) +
       (PushCountBits + 1)'(u_dut.slot_f2_q.valid && !walk_q.is_write) +
       (PushCountBits + 1)'(u_dut.merge_f3_q.slot.valid && !u_dut.merge_f3_q.target.is_write) +
       (PushCountBits + 1)'(u_dut.push_f3_q.valid);
@@ -164,8 +179,15 @@ module sfl_fill_engine_fv
   always_comb if (rst_n) assert (walk_q.reads_left <= walk_q.targets_left);
   always_comb
     if (rst_n)
-      assert (!walk_valid || (u_dut.walk_f1_q.targets != '0 &&
-                              32'(u_dut.walk_f1_q.targets) <= MshrTargets &&
-                              target_count_t'(u_dut.walk_f1_q.slot) < u_dut.walk_f1_q.targets));
-
+      assert (!walk_valid || (walk_q.reads_left + target_count_t'(!walk_q.ram_is_write) <=
+                              walk_head.reads));
+  always_comb
+    if (rst_n)
+      assert (!walk_valid || u_dut.walk_f1_q.slot != '0 ||
+              walk_q.reads_left + target_count_t'(!walk_q.ram_is_write) == walk_head.reads);
+  always_comb
+    if (rst_n)
+      assert (!walk_valid || (walk_head.targets != '0 && 32'(walk_head.targets) <= MshrTargets &&
+                              walk_head.reads <= walk_head.targets &&
+                              target_count_t'(u_dut.walk_f1_q.slot) < walk_head.targets));
 endmodule

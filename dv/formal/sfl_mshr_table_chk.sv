@@ -16,6 +16,8 @@ module sfl_mshr_table_chk
     input logic        [MshrBits:0] mshr_pipe_free_count,
     input logic                     mshr_any_free,
     input mshr_event_t              fill_table_release_f5,
+    input mshr_event_t              axi_table_head,
+    input fill_head_t               table_fill_head_f1,
     input mshr_entry_t [ Mshrs-1:0] table_fill_entries
 );
 
@@ -27,6 +29,9 @@ module sfl_mshr_table_chk
   typedef logic [MshrBits:0] count_t;
 
   release_t                release_q;
+  release_t                head_q;
+  mshr_entry_t             head_entry;
+  logic                    head_fields_ok;
   logic        [Mshrs-1:0] live;
   logic                    lines_exclusive;
   logic                    targets_ok;
@@ -76,6 +81,20 @@ module sfl_mshr_table_chk
     if (!rst_n) release_q <= '0;
     else if (fill_table_release_f5.valid || release_q.valid) release_q <= fill_table_release_f5;
   end
+
+  // HEAD ENTRY HANDED TO THE FILL ENGINE
+  // The fields registered for F1 are those of the entry at the head a cycle earlier. A head
+  // entry is closed and fetching, so those fields have not moved since.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_q <= '0;
+    else head_q <= axi_table_head;
+  end
+
+  assign head_entry = table_fill_entries[head_q.index];
+  assign head_fields_ok = !head_q.valid ||
+      (table_fill_head_f1.targets == head_entry.targets &&
+       table_fill_head_f1.reads == head_entry.reads && table_fill_head_f1.bypass == head_entry.bypass &&
+       table_fill_head_f1.set == head_entry.set && table_fill_head_f1.way == head_entry.way);
 
   // IDLE COUNT TREE
   // The shadow counters move with allocations and releases, so induction on the free count needs
@@ -158,6 +177,9 @@ module sfl_mshr_table_chk
        check_p3_q.is_write == pipe_mshr_cmd_p3.target.is_write));
   always_comb
     if (rst_n) assert (!release_q.valid || table_fill_entries[release_q.index].state == MSHR_IDLE);
+`ifndef SFL_FORMAL_COUNT
+  always_comb if (rst_n) assert (head_fields_ok);
+`endif
 `else
   assert property (@(posedge clk) disable iff (!rst_n) lines_exclusive)
   else $error("sfl_mshr_table: two live entries hold one line");
@@ -189,6 +211,9 @@ module sfl_mshr_table_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       release_q.valid |-> table_fill_entries[release_q.index].state == MSHR_IDLE)
   else $error("sfl_mshr_table: released entry not idle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_fields_ok)
+  else $error("sfl_mshr_table: head fields for F1 differ from the head entry of the cycle before");
 `endif
 
 endmodule
@@ -206,5 +231,7 @@ bind sfl_mshr_table sfl_mshr_table_chk u_sfl_mshr_table_chk (
     .mshr_pipe_free_count (mshr_pipe_free_count),
     .mshr_any_free        (mshr_any_free),
     .fill_table_release_f5(fill_table_release_f5),
-    .table_fill_entries   (table_fill_entries)
+    .axi_table_head       (axi_table_head),
+    .table_fill_head_f1   (table_fill_head_f1),
+    .table_fill_entries   (entry_q)
 );

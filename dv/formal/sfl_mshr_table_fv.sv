@@ -8,7 +8,7 @@ module sfl_mshr_table_fv
     input mshr_check_t pipe_mshr_check_p2,
     input mshr_cmd_t   pipe_mshr_cmd_p3,
     input mshr_event_t axi_table_accept,
-    input mshr_event_t fill_table_head_f0,
+    input mshr_event_t axi_table_head,
     input mshr_event_t fill_table_write_f3,
     input mshr_event_t fill_table_release_f5
 );
@@ -20,7 +20,7 @@ module sfl_mshr_table_fv
   mshr_index_t               mshr_pipe_free_index;
   logic         [MshrBits:0] mshr_pipe_free_count;
   logic                      mshr_any_free;
-  mshr_event_t               fill_table_claim_f0;
+  fill_head_t                table_fill_head_f1;
   mshr_entry_t  [ Mshrs-1:0] entries;
   logic                      cmd_line_live;
 
@@ -40,26 +40,25 @@ module sfl_mshr_table_fv
       .mshr_pipe_free_count (mshr_pipe_free_count),
       .mshr_any_free        (mshr_any_free),
       .axi_table_accept     (axi_table_accept),
-      .fill_table_claim_f0  (fill_table_claim_f0),
+      .axi_table_head       (axi_table_head),
+      .table_fill_head_f1   (table_fill_head_f1),
       .fill_table_write_f3  (fill_table_write_f3),
       .fill_table_release_f5(fill_table_release_f5),
-      .table_fill_entries   (entries)
+      .table_target_slots   ()
   );
+
+  assign entries = u_dut.entry_q;
 
   // AXI MASTER AND FILL ENGINE
   // A beat is pushed into the R FIFO for a pending entry and reaches the head in a later cycle, so
-  // the head entry is already closed. The head claims its entry while the entry is still pending,
-  // as sfl_fill_engine does.
-  assign fill_table_claim_f0.valid = fill_table_head_f0.valid &&
-      entries[fill_table_head_f0.index].state == MSHR_PENDING;
-  assign fill_table_claim_f0.index = fill_table_head_f0.index;
+  // the head entry is already closed. The table claims the head's entry while it is pending.
 
   always_comb
     assume (!axi_table_accept.valid || entries[axi_table_accept.index].state == MSHR_PENDING);
   always_comb
-    assume (!fill_table_head_f0.valid || (entries[fill_table_head_f0.index].closed &&
-      (entries[fill_table_head_f0.index].state == MSHR_PENDING ||
-       entries[fill_table_head_f0.index].state == MSHR_DRAINING)));
+    assume (!axi_table_head.valid || (entries[axi_table_head.index].closed &&
+      (entries[axi_table_head.index].state == MSHR_PENDING ||
+       entries[axi_table_head.index].state == MSHR_DRAINING)));
   always_comb
     assume (!fill_table_write_f3.valid ||
       entries[fill_table_write_f3.index].state == MSHR_DRAINING);

@@ -31,8 +31,15 @@ module sfl_mshr_chk
     input logic                          rsp_mshr_fill_freed,
     input logic             [ Mshrs-1:0] mshr_freed,
     input logic                          mshr_any_free,
-    input mshr_entry_t      [ Mshrs-1:0] table_fill_entries,
-    input mshr_event_t                   fill_table_claim_f0,
+    input mshr_entry_t      [ Mshrs-1:0] table_entries,
+    input mshr_event_t                   table_claim_f0,
+    input fill_head_t                    table_fill_head_f1,
+    input logic                          walk_fresh_f1,
+    input mshr_index_t                   walk_index_f1,
+    input logic                          fill_target_read_en_f0,
+    input target_addr_t                  fill_target_read_addr_f0,
+    input logic                          target_write_valid_p4,
+    input target_addr_t                  target_write_addr_p4,
     input mshr_event_t                   fill_table_write_f3,
     input mshr_event_t                   fill_table_release_f5
 );
@@ -54,21 +61,21 @@ module sfl_mshr_chk
   logic [PushCountBits-1:0] push_outstanding_q;
 
   for (genvar i = 0; i < Mshrs; i++) begin : g_entry
-    assign entry_live[i] = table_fill_entries[i].state != MSHR_IDLE;
-    assign line_match[i] = entry_live[i] && table_fill_entries[i].addr == pipe_mshr_lookup_p1.addr;
-    assign cmd_line_match[i] = entry_live[i] && table_fill_entries[i].addr == pipe_mshr_cmd_p3.addr;
-    assign lookup_way_match[i] = entry_live[i] && !table_fill_entries[i].bypass &&
-        table_fill_entries[i].set == pipe_mshr_lookup_p1.set &&
-        table_fill_entries[i].way == pipe_mshr_lookup_p1.way;
-    assign cmd_way_match[i] = entry_live[i] && !table_fill_entries[i].bypass &&
-        table_fill_entries[i].set == pipe_mshr_cmd_p3.set &&
-        table_fill_entries[i].way == pipe_mshr_cmd_p3.way;
+    assign entry_live[i] = table_entries[i].state != MSHR_IDLE;
+    assign line_match[i] = entry_live[i] && table_entries[i].addr == pipe_mshr_lookup_p1.addr;
+    assign cmd_line_match[i] = entry_live[i] && table_entries[i].addr == pipe_mshr_cmd_p3.addr;
+    assign lookup_way_match[i] = entry_live[i] && !table_entries[i].bypass &&
+        table_entries[i].set == pipe_mshr_lookup_p1.set &&
+        table_entries[i].way == pipe_mshr_lookup_p1.way;
+    assign cmd_way_match[i] = entry_live[i] && !table_entries[i].bypass &&
+        table_entries[i].set == pipe_mshr_cmd_p3.set &&
+        table_entries[i].way == pipe_mshr_cmd_p3.way;
   end
 
   assign idle_count  = (MshrBits + 1)'(Mshrs - $countones(entry_live));
-  assign check_entry = table_fill_entries[check_p3_q.index];
-  assign cmd_entry   = table_fill_entries[pipe_mshr_cmd_p3.index];
-  assign head_entry  = table_fill_entries[axi_mshr_read_rsp.tag];
+  assign check_entry = table_entries[check_p3_q.index];
+  assign cmd_entry   = table_entries[pipe_mshr_cmd_p3.index];
+  assign head_entry  = table_entries[axi_mshr_read_rsp.tag];
 
   // the check of the operation in P3
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,8 +119,8 @@ module sfl_mshr_chk
   else $error("sfl_mshr: write-data read dropped or changed before grant");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mshr_axi_read_req_valid |-> table_fill_entries[mshr_axi_read_req.tag].state == MSHR_PENDING &&
-      table_fill_entries[mshr_axi_read_req.tag].addr == mshr_axi_read_req.addr)
+      mshr_axi_read_req_valid |-> table_entries[mshr_axi_read_req.tag].state == MSHR_PENDING &&
+      table_entries[mshr_axi_read_req.tag].addr == mshr_axi_read_req.addr)
   else $error("sfl_mshr: AXI read request for an entry that is not pending on that line");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -141,7 +148,7 @@ module sfl_mshr_chk
       cmd_entry.state == MSHR_PENDING && cmd_entry.addr == pipe_mshr_cmd_p3.addr &&
       32'(cmd_entry.targets) < MshrTargets &&
       !(cmd_entry.bypass && pipe_mshr_cmd_p3.target.is_write) && !cmd_entry.closed &&
-      !(fill_table_claim_f0.valid && fill_table_claim_f0.index == pipe_mshr_cmd_p3.index))
+      !(table_claim_f0.valid && table_claim_f0.index == pipe_mshr_cmd_p3.index))
   else $error("sfl_mshr: join of an entry that does not take targets");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -150,7 +157,7 @@ module sfl_mshr_chk
   else $error("sfl_mshr: join accepted for a closed entry or another line");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_table_claim_f0.valid && fill_table_claim_f0.index == check_p3_q.index |->
+      table_claim_f0.valid && table_claim_f0.index == check_p3_q.index |->
       !mshr_pipe_join_ok_p3)
   else $error("sfl_mshr: join accepted in the claim cycle");
 
@@ -184,7 +191,7 @@ module sfl_mshr_chk
   else $error("sfl_mshr: free count disagrees with the idle entries");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      mshr_pipe_free_count != '0 |-> table_fill_entries[mshr_pipe_free_index].state == MSHR_IDLE)
+      mshr_pipe_free_count != '0 |-> table_entries[mshr_pipe_free_index].state == MSHR_IDLE)
   else $error("sfl_mshr: free index names a busy entry");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -196,8 +203,8 @@ module sfl_mshr_chk
   // stopped taking joins before the engine reads the target count.
   assert property (@(posedge clk) disable iff (!rst_n)
       axi_mshr_accept_valid |->
-      table_fill_entries[axi_mshr_accept_tag].state == MSHR_PENDING &&
-      !table_fill_entries[axi_mshr_accept_tag].closed)
+      table_entries[axi_mshr_accept_tag].state == MSHR_PENDING &&
+      !table_entries[axi_mshr_accept_tag].closed)
   else $error("sfl_mshr: R beat pushed for an entry not pending or already closed");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -205,23 +212,40 @@ module sfl_mshr_chk
   else $error("sfl_mshr: R beat at the head of an entry still open to joins");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_table_claim_f0.valid |-> table_fill_entries[fill_table_claim_f0.index].closed)
+      table_claim_f0.valid |-> table_entries[table_claim_f0.index].closed)
   else $error("sfl_mshr: claim of an entry still open to joins");
+
+  // ONE ENTRY HANDED TO THE FILL ENGINE
+  // In the walk's first cycle the table's registered head fields are those of the walked entry.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_fresh_f1 |->
+      table_fill_head_f1.targets == table_entries[walk_index_f1].targets &&
+      table_fill_head_f1.reads == table_entries[walk_index_f1].reads &&
+      table_fill_head_f1.bypass == table_entries[walk_index_f1].bypass &&
+      table_fill_head_f1.set == table_entries[walk_index_f1].set &&
+      table_fill_head_f1.way == table_entries[walk_index_f1].way)
+  else $error("sfl_mshr: head fields in F1 differ from the walked entry");
+
+  // The RAM returns the old word on a read of the place written in the same cycle.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_target_read_en_f0 && target_write_valid_p4 |->
+      fill_target_read_addr_f0 != target_write_addr_p4)
+  else $error("sfl_mshr: target read of the place written in the same cycle");
 
   // ENTRY STATE ORDER
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_table_claim_f0.valid |->
-      table_fill_entries[fill_table_claim_f0.index].state == MSHR_PENDING)
+      table_claim_f0.valid |->
+      table_entries[table_claim_f0.index].state == MSHR_PENDING)
   else $error("sfl_mshr: claim of an entry that is not pending");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_table_write_f3.valid |->
-      table_fill_entries[fill_table_write_f3.index].state == MSHR_DRAINING)
+      table_entries[fill_table_write_f3.index].state == MSHR_DRAINING)
   else $error("sfl_mshr: walk finished on an entry that was not draining");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_table_release_f5.valid |->
-      table_fill_entries[fill_table_release_f5.index].state == MSHR_WRITING)
+      table_entries[fill_table_release_f5.index].state == MSHR_WRITING)
   else $error("sfl_mshr: release of an entry that was not writing");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(mshr_freed))
@@ -269,8 +293,15 @@ bind sfl_mshr sfl_mshr_chk u_sfl_mshr_chk (
     .rsp_mshr_fill_freed     (rsp_mshr_fill_freed),
     .mshr_freed              (mshr_freed),
     .mshr_any_free           (mshr_any_free),
-    .table_fill_entries      (table_fill_entries),
-    .fill_table_claim_f0     (fill_table_claim_f0),
+    .table_entries           (u_table.entry_q),
+    .table_claim_f0          (u_table.head_claim_f0),
+    .table_fill_head_f1      (table_fill_head_f1),
+    .walk_fresh_f1           (u_fill_engine.walk_f1_q.fresh),
+    .walk_index_f1           (u_fill_engine.walk_f1_q.index),
+    .fill_target_read_en_f0  (fill_target_read_en_f0),
+    .fill_target_read_addr_f0(fill_target_read_addr_f0),
+    .target_write_valid_p4   (u_targets.target_write_p4_q.valid),
+    .target_write_addr_p4    (u_targets.target_write_p4_q.addr),
     .fill_table_write_f3     (fill_table_write_f3),
     .fill_table_release_f5   (fill_table_release_f5)
 );

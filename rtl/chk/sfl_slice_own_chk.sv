@@ -98,7 +98,7 @@ bind sfl_slice sfl_slice_own_chk u_sfl_slice_own_chk (
     .way_word_p3       (u_tag_pipe.stage_p3_q.base.word),
     .pipe_mshr_cmd_p3  (pipe_mshr_cmd_p3),
     .pipe_wbb_alloc_p3 (pipe_wbb_alloc_p3),
-    .table_fill_entries(u_mshr.table_fill_entries),
+    .table_fill_entries(u_mshr.u_table.entry_q),
     .tracker_live      (wbb_tracker_busy),
     .tracker_addr      (u_wbb.tracker_addr_q)
 );

@@ -1,4 +1,4 @@
-// Fill engine: claims an MSHR on its R beat, walks its targets in order and installs the line.
+// Fill engine: takes an MSHR's R beat, walks its targets in order and installs the line.
 module sfl_fill_engine
   import sfl_pkg::*;
   import sfl_mshr_pkg::*;
@@ -8,12 +8,12 @@ module sfl_fill_engine
     input  logic                      axi_mshr_read_rsp_valid,
     input  axi_read_rsp_t             axi_mshr_read_rsp,
     output logic                      mshr_axi_read_rsp_ready,
-    input  mshr_entry_t   [Mshrs-1:0] table_fill_entries,
-    output mshr_event_t               fill_table_claim_f0,
+    input  fill_head_t                table_fill_head_f1,
     output mshr_event_t               fill_table_write_f3,
     output mshr_event_t               fill_table_release_f5,
-    output logic                      fill_target_read_en_f1,
-    output target_addr_t              fill_target_read_addr_f1,
+    output logic                      fill_target_read_en_f0,
+    output target_addr_t              fill_target_read_addr_f0,
+    output logic                      fill_target_load_f1,
     input  mshr_target_t              target_fill_data_f2,
     output wdb_ref_t                  mshr_ingress_wdb_read,
     input  logic                      ingress_mshr_wdb_grant,
@@ -29,14 +29,12 @@ module sfl_fill_engine
 
   // STAGE STATE
   typedef struct packed {
-    logic          valid;
-    mshr_index_t   index;
-    target_count_t targets;
-    target_slot_t  slot;     // next target to read
-    logic          error;
-    logic          bypass;
-    set_t          set;
-    way_t          way;
+    logic         valid;
+    logic         fresh;  // first cycle, head fields still on table_fill_head_f1
+    mshr_index_t  index;
+    target_slot_t slot;   // target on the RAM output, next to issue
+    logic         error;
+    fill_head_t   head;
   } walk_t;
 
   typedef struct packed {
@@ -74,117 +72,97 @@ module sfl_fill_engine
   } push_t;
 
   // F0 R BEAT HEAD
-  mshr_state_e   head_state_f0;
-  target_count_t head_targets_f0;
-  target_count_t head_reads_f0;
-  logic          head_bypass_f0;
-  set_t          head_set_f0;
-  way_t          head_way_f0;
-  logic          head_pop_f0;
-  logic          head_credit_ok_f0;
-  credit_t       credit_q;
-  credit_t       credit_d;
-  logic          credit_en;
+  logic        head_pop_f0;
 
   // F1 TARGET WALK
-  walk_t         walk_f1_q;
-  walk_t         walk_f1_d;
-  logic          walk_f1_en;
-  fill_line_t    beat_f1_q;
-  logic          walk_issue_f1;
-  logic          walk_last_f1;
-  logic          walk_ready_f1;
+  walk_t       walk_f1_q;
+  walk_t       walk_f1_d;
+  logic        walk_f1_en;
+  fill_head_t  walk_head_f1;
+  fill_line_t  beat_f1_q;
+  logic        walk_credit_ok_f1;
+  logic        walk_issue_f1;
+  logic        walk_last_f1;
+  logic        walk_ready_f1;
+  logic        walk_next_f1;
+  credit_t     credit_q;
+  credit_t     credit_d;
+  logic        credit_en;
+  logic        credit_take_f1;
 
   // F2 TARGET OUT OF THE RAM
-  slot_t         slot_f2_q;
-  slot_t         slot_f2_d;
-  logic          slot_f2_en;
-  fill_line_t    beat_f2_q;
-  logic          slot_write_f2;
-  logic          slot_granted_f2;
-  logic          slot_advance_f2;
-  logic          slot_ready_f2;
+  slot_t       slot_f2_q;
+  slot_t       slot_f2_d;
+  logic        slot_f2_en;
+  fill_line_t  beat_f2_q;
+  logic        slot_write_f2;
+  logic        slot_granted_f2;
+  logic        slot_advance_f2;
+  logic        slot_ready_f2;
 
   // F3 MERGE AND RESPOND
-  merge_t        merge_f3_q;
-  merge_t        merge_f3_d;
-  logic          merge_f3_en;
-  fill_line_t    line_f3_q;
-  fill_line_t    line_f3_d;
-  logic          line_f3_en;
-  wdb_data_t     wdb_hold_f3_q;
-  wdb_data_t     wdb_f3;
-  fill_line_t    merged_f3;
-  logic          merge_room_f3;
-  logic          merge_fire_f3;
-  logic          merge_ready_f3;
-  push_t         push_f3_q;
-  push_t         push_f3_d;
-  logic          push_f3_en;
-  wdb_ref_t      wdb_free_f3_q;
-  wdb_ref_t      wdb_free_f3_d;
-  logic          wdb_free_f3_en;
+  merge_t      merge_f3_q;
+  merge_t      merge_f3_d;
+  logic        merge_f3_en;
+  fill_line_t  line_f3_q;
+  fill_line_t  line_f3_d;
+  logic        line_f3_en;
+  wdb_data_t   wdb_hold_f3_q;
+  wdb_data_t   wdb_f3;
+  fill_line_t  merged_f3;
+  logic        merge_room_f3;
+  logic        merge_fire_f3;
+  logic        merge_ready_f3;
+  push_t       push_f3_q;
+  push_t       push_f3_d;
+  logic        push_f3_en;
+  wdb_ref_t    wdb_free_f3_q;
+  wdb_ref_t    wdb_free_f3_d;
+  logic        wdb_free_f3_en;
 
   // F4 DATA-ARRAY WRITE
-  install_t      install_f4_q;
-  install_t      install_f4_d;
-  logic          install_f4_en;
-  fill_line_t    line_f4_q;
-  logic          install_accept_f4;
-  logic          install_ready_f4;
+  install_t    install_f4_q;
+  install_t    install_f4_d;
+  logic        install_f4_en;
+  fill_line_t  line_f4_q;
+  logic        install_accept_f4;
+  logic        install_ready_f4;
 
   // F5 RELEASE
-  mshr_event_t   release_f5_q;
-  mshr_event_t   release_f5_d;
-  logic          release_f5_en;
+  mshr_event_t release_f5_q;
+  mshr_event_t release_f5_d;
+  logic        release_f5_en;
 
-  // F0: CLAIM, CREDIT CHECK AND POP
-  // The entry was closed to joins when its beat was pushed into the R FIFO, a cycle before the
-  // head at the latest, so the target count is final here and the credit check may pop in the
-  // same cycle. Targets are read from F1 on.
-  assign head_state_f0 = table_fill_entries[axi_mshr_read_rsp.tag].state;
-  assign head_targets_f0 = table_fill_entries[axi_mshr_read_rsp.tag].targets;
-  assign head_reads_f0 = table_fill_entries[axi_mshr_read_rsp.tag].reads;
-  assign head_bypass_f0 = table_fill_entries[axi_mshr_read_rsp.tag].bypass;
-  assign head_set_f0 = table_fill_entries[axi_mshr_read_rsp.tag].set;
-  assign head_way_f0 = table_fill_entries[axi_mshr_read_rsp.tag].way;
-  assign head_credit_ok_f0 = credit_q.free >= FillCreditBits'(head_reads_f0);
-  assign head_pop_f0 = axi_mshr_read_rsp_valid && head_credit_ok_f0 && walk_ready_f1;
-
-  assign fill_table_claim_f0.valid = axi_mshr_read_rsp_valid && head_state_f0 == MSHR_PENDING;
-  assign fill_table_claim_f0.index = axi_mshr_read_rsp.tag;
+  // F0: POP AND FIRST TARGET READ
+  // The table claims the entry and registers its fields for F1. The beat is popped whenever F1
+  // is free, and the target RAM reads the entry's first target in the same cycle, so the
+  // registered RAM data of the targets part is in F2 when the walk issues it.
+  assign head_pop_f0 = axi_mshr_read_rsp_valid && walk_ready_f1;
   assign mshr_axi_read_rsp_ready = head_pop_f0;
 
-  // FILL-RESPONSE CREDITS
-  always_comb begin
-    credit_d.free = credit_q.free;
-    if (head_pop_f0) credit_d.free = credit_d.free - FillCreditBits'(head_reads_f0);
-    if (rsp_mshr_fill_freed) credit_d.free = credit_d.free + 1'b1;
-  end
-
-  assign credit_en = head_pop_f0 || rsp_mshr_fill_freed;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) credit_q <= '{free: FillCreditBits'(FillCredits)};
-    else if (credit_en) credit_q <= credit_d;
-  end
-
   // F1: TARGET WALK
-  assign walk_last_f1  = target_count_t'(walk_f1_q.slot) + 1'b1 == walk_f1_q.targets;
-  assign walk_issue_f1 = walk_f1_q.valid && slot_ready_f2;
+  // The RAM output holds the target of the walk's slot, because the RAM reads only for a pop or
+  // as the walk issues, and then the next target of the walk or the first of the popped entry.
+  assign walk_head_f1 = walk_f1_q.fresh ? table_fill_head_f1 : walk_f1_q.head;
+  assign walk_last_f1 = target_count_t'(walk_f1_q.slot) + 1'b1 == walk_head_f1.targets;
+  assign walk_next_f1 = walk_f1_q.valid && !walk_last_f1;
+
+  // Fill-response places for every read target are taken as the first target issues.
+  assign walk_credit_ok_f1 = walk_f1_q.slot != '0 ||
+      credit_q.free >= FillCreditBits'(walk_head_f1.reads);
+  assign walk_issue_f1 = walk_f1_q.valid && walk_credit_ok_f1 && slot_ready_f2;
   assign walk_ready_f1 = !walk_f1_q.valid || (walk_issue_f1 && walk_last_f1);
 
   always_comb begin
     walk_f1_d = walk_f1_q;
+    walk_f1_d.fresh = 1'b0;
+    walk_f1_d.head = walk_head_f1;
     if (head_pop_f0) begin
-      walk_f1_d.valid   = 1'b1;
-      walk_f1_d.index   = axi_mshr_read_rsp.tag;
-      walk_f1_d.targets = head_targets_f0;
-      walk_f1_d.slot    = '0;
-      walk_f1_d.error   = axi_mshr_read_rsp.error;
-      walk_f1_d.bypass  = head_bypass_f0;
-      walk_f1_d.set     = head_set_f0;
-      walk_f1_d.way     = head_way_f0;
+      walk_f1_d.valid = 1'b1;
+      walk_f1_d.fresh = 1'b1;
+      walk_f1_d.index = axi_mshr_read_rsp.tag;
+      walk_f1_d.slot  = '0;
+      walk_f1_d.error = axi_mshr_read_rsp.error;
     end else if (walk_issue_f1 && walk_last_f1) begin
       walk_f1_d.valid = 1'b0;
     end else if (walk_issue_f1) begin
@@ -192,7 +170,7 @@ module sfl_fill_engine
     end
   end
 
-  assign walk_f1_en = head_pop_f0 || walk_issue_f1;
+  assign walk_f1_en = head_pop_f0 || walk_issue_f1 || walk_f1_q.fresh;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) walk_f1_q <= '0;
@@ -207,11 +185,29 @@ module sfl_fill_engine
     end
   end
 
-  // The RAM output holds while F2 waits, because it is read only when the walk advances.
-  assign fill_target_read_en_f1 = walk_issue_f1;
-  assign fill_target_read_addr_f1 = {walk_f1_q.index, walk_f1_q.slot};
+  // FILL-RESPONSE CREDITS
+  assign credit_take_f1 = walk_issue_f1 && walk_f1_q.slot == '0;
 
-  // F2: TARGET OUT OF THE RAM, WRITE-DATA READ
+  always_comb begin
+    credit_d.free = credit_q.free;
+    if (credit_take_f1) credit_d.free = credit_d.free - FillCreditBits'(walk_head_f1.reads);
+    if (rsp_mshr_fill_freed) credit_d.free = credit_d.free + 1'b1;
+  end
+
+  assign credit_en = credit_take_f1 || rsp_mshr_fill_freed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) credit_q <= '{free: FillCreditBits'(FillCredits)};
+    else if (credit_en) credit_q <= credit_d;
+  end
+
+  // target RAM read and load of its output into F2
+  assign fill_target_read_en_f0 = (walk_issue_f1 && walk_next_f1) || head_pop_f0;
+  assign fill_target_read_addr_f0 = walk_next_f1 ?
+      {walk_f1_q.index, walk_f1_q.slot + 1'b1} : {axi_mshr_read_rsp.tag, target_slot_t'(0)};
+  assign fill_target_load_f1 = walk_issue_f1;
+
+  // F2: REGISTERED TARGET, WRITE-DATA READ
   assign slot_write_f2 = slot_f2_q.valid && target_fill_data_f2.is_write;
 
   // Room in F3 from registered state only: F3 fires whenever it is empty, holds a target
@@ -233,9 +229,9 @@ module sfl_fill_engine
       slot_f2_d.first  = walk_f1_q.slot == '0;
       slot_f2_d.last   = walk_last_f1;
       slot_f2_d.error  = walk_f1_q.error;
-      slot_f2_d.bypass = walk_f1_q.bypass;
-      slot_f2_d.set    = walk_f1_q.set;
-      slot_f2_d.way    = walk_f1_q.way;
+      slot_f2_d.bypass = walk_head_f1.bypass;
+      slot_f2_d.set    = walk_head_f1.set;
+      slot_f2_d.way    = walk_head_f1.way;
     end else if (slot_advance_f2) begin
       slot_f2_d.valid = 1'b0;
     end

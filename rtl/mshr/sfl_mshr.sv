@@ -33,19 +33,22 @@ module sfl_mshr
     output logic                          mshr_any_free
 );
 
-  mshr_entry_t  [Mshrs-1:0] table_fill_entries;
   target_slot_t [Mshrs-1:0] table_target_slots;
   mshr_event_t              axi_table_accept;
-  mshr_event_t              fill_table_claim_f0;
+  mshr_event_t              axi_table_head;
+  fill_head_t               table_fill_head_f1;
   mshr_event_t              fill_table_write_f3;
   mshr_event_t              fill_table_release_f5;
-  logic                     fill_target_read_en_f1;
-  target_addr_t             fill_target_read_addr_f1;
+  logic                     fill_target_read_en_f0;
+  target_addr_t             fill_target_read_addr_f0;
+  logic                     fill_target_load_f1;
   mshr_target_t             target_fill_data_f2;
 
   // STATE TABLE AND CAMS
   assign axi_table_accept.valid = axi_mshr_accept_valid;
   assign axi_table_accept.index = axi_mshr_accept_tag;
+  assign axi_table_head.valid   = axi_mshr_read_rsp_valid;
+  assign axi_table_head.index   = axi_mshr_read_rsp.tag;
 
   sfl_mshr_table u_table (
       .clk                  (clk),
@@ -59,10 +62,10 @@ module sfl_mshr
       .mshr_pipe_free_count (mshr_pipe_free_count),
       .mshr_any_free        (mshr_any_free),
       .axi_table_accept     (axi_table_accept),
-      .fill_table_claim_f0  (fill_table_claim_f0),
+      .axi_table_head       (axi_table_head),
+      .table_fill_head_f1   (table_fill_head_f1),
       .fill_table_write_f3  (fill_table_write_f3),
       .fill_table_release_f5(fill_table_release_f5),
-      .table_fill_entries   (table_fill_entries),
       .table_target_slots   (table_target_slots)
   );
 
@@ -72,8 +75,9 @@ module sfl_mshr
       .rst_n                   (rst_n),
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
       .table_target_slots      (table_target_slots),
-      .fill_target_read_en_f1  (fill_target_read_en_f1),
-      .fill_target_read_addr_f1(fill_target_read_addr_f1),
+      .fill_target_read_en_f0  (fill_target_read_en_f0),
+      .fill_target_read_addr_f0(fill_target_read_addr_f0),
+      .fill_target_load_f1     (fill_target_load_f1),
       .target_fill_data_f2     (target_fill_data_f2)
   );
 
@@ -94,12 +98,12 @@ module sfl_mshr
       .axi_mshr_read_rsp_valid (axi_mshr_read_rsp_valid),
       .axi_mshr_read_rsp       (axi_mshr_read_rsp),
       .mshr_axi_read_rsp_ready (mshr_axi_read_rsp_ready),
-      .table_fill_entries      (table_fill_entries),
-      .fill_table_claim_f0     (fill_table_claim_f0),
+      .table_fill_head_f1      (table_fill_head_f1),
       .fill_table_write_f3     (fill_table_write_f3),
       .fill_table_release_f5   (fill_table_release_f5),
-      .fill_target_read_en_f1  (fill_target_read_en_f1),
-      .fill_target_read_addr_f1(fill_target_read_addr_f1),
+      .fill_target_read_en_f0  (fill_target_read_en_f0),
+      .fill_target_read_addr_f0(fill_target_read_addr_f0),
+      .fill_target_load_f1     (fill_target_load_f1),
       .target_fill_data_f2     (target_fill_data_f2),
       .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
       .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),

@@ -34,6 +34,15 @@ package sfl_mshr_pkg;
     target_count_t reads;    // read targets among them
   } mshr_entry_t;
 
+  // FIELDS OF THE HEAD ENTRY THAT THE FILL ENGINE WALKS
+  typedef struct packed {
+    target_count_t targets;
+    target_count_t reads;
+    logic          bypass;
+    set_t          set;
+    way_t          way;
+  } fill_head_t;
+
   // ONE EVENT ON ONE ENTRY
   typedef struct packed {
     logic        valid;

@@ -14,10 +14,10 @@ module sfl_mshr_table
     output logic             [MshrBits:0] mshr_pipe_free_count,
     output logic                          mshr_any_free,
     input  mshr_event_t                   axi_table_accept,
-    input  mshr_event_t                   fill_table_claim_f0,
+    input  mshr_event_t                   axi_table_head,
+    output fill_head_t                    table_fill_head_f1,
     input  mshr_event_t                   fill_table_write_f3,
     input  mshr_event_t                   fill_table_release_f5,
-    output mshr_entry_t      [ Mshrs-1:0] table_fill_entries,
     output target_slot_t     [ Mshrs-1:0] table_target_slots
 );
 
@@ -41,6 +41,10 @@ module sfl_mshr_table
   logic                      check_bypass;
   logic                      cmd_allocate_p3;
   logic                      cmd_is_read_p3;
+  mshr_event_t               head_claim_f0;
+  fill_head_t                head_f1_q;
+  fill_head_t                head_f1_d;
+  logic                      head_f1_en;
 
   assign cmd_allocate_p3 = pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate;
   assign cmd_is_read_p3  = !pipe_mshr_cmd_p3.target.is_write;
@@ -55,7 +59,7 @@ module sfl_mshr_table
 
     assign cmd_hit = pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.index == MshrBits'(i);
     assign accept_hit = axi_table_accept.valid && axi_table_accept.index == MshrBits'(i);
-    assign claim_hit = fill_table_claim_f0.valid && fill_table_claim_f0.index == MshrBits'(i);
+    assign claim_hit = head_claim_f0.valid && head_claim_f0.index == MshrBits'(i);
     assign write_hit = fill_table_write_f3.valid && fill_table_write_f3.index == MshrBits'(i);
     assign release_hit = fill_table_release_f5.valid && fill_table_release_f5.index == MshrBits'(i);
 
@@ -90,7 +94,30 @@ module sfl_mshr_table
     assign entry_idle[i] = entry_q[i].state == MSHR_IDLE;
   end
 
-  assign table_fill_entries = entry_q;
+  // F0 CLAIM AND HEAD ENTRY
+  // The R beat at the head claims its entry in its first cycle there. Its fields are registered
+  // here, so the fill engine takes one registered entry in F1 rather than every entry in F0. The
+  // entry was closed a cycle before the head at the latest, so its counts are final.
+  assign head_claim_f0.valid = axi_table_head.valid &&
+      entry_q[axi_table_head.index].state == MSHR_PENDING;
+  assign head_claim_f0.index = axi_table_head.index;
+
+  always_comb begin
+    head_f1_d.targets = entry_q[axi_table_head.index].targets;
+    head_f1_d.reads   = entry_q[axi_table_head.index].reads;
+    head_f1_d.bypass  = entry_q[axi_table_head.index].bypass;
+    head_f1_d.set     = entry_q[axi_table_head.index].set;
+    head_f1_d.way     = entry_q[axi_table_head.index].way;
+  end
+
+  assign head_f1_en = axi_table_head.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_f1_q <= '0;
+    else if (head_f1_en) head_f1_q <= head_f1_d;
+  end
+
+  assign table_fill_head_f1 = head_f1_q;
 
   // NEXT TARGET PLACE OF EVERY ENTRY
   // A full entry takes no join, so its count never needs the carry bit here.

@@ -1,4 +1,4 @@
-// MSHR target lists, one RAM row per target place, written the cycle after P3.
+// MSHR target lists, one RAM row per target place, written the cycle after P3 and read into F2.
 module sfl_mshr_targets
   import sfl_pkg::*;
   import sfl_mshr_pkg::*;
@@ -10,8 +10,9 @@ module sfl_mshr_targets
     input  mshr_cmd_t                pipe_mshr_cmd_p3,
     // verilator lint_on UNUSEDSIGNAL
     input  target_slot_t [Mshrs-1:0] table_target_slots,
-    input  logic                     fill_target_read_en_f1,
-    input  target_addr_t             fill_target_read_addr_f1,
+    input  logic                     fill_target_read_en_f0,
+    input  target_addr_t             fill_target_read_addr_f0,
+    input  logic                     fill_target_load_f1,
     output mshr_target_t             target_fill_data_f2
 );
 
@@ -25,6 +26,8 @@ module sfl_mshr_targets
   target_write_t target_write_p4_q;
   target_write_t target_write_p4_d;
   logic          target_write_p4_en;
+  mshr_target_t  ram_target_f1;
+  mshr_target_t  target_f2_q;
 
   // P3 TARGET PLACE
   // The place is selected here rather than in the table, so the late P3 index meets it without
@@ -32,10 +35,11 @@ module sfl_mshr_targets
   assign cmd_slot_p3 = pipe_mshr_cmd_p3.allocate ? '0 : table_target_slots[pipe_mshr_cmd_p3.index];
 
   // P4 WRITE
-  // The write is registered to take the late P3 command off the RAM inputs. The walk reads a
-  // list no earlier than two cycles after its last join, because joins stop the cycle after the
-  // R beat's push, the claim comes a cycle after the push at the earliest, and the walk starts
-  // the cycle after the claim.
+  // The write is registered to take the late P3 command off the RAM inputs. The walk reads the
+  // second target of a list no earlier than two cycles after its last join, because joins stop
+  // the cycle after the R beat's push, the pop comes a cycle after the push at the earliest, and
+  // the second target is read the cycle after the pop. The first target is written the cycle
+  // after the allocation, before the R beat can return.
   always_comb begin
     target_write_p4_d.valid  = pipe_mshr_cmd_p3.valid;
     target_write_p4_d.addr   = {pipe_mshr_cmd_p3.index, cmd_slot_p3};
@@ -55,13 +59,22 @@ module sfl_mshr_targets
       .WIDTH(TargetWordBits)
   ) u_ram (
       .clk    (clk),
-      .rd_en  (fill_target_read_en_f1),
-      .rd_addr(fill_target_read_addr_f1),
-      .rd_data(target_fill_data_f2),
+      .rd_en  (fill_target_read_en_f0),
+      .rd_addr(fill_target_read_addr_f0),
+      .rd_data(ram_target_f1),
       .wr_en  (target_write_p4_q.valid),
       .wr_addr(target_write_p4_q.addr),
       .wr_mask('1),
       .wr_data(target_write_p4_q.target)
   );
+
+  // F2 REGISTER
+  // The macro's clock-to-output stays inside this part. The walk reads a target a cycle ahead of
+  // its issue, and the output holds until the issue loads it here.
+  always_ff @(posedge clk) begin
+    if (fill_target_load_f1) target_f2_q <= ram_target_f1;
+  end
+
+  assign target_fill_data_f2 = target_f2_q;
 
 endmodule

@@ -171,6 +171,7 @@ module tb_sfl_mshr;
     int         reads_answered;
     int         writes_freed;
     fill_line_t line;            // memory line merged with every write joined so far
+    longint     head_at;         // first cycle of its R beat at the head of the R FIFO
   } model_mshr_t;
 
   typedef struct {
@@ -253,6 +254,9 @@ module tb_sfl_mshr;
   int          dr2_result;
   longint      fill_accept_cycle                                       [         $];
   bit          rate_watch;
+  int          latency_index;
+  longint      latency_fill;
+  longint      latency_freed;
 
   // coverage counters
   int          cov_joins;
@@ -743,6 +747,10 @@ module tb_sfl_mshr;
       end
     end
 
+    if (axi_mshr_read_rsp_valid && mshr[axi_present_tag].head_at == 0) begin
+      mshr[axi_present_tag].head_at = cycle;
+    end
+
     // R FIFO pop, then push, which closes its entry
     if (axi_mshr_read_rsp_valid && mshr_axi_read_rsp_ready) begin
       check(mshr[axi_present_tag].live && !mshr[axi_present_tag].returned,
@@ -829,6 +837,7 @@ module tb_sfl_mshr;
         check(mshr_data_fill.data == mshr[found].line.data, "installed line data");
         check(mshr_data_fill.poison == mshr[found].line.poison, "installed line poison");
         mshr[found].filled = 1'b1;
+        if (found == latency_index) latency_fill = cycle - mshr[found].head_at;
         cov_fills++;
         if (mshr[found].error && mshr[found].reads != 0 && mshr[found].writes != 0)
           cov_error_mixed++;
@@ -844,6 +853,7 @@ module tb_sfl_mshr;
         check(mshr[i].reads_answered == mshr[i].reads, "entry freed with reads unanswered");
         check(mshr[i].writes_freed == mshr[i].writes, "entry freed with write data held");
         if (mshr[i].bypass) cov_bypass_fills++;
+        if (i == latency_index) latency_freed = cycle - mshr[i].head_at;
         mshr[i].live = 1'b0;
       end
     end
@@ -895,6 +905,7 @@ module tb_sfl_mshr;
     dr1_probe_slot = -1;
     dr2_slot = -1;
     rate_watch = 1'b0;
+    latency_index = -1;
     for (int i = 0; i < Mshrs; i++) mshr[i] = '{default: 0};
     for (int i = 0; i < TableSize; i++) req[i] = '{default: 0};
     for (int i = 0; i < WdbEntries; i++) wdb_state[i] = WdbFree;
@@ -1084,6 +1095,39 @@ module tb_sfl_mshr;
              fill_accept_cycle[RateFills-1] - first + 1);
   endtask
 
+  // Fill latency of a lone miss with every port ready, from the stages of the fill engine: the
+  // line is written in F4 and the freed pulse comes in F5, counted from F0, the first cycle of
+  // the R beat at the head.
+  task automatic directed_latency();
+    string kind_name[2] = '{"read target", "write target"};
+    line_addr_t line;
+    int index;
+    for (int kind = KindRead; kind <= KindPartial; kind++) begin
+      wait_quiet("latency");
+      set_friendly();
+      axi_auto = 1'b0;
+      line = line_in_set(1700 + kind);
+      void'(add_request(kind, line));
+      repeat (8) next_cycle();
+      index = model_find(line);
+      check(index >= 0 && mshr[index].ar_seen, "latency: allocation missing");
+      latency_index = index;
+      latency_fill = -1;
+      latency_freed = -1;
+      axi_force_tag = index;
+      axi_force_at = cycle + 1;
+      repeat (12) next_cycle();
+      check(latency_fill == 4, $sformatf(
+            "fill latency: line written %0d cycles after F0, the stages give 4", latency_fill));
+      check(latency_freed == 5, $sformatf(
+            "fill latency: entry freed %0d cycles after F0, the stages give 5", latency_freed));
+      $display("fill latency, %s: written in F0 + %0d, freed in F0 + %0d", kind_name[kind],
+               latency_fill, latency_freed);
+      latency_index = -1;
+      axi_auto = 1'b1;
+    end
+  endtask
+
   // AXI error with mixed targets, the first a partial write
   task automatic directed_error();
     line_addr_t line;
@@ -1114,6 +1158,8 @@ module tb_sfl_mshr;
     directed_realloc();
     $display("phase directed_rate at cycle %0d", cycle);
     directed_rate();
+    $display("phase directed_latency at cycle %0d", cycle);
+    directed_latency();
     $display("phase directed_error at cycle %0d", cycle);
     directed_error();
 
