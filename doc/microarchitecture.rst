@@ -403,8 +403,8 @@ checker compares the registered result with the whole check made in P3 in
 every cycle.
 
 The R FIFO has no bypass, so a beat is at its head no earlier than the cycle
-after its push. Joins therefore stop at least one cycle before the fill
-engine claims the entry and reads its target count, and neither the AXI
+after its push. Joins therefore stop at least one cycle before the MSHR
+table claims the entry and registers its target count, and neither the AXI
 master's head nor a compare against it lies on the path into the tag
 pipeline. The bound checkers of the AXI master and the MSHR file assert this
 order.
@@ -418,14 +418,20 @@ The fill engine has six stages.
    * - Stage
      - Work
    * - F0
-     - R beat at the head of the R FIFO. The entry is claimed in the first
-       cycle its beat is at the head. It was closed at least a cycle earlier,
-       so the target count read here is final. The beat is popped once the
-       fill-response queue has a place for every read target and F1 is free.
+     - R beat at the head of the R FIFO. The MSHR table claims the entry in
+       the first cycle its beat is at the head and registers the fields the
+       walk needs (target and read counts, bypass, set and way). The entry was
+       closed at least a cycle earlier, so these are final. The beat is popped
+       once F1 is free, and the target RAM reads the entry's first target in
+       the same cycle.
    * - F1
-     - target walk, one target RAM read per cycle
+     - target walk, one target per cycle. The walk takes the registered
+       fields from the table in its first cycle. Its first target issues once
+       the fill-response queue has a place for every read target. Each issue
+       loads the RAM output into F2 and reads the next target.
    * - F2
-     - target out of the RAM, write-data buffer read for a write target
+     - target from the register at the RAM output, write-data buffer read for
+       a write target
    * - F3
      - merge of a write target's bytes, or a read response with the line as
        merged so far. A write target frees its write-data buffer entry.
@@ -437,14 +443,14 @@ The fill engine has six stages.
 
 Only after the data array accepts the line is the MSHR freed, so its CAM
 covers the line until the data is in place. Because the engine reserves
-fill-response places before it pops, it never competes with P5 for the
-hit-response queue. A fill with one target walks in one cycle, and the engine
-sustains a fill per cycle. R beats wait in a 4-entry FIFO in the AXI master
+fill-response places before the first target issues, it never competes with
+P5 for the hit-response queue. A fill with one target walks in one cycle, and
+the engine sustains a fill per cycle. R beats wait in a 4-entry FIFO in the AXI master
 while the engine stalls, and RREADY falls when it is full. The FIFO keeps the
 MSHR index of each beat in a copy of its own with the same pushes and pops.
 The head's index then leaves a small multiplexer rather than the one that
-selects the 512-bit line, because it runs on into the claim and the credit
-check of F0.
+selects the 512-bit line, because it runs on into the claim, the table's head
+register and the first target read of F0.
 
 A read miss with no eligible way, or one the predictor bypasses, gets a bypass
 MSHR. It fetches and answers its read targets without installing the line.
@@ -459,8 +465,13 @@ them:
 
 - ``sfl_mshr_table`` holds the entries, the CAMs and the join check. It also
   gives the target place of the P3 command, which is the entry's target count,
-  or zero for an allocation.
-- ``sfl_mshr_targets`` holds the target RAM and its registered write.
+  or zero for an allocation. It claims the head R beat's entry and registers
+  that entry's walk fields, so the fill engine receives one entry rather than
+  all 64.
+- ``sfl_mshr_targets`` holds the target RAM, its registered write and the F2
+  register at its read output. The macro's clock-to-output therefore ends
+  inside the part, and the walk reads each target a cycle before it issues
+  to keep the F2 timing.
 - ``sfl_mshr_read_queue`` holds the AR request queue.
 - ``sfl_fill_engine`` holds F0 to F5.
 
