@@ -41,7 +41,7 @@ module sfl_fill_engine_fv
   logic                             fill_target_read_en_f0;
   target_addr_t                     fill_target_read_addr_f0;
   logic                             fill_target_load_f1;
-  wdb_ref_t                         mshr_ingress_wdb_read;
+  logic                             fill_target_wdb_room_f2;
   wdb_ref_t                         mshr_ingress_wdb_free;
   fill_write_t                      mshr_data_fill;
   logic                             mshr_rsp_fill_push_valid;
@@ -68,7 +68,7 @@ module sfl_fill_engine_fv
       .fill_target_read_addr_f0(fill_target_read_addr_f0),
       .fill_target_load_f1     (fill_target_load_f1),
       .target_fill_data_f2     (target_fill_data_f2),
-      .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
+      .fill_target_wdb_room_f2 (fill_target_wdb_room_f2),
       .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),
       .ingress_wdb_rdata       (ingress_wdb_rdata),
       .mshr_ingress_wdb_free   (mshr_ingress_wdb_free),

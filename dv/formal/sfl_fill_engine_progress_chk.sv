@@ -10,7 +10,7 @@ module sfl_fill_engine_progress_chk
     input logic        rst_n,
     input logic        axi_mshr_read_rsp_valid,
     input logic        mshr_axi_read_rsp_ready,
-    input wdb_ref_t    mshr_ingress_wdb_read,
+    input logic        wdb_read_valid,
     input logic        ingress_mshr_wdb_grant,
     input fill_write_t mshr_data_fill,
     input logic        data_mshr_fill_ready,
@@ -37,7 +37,7 @@ module sfl_fill_engine_progress_chk
   end
 
   assign fair = (!mshr_data_fill.valid || data_mshr_fill_ready) &&
-      (!mshr_ingress_wdb_read.valid || ingress_mshr_wdb_grant) &&
+      (!wdb_read_valid || ingress_mshr_wdb_grant) &&
       (held_q == '0 || rsp_mshr_fill_freed);
   assign head_waits = axi_mshr_read_rsp_valid && !mshr_axi_read_rsp_ready;
 
@@ -63,7 +63,7 @@ bind sfl_fill_engine sfl_fill_engine_progress_chk u_sfl_fill_engine_progress_chk
     .rst_n                   (rst_n),
     .axi_mshr_read_rsp_valid (axi_mshr_read_rsp_valid),
     .mshr_axi_read_rsp_ready (mshr_axi_read_rsp_ready),
-    .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
+    .wdb_read_valid          (slot_wdb_read_f2),
     .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),
     .mshr_data_fill          (mshr_data_fill),
     .data_mshr_fill_ready    (data_mshr_fill_ready),

@@ -15,7 +15,7 @@ module sfl_fill_engine
     output target_addr_t              fill_target_read_addr_f0,
     output logic                      fill_target_load_f1,
     input  mshr_target_t              target_fill_data_f2,
-    output wdb_ref_t                  mshr_ingress_wdb_read,
+    output logic                      fill_target_wdb_room_f2,
     input  logic                      ingress_mshr_wdb_grant,
     input  wdb_data_t                 ingress_wdb_rdata,
     output wdb_ref_t                  mshr_ingress_wdb_free,
@@ -96,6 +96,7 @@ module sfl_fill_engine
   logic        slot_f2_en;
   fill_line_t  beat_f2_q;
   logic        slot_write_f2;
+  logic        slot_wdb_read_f2;
   logic        slot_granted_f2;
   logic        slot_advance_f2;
   logic        slot_ready_f2;
@@ -214,9 +215,11 @@ module sfl_fill_engine
   // that is not last, or F4 is empty. So a grant always moves the slot on.
   assign merge_room_f3 = !merge_f3_q.slot.valid || !merge_f3_q.slot.last || !install_f4_q.valid;
 
-  assign mshr_ingress_wdb_read.valid = slot_write_f2 && merge_room_f3;
-  assign mshr_ingress_wdb_read.index = target_fill_data_f2.wdb_index;
-  assign slot_granted_f2 = mshr_ingress_wdb_read.valid && ingress_mshr_wdb_grant;
+  // The target-list part makes the write-data read from its F2 register and this room, so the
+  // read leaves for ingress without crossing into this part.
+  assign fill_target_wdb_room_f2 = slot_f2_q.valid && merge_room_f3;
+  assign slot_wdb_read_f2 = slot_write_f2 && merge_room_f3;
+  assign slot_granted_f2 = slot_wdb_read_f2 && ingress_mshr_wdb_grant;
 
   assign slot_advance_f2 = slot_write_f2 ? slot_granted_f2 : (slot_f2_q.valid && merge_ready_f3);
   assign slot_ready_f2 = !slot_f2_q.valid || slot_advance_f2;

@@ -13,7 +13,9 @@ module sfl_mshr_targets
     input  logic                     fill_target_read_en_f0,
     input  target_addr_t             fill_target_read_addr_f0,
     input  logic                     fill_target_load_f1,
-    output mshr_target_t             target_fill_data_f2
+    input  logic                     fill_target_wdb_room_f2,
+    output mshr_target_t             target_fill_data_f2,
+    output wdb_ref_t                 mshr_ingress_wdb_read
 );
 
   typedef struct packed {
@@ -76,5 +78,11 @@ module sfl_mshr_targets
   end
 
   assign target_fill_data_f2 = target_f2_q;
+
+  // F2 WRITE-DATA READ
+  // Made here from the register, because ingress answers the read with its grant in the same
+  // cycle.
+  assign mshr_ingress_wdb_read.valid = fill_target_wdb_room_f2 && target_f2_q.is_write;
+  assign mshr_ingress_wdb_read.index = target_f2_q.wdb_index;
 
 endmodule
