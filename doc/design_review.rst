@@ -47,7 +47,8 @@ First review
        8 bytes per cycle at a 120-cycle round trip.
      - miss bandwidth
      - P3 releases the slot unless the request hit. The fill engine takes
-       slots in its own fill-response queue before it pops the R FIFO.
+       slots in its own fill-response queue before the first target of a fill
+       issues (Microarchitecture, MSHRs and fills).
      - ``top/perf_stream_miss`` (30.3 bytes per cycle)
    * - DR-4
      - A read hit in P5 and a single-target fill write the response buffer in

@@ -445,7 +445,23 @@ Only after the data array accepts the line is the MSHR freed, so its CAM
 covers the line until the data is in place. Because the engine reserves
 fill-response places before the first target issues, it never competes with
 P5 for the hit-response queue. A fill with one target walks in one cycle, and
-the engine sustains a fill per cycle. R beats wait in a 4-entry FIFO in the AXI master
+the engine sustains a fill per cycle.
+
+The places are taken in F1 rather than before the pop, because the read count
+reaches the engine from the table's register a cycle after the head. The rule
+keeps what taking them before the pop gave:
+
+- The fill-response queue is never over-committed. Every read of a fill has
+  its place before the fill's first target issues, and responses are pushed
+  only from F3.
+- No deadlock forms. A walk in F1 waits only for the fill-response queue,
+  which the response unit drains to the mesh without waiting on the R FIFO
+  or on any fill.
+- The R channel is held no longer. A beat that waits for places now waits in
+  F1 rather than at the head of the R FIFO, so its FIFO entry is free earlier.
+
+The fill engine proof covers the first two (credits conserved, and the head
+beat popped within 16 cycles in which every output is taken). R beats wait in a 4-entry FIFO in the AXI master
 while the engine stalls, and RREADY falls when it is full. The FIFO keeps the
 MSHR index of each beat in a copy of its own with the same pushes and pops.
 The head's index then leaves a small multiplexer rather than the one that
