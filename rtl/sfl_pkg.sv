@@ -11,6 +11,7 @@ package sfl_pkg;
   localparam int unsigned Sets = 1 << SetBits;
   localparam int unsigned Ways = 16;
   localparam int unsigned WayBits = 4;
+  localparam int unsigned WayGroups = 4;  // data array parts, four ways each
   localparam int unsigned PhysAddrBits = 48;
   localparam int unsigned LineOffsetBits = 6;
   localparam int unsigned LineAddrBits = PhysAddrBits - LineOffsetBits;

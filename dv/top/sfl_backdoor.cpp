@@ -21,6 +21,7 @@ constexpr unsigned kGranuleBits = 64;
 constexpr unsigned kGranuleCheckBits = 8;
 constexpr unsigned kGranuleCodeBits = kGranuleBits + kGranuleCheckBits;
 constexpr unsigned kMacroSetBits = 8;  // data sub-bank depth
+constexpr unsigned kGroupWays = 4;     // data ways per way group
 constexpr unsigned kReuseBits = 7;
 constexpr unsigned kPredCheckBits = 5;
 constexpr unsigned kPredCodeBits = kReuseBits + kPredCheckBits;
@@ -52,11 +53,12 @@ Registry& registry() {
 // Verilator names generate blocks either way, depending on the flow
 bool parse_data_bank(const std::string& path, unsigned* way, unsigned* sub_bank) {
   static const std::regex pattern(
-      R"(u_data_array\.g_way(?:\[|__BRA__)(\d+)(?:\]|__KET__)\.g_sub_bank(?:\[|__BRA__)(\d+)(?:\]|__KET__)\.u_bank\.u_backdoor$)");
+      R"(u_data_array\.g_group(?:\[|__BRA__)(\d+)(?:\]|__KET__)\.g_way(?:\[|__BRA__)(\d+)(?:\]|__KET__)\.)"
+      R"(g_sub_bank(?:\[|__BRA__)(\d+)(?:\]|__KET__)\.u_bank\.u_backdoor$)");
   std::smatch match;
   if (!std::regex_search(path, match, pattern)) return false;
-  *way = unsigned(std::stoul(match[1]));
-  *sub_bank = unsigned(std::stoul(match[2]));
+  *way = unsigned(std::stoul(match[1])) * kGroupWays + unsigned(std::stoul(match[2]));
+  *sub_bank = unsigned(std::stoul(match[3]));
   return true;
 }
 

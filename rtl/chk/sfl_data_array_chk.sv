@@ -7,30 +7,32 @@ module sfl_data_array_chk
 ) (
     // Some fields of the port structs are not checked.
     // verilator lint_off UNUSEDSIGNAL
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 pipe_stall,
-    input data_cmd_t                            pipe_data_cmd_p3,
-    input logic                                 data_pipe_stall_req,
-    input wdb_ref_t                             data_ingress_wdb_read_p4,
-    input wdb_ref_t                             data_ingress_wdb_free_p5,
-    input logic                                 data_rsp_push_valid_p5,
-    input wb_data_t                             data_wbb_data_p5,
-    input fill_write_t                          mshr_data_fill,
-    input logic                                 data_mshr_fill_ready,
-    input err_event_t                           data_err_event,
-    input data_cmd_t                            stage_p4_q,
-    input logic                                 stage_p7_write,
-    input set_t                                 stage_p7_set,
-    input way_t                                 stage_p7_way,
-    input logic        [Ways-1:0][SubBanks-1:0] read_hit_p4,
-    input logic        [Ways-1:0][SubBanks-1:0] write_hit_p7,
-    input logic        [Ways-1:0][SubBanks-1:0] write_hit_held,
-    input logic        [Ways-1:0][SubBanks-1:0] fill_hit,
-    input logic                                 hold_p7,
-    input logic                                 held_write,
-    input set_t                                 held_set,
-    input way_t                                 held_way
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      pipe_stall,
+    input data_cmd_t                                 pipe_data_cmd_p3,
+    input logic                                      data_pipe_stall_req,
+    input wdb_ref_t                                  data_ingress_wdb_read_p4,
+    input wdb_ref_t                                  data_ingress_wdb_free_p5,
+    input logic                                      data_rsp_push_valid_p5,
+    input wb_data_t                                  data_wbb_data_p5,
+    input fill_write_t                               mshr_data_fill,
+    input logic                                      data_mshr_fill_ready,
+    input err_event_t                                data_err_event,
+    input data_cmd_t                                 stage_p4_q,
+    input data_cmd_t                                 stage_p5_q,
+    input logic        [Granules-1:0][WayGroups-1:0] group_select_p5,
+    input logic                                      stage_p7_write,
+    input set_t                                      stage_p7_set,
+    input way_t                                      stage_p7_way,
+    input logic        [    Ways-1:0][ SubBanks-1:0] read_hit_p4,
+    input logic        [    Ways-1:0][ SubBanks-1:0] write_hit_p7,
+    input logic        [    Ways-1:0][ SubBanks-1:0] write_hit_held,
+    input logic        [    Ways-1:0][ SubBanks-1:0] fill_hit,
+    input logic                                      hold_p7,
+    input logic                                      held_write,
+    input set_t                                      held_set,
+    input way_t                                      held_way
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -140,6 +142,38 @@ module sfl_data_array_chk
                    mshr_data_fill.valid && !data_mshr_fill_ready |=> mshr_data_fill.valid)
   else $error("sfl_data_array: fill withdrawn before it was written");
 
+  // P5 SELECTS
+  // Each way group loads its own P5 selects from P4, and they must equal the selects of the
+  // read part's P5 stage in every cycle. The groups are reached by name through the unit that
+  // binds this checker, because a bind connection cannot loop over an instance array.
+  logic [31:0] sub_bank_p5;
+
+  assign sub_bank_p5 = 32'(stage_p5_q.set) >> SubBankSetBits;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   group_select_p5 == {Granules{sfl_data_pkg::group_select_of(
+      stage_p5_q.way
+  )}})
+  else $error("sfl_data_array: P5 group select differs from the P5 way");
+
+  for (genvar g = 0; g < WayGroups; g++) begin : g_group_select
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     sfl_data_array.g_group[g].valid_p5_q == stage_p5_q.valid)
+    else $error("sfl_data_array: way group %0d P5 valid differs from the read part's", g);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     sfl_data_array.g_group[g].way_select_p5_q ==
+                     {Granules{sfl_data_pkg::group_way_select_of(
+        stage_p5_q.way
+    )}})
+    else $error("sfl_data_array: way group %0d P5 way select differs from the P5 way", g);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     sfl_data_array.g_group[g].sub_bank_select_p5_q ==
+                     {sfl_data_pkg::GroupWays{SubBanks'(1) << sub_bank_p5}})
+    else $error("sfl_data_array: way group %0d P5 sub-bank select differs from the P5 set", g);
+  end
+
   // P5 OUTPUTS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
@@ -170,6 +204,8 @@ bind sfl_data_array sfl_data_array_chk #(
     .data_mshr_fill_ready    (data_mshr_fill_ready),
     .data_err_event          (data_err_event),
     .stage_p4_q              (access_read_cmd_p4),
+    .stage_p5_q              (u_read.stage_p5_q),
+    .group_select_p5         (u_read.group_select_p5_q),
     .stage_p7_write          (write_access_stage_p7.write),
     .stage_p7_set            (write_access_stage_p7.set),
     .stage_p7_way            (write_access_stage_p7.way),

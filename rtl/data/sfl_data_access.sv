@@ -19,7 +19,8 @@ module sfl_data_access
     output logic        data_mshr_fill_ready,
 
     // READ AND WRITE STAGES
-    output data_cmd_t   access_read_cmd_p4,
+    output data_cmd_t    access_read_cmd_p4,
+    output read_select_t access_group_read_p4,
     input  bank_write_t write_access_stage_p7,
     input  data_word_t  write_access_word_p7,
 
@@ -59,6 +60,12 @@ module sfl_data_access
   end
 
   assign access_read_cmd_p4 = stage_p4_q;
+
+  always_comb begin
+    access_group_read_p4.valid = stage_p4_q.valid;
+    access_group_read_p4.set   = stage_p4_q.set;
+    access_group_read_p4.way   = stage_p4_q.way;
+  end
 
   always_comb begin
     data_ingress_wdb_read_p4.valid = stage_p4_q.valid && stage_p4_q.use_wdb;

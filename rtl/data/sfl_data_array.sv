@@ -30,22 +30,22 @@ module sfl_data_array
 );
 
   // STAGES
-  data_cmd_t                               access_read_cmd_p4;
-  bank_write_t                             read_write_stage_p6;
-  line_t                                   read_write_line_p6;
-  bank_write_t                             write_access_stage_p7;
-  data_word_t                              write_way_word_p7;
+  data_cmd_t                                  access_read_cmd_p4;
+  read_select_t                               access_group_read_p4;
+  bank_write_t                                read_write_stage_p6;
+  line_t                                      read_write_line_p6;
+  bank_write_t                                write_access_stage_p7;
+  data_word_t                                 write_way_word_p7;
 
   // BANK PORTS
-  bank_select_t   [Ways-1:0][SubBanks-1:0] access_way_select;
-  bank_addr_t                              access_way_addr_p4;
-  bank_addr_t                              access_way_addr_p7;
-  bank_addr_t                              access_way_addr_held;
-  bank_addr_t                              access_way_addr_fill;
-  data_word_t                              access_way_word_held;
-  data_word_t                              access_way_word_fill;
-  sub_bank_mask_t [Ways-1:0]               read_way_sub_bank_select_p5;
-  data_word_t     [Ways-1:0]               way_read_word_p5;
+  bank_select_t [     Ways-1:0][SubBanks-1:0] access_way_select;
+  bank_addr_t                                 access_way_addr_p4;
+  bank_addr_t                                 access_way_addr_p7;
+  bank_addr_t                                 access_way_addr_held;
+  bank_addr_t                                 access_way_addr_fill;
+  data_word_t                                 access_way_word_held;
+  data_word_t                                 access_way_word_fill;
+  data_word_t   [WayGroups-1:0]               group_read_word_p5;
 
   // P4 AND FILL PORT
   sfl_data_access u_access (
@@ -58,6 +58,7 @@ module sfl_data_array
       .mshr_data_fill          (mshr_data_fill),
       .data_mshr_fill_ready    (data_mshr_fill_ready),
       .access_read_cmd_p4      (access_read_cmd_p4),
+      .access_group_read_p4    (access_group_read_p4),
       .write_access_stage_p7   (write_access_stage_p7),
       .write_access_word_p7    (write_way_word_p7),
       .access_way_select       (access_way_select),
@@ -69,39 +70,41 @@ module sfl_data_array
       .access_way_word_fill    (access_way_word_fill)
   );
 
-  // WAYS
-  // The instance array takes a generate-block name, so the testbenches reach every bank for
-  // backdoor access at g_way[w].g_sub_bank[s].u_bank.
-  sfl_data_way g_way[Ways-1:0] (
-      .clk                         (clk),
-      .array_way_select            (access_way_select),
-      .array_way_addr_p4           (access_way_addr_p4),
-      .array_way_addr_p7           (access_way_addr_p7),
-      .array_way_addr_held         (access_way_addr_held),
-      .array_way_addr_fill         (access_way_addr_fill),
-      .array_way_word_p7           (write_way_word_p7),
-      .array_way_word_held         (access_way_word_held),
-      .array_way_word_fill         (access_way_word_fill),
-      .array_way_sub_bank_select_p5(read_way_sub_bank_select_p5),
-      .way_array_word_p5           (way_read_word_p5)
+  // WAY GROUPS
+  // Each instance takes four ways of the bank ports. The instance array takes a generate-block
+  // name, so the testbenches reach every bank for backdoor access at
+  // g_group[g].g_way[w].g_sub_bank[s].u_bank.
+  sfl_data_way_group g_group[WayGroups-1:0] (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pipe_stall            (pipe_stall),
+      .access_group_read_p4  (access_group_read_p4),
+      .access_group_select   (access_way_select),
+      .access_group_addr_p4  (access_way_addr_p4),
+      .access_group_addr_p7  (access_way_addr_p7),
+      .access_group_addr_held(access_way_addr_held),
+      .access_group_addr_fill(access_way_addr_fill),
+      .write_group_word_p7   (write_way_word_p7),
+      .access_group_word_held(access_way_word_held),
+      .access_group_word_fill(access_way_word_fill),
+      .group_read_word_p5    (group_read_word_p5)
   );
 
   // P5
   sfl_data_read u_read (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .pipe_stall                 (pipe_stall),
-      .access_read_cmd_p4         (access_read_cmd_p4),
-      .read_way_sub_bank_select_p5(read_way_sub_bank_select_p5),
-      .way_read_word_p5           (way_read_word_p5),
-      .ingress_wdb_rdata          (ingress_wdb_rdata),
-      .data_ingress_wdb_free_p5   (data_ingress_wdb_free_p5),
-      .data_rsp_push_valid_p5     (data_rsp_push_valid_p5),
-      .data_rsp_push_p5           (data_rsp_push_p5),
-      .data_wbb_data_p5           (data_wbb_data_p5),
-      .data_err_event             (data_err_event),
-      .read_write_stage_p6        (read_write_stage_p6),
-      .read_write_line_p6         (read_write_line_p6)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pipe_stall              (pipe_stall),
+      .access_read_cmd_p4      (access_read_cmd_p4),
+      .group_read_word_p5      (group_read_word_p5),
+      .ingress_wdb_rdata       (ingress_wdb_rdata),
+      .data_ingress_wdb_free_p5(data_ingress_wdb_free_p5),
+      .data_rsp_push_valid_p5  (data_rsp_push_valid_p5),
+      .data_rsp_push_p5        (data_rsp_push_p5),
+      .data_wbb_data_p5        (data_wbb_data_p5),
+      .data_err_event          (data_err_event),
+      .read_write_stage_p6     (read_write_stage_p6),
+      .read_write_line_p6      (read_write_line_p6)
   );
 
   // P6 AND P7

@@ -1,4 +1,4 @@
-// P5 read multiplexer across ways, SECDED decoder, byte merge and outputs of the data array.
+// P5 read multiplexer across way groups, SECDED decoder, byte merge and outputs of the data array.
 module sfl_data_read
   import sfl_pkg::*;
   import sfl_data_pkg::*;
@@ -12,9 +12,8 @@ module sfl_data_read
     // P4 COMMAND
     input data_cmd_t access_read_cmd_p4,
 
-    // WAYS
-    output sub_bank_mask_t [Ways-1:0] read_way_sub_bank_select_p5,
-    input  data_word_t     [Ways-1:0] way_read_word_p5,
+    // WAY GROUPS
+    input data_word_t [WayGroups-1:0] group_read_word_p5,
 
     // WRITE-DATA BUFFER
     input  wdb_data_t ingress_wdb_rdata,
@@ -57,45 +56,36 @@ module sfl_data_read
     else if (stage_p5_d.valid || stage_p5_q.valid) stage_p5_q <= stage_p5_d;
   end
 
-  // P5 ONE-HOT SELECTS
-  // The way and sub-bank are decoded in P4 and registered beside the stage, because a binary
-  // select bit in P5 fans out to every bit of the read multiplexers of all ways. Each way
-  // gets its own sub-bank select and each slice of the word its own way select. The keep
-  // attribute stops synthesis from merging the copies back into one register.
-  localparam int unsigned WaySelectCopies = Granules;
-  localparam int unsigned SliceBits = DataWordBits / WaySelectCopies;
+  // P5 GROUP SELECT
+  // The group is decoded in P4 and registered beside the stage, one copy per slice of the word,
+  // because a binary select bit in P5 would fan out to every bit of the multiplexer. The keep
+  // attribute stops synthesis from merging the copies back into one register. Each way group
+  // registers its own way and sub-bank selects.
+  localparam int unsigned GroupSelectCopies = Granules;
+  localparam int unsigned SliceBits = DataWordBits / GroupSelectCopies;
 
-  way_mask_t      [WaySelectCopies-1:0] way_select_p5_q;
-  way_mask_t                            way_select_p5_d;
-  sub_bank_mask_t [           Ways-1:0] sub_bank_select_p5_q;
-  sub_bank_mask_t                       sub_bank_select_p5_d;
+  group_mask_t [GroupSelectCopies-1:0] group_select_p5_q;
+  group_mask_t                         group_select_p5_d;
 
-  assign way_select_p5_d = way_mask_t'(1) << access_read_cmd_p4.way;
-  assign sub_bank_select_p5_d = sub_bank_mask_t'(1) << sub_bank_of(access_read_cmd_p4.set);
+  assign group_select_p5_d = group_select_of(access_read_cmd_p4.way);
 
-  // Reset to the selects of way 0 and sub-bank 0, which match the reset stage.
+  // Reset to the select of way 0, which matches the reset stage.
   (* keep *)
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      way_select_p5_q      <= {WaySelectCopies{way_mask_t'(1)}};
-      sub_bank_select_p5_q <= {Ways{sub_bank_mask_t'(1)}};
-    end else if (stage_p5_d.valid || stage_p5_q.valid) begin
-      way_select_p5_q      <= {WaySelectCopies{way_select_p5_d}};
-      sub_bank_select_p5_q <= {Ways{sub_bank_select_p5_d}};
+    if (!rst_n) group_select_p5_q <= {GroupSelectCopies{group_mask_t'(1)}};
+    else if (stage_p5_d.valid || stage_p5_q.valid) begin
+      group_select_p5_q <= {GroupSelectCopies{group_select_p5_d}};
     end
   end
 
-  assign read_way_sub_bank_select_p5 = sub_bank_select_p5_q;
-
-  // P5 WAY SELECT
   data_word_t word_p5;
 
   always_comb begin
     word_p5 = '0;
-    for (int unsigned c = 0; c < WaySelectCopies; c++) begin
-      for (int unsigned w = 0; w < Ways; w++) begin
+    for (int unsigned c = 0; c < GroupSelectCopies; c++) begin
+      for (int unsigned g = 0; g < WayGroups; g++) begin
         word_p5[c*SliceBits+:SliceBits] |=
-            way_read_word_p5[w][c*SliceBits+:SliceBits] & {SliceBits{way_select_p5_q[c][w]}};
+            group_read_word_p5[g][c*SliceBits+:SliceBits] & {SliceBits{group_select_p5_q[c][g]}};
       end
     end
   end

@@ -12,8 +12,8 @@ module sfl_data_way
     input  data_word_t                    array_way_word_p7,
     input  data_word_t                    array_way_word_held,
     input  data_word_t                    array_way_word_fill,
-    input  sub_bank_mask_t                array_way_sub_bank_select_p5,
-    output data_word_t                    way_array_word_p5
+    input  sub_bank_mask_t                group_way_sub_bank_select_p5,
+    output data_word_t                    way_group_word_p5
 );
 
   // SUB-BANK RAMS
@@ -51,9 +51,9 @@ module sfl_data_way
 
   // P5 READ SELECT
   always_comb begin
-    way_array_word_p5 = '0;
+    way_group_word_p5 = '0;
     for (int unsigned s = 0; s < SubBanks; s++) begin
-      way_array_word_p5 |= bank_rdata[s] & {DataWordBits{array_way_sub_bank_select_p5[s]}};
+      way_group_word_p5 |= bank_rdata[s] & {DataWordBits{group_way_sub_bank_select_p5[s]}};
     end
   end
 

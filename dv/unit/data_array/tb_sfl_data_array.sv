@@ -20,6 +20,7 @@ module tb_sfl_data_array;
   // Way banks are split into sub-banks of 256 sets by the high set bits.
   localparam int SubBankSets = (Sets < 256) ? Sets : 256;
   localparam int SubBanks = Sets / SubBankSets;
+  localparam int GroupWays = Ways / WayGroups;
   localparam int TbSubBanks = 8;  // sub-banks the bank access below is written for
   localparam int MaxErrors = 20;
 
@@ -136,7 +137,7 @@ module tb_sfl_data_array;
     return way_a == way_b && sub_bank_of(set_a) == sub_bank_of(set_b);
   endfunction
 
-  `define TB_BANK(w, b) u_dut.g_way[w].g_sub_bank[b].u_bank.g_flop.mem
+  `define TB_BANK(w, b) u_dut.g_group[(w)/GroupWays].g_way[(w)%GroupWays].g_sub_bank[b].u_bank.g_flop.mem
   `define TB_READ(w, b) if (way == w && sub_bank == b) return `TB_BANK(w, b) [row];
   `define TB_FLIP(w, b) \
     if (way == w && sub_bank == b) `TB_BANK(w, b) [row] = `TB_BANK(w, b) [row] ^ mask;
