@@ -62,9 +62,9 @@ the package and the common library.
        every step of the next update
    * - Data array
      - ``data``
-     - ``sfl_data_array``, ``sfl_data_access``, ``sfl_data_way``,
-       ``sfl_data_read``, ``sfl_data_write``, ``sfl_data_line_enc``,
-       ``sfl_data_line_dec``
+     - ``sfl_data_array``, ``sfl_data_access``, ``sfl_data_way_group``,
+       ``sfl_data_way``, ``sfl_data_read``, ``sfl_data_write``,
+       ``sfl_data_line_enc``, ``sfl_data_line_dec``
      - P4 to P7, 16 way banks, SECDED per granule, byte merge, poison, the fill
        write port
    * - MSHR file
@@ -791,31 +791,50 @@ flops.
      - flops
      - flops
 
-Each way bank is one ``sfl_data_way``, instantiated 16 times as the instance
-array ``g_way``. It contains the way's sub-bank RAMs with their address and
-write-data selects and the P5 sub-bank read select. ``sfl_data_array`` holds
-only instances and the wires between them, so every part of it can be laid
-out on its own:
+The 16 way banks are laid out in four groups of four ways
+(``sfl_data_way_group``, the instance array ``g_group``). Each way bank is one
+``sfl_data_way`` in its group, the instance array ``g_way``, so way ``w`` is
+``g_group[w / 4].g_way[w % 4]``. A way contains its sub-bank RAMs with their
+address and write-data selects and the P5 sub-bank read select. A group
+selects one of its four words in P5, and the read part selects one of the four
+group words. ``sfl_data_array`` holds only instances and the wires between
+them, so every part of it can be laid out on its own:
 
-- ``sfl_data_access`` holds the P4 register, the bank conflict check with the
-  held write and its word, the fill port with its encoder, and the bank-select
-  decode for every way and sub-bank.
-- ``sfl_data_read`` holds the P5 register, the read multiplexer across ways,
-  the decoder, the byte merge, the response, write-back and error outputs, and
-  the P6 registers of the line to write.
-- ``sfl_data_write`` encodes the P6 line and holds the P7 register, whose word
-  goes to the ways and to the held-write register.
+- ``sfl_data_access`` holds the P4 register, the set and way of the P7 write,
+  the bank conflict check with the held write and its word, the fill port with
+  its encoder, the stall request and the bank-select decode for every way and
+  sub-bank. It sends the P4 read (valid, set and way) to the groups.
+- ``sfl_data_way_group`` holds four ways, its own P5 selects and the select
+  among its four words.
+- ``sfl_data_read`` holds the P5 register, the group select, the decoder, the
+  byte merge, the response, write-back and error outputs, and the P6 registers
+  of the line to write.
+- ``sfl_data_write`` encodes the P6 line into the P7 word, which goes to the
+  ways and to the held-write register.
 
-The P5 way and sub-bank selects are decoded to one-hot in P4 and registered
-in ``sfl_data_read`` beside the P5 stage. They are replicated, one way select
-per 72-bit slice of the word and one sub-bank select per way, and a keep
-attribute on their register block stops synthesis from merging the copies, so
-no select bit fans out across the read multiplexers of every way.
+We group the ways because a boundary that carried all 16 words of 576 bits to
+the read part gave that part more pins than its die edge holds. With the first
+level of the read select inside the groups, the read part takes four words.
 
-Every signal between these three parts leaves a register. Towards the ways,
-the bank selects are decoded in the cycle from the stall, the P7 and held
-writes and the fill port, and the fill address and word come from the fill
-port's inputs.
+The P5 selects are decoded to one-hot in P4 and registered in the part that
+uses them. Each group loads its own way and sub-bank selects and a P5 valid bit
+from the P4 read, with the enable of the read part's P5 stage, as the
+write-back buffer loads its own P1 lookup. The read part registers the group
+select beside its P5 stage. The way and group selects have one copy per 72-bit
+slice of the word and the sub-bank select one copy per way, and a keep
+attribute on each register block stops synthesis from merging the copies, so
+no select bit fans out across a whole multiplexer. The data array checker
+compares every group's copies with the read part's P5 stage in every cycle.
+
+A P5 read therefore starts at macro outputs and flops of its group and crosses
+one part boundary, as one word per group. The P7 write is registered twice
+from P6, its set and way in the access part and its word in the write part,
+so the bank compares and the fill port's ready start at flops of the access
+part. The stall request is one flop, loaded with the next held write or
+starvation stall. Towards the ways, the bank selects are decoded in the cycle
+from the stall, the P7 and held writes and the fill port, and the fill address
+and word come from the fill port's inputs. Every other signal between the
+parts leaves a register.
 
 At S = 11 the data macros take 804,895 um2 by their LEF outlines (33.25 by
 84.0 um for the wide tile, 16.72 by 42.0 um for the narrow one), worked out

@@ -31,6 +31,7 @@ module sfl_data_array_chk
     input logic        [    Ways-1:0][ SubBanks-1:0] fill_hit,
     input logic                                      hold_p7,
     input logic                                      held_write,
+    input logic                                      fill_starve,
     input set_t                                      held_set,
     input way_t                                      held_way
     // verilator lint_on UNUSEDSIGNAL
@@ -119,6 +120,10 @@ module sfl_data_array_chk
                      stage_p4_q.way == stage_p7_way))
   else $error("sfl_data_array: P4 read of the line P7 writes");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   data_pipe_stall_req == (held_write || fill_starve))
+  else $error("sfl_data_array: stall request differs from the held write and the fill stall");
+
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(data_pipe_stall_req))
   else $error("sfl_data_array: unknown stall request");
 
@@ -206,15 +211,16 @@ bind sfl_data_array sfl_data_array_chk #(
     .stage_p4_q              (access_read_cmd_p4),
     .stage_p5_q              (u_read.stage_p5_q),
     .group_select_p5         (u_read.group_select_p5_q),
-    .stage_p7_write          (write_access_stage_p7.write),
-    .stage_p7_set            (write_access_stage_p7.set),
-    .stage_p7_way            (write_access_stage_p7.way),
+    .stage_p7_write          (u_access.stage_p7_q.write),
+    .stage_p7_set            (u_access.stage_p7_q.set),
+    .stage_p7_way            (u_access.stage_p7_q.way),
     .read_hit_p4             (u_access.read_hit_p4),
     .write_hit_p7            (u_access.write_hit_p7),
     .write_hit_held          (u_access.write_hit_held),
     .fill_hit                (u_access.fill_hit),
     .hold_p7                 (u_access.hold_p7),
     .held_write              (u_access.held_q.write),
+    .fill_starve             (u_access.fill_q.starve),
     .held_set                (u_access.held_q.set),
     .held_way                (u_access.held_q.way)
 );

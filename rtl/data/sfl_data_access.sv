@@ -21,7 +21,7 @@ module sfl_data_access
     // READ AND WRITE STAGES
     output data_cmd_t    access_read_cmd_p4,
     output read_select_t access_group_read_p4,
-    input  bank_write_t write_access_stage_p7,
+    input  bank_write_t read_access_stage_p6,
     input  data_word_t  write_access_word_p7,
 
     // WAYS
@@ -43,6 +43,7 @@ module sfl_data_access
 
   // STAGE REGISTERS
   data_cmd_t   stage_p4_q;
+  bank_write_t stage_p7_q;
   bank_write_t held_q;
   bank_write_t held_d;
   data_word_t  word_held_q;
@@ -72,6 +73,14 @@ module sfl_data_access
     data_ingress_wdb_read_p4.index = stage_p4_q.wdb_index;
   end
 
+  // P7 WRITE
+  // The set and way of the P7 write are registered here from P6, as the write part registers
+  // its word, so the bank compares and selects start at flops of this part.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_p7_q <= '0;
+    else if (read_access_stage_p6.write || stage_p7_q.write) stage_p7_q <= read_access_stage_p6;
+  end
+
   // BANK CONFLICT AND FILL STALL
   // A P4 read goes ahead of a P7 write to the same bank, and the write is held for one cycle,
   // in which the pipeline stalls. The stall request then comes from flops only, because the
@@ -85,18 +94,17 @@ module sfl_data_access
   logic  hold_p7;
 
   assign bank_p4 = bank_of(stage_p4_q.set, stage_p4_q.way);
-  assign bank_p7 = bank_of(write_access_stage_p7.set, write_access_stage_p7.way);
+  assign bank_p7 = bank_of(stage_p7_q.set, stage_p7_q.way);
   assign bank_held = bank_of(held_q.set, held_q.way);
   assign bank_fill = bank_of(mshr_data_fill.set, mshr_data_fill.way);
 
-  assign hold_p7 = write_access_stage_p7.write &&
+  assign hold_p7 = stage_p7_q.write &&
                        ((read_now_p4 && bank_p4 == bank_p7) || (held_q.write && bank_held == bank_p7));
-  assign data_pipe_stall_req = held_q.write || fill_q.starve;
 
   always_comb begin
     held_d.write = hold_p7;
-    held_d.set   = write_access_stage_p7.set;
-    held_d.way   = write_access_stage_p7.way;
+    held_d.set   = stage_p7_q.set;
+    held_d.way   = stage_p7_q.way;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -118,7 +126,7 @@ module sfl_data_access
 
   assign fill_p4_busy = stage_p4_q.valid && stage_p4_q.read_line && !fill_q.starve;
   assign fill_blocked = (fill_p4_busy && bank_p4 == bank_fill) ||
-                        (write_access_stage_p7.write && bank_p7 == bank_fill) ||
+                        (stage_p7_q.write && bank_p7 == bank_fill) ||
                         (held_q.write && bank_held == bank_fill);
   assign data_mshr_fill_ready = mshr_data_fill.valid && !fill_blocked;
 
@@ -141,6 +149,21 @@ module sfl_data_access
     else if (mshr_data_fill.valid || fill_q != '0) fill_q <= fill_d;
   end
 
+  // STALL REQUEST
+  // The request is registered whole, as the OR of the next held write and the next starvation
+  // stall, so it leaves this part from one flop.
+  logic stall_req_q;
+  logic stall_req_d;
+
+  assign stall_req_d = hold_p7 || fill_d.starve;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stall_req_q <= 1'b0;
+    else if (stall_req_d || stall_req_q) stall_req_q <= stall_req_d;
+  end
+
+  assign data_pipe_stall_req = stall_req_q;
+
   sfl_data_line_enc u_fill_enc (
       .data  (mshr_data_fill.data),
       .poison(mshr_data_fill.poison),
@@ -154,7 +177,7 @@ module sfl_data_access
   logic [Ways-1:0][SubBanks-1:0] fill_hit;
 
   assign access_way_addr_p4   = bank_addr_t'(stage_p4_q.set);
-  assign access_way_addr_p7   = bank_addr_t'(write_access_stage_p7.set);
+  assign access_way_addr_p7   = bank_addr_t'(stage_p7_q.set);
   assign access_way_addr_held = bank_addr_t'(held_q.set);
   assign access_way_addr_fill = bank_addr_t'(mshr_data_fill.set);
   assign access_way_word_held = word_held_q;
@@ -165,7 +188,7 @@ module sfl_data_access
 
       assign read_hit_p4[w][s] = read_now_p4 && bank_p4 == Bank;
       assign write_hit_held[w][s] = held_q.write && bank_held == Bank;
-      assign write_hit_p7[w][s] = write_access_stage_p7.write && !hold_p7 && bank_p7 == Bank;
+      assign write_hit_p7[w][s] = stage_p7_q.write && !hold_p7 && bank_p7 == Bank;
       assign fill_hit[w][s] = data_mshr_fill_ready && bank_fill == Bank;
 
       // The data selects leave out the late P4 read, which only takes the address.
@@ -174,7 +197,7 @@ module sfl_data_access
         access_way_select[w][s].write_p7   = write_hit_p7[w][s];
         access_way_select[w][s].write_held = write_hit_held[w][s];
         access_way_select[w][s].write_fill = fill_hit[w][s];
-        access_way_select[w][s].data_p7    = write_access_stage_p7.write && bank_p7 == Bank;
+        access_way_select[w][s].data_p7    = stage_p7_q.write && bank_p7 == Bank;
       end
     end
   end

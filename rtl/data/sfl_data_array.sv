@@ -32,9 +32,9 @@ module sfl_data_array
   // STAGES
   data_cmd_t                                  access_read_cmd_p4;
   read_select_t                               access_group_read_p4;
-  bank_write_t                                read_write_stage_p6;
+  bank_write_t                                read_access_stage_p6;
+  logic                                       read_write_valid_p6;
   line_t                                      read_write_line_p6;
-  bank_write_t                                write_access_stage_p7;
   data_word_t                                 write_way_word_p7;
 
   // BANK PORTS
@@ -59,7 +59,7 @@ module sfl_data_array
       .data_mshr_fill_ready    (data_mshr_fill_ready),
       .access_read_cmd_p4      (access_read_cmd_p4),
       .access_group_read_p4    (access_group_read_p4),
-      .write_access_stage_p7   (write_access_stage_p7),
+      .read_access_stage_p6    (read_access_stage_p6),
       .write_access_word_p7    (write_way_word_p7),
       .access_way_select       (access_way_select),
       .access_way_addr_p4      (access_way_addr_p4),
@@ -103,18 +103,17 @@ module sfl_data_array
       .data_rsp_push_p5        (data_rsp_push_p5),
       .data_wbb_data_p5        (data_wbb_data_p5),
       .data_err_event          (data_err_event),
-      .read_write_stage_p6     (read_write_stage_p6),
+      .read_access_stage_p6    (read_access_stage_p6),
+      .read_write_valid_p6     (read_write_valid_p6),
       .read_write_line_p6      (read_write_line_p6)
   );
 
-  // P6 AND P7
+  // P6 ENCODE AND P7 WORD
   sfl_data_write u_write (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .read_write_stage_p6  (read_write_stage_p6),
-      .read_write_line_p6   (read_write_line_p6),
-      .write_access_stage_p7(write_access_stage_p7),
-      .write_way_word_p7    (write_way_word_p7)
+      .clk                (clk),
+      .read_write_valid_p6(read_write_valid_p6),
+      .read_write_line_p6 (read_write_line_p6),
+      .write_way_word_p7  (write_way_word_p7)
   );
 
 endmodule

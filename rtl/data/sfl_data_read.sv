@@ -28,7 +28,8 @@ module sfl_data_read
     output err_event_t data_err_event,
 
     // WRITE STAGE
-    output bank_write_t read_write_stage_p6,
+    output bank_write_t read_access_stage_p6,
+    output logic        read_write_valid_p6,
     output line_t       read_write_line_p6
 );
 
@@ -245,7 +246,8 @@ module sfl_data_read
     if (write_p5) line_p6_q <= line_p6_d;
   end
 
-  assign read_write_stage_p6 = stage_p6_q;
-  assign read_write_line_p6  = line_p6_q;
+  assign read_access_stage_p6 = stage_p6_q;
+  assign read_write_valid_p6  = stage_p6_q.write;
+  assign read_write_line_p6   = line_p6_q;
 
 endmodule
