@@ -84,8 +84,9 @@ export PLACE_DENSITY ?= 0.60
 SFL_MACRO_PLACE_HALO_sfl_wdb = 4 4
 # At 2 um all 4 register files have their pins on a channel or the core edge.
 SFL_MACRO_PLACE_HALO_sfl_mshr_targets = 4 4
-# At 2 um one wide RAM has its pins on the channel to the other.
-SFL_MACRO_PLACE_HALO_sfl_data_way = 4 4
+# A data array way laid out alone at 2 um had one wide RAM with its pins on
+# the channel to the other, and a way group holds four such ways.
+SFL_MACRO_PLACE_HALO_sfl_data_way_group = 4 4
 export MACRO_PLACE_HALO = $(or $(SFL_MACRO_PLACE_HALO_$(SFL_TOP)),2 2)
 export TNS_END_PERCENT = 100
 

@@ -22,8 +22,8 @@ set core_margins {}
 dict set core_margins sfl_fill_engine 55
 # Its 2,573 pins outnumber the 1,764 slots of the default margin.
 dict set core_margins sfl_data_access 20
-# Its 11,661 pins outnumber the 3,004 slots of the default margin.
-dict set core_margins sfl_data_read 135
+# Its 4,734 pins fill 78% of the 6,044 slots that this margin gives.
+dict set core_margins sfl_data_read 43
 # Its 4,672 pins outnumber the 4,352 slots of the default margin.
 dict set core_margins sfl_mshr_table 18
 if { [dict exists $core_margins $design] && [[$block getDieArea] dx] == 0 } {

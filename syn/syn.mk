@@ -152,7 +152,7 @@ pnr-budgets: syn-tools
 # the unit's budgets, in a block of constraint.sdc per unit.
 SFL_PARTS_sfl_mshr = sfl_mshr_table sfl_fill_engine sfl_mshr_targets sfl_mshr_read_queue
 SFL_PARTS_sfl_ingress = sfl_req_table sfl_req_store sfl_ingress_issue sfl_maint_lock sfl_wdb sfl_ingress_mesh
-SFL_PARTS_sfl_data_array = sfl_data_way sfl_data_access sfl_data_read sfl_data_write
+SFL_PARTS_sfl_data_array = sfl_data_way_group sfl_data_access sfl_data_read sfl_data_write
 SFL_PARTS_sfl_axi_master = sfl_axi_reader sfl_axi_writer
 PNR_PARENT ?= sfl_mshr
 PNR_PARTS ?= $(SFL_PARTS_$(PNR_PARENT))
