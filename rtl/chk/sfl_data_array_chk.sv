@@ -7,30 +7,33 @@ module sfl_data_array_chk
 ) (
     // Some fields of the port structs are not checked.
     // verilator lint_off UNUSEDSIGNAL
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 pipe_stall,
-    input data_cmd_t                            pipe_data_cmd_p3,
-    input logic                                 data_pipe_stall_req,
-    input wdb_ref_t                             data_ingress_wdb_read_p4,
-    input wdb_ref_t                             data_ingress_wdb_free_p5,
-    input logic                                 data_rsp_push_valid_p5,
-    input wb_data_t                             data_wbb_data_p5,
-    input fill_write_t                          mshr_data_fill,
-    input logic                                 data_mshr_fill_ready,
-    input err_event_t                           data_err_event,
-    input data_cmd_t                            stage_p4_q,
-    input logic                                 stage_p7_write,
-    input set_t                                 stage_p7_set,
-    input way_t                                 stage_p7_way,
-    input logic        [Ways-1:0][SubBanks-1:0] read_hit_p4,
-    input logic        [Ways-1:0][SubBanks-1:0] write_hit_p7,
-    input logic        [Ways-1:0][SubBanks-1:0] write_hit_held,
-    input logic        [Ways-1:0][SubBanks-1:0] fill_hit,
-    input logic                                 hold_p7,
-    input logic                                 held_write,
-    input set_t                                 held_set,
-    input way_t                                 held_way
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      pipe_stall,
+    input data_cmd_t                                 pipe_data_cmd_p3,
+    input logic                                      data_pipe_stall_req,
+    input wdb_ref_t                                  data_ingress_wdb_read_p4,
+    input wdb_ref_t                                  data_ingress_wdb_free_p5,
+    input logic                                      data_rsp_push_valid_p5,
+    input wb_data_t                                  data_wbb_data_p5,
+    input fill_write_t                               mshr_data_fill,
+    input logic                                      data_mshr_fill_ready,
+    input err_event_t                                data_err_event,
+    input data_cmd_t                                 stage_p4_q,
+    input data_cmd_t                                 stage_p5_q,
+    input logic        [Granules-1:0][WayGroups-1:0] group_select_p5,
+    input logic                                      stage_p7_write,
+    input set_t                                      stage_p7_set,
+    input way_t                                      stage_p7_way,
+    input logic        [    Ways-1:0][ SubBanks-1:0] read_hit_p4,
+    input logic        [    Ways-1:0][ SubBanks-1:0] write_hit_p7,
+    input logic        [    Ways-1:0][ SubBanks-1:0] write_hit_held,
+    input logic        [    Ways-1:0][ SubBanks-1:0] fill_hit,
+    input logic                                      hold_p7,
+    input logic                                      held_write,
+    input logic                                      fill_starve,
+    input set_t                                      held_set,
+    input way_t                                      held_way
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -117,6 +120,10 @@ module sfl_data_array_chk
                      stage_p4_q.way == stage_p7_way))
   else $error("sfl_data_array: P4 read of the line P7 writes");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   data_pipe_stall_req == (held_write || fill_starve))
+  else $error("sfl_data_array: stall request differs from the held write and the fill stall");
+
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(data_pipe_stall_req))
   else $error("sfl_data_array: unknown stall request");
 
@@ -139,6 +146,38 @@ module sfl_data_array_chk
   assert property (@(posedge clk) disable iff (!rst_n)
                    mshr_data_fill.valid && !data_mshr_fill_ready |=> mshr_data_fill.valid)
   else $error("sfl_data_array: fill withdrawn before it was written");
+
+  // P5 SELECTS
+  // Each way group loads its own P5 selects from P4, and they must equal the selects of the
+  // read part's P5 stage in every cycle. The groups are reached by name through the unit that
+  // binds this checker, because a bind connection cannot loop over an instance array.
+  logic [31:0] sub_bank_p5;
+
+  assign sub_bank_p5 = 32'(stage_p5_q.set) >> SubBankSetBits;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   group_select_p5 == {Granules{sfl_data_pkg::group_select_of(
+      stage_p5_q.way
+  )}})
+  else $error("sfl_data_array: P5 group select differs from the P5 way");
+
+  for (genvar g = 0; g < WayGroups; g++) begin : g_group_select
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     sfl_data_array.g_group[g].valid_p5_q == stage_p5_q.valid)
+    else $error("sfl_data_array: way group %0d P5 valid differs from the read part's", g);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     sfl_data_array.g_group[g].way_select_p5_q ==
+                     {Granules{sfl_data_pkg::group_way_select_of(
+        stage_p5_q.way
+    )}})
+    else $error("sfl_data_array: way group %0d P5 way select differs from the P5 way", g);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     sfl_data_array.g_group[g].sub_bank_select_p5_q ==
+                     {sfl_data_pkg::GroupWays{SubBanks'(1) << sub_bank_p5}})
+    else $error("sfl_data_array: way group %0d P5 sub-bank select differs from the P5 set", g);
+  end
 
   // P5 OUTPUTS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -170,15 +209,18 @@ bind sfl_data_array sfl_data_array_chk #(
     .data_mshr_fill_ready    (data_mshr_fill_ready),
     .data_err_event          (data_err_event),
     .stage_p4_q              (access_read_cmd_p4),
-    .stage_p7_write          (write_access_stage_p7.write),
-    .stage_p7_set            (write_access_stage_p7.set),
-    .stage_p7_way            (write_access_stage_p7.way),
+    .stage_p5_q              (u_read.stage_p5_q),
+    .group_select_p5         (u_read.group_select_p5_q),
+    .stage_p7_write          (u_access.stage_p7_q.write),
+    .stage_p7_set            (u_access.stage_p7_q.set),
+    .stage_p7_way            (u_access.stage_p7_q.way),
     .read_hit_p4             (u_access.read_hit_p4),
     .write_hit_p7            (u_access.write_hit_p7),
     .write_hit_held          (u_access.write_hit_held),
     .fill_hit                (u_access.fill_hit),
     .hold_p7                 (u_access.hold_p7),
     .held_write              (u_access.held_q.write),
+    .fill_starve             (u_access.fill_q.starve),
     .held_set                (u_access.held_q.set),
     .held_way                (u_access.held_q.way)
 );
