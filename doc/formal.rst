@@ -248,7 +248,8 @@ host. The CPU times of every task are under Running.
        index agree with the idle entries. A join is offered only to a pending
        entry of the same line with a free target place that the fill engine
        does not claim in that cycle. A released entry is idle in the next
-       cycle.
+       cycle. The fields registered for the fill engine's first walk cycle
+       are those of the entry at the head of the R FIFO a cycle earlier.
      - smtbmc bitwuzla, 1-induction
      - proved
      - 111 s
@@ -322,10 +323,11 @@ host. The CPU times of every task are under Running.
      - The R beat at the head of the fill engine is popped within 16
        consecutive cycles in which every output of the engine is taken.
        Fill-response credits are conserved (free, owed to reads not yet
-       pushed, and held by the queue add up to 8).
+       pushed, and held by the queue add up to 8). A walk takes its credits
+       as its first target issues.
      - smtbmc bitwuzla, 18-induction
      - proved
-     - 28 s
+     - 129 s on a loaded host
    * - ``sfl_maint``, full size
      - During a clean's drain the engine waits for exactly the tracker entries
        that were live in the last walk cycle and have not been freed since. The
@@ -455,9 +457,9 @@ The assumptions are the unit contract and nothing more, except where noted.
   entry, line and write flag, which the checker holds for P3 from the check
   made in P2. No command comes in a cycle the pipe stalls, and none names the
   line of a valid P2 check (the set interlock). The checker proves the
-  registered result equal to the whole check made in P3. The fill engine claims on the head R beat of a
-  pending entry, as ``sfl_fill_engine`` does, the head names a pending or
-  draining entry, the walk ends only on a draining entry and the release only
+  registered result equal to the whole check made in P3. The table itself
+  claims the entry of the head R beat while it is pending, the head names a
+  pending or draining entry that is closed to joins, the walk ends only on a draining entry and the release only
   on a writing one. For the induction the allocation is gated by the
   any-free level in place of the free count. The count task proves the two
   equal for every depth, with the line rule dropped.
@@ -514,8 +516,9 @@ stated:
   drain assertion is not proved (induction fails, result UNKNOWN). A BMC
   cannot reach a drain, because the initialization sweep alone takes more than
   2,048 cycles.
-* ``sfl_fill_engine`` popping only when the free credits exceed the head's
-  read count: the wait bound fails at step 17.
+* ``sfl_fill_engine`` issuing a walk's first target only when the free
+  credits exceed its read count: the wait bound is not proved (induction
+  fails, result UNKNOWN).
 
 The induction of the MSHR free count was run the same way:
 
