@@ -584,7 +584,17 @@ package sfl_pkg;
     logic        is_write;  // a bypass MSHR takes no writing target
   } mshr_check_t;
 
+  // Each flag holds while both free counts exceed its floor. The floors are those of the P3
+  // decision, with the maintenance keep of a mesh request and one entry left to a starved request.
   typedef struct packed {
+    logic keep_reserve;  // above the keep plus one
+    logic keep;          // above the keep
+    logic reserve;       // above one
+    logic any;           // above zero
+  } wb_ready_t;
+
+  typedef struct packed {
+    wb_ready_t            ready;          // compares of the counts, registered with them
     logic [WbBits:0]      wb_free;        // free write-back entries
     logic [TrackerBits:0] tracker_free;   // free tracker entries
     wb_index_t            wb_index;       // lowest free write-back entry

@@ -127,6 +127,20 @@ module sfl_wbb_life_chk
   assign queued = shadow_q.filled & ~slot_onehot;
   assign queue_full = queue_count == (WbBits + 1)'(WbEntries);
 
+  // READY FLAGS
+  wb_ready_t ready_expect;
+
+  always_comb begin
+    ready_expect.any = wbb_pipe_free.wb_free >= (WbBits + 1)'(1) &&
+        wbb_pipe_free.tracker_free >= (TrackerBits + 1)'(1);
+    ready_expect.reserve = wbb_pipe_free.wb_free >= (WbBits + 1)'(2) &&
+        wbb_pipe_free.tracker_free >= (TrackerBits + 1)'(2);
+    ready_expect.keep = wbb_pipe_free.wb_free >= (WbBits + 1)'(MaintWbKeep + 1) &&
+        wbb_pipe_free.tracker_free >= (TrackerBits + 1)'(MaintTrackerKeep + 1);
+    ready_expect.keep_reserve = wbb_pipe_free.wb_free >= (WbBits + 1)'(MaintWbKeep + 2) &&
+        wbb_pipe_free.tracker_free >= (TrackerBits + 1)'(MaintTrackerKeep + 2);
+  end
+
   // COUNT TREES
   sfl_count_tree #(
       .N        (WbEntries),
@@ -216,7 +230,8 @@ module sfl_wbb_life_chk
   // induction over time. The tracker task assumes their rules, and the count task those of all
   // five. Every task but the count task allocates while an entry of each kind is idle, which the
   // count task shows to be the same as both free counts being non-zero. Counts and busy bits are
-  // registers, so an allocation cannot change whether they agree in its own cycle.
+  // registers, so an allocation cannot change whether they agree in its own cycle. The count task
+  // also shows each ready flag to be the compare of both counts against its floor.
   logic offer_ok;
   logic queue_ok;
   logic entries_ok;
@@ -277,6 +292,7 @@ module sfl_wbb_life_chk
   always_comb if (rst_n) assert (wbb_pipe_free.tracker_free == tracker_zeros);
   always_comb if (rst_n) assert (wb_tree_ok && wbb_pipe_free.wb_free == wb_tree_count);
   always_comb if (rst_n) assert (tracker_tree_ok && wbb_pipe_free.tracker_free == tracker_tree_count);
+  always_comb if (rst_n) assert (wbb_pipe_free.ready == ready_expect);
   always_comb if (rst_n) assume (offer_ok && queue_ok && entries_ok && slots_ok);
   always_comb
     if (rst_n) assume (!pipe_wbb_alloc_p3.valid || !wbb_tracker_busy[pipe_wbb_alloc_p3.tracker]);

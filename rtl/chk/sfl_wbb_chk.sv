@@ -251,6 +251,24 @@ module sfl_wbb_chk
       wbb_any_free == (wbb_pipe_free.wb_free != '0 && wbb_pipe_free.tracker_free != '0))
   else $error("sfl_wbb: any-free level disagrees with the counts");
 
+  wb_ready_t ready_expect;
+  int        wb_count;
+  int        tracker_count;
+
+  assign wb_count = int'(wbb_pipe_free.wb_free);
+  assign tracker_count = int'(wbb_pipe_free.tracker_free);
+
+  always_comb begin
+    ready_expect.any = wb_count >= 1 && tracker_count >= 1;
+    ready_expect.reserve = wb_count >= 2 && tracker_count >= 2;
+    ready_expect.keep = wb_count >= MaintWbKeep + 1 && tracker_count >= MaintTrackerKeep + 1;
+    ready_expect.keep_reserve = wb_count >= MaintWbKeep + 2 &&
+        tracker_count >= MaintTrackerKeep + 2;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) wbb_pipe_free.ready == ready_expect)
+  else $error("sfl_wbb: ready flags disagree with the counts");
+
   // LOOKUP
   assert property (@(posedge clk) disable iff (!rst_n) !pipe_stall |=> lookup_p1 == $past(
       pipe_wbb_lookup_p0

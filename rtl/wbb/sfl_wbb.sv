@@ -72,6 +72,7 @@ module sfl_wbb
   } wb_write_t;
 
   localparam wbb_free_t FreeReset = '{
+      ready: '1,
       wb_free: (WbBits + 1)'(WbEntries),
       tracker_free: (TrackerBits + 1)'(TrackerEntries),
       wb_index: '0,
@@ -85,6 +86,18 @@ module sfl_wbb
       if (free[i]) index = wb_index_t'(i);
     end
     return index;
+  endfunction
+
+  function automatic wb_ready_t ready_of(logic [WbBits:0] wb_free,
+                                         logic [TrackerBits:0] tracker_free);
+    wb_ready_t ready;
+    ready.any = wb_free != '0 && tracker_free != '0;
+    ready.reserve = wb_free > (WbBits + 1)'(1) && tracker_free > (TrackerBits + 1)'(1);
+    ready.keep = wb_free > (WbBits + 1)'(MaintWbKeep) &&
+        tracker_free > (TrackerBits + 1)'(MaintTrackerKeep);
+    ready.keep_reserve = wb_free > (WbBits + 1)'(MaintWbKeep + 1) &&
+        tracker_free > (TrackerBits + 1)'(MaintTrackerKeep + 1);
+    return ready;
   endfunction
 
   function automatic tracker_index_t lowest_tracker(tracker_vector_t free);
@@ -196,14 +209,18 @@ module sfl_wbb
 
   // FREE COUNTS AND LOWEST FREE ENTRIES
   // P3 always takes the offered lowest index, so both candidates for the next
-  // one are built ahead of the late allocate strobe.
+  // one are built ahead of the late allocate strobe. The same holds for the
+  // counts and their compares, which are registered here so that the P3
+  // decision selects a flag instead of comparing counts.
   wbb_free_t free_q;
   wbb_free_t free_d;
   logic free_en;
-  logic any_free_q;
-  logic any_free_d;
   wb_vector_t wb_free_now;
   tracker_vector_t tracker_free_now;
+  logic [WbBits:0] wb_free_kept;
+  logic [WbBits:0] wb_free_taken;
+  logic [TrackerBits:0] tracker_free_kept;
+  logic [TrackerBits:0] tracker_free_taken;
 
   always_comb begin
     for (int i = 0; i < WbEntries; i++) begin
@@ -213,35 +230,37 @@ module sfl_wbb
 
   assign tracker_free_now = ~tracker_q.live | tracker_release;
 
+  assign wb_free_kept = free_q.wb_free + (WbBits + 1)'(send_done);
+  assign wb_free_taken = wb_free_kept - (WbBits + 1)'(1);
+  assign tracker_free_kept = free_q.tracker_free + (TrackerBits + 1)'(write_rsp);
+  assign tracker_free_taken = tracker_free_kept - (TrackerBits + 1)'(1);
+
   always_comb begin
-    free_d.wb_free = free_q.wb_free - (WbBits + 1)'(alloc) + (WbBits + 1)'(send_done);
-    free_d.tracker_free = free_q.tracker_free - (TrackerBits + 1)'(alloc) +
-        (TrackerBits + 1)'(write_rsp);
     if (alloc) begin
+      free_d.wb_free = wb_free_taken;
+      free_d.tracker_free = tracker_free_taken;
+      free_d.ready = ready_of(wb_free_taken, tracker_free_taken);
       free_d.wb_index = lowest_wb(wb_free_now & ~(wb_vector_t'(1) << free_q.wb_index));
       free_d.tracker_index =
           lowest_tracker(tracker_free_now & ~(tracker_vector_t'(1) << free_q.tracker_index));
     end else begin
+      free_d.wb_free = wb_free_kept;
+      free_d.tracker_free = tracker_free_kept;
+      free_d.ready = ready_of(wb_free_kept, tracker_free_kept);
       free_d.wb_index = lowest_wb(wb_free_now);
       free_d.tracker_index = lowest_tracker(tracker_free_now);
     end
-    any_free_d = free_d.wb_free != '0 && free_d.tracker_free != '0;
   end
 
   assign free_en = alloc || send_done || write_rsp;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_q     <= FreeReset;
-      any_free_q <= 1'b1;
-    end else if (free_en) begin
-      free_q     <= free_d;
-      any_free_q <= any_free_d;
-    end
+    if (!rst_n) free_q <= FreeReset;
+    else if (free_en) free_q <= free_d;
   end
 
   assign wbb_pipe_free = free_q;
-  assign wbb_any_free  = any_free_q;
+  assign wbb_any_free  = free_q.ready.any;
 
   // INPUT REGISTER
   // The write data is registered here because the data RAM macros lie at the die edges, too far

@@ -103,6 +103,7 @@ module tb_sfl_wbb;
   int frees;
   int lookup_hits;
   int full_cycles;
+  int split_ready_cycles;  // some ready flags set and some clear
   longint last_phase_cycles;
 
   // weights in percent, changed per phase
@@ -201,7 +202,17 @@ module tb_sfl_wbb;
     if (tracker_free > 0 && int'(wbb_pipe_free.tracker_index) != lowest_free_tracker())
       fail("offered tracker entry mismatch");
     if (wbb_any_free !== (wb_free > 0 && tracker_free > 0)) fail("any-free level mismatch");
+    if (wbb_pipe_free.ready.any !== (wb_free > 0 && tracker_free > 0))
+      fail("ready flag above zero mismatch");
+    if (wbb_pipe_free.ready.reserve !== (wb_free > 1 && tracker_free > 1))
+      fail("ready flag above one mismatch");
+    if (wbb_pipe_free.ready.keep !== (wb_free > MaintWbKeep && tracker_free > MaintTrackerKeep))
+      fail("ready flag above the keep mismatch");
+    if (wbb_pipe_free.ready.keep_reserve !==
+        (wb_free > MaintWbKeep + 1 && tracker_free > MaintTrackerKeep + 1))
+      fail("ready flag above the keep plus one mismatch");
     if (wb_free == 0 || tracker_free == 0) full_cycles++;
+    if (wbb_pipe_free.ready != '0 && wbb_pipe_free.ready != '1) split_ready_cycles++;
   endfunction
 
   // DRIVE INPUTS FOR ONE CYCLE
@@ -541,6 +552,7 @@ module tb_sfl_wbb;
     frees = 0;
     lookup_hits = 0;
     full_cycles = 0;
+    split_ready_cycles = 0;
     allocs_left = 0;
     directed = 1'b0;
     trial = 0;
@@ -619,14 +631,16 @@ module tb_sfl_wbb;
     in_reset = 1'b0;
     run_phase("after reset", AllocsPerPhase);
 
-    if (errors == 0 && checks > 0 && lookup_hits > 0 && stalled_hits > 0 && full_cycles > 0) begin
+    if (errors == 0 && checks > 0 && lookup_hits > 0 && stalled_hits > 0 && full_cycles > 0 &&
+        split_ready_cycles > 0) begin
       $display(
           "PASS tb_sfl_wbb: %0d checks, %0d write-backs, %0d lookup hits (%0d stalled), %0d full cycles",
           checks, sends, lookup_hits, stalled_hits, full_cycles);
+      $display("%0d cycles with the ready flags split", split_ready_cycles);
       $finish;
     end else begin
-      $fatal(1, "FAIL tb_sfl_wbb: %0d errors in %0d checks (%0d hits, %0d stalled, %0d full cycles)",
-             errors, checks, lookup_hits, stalled_hits, full_cycles);
+      $fatal(1, {"FAIL tb_sfl_wbb: %0d errors in %0d checks (%0d hits, %0d stalled, ",
+                 "%0d full cycles, %0d split ready)"}, errors, checks, lookup_hits, stalled_hits, full_cycles, split_ready_cycles);
     end
   end
 
