@@ -165,6 +165,19 @@ module sfl_tag_pipe_fv
   always_comb
     assume (!(tracker_b_valid && pipe_wbb_alloc_p3.valid &&
       pipe_wbb_alloc_p3.tracker == tracker_b_index));
+  // The free counts are left free, and the ready flags are their compares (wbb proof, count task).
+  always_comb
+    assume (wbb_pipe_free.ready.any == (wbb_pipe_free.wb_free >= (WbBits + 1)'(1) &&
+                                        wbb_pipe_free.tracker_free >= (TrackerBits + 1)'(1)) &&
+            wbb_pipe_free.ready.reserve == (wbb_pipe_free.wb_free >= (WbBits + 1)'(2) &&
+                                            wbb_pipe_free.tracker_free >= (TrackerBits + 1)'(2)) &&
+            wbb_pipe_free.ready.keep ==
+            (wbb_pipe_free.wb_free >= (WbBits + 1)'(MaintWbKeep + 1) &&
+             wbb_pipe_free.tracker_free >= (TrackerBits + 1)'(MaintTrackerKeep + 1)) &&
+            wbb_pipe_free.ready.keep_reserve ==
+            (wbb_pipe_free.wb_free >= (WbBits + 1)'(MaintWbKeep + 2) &&
+             wbb_pipe_free.tracker_free >= (TrackerBits + 1)'(MaintTrackerKeep + 2)));
+
   // The tracker compares its own copy of the P1 op, which equals the op in P1.
   always_comb
     assume (!(u_dut.mesh_known_p1 && u_dut.op_p1.req.addr == watch && tracker_live_q != '0) ||

@@ -9,12 +9,12 @@ module sfl_tag_commit
     input stage_p3_t stage_p3,
     input logic commit_fire_p3,  // P3 holds an op and the pipe moves
     input victim_result_t victim_pipe_result_p3,
+    input wbb_free_t wbb_pipe_free,  // flags and lowest free entries only
     // verilator lint_on UNUSEDSIGNAL
     input freed_seen_t freed_seen_p3,
     input logic mshr_pipe_join_ok_p3,
     input mshr_index_t mshr_pipe_free_index,
     input logic [MshrBits:0] mshr_pipe_free_count,
-    input wbb_free_t wbb_pipe_free,
     input logic maint_busy_p3,
     input logic slot_available_p3,  // a hit-response slot can be reserved now
     input starve_state_t starve_state,
@@ -105,22 +105,22 @@ module sfl_tag_commit
   assign maint_word = s2.word[maint_way];
 
   // RESOURCES
-  logic                 mshr_short_resv;
-  logic                 wb_short_resv;
-  logic [     WbBits:0] wb_floor;
-  logic [TrackerBits:0] tracker_floor;
-  logic                 mshr_ok;
-  logic                 wb_ok;
+  // The write-back buffer registers its free counts against each floor, which selects a flag here.
+  logic      mshr_short_resv;
+  logic      wb_short_resv;
+  logic      wb_keep;
+  wb_ready_t wb_ready;
+  logic      mshr_ok;
+  logic      wb_ok;
 
   assign mshr_short_resv = starve_state.mshr.valid &&
                            !(mesh && op.entry == starve_state.mshr.entry);
   assign wb_short_resv = starve_state.wb.valid && !(mesh && op.entry == starve_state.wb.entry);
-  assign wb_floor = ((mesh && maint_busy_p3) ? (WbBits + 1)'(MaintWbKeep) : '0) +
-                    (WbBits + 1)'(wb_short_resv);
-  assign tracker_floor = ((mesh && maint_busy_p3) ? (TrackerBits + 1)'(MaintTrackerKeep) : '0) +
-                         (TrackerBits + 1)'(wb_short_resv);
+  assign wb_keep = mesh && maint_busy_p3;
+  assign wb_ready = wbb_pipe_free.ready;
   assign mshr_ok = mshr_pipe_free_count > (MshrBits + 1)'(mshr_short_resv);
-  assign wb_ok = (wbb_pipe_free.wb_free > wb_floor) && (wbb_pipe_free.tracker_free > tracker_floor);
+  assign wb_ok = wb_keep ? (wb_short_resv ? wb_ready.keep_reserve : wb_ready.keep) :
+                 (wb_short_resv ? wb_ready.reserve : wb_ready.any);
 
   // DECISION
   logic              done;
@@ -187,7 +187,7 @@ module sfl_tag_commit
     repl_onehot = prep.hit_onehot;
     occ_inc = 1'b0;
     occ_dec = 1'b0;
-    occ_dec_part = victim_part;
+    occ_dec_part = maint ? maint_word.partition : victim_part;
     miss = 1'b0;
     opcode_error = 1'b0;
     found = 1'b0;
@@ -341,10 +341,7 @@ module sfl_tag_commit
                 to_writeback = 1'b1;
               end
               target_write = op.maint.invalidate || need_wb;
-              if (op.maint.invalidate) begin
-                occ_dec = 1'b1;
-                occ_dec_part = maint_word.partition;
-              end
+              occ_dec = op.maint.invalidate;
             end
           end
         end
@@ -480,6 +477,8 @@ module sfl_tag_commit
   end
 
   // COUNTERS
+  // The decrement's partition does not wait for the resource checks, because a receiver reads it
+  // only with its valid bit.
   always_comb begin
     pipe_part_update_p3 = '0;
     pipe_part_update_p3.inc_valid = commit_fire_p3 && occ_inc;

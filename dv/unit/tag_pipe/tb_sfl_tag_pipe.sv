@@ -311,6 +311,12 @@ module tb_sfl_tag_pipe
     end
     for (int i = 0; i < UsableWbs; i++) if (!wb_busy[i]) wbb_pipe_free.wb_free++;
     for (int i = 0; i < UsableTrackers; i++) if (!tracker_busy[i]) wbb_pipe_free.tracker_free++;
+    wbb_pipe_free.ready.any = wbb_pipe_free.wb_free >= 1 && wbb_pipe_free.tracker_free >= 1;
+    wbb_pipe_free.ready.reserve = wbb_pipe_free.wb_free >= 2 && wbb_pipe_free.tracker_free >= 2;
+    wbb_pipe_free.ready.keep = wbb_pipe_free.wb_free >= MaintWbKeep + 1 &&
+        wbb_pipe_free.tracker_free >= MaintTrackerKeep + 1;
+    wbb_pipe_free.ready.keep_reserve = wbb_pipe_free.wb_free >= MaintWbKeep + 2 &&
+        wbb_pipe_free.tracker_free >= MaintTrackerKeep + 2;
   end
 
   // RESPONSE UNIT
