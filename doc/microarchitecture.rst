@@ -485,6 +485,34 @@ Requests for a line in the tracker retry until its B. This also keeps two
 writes of one line off AXI together. While maintenance has work, 8 tracker
 entries and 4 write-back entries are kept for it.
 
+The P3 decision takes a write-back entry and a tracker entry only while both
+free counts exceed a floor. The floor is 0, or 1 while another entry holds the
+starvation hold, and a mesh request adds the maintenance keep while
+maintenance has work. The write-back buffer registers one flag per floor
+beside its counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Flag
+     - Set while both counts exceed
+   * - ``any``
+     - 0
+   * - ``reserve``
+     - 1
+   * - ``keep``
+     - 4 write-back and 8 tracker entries
+   * - ``keep_reserve``
+     - 5 write-back and 9 tracker entries
+
+The flags are computed from the next counts, which include the reservation
+and the releases of the same cycle. Both candidates are built ahead of the
+reservation strobe, which selects last. P3 then selects a flag by its floor
+and compares no count, which keeps the count compares off the path from the
+buffer to the partition update. The any-free wake-up level is the ``any``
+flag.
+
 The AXI master hands each read and each write a free ID from its own pool and
 keeps the MSHR or tracker index and the line address in an ID table. Each
 channel's pool, its in-flight lookup and its ID table form one
@@ -602,7 +630,9 @@ reads the masks and quotas from the active configuration. Occupancy changes
 only in P3, where one operation moves at most one line from the victim's owner
 to the new owner, or removes one. The P2 eligibility logic takes the quota
 flags with that change forwarded, selecting the registered compare of each
-partition by the step the update gives it.
+partition by the step the update gives it. The update's partitions are formed
+ahead of the resource checks, and only its valid bits wait for the decision,
+so a receiver reads each partition only with its valid bit.
 
 Eligibility follows the interface rules exactly. The two that need care are
 that minimum-quota protection holds only inside the owner's current mask, and
