@@ -148,7 +148,7 @@ module sfl_tag_commit
   repl_kind_e        repl_kind;
   way_mask_t         repl_onehot;
   logic              occ_inc;
-  logic              occ_dec;
+  logic              maint_dec;
   part_t             occ_dec_part;
   logic              miss;
   logic              opcode_error;
@@ -157,6 +157,11 @@ module sfl_tag_commit
   logic              starve_wb;
   logic              need_mshr;
   logic              need_wb;
+
+  // The counter updates of a miss are formed apart from the decision chain, from the resource
+  // checks alone.
+  assign miss = install_ready && (!need_mshr || mshr_ok) && (!need_wb || wb_ok);
+  assign occ_inc = miss && victim_alloc;
 
   always_comb begin
     done = 1'b0;
@@ -185,10 +190,8 @@ module sfl_tag_commit
     install_need_mshr = 1'b0;
     repl_kind = REPL_NONE;
     repl_onehot = prep.hit_onehot;
-    occ_inc = 1'b0;
-    occ_dec = 1'b0;
+    maint_dec = 1'b0;
     occ_dec_part = maint ? maint_word.partition : victim_part;
-    miss = 1'b0;
     opcode_error = 1'b0;
     found = 1'b0;
     starve_mshr = 1'b0;
@@ -267,15 +270,12 @@ module sfl_tag_commit
           starve_wb = op.oldest;
         end else begin
           done = 1'b1;
-          miss = 1'b1;
           mshr_alloc = need_mshr;
           mshr_bypass = kind.read && !victim_alloc;
           respond = is_write;
           if (victim_alloc) begin
             // INSTALL IN THE VICTIM WAY
             data_way = victim_way;
-            occ_inc  = 1'b1;
-            occ_dec  = victim_counted;
             if (victim_dirty) begin
               wb_take = 1'b1;
               wb_addr = line_from_tag(victim_tag, s1.set);
@@ -341,7 +341,7 @@ module sfl_tag_commit
                 to_writeback = 1'b1;
               end
               target_write = op.maint.invalidate || need_wb;
-              occ_dec = op.maint.invalidate;
+              maint_dec = op.maint.invalidate;
             end
           end
         end
@@ -483,7 +483,7 @@ module sfl_tag_commit
     pipe_part_update_p3 = '0;
     pipe_part_update_p3.inc_valid = commit_fire_p3 && occ_inc;
     pipe_part_update_p3.inc_part = s2.part;
-    pipe_part_update_p3.dec_valid = commit_fire_p3 && occ_dec;
+    pipe_part_update_p3.dec_valid = commit_fire_p3 && ((occ_inc && victim_counted) || maint_dec);
     pipe_part_update_p3.dec_part = occ_dec_part;
     pipe_part_update_p3.dec2_valid = commit_fire_p3 && err.ue_any && ue_word.valid;
     pipe_part_update_p3.dec2_part = ue_word.partition;
