@@ -631,8 +631,11 @@ only in P3, where one operation moves at most one line from the victim's owner
 to the new owner, or removes one. The P2 eligibility logic takes the quota
 flags with that change forwarded, selecting the registered compare of each
 partition by the step the update gives it. The update's partitions are formed
-ahead of the resource checks, and only its valid bits wait for the decision,
-so a receiver reads each partition only with its valid bit.
+ahead of the resource checks, so a receiver reads each partition only with its
+valid bit. The valid bits do not wait for the rest of the decision. A miss is
+the install condition gated by the MSHR and write-back checks alone, the
+increment is a miss with an allocating victim, and the decrement is that
+increment with a counted victim or an invalidating maintenance operation.
 
 Eligibility follows the interface rules exactly. The two that need care are
 that minimum-quota protection holds only inside the owner's current mask, and
