@@ -1,4 +1,4 @@
-// Formal harness of sfl_ingress_issue: a request table of a few entries with free readiness.
+// Formal harness of sfl_ingress_issue: a request table of a few entries with free readiness and the lock's slot share.
 module sfl_ingress_issue_fv
   import sfl_pkg::*;
 #(
@@ -13,8 +13,8 @@ module sfl_ingress_issue_fv
     input logic                        outcome_valid,
     input req_index_t                  outcome_index,
     input logic                        outcome_retry,
-    input logic                        lock_issue_maint_ready,
-    input logic                        lock_issue_maint_first,
+    input logic                        maint_ready,
+    input logic                        maint_first,
     input maint_op_t                   maint_ingress_op
 );
 
@@ -23,17 +23,21 @@ module sfl_ingress_issue_fv
     logic [ReqEntries-1:0] in_flight;  // picked, no outcome yet
   } table_t;
 
-  logic                        rst_n;
-  logic                        start_q = 1'b1;
-  table_t                      table_q;
-  logic       [ReqEntries-1:0] table_issue_ready;
-  logic       [ReqEntries-1:0] table_issue_free;
-  logic       [ReqEntries-1:0] issue_table_pick;
-  logic       [ReqEntries-1:0] outcome_onehot;
-  logic       [ReqEntries-1:0] in_use;
-  req_index_t                  issue_table_read_entry;
-  logic                        ingress_maint_op_taken;
-  pipe_op_t                    ingress_pipe_op_p0;
+  logic                      rst_n;
+  logic                      start_q = 1'b1;
+  table_t                    table_q;
+  logic     [ReqEntries-1:0] table_issue_ready;
+  logic     [ReqEntries-1:0] table_issue_free;
+  logic     [ReqEntries-1:0] issue_table_pick;
+  logic     [ReqEntries-1:0] pick;
+  logic                      pick_enable;
+  logic                      table_any;
+  logic                      last_maint_q;
+  logic                      lock_issue_maint_wins;
+  logic     [ReqEntries-1:0] outcome_onehot;
+  logic     [ReqEntries-1:0] in_use;
+  logic                      ingress_maint_op_taken;
+  pipe_op_t                  issue_pipe_op_p0;
 
   // RESET IN THE FIRST CYCLE
   always_ff @(posedge clk) start_q <= 1'b0;
@@ -46,6 +50,8 @@ module sfl_ingress_issue_fv
   assign outcome_onehot = outcome_valid ? (ReqEntries'(1) << outcome_index) : '0;
   assign table_issue_free = outcome_retry ? '0 : outcome_onehot;
   assign table_issue_ready = ready_free & table_q.live & ~table_q.in_flight;
+  assign pick_enable = !pipe_stall && !pipe_ingress_hold;
+  assign pick = pick_enable ? issue_table_pick : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -53,13 +59,26 @@ module sfl_ingress_issue_fv
     end else begin
       table_q.live <= (table_q.live & ~table_issue_free) |
           (accept ? (ReqEntries'(1) << accept_index) : '0);
-      table_q.in_flight <= (table_q.in_flight & ~outcome_onehot) | issue_table_pick;
+      table_q.in_flight <= (table_q.in_flight & ~outcome_onehot) | pick;
     end
   end
 
   always_comb assume (!accept || (in_use[accept_index] && !table_q.live[accept_index]));
   always_comb assume (!outcome_valid || table_q.in_flight[outcome_index]);
-  always_comb assume (!(lock_issue_maint_ready && lock_issue_maint_first));
+  always_comb assume (!(maint_ready && maint_first));
+
+  // SLOT SHARE
+  // The rule of sfl_maint_lock: a held operation wins unless it took the previous slot and a
+  // request is ready, and a first-cycle operation goes only into a slot no request wants.
+  assign table_any = table_issue_ready != '0;
+  assign lock_issue_maint_wins = maint_ready && !last_maint_q;
+  assign ingress_maint_op_taken = pick_enable &&
+      ((maint_ready && (!table_any || !last_maint_q)) || (maint_first && !table_any));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_maint_q <= 1'b0;
+    else if (pick_enable) last_maint_q <= ingress_maint_op_taken;
+  end
 
   // AGE ORDER
   // Induction helpers: both age matrices hold the live entries, in a strict order among the entries
@@ -82,8 +101,7 @@ module sfl_ingress_issue_fv
   always_comb if (rst_n) assert ((table_q.live & ~in_use) == '0);
   always_comb
     if (rst_n)
-      assert (!u_dut.u_sfl_ingress_issue_progress_chk.slot_q.maint_over_ready ||
-              u_dut.state_q.last_maint);
+      assert (!u_dut.u_sfl_ingress_issue_progress_chk.slot_q.maint_over_ready || last_maint_q);
   always_comb if (rst_n) assert ((table_q.in_flight & ~table_q.live) == '0);
   always_comb
     if (rst_n && table_q.live[watch])
@@ -121,13 +139,10 @@ module sfl_ingress_issue_fv
       .table_issue_valid         (table_q.live),
       .table_issue_free          (table_issue_free),
       .issue_table_pick          (issue_table_pick),
-      .issue_table_read_entry    (issue_table_read_entry),
-      .table_issue_read_req      ('0),
-      .lock_issue_maint_ready    (lock_issue_maint_ready),
-      .lock_issue_maint_first    (lock_issue_maint_first),
+      .lock_issue_maint_wins     (lock_issue_maint_wins),
+      .lock_issue_maint_taken    (ingress_maint_op_taken),
       .maint_ingress_op          (maint_ingress_op),
-      .ingress_maint_op_taken    (ingress_maint_op_taken),
-      .ingress_pipe_op_p0        (ingress_pipe_op_p0)
+      .issue_pipe_op_p0          (issue_pipe_op_p0)
   );
 
 endmodule

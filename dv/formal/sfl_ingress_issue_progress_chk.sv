@@ -11,7 +11,7 @@ module sfl_ingress_issue_progress_chk
     input logic       [ReqEntries-1:0] table_issue_valid,
     input logic       [ReqEntries-1:0] table_issue_ready,
     input logic       [ReqEntries-1:0] table_issue_free,
-    input logic       [ReqEntries-1:0] issue_table_pick,
+    input logic       [ReqEntries-1:0] issue_table_pick_raw,        // before the stall and hold
     input logic                        ingress_maint_op_taken
 );
 
@@ -33,12 +33,14 @@ module sfl_ingress_issue_progress_chk
     logic maint_over_ready;  // last enabled slot went to maintenance with an entry ready
   } slot_t;
 
-  logic  pick_enable;
-  logic  table_any;
-  slot_t slot_q;
+  logic          pick_enable;
+  logic          table_any;
+  logic  [N-1:0] issue_table_pick;
+  slot_t         slot_q;
 
   assign pick_enable = !pipe_stall && !pipe_ingress_hold;
-  assign table_any   = table_issue_ready != '0;
+  assign issue_table_pick = pick_enable ? issue_table_pick_raw : '0;
+  assign table_any = table_issue_ready != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,6 +185,6 @@ bind sfl_ingress_issue sfl_ingress_issue_progress_chk u_sfl_ingress_issue_progre
     .table_issue_valid         (table_issue_valid),
     .table_issue_ready         (table_issue_ready),
     .table_issue_free          (table_issue_free),
-    .issue_table_pick          (issue_table_pick),
-    .ingress_maint_op_taken    (ingress_maint_op_taken)
+    .issue_table_pick_raw      (issue_table_pick),
+    .ingress_maint_op_taken    (lock_issue_maint_taken)
 );

@@ -10,8 +10,9 @@ module sfl_ingress_order_chk
     input req_index_t                    table_accept_index,
     input line_addr_t                    mesh_req_addr,
     input logic         [ReqEntries-1:0] table_valid,
-    input logic         [ReqEntries-1:0] issue_pick,
+    input logic         [ReqEntries-1:0] issue_pick_raw,          // before the stall and hold
     input logic                          pipe_stall,
+    input logic                          pipe_ingress_hold,
     input pipe_op_t                      ingress_pipe_op_p0,
     input req_outcome_t                  pipe_ingress_outcome_p3
 );
@@ -43,6 +44,9 @@ module sfl_ingress_order_chk
   slot_t        [Stages-1:0] window;
   logic                      sets_distinct;
   logic                      p0_addr_ok;
+  logic         [     N-1:0] issue_pick;
+
+  assign issue_pick = (pipe_stall || pipe_ingress_hold) ? '0 : issue_pick_raw;
 
   // SHADOW TABLE
   // An outcome takes effect in the table one cycle after P3.
@@ -152,8 +156,9 @@ bind sfl_ingress sfl_ingress_order_chk u_sfl_ingress_order_chk (
     .table_accept_index     (table_accept_index),
     .mesh_req_addr          (mesh_req_addr),
     .table_valid            (table_valid),
-    .issue_pick             (issue_pick),
+    .issue_pick_raw         (issue_pick),
     .pipe_stall             (pipe_stall),
+    .pipe_ingress_hold      (pipe_ingress_hold),
     .ingress_pipe_op_p0     (ingress_pipe_op_p0),
     .pipe_ingress_outcome_p3(pipe_ingress_outcome_p3)
 );

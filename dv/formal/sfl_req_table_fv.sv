@@ -4,6 +4,8 @@ module sfl_req_table_fv
 (
     input logic                          clk,
     input logic                          maint_ingress_init_done,
+    input logic                          pipe_stall,
+    input logic                          pipe_ingress_hold,
     input logic                          ingress_table_accept,
     input mesh_req_t                     ingress_table_req,
     input logic                          ingress_table_accept_data,
@@ -12,7 +14,6 @@ module sfl_req_table_fv
     input wdb_index_t                    ingress_table_pair_wdb,
     input logic         [ReqEntries-1:0] issue_table_pick,
     input logic         [ReqEntries-1:0] lock_table_block,
-    input req_index_t                    issue_table_read_entry,
     input req_outcome_t                  pipe_ingress_outcome_p3,
     input wake_t                         wake
 );
@@ -22,12 +23,14 @@ module sfl_req_table_fv
   logic                        table_ingress_space;
   req_index_t                  table_ingress_accept_index;
   logic       [ReqEntries-1:0] table_issue_ready;
+  logic                        table_lock_any_ready;
+  logic       [ReqEntries-1:0] pick;  // the pick after the stall and hold
   logic       [ReqEntries-1:0] table_issue_valid;
   logic       [ReqEntries-1:0] table_issue_free;
   logic       [ReqEntries-1:0] table_lock_in_flight;
   set_t       [ReqEntries-1:0] table_lock_set;
   logic       [ReqEntries-1:0] store_table_line_hit;
-  mesh_req_t                   store_issue_read_req;
+  mesh_req_t                   store_pipe_req_p0;
   logic                        table_credit_free;
   logic       [ReqEntries-1:0] picked_q;  // picked, no outcome yet
   logic       [ReqEntries-1:0] flight_q;  // picked, outcome not yet applied
@@ -43,6 +46,8 @@ module sfl_req_table_fv
       .clk                       (clk),
       .rst_n                     (rst_n),
       .maint_ingress_init_done   (maint_ingress_init_done),
+      .pipe_stall                (pipe_stall),
+      .pipe_ingress_hold         (pipe_ingress_hold),
       .ingress_table_accept      (ingress_table_accept),
       .ingress_table_req         (ingress_table_req),
       .ingress_table_accept_data (ingress_table_accept_data),
@@ -54,6 +59,7 @@ module sfl_req_table_fv
       .issue_table_pick          (issue_table_pick),
       .lock_table_block          (lock_table_block),
       .table_issue_ready         (table_issue_ready),
+      .table_lock_any_ready      (table_lock_any_ready),
       .table_issue_valid         (table_issue_valid),
       .table_issue_free          (table_issue_free),
       .table_lock_in_flight      (table_lock_in_flight),
@@ -65,6 +71,9 @@ module sfl_req_table_fv
 
   sfl_req_store u_store (
       .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pipe_stall              (pipe_stall),
+      .pipe_ingress_hold       (pipe_ingress_hold),
       .ingress_store_accept    (ingress_table_accept),
       .ingress_store_req       (ingress_table_req),
       .table_store_accept_index(table_ingress_accept_index),
@@ -72,12 +81,13 @@ module sfl_req_table_fv
       .ingress_store_pair      (ingress_table_pair),
       .ingress_store_pair_entry(ingress_table_pair_entry),
       .ingress_store_pair_wdb  (ingress_table_pair_wdb),
-      .issue_store_read_entry  (issue_table_read_entry),
-      .store_issue_read_req    (store_issue_read_req)
+      .issue_store_pick        (issue_table_pick),
+      .store_pipe_req_p0       (store_pipe_req_p0)
   );
 
   // ISSUE AND OUTCOME
   // The table takes an entry out of flight in the cycle after its outcome.
+  assign pick = (pipe_stall || pipe_ingress_hold) ? '0 : issue_table_pick;
   assign outcome_onehot = pipe_ingress_outcome_p3.valid ?
       (ReqEntries'(1) << pipe_ingress_outcome_p3.entry) : '0;
 
@@ -87,8 +97,8 @@ module sfl_req_table_fv
       flight_q <= '0;
       outcome_last_q <= '0;
     end else begin
-      picked_q <= (picked_q & ~outcome_onehot) | issue_table_pick;
-      flight_q <= (flight_q & ~outcome_last_q) | issue_table_pick;
+      picked_q <= (picked_q & ~outcome_onehot) | pick;
+      flight_q <= (flight_q & ~outcome_last_q) | pick;
       outcome_last_q <= outcome_onehot;
     end
   end
@@ -113,6 +123,7 @@ module sfl_req_table_fv
       assert (outcome_last_q == (u_dut.outcome_q.result.valid ?
                                           (ReqEntries'(1) << u_dut.outcome_q.result.entry) : '0));
   always_comb if (rst_n) assert ((u_dut.picked_q & ~picked_q) == '0);
+  always_comb if (rst_n) assert ((u_dut.picked_q & outcome_last_q) == '0);
 
   // STORED LINES
   // The store's line of every live entry is the checker's, which makes its line order inductive.

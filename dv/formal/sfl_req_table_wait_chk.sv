@@ -16,6 +16,7 @@ module sfl_req_table_wait_chk
     input logic                                              ingress_table_pair,
     input req_index_t                                        ingress_table_pair_entry,
     input logic         [ReqEntries-1:0]                     issue_table_pick,
+    input logic         [ReqEntries-1:0]                     table_picked,
     input logic         [ReqEntries-1:0]                     lock_table_block,
     input logic         [ReqEntries-1:0]                     table_issue_ready,
     input logic         [ReqEntries-1:0]                     table_issue_valid,
@@ -167,7 +168,9 @@ module sfl_req_table_wait_chk
 
   // TABLE AGAINST THE SHADOW
   // Each entry's sleep, write data and line order match the shadow, and its same-set row holds
-  // exactly the other live entries of its set. These make the ready rule inductive.
+  // exactly the other live entries of its set. These make the ready rule inductive. The table
+  // enters a pick into its entry one cycle late, so the in-flight bit is read with the pick
+  // register.
   table_entry_t [N-1:0] entry;
   logic         [N-1:0] entry_wait_ok;
   logic         [N-1:0] entry_line_ok;
@@ -178,7 +181,7 @@ module sfl_req_table_wait_chk
   always_comb begin
     for (int i = 0; i < N; i++) begin
       entry[i] = table_entry_t'(table_entries[i]);
-      in_flight[i] = entry[i].in_flight;
+      in_flight[i] = entry[i].in_flight || table_picked[i];
       entry_wait_ok[i] = entry[i].waiting == wait_q[i].asleep &&
           entry[i].data_ready == wait_q[i].has_data &&
           (!wait_q[i].asleep || (entry[i].wait_kind == wait_q[i].wait_kind &&
@@ -242,7 +245,8 @@ bind sfl_req_table sfl_req_table_wait_chk #(
     .table_ingress_accept_index(table_ingress_accept_index),
     .ingress_table_pair        (ingress_table_pair),
     .ingress_table_pair_entry  (ingress_table_pair_entry),
-    .issue_table_pick          (issue_table_pick),
+    .issue_table_pick          (picked_d),
+    .table_picked              (picked_q),
     .lock_table_block          (lock_table_block),
     .table_issue_ready         (table_issue_ready),
     .table_issue_valid         (table_issue_valid),

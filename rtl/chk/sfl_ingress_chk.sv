@@ -19,7 +19,13 @@ module sfl_ingress_chk
     input logic                          pending_push,
     input logic         [ReqEntries-1:0] table_valid,
     input logic         [ReqEntries-1:0] table_ready,
-    input logic         [ReqEntries-1:0] issue_pick,
+    input logic         [ReqEntries-1:0] issue_pick_raw,            // before the stall and hold
+    input logic         [ReqEntries-1:0] table_picked,
+    input logic         [ReqEntries-1:0] lock_picked,
+    input logic         [ReqEntries-1:0] lock_block,
+    input logic         [ReqEntries-1:0] lock_block_stages,
+    input logic                          store_read_valid,
+    input req_index_t                    store_read_entry,
     input logic                          maint_ingress_op_valid,
     input maint_op_t                     maint_ingress_op,
     input logic                          ingress_maint_op_taken,
@@ -61,6 +67,16 @@ module sfl_ingress_chk
   logic  [CountBits-1:0] wdata_held_q;
   logic  [CountBits-1:0] fill_wait_q;
   logic                  sets_distinct;
+  logic  [        N-1:0] issue_pick;
+  logic  [        N-1:0] issue_pick_q;
+
+  // PICK AS THE GRANT TAKES IT
+  assign issue_pick = (pipe_stall || pipe_ingress_hold) ? '0 : issue_pick_raw;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issue_pick_q <= '0;
+    else issue_pick_q <= issue_pick;
+  end
 
   // MODEL OF THE WINDOW FROM P0 TO P3
   always_comb begin
@@ -193,6 +209,19 @@ module sfl_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n) sets_distinct)
   else $error("sfl_ingress: two operations of one set between pick and P3");
 
+  // COPIES OF THE PICK AND THE BLOCK
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_picked == issue_pick_q && lock_picked == issue_pick_q)
+  else $error("sfl_ingress: a copy of the pick register differs from the grant");
+
+  assert property (@(posedge clk) disable iff (!rst_n) lock_block == lock_block_stages)
+  else $error("sfl_ingress: registered lock block differs from the operations in flight");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_read_valid == (ingress_pipe_op_p0.valid && !ingress_pipe_op_p0.is_maint)
+      && (!store_read_valid || store_read_entry == ingress_pipe_op_p0.entry))
+  else $error("sfl_ingress: the store's copy of the grant differs from the grant");
+
   // MAINTENANCE HANDSHAKE (assumed of the engine)
   assert property (@(posedge clk) disable iff (!rst_n)
       maint_ingress_op_valid && !ingress_maint_op_taken
@@ -293,7 +322,13 @@ bind sfl_ingress sfl_ingress_chk u_sfl_ingress_chk (
     .pending_push            (u_mesh.pending_push),
     .table_valid             (table_valid),
     .table_ready             (table_ready),
-    .issue_pick              (issue_pick),
+    .issue_pick_raw          (issue_pick),
+    .table_picked            (u_table.picked_q),
+    .lock_picked             (u_lock.share_q.picked),
+    .lock_block              (lock_block),
+    .lock_block_stages       (u_lock.stage_block),
+    .store_read_valid        (u_store.read_q.valid),
+    .store_read_entry        (u_store.read_q.entry),
     .maint_ingress_op_valid  (maint_ingress_op_valid),
     .maint_ingress_op        (maint_ingress_op),
     .ingress_maint_op_taken  (ingress_maint_op_taken),

@@ -57,15 +57,15 @@ module sfl_ingress
   req_index_t                  table_pair_entry;
   logic                        table_credit_free;
   logic       [         N-1:0] table_ready;
+  logic                        table_any_ready;
   logic       [         N-1:0] table_valid;
   logic       [         N-1:0] table_free;
   logic       [         N-1:0] table_in_flight;
   set_t       [         N-1:0] table_set;
-  mesh_req_t                   store_read_req;
+  mesh_req_t                   store_req_p0;
+  pipe_op_t                    issue_op_p0;
   logic       [         N-1:0] issue_pick;
-  req_index_t                  issue_read_entry;
-  logic                        lock_maint_ready;
-  logic                        lock_maint_first;
+  logic                        lock_maint_wins;
   logic       [         N-1:0] lock_block;
 
   // write data
@@ -121,6 +121,8 @@ module sfl_ingress
       .clk                       (clk),
       .rst_n                     (rst_n),
       .maint_ingress_init_done   (maint_ingress_init_done),
+      .pipe_stall                (pipe_stall),
+      .pipe_ingress_hold         (pipe_ingress_hold),
       .ingress_table_accept      (req_accept),
       .ingress_table_req         (req_new),
       .ingress_table_accept_data (flit_bypass),
@@ -132,6 +134,7 @@ module sfl_ingress
       .issue_table_pick          (issue_pick),
       .lock_table_block          (lock_block),
       .table_issue_ready         (table_ready),
+      .table_lock_any_ready      (table_any_ready),
       .table_issue_valid         (table_valid),
       .table_issue_free          (table_free),
       .table_lock_in_flight      (table_in_flight),
@@ -144,6 +147,9 @@ module sfl_ingress
   // REQUEST STORE
   sfl_req_store u_store (
       .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pipe_stall              (pipe_stall),
+      .pipe_ingress_hold       (pipe_ingress_hold),
       .ingress_store_accept    (req_accept),
       .ingress_store_req       (req_new),
       .table_store_accept_index(table_accept_index),
@@ -151,24 +157,25 @@ module sfl_ingress
       .ingress_store_pair      (table_pair),
       .ingress_store_pair_entry(table_pair_entry),
       .ingress_store_pair_wdb  (wdb_store_index),
-      .issue_store_read_entry  (issue_read_entry),
-      .store_issue_read_req    (store_read_req)
+      .issue_store_pick        (issue_pick),
+      .store_pipe_req_p0       (store_req_p0)
   );
 
-  // MAINTENANCE SET INTERLOCK
+  // MAINTENANCE SET INTERLOCK AND SLOT SHARE
   sfl_maint_lock u_lock (
       .clk                       (clk),
       .rst_n                     (rst_n),
       .pipe_stall                (pipe_stall),
+      .pipe_ingress_hold         (pipe_ingress_hold),
       .maint_ingress_op_valid    (maint_ingress_op_valid),
       .maint_ingress_op          (maint_ingress_op),
-      .issue_lock_maint_pick     (ingress_maint_op_taken),
-      .lock_issue_maint_ready    (lock_maint_ready),
-      .lock_issue_maint_first    (lock_maint_first),
+      .ingress_maint_op_taken    (ingress_maint_op_taken),
+      .lock_issue_maint_wins     (lock_maint_wins),
       .ingress_table_accept      (req_accept),
       .table_ingress_accept_index(table_accept_index),
       .ingress_lock_accept_set   (req_new_set),
       .issue_lock_pick           (issue_pick),
+      .table_lock_any_ready      (table_any_ready),
       .table_issue_valid         (table_valid),
       .table_lock_in_flight      (table_in_flight),
       .table_lock_set            (table_set),
@@ -187,14 +194,18 @@ module sfl_ingress
       .table_issue_valid         (table_valid),
       .table_issue_free          (table_free),
       .issue_table_pick          (issue_pick),
-      .issue_table_read_entry    (issue_read_entry),
-      .table_issue_read_req      (store_read_req),
-      .lock_issue_maint_ready    (lock_maint_ready),
-      .lock_issue_maint_first    (lock_maint_first),
+      .lock_issue_maint_wins     (lock_maint_wins),
+      .lock_issue_maint_taken    (ingress_maint_op_taken),
       .maint_ingress_op          (maint_ingress_op),
-      .ingress_maint_op_taken    (ingress_maint_op_taken),
-      .ingress_pipe_op_p0        (ingress_pipe_op_p0)
+      .issue_pipe_op_p0          (issue_op_p0)
   );
+
+  // P0 OPERATION
+  // The store drives the request field and the issue slot every other field.
+  always_comb begin
+    ingress_pipe_op_p0 = issue_op_p0;
+    ingress_pipe_op_p0.req = store_req_p0;
+  end
 
   // WRITE-DATA BUFFER
   sfl_wdb u_wdb (

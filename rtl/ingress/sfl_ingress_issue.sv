@@ -1,4 +1,4 @@
-// Issue slot: oldest-ready pick, maintenance share and the registered grant read out at P0.
+// Issue slot: oldest-ready pick and the registered grant read out at P0.
 module sfl_ingress_issue
   import sfl_pkg::*;
 (
@@ -12,16 +12,13 @@ module sfl_ingress_issue
     input  logic       [ReqEntries-1:0] table_issue_ready,
     input  logic       [ReqEntries-1:0] table_issue_valid,
     input  logic       [ReqEntries-1:0] table_issue_free,
-    output logic       [ReqEntries-1:0] issue_table_pick,
-    output req_index_t                  issue_table_read_entry,
-    input  mesh_req_t                   table_issue_read_req,
+    output logic       [ReqEntries-1:0] issue_table_pick,            // before the stall and hold
     // MAINTENANCE
-    input  logic                        lock_issue_maint_ready,
-    input  logic                        lock_issue_maint_first,
+    input  logic                        lock_issue_maint_wins,
+    input  logic                        lock_issue_maint_taken,
     input  maint_op_t                   maint_ingress_op,
-    output logic                        ingress_maint_op_taken,
-    // P0
-    output pipe_op_t                    ingress_pipe_op_p0
+    // P0, WITHOUT THE REQUEST READ FROM THE STORE
+    output pipe_op_t                    issue_pipe_op_p0
 );
 
   localparam int unsigned N = ReqEntries;
@@ -31,22 +28,14 @@ module sfl_ingress_issue
     logic       is_maint;
     req_index_t entry;
     logic       oldest;
-    maint_op_t  maint;
+    maint_op_t  maint;     // loaded on every advance, used when is_maint
   } grant_t;
 
-  typedef struct packed {
-    grant_t grant;       // the P0 register
-    logic   last_maint;  // the previous slot went to maintenance
-  } state_t;
-
-  state_t             state_q;
-  state_t             state_d;
-  logic               state_en;
+  grant_t             grant_q;
+  grant_t             grant_d;
+  logic               grant_en;
   logic               pick_enable;
-  logic               table_any;
-  logic               take_maint;
-  logic               take_held;
-  logic               take_first;
+  logic               pick_valid;
   logic       [N-1:0] ready_oldest;
   logic       [N-1:0] table_oldest;
   logic       [N-1:0] pick_onehot;
@@ -86,14 +75,11 @@ module sfl_ingress_issue
   );
 
   // PICK
-  // Maintenance wins unless it took the previous slot and a request is ready. An operation in its
-  // first cycle goes only into a slot no request wants, so the pick does not wait for its compare.
+  // The pick leaves before the stall and the hold, which arrive late. The table, the store and the
+  // lock each apply them to their own copy of the pick.
   assign pick_enable = !pipe_stall && !pipe_ingress_hold;
-  assign table_any   = table_issue_ready != '0;
-  assign take_held   = lock_issue_maint_ready && (!table_any || !state_q.last_maint);
-  assign take_first  = lock_issue_maint_first && !table_any;
-  assign take_maint  = pick_enable && (take_held || take_first);
-  assign pick_onehot = (pick_enable && !take_held) ? ready_oldest : '0;
+  assign pick_onehot = lock_issue_maint_wins ? '0 : ready_oldest;
+  assign pick_valid  = pick_enable && (pick_onehot != '0);
 
   always_comb begin
     pick_index = '0;
@@ -104,44 +90,38 @@ module sfl_ingress_issue
 
   // GRANT REGISTER
   always_comb begin
-    state_d = state_q;
-    state_d.grant = '0;
-    if (take_maint) begin
-      state_d.grant.valid = 1'b1;
-      state_d.grant.is_maint = 1'b1;
-      state_d.grant.maint = maint_ingress_op;
-    end else if (pick_onehot != '0) begin
-      state_d.grant.valid  = 1'b1;
-      state_d.grant.entry  = pick_index;
-      state_d.grant.oldest = (pick_onehot & table_oldest) != '0;
+    grant_d = '0;
+    grant_d.maint = maint_ingress_op;
+    if (lock_issue_maint_taken) begin
+      grant_d.valid = 1'b1;
+      grant_d.is_maint = 1'b1;
+    end else if (pick_valid) begin
+      grant_d.valid  = 1'b1;
+      grant_d.entry  = pick_index;
+      grant_d.oldest = (pick_onehot & table_oldest) != '0;
     end
-    if (pick_enable) state_d.last_maint = take_maint;
   end
 
-  assign state_en = !pipe_stall;
+  assign grant_en = !pipe_stall;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) state_q <= '0;
-    else if (state_en) state_q <= state_d;
+    if (!rst_n) grant_q <= '0;
+    else if (grant_en) grant_q <= grant_d;
   end
 
-  // P0 READ OF THE PICKED ENTRY
-  assign issue_table_read_entry = state_q.grant.entry;
-
+  // P0
   always_comb begin
-    ingress_pipe_op_p0 = '0;
-    ingress_pipe_op_p0.valid = state_q.grant.valid;
-    ingress_pipe_op_p0.is_maint = state_q.grant.is_maint;
-    if (state_q.grant.is_maint) begin
-      ingress_pipe_op_p0.maint = state_q.grant.maint;
+    issue_pipe_op_p0 = '0;
+    issue_pipe_op_p0.valid = grant_q.valid;
+    issue_pipe_op_p0.is_maint = grant_q.is_maint;
+    if (grant_q.is_maint) begin
+      issue_pipe_op_p0.maint = grant_q.maint;
     end else begin
-      ingress_pipe_op_p0.entry  = state_q.grant.entry;
-      ingress_pipe_op_p0.oldest = state_q.grant.oldest;
-      if (state_q.grant.valid) ingress_pipe_op_p0.req = table_issue_read_req;
+      issue_pipe_op_p0.entry  = grant_q.entry;
+      issue_pipe_op_p0.oldest = grant_q.oldest;
     end
   end
 
   assign issue_table_pick = pick_onehot;
-  assign ingress_maint_op_taken = take_maint;
 
 endmodule

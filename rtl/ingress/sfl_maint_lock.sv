@@ -1,23 +1,24 @@
-// Set interlock between maintenance operations and request-table entries from pick to P3.
+// Set interlock between maintenance operations and request-table entries from pick to P3, and the maintenance share of the issue slot.
 module sfl_maint_lock
   import sfl_pkg::*;
 (
     input logic clk,
     input logic rst_n,
     input logic pipe_stall,
+    input logic pipe_ingress_hold,
     // PRESENTED OPERATION
     input logic maint_ingress_op_valid,
     // verilator lint_off UNUSEDSIGNAL
     input maint_op_t maint_ingress_op,  // kind, address and set used
     // verilator lint_on UNUSEDSIGNAL
-    input logic issue_lock_maint_pick,
-    output logic lock_issue_maint_ready,  // presented before, not blocked
-    output logic lock_issue_maint_first,  // new, with no table entry in flight
+    output logic ingress_maint_op_taken,
+    output logic lock_issue_maint_wins,  // held operation takes the slot over a ready request
     // REQUEST TABLE
     input logic ingress_table_accept,
     input req_index_t table_ingress_accept_index,
     input set_t ingress_lock_accept_set,
-    input logic [ReqEntries-1:0] issue_lock_pick,
+    input logic [ReqEntries-1:0] issue_lock_pick,  // before the stall and hold
+    input logic table_lock_any_ready,
     input logic [ReqEntries-1:0] table_issue_valid,
     input logic [ReqEntries-1:0] table_lock_in_flight,
     input set_t [ReqEntries-1:0] table_lock_set,
@@ -34,10 +35,17 @@ module sfl_maint_lock
   } stage_t;
 
   typedef struct packed {
-    logic present;     // operation seen last cycle and not taken
-    logic blocked;     // presented operation meets a set in flight
-    logic table_idle;  // no request-table entry in flight
+    logic         present;     // operation seen last cycle and not taken
+    logic         blocked;     // presented operation meets a set in flight
+    logic         table_idle;  // no request-table entry in flight
+    logic [N-1:0] match;       // table entries of the presented operation's set
   } slot_t;
+
+  typedef struct packed {
+    logic         last_maint;  // the previous slot went to maintenance
+    logic [N-1:0] picked;      // this unit's copy of the previous cycle's pick
+    logic [N-1:0] block;       // entries held by an operation in flight
+  } share_t;
 
   stage_t [Stages-1:0] stage_q;
   stage_t [Stages-1:0] stage_next;
@@ -46,18 +54,31 @@ module sfl_maint_lock
   slot_t               slot_q;
   slot_t               slot_d;
   logic                slot_en;
+  share_t              share_q;
+  share_t              share_d;
+  logic                share_en;
   set_t                maint_set;
   logic   [     N-1:0] accept_onehot;
   logic   [     N-1:0] match;
-  logic   [     N-1:0] in_flight_next;
   logic                stage_hit;
   logic                advance;
+  logic                pick_enable;
+  logic                pick_hit;
+  logic                maint_ready;
+  logic                maint_first;
+  logic                take_held;
+  logic                take_first;
+  logic                take_maint;
+  // verilator lint_off UNUSEDSIGNAL
+  logic   [     N-1:0] stage_block;  // for the checker
+  // verilator lint_on UNUSEDSIGNAL
 
   assign maint_set = (maint_ingress_op.kind == MOP_ADDR) ? line_set(
       maint_ingress_op.addr
   ) : maint_ingress_op.set;
   assign accept_onehot = ingress_table_accept ? ({{(N-1){1'b0}}, 1'b1} << table_ingress_accept_index) : '0;
   assign advance = !pipe_stall;
+  assign pick_enable = !pipe_stall && !pipe_ingress_hold;
 
   // OPERATIONS IN FLIGHT
   // The presented operation's set and block are loaded on every advance, and only the valid bit
@@ -79,7 +100,7 @@ module sfl_maint_lock
     end
 
     stage_d = stage_next;
-    if (advance) stage_d[0].valid = issue_lock_maint_pick;
+    if (advance) stage_d[0].valid = take_maint;
   end
 
   assign stage_en = advance || ingress_table_accept;
@@ -89,18 +110,11 @@ module sfl_maint_lock
     else if (stage_en) stage_q <= stage_d;
   end
 
-  always_comb begin
-    lock_table_block = '0;
-    for (int k = 0; k < Stages; k++) begin
-      if (stage_q[k].valid) lock_table_block |= stage_q[k].block;
-    end
-  end
-
   // PRESENTED OPERATION
   // The table compare of a waiting operation is registered and used from its second cycle. In its
   // first cycle an operation may go only while no table entry is in flight, which needs just the
   // four compares against maintenance operations in flight. That keeps the initialization sweep
-  // at one operation per cycle. The issue slot then also wants no table entry ready, so the late
+  // at one operation per cycle. The slot then also wants no table entry ready, so the late
   // first-cycle compare never gates a table pick. The engine holds an operation unchanged until it
   // is taken.
   always_comb begin
@@ -117,18 +131,19 @@ module sfl_maint_lock
     end
   end
 
-  assign in_flight_next = table_lock_in_flight | issue_lock_pick;
-
-  // A taken operation leaves the slot, so the compare leaves out its own stage.
+  // The table's in-flight vector holds every pick up to the previous cycle. This cycle's pick
+  // reaches only a register here, so it is held against the operation in the next cycle, from
+  // that register and the registered match.
   always_comb begin
     logic stage_hit_next;
     stage_hit_next = 1'b0;
     for (int k = 0; k < Stages; k++) begin
       stage_hit_next |= stage_next[k].valid && (stage_next[k].set == maint_set);
     end
-    slot_d.present = maint_ingress_op_valid && !issue_lock_maint_pick;
-    slot_d.blocked = stage_hit_next || ((match & in_flight_next) != '0);
-    slot_d.table_idle = in_flight_next == '0;
+    slot_d.present = maint_ingress_op_valid && !take_maint;
+    slot_d.blocked = stage_hit_next || ((match & table_lock_in_flight) != '0);
+    slot_d.table_idle = table_lock_in_flight == '0;
+    slot_d.match = match;
   end
 
   assign slot_en = maint_ingress_op_valid || slot_q.present
@@ -139,8 +154,48 @@ module sfl_maint_lock
     else if (slot_en) slot_q <= slot_d;
   end
 
-  assign lock_issue_maint_ready = maint_ingress_op_valid && slot_q.present && !slot_q.blocked;
-  assign lock_issue_maint_first = maint_ingress_op_valid && !slot_q.present && slot_q.table_idle
-      && !stage_hit;
+  assign pick_hit = (slot_q.match & share_q.picked) != '0;
+  assign maint_ready = maint_ingress_op_valid && slot_q.present && !slot_q.blocked && !pick_hit;
+  assign maint_first = maint_ingress_op_valid && !slot_q.present && slot_q.table_idle
+      && (share_q.picked == '0) && !stage_hit;
+
+  // SLOT SHARE
+  // Maintenance wins unless it took the previous slot and a request is ready. An operation in its
+  // first cycle goes only into a slot no request wants, so the pick does not wait for its compare.
+  assign take_held = maint_ready && (!table_lock_any_ready || !share_q.last_maint);
+  assign take_first = maint_first && !table_lock_any_ready;
+  assign take_maint = pick_enable && (take_held || take_first);
+
+  // The block vector is registered, so that the table's ready vector starts from registers. It
+  // is loaded with the stages and equals the OR of their valid blocks.
+  always_comb begin
+    share_d = share_q;
+    if (pick_enable) share_d.last_maint = take_maint;
+    share_d.picked = pick_enable ? issue_lock_pick : '0;
+    if (stage_en) begin
+      share_d.block = '0;
+      for (int k = 0; k < Stages; k++) begin
+        if (stage_d[k].valid) share_d.block |= stage_d[k].block;
+      end
+    end
+  end
+
+  assign share_en = stage_en || (share_q.picked != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) share_q <= '0;
+    else if (share_en) share_q <= share_d;
+  end
+
+  always_comb begin
+    stage_block = '0;
+    for (int k = 0; k < Stages; k++) begin
+      if (stage_q[k].valid) stage_block |= stage_q[k].block;
+    end
+  end
+
+  assign lock_table_block = share_q.block;
+  assign lock_issue_maint_wins = maint_ready && !share_q.last_maint;
+  assign ingress_maint_op_taken = take_maint;
 
 endmodule

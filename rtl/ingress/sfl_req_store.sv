@@ -1,8 +1,11 @@
-// Request store: the accepted requests of the request table, their line compare and the issue read port.
+// Request store: the accepted requests of the request table, their line compare and the P0 read of the granted request.
 module sfl_req_store
   import sfl_pkg::*;
 (
     input logic clk,
+    input logic rst_n,
+    input logic pipe_stall,
+    input logic pipe_ingress_hold,
     // ACCEPTANCE
     input logic ingress_store_accept,
     input mesh_req_t ingress_store_req,
@@ -13,15 +16,24 @@ module sfl_req_store
     input req_index_t ingress_store_pair_entry,
     input wdb_index_t ingress_store_pair_wdb,
     // ISSUE
-    input req_index_t issue_store_read_entry,
-    output mesh_req_t store_issue_read_req
+    input logic [ReqEntries-1:0] issue_store_pick,  // before the stall and hold
+    output mesh_req_t store_pipe_req_p0
 );
 
   localparam int unsigned N = ReqEntries;
 
+  // this unit's copy of the grant register's request
+  typedef struct packed {
+    logic       valid;
+    req_index_t entry;
+  } read_t;
+
   mesh_req_t         req_q         [N];
   logic      [N-1:0] accept_onehot;
   logic      [N-1:0] pair_onehot;
+  read_t             read_q;
+  read_t             read_d;
+  logic              read_en;
 
   // DECODE
   assign accept_onehot = ingress_store_accept ? ({{(N-1){1'b0}}, 1'b1} << table_store_accept_index) : '0;
@@ -40,7 +52,25 @@ module sfl_req_store
     assign store_table_line_hit[i] = req_q[i].addr == ingress_store_req.addr;
   end
 
-  // ISSUE READ PORT
-  assign store_issue_read_req = req_q[issue_store_read_entry];
+  // GRANTED ENTRY
+  // The store loads the pick with the grant register's enable, so the P0 read starts from a
+  // register of its own and does not cross from the issue slot.
+  always_comb begin
+    read_d.valid = !pipe_ingress_hold && (issue_store_pick != '0);
+    read_d.entry = '0;
+    for (int i = 0; i < N; i++) begin
+      if (issue_store_pick[i]) read_d.entry |= req_index_t'(i);
+    end
+  end
+
+  assign read_en = !pipe_stall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) read_q <= '0;
+    else if (read_en) read_q <= read_d;
+  end
+
+  // P0 READ
+  assign store_pipe_req_p0 = read_q.valid ? req_q[read_q.entry] : '0;
 
 endmodule

@@ -5,6 +5,8 @@ module sfl_req_table
     input logic clk,
     input logic rst_n,
     input logic maint_ingress_init_done,
+    input logic pipe_stall,
+    input logic pipe_ingress_hold,
     // ACCEPTANCE
     input logic ingress_table_accept,
     // Only the line address and has_data are used. The store keeps the request.
@@ -19,12 +21,13 @@ module sfl_req_table
     input logic ingress_table_pair,
     input req_index_t ingress_table_pair_entry,
     // ISSUE
-    input logic [ReqEntries-1:0] issue_table_pick,
+    input logic [ReqEntries-1:0] issue_table_pick,  // before the stall and hold
     input logic [ReqEntries-1:0] lock_table_block,  // same set as a maintenance op in flight
     output logic [ReqEntries-1:0] table_issue_ready,
+    output logic table_lock_any_ready,
     output logic [ReqEntries-1:0] table_issue_valid,
     output logic [ReqEntries-1:0] table_issue_free,
-    output logic [ReqEntries-1:0] table_lock_in_flight,  // without this cycle's pick
+    output logic [ReqEntries-1:0] table_lock_in_flight,  // picks up to the previous cycle
     output set_t [ReqEntries-1:0] table_lock_set,
     // OUTCOME AND WAKE-UP
     input req_outcome_t pipe_ingress_outcome_p3,
@@ -70,7 +73,9 @@ module sfl_req_table
   logic         [N-1:0] valid_q;
   logic         [N-1:0] in_flight_d;
   logic         [N-1:0] in_flight_held;
+  logic         [N-1:0] in_flight_view;
   logic         [N-1:0] picked_q;
+  logic         [N-1:0] picked_d;
   logic         [N-1:0] picked_set_busy;
   logic         [N-1:0] accept_onehot;
   logic         [N-1:0] done_onehot;
@@ -169,10 +174,14 @@ module sfl_req_table
   end
 
   // ENTRY STATE
+  // A pick enters the entry state one cycle late, from the pick register, because the pick
+  // arrives late from the issue slot. The register joins the entry's in-flight bit wherever
+  // the table uses it. An outcome never comes within a cycle of the pick.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       in_flight_held[i] = entry_q[i].in_flight && !done_onehot[i] && !retry_onehot[i];
-      in_flight_d[i] = in_flight_held[i] || issue_table_pick[i];
+      in_flight_view[i] = in_flight_held[i] || picked_q[i];
+      in_flight_d[i] = in_flight_view[i];
       woken[i] = entry_q[i].waiting && wait_done(entry_q[i].wait_kind, entry_q[i].wait_index, wake);
     end
   end
@@ -205,23 +214,26 @@ module sfl_req_table
       end
 
       // READY VECTOR
-      set_busy = |(order_d.same_set[i] & in_flight_held);
-      ready_d[i] = maint_ingress_init_done && entry_d[i].valid && !in_flight_held[i]
+      set_busy = |(order_d.same_set[i] & in_flight_view);
+      ready_d[i] = maint_ingress_init_done && entry_d[i].valid && !in_flight_view[i]
           && entry_d[i].data_ready && !entry_d[i].waiting && (order_d.line_dep[i] == '0)
           && !set_busy;
     end
   end
 
   // Readiness depends on other entries, so it is registered every cycle, apart from the entry
-  // state. This cycle's pick, its set and the maintenance lock's block are applied behind the
-  // register, which keeps the pick and the lock off the path into it.
+  // state. The previous cycle's pick, its set and the maintenance lock's block are applied behind
+  // the register, which keeps the pick and the lock off the path into it. The pick register is
+  // this unit's copy of the issue slot's grant, loaded with the stall and hold applied here.
+  assign picked_d = (pipe_stall || pipe_ingress_hold) ? '0 : issue_table_pick;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q  <= '0;
       picked_q <= '0;
     end else begin
       ready_q  <= ready_d;
-      picked_q <= issue_table_pick;
+      picked_q <= picked_d;
     end
   end
 
@@ -231,7 +243,7 @@ module sfl_req_table
 
   for (genvar i = 0; i < N; i++) begin : g_entry
     assign entry_en[i] = accept_onehot[i] || done_onehot[i] || retry_onehot[i] ||
-                         pair_onehot[i] || issue_table_pick[i] || woken[i];
+                         pair_onehot[i] || picked_q[i] || woken[i];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) entry_q[i] <= '0;
@@ -251,7 +263,8 @@ module sfl_req_table
   // OUTPUTS
   assign table_issue_valid = valid_q;
   assign table_issue_free = done_onehot;
-  assign table_lock_in_flight = in_flight_held;
+  assign table_lock_in_flight = in_flight_view;
+  assign table_lock_any_ready = table_issue_ready != '0;
   assign table_credit_free = done_onehot != '0;
 
 endmodule
