@@ -176,7 +176,7 @@ module sfl_req_table
   // ENTRY STATE
   // A pick enters the entry state one cycle late, from the pick register, because the pick
   // arrives late from the issue slot. The register joins the entry's in-flight bit wherever
-  // the table uses it. An outcome never comes within a cycle of the pick.
+  // the table uses it. An outcome is applied one cycle after P3, so the bit is set by then.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       in_flight_held[i] = entry_q[i].in_flight && !done_onehot[i] && !retry_onehot[i];
