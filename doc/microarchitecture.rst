@@ -279,9 +279,9 @@ ready vector comes from same-line and same-set matrices built at acceptance,
 so the pick stage needs no address compare.
 
 The table is two modules. ``sfl_req_store`` keeps the 32 requests, compares
-each stored line address with a new request's at acceptance and is read by the
-issue slot. ``sfl_req_table`` keeps each entry's state and set, the order
-matrices and the ready vector, and takes the store's line matches.
+each stored line address with a new request's at acceptance and reads the
+granted request at P0. ``sfl_req_table`` keeps each entry's state and set, the
+order matrices and the ready vector, and takes the store's line matches.
 
 A retried entry keeps its age and sleeps until its wait event. The events are:
 
@@ -350,6 +350,71 @@ first.
 
 The ordering and retry rules are model-checked in Murphi (Protocol model).
 That model has no stall beyond the set interlock.
+
+Ingress
+-------
+
+The ingress is built from six parts, and ``sfl_ingress`` contains only their
+instances and the wires between them, so each part can be laid out on its own
+(Physical design, Units over 40,000 cells).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - Contents
+   * - ``sfl_ingress_mesh``
+     - request acceptance, the pending-write queue, flit pairing, request and
+       write-data credits, mesh error events
+   * - ``sfl_req_table``
+     - entry state and set, the order matrices, retry waits, the ready vector
+       and its copy of the pick register
+   * - ``sfl_req_store``
+     - the stored requests, their line compare at acceptance, its copy of the
+       grant and the P0 read of the granted request
+   * - ``sfl_ingress_issue``
+     - the two age matrices, the oldest-ready pick and the grant register
+       that drives P0
+   * - ``sfl_maint_lock``
+     - maintenance operations from pick to P3, the presented operation's set
+       compares, the share of the slot between maintenance and requests, its
+       copy of the pick register
+   * - ``sfl_wdb``
+     - the write-data buffer, its allocation and its read port
+
+The issue decision (stage I) takes one cycle. Each signal that crosses
+between parts in that cycle starts from a register of the part it leaves or
+ends in a register of the part it enters, and the late inputs of the unit
+(``pipe_stall``, ``pipe_ingress_hold`` and the presented maintenance
+operation) stay inside the parts that use them:
+
+- The table sends its ready vector from registers. The previous cycle's pick,
+  the entries of that pick's set and the lock's block are masked out behind
+  the ready register. The lock's block is a register of its own, loaded
+  together with the operations in flight.
+- The issue slot picks the oldest ready entry and sends the one-hot pick
+  before the stall and the hold. The table, the store and the lock each load
+  their own copy of the pick, with the stall and hold applied as the grant
+  register applies them. The store reads the granted request at P0 from its
+  own copy of the grant, so the request field of the P0 operation comes
+  straight from the store.
+- The lock decides whether maintenance takes the slot, so the operation's
+  set compare and ``ingress_maint_op_taken`` stay in one part. It sends the
+  issue slot its decision, and whether a held operation wins over a ready
+  request, which is known from registers early in the cycle.
+
+A pick therefore reaches the table's entry state and the lock one cycle late.
+The table reads each entry's in-flight bit together with its pick register,
+both for the ready vector and for the in-flight vector it sends the lock, so
+that vector holds every pick up to the previous cycle. The lock registers the
+presented operation's match against the table's sets. In the next cycle it
+holds the operation back if the pick register names a matching entry, and
+lets an operation go in its first cycle only when the pick register is empty.
+A request picked in cycle t thus keeps an operation of its set out from cycle
+t+1 on, and an entry of the set of an operation granted in cycle t is not
+ready in cycle t+1. The tag pipeline sees the same timing as before, with one
+operation per cycle and the grant at P0 in the cycle after the pick.
 
 MSHRs and fills
 ---------------
