@@ -37,7 +37,7 @@ module sfl_ingress_issue_fv
   logic     [ReqEntries-1:0] outcome_onehot;
   logic     [ReqEntries-1:0] in_use;
   logic                      ingress_maint_op_taken;
-  pipe_op_t                  issue_pipe_op_p0;
+  pipe_op_t                  ingress_pipe_op_p0;
 
   // RESET IN THE FIRST CYCLE
   always_ff @(posedge clk) start_q <= 1'b0;
@@ -142,7 +142,8 @@ module sfl_ingress_issue_fv
       .lock_issue_maint_wins     (lock_issue_maint_wins),
       .lock_issue_maint_taken    (ingress_maint_op_taken),
       .maint_ingress_op          (maint_ingress_op),
-      .issue_pipe_op_p0          (issue_pipe_op_p0)
+      .store_issue_req_p0        ('0),
+      .ingress_pipe_op_p0        (ingress_pipe_op_p0)
   );
 
 endmodule

@@ -30,7 +30,7 @@ module sfl_req_table_fv
   logic       [ReqEntries-1:0] table_lock_in_flight;
   set_t       [ReqEntries-1:0] table_lock_set;
   logic       [ReqEntries-1:0] store_table_line_hit;
-  mesh_req_t                   store_pipe_req_p0;
+  mesh_req_t                   store_issue_req_p0;
   logic                        table_credit_free;
   logic       [ReqEntries-1:0] picked_q;  // picked, no outcome yet
   logic       [ReqEntries-1:0] flight_q;  // picked, outcome not yet applied
@@ -82,7 +82,7 @@ module sfl_req_table_fv
       .ingress_store_pair_entry(ingress_table_pair_entry),
       .ingress_store_pair_wdb  (ingress_table_pair_wdb),
       .issue_store_pick        (issue_table_pick),
-      .store_pipe_req_p0       (store_pipe_req_p0)
+      .store_issue_req_p0      (store_issue_req_p0)
   );
 
   // ISSUE AND OUTCOME

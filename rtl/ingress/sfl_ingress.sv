@@ -63,7 +63,6 @@ module sfl_ingress
   logic       [         N-1:0] table_in_flight;
   set_t       [         N-1:0] table_set;
   mesh_req_t                   store_req_p0;
-  pipe_op_t                    issue_op_p0;
   logic       [         N-1:0] issue_pick;
   logic                        lock_maint_wins;
   logic       [         N-1:0] lock_block;
@@ -158,7 +157,7 @@ module sfl_ingress
       .ingress_store_pair_entry(table_pair_entry),
       .ingress_store_pair_wdb  (wdb_store_index),
       .issue_store_pick        (issue_pick),
-      .store_pipe_req_p0       (store_req_p0)
+      .store_issue_req_p0      (store_req_p0)
   );
 
   // MAINTENANCE SET INTERLOCK AND SLOT SHARE
@@ -197,15 +196,9 @@ module sfl_ingress
       .lock_issue_maint_wins     (lock_maint_wins),
       .lock_issue_maint_taken    (ingress_maint_op_taken),
       .maint_ingress_op          (maint_ingress_op),
-      .issue_pipe_op_p0          (issue_op_p0)
+      .store_issue_req_p0        (store_req_p0),
+      .ingress_pipe_op_p0        (ingress_pipe_op_p0)
   );
-
-  // P0 OPERATION
-  // The store drives the request field and the issue slot every other field.
-  always_comb begin
-    ingress_pipe_op_p0 = issue_op_p0;
-    ingress_pipe_op_p0.req = store_req_p0;
-  end
 
   // WRITE-DATA BUFFER
   sfl_wdb u_wdb (

@@ -17,8 +17,9 @@ module sfl_ingress_issue
     input  logic                        lock_issue_maint_wins,
     input  logic                        lock_issue_maint_taken,
     input  maint_op_t                   maint_ingress_op,
-    // P0, WITHOUT THE REQUEST READ FROM THE STORE
-    output pipe_op_t                    issue_pipe_op_p0
+    // P0
+    input  mesh_req_t                   store_issue_req_p0,
+    output pipe_op_t                    ingress_pipe_op_p0
 );
 
   localparam int unsigned N = ReqEntries;
@@ -110,15 +111,18 @@ module sfl_ingress_issue
   end
 
   // P0
+  // The store reads the granted request from its own copy of the grant, and its read only passes
+  // through here to the unit's port.
   always_comb begin
-    issue_pipe_op_p0 = '0;
-    issue_pipe_op_p0.valid = grant_q.valid;
-    issue_pipe_op_p0.is_maint = grant_q.is_maint;
+    ingress_pipe_op_p0 = '0;
+    ingress_pipe_op_p0.valid = grant_q.valid;
+    ingress_pipe_op_p0.is_maint = grant_q.is_maint;
+    ingress_pipe_op_p0.req = store_issue_req_p0;
     if (grant_q.is_maint) begin
-      issue_pipe_op_p0.maint = grant_q.maint;
+      ingress_pipe_op_p0.maint = grant_q.maint;
     end else begin
-      issue_pipe_op_p0.entry  = grant_q.entry;
-      issue_pipe_op_p0.oldest = grant_q.oldest;
+      ingress_pipe_op_p0.entry  = grant_q.entry;
+      ingress_pipe_op_p0.oldest = grant_q.oldest;
     end
   end
 

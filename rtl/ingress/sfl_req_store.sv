@@ -17,7 +17,7 @@ module sfl_req_store
     input wdb_index_t ingress_store_pair_wdb,
     // ISSUE
     input logic [ReqEntries-1:0] issue_store_pick,  // before the stall and hold
-    output mesh_req_t store_pipe_req_p0
+    output mesh_req_t store_issue_req_p0
 );
 
   localparam int unsigned N = ReqEntries;
@@ -71,6 +71,6 @@ module sfl_req_store
   end
 
   // P0 READ
-  assign store_pipe_req_p0 = read_q.valid ? req_q[read_q.entry] : '0;
+  assign store_issue_req_p0 = read_q.valid ? req_q[read_q.entry] : '0;
 
 endmodule
