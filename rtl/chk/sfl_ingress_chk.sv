@@ -24,8 +24,7 @@ module sfl_ingress_chk
     input logic         [ReqEntries-1:0] lock_picked,
     input logic         [ReqEntries-1:0] lock_block,
     input logic         [ReqEntries-1:0] lock_block_stages,
-    input logic                          store_read_valid,
-    input req_index_t                    store_read_entry,
+    input logic         [ReqEntries-1:0] store_read,
     input logic                          maint_ingress_op_valid,
     input maint_op_t                     maint_ingress_op,
     input logic                          ingress_maint_op_taken,
@@ -218,8 +217,8 @@ module sfl_ingress_chk
   else $error("sfl_ingress: registered lock block differs from the operations in flight");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      store_read_valid == (ingress_pipe_op_p0.valid && !ingress_pipe_op_p0.is_maint)
-      && (!store_read_valid || store_read_entry == ingress_pipe_op_p0.entry))
+      store_read == ((ingress_pipe_op_p0.valid && !ingress_pipe_op_p0.is_maint) ?
+      ({{(N-1){1'b0}}, 1'b1} << ingress_pipe_op_p0.entry) : '0))
   else $error("sfl_ingress: the store's copy of the grant differs from the grant");
 
   // MAINTENANCE HANDSHAKE (assumed of the engine)
@@ -327,8 +326,7 @@ bind sfl_ingress sfl_ingress_chk u_sfl_ingress_chk (
     .lock_picked             (u_lock.share_q.picked),
     .lock_block              (lock_block),
     .lock_block_stages       (u_lock.stage_block),
-    .store_read_valid        (u_store.read_q.valid),
-    .store_read_entry        (u_store.read_q.entry),
+    .store_read              (u_store.read_q),
     .maint_ingress_op_valid  (maint_ingress_op_valid),
     .maint_ingress_op        (maint_ingress_op),
     .ingress_maint_op_taken  (ingress_maint_op_taken),

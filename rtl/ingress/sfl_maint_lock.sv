@@ -154,8 +154,10 @@ module sfl_maint_lock
     else if (slot_en) slot_q <= slot_d;
   end
 
+  // A present operation is still valid, because the engine holds it until it is taken, so its
+  // readiness comes from registers alone.
   assign pick_hit = (slot_q.match & share_q.picked) != '0;
-  assign maint_ready = maint_ingress_op_valid && slot_q.present && !slot_q.blocked && !pick_hit;
+  assign maint_ready = slot_q.present && !slot_q.blocked && !pick_hit;
   assign maint_first = maint_ingress_op_valid && !slot_q.present && slot_q.table_idle
       && (share_q.picked == '0) && !stage_hit;
 

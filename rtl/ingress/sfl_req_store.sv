@@ -22,17 +22,11 @@ module sfl_req_store
 
   localparam int unsigned N = ReqEntries;
 
-  // this unit's copy of the grant register's request
-  typedef struct packed {
-    logic       valid;
-    req_index_t entry;
-  } read_t;
-
-  mesh_req_t         req_q         [N];
+  mesh_req_t         req_q                                                   [N];
   logic      [N-1:0] accept_onehot;
   logic      [N-1:0] pair_onehot;
-  read_t             read_q;
-  read_t             read_d;
+  logic      [N-1:0] read_q;  // one-hot copy of the grant register's request
+  logic      [N-1:0] read_d;
   logic              read_en;
 
   // DECODE
@@ -55,13 +49,7 @@ module sfl_req_store
   // GRANTED ENTRY
   // The store loads the pick with the grant register's enable, so the P0 read starts from a
   // register of its own and does not cross from the issue slot.
-  always_comb begin
-    read_d.valid = !pipe_ingress_hold && (issue_store_pick != '0);
-    read_d.entry = '0;
-    for (int i = 0; i < N; i++) begin
-      if (issue_store_pick[i]) read_d.entry |= req_index_t'(i);
-    end
-  end
+  assign read_d  = pipe_ingress_hold ? '0 : issue_store_pick;
 
   assign read_en = !pipe_stall;
 
@@ -71,6 +59,11 @@ module sfl_req_store
   end
 
   // P0 READ
-  assign store_issue_req_p0 = read_q.valid ? req_q[read_q.entry] : '0;
+  always_comb begin
+    store_issue_req_p0 = '0;
+    for (int i = 0; i < N; i++) begin
+      if (read_q[i]) store_issue_req_p0 |= req_q[i];
+    end
+  end
 
 endmodule
