@@ -2434,7 +2434,6 @@ dict set part_port_budgets sfl_mshr_targets {
 # Written by syn/port_budget.py --parent sfl_ingress from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_ingress_issue {
-  {output 315 ingress_maint_op_taken {}}
   {output 705 ingress_pipe_op_p0 {64}}
   {output 735 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
   {output 750 ingress_pipe_op_p0 {69-71}}
@@ -2462,28 +2461,14 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 1245 ingress_pipe_op_p0 {56}}
   {output 1285 ingress_pipe_op_p0 {58 145}}
   {output 1295 ingress_pipe_op_p0 {146}}
-  {input 965 ingress_table_accept {}}
-  {output 505 issue_table_pick {0-1 8}}
-  {output 510 issue_table_pick {2 12-13}}
-  {output 515 issue_table_pick {25}}
-  {output 525 issue_table_pick {30}}
-  {output 530 issue_table_pick {10 18 27}}
-  {output 535 issue_table_pick {3 20}}
-  {output 545 issue_table_pick {15 26}}
-  {output 550 issue_table_pick {31}}
-  {output 555 issue_table_pick {14 21}}
-  {output 565 issue_table_pick {5-7}}
-  {output 570 issue_table_pick {4 11}}
-  {output 575 issue_table_pick {16}}
-  {output 580 issue_table_pick {9 22-24 29}}
-  {output 585 issue_table_pick {17 28}}
-  {output 595 issue_table_pick {19}}
-  {output 1670 issue_table_read_entry {4}}
-  {output 1675 issue_table_read_entry {3}}
-  {output 1715 issue_table_read_entry {1-2}}
-  {output 1720 issue_table_read_entry {0}}
-  {input 1390 lock_issue_maint_first {}}
-  {input 980 lock_issue_maint_ready {}}
+  {input 995 ingress_table_accept {}}
+  {output 400 issue_table_pick {4 6 12 15 21 28 30}}
+  {output 405 issue_table_pick {0 5 7 11 13-14 17 25 27 31}}
+  {output 410 issue_table_pick {1 9-10 20 23-24 26 29}}
+  {output 415 issue_table_pick {3 8 16 18-19 22}}
+  {output 420 issue_table_pick {2}}
+  {input 560 lock_issue_maint_taken {}}
+  {input 745 lock_issue_maint_wins {}}
   {input 605 maint_ingress_op {58}}
   {input 655 maint_ingress_op {19 27}}
   {input 660 maint_ingress_op {18 20-21 26 57}}
@@ -2505,53 +2490,61 @@ dict set part_port_budgets sfl_ingress_issue {
   {input 1135 maint_ingress_op {48-55}}
   {input 880 pipe_ingress_hold {}}
   {input 995 pipe_stall {}}
-  {input 940 table_ingress_accept_index {2-4}}
-  {input 990 table_ingress_accept_index {0}}
-  {input 1055 table_ingress_accept_index {1}}
-  {input 950 table_issue_free {5}}
-  {input 965 table_issue_free {23}}
-  {input 970 table_issue_free {4}}
-  {input 975 table_issue_free {24}}
-  {input 980 table_issue_free {3}}
-  {input 995 table_issue_free {20}}
-  {input 1015 table_issue_free {19}}
-  {input 1020 table_issue_free {9 25 29}}
-  {input 1025 table_issue_free {7 10 15}}
-  {input 1030 table_issue_free {8 22 28}}
-  {input 1035 table_issue_free {2 14 16}}
-  {input 1040 table_issue_free {1 27}}
-  {input 1045 table_issue_free {18 21}}
-  {input 1055 table_issue_free {17}}
-  {input 1060 table_issue_free {26 31}}
-  {input 1070 table_issue_free {0 12}}
-  {input 1095 table_issue_free {6}}
-  {input 1100 table_issue_free {13}}
-  {input 1125 table_issue_free {11}}
-  {input 1145 table_issue_free {30}}
-  {input 785 table_issue_read_req {35-41 43-49}}
-  {input 790 table_issue_read_req {42 50}}
-  {input 810 table_issue_read_req {79}}
-  {input 820 table_issue_read_req {19-22 53-58 75 77-78}}
-  {input 825 table_issue_read_req {51-52 59-74 76}}
-  {input 970 table_issue_read_req {10-12}}
-  {input 980 table_issue_read_req {0-4 6-9 13-18 23-28}}
-  {input 985 table_issue_read_req {29-34}}
-  {input 1000 table_issue_read_req {5}}
-  {input 775 table_issue_ready {31}}
-  {input 790 table_issue_ready {0 11}}
-  {input 795 table_issue_ready {1 30}}
-  {input 800 table_issue_ready {2-4 7-8 10 15-21 23-25 28}}
-  {input 805 table_issue_ready {6 12-14 22}}
-  {input 810 table_issue_ready {9 26-27 29}}
-  {input 815 table_issue_ready {5}}
-  {input 855 table_issue_valid {16}}
-  {input 860 table_issue_valid {5 7 9-10 13-14 17 22 27}}
-  {input 865 table_issue_valid {2-3 8 12 18 21 23 28}}
-  {input 870 table_issue_valid {24 29-30}}
-  {input 875 table_issue_valid {1 4 11 15 19 26}}
-  {input 880 table_issue_valid {20 25}}
-  {input 885 table_issue_valid {0 31}}
-  {input 890 table_issue_valid {6}}
+  {input 645 store_issue_req_p0 {40 44}}
+  {input 650 store_issue_req_p0 {35-37 39 43 45-48}}
+  {input 655 store_issue_req_p0 {38 41 49}}
+  {input 660 store_issue_req_p0 {42 50}}
+  {input 670 store_issue_req_p0 {79}}
+  {input 675 store_issue_req_p0 {53 57-58 63 66 76}}
+  {input 680 store_issue_req_p0 {19-22 51-52 54-55 59-62 64-65 67-69 71-72 74-75 77}}
+  {input 685 store_issue_req_p0 {56 70 73 78}}
+  {input 790 store_issue_req_p0 {10 12}}
+  {input 795 store_issue_req_p0 {4 11 27 31 33-34}}
+  {input 800 store_issue_req_p0 {0-3 6-9 13-18 23-26 29-30 32}}
+  {input 805 store_issue_req_p0 {28}}
+  {input 815 store_issue_req_p0 {5}}
+  {input 885 table_ingress_accept_index {3}}
+  {input 905 table_ingress_accept_index {4}}
+  {input 925 table_ingress_accept_index {2}}
+  {input 980 table_ingress_accept_index {1}}
+  {input 1055 table_ingress_accept_index {0}}
+  {input 940 table_issue_free {5}}
+  {input 950 table_issue_free {3}}
+  {input 960 table_issue_free {8 14-15}}
+  {input 965 table_issue_free {4 18}}
+  {input 985 table_issue_free {7}}
+  {input 990 table_issue_free {16}}
+  {input 995 table_issue_free {26-28}}
+  {input 1005 table_issue_free {0}}
+  {input 1010 table_issue_free {9-10 22 24}}
+  {input 1015 table_issue_free {31}}
+  {input 1020 table_issue_free {1}}
+  {input 1030 table_issue_free {6 20}}
+  {input 1035 table_issue_free {23 25}}
+  {input 1040 table_issue_free {17}}
+  {input 1045 table_issue_free {21 30}}
+  {input 1050 table_issue_free {19 29}}
+  {input 1060 table_issue_free {2}}
+  {input 1095 table_issue_free {12}}
+  {input 1115 table_issue_free {11}}
+  {input 1120 table_issue_free {13}}
+  {input 910 table_issue_ready {0}}
+  {input 915 table_issue_ready {13 16}}
+  {input 920 table_issue_ready {1 3 12 28}}
+  {input 925 table_issue_ready {6 10 19 25 29 31}}
+  {input 930 table_issue_ready {15 18 30}}
+  {input 945 table_issue_ready {2 8 20 22 24}}
+  {input 950 table_issue_ready {5 11 21}}
+  {input 955 table_issue_ready {9 17 23 26}}
+  {input 960 table_issue_ready {4 7 14 27}}
+  {input 820 table_issue_valid {20}}
+  {input 825 table_issue_valid {24 28}}
+  {input 830 table_issue_valid {22}}
+  {input 835 table_issue_valid {4 18 21 26-27 29-30}}
+  {input 840 table_issue_valid {2 6 8 14 23}}
+  {input 845 table_issue_valid {0-1 3 5 10 12-13 15 17}}
+  {input 850 table_issue_valid {7 9 11 16 19 25}}
+  {input 865 table_issue_valid {31}}
 }
 dict set part_port_budgets sfl_ingress_mesh {
   {output 920 ingress_err_event {88}}
@@ -2567,11 +2560,10 @@ dict set part_port_budgets sfl_ingress_mesh {
   {output 1005 ingress_req_err_event {89}}
   {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
   {input 845 maint_ingress_init_done {}}
-  {output 820 mesh_lock_accept_set {0}}
-  {output 840 mesh_lock_accept_set {3 5 7}}
-  {output 850 mesh_lock_accept_set {4}}
-  {output 855 mesh_lock_accept_set {2 6}}
-  {output 860 mesh_lock_accept_set {1}}
+  {output 850 mesh_lock_accept_set {5 7}}
+  {output 870 mesh_lock_accept_set {4}}
+  {output 875 mesh_lock_accept_set {1-3 6}}
+  {output 890 mesh_lock_accept_set {0}}
   {input 560 mesh_req_addr {0-41}}
   {input 560 mesh_req_opcode {0-2}}
   {input 560 mesh_req_partition {0-3}}
@@ -2579,28 +2571,26 @@ dict set part_port_budgets sfl_ingress_mesh {
   {input 560 mesh_req_signature {0-11}}
   {input 560 mesh_req_txn_id {0-11}}
   {input 560 mesh_req_valid {}}
-  {output 1015 mesh_table_accept {}}
-  {output 780 mesh_table_accept_data {}}
-  {output 815 mesh_table_pair {}}
-  {output 875 mesh_table_pair_entry {1 4}}
-  {output 880 mesh_table_pair_entry {3}}
-  {output 890 mesh_table_pair_entry {0}}
-  {output 900 mesh_table_pair_entry {2}}
+  {output 985 mesh_table_accept {}}
+  {output 765 mesh_table_accept_data {}}
+  {output 840 mesh_table_pair {}}
+  {output 885 mesh_table_pair_entry {4}}
+  {output 895 mesh_table_pair_entry {3}}
+  {output 900 mesh_table_pair_entry {0-2}}
   {output 515 mesh_table_req {0-4}}
   {output 735 mesh_table_req {18}}
   {output 755 mesh_table_req {77-79}}
   {output 760 mesh_table_req {23-34}}
   {output 765 mesh_table_req {6-17 19-22}}
-  {output 905 mesh_table_req {5}}
-  {output 1195 mesh_table_req {58}}
-  {output 1200 mesh_table_req {76}}
-  {output 1205 mesh_table_req {54 56 66 68}}
-  {output 1210 mesh_table_req {73}}
-  {output 1215 mesh_table_req {40-41 51-53 55 61-64 67 69 72 74}}
-  {output 1220 mesh_table_req {38-39 44 47 50 57 60 65}}
-  {output 1225 mesh_table_req {37 42 45-46 48 59 70-71 75}}
-  {output 1230 mesh_table_req {36 43 49}}
-  {output 1235 mesh_table_req {35}}
+  {output 900 mesh_table_req {5}}
+  {output 1180 mesh_table_req {61}}
+  {output 1185 mesh_table_req {45 49 56}}
+  {output 1190 mesh_table_req {52 72}}
+  {output 1195 mesh_table_req {46 51 69 71 74 76}}
+  {output 1200 mesh_table_req {50 53-54 57 59-60 62-63 65-68 70 73}}
+  {output 1205 mesh_table_req {35 37-39 42 44 47 55 58 64 75}}
+  {output 1210 mesh_table_req {36 43}}
+  {output 1215 mesh_table_req {40-41 48}}
   {input 560 mesh_wdata_byte_en {0-63}}
   {input 560 mesh_wdata_data {0-511}}
   {input 560 mesh_wdata_poison {0-7}}
@@ -2612,48 +2602,42 @@ dict set part_port_budgets sfl_ingress_mesh {
   {output 725 mesh_wdb_store_data {0-7 72-583}}
   {output 560 slice_req_credit {}}
   {output 560 slice_wdata_credit {}}
-  {input 1020 table_credit_free {}}
-  {input 940 table_ingress_accept_index {2-4}}
-  {input 990 table_ingress_accept_index {0}}
-  {input 1055 table_ingress_accept_index {1}}
-  {input 630 table_ingress_space {}}
+  {input 1005 table_credit_free {}}
+  {input 885 table_ingress_accept_index {3}}
+  {input 905 table_ingress_accept_index {4}}
+  {input 925 table_ingress_accept_index {2}}
+  {input 980 table_ingress_accept_index {1}}
+  {input 1055 table_ingress_accept_index {0}}
+  {input 665 table_ingress_space {}}
   {input 1275 wdb_credit_free_count {1}}
   {input 1455 wdb_credit_free_count {0}}
-  {input 710 wdb_ingress_space {}}
+  {input 695 wdb_ingress_space {}}
   {input 830 wdb_ingress_store_index {1-2}}
   {input 835 wdb_ingress_store_index {4}}
   {input 840 wdb_ingress_store_index {3}}
   {input 875 wdb_ingress_store_index {0}}
 }
 dict set part_port_budgets sfl_maint_lock {
-  {input 1120 ingress_lock_accept_set {1}}
-  {input 1125 ingress_lock_accept_set {2 6}}
-  {input 1135 ingress_lock_accept_set {4}}
-  {input 1140 ingress_lock_accept_set {3 5 7}}
-  {input 1165 ingress_lock_accept_set {0}}
-  {input 965 ingress_table_accept {}}
-  {input 560 issue_lock_maint_pick {}}
-  {input 1385 issue_lock_pick {19}}
-  {input 1395 issue_lock_pick {17 28}}
-  {input 1400 issue_lock_pick {9 22-24 29}}
-  {input 1405 issue_lock_pick {16}}
-  {input 1410 issue_lock_pick {4}}
-  {input 1415 issue_lock_pick {5-7 11}}
-  {input 1425 issue_lock_pick {14 21}}
-  {input 1430 issue_lock_pick {31}}
-  {input 1435 issue_lock_pick {15 26}}
-  {input 1445 issue_lock_pick {3 20}}
-  {input 1450 issue_lock_pick {10}}
-  {input 1455 issue_lock_pick {18 27 30}}
-  {input 1470 issue_lock_pick {2 12-13 25}}
-  {input 1475 issue_lock_pick {0-1 8}}
-  {output 590 lock_issue_maint_first {}}
-  {output 1000 lock_issue_maint_ready {}}
-  {output 1500 lock_table_block {2-4 6-8 10 12-25 28}}
-  {output 1505 lock_table_block {5 9 26-27 29}}
-  {output 1515 lock_table_block {0-1 11}}
-  {output 1530 lock_table_block {30}}
-  {output 1560 lock_table_block {31}}
+  {input 1090 ingress_lock_accept_set {0}}
+  {input 1105 ingress_lock_accept_set {1-3}}
+  {input 1110 ingress_lock_accept_set {4 6}}
+  {input 1130 ingress_lock_accept_set {5 7}}
+  {output 315 ingress_maint_op_taken {}}
+  {input 995 ingress_table_accept {}}
+  {input 1560 issue_lock_pick {2}}
+  {input 1565 issue_lock_pick {3 16 18}}
+  {input 1570 issue_lock_pick {1 8-10 19-20 22-24 26 29}}
+  {input 1575 issue_lock_pick {0 5 7 11 13-14 17 25 27 31}}
+  {input 1580 issue_lock_pick {4 12 15 28 30}}
+  {input 1585 issue_lock_pick {6 21}}
+  {output 1235 lock_issue_maint_wins {}}
+  {output 1550 lock_table_block {4-5 27}}
+  {output 1555 lock_table_block {7 11 14 23}}
+  {output 1560 lock_table_block {2 8-9 17 20 22 24 26}}
+  {output 1565 lock_table_block {0-1 10 12 21 25}}
+  {output 1570 lock_table_block {15}}
+  {output 1575 lock_table_block {3 6 13 19 28 30-31}}
+  {output 1580 lock_table_block {16 18 29}}
   {input 605 maint_ingress_op {58}}
   {input 655 maint_ingress_op {19 27}}
   {input 660 maint_ingress_op {18 20-21 26 57}}
@@ -2674,156 +2658,157 @@ dict set part_port_budgets sfl_maint_lock {
   {input 1125 maint_ingress_op {30-38 40-47}}
   {input 1135 maint_ingress_op {48-55}}
   {input 745 maint_ingress_op_valid {}}
+  {input 880 pipe_ingress_hold {}}
   {input 995 pipe_stall {}}
-  {input 940 table_ingress_accept_index {2-4}}
-  {input 990 table_ingress_accept_index {0}}
-  {input 1055 table_ingress_accept_index {1}}
-  {input 855 table_issue_valid {16}}
-  {input 860 table_issue_valid {5 7 9-10 13-14 17 22 27}}
-  {input 865 table_issue_valid {2-3 8 12 18 21 23 28}}
-  {input 870 table_issue_valid {24 29-30}}
-  {input 875 table_issue_valid {1 4 11 15 19 26}}
-  {input 880 table_issue_valid {20 25}}
-  {input 885 table_issue_valid {0 31}}
-  {input 890 table_issue_valid {6}}
-  {input 975 table_lock_in_flight {19}}
-  {input 980 table_lock_in_flight {22}}
-  {input 985 table_lock_in_flight {11 23}}
-  {input 990 table_lock_in_flight {4}}
-  {input 995 table_lock_in_flight {28}}
-  {input 1000 table_lock_in_flight {5 20}}
-  {input 1005 table_lock_in_flight {16 27}}
-  {input 1025 table_lock_in_flight {3 9 15 17}}
-  {input 1035 table_lock_in_flight {6 24}}
-  {input 1040 table_lock_in_flight {7 31}}
-  {input 1045 table_lock_in_flight {1 8 12 29}}
-  {input 1050 table_lock_in_flight {25 30}}
-  {input 1055 table_lock_in_flight {14 18 21}}
-  {input 1075 table_lock_in_flight {13}}
-  {input 1100 table_lock_in_flight {10}}
-  {input 1110 table_lock_in_flight {2 26}}
-  {input 1140 table_lock_in_flight {0}}
-  {input 825 table_lock_set {1-2 4-5}}
-  {input 830 table_lock_set {57 231}}
-  {input 835 table_lock_set {63 69 95}}
-  {input 840 table_lock_set {0 66 98 100-101 103 161 234 237}}
-  {input 845 table_lock_set {31 58-59 68 71-72 91-93 163 167 171 184-185 187 189 224 235-236 243-246}}
-  {input 850 table_lock_set {3 24 29 56 62 64 79 88 94 146-147 150 160 162 181 186 190 228-229}}
-  {input 855 table_lock_set {8 25-26 67 204 218-219 221 223 225 232}}
-  {input 860 table_lock_set {11 48 50 55 75 137 151 165-166 168 177 180 191 196 198-200 205 222 227 233 240 242}}
-  {input 865 table_lock_set {9-10 12-15 19 22 27 30 42 44 49 52 73-74 76-77 99 102 107 116 120 125 128 130 133 136 172 194 207 217 220 249 251 254-255}}
-  {input 870 table_lock_set {53-54 78 123 127 129 134 152-159 169 178-179 188 208 212 214-216}}
-  {input 875 table_lock_set {16-17 20 23 41 43 104 106 108-111 141 164 202 209-211 213 253}}
-  {input 880 table_lock_set {70 82-87 138 170 201}}
-  {input 885 table_lock_set {7 18 32 34-36 38 40 61 80-81 112 114 140 174-175 183 203}}
-  {input 890 table_lock_set {6 21 33 37 39 45 60 115 144 148-149 173 248 252}}
-  {input 895 table_lock_set {65 89-90 145 176 182 226 230 239 241 247 250}}
-  {input 900 table_lock_set {51 105 117 139 238}}
-  {input 905 table_lock_set {97 142}}
-  {input 910 table_lock_set {28 46-47 96 113 118 121-122 143}}
-  {input 915 table_lock_set {119 124 131-132 193 195}}
-  {input 920 table_lock_set {192 197}}
-  {input 925 table_lock_set {135 206}}
-  {input 935 table_lock_set {126}}
+  {input 885 table_ingress_accept_index {3}}
+  {input 905 table_ingress_accept_index {4}}
+  {input 925 table_ingress_accept_index {2}}
+  {input 980 table_ingress_accept_index {1}}
+  {input 1055 table_ingress_accept_index {0}}
+  {input 820 table_issue_valid {20}}
+  {input 825 table_issue_valid {24 28}}
+  {input 830 table_issue_valid {22}}
+  {input 835 table_issue_valid {4 18 21 26-27 29-30}}
+  {input 840 table_issue_valid {2 6 8 14 23}}
+  {input 845 table_issue_valid {0-1 3 5 10 12-13 15 17}}
+  {input 850 table_issue_valid {7 9 11 16 19 25}}
+  {input 865 table_issue_valid {31}}
+  {input 1105 table_lock_any_ready {}}
+  {input 970 table_lock_in_flight {16}}
+  {input 985 table_lock_in_flight {19 31}}
+  {input 1000 table_lock_in_flight {9}}
+  {input 1005 table_lock_in_flight {12 24}}
+  {input 1015 table_lock_in_flight {3 27}}
+  {input 1020 table_lock_in_flight {1 6 17}}
+  {input 1025 table_lock_in_flight {2 10 14 26}}
+  {input 1030 table_lock_in_flight {25}}
+  {input 1040 table_lock_in_flight {0 23}}
+  {input 1045 table_lock_in_flight {29}}
+  {input 1055 table_lock_in_flight {7 11 13}}
+  {input 1060 table_lock_in_flight {15 18 21 28}}
+  {input 1065 table_lock_in_flight {5 22}}
+  {input 1080 table_lock_in_flight {8}}
+  {input 1085 table_lock_in_flight {4 20}}
+  {input 1095 table_lock_in_flight {30}}
+  {input 815 table_lock_set {0 2 18 22}}
+  {input 825 table_lock_set {8 12-13}}
+  {input 830 table_lock_set {9 14}}
+  {input 835 table_lock_set {15 154 156-157 159 180 246}}
+  {input 840 table_lock_set {6 116 144 147 149-152 158 176 181 242}}
+  {input 845 table_lock_set {5 7 10 20 64-65 68-71 75 89-95 112 119 179 241}}
+  {input 850 table_lock_set {1 3-4 19 23 50 73 77 81 88 117 177 182 186 190 235 240 247}}
+  {input 855 table_lock_set {17 21 55 67 72 76 78 113-114 153 155 178 183 187-188 201 212 244}}
+  {input 860 table_lock_set {16 48-49 53 61 74 82 84 115 184-185 200 203 207}}
+  {input 865 table_lock_set {52 54 56 60 62-63 79 87 118 189 205 210 213-215}}
+  {input 870 table_lock_set {86 136-137 142-143 145 232 234 237-238}}
+  {input 875 table_lock_set {11 24 51 57 66 85 138 141 191 204 209 211 239}}
+  {input 880 table_lock_set {25-26 29 31 139-140 174-175 236 243 245}}
+  {input 885 table_lock_set {30 40 43 45-47 83 105 111 121-123 125 127 146 169 172-173 224 228}}
+  {input 890 table_lock_set {27-28 42 104 106-110 120 124 126 168 170-171 226-227 229-230}}
+  {input 895 table_lock_set {41 44 128 192-197 199 251-255}}
+  {input 900 table_lock_set {33-34 36-37 58-59 97-98 100-101 130-133 148 160-162 164 166-167 202 216 218-223 225 233 249-250}}
+  {input 905 table_lock_set {32 38-39 80 96 99 102 129 134-135 163 165 206 231}}
+  {input 910 table_lock_set {103 198 248}}
+  {input 915 table_lock_set {208 217}}
+  {input 920 table_lock_set {35}}
 }
 dict set part_port_budgets sfl_req_store {
-  {input 965 ingress_store_accept {}}
-  {input 1170 ingress_store_pair {}}
-  {input 1080 ingress_store_pair_entry {2}}
-  {input 1090 ingress_store_pair_entry {0}}
-  {input 1105 ingress_store_pair_entry {1 3-4}}
+  {input 995 ingress_store_accept {}}
+  {input 1140 ingress_store_pair {}}
+  {input 1080 ingress_store_pair_entry {0}}
+  {input 1085 ingress_store_pair_entry {1-3}}
+  {input 1095 ingress_store_pair_entry {4}}
   {input 830 ingress_store_pair_wdb {1-2}}
   {input 835 ingress_store_pair_wdb {4}}
   {input 840 ingress_store_pair_wdb {3}}
   {input 875 ingress_store_pair_wdb {0}}
-  {input 750 ingress_store_req {35-36}}
-  {input 755 ingress_store_req {37 42-43 45-46 49 70}}
-  {input 760 ingress_store_req {38-39 48 50 57 59 71 75}}
-  {input 765 ingress_store_req {40-41 44 47 51-53 55 60-65 67 69 72 74}}
-  {input 775 ingress_store_req {54 56 66 68 73}}
-  {input 780 ingress_store_req {76}}
-  {input 785 ingress_store_req {58}}
-  {input 1075 ingress_store_req {5}}
+  {input 765 ingress_store_req {40-41 48}}
+  {input 770 ingress_store_req {36}}
+  {input 775 ingress_store_req {35 37-39 42-44 47 55 58 64 75}}
+  {input 780 ingress_store_req {50 53-54 59-60 62-63 65 67-68 70 73}}
+  {input 785 ingress_store_req {46 51 57 66 69 71 74}}
+  {input 790 ingress_store_req {72 76}}
+  {input 795 ingress_store_req {45 49 52 56}}
+  {input 800 ingress_store_req {61}}
+  {input 1080 ingress_store_req {5}}
   {input 1220 ingress_store_req {6-17 19-34}}
   {input 1225 ingress_store_req {77-79}}
   {input 1245 ingress_store_req {18}}
   {input 1465 ingress_store_req {0-4}}
-  {input 260 issue_store_read_entry {0}}
-  {input 265 issue_store_read_entry {1-2}}
-  {input 305 issue_store_read_entry {3}}
-  {input 310 issue_store_read_entry {4}}
-  {output 980 store_issue_read_req {5}}
-  {output 1000 store_issue_read_req {0-4 6-9 13-18 23-34}}
-  {output 1010 store_issue_read_req {10-12}}
-  {output 1155 store_issue_read_req {51-52 59-74 76}}
-  {output 1160 store_issue_read_req {19-22 53-58 75 77-78}}
-  {output 1170 store_issue_read_req {79}}
-  {output 1190 store_issue_read_req {42 50}}
-  {output 1195 store_issue_read_req {38-41 43-49}}
-  {output 1200 store_issue_read_req {35-37}}
-  {output 585 store_table_line_hit {20}}
-  {output 595 store_table_line_hit {16}}
-  {output 600 store_table_line_hit {28}}
-  {output 605 store_table_line_hit {0 24}}
-  {output 620 store_table_line_hit {3}}
-  {output 630 store_table_line_hit {14}}
-  {output 635 store_table_line_hit {12-13 21}}
-  {output 645 store_table_line_hit {29}}
-  {output 650 store_table_line_hit {11}}
-  {output 655 store_table_line_hit {7-8 30-31}}
-  {output 660 store_table_line_hit {2 19}}
-  {output 665 store_table_line_hit {1 27}}
-  {output 670 store_table_line_hit {17}}
-  {output 675 store_table_line_hit {5 18}}
-  {output 680 store_table_line_hit {22 25}}
-  {output 685 store_table_line_hit {10 15}}
-  {output 690 store_table_line_hit {26}}
-  {output 705 store_table_line_hit {6 9 23}}
-  {output 715 store_table_line_hit {4}}
-  {input 940 table_store_accept_index {2-4}}
-  {input 990 table_store_accept_index {0}}
-  {input 1055 table_store_accept_index {1}}
+  {input 1560 issue_store_pick {2}}
+  {input 1565 issue_store_pick {3 16 18}}
+  {input 1570 issue_store_pick {1 8-10 19-20 22-24 26 29}}
+  {input 1575 issue_store_pick {0 5 7 11 13-14 17 25 27 31}}
+  {input 1580 issue_store_pick {4 12 15 28 30}}
+  {input 1585 issue_store_pick {6 21}}
+  {input 880 pipe_ingress_hold {}}
+  {input 995 pipe_stall {}}
+  {output 1165 store_issue_req_p0 {5}}
+  {output 1175 store_issue_req_p0 {28}}
+  {output 1180 store_issue_req_p0 {0-3 6-9 13-18 23-25 30 32}}
+  {output 1185 store_issue_req_p0 {4 26-27 29 31 33-34}}
+  {output 1190 store_issue_req_p0 {10-12}}
+  {output 1295 store_issue_req_p0 {70 73}}
+  {output 1300 store_issue_req_p0 {19-22 51-52 55-56 59-60 62 64-65 67-69 71-72 74-75 77-78}}
+  {output 1305 store_issue_req_p0 {53-54 57-58 61 63 66 76}}
+  {output 1310 store_issue_req_p0 {79}}
+  {output 1320 store_issue_req_p0 {42 50}}
+  {output 1325 store_issue_req_p0 {38 41 49}}
+  {output 1330 store_issue_req_p0 {36-37 39 43 46 48}}
+  {output 1335 store_issue_req_p0 {35 40 44-45 47}}
+  {output 605 store_table_line_hit {13 18}}
+  {output 610 store_table_line_hit {23}}
+  {output 620 store_table_line_hit {6-7 29}}
+  {output 625 store_table_line_hit {1-2 16 19}}
+  {output 630 store_table_line_hit {11 17 22 30}}
+  {output 635 store_table_line_hit {12 25}}
+  {output 640 store_table_line_hit {9 20 26-27}}
+  {output 645 store_table_line_hit {0 4}}
+  {output 650 store_table_line_hit {8}}
+  {output 655 store_table_line_hit {10 14-15 28}}
+  {output 660 store_table_line_hit {3 5 24}}
+  {output 690 store_table_line_hit {31}}
+  {output 700 store_table_line_hit {21}}
+  {input 885 table_store_accept_index {3}}
+  {input 905 table_store_accept_index {4}}
+  {input 925 table_store_accept_index {2}}
+  {input 980 table_store_accept_index {1}}
+  {input 1055 table_store_accept_index {0}}
 }
 dict set part_port_budgets sfl_req_table {
-  {input 965 ingress_table_accept {}}
-  {input 1205 ingress_table_accept_data {}}
-  {input 1170 ingress_table_pair {}}
-  {input 1080 ingress_table_pair_entry {2}}
-  {input 1090 ingress_table_pair_entry {0}}
-  {input 1105 ingress_table_pair_entry {1 3-4}}
-  {input 750 ingress_table_req {35-36}}
-  {input 755 ingress_table_req {37 42-43 45-46 49 70}}
-  {input 760 ingress_table_req {38-39 48 50 57 59 71 75}}
-  {input 765 ingress_table_req {40-41 44 47 51-53 55 60-65 67 69 72 74}}
-  {input 775 ingress_table_req {54 56 66 68 73}}
-  {input 780 ingress_table_req {76}}
-  {input 785 ingress_table_req {58}}
-  {input 1075 ingress_table_req {5}}
+  {input 995 ingress_table_accept {}}
+  {input 1215 ingress_table_accept_data {}}
+  {input 1140 ingress_table_pair {}}
+  {input 1080 ingress_table_pair_entry {0}}
+  {input 1085 ingress_table_pair_entry {1-3}}
+  {input 1095 ingress_table_pair_entry {4}}
+  {input 765 ingress_table_req {40-41 48}}
+  {input 770 ingress_table_req {36}}
+  {input 775 ingress_table_req {35 37-39 42-44 47 55 58 64 75}}
+  {input 780 ingress_table_req {50 53-54 59-60 62-63 65 67-68 70 73}}
+  {input 785 ingress_table_req {46 51 57 66 69 71 74}}
+  {input 790 ingress_table_req {72 76}}
+  {input 795 ingress_table_req {45 49 52 56}}
+  {input 800 ingress_table_req {61}}
+  {input 1080 ingress_table_req {5}}
   {input 1220 ingress_table_req {6-17 19-34}}
   {input 1225 ingress_table_req {77-79}}
   {input 1245 ingress_table_req {18}}
   {input 1465 ingress_table_req {0-4}}
-  {input 1385 issue_table_pick {19}}
-  {input 1395 issue_table_pick {17 28}}
-  {input 1400 issue_table_pick {9 22-24 29}}
-  {input 1405 issue_table_pick {16}}
-  {input 1410 issue_table_pick {4}}
-  {input 1415 issue_table_pick {5-7 11}}
-  {input 1425 issue_table_pick {14 21}}
-  {input 1430 issue_table_pick {31}}
-  {input 1435 issue_table_pick {15 26}}
-  {input 1445 issue_table_pick {3 20}}
-  {input 1450 issue_table_pick {10}}
-  {input 1455 issue_table_pick {18 27 30}}
-  {input 1470 issue_table_pick {2 12-13 25}}
-  {input 1475 issue_table_pick {0-1 8}}
-  {input 420 lock_table_block {31}}
-  {input 450 lock_table_block {30}}
-  {input 465 lock_table_block {0-1 11}}
-  {input 475 lock_table_block {9 27 29}}
-  {input 480 lock_table_block {2-8 10 12 14-26 28}}
-  {input 485 lock_table_block {13}}
+  {input 1560 issue_table_pick {2}}
+  {input 1565 issue_table_pick {3 16 18}}
+  {input 1570 issue_table_pick {1 8-10 19-20 22-24 26 29}}
+  {input 1575 issue_table_pick {0 5 7 11 13-14 17 25 27 31}}
+  {input 1580 issue_table_pick {4 12 15 28 30}}
+  {input 1585 issue_table_pick {6 21}}
+  {input 405 lock_table_block {16 18-19 28-31}}
+  {input 410 lock_table_block {3 6 13 15}}
+  {input 415 lock_table_block {0-1 10 12 25}}
+  {input 420 lock_table_block {2 17 20-21 24 26}}
+  {input 425 lock_table_block {7-9 11 14 22-23}}
+  {input 430 lock_table_block {4-5 27}}
   {input 845 maint_ingress_init_done {}}
+  {input 880 pipe_ingress_hold {}}
   {input 1050 pipe_ingress_outcome_p3 {11-15}}
   {input 1120 pipe_ingress_outcome_p3 {0}}
   {input 1160 pipe_ingress_outcome_p3 {1}}
@@ -2837,103 +2822,105 @@ dict set part_port_budgets sfl_req_table {
   {input 1450 pipe_ingress_outcome_p3 {6}}
   {input 1465 pipe_ingress_outcome_p3 {10}}
   {input 1530 pipe_ingress_outcome_p3 {9}}
-  {input 1265 store_table_line_hit {4}}
-  {input 1275 store_table_line_hit {6 9 23}}
-  {input 1290 store_table_line_hit {26}}
-  {input 1295 store_table_line_hit {10}}
-  {input 1300 store_table_line_hit {15 22}}
-  {input 1305 store_table_line_hit {5 18 25}}
-  {input 1310 store_table_line_hit {17}}
-  {input 1315 store_table_line_hit {1 27}}
-  {input 1320 store_table_line_hit {2 19}}
-  {input 1325 store_table_line_hit {7-8 31}}
-  {input 1330 store_table_line_hit {11 30}}
-  {input 1335 store_table_line_hit {29}}
-  {input 1345 store_table_line_hit {12-13 21}}
-  {input 1350 store_table_line_hit {14}}
-  {input 1365 store_table_line_hit {3}}
-  {input 1375 store_table_line_hit {0}}
-  {input 1380 store_table_line_hit {24 28}}
-  {input 1385 store_table_line_hit {16}}
-  {input 1400 store_table_line_hit {20}}
-  {output 960 table_credit_free {}}
-  {output 925 table_ingress_accept_index {1}}
-  {output 990 table_ingress_accept_index {0}}
-  {output 1040 table_ingress_accept_index {3-4}}
-  {output 1045 table_ingress_accept_index {2}}
-  {output 1350 table_ingress_space {}}
-  {output 840 table_issue_free {30}}
-  {output 855 table_issue_free {11}}
-  {output 880 table_issue_free {13}}
-  {output 890 table_issue_free {6}}
-  {output 910 table_issue_free {0 12}}
-  {output 920 table_issue_free {26 31}}
-  {output 925 table_issue_free {17}}
-  {output 935 table_issue_free {18 21}}
-  {output 940 table_issue_free {27}}
-  {output 945 table_issue_free {1-2 14 16}}
-  {output 955 table_issue_free {7-8 10 22 28}}
-  {output 960 table_issue_free {9 15 25}}
-  {output 965 table_issue_free {19 29}}
-  {output 985 table_issue_free {20}}
-  {output 1000 table_issue_free {3}}
-  {output 1005 table_issue_free {24}}
-  {output 1010 table_issue_free {4}}
-  {output 1015 table_issue_free {23}}
-  {output 1030 table_issue_free {5}}
-  {output 1170 table_issue_ready {5 9 26-27 29}}
-  {output 1175 table_issue_ready {13-14}}
-  {output 1180 table_issue_ready {2-4 6-8 10 12 15-25 28}}
-  {output 1190 table_issue_ready {0-1 11 30}}
-  {output 1210 table_issue_ready {31}}
-  {output 1090 table_issue_valid {6}}
-  {output 1095 table_issue_valid {0}}
-  {output 1100 table_issue_valid {20 25 31}}
-  {output 1105 table_issue_valid {1 4 11 15 26}}
-  {output 1110 table_issue_valid {19 29}}
-  {output 1115 table_issue_valid {2-3 8 12 18 21 23-24 28 30}}
-  {output 1120 table_issue_valid {7 9-10 13 17 22 27}}
-  {output 1125 table_issue_valid {5 14 16}}
-  {output 845 table_lock_in_flight {0}}
-  {output 870 table_lock_in_flight {2 26}}
-  {output 880 table_lock_in_flight {10}}
-  {output 905 table_lock_in_flight {13}}
-  {output 925 table_lock_in_flight {14 18}}
-  {output 930 table_lock_in_flight {21 25 30}}
-  {output 935 table_lock_in_flight {1 8 12}}
-  {output 940 table_lock_in_flight {7 29 31}}
-  {output 945 table_lock_in_flight {6 24}}
-  {output 955 table_lock_in_flight {3 15 17}}
-  {output 960 table_lock_in_flight {9}}
-  {output 975 table_lock_in_flight {16}}
-  {output 980 table_lock_in_flight {5 27}}
-  {output 985 table_lock_in_flight {20 28}}
-  {output 990 table_lock_in_flight {4}}
-  {output 995 table_lock_in_flight {11 23}}
-  {output 1000 table_lock_in_flight {22}}
-  {output 1005 table_lock_in_flight {19}}
-  {output 1045 table_lock_set {126}}
-  {output 1055 table_lock_set {135 206}}
-  {output 1060 table_lock_set {192 197}}
-  {output 1065 table_lock_set {119 131-132 193 195}}
-  {output 1070 table_lock_set {28 46-47 96 113 118 121-122 124}}
-  {output 1075 table_lock_set {97 142-143}}
-  {output 1080 table_lock_set {51 105 117 238}}
-  {output 1085 table_lock_set {65 90 139 145 176 182 226 230 239 241 247 250}}
-  {output 1090 table_lock_set {6 21 33 39 60 89 144 148-149 173 248 252}}
-  {output 1095 table_lock_set {7 18 32 34-38 45 61 80-81 112 114-115 140 174-175 183 203}}
-  {output 1100 table_lock_set {40 70 82-87 138 170 201}}
-  {output 1105 table_lock_set {16-17 23 41 43 104 106 108-111 164 202 209-211 253}}
-  {output 1110 table_lock_set {20 53-54 78 123 127 134 141 152-159 178-179 188 208 212-216}}
-  {output 1115 table_lock_set {9-10 13-15 19 22 30 42 44 49 52 73-74 76-77 116 120 125 128-130 133 136 169 172 194 207 217 220 249 255}}
-  {output 1120 table_lock_set {11-12 27 48 50 55 75 99 102 107 137 151 165-166 168 177 180 191 196 198-200 205 222 240 251 254}}
-  {output 1125 table_lock_set {8 26 67 204 218 221 223 225 227 233 242}}
-  {output 1130 table_lock_set {3 25 29 56 62 64 79 88 94 146-147 150 160 162 186 190 219 228-229 232}}
-  {output 1135 table_lock_set {24 31 58-59 68 72 92-93 163 167 171 181 184-185 187 189 224 236 243-246}}
-  {output 1140 table_lock_set {0 66 71 91 98 100 103 161 234-235 237}}
-  {output 1145 table_lock_set {63 69 95 101}}
-  {output 1150 table_lock_set {57 231}}
-  {output 1155 table_lock_set {1-2 4-5}}
+  {input 995 pipe_stall {}}
+  {input 1280 store_table_line_hit {21}}
+  {input 1295 store_table_line_hit {31}}
+  {input 1320 store_table_line_hit {3 5 24}}
+  {input 1325 store_table_line_hit {10 14-15 28}}
+  {input 1330 store_table_line_hit {8}}
+  {input 1335 store_table_line_hit {0}}
+  {input 1340 store_table_line_hit {4 9 26-27}}
+  {input 1345 store_table_line_hit {12 20 25}}
+  {input 1350 store_table_line_hit {11 17 22 30}}
+  {input 1355 store_table_line_hit {2 16 19}}
+  {input 1360 store_table_line_hit {1 6-7}}
+  {input 1365 store_table_line_hit {29}}
+  {input 1370 store_table_line_hit {23}}
+  {input 1375 store_table_line_hit {13 18}}
+  {output 975 table_credit_free {}}
+  {output 925 table_ingress_accept_index {0}}
+  {output 1000 table_ingress_accept_index {1}}
+  {output 1055 table_ingress_accept_index {2}}
+  {output 1075 table_ingress_accept_index {4}}
+  {output 1100 table_ingress_accept_index {3}}
+  {output 1315 table_ingress_space {}}
+  {output 860 table_issue_free {13}}
+  {output 865 table_issue_free {11}}
+  {output 885 table_issue_free {12}}
+  {output 920 table_issue_free {2}}
+  {output 930 table_issue_free {29}}
+  {output 935 table_issue_free {19}}
+  {output 940 table_issue_free {21 30}}
+  {output 945 table_issue_free {17 25}}
+  {output 950 table_issue_free {6 20 23}}
+  {output 960 table_issue_free {1}}
+  {output 965 table_issue_free {31}}
+  {output 970 table_issue_free {22 24}}
+  {output 975 table_issue_free {0 9-10}}
+  {output 985 table_issue_free {27-28}}
+  {output 990 table_issue_free {26}}
+  {output 995 table_issue_free {7 16}}
+  {output 1015 table_issue_free {4 18}}
+  {output 1020 table_issue_free {8 14-15}}
+  {output 1030 table_issue_free {3}}
+  {output 1040 table_issue_free {5}}
+  {output 1020 table_issue_ready {4 7 27}}
+  {output 1025 table_issue_ready {9 14 17 23 26}}
+  {output 1030 table_issue_ready {5 11 21}}
+  {output 1035 table_issue_ready {2 8 20 22 24}}
+  {output 1050 table_issue_ready {15 18 30}}
+  {output 1055 table_issue_ready {6 10 19 25 29}}
+  {output 1060 table_issue_ready {1 12 28 31}}
+  {output 1065 table_issue_ready {3 13 16}}
+  {output 1070 table_issue_ready {0}}
+  {output 1115 table_issue_valid {31}}
+  {output 1130 table_issue_valid {7 9 11 19 25}}
+  {output 1135 table_issue_valid {1 3 5 10 12-13 16-17}}
+  {output 1140 table_issue_valid {0 6 8 14-15 23}}
+  {output 1145 table_issue_valid {2 4 21 27 29-30}}
+  {output 1150 table_issue_valid {18 22 26}}
+  {output 1155 table_issue_valid {28}}
+  {output 1160 table_issue_valid {20 24}}
+  {output 875 table_lock_any_ready {}}
+  {output 885 table_lock_in_flight {30}}
+  {output 895 table_lock_in_flight {4 20}}
+  {output 905 table_lock_in_flight {8}}
+  {output 915 table_lock_in_flight {5}}
+  {output 920 table_lock_in_flight {15 18 21-22 28}}
+  {output 925 table_lock_in_flight {7 11}}
+  {output 930 table_lock_in_flight {13}}
+  {output 935 table_lock_in_flight {29}}
+  {output 940 table_lock_in_flight {0 23}}
+  {output 950 table_lock_in_flight {25}}
+  {output 955 table_lock_in_flight {2 10 14 26}}
+  {output 960 table_lock_in_flight {1 17}}
+  {output 965 table_lock_in_flight {3 6 27}}
+  {output 975 table_lock_in_flight {12 24}}
+  {output 980 table_lock_in_flight {9}}
+  {output 995 table_lock_in_flight {31}}
+  {output 1000 table_lock_in_flight {19}}
+  {output 1010 table_lock_in_flight {16}}
+  {output 1060 table_lock_set {35}}
+  {output 1065 table_lock_set {208 217}}
+  {output 1070 table_lock_set {103 248}}
+  {output 1075 table_lock_set {32 39 80 96 99 102 129 134-135 198 206}}
+  {output 1080 table_lock_set {33-34 36 38 58-59 97-98 100-101 130-131 133 148 160-167 202 216 218-223 225 231 233}}
+  {output 1085 table_lock_set {37 41 44 132 192 194-197 199 249-255}}
+  {output 1090 table_lock_set {42 106-108 110 120 124 126 128 168 171 193 226-227 229-230}}
+  {output 1095 table_lock_set {27-28 30 40 43 45-47 104-105 109 111 121 123 125 146 170 172 224 228}}
+  {output 1100 table_lock_set {25-26 29 31 83 122 127 139-140 169 173-175 243 245}}
+  {output 1105 table_lock_set {24 57 66 85 138 204 209 211 236 239}}
+  {output 1110 table_lock_set {11 51 86 136-137 141-143 145 191 232 234 237}}
+  {output 1115 table_lock_set {56 60 62-63 79 87 118 189 205 210 213-215 238}}
+  {output 1120 table_lock_set {48-49 52 54 61 74 82 115 184-185 200 203}}
+  {output 1125 table_lock_set {16-17 53 55 67 72 76 84 114 153 178 183 187 201 207 212 244}}
+  {output 1130 table_lock_set {1 3-4 19 21 23 50 73 77-78 81 113 117 155 177 182 186 188 190 235 240 247}}
+  {output 1135 table_lock_set {5 7 10 20 64-65 68-69 71 75 88-95 119 179 241}}
+  {output 1140 table_lock_set {70 112 116 144 147 149 151-152 158 176 181 242}}
+  {output 1145 table_lock_set {6 15 150 154 156-157 159 180 246}}
+  {output 1150 table_lock_set {9}}
+  {output 1155 table_lock_set {8 12-14}}
+  {output 1165 table_lock_set {0 2 18 22}}
   {input 525 wake {3-4 19-20 35-36 51-52}}
   {input 530 wake {12 28 44 60}}
   {input 535 wake {6-8 13 15-16 22-24 29 31-32 38-40 45 47-48 54-56 61 63-64}}
@@ -2992,7 +2979,7 @@ dict set part_port_budgets sfl_wdb {
   {output 560 wdb_busy {0-31}}
   {output 525 wdb_credit_free_count {0}}
   {output 705 wdb_credit_free_count {1}}
-  {output 1270 wdb_ingress_space {}}
+  {output 1285 wdb_ingress_space {}}
   {output 1105 wdb_ingress_store_index {0}}
   {output 1140 wdb_ingress_store_index {3}}
   {output 1145 wdb_ingress_store_index {4}}
