@@ -397,12 +397,14 @@ operation) stay inside the parts that use them:
   before the stall and the hold. The table, the store and the lock each load
   their own copy of the pick, with the stall and hold applied as the grant
   register applies them. The store reads the granted request at P0 from its
-  own copy of the grant, so the request field of the P0 operation comes
-  straight from the store.
+  own one-hot copy of the grant, and the read only passes through the issue
+  slot's wires to ``ingress_pipe_op_p0``.
 - The lock decides whether maintenance takes the slot, so the operation's
   set compare and ``ingress_maint_op_taken`` stay in one part. It sends the
   issue slot its decision, and whether a held operation wins over a ready
-  request, which is known from registers early in the cycle.
+  request. The second comes from registers alone, because the engine keeps
+  an operation unchanged until it is taken, so a held operation is known to
+  be valid without ``maint_ingress_op_valid``.
 
 A pick therefore reaches the table's entry state and the lock one cycle late.
 The table reads each entry's in-flight bit together with its pick register,
