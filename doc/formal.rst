@@ -37,13 +37,13 @@ All 21 proofs pass in the 8-core CI run (``.ci/run``) on the present RTL and
 harnesses. CI on the present tree has not been run on 2 cores.
 
 Wall-clock time depends on the load of the host, so we give the CPU time
-SymbiYosys reports for each task, solver included. Most rows come from one run
-of ``make formal`` with ``FORMAL_JOBS=2`` and ``FORMAL_TIMEOUT=5000`` on a
-shared host, in which every proof passed. The write-back rows come from a run
-of the six write-back tasks alone (``FORMAL_PROOFS``, ``JOBS=2``), which
-passed in 348 s with 170 s of CPU. ``req_table__prove`` and
-``ingress_issue__prove`` (with 16 entries) were each timed beside one other
-solver.
+SymbiYosys reports for each task, solver included. The rows of the MSHR table,
+write-back buffer, tag pipeline and ingress tasks come from runs of those
+tasks on the present RTL with ``FORMAL_TIMEOUT`` raised to 3,600 s or more,
+on a host at a load of 30 to 50 on 8 cores, so their wall-clock times are far
+above what a host of their own gives. The other rows come from one run of
+``make formal`` with ``FORMAL_JOBS=2`` and ``FORMAL_TIMEOUT=5000`` on a
+shared host.
 
 .. list-table::
    :header-rows: 1
@@ -61,47 +61,47 @@ solver.
      - 30 s
      - 203 s
    * - ``mshr_table__count`` (induction)
-     - 23 s
-     - 212 s
+     - 40 s
+     - 106 s
    * - ``mshr_table__prove``
-     - 199 s
-     - 1,333 s
+     - 252 s
+     - 627 s
    * - ``wbb__offer``, ``wbb__queue``
-     - 4 s, 10 s
-     - 18 s, 31 s
+     - 9 s, 21 s
+     - 65 s, 150 s
    * - ``wbb__entries``
-     - 87 s
-     - 346 s
+     - 220 s
+     - 1,115 s
    * - ``wbb__slots``, ``wbb__tracker``, ``wbb__count``
-     - 32 s, 22 s, 15 s
-     - 137 s, 73 s, 51 s
+     - 57 s, 39 s, 29 s
+     - 390 s, 244 s, 140 s
    * - ``ingress__bmc``
-     - 371 s
-     - 2,133 s
+     - 299 s
+     - 1,139 s
    * - ``req_table__prove``
-     - 232 s
-     - 880 s
+     - 479 s
+     - 2,258 s
    * - ``tag_pipe__prove``
-     - 210 s
-     - 1,405 s
+     - 208 s
+     - 505 s
    * - ``ingress_issue__prove``
-     - 85 s
-     - 150 s
+     - 193 s
+     - 1,000 s
    * - ``fill_engine__prove``, ``maint__prove``
      - 23 s
      - 88 s
 
-The sum of the tasks moves by about a fifth between runs of the same code,
-and only the ingress BMC takes more than 300 s of CPU. In another run of the six
-write-back tasks, two at a time, ``wbb__entries`` took 937 s (104 s of CPU),
-which would exceed the default 900 s time-out.
+The sum of the tasks moves by about a fifth between runs of the same code.
+The request table's induction now takes the most CPU, 479 s, twice its figure
+before the table took its own copy of the pick.
 
 CI runs ``make -j`` with one job for each core, so on a 2-core machine a proof
 shares the cores with one other job and should get about one core. A task
 stays within 900 s as long as it gets more than its CPU time divided by 900 of
-a core: 0.12 of a core for ``wbb__entries``, 0.23 for ``tag_pipe__prove``,
-0.26 for ``req_table__prove`` and 0.41 for ``ingress__bmc``. Load from outside
-CI can starve a task that far, and ``ingress__bmc`` is then the first to fail.
+a core: 0.24 of a core for ``wbb__entries``, 0.23 for ``tag_pipe__prove``,
+0.53 for ``req_table__prove`` and 0.33 for ``ingress__bmc``. Load from outside
+CI can starve a task that far, and ``req_table__prove`` is then the first to
+fail.
 
 Sizes
 -----
@@ -310,7 +310,8 @@ host. The CPU times of every task are under Running.
      - smtbmc bitwuzla, 2-induction
      - proved
      - 109 s
-   * - ``sfl_ingress_issue``, 32 entries of which 16 are filled
+   * - ``sfl_ingress_issue``, 32 entries of which 16 are filled, with the
+       maintenance lock's slot share as a harness model
      - Maintenance never takes two enabled slots in a row while a request is
        ready. A ready entry is issued within 2(k + 1) enabled slots, where k
        is the number of entries that arrived before it and are still in the
@@ -448,7 +449,12 @@ The assumptions are the unit contract and nothing more, except where noted.
 * ``sfl_ingress_issue``: a request table of 16 entries accepts into a free
   entry, an entry is ready only while live and not in flight, and an outcome
   comes only for an entry in flight. Readiness is otherwise free, as are
-  stall, hold and maintenance. The induction rests on helper invariants that
+  stall, hold and maintenance. The slot share (a held operation wins unless
+  it took the previous slot and a request is ready, and a first-cycle
+  operation goes only into a slot no request wants) is decided in
+  ``sfl_maint_lock``, and the harness carries its own copy of that rule, so
+  the lock's implementation of it is checked only in simulation, by the bound
+  progress checker in the unit and top-level runs. The induction rests on helper invariants that
   are proved with the bound: both age matrices hold the live entries in a
   strict order, the checker's arrival model agrees with the ready matrix, and
   a closed wait window holds no count, limit or picks.
@@ -504,8 +510,9 @@ stated:
 * ``sfl_tag_commit`` without the MSHR hold term in its resource check: the
   hold assertion (no other operation takes the last free MSHR) fails at step
   5.
-* ``sfl_ingress_issue`` giving maintenance every slot it asks for: the
-  alternation assertion fails at step 3.
+* The issue slot giving maintenance every slot it asks for: the alternation
+  assertion failed at step 3, on the RTL before the slot share moved into
+  ``sfl_maint_lock``. It was not repeated on the harness's copy of the rule.
 * ``sfl_age_matrix`` picking the youngest requesting entry in place of the
   oldest, under the issue proof: the induction fails (UNKNOWN), and a BMC of
   the same harness fails at step 4 on the helper that only entries older than
