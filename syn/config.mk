@@ -89,6 +89,17 @@ SFL_MACRO_PLACE_HALO_sfl_data_way = 4 4
 export MACRO_PLACE_HALO = $(or $(SFL_MACRO_PLACE_HALO_$(SFL_TOP)),2 2)
 export TNS_END_PERCENT = 100
 
+# CLOCK TREE
+# CTS gives the macro clock pins a tree of their own and evens it out against
+# the register tree at WC. Its stock leaf buffer drives four 25 fF macro pins
+# over 30 to 40 um of wire, a stage whose delay shrinks far less at BC than the
+# register tree's buffers do, so the macros' clock came late at BC and the
+# register-to-macro write data failed hold. One macro (two clock pins) per
+# leaf buffer lightens that stage. The other arguments are the flow's own.
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2
+# Clock arrival at the macros and registers per corner, in the CTS log
+export POST_CTS_TCL = $(SFL_SYN_DIR)/clock_latency.tcl
+
 # The reset tree is one unbuffered net until repair_design runs after global
 # placement, so the stages before it leave out recovery and removal checks.
 export PRE_FLOORPLAN_TCL = $(SFL_SYN_DIR)/pre_place.tcl
