@@ -89,6 +89,64 @@ neighbour, but laid out alone the path can cross the die twice.
 edge (``pin_groups``), so far only the write-back buffer's P1 lookup, whose
 58 pins then lie within 5.5 um of one another.
 
+Clock tree
+~~~~~~~~~~
+
+CTS gives the macro clock pins a tree of their own, branched off beside the
+top buffer of the register tree, and inserts delay buffers where the two trees
+differ at WC. Neither the flow's parasitic estimates nor the extraction change
+wire resistance and capacitance between corners, so a stage whose delay is
+mostly wire shrinks far less from WC to BC than a stage of buffers. With the
+flow's own arguments each macro leaf buffer of ``sfl_stash_rsp`` drives four
+25 fF clock pins 26 um to 42 um away, and the two trees that are even at WC
+part at BC. The macros' clock then comes after the registers', which fails
+hold on the register-to-macro write data (Misses and unfinished layouts).
+
+``syn/config.mk`` passes ``-macro_clustering_size 2`` to CTS for every top,
+which gives each register file (two clock pins) or each pair of single-port
+RAMs a leaf buffer of its own. ``syn/clock_latency.tcl`` runs after CTS and
+writes the clock arrival at the macro and register clock pins at each corner
+into the CTS log.
+
+We compared CTS arguments on one placement of ``sfl_stash_rsp`` from the
+present RTL, with placement parasitics and before hold repair. The arrivals
+are at BC in ps, the late one at the macro clock pins (which captures the
+write data) and the early one at the register clock pins (which launches it).
+
+.. csv-table::
+   :header: "Added to the flow's arguments", "Macro late, mean / most", "Register early, least / mean", "Worst hold", "Hold TNS (ns)"
+   :widths: 36, 18, 18, 12, 12
+
+   none, 315.0 / 349.7, 247.3 / 270.6, -77.6, -39.2
+   ``-macro_clustering_size 2``, 306.7 / 357.7, 256.5 / 279.9, -66.7, -21.8
+   "``-macro_clustering_size 2 -macro_clustering_max_diameter 30`` (or 10)", 308.4 / 395.1, 265.9 / 289.2, -104.2, -22.3
+   ``-macro_clustering_max_diameter 20``, 319.0 / 359.0, 247.3 / 270.6, -80.9, -47.1
+   ``-distance_between_buffers 20``, 335.1 / 378.6, 271.9 / 294.9, -66.7, -34.9
+   ``-distance_between_buffers 40``, 312.3 / 345.7, 245.8 / 272.1, -69.2, -34.5
+   ``-buf_list BUFx8_ASAP7_75t_R``, 301.2 / 331.0, 227.8 / 250.2, -81.1, -46.1
+   ``-no_insertion_delay``, 389.5 / 494.3, 247.5 / 268.7, -221.2, -128.4
+
+One macro per leaf buffer narrows the mean gap from 44 ps to 27 ps and nearly
+halves the hold TNS, but its tree is two or three buffers deep, so the latest
+macro pin still comes 101 ps after the earliest register pin. A cluster
+diameter of 10 um or 30 um splits the macro tree further and spreads it more,
+and at 10 um without ``-macro_clustering_size`` detailed placement finds no
+site for a leaf buffer between the macros (DPL-0036). ``-no_insertion_delay``
+puts the macro pins into the register tree, but sink clustering leaves each
+macro pin a cluster of its own, hung straight from a branch buffer with up to
+ten of them. A smaller clock buffer (``-buf_list``) speeds up the register
+tree at BC more than the macro tree. Latency balancing at BC instead of WC
+(``sta::set_cmd_scene`` before CTS) built the same tree as the flow's
+arguments.
+
+The layout of ``sfl_stash_rsp`` with ``-macro_clustering_size 2`` from
+``make pnr``, on the same placement as above, needed 1,893 hold buffers after
+CTS, against 3,235 with the flow's arguments. After global route it had -51.2
+ps of BC hold on 418 endpoints before repair, the worst at a fill queue
+macro's write data, and +0.1 ps after 658 more hold buffers. Its detailed
+route had not finished when this was written, so its sign-off figures are not
+in the table of Layouts.
+
 Units over 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -440,23 +498,24 @@ Misses and unfinished layouts
 ``sfl_stash_rsp`` misses by 94.7 ps of WC setup and 85.1 ps of BC hold, on
 ports only, with 1,010.7 ps to spare on its register-to-register paths. These
 figures were measured before the three changes below, and the unit has not
-been laid out since. The
-slot release (``pipe_rsp_slot_release_p3``, -94.7 ps) met a boundary 113 ps
-short, which the unit now registers (+130 ps). The P1 partition lookup
-(``pipe_rsp_opcode_p1`` to ``rsp_pipe_partition_p1``, -66.8 ps) had no margin
-under the middle split, and at 25% its two ends lie far apart. The write data
-of the hit and fill queue macros (from ``data_rsp_push_p5``, -39.7 ps setup,
--85.1 ps hold) fails because the macros' clock arrives 144 ps after the
-registers' clock at BC. CTS builds the macro clock pins into a tree of their
-own with four 25 fF pins on one leaf buffer and no balancing delay, so the
-last stage alone takes 168.8 ps, and hold repair does not absorb it. One macro
-per leaf buffer (``-macro_clustering_size 2``) made hold worse (-104 ps before
-repair). The unit now loads its own copy of the P1 opcode and partition from
-P0, so the override starts at its own register, and each queue registers a
-push at its input and writes its macros a cycle later. The macros' write data
-then comes from a register of the unit rather than from a port, which leaves
-the late macro clock to hold repair inside the unit. Whether that repair
-closes the 144 ps is not known until the unit is laid out again.
+been laid out since. The slot release (``pipe_rsp_slot_release_p3``, -94.7 ps)
+met a boundary 113 ps short, which the unit now registers (+130 ps). The P1
+partition lookup (``pipe_rsp_opcode_p1`` to ``rsp_pipe_partition_p1``, -66.8
+ps) had no margin under the middle split, and at 25% its two ends lie far
+apart. The write data of the hit and fill queue macros (from
+``data_rsp_push_p5``, -39.7 ps setup, -85.1 ps hold) fails because the macros'
+clock arrives 144 ps after the registers' clock at BC. CTS builds the macro
+clock pins into a tree of their own with four 25 fF pins on one leaf buffer
+and no balancing delay, so the last stage alone takes 168.8 ps, and hold
+repair does not absorb it. One macro per leaf buffer
+(``-macro_clustering_size 2``) made hold worse in that layout (-104 ps before
+repair), and Clock tree compares it again on the present placement. The unit
+now loads its own copy of the P1 opcode and partition from P0, so the override
+starts at its own register, and each queue registers a push at its input and
+writes its macros a cycle later. The macros' write data then comes from a
+register of the unit rather than from a port, which leaves the late macro
+clock to hold repair inside the unit. The unit is being laid out again with
+one macro per leaf buffer (Clock tree).
 
 ``sfl_wbb`` misses after two attempts, with every net routed and no DRC
 violation in both. The first failed by 42.6 ps of WC setup on the write data
