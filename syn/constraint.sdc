@@ -26,23 +26,24 @@ set data_inputs [all_inputs -no_clocks]
 # unit with 100 ps of route between units. Regenerate, do not edit.
 set unit_port_budgets {
   sfl_axi_master {
-    {output 1085 axi_mshr_accept_tag {5}}
-    {output 1095 axi_mshr_accept_tag {4}}
+    {output 1090 axi_mshr_accept_tag {5}}
+    {output 1100 axi_mshr_accept_tag {4}}
     {output 1110 axi_mshr_accept_tag {1 3}}
-    {output 1120 axi_mshr_accept_tag {0 2}}
+    {output 1125 axi_mshr_accept_tag {0 2}}
     {output 1045 axi_mshr_accept_valid {}}
-    {output 830 axi_mshr_read_req_ready {}}
-    {output 805 axi_mshr_read_rsp {350-449}}
-    {output 810 axi_mshr_read_rsp {9-349}}
-    {output 815 axi_mshr_read_rsp {1-8 450-519}}
-    {output 840 axi_mshr_read_rsp {520}}
+    {output 810 axi_mshr_read_req_ready {}}
+    {output 810 axi_mshr_read_rsp {350-449}}
+    {output 815 axi_mshr_read_rsp {1-349}}
+    {output 820 axi_mshr_read_rsp {450-519}}
+    {output 845 axi_mshr_read_rsp {520}}
     {output 850 axi_mshr_read_rsp {0}}
-    {output 1350 axi_mshr_read_rsp {525}}
-    {output 1390 axi_mshr_read_rsp {523 526}}
-    {output 1420 axi_mshr_read_rsp {522}}
-    {output 1425 axi_mshr_read_rsp {524}}
-    {output 1430 axi_mshr_read_rsp {521}}
-    {output 1355 axi_mshr_read_rsp_valid {}}
+    {output 1020 axi_mshr_read_rsp {526}}
+    {output 1025 axi_mshr_read_rsp {523}}
+    {output 1030 axi_mshr_read_rsp {525}}
+    {output 1075 axi_mshr_read_rsp {524}}
+    {output 1090 axi_mshr_read_rsp {521}}
+    {output 1115 axi_mshr_read_rsp {522}}
+    {output 1345 axi_mshr_read_rsp_valid {}}
     {output 900 axi_read_err_event {45-83}}
     {output 920 axi_read_err_event {86}}
     {output 930 axi_read_err_event {43-44 84}}
@@ -50,187 +51,192 @@ set unit_port_budgets {
     {output 945 axi_read_err_event {16-21}}
     {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-89}}
     {output 1025 axi_read_err_event {5}}
-    {output 785 axi_wbb_write_req_ready {}}
+    {output 830 axi_wbb_write_req_ready {}}
     {output 1025 axi_wbb_write_rsp {0}}
-    {output 1220 axi_wbb_write_rsp {2 4}}
-    {output 1225 axi_wbb_write_rsp {3}}
-    {output 1230 axi_wbb_write_rsp {5}}
-    {output 1235 axi_wbb_write_rsp {6}}
-    {output 1255 axi_wbb_write_rsp {1}}
-    {output 1180 axi_wbb_write_rsp_valid {}}
+    {output 1230 axi_wbb_write_rsp {4 6}}
+    {output 1245 axi_wbb_write_rsp {1-3}}
+    {output 1250 axi_wbb_write_rsp {5}}
+    {output 1205 axi_wbb_write_rsp_valid {}}
     {output 900 axi_write_err_event {43-56 58-59 61-83}}
     {output 920 axi_write_err_event {85}}
     {output 930 axi_write_err_event {57 60 84}}
     {output 935 axi_write_err_event {8-9}}
     {output 945 axi_write_err_event {16-21}}
     {output 1020 axi_write_err_event {0-7 10-15 22-42 86-89}}
-    {input 1165 mshr_axi_read_req {1-3 5 7-14 17-21 23-25 27-30 33-46}}
-    {input 1170 mshr_axi_read_req {0 47}}
-    {input 1175 mshr_axi_read_req {4 6 15-16 22 26 31-32}}
-    {input 875 mshr_axi_read_req_valid {}}
-    {input 1550 mshr_axi_read_rsp_ready {}}
-    {input 760 wbb_axi_write_req {584 589 591-594 609 613 625}}
-    {input 765 wbb_axi_write_req {585-588 590 595-608 610-612 614-624}}
+    {input 1165 mshr_axi_read_req {0-3 5-19 22 24-32 34-47}}
+    {input 1175 mshr_axi_read_req {4 20-21 23 33}}
+    {input 870 mshr_axi_read_req_valid {}}
+    {input 1510 mshr_axi_read_rsp_ready {}}
+    {input 760 wbb_axi_write_req {584-625}}
     {input 800 wbb_axi_write_req {0-583}}
-    {input 960 wbb_axi_write_req {626-630}}
-    {input 965 wbb_axi_write_req {631}}
-    {input 540 wbb_axi_write_req_valid {}}
+    {input 960 wbb_axi_write_req {626-629}}
+    {input 965 wbb_axi_write_req {630-631}}
+    {input 515 wbb_axi_write_req_valid {}}
   }
   sfl_data_array {
-    {output 935 data_err_event {86}}
-    {output 955 data_err_event {2 85 87}}
-    {output 960 data_err_event {0-1 3-4 8 10 14-15 28-39 43-84}}
-    {output 965 data_err_event {9 11-13}}
+    {output 940 data_err_event {86}}
+    {output 955 data_err_event {3}}
+    {output 960 data_err_event {0 2 9 11-13 15 28-39 43-85 87}}
+    {output 965 data_err_event {1 4 8 10 14}}
+    {output 1015 data_err_event {89}}
     {output 1020 data_err_event {5-7 16-27 40-42 88}}
-    {output 1045 data_err_event {89}}
-    {output 1015 data_ingress_wdb_free_p5 {0}}
-    {output 1065 data_ingress_wdb_free_p5 {1}}
-    {output 1080 data_ingress_wdb_free_p5 {2 4}}
-    {output 1085 data_ingress_wdb_free_p5 {5}}
-    {output 1090 data_ingress_wdb_free_p5 {3}}
-    {output 1010 data_ingress_wdb_read_p4 {0-4}}
-    {output 1540 data_ingress_wdb_read_p4 {5}}
-    {output 1115 data_mshr_fill_ready {}}
-    {output 1615 data_pipe_stall_req {}}
-    {output 450 data_rsp_push_p5 {24 37-39 53-55}}
-    {output 455 data_rsp_push_p5 {9-11}}
-    {output 475 data_rsp_push_p5 {12-14 16-17 27-33 41-48 392 395 405 419-420 434 449-450}}
-    {output 480 data_rsp_push_p5 {25 40 56 68-71 393 433 435-436}}
-    {output 485 data_rsp_push_p5 {22-23 205-206 209-210 218-225 233-240 264-267 277 279-281 290-296 312 327 331 345 360 376 391 394 397-398 406-413 425 427 438 441 443-444 453-454}}
-    {output 490 data_rsp_push_p5 {19-21 50-52 269-270 273-274 282-289 297-304 338 353 368 384 414 422 428 445}}
-    {output 495 data_rsp_push_p5 {241 339-344 354-359 370-375}}
-    {output 500 data_rsp_push_p5 {141-142 154-157 169-172 202-203 211-217 226-232 248 263 399 416 431 446-447 461-462 474-477 489-492}}
-    {output 505 data_rsp_push_p5 {3 15 18 34-36 61-67 148 150 153 163 165 168 179 181 184 194 196 199 242-247 335-336 350-351 365-366 381-382 401 415 423 429 458-459 465-466 470-473 478-481 485-488 493-496}}
-    {output 510 data_rsp_push_p5 {26 57-60 136-138 145-147 149 151-152 158-161 164 167 173-176 178 180 182-183 193 195 197-198 333-334 346-349 361-364 400 421 424 437 439-440 442 452 455}}
-    {output 515 data_rsp_push_p5 {77-78 81-82 86 88 90-97 100-103 105-112 116-117 204 207-208 249-256 403-404 418 426 451 456 467 469 482 484 497-498 500}}
-    {output 520 data_rsp_push_p5 {49 87 139 162 166 177 305 369 396}}
-    {output 525 data_rsp_push_p5 {8 113 268 271-272 306-311 313-320 328-330 430}}
-    {output 530 data_rsp_push_p5 {75 89 104 120 135 337 352 367 383 460 505-508 513 515-517}}
-    {output 535 data_rsp_push_p5 {83-84 98-99 114-115 118-119 140 185-188 200-201 432 448 457 463-464 468 483 501-504 509-512}}
-    {output 540 data_rsp_push_p5 {5 143-144 189-192 275-276 278 499}}
-    {output 545 data_rsp_push_p5 {72-74 85 321-326 332 377-380 417 514 518-519}}
-    {output 550 data_rsp_push_p5 {4 76 79-80 121-128 402}}
-    {output 555 data_rsp_push_p5 {6 257-262}}
-    {output 560 data_rsp_push_p5 {385 387-390}}
-    {output 565 data_rsp_push_p5 {7 386}}
-    {output 570 data_rsp_push_p5 {129-134}}
-    {output 575 data_rsp_push_p5 {2}}
-    {output 580 data_rsp_push_p5 {0}}
-    {output 585 data_rsp_push_p5 {1}}
-    {output 905 data_rsp_push_p5 {533}}
-    {output 950 data_rsp_push_p5 {520-532}}
-    {output 1040 data_rsp_push_valid_p5 {}}
-    {output 355 data_wbb_data_p5 {73-75 88 101-103 117-119}}
-    {output 370 data_wbb_data_p5 {76-78 80-81 91-97 105-112 456 459 469 483-484 498 513-514}}
-    {output 375 data_wbb_data_p5 {86-87 89 104 120 132-135 269-270 273-274 282-289 297-304 328-331 341 343-345 354-360 376 391 457-458 461-462 470-477 489 491 497 499-500 502 505 507-508 517-518}}
-    {output 380 data_wbb_data_p5 {83-85 114-116 305 333-334 337-338 346-353 361-368 395 402-409 417-424 432 434-440 448 455 478 486 492 509}}
-    {output 385 data_wbb_data_p5 {205-206 218-221 233-236 266-267 275-281 290-296 312 327 463 480 495 525-526 538-541 553-556}}
-    {output 390 data_wbb_data_p5 {3 79 82 90 98-100 121-131 200-202 209-217 222-225 227-229 231-232 237-240 242-248 257-263 306-311 399-400 414-415 429-430 445-446 465 479 487 493 510-511 522-523 529-530 534-537 542-545 549-552 557-560}}
-    {output 395 data_wbb_data_p5 {4 141-142 145-146 150 152 154-161 164-167 169-176 180-181 268 271-272 313-320 397-398 410-413 425-428 464 467-468 482 485 488 490 501 503-504 506 515-516 519-520 531 533 546 548 561-562 564}}
-    {output 400 data_wbb_data_p5 {113 151 203 226 230 241 332 335-336 369 377-384 392-394 433 460}}
-    {output 405 data_wbb_data_p5 {72 139 153 168 177-179 182-184 199 370-375 401 416 431 494 524 569-572 577 579-581}}
-    {output 410 data_wbb_data_p5 {147-148 162-163 204 207-208 249-256 264-265 339-340 342 447 496 512 521 527-528 532 547 563 565-568 573-576}}
-    {output 415 data_wbb_data_p5 {5 136-138 149 385-390 396 441-444 481 578 582-583}}
-    {output 420 data_wbb_data_p5 {6 140 143-144 185-192 321-326 466}}
-    {output 425 data_wbb_data_p5 {2 449 451-454}}
-    {output 430 data_wbb_data_p5 {7 450}}
-    {output 435 data_wbb_data_p5 {0 193-198}}
-    {output 445 data_wbb_data_p5 {1}}
+    {output 1050 data_ingress_wdb_free_p5 {5}}
+    {output 1095 data_ingress_wdb_free_p5 {0-1 4}}
+    {output 1100 data_ingress_wdb_free_p5 {2-3}}
+    {output 1005 data_ingress_wdb_read_p4 {0-3}}
+    {output 1010 data_ingress_wdb_read_p4 {4}}
+    {output 1545 data_ingress_wdb_read_p4 {5}}
+    {output 1070 data_mshr_fill_ready {}}
+    {output 1670 data_pipe_stall_req {}}
+    {output 475 data_rsp_push_p5 {73-74 82 85 87-88 97 100 112 128}}
+    {output 480 data_rsp_push_p5 {90 102-103 105 121 135}}
+    {output 485 data_rsp_push_p5 {75 89 104 120}}
+    {output 490 data_rsp_push_p5 {83-84 98-99 114-116 118-119 207-209 222-224 237-239 255}}
+    {output 495 data_rsp_push_p5 {86 101 117 150-152 166-167 177 410-413 425-428 442-443}}
+    {output 500 data_rsp_push_p5 {23 27 38 42 72 113 456 459 462-463 469-470 473 477-478 484-485 488 492-493 497 505 508-509}}
+    {output 505 data_rsp_push_p5 {76-81 91-96 106-111 122-127 140-146 155-161 164 170-176 185-192 203 210 217 225 232 240 248 256 263 474 489}}
+    {output 510 data_rsp_push_p5 {19-22 24 26 28-29 136 149 154 162-163 165 169 178-183 212-216 226-231 242-247 330 342-344 357-359 373-375}}
+    {output 515 data_rsp_push_p5 {30-37 39 41 43-48 50-53 55 57 59-64 333-334 339-341 346-349 354-356 361-364 369-372 395 409 424 440 455}}
+    {output 520 data_rsp_push_p5 {219-221 234-236 253-254 301 303 306-309 311 317 319-320 335 338 350-353 365-368 392-394 401-408 414-423 429-439}}
+    {output 525 data_rsp_push_p5 {11 25 40 49 56 71 137-138 147-148 285 287 396-398 441 444}}
+    {output 530 data_rsp_push_p5 {54 58 199 204-206 249-252 275-278 280 286 288-289 457-458 460-461 466-468 471-472 475-476 481-483 486-487 490-491 494-496 500 504 506-507 512}}
+    {output 535 data_rsp_push_p5 {139 153 168 184 241 267-270 272 298-300 305 314-316 501}}
+    {output 540 data_rsp_push_p5 {9 12 129-134 200-202 211 218 264 266 271 273-274 294 296-297 302 310 312-313 318 329 331 345 360 376 388-391 513-519}}
+    {output 545 data_rsp_push_p5 {8 10 13-18 233 282-284 328 332 377-380 385-387}}
+    {output 550 data_rsp_push_p5 {290-293 295 304 336-337 381-384 399-400 445-448}}
+    {output 555 data_rsp_push_p5 {279 281}}
+    {output 560 data_rsp_push_p5 {6 453 464-465 479-480 498-499 502-503 510-511}}
+    {output 565 data_rsp_push_p5 {324-325 327 449 451}}
+    {output 570 data_rsp_push_p5 {1 65-70 257-262 265 321-323 326 450}}
+    {output 575 data_rsp_push_p5 {193-198 452 454}}
+    {output 580 data_rsp_push_p5 {4-5}}
+    {output 585 data_rsp_push_p5 {2 7}}
+    {output 590 data_rsp_push_p5 {3}}
+    {output 600 data_rsp_push_p5 {0}}
+    {output 900 data_rsp_push_p5 {533}}
+    {output 955 data_rsp_push_p5 {520-532}}
+    {output 980 data_rsp_push_valid_p5 {}}
+    {output 365 data_wbb_data_p5 {137 149 151-152}}
+    {output 370 data_wbb_data_p5 {138 146 154 161 164 169 176 185 192}}
+    {output 375 data_wbb_data_p5 {139 153 166-168 184 199}}
+    {output 380 data_wbb_data_p5 {147-148 162-163 178-183 271-273 286-288 301-303 319 474-477 489-492 506-507}}
+    {output 385 data_wbb_data_p5 {87 91 102 106 136 150 165 177 214-216 230-231 241 520 523 526-527 533-534 537-538 541-542 548-549 552-553 556-557 561 569 572-573}}
+    {output 390 data_wbb_data_p5 {83-86 88 90 92-93 140-145 155-160 170-175 186-191 200 204-210 213 218-225 228 233-240 249-256 267 274 281 289 295-296 304 306-312 320 327 394 406-408 421-423 437-439}}
+    {output 395 data_wbb_data_p5 {94-101 103 105 107-112 114-117 119 121 123-128 226-227 229 242-247 276-280 290-294 397-398 403-405 410-413 418-420 425-428 433-436 459 473 488 504 519}}
+    {output 400 data_wbb_data_p5 {113 201-202 211-212 283-285 298-300 317-318 349 351 365 367 370-373 375 381 383-384 399 402 414-417 429-432 456-458 460-462 465-472 478-487 493-503 505 508}}
+    {output 405 data_wbb_data_p5 {75 89 104 118 120 122 135 263 268-270 313-316 339-342 344 350 352-353 521-522 524-525 530-532 535-536 539-540 545-547 550-551 554-555 558-560 564 568 570-571 576}}
+    {output 410 data_wbb_data_p5 {203 217 232 248 264-266 275 282 305 331-334 336 362-364 369 374 376 378-380 393 395 409 424 440 452-455 565}}
+    {output 415 data_wbb_data_p5 {72-74 76-82 193-198 328 330 335 337-338 346-348 358 360-361 366 377 382 392 396 441-444 449-451 577-583}}
+    {output 420 data_wbb_data_p5 {297 343 345 354-357 359 368 400-401 445-448 463-464 509-512}}
+    {output 425 data_wbb_data_p5 {6 388 513 517 528-529 543-544 562-563 566-567 574-575}}
+    {output 430 data_wbb_data_p5 {5 321-326 329 389-391 514-515}}
+    {output 435 data_wbb_data_p5 {1 7 129-134 257-262 385-387 516 518}}
+    {output 440 data_wbb_data_p5 {3-4}}
+    {output 445 data_wbb_data_p5 {0 2}}
     {output 615 data_wbb_data_p5 {8-71}}
-    {output 950 data_wbb_data_p5 {584-588}}
-    {output 1050 data_wbb_data_p5 {589}}
-    {input 705 ingress_wdb_rdata {8 16 23-24 32 39-40 48 59 64 71}}
-    {input 710 ingress_wdb_rdata {20-22 36-38 44-47 68-70}}
-    {input 720 ingress_wdb_rdata {50-51 54-55 58 62-63}}
-    {input 725 ingress_wdb_rdata {9 15 17 19 25 31 33 35 41 49 52-53 56-57 60-61 65 67}}
-    {input 730 ingress_wdb_rdata {10-14 18 26-30 34 42-43 66}}
-    {input 745 ingress_wdb_rdata {5-6}}
-    {input 750 ingress_wdb_rdata {1 3}}
-    {input 755 ingress_wdb_rdata {0 2 7 72-583}}
-    {input 760 ingress_wdb_rdata {4}}
-    {input 360 mshr_data_fill {520}}
-    {input 370 mshr_data_fill {521-522}}
-    {input 380 mshr_data_fill {523}}
-    {input 425 mshr_data_fill {532}}
-    {input 665 mshr_data_fill {87 97 126 161 368 374}}
-    {input 670 mshr_data_fill {44 48 72 82-83 88 95 102 104 106 108-109 112 116 119 122-124 152 157 160 166 174 176 182 210 213 246 250 254-255 258 273 277 285 287 308 318 337 348 356 358 360 365 367 372 384 407 414 416-417 422 424 426-428 432 435-436 438 473 476 480-481}}
-    {input 675 mshr_data_fill {18 29 33 42 45-47 54 64 74 80-81 84-85 96 98 110-111 114 118 133 136 139 144-146 149 156 158-159 162-164 167-168 170-172 175 178-180 183-184 186-188 190 192 195 197-199 208-209 212 214-215 219-221 225-231 234 236-238 242 244 251 256 259 261-265 279 291 293-294 296 298-299 301-302 306-307 310 323 327 330 336 340 344-345 352-353 357 359 362-363 370-371 375-379 383 389-391 402 404-405 408-409 412-413 419-421 423 429-430 434 437 440 442-444 448 451 455-456 458 460-462 464-466 474 479 483-484 486 491 494-496 500 503 510-513}}
-    {input 680 mshr_data_fill {11 14 17 21 25 28 34 56 65 69 78 103 127 129-130 134 142 169 177 191 193-194 240 245 295 300 316 321 325 329 447 450 454 457 459 471 487 490 499 506-507 514}}
-    {input 690 mshr_data_fill {86 125 128 153}}
-    {input 695 mshr_data_fill {32 43 60 62 75 77 89 99-101 105 121 140 151 155 205-206 223-224 232 249 252 271-272 275 283 303 311-312 314-315 317 319 331 333 350 364 366 369 373 380 382 387 392 415 433 441 446 468 472 477 488 492}}
-    {input 700 mshr_data_fill {9 16 19 23 27 30-31 35-38 40-41 50 52-53 58-59 63 66-67 70-71 91-94 107 115 131 135 143 147-148 150 165 173 181 189 196 200-201 204 207 211 216 235 239 243 247-248 253 260 267 270 274 276 278 280-281 284 286 288-290 292 297 304 313 320 322 328 338 341 343 347 349 354-355 361 386 388 393 397-398 406 411 418 425 431 439 453 463 467 469 475 478 482 485 493 498 501-502 504 509 517-519}}
-    {input 705 mshr_data_fill {22 26 39 51 138 266 305 403}}
-    {input 710 mshr_data_fill {120}}
-    {input 715 mshr_data_fill {24 73 76 117 222 241 339 351 445}}
-    {input 720 mshr_data_fill {10 13 15 20 55 68 79 217-218 233 268-269 309 326 342 346 381 394 400 410 449 452 470 489 508 516}}
-    {input 725 mshr_data_fill {8 12 49 57 132 137 185 202 257}}
-    {input 730 mshr_data_fill {1 3 5 385}}
-    {input 735 mshr_data_fill {0 4}}
-    {input 740 mshr_data_fill {282 334 395-396}}
-    {input 745 mshr_data_fill {6 61 90 113 203 324 332 335 401 497 505}}
-    {input 750 mshr_data_fill {141 154 515}}
-    {input 755 mshr_data_fill {2 7}}
-    {input 775 mshr_data_fill {399}}
-    {input 875 mshr_data_fill {524-531}}
+    {output 955 data_wbb_data_p5 {584-588}}
+    {output 990 data_wbb_data_p5 {589}}
+    {input 710 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
+    {input 720 ingress_wdb_rdata {18-19 22-23 42-43 46-47}}
+    {input 725 ingress_wdb_rdata {16-17 20-21 40-41 44-45}}
+    {input 730 ingress_wdb_rdata {12-14 25-27 33-35 50-51 54-55 57-59 65-67 69-71}}
+    {input 735 ingress_wdb_rdata {11 24 32 48-49 52-53 56 64 68}}
+    {input 745 ingress_wdb_rdata {4}}
+    {input 750 ingress_wdb_rdata {1}}
+    {input 755 ingress_wdb_rdata {5 7 72-583}}
+    {input 760 ingress_wdb_rdata {0 2-3 6}}
+    {input 385 mshr_data_fill {520}}
+    {input 400 mshr_data_fill {521-522}}
+    {input 410 mshr_data_fill {523}}
+    {input 445 mshr_data_fill {532}}
+    {input 665 mshr_data_fill {191-192 256 287 320}}
+    {input 670 mshr_data_fill {18 24 32-33 58 89 127 161 176 182 188 197 221-222 225 230 236 238 240 244 285 302-303 308 311-316 318 327 336 338 344-345 357 360 370 374 376 380 382-384 413 436 440 448 490-494}}
+    {input 675 mshr_data_fill {9 14 16 19 21 29-30 36-37 43-44 52-56 60-64 69-73 78 80-82 86-87 93-95 97 101-102 104 108 116 118 120 123-124 126 128 131 133-135 138 140 144-146 150-151 156 158 160 164 168 170 181 186 190 198-199 206 208 210 213 215 219-220 223-224 228-229 231-234 237 242 245-247 252-253 258 274 279 283-284 291 295 299-300 321 323 325-326 337 340-341 343 348 352-353 356 358 362 364-367 371-372 375 377-379 386 389-393 405 419-420 422 424 426 428 430 434 444 449 451 453 455 466 471 482-484 486 496 498-499 502 515 519}}
+    {input 680 mshr_data_fill {20 22 28 79 96 98-100 103 114-115 130 154-155 166 180 201 257 261 265-266 276 280 282 286 289 293-294 301 322 359 361 368 385 394 398 400 411 421 432 457 479 506 510 513}}
+    {input 690 mshr_data_fill {157 272 319 500}}
+    {input 695 mshr_data_fill {17 25 48 88 125 143 152 159 172 174 179 183 189 193 195 217-218 239 243 248 255 292 304 309-310 317 329 331 350 354 373 402 427 442 462 477 489 503}}
+    {input 700 mshr_data_fill {8 11-12 15 23 27 31 35 39-40 42 46 50-51 59 67-68 75 77 85 91 111-112 117 119 122 132 137 141 148 153 162 169 171 178 187 196 200 204-205 207 212 214 216 226 235 249-251 254 259 262-263 268-271 273 277-278 296 298 307 324 330 332-335 339 347 351 355 363 369 381 388 395 401 406-407 412 414-415 418 423 425 429 435 437-438 446 450 454 464 467 470 475 485 487-488 495 497 504 507-508 511-512 514 517-518}}
+    {input 705 mshr_data_fill {38 65-66 83 90 92 109-110 113 129 165 177 185 194 211 342 461 474}}
+    {input 710 mshr_data_fill {149}}
+    {input 715 mshr_data_fill {47 173 175 209 460 469}}
+    {input 720 mshr_data_fill {10 13 26 41 45 76 106-107 139 147 167 184 202-203 227 267 288 290 297 306 396-397 399 417 431 452 456 459 465 468 472-473 478 481 501 505 509 516}}
+    {input 725 mshr_data_fill {34 49 84 142 241 260 328 349 387 404 433 439 443 445 447 480}}
+    {input 730 mshr_data_fill {3 74}}
+    {input 735 mshr_data_fill {2 4-5}}
+    {input 740 mshr_data_fill {105 281}}
+    {input 745 mshr_data_fill {6 57 163 275 346 408-409 441 476}}
+    {input 750 mshr_data_fill {7 264 463}}
+    {input 755 mshr_data_fill {0}}
+    {input 765 mshr_data_fill {1 121}}
+    {input 770 mshr_data_fill {403 410 416 458}}
+    {input 795 mshr_data_fill {305}}
+    {input 815 mshr_data_fill {136}}
+    {input 880 mshr_data_fill {524-531}}
     {input 1030 pipe_data_cmd_p3 {26-30}}
     {input 1035 pipe_data_cmd_p3 {1-12}}
-    {input 1065 pipe_data_cmd_p3 {86}}
-    {input 1085 pipe_data_cmd_p3 {0 84}}
-    {input 1090 pipe_data_cmd_p3 {79}}
-    {input 1095 pipe_data_cmd_p3 {80-83 85}}
-    {input 1130 pipe_data_cmd_p3 {24}}
-    {input 1180 pipe_data_cmd_p3 {13}}
-    {input 1210 pipe_data_cmd_p3 {15}}
-    {input 1345 pipe_data_cmd_p3 {17}}
-    {input 1350 pipe_data_cmd_p3 {18-20}}
+    {input 1060 pipe_data_cmd_p3 {86}}
+    {input 1090 pipe_data_cmd_p3 {79-81 83 85}}
+    {input 1095 pipe_data_cmd_p3 {82 84}}
+    {input 1110 pipe_data_cmd_p3 {0}}
+    {input 1145 pipe_data_cmd_p3 {24}}
+    {input 1200 pipe_data_cmd_p3 {13}}
+    {input 1250 pipe_data_cmd_p3 {15}}
+    {input 1340 pipe_data_cmd_p3 {18}}
+    {input 1350 pipe_data_cmd_p3 {19}}
+    {input 1355 pipe_data_cmd_p3 {20}}
+    {input 1360 pipe_data_cmd_p3 {17}}
     {input 1365 pipe_data_cmd_p3 {16}}
-    {input 1515 pipe_data_cmd_p3 {32}}
-    {input 1530 pipe_data_cmd_p3 {21}}
-    {input 1540 pipe_data_cmd_p3 {77}}
-    {input 1545 pipe_data_cmd_p3 {14 22-23 87}}
-    {input 1550 pipe_data_cmd_p3 {78}}
-    {input 1555 pipe_data_cmd_p3 {25 31}}
-    {input 1570 pipe_data_cmd_p3 {75-76}}
-    {input 1610 pipe_data_cmd_p3 {47-48}}
-    {input 1615 pipe_data_cmd_p3 {41-45}}
-    {input 1620 pipe_data_cmd_p3 {46}}
-    {input 1625 pipe_data_cmd_p3 {39-40}}
-    {input 1630 pipe_data_cmd_p3 {33-37}}
-    {input 1635 pipe_data_cmd_p3 {38 49-74}}
-    {input 970 pipe_stall {}}
+    {input 1505 pipe_data_cmd_p3 {14}}
+    {input 1520 pipe_data_cmd_p3 {21}}
+    {input 1525 pipe_data_cmd_p3 {23}}
+    {input 1530 pipe_data_cmd_p3 {25 87}}
+    {input 1535 pipe_data_cmd_p3 {31-32}}
+    {input 1550 pipe_data_cmd_p3 {77}}
+    {input 1555 pipe_data_cmd_p3 {78}}
+    {input 1560 pipe_data_cmd_p3 {22}}
+    {input 1600 pipe_data_cmd_p3 {76}}
+    {input 1610 pipe_data_cmd_p3 {75}}
+    {input 1650 pipe_data_cmd_p3 {41-48}}
+    {input 1665 pipe_data_cmd_p3 {33-40}}
+    {input 1670 pipe_data_cmd_p3 {49-74}}
+    {input 975 pipe_stall {}}
   }
   sfl_err_rec {
-    {input 935 err_events {269 629}}
+    {input 935 err_events {629}}
     {input 955 err_events {365}}
     {input 960 err_events {0-15 28-31 40-42 101-105 130-132 177 185-187 196-207 220-222 268 270-301 313-357 360-364 366-367 370-375 382-402 445 447-457 460-465 472-492 536-624 626 630-637 641-645 658-672 715 717}}
-    {input 965 err_events {359}}
+    {input 965 err_events {269 359}}
     {input 975 err_events {719}}
     {input 990 err_events {89}}
-    {input 1020 err_events {16-27 32-39 85 87 175 180-181 183-184 188-195 208-219 223-264 310 625 638-640 646-657 673-714}}
-    {input 1025 err_events {43-84 182 265 267 302-309 311-312}}
+    {input 1015 err_events {175 181 184}}
+    {input 1020 err_events {16-27 32-39 85 87 180 182 188-195 208-219 223-265 267 310 625 638-640 646-657 673-714}}
+    {input 1025 err_events {43-84 183 302-309 311-312}}
     {input 1035 err_events {376-381 466-471}}
-    {input 1040 err_events {86 368-369}}
-    {input 1045 err_events {266 458-459 627-628}}
+    {input 1040 err_events {86 266 368-369}}
+    {input 1045 err_events {458-459 627-628}}
     {input 1050 err_events {403-404 444 507 510 534}}
     {input 1055 err_events {358 716}}
-    {input 1060 err_events {446 535}}
-    {input 1065 err_events {88 129}}
+    {input 1060 err_events {129 446 535}}
+    {input 1065 err_events {88}}
     {input 1075 err_events {718}}
     {input 1080 err_events {493-506 508-509 511-533}}
-    {input 1085 err_events {127 405-443}}
-    {input 1090 err_events {122}}
-    {input 1095 err_events {125 128}}
-    {input 1100 err_events {98-100 123-124 126}}
-    {input 1110 err_events {96}}
-    {input 1115 err_events {90 97 106-112 117 133-134 178}}
+    {input 1085 err_events {405-443}}
+    {input 1090 err_events {122-124 126 128}}
+    {input 1095 err_events {98-100}}
+    {input 1100 err_events {125 127}}
+    {input 1105 err_events {96}}
+    {input 1110 err_events {90 97 133}}
+    {input 1115 err_events {106-112 117 178}}
     {input 1120 err_events {176}}
-    {input 1130 err_events {118-121}}
-    {input 1135 err_events {135-144 147-149 152 158-159 162 166 168-170}}
-    {input 1140 err_events {145-146 150 165 167 171-174}}
-    {input 1150 err_events {151 153-157 160-161 163-164}}
-    {input 1155 err_events {113-116}}
-    {input 1170 err_events {91-95}}
-    {input 1290 err_events {179}}
+    {input 1125 err_events {118-121}}
+    {input 1130 err_events {134-147}}
+    {input 1135 err_events {168-173}}
+    {input 1140 err_events {148-167 174}}
+    {input 1150 err_events {95}}
+    {input 1155 err_events {113-114}}
+    {input 1165 err_events {91-94}}
+    {input 1170 err_events {115-116}}
+    {input 1270 err_events {179}}
     {output 970 err_regs_status {39}}
     {output 975 err_regs_status {24 35 40-41 43 99}}
     {output 980 err_regs_status {37 102 120}}
@@ -270,12 +276,10 @@ set unit_port_budgets {
     {input 1190 regs_err_ctrl {20}}
   }
   sfl_ingress {
-    {input 890 data_ingress_wdb_free_p5 {3}}
-    {input 895 data_ingress_wdb_free_p5 {5}}
-    {input 900 data_ingress_wdb_free_p5 {2}}
-    {input 905 data_ingress_wdb_free_p5 {4}}
-    {input 920 data_ingress_wdb_free_p5 {1}}
-    {input 965 data_ingress_wdb_free_p5 {0}}
+    {input 880 data_ingress_wdb_free_p5 {2-3}}
+    {input 885 data_ingress_wdb_free_p5 {1}}
+    {input 890 data_ingress_wdb_free_p5 {0 4}}
+    {input 930 data_ingress_wdb_free_p5 {5}}
     {input 440 data_ingress_wdb_read_p4 {5}}
     {input 975 data_ingress_wdb_read_p4 {0-4}}
     {output 920 ingress_err_event {88}}
@@ -285,118 +289,105 @@ set unit_port_budgets {
     {output 965 ingress_err_event {32-39 87}}
     {output 990 ingress_err_event {89}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
-    {output 315 ingress_maint_op_taken {}}
-    {output 1075 ingress_mshr_wdb_grant {}}
-    {output 720 ingress_pipe_op_p0 {64}}
-    {output 740 ingress_pipe_op_p0 {60-63}}
-    {output 745 ingress_pipe_op_p0 {59}}
-    {output 750 ingress_pipe_op_p0 {65-68 72-77 82-93}}
-    {output 760 ingress_pipe_op_p0 {69-71}}
-    {output 835 ingress_pipe_op_p0 {141}}
-    {output 860 ingress_pipe_op_p0 {140 142}}
-    {output 875 ingress_pipe_op_p0 {143}}
-    {output 885 ingress_pipe_op_p0 {54-55}}
-    {output 895 ingress_pipe_op_p0 {144}}
-    {output 910 ingress_pipe_op_p0 {3}}
-    {output 915 ingress_pipe_op_p0 {28-51 53 139}}
-    {output 920 ingress_pipe_op_p0 {52}}
-    {output 930 ingress_pipe_op_p0 {0-2}}
-    {output 990 ingress_pipe_op_p0 {78-81 110-111 118 125-126 135}}
-    {output 995 ingress_pipe_op_p0 {112-117 119-124 127-134 136-137}}
-    {output 1010 ingress_pipe_op_p0 {138}}
-    {output 1040 ingress_pipe_op_p0 {101 109}}
-    {output 1050 ingress_pipe_op_p0 {94-100 102-108}}
-    {output 1190 ingress_pipe_op_p0 {11}}
-    {output 1200 ingress_pipe_op_p0 {8-10}}
-    {output 1220 ingress_pipe_op_p0 {4-7}}
-    {output 1225 ingress_pipe_op_p0 {19}}
-    {output 1230 ingress_pipe_op_p0 {27}}
-    {output 1235 ingress_pipe_op_p0 {12-18}}
-    {output 1240 ingress_pipe_op_p0 {20-26 57}}
-    {output 1245 ingress_pipe_op_p0 {56}}
-    {output 1285 ingress_pipe_op_p0 {58 145}}
-    {output 1295 ingress_pipe_op_p0 {146}}
-    {output 1620 ingress_pipe_stall_req {}}
+    {output 345 ingress_maint_op_taken {}}
+    {output 1115 ingress_mshr_wdb_grant {}}
+    {output 810 ingress_pipe_op_p0 {64}}
+    {output 825 ingress_pipe_op_p0 {77 86}}
+    {output 830 ingress_pipe_op_p0 {62-63 76 84}}
+    {output 835 ingress_pipe_op_p0 {61 72 75 88-89 92}}
+    {output 840 ingress_pipe_op_p0 {59-60 65-71 73-74 82-83 85 87 90-91 93}}
+    {output 905 ingress_pipe_op_p0 {0-3}}
+    {output 920 ingress_pipe_op_p0 {139-144}}
+    {output 925 ingress_pipe_op_p0 {28-49 54-55}}
+    {output 940 ingress_pipe_op_p0 {51-53}}
+    {output 960 ingress_pipe_op_p0 {50}}
+    {output 1095 ingress_pipe_op_p0 {127}}
+    {output 1100 ingress_pipe_op_p0 {119 128 131 133-135}}
+    {output 1105 ingress_pipe_op_p0 {136}}
+    {output 1110 ingress_pipe_op_p0 {78-81 110-114 116-118 120-126 129-130 132}}
+    {output 1115 ingress_pipe_op_p0 {115 137}}
+    {output 1130 ingress_pipe_op_p0 {138}}
+    {output 1155 ingress_pipe_op_p0 {94 99}}
+    {output 1160 ingress_pipe_op_p0 {101 108-109}}
+    {output 1170 ingress_pipe_op_p0 {95-98 100 102-107}}
+    {output 1200 ingress_pipe_op_p0 {11}}
+    {output 1210 ingress_pipe_op_p0 {4-10}}
+    {output 1235 ingress_pipe_op_p0 {19}}
+    {output 1240 ingress_pipe_op_p0 {27}}
+    {output 1245 ingress_pipe_op_p0 {12-18 20-26}}
+    {output 1270 ingress_pipe_op_p0 {57-58}}
+    {output 1300 ingress_pipe_op_p0 {56}}
+    {output 1340 ingress_pipe_op_p0 {146}}
+    {output 1345 ingress_pipe_op_p0 {145}}
+    {output 1630 ingress_pipe_stall_req {}}
     {output 905 ingress_req_err_event {88}}
     {output 925 ingress_req_err_event {86}}
     {output 960 ingress_req_err_event {8-10 16-27 43-84}}
     {output 1005 ingress_req_err_event {89}}
     {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
-    {output 1225 ingress_wdb_rdata {0 2 4 72-583}}
-    {output 1230 ingress_wdb_rdata {1 3 7}}
-    {output 1235 ingress_wdb_rdata {5-6}}
-    {output 1250 ingress_wdb_rdata {11-14 27-30 43}}
-    {output 1255 ingress_wdb_rdata {9-10 15 17-19 25-26 31 33-35 41-42 52 56 60 65-67}}
-    {output 1260 ingress_wdb_rdata {49-51 53-55 57-58 61-63}}
-    {output 1270 ingress_wdb_rdata {20-21 36-37 44-47 68-69}}
-    {output 1275 ingress_wdb_rdata {8 16 22-24 32 38-40 48 59 64 70-71}}
-    {input 830 maint_ingress_init_done {}}
-    {input 605 maint_ingress_op {58}}
-    {input 665 maint_ingress_op {57}}
-    {input 670 maint_ingress_op {18 22 25-26}}
-    {input 680 maint_ingress_op {19 23 27}}
-    {input 685 maint_ingress_op {14 17 20-21 24}}
-    {input 690 maint_ingress_op {56}}
-    {input 700 maint_ingress_op {6 10 12-13 15-16}}
-    {input 705 maint_ingress_op {9}}
-    {input 715 maint_ingress_op {5 7 11}}
-    {input 720 maint_ingress_op {4 8}}
+    {output 1225 ingress_wdb_rdata {0 2-3 5-7 72-583}}
+    {output 1235 ingress_wdb_rdata {1 4}}
+    {output 1245 ingress_wdb_rdata {48 52}}
+    {output 1250 ingress_wdb_rdata {11-14 24-27 32-35 49-51 53-59 64-71}}
+    {output 1255 ingress_wdb_rdata {16 20 40 44}}
+    {output 1260 ingress_wdb_rdata {17-19 21-23 41-43 45-47}}
+    {output 1270 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
+    {input 835 maint_ingress_init_done {}}
+    {input 620 maint_ingress_op {58}}
+    {input 680 maint_ingress_op {19-27 57}}
+    {input 685 maint_ingress_op {18}}
+    {input 700 maint_ingress_op {12-17 56}}
+    {input 710 maint_ingress_op {4-11}}
     {input 1090 maint_ingress_op {0-3}}
     {input 1120 maint_ingress_op {28-29 39}}
     {input 1125 maint_ingress_op {30-38 40-47}}
     {input 1135 maint_ingress_op {48-55}}
-    {input 750 maint_ingress_op_valid {}}
-    {input 880 mshr_ingress_wdb_free {5}}
-    {input 900 mshr_ingress_wdb_free {3}}
-    {input 910 mshr_ingress_wdb_free {2}}
-    {input 915 mshr_ingress_wdb_free {1}}
-    {input 920 mshr_ingress_wdb_free {4}}
-    {input 975 mshr_ingress_wdb_free {0}}
-    {input 610 mshr_ingress_wdb_read {5}}
-    {input 1100 mshr_ingress_wdb_read {0 2-4}}
-    {input 1105 mshr_ingress_wdb_read {1}}
-    {input 920 pipe_ingress_hold {}}
-    {input 1050 pipe_ingress_outcome_p3 {11-15}}
-    {input 1120 pipe_ingress_outcome_p3 {0}}
+    {input 770 maint_ingress_op_valid {}}
+    {input 855 mshr_ingress_wdb_free {5}}
+    {input 870 mshr_ingress_wdb_free {3}}
+    {input 875 mshr_ingress_wdb_free {0-2 4}}
+    {input 520 mshr_ingress_wdb_read {5}}
+    {input 985 mshr_ingress_wdb_read {0-4}}
+    {input 985 pipe_ingress_hold {}}
+    {input 1045 pipe_ingress_outcome_p3 {15}}
+    {input 1050 pipe_ingress_outcome_p3 {11-14}}
+    {input 1100 pipe_ingress_outcome_p3 {0}}
     {input 1160 pipe_ingress_outcome_p3 {1}}
-    {input 1170 pipe_ingress_outcome_p3 {2}}
-    {input 1265 pipe_ingress_outcome_p3 {3}}
-    {input 1290 pipe_ingress_outcome_p3 {5}}
-    {input 1330 pipe_ingress_outcome_p3 {4}}
-    {input 1345 pipe_ingress_outcome_p3 {16}}
-    {input 1405 pipe_ingress_outcome_p3 {7}}
-    {input 1420 pipe_ingress_outcome_p3 {8}}
-    {input 1445 pipe_ingress_outcome_p3 {6}}
-    {input 1450 pipe_ingress_outcome_p3 {10}}
-    {input 1525 pipe_ingress_outcome_p3 {9}}
-    {input 970 pipe_stall {}}
-    {input 525 wake {19}}
-    {input 530 wake {3-4 20 35-36 51-52 60}}
-    {input 535 wake {12 28 31 39 44 47-48 55-56 63}}
-    {input 540 wake {7-8 13 15-16 23-24 29 32 40 45 61 64}}
-    {input 545 wake {5-6 21-22 37-38 53-54}}
-    {input 550 wake {14 18 30 34 46 58 62}}
-    {input 555 wake {9-11 17 25-27 33 41-43 49-50 57 59 65-66}}
-    {input 640 wake {80 116}}
-    {input 645 wake {84 120}}
-    {input 650 wake {76 118}}
-    {input 655 wake {78 100}}
-    {input 660 wake {83 110 115}}
-    {input 665 wake {88 99 104 108 121}}
-    {input 670 wake {70 86-87 89 102-103 111-112 119}}
-    {input 675 wake {68 72 77 92 109 117}}
-    {input 680 wake {79 101 105 127-128}}
-    {input 685 wake {85 93 95}}
-    {input 690 wake {75 81 94 96-97 114 124 129}}
-    {input 695 wake {67 73 91 107 113}}
-    {input 700 wake {69 71 125}}
-    {input 705 wake {126}}
-    {input 710 wake {74 90 106 122}}
-    {input 715 wake {123}}
-    {input 730 wake {82 98 130}}
-    {input 795 wake {0}}
-    {input 815 wake {1}}
-    {input 995 wake {2}}
+    {input 1165 pipe_ingress_outcome_p3 {2}}
+    {input 1225 pipe_ingress_outcome_p3 {3}}
+    {input 1275 pipe_ingress_outcome_p3 {5}}
+    {input 1315 pipe_ingress_outcome_p3 {4}}
+    {input 1380 pipe_ingress_outcome_p3 {16}}
+    {input 1390 pipe_ingress_outcome_p3 {7}}
+    {input 1395 pipe_ingress_outcome_p3 {8}}
+    {input 1410 pipe_ingress_outcome_p3 {6}}
+    {input 1495 pipe_ingress_outcome_p3 {10}}
+    {input 1530 pipe_ingress_outcome_p3 {9}}
+    {input 975 pipe_stall {}}
+    {input 525 wake {43}}
+    {input 530 wake {47}}
+    {input 535 wake {3 11-12 15-16 28-29 31-32 35-36 39-40 44 48 51-52 55-56 60 63}}
+    {input 540 wake {7 23 45 49 59 64}}
+    {input 545 wake {4 8 19-20 24 61 65}}
+    {input 550 wake {5 9 13-14 17-18 21 25 27 30 33-34 37-38 41-42 46 50 53-54 57-58 62 66}}
+    {input 560 wake {6 10 22 26}}
+    {input 635 wake {99 103 119 121}}
+    {input 640 wake {75-76 79 111 116 120 128}}
+    {input 645 wake {115}}
+    {input 650 wake {80 100-101 104-105 107 112 129}}
+    {input 655 wake {71 78 84 87-88 108}}
+    {input 660 wake {73 77 83 89 106 117-118 122 130}}
+    {input 665 wake {85 92 96-97 102 113 124}}
+    {input 670 wake {74 81-82 93 95 109-110 123 127}}
+    {input 675 wake {67 86 90}}
+    {input 680 wake {94 125}}
+    {input 685 wake {68 72 91 114 126}}
+    {input 690 wake {69}}
+    {input 695 wake {98}}
+    {input 700 wake {70}}
+    {input 765 wake {1}}
+    {input 785 wake {0}}
+    {input 940 wake {2}}
   }
   sfl_maint {
     {input 435 cfg_live {69-70}}
@@ -415,59 +406,53 @@ set unit_port_budgets {
     {input 915 cfg_live {20-21 29 39 47 62}}
     {input 920 cfg_live {2 4-5 10 12-13 22-23 28 31}}
     {input 925 cfg_live {7 15 30}}
-    {input 1665 ingress_maint_op_taken {}}
-    {output 1150 maint_ingress_init_done {}}
-    {output 850 maint_ingress_op {48-55}}
-    {output 860 maint_ingress_op {28-47}}
-    {output 890 maint_ingress_op {3}}
-    {output 895 maint_ingress_op {0-2}}
-    {output 1260 maint_ingress_op {4 8}}
-    {output 1265 maint_ingress_op {5 7 11}}
-    {output 1275 maint_ingress_op {9}}
-    {output 1280 maint_ingress_op {6 10 12-13 16}}
-    {output 1285 maint_ingress_op {15}}
-    {output 1290 maint_ingress_op {56}}
-    {output 1295 maint_ingress_op {14 17 20 24}}
-    {output 1300 maint_ingress_op {19 21 23 27}}
-    {output 1310 maint_ingress_op {25}}
-    {output 1315 maint_ingress_op {18 22 26}}
-    {output 1320 maint_ingress_op {57}}
-    {output 1375 maint_ingress_op {58}}
-    {output 1230 maint_ingress_op_valid {}}
+    {input 1635 ingress_maint_op_taken {}}
+    {output 1145 maint_ingress_init_done {}}
+    {output 845 maint_ingress_op {48-52}}
+    {output 850 maint_ingress_op {53-55}}
+    {output 855 maint_ingress_op {30-38 40-47}}
+    {output 860 maint_ingress_op {28-29 39}}
+    {output 890 maint_ingress_op {0-3}}
+    {output 1270 maint_ingress_op {4-11}}
+    {output 1280 maint_ingress_op {14 17 56}}
+    {output 1285 maint_ingress_op {12-13 15-16}}
+    {output 1300 maint_ingress_op {18-27}}
+    {output 1305 maint_ingress_op {57}}
+    {output 1360 maint_ingress_op {58}}
+    {output 1215 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
     {output 1230 maint_sampler_rotate {}}
     {output 980 maint_status {40}}
     {output 1000 maint_status {0}}
-    {output 1020 maint_status {23 35}}
-    {output 1030 maint_status {1 29 34}}
-    {output 1035 maint_status {27 36}}
+    {output 1010 maint_status {20}}
+    {output 1020 maint_status {35}}
+    {output 1030 maint_status {1 22 34}}
+    {output 1035 maint_status {30 36}}
     {output 1040 maint_status {37-38}}
-    {output 1045 maint_status {19 28}}
-    {output 1050 maint_status {22}}
-    {output 1055 maint_status {24}}
-    {output 1060 maint_status {18 21 30}}
-    {output 1070 maint_status {26 31}}
-    {output 1075 maint_status {20 25 32}}
-    {output 1080 maint_status {2 4-5 13}}
-    {output 1085 maint_status {3 9 12 16-17}}
+    {output 1045 maint_status {19}}
+    {output 1055 maint_status {26 29 33}}
+    {output 1060 maint_status {21 23-24}}
+    {output 1070 maint_status {31}}
+    {output 1080 maint_status {2 4-5 13 25 28}}
+    {output 1085 maint_status {3 9 12 16-17 27}}
     {output 1090 maint_status {6-8 10-11 14-15}}
-    {output 1120 maint_status {33}}
-    {output 1595 maint_status {39}}
-    {input 1195 pipe_maint_outcome_p3 {19}}
-    {input 1380 pipe_maint_outcome_p3 {4 6}}
-    {input 1385 pipe_maint_outcome_p3 {3}}
-    {input 1395 pipe_maint_outcome_p3 {5}}
-    {input 1405 pipe_maint_outcome_p3 {18}}
+    {output 1095 maint_status {32}}
+    {output 1115 maint_status {18}}
+    {output 1600 maint_status {39}}
+    {input 1190 pipe_maint_outcome_p3 {19}}
+    {input 1385 pipe_maint_outcome_p3 {6}}
+    {input 1390 pipe_maint_outcome_p3 {3-5}}
+    {input 1400 pipe_maint_outcome_p3 {18}}
     {input 1410 pipe_maint_outcome_p3 {1}}
-    {input 1425 pipe_maint_outcome_p3 {2}}
-    {input 1455 pipe_maint_outcome_p3 {8-13}}
-    {input 1460 pipe_maint_outcome_p3 {0}}
+    {input 1415 pipe_maint_outcome_p3 {2}}
+    {input 1445 pipe_maint_outcome_p3 {8-13}}
     {input 1465 pipe_maint_outcome_p3 {15}}
-    {input 1520 pipe_maint_outcome_p3 {16}}
+    {input 1475 pipe_maint_outcome_p3 {0}}
+    {input 1505 pipe_maint_outcome_p3 {16}}
     {input 1530 pipe_maint_outcome_p3 {17}}
-    {input 1545 pipe_maint_outcome_p3 {14}}
-    {input 1585 pipe_maint_outcome_p3 {7}}
+    {input 1535 pipe_maint_outcome_p3 {14}}
+    {input 1600 pipe_maint_outcome_p3 {7}}
     {input 1020 pred_init_done {}}
     {input 1005 pred_maint_flush_done {}}
     {input 785 regs_maint_cmd {7}}
@@ -485,187 +470,186 @@ set unit_port_budgets {
     {input 1375 regs_maint_cmd {2-3}}
     {input 1390 regs_maint_cmd {1}}
     {input 1015 sampler_init_done {}}
-    {input 1015 wbb_tracker_busy {1-4 6-7 9-10 12-14 16-21 23 25-29 34-35 40 42 44 46-47 55 57 59}}
-    {input 1020 wbb_tracker_busy {5 22 33 41 43 45 48-50 52-54 56 58 60}}
-    {input 1025 wbb_tracker_busy {0 11 24 31 36-39 61-63}}
-    {input 1030 wbb_tracker_busy {8 15 30 32 51}}
+    {input 1015 wbb_tracker_busy {1 3 8 16-18 20 22-25 32-35 38-43 45-46 48 50-51 57-58 60-62}}
+    {input 1020 wbb_tracker_busy {0 2 4 6 9-11 15 19 21 26-27 29-30 44 47 52 54-55 59 63}}
+    {input 1025 wbb_tracker_busy {5 7 12-14 28 36-37 49 53}}
+    {input 1030 wbb_tracker_busy {31 56}}
     {input 910 wbb_tracker_error {19 31 40 47}}
     {input 915 wbb_tracker_error {0 3 9 11-14 22-23 27-29 36-38 41 44-46 48 50 52 57 59-60 63}}
     {input 920 wbb_tracker_error {2 5 20 62}}
     {input 930 wbb_tracker_error {21 25 53}}
     {input 935 wbb_tracker_error {1 4 6-7 10 15 18 24 30 32-35 39 42-43 49 56 58 61}}
     {input 940 wbb_tracker_error {8 16-17 26 51 54-55}}
-    {input 525 wbb_tracker_freed {16}}
-    {input 530 wbb_tracker_freed {0-1 17 32-33 48-49 57}}
-    {input 535 wbb_tracker_freed {9 25 28 36 41 44-45 52-53 60}}
-    {input 540 wbb_tracker_freed {4-5 10 12-13 20-21 26 29 37 42 58 61}}
-    {input 545 wbb_tracker_freed {2-3 18-19 34-35 50-51}}
-    {input 550 wbb_tracker_freed {11 15 27 31 43 55 59}}
-    {input 555 wbb_tracker_freed {6-8 14 22-24 30 38-40 46-47 54 56 62-63}}
+    {input 525 wbb_tracker_freed {40}}
+    {input 530 wbb_tracker_freed {44}}
+    {input 535 wbb_tracker_freed {0 8-9 12-13 25-26 28-29 32-33 36-37 41 45 48-49 52-53 57 60}}
+    {input 540 wbb_tracker_freed {4 20 42 46 56 61}}
+    {input 545 wbb_tracker_freed {1 5 16-17 21 58 62}}
+    {input 550 wbb_tracker_freed {2 6 10-11 14-15 18 22 24 27 30-31 34-35 38-39 43 47 50-51 54-55 59 63}}
+    {input 560 wbb_tracker_freed {3 7 19 23}}
   }
   sfl_mshr {
     {input 860 axi_mshr_accept_tag {0 2}}
     {input 870 axi_mshr_accept_tag {1 3}}
-    {input 885 axi_mshr_accept_tag {4}}
+    {input 880 axi_mshr_accept_tag {4}}
     {input 895 axi_mshr_accept_tag {5}}
-    {input 940 axi_mshr_accept_valid {}}
-    {input 1150 axi_mshr_read_req_ready {}}
-    {input 555 axi_mshr_read_rsp {521 524}}
-    {input 560 axi_mshr_read_rsp {522}}
-    {input 590 axi_mshr_read_rsp {523 526}}
-    {input 630 axi_mshr_read_rsp {525}}
-    {input 1135 axi_mshr_read_rsp {0}}
-    {input 1140 axi_mshr_read_rsp {520}}
-    {input 1165 axi_mshr_read_rsp {1-8 450-519}}
-    {input 1170 axi_mshr_read_rsp {9-349}}
-    {input 1175 axi_mshr_read_rsp {350-449}}
-    {input 630 axi_mshr_read_rsp_valid {}}
-    {input 870 data_mshr_fill_ready {}}
-    {input 905 ingress_mshr_wdb_grant {}}
-    {input 705 ingress_wdb_rdata {8 16 23-24 32 39-40 48 59 64 71}}
-    {input 710 ingress_wdb_rdata {20-22 36-38 44-47 68-70}}
-    {input 720 ingress_wdb_rdata {50-51 54-55 58 62-63}}
-    {input 725 ingress_wdb_rdata {9 15 17 19 25 31 33 35 41 49 52-53 56-57 60-61 65 67}}
-    {input 730 ingress_wdb_rdata {10-14 18 26-30 34 42-43 66}}
-    {input 745 ingress_wdb_rdata {5-6}}
-    {input 750 ingress_wdb_rdata {1 3}}
-    {input 755 ingress_wdb_rdata {0 2 7 72-583}}
-    {input 760 ingress_wdb_rdata {4}}
-    {output 985 mshr_any_free {}}
-    {output 810 mshr_axi_read_req {0 4 6 15-16 22 26 31-32}}
-    {output 815 mshr_axi_read_req {1-3 5 7-14 17-21 23-25 27-30 33-41 46-47}}
-    {output 820 mshr_axi_read_req {42-45}}
-    {output 1105 mshr_axi_read_req_valid {}}
-    {output 430 mshr_axi_read_rsp_ready {}}
-    {output 1105 mshr_data_fill {524-531}}
-    {output 1205 mshr_data_fill {399}}
-    {output 1225 mshr_data_fill {2 7}}
-    {output 1235 mshr_data_fill {6 90 113 141 154 203 324 332 335 401 497 515}}
-    {output 1240 mshr_data_fill {61 282 334 395-396 505}}
-    {output 1245 mshr_data_fill {4}}
-    {output 1250 mshr_data_fill {0-1 3 5}}
-    {output 1255 mshr_data_fill {8 12 137 202 257 385}}
-    {output 1260 mshr_data_fill {10 13 15 20 49 57 68 132 185 218 233 268-269 309 326 342 346 394 400 410 449 452 470 489 508 516}}
-    {output 1265 mshr_data_fill {24 55 73 76 79 117 217 222 241 339 351 381 445}}
-    {output 1270 mshr_data_fill {120}}
-    {output 1275 mshr_data_fill {22 26 138 266 403}}
-    {output 1280 mshr_data_fill {9 16 19 23 27 30-31 35-40 50-53 58 63 66-67 70-71 92-93 107 115 131 143 147-148 150 165 173 181 189 196 200-201 204 207 211 216 253 260 267 274 276 278 280-281 284 286 288-289 292 297 304-305 313 320 322 343 347 354 361 386 388 397 406 431 439 453 463 467 469 475 482 485 493 498 501-502 504 509 517-519}}
-    {output 1285 mshr_data_fill {32 41 43 59-60 62 75 77 89 91 94 99-101 105 121 135 140 151 155 205-206 223-224 232 235 239 243 247-249 252 270-272 275 283 290 303 311-312 314-315 319 328 333 338 341 349-350 355 366 369 380 382 387 392-393 398 411 415 418 425 433 441 446 468 472 477-478 488 492}}
-    {output 1290 mshr_data_fill {86 125 128 153 317 331 364 373}}
-    {output 1300 mshr_data_fill {11 14 17 21 25 34 69 78 103 130 134 142 193 240 245 295 316 329 499 514}}
-    {output 1305 mshr_data_fill {18 28-29 33 45-46 54 56 64-65 80-81 84 96 118 127 129 133 136 139 144-146 149 158-159 162-164 167-172 175 177-180 183-184 186-188 190-191 194-195 197-199 212 214-215 219-221 226 231 234 237-238 242 244 256 259 261-263 265 279 291 293-294 296 298-302 307 310 321 325 330 336 340 344-345 352-353 363 370-371 375-379 383 389-391 408-409 412-413 419-421 423 434 447 450-451 454-462 464-466 471 474 483-484 486-487 490-491 494-496 500 503 506-507 510-513}}
-    {output 1310 mshr_data_fill {42 44 47-48 72 74 82-83 85 88 95 98 102 104 106 108-112 114 116 119 122-124 152 156-157 160 166 174 176 182 192 208-210 213 225 227-230 236 246 250-251 254-255 258 264 273 277 285 287 306 308 318 323 327 337 348 356-360 362 365 367 372 384 402 404-405 407 414 416-417 422 424 426-430 432 435-438 440 442-444 448 473 476 479-481}}
-    {output 1315 mshr_data_fill {87 97 126 161 368 374}}
-    {output 1555 mshr_data_fill {532}}
-    {output 1600 mshr_data_fill {523}}
-    {output 1610 mshr_data_fill {521-522}}
-    {output 1620 mshr_data_fill {520}}
-    {output 1250 mshr_freed {15 31 63}}
-    {output 1270 mshr_freed {23 39 55-56}}
-    {output 1275 mshr_freed {7 59}}
-    {output 1280 mshr_freed {2 4 58}}
-    {output 1285 mshr_freed {6 24 40}}
-    {output 1290 mshr_freed {0 8 14 27 29-30 46-47 57 62}}
-    {output 1295 mshr_freed {18 26}}
-    {output 1300 mshr_freed {12 28 38 60-61}}
-    {output 1305 mshr_freed {25 34 50}}
-    {output 1310 mshr_freed {1 3 5 10 19-20 22 35-36 42 44-45 52}}
-    {output 1315 mshr_freed {21 32 37 41 54}}
-    {output 1320 mshr_freed {16 43 48}}
-    {output 1325 mshr_freed {11 33}}
-    {output 1330 mshr_freed {51}}
-    {output 1335 mshr_freed {9 17 53}}
-    {output 1340 mshr_freed {13 49}}
-    {output 1005 mshr_ingress_wdb_free {0}}
-    {output 1060 mshr_ingress_wdb_free {4}}
-    {output 1065 mshr_ingress_wdb_free {1}}
-    {output 1075 mshr_ingress_wdb_free {2}}
-    {output 1080 mshr_ingress_wdb_free {3}}
-    {output 1100 mshr_ingress_wdb_free {5}}
-    {output 875 mshr_ingress_wdb_read {1}}
-    {output 880 mshr_ingress_wdb_read {0 2-4}}
-    {output 1370 mshr_ingress_wdb_read {5}}
+    {input 935 axi_mshr_accept_valid {}}
+    {input 1170 axi_mshr_read_req_ready {}}
+    {input 865 axi_mshr_read_rsp {522}}
+    {input 890 axi_mshr_read_rsp {521}}
+    {input 910 axi_mshr_read_rsp {524}}
+    {input 955 axi_mshr_read_rsp {523 525}}
+    {input 965 axi_mshr_read_rsp {526}}
+    {input 1135 axi_mshr_read_rsp {0 520}}
+    {input 1165 axi_mshr_read_rsp {1-349 450-519}}
+    {input 1170 axi_mshr_read_rsp {350-449}}
+    {input 640 axi_mshr_read_rsp_valid {}}
+    {input 910 data_mshr_fill_ready {}}
+    {input 865 ingress_mshr_wdb_grant {}}
+    {input 710 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
+    {input 720 ingress_wdb_rdata {18-19 22-23 42-43 46-47}}
+    {input 725 ingress_wdb_rdata {16-17 20-21 40-41 44-45}}
+    {input 730 ingress_wdb_rdata {12-14 25-27 33-35 50-51 54-55 57-59 65-67 69-71}}
+    {input 735 ingress_wdb_rdata {11 24 32 48-49 52-53 56 64 68}}
+    {input 745 ingress_wdb_rdata {4}}
+    {input 750 ingress_wdb_rdata {1}}
+    {input 755 ingress_wdb_rdata {5 7 72-583}}
+    {input 760 ingress_wdb_rdata {0 2-3 6}}
+    {output 1040 mshr_any_free {}}
+    {output 810 mshr_axi_read_req {4 20-21 23 33}}
+    {output 815 mshr_axi_read_req {0-3 5-19 22 24-32 34-41 46}}
+    {output 820 mshr_axi_read_req {42-45 47}}
+    {output 1110 mshr_axi_read_req_valid {}}
+    {output 470 mshr_axi_read_rsp_ready {}}
+    {output 1100 mshr_data_fill {524-531}}
+    {output 1165 mshr_data_fill {136}}
+    {output 1185 mshr_data_fill {305}}
+    {output 1210 mshr_data_fill {403 416 458}}
+    {output 1215 mshr_data_fill {1 121 410}}
+    {output 1225 mshr_data_fill {0}}
+    {output 1230 mshr_data_fill {7 264 463}}
+    {output 1235 mshr_data_fill {6 57 163 275 346 408-409 441 476}}
+    {output 1240 mshr_data_fill {105 281}}
+    {output 1250 mshr_data_fill {2-5}}
+    {output 1255 mshr_data_fill {34 49 74 84 142 241 260 349 387 404 433 439 443 445 447}}
+    {output 1260 mshr_data_fill {10 13 26 41 45 76 106-107 147 184 202-203 227 267 288 290 297 306 328 397 399 417 431 452 456 459 465 468 472-473 478 480-481 501 516}}
+    {output 1265 mshr_data_fill {47 139 167 173 175 209 396 460 469 505 509}}
+    {output 1270 mshr_data_fill {149}}
+    {output 1275 mshr_data_fill {65 109-110 113 165 194 342}}
+    {output 1280 mshr_data_fill {8 12 15 23 31 35 38 42 46 50-51 59 66-68 75 77 83 85 90-92 112 119 122 129 132 141 148 162 169 171 177-178 185 200 204-205 207 211 214 216 235 249-251 259 262-263 268-271 273 278 307 324 332-333 335 339 347 351 363 369 381 388 401 406-407 412 414-415 418 423 425 429 435 437-438 446 450 454 461 464 467 470 474-475 497 504 507-508 511-512 514 517-518}}
+    {output 1285 mshr_data_fill {11 17 25 27 39-40 48 88 111 117 125 137 143 152-153 159 172 179 183 187 189 193 195-196 212 217-218 226 239 243 248 254 277 292 296 298 304 309-310 329-331 334 350 354-355 373 395 402 427 442 462 477 485 487-489 495 503}}
+    {output 1290 mshr_data_fill {157 174 255 272 317 319 500}}
+    {output 1300 mshr_data_fill {79 98-100 103 114 166 180 261 265-266 280 282 294 301 359 368 385 394 400 421 457 479}}
+    {output 1305 mshr_data_fill {14 16 20-22 28-30 36-37 43-44 56 60-63 69-73 80-81 86-87 93-97 101-102 104 108 115-116 118 120 126 130-131 133-135 138 140 145-146 150 154-156 158 160 164 170 181 186 190 201 206 208 219-220 223 228-229 231-233 237 242 245-247 253 257-258 274 276 279 283-284 286 289 291 293 295 299-300 321-322 325-326 337 340-341 348 352 361-362 364-367 371-372 377-379 386 389-393 398 405 411 419-420 422 424 426 428 430 432 434 444 449 451 453 455 466 471 482-484 498-499 502 506 510 513 515 519}}
+    {output 1310 mshr_data_fill {9 18-19 24 32-33 52-55 58 64 78 82 89 123-124 127-128 144 151 161 168 176 182 188 197-199 210 213 215 221-222 224-225 230 234 236 238 240 244 252 285 302-303 308 311-316 323 327 336 338 343-345 353 356-358 360 370 374-376 380 382-384 413 436 440 448 486 490-494 496}}
+    {output 1315 mshr_data_fill {191-192 256 287 318 320}}
+    {output 1535 mshr_data_fill {532}}
+    {output 1575 mshr_data_fill {523}}
+    {output 1580 mshr_data_fill {521}}
+    {output 1585 mshr_data_fill {522}}
+    {output 1595 mshr_data_fill {520}}
+    {output 1285 mshr_freed {3 31}}
+    {output 1290 mshr_freed {2}}
+    {output 1295 mshr_freed {1 5 24 47 59}}
+    {output 1300 mshr_freed {27 58}}
+    {output 1305 mshr_freed {0 19 23}}
+    {output 1310 mshr_freed {7 14-15 26 28 42 56 60}}
+    {output 1315 mshr_freed {18 29-30 35 43 46 57}}
+    {output 1320 mshr_freed {6 16 22 25 39 50-51 63}}
+    {output 1325 mshr_freed {4 10-11 17 20-21 41 55}}
+    {output 1330 mshr_freed {13 34 37-38 40 45 62}}
+    {output 1335 mshr_freed {33}}
+    {output 1340 mshr_freed {8 12 48-49 53 61}}
+    {output 1345 mshr_freed {9 32 36 44 52 54}}
+    {output 1105 mshr_ingress_wdb_free {0 2 4}}
+    {output 1110 mshr_ingress_wdb_free {1 3}}
+    {output 1125 mshr_ingress_wdb_free {5}}
+    {output 995 mshr_ingress_wdb_read {0-4}}
+    {output 1465 mshr_ingress_wdb_read {5}}
     {output 1540 mshr_pipe_free_count {0}}
-    {output 1565 mshr_pipe_free_count {2-3}}
-    {output 1575 mshr_pipe_free_count {1}}
-    {output 1590 mshr_pipe_free_count {4-5}}
-    {output 1600 mshr_pipe_free_count {6}}
-    {output 1025 mshr_pipe_free_index {1}}
-    {output 1120 mshr_pipe_free_index {2}}
-    {output 1160 mshr_pipe_free_index {3}}
-    {output 1170 mshr_pipe_free_index {0}}
-    {output 1195 mshr_pipe_free_index {4}}
-    {output 1215 mshr_pipe_free_index {5}}
-    {output 1475 mshr_pipe_join_ok_p3 {}}
-    {output 395 mshr_pipe_lookup_p1 {22}}
-    {output 400 mshr_pipe_lookup_p1 {0 15}}
-    {output 405 mshr_pipe_lookup_p1 {2 4-7 10 14}}
-    {output 410 mshr_pipe_lookup_p1 {1 8-9 11 13}}
-    {output 415 mshr_pipe_lookup_p1 {3 12}}
-    {output 420 mshr_pipe_lookup_p1 {20}}
-    {output 465 mshr_pipe_lookup_p1 {21}}
-    {output 490 mshr_pipe_lookup_p1 {19}}
-    {output 560 mshr_pipe_lookup_p1 {18}}
-    {output 595 mshr_pipe_lookup_p1 {17}}
-    {output 630 mshr_pipe_lookup_p1 {16}}
+    {output 1570 mshr_pipe_free_count {2}}
+    {output 1575 mshr_pipe_free_count {4}}
+    {output 1580 mshr_pipe_free_count {1}}
+    {output 1595 mshr_pipe_free_count {3}}
+    {output 1600 mshr_pipe_free_count {5}}
+    {output 1610 mshr_pipe_free_count {6}}
+    {output 1105 mshr_pipe_free_index {1}}
+    {output 1180 mshr_pipe_free_index {2}}
+    {output 1200 mshr_pipe_free_index {0}}
+    {output 1205 mshr_pipe_free_index {3}}
+    {output 1225 mshr_pipe_free_index {5}}
+    {output 1250 mshr_pipe_free_index {4}}
+    {output 1480 mshr_pipe_join_ok_p3 {}}
+    {output 415 mshr_pipe_lookup_p1 {22}}
+    {output 450 mshr_pipe_lookup_p1 {10}}
+    {output 455 mshr_pipe_lookup_p1 {1 3 9 20}}
+    {output 460 mshr_pipe_lookup_p1 {2 5 7}}
+    {output 465 mshr_pipe_lookup_p1 {0 4 6 11-13 15}}
+    {output 470 mshr_pipe_lookup_p1 {8 14}}
+    {output 490 mshr_pipe_lookup_p1 {21}}
+    {output 510 mshr_pipe_lookup_p1 {19}}
+    {output 595 mshr_pipe_lookup_p1 {18}}
+    {output 610 mshr_pipe_lookup_p1 {17}}
+    {output 650 mshr_pipe_lookup_p1 {16}}
     {output 965 mshr_rsp_fill_push {0-532}}
     {output 1025 mshr_rsp_fill_push {533}}
     {output 1065 mshr_rsp_fill_push_valid {}}
-    {input 710 pipe_mshr_check_p2 {45}}
-    {input 755 pipe_mshr_check_p2 {44 47}}
-    {input 775 pipe_mshr_check_p2 {43}}
-    {input 815 pipe_mshr_check_p2 {48}}
-    {input 845 pipe_mshr_check_p2 {46}}
-    {input 875 pipe_mshr_check_p2 {23}}
-    {input 910 pipe_mshr_check_p2 {7}}
-    {input 925 pipe_mshr_check_p2 {5 14 25 35}}
-    {input 930 pipe_mshr_check_p2 {1-3 15 28-30 34 39 42}}
-    {input 935 pipe_mshr_check_p2 {6 21 24 32-33 38}}
-    {input 945 pipe_mshr_check_p2 {8-9 11 13 22 31 36}}
-    {input 955 pipe_mshr_check_p2 {19}}
-    {input 960 pipe_mshr_check_p2 {12 16-18 20}}
-    {input 965 pipe_mshr_check_p2 {10 26 41}}
-    {input 970 pipe_mshr_check_p2 {4 37 40}}
-    {input 975 pipe_mshr_check_p2 {0}}
-    {input 985 pipe_mshr_check_p2 {27}}
-    {input 1020 pipe_mshr_check_p2 {50}}
-    {input 1300 pipe_mshr_check_p2 {49}}
+    {input 760 pipe_mshr_check_p2 {45}}
+    {input 770 pipe_mshr_check_p2 {43 47}}
+    {input 785 pipe_mshr_check_p2 {46}}
+    {input 815 pipe_mshr_check_p2 {44}}
+    {input 860 pipe_mshr_check_p2 {1 17 48}}
+    {input 865 pipe_mshr_check_p2 {3}}
+    {input 870 pipe_mshr_check_p2 {23 32 36}}
+    {input 875 pipe_mshr_check_p2 {21 25 27}}
+    {input 880 pipe_mshr_check_p2 {22 24}}
+    {input 885 pipe_mshr_check_p2 {7 15 26}}
+    {input 890 pipe_mshr_check_p2 {11-12 19-20 38}}
+    {input 895 pipe_mshr_check_p2 {5 9 18 28 35}}
+    {input 900 pipe_mshr_check_p2 {4 6 41}}
+    {input 905 pipe_mshr_check_p2 {14 29}}
+    {input 910 pipe_mshr_check_p2 {8 31 33 37 40 42}}
+    {input 915 pipe_mshr_check_p2 {2 34}}
+    {input 920 pipe_mshr_check_p2 {13 30}}
+    {input 925 pipe_mshr_check_p2 {0 16}}
+    {input 935 pipe_mshr_check_p2 {10 39}}
+    {input 1055 pipe_mshr_check_p2 {50}}
+    {input 1320 pipe_mshr_check_p2 {49}}
     {input 910 pipe_mshr_cmd_p3 {17}}
-    {input 955 pipe_mshr_cmd_p3 {48 72}}
-    {input 960 pipe_mshr_cmd_p3 {39-44 49 51-55 58-59 61-63 65 69-71}}
-    {input 965 pipe_mshr_cmd_p3 {31 35 45-47 50 56-57 60 64 66-68}}
-    {input 970 pipe_mshr_cmd_p3 {32-34 36-38}}
-    {input 990 pipe_mshr_cmd_p3 {30}}
-    {input 1010 pipe_mshr_cmd_p3 {23 28}}
-    {input 1020 pipe_mshr_cmd_p3 {24-27 29}}
+    {input 960 pipe_mshr_cmd_p3 {32-33 35 37 39-60 63 65-67 69-72}}
+    {input 965 pipe_mshr_cmd_p3 {38 62 64 68}}
+    {input 970 pipe_mshr_cmd_p3 {34 36 61}}
+    {input 975 pipe_mshr_cmd_p3 {31}}
+    {input 985 pipe_mshr_cmd_p3 {30}}
+    {input 1010 pipe_mshr_cmd_p3 {23-25 27 29}}
+    {input 1020 pipe_mshr_cmd_p3 {26 28}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
-    {input 1250 pipe_mshr_cmd_p3 {73}}
-    {input 1270 pipe_mshr_cmd_p3 {80}}
-    {input 1275 pipe_mshr_cmd_p3 {74 78}}
-    {input 1295 pipe_mshr_cmd_p3 {76 79}}
-    {input 1300 pipe_mshr_cmd_p3 {18 75}}
-    {input 1310 pipe_mshr_cmd_p3 {77}}
-    {input 1315 pipe_mshr_cmd_p3 {21-22}}
-    {input 1320 pipe_mshr_cmd_p3 {19}}
-    {input 1325 pipe_mshr_cmd_p3 {20}}
-    {input 400 pipe_mshr_lookup_p1 {5}}
-    {input 410 pipe_mshr_lookup_p1 {0-1 3-4 6-7}}
-    {input 415 pipe_mshr_lookup_p1 {2}}
-    {input 425 pipe_mshr_lookup_p1 {50}}
-    {input 440 pipe_mshr_lookup_p1 {51-53}}
-    {input 455 pipe_mshr_lookup_p1 {54}}
-    {input 480 pipe_mshr_lookup_p1 {9}}
-    {input 490 pipe_mshr_lookup_p1 {8}}
-    {input 500 pipe_mshr_lookup_p1 {22 47}}
-    {input 505 pipe_mshr_lookup_p1 {13 24 27 48}}
-    {input 510 pipe_mshr_lookup_p1 {18 35 43}}
-    {input 515 pipe_mshr_lookup_p1 {11-12 15-17 19-21 25-26 29-31 39 42 44 46 49}}
-    {input 520 pipe_mshr_lookup_p1 {23 33-34 36-37 41}}
-    {input 525 pipe_mshr_lookup_p1 {14 28 32 38 45}}
-    {input 530 pipe_mshr_lookup_p1 {10 40}}
-    {input 700 pipe_mshr_lookup_p1 {55}}
-    {input 1040 rsp_mshr_fill_freed {}}
+    {input 1195 pipe_mshr_cmd_p3 {73}}
+    {input 1220 pipe_mshr_cmd_p3 {78}}
+    {input 1230 pipe_mshr_cmd_p3 {77}}
+    {input 1235 pipe_mshr_cmd_p3 {74}}
+    {input 1240 pipe_mshr_cmd_p3 {80}}
+    {input 1250 pipe_mshr_cmd_p3 {75}}
+    {input 1260 pipe_mshr_cmd_p3 {76}}
+    {input 1270 pipe_mshr_cmd_p3 {79}}
+    {input 1305 pipe_mshr_cmd_p3 {18}}
+    {input 1320 pipe_mshr_cmd_p3 {21-22}}
+    {input 1325 pipe_mshr_cmd_p3 {19}}
+    {input 1330 pipe_mshr_cmd_p3 {20}}
+    {input 440 pipe_mshr_lookup_p1 {0 3-5 7}}
+    {input 445 pipe_mshr_lookup_p1 {1 6 50-53}}
+    {input 450 pipe_mshr_lookup_p1 {2}}
+    {input 470 pipe_mshr_lookup_p1 {54}}
+    {input 490 pipe_mshr_lookup_p1 {8-9}}
+    {input 515 pipe_mshr_lookup_p1 {17 43}}
+    {input 520 pipe_mshr_lookup_p1 {25}}
+    {input 525 pipe_mshr_lookup_p1 {13 19-21 28-29 42 46 48}}
+    {input 530 pipe_mshr_lookup_p1 {10-11 14-15 18 22 24 30-34 38 40-41 44-45 47 49}}
+    {input 535 pipe_mshr_lookup_p1 {16 23 26-27 35 39}}
+    {input 540 pipe_mshr_lookup_p1 {12 36-37}}
+    {input 655 pipe_mshr_lookup_p1 {55}}
+    {input 1010 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
     {input 405 cfg {3}}
@@ -807,35 +791,37 @@ set unit_port_budgets {
     {output 1120 part_regs_selectors {47}}
     {output 1125 part_regs_selectors {97 137}}
     {output 1135 part_regs_selectors {17 57}}
-    {input 670 pipe_part_update_p3 {37-39}}
-    {input 675 pipe_part_update_p3 {40}}
-    {input 680 pipe_part_update_p3 {47-50}}
+    {input 675 pipe_part_update_p3 {37-39}}
+    {input 680 pipe_part_update_p3 {40 47-50}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1015 pipe_part_update_p3 {41-42 44-45}}
-    {input 1020 pipe_part_update_p3 {43}}
+    {input 1005 pipe_part_update_p3 {42 44}}
+    {input 1010 pipe_part_update_p3 {43}}
+    {input 1015 pipe_part_update_p3 {41 45}}
     {input 1050 pipe_part_update_p3 {46}}
-    {input 1070 pipe_part_update_p3 {51}}
-    {input 1165 pipe_part_update_p3 {36}}
-    {input 1220 pipe_part_update_p3 {16}}
-    {input 1245 pipe_part_update_p3 {18 21 24}}
-    {input 1255 pipe_part_update_p3 {26 31}}
-    {input 1265 pipe_part_update_p3 {19 30}}
-    {input 1275 pipe_part_update_p3 {25}}
-    {input 1285 pipe_part_update_p3 {17 27}}
-    {input 1290 pipe_part_update_p3 {23 28-29}}
-    {input 1300 pipe_part_update_p3 {20 22}}
-    {input 1310 pipe_part_update_p3 {15}}
-    {input 1325 pipe_part_update_p3 {10}}
-    {input 1340 pipe_part_update_p3 {3}}
+    {input 1075 pipe_part_update_p3 {51}}
+    {input 1170 pipe_part_update_p3 {36}}
+    {input 1225 pipe_part_update_p3 {16}}
+    {input 1250 pipe_part_update_p3 {24}}
+    {input 1255 pipe_part_update_p3 {18 21}}
+    {input 1265 pipe_part_update_p3 {26 31}}
+    {input 1270 pipe_part_update_p3 {19}}
+    {input 1275 pipe_part_update_p3 {30}}
+    {input 1285 pipe_part_update_p3 {25}}
+    {input 1290 pipe_part_update_p3 {27}}
+    {input 1295 pipe_part_update_p3 {17 29}}
+    {input 1300 pipe_part_update_p3 {23 28}}
+    {input 1305 pipe_part_update_p3 {15 20}}
+    {input 1310 pipe_part_update_p3 {22}}
+    {input 1330 pipe_part_update_p3 {10}}
+    {input 1335 pipe_part_update_p3 {3}}
     {input 1345 pipe_part_update_p3 {13}}
-    {input 1350 pipe_part_update_p3 {4}}
-    {input 1355 pipe_part_update_p3 {11}}
-    {input 1360 pipe_part_update_p3 {2}}
-    {input 1365 pipe_part_update_p3 {7 14}}
-    {input 1370 pipe_part_update_p3 {12}}
-    {input 1375 pipe_part_update_p3 {0 6 8}}
-    {input 1385 pipe_part_update_p3 {1 5}}
+    {input 1350 pipe_part_update_p3 {11}}
+    {input 1360 pipe_part_update_p3 {4 7}}
+    {input 1365 pipe_part_update_p3 {2}}
+    {input 1375 pipe_part_update_p3 {14}}
+    {input 1380 pipe_part_update_p3 {1 12}}
+    {input 1385 pipe_part_update_p3 {0 5-6 8}}
     {input 1395 pipe_part_update_p3 {9}}
   }
   sfl_predictor {
@@ -860,7 +846,7 @@ set unit_port_budgets {
     {input 950 pipe_pred_lookup_p1 {4-6}}
     {input 960 pipe_pred_lookup_p1 {0-3}}
     {input 995 pipe_pred_lookup_p1 {7}}
-    {input 1325 pipe_pred_lookup_p1 {10}}
+    {input 1320 pipe_pred_lookup_p1 {10}}
     {input 1460 pipe_pred_lookup_p1 {8}}
     {input 1500 pipe_pred_lookup_p1 {9}}
     {output 925 pred_err_event {88}}
@@ -908,23 +894,24 @@ set unit_port_budgets {
     {input 1000 err_regs_status {37 120}}
     {input 1005 err_regs_status {24 40-41 43 99 102}}
     {input 1010 err_regs_status {35 39}}
-    {input 385 maint_status {39}}
-    {input 865 maint_status {33}}
+    {input 380 maint_status {39}}
+    {input 865 maint_status {18}}
+    {input 885 maint_status {32}}
     {input 890 maint_status {6-8 14-15}}
-    {input 895 maint_status {9-12 16-17}}
-    {input 900 maint_status {3-5 13}}
-    {input 905 maint_status {2 20 32}}
-    {input 910 maint_status {25-26}}
-    {input 915 maint_status {31}}
-    {input 920 maint_status {18 21}}
-    {input 925 maint_status {24 30}}
-    {input 930 maint_status {22}}
+    {input 895 maint_status {9-12 16-17 27}}
+    {input 900 maint_status {3-5 13 25 28}}
+    {input 905 maint_status {2}}
+    {input 910 maint_status {31}}
+    {input 920 maint_status {21 23-24}}
+    {input 925 maint_status {29 33}}
+    {input 930 maint_status {26}}
     {input 935 maint_status {19}}
-    {input 940 maint_status {28 37}}
-    {input 945 maint_status {27 38}}
-    {input 950 maint_status {29 34 36}}
+    {input 940 maint_status {37}}
+    {input 945 maint_status {30 38}}
+    {input 950 maint_status {22 34 36}}
     {input 955 maint_status {1}}
-    {input 960 maint_status {23 35}}
+    {input 960 maint_status {35}}
+    {input 970 maint_status {20}}
     {input 985 maint_status {0}}
     {input 1000 maint_status {40}}
     {input 845 part_regs_misses {52}}
@@ -1098,7 +1085,7 @@ set unit_port_budgets {
     {output 1135 regs_maint_cmd {8-9}}
     {output 1185 regs_maint_cmd {6}}
     {output 1195 regs_maint_cmd {7}}
-    {output 1510 regs_pipe_commit_req {}}
+    {output 1475 regs_pipe_commit_req {}}
     {output 630 regs_pred_force_clear {}}
     {input 950 sampler_regs_drops {14}}
     {input 955 sampler_regs_drops {7}}
@@ -1123,10 +1110,11 @@ set unit_port_budgets {
     {input 1040 pipe_sampler_access_p3 {4-6 9-34}}
     {input 1050 pipe_sampler_access_p3 {0-3 7}}
     {input 1060 pipe_sampler_access_p3 {35-44}}
-    {input 1080 pipe_sampler_access_p3 {8 52}}
-    {input 1100 pipe_sampler_access_p3 {45 50}}
-    {input 1110 pipe_sampler_access_p3 {46-49 51}}
-    {input 1620 pipe_sampler_access_p3 {53}}
+    {input 1075 pipe_sampler_access_p3 {52}}
+    {input 1080 pipe_sampler_access_p3 {8}}
+    {input 1100 pipe_sampler_access_p3 {45-47 49 51}}
+    {input 1110 pipe_sampler_access_p3 {48 50}}
+    {input 1580 pipe_sampler_access_p3 {53}}
     {input 980 pred_sampler_train_ready {}}
     {output 965 sampler_init_done {}}
     {output 785 sampler_pred_train {15}}
@@ -1218,52 +1206,55 @@ set unit_port_budgets {
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
     {input 940 cfg {343}}
-    {input 1030 data_rsp_push_p5 {520-532}}
-    {input 1075 data_rsp_push_p5 {533}}
-    {input 1400 data_rsp_push_p5 {0-1}}
-    {input 1405 data_rsp_push_p5 {2}}
-    {input 1410 data_rsp_push_p5 {129-134}}
-    {input 1415 data_rsp_push_p5 {7 386}}
-    {input 1420 data_rsp_push_p5 {385 387-390}}
-    {input 1425 data_rsp_push_p5 {6 257-262}}
-    {input 1430 data_rsp_push_p5 {76 121-124 402}}
-    {input 1435 data_rsp_push_p5 {4 79-80 125-128 321-326 332 377-380 417}}
-    {input 1440 data_rsp_push_p5 {5 72-74 85 143-144 189-192 275-276 278 499 514 518-519}}
-    {input 1445 data_rsp_push_p5 {200-201 432 448 457 463-464 468 483 501-504 509-512}}
-    {input 1450 data_rsp_push_p5 {83-84 98-99 114-115 118-119 140 185-188 337 352 367 383 460 505-508 513 515-517}}
-    {input 1455 data_rsp_push_p5 {8 75 89 104 113 120 135 268 306-311 313-316 430}}
-    {input 1460 data_rsp_push_p5 {49 87 139 162 166 177 271-272 305 317-320 328-330 369 396}}
-    {input 1465 data_rsp_push_p5 {77-78 81-82 86 88 90-97 100-103 105-112 116-117 204 207-208 249-256 403-404 418 426 451 456 467 469 482 484 497-498 500}}
-    {input 1470 data_rsp_push_p5 {136-138 147 149 151-152 164 167 178 180 182-183 193 195 197-198 333-334 346 348-349 361-364 400 421 424 437 439-440 442 452 455}}
-    {input 1475 data_rsp_push_p5 {3 15 18 26 34-36 57-67 145-146 148 150 153 158-161 163 165 168 173-176 179 181 184 194 196 199 242-247 347 423 458-459 465-466 470-473 478-481 485-488 493-496}}
-    {input 1480 data_rsp_push_p5 {141-142 154-157 169-172 202-203 211-217 226-232 248 263 335-336 350-351 365-366 381-382 399 401 415-416 429 431 446-447}}
-    {input 1485 data_rsp_push_p5 {461-462 474-477 489-492}}
-    {input 1490 data_rsp_push_p5 {19-21 50-52 241 269-270 273-274 282-289 297-304 339-344 354-359 370-375 414 445}}
-    {input 1495 data_rsp_push_p5 {205-206 218-221 233-236 264-267 277 279-281 290-296 312 327 331 338 345 353 360 368 376 384 391 394 397-398 406-413 422 425 427-428 438 441 443-444 453-454}}
-    {input 1500 data_rsp_push_p5 {22-23 25 40 56 68-71 209-210 222-225 237-240 393 433 435-436}}
-    {input 1505 data_rsp_push_p5 {12-14 16-17 27-33 41-48 392 395 405 419-420 434 449-450}}
-    {input 1530 data_rsp_push_p5 {9-11 24 37-39 53-55}}
-    {input 945 data_rsp_push_valid_p5 {}}
+    {input 1025 data_rsp_push_p5 {520-532}}
+    {input 1080 data_rsp_push_p5 {533}}
+    {input 1385 data_rsp_push_p5 {0}}
+    {input 1390 data_rsp_push_p5 {3}}
+    {input 1395 data_rsp_push_p5 {2}}
+    {input 1400 data_rsp_push_p5 {4-5 7}}
+    {input 1405 data_rsp_push_p5 {193-198 452 454}}
+    {input 1410 data_rsp_push_p5 {1 65-70 265 321-323}}
+    {input 1415 data_rsp_push_p5 {257-262 325-327 450-451}}
+    {input 1420 data_rsp_push_p5 {6 324 449 453 464-465 479-480 498-499 502-503 510-511}}
+    {input 1425 data_rsp_push_p5 {279 281}}
+    {input 1430 data_rsp_push_p5 {290-293 295 304 336-337 381-384 399-400 445-448}}
+    {input 1435 data_rsp_push_p5 {8 10 13-18 233 282-284 328 332 377-380 385-387}}
+    {input 1440 data_rsp_push_p5 {9 12 129-134 218 264 266 271 273-274 294 296-297 302 310 312-313 318 329 331 345 360 376 388-391 513-519}}
+    {input 1445 data_rsp_push_p5 {139 153 168 184 200-202 211 241 267-270 272 298-300 305 314-316}}
+    {input 1450 data_rsp_push_p5 {54 58 204-206 249-252 457-458 460-461 466-468 471-472 475-476 481-483 486-487 490-491 494-496 500-501 504 506-507 512}}
+    {input 1455 data_rsp_push_p5 {11 25 40 49 56 71 137-138 147-148 199 275-278 280 286 288-289 396-398 441 444}}
+    {input 1460 data_rsp_push_p5 {219-221 234-236 253-254 285 287 301 303 306-309 311 317 319-320 335 338 350-353 365-368 392-394 403-408 418-423 433-439}}
+    {input 1465 data_rsp_push_p5 {339-341 354-356 369-372 395 401-402 409 414-417 424 429-432 440 455}}
+    {input 1470 data_rsp_push_p5 {19-22 24 26 28-37 39 41 43-48 50-53 55 57 59-64 162-163 165 178-183 212-216 226-231 242-247 330 333-334 342-344 346-349 357-359 361-364 373-375}}
+    {input 1475 data_rsp_push_p5 {76-81 91-96 106-111 122-127 136 140-146 149 154-161 164 169-176 185-192 203 210 217 225 232 240 248 256 263}}
+    {input 1480 data_rsp_push_p5 {23 27 38 42 72 456 459 462-463 469-470 473-474 477-478 484-485 488-489 492-493 497 505 508-509}}
+    {input 1485 data_rsp_push_p5 {86 101 113 150-152 166-167 177}}
+    {input 1490 data_rsp_push_p5 {83-84 98-99 114-119 207-209 222-224 237-239 255 410-413 425-428 442-443}}
+    {input 1495 data_rsp_push_p5 {75 89 104 120}}
+    {input 1500 data_rsp_push_p5 {90 102-103 105 121 135}}
+    {input 1505 data_rsp_push_p5 {82 97 112 128}}
+    {input 1510 data_rsp_push_p5 {73-74 85 87-88 100}}
+    {input 1000 data_rsp_push_valid_p5 {}}
     {input 955 mshr_rsp_fill_push {533}}
     {input 1015 mshr_rsp_fill_push {0-532}}
     {input 915 mshr_rsp_fill_push_valid {}}
-    {input 1470 pipe_rsp_opcode_p0 {1}}
-    {input 1475 pipe_rsp_opcode_p0 {0 2}}
-    {input 1470 pipe_rsp_partition_p0 {0-3}}
-    {input 1570 pipe_rsp_slot_release_p3 {}}
-    {input 1315 pipe_rsp_slot_reserve_p0 {}}
-    {input 970 pipe_stall {}}
+    {input 1415 pipe_rsp_opcode_p0 {1-2}}
+    {input 1420 pipe_rsp_opcode_p0 {0}}
+    {input 1410 pipe_rsp_partition_p0 {0-3}}
+    {input 1565 pipe_rsp_slot_release_p3 {}}
+    {input 1310 pipe_rsp_slot_reserve_p0 {}}
+    {input 975 pipe_stall {}}
     {output 940 rsp_err_event {87-88}}
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
     {output 1045 rsp_err_event {89}}
-    {output 1185 rsp_hit_slot_freed {}}
-    {output 940 rsp_mshr_fill_freed {}}
+    {output 1195 rsp_hit_slot_freed {}}
+    {output 970 rsp_mshr_fill_freed {}}
     {output 1015 rsp_pipe_partition_p1 {3}}
     {output 1035 rsp_pipe_partition_p1 {2}}
     {output 1065 rsp_pipe_partition_p1 {1}}
     {output 1100 rsp_pipe_partition_p1 {0}}
-    {output 1305 rsp_pipe_slot_available {}}
+    {output 1315 rsp_pipe_slot_available {}}
   }
   sfl_tag_pipe {
     {input 405 cfg {3}}
@@ -1330,79 +1321,80 @@ set unit_port_budgets {
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
     {input 940 cfg {343}}
-    {input 370 data_pipe_stall_req {}}
-    {input 685 ingress_pipe_op_p0 {146}}
-    {input 695 ingress_pipe_op_p0 {58 145}}
-    {input 735 ingress_pipe_op_p0 {56}}
-    {input 740 ingress_pipe_op_p0 {57}}
-    {input 745 ingress_pipe_op_p0 {12-18 20-26}}
-    {input 750 ingress_pipe_op_p0 {27}}
-    {input 755 ingress_pipe_op_p0 {19}}
-    {input 760 ingress_pipe_op_p0 {4-7}}
-    {input 780 ingress_pipe_op_p0 {8-10}}
-    {input 790 ingress_pipe_op_p0 {11}}
-    {input 930 ingress_pipe_op_p0 {94-100 102-108}}
-    {input 940 ingress_pipe_op_p0 {101 109}}
-    {input 970 ingress_pipe_op_p0 {138}}
-    {input 985 ingress_pipe_op_p0 {112-117 119-124 127-134 136-137}}
-    {input 990 ingress_pipe_op_p0 {78-81 110-111 118 125-126 135}}
-    {input 1050 ingress_pipe_op_p0 {0-2}}
-    {input 1065 ingress_pipe_op_p0 {28-53 139}}
-    {input 1070 ingress_pipe_op_p0 {3}}
-    {input 1090 ingress_pipe_op_p0 {144}}
-    {input 1095 ingress_pipe_op_p0 {54-55}}
-    {input 1110 ingress_pipe_op_p0 {143}}
-    {input 1120 ingress_pipe_op_p0 {140 142}}
-    {input 1145 ingress_pipe_op_p0 {141}}
-    {input 1220 ingress_pipe_op_p0 {69-71}}
-    {input 1230 ingress_pipe_op_p0 {65-68 72-77 82-93}}
-    {input 1235 ingress_pipe_op_p0 {59}}
-    {input 1240 ingress_pipe_op_p0 {60-63}}
-    {input 1265 ingress_pipe_op_p0 {64}}
-    {input 360 ingress_pipe_stall_req {}}
-    {input 385 maint_status {39}}
-    {input 865 maint_status {33}}
+    {input 310 data_pipe_stall_req {}}
+    {input 635 ingress_pipe_op_p0 {145}}
+    {input 640 ingress_pipe_op_p0 {146}}
+    {input 680 ingress_pipe_op_p0 {56}}
+    {input 710 ingress_pipe_op_p0 {57-58}}
+    {input 735 ingress_pipe_op_p0 {12-18 20-26}}
+    {input 745 ingress_pipe_op_p0 {19 27}}
+    {input 775 ingress_pipe_op_p0 {4-10}}
+    {input 780 ingress_pipe_op_p0 {11}}
+    {input 810 ingress_pipe_op_p0 {95 97-98 100 102 104-105 107}}
+    {input 815 ingress_pipe_op_p0 {96 103 106}}
+    {input 820 ingress_pipe_op_p0 {101 108-109}}
+    {input 825 ingress_pipe_op_p0 {94 99}}
+    {input 855 ingress_pipe_op_p0 {138}}
+    {input 865 ingress_pipe_op_p0 {137}}
+    {input 870 ingress_pipe_op_p0 {78-81 110-118 120-126 129-130 132}}
+    {input 875 ingress_pipe_op_p0 {136}}
+    {input 880 ingress_pipe_op_p0 {119 128 131 133-135}}
+    {input 885 ingress_pipe_op_p0 {127}}
+    {input 1025 ingress_pipe_op_p0 {50}}
+    {input 1040 ingress_pipe_op_p0 {51-53}}
+    {input 1055 ingress_pipe_op_p0 {28-49 54-55}}
+    {input 1060 ingress_pipe_op_p0 {139-144}}
+    {input 1080 ingress_pipe_op_p0 {0-3}}
+    {input 1140 ingress_pipe_op_p0 {60 65 68-71 74 83 85 87 90 93}}
+    {input 1145 ingress_pipe_op_p0 {59 61 66-67 72-73 75 82 88-89 91-92}}
+    {input 1150 ingress_pipe_op_p0 {62-63}}
+    {input 1155 ingress_pipe_op_p0 {76-77 84 86}}
+    {input 1175 ingress_pipe_op_p0 {64}}
+    {input 350 ingress_pipe_stall_req {}}
+    {input 380 maint_status {39}}
+    {input 865 maint_status {18}}
+    {input 885 maint_status {32}}
     {input 890 maint_status {6-8 14-15}}
-    {input 895 maint_status {9-12 16-17}}
-    {input 900 maint_status {3-5 13}}
-    {input 905 maint_status {2 20 32}}
-    {input 910 maint_status {25-26}}
-    {input 915 maint_status {31}}
-    {input 920 maint_status {18 21}}
-    {input 925 maint_status {24 30}}
-    {input 930 maint_status {22}}
+    {input 895 maint_status {9-12 16-17 27}}
+    {input 900 maint_status {3-5 13 25 28}}
+    {input 905 maint_status {2}}
+    {input 910 maint_status {31}}
+    {input 920 maint_status {21 23-24}}
+    {input 925 maint_status {29 33}}
+    {input 930 maint_status {26}}
     {input 935 maint_status {19}}
-    {input 940 maint_status {28 37}}
-    {input 945 maint_status {27 38}}
-    {input 950 maint_status {29 34 36}}
+    {input 940 maint_status {37}}
+    {input 945 maint_status {30 38}}
+    {input 950 maint_status {22 34 36}}
     {input 955 maint_status {1}}
-    {input 960 maint_status {23 35}}
+    {input 960 maint_status {35}}
+    {input 970 maint_status {20}}
     {input 985 maint_status {0}}
     {input 1000 maint_status {40}}
-    {input 380 mshr_pipe_free_count {6}}
-    {input 390 mshr_pipe_free_count {5}}
-    {input 395 mshr_pipe_free_count {4}}
-    {input 405 mshr_pipe_free_count {1}}
-    {input 415 mshr_pipe_free_count {2-3}}
+    {input 370 mshr_pipe_free_count {6}}
+    {input 380 mshr_pipe_free_count {5}}
+    {input 385 mshr_pipe_free_count {3}}
+    {input 400 mshr_pipe_free_count {1}}
+    {input 410 mshr_pipe_free_count {2 4}}
     {input 440 mshr_pipe_free_count {0}}
-    {input 770 mshr_pipe_free_index {5}}
-    {input 785 mshr_pipe_free_index {4}}
-    {input 815 mshr_pipe_free_index {0}}
-    {input 820 mshr_pipe_free_index {3}}
-    {input 865 mshr_pipe_free_index {2}}
-    {input 955 mshr_pipe_free_index {1}}
-    {input 505 mshr_pipe_join_ok_p3 {}}
-    {input 1350 mshr_pipe_lookup_p1 {16}}
-    {input 1385 mshr_pipe_lookup_p1 {17}}
-    {input 1425 mshr_pipe_lookup_p1 {18}}
-    {input 1490 mshr_pipe_lookup_p1 {19}}
-    {input 1515 mshr_pipe_lookup_p1 {21}}
-    {input 1560 mshr_pipe_lookup_p1 {20}}
-    {input 1565 mshr_pipe_lookup_p1 {3 12}}
-    {input 1570 mshr_pipe_lookup_p1 {1 8-9 13}}
-    {input 1575 mshr_pipe_lookup_p1 {2 5-6 10-11 14}}
-    {input 1580 mshr_pipe_lookup_p1 {0 4 7 15}}
-    {input 1585 mshr_pipe_lookup_p1 {22}}
+    {input 735 mshr_pipe_free_index {4}}
+    {input 755 mshr_pipe_free_index {5}}
+    {input 775 mshr_pipe_free_index {3}}
+    {input 780 mshr_pipe_free_index {0}}
+    {input 800 mshr_pipe_free_index {2}}
+    {input 880 mshr_pipe_free_index {1}}
+    {input 500 mshr_pipe_join_ok_p3 {}}
+    {input 1330 mshr_pipe_lookup_p1 {16}}
+    {input 1375 mshr_pipe_lookup_p1 {17}}
+    {input 1385 mshr_pipe_lookup_p1 {18}}
+    {input 1470 mshr_pipe_lookup_p1 {19}}
+    {input 1490 mshr_pipe_lookup_p1 {21}}
+    {input 1510 mshr_pipe_lookup_p1 {8}}
+    {input 1515 mshr_pipe_lookup_p1 {0 4 6 11-15}}
+    {input 1520 mshr_pipe_lookup_p1 {2 7}}
+    {input 1525 mshr_pipe_lookup_p1 {1 3 5 9 20}}
+    {input 1535 mshr_pipe_lookup_p1 {10}}
+    {input 1565 mshr_pipe_lookup_p1 {22}}
     {input 435 part_flags {0-3 5 8-15}}
     {input 440 part_flags {7}}
     {input 445 part_flags {6}}
@@ -1419,257 +1411,263 @@ set unit_port_budgets {
     {input 745 part_flags {16 31 35 55-56 82 90 98 102 106 110 114 122 130 134 138 142}}
     {input 750 part_flags {19 27 32 40}}
     {input 760 part_flags {94 126}}
-    {output 345 pipe_data_cmd_p3 {38 49-74}}
-    {output 350 pipe_data_cmd_p3 {33-37}}
-    {output 355 pipe_data_cmd_p3 {39-40}}
-    {output 365 pipe_data_cmd_p3 {42-44 46}}
-    {output 370 pipe_data_cmd_p3 {41 45 47-48}}
-    {output 410 pipe_data_cmd_p3 {76}}
-    {output 415 pipe_data_cmd_p3 {75}}
-    {output 430 pipe_data_cmd_p3 {25 31}}
-    {output 435 pipe_data_cmd_p3 {22 78 87}}
-    {output 440 pipe_data_cmd_p3 {14 23 77}}
-    {output 450 pipe_data_cmd_p3 {21}}
-    {output 465 pipe_data_cmd_p3 {32}}
+    {output 310 pipe_data_cmd_p3 {55-73}}
+    {output 315 pipe_data_cmd_p3 {33-40 49-54 74}}
+    {output 330 pipe_data_cmd_p3 {44-48}}
+    {output 335 pipe_data_cmd_p3 {41-43}}
+    {output 370 pipe_data_cmd_p3 {75}}
+    {output 380 pipe_data_cmd_p3 {76}}
+    {output 420 pipe_data_cmd_p3 {22}}
+    {output 425 pipe_data_cmd_p3 {78}}
+    {output 430 pipe_data_cmd_p3 {77}}
+    {output 445 pipe_data_cmd_p3 {31}}
+    {output 450 pipe_data_cmd_p3 {25 32 87}}
+    {output 460 pipe_data_cmd_p3 {21 23}}
+    {output 475 pipe_data_cmd_p3 {14}}
     {output 615 pipe_data_cmd_p3 {16}}
-    {output 630 pipe_data_cmd_p3 {18-20}}
-    {output 635 pipe_data_cmd_p3 {17}}
-    {output 775 pipe_data_cmd_p3 {15}}
-    {output 805 pipe_data_cmd_p3 {13}}
-    {output 850 pipe_data_cmd_p3 {24}}
-    {output 885 pipe_data_cmd_p3 {80-83 85}}
-    {output 890 pipe_data_cmd_p3 {79}}
-    {output 895 pipe_data_cmd_p3 {0 84}}
-    {output 915 pipe_data_cmd_p3 {86}}
+    {output 620 pipe_data_cmd_p3 {17}}
+    {output 625 pipe_data_cmd_p3 {20}}
+    {output 635 pipe_data_cmd_p3 {19}}
+    {output 640 pipe_data_cmd_p3 {18}}
+    {output 730 pipe_data_cmd_p3 {15}}
+    {output 780 pipe_data_cmd_p3 {13}}
+    {output 835 pipe_data_cmd_p3 {24}}
+    {output 875 pipe_data_cmd_p3 {0}}
+    {output 885 pipe_data_cmd_p3 {82 84}}
+    {output 890 pipe_data_cmd_p3 {79-81 83 85}}
+    {output 920 pipe_data_cmd_p3 {86}}
     {output 945 pipe_data_cmd_p3 {1-12}}
     {output 950 pipe_data_cmd_p3 {26-30}}
-    {output 690 pipe_err_event {89}}
-    {output 810 pipe_err_event {1-5}}
-    {output 825 pipe_err_event {23-26}}
-    {output 830 pipe_err_event {61 63-67 70-71 73-74}}
-    {output 840 pipe_err_event {55-56 60 75 77 81-84}}
-    {output 845 pipe_err_event {45-54 57-59 62 68-69 72 76 78-80}}
-    {output 850 pipe_err_event {28-31}}
+    {output 710 pipe_err_event {89}}
+    {output 810 pipe_err_event {25-26}}
+    {output 815 pipe_err_event {1-4}}
+    {output 825 pipe_err_event {23-24}}
+    {output 830 pipe_err_event {5}}
+    {output 840 pipe_err_event {58-77 84}}
+    {output 845 pipe_err_event {78-83}}
+    {output 850 pipe_err_event {44-57}}
+    {output 855 pipe_err_event {28-31}}
     {output 860 pipe_err_event {86}}
-    {output 865 pipe_err_event {0 7 16-22 27 88}}
-    {output 870 pipe_err_event {43-44}}
-    {output 875 pipe_err_event {6}}
-    {output 880 pipe_err_event {8-10}}
-    {output 885 pipe_err_event {33-36 38}}
-    {output 890 pipe_err_event {32}}
-    {output 895 pipe_err_event {37}}
-    {output 915 pipe_err_event {39}}
-    {output 960 pipe_err_event {85}}
+    {output 865 pipe_err_event {16-22 27 88}}
+    {output 870 pipe_err_event {0 7 43}}
+    {output 880 pipe_err_event {6}}
+    {output 885 pipe_err_event {8-10 35 37}}
+    {output 890 pipe_err_event {32-34 36 38}}
+    {output 920 pipe_err_event {39}}
+    {output 965 pipe_err_event {85}}
     {output 1020 pipe_err_event {11-15 40-42 87}}
-    {output 1065 pipe_ingress_hold {}}
-    {output 455 pipe_ingress_outcome_p3 {9}}
-    {output 530 pipe_ingress_outcome_p3 {10}}
-    {output 540 pipe_ingress_outcome_p3 {6}}
-    {output 560 pipe_ingress_outcome_p3 {8}}
-    {output 575 pipe_ingress_outcome_p3 {7}}
-    {output 635 pipe_ingress_outcome_p3 {16}}
-    {output 655 pipe_ingress_outcome_p3 {4}}
-    {output 690 pipe_ingress_outcome_p3 {5}}
-    {output 720 pipe_ingress_outcome_p3 {3}}
-    {output 810 pipe_ingress_outcome_p3 {2}}
-    {output 825 pipe_ingress_outcome_p3 {1}}
-    {output 860 pipe_ingress_outcome_p3 {0}}
-    {output 930 pipe_ingress_outcome_p3 {11-15}}
-    {output 395 pipe_maint_outcome_p3 {7}}
-    {output 435 pipe_maint_outcome_p3 {14}}
+    {output 1000 pipe_ingress_hold {}}
+    {output 450 pipe_ingress_outcome_p3 {9}}
+    {output 485 pipe_ingress_outcome_p3 {10}}
+    {output 570 pipe_ingress_outcome_p3 {6}}
+    {output 585 pipe_ingress_outcome_p3 {8}}
+    {output 590 pipe_ingress_outcome_p3 {7}}
+    {output 600 pipe_ingress_outcome_p3 {16}}
+    {output 665 pipe_ingress_outcome_p3 {4}}
+    {output 705 pipe_ingress_outcome_p3 {5}}
+    {output 755 pipe_ingress_outcome_p3 {3}}
+    {output 815 pipe_ingress_outcome_p3 {2}}
+    {output 820 pipe_ingress_outcome_p3 {1}}
+    {output 880 pipe_ingress_outcome_p3 {0}}
+    {output 930 pipe_ingress_outcome_p3 {11-14}}
+    {output 935 pipe_ingress_outcome_p3 {15}}
+    {output 380 pipe_maint_outcome_p3 {7}}
+    {output 445 pipe_maint_outcome_p3 {14}}
     {output 450 pipe_maint_outcome_p3 {17}}
-    {output 460 pipe_maint_outcome_p3 {16}}
+    {output 475 pipe_maint_outcome_p3 {16}}
+    {output 505 pipe_maint_outcome_p3 {0}}
     {output 515 pipe_maint_outcome_p3 {15}}
-    {output 520 pipe_maint_outcome_p3 {0}}
-    {output 525 pipe_maint_outcome_p3 {8-13}}
-    {output 555 pipe_maint_outcome_p3 {2}}
+    {output 535 pipe_maint_outcome_p3 {8-13}}
+    {output 565 pipe_maint_outcome_p3 {2}}
     {output 570 pipe_maint_outcome_p3 {1}}
-    {output 575 pipe_maint_outcome_p3 {18}}
-    {output 590 pipe_maint_outcome_p3 {5}}
-    {output 595 pipe_maint_outcome_p3 {3}}
-    {output 600 pipe_maint_outcome_p3 {4 6}}
-    {output 785 pipe_maint_outcome_p3 {19}}
-    {output 685 pipe_mshr_check_p2 {49}}
-    {output 965 pipe_mshr_check_p2 {50}}
-    {output 995 pipe_mshr_check_p2 {27}}
-    {output 1005 pipe_mshr_check_p2 {0}}
-    {output 1010 pipe_mshr_check_p2 {4 37 40}}
-    {output 1015 pipe_mshr_check_p2 {26 41}}
-    {output 1020 pipe_mshr_check_p2 {10 12 16-17 20}}
-    {output 1025 pipe_mshr_check_p2 {18-19}}
-    {output 1035 pipe_mshr_check_p2 {8 11 22 31 36}}
-    {output 1040 pipe_mshr_check_p2 {9 13}}
-    {output 1045 pipe_mshr_check_p2 {6 24 32-33}}
-    {output 1050 pipe_mshr_check_p2 {1-3 15 21 28-30 34 38-39 42}}
-    {output 1055 pipe_mshr_check_p2 {5 14 35}}
-    {output 1060 pipe_mshr_check_p2 {25}}
-    {output 1070 pipe_mshr_check_p2 {7}}
-    {output 1105 pipe_mshr_check_p2 {23}}
-    {output 1135 pipe_mshr_check_p2 {46}}
-    {output 1165 pipe_mshr_check_p2 {48}}
-    {output 1205 pipe_mshr_check_p2 {43}}
-    {output 1225 pipe_mshr_check_p2 {44 47}}
-    {output 1275 pipe_mshr_check_p2 {45}}
-    {output 655 pipe_mshr_cmd_p3 {20}}
-    {output 660 pipe_mshr_cmd_p3 {19}}
-    {output 665 pipe_mshr_cmd_p3 {21-22}}
-    {output 670 pipe_mshr_cmd_p3 {77}}
-    {output 685 pipe_mshr_cmd_p3 {18 75-76 79}}
-    {output 705 pipe_mshr_cmd_p3 {78}}
-    {output 710 pipe_mshr_cmd_p3 {74 80}}
-    {output 735 pipe_mshr_cmd_p3 {73}}
+    {output 580 pipe_maint_outcome_p3 {18}}
+    {output 590 pipe_maint_outcome_p3 {3-5}}
+    {output 600 pipe_maint_outcome_p3 {6}}
+    {output 795 pipe_maint_outcome_p3 {19}}
+    {output 665 pipe_mshr_check_p2 {49}}
+    {output 925 pipe_mshr_check_p2 {50}}
+    {output 1045 pipe_mshr_check_p2 {10 39}}
+    {output 1055 pipe_mshr_check_p2 {0 16}}
+    {output 1060 pipe_mshr_check_p2 {13 30}}
+    {output 1065 pipe_mshr_check_p2 {2 34}}
+    {output 1070 pipe_mshr_check_p2 {8 31 33 37 40 42}}
+    {output 1075 pipe_mshr_check_p2 {29}}
+    {output 1080 pipe_mshr_check_p2 {6 14 41}}
+    {output 1085 pipe_mshr_check_p2 {4-5 9 18 28 35}}
+    {output 1090 pipe_mshr_check_p2 {12 20 38}}
+    {output 1095 pipe_mshr_check_p2 {11 15 19 26}}
+    {output 1100 pipe_mshr_check_p2 {7 22 24}}
+    {output 1105 pipe_mshr_check_p2 {21 25 27}}
+    {output 1110 pipe_mshr_check_p2 {32 36}}
+    {output 1115 pipe_mshr_check_p2 {3 23}}
+    {output 1120 pipe_mshr_check_p2 {1 17 48}}
+    {output 1165 pipe_mshr_check_p2 {44}}
+    {output 1195 pipe_mshr_check_p2 {46}}
+    {output 1210 pipe_mshr_check_p2 {43 47}}
+    {output 1220 pipe_mshr_check_p2 {45}}
+    {output 650 pipe_mshr_cmd_p3 {20}}
+    {output 655 pipe_mshr_cmd_p3 {19}}
+    {output 660 pipe_mshr_cmd_p3 {21-22}}
+    {output 675 pipe_mshr_cmd_p3 {18}}
+    {output 710 pipe_mshr_cmd_p3 {79}}
+    {output 720 pipe_mshr_cmd_p3 {76}}
+    {output 730 pipe_mshr_cmd_p3 {75}}
+    {output 745 pipe_mshr_cmd_p3 {80}}
+    {output 750 pipe_mshr_cmd_p3 {74}}
+    {output 755 pipe_mshr_cmd_p3 {77}}
+    {output 765 pipe_mshr_cmd_p3 {78}}
+    {output 785 pipe_mshr_cmd_p3 {73}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
-    {output 960 pipe_mshr_cmd_p3 {24-27 29}}
-    {output 970 pipe_mshr_cmd_p3 {23 28}}
+    {output 960 pipe_mshr_cmd_p3 {26 28}}
+    {output 970 pipe_mshr_cmd_p3 {23-25 27 29}}
     {output 995 pipe_mshr_cmd_p3 {30}}
-    {output 1015 pipe_mshr_cmd_p3 {31-38 46 50 64 66-68}}
-    {output 1020 pipe_mshr_cmd_p3 {39-40 42-45 47 49 51-63 65 69-71}}
-    {output 1025 pipe_mshr_cmd_p3 {41 48 72}}
+    {output 1010 pipe_mshr_cmd_p3 {31 34 36}}
+    {output 1015 pipe_mshr_cmd_p3 {38 61-62 64}}
+    {output 1020 pipe_mshr_cmd_p3 {32-33 37 39-42 44-45 48-59 63 65-72}}
+    {output 1025 pipe_mshr_cmd_p3 {35 43 46-47 60}}
     {output 1070 pipe_mshr_cmd_p3 {17}}
-    {output 1280 pipe_mshr_lookup_p1 {55}}
-    {output 1450 pipe_mshr_lookup_p1 {10 40}}
-    {output 1455 pipe_mshr_lookup_p1 {14 28 32 45}}
-    {output 1460 pipe_mshr_lookup_p1 {23 33-34 36-38 41}}
-    {output 1465 pipe_mshr_lookup_p1 {11-12 15-17 19-21 25-26 29-30 39 44 46 49}}
-    {output 1470 pipe_mshr_lookup_p1 {18 31 42-43}}
-    {output 1475 pipe_mshr_lookup_p1 {24 27 35}}
-    {output 1480 pipe_mshr_lookup_p1 {13 22 47-48}}
-    {output 1490 pipe_mshr_lookup_p1 {8}}
-    {output 1500 pipe_mshr_lookup_p1 {9}}
-    {output 1525 pipe_mshr_lookup_p1 {54}}
-    {output 1540 pipe_mshr_lookup_p1 {51-53}}
-    {output 1560 pipe_mshr_lookup_p1 {50}}
-    {output 1565 pipe_mshr_lookup_p1 {2}}
-    {output 1570 pipe_mshr_lookup_p1 {0-1 3-4 6-7}}
-    {output 1580 pipe_mshr_lookup_p1 {5}}
+    {output 1325 pipe_mshr_lookup_p1 {55}}
+    {output 1440 pipe_mshr_lookup_p1 {12 36-37}}
+    {output 1445 pipe_mshr_lookup_p1 {16 26-27 35 39}}
+    {output 1450 pipe_mshr_lookup_p1 {10-11 14-15 18 22-24 30-34 38 40-41 44-45 47 49}}
+    {output 1455 pipe_mshr_lookup_p1 {13 19-21 29 46 48}}
+    {output 1460 pipe_mshr_lookup_p1 {25 28 42}}
+    {output 1465 pipe_mshr_lookup_p1 {17 43}}
+    {output 1490 pipe_mshr_lookup_p1 {8-9}}
+    {output 1510 pipe_mshr_lookup_p1 {54}}
+    {output 1530 pipe_mshr_lookup_p1 {2}}
+    {output 1535 pipe_mshr_lookup_p1 {1 6 50 53}}
+    {output 1540 pipe_mshr_lookup_p1 {0 3-5 7 51-52}}
     {output 585 pipe_part_update_p3 {9}}
-    {output 595 pipe_part_update_p3 {1 5}}
-    {output 605 pipe_part_update_p3 {0 6 8}}
-    {output 610 pipe_part_update_p3 {12}}
-    {output 615 pipe_part_update_p3 {7 14}}
-    {output 620 pipe_part_update_p3 {2}}
-    {output 630 pipe_part_update_p3 {4 11}}
-    {output 635 pipe_part_update_p3 {13}}
-    {output 640 pipe_part_update_p3 {3}}
-    {output 660 pipe_part_update_p3 {10}}
-    {output 670 pipe_part_update_p3 {15}}
-    {output 680 pipe_part_update_p3 {22}}
-    {output 685 pipe_part_update_p3 {20}}
-    {output 690 pipe_part_update_p3 {23 28}}
-    {output 695 pipe_part_update_p3 {17 29}}
-    {output 700 pipe_part_update_p3 {27}}
-    {output 705 pipe_part_update_p3 {25}}
-    {output 715 pipe_part_update_p3 {30}}
-    {output 720 pipe_part_update_p3 {19}}
-    {output 725 pipe_part_update_p3 {26 31}}
-    {output 735 pipe_part_update_p3 {18 21}}
-    {output 740 pipe_part_update_p3 {24}}
-    {output 760 pipe_part_update_p3 {16}}
-    {output 820 pipe_part_update_p3 {36}}
-    {output 910 pipe_part_update_p3 {51}}
+    {output 595 pipe_part_update_p3 {6 8}}
+    {output 600 pipe_part_update_p3 {0-1 5 12}}
+    {output 605 pipe_part_update_p3 {14}}
+    {output 615 pipe_part_update_p3 {2}}
+    {output 620 pipe_part_update_p3 {4 7}}
+    {output 630 pipe_part_update_p3 {11}}
+    {output 640 pipe_part_update_p3 {13}}
+    {output 645 pipe_part_update_p3 {3}}
+    {output 650 pipe_part_update_p3 {10}}
+    {output 670 pipe_part_update_p3 {22}}
+    {output 675 pipe_part_update_p3 {15 20}}
+    {output 680 pipe_part_update_p3 {23}}
+    {output 685 pipe_part_update_p3 {28-29}}
+    {output 690 pipe_part_update_p3 {17 27}}
+    {output 700 pipe_part_update_p3 {25}}
+    {output 710 pipe_part_update_p3 {19 30}}
+    {output 715 pipe_part_update_p3 {31}}
+    {output 720 pipe_part_update_p3 {26}}
+    {output 725 pipe_part_update_p3 {21}}
+    {output 730 pipe_part_update_p3 {18 24}}
+    {output 755 pipe_part_update_p3 {16}}
+    {output 810 pipe_part_update_p3 {36}}
+    {output 905 pipe_part_update_p3 {51}}
     {output 930 pipe_part_update_p3 {46}}
-    {output 965 pipe_part_update_p3 {41-43 45}}
-    {output 970 pipe_part_update_p3 {44}}
+    {output 965 pipe_part_update_p3 {41}}
+    {output 970 pipe_part_update_p3 {43 45}}
+    {output 975 pipe_part_update_p3 {42 44}}
     {output 995 pipe_part_update_p3 {32 35}}
     {output 1005 pipe_part_update_p3 {33-34}}
     {output 1300 pipe_part_update_p3 {47 49-50}}
-    {output 1305 pipe_part_update_p3 {48}}
-    {output 1310 pipe_part_update_p3 {37-40}}
+    {output 1305 pipe_part_update_p3 {37-40 48}}
     {output 480 pipe_pred_lookup_p1 {9}}
     {output 520 pipe_pred_lookup_p1 {8}}
-    {output 655 pipe_pred_lookup_p1 {10}}
+    {output 660 pipe_pred_lookup_p1 {10}}
     {output 985 pipe_pred_lookup_p1 {7}}
     {output 1020 pipe_pred_lookup_p1 {0-3}}
     {output 1030 pipe_pred_lookup_p1 {4-6}}
     {output 815 pipe_regs_commit_ack {}}
-    {output 505 pipe_rsp_opcode_p0 {2}}
-    {output 510 pipe_rsp_opcode_p0 {0-1}}
-    {output 510 pipe_rsp_partition_p0 {0-3}}
-    {output 410 pipe_rsp_slot_release_p3 {}}
+    {output 560 pipe_rsp_opcode_p0 {0}}
+    {output 565 pipe_rsp_opcode_p0 {2}}
+    {output 570 pipe_rsp_opcode_p0 {1}}
+    {output 570 pipe_rsp_partition_p0 {0-3}}
+    {output 415 pipe_rsp_slot_release_p3 {}}
     {output 670 pipe_rsp_slot_reserve_p0 {}}
-    {output 360 pipe_sampler_access_p3 {53}}
-    {output 870 pipe_sampler_access_p3 {46-49 51}}
-    {output 880 pipe_sampler_access_p3 {45 50}}
-    {output 905 pipe_sampler_access_p3 {8 52}}
+    {output 405 pipe_sampler_access_p3 {53}}
+    {output 870 pipe_sampler_access_p3 {48 50}}
+    {output 880 pipe_sampler_access_p3 {45-47 49 51}}
+    {output 900 pipe_sampler_access_p3 {8}}
+    {output 905 pipe_sampler_access_p3 {52}}
     {output 920 pipe_sampler_access_p3 {35-44}}
     {output 930 pipe_sampler_access_p3 {0-3 7}}
     {output 940 pipe_sampler_access_p3 {4-6 9-34}}
-    {output 1010 pipe_stall {}}
+    {output 1005 pipe_stall {}}
     {output 615 pipe_victim_req_p2 {195}}
     {output 655 pipe_victim_req_p2 {196}}
     {output 925 pipe_victim_req_p2 {197}}
-    {output 945 pipe_victim_req_p2 {202}}
-    {output 1010 pipe_victim_req_p2 {176}}
-    {output 1040 pipe_victim_req_p2 {184}}
-    {output 1050 pipe_victim_req_p2 {181}}
-    {output 1055 pipe_victim_req_p2 {188-189 191}}
-    {output 1060 pipe_victim_req_p2 {6 8}}
-    {output 1070 pipe_victim_req_p2 {5 187}}
-    {output 1075 pipe_victim_req_p2 {13-14 179 182 190}}
-    {output 1080 pipe_victim_req_p2 {1-2 11 180}}
-    {output 1085 pipe_victim_req_p2 {3 10 12 15 186}}
-    {output 1090 pipe_victim_req_p2 {0 4 40}}
-    {output 1095 pipe_victim_req_p2 {9 29 59 77 185}}
-    {output 1100 pipe_victim_req_p2 {7 64 178 183}}
-    {output 1105 pipe_victim_req_p2 {34 58 65 70 76}}
-    {output 1110 pipe_victim_req_p2 {22 41 46 82}}
-    {output 1115 pipe_victim_req_p2 {35 52 88-89 94}}
-    {output 1120 pipe_victim_req_p2 {32 47 53 71 83 101}}
+    {output 940 pipe_victim_req_p2 {202}}
+    {output 1050 pipe_victim_req_p2 {176 184}}
+    {output 1055 pipe_victim_req_p2 {188 191}}
+    {output 1060 pipe_victim_req_p2 {8 181 189}}
+    {output 1065 pipe_victim_req_p2 {5 182}}
+    {output 1070 pipe_victim_req_p2 {6 190}}
+    {output 1075 pipe_victim_req_p2 {2 11 13-14 179 187}}
+    {output 1080 pipe_victim_req_p2 {9}}
+    {output 1085 pipe_victim_req_p2 {10 15 186}}
+    {output 1090 pipe_victim_req_p2 {0 3-4 12 40 178 180}}
+    {output 1095 pipe_victim_req_p2 {1 29 59 77}}
+    {output 1100 pipe_victim_req_p2 {64 183}}
+    {output 1105 pipe_victim_req_p2 {7 34 58 65 70 76 185}}
+    {output 1110 pipe_victim_req_p2 {22 35 41 46 82}}
+    {output 1115 pipe_victim_req_p2 {52 88-89 94}}
+    {output 1120 pipe_victim_req_p2 {32 47 53 71 83 101 177}}
     {output 1125 pipe_victim_req_p2 {28 44 95 98}}
     {output 1130 pipe_victim_req_p2 {16 23 62 80}}
     {output 1135 pipe_victim_req_p2 {106}}
-    {output 1140 pipe_victim_req_p2 {17 26 38 50 68 104 107 177}}
+    {output 1140 pipe_victim_req_p2 {17 26 38 50 68 104 107}}
     {output 1145 pipe_victim_req_p2 {110}}
     {output 1150 pipe_victim_req_p2 {31 56 74 79 86 100}}
-    {output 1155 pipe_victim_req_p2 {30 33 42 61 97}}
-    {output 1160 pipe_victim_req_p2 {20 39 43 45 48 51 60 63 78 81 92}}
-    {output 1165 pipe_victim_req_p2 {36-37 49 66-67 69 108-109 111}}
-    {output 1170 pipe_victim_req_p2 {55 96 99 102-103 105}}
-    {output 1175 pipe_victim_req_p2 {18-19 21 24-25 27 72 75}}
-    {output 1180 pipe_victim_req_p2 {54 57 73 85 90-91 93}}
+    {output 1155 pipe_victim_req_p2 {30 33 42 97}}
+    {output 1160 pipe_victim_req_p2 {20 39 43 45 51 61 63 78 81 92}}
+    {output 1165 pipe_victim_req_p2 {36-37 48-49 60 66-67 69 102 109 111}}
+    {output 1170 pipe_victim_req_p2 {19 96 99 103 105 108}}
+    {output 1175 pipe_victim_req_p2 {18 21 24-25 27 55 72 75 85}}
+    {output 1180 pipe_victim_req_p2 {54 57 73 90-91 93}}
     {output 1185 pipe_victim_req_p2 {84 87}}
-    {output 1190 pipe_victim_req_p2 {154}}
-    {output 1195 pipe_victim_req_p2 {194}}
-    {output 1205 pipe_victim_req_p2 {134 146}}
-    {output 1210 pipe_victim_req_p2 {114 162}}
-    {output 1215 pipe_victim_req_p2 {161}}
-    {output 1220 pipe_victim_req_p2 {170}}
-    {output 1225 pipe_victim_req_p2 {121 126 133 135 145 147 153 174}}
-    {output 1230 pipe_victim_req_p2 {163 169}}
-    {output 1235 pipe_victim_req_p2 {122 137 150 165 171}}
-    {output 1240 pipe_victim_req_p2 {118 132 144 175}}
-    {output 1245 pipe_victim_req_p2 {123 125 127 138-139 155 164 173 199}}
-    {output 1250 pipe_victim_req_p2 {113 141 143 149 152 166-168 192}}
-    {output 1255 pipe_victim_req_p2 {142 151 160 172 193}}
-    {output 1260 pipe_victim_req_p2 {115-116 124}}
-    {output 1265 pipe_victim_req_p2 {112 117 119 129 131 136}}
-    {output 1270 pipe_victim_req_p2 {120 157 159}}
-    {output 1280 pipe_victim_req_p2 {148 158}}
-    {output 1285 pipe_victim_req_p2 {140 156 200}}
-    {output 1290 pipe_victim_req_p2 {128 130}}
-    {output 1295 pipe_victim_req_p2 {198 201}}
-    {output 535 pipe_wbb_alloc_p3 {11-12 14-41}}
-    {output 540 pipe_wbb_alloc_p3 {0 5}}
-    {output 550 pipe_wbb_alloc_p3 {1-2 8-10 13}}
-    {output 560 pipe_wbb_alloc_p3 {4}}
-    {output 570 pipe_wbb_alloc_p3 {3 6-7}}
-    {output 700 pipe_wbb_alloc_p3 {54}}
-    {output 800 pipe_wbb_alloc_p3 {53}}
-    {output 805 pipe_wbb_alloc_p3 {43 48}}
-    {output 810 pipe_wbb_alloc_p3 {50}}
-    {output 815 pipe_wbb_alloc_p3 {51}}
-    {output 820 pipe_wbb_alloc_p3 {52}}
-    {output 825 pipe_wbb_alloc_p3 {42}}
-    {output 830 pipe_wbb_alloc_p3 {49}}
-    {output 850 pipe_wbb_alloc_p3 {46}}
-    {output 855 pipe_wbb_alloc_p3 {44}}
-    {output 870 pipe_wbb_alloc_p3 {45 47}}
-    {output 385 pipe_wbb_lookup_p0 {0-6}}
-    {output 410 pipe_wbb_lookup_p0 {7}}
-    {output 495 pipe_wbb_lookup_p0 {50}}
-    {output 505 pipe_wbb_lookup_p0 {10 16-25 32 39-40 49}}
-    {output 510 pipe_wbb_lookup_p0 {8-9 11-15 26-31 33-38 41-48}}
+    {output 1195 pipe_victim_req_p2 {154 194}}
+    {output 1200 pipe_victim_req_p2 {134}}
+    {output 1205 pipe_victim_req_p2 {146 162}}
+    {output 1210 pipe_victim_req_p2 {114}}
+    {output 1215 pipe_victim_req_p2 {161 170}}
+    {output 1225 pipe_victim_req_p2 {133 145 147 153 169 174}}
+    {output 1230 pipe_victim_req_p2 {121 126 135 171}}
+    {output 1235 pipe_victim_req_p2 {137-138 144 163 165}}
+    {output 1240 pipe_victim_req_p2 {118 122 132 139 150 175}}
+    {output 1245 pipe_victim_req_p2 {123 125 155 160 164 173}}
+    {output 1250 pipe_victim_req_p2 {113 127 141 152 166-167 192}}
+    {output 1255 pipe_victim_req_p2 {112 142-143 149 168 172 193}}
+    {output 1260 pipe_victim_req_p2 {115-116 124 151}}
+    {output 1265 pipe_victim_req_p2 {117 119 129 136}}
+    {output 1270 pipe_victim_req_p2 {131 159}}
+    {output 1275 pipe_victim_req_p2 {120 157}}
+    {output 1280 pipe_victim_req_p2 {128 148 158 198}}
+    {output 1285 pipe_victim_req_p2 {140 156 199}}
+    {output 1290 pipe_victim_req_p2 {130 200}}
+    {output 1295 pipe_victim_req_p2 {201}}
+    {output 500 pipe_wbb_alloc_p3 {21-40}}
+    {output 510 pipe_wbb_alloc_p3 {0-1 4 6-7}}
+    {output 515 pipe_wbb_alloc_p3 {2 8-9 12 14-15}}
+    {output 520 pipe_wbb_alloc_p3 {10-11 13 16-20 41}}
+    {output 535 pipe_wbb_alloc_p3 {3 5}}
+    {output 655 pipe_wbb_alloc_p3 {54}}
+    {output 760 pipe_wbb_alloc_p3 {53}}
+    {output 785 pipe_wbb_alloc_p3 {48-49}}
+    {output 800 pipe_wbb_alloc_p3 {52}}
+    {output 815 pipe_wbb_alloc_p3 {43}}
+    {output 820 pipe_wbb_alloc_p3 {50}}
+    {output 825 pipe_wbb_alloc_p3 {51}}
+    {output 830 pipe_wbb_alloc_p3 {42}}
+    {output 850 pipe_wbb_alloc_p3 {44}}
+    {output 860 pipe_wbb_alloc_p3 {46-47}}
+    {output 865 pipe_wbb_alloc_p3 {45}}
+    {output 440 pipe_wbb_lookup_p0 {0 5-6}}
+    {output 445 pipe_wbb_lookup_p0 {1-4}}
+    {output 470 pipe_wbb_lookup_p0 {7}}
+    {output 550 pipe_wbb_lookup_p0 {50}}
+    {output 560 pipe_wbb_lookup_p0 {8 13 22 33 41-42 45 48-49}}
+    {output 565 pipe_wbb_lookup_p0 {10-12 14 16-21 23 25-28 32 38 44 47}}
+    {output 570 pipe_wbb_lookup_p0 {9 15 24 29-31 34-37 39-40 43 46}}
     {input 1090 pred_pipe_row_p2 {12-13}}
     {input 1490 pred_pipe_row_p2 {10-11}}
     {input 1495 pred_pipe_row_p2 {3-6}}
@@ -1678,76 +1676,79 @@ set unit_port_budgets {
     {input 1565 pred_pipe_row_p2 {1-2}}
     {input 1570 pred_pipe_row_p2 {0}}
     {input 520 pred_srrip_force {}}
-    {input 470 regs_pipe_commit_req {}}
+    {input 505 regs_pipe_commit_req {}}
     {input 880 rsp_pipe_partition_p1 {0}}
     {input 915 rsp_pipe_partition_p1 {1}}
     {input 945 rsp_pipe_partition_p1 {2}}
     {input 965 rsp_pipe_partition_p1 {3}}
-    {input 675 rsp_pipe_slot_available {}}
-    {input 385 victim_pipe_result_p3 {2}}
-    {input 400 victim_pipe_result_p3 {24}}
-    {input 445 victim_pipe_result_p3 {12}}
-    {input 450 victim_pipe_result_p3 {15}}
-    {input 460 victim_pipe_result_p3 {16-17}}
-    {input 465 victim_pipe_result_p3 {19}}
-    {input 475 victim_pipe_result_p3 {18}}
+    {input 665 rsp_pipe_slot_available {}}
+    {input 380 victim_pipe_result_p3 {2}}
+    {input 395 victim_pipe_result_p3 {24}}
+    {input 460 victim_pipe_result_p3 {12}}
+    {input 465 victim_pipe_result_p3 {16-17 19}}
+    {input 475 victim_pipe_result_p3 {15}}
+    {input 480 victim_pipe_result_p3 {18}}
     {input 485 victim_pipe_result_p3 {5 14}}
-    {input 490 victim_pipe_result_p3 {6 13}}
-    {input 500 victim_pipe_result_p3 {11}}
-    {input 505 victim_pipe_result_p3 {9-10}}
-    {input 510 victim_pipe_result_p3 {4}}
-    {input 515 victim_pipe_result_p3 {7-8}}
-    {input 760 victim_pipe_result_p3 {20}}
-    {input 770 victim_pipe_result_p3 {22}}
-    {input 785 victim_pipe_result_p3 {21 23}}
-    {input 970 victim_pipe_result_p3 {1}}
-    {input 990 victim_pipe_result_p3 {0}}
+    {input 495 victim_pipe_result_p3 {6}}
+    {input 500 victim_pipe_result_p3 {9-11}}
+    {input 505 victim_pipe_result_p3 {13}}
+    {input 515 victim_pipe_result_p3 {4 8}}
+    {input 520 victim_pipe_result_p3 {7}}
+    {input 755 victim_pipe_result_p3 {20}}
+    {input 770 victim_pipe_result_p3 {21}}
+    {input 775 victim_pipe_result_p3 {22}}
+    {input 780 victim_pipe_result_p3 {23}}
+    {input 1010 victim_pipe_result_p3 {1}}
+    {input 1020 victim_pipe_result_p3 {0}}
     {input 1060 victim_pipe_result_p3 {3}}
-    {input 525 wake {19}}
-    {input 530 wake {3-4 20 35-36 51-52 60}}
-    {input 535 wake {12 28 31 39 44 47-48 55-56 63}}
-    {input 540 wake {7-8 13 15-16 23-24 29 32 40 45 61 64}}
-    {input 545 wake {5-6 21-22 37-38 53-54}}
-    {input 550 wake {14 18 30 34 46 58 62}}
-    {input 555 wake {9-11 17 25-27 33 41-43 49-50 57 59 65-66}}
-    {input 640 wake {80 116}}
-    {input 645 wake {84 120}}
-    {input 650 wake {76 118}}
-    {input 655 wake {78 100}}
-    {input 660 wake {83 110 115}}
-    {input 665 wake {88 99 104 108 121}}
-    {input 670 wake {70 86-87 89 102-103 111-112 119}}
-    {input 675 wake {68 72 77 92 109 117}}
-    {input 680 wake {79 101 105 127-128}}
-    {input 685 wake {85 93 95}}
-    {input 690 wake {75 81 94 96-97 114 124 129}}
-    {input 695 wake {67 73 91 107 113}}
-    {input 700 wake {69 71 125}}
-    {input 705 wake {126}}
-    {input 710 wake {74 90 106 122}}
-    {input 715 wake {123}}
-    {input 730 wake {82 98 130}}
-    {input 795 wake {0}}
-    {input 815 wake {1}}
-    {input 995 wake {2}}
-    {input 375 wbb_pipe_free {12 23}}
-    {input 380 wbb_pipe_free {13 17}}
-    {input 390 wbb_pipe_free {11 14-16}}
-    {input 395 wbb_pipe_free {18-22}}
-    {input 610 wbb_pipe_free {3 5}}
-    {input 620 wbb_pipe_free {2}}
-    {input 635 wbb_pipe_free {4 7}}
-    {input 645 wbb_pipe_free {9-10}}
-    {input 650 wbb_pipe_free {8}}
-    {input 675 wbb_pipe_free {0 6}}
-    {input 705 wbb_pipe_free {1}}
-    {input 1135 wbb_pipe_lookup_p1 {0}}
-    {input 1160 wbb_pipe_lookup_p1 {1}}
-    {input 1180 wbb_pipe_lookup_p1 {2}}
-    {input 1235 wbb_pipe_lookup_p1 {3}}
-    {input 1265 wbb_pipe_lookup_p1 {5}}
+    {input 525 wake {43}}
+    {input 530 wake {47}}
+    {input 535 wake {3 11-12 15-16 28-29 31-32 35-36 39-40 44 48 51-52 55-56 60 63}}
+    {input 540 wake {7 23 45 49 59 64}}
+    {input 545 wake {4 8 19-20 24 61 65}}
+    {input 550 wake {5 9 13-14 17-18 21 25 27 30 33-34 37-38 41-42 46 50 53-54 57-58 62 66}}
+    {input 560 wake {6 10 22 26}}
+    {input 635 wake {99 103 119 121}}
+    {input 640 wake {75-76 79 111 116 120 128}}
+    {input 645 wake {115}}
+    {input 650 wake {80 100-101 104-105 107 112 129}}
+    {input 655 wake {71 78 84 87-88 108}}
+    {input 660 wake {73 77 83 89 106 117-118 122 130}}
+    {input 665 wake {85 92 96-97 102 113 124}}
+    {input 670 wake {74 81-82 93 95 109-110 123 127}}
+    {input 675 wake {67 86 90}}
+    {input 680 wake {94 125}}
+    {input 685 wake {68 72 91 114 126}}
+    {input 690 wake {69}}
+    {input 695 wake {98}}
+    {input 700 wake {70}}
+    {input 765 wake {1}}
+    {input 785 wake {0}}
+    {input 940 wake {2}}
+    {input 375 wbb_pipe_free {27}}
+    {input 380 wbb_pipe_free {25}}
+    {input 385 wbb_pipe_free {26}}
+    {input 425 wbb_pipe_free {24}}
+    {input 615 wbb_pipe_free {5}}
+    {input 625 wbb_pipe_free {3-4}}
+    {input 630 wbb_pipe_free {2}}
+    {input 635 wbb_pipe_free {8}}
+    {input 640 wbb_pipe_free {9}}
+    {input 670 wbb_pipe_free {0 10}}
+    {input 685 wbb_pipe_free {1 7}}
+    {input 690 wbb_pipe_free {6}}
+    {input 1060 wbb_pipe_free {14 23}}
+    {input 1065 wbb_pipe_free {13 16-18 21-22}}
+    {input 1070 wbb_pipe_free {12 15 19}}
+    {input 1075 wbb_pipe_free {11}}
+    {input 1080 wbb_pipe_free {20}}
+    {input 1150 wbb_pipe_lookup_p1 {0}}
+    {input 1180 wbb_pipe_lookup_p1 {1}}
+    {input 1200 wbb_pipe_lookup_p1 {2}}
+    {input 1250 wbb_pipe_lookup_p1 {3}}
+    {input 1275 wbb_pipe_lookup_p1 {5}}
     {input 1280 wbb_pipe_lookup_p1 {4}}
-    {input 1325 wbb_pipe_lookup_p1 {6}}
+    {input 1340 wbb_pipe_lookup_p1 {6}}
   }
   sfl_victim_sel {
     {input 405 cfg {3}}
@@ -1830,203 +1831,202 @@ set unit_port_budgets {
     {input 745 part_flags {16 31 35 55-56 82 90 98 102 106 110 114 122 130 134 138 142}}
     {input 750 part_flags {19 27 32 40}}
     {input 760 part_flags {94 126}}
-    {input 670 pipe_part_update_p3 {37-39}}
-    {input 675 pipe_part_update_p3 {40}}
-    {input 680 pipe_part_update_p3 {47-50}}
+    {input 675 pipe_part_update_p3 {37-39}}
+    {input 680 pipe_part_update_p3 {40 47-50}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1015 pipe_part_update_p3 {41-42 44-45}}
-    {input 1020 pipe_part_update_p3 {43}}
+    {input 1005 pipe_part_update_p3 {42 44}}
+    {input 1010 pipe_part_update_p3 {43}}
+    {input 1015 pipe_part_update_p3 {41 45}}
     {input 1050 pipe_part_update_p3 {46}}
-    {input 1070 pipe_part_update_p3 {51}}
-    {input 1165 pipe_part_update_p3 {36}}
-    {input 1220 pipe_part_update_p3 {16}}
-    {input 1245 pipe_part_update_p3 {18 21 24}}
-    {input 1255 pipe_part_update_p3 {26 31}}
-    {input 1265 pipe_part_update_p3 {19 30}}
-    {input 1275 pipe_part_update_p3 {25}}
-    {input 1285 pipe_part_update_p3 {17 27}}
-    {input 1290 pipe_part_update_p3 {23 28-29}}
-    {input 1300 pipe_part_update_p3 {20 22}}
-    {input 1310 pipe_part_update_p3 {15}}
-    {input 1325 pipe_part_update_p3 {10}}
-    {input 1340 pipe_part_update_p3 {3}}
+    {input 1075 pipe_part_update_p3 {51}}
+    {input 1170 pipe_part_update_p3 {36}}
+    {input 1225 pipe_part_update_p3 {16}}
+    {input 1250 pipe_part_update_p3 {24}}
+    {input 1255 pipe_part_update_p3 {18 21}}
+    {input 1265 pipe_part_update_p3 {26 31}}
+    {input 1270 pipe_part_update_p3 {19}}
+    {input 1275 pipe_part_update_p3 {30}}
+    {input 1285 pipe_part_update_p3 {25}}
+    {input 1290 pipe_part_update_p3 {27}}
+    {input 1295 pipe_part_update_p3 {17 29}}
+    {input 1300 pipe_part_update_p3 {23 28}}
+    {input 1305 pipe_part_update_p3 {15 20}}
+    {input 1310 pipe_part_update_p3 {22}}
+    {input 1330 pipe_part_update_p3 {10}}
+    {input 1335 pipe_part_update_p3 {3}}
     {input 1345 pipe_part_update_p3 {13}}
-    {input 1350 pipe_part_update_p3 {4}}
-    {input 1355 pipe_part_update_p3 {11}}
-    {input 1360 pipe_part_update_p3 {2}}
-    {input 1365 pipe_part_update_p3 {7 14}}
-    {input 1370 pipe_part_update_p3 {12}}
-    {input 1375 pipe_part_update_p3 {0 6 8}}
-    {input 1385 pipe_part_update_p3 {1 5}}
+    {input 1350 pipe_part_update_p3 {11}}
+    {input 1360 pipe_part_update_p3 {4 7}}
+    {input 1365 pipe_part_update_p3 {2}}
+    {input 1375 pipe_part_update_p3 {14}}
+    {input 1380 pipe_part_update_p3 {1 12}}
+    {input 1385 pipe_part_update_p3 {0 5-6 8}}
     {input 1395 pipe_part_update_p3 {9}}
-    {input 970 pipe_stall {}}
-    {input 685 pipe_victim_req_p2 {198 201}}
-    {input 690 pipe_victim_req_p2 {128}}
+    {input 975 pipe_stall {}}
+    {input 685 pipe_victim_req_p2 {201}}
     {input 695 pipe_victim_req_p2 {130 140 156 200}}
-    {input 700 pipe_victim_req_p2 {148 158}}
-    {input 710 pipe_victim_req_p2 {120}}
-    {input 715 pipe_victim_req_p2 {112 117 119 129 131 136 157 159}}
-    {input 720 pipe_victim_req_p2 {116 124}}
-    {input 725 pipe_victim_req_p2 {115 142 151 160 172 193}}
-    {input 730 pipe_victim_req_p2 {113 141 143 149 152 166-168 192}}
-    {input 735 pipe_victim_req_p2 {123 125 127 138 155 164 173}}
-    {input 740 pipe_victim_req_p2 {118 132 139 144 175 199}}
-    {input 745 pipe_victim_req_p2 {137 150 165 171}}
-    {input 750 pipe_victim_req_p2 {122 163 169}}
-    {input 755 pipe_victim_req_p2 {121 126 133 135 147 153 174}}
-    {input 760 pipe_victim_req_p2 {145 170}}
-    {input 765 pipe_victim_req_p2 {161}}
+    {input 700 pipe_victim_req_p2 {128 148 158 198-199}}
+    {input 705 pipe_victim_req_p2 {120}}
+    {input 710 pipe_victim_req_p2 {157 159}}
+    {input 715 pipe_victim_req_p2 {129 131}}
+    {input 720 pipe_victim_req_p2 {116-117 119 124 136}}
+    {input 725 pipe_victim_req_p2 {112 115 142 151 172 193}}
+    {input 730 pipe_victim_req_p2 {127 141 143 149 152 166-168 192}}
+    {input 735 pipe_victim_req_p2 {113 125 155 160 164 173}}
+    {input 740 pipe_victim_req_p2 {118 123 132 139 150 175}}
+    {input 745 pipe_victim_req_p2 {122 137-138 165}}
+    {input 750 pipe_victim_req_p2 {144 163 171}}
+    {input 755 pipe_victim_req_p2 {121 126 133 135 147 153 169 174}}
+    {input 760 pipe_victim_req_p2 {145}}
+    {input 765 pipe_victim_req_p2 {161 170}}
     {input 770 pipe_victim_req_p2 {114}}
-    {input 775 pipe_victim_req_p2 {134 146 162}}
-    {input 785 pipe_victim_req_p2 {194}}
-    {input 790 pipe_victim_req_p2 {154}}
+    {input 775 pipe_victim_req_p2 {146 162}}
+    {input 780 pipe_victim_req_p2 {134}}
+    {input 785 pipe_victim_req_p2 {154 194}}
     {input 795 pipe_victim_req_p2 {84 87}}
     {input 800 pipe_victim_req_p2 {54 57 90-91 93}}
-    {input 805 pipe_victim_req_p2 {18 21 27 72-73 75 85}}
-    {input 810 pipe_victim_req_p2 {19 24-25 55 96 99 103 105}}
-    {input 815 pipe_victim_req_p2 {37 49 66-67 69 102 108-109 111}}
-    {input 820 pipe_victim_req_p2 {20 36 39 43 45 48 51 60 63 78 81 92}}
-    {input 825 pipe_victim_req_p2 {33 42 61 97}}
-    {input 830 pipe_victim_req_p2 {30-31 56 74 79 86 100}}
-    {input 840 pipe_victim_req_p2 {17 26 38 50 68 107 110 177}}
-    {input 845 pipe_victim_req_p2 {104 106}}
+    {input 805 pipe_victim_req_p2 {18 21 25 27 55 72-73 85}}
+    {input 810 pipe_victim_req_p2 {19 24 75 96 99 103 105}}
+    {input 815 pipe_victim_req_p2 {37 49 60 66-67 69 102 108-109 111}}
+    {input 820 pipe_victim_req_p2 {20 36 39 45 48 51 63 78 81 92}}
+    {input 825 pipe_victim_req_p2 {30 33 42-43 61 97}}
+    {input 830 pipe_victim_req_p2 {31 56 74 79 86 100}}
+    {input 840 pipe_victim_req_p2 {17 26 38 68 107 110}}
+    {input 845 pipe_victim_req_p2 {50 104 106}}
     {input 850 pipe_victim_req_p2 {16 62}}
-    {input 855 pipe_victim_req_p2 {23 28 44 80 95 98}}
-    {input 860 pipe_victim_req_p2 {32 47 53 71 83 101}}
-    {input 865 pipe_victim_req_p2 {52 94}}
+    {input 855 pipe_victim_req_p2 {23 28 44 80 95}}
+    {input 860 pipe_victim_req_p2 {32 47 71 83 98 101 177}}
+    {input 865 pipe_victim_req_p2 {52-53 94}}
     {input 870 pipe_victim_req_p2 {22 35 41 46 82 88-89}}
-    {input 875 pipe_victim_req_p2 {34 58 65 76}}
-    {input 880 pipe_victim_req_p2 {7 64 70 178}}
-    {input 885 pipe_victim_req_p2 {29 59 77 183}}
-    {input 890 pipe_victim_req_p2 {0 4 9 40 185}}
-    {input 895 pipe_victim_req_p2 {3 10 12 15 186}}
-    {input 900 pipe_victim_req_p2 {1 11}}
-    {input 905 pipe_victim_req_p2 {2 13-14 179-180 182}}
-    {input 910 pipe_victim_req_p2 {5 187 190}}
-    {input 920 pipe_victim_req_p2 {6 8}}
-    {input 925 pipe_victim_req_p2 {188-189 191}}
-    {input 930 pipe_victim_req_p2 {181}}
-    {input 940 pipe_victim_req_p2 {184}}
-    {input 975 pipe_victim_req_p2 {176}}
+    {input 875 pipe_victim_req_p2 {7 34 58 65 76}}
+    {input 880 pipe_victim_req_p2 {64 70 183 185}}
+    {input 885 pipe_victim_req_p2 {1 29 59 77}}
+    {input 890 pipe_victim_req_p2 {0 3-4 12 40 178}}
+    {input 895 pipe_victim_req_p2 {10 15 180 186}}
+    {input 900 pipe_victim_req_p2 {9}}
+    {input 905 pipe_victim_req_p2 {2 11 13-14 179}}
+    {input 910 pipe_victim_req_p2 {6 187 190}}
+    {input 915 pipe_victim_req_p2 {5 182}}
+    {input 920 pipe_victim_req_p2 {8 181 189}}
+    {input 925 pipe_victim_req_p2 {188 191}}
+    {input 930 pipe_victim_req_p2 {176 184}}
     {input 1040 pipe_victim_req_p2 {202}}
     {input 1055 pipe_victim_req_p2 {197}}
     {input 1330 pipe_victim_req_p2 {196}}
     {input 1365 pipe_victim_req_p2 {195}}
     {output 920 victim_pipe_result_p3 {3}}
-    {output 990 victim_pipe_result_p3 {0}}
-    {output 1010 victim_pipe_result_p3 {1}}
-    {output 1195 victim_pipe_result_p3 {23}}
-    {output 1200 victim_pipe_result_p3 {21}}
-    {output 1210 victim_pipe_result_p3 {22}}
-    {output 1220 victim_pipe_result_p3 {20}}
-    {output 1465 victim_pipe_result_p3 {7}}
-    {output 1470 victim_pipe_result_p3 {4 8}}
-    {output 1475 victim_pipe_result_p3 {10}}
-    {output 1480 victim_pipe_result_p3 {9 11}}
-    {output 1490 victim_pipe_result_p3 {6 13}}
-    {output 1495 victim_pipe_result_p3 {5}}
-    {output 1500 victim_pipe_result_p3 {14}}
-    {output 1505 victim_pipe_result_p3 {18}}
-    {output 1515 victim_pipe_result_p3 {19}}
-    {output 1520 victim_pipe_result_p3 {16-17}}
-    {output 1530 victim_pipe_result_p3 {15}}
-    {output 1535 victim_pipe_result_p3 {12}}
-    {output 1580 victim_pipe_result_p3 {24}}
-    {output 1595 victim_pipe_result_p3 {2}}
+    {output 960 victim_pipe_result_p3 {0}}
+    {output 970 victim_pipe_result_p3 {1}}
+    {output 1205 victim_pipe_result_p3 {22-23}}
+    {output 1210 victim_pipe_result_p3 {21}}
+    {output 1230 victim_pipe_result_p3 {20}}
+    {output 1460 victim_pipe_result_p3 {7}}
+    {output 1465 victim_pipe_result_p3 {4}}
+    {output 1470 victim_pipe_result_p3 {8}}
+    {output 1480 victim_pipe_result_p3 {9-11 13}}
+    {output 1485 victim_pipe_result_p3 {6}}
+    {output 1495 victim_pipe_result_p3 {5 14}}
+    {output 1500 victim_pipe_result_p3 {18}}
+    {output 1505 victim_pipe_result_p3 {15}}
+    {output 1515 victim_pipe_result_p3 {16-17 19}}
+    {output 1520 victim_pipe_result_p3 {12}}
+    {output 1585 victim_pipe_result_p3 {24}}
+    {output 1600 victim_pipe_result_p3 {2}}
   }
   sfl_wbb {
-    {input 1195 axi_wbb_write_req_ready {}}
-    {input 725 axi_wbb_write_rsp {1}}
-    {input 750 axi_wbb_write_rsp {5-6}}
-    {input 755 axi_wbb_write_rsp {3}}
-    {input 760 axi_wbb_write_rsp {4}}
-    {input 765 axi_wbb_write_rsp {2}}
+    {input 1150 axi_wbb_write_req_ready {}}
+    {input 730 axi_wbb_write_rsp {5}}
+    {input 735 axi_wbb_write_rsp {1-3}}
+    {input 750 axi_wbb_write_rsp {4 6}}
     {input 955 axi_wbb_write_rsp {0}}
-    {input 800 axi_wbb_write_rsp_valid {}}
-    {input 935 data_wbb_data_p5 {589}}
-    {input 1030 data_wbb_data_p5 {584-588}}
+    {input 775 axi_wbb_write_rsp_valid {}}
+    {input 990 data_wbb_data_p5 {589}}
+    {input 1025 data_wbb_data_p5 {584-588}}
     {input 1365 data_wbb_data_p5 {8-71}}
-    {input 1535 data_wbb_data_p5 {1}}
-    {input 1545 data_wbb_data_p5 {0 193-197}}
-    {input 1550 data_wbb_data_p5 {7 198 450}}
-    {input 1555 data_wbb_data_p5 {2 449 451-454}}
-    {input 1560 data_wbb_data_p5 {6 321-326 466}}
-    {input 1565 data_wbb_data_p5 {5 136-138 140 143-144 149 185-192 385-390 396 441-444 481 578 582-583}}
-    {input 1570 data_wbb_data_p5 {207-208 253-256 264-265 339-340 342 496 512 521 527-528 532 547 563 565-568 573-576}}
-    {input 1575 data_wbb_data_p5 {139 147-148 153 162-163 168 177-179 182-184 199 204 249-252 401 416 431 447 524 569-572 577 579-581}}
-    {input 1580 data_wbb_data_p5 {72 151 203 226 230 241 332 335-336 369-375 377-384 392-394 433 460 494}}
-    {input 1585 data_wbb_data_p5 {4 113 141-142 145-146 150 152 154-161 164-167 169-176 180-181 268 271-272 313-320 397-398 410 412-413 425-428 467-468 482 490 506 515 519-520 531 533 546 548 561-562 564}}
-    {input 1590 data_wbb_data_p5 {3 79 82 90 98-100 121-131 200-202 209-217 222-225 227-229 231-232 237-240 242-248 257-263 411 464-465 479 485 487-488 493 501 503-504 516 522-523 534-537 549-552}}
-    {input 1595 data_wbb_data_p5 {205-206 218-221 233-236 266-267 275-281 290-296 306-312 327 399-400 414-415 429-430 445-446 463 480 495 510-511 525-526 529-530 538-545 553-560}}
-    {input 1600 data_wbb_data_p5 {83-85 114-116 305 333-334 337-338 346-353 361-368 403-408 418-423 434-439 478 492 509}}
-    {input 1605 data_wbb_data_p5 {86-87 89 104 120 132-135 269-270 273-274 282-289 297-304 328-331 341 343-345 354-360 376 391 395 402 409 417 424 432 440 448 455 457-458 461-462 470-477 486 489 491 497 499-500 502 505 507-508 517-518}}
-    {input 1610 data_wbb_data_p5 {76-78 80-81 91-97 105-112 456 459 469 483-484 498 513-514}}
-    {input 1625 data_wbb_data_p5 {73-75}}
-    {input 1630 data_wbb_data_p5 {88 101-103 117-119}}
-    {input 970 pipe_stall {}}
-    {input 1110 pipe_wbb_alloc_p3 {45 47}}
-    {input 1125 pipe_wbb_alloc_p3 {44}}
-    {input 1130 pipe_wbb_alloc_p3 {46}}
-    {input 1150 pipe_wbb_alloc_p3 {49}}
-    {input 1155 pipe_wbb_alloc_p3 {42}}
-    {input 1160 pipe_wbb_alloc_p3 {52}}
-    {input 1165 pipe_wbb_alloc_p3 {51}}
-    {input 1175 pipe_wbb_alloc_p3 {43 48 50}}
-    {input 1185 pipe_wbb_alloc_p3 {53}}
-    {input 1280 pipe_wbb_alloc_p3 {54}}
-    {input 1410 pipe_wbb_alloc_p3 {3 6-7}}
-    {input 1425 pipe_wbb_alloc_p3 {4}}
-    {input 1430 pipe_wbb_alloc_p3 {1-2 8-10 13}}
-    {input 1440 pipe_wbb_alloc_p3 {0 5}}
-    {input 1445 pipe_wbb_alloc_p3 {11-12 14-41}}
-    {input 1470 pipe_wbb_lookup_p0 {26-31 33-38 41-48}}
-    {input 1475 pipe_wbb_lookup_p0 {8-25 32 39-40 49}}
-    {input 1485 pipe_wbb_lookup_p0 {50}}
-    {input 1570 pipe_wbb_lookup_p0 {7}}
-    {input 1595 pipe_wbb_lookup_p0 {0-6}}
-    {output 1170 wbb_any_free {}}
-    {output 1020 wbb_axi_write_req {631}}
-    {output 1025 wbb_axi_write_req {626-630}}
+    {input 1535 data_wbb_data_p5 {0 2}}
+    {input 1540 data_wbb_data_p5 {3}}
+    {input 1545 data_wbb_data_p5 {1 4 7 129-134 257-262 516 518}}
+    {input 1550 data_wbb_data_p5 {5 321-326 329 385-387 389-391 514-515}}
+    {input 1555 data_wbb_data_p5 {6 388 513 517 528-529 543-544 562-563 566-567 574-575}}
+    {input 1560 data_wbb_data_p5 {343 345 354-357 359 368 400-401 445-448 463-464 509-512}}
+    {input 1565 data_wbb_data_p5 {72 74 77-82 198 297 328 330 335 337-338 346-348 392 396 441-444 449-451 577-583}}
+    {input 1570 data_wbb_data_p5 {73 76 193-197 203 217 232 248 264-266 275 282 305 331-334 336 358 360-364 366 369 374 376-380 382 393 395 409 424 440 452-455}}
+    {input 1575 data_wbb_data_p5 {118 122 263 268-270 313-316 339-342 344 350 352-353 521-522 524-525 530-532 535-536 539-540 545-547 550-551 554-555 558-560 564-565 568 570-571 576}}
+    {input 1580 data_wbb_data_p5 {75 89 104 113 120 135 201-202 211-212 283-285 298-300 317-318 349 351 365 367 370-373 375 381 383-384 399 402 414-417 429-432 460-462 505 508}}
+    {input 1585 data_wbb_data_p5 {94-101 103 105 107-112 114-117 119 121 123-128 226-227 229 242-247 397-398 403-405 410-413 418-420 425-428 433-436 456-459 465-473 478-488 493-504 519}}
+    {input 1590 data_wbb_data_p5 {83-86 88 90 92-93 140-145 155-160 170-175 186-191 200 204-210 213 218-225 228 233-240 249 251-256 267 274 276-281 289-296 304 306-312 320 327 394 406-408 421-423 437-439}}
+    {input 1595 data_wbb_data_p5 {87 91 102 106 136 150 165 177 250 520 523 526-527 533-534 537-538 541-542 548-549 552-553 556-557 561 569 572-573}}
+    {input 1600 data_wbb_data_p5 {147-148 162-163 178-183 214-216 230-231 241 271-273 286-288 301-303 319 474-477 489-492 506-507}}
+    {input 1605 data_wbb_data_p5 {139 153 168 184}}
+    {input 1610 data_wbb_data_p5 {146 154 161 166-167 169 176 185 192 199}}
+    {input 1615 data_wbb_data_p5 {137-138 149 151-152 164}}
+    {input 975 pipe_stall {}}
+    {input 1120 pipe_wbb_alloc_p3 {45-47}}
+    {input 1130 pipe_wbb_alloc_p3 {44}}
+    {input 1150 pipe_wbb_alloc_p3 {42}}
+    {input 1155 pipe_wbb_alloc_p3 {51}}
+    {input 1160 pipe_wbb_alloc_p3 {50}}
+    {input 1165 pipe_wbb_alloc_p3 {43}}
+    {input 1185 pipe_wbb_alloc_p3 {52}}
+    {input 1195 pipe_wbb_alloc_p3 {48-49}}
+    {input 1220 pipe_wbb_alloc_p3 {53}}
+    {input 1325 pipe_wbb_alloc_p3 {54}}
+    {input 1445 pipe_wbb_alloc_p3 {3 5}}
+    {input 1460 pipe_wbb_alloc_p3 {10-11 13 16-20 41}}
+    {input 1465 pipe_wbb_alloc_p3 {2 8-9 12 14-15}}
+    {input 1470 pipe_wbb_alloc_p3 {0-1 4 6-7}}
+    {input 1480 pipe_wbb_alloc_p3 {21-40}}
+    {input 1415 pipe_wbb_lookup_p0 {9-12 14-21 23-32 34-40 43-44 46}}
+    {input 1420 pipe_wbb_lookup_p0 {8 13 22 33 41-42 45 47-49}}
+    {input 1430 pipe_wbb_lookup_p0 {50}}
+    {input 1510 pipe_wbb_lookup_p0 {7}}
+    {input 1535 pipe_wbb_lookup_p0 {1-4}}
+    {input 1540 pipe_wbb_lookup_p0 {0 5-6}}
+    {output 1215 wbb_any_free {}}
+    {output 1020 wbb_axi_write_req {630-631}}
+    {output 1025 wbb_axi_write_req {626-629}}
     {output 1180 wbb_axi_write_req {0-583}}
-    {output 1215 wbb_axi_write_req {585-588 590 595-608 610-612 614-624}}
-    {output 1225 wbb_axi_write_req {584 589 591-594 609 613 625}}
-    {output 1445 wbb_axi_write_req_valid {}}
-    {output 1275 wbb_pipe_free {1}}
-    {output 1305 wbb_pipe_free {0 6}}
-    {output 1330 wbb_pipe_free {8}}
-    {output 1335 wbb_pipe_free {9-10}}
-    {output 1345 wbb_pipe_free {4 7}}
-    {output 1365 wbb_pipe_free {2}}
-    {output 1370 wbb_pipe_free {3 5}}
-    {output 1585 wbb_pipe_free {18-19 21}}
-    {output 1590 wbb_pipe_free {11 14-16 20 22}}
-    {output 1600 wbb_pipe_free {13 17}}
-    {output 1605 wbb_pipe_free {12 23}}
-    {output 655 wbb_pipe_lookup_p1 {6}}
+    {output 1220 wbb_axi_write_req {584-625}}
+    {output 1465 wbb_axi_write_req_valid {}}
+    {output 900 wbb_pipe_free {20}}
+    {output 910 wbb_pipe_free {11-12 15 19}}
+    {output 915 wbb_pipe_free {13 16 18}}
+    {output 920 wbb_pipe_free {14 17 21-23}}
+    {output 1290 wbb_pipe_free {6}}
+    {output 1295 wbb_pipe_free {1}}
+    {output 1300 wbb_pipe_free {7}}
+    {output 1315 wbb_pipe_free {0 10}}
+    {output 1340 wbb_pipe_free {9}}
+    {output 1350 wbb_pipe_free {8}}
+    {output 1355 wbb_pipe_free {2-4}}
+    {output 1365 wbb_pipe_free {5}}
+    {output 1555 wbb_pipe_free {24}}
+    {output 1595 wbb_pipe_free {26}}
+    {output 1605 wbb_pipe_free {25 27}}
+    {output 640 wbb_pipe_lookup_p1 {6}}
     {output 700 wbb_pipe_lookup_p1 {4}}
-    {output 720 wbb_pipe_lookup_p1 {5}}
-    {output 745 wbb_pipe_lookup_p1 {3}}
-    {output 800 wbb_pipe_lookup_p1 {2}}
-    {output 820 wbb_pipe_lookup_p1 {1}}
-    {output 845 wbb_pipe_lookup_p1 {0}}
-    {output 950 wbb_tracker_busy {8 15 30 32 51}}
-    {output 955 wbb_tracker_busy {0 11 24 31 36-39 61-63}}
-    {output 960 wbb_tracker_busy {48}}
-    {output 965 wbb_tracker_busy {1-7 9-10 12-14 16-23 25-29 33-35 40-47 49-50 52-60}}
+    {output 705 wbb_pipe_lookup_p1 {5}}
+    {output 730 wbb_pipe_lookup_p1 {3}}
+    {output 780 wbb_pipe_lookup_p1 {2}}
+    {output 800 wbb_pipe_lookup_p1 {1}}
+    {output 830 wbb_pipe_lookup_p1 {0}}
+    {output 950 wbb_tracker_busy {31 56}}
+    {output 955 wbb_tracker_busy {5 7 12-14 28 36-37 49 53}}
+    {output 965 wbb_tracker_busy {0-4 6 8-11 15-27 29-30 32-35 38-48 50-52 54-55 57-63}}
     {output 1040 wbb_tracker_error {8 17 54}}
     {output 1045 wbb_tracker_error {1 4 7 10 15-16 18 26 30 32-33 35 39 42-43 49 51 55-56 61}}
     {output 1050 wbb_tracker_error {6 21 24-25 34 53 58}}
     {output 1060 wbb_tracker_error {2 62}}
     {output 1065 wbb_tracker_error {3 5 12-14 20 23 27-29 36-38 41 45-46 48 52 59 63}}
     {output 1070 wbb_tracker_error {0 9 11 19 22 31 40 44 47 50 57 60}}
-    {output 1425 wbb_tracker_freed {6 8 22 24 30 38 40 46 54 56}}
-    {output 1430 wbb_tracker_freed {7 11 14-15 23 27 31 39 43 47 55 59 62-63}}
-    {output 1435 wbb_tracker_freed {2 18 34 50}}
-    {output 1440 wbb_tracker_freed {3 10 19 26 35 37 42 51 58}}
-    {output 1445 wbb_tracker_freed {4-5 12-13 20-21 28-29 36 44-45 52-53 60-61}}
-    {output 1450 wbb_tracker_freed {9 25 41 49 57}}
-    {output 1455 wbb_tracker_freed {0-1 16-17 32-33 48}}
+    {output 1420 wbb_tracker_freed {3 7 19 23}}
+    {output 1430 wbb_tracker_freed {2 6 10-11 14-15 18 22 27 30-31 34-35 38-39 43 47 50-51 54-55 59 63}}
+    {output 1435 wbb_tracker_freed {1 5 16 21 24 58 62}}
+    {output 1440 wbb_tracker_freed {4 17 20 42 46 56 61}}
+    {output 1445 wbb_tracker_freed {0 9 12-13 25-26 28-29 32-33 36-37 41 45 48-49 52-53 57 60}}
+    {output 1450 wbb_tracker_freed {8 44}}
+    {output 1455 wbb_tracker_freed {40}}
   }
 }
 # END GENERATED BUDGETS
@@ -2039,135 +2039,130 @@ set part_port_budgets {}
 # Written by syn/port_budget.py --parent sfl_mshr from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_fill_engine {
-  {input 585 axi_mshr_read_rsp {522}}
-  {input 590 axi_mshr_read_rsp {524}}
-  {input 595 axi_mshr_read_rsp {521}}
-  {input 615 axi_mshr_read_rsp {523}}
-  {input 620 axi_mshr_read_rsp {525}}
-  {input 660 axi_mshr_read_rsp {526}}
-  {input 1135 axi_mshr_read_rsp {0}}
-  {input 1140 axi_mshr_read_rsp {122 520}}
-  {input 1165 axi_mshr_read_rsp {1-8 204-211 215-216 219 223 226 231 234 237-238 255-263 266-268 275 281 284 289 292 295-296 299 302-304 306-309 312-313 321-322 327-328 331 344-346 349-351 355 358-359 363-364 366-369 372-373 376 382-383 391 395-398 401-402 408-411 413-414 418 423 428-429 436-437 441-442 446-447 449-450 455 457-458 474-475 478-483 485 489-490 494-495 497-500 505-506 518-519}}
-  {input 1170 axi_mshr_read_rsp {9-121 123-203 212-214 217-218 220-222 224-225 227-230 232-233 235-236 239-254 264-265 269-274 276-280 282-283 285-288 290-291 293-294 297-298 300-301 305 310-311 314-320 323-326 329-330 332-343 347-348 352-354 356-357 360-362 365 370-371 374-375 377-381 384-390 392-394 399-400 403-407 412 415-417 419-422 424-427 430-435 438-440 443-445 448 451-454 456 459-473 476-477 484 486-488 491-493 496 501-504 507-517}}
-  {input 590 axi_mshr_read_rsp_valid {}}
-  {input 875 data_mshr_fill_ready {}}
+  {input 865 axi_mshr_read_rsp {522}}
+  {input 890 axi_mshr_read_rsp {521}}
+  {input 910 axi_mshr_read_rsp {524}}
+  {input 955 axi_mshr_read_rsp {523 525}}
+  {input 965 axi_mshr_read_rsp {526}}
+  {input 1135 axi_mshr_read_rsp {0 520}}
+  {input 1165 axi_mshr_read_rsp {1-349 450-519}}
+  {input 1170 axi_mshr_read_rsp {350-449}}
+  {input 640 axi_mshr_read_rsp_valid {}}
+  {input 910 data_mshr_fill_ready {}}
   {output 1045 fill_table_release_f5 {4-5}}
   {output 1055 fill_table_release_f5 {0-2}}
   {output 1060 fill_table_release_f5 {6}}
   {output 1065 fill_table_release_f5 {3}}
-  {output 605 fill_table_write_f3 {6}}
+  {output 590 fill_table_write_f3 {6}}
   {output 1055 fill_table_write_f3 {0}}
   {output 1060 fill_table_write_f3 {3}}
   {output 1065 fill_table_write_f3 {2}}
   {output 1070 fill_table_write_f3 {4}}
   {output 1075 fill_table_write_f3 {1 5}}
-  {output 425 fill_target_load_f1 {}}
-  {output 550 fill_target_read_addr_f0 {5}}
-  {output 555 fill_target_read_addr_f0 {3 8}}
-  {output 560 fill_target_read_addr_f0 {4 6}}
+  {output 415 fill_target_load_f1 {}}
+  {output 435 fill_target_read_addr_f0 {5}}
+  {output 450 fill_target_read_addr_f0 {6}}
+  {output 455 fill_target_read_addr_f0 {8}}
+  {output 460 fill_target_read_addr_f0 {3 7}}
+  {output 465 fill_target_read_addr_f0 {4}}
   {output 565 fill_target_read_addr_f0 {1-2}}
   {output 570 fill_target_read_addr_f0 {0}}
-  {output 575 fill_target_read_addr_f0 {7}}
-  {output 370 fill_target_read_en_f0 {}}
-  {output 1575 fill_target_wdb_room_f2 {}}
-  {input 920 ingress_mshr_wdb_grant {}}
-  {input 705 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
-  {input 710 ingress_wdb_rdata {10-11 65-67}}
-  {input 715 ingress_wdb_rdata {33-34}}
-  {input 720 ingress_wdb_rdata {25 28-29 35}}
-  {input 725 ingress_wdb_rdata {13 15 17 23 26-27 30-31 39 44-47 49 55-56 60 71}}
-  {input 730 ingress_wdb_rdata {12 14 18-22 36-38 50-54 57-58 61-63 68-70}}
-  {input 745 ingress_wdb_rdata {2}}
-  {input 750 ingress_wdb_rdata {4}}
-  {input 755 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
-  {input 760 ingress_wdb_rdata {3}}
-  {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
-  {output 425 mshr_axi_read_rsp_ready {}}
-  {output 1085 mshr_data_fill {530}}
-  {output 1105 mshr_data_fill {524-529 531}}
-  {output 1205 mshr_data_fill {0}}
-  {output 1210 mshr_data_fill {362}}
-  {output 1225 mshr_data_fill {7}}
-  {output 1230 mshr_data_fill {474}}
-  {output 1235 mshr_data_fill {169 249 269 346 392}}
-  {output 1240 mshr_data_fill {9 15 235 335 485 493 497}}
-  {output 1250 mshr_data_fill {2-5 370 435 463}}
-  {output 1255 mshr_data_fill {1 6 49 55 73 79 163 322 354 378 386 396 410 460}}
-  {output 1260 mshr_data_fill {41 61 68 77 105 125 132 141 143 147 177 196 204 232 237 240 253-254 268 282 323 332 339 342 356 372 374 377 400 413 425 433 443 498 500}}
-  {output 1265 mshr_data_fill {32 72 173 185 189 329-330 429 456 505}}
-  {output 1270 mshr_data_fill {350}}
-  {output 1275 mshr_data_fill {65 170 361 373 450 458 467 484}}
-  {output 1280 mshr_data_fill {12-14 16-17 19 26 34 54 67 76 81 84 94 101 107 109 113 115 118 121 123 130 134 144 154-155 178 195 197 199 201 203 207 211-212 220 233 251 255 266 280 283-284 288 292 297 305 311 324 341 344 347-349 364 369 371 381 385 388 399 403-404 411 436 449 451-452 457 465 470 475 480 482 487 489 501 506 511-512 514 516}}
-  {output 1285 mshr_data_fill {22-23 27 45 53 69 71 78 80 89 136-137 164 171-172 174 183 188 205 210 250 260 270 275 281 306 313 315 331 336-338 343 352 357-359 379 383 393 395 397-398 414 419 421 427 432 440-442 461 468 488}}
-  {output 1290 mshr_data_fill {11 63 124 138 351 401 444 507}}
-  {output 1300 mshr_data_fill {10 24 37 48 129 133 145 162 175 187 191 194 198 208 230 272 286-287 481 494}}
-  {output 1305 mshr_data_fill {8 20 25 28-30 33 35-36 38-39 42-44 46-47 50-52 56-59 66 70 74-75 83 85-87 90-92 98 100 102 106 112 116-117 119-120 122 127-128 131 135 140 146 148-151 157 159 166-168 179-181 184 186 190 192-193 200 209 213-215 226-229 234 238-239 241-248 252 257-259 262-265 267 271 273-274 276 278 290-291 293-295 298-304 307-310 312 321 326-328 333-334 340 345 353 355 360 363 365-366 380 382 384 387 389-391 394 405-408 412 430 434 437 439 453-455 459 462 464 466 469 471-473 476-479 483 486 490-492 495-496 499 502-504 508-510 513 515 517-519}}
-  {output 1310 mshr_data_fill {18 21 31 60 62 82 88 95-97 99 103-104 108 110-111 114 126 142 153 156 158 161 165 176 182 202 206 216-219 221-225 231 236 256 261 277 279 285 289 296 314 316-320 325 367-368 375-376 402 409 415-418 420 422-424 426 428 431 438 445-446}}
-  {output 1315 mshr_data_fill {40 64 93 139 152 160 447-448}}
-  {output 1555 mshr_data_fill {532}}
-  {output 1605 mshr_data_fill {520-521 523}}
-  {output 1610 mshr_data_fill {522}}
-  {output 1240 mshr_freed {57}}
-  {output 1255 mshr_freed {56}}
-  {output 1260 mshr_freed {15 63}}
-  {output 1265 mshr_freed {31 59}}
-  {output 1270 mshr_freed {58}}
-  {output 1275 mshr_freed {2}}
-  {output 1280 mshr_freed {3 6}}
-  {output 1285 mshr_freed {1 5}}
-  {output 1290 mshr_freed {4 24}}
-  {output 1295 mshr_freed {34 42-43 46 60-61}}
-  {output 1300 mshr_freed {7 22-23 27 30 38 55}}
-  {output 1305 mshr_freed {10-11 26 35 39 44 47}}
-  {output 1310 mshr_freed {0 18-19 28-29 45 51 53-54}}
-  {output 1315 mshr_freed {9 13-14 16 20-21 25 36 40 50 52 62}}
-  {output 1320 mshr_freed {12 33 37 49}}
-  {output 1325 mshr_freed {17 32 41}}
-  {output 1330 mshr_freed {8}}
-  {output 1340 mshr_freed {48}}
-  {output 1145 mshr_ingress_wdb_free {1 4}}
-  {output 1150 mshr_ingress_wdb_free {0 2}}
-  {output 1155 mshr_ingress_wdb_free {3}}
-  {output 1170 mshr_ingress_wdb_free {5}}
+  {output 360 fill_target_read_en_f0 {}}
+  {output 1635 fill_target_wdb_room_f2 {}}
+  {input 865 ingress_mshr_wdb_grant {}}
+  {input 710 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
+  {input 720 ingress_wdb_rdata {18-19 22-23 42-43 46-47}}
+  {input 725 ingress_wdb_rdata {16-17 20-21 40-41 44-45}}
+  {input 730 ingress_wdb_rdata {12-14 25-27 33-35 50-51 54-55 57-59 65-67 69-71}}
+  {input 735 ingress_wdb_rdata {11 24 32 48-49 52-53 56 64 68}}
+  {input 745 ingress_wdb_rdata {4}}
+  {input 750 ingress_wdb_rdata {1}}
+  {input 755 ingress_wdb_rdata {5 7 72-583}}
+  {input 760 ingress_wdb_rdata {0 2-3 6}}
+  {output 470 mshr_axi_read_rsp_ready {}}
+  {output 1100 mshr_data_fill {524-531}}
+  {output 1165 mshr_data_fill {136}}
+  {output 1185 mshr_data_fill {305}}
+  {output 1210 mshr_data_fill {403 416 458}}
+  {output 1215 mshr_data_fill {1 121 410}}
+  {output 1225 mshr_data_fill {0}}
+  {output 1230 mshr_data_fill {7 264 463}}
+  {output 1235 mshr_data_fill {6 57 163 275 346 408-409 441 476}}
+  {output 1240 mshr_data_fill {105 281}}
+  {output 1250 mshr_data_fill {2-5}}
+  {output 1255 mshr_data_fill {34 49 74 84 142 241 260 349 387 404 433 439 443 445 447}}
+  {output 1260 mshr_data_fill {10 13 26 41 45 76 106-107 147 184 202-203 227 267 288 290 297 306 328 397 399 417 431 452 456 459 465 468 472-473 478 480-481 501 516}}
+  {output 1265 mshr_data_fill {47 139 167 173 175 209 396 460 469 505 509}}
+  {output 1270 mshr_data_fill {149}}
+  {output 1275 mshr_data_fill {65 109-110 113 165 194 342}}
+  {output 1280 mshr_data_fill {8 12 15 23 31 35 38 42 46 50-51 59 66-68 75 77 83 85 90-92 112 119 122 129 132 141 148 162 169 171 177-178 185 200 204-205 207 211 214 216 235 249-251 259 262-263 268-271 273 278 307 324 332-333 335 339 347 351 363 369 381 388 401 406-407 412 414-415 418 423 425 429 435 437-438 446 450 454 461 464 467 470 474-475 497 504 507-508 511-512 514 517-518}}
+  {output 1285 mshr_data_fill {11 17 25 27 39-40 48 88 111 117 125 137 143 152-153 159 172 179 183 187 189 193 195-196 212 217-218 226 239 243 248 254 277 292 296 298 304 309-310 329-331 334 350 354-355 373 395 402 427 442 462 477 485 487-489 495 503}}
+  {output 1290 mshr_data_fill {157 174 255 272 317 319 500}}
+  {output 1300 mshr_data_fill {79 98-100 103 114 166 180 261 265-266 280 282 294 301 359 368 385 394 400 421 457 479}}
+  {output 1305 mshr_data_fill {14 16 20-22 28-30 36-37 43-44 56 60-63 69-73 80-81 86-87 93-97 101-102 104 108 115-116 118 120 126 130-131 133-135 138 140 145-146 150 154-156 158 160 164 170 181 186 190 201 206 208 219-220 223 228-229 231-233 237 242 245-247 253 257-258 274 276 279 283-284 286 289 291 293 295 299-300 321-322 325-326 337 340-341 348 352 361-362 364-367 371-372 377-379 386 389-393 398 405 411 419-420 422 424 426 428 430 432 434 444 449 451 453 455 466 471 482-484 498-499 502 506 510 513 515 519}}
+  {output 1310 mshr_data_fill {9 18-19 24 32-33 52-55 58 64 78 82 89 123-124 127-128 144 151 161 168 176 182 188 197-199 210 213 215 221-222 224-225 230 234 236 238 240 244 252 285 302-303 308 311-316 323 327 336 338 343-345 353 356-358 360 370 374-376 380 382-384 413 436 440 448 486 490-494 496}}
+  {output 1315 mshr_data_fill {191-192 256 287 318 320}}
+  {output 1535 mshr_data_fill {532}}
+  {output 1575 mshr_data_fill {523}}
+  {output 1580 mshr_data_fill {521}}
+  {output 1585 mshr_data_fill {522}}
+  {output 1595 mshr_data_fill {520}}
+  {output 1285 mshr_freed {3 31}}
+  {output 1290 mshr_freed {2}}
+  {output 1295 mshr_freed {1 5 24 47 59}}
+  {output 1300 mshr_freed {27 58}}
+  {output 1305 mshr_freed {0 19 23}}
+  {output 1310 mshr_freed {7 14-15 26 28 42 56 60}}
+  {output 1315 mshr_freed {18 29-30 35 43 46 57}}
+  {output 1320 mshr_freed {6 16 22 25 39 50-51 63}}
+  {output 1325 mshr_freed {4 10-11 17 20-21 41 55}}
+  {output 1330 mshr_freed {13 34 37-38 40 45 62}}
+  {output 1335 mshr_freed {33}}
+  {output 1340 mshr_freed {8 12 48-49 53 61}}
+  {output 1345 mshr_freed {9 32 36 44 52 54}}
+  {output 1105 mshr_ingress_wdb_free {0 2 4}}
+  {output 1110 mshr_ingress_wdb_free {1 3}}
+  {output 1125 mshr_ingress_wdb_free {5}}
   {output 965 mshr_rsp_fill_push {0-532}}
   {output 1025 mshr_rsp_fill_push {533}}
   {output 1065 mshr_rsp_fill_push_valid {}}
-  {input 1040 rsp_mshr_fill_freed {}}
-  {input 485 table_fill_head_f1 {13-14}}
-  {input 490 table_fill_head_f1 {19}}
-  {input 495 table_fill_head_f1 {15 18}}
-  {input 500 table_fill_head_f1 {20}}
-  {input 505 table_fill_head_f1 {16}}
-  {input 510 table_fill_head_f1 {17}}
+  {input 1010 rsp_mshr_fill_freed {}}
+  {input 470 table_fill_head_f1 {13-14}}
+  {input 475 table_fill_head_f1 {19}}
+  {input 480 table_fill_head_f1 {15 18}}
+  {input 485 table_fill_head_f1 {20}}
+  {input 490 table_fill_head_f1 {16}}
+  {input 495 table_fill_head_f1 {17}}
   {input 1000 table_fill_head_f1 {0-12}}
-  {input 505 target_fill_data_f2 {17}}
+  {input 490 target_fill_data_f2 {17}}
   {input 1015 target_fill_data_f2 {5-16}}
   {input 1035 target_fill_data_f2 {0-4}}
 }
 dict set part_port_budgets sfl_mshr_read_queue {
   {input 1170 axi_mshr_read_req_ready {}}
-  {output 815 mshr_axi_read_req {9 17 20 25 30 43 47}}
-  {output 820 mshr_axi_read_req {42 44-46}}
-  {output 825 mshr_axi_read_req {0-8 10-16 18-19 21-24 26-29 31-41}}
-  {output 1095 mshr_axi_read_req_valid {}}
-  {input 920 pipe_mshr_cmd_p3 {17}}
-  {input 950 pipe_mshr_cmd_p3 {49 53 65 69 71}}
-  {input 955 pipe_mshr_cmd_p3 {40-44 48 51-52 54-55 58-59 61-63 70 72}}
-  {input 960 pipe_mshr_cmd_p3 {33 35 39 47 67-68}}
-  {input 965 pipe_mshr_cmd_p3 {31-32 34 36-38 45-46 50 56-57 60 64 66}}
-  {input 990 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {23 28}}
-  {input 1020 pipe_mshr_cmd_p3 {24-27 29}}
+  {output 810 mshr_axi_read_req {4 20-21 23 33}}
+  {output 815 mshr_axi_read_req {0-3 5-19 22 24-32 34-41 46}}
+  {output 820 mshr_axi_read_req {42-45 47}}
+  {output 1110 mshr_axi_read_req_valid {}}
+  {input 910 pipe_mshr_cmd_p3 {17}}
+  {input 960 pipe_mshr_cmd_p3 {32-33 35 37 39-60 63 65-67 69-72}}
+  {input 965 pipe_mshr_cmd_p3 {38 62 64 68}}
+  {input 970 pipe_mshr_cmd_p3 {34 36 61}}
+  {input 975 pipe_mshr_cmd_p3 {31}}
+  {input 985 pipe_mshr_cmd_p3 {30}}
+  {input 1010 pipe_mshr_cmd_p3 {23-25 27 29}}
+  {input 1020 pipe_mshr_cmd_p3 {26 28}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
-  {input 1245 pipe_mshr_cmd_p3 {79}}
-  {input 1250 pipe_mshr_cmd_p3 {80}}
-  {input 1260 pipe_mshr_cmd_p3 {74}}
-  {input 1265 pipe_mshr_cmd_p3 {73}}
-  {input 1270 pipe_mshr_cmd_p3 {77-78}}
-  {input 1290 pipe_mshr_cmd_p3 {18}}
-  {input 1300 pipe_mshr_cmd_p3 {76}}
-  {input 1305 pipe_mshr_cmd_p3 {75}}
+  {input 1195 pipe_mshr_cmd_p3 {73}}
+  {input 1220 pipe_mshr_cmd_p3 {78}}
+  {input 1230 pipe_mshr_cmd_p3 {77}}
+  {input 1235 pipe_mshr_cmd_p3 {74}}
+  {input 1240 pipe_mshr_cmd_p3 {80}}
+  {input 1250 pipe_mshr_cmd_p3 {75}}
+  {input 1260 pipe_mshr_cmd_p3 {76}}
+  {input 1270 pipe_mshr_cmd_p3 {79}}
+  {input 1305 pipe_mshr_cmd_p3 {18}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
   {input 1330 pipe_mshr_cmd_p3 {20}}
@@ -2184,91 +2179,94 @@ dict set part_port_budgets sfl_mshr_table {
   {input 915 fill_table_write_f3 {2}}
   {input 920 fill_table_write_f3 {3}}
   {input 925 fill_table_write_f3 {0}}
-  {input 1375 fill_table_write_f3 {6}}
-  {output 1030 mshr_any_free {}}
-  {output 1555 mshr_pipe_free_count {0}}
-  {output 1565 mshr_pipe_free_count {3}}
+  {input 1390 fill_table_write_f3 {6}}
+  {output 1040 mshr_any_free {}}
+  {output 1540 mshr_pipe_free_count {0}}
   {output 1570 mshr_pipe_free_count {2}}
-  {output 1590 mshr_pipe_free_count {1 4-5}}
-  {output 1600 mshr_pipe_free_count {6}}
-  {output 1085 mshr_pipe_free_index {2}}
-  {output 1100 mshr_pipe_free_index {1}}
-  {output 1115 mshr_pipe_free_index {0}}
-  {output 1195 mshr_pipe_free_index {3}}
-  {output 1200 mshr_pipe_free_index {5}}
-  {output 1230 mshr_pipe_free_index {4}}
-  {output 1475 mshr_pipe_join_ok_p3 {}}
-  {output 405 mshr_pipe_lookup_p1 {2 4 9 22}}
-  {output 410 mshr_pipe_lookup_p1 {0-1 3 5-6 8 11-12 14}}
-  {output 415 mshr_pipe_lookup_p1 {7 10 13 15}}
-  {output 445 mshr_pipe_lookup_p1 {20}}
-  {output 475 mshr_pipe_lookup_p1 {21}}
-  {output 500 mshr_pipe_lookup_p1 {19}}
-  {output 575 mshr_pipe_lookup_p1 {18}}
-  {output 600 mshr_pipe_lookup_p1 {17}}
-  {output 635 mshr_pipe_lookup_p1 {16}}
-  {input 720 pipe_mshr_check_p2 {45}}
-  {input 740 pipe_mshr_check_p2 {43}}
-  {input 765 pipe_mshr_check_p2 {48}}
-  {input 810 pipe_mshr_check_p2 {44}}
-  {input 815 pipe_mshr_check_p2 {46}}
-  {input 865 pipe_mshr_check_p2 {47}}
-  {input 910 pipe_mshr_check_p2 {27}}
-  {input 920 pipe_mshr_check_p2 {17 40}}
-  {input 925 pipe_mshr_check_p2 {3 5 7 14 20 38}}
-  {input 930 pipe_mshr_check_p2 {8 19 21 29 31 37 39}}
-  {input 935 pipe_mshr_check_p2 {9}}
-  {input 940 pipe_mshr_check_p2 {23 35}}
-  {input 945 pipe_mshr_check_p2 {25-26}}
-  {input 950 pipe_mshr_check_p2 {6 22 41}}
-  {input 960 pipe_mshr_check_p2 {2 10-13 15-16 18 28 30 32-34 36 42}}
-  {input 975 pipe_mshr_check_p2 {0}}
-  {input 980 pipe_mshr_check_p2 {4}}
-  {input 985 pipe_mshr_check_p2 {1 24}}
-  {input 1075 pipe_mshr_check_p2 {50}}
-  {input 1385 pipe_mshr_check_p2 {49}}
-  {input 920 pipe_mshr_cmd_p3 {17}}
-  {input 950 pipe_mshr_cmd_p3 {49 53 65 69 71}}
-  {input 955 pipe_mshr_cmd_p3 {40-44 48 51-52 54-55 58-59 61-63 70 72}}
-  {input 960 pipe_mshr_cmd_p3 {33 35 39 47 67-68}}
-  {input 965 pipe_mshr_cmd_p3 {31-32 34 36-38 45-46 50 56-57 60 64 66}}
-  {input 990 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {23 28}}
-  {input 1020 pipe_mshr_cmd_p3 {24-27 29}}
+  {output 1575 mshr_pipe_free_count {4}}
+  {output 1580 mshr_pipe_free_count {1}}
+  {output 1595 mshr_pipe_free_count {3}}
+  {output 1600 mshr_pipe_free_count {5}}
+  {output 1610 mshr_pipe_free_count {6}}
+  {output 1105 mshr_pipe_free_index {1}}
+  {output 1180 mshr_pipe_free_index {2}}
+  {output 1200 mshr_pipe_free_index {0}}
+  {output 1205 mshr_pipe_free_index {3}}
+  {output 1225 mshr_pipe_free_index {5}}
+  {output 1250 mshr_pipe_free_index {4}}
+  {output 1480 mshr_pipe_join_ok_p3 {}}
+  {output 415 mshr_pipe_lookup_p1 {22}}
+  {output 450 mshr_pipe_lookup_p1 {10}}
+  {output 455 mshr_pipe_lookup_p1 {1 3 9 20}}
+  {output 460 mshr_pipe_lookup_p1 {2 5 7}}
+  {output 465 mshr_pipe_lookup_p1 {0 4 6 11-13 15}}
+  {output 470 mshr_pipe_lookup_p1 {8 14}}
+  {output 490 mshr_pipe_lookup_p1 {21}}
+  {output 510 mshr_pipe_lookup_p1 {19}}
+  {output 595 mshr_pipe_lookup_p1 {18}}
+  {output 610 mshr_pipe_lookup_p1 {17}}
+  {output 650 mshr_pipe_lookup_p1 {16}}
+  {input 760 pipe_mshr_check_p2 {45}}
+  {input 770 pipe_mshr_check_p2 {43 47}}
+  {input 785 pipe_mshr_check_p2 {46}}
+  {input 815 pipe_mshr_check_p2 {44}}
+  {input 860 pipe_mshr_check_p2 {1 17 48}}
+  {input 865 pipe_mshr_check_p2 {3}}
+  {input 870 pipe_mshr_check_p2 {23 32 36}}
+  {input 875 pipe_mshr_check_p2 {21 25 27}}
+  {input 880 pipe_mshr_check_p2 {22 24}}
+  {input 885 pipe_mshr_check_p2 {7 15 26}}
+  {input 890 pipe_mshr_check_p2 {11-12 19-20 38}}
+  {input 895 pipe_mshr_check_p2 {5 9 18 28 35}}
+  {input 900 pipe_mshr_check_p2 {4 6 41}}
+  {input 905 pipe_mshr_check_p2 {14 29}}
+  {input 910 pipe_mshr_check_p2 {8 31 33 37 40 42}}
+  {input 915 pipe_mshr_check_p2 {2 34}}
+  {input 920 pipe_mshr_check_p2 {13 30}}
+  {input 925 pipe_mshr_check_p2 {0 16}}
+  {input 935 pipe_mshr_check_p2 {10 39}}
+  {input 1055 pipe_mshr_check_p2 {50}}
+  {input 1320 pipe_mshr_check_p2 {49}}
+  {input 910 pipe_mshr_cmd_p3 {17}}
+  {input 960 pipe_mshr_cmd_p3 {32-33 35 37 39-60 63 65-67 69-72}}
+  {input 965 pipe_mshr_cmd_p3 {38 62 64 68}}
+  {input 970 pipe_mshr_cmd_p3 {34 36 61}}
+  {input 975 pipe_mshr_cmd_p3 {31}}
+  {input 985 pipe_mshr_cmd_p3 {30}}
+  {input 1010 pipe_mshr_cmd_p3 {23-25 27 29}}
+  {input 1020 pipe_mshr_cmd_p3 {26 28}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
-  {input 1245 pipe_mshr_cmd_p3 {79}}
-  {input 1250 pipe_mshr_cmd_p3 {80}}
-  {input 1260 pipe_mshr_cmd_p3 {74}}
-  {input 1265 pipe_mshr_cmd_p3 {73}}
-  {input 1270 pipe_mshr_cmd_p3 {77-78}}
-  {input 1290 pipe_mshr_cmd_p3 {18}}
-  {input 1300 pipe_mshr_cmd_p3 {76}}
-  {input 1305 pipe_mshr_cmd_p3 {75}}
+  {input 1195 pipe_mshr_cmd_p3 {73}}
+  {input 1220 pipe_mshr_cmd_p3 {78}}
+  {input 1230 pipe_mshr_cmd_p3 {77}}
+  {input 1235 pipe_mshr_cmd_p3 {74}}
+  {input 1240 pipe_mshr_cmd_p3 {80}}
+  {input 1250 pipe_mshr_cmd_p3 {75}}
+  {input 1260 pipe_mshr_cmd_p3 {76}}
+  {input 1270 pipe_mshr_cmd_p3 {79}}
+  {input 1305 pipe_mshr_cmd_p3 {18}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
   {input 1330 pipe_mshr_cmd_p3 {20}}
-  {input 410 pipe_mshr_lookup_p1 {4}}
-  {input 420 pipe_mshr_lookup_p1 {1 3 5 7}}
-  {input 425 pipe_mshr_lookup_p1 {0}}
-  {input 430 pipe_mshr_lookup_p1 {51}}
-  {input 435 pipe_mshr_lookup_p1 {2 6 50 52-53}}
-  {input 465 pipe_mshr_lookup_p1 {54}}
-  {input 470 pipe_mshr_lookup_p1 {9}}
-  {input 475 pipe_mshr_lookup_p1 {8}}
-  {input 505 pipe_mshr_lookup_p1 {15 17 20 23 25-26 30 43 46 48}}
-  {input 510 pipe_mshr_lookup_p1 {11-13 19 21 24 28-29 42 45 47}}
-  {input 515 pipe_mshr_lookup_p1 {10 18 22 27 31-32 36 38-39 44 49}}
-  {input 520 pipe_mshr_lookup_p1 {16 37}}
-  {input 525 pipe_mshr_lookup_p1 {14 34 41}}
-  {input 530 pipe_mshr_lookup_p1 {33 35 40}}
-  {input 705 pipe_mshr_lookup_p1 {55}}
+  {input 440 pipe_mshr_lookup_p1 {0 3-5 7}}
+  {input 445 pipe_mshr_lookup_p1 {1 6 50-53}}
+  {input 450 pipe_mshr_lookup_p1 {2}}
+  {input 470 pipe_mshr_lookup_p1 {54}}
+  {input 490 pipe_mshr_lookup_p1 {8-9}}
+  {input 515 pipe_mshr_lookup_p1 {17 43}}
+  {input 520 pipe_mshr_lookup_p1 {25}}
+  {input 525 pipe_mshr_lookup_p1 {13 19-21 28-29 42 46 48}}
+  {input 530 pipe_mshr_lookup_p1 {10-11 14-15 18 22 24 30-34 38 40-41 44-45 47 49}}
+  {input 535 pipe_mshr_lookup_p1 {16 23 26-27 35 39}}
+  {input 540 pipe_mshr_lookup_p1 {12 36-37}}
+  {input 655 pipe_mshr_lookup_p1 {55}}
   {output 980 table_fill_head_f1 {0-12}}
-  {output 1475 table_fill_head_f1 {17}}
-  {output 1480 table_fill_head_f1 {16 20}}
-  {output 1485 table_fill_head_f1 {15 18}}
-  {output 1495 table_fill_head_f1 {19}}
-  {output 1500 table_fill_head_f1 {13-14}}
+  {output 1490 table_fill_head_f1 {17}}
+  {output 1495 table_fill_head_f1 {16 20}}
+  {output 1500 table_fill_head_f1 {15 18}}
+  {output 1510 table_fill_head_f1 {19}}
+  {output 1515 table_fill_head_f1 {13-14}}
   {output 1005 table_target_slots {81 96 99 102 105 114-115 117 126 129}}
   {output 1010 table_target_slots {82 100 103 106 108-109 111-112 118 120-121 123-124 127 130 132-133 135 138-139 141}}
   {output 1015 table_target_slots {78-79 97 136 142}}
@@ -2281,35 +2279,36 @@ dict set part_port_budgets sfl_mshr_table {
   {output 1050 table_target_slots {5 11 17 23 53 56 65 71}}
 }
 dict set part_port_budgets sfl_mshr_targets {
-  {input 1555 fill_target_load_f1 {}}
-  {input 1405 fill_target_read_addr_f0 {7}}
+  {input 1565 fill_target_load_f1 {}}
   {input 1415 fill_target_read_addr_f0 {0-2}}
-  {input 1420 fill_target_read_addr_f0 {4}}
-  {input 1425 fill_target_read_addr_f0 {3 6 8}}
-  {input 1430 fill_target_read_addr_f0 {5}}
-  {input 1610 fill_target_read_en_f0 {}}
-  {input 405 fill_target_wdb_room_f2 {}}
-  {output 875 mshr_ingress_wdb_read {4}}
-  {output 880 mshr_ingress_wdb_read {0-3}}
-  {output 1345 mshr_ingress_wdb_read {5}}
-  {input 920 pipe_mshr_cmd_p3 {17}}
-  {input 950 pipe_mshr_cmd_p3 {49 53 65 69 71}}
-  {input 955 pipe_mshr_cmd_p3 {40-44 48 51-52 54-55 58-59 61-63 70 72}}
-  {input 960 pipe_mshr_cmd_p3 {33 35 39 47 67-68}}
-  {input 965 pipe_mshr_cmd_p3 {31-32 34 36-38 45-46 50 56-57 60 64 66}}
-  {input 990 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {23 28}}
-  {input 1020 pipe_mshr_cmd_p3 {24-27 29}}
+  {input 1515 fill_target_read_addr_f0 {4}}
+  {input 1520 fill_target_read_addr_f0 {7}}
+  {input 1525 fill_target_read_addr_f0 {3}}
+  {input 1530 fill_target_read_addr_f0 {6 8}}
+  {input 1545 fill_target_read_addr_f0 {5}}
+  {input 1620 fill_target_read_en_f0 {}}
+  {input 345 fill_target_wdb_room_f2 {}}
+  {output 995 mshr_ingress_wdb_read {0-4}}
+  {output 1465 mshr_ingress_wdb_read {5}}
+  {input 910 pipe_mshr_cmd_p3 {17}}
+  {input 960 pipe_mshr_cmd_p3 {32-33 35 37 39-60 63 65-67 69-72}}
+  {input 965 pipe_mshr_cmd_p3 {38 62 64 68}}
+  {input 970 pipe_mshr_cmd_p3 {34 36 61}}
+  {input 975 pipe_mshr_cmd_p3 {31}}
+  {input 985 pipe_mshr_cmd_p3 {30}}
+  {input 1010 pipe_mshr_cmd_p3 {23-25 27 29}}
+  {input 1020 pipe_mshr_cmd_p3 {26 28}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
-  {input 1245 pipe_mshr_cmd_p3 {79}}
-  {input 1250 pipe_mshr_cmd_p3 {80}}
-  {input 1260 pipe_mshr_cmd_p3 {74}}
-  {input 1265 pipe_mshr_cmd_p3 {73}}
-  {input 1270 pipe_mshr_cmd_p3 {77-78}}
-  {input 1290 pipe_mshr_cmd_p3 {18}}
-  {input 1300 pipe_mshr_cmd_p3 {76}}
-  {input 1305 pipe_mshr_cmd_p3 {75}}
+  {input 1195 pipe_mshr_cmd_p3 {73}}
+  {input 1220 pipe_mshr_cmd_p3 {78}}
+  {input 1230 pipe_mshr_cmd_p3 {77}}
+  {input 1235 pipe_mshr_cmd_p3 {74}}
+  {input 1240 pipe_mshr_cmd_p3 {80}}
+  {input 1250 pipe_mshr_cmd_p3 {75}}
+  {input 1260 pipe_mshr_cmd_p3 {76}}
+  {input 1270 pipe_mshr_cmd_p3 {79}}
+  {input 1305 pipe_mshr_cmd_p3 {18}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
   {input 1330 pipe_mshr_cmd_p3 {20}}
@@ -2324,40 +2323,41 @@ dict set part_port_budgets sfl_mshr_targets {
   {input 975 table_target_slots {81 96 99 102 105 108 111 114-115 117 123 126-127 129 133 135 138}}
   {output 945 target_fill_data_f2 {0-4}}
   {output 965 target_fill_data_f2 {5-16}}
-  {output 1475 target_fill_data_f2 {17}}
+  {output 1490 target_fill_data_f2 {17}}
 }
 # END GENERATED PART BUDGETS sfl_mshr
 # BEGIN GENERATED PART BUDGETS sfl_ingress
 # Written by syn/port_budget.py --parent sfl_ingress from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_ingress_issue {
-  {output 705 ingress_pipe_op_p0 {64}}
-  {output 735 ingress_pipe_op_p0 {59-63 65-68 72-77 82-93}}
-  {output 750 ingress_pipe_op_p0 {69-71}}
-  {output 860 ingress_pipe_op_p0 {140 142}}
-  {output 875 ingress_pipe_op_p0 {143}}
-  {output 885 ingress_pipe_op_p0 {54-55}}
-  {output 890 ingress_pipe_op_p0 {141}}
-  {output 895 ingress_pipe_op_p0 {144}}
-  {output 910 ingress_pipe_op_p0 {3}}
-  {output 915 ingress_pipe_op_p0 {28-51 53 139}}
-  {output 920 ingress_pipe_op_p0 {52}}
-  {output 930 ingress_pipe_op_p0 {0-2}}
-  {output 975 ingress_pipe_op_p0 {78-81 110-111 118-133 135}}
-  {output 980 ingress_pipe_op_p0 {112-117 134 136-137}}
-  {output 995 ingress_pipe_op_p0 {138}}
-  {output 1025 ingress_pipe_op_p0 {101 109}}
-  {output 1035 ingress_pipe_op_p0 {94-100 102-108}}
-  {output 1190 ingress_pipe_op_p0 {11}}
-  {output 1200 ingress_pipe_op_p0 {8-10}}
-  {output 1220 ingress_pipe_op_p0 {4-7}}
-  {output 1225 ingress_pipe_op_p0 {19}}
-  {output 1230 ingress_pipe_op_p0 {27}}
-  {output 1235 ingress_pipe_op_p0 {12-18}}
-  {output 1240 ingress_pipe_op_p0 {20-26 57}}
-  {output 1245 ingress_pipe_op_p0 {56}}
-  {output 1285 ingress_pipe_op_p0 {58 145}}
-  {output 1295 ingress_pipe_op_p0 {146}}
+  {output 810 ingress_pipe_op_p0 {64}}
+  {output 825 ingress_pipe_op_p0 {77 86}}
+  {output 830 ingress_pipe_op_p0 {62-63 76 84}}
+  {output 835 ingress_pipe_op_p0 {61 72 75 88-89 92}}
+  {output 840 ingress_pipe_op_p0 {59-60 65-71 73-74 82-83 85 87 90-91 93}}
+  {output 905 ingress_pipe_op_p0 {0-3}}
+  {output 920 ingress_pipe_op_p0 {139-144}}
+  {output 925 ingress_pipe_op_p0 {28-49 54-55}}
+  {output 940 ingress_pipe_op_p0 {51-53}}
+  {output 960 ingress_pipe_op_p0 {50}}
+  {output 1095 ingress_pipe_op_p0 {127}}
+  {output 1100 ingress_pipe_op_p0 {119 128 131 133-135}}
+  {output 1105 ingress_pipe_op_p0 {136}}
+  {output 1110 ingress_pipe_op_p0 {78-81 110-114 116-118 120-126 129-130 132}}
+  {output 1115 ingress_pipe_op_p0 {115 137}}
+  {output 1130 ingress_pipe_op_p0 {138}}
+  {output 1155 ingress_pipe_op_p0 {94 99}}
+  {output 1160 ingress_pipe_op_p0 {101 108-109}}
+  {output 1170 ingress_pipe_op_p0 {95-98 100 102-107}}
+  {output 1200 ingress_pipe_op_p0 {11}}
+  {output 1210 ingress_pipe_op_p0 {4-10}}
+  {output 1235 ingress_pipe_op_p0 {19}}
+  {output 1240 ingress_pipe_op_p0 {27}}
+  {output 1245 ingress_pipe_op_p0 {12-18 20-26}}
+  {output 1270 ingress_pipe_op_p0 {57-58}}
+  {output 1300 ingress_pipe_op_p0 {56}}
+  {output 1340 ingress_pipe_op_p0 {146}}
+  {output 1345 ingress_pipe_op_p0 {145}}
   {input 995 ingress_table_accept {}}
   {output 400 issue_table_pick {4 6 12 15 21 28 30}}
   {output 405 issue_table_pick {0 5 7 11 13-14 17 25 27 31}}
@@ -2366,40 +2366,29 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 420 issue_table_pick {2}}
   {input 560 lock_issue_maint_taken {}}
   {input 745 lock_issue_maint_wins {}}
-  {input 605 maint_ingress_op {58}}
-  {input 655 maint_ingress_op {19 27}}
-  {input 660 maint_ingress_op {18 20-21 26 57}}
-  {input 665 maint_ingress_op {24}}
-  {input 670 maint_ingress_op {56}}
-  {input 675 maint_ingress_op {12-13}}
-  {input 680 maint_ingress_op {16 22 25}}
-  {input 685 maint_ingress_op {23}}
-  {input 690 maint_ingress_op {4 11}}
-  {input 695 maint_ingress_op {5 8 10 14}}
-  {input 700 maint_ingress_op {17}}
-  {input 705 maint_ingress_op {15}}
-  {input 710 maint_ingress_op {6}}
-  {input 715 maint_ingress_op {9}}
-  {input 720 maint_ingress_op {7}}
+  {input 620 maint_ingress_op {58}}
+  {input 680 maint_ingress_op {19-27 57}}
+  {input 685 maint_ingress_op {18}}
+  {input 700 maint_ingress_op {12-17 56}}
+  {input 710 maint_ingress_op {4-11}}
   {input 1090 maint_ingress_op {0-3}}
   {input 1120 maint_ingress_op {28-29 39}}
   {input 1125 maint_ingress_op {30-38 40-47}}
   {input 1135 maint_ingress_op {48-55}}
-  {input 880 pipe_ingress_hold {}}
-  {input 995 pipe_stall {}}
-  {input 645 store_issue_req_p0 {40 44}}
-  {input 650 store_issue_req_p0 {35-37 39 43 45-48}}
-  {input 655 store_issue_req_p0 {38 41 49}}
-  {input 660 store_issue_req_p0 {42 50}}
-  {input 670 store_issue_req_p0 {79}}
-  {input 675 store_issue_req_p0 {53 57-58 63 66 76}}
-  {input 680 store_issue_req_p0 {19-22 51-52 54-55 59-62 64-65 67-69 71-72 74-75 77}}
-  {input 685 store_issue_req_p0 {56 70 73 78}}
-  {input 790 store_issue_req_p0 {10 12}}
-  {input 795 store_issue_req_p0 {4 11 27 31 33-34}}
-  {input 800 store_issue_req_p0 {0-3 6-9 13-18 23-26 29-30 32}}
-  {input 805 store_issue_req_p0 {28}}
-  {input 815 store_issue_req_p0 {5}}
+  {input 985 pipe_ingress_hold {}}
+  {input 975 pipe_stall {}}
+  {input 580 store_issue_req_p0 {36-37 39 44-47}}
+  {input 585 store_issue_req_p0 {40 43 48}}
+  {input 590 store_issue_req_p0 {35 38 41}}
+  {input 595 store_issue_req_p0 {42 49-50}}
+  {input 600 store_issue_req_p0 {79}}
+  {input 610 store_issue_req_p0 {19-20 51 53 57-58 61 63 66 71}}
+  {input 615 store_issue_req_p0 {21-22 52 54-56 59 62 64-65 67 72 74 76-78}}
+  {input 620 store_issue_req_p0 {60 68-70 73 75}}
+  {input 745 store_issue_req_p0 {1 6-10 12 14-15 23 26 31-34}}
+  {input 750 store_issue_req_p0 {0 2-4 11 13 16 24 27 29-30}}
+  {input 755 store_issue_req_p0 {17-18 25 28}}
+  {input 760 store_issue_req_p0 {5}}
   {input 885 table_ingress_accept_index {3}}
   {input 905 table_ingress_accept_index {4}}
   {input 925 table_ingress_accept_index {2}}
@@ -2456,7 +2445,7 @@ dict set part_port_budgets sfl_ingress_mesh {
   {output 960 ingress_req_err_event {8-10 16-27 43-84}}
   {output 1005 ingress_req_err_event {89}}
   {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
-  {input 845 maint_ingress_init_done {}}
+  {input 835 maint_ingress_init_done {}}
   {output 850 mesh_lock_accept_set {5 7}}
   {output 870 mesh_lock_accept_set {4}}
   {output 875 mesh_lock_accept_set {1-3 6}}
@@ -2506,8 +2495,8 @@ dict set part_port_budgets sfl_ingress_mesh {
   {input 980 table_ingress_accept_index {1}}
   {input 1055 table_ingress_accept_index {0}}
   {input 665 table_ingress_space {}}
-  {input 1275 wdb_credit_free_count {1}}
-  {input 1455 wdb_credit_free_count {0}}
+  {input 1320 wdb_credit_free_count {1}}
+  {input 1485 wdb_credit_free_count {0}}
   {input 695 wdb_ingress_space {}}
   {input 830 wdb_ingress_store_index {1-2}}
   {input 835 wdb_ingress_store_index {4}}
@@ -2519,7 +2508,7 @@ dict set part_port_budgets sfl_maint_lock {
   {input 1105 ingress_lock_accept_set {1-3}}
   {input 1110 ingress_lock_accept_set {4 6}}
   {input 1130 ingress_lock_accept_set {5 7}}
-  {output 315 ingress_maint_op_taken {}}
+  {output 345 ingress_maint_op_taken {}}
   {input 995 ingress_table_accept {}}
   {input 1560 issue_lock_pick {2}}
   {input 1565 issue_lock_pick {3 16 18}}
@@ -2528,35 +2517,24 @@ dict set part_port_budgets sfl_maint_lock {
   {input 1580 issue_lock_pick {4 12 15 28 30}}
   {input 1585 issue_lock_pick {6 21}}
   {output 1235 lock_issue_maint_wins {}}
-  {output 1550 lock_table_block {4-5 27}}
-  {output 1555 lock_table_block {7 11 14 23}}
-  {output 1560 lock_table_block {2 8-9 17 20 22 24 26}}
-  {output 1565 lock_table_block {0-1 10 12 21 25}}
-  {output 1570 lock_table_block {15}}
-  {output 1575 lock_table_block {3 6 13 19 28 30-31}}
-  {output 1580 lock_table_block {16 18 29}}
-  {input 605 maint_ingress_op {58}}
-  {input 655 maint_ingress_op {19 27}}
-  {input 660 maint_ingress_op {18 20-21 26 57}}
-  {input 665 maint_ingress_op {24}}
-  {input 670 maint_ingress_op {56}}
-  {input 675 maint_ingress_op {12-13}}
-  {input 680 maint_ingress_op {16 22 25}}
-  {input 685 maint_ingress_op {23}}
-  {input 690 maint_ingress_op {4 11}}
-  {input 695 maint_ingress_op {5 8 10 14}}
-  {input 700 maint_ingress_op {17}}
-  {input 705 maint_ingress_op {15}}
-  {input 710 maint_ingress_op {6}}
-  {input 715 maint_ingress_op {9}}
-  {input 720 maint_ingress_op {7}}
+  {output 1560 lock_table_block {4-5 23 27}}
+  {output 1565 lock_table_block {2 7-9 11 14 17 20 22 24}}
+  {output 1570 lock_table_block {21 26}}
+  {output 1575 lock_table_block {0-1 10 12 25}}
+  {output 1580 lock_table_block {3 6 13 15}}
+  {output 1585 lock_table_block {16 18-19 28-31}}
+  {input 620 maint_ingress_op {58}}
+  {input 680 maint_ingress_op {19-27 57}}
+  {input 685 maint_ingress_op {18}}
+  {input 700 maint_ingress_op {12-17 56}}
+  {input 710 maint_ingress_op {4-11}}
   {input 1090 maint_ingress_op {0-3}}
   {input 1120 maint_ingress_op {28-29 39}}
   {input 1125 maint_ingress_op {30-38 40-47}}
   {input 1135 maint_ingress_op {48-55}}
-  {input 745 maint_ingress_op_valid {}}
-  {input 880 pipe_ingress_hold {}}
-  {input 995 pipe_stall {}}
+  {input 770 maint_ingress_op_valid {}}
+  {input 985 pipe_ingress_hold {}}
+  {input 975 pipe_stall {}}
   {input 885 table_ingress_accept_index {3}}
   {input 905 table_ingress_accept_index {4}}
   {input 925 table_ingress_accept_index {2}}
@@ -2570,7 +2548,7 @@ dict set part_port_budgets sfl_maint_lock {
   {input 845 table_issue_valid {0-1 3 5 10 12-13 15 17}}
   {input 850 table_issue_valid {7 9 11 16 19 25}}
   {input 865 table_issue_valid {31}}
-  {input 1105 table_lock_any_ready {}}
+  {input 1085 table_lock_any_ready {}}
   {input 970 table_lock_in_flight {16}}
   {input 985 table_lock_in_flight {19 31}}
   {input 1000 table_lock_in_flight {9}}
@@ -2638,21 +2616,19 @@ dict set part_port_budgets sfl_req_store {
   {input 1575 issue_store_pick {0 5 7 11 13-14 17 25 27 31}}
   {input 1580 issue_store_pick {4 12 15 28 30}}
   {input 1585 issue_store_pick {6 21}}
-  {input 880 pipe_ingress_hold {}}
-  {input 995 pipe_stall {}}
-  {output 1165 store_issue_req_p0 {5}}
-  {output 1175 store_issue_req_p0 {28}}
-  {output 1180 store_issue_req_p0 {0-3 6-9 13-18 23-25 30 32}}
-  {output 1185 store_issue_req_p0 {4 26-27 29 31 33-34}}
-  {output 1190 store_issue_req_p0 {10-12}}
-  {output 1295 store_issue_req_p0 {70 73}}
-  {output 1300 store_issue_req_p0 {19-22 51-52 55-56 59-60 62 64-65 67-69 71-72 74-75 77-78}}
-  {output 1305 store_issue_req_p0 {53-54 57-58 61 63 66 76}}
-  {output 1310 store_issue_req_p0 {79}}
-  {output 1320 store_issue_req_p0 {42 50}}
-  {output 1325 store_issue_req_p0 {38 41 49}}
-  {output 1330 store_issue_req_p0 {36-37 39 43 46 48}}
-  {output 1335 store_issue_req_p0 {35 40 44-45 47}}
+  {input 985 pipe_ingress_hold {}}
+  {input 975 pipe_stall {}}
+  {output 1220 store_issue_req_p0 {5}}
+  {output 1225 store_issue_req_p0 {17-18}}
+  {output 1230 store_issue_req_p0 {2-4 13 16 24-25 27-28 30}}
+  {output 1235 store_issue_req_p0 {0-1 6-12 14-15 23 26 29 31-34}}
+  {output 1360 store_issue_req_p0 {60 68 75}}
+  {output 1365 store_issue_req_p0 {55-56 67 69-70 72-74 76-78}}
+  {output 1370 store_issue_req_p0 {19-22 51-54 57-59 61-66 71}}
+  {output 1380 store_issue_req_p0 {79}}
+  {output 1390 store_issue_req_p0 {42 49-50}}
+  {output 1395 store_issue_req_p0 {35 38 40-41}}
+  {output 1400 store_issue_req_p0 {36-37 39 43-48}}
   {output 605 store_table_line_hit {13 18}}
   {output 610 store_table_line_hit {23}}
   {output 620 store_table_line_hit {6-7 29}}
@@ -2698,28 +2674,30 @@ dict set part_port_budgets sfl_req_table {
   {input 1575 issue_table_pick {0 5 7 11 13-14 17 25 27 31}}
   {input 1580 issue_table_pick {4 12 15 28 30}}
   {input 1585 issue_table_pick {6 21}}
-  {input 405 lock_table_block {16 18-19 28-31}}
-  {input 410 lock_table_block {3 6 13 15}}
-  {input 415 lock_table_block {0-1 10 12 25}}
-  {input 420 lock_table_block {2 17 20-21 24 26}}
-  {input 425 lock_table_block {7-9 11 14 22-23}}
-  {input 430 lock_table_block {4-5 27}}
-  {input 845 maint_ingress_init_done {}}
-  {input 880 pipe_ingress_hold {}}
-  {input 1050 pipe_ingress_outcome_p3 {11-15}}
-  {input 1120 pipe_ingress_outcome_p3 {0}}
+  {input 395 lock_table_block {16 18 28-31}}
+  {input 400 lock_table_block {3 6 13 15 19}}
+  {input 405 lock_table_block {0-1 25}}
+  {input 410 lock_table_block {10 12 21 26}}
+  {input 415 lock_table_block {2 7-9 11 14 17 20 22 24}}
+  {input 420 lock_table_block {5 23 27}}
+  {input 425 lock_table_block {4}}
+  {input 835 maint_ingress_init_done {}}
+  {input 985 pipe_ingress_hold {}}
+  {input 1045 pipe_ingress_outcome_p3 {15}}
+  {input 1050 pipe_ingress_outcome_p3 {11-14}}
+  {input 1100 pipe_ingress_outcome_p3 {0}}
   {input 1160 pipe_ingress_outcome_p3 {1}}
-  {input 1180 pipe_ingress_outcome_p3 {2}}
-  {input 1260 pipe_ingress_outcome_p3 {3}}
-  {input 1290 pipe_ingress_outcome_p3 {5}}
-  {input 1330 pipe_ingress_outcome_p3 {4}}
-  {input 1350 pipe_ingress_outcome_p3 {16}}
-  {input 1400 pipe_ingress_outcome_p3 {7}}
-  {input 1420 pipe_ingress_outcome_p3 {8}}
-  {input 1450 pipe_ingress_outcome_p3 {6}}
-  {input 1465 pipe_ingress_outcome_p3 {10}}
+  {input 1165 pipe_ingress_outcome_p3 {2}}
+  {input 1225 pipe_ingress_outcome_p3 {3}}
+  {input 1275 pipe_ingress_outcome_p3 {5}}
+  {input 1315 pipe_ingress_outcome_p3 {4}}
+  {input 1380 pipe_ingress_outcome_p3 {16}}
+  {input 1390 pipe_ingress_outcome_p3 {7}}
+  {input 1395 pipe_ingress_outcome_p3 {8}}
+  {input 1410 pipe_ingress_outcome_p3 {6}}
+  {input 1495 pipe_ingress_outcome_p3 {10}}
   {input 1530 pipe_ingress_outcome_p3 {9}}
-  {input 995 pipe_stall {}}
+  {input 975 pipe_stall {}}
   {input 1280 store_table_line_hit {21}}
   {input 1295 store_table_line_hit {31}}
   {input 1320 store_table_line_hit {3 5 24}}
@@ -2778,7 +2756,7 @@ dict set part_port_budgets sfl_req_table {
   {output 1150 table_issue_valid {18 22 26}}
   {output 1155 table_issue_valid {28}}
   {output 1160 table_issue_valid {20 24}}
-  {output 875 table_lock_any_ready {}}
+  {output 895 table_lock_any_ready {}}
   {output 885 table_lock_in_flight {30}}
   {output 895 table_lock_in_flight {4 20}}
   {output 905 table_lock_in_flight {8}}
@@ -2818,64 +2796,59 @@ dict set part_port_budgets sfl_req_table {
   {output 1150 table_lock_set {9}}
   {output 1155 table_lock_set {8 12-14}}
   {output 1165 table_lock_set {0 2 18 22}}
-  {input 525 wake {3-4 19-20 35-36 51-52}}
-  {input 530 wake {12 28 44 60}}
-  {input 535 wake {6-8 13 15-16 22-24 29 31-32 38-40 45 47-48 54-56 61 63-64}}
-  {input 540 wake {5 21 37 53}}
-  {input 545 wake {10 14 17-18 25-26 30 33-34 41-42 46 50 58 62 65-66}}
-  {input 550 wake {9 11 27 43 49 57 59}}
-  {input 640 wake {115}}
-  {input 650 wake {75}}
-  {input 655 wake {84 99}}
-  {input 660 wake {79 100 104 108 116}}
-  {input 665 wake {76 80-81 87-88 92 107 119}}
-  {input 670 wake {67 83 85-86 95-96 103 112 117-118 120-121 129}}
-  {input 675 wake {77-78 93 102 111 114}}
-  {input 680 wake {74 89-90 94 97 106}}
-  {input 685 wake {101 105 109-110 113 122 127-128}}
-  {input 690 wake {91}}
-  {input 695 wake {68 71-72}}
+  {input 525 wake {43}}
+  {input 530 wake {47}}
+  {input 535 wake {3 11-12 15-16 28-29 31-32 35-36 39-40 44 48 51-52 55-56 60 63}}
+  {input 540 wake {7 23 45 49 59 64}}
+  {input 545 wake {4 8 19-20 24 61 65}}
+  {input 550 wake {5 9 13-14 17-18 21 25 27 30 33-34 37-38 41-42 46 50 53-54 57-58 62 66}}
+  {input 560 wake {6 10 22 26}}
+  {input 635 wake {99 103 119 121}}
+  {input 640 wake {75-76 79 111 116 120 128}}
+  {input 645 wake {115}}
+  {input 650 wake {80 100-101 104-105 107 112 129}}
+  {input 655 wake {71 78 84 87-88 108}}
+  {input 660 wake {73 77 83 89 106 117-118 122 130}}
+  {input 665 wake {85 92 96-97 102 113 124}}
+  {input 670 wake {74 81-82 93 95 109-110 123 127}}
+  {input 675 wake {67 86 90}}
+  {input 680 wake {94 125}}
+  {input 685 wake {68 72 91 114 126}}
+  {input 690 wake {69}}
+  {input 695 wake {98}}
   {input 700 wake {70}}
-  {input 705 wake {69 73}}
-  {input 710 wake {125}}
-  {input 715 wake {98}}
-  {input 720 wake {82 126 130}}
-  {input 725 wake {123}}
-  {input 745 wake {124}}
-  {input 750 wake {1}}
-  {input 755 wake {0}}
-  {input 950 wake {2}}
+  {input 765 wake {1}}
+  {input 785 wake {0}}
+  {input 940 wake {2}}
 }
 dict set part_port_budgets sfl_wdb {
-  {input 840 data_ingress_wdb_free_p5 {5}}
-  {input 845 data_ingress_wdb_free_p5 {0-4}}
-  {input 415 data_ingress_wdb_read_p4 {5}}
+  {input 880 data_ingress_wdb_free_p5 {2-3}}
+  {input 885 data_ingress_wdb_free_p5 {1}}
+  {input 890 data_ingress_wdb_free_p5 {0 4}}
+  {input 930 data_ingress_wdb_free_p5 {5}}
+  {input 440 data_ingress_wdb_read_p4 {5}}
   {input 975 data_ingress_wdb_read_p4 {0-4}}
-  {output 1060 ingress_mshr_wdb_grant {}}
-  {output 1620 ingress_pipe_stall_req {}}
-  {output 1215 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
-  {output 1220 ingress_wdb_rdata {3}}
-  {output 1225 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
-  {output 1230 ingress_wdb_rdata {4}}
-  {output 1235 ingress_wdb_rdata {2}}
-  {output 1250 ingress_wdb_rdata {14 19-22 36-38 51-54 57-58 62-63 68-70}}
-  {output 1255 ingress_wdb_rdata {12-13 15 17-18 23 27 31 39 44-47 49-50 55-56 60-61 71}}
-  {output 1260 ingress_wdb_rdata {25-26 28-30}}
-  {output 1265 ingress_wdb_rdata {33-35}}
-  {output 1270 ingress_wdb_rdata {10 65-67}}
-  {output 1275 ingress_wdb_rdata {8-9 11 16 24 32 40-43 48 59 64}}
+  {output 1115 ingress_mshr_wdb_grant {}}
+  {output 1630 ingress_pipe_stall_req {}}
+  {output 1225 ingress_wdb_rdata {0 2-3 5-7 72-583}}
+  {output 1235 ingress_wdb_rdata {1 4}}
+  {output 1245 ingress_wdb_rdata {48 52}}
+  {output 1250 ingress_wdb_rdata {11-14 24-27 32-35 49-51 53-59 64-71}}
+  {output 1255 ingress_wdb_rdata {16 20 40 44}}
+  {output 1260 ingress_wdb_rdata {17-19 21-23 41-43 45-47}}
+  {output 1270 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
   {input 1285 ingress_wdb_store {}}
   {input 1255 ingress_wdb_store_data {0-7 72-583}}
   {input 1360 ingress_wdb_store_data {8-10 71}}
   {input 1390 ingress_wdb_store_data {11-70}}
-  {input 810 mshr_ingress_wdb_free {5}}
-  {input 830 mshr_ingress_wdb_free {0 2-3}}
-  {input 835 mshr_ingress_wdb_free {1 4}}
-  {input 635 mshr_ingress_wdb_read {5}}
-  {input 1105 mshr_ingress_wdb_read {0-4}}
+  {input 855 mshr_ingress_wdb_free {5}}
+  {input 870 mshr_ingress_wdb_free {3}}
+  {input 875 mshr_ingress_wdb_free {0-2 4}}
+  {input 520 mshr_ingress_wdb_read {5}}
+  {input 985 mshr_ingress_wdb_read {0-4}}
   {output 560 wdb_busy {0-31}}
-  {output 525 wdb_credit_free_count {0}}
-  {output 705 wdb_credit_free_count {1}}
+  {output 500 wdb_credit_free_count {0}}
+  {output 660 wdb_credit_free_count {1}}
   {output 1285 wdb_ingress_space {}}
   {output 1105 wdb_ingress_store_index {0}}
   {output 1140 wdb_ingress_store_index {3}}
@@ -2898,19 +2871,17 @@ dict set part_port_budgets sfl_data_access {
   {output 960 access_read_cmd_p4 {0-30 32-74}}
   {output 985 access_read_cmd_p4 {77-78}}
   {output 1035 access_read_cmd_p4 {87}}
-  {output 640 access_way_addr_fill {6}}
-  {output 645 access_way_addr_fill {7}}
-  {output 650 access_way_addr_fill {0-5}}
+  {output 645 access_way_addr_fill {0-7}}
   {output 1005 access_way_addr_held {0-7}}
   {output 1015 access_way_addr_p4 {0-7}}
   {output 1020 access_way_addr_p7 {0-7}}
-  {output 455 access_way_select {4 9 14 24 29 34 44 49 54 64 69 74}}
-  {output 460 access_way_select {23 28 33 38 43 48 53 58 63 68}}
-  {output 465 access_way_select {19 39 59 79}}
-  {output 495 access_way_select {73 78}}
-  {output 510 access_way_select {3 8 13 18}}
-  {output 765 access_way_select {16 36 56 76}}
-  {output 770 access_way_select {1 6 11 21 26 31 41 46 51 61 66 71}}
+  {output 465 access_way_select {4 9 14 24 29 34 44 49 54 64 69 74}}
+  {output 470 access_way_select {23 28 33 38 43 48 53 58 63 68}}
+  {output 475 access_way_select {19 39 59 79}}
+  {output 505 access_way_select {73 78}}
+  {output 520 access_way_select {3 8 13 18}}
+  {output 760 access_way_select {16 36 56 76}}
+  {output 765 access_way_select {1 6 11 21 26 31 41 46 51 61 66 71}}
   {output 1000 access_way_select {22 62}}
   {output 1005 access_way_select {2 7 12 35 42 47 52 55}}
   {output 1010 access_way_select {37 77}}
@@ -2918,94 +2889,103 @@ dict set part_port_budgets sfl_data_access {
   {output 1020 access_way_select {27 32 40 67 72}}
   {output 1025 access_way_select {17 57 65}}
   {output 1030 access_way_select {0 5 10 20 60}}
-  {output 450 access_way_word_fill {287}}
-  {output 455 access_way_word_fill {359 503 575}}
-  {output 460 access_way_word_fill {431}}
-  {output 465 access_way_word_fill {71 143}}
-  {output 485 access_way_word_fill {215}}
-  {output 505 access_way_word_fill {67 427}}
-  {output 515 access_way_word_fill {571 573}}
-  {output 520 access_way_word_fill {281 283 353 572}}
-  {output 525 access_way_word_fill {140-141 284-285 425 501 568}}
-  {output 530 access_way_word_fill {68-69 137 139 209 280 282 352 429 496 500 569}}
-  {output 535 access_way_word_fill {65 136 138 357 424 499}}
-  {output 540 access_way_word_fill {355-356 428 498}}
-  {output 545 access_way_word_fill {64 66 208 497}}
-  {output 550 access_way_word_fill {212 570}}
-  {output 555 access_way_word_fill {210 213 426}}
-  {output 560 access_way_word_fill {211 354}}
-  {output 575 access_way_word_fill {70}}
+  {output 440 access_way_word_fill {503}}
+  {output 445 access_way_word_fill {143}}
+  {output 450 access_way_word_fill {359 575}}
+  {output 465 access_way_word_fill {71 287}}
+  {output 475 access_way_word_fill {215 431}}
+  {output 505 access_way_word_fill {500}}
+  {output 510 access_way_word_fill {139-141 208 498}}
+  {output 515 access_way_word_fill {67 571}}
+  {output 520 access_way_word_fill {209 353 357 427 496 572}}
+  {output 525 access_way_word_fill {137-138 282 284-285 501 573}}
+  {output 530 access_way_word_fill {65 68-69 352 425 497 499 569}}
+  {output 535 access_way_word_fill {136 281 283 428-429 568}}
+  {output 540 access_way_word_fill {280 354-356 570}}
+  {output 545 access_way_word_fill {424}}
+  {output 550 access_way_word_fill {66 210}}
+  {output 555 access_way_word_fill {211-213}}
+  {output 565 access_way_word_fill {64 426}}
+  {output 585 access_way_word_fill {70}}
   {output 590 access_way_word_fill {574}}
-  {output 595 access_way_word_fill {286}}
-  {output 605 access_way_word_fill {142}}
-  {output 610 access_way_word_fill {502}}
-  {output 615 access_way_word_fill {358}}
+  {output 600 access_way_word_fill {286 502}}
+  {output 615 access_way_word_fill {142 358}}
   {output 620 access_way_word_fill {214 430}}
-  {output 665 access_way_word_fill {394}}
-  {output 675 access_way_word_fill {177 251 265 293 367 378 432 522 545}}
-  {output 680 access_way_word_fill {1 7 171 402 450 511 533 541}}
-  {output 685 access_way_word_fill {41 47 53 73 77 79 125 149 220 248 253 256 269-270 306 346-347 364 371 386 388 404 406 409-410 418 436 440 453 465 475 483 508 548}}
-  {output 690 access_way_word_fill {24 33 60 72 105 132 151 155 181 185 193 197 204 292 361-362 374 382 469 473 504 546 553}}
-  {output 695 access_way_word_fill {4 8-9 18 26 46 57 59 76 81 94 101 107 115 123 134 152 162 178 186 203 207 219 221 228 236 267 271 290 294 304 307-308 312 316 335 373 376 380-381 389 393 396 403 405 411 433 437-438 443-444 451 472 489-492 505-506 513 515 523 528 532 535-536 549 554 559-560 562}}
-  {output 700 access_way_word_fill {3 5-6 11 14-15 19 37 45 55 61 63 78 80 84 89 109 113 118 121 124 130 144-145 163 172 179-180 182 191 196 205 217 223 226-227 249 266 276 299 305 321 329-330 337 339 348 363 368-370 375 379 383-384 390-391 401 413 415 417 420 435 439 441 454 459 461 467 476 480-482 484 509 516 518 530 537 555 564}}
-  {output 705 access_way_word_fill {12 34 40 42 92 129 133 146 183 195 198-199 202 206 224 231 243 246 259 274 288 310-311 315 319 446 470 520 529 534 542 557}}
-  {output 710 access_way_word_fill {0 2 10 13 16-17 20-23 25 27-31 35-36 38-39 43-44 48-52 54 58 62 74-75 82-83 85-88 90-91 93 95-98 100 102-104 106 108 110-112 116-117 119-120 122 126-128 131 135 148 150 153-154 156-159 161 164-167 169-170 174-176 184 187-190 192 194 200-201 216 222 225 229-230 232-235 237 239 241-242 244-245 247 250 252 254-255 257-258 260-264 268 272-273 275 277-279 289 291 295-298 300-303 309 313-314 317-318 320 322-328 331-334 336 338 340-345 349-351 360 365-366 372 377 385 387 392 395 397-400 407-408 412 414 416 419 421-423 434 442 445 447-449 452 455-458 463-464 466 471 474 477-479 486 493-495 507 510 512 514 517 519 521 524-527 531 538-540 543-544 547 550-552 556 558 561 563 565-567}}
-  {output 715 access_way_word_fill {32 56 99 114 147 160 168 173 218 238 240 460 462 468 485 487-488}}
+  {output 640 access_way_word_fill {144}}
+  {output 650 access_way_word_fill {329}}
+  {output 660 access_way_word_fill {443 450 456}}
+  {output 665 access_way_word_fill {121 506}}
+  {output 670 access_way_word_fill {171 288 511}}
+  {output 675 access_way_word_fill {49 299 305 378 448-449 481 524}}
+  {output 680 access_way_word_fill {105}}
+  {output 685 access_way_word_fill {18 26 41 74 76 84 107 150 175 192 219 243 257 276 312 314 360 381 419 436-437 444 457 471 473 479 483 485 487 492 507 513 520-521 528-529 549 557}}
+  {output 690 access_way_word_fill {2 5 33 37 39 106 147 155 157 181 183 218 225 291 321 330 439 504 508 516-517 526 553 564}}
+  {output 695 access_way_word_fill {3-4 15 19 23 30-32 34 38 42 51 57-59 75 77 83 85 90 92 109-113 117 119 129 145 149 161 173 179 185-186 193 195 202 221 227-228 230 232 242 251 265-267 270 275 278-279 294 301 320 322 331 364-367 371 374 383 395 446-447 452 455 458 463 465 469 477-478 486 490 494 509 512 522-523 535-536 543 555-556 559-560 562 565}}
+  {output 700 access_way_word_fill {0 7 9 17 27 40 43 60 88 91 122 125 132 151 156 160 165 167 170 177 180 182 187 191 197 201 203-204 216 220 223 233-234 255 259 264 271 292-293 295 297 302 316 328 333-334 341 343 348 361-363 379 382 386-387 401 405 413 420 435 441-442 454 467 475 482 510 515 518 525 533 537 545 548 551-552 566}}
+  {output 705 access_way_word_fill {12 20 79 96 100 103 115 162 188 273 277 296 304 306 310 313 325 391 400 434 438 440 451 472 505 527 554 558}}
+  {output 710 access_way_word_fill {1 6 8 10-11 13-14 21-22 24-25 28-29 35-36 44-48 50 52-56 61-63 72-73 78 80-82 86-87 89 93-95 97-99 101-102 104 108 114 116 118 120 123-124 126-128 130-131 133-135 146 148 152-154 158-159 163-164 166 168-169 172 174 176 178 184 189-190 194 196 198 206-207 217 222 224 226 229 231 235-237 239-241 244-250 252-254 256 258 260-263 268-269 272 274 289-290 298 300 303 307-309 315 317-319 323-324 326-327 332 335 338-340 342 345-347 349-351 368-370 372-373 375-377 380 384-385 388-390 392-394 396-399 402-404 406-412 414-418 421-423 432-433 445 453 459-462 464 466 468 470 474 480 484 488-489 491 493 495 514 519 530-532 534 538-540 542 544 546-547 550 561 563 567}}
+  {output 715 access_way_word_fill {16 199-200 205 238 311 336-337 344 476 541}}
   {output 1015 access_way_word_held {0-575}}
-  {output 1010 data_ingress_wdb_read_p4 {0-4}}
-  {output 1565 data_ingress_wdb_read_p4 {5}}
-  {output 1110 data_mshr_fill_ready {}}
-  {output 1580 data_pipe_stall_req {}}
-  {input 370 mshr_data_fill {522}}
-  {input 375 mshr_data_fill {520-521 523}}
-  {input 430 mshr_data_fill {532}}
-  {input 665 mshr_data_fill {40 64 139 152 160 447-448}}
-  {input 670 mshr_data_fill {31 82 88 93 95-97 99 103-104 108 111 114 126 142 153 158 161 165 176 182 202 216-217 222-225 231 256 261 279 285 289 314 316-320 368 376 409 415-418 420 422-423 426 428 431 445-446}}
-  {input 675 mshr_data_fill {8 18 21 25 28-29 33 35-36 38-39 43-44 46-47 51-52 56-60 62 66 70 75 83 85-87 90-91 98 100 102 106 110 112 116-117 119-120 122 127-128 131 135 146 148-151 156-157 159 166-168 179-181 184 192-193 200 206 209 213-214 218-219 221 226 228-229 234 236 238-239 242 244-248 252 257 259 262-263 265 267 271 274 276-278 290 293-294 296 298 300-304 307-310 312 321 325-328 333-334 340 345 353 355 360 363 365-367 375 380 382 384 387 389-391 394 402 405 407-408 412 424 434 437-439 453-455 459 462 464 466 469 471 473 476-479 483 490-492 495-496 499 502-504 508 510 515 517-519}}
-  {input 680 mshr_data_fill {10 20 24 30 37 42 48 50 74 92 129 133 140 145 162 175 186-187 190-191 194 198 208 215 227 230 241 243 258 264 272-273 286-287 291 295 299 406 430 472 481 486 494 509 513}}
-  {input 690 mshr_data_fill {11 138 507}}
-  {input 695 mshr_data_fill {23 27 45 53 63 69 71 78 80 89 124 136-137 164 171-172 174 183 188 210 250 281 306 315 331 336-338 343 351-352 358-359 383 395 401 414 419 421 440-442 444 461}}
-  {input 700 mshr_data_fill {12-14 16-17 19 22 34 54 67 76 81 84 94 107 109 113 115 118 121 123 130 134 144 154-155 178 195 197 199 201 203 205 207 211-212 220 233 251 255 260 270 275 280 283-284 292 297 305 311 313 324 341 344 347-349 357 369 371 379 381 385 388 393 397-399 403-404 411 427 432 436 451-452 457 465 468 470 480 482 488-489 501 506 511-512 516}}
-  {input 705 mshr_data_fill {26 65 101 170 266 288 361 364 373 449-450 458 467 475 484 487 514}}
-  {input 715 mshr_data_fill {32 72 173 189 329-330 350 429 505}}
-  {input 720 mshr_data_fill {41 61 68 77 105 125 132 141 143 147 177 185 196 232 237 240 268 282 339 342 400 413 425 433 443 456 498 500}}
-  {input 725 mshr_data_fill {49 55 73 79 163 204 253-254 322-323 332 354 356 372 374 377-378 386 396}}
-  {input 730 mshr_data_fill {1-2 5-6 370 410 435 460 463}}
-  {input 735 mshr_data_fill {3-4}}
-  {input 740 mshr_data_fill {9 15 485 493}}
-  {input 745 mshr_data_fill {169 235 249 335 346 392 497}}
-  {input 750 mshr_data_fill {269 474}}
-  {input 755 mshr_data_fill {7}}
-  {input 770 mshr_data_fill {362}}
-  {input 775 mshr_data_fill {0}}
-  {input 875 mshr_data_fill {524-529 531}}
-  {input 895 mshr_data_fill {530}}
+  {output 1005 data_ingress_wdb_read_p4 {0-3}}
+  {output 1010 data_ingress_wdb_read_p4 {4}}
+  {output 1545 data_ingress_wdb_read_p4 {5}}
+  {output 1070 data_mshr_fill_ready {}}
+  {output 1670 data_pipe_stall_req {}}
+  {input 385 mshr_data_fill {520}}
+  {input 400 mshr_data_fill {521-522}}
+  {input 410 mshr_data_fill {523}}
+  {input 445 mshr_data_fill {532}}
+  {input 665 mshr_data_fill {191-192 256 287 320}}
+  {input 670 mshr_data_fill {18 24 32-33 58 89 127 161 176 182 188 197 221-222 225 230 236 238 240 244 285 302-303 308 311-316 318 327 336 338 344-345 357 360 370 374 376 380 382-384 413 436 440 448 490-494}}
+  {input 675 mshr_data_fill {9 14 16 19 21 29-30 36-37 43-44 52-56 60-64 69-73 78 80-82 86-87 93-95 97 101-102 104 108 116 118 120 123-124 126 128 131 133-135 138 140 144-146 150-151 156 158 160 164 168 170 181 186 190 198-199 206 208 210 213 215 219-220 223-224 228-229 231-234 237 242 245-247 252-253 258 274 279 283-284 291 295 299-300 321 323 325-326 337 340-341 343 348 352-353 356 358 362 364-367 371-372 375 377-379 386 389-393 405 419-420 422 424 426 428 430 434 444 449 451 453 455 466 471 482-484 486 496 498-499 502 515 519}}
+  {input 680 mshr_data_fill {20 22 28 79 96 98-100 103 114-115 130 154-155 166 180 201 257 261 265-266 276 280 282 286 289 293-294 301 322 359 361 368 385 394 398 400 411 421 432 457 479 506 510 513}}
+  {input 690 mshr_data_fill {157 272 319 500}}
+  {input 695 mshr_data_fill {17 25 48 88 125 143 152 159 172 174 179 183 189 193 195 217-218 239 243 248 255 292 304 309-310 317 329 331 350 354 373 402 427 442 462 477 489 503}}
+  {input 700 mshr_data_fill {8 11-12 15 23 27 31 35 39-40 42 46 50-51 59 67-68 75 77 85 91 111-112 117 119 122 132 137 141 148 153 162 169 171 178 187 196 200 204-205 207 212 214 216 226 235 249-251 254 259 262-263 268-271 273 277-278 296 298 307 324 330 332-335 339 347 351 355 363 369 381 388 395 401 406-407 412 414-415 418 423 425 429 435 437-438 446 450 454 464 467 470 475 485 487-488 495 497 504 507-508 511-512 514 517-518}}
+  {input 705 mshr_data_fill {38 65-66 83 90 92 109-110 113 129 165 177 185 194 211 342 461 474}}
+  {input 710 mshr_data_fill {149}}
+  {input 715 mshr_data_fill {47 173 175 209 460 469}}
+  {input 720 mshr_data_fill {10 13 26 41 45 76 106-107 139 147 167 184 202-203 227 267 288 290 297 306 396-397 399 417 431 452 456 459 465 468 472-473 478 481 501 505 509 516}}
+  {input 725 mshr_data_fill {34 49 84 142 241 260 328 349 387 404 433 439 443 445 447 480}}
+  {input 730 mshr_data_fill {3 74}}
+  {input 735 mshr_data_fill {2 4-5}}
+  {input 740 mshr_data_fill {105 281}}
+  {input 745 mshr_data_fill {6 57 163 275 346 408-409 441 476}}
+  {input 750 mshr_data_fill {7 264 463}}
+  {input 755 mshr_data_fill {0}}
+  {input 765 mshr_data_fill {1 121}}
+  {input 770 mshr_data_fill {403 410 416 458}}
+  {input 795 mshr_data_fill {305}}
+  {input 815 mshr_data_fill {136}}
+  {input 880 mshr_data_fill {524-531}}
   {input 1030 pipe_data_cmd_p3 {26-30}}
   {input 1035 pipe_data_cmd_p3 {1-12}}
-  {input 1065 pipe_data_cmd_p3 {86}}
-  {input 1085 pipe_data_cmd_p3 {0 84}}
-  {input 1090 pipe_data_cmd_p3 {79}}
-  {input 1095 pipe_data_cmd_p3 {80-83 85}}
-  {input 1130 pipe_data_cmd_p3 {24}}
-  {input 1180 pipe_data_cmd_p3 {13}}
-  {input 1210 pipe_data_cmd_p3 {15}}
-  {input 1345 pipe_data_cmd_p3 {17}}
-  {input 1350 pipe_data_cmd_p3 {18-20}}
+  {input 1060 pipe_data_cmd_p3 {86}}
+  {input 1090 pipe_data_cmd_p3 {79-81 83 85}}
+  {input 1095 pipe_data_cmd_p3 {82 84}}
+  {input 1110 pipe_data_cmd_p3 {0}}
+  {input 1145 pipe_data_cmd_p3 {24}}
+  {input 1200 pipe_data_cmd_p3 {13}}
+  {input 1250 pipe_data_cmd_p3 {15}}
+  {input 1340 pipe_data_cmd_p3 {18}}
+  {input 1350 pipe_data_cmd_p3 {19}}
+  {input 1355 pipe_data_cmd_p3 {20}}
+  {input 1360 pipe_data_cmd_p3 {17}}
   {input 1365 pipe_data_cmd_p3 {16}}
-  {input 1515 pipe_data_cmd_p3 {32}}
-  {input 1530 pipe_data_cmd_p3 {21}}
-  {input 1540 pipe_data_cmd_p3 {77}}
-  {input 1545 pipe_data_cmd_p3 {14 22-23 87}}
-  {input 1550 pipe_data_cmd_p3 {78}}
-  {input 1555 pipe_data_cmd_p3 {25 31}}
-  {input 1570 pipe_data_cmd_p3 {75-76}}
-  {input 1610 pipe_data_cmd_p3 {47-48}}
-  {input 1615 pipe_data_cmd_p3 {41-45}}
-  {input 1620 pipe_data_cmd_p3 {46}}
-  {input 1625 pipe_data_cmd_p3 {39-40}}
-  {input 1630 pipe_data_cmd_p3 {33-37}}
-  {input 1635 pipe_data_cmd_p3 {38 49-74}}
-  {input 995 pipe_stall {}}
+  {input 1505 pipe_data_cmd_p3 {14}}
+  {input 1520 pipe_data_cmd_p3 {21}}
+  {input 1525 pipe_data_cmd_p3 {23}}
+  {input 1530 pipe_data_cmd_p3 {25 87}}
+  {input 1535 pipe_data_cmd_p3 {31-32}}
+  {input 1550 pipe_data_cmd_p3 {77}}
+  {input 1555 pipe_data_cmd_p3 {78}}
+  {input 1560 pipe_data_cmd_p3 {22}}
+  {input 1600 pipe_data_cmd_p3 {76}}
+  {input 1610 pipe_data_cmd_p3 {75}}
+  {input 1650 pipe_data_cmd_p3 {41-48}}
+  {input 1665 pipe_data_cmd_p3 {33-40}}
+  {input 1670 pipe_data_cmd_p3 {49-74}}
+  {input 975 pipe_stall {}}
   {input 1015 read_access_stage_p6 {12}}
   {input 1020 read_access_stage_p6 {0-11}}
   {input 950 write_access_word_p7 {0-575}}
@@ -3018,134 +2998,109 @@ dict set part_port_budgets sfl_data_read {
   {input 1030 access_read_cmd_p4 {31}}
   {input 1045 access_read_cmd_p4 {79-86}}
   {input 1070 access_read_cmd_p4 {75-76}}
-  {output 935 data_err_event {86}}
-  {output 955 data_err_event {0 11-12 85 87}}
-  {output 960 data_err_event {28-39 43-84}}
-  {output 965 data_err_event {1-4 8-10 13-15}}
+  {output 940 data_err_event {86}}
+  {output 955 data_err_event {3}}
+  {output 960 data_err_event {0 2 9 11-13 15 28-39 43-85 87}}
+  {output 965 data_err_event {1 4 8 10 14}}
+  {output 1015 data_err_event {89}}
   {output 1020 data_err_event {5-7 16-27 40-42 88}}
-  {output 1050 data_err_event {89}}
-  {output 1135 data_ingress_wdb_free_p5 {0-4}}
-  {output 1140 data_ingress_wdb_free_p5 {5}}
-  {output 290 data_rsp_push_p5 {10 24 39 70}}
-  {output 305 data_rsp_push_p5 {11}}
-  {output 310 data_rsp_push_p5 {25 56}}
-  {output 315 data_rsp_push_p5 {40 54-55 68 71}}
-  {output 320 data_rsp_push_p5 {22 37 53}}
-  {output 325 data_rsp_push_p5 {62-63}}
-  {output 330 data_rsp_push_p5 {15-16 18 23 27 30-33 38 42 45-48 58 64 69}}
-  {output 335 data_rsp_push_p5 {9 12 17 61}}
-  {output 340 data_rsp_push_p5 {19 34 65}}
-  {output 345 data_rsp_push_p5 {84 86}}
-  {output 350 data_rsp_push_p5 {8 13 21 29 35-36 43-44 59-60 66-67}}
-  {output 355 data_rsp_push_p5 {14 20 28 98 184 199 312}}
-  {output 360 data_rsp_push_p5 {73 99 102-103 136 139 143 145 149 153-155 160 164 168-169 171-173 175 190-191 272-273 284-285 287 297-298 300 302-303 313 318-319}}
-  {output 365 data_rsp_push_p5 {1 144 147-148 150 174 189 268-269 281 286 288 299 301 314 317}}
-  {output 370 data_rsp_push_p5 {41 76 85 92 97 100 107 140 156-157 170 180 183 188 192 276 279-280 289 292-295}}
-  {output 375 data_rsp_push_p5 {26 50-52 77 82 91 105-106 112 121-123 128 137-138 151-152 166-167 177-179 181-182 267 271 296 304 306-307 310-311 320 327}}
-  {output 380 data_rsp_push_p5 {72 163 165 176 305 308-309}}
-  {output 385 data_rsp_push_p5 {57 80-81 95-96 110-111 113 116 126-127 162}}
-  {output 390 data_rsp_push_p5 {49 74 83 87-88 101 114-115 117-119 158-159 270 282-283 315-316 333-334 347-348 359 363 390}}
-  {output 395 data_rsp_push_p5 {141-142 146 161 185-187 195-197 241 332 336 338 342-344 346 351-353 357 361 364 366 368 379 382 469 500}}
-  {output 400 data_rsp_push_p5 {4 193-194 198 243 256 264-266 274-275 278 330 358 388 391 456 461-462 475-477 484 490-492 506 508}}
-  {output 405 data_rsp_push_p5 {75 78-79 89-90 93-94 104 108-109 120 124-125 135 209 224 239 242 246-247 277 290-291 322-324 326 367 384 466-468 481-483 496 498 512}}
-  {output 410 data_rsp_push_p5 {0 202 216 218 233 255 321 325 397 410-411 413 425-426 441 443-444 499}}
-  {output 415 data_rsp_push_p5 {130-131 133 207-208 221 223 230-231 238 252 393-394 396 406 408-409 421 423 438 452 454 457 478 493 497}}
-  {output 420 data_rsp_push_p5 {129 132 134 201 206 210-211 215 222 226-227 236 249 254 329 331 340-341 345 349 355-356 360 362 369-370 373 376-378 380 386-387 389 401-402 415-416 429-432 437 446-447 459 463 488 509}}
-  {output 425 data_rsp_push_p5 {203 212 214 225 232 237 240 253 339 354 385 400 405 420 428 439 470-471 473 486 501-503}}
-  {output 430 data_rsp_push_p5 {200 213 228-229 244-245 337 365 383 392 398 404 450-451 458 460 472 474 485 487 489 504-505 507}}
-  {output 435 data_rsp_push_p5 {2 328 335 371-372 374-375 418-419 442 449 464-465 494 510-511}}
-  {output 440 data_rsp_push_p5 {3 217 219 248 263 350 381 412 424 427 440 479-480 495}}
-  {output 445 data_rsp_push_p5 {7 204-205 234 250 395 403 407 422 434-436 453 455}}
-  {output 450 data_rsp_push_p5 {220 235 251 260}}
-  {output 455 data_rsp_push_p5 {257 261 399 414 417 445 448 516-517 519}}
-  {output 460 data_rsp_push_p5 {259 433 513 518}}
-  {output 465 data_rsp_push_p5 {5 514-515}}
-  {output 475 data_rsp_push_p5 {6}}
-  {output 480 data_rsp_push_p5 {262}}
-  {output 485 data_rsp_push_p5 {258}}
-  {output 870 data_rsp_push_p5 {533}}
-  {output 950 data_rsp_push_p5 {520-532}}
-  {output 1040 data_rsp_push_valid_p5 {}}
-  {output 240 data_wbb_data_p5 {74 103}}
-  {output 245 data_wbb_data_p5 {88 134}}
-  {output 250 data_wbb_data_p5 {89}}
-  {output 255 data_wbb_data_p5 {75 86 104 118 120 135}}
-  {output 265 data_wbb_data_p5 {73 80 82 94 101-102 106 112 117 119 128 132}}
-  {output 270 data_wbb_data_p5 {79 81 87 91 95-97 109 111 122 126-127 129 133}}
-  {output 275 data_wbb_data_p5 {76 110 125}}
-  {output 280 data_wbb_data_p5 {83-84 98 100 130 148 150}}
-  {output 285 data_wbb_data_p5 {72 77 85 93 99 107-108 123-124 131 137 163 236 348 377}}
-  {output 290 data_wbb_data_p5 {1 78 92 162 166-167 203 207 209 213 217 224 228 232 237 239 248 254-255 263 349 361-362 364 376}}
-  {output 295 data_wbb_data_p5 {105 115 136 141 186-187 200 208 211-212 218-219 233 235 238 241 245-247 253 332-333 336-337 345 350-352 363 365-368 378 381-383}}
-  {output 300 data_wbb_data_p5 {90 121 140 144 146 149 155-156 161 164 169-171 176 180 185 191-192 202 204 214-216 220-221 226 229 231 234 242-244 252 256 331 340 343-344 353 356-360 370-371 374-375 384 391}}
-  {output 305 data_wbb_data_p5 {113-114 116 174 190 201 227 230 240 259 335 369 372-373 397-398 411 428 454}}
-  {output 310 data_wbb_data_p5 {4 145 159-160 175 177-179 181-183 334 346-347 379-380 396 400 412 548}}
-  {output 315 data_wbb_data_p5 {138 147 151-152 165 205-206 210 222-223 225 249-251 260-261 305-306 310-311 402 406-408 410 415-417 421 423 425 427 430 432 443 446 520 533 540 564}}
-  {output 320 data_wbb_data_p5 {139 142-143 153-154 157-158 168 172-173 184 188-189 199 257-258 262 294-295 307 320 328-330 338-339 341-342 354-355 394 422 431 448 452 455 460 525-526 531-532 539 541 546-547 554-556 562 570 572}}
-  {output 325 data_wbb_data_p5 {0 265-266 273 279-280 282 288 290 297 303 319 385-390 461 464-465 473-475 477 489-490 505 507-508 516 530 545 560 563 576}}
-  {output 330 data_wbb_data_p5 {193-198 270-272 275 285 287 291 293 300 302 316 457-458 470 472 485 487 501-502 518 521 523 527 542 552 557 561 565 573}}
-  {output 335 data_wbb_data_p5 {267 274 276 278 286 289 296 304 313 317-318 393 395 403-405 409 413 418-420 424 426 433-435 437 439-442 444 449-451 453 466 469 479-480 484 493-496 510-511 534-535 537 550 566-567}}
-  {output 340 data_wbb_data_p5 {3 264 277 281 292 301 308-309 312 327 392 401 414 429 436 445 447 456 459 462 468 482-483 492 503 506 513-515 519 522 524 536 538 549 551 553 558 568-569 571}}
-  {output 345 data_wbb_data_p5 {2 283 399 438 476 504 528-529 543-544 559 574-575}}
-  {output 350 data_wbb_data_p5 {7 268-269 298 314 463 467 471 478 486 488 491 497-500 517}}
-  {output 355 data_wbb_data_p5 {5 284 299 315 321 324-325 481 512 580-581 583}}
-  {output 360 data_wbb_data_p5 {6 323 509 577-579 582}}
-  {output 370 data_wbb_data_p5 {326}}
-  {output 375 data_wbb_data_p5 {322}}
+  {output 1050 data_ingress_wdb_free_p5 {5}}
+  {output 1095 data_ingress_wdb_free_p5 {0-1 4}}
+  {output 1100 data_ingress_wdb_free_p5 {2-3}}
+  {output 475 data_rsp_push_p5 {73-74 82 85 87-88 97 100 112 128}}
+  {output 480 data_rsp_push_p5 {90 102-103 105 121 135}}
+  {output 485 data_rsp_push_p5 {75 89 104 120}}
+  {output 490 data_rsp_push_p5 {83-84 98-99 114-116 118-119 207-209 222-224 237-239 255}}
+  {output 495 data_rsp_push_p5 {86 101 117 150-152 166-167 177 410-413 425-428 442-443}}
+  {output 500 data_rsp_push_p5 {23 27 38 42 72 113 456 459 462-463 469-470 473 477-478 484-485 488 492-493 497 505 508-509}}
+  {output 505 data_rsp_push_p5 {76-81 91-96 106-111 122-127 140-146 155-161 164 170-176 185-192 203 210 217 225 232 240 248 256 263 474 489}}
+  {output 510 data_rsp_push_p5 {19-22 24 26 28-29 136 149 154 162-163 165 169 178-183 212-216 226-231 242-247 330 342-344 357-359 373-375}}
+  {output 515 data_rsp_push_p5 {30-37 39 41 43-48 50-53 55 57 59-64 333-334 339-341 346-349 354-356 361-364 369-372 395 409 424 440 455}}
+  {output 520 data_rsp_push_p5 {219-221 234-236 253-254 301 303 306-309 311 317 319-320 335 338 350-353 365-368 392-394 401-408 414-423 429-439}}
+  {output 525 data_rsp_push_p5 {11 25 40 49 56 71 137-138 147-148 285 287 396-398 441 444}}
+  {output 530 data_rsp_push_p5 {54 58 199 204-206 249-252 275-278 280 286 288-289 457-458 460-461 466-468 471-472 475-476 481-483 486-487 490-491 494-496 500 504 506-507 512}}
+  {output 535 data_rsp_push_p5 {139 153 168 184 241 267-270 272 298-300 305 314-316 501}}
+  {output 540 data_rsp_push_p5 {9 12 129-134 200-202 211 218 264 266 271 273-274 294 296-297 302 310 312-313 318 329 331 345 360 376 388-391 513-519}}
+  {output 545 data_rsp_push_p5 {8 10 13-18 233 282-284 328 332 377-380 385-387}}
+  {output 550 data_rsp_push_p5 {290-293 295 304 336-337 381-384 399-400 445-448}}
+  {output 555 data_rsp_push_p5 {279 281}}
+  {output 560 data_rsp_push_p5 {6 453 464-465 479-480 498-499 502-503 510-511}}
+  {output 565 data_rsp_push_p5 {324-325 327 449 451}}
+  {output 570 data_rsp_push_p5 {1 65-70 257-262 265 321-323 326 450}}
+  {output 575 data_rsp_push_p5 {193-198 452 454}}
+  {output 580 data_rsp_push_p5 {4-5}}
+  {output 585 data_rsp_push_p5 {2 7}}
+  {output 590 data_rsp_push_p5 {3}}
+  {output 600 data_rsp_push_p5 {0}}
+  {output 900 data_rsp_push_p5 {533}}
+  {output 955 data_rsp_push_p5 {520-532}}
+  {output 980 data_rsp_push_valid_p5 {}}
+  {output 365 data_wbb_data_p5 {137 149 151-152}}
+  {output 370 data_wbb_data_p5 {138 146 154 161 164 169 176 185 192}}
+  {output 375 data_wbb_data_p5 {139 153 166-168 184 199}}
+  {output 380 data_wbb_data_p5 {147-148 162-163 178-183 271-273 286-288 301-303 319 474-477 489-492 506-507}}
+  {output 385 data_wbb_data_p5 {87 91 102 106 136 150 165 177 214-216 230-231 241 520 523 526-527 533-534 537-538 541-542 548-549 552-553 556-557 561 569 572-573}}
+  {output 390 data_wbb_data_p5 {83-86 88 90 92-93 140-145 155-160 170-175 186-191 200 204-210 213 218-225 228 233-240 249-256 267 274 281 289 295-296 304 306-312 320 327 394 406-408 421-423 437-439}}
+  {output 395 data_wbb_data_p5 {94-101 103 105 107-112 114-117 119 121 123-128 226-227 229 242-247 276-280 290-294 397-398 403-405 410-413 418-420 425-428 433-436 459 473 488 504 519}}
+  {output 400 data_wbb_data_p5 {113 201-202 211-212 283-285 298-300 317-318 349 351 365 367 370-373 375 381 383-384 399 402 414-417 429-432 456-458 460-462 465-472 478-487 493-503 505 508}}
+  {output 405 data_wbb_data_p5 {75 89 104 118 120 122 135 263 268-270 313-316 339-342 344 350 352-353 521-522 524-525 530-532 535-536 539-540 545-547 550-551 554-555 558-560 564 568 570-571 576}}
+  {output 410 data_wbb_data_p5 {203 217 232 248 264-266 275 282 305 331-334 336 362-364 369 374 376 378-380 393 395 409 424 440 452-455 565}}
+  {output 415 data_wbb_data_p5 {72-74 76-82 193-198 328 330 335 337-338 346-348 358 360-361 366 377 382 392 396 441-444 449-451 577-583}}
+  {output 420 data_wbb_data_p5 {297 343 345 354-357 359 368 400-401 445-448 463-464 509-512}}
+  {output 425 data_wbb_data_p5 {6 388 513 517 528-529 543-544 562-563 566-567 574-575}}
+  {output 430 data_wbb_data_p5 {5 321-326 329 389-391 514-515}}
+  {output 435 data_wbb_data_p5 {1 7 129-134 257-262 385-387 516 518}}
+  {output 440 data_wbb_data_p5 {3-4}}
+  {output 445 data_wbb_data_p5 {0 2}}
   {output 615 data_wbb_data_p5 {8-71}}
-  {output 950 data_wbb_data_p5 {584-588}}
-  {output 1045 data_wbb_data_p5 {589}}
-  {input 485 group_read_word_p5 {240 816 1392 1968}}
-  {input 490 group_read_word_p5 {83 450 454 659 1026 1030 1235 1602 1606 1811 2178 2182}}
-  {input 495 group_read_word_p5 {234 239 471 810 815 1047 1386 1623 1962 1967 2199}}
-  {input 500 group_read_word_p5 {241 817 1391 1393 1969}}
-  {input 505 group_read_word_p5 {95 455 481 671 848 1031 1057 1247 1424 1607 1617 1633 1823 2000 2183 2193 2209}}
-  {input 510 group_read_word_p5 {96-97 236-237 272 451 458-460 466-467 470 501 670 672-673 808 812-814 1027 1034-1036 1042-1043 1046 1077 1245-1246 1248-1249 1388-1390 1603 1610-1612 1618-1619 1622 1653 1821 1824-1825 1964-1966 2179 2186-2188 2194-2195 2198 2229}}
-  {input 515 group_read_word_p5 {123 128 232 238 251 284 448-449 452-453 456-457 699 704 827 831 860 1024-1025 1028-1029 1032-1033 1275 1280 1384 1402-1403 1407 1436 1600-1601 1604-1605 1608-1609 1851 1856 1960 1978-1979 1983 2012 2176-2177 2180-2181 2184-2185}}
-  {input 520 group_read_word_p5 {77 91-92 140 219 230 242 255 436-437 468-469 472 653 667-669 716 795 806 818 854 1012-1013 1044-1045 1048 1229 1243-1244 1292 1371 1394 1430 1588-1589 1805 1819-1820 1868 1947 1970 2006 2164-2165 2213 2227}}
-  {input 525 group_read_word_p5 {90 93-94 125-126 129 133 135 217 220 225 263-264 266 269 271 278 439 441 446 465 482 484-485 487 499 502 666 701-702 709 711 793 796 801 839-840 842 845 847 1015 1017 1022 1041 1058 1060-1061 1063 1075 1078 1242 1286 1369 1416 1418 1421 1423 1426 1591 1613 1634 1636-1637 1639-1640 1651 1654 1818 1822 1857 1862 1945 1991-1992 1994 1997 1999 2002 2167 2189 2210 2212 2215-2216 2230}}
-  {input 530 group_read_word_p5 {75 84-87 249-250 252 258-259 270 440 445 462-464 492-495 498 651 660-663 678 821 825-826 828 834-835 846 861 1016 1021 1038-1040 1068-1071 1074 1236-1239 1252-1254 1284 1370 1401 1404 1415 1437 1592 1595-1596 1599 1614-1616 1643-1647 1650 1812-1815 1828-1829 1849 1860 1946 1977 1980-1981 2013 2168 2171-2172 2175 2190-2192 2219-2223 2226}}
-  {input 535 group_read_word_p5 {76 98 107 112 121 124 130 175 245 253 274 277 279 282 285-286 442 473 491 652 674 679 683 688 697 700 706 751 829 850 853 855 858 862 1018 1049 1054 1056 1059 1067 1255 1259 1264 1273 1276 1327 1383 1397 1405 1422 1438 1625 1630 1635 1638 1804 1835 1840 1852 1903 1959 1973 1998 2005 2014 2197 2200-2202 2206-2207 2211 2214}}
-  {input 540 group_read_word_p5 {79 106 109 159 188 190 196-197 221 228 260-261 265 268 276 281 283 474-480 483 486 560 655 682 685 735 764 766 772-775 794 797 804 824 836-838 841 844 852 857 859 1037 1050-1053 1055 1062 1064 1136 1228 1231 1258 1261 1277-1278 1311 1372-1373 1377 1380 1382 1400 1406 1410-1414 1417 1420 1429 1433 1435 1551 1620-1621 1624 1626-1629 1631 1807 1834 1837 1853-1854 1861 1863 1887 1948-1949 1953 1956 1958 1976 1982 1985-1990 1993 1996 2009 2011 2127 2196 2203-2205}}
-  {input 545 group_read_word_p5 {101 110 122 134 136 141 143 154 169 185 187 189 198-199 202-203 205 218 223 233 243-244 246-248 257 262 287 433 461 488 656 658 677 686 698 705 710 712 717 719 730 745 761 763 765 778-779 781 799 809 819-820 822-823 833 863 1009 1232 1234 1269 1271 1274 1281 1285 1287 1317 1353 1375 1385 1395-1396 1398-1399 1409 1439 1585 1593 1598 1642 1830-1831 1845 1847 1850 1893 1904 1929 1951 1961 1971-1972 1974-1975 2015 2161 2169 2174 2218}}
-  {input 550 group_read_word_p5 {78 100 102-103 127 132 142 152 164 166 168 171-172 178-179 181-182 192 208 231 395 397-398 411 432 443-444 447 497 503 654 676 703 708 718 728 740 742 744 747-748 754-755 757-758 768 784 803 807 830 971 973-974 987 1008 1019-1020 1023 1073 1079 1227 1260 1279 1291 1304 1315 1328 1344 1356 1363 1427 1434 1597 1632 1803 1826 1836 1855 1867 1880 1891 1920 1932 1939 2003 2010 2170 2173 2208}}
-  {input 555 group_read_word_p5 {99 111 131 148 170 173 207 213-214 222 224 226-227 254 267 273 280 298 338 409 413-414 422 489 496 665 675 687 707 724 746 749 783 789-790 798 800 802 843 849 856 874 914 985 989-990 998 1065 1072 1241 1250 1282 1302 1325 1350-1351 1368 1376 1378-1379 1419 1425 1431-1432 1452 1567 1570 1586 1594 1808 1858 1878 1901 1926-1927 1944 1952 1954-1955 1995 2001 2007-2008 2028 2143 2146 2162}}
-  {input 560 group_read_word_p5 {80 82 88 104 113 145 176 180 184 191 194 200 399 419-420 430 435 490 527 548 552 554 559 649 689 715 721 752 756 760 767 770 776 832 975 995-996 1006 1011 1066 1103 1124 1128 1130 1135 1225-1226 1257 1288 1293 1297 1336 1339-1342 1348-1349 1352 1357 1408 1428 1708 1710 1712 1802 1810 1816 1832-1833 1864 1869 1873 1912 1915-1918 1924-1925 1928 1933 1984 2004 2284 2286 2288}}
-  {input 565 group_read_word_p5 {32 108 117 119 138-139 165 174 193 201 235 256 275 293-294 324 327 331-332 373 383 393-394 410 438 517 524 529 532 535 538-539 543 549 608 648 657 684 693 695 714 741 750 753 769 777 792 811 851 869-870 900 903 907-908 949 959 969-970 986 1010 1014 1093 1100 1105 1108 1111 1114-1115 1119 1125 1184 1224 1233 1262 1295 1306 1316 1321 1337 1354-1355 1387 1546 1548 1556 1558-1559 1562 1568 1666 1685-1686 1688 1693 1696 1698 1702 1707 1709 1725 1760 1838-1839 1870-1871 1876 1882 1892 1894 1897 1906 1913 1930-1931 1963 2122 2124 2132 2134-2135 2138-2139 2144 2242 2261-2262 2264 2269 2272 2274 2278 2283 2285 2301}}
-  {input 570 group_read_word_p5 {120 147 150-151 158 163 167 177 204 210-211 216 304 308 310-311 313 319 326 339 354 357 372 382 389 391 403 415 417 425 428-429 434 500 510 516 519 523 528 530 561 567 696 723 726-727 734 739 743 780 786-787 880 884 886-887 889 895 902 915 930 933 948 950 958 965 967 979 991 993 1001 1004-1005 1076 1086 1092 1095 1099 1104 1106 1137 1143 1230 1263 1294 1300 1303 1310 1314 1318 1320 1323-1324 1330-1331 1333-1334 1360 1362 1381 1453-1454 1457 1466 1468-1469 1475 1477 1532 1539-1540 1547 1549-1550 1560 1563 1565-1566 1569 1574 1584 1587 1649 1655 1660 1663 1689 1705 1714 1717 1806 1875 1879 1886 1890 1896 1898-1900 1907 1909-1910 1936 1938 1941-1942 1957 2029-2030 2033 2042 2044-2045 2051 2053 2108 2115-2116 2123 2125-2126 2136 2141-2142 2145 2150 2160 2163 2225 2231 2236 2239 2265 2279 2281 2290 2293}}
-  {input 575 group_read_word_p5 {20 73 89 105 114-115 137 144 195 209 300 303 312 340 343-344 346 350 371 374 376 378 390 400-402 418 423 504 507 546 564 596 680-681 691 694 713 720 771 785 876 879 888 916 919-920 922 926 947 952 954 966 976-978 994 999 1080 1083 1122 1140 1172 1251 1256 1265 1270 1283 1299 1308 1313 1322 1332 1359 1365-1366 1374 1440 1448 1450-1451 1470 1473 1492 1494 1510 1552 1554 1557 1561 1564 1572 1641 1648 1667 1670 1697 1703-1704 1726 1748 1800-1801 1817 1827 1841-1842 1859 1884 1889 1908 1935 1950 2016 2024 2026-2027 2046 2049 2060 2066 2068 2070 2086 2128 2130 2133 2137 2140 2147-2148 2217 2224 2243 2246 2273 2280 2302}}
-  {input 580 group_read_word_p5 {40 72 74 157 183 299 306 328 337 349 356 359-360 370 377 506 531 536 544 550 556 558 566 570 575 616 650 664 733 759 875 882-883 899 904 913 925 932 935-936 940 946 953 956 982 1082 1107 1109 1112 1120 1126 1132 1134 1146 1149 1151 1192 1240 1290 1305 1312 1329 1343 1346 1441 1444 1459 1461 1474 1483-1484 1490 1522 1529 1545 1571 1582 1679 1684 1700-1701 1706 1711 1723 1768 1809 1866 1881 1888 1902 1905 1919 1922 2017 2020-2021 2035 2037 2050 2059 2088 2098 2105 2121 2158 2166 2255 2258 2260 2276-2277 2282 2287 2294 2299}}
-  {input 585 group_read_word_p5 {17 54 81 155 215 229 302 307 318 323 336 353 364-365 367 375 380 386 388 396 404 406-407 416 514 533-534 541 551 555 557 563 573 593 630 692 731 791 805 878 881 894 912 929 941 943 951 962-964 972 980 983 992 1090 1110 1117 1127 1131 1133 1139 1169 1206 1268 1326 1345 1445-1446 1462 1467 1476 1479 1493 1498 1502 1512 1516 1524-1526 1534-1535 1538 1541 1555 1579 1590 1669 1676 1681-1682 1687 1690-1691 1695 1719 1745 1782 1921 2022 2036 2038 2041 2043 2052 2054-2055 2067 2069 2074 2078 2092 2100-2102 2106 2110-2111 2114 2117-2119 2131 2153 2155 2245 2252 2257 2263 2266-2267 2271 2295}}
-  {input 590 group_read_word_p5 {18-19 21-22 24 57 118 161-162 186 301 305 314 316-317 325 342 368 379 381 385 387 408 508 511 525 537 540 545 547 553 562 565 594-595 597-598 600 633 737-738 762 872 877 890 892-893 897 901 918 934 944 955 957 961 984 1084 1087 1091 1101 1113 1116 1121 1123 1129 1138 1141 1170 1173-1174 1176 1209 1266 1272 1289 1296 1319 1347 1455-1456 1460 1463 1465 1471 1478 1491 1496 1506 1509 1520 1523 1530-1531 1533 1536-1537 1542-1543 1553 1577 1580-1581 1652 1662 1668 1671 1675 1680 1694 1713 1718 1746 1749-1750 1752 1785 1846 1848 1865 1872 1885 1895 1923 2031-2032 2039-2040 2047 2071-2072 2082 2085 2096 2099 2104 2107 2109 2112-2113 2129 2156-2157 2228 2238 2244 2247 2251 2256 2270 2289}}
-  {input 595 group_read_word_p5 {34 38 146 153 156 160 288 295-297 309 321 330 333 335 348 358 392 405 412 512 515 518 521 574 610 614 690 722 729 732 736 864 871 873 885 906 909 911 924 968 981 988 1088 1094 1097 1142 1147 1150 1186 1190 1267 1309 1361 1442 1458 1464 1480 1489 1495 1511 1528 1575 1656 1659 1678 1683 1716 1762 1766 1843 1883 1937 2018 2034 2056 2065 2151 2232 2234-2235 2254 2259 2292 2298}}
-  {input 600 group_read_word_p5 {16 29 35 39 53 149 212 289 292 322 334 355 426 520 522 569 571 592 601 605 611 615 629 725 788 865 868 891 898 910 931 1002-1003 1096 1098 1145 1168 1171 1177 1187 1191 1205 1307 1335 1367 1486 1499 1501 1505 1508 1658 1720 1722 1727 1744 1747 1753 1763 1767 1781 1911 2062 2064 2075 2077 2081 2084 2087 2296 2303}}
-  {input 605 group_read_word_p5 {25 43 46 58 68 70 116 315 341 351 384 427 513 572 619 622 634 644 646 917 927 960 1089 1102 1148 1183 1195 1198 1210 1220 1222 1338 1488 1517 1519 1527 1657 1677 1715 1759 1771 1774 1786 1796 1798 1844 1914 1943 2093 2095 2103 2233 2253 2291}}
-  {input 610 group_read_word_p5 {1 8-9 15 26 64 290 361 369 526 542 577 584 591 602 640 866 937 945 1118 1153 1160 1167 1216 1485 1513 1544 1673 1692 1699 1729 1736-1737 1743 1792 2061 2089 2120 2249 2268 2275}}
-  {input 615 group_read_word_p5 {33 37 55 206 352 607 609 612-613 623 631 782 923 928 1181 1185 1188-1189 1199 1207 1298 1447 1449 1472 1482 1487 1500 1664 1672 1674 1757 1761 1765 1783 1874 2023 2025 2048 2058 2063 2076 2083 2240 2248 2250 2297}}
-  {input 620 group_read_word_p5 {13 27-28 31 41-42 45 47 69 347 505 568 589 603-604 617-618 621 635 645 1081 1144 1179-1180 1193-1194 1197 1221 1301 1364 1481 1507 1578 1583 1665 1721 1755-1756 1769-1770 1773 1775 1797 1877 1940 2057 2079 2154 2159 2241 2300}}
-  {input 625 group_read_word_p5 {2-3 23 44 59 578-579 585 599 620 1154-1155 1161 1175 1503 1515 1573 1724 1730-1731 1751 1764 2091 2149}}
-  {input 630 group_read_word_p5 {5-7 12 14 30 36 49 51-52 67 424 581-583 588 590 606 625 627-628 643 905 1000 1157-1159 1164 1178 1182 1201 1203-1204 1219 1497 1518 1521 1733-1735 1740 1754 1758 1777 1779-1780 1795 2073 2094 2097}}
-  {input 635 group_read_word_p5 {0 11 320 329 509 576 587 896 1085 1163 1211 1358 1504 1739 1787 1934 2080}}
-  {input 640 group_read_word_p5 {10 63 363 431 586 639 939 1007 1162 1165 1196 1738 1741 1772}}
-  {input 645 group_read_word_p5 {48 56 60 66 345 421 624 632 636 642 921 997 1200 1208 1776 1784 1789 2152}}
-  {input 650 group_read_word_p5 {4 50 61-62 65 291 366 580 626 637-638 641 867 942 1156 1166 1202 1213-1214 1217 1514 1576 1732 1742 1778 1790 1793 2090 2237}}
-  {input 655 group_read_word_p5 {1152 1661 1728}}
-  {input 660 group_read_word_p5 {1215 1218 1791 1794}}
-  {input 665 group_read_word_p5 {362 938 1212 1223 1443 1788 1799 2019}}
-  {input 680 group_read_word_p5 {71}}
-  {input 685 group_read_word_p5 {647}}
-  {input 705 ingress_wdb_rdata {8-9 16 24 32 40-43 48 59 64}}
-  {input 710 ingress_wdb_rdata {10-11 65-67}}
-  {input 715 ingress_wdb_rdata {33-34}}
-  {input 720 ingress_wdb_rdata {25 28-29 35}}
-  {input 725 ingress_wdb_rdata {13 15 17 23 26-27 30-31 39 44-47 49 55-56 60 71}}
-  {input 730 ingress_wdb_rdata {12 14 18-22 36-38 50-54 57-58 61-63 68-70}}
-  {input 745 ingress_wdb_rdata {2}}
-  {input 750 ingress_wdb_rdata {4}}
-  {input 755 ingress_wdb_rdata {0-1 5-7 72 75-79 83 85 87-88 90-93 95-99 101 105 107-111 114 116-117 119 122-127 131-134 138-140 142-143 145-147 149 151-162 164-173 175-178 181-185 188-189 192-198 200-201 203-225 227-228 230-235 237-240 242-244 248-258 260-264 266-278 280 282-289 291-292 296-305 307-309 313-326 328-347 349-351 353-367 369-376 378-395 399 401 403-406 408-410 413 415-427 429-431 433-434 436-438 440-444 446-453 455-458 461-462 466-477 479-496 498-515 517-518 521-526 528-539 541-542 545-547 549-558 560-564 566-577 580-583}}
-  {input 760 ingress_wdb_rdata {3}}
-  {input 765 ingress_wdb_rdata {73-74 80-82 84 86 89 94 100 102-104 106 112-113 115 118 120-121 128-130 135-137 141 144 148 150 163 174 179-180 186-187 190-191 199 202 226 229 236 241 245-247 259 265 279 281 290 293-295 306 310-312 327 348 352 368 377 396-398 400 402 407 411-412 414 428 432 435 439 445 454 459-460 463-465 478 497 516 519-520 527 540 543-544 548 559 565 578-579}}
-  {input 995 pipe_stall {}}
+  {output 955 data_wbb_data_p5 {584-588}}
+  {output 990 data_wbb_data_p5 {589}}
+  {input 425 group_read_word_p5 {240 816 1392 1968}}
+  {input 435 group_read_word_p5 {234 810}}
+  {input 440 group_read_word_p5 {83 239 450 454 659 815 1026 1030 1235 1386 1391 1393 1602 1606 1811 1962 1967 1969 2178 2182}}
+  {input 445 group_read_word_p5 {241 471 817 1047 1623 2199}}
+  {input 450 group_read_word_p5 {272 848 1424 2000}}
+  {input 455 group_read_word_p5 {95 232 236-238 251 284 455 481 671 808 812-814 827 860 1031 1057 1247 1384 1388-1390 1403 1607 1617 1633 1823 1960 1964-1966 1979 2012 2183 2193 2209}}
+  {input 460 group_read_word_p5 {96-97 255 451 458-460 466-467 470 501 670 672-673 831 1027 1034-1036 1042-1043 1046 1077 1245-1246 1248-1249 1402 1407 1436 1603 1610-1612 1618-1619 1622 1653 1821 1824-1825 1978 1983 2179 2186-2188 2194-2195 2198 2229}}
+  {input 465 group_read_word_p5 {77 123 128 217 219 230 242 278 448-449 452-453 456-457 653 699 704 793 795 806 818 854 1024-1025 1028-1029 1032-1033 1275 1280 1369 1371 1394 1426 1430 1600-1601 1604-1605 1608-1609 1851 1856 1945 1947 1970 2002 2006 2176-2177 2180-2181 2184-2185}}
+  {input 470 group_read_word_p5 {32 91-93 125-126 140 220 225 250 258-259 263-264 266 269 271 436-437 468-469 472 667-669 701-702 716 796 801 826 834-835 839-840 842 845 847 1012-1013 1044-1045 1048 1229 1243-1244 1292 1415-1416 1418 1421 1423 1588-1589 1760 1805 1819-1820 1868 1946 1991-1992 1994 1997 1999 2164-2165 2213 2227}}
+  {input 475 group_read_word_p5 {90 94 129 133 135 175 245 249 252-253 270 282 285 439 441 446 465 482 484-485 487 499 502 560 608 666 678 709 711 751 821 825 828-829 846 858 861 1015 1017 1022 1041 1058 1060-1061 1063 1075 1078 1136 1184 1242 1254 1286 1327 1370 1383 1401 1404-1405 1422 1437 1591 1613 1634 1636-1637 1639-1640 1651 1654 1818 1822 1857 1862 1903 1959 1973 1977 1980-1981 1998 2013 2167 2189 2210 2212 2215-2216 2230}}
+  {input 480 group_read_word_p5 {75 84-87 121 124 159 188 196 274 277 279 286 298 338 440 445 462-464 492-495 498 651 660-663 679 697 700 735 764 772 850 853 855 862 874 914 1016 1021 1038-1040 1068-1071 1074 1236-1239 1252-1253 1255 1273 1276 1284 1311 1377 1382 1397 1406 1429 1438 1452 1592 1595 1599 1614-1616 1643-1647 1650 1812-1815 1828-1829 1849 1852 1860 1887 1953 1958 1982 2005 2014 2028 2168 2171 2175 2190-2192 2219-2223 2226}}
+  {input 485 group_read_word_p5 {40 76 98 107 112 130 154 190 197-199 203 205 218 221 223 228 247-248 257 260-262 265 268 276 281 283 293-294 327 332 442 473 491 652 674 683 688 706 730 766 773-775 779 781 794 797 799 804 822-824 833 836-838 841 844 852 857 859 869-870 903 907-908 1018 1049 1054 1056 1059 1067 1228 1259 1264 1372-1373 1375 1380 1385 1398-1400 1409-1414 1417 1420 1433 1435 1551 1596 1625 1630 1635 1768 1804 1835 1840 1948-1949 1951 1956 1961 1974-1976 1985-1990 1993 1996 2009 2011 2127 2172 2197 2200-2202 2206-2207 2211 2214}}
+  {input 490 group_read_word_p5 {20 79 106 109 136 141 164 166 169 178-179 185 187 189 202 233 243-244 246 287 304 308 310-311 313 319 324 326 331 339 357 474-480 483 486 596 616 655 677 682 685 712 717 740 742 745 754-755 761 763 765 778 809 819-820 863 880 884 886-887 889 895 900 902 915 933 1037 1050-1053 1055 1062 1064 1172 1192 1231 1258 1261 1277-1278 1281 1304 1317 1328 1353 1395-1396 1439 1453-1454 1457 1466 1469 1475 1477 1620-1621 1624 1626-1629 1631 1638 1748 1807 1834 1837 1853-1854 1861 1863 1880 1893 1904 1929 1971-1972 2015 2029-2030 2033 2042 2045 2051 2053 2196 2203-2205}}
+  {input 495 group_read_word_p5 {24 54 57 101-103 110 122 127 134 143 148 152 168 171-173 181-182 192 208 213-214 224 227 231 254 273 280 303 312 340 343-344 346 350 354 395 397-398 411 433 461 488 548 552 600 630 633 656 658 676 686 698 703 705 710 719 724 728 744 747-749 757-758 768 784 789-790 800 803 807 830 849 856 876 879 888 916 919-920 922 926 930 971 973-974 987 1009 1124 1128 1176 1206 1209 1232 1234 1260 1269 1271 1274 1279 1285 1287 1302 1315 1344 1356 1363 1376 1379 1425 1427 1432 1434 1440 1448 1468 1470 1473 1492 1510 1585 1593 1598 1642 1712 1752 1782 1785 1803 1830-1831 1836 1845 1847 1850 1855 1878 1891 1920 1926-1927 1932 1939 1944 1952 1955 2001 2003 2007-2008 2010 2016 2024 2026 2044 2046 2049 2066 2068 2086 2161 2169 2174 2218 2288}}
+  {input 500 group_read_word_p5 {78 99-100 111 132 142 170 207 222 226 267 299-300 306 328 337 356 359 409 413-414 422 432 443-444 447 497 503 517 527 529 532 535 549 554 559 654 675 687 708 718 746 783 798 802 843 875 882 904 913 932 935 985 989-990 998 1008 1019-1020 1023 1073 1079 1093 1103 1105 1108 1111 1125 1130 1135 1227 1250 1291 1297 1325 1340 1348 1350-1351 1368 1378 1419 1431 1441 1450-1451 1459 1461 1474 1483-1484 1490 1494 1567 1570 1597 1632 1685-1686 1688 1696 1698 1702 1708 1710 1725 1826 1867 1873 1901 1915-1917 1924-1925 1954 1995 2017 2027 2035 2037 2050 2059-2060 2070 2143 2146 2170 2173 2208 2261-2262 2264 2272 2274 2278 2284 2286 2301}}
+  {input 505 group_read_word_p5 {17-19 21-22 104 131 145 174 176 180 184 191 194 200 235 307 323 336 349 399 419-420 430 489 496 510 516 519 524 528 530 538-539 543 561 567 593-595 597-598 665 707 721 750 752 756 760 767 770 776-777 811 851 883 894 899 912 925 929 975 995-996 1006 1065 1072 1086 1092 1095 1100 1104 1106 1114-1115 1119 1137 1143 1169-1170 1173-1174 1241 1282 1306 1321 1336 1339 1341-1342 1349 1352 1355 1357 1428 1444-1446 1467 1479 1493 1586 1594 1660 1663 1666 1693 1707 1709 1714 1717 1745-1746 1749-1750 1808 1832 1858 1882 1897 1912 1918 1928 1931 1933 2004 2020-2022 2043 2052 2055 2069 2074 2078 2162 2236 2239 2242 2269 2279 2283 2285 2290 2293}}
+  {input 510 group_read_word_p5 {25 29 34 38-39 53 55 80 82 88 113 165 177 193 201 204 216 275 301-302 305 314 317-318 325 342 353 373 383 393-394 410 435 490 504 507 523 546 564 601 605 610 614-615 629 631 649 689 715 741 753 769 780 792 877-878 881 890 892-893 901 918 949 959 969-970 986 1011 1066 1080 1083 1099 1122 1140 1177 1186 1190-1191 1205 1207 1225-1226 1257 1288 1293 1300 1314 1316 1318 1320 1330-1331 1333 1337 1354 1381 1387 1455-1456 1460 1462-1463 1465 1471 1476 1478 1491 1498 1502 1509 1546 1548 1556 1558-1559 1562 1568 1667 1670 1689 1697 1703-1705 1726 1753 1762 1766-1767 1781 1783 1802 1810 1816 1833 1864 1869 1876 1890 1892 1894 1896 1900 1906-1907 1909-1910 1913 1930 1957 1963 2031-2032 2036 2038-2039 2041 2047 2054 2067 2072 2082 2085 2122 2124 2132 2134-2135 2138-2139 2144 2243 2246 2265 2273 2280-2281 2302}}
+  {input 515 group_read_word_p5 {35 64 108 117 119 138-139 144 147 150-151 158 163 167 195 210-211 288 295-296 309 316 321 330 333 335 358 372 382 389 391 403 415 417 425 428-429 438 506 531 536 544 550 566 570 575 611 640 648 657 684 693 695 714 720 723 726-727 734 739 743 771 786-787 864 871-872 885 897 906 909 911 934 948 950 958 965 967 979 991 993 1001 1004-1005 1014 1082 1107 1109 1112 1120 1126 1146 1149 1151 1171 1187 1216 1224 1233 1262-1263 1294-1295 1299 1303 1308 1310 1322-1324 1334 1360 1362 1365-1366 1442 1464 1495-1496 1506 1532 1539-1540 1547 1549-1550 1560 1563 1565-1566 1569 1574 1684 1700-1701 1706 1723 1747 1763 1792 1838-1839 1870-1871 1875 1879 1884 1886 1898-1899 1908 1936 1938 1941-1942 1950 2018 2034 2040 2056 2065 2071 2108 2115-2116 2123 2125-2126 2136 2141-2142 2145 2150 2258 2260 2276-2277 2282 2287 2294 2299}}
+  {input 520 group_read_word_p5 {16 43 46 68 70 120 157 183 209 256 289 297 322 348 355 371 374 376 378 390 400-402 418 423 434 500 514 533-534 541 551 555-556 558 563 573 592 619 622 644 646 680 694 696 733 759 785 832 865 868 873 898 924 931 947 952 954 966 976-978 994 999 1010 1076 1090 1110 1117 1127 1131-1134 1139 1168 1198 1210 1220 1222 1230 1251 1256 1270 1305 1313 1332 1343 1346 1359 1374 1408 1458 1480 1489 1499 1501 1505 1508 1511 1552 1554 1557 1561 1564 1572 1584 1587 1649 1655 1669 1679 1681-1682 1687 1711 1719 1744 1771 1774 1786 1796 1798 1806 1827 1881 1888-1889 1919 1922 1935 1984 2075 2077 2081 2084 2087 2128 2130 2133 2137 2140 2147-2148 2160 2163 2225 2231 2245 2255 2257 2263 2271 2295}}
+  {input 525 group_read_word_p5 {1 8 15 58 73 89 105 114-115 137 155 215 292 315 334 341 351 360 370 377 508 511 525 545 547 553 557 562 565 577 584 591 634 650 681 691 713 731 791 891 910 917 927 936 940 946 953 956 982 1084 1087 1101 1121 1123 1129 1138 1141 1153 1160 1167 1181 1183 1188 1195 1265 1283 1312 1326 1329 1345 1486 1488 1522 1529 1545 1571 1582 1641 1648 1662 1668 1671 1675-1676 1680 1690-1691 1695 1713 1718 1729 1736 1743 1757 1759 1800-1801 1817 1841-1842 1859 1902 1905 1921 2062 2064 2088 2098 2105 2121 2158 2217 2224 2238 2244 2247 2251-2252 2256 2266-2267 2289}}
+  {input 530 group_read_word_p5 {3 9 23 26 30 33 37 72 74 162 186 229 364-365 367 375 380 386 388 396 404 406-407 416 515 518 521 537 540 574 579 602 606 609 612-613 618 664 737-738 762 805 941 943 951 962-964 972 980 983 992 1091 1094 1097 1113 1116 1142 1147 1150 1155 1175 1182 1185 1189 1240 1290 1319 1485 1512 1516 1524-1526 1534-1535 1538 1541 1555 1579 1656 1659 1683 1694 1716 1731 1737 1751 1758 1761 1765 1809 1866 1895 1923 2061 2092 2100-2102 2106 2110-2111 2114 2117-2119 2131 2153 2155 2166 2232 2234-2235 2254 2259 2270 2292 2298}}
+  {input 535 group_read_word_p5 {13-14 27 31 42 47 81 146 153 156 160-161 290 352 368 379 381 385 387 408 512 520 569 571 589-590 599 603 607 623 692 722 729 732 736 866 923 928 944 955 957 961 984 1088 1096 1145 1179 1194 1199 1268 1296 1309 1347 1447 1482 1487 1500 1520 1523 1530-1531 1533 1536-1537 1542-1543 1553 1577 1580-1581 1590 1658 1678 1720 1722 1727 1755 1770 1775 1872 1885 2023 2025 2058 2063 2076 2096 2099 2104 2107 2109 2112-2113 2129 2156-2157 2296 2303}}
+  {input 540 group_read_word_p5 {28 41 45 59 69 118 347 392 405 412 513 522 572 604 617 621 635 645 968 981 988 1089 1098 1148 1180 1193 1197 1221 1266 1272 1289 1307 1335 1361 1449 1472 1481 1507 1528 1575 1652 1657 1715 1730 1756 1764 1769 1773 1797 1846 1848 1865 1883 1911 1937 2048 2057 2083 2151 2228 2233 2291}}
+  {input 545 group_read_word_p5 {2 5-7 12 36 44 49 51-52 67 149 212 426 526 578 581-583 585 588 620 625 627-628 643 690 725 788 1002-1003 1102 1154 1157-1159 1161 1201 1203-1204 1219 1267 1367 1503 1673 1677 1699 1733-1735 1754 1777 1779-1780 1795 1843 1943 2079 2103 2249 2253 2275}}
+  {input 550 group_read_word_p5 {4 10-11 50 61 63 66 384 427 542 580 586-587 626 637 639 642 960 1118 1156 1162-1164 1178 1202 1213 1338 1497 1517 1519 1527 1664 1672 1692 1732 1738-1740 1778 1789 1844 1914 2073 2093 2095 2240 2248 2250 2268 2297}}
+  {input 555 group_read_word_p5 {0 56 60 116 329 361 369 505 568 576 632 636 896 905 937 945 1081 1144 1165-1166 1208 1211 1298 1504 1513 1544 1665 1674 1721 1741-1742 1772 1784 1787 1874 2080 2089 2120 2241 2300}}
+  {input 560 group_read_word_p5 {62 206 320 638 782 1196 1214 1724 1790 1877 1940}}
+  {input 565 group_read_word_p5 {48 65 345 624 641 921 1200 1217-1218 1301 1364 1578 1583 1776 1791 1793-1794 2154 2159}}
+  {input 570 group_read_word_p5 {291 509 867 1085 1215 1515 1573 2091 2149}}
+  {input 575 group_read_word_p5 {424 1000 1152 1212 1358 1518 1521 1728 1788 1934 2094 2097}}
+  {input 580 group_read_word_p5 {1223 1799}}
+  {input 585 group_read_word_p5 {363 431 939 1007 1443 2019 2237}}
+  {input 590 group_read_word_p5 {421 997 1661 2152}}
+  {input 595 group_read_word_p5 {366 942 1514 1576 2090}}
+  {input 600 group_read_word_p5 {71 647}}
+  {input 610 group_read_word_p5 {362 938}}
+  {input 710 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
+  {input 720 ingress_wdb_rdata {18-19 22-23 42-43 46-47}}
+  {input 725 ingress_wdb_rdata {16-17 20-21 40-41 44-45}}
+  {input 730 ingress_wdb_rdata {12-14 25-27 33-35 50-51 54-55 57-59 65-67 69-71}}
+  {input 735 ingress_wdb_rdata {11 24 32 48-49 52-53 56 64 68}}
+  {input 745 ingress_wdb_rdata {4}}
+  {input 750 ingress_wdb_rdata {1}}
+  {input 755 ingress_wdb_rdata {5 7 72-583}}
+  {input 760 ingress_wdb_rdata {0 2-3 6}}
+  {input 975 pipe_stall {}}
   {output 960 read_access_stage_p6 {0-11}}
   {output 965 read_access_stage_p6 {12}}
   {output 1065 read_write_line_p6 {7}}
@@ -3173,8 +3128,7 @@ dict set part_port_budgets sfl_data_read {
   {output 1035 read_write_valid_p6 {}}
 }
 dict set part_port_budgets sfl_data_way_group {
-  {input 1335 access_group_addr_fill {0-5 7}}
-  {input 1345 access_group_addr_fill {6}}
+  {input 1335 access_group_addr_fill {0-7}}
   {input 975 access_group_addr_held {0-7}}
   {input 965 access_group_addr_p4 {0-7}}
   {input 965 access_group_addr_p7 {0-7}}
@@ -3188,81 +3142,82 @@ dict set part_port_budgets sfl_data_way_group {
   {input 970 access_group_select {17}}
   {input 975 access_group_select {15}}
   {input 980 access_group_select {2 7 12}}
-  {input 1210 access_group_select {1 6 11}}
-  {input 1215 access_group_select {16}}
-  {input 1520 access_group_select {3 8 13 18-19}}
-  {input 1525 access_group_select {4 9 14}}
-  {input 1265 access_group_word_fill {147 168}}
-  {input 1270 access_group_word_fill {0 23 27 31-32 35-36 43 49 56 82-83 86 88 90-91 93 95-99 103-104 106 108 111 114 122 126-127 150 156 158 160-161 166 169 173-174 184 189-190 201 216 218 232-233 238-242 245 247 255 261-262 277 289 291 295 300 302-303 309 313 317-318 336 338 340-344 377 387 397 400 408 422 445 449 455-458 460 462-464 466 468 471 474 478 485-488 493 525-526 539 552 563 565-566}}
-  {input 1275 access_group_word_fill {2 10 12-13 16-17 20-22 25 28-30 34 38-40 42 44 48 50-52 54 58 62 74-75 85 87 92 100 102 110 112 116-117 119-120 128-129 131 133 135 148 153-154 157 159 164-165 167 170 175-176 183 187-188 192 194-195 198-200 202 206 222 224-225 229-231 234-235 237 243-244 246 250 252 254 257-260 263-264 268 272-275 278-279 288 296-298 301 310-311 314-315 319-320 322-328 331-334 345 349-351 360 365-366 372 385 392 395 398-399 407 412 414 416 419 421 423 434 442 446-448 452 470 477 479 494-495 507 510 512 514 517 519-521 524 527 529 531 534 538 540 542-544 547 550-551 556-558 561 567}}
-  {input 1280 access_group_word_fill {3 37 45 61 63 144 146 172 180 191 305 330 369 435 441 454 459 461 480 509 555}}
-  {input 1285 access_group_word_fill {4-6 8-9 11 14-15 19 26 46 55 59 76 78 80-81 84 89 94 101 107 109 113 115 118 121 123-124 130 134 145 152 162-163 178-179 182 186 196 203 205 207 217 219 221 223 226-228 236 249 266-267 271 276 290 294 299 304 307-308 316 321 329 335 337 339 348 363 368 370 373 375-376 379-381 383-384 389-391 393 401 403 405 411 413 415 417 420 433 437-439 443-444 451 467 472 476 481-482 484 489 491-492 505-506 513 515-516 518 528 530 536-537 549 554 559-560 564}}
-  {input 1290 access_group_word_fill {18 57 181 312 361-362 396 469 490 523 532 535 553 562}}
-  {input 1295 access_group_word_fill {24 33 41 53 60 72-73 77 79 105 125 132 149 151 155 185 193 197 204 220 248 253 256 269 292 306 346 371 374 382 386 404 409 440 453 465 473 483 504 546 548}}
-  {input 1300 access_group_word_fill {47 171 270 347 364 388 402 406 410 418 436 450 475 508 511}}
-  {input 1305 access_group_word_fill {1 7 177 378 432 533 541 545}}
-  {input 1310 access_group_word_fill {251 265 293 367 522}}
-  {input 1320 access_group_word_fill {394}}
-  {input 1360 access_group_word_fill {214 430}}
-  {input 1365 access_group_word_fill {358}}
-  {input 1370 access_group_word_fill {502}}
-  {input 1375 access_group_word_fill {142}}
-  {input 1385 access_group_word_fill {286}}
-  {input 1395 access_group_word_fill {574}}
-  {input 1405 access_group_word_fill {70}}
-  {input 1420 access_group_word_fill {211 354}}
-  {input 1425 access_group_word_fill {210 213 426}}
-  {input 1430 access_group_word_fill {212 570}}
-  {input 1435 access_group_word_fill {64 66 208 497}}
-  {input 1440 access_group_word_fill {355 428 498}}
-  {input 1445 access_group_word_fill {65 136 138 356-357 424}}
-  {input 1450 access_group_word_fill {68-69 137 139 209 280 282 352 429 499 569}}
-  {input 1455 access_group_word_fill {140-141 284-285 425 496 500-501 568}}
-  {input 1460 access_group_word_fill {281 283 353 572}}
-  {input 1465 access_group_word_fill {573}}
-  {input 1470 access_group_word_fill {571}}
-  {input 1475 access_group_word_fill {67 427}}
-  {input 1495 access_group_word_fill {215}}
-  {input 1520 access_group_word_fill {71 143 431}}
-  {input 1525 access_group_word_fill {503 575}}
-  {input 1530 access_group_word_fill {287 359}}
+  {input 1215 access_group_select {1 6 11}}
+  {input 1220 access_group_select {16}}
+  {input 1510 access_group_select {3 8 13 18-19}}
+  {input 1515 access_group_select {4 9 14}}
+  {input 1265 access_group_word_fill {311 344}}
+  {input 1270 access_group_word_fill {1 6 10-11 16 22 24-25 29 35-36 45 50 53 61 63 73 86 89 101 118 127 146 148 153 158 168-169 172 178 184 189-190 194 196 198-200 205 237-238 240-241 245-247 249 252 254 256 260-262 269 272 274 303 309 319 323 326-327 332 335-340 342 351 368-370 376-377 380 389 392 394 397 402 404 406 408-409 412 414-416 422 432 445 453 459-460 462 464 468 474 476 480 488-489 493 530 538-542 546 563}}
+  {input 1275 access_group_word_fill {8 12-14 20-21 28 44 46-48 52 54-56 62 72 78-82 87 93-100 102-104 108 114-116 120 123-124 126 128 130-131 133-135 152 154 159 162-164 166 174 176 188 206-207 217 222 224 226 229 231 235-236 239 244 248 250 253 258 263 268 273 277 289-290 298 300 304 306-308 310 313 315 317-318 324-325 345-347 349-350 372-373 375 384-385 388 390-391 393 396 398-400 403 407 410-411 417-418 421 423 433-434 438 440 451 461 466 470 472 484 491 495 505 514 519 527 531-532 534 544 547 550 554 558 561 567}}
+  {input 1280 access_group_word_fill {151 165 180 191 201 255 296 343 361 386 405 467 525 537 548}}
+  {input 1285 access_group_word_fill {0 3-4 7 9 15 17 19 23 27 31-32 34 38 40 42-43 51 59-60 75 77 83 85 88 90-91 109 111-113 117 119 122 125 132 145 149 156 160-161 167 170 173 177 179 182 185-187 193 195 197 203-204 216 220-221 223 227-228 230 232-234 242 251 259 264-267 270-271 275 278-279 292-295 297 301-302 316 320 322 328 331 333-334 341 348 362-367 371 374 379 382-383 387 395 401 413 420 435 441-442 446-447 452 454-455 458 463 465 469 475 477-478 482 486 490 494 509-510 512 515 518 522-523 533 535-536 543 545 551-552 555-556 559-560 562 565-566}}
+  {input 1290 access_group_word_fill {30 57-58 92 110 129 157 181 202 508}}
+  {input 1295 access_group_word_fill {2 5 18 33 37 39 41 76 84 106-107 147 155 175 183 192 218-219 225 243 257 276 291 312 314 321 330 436-437 439 457 471 473 485 492 504 507 513 516-517 520-521 526 529 549 553 557 564}}
+  {input 1300 access_group_word_fill {26 74 150 360 381 419 444 479 483 487 528}}
+  {input 1305 access_group_word_fill {49 105 299 305 378}}
+  {input 1310 access_group_word_fill {171 288 448-449 481 511 524}}
+  {input 1315 access_group_word_fill {121}}
+  {input 1320 access_group_word_fill {443 450 456 506}}
+  {input 1330 access_group_word_fill {329}}
+  {input 1340 access_group_word_fill {144}}
+  {input 1360 access_group_word_fill {214}}
+  {input 1365 access_group_word_fill {142 358 430}}
+  {input 1380 access_group_word_fill {286 502}}
+  {input 1390 access_group_word_fill {574}}
+  {input 1395 access_group_word_fill {70}}
+  {input 1415 access_group_word_fill {64}}
+  {input 1420 access_group_word_fill {426}}
+  {input 1425 access_group_word_fill {211-213}}
+  {input 1430 access_group_word_fill {66 210}}
+  {input 1435 access_group_word_fill {424}}
+  {input 1440 access_group_word_fill {280 354-355 570}}
+  {input 1445 access_group_word_fill {136 281 283 356 428-429}}
+  {input 1450 access_group_word_fill {65 68-69 352 425 497 568}}
+  {input 1455 access_group_word_fill {137-138 282 284-285 499 501 569 573}}
+  {input 1460 access_group_word_fill {209 353 357 427 496 572}}
+  {input 1465 access_group_word_fill {67 571}}
+  {input 1470 access_group_word_fill {139 208}}
+  {input 1475 access_group_word_fill {140-141 498 500}}
+  {input 1505 access_group_word_fill {215 431}}
+  {input 1515 access_group_word_fill {287}}
+  {input 1520 access_group_word_fill {71}}
+  {input 1530 access_group_word_fill {359}}
+  {input 1535 access_group_word_fill {143 575}}
+  {input 1540 access_group_word_fill {503}}
   {input 965 access_group_word_held {0-575}}
-  {output 1320 group_read_word_p5 {71}}
-  {output 1330 group_read_word_p5 {62 291 362}}
-  {output 1335 group_read_word_p5 {4 48 50 56 60-61 65}}
-  {output 1340 group_read_word_p5 {10 63 66}}
-  {output 1345 group_read_word_p5 {0 11}}
-  {output 1350 group_read_word_p5 {5-7 12 14 30 49 51-52 67 366 424 509}}
-  {output 1355 group_read_word_p5 {2-3 44 345 421}}
-  {output 1360 group_read_word_p5 {13 23 28 41-42 45 59 69 363 431}}
-  {output 1365 group_read_word_p5 {27 37 47 55 206 320 329 352}}
-  {output 1370 group_read_word_p5 {1 9 15 26 33 36 64 361 369}}
-  {output 1375 group_read_word_p5 {8 31 46 68 351 505 572}}
-  {output 1380 group_read_word_p5 {16 25 29 35 39 43 53 58 70 149 212 334 347 355 426 513 522 568-569}}
-  {output 1385 group_read_word_p5 {34 38 146 295 297 330 333 335 348 512 520 526}}
-  {output 1390 group_read_word_p5 {19 57 290 368 385 392 521 540 542 547}}
-  {output 1395 group_read_word_p5 {17-18 21-22 24 54 116 186 315 336 341 353 365 367 375 379 381 384 525 563}}
-  {output 1400 group_read_word_p5 {40 155 160 183 215 289 292 307 309 322 328 349 356 359-360 364 370 377 386 427 506 571 575}}
-  {output 1405 group_read_word_p5 {20 114-115 137 153 156-157 161 209 288 296 299 303 306 312 337 340 342-343 376 400-402 405 412 423 504 507 515 518 531 545 564 566 570 574}}
-  {output 1410 group_read_word_p5 {118 120 144 147 151 158 162 167 195 210 301 304 308 311 314 316-319 321 323 325-326 339 344 346 350 354 357-358 371-372 374 378 380 387-391 403 408 417 428-429 500 508 510-511 516 519 523 528 530 537 551 553 561-562 565}}
-  {output 1415 group_read_word_p5 {32 81 138 174 177 193 229 235 294 302 305 310 313 324 327 331-332 373 382-383 393 396 404 407 410 416 425 514 517 524 529 532-536 538-539 541 543 555 557 567}}
-  {output 1420 group_read_word_p5 {72-74 88 104-105 180 184 191 194 200 256 293 394 406 419-420 430 438 527 544 546 548-550 552 554 556 558-559 573}}
-  {output 1425 group_read_word_p5 {89 99 111 113 131 145 148 170 207 214 216 222 224 226 267 298 300 338 409 413-415 418 422 435 489 496}}
-  {output 1430 group_read_word_p5 {78 127 142 150 152 163 166 168 171-173 179 181-182 192 204 208 211 213 227 273 275 280 395 397-398 432 434 497 503}}
-  {output 1435 group_read_word_p5 {80 82 108 110 117 119 122 139 141 143 154 164-165 169 176 178 185 187 189 201-203 233 243-244 246 287 411 433 490}}
-  {output 1440 group_read_word_p5 {79 106 109 136 159 188 190 196-199 205 221 223 228 247-248 257 260-262 265 268 276 281 283 399 560}}
-  {output 1445 group_read_word_p5 {76 98 107 112 130 175 254 277 279 286 473-480 483 486}}
-  {output 1450 group_read_word_p5 {75 84-87 100-103 121 124 132 218 231 245 249 252-253 258-259 270 282 285 440 442-445 462-464 491-495 498}}
-  {output 1455 group_read_word_p5 {90 129 133-135 217 220 225 263-264 266 269 271 439 441 446-447 488 502}}
-  {output 1460 group_read_word_p5 {91-92 125-126 140 219 230 242 274 278 436-437 461 468-469 472 482 484-485 487 499}}
-  {output 1465 group_read_word_p5 {77 123 128 250 255 284 452 456-457}}
-  {output 1470 group_read_word_p5 {93-94 96-97 232 236-238 251 448-449 453 458-460 466-467 470 501}}
-  {output 1475 group_read_word_p5 {95 272 451 455 465}}
-  {output 1480 group_read_word_p5 {481}}
-  {output 1485 group_read_word_p5 {234 239 241 471}}
-  {output 1490 group_read_word_p5 {83 450 454}}
-  {output 1500 group_read_word_p5 {240}}
-  {input 995 pipe_stall {}}
+  {output 1385 group_read_word_p5 {362}}
+  {output 1400 group_read_word_p5 {71}}
+  {output 1405 group_read_word_p5 {366 424}}
+  {output 1410 group_read_word_p5 {291 421}}
+  {output 1415 group_read_word_p5 {363 431 509}}
+  {output 1420 group_read_word_p5 {48 62 65}}
+  {output 1425 group_read_word_p5 {0 60 206 361 369}}
+  {output 1430 group_read_word_p5 {4 10-11 56 63 66}}
+  {output 1435 group_read_word_p5 {5 7 12 50-52 61 149 345 426}}
+  {output 1440 group_read_word_p5 {2 6 28 41 44 49 59 67 212 329 505 572}}
+  {output 1445 group_read_word_p5 {13-14 27 45 47 69 116 146 320 352 368 385 392 512-513 522 568-569}}
+  {output 1450 group_read_word_p5 {3 9 23 26 30 42 186 365 367 375 379 381 384 520 526 540 542}}
+  {output 1455 group_read_word_p5 {1 8 15 33 36-37 114-115 137 155 215 351 360 364 370 377 386 427 521 525 547}}
+  {output 1460 group_read_word_p5 {31 43 58 68 70 118 120 153 157 160 183 209 256 297 334 355 376 400-402 405 412 423 500 563}}
+  {output 1465 group_read_word_p5 {16 35 46 64 138 144 147 156 161 195 290 295 330 333 335 347-348 371-372 374 378 380 387-391 403 408 417 428-429 506 571 575}}
+  {output 1470 group_read_word_p5 {25 29 34 39 53 55 72-74 81 88 151 158 162 167 177 210 229 373 382-383 393 396 404 407 410 416 425 438 504 507 515 518 531 537 545 564 566 570 574}}
+  {output 1475 group_read_word_p5 {17-19 21-22 38 89 104-105 113 131 174 180 193 200 235 315 336 341 353 394 406 419-420 430 435 489 496 508 510-511 516 519 523-524 528 530 538-539 543 551 553 557 561-562 565}}
+  {output 1480 group_read_word_p5 {78 99 111 145 184 191 194 207 222 289 292 306-307 309 322 328 337 349 356 359 409 413-415 418 422 432 434 497 503 514 517 527 529 532-536 541 555-556 558-559 567}}
+  {output 1485 group_read_word_p5 {24 54 57 80 82 108 110 117 119 127 139 142-143 148 150 163 170-173 182 208 211 213-214 216 224 226-227 267 273 275 280 288 296 299 303 312 318 321 340 342-344 346 350 358 395 397-398 433 490 544 546 548-550 552 554 573}}
+  {output 1490 group_read_word_p5 {20 79 106 109 122 136 141 152 164-166 168 176 178-179 181 185 189 192 202 204 301-302 304-305 308 310-311 313-314 316-317 319 323 325-326 339 354 357 411}}
+  {output 1495 group_read_word_p5 {40 76 98 107 112 130 154 169 187 190 197-199 201 203 205 223 233 243-244 246-248 257 260-262 265 268 276 281 283 287 293-294 324 327 331-332 399 473-480 483 486}}
+  {output 1500 group_read_word_p5 {75 84-87 101 103 121 124 132 159 188 196 221 228 254 277 279 286 338 440 442-445 447 462-464 491-495 498}}
+  {output 1505 group_read_word_p5 {90 100 102 129 134 175 231 245 253 270 282 285 298 300 439 441 446 461 488 502 560}}
+  {output 1510 group_read_word_p5 {32 91-92 125-126 133 135 140 218 220 249 252 258-259 263-264 266 269 271 436-437 468-469 472 482 484-485 487 499}}
+  {output 1515 group_read_word_p5 {77 123 128 217 219 225 242 274 278 448 452-453 456-457}}
+  {output 1520 group_read_word_p5 {93-94 96-97 230 250 255 449 458-460 466-467 470 501}}
+  {output 1525 group_read_word_p5 {95 232 236-238 251 284 451 455 465}}
+  {output 1530 group_read_word_p5 {272 481}}
+  {output 1535 group_read_word_p5 {471}}
+  {output 1540 group_read_word_p5 {83 239 241 450 454}}
+  {output 1545 group_read_word_p5 {234}}
+  {output 1555 group_read_word_p5 {240}}
+  {input 975 pipe_stall {}}
   {input 950 write_group_word_p7 {0-575}}
 }
 dict set part_port_budgets sfl_data_write {
@@ -3303,28 +3258,28 @@ dict set part_port_budgets sfl_axi_reader {
   {input 560 axi_arready {}}
   {output 560 axi_arsize {0-2}}
   {output 560 axi_arvalid {}}
-  {output 1035 axi_mshr_accept_tag {5}}
-  {output 1045 axi_mshr_accept_tag {4}}
-  {output 1055 axi_mshr_accept_tag {2-3}}
-  {output 1065 axi_mshr_accept_tag {0-1}}
-  {output 1000 axi_mshr_accept_valid {}}
+  {output 1090 axi_mshr_accept_tag {5}}
+  {output 1100 axi_mshr_accept_tag {4}}
+  {output 1110 axi_mshr_accept_tag {1 3}}
+  {output 1125 axi_mshr_accept_tag {0 2}}
+  {output 1045 axi_mshr_accept_valid {}}
   {output 810 axi_mshr_read_req_ready {}}
-  {output 810 axi_mshr_read_rsp {9-121 123-203 212-214 217-218 220-222 224-225 227-230 232-233 235-236 239-254 264-265 269-274 276-280 282-283 285-288 290-291 293-294 297-298 300-301 305 310-311 314-320 323-326 329-330 332-343 347-348 352-354 356-357 360-362 365 370-371 374-375 377-381 384-390 392-394 399-400 403-407 412 415-417 419-422 424-427 430-435 438-440 443-445 448 451-454 456 459-473 476-477 484 486-488 491-493 496 501-504 507-517}}
-  {output 815 axi_mshr_read_rsp {1-8 204-211 215-216 219 223 226 231 234 237-238 255-263 266-268 275 281 284 289 292 295-296 299 302-304 306-309 312-313 321-322 327-328 331 344-346 349-351 355 358-359 363-364 366-369 372-373 382-383 391 395-398 401-402 410-411 413-414 428-429 436-437 441-442 446-447 449-450 455 457-458 474-475 478-483 489-490 497-500 506 518-519}}
-  {output 820 axi_mshr_read_rsp {376 408-409 418 423 485 494-495 505}}
-  {output 840 axi_mshr_read_rsp {122 520}}
+  {output 810 axi_mshr_read_rsp {350-449}}
+  {output 815 axi_mshr_read_rsp {1-349}}
+  {output 820 axi_mshr_read_rsp {450-519}}
+  {output 845 axi_mshr_read_rsp {520}}
   {output 850 axi_mshr_read_rsp {0}}
-  {output 1320 axi_mshr_read_rsp {526}}
-  {output 1360 axi_mshr_read_rsp {525}}
-  {output 1370 axi_mshr_read_rsp {523}}
-  {output 1385 axi_mshr_read_rsp {521}}
-  {output 1390 axi_mshr_read_rsp {524}}
-  {output 1395 axi_mshr_read_rsp {522}}
-  {output 1390 axi_mshr_read_rsp_valid {}}
+  {output 1020 axi_mshr_read_rsp {526}}
+  {output 1025 axi_mshr_read_rsp {523}}
+  {output 1030 axi_mshr_read_rsp {525}}
+  {output 1075 axi_mshr_read_rsp {524}}
+  {output 1090 axi_mshr_read_rsp {521}}
+  {output 1115 axi_mshr_read_rsp {522}}
+  {output 1345 axi_mshr_read_rsp_valid {}}
   {input 560 axi_rdata {0-511}}
-  {output 900 axi_read_err_event {44-83}}
+  {output 900 axi_read_err_event {45-83}}
   {output 920 axi_read_err_event {86}}
-  {output 930 axi_read_err_event {43 84}}
+  {output 930 axi_read_err_event {43-44 84}}
   {output 940 axi_read_err_event {8-9}}
   {output 945 axi_read_err_event {16-21}}
   {output 1020 axi_read_err_event {0-4 6-7 10-15 22-42 85 87-89}}
@@ -3335,11 +3290,10 @@ dict set part_port_budgets sfl_axi_reader {
   {input 560 axi_rresp {0-1}}
   {input 560 axi_ruser {0-7}}
   {input 560 axi_rvalid {}}
-  {input 1155 mshr_axi_read_req {0-8 10-16 18-19 21-24 26-29 31-40}}
-  {input 1160 mshr_axi_read_req {41-42 44-46}}
-  {input 1165 mshr_axi_read_req {9 17 20 25 30 43 47}}
-  {input 885 mshr_axi_read_req_valid {}}
-  {input 1555 mshr_axi_read_rsp_ready {}}
+  {input 1165 mshr_axi_read_req {0-3 5-19 22 24-32 34-47}}
+  {input 1175 mshr_axi_read_req {4 20-21 23 33}}
+  {input 870 mshr_axi_read_req_valid {}}
+  {input 1510 mshr_axi_read_rsp_ready {}}
 }
 dict set part_port_budgets sfl_axi_writer {
   {output 560 axi_awaddr {0-47}}
@@ -3355,32 +3309,29 @@ dict set part_port_budgets sfl_axi_writer {
   {output 560 axi_bready {}}
   {input 560 axi_bresp {0-1}}
   {input 560 axi_bvalid {}}
-  {output 795 axi_wbb_write_req_ready {}}
+  {output 830 axi_wbb_write_req_ready {}}
   {output 1025 axi_wbb_write_rsp {0}}
-  {output 1220 axi_wbb_write_rsp {2 4}}
-  {output 1225 axi_wbb_write_rsp {3}}
-  {output 1230 axi_wbb_write_rsp {5}}
-  {output 1235 axi_wbb_write_rsp {6}}
-  {output 1255 axi_wbb_write_rsp {1}}
-  {output 1220 axi_wbb_write_rsp_valid {}}
+  {output 1230 axi_wbb_write_rsp {4 6}}
+  {output 1245 axi_wbb_write_rsp {1-3}}
+  {output 1250 axi_wbb_write_rsp {5}}
+  {output 1205 axi_wbb_write_rsp_valid {}}
   {output 560 axi_wdata {0-511}}
   {output 560 axi_wlast {}}
   {input 560 axi_wready {}}
-  {output 910 axi_write_err_event {45-83}}
-  {output 930 axi_write_err_event {85}}
+  {output 900 axi_write_err_event {43-56 58-59 61-83}}
+  {output 920 axi_write_err_event {85}}
+  {output 930 axi_write_err_event {57 60 84}}
   {output 935 axi_write_err_event {8-9}}
-  {output 940 axi_write_err_event {43-44 84}}
   {output 945 axi_write_err_event {16-21}}
   {output 1020 axi_write_err_event {0-7 10-15 22-42 86-89}}
   {output 560 axi_wstrb {0-63}}
   {output 560 axi_wuser {0-7}}
   {output 560 axi_wvalid {}}
-  {input 760 wbb_axi_write_req {584 589 591-594 609 613 625}}
-  {input 765 wbb_axi_write_req {585-588 590 595-608 610-612 614-624}}
+  {input 760 wbb_axi_write_req {584-625}}
   {input 800 wbb_axi_write_req {0-583}}
-  {input 960 wbb_axi_write_req {626-630}}
-  {input 965 wbb_axi_write_req {631}}
-  {input 545 wbb_axi_write_req_valid {}}
+  {input 960 wbb_axi_write_req {626-629}}
+  {input 965 wbb_axi_write_req {630-631}}
+  {input 515 wbb_axi_write_req_valid {}}
 }
 # END GENERATED PART BUDGETS sfl_axi_master
 # END PART BUDGETS
