@@ -179,20 +179,20 @@ gives each port of the part the tightest budget over its instances.
    :header: "Unit", "Part", "Cells", "Macros", "Boundaries between parts"
    :widths: 16, 22, 10, 8, 44
 
-   ``sfl_mshr``, ``sfl_mshr_table``, "31,568", 0, "8, all fit (tightest: the target RAM's read data into the fill engine, +13 ps)"
-   ``sfl_mshr``, ``sfl_fill_engine``, "16,629", 0,
+   ``sfl_mshr``, ``sfl_mshr_table``, "31,761", 0, "9, all fit (tightest: the fill engine's write-data room bit into the target lists, +64 ps)"
+   ``sfl_mshr``, ``sfl_fill_engine``, "13,603", 0,
    ``sfl_mshr``, ``sfl_mshr_read_queue``, "17,101", 0,
-   ``sfl_mshr``, ``sfl_mshr_targets``, 661, 4,
-   ``sfl_ingress``, ``sfl_req_table``, "23,926", 0, "26, all fit (tightest: the request store's read of the picked request into the issue slot, +33 ps)"
-   ``sfl_ingress``, ``sfl_req_store``, "14,800", 0,
+   ``sfl_mshr``, ``sfl_mshr_targets``, 724, 4,
+   ``sfl_ingress``, ``sfl_req_table``, "24,460", 0, "25, all fit (tightest: the store's P0 request into the issue slot, +163 ps)"
+   ``sfl_ingress``, ``sfl_req_store``, "12,966", 0,
    ``sfl_ingress``, ``sfl_ingress_mesh``, "12,322", 0,
-   ``sfl_ingress``, ``sfl_ingress_issue``, "4,807", 0,
-   ``sfl_ingress``, ``sfl_maint_lock``, "2,267", 0,
+   ``sfl_ingress``, ``sfl_ingress_issue``, "4,782", 0,
+   ``sfl_ingress``, ``sfl_maint_lock``, "2,585", 0,
    ``sfl_ingress``, ``sfl_wdb``, 420, 10,
-   ``sfl_data_array``, ``sfl_data_read``, "15,739", 0, "14, all fit (tightest: the read part's P5 sub-bank select through a way and its P5 word back, +100 ps)"
-   ``sfl_data_array``, ``sfl_data_access``, "4,175", 0,
-   ``sfl_data_array``, ``sfl_data_write``, "3,051", 0,
-   ``sfl_data_array``, "``sfl_data_way``, 16 instances", "3,259", 3,
+   ``sfl_data_array``, "``sfl_data_way_group``, 4 instances", "11,962", 12, "14, all fit (tightest: a way group's P5 word into the read part, +4 ps)"
+   ``sfl_data_array``, ``sfl_data_read``, "11,271", 0,
+   ``sfl_data_array``, ``sfl_data_access``, "4,220", 0,
+   ``sfl_data_array``, ``sfl_data_write``, "2,987", 0,
    ``sfl_axi_master``, ``sfl_axi_reader``, "28,171", 0, "none, the two sides share no signal"
    ``sfl_axi_master``, ``sfl_axi_writer``, "15,779", 0,
 
@@ -201,34 +201,37 @@ The parts are:
 - MSHR file: the entry table with its lookups, the fill engine, the AR request
   queue, and the target lists with their RAM, the registered P4 write and the
   choice of target place. The table hands every entry's next target place to
-  the target-list part, so the late P3 index selects it there.
+  the target-list part, so the late P3 index selects it there. The table also
+  claims the entry of the head R beat and registers the fields the fill engine
+  needs for the walk's first cycle, so the fill engine takes one entry rather
+  than the whole table. The target lists register their RAM's read data, and
+  the fill engine reads each target a cycle earlier, so the data reaches F2
+  when it did before (Microarchitecture, MSHRs and fills).
 - Ingress: the request table (entry state, order matrices, retry waits and
   the ready vector), the request store (the stored requests, their line
-  compare at acceptance and the issue read port), the mesh side (pending-write
-  queue, flit pairing, credit returns and error events), the issue slot, the
-  maintenance lock and the write-data buffer. The one-cycle issue decision no
-  longer runs through three parts. The table registers the request outcome and
-  the pick, and applies an entry's own pick behind its ready register. The
-  lock's block comes from its registered stages, and a maintenance operation's
-  first cycle goes only when no request is ready (Microarchitecture, Ingress).
-- Data array: 16 way parts (banks, selects and macros), the access part (P4
-  register, bank conflicts, the held write, the fill port and the bank-select
-  decode), the read part (P5 register, the multiplexer across ways, ECC decode,
-  merge and the P6 registers) and the write part (P6 encoder and P7 register).
+  compare at acceptance and the P0 read), the mesh side (pending-write queue,
+  flit pairing, credit returns and error events), the issue slot, the
+  maintenance lock with the slot share, and the write-data buffer. The issue
+  slot sends its pick before the late stall and hold, and the table, the store
+  and the lock each apply them to their own copy of the pick, so no part
+  boundary carries the issue decision within its cycle (Microarchitecture,
+  Ingress).
+- Data array: four way groups (four ways with their banks, macros and write
+  selects, their own registered P5 selects and the select among the four),
+  the access part (P4 register, bank conflicts, the held write, the fill port,
+  the bank-select decode and its own copy of the P7 set and way), the read part
+  (P5 register, the select among the four groups, ECC decode, merge and the P6
+  registers) and the write part (P6 encoder and P7 register).
 - AXI master: the read side (read ID table, AR register, R stage and R beat
   FIFO) and the write side (write ID table, AW and W slot and B stage).
 
 Every part is under the 40,000 cells past which the requirements lay out a
-block at reduced size or in smaller pieces. The boundaries of the request
-store (the new request into the store and table, and the store's line matches
-into the order matrices) fit with +116 ps. The figures come from
+block at reduced size or in smaller pieces. The figures come from
 ``make budget-unit-<part> PNR_SET_BITS=8`` and
-``make pnr-part-budgets PNR_PARENT=<unit>``. None of these parts has been laid
-out.
+``make pnr-part-budgets PNR_PARENT=<unit>`` on the present RTL.
 
 Each part, and the two units ``sfl_regs`` and ``sfl_maint``, was run through
-the stock flow to pin placement only, at 256 sets with the present
-``syn/config.mk``, ``syn/pre_place.tcl`` and ``syn/constraint.sdc``:
+the stock flow to pin placement only, at 256 sets:
 ``make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk SFL_TOP=<part>
 SFL_SET_BITS=8 SFL_BUDGET_CHECK=strict synth floorplan 3_2_place_iop``. This
 covers synthesis, floorplan, macro placement, tap cells, the power grid, the
@@ -240,80 +243,80 @@ passes when every step ends without an error, every pin is placed and every
 macro has at least one cell row beside its pins. Every budget bit of the SDC
 matched a port in every run.
 
-Cells are those of the synthesized netlist, core and die are square, and pins
-are counted against the slots that pin placement finds on M4 and M5. The last
-column gives the least time that the part's budgets leave inside it, over its
-input, output and through paths, from ``syn/port_margin.py`` on the port
-timing that ``syn/constraint.sdc`` was generated from.
+Cells are those of the synthesized netlist of the present RTL, core and die
+are square, and pins are counted against the slots that pin placement finds on
+M4 and M5. The floorplans of the fill engine, the target lists, the read part
+and the way group are of the present RTL. The others are of the RTL before the
+parts' boundaries were registered, and those of the request table, the issue
+slot and the maintenance lock of a request table that still held the stored
+requests. The last column gives the least time that the part's budgets leave
+inside it, over its input, output and through paths, from
+``syn/port_margin.py`` on the port timing that the present
+``syn/constraint.sdc`` was generated from.
 
 .. csv-table::
    :header: "Part", "Cells", "Macros", "Core / die (um)", "Pins / slots", "Floorplan", "Least time left at a port (ps)"
    :widths: 16, 7, 6, 9, 11, 28, 23
 
-   ``sfl_mshr_table``, "31,568", 0, 102 / 138, "4,672 / 5,688", "pass with an 18 um margin, PPL-0024 at the default (4,352 slots)", "+62.5, ``fill_table_claim_f0``"
-   ``sfl_fill_engine``, "16,629", 0, 77 / 187, "6,535 / 7,720", "pass with its 55 um margin", "+5.2, ``target_fill_data_f2`` to ``mshr_ingress_wdb_read``"
-   ``sfl_mshr_read_queue``, "17,101", 0, 76 / 80, "133 / 3,280", pass, "+218.1, ``pipe_mshr_cmd_p3``"
-   ``sfl_mshr_targets``, 661, 4, 69 / 73, "303 / 2,976", "pass at 25% with a 4 um halo, at 40% and 2 um all 4 macros had their pins on a channel or edge without a row", "+3.6, ``target_fill_data_f2``"
-   ``sfl_req_table``, "40,595", 0, 115 / 119, "784 / 4,912", "pass, before the stored requests went to ``sfl_req_store``, which has not been run", "+23.6, ``issue_table_pick``"
-   ``sfl_ingress_mesh``, "12,322", 0, 64 / 68, "1,553 / 2,760", pass, "+116.3, ``wdb_credit_free_count``"
-   ``sfl_ingress_issue``, "4,807", 0, 45 / 50, "432 / 2,000", pass, "+50.8, ``pipe_stall`` to ``issue_table_pick``"
-   ``sfl_maint_lock``, "2,267", 0, 27 / 31, "464 / 1,236", pass, "+13.7, ``issue_lock_pick``"
-   ``sfl_wdb``, 420, 10, 107 / 111, "1,237 / 4,560", "pass at 25% with a 4 um halo, at 40% and 2 um all 10 macros had their pins on a channel or edge without a row", "+107.3, ``ingress_pipe_stall_req``"
-   ``sfl_data_read``, "15,739", 0, 70 / 340, "11,661 / 14,088", "pass with a 135 um margin, PPL-0024 at the default (3,004 slots)", "+29.3, ``way_read_word_p5`` to ``data_rsp_push_p5``"
-   ``sfl_data_access``, "4,175", 0, 40 / 80, "2,573 / 3,264", "pass with a 20 um margin, PPL-0024 at the default (1,764 slots)", "+67.8, ``data_pipe_stall_req``"
-   ``sfl_data_write``, "3,051", 0, 36 / 40, "1,124 / 1,596", pass, "+88.4, ``write_access_stage_p7``"
-   ``sfl_data_way``, "3,259", 3, 128 / 132, "2,343 / 5,448", "pass with a 4 um halo, at 2 um one wide RAM had its pins on a channel without a row", "+24.0, ``array_way_sub_bank_select_p5`` to ``way_array_word_p5``"
-   ``sfl_axi_reader``, "28,171", 0, 102 / 106, "1,285 / 4,340", pass, "+104.1, ``mshr_axi_read_rsp_ready``"
-   ``sfl_axi_writer``, "15,779", 0, 76 / 80, "1,407 / 3,288", pass, "+350.7, ``wbb_axi_write_req_valid`` to ``axi_wbb_write_req_ready``"
+   ``sfl_mshr_table``, "31,761", 0, 102 / 138, "4,672 / 5,688", "pass with an 18 um margin, PPL-0024 at the default (4,352 slots), older RTL", "+110.3, ``pipe_mshr_lookup_p1`` to ``mshr_pipe_lookup_p1``"
+   ``sfl_fill_engine``, "13,603", 0, 73 / 77, "2,321 / 3,144", "pass at the default margin", "+30.1, ``fill_target_wdb_room_f2``"
+   ``sfl_mshr_read_queue``, "17,101", 0, 76 / 80, "133 / 3,280", pass, "+197.6, ``pipe_mshr_cmd_p3``"
+   ``sfl_mshr_targets``, 724, 4, 69 / 73, "311 / 2,988", "pass at 25% with a 4 um halo, at 40% and 2 um all 4 macros had their pins on a channel or edge without a row", "+30.0, ``fill_target_wdb_room_f2`` to ``mshr_ingress_wdb_read``"
+   ``sfl_req_table``, "24,460", 0, 115 / 119, "784 / 4,912", "pass, older RTL", "+54.2, ``store_table_line_hit``"
+   ``sfl_req_store``, "12,966", 0, , , not run, "+49.5, ``ingress_store_req`` to ``store_table_line_hit``"
+   ``sfl_ingress_mesh``, "12,322", 0, 64 / 68, "1,553 / 2,760", pass, "+54.6, ``mesh_req_addr`` to ``mesh_table_req``"
+   ``sfl_ingress_issue``, "4,782", 0, 45 / 50, "432 / 2,000", "pass, older RTL", "+77.1, ``store_issue_req_p0`` to ``ingress_pipe_op_p0``"
+   ``sfl_maint_lock``, "2,585", 0, 27 / 31, "464 / 1,236", "pass, older RTL", "+116.8, ``pipe_stall`` to ``ingress_maint_op_taken``"
+   ``sfl_wdb``, 420, 10, 107 / 111, "1,237 / 4,560", "pass at 25% with a 4 um halo, at 40% and 2 um all 10 macros had their pins on a channel or edge without a row", "+82.3, ``ingress_pipe_stall_req``"
+   ``sfl_data_way_group``, "11,962", 12, 257 / 261, "2,372 / 10,796", "pass with a 4 um halo", "-1.0, ``group_read_word_p5``"
+   ``sfl_data_read``, "11,271", 0, 61 / 147, "4,734 / 6,044", "pass with a 43 um margin", "+1.4, ``group_read_word_p5`` to ``data_rsp_push_p5``"
+   ``sfl_data_access``, "4,220", 0, 40 / 80, "2,573 / 3,264", "pass with a 20 um margin, PPL-0024 at the default (1,764 slots), older RTL", "+73.1, ``pipe_stall`` to ``access_way_select``"
+   ``sfl_data_write``, "2,987", 0, 36 / 40, "1,124 / 1,596", "pass, older RTL", "+576.9, ``read_write_line_p6``"
+   ``sfl_axi_reader``, "28,171", 0, 102 / 106, "1,285 / 4,340", pass, "+149.1, ``mshr_axi_read_rsp_ready``"
+   ``sfl_axi_writer``, "15,779", 0, 76 / 80, "1,407 / 3,288", pass, "+355.7, ``wbb_axi_write_req_valid`` to ``axi_wbb_write_req_ready``"
    ``sfl_regs``, "12,619", 0, 63 / 67, "2,202 / 2,744", pass, "+64.3, ``apb_pstrb`` to ``regs_err_ctrl``"
-   ``sfl_maint``, "9,169", 0, 57 / 61, "460 / 2,468", pass, "+141.8, ``maint_status``"
+   ``sfl_maint``, "9,169", 0, 57 / 61, "460 / 2,468", pass, "+131.8, ``maint_status``"
 
-The floorplans found no PDN, MPL or TAP error, and none took 6 minutes. With
-the default margin, pin placement stopped on the three parts whose pins
-outnumber the slots (PPL-0024). A part with a wide margin has its pins that
-far from its logic, so the read part's pins lie at least 135 um from its
-core.
+The floorplans found no PDN, MPL or TAP error. With the default margin, pin
+placement stopped on the parts whose pins outnumber the slots (PPL-0024). The
+fill engine no longer needs its 55 um margin, and the read part's margin came
+down from 135 um to 43 um, because the boundaries that carried the whole MSHR
+table and sixteen way words moved.
 
-These ports have less than 150 ps inside their part under the present budgets:
+These ports have less than 100 ps inside their part under the present budgets:
 
-- ``sfl_mshr_table``: ``fill_table_claim_f0``, ``pipe_mshr_cmd_p3``,
-  ``pipe_mshr_check_p2``, ``pipe_mshr_lookup_p1`` to ``mshr_pipe_lookup_p1``,
-  ``mshr_pipe_free_count``.
-- ``sfl_fill_engine``: ``target_fill_data_f2`` to ``mshr_ingress_wdb_read``,
-  ``mshr_data_fill``, ``axi_mshr_read_rsp`` to ``fill_table_claim_f0``.
-- ``sfl_mshr_targets``: ``target_fill_data_f2``, ``fill_target_read_en_f1``.
-- ``sfl_req_table``: ``issue_table_pick``, ``issue_table_read_entry`` to
-  ``table_issue_read_req``, ``lock_table_block`` to ``table_issue_ready``,
-  ``ingress_table_accept``, ``table_ingress_space``.
-- ``sfl_ingress_mesh``: ``wdb_credit_free_count``, ``table_ingress_space`` to
-  ``mesh_table_accept``.
-- ``sfl_ingress_issue``: ``pipe_stall``, ``lock_issue_maint_ready`` and
-  ``table_issue_ready`` to ``issue_table_pick``, ``table_issue_read_req`` to
-  ``ingress_pipe_op_p0``, ``issue_table_read_entry``,
-  ``lock_issue_maint_first`` to ``ingress_maint_op_taken``.
-- ``sfl_maint_lock``: ``issue_lock_pick``, ``maint_ingress_op`` to
-  ``lock_issue_maint_first``, ``maint_ingress_op_valid`` to
-  ``lock_issue_maint_ready``, ``lock_table_block``.
-- ``sfl_wdb``: ``ingress_pipe_stall_req``, ``mshr_ingress_wdb_free`` and
-  ``data_ingress_wdb_free_p5`` to ``wdb_credit_free_count``,
-  ``mshr_ingress_wdb_read`` to ``ingress_mshr_wdb_grant``.
-- ``sfl_data_read``: ``way_read_word_p5`` to ``data_rsp_push_p5`` and to
-  ``data_wbb_data_p5``.
-- ``sfl_data_access``: ``data_pipe_stall_req``, ``pipe_stall`` to
-  ``access_way_select``, ``mshr_data_fill`` to ``data_mshr_fill_ready``.
-- ``sfl_data_write``: ``write_access_stage_p7``.
-- ``sfl_data_way``: ``array_way_sub_bank_select_p5`` to ``way_array_word_p5``,
-  ``array_way_select``.
-- ``sfl_axi_reader``: ``mshr_axi_read_rsp_ready``.
+- ``sfl_fill_engine``: ``fill_target_wdb_room_f2`` (+30.1 ps) and
+  ``data_mshr_fill_ready`` to ``mshr_axi_read_rsp_ready`` (+89.2 ps).
+- ``sfl_mshr_targets``: ``fill_target_wdb_room_f2`` to
+  ``mshr_ingress_wdb_read`` (+30.0 ps) and ``fill_target_read_en_f0``
+  (+95.4 ps).
+- ``sfl_req_table``: ``store_table_line_hit`` (+54.2 ps).
+- ``sfl_req_store``: ``ingress_store_req`` to ``store_table_line_hit``
+  (+49.5 ps) and ``store_issue_req_p0`` (+77.0 ps).
+- ``sfl_ingress_mesh``: ``mesh_req_addr`` to ``mesh_table_req`` (+54.6 ps) and
+  ``wdb_credit_free_count`` (+86.3 ps).
+- ``sfl_ingress_issue``: ``store_issue_req_p0`` to ``ingress_pipe_op_p0``
+  (+77.1 ps).
+- ``sfl_wdb``: ``ingress_pipe_stall_req`` (+82.3 ps), and
+  ``data_ingress_wdb_free_p5`` to ``wdb_credit_free_count`` (+85.8 ps).
+- ``sfl_data_way_group``: ``group_read_word_p5`` (-1.0 ps) and
+  ``access_group_select`` (+69.3 ps).
+- ``sfl_data_read``: ``group_read_word_p5`` to ``data_rsp_push_p5`` (+1.4 ps).
+- ``sfl_data_access``: ``pipe_stall`` to ``access_way_select`` (+73.1 ps) and
+  ``data_pipe_stall_req`` (+92.4 ps).
 - ``sfl_regs``: ``apb_pstrb``, ``apb_pwrite``, ``apb_psel`` and
-  ``apb_penable`` to ``regs_err_ctrl``.
-- ``sfl_maint``: ``maint_status``.
+  ``apb_penable`` to ``regs_err_ctrl`` (+64.3 ps to +78.3 ps).
 
-``sfl_axi_writer`` and ``sfl_mshr_read_queue`` have 150 ps or more on every
-port. A path through a part crosses the margin twice, so we expect the fill
-engine's ``target_fill_data_f2`` path (+5.2 ps, with pins 55 um from the
-core) and the read part's P5 word paths (+29.3 ps, with pins 135 um out) to
-miss first once wires are in.
+The data array's hit response is combinational from the RAM macros through a
+way group, the read part's select and ECC decode to ``data_rsp_push_p5``, and
+the response unit registers it at its input. Those three parts share 4 ps of
+spare time under the present unit budgets, against 118 ps under the unit
+budgets the way groups were first budgeted on, so the way group and the read
+part are not laid out until that register moves into the read part. The
+other ports with under 100 ps are on the acceptance and stall paths and on the
+MSHR room bit, which the fill engine could register a cycle ahead (not tried).
+``sfl_regs`` passed its layout with the same +64.3 ps on its error controls,
+and none of the other parts has a layout of the present RTL yet.
 
 Port budgets
 ------------
@@ -347,7 +350,7 @@ netlists are synthesized before the budgets of new RTL exist.
 
 ``syn/port_budget.py`` checks that every combinational path whose two boundary
 bits fit gets at least its own delay between its splits before rounding, and
-stops otherwise. The present budgets meet this on all 8,018 such paths.
+stops otherwise. The present budgets meet this on all 6,606 such paths.
 
 The spare time of a chain is shared among all of its parts, rather than split
 at the middle of each boundary, because a middle split leaves a unit's
@@ -396,7 +399,8 @@ Pipeline, Stalls and bypasses, MSHRs and fills, and Maintenance):
    "data array stall request, ``pipe_stall``, ingress maintenance grant, maintenance unit", "The maintenance unit registers ``ingress_maint_op_taken`` and presents the next operation from a two-entry skid", "+547 / +747"
    "``pipe_stall``, data array write-data buffer read, ingress grant, fill engine, ``axi_rready``", "The data array asks for the buffer port and counts P4 against the fill port whenever P4 holds an operation, stalled or not, and the ingress serves the fill engine in its own stall cycle", "+425 / +725 at the grant, +336 / +536 at the stall request"
    "tag pipeline outcome, ingress wake-up lookup, request-table ready registers", "The request table registers the outcome and applies it one cycle after P3, counting the wait events of both cycles", "+675 / +775"
-   "victim selector P3 result, tag pipeline, partition controller", "The victim selector registers its order in P2", "+220 / +420"
+   "victim selector P3 result, tag pipeline, partition controller", "The victim selector registers its order in P2", "+234 / +434"
+   "write-back buffer free entries, tag pipeline commit decision, P3 partition update", "The write-back buffer registers its free counts against each floor of the decision as four ready flags, and the tag pipeline forms the miss and the occupancy updates from the resource checks alone, apart from the decision chain", "+234 / +389 at the update"
    "P5 write-back data, write-back buffer RAM macros", "The write-back buffer registers the data at its input and writes its RAM in P6", "+202 / +302"
    "tag pipeline P1 register, write tracker CAM, tag pipeline P2 register", "The write-back buffer loads its own copy of the lookup from P0 with the pipeline's enable", "+630 / +730 at the lookup result"
    "tag pipeline P1 register, stash override, predictor row read", "The response unit loads its own copy of the opcode and partition from P0 with the pipeline's enable", "+734 / +1,034 at the override"
@@ -407,14 +411,11 @@ With unit-level synthesis and 100 ps of route at each crossing, all 99
 boundaries fit 1,876 ps (``make pnr-budgets``, which writes the whole table to
 ``build/syn/budget/boundaries.txt``). The tightest are the register block's
 error controls into the error record (+137 ps) and the victim result and
-partition update between the victim selector and the tag pipeline (+220 ps
+partition update between the victim selector and the tag pipeline (+234 ps
 each). With no route (``syn/port_budget.py --route 0``) every boundary has at
-least +237 ps. The ingress's part of the outcome path is 532 ps, most of it
-the wake-up lookup on the registered outcome's wait index. The present
-``syn/constraint.sdc`` comes from ``syn/port_budget.py`` on port timing from
-``make budget-unit-<unit>``, with the AXI master, MSHR file and data array
-taken from their synthesis before they were divided into parts (the same
-logic), and every part from its own synthesis.
+least +237 ps. The present ``syn/constraint.sdc`` comes from
+``syn/port_budget.py`` on port timing from ``make budget-unit-<unit>`` of
+every unit and part on the present RTL.
 
 These figures come from each unit synthesized alone at 256 sets. Unit
 synthesis moves a path by up to about 100 ps from one netlist of nearly the
