@@ -1985,6 +1985,30 @@ seed 416 and 0 in the others.
    415, 343, 34, 1, 0, 160, 2
    416, 292, 41, 0, 0, 141, 0
 
+Seeds 501 and 502 ran on the RTL before the MSHR file's registered target
+read, with the command the soak target runs (``SFL_SOAK_PHASES=24`` and
+``--case soak_1 --seed <seed>`` on the harness binary of ``make -f
+dv/top/top.mk``), two at a time. Both pass. ``SAMPLER_DROPS`` read 0 at the
+end of both. Seed 502 took one error B response just before the access phase,
+and neither seed reached the edge of the ``WB_ERROR`` window or a replaced way
+command.
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 8 8 16 16 12 14 13 13
+
+   Seed, Result, Cycles, Requests checked, Turnover, Invalidates under traffic, Sampler upsets, Predictor errors
+   501, pass, "1,444,835", "391,045", 5.46, 250, 272, 18
+   502, pass, "1,301,321", "380,627", 5.28, 257, 247, 18
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 10 14 14 14 14 16 18
+
+   Seed, ``WB_ERROR`` checks, bit required, error B at the edge, error B just before it, way state when done, way command replaced
+   501, 338, 33, 0, 0, 130, 0
+   502, 334, 38, 0, 1, 148, 0
+
 The other random cases take their traffic from the seed of their row, so
 ``--seed`` alone changes only their start-up state. ``--traffic-seed <n>`` on
 the harness binary also moves the row seed, which the case prints in its first
@@ -2070,6 +2094,44 @@ compared, and the cycles include the final clean.
    ``top/err_wb_error_during_walks``, 401 to 413, 13 of 13 pass, "112,887 to 113,743", "36,066 to 37,361"
    ``top/maint_clean_inval``, 401 to 413, 13 of 13 pass, "156,109 to 157,756", "259"
    ``top/reset_mid_maint``, 401 to 413, 13 of 13 pass, "286,207 to 289,106", "99,547 to 101,991"
+
+Traffic seed 501 ran on the RTL before the MSHR file's registered target read
+for each of the 28 cases above, with the same command, two at a time, from
+the binary of ``make -f dv/top/top.mk``. All 28 runs pass.
+
+.. csv-table::
+   :header-rows: 1
+   :widths: 34 12 14 20 20
+
+   Case, Traffic seed, Result, Cycles, Requests checked
+   ``top/reads``, 501, pass, "39,922", "3,200"
+   ``top/writes``, 501, pass, "39,354", "3,200"
+   ``top/partial_writes``, 501, pass, "41,000", "3,200"
+   ``top/backpressure``, 501, pass, "42,010", "2,000"
+   ``top/same_line_stream``, 501, pass, "40,450", "3,100"
+   ``top/stashes``, 501, pass, "50,538", "2,360"
+   ``top/commit_under_traffic``, 501, pass, "40,708", "4,000"
+   ``top/rr_reset_mid_traffic``, 501, pass, "51,334", "6,791"
+   ``top/err_axi_targets_under_load``, 501, pass, "42,457", "6,485"
+   ``top/ecc_data_ue_traffic``, 501, pass, "41,934", "3,000"
+   ``top/axi_errors``, 501, pass, "38,963", "1,583"
+   ``top/err_record_overflow_traffic``, 501, pass, "44,856", "9,103"
+   ``top/secondary_misses``, 501, pass, "21,983", "521"
+   ``top/write_through``, 501, pass, "27,362", "250"
+   ``top/bypass``, 501, pass, "26,301", "270"
+   ``top/apb_mixed_fields_under_traffic``, 501, pass, "42,507", "4,569"
+   ``top/err_fill_error_then_ecc``, 501, pass, "39,812", "26"
+   ``top/dr4_hit_fill_mix``, 501, pass, "43,099", "6,268"
+   ``top/way_disable_write_race``, 501, pass, "53,668", "10,022"
+   ``top/err_mesh_credit_orphan``, 501, pass, "41,870", "4,961"
+   ``top/ras_multiple_errors``, 501, pass, "2,742", "25"
+   ``top/err_fetch_error_meets_maint``, 501, pass, "53,455", "142"
+   ``top/exact_reconfig``, 501, pass, "58,407", "560"
+   ``top/dirty_victims``, 501, pass, "75,195", "2,800"
+   ``top/apb_sweep_under_traffic``, 501, pass, "108,872", "40,267"
+   ``top/err_wb_error_during_walks``, 501, pass, "113,050", "36,158"
+   ``top/maint_clean_inval``, 501, pass, "157,648", "259"
+   ``top/reset_mid_maint``, 501, pass, "288,570", "100,932"
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
