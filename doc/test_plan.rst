@@ -1991,7 +1991,9 @@ read, with the command the soak target runs (``SFL_SOAK_PHASES=24`` and
 dv/top/top.mk``), two at a time. Both pass. ``SAMPLER_DROPS`` read 0 at the
 end of both. Seed 502 took one error B response just before the access phase,
 and neither seed reached the edge of the ``WB_ERROR`` window or a replaced way
-command.
+command. Both seeds also pass on the RTL with the registered part boundaries
+of the MSHR file, ingress, data array and tag pipeline, in 1,522,560 and
+1,377,335 cycles.
 
 .. csv-table::
    :header-rows: 1
@@ -2095,9 +2097,11 @@ compared, and the cycles include the final clean.
    ``top/maint_clean_inval``, 401 to 413, 13 of 13 pass, "156,109 to 157,756", "259"
    ``top/reset_mid_maint``, 401 to 413, 13 of 13 pass, "286,207 to 289,106", "99,547 to 101,991"
 
-Traffic seed 501 ran on the RTL before the MSHR file's registered target read
-for each of the 28 cases above, with the same command, two at a time, from
-the binary of ``make -f dv/top/top.mk``. All 28 runs pass.
+Traffic seeds 501 and 502 ran on the RTL before the MSHR file's registered
+target read for each of the 28 cases above, with the same command, two at a
+time, from the binary of ``make -f dv/top/top.mk``. All 56 runs pass. Both
+seeds also pass in all 28 cases on the RTL with the registered part boundaries
+of the MSHR file, ingress, data array and tag pipeline.
 
 .. csv-table::
    :header-rows: 1
@@ -2105,33 +2109,61 @@ the binary of ``make -f dv/top/top.mk``. All 28 runs pass.
 
    Case, Traffic seed, Result, Cycles, Requests checked
    ``top/reads``, 501, pass, "39,922", "3,200"
+   ``top/reads``, 502, pass, "40,255", "3,200"
    ``top/writes``, 501, pass, "39,354", "3,200"
+   ``top/writes``, 502, pass, "39,375", "3,200"
    ``top/partial_writes``, 501, pass, "41,000", "3,200"
+   ``top/partial_writes``, 502, pass, "41,184", "3,200"
    ``top/backpressure``, 501, pass, "42,010", "2,000"
+   ``top/backpressure``, 502, pass, "41,974", "2,000"
    ``top/same_line_stream``, 501, pass, "40,450", "3,100"
+   ``top/same_line_stream``, 502, pass, "40,354", "3,100"
    ``top/stashes``, 501, pass, "50,538", "2,360"
+   ``top/stashes``, 502, pass, "50,351", "2,360"
    ``top/commit_under_traffic``, 501, pass, "40,708", "4,000"
+   ``top/commit_under_traffic``, 502, pass, "40,883", "4,000"
    ``top/rr_reset_mid_traffic``, 501, pass, "51,334", "6,791"
+   ``top/rr_reset_mid_traffic``, 502, pass, "51,062", "6,575"
    ``top/err_axi_targets_under_load``, 501, pass, "42,457", "6,485"
+   ``top/err_axi_targets_under_load``, 502, pass, "42,447", "6,362"
    ``top/ecc_data_ue_traffic``, 501, pass, "41,934", "3,000"
+   ``top/ecc_data_ue_traffic``, 502, pass, "42,155", "3,000"
    ``top/axi_errors``, 501, pass, "38,963", "1,583"
+   ``top/axi_errors``, 502, pass, "38,861", "1,584"
    ``top/err_record_overflow_traffic``, 501, pass, "44,856", "9,103"
+   ``top/err_record_overflow_traffic``, 502, pass, "43,501", "7,689"
    ``top/secondary_misses``, 501, pass, "21,983", "521"
+   ``top/secondary_misses``, 502, pass, "22,100", "530"
    ``top/write_through``, 501, pass, "27,362", "250"
+   ``top/write_through``, 502, pass, "28,358", "250"
    ``top/bypass``, 501, pass, "26,301", "270"
+   ``top/bypass``, 502, pass, "27,930", "270"
    ``top/apb_mixed_fields_under_traffic``, 501, pass, "42,507", "4,569"
+   ``top/apb_mixed_fields_under_traffic``, 502, pass, "42,441", "4,472"
    ``top/err_fill_error_then_ecc``, 501, pass, "39,812", "26"
+   ``top/err_fill_error_then_ecc``, 502, pass, "39,812", "26"
    ``top/dr4_hit_fill_mix``, 501, pass, "43,099", "6,268"
+   ``top/dr4_hit_fill_mix``, 502, pass, "43,123", "6,268"
    ``top/way_disable_write_race``, 501, pass, "53,668", "10,022"
+   ``top/way_disable_write_race``, 502, pass, "53,667", "9,987"
    ``top/err_mesh_credit_orphan``, 501, pass, "41,870", "4,961"
+   ``top/err_mesh_credit_orphan``, 502, pass, "41,471", "4,645"
    ``top/ras_multiple_errors``, 501, pass, "2,742", "25"
+   ``top/ras_multiple_errors``, 502, pass, "2,742", "25"
    ``top/err_fetch_error_meets_maint``, 501, pass, "53,455", "142"
+   ``top/err_fetch_error_meets_maint``, 502, pass, "54,415", "142"
    ``top/exact_reconfig``, 501, pass, "58,407", "560"
+   ``top/exact_reconfig``, 502, pass, "55,722", "560"
    ``top/dirty_victims``, 501, pass, "75,195", "2,800"
+   ``top/dirty_victims``, 502, pass, "74,677", "2,800"
    ``top/apb_sweep_under_traffic``, 501, pass, "108,872", "40,267"
+   ``top/apb_sweep_under_traffic``, 502, pass, "109,006", "40,388"
    ``top/err_wb_error_during_walks``, 501, pass, "113,050", "36,158"
+   ``top/err_wb_error_during_walks``, 502, pass, "113,075", "36,403"
    ``top/maint_clean_inval``, 501, pass, "157,648", "259"
+   ``top/maint_clean_inval``, 502, pass, "157,063", "259"
    ``top/reset_mid_maint``, 501, pass, "288,570", "100,932"
+   ``top/reset_mid_maint``, 502, pass, "289,963", "102,534"
 
 Invariants of the random cases
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
