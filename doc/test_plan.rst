@@ -57,10 +57,11 @@ Features
    * - same-line order from acceptance to commit
      - ``top/same_line_stream``, ``unit/ingress/tb_sfl_ingress``
    * - secondary misses, target lists, fills
-     - ``top/secondary_misses``, ``unit/mshr/tb_sfl_mshr``
+     - ``top/secondary_misses``, ``top/boundary_mshr_target_lists``,
+       ``unit/mshr/tb_sfl_mshr``
    * - dirty victims, write-back buffer and tracker
      - ``top/dirty_victims``, ``top/perf_stream_dirty``,
-       ``unit/wbb/tb_sfl_wbb``
+       ``top/boundary_wb_thresholds``, ``unit/wbb/tb_sfl_wbb``
    * - write-through and bypass
      - ``top/write_through``, ``top/bypass``, ``top/rr_max_quota``
    * - backpressure on every channel, response credits
@@ -468,6 +469,122 @@ request's own damaged way moves only after its victim search, because the
 interface specification (Eligibility) takes the occupancy after every earlier
 commit. The reference model applies that count after the search. We have not
 run these cases with coverage.
+
+Unit and part boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/top/sfl_top_boundary_cases.cpp`` aim at the boundaries
+that are moved or registered for layout in the MSHR file, the ingress, the
+data array and the tag pipeline with the write-back buffer. None of these
+changes should be visible at the slice ports, so each case drives the slice
+at the edge of a limit and checks the outcome there. Every response is
+compared with the reference model taken in acceptance order, which is exact
+here because the lines of different requests never compete for a way, and
+the data checker and the final whole-slice clean, memory comparison and
+occupancy check run as in every case.
+
+- ``top/boundary_mshr_target_lists`` runs 40 rounds of 3 to 10 misses, each
+  to an empty set and with its R beat held in memory. Every line but the
+  last gets eight requests, the most a fetch takes (Parameters), behind a
+  read or partial-write miss, mixing reads, partial writes, full-line writes
+  and stashes, and then one or two more that must retry. A joined write
+  keeps its flit in the write-data buffer until the fill, so a round sends
+  at most 28 writes against the 32 write-data credits. In every third round
+  the write-data flits are delayed. While the beats are held, every joined
+  write must complete and nothing else may be answered. The beats are then
+  released together, so the memory returns them in random order in
+  consecutive cycles, and in every other round the response credits are
+  withheld for 30 to 90 cycles so that fill responses back up into the R
+  channel. The last line has two targets, and six more requests are sent to
+  it in the cycles around its own beat, so they join or retry. Each line
+  must be read once, with its tag, dirty bit and data as the model gives.
+- ``top/boundary_maint_interleave`` keeps a request ready in every cycle
+  with hits at full rate over 320 lines, so the issue slot passes between
+  traffic and the maintenance engine. The targets of the commands are 192
+  lines in the traffic's sets and in sets of their own. Traffic never
+  writes them, so the model gives their write-backs and state exactly, and
+  a tenth of the traffic reads the 64 targets that are only cleaned. The
+  case writes 72 commands by address and by set and way (clean, invalidate
+  and both), on targets made dirty again before every third one, with the
+  B of a cleaned line held for 30 cycles after its W. Then a ``CLEAN_ALL``,
+  a ``WAY_DISABLE`` and ``WAY_ENABLE`` of way 12 and a ``CLEAN_INVAL_ALL``
+  run with every target dirty. Each command must end with ``CACHE_DONE``
+  alone and not while the held B is in memory, must write back exactly the
+  targets the model gives with the model's data, and must leave every
+  target as the model holds it. A traffic line is written back at most once
+  by the ``CLEAN_ALL``, and ``WAY_STATUS`` follows the disable and enable.
+- ``top/boundary_data_walk`` fills every way of 32 neighbouring sets with a
+  dirty line and sends three streams of hits at full rate. The first reads
+  every way of each set in turn, every set of each way and then along
+  diagonals, so that set and way both change every cycle (1,536 reads). The
+  second writes a granule, a byte or random bytes of every line and reads
+  the line in the next cycle, with a stash or partial write and another read
+  after a third of them (1,537 requests). The third is 4,000 mixed hits, a
+  quarter of them to the line of the request before. Every response must
+  match the model, no AXI transfer may occur during the streams, and every
+  line must hold the model's data afterwards.
+- ``top/boundary_wb_thresholds`` checks the free-entry rule of a miss with a
+  dirty victim. While maintenance has work, 8 tracker entries and 4
+  write-back entries are kept for it (Microarchitecture, Write-backs and the
+  write tracker). The interface specification gives no number for this, so
+  the case takes the microarchitecture's. A mesh miss with a dirty victim
+  must therefore proceed with one entry more than the kept number free and
+  wait with exactly the kept number free, and with no maintenance it must
+  proceed with one entry free and wait with none. Partition 1 may allocate
+  into way 0 alone, so its full-line write into a set holding its dirty line
+  evicts that line, and partition 2 has a maximum of 0, so each of its
+  writes is a write-through that takes both entries. Write-throughs hold
+  tracker entries with their B held in memory, or write-back entries with
+  the W channel stopped. The maintenance is a ``WAY_DISABLE`` walk of way
+  15, empty or, in a third kind of trial, with four dirty lines whose
+  write-backs the walk has sent with their B held while it still has sets
+  to visit. A miss that may proceed must complete within 64 cycles. One
+  that must wait may not complete within 400 cycles, and must then complete
+  once a single entry is freed (one B released or one W beat taken) while
+  the walk still runs. The ten trials run twice, and every write-through
+  and victim write-back is compared with the model, with ``OCCUPANCY``,
+  ``MISS_COUNT`` and ``DUEL_SEL`` at the end.
+
+A build of the case file with the targets per fetch set to 7 and the kept
+entries set to 7 and 5 failed the first and the last case on the same RTL,
+so those checks can fail. That build is not committed. The walk's own
+write-back entries are not counted, because with W stopped its AWs do not
+show at the ports.
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary built by ``make -f dv/top/top.mk`` (without coverage).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/boundary_mshr_target_lists``
+     - pass
+     - 40 rounds, 2,407 requests, 259 fetches. The held R beats took up to
+       71 cycles to drain, and the requests around a fill were accepted
+       from 52 cycles before its R handshake to 5 after. 44,455 cycles.
+   * - ``top/boundary_maint_interleave``
+     - pass
+     - 72 commands beside 80,425 traffic requests. ``CLEAN_ALL`` done
+       65,678 cycles after its command, ``WAY_DISABLE`` 4,113 and
+       ``CLEAN_INVAL_ALL`` 65,733. 184,543 cycles.
+   * - ``top/boundary_data_walk``
+     - pass
+     - 1,536 walk reads accepted in 1,722 cycles, 1,537 requests of the
+       second stream in 1,537 cycles and 4,000 mixed hits in 4,064.
+       43,138 cycles.
+   * - ``top/boundary_wb_thresholds``
+     - pass
+     - every trial on its side of the threshold in both passes. A waiting
+       miss completed 11 or 12 cycles after one entry was freed, and the
+       walk sent its four write-backs 21 cycles after the command.
+       68,314 cycles.
+
+The four cases also pass with Verilator start-up seeds 2 and 3. We have not
+run them with coverage, so the cover points they reach are not counted here.
 
 ECC and poison
 --------------
