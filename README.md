@@ -120,7 +120,7 @@ earlier RTL, and each such row says which.
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
-| boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +13 ps (MSHR file), +33 ps (ingress) and +100 ps (data array), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
+| boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +4 ps (data array), +64 ps (MSHR file) and +163 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp`, `sfl_wbb` and `sfl_tag_pipe` miss after two attempts (best WC setup -94.7 ps, -10.9 ps and -40.2 ps, the last after global route), and the 4 units over 40,000 cells are laid out as parts, of which 6 of 16 have a layout and 3 pass (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros) of the RTL before the registered P1 lookups of the write-back buffer and response unit, started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (67 before the clean, at least 16 required) and 74 AXI reads, the 88 lines matched in memory after the clean, 70,576 checks in 5,672 cycles | `make gls-traffic-slice` |
 | the same test on that 256-set RTL in Verilator, with the bound checkers | pass | pass, the same counts, 70,587 checks in 5,677 cycles | `make gls-traffic-rtl` |
@@ -179,7 +179,8 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `sfl_tag_pipe` misses after two attempts, both stopped in detailed routing. After global route the better one misses WC setup by 40.2 ps on 6 bits of the P3 partition update (`pipe_part_update_p3`), whose path from the write-back buffer's free entries through the commit decision took 534 ps of the 501 ps its budgets leave. The chain through the three units fits the period (+220 ps in `make pnr-budgets`), and sending the update's partitions apart from its late fire bits does not widen that boundary in synthesis (+190 and +241 ps), so the fix still needs the write-back free-count compare and the victim selector's class fold shortened (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - Of the parts of the four units over 40,000 cells, the write-data buffer and the data array's write and access parts pass layout. The MSHR target lists miss by 53.9 ps on their RAM read data out to the fill engine, the ingress maintenance lock by 41.4 ps on the issue slot's pick and a data array way by 19.1 ps from its sub-bank select to its word output, three of the tightest part boundaries of `make pnr-part-budgets`, which need a register at those boundaries, and the other parts have no layout yet, because layouts run one at a time (Physical design, Units over 40,000 cells).
-- The tightest boundaries between the parts of a large unit (the MSHR file's target RAM read data into its fill engine, +13 ps, and the ingress's read of a picked request from its request store into its issue slot, +33 ps) are within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL, and the first two such boundaries laid out have failed (Physical design, Units over 40,000 cells).
+- The data array's hit response runs combinationally from the RAM macros through a way group, the read part's select and its ECC decode into the response unit, and under the present budgets it leaves -1.0 ps inside the way group and +1.4 ps inside the read part, so neither is laid out until the read part registers the response (Physical design, Units over 40,000 cells).
+- The MSHR fill engine's write-data room bit leaves +30 ps inside the fill engine and the target lists, within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+139.8 ps) is of the RTL before the write-back buffer and the response unit registered their P1 lookups and before the request store was split from the request table, because a run takes about three and a half hours on a shared host (Physical design, Full-size synthesis).
 - The worst full-size path (+139.8 ps, from `axi_rid` into the read ID pool's next-ID register) lies within 10% of the period under the 560 ps budget that the slice gives its AXI inputs, so it depends on the interconnect leaving the slice at least that much of the cycle (Physical design, Full-size synthesis).
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
@@ -190,7 +191,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
 - That a retried entry is issued again is not proved, because only its sleep and readiness rule is proved, not that its named event comes or that the order rules release it (Formal proofs, Not proved).
-- Four proofs of `make formal` can exceed the default 900 s time-out on a busy host (`wbb__entries` took 346 s and 937 s, `req_table__prove` 880 s), and all 21 passed in the 8-core CI run (Formal proofs, Running).
+- The request table's induction (`req_table__prove`) takes 479 s of CPU, so it passes the default 900 s time-out only while it gets more than half a core, and four other proofs took over 900 s of wall-clock time on a host at a load of 30 to 50 (Formal proofs, Running).
 - A two-bit tag error that flips the raw valid bit or partition field moves the wrong occupancy counter, which the record flags as `OCC_SUSPECT`.
 - An uncorrectable way that a miss overwrites as its victim has its raw owner decremented without a record of its own, so `MULTIPLE` is set.
 - A `TAG_UE` record gives set and way but no line address, because the stored tag is the damaged word.
