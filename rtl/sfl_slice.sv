@@ -169,8 +169,8 @@ module sfl_slice
   sampler_access_t                                           pipe_sampler_access_p3;
 
   // DATA, FILL AND WRITE-BACK PATHS
-  logic                                                      data_rsp_push_valid_p5;
-  rsp_t                                                      data_rsp_push_p5;
+  logic                                                      data_rsp_push_valid_p6;
+  rsp_t                                                      data_rsp_push_p6;
   wb_data_t                                                  data_wbb_data_p5;
   fill_write_t                                               mshr_data_fill;
   logic                                                      data_mshr_fill_ready;
@@ -337,8 +337,8 @@ module sfl_slice
       .data_ingress_wdb_read_p4(data_ingress_wdb_read_p4),
       .ingress_wdb_rdata       (ingress_wdb_rdata),
       .data_ingress_wdb_free_p5(data_ingress_wdb_free_p5),
-      .data_rsp_push_valid_p5  (data_rsp_push_valid_p5),
-      .data_rsp_push_p5        (data_rsp_push_p5),
+      .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
+      .data_rsp_push_p6        (data_rsp_push_p6),
       .data_wbb_data_p5        (data_wbb_data_p5),
       .mshr_data_fill          (mshr_data_fill),
       .data_mshr_fill_ready    (data_mshr_fill_ready),
@@ -520,8 +520,8 @@ module sfl_slice
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
       .rsp_pipe_slot_available (rsp_pipe_slot_available),
       .rsp_hit_slot_freed      (rsp_hit_slot_freed),
-      .data_rsp_push_valid_p5  (data_rsp_push_valid_p5),
-      .data_rsp_push_p5        (data_rsp_push_p5),
+      .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
+      .data_rsp_push_p6        (data_rsp_push_p6),
       .mshr_rsp_fill_push_valid(mshr_rsp_fill_push_valid),
       .mshr_rsp_fill_push      (mshr_rsp_fill_push),
       .rsp_mshr_fill_freed     (rsp_mshr_fill_freed),

@@ -11,7 +11,7 @@ module sfl_stash_rsp_cov
     input logic                        rsp_pipe_slot_available,
     input logic                        pipe_rsp_slot_reserve_p0,
     input logic                        pipe_rsp_slot_release_p3,
-    input logic                        data_rsp_push_valid_p5,
+    input logic                        data_rsp_push_valid_p6,
     input logic                        mshr_rsp_fill_push_valid,
     input logic                        slice_rsp_valid,
     input logic                        mesh_rsp_credit,
@@ -32,7 +32,7 @@ module sfl_stash_rsp_cov
 
   cov_rsp_hit_and_fill_push :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  data_rsp_push_valid_p5 && mshr_rsp_fill_push_valid);
+                  data_rsp_push_valid_p6 && mshr_rsp_fill_push_valid);
 
   cov_rsp_send_and_credit :
   cover property (@(posedge clk) disable iff (!rst_n) slice_rsp_valid && mesh_rsp_credit);
@@ -51,7 +51,7 @@ bind sfl_stash_rsp sfl_stash_rsp_cov u_sfl_stash_rsp_cov (
     .rsp_pipe_slot_available (rsp_pipe_slot_available),
     .pipe_rsp_slot_reserve_p0(pipe_rsp_slot_reserve_p0),
     .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
-    .data_rsp_push_valid_p5  (data_rsp_push_valid_p5),
+    .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
     .mshr_rsp_fill_push_valid(mshr_rsp_fill_push_valid),
     .slice_rsp_valid         (slice_rsp_valid),
     .mesh_rsp_credit         (mesh_rsp_credit),

@@ -14,7 +14,8 @@ module sfl_data_array_chk
     input logic                                      data_pipe_stall_req,
     input wdb_ref_t                                  data_ingress_wdb_read_p4,
     input wdb_ref_t                                  data_ingress_wdb_free_p5,
-    input logic                                      data_rsp_push_valid_p5,
+    input logic                                      data_rsp_push_valid_p6,
+    input rsp_t                                      data_rsp_push_p6,
     input wb_data_t                                  data_wbb_data_p5,
     input fill_write_t                               mshr_data_fill,
     input logic                                      data_mshr_fill_ready,
@@ -179,16 +180,28 @@ module sfl_data_array_chk
     else $error("sfl_data_array: way group %0d P5 sub-bank select differs from the P5 set", g);
   end
 
-  // P5 OUTPUTS
+  // OUTPUT VALIDS
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
-        data_rsp_push_valid_p5,
+        data_rsp_push_valid_p6,
         data_wbb_data_p5.valid,
         data_ingress_wdb_free_p5.valid,
         data_err_event.valid
       }
   ))
-  else $error("sfl_data_array: unknown P5 valid");
+  else $error("sfl_data_array: unknown output valid");
+
+  // P6 RESPONSE
+  assert property (@(posedge clk) disable iff (!rst_n) data_rsp_push_valid_p6 == $past(
+      stage_p5_q.valid && stage_p5_q.respond
+  ))
+  else $error("sfl_data_array: P6 response push is not the P5 response of the previous cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   data_rsp_push_valid_p6 |-> data_rsp_push_p6.header == $past(
+      stage_p5_q.rsp
+  ))
+  else $error("sfl_data_array: P6 response header is not the P5 header");
 
 endmodule
 
@@ -203,7 +216,8 @@ bind sfl_data_array sfl_data_array_chk #(
     .data_pipe_stall_req     (data_pipe_stall_req),
     .data_ingress_wdb_read_p4(data_ingress_wdb_read_p4),
     .data_ingress_wdb_free_p5(data_ingress_wdb_free_p5),
-    .data_rsp_push_valid_p5  (data_rsp_push_valid_p5),
+    .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
+    .data_rsp_push_p6        (data_rsp_push_p6),
     .data_wbb_data_p5        (data_wbb_data_p5),
     .mshr_data_fill          (mshr_data_fill),
     .data_mshr_fill_ready    (data_mshr_fill_ready),

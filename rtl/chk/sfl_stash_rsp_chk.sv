@@ -20,7 +20,7 @@ module sfl_stash_rsp_chk
     input logic                          pipe_rsp_slot_release_p3,
     input logic                          release_p4,
     input logic                          rsp_pipe_slot_available,
-    input logic                          data_rsp_push_valid_p5,
+    input logic                          data_rsp_push_valid_p6,
     input logic                          mshr_rsp_fill_push_valid,
     input logic                          rsp_mshr_fill_freed,
     input logic                          slice_rsp_valid,
@@ -69,7 +69,7 @@ module sfl_stash_rsp_chk
   else $error("sfl_stash_rsp: hit queue holds more than its reserved slots");
 
   // QUEUES
-  assert property (@(posedge clk) disable iff (!rst_n) data_rsp_push_valid_p5 |-> !hit_full)
+  assert property (@(posedge clk) disable iff (!rst_n) data_rsp_push_valid_p6 |-> !hit_full)
   else $error("sfl_stash_rsp: push into a full hit-response queue");
 
   assert property (@(posedge clk) disable iff (!rst_n) mshr_rsp_fill_push_valid |-> !fill_full)
@@ -117,7 +117,7 @@ bind sfl_stash_rsp sfl_stash_rsp_chk #(
     .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
     .release_p4              (release_p4_q),
     .rsp_pipe_slot_available (rsp_pipe_slot_available),
-    .data_rsp_push_valid_p5  (data_rsp_push_valid_p5),
+    .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
     .mshr_rsp_fill_push_valid(mshr_rsp_fill_push_valid),
     .rsp_mshr_fill_freed     (rsp_mshr_fill_freed),
     .slice_rsp_valid         (slice_rsp_valid),

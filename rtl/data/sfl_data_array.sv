@@ -17,8 +17,8 @@ module sfl_data_array
     output wdb_ref_t  data_ingress_wdb_free_p5,
 
     // HIT RESPONSES AND WRITE-BACK DATA
-    output logic     data_rsp_push_valid_p5,
-    output rsp_t     data_rsp_push_p5,
+    output logic     data_rsp_push_valid_p6,
+    output rsp_t     data_rsp_push_p6,
     output wb_data_t data_wbb_data_p5,
 
     // FILLS
@@ -99,8 +99,8 @@ module sfl_data_array
       .group_read_word_p5      (group_read_word_p5),
       .ingress_wdb_rdata       (ingress_wdb_rdata),
       .data_ingress_wdb_free_p5(data_ingress_wdb_free_p5),
-      .data_rsp_push_valid_p5  (data_rsp_push_valid_p5),
-      .data_rsp_push_p5        (data_rsp_push_p5),
+      .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
+      .data_rsp_push_p6        (data_rsp_push_p6),
       .data_wbb_data_p5        (data_wbb_data_p5),
       .data_err_event          (data_err_event),
       .read_access_stage_p6    (read_access_stage_p6),

@@ -20,8 +20,8 @@ module sfl_data_read
     output wdb_ref_t  data_ingress_wdb_free_p5,
 
     // HIT RESPONSES AND WRITE-BACK DATA
-    output logic     data_rsp_push_valid_p5,
-    output rsp_t     data_rsp_push_p5,
+    output logic     data_rsp_push_valid_p6,
+    output rsp_t     data_rsp_push_p6,
     output wb_data_t data_wbb_data_p5,
 
     // ERRORS
@@ -161,14 +161,16 @@ module sfl_data_read
 
   // P5 RESPONSE
   logic read_data_p5;
+  logic rsp_valid_p5;
+  rsp_t rsp_p5;
 
   assign read_data_p5 = stage_p5_q.rsp.opcode == RSP_READ_DATA;
-  assign data_rsp_push_valid_p5 = stage_p5_q.valid && stage_p5_q.respond;
+  assign rsp_valid_p5 = stage_p5_q.valid && stage_p5_q.respond;
 
   always_comb begin
-    data_rsp_push_p5.header = stage_p5_q.rsp;
-    data_rsp_push_p5.data   = read_data_p5 ? line_fixed_p5 : '0;
-    data_rsp_push_p5.poison = read_data_p5 ? line_poison_p5 : '0;
+    rsp_p5.header = stage_p5_q.rsp;
+    rsp_p5.data   = read_data_p5 ? line_fixed_p5 : '0;
+    rsp_p5.poison = read_data_p5 ? line_poison_p5 : '0;
   end
 
   // P5 WRITE-BACK DATA
@@ -249,5 +251,23 @@ module sfl_data_read
   assign read_access_stage_p6 = stage_p6_q;
   assign read_write_valid_p6  = stage_p6_q.write;
   assign read_write_line_p6   = line_p6_q;
+
+  // P6 RESPONSE
+  // The hit response is registered here, so the path from the RAM through both selects and
+  // the decode ends in this part and the response leaves the data array from a flop.
+  logic rsp_valid_p6_q;
+  rsp_t rsp_p6_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rsp_valid_p6_q <= 1'b0;
+    else if (rsp_valid_p5 || rsp_valid_p6_q) rsp_valid_p6_q <= rsp_valid_p5;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_valid_p5) rsp_p6_q <= rsp_p5;
+  end
+
+  assign data_rsp_push_valid_p6 = rsp_valid_p6_q;
+  assign data_rsp_push_p6       = rsp_p6_q;
 
 endmodule

@@ -24,8 +24,8 @@ module sfl_stash_rsp
     output logic rsp_hit_slot_freed,
 
     // QUEUE PUSHES
-    input  logic data_rsp_push_valid_p5,
-    input  rsp_t data_rsp_push_p5,
+    input  logic data_rsp_push_valid_p6,
+    input  rsp_t data_rsp_push_p6,
     input  logic mshr_rsp_fill_push_valid,
     input  rsp_t mshr_rsp_fill_push,
     output logic rsp_mshr_fill_freed,
@@ -107,8 +107,8 @@ module sfl_stash_rsp
   ) u_hit_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (data_rsp_push_valid_p5),
-      .push_data(data_rsp_push_p5),
+      .push     (data_rsp_push_valid_p6),
+      .push_data(data_rsp_push_p6),
       .pop      (hit_pop),
       .pop_data (hit_rdata),
       .count    (hit_count),

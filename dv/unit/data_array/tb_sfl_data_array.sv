@@ -46,8 +46,8 @@ module tb_sfl_data_array;
   wdb_ref_t    data_ingress_wdb_read_p4;
   wdb_data_t   ingress_wdb_rdata;
   wdb_ref_t    data_ingress_wdb_free_p5;
-  logic        data_rsp_push_valid_p5;
-  rsp_t        data_rsp_push_p5;
+  logic        data_rsp_push_valid_p6;
+  rsp_t        data_rsp_push_p6;
   wb_data_t    data_wbb_data_p5;
   fill_write_t mshr_data_fill;
   logic        data_mshr_fill_ready;
@@ -62,8 +62,8 @@ module tb_sfl_data_array;
       .data_ingress_wdb_read_p4(data_ingress_wdb_read_p4),
       .ingress_wdb_rdata       (ingress_wdb_rdata),
       .data_ingress_wdb_free_p5(data_ingress_wdb_free_p5),
-      .data_rsp_push_valid_p5  (data_rsp_push_valid_p5),
-      .data_rsp_push_p5        (data_rsp_push_p5),
+      .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
+      .data_rsp_push_p6        (data_rsp_push_p6),
       .data_wbb_data_p5        (data_wbb_data_p5),
       .mshr_data_fill          (mshr_data_fill),
       .data_mshr_fill_ready    (data_mshr_fill_ready),
@@ -674,18 +674,6 @@ module tb_sfl_data_array;
     wdb_read_index   = data_ingress_wdb_read_p4.index;
 
     // P5 OUTPUTS
-    check(data_rsp_push_valid_p5 == (track_p5.valid && track_p5.rsp_valid), "response push valid");
-    if (track_p5.valid && track_p5.rsp_valid) begin
-      check(data_rsp_push_p5 == track_p5.rsp, $sformatf(
-            "response set %0h way %0d: poison %0h, expected %0h, header %0h/%0h",
-            track_p5.cmd.set,
-            track_p5.cmd.way,
-            data_rsp_push_p5.poison,
-            track_p5.rsp.poison,
-            data_rsp_push_p5.header,
-            track_p5.rsp.header
-            ));
-    end
     check(data_wbb_data_p5.valid == (track_p5.valid && track_p5.wb_valid), "write-back valid");
     if (track_p5.valid && track_p5.wb_valid) begin
       check(data_wbb_data_p5 == track_p5.wb, $sformatf(
@@ -696,6 +684,20 @@ module tb_sfl_data_array;
     if (track_p5.valid && track_p5.cmd.free_wdb) begin
       check(data_ingress_wdb_free_p5.index == track_p5.cmd.wdb_index, "write-data buffer free");
       wdb_busy[track_p5.cmd.wdb_index] = 1'b0;
+    end
+
+    // RESPONSE, REGISTERED AFTER P5
+    check(data_rsp_push_valid_p6 == (track_p6.valid && track_p6.rsp_valid), "response push valid");
+    if (track_p6.valid && track_p6.rsp_valid) begin
+      check(data_rsp_push_p6 == track_p6.rsp, $sformatf(
+            "response set %0h way %0d: poison %0h, expected %0h, header %0h/%0h",
+            track_p6.cmd.set,
+            track_p6.cmd.way,
+            data_rsp_push_p6.poison,
+            track_p6.rsp.poison,
+            data_rsp_push_p6.header,
+            track_p6.rsp.header
+            ));
     end
 
     // ERROR EVENT, REGISTERED AFTER P5

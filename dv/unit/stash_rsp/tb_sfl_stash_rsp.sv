@@ -25,8 +25,8 @@ module tb_sfl_stash_rsp;
   logic                        pipe_rsp_slot_release_p3;
   logic                        rsp_pipe_slot_available;
   logic                        rsp_hit_slot_freed;
-  logic                        data_rsp_push_valid_p5;
-  rsp_t                        data_rsp_push_p5;
+  logic                        data_rsp_push_valid_p6;
+  rsp_t                        data_rsp_push_p6;
   logic                        mshr_rsp_fill_push_valid;
   rsp_t                        mshr_rsp_fill_push;
   logic                        rsp_mshr_fill_freed;
@@ -51,8 +51,8 @@ module tb_sfl_stash_rsp;
       .pipe_rsp_slot_release_p3(pipe_rsp_slot_release_p3),
       .rsp_pipe_slot_available (rsp_pipe_slot_available),
       .rsp_hit_slot_freed      (rsp_hit_slot_freed),
-      .data_rsp_push_valid_p5  (data_rsp_push_valid_p5),
-      .data_rsp_push_p5        (data_rsp_push_p5),
+      .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
+      .data_rsp_push_p6        (data_rsp_push_p6),
       .mshr_rsp_fill_push_valid(mshr_rsp_fill_push_valid),
       .mshr_rsp_fill_push      (mshr_rsp_fill_push),
       .rsp_mshr_fill_freed     (rsp_mshr_fill_freed),
@@ -169,8 +169,8 @@ module tb_sfl_stash_rsp;
     push_hit = reserved > (release_slot ? 1 : 0) && rand_below(100) < hit_rate;
     pipe_rsp_slot_reserve_p0 = reserve;
     pipe_rsp_slot_release_p3 = release_slot;
-    data_rsp_push_valid_p5 = push_hit;
-    data_rsp_push_p5 = rand_rsp();
+    data_rsp_push_valid_p6 = push_hit;
+    data_rsp_push_p6 = rand_rsp();
 
     // FILL PUSHES
     push_fill = fill_credit > 0 && rand_below(100) < fill_rate;
@@ -258,7 +258,7 @@ module tb_sfl_stash_rsp;
 
     // SLOT AND QUEUE MODEL
     reserved = reserved + int'(reserve) - int'(release_slot) - int'(push_hit);
-    if (push_hit) hit_expected.push_back('{rsp: data_rsp_push_p5, pushed: cycle_count});
+    if (push_hit) hit_expected.push_back('{rsp: data_rsp_push_p6, pushed: cycle_count});
     if (push_fill) begin
       fill_expected.push_back('{rsp: mshr_rsp_fill_push, pushed: cycle_count});
       fill_credit--;
@@ -295,8 +295,8 @@ module tb_sfl_stash_rsp;
     next_cycle_sends = '{0, 0};
     pipe_rsp_slot_reserve_p0 = 1'b0;
     pipe_rsp_slot_release_p3 = 1'b0;
-    data_rsp_push_valid_p5 = 1'b0;
-    data_rsp_push_p5 = '0;
+    data_rsp_push_valid_p6 = 1'b0;
+    data_rsp_push_p6 = '0;
     mshr_rsp_fill_push_valid = 1'b0;
     mshr_rsp_fill_push = '0;
     mesh_rsp_credit = 1'b0;
