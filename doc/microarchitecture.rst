@@ -160,16 +160,16 @@ only for the requests and operations of its own set.
      - data array read of the hit line, the dirty victim or the line to clean
        or scrub, write-data buffer read
    * - P5
-     - SECDED decode and correction, byte merge of write data, response into
-       the hit-response queue's input register, victim or write-through data
-       into the write-back buffer's input register, write-data buffer entry
-       freed, data error event
+     - SECDED decode and correction, byte merge of write data, hit response
+       registered in the data array, victim or write-through data into the
+       write-back buffer's input register, write-data buffer entry freed, data
+       error event
    * - P6
-     - SECDED encode of the line to be written, hit-response queue and
-       write-back RAM writes
+     - SECDED encode of the line to be written, hit response into the
+       hit-response queue's input register, write-back RAM write
    * - P7
      - data array write for write hits, full-line write misses, stashes and
-       in-place corrections
+       in-place corrections, hit-response queue RAM write
 
 P3 is the single point of decision. An operation either commits everything it
 changes there or retries with nothing changed, and later stages only move
@@ -511,7 +511,7 @@ The fill engine has six stages.
 Only after the data array accepts the line is the MSHR freed, so its CAM
 covers the line until the data is in place. Because the engine reserves
 fill-response places before the first target issues, it never competes with
-P5 for the hit-response queue. A fill with one target walks in one cycle, and
+P6 for the hit-response queue. A fill with one target walks in one cycle, and
 the engine sustains a fill per cycle.
 
 The places are taken in F1 rather than before the pop, because the read count
@@ -934,8 +934,8 @@ them, so every part of it can be laid out on its own:
 - ``sfl_data_way_group`` holds four ways, its own P5 selects and the select
   among its four words.
 - ``sfl_data_read`` holds the P5 register, the group select, the decoder, the
-  byte merge, the response, write-back and error outputs, and the P6 registers
-  of the line to write.
+  byte merge, the write-back and error outputs, the P6 hit-response register
+  and the P6 registers of the line to write.
 - ``sfl_data_write`` encodes the P6 line into the P7 word, which goes to the
   ways and to the held-write register.
 
@@ -962,6 +962,16 @@ starvation stall. Towards the ways, the bank selects are decoded in the cycle
 from the stall, the P7 and held writes and the fill port, and the fill address
 and word come from the fill port's inputs. Every other signal between the
 parts leaves a register.
+
+The read part registers the hit response at the end of P5, and the data array
+sends it from that register as ``data_rsp_push_p6``. The path from the macros
+through both read selects and the decoder therefore ends inside the read part.
+The register follows the P6 line registers: its valid is reset and loads while
+a response is in P5 or P6, and its data loads only with a response. The
+response unit keeps its own input register ahead of the queue RAM write, so a
+hit response reaches the mesh port one cycle later than a P5 push did. The
+hit-response slot is held from P0 to the pop either way, so the extra stage
+cannot overfill the queue.
 
 At S = 11 the data macros take 804,895 um2 by their LEF outlines (33.25 by
 84.0 um for the wide tile, 16.72 by 42.0 um for the narrow one), worked out
