@@ -554,7 +554,12 @@ them:
 - ``sfl_mshr_targets`` holds the target RAM, its registered write and the F2
   register at its read output. The macro's clock-to-output therefore ends
   inside the part, and the walk reads each target a cycle before it issues
-  to keep the F2 timing.
+  to keep the F2 timing. The part also makes the write-data buffer read from
+  that register and the fill engine's room bit. The room bit is a flop that
+  the engine sets from the next state of F2 to F4, so the read leaves for
+  ingress with no logic of the engine on its path. The MSHR checker asserts
+  that the bit equals the room taken from the present F2 to F4 state in every
+  cycle, and the fill engine proof shows the same.
 - ``sfl_mshr_read_queue`` holds the AR request queue.
 - ``sfl_fill_engine`` holds F0 to F5.
 

@@ -176,6 +176,10 @@ module sfl_fill_engine_fv
     if (rst_n) assert (32'(u_dut.credit_q.free) + 32'(reads_owed) + 32'(held_q) == FillRspEntries);
   always_comb if (rst_n) assert (u_dut.u_sfl_fill_engine_progress_chk.held_q == held_q);
   always_comb if (rst_n) assert (walk_q.targets_left == walk_targets_left);
+  always_comb
+    if (rst_n)
+      assert (u_dut.room_f2_q == (u_dut.slot_f2_q.valid && (!u_dut.merge_f3_q.slot.valid ||
+          !u_dut.merge_f3_q.slot.last || !u_dut.install_f4_q.valid)));
   always_comb if (rst_n) assert (walk_q.reads_left <= walk_q.targets_left);
   always_comb
     if (rst_n)

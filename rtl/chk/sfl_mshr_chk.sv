@@ -41,7 +41,12 @@ module sfl_mshr_chk
     input logic                          target_write_valid_p4,
     input target_addr_t                  target_write_addr_p4,
     input mshr_event_t                   fill_table_write_f3,
-    input mshr_event_t                   fill_table_release_f5
+    input mshr_event_t                   fill_table_release_f5,
+    input logic                          fill_target_wdb_room_f2,
+    input logic                          slot_valid_f2,
+    input logic                          merge_valid_f3,
+    input logic                          merge_last_f3,
+    input logic                          install_valid_f4
 );
 
   localparam int unsigned PushCountBits = $clog2(FillRspEntries + 2);
@@ -232,6 +237,12 @@ module sfl_mshr_chk
       fill_target_read_addr_f0 != target_write_addr_p4)
   else $error("sfl_mshr: target read of the place written in the same cycle");
 
+  // The registered room bit equals the room of F3 taken from the present stage state.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_target_wdb_room_f2 ==
+      (slot_valid_f2 && (!merge_valid_f3 || !merge_last_f3 || !install_valid_f4)))
+  else $error("sfl_mshr: registered write-data room differs from the F2 to F4 state");
+
   // ENTRY STATE ORDER
   assert property (@(posedge clk) disable iff (!rst_n)
       table_claim_f0.valid |->
@@ -303,5 +314,10 @@ bind sfl_mshr sfl_mshr_chk u_sfl_mshr_chk (
     .target_write_valid_p4   (u_targets.target_write_p4_q.valid),
     .target_write_addr_p4    (u_targets.target_write_p4_q.addr),
     .fill_table_write_f3     (fill_table_write_f3),
-    .fill_table_release_f5   (fill_table_release_f5)
+    .fill_table_release_f5   (fill_table_release_f5),
+    .fill_target_wdb_room_f2 (fill_target_wdb_room_f2),
+    .slot_valid_f2           (u_fill_engine.slot_f2_q.valid),
+    .merge_valid_f3          (u_fill_engine.merge_f3_q.slot.valid),
+    .merge_last_f3           (u_fill_engine.merge_f3_q.slot.last),
+    .install_valid_f4        (u_fill_engine.install_f4_q.valid)
 );

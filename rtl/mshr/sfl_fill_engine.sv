@@ -100,6 +100,9 @@ module sfl_fill_engine
   logic        slot_granted_f2;
   logic        slot_advance_f2;
   logic        slot_ready_f2;
+  logic        room_f2_q;
+  logic        room_f2_d;
+  logic        room_f2_en;
 
   // F3 MERGE AND RESPOND
   merge_t      merge_f3_q;
@@ -111,7 +114,6 @@ module sfl_fill_engine
   wdb_data_t   wdb_hold_f3_q;
   wdb_data_t   wdb_f3;
   fill_line_t  merged_f3;
-  logic        merge_room_f3;
   logic        merge_fire_f3;
   logic        merge_ready_f3;
   push_t       push_f3_q;
@@ -211,14 +213,13 @@ module sfl_fill_engine
   // F2: REGISTERED TARGET, WRITE-DATA READ
   assign slot_write_f2 = slot_f2_q.valid && target_fill_data_f2.is_write;
 
-  // Room in F3 from registered state only: F3 fires whenever it is empty, holds a target
-  // that is not last, or F4 is empty. So a grant always moves the slot on.
-  assign merge_room_f3 = !merge_f3_q.slot.valid || !merge_f3_q.slot.last || !install_f4_q.valid;
-
-  // The target-list part makes the write-data read from its F2 register and this room, so the
-  // read leaves for ingress without crossing into this part.
-  assign fill_target_wdb_room_f2 = slot_f2_q.valid && merge_room_f3;
-  assign slot_wdb_read_f2 = slot_write_f2 && merge_room_f3;
+  // The target-list part makes the write-data read from its F2 register and the room bit, so
+  // the read leaves for ingress without crossing into this part. The room bit is F2 holding a
+  // target while F3 will fire: F3 is empty, holds a target that is not last, or F4 is empty. So
+  // a grant always moves the slot on. The bit is a flop set from the next state of F2 to F4, to
+  // keep the fill engine's logic off the port.
+  assign fill_target_wdb_room_f2 = room_f2_q;
+  assign slot_wdb_read_f2 = room_f2_q && target_fill_data_f2.is_write;
   assign slot_granted_f2 = slot_wdb_read_f2 && ingress_mshr_wdb_grant;
 
   assign slot_advance_f2 = slot_write_f2 ? slot_granted_f2 : (slot_f2_q.valid && merge_ready_f3);
@@ -249,6 +250,16 @@ module sfl_fill_engine
 
   always_ff @(posedge clk) begin
     if (walk_issue_f1 && walk_f1_q.slot == '0) beat_f2_q <= beat_f1_q;
+  end
+
+  // write-data room, one cycle ahead
+  assign room_f2_d = slot_f2_d.valid &&
+      (!merge_f3_d.slot.valid || !merge_f3_d.slot.last || !install_f4_d.valid);
+  assign room_f2_en = slot_f2_en || merge_f3_en || install_f4_en;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) room_f2_q <= 1'b0;
+    else if (room_f2_en) room_f2_q <= room_f2_d;
   end
 
   // F3: MERGE AND RESPOND
