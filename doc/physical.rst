@@ -444,10 +444,10 @@ at 256 sets. Slacks are in ps and area in um2.
    :widths: 16, 7, 6, 7, 6, 7, 7, 7, 7, 5, 6, 19
 
    ``sfl_predictor``, "3,546", 16, "4,846", 41, +14.6, +47.4, +211.9, +9.6, 0, 0, PASS
-   ``sfl_err_rec``, "6,237", 0, 808, 48, +80.9, +26.4, +440.6, +27.0, 0, 0, "PASS, second attempt"
+   ``sfl_err_rec``, "6,231", 0, 809, 48, +88.3, +28.9, +404.4, +27.8, 0, 0, "PASS, third attempt"
    ``sfl_stash_rsp``, "7,367", 18, "5,842", 27, -94.7, +0.4, +26.1, -85.1, 0, 0, "MISS, two attempts, best WC setup -94.7 ps"
    ``sfl_victim_sel``, "8,892", 0, 933, 43, +0.6, +50.2, +173.5, +31.1, 0, 0, "PASS, third attempt"
-   ``sfl_maint``, "9,591", 0, "1,323", 43, +18.8, +36.3, +69.3, +28.4, 0, 0, "PASS, second attempt"
+   ``sfl_maint``, "10,097", 0, "1,387", 43, +76.4, +31.5, +176.5, +27.2, 0, 0, "PASS, third attempt"
    ``sfl_sampler``, "12,583", 17, "6,333", 26, +3.1, +28.0, +46.3, +4.6, 0, 0, PASS
    ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, PASS
    ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, PASS
@@ -455,23 +455,29 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_tag_pipe``, "38,121", 30, "12,954", 42, -40.2, , , , , , "MISS, two attempts, both stopped in detailed routing, best WC setup -40.2 ps after global route, hold met there"
    ``sfl_fill_engine``, , , , , , , , , , , "FAIL, first attempt (PPL-0024), second without a result"
    ``sfl_wdb``, "2,910", 10, "3,140", 28, +46.5, +37.5, +117.4, +4.6, 0, 0, PASS
-   ``sfl_mshr_targets``, "1,443", 4, "1,286", 27, -53.9, +33.8, +17.8, -2.6, 0, 0, "FAIL, first attempt"
-   ``sfl_data_write``, "4,145", 0, 615, 48, +68.4, +32.6, +152.7, +26.9, 0, 0, PASS
+   ``sfl_mshr_targets``, "1,505", 4, "1,295", 27, -18.5, +35.3, +26.7, +8.0, 0, 0, "FAIL, first attempt after the registered target read"
+   ``sfl_data_write``, "4,042", 0, 600, 48, +335.5, +86.7, +627.6, +27.9, 0, 0, PASS
    ``sfl_data_access``, "6,224", 0, 799, 51, +50.6, +13.0, +179.9, +6.2, 0, 0, PASS
-   ``sfl_data_way``, "5,672", 3, "6,878", 42, -19.1, +90.8, +101.0, +30.6, 0, 0, "FAIL, first attempt"
-   ``sfl_maint_lock``, "2,833", 0, 343, 47, -41.4, +33.3, +77.4, +32.7, 0, 0, "FAIL, first attempt"
+   ``sfl_maint_lock``, "3,135", 0, 393, 46, +77.0, +33.3, +220.6, +26.8, 0, 0, "PASS, first attempt after the registered pick"
+   ``sfl_ingress_issue``, "5,900", 0, 922, 45, -8.1, +12.5, +109.7, +6.0, 0, 0, "FAIL, first attempt"
 
-The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix, the
-``sfl_stash_rsp`` layout of its RTL before the slot release, the P1 request
-and the queue writes were registered, and the ``sfl_wbb`` layout of its RTL
-before it loaded its own copy of the P1 lookup. The ``sfl_tag_pipe`` figures
-are after global route, of its RTL before it sent the P1 lookups from P0.
-The predictor's layout predates the record of commits, and its ports have not
-changed since. The ``sfl_maint`` layout is of its RTL before it registered
-the maintenance grant. The other passes are of the present unit sources, apart from
-comments and the shared package. Every pass but the victim selector's ran on
-budgets older than the present ones. ``sfl_axi_master``, ``sfl_ingress``,
-``sfl_data_array`` and ``sfl_mshr`` have not been laid out.
+The rows of ``sfl_err_rec`` and ``sfl_maint`` are of their present RTL on
+the budgets before the present ``syn/constraint.sdc``. ``sfl_maint_lock``,
+``sfl_mshr_targets``, ``sfl_ingress_issue`` and ``sfl_data_write`` ran on
+their present RTL with the present budgets of their own ports, apart from the
+fill engine's room bit, which the target lists now take from a register
+(below). The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix,
+the ``sfl_stash_rsp`` layout of its RTL before the slot release, the P1
+request and the queue writes were registered, and the ``sfl_wbb`` layout of
+its RTL before it loaded its own copy of the P1 lookup and registered its
+ready flags. The ``sfl_tag_pipe`` figures are after global route, of its RTL
+before it sent the P1 lookups from P0 and before the partition update was
+shortened. The predictor's layout predates the record of commits, and its
+ports have not changed since. The other passes are of the present unit
+sources, apart from comments and the shared package, on budgets older than
+the present ones. ``sfl_axi_master``, ``sfl_ingress``, ``sfl_data_array`` and
+``sfl_mshr`` are not laid out whole, and ``sfl_data_way`` is no longer a part,
+because the ways are now laid out in groups of four.
 
 Passing units
 ~~~~~~~~~~~~~
@@ -515,8 +521,10 @@ now loads its own copy of the P1 opcode and partition from P0, so the override
 starts at its own register, and each queue registers a push at its input and
 writes its macros a cycle later. The macros' write data then comes from a
 register of the unit rather than from a port, which leaves the late macro
-clock to hold repair inside the unit. The unit is being laid out again with
-one macro per leaf buffer (Clock tree).
+clock to hold repair inside the unit. Its layout with one macro per leaf
+buffer (Clock tree) reached detailed routing with hold met after global route
+and was then ended with the run that started it, so the unit has no layout of
+its present RTL.
 
 ``sfl_wbb`` misses after two attempts, with every net routed and no DRC
 violation in both. The first failed by 42.6 ps of WC setup on the write data
@@ -555,37 +563,51 @@ attempt stopped in the same step, with WC setup -111.6 ps after global route
 on the path from a wake-up event to the request outcome, which the request
 table now registers.
 
-``sfl_fill_engine``, the first part of the MSHR file, failed its first attempt
-in pin placement on its 6,478 ports (Floorplan). Its second attempt, with the
-core margin, reached placement but has no result.
+The partition update is now shortened at its source. The write-back buffer
+registers its free counts against each floor of the P3 decision as four ready
+flags, so the decision selects a flag instead of comparing counts, and the
+miss and the occupancy updates are formed from the resource checks alone,
+apart from the decision chain (an equivalence check of the commit logic
+before and after found no difference at its outputs). In unit synthesis the
+tightest paths into the update now need 378 ps from the write-back flags and
+366 ps from the victim result, against 534 ps measured in the layout and 501
+ps of budget before. The unit has not been laid out on this RTL, because a
+top over 30,000 cells needs the machine to itself for several hours.
 
-The parts below were laid out on the present RTL and budgets, with the halos
-and utilizations of Floorplan.
+``sfl_fill_engine`` failed its first attempt in pin placement on its 6,478
+ports (Floorplan), and its second attempt, with a core margin, has no result.
+The part now takes one entry from the table instead of all 64 and has 2,321
+ports, which fit the die at the default margin, but it has not been laid out
+since.
 
-- ``sfl_wdb`` passes with every slack positive, the least +4.6 ps of BC hold.
-- ``sfl_data_write`` passes, the least slack +26.9 ps of BC hold.
-- ``sfl_data_access`` passes inside its 20 um core margin, the least slack
-  +6.2 ps of BC hold.
-- ``sfl_mshr_targets`` misses WC setup by 53.9 ps on its one output path, the
-  target RAM macro's read data out to the fill engine
-  (``target_fill_data_f2``), the boundary with the least time inside the part
-  (+3.6 ps under the budgets), and BC hold by 2.6 ps from the read address
-  input into a macro, whose clock arrives late as in the stash. Its registers
-  have 1,397.6 ps to spare.
-- ``sfl_maint_lock`` misses WC setup by 41.4 ps on the issue slot's pick
-  (``issue_lock_pick``) into its slot register, the boundary with +13.7 ps
-  inside the part under the budgets.
+The MSHR target lists, the ingress maintenance lock and a data array way
+missed their first layouts on the tightest part boundaries, which the budget
+split left with almost no time inside the part. Each boundary was moved or
+registered in the RTL (Units over 40,000 cells), and the budgets were made
+again. On the new RTL:
 
-- ``sfl_data_way`` misses WC setup by 19.1 ps on 104 endpoints (total
-  -790.0 ps), all from the sub-bank select
-  (``array_way_sub_bank_select_p5``) through the way's output multiplexer to
-  its word output (``way_array_word_p5``), a path through the part with
-  +24.0 ps inside it under the budgets.
+- ``sfl_maint_lock`` passes, where it had missed WC setup by 41.4 ps on the
+  issue slot's pick. Its tightest slack is +26.8 ps of BC hold.
+- ``sfl_mshr_targets`` meets BC hold (+8.0 ps, from -2.6 ps) with one macro
+  per clock leaf buffer (Clock tree), and its register read data now leaves
+  the part with +233.9 ps. It misses WC setup by 18.5 ps on one path, the fill
+  engine's room bit (``fill_target_wdb_room_f2``) through the part to the
+  write-data read (``mshr_ingress_wdb_read``), which then left the fill engine
+  from combinational logic. The fill engine now registers that bit (+101.6 ps
+  inside the fill engine under the budgets of that layout), and the part has
+  not been laid out on that RTL.
+- ``sfl_ingress_issue`` misses WC setup by 8.1 ps on the oldest-ready pick,
+  from the request table's ready vector (``table_issue_ready``, a register of
+  the table) through the two age matrices to ``issue_table_pick``. The path
+  crosses the part twice and had over 150 ps inside it in synthesis. Its BC
+  hold is +6.0 ps.
+- ``sfl_data_write`` passes with +27.9 ps of BC hold at worst.
+- The way groups and the read part that replace ``sfl_data_way`` have no
+  layout. The read part now registers the hit response (Units over 40,000
+  cells).
 
-The misses lie on the tightest part boundaries, which the budget split
-leaves with almost no time inside the part, so the fix is a register at each
-boundary in the RTL rather than a second layout on the same budgets. The
-other parts have not been laid out.
+``sfl_wdb`` and ``sfl_data_access`` passed on RTL older than the present, and
+the other parts have not been laid out.
 
 Full-size synthesis
 -------------------

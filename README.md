@@ -121,7 +121,7 @@ earlier RTL, and each such row says which.
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +4 ps (data array), +64 ps (MSHR file) and +163 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, `sfl_stash_rsp`, `sfl_wbb` and `sfl_tag_pipe` miss after two attempts (best WC setup -94.7 ps, -10.9 ps and -40.2 ps, the last after global route), and the 4 units over 40,000 cells are laid out as parts, of which 6 of 16 have a layout and 3 pass (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
+| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, most of them on older RTL or budgets, `sfl_stash_rsp`, `sfl_wbb` and `sfl_tag_pipe` miss after two attempts on RTL before their fixes (best WC setup -94.7 ps, -10.9 ps and -40.2 ps, the last after global route), and the 4 units over 40,000 cells are laid out as parts, of which 6 of 16 have a layout and 4 pass (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros) of the RTL before the registered P1 lookups of the write-back buffer and response unit, started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (67 before the clean, at least 16 required) and 74 AXI reads, the 88 lines matched in memory after the clean, 70,576 checks in 5,672 cycles | `make gls-traffic-slice` |
 | the same test on that 256-set RTL in Verilator, with the bound checkers | pass | pass, the same counts, 70,587 checks in 5,677 cycles | `make gls-traffic-rtl` |
 | whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros), reset from X in Icarus, on netlists of the RTL before the registered P1 lookups of the write-back buffer and response unit | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
@@ -151,21 +151,21 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 | unit | cells | macros | area | util. | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `sfl_predictor` | 3,546 | 16 | 4,846 | 41% | +14.6 | +47.4 | +211.9 | +9.6 | 0 | 0 | pass |
-| `sfl_err_rec` | 6,237 | 0 | 808 | 48% | +80.9 | +26.4 | +440.6 | +27.0 | 0 | 0 | pass, second layout |
+| `sfl_err_rec` | 6,231 | 0 | 809 | 48% | +88.3 | +28.9 | +404.4 | +27.8 | 0 | 0 | pass, third layout, present RTL on the budgets before the present ones |
 | `sfl_stash_rsp` | 7,367 | 18 | 5,842 | 27% | -94.7 | +0.4 | +26.1 | -85.1 | 0 | 0 | miss after two attempts, measured before its slot release, P1 request and queue writes were registered |
 | `sfl_victim_sel` | 8,892 | 0 | 933 | 43% | +0.6 | +50.2 | +173.5 | +31.1 | 0 | 0 | pass, third layout |
-| `sfl_maint` | 9,591 | 0 | 1,323 | 43% | +18.8 | +36.3 | +69.3 | +28.4 | 0 | 0 | pass, second layout, before it registered the maintenance grant |
+| `sfl_maint` | 10,097 | 0 | 1,387 | 43% | +76.4 | +31.5 | +176.5 | +27.2 | 0 | 0 | pass, third layout, present RTL on the budgets before the present ones |
 | `sfl_sampler` | 12,583 | 17 | 6,333 | 26% | +3.1 | +28.0 | +46.3 | +4.6 | 0 | 0 | pass |
 | `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass |
 | `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, measured before the APB setup-phase fix |
 | `sfl_wbb` | 27,850 | 10 | 6,873 | 42% | -10.9 | +41.1 | +89.5 | -0.0 | 0 | 0 | miss after two attempts, best WC setup -10.9 ps (the first: -42.6 ps), measured before its P1 lookup was registered |
 | `sfl_tag_pipe` | 38,121 | 30 | 12,954 | 42% | -40.2 | | | | | | miss after two attempts, both stopped in detailed routing, figures after global route (hold met there), measured before it sent its P1 lookups from P0 |
 | `sfl_wdb` (ingress part) | 2,910 | 10 | 3,140 | 28% | +46.5 | +37.5 | +117.4 | +4.6 | 0 | 0 | pass |
-| `sfl_mshr_targets` (MSHR part) | 1,443 | 4 | 1,286 | 27% | -53.9 | +33.8 | +17.8 | -2.6 | 0 | 0 | fail, first attempt, on the target RAM read data out to the fill engine and on BC hold of the read address into a macro |
-| `sfl_data_write` (data array part) | 4,145 | 0 | 615 | 48% | +68.4 | +32.6 | +152.7 | +26.9 | 0 | 0 | pass |
+| `sfl_mshr_targets` (MSHR part) | 1,505 | 4 | 1,295 | 27% | -18.5 | +35.3 | +26.7 | +8.0 | 0 | 0 | fail, first attempt after its read data was registered, on the fill engine's room bit through to the write-data read, which the fill engine now registers (not laid out since) |
+| `sfl_data_write` (data array part) | 4,042 | 0 | 600 | 48% | +335.5 | +86.7 | +627.6 | +27.9 | 0 | 0 | pass |
 | `sfl_data_access` (data array part) | 6,224 | 0 | 799 | 51% | +50.6 | +13.0 | +179.9 | +6.2 | 0 | 0 | pass |
-| `sfl_data_way` (data array part) | 5,672 | 3 | 6,878 | 42% | -19.1 | +90.8 | +101.0 | +30.6 | 0 | 0 | fail, first attempt, on 104 bits from the sub-bank select through the way's RAM output multiplexer to its word output |
-| `sfl_maint_lock` (ingress part) | 2,833 | 0 | 343 | 47% | -41.4 | +33.3 | +77.4 | +32.7 | 0 | 0 | fail, first attempt, on the issue slot's pick (`issue_lock_pick`) |
+| `sfl_maint_lock` (ingress part) | 3,135 | 0 | 393 | 46% | +77.0 | +33.3 | +220.6 | +26.8 | 0 | 0 | pass, first layout after the pick was registered |
+| `sfl_ingress_issue` (ingress part) | 5,900 | 0 | 922 | 45% | -8.1 | +12.5 | +109.7 | +6.0 | 0 | 0 | fail, first attempt, on the oldest-ready pick from the table's ready vector to `issue_table_pick` |
 | other parts of `sfl_mshr`, `sfl_ingress`, `sfl_data_array`, `sfl_axi_master` | | | | | | | | | | | not laid out; the four units are laid out as parts (over 40,000 cells) |
 
 ## Known issues
@@ -173,16 +173,17 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
-- `sfl_stash_rsp` missed both its layouts (best WC setup -94.7 ps, BC hold -85.1 ps) on RTL that did not yet register its slot release, P1 request and queue write data at its inputs, and it has no layout of the present RTL, so whether hold repair closes its macros' clock, 144 ps later than its registers' clock, behind the input registers is not known (Physical design, Misses and unfinished layouts).
-- `sfl_regs`, `sfl_maint`, `sfl_wbb` and `sfl_stash_rsp` have no layout of their present RTL, because layouts run one at a time and the tag pipeline's took the time (Physical design, Layouts).
-- `sfl_wbb` missed both its layouts, at best by 10.9 ps of WC setup on its P1 lookup, which then ran combinationally through the unit, and by under 0.05 ps of BC hold. The lookup now starts from a register of the unit loaded from P0 (+630 ps at that boundary in `make pnr-budgets`), but the unit has not been laid out on that RTL (Physical design, Misses and unfinished layouts).
-- `sfl_tag_pipe` misses after two attempts, both stopped in detailed routing. After global route the better one misses WC setup by 40.2 ps on 6 bits of the P3 partition update (`pipe_part_update_p3`), whose path from the write-back buffer's free entries through the commit decision took 534 ps of the 501 ps its budgets leave. The chain through the three units fits the period (+220 ps in `make pnr-budgets`), and sending the update's partitions apart from its late fire bits does not widen that boundary in synthesis (+190 and +241 ps), so the fix still needs the write-back free-count compare and the victim selector's class fold shortened (Physical design, Misses and unfinished layouts).
+- `sfl_stash_rsp` missed both its layouts (best WC setup -94.7 ps, BC hold -85.1 ps) on RTL that did not yet register its slot release, P1 request and queue write data at its inputs, and it has no layout of the present RTL. With one macro per clock leaf buffer its macros' clock comes 27 ps after its registers' clock on average at BC, against 44 ps before, and 101 ps at worst, and its layout with that setting met hold after global route but did not finish, so whether hold repair closes the gap after detailed routing is not known (Physical design, Clock tree).
+- Only `sfl_maint_lock`, `sfl_data_write`, `sfl_mshr_targets` and `sfl_ingress_issue` have layouts of their present RTL on the present budgets, and `sfl_err_rec` and `sfl_maint` of their present RTL on earlier budgets. The other units and parts wait for layout time, because layouts run one or two at a time (Physical design, Layouts).
+- `sfl_wbb` missed both its layouts, at best by 10.9 ps of WC setup on its P1 lookup, which then ran combinationally through the unit, and by under 0.05 ps of BC hold. The lookup now starts from a register of the unit loaded from P0 (+630 ps at that boundary in `make pnr-budgets`), but the unit has not been laid out on that RTL, nor since it registered its ready flags (Physical design, Misses and unfinished layouts).
+- `sfl_tag_pipe` misses after two attempts, both stopped in detailed routing. After global route the better one missed WC setup by 40.2 ps on 6 bits of the P3 partition update (`pipe_part_update_p3`), whose path from the write-back buffer's free entries through the commit decision took 534 ps of the 501 ps its budgets left. The write-back buffer now registers its free counts against each floor, and the update is formed from the resource checks alone, so unit synthesis gives that path 378 ps, but the unit has not been laid out on that RTL, because at 38,000 cells it needs the machine to itself for several hours (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
-- Of the parts of the four units over 40,000 cells, the write-data buffer and the data array's write and access parts pass layout. The MSHR target lists miss by 53.9 ps on their RAM read data out to the fill engine, the ingress maintenance lock by 41.4 ps on the issue slot's pick and a data array way by 19.1 ps from its sub-bank select to its word output, three of the tightest part boundaries of `make pnr-part-budgets`, which need a register at those boundaries, and the other parts have no layout yet, because layouts run one at a time (Physical design, Units over 40,000 cells).
+- Of the parts of the four units over 40,000 cells, the maintenance lock, the write-data buffer and the data array's write and access parts pass layout, the last two on older RTL. The MSHR target lists miss by 18.5 ps on the fill engine's room bit through to the write-data read, which the fill engine now registers, and the issue slot by 8.1 ps on its oldest-ready pick from the table's ready vector, a path that crosses the part twice. The other parts have no layout yet (Physical design, Misses and unfinished layouts).
 - The data array's hit response runs combinationally from the RAM macros through a way group, the read part's select and its ECC decode into the response unit, and under the present budgets it leaves -1.0 ps inside the way group and +1.4 ps inside the read part, so neither is laid out until the read part registers the response (Physical design, Units over 40,000 cells).
 - The MSHR fill engine's write-data room bit leaves +30 ps inside the fill engine and the target lists, within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+139.8 ps) is of the RTL before the write-back buffer and the response unit registered their P1 lookups and before the request store was split from the request table, because a run takes about three and a half hours on a shared host (Physical design, Full-size synthesis).
 - The worst full-size path (+139.8 ps, from `axi_rid` into the read ID pool's next-ID register) lies within 10% of the period under the 560 ps budget that the slice gives its AXI inputs, so it depends on the interconnect leaving the slice at least that much of the cycle (Physical design, Full-size synthesis).
+- The gate-level netlists and the full-size synthesis are of RTL before this round's registered part boundaries, the write-back ready flags and the registered hit response, so the gate-level rows of the results table are of older RTL.
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,900 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
