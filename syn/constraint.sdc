@@ -26,24 +26,24 @@ set data_inputs [all_inputs -no_clocks]
 # unit with 100 ps of route between units. Regenerate, do not edit.
 set unit_port_budgets {
   sfl_axi_master {
-    {output 1090 axi_mshr_accept_tag {5}}
-    {output 1100 axi_mshr_accept_tag {4}}
-    {output 1110 axi_mshr_accept_tag {1 3}}
-    {output 1125 axi_mshr_accept_tag {0 2}}
-    {output 1045 axi_mshr_accept_valid {}}
-    {output 810 axi_mshr_read_req_ready {}}
+    {output 1135 axi_mshr_accept_tag {4}}
+    {output 1150 axi_mshr_accept_tag {5}}
+    {output 1160 axi_mshr_accept_tag {2-3}}
+    {output 1170 axi_mshr_accept_tag {0-1}}
+    {output 1095 axi_mshr_accept_valid {}}
+    {output 840 axi_mshr_read_req_ready {}}
     {output 810 axi_mshr_read_rsp {350-449}}
     {output 815 axi_mshr_read_rsp {1-349}}
     {output 820 axi_mshr_read_rsp {450-519}}
     {output 845 axi_mshr_read_rsp {520}}
     {output 850 axi_mshr_read_rsp {0}}
-    {output 1020 axi_mshr_read_rsp {526}}
-    {output 1025 axi_mshr_read_rsp {523}}
-    {output 1030 axi_mshr_read_rsp {525}}
-    {output 1075 axi_mshr_read_rsp {524}}
-    {output 1090 axi_mshr_read_rsp {521}}
-    {output 1115 axi_mshr_read_rsp {522}}
-    {output 1345 axi_mshr_read_rsp_valid {}}
+    {output 1005 axi_mshr_read_rsp {526}}
+    {output 1040 axi_mshr_read_rsp {523}}
+    {output 1055 axi_mshr_read_rsp {525}}
+    {output 1070 axi_mshr_read_rsp {524}}
+    {output 1095 axi_mshr_read_rsp {521}}
+    {output 1120 axi_mshr_read_rsp {522}}
+    {output 1330 axi_mshr_read_rsp_valid {}}
     {output 900 axi_read_err_event {45-83}}
     {output 920 axi_read_err_event {86}}
     {output 930 axi_read_err_event {43-44 84}}
@@ -63,10 +63,11 @@ set unit_port_budgets {
     {output 935 axi_write_err_event {8-9}}
     {output 945 axi_write_err_event {16-21}}
     {output 1020 axi_write_err_event {0-7 10-15 22-42 86-89}}
-    {input 1165 mshr_axi_read_req {0-3 5-19 22 24-32 34-47}}
-    {input 1175 mshr_axi_read_req {4 20-21 23 33}}
+    {input 1165 mshr_axi_read_req {0-12 14-34 36-41 43-45 47}}
+    {input 1170 mshr_axi_read_req {42}}
+    {input 1175 mshr_axi_read_req {13 35 46}}
     {input 870 mshr_axi_read_req_valid {}}
-    {input 1510 mshr_axi_read_rsp_ready {}}
+    {input 1560 mshr_axi_read_rsp_ready {}}
     {input 760 wbb_axi_write_req {584-625}}
     {input 800 wbb_axi_write_req {0-583}}
     {input 960 wbb_axi_write_req {626-629}}
@@ -74,110 +75,83 @@ set unit_port_budgets {
     {input 515 wbb_axi_write_req_valid {}}
   }
   sfl_data_array {
-    {output 940 data_err_event {86}}
-    {output 955 data_err_event {3}}
-    {output 960 data_err_event {0 2 9 11-13 15 28-39 43-85 87}}
-    {output 965 data_err_event {1 4 8 10 14}}
-    {output 1015 data_err_event {89}}
+    {output 935 data_err_event {86}}
+    {output 955 data_err_event {85}}
+    {output 960 data_err_event {1-2 13-14 28-39 43-84 87}}
+    {output 965 data_err_event {0 3-4 8-12 15}}
     {output 1020 data_err_event {5-7 16-27 40-42 88}}
+    {output 1055 data_err_event {89}}
     {output 1050 data_ingress_wdb_free_p5 {5}}
     {output 1095 data_ingress_wdb_free_p5 {0-1 4}}
     {output 1100 data_ingress_wdb_free_p5 {2-3}}
     {output 1005 data_ingress_wdb_read_p4 {0-3}}
     {output 1010 data_ingress_wdb_read_p4 {4}}
-    {output 1545 data_ingress_wdb_read_p4 {5}}
-    {output 1070 data_mshr_fill_ready {}}
+    {output 1575 data_ingress_wdb_read_p4 {5}}
+    {output 1180 data_mshr_fill_ready {}}
     {output 1670 data_pipe_stall_req {}}
-    {output 475 data_rsp_push_p5 {73-74 82 85 87-88 97 100 112 128}}
-    {output 480 data_rsp_push_p5 {90 102-103 105 121 135}}
-    {output 485 data_rsp_push_p5 {75 89 104 120}}
-    {output 490 data_rsp_push_p5 {83-84 98-99 114-116 118-119 207-209 222-224 237-239 255}}
-    {output 495 data_rsp_push_p5 {86 101 117 150-152 166-167 177 410-413 425-428 442-443}}
-    {output 500 data_rsp_push_p5 {23 27 38 42 72 113 456 459 462-463 469-470 473 477-478 484-485 488 492-493 497 505 508-509}}
-    {output 505 data_rsp_push_p5 {76-81 91-96 106-111 122-127 140-146 155-161 164 170-176 185-192 203 210 217 225 232 240 248 256 263 474 489}}
-    {output 510 data_rsp_push_p5 {19-22 24 26 28-29 136 149 154 162-163 165 169 178-183 212-216 226-231 242-247 330 342-344 357-359 373-375}}
-    {output 515 data_rsp_push_p5 {30-37 39 41 43-48 50-53 55 57 59-64 333-334 339-341 346-349 354-356 361-364 369-372 395 409 424 440 455}}
-    {output 520 data_rsp_push_p5 {219-221 234-236 253-254 301 303 306-309 311 317 319-320 335 338 350-353 365-368 392-394 401-408 414-423 429-439}}
-    {output 525 data_rsp_push_p5 {11 25 40 49 56 71 137-138 147-148 285 287 396-398 441 444}}
-    {output 530 data_rsp_push_p5 {54 58 199 204-206 249-252 275-278 280 286 288-289 457-458 460-461 466-468 471-472 475-476 481-483 486-487 490-491 494-496 500 504 506-507 512}}
-    {output 535 data_rsp_push_p5 {139 153 168 184 241 267-270 272 298-300 305 314-316 501}}
-    {output 540 data_rsp_push_p5 {9 12 129-134 200-202 211 218 264 266 271 273-274 294 296-297 302 310 312-313 318 329 331 345 360 376 388-391 513-519}}
-    {output 545 data_rsp_push_p5 {8 10 13-18 233 282-284 328 332 377-380 385-387}}
-    {output 550 data_rsp_push_p5 {290-293 295 304 336-337 381-384 399-400 445-448}}
-    {output 555 data_rsp_push_p5 {279 281}}
-    {output 560 data_rsp_push_p5 {6 453 464-465 479-480 498-499 502-503 510-511}}
-    {output 565 data_rsp_push_p5 {324-325 327 449 451}}
-    {output 570 data_rsp_push_p5 {1 65-70 257-262 265 321-323 326 450}}
-    {output 575 data_rsp_push_p5 {193-198 452 454}}
-    {output 580 data_rsp_push_p5 {4-5}}
-    {output 585 data_rsp_push_p5 {2 7}}
-    {output 590 data_rsp_push_p5 {3}}
-    {output 600 data_rsp_push_p5 {0}}
-    {output 900 data_rsp_push_p5 {533}}
-    {output 955 data_rsp_push_p5 {520-532}}
-    {output 980 data_rsp_push_valid_p5 {}}
-    {output 365 data_wbb_data_p5 {137 149 151-152}}
-    {output 370 data_wbb_data_p5 {138 146 154 161 164 169 176 185 192}}
-    {output 375 data_wbb_data_p5 {139 153 166-168 184 199}}
-    {output 380 data_wbb_data_p5 {147-148 162-163 178-183 271-273 286-288 301-303 319 474-477 489-492 506-507}}
-    {output 385 data_wbb_data_p5 {87 91 102 106 136 150 165 177 214-216 230-231 241 520 523 526-527 533-534 537-538 541-542 548-549 552-553 556-557 561 569 572-573}}
-    {output 390 data_wbb_data_p5 {83-86 88 90 92-93 140-145 155-160 170-175 186-191 200 204-210 213 218-225 228 233-240 249-256 267 274 281 289 295-296 304 306-312 320 327 394 406-408 421-423 437-439}}
-    {output 395 data_wbb_data_p5 {94-101 103 105 107-112 114-117 119 121 123-128 226-227 229 242-247 276-280 290-294 397-398 403-405 410-413 418-420 425-428 433-436 459 473 488 504 519}}
-    {output 400 data_wbb_data_p5 {113 201-202 211-212 283-285 298-300 317-318 349 351 365 367 370-373 375 381 383-384 399 402 414-417 429-432 456-458 460-462 465-472 478-487 493-503 505 508}}
-    {output 405 data_wbb_data_p5 {75 89 104 118 120 122 135 263 268-270 313-316 339-342 344 350 352-353 521-522 524-525 530-532 535-536 539-540 545-547 550-551 554-555 558-560 564 568 570-571 576}}
-    {output 410 data_wbb_data_p5 {203 217 232 248 264-266 275 282 305 331-334 336 362-364 369 374 376 378-380 393 395 409 424 440 452-455 565}}
-    {output 415 data_wbb_data_p5 {72-74 76-82 193-198 328 330 335 337-338 346-348 358 360-361 366 377 382 392 396 441-444 449-451 577-583}}
-    {output 420 data_wbb_data_p5 {297 343 345 354-357 359 368 400-401 445-448 463-464 509-512}}
-    {output 425 data_wbb_data_p5 {6 388 513 517 528-529 543-544 562-563 566-567 574-575}}
-    {output 430 data_wbb_data_p5 {5 321-326 329 389-391 514-515}}
-    {output 435 data_wbb_data_p5 {1 7 129-134 257-262 385-387 516 518}}
-    {output 440 data_wbb_data_p5 {3-4}}
-    {output 445 data_wbb_data_p5 {0 2}}
+    {output 970 data_rsp_push_p6 {0-533}}
+    {output 1070 data_rsp_push_valid_p6 {}}
+    {output 350 data_wbb_data_p5 {141-145 154-157 159-161 169-176 230}}
+    {output 355 data_wbb_data_p5 {201-202 215-216 231 246-247 261-262}}
+    {output 360 data_wbb_data_p5 {200 213 228 244 259}}
+    {output 370 data_wbb_data_p5 {137-138 147-148 150-152 162-163 165-167 178-179 181-184 214 406-408 421-423 437-439}}
+    {output 375 data_wbb_data_p5 {136 139-140 146 149 153 158 168 180 185-192 199 229 245 257-258 269-270 273-274 282-289 297-304 452}}
+    {output 380 data_wbb_data_p5 {164 177 211-212 226-227 242-243 401-402 414-417 429-432}}
+    {output 385 data_wbb_data_p5 {203 205-209 217-224 232-239 248 255 260 263 332-333 335-337 348-349 361-368 378-379 381-383 392 397-398 404 410-413 420 425-428 435}}
+    {output 390 data_wbb_data_p5 {275-280 290-295 305-311 395 405 409 418-419 424 433 436 440 449-451 453-455 472-481 487-496 520-523 525-526 529-560 562-568}}
+    {output 395 data_wbb_data_p5 {1 268 271-272 313-320 393-394 457-466}}
+    {output 400 data_wbb_data_p5 {72-74 85 87-88 92-93 96-97 100 102-103 105-112 121-128 267 281 296 312 327 340-344 354-359 369-375 399-400 444-448 561}}
+    {output 405 data_wbb_data_p5 {204 210 225 240 249-254 256 334 338 346-347 350-353 377 380 384 403 434 499-501 504-505 508-512}}
+    {output 410 data_wbb_data_p5 {6 75 83-84 86 89 98-99 101 104 114-120 135 195 264-266 331 345 360 376 391 396 441-443 467-471 482-486 524 569-572}}
+    {output 415 data_wbb_data_p5 {131 193-194 196-198 241 456 497 502-503 517-518 527-528 573-583}}
+    {output 420 data_wbb_data_p5 {5 76-82 90-91 94-95 113 129-130 132-134 328-330 339 498 506-507 513-514}}
+    {output 425 data_wbb_data_p5 {323 515-516 519}}
+    {output 430 data_wbb_data_p5 {2-3 321-322 324-326}}
+    {output 435 data_wbb_data_p5 {0 385-390}}
+    {output 450 data_wbb_data_p5 {4 7}}
     {output 615 data_wbb_data_p5 {8-71}}
     {output 955 data_wbb_data_p5 {584-588}}
-    {output 990 data_wbb_data_p5 {589}}
-    {input 710 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
-    {input 720 ingress_wdb_rdata {18-19 22-23 42-43 46-47}}
-    {input 725 ingress_wdb_rdata {16-17 20-21 40-41 44-45}}
-    {input 730 ingress_wdb_rdata {12-14 25-27 33-35 50-51 54-55 57-59 65-67 69-71}}
-    {input 735 ingress_wdb_rdata {11 24 32 48-49 52-53 56 64 68}}
-    {input 745 ingress_wdb_rdata {4}}
-    {input 750 ingress_wdb_rdata {1}}
-    {input 755 ingress_wdb_rdata {5 7 72-583}}
-    {input 760 ingress_wdb_rdata {0 2-3 6}}
-    {input 385 mshr_data_fill {520}}
-    {input 400 mshr_data_fill {521-522}}
-    {input 410 mshr_data_fill {523}}
-    {input 445 mshr_data_fill {532}}
-    {input 665 mshr_data_fill {191-192 256 287 320}}
-    {input 670 mshr_data_fill {18 24 32-33 58 89 127 161 176 182 188 197 221-222 225 230 236 238 240 244 285 302-303 308 311-316 318 327 336 338 344-345 357 360 370 374 376 380 382-384 413 436 440 448 490-494}}
-    {input 675 mshr_data_fill {9 14 16 19 21 29-30 36-37 43-44 52-56 60-64 69-73 78 80-82 86-87 93-95 97 101-102 104 108 116 118 120 123-124 126 128 131 133-135 138 140 144-146 150-151 156 158 160 164 168 170 181 186 190 198-199 206 208 210 213 215 219-220 223-224 228-229 231-234 237 242 245-247 252-253 258 274 279 283-284 291 295 299-300 321 323 325-326 337 340-341 343 348 352-353 356 358 362 364-367 371-372 375 377-379 386 389-393 405 419-420 422 424 426 428 430 434 444 449 451 453 455 466 471 482-484 486 496 498-499 502 515 519}}
-    {input 680 mshr_data_fill {20 22 28 79 96 98-100 103 114-115 130 154-155 166 180 201 257 261 265-266 276 280 282 286 289 293-294 301 322 359 361 368 385 394 398 400 411 421 432 457 479 506 510 513}}
-    {input 690 mshr_data_fill {157 272 319 500}}
-    {input 695 mshr_data_fill {17 25 48 88 125 143 152 159 172 174 179 183 189 193 195 217-218 239 243 248 255 292 304 309-310 317 329 331 350 354 373 402 427 442 462 477 489 503}}
-    {input 700 mshr_data_fill {8 11-12 15 23 27 31 35 39-40 42 46 50-51 59 67-68 75 77 85 91 111-112 117 119 122 132 137 141 148 153 162 169 171 178 187 196 200 204-205 207 212 214 216 226 235 249-251 254 259 262-263 268-271 273 277-278 296 298 307 324 330 332-335 339 347 351 355 363 369 381 388 395 401 406-407 412 414-415 418 423 425 429 435 437-438 446 450 454 464 467 470 475 485 487-488 495 497 504 507-508 511-512 514 517-518}}
-    {input 705 mshr_data_fill {38 65-66 83 90 92 109-110 113 129 165 177 185 194 211 342 461 474}}
-    {input 710 mshr_data_fill {149}}
-    {input 715 mshr_data_fill {47 173 175 209 460 469}}
-    {input 720 mshr_data_fill {10 13 26 41 45 76 106-107 139 147 167 184 202-203 227 267 288 290 297 306 396-397 399 417 431 452 456 459 465 468 472-473 478 481 501 505 509 516}}
-    {input 725 mshr_data_fill {34 49 84 142 241 260 328 349 387 404 433 439 443 445 447 480}}
-    {input 730 mshr_data_fill {3 74}}
-    {input 735 mshr_data_fill {2 4-5}}
-    {input 740 mshr_data_fill {105 281}}
-    {input 745 mshr_data_fill {6 57 163 275 346 408-409 441 476}}
-    {input 750 mshr_data_fill {7 264 463}}
-    {input 755 mshr_data_fill {0}}
-    {input 765 mshr_data_fill {1 121}}
-    {input 770 mshr_data_fill {403 410 416 458}}
-    {input 795 mshr_data_fill {305}}
-    {input 815 mshr_data_fill {136}}
-    {input 880 mshr_data_fill {524-531}}
-    {input 1030 pipe_data_cmd_p3 {26-30}}
-    {input 1035 pipe_data_cmd_p3 {1-12}}
+    {output 995 data_wbb_data_p5 {589}}
+    {input 710 ingress_wdb_rdata {16-19}}
+    {input 720 ingress_wdb_rdata {66-67 70-71}}
+    {input 725 ingress_wdb_rdata {64-65 68-69}}
+    {input 730 ingress_wdb_rdata {8-9 12-13 20 22-23 26-27 30-31 34-35 38-39 42-43 46-47 50-51 54-55 58-59 62-63}}
+    {input 735 ingress_wdb_rdata {10-11 14-15 21 24-25 28-29 32-33 36-37 40-41 44-45 48-49 52-53 56-57 60-61}}
+    {input 745 ingress_wdb_rdata {7}}
+    {input 755 ingress_wdb_rdata {0-6 72-583}}
+    {input 325 mshr_data_fill {520}}
+    {input 335 mshr_data_fill {522}}
+    {input 340 mshr_data_fill {521}}
+    {input 345 mshr_data_fill {523}}
+    {input 380 mshr_data_fill {532}}
+    {input 665 mshr_data_fill {224 308 409}}
+    {input 670 mshr_data_fill {17-18 31 47-48 54 62 97 104 109 116-117 120 126 133 148 156 159 172 182 186 206 210 216 219 223 225 227-228 236 240 242 244-245 250 252-254 281 288 296 298 304 312-313 316 392 395-396 398 400 411 416 420 423-424 430 434 439 444 454 463 469 496 502 518}}
+    {input 675 mshr_data_fill {11 21 23-25 28-30 33-35 38 40 42 50 52 55-56 63-64 70 81 83 86-89 91-94 99-103 107-108 111-112 122 134 139 144 149 151 153 157-158 161-163 165-166 176 178 187-189 192 198 202 208-209 213 215 220 230 232 234 237-239 247 251 255 262 264 274 285-287 289 292 294-295 300 302 306 311 314 319-320 393-394 401-402 405 413-415 417 419 422 427 429 431-432 436 438 442 445-446 453 455 457-458 461 464-466 471 481 483-484 486 492-494 503-504 508 511-512 517 519}}
+    {input 680 mshr_data_fill {39 43-45 51 59 69 71-73 82 90 95 98 115 119 121 123 127-128 130 135 140 142 145 152 160 164 167 173-175 183-184 193-194 211 214 229 231 246 258 261 263 266 277 279 318 322-323 326 397 403 407 440 443 462 470 478-479 482 485 500 507 515}}
+    {input 685 mshr_data_fill {150 195 435}}
+    {input 690 mshr_data_fill {16 61 96 222 248 375-376 384 408}}
+    {input 695 mshr_data_fill {12 15 26 32 46 53 60 74-75 110 125 132 170 181 185 190 199-201 204-205 207 212 218 233 235 241 256 270 272-273 280 297 303 315 317 343 350 352 368 383 390 399 406 421 437 448 451-452 456 472 488 490 499 501 506 516}}
+    {input 700 mshr_data_fill {9 13 20 22 41 49 57 68 77 79 85 105 113 118 129 136-138 141 146-147 154-155 168 180 191 197 217 243 249 259-260 267 269 276 278 283-284 290-291 309 325 338 344-345 349 353-356 362 364 370 374 380-381 385 389 391 412 425 428 449 460 473 477 480 487 491 495 498 510 514}}
+    {input 705 mshr_data_fill {36-37 65-66 80 106 131 179 226 299 310 327 339 341 346 360 387 433 447 450 513}}
+    {input 710 mshr_data_fill {257}}
+    {input 715 mshr_data_fill {14 27 124 196 203 301 331 373 382 426 497 505}}
+    {input 720 mshr_data_fill {10 19 58 143 171 265 307 328 334-337 340 342 348 357-359 372 388 404 441 459 468 476 489 509}}
+    {input 725 mshr_data_fill {76 78 84 114 169 221 275 282 293 305 321 324 351 363 365-366 410 474}}
+    {input 730 mshr_data_fill {1 7 347 378 418 475}}
+    {input 735 mshr_data_fill {2 4 268}}
+    {input 740 mshr_data_fill {329 367 369}}
+    {input 745 mshr_data_fill {5 177 330 332 377 379}}
+    {input 750 mshr_data_fill {0 8 67 371 386 467}}
+    {input 755 mshr_data_fill {6 361}}
+    {input 770 mshr_data_fill {271}}
+    {input 775 mshr_data_fill {333}}
+    {input 805 mshr_data_fill {3}}
+    {input 875 mshr_data_fill {524-531}}
+    {input 1030 pipe_data_cmd_p3 {1-12 26-30}}
     {input 1060 pipe_data_cmd_p3 {86}}
     {input 1090 pipe_data_cmd_p3 {79-81 83 85}}
     {input 1095 pipe_data_cmd_p3 {82 84}}
-    {input 1110 pipe_data_cmd_p3 {0}}
+    {input 1105 pipe_data_cmd_p3 {0}}
     {input 1145 pipe_data_cmd_p3 {24}}
     {input 1200 pipe_data_cmd_p3 {13}}
     {input 1250 pipe_data_cmd_p3 {15}}
@@ -199,21 +173,22 @@ set unit_port_budgets {
     {input 1650 pipe_data_cmd_p3 {41-48}}
     {input 1665 pipe_data_cmd_p3 {33-40}}
     {input 1670 pipe_data_cmd_p3 {49-74}}
-    {input 975 pipe_stall {}}
+    {input 980 pipe_stall {}}
   }
   sfl_err_rec {
+    {input 930 err_events {269}}
     {input 935 err_events {629}}
     {input 955 err_events {365}}
     {input 960 err_events {0-15 28-31 40-42 101-105 130-132 177 185-187 196-207 220-222 268 270-301 313-357 360-364 366-367 370-375 382-402 445 447-457 460-465 472-492 536-624 626 630-637 641-645 658-672 715 717}}
-    {input 965 err_events {269 359}}
+    {input 965 err_events {359}}
     {input 975 err_events {719}}
     {input 990 err_events {89}}
-    {input 1015 err_events {175 181 184}}
-    {input 1020 err_events {16-27 32-39 85 87 180 182 188-195 208-219 223-265 267 310 625 638-640 646-657 673-714}}
-    {input 1025 err_events {43-84 183 302-309 311-312}}
+    {input 1015 err_events {175 180 183-184}}
+    {input 1020 err_events {16-27 32-39 85 87 181-182 188-195 267 310 625 638-640 646-657 673-714}}
+    {input 1025 err_events {43-84 208-219 223-265 302-309 311-312}}
     {input 1035 err_events {376-381 466-471}}
-    {input 1040 err_events {86 266 368-369}}
-    {input 1045 err_events {458-459 627-628}}
+    {input 1040 err_events {86 368-369}}
+    {input 1045 err_events {266 458-459 627-628}}
     {input 1050 err_events {403-404 444 507 510 534}}
     {input 1055 err_events {358 716}}
     {input 1060 err_events {129 446 535}}
@@ -280,7 +255,7 @@ set unit_port_budgets {
     {input 885 data_ingress_wdb_free_p5 {1}}
     {input 890 data_ingress_wdb_free_p5 {0 4}}
     {input 930 data_ingress_wdb_free_p5 {5}}
-    {input 440 data_ingress_wdb_read_p4 {5}}
+    {input 405 data_ingress_wdb_read_p4 {5}}
     {input 975 data_ingress_wdb_read_p4 {0-4}}
     {output 920 ingress_err_event {88}}
     {output 940 ingress_err_event {86}}
@@ -290,7 +265,7 @@ set unit_port_budgets {
     {output 990 ingress_err_event {89}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
     {output 345 ingress_maint_op_taken {}}
-    {output 1115 ingress_mshr_wdb_grant {}}
+    {output 1195 ingress_mshr_wdb_grant {}}
     {output 810 ingress_pipe_op_p0 {64}}
     {output 825 ingress_pipe_op_p0 {77 86}}
     {output 830 ingress_pipe_op_p0 {62-63 76 84}}
@@ -325,13 +300,13 @@ set unit_port_budgets {
     {output 960 ingress_req_err_event {8-10 16-27 43-84}}
     {output 1005 ingress_req_err_event {89}}
     {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
-    {output 1225 ingress_wdb_rdata {0 2-3 5-7 72-583}}
-    {output 1235 ingress_wdb_rdata {1 4}}
-    {output 1245 ingress_wdb_rdata {48 52}}
-    {output 1250 ingress_wdb_rdata {11-14 24-27 32-35 49-51 53-59 64-71}}
-    {output 1255 ingress_wdb_rdata {16 20 40 44}}
-    {output 1260 ingress_wdb_rdata {17-19 21-23 41-43 45-47}}
-    {output 1270 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
+    {output 1225 ingress_wdb_rdata {0-6 72-583}}
+    {output 1235 ingress_wdb_rdata {7}}
+    {output 1245 ingress_wdb_rdata {10 14 24 28 32 36 40 44 48 52 56 60}}
+    {output 1250 ingress_wdb_rdata {8-9 11-13 15 20-23 25-27 29-31 33-35 37-39 41-43 45-47 49-51 53-55 57-59 61-63}}
+    {output 1255 ingress_wdb_rdata {64 68}}
+    {output 1260 ingress_wdb_rdata {65-67 69-71}}
+    {output 1270 ingress_wdb_rdata {16-19}}
     {input 835 maint_ingress_init_done {}}
     {input 620 maint_ingress_op {58}}
     {input 680 maint_ingress_op {19-27 57}}
@@ -346,7 +321,7 @@ set unit_port_budgets {
     {input 855 mshr_ingress_wdb_free {5}}
     {input 870 mshr_ingress_wdb_free {3}}
     {input 875 mshr_ingress_wdb_free {0-2 4}}
-    {input 520 mshr_ingress_wdb_read {5}}
+    {input 460 mshr_ingress_wdb_read {5}}
     {input 985 mshr_ingress_wdb_read {0-4}}
     {input 985 pipe_ingress_hold {}}
     {input 1045 pipe_ingress_outcome_p3 {15}}
@@ -363,7 +338,7 @@ set unit_port_budgets {
     {input 1410 pipe_ingress_outcome_p3 {6}}
     {input 1495 pipe_ingress_outcome_p3 {10}}
     {input 1530 pipe_ingress_outcome_p3 {9}}
-    {input 975 pipe_stall {}}
+    {input 980 pipe_stall {}}
     {input 525 wake {43}}
     {input 530 wake {47}}
     {input 535 wake {3 11-12 15-16 28-29 31-32 35-36 39-40 44 48 51-52 55-56 60 63}}
@@ -371,23 +346,23 @@ set unit_port_budgets {
     {input 545 wake {4 8 19-20 24 61 65}}
     {input 550 wake {5 9 13-14 17-18 21 25 27 30 33-34 37-38 41-42 46 50 53-54 57-58 62 66}}
     {input 560 wake {6 10 22 26}}
-    {input 635 wake {99 103 119 121}}
-    {input 640 wake {75-76 79 111 116 120 128}}
-    {input 645 wake {115}}
-    {input 650 wake {80 100-101 104-105 107 112 129}}
-    {input 655 wake {71 78 84 87-88 108}}
-    {input 660 wake {73 77 83 89 106 117-118 122 130}}
-    {input 665 wake {85 92 96-97 102 113 124}}
-    {input 670 wake {74 81-82 93 95 109-110 123 127}}
-    {input 675 wake {67 86 90}}
-    {input 680 wake {94 125}}
-    {input 685 wake {68 72 91 114 126}}
-    {input 690 wake {69}}
-    {input 695 wake {98}}
-    {input 700 wake {70}}
+    {input 630 wake {76 100 104 120}}
+    {input 635 wake {92}}
+    {input 640 wake {72 80 116}}
+    {input 645 wake {68 103 105}}
+    {input 650 wake {78 99 102 108 110 123-124 126 128}}
+    {input 655 wake {71 73 75 94 107 111-112 115 118-119 121 130}}
+    {input 660 wake {95 101 113 125}}
+    {input 665 wake {67 70 79 81-82 93 96 106 122 129}}
+    {input 670 wake {77 84 109 117}}
+    {input 675 wake {69 83 87-88 97}}
+    {input 680 wake {74 89 91 114}}
+    {input 685 wake {85-86 90}}
+    {input 690 wake {98}}
+    {input 695 wake {127}}
     {input 765 wake {1}}
     {input 785 wake {0}}
-    {input 940 wake {2}}
+    {input 930 wake {2}}
   }
   sfl_maint {
     {input 435 cfg_live {69-70}}
@@ -489,167 +464,175 @@ set unit_port_budgets {
     {input 560 wbb_tracker_freed {3 7 19 23}}
   }
   sfl_mshr {
-    {input 860 axi_mshr_accept_tag {0 2}}
-    {input 870 axi_mshr_accept_tag {1 3}}
-    {input 880 axi_mshr_accept_tag {4}}
-    {input 895 axi_mshr_accept_tag {5}}
-    {input 935 axi_mshr_accept_valid {}}
-    {input 1170 axi_mshr_read_req_ready {}}
-    {input 865 axi_mshr_read_rsp {522}}
-    {input 890 axi_mshr_read_rsp {521}}
-    {input 910 axi_mshr_read_rsp {524}}
-    {input 955 axi_mshr_read_rsp {523 525}}
-    {input 965 axi_mshr_read_rsp {526}}
+    {input 810 axi_mshr_accept_tag {0-1}}
+    {input 820 axi_mshr_accept_tag {2-3}}
+    {input 835 axi_mshr_accept_tag {5}}
+    {input 845 axi_mshr_accept_tag {4}}
+    {input 885 axi_mshr_accept_valid {}}
+    {input 1145 axi_mshr_read_req_ready {}}
+    {input 860 axi_mshr_read_rsp {522}}
+    {input 885 axi_mshr_read_rsp {521}}
+    {input 915 axi_mshr_read_rsp {524}}
+    {input 925 axi_mshr_read_rsp {525}}
+    {input 940 axi_mshr_read_rsp {523}}
+    {input 980 axi_mshr_read_rsp {526}}
     {input 1135 axi_mshr_read_rsp {0 520}}
     {input 1165 axi_mshr_read_rsp {1-349 450-519}}
     {input 1170 axi_mshr_read_rsp {350-449}}
-    {input 640 axi_mshr_read_rsp_valid {}}
-    {input 910 data_mshr_fill_ready {}}
-    {input 865 ingress_mshr_wdb_grant {}}
-    {input 710 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
-    {input 720 ingress_wdb_rdata {18-19 22-23 42-43 46-47}}
-    {input 725 ingress_wdb_rdata {16-17 20-21 40-41 44-45}}
-    {input 730 ingress_wdb_rdata {12-14 25-27 33-35 50-51 54-55 57-59 65-67 69-71}}
-    {input 735 ingress_wdb_rdata {11 24 32 48-49 52-53 56 64 68}}
-    {input 745 ingress_wdb_rdata {4}}
-    {input 750 ingress_wdb_rdata {1}}
-    {input 755 ingress_wdb_rdata {5 7 72-583}}
-    {input 760 ingress_wdb_rdata {0 2-3 6}}
-    {output 1040 mshr_any_free {}}
-    {output 810 mshr_axi_read_req {4 20-21 23 33}}
-    {output 815 mshr_axi_read_req {0-3 5-19 22 24-32 34-41 46}}
-    {output 820 mshr_axi_read_req {42-45 47}}
-    {output 1110 mshr_axi_read_req_valid {}}
-    {output 470 mshr_axi_read_rsp_ready {}}
-    {output 1100 mshr_data_fill {524-531}}
-    {output 1165 mshr_data_fill {136}}
-    {output 1185 mshr_data_fill {305}}
-    {output 1210 mshr_data_fill {403 416 458}}
-    {output 1215 mshr_data_fill {1 121 410}}
-    {output 1225 mshr_data_fill {0}}
-    {output 1230 mshr_data_fill {7 264 463}}
-    {output 1235 mshr_data_fill {6 57 163 275 346 408-409 441 476}}
-    {output 1240 mshr_data_fill {105 281}}
-    {output 1250 mshr_data_fill {2-5}}
-    {output 1255 mshr_data_fill {34 49 74 84 142 241 260 349 387 404 433 439 443 445 447}}
-    {output 1260 mshr_data_fill {10 13 26 41 45 76 106-107 147 184 202-203 227 267 288 290 297 306 328 397 399 417 431 452 456 459 465 468 472-473 478 480-481 501 516}}
-    {output 1265 mshr_data_fill {47 139 167 173 175 209 396 460 469 505 509}}
-    {output 1270 mshr_data_fill {149}}
-    {output 1275 mshr_data_fill {65 109-110 113 165 194 342}}
-    {output 1280 mshr_data_fill {8 12 15 23 31 35 38 42 46 50-51 59 66-68 75 77 83 85 90-92 112 119 122 129 132 141 148 162 169 171 177-178 185 200 204-205 207 211 214 216 235 249-251 259 262-263 268-271 273 278 307 324 332-333 335 339 347 351 363 369 381 388 401 406-407 412 414-415 418 423 425 429 435 437-438 446 450 454 461 464 467 470 474-475 497 504 507-508 511-512 514 517-518}}
-    {output 1285 mshr_data_fill {11 17 25 27 39-40 48 88 111 117 125 137 143 152-153 159 172 179 183 187 189 193 195-196 212 217-218 226 239 243 248 254 277 292 296 298 304 309-310 329-331 334 350 354-355 373 395 402 427 442 462 477 485 487-489 495 503}}
-    {output 1290 mshr_data_fill {157 174 255 272 317 319 500}}
-    {output 1300 mshr_data_fill {79 98-100 103 114 166 180 261 265-266 280 282 294 301 359 368 385 394 400 421 457 479}}
-    {output 1305 mshr_data_fill {14 16 20-22 28-30 36-37 43-44 56 60-63 69-73 80-81 86-87 93-97 101-102 104 108 115-116 118 120 126 130-131 133-135 138 140 145-146 150 154-156 158 160 164 170 181 186 190 201 206 208 219-220 223 228-229 231-233 237 242 245-247 253 257-258 274 276 279 283-284 286 289 291 293 295 299-300 321-322 325-326 337 340-341 348 352 361-362 364-367 371-372 377-379 386 389-393 398 405 411 419-420 422 424 426 428 430 432 434 444 449 451 453 455 466 471 482-484 498-499 502 506 510 513 515 519}}
-    {output 1310 mshr_data_fill {9 18-19 24 32-33 52-55 58 64 78 82 89 123-124 127-128 144 151 161 168 176 182 188 197-199 210 213 215 221-222 224-225 230 234 236 238 240 244 252 285 302-303 308 311-316 323 327 336 338 343-345 353 356-358 360 370 374-376 380 382-384 413 436 440 448 486 490-494 496}}
-    {output 1315 mshr_data_fill {191-192 256 287 318 320}}
-    {output 1535 mshr_data_fill {532}}
-    {output 1575 mshr_data_fill {523}}
-    {output 1580 mshr_data_fill {521}}
-    {output 1585 mshr_data_fill {522}}
-    {output 1595 mshr_data_fill {520}}
-    {output 1285 mshr_freed {3 31}}
-    {output 1290 mshr_freed {2}}
-    {output 1295 mshr_freed {1 5 24 47 59}}
-    {output 1300 mshr_freed {27 58}}
-    {output 1305 mshr_freed {0 19 23}}
-    {output 1310 mshr_freed {7 14-15 26 28 42 56 60}}
-    {output 1315 mshr_freed {18 29-30 35 43 46 57}}
-    {output 1320 mshr_freed {6 16 22 25 39 50-51 63}}
-    {output 1325 mshr_freed {4 10-11 17 20-21 41 55}}
-    {output 1330 mshr_freed {13 34 37-38 40 45 62}}
-    {output 1335 mshr_freed {33}}
-    {output 1340 mshr_freed {8 12 48-49 53 61}}
-    {output 1345 mshr_freed {9 32 36 44 52 54}}
+    {input 650 axi_mshr_read_rsp_valid {}}
+    {input 800 data_mshr_fill_ready {}}
+    {input 790 ingress_mshr_wdb_grant {}}
+    {input 710 ingress_wdb_rdata {16-19}}
+    {input 720 ingress_wdb_rdata {66-67 70-71}}
+    {input 725 ingress_wdb_rdata {64-65 68-69}}
+    {input 730 ingress_wdb_rdata {8-9 12-13 20 22-23 26-27 30-31 34-35 38-39 42-43 46-47 50-51 54-55 58-59 62-63}}
+    {input 735 ingress_wdb_rdata {10-11 14-15 21 24-25 28-29 32-33 36-37 40-41 44-45 48-49 52-53 56-57 60-61}}
+    {input 745 ingress_wdb_rdata {7}}
+    {input 755 ingress_wdb_rdata {0-6 72-583}}
+    {output 1050 mshr_any_free {}}
+    {output 805 mshr_axi_read_req {46}}
+    {output 810 mshr_axi_read_req {13 35 42}}
+    {output 815 mshr_axi_read_req {0-12 14-34 36-41}}
+    {output 820 mshr_axi_read_req {43-45 47}}
+    {output 1115 mshr_axi_read_req_valid {}}
+    {output 420 mshr_axi_read_rsp_ready {}}
+    {output 1105 mshr_data_fill {524-531}}
+    {output 1175 mshr_data_fill {3}}
+    {output 1205 mshr_data_fill {333}}
+    {output 1215 mshr_data_fill {271}}
+    {output 1225 mshr_data_fill {6 361}}
+    {output 1230 mshr_data_fill {0 8 67 371 386}}
+    {output 1235 mshr_data_fill {5 332 377 467}}
+    {output 1240 mshr_data_fill {177 329-330 367 369 379}}
+    {output 1245 mshr_data_fill {268}}
+    {output 1250 mshr_data_fill {1-2 4 7 347 475}}
+    {output 1255 mshr_data_fill {76 84 114 169 282 293 305 324 351 378 410 418 474}}
+    {output 1260 mshr_data_fill {10 19 78 143 171 221 265 275 307 321 328 334-335 340 348 357-359 363 365-366 372 388 404 441 468 476 489}}
+    {output 1265 mshr_data_fill {14 27 58 124 196 203 301 331 336-337 342 373 426 459 497 505 509}}
+    {output 1270 mshr_data_fill {382}}
+    {output 1275 mshr_data_fill {36-37 65-66 131 179 257 310 327 346 360 447 513}}
+    {output 1280 mshr_data_fill {9 13 41 49 57 79-80 85 106 118 129 137-138 141 154 168 180 191 197 217 226 243 249 259-260 276 278 283-284 299 309 325 339 341 344-345 349 354-356 362 364 370 374 380 385 387 389 391 412 425 433 449-450 473 477 491 495 498 510 514}}
+    {output 1285 mshr_data_fill {12 15 20 22 26 32 53 60 68 74-75 77 105 110 113 125 132 136 146-147 155 170 185 190 199-201 204-205 207 212 218 233 235 241 256 267 269-270 272-273 280 290-291 297 303 315 317 338 343 353 368 381 383 390 399 406 421 428 437 448 451-452 460 472 480 487-488 490 499 501 506 516}}
+    {output 1290 mshr_data_fill {16 46 61 96 181 222 248 350 352 375-376 408 456}}
+    {output 1295 mshr_data_fill {384}}
+    {output 1300 mshr_data_fill {39 43-45 51 72-73 95 98 115 121 123 127-128 130 135 140 150 173-174 183-184 193 195 211 229 246 261 263 266 277 279 323 397 435 443 462 470 482 507}}
+    {output 1305 mshr_data_fill {11 21 23 30 33-35 38 40 42 50 52 55 59 64 69-71 81-83 86-87 89-91 93-94 101-102 107-108 111 119 122 134 142 144-145 151-152 158 160 162-167 175-176 178 189 192 194 198 202 208-209 213-215 220 230-231 234 237-239 247 251 255 258 262 264 274 285-287 289 292 294 300 302 311 314 318-320 322 326 393-394 402-403 405 407 413 417 419 422 427 429 432 436 438 440 445-446 453 455 457 461 464 466 478-479 483-486 492 494 500 504 508 511-512 515 517 519}}
+    {output 1310 mshr_data_fill {17-18 24-25 28-29 31 47 54 56 62-63 88 92 97 99-100 103-104 109 112 116-117 120 126 133 139 148-149 153 156-157 159 161 172 182 186-188 206 210 216 219 223 225 227-228 232 236 240 242 244-245 250 253-254 281 288 295-296 298 304 306 312-313 316 392 395-396 398 400-401 411 414-416 420 423-424 430-431 434 439 442 444 454 458 463 465 471 481 493 502-503 518}}
+    {output 1315 mshr_data_fill {48 224 252 308 409 469 496}}
+    {output 1600 mshr_data_fill {532}}
+    {output 1635 mshr_data_fill {523}}
+    {output 1645 mshr_data_fill {521-522}}
+    {output 1655 mshr_data_fill {520}}
+    {output 1285 mshr_freed {60}}
+    {output 1290 mshr_freed {31}}
+    {output 1295 mshr_freed {18-19}}
+    {output 1300 mshr_freed {7 22-24 47}}
+    {output 1305 mshr_freed {2 16 20-21 30}}
+    {output 1310 mshr_freed {10 17 42 50}}
+    {output 1315 mshr_freed {0 3 14-15 29 39 55 62}}
+    {output 1320 mshr_freed {12 26 28 34 46 58}}
+    {output 1325 mshr_freed {4 6 8 27 40 44-45 51-52 54 63}}
+    {output 1330 mshr_freed {11 32 35 41 43 48 56 61}}
+    {output 1335 mshr_freed {36 38 57 59}}
+    {output 1340 mshr_freed {1 5 49}}
+    {output 1345 mshr_freed {13 25}}
+    {output 1350 mshr_freed {33 37 53}}
+    {output 1355 mshr_freed {9}}
     {output 1105 mshr_ingress_wdb_free {0 2 4}}
     {output 1110 mshr_ingress_wdb_free {1 3}}
     {output 1125 mshr_ingress_wdb_free {5}}
     {output 995 mshr_ingress_wdb_read {0-4}}
-    {output 1465 mshr_ingress_wdb_read {5}}
-    {output 1540 mshr_pipe_free_count {0}}
-    {output 1570 mshr_pipe_free_count {2}}
-    {output 1575 mshr_pipe_free_count {4}}
-    {output 1580 mshr_pipe_free_count {1}}
-    {output 1595 mshr_pipe_free_count {3}}
-    {output 1600 mshr_pipe_free_count {5}}
+    {output 1520 mshr_ingress_wdb_read {5}}
+    {output 1555 mshr_pipe_free_count {0}}
+    {output 1575 mshr_pipe_free_count {2 4}}
+    {output 1590 mshr_pipe_free_count {1}}
+    {output 1595 mshr_pipe_free_count {3 5}}
     {output 1610 mshr_pipe_free_count {6}}
-    {output 1105 mshr_pipe_free_index {1}}
-    {output 1180 mshr_pipe_free_index {2}}
-    {output 1200 mshr_pipe_free_index {0}}
-    {output 1205 mshr_pipe_free_index {3}}
-    {output 1225 mshr_pipe_free_index {5}}
-    {output 1250 mshr_pipe_free_index {4}}
+    {output 1110 mshr_pipe_free_index {1}}
+    {output 1135 mshr_pipe_free_index {2}}
+    {output 1170 mshr_pipe_free_index {0}}
+    {output 1200 mshr_pipe_free_index {3}}
+    {output 1225 mshr_pipe_free_index {4}}
+    {output 1235 mshr_pipe_free_index {5}}
     {output 1480 mshr_pipe_join_ok_p3 {}}
     {output 415 mshr_pipe_lookup_p1 {22}}
-    {output 450 mshr_pipe_lookup_p1 {10}}
-    {output 455 mshr_pipe_lookup_p1 {1 3 9 20}}
-    {output 460 mshr_pipe_lookup_p1 {2 5 7}}
-    {output 465 mshr_pipe_lookup_p1 {0 4 6 11-13 15}}
-    {output 470 mshr_pipe_lookup_p1 {8 14}}
+    {output 440 mshr_pipe_lookup_p1 {0-3 6 9 11-12 15}}
+    {output 445 mshr_pipe_lookup_p1 {5 7-8 10 13-14 20}}
+    {output 450 mshr_pipe_lookup_p1 {4}}
     {output 490 mshr_pipe_lookup_p1 {21}}
-    {output 510 mshr_pipe_lookup_p1 {19}}
-    {output 595 mshr_pipe_lookup_p1 {18}}
-    {output 610 mshr_pipe_lookup_p1 {17}}
-    {output 650 mshr_pipe_lookup_p1 {16}}
+    {output 520 mshr_pipe_lookup_p1 {19}}
+    {output 570 mshr_pipe_lookup_p1 {18}}
+    {output 615 mshr_pipe_lookup_p1 {17}}
+    {output 635 mshr_pipe_lookup_p1 {16}}
     {output 965 mshr_rsp_fill_push {0-532}}
     {output 1025 mshr_rsp_fill_push {533}}
     {output 1065 mshr_rsp_fill_push_valid {}}
-    {input 760 pipe_mshr_check_p2 {45}}
-    {input 770 pipe_mshr_check_p2 {43 47}}
-    {input 785 pipe_mshr_check_p2 {46}}
-    {input 815 pipe_mshr_check_p2 {44}}
-    {input 860 pipe_mshr_check_p2 {1 17 48}}
-    {input 865 pipe_mshr_check_p2 {3}}
-    {input 870 pipe_mshr_check_p2 {23 32 36}}
-    {input 875 pipe_mshr_check_p2 {21 25 27}}
-    {input 880 pipe_mshr_check_p2 {22 24}}
-    {input 885 pipe_mshr_check_p2 {7 15 26}}
-    {input 890 pipe_mshr_check_p2 {11-12 19-20 38}}
-    {input 895 pipe_mshr_check_p2 {5 9 18 28 35}}
-    {input 900 pipe_mshr_check_p2 {4 6 41}}
-    {input 905 pipe_mshr_check_p2 {14 29}}
-    {input 910 pipe_mshr_check_p2 {8 31 33 37 40 42}}
-    {input 915 pipe_mshr_check_p2 {2 34}}
-    {input 920 pipe_mshr_check_p2 {13 30}}
-    {input 925 pipe_mshr_check_p2 {0 16}}
-    {input 935 pipe_mshr_check_p2 {10 39}}
-    {input 1055 pipe_mshr_check_p2 {50}}
-    {input 1320 pipe_mshr_check_p2 {49}}
+    {input 750 pipe_mshr_check_p2 {45}}
+    {input 760 pipe_mshr_check_p2 {47}}
+    {input 765 pipe_mshr_check_p2 {43}}
+    {input 785 pipe_mshr_check_p2 {44}}
+    {input 790 pipe_mshr_check_p2 {46}}
+    {input 820 pipe_mshr_check_p2 {21 30}}
+    {input 830 pipe_mshr_check_p2 {48}}
+    {input 835 pipe_mshr_check_p2 {17}}
+    {input 840 pipe_mshr_check_p2 {9 27}}
+    {input 845 pipe_mshr_check_p2 {25}}
+    {input 855 pipe_mshr_check_p2 {7 19 29 31 33}}
+    {input 865 pipe_mshr_check_p2 {6}}
+    {input 870 pipe_mshr_check_p2 {40}}
+    {input 875 pipe_mshr_check_p2 {16 35}}
+    {input 885 pipe_mshr_check_p2 {37}}
+    {input 890 pipe_mshr_check_p2 {14 23 41}}
+    {input 900 pipe_mshr_check_p2 {0 10}}
+    {input 905 pipe_mshr_check_p2 {15 22 28 42}}
+    {input 910 pipe_mshr_check_p2 {2 13}}
+    {input 920 pipe_mshr_check_p2 {3 12 18 24 36}}
+    {input 925 pipe_mshr_check_p2 {5}}
+    {input 930 pipe_mshr_check_p2 {4 32 39}}
+    {input 945 pipe_mshr_check_p2 {1 8 11 20}}
+    {input 955 pipe_mshr_check_p2 {26 34}}
+    {input 980 pipe_mshr_check_p2 {38}}
+    {input 1010 pipe_mshr_check_p2 {50}}
+    {input 1255 pipe_mshr_check_p2 {49}}
     {input 910 pipe_mshr_cmd_p3 {17}}
-    {input 960 pipe_mshr_cmd_p3 {32-33 35 37 39-60 63 65-67 69-72}}
-    {input 965 pipe_mshr_cmd_p3 {38 62 64 68}}
-    {input 970 pipe_mshr_cmd_p3 {34 36 61}}
-    {input 975 pipe_mshr_cmd_p3 {31}}
+    {input 965 pipe_mshr_cmd_p3 {31 35 37-41 43-44 48-54 56 58 60-64 66-68 70-72}}
+    {input 970 pipe_mshr_cmd_p3 {32-34 36 42 45 47 55 57 59 65 69}}
+    {input 975 pipe_mshr_cmd_p3 {46}}
     {input 985 pipe_mshr_cmd_p3 {30}}
-    {input 1010 pipe_mshr_cmd_p3 {23-25 27 29}}
+    {input 1010 pipe_mshr_cmd_p3 {25}}
+    {input 1015 pipe_mshr_cmd_p3 {23-24 27 29}}
     {input 1020 pipe_mshr_cmd_p3 {26 28}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
     {input 1195 pipe_mshr_cmd_p3 {73}}
-    {input 1220 pipe_mshr_cmd_p3 {78}}
-    {input 1230 pipe_mshr_cmd_p3 {77}}
-    {input 1235 pipe_mshr_cmd_p3 {74}}
+    {input 1230 pipe_mshr_cmd_p3 {74}}
+    {input 1235 pipe_mshr_cmd_p3 {78}}
     {input 1240 pipe_mshr_cmd_p3 {80}}
-    {input 1250 pipe_mshr_cmd_p3 {75}}
-    {input 1260 pipe_mshr_cmd_p3 {76}}
-    {input 1270 pipe_mshr_cmd_p3 {79}}
+    {input 1265 pipe_mshr_cmd_p3 {75 77}}
+    {input 1270 pipe_mshr_cmd_p3 {76}}
+    {input 1275 pipe_mshr_cmd_p3 {79}}
     {input 1305 pipe_mshr_cmd_p3 {18}}
     {input 1320 pipe_mshr_cmd_p3 {21-22}}
     {input 1325 pipe_mshr_cmd_p3 {19}}
     {input 1330 pipe_mshr_cmd_p3 {20}}
-    {input 440 pipe_mshr_lookup_p1 {0 3-5 7}}
-    {input 445 pipe_mshr_lookup_p1 {1 6 50-53}}
-    {input 450 pipe_mshr_lookup_p1 {2}}
-    {input 470 pipe_mshr_lookup_p1 {54}}
-    {input 490 pipe_mshr_lookup_p1 {8-9}}
-    {input 515 pipe_mshr_lookup_p1 {17 43}}
-    {input 520 pipe_mshr_lookup_p1 {25}}
-    {input 525 pipe_mshr_lookup_p1 {13 19-21 28-29 42 46 48}}
-    {input 530 pipe_mshr_lookup_p1 {10-11 14-15 18 22 24 30-34 38 40-41 44-45 47 49}}
-    {input 535 pipe_mshr_lookup_p1 {16 23 26-27 35 39}}
-    {input 540 pipe_mshr_lookup_p1 {12 36-37}}
-    {input 655 pipe_mshr_lookup_p1 {55}}
-    {input 1010 rsp_mshr_fill_freed {}}
+    {input 395 pipe_mshr_lookup_p1 {0 6}}
+    {input 400 pipe_mshr_lookup_p1 {2-5}}
+    {input 410 pipe_mshr_lookup_p1 {1 7}}
+    {input 425 pipe_mshr_lookup_p1 {51 53}}
+    {input 430 pipe_mshr_lookup_p1 {50}}
+    {input 440 pipe_mshr_lookup_p1 {52}}
+    {input 450 pipe_mshr_lookup_p1 {54}}
+    {input 475 pipe_mshr_lookup_p1 {9}}
+    {input 485 pipe_mshr_lookup_p1 {8}}
+    {input 500 pipe_mshr_lookup_p1 {31}}
+    {input 510 pipe_mshr_lookup_p1 {10 12 16 18 26-27}}
+    {input 515 pipe_mshr_lookup_p1 {15 21 43 46}}
+    {input 520 pipe_mshr_lookup_p1 {13-14 19-20 22 24-25 28-30 36 40 42 45 47-49}}
+    {input 525 pipe_mshr_lookup_p1 {11 17 23 33 35 37 39 41 44}}
+    {input 530 pipe_mshr_lookup_p1 {32 34}}
+    {input 535 pipe_mshr_lookup_p1 {38}}
+    {input 645 pipe_mshr_lookup_p1 {55}}
+    {input 1045 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
     {input 405 cfg {3}}
@@ -1206,35 +1189,8 @@ set unit_port_budgets {
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
     {input 940 cfg {343}}
-    {input 1025 data_rsp_push_p5 {520-532}}
-    {input 1080 data_rsp_push_p5 {533}}
-    {input 1385 data_rsp_push_p5 {0}}
-    {input 1390 data_rsp_push_p5 {3}}
-    {input 1395 data_rsp_push_p5 {2}}
-    {input 1400 data_rsp_push_p5 {4-5 7}}
-    {input 1405 data_rsp_push_p5 {193-198 452 454}}
-    {input 1410 data_rsp_push_p5 {1 65-70 265 321-323}}
-    {input 1415 data_rsp_push_p5 {257-262 325-327 450-451}}
-    {input 1420 data_rsp_push_p5 {6 324 449 453 464-465 479-480 498-499 502-503 510-511}}
-    {input 1425 data_rsp_push_p5 {279 281}}
-    {input 1430 data_rsp_push_p5 {290-293 295 304 336-337 381-384 399-400 445-448}}
-    {input 1435 data_rsp_push_p5 {8 10 13-18 233 282-284 328 332 377-380 385-387}}
-    {input 1440 data_rsp_push_p5 {9 12 129-134 218 264 266 271 273-274 294 296-297 302 310 312-313 318 329 331 345 360 376 388-391 513-519}}
-    {input 1445 data_rsp_push_p5 {139 153 168 184 200-202 211 241 267-270 272 298-300 305 314-316}}
-    {input 1450 data_rsp_push_p5 {54 58 204-206 249-252 457-458 460-461 466-468 471-472 475-476 481-483 486-487 490-491 494-496 500-501 504 506-507 512}}
-    {input 1455 data_rsp_push_p5 {11 25 40 49 56 71 137-138 147-148 199 275-278 280 286 288-289 396-398 441 444}}
-    {input 1460 data_rsp_push_p5 {219-221 234-236 253-254 285 287 301 303 306-309 311 317 319-320 335 338 350-353 365-368 392-394 403-408 418-423 433-439}}
-    {input 1465 data_rsp_push_p5 {339-341 354-356 369-372 395 401-402 409 414-417 424 429-432 440 455}}
-    {input 1470 data_rsp_push_p5 {19-22 24 26 28-37 39 41 43-48 50-53 55 57 59-64 162-163 165 178-183 212-216 226-231 242-247 330 333-334 342-344 346-349 357-359 361-364 373-375}}
-    {input 1475 data_rsp_push_p5 {76-81 91-96 106-111 122-127 136 140-146 149 154-161 164 169-176 185-192 203 210 217 225 232 240 248 256 263}}
-    {input 1480 data_rsp_push_p5 {23 27 38 42 72 456 459 462-463 469-470 473-474 477-478 484-485 488-489 492-493 497 505 508-509}}
-    {input 1485 data_rsp_push_p5 {86 101 113 150-152 166-167 177}}
-    {input 1490 data_rsp_push_p5 {83-84 98-99 114-119 207-209 222-224 237-239 255 410-413 425-428 442-443}}
-    {input 1495 data_rsp_push_p5 {75 89 104 120}}
-    {input 1500 data_rsp_push_p5 {90 102-103 105 121 135}}
-    {input 1505 data_rsp_push_p5 {82 97 112 128}}
-    {input 1510 data_rsp_push_p5 {73-74 85 87-88 100}}
-    {input 1000 data_rsp_push_valid_p5 {}}
+    {input 1010 data_rsp_push_p6 {0-533}}
+    {input 915 data_rsp_push_valid_p6 {}}
     {input 955 mshr_rsp_fill_push {533}}
     {input 1015 mshr_rsp_fill_push {0-532}}
     {input 915 mshr_rsp_fill_push_valid {}}
@@ -1243,13 +1199,13 @@ set unit_port_budgets {
     {input 1410 pipe_rsp_partition_p0 {0-3}}
     {input 1565 pipe_rsp_slot_release_p3 {}}
     {input 1310 pipe_rsp_slot_reserve_p0 {}}
-    {input 975 pipe_stall {}}
+    {input 980 pipe_stall {}}
     {output 940 rsp_err_event {87-88}}
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
     {output 1045 rsp_err_event {89}}
     {output 1195 rsp_hit_slot_freed {}}
-    {output 970 rsp_mshr_fill_freed {}}
+    {output 935 rsp_mshr_fill_freed {}}
     {output 1015 rsp_pipe_partition_p1 {3}}
     {output 1035 rsp_pipe_partition_p1 {2}}
     {output 1065 rsp_pipe_partition_p1 {1}}
@@ -1372,28 +1328,26 @@ set unit_port_budgets {
     {input 985 maint_status {0}}
     {input 1000 maint_status {40}}
     {input 370 mshr_pipe_free_count {6}}
-    {input 380 mshr_pipe_free_count {5}}
-    {input 385 mshr_pipe_free_count {3}}
-    {input 400 mshr_pipe_free_count {1}}
-    {input 410 mshr_pipe_free_count {2 4}}
-    {input 440 mshr_pipe_free_count {0}}
-    {input 735 mshr_pipe_free_index {4}}
-    {input 755 mshr_pipe_free_index {5}}
-    {input 775 mshr_pipe_free_index {3}}
-    {input 780 mshr_pipe_free_index {0}}
-    {input 800 mshr_pipe_free_index {2}}
-    {input 880 mshr_pipe_free_index {1}}
+    {input 385 mshr_pipe_free_count {5}}
+    {input 390 mshr_pipe_free_count {3}}
+    {input 395 mshr_pipe_free_count {1}}
+    {input 405 mshr_pipe_free_count {2 4}}
+    {input 425 mshr_pipe_free_count {0}}
+    {input 745 mshr_pipe_free_index {5}}
+    {input 755 mshr_pipe_free_index {4}}
+    {input 780 mshr_pipe_free_index {3}}
+    {input 810 mshr_pipe_free_index {0}}
+    {input 845 mshr_pipe_free_index {2}}
+    {input 870 mshr_pipe_free_index {1}}
     {input 500 mshr_pipe_join_ok_p3 {}}
-    {input 1330 mshr_pipe_lookup_p1 {16}}
-    {input 1375 mshr_pipe_lookup_p1 {17}}
-    {input 1385 mshr_pipe_lookup_p1 {18}}
-    {input 1470 mshr_pipe_lookup_p1 {19}}
+    {input 1345 mshr_pipe_lookup_p1 {16}}
+    {input 1370 mshr_pipe_lookup_p1 {17}}
+    {input 1410 mshr_pipe_lookup_p1 {18}}
+    {input 1460 mshr_pipe_lookup_p1 {19}}
     {input 1490 mshr_pipe_lookup_p1 {21}}
-    {input 1510 mshr_pipe_lookup_p1 {8}}
-    {input 1515 mshr_pipe_lookup_p1 {0 4 6 11-15}}
-    {input 1520 mshr_pipe_lookup_p1 {2 7}}
-    {input 1525 mshr_pipe_lookup_p1 {1 3 5 9 20}}
-    {input 1535 mshr_pipe_lookup_p1 {10}}
+    {input 1535 mshr_pipe_lookup_p1 {4 7-8 20}}
+    {input 1540 mshr_pipe_lookup_p1 {0-3 5-6 9-14}}
+    {input 1545 mshr_pipe_lookup_p1 {15}}
     {input 1565 mshr_pipe_lookup_p1 {22}}
     {input 435 part_flags {0-3 5 8-15}}
     {input 440 part_flags {7}}
@@ -1436,8 +1390,7 @@ set unit_port_budgets {
     {output 885 pipe_data_cmd_p3 {82 84}}
     {output 890 pipe_data_cmd_p3 {79-81 83 85}}
     {output 920 pipe_data_cmd_p3 {86}}
-    {output 945 pipe_data_cmd_p3 {1-12}}
-    {output 950 pipe_data_cmd_p3 {26-30}}
+    {output 950 pipe_data_cmd_p3 {1-12 26-30}}
     {output 710 pipe_err_event {89}}
     {output 810 pipe_err_event {25-26}}
     {output 815 pipe_err_event {1-4}}
@@ -1461,7 +1414,7 @@ set unit_port_budgets {
     {output 485 pipe_ingress_outcome_p3 {10}}
     {output 570 pipe_ingress_outcome_p3 {6}}
     {output 585 pipe_ingress_outcome_p3 {8}}
-    {output 590 pipe_ingress_outcome_p3 {7}}
+    {output 595 pipe_ingress_outcome_p3 {7}}
     {output 600 pipe_ingress_outcome_p3 {16}}
     {output 665 pipe_ingress_outcome_p3 {4}}
     {output 705 pipe_ingress_outcome_p3 {5}}
@@ -1484,61 +1437,72 @@ set unit_port_budgets {
     {output 590 pipe_maint_outcome_p3 {3-5}}
     {output 600 pipe_maint_outcome_p3 {6}}
     {output 795 pipe_maint_outcome_p3 {19}}
-    {output 665 pipe_mshr_check_p2 {49}}
-    {output 925 pipe_mshr_check_p2 {50}}
-    {output 1045 pipe_mshr_check_p2 {10 39}}
-    {output 1055 pipe_mshr_check_p2 {0 16}}
-    {output 1060 pipe_mshr_check_p2 {13 30}}
-    {output 1065 pipe_mshr_check_p2 {2 34}}
-    {output 1070 pipe_mshr_check_p2 {8 31 33 37 40 42}}
-    {output 1075 pipe_mshr_check_p2 {29}}
-    {output 1080 pipe_mshr_check_p2 {6 14 41}}
-    {output 1085 pipe_mshr_check_p2 {4-5 9 18 28 35}}
-    {output 1090 pipe_mshr_check_p2 {12 20 38}}
-    {output 1095 pipe_mshr_check_p2 {11 15 19 26}}
-    {output 1100 pipe_mshr_check_p2 {7 22 24}}
-    {output 1105 pipe_mshr_check_p2 {21 25 27}}
-    {output 1110 pipe_mshr_check_p2 {32 36}}
-    {output 1115 pipe_mshr_check_p2 {3 23}}
-    {output 1120 pipe_mshr_check_p2 {1 17 48}}
-    {output 1165 pipe_mshr_check_p2 {44}}
-    {output 1195 pipe_mshr_check_p2 {46}}
-    {output 1210 pipe_mshr_check_p2 {43 47}}
-    {output 1220 pipe_mshr_check_p2 {45}}
+    {output 725 pipe_mshr_check_p2 {49}}
+    {output 975 pipe_mshr_check_p2 {50}}
+    {output 1000 pipe_mshr_check_p2 {38}}
+    {output 1025 pipe_mshr_check_p2 {34}}
+    {output 1030 pipe_mshr_check_p2 {26}}
+    {output 1035 pipe_mshr_check_p2 {1 8 11 20}}
+    {output 1050 pipe_mshr_check_p2 {4 32 39}}
+    {output 1055 pipe_mshr_check_p2 {5}}
+    {output 1060 pipe_mshr_check_p2 {3 12 18 24 36}}
+    {output 1070 pipe_mshr_check_p2 {2 13}}
+    {output 1075 pipe_mshr_check_p2 {15 22 28 42}}
+    {output 1080 pipe_mshr_check_p2 {0 10}}
+    {output 1090 pipe_mshr_check_p2 {14 23}}
+    {output 1095 pipe_mshr_check_p2 {37 41}}
+    {output 1105 pipe_mshr_check_p2 {16 35}}
+    {output 1110 pipe_mshr_check_p2 {40}}
+    {output 1115 pipe_mshr_check_p2 {6}}
+    {output 1125 pipe_mshr_check_p2 {7 19 29 31 33}}
+    {output 1135 pipe_mshr_check_p2 {25}}
+    {output 1140 pipe_mshr_check_p2 {9}}
+    {output 1145 pipe_mshr_check_p2 {17 27}}
+    {output 1150 pipe_mshr_check_p2 {48}}
+    {output 1160 pipe_mshr_check_p2 {21 30}}
+    {output 1190 pipe_mshr_check_p2 {46}}
+    {output 1195 pipe_mshr_check_p2 {44}}
+    {output 1215 pipe_mshr_check_p2 {43}}
+    {output 1220 pipe_mshr_check_p2 {47}}
+    {output 1230 pipe_mshr_check_p2 {45}}
     {output 650 pipe_mshr_cmd_p3 {20}}
     {output 655 pipe_mshr_cmd_p3 {19}}
     {output 660 pipe_mshr_cmd_p3 {21-22}}
     {output 675 pipe_mshr_cmd_p3 {18}}
-    {output 710 pipe_mshr_cmd_p3 {79}}
-    {output 720 pipe_mshr_cmd_p3 {76}}
-    {output 730 pipe_mshr_cmd_p3 {75}}
-    {output 745 pipe_mshr_cmd_p3 {80}}
+    {output 710 pipe_mshr_cmd_p3 {76 79}}
+    {output 715 pipe_mshr_cmd_p3 {77}}
+    {output 720 pipe_mshr_cmd_p3 {75}}
+    {output 740 pipe_mshr_cmd_p3 {80}}
+    {output 745 pipe_mshr_cmd_p3 {78}}
     {output 750 pipe_mshr_cmd_p3 {74}}
-    {output 755 pipe_mshr_cmd_p3 {77}}
-    {output 765 pipe_mshr_cmd_p3 {78}}
     {output 785 pipe_mshr_cmd_p3 {73}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
     {output 960 pipe_mshr_cmd_p3 {26 28}}
     {output 970 pipe_mshr_cmd_p3 {23-25 27 29}}
     {output 995 pipe_mshr_cmd_p3 {30}}
-    {output 1010 pipe_mshr_cmd_p3 {31 34 36}}
-    {output 1015 pipe_mshr_cmd_p3 {38 61-62 64}}
-    {output 1020 pipe_mshr_cmd_p3 {32-33 37 39-42 44-45 48-59 63 65-72}}
-    {output 1025 pipe_mshr_cmd_p3 {35 43 46-47 60}}
+    {output 1010 pipe_mshr_cmd_p3 {33-34 36 42 46-47 55}}
+    {output 1015 pipe_mshr_cmd_p3 {32 39-40 43 45 48 57 59 65 69 72}}
+    {output 1020 pipe_mshr_cmd_p3 {31 35 37-38 41 44 49-54 56 58 60-64 66-68 70-71}}
     {output 1070 pipe_mshr_cmd_p3 {17}}
-    {output 1325 pipe_mshr_lookup_p1 {55}}
-    {output 1440 pipe_mshr_lookup_p1 {12 36-37}}
-    {output 1445 pipe_mshr_lookup_p1 {16 26-27 35 39}}
-    {output 1450 pipe_mshr_lookup_p1 {10-11 14-15 18 22-24 30-34 38 40-41 44-45 47 49}}
-    {output 1455 pipe_mshr_lookup_p1 {13 19-21 29 46 48}}
-    {output 1460 pipe_mshr_lookup_p1 {25 28 42}}
-    {output 1465 pipe_mshr_lookup_p1 {17 43}}
-    {output 1490 pipe_mshr_lookup_p1 {8-9}}
-    {output 1510 pipe_mshr_lookup_p1 {54}}
-    {output 1530 pipe_mshr_lookup_p1 {2}}
-    {output 1535 pipe_mshr_lookup_p1 {1 6 50 53}}
-    {output 1540 pipe_mshr_lookup_p1 {0 3-5 7 51-52}}
+    {output 1335 pipe_mshr_lookup_p1 {55}}
+    {output 1445 pipe_mshr_lookup_p1 {38}}
+    {output 1450 pipe_mshr_lookup_p1 {32 34}}
+    {output 1455 pipe_mshr_lookup_p1 {11 17 23 33 35 37 39 41 44}}
+    {output 1460 pipe_mshr_lookup_p1 {13-14 19-20 22 25 28-30 36 40 47}}
+    {output 1465 pipe_mshr_lookup_p1 {15 21 24 42-43 45-46 48-49}}
+    {output 1470 pipe_mshr_lookup_p1 {10 12 16 18 26-27}}
+    {output 1480 pipe_mshr_lookup_p1 {31}}
+    {output 1495 pipe_mshr_lookup_p1 {8}}
+    {output 1510 pipe_mshr_lookup_p1 {9}}
+    {output 1530 pipe_mshr_lookup_p1 {54}}
+    {output 1545 pipe_mshr_lookup_p1 {52}}
+    {output 1555 pipe_mshr_lookup_p1 {50}}
+    {output 1560 pipe_mshr_lookup_p1 {51 53}}
+    {output 1570 pipe_mshr_lookup_p1 {1}}
+    {output 1575 pipe_mshr_lookup_p1 {7}}
+    {output 1580 pipe_mshr_lookup_p1 {2-3 5}}
+    {output 1585 pipe_mshr_lookup_p1 {0 4 6}}
     {output 585 pipe_part_update_p3 {9}}
     {output 595 pipe_part_update_p3 {6 8}}
     {output 600 pipe_part_update_p3 {0-1 5 12}}
@@ -1592,7 +1556,7 @@ set unit_port_budgets {
     {output 920 pipe_sampler_access_p3 {35-44}}
     {output 930 pipe_sampler_access_p3 {0-3 7}}
     {output 940 pipe_sampler_access_p3 {4-6 9-34}}
-    {output 1005 pipe_stall {}}
+    {output 1000 pipe_stall {}}
     {output 615 pipe_victim_req_p2 {195}}
     {output 655 pipe_victim_req_p2 {196}}
     {output 925 pipe_victim_req_p2 {197}}
@@ -1708,23 +1672,23 @@ set unit_port_budgets {
     {input 545 wake {4 8 19-20 24 61 65}}
     {input 550 wake {5 9 13-14 17-18 21 25 27 30 33-34 37-38 41-42 46 50 53-54 57-58 62 66}}
     {input 560 wake {6 10 22 26}}
-    {input 635 wake {99 103 119 121}}
-    {input 640 wake {75-76 79 111 116 120 128}}
-    {input 645 wake {115}}
-    {input 650 wake {80 100-101 104-105 107 112 129}}
-    {input 655 wake {71 78 84 87-88 108}}
-    {input 660 wake {73 77 83 89 106 117-118 122 130}}
-    {input 665 wake {85 92 96-97 102 113 124}}
-    {input 670 wake {74 81-82 93 95 109-110 123 127}}
-    {input 675 wake {67 86 90}}
-    {input 680 wake {94 125}}
-    {input 685 wake {68 72 91 114 126}}
-    {input 690 wake {69}}
-    {input 695 wake {98}}
-    {input 700 wake {70}}
+    {input 630 wake {76 100 104 120}}
+    {input 635 wake {92}}
+    {input 640 wake {72 80 116}}
+    {input 645 wake {68 103 105}}
+    {input 650 wake {78 99 102 108 110 123-124 126 128}}
+    {input 655 wake {71 73 75 94 107 111-112 115 118-119 121 130}}
+    {input 660 wake {95 101 113 125}}
+    {input 665 wake {67 70 79 81-82 93 96 106 122 129}}
+    {input 670 wake {77 84 109 117}}
+    {input 675 wake {69 83 87-88 97}}
+    {input 680 wake {74 89 91 114}}
+    {input 685 wake {85-86 90}}
+    {input 690 wake {98}}
+    {input 695 wake {127}}
     {input 765 wake {1}}
     {input 785 wake {0}}
-    {input 940 wake {2}}
+    {input 930 wake {2}}
     {input 375 wbb_pipe_free {27}}
     {input 380 wbb_pipe_free {25}}
     {input 385 wbb_pipe_free {26}}
@@ -1863,7 +1827,7 @@ set unit_port_budgets {
     {input 1380 pipe_part_update_p3 {1 12}}
     {input 1385 pipe_part_update_p3 {0 5-6 8}}
     {input 1395 pipe_part_update_p3 {9}}
-    {input 975 pipe_stall {}}
+    {input 980 pipe_stall {}}
     {input 685 pipe_victim_req_p2 {201}}
     {input 695 pipe_victim_req_p2 {130 140 156 200}}
     {input 700 pipe_victim_req_p2 {128 148 158 198-199}}
@@ -1944,24 +1908,24 @@ set unit_port_budgets {
     {input 990 data_wbb_data_p5 {589}}
     {input 1025 data_wbb_data_p5 {584-588}}
     {input 1365 data_wbb_data_p5 {8-71}}
-    {input 1535 data_wbb_data_p5 {0 2}}
-    {input 1540 data_wbb_data_p5 {3}}
-    {input 1545 data_wbb_data_p5 {1 4 7 129-134 257-262 516 518}}
-    {input 1550 data_wbb_data_p5 {5 321-326 329 385-387 389-391 514-515}}
-    {input 1555 data_wbb_data_p5 {6 388 513 517 528-529 543-544 562-563 566-567 574-575}}
-    {input 1560 data_wbb_data_p5 {343 345 354-357 359 368 400-401 445-448 463-464 509-512}}
-    {input 1565 data_wbb_data_p5 {72 74 77-82 198 297 328 330 335 337-338 346-348 392 396 441-444 449-451 577-583}}
-    {input 1570 data_wbb_data_p5 {73 76 193-197 203 217 232 248 264-266 275 282 305 331-334 336 358 360-364 366 369 374 376-380 382 393 395 409 424 440 452-455}}
-    {input 1575 data_wbb_data_p5 {118 122 263 268-270 313-316 339-342 344 350 352-353 521-522 524-525 530-532 535-536 539-540 545-547 550-551 554-555 558-560 564-565 568 570-571 576}}
-    {input 1580 data_wbb_data_p5 {75 89 104 113 120 135 201-202 211-212 283-285 298-300 317-318 349 351 365 367 370-373 375 381 383-384 399 402 414-417 429-432 460-462 505 508}}
-    {input 1585 data_wbb_data_p5 {94-101 103 105 107-112 114-117 119 121 123-128 226-227 229 242-247 397-398 403-405 410-413 418-420 425-428 433-436 456-459 465-473 478-488 493-504 519}}
-    {input 1590 data_wbb_data_p5 {83-86 88 90 92-93 140-145 155-160 170-175 186-191 200 204-210 213 218-225 228 233-240 249 251-256 267 274 276-281 289-296 304 306-312 320 327 394 406-408 421-423 437-439}}
-    {input 1595 data_wbb_data_p5 {87 91 102 106 136 150 165 177 250 520 523 526-527 533-534 537-538 541-542 548-549 552-553 556-557 561 569 572-573}}
-    {input 1600 data_wbb_data_p5 {147-148 162-163 178-183 214-216 230-231 241 271-273 286-288 301-303 319 474-477 489-492 506-507}}
-    {input 1605 data_wbb_data_p5 {139 153 168 184}}
-    {input 1610 data_wbb_data_p5 {146 154 161 166-167 169 176 185 192 199}}
-    {input 1615 data_wbb_data_p5 {137-138 149 151-152 164}}
-    {input 975 pipe_stall {}}
+    {input 1530 data_wbb_data_p5 {4 7}}
+    {input 1545 data_wbb_data_p5 {0 385-390}}
+    {input 1550 data_wbb_data_p5 {2 321-322 324 326}}
+    {input 1555 data_wbb_data_p5 {3 325 515-516 519}}
+    {input 1560 data_wbb_data_p5 {5 76-82 90-91 94-95 113 133-134 323 328-330 339 498 513-514}}
+    {input 1565 data_wbb_data_p5 {129-132 193-194 196-198 241 456 497 502-503 506-507 517-518 527-528 573-583}}
+    {input 1570 data_wbb_data_p5 {6 75 83-84 86 89 98-99 101 104 114-120 135 195 331 345 360 376 391 467-471 482-486 524 569-572}}
+    {input 1575 data_wbb_data_p5 {204 210 225 240 249-254 256 264-266 334 338 346-347 350-353 377 380 384 396 403 434 441-443 499-501 504-505 508-512}}
+    {input 1580 data_wbb_data_p5 {72-74 85 87-88 92-93 96-97 100 102-103 105-112 121-128 340-344 354-359 369-375 399-400 444-448 561}}
+    {input 1585 data_wbb_data_p5 {1 267-268 271-272 281 296 312-320 327}}
+    {input 1590 data_wbb_data_p5 {275-280 290-295 305-311 393-395 405 409 418-419 424 433 436 440 449-451 453-455 457-466 472-481 487-496 520-523 529-537 542-552 557-560 562-568}}
+    {input 1595 data_wbb_data_p5 {203 205-209 217-224 232-239 248 255 260 263 332-333 335-337 348-349 361-368 378-379 381-383 397-398 410-413 425-428 525-526 538-541 553-556}}
+    {input 1600 data_wbb_data_p5 {392 404 420 435}}
+    {input 1605 data_wbb_data_p5 {136 139-140 146 149 153 158 164 168 177 180 185-192 211-212 226-227 242-243 257-258 269-270 273-274 282-289 297-304 401-402 414-417 429-432 452}}
+    {input 1610 data_wbb_data_p5 {137-138 147-148 150-152 162-163 165-167 178-179 181-184 199 214 229 245 406-408 421-423 437-439}}
+    {input 1620 data_wbb_data_p5 {200 213 228 244 259}}
+    {input 1630 data_wbb_data_p5 {141-145 154-157 159-161 169-176 201-202 215-216 230-231 246-247 261-262}}
+    {input 980 pipe_stall {}}
     {input 1120 pipe_wbb_alloc_p3 {45-47}}
     {input 1130 pipe_wbb_alloc_p3 {44}}
     {input 1150 pipe_wbb_alloc_p3 {42}}
@@ -2039,129 +2003,130 @@ set part_port_budgets {}
 # Written by syn/port_budget.py --parent sfl_mshr from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_fill_engine {
-  {input 865 axi_mshr_read_rsp {522}}
-  {input 890 axi_mshr_read_rsp {521}}
-  {input 910 axi_mshr_read_rsp {524}}
-  {input 955 axi_mshr_read_rsp {523 525}}
-  {input 965 axi_mshr_read_rsp {526}}
+  {input 860 axi_mshr_read_rsp {522}}
+  {input 885 axi_mshr_read_rsp {521}}
+  {input 915 axi_mshr_read_rsp {524}}
+  {input 925 axi_mshr_read_rsp {525}}
+  {input 940 axi_mshr_read_rsp {523}}
+  {input 980 axi_mshr_read_rsp {526}}
   {input 1135 axi_mshr_read_rsp {0 520}}
   {input 1165 axi_mshr_read_rsp {1-349 450-519}}
   {input 1170 axi_mshr_read_rsp {350-449}}
-  {input 640 axi_mshr_read_rsp_valid {}}
-  {input 910 data_mshr_fill_ready {}}
+  {input 650 axi_mshr_read_rsp_valid {}}
+  {input 800 data_mshr_fill_ready {}}
   {output 1045 fill_table_release_f5 {4-5}}
   {output 1055 fill_table_release_f5 {0-2}}
   {output 1060 fill_table_release_f5 {6}}
   {output 1065 fill_table_release_f5 {3}}
-  {output 590 fill_table_write_f3 {6}}
+  {output 635 fill_table_write_f3 {6}}
   {output 1055 fill_table_write_f3 {0}}
   {output 1060 fill_table_write_f3 {3}}
   {output 1065 fill_table_write_f3 {2}}
   {output 1070 fill_table_write_f3 {4}}
   {output 1075 fill_table_write_f3 {1 5}}
-  {output 415 fill_target_load_f1 {}}
-  {output 435 fill_target_read_addr_f0 {5}}
-  {output 450 fill_target_read_addr_f0 {6}}
-  {output 455 fill_target_read_addr_f0 {8}}
-  {output 460 fill_target_read_addr_f0 {3 7}}
-  {output 465 fill_target_read_addr_f0 {4}}
-  {output 565 fill_target_read_addr_f0 {1-2}}
-  {output 570 fill_target_read_addr_f0 {0}}
-  {output 360 fill_target_read_en_f0 {}}
-  {output 1635 fill_target_wdb_room_f2 {}}
-  {input 865 ingress_mshr_wdb_grant {}}
-  {input 710 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
-  {input 720 ingress_wdb_rdata {18-19 22-23 42-43 46-47}}
-  {input 725 ingress_wdb_rdata {16-17 20-21 40-41 44-45}}
-  {input 730 ingress_wdb_rdata {12-14 25-27 33-35 50-51 54-55 57-59 65-67 69-71}}
-  {input 735 ingress_wdb_rdata {11 24 32 48-49 52-53 56 64 68}}
-  {input 745 ingress_wdb_rdata {4}}
-  {input 750 ingress_wdb_rdata {1}}
-  {input 755 ingress_wdb_rdata {5 7 72-583}}
-  {input 760 ingress_wdb_rdata {0 2-3 6}}
-  {output 470 mshr_axi_read_rsp_ready {}}
-  {output 1100 mshr_data_fill {524-531}}
-  {output 1165 mshr_data_fill {136}}
-  {output 1185 mshr_data_fill {305}}
-  {output 1210 mshr_data_fill {403 416 458}}
-  {output 1215 mshr_data_fill {1 121 410}}
-  {output 1225 mshr_data_fill {0}}
-  {output 1230 mshr_data_fill {7 264 463}}
-  {output 1235 mshr_data_fill {6 57 163 275 346 408-409 441 476}}
-  {output 1240 mshr_data_fill {105 281}}
-  {output 1250 mshr_data_fill {2-5}}
-  {output 1255 mshr_data_fill {34 49 74 84 142 241 260 349 387 404 433 439 443 445 447}}
-  {output 1260 mshr_data_fill {10 13 26 41 45 76 106-107 147 184 202-203 227 267 288 290 297 306 328 397 399 417 431 452 456 459 465 468 472-473 478 480-481 501 516}}
-  {output 1265 mshr_data_fill {47 139 167 173 175 209 396 460 469 505 509}}
-  {output 1270 mshr_data_fill {149}}
-  {output 1275 mshr_data_fill {65 109-110 113 165 194 342}}
-  {output 1280 mshr_data_fill {8 12 15 23 31 35 38 42 46 50-51 59 66-68 75 77 83 85 90-92 112 119 122 129 132 141 148 162 169 171 177-178 185 200 204-205 207 211 214 216 235 249-251 259 262-263 268-271 273 278 307 324 332-333 335 339 347 351 363 369 381 388 401 406-407 412 414-415 418 423 425 429 435 437-438 446 450 454 461 464 467 470 474-475 497 504 507-508 511-512 514 517-518}}
-  {output 1285 mshr_data_fill {11 17 25 27 39-40 48 88 111 117 125 137 143 152-153 159 172 179 183 187 189 193 195-196 212 217-218 226 239 243 248 254 277 292 296 298 304 309-310 329-331 334 350 354-355 373 395 402 427 442 462 477 485 487-489 495 503}}
-  {output 1290 mshr_data_fill {157 174 255 272 317 319 500}}
-  {output 1300 mshr_data_fill {79 98-100 103 114 166 180 261 265-266 280 282 294 301 359 368 385 394 400 421 457 479}}
-  {output 1305 mshr_data_fill {14 16 20-22 28-30 36-37 43-44 56 60-63 69-73 80-81 86-87 93-97 101-102 104 108 115-116 118 120 126 130-131 133-135 138 140 145-146 150 154-156 158 160 164 170 181 186 190 201 206 208 219-220 223 228-229 231-233 237 242 245-247 253 257-258 274 276 279 283-284 286 289 291 293 295 299-300 321-322 325-326 337 340-341 348 352 361-362 364-367 371-372 377-379 386 389-393 398 405 411 419-420 422 424 426 428 430 432 434 444 449 451 453 455 466 471 482-484 498-499 502 506 510 513 515 519}}
-  {output 1310 mshr_data_fill {9 18-19 24 32-33 52-55 58 64 78 82 89 123-124 127-128 144 151 161 168 176 182 188 197-199 210 213 215 221-222 224-225 230 234 236 238 240 244 252 285 302-303 308 311-316 323 327 336 338 343-345 353 356-358 360 370 374-376 380 382-384 413 436 440 448 486 490-494 496}}
-  {output 1315 mshr_data_fill {191-192 256 287 318 320}}
-  {output 1535 mshr_data_fill {532}}
-  {output 1575 mshr_data_fill {523}}
-  {output 1580 mshr_data_fill {521}}
-  {output 1585 mshr_data_fill {522}}
-  {output 1595 mshr_data_fill {520}}
-  {output 1285 mshr_freed {3 31}}
-  {output 1290 mshr_freed {2}}
-  {output 1295 mshr_freed {1 5 24 47 59}}
-  {output 1300 mshr_freed {27 58}}
-  {output 1305 mshr_freed {0 19 23}}
-  {output 1310 mshr_freed {7 14-15 26 28 42 56 60}}
-  {output 1315 mshr_freed {18 29-30 35 43 46 57}}
-  {output 1320 mshr_freed {6 16 22 25 39 50-51 63}}
-  {output 1325 mshr_freed {4 10-11 17 20-21 41 55}}
-  {output 1330 mshr_freed {13 34 37-38 40 45 62}}
-  {output 1335 mshr_freed {33}}
-  {output 1340 mshr_freed {8 12 48-49 53 61}}
-  {output 1345 mshr_freed {9 32 36 44 52 54}}
+  {output 455 fill_target_load_f1 {}}
+  {output 440 fill_target_read_addr_f0 {5}}
+  {output 450 fill_target_read_addr_f0 {6 8}}
+  {output 460 fill_target_read_addr_f0 {3}}
+  {output 470 fill_target_read_addr_f0 {4 7}}
+  {output 560 fill_target_read_addr_f0 {2}}
+  {output 570 fill_target_read_addr_f0 {0-1}}
+  {output 440 fill_target_read_en_f0 {}}
+  {output 1700 fill_target_wdb_room_f2 {}}
+  {input 790 ingress_mshr_wdb_grant {}}
+  {input 710 ingress_wdb_rdata {16-19}}
+  {input 720 ingress_wdb_rdata {66-67 70-71}}
+  {input 725 ingress_wdb_rdata {64-65 68-69}}
+  {input 730 ingress_wdb_rdata {8-9 12-13 20 22-23 26-27 30-31 34-35 38-39 42-43 46-47 50-51 54-55 58-59 62-63}}
+  {input 735 ingress_wdb_rdata {10-11 14-15 21 24-25 28-29 32-33 36-37 40-41 44-45 48-49 52-53 56-57 60-61}}
+  {input 745 ingress_wdb_rdata {7}}
+  {input 755 ingress_wdb_rdata {0-6 72-583}}
+  {output 420 mshr_axi_read_rsp_ready {}}
+  {output 1105 mshr_data_fill {524-531}}
+  {output 1175 mshr_data_fill {3}}
+  {output 1205 mshr_data_fill {333}}
+  {output 1215 mshr_data_fill {271}}
+  {output 1225 mshr_data_fill {6 361}}
+  {output 1230 mshr_data_fill {0 8 67 371 386}}
+  {output 1235 mshr_data_fill {5 332 377 467}}
+  {output 1240 mshr_data_fill {177 329-330 367 369 379}}
+  {output 1245 mshr_data_fill {268}}
+  {output 1250 mshr_data_fill {1-2 4 7 347 475}}
+  {output 1255 mshr_data_fill {76 84 114 169 282 293 305 324 351 378 410 418 474}}
+  {output 1260 mshr_data_fill {10 19 78 143 171 221 265 275 307 321 328 334-335 340 348 357-359 363 365-366 372 388 404 441 468 476 489}}
+  {output 1265 mshr_data_fill {14 27 58 124 196 203 301 331 336-337 342 373 426 459 497 505 509}}
+  {output 1270 mshr_data_fill {382}}
+  {output 1275 mshr_data_fill {36-37 65-66 131 179 257 310 327 346 360 447 513}}
+  {output 1280 mshr_data_fill {9 13 41 49 57 79-80 85 106 118 129 137-138 141 154 168 180 191 197 217 226 243 249 259-260 276 278 283-284 299 309 325 339 341 344-345 349 354-356 362 364 370 374 380 385 387 389 391 412 425 433 449-450 473 477 491 495 498 510 514}}
+  {output 1285 mshr_data_fill {12 15 20 22 26 32 53 60 68 74-75 77 105 110 113 125 132 136 146-147 155 170 185 190 199-201 204-205 207 212 218 233 235 241 256 267 269-270 272-273 280 290-291 297 303 315 317 338 343 353 368 381 383 390 399 406 421 428 437 448 451-452 460 472 480 487-488 490 499 501 506 516}}
+  {output 1290 mshr_data_fill {16 46 61 96 181 222 248 350 352 375-376 408 456}}
+  {output 1295 mshr_data_fill {384}}
+  {output 1300 mshr_data_fill {39 43-45 51 72-73 95 98 115 121 123 127-128 130 135 140 150 173-174 183-184 193 195 211 229 246 261 263 266 277 279 323 397 435 443 462 470 482 507}}
+  {output 1305 mshr_data_fill {11 21 23 30 33-35 38 40 42 50 52 55 59 64 69-71 81-83 86-87 89-91 93-94 101-102 107-108 111 119 122 134 142 144-145 151-152 158 160 162-167 175-176 178 189 192 194 198 202 208-209 213-215 220 230-231 234 237-239 247 251 255 258 262 264 274 285-287 289 292 294 300 302 311 314 318-320 322 326 393-394 402-403 405 407 413 417 419 422 427 429 432 436 438 440 445-446 453 455 457 461 464 466 478-479 483-486 492 494 500 504 508 511-512 515 517 519}}
+  {output 1310 mshr_data_fill {17-18 24-25 28-29 31 47 54 56 62-63 88 92 97 99-100 103-104 109 112 116-117 120 126 133 139 148-149 153 156-157 159 161 172 182 186-188 206 210 216 219 223 225 227-228 232 236 240 242 244-245 250 253-254 281 288 295-296 298 304 306 312-313 316 392 395-396 398 400-401 411 414-416 420 423-424 430-431 434 439 442 444 454 458 463 465 471 481 493 502-503 518}}
+  {output 1315 mshr_data_fill {48 224 252 308 409 469 496}}
+  {output 1600 mshr_data_fill {532}}
+  {output 1635 mshr_data_fill {523}}
+  {output 1645 mshr_data_fill {521-522}}
+  {output 1655 mshr_data_fill {520}}
+  {output 1285 mshr_freed {60}}
+  {output 1290 mshr_freed {31}}
+  {output 1295 mshr_freed {18-19}}
+  {output 1300 mshr_freed {7 22-24 47}}
+  {output 1305 mshr_freed {2 16 20-21 30}}
+  {output 1310 mshr_freed {10 17 42 50}}
+  {output 1315 mshr_freed {0 3 14-15 29 39 55 62}}
+  {output 1320 mshr_freed {12 26 28 34 46 58}}
+  {output 1325 mshr_freed {4 6 8 27 40 44-45 51-52 54 63}}
+  {output 1330 mshr_freed {11 32 35 41 43 48 56 61}}
+  {output 1335 mshr_freed {36 38 57 59}}
+  {output 1340 mshr_freed {1 5 49}}
+  {output 1345 mshr_freed {13 25}}
+  {output 1350 mshr_freed {33 37 53}}
+  {output 1355 mshr_freed {9}}
   {output 1105 mshr_ingress_wdb_free {0 2 4}}
   {output 1110 mshr_ingress_wdb_free {1 3}}
   {output 1125 mshr_ingress_wdb_free {5}}
   {output 965 mshr_rsp_fill_push {0-532}}
   {output 1025 mshr_rsp_fill_push {533}}
   {output 1065 mshr_rsp_fill_push_valid {}}
-  {input 1010 rsp_mshr_fill_freed {}}
-  {input 470 table_fill_head_f1 {13-14}}
-  {input 475 table_fill_head_f1 {19}}
-  {input 480 table_fill_head_f1 {15 18}}
-  {input 485 table_fill_head_f1 {20}}
-  {input 490 table_fill_head_f1 {16}}
-  {input 495 table_fill_head_f1 {17}}
+  {input 1045 rsp_mshr_fill_freed {}}
+  {input 465 table_fill_head_f1 {13}}
+  {input 475 table_fill_head_f1 {14}}
+  {input 485 table_fill_head_f1 {16}}
+  {input 490 table_fill_head_f1 {15}}
+  {input 505 table_fill_head_f1 {18}}
+  {input 510 table_fill_head_f1 {17 20}}
+  {input 515 table_fill_head_f1 {19}}
   {input 1000 table_fill_head_f1 {0-12}}
-  {input 490 target_fill_data_f2 {17}}
+  {input 495 target_fill_data_f2 {17}}
   {input 1015 target_fill_data_f2 {5-16}}
   {input 1035 target_fill_data_f2 {0-4}}
 }
 dict set part_port_budgets sfl_mshr_read_queue {
-  {input 1170 axi_mshr_read_req_ready {}}
-  {output 810 mshr_axi_read_req {4 20-21 23 33}}
-  {output 815 mshr_axi_read_req {0-3 5-19 22 24-32 34-41 46}}
-  {output 820 mshr_axi_read_req {42-45 47}}
-  {output 1110 mshr_axi_read_req_valid {}}
+  {input 1145 axi_mshr_read_req_ready {}}
+  {output 805 mshr_axi_read_req {46}}
+  {output 810 mshr_axi_read_req {13 35 42}}
+  {output 815 mshr_axi_read_req {0-12 14-34 36-41}}
+  {output 820 mshr_axi_read_req {43-45 47}}
+  {output 1115 mshr_axi_read_req_valid {}}
   {input 910 pipe_mshr_cmd_p3 {17}}
-  {input 960 pipe_mshr_cmd_p3 {32-33 35 37 39-60 63 65-67 69-72}}
-  {input 965 pipe_mshr_cmd_p3 {38 62 64 68}}
-  {input 970 pipe_mshr_cmd_p3 {34 36 61}}
-  {input 975 pipe_mshr_cmd_p3 {31}}
+  {input 965 pipe_mshr_cmd_p3 {31 35 37-41 43-44 48-54 56 58 60-64 66-68 70-72}}
+  {input 970 pipe_mshr_cmd_p3 {32-34 36 42 45 47 55 57 59 65 69}}
+  {input 975 pipe_mshr_cmd_p3 {46}}
   {input 985 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {23-25 27 29}}
+  {input 1010 pipe_mshr_cmd_p3 {25}}
+  {input 1015 pipe_mshr_cmd_p3 {23-24 27 29}}
   {input 1020 pipe_mshr_cmd_p3 {26 28}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
   {input 1195 pipe_mshr_cmd_p3 {73}}
-  {input 1220 pipe_mshr_cmd_p3 {78}}
-  {input 1230 pipe_mshr_cmd_p3 {77}}
-  {input 1235 pipe_mshr_cmd_p3 {74}}
+  {input 1230 pipe_mshr_cmd_p3 {74}}
+  {input 1235 pipe_mshr_cmd_p3 {78}}
   {input 1240 pipe_mshr_cmd_p3 {80}}
-  {input 1250 pipe_mshr_cmd_p3 {75}}
-  {input 1260 pipe_mshr_cmd_p3 {76}}
-  {input 1270 pipe_mshr_cmd_p3 {79}}
+  {input 1265 pipe_mshr_cmd_p3 {75 77}}
+  {input 1270 pipe_mshr_cmd_p3 {76}}
+  {input 1275 pipe_mshr_cmd_p3 {79}}
   {input 1305 pipe_mshr_cmd_p3 {18}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
@@ -2179,94 +2144,101 @@ dict set part_port_budgets sfl_mshr_table {
   {input 915 fill_table_write_f3 {2}}
   {input 920 fill_table_write_f3 {3}}
   {input 925 fill_table_write_f3 {0}}
-  {input 1390 fill_table_write_f3 {6}}
-  {output 1040 mshr_any_free {}}
-  {output 1540 mshr_pipe_free_count {0}}
-  {output 1570 mshr_pipe_free_count {2}}
-  {output 1575 mshr_pipe_free_count {4}}
-  {output 1580 mshr_pipe_free_count {1}}
-  {output 1595 mshr_pipe_free_count {3}}
-  {output 1600 mshr_pipe_free_count {5}}
+  {input 1345 fill_table_write_f3 {6}}
+  {output 1050 mshr_any_free {}}
+  {output 1555 mshr_pipe_free_count {0}}
+  {output 1575 mshr_pipe_free_count {2 4}}
+  {output 1590 mshr_pipe_free_count {1}}
+  {output 1595 mshr_pipe_free_count {3 5}}
   {output 1610 mshr_pipe_free_count {6}}
-  {output 1105 mshr_pipe_free_index {1}}
-  {output 1180 mshr_pipe_free_index {2}}
-  {output 1200 mshr_pipe_free_index {0}}
-  {output 1205 mshr_pipe_free_index {3}}
-  {output 1225 mshr_pipe_free_index {5}}
-  {output 1250 mshr_pipe_free_index {4}}
+  {output 1110 mshr_pipe_free_index {1}}
+  {output 1135 mshr_pipe_free_index {2}}
+  {output 1170 mshr_pipe_free_index {0}}
+  {output 1200 mshr_pipe_free_index {3}}
+  {output 1225 mshr_pipe_free_index {4}}
+  {output 1235 mshr_pipe_free_index {5}}
   {output 1480 mshr_pipe_join_ok_p3 {}}
   {output 415 mshr_pipe_lookup_p1 {22}}
-  {output 450 mshr_pipe_lookup_p1 {10}}
-  {output 455 mshr_pipe_lookup_p1 {1 3 9 20}}
-  {output 460 mshr_pipe_lookup_p1 {2 5 7}}
-  {output 465 mshr_pipe_lookup_p1 {0 4 6 11-13 15}}
-  {output 470 mshr_pipe_lookup_p1 {8 14}}
+  {output 440 mshr_pipe_lookup_p1 {0-3 6 9 11-12 15}}
+  {output 445 mshr_pipe_lookup_p1 {5 7-8 10 13-14 20}}
+  {output 450 mshr_pipe_lookup_p1 {4}}
   {output 490 mshr_pipe_lookup_p1 {21}}
-  {output 510 mshr_pipe_lookup_p1 {19}}
-  {output 595 mshr_pipe_lookup_p1 {18}}
-  {output 610 mshr_pipe_lookup_p1 {17}}
-  {output 650 mshr_pipe_lookup_p1 {16}}
-  {input 760 pipe_mshr_check_p2 {45}}
-  {input 770 pipe_mshr_check_p2 {43 47}}
-  {input 785 pipe_mshr_check_p2 {46}}
-  {input 815 pipe_mshr_check_p2 {44}}
-  {input 860 pipe_mshr_check_p2 {1 17 48}}
-  {input 865 pipe_mshr_check_p2 {3}}
-  {input 870 pipe_mshr_check_p2 {23 32 36}}
-  {input 875 pipe_mshr_check_p2 {21 25 27}}
-  {input 880 pipe_mshr_check_p2 {22 24}}
-  {input 885 pipe_mshr_check_p2 {7 15 26}}
-  {input 890 pipe_mshr_check_p2 {11-12 19-20 38}}
-  {input 895 pipe_mshr_check_p2 {5 9 18 28 35}}
-  {input 900 pipe_mshr_check_p2 {4 6 41}}
-  {input 905 pipe_mshr_check_p2 {14 29}}
-  {input 910 pipe_mshr_check_p2 {8 31 33 37 40 42}}
-  {input 915 pipe_mshr_check_p2 {2 34}}
-  {input 920 pipe_mshr_check_p2 {13 30}}
-  {input 925 pipe_mshr_check_p2 {0 16}}
-  {input 935 pipe_mshr_check_p2 {10 39}}
-  {input 1055 pipe_mshr_check_p2 {50}}
-  {input 1320 pipe_mshr_check_p2 {49}}
+  {output 520 mshr_pipe_lookup_p1 {19}}
+  {output 570 mshr_pipe_lookup_p1 {18}}
+  {output 615 mshr_pipe_lookup_p1 {17}}
+  {output 635 mshr_pipe_lookup_p1 {16}}
+  {input 750 pipe_mshr_check_p2 {45}}
+  {input 760 pipe_mshr_check_p2 {47}}
+  {input 765 pipe_mshr_check_p2 {43}}
+  {input 785 pipe_mshr_check_p2 {44}}
+  {input 790 pipe_mshr_check_p2 {46}}
+  {input 820 pipe_mshr_check_p2 {21 30}}
+  {input 830 pipe_mshr_check_p2 {48}}
+  {input 835 pipe_mshr_check_p2 {17}}
+  {input 840 pipe_mshr_check_p2 {9 27}}
+  {input 845 pipe_mshr_check_p2 {25}}
+  {input 855 pipe_mshr_check_p2 {7 19 29 31 33}}
+  {input 865 pipe_mshr_check_p2 {6}}
+  {input 870 pipe_mshr_check_p2 {40}}
+  {input 875 pipe_mshr_check_p2 {16 35}}
+  {input 885 pipe_mshr_check_p2 {37}}
+  {input 890 pipe_mshr_check_p2 {14 23 41}}
+  {input 900 pipe_mshr_check_p2 {0 10}}
+  {input 905 pipe_mshr_check_p2 {15 22 28 42}}
+  {input 910 pipe_mshr_check_p2 {2 13}}
+  {input 920 pipe_mshr_check_p2 {3 12 18 24 36}}
+  {input 925 pipe_mshr_check_p2 {5}}
+  {input 930 pipe_mshr_check_p2 {4 32 39}}
+  {input 945 pipe_mshr_check_p2 {1 8 11 20}}
+  {input 955 pipe_mshr_check_p2 {26 34}}
+  {input 980 pipe_mshr_check_p2 {38}}
+  {input 1010 pipe_mshr_check_p2 {50}}
+  {input 1255 pipe_mshr_check_p2 {49}}
   {input 910 pipe_mshr_cmd_p3 {17}}
-  {input 960 pipe_mshr_cmd_p3 {32-33 35 37 39-60 63 65-67 69-72}}
-  {input 965 pipe_mshr_cmd_p3 {38 62 64 68}}
-  {input 970 pipe_mshr_cmd_p3 {34 36 61}}
-  {input 975 pipe_mshr_cmd_p3 {31}}
+  {input 965 pipe_mshr_cmd_p3 {31 35 37-41 43-44 48-54 56 58 60-64 66-68 70-72}}
+  {input 970 pipe_mshr_cmd_p3 {32-34 36 42 45 47 55 57 59 65 69}}
+  {input 975 pipe_mshr_cmd_p3 {46}}
   {input 985 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {23-25 27 29}}
+  {input 1010 pipe_mshr_cmd_p3 {25}}
+  {input 1015 pipe_mshr_cmd_p3 {23-24 27 29}}
   {input 1020 pipe_mshr_cmd_p3 {26 28}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
   {input 1195 pipe_mshr_cmd_p3 {73}}
-  {input 1220 pipe_mshr_cmd_p3 {78}}
-  {input 1230 pipe_mshr_cmd_p3 {77}}
-  {input 1235 pipe_mshr_cmd_p3 {74}}
+  {input 1230 pipe_mshr_cmd_p3 {74}}
+  {input 1235 pipe_mshr_cmd_p3 {78}}
   {input 1240 pipe_mshr_cmd_p3 {80}}
-  {input 1250 pipe_mshr_cmd_p3 {75}}
-  {input 1260 pipe_mshr_cmd_p3 {76}}
-  {input 1270 pipe_mshr_cmd_p3 {79}}
+  {input 1265 pipe_mshr_cmd_p3 {75 77}}
+  {input 1270 pipe_mshr_cmd_p3 {76}}
+  {input 1275 pipe_mshr_cmd_p3 {79}}
   {input 1305 pipe_mshr_cmd_p3 {18}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
   {input 1330 pipe_mshr_cmd_p3 {20}}
-  {input 440 pipe_mshr_lookup_p1 {0 3-5 7}}
-  {input 445 pipe_mshr_lookup_p1 {1 6 50-53}}
-  {input 450 pipe_mshr_lookup_p1 {2}}
-  {input 470 pipe_mshr_lookup_p1 {54}}
-  {input 490 pipe_mshr_lookup_p1 {8-9}}
-  {input 515 pipe_mshr_lookup_p1 {17 43}}
-  {input 520 pipe_mshr_lookup_p1 {25}}
-  {input 525 pipe_mshr_lookup_p1 {13 19-21 28-29 42 46 48}}
-  {input 530 pipe_mshr_lookup_p1 {10-11 14-15 18 22 24 30-34 38 40-41 44-45 47 49}}
-  {input 535 pipe_mshr_lookup_p1 {16 23 26-27 35 39}}
-  {input 540 pipe_mshr_lookup_p1 {12 36-37}}
-  {input 655 pipe_mshr_lookup_p1 {55}}
+  {input 395 pipe_mshr_lookup_p1 {0 6}}
+  {input 400 pipe_mshr_lookup_p1 {2-5}}
+  {input 410 pipe_mshr_lookup_p1 {1 7}}
+  {input 425 pipe_mshr_lookup_p1 {51 53}}
+  {input 430 pipe_mshr_lookup_p1 {50}}
+  {input 440 pipe_mshr_lookup_p1 {52}}
+  {input 450 pipe_mshr_lookup_p1 {54}}
+  {input 475 pipe_mshr_lookup_p1 {9}}
+  {input 485 pipe_mshr_lookup_p1 {8}}
+  {input 500 pipe_mshr_lookup_p1 {31}}
+  {input 510 pipe_mshr_lookup_p1 {10 12 16 18 26-27}}
+  {input 515 pipe_mshr_lookup_p1 {15 21 43 46}}
+  {input 520 pipe_mshr_lookup_p1 {13-14 19-20 22 24-25 28-30 36 40 42 45 47-49}}
+  {input 525 pipe_mshr_lookup_p1 {11 17 23 33 35 37 39 41 44}}
+  {input 530 pipe_mshr_lookup_p1 {32 34}}
+  {input 535 pipe_mshr_lookup_p1 {38}}
+  {input 645 pipe_mshr_lookup_p1 {55}}
   {output 980 table_fill_head_f1 {0-12}}
-  {output 1490 table_fill_head_f1 {17}}
-  {output 1495 table_fill_head_f1 {16 20}}
-  {output 1500 table_fill_head_f1 {15 18}}
-  {output 1510 table_fill_head_f1 {19}}
-  {output 1515 table_fill_head_f1 {13-14}}
+  {output 1465 table_fill_head_f1 {19}}
+  {output 1470 table_fill_head_f1 {20}}
+  {output 1475 table_fill_head_f1 {17-18}}
+  {output 1495 table_fill_head_f1 {15-16}}
+  {output 1505 table_fill_head_f1 {14}}
+  {output 1515 table_fill_head_f1 {13}}
   {output 1005 table_target_slots {81 96 99 102 105 114-115 117 126 129}}
   {output 1010 table_target_slots {82 100 103 106 108-109 111-112 118 120-121 123-124 127 130 132-133 135 138-139 141}}
   {output 1015 table_target_slots {78-79 97 136 142}}
@@ -2279,35 +2251,36 @@ dict set part_port_budgets sfl_mshr_table {
   {output 1050 table_target_slots {5 11 17 23 53 56 65 71}}
 }
 dict set part_port_budgets sfl_mshr_targets {
-  {input 1565 fill_target_load_f1 {}}
-  {input 1415 fill_target_read_addr_f0 {0-2}}
+  {input 1530 fill_target_load_f1 {}}
+  {input 1410 fill_target_read_addr_f0 {0-1}}
+  {input 1420 fill_target_read_addr_f0 {2}}
+  {input 1510 fill_target_read_addr_f0 {7}}
   {input 1515 fill_target_read_addr_f0 {4}}
-  {input 1520 fill_target_read_addr_f0 {7}}
-  {input 1525 fill_target_read_addr_f0 {3}}
-  {input 1530 fill_target_read_addr_f0 {6 8}}
-  {input 1545 fill_target_read_addr_f0 {5}}
-  {input 1620 fill_target_read_en_f0 {}}
-  {input 345 fill_target_wdb_room_f2 {}}
+  {input 1520 fill_target_read_addr_f0 {3}}
+  {input 1530 fill_target_read_addr_f0 {6}}
+  {input 1535 fill_target_read_addr_f0 {8}}
+  {input 1540 fill_target_read_addr_f0 {5}}
+  {input 1545 fill_target_read_en_f0 {}}
+  {input 280 fill_target_wdb_room_f2 {}}
   {output 995 mshr_ingress_wdb_read {0-4}}
-  {output 1465 mshr_ingress_wdb_read {5}}
+  {output 1520 mshr_ingress_wdb_read {5}}
   {input 910 pipe_mshr_cmd_p3 {17}}
-  {input 960 pipe_mshr_cmd_p3 {32-33 35 37 39-60 63 65-67 69-72}}
-  {input 965 pipe_mshr_cmd_p3 {38 62 64 68}}
-  {input 970 pipe_mshr_cmd_p3 {34 36 61}}
-  {input 975 pipe_mshr_cmd_p3 {31}}
+  {input 965 pipe_mshr_cmd_p3 {31 35 37-41 43-44 48-54 56 58 60-64 66-68 70-72}}
+  {input 970 pipe_mshr_cmd_p3 {32-34 36 42 45 47 55 57 59 65 69}}
+  {input 975 pipe_mshr_cmd_p3 {46}}
   {input 985 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {23-25 27 29}}
+  {input 1010 pipe_mshr_cmd_p3 {25}}
+  {input 1015 pipe_mshr_cmd_p3 {23-24 27 29}}
   {input 1020 pipe_mshr_cmd_p3 {26 28}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
   {input 1195 pipe_mshr_cmd_p3 {73}}
-  {input 1220 pipe_mshr_cmd_p3 {78}}
-  {input 1230 pipe_mshr_cmd_p3 {77}}
-  {input 1235 pipe_mshr_cmd_p3 {74}}
+  {input 1230 pipe_mshr_cmd_p3 {74}}
+  {input 1235 pipe_mshr_cmd_p3 {78}}
   {input 1240 pipe_mshr_cmd_p3 {80}}
-  {input 1250 pipe_mshr_cmd_p3 {75}}
-  {input 1260 pipe_mshr_cmd_p3 {76}}
-  {input 1270 pipe_mshr_cmd_p3 {79}}
+  {input 1265 pipe_mshr_cmd_p3 {75 77}}
+  {input 1270 pipe_mshr_cmd_p3 {76}}
+  {input 1275 pipe_mshr_cmd_p3 {79}}
   {input 1305 pipe_mshr_cmd_p3 {18}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
@@ -2323,7 +2296,7 @@ dict set part_port_budgets sfl_mshr_targets {
   {input 975 table_target_slots {81 96 99 102 105 108 111 114-115 117 123 126-127 129 133 135 138}}
   {output 945 target_fill_data_f2 {0-4}}
   {output 965 target_fill_data_f2 {5-16}}
-  {output 1490 target_fill_data_f2 {17}}
+  {output 1485 target_fill_data_f2 {17}}
 }
 # END GENERATED PART BUDGETS sfl_mshr
 # BEGIN GENERATED PART BUDGETS sfl_ingress
@@ -2376,7 +2349,7 @@ dict set part_port_budgets sfl_ingress_issue {
   {input 1125 maint_ingress_op {30-38 40-47}}
   {input 1135 maint_ingress_op {48-55}}
   {input 985 pipe_ingress_hold {}}
-  {input 975 pipe_stall {}}
+  {input 980 pipe_stall {}}
   {input 580 store_issue_req_p0 {36-37 39 44-47}}
   {input 585 store_issue_req_p0 {40 43 48}}
   {input 590 store_issue_req_p0 {35 38 41}}
@@ -2534,7 +2507,7 @@ dict set part_port_budgets sfl_maint_lock {
   {input 1135 maint_ingress_op {48-55}}
   {input 770 maint_ingress_op_valid {}}
   {input 985 pipe_ingress_hold {}}
-  {input 975 pipe_stall {}}
+  {input 980 pipe_stall {}}
   {input 885 table_ingress_accept_index {3}}
   {input 905 table_ingress_accept_index {4}}
   {input 925 table_ingress_accept_index {2}}
@@ -2617,7 +2590,7 @@ dict set part_port_budgets sfl_req_store {
   {input 1580 issue_store_pick {4 12 15 28 30}}
   {input 1585 issue_store_pick {6 21}}
   {input 985 pipe_ingress_hold {}}
-  {input 975 pipe_stall {}}
+  {input 980 pipe_stall {}}
   {output 1220 store_issue_req_p0 {5}}
   {output 1225 store_issue_req_p0 {17-18}}
   {output 1230 store_issue_req_p0 {2-4 13 16 24-25 27-28 30}}
@@ -2697,7 +2670,7 @@ dict set part_port_budgets sfl_req_table {
   {input 1410 pipe_ingress_outcome_p3 {6}}
   {input 1495 pipe_ingress_outcome_p3 {10}}
   {input 1530 pipe_ingress_outcome_p3 {9}}
-  {input 975 pipe_stall {}}
+  {input 980 pipe_stall {}}
   {input 1280 store_table_line_hit {21}}
   {input 1295 store_table_line_hit {31}}
   {input 1320 store_table_line_hit {3 5 24}}
@@ -2803,40 +2776,40 @@ dict set part_port_budgets sfl_req_table {
   {input 545 wake {4 8 19-20 24 61 65}}
   {input 550 wake {5 9 13-14 17-18 21 25 27 30 33-34 37-38 41-42 46 50 53-54 57-58 62 66}}
   {input 560 wake {6 10 22 26}}
-  {input 635 wake {99 103 119 121}}
-  {input 640 wake {75-76 79 111 116 120 128}}
-  {input 645 wake {115}}
-  {input 650 wake {80 100-101 104-105 107 112 129}}
-  {input 655 wake {71 78 84 87-88 108}}
-  {input 660 wake {73 77 83 89 106 117-118 122 130}}
-  {input 665 wake {85 92 96-97 102 113 124}}
-  {input 670 wake {74 81-82 93 95 109-110 123 127}}
-  {input 675 wake {67 86 90}}
-  {input 680 wake {94 125}}
-  {input 685 wake {68 72 91 114 126}}
-  {input 690 wake {69}}
-  {input 695 wake {98}}
-  {input 700 wake {70}}
+  {input 630 wake {76 100 104 120}}
+  {input 635 wake {92}}
+  {input 640 wake {72 80 116}}
+  {input 645 wake {68 103 105}}
+  {input 650 wake {78 99 102 108 110 123-124 126 128}}
+  {input 655 wake {71 73 75 94 107 111-112 115 118-119 121 130}}
+  {input 660 wake {95 101 113 125}}
+  {input 665 wake {67 70 79 81-82 93 96 106 122 129}}
+  {input 670 wake {77 84 109 117}}
+  {input 675 wake {69 83 87-88 97}}
+  {input 680 wake {74 89 91 114}}
+  {input 685 wake {85-86 90}}
+  {input 690 wake {98}}
+  {input 695 wake {127}}
   {input 765 wake {1}}
   {input 785 wake {0}}
-  {input 940 wake {2}}
+  {input 930 wake {2}}
 }
 dict set part_port_budgets sfl_wdb {
   {input 880 data_ingress_wdb_free_p5 {2-3}}
   {input 885 data_ingress_wdb_free_p5 {1}}
   {input 890 data_ingress_wdb_free_p5 {0 4}}
   {input 930 data_ingress_wdb_free_p5 {5}}
-  {input 440 data_ingress_wdb_read_p4 {5}}
+  {input 405 data_ingress_wdb_read_p4 {5}}
   {input 975 data_ingress_wdb_read_p4 {0-4}}
-  {output 1115 ingress_mshr_wdb_grant {}}
+  {output 1195 ingress_mshr_wdb_grant {}}
   {output 1630 ingress_pipe_stall_req {}}
-  {output 1225 ingress_wdb_rdata {0 2-3 5-7 72-583}}
-  {output 1235 ingress_wdb_rdata {1 4}}
-  {output 1245 ingress_wdb_rdata {48 52}}
-  {output 1250 ingress_wdb_rdata {11-14 24-27 32-35 49-51 53-59 64-71}}
-  {output 1255 ingress_wdb_rdata {16 20 40 44}}
-  {output 1260 ingress_wdb_rdata {17-19 21-23 41-43 45-47}}
-  {output 1270 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
+  {output 1225 ingress_wdb_rdata {0-6 72-583}}
+  {output 1235 ingress_wdb_rdata {7}}
+  {output 1245 ingress_wdb_rdata {10 14 24 28 32 36 40 44 48 52 56 60}}
+  {output 1250 ingress_wdb_rdata {8-9 11-13 15 20-23 25-27 29-31 33-35 37-39 41-43 45-47 49-51 53-55 57-59 61-63}}
+  {output 1255 ingress_wdb_rdata {64 68}}
+  {output 1260 ingress_wdb_rdata {65-67 69-71}}
+  {output 1270 ingress_wdb_rdata {16-19}}
   {input 1285 ingress_wdb_store {}}
   {input 1255 ingress_wdb_store_data {0-7 72-583}}
   {input 1360 ingress_wdb_store_data {8-10 71}}
@@ -2844,7 +2817,7 @@ dict set part_port_budgets sfl_wdb {
   {input 855 mshr_ingress_wdb_free {5}}
   {input 870 mshr_ingress_wdb_free {3}}
   {input 875 mshr_ingress_wdb_free {0-2 4}}
-  {input 520 mshr_ingress_wdb_read {5}}
+  {input 460 mshr_ingress_wdb_read {5}}
   {input 985 mshr_ingress_wdb_read {0-4}}
   {output 560 wdb_busy {0-31}}
   {output 500 wdb_credit_free_count {0}}
@@ -2870,18 +2843,18 @@ dict set part_port_budgets sfl_data_access {
   {output 950 access_read_cmd_p4 {31}}
   {output 960 access_read_cmd_p4 {0-30 32-74}}
   {output 985 access_read_cmd_p4 {77-78}}
-  {output 1035 access_read_cmd_p4 {87}}
-  {output 645 access_way_addr_fill {0-7}}
+  {output 1025 access_read_cmd_p4 {87}}
+  {output 645 access_way_addr_fill {7}}
+  {output 650 access_way_addr_fill {0-6}}
   {output 1005 access_way_addr_held {0-7}}
   {output 1015 access_way_addr_p4 {0-7}}
   {output 1020 access_way_addr_p7 {0-7}}
   {output 465 access_way_select {4 9 14 24 29 34 44 49 54 64 69 74}}
-  {output 470 access_way_select {23 28 33 38 43 48 53 58 63 68}}
-  {output 475 access_way_select {19 39 59 79}}
+  {output 470 access_way_select {19 23 28 33 38-39 43 48 53 58-59 63 68 79}}
   {output 505 access_way_select {73 78}}
   {output 520 access_way_select {3 8 13 18}}
-  {output 760 access_way_select {16 36 56 76}}
-  {output 765 access_way_select {1 6 11 21 26 31 41 46 51 61 66 71}}
+  {output 790 access_way_select {16 36 56 76}}
+  {output 795 access_way_select {1 6 11 21 26 31 41 46 51 61 66 71}}
   {output 1000 access_way_select {22 62}}
   {output 1005 access_way_select {2 7 12 35 42 47 52 55}}
   {output 1010 access_way_select {37 77}}
@@ -2889,81 +2862,81 @@ dict set part_port_budgets sfl_data_access {
   {output 1020 access_way_select {27 32 40 67 72}}
   {output 1025 access_way_select {17 57 65}}
   {output 1030 access_way_select {0 5 10 20 60}}
-  {output 440 access_way_word_fill {503}}
-  {output 445 access_way_word_fill {143}}
-  {output 450 access_way_word_fill {359 575}}
-  {output 465 access_way_word_fill {71 287}}
-  {output 475 access_way_word_fill {215 431}}
-  {output 505 access_way_word_fill {500}}
-  {output 510 access_way_word_fill {139-141 208 498}}
-  {output 515 access_way_word_fill {67 571}}
-  {output 520 access_way_word_fill {209 353 357 427 496 572}}
-  {output 525 access_way_word_fill {137-138 282 284-285 501 573}}
-  {output 530 access_way_word_fill {65 68-69 352 425 497 499 569}}
-  {output 535 access_way_word_fill {136 281 283 428-429 568}}
-  {output 540 access_way_word_fill {280 354-356 570}}
-  {output 545 access_way_word_fill {424}}
-  {output 550 access_way_word_fill {66 210}}
-  {output 555 access_way_word_fill {211-213}}
-  {output 565 access_way_word_fill {64 426}}
-  {output 585 access_way_word_fill {70}}
-  {output 590 access_way_word_fill {574}}
-  {output 600 access_way_word_fill {286 502}}
-  {output 615 access_way_word_fill {142 358}}
-  {output 620 access_way_word_fill {214 430}}
-  {output 640 access_way_word_fill {144}}
-  {output 650 access_way_word_fill {329}}
-  {output 660 access_way_word_fill {443 450 456}}
-  {output 665 access_way_word_fill {121 506}}
-  {output 670 access_way_word_fill {171 288 511}}
-  {output 675 access_way_word_fill {49 299 305 378 448-449 481 524}}
-  {output 680 access_way_word_fill {105}}
-  {output 685 access_way_word_fill {18 26 41 74 76 84 107 150 175 192 219 243 257 276 312 314 360 381 419 436-437 444 457 471 473 479 483 485 487 492 507 513 520-521 528-529 549 557}}
-  {output 690 access_way_word_fill {2 5 33 37 39 106 147 155 157 181 183 218 225 291 321 330 439 504 508 516-517 526 553 564}}
-  {output 695 access_way_word_fill {3-4 15 19 23 30-32 34 38 42 51 57-59 75 77 83 85 90 92 109-113 117 119 129 145 149 161 173 179 185-186 193 195 202 221 227-228 230 232 242 251 265-267 270 275 278-279 294 301 320 322 331 364-367 371 374 383 395 446-447 452 455 458 463 465 469 477-478 486 490 494 509 512 522-523 535-536 543 555-556 559-560 562 565}}
-  {output 700 access_way_word_fill {0 7 9 17 27 40 43 60 88 91 122 125 132 151 156 160 165 167 170 177 180 182 187 191 197 201 203-204 216 220 223 233-234 255 259 264 271 292-293 295 297 302 316 328 333-334 341 343 348 361-363 379 382 386-387 401 405 413 420 435 441-442 454 467 475 482 510 515 518 525 533 537 545 548 551-552 566}}
-  {output 705 access_way_word_fill {12 20 79 96 100 103 115 162 188 273 277 296 304 306 310 313 325 391 400 434 438 440 451 472 505 527 554 558}}
-  {output 710 access_way_word_fill {1 6 8 10-11 13-14 21-22 24-25 28-29 35-36 44-48 50 52-56 61-63 72-73 78 80-82 86-87 89 93-95 97-99 101-102 104 108 114 116 118 120 123-124 126-128 130-131 133-135 146 148 152-154 158-159 163-164 166 168-169 172 174 176 178 184 189-190 194 196 198 206-207 217 222 224 226 229 231 235-237 239-241 244-250 252-254 256 258 260-263 268-269 272 274 289-290 298 300 303 307-309 315 317-319 323-324 326-327 332 335 338-340 342 345-347 349-351 368-370 372-373 375-377 380 384-385 388-390 392-394 396-399 402-404 406-412 414-418 421-423 432-433 445 453 459-462 464 466 468 470 474 480 484 488-489 491 493 495 514 519 530-532 534 538-540 542 544 546-547 550 561 563 567}}
-  {output 715 access_way_word_fill {16 199-200 205 238 311 336-337 344 476 541}}
+  {output 440 access_way_word_fill {359}}
+  {output 445 access_way_word_fill {71}}
+  {output 460 access_way_word_fill {143 287 431 575}}
+  {output 465 access_way_word_fill {503}}
+  {output 490 access_way_word_fill {284-285}}
+  {output 495 access_way_word_fill {215}}
+  {output 500 access_way_word_fill {425}}
+  {output 505 access_way_word_fill {427}}
+  {output 515 access_way_word_fill {65 280 496}}
+  {output 520 access_way_word_fill {67}}
+  {output 525 access_way_word_fill {137 352 571}}
+  {output 530 access_way_word_fill {136 139-141 282-283 428-429 500 568-569 572-573}}
+  {output 535 access_way_word_fill {68 353-354 357 501}}
+  {output 540 access_way_word_fill {64 69 209 281 355-356 424 497-499}}
+  {output 545 access_way_word_fill {138 208 426}}
+  {output 550 access_way_word_fill {66}}
+  {output 555 access_way_word_fill {570}}
+  {output 560 access_way_word_fill {212-213 286}}
+  {output 570 access_way_word_fill {210-211}}
+  {output 590 access_way_word_fill {70}}
+  {output 600 access_way_word_fill {574}}
+  {output 610 access_way_word_fill {142 502}}
+  {output 615 access_way_word_fill {358 430}}
+  {output 620 access_way_word_fill {214}}
+  {output 660 access_way_word_fill {365}}
+  {output 665 access_way_word_fill {295}}
+  {output 670 access_way_word_fill {59 393 403 418}}
+  {output 675 access_way_word_fill {0 185 362 364 399 409 411 515}}
+  {output 680 access_way_word_fill {292 361 401 410 458 523}}
+  {output 685 access_way_word_fill {50 76 78 84 114 177 179 237 299 306 317 329 331 345 348 360 366-368 372 379-380 383 389-391 395 397-398 444 450 481 507 522 524 557}}
+  {output 690 access_way_word_fill {2 6 11 19 124 151 204 219 273 289 325 363 369 374 404-405 414 420 466 516 537 545 553}}
+  {output 695 access_way_word_fill {12 28-29 57-58 77 79-80 85 106 129 131 145 149 154 162 176 187-188 199 233 242 259 265 272 275 307-308 314-315 323 333-334 349 351 370-371 373 376-378 381 385 388 392 396 402 406 412 419 421 423 452 465 473 487 490 521 525 528 535 539 543 558 561-562}}
+  {output 700 access_way_word_fill {1 4-5 7-8 14 18 24 33 38 41 45 49 52-53 60 74-75 96 105 110 113 118 125 132 144 146 155 163 178 189 193 198 205 207 216-217 220-221 223 228 234 249 251 257 264 276 291 293-294 296-297 300 302 304 321 327 339 341 375 382 384 386-387 394 400 407-408 413 415-417 422 439 446 448 461 468 477 488-489 491-492 504 508 520 536 538 546-547 549 554 564}}
+  {output 705 access_way_word_fill {31 36 51 61 63 72 82 90 95 115 119 123 127-128 135 150 158 160 171-172 175 182-183 191-192 202-203 230 238 247 274 277 279 301 303 342 347 350 437 443 447 475 480 483 510 527 548 555 563}}
+  {output 710 access_way_word_fill {3 9-10 13 15-17 20-23 25-27 30 32 34-35 37 39-40 42-44 46-48 54-56 62 73 81 83 86-89 91-94 97-104 107-108 111-112 116-117 120-122 126 130 133-134 147-148 152-153 157 159 161 164-170 173-174 181 184 186 190 195-197 200-201 206 218 222 224-227 229 231-232 235-236 239 241 243-246 248 250 252-256 258 260 262-263 266-268 270-271 278 288 290 298 305 309-313 316 318-320 322 324 326 328 330 335 338 340 343-344 346 433-434 436 438 440-442 445 451 453-457 459 462-464 467 469-472 476 478-479 482 484-486 493-495 505-506 509 511-514 517-519 526 529-534 540-542 544 550-552 556 559-560 565 567}}
+  {output 715 access_way_word_fill {109 156 180 194 240 261 269 332 336-337 432 435 449 460 474 566}}
   {output 1015 access_way_word_held {0-575}}
   {output 1005 data_ingress_wdb_read_p4 {0-3}}
   {output 1010 data_ingress_wdb_read_p4 {4}}
-  {output 1545 data_ingress_wdb_read_p4 {5}}
-  {output 1070 data_mshr_fill_ready {}}
+  {output 1575 data_ingress_wdb_read_p4 {5}}
+  {output 1180 data_mshr_fill_ready {}}
   {output 1670 data_pipe_stall_req {}}
-  {input 385 mshr_data_fill {520}}
-  {input 400 mshr_data_fill {521-522}}
-  {input 410 mshr_data_fill {523}}
-  {input 445 mshr_data_fill {532}}
-  {input 665 mshr_data_fill {191-192 256 287 320}}
-  {input 670 mshr_data_fill {18 24 32-33 58 89 127 161 176 182 188 197 221-222 225 230 236 238 240 244 285 302-303 308 311-316 318 327 336 338 344-345 357 360 370 374 376 380 382-384 413 436 440 448 490-494}}
-  {input 675 mshr_data_fill {9 14 16 19 21 29-30 36-37 43-44 52-56 60-64 69-73 78 80-82 86-87 93-95 97 101-102 104 108 116 118 120 123-124 126 128 131 133-135 138 140 144-146 150-151 156 158 160 164 168 170 181 186 190 198-199 206 208 210 213 215 219-220 223-224 228-229 231-234 237 242 245-247 252-253 258 274 279 283-284 291 295 299-300 321 323 325-326 337 340-341 343 348 352-353 356 358 362 364-367 371-372 375 377-379 386 389-393 405 419-420 422 424 426 428 430 434 444 449 451 453 455 466 471 482-484 486 496 498-499 502 515 519}}
-  {input 680 mshr_data_fill {20 22 28 79 96 98-100 103 114-115 130 154-155 166 180 201 257 261 265-266 276 280 282 286 289 293-294 301 322 359 361 368 385 394 398 400 411 421 432 457 479 506 510 513}}
-  {input 690 mshr_data_fill {157 272 319 500}}
-  {input 695 mshr_data_fill {17 25 48 88 125 143 152 159 172 174 179 183 189 193 195 217-218 239 243 248 255 292 304 309-310 317 329 331 350 354 373 402 427 442 462 477 489 503}}
-  {input 700 mshr_data_fill {8 11-12 15 23 27 31 35 39-40 42 46 50-51 59 67-68 75 77 85 91 111-112 117 119 122 132 137 141 148 153 162 169 171 178 187 196 200 204-205 207 212 214 216 226 235 249-251 254 259 262-263 268-271 273 277-278 296 298 307 324 330 332-335 339 347 351 355 363 369 381 388 395 401 406-407 412 414-415 418 423 425 429 435 437-438 446 450 454 464 467 470 475 485 487-488 495 497 504 507-508 511-512 514 517-518}}
-  {input 705 mshr_data_fill {38 65-66 83 90 92 109-110 113 129 165 177 185 194 211 342 461 474}}
-  {input 710 mshr_data_fill {149}}
-  {input 715 mshr_data_fill {47 173 175 209 460 469}}
-  {input 720 mshr_data_fill {10 13 26 41 45 76 106-107 139 147 167 184 202-203 227 267 288 290 297 306 396-397 399 417 431 452 456 459 465 468 472-473 478 481 501 505 509 516}}
-  {input 725 mshr_data_fill {34 49 84 142 241 260 328 349 387 404 433 439 443 445 447 480}}
-  {input 730 mshr_data_fill {3 74}}
-  {input 735 mshr_data_fill {2 4-5}}
-  {input 740 mshr_data_fill {105 281}}
-  {input 745 mshr_data_fill {6 57 163 275 346 408-409 441 476}}
-  {input 750 mshr_data_fill {7 264 463}}
-  {input 755 mshr_data_fill {0}}
-  {input 765 mshr_data_fill {1 121}}
-  {input 770 mshr_data_fill {403 410 416 458}}
-  {input 795 mshr_data_fill {305}}
-  {input 815 mshr_data_fill {136}}
-  {input 880 mshr_data_fill {524-531}}
-  {input 1030 pipe_data_cmd_p3 {26-30}}
-  {input 1035 pipe_data_cmd_p3 {1-12}}
+  {input 325 mshr_data_fill {520}}
+  {input 335 mshr_data_fill {522}}
+  {input 340 mshr_data_fill {521}}
+  {input 345 mshr_data_fill {523}}
+  {input 380 mshr_data_fill {532}}
+  {input 665 mshr_data_fill {224 308 409}}
+  {input 670 mshr_data_fill {17-18 31 47-48 54 62 97 104 109 116-117 120 126 133 148 156 159 172 182 186 206 210 216 219 223 225 227-228 236 240 242 244-245 250 252-254 281 288 296 298 304 312-313 316 392 395-396 398 400 411 416 420 423-424 430 434 439 444 454 463 469 496 502 518}}
+  {input 675 mshr_data_fill {11 21 23-25 28-30 33-35 38 40 42 50 52 55-56 63-64 70 81 83 86-89 91-94 99-103 107-108 111-112 122 134 139 144 149 151 153 157-158 161-163 165-166 176 178 187-189 192 198 202 208-209 213 215 220 230 232 234 237-239 247 251 255 262 264 274 285-287 289 292 294-295 300 302 306 311 314 319-320 393-394 401-402 405 413-415 417 419 422 427 429 431-432 436 438 442 445-446 453 455 457-458 461 464-466 471 481 483-484 486 492-494 503-504 508 511-512 517 519}}
+  {input 680 mshr_data_fill {39 43-45 51 59 69 71-73 82 90 95 98 115 119 121 123 127-128 130 135 140 142 145 152 160 164 167 173-175 183-184 193-194 211 214 229 231 246 258 261 263 266 277 279 318 322-323 326 397 403 407 440 443 462 470 478-479 482 485 500 507 515}}
+  {input 685 mshr_data_fill {150 195 435}}
+  {input 690 mshr_data_fill {16 61 96 222 248 375-376 384 408}}
+  {input 695 mshr_data_fill {12 15 26 32 46 53 60 74-75 110 125 132 170 181 185 190 199-201 204-205 207 212 218 233 235 241 256 270 272-273 280 297 303 315 317 343 350 352 368 383 390 399 406 421 437 448 451-452 456 472 488 490 499 501 506 516}}
+  {input 700 mshr_data_fill {9 13 20 22 41 49 57 68 77 79 85 105 113 118 129 136-138 141 146-147 154-155 168 180 191 197 217 243 249 259-260 267 269 276 278 283-284 290-291 309 325 338 344-345 349 353-356 362 364 370 374 380-381 385 389 391 412 425 428 449 460 473 477 480 487 491 495 498 510 514}}
+  {input 705 mshr_data_fill {36-37 65-66 80 106 131 179 226 299 310 327 339 341 346 360 387 433 447 450 513}}
+  {input 710 mshr_data_fill {257}}
+  {input 715 mshr_data_fill {14 27 124 196 203 301 331 373 382 426 497 505}}
+  {input 720 mshr_data_fill {10 19 58 143 171 265 307 328 334-337 340 342 348 357-359 372 388 404 441 459 468 476 489 509}}
+  {input 725 mshr_data_fill {76 78 84 114 169 221 275 282 293 305 321 324 351 363 365-366 410 474}}
+  {input 730 mshr_data_fill {1 7 347 378 418 475}}
+  {input 735 mshr_data_fill {2 4 268}}
+  {input 740 mshr_data_fill {329 367 369}}
+  {input 745 mshr_data_fill {5 177 330 332 377 379}}
+  {input 750 mshr_data_fill {0 8 67 371 386 467}}
+  {input 755 mshr_data_fill {6 361}}
+  {input 770 mshr_data_fill {271}}
+  {input 775 mshr_data_fill {333}}
+  {input 805 mshr_data_fill {3}}
+  {input 875 mshr_data_fill {524-531}}
+  {input 1030 pipe_data_cmd_p3 {1-12 26-30}}
   {input 1060 pipe_data_cmd_p3 {86}}
   {input 1090 pipe_data_cmd_p3 {79-81 83 85}}
   {input 1095 pipe_data_cmd_p3 {82 84}}
-  {input 1110 pipe_data_cmd_p3 {0}}
+  {input 1105 pipe_data_cmd_p3 {0}}
   {input 1145 pipe_data_cmd_p3 {24}}
   {input 1200 pipe_data_cmd_p3 {13}}
   {input 1250 pipe_data_cmd_p3 {15}}
@@ -2985,122 +2958,93 @@ dict set part_port_budgets sfl_data_access {
   {input 1650 pipe_data_cmd_p3 {41-48}}
   {input 1665 pipe_data_cmd_p3 {33-40}}
   {input 1670 pipe_data_cmd_p3 {49-74}}
-  {input 975 pipe_stall {}}
+  {input 980 pipe_stall {}}
   {input 1015 read_access_stage_p6 {12}}
   {input 1020 read_access_stage_p6 {0-11}}
   {input 950 write_access_word_p7 {0-575}}
 }
 dict set part_port_budgets sfl_data_read {
-  {input 945 access_read_cmd_p4 {87}}
+  {input 960 access_read_cmd_p4 {87}}
   {input 995 access_read_cmd_p4 {77-78}}
   {input 1020 access_read_cmd_p4 {0-30 33-74}}
   {input 1025 access_read_cmd_p4 {32}}
   {input 1030 access_read_cmd_p4 {31}}
   {input 1045 access_read_cmd_p4 {79-86}}
   {input 1070 access_read_cmd_p4 {75-76}}
-  {output 940 data_err_event {86}}
-  {output 955 data_err_event {3}}
-  {output 960 data_err_event {0 2 9 11-13 15 28-39 43-85 87}}
-  {output 965 data_err_event {1 4 8 10 14}}
-  {output 1015 data_err_event {89}}
+  {output 935 data_err_event {86}}
+  {output 955 data_err_event {85}}
+  {output 960 data_err_event {1-2 13-14 28-39 43-84 87}}
+  {output 965 data_err_event {0 3-4 8-12 15}}
   {output 1020 data_err_event {5-7 16-27 40-42 88}}
+  {output 1055 data_err_event {89}}
   {output 1050 data_ingress_wdb_free_p5 {5}}
   {output 1095 data_ingress_wdb_free_p5 {0-1 4}}
   {output 1100 data_ingress_wdb_free_p5 {2-3}}
-  {output 475 data_rsp_push_p5 {73-74 82 85 87-88 97 100 112 128}}
-  {output 480 data_rsp_push_p5 {90 102-103 105 121 135}}
-  {output 485 data_rsp_push_p5 {75 89 104 120}}
-  {output 490 data_rsp_push_p5 {83-84 98-99 114-116 118-119 207-209 222-224 237-239 255}}
-  {output 495 data_rsp_push_p5 {86 101 117 150-152 166-167 177 410-413 425-428 442-443}}
-  {output 500 data_rsp_push_p5 {23 27 38 42 72 113 456 459 462-463 469-470 473 477-478 484-485 488 492-493 497 505 508-509}}
-  {output 505 data_rsp_push_p5 {76-81 91-96 106-111 122-127 140-146 155-161 164 170-176 185-192 203 210 217 225 232 240 248 256 263 474 489}}
-  {output 510 data_rsp_push_p5 {19-22 24 26 28-29 136 149 154 162-163 165 169 178-183 212-216 226-231 242-247 330 342-344 357-359 373-375}}
-  {output 515 data_rsp_push_p5 {30-37 39 41 43-48 50-53 55 57 59-64 333-334 339-341 346-349 354-356 361-364 369-372 395 409 424 440 455}}
-  {output 520 data_rsp_push_p5 {219-221 234-236 253-254 301 303 306-309 311 317 319-320 335 338 350-353 365-368 392-394 401-408 414-423 429-439}}
-  {output 525 data_rsp_push_p5 {11 25 40 49 56 71 137-138 147-148 285 287 396-398 441 444}}
-  {output 530 data_rsp_push_p5 {54 58 199 204-206 249-252 275-278 280 286 288-289 457-458 460-461 466-468 471-472 475-476 481-483 486-487 490-491 494-496 500 504 506-507 512}}
-  {output 535 data_rsp_push_p5 {139 153 168 184 241 267-270 272 298-300 305 314-316 501}}
-  {output 540 data_rsp_push_p5 {9 12 129-134 200-202 211 218 264 266 271 273-274 294 296-297 302 310 312-313 318 329 331 345 360 376 388-391 513-519}}
-  {output 545 data_rsp_push_p5 {8 10 13-18 233 282-284 328 332 377-380 385-387}}
-  {output 550 data_rsp_push_p5 {290-293 295 304 336-337 381-384 399-400 445-448}}
-  {output 555 data_rsp_push_p5 {279 281}}
-  {output 560 data_rsp_push_p5 {6 453 464-465 479-480 498-499 502-503 510-511}}
-  {output 565 data_rsp_push_p5 {324-325 327 449 451}}
-  {output 570 data_rsp_push_p5 {1 65-70 257-262 265 321-323 326 450}}
-  {output 575 data_rsp_push_p5 {193-198 452 454}}
-  {output 580 data_rsp_push_p5 {4-5}}
-  {output 585 data_rsp_push_p5 {2 7}}
-  {output 590 data_rsp_push_p5 {3}}
-  {output 600 data_rsp_push_p5 {0}}
-  {output 900 data_rsp_push_p5 {533}}
-  {output 955 data_rsp_push_p5 {520-532}}
-  {output 980 data_rsp_push_valid_p5 {}}
-  {output 365 data_wbb_data_p5 {137 149 151-152}}
-  {output 370 data_wbb_data_p5 {138 146 154 161 164 169 176 185 192}}
-  {output 375 data_wbb_data_p5 {139 153 166-168 184 199}}
-  {output 380 data_wbb_data_p5 {147-148 162-163 178-183 271-273 286-288 301-303 319 474-477 489-492 506-507}}
-  {output 385 data_wbb_data_p5 {87 91 102 106 136 150 165 177 214-216 230-231 241 520 523 526-527 533-534 537-538 541-542 548-549 552-553 556-557 561 569 572-573}}
-  {output 390 data_wbb_data_p5 {83-86 88 90 92-93 140-145 155-160 170-175 186-191 200 204-210 213 218-225 228 233-240 249-256 267 274 281 289 295-296 304 306-312 320 327 394 406-408 421-423 437-439}}
-  {output 395 data_wbb_data_p5 {94-101 103 105 107-112 114-117 119 121 123-128 226-227 229 242-247 276-280 290-294 397-398 403-405 410-413 418-420 425-428 433-436 459 473 488 504 519}}
-  {output 400 data_wbb_data_p5 {113 201-202 211-212 283-285 298-300 317-318 349 351 365 367 370-373 375 381 383-384 399 402 414-417 429-432 456-458 460-462 465-472 478-487 493-503 505 508}}
-  {output 405 data_wbb_data_p5 {75 89 104 118 120 122 135 263 268-270 313-316 339-342 344 350 352-353 521-522 524-525 530-532 535-536 539-540 545-547 550-551 554-555 558-560 564 568 570-571 576}}
-  {output 410 data_wbb_data_p5 {203 217 232 248 264-266 275 282 305 331-334 336 362-364 369 374 376 378-380 393 395 409 424 440 452-455 565}}
-  {output 415 data_wbb_data_p5 {72-74 76-82 193-198 328 330 335 337-338 346-348 358 360-361 366 377 382 392 396 441-444 449-451 577-583}}
-  {output 420 data_wbb_data_p5 {297 343 345 354-357 359 368 400-401 445-448 463-464 509-512}}
-  {output 425 data_wbb_data_p5 {6 388 513 517 528-529 543-544 562-563 566-567 574-575}}
-  {output 430 data_wbb_data_p5 {5 321-326 329 389-391 514-515}}
-  {output 435 data_wbb_data_p5 {1 7 129-134 257-262 385-387 516 518}}
-  {output 440 data_wbb_data_p5 {3-4}}
-  {output 445 data_wbb_data_p5 {0 2}}
+  {output 970 data_rsp_push_p6 {0-533}}
+  {output 1070 data_rsp_push_valid_p6 {}}
+  {output 350 data_wbb_data_p5 {141-145 154-157 159-161 169-176 230}}
+  {output 355 data_wbb_data_p5 {201-202 215-216 231 246-247 261-262}}
+  {output 360 data_wbb_data_p5 {200 213 228 244 259}}
+  {output 370 data_wbb_data_p5 {137-138 147-148 150-152 162-163 165-167 178-179 181-184 214 406-408 421-423 437-439}}
+  {output 375 data_wbb_data_p5 {136 139-140 146 149 153 158 168 180 185-192 199 229 245 257-258 269-270 273-274 282-289 297-304 452}}
+  {output 380 data_wbb_data_p5 {164 177 211-212 226-227 242-243 401-402 414-417 429-432}}
+  {output 385 data_wbb_data_p5 {203 205-209 217-224 232-239 248 255 260 263 332-333 335-337 348-349 361-368 378-379 381-383 392 397-398 404 410-413 420 425-428 435}}
+  {output 390 data_wbb_data_p5 {275-280 290-295 305-311 395 405 409 418-419 424 433 436 440 449-451 453-455 472-481 487-496 520-523 525-526 529-560 562-568}}
+  {output 395 data_wbb_data_p5 {1 268 271-272 313-320 393-394 457-466}}
+  {output 400 data_wbb_data_p5 {72-74 85 87-88 92-93 96-97 100 102-103 105-112 121-128 267 281 296 312 327 340-344 354-359 369-375 399-400 444-448 561}}
+  {output 405 data_wbb_data_p5 {204 210 225 240 249-254 256 334 338 346-347 350-353 377 380 384 403 434 499-501 504-505 508-512}}
+  {output 410 data_wbb_data_p5 {6 75 83-84 86 89 98-99 101 104 114-120 135 195 264-266 331 345 360 376 391 396 441-443 467-471 482-486 524 569-572}}
+  {output 415 data_wbb_data_p5 {131 193-194 196-198 241 456 497 502-503 517-518 527-528 573-583}}
+  {output 420 data_wbb_data_p5 {5 76-82 90-91 94-95 113 129-130 132-134 328-330 339 498 506-507 513-514}}
+  {output 425 data_wbb_data_p5 {323 515-516 519}}
+  {output 430 data_wbb_data_p5 {2-3 321-322 324-326}}
+  {output 435 data_wbb_data_p5 {0 385-390}}
+  {output 450 data_wbb_data_p5 {4 7}}
   {output 615 data_wbb_data_p5 {8-71}}
   {output 955 data_wbb_data_p5 {584-588}}
-  {output 990 data_wbb_data_p5 {589}}
-  {input 425 group_read_word_p5 {240 816 1392 1968}}
-  {input 435 group_read_word_p5 {234 810}}
-  {input 440 group_read_word_p5 {83 239 450 454 659 815 1026 1030 1235 1386 1391 1393 1602 1606 1811 1962 1967 1969 2178 2182}}
-  {input 445 group_read_word_p5 {241 471 817 1047 1623 2199}}
-  {input 450 group_read_word_p5 {272 848 1424 2000}}
-  {input 455 group_read_word_p5 {95 232 236-238 251 284 455 481 671 808 812-814 827 860 1031 1057 1247 1384 1388-1390 1403 1607 1617 1633 1823 1960 1964-1966 1979 2012 2183 2193 2209}}
-  {input 460 group_read_word_p5 {96-97 255 451 458-460 466-467 470 501 670 672-673 831 1027 1034-1036 1042-1043 1046 1077 1245-1246 1248-1249 1402 1407 1436 1603 1610-1612 1618-1619 1622 1653 1821 1824-1825 1978 1983 2179 2186-2188 2194-2195 2198 2229}}
-  {input 465 group_read_word_p5 {77 123 128 217 219 230 242 278 448-449 452-453 456-457 653 699 704 793 795 806 818 854 1024-1025 1028-1029 1032-1033 1275 1280 1369 1371 1394 1426 1430 1600-1601 1604-1605 1608-1609 1851 1856 1945 1947 1970 2002 2006 2176-2177 2180-2181 2184-2185}}
-  {input 470 group_read_word_p5 {32 91-93 125-126 140 220 225 250 258-259 263-264 266 269 271 436-437 468-469 472 667-669 701-702 716 796 801 826 834-835 839-840 842 845 847 1012-1013 1044-1045 1048 1229 1243-1244 1292 1415-1416 1418 1421 1423 1588-1589 1760 1805 1819-1820 1868 1946 1991-1992 1994 1997 1999 2164-2165 2213 2227}}
-  {input 475 group_read_word_p5 {90 94 129 133 135 175 245 249 252-253 270 282 285 439 441 446 465 482 484-485 487 499 502 560 608 666 678 709 711 751 821 825 828-829 846 858 861 1015 1017 1022 1041 1058 1060-1061 1063 1075 1078 1136 1184 1242 1254 1286 1327 1370 1383 1401 1404-1405 1422 1437 1591 1613 1634 1636-1637 1639-1640 1651 1654 1818 1822 1857 1862 1903 1959 1973 1977 1980-1981 1998 2013 2167 2189 2210 2212 2215-2216 2230}}
-  {input 480 group_read_word_p5 {75 84-87 121 124 159 188 196 274 277 279 286 298 338 440 445 462-464 492-495 498 651 660-663 679 697 700 735 764 772 850 853 855 862 874 914 1016 1021 1038-1040 1068-1071 1074 1236-1239 1252-1253 1255 1273 1276 1284 1311 1377 1382 1397 1406 1429 1438 1452 1592 1595 1599 1614-1616 1643-1647 1650 1812-1815 1828-1829 1849 1852 1860 1887 1953 1958 1982 2005 2014 2028 2168 2171 2175 2190-2192 2219-2223 2226}}
-  {input 485 group_read_word_p5 {40 76 98 107 112 130 154 190 197-199 203 205 218 221 223 228 247-248 257 260-262 265 268 276 281 283 293-294 327 332 442 473 491 652 674 683 688 706 730 766 773-775 779 781 794 797 799 804 822-824 833 836-838 841 844 852 857 859 869-870 903 907-908 1018 1049 1054 1056 1059 1067 1228 1259 1264 1372-1373 1375 1380 1385 1398-1400 1409-1414 1417 1420 1433 1435 1551 1596 1625 1630 1635 1768 1804 1835 1840 1948-1949 1951 1956 1961 1974-1976 1985-1990 1993 1996 2009 2011 2127 2172 2197 2200-2202 2206-2207 2211 2214}}
-  {input 490 group_read_word_p5 {20 79 106 109 136 141 164 166 169 178-179 185 187 189 202 233 243-244 246 287 304 308 310-311 313 319 324 326 331 339 357 474-480 483 486 596 616 655 677 682 685 712 717 740 742 745 754-755 761 763 765 778 809 819-820 863 880 884 886-887 889 895 900 902 915 933 1037 1050-1053 1055 1062 1064 1172 1192 1231 1258 1261 1277-1278 1281 1304 1317 1328 1353 1395-1396 1439 1453-1454 1457 1466 1469 1475 1477 1620-1621 1624 1626-1629 1631 1638 1748 1807 1834 1837 1853-1854 1861 1863 1880 1893 1904 1929 1971-1972 2015 2029-2030 2033 2042 2045 2051 2053 2196 2203-2205}}
-  {input 495 group_read_word_p5 {24 54 57 101-103 110 122 127 134 143 148 152 168 171-173 181-182 192 208 213-214 224 227 231 254 273 280 303 312 340 343-344 346 350 354 395 397-398 411 433 461 488 548 552 600 630 633 656 658 676 686 698 703 705 710 719 724 728 744 747-749 757-758 768 784 789-790 800 803 807 830 849 856 876 879 888 916 919-920 922 926 930 971 973-974 987 1009 1124 1128 1176 1206 1209 1232 1234 1260 1269 1271 1274 1279 1285 1287 1302 1315 1344 1356 1363 1376 1379 1425 1427 1432 1434 1440 1448 1468 1470 1473 1492 1510 1585 1593 1598 1642 1712 1752 1782 1785 1803 1830-1831 1836 1845 1847 1850 1855 1878 1891 1920 1926-1927 1932 1939 1944 1952 1955 2001 2003 2007-2008 2010 2016 2024 2026 2044 2046 2049 2066 2068 2086 2161 2169 2174 2218 2288}}
-  {input 500 group_read_word_p5 {78 99-100 111 132 142 170 207 222 226 267 299-300 306 328 337 356 359 409 413-414 422 432 443-444 447 497 503 517 527 529 532 535 549 554 559 654 675 687 708 718 746 783 798 802 843 875 882 904 913 932 935 985 989-990 998 1008 1019-1020 1023 1073 1079 1093 1103 1105 1108 1111 1125 1130 1135 1227 1250 1291 1297 1325 1340 1348 1350-1351 1368 1378 1419 1431 1441 1450-1451 1459 1461 1474 1483-1484 1490 1494 1567 1570 1597 1632 1685-1686 1688 1696 1698 1702 1708 1710 1725 1826 1867 1873 1901 1915-1917 1924-1925 1954 1995 2017 2027 2035 2037 2050 2059-2060 2070 2143 2146 2170 2173 2208 2261-2262 2264 2272 2274 2278 2284 2286 2301}}
-  {input 505 group_read_word_p5 {17-19 21-22 104 131 145 174 176 180 184 191 194 200 235 307 323 336 349 399 419-420 430 489 496 510 516 519 524 528 530 538-539 543 561 567 593-595 597-598 665 707 721 750 752 756 760 767 770 776-777 811 851 883 894 899 912 925 929 975 995-996 1006 1065 1072 1086 1092 1095 1100 1104 1106 1114-1115 1119 1137 1143 1169-1170 1173-1174 1241 1282 1306 1321 1336 1339 1341-1342 1349 1352 1355 1357 1428 1444-1446 1467 1479 1493 1586 1594 1660 1663 1666 1693 1707 1709 1714 1717 1745-1746 1749-1750 1808 1832 1858 1882 1897 1912 1918 1928 1931 1933 2004 2020-2022 2043 2052 2055 2069 2074 2078 2162 2236 2239 2242 2269 2279 2283 2285 2290 2293}}
-  {input 510 group_read_word_p5 {25 29 34 38-39 53 55 80 82 88 113 165 177 193 201 204 216 275 301-302 305 314 317-318 325 342 353 373 383 393-394 410 435 490 504 507 523 546 564 601 605 610 614-615 629 631 649 689 715 741 753 769 780 792 877-878 881 890 892-893 901 918 949 959 969-970 986 1011 1066 1080 1083 1099 1122 1140 1177 1186 1190-1191 1205 1207 1225-1226 1257 1288 1293 1300 1314 1316 1318 1320 1330-1331 1333 1337 1354 1381 1387 1455-1456 1460 1462-1463 1465 1471 1476 1478 1491 1498 1502 1509 1546 1548 1556 1558-1559 1562 1568 1667 1670 1689 1697 1703-1705 1726 1753 1762 1766-1767 1781 1783 1802 1810 1816 1833 1864 1869 1876 1890 1892 1894 1896 1900 1906-1907 1909-1910 1913 1930 1957 1963 2031-2032 2036 2038-2039 2041 2047 2054 2067 2072 2082 2085 2122 2124 2132 2134-2135 2138-2139 2144 2243 2246 2265 2273 2280-2281 2302}}
-  {input 515 group_read_word_p5 {35 64 108 117 119 138-139 144 147 150-151 158 163 167 195 210-211 288 295-296 309 316 321 330 333 335 358 372 382 389 391 403 415 417 425 428-429 438 506 531 536 544 550 566 570 575 611 640 648 657 684 693 695 714 720 723 726-727 734 739 743 771 786-787 864 871-872 885 897 906 909 911 934 948 950 958 965 967 979 991 993 1001 1004-1005 1014 1082 1107 1109 1112 1120 1126 1146 1149 1151 1171 1187 1216 1224 1233 1262-1263 1294-1295 1299 1303 1308 1310 1322-1324 1334 1360 1362 1365-1366 1442 1464 1495-1496 1506 1532 1539-1540 1547 1549-1550 1560 1563 1565-1566 1569 1574 1684 1700-1701 1706 1723 1747 1763 1792 1838-1839 1870-1871 1875 1879 1884 1886 1898-1899 1908 1936 1938 1941-1942 1950 2018 2034 2040 2056 2065 2071 2108 2115-2116 2123 2125-2126 2136 2141-2142 2145 2150 2258 2260 2276-2277 2282 2287 2294 2299}}
-  {input 520 group_read_word_p5 {16 43 46 68 70 120 157 183 209 256 289 297 322 348 355 371 374 376 378 390 400-402 418 423 434 500 514 533-534 541 551 555-556 558 563 573 592 619 622 644 646 680 694 696 733 759 785 832 865 868 873 898 924 931 947 952 954 966 976-978 994 999 1010 1076 1090 1110 1117 1127 1131-1134 1139 1168 1198 1210 1220 1222 1230 1251 1256 1270 1305 1313 1332 1343 1346 1359 1374 1408 1458 1480 1489 1499 1501 1505 1508 1511 1552 1554 1557 1561 1564 1572 1584 1587 1649 1655 1669 1679 1681-1682 1687 1711 1719 1744 1771 1774 1786 1796 1798 1806 1827 1881 1888-1889 1919 1922 1935 1984 2075 2077 2081 2084 2087 2128 2130 2133 2137 2140 2147-2148 2160 2163 2225 2231 2245 2255 2257 2263 2271 2295}}
-  {input 525 group_read_word_p5 {1 8 15 58 73 89 105 114-115 137 155 215 292 315 334 341 351 360 370 377 508 511 525 545 547 553 557 562 565 577 584 591 634 650 681 691 713 731 791 891 910 917 927 936 940 946 953 956 982 1084 1087 1101 1121 1123 1129 1138 1141 1153 1160 1167 1181 1183 1188 1195 1265 1283 1312 1326 1329 1345 1486 1488 1522 1529 1545 1571 1582 1641 1648 1662 1668 1671 1675-1676 1680 1690-1691 1695 1713 1718 1729 1736 1743 1757 1759 1800-1801 1817 1841-1842 1859 1902 1905 1921 2062 2064 2088 2098 2105 2121 2158 2217 2224 2238 2244 2247 2251-2252 2256 2266-2267 2289}}
-  {input 530 group_read_word_p5 {3 9 23 26 30 33 37 72 74 162 186 229 364-365 367 375 380 386 388 396 404 406-407 416 515 518 521 537 540 574 579 602 606 609 612-613 618 664 737-738 762 805 941 943 951 962-964 972 980 983 992 1091 1094 1097 1113 1116 1142 1147 1150 1155 1175 1182 1185 1189 1240 1290 1319 1485 1512 1516 1524-1526 1534-1535 1538 1541 1555 1579 1656 1659 1683 1694 1716 1731 1737 1751 1758 1761 1765 1809 1866 1895 1923 2061 2092 2100-2102 2106 2110-2111 2114 2117-2119 2131 2153 2155 2166 2232 2234-2235 2254 2259 2270 2292 2298}}
-  {input 535 group_read_word_p5 {13-14 27 31 42 47 81 146 153 156 160-161 290 352 368 379 381 385 387 408 512 520 569 571 589-590 599 603 607 623 692 722 729 732 736 866 923 928 944 955 957 961 984 1088 1096 1145 1179 1194 1199 1268 1296 1309 1347 1447 1482 1487 1500 1520 1523 1530-1531 1533 1536-1537 1542-1543 1553 1577 1580-1581 1590 1658 1678 1720 1722 1727 1755 1770 1775 1872 1885 2023 2025 2058 2063 2076 2096 2099 2104 2107 2109 2112-2113 2129 2156-2157 2296 2303}}
-  {input 540 group_read_word_p5 {28 41 45 59 69 118 347 392 405 412 513 522 572 604 617 621 635 645 968 981 988 1089 1098 1148 1180 1193 1197 1221 1266 1272 1289 1307 1335 1361 1449 1472 1481 1507 1528 1575 1652 1657 1715 1730 1756 1764 1769 1773 1797 1846 1848 1865 1883 1911 1937 2048 2057 2083 2151 2228 2233 2291}}
-  {input 545 group_read_word_p5 {2 5-7 12 36 44 49 51-52 67 149 212 426 526 578 581-583 585 588 620 625 627-628 643 690 725 788 1002-1003 1102 1154 1157-1159 1161 1201 1203-1204 1219 1267 1367 1503 1673 1677 1699 1733-1735 1754 1777 1779-1780 1795 1843 1943 2079 2103 2249 2253 2275}}
-  {input 550 group_read_word_p5 {4 10-11 50 61 63 66 384 427 542 580 586-587 626 637 639 642 960 1118 1156 1162-1164 1178 1202 1213 1338 1497 1517 1519 1527 1664 1672 1692 1732 1738-1740 1778 1789 1844 1914 2073 2093 2095 2240 2248 2250 2268 2297}}
-  {input 555 group_read_word_p5 {0 56 60 116 329 361 369 505 568 576 632 636 896 905 937 945 1081 1144 1165-1166 1208 1211 1298 1504 1513 1544 1665 1674 1721 1741-1742 1772 1784 1787 1874 2080 2089 2120 2241 2300}}
-  {input 560 group_read_word_p5 {62 206 320 638 782 1196 1214 1724 1790 1877 1940}}
-  {input 565 group_read_word_p5 {48 65 345 624 641 921 1200 1217-1218 1301 1364 1578 1583 1776 1791 1793-1794 2154 2159}}
-  {input 570 group_read_word_p5 {291 509 867 1085 1215 1515 1573 2091 2149}}
-  {input 575 group_read_word_p5 {424 1000 1152 1212 1358 1518 1521 1728 1788 1934 2094 2097}}
-  {input 580 group_read_word_p5 {1223 1799}}
-  {input 585 group_read_word_p5 {363 431 939 1007 1443 2019 2237}}
-  {input 590 group_read_word_p5 {421 997 1661 2152}}
-  {input 595 group_read_word_p5 {366 942 1514 1576 2090}}
-  {input 600 group_read_word_p5 {71 647}}
-  {input 610 group_read_word_p5 {362 938}}
-  {input 710 ingress_wdb_rdata {8-10 15 28-31 36-39 60-63}}
-  {input 720 ingress_wdb_rdata {18-19 22-23 42-43 46-47}}
-  {input 725 ingress_wdb_rdata {16-17 20-21 40-41 44-45}}
-  {input 730 ingress_wdb_rdata {12-14 25-27 33-35 50-51 54-55 57-59 65-67 69-71}}
-  {input 735 ingress_wdb_rdata {11 24 32 48-49 52-53 56 64 68}}
-  {input 745 ingress_wdb_rdata {4}}
-  {input 750 ingress_wdb_rdata {1}}
-  {input 755 ingress_wdb_rdata {5 7 72-583}}
-  {input 760 ingress_wdb_rdata {0 2-3 6}}
-  {input 975 pipe_stall {}}
+  {output 995 data_wbb_data_p5 {589}}
+  {input 500 group_read_word_p5 {539 1115 1691 2267}}
+  {input 505 group_read_word_p5 {544 551 1120 1127 1696 1706 2272 2282}}
+  {input 510 group_read_word_p5 {448 1024 1600 2176}}
+  {input 515 group_read_word_p5 {537 545 549 554 1113 1121 1125 1130 1689 1697 1701 2265 2273 2277}}
+  {input 520 group_read_word_p5 {543 552 560 1119 1128 1136 1695 1704 1712 2271 2280 2288}}
+  {input 525 group_read_word_p5 {36 450 465 536 1026 1041 1112 1617 1688 1703 1764 2193 2264 2279}}
+  {input 530 group_read_word_p5 {40 449 616 1025 1107 1110 1123 1601 1638 1680 1683 2177 2194 2214 2256 2259}}
+  {input 535 group_read_word_p5 {8 11 19-20 22-23 27 38-39 58 464 466 470 476 482-485 487 531-535 541 547 573 584-585 595-596 603 611 613 634 1040 1042 1046 1052 1058-1061 1063 1108-1109 1111 1117 1149 1157 1161 1178 1180 1187 1189 1194 1196 1199 1202-1203 1205-1206 1618 1622 1628 1630 1684-1687 1693 1699 1725 1733 1739 1750-1751 1754 1756 1766-1767 1770 1772 1774-1775 1778-1779 1781-1782 2198 2204 2206 2260-2263 2269 2275 2301}}
+  {input 540 group_read_word_p5 {4 15 30 33-34 43 63 68 320 440 452-453 468 474 479 514 518-521 523 526-527 572 580 591 606 609 619 639 644 896 1016 1028-1029 1044 1050 1055 1090 1094-1097 1099 1102-1103 1148 1158 1170 1188 1193 1198 1200-1201 1472 1609 1620 1623 1633 1670-1673 1675 1678-1679 1724 1734 1746 1762 1769 1776-1777 2048 2185 2196 2199 2209 2246-2249 2251 2254-2255 2300}}
+  {input 545 group_read_word_p5 {12 14 29 32 62 64 67 69 175 313 454-455 486 499 529 577 588 590 605 608 612 636 638 640 643 645 751 889 1030-1031 1062 1075 1105 1153 1173 1209 1211 1327 1465 1590 1596 1599 1602 1606-1608 1627 1640 1681 1749 1768 1785 1787 1903 2041 2166 2172 2175 2178 2182-2184 2203 2216 2257}}
+  {input 550 group_read_word_p5 {5 9 13 35 42 46 50 53 60 70 164 285 295 336 425 433 435 437 443 446 458 461-462 467 469 473 480 489 515-517 524 528 530 558 581 589 618 622-623 626-627 629 646 740 861 871 912 946 1001 1009 1011 1013 1019 1022 1034 1037-1038 1043 1045 1049 1056 1065 1091-1093 1100 1104 1106 1134 1163 1172 1190 1192 1204 1316 1437 1444 1574 1577 1591 1597 1610 1613-1614 1616 1619 1621 1624 1632 1667-1668 1708-1709 1737 1748 1763 1765 1771 1780 1791 1892 2013 2020 2108 2150 2153 2167 2173 2186 2189-2190 2192 2195 2197 2200 2208 2212 2243-2244 2284-2285}}
+  {input 555 group_read_word_p5 {6 26 28 37 44-45 47-48 51 54-55 65-66 216 296 298 370 380-381 383 394 398 400 417 457 471 478 495 500 542 563 566 582 587 598-599 601-602 604 610 614-615 620-621 624 630-631 635 641-642 792 872 874 956-957 959 970 974 976 993 1014 1033 1047 1054 1071 1076 1118 1139 1160 1169 1171 1174-1175 1177 1179 1182 1186 1191 1195 1210 1214-1215 1375 1402 1476 1480 1490 1522 1532-1533 1535 1539 1546 1550 1575 1634-1637 1639 1665 1674 1705 1716-1718 1720 1726 1732 1736 1740 1745 1747 1755 1758 1761 1786 1790 1796 1951 1978 2052 2056 2066 2098 2109 2111 2115 2122 2126 2151 2210-2211 2213 2215 2241 2250 2281 2292-2293 2296 2302}}
+  {input 560 group_read_word_p5 {7 18 31 41 49 59 71 250 270-272 309 321-323 325-328 363 367 369 387 406-407 426 430 436 438 442 451 456 475 481 488 497 538 583 594 600 607 617 625 647 826 846-848 885 897-899 901-904 939 943 945 963 982-983 1002 1006 1012 1018 1027 1032 1051 1057 1064 1073 1114 1156 1164 1166-1167 1176 1181 1185 1212-1213 1219-1221 1410 1418-1419 1473-1475 1477-1479 1515 1525 1558-1559 1572 1579 1592 1594 1604-1605 1626 1631 1648 1666 1713 1742-1743 1757 1788-1789 1795 1797 1986 1994-1995 2049-2051 2053-2055 2091 2101 2134-2135 2148 2155 2165 2168 2170 2180-2181 2202 2207 2224 2242 2289}}
+  {input 565 group_read_word_p5 {1 52 56-57 92 190 195-197 213 252 255 264 300 307-308 310-312 333-335 342 344 361 368 385 413 421 444 447 493 510 512 525 586 597 628 632-633 668 766 771-773 789 828 831 840 876-877 882-884 886-888 909-911 918 920 937 944 953 961 966 989 997 1015 1020 1023 1048 1053 1069 1086 1088 1101 1133 1162 1168 1184 1216 1244 1314 1343 1351 1365 1369 1379 1415 1452-1453 1464 1485-1488 1496 1507 1512-1513 1573 1589 1595 1625 1643 1651 1669 1682 1729 1741 1744 1760 1792 1820 1890 1919 1927 1941 1945 1955 1975 1991 2028-2030 2036 2039-2040 2061-2064 2072 2083 2088-2089 2096 2105 2149 2161 2163 2171 2201 2217 2219 2227 2245 2252 2258}}
+  {input 570 group_read_word_p5 {3 21 125 154 162 167 170 172-174 180 182 184 187-188 192-194 200 222 239 241 243 245 248 251 256 261-262 269 292 299 301-306 314 319 330 337-338 356-357 364 372 375 377 382 390 396 399 418-419 422 439 445 472 477 505 556-557 559 579 699 703 730 738 743 746 748-750 756 758 760 763-764 768-770 776 798 815 817 819 821 824 827 832 837-838 845 868 875 878-881 890 895 906 913-914 932-933 940 948 951 958 972 975 994-995 998-999 1021 1081 1098 1132 1135 1141 1150 1165 1217 1222 1275 1279 1311 1322 1324-1326 1373 1395 1397 1399-1400 1403 1406 1411 1447-1448 1451 1454-1456 1458-1460 1463 1466 1469 1471 1482 1508-1509 1516 1520 1527 1529-1530 1534 1537 1542 1557 1570-1571 1584-1585 1587 1598 1641-1642 1676 1702 1707 1710 1715 1793 1798 1853 1887 1898 1900-1902 1949 1971 1973 1976 1979 1982 1987 2023-2024 2027 2031-2035 2042-2043 2045 2047 2058 2084-2085 2092 2103 2106 2110 2113 2118 2133 2144 2146-2147 2160 2174 2218 2228 2270 2278 2283 2286 2291}}
+  {input 575 group_read_word_p5 {17 25 122 124 144 158 161 166 176-177 185-186 206 223 225-226 232-233 235 237 246 265 280 284 290-291 293-294 315 318 341 347-348 350-351 362 365 384 393 397 401 408 412 416 423 441 503-504 511 513 522 553 564-565 568 574 576 593 697 720 734 737 742 752-753 761-762 782 799 801-802 808-809 811 813 822 841 856 860 866-867 869-870 891 894 900 917 923-924 926-927 938 941 949 960 968-969 973 977 984-985 988 992 1017 1079-1080 1087 1089 1129 1137 1140 1142 1144 1152 1197 1207 1218 1223 1270-1271 1273 1307-1308 1317 1323 1341 1357 1368 1372 1383-1385 1387 1401 1405 1409 1420 1436 1450 1457 1467 1470 1481 1483 1492 1498 1514 1517 1521 1545 1549 1552-1553 1560 1564 1568-1569 1581 1586 1588 1644 1647 1650 1652 1654 1661 1694 1698 1753 1773 1783 1794 1799 1846-1847 1850 1852 1883-1884 1893 1899 1917 1933 1944 1948 1959-1961 1963 1977 1981 1985 1996 2012 2026 2037 2046 2057 2059 2068 2074 2090 2093 2097 2121 2125 2128-2129 2136 2140 2145 2154 2157 2162 2164 2220 2223 2226 2230 2237 2240 2274 2294}}
+  {input 580 group_read_word_p5 {10 24 61 82 85 96-97 100-101 108 114 117 131 148 150-151 160 178 183 198 202 204 236 238 242 247 258 266-267 324 349 354 373 376 379 392 403 409 411 414 420 427 496 540 561 571 592 637 658 661 672-673 676-677 684 690 693 707-708 710 724 726-727 736 754 759 774 778 780 812 814 818 823 834 839 842-843 925 930-931 952 955 979 987 990 996 1003 1072 1116 1147 1159 1183 1208 1237 1253 1260 1267 1281-1282 1284 1286 1298 1301 1309 1315 1371 1422-1424 1431 1461 1491 1494 1519 1526 1528 1531 1540 1555-1556 1563 1566 1578 1603 1629 1649 1664 1690 1735 1738 1752 1759 1784 1813 1829 1836 1843 1857-1858 1874 1877 1885 1891 1928 1947 1997-2000 2007 2065 2067 2070 2095 2102 2104 2107 2116 2131-2132 2139 2142 2158 2179 2205 2225 2266}}
+  {input 585 group_read_word_p5 {16 72 84 90 93-94 153 169 191 199 207 209-210 217 227-230 234 240 253-254 259 263 283 289 316 331 343 345 355 360 395 459 463 490-491 548 567 648 660 666 669-670 679 729 745 767 775 783 785-786 793 803-806 810 816 829-830 835 859 865 892-893 907 916 919 921 936 971 1035 1039 1066-1067 1124 1131 1143 1238 1242 1245-1246 1255 1258 1265 1277 1294 1319 1340 1342 1347-1349 1352 1376 1391 1404 1407 1413-1414 1416 1421 1462 1489 1511 1524 1541 1547 1562 1565 1582 1645 1662 1677 1731 1814 1818 1821-1822 1834 1841 1870 1895 1916 1918 1923-1925 1952 1967 1980 1983 1989-1990 1992-1993 2038 2044 2087 2100 2117 2123-2124 2138 2141 2221 2238 2253}}
+  {input 590 group_read_word_p5 {0 123 127-128 159 165 168 181 189 205 211-212 221 244 257 317 329 332 340 378 391 405 432 550 555 650 665 694 700-701 704 711 731-732 735 741 744 747 757 765 781 787-788 796-797 820 825 833 905 908 915 954 967 981 1005 1008 1010 1068 1078 1122 1126 1155 1226 1241 1249 1274 1276 1280 1287 1296 1306 1332 1334 1336 1339 1344-1346 1367 1374 1393 1408 1412 1417 1446 1468 1523 1543-1544 1548 1551 1554 1561 1593 1653 1657 1711 1727-1728 1825 1851 1855-1856 1872 1882 1894 1908 1910 1912 1914-1915 1920-1922 1934 1943 1950 1969 1974 1984 1988 2008 2021-2022 2079 2099 2119-2120 2127 2130 2137 2169 2229 2233 2268 2287 2303}}
+  {input 595 group_read_word_p5 {2 87 91 115 118-119 121 137-138 141 155-156 163 171 179 220 231 249 268 278 339 346 358 429 434 460 492 498 502 509 546 578 663 667 691 695 698 702 705 713-714 716-717 722 739 755 807 844 854 922 934 964 1036 1074 1085 1243 1248 1266 1269 1278 1283 1292 1300 1310 1313 1318 1328-1330 1337-1338 1350 1356 1358 1370 1377 1388-1390 1398 1427 1429 1432 1442-1443 1445 1493 1499-1503 1536 1538 1583 1612 1655-1656 1663 1692 1819 1824 1842 1845 1849 1859 1868 1876 1886 1888-1889 1904-1906 1911 1913 1926 1930 1932 1946 1953-1954 1962 1964-1966 1970 2003 2005 2018-2019 2069 2075-2078 2112 2114 2159 2188 2231-2232 2239}}
+  {input 600 group_read_word_p5 {73 103 105-106 110-113 116 129-130 132 134 140 143 146 149 157 219 279 282 286 353 374 388-389 404 410 428 649 656 662 664 681-682 686-689 692 706 719 725 733 795 855 858 862 929 947 950 965 980 986 1004 1228 1232 1234 1236 1239-1240 1252 1257 1262-1263 1302-1303 1312 1321 1335 1354 1378 1386 1394 1426 1495 1497 1567 1611 1721 1723 1804 1810 1812 1815 1828 1831 1833 1838-1839 1860 1862 1878-1879 1881 1896-1897 1957 2002 2017 2071 2073 2082 2143 2187 2295 2297 2299}}
+  {input 605 group_read_word_p5 {86 104 142 145 152 208 214-215 224 273 276 359 371 415 494 506-507 562 570 575 657 680 718 721 728 784 790 800 849 852 873 935 991 1070 1082-1083 1138 1146 1151 1224 1229-1230 1233 1259 1305 1320 1353 1359 1361-1364 1380-1382 1392 1435 1440-1441 1484 1506 1615 1700 1719 1800 1805-1806 1835 1909 1929 1935 1937-1940 1956 1958 1968 2011 2016 2060 2191 2276}}
+  {input 610 group_read_word_p5 {74 89 99 135 260 297 386 402 424 431 501 675 709 791 836 962 978 1000 1007 1077 1154 1285 1333 1396 1433 1510 1730 1802 1817 1863 1972 2006 2009 2086}}
+  {input 615 group_read_word_p5 {95 126 203 218 274-275 277 671 696 779 794 850-851 853 1247 1272 1289-1291 1293 1295 1331 1430 1504 1801 1823 1854 1865-1867 1869 1873 1907 2080}}
+  {input 620 group_read_word_p5 {76 80 88 98 201 288 569 652 654 674 777 864 1145 1225 1264 1268 1297 1428 1434 1438 1449 1505 1580 1714 1808 1816 1840 1844 1871 1880 1936 1942 2004 2010 2014 2025 2081 2156 2290}}
+  {input 625 group_read_word_p5 {77-78 81 83 107 133 281 653 659 678 683 857 1254 1256 1299 1304 1360 1366 1425 1646 1658-1659 1722 1809 1832 1837 1861 1875 2001 2222 2234-2235 2298}}
+  {input 630 group_read_word_p5 {352 928 1251 1261 1355 1439 1518 1576 1827 1931 2015 2094 2152}}
+  {input 635 group_read_word_p5 {120 136 139 508 712 715 1084 1231 1250 1807 1826 1848}}
+  {input 640 group_read_word_p5 {109 147 685 723 1830}}
+  {input 645 group_read_word_p5 {102 655 1235 1811}}
+  {input 650 group_read_word_p5 {79 287 366 863 942 1660 2236}}
+  {input 655 group_read_word_p5 {1288 1864}}
+  {input 660 group_read_word_p5 {651 1227}}
+  {input 675 group_read_word_p5 {75 1803}}
+  {input 710 ingress_wdb_rdata {16-19}}
+  {input 720 ingress_wdb_rdata {66-67 70-71}}
+  {input 725 ingress_wdb_rdata {64-65 68-69}}
+  {input 730 ingress_wdb_rdata {8-9 12-13 20 22-23 26-27 30-31 34-35 38-39 42-43 46-47 50-51 54-55 58-59 62-63}}
+  {input 735 ingress_wdb_rdata {10-11 14-15 21 24-25 28-29 32-33 36-37 40-41 44-45 48-49 52-53 56-57 60-61}}
+  {input 745 ingress_wdb_rdata {7}}
+  {input 755 ingress_wdb_rdata {0-6 72-583}}
+  {input 980 pipe_stall {}}
   {output 960 read_access_stage_p6 {0-11}}
   {output 965 read_access_stage_p6 {12}}
   {output 1065 read_write_line_p6 {7}}
@@ -3113,17 +3057,17 @@ dict set part_port_budgets sfl_data_read {
   {output 1115 read_write_line_p6 {2 6 57 72 78 85 131 246 314 376 437 517}}
   {output 1120 read_write_line_p6 {4}}
   {output 1125 read_write_line_p6 {0}}
-  {output 1130 read_write_line_p6 {9 83 113 122 125 182 186 202 241 361 393 403}}
-  {output 1135 read_write_line_p6 {73 75 91 93 114 128 138-139 141-142 148 154-155 167 187 194-195 200-201 219 230 233 242-243 247 256 265 290 293 297 313 316-319 327 331 347 374-375 381 383 387 392 399 408 423 426 434-436 438 440 442 445-446 449 467 513}}
-  {output 1140 read_write_line_p6 {82 87 118 126 156 158 160-161 189 191 251 298 306-307 309 333 384 448}}
+  {output 1130 read_write_line_p6 {9 83 113 122 125 182 186 202 241 293 361 393 403}}
+  {output 1135 read_write_line_p6 {73 75 82 91 93 114 118 128 138-139 141-142 148 154-155 167 187 191 194-195 200-201 219 230 233 242-243 247 251 256 265 290 297 313 316-319 327 331 347 374-375 381 383 387 392 399 408 423 426 434-436 438 440 442 445-446 449 467 513}}
+  {output 1140 read_write_line_p6 {87 126 156 158 160-161 189 298 306-307 309 333 384 448}}
   {output 1145 read_write_line_p6 {353}}
-  {output 1155 read_write_line_p6 {12 15 37 40 47 61 66 68 74 76 79 84 94 98-99 101-102 105-106 132 136-137 140 143-144 146-147 150 152 162-163 165 169 171 176 193 204-206 218 226-229 235 249-250 254-255 257 264 266 273 275-276 308 321-322 328 335 339 342 346 352 354-355 357 360 369 379 386 395 404 406 410 414 421-422 433 439 452 482-483}}
-  {output 1160 read_write_line_p6 {8 13 16 19 23 26-31 38-39 41 45 52 54 59 63 69-71 77 80-81 88-90 92 95-97 100 103-104 109-112 115-116 119-120 123 127 130 133-135 149 151 153 157 159 164 166 168 170 172-175 180 184 188 190 192 196-199 203 208-217 220 222 224-225 231 234 236-240 248 252-253 258-262 267-272 274 277-279 281-282 284-287 291-292 294-296 299-305 310-312 315 320 323-326 329-330 332 334 336-338 340-341 343-345 348-351 356 358-359 362-367 370-372 378 380 382 385 388-391 394 396-398 400-402 405 407 409 411-413 415 417 419-420 424-425 427-431 441 443-444 447 450-451 453-456 475 489-490 492-493 495 500 515 519}}
-  {output 1165 read_write_line_p6 {21 25 36 107-108 124 221 223 232 263 280 283 288-289 368 416 432 469 477 494 506 510}}
+  {output 1155 read_write_line_p6 {12 15 37 40 47 61 66 68 74 76 79 84 94 98-99 101-102 105-106 132 136-137 140 143-144 146-147 150 152 162-163 165 169 171 176 193 204-206 212 218 226-229 235 249-250 254-255 257 264 266 273 275-276 308 321-322 328 335 339 342 346 352 354-355 357 360 369 379 386 395 404 406 410 414 421-422 433 439 452 482-483}}
+  {output 1160 read_write_line_p6 {8 13 16 19 23 26-31 38-39 41 45 52 54 59 63 69-71 77 80-81 88-90 92 95-97 100 103-104 107 109-112 115-116 119-120 123 127 130 133-135 149 151 153 157 159 164 166 168 170 172-175 180 184 188 190 192 196-199 203 208-211 213-217 220 222 224-225 231 234 236-240 248 252-253 258-262 267-272 274 277-279 281-282 284-287 291-292 294-296 299-305 310-312 315 320 323-326 329-330 332 334 336-338 340-341 343-345 348-351 356 358-359 362-367 370-372 378 380 382 385 388-391 394 396-398 400-402 405 407 409 411-413 415 417 419-420 424-425 427-431 441 443-444 447 450-451 453-456 475 489-490 492-493 495 500 515 519}}
+  {output 1165 read_write_line_p6 {21 25 36 108 124 221 223 232 263 280 283 288-289 368 416 432 469 477 494 506 510}}
   {output 1170 read_write_line_p6 {33}}
-  {output 1175 read_write_line_p6 {10 17}}
-  {output 1180 read_write_line_p6 {14 20 22 24 32 35 43 46 49-51 55 58 60 62 65 67 457-458 460 462 465 468 476 484 486-488 491 496-497 501 514 518}}
-  {output 1185 read_write_line_p6 {11 18 34 42 44 48 56 459 461 463-464 466 470-473 478-479 485 498-499 502-503 505 507-509 511}}
+  {output 1175 read_write_line_p6 {10 17 49}}
+  {output 1180 read_write_line_p6 {14 20 22 24 32 35 43 46 50-51 55 58 60 62 65 67 457-458 460-462 465 468 476 484 486-488 491 496-497 501 514 518}}
+  {output 1185 read_write_line_p6 {11 18 34 42 44 48 56 459 463-464 466 470-473 478-479 485 498-499 502-503 505 507-509 511}}
   {output 1190 read_write_line_p6 {64 480-481 504 512}}
   {output 1035 read_write_valid_p6 {}}
 }
@@ -3142,82 +3086,78 @@ dict set part_port_budgets sfl_data_way_group {
   {input 970 access_group_select {17}}
   {input 975 access_group_select {15}}
   {input 980 access_group_select {2 7 12}}
-  {input 1215 access_group_select {1 6 11}}
-  {input 1220 access_group_select {16}}
+  {input 1185 access_group_select {1 6 11}}
+  {input 1190 access_group_select {16}}
   {input 1510 access_group_select {3 8 13 18-19}}
   {input 1515 access_group_select {4 9 14}}
-  {input 1265 access_group_word_fill {311 344}}
-  {input 1270 access_group_word_fill {1 6 10-11 16 22 24-25 29 35-36 45 50 53 61 63 73 86 89 101 118 127 146 148 153 158 168-169 172 178 184 189-190 194 196 198-200 205 237-238 240-241 245-247 249 252 254 256 260-262 269 272 274 303 309 319 323 326-327 332 335-340 342 351 368-370 376-377 380 389 392 394 397 402 404 406 408-409 412 414-416 422 432 445 453 459-460 462 464 468 474 476 480 488-489 493 530 538-542 546 563}}
-  {input 1275 access_group_word_fill {8 12-14 20-21 28 44 46-48 52 54-56 62 72 78-82 87 93-100 102-104 108 114-116 120 123-124 126 128 130-131 133-135 152 154 159 162-164 166 174 176 188 206-207 217 222 224 226 229 231 235-236 239 244 248 250 253 258 263 268 273 277 289-290 298 300 304 306-308 310 313 315 317-318 324-325 345-347 349-350 372-373 375 384-385 388 390-391 393 396 398-400 403 407 410-411 417-418 421 423 433-434 438 440 451 461 466 470 472 484 491 495 505 514 519 527 531-532 534 544 547 550 554 558 561 567}}
-  {input 1280 access_group_word_fill {151 165 180 191 201 255 296 343 361 386 405 467 525 537 548}}
-  {input 1285 access_group_word_fill {0 3-4 7 9 15 17 19 23 27 31-32 34 38 40 42-43 51 59-60 75 77 83 85 88 90-91 109 111-113 117 119 122 125 132 145 149 156 160-161 167 170 173 177 179 182 185-187 193 195 197 203-204 216 220-221 223 227-228 230 232-234 242 251 259 264-267 270-271 275 278-279 292-295 297 301-302 316 320 322 328 331 333-334 341 348 362-367 371 374 379 382-383 387 395 401 413 420 435 441-442 446-447 452 454-455 458 463 465 469 475 477-478 482 486 490 494 509-510 512 515 518 522-523 533 535-536 543 545 551-552 555-556 559-560 562 565-566}}
-  {input 1290 access_group_word_fill {30 57-58 92 110 129 157 181 202 508}}
-  {input 1295 access_group_word_fill {2 5 18 33 37 39 41 76 84 106-107 147 155 175 183 192 218-219 225 243 257 276 291 312 314 321 330 436-437 439 457 471 473 485 492 504 507 513 516-517 520-521 526 529 549 553 557 564}}
-  {input 1300 access_group_word_fill {26 74 150 360 381 419 444 479 483 487 528}}
-  {input 1305 access_group_word_fill {49 105 299 305 378}}
-  {input 1310 access_group_word_fill {171 288 448-449 481 511 524}}
-  {input 1315 access_group_word_fill {121}}
-  {input 1320 access_group_word_fill {443 450 456 506}}
-  {input 1330 access_group_word_fill {329}}
-  {input 1340 access_group_word_fill {144}}
+  {input 1265 access_group_word_fill {240}}
+  {input 1270 access_group_word_fill {9-10 16 22-23 27 39-40 46 54 83 86 91 97 99 101 104 109 116-117 120 122 126 133 147 156 161 164 167 170 173-174 180 186 190 194 218 222 226 232 235 239 241 243-244 252 255-256 258 260-261 266 268-270 305 311-312 318-320 322 328 330 332 335-337 340 344 432 435-436 438 440-441 445 449 451 454-456 459-460 462-464 467 469-470 472 474 476 478-479 484-485 493-494 506 509 511 517 541-542 544 550 552 565-566}}
+  {input 1275 access_group_word_fill {3 13 15 17 20-21 25-26 30-32 34-37 42-44 47-48 51 55-56 61-63 72-73 81-82 87-90 92-95 98 100 102-103 107-108 111-112 115 119 121 123 127-128 130 134-135 148 150 152-153 157-160 165-166 168-169 171-172 175 181-184 191-192 195-197 200-202 206 224-225 227 229-231 236 245-248 250 253-254 262-263 267 271 274 277-279 288 290 298 301 303 309-310 313 316 324 326 338 342-343 346-347 350 433-434 437 442-443 447 453 457 471 475 480 482-483 486 495 505 510 512-514 518-519 526-527 529-534 540 548 551 555-556 559-560 563 567}}
+  {input 1280 access_group_word_fill {7-8 45 53 74 96 132 178 189 193 198 203 216-217 220 223 238 249 257 264 296-297 321 407-408 416 422 439 448 461 492 504 549 564}}
+  {input 1285 access_group_word_fill {1 4-5 12 14 18 24 29 33 38 41 49 52 60 75 77 79 85 105-106 110 113 118 125 129 144-146 149 154-155 162-163 176 188 199 205 207 221 228 233-234 242 251 259 265 272 275-276 291 293-294 300 302 304 307-308 314-315 323 327 333 339 341 349 370 375-378 381-382 384-388 394 396 400 402 406 412-413 415 417 421 423 446 452 465 468 473 477 488-489 491 508 520-521 525 528 535-536 538-539 543 546-547 554 558 561-562}}
+  {input 1290 access_group_word_fill {6 28 57-58 80 131 187 204 273 334 351 371 373 392 405 419 487 490 545 553}}
+  {input 1295 access_group_word_fill {2 11 19 50 84 114 124 151 177 179 219 289 299 317 325 329 331 348 360 363 366-369 372 374 380 389-391 397 404 414 420 444 466 481 507 516 522 524 537 557}}
+  {input 1300 access_group_word_fill {76 78 237 292 306 345 379 383 395 398 410 450 458 523}}
+  {input 1305 access_group_word_fill {185 361-362 399 401 409}}
+  {input 1310 access_group_word_fill {0 59 364 393 403 411 418 515}}
+  {input 1320 access_group_word_fill {295}}
+  {input 1325 access_group_word_fill {365}}
   {input 1360 access_group_word_fill {214}}
-  {input 1365 access_group_word_fill {142 358 430}}
-  {input 1380 access_group_word_fill {286 502}}
-  {input 1390 access_group_word_fill {574}}
+  {input 1365 access_group_word_fill {358}}
+  {input 1370 access_group_word_fill {142 430 502}}
+  {input 1380 access_group_word_fill {574}}
   {input 1395 access_group_word_fill {70}}
-  {input 1415 access_group_word_fill {64}}
-  {input 1420 access_group_word_fill {426}}
-  {input 1425 access_group_word_fill {211-213}}
-  {input 1430 access_group_word_fill {66 210}}
-  {input 1435 access_group_word_fill {424}}
-  {input 1440 access_group_word_fill {280 354-355 570}}
-  {input 1445 access_group_word_fill {136 281 283 356 428-429}}
-  {input 1450 access_group_word_fill {65 68-69 352 425 497 568}}
-  {input 1455 access_group_word_fill {137-138 282 284-285 499 501 569 573}}
-  {input 1460 access_group_word_fill {209 353 357 427 496 572}}
-  {input 1465 access_group_word_fill {67 571}}
-  {input 1470 access_group_word_fill {139 208}}
-  {input 1475 access_group_word_fill {140-141 498 500}}
-  {input 1505 access_group_word_fill {215 431}}
-  {input 1515 access_group_word_fill {287}}
-  {input 1520 access_group_word_fill {71}}
-  {input 1530 access_group_word_fill {359}}
-  {input 1535 access_group_word_fill {143 575}}
-  {input 1540 access_group_word_fill {503}}
+  {input 1410 access_group_word_fill {210-211}}
+  {input 1420 access_group_word_fill {212-213 286}}
+  {input 1425 access_group_word_fill {570}}
+  {input 1430 access_group_word_fill {66}}
+  {input 1435 access_group_word_fill {138 208 426}}
+  {input 1440 access_group_word_fill {64 69 209 355 424 497-499}}
+  {input 1445 access_group_word_fill {68 281 353 356-357 501}}
+  {input 1450 access_group_word_fill {136 140-141 282-283 354 428-429 500 568 573}}
+  {input 1455 access_group_word_fill {137 139 352 569 571-572}}
+  {input 1460 access_group_word_fill {67}}
+  {input 1465 access_group_word_fill {65 496}}
+  {input 1470 access_group_word_fill {280}}
+  {input 1475 access_group_word_fill {427}}
+  {input 1480 access_group_word_fill {425}}
+  {input 1485 access_group_word_fill {215}}
+  {input 1490 access_group_word_fill {284-285}}
+  {input 1520 access_group_word_fill {143 287 431 503}}
+  {input 1525 access_group_word_fill {575}}
+  {input 1535 access_group_word_fill {71}}
+  {input 1545 access_group_word_fill {359}}
   {input 965 access_group_word_held {0-575}}
-  {output 1385 group_read_word_p5 {362}}
-  {output 1400 group_read_word_p5 {71}}
-  {output 1405 group_read_word_p5 {366 424}}
-  {output 1410 group_read_word_p5 {291 421}}
-  {output 1415 group_read_word_p5 {363 431 509}}
-  {output 1420 group_read_word_p5 {48 62 65}}
-  {output 1425 group_read_word_p5 {0 60 206 361 369}}
-  {output 1430 group_read_word_p5 {4 10-11 56 63 66}}
-  {output 1435 group_read_word_p5 {5 7 12 50-52 61 149 345 426}}
-  {output 1440 group_read_word_p5 {2 6 28 41 44 49 59 67 212 329 505 572}}
-  {output 1445 group_read_word_p5 {13-14 27 45 47 69 116 146 320 352 368 385 392 512-513 522 568-569}}
-  {output 1450 group_read_word_p5 {3 9 23 26 30 42 186 365 367 375 379 381 384 520 526 540 542}}
-  {output 1455 group_read_word_p5 {1 8 15 33 36-37 114-115 137 155 215 351 360 364 370 377 386 427 521 525 547}}
-  {output 1460 group_read_word_p5 {31 43 58 68 70 118 120 153 157 160 183 209 256 297 334 355 376 400-402 405 412 423 500 563}}
-  {output 1465 group_read_word_p5 {16 35 46 64 138 144 147 156 161 195 290 295 330 333 335 347-348 371-372 374 378 380 387-391 403 408 417 428-429 506 571 575}}
-  {output 1470 group_read_word_p5 {25 29 34 39 53 55 72-74 81 88 151 158 162 167 177 210 229 373 382-383 393 396 404 407 410 416 425 438 504 507 515 518 531 537 545 564 566 570 574}}
-  {output 1475 group_read_word_p5 {17-19 21-22 38 89 104-105 113 131 174 180 193 200 235 315 336 341 353 394 406 419-420 430 435 489 496 508 510-511 516 519 523-524 528 530 538-539 543 551 553 557 561-562 565}}
-  {output 1480 group_read_word_p5 {78 99 111 145 184 191 194 207 222 289 292 306-307 309 322 328 337 349 356 359 409 413-415 418 422 432 434 497 503 514 517 527 529 532-536 541 555-556 558-559 567}}
-  {output 1485 group_read_word_p5 {24 54 57 80 82 108 110 117 119 127 139 142-143 148 150 163 170-173 182 208 211 213-214 216 224 226-227 267 273 275 280 288 296 299 303 312 318 321 340 342-344 346 350 358 395 397-398 433 490 544 546 548-550 552 554 573}}
-  {output 1490 group_read_word_p5 {20 79 106 109 122 136 141 152 164-166 168 176 178-179 181 185 189 192 202 204 301-302 304-305 308 310-311 313-314 316-317 319 323 325-326 339 354 357 411}}
-  {output 1495 group_read_word_p5 {40 76 98 107 112 130 154 169 187 190 197-199 201 203 205 223 233 243-244 246-248 257 260-262 265 268 276 281 283 287 293-294 324 327 331-332 399 473-480 483 486}}
-  {output 1500 group_read_word_p5 {75 84-87 101 103 121 124 132 159 188 196 221 228 254 277 279 286 338 440 442-445 447 462-464 491-495 498}}
-  {output 1505 group_read_word_p5 {90 100 102 129 134 175 231 245 253 270 282 285 298 300 439 441 446 461 488 502 560}}
-  {output 1510 group_read_word_p5 {32 91-92 125-126 133 135 140 218 220 249 252 258-259 263-264 266 269 271 436-437 468-469 472 482 484-485 487 499}}
-  {output 1515 group_read_word_p5 {77 123 128 217 219 225 242 274 278 448 452-453 456-457}}
-  {output 1520 group_read_word_p5 {93-94 96-97 230 250 255 449 458-460 466-467 470 501}}
-  {output 1525 group_read_word_p5 {95 232 236-238 251 284 451 455 465}}
-  {output 1530 group_read_word_p5 {272 481}}
-  {output 1535 group_read_word_p5 {471}}
-  {output 1540 group_read_word_p5 {83 239 241 450 454}}
-  {output 1545 group_read_word_p5 {234}}
-  {output 1555 group_read_word_p5 {240}}
-  {input 975 pipe_stall {}}
+  {output 1320 group_read_word_p5 {75}}
+  {output 1345 group_read_word_p5 {79 136 508}}
+  {output 1350 group_read_word_p5 {287 366}}
+  {output 1355 group_read_word_p5 {83 102 109 147}}
+  {output 1360 group_read_word_p5 {98}}
+  {output 1365 group_read_word_p5 {120 139 203}}
+  {output 1370 group_read_word_p5 {95 99 281 352 424}}
+  {output 1375 group_read_word_p5 {77 81 104 107 133 152 201 208 273 288 297 494 506-507 562 570}}
+  {output 1380 group_read_word_p5 {73 76 78 80 88 110-112 116 145 214 274 276 282 286 353 415 428 569}}
+  {output 1385 group_read_word_p5 {87 91 105 126 137-138 140-141 143 179 218 275 277-278 358 460}}
+  {output 1390 group_read_word_p5 {2 74 89 135 181 212 215 244 260 386 391 402 431 501 575}}
+  {output 1395 group_read_word_p5 {72 93-94 113 128 142 168 207 209-211 224 228 230 234 240 283 289 316 332 359 371 389 395 410 463 548}}
+  {output 1400 group_read_word_p5 {82 84 86 90 96 100 103 106 108 114-115 117 130 132 134 146 149-151 153 157 160 163 169 202 219 229 238 242 279 343 345 349 354 374 376 379 388 403-404 411 414 459 540 567 571}}
+  {output 1405 group_read_word_p5 {0 85 97 101 118-119 121-122 124 129 131 148 155 158 161 165-166 171 176-178 183 185 198 204 225-226 231-233 235-237 246 249 257 265 268 284 290-291 329 339-341 346-348 350-351 362 384 392-393 409 434 441 492 498 503-504 509 511 546}}
+  {output 1410 group_read_word_p5 {3 123 127 144 154 156 159 167 170 172-174 180 182 184 186-187 189 192-194 205-206 220-222 239 241 243 253 256 259 261-262 280 293-294 299 303-305 314-315 317-319 330-331 357 364-365 372 375 378 396-397 399 401 405 408 412 416 418-419 429 432 502 505 550 555 559}}
+  {output 1415 group_read_word_p5 {56 92 125 162 188 190-191 195-197 199-200 213 217 227 245 247-248 251-252 254-255 263-264 269 300-302 306-308 311-312 333 335 337 344 355-356 360-361 368 377 382 385 390 413 421 477 490-491 493 510 512 525}}
+  {output 1420 group_read_word_p5 {7 10 16 24 31 61 258 266-267 270-272 309-310 321-323 325-327 334 342 363 367 369 373 420 427 430 436 451 496-497 538 561}}
+  {output 1425 group_read_word_p5 {17 25 45 55 65-66 71 216 223 250 298 324 328 338 383 387 394 398 400 406-407 417 423 426 442 495 500 513 522 542 553 563-566 568}}
+  {output 1430 group_read_word_p5 {13 52 70 164 285 292 295-296 336 370 380-381 422 425 435 439 445-446 458 461-462 467 469 472-473 480 515-517 530 556-558 574}}
+  {output 1435 group_read_word_p5 {1 12 21 29 32 57 60 64 69 175 313 433 437-438 443-444 447 454-455 488-489 499 524 529}}
+  {output 1440 group_read_word_p5 {4 6 14-15 18 30 33-34 41 43 48-49 59 62-63 67-68 320 440 452-453 456 468 471 474-475 479 481 514 518-521 523 526-527 572}}
+  {output 1445 group_read_word_p5 {8 19 22-23 26-28 39 44 46 51 54 58 457 464 476 478 482-483 485 487 541}}
+  {output 1450 group_read_word_p5 {5 9 11 20 35 37-38 40 42 47 50 53 449 466 470 484 528 531-535 547 573}}
+  {output 1455 group_read_word_p5 {36 450 465 486 536}}
+  {output 1460 group_read_word_p5 {552 560}}
+  {output 1465 group_read_word_p5 {537 543}}
+  {output 1470 group_read_word_p5 {448 545 549}}
+  {output 1475 group_read_word_p5 {544 551}}
+  {output 1480 group_read_word_p5 {539 554}}
+  {input 980 pipe_stall {}}
   {input 950 write_group_word_p7 {0-575}}
 }
 dict set part_port_budgets sfl_data_write {
@@ -3225,9 +3165,9 @@ dict set part_port_budgets sfl_data_write {
   {input 795 read_write_line_p6 {18 42 44 48 56 64 459 463 466 471-473 478-479 485 502 504-505 508-509 511}}
   {input 800 read_write_line_p6 {11 14 20 22 24 32 34-35 43 46 50-51 55 58 60 62 65 67 457-458 460-462 464-465 468 470 476 484 486-488 491 496-499 501 503 507 514 518}}
   {input 805 read_write_line_p6 {10 17 49}}
-  {input 815 read_write_line_p6 {21 25 33 36 223 263 289 432 469 494 506 510}}
-  {input 820 read_write_line_p6 {8 16 19 23 26-31 38-39 41 45 52 59 63 69-71 80-81 88-90 92 95-97 100 104 107-112 116 119-120 123-124 127 133-135 149 157 159 164 166 168 170 172-175 180 184 188 190 192 197-199 203 208-211 213-217 220-222 224-225 231-232 234 236-240 248 252-253 258-259 261-262 267 270 272 274 277-288 292 294-296 299-305 310-312 315 320 323 326 330 332 334 336 338 340-341 343-345 349 351 356 358-359 362-368 370-372 382 389-391 394 398 400-402 405 409 411-413 416-417 419-420 424 427-431 441 443-444 447 453-456 475 477 490 492-493 495 500 515 519}}
-  {input 825 read_write_line_p6 {12-13 15 37 40 47 54 61 66 68 74 76-77 79 84 94 98-99 101-103 105-106 115 130 132 136-137 140 143-144 146-147 150-153 162-163 165 169 171 176 193 196 204-206 212 218 226-229 235 249-250 254-255 257 260 264 266 268-269 271 273 275-276 291 308 321-322 324-325 328-329 335 337 339 342 346 348 350 352 354-355 357 360 369 378-380 385-386 388 395-397 404 406-407 410 414-415 421-422 425 433 439 450-452 482-483 489}}
+  {input 815 read_write_line_p6 {21 25 33 36 263 289 469 494 506 510}}
+  {input 820 read_write_line_p6 {8 16 19 23 26-31 38-39 41 45 52 59 63 69-71 80-81 88-90 92 95-97 100 104 107-112 116 119-120 123-124 127 133-135 149 157 159 164 166 168 170 172-175 180 184 188 190 192 197-199 203 208-211 213-217 220-225 231-232 234 236-240 248 252-253 258-259 261-262 267 270 272 274 277-288 292 294-296 299-301 303-305 310-312 315 320 323 326 332 334 336 338 340-341 343-345 351 356 358-359 362-368 370-372 382 389-391 394 398 400-402 405 409 411-413 416-417 419-420 424 427-432 441 443-444 447 453-456 477 490 492-493 500 515 519}}
+  {input 825 read_write_line_p6 {12-13 15 37 40 47 54 61 66 68 74 76-77 79 84 94 98-99 101-103 105-106 115 130 132 136-137 140 143-144 146-147 150-153 162-163 165 169 171 176 193 196 204-206 212 218 226-229 235 249-250 254-255 257 260 264 266 268-269 271 273 275-276 291 302 308 321-322 324-325 328-330 335 337 339 342 346 348-350 352 354-355 357 360 369 378-380 385-386 388 395-397 404 406-407 410 414-415 421-422 425 433 439 450-452 475 482-483 489 495}}
   {input 840 read_write_line_p6 {87 298 353 448}}
   {input 845 read_write_line_p6 {73 75 82 91 93 118 126 128 138-139 141-142 148 154-156 158 160-161 187 189 191 194-195 200 219 230 233 242-243 247 251 256 265 297 306-307 309 313 316-319 327 331 333 347 374-375 381 383-384 387 408 423 426 434-436 440 442 445-446 449}}
   {input 850 read_write_line_p6 {9 83 113-114 122 125 167 182 186 201-202 241 290 293 361 392-393 399 403 438 467 513}}
@@ -3258,24 +3198,24 @@ dict set part_port_budgets sfl_axi_reader {
   {input 560 axi_arready {}}
   {output 560 axi_arsize {0-2}}
   {output 560 axi_arvalid {}}
-  {output 1090 axi_mshr_accept_tag {5}}
-  {output 1100 axi_mshr_accept_tag {4}}
-  {output 1110 axi_mshr_accept_tag {1 3}}
-  {output 1125 axi_mshr_accept_tag {0 2}}
-  {output 1045 axi_mshr_accept_valid {}}
-  {output 810 axi_mshr_read_req_ready {}}
+  {output 1135 axi_mshr_accept_tag {4}}
+  {output 1150 axi_mshr_accept_tag {5}}
+  {output 1160 axi_mshr_accept_tag {2-3}}
+  {output 1170 axi_mshr_accept_tag {0-1}}
+  {output 1095 axi_mshr_accept_valid {}}
+  {output 840 axi_mshr_read_req_ready {}}
   {output 810 axi_mshr_read_rsp {350-449}}
   {output 815 axi_mshr_read_rsp {1-349}}
   {output 820 axi_mshr_read_rsp {450-519}}
   {output 845 axi_mshr_read_rsp {520}}
   {output 850 axi_mshr_read_rsp {0}}
-  {output 1020 axi_mshr_read_rsp {526}}
-  {output 1025 axi_mshr_read_rsp {523}}
-  {output 1030 axi_mshr_read_rsp {525}}
-  {output 1075 axi_mshr_read_rsp {524}}
-  {output 1090 axi_mshr_read_rsp {521}}
-  {output 1115 axi_mshr_read_rsp {522}}
-  {output 1345 axi_mshr_read_rsp_valid {}}
+  {output 1005 axi_mshr_read_rsp {526}}
+  {output 1040 axi_mshr_read_rsp {523}}
+  {output 1055 axi_mshr_read_rsp {525}}
+  {output 1070 axi_mshr_read_rsp {524}}
+  {output 1095 axi_mshr_read_rsp {521}}
+  {output 1120 axi_mshr_read_rsp {522}}
+  {output 1330 axi_mshr_read_rsp_valid {}}
   {input 560 axi_rdata {0-511}}
   {output 900 axi_read_err_event {45-83}}
   {output 920 axi_read_err_event {86}}
@@ -3290,10 +3230,11 @@ dict set part_port_budgets sfl_axi_reader {
   {input 560 axi_rresp {0-1}}
   {input 560 axi_ruser {0-7}}
   {input 560 axi_rvalid {}}
-  {input 1165 mshr_axi_read_req {0-3 5-19 22 24-32 34-47}}
-  {input 1175 mshr_axi_read_req {4 20-21 23 33}}
+  {input 1165 mshr_axi_read_req {0-12 14-34 36-41 43-45 47}}
+  {input 1170 mshr_axi_read_req {42}}
+  {input 1175 mshr_axi_read_req {13 35 46}}
   {input 870 mshr_axi_read_req_valid {}}
-  {input 1510 mshr_axi_read_rsp_ready {}}
+  {input 1560 mshr_axi_read_rsp_ready {}}
 }
 dict set part_port_budgets sfl_axi_writer {
   {output 560 axi_awaddr {0-47}}
