@@ -179,7 +179,7 @@ gives each port of the part the tightest budget over its instances.
    :header: "Unit", "Part", "Cells", "Macros", "Boundaries between parts"
    :widths: 16, 22, 10, 8, 44
 
-   ``sfl_mshr``, ``sfl_mshr_table``, "31,761", 0, "9, all fit (tightest: the fill engine's write-data room bit into the target lists, +64 ps)"
+   ``sfl_mshr``, ``sfl_mshr_table``, "31,761", 0, "9, all fit (tightest: the fill engine's write-data room bit into the target lists, +81 ps)"
    ``sfl_mshr``, ``sfl_fill_engine``, "13,603", 0,
    ``sfl_mshr``, ``sfl_mshr_read_queue``, "17,101", 0,
    ``sfl_mshr``, ``sfl_mshr_targets``, 724, 4,
@@ -189,7 +189,7 @@ gives each port of the part the tightest budget over its instances.
    ``sfl_ingress``, ``sfl_ingress_issue``, "4,782", 0,
    ``sfl_ingress``, ``sfl_maint_lock``, "2,585", 0,
    ``sfl_ingress``, ``sfl_wdb``, 420, 10,
-   ``sfl_data_array``, "``sfl_data_way_group``, 4 instances", "11,962", 12, "14, all fit (tightest: a way group's P5 word into the read part, +4 ps)"
+   ``sfl_data_array``, "``sfl_data_way_group``, 4 instances", "11,962", 12, "14, all fit (tightest: the access part's bank selects into the way groups, +141 ps)"
    ``sfl_data_array``, ``sfl_data_read``, "11,271", 0,
    ``sfl_data_array``, ``sfl_data_access``, "4,220", 0,
    ``sfl_data_array``, ``sfl_data_write``, "2,987", 0,
@@ -258,21 +258,21 @@ inside it, over its input, output and through paths, from
    :header: "Part", "Cells", "Macros", "Core / die (um)", "Pins / slots", "Floorplan", "Least time left at a port (ps)"
    :widths: 16, 7, 6, 9, 11, 28, 23
 
-   ``sfl_mshr_table``, "31,761", 0, 102 / 138, "4,672 / 5,688", "pass with an 18 um margin, PPL-0024 at the default (4,352 slots), older RTL", "+110.3, ``pipe_mshr_lookup_p1`` to ``mshr_pipe_lookup_p1``"
-   ``sfl_fill_engine``, "13,603", 0, 73 / 77, "2,321 / 3,144", "pass at the default margin", "+30.1, ``fill_target_wdb_room_f2``"
-   ``sfl_mshr_read_queue``, "17,101", 0, 76 / 80, "133 / 3,280", pass, "+197.6, ``pipe_mshr_cmd_p3``"
-   ``sfl_mshr_targets``, 724, 4, 69 / 73, "311 / 2,988", "pass at 25% with a 4 um halo, at 40% and 2 um all 4 macros had their pins on a channel or edge without a row", "+30.0, ``fill_target_wdb_room_f2`` to ``mshr_ingress_wdb_read``"
+   ``sfl_mshr_table``, "31,761", 0, 102 / 138, "4,672 / 5,688", "pass with an 18 um margin, PPL-0024 at the default (4,352 slots), older RTL", "+137.4, ``pipe_mshr_lookup_p1`` to ``mshr_pipe_lookup_p1``"
+   ``sfl_fill_engine``, "13,603", 0, 73 / 77, "2,321 / 3,144", "pass at the default margin", "+36.6, ``fill_target_wdb_room_f2``"
+   ``sfl_mshr_read_queue``, "17,101", 0, 76 / 80, "133 / 3,280", pass, "+192.6, ``pipe_mshr_cmd_p3``"
+   ``sfl_mshr_targets``, 724, 4, 69 / 73, "311 / 2,988", "pass at 25% with a 4 um halo, at 40% and 2 um all 4 macros had their pins on a channel or edge without a row", "+40.0, ``fill_target_wdb_room_f2`` to ``mshr_ingress_wdb_read``"
    ``sfl_req_table``, "24,460", 0, 115 / 119, "784 / 4,912", "pass, older RTL", "+54.2, ``store_table_line_hit``"
    ``sfl_req_store``, "12,966", 0, , , not run, "+49.5, ``ingress_store_req`` to ``store_table_line_hit``"
    ``sfl_ingress_mesh``, "12,322", 0, 64 / 68, "1,553 / 2,760", pass, "+54.6, ``mesh_req_addr`` to ``mesh_table_req``"
    ``sfl_ingress_issue``, "4,782", 0, 45 / 50, "432 / 2,000", "pass, older RTL", "+77.1, ``store_issue_req_p0`` to ``ingress_pipe_op_p0``"
-   ``sfl_maint_lock``, "2,585", 0, 27 / 31, "464 / 1,236", "pass, older RTL", "+116.8, ``pipe_stall`` to ``ingress_maint_op_taken``"
+   ``sfl_maint_lock``, "2,585", 0, 27 / 31, "464 / 1,236", "pass, older RTL", "+111.8, ``pipe_stall`` to ``ingress_maint_op_taken``"
    ``sfl_wdb``, 420, 10, 107 / 111, "1,237 / 4,560", "pass at 25% with a 4 um halo, at 40% and 2 um all 10 macros had their pins on a channel or edge without a row", "+82.3, ``ingress_pipe_stall_req``"
-   ``sfl_data_way_group``, "11,962", 12, 257 / 261, "2,372 / 10,796", "pass with a 4 um halo", "-1.0, ``group_read_word_p5``"
-   ``sfl_data_read``, "11,271", 0, 61 / 147, "4,734 / 6,044", "pass with a 43 um margin", "+1.4, ``group_read_word_p5`` to ``data_rsp_push_p5``"
-   ``sfl_data_access``, "4,220", 0, 40 / 80, "2,573 / 3,264", "pass with a 20 um margin, PPL-0024 at the default (1,764 slots), older RTL", "+73.1, ``pipe_stall`` to ``access_way_select``"
+   ``sfl_data_way_group``, "11,962", 12, 257 / 261, "2,372 / 10,796", "pass with a 4 um halo", "+69.3, ``access_group_select``"
+   ``sfl_data_read``, "11,271", 0, 61 / 147, "4,734 / 6,044", "pass with a 43 um margin", "+70.6, ``group_read_word_p5`` to ``data_wbb_data_p5``"
+   ``sfl_data_access``, "4,220", 0, 40 / 80, "2,573 / 3,264", "pass with a 20 um margin, PPL-0024 at the default (1,764 slots), older RTL", "+68.1, ``pipe_stall`` to ``access_way_select``"
    ``sfl_data_write``, "2,987", 0, 36 / 40, "1,124 / 1,596", "pass, older RTL", "+576.9, ``read_write_line_p6``"
-   ``sfl_axi_reader``, "28,171", 0, 102 / 106, "1,285 / 4,340", pass, "+149.1, ``mshr_axi_read_rsp_ready``"
+   ``sfl_axi_reader``, "28,171", 0, 102 / 106, "1,285 / 4,340", pass, "+99.1, ``mshr_axi_read_rsp_ready``"
    ``sfl_axi_writer``, "15,779", 0, 76 / 80, "1,407 / 3,288", pass, "+355.7, ``wbb_axi_write_req_valid`` to ``axi_wbb_write_req_ready``"
    ``sfl_regs``, "12,619", 0, 63 / 67, "2,202 / 2,744", pass, "+64.3, ``apb_pstrb`` to ``regs_err_ctrl``"
    ``sfl_maint``, "9,169", 0, 57 / 61, "460 / 2,468", pass, "+131.8, ``maint_status``"
@@ -285,11 +285,10 @@ table and sixteen way words moved.
 
 These ports have less than 100 ps inside their part under the present budgets:
 
-- ``sfl_fill_engine``: ``fill_target_wdb_room_f2`` (+30.1 ps) and
-  ``data_mshr_fill_ready`` to ``mshr_axi_read_rsp_ready`` (+89.2 ps).
+- ``sfl_fill_engine``: ``fill_target_wdb_room_f2`` (+36.6 ps) and
+  ``mshr_data_fill`` (+82.9 ps).
 - ``sfl_mshr_targets``: ``fill_target_wdb_room_f2`` to
-  ``mshr_ingress_wdb_read`` (+30.0 ps) and ``fill_target_read_en_f0``
-  (+95.4 ps).
+  ``mshr_ingress_wdb_read`` (+40.0 ps).
 - ``sfl_req_table``: ``store_table_line_hit`` (+54.2 ps).
 - ``sfl_req_store``: ``ingress_store_req`` to ``store_table_line_hit``
   (+49.5 ps) and ``store_issue_req_p0`` (+77.0 ps).
@@ -299,24 +298,27 @@ These ports have less than 100 ps inside their part under the present budgets:
   (+77.1 ps).
 - ``sfl_wdb``: ``ingress_pipe_stall_req`` (+82.3 ps), and
   ``data_ingress_wdb_free_p5`` to ``wdb_credit_free_count`` (+85.8 ps).
-- ``sfl_data_way_group``: ``group_read_word_p5`` (-1.0 ps) and
-  ``access_group_select`` (+69.3 ps).
-- ``sfl_data_read``: ``group_read_word_p5`` to ``data_rsp_push_p5`` (+1.4 ps).
-- ``sfl_data_access``: ``pipe_stall`` to ``access_way_select`` (+73.1 ps) and
+- ``sfl_data_way_group``: ``access_group_select`` (+69.3 ps) and
+  ``group_read_word_p5`` (+74.0 ps).
+- ``sfl_data_read``: ``group_read_word_p5`` to ``data_wbb_data_p5``
+  (+70.6 ps).
+- ``sfl_data_access``: ``pipe_stall`` to ``access_way_select`` (+68.1 ps) and
   ``data_pipe_stall_req`` (+92.4 ps).
+- ``sfl_axi_reader``: ``mshr_axi_read_rsp_ready`` (+99.1 ps).
 - ``sfl_regs``: ``apb_pstrb``, ``apb_pwrite``, ``apb_psel`` and
   ``apb_penable`` to ``regs_err_ctrl`` (+64.3 ps to +78.3 ps).
 
-The data array's hit response is combinational from the RAM macros through a
-way group, the read part's select and ECC decode to ``data_rsp_push_p5``, and
-the response unit registers it at its input. Those three parts share 4 ps of
-spare time under the present unit budgets, against 118 ps under the unit
-budgets the way groups were first budgeted on, so the way group and the read
-part are not laid out until that register moves into the read part. The
-other ports with under 100 ps are on the acceptance and stall paths and on the
-MSHR room bit, which the fill engine could register a cycle ahead (not tried).
-``sfl_regs`` passed its layout with the same +64.3 ps on its error controls,
-and none of the other parts has a layout of the present RTL yet.
+The data array's hit response was combinational from the RAM macros through a
+way group, the read part's select and ECC decode into the response unit, and
+left those parts -1.0 ps and +1.4 ps. The read part now registers the
+response in P6, so the response leaves the data array from a flop and the
+idle read-hit latency is 11 cycles (``top/perf_read_hit_latency``). The
+fill engine's room bit is now a flop too, but it also drives the engine's own
+grant logic and leaves the part 139 ps after the clock, so the path through
+the target lists keeps under 50 ps on each side. ``sfl_ingress_issue`` missed
+its layout on a path that had over 150 ps inside the part in synthesis
+(Misses and unfinished layouts), so these margins do not settle a layout.
+``sfl_regs`` passed its layout with the same +64.3 ps on its error controls.
 
 Port budgets
 ------------
@@ -462,11 +464,11 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_ingress_issue``, "5,900", 0, 922, 45, -8.1, +12.5, +109.7, +6.0, 0, 0, "FAIL, first attempt"
 
 The rows of ``sfl_err_rec`` and ``sfl_maint`` are of their present RTL on
-the budgets before the present ``syn/constraint.sdc``. ``sfl_maint_lock``,
-``sfl_mshr_targets``, ``sfl_ingress_issue`` and ``sfl_data_write`` ran on
-their present RTL with the present budgets of their own ports, apart from the
-fill engine's room bit, which the target lists now take from a register
-(below). The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix,
+budgets two regenerations older than the present ``syn/constraint.sdc``.
+``sfl_maint_lock``, ``sfl_ingress_issue`` and ``sfl_data_write`` ran on their
+present RTL with budgets one regeneration older, which differ from the present
+ones in one to three lines of their blocks. ``sfl_mshr_targets`` ran on the
+same budgets, before the fill engine registered its room bit (below). The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix,
 the ``sfl_stash_rsp`` layout of its RTL before the slot release, the P1
 request and the queue writes were registered, and the ``sfl_wbb`` layout of
 its RTL before it loaded its own copy of the P1 lookup and registered its

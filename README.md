@@ -120,7 +120,7 @@ earlier RTL, and each such row says which.
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
-| boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +4 ps (data array), +64 ps (MSHR file) and +163 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
+| boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +81 ps (MSHR file), +141 ps (data array) and +163 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, most of them on older RTL or budgets, `sfl_stash_rsp`, `sfl_wbb` and `sfl_tag_pipe` miss after two attempts on RTL before their fixes (best WC setup -94.7 ps, -10.9 ps and -40.2 ps, the last after global route), and the 4 units over 40,000 cells are laid out as parts, of which 6 of 16 have a layout and 4 pass (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros) of the RTL before the registered P1 lookups of the write-back buffer and response unit, started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (67 before the clean, at least 16 required) and 74 AXI reads, the 88 lines matched in memory after the clean, 70,576 checks in 5,672 cycles | `make gls-traffic-slice` |
 | the same test on that 256-set RTL in Verilator, with the bound checkers | pass | pass, the same counts, 70,587 checks in 5,677 cycles | `make gls-traffic-rtl` |
@@ -162,9 +162,9 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 | `sfl_tag_pipe` | 38,121 | 30 | 12,954 | 42% | -40.2 | | | | | | miss after two attempts, both stopped in detailed routing, figures after global route (hold met there), measured before it sent its P1 lookups from P0 |
 | `sfl_wdb` (ingress part) | 2,910 | 10 | 3,140 | 28% | +46.5 | +37.5 | +117.4 | +4.6 | 0 | 0 | pass |
 | `sfl_mshr_targets` (MSHR part) | 1,505 | 4 | 1,295 | 27% | -18.5 | +35.3 | +26.7 | +8.0 | 0 | 0 | fail, first attempt after its read data was registered, on the fill engine's room bit through to the write-data read, which the fill engine now registers (not laid out since) |
-| `sfl_data_write` (data array part) | 4,042 | 0 | 600 | 48% | +335.5 | +86.7 | +627.6 | +27.9 | 0 | 0 | pass |
+| `sfl_data_write` (data array part) | 4,042 | 0 | 600 | 48% | +335.5 | +86.7 | +627.6 | +27.9 | 0 | 0 | pass, on budgets one regeneration older (three lines of its block differ) |
 | `sfl_data_access` (data array part) | 6,224 | 0 | 799 | 51% | +50.6 | +13.0 | +179.9 | +6.2 | 0 | 0 | pass |
-| `sfl_maint_lock` (ingress part) | 3,135 | 0 | 393 | 46% | +77.0 | +33.3 | +220.6 | +26.8 | 0 | 0 | pass, first layout after the pick was registered |
+| `sfl_maint_lock` (ingress part) | 3,135 | 0 | 393 | 46% | +77.0 | +33.3 | +220.6 | +26.8 | 0 | 0 | pass, first layout after the pick was registered, on budgets one regeneration older (one line of its block differs) |
 | `sfl_ingress_issue` (ingress part) | 5,900 | 0 | 922 | 45% | -8.1 | +12.5 | +109.7 | +6.0 | 0 | 0 | fail, first attempt, on the oldest-ready pick from the table's ready vector to `issue_table_pick` |
 | other parts of `sfl_mshr`, `sfl_ingress`, `sfl_data_array`, `sfl_axi_master` | | | | | | | | | | | not laid out; the four units are laid out as parts (over 40,000 cells) |
 
@@ -174,13 +174,13 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
 - `sfl_stash_rsp` missed both its layouts (best WC setup -94.7 ps, BC hold -85.1 ps) on RTL that did not yet register its slot release, P1 request and queue write data at its inputs, and it has no layout of the present RTL. With one macro per clock leaf buffer its macros' clock comes 27 ps after its registers' clock on average at BC, against 44 ps before, and 101 ps at worst, and its layout with that setting met hold after global route but did not finish, so whether hold repair closes the gap after detailed routing is not known (Physical design, Clock tree).
-- Only `sfl_maint_lock`, `sfl_data_write`, `sfl_mshr_targets` and `sfl_ingress_issue` have layouts of their present RTL on the present budgets, and `sfl_err_rec` and `sfl_maint` of their present RTL on earlier budgets. The other units and parts wait for layout time, because layouts run one or two at a time (Physical design, Layouts).
+- No top has a layout on the present budgets. `sfl_maint_lock`, `sfl_data_write` and `sfl_ingress_issue` have layouts of their present RTL on budgets that differ in one to three lines of their blocks, and `sfl_err_rec` and `sfl_maint` of their present RTL on older budgets. The other units and parts wait for layout time, because layouts run one or two at a time (Physical design, Layouts).
 - `sfl_wbb` missed both its layouts, at best by 10.9 ps of WC setup on its P1 lookup, which then ran combinationally through the unit, and by under 0.05 ps of BC hold. The lookup now starts from a register of the unit loaded from P0 (+630 ps at that boundary in `make pnr-budgets`), but the unit has not been laid out on that RTL, nor since it registered its ready flags (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` misses after two attempts, both stopped in detailed routing. After global route the better one missed WC setup by 40.2 ps on 6 bits of the P3 partition update (`pipe_part_update_p3`), whose path from the write-back buffer's free entries through the commit decision took 534 ps of the 501 ps its budgets left. The write-back buffer now registers its free counts against each floor, and the update is formed from the resource checks alone, so unit synthesis gives that path 378 ps, but the unit has not been laid out on that RTL, because at 38,000 cells it needs the machine to itself for several hours (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - Of the parts of the four units over 40,000 cells, the maintenance lock, the write-data buffer and the data array's write and access parts pass layout, the last two on older RTL. The MSHR target lists miss by 18.5 ps on the fill engine's room bit through to the write-data read, which the fill engine now registers, and the issue slot by 8.1 ps on its oldest-ready pick from the table's ready vector, a path that crosses the part twice. The other parts have no layout yet (Physical design, Misses and unfinished layouts).
-- The data array's hit response runs combinationally from the RAM macros through a way group, the read part's select and its ECC decode into the response unit, and under the present budgets it leaves -1.0 ps inside the way group and +1.4 ps inside the read part, so neither is laid out until the read part registers the response (Physical design, Units over 40,000 cells).
-- The MSHR fill engine's write-data room bit leaves +30 ps inside the fill engine and the target lists, within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL (Physical design, Units over 40,000 cells).
+- The MSHR fill engine's write-data room bit, now a flop that also drives the engine's own grant logic, leaves +36.6 ps inside the fill engine and +40.0 ps inside the target lists under the present budgets, within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL (Physical design, Units over 40,000 cells).
+- Eleven parts and `sfl_regs` have ports with less than 100 ps inside them under the present budgets, and the issue slot missed its layout on a path with over 150 ps inside it in synthesis, so the part margins of `make pnr-part-budgets` do not settle a layout (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+139.8 ps) is of the RTL before the write-back buffer and the response unit registered their P1 lookups and before the request store was split from the request table, because a run takes about three and a half hours on a shared host (Physical design, Full-size synthesis).
 - The worst full-size path (+139.8 ps, from `axi_rid` into the read ID pool's next-ID register) lies within 10% of the period under the 560 ps budget that the slice gives its AXI inputs, so it depends on the interconnect leaving the slice at least that much of the cycle (Physical design, Full-size synthesis).
 - The gate-level netlists and the full-size synthesis are of RTL before this round's registered part boundaries, the write-back ready flags and the registered hit response, so the gate-level rows of the results table are of older RTL.
