@@ -144,8 +144,10 @@ The layout of ``sfl_stash_rsp`` with ``-macro_clustering_size 2`` from
 CTS, against 3,235 with the flow's arguments. After global route it had -51.2
 ps of BC hold on 418 endpoints before repair, the worst at a fill queue
 macro's write data, and +0.1 ps after 658 more hold buffers. Its detailed
-route had not finished when this was written, so its sign-off figures are not
-in the table of Layouts.
+route did not finish, so it has no sign-off figures, and the setting has not
+yet been shown on a routed layout of the stash. ``sfl_mshr_targets`` with the
+same setting met BC hold with +8.0 ps, where it had missed by 2.6 ps
+(Misses and unfinished layouts).
 
 Units over 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
