@@ -447,7 +447,7 @@ at 256 sets. Slacks are in ps and area in um2.
    :header: "Unit", "Cells", "Macros", "Area", "Util. (%)", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "Unrouted", "Result"
    :widths: 16, 7, 6, 7, 6, 7, 7, 7, 7, 5, 6, 19
 
-   ``sfl_predictor``, "3,546", 16, "4,846", 41, +14.6, +47.4, +211.9, +9.6, 0, 0, PASS
+   ``sfl_predictor``, "3,623", 16, "4,862", 41, +9.7, +67.4, +173.2, +17.0, 0, 0, "PASS, second attempt"
    ``sfl_err_rec``, "6,231", 0, 809, 48, +88.3, +28.9, +404.4, +27.8, 0, 0, "PASS, third attempt"
    ``sfl_stash_rsp``, "7,367", 18, "5,842", 27, -94.7, +0.4, +26.1, -85.1, 0, 0, "MISS, two attempts, best WC setup -94.7 ps"
    ``sfl_victim_sel``, "8,892", 0, 933, 43, +0.6, +50.2, +173.5, +31.1, 0, 0, "PASS, third attempt"
@@ -461,23 +461,25 @@ at 256 sets. Slacks are in ps and area in um2.
    ``sfl_wdb``, "2,910", 10, "3,140", 28, +46.5, +37.5, +117.4, +4.6, 0, 0, PASS
    ``sfl_mshr_targets``, "1,505", 4, "1,295", 27, -18.5, +35.3, +26.7, +8.0, 0, 0, "FAIL, first attempt after the registered target read"
    ``sfl_data_write``, "4,042", 0, 600, 48, +335.5, +86.7, +627.6, +27.9, 0, 0, PASS
-   ``sfl_data_access``, "6,224", 0, 799, 51, +50.6, +13.0, +179.9, +6.2, 0, 0, PASS
+   ``sfl_data_access``, "6,279", 0, 805, 51, +48.7, +16.8, +135.0, +8.3, 0, 0, "PASS, second attempt"
    ``sfl_maint_lock``, "3,135", 0, 393, 46, +77.0, +33.3, +220.6, +26.8, 0, 0, "PASS, first attempt after the registered pick"
    ``sfl_ingress_issue``, "5,900", 0, 922, 45, -8.1, +12.5, +109.7, +6.0, 0, 0, "FAIL, first attempt"
 
 The rows of ``sfl_err_rec`` and ``sfl_maint`` are of their present RTL on
 budgets two regenerations older than the present ``syn/constraint.sdc``.
-``sfl_maint_lock``, ``sfl_ingress_issue`` and ``sfl_data_write`` ran on their
-present RTL with budgets one regeneration older, which differ from the present
-ones in one to three lines of their blocks. ``sfl_mshr_targets`` ran on the
+The ``sfl_predictor`` row is of its present RTL and budgets, with one macro
+per clock leaf buffer. ``sfl_maint_lock``, ``sfl_ingress_issue``,
+``sfl_data_write`` and ``sfl_data_access`` ran on their present RTL with
+budgets one regeneration older, which differ from the present
+ones in one to three lines of their blocks (75 for the access part).
+``sfl_mshr_targets`` ran on the
 same budgets, before the fill engine registered its room bit (below). The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix,
 the ``sfl_stash_rsp`` layout of its RTL before the slot release, the P1
 request and the queue writes were registered, and the ``sfl_wbb`` layout of
 its RTL before it loaded its own copy of the P1 lookup and registered its
 ready flags. The ``sfl_tag_pipe`` figures are after global route, of its RTL
 before it sent the P1 lookups from P0 and before the partition update was
-shortened. The predictor's layout predates the record of commits, and its
-ports have not changed since. The other passes are of the present unit
+shortened. The other passes are of the present unit
 sources, apart from comments and the shared package, on budgets older than
 the present ones. ``sfl_axi_master``, ``sfl_ingress``, ``sfl_data_array`` and
 ``sfl_mshr`` are not laid out whole, and ``sfl_data_way`` is no longer a part,
@@ -610,8 +612,10 @@ again. On the new RTL:
   layout. The read part now registers the hit response (Units over 40,000
   cells).
 
-``sfl_wdb`` and ``sfl_data_access`` passed on RTL older than the present, and
-the other parts have not been laid out.
+- ``sfl_data_access`` passes with +8.3 ps of BC hold at worst.
+
+``sfl_wdb`` passed on RTL older than the present, and the other parts have not
+been laid out.
 
 Full-size synthesis
 -------------------

@@ -150,7 +150,7 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 
 | unit | cells | macros | area | util. | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `sfl_predictor` | 3,546 | 16 | 4,846 | 41% | +14.6 | +47.4 | +211.9 | +9.6 | 0 | 0 | pass |
+| `sfl_predictor` | 3,623 | 16 | 4,862 | 41% | +9.7 | +67.4 | +173.2 | +17.0 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_err_rec` | 6,231 | 0 | 809 | 48% | +88.3 | +28.9 | +404.4 | +27.8 | 0 | 0 | pass, third layout, present RTL on the budgets before the present ones |
 | `sfl_stash_rsp` | 7,367 | 18 | 5,842 | 27% | -94.7 | +0.4 | +26.1 | -85.1 | 0 | 0 | miss after two attempts, measured before its slot release, P1 request and queue writes were registered |
 | `sfl_victim_sel` | 8,892 | 0 | 933 | 43% | +0.6 | +50.2 | +173.5 | +31.1 | 0 | 0 | pass, third layout |
@@ -163,7 +163,7 @@ The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876
 | `sfl_wdb` (ingress part) | 2,910 | 10 | 3,140 | 28% | +46.5 | +37.5 | +117.4 | +4.6 | 0 | 0 | pass |
 | `sfl_mshr_targets` (MSHR part) | 1,505 | 4 | 1,295 | 27% | -18.5 | +35.3 | +26.7 | +8.0 | 0 | 0 | fail, first attempt after its read data was registered, on the fill engine's room bit through to the write-data read, which the fill engine now registers (not laid out since) |
 | `sfl_data_write` (data array part) | 4,042 | 0 | 600 | 48% | +335.5 | +86.7 | +627.6 | +27.9 | 0 | 0 | pass, on budgets one regeneration older (three lines of its block differ) |
-| `sfl_data_access` (data array part) | 6,224 | 0 | 799 | 51% | +50.6 | +13.0 | +179.9 | +6.2 | 0 | 0 | pass |
+| `sfl_data_access` (data array part) | 6,279 | 0 | 805 | 51% | +48.7 | +16.8 | +135.0 | +8.3 | 0 | 0 | pass, present RTL on budgets one regeneration older |
 | `sfl_maint_lock` (ingress part) | 3,135 | 0 | 393 | 46% | +77.0 | +33.3 | +220.6 | +26.8 | 0 | 0 | pass, first layout after the pick was registered, on budgets one regeneration older (one line of its block differs) |
 | `sfl_ingress_issue` (ingress part) | 5,900 | 0 | 922 | 45% | -8.1 | +12.5 | +109.7 | +6.0 | 0 | 0 | fail, first attempt, on the oldest-ready pick from the table's ready vector to `issue_table_pick` |
 | other parts of `sfl_mshr`, `sfl_ingress`, `sfl_data_array`, `sfl_axi_master` | | | | | | | | | | | not laid out; the four units are laid out as parts (over 40,000 cells) |
@@ -174,11 +174,11 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
 - `sfl_stash_rsp` missed both its layouts (best WC setup -94.7 ps, BC hold -85.1 ps) on RTL that did not yet register its slot release, P1 request and queue write data at its inputs, and it has no layout of the present RTL. With one macro per clock leaf buffer its macros' clock comes 27 ps after its registers' clock on average at BC, against 44 ps before, and 101 ps at worst, and its layout with that setting met hold after global route but did not finish, so whether hold repair closes the gap after detailed routing is not known (Physical design, Clock tree).
-- No top has a layout on the present budgets. `sfl_maint_lock`, `sfl_data_write` and `sfl_ingress_issue` have layouts of their present RTL on budgets that differ in one to three lines of their blocks, and `sfl_err_rec` and `sfl_maint` of their present RTL on older budgets. The other units and parts wait for layout time, because layouts run one or two at a time (Physical design, Layouts).
+- Only `sfl_predictor` has a layout of its present RTL on the present budgets. `sfl_maint_lock`, `sfl_data_write`, `sfl_data_access` and `sfl_ingress_issue` have layouts of their present RTL on budgets one regeneration older, and `sfl_err_rec` and `sfl_maint` on older budgets. The other units and parts wait for layout time, because layouts run one or two at a time (Physical design, Layouts).
 - `sfl_wbb` missed both its layouts, at best by 10.9 ps of WC setup on its P1 lookup, which then ran combinationally through the unit, and by under 0.05 ps of BC hold. The lookup now starts from a register of the unit loaded from P0 (+630 ps at that boundary in `make pnr-budgets`), but the unit has not been laid out on that RTL, nor since it registered its ready flags (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` misses after two attempts, both stopped in detailed routing. After global route the better one missed WC setup by 40.2 ps on 6 bits of the P3 partition update (`pipe_part_update_p3`), whose path from the write-back buffer's free entries through the commit decision took 534 ps of the 501 ps its budgets left. The write-back buffer now registers its free counts against each floor, and the update is formed from the resource checks alone, so unit synthesis gives that path 378 ps, but the unit has not been laid out on that RTL, because at 38,000 cells it needs the machine to itself for several hours (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
-- Of the parts of the four units over 40,000 cells, the maintenance lock, the write-data buffer and the data array's write and access parts pass layout, the last two on older RTL. The MSHR target lists miss by 18.5 ps on the fill engine's room bit through to the write-data read, which the fill engine now registers, and the issue slot by 8.1 ps on its oldest-ready pick from the table's ready vector, a path that crosses the part twice. The other parts have no layout yet (Physical design, Misses and unfinished layouts).
+- Of the parts of the four units over 40,000 cells, the maintenance lock, the write-data buffer and the data array's write and access parts pass layout, the write-data buffer on older RTL. The MSHR target lists miss by 18.5 ps on the fill engine's room bit through to the write-data read, which the fill engine now registers, and the issue slot by 8.1 ps on its oldest-ready pick from the table's ready vector, a path that crosses the part twice. The other parts have no layout yet (Physical design, Misses and unfinished layouts).
 - The MSHR fill engine's write-data room bit, now a flop that also drives the engine's own grant logic, leaves +36.6 ps inside the fill engine and +40.0 ps inside the target lists under the present budgets, within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL (Physical design, Units over 40,000 cells).
 - Eleven parts and `sfl_regs` have ports with less than 100 ps inside them under the present budgets, and the issue slot missed its layout on a path with over 150 ps inside it in synthesis, so the part margins of `make pnr-part-budgets` do not settle a layout (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+139.8 ps) is of the RTL before the write-back buffer and the response unit registered their P1 lookups and before the request store was split from the request table, because a run takes about three and a half hours on a shared host (Physical design, Full-size synthesis).
