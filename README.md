@@ -130,9 +130,10 @@ earlier RTL, and each such row says which.
 | top-level cases with the data array and MSHR file as gates (129,677 cells, 52 macros), and with the ingress and tag pipeline as gates (91,198 cells, 40 macros), on the same netlists | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched, and `secondary_misses` (562 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | top-level cases with the data array, MSHR file or ingress alone as gates, and with the tag pipeline alone, older RTL, before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with each of the three, `secondary_misses` with the tag pipeline (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI on 8 cores | half an hour | 26.2 minutes (1,572 s), 146 minutes of CPU time, every target passed (129 tests with 104 top-level cases, 21 proofs), run beside unit layouts on the same machine | `.ci/run` |
+| CI on 8 cores | half an hour | 45.5 minutes (2,732 s), every target passed (133 tests with 108 top-level cases, 21 proofs), run beside two unit layouts and unit syntheses at a lower priority on the same machine, CPU time not measured | `.ci/run` |
+| CI on 8 cores, older tree (before the four boundary cases and this round's part boundary changes) | half an hour | 26.2 minutes (1,572 s), 146 minutes of CPU time, every target passed (129 tests with 104 top-level cases, 21 proofs), run beside unit layouts | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 151.7 minutes (9,099 s), 175 minutes of CPU time, every target passed (120 tests with 95 top-level cases, 21 proofs), run beside a layout and a full-size synthesis that shared its two cores and left it 1.16 of them, so the wall time is an upper bound, and about 88 minutes on 2 cores of its own by its CPU time (estimate) (older tree, before the registered P1 lookups, the request store and the lookup and quota cases) | `.ci/run` |
-| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,430 MB on 8 cores, 1,189 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,556 MB on 8 cores, 1,189 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in (`pipe.m` 17.4 million
 states in 259 s, with the request outcome applied one cycle after P3), and each of the five variants with a
@@ -187,6 +188,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,900 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
+- CI on 8 cores took 45.5 minutes on the present tree, over the half-hour aim, while two unit layouts and unit syntheses ran beside it at a lower priority, and its CPU time was not measured, so its time on 2 cores of its own is not estimated (Continuous integration, Run time).
 - CI on 2 cores took 151.7 minutes, past the two-hour limit, on an older tree beside a layout and a full-size synthesis that left it 1.16 of its two cores. Its 175 minutes of CPU time give about 88 minutes on 2 cores of its own (estimate, not run), which is inside the limit but not well inside it, and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
 - The pipeline model and its starvation variant take 259 s and 212 s of the five-minute limit that `make model` sets, so a busy host can time them out (Protocol model, Runs).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
