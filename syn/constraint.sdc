@@ -3296,9 +3296,24 @@ if { [dict exists $unit_port_budgets $design] } {
 # are therefore taken from the clock at one of its flops, so that the
 # insertion delay of its tree is not counted as a hold margin on the inputs
 # or as lost time on the outputs.
+#
+# all_registers also returns the clock pins of RAM macros, because they have
+# setup and hold checks, and their tree arrives later than the flops' at BC.
+# The reference is the first clock pin whose cell is not a block.
+proc sfl_register_clock_pin {} {
+  foreach pin [all_registers -clock_pins] {
+    if { ![[[[sta::sta_to_db_pin $pin] getInst] getMaster] isBlock] } {
+      return $pin
+    }
+  }
+  error "[current_design] has no flop to reference its port delays to"
+}
+
 set reference_args {}
 if { $design_budgeted } {
-  set reference_args [list -reference_pin [lindex [all_registers -clock_pins] 0]]
+  set reference_pin [sfl_register_clock_pin]
+  set reference_args [list -reference_pin $reference_pin]
+  puts "port delays of $design referenced to [get_full_name $reference_pin]"
 }
 
 set_input_delay -clock $clk_name -max $input_max {*}$reference_args $data_inputs

@@ -80,6 +80,24 @@ if { ![regexp {Design area ([0-9.]+) um\^2 ([0-9.]+)% utilization} $area_line ->
   lappend failures "no design area"
 }
 
+# PORT DELAY REFERENCE
+source [file join [file dirname [info script]] reference_check.tcl]
+set reference_rows [sfl_reference_rows]
+set reference_text {}
+foreach row $reference_rows {
+  lassign $row name master block
+  lappend reference_text "$name ($master)"
+  if { $block } {
+    lappend failures "port delays referenced to the macro clock pin $name"
+  }
+}
+if { [llength $reference_rows] == 0 } {
+  set reference_text none
+  if { $::env(DESIGN_NAME) != "sfl_slice" } {
+    lappend failures "no port delay reference pin"
+  }
+}
+
 # TIMING PER CORNER
 # report_checks lists the reset's asynchronous group first, so each group
 # gets a file of its own.
@@ -93,6 +111,7 @@ puts $summary "utilization (%)           $utilization"
 puts $summary "design routed             [expr { $routed ? "yes" : "no" }]"
 puts $summary "unrouted nets             $unrouted"
 puts $summary "router DRC violations     $drc_count"
+puts $summary "port delay reference      [join $reference_text {, }]"
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set wns [worst_slack -$delay -corner $corner]

@@ -18,6 +18,8 @@ def read_summary(path):
     for words in (line.split() for line in path.read_text().splitlines()):
         if words[:1] == ["result"]:
             values["result"] = " ".join(words[1:])
+        elif words[:3] == ["port", "delay", "reference"]:
+            values["reference"] = " ".join(words[3:])
         elif len(words) >= 2:
             values[" ".join(words[:-1])] = words[-1]
     return values
@@ -48,6 +50,8 @@ def table_row(folder, label):
         result = "FAIL (no " + ", ".join(missing) + ")"
     elif result is None:
         result = "FAIL (no result line)"
+    elif not values.get("reference"):
+        result = "FAIL (no port delay reference line)"
     elif result == "PASS" and (min(float(figures[name]) for name in SLACKS) < 0
                                or int(figures["DRC"]) or int(figures["unrouted"])):
         result = "FAIL (figures disagree with the summary result)"

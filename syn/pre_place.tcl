@@ -2,6 +2,11 @@
 # set by its global name, or the recovery checks stay on.
 set ::sta_recovery_removal_checks_enabled 0
 
+# PORT DELAY REFERENCE
+# Every top but the slice has budgeted port delays
+source [file join [file dirname [info script]] reference_check.tcl]
+sfl_check_reference_pins [expr { $::env(DESIGN_NAME) != "sfl_slice" }]
+
 # PIN GROUPS
 # Both ends of a combinational path through a unit face the same neighbour in
 # the slice, so their buses are placed as one group on one edge. Spread around

@@ -109,6 +109,8 @@ pnr: syn-tools
 	@rm -rf $(PNR_WORK)/src $(SYN_REPORTS)/pnr/$(PNR_TOP)
 	@mkdir -p $(PNR_WORK)/src $(SYN_REPORTS)/pnr/$(PNR_TOP)
 	@cp -rp rtl $(SYN_DIR) $(PNR_WORK)/src/
+	@{ git rev-parse --short HEAD && { git diff --quiet HEAD -- rtl syn || echo modified; }; } \
+	  > $(SYN_REPORTS)/pnr/$(PNR_TOP)/commit.txt 2>/dev/null || echo unknown > $(SYN_REPORTS)/pnr/$(PNR_TOP)/commit.txt
 	@echo "pnr $(PNR_TOP) ($(PNR_SET_BITS) set-index bits), log in $(PNR_WORK)/pnr.log"
 	@$(call syn_flow,$(PNR_WORK)/src/syn,$(PNR_WORK),$(PNR_TOP),$(PNR_SET_BITS)) route SFL_BUDGET_CHECK=strict \
 	  > $(PNR_WORK)/pnr.log 2>&1 \
