@@ -372,6 +372,18 @@ the insertion delay of its tree counts as a hold violation on every input,
 which stopped the one layout of the whole MSHR file in CTS (14,531 failing
 endpoints).
 
+The reference is the first clock pin of ``all_registers`` whose cell is not a
+block. ``all_registers`` also returns the clock pins of the RAM macros,
+because they have setup and hold checks, and the macros' tree arrives up to
+about 100 ps after the flops' at BC (Clock tree). A macro reference would add
+that gap to the hold margin of every input and take it from every output's
+setup budget. ``syn/reference_check.tcl`` writes the constraints out with
+``write_sdc`` and reads back every reference pin. At floorplan it stops the
+flow when one is on a block, or when a budgeted top has none, and the
+sign-off check of ``make pnr`` names the pin and its cell in the summary
+(``port delay reference``). ``make pnr-table`` fails a summary without that
+line, so every layout row in the README was timed with a flop reference.
+
 Combinational boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
