@@ -231,6 +231,10 @@ the slice ports:
    * - load
      - 4 fF
      - every output
+   * - clock uncertainty and derate
+     - none
+     - every path, so the chip's jitter and variation margin come out of the
+       reported slack
 
 The 560 ps budgets give each side of a slice port 30% of the period. The file
 gives the reasons for each value. A chip team replaces them with the budgets of

@@ -322,20 +322,20 @@ From the first cycle after reset:
   transfer whose setup phase falls while the logic is still in reset (the APB
   master shares ``rst_n`` and can leave its own reset two cycles earlier). The
   slice takes the first access-phase cycle after reset as that transfer's
-  setup phase, so the transfer ends with one wait state instead of waiting for
-  ``apb_pready`` forever.
+  setup phase, so the transfer ends in the second cycle after reset instead of
+  waiting for ``apb_pready`` forever.
 - ``mesh_rsp_credit`` pulses are counted. The slice holds no response credit
   until the mesh grants some.
 - ``axi_rready`` and ``axi_bready`` are still low. They may be high from the
   second cycle after reset. Any beat taken before the slice has issued a
   transaction is a stray beat.
 - The initialization sweep starts. It writes every tag and replacement-state
-  word to invalid with good ECC, one set per cycle, while every predictor
-  entry is written to ``PRED_RESET_VALUE`` (1,024 rows, one per cycle) and the
-  sampler is cleared beside it. It takes at most max(2^S, 1,024) + 256
-  cycles. At its end ``STATUS.INIT_DONE`` is set, and then the slice returns
-  32 request credits and 32 write-data credits as pulses, at most one per
-  cycle on each output.
+  word to invalid with good ECC and every set's access count to 0, one set per
+  cycle, while every predictor entry is written to ``PRED_RESET_VALUE``
+  (1,024 rows, one per cycle) and the sampler is cleared beside it. It takes
+  at most max(2^S, 1,024) + 256 cycles. At its end ``STATUS.INIT_DONE`` is
+  set, and from the next cycle the slice returns 32 request credits and 32
+  write-data credits as pulses, at most one per cycle on each output.
 
 A maintenance command written before ``INIT_DONE`` is refused, as a command
 written while another runs is refused. A commit written during the sweep is
@@ -507,7 +507,7 @@ A fetch stops taking new targets two cycles after the R handshake of its line
 written into the AXI master's R FIFO. A request for the line that commits in
 that cycle or later retries. It waits until the fill has freed the MSHR and is then served
 as a hit, or after a bypass fetch takes its own outcome. A fetch also stops
-taking targets when it holds 8.
+taking targets when it holds 8, counting the request that started it.
 
 Data and ordering
 -----------------
@@ -583,7 +583,10 @@ Where two operations meet on one address or resource, the outcome is:
      - the way is never chosen from the command write on
    * - predictor flush and a training update of that group
      - the update is dropped if the flush ran at any time between its read and
-       its write. After the flush the group holds the reset value.
+       its write. An update still waiting when the flush starts is applied
+       after it, so an access accepted before the command may train the group
+       after ``PRED_DONE``. Apart from such updates the group holds the reset
+       value after the flush.
    * - sampler rotation and a sampler update
      - order is free. An update of a set no longer sampled is dropped.
    * - AXI read error and writes merged into that fetch
@@ -796,9 +799,9 @@ SRRIP leaders, and no set leads both ways for one partition.
 ``DUEL_SEL[p]`` is a 10-bit counter, reset to 512, saturating at 0 and 1023. A
 primary miss of any partition in a learned leader of p increments it, and one
 in an SRRIP leader of p decrements it, so one miss moves the selector of every
-partition its set leads for. It changes only in mode 0 while ``SRRIP_FORCE``
-is clear. A primary miss is a miss that does not join a fetch (allocation,
-bypass or write-through).
+partition its set leads for. It changes only in modes 0 and 3 while
+``SRRIP_FORCE`` is clear. A primary miss is a miss that does not join a fetch
+(allocation, bypass or write-through).
 
 Eligibility
 ~~~~~~~~~~~
@@ -838,6 +841,9 @@ bypassed when no eligible way is invalid, P_miss is 96 or more, and no
 eligible line has ETR -8. A read miss with no eligible way is always
 bypassed, and a write or stash miss with none is written through. Writes and
 stashes are never bypassed by prediction.
+
+Classes, ranks and the bypass rule use the line state before the access's own
+updates, so the aging of step 1 below comes after the choice.
 
 State updates of an access
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1215,7 +1221,8 @@ Access codes: RO read-only, RW read-write, W1C write 1 to clear, WO write-only
      - ``WAY_STATUS``
      - RO
      - 0
-     - [15:0] DISABLED mask, [19:16] DISABLING_WAY, [20] DISABLING
+     - [15:0] DISABLED mask, [19:16] DISABLING_WAY (0 while ``DISABLING``
+       is clear), [20] DISABLING
    * - 0x030
      - ``MAINT_CMD``
      - RW

@@ -5,8 +5,8 @@ The slice replaces lines by SRRIP or by the learned policy, which ranks ways by
 an estimated time to reuse taken from the predictor, and set dueling picks one
 of the two per partition. We count the misses the RTL takes under each forced
 policy and under dueling on the team's adversarial traces, and compare them
-with LRU, SRRIP and Belady's MIN computed by the reference model on the same
-traces.
+with LRU, SRRIP and Belady's MIN, which may leave the incoming line out
+(bypass), computed by the reference model on the same traces.
 
 Targets
 -------
