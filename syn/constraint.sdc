@@ -3298,7 +3298,7 @@ if { [dict exists $unit_port_budgets $design] } {
 # or as lost time on the outputs.
 #
 # all_registers also returns the clock pins of RAM macros, because they have
-# setup and hold checks, and their tree arrives later than the flops' at BC.
+# setup and hold checks, and their tree can arrive later than the flops' at BC.
 # The reference is the first clock pin whose cell is not a block.
 proc sfl_register_clock_pin {} {
   foreach pin [all_registers -clock_pins] {

@@ -93,8 +93,18 @@ foreach row $reference_rows {
 }
 if { [llength $reference_rows] == 0 } {
   set reference_text none
-  if { $::env(DESIGN_NAME) != "sfl_slice" } {
-    lappend failures "no port delay reference pin"
+}
+if { $::env(DESIGN_NAME) != "sfl_slice" \
+    && ([llength $reference_rows] == 0 || $::sfl_unreferenced_delays > 0) } {
+  lappend failures "$::sfl_unreferenced_delays port delays without a reference pin"
+}
+
+# ELECTRICAL RULES
+set slew_violations [sta::max_slew_violation_count]
+set capacitance_violations [sta::max_capacitance_violation_count]
+foreach {count name} [list $slew_violations slew $capacitance_violations capacitance] {
+  if { $count > 0 } {
+    lappend failures "$count max $name violations"
   }
 }
 
@@ -112,10 +122,16 @@ puts $summary "design routed             [expr { $routed ? "yes" : "no" }]"
 puts $summary "unrouted nets             $unrouted"
 puts $summary "router DRC violations     $drc_count"
 puts $summary "port delay reference      [join $reference_text {, }]"
+puts $summary "max slew violations       $slew_violations"
+puts $summary "max cap violations        $capacitance_violations"
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set wns [worst_slack -$delay -corner $corner]
     set tns [total_negative_slack -$delay -corner $corner]
+    # A corner with no timed path reads as an enormous slack
+    if { abs($wns) > 1e6 } {
+      lappend failures "no $check path timed at $corner"
+    }
     puts $summary [format "%-3s %-5s wns (ps)        %.1f" $corner $check $wns]
     puts $summary [format "%-3s %-5s tns (ps)        %.1f" $corner $check $tns]
     if { $wns < 0 } {

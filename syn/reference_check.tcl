@@ -1,6 +1,6 @@
 # The port delays of a budgeted top must be referenced to a flop's clock pin.
-# A macro's clock arrives later than the flops' at BC, so a reference there
-# would add that gap to every input's hold margin. The pins are read back from
+# A macro's clock can arrive later than the flops' at BC, so a reference there
+# would add that gap to the inputs' hold margin. The pins are read back from
 # the constraints as OpenSTA holds them, whatever script chose them.
 proc sfl_reference_pins {} {
   set handle [file tempfile path]
@@ -18,6 +18,12 @@ proc sfl_reference_pins {} {
   foreach {match name} $matches {
     if { [lsearch -exact $pins $name] < 0 } {
       lappend pins $name
+    }
+  }
+  set ::sfl_unreferenced_delays 0
+  foreach line [split $text "\n"] {
+    if { [regexp {^set_(input|output)_delay } $line] && ![string match "*-reference_pin *" $line] } {
+      incr ::sfl_unreferenced_delays
     }
   }
   return $pins
@@ -43,7 +49,7 @@ proc sfl_check_reference_pins { budgeted } {
       error "port delays of [current_design] are referenced to the macro clock pin $name"
     }
   }
-  if { $budgeted && [llength $rows] == 0 } {
-    error "port delays of [current_design] have no reference pin"
+  if { $budgeted && ([llength $rows] == 0 || $::sfl_unreferenced_delays > 0) } {
+    error "$::sfl_unreferenced_delays port delays of [current_design] have no reference pin"
   }
 }

@@ -100,16 +100,16 @@ synth-units: syn-tools
 
 # LAYOUT
 # The stock flow to detailed route, then extraction and both corners in
-# OpenROAD. Each top runs on its own snapshot of rtl/ and syn/, so the tree
-# can change while it runs, and logs only to its pnr.log, so it can be
-# started in the background.
+# OpenROAD. Each top runs from an empty work folder on its own snapshot of
+# rtl/ and syn/, so the tree can change while it runs, and logs only to its
+# pnr.log, so it can be started in the background.
 PNR_WORK = $(SYN_BUILD)/pnr/$(PNR_TOP)
 
 pnr: syn-tools
-	@rm -rf $(PNR_WORK)/src $(SYN_REPORTS)/pnr/$(PNR_TOP)
+	@rm -rf $(PNR_WORK) $(SYN_REPORTS)/pnr/$(PNR_TOP)
 	@mkdir -p $(PNR_WORK)/src $(SYN_REPORTS)/pnr/$(PNR_TOP)
 	@cp -rp rtl $(SYN_DIR) $(PNR_WORK)/src/
-	@{ git rev-parse --short HEAD && { git diff --quiet HEAD -- rtl syn || echo modified; }; } \
+	@{ git rev-parse --short HEAD && { test -z "$$(git status --porcelain -- rtl syn)" || echo modified; }; } \
 	  > $(SYN_REPORTS)/pnr/$(PNR_TOP)/commit.txt 2>/dev/null || echo unknown > $(SYN_REPORTS)/pnr/$(PNR_TOP)/commit.txt
 	@echo "pnr $(PNR_TOP) ($(PNR_SET_BITS) set-index bits), log in $(PNR_WORK)/pnr.log"
 	@$(call syn_flow,$(PNR_WORK)/src/syn,$(PNR_WORK),$(PNR_TOP),$(PNR_SET_BITS)) route SFL_BUDGET_CHECK=strict \
