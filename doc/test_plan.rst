@@ -1514,6 +1514,36 @@ top-level case reaches, and ``top/way_disable_victim_rules`` hits
 ``cov_maint_way_disabled``. That run passed its 88 top-level cases and the
 model self-test.
 
+Order and reset details
+-----------------------
+
+The cases in ``dv/top/sfl_top_spec_cases.cpp`` check at the ports, against
+the reference model, the order of victim choice and aging, the state the
+reset sweep leaves, the first credits after it and the dueling selectors in
+mode 3.
+
+- ``top/spec_victim_before_aging``: in ``POLICY_MODE`` 2 a full-line write
+  miss that is the eighth access of a full set holding ETR -6 and +7 writes
+  back the +7 line, because the victim is ranked before the access's own
+  aging.
+- ``top/spec_bypass_before_aging``: with ETR -7 in place of -6, a read miss
+  with P_miss 127 as the eighth access is bypassed, with one AR, no
+  write-back and nothing installed.
+- ``top/spec_sweep_access_count``: after power-up and after a reset that left
+  counts of 1 to 7, 16 full-line writes and a write miss into each of seven
+  sets evict the 16th line, which only a count of 0 after the sweep gives.
+- ``top/spec_init_done_credits``: in six sweeps, with ``STATUS`` read back to
+  back, ``INIT_DONE`` reads 0 in every access phase before the first request
+  and write-data credits, which come in one cycle, and 1 from that cycle on.
+- ``top/spec_duel_sel_mode3``: leader misses move ``DUEL_SEL`` in modes 3 and
+  0, leave it in modes 1 and 2 and in mode 3 while ``SRRIP_FORCE`` is set, and
+  followers in mode 3 take the policy the selector gives.
+
+The 8-target limit of a fetch, counting the request that started it, is
+checked by ``top/boundary_mshr_target_lists``, and
+``WAY_STATUS.DISABLING_WAY`` reading 0 while ``DISABLING`` is clear by
+``top/apb_reset_values`` and ``top/way_disable_victim_rules``.
+
 Review findings
 ---------------
 
