@@ -55,9 +55,11 @@ Features
      - ``top/reads``, ``top/writes``, ``top/partial_writes``,
        ``top/stashes``, ``unit/data_array/tb_sfl_data_array``
    * - same-line order from acceptance to commit
-     - ``top/same_line_stream``, ``unit/ingress/tb_sfl_ingress``
+     - ``top/same_line_stream``, ``top/pick_table_full_sets``,
+       ``unit/ingress/tb_sfl_ingress``
    * - secondary misses, target lists, fills
      - ``top/secondary_misses``, ``top/boundary_mshr_target_lists``,
+       ``top/pick_fill_credit_edge``, ``top/pick_fill_write_hit_stream``,
        ``unit/mshr/tb_sfl_mshr``
    * - dirty victims, write-back buffer and tracker
      - ``top/dirty_victims``, ``top/perf_stream_dirty``,
@@ -585,6 +587,102 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
 
 The four cases also pass with Verilator start-up seeds 2 and 3. We have not
 run them with coverage, so the cover points they reach are not counted here.
+
+Issue pick and fill merges
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/top/sfl_top_pick_fill_cases.cpp`` aim at the write-data
+buffer read of a fill that merges joined writes, in the MSHR file, and at the
+oldest-ready pick of the issue slot with the set interlock, retry wake-ups and
+the maintenance share of the slot, in the ingress. Every response is compared
+with the reference model taken in acceptance order. This is exact because no
+set ever fills, so no line is evicted, and misses of one set change only the
+way their lines land in. Cached lines are therefore looked up by line rather
+than by way. The data checker and the final whole-slice clean, memory
+comparison and occupancy check run as in every case, and a case that makes no
+check fails.
+
+- ``top/pick_fill_credit_edge`` holds the R beats of 5 to 10 fetches per
+  round, gives each fetch 8 targets that are mostly partial writes, so that
+  the joined writes take exactly the 32 write-data credits or run past them,
+  and releases the beats together, in every other round after the response
+  credits are spent.
+- ``top/pick_fill_write_hit_stream`` runs write hits at full rate beside
+  fetches of new lines with up to 8 targets each, returned out of order, with
+  phases of withheld response credits and delayed write-data flits.
+- ``top/pick_table_full_sets`` keeps the request table full with runs of
+  requests on lines of four sets, and writes clean and invalidate commands by
+  address of other lines in those sets.
+- ``top/pick_retry_oldest_mshr`` fills the table with misses that find every
+  MSHR busy, and releases one to four held beats at a time.
+- ``top/pick_retry_oldest_tracker`` fills the table with write-throughs that
+  find every tracker entry busy, and releases one to four held Bs at a time.
+
+The credit-edge rounds require every joined write among the first 32 writes
+to complete while the beats are held, and no read or retried request to be
+answered then. The table case requires every request to be answered within
+2,000 cycles of acceptance, which the harness watchdog also enforces, and
+every command to end with ``CACHE_DONE`` alone within 2,000 cycles and with
+the model's write-back. The interface specification (Data and ordering) gives
+a freed fetch slot or tracker entry to the oldest request waiting for one.
+It orders only the oldest, so the two retry cases require it to be among the
+takers of the entries freed by each release, and count the takers younger
+than the oldest as many. Their age bound in the harness is 8,000 cycles.
+
+A case also fails if its stimulus missed its aim. The two fill cases must run
+out of write-data credits, and they and the MSHR case must see ``RREADY`` low
+with a beat shown and R beats out of AR order. The table case must hold 31 or
+32 requests in three quarters of its traffic cycles, and the retry cases must
+leave the mesh without a request credit in nine tenths of theirs.
+
+Builds of the case file with a latency bound of 100 cycles, with 33 writes
+taken as credited, and with the model taking one partial write in fifty after
+the next request of its line each failed the cases they aim at, so those
+checks can fail. These builds are not committed.
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary built by ``make -f dv/top/top.mk`` (without coverage).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/pick_fill_credit_edge``
+     - pass
+     - 40 rounds, 3,587 requests and 18,085 checks. The held writes found no
+       write-data credit in 3,514 cycles, ``RREADY`` fell in all 20
+       backpressure rounds (1,958 cycles), and 189 R beats overtook an older
+       AR. 47,852 cycles.
+   * - ``top/pick_fill_write_hit_stream``
+     - pass
+     - 22,848 requests, 1,348 fetches and 82,610 checks. No write-data
+       credit was left in 20,265 of the 40,309 stream cycles, ``RREADY``
+       fell in 115, and 739 R beats overtook an older AR. 75,612 cycles.
+   * - ``top/pick_table_full_sets``
+     - pass
+     - 25,485 requests and 90,351 checks. The table held at least 31
+       requests in 38,529 of 40,000 cycles, the longest wait was 289
+       cycles, and 63 commands ended at most 360 cycles after their write.
+       75,463 cycles.
+   * - ``top/pick_retry_oldest_mshr``
+     - fail, known issue
+     - in 5 of 239 releases the oldest waiting miss got none of the freed
+       MSHRs. In four of them a miss accepted 4 to 6 cycles after the
+       release took the only one. The other 21,829 checks pass. 55,508
+       cycles.
+   * - ``top/pick_retry_oldest_tracker``
+     - fail, known issue
+     - in 12 of 239 releases the oldest waiting write-through got none of
+       the freed tracker entries. Each time the same release freed a line
+       of its set that a read waited on, and the entries went to younger
+       write-throughs of other sets. The other 7,726 checks pass. 45,042
+       cycles.
+
+The five cases give the same results with Verilator start-up seeds 2 and 3.
+We have not run them with coverage.
 
 ECC and poison
 --------------
@@ -1579,7 +1677,8 @@ exists.
        ``top/rr_clean_vs_evict``
      - ``cov_maint_both_classes_busy``
    * - oldest miss starved
-     - ``top/rr_oldest_starvation``, ``unit/tag_pipe/tb_sfl_tag_pipe``
+     - ``top/rr_oldest_starvation``, ``top/pick_retry_oldest_mshr``,
+       ``top/pick_retry_oldest_tracker``, ``unit/tag_pipe/tb_sfl_tag_pipe``
      - ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``
    * - minimum quota outside the owner's mask
      - ``unit/victim_sel/tb_sfl_victim_sel`` (mask swap with minimum

@@ -727,8 +727,10 @@ void TopTb::sample_axi() {
   ar_held_id_ = arid;
 
   // R
+  if (r_active_ && !dut_->axi_rready) ++r_stalled_cycles_;
   if (r_active_ && dut_->axi_rready) {
     if (!r_current_.stray) {
+      if (keep_logs) r_log.push_back({r_current_.line_addr, cycle_});
       read_ids_.erase(r_current_.id);
       busy_lines_.erase(busy_lines_.find(r_current_.line_addr));
       if (r_current_.error) {

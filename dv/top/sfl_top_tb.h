@@ -196,6 +196,8 @@ class TopTb {
   uint64_t ar_count() const { return ar_count_; }
   uint64_t aw_count() const { return aw_count_; }
   uint64_t read_errors_sent() const { return read_errors_sent_; }
+  // Cycles in which an R beat was shown with RREADY low
+  uint64_t r_stalled_cycles() const { return r_stalled_cycles_; }
   uint64_t write_errors_sent() const { return write_errors_sent_; }
   const std::vector<std::pair<uint64_t, unsigned>>& error_reads() const { return error_reads_; }
   // Every R and B error handed to the slice since the latest reset
@@ -212,6 +214,7 @@ class TopTb {
 
   // Logs for exact comparison, cleared by the test
   std::vector<uint64_t> ar_log;
+  std::vector<std::pair<uint64_t, uint64_t>> r_log;  // line and cycle of each R handshake
   std::vector<AxiWrite> write_log;
   std::vector<MeshResponse> rsp_log;
   std::vector<uint16_t> direct_log;  // transaction IDs of directed requests, in sending order
@@ -409,6 +412,7 @@ class TopTb {
   uint64_t ar_count_ = 0;
   uint64_t aw_count_ = 0;
   uint64_t read_errors_sent_ = 0;
+  uint64_t r_stalled_cycles_ = 0;
   uint64_t write_errors_sent_ = 0;
   std::vector<std::pair<uint64_t, unsigned>> error_reads_;  // line, AXI ID
   std::vector<AxiError> axi_errors_;
