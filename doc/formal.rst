@@ -304,9 +304,7 @@ host. The CPU times of every task are under Running.
        takes the last free write-back or tracker entry. The holding entry
        retries for lack of an MSHR only when none is free, and for lack of a
        write-back entry only when the free entries do not exceed those kept
-       for maintenance. The oldest entry that retries for lack of an entry
-       sets the hold when none is set, and the hold stays until its entry
-       commits.
+       for maintenance. The holds are a free input of the cut.
      - smtbmc bitwuzla, 2-induction
      - proved
      - 109 s
@@ -359,9 +357,12 @@ each condition is written as an assumption or built into the checker's count.
 * Starvation hold. The hold makes every other operation see one MSHR (or one
   write-back and tracker entry) fewer, so once an entry of the class frees it
   stays free until the holding entry reaches P3 again, and there it does not
-  retry for lack of that class. The proof covers the pipe. That the holding
-  entry is issued again rests on the issue bound and on its other waits (a
-  tracker hit or a join that fails) ending, which are not proved.
+  retry for lack of that class. The proof covers the pipe. That each hold
+  names the oldest entry marked for its class is asserted in simulation by
+  ``sfl_req_table_wait_chk`` and checked by the ingress testbench, and is not
+  proved. That the holding entry is issued again rests on the issue bound and
+  on its other waits (a tracker hit or a join that fails) ending, which are
+  not proved.
 * Fill engine. A cycle counts when the data array takes a fill, the write-data
   buffer grants a read and the fill-response queue gives back a held slot.
   The harness keeps the head R beat until it is popped and its MSHR's target
@@ -640,7 +641,12 @@ about 30% of its outcomes with every wait kind, passes with it bound, and so
 do its helper rules for every entry. With ``sfl_req_table`` changed in a copy
 to sleep after every retry, even when the event comes in those two cycles,
 the same test stops on the checker's message that an entry is not ready
-although its event came.
+although its event came. The checker also marks the entries that retried for
+lack of an MSHR or of a write-back and tracker entry and counts acceptances.
+It asserts that the table's age slots hold every live entry once, in
+acceptance order, that their marks equal its own, and that each starvation
+hold names the marked entry accepted first. These rules are checked in
+simulation only.
 
 The proof (``req_table__prove``) watches one entry, fixed from the first
 cycle and otherwise free. Its helper rules are proved with it. The watched

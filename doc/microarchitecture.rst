@@ -30,8 +30,9 @@ the package and the common library.
        ``sfl_req_store``, ``sfl_ingress_issue``, ``sfl_maint_lock``,
        ``sfl_wdb``, ``sfl_credit_return``
      - request and write-data credits, the 32-entry request table with its
-       same-line and same-set order, retry waits, the pick stage, the set
-       interlock for maintenance, the write-data buffer and its read port
+       same-line and same-set order, retry waits and starvation holds, the
+       pick stage, the set interlock for maintenance, the write-data buffer
+       and its read port
    * - Tag pipeline
      - ``tag_pipe``
      - ``sfl_tag_pipe``, ``sfl_tag_ecc``, ``sfl_tag_resolve``,
@@ -39,7 +40,7 @@ the package and the common library.
        ``sfl_repl_update``, ``sfl_commit_drain``
      - P0 to P3, tag and replacement-state RAMs, tag SECDED and hit search,
        policy choice, the P3 decision, tag and replacement-state writes, the
-       starvation holds, the commit drain
+       commit drain
    * - Victim selector
      - ``repl``
      - ``sfl_victim_sel``
@@ -132,8 +133,7 @@ only for the requests and operations of its own set.
      - Work
    * - I
      - the arbiter picks the oldest entry of the registered ready vector, or
-       the maintenance operation, and registers the grant with a flag that
-       tells whether the entry is the oldest in the table
+       the maintenance operation, and registers the grant
    * - P0
      - reads the granted request from the request store, reserves a
        hit-response slot for every mesh request, drives the tag and
@@ -331,12 +331,34 @@ Retry causes:
   finds no write-back entry
 
 Starvation rule. There is one hold per class, one for MSHRs and one for
-write-back entries together with tracker entries. When the operation flagged
-oldest at pick retries for lack of an entry of a class, the hold is set with
-its table index. While it is set, every other operation sees one entry fewer
-of that class, and the hold clears when the holding entry commits. Without
-the hold, younger misses that issue ahead of it can take every freed entry
-indefinitely.
+write-back entries together with tracker entries. The request table marks an
+entry of a class when the entry retries for lack of an entry of that class,
+and keeps the mark until the entry commits. Each hold names the oldest marked
+entry of its class. While a hold is set, every operation other than the held
+entry sees one entry fewer of that class. Without the hold, younger misses
+that issue ahead of the oldest can take every freed entry indefinitely.
+
+The holds are kept in ``sfl_req_table`` and reach the tag pipeline from a
+register (``ingress_pipe_starve``). For them the table keeps its live entries
+in 32 slots in acceptance order, oldest first. A new entry takes the first
+free slot, and when an entry leaves, every slot above it moves down one. The
+marks are kept in the slots, and each hold names the entry of the first
+marked slot of its class, found from the slots as the outcome register
+updates them. A hold is therefore set two cycles after the P3 of the first
+retry of its class, and it passes to the next oldest marked entry in the
+cycle after the holder's outcome is applied, also when that entry sleeps.
+The hold does not wait for the new holder to be picked, because a younger
+request accepted after an entry frees can reach P3 before a sleeper that
+wakes on the same event.
+
+Note that an entry freed in the cycle after that first P3 is not yet kept
+for the new mark. In the cycle after a holder's P3 the hold still names it,
+so the next holder sees one entry fewer in that cycle as well.
+
+Marks are not limited to the oldest entry in the table, because the oldest
+entry often waits for something else (a read behind a write-through's
+tracker entry, for example), and the oldest write-through or miss behind it
+must still get the next entry of its class.
 
 Writes and write-throughs are completed at P3. A write that joins an MSHR
 leaves its data in the write-data buffer, and the same P3 sets the dirty bit
@@ -369,12 +391,13 @@ instances and the wires between them, so each part can be laid out on its own
        write-data credits, mesh error events
    * - ``sfl_req_table``
      - entry state and set, the order matrices, retry waits, the ready vector
-       and its copy of the pick register
+       and its copy of the pick register, the age slots and the starvation
+       holds
    * - ``sfl_req_store``
      - the stored requests, their line compare at acceptance, its copy of the
        grant and the P0 read of the granted request
    * - ``sfl_ingress_issue``
-     - the two age matrices, the oldest-ready pick and the grant register
+     - the age matrix, the oldest-ready pick and the grant register
        that drives P0
    * - ``sfl_maint_lock``
      - maintenance operations from pick to P3, the presented operation's set

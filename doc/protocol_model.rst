@@ -137,7 +137,10 @@ choices, and the RTL must follow them.
 * The starvation reservation is a flag per class (MSHR, and write-back entry
   with tracker entry as one class). It is set when request table entry 0
   retries for that class and cleared when entry 0 commits. While it is set,
-  younger operations see one entry fewer of the class.
+  younger operations see one entry fewer of the class. The RTL holds each
+  class for the oldest entry that has retried for lack of it (Microarchitecture,
+  Ordering and retry), so it also holds a class for a younger entry while the
+  oldest entry waits for something else. The model does not cover that case.
 * A write that joins an MSHR leaves its data in the write-data buffer and is
   acknowledged at P3. The same P3 sets the dirty bit in the reserved way, so
   every tag write stays in P3 and the fill engine writes only the data array.

@@ -668,17 +668,17 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
        cycles, and 63 commands ended at most 360 cycles after their write.
        75,463 cycles.
    * - ``top/pick_retry_oldest_mshr``
-     - fail, known issue
-     - in 5 of 239 releases the oldest waiting miss got none of the freed
-       MSHRs. In four of them a miss accepted 4 to 6 cycles after the
-       release took the only one. The other 21,829 checks pass. 55,508
-       cycles.
+     - pass
+     - 762 MSHRs freed in 240 releases, and the oldest waiting miss got one
+       of them in every release judged. 6 went to a miss younger than the
+       oldest as many waiting. 1,084 requests and 21,924 checks, 574 R beats
+       overtook an older AR. 56,563 cycles.
    * - ``top/pick_retry_oldest_tracker``
-     - fail, known issue
-     - in 12 of 239 releases the oldest waiting write-through got none of
-       the freed tracker entries. Each time the same release freed a line
-       of its set that a read waited on, and the entries went to younger
-       write-throughs of other sets. The other 7,726 checks pass. 45,042
+     - pass
+     - 601 tracker entries freed in 240 releases, and the oldest waiting
+       write-through got one of them in every release judged. 2 went to a
+       write-through younger than the oldest as many waiting. 919 requests,
+       222 of them reads behind a write-through, and 8,369 checks. 46,000
        cycles.
 
 The five cases give the same results with Verilator start-up seeds 2 and 3.
@@ -1708,7 +1708,8 @@ exists.
      - ``cov_maint_both_classes_busy``
    * - oldest miss starved
      - ``top/rr_oldest_starvation``, ``top/pick_retry_oldest_mshr``,
-       ``top/pick_retry_oldest_tracker``, ``unit/tag_pipe/tb_sfl_tag_pipe``
+       ``top/pick_retry_oldest_tracker``, ``unit/tag_pipe/tb_sfl_tag_pipe``,
+       ``unit/ingress/tb_sfl_ingress`` (the entry each hold names)
      - ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``
    * - minimum quota outside the owner's mask
      - ``unit/victim_sel/tb_sfl_victim_sel`` (mask swap with minimum

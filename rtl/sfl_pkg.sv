@@ -187,7 +187,6 @@ package sfl_pkg;
     logic       valid;
     logic       is_maint;
     req_index_t entry;     // request-table entry of a mesh request
-    logic       oldest;    // entry was the oldest in the table when picked
     mesh_req_t  req;
     maint_op_t  maint;
   } pipe_op_t;
@@ -214,6 +213,17 @@ package sfl_pkg;
     req_index_t entry;
     outcome_t   outcome;
   } req_outcome_t;
+
+  // STARVATION HOLDS
+  typedef struct packed {
+    logic       valid;
+    req_index_t entry;
+  } starve_resv_t;
+
+  typedef struct packed {
+    starve_resv_t mshr;
+    starve_resv_t wb;    // one write-back entry and one tracker entry
+  } starve_hold_t;
 
   typedef struct packed {
     logic           valid;

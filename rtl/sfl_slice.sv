@@ -124,6 +124,7 @@ module sfl_slice
   req_outcome_t                                              pipe_ingress_outcome_p3;
   maint_outcome_t                                            pipe_maint_outcome_p3;
   logic                                                      pipe_ingress_hold;
+  starve_hold_t                                              ingress_pipe_starve;
   logic                                                      pipe_stall;
   logic                                                      data_pipe_stall_req;
   logic                                                      ingress_pipe_stall_req;
@@ -247,6 +248,7 @@ module sfl_slice
       .ingress_pipe_op_p0      (ingress_pipe_op_p0),
       .pipe_ingress_outcome_p3 (pipe_ingress_outcome_p3),
       .wake                    (wake),
+      .ingress_pipe_starve     (ingress_pipe_starve),
       .data_ingress_wdb_read_p4(data_ingress_wdb_read_p4),
       .data_ingress_wdb_free_p5(data_ingress_wdb_free_p5),
       .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
@@ -271,6 +273,7 @@ module sfl_slice
       .pipe_ingress_outcome_p3 (pipe_ingress_outcome_p3),
       .pipe_maint_outcome_p3   (pipe_maint_outcome_p3),
       .pipe_ingress_hold       (pipe_ingress_hold),
+      .ingress_pipe_starve     (ingress_pipe_starve),
       .data_pipe_stall_req     (data_pipe_stall_req),
       .ingress_pipe_stall_req  (ingress_pipe_stall_req),
       .pipe_stall              (pipe_stall),

@@ -16,8 +16,7 @@ module sfl_tag_pipe_cov
     input way_mask_t         ue_p2,
     input way_mask_t         ce_p2,
     input victim_req_t       pipe_victim_req_p2,
-    input logic              starve_mshr_p3,
-    input logic              starve_wb_p3,
+    input starve_hold_t      starve,
     input logic              pipe_regs_commit_ack,
     input req_outcome_t      pipe_ingress_outcome_p3,
     input maint_outcome_t    pipe_maint_outcome_p3,
@@ -89,11 +88,16 @@ module sfl_tag_pipe_cov
                   pipe_ingress_outcome_p3.valid && pipe_ingress_outcome_p3.outcome.retry
                   && pipe_ingress_outcome_p3.outcome.wait_kind == WAIT_TRACKER);
 
+  // the held entry takes the entry kept for it
   cov_pipe_starve_mshr :
-  cover property (@(posedge clk) disable iff (!rst_n) starve_mshr_p3);
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  commit_fire_p3 && pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate
+                  && !op_p3.is_maint && starve.mshr.valid && op_p3.entry == starve.mshr.entry);
 
   cov_pipe_starve_wb :
-  cover property (@(posedge clk) disable iff (!rst_n) starve_wb_p3);
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  commit_fire_p3 && pipe_wbb_alloc_p3.valid && !op_p3.is_maint
+                  && starve.wb.valid && op_p3.entry == starve.wb.entry);
 
   cov_pipe_maint_retry :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -120,8 +124,7 @@ bind sfl_tag_pipe sfl_tag_pipe_cov u_sfl_tag_pipe_cov (
     .ue_p2(stage_p2_q.ue),
     .ce_p2(stage_p2_q.ce),
     .pipe_victim_req_p2(pipe_victim_req_p2),
-    .starve_mshr_p3(starve_mshr_p3),
-    .starve_wb_p3(starve_wb_p3),
+    .starve(ingress_pipe_starve),
     .pipe_regs_commit_ack(pipe_regs_commit_ack),
     .pipe_ingress_outcome_p3(pipe_ingress_outcome_p3),
     .pipe_maint_outcome_p3(pipe_maint_outcome_p3),

@@ -47,6 +47,7 @@ module sfl_ingress_fv
   logic                      ingress_pipe_stall_req;
   err_event_t                ingress_err_event;
   err_event_t                ingress_req_err_event;
+  starve_hold_t              ingress_pipe_starve;
   slot_t        [Stages-1:1] pipe_q;
   env_t                      env_q;
 
@@ -80,6 +81,7 @@ module sfl_ingress_fv
       .ingress_pipe_op_p0      (ingress_pipe_op_p0),
       .pipe_ingress_outcome_p3 (pipe_ingress_outcome_p3),
       .wake                    (wake),
+      .ingress_pipe_starve     (ingress_pipe_starve),
       .data_ingress_wdb_read_p4('0),
       .data_ingress_wdb_free_p5('0),
       .mshr_ingress_wdb_read   ('0),

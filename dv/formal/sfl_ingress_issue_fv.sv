@@ -97,7 +97,6 @@ module sfl_ingress_issue_fv
   end
 
   always_comb if (rst_n) assert (u_dut.u_ready_age.state_q.valid == table_q.live);
-  always_comb if (rst_n) assert (u_dut.u_table_age.state_q.valid == table_q.live);
   always_comb if (rst_n) assert ((table_q.live & ~in_use) == '0);
   always_comb
     if (rst_n)
@@ -136,7 +135,6 @@ module sfl_ingress_issue_fv
       .ingress_table_accept      (accept),
       .table_ingress_accept_index(accept_index),
       .table_issue_ready         (table_issue_ready),
-      .table_issue_valid         (table_q.live),
       .table_issue_free          (table_issue_free),
       .issue_table_pick          (issue_table_pick),
       .lock_issue_maint_wins     (lock_issue_maint_wins),

@@ -182,7 +182,7 @@ bind sfl_ingress_issue sfl_ingress_issue_progress_chk u_sfl_ingress_issue_progre
     .pipe_ingress_hold         (pipe_ingress_hold),
     .ingress_table_accept      (ingress_table_accept),
     .table_ingress_accept_index(table_ingress_accept_index),
-    .table_issue_valid         (table_issue_valid),
+    .table_issue_valid         (ready_live),
     .table_issue_ready         (table_issue_ready),
     .table_issue_free          (table_issue_free),
     .issue_table_pick_raw      (issue_table_pick),

@@ -32,6 +32,7 @@ module sfl_req_table_fv
   logic       [ReqEntries-1:0] store_table_line_hit;
   mesh_req_t                   store_issue_req_p0;
   logic                        table_credit_free;
+  starve_hold_t                table_pipe_starve;
   logic       [ReqEntries-1:0] picked_q;  // picked, no outcome yet
   logic       [ReqEntries-1:0] flight_q;  // picked, outcome not yet applied
   logic       [ReqEntries-1:0] outcome_onehot;
@@ -66,7 +67,8 @@ module sfl_req_table_fv
       .table_lock_set            (table_lock_set),
       .pipe_ingress_outcome_p3   (pipe_ingress_outcome_p3),
       .wake                      (wake),
-      .table_credit_free         (table_credit_free)
+      .table_credit_free         (table_credit_free),
+      .table_pipe_starve         (table_pipe_starve)
   );
 
   sfl_req_store u_store (

@@ -4,7 +4,8 @@
 module sfl_req_table_wait_chk
   import sfl_pkg::*;
 #(
-    parameter int unsigned TableEntryBits = 13  // the table's entry width, checked below
+    parameter int unsigned TableEntryBits = 13,  // the table's entry width, checked below
+    parameter int unsigned TableSlotBits  = 8    // the width of a slot of its age order
 ) (
     input logic                                              clk,
     input logic                                              rst_n,
@@ -26,7 +27,9 @@ module sfl_req_table_wait_chk
     input wake_t                                             wake,
     input logic         [ReqEntries-1:0][TableEntryBits-1:0] table_entries,
     input logic         [ReqEntries-1:0][    ReqEntries-1:0] table_line_dep,
-    input logic         [ReqEntries-1:0][    ReqEntries-1:0] table_same_set
+    input logic         [ReqEntries-1:0][    ReqEntries-1:0] table_same_set,
+    input logic         [ReqEntries-1:0][ TableSlotBits-1:0] table_age,
+    input starve_hold_t                                      table_pipe_starve
 );
 
   localparam int unsigned N = ReqEntries;
@@ -50,6 +53,18 @@ module sfl_req_table_wait_chk
 
   if ($bits(table_entry_t) != TableEntryBits) begin : g_layout_check
     $error("sfl_req_table_wait_chk: table entry layout differs from the checker's");
+  end
+
+  // Same layout as a slot of the table's age order
+  typedef struct packed {
+    logic       valid;
+    req_index_t entry;
+    logic       lack_mshr;
+    logic       lack_wb;
+  } table_slot_t;
+
+  if ($bits(table_slot_t) != TableSlotBits) begin : g_slot_check
+    $error("sfl_req_table_wait_chk: age slot layout differs from the checker's");
   end
 
   typedef struct packed {
@@ -77,6 +92,10 @@ module sfl_req_table_wait_chk
   logic [N-1:0] pair_onehot;
   logic [N-1:0] set_busy;
   logic [N-1:0] expect_ready;
+  logic [N-1:0] lack_mshr_q;  // retried for lack of an MSHR, not yet done
+  logic [N-1:0] lack_wb_q;
+  logic [N-1:0] lack_mshr_d;
+  logic [N-1:0] lack_wb_d;
 
   function automatic logic event_seen(wait_kind_e kind, logic [5:0] index, wake_t events);
     unique case (kind)
@@ -96,6 +115,17 @@ module sfl_req_table_wait_chk
   assign pair_onehot = ingress_table_pair ? (N'(1) << ingress_table_pair_entry) : '0;
 
   // SHADOW WAITS
+  always_comb begin
+    lack_mshr_d = lack_mshr_q & ~done_onehot & ~accept_onehot;
+    lack_wb_d = lack_wb_q & ~done_onehot & ~accept_onehot;
+    if (outcome.outcome.retry && outcome.outcome.wait_kind == WAIT_ANY_MSHR) begin
+      lack_mshr_d |= outcome_onehot;
+    end
+    if (outcome.outcome.retry && outcome.outcome.wait_kind == WAIT_ANY_WB) begin
+      lack_wb_d |= outcome_onehot;
+    end
+  end
+
   always_comb begin
     for (int i = 0; i < N; i++) begin
       wait_d[i] = wait_q[i];
@@ -129,11 +159,15 @@ module sfl_req_table_wait_chk
     if (!rst_n) begin
       wait_q  <= '0;
       older_q <= '0;
+      lack_mshr_q <= '0;
+      lack_wb_q <= '0;
       view_q  <= '0;
       late_q  <= '0;
     end else begin
       wait_q <= wait_d;
       older_q <= older_d;
+      lack_mshr_q <= lack_mshr_d;
+      lack_wb_q <= lack_wb_d;
       view_q.init_done <= maint_ingress_init_done;
       view_q.in_flight <= table_lock_in_flight | issue_table_pick;
       late_q.result <= pipe_ingress_outcome_p3;
@@ -211,6 +245,82 @@ module sfl_req_table_wait_chk
   always_comb if (rst_n) assert (entry_set_ok[watch_q]);
   always_comb if (rst_n) assert (flight_ok);
 `else
+  // STARVATION HOLDS
+  // Each class is held for the live entry that retried for lack of it and came first, by a count
+  // of acceptances kept here.
+  longint         accept_count;
+  longint         accepted_at  [N];
+  starve_hold_t   expect_starve;
+  table_slot_t    slot         [N];
+  logic   [N-1:0] table_lack_mshr;
+  logic   [N-1:0] table_lack_wb;
+  logic   [N-1:0] in_slots;
+  logic           slots_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_count <= 0;
+    end else if (ingress_table_accept) begin
+      accept_count <= accept_count + 1;
+      accepted_at[table_ingress_accept_index] <= accept_count;
+    end
+  end
+
+  always_comb begin
+    longint first_mshr;
+    longint first_wb;
+    expect_starve = '0;
+    first_mshr = 0;
+    first_wb = 0;
+    for (int i = 0; i < N; i++) begin
+      if (lack_mshr_q[i] && (!expect_starve.mshr.valid || accepted_at[i] < first_mshr)) begin
+        expect_starve.mshr = '{valid: 1'b1, entry: req_index_t'(i)};
+        first_mshr = accepted_at[i];
+      end
+      if (lack_wb_q[i] && (!expect_starve.wb.valid || accepted_at[i] < first_wb)) begin
+        expect_starve.wb = '{valid: 1'b1, entry: req_index_t'(i)};
+        first_wb = accepted_at[i];
+      end
+    end
+  end
+
+  // The slots hold every live entry once, in acceptance order and ahead of the free slots, and a
+  // free slot carries no mark.
+  always_comb begin
+    table_lack_mshr = '0;
+    table_lack_wb = '0;
+    in_slots = '0;
+    slots_ok = 1'b1;
+    for (int k = 0; k < N; k++) begin
+      slot[k] = table_slot_t'(table_age[k]);
+      if (slot[k].valid) begin
+        if (in_slots[slot[k].entry] || !table_issue_valid[slot[k].entry]) slots_ok = 1'b0;
+        if (k > 0 && !slot[k-1].valid) slots_ok = 1'b0;
+        if (k > 0 && accepted_at[slot[k-1].entry] > accepted_at[slot[k].entry]) slots_ok = 1'b0;
+        in_slots[slot[k].entry] = 1'b1;
+        if (slot[k].lack_mshr) table_lack_mshr[slot[k].entry] = 1'b1;
+        if (slot[k].lack_wb) table_lack_wb[slot[k].entry] = 1'b1;
+      end else if (slot[k].lack_mshr || slot[k].lack_wb) begin
+        slots_ok = 1'b0;
+      end
+    end
+    if (in_slots != table_issue_valid) slots_ok = 1'b0;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) slots_ok)
+  else $error("sfl_req_table: age order differs from the live entries in acceptance order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_lack_mshr == lack_mshr_q && table_lack_wb == lack_wb_q)
+  else $error("sfl_req_table: entries short of a class differ from the shadow");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lack_mshr_q & ~table_issue_valid) == '0 && (lack_wb_q & ~table_issue_valid) == '0)
+  else $error("sfl_req_table: entry short of a class that is not live");
+
+  assert property (@(posedge clk) disable iff (!rst_n) table_pipe_starve == expect_starve)
+  else $error("sfl_req_table: starvation hold not on the first entry short of its class");
+
   assert property (@(posedge clk) disable iff (!rst_n) (table_issue_ready & ~expect_ready) == '0)
   else $error("sfl_req_table: entry ready while asleep, in flight or held by an order rule");
 
@@ -234,7 +344,8 @@ endmodule
 // verilator lint_on UNUSEDSIGNAL
 
 bind sfl_req_table sfl_req_table_wait_chk #(
-    .TableEntryBits($bits(entry_t))
+    .TableEntryBits($bits(entry_t)),
+    .TableSlotBits ($bits(age_slot_t))
 ) u_sfl_req_table_wait_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),
@@ -256,5 +367,7 @@ bind sfl_req_table sfl_req_table_wait_chk #(
     .wake                      (wake),
     .table_entries             (entry_q),
     .table_line_dep            (order_q.line_dep),
-    .table_same_set            (order_q.same_set)
+    .table_same_set            (order_q.same_set),
+    .table_age                 (age_q),
+    .table_pipe_starve         (table_pipe_starve)
 );

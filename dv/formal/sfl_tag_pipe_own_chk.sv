@@ -11,10 +11,9 @@ module sfl_tag_pipe_own_chk
     input stage_p2_t                  stage_p2,
     input stage_p3_t                  stage_p3,
     input logic                       commit_fire_p3,
-    input logic                       done_p3,
     input tag_op_write_t              tag_write_p3,
     input way_mask_t                  way_valid_p3,
-    input starve_state_t              starve_state,
+    input starve_hold_t               starve_state,
     input logic                       maint_busy,
     input req_outcome_t               pipe_ingress_outcome_p3,
     input mshr_cmd_t                  pipe_mshr_cmd_p3,
@@ -54,8 +53,6 @@ module sfl_tag_pipe_own_chk
   logic                       wb_holder_p3;
   logic                       retry_any_mshr_p3;
   logic                       retry_any_wb_p3;
-  logic                       hold_mshr_set_p3;
-  logic                       hold_wb_set_p3;
   logic       [     WbBits:0] wb_keep;
   logic       [TrackerBits:0] tracker_keep;
 
@@ -69,9 +66,6 @@ module sfl_tag_pipe_own_chk
   assign retry_any_wb_p3 = pipe_ingress_outcome_p3.valid &&
       pipe_ingress_outcome_p3.outcome.retry &&
       pipe_ingress_outcome_p3.outcome.wait_kind == WAIT_ANY_WB;
-  assign hold_mshr_set_p3 = retry_any_mshr_p3 && stage_p3.base.base.op.oldest &&
-      !starve_state.mshr.valid;
-  assign hold_wb_set_p3 = retry_any_wb_p3 && stage_p3.base.base.op.oldest && !starve_state.wb.valid;
   assign wb_keep = maint_busy ? (WbBits + 1)'(MaintWbKeep) : '0;
   assign tracker_keep = maint_busy ? (TrackerBits + 1)'(MaintTrackerKeep) : '0;
 
@@ -79,15 +73,6 @@ module sfl_tag_pipe_own_chk
   // One line, fixed at the start and otherwise free, stands for every line. The vectors mark the
   // MSHRs and tracker entries that hold it, from the allocation by P3 to the cycle after the freed
   // pulse of the entry.
-  typedef struct packed {
-    logic          valid;
-    logic          hold_mshr_set;
-    logic          hold_wb_set;
-    req_index_t    entry;
-    logic          keep_mshr;
-    logic          keep_wb;
-    starve_state_t starve;
-  } past_t;
 
   // set and tag as P0 derived them from the op
   function automatic logic stage_consistent(stage_p1_t stage);
@@ -122,7 +107,6 @@ module sfl_tag_pipe_own_chk
   line_addr_t                      watch_q;
   logic       [         Mshrs-1:0] mshr_held_q;
   logic       [TrackerEntries-1:0] tracker_held_q;
-  past_t                           past_q;
   logic                            p1_watch;
   logic                            p2_watch;
   logic                            p3_watch;
@@ -134,7 +118,6 @@ module sfl_tag_pipe_own_chk
     if (!rst_n) begin
       mshr_held_q    <= '0;
       tracker_held_q <= '0;
-      past_q         <= '0;
     end else begin
       for (int i = 0; i < Mshrs; i++) begin
         if (fetch_p3 && pipe_mshr_cmd_p3.index == MshrBits'(i)) begin
@@ -150,14 +133,6 @@ module sfl_tag_pipe_own_chk
           tracker_held_q[j] <= 1'b0;
         end
       end
-      past_q.valid <= 1'b1;
-      past_q.hold_mshr_set <= hold_mshr_set_p3;
-      past_q.hold_wb_set <= hold_wb_set_p3;
-      past_q.entry <= entry_p3;
-      past_q.keep_mshr <= starve_state.mshr.valid &&
-          !(done_p3 && entry_p3 == starve_state.mshr.entry);
-      past_q.keep_wb <= starve_state.wb.valid && !(done_p3 && entry_p3 == starve_state.wb.entry);
-      past_q.starve <= starve_state;
     end
   end
 
@@ -254,19 +229,6 @@ module sfl_tag_pipe_own_chk
     if (rst_n)
       assert (!(retry_any_wb_p3 && starve_state.wb.valid && wb_holder_p3) ||
               wbb_pipe_free.wb_free <= wb_keep || wbb_pipe_free.tracker_free <= tracker_keep);
-  always_comb
-    if (rst_n && past_q.valid)
-      assert (!past_q.hold_mshr_set ||
-              (starve_state.mshr.valid && starve_state.mshr.entry == past_q.entry));
-  always_comb
-    if (rst_n && past_q.valid)
-      assert (!past_q.hold_wb_set ||
-              (starve_state.wb.valid && starve_state.wb.entry == past_q.entry));
-  always_comb
-    if (rst_n && past_q.valid)
-      assert (!past_q.keep_mshr || starve_state.mshr == past_q.starve.mshr);
-  always_comb
-    if (rst_n && past_q.valid) assert (!past_q.keep_wb || starve_state.wb == past_q.starve.wb);
 `else
   // Every line at once: the MSHRs and tracker entries by index, from allocation to the cycle
   // after the freed pulse.
@@ -353,32 +315,6 @@ module sfl_tag_pipe_own_chk
       retry_any_wb_p3 && starve_state.wb.valid && wb_holder_p3 |->
       wbb_pipe_free.wb_free <= wb_keep || wbb_pipe_free.tracker_free <= tracker_keep)
   else $error("sfl_tag_pipe: held entry retried with a write-back entry free");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold_mshr_set_p3 |=> starve_state.mshr.valid && starve_state.mshr.entry == $past(
-      entry_p3
-  ))
-  else $error("sfl_tag_pipe: oldest entry short of an MSHR not held");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      hold_wb_set_p3 |=> starve_state.wb.valid && starve_state.wb.entry == $past(
-      entry_p3
-  ))
-  else $error("sfl_tag_pipe: oldest entry short of a write-back entry not held");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      starve_state.mshr.valid && !(done_p3 && entry_p3 == starve_state.mshr.entry) |=>
-      $stable(
-      starve_state.mshr
-  ))
-  else $error("sfl_tag_pipe: MSHR hold lost before its entry committed");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      starve_state.wb.valid && !(done_p3 && entry_p3 == starve_state.wb.entry) |=>
-      $stable(
-      starve_state.wb
-  ))
-  else $error("sfl_tag_pipe: write-back hold lost before its entry committed");
 `endif
 
 endmodule
@@ -391,10 +327,9 @@ bind sfl_tag_pipe sfl_tag_pipe_own_chk u_sfl_tag_pipe_own_chk (
     .stage_p2               (stage_p2_q),
     .stage_p3               (stage_p3_q),
     .commit_fire_p3         (commit_fire_p3),
-    .done_p3                (done_p3),
     .tag_write_p3           (tag_write_p3),
     .way_valid_p3           (way_valid_p3),
-    .starve_state           (starve_q),
+    .starve_state           (ingress_pipe_starve),
     .maint_busy             (maint_status.busy),
     .pipe_ingress_outcome_p3(pipe_ingress_outcome_p3),
     .pipe_mshr_cmd_p3       (pipe_mshr_cmd_p3),

@@ -31,6 +31,7 @@ module sfl_ingress
     output pipe_op_t                         ingress_pipe_op_p0,
     input  req_outcome_t                     pipe_ingress_outcome_p3,
     input  wake_t                            wake,
+    output starve_hold_t                     ingress_pipe_starve,
     // WRITE-DATA BUFFER PORTS
     input  wdb_ref_t                         data_ingress_wdb_read_p4,
     input  wdb_ref_t                         data_ingress_wdb_free_p5,
@@ -140,7 +141,8 @@ module sfl_ingress
       .table_lock_set            (table_set),
       .pipe_ingress_outcome_p3   (pipe_ingress_outcome_p3),
       .wake                      (wake),
-      .table_credit_free         (table_credit_free)
+      .table_credit_free         (table_credit_free),
+      .table_pipe_starve         (ingress_pipe_starve)
   );
 
   // REQUEST STORE
@@ -190,7 +192,6 @@ module sfl_ingress
       .ingress_table_accept      (req_accept),
       .table_ingress_accept_index(table_accept_index),
       .table_issue_ready         (table_ready),
-      .table_issue_valid         (table_valid),
       .table_issue_free          (table_free),
       .issue_table_pick          (issue_pick),
       .lock_issue_maint_wins     (lock_maint_wins),

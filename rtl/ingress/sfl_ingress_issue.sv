@@ -10,7 +10,6 @@ module sfl_ingress_issue
     input  logic                        ingress_table_accept,
     input  req_index_t                  table_ingress_accept_index,
     input  logic       [ReqEntries-1:0] table_issue_ready,
-    input  logic       [ReqEntries-1:0] table_issue_valid,
     input  logic       [ReqEntries-1:0] table_issue_free,
     output logic       [ReqEntries-1:0] issue_table_pick,            // before the stall and hold
     // MAINTENANCE
@@ -28,7 +27,6 @@ module sfl_ingress_issue
     logic       valid;
     logic       is_maint;
     req_index_t entry;
-    logic       oldest;
     maint_op_t  maint;     // loaded on every advance, used when is_maint
   } grant_t;
 
@@ -38,17 +36,13 @@ module sfl_ingress_issue
   logic               pick_enable;
   logic               pick_valid;
   logic       [N-1:0] ready_oldest;
-  logic       [N-1:0] table_oldest;
   logic       [N-1:0] pick_onehot;
   // verilator lint_off UNUSEDSIGNAL
   logic       [N-1:0] ready_live;  // for the checker
-  logic       [N-1:0] table_live;
   // verilator lint_on UNUSEDSIGNAL
   req_index_t         pick_index;
 
   // AGE ORDER
-  // Two copies of the age order: one picks among ready entries, the other flags the oldest entry
-  // in the table for the starvation rule of the pipe.
   sfl_age_matrix #(
       .N(N)
   ) u_ready_age (
@@ -60,19 +54,6 @@ module sfl_ingress_issue
       .request    (table_issue_ready),
       .oldest     (ready_oldest),
       .valid      (ready_live)
-  );
-
-  sfl_age_matrix #(
-      .N(N)
-  ) u_table_age (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc      (ingress_table_accept),
-      .alloc_index(table_ingress_accept_index),
-      .free       (table_issue_free),
-      .request    (table_issue_valid),
-      .oldest     (table_oldest),
-      .valid      (table_live)
   );
 
   // PICK
@@ -97,9 +78,8 @@ module sfl_ingress_issue
       grant_d.valid = 1'b1;
       grant_d.is_maint = 1'b1;
     end else if (pick_valid) begin
-      grant_d.valid  = 1'b1;
-      grant_d.entry  = pick_index;
-      grant_d.oldest = (pick_onehot & table_oldest) != '0;
+      grant_d.valid = 1'b1;
+      grant_d.entry = pick_index;
     end
   end
 
@@ -121,8 +101,7 @@ module sfl_ingress_issue
     if (grant_q.is_maint) begin
       ingress_pipe_op_p0.maint = grant_q.maint;
     end else begin
-      ingress_pipe_op_p0.entry  = grant_q.entry;
-      ingress_pipe_op_p0.oldest = grant_q.oldest;
+      ingress_pipe_op_p0.entry = grant_q.entry;
     end
   end
 

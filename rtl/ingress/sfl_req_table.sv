@@ -1,4 +1,4 @@
-// Request table: entry state, same-line and same-set order, retry waits and the ready vector.
+// Request table: entry state, line and set order, retry waits, readiness and starvation holds.
 module sfl_req_table
   import sfl_pkg::*;
 (
@@ -32,7 +32,9 @@ module sfl_req_table
     // OUTCOME AND WAKE-UP
     input req_outcome_t pipe_ingress_outcome_p3,
     input wake_t wake,
-    output logic table_credit_free
+    output logic table_credit_free,
+    // STARVATION HOLDS
+    output starve_hold_t table_pipe_starve
 );
 
   localparam int unsigned N = ReqEntries;
@@ -55,6 +57,13 @@ module sfl_req_table
     req_outcome_t result;
     logic         seen;    // wait event came in the P3 cycle
   } outcome_reg_t;
+
+  typedef struct packed {
+    logic       valid;
+    req_index_t entry;
+    logic       lack_mshr;  // retried for lack of an MSHR
+    logic       lack_wb;    // retried for lack of a write-back and tracker entry
+  } age_slot_t;
 
   outcome_reg_t         outcome_q;
   outcome_reg_t         outcome_d;
@@ -260,7 +269,98 @@ module sfl_req_table
     assign table_lock_set[i] = set_q[i];
   end
 
+  // AGE ORDER
+  age_slot_t    [N-1:0] age_q;
+  age_slot_t    [N-1:0] age_d;
+  logic                 age_en;
+  logic         [N-1:0] slot_match;
+  logic         [N-1:0] slot_leave;
+  logic         [N-1:0] slot_shift;
+  logic         [  N:0] slot_free;
+  logic         [N-1:0] slot_append;
+  logic         [N-1:0] first_mshr;
+  logic         [N-1:0] first_wb;
+  starve_hold_t         starve_q;
+  starve_hold_t         starve_d;
+
+  // The live entries sit in acceptance order, oldest in slot 0. A leaving entry's slot is closed
+  // up by moving every younger slot down one, and a new entry takes the first free slot.
+  always_comb begin
+    logic shift;
+    shift = 1'b0;
+    for (int k = 0; k < N; k++) begin
+      slot_match[k] = age_q[k].valid && age_q[k].entry == outcome_q.result.entry;
+      slot_leave[k] = slot_match[k] && done_onehot != '0;
+      shift = shift || slot_leave[k];
+      slot_shift[k] = shift;
+    end
+  end
+
+  always_comb begin
+    slot_free[0] = !age_q[0].valid;
+    for (int k = 1; k < N; k++) slot_free[k] = age_q[k-1].valid && !age_q[k].valid;
+    slot_free[N] = age_q[N-1].valid;
+    slot_append  = '0;
+    if (ingress_table_accept) slot_append = slot_shift[N-1] ? slot_free[N:1] : slot_free[N-1:0];
+  end
+
+  // STARVATION HOLDS
+  // A slot is marked for a class when its entry retries for lack of that class, and the mark
+  // leaves with the entry. Each class is held for its first marked slot, so the hold passes on
+  // as soon as the holder commits, also to an entry that sleeps.
+  always_comb begin
+    for (int k = 0; k < N; k++) begin
+      if (slot_shift[k]) age_d[k] = (k == N - 1) ? '0 : age_q[k+1];
+      else age_d[k] = age_q[k];
+      if (slot_match[k] && retry_onehot != '0) begin
+        if (outcome_q.result.outcome.wait_kind == WAIT_ANY_MSHR) age_d[k].lack_mshr = 1'b1;
+        if (outcome_q.result.outcome.wait_kind == WAIT_ANY_WB) age_d[k].lack_wb = 1'b1;
+      end
+      if (slot_append[k]) begin
+        age_d[k] = '0;
+        age_d[k].valid = 1'b1;
+        age_d[k].entry = table_ingress_accept_index;
+      end
+    end
+  end
+
+  assign age_en = ingress_table_accept || outcome_q.result.valid;
+
+  always_comb begin
+    logic seen_mshr;
+    logic seen_wb;
+    seen_mshr = 1'b0;
+    seen_wb   = 1'b0;
+    for (int k = 0; k < N; k++) begin
+      first_mshr[k] = age_d[k].lack_mshr && !seen_mshr;
+      first_wb[k] = age_d[k].lack_wb && !seen_wb;
+      seen_mshr = seen_mshr || age_d[k].lack_mshr;
+      seen_wb = seen_wb || age_d[k].lack_wb;
+    end
+  end
+
+  always_comb begin
+    starve_d = '0;
+    starve_d.mshr.valid = first_mshr != '0;
+    starve_d.wb.valid = first_wb != '0;
+    for (int k = 0; k < N; k++) begin
+      if (first_mshr[k]) starve_d.mshr.entry |= age_d[k].entry;
+      if (first_wb[k]) starve_d.wb.entry |= age_d[k].entry;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q    <= '0;
+      starve_q <= '0;
+    end else if (age_en) begin
+      age_q    <= age_d;
+      starve_q <= starve_d;
+    end
+  end
+
   // OUTPUTS
+  assign table_pipe_starve = starve_q;
   assign table_issue_valid = valid_q;
   assign table_issue_free = done_onehot;
   assign table_lock_in_flight = in_flight_view;

@@ -17,7 +17,7 @@ module sfl_tag_commit
     input logic [MshrBits:0] mshr_pipe_free_count,
     input logic maint_busy_p3,
     input logic slot_available_p3,  // a hit-response slot can be reserved now
-    input starve_state_t starve_state,
+    input starve_hold_t starve_state,
     output req_outcome_t pipe_ingress_outcome_p3,
     output maint_outcome_t pipe_maint_outcome_p3,
     output mshr_cmd_t pipe_mshr_cmd_p3,
@@ -31,9 +31,6 @@ module sfl_tag_commit
     output tag_repair_t commit_repair_p3,
     output repl_op_t commit_repl_op_p3,
     output way_mask_t commit_way_valid_p3,
-    output logic commit_starve_mshr_p3,  // oldest entry short of an MSHR
-    output logic commit_starve_wb_p3,  // oldest entry short of write-back entries
-    output logic commit_done_p3,  // a mesh request leaves the table
     output logic commit_init_p3  // whole set written invalid
 );
 
@@ -153,8 +150,6 @@ module sfl_tag_commit
   logic              miss;
   logic              opcode_error;
   logic              found;
-  logic              starve_mshr;
-  logic              starve_wb;
   logic              need_mshr;
   logic              need_wb;
 
@@ -194,8 +189,6 @@ module sfl_tag_commit
     occ_dec_part = maint ? maint_word.partition : victim_part;
     opcode_error = 1'b0;
     found = 1'b0;
-    starve_mshr = 1'b0;
-    starve_wb = 1'b0;
     need_mshr = 1'b0;
     need_wb = 1'b0;
 
@@ -263,11 +256,9 @@ module sfl_tag_commit
         if (need_mshr && !mshr_ok) begin
           retry = 1'b1;
           wait_kind = WAIT_ANY_MSHR;
-          starve_mshr = op.oldest;
         end else if (need_wb && !wb_ok) begin
           retry = 1'b1;
           wait_kind = WAIT_ANY_WB;
-          starve_wb = op.oldest;
         end else begin
           done = 1'b1;
           mshr_alloc = need_mshr;
@@ -424,9 +415,6 @@ module sfl_tag_commit
   end
 
   assign pipe_rsp_slot_release_p3 = commit_fire_p3 && mesh && s1.slot_ok && (retry || !respond);
-  assign commit_done_p3 = commit_fire_p3 && mesh && done;
-  assign commit_starve_mshr_p3 = commit_fire_p3 && starve_mshr;
-  assign commit_starve_wb_p3 = commit_fire_p3 && starve_wb;
   assign commit_init_p3 = commit_fire_p3 && maint && op.maint.kind == MOP_INIT;
 
   // MSHR COMMAND

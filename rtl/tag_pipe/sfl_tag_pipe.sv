@@ -20,6 +20,7 @@ module sfl_tag_pipe
     output req_outcome_t   pipe_ingress_outcome_p3,
     output maint_outcome_t pipe_maint_outcome_p3,
     output logic           pipe_ingress_hold,
+    input  starve_hold_t   ingress_pipe_starve,
 
     // STALL
     input  logic data_pipe_stall_req,
@@ -357,15 +358,10 @@ module sfl_tag_pipe
 
   // P3 COMMIT
   logic          commit_fire_p3;
-  starve_state_t starve_q;
-  starve_state_t starve_d;
   tag_op_write_t tag_write_p3;
   tag_repair_t   repair_p3;
   repl_op_t      repl_op_p3;
   way_mask_t     way_valid_p3;
-  logic          starve_mshr_p3;
-  logic          starve_wb_p3;
-  logic          done_p3;
   logic          init_p3;
 
   assign commit_fire_p3 = stage_p3_q.base.base.op.valid && pipe_advance;
@@ -382,7 +378,7 @@ module sfl_tag_pipe
       .wbb_pipe_free           (wbb_pipe_free),
       .maint_busy_p3           (maint_status.busy),
       .slot_available_p3       (rsp_pipe_slot_available),
-      .starve_state            (starve_q),
+      .starve_state            (ingress_pipe_starve),
       .pipe_ingress_outcome_p3 (pipe_ingress_outcome_p3),
       .pipe_maint_outcome_p3   (pipe_maint_outcome_p3),
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),
@@ -396,9 +392,6 @@ module sfl_tag_pipe
       .commit_repair_p3        (repair_p3),
       .commit_repl_op_p3       (repl_op_p3),
       .commit_way_valid_p3     (way_valid_p3),
-      .commit_starve_mshr_p3   (starve_mshr_p3),
-      .commit_starve_wb_p3     (starve_wb_p3),
-      .commit_done_p3          (done_p3),
       .commit_init_p3          (init_p3)
   );
 
@@ -421,36 +414,6 @@ module sfl_tag_pipe
   );
 
   assign repl_ram_wr_en_p3 = repl_op_p3.valid;
-
-  // STARVATION RESERVATION
-  req_index_t entry_p3;
-  logic       starve_mshr_set;
-  logic       starve_mshr_clear;
-  logic       starve_wb_set;
-  logic       starve_wb_clear;
-
-  assign entry_p3 = stage_p3_q.base.base.op.entry;
-
-  assign starve_mshr_set = starve_mshr_p3 && !starve_q.mshr.valid;
-  assign starve_mshr_clear = done_p3 && starve_q.mshr.valid && starve_q.mshr.entry == entry_p3;
-  assign starve_wb_set = starve_wb_p3 && !starve_q.wb.valid;
-  assign starve_wb_clear = done_p3 && starve_q.wb.valid && starve_q.wb.entry == entry_p3;
-
-  always_comb begin
-    starve_d.mshr.valid = starve_mshr_set;
-    starve_d.mshr.entry = entry_p3;
-    starve_d.wb.valid   = starve_wb_set;
-    starve_d.wb.entry   = entry_p3;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      starve_q <= '0;
-    end else begin
-      if (starve_mshr_set || starve_mshr_clear) starve_q.mshr <= starve_d.mshr;
-      if (starve_wb_set || starve_wb_clear) starve_q.wb <= starve_d.wb;
-    end
-  end
 
   // COMMIT DRAIN
   logic pipe_busy_p1_p3;

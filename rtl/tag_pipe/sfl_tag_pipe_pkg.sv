@@ -95,17 +95,6 @@ package sfl_tag_pipe_pkg;
     logic tracker;
   } freed_seen_t;
 
-  // STARVATION RESERVATION
-  typedef struct packed {
-    logic       valid;
-    req_index_t entry;
-  } starve_resv_t;
-
-  typedef struct packed {
-    starve_resv_t mshr;
-    starve_resv_t wb;    // one write-back entry and one tracker entry
-  } starve_state_t;
-
   // P3 TAG AND REPLACEMENT WRITES
   typedef struct packed {
     way_mask_t way_onehot;  // zero when the op writes no tag

@@ -45,6 +45,7 @@ module tb_sfl_ingress;
   logic ingress_pipe_stall_req;
   err_event_t ingress_err_event;
   err_event_t ingress_req_err_event;
+  starve_hold_t ingress_pipe_starve;
   bit expect_req_err;
   int seen_err_req;
 
@@ -74,6 +75,7 @@ module tb_sfl_ingress;
       .ingress_pipe_op_p0      (ingress_pipe_op_p0),
       .pipe_ingress_outcome_p3 (pipe_ingress_outcome_p3),
       .wake                    (wake),
+      .ingress_pipe_starve     (ingress_pipe_starve),
       .data_ingress_wdb_read_p4(data_ingress_wdb_read_p4),
       .data_ingress_wdb_free_p5(data_ingress_wdb_free_p5),
       .mshr_ingress_wdb_read   (mshr_ingress_wdb_read),
@@ -101,6 +103,8 @@ module tb_sfl_ingress;
     wait_kind_e wait_kind;
     int         wait_index;
     logic       woken;
+    logic       lack_mshr;   // retried for lack of an MSHR
+    logic       lack_wb;     // retried for lack of a write-back and tracker entry
   } model_req_t;
 
   typedef struct {
@@ -163,9 +167,9 @@ module tb_sfl_ingress;
 
   logic inject_no_credit;
   longint slot_count;
-  logic prev_stall;
   int low_water;
-  int oldest_checks;
+  int hold_checks;
+  starve_hold_t hold_expect[2];  // from one and two cycles before
   logic maint_drop;
   logic traffic_on;
   logic hog_mode;
@@ -266,6 +270,8 @@ module tb_sfl_ingress;
     m.is_write = m.req.opcode inside {OP_WRITE_FULL, OP_WRITE_PARTIAL, OP_STASH};
     m.req.has_data = m.is_write;
     m.wait_kind = WAIT_NONE;
+    m.lack_mshr = 1'b0;
+    m.lack_wb = 1'b0;
 
     mesh_req_valid = 1'b1;
     mesh_req_opcode = m.req.opcode;
@@ -392,6 +398,8 @@ module tb_sfl_ingress;
       requests[seq].woken = 1'b0;
       requests[seq].wait_kind = kind;
       requests[seq].wait_index = index;
+      if (kind == WAIT_ANY_MSHR) requests[seq].lack_mshr = 1'b1;
+      if (kind == WAIT_ANY_WB) requests[seq].lack_wb = 1'b1;
       waiting_set[seq] = 1'b1;
       retries++;
     end
@@ -458,6 +466,43 @@ module tb_sfl_ingress;
     waiting_set.delete(seq);
   endtask
 
+  // STARVATION HOLDS
+  // Each class is held for the oldest live request that retried for lack of it. The table shows
+  // the outcome of P3 two cycles later, once applied from its outcome register.
+  function automatic starve_resv_t first_lacking(input logic wb);
+    starve_resv_t resv;
+    resv = '0;
+    while (low_water < next_seq && requests[low_water].done) low_water++;
+    for (int s = low_water; s < next_seq; s++) begin
+      if (!requests[s].done && (wb ? requests[s].lack_wb : requests[s].lack_mshr)) begin
+        resv.valid = 1'b1;
+        for (int i = 0; i < ReqEntries; i++) begin
+          if (entry_seq[i] == s) resv.entry = req_index_t'(i);
+        end
+        break;
+      end
+    end
+    return resv;
+  endfunction
+
+  task automatic check_holds();
+    checks++;
+    if (ingress_pipe_starve != hold_expect[1]) begin
+      fail($sformatf("holds %0b/%0d and %0b/%0d, expected %0b/%0d and %0b/%0d",
+                     ingress_pipe_starve.mshr.valid, ingress_pipe_starve.mshr.entry,
+                     ingress_pipe_starve.wb.valid, ingress_pipe_starve.wb.entry,
+                     hold_expect[1].mshr.valid, hold_expect[1].mshr.entry,
+                     hold_expect[1].wb.valid, hold_expect[1].wb.entry));
+    end
+    if (hold_expect[1].mshr.valid && hold_expect[1].wb.valid
+        && hold_expect[1].mshr.entry != hold_expect[1].wb.entry) begin
+      hold_checks++;
+    end
+    hold_expect[1] = hold_expect[0];
+    hold_expect[0].mshr = first_lacking(1'b0);
+    hold_expect[0].wb = first_lacking(1'b1);
+  endtask
+
   // ONE CYCLE
   task automatic step();
     int   p3_seq;
@@ -489,29 +534,6 @@ module tb_sfl_ingress;
     stage[0].seq = -1;
     stage[0].set = ingress_pipe_op_p0.is_maint ? maint_set(ingress_pipe_op_p0.maint) :
         line_set(ingress_pipe_op_p0.req.addr);
-
-    // oldest flag against the table contents of the pick cycle
-    if (!prev_stall && ingress_pipe_op_p0.valid && !ingress_pipe_op_p0.is_maint
-        && txn_to_seq.exists(
-            int'(ingress_pipe_op_p0.req.txn_id)
-        )) begin
-      int seq;
-      int first_live;
-      seq = txn_to_seq[int'(ingress_pipe_op_p0.req.txn_id)];
-      while (low_water < next_seq && requests[low_water].done
-          && requests[low_water].done_cycle < cycle - 8) begin
-        low_water++;
-      end
-      first_live = low_water;
-      while (first_live < seq && requests[first_live].done
-          && requests[first_live].done_cycle <= cycle - 3) begin
-        first_live++;
-      end
-      oldest_checks++;
-      if (ingress_pipe_op_p0.oldest != (first_live == seq)) begin
-        fail($sformatf("oldest flag %0b for request %0d", ingress_pipe_op_p0.oldest, seq));
-      end
-    end
 
     // set interlock from pick to P3
     for (int a = 0; a < 4; a++) begin
@@ -720,8 +742,8 @@ module tb_sfl_ingress;
       p3_last.valid = 1'b0;
     end
 
+    check_holds();
     if (maint_ingress_op_valid && !ingress_maint_op_taken) maint_age++;
-    prev_stall = pipe_stall;
     maint_drop = ingress_maint_op_taken;
     if (slice_req_credit) req_credits++;
     if (slice_wdata_credit) wdata_credits++;
@@ -752,10 +774,11 @@ module tb_sfl_ingress;
     traffic_on = 1'b0;
     inject_no_credit = 1'b0;
     maint_drop = 1'b0;
-    prev_stall = 1'b0;
     slot_count = 0;
     low_water = 0;
-    oldest_checks = 0;
+    hold_checks = 0;
+    hold_expect[0] = '0;
+    hold_expect[1] = '0;
     hog_mode = 1'b0;
     maint_on = 1'b0;
     hold_left = 0;
@@ -853,7 +876,7 @@ module tb_sfl_ingress;
     end
     if (flit_queue.size() != 0) fail("flits never sent");
     if (same_cycle_wakes == 0 || retries == 0 || fill_stalls == 0 || maint_share_slots == 0
-        || expected_err_id == 0 || expected_err_wdata < 2 || oldest_checks == 0
+        || expected_err_id == 0 || expected_err_wdata < 2 || hold_checks == 0
         || seen_err_req == 0) begin
       fail("a case was not exercised");
     end

@@ -67,6 +67,7 @@ module tb_sfl_tag_pipe
   sampler_access_t                        pipe_sampler_access_p3;
   err_event_t                             pipe_err_event;
   wake_t                                  wake_tb;
+  starve_hold_t                           starve_tb;
   logic              [         Mshrs-1:0] mshr_free_plan;
   logic              [TrackerEntries-1:0] tracker_free_plan;
 
@@ -89,6 +90,7 @@ module tb_sfl_tag_pipe
       .pipe_ingress_outcome_p3 (pipe_ingress_outcome_p3),
       .pipe_maint_outcome_p3   (pipe_maint_outcome_p3),
       .pipe_ingress_hold       (pipe_ingress_hold),
+      .ingress_pipe_starve     (starve_tb),
       .data_pipe_stall_req     (data_pipe_stall_req),
       .ingress_pipe_stall_req  (ingress_pipe_stall_req),
       .pipe_stall              (pipe_stall),
@@ -173,6 +175,10 @@ module tb_sfl_tag_pipe
 
   tb_resv_t model_resv_mshr;
   tb_resv_t model_resv_wb;
+
+  // The bench stands in for the request table, which names the held entries. It holds some of the
+  // entries that retry for lack of a class and releases the hold when the entry commits.
+  always_comb starve_tb = {model_resv_mshr, model_resv_wb};
 
   // raw word as read from the RAM, errors included
   function automatic tag_word_t raw_word(int s, int w);
@@ -654,12 +660,16 @@ module tb_sfl_tag_pipe
         if (need_mshr && !mshr_ok) begin
           retry = 1;
           wait_kind = WAIT_ANY_MSHR;
-          if (r.op.oldest && !model_resv_mshr.valid) model_resv_mshr = '{1'b1, r.op.entry};
+          if (!model_resv_mshr.valid && $urandom_range(0, 4) == 0) begin
+            model_resv_mshr = '{1'b1, r.op.entry};
+          end
           name = "retry_any_mshr";
         end else if (need_wb && !wb_ok) begin
           retry = 1;
           wait_kind = WAIT_ANY_WB;
-          if (r.op.oldest && !model_resv_wb.valid) model_resv_wb = '{1'b1, r.op.entry};
+          if (!model_resv_wb.valid && $urandom_range(0, 4) == 0) begin
+            model_resv_wb = '{1'b1, r.op.entry};
+          end
           name = "retry_any_wb";
         end else begin
           done = 1;
@@ -1074,7 +1084,6 @@ module tb_sfl_tag_pipe
       return op;
     end
     op.entry = req_index_t'($urandom_range(0, ReqEntries - 1));
-    op.oldest = $urandom_range(0, 4) == 0;
     roll = $urandom_range(0, 99);
     op.req.opcode = (roll < 50) ? OP_READ : (roll < 65) ? OP_WRITE_FULL :
                     (roll < 82) ? OP_WRITE_PARTIAL : (roll < 96) ? OP_STASH :
