@@ -334,8 +334,9 @@ From the first cycle after reset:
   cycle, while every predictor entry is written to ``PRED_RESET_VALUE``
   (1,024 rows, one per cycle) and the sampler is cleared beside it. It takes
   at most max(2^S, 1,024) + 256 cycles. At its end ``STATUS.INIT_DONE`` is
-  set, and from the next cycle the slice returns 32 request credits and 32
-  write-data credits as pulses, at most one per cycle on each output.
+  set, and from the next cycle, the first in which ``STATUS`` reads it as 1,
+  the slice returns 32 request credits and 32 write-data credits as pulses, at
+  most one per cycle on each output.
 
 A maintenance command written before ``INIT_DONE`` is refused, as a command
 written while another runs is refused. A commit written during the sweep is
