@@ -195,7 +195,8 @@ def cmd_top_list(slice_list, unit_files, target, extra):
 
 
 # Checkers that read signals inside a unit other than their own
-SLICE_CHECKER_UNITS = {"sfl_slice_own_chk.sv": {"sfl_tag_pipe", "sfl_mshr", "sfl_wbb"}}
+SLICE_CHECKER_UNITS = {"sfl_slice_own_chk.sv": {"sfl_tag_pipe", "sfl_mshr", "sfl_wbb"},
+                       "sfl_slice_copy_chk.sv": {"sfl_tag_pipe", "sfl_wbb", "sfl_stash_rsp"}}
 
 
 def cmd_checkers(checker_list, units, target):
