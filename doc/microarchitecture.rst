@@ -554,12 +554,14 @@ them:
 - ``sfl_mshr_targets`` holds the target RAM, its registered write and the F2
   register at its read output. The macro's clock-to-output therefore ends
   inside the part, and the walk reads each target a cycle before it issues
-  to keep the F2 timing. The part also makes the write-data buffer read from
-  that register and the fill engine's room bit. The room bit is a flop that
-  the engine sets from the next state of F2 to F4, so the read leaves for
-  ingress with no logic of the engine on its path. The MSHR checker asserts
-  that the bit equals the room taken from the present F2 to F4 state in every
-  cycle, and the fill engine proof shows the same.
+  to keep the F2 timing. The write-data buffer read leaves for ingress from a
+  flop of this part, which loads the fill engine's next room bit with the write
+  flag of the target that F2 will hold, and takes its index from the F2
+  register. The engine keeps its own room flop, set from the next state of F2
+  to F4, for its grant logic. The MSHR checker asserts in every cycle that the
+  room flop equals the room taken from the present F2 to F4 state and that the
+  read equals the room with the F2 target's write flag, and the fill engine
+  proof shows the same.
 - ``sfl_mshr_read_queue`` holds the AR request queue.
 - ``sfl_fill_engine`` holds F0 to F5.
 

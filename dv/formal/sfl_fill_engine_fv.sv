@@ -41,7 +41,7 @@ module sfl_fill_engine_fv
   logic                             fill_target_read_en_f0;
   target_addr_t                     fill_target_read_addr_f0;
   logic                             fill_target_load_f1;
-  logic                             fill_target_wdb_room_f2;
+  logic                             fill_target_wdb_room_f1;
   wdb_ref_t                         mshr_ingress_wdb_free;
   fill_write_t                      mshr_data_fill;
   logic                             mshr_rsp_fill_push_valid;
@@ -68,7 +68,7 @@ module sfl_fill_engine_fv
       .fill_target_read_addr_f0(fill_target_read_addr_f0),
       .fill_target_load_f1     (fill_target_load_f1),
       .target_fill_data_f2     (target_fill_data_f2),
-      .fill_target_wdb_room_f2 (fill_target_wdb_room_f2),
+      .fill_target_wdb_room_f1 (fill_target_wdb_room_f1),
       .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),
       .ingress_wdb_rdata       (ingress_wdb_rdata),
       .mshr_ingress_wdb_free   (mshr_ingress_wdb_free),
@@ -138,6 +138,20 @@ module sfl_fill_engine_fv
     assume (!fill_target_read_en_f0 ||
       (target_is_write ? read_reads_left < read_targets_left : read_reads_left != '0));
   always_comb assume (target_fill_data_f2.is_write == walk_q.is_write);
+
+  // TARGET-LIST WRITE-DATA READ
+  // The target lists register the read from the next room bit and the write flag of the target
+  // that F2 will hold, and it must equal the engine's own read.
+  logic wdb_read_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wdb_read_q <= 1'b0;
+    else
+      wdb_read_q <= fill_target_wdb_room_f1 &&
+          (fill_target_load_f1 ? walk_q.ram_is_write : walk_q.is_write);
+  end
+
+  always_comb if (rst_n) assert (wdb_read_q == u_dut.slot_wdb_read_f2);
 
   // FILL-RESPONSE QUEUE
   // A slot comes back only after its push. The checker counts its bound over cycles in which

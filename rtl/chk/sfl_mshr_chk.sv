@@ -42,7 +42,9 @@ module sfl_mshr_chk
     input target_addr_t                  target_write_addr_p4,
     input mshr_event_t                   fill_table_write_f3,
     input mshr_event_t                   fill_table_release_f5,
-    input logic                          fill_target_wdb_room_f2,
+    input logic                          fill_target_wdb_room_f1,
+    input logic                          room_f2,
+    input logic                          target_write_f2,
     input logic                          slot_valid_f2,
     input logic                          merge_valid_f3,
     input logic                          merge_last_f3,
@@ -239,9 +241,17 @@ module sfl_mshr_chk
 
   // The registered room bit equals the room of F3 taken from the present stage state.
   assert property (@(posedge clk) disable iff (!rst_n)
-      fill_target_wdb_room_f2 ==
-      (slot_valid_f2 && (!merge_valid_f3 || !merge_last_f3 || !install_valid_f4)))
+      room_f2 == (slot_valid_f2 && (!merge_valid_f3 || !merge_last_f3 || !install_valid_f4)))
   else $error("sfl_mshr: registered write-data room differs from the F2 to F4 state");
+
+  // The room bit sent ahead to the target lists is the room bit of the next cycle.
+  assert property (@(posedge clk) disable iff (!rst_n) room_f2 == $past(fill_target_wdb_room_f1))
+  else $error("sfl_mshr: room bit sent to the target lists differs from the next room bit");
+
+  // The target lists' registered write-data read equals the room bit and the F2 write flag.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_ingress_wdb_read.valid == (room_f2 && target_write_f2))
+  else $error("sfl_mshr: registered write-data read differs from the room and the F2 target");
 
   // ENTRY STATE ORDER
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -315,7 +325,9 @@ bind sfl_mshr sfl_mshr_chk u_sfl_mshr_chk (
     .target_write_addr_p4    (u_targets.target_write_p4_q.addr),
     .fill_table_write_f3     (fill_table_write_f3),
     .fill_table_release_f5   (fill_table_release_f5),
-    .fill_target_wdb_room_f2 (fill_target_wdb_room_f2),
+    .fill_target_wdb_room_f1 (fill_target_wdb_room_f1),
+    .room_f2                 (u_fill_engine.room_f2_q),
+    .target_write_f2         (target_fill_data_f2.is_write),
     .slot_valid_f2           (u_fill_engine.slot_f2_q.valid),
     .merge_valid_f3          (u_fill_engine.merge_f3_q.slot.valid),
     .merge_last_f3           (u_fill_engine.merge_f3_q.slot.last),

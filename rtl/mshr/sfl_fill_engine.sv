@@ -15,7 +15,7 @@ module sfl_fill_engine
     output target_addr_t              fill_target_read_addr_f0,
     output logic                      fill_target_load_f1,
     input  mshr_target_t              target_fill_data_f2,
-    output logic                      fill_target_wdb_room_f2,
+    output logic                      fill_target_wdb_room_f1,
     input  logic                      ingress_mshr_wdb_grant,
     input  wdb_data_t                 ingress_wdb_rdata,
     output wdb_ref_t                  mshr_ingress_wdb_free,
@@ -213,12 +213,10 @@ module sfl_fill_engine
   // F2: REGISTERED TARGET, WRITE-DATA READ
   assign slot_write_f2 = slot_f2_q.valid && target_fill_data_f2.is_write;
 
-  // The target-list part makes the write-data read from its F2 register and the room bit, so
-  // the read leaves for ingress without crossing into this part. The room bit is F2 holding a
-  // target while F3 will fire: F3 is empty, holds a target that is not last, or F4 is empty. So
-  // a grant always moves the slot on. The bit is a flop set from the next state of F2 to F4, to
-  // keep the fill engine's logic off the port.
-  assign fill_target_wdb_room_f2 = room_f2_q;
+  // The room bit is F2 holding a target while F3 will fire: F3 is empty, holds a target that is
+  // not last, or F4 is empty. So a grant always moves the slot on. The bit is a flop set from the
+  // next state of F2 to F4, and the target-list part loads its own write-data read from the same
+  // next state, so the read leaves for ingress from a flop of that part.
   assign slot_wdb_read_f2 = room_f2_q && target_fill_data_f2.is_write;
   assign slot_granted_f2 = slot_wdb_read_f2 && ingress_mshr_wdb_grant;
 
@@ -253,9 +251,12 @@ module sfl_fill_engine
   end
 
   // write-data room, one cycle ahead
+  // The target lists take room_f2_d in every cycle, also without the enable. It is still the
+  // next room then, because the stages it reads all hold.
   assign room_f2_d = slot_f2_d.valid &&
       (!merge_f3_d.slot.valid || !merge_f3_d.slot.last || !install_f4_d.valid);
   assign room_f2_en = slot_f2_en || merge_f3_en || install_f4_en;
+  assign fill_target_wdb_room_f1 = room_f2_d;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) room_f2_q <= 1'b0;

@@ -42,7 +42,7 @@ module sfl_mshr
   logic                     fill_target_read_en_f0;
   target_addr_t             fill_target_read_addr_f0;
   logic                     fill_target_load_f1;
-  logic                     fill_target_wdb_room_f2;
+  logic                     fill_target_wdb_room_f1;
   mshr_target_t             target_fill_data_f2;
 
   // STATE TABLE AND CAMS
@@ -79,7 +79,7 @@ module sfl_mshr
       .fill_target_read_en_f0  (fill_target_read_en_f0),
       .fill_target_read_addr_f0(fill_target_read_addr_f0),
       .fill_target_load_f1     (fill_target_load_f1),
-      .fill_target_wdb_room_f2 (fill_target_wdb_room_f2),
+      .fill_target_wdb_room_f1 (fill_target_wdb_room_f1),
       .target_fill_data_f2     (target_fill_data_f2),
       .mshr_ingress_wdb_read   (mshr_ingress_wdb_read)
   );
@@ -107,7 +107,7 @@ module sfl_mshr
       .fill_target_read_en_f0  (fill_target_read_en_f0),
       .fill_target_read_addr_f0(fill_target_read_addr_f0),
       .fill_target_load_f1     (fill_target_load_f1),
-      .fill_target_wdb_room_f2 (fill_target_wdb_room_f2),
+      .fill_target_wdb_room_f1 (fill_target_wdb_room_f1),
       .target_fill_data_f2     (target_fill_data_f2),
       .ingress_mshr_wdb_grant  (ingress_mshr_wdb_grant),
       .ingress_wdb_rdata       (ingress_wdb_rdata),

@@ -13,7 +13,7 @@ module sfl_mshr_targets
     input  logic                     fill_target_read_en_f0,
     input  target_addr_t             fill_target_read_addr_f0,
     input  logic                     fill_target_load_f1,
-    input  logic                     fill_target_wdb_room_f2,
+    input  logic                     fill_target_wdb_room_f1,
     output mshr_target_t             target_fill_data_f2,
     output wdb_ref_t                 mshr_ingress_wdb_read
 );
@@ -30,6 +30,9 @@ module sfl_mshr_targets
   logic          target_write_p4_en;
   mshr_target_t  ram_target_f1;
   mshr_target_t  target_f2_q;
+  logic          wdb_read_f2_q;
+  logic          wdb_read_f2_d;
+  logic          wdb_read_f2_en;
 
   // P3 TARGET PLACE
   // The place is selected here rather than in the table, so the late P3 index meets it without
@@ -80,9 +83,19 @@ module sfl_mshr_targets
   assign target_fill_data_f2 = target_f2_q;
 
   // F2 WRITE-DATA READ
-  // Made here from the register, because ingress answers the read with its grant in the same
-  // cycle.
-  assign mshr_ingress_wdb_read.valid = fill_target_wdb_room_f2 && target_f2_q.is_write;
+  // Ingress answers the read with its grant in the same cycle, so the valid bit is a flop of this
+  // part. It loads the fill engine's next room bit with the write flag of the target that F2
+  // will hold.
+  assign wdb_read_f2_d = fill_target_wdb_room_f1 &&
+      (fill_target_load_f1 ? ram_target_f1.is_write : target_f2_q.is_write);
+  assign wdb_read_f2_en = wdb_read_f2_d || wdb_read_f2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) wdb_read_f2_q <= 1'b0;
+    else if (wdb_read_f2_en) wdb_read_f2_q <= wdb_read_f2_d;
+  end
+
+  assign mshr_ingress_wdb_read.valid = wdb_read_f2_q;
   assign mshr_ingress_wdb_read.index = target_f2_q.wdb_index;
 
 endmodule
