@@ -2018,21 +2018,20 @@ dict set part_port_budgets sfl_fill_engine {
   {output 1055 fill_table_release_f5 {0-2}}
   {output 1060 fill_table_release_f5 {6}}
   {output 1065 fill_table_release_f5 {3}}
-  {output 635 fill_table_write_f3 {6}}
+  {output 610 fill_table_write_f3 {6}}
   {output 1055 fill_table_write_f3 {0}}
   {output 1060 fill_table_write_f3 {3}}
   {output 1065 fill_table_write_f3 {2}}
   {output 1070 fill_table_write_f3 {4}}
   {output 1075 fill_table_write_f3 {1 5}}
-  {output 455 fill_target_load_f1 {}}
+  {output 420 fill_target_load_f1 {}}
   {output 440 fill_target_read_addr_f0 {5}}
   {output 450 fill_target_read_addr_f0 {6 8}}
   {output 460 fill_target_read_addr_f0 {3}}
   {output 470 fill_target_read_addr_f0 {4 7}}
-  {output 560 fill_target_read_addr_f0 {2}}
-  {output 570 fill_target_read_addr_f0 {0-1}}
-  {output 440 fill_target_read_en_f0 {}}
-  {output 1700 fill_target_wdb_room_f2 {}}
+  {output 570 fill_target_read_addr_f0 {0-2}}
+  {output 390 fill_target_read_en_f0 {}}
+  {output 330 fill_target_wdb_room_f1 {}}
   {input 790 ingress_mshr_wdb_grant {}}
   {input 710 ingress_wdb_rdata {16-19}}
   {input 720 ingress_wdb_rdata {66-67 70-71}}
@@ -2091,15 +2090,14 @@ dict set part_port_budgets sfl_fill_engine {
   {output 1025 mshr_rsp_fill_push {533}}
   {output 1065 mshr_rsp_fill_push_valid {}}
   {input 1045 rsp_mshr_fill_freed {}}
-  {input 465 table_fill_head_f1 {13}}
-  {input 475 table_fill_head_f1 {14}}
-  {input 485 table_fill_head_f1 {16}}
-  {input 490 table_fill_head_f1 {15}}
-  {input 505 table_fill_head_f1 {18}}
-  {input 510 table_fill_head_f1 {17 20}}
-  {input 515 table_fill_head_f1 {19}}
+  {input 470 table_fill_head_f1 {15-16}}
+  {input 480 table_fill_head_f1 {13-14}}
+  {input 510 table_fill_head_f1 {19}}
+  {input 515 table_fill_head_f1 {18}}
+  {input 520 table_fill_head_f1 {20}}
+  {input 530 table_fill_head_f1 {17}}
   {input 1000 table_fill_head_f1 {0-12}}
-  {input 495 target_fill_data_f2 {17}}
+  {input 490 target_fill_data_f2 {17}}
   {input 1015 target_fill_data_f2 {5-16}}
   {input 1035 target_fill_data_f2 {0-4}}
 }
@@ -2144,7 +2142,7 @@ dict set part_port_budgets sfl_mshr_table {
   {input 915 fill_table_write_f3 {2}}
   {input 920 fill_table_write_f3 {3}}
   {input 925 fill_table_write_f3 {0}}
-  {input 1345 fill_table_write_f3 {6}}
+  {input 1370 fill_table_write_f3 {6}}
   {output 1050 mshr_any_free {}}
   {output 1555 mshr_pipe_free_count {0}}
   {output 1575 mshr_pipe_free_count {2 4}}
@@ -2233,35 +2231,33 @@ dict set part_port_budgets sfl_mshr_table {
   {input 535 pipe_mshr_lookup_p1 {38}}
   {input 645 pipe_mshr_lookup_p1 {55}}
   {output 980 table_fill_head_f1 {0-12}}
-  {output 1465 table_fill_head_f1 {19}}
-  {output 1470 table_fill_head_f1 {20}}
-  {output 1475 table_fill_head_f1 {17-18}}
-  {output 1495 table_fill_head_f1 {15-16}}
-  {output 1505 table_fill_head_f1 {14}}
-  {output 1515 table_fill_head_f1 {13}}
-  {output 1005 table_target_slots {81 96 99 102 105 114-115 117 126 129}}
-  {output 1010 table_target_slots {82 100 103 106 108-109 111-112 118 120-121 123-124 127 130 132-133 135 138-139 141}}
-  {output 1015 table_target_slots {78-79 97 136 142}}
-  {output 1020 table_target_slots {0 3 9 15 21 48 51 66-67 69 72 75 87 171}}
-  {output 1025 table_target_slots {4 6-7 10 12-13 16 18-19 22 24 27 30-31 33-34 36-37 39-40 42-43 45 49 52 54-55 57 60-61 63-64 70 73 76 84-85 88 90-91 93 122 125 128 134 137 140 143-144 153 156-157 159-160 162-163 165 168-169 172 174-175 177 180-181 183 186 189-190}}
-  {output 1030 table_target_slots {1 25 28 46 58 94 131 145 147-148 150-151 154 166 178 184 187}}
-  {output 1035 table_target_slots {98 110 113 116}}
-  {output 1040 table_target_slots {74 77 80 101 104 107 119 146 149 152 158 164 167 170 176 179 182 185 188}}
-  {output 1045 table_target_slots {2 8 14 20 26 29 32 35 38 41 44 47 50 59 62 68 83 86 89 92 95 155 161 173 191}}
-  {output 1050 table_target_slots {5 11 17 23 53 56 65 71}}
+  {output 1455 table_fill_head_f1 {17}}
+  {output 1460 table_fill_head_f1 {20}}
+  {output 1465 table_fill_head_f1 {18}}
+  {output 1475 table_fill_head_f1 {19}}
+  {output 1500 table_fill_head_f1 {13-14}}
+  {output 1510 table_fill_head_f1 {15-16}}
+  {output 1000 table_target_slots {105 111 117 153 159}}
+  {output 1005 table_target_slots {27 33 39 63 96 99 114 162 177 183 186 189}}
+  {output 1010 table_target_slots {24 30 36 42 45 51 57 66 69 72 75 78 81 84 87 90 93 102 107-108 113 116 120 123 126 129 132 135 138 144 147 155 165 168 171 174 179 185}}
+  {output 1015 table_target_slots {0 2-3 6 9 12 15 18 21 48 54 60 83 92 95 98 101 119 121 124 130 133 136 141-142 146 148-150 154 156-157 160-161 164 166-167 170 180 188 191}}
+  {output 1020 table_target_slots {5 8 11 14 17 20 23 50 53 56 59 62 65 68 71 74 77 80 89 104 110 122 125 127-128 131 134 137 139-140 143 145 151-152 158 163 173 176 182}}
+  {output 1025 table_target_slots {26 29 32 35 38 41 44 47 86}}
+  {output 1035 table_target_slots {10 37 43}}
+  {output 1040 table_target_slots {1 4 7 13 16 19 22 25 28 31 34 40 46 49 52 55 58 61 64 67 70 73 76 79 82 85 88 91 94 103 106 190}}
+  {output 1045 table_target_slots {97 100 109 112 115 118 169 172 175 178 181 184 187}}
 }
 dict set part_port_budgets sfl_mshr_targets {
-  {input 1530 fill_target_load_f1 {}}
-  {input 1410 fill_target_read_addr_f0 {0-1}}
-  {input 1420 fill_target_read_addr_f0 {2}}
+  {input 1565 fill_target_load_f1 {}}
+  {input 1410 fill_target_read_addr_f0 {0-2}}
   {input 1510 fill_target_read_addr_f0 {7}}
   {input 1515 fill_target_read_addr_f0 {4}}
   {input 1520 fill_target_read_addr_f0 {3}}
   {input 1530 fill_target_read_addr_f0 {6}}
   {input 1535 fill_target_read_addr_f0 {8}}
   {input 1540 fill_target_read_addr_f0 {5}}
-  {input 1545 fill_target_read_en_f0 {}}
-  {input 280 fill_target_wdb_room_f2 {}}
+  {input 1595 fill_target_read_en_f0 {}}
+  {input 1650 fill_target_wdb_room_f1 {}}
   {output 995 mshr_ingress_wdb_read {0-4}}
   {output 1520 mshr_ingress_wdb_read {5}}
   {input 910 pipe_mshr_cmd_p3 {17}}
@@ -2285,18 +2281,18 @@ dict set part_port_budgets sfl_mshr_targets {
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
   {input 1330 pipe_mshr_cmd_p3 {20}}
-  {input 935 table_target_slots {2 5 8 11 14 17 20 23 29 35 38 41 44 50 53 56 59 62 65 68 71 83 89 92 155 161 173 191}}
-  {input 940 table_target_slots {26 32 47 74 77 80 86 95 101 107 146 149 152 158 167 170 176 179 182 185 188}}
-  {input 945 table_target_slots {98 104 110 113 116 119 164}}
-  {input 950 table_target_slots {1 46 147-148 150-151 154 166 178 184}}
-  {input 955 table_target_slots {4 7 10 13 16 18-19 22 24-25 28 30-31 34 36-37 40 42-43 45 49 52 55 57-58 61 64 73 76 84-85 88 90-91 93-94 122 125 128 131 134 137 140 143-145 153 156-157 160 162-163 165 168-169 172 174-175 177 180-181 183 186-187 189-190}}
-  {input 960 table_target_slots {0 3 6 9 12 15 21 27 33 39 48 51 54 60 63 66-67 69-70 72 75 87 159 171}}
-  {input 965 table_target_slots {78-79 97}}
-  {input 970 table_target_slots {82 100 103 106 109 112 118 120-121 124 130 132 136 139 141-142}}
-  {input 975 table_target_slots {81 96 99 102 105 108 111 114-115 117 123 126-127 129 133 135 138}}
+  {input 935 table_target_slots {97 169 172 175 178 184}}
+  {input 940 table_target_slots {1 4 46 49 52 55 58 61 64 67 70 73 76 79 82 85 88 94 100 103 106 109 112 115 118 181 187 190}}
+  {input 945 table_target_slots {7 10 13 16 19 22 25 28 31 34 37 40 43 91}}
+  {input 955 table_target_slots {26 29 32 35 38 41 44 47 86}}
+  {input 960 table_target_slots {11 23 53 56 65 71 74 77 80 110 122 125 131 134 137 139-140 151-152 158 163 173 176 182}}
+  {input 965 table_target_slots {0 2 5-6 8-9 12 14-15 17-18 20-21 50 54 59-60 62 68 83 89 92 95 98 101 104 121 124 127-128 130 133 136 142-143 145-146 148-149 154 156-157 161 166 170 191}}
+  {input 970 table_target_slots {3 24 30 36 42 45 48 51 57 66 72 78 81 84 90 93 102 107-108 113 116 119-120 123 126 132 135 138 141 147 150 155 160 164 167-168 174 179-180 185 188}}
+  {input 975 table_target_slots {27 33 39 63 69 75 87 96 99 114 129 144 162 165 171 177 183 186 189}}
+  {input 980 table_target_slots {105 111 117 153 159}}
   {output 945 target_fill_data_f2 {0-4}}
   {output 965 target_fill_data_f2 {5-16}}
-  {output 1485 target_fill_data_f2 {17}}
+  {output 1490 target_fill_data_f2 {17}}
 }
 # END GENERATED PART BUDGETS sfl_mshr
 # BEGIN GENERATED PART BUDGETS sfl_ingress
