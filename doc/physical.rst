@@ -18,9 +18,10 @@ of the AXI master, MSHR file and data array were synthesized before each was
 divided into parts, which moved their logic into modules without changing it,
 and the ingress row before the request store was split from the request table.
 The newest gate-level netlists (Gate-level simulation) differ from these
-counts by at most about 700 cells per unit, except the data array, whose
-netlist has 66,228 cells with its macros. Its row here was synthesized before
-the division into parts and the one-hot P5 selects.
+counts by at most about 500 cells per unit, except the ingress (54,112 cells),
+the data array (67,710) and the response unit (12,568), whose rows here were
+synthesized before the request store, the one-hot P5 selects and the
+response unit's registered inputs.
 
 .. csv-table::
    :header: "Unit", "Cells", "Macros", "Area (um2)", "Laid out"
@@ -689,9 +690,10 @@ elaboration of the unit by name, direction and width.
 
 - ``make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`` builds the
   top-level harness at 256 sets with those units as gates and the rest in RTL.
-  The checkers bound into a replaced unit are left out, and so is the slice's
+  The checkers bound into a replaced unit are left out, and so are the slice's
   ownership checker once the tag pipeline, MSHR file or write-back buffer is
-  gates, because it reads inside them. The two flops the netlists use
+  gates, and its P1 copy checker once the tag pipeline, write-back buffer or
+  response unit is gates, because they read inside those units. The two flops the netlists use
   (``DFFASRHQNx1`` and ``DFFHQx4``) come from ``dv/gls/sfl_gls_flops.v``,
   because Verilator turns the table primitives of the platform's flop models
   into code for every instance.
@@ -747,36 +749,38 @@ elaboration of the unit by name, direction and width.
 Netlists
 ~~~~~~~~
 
-The newest set was synthesized by the netlist rule from the RTL just before
-the write-back buffer and the response unit registered their P1 lookups, a
-change to those two units and the tag pipeline. The other eleven units have
-the present RTL, but their digests no longer match the tree, because the
-digest covers ``syn/config.mk`` and its comments have changed since, so the
-``gls`` targets synthesize the set again. It holds 354,470 standard cells and 153
-macros, and every unit passes its reset check on it, 112 fields (1,532 bits)
-and 29,680 checks, 265 per field, and the traffic test passes on it. Two earlier sets appear in the runs below.
-The previous set carries the RTL before the registered join and
-maintenance-grant chains, and the older set the RTL before the victim
-selector registered its order in P2.
+The newest set was synthesized by the netlist rule from the RTL at which the
+port delays were first referenced to a flop. Since then the MSHR file
+registers its write-data read valid in the target lists, so its netlist is one
+change older than the present RTL, and the other thirteen units are of the
+present RTL. The set holds 360,881 standard cells and 153 macros. Every unit
+passes its reset check on it, 110 fields (1,530 bits) and 29,150 checks, 265
+per field. The older set appears in one run below and carries the RTL before
+the victim selector registered its order in P2.
 
 .. csv-table::
    :header: "Unit", "Cells", "Macros", "Reset from X (``make gls-reset``)"
    :widths: 24, 12, 10, 54
 
-   ``sfl_ingress``, "58,539", 10, "PASS, 8 fields, 2,120 checks"
-   ``sfl_tag_pipe``, "32,659", 30, "PASS, 20 fields, 5,300 checks"
+   ``sfl_ingress``, "54,112", 10, "PASS, 8 fields, 2,120 checks"
+   ``sfl_tag_pipe``, "32,809", 30, "PASS, 18 fields, 4,770 checks"
    ``sfl_victim_sel``, "8,492", 0, "PASS, 3 fields, 795 checks"
    ``sfl_partition_ctrl``, "12,888", 0, "PASS, 2 fields (768 bits), 530 checks"
-   ``sfl_data_array``, "66,180", 48, "PASS, 7 fields, 1,855 checks"
-   ``sfl_mshr``, "63,497", 4, "PASS, 11 fields (80 bits), 2,915 checks"
-   ``sfl_wbb``, "25,489", 10, "PASS, 8 fields (208 bits), 2,120 checks"
+   ``sfl_data_array``, "67,710", 48, "PASS, 7 fields, 1,855 checks"
+   ``sfl_mshr``, "63,251", 4, "PASS, 11 fields (80 bits), 2,915 checks"
+   ``sfl_wbb``, "25,589", 10, "PASS, 8 fields (208 bits), 2,120 checks"
    ``sfl_axi_master``, "43,390", 0, "PASS, 12 fields, 3,180 checks"
    ``sfl_predictor``, "1,874", 16, "PASS, 5 fields, 1,325 checks"
    ``sfl_sampler``, "11,805", 17, "PASS, 3 fields (34 bits), 795 checks"
    ``sfl_maint``, "9,169", 0, "PASS, 13 fields (43 bits), 3,445 checks"
-   ``sfl_stash_rsp``, "3,264", 18, "PASS, 5 fields, 1,325 checks"
+   ``sfl_stash_rsp``, "12,568", 18, "PASS, 5 fields, 1,325 checks"
    ``sfl_regs``, "12,619", 0, "PASS, 11 fields (292 bits), 2,915 checks"
    ``sfl_err_rec``, "4,605", 0, "PASS, 4 fields (47 bits), 1,060 checks"
+
+Two fields of the tag pipeline are not in the list, its write tracker lookup
+and its response-slot reserve, because both are formed from the P0 operation
+alone, an input the reset testbench holds at zero, so they could not show a
+missing reset.
 
 Runs
 ~~~~
@@ -788,20 +792,19 @@ Runs
    ``make gls-reset``, newest, "PASS, 14 of 14 units (table above)"
    ``make gls-reset-probe``, newest, "PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``, ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim selector's ``found`` and the partition occupancy), each as an X before the first clock edge"
    ``make gls-reset-slice``, newest, "PASS, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
-   "``make gls-top GLS_UNITS=""sfl_data_array sfl_mshr""``, ``GLS_CASES=""reads dirty_victims""``", newest, "PASS, both units as gates together (129,677 cells, 52 macros). ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 883 lines, in 10,414 cycles. ``dirty_victims`` checked 1,004 reads and 1,796 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,218 cycles"
-   "``make gls-top GLS_UNITS=""sfl_ingress sfl_tag_pipe""``, ``GLS_CASES=secondary_misses``", newest, "PASS, both units as gates together (91,198 cells, 40 macros). 383 reads and 179 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,221 cycles"
-   "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (133,595 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", newest, "PASS, the figures of the run with the data array and MSHR file"
+   ``make gls-traffic-slice``, newest, "PASS, 180 requests sent, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, where at least 16 are required) and 73 AXI reads, the 88 lines matched in memory after a clean of 4,160 cycles, 70,398 checks in 5,657 cycles"
+   ``make gls-traffic-rtl``, "none (the RTL)", "PASS, the same counts, a clean of 4,161 cycles, 70,409 checks in 5,662 cycles"
+   "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (142,999 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", newest, "PASS. ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 890 lines, in 10,527 cycles. ``dirty_victims`` checked 1,004 reads and 1,796 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,237 cycles"
+   "``make gls-top GLS_UNITS=""sfl_data_array sfl_mshr""``, ``GLS_CASES=""reads dirty_victims""``", newest, "PASS, both units as gates together (130,961 cells, 52 macros), the figures of the 10-unit run"
+   "``make gls-top GLS_UNITS=""sfl_ingress sfl_tag_pipe""``, ``GLS_CASES=secondary_misses``", newest, "PASS, both units as gates together (86,921 cells, 40 macros). 378 reads and 159 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,129 cycles"
    ``make gls-unit GLS_UNIT=victim_sel``, newest, "PASS, 40,041 checks on the 8,492-cell netlist"
-   "``make gls-top`` with ``sfl_data_array``, ``sfl_mshr`` or ``sfl_ingress`` alone, ``reads dirty_victims``", older, "PASS, each unit alone (79,753, 63,196 and 57,275 cells)"
-   "``make gls-top GLS_UNITS=sfl_tag_pipe``, ``secondary_misses``", older, "PASS, 358 reads and 175 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,013 cycles"
-   "``make gls-top GLS_UNITS=all``, ``secondary_misses``", "older, and previous", "not finished in two attempts (below)"
-   ``make gls-traffic-slice``, newest, "PASS, 180 requests sent, 88 reads and 92 completions checked, 88 AXI writes (67 before the clean, where at least 16 are required) and 74 AXI reads, the 88 lines matched in memory after a clean of 4,160 cycles, 70,576 checks in 5,672 cycles"
-   ``make gls-traffic-rtl``, "none (the RTL)", "PASS, the same counts, a clean of 4,161 cycles, 70,587 checks in 5,677 cycles"
+   "``make gls-top`` with ``sfl_data_array``, ``sfl_mshr``, ``sfl_ingress`` or ``sfl_tag_pipe`` alone", older, "PASS, ``reads`` and ``dirty_victims`` with each of the first three, ``secondary_misses`` with the tag pipeline"
+   "``make gls-top GLS_UNITS=all``, ``secondary_misses``", older, "not finished in two attempts (below)"
 
 The top-level runs with one large unit alone were not repeated on the newest
-set, and the top-level harness has gained closure and timing cases since the
-older set. ``make gls`` as one command was not run, because its parts were run
-one by one. ``make gls-traffic-slice`` took 32 minutes on the newest set.
+set. ``make gls`` as one command was not run, because its parts were run one
+by one. ``make gls-traffic-slice`` took 19 minutes on the newest set, and
+``make gls-reset-slice`` and ``make gls-traffic-slice`` each held 4.1 GB.
 
 Not run or not covered
 ~~~~~~~~~~~~~~~~~~~~~~
