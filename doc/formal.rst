@@ -33,17 +33,20 @@ because two tasks of one ``.sby`` file that share a prefix also share its
 status database, and SymbiYosys then stops with a database I/O error when both
 start at once.
 
-All 21 proofs pass in the 8-core CI run (``.ci/run``) on the present RTL and
-harnesses. CI on the present tree has not been run on 2 cores.
+All 21 proofs passed in the last 8-core CI run (``.ci/run``), on the RTL
+before the request table took the pick from the issue slot. The three ingress
+proofs pass on the present RTL and harnesses, and CI on the present tree has
+not been run.
 
 Wall-clock time depends on the load of the host, so we give the CPU time
 SymbiYosys reports for each task, solver included. The rows of the MSHR table,
-write-back buffer, tag pipeline and ingress tasks come from runs of those
-tasks on the present RTL with ``FORMAL_TIMEOUT`` raised to 3,600 s or more,
-on a host at a load of 30 to 50 on 8 cores, so their wall-clock times are far
-above what a host of their own gives. The other rows come from one run of
-``make formal`` with ``FORMAL_JOBS=2`` and ``FORMAL_TIMEOUT=5000`` on a
-shared host.
+write-back buffer and tag pipeline tasks come from runs of those tasks on the
+present RTL with ``FORMAL_TIMEOUT`` raised to 3,600 s or more, on a host at a
+load of 30 to 50 on 8 cores, so their wall-clock times are far above what a
+host of their own gives. The three ingress rows come from runs on the present
+RTL with the default time-out, three at a time, at a load of about 20 on 8
+cores. The other rows come from one run of ``make formal`` with
+``FORMAL_JOBS=2`` and ``FORMAL_TIMEOUT=5000`` on a shared host.
 
 .. list-table::
    :header-rows: 1
@@ -76,32 +79,31 @@ shared host.
      - 57 s, 39 s, 29 s
      - 390 s, 244 s, 140 s
    * - ``ingress__bmc``
-     - 299 s
-     - 1,139 s
+     - 122 s
+     - 198 s
    * - ``req_table__prove``
-     - 479 s
-     - 2,258 s
+     - 153 s
+     - 238 s
    * - ``tag_pipe__prove``
      - 208 s
      - 505 s
    * - ``ingress_issue__prove``
-     - 193 s
-     - 1,000 s
+     - 47 s
+     - 98 s
    * - ``fill_engine__prove``, ``maint__prove``
      - 23 s
      - 88 s
 
 The sum of the tasks moves by about a fifth between runs of the same code.
-The request table's induction now takes the most CPU, 479 s, twice its figure
-before the table took its own copy of the pick.
+The MSHR table's induction takes the most CPU, 252 s.
 
 CI runs ``make -j`` with one job for each core, so on a 2-core machine a proof
 shares the cores with one other job and should get about one core. A task
 stays within 900 s as long as it gets more than its CPU time divided by 900 of
-a core: 0.24 of a core for ``wbb__entries``, 0.23 for ``tag_pipe__prove``,
-0.53 for ``req_table__prove`` and 0.33 for ``ingress__bmc``. Load from outside
-CI can starve a task that far, and ``req_table__prove`` is then the first to
-fail.
+a core: 0.28 of a core for ``mshr_table__prove``, 0.24 for ``wbb__entries``,
+0.23 for ``tag_pipe__prove``, 0.17 for ``req_table__prove`` and 0.14 for
+``ingress__bmc``. Load from outside CI can starve a task that far, and
+``mshr_table__prove`` is then the first to fail.
 
 Sizes
 -----
@@ -210,8 +212,8 @@ Properties
 The induction and PDR results hold for every depth. A BMC result holds for
 every trace of the stated number of steps, counting the reset cycle as the
 first. The Time column gives the wall-clock time of one run of each task,
-from other runs than those under Running, and varies with the load of the
-host. The CPU times of every task are under Running.
+which varies with the load of the host. The CPU times of every task are under
+Running.
 
 .. list-table::
    :header-rows: 1
@@ -282,7 +284,7 @@ host. The CPU times of every task are under Running.
        carries the line of its entry.
      - smtbmc bitwuzla
      - BMC, 10 steps
-     - 202 s
+     - 198 s
    * - ``sfl_req_table`` and ``sfl_req_store``, 32 entries, one watched entry
      - An entry is ready exactly when initialization is done and the entry is
        live, not in flight, holds its write data, is not asleep, has no older
@@ -295,7 +297,7 @@ host. The CPU times of every task are under Running.
        holds it.
      - smtbmc bitwuzla, 1-induction
      - proved
-     - 880 s (232 s of CPU)
+     - 238 s (153 s of CPU)
    * - ``sfl_tag_pipe`` cut, full size
      - A line is never installed in the tag RAM, allocated an MSHR (bypass
        fetches included) or written through while an MSHR or a tracker entry
@@ -310,16 +312,17 @@ host. The CPU times of every task are under Running.
      - smtbmc bitwuzla, 2-induction
      - proved
      - 109 s
-   * - ``sfl_ingress_issue``, 32 entries of which 16 are filled, with the
-       maintenance lock's slot share as a harness model
-     - Maintenance never takes two enabled slots in a row while a request is
-       ready. A ready entry is issued within 2(k + 1) enabled slots, where k
-       is the number of entries that arrived before it and are still in the
-       table, unless it leaves the ready set or an entry picked during its
-       wait becomes ready again.
+   * - ``sfl_req_pick`` (the request table's pick), 32 entries of which 16
+       are filled, with the maintenance lock's slot share as a harness model
+     - The ready entries are passed over only in a slot that a held
+       maintenance operation wins, and never in two enabled slots in a row. A
+       ready entry is issued within 2(k + 1) enabled slots, where k is the
+       number of entries that arrived before it and are still in the table,
+       unless it leaves the ready set or an entry picked during its wait
+       becomes ready again.
      - smtbmc bitwuzla, 2-induction
      - proved
-     - 150 s (85 s of CPU)
+     - 98 s (47 s of CPU)
    * - ``sfl_fill_engine``
      - The R beat at the head of the fill engine is popped within 16
        consecutive cycles in which every output of the engine is taken.
@@ -430,8 +433,11 @@ same line valid, so hit, join and clean writes do not count as installs.
 ECC repair writes are not checked.
 
 The top-level harness is built with this list in ``make test``, and every
-case of the CI run on the present RTL (104 top-level cases) passes with all
-checkers on. The harness fails a case on any assertion message, so none of
+case of the last CI run (104 top-level cases, on the RTL before the request
+table took the pick) passes with all checkers on. On the present RTL 12 of
+them have been run, ``perf_hit_throughput``, ``perf_read_hit_latency``,
+``perf_commit_bubbles`` and every case on maintenance, credits or starvation,
+and they pass. The harness fails a case on any assertion message, so none of
 these rules fired.
 
 Harness rules
@@ -446,18 +452,23 @@ The assumptions are the unit contract and nothing more, except where noted.
   its outcome in that cycle, with retry, wait kind and wait index free. Mesh
   traffic, hold, stall and wake events are free. The write-data read and free
   ports are idle, so no buffer entry is freed within the trace.
-* ``sfl_ingress_issue``: a request table of 16 entries accepts into a free
+* ``sfl_req_pick``: a request table of 16 entries accepts into a free
   entry, an entry is ready only while live and not in flight, and an outcome
   comes only for an entry in flight. Readiness is otherwise free, as are
   stall, hold and maintenance. The slot share (a held operation wins unless
   it took the previous slot and a request is ready, and a first-cycle
   operation goes only into a slot no request wants) is decided in
-  ``sfl_maint_lock``, and the harness carries its own copy of that rule, so
-  the lock's implementation of it is checked only in simulation, by the bound
-  progress checker in the unit and top-level runs. The induction rests on helper invariants that
-  are proved with the bound: both age matrices hold the live entries in a
-  strict order, the checker's arrival model agrees with the ready matrix, and
-  a closed wait window holds no count, limit or picks.
+  ``sfl_maint_lock`` and, for the pick, in ``sfl_req_table`` from the lock's
+  registers. The harness carries its own copy of that rule and drives the
+  pick's win input from it, so the lock's and the table's implementation of
+  it is checked only in simulation, by the progress checker bound into the
+  pick in the ingress testbench (``tb_sfl_ingress_issue_progress.f``). The
+  checker counts an enabled slot with a ready entry and no pick as a
+  maintenance slot, because the pick does not see the lock's grant. The
+  induction rests on helper invariants that are proved with the bound: both
+  age matrices and the checker's record of the table hold the live entries,
+  the ready matrix holds them in a strict order, the checker's arrival model
+  agrees with it, and a closed wait window holds no count, limit or picks.
 * ``sfl_mshr_table``: an allocation takes the offered entry for a line that
   no live entry holds, and a join follows a successful check of the same
   entry, line and write flag, which the checker holds for P3 from the check
@@ -479,11 +490,14 @@ The assumptions are the unit contract and nothing more, except where noted.
 * ``sfl_fill_engine``: the rules listed under progress bounds. Data-array
   ready and write-data grant are free.
 * ``sfl_maint``: every input is free.
-* ``sfl_req_table``: a request is accepted only while the table has space, a
-  pick takes only ready entries (several in one cycle are allowed), and an
-  outcome comes only for an entry that was picked and has had no outcome
-  since. Requests, write-data pairing, the maintenance set compare,
-  initialization and wake events are free.
+* ``sfl_req_table``: a request is accepted only while the table has space,
+  and an outcome comes only for an entry that was picked and has had no
+  outcome since. The table's two age orders are replaced by a stand-in
+  (``dv/formal/cut/sfl_age_matrix.sv``) whose answer is any set of the
+  requesting entries, so the table picks only ready entries but can pick
+  several in one cycle, and the proof holds for any order among them. Requests, write-data
+  pairing, the lock's block, win and set match, initialization and wake
+  events are free.
 
 Checking the checks
 -------------------
@@ -510,15 +524,16 @@ stated:
 * ``sfl_tag_commit`` without the MSHR hold term in its resource check: the
   hold assertion (no other operation takes the last free MSHR) fails at step
   5.
-* The issue slot giving maintenance every slot it asks for: the alternation
-  assertion failed at step 3, on the RTL before the slot share moved into
-  ``sfl_maint_lock``. It was not repeated on the harness's copy of the rule.
+* ``sfl_maint_lock`` never recording that maintenance took the previous
+  slot, so that it wins every slot it asks for: the harness carries its own
+  copy of the rule, so this was run in simulation. The progress checker
+  bound into the pick stops ``tb_sfl_ingress_issue_progress`` on its message
+  that maintenance took two slots in a row over a ready entry.
 * ``sfl_age_matrix`` picking the youngest requesting entry in place of the
-  oldest, under the issue proof: the induction fails (UNKNOWN), and a BMC of
-  the same harness fails at step 4 on the helper that only entries older than
-  the waiting one are picked during its wait. The run was repeated with 16
-  entries, where the induction fails (UNKNOWN) and the BMC fails at step 4,
-  both on that helper.
+  oldest, under the issue proof with 16 entries: the induction fails
+  (UNKNOWN), and an 8-step BMC of the same harness fails at step 4 on the
+  helper that only entries older than the waiting one are picked during its
+  wait.
 * ``sfl_maint`` never clearing a pending tracker entry on its freed pulse: the
   drain assertion is not proved (induction fails, result UNKNOWN). A BMC
   cannot reach a drain, because the initialization sweep alone takes more than
@@ -612,7 +627,7 @@ The concurrent assertions run in the unit testbenches with Verilator through
        ``sfl_age_matrix_rank_chk``, ``sfl_fifo_order_chk``,
        ``sfl_req_table_wait_chk``
    * - ``tb_sfl_ingress_issue_progress.f``
-     - ``sfl_ingress_issue_progress_chk``
+     - ``sfl_ingress_issue_progress_chk`` (bound into ``sfl_req_pick``)
    * - ``tb_sfl_mshr_table.f``
      - ``sfl_mshr_table_chk``, ``sfl_fifo_order_chk``
    * - ``tb_sfl_fill_engine_progress.f``
@@ -664,11 +679,11 @@ one free pair, fixed from the first cycle, in the proof.
 Not proved
 ----------
 
-* An unbounded or deeper result for ingress. Its 10-step BMC takes about
-  370 s of CPU with bitwuzla. In bitwuzla alone the first ten steps take
-  about 210 s of CPU and the eleventh about 260 s more, so an 11-step task
-  would need about twice the CPU of the present one, more than half a core to
-  stay within the 900 s time-out. The task therefore stays at ten steps. For
+* An unbounded or deeper result for ingress. Its 10-step BMC has taken from
+  122 s to 370 s of CPU with bitwuzla. In bitwuzla alone the first ten steps
+  took about 210 s of CPU and the eleventh about 260 s more, so an 11-step
+  task would need about twice the CPU of the present one. The task therefore
+  stays at ten steps. For
   abc bmc3 the AIGER conversion of the harness grows past 4 GB in Yosys
   before the solver starts. Induction is covered under the set interlock
   below.

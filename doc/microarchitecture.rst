@@ -27,8 +27,8 @@ the package and the common library.
    * - Ingress arbiter
      - ``ingress``
      - ``sfl_ingress``, ``sfl_ingress_mesh``, ``sfl_req_table``,
-       ``sfl_req_store``, ``sfl_ingress_issue``, ``sfl_maint_lock``,
-       ``sfl_wdb``, ``sfl_credit_return``
+       ``sfl_req_pick``, ``sfl_req_store``, ``sfl_ingress_issue``,
+       ``sfl_maint_lock``, ``sfl_wdb``, ``sfl_credit_return``
      - request and write-data credits, the 32-entry request table with its
        same-line and same-set order, retry waits, the pick stage, the set
        interlock for maintenance, the write-data buffer and its read port
@@ -131,9 +131,10 @@ only for the requests and operations of its own set.
    * - Stage
      - Work
    * - I
-     - the arbiter picks the oldest entry of the registered ready vector, or
-       the maintenance operation, and registers the grant with a flag that
-       tells whether the entry is the oldest in the table
+     - the request table picks the oldest entry of its registered ready
+       vector, or the maintenance operation takes the slot, and the issue slot
+       registers the grant with a flag that tells whether the entry is the
+       oldest in the table
    * - P0
      - reads the granted request from the request store, reserves a
        hit-response slot for every mesh request, drives the tag and
@@ -368,55 +369,69 @@ instances and the wires between them, so each part can be laid out on its own
      - request acceptance, the pending-write queue, flit pairing, request and
        write-data credits, mesh error events
    * - ``sfl_req_table``
-     - entry state and set, the order matrices, retry waits, the ready vector
-       and its copy of the pick register
+     - entry state and set, the order matrices, retry waits, the ready vector,
+       the oldest-ready pick and the oldest flag with the age order of the
+       entries (``sfl_req_pick``), and the pick register
    * - ``sfl_req_store``
      - the stored requests, their line compare at acceptance, its copy of the
        grant and the P0 read of the granted request
    * - ``sfl_ingress_issue``
-     - the two age matrices, the oldest-ready pick and the grant register
-       that drives P0
+     - the grant register that drives P0
    * - ``sfl_maint_lock``
      - maintenance operations from pick to P3, the presented operation's set
-       compares, the share of the slot between maintenance and requests, its
-       copy of the pick register
+       compares, the share of the slot between maintenance and requests
    * - ``sfl_wdb``
      - the write-data buffer, its allocation and its read port
 
-The issue decision (stage I) takes one cycle. Each signal that crosses
-between parts in that cycle starts from a register of the part it leaves or
-ends in a register of the part it enters, and the late inputs of the unit
-(``pipe_stall``, ``pipe_ingress_hold`` and the presented maintenance
+The issue decision (stage I) takes one cycle and has two halves: the table
+picks a request, and the lock decides whether the maintenance operation takes
+the slot. Each half is made inside one part from registers of the other, so
+no path of that cycle leaves a part and comes back into it. Every signal that
+crosses between parts in that cycle starts from a register of the part it
+leaves or ends in a register of the part it enters, and the late inputs of
+the unit (``pipe_stall``, ``pipe_ingress_hold`` and the presented maintenance
 operation) stay inside the parts that use them:
 
-- The table sends its ready vector from registers. The previous cycle's pick,
+- The table picks the oldest ready entry (``sfl_req_pick``) and loads its own
+  pick register from that pick, with the stall and the hold applied, all
+  within the part. The ready vector is a register. The previous cycle's pick,
   the entries of that pick's set and the lock's block are masked out behind
-  the ready register. The lock's block is a register of its own, loaded
-  together with the operations in flight.
-- The issue slot picks the oldest ready entry and sends the one-hot pick
-  before the stall and the hold. The table, the store and the lock each load
-  their own copy of the pick, with the stall and hold applied as the grant
-  register applies them. The store reads the granted request at P0 from its
-  own one-hot copy of the grant, and the read only passes through the issue
-  slot's wires to ``ingress_pipe_op_p0``.
+  it. The lock's block is a register of its own, loaded together with the
+  operations in flight.
+- The lock sends the table two more signals from its registers: whether a
+  held operation wins over a ready request, and that operation's set match
+  against the table's entries. The table compares the match with its pick
+  register and picks nothing when the operation wins. The win needs no
+  ``maint_ingress_op_valid``, because the engine keeps an operation unchanged
+  until it is taken, so a held operation is known to be valid.
 - The lock decides whether maintenance takes the slot, so the operation's
-  set compare and ``ingress_maint_op_taken`` stay in one part. It sends the
-  issue slot its decision, and whether a held operation wins over a ready
-  request. The second comes from registers alone, because the engine keeps
-  an operation unchanged until it is taken, so a held operation is known to
-  be valid without ``maint_ingress_op_valid``.
+  set compare and ``ingress_maint_op_taken`` stay in one part. It reads the
+  table's ready vector before the block, applies its own block, and reads
+  the table's pick register. It never sees the table's pick of the same
+  cycle.
+- The table sends the one-hot pick before the stall and the hold, with a
+  flag that tells whether the picked entry is the oldest in the table. The
+  issue slot only loads the two into the grant register, and the store loads
+  the pick into its own one-hot copy of the grant. Each applies the stall and
+  the hold itself. The store reads the granted request at P0 from that copy,
+  and the read only passes through the issue slot's wires to
+  ``ingress_pipe_op_p0``.
 
 A pick therefore reaches the table's entry state and the lock one cycle late.
 The table reads each entry's in-flight bit together with its pick register,
 both for the ready vector and for the in-flight vector it sends the lock, so
 that vector holds every pick up to the previous cycle. The lock registers the
-presented operation's match against the table's sets. In the next cycle it
-holds the operation back if the pick register names a matching entry, and
-lets an operation go in its first cycle only when the pick register is empty.
-A request picked in cycle t thus keeps an operation of its set out from cycle
-t+1 on, and an entry of the set of an operation granted in cycle t is not
-ready in cycle t+1. The tag pipeline sees the same timing as before, with one
-operation per cycle and the grant at P0 in the cycle after the pick.
+presented operation's match against the table's sets. In the next cycle the
+operation is held back if the table's pick register names a matching entry,
+and an operation goes in its first cycle only when the pick register is
+empty. A request picked in cycle t thus keeps an operation of its set out
+from cycle t+1 on, and an entry of the set of an operation granted in cycle t
+is not ready in cycle t+1. The tag pipeline sees one operation per cycle and
+the grant at P0 in the cycle after the pick.
+
+Acceptance is not split this way. The table's and the write-data buffer's
+free space pass through the mesh side's acceptance and pairing back into the
+table, the store and the buffer in the same cycle.
 
 MSHRs and fills
 ---------------

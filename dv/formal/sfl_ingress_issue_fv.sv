@@ -1,4 +1,4 @@
-// Formal harness of sfl_ingress_issue: a request table of a few entries with free readiness and the lock's slot share.
+// Formal harness of the request table's pick (sfl_req_pick): a table of a few entries with free readiness and the lock's slot share.
 module sfl_ingress_issue_fv
   import sfl_pkg::*;
 #(
@@ -14,8 +14,7 @@ module sfl_ingress_issue_fv
     input req_index_t                  outcome_index,
     input logic                        outcome_retry,
     input logic                        maint_ready,
-    input logic                        maint_first,
-    input maint_op_t                   maint_ingress_op
+    input logic                        maint_first
 );
 
   typedef struct packed {
@@ -23,21 +22,22 @@ module sfl_ingress_issue_fv
     logic [ReqEntries-1:0] in_flight;  // picked, no outcome yet
   } table_t;
 
-  logic                      rst_n;
-  logic                      start_q = 1'b1;
-  table_t                    table_q;
-  logic     [ReqEntries-1:0] table_issue_ready;
-  logic     [ReqEntries-1:0] table_issue_free;
-  logic     [ReqEntries-1:0] issue_table_pick;
-  logic     [ReqEntries-1:0] pick;
-  logic                      pick_enable;
-  logic                      table_any;
-  logic                      last_maint_q;
-  logic                      lock_issue_maint_wins;
-  logic     [ReqEntries-1:0] outcome_onehot;
-  logic     [ReqEntries-1:0] in_use;
-  logic                      ingress_maint_op_taken;
-  pipe_op_t                  ingress_pipe_op_p0;
+  logic                    rst_n;
+  logic                    start_q = 1'b1;
+  table_t                  table_q;
+  logic   [ReqEntries-1:0] table_issue_ready;
+  logic   [ReqEntries-1:0] table_issue_free;
+  logic   [ReqEntries-1:0] table_issue_pick;
+  logic   [ReqEntries-1:0] pick;
+  logic   [ReqEntries-1:0] pick_taken;
+  logic                    pick_oldest;
+  logic                    pick_enable;
+  logic                    table_any;
+  logic                    last_maint_q;
+  logic                    lock_table_maint_wins;
+  logic   [ReqEntries-1:0] outcome_onehot;
+  logic   [ReqEntries-1:0] in_use;
+  logic                    ingress_maint_op_taken;
 
   // RESET IN THE FIRST CYCLE
   always_ff @(posedge clk) start_q <= 1'b0;
@@ -51,7 +51,7 @@ module sfl_ingress_issue_fv
   assign table_issue_free = outcome_retry ? '0 : outcome_onehot;
   assign table_issue_ready = ready_free & table_q.live & ~table_q.in_flight;
   assign pick_enable = !pipe_stall && !pipe_ingress_hold;
-  assign pick = pick_enable ? issue_table_pick : '0;
+  assign pick = pick_enable ? table_issue_pick : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,9 +69,10 @@ module sfl_ingress_issue_fv
 
   // SLOT SHARE
   // The rule of sfl_maint_lock: a held operation wins unless it took the previous slot and a
-  // request is ready, and a first-cycle operation goes only into a slot no request wants.
+  // request is ready, and a first-cycle operation goes only into a slot no request wants. The
+  // table forms the win from the lock's registers, modelled here as one free held operation.
   assign table_any = table_issue_ready != '0;
-  assign lock_issue_maint_wins = maint_ready && !last_maint_q;
+  assign lock_table_maint_wins = maint_ready && !last_maint_q;
   assign ingress_maint_op_taken = pick_enable &&
       ((maint_ready && (!table_any || !last_maint_q)) || (maint_first && !table_any));
 
@@ -81,9 +82,9 @@ module sfl_ingress_issue_fv
   end
 
   // AGE ORDER
-  // Induction helpers: both age matrices hold the live entries, in a strict order among the entries
-  // in use (irreflexive, antisymmetric and transitive), and the checker's arrival model of the
-  // watched entry agrees with the ready matrix.
+  // Induction helpers: both age matrices and the checker's record hold the live entries, in a
+  // strict order among the entries in use (irreflexive, antisymmetric and transitive), and the
+  // checker's arrival model of the watched entry agrees with the ready matrix.
   logic       [ReqEntries-1:0] watch_older;
   req_index_t                  watch;
 
@@ -98,6 +99,7 @@ module sfl_ingress_issue_fv
 
   always_comb if (rst_n) assert (u_dut.u_ready_age.state_q.valid == table_q.live);
   always_comb if (rst_n) assert (u_dut.u_table_age.state_q.valid == table_q.live);
+  always_comb if (rst_n) assert (u_dut.u_sfl_ingress_issue_progress_chk.live_q == table_q.live);
   always_comb if (rst_n) assert ((table_q.live & ~in_use) == '0);
   always_comb
     if (rst_n)
@@ -128,22 +130,20 @@ module sfl_ingress_issue_fv
 
   always_comb if (rst_n) assert (order_ok);
 
-  sfl_ingress_issue u_dut (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .pipe_stall                (pipe_stall),
-      .pipe_ingress_hold         (pipe_ingress_hold),
-      .ingress_table_accept      (accept),
-      .table_ingress_accept_index(accept_index),
-      .table_issue_ready         (table_issue_ready),
-      .table_issue_valid         (table_q.live),
-      .table_issue_free          (table_issue_free),
-      .issue_table_pick          (issue_table_pick),
-      .lock_issue_maint_wins     (lock_issue_maint_wins),
-      .lock_issue_maint_taken    (ingress_maint_op_taken),
-      .maint_ingress_op          (maint_ingress_op),
-      .store_issue_req_p0        ('0),
-      .ingress_pipe_op_p0        (ingress_pipe_op_p0)
+  sfl_req_pick u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pipe_stall       (pipe_stall),
+      .pipe_ingress_hold(pipe_ingress_hold),
+      .alloc            (accept),
+      .alloc_index      (accept_index),
+      .free             (table_issue_free),
+      .valid            (table_q.live),
+      .ready            (table_issue_ready),
+      .maint_wins       (lock_table_maint_wins),
+      .pick             (table_issue_pick),
+      .pick_oldest      (pick_oldest),
+      .pick_taken       (pick_taken)
   );
 
 endmodule

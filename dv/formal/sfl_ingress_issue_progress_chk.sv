@@ -1,4 +1,4 @@
-// Bound on the wait of a ready request-table entry for the issue slot of sfl_ingress_issue.
+// Bound on the wait of a ready request-table entry for the issue slot, at the table's pick.
 module sfl_ingress_issue_progress_chk
   import sfl_pkg::*;
 (
@@ -8,18 +8,18 @@ module sfl_ingress_issue_progress_chk
     input logic                        pipe_ingress_hold,
     input logic                        ingress_table_accept,
     input req_index_t                  table_ingress_accept_index,
-    input logic       [ReqEntries-1:0] table_issue_valid,
     input logic       [ReqEntries-1:0] table_issue_ready,
     input logic       [ReqEntries-1:0] table_issue_free,
-    input logic       [ReqEntries-1:0] issue_table_pick_raw,        // before the stall and hold
-    input logic                        ingress_maint_op_taken
+    input logic       [ReqEntries-1:0] table_issue_pick_raw,        // before the stall and hold
+    input logic                        maint_wins
 );
 
   localparam int unsigned N = ReqEntries;
 
-  // Each slot goes to maintenance or to the oldest ready entry, and maintenance never takes two
-  // slots in a row while an entry is ready. An entry older than the waiting one is picked at most
-  // once in a window, so the wait is below twice the number of older entries plus two.
+  // Each slot goes to maintenance or to the oldest ready entry, and the ready entries are never
+  // passed over in two slots in a row. An entry older than the waiting one is picked at most once
+  // in a window, so the wait is below twice the number of older entries plus two. An enabled slot
+  // with an entry ready and no pick counts as a maintenance slot.
   localparam int unsigned WaitBits = $clog2(2 * N + 1);
 
   typedef struct packed {
@@ -30,24 +30,37 @@ module sfl_ingress_issue_progress_chk
 
   typedef struct packed {
     logic valid;
-    logic maint_over_ready;  // last enabled slot went to maintenance with an entry ready
+    logic maint_over_ready;  // last enabled slot passed over the ready entries
   } slot_t;
 
   logic          pick_enable;
   logic          table_any;
+  logic          slot_maint;
   logic  [N-1:0] issue_table_pick;
+  logic  [N-1:0] live_q;  // accepted and not yet done
   slot_t         slot_q;
 
   assign pick_enable = !pipe_stall && !pipe_ingress_hold;
-  assign issue_table_pick = pick_enable ? issue_table_pick_raw : '0;
+  assign issue_table_pick = pick_enable ? table_issue_pick_raw : '0;
   assign table_any = table_issue_ready != '0;
+  assign slot_maint = table_issue_pick_raw == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_q <= '0;
     end else if (pick_enable) begin
       slot_q.valid <= 1'b1;
-      slot_q.maint_over_ready <= ingress_maint_op_taken && table_any;
+      slot_q.maint_over_ready <= slot_maint && table_any;
+    end
+  end
+
+  // ENTRIES IN THE TABLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= '0;
+    end else begin
+      live_q <= (live_q & ~table_issue_free) |
+          (ingress_table_accept ? (N'(1) << table_ingress_accept_index) : '0);
     end
   end
 
@@ -100,7 +113,7 @@ module sfl_ingress_issue_progress_chk
     end else begin
       window_q <= window_d;
       if (ingress_table_accept && table_ingress_accept_index == watch_q) begin
-        older_q <= table_issue_valid & ~table_issue_free & ~watch_onehot;
+        older_q <= live_q & ~table_issue_free & ~watch_onehot;
       end else begin
         older_q <= older_q & ~table_issue_free;
       end
@@ -109,7 +122,7 @@ module sfl_ingress_issue_progress_chk
       end else if (pick_enable) begin
         if (window_q.count == '0) proof_q.older_start <= older_q;
         proof_q.picked_ever <= proof_q.picked_ever | issue_table_pick;
-        proof_q.last_maint  <= ingress_maint_op_taken;
+        proof_q.last_maint  <= slot_maint;
       end
     end
   end
@@ -117,7 +130,8 @@ module sfl_ingress_issue_progress_chk
   always_comb if (rst_n) assert (window_q.count == '0 || window_q.count < window_q.limit);
   always_comb
     if (rst_n && slot_q.valid)
-      assert (!(pick_enable && table_any && slot_q.maint_over_ready && ingress_maint_op_taken));
+      assert (!(pick_enable && table_any && slot_q.maint_over_ready && slot_maint));
+  always_comb if (rst_n) assert (!(table_any && slot_maint) || maint_wins);
 
   // induction helpers
   always_comb if (rst_n && window_q.count == '0) assert (window_q == '0 && proof_q == '0);
@@ -136,7 +150,7 @@ module sfl_ingress_issue_progress_chk
   always_comb
     if (rst_n && window_q.count != '0)
       assert ((proof_q.picked_ever & older_q & ~window_q.picked) == '0);
-  always_comb if (rst_n) assert ((older_q & ~table_issue_valid) == '0);
+  always_comb if (rst_n) assert ((older_q & ~live_q) == '0);
   always_comb if (rst_n && window_q.count != '0) assert ((older_q & ~proof_q.older_start) == '0);
 `else
   window_t [N-1:0]        window_q;
@@ -152,7 +166,7 @@ module sfl_ingress_issue_progress_chk
             window_q[i], table_issue_ready[i], issue_table_pick[i], older_q[i]
         );
         if (ingress_table_accept && table_ingress_accept_index == req_index_t'(i)) begin
-          older_q[i] <= table_issue_valid & ~table_issue_free & ~(N'(1) << i);
+          older_q[i] <= live_q & ~table_issue_free & ~(N'(1) << i);
         end else begin
           older_q[i] <= older_q[i] & ~table_issue_free;
         end
@@ -161,30 +175,28 @@ module sfl_ingress_issue_progress_chk
 
     assert property (@(posedge clk) disable iff (!rst_n)
         window_q[i].count == '0 || window_q[i].count < window_q[i].limit)
-    else
-      $error(
-          "sfl_ingress_issue: entry %0d ready for %0d slots without a pick", i, window_q[i].count
-      );
+    else $error("sfl_req_pick: entry %0d ready for %0d slots without a pick", i, window_q[i].count);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_q.valid && slot_q.maint_over_ready && pick_enable && table_any |->
-      !ingress_maint_op_taken)
-  else $error("sfl_ingress_issue: maintenance took two slots in a row over a ready entry");
+      slot_q.valid && slot_q.maint_over_ready && pick_enable && table_any |-> !slot_maint)
+  else $error("sfl_req_pick: maintenance took two slots in a row over a ready entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n) table_any && slot_maint |-> maint_wins)
+  else $error("sfl_req_pick: ready entries passed over while no maintenance operation wins");
 `endif
 
 endmodule
 
-bind sfl_ingress_issue sfl_ingress_issue_progress_chk u_sfl_ingress_issue_progress_chk (
+bind sfl_req_pick sfl_ingress_issue_progress_chk u_sfl_ingress_issue_progress_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .pipe_stall                (pipe_stall),
     .pipe_ingress_hold         (pipe_ingress_hold),
-    .ingress_table_accept      (ingress_table_accept),
-    .table_ingress_accept_index(table_ingress_accept_index),
-    .table_issue_valid         (table_issue_valid),
-    .table_issue_ready         (table_issue_ready),
-    .table_issue_free          (table_issue_free),
-    .issue_table_pick_raw      (issue_table_pick),
-    .ingress_maint_op_taken    (lock_issue_maint_taken)
+    .ingress_table_accept      (alloc),
+    .table_ingress_accept_index(alloc_index),
+    .table_issue_ready         (ready),
+    .table_issue_free          (free),
+    .table_issue_pick_raw      (pick),
+    .maint_wins                (maint_wins)
 );

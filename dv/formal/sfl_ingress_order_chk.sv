@@ -10,7 +10,7 @@ module sfl_ingress_order_chk
     input req_index_t                    table_accept_index,
     input line_addr_t                    mesh_req_addr,
     input logic         [ReqEntries-1:0] table_valid,
-    input logic         [ReqEntries-1:0] issue_pick_raw,          // before the stall and hold
+    input logic         [ReqEntries-1:0] table_pick_raw,          // before the stall and hold
     input logic                          pipe_stall,
     input logic                          pipe_ingress_hold,
     input pipe_op_t                      ingress_pipe_op_p0,
@@ -46,7 +46,7 @@ module sfl_ingress_order_chk
   logic                      p0_addr_ok;
   logic         [     N-1:0] issue_pick;
 
-  assign issue_pick = (pipe_stall || pipe_ingress_hold) ? '0 : issue_pick_raw;
+  assign issue_pick = (pipe_stall || pipe_ingress_hold) ? '0 : table_pick_raw;
 
   // SHADOW TABLE
   // An outcome takes effect in the table one cycle after P3.
@@ -156,7 +156,7 @@ bind sfl_ingress sfl_ingress_order_chk u_sfl_ingress_order_chk (
     .table_accept_index     (table_accept_index),
     .mesh_req_addr          (mesh_req_addr),
     .table_valid            (table_valid),
-    .issue_pick_raw         (issue_pick),
+    .table_pick_raw         (table_pick),
     .pipe_stall             (pipe_stall),
     .pipe_ingress_hold      (pipe_ingress_hold),
     .ingress_pipe_op_p0     (ingress_pipe_op_p0),

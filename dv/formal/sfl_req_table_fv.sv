@@ -12,7 +12,10 @@ module sfl_req_table_fv
     input logic                          ingress_table_pair,
     input req_index_t                    ingress_table_pair_entry,
     input wdb_index_t                    ingress_table_pair_wdb,
-    input logic         [ReqEntries-1:0] issue_table_pick,
+    input logic         [ReqEntries-1:0] pick_free,                  // the age orders' answers
+    input logic         [ReqEntries-1:0] oldest_free,
+    input logic                          lock_table_maint_wins,
+    input logic         [ReqEntries-1:0] lock_table_maint_match,
     input logic         [ReqEntries-1:0] lock_table_block,
     input req_outcome_t                  pipe_ingress_outcome_p3,
     input wake_t                         wake
@@ -22,11 +25,12 @@ module sfl_req_table_fv
   logic                        start_q = 1'b1;
   logic                        table_ingress_space;
   req_index_t                  table_ingress_accept_index;
-  logic       [ReqEntries-1:0] table_issue_ready;
-  logic                        table_lock_any_ready;
+  logic       [ReqEntries-1:0] table_issue_pick;
+  logic                        table_issue_oldest;
+  logic       [ReqEntries-1:0] table_lock_ready;
+  logic       [ReqEntries-1:0] table_lock_picked;
   logic       [ReqEntries-1:0] pick;  // the pick after the stall and hold
   logic       [ReqEntries-1:0] table_issue_valid;
-  logic       [ReqEntries-1:0] table_issue_free;
   logic       [ReqEntries-1:0] table_lock_in_flight;
   set_t       [ReqEntries-1:0] table_lock_set;
   logic       [ReqEntries-1:0] store_table_line_hit;
@@ -56,12 +60,14 @@ module sfl_req_table_fv
       .store_table_line_hit      (store_table_line_hit),
       .ingress_table_pair        (ingress_table_pair),
       .ingress_table_pair_entry  (ingress_table_pair_entry),
-      .issue_table_pick          (issue_table_pick),
+      .lock_table_maint_wins     (lock_table_maint_wins),
+      .lock_table_maint_match    (lock_table_maint_match),
       .lock_table_block          (lock_table_block),
-      .table_issue_ready         (table_issue_ready),
-      .table_lock_any_ready      (table_lock_any_ready),
+      .table_issue_pick          (table_issue_pick),
+      .table_issue_oldest        (table_issue_oldest),
+      .table_lock_ready          (table_lock_ready),
+      .table_lock_picked         (table_lock_picked),
       .table_issue_valid         (table_issue_valid),
-      .table_issue_free          (table_issue_free),
       .table_lock_in_flight      (table_lock_in_flight),
       .table_lock_set            (table_lock_set),
       .pipe_ingress_outcome_p3   (pipe_ingress_outcome_p3),
@@ -81,13 +87,17 @@ module sfl_req_table_fv
       .ingress_store_pair      (ingress_table_pair),
       .ingress_store_pair_entry(ingress_table_pair_entry),
       .ingress_store_pair_wdb  (ingress_table_pair_wdb),
-      .issue_store_pick        (issue_table_pick),
+      .table_store_pick        (table_issue_pick),
       .store_issue_req_p0      (store_issue_req_p0)
   );
 
   // ISSUE AND OUTCOME
-  // The table takes an entry out of flight in the cycle after its outcome.
-  assign pick = (pipe_stall || pipe_ingress_hold) ? '0 : issue_table_pick;
+  // The age orders are cut, and the pick is any set of the ready entries, so the table is proved
+  // for picks of several entries in one cycle as well. The table takes an entry out of flight in
+  // the cycle after its outcome.
+  assign u_dut.u_pick.u_ready_age.free_word = pick_free;
+  assign u_dut.u_pick.u_table_age.free_word = oldest_free;
+  assign pick = (pipe_stall || pipe_ingress_hold) ? '0 : table_issue_pick;
   assign outcome_onehot = pipe_ingress_outcome_p3.valid ?
       (ReqEntries'(1) << pipe_ingress_outcome_p3.entry) : '0;
 
@@ -104,7 +114,6 @@ module sfl_req_table_fv
   end
 
   always_comb assume (!ingress_table_accept || table_ingress_space);
-  always_comb assume ((issue_table_pick & ~table_issue_ready) == '0);
   always_comb assume (!pipe_ingress_outcome_p3.valid || picked_q[pipe_ingress_outcome_p3.entry]);
 
   // The record of picks is the table's own in-flight vector, and the table's outcome register

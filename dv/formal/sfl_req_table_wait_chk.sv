@@ -15,10 +15,10 @@ module sfl_req_table_wait_chk
     input req_index_t                                        table_ingress_accept_index,
     input logic                                              ingress_table_pair,
     input req_index_t                                        ingress_table_pair_entry,
-    input logic         [ReqEntries-1:0]                     issue_table_pick,
+    input logic         [ReqEntries-1:0]                     table_pick_taken,
     input logic         [ReqEntries-1:0]                     table_picked,
     input logic         [ReqEntries-1:0]                     lock_table_block,
-    input logic         [ReqEntries-1:0]                     table_issue_ready,
+    input logic         [ReqEntries-1:0]                     table_ready,
     input logic         [ReqEntries-1:0]                     table_issue_valid,
     input logic         [ReqEntries-1:0]                     table_lock_in_flight,
     input set_t         [ReqEntries-1:0]                     table_lock_set,
@@ -135,7 +135,7 @@ module sfl_req_table_wait_chk
       wait_q <= wait_d;
       older_q <= older_d;
       view_q.init_done <= maint_ingress_init_done;
-      view_q.in_flight <= table_lock_in_flight | issue_table_pick;
+      view_q.in_flight <= table_lock_in_flight | table_pick_taken;
       late_q.result <= pipe_ingress_outcome_p3;
       late_q.seen <= event_seen(
           pipe_ingress_outcome_p3.outcome.wait_kind,
@@ -197,7 +197,7 @@ module sfl_req_table_wait_chk
   end
 
   assign flight_ok = in_flight == view_q.in_flight && (in_flight & ~table_issue_valid) == '0 &&
-      (table_issue_ready & ~(table_issue_valid & ~in_flight)) == '0;
+      (table_ready & ~(table_issue_valid & ~in_flight)) == '0;
 
 `ifdef SFL_FORMAL
   // One entry, fixed at the start and otherwise free, stands for every entry.
@@ -205,16 +205,16 @@ module sfl_req_table_wait_chk
 
   always_ff @(posedge clk) watch_q <= watch_q;
 
-  always_comb if (rst_n) assert (table_issue_ready[watch_q] == expect_ready[watch_q]);
+  always_comb if (rst_n) assert (table_ready[watch_q] == expect_ready[watch_q]);
   always_comb if (rst_n) assert (entry_wait_ok[watch_q]);
   always_comb if (rst_n) assert (entry_line_ok[watch_q]);
   always_comb if (rst_n) assert (entry_set_ok[watch_q]);
   always_comb if (rst_n) assert (flight_ok);
 `else
-  assert property (@(posedge clk) disable iff (!rst_n) (table_issue_ready & ~expect_ready) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (table_ready & ~expect_ready) == '0)
   else $error("sfl_req_table: entry ready while asleep, in flight or held by an order rule");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (expect_ready & ~table_issue_ready) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (expect_ready & ~table_ready) == '0)
   else $error("sfl_req_table: entry not ready although its event came and no order rule holds it");
 
   assert property (@(posedge clk) disable iff (!rst_n) entry_wait_ok == '1)
@@ -245,10 +245,10 @@ bind sfl_req_table sfl_req_table_wait_chk #(
     .table_ingress_accept_index(table_ingress_accept_index),
     .ingress_table_pair        (ingress_table_pair),
     .ingress_table_pair_entry  (ingress_table_pair_entry),
-    .issue_table_pick          (picked_d),
+    .table_pick_taken          (picked_d),
     .table_picked              (picked_q),
     .lock_table_block          (lock_table_block),
-    .table_issue_ready         (table_issue_ready),
+    .table_ready               (ready_pick),
     .table_issue_valid         (table_issue_valid),
     .table_lock_in_flight      (table_lock_in_flight),
     .table_lock_set            (table_lock_set),

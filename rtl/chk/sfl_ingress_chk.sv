@@ -19,9 +19,8 @@ module sfl_ingress_chk
     input logic                          pending_push,
     input logic         [ReqEntries-1:0] table_valid,
     input logic         [ReqEntries-1:0] table_ready,
-    input logic         [ReqEntries-1:0] issue_pick_raw,            // before the stall and hold
+    input logic         [ReqEntries-1:0] table_pick_raw,            // before the stall and hold
     input logic         [ReqEntries-1:0] table_picked,
-    input logic         [ReqEntries-1:0] lock_picked,
     input logic         [ReqEntries-1:0] lock_block,
     input logic         [ReqEntries-1:0] lock_block_stages,
     input logic         [ReqEntries-1:0] store_read,
@@ -70,7 +69,7 @@ module sfl_ingress_chk
   logic  [        N-1:0] issue_pick_q;
 
   // PICK AS THE GRANT TAKES IT
-  assign issue_pick = (pipe_stall || pipe_ingress_hold) ? '0 : issue_pick_raw;
+  assign issue_pick = (pipe_stall || pipe_ingress_hold) ? '0 : table_pick_raw;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) issue_pick_q <= '0;
@@ -209,9 +208,8 @@ module sfl_ingress_chk
   else $error("sfl_ingress: two operations of one set between pick and P3");
 
   // COPIES OF THE PICK AND THE BLOCK
-  assert property (@(posedge clk) disable iff (!rst_n)
-      table_picked == issue_pick_q && lock_picked == issue_pick_q)
-  else $error("sfl_ingress: a copy of the pick register differs from the grant");
+  assert property (@(posedge clk) disable iff (!rst_n) table_picked == issue_pick_q)
+  else $error("sfl_ingress: the table's pick register differs from the grant");
 
   assert property (@(posedge clk) disable iff (!rst_n) lock_block == lock_block_stages)
   else $error("sfl_ingress: registered lock block differs from the operations in flight");
@@ -320,10 +318,9 @@ bind sfl_ingress sfl_ingress_chk u_sfl_ingress_chk (
     .pending_full            (u_mesh.pending_full),
     .pending_push            (u_mesh.pending_push),
     .table_valid             (table_valid),
-    .table_ready             (table_ready),
-    .issue_pick_raw          (issue_pick),
-    .table_picked            (u_table.picked_q),
-    .lock_picked             (u_lock.share_q.picked),
+    .table_ready             (table_ready & ~lock_block),
+    .table_pick_raw          (table_pick),
+    .table_picked            (table_picked),
     .lock_block              (lock_block),
     .lock_block_stages       (u_lock.stage_block),
     .store_read              (u_store.read_q),

@@ -1,5 +1,6 @@
 rtl/ingress/sfl_credit_return.sv
 rtl/ingress/sfl_wdb.sv
+rtl/ingress/sfl_req_pick.sv
 rtl/ingress/sfl_req_table.sv
 rtl/ingress/sfl_req_store.sv
 rtl/ingress/sfl_maint_lock.sv

@@ -56,15 +56,16 @@ module sfl_ingress
   logic                        table_pair;
   req_index_t                  table_pair_entry;
   logic                        table_credit_free;
+  logic       [         N-1:0] table_pick;
+  logic                        table_pick_oldest;
   logic       [         N-1:0] table_ready;
-  logic                        table_any_ready;
+  logic       [         N-1:0] table_picked;
   logic       [         N-1:0] table_valid;
-  logic       [         N-1:0] table_free;
   logic       [         N-1:0] table_in_flight;
   set_t       [         N-1:0] table_set;
   mesh_req_t                   store_req_p0;
-  logic       [         N-1:0] issue_pick;
   logic                        lock_maint_wins;
+  logic       [         N-1:0] lock_maint_match;
   logic       [         N-1:0] lock_block;
 
   // write data
@@ -130,12 +131,14 @@ module sfl_ingress
       .store_table_line_hit      (store_line_hit),
       .ingress_table_pair        (table_pair),
       .ingress_table_pair_entry  (table_pair_entry),
-      .issue_table_pick          (issue_pick),
+      .lock_table_maint_wins     (lock_maint_wins),
+      .lock_table_maint_match    (lock_maint_match),
       .lock_table_block          (lock_block),
-      .table_issue_ready         (table_ready),
-      .table_lock_any_ready      (table_any_ready),
+      .table_issue_pick          (table_pick),
+      .table_issue_oldest        (table_pick_oldest),
+      .table_lock_ready          (table_ready),
+      .table_lock_picked         (table_picked),
       .table_issue_valid         (table_valid),
-      .table_issue_free          (table_free),
       .table_lock_in_flight      (table_in_flight),
       .table_lock_set            (table_set),
       .pipe_ingress_outcome_p3   (pipe_ingress_outcome_p3),
@@ -156,7 +159,7 @@ module sfl_ingress
       .ingress_store_pair      (table_pair),
       .ingress_store_pair_entry(table_pair_entry),
       .ingress_store_pair_wdb  (wdb_store_index),
-      .issue_store_pick        (issue_pick),
+      .table_store_pick        (table_pick),
       .store_issue_req_p0      (store_req_p0)
   );
 
@@ -169,35 +172,31 @@ module sfl_ingress
       .maint_ingress_op_valid    (maint_ingress_op_valid),
       .maint_ingress_op          (maint_ingress_op),
       .ingress_maint_op_taken    (ingress_maint_op_taken),
-      .lock_issue_maint_wins     (lock_maint_wins),
       .ingress_table_accept      (req_accept),
       .table_ingress_accept_index(table_accept_index),
       .ingress_lock_accept_set   (req_new_set),
-      .issue_lock_pick           (issue_pick),
-      .table_lock_any_ready      (table_any_ready),
+      .table_lock_picked         (table_picked),
+      .table_lock_ready          (table_ready),
       .table_issue_valid         (table_valid),
       .table_lock_in_flight      (table_in_flight),
       .table_lock_set            (table_set),
-      .lock_table_block          (lock_block)
+      .lock_table_block          (lock_block),
+      .lock_table_maint_wins     (lock_maint_wins),
+      .lock_table_maint_match    (lock_maint_match)
   );
 
   // ISSUE SLOT
   sfl_ingress_issue u_issue (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .pipe_stall                (pipe_stall),
-      .pipe_ingress_hold         (pipe_ingress_hold),
-      .ingress_table_accept      (req_accept),
-      .table_ingress_accept_index(table_accept_index),
-      .table_issue_ready         (table_ready),
-      .table_issue_valid         (table_valid),
-      .table_issue_free          (table_free),
-      .issue_table_pick          (issue_pick),
-      .lock_issue_maint_wins     (lock_maint_wins),
-      .lock_issue_maint_taken    (ingress_maint_op_taken),
-      .maint_ingress_op          (maint_ingress_op),
-      .store_issue_req_p0        (store_req_p0),
-      .ingress_pipe_op_p0        (ingress_pipe_op_p0)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .pipe_stall            (pipe_stall),
+      .pipe_ingress_hold     (pipe_ingress_hold),
+      .table_issue_pick      (table_pick),
+      .table_issue_oldest    (table_pick_oldest),
+      .lock_issue_maint_taken(ingress_maint_op_taken),
+      .maint_ingress_op      (maint_ingress_op),
+      .store_issue_req_p0    (store_req_p0),
+      .ingress_pipe_op_p0    (ingress_pipe_op_p0)
   );
 
   // WRITE-DATA BUFFER

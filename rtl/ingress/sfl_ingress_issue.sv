@@ -1,25 +1,20 @@
-// Issue slot: oldest-ready pick and the registered grant read out at P0.
+// Issue slot: the grant register, loaded from the table's pick or the maintenance operation and read out at P0.
 module sfl_ingress_issue
   import sfl_pkg::*;
 (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        pipe_stall,
-    input  logic                        pipe_ingress_hold,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       pipe_stall,
+    input  logic                       pipe_ingress_hold,
     // REQUEST TABLE
-    input  logic                        ingress_table_accept,
-    input  req_index_t                  table_ingress_accept_index,
-    input  logic       [ReqEntries-1:0] table_issue_ready,
-    input  logic       [ReqEntries-1:0] table_issue_valid,
-    input  logic       [ReqEntries-1:0] table_issue_free,
-    output logic       [ReqEntries-1:0] issue_table_pick,            // before the stall and hold
+    input  logic      [ReqEntries-1:0] table_issue_pick,        // before the stall and hold
+    input  logic                       table_issue_oldest,
     // MAINTENANCE
-    input  logic                        lock_issue_maint_wins,
-    input  logic                        lock_issue_maint_taken,
-    input  maint_op_t                   maint_ingress_op,
+    input  logic                       lock_issue_maint_taken,
+    input  maint_op_t                  maint_ingress_op,
     // P0
-    input  mesh_req_t                   store_issue_req_p0,
-    output pipe_op_t                    ingress_pipe_op_p0
+    input  mesh_req_t                  store_issue_req_p0,
+    output pipe_op_t                   ingress_pipe_op_p0
 );
 
   localparam int unsigned N = ReqEntries;
@@ -32,60 +27,22 @@ module sfl_ingress_issue
     maint_op_t  maint;     // loaded on every advance, used when is_maint
   } grant_t;
 
-  grant_t             grant_q;
-  grant_t             grant_d;
-  logic               grant_en;
-  logic               pick_enable;
-  logic               pick_valid;
-  logic       [N-1:0] ready_oldest;
-  logic       [N-1:0] table_oldest;
-  logic       [N-1:0] pick_onehot;
-  // verilator lint_off UNUSEDSIGNAL
-  logic       [N-1:0] ready_live;  // for the checker
-  logic       [N-1:0] table_live;
-  // verilator lint_on UNUSEDSIGNAL
-  req_index_t         pick_index;
-
-  // AGE ORDER
-  // Two copies of the age order: one picks among ready entries, the other flags the oldest entry
-  // in the table for the starvation rule of the pipe.
-  sfl_age_matrix #(
-      .N(N)
-  ) u_ready_age (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc      (ingress_table_accept),
-      .alloc_index(table_ingress_accept_index),
-      .free       (table_issue_free),
-      .request    (table_issue_ready),
-      .oldest     (ready_oldest),
-      .valid      (ready_live)
-  );
-
-  sfl_age_matrix #(
-      .N(N)
-  ) u_table_age (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc      (ingress_table_accept),
-      .alloc_index(table_ingress_accept_index),
-      .free       (table_issue_free),
-      .request    (table_issue_valid),
-      .oldest     (table_oldest),
-      .valid      (table_live)
-  );
+  grant_t     grant_q;
+  grant_t     grant_d;
+  logic       grant_en;
+  logic       pick_enable;
+  logic       pick_valid;
+  req_index_t pick_index;
 
   // PICK
-  // The pick leaves before the stall and the hold, which arrive late. The table, the store and the
-  // lock each apply them to their own copy of the pick.
+  // The table's pick comes without the stall and the hold, which arrive late and are applied here.
   assign pick_enable = !pipe_stall && !pipe_ingress_hold;
-  assign pick_onehot = lock_issue_maint_wins ? '0 : ready_oldest;
-  assign pick_valid  = pick_enable && (pick_onehot != '0);
+  assign pick_valid  = pick_enable && (table_issue_pick != '0);
 
   always_comb begin
     pick_index = '0;
     for (int i = 0; i < N; i++) begin
-      if (ready_oldest[i]) pick_index |= req_index_t'(i);
+      if (table_issue_pick[i]) pick_index |= req_index_t'(i);
     end
   end
 
@@ -99,7 +56,7 @@ module sfl_ingress_issue
     end else if (pick_valid) begin
       grant_d.valid  = 1'b1;
       grant_d.entry  = pick_index;
-      grant_d.oldest = (pick_onehot & table_oldest) != '0;
+      grant_d.oldest = table_issue_oldest;
     end
   end
 
@@ -125,7 +82,5 @@ module sfl_ingress_issue
       ingress_pipe_op_p0.oldest = grant_q.oldest;
     end
   end
-
-  assign issue_table_pick = pick_onehot;
 
 endmodule

@@ -12,17 +12,18 @@ module sfl_maint_lock
     input maint_op_t maint_ingress_op,  // kind, address and set used
     // verilator lint_on UNUSEDSIGNAL
     output logic ingress_maint_op_taken,
-    output logic lock_issue_maint_wins,  // held operation takes the slot over a ready request
     // REQUEST TABLE
     input logic ingress_table_accept,
     input req_index_t table_ingress_accept_index,
     input set_t ingress_lock_accept_set,
-    input logic [ReqEntries-1:0] issue_lock_pick,  // before the stall and hold
-    input logic table_lock_any_ready,
+    input logic [ReqEntries-1:0] table_lock_picked,  // the table's pick register
+    input logic [ReqEntries-1:0] table_lock_ready,  // before the block
     input logic [ReqEntries-1:0] table_issue_valid,
     input logic [ReqEntries-1:0] table_lock_in_flight,
     input set_t [ReqEntries-1:0] table_lock_set,
-    output logic [ReqEntries-1:0] lock_table_block
+    output logic [ReqEntries-1:0] lock_table_block,
+    output logic lock_table_maint_wins,  // held operation wins, before the pick register's compare
+    output logic [ReqEntries-1:0] lock_table_maint_match
 );
 
   localparam int unsigned N = ReqEntries;
@@ -43,7 +44,6 @@ module sfl_maint_lock
 
   typedef struct packed {
     logic         last_maint;  // the previous slot went to maintenance
-    logic [N-1:0] picked;      // this unit's copy of the previous cycle's pick
     logic [N-1:0] block;       // entries held by an operation in flight
   } share_t;
 
@@ -64,6 +64,7 @@ module sfl_maint_lock
   logic                advance;
   logic                pick_enable;
   logic                pick_hit;
+  logic                table_any_ready;
   logic                maint_ready;
   logic                maint_first;
   logic                take_held;
@@ -132,8 +133,8 @@ module sfl_maint_lock
   end
 
   // The table's in-flight vector holds every pick up to the previous cycle. This cycle's pick
-  // reaches only a register here, so it is held against the operation in the next cycle, from
-  // that register and the registered match.
+  // is held against the operation in the next cycle, from the table's pick register and the
+  // registered match.
   always_comb begin
     logic stage_hit_next;
     stage_hit_next = 1'b0;
@@ -156,16 +157,19 @@ module sfl_maint_lock
 
   // A present operation is still valid, because the engine holds it until it is taken, so its
   // readiness comes from registers alone.
-  assign pick_hit = (slot_q.match & share_q.picked) != '0;
+  assign pick_hit = (slot_q.match & table_lock_picked) != '0;
   assign maint_ready = slot_q.present && !slot_q.blocked && !pick_hit;
   assign maint_first = maint_ingress_op_valid && !slot_q.present && slot_q.table_idle
-      && (share_q.picked == '0) && !stage_hit;
+      && (table_lock_picked == '0) && !stage_hit;
 
   // SLOT SHARE
   // Maintenance wins unless it took the previous slot and a request is ready. An operation in its
   // first cycle goes only into a slot no request wants, so the pick does not wait for its compare.
-  assign take_held = maint_ready && (!table_lock_any_ready || !share_q.last_maint);
-  assign take_first = maint_first && !table_lock_any_ready;
+  // The table forms the same win for its pick from this unit's registers, so neither decision
+  // waits for the other.
+  assign table_any_ready = (table_lock_ready & ~share_q.block) != '0;
+  assign take_held = maint_ready && (!table_any_ready || !share_q.last_maint);
+  assign take_first = maint_first && !table_any_ready;
   assign take_maint = pick_enable && (take_held || take_first);
 
   // The block vector is registered, so that the table's ready vector starts from registers. It
@@ -173,7 +177,6 @@ module sfl_maint_lock
   always_comb begin
     share_d = share_q;
     if (pick_enable) share_d.last_maint = take_maint;
-    share_d.picked = pick_enable ? issue_lock_pick : '0;
     if (stage_en) begin
       share_d.block = '0;
       for (int k = 0; k < Stages; k++) begin
@@ -182,7 +185,7 @@ module sfl_maint_lock
     end
   end
 
-  assign share_en = stage_en || (share_q.picked != '0);
+  assign share_en = stage_en;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) share_q <= '0;
@@ -197,7 +200,8 @@ module sfl_maint_lock
   end
 
   assign lock_table_block = share_q.block;
-  assign lock_issue_maint_wins = maint_ready && !share_q.last_maint;
+  assign lock_table_maint_wins = slot_q.present && !slot_q.blocked && !share_q.last_maint;
+  assign lock_table_maint_match = slot_q.match;
   assign ingress_maint_op_taken = take_maint;
 
 endmodule

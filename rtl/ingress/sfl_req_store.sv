@@ -16,7 +16,7 @@ module sfl_req_store
     input req_index_t ingress_store_pair_entry,
     input wdb_index_t ingress_store_pair_wdb,
     // ISSUE
-    input logic [ReqEntries-1:0] issue_store_pick,  // before the stall and hold
+    input logic [ReqEntries-1:0] table_store_pick,  // before the stall and hold
     output mesh_req_t store_issue_req_p0
 );
 
@@ -47,9 +47,9 @@ module sfl_req_store
   end
 
   // GRANTED ENTRY
-  // The store loads the pick with the grant register's enable, so the P0 read starts from a
-  // register of its own and does not cross from the issue slot.
-  assign read_d  = pipe_ingress_hold ? '0 : issue_store_pick;
+  // The store loads the table's pick with the grant register's enable, so the P0 read starts from
+  // a register of its own and does not cross from the issue slot.
+  assign read_d  = pipe_ingress_hold ? '0 : table_store_pick;
 
   assign read_en = !pipe_stall;
 

@@ -21,12 +21,14 @@ module sfl_req_table
     input logic ingress_table_pair,
     input req_index_t ingress_table_pair_entry,
     // ISSUE
-    input logic [ReqEntries-1:0] issue_table_pick,  // before the stall and hold
+    input logic lock_table_maint_wins,  // held operation wins, before the pick register's compare
+    input logic [ReqEntries-1:0] lock_table_maint_match,  // entries of the held operation's set
     input logic [ReqEntries-1:0] lock_table_block,  // same set as a maintenance op in flight
-    output logic [ReqEntries-1:0] table_issue_ready,
-    output logic table_lock_any_ready,
+    output logic [ReqEntries-1:0] table_issue_pick,  // before the stall and hold
+    output logic table_issue_oldest,  // the pick is the oldest entry in the table
+    output logic [ReqEntries-1:0] table_lock_ready,  // before the lock's block
+    output logic [ReqEntries-1:0] table_lock_picked,
     output logic [ReqEntries-1:0] table_issue_valid,
-    output logic [ReqEntries-1:0] table_issue_free,
     output logic [ReqEntries-1:0] table_lock_in_flight,  // picks up to the previous cycle
     output set_t [ReqEntries-1:0] table_lock_set,
     // OUTCOME AND WAKE-UP
@@ -77,6 +79,9 @@ module sfl_req_table
   logic         [N-1:0] picked_q;
   logic         [N-1:0] picked_d;
   logic         [N-1:0] picked_set_busy;
+  logic         [N-1:0] ready_free;
+  logic         [N-1:0] ready_pick;
+  logic                 maint_wins;
   logic         [N-1:0] accept_onehot;
   logic         [N-1:0] done_onehot;
   logic         [N-1:0] retry_onehot;
@@ -175,8 +180,9 @@ module sfl_req_table
 
   // ENTRY STATE
   // A pick enters the entry state one cycle late, from the pick register, because the pick
-  // arrives late from the issue slot. The register joins the entry's in-flight bit wherever
-  // the table uses it. An outcome is applied one cycle after P3, so the bit is set by then.
+  // settles late behind the age order, the stall and the hold. The register joins the entry's
+  // in-flight bit wherever the table uses it. An outcome is applied one cycle after P3, so the bit
+  // is set by then.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       in_flight_held[i] = entry_q[i].in_flight && !done_onehot[i] && !retry_onehot[i];
@@ -223,10 +229,7 @@ module sfl_req_table
 
   // Readiness depends on other entries, so it is registered every cycle, apart from the entry
   // state. The previous cycle's pick, its set and the maintenance lock's block are applied behind
-  // the register, which keeps the pick and the lock off the path into it. The pick register is
-  // this unit's copy of the issue slot's grant, loaded with the stall and hold applied here.
-  assign picked_d = (pipe_stall || pipe_ingress_hold) ? '0 : issue_table_pick;
-
+  // the register, which keeps the pick and the lock off the path into it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready_q  <= '0;
@@ -255,16 +258,39 @@ module sfl_req_table
       if (accept_onehot[i]) set_q[i] <= accept_set;
     end
 
-    assign table_issue_ready[i] = ready_q[i] && !picked_q[i] && !picked_set_busy[i] &&
-        !lock_table_block[i];
+    assign ready_free[i] = ready_q[i] && !picked_q[i] && !picked_set_busy[i];
     assign table_lock_set[i] = set_q[i];
   end
 
+  // PICK
+  // The pick and the pick register that it loads stay in this part, so the loop through the age
+  // order never leaves it. The lock's inputs come from its registers: its block, whether a held
+  // operation wins the slot, and that operation's set match, which is compared with the pick
+  // register here.
+  assign ready_pick = ready_free & ~lock_table_block;
+  assign maint_wins = lock_table_maint_wins && ((lock_table_maint_match & picked_q) == '0);
+
+  sfl_req_pick u_pick (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pipe_stall       (pipe_stall),
+      .pipe_ingress_hold(pipe_ingress_hold),
+      .alloc            (ingress_table_accept),
+      .alloc_index      (table_ingress_accept_index),
+      .free             (done_onehot),
+      .valid            (valid_q),
+      .ready            (ready_pick),
+      .maint_wins       (maint_wins),
+      .pick             (table_issue_pick),
+      .pick_oldest      (table_issue_oldest),
+      .pick_taken       (picked_d)
+  );
+
   // OUTPUTS
   assign table_issue_valid = valid_q;
-  assign table_issue_free = done_onehot;
   assign table_lock_in_flight = in_flight_view;
-  assign table_lock_any_ready = table_issue_ready != '0;
+  assign table_lock_ready = ready_free;
+  assign table_lock_picked = picked_q;
   assign table_credit_free = done_onehot != '0;
 
 endmodule

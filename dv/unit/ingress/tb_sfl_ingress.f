@@ -4,6 +4,7 @@ rtl/sfl_pkg.sv
 -f rtl/chk/common_chk.f
 rtl/ingress/sfl_credit_return.sv
 rtl/ingress/sfl_wdb.sv
+rtl/ingress/sfl_req_pick.sv
 rtl/ingress/sfl_req_table.sv
 rtl/ingress/sfl_req_store.sv
 rtl/ingress/sfl_maint_lock.sv
