@@ -2331,14 +2331,7 @@ dict set part_port_budgets sfl_ingress_issue {
   {output 1300 ingress_pipe_op_p0 {56}}
   {output 1340 ingress_pipe_op_p0 {146}}
   {output 1345 ingress_pipe_op_p0 {145}}
-  {input 995 ingress_table_accept {}}
-  {output 400 issue_table_pick {4 6 12 15 21 28 30}}
-  {output 405 issue_table_pick {0 5 7 11 13-14 17 25 27 31}}
-  {output 410 issue_table_pick {1 9-10 20 23-24 26 29}}
-  {output 415 issue_table_pick {3 8 16 18-19 22}}
-  {output 420 issue_table_pick {2}}
   {input 560 lock_issue_maint_taken {}}
-  {input 745 lock_issue_maint_wins {}}
   {input 620 maint_ingress_op {58}}
   {input 680 maint_ingress_op {19-27 57}}
   {input 685 maint_ingress_op {18}}
@@ -2362,48 +2355,20 @@ dict set part_port_budgets sfl_ingress_issue {
   {input 750 store_issue_req_p0 {0 2-4 11 13 16 24 27 29-30}}
   {input 755 store_issue_req_p0 {17-18 25 28}}
   {input 760 store_issue_req_p0 {5}}
-  {input 885 table_ingress_accept_index {3}}
-  {input 905 table_ingress_accept_index {4}}
-  {input 925 table_ingress_accept_index {2}}
-  {input 980 table_ingress_accept_index {1}}
-  {input 1055 table_ingress_accept_index {0}}
-  {input 940 table_issue_free {5}}
-  {input 950 table_issue_free {3}}
-  {input 960 table_issue_free {8 14-15}}
-  {input 965 table_issue_free {4 18}}
-  {input 985 table_issue_free {7}}
-  {input 990 table_issue_free {16}}
-  {input 995 table_issue_free {26-28}}
-  {input 1005 table_issue_free {0}}
-  {input 1010 table_issue_free {9-10 22 24}}
-  {input 1015 table_issue_free {31}}
-  {input 1020 table_issue_free {1}}
-  {input 1030 table_issue_free {6 20}}
-  {input 1035 table_issue_free {23 25}}
-  {input 1040 table_issue_free {17}}
-  {input 1045 table_issue_free {21 30}}
-  {input 1050 table_issue_free {19 29}}
-  {input 1060 table_issue_free {2}}
-  {input 1095 table_issue_free {12}}
-  {input 1115 table_issue_free {11}}
-  {input 1120 table_issue_free {13}}
-  {input 910 table_issue_ready {0}}
-  {input 915 table_issue_ready {13 16}}
-  {input 920 table_issue_ready {1 3 12 28}}
-  {input 925 table_issue_ready {6 10 19 25 29 31}}
-  {input 930 table_issue_ready {15 18 30}}
-  {input 945 table_issue_ready {2 8 20 22 24}}
-  {input 950 table_issue_ready {5 11 21}}
-  {input 955 table_issue_ready {9 17 23 26}}
-  {input 960 table_issue_ready {4 7 14 27}}
-  {input 820 table_issue_valid {20}}
-  {input 825 table_issue_valid {24 28}}
-  {input 830 table_issue_valid {22}}
-  {input 835 table_issue_valid {4 18 21 26-27 29-30}}
-  {input 840 table_issue_valid {2 6 8 14 23}}
-  {input 845 table_issue_valid {0-1 3 5 10 12-13 15 17}}
-  {input 850 table_issue_valid {7 9 11 16 19 25}}
-  {input 865 table_issue_valid {31}}
+  {input 1540 table_issue_oldest {}}
+  {input 1330 table_issue_pick {9 20}}
+  {input 1335 table_issue_pick {13 15 21}}
+  {input 1345 table_issue_pick {16-17}}
+  {input 1350 table_issue_pick {11 24 27-28}}
+  {input 1355 table_issue_pick {2-3 19 22 29-30}}
+  {input 1360 table_issue_pick {18}}
+  {input 1365 table_issue_pick {25-26 31}}
+  {input 1370 table_issue_pick {6 8 12 23}}
+  {input 1375 table_issue_pick {7}}
+  {input 1390 table_issue_pick {1 5}}
+  {input 1395 table_issue_pick {0}}
+  {input 1400 table_issue_pick {4 10}}
+  {input 1405 table_issue_pick {14}}
 }
 dict set part_port_budgets sfl_ingress_mesh {
   {output 920 ingress_err_event {88}}
@@ -2419,10 +2384,9 @@ dict set part_port_budgets sfl_ingress_mesh {
   {output 1005 ingress_req_err_event {89}}
   {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
   {input 835 maint_ingress_init_done {}}
-  {output 850 mesh_lock_accept_set {5 7}}
-  {output 870 mesh_lock_accept_set {4}}
-  {output 875 mesh_lock_accept_set {1-3 6}}
-  {output 890 mesh_lock_accept_set {0}}
+  {output 865 mesh_lock_accept_set {3}}
+  {output 870 mesh_lock_accept_set {1-2 4 7}}
+  {output 885 mesh_lock_accept_set {0 5-6}}
   {input 560 mesh_req_addr {0-41}}
   {input 560 mesh_req_opcode {0-2}}
   {input 560 mesh_req_partition {0-3}}
@@ -2430,26 +2394,25 @@ dict set part_port_budgets sfl_ingress_mesh {
   {input 560 mesh_req_signature {0-11}}
   {input 560 mesh_req_txn_id {0-11}}
   {input 560 mesh_req_valid {}}
-  {output 985 mesh_table_accept {}}
-  {output 765 mesh_table_accept_data {}}
-  {output 840 mesh_table_pair {}}
-  {output 885 mesh_table_pair_entry {4}}
-  {output 895 mesh_table_pair_entry {3}}
-  {output 900 mesh_table_pair_entry {0-2}}
+  {output 1040 mesh_table_accept {}}
+  {output 750 mesh_table_accept_data {}}
+  {output 805 mesh_table_pair {}}
+  {output 870 mesh_table_pair_entry {1 3-4}}
+  {output 890 mesh_table_pair_entry {0}}
+  {output 895 mesh_table_pair_entry {2}}
   {output 515 mesh_table_req {0-4}}
   {output 735 mesh_table_req {18}}
   {output 755 mesh_table_req {77-79}}
   {output 760 mesh_table_req {23-34}}
   {output 765 mesh_table_req {6-17 19-22}}
-  {output 900 mesh_table_req {5}}
-  {output 1180 mesh_table_req {61}}
-  {output 1185 mesh_table_req {45 49 56}}
-  {output 1190 mesh_table_req {52 72}}
-  {output 1195 mesh_table_req {46 51 69 71 74 76}}
-  {output 1200 mesh_table_req {50 53-54 57 59-60 62-63 65-68 70 73}}
-  {output 1205 mesh_table_req {35 37-39 42 44 47 55 58 64 75}}
-  {output 1210 mesh_table_req {36 43}}
-  {output 1215 mesh_table_req {40-41 48}}
+  {output 890 mesh_table_req {5}}
+  {output 1185 mesh_table_req {76}}
+  {output 1190 mesh_table_req {45 71}}
+  {output 1195 mesh_table_req {44 52 56 61-62 65-66}}
+  {output 1200 mesh_table_req {46 49 51 53 55 57-58 63 67-70 73 75}}
+  {output 1205 mesh_table_req {36-37 43 48 54 59-60 64 74}}
+  {output 1210 mesh_table_req {38 40-42 47 72}}
+  {output 1215 mesh_table_req {35 39 50}}
   {input 560 mesh_wdata_byte_en {0-63}}
   {input 560 mesh_wdata_data {0-511}}
   {input 560 mesh_wdata_poison {0-7}}
@@ -2461,41 +2424,43 @@ dict set part_port_budgets sfl_ingress_mesh {
   {output 725 mesh_wdb_store_data {0-7 72-583}}
   {output 560 slice_req_credit {}}
   {output 560 slice_wdata_credit {}}
-  {input 1005 table_credit_free {}}
-  {input 885 table_ingress_accept_index {3}}
-  {input 905 table_ingress_accept_index {4}}
-  {input 925 table_ingress_accept_index {2}}
-  {input 980 table_ingress_accept_index {1}}
-  {input 1055 table_ingress_accept_index {0}}
-  {input 665 table_ingress_space {}}
+  {input 1020 table_credit_free {}}
+  {input 900 table_ingress_accept_index {3-4}}
+  {input 980 table_ingress_accept_index {0}}
+  {input 990 table_ingress_accept_index {2}}
+  {input 1015 table_ingress_accept_index {1}}
+  {input 630 table_ingress_space {}}
   {input 1320 wdb_credit_free_count {1}}
   {input 1485 wdb_credit_free_count {0}}
-  {input 695 wdb_ingress_space {}}
+  {input 715 wdb_ingress_space {}}
   {input 830 wdb_ingress_store_index {1-2}}
   {input 835 wdb_ingress_store_index {4}}
   {input 840 wdb_ingress_store_index {3}}
   {input 875 wdb_ingress_store_index {0}}
 }
 dict set part_port_budgets sfl_maint_lock {
-  {input 1090 ingress_lock_accept_set {0}}
-  {input 1105 ingress_lock_accept_set {1-3}}
-  {input 1110 ingress_lock_accept_set {4 6}}
-  {input 1130 ingress_lock_accept_set {5 7}}
+  {input 1095 ingress_lock_accept_set {5-6}}
+  {input 1100 ingress_lock_accept_set {0}}
+  {input 1110 ingress_lock_accept_set {1-2 4 7}}
+  {input 1115 ingress_lock_accept_set {3}}
   {output 345 ingress_maint_op_taken {}}
-  {input 995 ingress_table_accept {}}
-  {input 1560 issue_lock_pick {2}}
-  {input 1565 issue_lock_pick {3 16 18}}
-  {input 1570 issue_lock_pick {1 8-10 19-20 22-24 26 29}}
-  {input 1575 issue_lock_pick {0 5 7 11 13-14 17 25 27 31}}
-  {input 1580 issue_lock_pick {4 12 15 28 30}}
-  {input 1585 issue_lock_pick {6 21}}
-  {output 1235 lock_issue_maint_wins {}}
-  {output 1560 lock_table_block {4-5 23 27}}
-  {output 1565 lock_table_block {2 7-9 11 14 17 20 22 24}}
-  {output 1570 lock_table_block {21 26}}
-  {output 1575 lock_table_block {0-1 10 12 25}}
-  {output 1580 lock_table_block {3 6 13 15}}
-  {output 1585 lock_table_block {16 18-19 28-31}}
+  {input 945 ingress_table_accept {}}
+  {output 1425 lock_table_block {14}}
+  {output 1430 lock_table_block {5 8 10 18 27}}
+  {output 1435 lock_table_block {2 7 15 31}}
+  {output 1440 lock_table_block {4 6 13 16-17 19 21 23-24}}
+  {output 1445 lock_table_block {0-1 3 12 22 25 28}}
+  {output 1455 lock_table_block {11 26}}
+  {output 1460 lock_table_block {30}}
+  {output 1465 lock_table_block {20}}
+  {output 1470 lock_table_block {9 29}}
+  {output 1440 lock_table_maint_match {5 21 30}}
+  {output 1450 lock_table_maint_match {1 17 26}}
+  {output 1455 lock_table_maint_match {2 9 23 25 29 31}}
+  {output 1460 lock_table_maint_match {18 27}}
+  {output 1465 lock_table_maint_match {3-4 6-8 10 12-13 15 20}}
+  {output 1470 lock_table_maint_match {0 11 14 16 19 22 24 28}}
+  {output 1425 lock_table_maint_wins {}}
   {input 620 maint_ingress_op {58}}
   {input 680 maint_ingress_op {19-27 57}}
   {input 685 maint_ingress_op {18}}
@@ -2508,87 +2473,120 @@ dict set part_port_budgets sfl_maint_lock {
   {input 770 maint_ingress_op_valid {}}
   {input 985 pipe_ingress_hold {}}
   {input 980 pipe_stall {}}
-  {input 885 table_ingress_accept_index {3}}
-  {input 905 table_ingress_accept_index {4}}
-  {input 925 table_ingress_accept_index {2}}
-  {input 980 table_ingress_accept_index {1}}
-  {input 1055 table_ingress_accept_index {0}}
-  {input 820 table_issue_valid {20}}
-  {input 825 table_issue_valid {24 28}}
-  {input 830 table_issue_valid {22}}
-  {input 835 table_issue_valid {4 18 21 26-27 29-30}}
-  {input 840 table_issue_valid {2 6 8 14 23}}
-  {input 845 table_issue_valid {0-1 3 5 10 12-13 15 17}}
-  {input 850 table_issue_valid {7 9 11 16 19 25}}
-  {input 865 table_issue_valid {31}}
-  {input 1085 table_lock_any_ready {}}
-  {input 970 table_lock_in_flight {16}}
-  {input 985 table_lock_in_flight {19 31}}
-  {input 1000 table_lock_in_flight {9}}
-  {input 1005 table_lock_in_flight {12 24}}
-  {input 1015 table_lock_in_flight {3 27}}
-  {input 1020 table_lock_in_flight {1 6 17}}
-  {input 1025 table_lock_in_flight {2 10 14 26}}
-  {input 1030 table_lock_in_flight {25}}
-  {input 1040 table_lock_in_flight {0 23}}
-  {input 1045 table_lock_in_flight {29}}
-  {input 1055 table_lock_in_flight {7 11 13}}
-  {input 1060 table_lock_in_flight {15 18 21 28}}
-  {input 1065 table_lock_in_flight {5 22}}
-  {input 1080 table_lock_in_flight {8}}
-  {input 1085 table_lock_in_flight {4 20}}
-  {input 1095 table_lock_in_flight {30}}
-  {input 815 table_lock_set {0 2 18 22}}
-  {input 825 table_lock_set {8 12-13}}
-  {input 830 table_lock_set {9 14}}
-  {input 835 table_lock_set {15 154 156-157 159 180 246}}
-  {input 840 table_lock_set {6 116 144 147 149-152 158 176 181 242}}
-  {input 845 table_lock_set {5 7 10 20 64-65 68-71 75 89-95 112 119 179 241}}
-  {input 850 table_lock_set {1 3-4 19 23 50 73 77 81 88 117 177 182 186 190 235 240 247}}
-  {input 855 table_lock_set {17 21 55 67 72 76 78 113-114 153 155 178 183 187-188 201 212 244}}
-  {input 860 table_lock_set {16 48-49 53 61 74 82 84 115 184-185 200 203 207}}
-  {input 865 table_lock_set {52 54 56 60 62-63 79 87 118 189 205 210 213-215}}
-  {input 870 table_lock_set {86 136-137 142-143 145 232 234 237-238}}
-  {input 875 table_lock_set {11 24 51 57 66 85 138 141 191 204 209 211 239}}
-  {input 880 table_lock_set {25-26 29 31 139-140 174-175 236 243 245}}
-  {input 885 table_lock_set {30 40 43 45-47 83 105 111 121-123 125 127 146 169 172-173 224 228}}
-  {input 890 table_lock_set {27-28 42 104 106-110 120 124 126 168 170-171 226-227 229-230}}
-  {input 895 table_lock_set {41 44 128 192-197 199 251-255}}
-  {input 900 table_lock_set {33-34 36-37 58-59 97-98 100-101 130-133 148 160-162 164 166-167 202 216 218-223 225 233 249-250}}
-  {input 905 table_lock_set {32 38-39 80 96 99 102 129 134-135 163 165 206 231}}
-  {input 910 table_lock_set {103 198 248}}
-  {input 915 table_lock_set {208 217}}
-  {input 920 table_lock_set {35}}
+  {input 900 table_ingress_accept_index {3-4}}
+  {input 980 table_ingress_accept_index {0}}
+  {input 990 table_ingress_accept_index {2}}
+  {input 1015 table_ingress_accept_index {1}}
+  {input 970 table_issue_valid {8 30}}
+  {input 990 table_issue_valid {21}}
+  {input 995 table_issue_valid {3 5}}
+  {input 1000 table_issue_valid {14}}
+  {input 1005 table_issue_valid {6 27 31}}
+  {input 1010 table_issue_valid {16 24 26 28}}
+  {input 1015 table_issue_valid {13 20 22}}
+  {input 1020 table_issue_valid {1 10}}
+  {input 1025 table_issue_valid {4 9 11}}
+  {input 1030 table_issue_valid {0 2}}
+  {input 1035 table_issue_valid {7}}
+  {input 1060 table_issue_valid {17}}
+  {input 1065 table_issue_valid {12}}
+  {input 1070 table_issue_valid {18}}
+  {input 1075 table_issue_valid {25}}
+  {input 1080 table_issue_valid {19 29}}
+  {input 1085 table_issue_valid {15 23}}
+  {input 995 table_lock_in_flight {27}}
+  {input 1000 table_lock_in_flight {14}}
+  {input 1020 table_lock_in_flight {13}}
+  {input 1025 table_lock_in_flight {9 22 29}}
+  {input 1030 table_lock_in_flight {10 15-16}}
+  {input 1035 table_lock_in_flight {2 21}}
+  {input 1040 table_lock_in_flight {31}}
+  {input 1045 table_lock_in_flight {6 11 23}}
+  {input 1050 table_lock_in_flight {17 26 30}}
+  {input 1055 table_lock_in_flight {18-19 25}}
+  {input 1060 table_lock_in_flight {0 7}}
+  {input 1070 table_lock_in_flight {20 24}}
+  {input 1075 table_lock_in_flight {3-4 28}}
+  {input 1080 table_lock_in_flight {5 8}}
+  {input 1085 table_lock_in_flight {12}}
+  {input 1115 table_lock_in_flight {1}}
+  {input 670 table_lock_picked {3}}
+  {input 675 table_lock_picked {15}}
+  {input 680 table_lock_picked {10 16 20}}
+  {input 690 table_lock_picked {14 17}}
+  {input 695 table_lock_picked {23}}
+  {input 705 table_lock_picked {0}}
+  {input 710 table_lock_picked {12 31}}
+  {input 715 table_lock_picked {2 11 19 25}}
+  {input 720 table_lock_picked {1 22 24 29}}
+  {input 730 table_lock_picked {4}}
+  {input 740 table_lock_picked {5-6 9 13 18}}
+  {input 745 table_lock_picked {26}}
+  {input 755 table_lock_picked {7 27}}
+  {input 760 table_lock_picked {28}}
+  {input 765 table_lock_picked {30}}
+  {input 775 table_lock_picked {8}}
+  {input 790 table_lock_picked {21}}
+  {input 820 table_lock_ready {9}}
+  {input 825 table_lock_ready {26}}
+  {input 835 table_lock_ready {2 11 28}}
+  {input 840 table_lock_ready {12}}
+  {input 845 table_lock_ready {5 20}}
+  {input 855 table_lock_ready {3 14 22-23}}
+  {input 865 table_lock_ready {25}}
+  {input 875 table_lock_ready {7}}
+  {input 880 table_lock_ready {15 17-18}}
+  {input 885 table_lock_ready {1 4 19 31}}
+  {input 890 table_lock_ready {6 27 30}}
+  {input 895 table_lock_ready {0 8 13 16 29}}
+  {input 900 table_lock_ready {10 24}}
+  {input 920 table_lock_ready {21}}
+  {input 810 table_lock_set {119}}
+  {input 815 table_lock_set {114-115 245 247}}
+  {input 820 table_lock_set {116 118 241-242 255}}
+  {input 825 table_lock_set {216-217 221}}
+  {input 830 table_lock_set {41 45-46 218}}
+  {input 835 table_lock_set {47 185 187 244 250-253}}
+  {input 840 table_lock_set {65 71 126 225 229-230 248}}
+  {input 845 table_lock_set {64 67-69 121 124 127 161 163 165-166 211 215 219-220 222-223 228}}
+  {input 850 table_lock_set {28 37 109 112 117 191 209-210 240 243}}
+  {input 855 table_lock_set {3 17 20 22-23 26 32 35 38 78 89 107 167 184 189 198 201 204-205 246}}
+  {input 860 table_lock_set {31 56 59 61 72 74 104 108 110-111 123 162 193 197 208 224}}
+  {input 865 table_lock_set {25 27 60 62 75-77 79 92-93 106 120 190 200 203 207 212-214 226}}
+  {input 870 table_lock_set {7 30 49 55 57 70 73 94 97-98 101-102 105 122 125 129 144-146 148 176-183 196}}
+  {input 875 table_lock_set {1 6 19 50 52 54 66 113 132 134 169 171 175 192 199}}
+  {input 880 table_lock_set {8 10 12 24 29 39-40 42-43 48 90 95 135 138 141 188 249 254}}
+  {input 885 table_lock_set {5 9 11 14-15 34 36 140}}
+  {input 890 table_lock_set {13 18 33 44 51 99 128 130 133 137 139 142 147 151 164 227}}
+  {input 895 table_lock_set {0 2 87 143 160 202 206}}
+  {input 900 table_lock_set {21 80 82-85 136 150 154 156-159 168 186 231}}
+  {input 905 table_lock_set {16 81 88 91 96 149 152-153 155 195 232 234 236-239}}
+  {input 910 table_lock_set {53 58 63 86 100 103 170 172-174 194 233 235}}
+  {input 925 table_lock_set {4 131}}
 }
 dict set part_port_budgets sfl_req_store {
-  {input 995 ingress_store_accept {}}
-  {input 1140 ingress_store_pair {}}
-  {input 1080 ingress_store_pair_entry {0}}
-  {input 1085 ingress_store_pair_entry {1-3}}
-  {input 1095 ingress_store_pair_entry {4}}
+  {input 945 ingress_store_accept {}}
+  {input 1175 ingress_store_pair {}}
+  {input 1085 ingress_store_pair_entry {2}}
+  {input 1095 ingress_store_pair_entry {0}}
+  {input 1110 ingress_store_pair_entry {1 4}}
+  {input 1115 ingress_store_pair_entry {3}}
   {input 830 ingress_store_pair_wdb {1-2}}
   {input 835 ingress_store_pair_wdb {4}}
   {input 840 ingress_store_pair_wdb {3}}
   {input 875 ingress_store_pair_wdb {0}}
-  {input 765 ingress_store_req {40-41 48}}
-  {input 770 ingress_store_req {36}}
-  {input 775 ingress_store_req {35 37-39 42-44 47 55 58 64 75}}
-  {input 780 ingress_store_req {50 53-54 59-60 62-63 65 67-68 70 73}}
-  {input 785 ingress_store_req {46 51 57 66 69 71 74}}
-  {input 790 ingress_store_req {72 76}}
-  {input 795 ingress_store_req {45 49 52 56}}
-  {input 800 ingress_store_req {61}}
-  {input 1080 ingress_store_req {5}}
+  {input 765 ingress_store_req {35 39 50}}
+  {input 770 ingress_store_req {40-42}}
+  {input 775 ingress_store_req {36-38 43 47-48 54 59-60 72 74}}
+  {input 780 ingress_store_req {46 49 51 53 57-58 63-64 67-68 70 73}}
+  {input 785 ingress_store_req {44 52 55-56 62 65-66 69 75}}
+  {input 790 ingress_store_req {45 61}}
+  {input 795 ingress_store_req {71 76}}
+  {input 1095 ingress_store_req {5}}
   {input 1220 ingress_store_req {6-17 19-34}}
   {input 1225 ingress_store_req {77-79}}
   {input 1245 ingress_store_req {18}}
   {input 1465 ingress_store_req {0-4}}
-  {input 1560 issue_store_pick {2}}
-  {input 1565 issue_store_pick {3 16 18}}
-  {input 1570 issue_store_pick {1 8-10 19-20 22-24 26 29}}
-  {input 1575 issue_store_pick {0 5 7 11 13-14 17 25 27 31}}
-  {input 1580 issue_store_pick {4 12 15 28 30}}
-  {input 1585 issue_store_pick {6 21}}
   {input 985 pipe_ingress_hold {}}
   {input 980 pipe_stall {}}
   {output 1220 store_issue_req_p0 {5}}
@@ -2602,58 +2600,77 @@ dict set part_port_budgets sfl_req_store {
   {output 1390 store_issue_req_p0 {42 49-50}}
   {output 1395 store_issue_req_p0 {35 38 40-41}}
   {output 1400 store_issue_req_p0 {36-37 39 43-48}}
-  {output 605 store_table_line_hit {13 18}}
-  {output 610 store_table_line_hit {23}}
-  {output 620 store_table_line_hit {6-7 29}}
-  {output 625 store_table_line_hit {1-2 16 19}}
-  {output 630 store_table_line_hit {11 17 22 30}}
-  {output 635 store_table_line_hit {12 25}}
-  {output 640 store_table_line_hit {9 20 26-27}}
-  {output 645 store_table_line_hit {0 4}}
-  {output 650 store_table_line_hit {8}}
-  {output 655 store_table_line_hit {10 14-15 28}}
-  {output 660 store_table_line_hit {3 5 24}}
-  {output 690 store_table_line_hit {31}}
-  {output 700 store_table_line_hit {21}}
-  {input 885 table_store_accept_index {3}}
-  {input 905 table_store_accept_index {4}}
-  {input 925 table_store_accept_index {2}}
-  {input 980 table_store_accept_index {1}}
-  {input 1055 table_store_accept_index {0}}
+  {output 610 store_table_line_hit {5}}
+  {output 615 store_table_line_hit {13}}
+  {output 630 store_table_line_hit {18 24 30}}
+  {output 640 store_table_line_hit {19-20 23}}
+  {output 645 store_table_line_hit {9}}
+  {output 650 store_table_line_hit {2 17 21-22}}
+  {output 655 store_table_line_hit {11 28-29}}
+  {output 660 store_table_line_hit {6 8 10 31}}
+  {output 665 store_table_line_hit {3 27}}
+  {output 670 store_table_line_hit {12 26}}
+  {output 675 store_table_line_hit {15 25}}
+  {output 680 store_table_line_hit {4}}
+  {output 685 store_table_line_hit {1 14}}
+  {output 690 store_table_line_hit {16}}
+  {output 695 store_table_line_hit {0}}
+  {output 700 store_table_line_hit {7}}
+  {input 900 table_store_accept_index {3-4}}
+  {input 980 table_store_accept_index {0}}
+  {input 990 table_store_accept_index {2}}
+  {input 1015 table_store_accept_index {1}}
+  {input 1330 table_store_pick {9 20}}
+  {input 1335 table_store_pick {13 15 21}}
+  {input 1345 table_store_pick {16-17}}
+  {input 1350 table_store_pick {11 24 27-28}}
+  {input 1355 table_store_pick {2-3 19 22 29-30}}
+  {input 1360 table_store_pick {18}}
+  {input 1365 table_store_pick {25-26 31}}
+  {input 1370 table_store_pick {6 8 12 23}}
+  {input 1375 table_store_pick {7}}
+  {input 1390 table_store_pick {1 5}}
+  {input 1395 table_store_pick {0}}
+  {input 1400 table_store_pick {4 10}}
+  {input 1405 table_store_pick {14}}
 }
 dict set part_port_budgets sfl_req_table {
-  {input 995 ingress_table_accept {}}
-  {input 1215 ingress_table_accept_data {}}
-  {input 1140 ingress_table_pair {}}
-  {input 1080 ingress_table_pair_entry {0}}
-  {input 1085 ingress_table_pair_entry {1-3}}
-  {input 1095 ingress_table_pair_entry {4}}
-  {input 765 ingress_table_req {40-41 48}}
-  {input 770 ingress_table_req {36}}
-  {input 775 ingress_table_req {35 37-39 42-44 47 55 58 64 75}}
-  {input 780 ingress_table_req {50 53-54 59-60 62-63 65 67-68 70 73}}
-  {input 785 ingress_table_req {46 51 57 66 69 71 74}}
-  {input 790 ingress_table_req {72 76}}
-  {input 795 ingress_table_req {45 49 52 56}}
-  {input 800 ingress_table_req {61}}
-  {input 1080 ingress_table_req {5}}
+  {input 945 ingress_table_accept {}}
+  {input 1230 ingress_table_accept_data {}}
+  {input 1175 ingress_table_pair {}}
+  {input 1085 ingress_table_pair_entry {2}}
+  {input 1095 ingress_table_pair_entry {0}}
+  {input 1110 ingress_table_pair_entry {1 4}}
+  {input 1115 ingress_table_pair_entry {3}}
+  {input 765 ingress_table_req {35 39 50}}
+  {input 770 ingress_table_req {40-42}}
+  {input 775 ingress_table_req {36-38 43 47-48 54 59-60 72 74}}
+  {input 780 ingress_table_req {46 49 51 53 57-58 63-64 67-68 70 73}}
+  {input 785 ingress_table_req {44 52 55-56 62 65-66 69 75}}
+  {input 790 ingress_table_req {45 61}}
+  {input 795 ingress_table_req {71 76}}
+  {input 1095 ingress_table_req {5}}
   {input 1220 ingress_table_req {6-17 19-34}}
   {input 1225 ingress_table_req {77-79}}
   {input 1245 ingress_table_req {18}}
   {input 1465 ingress_table_req {0-4}}
-  {input 1560 issue_table_pick {2}}
-  {input 1565 issue_table_pick {3 16 18}}
-  {input 1570 issue_table_pick {1 8-10 19-20 22-24 26 29}}
-  {input 1575 issue_table_pick {0 5 7 11 13-14 17 25 27 31}}
-  {input 1580 issue_table_pick {4 12 15 28 30}}
-  {input 1585 issue_table_pick {6 21}}
-  {input 395 lock_table_block {16 18 28-31}}
-  {input 400 lock_table_block {3 6 13 15 19}}
-  {input 405 lock_table_block {0-1 25}}
-  {input 410 lock_table_block {10 12 21 26}}
-  {input 415 lock_table_block {2 7-9 11 14 17 20 22 24}}
-  {input 420 lock_table_block {5 23 27}}
-  {input 425 lock_table_block {4}}
+  {input 510 lock_table_block {9 29}}
+  {input 515 lock_table_block {20}}
+  {input 520 lock_table_block {30}}
+  {input 525 lock_table_block {11}}
+  {input 530 lock_table_block {26}}
+  {input 535 lock_table_block {0-1 12 22 25 28}}
+  {input 540 lock_table_block {3 6 13 16-17 19 21 24}}
+  {input 545 lock_table_block {2 4 7 15 23 31}}
+  {input 550 lock_table_block {5 8 10 18 27}}
+  {input 555 lock_table_block {14}}
+  {input 510 lock_table_maint_match {0 11 19 24}}
+  {input 515 lock_table_maint_match {3-4 6-8 10 12-16 20 22 28}}
+  {input 520 lock_table_maint_match {18 27}}
+  {input 525 lock_table_maint_match {2 9 23}}
+  {input 530 lock_table_maint_match {1 17 25-26 29 31}}
+  {input 540 lock_table_maint_match {5 21 30}}
+  {input 555 lock_table_maint_wins {}}
   {input 835 maint_ingress_init_done {}}
   {input 985 pipe_ingress_hold {}}
   {input 1045 pipe_ingress_outcome_p3 {15}}
@@ -2671,104 +2688,129 @@ dict set part_port_budgets sfl_req_table {
   {input 1495 pipe_ingress_outcome_p3 {10}}
   {input 1530 pipe_ingress_outcome_p3 {9}}
   {input 980 pipe_stall {}}
-  {input 1280 store_table_line_hit {21}}
-  {input 1295 store_table_line_hit {31}}
-  {input 1320 store_table_line_hit {3 5 24}}
-  {input 1325 store_table_line_hit {10 14-15 28}}
-  {input 1330 store_table_line_hit {8}}
-  {input 1335 store_table_line_hit {0}}
-  {input 1340 store_table_line_hit {4 9 26-27}}
-  {input 1345 store_table_line_hit {12 20 25}}
-  {input 1350 store_table_line_hit {11 17 22 30}}
-  {input 1355 store_table_line_hit {2 16 19}}
-  {input 1360 store_table_line_hit {1 6-7}}
-  {input 1365 store_table_line_hit {29}}
-  {input 1370 store_table_line_hit {23}}
-  {input 1375 store_table_line_hit {13 18}}
-  {output 975 table_credit_free {}}
-  {output 925 table_ingress_accept_index {0}}
-  {output 1000 table_ingress_accept_index {1}}
-  {output 1055 table_ingress_accept_index {2}}
-  {output 1075 table_ingress_accept_index {4}}
-  {output 1100 table_ingress_accept_index {3}}
-  {output 1315 table_ingress_space {}}
-  {output 860 table_issue_free {13}}
-  {output 865 table_issue_free {11}}
-  {output 885 table_issue_free {12}}
-  {output 920 table_issue_free {2}}
-  {output 930 table_issue_free {29}}
-  {output 935 table_issue_free {19}}
-  {output 940 table_issue_free {21 30}}
-  {output 945 table_issue_free {17 25}}
-  {output 950 table_issue_free {6 20 23}}
-  {output 960 table_issue_free {1}}
-  {output 965 table_issue_free {31}}
-  {output 970 table_issue_free {22 24}}
-  {output 975 table_issue_free {0 9-10}}
-  {output 985 table_issue_free {27-28}}
-  {output 990 table_issue_free {26}}
-  {output 995 table_issue_free {7 16}}
-  {output 1015 table_issue_free {4 18}}
-  {output 1020 table_issue_free {8 14-15}}
-  {output 1030 table_issue_free {3}}
-  {output 1040 table_issue_free {5}}
-  {output 1020 table_issue_ready {4 7 27}}
-  {output 1025 table_issue_ready {9 14 17 23 26}}
-  {output 1030 table_issue_ready {5 11 21}}
-  {output 1035 table_issue_ready {2 8 20 22 24}}
-  {output 1050 table_issue_ready {15 18 30}}
-  {output 1055 table_issue_ready {6 10 19 25 29}}
-  {output 1060 table_issue_ready {1 12 28 31}}
-  {output 1065 table_issue_ready {3 13 16}}
-  {output 1070 table_issue_ready {0}}
-  {output 1115 table_issue_valid {31}}
-  {output 1130 table_issue_valid {7 9 11 19 25}}
-  {output 1135 table_issue_valid {1 3 5 10 12-13 16-17}}
-  {output 1140 table_issue_valid {0 6 8 14-15 23}}
-  {output 1145 table_issue_valid {2 4 21 27 29-30}}
-  {output 1150 table_issue_valid {18 22 26}}
-  {output 1155 table_issue_valid {28}}
-  {output 1160 table_issue_valid {20 24}}
-  {output 895 table_lock_any_ready {}}
-  {output 885 table_lock_in_flight {30}}
-  {output 895 table_lock_in_flight {4 20}}
-  {output 905 table_lock_in_flight {8}}
-  {output 915 table_lock_in_flight {5}}
-  {output 920 table_lock_in_flight {15 18 21-22 28}}
-  {output 925 table_lock_in_flight {7 11}}
-  {output 930 table_lock_in_flight {13}}
-  {output 935 table_lock_in_flight {29}}
-  {output 940 table_lock_in_flight {0 23}}
-  {output 950 table_lock_in_flight {25}}
-  {output 955 table_lock_in_flight {2 10 14 26}}
-  {output 960 table_lock_in_flight {1 17}}
-  {output 965 table_lock_in_flight {3 6 27}}
-  {output 975 table_lock_in_flight {12 24}}
-  {output 980 table_lock_in_flight {9}}
-  {output 995 table_lock_in_flight {31}}
-  {output 1000 table_lock_in_flight {19}}
-  {output 1010 table_lock_in_flight {16}}
-  {output 1060 table_lock_set {35}}
-  {output 1065 table_lock_set {208 217}}
-  {output 1070 table_lock_set {103 248}}
-  {output 1075 table_lock_set {32 39 80 96 99 102 129 134-135 198 206}}
-  {output 1080 table_lock_set {33-34 36 38 58-59 97-98 100-101 130-131 133 148 160-167 202 216 218-223 225 231 233}}
-  {output 1085 table_lock_set {37 41 44 132 192 194-197 199 249-255}}
-  {output 1090 table_lock_set {42 106-108 110 120 124 126 128 168 171 193 226-227 229-230}}
-  {output 1095 table_lock_set {27-28 30 40 43 45-47 104-105 109 111 121 123 125 146 170 172 224 228}}
-  {output 1100 table_lock_set {25-26 29 31 83 122 127 139-140 169 173-175 243 245}}
-  {output 1105 table_lock_set {24 57 66 85 138 204 209 211 236 239}}
-  {output 1110 table_lock_set {11 51 86 136-137 141-143 145 191 232 234 237}}
-  {output 1115 table_lock_set {56 60 62-63 79 87 118 189 205 210 213-215 238}}
-  {output 1120 table_lock_set {48-49 52 54 61 74 82 115 184-185 200 203}}
-  {output 1125 table_lock_set {16-17 53 55 67 72 76 84 114 153 178 183 187 201 207 212 244}}
-  {output 1130 table_lock_set {1 3-4 19 21 23 50 73 77-78 81 113 117 155 177 182 186 188 190 235 240 247}}
-  {output 1135 table_lock_set {5 7 10 20 64-65 68-69 71 75 88-95 119 179 241}}
-  {output 1140 table_lock_set {70 112 116 144 147 149 151-152 158 176 181 242}}
-  {output 1145 table_lock_set {6 15 150 154 156-157 159 180 246}}
-  {output 1150 table_lock_set {9}}
-  {output 1155 table_lock_set {8 12-14}}
-  {output 1165 table_lock_set {0 2 18 22}}
+  {input 1280 store_table_line_hit {7}}
+  {input 1285 store_table_line_hit {0}}
+  {input 1290 store_table_line_hit {16}}
+  {input 1295 store_table_line_hit {1}}
+  {input 1300 store_table_line_hit {14}}
+  {input 1305 store_table_line_hit {4 15}}
+  {input 1310 store_table_line_hit {12 25-26}}
+  {input 1315 store_table_line_hit {3 27}}
+  {input 1320 store_table_line_hit {6 8 10 31}}
+  {input 1325 store_table_line_hit {11 29}}
+  {input 1330 store_table_line_hit {2 21 28}}
+  {input 1335 store_table_line_hit {9 17 22}}
+  {input 1340 store_table_line_hit {20 23}}
+  {input 1345 store_table_line_hit {19}}
+  {input 1350 store_table_line_hit {18 30}}
+  {input 1355 store_table_line_hit {24}}
+  {input 1365 store_table_line_hit {13}}
+  {input 1370 store_table_line_hit {5}}
+  {output 960 table_credit_free {}}
+  {output 970 table_ingress_accept_index {1}}
+  {output 995 table_ingress_accept_index {2}}
+  {output 1000 table_ingress_accept_index {0}}
+  {output 1080 table_ingress_accept_index {3-4}}
+  {output 1350 table_ingress_space {}}
+  {output 440 table_issue_oldest {}}
+  {output 580 table_issue_pick {4 10 14}}
+  {output 585 table_issue_pick {0}}
+  {output 590 table_issue_pick {1 5}}
+  {output 605 table_issue_pick {7}}
+  {output 610 table_issue_pick {8 12}}
+  {output 615 table_issue_pick {6 23 25-26 31}}
+  {output 620 table_issue_pick {18}}
+  {output 625 table_issue_pick {2-3 19 22 29-30}}
+  {output 630 table_issue_pick {11 24 27-28}}
+  {output 635 table_issue_pick {16-17}}
+  {output 645 table_issue_pick {13 15}}
+  {output 650 table_issue_pick {9 20-21}}
+  {output 895 table_issue_valid {15}}
+  {output 900 table_issue_valid {19 23 29}}
+  {output 905 table_issue_valid {25}}
+  {output 910 table_issue_valid {18}}
+  {output 915 table_issue_valid {12}}
+  {output 920 table_issue_valid {17}}
+  {output 950 table_issue_valid {0 7}}
+  {output 955 table_issue_valid {2 4 9 11}}
+  {output 960 table_issue_valid {1 10}}
+  {output 965 table_issue_valid {13}}
+  {output 970 table_issue_valid {16 20 22 24 26 28}}
+  {output 975 table_issue_valid {27 31}}
+  {output 980 table_issue_valid {6 14}}
+  {output 985 table_issue_valid {3 5}}
+  {output 990 table_issue_valid {21}}
+  {output 1010 table_issue_valid {30}}
+  {output 1015 table_issue_valid {8}}
+  {output 865 table_lock_in_flight {1}}
+  {output 895 table_lock_in_flight {12}}
+  {output 900 table_lock_in_flight {5}}
+  {output 905 table_lock_in_flight {3-4 8 28}}
+  {output 910 table_lock_in_flight {20 24}}
+  {output 920 table_lock_in_flight {0 7}}
+  {output 925 table_lock_in_flight {18-19 25}}
+  {output 930 table_lock_in_flight {17 30}}
+  {output 935 table_lock_in_flight {11 23 26}}
+  {output 940 table_lock_in_flight {6 31}}
+  {output 945 table_lock_in_flight {2 21}}
+  {output 950 table_lock_in_flight {10 15-16}}
+  {output 955 table_lock_in_flight {9 22}}
+  {output 960 table_lock_in_flight {13 29}}
+  {output 980 table_lock_in_flight {14}}
+  {output 985 table_lock_in_flight {27}}
+  {output 1195 table_lock_picked {21}}
+  {output 1205 table_lock_picked {8}}
+  {output 1215 table_lock_picked {30}}
+  {output 1220 table_lock_picked {28}}
+  {output 1225 table_lock_picked {7 27}}
+  {output 1235 table_lock_picked {26}}
+  {output 1240 table_lock_picked {5-6 13 18}}
+  {output 1245 table_lock_picked {9}}
+  {output 1255 table_lock_picked {4}}
+  {output 1260 table_lock_picked {1 22 24 29}}
+  {output 1265 table_lock_picked {2 11 19 25}}
+  {output 1270 table_lock_picked {12 31}}
+  {output 1275 table_lock_picked {0}}
+  {output 1285 table_lock_picked {23}}
+  {output 1290 table_lock_picked {14 17}}
+  {output 1300 table_lock_picked {20}}
+  {output 1305 table_lock_picked {10 15-16}}
+  {output 1310 table_lock_picked {3}}
+  {output 1060 table_lock_ready {21}}
+  {output 1080 table_lock_ready {10 24}}
+  {output 1085 table_lock_ready {0 8 13 16 29}}
+  {output 1090 table_lock_ready {6 27 30}}
+  {output 1095 table_lock_ready {1 4 19 31}}
+  {output 1100 table_lock_ready {15 17-18}}
+  {output 1105 table_lock_ready {7}}
+  {output 1120 table_lock_ready {25}}
+  {output 1125 table_lock_ready {3 23}}
+  {output 1130 table_lock_ready {14 22}}
+  {output 1135 table_lock_ready {5 20}}
+  {output 1145 table_lock_ready {2 11-12 28}}
+  {output 1160 table_lock_ready {9 26}}
+  {output 1055 table_lock_set {4 131}}
+  {output 1070 table_lock_set {53 58 63 86 100 103 170 172-174 194 233 235}}
+  {output 1075 table_lock_set {16 88 91 96 149 153 155 195 232 234 236 238-239}}
+  {output 1080 table_lock_set {80-83 85 150 152 156-157 186 231 237}}
+  {output 1085 table_lock_set {0 2 21 84 87 136 154 158-160 168 202 206}}
+  {output 1090 table_lock_set {13 18 33 51 99 130 137 139 142-143 147 151 227}}
+  {output 1095 table_lock_set {5 9 11 15 34 36 44 128 133 140 164}}
+  {output 1100 table_lock_set {8 10 12 14 24 29 39-40 42 48 90 95 249}}
+  {output 1105 table_lock_set {1 6 19 43 50 52 54 66 113 132 134-135 138 141 188 192 254}}
+  {output 1110 table_lock_set {30 49 57 70 73 94 97-98 101-102 129 144-146 148 169 171 175-183 196 199}}
+  {output 1115 table_lock_set {7 25 27 55 60 62 75 77 79 92-93 105-106 120 122 125 190 200 203 207 212 214 226}}
+  {output 1120 table_lock_set {31 56 59 61 74 76 104 108 111 123 193 197 208 213}}
+  {output 1125 table_lock_set {3 22-23 35 72 78 89 107 110 162 167 184 189 198 201 204-205 224 246}}
+  {output 1130 table_lock_set {17 20 26 28 32 37-38 109 112 117 191 210 240 243}}
+  {output 1135 table_lock_set {64 68-69 127 161 163 165-166 209 211 215 220 222-223 228}}
+  {output 1140 table_lock_set {65 67 71 121 124 126 219 225 230 248}}
+  {output 1145 table_lock_set {47 187 229 244 250-253}}
+  {output 1150 table_lock_set {41 45-46 185}}
+  {output 1155 table_lock_set {216-218 221}}
+  {output 1160 table_lock_set {118 255}}
+  {output 1165 table_lock_set {114-116 241-242 245 247}}
+  {output 1175 table_lock_set {119}}
   {input 525 wake {43}}
   {input 530 wake {47}}
   {input 535 wake {3 11-12 15-16 28-29 31-32 35-36 39-40 44 48 51-52 55-56 60 63}}
@@ -2822,7 +2864,7 @@ dict set part_port_budgets sfl_wdb {
   {output 560 wdb_busy {0-31}}
   {output 500 wdb_credit_free_count {0}}
   {output 660 wdb_credit_free_count {1}}
-  {output 1285 wdb_ingress_space {}}
+  {output 1265 wdb_ingress_space {}}
   {output 1105 wdb_ingress_store_index {0}}
   {output 1140 wdb_ingress_store_index {3}}
   {output 1145 wdb_ingress_store_index {4}}
