@@ -593,12 +593,12 @@ Issue pick and fill merges
 
 The cases in ``dv/top/sfl_top_pick_fill_cases.cpp`` aim at the write-data
 buffer read of a fill that merges joined writes, in the MSHR file, and at the
-oldest-ready pick of the issue slot with the set interlock, retry wake-ups and
-the maintenance share of the slot, in the ingress. Every response is compared
-with the reference model taken in acceptance order. This is exact because no
-set ever fills, so no line is evicted, and misses of one set change only the
-way their lines land in. Cached lines are therefore looked up by line rather
-than by way. The data checker and the final whole-slice clean, memory
+oldest-ready pick of the request table with the set interlock, retry wake-ups
+and the maintenance share of the slot, in the ingress. Every response is
+compared with the reference model taken in acceptance order. This is exact
+because no set ever fills, so no line is evicted, and misses of one set change
+only the way their lines land in. Cached lines are therefore looked up by line
+rather than by way. The data checker and the final whole-slice clean, memory
 comparison and occupancy check run as in every case, and a case that makes no
 check fails.
 

@@ -16,10 +16,10 @@ module sfl_req_table_wait_chk
     input req_index_t                                        table_ingress_accept_index,
     input logic                                              ingress_table_pair,
     input req_index_t                                        ingress_table_pair_entry,
-    input logic         [ReqEntries-1:0]                     issue_table_pick,
+    input logic         [ReqEntries-1:0]                     table_pick_taken,
     input logic         [ReqEntries-1:0]                     table_picked,
     input logic         [ReqEntries-1:0]                     lock_table_block,
-    input logic         [ReqEntries-1:0]                     table_issue_ready,
+    input logic         [ReqEntries-1:0]                     table_ready,
     input logic         [ReqEntries-1:0]                     table_issue_valid,
     input logic         [ReqEntries-1:0]                     table_lock_in_flight,
     input set_t         [ReqEntries-1:0]                     table_lock_set,
@@ -117,7 +117,7 @@ module sfl_req_table_wait_chk
   // SHADOW WAITS
   always_comb begin
     lack_mshr_d = lack_mshr_q & ~done_onehot & ~accept_onehot;
-    lack_wb_d = lack_wb_q & ~done_onehot & ~accept_onehot;
+    lack_wb_d   = lack_wb_q & ~done_onehot & ~accept_onehot;
     if (outcome.outcome.retry && outcome.outcome.wait_kind == WAIT_ANY_MSHR) begin
       lack_mshr_d |= outcome_onehot;
     end
@@ -157,19 +157,19 @@ module sfl_req_table_wait_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wait_q  <= '0;
+      wait_q <= '0;
       older_q <= '0;
       lack_mshr_q <= '0;
       lack_wb_q <= '0;
-      view_q  <= '0;
-      late_q  <= '0;
+      view_q <= '0;
+      late_q <= '0;
     end else begin
       wait_q <= wait_d;
       older_q <= older_d;
       lack_mshr_q <= lack_mshr_d;
       lack_wb_q <= lack_wb_d;
       view_q.init_done <= maint_ingress_init_done;
-      view_q.in_flight <= table_lock_in_flight | issue_table_pick;
+      view_q.in_flight <= table_lock_in_flight | table_pick_taken;
       late_q.result <= pipe_ingress_outcome_p3;
       late_q.seen <= event_seen(
           pipe_ingress_outcome_p3.outcome.wait_kind,
@@ -231,7 +231,7 @@ module sfl_req_table_wait_chk
   end
 
   assign flight_ok = in_flight == view_q.in_flight && (in_flight & ~table_issue_valid) == '0 &&
-      (table_issue_ready & ~(table_issue_valid & ~in_flight)) == '0;
+      (table_ready & ~(table_issue_valid & ~in_flight)) == '0;
 
 `ifdef SFL_FORMAL
   // One entry, fixed at the start and otherwise free, stands for every entry.
@@ -239,7 +239,7 @@ module sfl_req_table_wait_chk
 
   always_ff @(posedge clk) watch_q <= watch_q;
 
-  always_comb if (rst_n) assert (table_issue_ready[watch_q] == expect_ready[watch_q]);
+  always_comb if (rst_n) assert (table_ready[watch_q] == expect_ready[watch_q]);
   always_comb if (rst_n) assert (entry_wait_ok[watch_q]);
   always_comb if (rst_n) assert (entry_line_ok[watch_q]);
   always_comb if (rst_n) assert (entry_set_ok[watch_q]);
@@ -248,14 +248,14 @@ module sfl_req_table_wait_chk
   // STARVATION HOLDS
   // Each class is held for the live entry that retried for lack of it and came first, by a count
   // of acceptances kept here.
-  longint         accept_count;
-  longint         accepted_at  [N];
-  starve_hold_t   expect_starve;
-  table_slot_t    slot         [N];
-  logic   [N-1:0] table_lack_mshr;
-  logic   [N-1:0] table_lack_wb;
-  logic   [N-1:0] in_slots;
-  logic           slots_ok;
+  longint               accept_count;
+  longint               accepted_at     [N];
+  starve_hold_t         expect_starve;
+  table_slot_t          slot            [N];
+  logic         [N-1:0] table_lack_mshr;
+  logic         [N-1:0] table_lack_wb;
+  logic         [N-1:0] in_slots;
+  logic                 slots_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,10 +321,10 @@ module sfl_req_table_wait_chk
   assert property (@(posedge clk) disable iff (!rst_n) table_pipe_starve == expect_starve)
   else $error("sfl_req_table: starvation hold not on the first entry short of its class");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (table_issue_ready & ~expect_ready) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (table_ready & ~expect_ready) == '0)
   else $error("sfl_req_table: entry ready while asleep, in flight or held by an order rule");
 
-  assert property (@(posedge clk) disable iff (!rst_n) (expect_ready & ~table_issue_ready) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (expect_ready & ~table_ready) == '0)
   else $error("sfl_req_table: entry not ready although its event came and no order rule holds it");
 
   assert property (@(posedge clk) disable iff (!rst_n) entry_wait_ok == '1)
@@ -356,10 +356,10 @@ bind sfl_req_table sfl_req_table_wait_chk #(
     .table_ingress_accept_index(table_ingress_accept_index),
     .ingress_table_pair        (ingress_table_pair),
     .ingress_table_pair_entry  (ingress_table_pair_entry),
-    .issue_table_pick          (picked_d),
+    .table_pick_taken          (picked_d),
     .table_picked              (picked_q),
     .lock_table_block          (lock_table_block),
-    .table_issue_ready         (table_issue_ready),
+    .table_ready               (ready_pick),
     .table_issue_valid         (table_issue_valid),
     .table_lock_in_flight      (table_lock_in_flight),
     .table_lock_set            (table_lock_set),
