@@ -182,18 +182,18 @@ gives each port of the part the tightest budget over its instances.
    :header: "Unit", "Part", "Cells", "Macros", "Boundaries between parts"
    :widths: 16, 22, 10, 8, 44
 
-   ``sfl_mshr``, ``sfl_mshr_table``, "31,761", 0, "9, all fit (tightest: the fill engine's write-data room bit into the target lists, +81 ps)"
-   ``sfl_mshr``, ``sfl_fill_engine``, "13,603", 0,
+   ``sfl_mshr``, ``sfl_mshr_table``, "31,761", 0, "9, all fit (tightest: the fill engine's target read enable into the target lists, +304 ps)"
+   ``sfl_mshr``, ``sfl_fill_engine``, "13,634", 0,
    ``sfl_mshr``, ``sfl_mshr_read_queue``, "17,101", 0,
-   ``sfl_mshr``, ``sfl_mshr_targets``, 724, 4,
-   ``sfl_ingress``, ``sfl_req_table``, "24,460", 0, "25, all fit (tightest: the store's P0 request into the issue slot, +163 ps)"
+   ``sfl_mshr``, ``sfl_mshr_targets``, 719, 4,
+   ``sfl_ingress``, ``sfl_req_table``, "30,109", 0, "25, all fit (tightest: the mesh side's request into the store and the table, and the store's line matches into the table, +158 ps each)"
    ``sfl_ingress``, ``sfl_req_store``, "12,966", 0,
    ``sfl_ingress``, ``sfl_ingress_mesh``, "12,322", 0,
-   ``sfl_ingress``, ``sfl_ingress_issue``, "4,782", 0,
-   ``sfl_ingress``, ``sfl_maint_lock``, "2,585", 0,
+   ``sfl_ingress``, ``sfl_ingress_issue``, 397, 0,
+   ``sfl_ingress``, ``sfl_maint_lock``, "2,583", 0,
    ``sfl_ingress``, ``sfl_wdb``, 420, 10,
-   ``sfl_data_array``, "``sfl_data_way_group``, 4 instances", "11,962", 12, "14, all fit (tightest: the access part's bank selects into the way groups, +141 ps)"
-   ``sfl_data_array``, ``sfl_data_read``, "11,271", 0,
+   ``sfl_data_array``, "``sfl_data_way_group``, 4 instances", "11,962", 12, "14, all fit (tightest: the access part's bank selects into the way groups, +106 ps)"
+   ``sfl_data_array``, ``sfl_data_read``, "11,700", 0,
    ``sfl_data_array``, ``sfl_data_access``, "4,220", 0,
    ``sfl_data_array``, ``sfl_data_write``, "2,987", 0,
    ``sfl_axi_master``, ``sfl_axi_reader``, "28,171", 0, "none, the two sides share no signal"
@@ -210,15 +210,15 @@ The parts are:
   than the whole table. The target lists register their RAM's read data, and
   the fill engine reads each target a cycle earlier, so the data reaches F2
   when it did before (Microarchitecture, MSHRs and fills).
-- Ingress: the request table (entry state, order matrices, retry waits and
-  the ready vector), the request store (the stored requests, their line
+- Ingress: the request table (entry state, order matrices, retry waits, the
+  ready vector, the oldest-ready pick with its pick register, and the
+  starvation holds), the request store (the stored requests, their line
   compare at acceptance and the P0 read), the mesh side (pending-write queue,
-  flit pairing, credit returns and error events), the issue slot, the
-  maintenance lock with the slot share, and the write-data buffer. The issue
-  slot sends its pick before the late stall and hold, and the table, the store
-  and the lock each apply them to their own copy of the pick, so no part
-  boundary carries the issue decision within its cycle (Microarchitecture,
-  Ingress).
+  flit pairing, credit returns and error events), the issue slot (the grant
+  register), the maintenance lock with the slot share, and the write-data
+  buffer. The table makes the pick from its own registers and the lock's, so
+  no path of the issue decision leaves a part and comes back into it within
+  its cycle (Microarchitecture, Ingress).
 - Data array: four way groups (four ways with their banks, macros and write
   selects, their own registered P5 selects and the select among the four),
   the access part (P4 register, bank conflicts, the held write, the fill port,
@@ -261,24 +261,24 @@ inside it, over its input, output and through paths, from
    :header: "Part", "Cells", "Macros", "Core / die (um)", "Pins / slots", "Floorplan", "Least time left at a port (ps)"
    :widths: 16, 7, 6, 9, 11, 28, 23
 
-   ``sfl_mshr_table``, "31,761", 0, 102 / 138, "4,672 / 5,688", "pass with an 18 um margin, PPL-0024 at the default (4,352 slots), older RTL", "+137.4, ``pipe_mshr_lookup_p1`` to ``mshr_pipe_lookup_p1``"
-   ``sfl_fill_engine``, "13,603", 0, 73 / 77, "2,321 / 3,144", "pass at the default margin", "+36.6, ``fill_target_wdb_room_f2``"
-   ``sfl_mshr_read_queue``, "17,101", 0, 76 / 80, "133 / 3,280", pass, "+192.6, ``pipe_mshr_cmd_p3``"
-   ``sfl_mshr_targets``, 724, 4, 69 / 73, "311 / 2,988", "pass at 25% with a 4 um halo, at 40% and 2 um all 4 macros had their pins on a channel or edge without a row", "+40.0, ``fill_target_wdb_room_f2`` to ``mshr_ingress_wdb_read``"
-   ``sfl_req_table``, "24,460", 0, 115 / 119, "784 / 4,912", "pass, older RTL", "+54.2, ``store_table_line_hit``"
-   ``sfl_req_store``, "12,966", 0, , , not run, "+49.5, ``ingress_store_req`` to ``store_table_line_hit``"
-   ``sfl_ingress_mesh``, "12,322", 0, 64 / 68, "1,553 / 2,760", pass, "+54.6, ``mesh_req_addr`` to ``mesh_table_req``"
-   ``sfl_ingress_issue``, "4,782", 0, 45 / 50, "432 / 2,000", "pass, older RTL", "+77.1, ``store_issue_req_p0`` to ``ingress_pipe_op_p0``"
-   ``sfl_maint_lock``, "2,585", 0, 27 / 31, "464 / 1,236", "pass, older RTL", "+111.8, ``pipe_stall`` to ``ingress_maint_op_taken``"
-   ``sfl_wdb``, 420, 10, 107 / 111, "1,237 / 4,560", "pass at 25% with a 4 um halo, at 40% and 2 um all 10 macros had their pins on a channel or edge without a row", "+82.3, ``ingress_pipe_stall_req``"
-   ``sfl_data_way_group``, "11,962", 12, 257 / 261, "2,372 / 10,796", "pass with a 4 um halo", "+69.3, ``access_group_select``"
-   ``sfl_data_read``, "11,271", 0, 61 / 147, "4,734 / 6,044", "pass with a 43 um margin", "+70.6, ``group_read_word_p5`` to ``data_wbb_data_p5``"
-   ``sfl_data_access``, "4,220", 0, 40 / 80, "2,573 / 3,264", "pass with a 20 um margin, PPL-0024 at the default (1,764 slots), older RTL", "+68.1, ``pipe_stall`` to ``access_way_select``"
+   ``sfl_mshr_table``, "31,761", 0, 102 / 138, "4,672 / 5,688", "pass with an 18 um margin, PPL-0024 at the default (4,352 slots), older RTL", "+129.6, ``mshr_pipe_free_count``"
+   ``sfl_fill_engine``, "13,634", 0, 73 / 77, "2,321 / 3,144", "pass at the default margin", "+60.4, ``data_mshr_fill_ready`` to ``mshr_axi_read_rsp_ready``"
+   ``sfl_mshr_read_queue``, "17,101", 0, 76 / 80, "133 / 3,280", pass, "+212.6, ``pipe_mshr_cmd_p3``"
+   ``sfl_mshr_targets``, 719, 4, 69 / 73, "311 / 2,988", "pass at 25% with a 4 um halo, at 40% and 2 um all 4 macros had their pins on a channel or edge without a row", "+100.4, ``fill_target_read_en_f0``"
+   ``sfl_req_table``, "30,109", 0, 115 / 119, "784 / 4,912", "pass, older RTL", "+49.3, ``store_table_line_hit``"
+   ``sfl_req_store``, "12,966", 0, , , not run, "+44.5, ``ingress_store_req`` to ``store_table_line_hit``"
+   ``sfl_ingress_mesh``, "12,322", 0, 64 / 68, "1,553 / 2,760", pass, "+49.6, ``mesh_req_addr`` to ``mesh_table_req``"
+   ``sfl_ingress_issue``, 397, 0, 45 / 50, "432 / 2,000", "pass, older RTL", "+77.1, ``store_issue_req_p0`` to ``ingress_pipe_op_p0``"
+   ``sfl_maint_lock``, "2,583", 0, 27 / 31, "464 / 1,236", "pass, older RTL", "+19.4, ``pipe_stall`` to ``ingress_maint_op_taken``"
+   ``sfl_wdb``, 420, 10, 107 / 111, "1,237 / 4,560", "pass at 25% with a 4 um halo, at 40% and 2 um all 10 macros had their pins on a channel or edge without a row", "+87.3, ``ingress_pipe_stall_req``"
+   ``sfl_data_way_group``, "11,962", 12, 257 / 261, "2,372 / 10,796", "pass with a 4 um halo", "+49.3, ``access_group_select``"
+   ``sfl_data_read``, "11,700", 0, 61 / 147, "4,734 / 6,044", "pass with a 43 um margin", "+70.6, ``group_read_word_p5`` to ``data_wbb_data_p5``"
+   ``sfl_data_access``, "4,220", 0, 40 / 80, "2,573 / 3,264", "pass with a 20 um margin, PPL-0024 at the default (1,764 slots), older RTL", "+53.1, ``pipe_stall`` to ``access_way_select``"
    ``sfl_data_write``, "2,987", 0, 36 / 40, "1,124 / 1,596", "pass, older RTL", "+576.9, ``read_write_line_p6``"
-   ``sfl_axi_reader``, "28,171", 0, 102 / 106, "1,285 / 4,340", pass, "+99.1, ``mshr_axi_read_rsp_ready``"
+   ``sfl_axi_reader``, "28,171", 0, 102 / 106, "1,285 / 4,340", pass, "+134.1, ``mshr_axi_read_rsp_ready``"
    ``sfl_axi_writer``, "15,779", 0, 76 / 80, "1,407 / 3,288", pass, "+355.7, ``wbb_axi_write_req_valid`` to ``axi_wbb_write_req_ready``"
    ``sfl_regs``, "12,619", 0, 63 / 67, "2,202 / 2,744", pass, "+64.3, ``apb_pstrb`` to ``regs_err_ctrl``"
-   ``sfl_maint``, "9,169", 0, 57 / 61, "460 / 2,468", pass, "+131.8, ``maint_status``"
+   ``sfl_maint``, "9,169", 0, 57 / 61, "460 / 2,468", pass, "+126.8, ``maint_status``"
 
 The floorplans found no PDN, MPL or TAP error. With the default margin, pin
 placement stopped on the parts whose pins outnumber the slots (PPL-0024). The
@@ -288,26 +288,22 @@ table and sixteen way words moved.
 
 These ports have less than 100 ps inside their part under the present budgets:
 
-- ``sfl_fill_engine``: ``fill_target_wdb_room_f2`` (+36.6 ps) and
-  ``mshr_data_fill`` (+82.9 ps).
-- ``sfl_mshr_targets``: ``fill_target_wdb_room_f2`` to
-  ``mshr_ingress_wdb_read`` (+40.0 ps).
-- ``sfl_req_table``: ``store_table_line_hit`` (+54.2 ps).
+- ``sfl_fill_engine``: ``data_mshr_fill_ready`` to
+  ``mshr_axi_read_rsp_ready`` (+60.4 ps).
+- ``sfl_req_table``: ``store_table_line_hit`` (+49.3 ps).
 - ``sfl_req_store``: ``ingress_store_req`` to ``store_table_line_hit``
-  (+49.5 ps) and ``store_issue_req_p0`` (+77.0 ps).
-- ``sfl_ingress_mesh``: ``mesh_req_addr`` to ``mesh_table_req`` (+54.6 ps) and
-  ``wdb_credit_free_count`` (+86.3 ps).
+  (+44.5 ps) and ``store_issue_req_p0`` (+77.0 ps).
+- ``sfl_ingress_mesh``: ``mesh_req_addr`` to ``mesh_table_req`` (+49.6 ps).
 - ``sfl_ingress_issue``: ``store_issue_req_p0`` to ``ingress_pipe_op_p0``
   (+77.1 ps).
-- ``sfl_wdb``: ``ingress_pipe_stall_req`` (+82.3 ps), and
-  ``data_ingress_wdb_free_p5`` to ``wdb_credit_free_count`` (+85.8 ps).
-- ``sfl_data_way_group``: ``access_group_select`` (+69.3 ps) and
+- ``sfl_maint_lock``: ``pipe_stall`` to ``ingress_maint_op_taken``
+  (+19.4 ps).
+- ``sfl_wdb``: ``ingress_pipe_stall_req`` (+87.3 ps).
+- ``sfl_data_way_group``: ``access_group_select`` (+49.3 ps) and
   ``group_read_word_p5`` (+74.0 ps).
 - ``sfl_data_read``: ``group_read_word_p5`` to ``data_wbb_data_p5``
   (+70.6 ps).
-- ``sfl_data_access``: ``pipe_stall`` to ``access_way_select`` (+68.1 ps) and
-  ``data_pipe_stall_req`` (+92.4 ps).
-- ``sfl_axi_reader``: ``mshr_axi_read_rsp_ready`` (+99.1 ps).
+- ``sfl_data_access``: ``pipe_stall`` to ``access_way_select`` (+53.1 ps).
 - ``sfl_regs``: ``apb_pstrb``, ``apb_pwrite``, ``apb_psel`` and
   ``apb_penable`` to ``regs_err_ctrl`` (+64.3 ps to +78.3 ps).
 
@@ -316,11 +312,12 @@ way group, the read part's select and ECC decode into the response unit, and
 left those parts -1.0 ps and +1.4 ps. The read part now registers the
 response in P6, so the response leaves the data array from a flop and the
 idle read-hit latency is 11 cycles (``top/perf_read_hit_latency``). The
-fill engine's room bit is now a flop too, but it also drives the engine's own
-grant logic and leaves the part 139 ps after the clock, so the path through
-the target lists keeps under 50 ps on each side. ``sfl_ingress_issue`` missed
-its layout on a path that had over 150 ps inside the part in synthesis
-(Misses and unfinished layouts), so these margins do not settle a layout.
+target lists now hold the write-data read valid in a flop of their own,
+loaded from the next state of the fill engine's room bit, so the room bit no
+longer passes through the part to ``mshr_ingress_wdb_read``.
+``sfl_ingress_issue`` missed its layout on a path that had over 150 ps inside
+the part in synthesis (Misses and unfinished layouts), so these margins do
+not settle a layout.
 ``sfl_regs`` passed its layout with the same +64.3 ps on its error controls.
 
 Port budgets
@@ -355,7 +352,7 @@ netlists are synthesized before the budgets of new RTL exist.
 
 ``syn/port_budget.py`` checks that every combinational path whose two boundary
 bits fit gets at least its own delay between its splits before rounding, and
-stops otherwise. The present budgets meet this on all 6,606 such paths.
+stops otherwise. The present budgets meet this on all 8,418 such paths.
 
 The spare time of a chain is shared among all of its parts, rather than split
 at the middle of each boundary, because a middle split leaves a unit's
@@ -424,11 +421,11 @@ Pipeline, Stalls and bypasses, MSHRs and fills, and Maintenance):
    "P5 response, response queue RAM macros", "Each response queue registers the push at its input and writes its RAM a cycle later", "+233 / +333"
    "maintenance retry, sampler P3 access, response unit slot release", "Each is registered at the receiving unit", "all fit"
 
-With unit-level synthesis and 100 ps of route at each crossing, all 99
+With unit-level synthesis and 100 ps of route at each crossing, all 100
 boundaries fit 1,876 ps (``make pnr-budgets``, which writes the whole table to
 ``build/syn/budget/boundaries.txt``). The tightest are the register block's
 error controls into the error record (+137 ps) and the victim result and
-partition update between the victim selector and the tag pipeline (+234 ps
+partition update between the victim selector and the tag pipeline (+192 ps
 each). With no route (``syn/port_budget.py --route 0``) every boundary has at
 least +237 ps. The present ``syn/constraint.sdc`` comes from
 ``syn/port_budget.py`` on port timing from ``make budget-unit-<unit>`` of

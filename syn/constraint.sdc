@@ -26,23 +26,23 @@ set data_inputs [all_inputs -no_clocks]
 # unit with 100 ps of route between units. Regenerate, do not edit.
 set unit_port_budgets {
   sfl_axi_master {
+    {output 1125 axi_mshr_accept_tag {5}}
     {output 1135 axi_mshr_accept_tag {4}}
-    {output 1150 axi_mshr_accept_tag {5}}
+    {output 1145 axi_mshr_accept_tag {0-1}}
     {output 1160 axi_mshr_accept_tag {2-3}}
-    {output 1170 axi_mshr_accept_tag {0-1}}
-    {output 1095 axi_mshr_accept_valid {}}
-    {output 840 axi_mshr_read_req_ready {}}
+    {output 1070 axi_mshr_accept_valid {}}
+    {output 815 axi_mshr_read_req_ready {}}
     {output 810 axi_mshr_read_rsp {350-449}}
     {output 815 axi_mshr_read_rsp {1-349}}
     {output 820 axi_mshr_read_rsp {450-519}}
     {output 845 axi_mshr_read_rsp {520}}
     {output 850 axi_mshr_read_rsp {0}}
     {output 1005 axi_mshr_read_rsp {526}}
-    {output 1040 axi_mshr_read_rsp {523}}
+    {output 1030 axi_mshr_read_rsp {523}}
     {output 1055 axi_mshr_read_rsp {525}}
     {output 1070 axi_mshr_read_rsp {524}}
-    {output 1095 axi_mshr_read_rsp {521}}
-    {output 1120 axi_mshr_read_rsp {522}}
+    {output 1100 axi_mshr_read_rsp {521}}
+    {output 1135 axi_mshr_read_rsp {522}}
     {output 1330 axi_mshr_read_rsp_valid {}}
     {output 900 axi_read_err_event {45-83}}
     {output 920 axi_read_err_event {86}}
@@ -63,11 +63,10 @@ set unit_port_budgets {
     {output 935 axi_write_err_event {8-9}}
     {output 945 axi_write_err_event {16-21}}
     {output 1020 axi_write_err_event {0-7 10-15 22-42 86-89}}
-    {input 1165 mshr_axi_read_req {0-12 14-34 36-41 43-45 47}}
-    {input 1170 mshr_axi_read_req {42}}
-    {input 1175 mshr_axi_read_req {13 35 46}}
-    {input 870 mshr_axi_read_req_valid {}}
-    {input 1560 mshr_axi_read_rsp_ready {}}
+    {input 1165 mshr_axi_read_req {0-2 4-18 20-34 36-47}}
+    {input 1175 mshr_axi_read_req {3 19 35}}
+    {input 855 mshr_axi_read_req_valid {}}
+    {input 1525 mshr_axi_read_rsp_ready {}}
     {input 760 wbb_axi_write_req {584-625}}
     {input 800 wbb_axi_write_req {0-583}}
     {input 960 wbb_axi_write_req {626-629}}
@@ -81,14 +80,15 @@ set unit_port_budgets {
     {output 965 data_err_event {0 3-4 8-12 15}}
     {output 1020 data_err_event {5-7 16-27 40-42 88}}
     {output 1055 data_err_event {89}}
-    {output 1050 data_ingress_wdb_free_p5 {5}}
-    {output 1095 data_ingress_wdb_free_p5 {0-1 4}}
-    {output 1100 data_ingress_wdb_free_p5 {2-3}}
-    {output 1005 data_ingress_wdb_read_p4 {0-3}}
-    {output 1010 data_ingress_wdb_read_p4 {4}}
-    {output 1575 data_ingress_wdb_read_p4 {5}}
-    {output 1180 data_mshr_fill_ready {}}
-    {output 1670 data_pipe_stall_req {}}
+    {output 1085 data_ingress_wdb_free_p5 {5}}
+    {output 1120 data_ingress_wdb_free_p5 {0}}
+    {output 1135 data_ingress_wdb_free_p5 {3}}
+    {output 1140 data_ingress_wdb_free_p5 {2 4}}
+    {output 1145 data_ingress_wdb_free_p5 {1}}
+    {output 1010 data_ingress_wdb_read_p4 {0-4}}
+    {output 1555 data_ingress_wdb_read_p4 {5}}
+    {output 1110 data_mshr_fill_ready {}}
+    {output 1660 data_pipe_stall_req {}}
     {output 970 data_rsp_push_p6 {0-533}}
     {output 1070 data_rsp_push_valid_p6 {}}
     {output 350 data_wbb_data_p5 {141-145 154-157 159-161 169-176 230}}
@@ -119,11 +119,10 @@ set unit_port_budgets {
     {input 735 ingress_wdb_rdata {10-11 14-15 21 24-25 28-29 32-33 36-37 40-41 44-45 48-49 52-53 56-57 60-61}}
     {input 745 ingress_wdb_rdata {7}}
     {input 755 ingress_wdb_rdata {0-6 72-583}}
-    {input 325 mshr_data_fill {520}}
-    {input 335 mshr_data_fill {522}}
-    {input 340 mshr_data_fill {521}}
-    {input 345 mshr_data_fill {523}}
-    {input 380 mshr_data_fill {532}}
+    {input 360 mshr_data_fill {520}}
+    {input 375 mshr_data_fill {521-522}}
+    {input 385 mshr_data_fill {523}}
+    {input 425 mshr_data_fill {532}}
     {input 665 mshr_data_fill {224 308 409}}
     {input 670 mshr_data_fill {17-18 31 47-48 54 62 97 104 109 116-117 120 126 133 148 156 159 172 182 186 206 210 216 219 223 225 227-228 236 240 242 244-245 250 252-254 281 288 296 298 304 312-313 316 392 395-396 398 400 411 416 420 423-424 430 434 439 444 454 463 469 496 502 518}}
     {input 675 mshr_data_fill {11 21 23-25 28-30 33-35 38 40 42 50 52 55-56 63-64 70 81 83 86-89 91-94 99-103 107-108 111-112 122 134 139 144 149 151 153 157-158 161-163 165-166 176 178 187-189 192 198 202 208-209 213 215 220 230 232 234 237-239 247 251 255 262 264 274 285-287 289 292 294-295 300 302 306 311 314 319-320 393-394 401-402 405 413-415 417 419 422 427 429 431-432 436 438 442 445-446 453 455 457-458 461 464-466 471 481 483-484 486 492-494 503-504 508 511-512 517 519}}
@@ -148,32 +147,31 @@ set unit_port_budgets {
     {input 805 mshr_data_fill {3}}
     {input 875 mshr_data_fill {524-531}}
     {input 1030 pipe_data_cmd_p3 {1-12 26-30}}
-    {input 1060 pipe_data_cmd_p3 {86}}
-    {input 1090 pipe_data_cmd_p3 {79-81 83 85}}
-    {input 1095 pipe_data_cmd_p3 {82 84}}
+    {input 1065 pipe_data_cmd_p3 {86}}
+    {input 1095 pipe_data_cmd_p3 {79-85}}
     {input 1105 pipe_data_cmd_p3 {0}}
-    {input 1145 pipe_data_cmd_p3 {24}}
+    {input 1170 pipe_data_cmd_p3 {24}}
     {input 1200 pipe_data_cmd_p3 {13}}
-    {input 1250 pipe_data_cmd_p3 {15}}
+    {input 1235 pipe_data_cmd_p3 {15}}
     {input 1340 pipe_data_cmd_p3 {18}}
     {input 1350 pipe_data_cmd_p3 {19}}
     {input 1355 pipe_data_cmd_p3 {20}}
     {input 1360 pipe_data_cmd_p3 {17}}
     {input 1365 pipe_data_cmd_p3 {16}}
-    {input 1505 pipe_data_cmd_p3 {14}}
+    {input 1505 pipe_data_cmd_p3 {14 23}}
     {input 1520 pipe_data_cmd_p3 {21}}
-    {input 1525 pipe_data_cmd_p3 {23}}
-    {input 1530 pipe_data_cmd_p3 {25 87}}
-    {input 1535 pipe_data_cmd_p3 {31-32}}
-    {input 1550 pipe_data_cmd_p3 {77}}
-    {input 1555 pipe_data_cmd_p3 {78}}
-    {input 1560 pipe_data_cmd_p3 {22}}
-    {input 1600 pipe_data_cmd_p3 {76}}
-    {input 1610 pipe_data_cmd_p3 {75}}
-    {input 1650 pipe_data_cmd_p3 {41-48}}
-    {input 1665 pipe_data_cmd_p3 {33-40}}
-    {input 1670 pipe_data_cmd_p3 {49-74}}
-    {input 980 pipe_stall {}}
+    {input 1530 pipe_data_cmd_p3 {25}}
+    {input 1535 pipe_data_cmd_p3 {31}}
+    {input 1540 pipe_data_cmd_p3 {32}}
+    {input 1545 pipe_data_cmd_p3 {22}}
+    {input 1555 pipe_data_cmd_p3 {77-78}}
+    {input 1560 pipe_data_cmd_p3 {75}}
+    {input 1570 pipe_data_cmd_p3 {76 87}}
+    {input 1630 pipe_data_cmd_p3 {41-46}}
+    {input 1635 pipe_data_cmd_p3 {47-48}}
+    {input 1640 pipe_data_cmd_p3 {49-74}}
+    {input 1655 pipe_data_cmd_p3 {33-40}}
+    {input 1015 pipe_stall {}}
   }
   sfl_err_rec {
     {input 930 err_events {269}}
@@ -183,35 +181,33 @@ set unit_port_budgets {
     {input 965 err_events {359}}
     {input 975 err_events {719}}
     {input 990 err_events {89}}
-    {input 1015 err_events {175 180 183-184}}
-    {input 1020 err_events {16-27 32-39 85 87 181-182 188-195 267 310 625 638-640 646-657 673-714}}
+    {input 1015 err_events {180 183-184}}
+    {input 1020 err_events {16-27 32-39 85 87 175 181-182 188-195 267 310 625 638-640 646-657 673-714}}
     {input 1025 err_events {43-84 208-219 223-265 302-309 311-312}}
     {input 1035 err_events {376-381 466-471}}
     {input 1040 err_events {86 368-369}}
     {input 1045 err_events {266 458-459 627-628}}
     {input 1050 err_events {403-404 444 507 510 534}}
     {input 1055 err_events {358 716}}
-    {input 1060 err_events {129 446 535}}
-    {input 1065 err_events {88}}
+    {input 1060 err_events {446 535}}
+    {input 1065 err_events {88 129}}
     {input 1075 err_events {718}}
     {input 1080 err_events {493-506 508-509 511-533}}
     {input 1085 err_events {405-443}}
-    {input 1090 err_events {122-124 126 128}}
-    {input 1095 err_events {98-100}}
-    {input 1100 err_events {125 127}}
+    {input 1100 err_events {98-100 122-128}}
     {input 1105 err_events {96}}
-    {input 1110 err_events {90 97 133}}
+    {input 1110 err_events {90}}
     {input 1115 err_events {106-112 117 178}}
-    {input 1120 err_events {176}}
-    {input 1125 err_events {118-121}}
-    {input 1130 err_events {134-147}}
-    {input 1135 err_events {168-173}}
-    {input 1140 err_events {148-167 174}}
+    {input 1120 err_events {148}}
+    {input 1125 err_events {97 118-121 176}}
+    {input 1135 err_events {133-139 141-147 149-173}}
+    {input 1145 err_events {174}}
     {input 1150 err_events {95}}
     {input 1155 err_events {113-114}}
-    {input 1165 err_events {91-94}}
-    {input 1170 err_events {115-116}}
-    {input 1270 err_events {179}}
+    {input 1165 err_events {140}}
+    {input 1170 err_events {91-94}}
+    {input 1175 err_events {115-116}}
+    {input 1285 err_events {179}}
     {output 970 err_regs_status {39}}
     {output 975 err_regs_status {24 35 40-41 43 99}}
     {output 980 err_regs_status {37 102 120}}
@@ -251,50 +247,59 @@ set unit_port_budgets {
     {input 1190 regs_err_ctrl {20}}
   }
   sfl_ingress {
-    {input 880 data_ingress_wdb_free_p5 {2-3}}
-    {input 885 data_ingress_wdb_free_p5 {1}}
-    {input 890 data_ingress_wdb_free_p5 {0 4}}
-    {input 930 data_ingress_wdb_free_p5 {5}}
-    {input 405 data_ingress_wdb_read_p4 {5}}
+    {input 835 data_ingress_wdb_free_p5 {1}}
+    {input 840 data_ingress_wdb_free_p5 {2}}
+    {input 845 data_ingress_wdb_free_p5 {3-4}}
+    {input 860 data_ingress_wdb_free_p5 {0}}
+    {input 895 data_ingress_wdb_free_p5 {5}}
+    {input 430 data_ingress_wdb_read_p4 {5}}
     {input 975 data_ingress_wdb_read_p4 {0-4}}
     {output 920 ingress_err_event {88}}
     {output 940 ingress_err_event {86}}
     {output 955 ingress_err_event {43-84}}
-    {output 960 ingress_err_event {16-27 85}}
-    {output 965 ingress_err_event {32-39 87}}
+    {output 960 ingress_err_event {16-27 39 85}}
+    {output 965 ingress_err_event {32-38 87}}
     {output 990 ingress_err_event {89}}
     {output 1020 ingress_err_event {0-15 28-31 40-42}}
-    {output 345 ingress_maint_op_taken {}}
-    {output 1195 ingress_mshr_wdb_grant {}}
-    {output 810 ingress_pipe_op_p0 {64}}
-    {output 825 ingress_pipe_op_p0 {77 86}}
-    {output 830 ingress_pipe_op_p0 {62-63 76 84}}
-    {output 835 ingress_pipe_op_p0 {61 72 75 88-89 92}}
-    {output 840 ingress_pipe_op_p0 {59-60 65-71 73-74 82-83 85 87 90-91 93}}
+    {output 360 ingress_maint_op_taken {}}
+    {output 1175 ingress_mshr_wdb_grant {}}
+    {output 800 ingress_pipe_op_p0 {64}}
+    {output 825 ingress_pipe_op_p0 {61-63 65 85 93}}
+    {output 830 ingress_pipe_op_p0 {59 72 82 86 89 91}}
+    {output 835 ingress_pipe_op_p0 {60 66-68 73-74 76-77 83-84 87-88 90 92}}
+    {output 840 ingress_pipe_op_p0 {75}}
+    {output 850 ingress_pipe_op_p0 {69-71}}
+    {output 880 ingress_pipe_op_p0 {54}}
+    {output 895 ingress_pipe_op_p0 {55 142}}
     {output 905 ingress_pipe_op_p0 {0-3}}
-    {output 920 ingress_pipe_op_p0 {139-144}}
-    {output 925 ingress_pipe_op_p0 {28-49 54-55}}
-    {output 940 ingress_pipe_op_p0 {51-53}}
-    {output 960 ingress_pipe_op_p0 {50}}
-    {output 1095 ingress_pipe_op_p0 {127}}
-    {output 1100 ingress_pipe_op_p0 {119 128 131 133-135}}
-    {output 1105 ingress_pipe_op_p0 {136}}
-    {output 1110 ingress_pipe_op_p0 {78-81 110-114 116-118 120-126 129-130 132}}
-    {output 1115 ingress_pipe_op_p0 {115 137}}
-    {output 1130 ingress_pipe_op_p0 {138}}
-    {output 1155 ingress_pipe_op_p0 {94 99}}
-    {output 1160 ingress_pipe_op_p0 {101 108-109}}
-    {output 1170 ingress_pipe_op_p0 {95-98 100 102-107}}
-    {output 1200 ingress_pipe_op_p0 {11}}
-    {output 1210 ingress_pipe_op_p0 {4-10}}
-    {output 1235 ingress_pipe_op_p0 {19}}
-    {output 1240 ingress_pipe_op_p0 {27}}
-    {output 1245 ingress_pipe_op_p0 {12-18 20-26}}
-    {output 1270 ingress_pipe_op_p0 {57-58}}
-    {output 1300 ingress_pipe_op_p0 {56}}
-    {output 1340 ingress_pipe_op_p0 {146}}
-    {output 1345 ingress_pipe_op_p0 {145}}
-    {output 1630 ingress_pipe_stall_req {}}
+    {output 915 ingress_pipe_op_p0 {47-48 52-53}}
+    {output 925 ingress_pipe_op_p0 {139-141 143}}
+    {output 930 ingress_pipe_op_p0 {28-46 49-51}}
+    {output 1085 ingress_pipe_op_p0 {136}}
+    {output 1095 ingress_pipe_op_p0 {110 118-119 127}}
+    {output 1100 ingress_pipe_op_p0 {81 115 126 128-132}}
+    {output 1105 ingress_pipe_op_p0 {117 134 137}}
+    {output 1110 ingress_pipe_op_p0 {78-80 111-114 116 120-125 133 135}}
+    {output 1125 ingress_pipe_op_p0 {138}}
+    {output 1155 ingress_pipe_op_p0 {96 98 100 105 107}}
+    {output 1160 ingress_pipe_op_p0 {95 97 101 103 106 109}}
+    {output 1165 ingress_pipe_op_p0 {99}}
+    {output 1170 ingress_pipe_op_p0 {94 102 104 108}}
+    {output 1205 ingress_pipe_op_p0 {11}}
+    {output 1215 ingress_pipe_op_p0 {4-10}}
+    {output 1240 ingress_pipe_op_p0 {19}}
+    {output 1245 ingress_pipe_op_p0 {27}}
+    {output 1250 ingress_pipe_op_p0 {12-18}}
+    {output 1255 ingress_pipe_op_p0 {20-26 57-58}}
+    {output 1260 ingress_pipe_op_p0 {56}}
+    {output 1355 ingress_pipe_op_p0 {145}}
+    {output 1380 ingress_pipe_op_p0 {144}}
+    {output 1625 ingress_pipe_stall_req {}}
+    {output 1585 ingress_pipe_starve {11}}
+    {output 1595 ingress_pipe_starve {5}}
+    {output 1625 ingress_pipe_starve {3 8}}
+    {output 1630 ingress_pipe_starve {1 4 6-7 9-10}}
+    {output 1635 ingress_pipe_starve {0 2}}
     {output 905 ingress_req_err_event {88}}
     {output 925 ingress_req_err_event {86}}
     {output 960 ingress_req_err_event {8-10 16-27 43-84}}
@@ -307,62 +312,61 @@ set unit_port_budgets {
     {output 1255 ingress_wdb_rdata {64 68}}
     {output 1260 ingress_wdb_rdata {65-67 69-71}}
     {output 1270 ingress_wdb_rdata {16-19}}
-    {input 835 maint_ingress_init_done {}}
-    {input 620 maint_ingress_op {58}}
-    {input 680 maint_ingress_op {19-27 57}}
-    {input 685 maint_ingress_op {18}}
-    {input 700 maint_ingress_op {12-17 56}}
-    {input 710 maint_ingress_op {4-11}}
+    {input 840 maint_ingress_init_done {}}
+    {input 630 maint_ingress_op {58}}
+    {input 675 maint_ingress_op {20-21 24-25}}
+    {input 680 maint_ingress_op {22-23}}
+    {input 685 maint_ingress_op {18 26 56}}
+    {input 690 maint_ingress_op {12-13 16-17 19 27 57}}
+    {input 695 maint_ingress_op {14-15}}
+    {input 705 maint_ingress_op {4-5 8-9}}
+    {input 710 maint_ingress_op {6-7}}
+    {input 715 maint_ingress_op {10}}
+    {input 725 maint_ingress_op {11}}
     {input 1090 maint_ingress_op {0-3}}
     {input 1120 maint_ingress_op {28-29 39}}
     {input 1125 maint_ingress_op {30-38 40-47}}
     {input 1135 maint_ingress_op {48-55}}
-    {input 770 maint_ingress_op_valid {}}
-    {input 855 mshr_ingress_wdb_free {5}}
-    {input 870 mshr_ingress_wdb_free {3}}
-    {input 875 mshr_ingress_wdb_free {0-2 4}}
-    {input 460 mshr_ingress_wdb_read {5}}
+    {input 750 maint_ingress_op_valid {}}
+    {input 815 mshr_ingress_wdb_free {5}}
+    {input 825 mshr_ingress_wdb_free {0 3}}
+    {input 830 mshr_ingress_wdb_free {1}}
+    {input 835 mshr_ingress_wdb_free {2 4}}
+    {input 425 mshr_ingress_wdb_read {5}}
     {input 985 mshr_ingress_wdb_read {0-4}}
-    {input 985 pipe_ingress_hold {}}
-    {input 1045 pipe_ingress_outcome_p3 {15}}
-    {input 1050 pipe_ingress_outcome_p3 {11-14}}
-    {input 1100 pipe_ingress_outcome_p3 {0}}
+    {input 975 pipe_ingress_hold {}}
+    {input 1040 pipe_ingress_outcome_p3 {11-15}}
+    {input 1120 pipe_ingress_outcome_p3 {0}}
     {input 1160 pipe_ingress_outcome_p3 {1}}
-    {input 1165 pipe_ingress_outcome_p3 {2}}
-    {input 1225 pipe_ingress_outcome_p3 {3}}
-    {input 1275 pipe_ingress_outcome_p3 {5}}
-    {input 1315 pipe_ingress_outcome_p3 {4}}
-    {input 1380 pipe_ingress_outcome_p3 {16}}
-    {input 1390 pipe_ingress_outcome_p3 {7}}
-    {input 1395 pipe_ingress_outcome_p3 {8}}
-    {input 1410 pipe_ingress_outcome_p3 {6}}
-    {input 1495 pipe_ingress_outcome_p3 {10}}
-    {input 1530 pipe_ingress_outcome_p3 {9}}
-    {input 980 pipe_stall {}}
-    {input 525 wake {43}}
-    {input 530 wake {47}}
-    {input 535 wake {3 11-12 15-16 28-29 31-32 35-36 39-40 44 48 51-52 55-56 60 63}}
-    {input 540 wake {7 23 45 49 59 64}}
-    {input 545 wake {4 8 19-20 24 61 65}}
-    {input 550 wake {5 9 13-14 17-18 21 25 27 30 33-34 37-38 41-42 46 50 53-54 57-58 62 66}}
-    {input 560 wake {6 10 22 26}}
-    {input 630 wake {76 100 104 120}}
-    {input 635 wake {92}}
-    {input 640 wake {72 80 116}}
-    {input 645 wake {68 103 105}}
-    {input 650 wake {78 99 102 108 110 123-124 126 128}}
-    {input 655 wake {71 73 75 94 107 111-112 115 118-119 121 130}}
-    {input 660 wake {95 101 113 125}}
-    {input 665 wake {67 70 79 81-82 93 96 106 122 129}}
-    {input 670 wake {77 84 109 117}}
-    {input 675 wake {69 83 87-88 97}}
-    {input 680 wake {74 89 91 114}}
-    {input 685 wake {85-86 90}}
-    {input 690 wake {98}}
-    {input 695 wake {127}}
-    {input 765 wake {1}}
-    {input 785 wake {0}}
-    {input 930 wake {2}}
+    {input 1170 pipe_ingress_outcome_p3 {2}}
+    {input 1265 pipe_ingress_outcome_p3 {3}}
+    {input 1290 pipe_ingress_outcome_p3 {5}}
+    {input 1330 pipe_ingress_outcome_p3 {4}}
+    {input 1375 pipe_ingress_outcome_p3 {16}}
+    {input 1405 pipe_ingress_outcome_p3 {7-8}}
+    {input 1425 pipe_ingress_outcome_p3 {6}}
+    {input 1490 pipe_ingress_outcome_p3 {10}}
+    {input 1520 pipe_ingress_outcome_p3 {9}}
+    {input 1015 pipe_stall {}}
+    {input 510 wake {3-4 19-20 35-36 51-52}}
+    {input 515 wake {12 28 44 60}}
+    {input 520 wake {6-8 15-16 22-24 29 31-32 38-40 47-48 54-56 63-64}}
+    {input 525 wake {5 13 21 37 45 53 61}}
+    {input 530 wake {10 14 17-18 26 30 33-34 42 46 50 58 62 65-66}}
+    {input 535 wake {9 11 25 27 41 43 49 57 59}}
+    {input 620 wake {68}}
+    {input 625 wake {72 76 80 84 120}}
+    {input 630 wake {99-100 115-116}}
+    {input 635 wake {70 83 86 88}}
+    {input 640 wake {67 78 92 104 117 119 124}}
+    {input 645 wake {69 71 77 79 85 87 101 103 111 118 125 127-128}}
+    {input 650 wake {81 97 102 109 112-113 126}}
+    {input 655 wake {73 75 89 93 95-96 105 110 121-123 129}}
+    {input 660 wake {74 82 90 94 106 108 130}}
+    {input 665 wake {91 107}}
+    {input 685 wake {98 114}}
+    {input 765 wake {0-1}}
+    {input 960 wake {2}}
   }
   sfl_maint {
     {input 435 cfg_live {69-70}}
@@ -381,53 +385,56 @@ set unit_port_budgets {
     {input 915 cfg_live {20-21 29 39 47 62}}
     {input 920 cfg_live {2 4-5 10 12-13 22-23 28 31}}
     {input 925 cfg_live {7 15 30}}
-    {input 1635 ingress_maint_op_taken {}}
-    {output 1145 maint_ingress_init_done {}}
+    {input 1620 ingress_maint_op_taken {}}
+    {output 1140 maint_ingress_init_done {}}
     {output 845 maint_ingress_op {48-52}}
     {output 850 maint_ingress_op {53-55}}
     {output 855 maint_ingress_op {30-38 40-47}}
     {output 860 maint_ingress_op {28-29 39}}
     {output 890 maint_ingress_op {0-3}}
-    {output 1270 maint_ingress_op {4-11}}
-    {output 1280 maint_ingress_op {14 17 56}}
-    {output 1285 maint_ingress_op {12-13 15-16}}
-    {output 1300 maint_ingress_op {18-27}}
-    {output 1305 maint_ingress_op {57}}
-    {output 1360 maint_ingress_op {58}}
-    {output 1215 maint_ingress_op_valid {}}
+    {output 1255 maint_ingress_op {11}}
+    {output 1265 maint_ingress_op {10}}
+    {output 1270 maint_ingress_op {6-7}}
+    {output 1275 maint_ingress_op {4-5 8-9}}
+    {output 1285 maint_ingress_op {14-15}}
+    {output 1290 maint_ingress_op {12-13 16-17 19 27}}
+    {output 1295 maint_ingress_op {18 26 57}}
+    {output 1300 maint_ingress_op {22-23 56}}
+    {output 1305 maint_ingress_op {20-21 24-25}}
+    {output 1350 maint_ingress_op {58}}
+    {output 1230 maint_ingress_op_valid {}}
     {output 1015 maint_pred_flush {0-1}}
     {output 1045 maint_pred_flush {2}}
     {output 1230 maint_sampler_rotate {}}
     {output 980 maint_status {40}}
     {output 1000 maint_status {0}}
-    {output 1010 maint_status {20}}
     {output 1020 maint_status {35}}
-    {output 1030 maint_status {1 22 34}}
-    {output 1035 maint_status {30 36}}
-    {output 1040 maint_status {37-38}}
-    {output 1045 maint_status {19}}
-    {output 1055 maint_status {26 29 33}}
-    {output 1060 maint_status {21 23-24}}
-    {output 1070 maint_status {31}}
-    {output 1080 maint_status {2 4-5 13 25 28}}
-    {output 1085 maint_status {3 9 12 16-17 27}}
+    {output 1025 maint_status {31}}
+    {output 1030 maint_status {1 32 34}}
+    {output 1035 maint_status {36}}
+    {output 1040 maint_status {18 33 37-38}}
+    {output 1045 maint_status {19-20 23 29}}
+    {output 1050 maint_status {22 26}}
+    {output 1055 maint_status {24}}
+    {output 1065 maint_status {30}}
+    {output 1080 maint_status {2 4-5 13 21 25}}
+    {output 1085 maint_status {3 9 12 16-17 28}}
     {output 1090 maint_status {6-8 10-11 14-15}}
-    {output 1095 maint_status {32}}
-    {output 1115 maint_status {18}}
-    {output 1600 maint_status {39}}
-    {input 1190 pipe_maint_outcome_p3 {19}}
+    {output 1135 maint_status {27}}
+    {output 1605 maint_status {39}}
+    {input 1205 pipe_maint_outcome_p3 {19}}
     {input 1385 pipe_maint_outcome_p3 {6}}
     {input 1390 pipe_maint_outcome_p3 {3-5}}
-    {input 1400 pipe_maint_outcome_p3 {18}}
     {input 1410 pipe_maint_outcome_p3 {1}}
     {input 1415 pipe_maint_outcome_p3 {2}}
-    {input 1445 pipe_maint_outcome_p3 {8-13}}
-    {input 1465 pipe_maint_outcome_p3 {15}}
+    {input 1420 pipe_maint_outcome_p3 {18}}
+    {input 1455 pipe_maint_outcome_p3 {8-13}}
+    {input 1460 pipe_maint_outcome_p3 {15}}
     {input 1475 pipe_maint_outcome_p3 {0}}
     {input 1505 pipe_maint_outcome_p3 {16}}
-    {input 1530 pipe_maint_outcome_p3 {17}}
-    {input 1535 pipe_maint_outcome_p3 {14}}
-    {input 1600 pipe_maint_outcome_p3 {7}}
+    {input 1515 pipe_maint_outcome_p3 {17}}
+    {input 1530 pipe_maint_outcome_p3 {14}}
+    {input 1585 pipe_maint_outcome_p3 {7}}
     {input 1020 pred_init_done {}}
     {input 1005 pred_maint_flush_done {}}
     {input 785 regs_maint_cmd {7}}
@@ -455,33 +462,32 @@ set unit_port_budgets {
     {input 930 wbb_tracker_error {21 25 53}}
     {input 935 wbb_tracker_error {1 4 6-7 10 15 18 24 30 32-35 39 42-43 49 56 58 61}}
     {input 940 wbb_tracker_error {8 16-17 26 51 54-55}}
-    {input 525 wbb_tracker_freed {40}}
-    {input 530 wbb_tracker_freed {44}}
-    {input 535 wbb_tracker_freed {0 8-9 12-13 25-26 28-29 32-33 36-37 41 45 48-49 52-53 57 60}}
-    {input 540 wbb_tracker_freed {4 20 42 46 56 61}}
-    {input 545 wbb_tracker_freed {1 5 16-17 21 58 62}}
-    {input 550 wbb_tracker_freed {2 6 10-11 14-15 18 22 24 27 30-31 34-35 38-39 43 47 50-51 54-55 59 63}}
-    {input 560 wbb_tracker_freed {3 7 19 23}}
+    {input 510 wbb_tracker_freed {0-1 16-17 32-33 48-49}}
+    {input 515 wbb_tracker_freed {9 25 41 57}}
+    {input 520 wbb_tracker_freed {3-5 12-13 19-21 26 28-29 35-37 44-45 51-53 60-61}}
+    {input 525 wbb_tracker_freed {2 10 18 34 42 50 58}}
+    {input 530 wbb_tracker_freed {7 11 14-15 23 27 30-31 39 43 47 55 59 62-63}}
+    {input 535 wbb_tracker_freed {6 8 22 24 38 40 46 54 56}}
   }
   sfl_mshr {
-    {input 810 axi_mshr_accept_tag {0-1}}
-    {input 820 axi_mshr_accept_tag {2-3}}
-    {input 835 axi_mshr_accept_tag {5}}
+    {input 825 axi_mshr_accept_tag {2-3}}
+    {input 835 axi_mshr_accept_tag {0-1}}
     {input 845 axi_mshr_accept_tag {4}}
-    {input 885 axi_mshr_accept_valid {}}
-    {input 1145 axi_mshr_read_req_ready {}}
-    {input 860 axi_mshr_read_rsp {522}}
-    {input 885 axi_mshr_read_rsp {521}}
-    {input 915 axi_mshr_read_rsp {524}}
+    {input 855 axi_mshr_accept_tag {5}}
+    {input 910 axi_mshr_accept_valid {}}
+    {input 1165 axi_mshr_read_req_ready {}}
+    {input 845 axi_mshr_read_rsp {522}}
+    {input 880 axi_mshr_read_rsp {521}}
+    {input 910 axi_mshr_read_rsp {524}}
     {input 925 axi_mshr_read_rsp {525}}
-    {input 940 axi_mshr_read_rsp {523}}
-    {input 980 axi_mshr_read_rsp {526}}
+    {input 950 axi_mshr_read_rsp {523}}
+    {input 975 axi_mshr_read_rsp {526}}
     {input 1135 axi_mshr_read_rsp {0 520}}
     {input 1165 axi_mshr_read_rsp {1-349 450-519}}
     {input 1170 axi_mshr_read_rsp {350-449}}
     {input 650 axi_mshr_read_rsp_valid {}}
-    {input 800 data_mshr_fill_ready {}}
-    {input 790 ingress_mshr_wdb_grant {}}
+    {input 870 data_mshr_fill_ready {}}
+    {input 810 ingress_mshr_wdb_grant {}}
     {input 710 ingress_wdb_rdata {16-19}}
     {input 720 ingress_wdb_rdata {66-67 70-71}}
     {input 725 ingress_wdb_rdata {64-65 68-69}}
@@ -489,13 +495,13 @@ set unit_port_budgets {
     {input 735 ingress_wdb_rdata {10-11 14-15 21 24-25 28-29 32-33 36-37 40-41 44-45 48-49 52-53 56-57 60-61}}
     {input 745 ingress_wdb_rdata {7}}
     {input 755 ingress_wdb_rdata {0-6 72-583}}
-    {output 1050 mshr_any_free {}}
-    {output 805 mshr_axi_read_req {46}}
-    {output 810 mshr_axi_read_req {13 35 42}}
-    {output 815 mshr_axi_read_req {0-12 14-34 36-41}}
-    {output 820 mshr_axi_read_req {43-45 47}}
-    {output 1115 mshr_axi_read_req_valid {}}
-    {output 420 mshr_axi_read_rsp_ready {}}
+    {output 1020 mshr_any_free {}}
+    {output 805 mshr_axi_read_req {19 35}}
+    {output 810 mshr_axi_read_req {3}}
+    {output 815 mshr_axi_read_req {0-2 4-18 20-34 36-41 46}}
+    {output 820 mshr_axi_read_req {42-45 47}}
+    {output 1125 mshr_axi_read_req_valid {}}
+    {output 460 mshr_axi_read_rsp_ready {}}
     {output 1105 mshr_data_fill {524-531}}
     {output 1175 mshr_data_fill {3}}
     {output 1205 mshr_data_fill {333}}
@@ -519,120 +525,114 @@ set unit_port_budgets {
     {output 1305 mshr_data_fill {11 21 23 30 33-35 38 40 42 50 52 55 59 64 69-71 81-83 86-87 89-91 93-94 101-102 107-108 111 119 122 134 142 144-145 151-152 158 160 162-167 175-176 178 189 192 194 198 202 208-209 213-215 220 230-231 234 237-239 247 251 255 258 262 264 274 285-287 289 292 294 300 302 311 314 318-320 322 326 393-394 402-403 405 407 413 417 419 422 427 429 432 436 438 440 445-446 453 455 457 461 464 466 478-479 483-486 492 494 500 504 508 511-512 515 517 519}}
     {output 1310 mshr_data_fill {17-18 24-25 28-29 31 47 54 56 62-63 88 92 97 99-100 103-104 109 112 116-117 120 126 133 139 148-149 153 156-157 159 161 172 182 186-188 206 210 216 219 223 225 227-228 232 236 240 242 244-245 250 253-254 281 288 295-296 298 304 306 312-313 316 392 395-396 398 400-401 411 414-416 420 423-424 430-431 434 439 442 444 454 458 463 465 471 481 493 502-503 518}}
     {output 1315 mshr_data_fill {48 224 252 308 409 469 496}}
-    {output 1600 mshr_data_fill {532}}
-    {output 1635 mshr_data_fill {523}}
-    {output 1645 mshr_data_fill {521-522}}
-    {output 1655 mshr_data_fill {520}}
-    {output 1285 mshr_freed {60}}
-    {output 1290 mshr_freed {31}}
-    {output 1295 mshr_freed {18-19}}
-    {output 1300 mshr_freed {7 22-24 47}}
-    {output 1305 mshr_freed {2 16 20-21 30}}
-    {output 1310 mshr_freed {10 17 42 50}}
-    {output 1315 mshr_freed {0 3 14-15 29 39 55 62}}
-    {output 1320 mshr_freed {12 26 28 34 46 58}}
-    {output 1325 mshr_freed {4 6 8 27 40 44-45 51-52 54 63}}
-    {output 1330 mshr_freed {11 32 35 41 43 48 56 61}}
-    {output 1335 mshr_freed {36 38 57 59}}
-    {output 1340 mshr_freed {1 5 49}}
-    {output 1345 mshr_freed {13 25}}
-    {output 1350 mshr_freed {33 37 53}}
-    {output 1355 mshr_freed {9}}
-    {output 1105 mshr_ingress_wdb_free {0 2 4}}
-    {output 1110 mshr_ingress_wdb_free {1 3}}
-    {output 1125 mshr_ingress_wdb_free {5}}
+    {output 1555 mshr_data_fill {532}}
+    {output 1600 mshr_data_fill {523}}
+    {output 1605 mshr_data_fill {521}}
+    {output 1610 mshr_data_fill {522}}
+    {output 1620 mshr_data_fill {520}}
+    {output 1295 mshr_freed {31 47}}
+    {output 1315 mshr_freed {24}}
+    {output 1320 mshr_freed {7 15 23 27 39-41 63}}
+    {output 1325 mshr_freed {6 8 22 26 28-29 38 43 54-56}}
+    {output 1330 mshr_freed {14 30 35 42 45-46 59 62}}
+    {output 1335 mshr_freed {2 34 44 51 58 60-61}}
+    {output 1340 mshr_freed {4 10-12 18 20 25 36 50 52 57}}
+    {output 1345 mshr_freed {0 3 16 19 21 37}}
+    {output 1350 mshr_freed {32 48-49}}
+    {output 1355 mshr_freed {5 9 13 17 33 53}}
+    {output 1360 mshr_freed {1}}
+    {output 1145 mshr_ingress_wdb_free {2 4}}
+    {output 1150 mshr_ingress_wdb_free {1}}
+    {output 1155 mshr_ingress_wdb_free {0 3}}
+    {output 1170 mshr_ingress_wdb_free {5}}
     {output 995 mshr_ingress_wdb_read {0-4}}
-    {output 1520 mshr_ingress_wdb_read {5}}
-    {output 1555 mshr_pipe_free_count {0}}
-    {output 1575 mshr_pipe_free_count {2 4}}
-    {output 1590 mshr_pipe_free_count {1}}
-    {output 1595 mshr_pipe_free_count {3 5}}
-    {output 1610 mshr_pipe_free_count {6}}
-    {output 1110 mshr_pipe_free_index {1}}
-    {output 1135 mshr_pipe_free_index {2}}
-    {output 1170 mshr_pipe_free_index {0}}
-    {output 1200 mshr_pipe_free_index {3}}
-    {output 1225 mshr_pipe_free_index {4}}
-    {output 1235 mshr_pipe_free_index {5}}
-    {output 1480 mshr_pipe_join_ok_p3 {}}
-    {output 415 mshr_pipe_lookup_p1 {22}}
-    {output 440 mshr_pipe_lookup_p1 {0-3 6 9 11-12 15}}
-    {output 445 mshr_pipe_lookup_p1 {5 7-8 10 13-14 20}}
-    {output 450 mshr_pipe_lookup_p1 {4}}
-    {output 490 mshr_pipe_lookup_p1 {21}}
-    {output 520 mshr_pipe_lookup_p1 {19}}
-    {output 570 mshr_pipe_lookup_p1 {18}}
-    {output 615 mshr_pipe_lookup_p1 {17}}
-    {output 635 mshr_pipe_lookup_p1 {16}}
+    {output 1555 mshr_ingress_wdb_read {5}}
+    {output 1570 mshr_pipe_free_count {0}}
+    {output 1585 mshr_pipe_free_count {4-5}}
+    {output 1600 mshr_pipe_free_count {1-3}}
+    {output 1615 mshr_pipe_free_count {6}}
+    {output 1120 mshr_pipe_free_index {1}}
+    {output 1125 mshr_pipe_free_index {2}}
+    {output 1185 mshr_pipe_free_index {3}}
+    {output 1205 mshr_pipe_free_index {0}}
+    {output 1210 mshr_pipe_free_index {5}}
+    {output 1220 mshr_pipe_free_index {4}}
+    {output 1475 mshr_pipe_join_ok_p3 {}}
+    {output 405 mshr_pipe_lookup_p1 {22}}
+    {output 435 mshr_pipe_lookup_p1 {20}}
+    {output 440 mshr_pipe_lookup_p1 {2 4 11}}
+    {output 445 mshr_pipe_lookup_p1 {1 6-8 10 12}}
+    {output 450 mshr_pipe_lookup_p1 {0 3 5 9 13-15}}
+    {output 470 mshr_pipe_lookup_p1 {21}}
+    {output 515 mshr_pipe_lookup_p1 {19}}
+    {output 585 mshr_pipe_lookup_p1 {18}}
+    {output 605 mshr_pipe_lookup_p1 {17}}
+    {output 625 mshr_pipe_lookup_p1 {16}}
     {output 965 mshr_rsp_fill_push {0-532}}
     {output 1025 mshr_rsp_fill_push {533}}
     {output 1065 mshr_rsp_fill_push_valid {}}
-    {input 750 pipe_mshr_check_p2 {45}}
-    {input 760 pipe_mshr_check_p2 {47}}
-    {input 765 pipe_mshr_check_p2 {43}}
-    {input 785 pipe_mshr_check_p2 {44}}
-    {input 790 pipe_mshr_check_p2 {46}}
-    {input 820 pipe_mshr_check_p2 {21 30}}
-    {input 830 pipe_mshr_check_p2 {48}}
-    {input 835 pipe_mshr_check_p2 {17}}
-    {input 840 pipe_mshr_check_p2 {9 27}}
-    {input 845 pipe_mshr_check_p2 {25}}
-    {input 855 pipe_mshr_check_p2 {7 19 29 31 33}}
-    {input 865 pipe_mshr_check_p2 {6}}
-    {input 870 pipe_mshr_check_p2 {40}}
-    {input 875 pipe_mshr_check_p2 {16 35}}
-    {input 885 pipe_mshr_check_p2 {37}}
-    {input 890 pipe_mshr_check_p2 {14 23 41}}
-    {input 900 pipe_mshr_check_p2 {0 10}}
-    {input 905 pipe_mshr_check_p2 {15 22 28 42}}
-    {input 910 pipe_mshr_check_p2 {2 13}}
-    {input 920 pipe_mshr_check_p2 {3 12 18 24 36}}
-    {input 925 pipe_mshr_check_p2 {5}}
-    {input 930 pipe_mshr_check_p2 {4 32 39}}
-    {input 945 pipe_mshr_check_p2 {1 8 11 20}}
-    {input 955 pipe_mshr_check_p2 {26 34}}
-    {input 980 pipe_mshr_check_p2 {38}}
-    {input 1010 pipe_mshr_check_p2 {50}}
-    {input 1255 pipe_mshr_check_p2 {49}}
-    {input 910 pipe_mshr_cmd_p3 {17}}
-    {input 965 pipe_mshr_cmd_p3 {31 35 37-41 43-44 48-54 56 58 60-64 66-68 70-72}}
-    {input 970 pipe_mshr_cmd_p3 {32-34 36 42 45 47 55 57 59 65 69}}
-    {input 975 pipe_mshr_cmd_p3 {46}}
+    {input 760 pipe_mshr_check_p2 {43}}
+    {input 765 pipe_mshr_check_p2 {45-47}}
+    {input 795 pipe_mshr_check_p2 {44}}
+    {input 830 pipe_mshr_check_p2 {39 48}}
+    {input 845 pipe_mshr_check_p2 {28 42}}
+    {input 855 pipe_mshr_check_p2 {37}}
+    {input 865 pipe_mshr_check_p2 {3 31}}
+    {input 870 pipe_mshr_check_p2 {19 22}}
+    {input 875 pipe_mshr_check_p2 {13}}
+    {input 880 pipe_mshr_check_p2 {8 23-24 26}}
+    {input 885 pipe_mshr_check_p2 {6-7 11-12 17 40}}
+    {input 890 pipe_mshr_check_p2 {30}}
+    {input 895 pipe_mshr_check_p2 {20 33}}
+    {input 900 pipe_mshr_check_p2 {0-2}}
+    {input 905 pipe_mshr_check_p2 {4 14}}
+    {input 910 pipe_mshr_check_p2 {16 21}}
+    {input 915 pipe_mshr_check_p2 {15 18 29 41}}
+    {input 920 pipe_mshr_check_p2 {36}}
+    {input 925 pipe_mshr_check_p2 {27}}
+    {input 930 pipe_mshr_check_p2 {5 10}}
+    {input 935 pipe_mshr_check_p2 {9 25 34}}
+    {input 945 pipe_mshr_check_p2 {32 38}}
+    {input 950 pipe_mshr_check_p2 {35}}
+    {input 980 pipe_mshr_check_p2 {50}}
+    {input 1235 pipe_mshr_check_p2 {49}}
+    {input 920 pipe_mshr_cmd_p3 {17}}
+    {input 960 pipe_mshr_cmd_p3 {38 46}}
+    {input 965 pipe_mshr_cmd_p3 {32-37 39 41 43 45 47 49-50 55 57-58 60-68 70 72}}
+    {input 970 pipe_mshr_cmd_p3 {40 42 44 48 51-54 56 59 69 71}}
+    {input 975 pipe_mshr_cmd_p3 {31}}
     {input 985 pipe_mshr_cmd_p3 {30}}
-    {input 1010 pipe_mshr_cmd_p3 {25}}
-    {input 1015 pipe_mshr_cmd_p3 {23-24 27 29}}
-    {input 1020 pipe_mshr_cmd_p3 {26 28}}
+    {input 1020 pipe_mshr_cmd_p3 {23-29}}
     {input 1030 pipe_mshr_cmd_p3 {0-4}}
     {input 1035 pipe_mshr_cmd_p3 {5-16}}
     {input 1195 pipe_mshr_cmd_p3 {73}}
-    {input 1230 pipe_mshr_cmd_p3 {74}}
-    {input 1235 pipe_mshr_cmd_p3 {78}}
-    {input 1240 pipe_mshr_cmd_p3 {80}}
-    {input 1265 pipe_mshr_cmd_p3 {75 77}}
+    {input 1220 pipe_mshr_cmd_p3 {80}}
+    {input 1230 pipe_mshr_cmd_p3 {74 78}}
+    {input 1255 pipe_mshr_cmd_p3 {79}}
+    {input 1260 pipe_mshr_cmd_p3 {77}}
+    {input 1265 pipe_mshr_cmd_p3 {75}}
     {input 1270 pipe_mshr_cmd_p3 {76}}
-    {input 1275 pipe_mshr_cmd_p3 {79}}
     {input 1305 pipe_mshr_cmd_p3 {18}}
     {input 1320 pipe_mshr_cmd_p3 {21-22}}
     {input 1325 pipe_mshr_cmd_p3 {19}}
     {input 1330 pipe_mshr_cmd_p3 {20}}
-    {input 395 pipe_mshr_lookup_p1 {0 6}}
-    {input 400 pipe_mshr_lookup_p1 {2-5}}
-    {input 410 pipe_mshr_lookup_p1 {1 7}}
-    {input 425 pipe_mshr_lookup_p1 {51 53}}
-    {input 430 pipe_mshr_lookup_p1 {50}}
-    {input 440 pipe_mshr_lookup_p1 {52}}
-    {input 450 pipe_mshr_lookup_p1 {54}}
-    {input 475 pipe_mshr_lookup_p1 {9}}
-    {input 485 pipe_mshr_lookup_p1 {8}}
-    {input 500 pipe_mshr_lookup_p1 {31}}
-    {input 510 pipe_mshr_lookup_p1 {10 12 16 18 26-27}}
-    {input 515 pipe_mshr_lookup_p1 {15 21 43 46}}
-    {input 520 pipe_mshr_lookup_p1 {13-14 19-20 22 24-25 28-30 36 40 42 45 47-49}}
-    {input 525 pipe_mshr_lookup_p1 {11 17 23 33 35 37 39 41 44}}
-    {input 530 pipe_mshr_lookup_p1 {32 34}}
-    {input 535 pipe_mshr_lookup_p1 {38}}
-    {input 645 pipe_mshr_lookup_p1 {55}}
-    {input 1045 rsp_mshr_fill_freed {}}
+    {input 405 pipe_mshr_lookup_p1 {6}}
+    {input 410 pipe_mshr_lookup_p1 {0-5 7}}
+    {input 420 pipe_mshr_lookup_p1 {52-53}}
+    {input 435 pipe_mshr_lookup_p1 {50-51}}
+    {input 440 pipe_mshr_lookup_p1 {54}}
+    {input 470 pipe_mshr_lookup_p1 {9}}
+    {input 480 pipe_mshr_lookup_p1 {8}}
+    {input 495 pipe_mshr_lookup_p1 {24}}
+    {input 500 pipe_mshr_lookup_p1 {26}}
+    {input 505 pipe_mshr_lookup_p1 {47}}
+    {input 510 pipe_mshr_lookup_p1 {11 13-14 22 28 30-31 42 44-46 48-49}}
+    {input 515 pipe_mshr_lookup_p1 {10 12 17-21 23 29}}
+    {input 520 pipe_mshr_lookup_p1 {16 25 27 32 35 37-38 40-41 43}}
+    {input 525 pipe_mshr_lookup_p1 {15 34 39}}
+    {input 530 pipe_mshr_lookup_p1 {33 36}}
+    {input 675 pipe_mshr_lookup_p1 {55}}
+    {input 1015 rsp_mshr_fill_freed {}}
   }
   sfl_partition_ctrl {
     {input 405 cfg {3}}
@@ -640,8 +640,7 @@ set unit_port_budgets {
     {input 460 cfg {5}}
     {input 475 cfg {6}}
     {input 485 cfg {7}}
-    {input 500 cfg {2}}
-    {input 505 cfg {1}}
+    {input 500 cfg {1-2}}
     {input 595 cfg {14}}
     {input 600 cfg {8 10 12 16 18 20 22 24 26 28 30 32 34 36 38}}
     {input 615 cfg {9 11 13 15 17 19 21 23 25 27 29 31 33 35 37 39}}
@@ -774,38 +773,39 @@ set unit_port_budgets {
     {output 1120 part_regs_selectors {47}}
     {output 1125 part_regs_selectors {97 137}}
     {output 1135 part_regs_selectors {17 57}}
-    {input 675 pipe_part_update_p3 {37-39}}
-    {input 680 pipe_part_update_p3 {40 47-50}}
+    {input 670 pipe_part_update_p3 {37-39}}
+    {input 675 pipe_part_update_p3 {40}}
+    {input 680 pipe_part_update_p3 {47-50}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1005 pipe_part_update_p3 {42 44}}
-    {input 1010 pipe_part_update_p3 {43}}
-    {input 1015 pipe_part_update_p3 {41 45}}
-    {input 1050 pipe_part_update_p3 {46}}
-    {input 1075 pipe_part_update_p3 {51}}
-    {input 1170 pipe_part_update_p3 {36}}
-    {input 1225 pipe_part_update_p3 {16}}
-    {input 1250 pipe_part_update_p3 {24}}
-    {input 1255 pipe_part_update_p3 {18 21}}
-    {input 1265 pipe_part_update_p3 {26 31}}
-    {input 1270 pipe_part_update_p3 {19}}
-    {input 1275 pipe_part_update_p3 {30}}
-    {input 1285 pipe_part_update_p3 {25}}
-    {input 1290 pipe_part_update_p3 {27}}
-    {input 1295 pipe_part_update_p3 {17 29}}
-    {input 1300 pipe_part_update_p3 {23 28}}
-    {input 1305 pipe_part_update_p3 {15 20}}
-    {input 1310 pipe_part_update_p3 {22}}
-    {input 1330 pipe_part_update_p3 {10}}
-    {input 1335 pipe_part_update_p3 {3}}
-    {input 1345 pipe_part_update_p3 {13}}
-    {input 1350 pipe_part_update_p3 {11}}
-    {input 1360 pipe_part_update_p3 {4 7}}
-    {input 1365 pipe_part_update_p3 {2}}
-    {input 1375 pipe_part_update_p3 {14}}
-    {input 1380 pipe_part_update_p3 {1 12}}
-    {input 1385 pipe_part_update_p3 {0 5-6 8}}
-    {input 1395 pipe_part_update_p3 {9}}
+    {input 1010 pipe_part_update_p3 {41-42 44}}
+    {input 1015 pipe_part_update_p3 {43 45}}
+    {input 1060 pipe_part_update_p3 {51}}
+    {input 1065 pipe_part_update_p3 {46}}
+    {input 1150 pipe_part_update_p3 {36}}
+    {input 1210 pipe_part_update_p3 {16}}
+    {input 1230 pipe_part_update_p3 {24}}
+    {input 1235 pipe_part_update_p3 {18 21}}
+    {input 1245 pipe_part_update_p3 {26 31}}
+    {input 1250 pipe_part_update_p3 {19}}
+    {input 1255 pipe_part_update_p3 {30}}
+    {input 1265 pipe_part_update_p3 {25}}
+    {input 1270 pipe_part_update_p3 {27}}
+    {input 1275 pipe_part_update_p3 {17 29}}
+    {input 1280 pipe_part_update_p3 {23 28}}
+    {input 1285 pipe_part_update_p3 {20}}
+    {input 1290 pipe_part_update_p3 {22}}
+    {input 1300 pipe_part_update_p3 {15}}
+    {input 1310 pipe_part_update_p3 {10}}
+    {input 1330 pipe_part_update_p3 {3}}
+    {input 1335 pipe_part_update_p3 {13}}
+    {input 1340 pipe_part_update_p3 {4 11}}
+    {input 1350 pipe_part_update_p3 {2}}
+    {input 1355 pipe_part_update_p3 {7 14}}
+    {input 1360 pipe_part_update_p3 {12}}
+    {input 1365 pipe_part_update_p3 {0 6 8}}
+    {input 1375 pipe_part_update_p3 {1 5}}
+    {input 1385 pipe_part_update_p3 {9}}
   }
   sfl_predictor {
     {input 435 cfg_live {69-70}}
@@ -877,24 +877,21 @@ set unit_port_budgets {
     {input 1000 err_regs_status {37 120}}
     {input 1005 err_regs_status {24 40-41 43 99 102}}
     {input 1010 err_regs_status {35 39}}
-    {input 380 maint_status {39}}
-    {input 865 maint_status {18}}
-    {input 885 maint_status {32}}
+    {input 375 maint_status {39}}
+    {input 850 maint_status {27}}
     {input 890 maint_status {6-8 14-15}}
-    {input 895 maint_status {9-12 16-17 27}}
-    {input 900 maint_status {3-5 13 25 28}}
+    {input 895 maint_status {9-12 16-17 28}}
+    {input 900 maint_status {3-5 13 21 25}}
     {input 905 maint_status {2}}
-    {input 910 maint_status {31}}
-    {input 920 maint_status {21 23-24}}
-    {input 925 maint_status {29 33}}
-    {input 930 maint_status {26}}
-    {input 935 maint_status {19}}
-    {input 940 maint_status {37}}
-    {input 945 maint_status {30 38}}
-    {input 950 maint_status {22 34 36}}
-    {input 955 maint_status {1}}
+    {input 915 maint_status {30}}
+    {input 925 maint_status {24}}
+    {input 930 maint_status {22 26}}
+    {input 935 maint_status {19-20 23}}
+    {input 940 maint_status {29 33 37}}
+    {input 945 maint_status {18 38}}
+    {input 950 maint_status {34 36}}
+    {input 955 maint_status {1 31-32}}
     {input 960 maint_status {35}}
-    {input 970 maint_status {20}}
     {input 985 maint_status {0}}
     {input 1000 maint_status {40}}
     {input 845 part_regs_misses {52}}
@@ -1014,8 +1011,7 @@ set unit_port_budgets {
     {output 1365 regs_cfg {9 11 13 15 17 19 21 23 25 27 29 31 33 35 37 39}}
     {output 1380 regs_cfg {8 12 16 20 24 28 32 34 36}}
     {output 1385 regs_cfg {10 14 18 22 26 30 38}}
-    {output 1475 regs_cfg {1}}
-    {output 1480 regs_cfg {2}}
+    {output 1480 regs_cfg {1-2}}
     {output 1495 regs_cfg {7}}
     {output 1505 regs_cfg {6}}
     {output 1525 regs_cfg {5}}
@@ -1068,7 +1064,7 @@ set unit_port_budgets {
     {output 1135 regs_maint_cmd {8-9}}
     {output 1185 regs_maint_cmd {6}}
     {output 1195 regs_maint_cmd {7}}
-    {output 1475 regs_pipe_commit_req {}}
+    {output 1480 regs_pipe_commit_req {}}
     {output 630 regs_pred_force_clear {}}
     {input 950 sampler_regs_drops {14}}
     {input 955 sampler_regs_drops {7}}
@@ -1093,11 +1089,10 @@ set unit_port_budgets {
     {input 1040 pipe_sampler_access_p3 {4-6 9-34}}
     {input 1050 pipe_sampler_access_p3 {0-3 7}}
     {input 1060 pipe_sampler_access_p3 {35-44}}
+    {input 1070 pipe_sampler_access_p3 {8}}
     {input 1075 pipe_sampler_access_p3 {52}}
-    {input 1080 pipe_sampler_access_p3 {8}}
-    {input 1100 pipe_sampler_access_p3 {45-47 49 51}}
-    {input 1110 pipe_sampler_access_p3 {48 50}}
-    {input 1580 pipe_sampler_access_p3 {53}}
+    {input 1110 pipe_sampler_access_p3 {45-51}}
+    {input 1565 pipe_sampler_access_p3 {53}}
     {input 980 pred_sampler_train_ready {}}
     {output 965 sampler_init_done {}}
     {output 785 sampler_pred_train {15}}
@@ -1130,8 +1125,7 @@ set unit_port_budgets {
     {input 460 cfg {5}}
     {input 475 cfg {6}}
     {input 485 cfg {7}}
-    {input 500 cfg {2}}
-    {input 505 cfg {1}}
+    {input 500 cfg {1-2}}
     {input 595 cfg {14}}
     {input 600 cfg {8 10 12 16 18 20 22 24 26 28 30 32 34 36 38}}
     {input 615 cfg {9 11 13 15 17 19 21 23 25 27 29 31 33 35 37 39}}
@@ -1194,23 +1188,25 @@ set unit_port_budgets {
     {input 955 mshr_rsp_fill_push {533}}
     {input 1015 mshr_rsp_fill_push {0-532}}
     {input 915 mshr_rsp_fill_push_valid {}}
-    {input 1415 pipe_rsp_opcode_p0 {1-2}}
-    {input 1420 pipe_rsp_opcode_p0 {0}}
-    {input 1410 pipe_rsp_partition_p0 {0-3}}
-    {input 1565 pipe_rsp_slot_release_p3 {}}
+    {input 1415 pipe_rsp_opcode_p0 {1}}
+    {input 1420 pipe_rsp_opcode_p0 {2}}
+    {input 1430 pipe_rsp_opcode_p0 {0}}
+    {input 1410 pipe_rsp_partition_p0 {0-2}}
+    {input 1415 pipe_rsp_partition_p0 {3}}
+    {input 1550 pipe_rsp_slot_release_p3 {}}
     {input 1310 pipe_rsp_slot_reserve_p0 {}}
-    {input 980 pipe_stall {}}
+    {input 1015 pipe_stall {}}
     {output 940 rsp_err_event {87-88}}
     {output 960 rsp_err_event {85}}
     {output 1020 rsp_err_event {0-84 86}}
     {output 1045 rsp_err_event {89}}
-    {output 1195 rsp_hit_slot_freed {}}
-    {output 935 rsp_mshr_fill_freed {}}
+    {output 1215 rsp_hit_slot_freed {}}
+    {output 965 rsp_mshr_fill_freed {}}
     {output 1015 rsp_pipe_partition_p1 {3}}
     {output 1035 rsp_pipe_partition_p1 {2}}
     {output 1065 rsp_pipe_partition_p1 {1}}
     {output 1100 rsp_pipe_partition_p1 {0}}
-    {output 1315 rsp_pipe_slot_available {}}
+    {output 1320 rsp_pipe_slot_available {}}
   }
   sfl_tag_pipe {
     {input 405 cfg {3}}
@@ -1218,8 +1214,7 @@ set unit_port_budgets {
     {input 460 cfg {5}}
     {input 475 cfg {6}}
     {input 485 cfg {7}}
-    {input 500 cfg {2}}
-    {input 505 cfg {1}}
+    {input 500 cfg {1-2}}
     {input 595 cfg {14}}
     {input 600 cfg {8 10 12 16 18 20 22 24 26 28 30 32 34 36 38}}
     {input 615 cfg {9 11 13 15 17 19 21 23 25 27 29 31 33 35 37 39}}
@@ -1277,78 +1272,82 @@ set unit_port_budgets {
     {input 905 cfg {342 503}}
     {input 925 cfg {358}}
     {input 940 cfg {343}}
-    {input 310 data_pipe_stall_req {}}
-    {input 635 ingress_pipe_op_p0 {145}}
-    {input 640 ingress_pipe_op_p0 {146}}
-    {input 680 ingress_pipe_op_p0 {56}}
-    {input 710 ingress_pipe_op_p0 {57-58}}
-    {input 735 ingress_pipe_op_p0 {12-18 20-26}}
-    {input 745 ingress_pipe_op_p0 {19 27}}
-    {input 775 ingress_pipe_op_p0 {4-10}}
-    {input 780 ingress_pipe_op_p0 {11}}
-    {input 810 ingress_pipe_op_p0 {95 97-98 100 102 104-105 107}}
-    {input 815 ingress_pipe_op_p0 {96 103 106}}
-    {input 820 ingress_pipe_op_p0 {101 108-109}}
-    {input 825 ingress_pipe_op_p0 {94 99}}
+    {input 320 data_pipe_stall_req {}}
+    {input 600 ingress_pipe_op_p0 {144}}
+    {input 625 ingress_pipe_op_p0 {145}}
+    {input 720 ingress_pipe_op_p0 {56}}
+    {input 725 ingress_pipe_op_p0 {57-58}}
+    {input 730 ingress_pipe_op_p0 {12-18 20-26}}
+    {input 735 ingress_pipe_op_p0 {27}}
+    {input 740 ingress_pipe_op_p0 {19}}
+    {input 765 ingress_pipe_op_p0 {4-10}}
+    {input 775 ingress_pipe_op_p0 {11}}
+    {input 810 ingress_pipe_op_p0 {94 102 104}}
+    {input 815 ingress_pipe_op_p0 {99 108}}
+    {input 820 ingress_pipe_op_p0 {97 101 106 109}}
+    {input 825 ingress_pipe_op_p0 {95-96 98 100 103 105 107}}
     {input 855 ingress_pipe_op_p0 {138}}
-    {input 865 ingress_pipe_op_p0 {137}}
-    {input 870 ingress_pipe_op_p0 {78-81 110-118 120-126 129-130 132}}
-    {input 875 ingress_pipe_op_p0 {136}}
-    {input 880 ingress_pipe_op_p0 {119 128 131 133-135}}
-    {input 885 ingress_pipe_op_p0 {127}}
-    {input 1025 ingress_pipe_op_p0 {50}}
-    {input 1040 ingress_pipe_op_p0 {51-53}}
-    {input 1055 ingress_pipe_op_p0 {28-49 54-55}}
-    {input 1060 ingress_pipe_op_p0 {139-144}}
-    {input 1080 ingress_pipe_op_p0 {0-3}}
-    {input 1140 ingress_pipe_op_p0 {60 65 68-71 74 83 85 87 90 93}}
-    {input 1145 ingress_pipe_op_p0 {59 61 66-67 72-73 75 82 88-89 91-92}}
-    {input 1150 ingress_pipe_op_p0 {62-63}}
-    {input 1155 ingress_pipe_op_p0 {76-77 84 86}}
-    {input 1175 ingress_pipe_op_p0 {64}}
-    {input 350 ingress_pipe_stall_req {}}
-    {input 380 maint_status {39}}
-    {input 865 maint_status {18}}
-    {input 885 maint_status {32}}
+    {input 870 ingress_pipe_op_p0 {78-80 111-114 116 120-125 133 135}}
+    {input 875 ingress_pipe_op_p0 {117 134 137}}
+    {input 880 ingress_pipe_op_p0 {81 115 128-130 132}}
+    {input 885 ingress_pipe_op_p0 {110 118-119 126-127 131}}
+    {input 895 ingress_pipe_op_p0 {136}}
+    {input 1050 ingress_pipe_op_p0 {28-46 49-51}}
+    {input 1055 ingress_pipe_op_p0 {139-141 143}}
+    {input 1065 ingress_pipe_op_p0 {52}}
+    {input 1070 ingress_pipe_op_p0 {47-48 53}}
+    {input 1075 ingress_pipe_op_p0 {0-3}}
+    {input 1085 ingress_pipe_op_p0 {55 142}}
+    {input 1100 ingress_pipe_op_p0 {54}}
+    {input 1130 ingress_pipe_op_p0 {69 71}}
+    {input 1135 ingress_pipe_op_p0 {70}}
+    {input 1140 ingress_pipe_op_p0 {75}}
+    {input 1145 ingress_pipe_op_p0 {60 66-68 73-74 76-77 83-84 87-88 90 92}}
+    {input 1150 ingress_pipe_op_p0 {59 72 89}}
+    {input 1155 ingress_pipe_op_p0 {61-63 65 82 85-86 91 93}}
+    {input 1180 ingress_pipe_op_p0 {64}}
+    {input 355 ingress_pipe_stall_req {}}
+    {input 350 ingress_pipe_starve {0 2 4 6-7 9-10}}
+    {input 355 ingress_pipe_starve {1 3 8}}
+    {input 385 ingress_pipe_starve {5}}
+    {input 395 ingress_pipe_starve {11}}
+    {input 375 maint_status {39}}
+    {input 850 maint_status {27}}
     {input 890 maint_status {6-8 14-15}}
-    {input 895 maint_status {9-12 16-17 27}}
-    {input 900 maint_status {3-5 13 25 28}}
+    {input 895 maint_status {9-12 16-17 28}}
+    {input 900 maint_status {3-5 13 21 25}}
     {input 905 maint_status {2}}
-    {input 910 maint_status {31}}
-    {input 920 maint_status {21 23-24}}
-    {input 925 maint_status {29 33}}
-    {input 930 maint_status {26}}
-    {input 935 maint_status {19}}
-    {input 940 maint_status {37}}
-    {input 945 maint_status {30 38}}
-    {input 950 maint_status {22 34 36}}
-    {input 955 maint_status {1}}
+    {input 915 maint_status {30}}
+    {input 925 maint_status {24}}
+    {input 930 maint_status {22 26}}
+    {input 935 maint_status {19-20 23}}
+    {input 940 maint_status {29 33 37}}
+    {input 945 maint_status {18 38}}
+    {input 950 maint_status {34 36}}
+    {input 955 maint_status {1 31-32}}
     {input 960 maint_status {35}}
-    {input 970 maint_status {20}}
     {input 985 maint_status {0}}
     {input 1000 maint_status {40}}
     {input 370 mshr_pipe_free_count {6}}
-    {input 385 mshr_pipe_free_count {5}}
-    {input 390 mshr_pipe_free_count {3}}
-    {input 395 mshr_pipe_free_count {1}}
-    {input 405 mshr_pipe_free_count {2 4}}
-    {input 425 mshr_pipe_free_count {0}}
-    {input 745 mshr_pipe_free_index {5}}
-    {input 755 mshr_pipe_free_index {4}}
-    {input 780 mshr_pipe_free_index {3}}
-    {input 810 mshr_pipe_free_index {0}}
-    {input 845 mshr_pipe_free_index {2}}
-    {input 870 mshr_pipe_free_index {1}}
-    {input 500 mshr_pipe_join_ok_p3 {}}
-    {input 1345 mshr_pipe_lookup_p1 {16}}
-    {input 1370 mshr_pipe_lookup_p1 {17}}
-    {input 1410 mshr_pipe_lookup_p1 {18}}
-    {input 1460 mshr_pipe_lookup_p1 {19}}
-    {input 1490 mshr_pipe_lookup_p1 {21}}
-    {input 1535 mshr_pipe_lookup_p1 {4 7-8 20}}
-    {input 1540 mshr_pipe_lookup_p1 {0-3 5-6 9-14}}
-    {input 1545 mshr_pipe_lookup_p1 {15}}
-    {input 1565 mshr_pipe_lookup_p1 {22}}
+    {input 380 mshr_pipe_free_count {1-3}}
+    {input 395 mshr_pipe_free_count {4-5}}
+    {input 415 mshr_pipe_free_count {0}}
+    {input 760 mshr_pipe_free_index {4}}
+    {input 770 mshr_pipe_free_index {5}}
+    {input 780 mshr_pipe_free_index {0}}
+    {input 795 mshr_pipe_free_index {3}}
+    {input 860 mshr_pipe_free_index {1-2}}
+    {input 505 mshr_pipe_join_ok_p3 {}}
+    {input 1355 mshr_pipe_lookup_p1 {16}}
+    {input 1380 mshr_pipe_lookup_p1 {17}}
+    {input 1400 mshr_pipe_lookup_p1 {18}}
+    {input 1465 mshr_pipe_lookup_p1 {19}}
+    {input 1510 mshr_pipe_lookup_p1 {21}}
+    {input 1530 mshr_pipe_lookup_p1 {9 13-15}}
+    {input 1535 mshr_pipe_lookup_p1 {0-1 3 5-8 10 12}}
+    {input 1540 mshr_pipe_lookup_p1 {2 4 11}}
+    {input 1545 mshr_pipe_lookup_p1 {20}}
+    {input 1575 mshr_pipe_lookup_p1 {22}}
     {input 435 part_flags {0-3 5 8-15}}
     {input 440 part_flags {7}}
     {input 445 part_flags {6}}
@@ -1365,176 +1364,171 @@ set unit_port_budgets {
     {input 745 part_flags {16 31 35 55-56 82 90 98 102 106 110 114 122 130 134 138 142}}
     {input 750 part_flags {19 27 32 40}}
     {input 760 part_flags {94 126}}
-    {output 310 pipe_data_cmd_p3 {55-73}}
-    {output 315 pipe_data_cmd_p3 {33-40 49-54 74}}
-    {output 330 pipe_data_cmd_p3 {44-48}}
-    {output 335 pipe_data_cmd_p3 {41-43}}
-    {output 370 pipe_data_cmd_p3 {75}}
-    {output 380 pipe_data_cmd_p3 {76}}
-    {output 420 pipe_data_cmd_p3 {22}}
-    {output 425 pipe_data_cmd_p3 {78}}
-    {output 430 pipe_data_cmd_p3 {77}}
-    {output 445 pipe_data_cmd_p3 {31}}
-    {output 450 pipe_data_cmd_p3 {25 32 87}}
-    {output 460 pipe_data_cmd_p3 {21 23}}
-    {output 475 pipe_data_cmd_p3 {14}}
+    {output 325 pipe_data_cmd_p3 {39-40}}
+    {output 330 pipe_data_cmd_p3 {33-38}}
+    {output 340 pipe_data_cmd_p3 {49-74}}
+    {output 350 pipe_data_cmd_p3 {41-48}}
+    {output 410 pipe_data_cmd_p3 {76}}
+    {output 415 pipe_data_cmd_p3 {87}}
+    {output 420 pipe_data_cmd_p3 {75}}
+    {output 425 pipe_data_cmd_p3 {77-78}}
+    {output 440 pipe_data_cmd_p3 {22 32}}
+    {output 450 pipe_data_cmd_p3 {25 31}}
+    {output 465 pipe_data_cmd_p3 {21}}
+    {output 475 pipe_data_cmd_p3 {14 23}}
     {output 615 pipe_data_cmd_p3 {16}}
     {output 620 pipe_data_cmd_p3 {17}}
     {output 625 pipe_data_cmd_p3 {20}}
     {output 635 pipe_data_cmd_p3 {19}}
     {output 640 pipe_data_cmd_p3 {18}}
-    {output 730 pipe_data_cmd_p3 {15}}
+    {output 750 pipe_data_cmd_p3 {15}}
     {output 780 pipe_data_cmd_p3 {13}}
-    {output 835 pipe_data_cmd_p3 {24}}
+    {output 810 pipe_data_cmd_p3 {24}}
     {output 875 pipe_data_cmd_p3 {0}}
-    {output 885 pipe_data_cmd_p3 {82 84}}
-    {output 890 pipe_data_cmd_p3 {79-81 83 85}}
+    {output 885 pipe_data_cmd_p3 {79-85}}
     {output 920 pipe_data_cmd_p3 {86}}
     {output 950 pipe_data_cmd_p3 {1-12 26-30}}
-    {output 710 pipe_err_event {89}}
-    {output 810 pipe_err_event {25-26}}
-    {output 815 pipe_err_event {1-4}}
+    {output 700 pipe_err_event {89}}
+    {output 805 pipe_err_event {25-26}}
+    {output 810 pipe_err_event {1-4}}
+    {output 815 pipe_err_event {50}}
     {output 825 pipe_err_event {23-24}}
     {output 830 pipe_err_event {5}}
-    {output 840 pipe_err_event {58-77 84}}
-    {output 845 pipe_err_event {78-83}}
-    {output 850 pipe_err_event {44-57}}
-    {output 855 pipe_err_event {28-31}}
-    {output 860 pipe_err_event {86}}
+    {output 835 pipe_err_event {84}}
+    {output 845 pipe_err_event {43-49 51-57 59-77}}
+    {output 850 pipe_err_event {78-83}}
+    {output 855 pipe_err_event {7 28-31}}
+    {output 860 pipe_err_event {58 86}}
     {output 865 pipe_err_event {16-22 27 88}}
-    {output 870 pipe_err_event {0 7 43}}
-    {output 880 pipe_err_event {6}}
-    {output 885 pipe_err_event {8-10 35 37}}
-    {output 890 pipe_err_event {32-34 36 38}}
+    {output 870 pipe_err_event {0}}
+    {output 875 pipe_err_event {6}}
+    {output 880 pipe_err_event {8-10}}
+    {output 885 pipe_err_event {32-38}}
     {output 920 pipe_err_event {39}}
-    {output 965 pipe_err_event {85}}
+    {output 960 pipe_err_event {85}}
     {output 1020 pipe_err_event {11-15 40-42 87}}
-    {output 1000 pipe_ingress_hold {}}
-    {output 450 pipe_ingress_outcome_p3 {9}}
-    {output 485 pipe_ingress_outcome_p3 {10}}
-    {output 570 pipe_ingress_outcome_p3 {6}}
-    {output 585 pipe_ingress_outcome_p3 {8}}
-    {output 595 pipe_ingress_outcome_p3 {7}}
-    {output 600 pipe_ingress_outcome_p3 {16}}
-    {output 665 pipe_ingress_outcome_p3 {4}}
-    {output 705 pipe_ingress_outcome_p3 {5}}
-    {output 755 pipe_ingress_outcome_p3 {3}}
-    {output 815 pipe_ingress_outcome_p3 {2}}
+    {output 1005 pipe_ingress_hold {}}
+    {output 465 pipe_ingress_outcome_p3 {9}}
+    {output 490 pipe_ingress_outcome_p3 {10}}
+    {output 555 pipe_ingress_outcome_p3 {6}}
+    {output 575 pipe_ingress_outcome_p3 {7-8}}
+    {output 605 pipe_ingress_outcome_p3 {16}}
+    {output 650 pipe_ingress_outcome_p3 {4}}
+    {output 690 pipe_ingress_outcome_p3 {5}}
+    {output 715 pipe_ingress_outcome_p3 {3}}
+    {output 810 pipe_ingress_outcome_p3 {2}}
     {output 820 pipe_ingress_outcome_p3 {1}}
-    {output 880 pipe_ingress_outcome_p3 {0}}
-    {output 930 pipe_ingress_outcome_p3 {11-14}}
-    {output 935 pipe_ingress_outcome_p3 {15}}
-    {output 380 pipe_maint_outcome_p3 {7}}
-    {output 445 pipe_maint_outcome_p3 {14}}
-    {output 450 pipe_maint_outcome_p3 {17}}
+    {output 860 pipe_ingress_outcome_p3 {0}}
+    {output 940 pipe_ingress_outcome_p3 {11-15}}
+    {output 395 pipe_maint_outcome_p3 {7}}
+    {output 450 pipe_maint_outcome_p3 {14}}
+    {output 465 pipe_maint_outcome_p3 {17}}
     {output 475 pipe_maint_outcome_p3 {16}}
     {output 505 pipe_maint_outcome_p3 {0}}
-    {output 515 pipe_maint_outcome_p3 {15}}
-    {output 535 pipe_maint_outcome_p3 {8-13}}
+    {output 520 pipe_maint_outcome_p3 {15}}
+    {output 525 pipe_maint_outcome_p3 {8-13}}
+    {output 560 pipe_maint_outcome_p3 {18}}
     {output 565 pipe_maint_outcome_p3 {2}}
     {output 570 pipe_maint_outcome_p3 {1}}
-    {output 580 pipe_maint_outcome_p3 {18}}
     {output 590 pipe_maint_outcome_p3 {3-5}}
     {output 600 pipe_maint_outcome_p3 {6}}
-    {output 795 pipe_maint_outcome_p3 {19}}
-    {output 725 pipe_mshr_check_p2 {49}}
-    {output 975 pipe_mshr_check_p2 {50}}
-    {output 1000 pipe_mshr_check_p2 {38}}
-    {output 1025 pipe_mshr_check_p2 {34}}
-    {output 1030 pipe_mshr_check_p2 {26}}
-    {output 1035 pipe_mshr_check_p2 {1 8 11 20}}
-    {output 1050 pipe_mshr_check_p2 {4 32 39}}
-    {output 1055 pipe_mshr_check_p2 {5}}
-    {output 1060 pipe_mshr_check_p2 {3 12 18 24 36}}
-    {output 1070 pipe_mshr_check_p2 {2 13}}
-    {output 1075 pipe_mshr_check_p2 {15 22 28 42}}
-    {output 1080 pipe_mshr_check_p2 {0 10}}
-    {output 1090 pipe_mshr_check_p2 {14 23}}
-    {output 1095 pipe_mshr_check_p2 {37 41}}
-    {output 1105 pipe_mshr_check_p2 {16 35}}
-    {output 1110 pipe_mshr_check_p2 {40}}
-    {output 1115 pipe_mshr_check_p2 {6}}
-    {output 1125 pipe_mshr_check_p2 {7 19 29 31 33}}
-    {output 1135 pipe_mshr_check_p2 {25}}
-    {output 1140 pipe_mshr_check_p2 {9}}
-    {output 1145 pipe_mshr_check_p2 {17 27}}
-    {output 1150 pipe_mshr_check_p2 {48}}
-    {output 1160 pipe_mshr_check_p2 {21 30}}
-    {output 1190 pipe_mshr_check_p2 {46}}
-    {output 1195 pipe_mshr_check_p2 {44}}
-    {output 1215 pipe_mshr_check_p2 {43}}
-    {output 1220 pipe_mshr_check_p2 {47}}
-    {output 1230 pipe_mshr_check_p2 {45}}
+    {output 775 pipe_maint_outcome_p3 {19}}
+    {output 750 pipe_mshr_check_p2 {49}}
+    {output 1000 pipe_mshr_check_p2 {50}}
+    {output 1030 pipe_mshr_check_p2 {35}}
+    {output 1035 pipe_mshr_check_p2 {38}}
+    {output 1040 pipe_mshr_check_p2 {32}}
+    {output 1045 pipe_mshr_check_p2 {9 25 34}}
+    {output 1050 pipe_mshr_check_p2 {5}}
+    {output 1055 pipe_mshr_check_p2 {10 27}}
+    {output 1060 pipe_mshr_check_p2 {36}}
+    {output 1065 pipe_mshr_check_p2 {15 18 29 41}}
+    {output 1070 pipe_mshr_check_p2 {16 21}}
+    {output 1080 pipe_mshr_check_p2 {0 2 4 14}}
+    {output 1085 pipe_mshr_check_p2 {1 20 33}}
+    {output 1090 pipe_mshr_check_p2 {30}}
+    {output 1095 pipe_mshr_check_p2 {6-7 12 40}}
+    {output 1100 pipe_mshr_check_p2 {8 11 17 23-24 26}}
+    {output 1105 pipe_mshr_check_p2 {13}}
+    {output 1110 pipe_mshr_check_p2 {19 22}}
+    {output 1115 pipe_mshr_check_p2 {3 31}}
+    {output 1130 pipe_mshr_check_p2 {37}}
+    {output 1135 pipe_mshr_check_p2 {28 42}}
+    {output 1150 pipe_mshr_check_p2 {39 48}}
+    {output 1185 pipe_mshr_check_p2 {44}}
+    {output 1215 pipe_mshr_check_p2 {45-46}}
+    {output 1220 pipe_mshr_check_p2 {43 47}}
     {output 650 pipe_mshr_cmd_p3 {20}}
     {output 655 pipe_mshr_cmd_p3 {19}}
     {output 660 pipe_mshr_cmd_p3 {21-22}}
-    {output 675 pipe_mshr_cmd_p3 {18}}
-    {output 710 pipe_mshr_cmd_p3 {76 79}}
-    {output 715 pipe_mshr_cmd_p3 {77}}
-    {output 720 pipe_mshr_cmd_p3 {75}}
-    {output 740 pipe_mshr_cmd_p3 {80}}
-    {output 745 pipe_mshr_cmd_p3 {78}}
+    {output 680 pipe_mshr_cmd_p3 {18}}
+    {output 715 pipe_mshr_cmd_p3 {75-76}}
+    {output 725 pipe_mshr_cmd_p3 {77 79}}
     {output 750 pipe_mshr_cmd_p3 {74}}
+    {output 755 pipe_mshr_cmd_p3 {78}}
+    {output 760 pipe_mshr_cmd_p3 {80}}
     {output 785 pipe_mshr_cmd_p3 {73}}
     {output 945 pipe_mshr_cmd_p3 {5-16}}
     {output 950 pipe_mshr_cmd_p3 {0-4}}
-    {output 960 pipe_mshr_cmd_p3 {26 28}}
-    {output 970 pipe_mshr_cmd_p3 {23-25 27 29}}
+    {output 960 pipe_mshr_cmd_p3 {23-29}}
     {output 995 pipe_mshr_cmd_p3 {30}}
-    {output 1010 pipe_mshr_cmd_p3 {33-34 36 42 46-47 55}}
-    {output 1015 pipe_mshr_cmd_p3 {32 39-40 43 45 48 57 59 65 69 72}}
-    {output 1020 pipe_mshr_cmd_p3 {31 35 37-38 41 44 49-54 56 58 60-64 66-68 70-71}}
-    {output 1070 pipe_mshr_cmd_p3 {17}}
-    {output 1335 pipe_mshr_lookup_p1 {55}}
-    {output 1445 pipe_mshr_lookup_p1 {38}}
-    {output 1450 pipe_mshr_lookup_p1 {32 34}}
-    {output 1455 pipe_mshr_lookup_p1 {11 17 23 33 35 37 39 41 44}}
-    {output 1460 pipe_mshr_lookup_p1 {13-14 19-20 22 25 28-30 36 40 47}}
-    {output 1465 pipe_mshr_lookup_p1 {15 21 24 42-43 45-46 48-49}}
-    {output 1470 pipe_mshr_lookup_p1 {10 12 16 18 26-27}}
-    {output 1480 pipe_mshr_lookup_p1 {31}}
-    {output 1495 pipe_mshr_lookup_p1 {8}}
+    {output 1005 pipe_mshr_cmd_p3 {31}}
+    {output 1010 pipe_mshr_cmd_p3 {52-53}}
+    {output 1015 pipe_mshr_cmd_p3 {32-37 40 42 44 48 51 54 56 59 69 71-72}}
+    {output 1020 pipe_mshr_cmd_p3 {38-39 41 43 45 47 49-50 55 57-58 60-68 70}}
+    {output 1025 pipe_mshr_cmd_p3 {46}}
+    {output 1060 pipe_mshr_cmd_p3 {17}}
+    {output 1305 pipe_mshr_lookup_p1 {55}}
+    {output 1450 pipe_mshr_lookup_p1 {36}}
+    {output 1455 pipe_mshr_lookup_p1 {33-34 39}}
+    {output 1460 pipe_mshr_lookup_p1 {15-16 25 27 32 35 37-38 40-41 43}}
+    {output 1465 pipe_mshr_lookup_p1 {10 12 17-21 29}}
+    {output 1470 pipe_mshr_lookup_p1 {11 13-14 22-23 28 30-31 42 45-46 48-49}}
+    {output 1475 pipe_mshr_lookup_p1 {44 47}}
+    {output 1480 pipe_mshr_lookup_p1 {26}}
+    {output 1490 pipe_mshr_lookup_p1 {24}}
+    {output 1505 pipe_mshr_lookup_p1 {8}}
     {output 1510 pipe_mshr_lookup_p1 {9}}
-    {output 1530 pipe_mshr_lookup_p1 {54}}
-    {output 1545 pipe_mshr_lookup_p1 {52}}
-    {output 1555 pipe_mshr_lookup_p1 {50}}
-    {output 1560 pipe_mshr_lookup_p1 {51 53}}
-    {output 1570 pipe_mshr_lookup_p1 {1}}
-    {output 1575 pipe_mshr_lookup_p1 {7}}
-    {output 1580 pipe_mshr_lookup_p1 {2-3 5}}
-    {output 1585 pipe_mshr_lookup_p1 {0 4 6}}
-    {output 585 pipe_part_update_p3 {9}}
-    {output 595 pipe_part_update_p3 {6 8}}
-    {output 600 pipe_part_update_p3 {0-1 5 12}}
-    {output 605 pipe_part_update_p3 {14}}
-    {output 615 pipe_part_update_p3 {2}}
-    {output 620 pipe_part_update_p3 {4 7}}
-    {output 630 pipe_part_update_p3 {11}}
-    {output 640 pipe_part_update_p3 {13}}
-    {output 645 pipe_part_update_p3 {3}}
-    {output 650 pipe_part_update_p3 {10}}
-    {output 670 pipe_part_update_p3 {22}}
-    {output 675 pipe_part_update_p3 {15 20}}
-    {output 680 pipe_part_update_p3 {23}}
-    {output 685 pipe_part_update_p3 {28-29}}
-    {output 690 pipe_part_update_p3 {17 27}}
-    {output 700 pipe_part_update_p3 {25}}
-    {output 710 pipe_part_update_p3 {19 30}}
-    {output 715 pipe_part_update_p3 {31}}
-    {output 720 pipe_part_update_p3 {26}}
-    {output 725 pipe_part_update_p3 {21}}
-    {output 730 pipe_part_update_p3 {18 24}}
-    {output 755 pipe_part_update_p3 {16}}
-    {output 810 pipe_part_update_p3 {36}}
-    {output 905 pipe_part_update_p3 {51}}
-    {output 930 pipe_part_update_p3 {46}}
-    {output 965 pipe_part_update_p3 {41}}
-    {output 970 pipe_part_update_p3 {43 45}}
-    {output 975 pipe_part_update_p3 {42 44}}
+    {output 1540 pipe_mshr_lookup_p1 {54}}
+    {output 1545 pipe_mshr_lookup_p1 {50}}
+    {output 1550 pipe_mshr_lookup_p1 {51}}
+    {output 1560 pipe_mshr_lookup_p1 {52-53}}
+    {output 1570 pipe_mshr_lookup_p1 {1-4 7}}
+    {output 1575 pipe_mshr_lookup_p1 {0 5-6}}
+    {output 595 pipe_part_update_p3 {9}}
+    {output 605 pipe_part_update_p3 {1 5}}
+    {output 615 pipe_part_update_p3 {0 6 8}}
+    {output 620 pipe_part_update_p3 {12}}
+    {output 625 pipe_part_update_p3 {14}}
+    {output 630 pipe_part_update_p3 {7}}
+    {output 635 pipe_part_update_p3 {2}}
+    {output 640 pipe_part_update_p3 {4 11}}
+    {output 645 pipe_part_update_p3 {13}}
+    {output 655 pipe_part_update_p3 {3}}
+    {output 670 pipe_part_update_p3 {10}}
+    {output 680 pipe_part_update_p3 {15}}
+    {output 690 pipe_part_update_p3 {22}}
+    {output 695 pipe_part_update_p3 {20}}
+    {output 700 pipe_part_update_p3 {23 28}}
+    {output 705 pipe_part_update_p3 {17 29}}
+    {output 710 pipe_part_update_p3 {27}}
+    {output 715 pipe_part_update_p3 {25}}
+    {output 725 pipe_part_update_p3 {30}}
+    {output 730 pipe_part_update_p3 {19}}
+    {output 735 pipe_part_update_p3 {26 31}}
+    {output 745 pipe_part_update_p3 {18 21}}
+    {output 750 pipe_part_update_p3 {24}}
+    {output 770 pipe_part_update_p3 {16}}
+    {output 830 pipe_part_update_p3 {36}}
+    {output 915 pipe_part_update_p3 {46}}
+    {output 920 pipe_part_update_p3 {51}}
+    {output 965 pipe_part_update_p3 {45}}
+    {output 970 pipe_part_update_p3 {41-44}}
     {output 995 pipe_part_update_p3 {32 35}}
     {output 1005 pipe_part_update_p3 {33-34}}
     {output 1300 pipe_part_update_p3 {47 49-50}}
-    {output 1305 pipe_part_update_p3 {37-40 48}}
+    {output 1305 pipe_part_update_p3 {48}}
+    {output 1310 pipe_part_update_p3 {37-40}}
     {output 480 pipe_pred_lookup_p1 {9}}
     {output 520 pipe_pred_lookup_p1 {8}}
     {output 660 pipe_pred_lookup_p1 {10}}
@@ -1542,80 +1536,80 @@ set unit_port_budgets {
     {output 1020 pipe_pred_lookup_p1 {0-3}}
     {output 1030 pipe_pred_lookup_p1 {4-6}}
     {output 815 pipe_regs_commit_ack {}}
-    {output 560 pipe_rsp_opcode_p0 {0}}
-    {output 565 pipe_rsp_opcode_p0 {2}}
-    {output 570 pipe_rsp_opcode_p0 {1}}
-    {output 570 pipe_rsp_partition_p0 {0-3}}
-    {output 415 pipe_rsp_slot_release_p3 {}}
+    {output 550 pipe_rsp_opcode_p0 {0}}
+    {output 565 pipe_rsp_opcode_p0 {1-2}}
+    {output 565 pipe_rsp_partition_p0 {3}}
+    {output 570 pipe_rsp_partition_p0 {0-2}}
+    {output 430 pipe_rsp_slot_release_p3 {}}
     {output 670 pipe_rsp_slot_reserve_p0 {}}
-    {output 405 pipe_sampler_access_p3 {53}}
-    {output 870 pipe_sampler_access_p3 {48 50}}
-    {output 880 pipe_sampler_access_p3 {45-47 49 51}}
-    {output 900 pipe_sampler_access_p3 {8}}
+    {output 420 pipe_sampler_access_p3 {53}}
+    {output 870 pipe_sampler_access_p3 {45-51}}
     {output 905 pipe_sampler_access_p3 {52}}
+    {output 910 pipe_sampler_access_p3 {8}}
     {output 920 pipe_sampler_access_p3 {35-44}}
     {output 930 pipe_sampler_access_p3 {0-3 7}}
     {output 940 pipe_sampler_access_p3 {4-6 9-34}}
-    {output 1000 pipe_stall {}}
+    {output 965 pipe_stall {}}
     {output 615 pipe_victim_req_p2 {195}}
     {output 655 pipe_victim_req_p2 {196}}
     {output 925 pipe_victim_req_p2 {197}}
-    {output 940 pipe_victim_req_p2 {202}}
-    {output 1050 pipe_victim_req_p2 {176 184}}
-    {output 1055 pipe_victim_req_p2 {188 191}}
-    {output 1060 pipe_victim_req_p2 {8 181 189}}
-    {output 1065 pipe_victim_req_p2 {5 182}}
-    {output 1070 pipe_victim_req_p2 {6 190}}
-    {output 1075 pipe_victim_req_p2 {2 11 13-14 179 187}}
-    {output 1080 pipe_victim_req_p2 {9}}
-    {output 1085 pipe_victim_req_p2 {10 15 186}}
-    {output 1090 pipe_victim_req_p2 {0 3-4 12 40 178 180}}
-    {output 1095 pipe_victim_req_p2 {1 29 59 77}}
-    {output 1100 pipe_victim_req_p2 {64 183}}
-    {output 1105 pipe_victim_req_p2 {7 34 58 65 70 76 185}}
+    {output 1010 pipe_victim_req_p2 {202}}
+    {output 1035 pipe_victim_req_p2 {184}}
+    {output 1045 pipe_victim_req_p2 {191}}
+    {output 1050 pipe_victim_req_p2 {181}}
+    {output 1055 pipe_victim_req_p2 {188}}
+    {output 1060 pipe_victim_req_p2 {6 176 189}}
+    {output 1065 pipe_victim_req_p2 {5 190}}
+    {output 1070 pipe_victim_req_p2 {8 187}}
+    {output 1075 pipe_victim_req_p2 {14 179-180 182}}
+    {output 1080 pipe_victim_req_p2 {2 186}}
+    {output 1085 pipe_victim_req_p2 {10-11 13 178}}
+    {output 1090 pipe_victim_req_p2 {0-1 3 12 15 40 185}}
+    {output 1095 pipe_victim_req_p2 {9 29 59 77 183}}
+    {output 1100 pipe_victim_req_p2 {4 64}}
+    {output 1105 pipe_victim_req_p2 {7 34 58 65 70 76}}
     {output 1110 pipe_victim_req_p2 {22 35 41 46 82}}
-    {output 1115 pipe_victim_req_p2 {52 88-89 94}}
-    {output 1120 pipe_victim_req_p2 {32 47 53 71 83 101 177}}
+    {output 1115 pipe_victim_req_p2 {52 88-89 94 177}}
+    {output 1120 pipe_victim_req_p2 {32 47 53 71 83 101}}
     {output 1125 pipe_victim_req_p2 {28 44 95 98}}
     {output 1130 pipe_victim_req_p2 {16 23 62 80}}
     {output 1135 pipe_victim_req_p2 {106}}
     {output 1140 pipe_victim_req_p2 {17 26 38 50 68 104 107}}
     {output 1145 pipe_victim_req_p2 {110}}
-    {output 1150 pipe_victim_req_p2 {31 56 74 79 86 100}}
-    {output 1155 pipe_victim_req_p2 {30 33 42 97}}
-    {output 1160 pipe_victim_req_p2 {20 39 43 45 51 61 63 78 81 92}}
-    {output 1165 pipe_victim_req_p2 {36-37 48-49 60 66-67 69 102 109 111}}
-    {output 1170 pipe_victim_req_p2 {19 96 99 103 105 108}}
-    {output 1175 pipe_victim_req_p2 {18 21 24-25 27 55 72 75 85}}
-    {output 1180 pipe_victim_req_p2 {54 57 73 90-91 93}}
-    {output 1185 pipe_victim_req_p2 {84 87}}
+    {output 1150 pipe_victim_req_p2 {56 74 79 86 100}}
+    {output 1155 pipe_victim_req_p2 {30-31 33 42 97}}
+    {output 1160 pipe_victim_req_p2 {20 39 43 45 48 51 60-61 63 78 81 92}}
+    {output 1165 pipe_victim_req_p2 {36-37 49 66-67 69 108-109 111}}
+    {output 1170 pipe_victim_req_p2 {96 99 102-103 105}}
+    {output 1175 pipe_victim_req_p2 {18-19 21 24-25 27 55 72 75}}
+    {output 1180 pipe_victim_req_p2 {54 57 73 85 90 93}}
+    {output 1185 pipe_victim_req_p2 {84 87 91}}
     {output 1195 pipe_victim_req_p2 {154 194}}
-    {output 1200 pipe_victim_req_p2 {134}}
-    {output 1205 pipe_victim_req_p2 {146 162}}
+    {output 1200 pipe_victim_req_p2 {134 162}}
+    {output 1205 pipe_victim_req_p2 {146}}
     {output 1210 pipe_victim_req_p2 {114}}
-    {output 1215 pipe_victim_req_p2 {161 170}}
-    {output 1225 pipe_victim_req_p2 {133 145 147 153 169 174}}
-    {output 1230 pipe_victim_req_p2 {121 126 135 171}}
-    {output 1235 pipe_victim_req_p2 {137-138 144 163 165}}
-    {output 1240 pipe_victim_req_p2 {118 122 132 139 150 175}}
-    {output 1245 pipe_victim_req_p2 {123 125 155 160 164 173}}
-    {output 1250 pipe_victim_req_p2 {113 127 141 152 166-167 192}}
-    {output 1255 pipe_victim_req_p2 {112 142-143 149 168 172 193}}
-    {output 1260 pipe_victim_req_p2 {115-116 124 151}}
-    {output 1265 pipe_victim_req_p2 {117 119 129 136}}
-    {output 1270 pipe_victim_req_p2 {131 159}}
-    {output 1275 pipe_victim_req_p2 {120 157}}
-    {output 1280 pipe_victim_req_p2 {128 148 158 198}}
-    {output 1285 pipe_victim_req_p2 {140 156 199}}
-    {output 1290 pipe_victim_req_p2 {130 200}}
-    {output 1295 pipe_victim_req_p2 {201}}
-    {output 500 pipe_wbb_alloc_p3 {21-40}}
-    {output 510 pipe_wbb_alloc_p3 {0-1 4 6-7}}
-    {output 515 pipe_wbb_alloc_p3 {2 8-9 12 14-15}}
-    {output 520 pipe_wbb_alloc_p3 {10-11 13 16-20 41}}
-    {output 535 pipe_wbb_alloc_p3 {3 5}}
-    {output 655 pipe_wbb_alloc_p3 {54}}
-    {output 760 pipe_wbb_alloc_p3 {53}}
+    {output 1215 pipe_victim_req_p2 {161}}
+    {output 1225 pipe_victim_req_p2 {121 126 133 145 147 153 163 170 174}}
+    {output 1230 pipe_victim_req_p2 {135 144 169}}
+    {output 1235 pipe_victim_req_p2 {137 150 171}}
+    {output 1240 pipe_victim_req_p2 {122-123 132 155 165 175}}
+    {output 1245 pipe_victim_req_p2 {118 125 127 138-139 160 164 173}}
+    {output 1250 pipe_victim_req_p2 {113 141 143 149 166-168 192}}
+    {output 1255 pipe_victim_req_p2 {142 152 172 193}}
+    {output 1260 pipe_victim_req_p2 {112 115-116 124 129 131 151}}
+    {output 1265 pipe_victim_req_p2 {117 119 136}}
+    {output 1270 pipe_victim_req_p2 {159}}
+    {output 1275 pipe_victim_req_p2 {120 148 157}}
+    {output 1280 pipe_victim_req_p2 {128 158 200}}
+    {output 1285 pipe_victim_req_p2 {130 140 156 199}}
+    {output 1295 pipe_victim_req_p2 {198 201}}
+    {output 510 pipe_wbb_alloc_p3 {13-14 16-40}}
+    {output 520 pipe_wbb_alloc_p3 {8-12 15}}
+    {output 525 pipe_wbb_alloc_p3 {41}}
+    {output 535 pipe_wbb_alloc_p3 {1-2 4-6}}
+    {output 550 pipe_wbb_alloc_p3 {0 3 7}}
+    {output 670 pipe_wbb_alloc_p3 {54}}
+    {output 740 pipe_wbb_alloc_p3 {53}}
     {output 785 pipe_wbb_alloc_p3 {48-49}}
     {output 800 pipe_wbb_alloc_p3 {52}}
     {output 815 pipe_wbb_alloc_p3 {43}}
@@ -1625,13 +1619,14 @@ set unit_port_budgets {
     {output 850 pipe_wbb_alloc_p3 {44}}
     {output 860 pipe_wbb_alloc_p3 {46-47}}
     {output 865 pipe_wbb_alloc_p3 {45}}
-    {output 440 pipe_wbb_lookup_p0 {0 5-6}}
-    {output 445 pipe_wbb_lookup_p0 {1-4}}
+    {output 435 pipe_wbb_lookup_p0 {3}}
+    {output 440 pipe_wbb_lookup_p0 {1-2 4-6}}
+    {output 445 pipe_wbb_lookup_p0 {0}}
     {output 470 pipe_wbb_lookup_p0 {7}}
-    {output 550 pipe_wbb_lookup_p0 {50}}
-    {output 560 pipe_wbb_lookup_p0 {8 13 22 33 41-42 45 48-49}}
-    {output 565 pipe_wbb_lookup_p0 {10-12 14 16-21 23 25-28 32 38 44 47}}
-    {output 570 pipe_wbb_lookup_p0 {9 15 24 29-31 34-37 39-40 43 46}}
+    {output 555 pipe_wbb_lookup_p0 {50}}
+    {output 560 pipe_wbb_lookup_p0 {9-12 14 17 19-21 24 29 32-33 40-42 44-46}}
+    {output 565 pipe_wbb_lookup_p0 {13 15-16 18 22-23 25-26 28 30-31 34-39 43 48}}
+    {output 570 pipe_wbb_lookup_p0 {8 27 47 49}}
     {input 1090 pred_pipe_row_p2 {12-13}}
     {input 1490 pred_pipe_row_p2 {10-11}}
     {input 1495 pred_pipe_row_p2 {3-6}}
@@ -1640,59 +1635,56 @@ set unit_port_budgets {
     {input 1565 pred_pipe_row_p2 {1-2}}
     {input 1570 pred_pipe_row_p2 {0}}
     {input 520 pred_srrip_force {}}
-    {input 505 regs_pipe_commit_req {}}
+    {input 500 regs_pipe_commit_req {}}
     {input 880 rsp_pipe_partition_p1 {0}}
     {input 915 rsp_pipe_partition_p1 {1}}
     {input 945 rsp_pipe_partition_p1 {2}}
     {input 965 rsp_pipe_partition_p1 {3}}
     {input 665 rsp_pipe_slot_available {}}
-    {input 380 victim_pipe_result_p3 {2}}
-    {input 395 victim_pipe_result_p3 {24}}
-    {input 460 victim_pipe_result_p3 {12}}
-    {input 465 victim_pipe_result_p3 {16-17 19}}
-    {input 475 victim_pipe_result_p3 {15}}
-    {input 480 victim_pipe_result_p3 {18}}
-    {input 485 victim_pipe_result_p3 {5 14}}
-    {input 495 victim_pipe_result_p3 {6}}
-    {input 500 victim_pipe_result_p3 {9-11}}
-    {input 505 victim_pipe_result_p3 {13}}
-    {input 515 victim_pipe_result_p3 {4 8}}
-    {input 520 victim_pipe_result_p3 {7}}
-    {input 755 victim_pipe_result_p3 {20}}
-    {input 770 victim_pipe_result_p3 {21}}
-    {input 775 victim_pipe_result_p3 {22}}
-    {input 780 victim_pipe_result_p3 {23}}
-    {input 1010 victim_pipe_result_p3 {1}}
-    {input 1020 victim_pipe_result_p3 {0}}
+    {input 370 victim_pipe_result_p3 {2}}
+    {input 380 victim_pipe_result_p3 {24}}
+    {input 445 victim_pipe_result_p3 {12}}
+    {input 450 victim_pipe_result_p3 {16}}
+    {input 455 victim_pipe_result_p3 {17}}
+    {input 460 victim_pipe_result_p3 {15}}
+    {input 465 victim_pipe_result_p3 {19}}
+    {input 470 victim_pipe_result_p3 {18}}
+    {input 475 victim_pipe_result_p3 {5 14}}
+    {input 485 victim_pipe_result_p3 {6}}
+    {input 490 victim_pipe_result_p3 {9-10 13}}
+    {input 495 victim_pipe_result_p3 {11}}
+    {input 500 victim_pipe_result_p3 {8}}
+    {input 505 victim_pipe_result_p3 {4}}
+    {input 510 victim_pipe_result_p3 {7}}
+    {input 755 victim_pipe_result_p3 {22}}
+    {input 765 victim_pipe_result_p3 {20}}
+    {input 770 victim_pipe_result_p3 {21 23}}
+    {input 970 victim_pipe_result_p3 {1}}
+    {input 975 victim_pipe_result_p3 {0}}
     {input 1060 victim_pipe_result_p3 {3}}
-    {input 525 wake {43}}
-    {input 530 wake {47}}
-    {input 535 wake {3 11-12 15-16 28-29 31-32 35-36 39-40 44 48 51-52 55-56 60 63}}
-    {input 540 wake {7 23 45 49 59 64}}
-    {input 545 wake {4 8 19-20 24 61 65}}
-    {input 550 wake {5 9 13-14 17-18 21 25 27 30 33-34 37-38 41-42 46 50 53-54 57-58 62 66}}
-    {input 560 wake {6 10 22 26}}
-    {input 630 wake {76 100 104 120}}
-    {input 635 wake {92}}
-    {input 640 wake {72 80 116}}
-    {input 645 wake {68 103 105}}
-    {input 650 wake {78 99 102 108 110 123-124 126 128}}
-    {input 655 wake {71 73 75 94 107 111-112 115 118-119 121 130}}
-    {input 660 wake {95 101 113 125}}
-    {input 665 wake {67 70 79 81-82 93 96 106 122 129}}
-    {input 670 wake {77 84 109 117}}
-    {input 675 wake {69 83 87-88 97}}
-    {input 680 wake {74 89 91 114}}
-    {input 685 wake {85-86 90}}
-    {input 690 wake {98}}
-    {input 695 wake {127}}
-    {input 765 wake {1}}
-    {input 785 wake {0}}
-    {input 930 wake {2}}
-    {input 375 wbb_pipe_free {27}}
-    {input 380 wbb_pipe_free {25}}
+    {input 510 wake {3-4 19-20 35-36 51-52}}
+    {input 515 wake {12 28 44 60}}
+    {input 520 wake {6-8 15-16 22-24 29 31-32 38-40 47-48 54-56 63-64}}
+    {input 525 wake {5 13 21 37 45 53 61}}
+    {input 530 wake {10 14 17-18 26 30 33-34 42 46 50 58 62 65-66}}
+    {input 535 wake {9 11 25 27 41 43 49 57 59}}
+    {input 620 wake {68}}
+    {input 625 wake {72 76 80 84 120}}
+    {input 630 wake {99-100 115-116}}
+    {input 635 wake {70 83 86 88}}
+    {input 640 wake {67 78 92 104 117 119 124}}
+    {input 645 wake {69 71 77 79 85 87 101 103 111 118 125 127-128}}
+    {input 650 wake {81 97 102 109 112-113 126}}
+    {input 655 wake {73 75 89 93 95-96 105 110 121-123 129}}
+    {input 660 wake {74 82 90 94 106 108 130}}
+    {input 665 wake {91 107}}
+    {input 685 wake {98 114}}
+    {input 765 wake {0-1}}
+    {input 960 wake {2}}
+    {input 365 wbb_pipe_free {25}}
+    {input 370 wbb_pipe_free {27}}
     {input 385 wbb_pipe_free {26}}
-    {input 425 wbb_pipe_free {24}}
+    {input 420 wbb_pipe_free {24}}
     {input 615 wbb_pipe_free {5}}
     {input 625 wbb_pipe_free {3-4}}
     {input 630 wbb_pipe_free {2}}
@@ -1720,8 +1712,7 @@ set unit_port_budgets {
     {input 460 cfg {5}}
     {input 475 cfg {6}}
     {input 485 cfg {7}}
-    {input 500 cfg {2}}
-    {input 505 cfg {1}}
+    {input 500 cfg {1-2}}
     {input 595 cfg {14}}
     {input 600 cfg {8 10 12 16 18 20 22 24 26 28 30 32 34 36 38}}
     {input 615 cfg {9 11 13 15 17 19 21 23 25 27 29 31 33 35 37 39}}
@@ -1795,108 +1786,112 @@ set unit_port_budgets {
     {input 745 part_flags {16 31 35 55-56 82 90 98 102 106 110 114 122 130 134 138 142}}
     {input 750 part_flags {19 27 32 40}}
     {input 760 part_flags {94 126}}
-    {input 675 pipe_part_update_p3 {37-39}}
-    {input 680 pipe_part_update_p3 {40 47-50}}
+    {input 670 pipe_part_update_p3 {37-39}}
+    {input 675 pipe_part_update_p3 {40}}
+    {input 680 pipe_part_update_p3 {47-50}}
     {input 975 pipe_part_update_p3 {33-34}}
     {input 990 pipe_part_update_p3 {32 35}}
-    {input 1005 pipe_part_update_p3 {42 44}}
-    {input 1010 pipe_part_update_p3 {43}}
-    {input 1015 pipe_part_update_p3 {41 45}}
-    {input 1050 pipe_part_update_p3 {46}}
-    {input 1075 pipe_part_update_p3 {51}}
-    {input 1170 pipe_part_update_p3 {36}}
-    {input 1225 pipe_part_update_p3 {16}}
-    {input 1250 pipe_part_update_p3 {24}}
-    {input 1255 pipe_part_update_p3 {18 21}}
-    {input 1265 pipe_part_update_p3 {26 31}}
-    {input 1270 pipe_part_update_p3 {19}}
-    {input 1275 pipe_part_update_p3 {30}}
-    {input 1285 pipe_part_update_p3 {25}}
-    {input 1290 pipe_part_update_p3 {27}}
-    {input 1295 pipe_part_update_p3 {17 29}}
-    {input 1300 pipe_part_update_p3 {23 28}}
-    {input 1305 pipe_part_update_p3 {15 20}}
-    {input 1310 pipe_part_update_p3 {22}}
-    {input 1330 pipe_part_update_p3 {10}}
-    {input 1335 pipe_part_update_p3 {3}}
-    {input 1345 pipe_part_update_p3 {13}}
-    {input 1350 pipe_part_update_p3 {11}}
-    {input 1360 pipe_part_update_p3 {4 7}}
-    {input 1365 pipe_part_update_p3 {2}}
-    {input 1375 pipe_part_update_p3 {14}}
-    {input 1380 pipe_part_update_p3 {1 12}}
-    {input 1385 pipe_part_update_p3 {0 5-6 8}}
-    {input 1395 pipe_part_update_p3 {9}}
-    {input 980 pipe_stall {}}
-    {input 685 pipe_victim_req_p2 {201}}
-    {input 695 pipe_victim_req_p2 {130 140 156 200}}
-    {input 700 pipe_victim_req_p2 {128 148 158 198-199}}
-    {input 705 pipe_victim_req_p2 {120}}
+    {input 1010 pipe_part_update_p3 {41-42 44}}
+    {input 1015 pipe_part_update_p3 {43 45}}
+    {input 1060 pipe_part_update_p3 {51}}
+    {input 1065 pipe_part_update_p3 {46}}
+    {input 1150 pipe_part_update_p3 {36}}
+    {input 1210 pipe_part_update_p3 {16}}
+    {input 1230 pipe_part_update_p3 {24}}
+    {input 1235 pipe_part_update_p3 {18 21}}
+    {input 1245 pipe_part_update_p3 {26 31}}
+    {input 1250 pipe_part_update_p3 {19}}
+    {input 1255 pipe_part_update_p3 {30}}
+    {input 1265 pipe_part_update_p3 {25}}
+    {input 1270 pipe_part_update_p3 {27}}
+    {input 1275 pipe_part_update_p3 {17 29}}
+    {input 1280 pipe_part_update_p3 {23 28}}
+    {input 1285 pipe_part_update_p3 {20}}
+    {input 1290 pipe_part_update_p3 {22}}
+    {input 1300 pipe_part_update_p3 {15}}
+    {input 1310 pipe_part_update_p3 {10}}
+    {input 1330 pipe_part_update_p3 {3}}
+    {input 1335 pipe_part_update_p3 {13}}
+    {input 1340 pipe_part_update_p3 {4 11}}
+    {input 1350 pipe_part_update_p3 {2}}
+    {input 1355 pipe_part_update_p3 {7 14}}
+    {input 1360 pipe_part_update_p3 {12}}
+    {input 1365 pipe_part_update_p3 {0 6 8}}
+    {input 1375 pipe_part_update_p3 {1 5}}
+    {input 1385 pipe_part_update_p3 {9}}
+    {input 1015 pipe_stall {}}
+    {input 685 pipe_victim_req_p2 {198 201}}
+    {input 695 pipe_victim_req_p2 {130 140 156}}
+    {input 700 pipe_victim_req_p2 {128 158 199-200}}
+    {input 705 pipe_victim_req_p2 {120 148}}
     {input 710 pipe_victim_req_p2 {157 159}}
-    {input 715 pipe_victim_req_p2 {129 131}}
-    {input 720 pipe_victim_req_p2 {116-117 119 124 136}}
-    {input 725 pipe_victim_req_p2 {112 115 142 151 172 193}}
-    {input 730 pipe_victim_req_p2 {127 141 143 149 152 166-168 192}}
-    {input 735 pipe_victim_req_p2 {113 125 155 160 164 173}}
-    {input 740 pipe_victim_req_p2 {118 123 132 139 150 175}}
-    {input 745 pipe_victim_req_p2 {122 137-138 165}}
-    {input 750 pipe_victim_req_p2 {144 163 171}}
-    {input 755 pipe_victim_req_p2 {121 126 133 135 147 153 169 174}}
-    {input 760 pipe_victim_req_p2 {145}}
-    {input 765 pipe_victim_req_p2 {161 170}}
+    {input 715 pipe_victim_req_p2 {117 119}}
+    {input 720 pipe_victim_req_p2 {116 129 131 136}}
+    {input 725 pipe_victim_req_p2 {112 115 124 151-152 172 193}}
+    {input 730 pipe_victim_req_p2 {142-143 149 166-168 192}}
+    {input 735 pipe_victim_req_p2 {113 125 138 141 160 164 173}}
+    {input 740 pipe_victim_req_p2 {118 122-123 127 132 139 155 165 175}}
+    {input 745 pipe_victim_req_p2 {137 150 171}}
+    {input 750 pipe_victim_req_p2 {144 169}}
+    {input 755 pipe_victim_req_p2 {121 126 133 135 147 163 170 174}}
+    {input 760 pipe_victim_req_p2 {145 153}}
+    {input 765 pipe_victim_req_p2 {161}}
     {input 770 pipe_victim_req_p2 {114}}
-    {input 775 pipe_victim_req_p2 {146 162}}
-    {input 780 pipe_victim_req_p2 {134}}
+    {input 775 pipe_victim_req_p2 {146}}
+    {input 780 pipe_victim_req_p2 {134 162}}
     {input 785 pipe_victim_req_p2 {154 194}}
-    {input 795 pipe_victim_req_p2 {84 87}}
-    {input 800 pipe_victim_req_p2 {54 57 90-91 93}}
+    {input 795 pipe_victim_req_p2 {84 87 91}}
+    {input 800 pipe_victim_req_p2 {54 57 90 93}}
     {input 805 pipe_victim_req_p2 {18 21 25 27 55 72-73 85}}
     {input 810 pipe_victim_req_p2 {19 24 75 96 99 103 105}}
-    {input 815 pipe_victim_req_p2 {37 49 60 66-67 69 102 108-109 111}}
-    {input 820 pipe_victim_req_p2 {20 36 39 45 48 51 63 78 81 92}}
-    {input 825 pipe_victim_req_p2 {30 33 42-43 61 97}}
-    {input 830 pipe_victim_req_p2 {31 56 74 79 86 100}}
+    {input 815 pipe_victim_req_p2 {37 49 66-67 69 102 108-109 111}}
+    {input 820 pipe_victim_req_p2 {20 36 39 43 45 48 51 60 63 78 81 92}}
+    {input 825 pipe_victim_req_p2 {30-31 33 42 61 97}}
+    {input 830 pipe_victim_req_p2 {56 74 79 86 100}}
     {input 840 pipe_victim_req_p2 {17 26 38 68 107 110}}
     {input 845 pipe_victim_req_p2 {50 104 106}}
     {input 850 pipe_victim_req_p2 {16 62}}
     {input 855 pipe_victim_req_p2 {23 28 44 80 95}}
-    {input 860 pipe_victim_req_p2 {32 47 71 83 98 101 177}}
-    {input 865 pipe_victim_req_p2 {52-53 94}}
+    {input 860 pipe_victim_req_p2 {32 47 71 83 98 101}}
+    {input 865 pipe_victim_req_p2 {52-53 94 177}}
     {input 870 pipe_victim_req_p2 {22 35 41 46 82 88-89}}
     {input 875 pipe_victim_req_p2 {7 34 58 65 76}}
-    {input 880 pipe_victim_req_p2 {64 70 183 185}}
-    {input 885 pipe_victim_req_p2 {1 29 59 77}}
-    {input 890 pipe_victim_req_p2 {0 3-4 12 40 178}}
-    {input 895 pipe_victim_req_p2 {10 15 180 186}}
-    {input 900 pipe_victim_req_p2 {9}}
-    {input 905 pipe_victim_req_p2 {2 11 13-14 179}}
-    {input 910 pipe_victim_req_p2 {6 187 190}}
-    {input 915 pipe_victim_req_p2 {5 182}}
-    {input 920 pipe_victim_req_p2 {8 181 189}}
-    {input 925 pipe_victim_req_p2 {188 191}}
-    {input 930 pipe_victim_req_p2 {176 184}}
-    {input 1040 pipe_victim_req_p2 {202}}
+    {input 880 pipe_victim_req_p2 {4 64 70}}
+    {input 885 pipe_victim_req_p2 {29 59 77 183}}
+    {input 890 pipe_victim_req_p2 {0-1 3 9 12 40 185}}
+    {input 895 pipe_victim_req_p2 {10 13 15}}
+    {input 900 pipe_victim_req_p2 {11 178 186}}
+    {input 905 pipe_victim_req_p2 {2 14 179-180 182}}
+    {input 910 pipe_victim_req_p2 {8 187}}
+    {input 915 pipe_victim_req_p2 {5 190}}
+    {input 920 pipe_victim_req_p2 {6 176 189}}
+    {input 930 pipe_victim_req_p2 {188}}
+    {input 935 pipe_victim_req_p2 {181 191}}
+    {input 945 pipe_victim_req_p2 {184}}
+    {input 970 pipe_victim_req_p2 {202}}
     {input 1055 pipe_victim_req_p2 {197}}
     {input 1330 pipe_victim_req_p2 {196}}
     {input 1365 pipe_victim_req_p2 {195}}
     {output 920 victim_pipe_result_p3 {3}}
-    {output 960 victim_pipe_result_p3 {0}}
-    {output 970 victim_pipe_result_p3 {1}}
-    {output 1205 victim_pipe_result_p3 {22-23}}
-    {output 1210 victim_pipe_result_p3 {21}}
-    {output 1230 victim_pipe_result_p3 {20}}
-    {output 1460 victim_pipe_result_p3 {7}}
-    {output 1465 victim_pipe_result_p3 {4}}
-    {output 1470 victim_pipe_result_p3 {8}}
-    {output 1480 victim_pipe_result_p3 {9-11 13}}
-    {output 1485 victim_pipe_result_p3 {6}}
-    {output 1495 victim_pipe_result_p3 {5 14}}
-    {output 1500 victim_pipe_result_p3 {18}}
-    {output 1505 victim_pipe_result_p3 {15}}
-    {output 1515 victim_pipe_result_p3 {16-17 19}}
-    {output 1520 victim_pipe_result_p3 {12}}
-    {output 1585 victim_pipe_result_p3 {24}}
-    {output 1600 victim_pipe_result_p3 {2}}
+    {output 1005 victim_pipe_result_p3 {0}}
+    {output 1010 victim_pipe_result_p3 {1}}
+    {output 1210 victim_pipe_result_p3 {21 23}}
+    {output 1215 victim_pipe_result_p3 {20}}
+    {output 1225 victim_pipe_result_p3 {22}}
+    {output 1475 victim_pipe_result_p3 {7}}
+    {output 1480 victim_pipe_result_p3 {4 8}}
+    {output 1485 victim_pipe_result_p3 {11}}
+    {output 1490 victim_pipe_result_p3 {9-10 13}}
+    {output 1500 victim_pipe_result_p3 {6}}
+    {output 1505 victim_pipe_result_p3 {5}}
+    {output 1510 victim_pipe_result_p3 {14}}
+    {output 1515 victim_pipe_result_p3 {18}}
+    {output 1520 victim_pipe_result_p3 {15 19}}
+    {output 1525 victim_pipe_result_p3 {17}}
+    {output 1530 victim_pipe_result_p3 {16}}
+    {output 1535 victim_pipe_result_p3 {12}}
+    {output 1600 victim_pipe_result_p3 {24}}
+    {output 1610 victim_pipe_result_p3 {2}}
   }
   sfl_wbb {
     {input 1150 axi_wbb_write_req_ready {}}
@@ -1925,7 +1920,7 @@ set unit_port_budgets {
     {input 1610 data_wbb_data_p5 {137-138 147-148 150-152 162-163 165-167 178-179 181-184 199 214 229 245 406-408 421-423 437-439}}
     {input 1620 data_wbb_data_p5 {200 213 228 244 259}}
     {input 1630 data_wbb_data_p5 {141-145 154-157 159-161 169-176 201-202 215-216 230-231 246-247 261-262}}
-    {input 980 pipe_stall {}}
+    {input 1015 pipe_stall {}}
     {input 1120 pipe_wbb_alloc_p3 {45-47}}
     {input 1130 pipe_wbb_alloc_p3 {44}}
     {input 1150 pipe_wbb_alloc_p3 {42}}
@@ -1934,19 +1929,20 @@ set unit_port_budgets {
     {input 1165 pipe_wbb_alloc_p3 {43}}
     {input 1185 pipe_wbb_alloc_p3 {52}}
     {input 1195 pipe_wbb_alloc_p3 {48-49}}
-    {input 1220 pipe_wbb_alloc_p3 {53}}
-    {input 1325 pipe_wbb_alloc_p3 {54}}
-    {input 1445 pipe_wbb_alloc_p3 {3 5}}
-    {input 1460 pipe_wbb_alloc_p3 {10-11 13 16-20 41}}
-    {input 1465 pipe_wbb_alloc_p3 {2 8-9 12 14-15}}
-    {input 1470 pipe_wbb_alloc_p3 {0-1 4 6-7}}
-    {input 1480 pipe_wbb_alloc_p3 {21-40}}
-    {input 1415 pipe_wbb_lookup_p0 {9-12 14-21 23-32 34-40 43-44 46}}
-    {input 1420 pipe_wbb_lookup_p0 {8 13 22 33 41-42 45 47-49}}
+    {input 1245 pipe_wbb_alloc_p3 {53}}
+    {input 1310 pipe_wbb_alloc_p3 {54}}
+    {input 1430 pipe_wbb_alloc_p3 {0 3 7}}
+    {input 1445 pipe_wbb_alloc_p3 {1-2 4-6}}
+    {input 1455 pipe_wbb_alloc_p3 {41}}
+    {input 1465 pipe_wbb_alloc_p3 {8-12 15}}
+    {input 1470 pipe_wbb_alloc_p3 {13-14 16-40}}
+    {input 1415 pipe_wbb_lookup_p0 {8 13 15-16 18 22-23 25-28 30-31 34-39 47-49}}
+    {input 1420 pipe_wbb_lookup_p0 {9-12 14 17 19-21 24 29 32-33 40-46}}
     {input 1430 pipe_wbb_lookup_p0 {50}}
     {input 1510 pipe_wbb_lookup_p0 {7}}
-    {input 1535 pipe_wbb_lookup_p0 {1-4}}
-    {input 1540 pipe_wbb_lookup_p0 {0 5-6}}
+    {input 1535 pipe_wbb_lookup_p0 {0}}
+    {input 1540 pipe_wbb_lookup_p0 {1-2 5}}
+    {input 1545 pipe_wbb_lookup_p0 {3-4 6}}
     {output 1215 wbb_any_free {}}
     {output 1020 wbb_axi_write_req {630-631}}
     {output 1025 wbb_axi_write_req {626-629}}
@@ -1965,9 +1961,10 @@ set unit_port_budgets {
     {output 1350 wbb_pipe_free {8}}
     {output 1355 wbb_pipe_free {2-4}}
     {output 1365 wbb_pipe_free {5}}
-    {output 1555 wbb_pipe_free {24}}
-    {output 1595 wbb_pipe_free {26}}
-    {output 1605 wbb_pipe_free {25 27}}
+    {output 1560 wbb_pipe_free {24}}
+    {output 1600 wbb_pipe_free {26}}
+    {output 1610 wbb_pipe_free {27}}
+    {output 1615 wbb_pipe_free {25}}
     {output 640 wbb_pipe_lookup_p1 {6}}
     {output 700 wbb_pipe_lookup_p1 {4}}
     {output 705 wbb_pipe_lookup_p1 {5}}
@@ -1984,13 +1981,12 @@ set unit_port_budgets {
     {output 1060 wbb_tracker_error {2 62}}
     {output 1065 wbb_tracker_error {3 5 12-14 20 23 27-29 36-38 41 45-46 48 52 59 63}}
     {output 1070 wbb_tracker_error {0 9 11 19 22 31 40 44 47 50 57 60}}
-    {output 1420 wbb_tracker_freed {3 7 19 23}}
-    {output 1430 wbb_tracker_freed {2 6 10-11 14-15 18 22 27 30-31 34-35 38-39 43 47 50-51 54-55 59 63}}
-    {output 1435 wbb_tracker_freed {1 5 16 21 24 58 62}}
-    {output 1440 wbb_tracker_freed {4 17 20 42 46 56 61}}
-    {output 1445 wbb_tracker_freed {0 9 12-13 25-26 28-29 32-33 36-37 41 45 48-49 52-53 57 60}}
-    {output 1450 wbb_tracker_freed {8 44}}
-    {output 1455 wbb_tracker_freed {40}}
+    {output 1445 wbb_tracker_freed {6 8 24 40 56}}
+    {output 1450 wbb_tracker_freed {7 14-15 22-23 30-31 38-39 46-47 54-55 59 62-63}}
+    {output 1455 wbb_tracker_freed {2 11 18 27 43 50}}
+    {output 1460 wbb_tracker_freed {3-5 10 12-13 19-21 26 28-29 34-37 42 44-45 51-53 58 60-61}}
+    {output 1465 wbb_tracker_freed {9 25 41 57}}
+    {output 1470 wbb_tracker_freed {0-1 16-17 32-33 48-49}}
   }
 }
 # END GENERATED BUDGETS
@@ -2003,36 +1999,37 @@ set part_port_budgets {}
 # Written by syn/port_budget.py --parent sfl_mshr from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_fill_engine {
-  {input 860 axi_mshr_read_rsp {522}}
-  {input 885 axi_mshr_read_rsp {521}}
-  {input 915 axi_mshr_read_rsp {524}}
+  {input 845 axi_mshr_read_rsp {522}}
+  {input 880 axi_mshr_read_rsp {521}}
+  {input 910 axi_mshr_read_rsp {524}}
   {input 925 axi_mshr_read_rsp {525}}
-  {input 940 axi_mshr_read_rsp {523}}
-  {input 980 axi_mshr_read_rsp {526}}
+  {input 950 axi_mshr_read_rsp {523}}
+  {input 975 axi_mshr_read_rsp {526}}
   {input 1135 axi_mshr_read_rsp {0 520}}
   {input 1165 axi_mshr_read_rsp {1-349 450-519}}
   {input 1170 axi_mshr_read_rsp {350-449}}
   {input 650 axi_mshr_read_rsp_valid {}}
-  {input 800 data_mshr_fill_ready {}}
+  {input 870 data_mshr_fill_ready {}}
   {output 1045 fill_table_release_f5 {4-5}}
   {output 1055 fill_table_release_f5 {0-2}}
   {output 1060 fill_table_release_f5 {6}}
   {output 1065 fill_table_release_f5 {3}}
-  {output 610 fill_table_write_f3 {6}}
+  {output 575 fill_table_write_f3 {6}}
   {output 1055 fill_table_write_f3 {0}}
   {output 1060 fill_table_write_f3 {3}}
   {output 1065 fill_table_write_f3 {2}}
   {output 1070 fill_table_write_f3 {4}}
   {output 1075 fill_table_write_f3 {1 5}}
-  {output 420 fill_target_load_f1 {}}
+  {output 395 fill_target_load_f1 {}}
   {output 440 fill_target_read_addr_f0 {5}}
   {output 450 fill_target_read_addr_f0 {6 8}}
   {output 460 fill_target_read_addr_f0 {3}}
-  {output 470 fill_target_read_addr_f0 {4 7}}
+  {output 470 fill_target_read_addr_f0 {7}}
+  {output 475 fill_target_read_addr_f0 {4}}
   {output 570 fill_target_read_addr_f0 {0-2}}
-  {output 390 fill_target_read_en_f0 {}}
-  {output 330 fill_target_wdb_room_f1 {}}
-  {input 790 ingress_mshr_wdb_grant {}}
+  {output 365 fill_target_read_en_f0 {}}
+  {output 310 fill_target_wdb_room_f1 {}}
+  {input 810 ingress_mshr_wdb_grant {}}
   {input 710 ingress_wdb_rdata {16-19}}
   {input 720 ingress_wdb_rdata {66-67 70-71}}
   {input 725 ingress_wdb_rdata {64-65 68-69}}
@@ -2040,7 +2037,7 @@ dict set part_port_budgets sfl_fill_engine {
   {input 735 ingress_wdb_rdata {10-11 14-15 21 24-25 28-29 32-33 36-37 40-41 44-45 48-49 52-53 56-57 60-61}}
   {input 745 ingress_wdb_rdata {7}}
   {input 755 ingress_wdb_rdata {0-6 72-583}}
-  {output 420 mshr_axi_read_rsp_ready {}}
+  {output 460 mshr_axi_read_rsp_ready {}}
   {output 1105 mshr_data_fill {524-531}}
   {output 1175 mshr_data_fill {3}}
   {output 1205 mshr_data_fill {333}}
@@ -2064,67 +2061,65 @@ dict set part_port_budgets sfl_fill_engine {
   {output 1305 mshr_data_fill {11 21 23 30 33-35 38 40 42 50 52 55 59 64 69-71 81-83 86-87 89-91 93-94 101-102 107-108 111 119 122 134 142 144-145 151-152 158 160 162-167 175-176 178 189 192 194 198 202 208-209 213-215 220 230-231 234 237-239 247 251 255 258 262 264 274 285-287 289 292 294 300 302 311 314 318-320 322 326 393-394 402-403 405 407 413 417 419 422 427 429 432 436 438 440 445-446 453 455 457 461 464 466 478-479 483-486 492 494 500 504 508 511-512 515 517 519}}
   {output 1310 mshr_data_fill {17-18 24-25 28-29 31 47 54 56 62-63 88 92 97 99-100 103-104 109 112 116-117 120 126 133 139 148-149 153 156-157 159 161 172 182 186-188 206 210 216 219 223 225 227-228 232 236 240 242 244-245 250 253-254 281 288 295-296 298 304 306 312-313 316 392 395-396 398 400-401 411 414-416 420 423-424 430-431 434 439 442 444 454 458 463 465 471 481 493 502-503 518}}
   {output 1315 mshr_data_fill {48 224 252 308 409 469 496}}
-  {output 1600 mshr_data_fill {532}}
-  {output 1635 mshr_data_fill {523}}
-  {output 1645 mshr_data_fill {521-522}}
-  {output 1655 mshr_data_fill {520}}
-  {output 1285 mshr_freed {60}}
-  {output 1290 mshr_freed {31}}
-  {output 1295 mshr_freed {18-19}}
-  {output 1300 mshr_freed {7 22-24 47}}
-  {output 1305 mshr_freed {2 16 20-21 30}}
-  {output 1310 mshr_freed {10 17 42 50}}
-  {output 1315 mshr_freed {0 3 14-15 29 39 55 62}}
-  {output 1320 mshr_freed {12 26 28 34 46 58}}
-  {output 1325 mshr_freed {4 6 8 27 40 44-45 51-52 54 63}}
-  {output 1330 mshr_freed {11 32 35 41 43 48 56 61}}
-  {output 1335 mshr_freed {36 38 57 59}}
-  {output 1340 mshr_freed {1 5 49}}
-  {output 1345 mshr_freed {13 25}}
-  {output 1350 mshr_freed {33 37 53}}
-  {output 1355 mshr_freed {9}}
-  {output 1105 mshr_ingress_wdb_free {0 2 4}}
-  {output 1110 mshr_ingress_wdb_free {1 3}}
-  {output 1125 mshr_ingress_wdb_free {5}}
+  {output 1555 mshr_data_fill {532}}
+  {output 1600 mshr_data_fill {523}}
+  {output 1605 mshr_data_fill {521}}
+  {output 1610 mshr_data_fill {522}}
+  {output 1620 mshr_data_fill {520}}
+  {output 1295 mshr_freed {31 47}}
+  {output 1315 mshr_freed {24}}
+  {output 1320 mshr_freed {7 15 23 27 39-41 63}}
+  {output 1325 mshr_freed {6 8 22 26 28-29 38 43 54-56}}
+  {output 1330 mshr_freed {14 30 35 42 45-46 59 62}}
+  {output 1335 mshr_freed {2 34 44 51 58 60-61}}
+  {output 1340 mshr_freed {4 10-12 18 20 25 36 50 52 57}}
+  {output 1345 mshr_freed {0 3 16 19 21 37}}
+  {output 1350 mshr_freed {32 48-49}}
+  {output 1355 mshr_freed {5 9 13 17 33 53}}
+  {output 1360 mshr_freed {1}}
+  {output 1145 mshr_ingress_wdb_free {2 4}}
+  {output 1150 mshr_ingress_wdb_free {1}}
+  {output 1155 mshr_ingress_wdb_free {0 3}}
+  {output 1170 mshr_ingress_wdb_free {5}}
   {output 965 mshr_rsp_fill_push {0-532}}
   {output 1025 mshr_rsp_fill_push {533}}
   {output 1065 mshr_rsp_fill_push_valid {}}
-  {input 1045 rsp_mshr_fill_freed {}}
-  {input 470 table_fill_head_f1 {15-16}}
-  {input 480 table_fill_head_f1 {13-14}}
-  {input 510 table_fill_head_f1 {19}}
-  {input 515 table_fill_head_f1 {18}}
-  {input 520 table_fill_head_f1 {20}}
-  {input 530 table_fill_head_f1 {17}}
+  {input 1015 rsp_mshr_fill_freed {}}
+  {input 460 table_fill_head_f1 {15-16}}
+  {input 465 table_fill_head_f1 {14}}
+  {input 470 table_fill_head_f1 {13}}
+  {input 495 table_fill_head_f1 {19}}
+  {input 500 table_fill_head_f1 {18}}
+  {input 510 table_fill_head_f1 {20}}
+  {input 515 table_fill_head_f1 {17}}
   {input 1000 table_fill_head_f1 {0-12}}
-  {input 490 target_fill_data_f2 {17}}
+  {input 475 target_fill_data_f2 {17}}
   {input 1015 target_fill_data_f2 {5-16}}
   {input 1035 target_fill_data_f2 {0-4}}
 }
 dict set part_port_budgets sfl_mshr_read_queue {
-  {input 1145 axi_mshr_read_req_ready {}}
-  {output 805 mshr_axi_read_req {46}}
-  {output 810 mshr_axi_read_req {13 35 42}}
-  {output 815 mshr_axi_read_req {0-12 14-34 36-41}}
-  {output 820 mshr_axi_read_req {43-45 47}}
-  {output 1115 mshr_axi_read_req_valid {}}
-  {input 910 pipe_mshr_cmd_p3 {17}}
-  {input 965 pipe_mshr_cmd_p3 {31 35 37-41 43-44 48-54 56 58 60-64 66-68 70-72}}
-  {input 970 pipe_mshr_cmd_p3 {32-34 36 42 45 47 55 57 59 65 69}}
-  {input 975 pipe_mshr_cmd_p3 {46}}
+  {input 1165 axi_mshr_read_req_ready {}}
+  {output 805 mshr_axi_read_req {19 35}}
+  {output 810 mshr_axi_read_req {3}}
+  {output 815 mshr_axi_read_req {0-2 4-18 20-34 36-41 46}}
+  {output 820 mshr_axi_read_req {42-45 47}}
+  {output 1125 mshr_axi_read_req_valid {}}
+  {input 920 pipe_mshr_cmd_p3 {17}}
+  {input 960 pipe_mshr_cmd_p3 {38 46}}
+  {input 965 pipe_mshr_cmd_p3 {32-37 39 41 43 45 47 49-50 55 57-58 60-68 70 72}}
+  {input 970 pipe_mshr_cmd_p3 {40 42 44 48 51-54 56 59 69 71}}
+  {input 975 pipe_mshr_cmd_p3 {31}}
   {input 985 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {25}}
-  {input 1015 pipe_mshr_cmd_p3 {23-24 27 29}}
-  {input 1020 pipe_mshr_cmd_p3 {26 28}}
+  {input 1020 pipe_mshr_cmd_p3 {23-29}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
   {input 1195 pipe_mshr_cmd_p3 {73}}
-  {input 1230 pipe_mshr_cmd_p3 {74}}
-  {input 1235 pipe_mshr_cmd_p3 {78}}
-  {input 1240 pipe_mshr_cmd_p3 {80}}
-  {input 1265 pipe_mshr_cmd_p3 {75 77}}
+  {input 1220 pipe_mshr_cmd_p3 {80}}
+  {input 1230 pipe_mshr_cmd_p3 {74 78}}
+  {input 1255 pipe_mshr_cmd_p3 {79}}
+  {input 1260 pipe_mshr_cmd_p3 {77}}
+  {input 1265 pipe_mshr_cmd_p3 {75}}
   {input 1270 pipe_mshr_cmd_p3 {76}}
-  {input 1275 pipe_mshr_cmd_p3 {79}}
   {input 1305 pipe_mshr_cmd_p3 {18}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
@@ -2142,101 +2137,98 @@ dict set part_port_budgets sfl_mshr_table {
   {input 915 fill_table_write_f3 {2}}
   {input 920 fill_table_write_f3 {3}}
   {input 925 fill_table_write_f3 {0}}
-  {input 1370 fill_table_write_f3 {6}}
-  {output 1050 mshr_any_free {}}
-  {output 1555 mshr_pipe_free_count {0}}
-  {output 1575 mshr_pipe_free_count {2 4}}
-  {output 1590 mshr_pipe_free_count {1}}
-  {output 1595 mshr_pipe_free_count {3 5}}
-  {output 1610 mshr_pipe_free_count {6}}
-  {output 1110 mshr_pipe_free_index {1}}
-  {output 1135 mshr_pipe_free_index {2}}
-  {output 1170 mshr_pipe_free_index {0}}
-  {output 1200 mshr_pipe_free_index {3}}
-  {output 1225 mshr_pipe_free_index {4}}
-  {output 1235 mshr_pipe_free_index {5}}
-  {output 1480 mshr_pipe_join_ok_p3 {}}
-  {output 415 mshr_pipe_lookup_p1 {22}}
-  {output 440 mshr_pipe_lookup_p1 {0-3 6 9 11-12 15}}
-  {output 445 mshr_pipe_lookup_p1 {5 7-8 10 13-14 20}}
-  {output 450 mshr_pipe_lookup_p1 {4}}
-  {output 490 mshr_pipe_lookup_p1 {21}}
-  {output 520 mshr_pipe_lookup_p1 {19}}
-  {output 570 mshr_pipe_lookup_p1 {18}}
-  {output 615 mshr_pipe_lookup_p1 {17}}
-  {output 635 mshr_pipe_lookup_p1 {16}}
-  {input 750 pipe_mshr_check_p2 {45}}
-  {input 760 pipe_mshr_check_p2 {47}}
-  {input 765 pipe_mshr_check_p2 {43}}
-  {input 785 pipe_mshr_check_p2 {44}}
-  {input 790 pipe_mshr_check_p2 {46}}
-  {input 820 pipe_mshr_check_p2 {21 30}}
-  {input 830 pipe_mshr_check_p2 {48}}
-  {input 835 pipe_mshr_check_p2 {17}}
-  {input 840 pipe_mshr_check_p2 {9 27}}
-  {input 845 pipe_mshr_check_p2 {25}}
-  {input 855 pipe_mshr_check_p2 {7 19 29 31 33}}
-  {input 865 pipe_mshr_check_p2 {6}}
-  {input 870 pipe_mshr_check_p2 {40}}
-  {input 875 pipe_mshr_check_p2 {16 35}}
-  {input 885 pipe_mshr_check_p2 {37}}
-  {input 890 pipe_mshr_check_p2 {14 23 41}}
-  {input 900 pipe_mshr_check_p2 {0 10}}
-  {input 905 pipe_mshr_check_p2 {15 22 28 42}}
-  {input 910 pipe_mshr_check_p2 {2 13}}
-  {input 920 pipe_mshr_check_p2 {3 12 18 24 36}}
-  {input 925 pipe_mshr_check_p2 {5}}
-  {input 930 pipe_mshr_check_p2 {4 32 39}}
-  {input 945 pipe_mshr_check_p2 {1 8 11 20}}
-  {input 955 pipe_mshr_check_p2 {26 34}}
-  {input 980 pipe_mshr_check_p2 {38}}
-  {input 1010 pipe_mshr_check_p2 {50}}
-  {input 1255 pipe_mshr_check_p2 {49}}
-  {input 910 pipe_mshr_cmd_p3 {17}}
-  {input 965 pipe_mshr_cmd_p3 {31 35 37-41 43-44 48-54 56 58 60-64 66-68 70-72}}
-  {input 970 pipe_mshr_cmd_p3 {32-34 36 42 45 47 55 57 59 65 69}}
-  {input 975 pipe_mshr_cmd_p3 {46}}
+  {input 1405 fill_table_write_f3 {6}}
+  {output 1020 mshr_any_free {}}
+  {output 1570 mshr_pipe_free_count {0}}
+  {output 1585 mshr_pipe_free_count {4-5}}
+  {output 1600 mshr_pipe_free_count {1-3}}
+  {output 1615 mshr_pipe_free_count {6}}
+  {output 1120 mshr_pipe_free_index {1}}
+  {output 1125 mshr_pipe_free_index {2}}
+  {output 1185 mshr_pipe_free_index {3}}
+  {output 1205 mshr_pipe_free_index {0}}
+  {output 1210 mshr_pipe_free_index {5}}
+  {output 1220 mshr_pipe_free_index {4}}
+  {output 1475 mshr_pipe_join_ok_p3 {}}
+  {output 405 mshr_pipe_lookup_p1 {22}}
+  {output 435 mshr_pipe_lookup_p1 {20}}
+  {output 440 mshr_pipe_lookup_p1 {2 4 11}}
+  {output 445 mshr_pipe_lookup_p1 {1 6-8 10 12}}
+  {output 450 mshr_pipe_lookup_p1 {0 3 5 9 13-15}}
+  {output 470 mshr_pipe_lookup_p1 {21}}
+  {output 515 mshr_pipe_lookup_p1 {19}}
+  {output 585 mshr_pipe_lookup_p1 {18}}
+  {output 605 mshr_pipe_lookup_p1 {17}}
+  {output 625 mshr_pipe_lookup_p1 {16}}
+  {input 760 pipe_mshr_check_p2 {43}}
+  {input 765 pipe_mshr_check_p2 {45-47}}
+  {input 795 pipe_mshr_check_p2 {44}}
+  {input 830 pipe_mshr_check_p2 {39 48}}
+  {input 845 pipe_mshr_check_p2 {28 42}}
+  {input 855 pipe_mshr_check_p2 {37}}
+  {input 865 pipe_mshr_check_p2 {3 31}}
+  {input 870 pipe_mshr_check_p2 {19 22}}
+  {input 875 pipe_mshr_check_p2 {13}}
+  {input 880 pipe_mshr_check_p2 {8 23-24 26}}
+  {input 885 pipe_mshr_check_p2 {6-7 11-12 17 40}}
+  {input 890 pipe_mshr_check_p2 {30}}
+  {input 895 pipe_mshr_check_p2 {20 33}}
+  {input 900 pipe_mshr_check_p2 {0-2}}
+  {input 905 pipe_mshr_check_p2 {4 14}}
+  {input 910 pipe_mshr_check_p2 {16 21}}
+  {input 915 pipe_mshr_check_p2 {15 18 29 41}}
+  {input 920 pipe_mshr_check_p2 {36}}
+  {input 925 pipe_mshr_check_p2 {27}}
+  {input 930 pipe_mshr_check_p2 {5 10}}
+  {input 935 pipe_mshr_check_p2 {9 25 34}}
+  {input 945 pipe_mshr_check_p2 {32 38}}
+  {input 950 pipe_mshr_check_p2 {35}}
+  {input 980 pipe_mshr_check_p2 {50}}
+  {input 1235 pipe_mshr_check_p2 {49}}
+  {input 920 pipe_mshr_cmd_p3 {17}}
+  {input 960 pipe_mshr_cmd_p3 {38 46}}
+  {input 965 pipe_mshr_cmd_p3 {32-37 39 41 43 45 47 49-50 55 57-58 60-68 70 72}}
+  {input 970 pipe_mshr_cmd_p3 {40 42 44 48 51-54 56 59 69 71}}
+  {input 975 pipe_mshr_cmd_p3 {31}}
   {input 985 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {25}}
-  {input 1015 pipe_mshr_cmd_p3 {23-24 27 29}}
-  {input 1020 pipe_mshr_cmd_p3 {26 28}}
+  {input 1020 pipe_mshr_cmd_p3 {23-29}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
   {input 1195 pipe_mshr_cmd_p3 {73}}
-  {input 1230 pipe_mshr_cmd_p3 {74}}
-  {input 1235 pipe_mshr_cmd_p3 {78}}
-  {input 1240 pipe_mshr_cmd_p3 {80}}
-  {input 1265 pipe_mshr_cmd_p3 {75 77}}
+  {input 1220 pipe_mshr_cmd_p3 {80}}
+  {input 1230 pipe_mshr_cmd_p3 {74 78}}
+  {input 1255 pipe_mshr_cmd_p3 {79}}
+  {input 1260 pipe_mshr_cmd_p3 {77}}
+  {input 1265 pipe_mshr_cmd_p3 {75}}
   {input 1270 pipe_mshr_cmd_p3 {76}}
-  {input 1275 pipe_mshr_cmd_p3 {79}}
   {input 1305 pipe_mshr_cmd_p3 {18}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
   {input 1330 pipe_mshr_cmd_p3 {20}}
-  {input 395 pipe_mshr_lookup_p1 {0 6}}
-  {input 400 pipe_mshr_lookup_p1 {2-5}}
-  {input 410 pipe_mshr_lookup_p1 {1 7}}
-  {input 425 pipe_mshr_lookup_p1 {51 53}}
-  {input 430 pipe_mshr_lookup_p1 {50}}
-  {input 440 pipe_mshr_lookup_p1 {52}}
-  {input 450 pipe_mshr_lookup_p1 {54}}
-  {input 475 pipe_mshr_lookup_p1 {9}}
-  {input 485 pipe_mshr_lookup_p1 {8}}
-  {input 500 pipe_mshr_lookup_p1 {31}}
-  {input 510 pipe_mshr_lookup_p1 {10 12 16 18 26-27}}
-  {input 515 pipe_mshr_lookup_p1 {15 21 43 46}}
-  {input 520 pipe_mshr_lookup_p1 {13-14 19-20 22 24-25 28-30 36 40 42 45 47-49}}
-  {input 525 pipe_mshr_lookup_p1 {11 17 23 33 35 37 39 41 44}}
-  {input 530 pipe_mshr_lookup_p1 {32 34}}
-  {input 535 pipe_mshr_lookup_p1 {38}}
-  {input 645 pipe_mshr_lookup_p1 {55}}
+  {input 405 pipe_mshr_lookup_p1 {6}}
+  {input 410 pipe_mshr_lookup_p1 {0-5 7}}
+  {input 420 pipe_mshr_lookup_p1 {52-53}}
+  {input 435 pipe_mshr_lookup_p1 {50-51}}
+  {input 440 pipe_mshr_lookup_p1 {54}}
+  {input 470 pipe_mshr_lookup_p1 {9}}
+  {input 480 pipe_mshr_lookup_p1 {8}}
+  {input 495 pipe_mshr_lookup_p1 {24}}
+  {input 500 pipe_mshr_lookup_p1 {26}}
+  {input 505 pipe_mshr_lookup_p1 {47}}
+  {input 510 pipe_mshr_lookup_p1 {11 13-14 22 28 30-31 42 44-46 48-49}}
+  {input 515 pipe_mshr_lookup_p1 {10 12 17-21 23 29}}
+  {input 520 pipe_mshr_lookup_p1 {16 25 27 32 35 37-38 40-41 43}}
+  {input 525 pipe_mshr_lookup_p1 {15 34 39}}
+  {input 530 pipe_mshr_lookup_p1 {33 36}}
+  {input 675 pipe_mshr_lookup_p1 {55}}
   {output 980 table_fill_head_f1 {0-12}}
-  {output 1455 table_fill_head_f1 {17}}
-  {output 1460 table_fill_head_f1 {20}}
-  {output 1465 table_fill_head_f1 {18}}
-  {output 1475 table_fill_head_f1 {19}}
-  {output 1500 table_fill_head_f1 {13-14}}
-  {output 1510 table_fill_head_f1 {15-16}}
+  {output 1465 table_fill_head_f1 {17}}
+  {output 1470 table_fill_head_f1 {20}}
+  {output 1480 table_fill_head_f1 {18}}
+  {output 1485 table_fill_head_f1 {19}}
+  {output 1515 table_fill_head_f1 {13-14}}
+  {output 1520 table_fill_head_f1 {15}}
+  {output 1525 table_fill_head_f1 {16}}
   {output 1000 table_target_slots {105 111 117 153 159}}
   {output 1005 table_target_slots {27 33 39 63 96 99 114 162 177 183 186 189}}
   {output 1010 table_target_slots {24 30 36 42 45 51 57 66 69 72 75 78 81 84 87 90 93 102 107-108 113 116 120 123 126 129 132 135 138 144 147 155 165 168 171 174 179 185}}
@@ -2248,35 +2240,32 @@ dict set part_port_budgets sfl_mshr_table {
   {output 1045 table_target_slots {97 100 109 112 115 118 169 172 175 178 181 184 187}}
 }
 dict set part_port_budgets sfl_mshr_targets {
-  {input 1565 fill_target_load_f1 {}}
+  {input 1585 fill_target_load_f1 {}}
   {input 1410 fill_target_read_addr_f0 {0-2}}
-  {input 1510 fill_target_read_addr_f0 {7}}
-  {input 1515 fill_target_read_addr_f0 {4}}
+  {input 1510 fill_target_read_addr_f0 {4 7}}
   {input 1520 fill_target_read_addr_f0 {3}}
-  {input 1530 fill_target_read_addr_f0 {6}}
-  {input 1535 fill_target_read_addr_f0 {8}}
-  {input 1540 fill_target_read_addr_f0 {5}}
-  {input 1595 fill_target_read_en_f0 {}}
-  {input 1650 fill_target_wdb_room_f1 {}}
+  {input 1530 fill_target_read_addr_f0 {6 8}}
+  {input 1545 fill_target_read_addr_f0 {5}}
+  {input 1615 fill_target_read_en_f0 {}}
+  {input 1675 fill_target_wdb_room_f1 {}}
   {output 995 mshr_ingress_wdb_read {0-4}}
-  {output 1520 mshr_ingress_wdb_read {5}}
-  {input 910 pipe_mshr_cmd_p3 {17}}
-  {input 965 pipe_mshr_cmd_p3 {31 35 37-41 43-44 48-54 56 58 60-64 66-68 70-72}}
-  {input 970 pipe_mshr_cmd_p3 {32-34 36 42 45 47 55 57 59 65 69}}
-  {input 975 pipe_mshr_cmd_p3 {46}}
+  {output 1555 mshr_ingress_wdb_read {5}}
+  {input 920 pipe_mshr_cmd_p3 {17}}
+  {input 960 pipe_mshr_cmd_p3 {38 46}}
+  {input 965 pipe_mshr_cmd_p3 {32-37 39 41 43 45 47 49-50 55 57-58 60-68 70 72}}
+  {input 970 pipe_mshr_cmd_p3 {40 42 44 48 51-54 56 59 69 71}}
+  {input 975 pipe_mshr_cmd_p3 {31}}
   {input 985 pipe_mshr_cmd_p3 {30}}
-  {input 1010 pipe_mshr_cmd_p3 {25}}
-  {input 1015 pipe_mshr_cmd_p3 {23-24 27 29}}
-  {input 1020 pipe_mshr_cmd_p3 {26 28}}
+  {input 1020 pipe_mshr_cmd_p3 {23-29}}
   {input 1030 pipe_mshr_cmd_p3 {0-4}}
   {input 1035 pipe_mshr_cmd_p3 {5-16}}
   {input 1195 pipe_mshr_cmd_p3 {73}}
-  {input 1230 pipe_mshr_cmd_p3 {74}}
-  {input 1235 pipe_mshr_cmd_p3 {78}}
-  {input 1240 pipe_mshr_cmd_p3 {80}}
-  {input 1265 pipe_mshr_cmd_p3 {75 77}}
+  {input 1220 pipe_mshr_cmd_p3 {80}}
+  {input 1230 pipe_mshr_cmd_p3 {74 78}}
+  {input 1255 pipe_mshr_cmd_p3 {79}}
+  {input 1260 pipe_mshr_cmd_p3 {77}}
+  {input 1265 pipe_mshr_cmd_p3 {75}}
   {input 1270 pipe_mshr_cmd_p3 {76}}
-  {input 1275 pipe_mshr_cmd_p3 {79}}
   {input 1305 pipe_mshr_cmd_p3 {18}}
   {input 1320 pipe_mshr_cmd_p3 {21-22}}
   {input 1325 pipe_mshr_cmd_p3 {19}}
@@ -2292,86 +2281,92 @@ dict set part_port_budgets sfl_mshr_targets {
   {input 980 table_target_slots {105 111 117 153 159}}
   {output 945 target_fill_data_f2 {0-4}}
   {output 965 target_fill_data_f2 {5-16}}
-  {output 1490 target_fill_data_f2 {17}}
+  {output 1505 target_fill_data_f2 {17}}
 }
 # END GENERATED PART BUDGETS sfl_mshr
 # BEGIN GENERATED PART BUDGETS sfl_ingress
 # Written by syn/port_budget.py --parent sfl_ingress from the synthesized port timing
 # of its parts and its own budgets above, with 100 ps of route between parts.
 dict set part_port_budgets sfl_ingress_issue {
-  {output 810 ingress_pipe_op_p0 {64}}
-  {output 825 ingress_pipe_op_p0 {77 86}}
-  {output 830 ingress_pipe_op_p0 {62-63 76 84}}
-  {output 835 ingress_pipe_op_p0 {61 72 75 88-89 92}}
-  {output 840 ingress_pipe_op_p0 {59-60 65-71 73-74 82-83 85 87 90-91 93}}
+  {output 800 ingress_pipe_op_p0 {64}}
+  {output 825 ingress_pipe_op_p0 {61-63 65 85 93}}
+  {output 830 ingress_pipe_op_p0 {59 72 82 86 89 91}}
+  {output 835 ingress_pipe_op_p0 {60 66-68 73-74 76-77 83-84 87-88 90 92}}
+  {output 840 ingress_pipe_op_p0 {75}}
+  {output 850 ingress_pipe_op_p0 {69-71}}
+  {output 880 ingress_pipe_op_p0 {54}}
+  {output 895 ingress_pipe_op_p0 {55 142}}
   {output 905 ingress_pipe_op_p0 {0-3}}
-  {output 920 ingress_pipe_op_p0 {139-144}}
-  {output 925 ingress_pipe_op_p0 {28-49 54-55}}
-  {output 940 ingress_pipe_op_p0 {51-53}}
-  {output 960 ingress_pipe_op_p0 {50}}
-  {output 1095 ingress_pipe_op_p0 {127}}
-  {output 1100 ingress_pipe_op_p0 {119 128 131 133-135}}
-  {output 1105 ingress_pipe_op_p0 {136}}
-  {output 1110 ingress_pipe_op_p0 {78-81 110-114 116-118 120-126 129-130 132}}
-  {output 1115 ingress_pipe_op_p0 {115 137}}
-  {output 1130 ingress_pipe_op_p0 {138}}
-  {output 1155 ingress_pipe_op_p0 {94 99}}
-  {output 1160 ingress_pipe_op_p0 {101 108-109}}
-  {output 1170 ingress_pipe_op_p0 {95-98 100 102-107}}
-  {output 1200 ingress_pipe_op_p0 {11}}
-  {output 1210 ingress_pipe_op_p0 {4-10}}
-  {output 1235 ingress_pipe_op_p0 {19}}
-  {output 1240 ingress_pipe_op_p0 {27}}
-  {output 1245 ingress_pipe_op_p0 {12-18 20-26}}
-  {output 1270 ingress_pipe_op_p0 {57-58}}
-  {output 1300 ingress_pipe_op_p0 {56}}
-  {output 1340 ingress_pipe_op_p0 {146}}
-  {output 1345 ingress_pipe_op_p0 {145}}
+  {output 915 ingress_pipe_op_p0 {47-48 52-53}}
+  {output 925 ingress_pipe_op_p0 {139-141 143}}
+  {output 930 ingress_pipe_op_p0 {28-46 49-51}}
+  {output 1085 ingress_pipe_op_p0 {136}}
+  {output 1095 ingress_pipe_op_p0 {110 118-119 127}}
+  {output 1100 ingress_pipe_op_p0 {81 115 126 128-132}}
+  {output 1105 ingress_pipe_op_p0 {117 134 137}}
+  {output 1110 ingress_pipe_op_p0 {78-80 111-114 116 120-125 133 135}}
+  {output 1125 ingress_pipe_op_p0 {138}}
+  {output 1155 ingress_pipe_op_p0 {96 98 100 105 107}}
+  {output 1160 ingress_pipe_op_p0 {95 97 101 103 106 109}}
+  {output 1165 ingress_pipe_op_p0 {99}}
+  {output 1170 ingress_pipe_op_p0 {94 102 104 108}}
+  {output 1205 ingress_pipe_op_p0 {11}}
+  {output 1215 ingress_pipe_op_p0 {4-10}}
+  {output 1240 ingress_pipe_op_p0 {19}}
+  {output 1245 ingress_pipe_op_p0 {27}}
+  {output 1250 ingress_pipe_op_p0 {12-18}}
+  {output 1255 ingress_pipe_op_p0 {20-26 57-58}}
+  {output 1260 ingress_pipe_op_p0 {56}}
+  {output 1355 ingress_pipe_op_p0 {145}}
+  {output 1380 ingress_pipe_op_p0 {144}}
   {input 560 lock_issue_maint_taken {}}
-  {input 620 maint_ingress_op {58}}
-  {input 680 maint_ingress_op {19-27 57}}
-  {input 685 maint_ingress_op {18}}
-  {input 700 maint_ingress_op {12-17 56}}
-  {input 710 maint_ingress_op {4-11}}
+  {input 630 maint_ingress_op {58}}
+  {input 675 maint_ingress_op {20-21 24-25}}
+  {input 680 maint_ingress_op {22-23}}
+  {input 685 maint_ingress_op {18 26 56}}
+  {input 690 maint_ingress_op {12-13 16-17 19 27 57}}
+  {input 695 maint_ingress_op {14-15}}
+  {input 705 maint_ingress_op {4-5 8-9}}
+  {input 710 maint_ingress_op {6-7}}
+  {input 715 maint_ingress_op {10}}
+  {input 725 maint_ingress_op {11}}
   {input 1090 maint_ingress_op {0-3}}
   {input 1120 maint_ingress_op {28-29 39}}
   {input 1125 maint_ingress_op {30-38 40-47}}
   {input 1135 maint_ingress_op {48-55}}
-  {input 985 pipe_ingress_hold {}}
-  {input 980 pipe_stall {}}
-  {input 580 store_issue_req_p0 {36-37 39 44-47}}
-  {input 585 store_issue_req_p0 {40 43 48}}
-  {input 590 store_issue_req_p0 {35 38 41}}
-  {input 595 store_issue_req_p0 {42 49-50}}
-  {input 600 store_issue_req_p0 {79}}
-  {input 610 store_issue_req_p0 {19-20 51 53 57-58 61 63 66 71}}
-  {input 615 store_issue_req_p0 {21-22 52 54-56 59 62 64-65 67 72 74 76-78}}
-  {input 620 store_issue_req_p0 {60 68-70 73 75}}
-  {input 745 store_issue_req_p0 {1 6-10 12 14-15 23 26 31-34}}
-  {input 750 store_issue_req_p0 {0 2-4 11 13 16 24 27 29-30}}
-  {input 755 store_issue_req_p0 {17-18 25 28}}
-  {input 760 store_issue_req_p0 {5}}
-  {input 1540 table_issue_oldest {}}
-  {input 1330 table_issue_pick {9 20}}
-  {input 1335 table_issue_pick {13 15 21}}
-  {input 1345 table_issue_pick {16-17}}
-  {input 1350 table_issue_pick {11 24 27-28}}
-  {input 1355 table_issue_pick {2-3 19 22 29-30}}
-  {input 1360 table_issue_pick {18}}
-  {input 1365 table_issue_pick {25-26 31}}
-  {input 1370 table_issue_pick {6 8 12 23}}
-  {input 1375 table_issue_pick {7}}
-  {input 1390 table_issue_pick {1 5}}
-  {input 1395 table_issue_pick {0}}
-  {input 1400 table_issue_pick {4 10}}
-  {input 1405 table_issue_pick {14}}
+  {input 975 pipe_ingress_hold {}}
+  {input 1015 pipe_stall {}}
+  {input 580 store_issue_req_p0 {35 40 45}}
+  {input 585 store_issue_req_p0 {36 43-44 47}}
+  {input 590 store_issue_req_p0 {37 39 46 48-49}}
+  {input 595 store_issue_req_p0 {38 41-42 50}}
+  {input 605 store_issue_req_p0 {79}}
+  {input 610 store_issue_req_p0 {19-20 53 57 61 63 66 74 76}}
+  {input 615 store_issue_req_p0 {21 52 54-55 58 62 64-65 71-72 75}}
+  {input 620 store_issue_req_p0 {22 51 59-60 67-69 78}}
+  {input 625 store_issue_req_p0 {56 70 73 77}}
+  {input 740 store_issue_req_p0 {10 12}}
+  {input 745 store_issue_req_p0 {11 16 31 33}}
+  {input 750 store_issue_req_p0 {1 4 7-9 13-15 17-18 23-25 27 29-30 32 34}}
+  {input 755 store_issue_req_p0 {0 2-3 6 26 28}}
+  {input 765 store_issue_req_p0 {5}}
+  {input 1335 table_issue_pick {8 11}}
+  {input 1340 table_issue_pick {9-10 13 15 23-24 26 28}}
+  {input 1345 table_issue_pick {7 14 27 29 31}}
+  {input 1350 table_issue_pick {5 12 17 20-21 25}}
+  {input 1360 table_issue_pick {30}}
+  {input 1365 table_issue_pick {1 3 19 22}}
+  {input 1375 table_issue_pick {2}}
+  {input 1380 table_issue_pick {0 16}}
+  {input 1385 table_issue_pick {4 18}}
+  {input 1390 table_issue_pick {6}}
 }
 dict set part_port_budgets sfl_ingress_mesh {
   {output 920 ingress_err_event {88}}
   {output 940 ingress_err_event {86}}
   {output 955 ingress_err_event {43-84}}
-  {output 960 ingress_err_event {16-27 85}}
-  {output 965 ingress_err_event {32-39 87}}
+  {output 960 ingress_err_event {16-27 39 85}}
+  {output 965 ingress_err_event {32-38 87}}
   {output 990 ingress_err_event {89}}
   {output 1020 ingress_err_event {0-15 28-31 40-42}}
   {output 905 ingress_req_err_event {88}}
@@ -2379,7 +2374,7 @@ dict set part_port_budgets sfl_ingress_mesh {
   {output 960 ingress_req_err_event {8-10 16-27 43-84}}
   {output 1005 ingress_req_err_event {89}}
   {output 1020 ingress_req_err_event {0-7 11-15 28-42 85 87}}
-  {input 835 maint_ingress_init_done {}}
+  {input 840 maint_ingress_init_done {}}
   {output 865 mesh_lock_accept_set {3}}
   {output 870 mesh_lock_accept_set {1-2 4 7}}
   {output 885 mesh_lock_accept_set {0 5-6}}
@@ -2390,25 +2385,24 @@ dict set part_port_budgets sfl_ingress_mesh {
   {input 560 mesh_req_signature {0-11}}
   {input 560 mesh_req_txn_id {0-11}}
   {input 560 mesh_req_valid {}}
-  {output 1040 mesh_table_accept {}}
-  {output 750 mesh_table_accept_data {}}
-  {output 805 mesh_table_pair {}}
-  {output 870 mesh_table_pair_entry {1 3-4}}
-  {output 890 mesh_table_pair_entry {0}}
-  {output 895 mesh_table_pair_entry {2}}
+  {output 990 mesh_table_accept {}}
+  {output 805 mesh_table_accept_data {}}
+  {output 850 mesh_table_pair {}}
+  {output 905 mesh_table_pair_entry {1 4}}
+  {output 910 mesh_table_pair_entry {0 2-3}}
   {output 515 mesh_table_req {0-4}}
   {output 735 mesh_table_req {18}}
   {output 755 mesh_table_req {77-79}}
   {output 760 mesh_table_req {23-34}}
   {output 765 mesh_table_req {6-17 19-22}}
-  {output 890 mesh_table_req {5}}
-  {output 1185 mesh_table_req {76}}
-  {output 1190 mesh_table_req {45 71}}
-  {output 1195 mesh_table_req {44 52 56 61-62 65-66}}
-  {output 1200 mesh_table_req {46 49 51 53 55 57-58 63 67-70 73 75}}
-  {output 1205 mesh_table_req {36-37 43 48 54 59-60 64 74}}
-  {output 1210 mesh_table_req {38 40-42 47 72}}
-  {output 1215 mesh_table_req {35 39 50}}
+  {output 930 mesh_table_req {5}}
+  {output 1190 mesh_table_req {49 56 61}}
+  {output 1195 mesh_table_req {45 65 67 76}}
+  {output 1200 mesh_table_req {46 51-54 57 59 62-63 66 71-74}}
+  {output 1205 mesh_table_req {35-37 42 44 47 50 55 70}}
+  {output 1210 mesh_table_req {39 43 58 60 64 68-69 75}}
+  {output 1215 mesh_table_req {48}}
+  {output 1220 mesh_table_req {38 40-41}}
   {input 560 mesh_wdata_byte_en {0-63}}
   {input 560 mesh_wdata_data {0-511}}
   {input 560 mesh_wdata_poison {0-7}}
@@ -2420,15 +2414,15 @@ dict set part_port_budgets sfl_ingress_mesh {
   {output 725 mesh_wdb_store_data {0-7 72-583}}
   {output 560 slice_req_credit {}}
   {output 560 slice_wdata_credit {}}
-  {input 1020 table_credit_free {}}
-  {input 900 table_ingress_accept_index {3-4}}
-  {input 980 table_ingress_accept_index {0}}
-  {input 990 table_ingress_accept_index {2}}
-  {input 1015 table_ingress_accept_index {1}}
-  {input 630 table_ingress_space {}}
-  {input 1320 wdb_credit_free_count {1}}
-  {input 1485 wdb_credit_free_count {0}}
-  {input 715 wdb_ingress_space {}}
+  {input 1165 table_credit_free {}}
+  {input 940 table_ingress_accept_index {3}}
+  {input 960 table_ingress_accept_index {2 4}}
+  {input 1060 table_ingress_accept_index {0}}
+  {input 1080 table_ingress_accept_index {1}}
+  {input 635 table_ingress_space {}}
+  {input 1305 wdb_credit_free_count {1}}
+  {input 1465 wdb_credit_free_count {0}}
+  {input 695 wdb_ingress_space {}}
   {input 830 wdb_ingress_store_index {1-2}}
   {input 835 wdb_ingress_store_index {4}}
   {input 840 wdb_ingress_store_index {3}}
@@ -2439,104 +2433,96 @@ dict set part_port_budgets sfl_maint_lock {
   {input 1100 ingress_lock_accept_set {0}}
   {input 1110 ingress_lock_accept_set {1-2 4 7}}
   {input 1115 ingress_lock_accept_set {3}}
-  {output 345 ingress_maint_op_taken {}}
-  {input 945 ingress_table_accept {}}
-  {output 1425 lock_table_block {14}}
-  {output 1430 lock_table_block {5 8 10 18 27}}
-  {output 1435 lock_table_block {2 7 15 31}}
-  {output 1440 lock_table_block {4 6 13 16-17 19 21 23-24}}
-  {output 1445 lock_table_block {0-1 3 12 22 25 28}}
-  {output 1455 lock_table_block {11 26}}
-  {output 1460 lock_table_block {30}}
-  {output 1465 lock_table_block {20}}
-  {output 1470 lock_table_block {9 29}}
-  {output 1440 lock_table_maint_match {5 21 30}}
-  {output 1450 lock_table_maint_match {1 17 26}}
-  {output 1455 lock_table_maint_match {2 9 23 25 29 31}}
-  {output 1460 lock_table_maint_match {18 27}}
-  {output 1465 lock_table_maint_match {3-4 6-8 10 12-13 15 20}}
-  {output 1470 lock_table_maint_match {0 11 14 16 19 22 24 28}}
-  {output 1425 lock_table_maint_wins {}}
-  {input 620 maint_ingress_op {58}}
-  {input 680 maint_ingress_op {19-27 57}}
-  {input 685 maint_ingress_op {18}}
-  {input 700 maint_ingress_op {12-17 56}}
-  {input 710 maint_ingress_op {4-11}}
+  {output 360 ingress_maint_op_taken {}}
+  {input 990 ingress_table_accept {}}
+  {output 1410 lock_table_block {30}}
+  {output 1415 lock_table_block {5-6 15 17 19-20 22-23 25 29}}
+  {output 1420 lock_table_block {3-4 7-10 12-14 16 21 28 31}}
+  {output 1425 lock_table_block {0-2 11 24 26-27}}
+  {output 1430 lock_table_block {18}}
+  {output 1425 lock_table_maint_match {10}}
+  {output 1430 lock_table_maint_match {5 9 31}}
+  {output 1435 lock_table_maint_match {21 30}}
+  {output 1445 lock_table_maint_match {2 8 11 14 17 22}}
+  {output 1450 lock_table_maint_match {1 4 13 19 24 28-29}}
+  {output 1455 lock_table_maint_match {7 15 23 27}}
+  {output 1460 lock_table_maint_match {0 3 6 12 16 18 25-26}}
+  {output 1465 lock_table_maint_match {20}}
+  {output 1405 lock_table_maint_wins {}}
+  {input 630 maint_ingress_op {58}}
+  {input 675 maint_ingress_op {20-21 24-25}}
+  {input 680 maint_ingress_op {22-23}}
+  {input 685 maint_ingress_op {18 26 56}}
+  {input 690 maint_ingress_op {12-13 16-17 19 27 57}}
+  {input 695 maint_ingress_op {14-15}}
+  {input 705 maint_ingress_op {4-5 8-9}}
+  {input 710 maint_ingress_op {6-7}}
+  {input 715 maint_ingress_op {10}}
+  {input 725 maint_ingress_op {11}}
   {input 1090 maint_ingress_op {0-3}}
   {input 1120 maint_ingress_op {28-29 39}}
   {input 1125 maint_ingress_op {30-38 40-47}}
   {input 1135 maint_ingress_op {48-55}}
-  {input 770 maint_ingress_op_valid {}}
-  {input 985 pipe_ingress_hold {}}
-  {input 980 pipe_stall {}}
-  {input 900 table_ingress_accept_index {3-4}}
-  {input 980 table_ingress_accept_index {0}}
-  {input 990 table_ingress_accept_index {2}}
-  {input 1015 table_ingress_accept_index {1}}
-  {input 970 table_issue_valid {8 30}}
-  {input 990 table_issue_valid {21}}
-  {input 995 table_issue_valid {3 5}}
-  {input 1000 table_issue_valid {14}}
-  {input 1005 table_issue_valid {6 27 31}}
-  {input 1010 table_issue_valid {16 24 26 28}}
-  {input 1015 table_issue_valid {13 20 22}}
-  {input 1020 table_issue_valid {1 10}}
-  {input 1025 table_issue_valid {4 9 11}}
-  {input 1030 table_issue_valid {0 2}}
-  {input 1035 table_issue_valid {7}}
-  {input 1060 table_issue_valid {17}}
-  {input 1065 table_issue_valid {12}}
-  {input 1070 table_issue_valid {18}}
-  {input 1075 table_issue_valid {25}}
-  {input 1080 table_issue_valid {19 29}}
-  {input 1085 table_issue_valid {15 23}}
-  {input 995 table_lock_in_flight {27}}
-  {input 1000 table_lock_in_flight {14}}
-  {input 1020 table_lock_in_flight {13}}
-  {input 1025 table_lock_in_flight {9 22 29}}
-  {input 1030 table_lock_in_flight {10 15-16}}
-  {input 1035 table_lock_in_flight {2 21}}
-  {input 1040 table_lock_in_flight {31}}
-  {input 1045 table_lock_in_flight {6 11 23}}
-  {input 1050 table_lock_in_flight {17 26 30}}
-  {input 1055 table_lock_in_flight {18-19 25}}
-  {input 1060 table_lock_in_flight {0 7}}
-  {input 1070 table_lock_in_flight {20 24}}
-  {input 1075 table_lock_in_flight {3-4 28}}
-  {input 1080 table_lock_in_flight {5 8}}
-  {input 1085 table_lock_in_flight {12}}
-  {input 1115 table_lock_in_flight {1}}
-  {input 670 table_lock_picked {3}}
-  {input 675 table_lock_picked {15}}
-  {input 680 table_lock_picked {10 16 20}}
-  {input 690 table_lock_picked {14 17}}
-  {input 695 table_lock_picked {23}}
-  {input 705 table_lock_picked {0}}
-  {input 710 table_lock_picked {12 31}}
-  {input 715 table_lock_picked {2 11 19 25}}
-  {input 720 table_lock_picked {1 22 24 29}}
-  {input 730 table_lock_picked {4}}
-  {input 740 table_lock_picked {5-6 9 13 18}}
-  {input 745 table_lock_picked {26}}
-  {input 755 table_lock_picked {7 27}}
-  {input 760 table_lock_picked {28}}
-  {input 765 table_lock_picked {30}}
-  {input 775 table_lock_picked {8}}
-  {input 790 table_lock_picked {21}}
-  {input 820 table_lock_ready {9}}
-  {input 825 table_lock_ready {26}}
-  {input 835 table_lock_ready {2 11 28}}
-  {input 840 table_lock_ready {12}}
-  {input 845 table_lock_ready {5 20}}
-  {input 855 table_lock_ready {3 14 22-23}}
-  {input 865 table_lock_ready {25}}
-  {input 875 table_lock_ready {7}}
-  {input 880 table_lock_ready {15 17-18}}
-  {input 885 table_lock_ready {1 4 19 31}}
-  {input 890 table_lock_ready {6 27 30}}
-  {input 895 table_lock_ready {0 8 13 16 29}}
-  {input 900 table_lock_ready {10 24}}
-  {input 920 table_lock_ready {21}}
+  {input 750 maint_ingress_op_valid {}}
+  {input 975 pipe_ingress_hold {}}
+  {input 1015 pipe_stall {}}
+  {input 940 table_ingress_accept_index {3}}
+  {input 960 table_ingress_accept_index {2 4}}
+  {input 1060 table_ingress_accept_index {0}}
+  {input 1080 table_ingress_accept_index {1}}
+  {input 970 table_issue_valid {27 31}}
+  {input 975 table_issue_valid {5 8}}
+  {input 980 table_issue_valid {14 30}}
+  {input 990 table_issue_valid {22}}
+  {input 995 table_issue_valid {3 10 17-20 23-25}}
+  {input 1000 table_issue_valid {0-1 4 6-7 9 13 15-16 21 26 29}}
+  {input 1005 table_issue_valid {2 11-12 28}}
+  {input 1030 table_lock_in_flight {14}}
+  {input 1045 table_lock_in_flight {9}}
+  {input 1065 table_lock_in_flight {13 16 24 28}}
+  {input 1070 table_lock_in_flight {1 8 11 27}}
+  {input 1075 table_lock_in_flight {26}}
+  {input 1080 table_lock_in_flight {17 25}}
+  {input 1090 table_lock_in_flight {22}}
+  {input 1095 table_lock_in_flight {12 31}}
+  {input 1100 table_lock_in_flight {0 15}}
+  {input 1105 table_lock_in_flight {4-5 10 29}}
+  {input 1110 table_lock_in_flight {6 21 23}}
+  {input 1115 table_lock_in_flight {3}}
+  {input 1120 table_lock_in_flight {7}}
+  {input 1135 table_lock_in_flight {30}}
+  {input 1140 table_lock_in_flight {19-20}}
+  {input 1150 table_lock_in_flight {18}}
+  {input 1160 table_lock_in_flight {2}}
+  {input 660 table_lock_picked {3 10 12}}
+  {input 665 table_lock_picked {23}}
+  {input 670 table_lock_picked {15 17}}
+  {input 675 table_lock_picked {16 20 25}}
+  {input 680 table_lock_picked {22}}
+  {input 695 table_lock_picked {13 18 27}}
+  {input 700 table_lock_picked {0 2 5 26}}
+  {input 705 table_lock_picked {4 11 14 21 31}}
+  {input 715 table_lock_picked {1 9 29}}
+  {input 720 table_lock_picked {7 24 30}}
+  {input 725 table_lock_picked {28}}
+  {input 735 table_lock_picked {8 19}}
+  {input 740 table_lock_picked {6}}
+  {input 815 table_lock_ready {26}}
+  {input 825 table_lock_ready {28}}
+  {input 835 table_lock_ready {3}}
+  {input 845 table_lock_ready {1 12 20}}
+  {input 850 table_lock_ready {24}}
+  {input 855 table_lock_ready {2 5 9 11}}
+  {input 860 table_lock_ready {22}}
+  {input 865 table_lock_ready {14 23}}
+  {input 870 table_lock_ready {30}}
+  {input 875 table_lock_ready {15}}
+  {input 885 table_lock_ready {7-8 27 29}}
+  {input 890 table_lock_ready {4 17-19 25}}
+  {input 895 table_lock_ready {31}}
+  {input 905 table_lock_ready {0 6 16}}
+  {input 910 table_lock_ready {21}}
+  {input 915 table_lock_ready {10 13}}
   {input 810 table_lock_set {119}}
   {input 815 table_lock_set {114-115 245 247}}
   {input 820 table_lock_set {116 118 241-242 255}}
@@ -2545,246 +2531,219 @@ dict set part_port_budgets sfl_maint_lock {
   {input 835 table_lock_set {47 185 187 244 250-253}}
   {input 840 table_lock_set {65 71 126 225 229-230 248}}
   {input 845 table_lock_set {64 67-69 121 124 127 161 163 165-166 211 215 219-220 222-223 228}}
-  {input 850 table_lock_set {28 37 109 112 117 191 209-210 240 243}}
-  {input 855 table_lock_set {3 17 20 22-23 26 32 35 38 78 89 107 167 184 189 198 201 204-205 246}}
-  {input 860 table_lock_set {31 56 59 61 72 74 104 108 110-111 123 162 193 197 208 224}}
-  {input 865 table_lock_set {25 27 60 62 75-77 79 92-93 106 120 190 200 203 207 212-214 226}}
+  {input 850 table_lock_set {28 37-38 109 112 117 191 209-210 240 243}}
+  {input 855 table_lock_set {3 17 20 22-23 26 32 35 78 89 107 167 184 189 198 201 204-205 246}}
+  {input 860 table_lock_set {31 56 59 61 72 74 76 104 108 110-111 123 162 193 197 208 224}}
+  {input 865 table_lock_set {25 27 60 62 75 77 79 92-93 106 120 190 200 203 207 212-214 226}}
   {input 870 table_lock_set {7 30 49 55 57 70 73 94 97-98 101-102 105 122 125 129 144-146 148 176-183 196}}
-  {input 875 table_lock_set {1 6 19 50 52 54 66 113 132 134 169 171 175 192 199}}
-  {input 880 table_lock_set {8 10 12 24 29 39-40 42-43 48 90 95 135 138 141 188 249 254}}
+  {input 875 table_lock_set {1 6 19 50 52 54 66 113 132 134 141 169 171 175 192 199}}
+  {input 880 table_lock_set {8 10 12 24 29 39-40 42-43 48 90 95 135 138 188 249 254}}
   {input 885 table_lock_set {5 9 11 14-15 34 36 140}}
   {input 890 table_lock_set {13 18 33 44 51 99 128 130 133 137 139 142 147 151 164 227}}
-  {input 895 table_lock_set {0 2 87 143 160 202 206}}
-  {input 900 table_lock_set {21 80 82-85 136 150 154 156-159 168 186 231}}
+  {input 895 table_lock_set {0 2 87 143 160 168 202 206}}
+  {input 900 table_lock_set {21 80 82-85 136 150 154 156-159 186 231}}
   {input 905 table_lock_set {16 81 88 91 96 149 152-153 155 195 232 234 236-239}}
   {input 910 table_lock_set {53 58 63 86 100 103 170 172-174 194 233 235}}
   {input 925 table_lock_set {4 131}}
 }
 dict set part_port_budgets sfl_req_store {
-  {input 945 ingress_store_accept {}}
-  {input 1175 ingress_store_pair {}}
-  {input 1085 ingress_store_pair_entry {2}}
-  {input 1095 ingress_store_pair_entry {0}}
-  {input 1110 ingress_store_pair_entry {1 4}}
-  {input 1115 ingress_store_pair_entry {3}}
+  {input 990 ingress_store_accept {}}
+  {input 1130 ingress_store_pair {}}
+  {input 1070 ingress_store_pair_entry {0 2-3}}
+  {input 1075 ingress_store_pair_entry {1 4}}
   {input 830 ingress_store_pair_wdb {1-2}}
   {input 835 ingress_store_pair_wdb {4}}
   {input 840 ingress_store_pair_wdb {3}}
   {input 875 ingress_store_pair_wdb {0}}
-  {input 765 ingress_store_req {35 39 50}}
-  {input 770 ingress_store_req {40-42}}
-  {input 775 ingress_store_req {36-38 43 47-48 54 59-60 72 74}}
-  {input 780 ingress_store_req {46 49 51 53 57-58 63-64 67-68 70 73}}
-  {input 785 ingress_store_req {44 52 55-56 62 65-66 69 75}}
-  {input 790 ingress_store_req {45 61}}
-  {input 795 ingress_store_req {71 76}}
-  {input 1095 ingress_store_req {5}}
+  {input 765 ingress_store_req {38 40-41 48}}
+  {input 770 ingress_store_req {39 43 60 68}}
+  {input 775 ingress_store_req {35-37 42 44 47 55 58 64 69-70 75}}
+  {input 780 ingress_store_req {46 50-51 53-54 57 59 62 66 71-74}}
+  {input 785 ingress_store_req {45 52 63 65 67 76}}
+  {input 790 ingress_store_req {49 61}}
+  {input 795 ingress_store_req {56}}
+  {input 1055 ingress_store_req {5}}
   {input 1220 ingress_store_req {6-17 19-34}}
   {input 1225 ingress_store_req {77-79}}
   {input 1245 ingress_store_req {18}}
   {input 1465 ingress_store_req {0-4}}
-  {input 985 pipe_ingress_hold {}}
-  {input 980 pipe_stall {}}
-  {output 1220 store_issue_req_p0 {5}}
-  {output 1225 store_issue_req_p0 {17-18}}
-  {output 1230 store_issue_req_p0 {2-4 13 16 24-25 27-28 30}}
-  {output 1235 store_issue_req_p0 {0-1 6-12 14-15 23 26 29 31-34}}
-  {output 1360 store_issue_req_p0 {60 68 75}}
-  {output 1365 store_issue_req_p0 {55-56 67 69-70 72-74 76-78}}
-  {output 1370 store_issue_req_p0 {19-22 51-54 57-59 61-66 71}}
-  {output 1380 store_issue_req_p0 {79}}
-  {output 1390 store_issue_req_p0 {42 49-50}}
-  {output 1395 store_issue_req_p0 {35 38 40-41}}
-  {output 1400 store_issue_req_p0 {36-37 39 43-48}}
-  {output 610 store_table_line_hit {5}}
-  {output 615 store_table_line_hit {13}}
-  {output 630 store_table_line_hit {18 24 30}}
-  {output 640 store_table_line_hit {19-20 23}}
-  {output 645 store_table_line_hit {9}}
-  {output 650 store_table_line_hit {2 17 21-22}}
-  {output 655 store_table_line_hit {11 28-29}}
-  {output 660 store_table_line_hit {6 8 10 31}}
-  {output 665 store_table_line_hit {3 27}}
-  {output 670 store_table_line_hit {12 26}}
-  {output 675 store_table_line_hit {15 25}}
-  {output 680 store_table_line_hit {4}}
-  {output 685 store_table_line_hit {1 14}}
-  {output 690 store_table_line_hit {16}}
-  {output 695 store_table_line_hit {0}}
-  {output 700 store_table_line_hit {7}}
-  {input 900 table_store_accept_index {3-4}}
-  {input 980 table_store_accept_index {0}}
-  {input 990 table_store_accept_index {2}}
-  {input 1015 table_store_accept_index {1}}
-  {input 1330 table_store_pick {9 20}}
-  {input 1335 table_store_pick {13 15 21}}
-  {input 1345 table_store_pick {16-17}}
-  {input 1350 table_store_pick {11 24 27-28}}
-  {input 1355 table_store_pick {2-3 19 22 29-30}}
-  {input 1360 table_store_pick {18}}
-  {input 1365 table_store_pick {25-26 31}}
-  {input 1370 table_store_pick {6 8 12 23}}
-  {input 1375 table_store_pick {7}}
-  {input 1390 table_store_pick {1 5}}
-  {input 1395 table_store_pick {0}}
-  {input 1400 table_store_pick {4 10}}
-  {input 1405 table_store_pick {14}}
+  {input 975 pipe_ingress_hold {}}
+  {input 1015 pipe_stall {}}
+  {output 1215 store_issue_req_p0 {5}}
+  {output 1225 store_issue_req_p0 {2-3 6 28}}
+  {output 1230 store_issue_req_p0 {0-1 4 7-9 13-15 17-18 23-27 30 32 34}}
+  {output 1235 store_issue_req_p0 {16 29 31 33}}
+  {output 1240 store_issue_req_p0 {10-12}}
+  {output 1355 store_issue_req_p0 {77}}
+  {output 1360 store_issue_req_p0 {51 56 59-60 67-68 70 73 78}}
+  {output 1365 store_issue_req_p0 {22 55 69 71-72 75}}
+  {output 1370 store_issue_req_p0 {19-21 52-54 57-58 61-66 74 76}}
+  {output 1375 store_issue_req_p0 {79}}
+  {output 1385 store_issue_req_p0 {41}}
+  {output 1390 store_issue_req_p0 {37-39 42 46 48 50}}
+  {output 1395 store_issue_req_p0 {36 44 47 49}}
+  {output 1400 store_issue_req_p0 {35 40 43 45}}
+  {output 575 store_table_line_hit {15 23}}
+  {output 595 store_table_line_hit {7 11 19}}
+  {output 610 store_table_line_hit {27}}
+  {output 635 store_table_line_hit {1 8}}
+  {output 640 store_table_line_hit {21}}
+  {output 650 store_table_line_hit {9 24 29-31}}
+  {output 655 store_table_line_hit {4 13 16-17 25 28}}
+  {output 660 store_table_line_hit {5 20}}
+  {output 665 store_table_line_hit {0 6 12}}
+  {output 670 store_table_line_hit {14 22}}
+  {output 675 store_table_line_hit {3}}
+  {output 685 store_table_line_hit {26}}
+  {output 690 store_table_line_hit {2}}
+  {output 695 store_table_line_hit {10}}
+  {output 705 store_table_line_hit {18}}
+  {input 940 table_store_accept_index {3}}
+  {input 960 table_store_accept_index {2 4}}
+  {input 1060 table_store_accept_index {0}}
+  {input 1080 table_store_accept_index {1}}
+  {input 1335 table_store_pick {8 11}}
+  {input 1340 table_store_pick {9-10 13 15 23-24 26 28}}
+  {input 1345 table_store_pick {7 14 27 29 31}}
+  {input 1350 table_store_pick {5 12 17 20-21 25}}
+  {input 1360 table_store_pick {30}}
+  {input 1365 table_store_pick {1 3 19 22}}
+  {input 1375 table_store_pick {2}}
+  {input 1380 table_store_pick {0 16}}
+  {input 1385 table_store_pick {4 18}}
+  {input 1390 table_store_pick {6}}
 }
 dict set part_port_budgets sfl_req_table {
-  {input 945 ingress_table_accept {}}
-  {input 1230 ingress_table_accept_data {}}
-  {input 1175 ingress_table_pair {}}
-  {input 1085 ingress_table_pair_entry {2}}
-  {input 1095 ingress_table_pair_entry {0}}
-  {input 1110 ingress_table_pair_entry {1 4}}
-  {input 1115 ingress_table_pair_entry {3}}
-  {input 765 ingress_table_req {35 39 50}}
-  {input 770 ingress_table_req {40-42}}
-  {input 775 ingress_table_req {36-38 43 47-48 54 59-60 72 74}}
-  {input 780 ingress_table_req {46 49 51 53 57-58 63-64 67-68 70 73}}
-  {input 785 ingress_table_req {44 52 55-56 62 65-66 69 75}}
-  {input 790 ingress_table_req {45 61}}
-  {input 795 ingress_table_req {71 76}}
-  {input 1095 ingress_table_req {5}}
+  {input 990 ingress_table_accept {}}
+  {input 1175 ingress_table_accept_data {}}
+  {input 1130 ingress_table_pair {}}
+  {input 1070 ingress_table_pair_entry {0 2-3}}
+  {input 1075 ingress_table_pair_entry {1 4}}
+  {input 765 ingress_table_req {38 40-41 48}}
+  {input 770 ingress_table_req {39 43 60 68}}
+  {input 775 ingress_table_req {35-37 42 44 47 55 58 64 69-70 75}}
+  {input 780 ingress_table_req {46 50-51 53-54 57 59 62 66 71-74}}
+  {input 785 ingress_table_req {45 52 63 65 67 76}}
+  {input 790 ingress_table_req {49 61}}
+  {input 795 ingress_table_req {56}}
+  {input 1055 ingress_table_req {5}}
   {input 1220 ingress_table_req {6-17 19-34}}
   {input 1225 ingress_table_req {77-79}}
   {input 1245 ingress_table_req {18}}
   {input 1465 ingress_table_req {0-4}}
-  {input 510 lock_table_block {9 29}}
-  {input 515 lock_table_block {20}}
-  {input 520 lock_table_block {30}}
-  {input 525 lock_table_block {11}}
-  {input 530 lock_table_block {26}}
-  {input 535 lock_table_block {0-1 12 22 25 28}}
-  {input 540 lock_table_block {3 6 13 16-17 19 21 24}}
-  {input 545 lock_table_block {2 4 7 15 23 31}}
-  {input 550 lock_table_block {5 8 10 18 27}}
-  {input 555 lock_table_block {14}}
-  {input 510 lock_table_maint_match {0 11 19 24}}
-  {input 515 lock_table_maint_match {3-4 6-8 10 12-16 20 22 28}}
-  {input 520 lock_table_maint_match {18 27}}
-  {input 525 lock_table_maint_match {2 9 23}}
-  {input 530 lock_table_maint_match {1 17 25-26 29 31}}
-  {input 540 lock_table_maint_match {5 21 30}}
-  {input 555 lock_table_maint_wins {}}
-  {input 835 maint_ingress_init_done {}}
-  {input 985 pipe_ingress_hold {}}
-  {input 1045 pipe_ingress_outcome_p3 {15}}
-  {input 1050 pipe_ingress_outcome_p3 {11-14}}
-  {input 1100 pipe_ingress_outcome_p3 {0}}
+  {input 555 lock_table_block {0-2 11 18 24 26-27}}
+  {input 560 lock_table_block {3-4 7-10 13-14 21 28 31}}
+  {input 565 lock_table_block {5-6 12 15-17 19-20 22-23 25 29}}
+  {input 575 lock_table_block {30}}
+  {input 515 lock_table_maint_match {20}}
+  {input 520 lock_table_maint_match {0 3 6 12 16 18 25-26}}
+  {input 525 lock_table_maint_match {7 15 23 27}}
+  {input 530 lock_table_maint_match {24 29}}
+  {input 535 lock_table_maint_match {1-2 4 8 11 13-14 17 19 22 28}}
+  {input 545 lock_table_maint_match {21 30}}
+  {input 550 lock_table_maint_match {5 9 31}}
+  {input 555 lock_table_maint_match {10}}
+  {input 580 lock_table_maint_wins {}}
+  {input 840 maint_ingress_init_done {}}
+  {input 975 pipe_ingress_hold {}}
+  {input 1040 pipe_ingress_outcome_p3 {11-15}}
+  {input 1120 pipe_ingress_outcome_p3 {0}}
   {input 1160 pipe_ingress_outcome_p3 {1}}
-  {input 1165 pipe_ingress_outcome_p3 {2}}
-  {input 1225 pipe_ingress_outcome_p3 {3}}
-  {input 1275 pipe_ingress_outcome_p3 {5}}
-  {input 1315 pipe_ingress_outcome_p3 {4}}
-  {input 1380 pipe_ingress_outcome_p3 {16}}
-  {input 1390 pipe_ingress_outcome_p3 {7}}
-  {input 1395 pipe_ingress_outcome_p3 {8}}
-  {input 1410 pipe_ingress_outcome_p3 {6}}
-  {input 1495 pipe_ingress_outcome_p3 {10}}
-  {input 1530 pipe_ingress_outcome_p3 {9}}
-  {input 980 pipe_stall {}}
-  {input 1280 store_table_line_hit {7}}
-  {input 1285 store_table_line_hit {0}}
-  {input 1290 store_table_line_hit {16}}
-  {input 1295 store_table_line_hit {1}}
-  {input 1300 store_table_line_hit {14}}
-  {input 1305 store_table_line_hit {4 15}}
-  {input 1310 store_table_line_hit {12 25-26}}
-  {input 1315 store_table_line_hit {3 27}}
-  {input 1320 store_table_line_hit {6 8 10 31}}
-  {input 1325 store_table_line_hit {11 29}}
-  {input 1330 store_table_line_hit {2 21 28}}
-  {input 1335 store_table_line_hit {9 17 22}}
-  {input 1340 store_table_line_hit {20 23}}
-  {input 1345 store_table_line_hit {19}}
-  {input 1350 store_table_line_hit {18 30}}
-  {input 1355 store_table_line_hit {24}}
-  {input 1365 store_table_line_hit {13}}
-  {input 1370 store_table_line_hit {5}}
-  {output 960 table_credit_free {}}
-  {output 970 table_ingress_accept_index {1}}
-  {output 995 table_ingress_accept_index {2}}
-  {output 1000 table_ingress_accept_index {0}}
-  {output 1080 table_ingress_accept_index {3-4}}
-  {output 1350 table_ingress_space {}}
-  {output 440 table_issue_oldest {}}
-  {output 580 table_issue_pick {4 10 14}}
-  {output 585 table_issue_pick {0}}
-  {output 590 table_issue_pick {1 5}}
-  {output 605 table_issue_pick {7}}
-  {output 610 table_issue_pick {8 12}}
-  {output 615 table_issue_pick {6 23 25-26 31}}
-  {output 620 table_issue_pick {18}}
-  {output 625 table_issue_pick {2-3 19 22 29-30}}
-  {output 630 table_issue_pick {11 24 27-28}}
-  {output 635 table_issue_pick {16-17}}
-  {output 645 table_issue_pick {13 15}}
-  {output 650 table_issue_pick {9 20-21}}
-  {output 895 table_issue_valid {15}}
-  {output 900 table_issue_valid {19 23 29}}
-  {output 905 table_issue_valid {25}}
-  {output 910 table_issue_valid {18}}
-  {output 915 table_issue_valid {12}}
-  {output 920 table_issue_valid {17}}
-  {output 950 table_issue_valid {0 7}}
-  {output 955 table_issue_valid {2 4 9 11}}
-  {output 960 table_issue_valid {1 10}}
-  {output 965 table_issue_valid {13}}
-  {output 970 table_issue_valid {16 20 22 24 26 28}}
-  {output 975 table_issue_valid {27 31}}
-  {output 980 table_issue_valid {6 14}}
-  {output 985 table_issue_valid {3 5}}
-  {output 990 table_issue_valid {21}}
-  {output 1010 table_issue_valid {30}}
-  {output 1015 table_issue_valid {8}}
-  {output 865 table_lock_in_flight {1}}
-  {output 895 table_lock_in_flight {12}}
-  {output 900 table_lock_in_flight {5}}
-  {output 905 table_lock_in_flight {3-4 8 28}}
-  {output 910 table_lock_in_flight {20 24}}
-  {output 920 table_lock_in_flight {0 7}}
-  {output 925 table_lock_in_flight {18-19 25}}
-  {output 930 table_lock_in_flight {17 30}}
-  {output 935 table_lock_in_flight {11 23 26}}
-  {output 940 table_lock_in_flight {6 31}}
-  {output 945 table_lock_in_flight {2 21}}
-  {output 950 table_lock_in_flight {10 15-16}}
-  {output 955 table_lock_in_flight {9 22}}
-  {output 960 table_lock_in_flight {13 29}}
-  {output 980 table_lock_in_flight {14}}
-  {output 985 table_lock_in_flight {27}}
-  {output 1195 table_lock_picked {21}}
-  {output 1205 table_lock_picked {8}}
-  {output 1215 table_lock_picked {30}}
-  {output 1220 table_lock_picked {28}}
-  {output 1225 table_lock_picked {7 27}}
-  {output 1235 table_lock_picked {26}}
-  {output 1240 table_lock_picked {5-6 13 18}}
-  {output 1245 table_lock_picked {9}}
-  {output 1255 table_lock_picked {4}}
-  {output 1260 table_lock_picked {1 22 24 29}}
-  {output 1265 table_lock_picked {2 11 19 25}}
-  {output 1270 table_lock_picked {12 31}}
-  {output 1275 table_lock_picked {0}}
-  {output 1285 table_lock_picked {23}}
-  {output 1290 table_lock_picked {14 17}}
-  {output 1300 table_lock_picked {20}}
-  {output 1305 table_lock_picked {10 15-16}}
-  {output 1310 table_lock_picked {3}}
-  {output 1060 table_lock_ready {21}}
-  {output 1080 table_lock_ready {10 24}}
-  {output 1085 table_lock_ready {0 8 13 16 29}}
-  {output 1090 table_lock_ready {6 27 30}}
-  {output 1095 table_lock_ready {1 4 19 31}}
-  {output 1100 table_lock_ready {15 17-18}}
-  {output 1105 table_lock_ready {7}}
-  {output 1120 table_lock_ready {25}}
-  {output 1125 table_lock_ready {3 23}}
-  {output 1130 table_lock_ready {14 22}}
-  {output 1135 table_lock_ready {5 20}}
-  {output 1145 table_lock_ready {2 11-12 28}}
-  {output 1160 table_lock_ready {9 26}}
+  {input 1170 pipe_ingress_outcome_p3 {2}}
+  {input 1265 pipe_ingress_outcome_p3 {3}}
+  {input 1290 pipe_ingress_outcome_p3 {5}}
+  {input 1330 pipe_ingress_outcome_p3 {4}}
+  {input 1375 pipe_ingress_outcome_p3 {16}}
+  {input 1405 pipe_ingress_outcome_p3 {7-8}}
+  {input 1425 pipe_ingress_outcome_p3 {6}}
+  {input 1490 pipe_ingress_outcome_p3 {10}}
+  {input 1520 pipe_ingress_outcome_p3 {9}}
+  {input 1015 pipe_stall {}}
+  {input 1280 store_table_line_hit {18}}
+  {input 1285 store_table_line_hit {10}}
+  {input 1290 store_table_line_hit {2}}
+  {input 1295 store_table_line_hit {26}}
+  {input 1310 store_table_line_hit {3 14 22}}
+  {input 1315 store_table_line_hit {0 6 12}}
+  {input 1320 store_table_line_hit {5 20}}
+  {input 1325 store_table_line_hit {4 13 16 25 28}}
+  {input 1330 store_table_line_hit {9 17 24 29-31}}
+  {input 1340 store_table_line_hit {21}}
+  {input 1345 store_table_line_hit {1 8}}
+  {input 1375 store_table_line_hit {27}}
+  {input 1385 store_table_line_hit {7 11 19}}
+  {input 1410 store_table_line_hit {15 23}}
+  {output 820 table_credit_free {}}
+  {output 900 table_ingress_accept_index {1}}
+  {output 920 table_ingress_accept_index {0}}
+  {output 1020 table_ingress_accept_index {2 4}}
+  {output 1045 table_ingress_accept_index {3}}
+  {output 1345 table_ingress_space {}}
+  {output 590 table_issue_pick {6}}
+  {output 595 table_issue_pick {4 18}}
+  {output 600 table_issue_pick {0 16}}
+  {output 605 table_issue_pick {2}}
+  {output 615 table_issue_pick {1 3 19 22}}
+  {output 620 table_issue_pick {30}}
+  {output 630 table_issue_pick {17 25}}
+  {output 635 table_issue_pick {5 7 12 14 20-21 27 29 31}}
+  {output 640 table_issue_pick {9 13 15 23-24 26 28}}
+  {output 645 table_issue_pick {8 10-11}}
+  {output 980 table_issue_valid {0-2 4 6-7 9 11-12 15 21 26 28-29}}
+  {output 985 table_issue_valid {3 13 16-20 23-25}}
+  {output 990 table_issue_valid {10 22}}
+  {output 1000 table_issue_valid {14}}
+  {output 1005 table_issue_valid {5 8 30}}
+  {output 1010 table_issue_valid {27 31}}
+  {output 825 table_lock_in_flight {2}}
+  {output 830 table_lock_in_flight {18}}
+  {output 840 table_lock_in_flight {20}}
+  {output 845 table_lock_in_flight {19}}
+  {output 850 table_lock_in_flight {30}}
+  {output 860 table_lock_in_flight {7}}
+  {output 865 table_lock_in_flight {3}}
+  {output 870 table_lock_in_flight {6 23}}
+  {output 875 table_lock_in_flight {5 10 21 29}}
+  {output 880 table_lock_in_flight {0 4 15}}
+  {output 885 table_lock_in_flight {31}}
+  {output 890 table_lock_in_flight {12 22}}
+  {output 900 table_lock_in_flight {25}}
+  {output 905 table_lock_in_flight {17 26}}
+  {output 910 table_lock_in_flight {1 8 27}}
+  {output 915 table_lock_in_flight {11 13 16 24 28}}
+  {output 940 table_lock_in_flight {9}}
+  {output 950 table_lock_in_flight {14}}
+  {output 1240 table_lock_picked {6}}
+  {output 1245 table_lock_picked {19}}
+  {output 1250 table_lock_picked {8}}
+  {output 1260 table_lock_picked {7 24 28}}
+  {output 1265 table_lock_picked {9 29-30}}
+  {output 1270 table_lock_picked {1}}
+  {output 1275 table_lock_picked {4 11 21 31}}
+  {output 1280 table_lock_picked {2 5 14 26}}
+  {output 1285 table_lock_picked {0 13 27}}
+  {output 1290 table_lock_picked {18}}
+  {output 1300 table_lock_picked {22}}
+  {output 1305 table_lock_picked {16 25}}
+  {output 1310 table_lock_picked {15 17 20}}
+  {output 1320 table_lock_picked {3 10 12 23}}
+  {output 1065 table_lock_ready {10}}
+  {output 1070 table_lock_ready {13 21}}
+  {output 1075 table_lock_ready {0 16}}
+  {output 1080 table_lock_ready {6}}
+  {output 1085 table_lock_ready {31}}
+  {output 1095 table_lock_ready {4 7-8 17-19 25 27 29}}
+  {output 1105 table_lock_ready {15}}
+  {output 1110 table_lock_ready {30}}
+  {output 1115 table_lock_ready {14}}
+  {output 1120 table_lock_ready {23}}
+  {output 1125 table_lock_ready {5 9 11 22}}
+  {output 1130 table_lock_ready {2 24}}
+  {output 1135 table_lock_ready {12 20}}
+  {output 1140 table_lock_ready {1}}
+  {output 1150 table_lock_ready {3}}
+  {output 1155 table_lock_ready {28}}
+  {output 1165 table_lock_ready {26}}
   {output 1055 table_lock_set {4 131}}
   {output 1070 table_lock_set {53 58 63 86 100 103 170 172-174 194 233 235}}
   {output 1075 table_lock_set {16 88 91 96 149 153 155 195 232 234 236 238-239}}
@@ -2793,8 +2752,8 @@ dict set part_port_budgets sfl_req_table {
   {output 1090 table_lock_set {13 18 33 51 99 130 137 139 142-143 147 151 227}}
   {output 1095 table_lock_set {5 9 11 15 34 36 44 128 133 140 164}}
   {output 1100 table_lock_set {8 10 12 14 24 29 39-40 42 48 90 95 249}}
-  {output 1105 table_lock_set {1 6 19 43 50 52 54 66 113 132 134-135 138 141 188 192 254}}
-  {output 1110 table_lock_set {30 49 57 70 73 94 97-98 101-102 129 144-146 148 169 171 175-183 196 199}}
+  {output 1105 table_lock_set {1 6 19 43 50 52 54 66 113 132 134-135 138 141 188 192 199 254}}
+  {output 1110 table_lock_set {30 49 57 70 73 94 97-98 101-102 129 144-146 148 169 171 175-183 196}}
   {output 1115 table_lock_set {7 25 27 55 60 62 75 77 79 92-93 105-106 120 122 125 190 200 203 207 212 214 226}}
   {output 1120 table_lock_set {31 56 59 61 74 76 104 108 111 123 193 197 208 213}}
   {output 1125 table_lock_set {3 22-23 35 72 78 89 107 110 162 167 184 189 198 201 204-205 224 246}}
@@ -2807,40 +2766,41 @@ dict set part_port_budgets sfl_req_table {
   {output 1160 table_lock_set {118 255}}
   {output 1165 table_lock_set {114-116 241-242 245 247}}
   {output 1175 table_lock_set {119}}
-  {input 525 wake {43}}
-  {input 530 wake {47}}
-  {input 535 wake {3 11-12 15-16 28-29 31-32 35-36 39-40 44 48 51-52 55-56 60 63}}
-  {input 540 wake {7 23 45 49 59 64}}
-  {input 545 wake {4 8 19-20 24 61 65}}
-  {input 550 wake {5 9 13-14 17-18 21 25 27 30 33-34 37-38 41-42 46 50 53-54 57-58 62 66}}
-  {input 560 wake {6 10 22 26}}
-  {input 630 wake {76 100 104 120}}
-  {input 635 wake {92}}
-  {input 640 wake {72 80 116}}
-  {input 645 wake {68 103 105}}
-  {input 650 wake {78 99 102 108 110 123-124 126 128}}
-  {input 655 wake {71 73 75 94 107 111-112 115 118-119 121 130}}
-  {input 660 wake {95 101 113 125}}
-  {input 665 wake {67 70 79 81-82 93 96 106 122 129}}
-  {input 670 wake {77 84 109 117}}
-  {input 675 wake {69 83 87-88 97}}
-  {input 680 wake {74 89 91 114}}
-  {input 685 wake {85-86 90}}
-  {input 690 wake {98}}
-  {input 695 wake {127}}
-  {input 765 wake {1}}
-  {input 785 wake {0}}
-  {input 930 wake {2}}
+  {output 1585 table_pipe_starve {11}}
+  {output 1595 table_pipe_starve {5}}
+  {output 1625 table_pipe_starve {3 8}}
+  {output 1630 table_pipe_starve {1 4 6-7 9-10}}
+  {output 1635 table_pipe_starve {0 2}}
+  {input 510 wake {3-4 19-20 35-36 51-52}}
+  {input 515 wake {12 28 44 60}}
+  {input 520 wake {6-8 15-16 22-24 29 31-32 38-40 47-48 54-56 63-64}}
+  {input 525 wake {5 13 21 37 45 53 61}}
+  {input 530 wake {10 14 17-18 26 30 33-34 42 46 50 58 62 65-66}}
+  {input 535 wake {9 11 25 27 41 43 49 57 59}}
+  {input 620 wake {68}}
+  {input 625 wake {72 76 80 84 120}}
+  {input 630 wake {99-100 115-116}}
+  {input 635 wake {70 83 86 88}}
+  {input 640 wake {67 78 92 104 117 119 124}}
+  {input 645 wake {69 71 77 79 85 87 101 103 111 118 125 127-128}}
+  {input 650 wake {81 97 102 109 112-113 126}}
+  {input 655 wake {73 75 89 93 95-96 105 110 121-123 129}}
+  {input 660 wake {74 82 90 94 106 108 130}}
+  {input 665 wake {91 107}}
+  {input 685 wake {98 114}}
+  {input 765 wake {0-1}}
+  {input 960 wake {2}}
 }
 dict set part_port_budgets sfl_wdb {
-  {input 880 data_ingress_wdb_free_p5 {2-3}}
-  {input 885 data_ingress_wdb_free_p5 {1}}
-  {input 890 data_ingress_wdb_free_p5 {0 4}}
-  {input 930 data_ingress_wdb_free_p5 {5}}
-  {input 405 data_ingress_wdb_read_p4 {5}}
+  {input 835 data_ingress_wdb_free_p5 {1}}
+  {input 840 data_ingress_wdb_free_p5 {2}}
+  {input 845 data_ingress_wdb_free_p5 {3-4}}
+  {input 860 data_ingress_wdb_free_p5 {0}}
+  {input 895 data_ingress_wdb_free_p5 {5}}
+  {input 430 data_ingress_wdb_read_p4 {5}}
   {input 975 data_ingress_wdb_read_p4 {0-4}}
-  {output 1195 ingress_mshr_wdb_grant {}}
-  {output 1630 ingress_pipe_stall_req {}}
+  {output 1175 ingress_mshr_wdb_grant {}}
+  {output 1625 ingress_pipe_stall_req {}}
   {output 1225 ingress_wdb_rdata {0-6 72-583}}
   {output 1235 ingress_wdb_rdata {7}}
   {output 1245 ingress_wdb_rdata {10 14 24 28 32 36 40 44 48 52 56 60}}
@@ -2852,15 +2812,16 @@ dict set part_port_budgets sfl_wdb {
   {input 1255 ingress_wdb_store_data {0-7 72-583}}
   {input 1360 ingress_wdb_store_data {8-10 71}}
   {input 1390 ingress_wdb_store_data {11-70}}
-  {input 855 mshr_ingress_wdb_free {5}}
-  {input 870 mshr_ingress_wdb_free {3}}
-  {input 875 mshr_ingress_wdb_free {0-2 4}}
-  {input 460 mshr_ingress_wdb_read {5}}
+  {input 815 mshr_ingress_wdb_free {5}}
+  {input 825 mshr_ingress_wdb_free {0 3}}
+  {input 830 mshr_ingress_wdb_free {1}}
+  {input 835 mshr_ingress_wdb_free {2 4}}
+  {input 425 mshr_ingress_wdb_read {5}}
   {input 985 mshr_ingress_wdb_read {0-4}}
   {output 560 wdb_busy {0-31}}
-  {output 500 wdb_credit_free_count {0}}
-  {output 660 wdb_credit_free_count {1}}
-  {output 1265 wdb_ingress_space {}}
+  {output 515 wdb_credit_free_count {0}}
+  {output 675 wdb_credit_free_count {1}}
+  {output 1290 wdb_ingress_space {}}
   {output 1105 wdb_ingress_store_index {0}}
   {output 1140 wdb_ingress_store_index {3}}
   {output 1145 wdb_ingress_store_index {4}}
@@ -2887,12 +2848,14 @@ dict set part_port_budgets sfl_data_access {
   {output 1005 access_way_addr_held {0-7}}
   {output 1015 access_way_addr_p4 {0-7}}
   {output 1020 access_way_addr_p7 {0-7}}
-  {output 465 access_way_select {4 9 14 24 29 34 44 49 54 64 69 74}}
-  {output 470 access_way_select {19 23 28 33 38-39 43 48 53 58-59 63 68 79}}
-  {output 505 access_way_select {73 78}}
-  {output 520 access_way_select {3 8 13 18}}
-  {output 790 access_way_select {16 36 56 76}}
-  {output 795 access_way_select {1 6 11 21 26 31 41 46 51 61 66 71}}
+  {output 445 access_way_select {4 9 14 24 29 34 44 49 54 64 69 74}}
+  {output 450 access_way_select {23 28 33 38 43 48 53 58 63 68}}
+  {output 455 access_way_select {19 39 59 79}}
+  {output 485 access_way_select {73 78}}
+  {output 500 access_way_select {3 8 13 18}}
+  {output 770 access_way_select {16 36 56 76}}
+  {output 775 access_way_select {6}}
+  {output 780 access_way_select {1 11 21 26 31 41 46 51 61 66 71}}
   {output 1000 access_way_select {22 62}}
   {output 1005 access_way_select {2 7 12 35 42 47 52 55}}
   {output 1010 access_way_select {37 77}}
@@ -2937,16 +2900,14 @@ dict set part_port_budgets sfl_data_access {
   {output 710 access_way_word_fill {3 9-10 13 15-17 20-23 25-27 30 32 34-35 37 39-40 42-44 46-48 54-56 62 73 81 83 86-89 91-94 97-104 107-108 111-112 116-117 120-122 126 130 133-134 147-148 152-153 157 159 161 164-170 173-174 181 184 186 190 195-197 200-201 206 218 222 224-227 229 231-232 235-236 239 241 243-246 248 250 252-256 258 260 262-263 266-268 270-271 278 288 290 298 305 309-313 316 318-320 322 324 326 328 330 335 338 340 343-344 346 433-434 436 438 440-442 445 451 453-457 459 462-464 467 469-472 476 478-479 482 484-486 493-495 505-506 509 511-514 517-519 526 529-534 540-542 544 550-552 556 559-560 565 567}}
   {output 715 access_way_word_fill {109 156 180 194 240 261 269 332 336-337 432 435 449 460 474 566}}
   {output 1015 access_way_word_held {0-575}}
-  {output 1005 data_ingress_wdb_read_p4 {0-3}}
-  {output 1010 data_ingress_wdb_read_p4 {4}}
-  {output 1575 data_ingress_wdb_read_p4 {5}}
-  {output 1180 data_mshr_fill_ready {}}
-  {output 1670 data_pipe_stall_req {}}
-  {input 325 mshr_data_fill {520}}
-  {input 335 mshr_data_fill {522}}
-  {input 340 mshr_data_fill {521}}
-  {input 345 mshr_data_fill {523}}
-  {input 380 mshr_data_fill {532}}
+  {output 1010 data_ingress_wdb_read_p4 {0-4}}
+  {output 1555 data_ingress_wdb_read_p4 {5}}
+  {output 1110 data_mshr_fill_ready {}}
+  {output 1660 data_pipe_stall_req {}}
+  {input 360 mshr_data_fill {520}}
+  {input 375 mshr_data_fill {521-522}}
+  {input 385 mshr_data_fill {523}}
+  {input 425 mshr_data_fill {532}}
   {input 665 mshr_data_fill {224 308 409}}
   {input 670 mshr_data_fill {17-18 31 47-48 54 62 97 104 109 116-117 120 126 133 148 156 159 172 182 186 206 210 216 219 223 225 227-228 236 240 242 244-245 250 252-254 281 288 296 298 304 312-313 316 392 395-396 398 400 411 416 420 423-424 430 434 439 444 454 463 469 496 502 518}}
   {input 675 mshr_data_fill {11 21 23-25 28-30 33-35 38 40 42 50 52 55-56 63-64 70 81 83 86-89 91-94 99-103 107-108 111-112 122 134 139 144 149 151 153 157-158 161-163 165-166 176 178 187-189 192 198 202 208-209 213 215 220 230 232 234 237-239 247 251 255 262 264 274 285-287 289 292 294-295 300 302 306 311 314 319-320 393-394 401-402 405 413-415 417 419 422 427 429 431-432 436 438 442 445-446 453 455 457-458 461 464-466 471 481 483-484 486 492-494 503-504 508 511-512 517 519}}
@@ -2971,32 +2932,31 @@ dict set part_port_budgets sfl_data_access {
   {input 805 mshr_data_fill {3}}
   {input 875 mshr_data_fill {524-531}}
   {input 1030 pipe_data_cmd_p3 {1-12 26-30}}
-  {input 1060 pipe_data_cmd_p3 {86}}
-  {input 1090 pipe_data_cmd_p3 {79-81 83 85}}
-  {input 1095 pipe_data_cmd_p3 {82 84}}
+  {input 1065 pipe_data_cmd_p3 {86}}
+  {input 1095 pipe_data_cmd_p3 {79-85}}
   {input 1105 pipe_data_cmd_p3 {0}}
-  {input 1145 pipe_data_cmd_p3 {24}}
+  {input 1170 pipe_data_cmd_p3 {24}}
   {input 1200 pipe_data_cmd_p3 {13}}
-  {input 1250 pipe_data_cmd_p3 {15}}
+  {input 1235 pipe_data_cmd_p3 {15}}
   {input 1340 pipe_data_cmd_p3 {18}}
   {input 1350 pipe_data_cmd_p3 {19}}
   {input 1355 pipe_data_cmd_p3 {20}}
   {input 1360 pipe_data_cmd_p3 {17}}
   {input 1365 pipe_data_cmd_p3 {16}}
-  {input 1505 pipe_data_cmd_p3 {14}}
+  {input 1505 pipe_data_cmd_p3 {14 23}}
   {input 1520 pipe_data_cmd_p3 {21}}
-  {input 1525 pipe_data_cmd_p3 {23}}
-  {input 1530 pipe_data_cmd_p3 {25 87}}
-  {input 1535 pipe_data_cmd_p3 {31-32}}
-  {input 1550 pipe_data_cmd_p3 {77}}
-  {input 1555 pipe_data_cmd_p3 {78}}
-  {input 1560 pipe_data_cmd_p3 {22}}
-  {input 1600 pipe_data_cmd_p3 {76}}
-  {input 1610 pipe_data_cmd_p3 {75}}
-  {input 1650 pipe_data_cmd_p3 {41-48}}
-  {input 1665 pipe_data_cmd_p3 {33-40}}
-  {input 1670 pipe_data_cmd_p3 {49-74}}
-  {input 980 pipe_stall {}}
+  {input 1530 pipe_data_cmd_p3 {25}}
+  {input 1535 pipe_data_cmd_p3 {31}}
+  {input 1540 pipe_data_cmd_p3 {32}}
+  {input 1545 pipe_data_cmd_p3 {22}}
+  {input 1555 pipe_data_cmd_p3 {77-78}}
+  {input 1560 pipe_data_cmd_p3 {75}}
+  {input 1570 pipe_data_cmd_p3 {76 87}}
+  {input 1630 pipe_data_cmd_p3 {41-46}}
+  {input 1635 pipe_data_cmd_p3 {47-48}}
+  {input 1640 pipe_data_cmd_p3 {49-74}}
+  {input 1655 pipe_data_cmd_p3 {33-40}}
+  {input 1015 pipe_stall {}}
   {input 1015 read_access_stage_p6 {12}}
   {input 1020 read_access_stage_p6 {0-11}}
   {input 950 write_access_word_p7 {0-575}}
@@ -3015,9 +2975,11 @@ dict set part_port_budgets sfl_data_read {
   {output 965 data_err_event {0 3-4 8-12 15}}
   {output 1020 data_err_event {5-7 16-27 40-42 88}}
   {output 1055 data_err_event {89}}
-  {output 1050 data_ingress_wdb_free_p5 {5}}
-  {output 1095 data_ingress_wdb_free_p5 {0-1 4}}
-  {output 1100 data_ingress_wdb_free_p5 {2-3}}
+  {output 1085 data_ingress_wdb_free_p5 {5}}
+  {output 1120 data_ingress_wdb_free_p5 {0}}
+  {output 1135 data_ingress_wdb_free_p5 {3}}
+  {output 1140 data_ingress_wdb_free_p5 {2 4}}
+  {output 1145 data_ingress_wdb_free_p5 {1}}
   {output 970 data_rsp_push_p6 {0-533}}
   {output 1070 data_rsp_push_valid_p6 {}}
   {output 350 data_wbb_data_p5 {141-145 154-157 159-161 169-176 230}}
@@ -3082,7 +3044,7 @@ dict set part_port_budgets sfl_data_read {
   {input 735 ingress_wdb_rdata {10-11 14-15 21 24-25 28-29 32-33 36-37 40-41 44-45 48-49 52-53 56-57 60-61}}
   {input 745 ingress_wdb_rdata {7}}
   {input 755 ingress_wdb_rdata {0-6 72-583}}
-  {input 980 pipe_stall {}}
+  {input 1015 pipe_stall {}}
   {output 960 read_access_stage_p6 {0-11}}
   {output 965 read_access_stage_p6 {12}}
   {output 1065 read_write_line_p6 {7}}
@@ -3124,10 +3086,11 @@ dict set part_port_budgets sfl_data_way_group {
   {input 970 access_group_select {17}}
   {input 975 access_group_select {15}}
   {input 980 access_group_select {2 7 12}}
-  {input 1185 access_group_select {1 6 11}}
-  {input 1190 access_group_select {16}}
-  {input 1510 access_group_select {3 8 13 18-19}}
-  {input 1515 access_group_select {4 9 14}}
+  {input 1200 access_group_select {1 11}}
+  {input 1205 access_group_select {6}}
+  {input 1210 access_group_select {16}}
+  {input 1530 access_group_select {3 8 13 18-19}}
+  {input 1535 access_group_select {4 9 14}}
   {input 1265 access_group_word_fill {240}}
   {input 1270 access_group_word_fill {9-10 16 22-23 27 39-40 46 54 83 86 91 97 99 101 104 109 116-117 120 122 126 133 147 156 161 164 167 170 173-174 180 186 190 194 218 222 226 232 235 239 241 243-244 252 255-256 258 260-261 266 268-270 305 311-312 318-320 322 328 330 332 335-337 340 344 432 435-436 438 440-441 445 449 451 454-456 459-460 462-464 467 469-470 472 474 476 478-479 484-485 493-494 506 509 511 517 541-542 544 550 552 565-566}}
   {input 1275 access_group_word_fill {3 13 15 17 20-21 25-26 30-32 34-37 42-44 47-48 51 55-56 61-63 72-73 81-82 87-90 92-95 98 100 102-103 107-108 111-112 115 119 121 123 127-128 130 134-135 148 150 152-153 157-160 165-166 168-169 171-172 175 181-184 191-192 195-197 200-202 206 224-225 227 229-231 236 245-248 250 253-254 262-263 267 271 274 277-279 288 290 298 301 303 309-310 313 316 324 326 338 342-343 346-347 350 433-434 437 442-443 447 453 457 471 475 480 482-483 486 495 505 510 512-514 518-519 526-527 529-534 540 548 551 555-556 559-560 563 567}}
@@ -3195,7 +3158,7 @@ dict set part_port_budgets sfl_data_way_group {
   {output 1470 group_read_word_p5 {448 545 549}}
   {output 1475 group_read_word_p5 {544 551}}
   {output 1480 group_read_word_p5 {539 554}}
-  {input 980 pipe_stall {}}
+  {input 1015 pipe_stall {}}
   {input 950 write_group_word_p7 {0-575}}
 }
 dict set part_port_budgets sfl_data_write {
@@ -3236,23 +3199,23 @@ dict set part_port_budgets sfl_axi_reader {
   {input 560 axi_arready {}}
   {output 560 axi_arsize {0-2}}
   {output 560 axi_arvalid {}}
+  {output 1125 axi_mshr_accept_tag {5}}
   {output 1135 axi_mshr_accept_tag {4}}
-  {output 1150 axi_mshr_accept_tag {5}}
+  {output 1145 axi_mshr_accept_tag {0-1}}
   {output 1160 axi_mshr_accept_tag {2-3}}
-  {output 1170 axi_mshr_accept_tag {0-1}}
-  {output 1095 axi_mshr_accept_valid {}}
-  {output 840 axi_mshr_read_req_ready {}}
+  {output 1070 axi_mshr_accept_valid {}}
+  {output 815 axi_mshr_read_req_ready {}}
   {output 810 axi_mshr_read_rsp {350-449}}
   {output 815 axi_mshr_read_rsp {1-349}}
   {output 820 axi_mshr_read_rsp {450-519}}
   {output 845 axi_mshr_read_rsp {520}}
   {output 850 axi_mshr_read_rsp {0}}
   {output 1005 axi_mshr_read_rsp {526}}
-  {output 1040 axi_mshr_read_rsp {523}}
+  {output 1030 axi_mshr_read_rsp {523}}
   {output 1055 axi_mshr_read_rsp {525}}
   {output 1070 axi_mshr_read_rsp {524}}
-  {output 1095 axi_mshr_read_rsp {521}}
-  {output 1120 axi_mshr_read_rsp {522}}
+  {output 1100 axi_mshr_read_rsp {521}}
+  {output 1135 axi_mshr_read_rsp {522}}
   {output 1330 axi_mshr_read_rsp_valid {}}
   {input 560 axi_rdata {0-511}}
   {output 900 axi_read_err_event {45-83}}
@@ -3268,11 +3231,10 @@ dict set part_port_budgets sfl_axi_reader {
   {input 560 axi_rresp {0-1}}
   {input 560 axi_ruser {0-7}}
   {input 560 axi_rvalid {}}
-  {input 1165 mshr_axi_read_req {0-12 14-34 36-41 43-45 47}}
-  {input 1170 mshr_axi_read_req {42}}
-  {input 1175 mshr_axi_read_req {13 35 46}}
-  {input 870 mshr_axi_read_req_valid {}}
-  {input 1560 mshr_axi_read_rsp_ready {}}
+  {input 1165 mshr_axi_read_req {0-2 4-18 20-34 36-47}}
+  {input 1175 mshr_axi_read_req {3 19 35}}
+  {input 855 mshr_axi_read_req_valid {}}
+  {input 1525 mshr_axi_read_rsp_ready {}}
 }
 dict set part_port_budgets sfl_axi_writer {
   {output 560 axi_awaddr {0-47}}

@@ -119,8 +119,8 @@ earlier RTL, and each such row says which.
 | test-plan cover points | all | 92 of 92 hit | `make coverage` |
 | mutants killed or proved equivalent | all but two waived | 29 killed, 2 proved equivalent, 1 waived of 32 rows (30 drawn, 2 added by hand) | `make mutants` |
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
-| unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 99 of 99 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
-| boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +81 ps (MSHR file), +141 ps (data array) and +163 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
+| unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 100 of 100 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
+| boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +304 ps (MSHR file), +106 ps (data array) and +158 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
 | unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, most of them on older RTL or budgets, `sfl_stash_rsp`, `sfl_wbb` and `sfl_tag_pipe` miss after two attempts on RTL before their fixes (best WC setup -94.7 ps, -10.9 ps and -40.2 ps, the last after global route), and the 4 units over 40,000 cells are laid out as parts, of which 6 of 16 have a layout and 4 pass (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
 | whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros) of the RTL before the registered P1 lookups of the write-back buffer and response unit, started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (67 before the clean, at least 16 required) and 74 AXI reads, the 88 lines matched in memory after the clean, 70,576 checks in 5,672 cycles | `make gls-traffic-slice` |
 | the same test on that 256-set RTL in Verilator, with the bound checkers | pass | pass, the same counts, 70,587 checks in 5,677 cycles | `make gls-traffic-rtl` |
