@@ -306,9 +306,7 @@ Running.
        takes the last free write-back or tracker entry. The holding entry
        retries for lack of an MSHR only when none is free, and for lack of a
        write-back entry only when the free entries do not exceed those kept
-       for maintenance. The oldest entry that retries for lack of an entry
-       sets the hold when none is set, and the hold stays until its entry
-       commits.
+       for maintenance. The holds are a free input of the cut.
      - smtbmc bitwuzla, 2-induction
      - proved
      - 109 s
@@ -342,7 +340,7 @@ Running.
      - 2 s
 
 The ingress run also carries the credit checker on both mesh channels and the
-rank checker on both age matrices, with the real table and buffer frees in
+rank checker on the pick's age matrix, with the real table and buffer frees in
 place of the harness rules. In ten steps the first credit arrives in the
 third cycle, so a trace holds a handful of requests and never fills the
 table.
@@ -362,9 +360,12 @@ each condition is written as an assumption or built into the checker's count.
 * Starvation hold. The hold makes every other operation see one MSHR (or one
   write-back and tracker entry) fewer, so once an entry of the class frees it
   stays free until the holding entry reaches P3 again, and there it does not
-  retry for lack of that class. The proof covers the pipe. That the holding
-  entry is issued again rests on the issue bound and on its other waits (a
-  tracker hit or a join that fails) ending, which are not proved.
+  retry for lack of that class. The proof covers the pipe. That each hold
+  names the oldest entry marked for its class is asserted in simulation by
+  ``sfl_req_table_wait_chk`` and checked by the ingress testbench, and is not
+  proved. That the holding entry is issued again rests on the issue bound and
+  on its other waits (a tracker hit or a join that fails) ending, which are
+  not proved.
 * Fill engine. A cycle counts when the data array takes a fill, the write-data
   buffer grants a read and the fill-response queue gives back a held slot.
   The harness keeps the head R beat until it is popped and its MSHR's target
@@ -434,11 +435,12 @@ ECC repair writes are not checked.
 
 The top-level harness is built with this list in ``make test``, and every
 case of the last CI run (104 top-level cases, on the RTL before the request
-table took the pick) passes with all checkers on. On the present RTL 12 of
-them have been run, ``perf_hit_throughput``, ``perf_read_hit_latency``,
-``perf_commit_bubbles`` and every case on maintenance, credits or starvation,
-and they pass. The harness fails a case on any assertion message, so none of
-these rules fired.
+table took the pick and the starvation holds) passes with all checkers on. On
+the present RTL 39 of them have been run, and they pass: every issue-pick and
+soak case, ``perf_hit_throughput``, ``perf_read_hit_latency``,
+``perf_commit_bubbles``, every case on maintenance, quotas, retries, credits
+or starvation, ``reads``, ``dirty_victims`` and ``secondary_misses``. The
+harness fails a case on any assertion message, so none of these rules fired.
 
 Harness rules
 -------------
@@ -465,9 +467,9 @@ The assumptions are the unit contract and nothing more, except where noted.
   pick in the ingress testbench (``tb_sfl_ingress_issue_progress.f``). The
   checker counts an enabled slot with a ready entry and no pick as a
   maintenance slot, because the pick does not see the lock's grant. The
-  induction rests on helper invariants that are proved with the bound: both
-  age matrices and the checker's record of the table hold the live entries,
-  the ready matrix holds them in a strict order, the checker's arrival model
+  induction rests on helper invariants that are proved with the bound: the
+  age matrix and the checker's record of the table hold the live entries,
+  the matrix holds them in a strict order, the checker's arrival model
   agrees with it, and a closed wait window holds no count, limit or picks.
 * ``sfl_mshr_table``: an allocation takes the offered entry for a line that
   no live entry holds, and a join follows a successful check of the same
@@ -492,7 +494,7 @@ The assumptions are the unit contract and nothing more, except where noted.
 * ``sfl_maint``: every input is free.
 * ``sfl_req_table``: a request is accepted only while the table has space,
   and an outcome comes only for an entry that was picked and has had no
-  outcome since. The table's two age orders are replaced by a stand-in
+  outcome since. The pick's age order is replaced by a stand-in
   (``dv/formal/cut/sfl_age_matrix.sv``) whose answer is any set of the
   requesting entries, so the table picks only ready entries but can pick
   several in one cycle, and the proof holds for any order among them. Requests, write-data
@@ -655,7 +657,12 @@ about 30% of its outcomes with every wait kind, passes with it bound, and so
 do its helper rules for every entry. With ``sfl_req_table`` changed in a copy
 to sleep after every retry, even when the event comes in those two cycles,
 the same test stops on the checker's message that an entry is not ready
-although its event came.
+although its event came. The checker also marks the entries that retried for
+lack of an MSHR or of a write-back and tracker entry and counts acceptances.
+It asserts that the table's age slots hold every live entry once, in
+acceptance order, that their marks equal its own, and that each starvation
+hold names the marked entry accepted first. These rules are checked in
+simulation only.
 
 The proof (``req_table__prove``) watches one entry, fixed from the first
 cycle and otherwise free. Its helper rules are proved with it. The watched

@@ -30,7 +30,6 @@ module sfl_ingress_issue_fv
   logic   [ReqEntries-1:0] table_issue_pick;
   logic   [ReqEntries-1:0] pick;
   logic   [ReqEntries-1:0] pick_taken;
-  logic                    pick_oldest;
   logic                    pick_enable;
   logic                    table_any;
   logic                    last_maint_q;
@@ -82,9 +81,9 @@ module sfl_ingress_issue_fv
   end
 
   // AGE ORDER
-  // Induction helpers: both age matrices and the checker's record hold the live entries, in a
-  // strict order among the entries in use (irreflexive, antisymmetric and transitive), and the
-  // checker's arrival model of the watched entry agrees with the ready matrix.
+  // Induction helpers: the age matrix and the checker's record hold the live entries, in a strict
+  // order among the entries in use (irreflexive, antisymmetric and transitive), and the checker's
+  // arrival model of the watched entry agrees with the matrix.
   logic       [ReqEntries-1:0] watch_older;
   req_index_t                  watch;
 
@@ -98,7 +97,6 @@ module sfl_ingress_issue_fv
   end
 
   always_comb if (rst_n) assert (u_dut.u_ready_age.state_q.valid == table_q.live);
-  always_comb if (rst_n) assert (u_dut.u_table_age.state_q.valid == table_q.live);
   always_comb if (rst_n) assert (u_dut.u_sfl_ingress_issue_progress_chk.live_q == table_q.live);
   always_comb if (rst_n) assert ((table_q.live & ~in_use) == '0);
   always_comb
@@ -138,11 +136,9 @@ module sfl_ingress_issue_fv
       .alloc            (accept),
       .alloc_index      (accept_index),
       .free             (table_issue_free),
-      .valid            (table_q.live),
       .ready            (table_issue_ready),
       .maint_wins       (lock_table_maint_wins),
       .pick             (table_issue_pick),
-      .pick_oldest      (pick_oldest),
       .pick_taken       (pick_taken)
   );
 

@@ -31,6 +31,7 @@ module sfl_ingress
     output pipe_op_t                         ingress_pipe_op_p0,
     input  req_outcome_t                     pipe_ingress_outcome_p3,
     input  wake_t                            wake,
+    output starve_hold_t                     ingress_pipe_starve,
     // WRITE-DATA BUFFER PORTS
     input  wdb_ref_t                         data_ingress_wdb_read_p4,
     input  wdb_ref_t                         data_ingress_wdb_free_p5,
@@ -57,7 +58,6 @@ module sfl_ingress
   req_index_t                  table_pair_entry;
   logic                        table_credit_free;
   logic       [         N-1:0] table_pick;
-  logic                        table_pick_oldest;
   logic       [         N-1:0] table_ready;
   logic       [         N-1:0] table_picked;
   logic       [         N-1:0] table_valid;
@@ -135,7 +135,6 @@ module sfl_ingress
       .lock_table_maint_match    (lock_maint_match),
       .lock_table_block          (lock_block),
       .table_issue_pick          (table_pick),
-      .table_issue_oldest        (table_pick_oldest),
       .table_lock_ready          (table_ready),
       .table_lock_picked         (table_picked),
       .table_issue_valid         (table_valid),
@@ -143,7 +142,8 @@ module sfl_ingress
       .table_lock_set            (table_set),
       .pipe_ingress_outcome_p3   (pipe_ingress_outcome_p3),
       .wake                      (wake),
-      .table_credit_free         (table_credit_free)
+      .table_credit_free         (table_credit_free),
+      .table_pipe_starve         (ingress_pipe_starve)
   );
 
   // REQUEST STORE
@@ -192,7 +192,6 @@ module sfl_ingress
       .pipe_stall            (pipe_stall),
       .pipe_ingress_hold     (pipe_ingress_hold),
       .table_issue_pick      (table_pick),
-      .table_issue_oldest    (table_pick_oldest),
       .lock_issue_maint_taken(ingress_maint_op_taken),
       .maint_ingress_op      (maint_ingress_op),
       .store_issue_req_p0    (store_req_p0),

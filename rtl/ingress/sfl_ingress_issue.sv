@@ -8,7 +8,6 @@ module sfl_ingress_issue
     input  logic                       pipe_ingress_hold,
     // REQUEST TABLE
     input  logic      [ReqEntries-1:0] table_issue_pick,        // before the stall and hold
-    input  logic                       table_issue_oldest,
     // MAINTENANCE
     input  logic                       lock_issue_maint_taken,
     input  maint_op_t                  maint_ingress_op,
@@ -23,7 +22,6 @@ module sfl_ingress_issue
     logic       valid;
     logic       is_maint;
     req_index_t entry;
-    logic       oldest;
     maint_op_t  maint;     // loaded on every advance, used when is_maint
   } grant_t;
 
@@ -54,9 +52,8 @@ module sfl_ingress_issue
       grant_d.valid = 1'b1;
       grant_d.is_maint = 1'b1;
     end else if (pick_valid) begin
-      grant_d.valid  = 1'b1;
-      grant_d.entry  = pick_index;
-      grant_d.oldest = table_issue_oldest;
+      grant_d.valid = 1'b1;
+      grant_d.entry = pick_index;
     end
   end
 
@@ -78,8 +75,7 @@ module sfl_ingress_issue
     if (grant_q.is_maint) begin
       ingress_pipe_op_p0.maint = grant_q.maint;
     end else begin
-      ingress_pipe_op_p0.entry  = grant_q.entry;
-      ingress_pipe_op_p0.oldest = grant_q.oldest;
+      ingress_pipe_op_p0.entry = grant_q.entry;
     end
   end
 
