@@ -1,5 +1,6 @@
 source $::env(SCRIPTS_DIR)/load.tcl
-load_design 5_route.odb 5_route.sdc
+# SFL_CHECK_SDC names other constraints in the results folder (make pnr-retime)
+load_design 5_route.odb [expr { [info exists ::env(SFL_CHECK_SDC)] ? $::env(SFL_CHECK_SDC) : "5_route.sdc" }]
 
 set reports $::env(SFL_REPORTS)
 file mkdir $reports

@@ -19,7 +19,7 @@ PNR_SET_BITS ?= 8
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/config.mk \
 	WORK_HOME=$(2) SFL_TOP=$(3) SFL_SET_BITS=$(4)
 
-.PHONY: synth synth-units pnr pnr-units pnr-table pnr-budgets pnr-part-budgets syn-tools
+.PHONY: synth synth-units pnr pnr-retime pnr-units pnr-table pnr-budgets pnr-part-budgets syn-tools
 
 comma := ,
 
@@ -121,6 +121,37 @@ pnr: syn-tools
 	  || { echo "FAIL pnr $(PNR_TOP): sign-off check stopped, see $(PNR_WORK)/pnr.log"; exit 1; }
 	@cat $(SYN_REPORTS)/pnr/$(PNR_TOP)/summary.txt
 	@grep -q '^result *PASS' $(SYN_REPORTS)/pnr/$(PNR_TOP)/summary.txt
+
+# RE-TIMING
+# The sign-off check of a routed layout again, under the present
+# constraint.sdc, for budgets regenerated after the layout. The present tree
+# must synthesize the top to the same netlist as the layout's snapshot did
+# (source paths aside), so a change elsewhere in rtl/ or the package does not
+# stop it, and a change that reaches the top does. Its reports go beside the
+# layout's own.
+PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
+PNR_RETIME_REPORTS = $(SYN_REPORTS)/pnr/$(PNR_TOP).retime
+
+pnr-retime: syn-tools
+	@test -f $(PNR_RESULTS)/5_route.odb || { echo "ERROR: $(PNR_TOP) has no routed layout in $(PNR_WORK)"; exit 1; }
+	@rm -rf $(PNR_RETIME_REPORTS) $(PNR_WORK)/retime_syn
+	@$(call syn_flow,$(SYN_DIR),$(PNR_WORK)/retime_syn,$(PNR_TOP),$(PNR_SET_BITS)) synth \
+	  > $(PNR_WORK)/retime_syn.log 2>&1 || { echo "FAIL pnr-retime $(PNR_TOP): synthesis stopped"; exit 1; }
+	@for netlist in $(PNR_RESULTS)/1_2_yosys.v $(PNR_WORK)/retime_syn/results/asap7/$(PNR_TOP)/base/1_2_yosys.v; do \
+	  sed -e 's/(\* src = "[^"]*" \*)//' $$netlist > $$netlist.nosrc || exit 1; \
+	done
+	@cmp -s $(PNR_RESULTS)/1_2_yosys.v.nosrc $(PNR_WORK)/retime_syn/results/asap7/$(PNR_TOP)/base/1_2_yosys.v.nosrc \
+	  || { echo "ERROR: the present RTL of $(PNR_TOP) synthesizes to another netlist than its layout's"; exit 1; }
+	@mkdir -p $(PNR_RETIME_REPORTS)
+	@cp $(SYN_DIR)/constraint.sdc $(PNR_RESULTS)/5_retime.sdc
+	@{ git rev-parse --short HEAD && { test -z "$$(git status --porcelain -- rtl syn)" || echo modified; }; } \
+	  > $(PNR_RETIME_REPORTS)/commit.txt 2>/dev/null || echo unknown > $(PNR_RETIME_REPORTS)/commit.txt
+	@$(call syn_flow,$(PNR_WORK)/src/syn,$(PNR_WORK),$(PNR_TOP),$(PNR_SET_BITS)) run \
+	  RUN_SCRIPT=$(SYN_DIR)/pnr_check.tcl RUN_LOG_NAME_STEM=5_5_retime SFL_CHECK_SDC=5_retime.sdc \
+	  SFL_BUDGET_CHECK=strict SFL_REPORTS=$(PNR_RETIME_REPORTS) > $(PNR_WORK)/retime.log 2>&1 \
+	  || { echo "FAIL pnr-retime $(PNR_TOP): check stopped, see $(PNR_WORK)/retime.log"; exit 1; }
+	@cat $(PNR_RETIME_REPORTS)/summary.txt
+	@grep -q '^result *PASS' $(PNR_RETIME_REPORTS)/summary.txt
 
 # UNIT BY UNIT
 # One layout after another, each to its end whether or not it passes.
