@@ -108,8 +108,8 @@ gls-reset: gls-netlists
 	echo "gls reset: $$pass units passed, $$fail failed"; test $$fail -eq 0
 
 # RESET PROBES
-# The reset testbench must fail on a netlist with the reset of the flop
-# behind <unit>:<field> tied off
+# The reset testbench must fail on that field, on a netlist with the reset of
+# the flop behind <unit>:<field> tied off
 GLS_PROBES ?= sfl_err_rec:slice_irq sfl_ingress:slice_req_credit sfl_axi_master:axi_arvalid \
 	sfl_stash_rsp:slice_rsp_valid sfl_regs:apb_pready sfl_victim_sel:victim_pipe_result_p3.found \
 	sfl_partition_ctrl:part_regs_occupancy
@@ -126,14 +126,16 @@ gls-reset-probe:
 	  $(GLS_PREP) unreset $(GLS_WORK)/netlists/$$unit.json $$unit $(GLS_WORK)/netlists/$$unit.v \
 	    $$dir/netlist.v $(call gls_probe_field,$(probe)) || exit 1; \
 	  $(call gls_reset_run,$(call gls_probe_unit,$(probe)),$$dir/netlist.v,$$dir); \
-	  if grep -q '^FAIL gls_reset_'$$unit $$dir/run.log && grep -q '^ERROR' $$dir/run.log; then \
-	    grep -m 1 '^ERROR' $$dir/run.log; echo "PASS gls/reset-probe/$(probe) (the check failed)"; \
+	  if grep -q '^FAIL gls_reset_'$$unit $$dir/run.log \
+	      && grep -q -F ': $(call gls_probe_field,$(probe)) is ' $$dir/run.log; then \
+	    grep -m 1 -F ': $(call gls_probe_field,$(probe)) is ' $$dir/run.log; \
+	    echo "PASS gls/reset-probe/$(probe) (the check failed on that field)"; \
 	    pass=$$((pass + 1)); \
 	  else \
 	    echo "FAIL gls/reset-probe/$(probe): the check passed or did not run (logs in $$dir)"; \
 	    fail=$$((fail + 1)); \
 	  fi;) \
-	echo "gls reset probes: $$pass caught, $$fail missed"; test $$fail -eq 0
+	echo "gls reset probes: $$pass caught, $$fail missed"; test $$fail -eq 0 -a $$pass -gt 0
 
 # RESET OF THE WHOLE SLICE FROM X
 GLS_SLICE_WIRING = rtl/sfl_pkg.sv rtl/common/sfl_rst_sync.sv rtl/sfl_slice.sv
