@@ -140,15 +140,12 @@ tree at BC more than the macro tree. Latency balancing at BC instead of WC
 (``sta::set_cmd_scene`` before CTS) built the same tree as the flow's
 arguments.
 
-The layout of ``sfl_stash_rsp`` with ``-macro_clustering_size 2`` from
-``make pnr``, on the same placement as above, needed 1,893 hold buffers after
-CTS, against 3,235 with the flow's arguments. After global route it had -51.2
-ps of BC hold on 418 endpoints before repair, the worst at a fill queue
-macro's write data, and +0.1 ps after 658 more hold buffers. Its detailed
-route did not finish, so it has no sign-off figures, and the setting has not
-yet been shown on a routed layout of the stash. ``sfl_mshr_targets`` with the
-same setting met BC hold with +8.0 ps, where it had missed by 2.6 ps
-(Misses and unfinished layouts).
+The layout of ``sfl_stash_rsp`` from ``make pnr`` with this setting needed
+1,897 hold buffers after CTS and 347 more after global route, and passes with
++1.9 ps of BC hold (Layouts). In that layout the macros' late clock at BC
+comes 8.7 ps after the registers' on average and 14.3 ps at the latest pin.
+``sfl_mshr_targets`` with the same setting meets BC hold with +6.6 ps, where
+it had missed by 2.6 ps before the setting.
 
 Units over 40,000 cells
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,9 +312,9 @@ idle read-hit latency is 11 cycles (``top/perf_read_hit_latency``). The
 target lists now hold the write-data read valid in a flop of their own,
 loaded from the next state of the fill engine's room bit, so the room bit no
 longer passes through the part to ``mshr_ingress_wdb_read``.
-``sfl_ingress_issue`` missed its layout on a path that had over 150 ps inside
-the part in synthesis (Misses and unfinished layouts), so these margins do
-not settle a layout.
+The issue slot once missed its layout on a path that had over 150 ps inside
+the part in synthesis, before the pick moved into the request table, so these
+margins do not settle a layout.
 ``sfl_regs`` passed its layout with the same +64.3 ps on its error controls.
 
 Port budgets
@@ -377,10 +374,18 @@ about 100 ps after the flops' at BC (Clock tree). A macro reference would add
 that gap to the hold margin of every input and take it from every output's
 setup budget. ``syn/reference_check.tcl`` writes the constraints out with
 ``write_sdc`` and reads back every reference pin. At floorplan it stops the
-flow when one is on a block, or when a budgeted top has none, and the
-sign-off check of ``make pnr`` names the pin and its cell in the summary
-(``port delay reference``). ``make pnr-table`` fails a summary without that
-line, so every layout row in the README was timed with a flop reference.
+flow when one is on a block, or when a port delay of a budgeted top has none,
+and the sign-off check of ``make pnr`` fails the same way and names the pin
+and its cell in the summary (``port delay reference``). ``make pnr-table``
+fails a summary without that line. The layouts made before this rule have no
+such line, and none of those tops holds a macro, so their reference was a
+flop too (Layouts).
+
+The reference is one flop among the unit's thousands, so each port budget
+also carries the skew between that flop's clock and the clock of the flop
+that the port path meets inside the unit. In the routed layouts that skew is
+within the spread of the register tree, about 15 ps in the small units and up
+to about 80 ps in the response unit after CTS.
 
 Combinational boundaries
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -441,191 +446,112 @@ Layouts
 -------
 
 ``syn/pnr_check.tcl`` extracts the parasitics of the routed layout and writes
-the sign-off reports: ``summary.txt`` (the figures of the table below), the
-50 worst setup and hold endpoints at each corner, and
-``setup_by_boundary.txt``, which gives the worst path and failing endpoint
-count of the register-to-register paths and of every port bus, to tell a
-failed port budget from a failure in the unit's own logic. An earlier attempt
-of a top is kept as ``<top>.attempt<N>``, and ``make pnr-table`` gives every
-attempt a row. A top whose second attempt also fails is a MISS with its best
-setup slack.
+the sign-off reports: ``summary.txt`` (the figures of the table below, the
+port delay reference and the max slew and capacitance violations), the 50
+worst setup and hold endpoints at each corner, and ``setup_by_boundary.txt``,
+which gives the worst path and failing endpoint count of the
+register-to-register paths and of every port bus, to tell a failed port
+budget from a failure in the unit's own logic. An earlier attempt of a top is
+kept as ``<top>.attempt<N>``, and ``make pnr-table`` gives every attempt a
+row. A top whose second attempt also fails is a MISS with its best setup
+slack.
 
-The table gives the latest layout of each unit from ``make pnr PNR_TOP=<unit>``
-at 256 sets. Slacks are in ps and area in um2.
+Budgets are regenerated from the port timing of every unit, so a change in
+one unit moves the budgets of others after they were laid out. ``make
+pnr-retime PNR_TOP=<top>`` runs the sign-off check again on the routed
+database with the present ``syn/constraint.sdc``. It first synthesizes the top
+from the present tree and stops unless the netlist equals the one the layout
+was made from, apart from source paths.
+
+The table gives the latest layout of each unit and part from ``make pnr
+PNR_TOP=<top>`` at 256 sets. Slacks are in ps and area in um2. For the layouts
+of the present RTL the slacks are those of ``make pnr-retime`` under the
+present budgets.
 
 .. csv-table::
    :header: "Unit", "Cells", "Macros", "Area", "Util. (%)", "WC setup", "WC hold", "BC setup", "BC hold", "DRC", "Unrouted", "Result"
    :widths: 16, 7, 6, 7, 6, 7, 7, 7, 7, 5, 6, 19
 
-   ``sfl_predictor``, "3,623", 16, "4,862", 41, +9.7, +67.4, +173.2, +17.0, 0, 0, "PASS, second attempt"
-   ``sfl_err_rec``, "6,231", 0, 809, 48, +88.3, +28.9, +404.4, +27.8, 0, 0, "PASS, third attempt"
-   ``sfl_stash_rsp``, "7,367", 18, "5,842", 27, -94.7, +0.4, +26.1, -85.1, 0, 0, "MISS, two attempts, best WC setup -94.7 ps"
-   ``sfl_victim_sel``, "8,892", 0, 933, 43, +0.6, +50.2, +173.5, +31.1, 0, 0, "PASS, third attempt"
-   ``sfl_maint``, "10,097", 0, "1,387", 43, +76.4, +31.5, +176.5, +27.2, 0, 0, "PASS, third attempt"
-   ``sfl_sampler``, "12,583", 17, "6,333", 26, +3.1, +28.0, +46.3, +4.6, 0, 0, PASS
-   ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, PASS
-   ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, PASS
-   ``sfl_wbb``, "27,850", 10, "6,873", 42, -10.9, +41.1, +89.5, -0.0, 0, 0, "MISS, two attempts, best WC setup -10.9 ps"
-   ``sfl_tag_pipe``, "38,121", 30, "12,954", 42, -40.2, , , , , , "MISS, two attempts, both stopped in detailed routing, best WC setup -40.2 ps after global route, hold met there"
-   ``sfl_fill_engine``, , , , , , , , , , , "FAIL, first attempt (PPL-0024), second without a result"
-   ``sfl_wdb``, "2,910", 10, "3,140", 28, +46.5, +37.5, +117.4, +4.6, 0, 0, PASS
-   ``sfl_mshr_targets``, "1,505", 4, "1,295", 27, -18.5, +35.3, +26.7, +8.0, 0, 0, "FAIL, first attempt after the registered target read"
-   ``sfl_data_write``, "4,042", 0, 600, 48, +335.5, +86.7, +627.6, +27.9, 0, 0, PASS
-   ``sfl_data_access``, "6,279", 0, 805, 51, +48.7, +16.8, +135.0, +8.3, 0, 0, "PASS, second attempt"
-   ``sfl_maint_lock``, "3,135", 0, 393, 46, +77.0, +33.3, +220.6, +26.8, 0, 0, "PASS, first attempt after the registered pick"
-   ``sfl_ingress_issue``, "5,900", 0, 922, 45, -8.1, +12.5, +109.7, +6.0, 0, 0, "FAIL, first attempt"
+   ``sfl_predictor``, "3,623", 16, "4,862", 41, +9.7, +67.4, +173.2, +17.0, 0, 0, "PASS, present RTL and budgets"
+   ``sfl_stash_rsp``, "17,612", 18, "7,394", 27, +123.0, +28.6, +257.4, +1.9, 0, 0, "PASS, present RTL and budgets, after two misses on older RTL"
+   ``sfl_sampler``, "12,548", 17, "6,331", 26, +30.5, +28.2, +260.0, +17.1, 0, 0, "PASS, present RTL and budgets"
+   ``sfl_wbb``, "27,714", 10, "6,839", 42, +31.0, +31.9, +154.9, +10.2, 0, 0, "PASS, present RTL and budgets, after two misses on older RTL"
+   ``sfl_wdb``, "2,523", 10, "3,113", 27, +63.8, +43.0, +182.1, +8.3, 0, 0, "PASS, present RTL and budgets"
+   ``sfl_mshr_targets``, "1,496", 4, "1,295", 27, +56.5, +39.1, +138.5, +6.6, 0, 0, "PASS, present RTL and budgets (second attempt)"
+   ``sfl_fill_engine``, "15,781", 0, "2,361", 45, +48.6, +72.4, +173.9, +29.1, 0, 0, "PASS, present RTL and budgets, second attempt"
+   ``sfl_err_rec``, "6,231", 0, 809, 48, +88.3, +28.9, +404.4, +27.8, 0, 0, "PASS, older budgets"
+   ``sfl_victim_sel``, "8,892", 0, 933, 43, +0.6, +50.2, +173.5, +31.1, 0, 0, "PASS, older budgets"
+   ``sfl_maint``, "10,097", 0, "1,387", 43, +76.4, +31.5, +176.5, +27.2, 0, 0, "PASS, older budgets"
+   ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, "PASS, older budgets"
+   ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, "PASS, older RTL and budgets"
+   ``sfl_data_write``, "4,042", 0, 600, 48, +335.5, +86.7, +627.6, +27.9, 0, 0, "PASS, older budgets"
+   ``sfl_data_access``, "6,279", 0, 805, 51, +48.7, +16.8, +135.0, +8.3, 0, 0, "PASS, older budgets"
+   ``sfl_maint_lock``, "3,135", 0, 393, 46, +77.0, +33.3, +220.6, +26.8, 0, 0, "PASS, older RTL and budgets"
+   ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
+   ``sfl_tag_pipe``, "38,121", 30, "12,954", 42, -40.2, , , , , , "MISS, two attempts on older RTL, both stopped in detailed routing, WC setup after global route"
 
-The rows of ``sfl_err_rec`` and ``sfl_maint`` are of their present RTL on
-budgets two regenerations older than the present ``syn/constraint.sdc``.
-The ``sfl_predictor`` row is of its present RTL and budgets, with one macro
-per clock leaf buffer. ``sfl_maint_lock``, ``sfl_ingress_issue``,
-``sfl_data_write`` and ``sfl_data_access`` ran on their present RTL with
-budgets one regeneration older, which differ from the present
-ones in one to three lines of their blocks (75 for the access part).
-``sfl_mshr_targets`` ran on the
-same budgets, before the fill engine registered its room bit (below). The ``sfl_regs`` layout is of its RTL before the APB setup-phase fix,
-the ``sfl_stash_rsp`` layout of its RTL before the slot release, the P1
-request and the queue writes were registered, and the ``sfl_wbb`` layout of
-its RTL before it loaded its own copy of the P1 lookup and registered its
-ready flags. The ``sfl_tag_pipe`` figures are after global route, of its RTL
-before it sent the P1 lookups from P0 and before the partition update was
-shortened. The other passes are of the present unit
-sources, apart from comments and the shared package, on budgets older than
-the present ones. ``sfl_axi_master``, ``sfl_ingress``, ``sfl_data_array`` and
-``sfl_mshr`` are not laid out whole, and ``sfl_data_way`` is no longer a part,
-because the ways are now laid out in groups of four.
+Every layout of the present RTL ran with the port delays referenced to a
+flop's clock pin, and its summary names the pin. The layouts marked older were
+made before that rule. None of their tops holds a macro, so ``all_registers``
+returned flops only and their reference was a flop's clock pin too. Older
+budgets means the unit or part has been laid out on its present RTL but under
+budgets made before the last regeneration, and older RTL that its sources have
+changed since.
+
+The present budgets came after the first layouts of ``sfl_wdb``,
+``sfl_mshr_targets``, ``sfl_stash_rsp``, ``sfl_sampler``, ``sfl_wbb`` and
+``sfl_fill_engine``, whose blocks moved by 4 to 43 lines. Under the budgets they were laid out with, the
+write-data buffer had +43.8 ps of WC setup, the target lists +76.5 ps, the
+write-back buffer +23.1 ps, the sampler +245.0 ps of BC setup and the fill
+engine passed with +43.8 ps. Under the present budgets that first layout of
+the fill engine misses WC setup by 13.2 ps on 22 endpoints from
+``data_mshr_fill_ready``, so it was laid out again on them, and the second
+layout is the row above. The other five pass under the present budgets as
+they are. The target lists' first attempt, on the RTL before they
+registered the write-data read valid, missed WC setup by 8.8 ps on the fill
+engine's room bit through the part to ``mshr_ingress_wdb_read``.
 
 Passing units
 ~~~~~~~~~~~~~
 
+- The response unit passes after two misses on older RTL, now that it registers its slot
+  release, its P1 request and its queue write data. Its tightest slack is
+  +1.9 ps of BC hold, and its detailed routing needed 11 GB.
+- The write-back buffer passes after two misses on older RTL, now that it loads its own
+  copy of the P1 lookup from P0 and registers its ready flags. The lookup
+  now leaves the unit with +88.3 ps of WC setup, and its tightest path is the
+  AXI master's write ready into the request register (+31.0 ps). Its detailed
+  routing needed 13 GB.
 - The victim selector's tightest paths are the result output (+0.6 ps),
   ``pipe_part_update_p3`` (+11.4 ps) and ``pipe_victim_req_p2`` (+23.4 ps).
-  Its register-to-register paths have 1,587.8 ps to spare. Its earlier
-  attempts failed only on ports, on the victim and quota chain (-388.6 ps) and
-  then on budgets from before its order was registered (-124.4 ps).
-- The error record's first attempt failed by 140.7 ps from ``err_events``
-  into the error status, before the unit registered its inputs.
-- The maintenance unit's first attempt failed on ports (-163.6 ps), before it
-  registered a retried operation ahead of its retry store.
+  Its register-to-register paths have 1,587.8 ps to spare.
 - The partition controller's tightest path is the occupancy update into its
   counters (``pipe_part_update_p3[46]``, +31.9 ps), with 718.8 ps to spare
   between registers.
-- The sampler's tightest path is its registered access input
-  (``pipe_sampler_access_p3[53]``), with 43.8 ps to spare between registers,
-  from a row RAM macro's read data into the evaluation register. Its detailed
-  routing needed 8.3 GB.
+- The sampler's tightest path is its registered access input, and its
+  detailed routing needed 10 GB.
 
 Misses and unfinished layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``sfl_stash_rsp`` misses by 94.7 ps of WC setup and 85.1 ps of BC hold, on
-ports only, with 1,010.7 ps to spare on its register-to-register paths. These
-figures were measured before the three changes below, and the unit has not
-been laid out since. The slot release (``pipe_rsp_slot_release_p3``, -94.7 ps)
-met a boundary 113 ps short, which the unit now registers (+130 ps). The P1
-partition lookup (``pipe_rsp_opcode_p1`` to ``rsp_pipe_partition_p1``, -66.8
-ps) had no margin under the middle split, and at 25% its two ends lie far
-apart. The write data of the hit and fill queue macros (from
-``data_rsp_push_p5``, -39.7 ps setup, -85.1 ps hold) fails because the macros'
-clock arrives 144 ps after the registers' clock at BC. CTS builds the macro
-clock pins into a tree of their own with four 25 fF pins on one leaf buffer
-and no balancing delay, so the last stage alone takes 168.8 ps, and hold
-repair does not absorb it. One macro per leaf buffer
-(``-macro_clustering_size 2``) made hold worse in that layout (-104 ps before
-repair), and Clock tree compares it again on the present placement. The unit
-now loads its own copy of the P1 opcode and partition from P0, so the override
-starts at its own register, and each queue registers a push at its input and
-writes its macros a cycle later. The macros' write data then comes from a
-register of the unit rather than from a port, which leaves the late macro
-clock to hold repair inside the unit. Its layout with one macro per leaf
-buffer (Clock tree) reached detailed routing with hold met after global route
-and was then ended with the run that started it, so the unit has no layout of
-its present RTL.
+``sfl_tag_pipe`` misses after two attempts, both stopped in detailed routing
+on RTL older than the present. The second missed WC setup by 40.2 ps after
+global route on 6 bits of the P3 partition update, on a path from the
+write-back buffer's free entries through the commit decision that took 534 ps
+against the 501 ps its budgets left. The write-back buffer now registers its
+free counts against each floor of the decision, and the miss and occupancy
+updates are formed from the resource checks alone, so unit synthesis gives
+that path 378 ps. The unit has not been laid out on the present RTL, because
+at 38,000 cells with 30 macros it needs the machine to itself for several
+hours.
 
-``sfl_wbb`` misses after two attempts, with every net routed and no DRC
-violation in both. The first failed by 42.6 ps of WC setup on the write data
-from ``data_wbb_data_p5`` into the data RAM macros: the macro placer put the
-10 data macros at the die edges and the pin placer each bit next to its macro,
-so the input buffer lay behind the macro. The unit now registers that data at
-its input and writes its RAM in P6. The second attempt, on the RTL and
-budgets of that time, meets that input with 23.6 ps to spare and misses by 10.9 ps of WC
-setup on one endpoint of the P1 lookup, which then ran combinationally from
-the port ``pipe_wbb_lookup_p1`` to ``wbb_pipe_lookup_p1`` (-8.8 ps in the
-first attempt), and by less than 0.05 ps of BC hold (shown as -0.0 ps). Its
-register-to-register paths have 321.0 ps to spare at WC. The unit now loads
-the lookup from P0 (``pipe_wbb_lookup_p0``) into a register of its own, so the
-64-entry compare starts there. It has not been laid out since.
+``sfl_data_way_group`` has no layout. Its only run was stopped by the kernel
+for lack of memory in detailed routing, where it held 20 GB beside another
+layout, so it needs the machine to itself.
 
-``sfl_tag_pipe`` misses after two attempts, both stopped in detailed routing.
-The second ran on the RTL before the registered P1 lookups and on the budgets
-of that RTL (38,121 cells after global route, 30 macros, 12,954 um2 at 42%).
-After global route and its repair it missed WC setup by 40.2 ps on 6
-endpoints (total -159.0 ps), and the repair found no hold violation. Every
-failing endpoint is a bit of the P3 partition update (``pipe_part_update_p3``),
-on a path from the write-back buffer's free entries (``wbb_pipe_free``)
-through the commit decision, about eight gates that took 534 ps against the
-501 ps that the input and output budgets leave it (-33.5 ps already after
-clock-tree synthesis). In ``make pnr-budgets`` that boundary has +220 ps, so
-the chain from the write-back buffer through the tag pipeline into the victim
-selector and the partition controller fits the period, but the tag
-pipeline's share of it does not. Sending the update's partitions apart from
-its late fire bits, with the fire bits selected last in both receivers, gives
-those two boundaries +190 ps and +241 ps in ``make pnr-budgets``, against +220
-ps for the single update, because the write-back buffer's free-count compare
-and the victim selector's eligibility and class fold after the update stay
-long, so that change is not in this tree. Detailed routing was stopped in its second iteration with 10,894 router
-violations open, holding 17 GB, to free memory for other runs. The first
-attempt stopped in the same step, with WC setup -111.6 ps after global route
-on the path from a wake-up event to the request outcome, which the request
-table now registers.
-
-The partition update is now shortened at its source. The write-back buffer
-registers its free counts against each floor of the P3 decision as four ready
-flags, so the decision selects a flag instead of comparing counts, and the
-miss and the occupancy updates are formed from the resource checks alone,
-apart from the decision chain (an equivalence check of the commit logic
-before and after found no difference at its outputs). In unit synthesis the
-tightest paths into the update now need 378 ps from the write-back flags and
-366 ps from the victim result, against 534 ps measured in the layout and 501
-ps of budget before. The unit has not been laid out on this RTL, because a
-top over 30,000 cells needs the machine to itself for several hours.
-
-``sfl_fill_engine`` failed its first attempt in pin placement on its 6,478
-ports (Floorplan), and its second attempt, with a core margin, has no result.
-The part now takes one entry from the table instead of all 64 and has 2,321
-ports, which fit the die at the default margin, but it has not been laid out
-since.
-
-The MSHR target lists, the ingress maintenance lock and a data array way
-missed their first layouts on the tightest part boundaries, which the budget
-split left with almost no time inside the part. Each boundary was moved or
-registered in the RTL (Units over 40,000 cells), and the budgets were made
-again. On the new RTL:
-
-- ``sfl_maint_lock`` passes, where it had missed WC setup by 41.4 ps on the
-  issue slot's pick. Its tightest slack is +26.8 ps of BC hold.
-- ``sfl_mshr_targets`` meets BC hold (+8.0 ps, from -2.6 ps) with one macro
-  per clock leaf buffer (Clock tree), and its register read data now leaves
-  the part with +233.9 ps. It misses WC setup by 18.5 ps on one path, the fill
-  engine's room bit (``fill_target_wdb_room_f2``) through the part to the
-  write-data read (``mshr_ingress_wdb_read``), which then left the fill engine
-  from combinational logic. The fill engine now registers that bit (+101.6 ps
-  inside the fill engine under the budgets of that layout), and the part has
-  not been laid out on that RTL.
-- ``sfl_ingress_issue`` misses WC setup by 8.1 ps on the oldest-ready pick,
-  from the request table's ready vector (``table_issue_ready``, a register of
-  the table) through the two age matrices to ``issue_table_pick``. The path
-  crosses the part twice and had over 150 ps inside it in synthesis. Its BC
-  hold is +6.0 ps.
-- ``sfl_data_write`` passes with +27.9 ps of BC hold at worst.
-- The way groups and the read part that replace ``sfl_data_way`` have no
-  layout. The read part now registers the hit response (Units over 40,000
-  cells).
-
-- ``sfl_data_access`` passes with +8.3 ps of BC hold at worst.
-
-``sfl_wdb`` passed on RTL older than the present, and the other parts have not
-been laid out.
+The other parts of the four units over 40,000 cells (the request table and
+store, the mesh side, the MSHR table and read queue, the read part and both
+AXI parts) have no layout yet.
 
 Full-size synthesis
 -------------------

@@ -110,7 +110,7 @@ earlier RTL, and each such row says which.
 | streaming misses at a 120-cycle round trip, clean victims | 30 bytes per cycle | 30.26 | `make test` (`top/perf_stream_miss`) |
 | the same with dirty victims | 30 bytes per cycle | 30.95 | `make test` (`top/perf_stream_dirty`) |
 | configuration commit, accepted requests lost per commit | 4 | 0.0 | `make test` (`top/perf_commit_bubbles`) |
-| the same counted as responses lost per commit | 4 | 3.8 | `make test` (`top/perf_commit_bubbles`) |
+| the same counted as responses lost per commit | 4 | 4.0 | `make test` (`top/perf_commit_bubbles`) |
 | way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,418 | `make test` (`top/perf_way_disable`) |
 | learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity, 256 sets | at least 50% | 95.5% (95.7% in the second half) | `make quality` |
 | learned against SRRIP misses, stream over a resident set, 256 sets | at most +2% | -1.19% (+0.00% in the second half) | `make quality` |
@@ -121,19 +121,18 @@ earlier RTL, and each such row says which.
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 100 of 100 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +304 ps (MSHR file), +106 ps (data array) and +158 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
-| unit layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations | 0 ps or more, none | 7 of 14 units pass, most of them on older RTL or budgets, `sfl_stash_rsp`, `sfl_wbb` and `sfl_tag_pipe` miss after two attempts on RTL before their fixes (best WC setup -94.7 ps, -10.9 ps and -40.2 ps, the last after global route), and the 4 units over 40,000 cells are laid out as parts, of which 6 of 16 have a layout and 4 pass (Unit layouts, below) | `make pnr PNR_TOP=<unit>`, `make pnr-table` |
-| whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros) of the RTL before the registered P1 lookups of the write-back buffer and response unit, started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (67 before the clean, at least 16 required) and 74 AXI reads, the 88 lines matched in memory after the clean, 70,576 checks in 5,672 cycles | `make gls-traffic-slice` |
-| the same test on that 256-set RTL in Verilator, with the bound checkers | pass | pass, the same counts, 70,587 checks in 5,677 cycles | `make gls-traffic-rtl` |
-| whole 256-set slice from its 14 unit netlists (354,470 cells, 153 macros), reset from X in Icarus, on netlists of the RTL before the registered P1 lookups of the write-back buffer and response unit | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist at 256 sets, reset from X in Icarus, on the netlists of the row above | listed control fields known and at their reset values | 14 of 14 units pass, 112 fields, 29,680 checks, and 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
-| top-level cases with the 10 smaller units as gates (133,595 cells, 61 macros), on the same netlists | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
-| top-level cases with the data array and MSHR file as gates (129,677 cells, 52 macros), and with the ingress and tag pipeline as gates (91,198 cells, 40 macros), on the same netlists | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched, and `secondary_misses` (562 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
+| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 8 tops pass on the present RTL and budgets: every top with macros that has a layout (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine and the ingress issue slot. 8 more pass on older RTL or budgets, `sfl_tag_pipe` misses on older RTL, and 9 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
+| whole 256-set slice from its 14 unit netlists (360,881 cells, 153 macros), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean (netlists of the RTL before the registered write-data read of the MSHR file and the starvation holds, as in every gate-level row below) | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,398 checks in 5,657 cycles | `make gls-traffic-slice` |
+| the same test on that 256-set RTL in Verilator, with the bound checkers | pass | pass, the same counts, 70,409 checks in 5,662 cycles | `make gls-traffic-rtl` |
+| whole 256-set slice from its 14 unit netlists, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 110 fields, 29,150 checks, and 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
+| top-level cases with the 10 smaller units as gates (142,999 cells, 61 macros) | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
+| top-level cases with the data array and MSHR file as gates (130,961 cells, 52 macros), and with the ingress and tag pipeline as gates (86,921 cells, 40 macros) | pass | pass, `reads` and `dirty_victims` with the same figures, and `secondary_misses` (537 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | top-level cases with the data array, MSHR file or ingress alone as gates, and with the tag pipeline alone, older RTL, before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with each of the three, `secondary_misses` with the tag pipeline (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI on 8 cores | half an hour | 45.5 minutes (2,732 s), every target passed (133 tests with 108 top-level cases, 21 proofs), run beside two unit layouts and unit syntheses at a lower priority on the same machine, CPU time not measured | `.ci/run` |
-| CI on 8 cores, older tree (before the four boundary cases and this round's part boundary changes) | half an hour | 26.2 minutes (1,572 s), 146 minutes of CPU time, every target passed (129 tests with 104 top-level cases, 21 proofs), run beside unit layouts | `.ci/run` |
+| CI on 8 cores (`JOBS=5`, beside one unit layout) | half an hour | 18.3 minutes (1,095 s), 88 minutes of CPU time, every target passed (143 tests with 118 top-level cases, 21 proofs), so about 44 minutes on 2 cores of its own by its CPU time (estimate) | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 151.7 minutes (9,099 s), 175 minutes of CPU time, every target passed (120 tests with 95 top-level cases, 21 proofs), run beside a layout and a full-size synthesis that shared its two cores and left it 1.16 of them, so the wall time is an upper bound, and about 88 minutes on 2 cores of its own by its CPU time (estimate) (older tree, before the registered P1 lookups, the request store and the lookup and quota cases) | `.ci/run` |
-| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,556 MB on 8 cores, 1,189 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,295 MB on 8 cores, 1,189 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in (`pipe.m` 17.4 million
 states in 259 s, with the request outcome applied one cycle after P3), and each of the five variants with a
@@ -146,55 +145,59 @@ Gate-level simulation).
 
 ### Unit layouts
 
-The latest layout of each unit from `make pnr PNR_TOP=<unit>` at 256 sets, 1,876 ps, WC and BC corners, as
-`make pnr-table` reads its sign-off reports (Physical design, Layouts). Slacks are in ps and area in um2.
+The latest layout of each unit and part from `make pnr PNR_TOP=<top>` at 256 sets, 1,876 ps, WC and BC
+corners (Physical design, Layouts). Slacks are in ps and area in um2. Every layout of the present RTL has its
+port delays referenced to a flop's clock pin, and its slacks are from `make pnr-retime` under the present
+budgets. The older rows have no macros, so their reference was a flop as well.
 
-| unit | cells | macros | area | util. | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
+| top | cells | macros | area | util. | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `sfl_predictor` | 3,623 | 16 | 4,862 | 41% | +9.7 | +67.4 | +173.2 | +17.0 | 0 | 0 | pass, present RTL and budgets |
-| `sfl_err_rec` | 6,231 | 0 | 809 | 48% | +88.3 | +28.9 | +404.4 | +27.8 | 0 | 0 | pass, third layout, present RTL on the budgets before the present ones |
-| `sfl_stash_rsp` | 7,367 | 18 | 5,842 | 27% | -94.7 | +0.4 | +26.1 | -85.1 | 0 | 0 | miss after two attempts, measured before its slot release, P1 request and queue writes were registered |
-| `sfl_victim_sel` | 8,892 | 0 | 933 | 43% | +0.6 | +50.2 | +173.5 | +31.1 | 0 | 0 | pass, third layout |
-| `sfl_maint` | 10,097 | 0 | 1,387 | 43% | +76.4 | +31.5 | +176.5 | +27.2 | 0 | 0 | pass, third layout, present RTL on the budgets before the present ones |
-| `sfl_sampler` | 12,583 | 17 | 6,333 | 26% | +3.1 | +28.0 | +46.3 | +4.6 | 0 | 0 | pass |
-| `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass |
-| `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, measured before the APB setup-phase fix |
-| `sfl_wbb` | 27,850 | 10 | 6,873 | 42% | -10.9 | +41.1 | +89.5 | -0.0 | 0 | 0 | miss after two attempts, best WC setup -10.9 ps (the first: -42.6 ps), measured before its P1 lookup was registered |
-| `sfl_tag_pipe` | 38,121 | 30 | 12,954 | 42% | -40.2 | | | | | | miss after two attempts, both stopped in detailed routing, figures after global route (hold met there), measured before it sent its P1 lookups from P0 |
-| `sfl_wdb` (ingress part) | 2,910 | 10 | 3,140 | 28% | +46.5 | +37.5 | +117.4 | +4.6 | 0 | 0 | pass |
-| `sfl_mshr_targets` (MSHR part) | 1,505 | 4 | 1,295 | 27% | -18.5 | +35.3 | +26.7 | +8.0 | 0 | 0 | fail, first attempt after its read data was registered, on the fill engine's room bit through to the write-data read, which the fill engine now registers (not laid out since) |
-| `sfl_data_write` (data array part) | 4,042 | 0 | 600 | 48% | +335.5 | +86.7 | +627.6 | +27.9 | 0 | 0 | pass, on budgets one regeneration older (three lines of its block differ) |
-| `sfl_data_access` (data array part) | 6,279 | 0 | 805 | 51% | +48.7 | +16.8 | +135.0 | +8.3 | 0 | 0 | pass, present RTL on budgets one regeneration older |
-| `sfl_maint_lock` (ingress part) | 3,135 | 0 | 393 | 46% | +77.0 | +33.3 | +220.6 | +26.8 | 0 | 0 | pass, first layout after the pick was registered, on budgets one regeneration older (one line of its block differs) |
-| `sfl_ingress_issue` (ingress part) | 5,900 | 0 | 922 | 45% | -8.1 | +12.5 | +109.7 | +6.0 | 0 | 0 | fail, first attempt, on the oldest-ready pick from the table's ready vector to `issue_table_pick` |
-| other parts of `sfl_mshr`, `sfl_ingress`, `sfl_data_array`, `sfl_axi_master` | | | | | | | | | | | not laid out; the four units are laid out as parts (over 40,000 cells) |
+| `sfl_stash_rsp` | 17,612 | 18 | 7,394 | 27% | +123.0 | +28.6 | +257.4 | +1.9 | 0 | 0 | pass, present RTL and budgets, after two misses on older RTL |
+| `sfl_sampler` | 12,548 | 17 | 6,331 | 26% | +30.5 | +28.2 | +260.0 | +17.1 | 0 | 0 | pass, present RTL and budgets |
+| `sfl_wbb` | 27,714 | 10 | 6,839 | 42% | +31.0 | +31.9 | +154.9 | +10.2 | 0 | 0 | pass, present RTL and budgets, after two misses on older RTL |
+| `sfl_wdb` (ingress part) | 2,523 | 10 | 3,113 | 27% | +63.8 | +43.0 | +182.1 | +8.3 | 0 | 0 | pass, present RTL and budgets |
+| `sfl_mshr_targets` (MSHR part) | 1,496 | 4 | 1,295 | 27% | +56.5 | +39.1 | +138.5 | +6.6 | 0 | 0 | pass, present RTL and budgets, second attempt |
+| `sfl_fill_engine` (MSHR part) | 15,781 | 0 | 2,361 | 45% | +48.6 | +72.4 | +173.9 | +29.1 | 0 | 0 | pass, present RTL and budgets, second attempt (the first misses by 13.2 ps under them) |
+| `sfl_err_rec` | 6,231 | 0 | 809 | 48% | +88.3 | +28.9 | +404.4 | +27.8 | 0 | 0 | pass, older budgets |
+| `sfl_victim_sel` | 8,892 | 0 | 933 | 43% | +0.6 | +50.2 | +173.5 | +31.1 | 0 | 0 | pass, older budgets |
+| `sfl_maint` | 10,097 | 0 | 1,387 | 43% | +76.4 | +31.5 | +176.5 | +27.2 | 0 | 0 | pass, older budgets |
+| `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass, older budgets |
+| `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, older RTL and budgets (before the APB setup-phase fix) |
+| `sfl_data_write` (data array part) | 4,042 | 0 | 600 | 48% | +335.5 | +86.7 | +627.6 | +27.9 | 0 | 0 | pass, older budgets |
+| `sfl_data_access` (data array part) | 6,279 | 0 | 805 | 51% | +48.7 | +16.8 | +135.0 | +8.3 | 0 | 0 | pass, older budgets |
+| `sfl_maint_lock` (ingress part) | 3,135 | 0 | 393 | 46% | +77.0 | +33.3 | +220.6 | +26.8 | 0 | 0 | pass, older RTL and budgets |
+| `sfl_ingress_issue` (ingress part) | 540 | 0 | 66 | 50% | +97.2 | +12.5 | +107.7 | +6.0 | 0 | 0 | pass, present RTL and budgets, after a miss on older RTL |
+| `sfl_tag_pipe` | 38,121 | 30 | 12,954 | 42% | -40.2 | | | | | | miss after two attempts on older RTL, both stopped in detailed routing, WC setup after global route |
+| `sfl_mshr_table`, `sfl_mshr_read_queue`, `sfl_req_table`, `sfl_req_store`, `sfl_ingress_mesh`, `sfl_data_way_group`, `sfl_data_read`, `sfl_axi_reader`, `sfl_axi_writer` | | | | | | | | | | | not laid out; the four units over 40,000 cells are laid out as parts |
 
 ## Known issues
 
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
-- `sfl_stash_rsp` missed both its layouts (best WC setup -94.7 ps, BC hold -85.1 ps) on RTL that did not yet register its slot release, P1 request and queue write data at its inputs, and it has no layout of the present RTL. With one macro per clock leaf buffer its macros' clock comes 27 ps after its registers' clock on average at BC, against 44 ps before, and 101 ps at worst, and its layout with that setting met hold after global route but did not finish, so whether hold repair closes the gap after detailed routing is not known (Physical design, Clock tree).
-- Only `sfl_predictor` has a layout of its present RTL on the present budgets. `sfl_maint_lock`, `sfl_data_write`, `sfl_data_access` and `sfl_ingress_issue` have layouts of their present RTL on budgets one regeneration older, and `sfl_err_rec` and `sfl_maint` on older budgets. The other units and parts wait for layout time, because layouts run one or two at a time (Physical design, Layouts).
-- `sfl_wbb` missed both its layouts, at best by 10.9 ps of WC setup on its P1 lookup, which then ran combinationally through the unit, and by under 0.05 ps of BC hold. The lookup now starts from a register of the unit loaded from P0 (+630 ps at that boundary in `make pnr-budgets`), but the unit has not been laid out on that RTL, nor since it registered its ready flags (Physical design, Misses and unfinished layouts).
-- `sfl_tag_pipe` misses after two attempts, both stopped in detailed routing. After global route the better one missed WC setup by 40.2 ps on 6 bits of the P3 partition update (`pipe_part_update_p3`), whose path from the write-back buffer's free entries through the commit decision took 534 ps of the 501 ps its budgets left. The write-back buffer now registers its free counts against each floor, and the update is formed from the resource checks alone, so unit synthesis gives that path 378 ps, but the unit has not been laid out on that RTL, because at 38,000 cells it needs the machine to itself for several hours (Physical design, Misses and unfinished layouts).
+- Eight passing tops were laid out on older RTL or budgets and have not been laid out again (Unit layouts), and `sfl_data_way_group` has no layout because its detailed routing needs 20 GB, so it must run alone (Physical design, Misses and unfinished layouts).
+- `sfl_tag_pipe` missed after two attempts on older RTL, both stopped in detailed routing, at best by 40.2 ps of WC setup on the P3 partition update after global route. The write-back buffer now registers its free counts against each floor, so unit synthesis gives that path 378 ps against 534 ps in that layout, but the unit has not been laid out on the present RTL, because at 38,000 cells with 30 macros it needs the machine to itself for several hours (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
-- Of the parts of the four units over 40,000 cells, the maintenance lock, the write-data buffer and the data array's write and access parts pass layout, the write-data buffer on older RTL. The MSHR target lists miss by 18.5 ps on the fill engine's room bit through to the write-data read, which the fill engine now registers, and the issue slot by 8.1 ps on its oldest-ready pick from the table's ready vector, a path that crosses the part twice. The other parts have no layout yet (Physical design, Misses and unfinished layouts).
-- The MSHR fill engine's write-data room bit, now a flop that also drives the engine's own grant logic, leaves +36.6 ps inside the fill engine and +40.0 ps inside the target lists under the present budgets, within the 100 ps by which unit synthesis moves a path between netlists of nearly the same RTL (Physical design, Units over 40,000 cells).
-- Eleven parts and `sfl_regs` have ports with less than 100 ps inside them under the present budgets, and the issue slot missed its layout on a path with over 150 ps inside it in synthesis, so the part margins of `make pnr-part-budgets` do not settle a layout (Physical design, Units over 40,000 cells).
-- The full-size synthesis (+139.8 ps) is of the RTL before the write-back buffer and the response unit registered their P1 lookups and before the request store was split from the request table, because a run takes about three and a half hours on a shared host (Physical design, Full-size synthesis).
+- Nine parts of the four units over 40,000 cells have no layout (Physical design, Misses and unfinished layouts).
+- Eleven parts and `sfl_regs` have ports with less than 100 ps inside them under the present budgets, the least +19.4 ps in the maintenance lock from `pipe_stall` to `ingress_maint_op_taken`, and the issue slot once missed its layout on a path with over 150 ps inside it in synthesis before the pick moved into the request table, so the part margins of `make pnr-part-budgets` do not settle a layout (Physical design, Units over 40,000 cells).
+- The full-size synthesis (+139.8 ps) is of RTL several changes older than the present (the registered P1 lookups, the request store, the registered part boundaries, the request table's own pick and the starvation holds), because a run takes about three and a half hours and needs memory that the layouts held (Physical design, Full-size synthesis).
 - The worst full-size path (+139.8 ps, from `axi_rid` into the read ID pool's next-ID register) lies within 10% of the period under the 560 ps budget that the slice gives its AXI inputs, so it depends on the interconnect leaving the slice at least that much of the cycle (Physical design, Full-size synthesis).
-- The gate-level netlists and the full-size synthesis are of RTL before this round's registered part boundaries, the write-back ready flags and the registered hit response, so the gate-level rows of the results table are of older RTL.
+- The gate-level netlists are of the RTL before the MSHR target lists registered their write-data read and before the request table took the starvation holds, so the MSHR file, ingress and tag pipeline netlists are one change older than the present RTL, and `dv/gls/controls.txt` does not yet list the holds' output (Physical design, Gate-level simulation).
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
-- The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 3,900 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
-- CI on 8 cores took 45.5 minutes on the present tree, over the half-hour aim, while two unit layouts and unit syntheses ran beside it at a lower priority, and its CPU time was not measured, so its time on 2 cores of its own is not estimated (Continuous integration, Run time).
-- CI on 2 cores took 151.7 minutes, past the two-hour limit, on an older tree beside a layout and a full-size synthesis that left it 1.16 of its two cores. Its 175 minutes of CPU time give about 88 minutes on 2 cores of its own (estimate, not run), which is inside the limit but not well inside it, and the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
+- The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 4,100 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
+- CI on 2 cores took 151.7 minutes, past the two-hour limit, on an older tree beside a layout and a full-size synthesis that left it 1.16 of its two cores. The present tree has not been run on 2 cores, and its CPU time gives about 44 minutes there (estimate), while the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
 - The pipeline model and its starvation variant take 259 s and 212 s of the five-minute limit that `make model` sets, so a busy host can time them out (Protocol model, Runs).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
 - That a retried entry is issued again is not proved, because only its sleep and readiness rule is proved, not that its named event comes or that the order rules release it (Formal proofs, Not proved).
-- The request table's induction (`req_table__prove`) takes 479 s of CPU, so it passes the default 900 s time-out only while it gets more than half a core, and four other proofs took over 900 s of wall-clock time on a host at a load of 30 to 50 (Formal proofs, Running).
+- That each starvation hold names the oldest entry that retried for lack of its class is checked in simulation only, and the pipeline model does not model the holds' choice of entry (Formal proofs, Protocol model).
+- A starvation hold is set two cycles after the P3 of its entry's first retry, so an entry of that class freed in the cycle between can go to a younger request, against the interface's rule that the oldest one gets the next entry that frees. No test has hit that window (Microarchitecture, Starvation rule).
+- Some checks outside CI are weaker than their names: `make synth` writes its `check_setup` report without reading it, `port_budget.py` rewrites `syn/constraint.sdc` before it fails on a boundary that does not fit, `make test` with `TOP_TESTS=0` passes with no top-level case, and the unit and gate-level tests take any line that starts with PASS (with the exit status also required).
+- A unit's port delays are referenced to one of its flops, so each port budget also carries the skew between that flop's clock and that of the flop the port path meets, up to about 80 ps in the response unit after CTS (Physical design, Port budgets).
+- The SDC sets no clock uncertainty, derate or clock transition, and the RAM macros have typical-corner timing only, used at WC and BC, so several slacks of a few picoseconds carry no margin for jitter or variation (Integration, Constraints).
+- Four proofs took over 900 s of wall-clock time on a host at a load of 30 to 50, so the default time-out can fail them on a loaded host (Formal proofs, Running).
 - A two-bit tag error that flips the raw valid bit or partition field moves the wrong occupancy counter, which the record flags as `OCC_SUSPECT`.
 - An uncorrectable way that a miss overwrites as its victim has its raw owner decremented without a record of its own, so `MULTIPLE` is set.
 - A `TAG_UE` record gives set and way but no line address, because the stored tag is the damaged word.
