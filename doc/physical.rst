@@ -480,13 +480,13 @@ present budgets.
    ``sfl_mshr_targets``, "1,496", 4, "1,295", 27, +56.5, +39.1, +138.5, +6.6, 0, 0, "PASS, present RTL and budgets (second attempt)"
    ``sfl_fill_engine``, "15,781", 0, "2,361", 45, +48.6, +72.4, +173.9, +29.1, 0, 0, "PASS, present RTL and budgets, second attempt"
    ``sfl_err_rec``, "6,231", 0, 809, 48, +88.3, +28.9, +404.4, +27.8, 0, 0, "PASS, older budgets"
-   ``sfl_victim_sel``, "8,892", 0, 933, 43, +0.6, +50.2, +173.5, +31.1, 0, 0, "PASS, older budgets"
+   ``sfl_victim_sel``, "8,851", 0, 929, 42, +5.9, +37.7, +186.3, +33.1, 0, 0, "PASS, present RTL and budgets"
    ``sfl_maint``, "10,097", 0, "1,387", 43, +76.4, +31.5, +176.5, +27.2, 0, 0, "PASS, older budgets"
    ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, "PASS, older budgets"
    ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, "PASS, older RTL and budgets"
    ``sfl_data_write``, "4,042", 0, 600, 48, +335.5, +86.7, +627.6, +27.9, 0, 0, "PASS, older budgets"
-   ``sfl_data_access``, "6,279", 0, 805, 51, +48.7, +16.8, +135.0, +8.3, 0, 0, "PASS, older budgets"
-   ``sfl_maint_lock``, "3,135", 0, 393, 46, +77.0, +33.3, +220.6, +26.8, 0, 0, "PASS, older RTL and budgets"
+   ``sfl_data_access``, "6,283", 0, 804, 51, +26.6, +16.9, +143.1, +8.2, 0, 0, "PASS, present RTL and budgets"
+   ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL and budgets"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
    ``sfl_tag_pipe``, "38,121", 30, "12,954", 42, -40.2, , , , , , "MISS, two attempts on older RTL, both stopped in detailed routing, WC setup after global route"
 
@@ -522,9 +522,9 @@ Passing units
   now leaves the unit with +88.3 ps of WC setup, and its tightest path is the
   AXI master's write ready into the request register (+31.0 ps). Its detailed
   routing needed 13 GB.
-- The victim selector's tightest paths are the result output (+0.6 ps),
-  ``pipe_part_update_p3`` (+11.4 ps) and ``pipe_victim_req_p2`` (+23.4 ps).
-  Its register-to-register paths have 1,587.8 ps to spare.
+- The victim selector's tightest paths are the result output (+5.9 ps),
+  ``pipe_victim_req_p2`` (+9.9 ps) and ``pipe_part_update_p3`` (+21.9 ps).
+  Its register-to-register paths have 1,624.6 ps to spare.
 - The partition controller's tightest path is the occupancy update into its
   counters (``pipe_part_update_p3[46]``, +31.9 ps), with 718.8 ps to spare
   between registers.
