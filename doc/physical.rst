@@ -479,12 +479,12 @@ present budgets.
    ``sfl_wdb``, "2,523", 10, "3,113", 27, +63.8, +43.0, +182.1, +8.3, 0, 0, "PASS, present RTL and budgets"
    ``sfl_mshr_targets``, "1,496", 4, "1,295", 27, +56.5, +39.1, +138.5, +6.6, 0, 0, "PASS, present RTL and budgets (second attempt)"
    ``sfl_fill_engine``, "15,781", 0, "2,361", 45, +48.6, +72.4, +173.9, +29.1, 0, 0, "PASS, present RTL and budgets, second attempt"
-   ``sfl_err_rec``, "6,231", 0, 809, 48, +88.3, +28.9, +404.4, +27.8, 0, 0, "PASS, older budgets"
+   ``sfl_err_rec``, "6,230", 0, 807, 48, +93.9, +26.0, +424.9, +27.5, 0, 0, "PASS, present RTL and budgets"
    ``sfl_victim_sel``, "8,851", 0, 929, 42, +5.9, +37.7, +186.3, +33.1, 0, 0, "PASS, present RTL and budgets"
    ``sfl_maint``, "10,097", 0, "1,387", 43, +76.4, +31.5, +176.5, +27.2, 0, 0, "PASS, older budgets"
    ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, "PASS, older budgets"
    ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, "PASS, older RTL and budgets"
-   ``sfl_data_write``, "4,042", 0, 600, 48, +335.5, +86.7, +627.6, +27.9, 0, 0, "PASS, older budgets"
+   ``sfl_data_write``, "4,042", 0, 600, 48, +335.5, +86.7, +627.6, +27.9, 0, 0, "PASS, present RTL and budgets"
    ``sfl_data_access``, "6,283", 0, 804, 51, +26.6, +16.9, +143.1, +8.2, 0, 0, "PASS, present RTL and budgets"
    ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL and budgets"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
@@ -672,25 +672,24 @@ elaboration of the unit by name, direction and width.
 Netlists
 ~~~~~~~~
 
-The newest set was synthesized by the netlist rule from the RTL at which the
-port delays were first referenced to a flop. Since then the MSHR file
-registers its write-data read valid in the target lists, so its netlist is one
-change older than the present RTL, and the other thirteen units are of the
-present RTL. The set holds 360,881 standard cells and 153 macros. Every unit
-passes its reset check on it, 110 fields (1,530 bits) and 29,150 checks, 265
-per field. The older set appears in one run below and carries the RTL before
-the victim selector registered its order in P2.
+The newest set was synthesized by the netlist rule from the present RTL. It
+holds 362,593 standard cells and 153 macros. Every unit passes its reset
+check on it, 111 fields (1,542 bits) and 29,415 checks, 265 per field. The
+previous set, of the RTL before the MSHR target lists registered their
+write-data read and before the starvation holds, differs in the ingress, tag
+pipeline and MSHR file only, and the older set carries the RTL before the
+victim selector registered its order in P2.
 
 .. csv-table::
    :header: "Unit", "Cells", "Macros", "Reset from X (``make gls-reset``)"
    :widths: 24, 12, 10, 54
 
-   ``sfl_ingress``, "54,112", 10, "PASS, 8 fields, 2,120 checks"
-   ``sfl_tag_pipe``, "32,809", 30, "PASS, 18 fields, 4,770 checks"
+   ``sfl_ingress``, "55,923", 10, "PASS, 9 fields (20 bits), 2,385 checks"
+   ``sfl_tag_pipe``, "32,820", 30, "PASS, 18 fields, 4,770 checks"
    ``sfl_victim_sel``, "8,492", 0, "PASS, 3 fields, 795 checks"
    ``sfl_partition_ctrl``, "12,888", 0, "PASS, 2 fields (768 bits), 530 checks"
    ``sfl_data_array``, "67,710", 48, "PASS, 7 fields, 1,855 checks"
-   ``sfl_mshr``, "63,251", 4, "PASS, 11 fields (80 bits), 2,915 checks"
+   ``sfl_mshr``, "63,141", 4, "PASS, 11 fields (80 bits), 2,915 checks"
    ``sfl_wbb``, "25,589", 10, "PASS, 8 fields (208 bits), 2,120 checks"
    ``sfl_axi_master``, "43,390", 0, "PASS, 12 fields, 3,180 checks"
    ``sfl_predictor``, "1,874", 16, "PASS, 5 fields, 1,325 checks"
@@ -713,21 +712,21 @@ Runs
    :widths: 36, 12, 52
 
    ``make gls-reset``, newest, "PASS, 14 of 14 units (table above)"
-   ``make gls-reset-probe``, newest, "PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``, ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim selector's ``found`` and the partition occupancy), each as an X before the first clock edge"
+   ``make gls-reset-probe``, newest, "PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``, ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim selector's ``found`` and the partition occupancy), each as an X of the probed field before the first clock edge"
    ``make gls-reset-slice``, newest, "PASS, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
    ``make gls-traffic-slice``, newest, "PASS, 180 requests sent, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, where at least 16 are required) and 73 AXI reads, the 88 lines matched in memory after a clean of 4,160 cycles, 70,398 checks in 5,657 cycles"
-   ``make gls-traffic-rtl``, "none (the RTL)", "PASS, the same counts, a clean of 4,161 cycles, 70,409 checks in 5,662 cycles"
-   "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (142,999 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", newest, "PASS. ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 890 lines, in 10,527 cycles. ``dirty_victims`` checked 1,004 reads and 1,796 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,237 cycles"
-   "``make gls-top GLS_UNITS=""sfl_data_array sfl_mshr""``, ``GLS_CASES=""reads dirty_victims""``", newest, "PASS, both units as gates together (130,961 cells, 52 macros), the figures of the 10-unit run"
-   "``make gls-top GLS_UNITS=""sfl_ingress sfl_tag_pipe""``, ``GLS_CASES=secondary_misses``", newest, "PASS, both units as gates together (86,921 cells, 40 macros). 378 reads and 159 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,129 cycles"
-   ``make gls-unit GLS_UNIT=victim_sel``, newest, "PASS, 40,041 checks on the 8,492-cell netlist"
+   ``make gls-traffic-rtl``, "none (the RTL of the previous set)", "PASS, the same counts, a clean of 4,161 cycles, 70,409 checks in 5,662 cycles"
+   "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (142,999 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", previous, "PASS. ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 890 lines, in 10,527 cycles. ``dirty_victims`` checked 1,004 reads and 1,796 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,237 cycles"
+   "``make gls-top GLS_UNITS=""sfl_data_array sfl_mshr""``, ``GLS_CASES=""reads dirty_victims""``", previous, "PASS, both units as gates together (130,961 cells, 52 macros), the figures of the 10-unit run"
+   "``make gls-top GLS_UNITS=""sfl_ingress sfl_tag_pipe""``, ``GLS_CASES=secondary_misses``", previous, "PASS, both units as gates together (86,921 cells, 40 macros). 378 reads and 159 completions checked, and each of 20 bursts of eight reads to one missing line made exactly one AXI read, in 21,129 cycles"
+   ``make gls-unit GLS_UNIT=victim_sel``, previous, "PASS, 40,041 checks on the 8,492-cell netlist"
    "``make gls-top`` with ``sfl_data_array``, ``sfl_mshr``, ``sfl_ingress`` or ``sfl_tag_pipe`` alone", older, "PASS, ``reads`` and ``dirty_victims`` with each of the first three, ``secondary_misses`` with the tag pipeline"
    "``make gls-top GLS_UNITS=all``, ``secondary_misses``", older, "not finished in two attempts (below)"
 
-The top-level runs with one large unit alone were not repeated on the newest
-set. ``make gls`` as one command was not run, because its parts were run one
-by one. ``make gls-traffic-slice`` took 19 minutes on the newest set, and
-``make gls-reset-slice`` and ``make gls-traffic-slice`` each held 4.1 GB.
+The ``gls-top`` runs and the victim selector's unit test were not repeated on
+the newest set. ``make gls`` as one command was not run, because its parts
+were run one by one. ``make gls-traffic-slice`` took 19 minutes, and ``make
+gls-reset-slice`` and ``make gls-traffic-slice`` each held 4.1 GB.
 
 Not run or not covered
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -121,13 +121,13 @@ earlier RTL, and each such row says which.
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 100 of 100 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +304 ps (MSHR file), +106 ps (data array) and +158 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
-| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 11 tops pass on the present RTL and budgets: every top with macros that has a layout (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the maintenance lock, the victim selector and the data array access part. 5 more pass on older RTL or budgets, `sfl_tag_pipe` misses on older RTL, and 9 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
-| whole 256-set slice from its 14 unit netlists (360,881 cells, 153 macros), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean (netlists of the RTL before the registered write-data read of the MSHR file and the starvation holds, as in every gate-level row below) | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,398 checks in 5,657 cycles | `make gls-traffic-slice` |
-| the same test on that 256-set RTL in Verilator, with the bound checkers | pass | pass, the same counts, 70,409 checks in 5,662 cycles | `make gls-traffic-rtl` |
+| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 13 tops pass on the present RTL and budgets: every top with macros that has a layout (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the maintenance lock, the victim selector, the error record and the data array access and write parts. 3 more pass on older RTL or budgets, `sfl_tag_pipe` misses on older RTL, and 9 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
+| whole 256-set slice from its 14 unit netlists of the present RTL (362,593 cells, 153 macros), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,398 checks in 5,657 cycles | `make gls-traffic-slice` |
+| the same test on the 256-set RTL in Verilator, with the bound checkers, on the RTL before the registered write-data read of the MSHR file and the starvation holds | pass | pass, the same counts, 70,409 checks in 5,662 cycles | `make gls-traffic-rtl` |
 | whole 256-set slice from its 14 unit netlists, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 110 fields, 29,150 checks, and 7 of 7 reset probes caught | `make gls-reset`, `make gls-reset-probe` |
-| top-level cases with the 10 smaller units as gates (142,999 cells, 61 macros) | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
-| top-level cases with the data array and MSHR file as gates (130,961 cells, 52 macros), and with the ingress and tag pipeline as gates (86,921 cells, 40 macros) | pass | pass, `reads` and `dirty_victims` with the same figures, and `secondary_misses` (537 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
+| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, 111 fields, 29,415 checks, and 7 of 7 reset probes caught on their own fields | `make gls-reset`, `make gls-reset-probe` |
+| top-level cases with the 10 smaller units as gates (142,999 cells, 61 macros), netlists of the RTL before the registered write-data read and the starvation holds | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
+| top-level cases with the data array and MSHR file as gates (130,961 cells, 52 macros), and with the ingress and tag pipeline as gates (86,921 cells, 40 macros), on the netlists of the row above | pass | pass, `reads` and `dirty_victims` with the same figures, and `secondary_misses` (537 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | top-level cases with the data array, MSHR file or ingress alone as gates, and with the tag pipeline alone, older RTL, before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with each of the three, `secondary_misses` with the tag pipeline (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
 | CI on 8 cores (`JOBS=5`, beside one unit layout) | half an hour | 18.3 minutes (1,095 s), 88 minutes of CPU time, every target passed (143 tests with 118 top-level cases, 21 proofs), so about 44 minutes on 2 cores of its own by its CPU time (estimate) | `.ci/run` |
@@ -159,12 +159,12 @@ budgets. The older rows have no macros, so their reference was a flop as well.
 | `sfl_wdb` (ingress part) | 2,523 | 10 | 3,113 | 27% | +63.8 | +43.0 | +182.1 | +8.3 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_mshr_targets` (MSHR part) | 1,496 | 4 | 1,295 | 27% | +56.5 | +39.1 | +138.5 | +6.6 | 0 | 0 | pass, present RTL and budgets, second attempt |
 | `sfl_fill_engine` (MSHR part) | 15,781 | 0 | 2,361 | 45% | +48.6 | +72.4 | +173.9 | +29.1 | 0 | 0 | pass, present RTL and budgets, second attempt (the first misses by 13.2 ps under them) |
-| `sfl_err_rec` | 6,231 | 0 | 809 | 48% | +88.3 | +28.9 | +404.4 | +27.8 | 0 | 0 | pass, older budgets |
+| `sfl_err_rec` | 6,230 | 0 | 807 | 48% | +93.9 | +26.0 | +424.9 | +27.5 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_victim_sel` | 8,851 | 0 | 929 | 42% | +5.9 | +37.7 | +186.3 | +33.1 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_maint` | 10,097 | 0 | 1,387 | 43% | +76.4 | +31.5 | +176.5 | +27.2 | 0 | 0 | pass, older budgets |
 | `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass, older budgets |
 | `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, older RTL and budgets (before the APB setup-phase fix) |
-| `sfl_data_write` (data array part) | 4,042 | 0 | 600 | 48% | +335.5 | +86.7 | +627.6 | +27.9 | 0 | 0 | pass, older budgets |
+| `sfl_data_write` (data array part) | 4,042 | 0 | 600 | 48% | +335.5 | +86.7 | +627.6 | +27.9 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_data_access` (data array part) | 6,283 | 0 | 804 | 51% | +26.6 | +16.9 | +143.1 | +8.2 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_maint_lock` (ingress part) | 3,159 | 0 | 386 | 46% | +62.3 | +47.7 | +294.7 | +29.1 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_ingress_issue` (ingress part) | 540 | 0 | 66 | 50% | +97.2 | +12.5 | +107.7 | +6.0 | 0 | 0 | pass, present RTL and budgets, after a miss on older RTL |
@@ -176,14 +176,14 @@ budgets. The older rows have no macros, so their reference was a flop as well.
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
-- Five passing tops were laid out on older RTL or budgets and have not been laid out again (Unit layouts), and `sfl_data_way_group` has no layout because its detailed routing needs 20 GB, so it must run alone (Physical design, Misses and unfinished layouts).
+- Three passing tops were laid out on older RTL or budgets and have not been laid out again (Unit layouts), and `sfl_data_way_group` has no layout because its detailed routing needs 20 GB, so it must run alone (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` missed after two attempts on older RTL, both stopped in detailed routing, at best by 40.2 ps of WC setup on the P3 partition update after global route. The write-back buffer now registers its free counts against each floor, so unit synthesis gives that path 378 ps against 534 ps in that layout, but the unit has not been laid out on the present RTL, because at 38,000 cells with 30 macros it needs the machine to itself for several hours (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - Nine parts of the four units over 40,000 cells have no layout (Physical design, Misses and unfinished layouts).
 - Eleven parts and `sfl_regs` have ports with less than 100 ps inside them under the present budgets, the least +19.4 ps in the maintenance lock from `pipe_stall` to `ingress_maint_op_taken`, and the issue slot once missed its layout on a path with over 150 ps inside it in synthesis before the pick moved into the request table, so the part margins of `make pnr-part-budgets` do not settle a layout (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+139.8 ps) is of RTL several changes older than the present (the registered P1 lookups, the request store, the registered part boundaries, the request table's own pick and the starvation holds), because a run takes about three and a half hours and needs memory that the layouts held (Physical design, Full-size synthesis).
 - The worst full-size path (+139.8 ps, from `axi_rid` into the read ID pool's next-ID register) lies within 10% of the period under the 560 ps budget that the slice gives its AXI inputs, so it depends on the interconnect leaving the slice at least that much of the cycle (Physical design, Full-size synthesis).
-- The gate-level netlists are of the RTL before the MSHR target lists registered their write-data read and before the request table took the starvation holds, so the MSHR file, ingress and tag pipeline netlists are one change older than the present RTL, and `dv/gls/controls.txt` does not yet list the holds' output (Physical design, Gate-level simulation).
+- The gate-level top-level runs and the victim selector's gate-level unit test are of netlists of the RTL before the MSHR target lists registered their write-data read and before the starvation holds, which differ from the present netlists in the MSHR file, ingress and tag pipeline (Physical design, Gate-level simulation).
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 4,100 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
