@@ -121,7 +121,7 @@ earlier RTL, and each such row says which.
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 100 of 100 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +304 ps (MSHR file), +106 ps (data array) and +158 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
-| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 13 tops pass on the present RTL and budgets: every top with macros that has a layout (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the maintenance lock, the victim selector, the error record and the data array access and write parts. 3 more pass on older RTL or budgets, `sfl_tag_pipe` misses on older RTL, and 9 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
+| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 14 tops pass on the present RTL and budgets: every top with macros that has a layout (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the maintenance lock, the victim selector, the error record, the maintenance unit and the data array access and write parts. 2 more pass on older RTL or budgets, `sfl_tag_pipe` misses on older RTL, and 9 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
 | whole 256-set slice from its 14 unit netlists of the present RTL (362,593 cells, 153 macros), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,398 checks in 5,657 cycles | `make gls-traffic-slice` |
 | the same test on the 256-set RTL in Verilator, with the bound checkers, on the RTL before the registered write-data read of the MSHR file and the starvation holds | pass | pass, the same counts, 70,409 checks in 5,662 cycles | `make gls-traffic-rtl` |
 | whole 256-set slice from its 14 unit netlists, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
@@ -147,8 +147,9 @@ Gate-level simulation).
 
 The latest layout of each unit and part from `make pnr PNR_TOP=<top>` at 256 sets, 1,876 ps, WC and BC
 corners (Physical design, Layouts). Slacks are in ps and area in um2. Every layout of the present RTL has its
-port delays referenced to a flop's clock pin, and its slacks are from `make pnr-retime` under the present
-budgets. The older rows have no macros, so their reference was a flop as well.
+port delays referenced to a flop's clock pin and is timed under the present budgets, by `make pnr-retime` where
+it was laid out before they were regenerated. The older rows have no macros, so their reference was a flop as
+well.
 
 | top | cells | macros | area | util. | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -161,7 +162,7 @@ budgets. The older rows have no macros, so their reference was a flop as well.
 | `sfl_fill_engine` (MSHR part) | 15,781 | 0 | 2,361 | 45% | +48.6 | +72.4 | +173.9 | +29.1 | 0 | 0 | pass, present RTL and budgets, second attempt (the first misses by 13.2 ps under them) |
 | `sfl_err_rec` | 6,230 | 0 | 807 | 48% | +93.9 | +26.0 | +424.9 | +27.5 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_victim_sel` | 8,851 | 0 | 929 | 42% | +5.9 | +37.7 | +186.3 | +33.1 | 0 | 0 | pass, present RTL and budgets |
-| `sfl_maint` | 10,097 | 0 | 1,387 | 43% | +76.4 | +31.5 | +176.5 | +27.2 | 0 | 0 | pass, older budgets |
+| `sfl_maint` | 10,091 | 0 | 1,386 | 43% | +65.3 | +30.0 | +179.5 | +29.1 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass, older budgets |
 | `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, older RTL and budgets (before the APB setup-phase fix) |
 | `sfl_data_write` (data array part) | 4,042 | 0 | 600 | 48% | +335.5 | +86.7 | +627.6 | +27.9 | 0 | 0 | pass, present RTL and budgets |
@@ -176,7 +177,7 @@ budgets. The older rows have no macros, so their reference was a flop as well.
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
-- Three passing tops were laid out on older RTL or budgets and have not been laid out again (Unit layouts), and `sfl_data_way_group` has no layout because its detailed routing needs 20 GB, so it must run alone (Physical design, Misses and unfinished layouts).
+- Two passing tops (`sfl_partition_ctrl`, `sfl_regs`) were laid out on older RTL or budgets and have not been laid out again (Unit layouts), and `sfl_data_way_group` has no layout because its detailed routing needs 20 GB, so it must run alone (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` missed after two attempts on older RTL, both stopped in detailed routing, at best by 40.2 ps of WC setup on the P3 partition update after global route. The write-back buffer now registers its free counts against each floor, so unit synthesis gives that path 378 ps against 534 ps in that layout, but the unit has not been laid out on the present RTL, because at 38,000 cells with 30 macros it needs the machine to itself for several hours (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - Nine parts of the four units over 40,000 cells have no layout (Physical design, Misses and unfinished layouts).
