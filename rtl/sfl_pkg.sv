@@ -215,9 +215,13 @@ package sfl_pkg;
   } req_outcome_t;
 
   // STARVATION HOLDS
+  // A hold names the oldest entry marked for its class. Its ahead mask has a bit for each live
+  // entry older than that entry (each live entry when none is marked), so that the tag pipeline
+  // can tell in the cycle after a retry whether the retried entry is now the oldest marked.
   typedef struct packed {
-    logic       valid;
-    req_index_t entry;
+    logic                  valid;
+    req_index_t            entry;
+    logic [ReqEntries-1:0] ahead;
   } starve_resv_t;
 
   typedef struct packed {

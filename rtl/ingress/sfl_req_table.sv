@@ -281,6 +281,8 @@ module sfl_req_table
   logic         [N-1:0] slot_append;
   logic         [N-1:0] first_mshr;
   logic         [N-1:0] first_wb;
+  logic         [N-1:0] ahead_mshr;
+  logic         [N-1:0] ahead_wb;
   starve_hold_t         starve_q;
   starve_hold_t         starve_d;
 
@@ -337,9 +339,14 @@ module sfl_req_table
       first_wb[k] = age_d[k].lack_wb && !seen_wb;
       seen_mshr = seen_mshr || age_d[k].lack_mshr;
       seen_wb = seen_wb || age_d[k].lack_wb;
+      ahead_mshr[k] = age_d[k].valid && !seen_mshr;
+      ahead_wb[k] = age_d[k].valid && !seen_wb;
     end
   end
 
+  // Each hold also carries, by entry, the live entries older than its holder, so that the tag
+  // pipeline can keep an entry freed in the cycle after a retry for the retried entry when that
+  // entry is older than the holder (Starvation rule).
   always_comb begin
     starve_d = '0;
     starve_d.mshr.valid = first_mshr != '0;
@@ -347,6 +354,8 @@ module sfl_req_table
     for (int k = 0; k < N; k++) begin
       if (first_mshr[k]) starve_d.mshr.entry |= age_d[k].entry;
       if (first_wb[k]) starve_d.wb.entry |= age_d[k].entry;
+      if (ahead_mshr[k]) starve_d.mshr.ahead[age_d[k].entry] = 1'b1;
+      if (ahead_wb[k]) starve_d.wb.ahead[age_d[k].entry] = 1'b1;
     end
   end
 

@@ -18,6 +18,7 @@ module sfl_tag_commit
     input logic maint_busy_p3,
     input logic slot_available_p3,  // a hit-response slot can be reserved now
     input starve_hold_t starve_state,
+    input starve_retry_t starve_retry,  // retry for lack of a class in the cycle before
     output req_outcome_t pipe_ingress_outcome_p3,
     output maint_outcome_t pipe_maint_outcome_p3,
     output mshr_cmd_t pipe_mshr_cmd_p3,
@@ -110,9 +111,18 @@ module sfl_tag_commit
   logic      mshr_ok;
   logic      wb_ok;
 
-  assign mshr_short_resv = starve_state.mshr.valid &&
-                           !(mesh && op.entry == starve_state.mshr.entry);
-  assign wb_short_resv = starve_state.wb.valid && !(mesh && op.entry == starve_state.wb.entry);
+  // An entry that retried for lack of a class in the cycle before is not yet in the hold. When it
+  // is older than the holder, every operation here sees one entry of the class fewer: the
+  // retried entry cannot be in P3 again so soon, and the hold names it from the next cycle.
+  logic      mshr_new_hold;
+  logic      wb_new_hold;
+
+  assign mshr_new_hold = starve_retry.mshr && starve_state.mshr.ahead[starve_retry.entry];
+  assign wb_new_hold = starve_retry.wb && starve_state.wb.ahead[starve_retry.entry];
+  assign mshr_short_resv = mshr_new_hold || (starve_state.mshr.valid &&
+                           !(mesh && op.entry == starve_state.mshr.entry));
+  assign wb_short_resv = wb_new_hold ||
+                         (starve_state.wb.valid && !(mesh && op.entry == starve_state.wb.entry));
   assign wb_keep = mesh && maint_busy_p3;
   assign wb_ready = wbb_pipe_free.ready;
   assign mshr_ok = mshr_pipe_free_count > (MshrBits + 1)'(mshr_short_resv);

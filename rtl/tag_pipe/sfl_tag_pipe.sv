@@ -356,6 +356,25 @@ module sfl_tag_pipe
     end
   end
 
+  // RETRY FOR LACK OF A CLASS
+  // The request table marks a retried entry from its outcome register, so its hold names the
+  // entry two cycles after this P3. The retry is kept here for the cycle between.
+  starve_retry_t starve_retry_q;
+  starve_retry_t starve_retry_d;
+
+  always_comb begin
+    starve_retry_d.mshr = pipe_ingress_outcome_p3.valid && pipe_ingress_outcome_p3.outcome.retry &&
+                          pipe_ingress_outcome_p3.outcome.wait_kind == WAIT_ANY_MSHR;
+    starve_retry_d.wb = pipe_ingress_outcome_p3.valid && pipe_ingress_outcome_p3.outcome.retry &&
+                        pipe_ingress_outcome_p3.outcome.wait_kind == WAIT_ANY_WB;
+    starve_retry_d.entry = pipe_ingress_outcome_p3.entry;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) starve_retry_q <= '0;
+    else starve_retry_q <= starve_retry_d;
+  end
+
   // P3 COMMIT
   logic          commit_fire_p3;
   tag_op_write_t tag_write_p3;
@@ -379,6 +398,7 @@ module sfl_tag_pipe
       .maint_busy_p3           (maint_status.busy),
       .slot_available_p3       (rsp_pipe_slot_available),
       .starve_state            (ingress_pipe_starve),
+      .starve_retry            (starve_retry_q),
       .pipe_ingress_outcome_p3 (pipe_ingress_outcome_p3),
       .pipe_maint_outcome_p3   (pipe_maint_outcome_p3),
       .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),

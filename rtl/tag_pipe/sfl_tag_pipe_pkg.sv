@@ -95,6 +95,13 @@ package sfl_tag_pipe_pkg;
     logic tracker;
   } freed_seen_t;
 
+  // A mesh retry for lack of a class in the previous cycle, not yet marked in the request table
+  typedef struct packed {
+    logic       mshr;
+    logic       wb;
+    req_index_t entry;
+  } starve_retry_t;
+
   // P3 TAG AND REPLACEMENT WRITES
   typedef struct packed {
     way_mask_t way_onehot;  // zero when the op writes no tag
