@@ -346,7 +346,7 @@ module sfl_req_table
 
   // Each hold also carries, by entry, the live entries older than its holder, so that the tag
   // pipeline can keep an entry freed in the cycle after a retry for the retried entry when that
-  // entry is older than the holder (Starvation rule).
+  // entry is older than the holder (Microarchitecture, Starvation rule).
   always_comb begin
     starve_d = '0;
     starve_d.mshr.valid = first_mshr != '0;

@@ -361,6 +361,7 @@ module sfl_tag_pipe
   // entry two cycles after this P3. The retry is kept here for the cycle between.
   starve_retry_t starve_retry_q;
   starve_retry_t starve_retry_d;
+  logic          starve_retry_en;
 
   always_comb begin
     starve_retry_d.mshr = pipe_ingress_outcome_p3.valid && pipe_ingress_outcome_p3.outcome.retry &&
@@ -370,9 +371,12 @@ module sfl_tag_pipe
     starve_retry_d.entry = pipe_ingress_outcome_p3.entry;
   end
 
+  assign starve_retry_en = starve_retry_d.mshr || starve_retry_d.wb ||
+                           starve_retry_q.mshr || starve_retry_q.wb;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) starve_retry_q <= '0;
-    else starve_retry_q <= starve_retry_d;
+    else if (starve_retry_en) starve_retry_q <= starve_retry_d;
   end
 
   // P3 COMMIT
