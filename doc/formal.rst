@@ -661,8 +661,11 @@ although its event came. The checker also marks the entries that retried for
 lack of an MSHR or of a write-back and tracker entry and counts acceptances.
 It asserts that the table's age slots hold every live entry once, in
 acceptance order, that their marks equal its own, and that each starvation
-hold names the marked entry accepted first. These rules are checked in
-simulation only.
+hold names the marked entry accepted first. The hold's ahead mask must hold
+exactly the live entries accepted before that entry, or every live entry when
+none is marked. With ``sfl_req_table`` changed in a copy to count the holder
+in its own MSHR mask, the ingress test stops on the checker's ahead message.
+These rules are checked in simulation only.
 
 The proof (``req_table__prove``) watches one entry, fixed from the first
 cycle and otherwise free. Its helper rules are proved with it. The watched

@@ -247,9 +247,11 @@ module sfl_req_table_wait_chk
 `else
   // STARVATION HOLDS
   // Each class is held for the live entry that retried for lack of it and came first, by a count
-  // of acceptances kept here.
+  // of acceptances kept here. Its ahead mask has every live entry accepted before the holder, or
+  // every live entry when there is none.
   longint               accept_count;
   longint               accepted_at     [N];
+  logic         [N-1:0] live_q;
   starve_hold_t         expect_starve;
   table_slot_t          slot            [N];
   logic         [N-1:0] table_lack_mshr;
@@ -266,6 +268,11 @@ module sfl_req_table_wait_chk
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) live_q <= '0;
+    else live_q <= (live_q & ~done_onehot) | accept_onehot;
+  end
+
   always_comb begin
     longint first_mshr;
     longint first_wb;
@@ -274,12 +281,22 @@ module sfl_req_table_wait_chk
     first_wb = 0;
     for (int i = 0; i < N; i++) begin
       if (lack_mshr_q[i] && (!expect_starve.mshr.valid || accepted_at[i] < first_mshr)) begin
-        expect_starve.mshr = '{valid: 1'b1, entry: req_index_t'(i)};
+        expect_starve.mshr.valid = 1'b1;
+        expect_starve.mshr.entry = req_index_t'(i);
         first_mshr = accepted_at[i];
       end
       if (lack_wb_q[i] && (!expect_starve.wb.valid || accepted_at[i] < first_wb)) begin
-        expect_starve.wb = '{valid: 1'b1, entry: req_index_t'(i)};
+        expect_starve.wb.valid = 1'b1;
+        expect_starve.wb.entry = req_index_t'(i);
         first_wb = accepted_at[i];
+      end
+    end
+    for (int i = 0; i < N; i++) begin
+      if (live_q[i] && (!expect_starve.mshr.valid || accepted_at[i] < first_mshr)) begin
+        expect_starve.mshr.ahead[i] = 1'b1;
+      end
+      if (live_q[i] && (!expect_starve.wb.valid || accepted_at[i] < first_wb)) begin
+        expect_starve.wb.ahead[i] = 1'b1;
       end
     end
   end
@@ -318,8 +335,17 @@ module sfl_req_table_wait_chk
       (lack_mshr_q & ~table_issue_valid) == '0 && (lack_wb_q & ~table_issue_valid) == '0)
   else $error("sfl_req_table: entry short of a class that is not live");
 
-  assert property (@(posedge clk) disable iff (!rst_n) table_pipe_starve == expect_starve)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_pipe_starve.mshr.valid == expect_starve.mshr.valid
+      && table_pipe_starve.mshr.entry == expect_starve.mshr.entry
+      && table_pipe_starve.wb.valid == expect_starve.wb.valid
+      && table_pipe_starve.wb.entry == expect_starve.wb.entry)
   else $error("sfl_req_table: starvation hold not on the first entry short of its class");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_pipe_starve.mshr.ahead == expect_starve.mshr.ahead
+      && table_pipe_starve.wb.ahead == expect_starve.wb.ahead)
+  else $error("sfl_req_table: ahead mask differs from the live entries older than the holder");
 
   assert property (@(posedge clk) disable iff (!rst_n) (table_ready & ~expect_ready) == '0)
   else $error("sfl_req_table: entry ready while asleep, in flight or held by an order rule");

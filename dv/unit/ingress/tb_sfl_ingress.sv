@@ -105,6 +105,10 @@ module tb_sfl_ingress;
     logic       woken;
     logic       lack_mshr;   // retried for lack of an MSHR
     logic       lack_wb;     // retried for lack of a write-back and tracker entry
+    longint     lack_mshr_cycle;  // P3 cycle of the first such retry
+    longint     lack_wb_cycle;
+    longint     accept_cycle;
+    int         entry;       // table entry from the lowest-free rule
   } model_req_t;
 
   typedef struct {
@@ -132,6 +136,7 @@ module tb_sfl_ingress;
   int line_order[line_addr_t][$];
   int flit_queue[$];  // write requests waiting for their flit, in order
   int entry_seq[ReqEntries];
+  int entry_owner[ReqEntries];  // last request accepted into each table entry
   stage_t stage[4];  // 0 is the DUT's P0 output
   stage_t p3_last;  // request whose outcome came last cycle, still in flight in the table
   fill_job_t fill_jobs[$];
@@ -169,7 +174,7 @@ module tb_sfl_ingress;
   longint slot_count;
   int low_water;
   int hold_checks;
-  starve_hold_t hold_expect[2];  // from one and two cycles before
+  int ahead_checks;
   logic maint_drop;
   logic traffic_on;
   logic hog_mode;
@@ -241,6 +246,18 @@ module tb_sfl_ingress;
     mshr_ingress_wdb_free = '0;
   endtask
 
+  // TABLE ENTRIES
+  // A request takes the lowest free entry. An entry frees two cycles after the P3 that completes
+  // its request, once the table has applied the outcome.
+  function automatic int free_entry();
+    for (int i = 0; i < ReqEntries; i++) begin
+      int owner;
+      owner = entry_owner[i];
+      if (owner < 0 || (requests[owner].done && requests[owner].done_cycle <= cycle - 2)) return i;
+    end
+    return -1;
+  endfunction
+
   // MESH REQUEST
   task automatic send_request(input logic allow_write);
     model_req_t m;
@@ -272,6 +289,10 @@ module tb_sfl_ingress;
     m.wait_kind = WAIT_NONE;
     m.lack_mshr = 1'b0;
     m.lack_wb = 1'b0;
+    m.lack_mshr_cycle = 0;
+    m.lack_wb_cycle = 0;
+    m.accept_cycle = cycle;
+    m.entry = free_entry();
 
     mesh_req_valid = 1'b1;
     mesh_req_opcode = m.req.opcode;
@@ -283,6 +304,8 @@ module tb_sfl_ingress;
 
     if (m.req.opcode != OP_READ) m.req.prefetch = 1'b0;
     seq = next_seq++;
+    if (m.entry < 0) fail("request accepted with every table entry live");
+    else entry_owner[m.entry] = seq;
     if (txn_to_seq.exists(int'(m.req.txn_id))) fail("transaction ID reused while live");
     txn_to_seq[int'(m.req.txn_id)] = seq;
     requests[seq] = m;
@@ -398,8 +421,14 @@ module tb_sfl_ingress;
       requests[seq].woken = 1'b0;
       requests[seq].wait_kind = kind;
       requests[seq].wait_index = index;
-      if (kind == WAIT_ANY_MSHR) requests[seq].lack_mshr = 1'b1;
-      if (kind == WAIT_ANY_WB) requests[seq].lack_wb = 1'b1;
+      if (kind == WAIT_ANY_MSHR && !m.lack_mshr) begin
+        requests[seq].lack_mshr = 1'b1;
+        requests[seq].lack_mshr_cycle = cycle;
+      end
+      if (kind == WAIT_ANY_WB && !m.lack_wb) begin
+        requests[seq].lack_wb = 1'b1;
+        requests[seq].lack_wb_cycle = cycle;
+      end
       waiting_set[seq] = 1'b1;
       retries++;
     end
@@ -452,6 +481,10 @@ module tb_sfl_ingress;
     if (m.waiting && !m.woken) fail($sformatf("request %0d issued before its wake-up event", seq));
     if (entry_seq[op.entry] == -1) begin
       if (m.issues != 0) fail("reissue from another entry");
+      if (int'(op.entry) != m.entry) begin
+        fail($sformatf("request %0d issued from entry %0d, accepted into %0d", seq, op.entry,
+                       m.entry));
+      end
       for (int i = 0; i < ReqEntries; i++) begin
         if (entry_seq[i] == seq) fail("request held in two entries");
       end
@@ -467,40 +500,76 @@ module tb_sfl_ingress;
   endtask
 
   // STARVATION HOLDS
-  // Each class is held for the oldest live request that retried for lack of it. The table shows
-  // the outcome of P3 two cycles later, once applied from its outcome register.
-  function automatic starve_resv_t first_lacking(input logic wb);
+  // Each class is held for the oldest live request that retried for lack of it, and its ahead
+  // mask has the entry of every live request accepted before the holder (of every live request
+  // when there is no holder). The table shows an acceptance one cycle later and the outcome of P3
+  // two cycles later, once applied from its outcome register.
+  function automatic logic table_live(input int seq);
+    return requests[seq].accept_cycle <= cycle - 1
+        && !(requests[seq].done && requests[seq].done_cycle <= cycle - 2);
+  endfunction
+
+  function automatic logic table_marked(input int seq, input logic wb);
+    if (wb) return requests[seq].lack_wb && requests[seq].lack_wb_cycle <= cycle - 2;
+    return requests[seq].lack_mshr && requests[seq].lack_mshr_cycle <= cycle - 2;
+  endfunction
+
+  function automatic starve_resv_t expected_resv(input logic wb);
     starve_resv_t resv;
+    int holder;
     resv = '0;
-    while (low_water < next_seq && requests[low_water].done) low_water++;
+    holder = -1;
     for (int s = low_water; s < next_seq; s++) begin
-      if (!requests[s].done && (wb ? requests[s].lack_wb : requests[s].lack_mshr)) begin
-        resv.valid = 1'b1;
-        for (int i = 0; i < ReqEntries; i++) begin
-          if (entry_seq[i] == s) resv.entry = req_index_t'(i);
-        end
+      if (table_live(s) && table_marked(s, wb)) begin
+        holder = s;
         break;
       end
+    end
+    if (holder >= 0) begin
+      resv.valid = 1'b1;
+      resv.entry = req_index_t'(requests[holder].entry);
+    end
+    for (int s = low_water; s < next_seq; s++) begin
+      if (table_live(s) && (holder < 0 || s < holder)) resv.ahead[requests[s].entry] = 1'b1;
     end
     return resv;
   endfunction
 
   task automatic check_holds();
-    checks++;
-    if (ingress_pipe_starve != hold_expect[1]) begin
-      fail($sformatf("holds %0b/%0d and %0b/%0d, expected %0b/%0d and %0b/%0d",
-                     ingress_pipe_starve.mshr.valid, ingress_pipe_starve.mshr.entry,
-                     ingress_pipe_starve.wb.valid, ingress_pipe_starve.wb.entry,
-                     hold_expect[1].mshr.valid, hold_expect[1].mshr.entry,
-                     hold_expect[1].wb.valid, hold_expect[1].wb.entry));
+    starve_hold_t expect_hold;
+    logic [ReqEntries-1:0] live;
+    while (low_water < next_seq && requests[low_water].done
+           && requests[low_water].done_cycle <= cycle - 2) begin
+      low_water++;
     end
-    if (hold_expect[1].mshr.valid && hold_expect[1].wb.valid
-        && hold_expect[1].mshr.entry != hold_expect[1].wb.entry) begin
+    expect_hold.mshr = expected_resv(1'b0);
+    expect_hold.wb = expected_resv(1'b1);
+    live = '0;
+    for (int s = low_water; s < next_seq; s++) if (table_live(s)) live[requests[s].entry] = 1'b1;
+
+    checks++;
+    if (ingress_pipe_starve != expect_hold) begin
+      fail($sformatf("holds %0b/%0d/%h and %0b/%0d/%h, expected %0b/%0d/%h and %0b/%0d/%h",
+                     ingress_pipe_starve.mshr.valid, ingress_pipe_starve.mshr.entry,
+                     ingress_pipe_starve.mshr.ahead, ingress_pipe_starve.wb.valid,
+                     ingress_pipe_starve.wb.entry, ingress_pipe_starve.wb.ahead,
+                     expect_hold.mshr.valid, expect_hold.mshr.entry, expect_hold.mshr.ahead,
+                     expect_hold.wb.valid, expect_hold.wb.entry, expect_hold.wb.ahead));
+    end
+
+    // coverage of the cases
+    if (expect_hold.mshr.valid && expect_hold.wb.valid
+        && expect_hold.mshr.entry != expect_hold.wb.entry) begin
       hold_checks++;
     end
-    hold_expect[1] = hold_expect[0];
-    hold_expect[0].mshr = first_lacking(1'b0);
-    hold_expect[0].wb = first_lacking(1'b1);
+    if (expect_hold.mshr.valid && expect_hold.mshr.ahead != '0
+        && (expect_hold.mshr.ahead | (ReqEntries'(1) << expect_hold.mshr.entry)) != live) begin
+      ahead_checks++;
+    end
+    if (expect_hold.wb.valid && expect_hold.wb.ahead != '0
+        && (expect_hold.wb.ahead | (ReqEntries'(1) << expect_hold.wb.entry)) != live) begin
+      ahead_checks++;
+    end
   endtask
 
   // ONE CYCLE
@@ -763,7 +832,10 @@ module tb_sfl_ingress;
     next_seq = 0;
     next_txn = 0;
     pending_err_kind = -1;
-    for (int i = 0; i < ReqEntries; i++) entry_seq[i] = -1;
+    for (int i = 0; i < ReqEntries; i++) begin
+      entry_seq[i] = -1;
+      entry_owner[i] = -1;
+    end
     for (int k = 0; k < 4; k++) stage[k] = '{valid: 1'b0, is_maint: 1'b0, seq: -1, set: '0};
     p3_last = '{valid: 1'b0, is_maint: 1'b0, seq: -1, set: '0};
     for (int s = 0; s < int'(PoolSets); s++) begin
@@ -777,8 +849,7 @@ module tb_sfl_ingress;
     slot_count = 0;
     low_water = 0;
     hold_checks = 0;
-    hold_expect[0] = '0;
-    hold_expect[1] = '0;
+    ahead_checks = 0;
     hog_mode = 1'b0;
     maint_on = 1'b0;
     hold_left = 0;
@@ -877,7 +948,7 @@ module tb_sfl_ingress;
     if (flit_queue.size() != 0) fail("flits never sent");
     if (same_cycle_wakes == 0 || retries == 0 || fill_stalls == 0 || maint_share_slots == 0
         || expected_err_id == 0 || expected_err_wdata < 2 || hold_checks == 0
-        || seen_err_req == 0) begin
+        || ahead_checks == 0 || seen_err_req == 0) begin
       fail("a case was not exercised");
     end
 
@@ -888,6 +959,8 @@ module tb_sfl_ingress;
         maint_taken_count, fill_grants, fill_stalls, max_fill_wait);
     $display("tb_sfl_ingress: %0d mesh errors expected and seen",
              expected_err_wdata + expected_err_id);
+    $display("tb_sfl_ingress: %0d cycles of two holders, %0d holds with younger live entries",
+             hold_checks, ahead_checks);
     if (errors == 0) begin
       $display("PASS tb_sfl_ingress (%0d checks)", checks);
       $finish;
