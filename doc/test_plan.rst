@@ -1710,7 +1710,8 @@ exists.
      - ``top/rr_oldest_starvation``, ``top/pick_retry_oldest_mshr``,
        ``top/pick_retry_oldest_tracker``, ``unit/tag_pipe/tb_sfl_tag_pipe``,
        ``unit/ingress/tb_sfl_ingress`` (the entry each hold names)
-     - ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``
+     - ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``,
+       ``cov_pipe_starve_retry_mshr``, ``cov_pipe_starve_retry_wb``
    * - minimum quota outside the owner's mask
      - ``unit/victim_sel/tb_sfl_victim_sel`` (mask swap with minimum
        quotas), ``top/rr_min_quota_mask``

@@ -1,6 +1,7 @@
 // Cover points of the tag pipeline decisions at P2 and P3.
 module sfl_tag_pipe_cov
   import sfl_pkg::*;
+  import sfl_tag_pipe_pkg::*;
 (
     // cover points watch whole port structs and read only some fields
     // verilator lint_off UNUSEDSIGNAL
@@ -17,6 +18,7 @@ module sfl_tag_pipe_cov
     input way_mask_t         ce_p2,
     input victim_req_t       pipe_victim_req_p2,
     input starve_hold_t      starve,
+    input starve_retry_t     starve_retry,
     input logic              pipe_regs_commit_ack,
     input req_outcome_t      pipe_ingress_outcome_p3,
     input maint_outcome_t    pipe_maint_outcome_p3,
@@ -99,6 +101,15 @@ module sfl_tag_pipe_cov
                   commit_fire_p3 && pipe_wbb_alloc_p3.valid && !op_p3.is_maint
                   && starve.wb.valid && op_p3.entry == starve.wb.entry);
 
+  // an op commits while the entry that retried for lack of the class in the cycle before keeps it
+  cov_pipe_starve_retry_mshr :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  commit_fire_p3 && starve_retry.mshr && starve.mshr.ahead[starve_retry.entry]);
+
+  cov_pipe_starve_retry_wb :
+  cover property (@(posedge clk) disable iff (!rst_n)
+                  commit_fire_p3 && starve_retry.wb && starve.wb.ahead[starve_retry.entry]);
+
   cov_pipe_maint_retry :
   cover property (@(posedge clk) disable iff (!rst_n)
                   pipe_maint_outcome_p3.valid && pipe_maint_outcome_p3.outcome.retry);
@@ -125,6 +136,7 @@ bind sfl_tag_pipe sfl_tag_pipe_cov u_sfl_tag_pipe_cov (
     .ce_p2(stage_p2_q.ce),
     .pipe_victim_req_p2(pipe_victim_req_p2),
     .starve(ingress_pipe_starve),
+    .starve_retry(starve_retry_q),
     .pipe_regs_commit_ack(pipe_regs_commit_ack),
     .pipe_ingress_outcome_p3(pipe_ingress_outcome_p3),
     .pipe_maint_outcome_p3(pipe_maint_outcome_p3),

@@ -69,6 +69,29 @@ module sfl_tag_pipe_own_chk
   assign wb_keep = maint_busy ? (WbBits + 1)'(MaintWbKeep) : '0;
   assign tracker_keep = maint_busy ? (TrackerBits + 1)'(MaintTrackerKeep) : '0;
 
+  // An entry that retried for lack of a class in the cycle before is not in the hold yet. When
+  // its ahead bit is set, it keeps one entry of the class from every op for a cycle.
+  logic       retry_mshr_q;
+  logic       retry_wb_q;
+  req_index_t retry_entry_q;
+  logic       kept_mshr;
+  logic       kept_wb;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_mshr_q  <= 1'b0;
+      retry_wb_q    <= 1'b0;
+      retry_entry_q <= '0;
+    end else begin
+      retry_mshr_q  <= retry_any_mshr_p3;
+      retry_wb_q    <= retry_any_wb_p3;
+      retry_entry_q <= pipe_ingress_outcome_p3.entry;
+    end
+  end
+
+  assign kept_mshr = retry_mshr_q && starve_state.mshr.ahead[retry_entry_q];
+  assign kept_wb = retry_wb_q && starve_state.wb.ahead[retry_entry_q];
+
 `ifdef SFL_FORMAL
   // One line, fixed at the start and otherwise free, stands for every line. The vectors mark the
   // MSHRs and tracker entries that hold it, from the allocation by P3 to the cycle after the freed
@@ -214,21 +237,28 @@ module sfl_tag_pipe_own_chk
   // STARVATION HOLD
   always_comb
     if (rst_n)
-      assert (!(fetch_p3 && starve_state.mshr.valid && !mshr_holder_p3) ||
+      assert (!(fetch_p3 && ((starve_state.mshr.valid && !mshr_holder_p3) || kept_mshr)) ||
               mshr_pipe_free_count >= (MshrBits + 1)'(2));
   always_comb
     if (rst_n)
-      assert (!(pipe_wbb_alloc_p3.valid && starve_state.wb.valid && !wb_holder_p3) ||
-              (wbb_pipe_free.wb_free >= (WbBits + 1)'(2) &&
-               wbb_pipe_free.tracker_free >= (TrackerBits + 1)'(2)));
+      assert (!(pipe_wbb_alloc_p3.valid && ((starve_state.wb.valid && !wb_holder_p3) || kept_wb))
+              || (wbb_pipe_free.wb_free >= (WbBits + 1)'(2) &&
+                  wbb_pipe_free.tracker_free >= (TrackerBits + 1)'(2)));
   always_comb
     if (rst_n)
-      assert (!(retry_any_mshr_p3 && starve_state.mshr.valid && mshr_holder_p3) ||
+      assert (!(retry_any_mshr_p3 && starve_state.mshr.valid && mshr_holder_p3 && !kept_mshr) ||
               mshr_pipe_free_count == '0);
   always_comb
     if (rst_n)
-      assert (!(retry_any_wb_p3 && starve_state.wb.valid && wb_holder_p3) ||
+      assert (!(retry_any_wb_p3 && starve_state.wb.valid && wb_holder_p3 && !kept_wb) ||
               wbb_pipe_free.wb_free <= wb_keep || wbb_pipe_free.tracker_free <= tracker_keep);
+  always_comb
+    if (rst_n)
+      assert (!(retry_any_mshr_p3 && kept_mshr) || mshr_pipe_free_count <= (MshrBits + 1)'(1));
+  always_comb
+    if (rst_n)
+      assert (!(retry_any_wb_p3 && kept_wb) || wbb_pipe_free.wb_free <= wb_keep + 1'b1 ||
+              wbb_pipe_free.tracker_free <= tracker_keep + 1'b1);
 `else
   // Every line at once: the MSHRs and tracker entries by index, from allocation to the cycle
   // after the freed pulse.
@@ -296,25 +326,34 @@ module sfl_tag_pipe_own_chk
 
   // STARVATION HOLD
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_p3 && starve_state.mshr.valid && !mshr_holder_p3 |->
+      fetch_p3 && ((starve_state.mshr.valid && !mshr_holder_p3) || kept_mshr) |->
       mshr_pipe_free_count >= (MshrBits + 1)'(2))
-  else $error("sfl_tag_pipe: last free MSHR taken past the held entry");
+  else $error("sfl_tag_pipe: last free MSHR taken past the held or retried entry");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pipe_wbb_alloc_p3.valid && starve_state.wb.valid && !wb_holder_p3 |->
+      pipe_wbb_alloc_p3.valid && ((starve_state.wb.valid && !wb_holder_p3) || kept_wb) |->
       wbb_pipe_free.wb_free >= (WbBits + 1)'(2) &&
       wbb_pipe_free.tracker_free >= (TrackerBits + 1)'(2))
-  else $error("sfl_tag_pipe: last free write-back entry taken past the held entry");
+  else $error("sfl_tag_pipe: last free write-back entry taken past the held or retried entry");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      retry_any_mshr_p3 && starve_state.mshr.valid && mshr_holder_p3 |->
+      retry_any_mshr_p3 && starve_state.mshr.valid && mshr_holder_p3 && !kept_mshr |->
       mshr_pipe_free_count == '0)
   else $error("sfl_tag_pipe: held entry retried with an MSHR free");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      retry_any_wb_p3 && starve_state.wb.valid && wb_holder_p3 |->
+      retry_any_wb_p3 && starve_state.wb.valid && wb_holder_p3 && !kept_wb |->
       wbb_pipe_free.wb_free <= wb_keep || wbb_pipe_free.tracker_free <= tracker_keep)
   else $error("sfl_tag_pipe: held entry retried with a write-back entry free");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_any_mshr_p3 && kept_mshr |-> mshr_pipe_free_count <= (MshrBits + 1)'(1))
+  else $error("sfl_tag_pipe: entry retried with two MSHRs free past a retried entry");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_any_wb_p3 && kept_wb |->
+      wbb_pipe_free.wb_free <= wb_keep + 1'b1 || wbb_pipe_free.tracker_free <= tracker_keep + 1'b1)
+  else $error("sfl_tag_pipe: entry retried with two write-back entries free past a retried entry");
 `endif
 
 endmodule

@@ -168,17 +168,78 @@ module tb_sfl_tag_pipe
   logic                     model_known[   NumSets];
   int                       model_occ  [Partitions];
 
-  typedef struct packed {
-    logic       valid;
-    req_index_t entry;
-  } tb_resv_t;
+  // REQUEST TABLE MODEL
+  // The bench stands in for the request table. A live entry keeps its request and its acceptance
+  // number, and an entry that retries for lack of a class stays marked for it until it leaves. A
+  // P3 outcome reaches the table a cycle later, and the hold a cycle after that.
+  localparam int TableLive = 16;  // live entries at most
 
-  tb_resv_t model_resv_mshr;
-  tb_resv_t model_resv_wb;
+  typedef struct {
+    logic valid;
+    int   entry;
+    logic done;
+    logic lack_mshr;
+    logic lack_wb;
+    int   mshr_free;     // free counts that P3 saw
+    int   wb_free;
+    int   tracker_free;
+  } table_outcome_t;
 
-  // The bench stands in for the request table, which names the held entries. It holds some of the
-  // entries that retry for lack of a class and releases the hold when the entry commits.
-  always_comb starve_tb = {model_resv_mshr, model_resv_wb};
+  logic           [ReqEntries-1:0] table_live;
+  logic           [ReqEntries-1:0] table_in_flight;
+  logic           [ReqEntries-1:0] table_lack_mshr;
+  logic           [ReqEntries-1:0] table_lack_wb;
+  int                              table_age       [ReqEntries];
+  pipe_op_t                        table_op        [ReqEntries];
+  int                              table_accepted;
+  table_outcome_t                  table_outcome_d;  // outcome of the P3 at this edge
+  table_outcome_t                  table_outcome_q;  // outcome of the P3 a cycle before
+  starve_hold_t                    model_hold;
+
+  assign starve_tb = model_hold;
+
+  // Each class is held for its oldest marked entry. The ahead mask has the live entries older than
+  // that one, or every live entry when none is marked. The entry of an empty hold is left random.
+  function automatic starve_resv_t table_hold(logic [ReqEntries-1:0] lack);
+    starve_resv_t hold;
+    int first;
+    first = -1;
+    for (int e = 0; e < ReqEntries; e++) begin
+      if (table_live[e] && lack[e] && (first < 0 || table_age[e] < table_age[first])) first = e;
+    end
+    hold = '0;
+    hold.valid = first >= 0;
+    hold.entry = req_index_t'((first >= 0) ? first : $urandom_range(0, ReqEntries - 1));
+    for (int e = 0; e < ReqEntries; e++) begin
+      hold.ahead[e] = table_live[e] && (first < 0 || table_age[e] < table_age[first]);
+    end
+    return hold;
+  endfunction
+
+  // The oldest entry that waits for a class, as P3 must see it: the entry the hold names, or the
+  // entry that retried for lack of the class in the cycle before when it is older. The table
+  // marks that entry only from the next cycle. -1 when no entry waits.
+  function automatic int first_waiting(starve_resv_t hold, logic retried);
+    int first;
+    first = hold.valid ? int'(hold.entry) : -1;
+    if (retried && (first < 0 || table_age[table_outcome_q.entry] < table_age[first])) begin
+      first = table_outcome_q.entry;
+    end
+    return first;
+  endfunction
+
+  task automatic table_apply(table_outcome_t outcome);
+    if (!outcome.valid) return;
+    table_in_flight[outcome.entry] = 1'b0;
+    if (outcome.done) begin
+      table_live[outcome.entry] = 1'b0;
+      table_lack_mshr[outcome.entry] = 1'b0;
+      table_lack_wb[outcome.entry] = 1'b0;
+    end else begin
+      if (outcome.lack_mshr) table_lack_mshr[outcome.entry] = 1'b1;
+      if (outcome.lack_wb) table_lack_wb[outcome.entry] = 1'b1;
+    end
+  endtask
 
   // raw word as read from the RAM, errors included
   function automatic tag_word_t raw_word(int s, int w);
@@ -245,7 +306,13 @@ module tb_sfl_tag_pipe
   int                              slots_free;
   int                              slots_held;
   logic                            slot_block;
-  logic                            force_mshr_short;
+  int                              mshr_shown;     // free MSHRs shown at most
+  int                              wb_shown;       // free write-back entries shown at most
+  int                              mshr_delay;     // cycles before the hiding starts
+  int                              mshr_hide;      // cycles left with no free MSHR shown
+  int                              wb_delay;
+  int                              wb_hide;
+  logic                            light;          // MSHRs and trackers free sooner
   cfg_t                            cfg_shadow;
   int                              commit_wait;
 
@@ -285,7 +352,7 @@ module tb_sfl_tag_pipe
       if (!mshr_busy[i]) mshr_pipe_free_index = mshr_index_t'(i);
     end
     for (int i = 0; i < UsableMshrs; i++) begin
-      if (!mshr_busy[i] && !force_mshr_short) mshr_pipe_free_count++;
+      if (!mshr_busy[i] && int'(mshr_pipe_free_count) < mshr_shown) mshr_pipe_free_count++;
     end
   end
 
@@ -315,7 +382,9 @@ module tb_sfl_tag_pipe
     for (int i = UsableTrackers - 1; i >= 0; i--) begin
       if (!tracker_busy[i]) wbb_pipe_free.tracker_index = tracker_index_t'(i);
     end
-    for (int i = 0; i < UsableWbs; i++) if (!wb_busy[i]) wbb_pipe_free.wb_free++;
+    for (int i = 0; i < UsableWbs; i++) begin
+      if (!wb_busy[i] && int'(wbb_pipe_free.wb_free) < wb_shown) wbb_pipe_free.wb_free++;
+    end
     for (int i = 0; i < UsableTrackers; i++) if (!tracker_busy[i]) wbb_pipe_free.tracker_free++;
     wbb_pipe_free.ready.any = wbb_pipe_free.wb_free >= 1 && wbb_pipe_free.tracker_free >= 1;
     wbb_pipe_free.ready.reserve = wbb_pipe_free.wb_free >= 2 && wbb_pipe_free.tracker_free >= 2;
@@ -494,6 +563,23 @@ module tb_sfl_tag_pipe
           "victim request set %0h: got %h exp %h", r.set, pipe_victim_req_p2, exp));
   endtask
 
+  // An op refused a class only for an entry that retried for lack of it in the cycle before. The
+  // run must see such an op for each class right after a free, and with a holder younger than
+  // the retried entry.
+  int kept_after_free[2];  // by class, MSHR and write-back
+  int kept_older[2];
+
+  task automatic count_kept(logic wb, logic held, logic freed);
+    string name;
+    name = wb ? "write-back kept for a retry" : "MSHR kept for a retry";
+    if (held) name = {name, ", older than the holder"};
+    else name = {name, ", no holder"};
+    if (freed) name = {name, ", after a free"};
+    count_outcome[name]++;
+    if (freed) kept_after_free[wb]++;
+    if (held) kept_older[wb]++;
+  endtask
+
   // P3 REFERENCE DECISION
   task automatic model_commit(rec_t r, victim_result_t vres, logic join_ok, mshr_index_t free_index,
                               int free_count, wbb_free_t wfree, logic busy, logic slot_available);
@@ -531,6 +617,16 @@ module tb_sfl_tag_pipe
     logic wb_ok;
     int wb_floor;
     int tracker_floor;
+    int first_mshr;
+    int first_wb;
+    logic mshr_short;
+    logic wb_short;
+    logic mshr_short_held;
+    logic wb_short_held;
+    logic mshr_ok_held;
+    logic wb_ok_held;
+    logic freed_mshr;
+    logic freed_wb;
     int repl_kind;  // 0 none, 1 hit, 2 install, 3 access
     int repl_way;
     logic found;
@@ -571,15 +667,27 @@ module tb_sfl_tag_pipe
     init = 0;
     exp_data.set = r.set;
 
+    // STARVATION HOLDS
+    // An op other than the oldest waiting entry of a class sees one entry of it fewer. The same
+    // decision without the entry retried a cycle before counts the cases where that entry decides.
+    first_mshr = first_waiting(model_hold.mshr, table_outcome_q.lack_mshr);
+    first_wb = first_waiting(model_hold.wb, table_outcome_q.lack_wb);
+    mshr_short = first_mshr >= 0 && !(mesh && int'(r.op.entry) == first_mshr);
+    wb_short = first_wb >= 0 && !(mesh && int'(r.op.entry) == first_wb);
+    mshr_short_held = model_hold.mshr.valid && !(mesh && r.op.entry == model_hold.mshr.entry);
+    wb_short_held = model_hold.wb.valid && !(mesh && r.op.entry == model_hold.wb.entry);
+    freed_mshr = table_outcome_q.valid && free_count > table_outcome_q.mshr_free;
+    freed_wb = table_outcome_q.valid && (int'(wfree.wb_free) > table_outcome_q.wb_free ||
+                                         int'(wfree.tracker_free) > table_outcome_q.tracker_free);
+
     wb_floor = (mesh && busy ? MaintWbKeep : 0);
     tracker_floor = (mesh && busy ? MaintTrackerKeep : 0);
-    if (model_resv_wb.valid && !(mesh && r.op.entry == model_resv_wb.entry)) begin
-      wb_floor++;
-      tracker_floor++;
-    end
-    mshr_ok = free_count > ((model_resv_mshr.valid &&
-                            !(mesh && r.op.entry == model_resv_mshr.entry)) ? 1 : 0);
-    wb_ok = int'(wfree.wb_free) > wb_floor && int'(wfree.tracker_free) > tracker_floor;
+    mshr_ok = free_count > (mshr_short ? 1 : 0);
+    mshr_ok_held = free_count > (mshr_short_held ? 1 : 0);
+    wb_ok = int'(wfree.wb_free) > wb_floor + (wb_short ? 1 : 0) &&
+            int'(wfree.tracker_free) > tracker_floor + (wb_short ? 1 : 0);
+    wb_ok_held = int'(wfree.wb_free) > wb_floor + (wb_short_held ? 1 : 0) &&
+                 int'(wfree.tracker_free) > tracker_floor + (wb_short_held ? 1 : 0);
 
     if (mesh) begin
       if (!r.slot_ok) begin
@@ -660,16 +768,12 @@ module tb_sfl_tag_pipe
         if (need_mshr && !mshr_ok) begin
           retry = 1;
           wait_kind = WAIT_ANY_MSHR;
-          if (!model_resv_mshr.valid && $urandom_range(0, 4) == 0) begin
-            model_resv_mshr = '{1'b1, r.op.entry};
-          end
+          if (mshr_ok_held) count_kept(1'b0, model_hold.mshr.valid, freed_mshr);
           name = "retry_any_mshr";
         end else if (need_wb && !wb_ok) begin
           retry = 1;
           wait_kind = WAIT_ANY_WB;
-          if (!model_resv_wb.valid && $urandom_range(0, 4) == 0) begin
-            model_resv_wb = '{1'b1, r.op.entry};
-          end
+          if (wb_ok_held) count_kept(1'b1, model_hold.wb.valid, freed_wb);
           name = "retry_any_wb";
         end else begin
           done = 1;
@@ -777,13 +881,11 @@ module tb_sfl_tag_pipe
             name = "maint_absent";
           end else begin
             logic need_wb;
-            int   mwb_floor;
-            mwb_floor = (model_resv_wb.valid) ? 1 : 0;
-            need_wb   = r.op.maint.clean && model_word[s][w].dirty;
-            if (need_wb && !(int'(wfree.wb_free) > mwb_floor &&
-                             int'(wfree.tracker_free) > mwb_floor)) begin
+            need_wb = r.op.maint.clean && model_word[s][w].dirty;
+            if (need_wb && !wb_ok) begin
               retry = 1;
               wait_kind = WAIT_ANY_WB;
+              if (wb_ok_held) count_kept(1'b1, model_hold.wb.valid, freed_wb);
               name = "maint_retry_wb";
             end else begin
               done  = 1;
@@ -983,12 +1085,16 @@ module tb_sfl_tag_pipe
             r.group, hit && !r.mshr.hit, r.op.req.signature, r.op.req.prefetch), "sampler index");
     end
 
-    // STARVATION RESERVATION RELEASE
-    if (mesh && done && model_resv_mshr.valid && model_resv_mshr.entry == r.op.entry) begin
-      model_resv_mshr.valid = 0;
-    end
-    if (mesh && done && model_resv_wb.valid && model_resv_wb.entry == r.op.entry) begin
-      model_resv_wb.valid = 0;
+    // REQUEST TABLE OUTCOME
+    if (mesh) begin
+      table_outcome_d.valid = 1'b1;
+      table_outcome_d.entry = int'(r.op.entry);
+      table_outcome_d.done = done;
+      table_outcome_d.lack_mshr = retry && wait_kind == WAIT_ANY_MSHR;
+      table_outcome_d.lack_wb = retry && wait_kind == WAIT_ANY_WB;
+      table_outcome_d.mshr_free = free_count;
+      table_outcome_d.wb_free = int'(wfree.wb_free);
+      table_outcome_d.tracker_free = int'(wfree.tracker_free);
     end
 
     // REPLACEMENT STATE
@@ -1083,7 +1189,6 @@ module tb_sfl_tag_pipe
       op.maint.way  = way_t'($urandom_range(0, Ways - 1));
       return op;
     end
-    op.entry = req_index_t'($urandom_range(0, ReqEntries - 1));
     roll = $urandom_range(0, 99);
     op.req.opcode = (roll < 50) ? OP_READ : (roll < 65) ? OP_WRITE_FULL :
                     (roll < 82) ? OP_WRITE_PARTIAL : (roll < 96) ? OP_STASH :
@@ -1108,6 +1213,114 @@ module tb_sfl_tag_pipe
     return line_set(op.is_maint ? op.maint.addr : op.req.addr);
   endfunction
 
+  // ISSUE FROM THE TABLE
+  // Requests arrive in free entries and wait there until they are issued, also after a retry. The
+  // entry issued is the oldest whose set is free, as the table picks, or one such at random.
+  function automatic logic table_ready(int e);
+    return table_live[e] && !table_in_flight[e] && !set_in_flight(op_set(table_op[e]));
+  endfunction
+
+  function automatic int table_waiting(logic oldest);
+    int count;
+    int pick;
+    int first;
+    count = 0;
+    first = -1;
+    for (int e = 0; e < ReqEntries; e++) begin
+      if (table_ready(e)) begin
+        count++;
+        if (first < 0 || table_age[e] < table_age[first]) first = e;
+      end
+    end
+    if (count == 0 || oldest) return first;
+    pick = $urandom_range(0, count - 1);
+    for (int e = 0; e < ReqEntries; e++) begin
+      if (table_ready(e)) begin
+        if (pick == 0) return e;
+        pick--;
+      end
+    end
+    return -1;
+  endfunction
+
+  // WINDOW AFTER A RETRY
+  // Now and then no free entry of a class is shown for a few cycles, from when the op issued now
+  // reaches P3, so that it retries for lack of the class and one entry is shown in the next cycle.
+  // That op is older than the holder of the class, and the holder goes right behind it. Without a
+  // holder, any entry goes behind it.
+  int follow_entry;  // entry to issue at the next pick, or -1
+
+  // A ready entry older than the entry younger and of another set than the entry apart (either
+  // may be -1). A read is likely to need an MSHR and a write a write-back entry, so those come
+  // first.
+  function automatic int window_entry(logic wb, int younger, int apart);
+    int first;
+    first = -1;
+    for (int e = 0; e < ReqEntries; e++) begin
+      if (table_ready(e) && (younger < 0 || table_age[e] < table_age[younger]) &&
+          (apart < 0 || op_set(table_op[e]) != op_set(table_op[apart])) &&
+          (first < 0 || ((table_op[e].req.opcode == OP_READ) != wb &&
+                         (table_op[first].req.opcode == OP_READ) == wb))) begin
+        first = e;
+      end
+    end
+    return first;
+  endfunction
+
+  // returns the entry to issue now, or -1
+  function automatic int window_start();
+    logic         wb;
+    starve_resv_t hold;
+    int           holder;
+    int           first;
+    wb = 1'($urandom_range(0, 1));
+    hold = wb ? model_hold.wb : model_hold.mshr;
+    holder = hold.valid ? int'(hold.entry) : -1;
+    if (holder >= 0 && !table_ready(holder)) return -1;
+    first = window_entry(wb, holder, holder);
+    if (first < 0) return -1;
+    follow_entry = (holder >= 0) ? holder : window_entry(wb, -1, first);
+    if (wb) begin
+      wb_delay = 3;
+      wb_hide  = $urandom_range(2, 5);
+    end else begin
+      mshr_delay = 3;
+      mshr_hide  = $urandom_range(2, 5);
+    end
+    return first;
+  endfunction
+
+  task automatic table_accept(pipe_op_t op);
+    int pick;
+    pick = $urandom_range(0, ReqEntries - 1 - $countones(table_live));
+    for (int e = 0; e < ReqEntries; e++) begin
+      if (!table_live[e]) begin
+        if (pick == 0) begin
+          op.entry = req_index_t'(e);
+          table_live[e] = 1'b1;
+          table_age[e] = table_accepted++;
+          table_op[e] = op;
+          table_lack_mshr[e] = 1'b0;
+          table_lack_wb[e] = 1'b0;
+        end
+        pick--;
+      end
+    end
+  endtask
+
+  function automatic pipe_op_t table_pick();
+    int e;
+    e = -1;
+    if (follow_entry >= 0) begin
+      if (table_ready(follow_entry)) e = follow_entry;
+      follow_entry = -1;
+    end else if ($urandom_range(0, 3) == 0) begin
+      e = window_start();
+    end
+    if (e < 0) e = table_waiting($urandom_range(0, 1) == 0);
+    return (e < 0) ? '0 : table_op[e];
+  endfunction
+
   // MAIN CLOCKED PROCESS
   victim_result_t vres_q;
   pred_row_data_t pred_q;
@@ -1126,6 +1339,7 @@ module tb_sfl_tag_pipe
     if (rst_n) begin
       cycle++;
       advance = !pipe_stall;
+      table_outcome_d = '{default: 0};
       check(pipe_stall == (data_pipe_stall_req || ingress_pipe_stall_req), "stall is the OR");
 
       // P0 RESERVE
@@ -1230,7 +1444,9 @@ module tb_sfl_tag_pipe
           end
         end else if (!pipe_ingress_hold && $urandom_range(0, 9) < 8) begin
           slot = $urandom_range(0, NumSets - 1);
+          // the maintenance ops come from here, and the requests from the table
           next_p0.op = random_op(slot, -1);
+          if (!next_p0.op.is_maint) next_p0.op = table_pick();
         end
         if (pipe_ingress_hold) next_p0.op = '0;
         if (next_p0.op.valid) begin
@@ -1238,6 +1454,7 @@ module tb_sfl_tag_pipe
           next_p0.slot = set_slot(next_p0.set);
           if (next_p0.slot < 0 || set_in_flight(next_p0.set)) next_p0.op = '0;
         end
+        if (next_p0.op.valid && !next_p0.op.is_maint) table_in_flight[next_p0.op.entry] = 1'b1;
         next_p0.valid = next_p0.op.valid;
         st_p0 = next_p0;
         op_p0 <= next_p0.op;
@@ -1358,7 +1575,7 @@ module tb_sfl_tag_pipe
         if (mshr_free_plan[i]) mshr_busy[i] <= 1'b0;
         if (mshr_busy[i] && !mshr_free_plan[i] &&
             !(pipe_mshr_cmd_p3.valid && int'(pipe_mshr_cmd_p3.index) == i)) begin
-          if (mshr_pending[i] && $urandom_range(0, 59) == 0) mshr_pending[i] <= 1'b0;
+          if (mshr_pending[i] && $urandom_range(0, light ? 9 : 59) == 0) mshr_pending[i] <= 1'b0;
           if (!mshr_pending[i] && $urandom_range(0, 3) == 0) mshr_free_plan[i] <= 1'b1;
         end
       end
@@ -1375,9 +1592,7 @@ module tb_sfl_tag_pipe
         if (tracker_free_plan[i]) tracker_busy[i] <= 1'b0;
         if (tracker_busy[i] && !tracker_free_plan[i] &&
             !(pipe_wbb_alloc_p3.valid && int'(pipe_wbb_alloc_p3.tracker) == i) &&
-            $urandom_range(
-                0, 49
-            ) == 0) begin
+            $urandom_range(0, light ? 9 : 49) == 0) begin
           tracker_free_plan[i] <= 1'b1;
         end
       end
@@ -1400,12 +1615,31 @@ module tb_sfl_tag_pipe
         slots_held <= held_next;
       end
       slot_block <= $urandom_range(0, 19) == 0;
-      force_mshr_short <= $urandom_range(0, 29) == 0;
+      // HIDDEN FREE ENTRIES
+      // For a few cycles at a time no free entry of a class is shown. A retry for lack of the
+      // class ends the stretch, and one entry is shown in the next cycle, as when an entry frees
+      // right after the retry.
+      mshr_shown <= shown_next(mshr_delay, mshr_hide, mshr_shown, table_outcome_d.lack_mshr,
+                               UsableMshrs);
+      wb_shown <= shown_next(wb_delay, wb_hide, wb_shown, table_outcome_d.lack_wb, UsableWbs);
+
+      // REQUEST TABLE
+      // The outcome of the P3 a cycle before reaches the table, and the hold follows it.
+      table_apply(table_outcome_q);
+      table_outcome_q = table_outcome_d;
+      if (maint_init_next >= NumSets && $countones(table_live) < TableLive &&
+          $urandom_range(0, 1) == 0) begin
+        pipe_op_t request;
+        request = random_op($urandom_range(0, NumSets - 1), -1);
+        if (!request.is_maint) table_accept(request);
+      end
+      model_hold <= '{mshr: table_hold(table_lack_mshr), wb: table_hold(table_lack_wb)};
 
       // RANDOM ENVIRONMENT
       data_pipe_stall_req <= $urandom_range(0, 9) == 0;
       ingress_pipe_stall_req <= $urandom_range(0, 29) == 0;
       if ($urandom_range(0, 199) == 0) part_flags.learned <= 16'($urandom);
+      if ($urandom_range(0, 999) == 0) light <= !light;
       if ($urandom_range(0, 499) == 0) pred_srrip_force <= $urandom_range(0, 3) == 0;
       if ($urandom_range(0, 99) == 0) maint_status.busy <= $urandom_range(0, 2) == 0;
       if ($urandom_range(0, 299) == 0) begin
@@ -1421,6 +1655,26 @@ module tb_sfl_tag_pipe
       end
     end
   end
+
+  function automatic int shown_next(inout int delay, inout int hide, input int shown,
+                                    input logic lack, input int usable);
+    if (shown == 0 && lack) begin
+      delay = 0;
+      hide  = 0;
+      return 1;
+    end
+    if (delay == 0 && hide > 0) begin
+      hide--;
+      return 0;
+    end
+    if (delay > 0) begin
+      delay--;
+    end else if ($urandom_range(0, 29) == 0) begin
+      hide = $urandom_range(0, 7);
+      return 0;
+    end
+    return ($urandom_range(0, 19) == 0) ? 1 : usable;
+  endfunction
 
   function automatic cfg_t random_cfg();
     cfg_t c;
@@ -1472,12 +1726,31 @@ module tb_sfl_tag_pipe
       model_repl[s] = '0;
     end
     for (int p = 0; p < Partitions; p++) model_occ[p] = 0;
-    model_resv_mshr = '0;
-    model_resv_wb = '0;
+    table_live = '0;
+    table_in_flight = '0;
+    table_lack_mshr = '0;
+    table_lack_wb = '0;
+    table_accepted = 0;
+    for (int e = 0; e < ReqEntries; e++) begin
+      table_age[e] = 0;
+      table_op[e]  = '0;
+    end
+    table_outcome_d = '{default: 0};
+    table_outcome_q = '{default: 0};
+    model_hold = '0;
     slots_free = HitSlots;
     slots_held = 0;
     slot_block = 0;
-    force_mshr_short = 0;
+    mshr_shown = UsableMshrs;
+    wb_shown = UsableWbs;
+    mshr_delay = 0;
+    mshr_hide = 0;
+    wb_delay = 0;
+    wb_hide = 0;
+    follow_entry = -1;
+    light = 0;
+    kept_after_free = '{0, 0};
+    kept_older = '{0, 0};
     vres_q = '0;
     pred_q = '0;
     compare_pending = 0;
@@ -1495,10 +1768,14 @@ module tb_sfl_tag_pipe
     repeat (Cycles) @(posedge clk);
     foreach (count_outcome[name]) $display("  %-24s %0d", name, count_outcome[name]);
     if (errors == 0 && commits > 1000 &&
-        count_outcome["install over an unhandled uncorrectable way"] > 0) begin
+        count_outcome["install over an unhandled uncorrectable way"] > 0 &&
+        kept_after_free[0] > 0 && kept_after_free[1] > 0 && kept_older[0] > 0 &&
+        kept_older[1] > 0) begin
       $display("PASS tb_sfl_tag_pipe: %0d checks, %0d commits", checks, commits);
       $finish;
     end else begin
+      $display("kept for a retry after a free %0d %0d, older than the holder %0d %0d",
+               kept_after_free[0], kept_after_free[1], kept_older[0], kept_older[1]);
       $fatal(1, "FAIL tb_sfl_tag_pipe: %0d errors in %0d checks, %0d commits", errors, checks,
              commits);
     end
