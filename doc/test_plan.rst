@@ -1711,7 +1711,8 @@ exists.
        ``top/pick_retry_oldest_tracker``, ``unit/tag_pipe/tb_sfl_tag_pipe``,
        ``unit/ingress/tb_sfl_ingress`` (the entry each hold names and its
        ahead mask)
-     - ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``
+     - ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``,
+       ``cov_pipe_starve_retry_mshr``, ``cov_pipe_starve_retry_wb``
    * - minimum quota outside the owner's mask
      - ``unit/victim_sel/tb_sfl_victim_sel`` (mask swap with minimum
        quotas), ``top/rr_min_quota_mask``
