@@ -346,16 +346,29 @@ in 32 slots in acceptance order, oldest first. A new entry takes the first
 free slot, and when an entry leaves, every slot above it moves down one. The
 marks are kept in the slots, and each hold names the entry of the first
 marked slot of its class, found from the slots as the outcome register
-updates them. A hold is therefore set two cycles after the P3 of the first
-retry of its class, and it passes to the next oldest marked entry in the
-cycle after the holder's outcome is applied, also when that entry sleeps.
-The hold does not wait for the new holder to be picked, because a younger
-request accepted after an entry frees can reach P3 before a sleeper that
-wakes on the same event.
+updates them. With each hold the table registers an ahead mask with one bit
+per entry, set for every live entry older than the holder, or for every live
+entry when no entry of the class is marked.
 
-Note that an entry freed in the cycle after that first P3 is not yet kept
-for the new mark. In the cycle after a holder's P3 the hold still names it,
-so the next holder sees one entry fewer in that cycle as well.
+Because the table marks an entry from its outcome register, the hold names a
+newly marked entry only two cycles after its P3. The tag pipeline covers the
+cycle between with a register of its own (``starve_retry_q``). It keeps for
+one cycle a retry of a mesh request for lack of a class (wait kind any
+MSHR, or any write-back and tracker entry) and the entry that retried. In
+the next cycle the commit checks that entry's bit in the ahead mask of its
+class. When the bit is set, the entry is older than the holder or the class
+has no holder, and every operation in P3 sees one entry fewer of that class.
+Unlike the hold, this excepts no operation, because the retried entry cannot
+be back in P3 that soon. From the cycle after, the hold names the entry.
+
+A hold passes to the next oldest marked entry in the cycle after the holder's
+outcome is applied, also when that entry sleeps. The hold does not wait for
+the new holder to be picked, because a younger request accepted after an
+entry frees can reach P3 before a sleeper that wakes on the same event. In
+the cycle after the holder's own P3 the hold still names it, so every other
+operation sees one entry fewer in that cycle as well. An entry is then kept
+back one cycle longer than needed, and no request younger than the next
+holder can take it.
 
 Marks are not limited to the oldest entry in the table, because the oldest
 entry often waits for something else (a read behind a write-through's
@@ -624,10 +637,10 @@ writes of one line off AXI together. While maintenance has work, 8 tracker
 entries and 4 write-back entries are kept for it.
 
 The P3 decision takes a write-back entry and a tracker entry only while both
-free counts exceed a floor. The floor is 0, or 1 while another entry holds the
-starvation hold, and a mesh request adds the maintenance keep while
-maintenance has work. The write-back buffer registers one flag per floor
-beside its counts:
+free counts exceed a floor. The floor is 0, or 1 while the class is held for
+another entry (see Ordering and retry), and a mesh request adds the
+maintenance keep while maintenance has work. The write-back buffer registers
+one flag per floor beside its counts:
 
 .. list-table::
    :header-rows: 1

@@ -194,7 +194,6 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
 - That a retried entry is issued again is not proved, because only its sleep and readiness rule is proved, not that its named event comes or that the order rules release it (Formal proofs, Not proved).
 - That each starvation hold names the oldest entry that retried for lack of its class is checked in simulation only, and the pipeline model does not model the holds' choice of entry (Formal proofs, Protocol model).
-- A starvation hold is set two cycles after the P3 of its entry's first retry, so an entry of that class freed in the cycle between can go to a younger request, against the interface's rule that the oldest one gets the next entry that frees. No test has hit that window (Microarchitecture, Starvation rule).
 - Some checks outside CI are weaker than their names: `make synth` writes its `check_setup` report without reading it, `port_budget.py` rewrites `syn/constraint.sdc` before it fails on a boundary that does not fit, `make test` with `TOP_TESTS=0` passes with no top-level case, and the unit and gate-level tests take any line that starts with PASS (with the exit status also required).
 - A unit's port delays are referenced to one of its flops, so each port budget also carries the skew between that flop's clock and that of the flop the port path meets, up to about 80 ps in the response unit after CTS (Physical design, Port budgets).
 - The SDC sets no clock uncertainty, derate or clock transition, and the RAM macros have typical-corner timing only, used at WC and BC, so several slacks of a few picoseconds carry no margin for jitter or variation (Integration, Constraints).
