@@ -208,6 +208,10 @@ Corner cases
        ``top/quota_tag_ue_same_cycle``, ``top/quota_tag_ue_own_miss``,
        ``top/quota_duel_back_to_back``
      - none of its own
+   * - the one MSHR or tracker entry freed at every cycle from 24 before to
+       24 after the acceptance of the oldest request waiting for one
+     - ``top/starve_mshr_offsets``, ``top/starve_tracker_offsets``
+     - none of its own
 
 Re-timed chains
 ~~~~~~~~~~~~~~~
@@ -683,6 +687,70 @@ binary built by ``make -f dv/top/top.mk`` (without coverage).
 
 The five cases give the same results with Verilator start-up seeds 2 and 3.
 We have not run them with coverage.
+
+Freed entries against the waiters' acceptance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/top/sfl_top_starve_cases.cpp`` move the cycle in which one
+MSHR or one write tracker entry frees across the acceptance of the requests
+waiting for it. The interface specification (Data and ordering) gives the
+freed entry to the oldest of them, whatever the cycle.
+
+Each point starts from a reset, with ``POLICY_MODE`` 1 and every other
+register at its reset value. Sixty-four holders, each in a set of its own,
+take every entry of the class, and memory keeps all their R beats or B
+responses. The oldest waiter A is accepted in cycle T and eight younger ones,
+B1 to B8, in T+1 to T+8, each in another new set. Memory then lets exactly
+one holder's beat or response through, with its handshake in cycle T+d. A
+cycle here is the harness cycle in which the mesh flit is driven or the AXI
+handshake is taken, so both lie on the same clock edge. Each case runs every
+d from -24 to +24.
+
+- ``top/starve_mshr_offsets`` uses read misses, so the class is the MSHRs.
+- ``top/starve_tracker_offsets`` gives partition 5 a way mask of 0, so its
+  full-line writes are written through and each holds a tracker entry until
+  its B.
+
+At every point the next AR, or the next AW in the tracker case, must be A's.
+The point also checks that its scenario took place. The 64 holders must be
+the only requests of the class on AXI and all still held, A and the Bs must
+be accepted in their planned cycles, the one handshake must come in cycle
+T+d, and the next request of the class must follow it within 2,000 cycles
+with no second one in the next 200. A point that misses any of these fails.
+Every beat and response is then released, and every response, AXI write and
+cached line is compared with the reference model taken in acceptance order.
+The cases read the set count from ``PARAMS``, so they also run on a 256-set
+build (``TOP_DEFINES=+define+SFL_SET_BITS=8``).
+
+Builds of the case file that freed the holder one cycle late, accepted the
+waiters one cycle late or freed a second holder in the same cycle failed the
+scenario checks at every point, so those checks can fail. These builds are
+not committed.
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary built by ``make -f dv/top/top.mk`` (without coverage). Both cases are
+listed in ``dv/known_issues.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/starve_mshr_offsets``
+     - fail
+     - at d = -2 the next AR was B1's. At the other 48 points it was A's,
+       at most 31 cycles after the freeing R handshake. 139,556 checks,
+       129,429 cycles.
+   * - ``top/starve_tracker_offsets``
+     - fail
+     - at d = +4 the next AW was B1's. At the other 48 points it was A's,
+       at most 34 cycles after the freeing B handshake. 132,353 checks,
+       129,105 cycles.
+
+The same points fail with Verilator start-up seeds 2 and 3, and on the
+256-set build, where the cases take 79,057 and 78,733 cycles.
 
 ECC and poison
 --------------
@@ -1708,7 +1776,8 @@ exists.
      - ``cov_maint_both_classes_busy``
    * - oldest miss starved
      - ``top/rr_oldest_starvation``, ``top/pick_retry_oldest_mshr``,
-       ``top/pick_retry_oldest_tracker``, ``unit/tag_pipe/tb_sfl_tag_pipe``,
+       ``top/pick_retry_oldest_tracker``, ``top/starve_mshr_offsets``,
+       ``top/starve_tracker_offsets``, ``unit/tag_pipe/tb_sfl_tag_pipe``,
        ``unit/ingress/tb_sfl_ingress`` (the entry each hold names)
      - ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``
    * - minimum quota outside the owner's mask
