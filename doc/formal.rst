@@ -303,10 +303,13 @@ Running.
        fetches included) or written through while an MSHR or a tracker entry
        holds it. While the MSHR hold is set, no other operation takes the last
        free MSHR, and while the write-back hold is set no other operation
-       takes the last free write-back or tracker entry. The holding entry
-       retries for lack of an MSHR only when none is free, and for lack of a
-       write-back entry only when the free entries do not exceed those kept
-       for maintenance. The holds are a free input of the cut.
+       takes the last free write-back or tracker entry. In the cycle after a
+       retry for lack of a class whose entry is in the hold's ahead mask, no
+       operation takes the last free entry of that class. Apart from that
+       cycle, the holding entry retries for lack of an MSHR only when none is
+       free, and for lack of a write-back entry only when the free entries do
+       not exceed those kept for maintenance. The holds are a free input of
+       the cut.
      - smtbmc bitwuzla, 2-induction
      - proved
      - 109 s
@@ -360,7 +363,8 @@ each condition is written as an assumption or built into the checker's count.
 * Starvation hold. The hold makes every other operation see one MSHR (or one
   write-back and tracker entry) fewer, so once an entry of the class frees it
   stays free until the holding entry reaches P3 again, and there it does not
-  retry for lack of that class. The proof covers the pipe. That each hold
+  retry for lack of that class unless an older entry retried for lack of it
+  in the cycle before. The proof covers the pipe. That each hold
   names the oldest entry marked for its class is asserted in simulation by
   ``sfl_req_table_wait_chk`` and checked by the ingress testbench, and is not
   proved. That the holding entry is issued again rests on the issue bound and
