@@ -378,8 +378,7 @@ flow when one is on a block, or when a port delay of a budgeted top has none,
 and the sign-off check of ``make pnr`` fails the same way and names the pin
 and its cell in the summary (``port delay reference``). ``make pnr-table``
 fails a summary without that line. The layouts made before this rule have no
-such line, and none of those tops holds a macro, so their reference was a
-flop too (Layouts).
+such line, and their reference was a flop too (Layouts).
 
 The reference is one flop among the unit's thousands, so each port budget
 also carries the skew between that flop's clock and the clock of the flop
@@ -492,8 +491,13 @@ where it was laid out before they were regenerated.
 
 Every layout of the present RTL ran with the port delays referenced to a
 flop's clock pin, and its summary names the pin. The layouts marked older were
-made before that rule. None of their tops holds a macro, so ``all_registers``
-returned flops only and their reference was a flop's clock pin too. Older
+made before that rule, when the reference was the first clock pin that
+``all_registers`` returned. The tops of ``sfl_partition_ctrl`` and
+``sfl_regs`` hold no macro, so their reference was a flop's clock pin too.
+The ``sfl_tag_pipe`` figures were also taken with a flop reference
+(``entry_p3[0]``), because its older RTL synthesized again with the present
+tools gives the 32,689 cells of that layout's netlist and puts its 30 macro
+clock pins last in ``all_registers``. Older
 budgets means the unit or part has been laid out on its present RTL but under
 budgets made before the last regeneration, and older RTL that its sources have
 changed since.

@@ -148,8 +148,10 @@ Gate-level simulation).
 The latest layout of each unit and part from `make pnr PNR_TOP=<top>` at 256 sets, 1,876 ps, WC and BC
 corners (Physical design, Layouts). Slacks are in ps and area in um2. Every layout of the present RTL has its
 port delays referenced to a flop's clock pin and is timed under the present budgets, by `make pnr-retime` where
-it was laid out before they were regenerated. The older rows have no macros, so their reference was a flop as
-well.
+it was laid out before they were regenerated. The older rows of `sfl_partition_ctrl` and `sfl_regs` have no
+macros, so their reference was a flop as well. The `sfl_tag_pipe` figures were also taken with a flop reference
+(`entry_p3[0]`), because its older RTL synthesized again with the present tools gives the 32,689 cells of that
+layout's netlist, and the first clock pin that `all_registers` returns there is that flop's.
 
 | top | cells | macros | area | util. | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
