@@ -117,8 +117,9 @@ module sfl_tag_commit
   logic      mshr_new_hold;
   logic      wb_new_hold;
 
-  assign mshr_new_hold = starve_retry.mshr && starve_state.mshr.ahead[starve_retry.entry];
-  assign wb_new_hold = starve_retry.wb && starve_state.wb.ahead[starve_retry.entry];
+  assign mshr_new_hold = starve_retry.mshr &&
+                         (starve_retry.entry_onehot & starve_state.mshr.ahead) != '0;
+  assign wb_new_hold = starve_retry.wb && (starve_retry.entry_onehot & starve_state.wb.ahead) != '0;
   assign mshr_short_resv = mshr_new_hold || (starve_state.mshr.valid &&
                            !(mesh && op.entry == starve_state.mshr.entry));
   assign wb_short_resv = wb_new_hold ||

@@ -358,7 +358,8 @@ module sfl_tag_pipe
 
   // RETRY FOR LACK OF A CLASS
   // The request table marks a retried entry from its outcome register, so its hold names the
-  // entry two cycles after this P3. The retry is kept here for the cycle between.
+  // entry two cycles after this P3. The retry is kept here for the cycle between, with its entry
+  // one-hot, so that the commit finds its ahead bit through an AND-OR rather than a 32-way mux.
   starve_retry_t starve_retry_q;
   starve_retry_t starve_retry_d;
   logic          starve_retry_en;
@@ -368,7 +369,7 @@ module sfl_tag_pipe
                           pipe_ingress_outcome_p3.outcome.wait_kind == WAIT_ANY_MSHR;
     starve_retry_d.wb = pipe_ingress_outcome_p3.valid && pipe_ingress_outcome_p3.outcome.retry &&
                         pipe_ingress_outcome_p3.outcome.wait_kind == WAIT_ANY_WB;
-    starve_retry_d.entry = pipe_ingress_outcome_p3.entry;
+    starve_retry_d.entry_onehot = {{(ReqEntries - 1) {1'b0}}, 1'b1} << pipe_ingress_outcome_p3.entry;
   end
 
   assign starve_retry_en = starve_retry_d.mshr || starve_retry_d.wb ||

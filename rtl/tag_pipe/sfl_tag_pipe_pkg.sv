@@ -97,9 +97,9 @@ package sfl_tag_pipe_pkg;
 
   // A mesh retry for lack of a class in the previous cycle, not yet marked in the request table
   typedef struct packed {
-    logic       mshr;
-    logic       wb;
-    req_index_t entry;
+    logic                  mshr;
+    logic                  wb;
+    logic [ReqEntries-1:0] entry_onehot;
   } starve_retry_t;
 
   // P3 TAG AND REPLACEMENT WRITES
