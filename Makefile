@@ -2,7 +2,9 @@ BUILD ?= build
 JOBS ?= $(shell nproc 2>/dev/null || echo 2)
 SEED ?= 1
 TEST_TIMEOUT ?= 900
-TOP_TESTS ?= 1
+# Only TOP_TESTS=0 on the command line skips the top level, so a variable
+# left in the environment cannot drop it from CI's make test
+TOP_TESTS = 1
 
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -173,10 +175,12 @@ UNIT_ORDERED := $(filter $(addprefix $(RESULTS)/unit/,$(UNIT_FIRST)),$(UNIT_RESU
 TEST_TOP := $(if $(filter 1,$(TOP_TESTS)),test-top)
 
 test:
+	@test "$(TOP_TESTS)" = 0 -o "$(TOP_TESTS)" = 1 || { echo "ERROR: TOP_TESTS is 0 or 1, not $(TOP_TESTS)"; exit 1; }
 	@rm -rf $(RESULTS) $(COV_DATA)
 	@mkdir -p $(RESULTS)/unit $(RESULTS)/top $(RESULTS)/model $(COV_DATA)
 	@$(MAKE) --no-print-directory $(PARALLEL) $(TEST_TOP) test-unit test-model
 	@$(PYTHON) dv/summarize_results.py $(RESULTS) dv/known_issues.txt
+	$(if $(TEST_TOP),,@echo "SKIPPED top-level cases (TOP_TESTS=0): none ran, so this is not a full make test")
 
 test-unit: $(UNIT_ORDERED) $(UNIT_MK_RUNS)
 
@@ -206,7 +210,7 @@ $(RESULTS)/unit/%.result: FORCE
 	    --Mdir $(BUILD)/unit/$* -o sim > $(BUILD)/unit/$*/build.log 2>&1 \
 	  && timeout $(TEST_TIMEOUT) $(BUILD)/unit/$*/sim $(SIM_PLUSARGS) \
 	    +verilator+coverage+file+$(COV_DATA)/unit/$*.dat > $(BUILD)/unit/$*/run.log 2>&1 \
-	  && grep -q '^PASS' $(BUILD)/unit/$*/run.log; then \
+	  && dv/sim_passed.sh $(BUILD)/unit/$*/run.log dv/unit/$*.f; then \
 	  echo PASS > $@; echo "PASS unit/$*"; \
 	else \
 	  echo FAIL > $@; echo "FAIL unit/$* (logs in $(BUILD)/unit/$*)"; \

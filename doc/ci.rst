@@ -26,7 +26,15 @@ Targets
 - ``make test`` builds every unit test and the top-level harness once, with
   assertions, bound checkers, line and user coverage and the cover-point
   modules, and runs the unit tests, the model self-test and every top-level
-  case on those builds.
+  case on those builds. A unit test passes when its simulation exits with
+  status 0, the last line its testbench prints is the testbench's own summary
+  (``PASS tb_sfl_fifo: <n> checks``, or the name alone), and no line starts
+  with ``FAIL``, ``ERROR``, ``%Error`` or ``%Fatal`` (``dv/sim_passed.sh``).
+  ``make formal-sim``, ``make gls-unit`` and the mutant runner use the same
+  rule.
+- ``make test TOP_TESTS=0`` leaves out the top-level cases and ends with a
+  line saying so. Only the command line can set it, so a ``TOP_TESTS`` left
+  in the environment cannot drop the cases from the CI command.
 - ``make coverage`` builds nothing. It waits for ``make test`` and merges and
   checks the data those runs wrote.
 - ``make quality`` builds its own harness at 256 sets, because the set count

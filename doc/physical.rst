@@ -349,7 +349,9 @@ netlists are synthesized before the budgets of new RTL exist.
 
 ``syn/port_budget.py`` checks that every combinational path whose two boundary
 bits fit gets at least its own delay between its splits before rounding, and
-stops otherwise. The present budgets meet this on all 8,418 such paths.
+stops otherwise. The present budgets meet this on all 8,418 such paths. It
+writes ``syn/constraint.sdc`` and the boundary table only when every boundary
+fits. Otherwise it prints the table and stops, and the SDC is left as it was.
 
 The spare time of a chain is shared among all of its parts, rather than split
 at the middle of each boundary, because a middle split leaves a unit's
@@ -558,13 +560,19 @@ Full-size synthesis
 
 ``make synth`` synthesizes the 2,048-set slice through the flow and times the
 netlist with OpenSTA at the WC corner once high-fanout nets are buffered with
-no wires (``syn/sta_report.tcl``). The run below is of the RTL with the
-registered join and maintenance-grant chains, the registered write-back data
-and request outcome, the one-hot P5 selects of the data array and the large
-units divided into parts, before the write-back buffer and the response unit
-registered their P1 lookups and before the request store was split from the
-request table. It took 3 hours 45 minutes on a shared host, most of it in ABC
-mapping on one core.
+no wires (``syn/sta_report.tcl``). It fails on negative setup slack, and on
+any warning of ``check_setup`` (an unclocked register, an unconstrained
+endpoint, a combinational loop, a register with more than one clock or a port
+without a delay). The report ``check_setup.txt`` must hold exactly the line
+``check_setup: clean``, so a missing or empty report fails as well.
+
+The run below is of the RTL with the registered join and maintenance-grant
+chains, the registered write-back data and request outcome, the one-hot P5
+selects of the data array and the large units divided into parts, before the
+write-back buffer and the response unit registered their P1 lookups and before
+the request store was split from the request table. It took 3 hours 45
+minutes on a shared host, most of it in ABC mapping on one core. Its
+``check_setup`` report was not read.
 
 .. csv-table::
    :header: "Figure", "``make synth``"
@@ -664,7 +672,8 @@ elaboration of the unit by name, direction and width.
   ``<unit>:<field>`` of ``GLS_PROBES`` in a copy of the netlist, and passes
   only when the testbench then reports an error.
 - ``make gls-unit GLS_UNIT=<unit>`` runs a unit's own test on its netlist,
-  without its bound checker.
+  without its bound checker, and judges it as ``make test`` does
+  (Continuous integration, Targets).
 - ``make gls`` runs the three reset targets on every unit, the traffic test
   on the whole slice, and ``gls-top`` with the 10 units of
   ``GLS_TOP_DEFAULT``, the most that the harness has run with together.

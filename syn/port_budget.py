@@ -380,6 +380,24 @@ def main():
                 for (direction, delay, bus), indices in
                 sorted(budgets[unit].items(), key=lambda item: (item[0][2], item[0][0], item[0][1]))]
 
+    # BOUNDARY TABLE
+    table = [f"{'slack':>6} {'arrive':>6} {'needed':>6} {'split':>6}  driver -> receivers (worst bit)"]
+    failed = 0
+    for (driver, port, ends), (slack, arrive, need, split) in sorted(buses.items(),
+                                                                     key=lambda item: item[1][0]):
+        receiving = " ".join(f"{unit}.{name}" for unit, name in ends)
+        table.append(f"{slack:6.0f} {arrive:6.0f} {need:6.0f} {split:6.0f}  {driver}.{port} -> {receiving}")
+        failed += slack < 0
+    table.append(f"{len(buses)} boundaries ({len(nodes)} bits), {failed} do not fit {PERIOD:.0f} ps "
+                 f"with {args.route:.0f} ps of route at each")
+    table.append(f"{combinational} combinational paths between bits that fit, each given its delay")
+    if args.parent:
+        outer = {(unit_of[path], name) for path, name in outer_bits}
+        glue = {(unit_of[path], name) for path, name in glue_ports}
+        table.append(f"{len(outer)} part port bits take {args.parent}'s budgets, "
+                     f"{len(glue)} meet its own logic and take the slice port budgets")
+    text = "\n".join(table) + "\n"
+
     # CONSTRAINT FILE
     sdc = args.sdc.read_text()
     if BEGIN not in sdc or END not in sdc:
@@ -407,29 +425,18 @@ def main():
             lines += [f"  {unit} {{"] + budget_lines(unit, "    ") + ["  }"]
         lines += ["}", END]
     head, rest = sdc.split(begin, 1)
-    args.sdc.write_text(head + "\n".join(lines) + rest.split(end, 1)[1])
+    sdc = head + "\n".join(lines) + rest.split(end, 1)[1]
 
-    # BOUNDARY TABLE
-    table = [f"{'slack':>6} {'arrive':>6} {'needed':>6} {'split':>6}  driver -> receivers (worst bit)"]
-    failed = 0
-    for (driver, port, ends), (slack, arrive, need, split) in sorted(buses.items(),
-                                                                     key=lambda item: item[1][0]):
-        receiving = " ".join(f"{unit}.{name}" for unit, name in ends)
-        table.append(f"{slack:6.0f} {arrive:6.0f} {need:6.0f} {split:6.0f}  {driver}.{port} -> {receiving}")
-        failed += slack < 0
-    table.append(f"{len(buses)} boundaries ({len(nodes)} bits), {failed} do not fit {PERIOD:.0f} ps "
-                 f"with {args.route:.0f} ps of route at each")
-    table.append(f"{combinational} combinational paths between bits that fit, each given its delay")
-    if args.parent:
-        outer = {(unit_of[path], name) for path, name in outer_bits}
-        glue = {(unit_of[path], name) for path, name in glue_ports}
-        table.append(f"{len(outer)} part port bits take {args.parent}'s budgets, "
-                     f"{len(glue)} meet its own logic and take the slice port budgets")
-    text = "\n".join(table) + "\n"
+    # OUTPUTS
+    # The files are written only when every boundary fits, so a failed run
+    # leaves the committed constraints as they were
+    print(text, end="")
+    if failed:
+        fail(f"{failed} of {len(buses)} boundaries do not fit, {args.sdc} is left as it was")
+    args.sdc.write_text(sdc)
     if args.table:
         args.table.write_text(text)
-    print(text, end="")
-    return 1 if failed else 0
+    return 0
 
 
 if __name__ == "__main__":

@@ -29,9 +29,15 @@ set_dont_use $::env(SFL_DONT_USE)
 repair_design -pre_placement
 
 # CONSTRAINT CHECKS
+# check_setup prints nothing for a clean design, so its result is written as
+# the last line, and make takes the report as clean only when that line is
+# all it holds
 sta::redirect_file_begin $reports/check_setup.txt
-check_setup -verbose
+set setup_clean [check_setup -verbose]
 sta::redirect_file_end
+set check_report [open $reports/check_setup.txt a]
+puts $check_report [expr { $setup_clean ? "check_setup: clean" : "check_setup: problems" }]
+close $check_report
 
 # CELLS AND AREA
 set cell_count 0

@@ -43,6 +43,11 @@ syn-tools:
 # Synthesis through the flow, then OpenSTA in OpenROAD at the slow corner
 # once high-fanout nets are buffered. The status file reads PASS, or FAIL
 # with the reason, and every report is written before timing is judged.
+# The check_setup report passes only as the one line that sta_report.tcl
+# writes for a clean design, so any warning, or an empty or missing report,
+# fails the top.
+syn_setup_clean = test "$$(cat $(1) 2>/dev/null)" = "check_setup: clean"
+
 define syn_top_recipe
 	@rm -rf $(SYN_REPORTS)/$(1) $(SYN_BUILD)/$(1)/status
 	@mkdir -p $(SYN_BUILD)/$(1) $(SYN_REPORTS)/$(1)
@@ -61,6 +66,9 @@ define syn_top_recipe
 	      || ! test -s $(SYN_REPORTS)/$(1)/summary.txt -a -s $(SYN_REPORTS)/$(1)/paths.txt \
 	      -a -s $(SYN_REPORTS)/$(1)/worst_paths.txt -a -s $(SYN_REPORTS)/$(1)/synth_stat.txt; then \
 	    echo "FAIL timing reports" > $(SYN_BUILD)/$(1)/status; \
+	  elif ! $(call syn_setup_clean,$(SYN_REPORTS)/$(1)/check_setup.txt); then \
+	    echo "FAIL constraint checks" > $(SYN_BUILD)/$(1)/status; \
+	    cat $(SYN_REPORTS)/$(1)/check_setup.txt 2>/dev/null | head -n 20; \
 	  elif awk '/^worst setup slack/ { exit !($$NF < 0) }' $(SYN_REPORTS)/$(1)/summary.txt; then \
 	    echo "FAIL negative setup slack" > $(SYN_BUILD)/$(1)/status; \
 	  else \

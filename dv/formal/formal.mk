@@ -80,7 +80,7 @@ $(FORMAL_BUILD)/results/sim_%.result: FORCE
 	@if MAKE=$(FORMAL_MAKE) $(VERILATOR) $(call sim_flags,formal/$*) -f dv/formal/$*.f --Mdir $(FORMAL_BUILD)/sim/$* -o sim \
 	    > $(FORMAL_BUILD)/sim/$*/build.log 2>&1 \
 	  && timeout $(TEST_TIMEOUT) $(FORMAL_BUILD)/sim/$*/sim $(SIM_PLUSARGS) > $(FORMAL_BUILD)/sim/$*/run.log 2>&1 \
-	  && grep -q '^PASS' $(FORMAL_BUILD)/sim/$*/run.log; then \
+	  && dv/sim_passed.sh $(FORMAL_BUILD)/sim/$*/run.log dv/formal/$*.f; then \
 	  echo PASS > $@; echo "PASS formal-sim/$*"; \
 	else \
 	  echo FAIL > $@; echo "FAIL formal-sim/$* (logs in $(FORMAL_BUILD)/sim/$*)"; \

@@ -244,7 +244,7 @@ gls-unit:
 	    --Mdir $(GLS_WORK)/unit/$(GLS_UNIT) -o sim > $(GLS_WORK)/unit/$(GLS_UNIT)/build.log 2>&1 \
 	  && timeout $(GLS_TIMEOUT) $(GLS_WORK)/unit/$(GLS_UNIT)/sim $(SIM_PLUSARGS) \
 	    > $(GLS_WORK)/unit/$(GLS_UNIT)/run.log 2>&1 \
-	  && grep -q '^PASS' $(GLS_WORK)/unit/$(GLS_UNIT)/run.log; then \
+	  && dv/sim_passed.sh $(GLS_WORK)/unit/$(GLS_UNIT)/run.log tb_$(GLS_UNIT_TOP); then \
 	  grep '^PASS' $(GLS_WORK)/unit/$(GLS_UNIT)/run.log; echo "PASS gls/unit/$(GLS_UNIT)"; \
 	else \
 	  echo "FAIL gls/unit/$(GLS_UNIT) (logs in $(GLS_WORK)/unit/$(GLS_UNIT))"; exit 1; \

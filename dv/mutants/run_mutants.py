@@ -21,6 +21,7 @@ SEED = os.environ.get("SEED", "1")
 MAX_WAIVERS = 2
 COPIED = ("rtl", "dv", "sw", "Makefile")
 JOB_MAKE = os.path.join(ROOT, "dv", "jobserver_make.sh")
+SIM_PASSED = os.path.join(ROOT, "dv", "sim_passed.sh")
 
 # GCC's precompiled headers differ from one build to the next and always miss
 # the compiler cache, so mutant builds include the header as text instead.
@@ -206,11 +207,11 @@ def run_test(tree, test, work, executable, plusargs):
     # and that is no verdict on the mutant.
     if code in (-9, 137):
         return "error", "ended by SIGKILL, most likely for lack of memory"
-    lines = tail(log, 1 << 30).split("\n")
     if case:
-        passed = "PASS " + case in lines
+        passed = "PASS " + case in tail(log, 1 << 30).split("\n")
     else:
-        passed = any(line.startswith("PASS") for line in lines)
+        passed = subprocess.run([SIM_PASSED, log, os.path.join("dv", "unit", test + ".f")],
+                                cwd=tree, stdin=subprocess.DEVNULL).returncode == 0
     return ("pass" if code == 0 and passed else "fail"), tail(log, 600)
 
 

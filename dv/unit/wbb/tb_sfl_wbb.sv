@@ -633,10 +633,10 @@ module tb_sfl_wbb;
 
     if (errors == 0 && checks > 0 && lookup_hits > 0 && stalled_hits > 0 && full_cycles > 0 &&
         split_ready_cycles > 0) begin
+      $display("%0d cycles with the ready flags split", split_ready_cycles);
       $display(
           "PASS tb_sfl_wbb: %0d checks, %0d write-backs, %0d lookup hits (%0d stalled), %0d full cycles",
           checks, sends, lookup_hits, stalled_hits, full_cycles);
-      $display("%0d cycles with the ready flags split", split_ready_cycles);
       $finish;
     end else begin
       $fatal(1, {"FAIL tb_sfl_wbb: %0d errors in %0d checks (%0d hits, %0d stalled, ",

@@ -182,7 +182,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - Nine parts of the four units over 40,000 cells have no layout (Physical design, Misses and unfinished layouts).
 - Eleven parts and `sfl_regs` have ports with less than 100 ps inside them under the present budgets, the least +19.4 ps in the maintenance lock from `pipe_stall` to `ingress_maint_op_taken`, and the issue slot once missed its layout on a path with over 150 ps inside it in synthesis before the pick moved into the request table, so the part margins of `make pnr-part-budgets` do not settle a layout (Physical design, Units over 40,000 cells).
-- The full-size synthesis (+139.8 ps) is of RTL several changes older than the present (the registered P1 lookups, the request store, the registered part boundaries, the request table's own pick and the starvation holds), because a run takes about three and a half hours and needs memory that the layouts held (Physical design, Full-size synthesis).
+- The full-size synthesis (+139.8 ps) is of RTL several changes older than the present (the registered P1 lookups, the request store, the registered part boundaries, the request table's own pick and the starvation holds), and its `check_setup` report was not read, because a run takes about three and a half hours and needs memory that the layouts held (Physical design, Full-size synthesis).
 - The worst full-size path (+139.8 ps, from `axi_rid` into the read ID pool's next-ID register) lies within 10% of the period under the 560 ps budget that the slice gives its AXI inputs, so it depends on the interconnect leaving the slice at least that much of the cycle (Physical design, Full-size synthesis).
 - The gate-level top-level runs and the victim selector's gate-level unit test are of netlists of the RTL before the MSHR target lists registered their write-data read and before the starvation holds, which differ from the present netlists in the MSHR file, ingress and tag pipeline (Physical design, Gate-level simulation).
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
@@ -195,7 +195,6 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - That a retried entry is issued again is not proved, because only its sleep and readiness rule is proved, not that its named event comes or that the order rules release it (Formal proofs, Not proved).
 - That each starvation hold names the oldest entry that retried for lack of its class is checked in simulation only, and the pipeline model does not model the holds' choice of entry (Formal proofs, Protocol model).
 - A starvation hold is set two cycles after the P3 of its entry's first retry, so an entry of that class freed in the cycle between can go to a younger request, against the interface's rule that the oldest one gets the next entry that frees. No test has hit that window (Microarchitecture, Starvation rule).
-- Some checks outside CI are weaker than their names: `make synth` writes its `check_setup` report without reading it, `port_budget.py` rewrites `syn/constraint.sdc` before it fails on a boundary that does not fit, `make test` with `TOP_TESTS=0` passes with no top-level case, and the unit and gate-level tests take any line that starts with PASS (with the exit status also required).
 - A unit's port delays are referenced to one of its flops, so each port budget also carries the skew between that flop's clock and that of the flop the port path meets, up to about 80 ps in the response unit after CTS (Physical design, Port budgets).
 - The SDC sets no clock uncertainty, derate or clock transition, and the RAM macros have typical-corner timing only, used at WC and BC, so several slacks of a few picoseconds carry no margin for jitter or variation (Integration, Constraints).
 - Four proofs took over 900 s of wall-clock time on a host at a load of 30 to 50, so the default time-out can fail them on a loaded host (Formal proofs, Running).
