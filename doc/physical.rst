@@ -341,6 +341,14 @@ output delay, the route and the receiver's input delay add up to the period.
 - The budgets are rounded up to 5 ps and written into a generated block of
   ``syn/constraint.sdc`` keyed on the design name.
 
+A bit keeps the budgets it already has in ``syn/constraint.sdc`` while every
+unit on it still has 50 ps to spare under them, on its own paths and on every
+combinational path through it. Only new bits and bits whose units no longer
+fit are split again, so an RTL change moves the budgets of the changed units
+and of the boundaries they no longer meet, and a layout of an unchanged unit
+stays valid. ``PORT_BUDGET_FLAGS=--fresh`` splits every bit again. The table
+ends with the number of bits kept.
+
 The SDC counts the budget bits it applies. Under ``make pnr``
 (``SFL_BUDGET_CHECK=strict``) a bit that is not a port of the design, or a
 port of the other direction, stops the layout. Other runs of the flow only

@@ -101,21 +101,34 @@ def read_package(path):
     return constants, structs
 
 
-def read_unit_budgets(sdc_text, unit):
+def read_budget_lines(text):
     # (bus, bit) to (direction, delay), bit None for a whole bus
+    budgets = {}
+    for direction, delay, bus, bits in re.findall(r"\{(input|output) (\d+) (\w+) \{([^}]*)\}\}", text):
+        if not bits:
+            budgets[(bus, None)] = (direction, float(delay))
+        for run in bits.split():
+            first, _, last = run.partition("-")
+            for bit in range(int(first), int(last or first) + 1):
+                budgets[(bus, bit)] = (direction, float(delay))
+    return budgets
+
+
+def read_unit_budgets(sdc_text, unit):
     block = sdc_text.split(BEGIN, 1)[1].split(END, 1)[0]
     match = re.search(r"^  " + re.escape(unit) + r" \{\n(.*?)^  \}", block, re.S | re.M)
-    budgets = {}
-    if match:
-        for direction, delay, bus, bits in re.findall(r"\{(input|output) (\d+) (\w+) \{([^}]*)\}\}",
-                                                      match.group(1)):
-            if not bits:
-                budgets[(bus, None)] = (direction, float(delay))
-            for run in bits.split():
-                first, _, last = run.partition("-")
-                for bit in range(int(first), int(last or first) + 1):
-                    budgets[(bus, bit)] = (direction, float(delay))
-    return budgets
+    return read_budget_lines(match.group(1)) if match else {}
+
+
+def read_part_budgets(sdc_text, parent, unit):
+    begin = f"# BEGIN GENERATED PART BUDGETS {parent}"
+    end = f"# END GENERATED PART BUDGETS {parent}"
+    if begin not in sdc_text:
+        return {}
+    block = sdc_text.split(begin, 1)[1].split(end, 1)[0]
+    match = re.search(r"^dict set part_port_budgets " + re.escape(unit) + r" \{\n(.*?)^\}", block,
+                      re.S | re.M)
+    return read_budget_lines(match.group(1)) if match else {}
 
 
 def index_list(indices):
@@ -139,6 +152,10 @@ def main():
     parser.add_argument("--table", type=Path)
     parser.add_argument("--parent", help="unit whose parts are budgeted")
     parser.add_argument("--parts", help="comma-separated parts of the unit")
+    parser.add_argument("--fresh", action="store_true",
+                        help="split every bit afresh instead of keeping the splits that still fit")
+    parser.add_argument("--keep-margin", type=float, default=50.0,
+                        help="least time a unit must have to spare on a bit that keeps its split, ps")
     args = parser.parse_args()
     if bool(args.parent) != bool(args.parts):
         parser.error("--parent and --parts go together")
@@ -346,6 +363,66 @@ def main():
     if unbudgeted:
         return 1
 
+    # KEPT SPLITS
+    # A bit keeps the budgets it has in the constraint file while every unit
+    # on it has --keep-margin to spare under them, on its own paths and on each
+    # path through it, so a change in one unit moves no budget of another that
+    # still fits. A bit with no budget yet, or whose units do not fit, is split
+    # afresh.
+    old = {}
+    if not args.fresh:
+        sdc_text = args.sdc.read_text()
+        for unit in units:
+            old[unit] = (read_part_budgets(sdc_text, args.parent, unit) if args.parent
+                         else read_unit_budgets(sdc_text, unit))
+
+    def old_budget(path, name, direction):
+        budget = old.get(unit_of[path], {}).get(split_bit(name))
+        return budget[1] if budget is not None and budget[0] == direction else None
+
+    kept = {}  # node to its output delay and the input delay at each receiver
+    for node in nodes:
+        output = old_budget(*drivers[node][0], "output")
+        inputs = [old_budget(path, name, "input") for path, name in receivers[node]]
+        if output is not None and None not in inputs and PERIOD - output + args.route <= min(inputs):
+            kept[node] = (output, inputs)
+
+    def port_budget(path, name, direction):
+        node = node_of.get((path, name))
+        if node is None:
+            if split_bit(name)[0] in NOT_BUDGETED:
+                return None
+            return outer_budget(path, name, direction)
+        if node in kept:
+            output, inputs = kept[node]
+            return output if direction == "output" else inputs[receivers[node].index((path, name))]
+        return PERIOD - split_at[node] if direction == "output" else split_at[node] + args.route
+
+    while True:
+        dropped = set()
+        for path, unit in unit_of.items():
+            inputs, outputs, through = timing[unit]
+            for direction, delays in (("input", inputs), ("output", outputs)):
+                for name, delay in delays.items():
+                    node = node_of.get((path, name))
+                    if (node in kept and delay is not None and
+                            delay > PERIOD - port_budget(path, name, direction) - args.keep_margin):
+                        dropped.add(node)
+            for source, targets in through.items():
+                for target, delay in targets.items():
+                    ends = [node_of.get((path, source)), node_of.get((path, target))]
+                    if delay is None or not any(end in kept for end in ends):
+                        continue
+                    start = port_budget(path, source, "input")
+                    stop = port_budget(path, target, "output")
+                    if start is not None and stop is not None and \
+                            start + delay > PERIOD - stop - args.keep_margin:
+                        dropped.update(end for end in ends if end in kept)
+        if not dropped:
+            break
+        for node in dropped:
+            del kept[node]
+
     # BUDGETS
     tightest = {}  # (unit, port bit) to (direction, delay)
     buses = {}
@@ -353,6 +430,11 @@ def main():
         split = split_at[node]
         entries = [("output", PERIOD - split, path, name) for path, name in drivers[node]]
         entries += [("input", split + args.route, path, name) for path, name in receivers[node]]
+        if node in kept:
+            split = PERIOD - kept[node][0]
+            entries = [("output", kept[node][0], path, name) for path, name in drivers[node]]
+            entries += [("input", delay, path, name)
+                        for delay, (path, name) in zip(kept[node][1], receivers[node])]
         for direction, delay, path, name in entries:
             key = (unit_of[path], name)
             tightest[key] = max(tightest.get(key, (direction, 0.0)), (direction, delay))
@@ -391,6 +473,8 @@ def main():
     table.append(f"{len(buses)} boundaries ({len(nodes)} bits), {failed} do not fit {PERIOD:.0f} ps "
                  f"with {args.route:.0f} ps of route at each")
     table.append(f"{combinational} combinational paths between bits that fit, each given its delay")
+    table.append(f"{len(kept)} bits keep their budgets from {args.sdc.name} with at least "
+                 f"{args.keep_margin:.0f} ps to spare in each unit, {len(nodes) - len(kept)} are split afresh")
     if args.parent:
         outer = {(unit_of[path], name) for path, name in outer_bits}
         glue = {(unit_of[path], name) for path, name in glue_ports}

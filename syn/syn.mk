@@ -175,15 +175,18 @@ pnr-units: syn-tools
 # Every unit is synthesized at the layout size and its port timing taken with
 # zero port delays. port_budget.py splits the period across each boundary of
 # the slice from those figures and rewrites the generated block of
-# constraint.sdc, which is committed.
+# constraint.sdc, which is committed. A bit keeps its present budgets while its
+# units still fit them (PORT_BUDGET_FLAGS=--fresh splits every bit again).
 BUDGET_WORK = $(SYN_BUILD)/budget
 BUDGET_ROUTE ?= 100
+PORT_BUDGET_FLAGS ?=
 
 pnr-budgets: syn-tools
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(SYN_UNIT_JOBS) \
 	  $(addprefix budget-unit-,$(SYN_UNITS))
 	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(SYN_DIR)/../rtl/sfl_slice.sv \
-	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --route $(BUDGET_ROUTE) --table $(BUDGET_WORK)/boundaries.txt
+	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --route $(BUDGET_ROUTE) --table $(BUDGET_WORK)/boundaries.txt \
+	  $(PORT_BUDGET_FLAGS)
 
 # PARTS OF LARGE UNITS
 # A unit too large for one layout is laid out as parts, each one of its own
@@ -205,7 +208,7 @@ pnr-part-budgets: syn-tools
 	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(wildcard $(SYN_DIR)/../rtl/*/$(PNR_PARENT).sv) \
 	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --parent $(PNR_PARENT) \
 	  --parts $(subst $(eval) ,$(comma),$(strip $(PNR_PARTS))) --route $(BUDGET_ROUTE) \
-	  --table $(BUDGET_WORK)/$(PNR_PARENT)_parts.txt
+	  --table $(BUDGET_WORK)/$(PNR_PARENT)_parts.txt $(PORT_BUDGET_FLAGS)
 
 budget-unit-%: syn-tools
 	@rm -rf $(BUDGET_WORK)/$*/ports.tsv
