@@ -43,6 +43,11 @@ syn-tools:
 # Synthesis through the flow, then OpenSTA in OpenROAD at the slow corner
 # once high-fanout nets are buffered. The status file reads PASS, or FAIL
 # with the reason, and every report is written before timing is judged.
+# The check_setup report passes only as the one line that sta_report.tcl
+# writes for a clean design, so any warning, or an empty or missing report,
+# fails the top.
+syn_setup_clean = test "$$(cat $(1) 2>/dev/null)" = "check_setup: clean"
+
 define syn_top_recipe
 	@rm -rf $(SYN_REPORTS)/$(1) $(SYN_BUILD)/$(1)/status
 	@mkdir -p $(SYN_BUILD)/$(1) $(SYN_REPORTS)/$(1)
@@ -61,6 +66,9 @@ define syn_top_recipe
 	      || ! test -s $(SYN_REPORTS)/$(1)/summary.txt -a -s $(SYN_REPORTS)/$(1)/paths.txt \
 	      -a -s $(SYN_REPORTS)/$(1)/worst_paths.txt -a -s $(SYN_REPORTS)/$(1)/synth_stat.txt; then \
 	    echo "FAIL timing reports" > $(SYN_BUILD)/$(1)/status; \
+	  elif ! $(call syn_setup_clean,$(SYN_REPORTS)/$(1)/check_setup.txt); then \
+	    echo "FAIL constraint checks" > $(SYN_BUILD)/$(1)/status; \
+	    cat $(SYN_REPORTS)/$(1)/check_setup.txt 2>/dev/null | head -n 20; \
 	  elif awk '/^worst setup slack/ { exit !($$NF < 0) }' $(SYN_REPORTS)/$(1)/summary.txt; then \
 	    echo "FAIL negative setup slack" > $(SYN_BUILD)/$(1)/status; \
 	  else \
@@ -167,15 +175,18 @@ pnr-units: syn-tools
 # Every unit is synthesized at the layout size and its port timing taken with
 # zero port delays. port_budget.py splits the period across each boundary of
 # the slice from those figures and rewrites the generated block of
-# constraint.sdc, which is committed.
+# constraint.sdc, which is committed. A bit keeps its present budgets while its
+# units still fit them (PORT_BUDGET_FLAGS=--fresh splits every bit again).
 BUDGET_WORK = $(SYN_BUILD)/budget
 BUDGET_ROUTE ?= 100
+PORT_BUDGET_FLAGS ?=
 
 pnr-budgets: syn-tools
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j$(SYN_UNIT_JOBS) \
 	  $(addprefix budget-unit-,$(SYN_UNITS))
 	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(SYN_DIR)/../rtl/sfl_slice.sv \
-	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --route $(BUDGET_ROUTE) --table $(BUDGET_WORK)/boundaries.txt
+	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --route $(BUDGET_ROUTE) --table $(BUDGET_WORK)/boundaries.txt \
+	  $(PORT_BUDGET_FLAGS)
 
 # PARTS OF LARGE UNITS
 # A unit too large for one layout is laid out as parts, each one of its own
@@ -197,7 +208,7 @@ pnr-part-budgets: syn-tools
 	@$(PYTHON) $(SYN_DIR)/port_budget.py $(BUDGET_WORK) $(wildcard $(SYN_DIR)/../rtl/*/$(PNR_PARENT).sv) \
 	  $(SYN_DIR)/../rtl/sfl_pkg.sv $(SYN_DIR)/constraint.sdc --parent $(PNR_PARENT) \
 	  --parts $(subst $(eval) ,$(comma),$(strip $(PNR_PARTS))) --route $(BUDGET_ROUTE) \
-	  --table $(BUDGET_WORK)/$(PNR_PARENT)_parts.txt
+	  --table $(BUDGET_WORK)/$(PNR_PARENT)_parts.txt $(PORT_BUDGET_FLAGS)
 
 budget-unit-%: syn-tools
 	@rm -rf $(BUDGET_WORK)/$*/ports.tsv
