@@ -70,8 +70,9 @@ MACRO_FLAGS := +define+SFL_ASAP7_MACROS $(addprefix dv/macros/,$(addsuffix .sv,$
 MACRO_PARAMS := -GDEPTH=600 -GWIDTH=300
 
 # UNIT TESTS
-# A folder with a test.mk of its own runs it instead of its .f tests
-UNITS ?= *
+# A folder with a test.mk of its own runs it instead of its .f tests. As with
+# TOP_TESTS, only UNITS on the command line narrows them.
+UNITS = *
 UNIT_MK := $(sort $(wildcard $(patsubst %,dv/unit/%/test.mk,$(UNITS))))
 UNIT_MK_DIRS := $(patsubst %/test.mk,%,$(UNIT_MK))
 UNIT_LISTS := $(filter-out $(addsuffix /%,$(UNIT_MK_DIRS)),$(sort $(wildcard $(patsubst %,dv/unit/%/*.f,$(UNITS)))))
