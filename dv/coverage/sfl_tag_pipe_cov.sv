@@ -104,11 +104,13 @@ module sfl_tag_pipe_cov
   // an op commits while the entry that retried for lack of the class in the cycle before keeps it
   cov_pipe_starve_retry_mshr :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  commit_fire_p3 && starve_retry.mshr && starve.mshr.ahead[starve_retry.entry]);
+                  commit_fire_p3 && starve_retry.mshr
+                  && (starve_retry.entry_onehot & starve.mshr.ahead) != '0);
 
   cov_pipe_starve_retry_wb :
   cover property (@(posedge clk) disable iff (!rst_n)
-                  commit_fire_p3 && starve_retry.wb && starve.wb.ahead[starve_retry.entry]);
+                  commit_fire_p3 && starve_retry.wb
+                  && (starve_retry.entry_onehot & starve.wb.ahead) != '0);
 
   cov_pipe_maint_retry :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -151,8 +151,6 @@ module sfl_tag_commit
   rsp_header_t       rsp;
   way_t              data_way;
   logic              target_write;
-  logic              install_ready;
-  logic              install_need_mshr;
   repl_kind_e        repl_kind;
   way_mask_t         repl_onehot;
   logic              occ_inc;
@@ -164,10 +162,22 @@ module sfl_tag_commit
   logic              need_mshr;
   logic              need_wb;
 
-  // The counter updates of a miss are formed apart from the decision chain, from the resource
-  // checks alone.
-  assign miss = install_ready && (!need_mshr || mshr_ok) && (!need_wb || wb_ok);
-  assign occ_inc = miss && victim_alloc;
+  // MISS COUNTERS
+  // The counter updates of a miss are formed apart from the decision chain, from the stage's own
+  // branch terms, the resource checks and the victim. Each case of the victim is formed flat and
+  // selected last, so that the victim and the holds reach the partition update through few gates.
+  logic              miss_branch;
+  logic              fetch_kind;
+  logic              miss_alloc;
+  logic              miss_bypass;
+
+  assign miss_branch = mesh && s1.slot_ok && !kind.unknown && !s2.tracker.hit && !s2.mshr.hit &&
+                       !hit;
+  assign fetch_kind = kind.read || kind.write_partial;
+  assign miss_alloc = miss_branch && (!fetch_kind || mshr_ok) && (!victim_dirty || wb_ok);
+  assign miss_bypass = miss_branch && (kind.read ? mshr_ok : wb_ok);
+  assign miss = victim_alloc ? miss_alloc : miss_bypass;
+  assign occ_inc = victim_alloc && miss_alloc;
 
   always_comb begin
     done = 1'b0;
@@ -192,8 +202,6 @@ module sfl_tag_commit
     rsp.status = STATUS_OK;
     data_way = hit_way;
     target_write = 1'b0;
-    install_ready = 1'b0;
-    install_need_mshr = 1'b0;
     repl_kind = REPL_NONE;
     repl_onehot = prep.hit_onehot;
     maint_dec = 1'b0;
@@ -260,8 +268,6 @@ module sfl_tag_commit
         // checks, which gate only their enables.
         need_mshr = kind.read || (kind.write_partial && victim_alloc);
         need_wb = victim_alloc ? victim_dirty : !kind.read;
-        install_ready = 1'b1;
-        install_need_mshr = kind.read || kind.write_partial;
         repl_kind = victim_alloc ? REPL_INSTALL : REPL_ACCESS;
         repl_onehot = victim_onehot;
         if (need_mshr && !mshr_ok) begin
@@ -512,8 +518,7 @@ module sfl_tag_commit
   logic      install_go;
 
   assign target_onehot = maint ? prep.maint_onehot : prep.hit_onehot;
-  assign install_go = install_ready && !victim_pipe_result_p3.bypass &&
-                      (!install_need_mshr || mshr_ok);
+  assign install_go = miss_branch && !victim_pipe_result_p3.bypass && (!fetch_kind || mshr_ok);
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
