@@ -295,10 +295,16 @@ set unit_port_budgets {
     {output 1355 ingress_pipe_op_p0 {145}}
     {output 1380 ingress_pipe_op_p0 {144}}
     {output 1625 ingress_pipe_stall_req {}}
+    {output 1565 ingress_pipe_starve {75}}
+    {output 1575 ingress_pipe_starve {37}}
     {output 1585 ingress_pipe_starve {11}}
-    {output 1595 ingress_pipe_starve {5}}
-    {output 1625 ingress_pipe_starve {3 8}}
-    {output 1630 ingress_pipe_starve {1 4 6-7 9-10}}
+    {output 1595 ingress_pipe_starve {5 70}}
+    {output 1605 ingress_pipe_starve {42 60 63 73}}
+    {output 1610 ingress_pipe_starve {38-41 44-46 49 51-56 58-59 64-66 68-69 71}}
+    {output 1615 ingress_pipe_starve {36 43 47-48 50 57 61-62 67 72 74}}
+    {output 1620 ingress_pipe_starve {14-15 24-25 29 32 35}}
+    {output 1625 ingress_pipe_starve {3 8 12-13 16-23 26-28 30-31 33}}
+    {output 1630 ingress_pipe_starve {1 4 6-7 9-10 34}}
     {output 1635 ingress_pipe_starve {0 2}}
     {output 905 ingress_req_err_event {88}}
     {output 925 ingress_req_err_event {86}}
@@ -1308,9 +1314,15 @@ set unit_port_budgets {
     {input 1180 ingress_pipe_op_p0 {64}}
     {input 355 ingress_pipe_stall_req {}}
     {input 350 ingress_pipe_starve {0 2 4 6-7 9-10}}
-    {input 355 ingress_pipe_starve {1 3 8}}
-    {input 385 ingress_pipe_starve {5}}
+    {input 355 ingress_pipe_starve {1 3 8 12-13 16-23 26 28 30 33-34}}
+    {input 360 ingress_pipe_starve {14-15 24-25 27 29 31}}
+    {input 365 ingress_pipe_starve {32 35-36 72 74}}
+    {input 370 ingress_pipe_starve {38-41 43-59 61-62 64-69 71}}
+    {input 375 ingress_pipe_starve {42 60 63 73}}
+    {input 385 ingress_pipe_starve {5 70}}
     {input 395 ingress_pipe_starve {11}}
+    {input 405 ingress_pipe_starve {37}}
+    {input 420 ingress_pipe_starve {75}}
     {input 375 maint_status {39}}
     {input 850 maint_status {27}}
     {input 890 maint_status {6-8 14-15}}
@@ -2385,7 +2397,7 @@ dict set part_port_budgets sfl_ingress_mesh {
   {input 560 mesh_req_signature {0-11}}
   {input 560 mesh_req_txn_id {0-11}}
   {input 560 mesh_req_valid {}}
-  {output 990 mesh_table_accept {}}
+  {output 1075 mesh_table_accept {}}
   {output 805 mesh_table_accept_data {}}
   {output 850 mesh_table_pair {}}
   {output 905 mesh_table_pair_entry {1 4}}
@@ -2396,11 +2408,13 @@ dict set part_port_budgets sfl_ingress_mesh {
   {output 760 mesh_table_req {23-34}}
   {output 765 mesh_table_req {6-17 19-22}}
   {output 930 mesh_table_req {5}}
+  {output 1180 mesh_table_req {55 58 64 69}}
+  {output 1185 mesh_table_req {60 68 75}}
   {output 1190 mesh_table_req {49 56 61}}
   {output 1195 mesh_table_req {45 65 67 76}}
   {output 1200 mesh_table_req {46 51-54 57 59 62-63 66 71-74}}
-  {output 1205 mesh_table_req {35-37 42 44 47 50 55 70}}
-  {output 1210 mesh_table_req {39 43 58 60 64 68-69 75}}
+  {output 1205 mesh_table_req {35-37 42 44 47 50 70}}
+  {output 1210 mesh_table_req {39 43}}
   {output 1215 mesh_table_req {48}}
   {output 1220 mesh_table_req {38 40-41}}
   {input 560 mesh_wdata_byte_en {0-63}}
@@ -2434,7 +2448,7 @@ dict set part_port_budgets sfl_maint_lock {
   {input 1110 ingress_lock_accept_set {1-2 4 7}}
   {input 1115 ingress_lock_accept_set {3}}
   {output 360 ingress_maint_op_taken {}}
-  {input 990 ingress_table_accept {}}
+  {input 905 ingress_table_accept {}}
   {output 1410 lock_table_block {30}}
   {output 1415 lock_table_block {5-6 15 17 19-20 22-23 25 29}}
   {output 1420 lock_table_block {3-4 7-10 12-14 16 21 28 31}}
@@ -2547,7 +2561,7 @@ dict set part_port_budgets sfl_maint_lock {
   {input 925 table_lock_set {4 131}}
 }
 dict set part_port_budgets sfl_req_store {
-  {input 990 ingress_store_accept {}}
+  {input 905 ingress_store_accept {}}
   {input 1130 ingress_store_pair {}}
   {input 1070 ingress_store_pair_entry {0 2-3}}
   {input 1075 ingress_store_pair_entry {1 4}}
@@ -2556,12 +2570,13 @@ dict set part_port_budgets sfl_req_store {
   {input 840 ingress_store_pair_wdb {3}}
   {input 875 ingress_store_pair_wdb {0}}
   {input 765 ingress_store_req {38 40-41 48}}
-  {input 770 ingress_store_req {39 43 60 68}}
-  {input 775 ingress_store_req {35-37 42 44 47 55 58 64 69-70 75}}
+  {input 770 ingress_store_req {39 43}}
+  {input 775 ingress_store_req {35-37 42 44 47 70}}
   {input 780 ingress_store_req {46 50-51 53-54 57 59 62 66 71-74}}
   {input 785 ingress_store_req {45 52 63 65 67 76}}
   {input 790 ingress_store_req {49 61}}
-  {input 795 ingress_store_req {56}}
+  {input 795 ingress_store_req {56 60 68 75}}
+  {input 800 ingress_store_req {55 58 64 69}}
   {input 1055 ingress_store_req {5}}
   {input 1220 ingress_store_req {6-17 19-34}}
   {input 1225 ingress_store_req {77-79}}
@@ -2583,21 +2598,19 @@ dict set part_port_budgets sfl_req_store {
   {output 1390 store_issue_req_p0 {37-39 42 46 48 50}}
   {output 1395 store_issue_req_p0 {36 44 47 49}}
   {output 1400 store_issue_req_p0 {35 40 43 45}}
-  {output 575 store_table_line_hit {15 23}}
-  {output 595 store_table_line_hit {7 11 19}}
+  {output 575 store_table_line_hit {15}}
+  {output 595 store_table_line_hit {7 11}}
   {output 610 store_table_line_hit {27}}
+  {output 615 store_table_line_hit {2}}
+  {output 625 store_table_line_hit {10}}
   {output 635 store_table_line_hit {1 8}}
   {output 640 store_table_line_hit {21}}
-  {output 650 store_table_line_hit {9 24 29-31}}
+  {output 650 store_table_line_hit {9 18 23-24 29-31}}
   {output 655 store_table_line_hit {4 13 16-17 25 28}}
-  {output 660 store_table_line_hit {5 20}}
+  {output 660 store_table_line_hit {5 19-20 26}}
   {output 665 store_table_line_hit {0 6 12}}
   {output 670 store_table_line_hit {14 22}}
   {output 675 store_table_line_hit {3}}
-  {output 685 store_table_line_hit {26}}
-  {output 690 store_table_line_hit {2}}
-  {output 695 store_table_line_hit {10}}
-  {output 705 store_table_line_hit {18}}
   {input 940 table_store_accept_index {3}}
   {input 960 table_store_accept_index {2 4}}
   {input 1060 table_store_accept_index {0}}
@@ -2614,18 +2627,19 @@ dict set part_port_budgets sfl_req_store {
   {input 1390 table_store_pick {6}}
 }
 dict set part_port_budgets sfl_req_table {
-  {input 990 ingress_table_accept {}}
+  {input 905 ingress_table_accept {}}
   {input 1175 ingress_table_accept_data {}}
   {input 1130 ingress_table_pair {}}
   {input 1070 ingress_table_pair_entry {0 2-3}}
   {input 1075 ingress_table_pair_entry {1 4}}
   {input 765 ingress_table_req {38 40-41 48}}
-  {input 770 ingress_table_req {39 43 60 68}}
-  {input 775 ingress_table_req {35-37 42 44 47 55 58 64 69-70 75}}
+  {input 770 ingress_table_req {39 43}}
+  {input 775 ingress_table_req {35-37 42 44 47 70}}
   {input 780 ingress_table_req {46 50-51 53-54 57 59 62 66 71-74}}
   {input 785 ingress_table_req {45 52 63 65 67 76}}
   {input 790 ingress_table_req {49 61}}
-  {input 795 ingress_table_req {56}}
+  {input 795 ingress_table_req {56 60 68 75}}
+  {input 800 ingress_table_req {55 58 64 69}}
   {input 1055 ingress_table_req {5}}
   {input 1220 ingress_table_req {6-17 19-34}}
   {input 1225 ingress_table_req {77-79}}
@@ -2659,20 +2673,19 @@ dict set part_port_budgets sfl_req_table {
   {input 1490 pipe_ingress_outcome_p3 {10}}
   {input 1520 pipe_ingress_outcome_p3 {9}}
   {input 1015 pipe_stall {}}
-  {input 1280 store_table_line_hit {18}}
-  {input 1285 store_table_line_hit {10}}
-  {input 1290 store_table_line_hit {2}}
-  {input 1295 store_table_line_hit {26}}
   {input 1310 store_table_line_hit {3 14 22}}
   {input 1315 store_table_line_hit {0 6 12}}
-  {input 1320 store_table_line_hit {5 20}}
-  {input 1325 store_table_line_hit {4 13 16 25 28}}
-  {input 1330 store_table_line_hit {9 17 24 29-31}}
+  {input 1320 store_table_line_hit {5 20 26}}
+  {input 1325 store_table_line_hit {4 13 16 19 25 28}}
+  {input 1330 store_table_line_hit {9 17-18 24 29-31}}
+  {input 1335 store_table_line_hit {23}}
   {input 1340 store_table_line_hit {21}}
   {input 1345 store_table_line_hit {1 8}}
+  {input 1355 store_table_line_hit {10}}
+  {input 1365 store_table_line_hit {2}}
   {input 1375 store_table_line_hit {27}}
-  {input 1385 store_table_line_hit {7 11 19}}
-  {input 1410 store_table_line_hit {15 23}}
+  {input 1385 store_table_line_hit {7 11}}
+  {input 1410 store_table_line_hit {15}}
   {output 820 table_credit_free {}}
   {output 900 table_ingress_accept_index {1}}
   {output 920 table_ingress_accept_index {0}}
@@ -2766,10 +2779,16 @@ dict set part_port_budgets sfl_req_table {
   {output 1160 table_lock_set {118 255}}
   {output 1165 table_lock_set {114-116 241-242 245 247}}
   {output 1175 table_lock_set {119}}
+  {output 1565 table_pipe_starve {75}}
+  {output 1575 table_pipe_starve {37}}
   {output 1585 table_pipe_starve {11}}
-  {output 1595 table_pipe_starve {5}}
-  {output 1625 table_pipe_starve {3 8}}
-  {output 1630 table_pipe_starve {1 4 6-7 9-10}}
+  {output 1595 table_pipe_starve {5 70}}
+  {output 1605 table_pipe_starve {42 60 63 73}}
+  {output 1610 table_pipe_starve {38-41 44-46 49 51-56 58-59 64-66 68-69 71}}
+  {output 1615 table_pipe_starve {36 43 47-48 50 57 61-62 67 72 74}}
+  {output 1620 table_pipe_starve {14-15 24-25 29 32 35}}
+  {output 1625 table_pipe_starve {3 8 12-13 16-23 26-28 30-31 33}}
+  {output 1630 table_pipe_starve {1 4 6-7 9-10 34}}
   {output 1635 table_pipe_starve {0 2}}
   {input 510 wake {3-4 19-20 35-36 51-52}}
   {input 515 wake {12 28 44 60}}
