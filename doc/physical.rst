@@ -36,9 +36,9 @@ response unit's registered inputs.
    ``sfl_regs``, "12,740", 0, "1,612", whole
    ``sfl_partition_ctrl``, "12,888", 0, "1,670", whole
    ``sfl_wbb``, "25,499", 10, "6,454", whole
-   ``sfl_tag_pipe``, "32,986", 30, "12,278", whole
+   ``sfl_tag_pipe``, "33,728", 30, "12,358", whole
    ``sfl_axi_master``, "43,702", 0, "6,439", as parts
-   ``sfl_ingress``, "58,549", 10, "10,683", as parts
+   ``sfl_ingress``, "59,347", 10, "11,014", as parts
    ``sfl_mshr``, "63,200", 4, "9,843", as parts
    ``sfl_data_array``, "79,801", 48, "107,015", as parts
 
@@ -183,7 +183,7 @@ gives each port of the part the tightest budget over its instances.
    ``sfl_mshr``, ``sfl_fill_engine``, "13,634", 0,
    ``sfl_mshr``, ``sfl_mshr_read_queue``, "17,101", 0,
    ``sfl_mshr``, ``sfl_mshr_targets``, 719, 4,
-   ``sfl_ingress``, ``sfl_req_table``, "30,109", 0, "25, all fit (tightest: the mesh side's request into the store and the table, and the store's line matches into the table, +158 ps each)"
+   ``sfl_ingress``, ``sfl_req_table``, "32,918", 0, "25, all fit (tightest: the store's P0 request into the issue slot, +163 ps)"
    ``sfl_ingress``, ``sfl_req_store``, "12,966", 0,
    ``sfl_ingress``, ``sfl_ingress_mesh``, "12,322", 0,
    ``sfl_ingress``, ``sfl_ingress_issue``, 397, 0,
@@ -262,9 +262,9 @@ inside it, over its input, output and through paths, from
    ``sfl_fill_engine``, "13,634", 0, 73 / 77, "2,321 / 3,144", "pass at the default margin", "+60.4, ``data_mshr_fill_ready`` to ``mshr_axi_read_rsp_ready``"
    ``sfl_mshr_read_queue``, "17,101", 0, 76 / 80, "133 / 3,280", pass, "+212.6, ``pipe_mshr_cmd_p3``"
    ``sfl_mshr_targets``, 719, 4, 69 / 73, "311 / 2,988", "pass at 25% with a 4 um halo, at 40% and 2 um all 4 macros had their pins on a channel or edge without a row", "+100.4, ``fill_target_read_en_f0``"
-   ``sfl_req_table``, "30,109", 0, 115 / 119, "784 / 4,912", "pass, older RTL", "+49.3, ``store_table_line_hit``"
-   ``sfl_req_store``, "12,966", 0, , , not run, "+44.5, ``ingress_store_req`` to ``store_table_line_hit``"
-   ``sfl_ingress_mesh``, "12,322", 0, 64 / 68, "1,553 / 2,760", pass, "+49.6, ``mesh_req_addr`` to ``mesh_table_req``"
+   ``sfl_req_table``, "32,918", 0, 115 / 119, "784 / 4,912", "pass, older RTL", "+54.3, ``store_table_line_hit``"
+   ``sfl_req_store``, "12,966", 0, , , not run, "+55.3, ``ingress_store_req`` to ``store_table_line_hit``"
+   ``sfl_ingress_mesh``, "12,322", 0, 64 / 68, "1,553 / 2,760", pass, "+54.6, ``mesh_req_addr`` to ``mesh_table_req``"
    ``sfl_ingress_issue``, 397, 0, 45 / 50, "432 / 2,000", "pass, older RTL", "+77.1, ``store_issue_req_p0`` to ``ingress_pipe_op_p0``"
    ``sfl_maint_lock``, "2,583", 0, 27 / 31, "464 / 1,236", "pass, older RTL", "+19.4, ``pipe_stall`` to ``ingress_maint_op_taken``"
    ``sfl_wdb``, 420, 10, 107 / 111, "1,237 / 4,560", "pass at 25% with a 4 um halo, at 40% and 2 um all 10 macros had their pins on a channel or edge without a row", "+87.3, ``ingress_pipe_stall_req``"
@@ -287,10 +287,10 @@ These ports have less than 100 ps inside their part under the present budgets:
 
 - ``sfl_fill_engine``: ``data_mshr_fill_ready`` to
   ``mshr_axi_read_rsp_ready`` (+60.4 ps).
-- ``sfl_req_table``: ``store_table_line_hit`` (+49.3 ps).
+- ``sfl_req_table``: ``store_table_line_hit`` (+54.3 ps).
 - ``sfl_req_store``: ``ingress_store_req`` to ``store_table_line_hit``
-  (+44.5 ps) and ``store_issue_req_p0`` (+77.0 ps).
-- ``sfl_ingress_mesh``: ``mesh_req_addr`` to ``mesh_table_req`` (+49.6 ps).
+  (+55.3 ps) and ``store_issue_req_p0`` (+77.0 ps).
+- ``sfl_ingress_mesh``: ``mesh_req_addr`` to ``mesh_table_req`` (+54.6 ps).
 - ``sfl_ingress_issue``: ``store_issue_req_p0`` to ``ingress_pipe_op_p0``
   (+77.1 ps).
 - ``sfl_maint_lock``: ``pipe_stall`` to ``ingress_maint_op_taken``
@@ -347,7 +347,11 @@ combinational path through it. Only new bits and bits whose units no longer
 fit are split again, so an RTL change moves the budgets of the changed units
 and of the boundaries they no longer meet, and a layout of an unchanged unit
 stays valid. ``PORT_BUDGET_FLAGS=--fresh`` splits every bit again. The table
-ends with the number of bits kept.
+ends with the number of bits kept. In the present budgets the 64 ahead-mask
+bits of the starvation hold were split against the present timing and the
+other 8,446 unit boundary bits kept theirs. Among the ingress parts, 14 bits
+on the mesh side's accept and request and the store's line matches were split
+again, because the request table no longer met them with 50 ps to spare.
 
 The SDC counts the budget bits it applies. Under ``make pnr``
 (``SFL_BUDGET_CHECK=strict``) a bit that is not a port of the design, or a
@@ -357,7 +361,7 @@ netlists are synthesized before the budgets of new RTL exist.
 
 ``syn/port_budget.py`` checks that every combinational path whose two boundary
 bits fit gets at least its own delay between its splits before rounding, and
-stops otherwise. The present budgets meet this on all 8,418 such paths. It
+stops otherwise. The present budgets meet this on all 18,165 such paths. It
 writes ``syn/constraint.sdc`` and the boundary table only when every boundary
 fits. Otherwise it prints the table and stops, and the SDC is left as it was.
 
@@ -439,7 +443,7 @@ With unit-level synthesis and 100 ps of route at each crossing, all 100
 boundaries fit 1,876 ps (``make pnr-budgets``, which writes the whole table to
 ``build/syn/budget/boundaries.txt``). The tightest are the register block's
 error controls into the error record (+137 ps) and the victim result and
-partition update between the victim selector and the tag pipeline (+192 ps
+partition update between the victim selector and the tag pipeline (+229 ps
 each). With no route (``syn/port_budget.py --route 0``) every boundary has at
 least +237 ps. The present ``syn/constraint.sdc`` comes from
 ``syn/port_budget.py`` on port timing from ``make budget-unit-<unit>`` of
@@ -495,9 +499,10 @@ where it was laid out before they were regenerated.
    ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, "PASS, older RTL and budgets"
    ``sfl_data_write``, "4,042", 0, 600, 48, +335.5, +86.7, +627.6, +27.9, 0, 0, "PASS, present RTL and budgets"
    ``sfl_data_access``, "6,283", 0, 804, 51, +26.6, +16.9, +143.1, +8.2, 0, 0, "PASS, present RTL and budgets"
-   ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL and budgets"
+   ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL, budgets one change older (``ingress_table_accept`` has 85 ps more inside the part since)"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
    ``sfl_tag_pipe``, "38,121", 30, "12,954", 42, -40.2, , , , , , "MISS, two attempts on older RTL, both stopped in detailed routing, WC setup after global route"
+   ``sfl_data_way_group``, , 12, "27,804", 42, -447.3, , , , , , "MISS, two attempts on present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route"
 
 Every layout of the present RTL ran with the port delays referenced to a
 flop's clock pin, and its summary names the pin. The layouts marked older were
@@ -553,15 +558,23 @@ on RTL older than the present. The second missed WC setup by 40.2 ps after
 global route on 6 bits of the P3 partition update, on a path from the
 write-back buffer's free entries through the commit decision that took 534 ps
 against the 501 ps its budgets left. The write-back buffer now registers its
-free counts against each floor of the decision, and the miss and occupancy
-updates are formed from the resource checks alone, so unit synthesis gives
-that path 378 ps. The unit has not been laid out on the present RTL, because
-at 38,000 cells with 30 macros it needs the machine to itself for several
-hours.
+free counts against each floor of the decision, and the commit forms the
+miss and occupancy updates flat from the stage's branch terms, the resource
+checks and the victim, so unit synthesis of the present RTL gives that path
+431 ps and leaves the unit at least +66.7 ps on every port path under the
+present budgets (``syn/port_margin.py``). The unit has not been laid out on
+the present RTL.
 
-``sfl_data_way_group`` has no layout. Its only run was stopped by the kernel
-for lack of memory in detailed routing, where it held 20 GB beside another
-layout, so it needs the machine to itself.
+``sfl_data_way_group`` misses after two attempts on the present RTL and
+budgets, both run alone. Detailed routing was stopped by the kernel for lack
+of memory at 24.4 GB each time, in its first optimization iteration on eight
+threads and in its fourth on four (1,099 violations left), so the part cannot
+be routed on a 24 GB host. After global route it misses WC setup by 447.3 ps
+from ``access_group_select`` to a macro's chip enable (``ce_in``): the
+budget leaves the part about 350 ps after the access part's decode, and the
+placed net from the port to the four ways' macros takes 616 ps with a 219 ps
+slew. The bank selects need a registered boundary between the access part and
+the way groups.
 
 The other parts of the four units over 40,000 cells (the request table and
 store, the mesh side, the MSHR table and read queue, the read part and both
