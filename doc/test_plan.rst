@@ -212,6 +212,11 @@ Corner cases
        24 after the acceptance of the oldest request waiting for one
      - ``top/starve_mshr_offsets``, ``top/starve_tracker_offsets``
      - none of its own
+   * - the same, with an older request that an ordering rule keeps from the
+       class until younger ones already wait, freed around its release
+     - ``top/starve_older_mshr_line``, ``top/starve_older_mshr_wdata``,
+       ``top/starve_older_tracker_line``, ``top/starve_older_tracker_wdata``
+     - none of its own
 
 Re-timed chains
 ~~~~~~~~~~~~~~~
@@ -728,8 +733,7 @@ scenario checks at every point, so those checks can fail. These builds are
 not committed.
 
 Results at seed 1 on the 2,048-set build, each case run from the harness
-binary built by ``make -f dv/top/top.mk`` (without coverage). Both cases are
-listed in ``dv/known_issues.txt``.
+binary built by ``make -f dv/top/top.mk`` (without coverage).
 
 .. list-table::
    :header-rows: 1
@@ -739,18 +743,131 @@ listed in ``dv/known_issues.txt``.
      - Result
      - Notes
    * - ``top/starve_mshr_offsets``
-     - fail
-     - at d = -2 the next AR was B1's. At the other 48 points it was A's,
-       at most 31 cycles after the freeing R handshake. 139,556 checks,
-       129,429 cycles.
+     - pass
+     - the next AR was A's at all 49 points, at most 31 cycles after the
+       freeing R handshake. 139,556 checks, 162,318 cycles.
    * - ``top/starve_tracker_offsets``
-     - fail
-     - at d = +4 the next AW was B1's. At the other 48 points it was A's,
-       at most 34 cycles after the freeing B handshake. 132,353 checks,
-       129,105 cycles.
+     - pass
+     - the next AW was A's at all 49 points, at most 34 cycles after the
+       freeing B handshake. 132,353 checks, 161,994 cycles.
 
-The same points fail with Verilator start-up seeds 2 and 3, and on the
-256-set build, where the cases take 79,057 and 78,733 cycles.
+Both cases also pass with Verilator start-up seeds 2 and 3, and on the
+256-set build, where they take 83,302 and 82,978 cycles.
+
+Older waiters released late
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sweep above has the oldest waiter queue first. Four more cases in the
+same file cover the other order, in which younger requests wait for an
+entry and an older request needs one of the same class only later, because
+an ordering rule of the interface held it back until then. The older
+request keeps its age, so from its release on it must get the next entry
+that frees.
+
+Each point again starts from a reset, and 64 holders take every entry of
+the class. The older request O is accepted in cycle T and B1 to B8 in T+1 to
+T+8, each in a set of its own, and every B needs an entry at once. O is
+released in cycle R = T+40, and exactly one holder frees in cycle R+d, for
+every d from -24 to +24.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 36 24
+
+   * - Case
+     - Class
+     - O, and what holds it back until R
+     - The Bs
+   * - ``top/starve_older_mshr_line``
+     - MSHRs
+     - a read miss of a line whose write-through (partition 5, way mask 0)
+       is on AXI with its B held. The read waits for the B. R is the B
+       handshake.
+     - read misses
+   * - ``top/starve_older_mshr_wdata``
+     - MSHRs
+     - a partial write miss whose write-data flit the mesh holds back. The
+       slice holds a write until its flit arrives. R is the flit.
+     - read misses
+   * - ``top/starve_older_tracker_line``
+     - tracker entries
+     - a write-through of partition 5 to a line whose bypass read has its R
+       beat held. A write waits until a bypass read of its line has
+       returned. R is the R handshake.
+     - write-throughs of partition 5
+   * - ``top/starve_older_tracker_wdata``
+     - tracker entries
+     - a write-through of partition 5 whose flit the mesh holds back
+     - read misses into sets filled with dirty lines, so that each must
+       write back its victim. They need no flit, so O's held flit does
+       not stop them.
+
+The ports do not show when a request retries, so we anchor the sweep at O's
+release, which the ports do show. That the Bs wait first follows from the
+rules: each B is accepted with every entry held and none freed before R+d,
+and O cannot use an entry before R. The judgement at each point is:
+
+- From O's release on, the next AR or AW of the class must be O's. The
+  interface does not say whether a bypass read has returned with its R beat
+  or with its response, so in ``top/starve_older_tracker_line`` O counts as
+  released only from the cycle of the read's response.
+- Before the release B1 is the oldest request that can use the entry, so the
+  entry may go to B1. It may also be kept for O, since O keeps its age, but
+  O's AR or AW must then still follow its release.
+- No other B may go first at any point.
+
+A point also checks that its scenario took place, as in the sweep above. The
+holders and, where there is one, the transaction ahead of O must be on AXI
+and held before T, O and the Bs must be accepted in their planned cycles,
+O's release must come in cycle R and not before (the B or R handshake of its
+line, or the one write-data flit after T), the one holder must free in cycle
+R+d, and the next request of the class must follow it within 2,000 cycles
+with no second one in the next 200. In ``top/starve_older_tracker_wdata`` no
+B may send its AR before the freeing handshake, because a B that fetched
+ahead of its write-back would not be waiting. Responses, AXI reads and
+writes and cached lines are compared with the model after every point.
+
+Builds of the case file that released O one cycle early, or did not hold
+O's flit back, failed the scenario checks at every point, so those checks
+can fail. These builds are not committed.
+
+Results at seed 1 on the 2,048-set build, each case run from the harness
+binary built by ``make -f dv/top/top.mk`` (without coverage).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/starve_older_mshr_line``
+     - pass
+     - O's AR was first from d = -6 on, at most 21 cycles after the freeing
+       R handshake, and B1's at d = -24 to -7. 139,832 checks, 166,726
+       cycles.
+   * - ``top/starve_older_mshr_wdata``
+     - pass
+     - O's AR was first from d = -8 on, at most 21 cycles after the freeing
+       handshake, and B1's at d = -24 to -9. 139,589 checks, 163,048
+       cycles.
+   * - ``top/starve_older_tracker_line``
+     - pass
+     - O's AW was first from d = +5 on, at most 18 cycles after the freeing
+       B handshake, and B1's at d = -24 to +4. The bypass read's response
+       came 9 cycles after its beat, so B1 was allowed at d = 0 to +4.
+       132,765 checks, 166,089 cycles.
+   * - ``top/starve_older_tracker_wdata``
+     - pass
+     - O's AW was first from d = -2 on, at most 18 cycles after the freeing
+       handshake, and B1's at d = -24 to -3. 346,118 checks, 438,529
+       cycles.
+
+At the points just before O's release where O went first, the slice kept
+the freed entry for O for up to 8 cycles while B1 could have used it. The
+interface allows that, because O is older. The four cases give the same
+split with Verilator start-up seeds 2 and 3, and on the 256-set build, where
+they take 87,710, 84,032, 87,073 and 359,513 cycles.
 
 ECC and poison
 --------------
@@ -1777,7 +1894,9 @@ exists.
    * - oldest miss starved
      - ``top/rr_oldest_starvation``, ``top/pick_retry_oldest_mshr``,
        ``top/pick_retry_oldest_tracker``, ``top/starve_mshr_offsets``,
-       ``top/starve_tracker_offsets``, ``unit/tag_pipe/tb_sfl_tag_pipe``,
+       ``top/starve_tracker_offsets``, ``top/starve_older_mshr_line``,
+       ``top/starve_older_mshr_wdata``, ``top/starve_older_tracker_line``,
+       ``top/starve_older_tracker_wdata``, ``unit/tag_pipe/tb_sfl_tag_pipe``,
        ``unit/ingress/tb_sfl_ingress`` (the entry each hold names and its
        ahead mask)
      - ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``,

@@ -26,8 +26,21 @@ constexpr uint64_t kHoldBound = 4000;  // first holder sent to the last one on A
 constexpr uint64_t kNextBound = 2000;  // freeing handshake to the next AXI request
 constexpr uint64_t kQuiet = 200;       // watched for a second AXI request after that one
 constexpr uint8_t kThroughPartition = 5;
+constexpr uint64_t kOlderLead = 8;
+// O is released this long after its own acceptance, so that the earliest
+// freeing handshake of the sweep still follows B8
+constexpr uint64_t kRelease = kYounger + kSweep + 8;
 
 enum class Resource { kFetch, kTracker };
+
+// How the older request O is kept from its class while the younger ones wait
+enum class Older {
+  kNone,
+  kReadAfterWrite,      // a read behind a write-through of its line whose B is held
+  kPartialWithoutData,  // a partial write miss whose write-data flit is held back
+  kWriteWithoutData,    // a write-through whose write-data flit is held back
+  kWriteAfterBypass,    // a write-through behind a bypass read of its line whose R beat is held
+};
 
 // REQUESTS
 MeshRequest make_request(Rng& rng, uint8_t opcode, uint64_t line, uint8_t partition) {
@@ -64,8 +77,10 @@ struct PointResult {
   int offset = 0;
   bool scenario = false;  // every precondition of the point held
   bool oldest_first = false;
-  std::string first_name;  // "A", "B1" to "B8", or the line
+  bool allowed = false;    // the interface allows this waiter to go first
+  std::string first_name;  // "A" or "O", "B1" to "B8", or the line
   uint64_t wait = 0;       // freeing handshake to the next AXI request
+  uint64_t lag = 0;        // O's planned release to the latest cycle its rule may hold it
 };
 
 // SWEEP
@@ -74,7 +89,7 @@ struct PointResult {
 // that order.
 class Sweep {
  public:
-  Sweep(TopTb& tb, Resource resource) : tb_(tb), resource_(resource) {}
+  Sweep(TopTb& tb, Resource resource, Older older = Older::kNone) : tb_(tb), resource_(resource), older_(older) {}
 
   bool setup() {
     if (!tb_.wait_init()) return false;
@@ -94,6 +109,7 @@ class Sweep {
   }
 
   void run_point(int offset, bool first);
+  void run_older_point(int offset, bool first);
   bool finish();
 
  private:
@@ -103,12 +119,14 @@ class Sweep {
     return good;
   }
 
-  // SRRIP everywhere, and one partition written through for the tracker class
+  // SRRIP everywhere, and one partition written through or bypassed
   bool configure() {
     uint64_t failures = tb_.failures();
     model_->reset();
     model_->shadow().policy_mode = kModeForceSrrip;
-    if (resource_ == Resource::kTracker) model_->shadow().way_mask[kThroughPartition] = 0;
+    if (resource_ == Resource::kTracker || older_ != Older::kNone) {
+      model_->shadow().way_mask[kThroughPartition] = 0;
+    }
     runner_->commit();
     return tb_.failures() == failures;
   }
@@ -119,6 +137,22 @@ class Sweep {
     tb_.reset(4, false);
     tb_.wait_init();
     return tb_.failures() == failures && configure();
+  }
+
+  // Logs of this point alone
+  void start_logs() {
+    tb_.ar_log.clear();
+    tb_.r_log.clear();
+    tb_.write_log.clear();
+    tb_.rsp_log.clear();
+    tb_.direct_log.clear();
+    tb_.keep_logs = true;
+    sent_.clear();
+    open_.clear();
+    logged_ = 0;
+    matched_ = 0;
+    ar_cycles_.clear();
+    aw_cycles_.clear();
   }
 
   size_t send(const MeshRequest& request) {
@@ -198,6 +232,7 @@ class Sweep {
 
   TopTb& tb_;
   Resource resource_;
+  Older older_;
   std::unique_ptr<RefModel> model_;
   std::unique_ptr<ExactRunner> runner_;
   std::vector<Sent> sent_;
@@ -230,7 +265,7 @@ bool Sweep::hold_all(const std::vector<uint64_t>& holders, const std::string& wh
   // All of them on AXI
   uint64_t start = tb_.cycle();
   auto held = [&] {
-    if (tb_.direct_pending() || logged_ < holders.size()) return false;
+    if (tb_.direct_pending() || logged_ < sent_.size()) return false;
     if (resource_ == Resource::kFetch) return tb_.ar_log.size() >= holders.size();
     return tb_.write_log.size() >= holders.size();
   };
@@ -289,7 +324,20 @@ void Sweep::compare(const std::vector<uint64_t>& lines, const std::string& where
     }
   }
 
-  if (resource_ == Resource::kTracker) {
+  if (older_ != Older::kNone) {
+    // Every AXI read and write the model gives, and no other
+    std::vector<AxiWrite> seen(tb_.write_log.begin(), tb_.write_log.end());
+    std::vector<MemoryWrite> expected;
+    std::multiset<uint64_t> fetches;
+    for (const Sent& sent : sent_) {
+      expected.insert(expected.end(), sent.outcome.memory_writes.begin(), sent.outcome.memory_writes.end());
+      if (sent.outcome.memory_read) fetches.insert(sent.request.line_addr);
+    }
+    expect(compare_axi_writes(tb_, seen, expected, where), where + ": AXI writes against the model");
+    std::multiset<uint64_t> fetched(tb_.ar_log.begin(), tb_.ar_log.end());
+    expect(fetched == fetches, where + ": " + std::to_string(fetched.size()) + " AXI reads, the model fetches " +
+                                   std::to_string(fetches.size()) + " lines once each");
+  } else if (resource_ == Resource::kTracker) {
     std::vector<AxiWrite> seen(tb_.write_log.begin(), tb_.write_log.end());
     std::vector<MemoryWrite> expected;
     for (const Sent& sent : sent_) expected.insert(expected.end(), sent.outcome.memory_writes.begin(),
@@ -361,20 +409,7 @@ void Sweep::run_point(int offset, bool first) {
   std::vector<uint64_t> holders(lines.begin(), lines.begin() + kHolders);
   for (uint64_t line : lines) hold(line);
 
-  // Logs of this point alone
-  tb_.ar_log.clear();
-  tb_.r_log.clear();
-  tb_.write_log.clear();
-  tb_.rsp_log.clear();
-  tb_.direct_log.clear();
-  tb_.keep_logs = true;
-  sent_.clear();
-  open_.clear();
-  logged_ = 0;
-  matched_ = 0;
-  ar_cycles_.clear();
-  aw_cycles_.clear();
-
+  start_logs();
   bool scenario = hold_all(holders, where);
 
   // A at T, B1 to B8 after it, one holder freed at T+offset
@@ -497,24 +532,347 @@ void Sweep::run_point(int offset, bool first) {
   results_.push_back(result);
 }
 
+// OLDER WAITER RELEASED LATE
+// Every entry of the class is held as above. O is accepted in cycle T and B1
+// to B8 in T+1 to T+8, each in a set of its own, but an ordering rule keeps O
+// from the class until cycle R = T+40, so the Bs wait for an entry first. O
+// is released by the handshake of the AXI transaction of its line ahead of
+// it, or by its own write-data flit. One holder frees in cycle R+offset. From
+// O's release on O is the oldest request that needs the class, so the entry
+// must go to O. Before it the entry may go to B1, the oldest waiter then, or
+// be kept for O.
+void Sweep::run_older_point(int offset, bool first) {
+  std::string where = "offset " + std::to_string(offset);
+  PointResult result;
+  result.offset = offset;
+  uint64_t failures = tb_.failures();
+  if (!fresh_state(first)) {
+    results_.push_back(result);
+    return;
+  }
+  Rng& rng = tb_.rng();
+  bool fetch = resource_ == Resource::kFetch;
+  bool by_flit = older_ == Older::kPartialWithoutData || older_ == Older::kWriteWithoutData;
+
+  // Lines, each in a set of its own: holders, then O, then B1 to B8
+  std::vector<unsigned> sets(model_->sets());
+  for (unsigned set = 0; set < sets.size(); ++set) sets[set] = set;
+  for (size_t i = sets.size(); i > 1; --i) std::swap(sets[i - 1], sets[rng.below(i)]);
+  uint64_t tags = 1ull << (kLineAddrBits - model_->set_bits());
+  std::vector<uint64_t> lines;
+  for (unsigned i = 0; i < kHolders + 1 + kYounger; ++i) {
+    lines.push_back(model_->line_addr_of(rng.below(tags), sets[i]));
+  }
+  std::vector<uint64_t> holders(lines.begin(), lines.begin() + kHolders);
+  uint64_t older_line = lines[kHolders];
+
+  // Dirty lines in every way of each B's set, written one at a time
+  std::vector<uint64_t> fills;
+  if (older_ == Older::kWriteWithoutData) {
+    for (unsigned k = 1; k <= kYounger; ++k) {
+      uint64_t own = model_->tag_of(lines[kHolders + k]);
+      std::set<uint64_t> taken{own};
+      while (taken.size() < kWays + 1) taken.insert(rng.below(tags));
+      for (uint64_t tag : taken) {
+        if (tag != own) fills.push_back(model_->line_addr_of(tag, sets[kHolders + k]));
+      }
+    }
+    for (uint64_t line : fills) {
+      Request request;
+      request.opcode = kOpWriteFull;
+      request.line_addr = line;
+      request.signature = uint16_t(rng.below(0x1000));
+      request.wdata = random_line(rng);
+      bool good = runner_->access(request);
+      const Outcome& outcome = runner_->last();
+      if (!expect(good && outcome.allocated && !outcome.victim_valid && outcome.memory_writes.empty(),
+                  where + ": fill of line " + hex64(line) + " not written alone into an empty way")) {
+        break;
+      }
+    }
+  }
+
+  // Memory keeps every beat and response of these lines
+  std::vector<uint64_t> all(lines);
+  all.insert(all.end(), fills.begin(), fills.end());
+  for (uint64_t line : all) {
+    tb_.hold_read(line);
+    tb_.hold_write(line);
+  }
+  start_logs();
+  bool scenario = tb_.failures() == failures && hold_all(holders, where);
+
+  // The AXI transaction of O's line that O waits behind, sent and held
+  size_t ahead = 0;
+  if (scenario && !by_flit) {
+    bool write = older_ == Older::kReadAfterWrite;
+    ahead = send(make_request(rng, write ? kOpWriteFull : kOpRead, older_line, kThroughPartition));
+    const Outcome& outcome = sent_[ahead].outcome;
+    if (write) {
+      expect(outcome.write_through && outcome.memory_writes.size() == 1,
+             where + ": model does not write line " + hex64(older_line) + " through");
+    } else {
+      expect(outcome.bypass && outcome.memory_read && !outcome.allocated,
+             where + ": model does not bypass the read of line " + hex64(older_line));
+    }
+    size_t reads = tb_.ar_log.size();
+    size_t writes = tb_.write_log.size();
+    auto sent = [&] {
+      return write ? sent_[ahead].response >= 0 && tb_.write_log.size() > writes : tb_.ar_log.size() > reads;
+    };
+    uint64_t start = tb_.cycle();
+    while (!sent() && tb_.cycle() - start <= kHoldBound) tick();
+    for (uint64_t i = 0; i < kSettle; ++i) tick();
+    bool held = write ? tb_.write_log.size() == writes + 1 && tb_.write_log.back().line_addr == older_line &&
+                            tb_.write_pending(older_line)
+                      : tb_.ar_log.size() == reads + 1 && tb_.ar_log.back() == older_line &&
+                            tb_.read_pending(older_line) && sent_[ahead].response < 0;
+    scenario = expect(held, where + ": the " + (write ? "write-through" : "bypass read") + " of line " +
+                                hex64(older_line) + " is not on AXI and held") &&
+               scenario;
+  }
+
+  // O at T, B1 to B8 after it, O released at R, one holder freed at R+offset
+  uint64_t t = tb_.cycle() + kOlderLead;
+  uint64_t release_at = t + kRelease;
+  uint64_t free_at = uint64_t(int64_t(release_at) + offset);
+  uint64_t freed = holders[rng.below(holders.size())];
+  uint64_t freed_at = 0;
+  uint64_t released_at = 0;
+  bool freed_seen = false;
+  bool released = false;
+  bool ahead_seen = false;
+  size_t younger_ars = 0;  // ARs of the Bs' lines up to the freeing handshake
+  std::vector<uint64_t> flits;
+  std::vector<size_t> waiters;
+  std::vector<uint64_t> taken_lines;  // the line whose AXI request shows that waiter k took the entry
+  uint64_t limit = std::max(release_at, free_at) + kNextBound;
+  if (by_flit) tb_.set_wdata_delay(1.0);
+  while (scenario) {
+    uint64_t now = tb_.cycle();
+    if (now == release_at) {
+      if (by_flit) {
+        tb_.set_wdata_delay(0.0);
+      } else if (older_ == Older::kReadAfterWrite) {
+        tb_.release_write(older_line);
+      } else {
+        tb_.release_read(older_line);
+      }
+    }
+    if (now == free_at) {
+      release(freed);
+      released = true;
+    }
+    if (now >= t && now <= t + kYounger) {
+      unsigned k = unsigned(now - t);
+      MeshRequest request = make_request(rng, kOpRead, lines[kHolders + k], 0);
+      bool through = (k == 0 && older_ == Older::kWriteWithoutData) || older_ == Older::kWriteAfterBypass;
+      if (k == 0 && older_ == Older::kPartialWithoutData) {
+        request.opcode = kOpWritePartial;
+        request.byte_en = random_byte_en(rng);
+      } else if (through) {
+        request.opcode = kOpWriteFull;
+        request.partition = kThroughPartition;
+      }
+      size_t index = send(request);
+      waiters.push_back(index);
+      const Outcome& outcome = sent_[index].outcome;
+      std::string what = where + ": model does not ";
+      if (through) {
+        expect(outcome.write_through && outcome.memory_writes.size() == 1,
+               what + "write line " + hex64(request.line_addr) + " through");
+        taken_lines.push_back(request.line_addr);
+      } else if (fetch) {
+        expect(outcome.allocated && outcome.memory_read && !outcome.victim_valid && !outcome.bypass,
+               what + "fetch line " + hex64(request.line_addr) + " into an empty way");
+        taken_lines.push_back(request.line_addr);
+      } else {
+        expect(outcome.allocated && outcome.memory_read && outcome.victim_dirty &&
+                   outcome.memory_writes.size() == 1 && outcome.memory_writes[0].line_addr == outcome.victim_line_addr,
+               what + "evict a dirty line for B" + std::to_string(k));
+        taken_lines.push_back(outcome.victim_line_addr);
+      }
+    }
+    tick();
+    if (by_flit && now >= t && tb_.wdata_valid_now()) flits.push_back(now);
+    bool ahead_pending = older_ == Older::kReadAfterWrite ? tb_.write_pending(older_line)
+                                                          : tb_.read_pending(older_line);
+    if (!by_flit && !ahead_seen && !ahead_pending) {
+      ahead_seen = true;
+      released_at = now;
+    }
+    if (now == free_at) {
+      for (uint64_t line : tb_.ar_log) {
+        younger_ars += std::count(lines.begin() + kHolders + 1, lines.end(), line);
+      }
+    }
+    if (released && !freed_seen && !pending(freed)) {
+      freed_seen = true;
+      freed_at = now;
+    }
+    bool next = requests() > kHolders && (fetch || tb_.write_log.size() > kHolders);
+    if (now >= std::max(release_at, free_at) && freed_seen && next &&
+        tb_.cycle() > request_cycle(kHolders) + kQuiet) {
+      break;
+    }
+    if (tb_.cycle() > limit + kQuiet) break;
+  }
+  tb_.set_wdata_delay(0.0);
+
+  if (scenario) {
+    // The waiters were accepted in the planned cycles
+    for (size_t k = 0; k < waiters.size(); ++k) {
+      const Sent& sent = sent_[waiters[k]];
+      std::string name = k == 0 ? "O" : "B" + std::to_string(k);
+      scenario = expect(sent.accepted && sent.accept_cycle == t + k,
+                        where + ": " + name + " accepted in cycle " +
+                            (sent.accepted ? std::to_string(sent.accept_cycle) : std::string("never")) +
+                            ", planned " + std::to_string(t + k)) &&
+                 scenario;
+    }
+
+    // O released in cycle R and not before
+    if (by_flit) {
+      std::string seen;
+      for (uint64_t cycle : flits) seen += " " + std::to_string(cycle);
+      scenario = expect(flits.size() == 1 && flits[0] == release_at,
+                        where + ": write-data flits in cycles" + (seen.empty() ? " none" : seen) +
+                            ", planned O's alone in " + std::to_string(release_at)) &&
+                 scenario;
+      released_at = flits.empty() ? 0 : flits[0];
+    } else {
+      scenario = expect(ahead_seen && released_at == release_at,
+                        where + ": the " + (older_ == Older::kReadAfterWrite ? "B" : "R") +
+                            " handshake of line " + hex64(older_line) + " in cycle " +
+                            (ahead_seen ? std::to_string(released_at) : std::string("never")) + ", planned " +
+                            std::to_string(release_at)) &&
+                 scenario;
+    }
+
+    // A bypass read has returned once its response is sent, which may come
+    // after its beat, and O may wait for either
+    uint64_t settled_at = released_at;
+    if (older_ == Older::kWriteAfterBypass) {
+      scenario = expect(sent_[ahead].response >= 0, where + ": the bypass read got no response") && scenario;
+      if (sent_[ahead].response >= 0) settled_at = tb_.rsp_log[size_t(sent_[ahead].response)].cycle;
+    }
+    result.lag = settled_at - release_at;
+
+    // Exactly one holder freed, in the planned cycle
+    scenario = expect(freed_seen && freed_at == free_at,
+                      where + ": the freeing handshake of holder " + hex64(freed) + " in cycle " +
+                          (freed_seen ? std::to_string(freed_at) : std::string("never")) + ", planned " +
+                          std::to_string(free_at)) &&
+               scenario;
+    if (fetch) {
+      scenario = expect(tb_.r_log.size() == 1 && tb_.r_log[0].first == freed && tb_.r_log[0].second == free_at,
+                        where + ": " + std::to_string(tb_.r_log.size()) + " R beats went through, expected only " +
+                            hex64(freed) + " in cycle " + std::to_string(free_at)) &&
+                 scenario;
+    } else {
+      // A B that fetched ahead of its write-back would not be waiting
+      scenario = expect(younger_ars == 0, where + ": " + std::to_string(younger_ars) +
+                                              " ARs of the Bs before the freeing handshake") &&
+                 scenario;
+    }
+    for (uint64_t line : holders) {
+      if (line != freed) {
+        scenario = expect(pending(line), where + ": holder " + hex64(line) + " freed as well") && scenario;
+      }
+    }
+
+    // The next request came after the freeing handshake, and no other one
+    bool next = requests() > kHolders && (fetch || tb_.write_log.size() > kHolders);
+    scenario = expect(next, where + ": no AXI request of a waiter within " + std::to_string(kNextBound) +
+                                " cycles of the freeing handshake") &&
+               scenario;
+    if (next) {
+      scenario = expect(request_cycle(kHolders) > free_at,
+                        where + ": a waiter's AXI request in cycle " + std::to_string(request_cycle(kHolders)) +
+                            ", before the freeing handshake in cycle " + std::to_string(free_at)) &&
+                 scenario;
+      scenario = expect(requests() == kHolders + 1, where + ": " + std::to_string(requests() - kHolders) +
+                                                        " waiters on AXI with one entry freed") &&
+                 scenario;
+    }
+
+    // From O's release on, O goes first
+    if (scenario) {
+      uint64_t line = 0;
+      request_line(kHolders, &line);
+      result.scenario = true;
+      result.wait = request_cycle(kHolders) - free_at;
+      result.first_name = hex64(line);
+      for (size_t k = 0; k < taken_lines.size(); ++k) {
+        if (line == taken_lines[k]) result.first_name = k == 0 ? "O" : "B" + std::to_string(k);
+      }
+      result.oldest_first = result.first_name == "O";
+      result.allowed = result.oldest_first || (free_at < settled_at && result.first_name == "B1");
+      std::string kind = fetch ? "AR" : "AW";
+      if (result.oldest_first) {
+        expect(request_cycle(kHolders) > released_at,
+               where + ": O's " + kind + " in cycle " + std::to_string(request_cycle(kHolders)) +
+                   ", before its release in cycle " + std::to_string(released_at));
+      }
+      expect(result.allowed, where + ": the next " + kind + ", in cycle " + std::to_string(request_cycle(kHolders)) +
+                                 ", went to " + result.first_name + " with O accepted in cycle " + std::to_string(t) +
+                                 " and released in cycle " + std::to_string(settled_at) +
+                                 ", and the freeing handshake in cycle " + std::to_string(free_at));
+    }
+  }
+
+  // Drain, then the data
+  for (uint64_t line : all) {
+    tb_.release_read(line);
+    tb_.release_write(line);
+  }
+  uint64_t drain_failures = tb_.failures();
+  tb_.wait_idle(20000);
+  if (tb_.failures() == drain_failures) compare(all, where);
+  if (result.scenario) {
+    std::printf("%s: the next request of the class went to %s, %llu cycles after the freeing handshake, O "
+                "released by cycle R+%llu, %llu failures\n",
+                where.c_str(), result.first_name.c_str(), (unsigned long long)result.wait,
+                (unsigned long long)result.lag, (unsigned long long)(tb_.failures() - failures));
+  } else {
+    std::printf("%s: scenario not reached, %llu failures\n", where.c_str(),
+                (unsigned long long)(tb_.failures() - failures));
+  }
+  std::fflush(stdout);
+  results_.push_back(result);
+}
+
 bool Sweep::finish() {
   std::string passed;
+  std::string younger;
   std::string overtaken;
   std::string broken;
   uint64_t longest = 0;
+  uint64_t lag = 0;
   for (const PointResult& result : results_) {
     std::string offset = " " + std::to_string(result.offset);
+    lag = std::max(lag, result.lag);
     if (!result.scenario) {
       broken += offset;
     } else if (result.oldest_first) {
       passed += offset;
       longest = std::max(longest, result.wait);
+    } else if (older_ != Older::kNone && result.allowed) {
+      younger += offset;
     } else {
       overtaken += offset + " (" + result.first_name + ")";
     }
   }
-  std::printf("oldest first at offsets:%s\n", passed.empty() ? " none" : passed.c_str());
-  std::printf("a younger waiter first at offsets:%s\n", overtaken.empty() ? " none" : overtaken.c_str());
+  if (older_ == Older::kNone) {
+    std::printf("oldest first at offsets:%s\n", passed.empty() ? " none" : passed.c_str());
+    std::printf("a younger waiter first at offsets:%s\n", overtaken.empty() ? " none" : overtaken.c_str());
+  } else {
+    std::printf("O first at offsets:%s\n", passed.empty() ? " none" : passed.c_str());
+    std::printf("B1 first, before O's release, at offsets:%s\n", younger.empty() ? " none" : younger.c_str());
+    std::printf("a waiter the interface does not allow first at offsets:%s\n",
+                overtaken.empty() ? " none" : overtaken.c_str());
+    std::printf("O released by cycle R+%llu at the latest\n", (unsigned long long)lag);
+  }
   std::printf("scenario not reached at offsets:%s\n", broken.empty() ? " none" : broken.c_str());
   std::printf("longest wait from the freeing handshake to the oldest waiter's request: %llu cycles\n",
               (unsigned long long)longest);
@@ -525,14 +883,20 @@ bool Sweep::finish() {
   return tb_.finish();
 }
 
-bool run_sweep(const CaseArgs& args, Resource resource) {
+bool run_sweep(const CaseArgs& args, Resource resource, Older older = Older::kNone) {
   TopTb tb(args.name, args.seed, args.verilator_seed);
   tb.timing() = fixed_memory();
   tb.timing().latency_min = 16;
   tb.timing().latency_max = 40;
-  Sweep sweep(tb, resource);
+  Sweep sweep(tb, resource, older);
   if (!sweep.setup()) return sweep.finish();
-  for (int offset = -kSweep; offset <= kSweep; ++offset) sweep.run_point(offset, offset == -kSweep);
+  for (int offset = -kSweep; offset <= kSweep; ++offset) {
+    if (older == Older::kNone) {
+      sweep.run_point(offset, offset == -kSweep);
+    } else {
+      sweep.run_older_point(offset, offset == -kSweep);
+    }
+  }
   return sweep.finish();
 }
 
@@ -544,10 +908,41 @@ bool starve_mshr_offsets(const CaseArgs& args) { return run_sweep(args, Resource
 // way and are written through
 bool starve_tracker_offsets(const CaseArgs& args) { return run_sweep(args, Resource::kTracker); }
 
+// FREED MSHR, OLDER WAITER RELEASED LATE
+// O reads the line of a write-through whose B is held, so it must wait for
+// the B before it can fetch
+bool starve_older_mshr_line(const CaseArgs& args) {
+  return run_sweep(args, Resource::kFetch, Older::kReadAfterWrite);
+}
+
+// O is a partial write miss, held by the slice until its write-data flit
+bool starve_older_mshr_wdata(const CaseArgs& args) {
+  return run_sweep(args, Resource::kFetch, Older::kPartialWithoutData);
+}
+
+// FREED TRACKER ENTRY, OLDER WAITER RELEASED LATE
+// O is a write-through held until its write-data flit. The Bs are reads
+// that need no flit, each evicting a dirty line, so they wait for a tracker
+// entry for the write-back.
+bool starve_older_tracker_wdata(const CaseArgs& args) {
+  return run_sweep(args, Resource::kTracker, Older::kWriteWithoutData);
+}
+
+// O is a write-through behind a bypass read of its line. It waits until the
+// read has returned and then takes its own outcome. The Bs are
+// write-throughs of other lines.
+bool starve_older_tracker_line(const CaseArgs& args) {
+  return run_sweep(args, Resource::kTracker, Older::kWriteAfterBypass);
+}
+
 // CASE TABLE
 const CaseEntry kStarveCases[] = {
     {"starve_mshr_offsets", 0x57a4e001, starve_mshr_offsets},
     {"starve_tracker_offsets", 0x57a4e002, starve_tracker_offsets},
+    {"starve_older_mshr_line", 0x57a4e003, starve_older_mshr_line},
+    {"starve_older_mshr_wdata", 0x57a4e004, starve_older_mshr_wdata},
+    {"starve_older_tracker_wdata", 0x57a4e005, starve_older_tracker_wdata},
+    {"starve_older_tracker_line", 0x57a4e006, starve_older_tracker_line},
 };
 
 const int kStarveRegistered = register_cases(kStarveCases, sizeof(kStarveCases) / sizeof(kStarveCases[0]));

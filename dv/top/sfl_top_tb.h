@@ -144,6 +144,7 @@ class TopTb {
     uncredited_pending_ = true;
   }
   bool req_valid_now() const { return req_valid_now_; }
+  bool wdata_valid_now() const { return wdata_valid_now_; }
   // Drives one write-data flit that belongs to no write request, with a
   // credit, in the first cycle no write flit is waiting and no write request
   // is driven
