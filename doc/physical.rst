@@ -500,7 +500,7 @@ where it was laid out before they were regenerated.
    ``sfl_data_access``, "6,283", 0, 804, 51, +26.6, +16.9, +143.1, +8.2, 0, 0, "PASS, present RTL and budgets"
    ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL, budgets one change older (``ingress_table_accept`` has 85 ps more inside the part since)"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
-   ``sfl_tag_pipe``, "38,121", 30, "12,954", 42, -40.2, , , , , , "MISS, two attempts on older RTL, both stopped in detailed routing, WC setup after global route"
+   ``sfl_tag_pipe``, "38,166", 30, "13,008", 42, -77.5, +12.5, +95.7, +6.0, 0, 0, "MISS, present RTL and budgets, third attempt, WC setup and 244 max slew violations on the reset net"
    ``sfl_data_way_group``, , 12, "27,804", 42, -447.3, , , , , , "MISS, two attempts on present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route"
 
 Every layout of the present RTL ran with the port delays referenced to a
@@ -508,10 +508,10 @@ flop's clock pin, and its summary names the pin. The layouts marked older were
 made before that rule, when the reference was the first clock pin that
 ``all_registers`` returned. The tops of ``sfl_partition_ctrl`` and
 ``sfl_regs`` hold no macro, so their reference was a flop's clock pin too.
-The ``sfl_tag_pipe`` figures were also taken with a flop reference
-(``entry_p3[0]``), because its older RTL synthesized again with the present
-tools gives the 32,689 cells of that layout's netlist and puts its 30 macro
-clock pins last in ``all_registers``. Older
+The -40.2 ps of the two older ``sfl_tag_pipe`` attempts were also taken with
+a flop reference (``entry_p3[0]``), because their RTL synthesized again with
+the present tools gives the 32,689 cells of their netlist and puts its 30
+macro clock pins last in ``all_registers``. Older
 budgets means the unit or part has been laid out on its present RTL but under
 budgets made before the last regeneration, and older RTL that its sources have
 changed since.
@@ -552,17 +552,20 @@ Passing units
 Misses and unfinished layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``sfl_tag_pipe`` misses after two attempts, both stopped in detailed routing
-on RTL older than the present. The second missed WC setup by 40.2 ps after
-global route on 6 bits of the P3 partition update, on a path from the
-write-back buffer's free entries through the commit decision that took 534 ps
-against the 501 ps its budgets left. The write-back buffer now registers its
-free counts against each floor of the decision, and the commit forms the
-miss and occupancy updates flat from the stage's branch terms, the resource
-checks and the victim, so unit synthesis of the present RTL gives that path
-431 ps and leaves the unit at least +66.7 ps on every port path under the
-present budgets (``syn/port_margin.py``). The unit has not been laid out on
-the present RTL.
+``sfl_tag_pipe`` misses on the present RTL and budgets, in its third attempt.
+It is routed with no DRC violation, but misses WC setup by 77.5 ps (TNS
+-1,269.3 ps) on 87 paths from ``victim_pipe_result_p3[4]`` through the P3
+commit to the partition update (``pipe_part_update_p3``) and the MSHR and data
+commands. The budgets leave 456 ps inside the unit on that path, and the routed
+path takes 533 ps (368 ps in synthesis), of which about 100 ps is the wire
+from the input pin and the load of the output pin. It also has 244 max slew
+violations after extraction, all on the reset net (the asynchronous reset pins
+of the stage registers, up to 432 ps against the 320 ps limit), which
+``repair_design`` had cleared on the global-route estimate. The first two
+attempts, on older RTL, stopped in detailed routing and missed WC setup by
+40.2 ps after global route on the path from the write-back buffer's free
+entries to the partition update, which unit synthesis of the present RTL
+gives 431 ps and the present layout meets.
 
 ``sfl_data_way_group`` misses after two attempts on the present RTL and
 budgets, both run alone. Detailed routing was stopped by the kernel for lack
