@@ -90,6 +90,15 @@ SFL_MACRO_PLACE_HALO_sfl_data_way_group = 4 4
 export MACRO_PLACE_HALO = $(or $(SFL_MACRO_PLACE_HALO_$(SFL_TOP)),2 2)
 export TNS_END_PERCENT = 100
 
+# SLEW REPAIR
+# The tag pipeline's reset net reaches every stage register, and after
+# extraction its slews passed the 320 ps limit by up to 35% where repair had met
+# it on the global-route estimate, so that unit's repairs aim 40% under it.
+SFL_SLEW_MARGIN_sfl_tag_pipe = 40
+ifneq ($(SFL_SLEW_MARGIN_$(SFL_TOP)),)
+export SLEW_MARGIN = $(SFL_SLEW_MARGIN_$(SFL_TOP))
+endif
+
 # CLOCK TREE
 # CTS gives the macro clock pins a tree of their own and evens it out against
 # the register tree at WC. Its stock leaf buffer drives four 25 fF macro pins
