@@ -787,6 +787,9 @@ valid bit. The valid bits do not wait for the rest of the decision. A miss is
 the install condition gated by the MSHR and write-back checks alone, the
 increment is a miss with an allocating victim, and the decrement is that
 increment with a counted victim or an invalidating maintenance operation.
+Every term except the victim's way is gathered into one enable per case (an
+install, a miss without an install and a maintenance drop), so the way reaches
+the valid bits through its counted and dirty selects and one or two gates.
 
 Eligibility follows the interface rules exactly. The two that need care are
 that minimum-quota protection holds only inside the owner's current mask, and

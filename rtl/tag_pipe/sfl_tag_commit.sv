@@ -109,6 +109,8 @@ module sfl_tag_commit
   logic      wb_keep;
   wb_ready_t wb_ready;
   logic      mshr_ok;
+  logic      wb_ready_short;  // the flag that applies under a short reservation
+  logic      wb_ready_full;  // the flag that applies otherwise
   logic      wb_ok;
 
   // An entry that retried for lack of a class in the cycle before is not yet in the hold. When it
@@ -127,8 +129,9 @@ module sfl_tag_commit
   assign wb_keep = mesh && maint_busy_p3;
   assign wb_ready = wbb_pipe_free.ready;
   assign mshr_ok = mshr_pipe_free_count > (MshrBits + 1)'(mshr_short_resv);
-  assign wb_ok = wb_keep ? (wb_short_resv ? wb_ready.keep_reserve : wb_ready.keep) :
-                 (wb_short_resv ? wb_ready.reserve : wb_ready.any);
+  assign wb_ready_short = wb_keep ? wb_ready.keep_reserve : wb_ready.reserve;
+  assign wb_ready_full = wb_keep ? wb_ready.keep : wb_ready.any;
+  assign wb_ok = wb_short_resv ? wb_ready_short : wb_ready_full;
 
   // DECISION
   logic              done;
@@ -153,31 +156,52 @@ module sfl_tag_commit
   logic              target_write;
   repl_kind_e        repl_kind;
   way_mask_t         repl_onehot;
-  logic              occ_inc;
-  logic              maint_dec;
   part_t             occ_dec_part;
-  logic              miss;
   logic              opcode_error;
   logic              found;
   logic              need_mshr;
   logic              need_wb;
 
   // MISS COUNTERS
-  // The counter updates of a miss are formed apart from the decision chain, from the stage's own
-  // branch terms, the resource checks and the victim. Each case of the victim is formed flat and
-  // selected last, so that the victim and the holds reach the partition update through few gates.
+  // The counter updates of a miss are formed apart from the decision chain. Every term but the
+  // victim's way and the write-back hold goes into one enable per case, so that the late way
+  // one-hot reaches the valid bits through its counted and dirty selects and a gate or two. The
+  // write-back check is formed again from its two flags and selected last by the hold, because
+  // the check itself drives every way of the tag write and would keep the counters behind its
+  // buffers. Synthesis times every port alike, so the enables carry the keep attribute, which
+  // holds each as a net of its own rather than spread through the decision logic.
   logic              miss_branch;
   logic              fetch_kind;
-  logic              miss_alloc;
-  logic              miss_bypass;
+  (* keep *)
+  logic              count_alloc;  // a fired miss that installs, less the victim's write-back check
+  (* keep *)
+  logic              count_bypass;  // a fired miss that does not install
 
   assign miss_branch = mesh && s1.slot_ok && !kind.unknown && !s2.tracker.hit && !s2.mshr.hit &&
                        !hit;
   assign fetch_kind = kind.read || kind.write_partial;
-  assign miss_alloc = miss_branch && (!fetch_kind || mshr_ok) && (!victim_dirty || wb_ok);
-  assign miss_bypass = miss_branch && (kind.read ? mshr_ok : wb_ok);
-  assign miss = victim_alloc ? miss_alloc : miss_bypass;
-  assign occ_inc = victim_alloc && miss_alloc;
+  assign count_alloc = commit_fire_p3 && victim_alloc && miss_branch && (!fetch_kind || mshr_ok);
+  assign count_bypass = commit_fire_p3 && !victim_alloc && miss_branch &&
+                        (kind.read ? mshr_ok :
+                         wb_short_resv ? wb_ready_short : wb_ready_full);
+
+  // MAINTENANCE DECREMENT
+  // A clean or invalidate op that finds its line drops it from the count, unless it retries for
+  // an MSHR or a write-back entry.
+  logic maint_drop;
+  logic maint_drop_wb;  // the dropped line is written back first
+  (* keep *)
+  logic count_maint;
+
+  assign maint_drop = maint && op.maint.invalidate && op.maint.kind != MOP_INIT &&
+                      op.maint.kind != MOP_SCRUB &&
+                      (op.maint.kind == MOP_ADDR ? hit && !s2.mshr.hit :
+                       way_valid[maint_way] &&
+                       !(s2.checked[maint_way] && s2.mshr.reserved_ways[maint_way]));
+  assign maint_drop_wb = op.maint.clean && maint_word.dirty;
+  assign count_maint = wb_short_resv ?
+      commit_fire_p3 && maint_drop && (!maint_drop_wb || wb_ready_short) :
+      commit_fire_p3 && maint_drop && (!maint_drop_wb || wb_ready_full);
 
   always_comb begin
     done = 1'b0;
@@ -204,7 +228,6 @@ module sfl_tag_commit
     target_write = 1'b0;
     repl_kind = REPL_NONE;
     repl_onehot = prep.hit_onehot;
-    maint_dec = 1'b0;
     occ_dec_part = maint ? maint_word.partition : victim_part;
     opcode_error = 1'b0;
     found = 1'b0;
@@ -349,7 +372,6 @@ module sfl_tag_commit
                 to_writeback = 1'b1;
               end
               target_write = op.maint.invalidate || need_wb;
-              maint_dec = op.maint.invalidate;
             end
           end
         end
@@ -484,19 +506,26 @@ module sfl_tag_commit
   // COUNTERS
   // The decrement's partition does not wait for the resource checks, because a receiver reads it
   // only with its valid bit.
+  (* keep *)
+  logic count_install;  // a fired miss that installs
+  logic count_miss;
+
+  assign count_install = wb_short_resv ? count_alloc && (wb_ready_short || !victim_dirty) :
+                                         count_alloc && (wb_ready_full || !victim_dirty);
+  assign count_miss = count_install || count_bypass;
+
   always_comb begin
     pipe_part_update_p3 = '0;
-    pipe_part_update_p3.inc_valid = commit_fire_p3 && occ_inc;
+    pipe_part_update_p3.inc_valid = count_install;
     pipe_part_update_p3.inc_part = s2.part;
-    pipe_part_update_p3.dec_valid = commit_fire_p3 && ((occ_inc && victim_counted) || maint_dec);
+    pipe_part_update_p3.dec_valid = (count_install && victim_counted) || count_maint;
     pipe_part_update_p3.dec_part = occ_dec_part;
     pipe_part_update_p3.dec2_valid = commit_fire_p3 && err.ue_any && ue_word.valid;
     pipe_part_update_p3.dec2_part = ue_word.partition;
-    pipe_part_update_p3.miss_valid = commit_fire_p3 && miss;
+    pipe_part_update_p3.miss_valid = count_miss;
     pipe_part_update_p3.miss_part = s2.part;
-    pipe_part_update_p3.leader_learned = {Partitions{commit_fire_p3 && miss}}
-        & stage_p3.leader_learned;
-    pipe_part_update_p3.leader_srrip = {Partitions{commit_fire_p3 && miss}} & stage_p3.leader_srrip;
+    pipe_part_update_p3.leader_learned = {Partitions{count_miss}} & stage_p3.leader_learned;
+    pipe_part_update_p3.leader_srrip = {Partitions{count_miss}} & stage_p3.leader_srrip;
   end
 
   // SAMPLER
