@@ -500,7 +500,7 @@ where it was laid out before they were regenerated.
    ``sfl_data_access``, "6,283", 0, 804, 51, +26.6, +16.9, +143.1, +8.2, 0, 0, "PASS, present RTL and budgets"
    ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL, budgets one change older (``ingress_table_accept`` has 85 ps more inside the part since)"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
-   ``sfl_tag_pipe``, "38,166", 30, "13,008", 42, -77.5, +12.5, +95.7, +6.0, 0, 0, "MISS, present RTL and budgets, third attempt, WC setup and 244 max slew violations on the reset net"
+   ``sfl_tag_pipe``, "38,166", 30, "13,008", 42, -77.5, +12.5, +95.7, +6.0, 0, 0, "MISS, present budgets, RTL before the commit's counter enables, third attempt, WC setup and 244 max slew violations on the reset net"
    ``sfl_data_way_group``, , 12, "27,804", 42, -447.3, , , , , , "MISS, two attempts on present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route"
 
 Every layout of the present RTL ran with the port delays referenced to a
@@ -552,7 +552,9 @@ Passing units
 Misses and unfinished layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``sfl_tag_pipe`` misses on the present RTL and budgets, in its third attempt.
+``sfl_tag_pipe`` misses on the present budgets, in its third attempt, on the
+RTL before the commit gathered its counter valids into enables (the same
+function, in 327.7 ps rather than 367.9 ps from the victim in synthesis).
 It is routed with no DRC violation, but misses WC setup by 77.5 ps (TNS
 -1,269.3 ps) on 87 paths from ``victim_pipe_result_p3[4]`` through the P3
 commit to the partition update (``pipe_part_update_p3``) and the MSHR and data
