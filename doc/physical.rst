@@ -501,6 +501,7 @@ where it was laid out before they were regenerated.
    ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL, budgets one change older (``ingress_table_accept`` has 85 ps more inside the part since)"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
    ``sfl_tag_pipe``, "38,166", 30, "13,008", 42, -77.5, +12.5, +95.7, +6.0, 0, 0, "MISS, present budgets, RTL before the commit's counter enables, third attempt, WC setup and 244 max slew violations on the reset net"
+   ``sfl_req_table``, "36,626", 0, "4,757", 44, -55.3, +48.9, +169.0, +26.3, 0, 0, "MISS, present RTL and budgets, first attempt, WC setup and 182 max slew violations"
    ``sfl_data_way_group``, , 12, "27,804", 42, -447.3, , , , , , "MISS, two attempts on present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route"
 
 Every layout of the present RTL ran with the port delays referenced to a
@@ -558,7 +559,8 @@ function, in 327.7 ps rather than 367.9 ps from the victim in synthesis).
 It is routed with no DRC violation, but misses WC setup by 77.5 ps (TNS
 -1,269.3 ps) on 87 paths from ``victim_pipe_result_p3[4]`` through the P3
 commit to the partition update (``pipe_part_update_p3``) and the MSHR and data
-commands. The budgets leave 456 ps inside the unit on that path, and the routed
+commands, and by 47.8 ps on two from the starvation hold input
+(``ingress_pipe_starve``) to the partition update. The budgets leave 456 ps inside the unit on that path, and the routed
 path takes 533 ps (368 ps in synthesis), of which about 100 ps is the wire
 from the input pin and the load of the output pin. It also has 244 max slew
 violations after extraction, all on the reset net (the asynchronous reset pins
@@ -580,9 +582,19 @@ placed net from the port to the four ways' macros takes 616 ps with a 219 ps
 slew. The bank selects need a registered boundary between the access part and
 the way groups.
 
-The other parts of the four units over 40,000 cells (the request table and
-store, the mesh side, the MSHR table and read queue, the read part and both
-AXI parts) have no layout yet.
+``sfl_req_table`` misses on the present RTL and budgets in its first
+attempt. It is routed with no DRC violation, and misses WC setup by 55.3 ps
+(TNS -7,690.4 ps) on 37 paths into its ready vector (``ready_q``). The worst
+start at the store's line matches (``store_table_line_hit``), whose budget
+leaves the part 426 ps after the slice port, the mesh side and the store's
+compare, and the next at the mesh side's accept (``ingress_table_accept``,
+-35.9 ps). The line matches need a registered boundary between the store and
+the table. It also has 182 max slew violations after extraction, 176 of them
+on the reset net (up to 588 ps against 320 ps).
+
+The other parts of the four units over 40,000 cells (the request store, the
+mesh side, the MSHR table and read queue, the read part and both AXI parts)
+have no layout yet.
 
 Full-size synthesis
 -------------------
