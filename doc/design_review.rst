@@ -124,7 +124,7 @@ First review
      - write-back entries hold data until the W handshake, and a 64-entry
        write tracker holds address and ID until B. Maintenance keeps 8
        tracker and 4 write-back entries while it has work.
-     - ``top/perf_stream_dirty`` (30.9 bytes per cycle) and
+     - ``top/perf_stream_dirty`` (30.8 bytes per cycle) and
        ``top/perf_way_disable`` (4,400 cycles)
    * - DR-13
      - The issue stage does a same-set compare, an oldest-ready pick over 32
@@ -133,7 +133,7 @@ First review
      - timing
      - a pick stage fed by a same-set matrix built at acceptance, and
        re-encode in P6 with the array write in P7
-     - ``top/perf_read_hit_latency`` (11 cycles) and ``make synth`` (Physical
+     - ``top/perf_read_hit_latency`` (12 cycles) and ``make synth`` (Physical
        design, Full-size synthesis)
    * - DR-14
      - A sampler entry replaced as oldest trains nothing, and with a stream
@@ -235,7 +235,7 @@ Second review
      - the write-back buffer, response unit and tag pipeline unit tests
        (lookups through stalls, pops in the cycle after the push), the slice
        checker on the copies in every top-level case,
-       ``top/perf_read_hit_latency`` (11 cycles) and ``make pnr-budgets``
+       ``top/perf_read_hit_latency`` (12 cycles) and ``make pnr-budgets``
 
 Occupancy after a two-bit tag error
 -----------------------------------

@@ -650,8 +650,8 @@ testbench binds on its own.
 
 ``sfl_req_table_wait_chk`` keeps its own record of every entry's retry
 sleep, write data and older entries of its line, and asserts that an entry is
-ready exactly when initialization is done and the entry is live, not in
-flight, holds its write data, is not asleep, has no older live entry of its
+ready exactly when initialization is done and the entry is live, was not
+accepted in the previous cycle, is not in flight, holds its write data, is not asleep, has no older live entry of its
 line, shares its set with no other entry in flight (the entry picked in the
 previous cycle counts as in flight) and is not blocked by the maintenance
 lock. The table applies an outcome one cycle after P3, and an entry sleeps
@@ -675,8 +675,11 @@ The proof (``req_table__prove``) watches one entry, fixed from the first
 cycle and otherwise free. Its helper rules are proved with it. The watched
 entry's sleep and write data equal the record, and so do its wait kind and
 index while it sleeps. Its line-order row equals the record's and names only
-live entries, and its same-set row holds exactly the other live entries of
-its set. Every live entry's address in the store equals the record's (a rule
+live entries. In the cycle after its acceptance the row is still empty, and
+the store's registered line matches over the live entries other than the
+watched one equal the record's row. Its same-set row holds exactly the other
+live entries of its set, and the table's record of the entry accepted in the
+previous cycle equals the checker's. Every live entry's address in the store equals the record's (a rule
 of the harness, which holds both modules), an entry in flight is live, a ready
 entry is live and not in flight, and the in-flight vector equals the one the
 checker registers and the harness's record of picks. The proof maps the

@@ -279,9 +279,16 @@ for missing data. Across lines the arbiter takes the oldest ready entry. The
 ready vector comes from same-line and same-set matrices built at acceptance,
 so the pick stage needs no address compare.
 
+A new entry is never ready in the cycle after its acceptance. Its same-line
+row is written in that cycle from the store's registered line matches, so an
+entry accepted in cycle t can be picked from cycle t+2. The row leaves out
+every entry that completed in cycle t or t+1, so no dependency outlives its
+older entry, and an entry that takes a freed slot in t+1 is younger and is
+never counted.
+
 The table is two modules. ``sfl_req_store`` keeps the 32 requests, compares
-each stored line address with a new request's at acceptance and reads the
-granted request at P0. ``sfl_req_table`` keeps each entry's state and set, the
+each stored line address with a new request's at acceptance, registers the
+matches and reads the granted request at P0. ``sfl_req_table`` keeps each entry's state and set, the
 order matrices, the ready vector and the starvation holds, takes the store's
 line matches and contains the pick (``sfl_req_pick``).
 
@@ -410,8 +417,8 @@ instances and the wires between them, so each part can be laid out on its own
        (``sfl_req_pick``), the pick register, the age slots and the
        starvation holds
    * - ``sfl_req_store``
-     - the stored requests, their line compare at acceptance, its copy of the
-       grant and the P0 read of the granted request
+     - the stored requests, their registered line compare at acceptance, its
+       copy of the grant and the P0 read of the granted request
    * - ``sfl_ingress_issue``
      - the grant register that drives P0
    * - ``sfl_maint_lock``
@@ -466,7 +473,12 @@ the grant at P0 in the cycle after the pick.
 
 Acceptance is not split this way. The table's and the write-data buffer's
 free space pass through the mesh side's acceptance and pairing back into the
-table, the store and the buffer in the same cycle.
+table, the store and the buffer in the same cycle. The acceptance stops at
+their registers, though. The store's line compare ends in a register of the
+store, and the table forms its ready vector from the entry state and order
+matrices as they stand before the acceptance, which is exact because the new
+entry is not ready in the next cycle and its column of each matrix is
+still clear.
 
 MSHRs and fills
 ---------------

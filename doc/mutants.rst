@@ -290,7 +290,7 @@ its own.
      - killed
    * - M10
      - ingress
-     - ``ingress/sfl_req_table.sv:130``
+     - ``ingress/sfl_req_table.sv:159``
      - ``assign pair_onehot = ingress_table_pair ? ({{(N-1){1'b0}}, 1'b1} << ingress_table_pair_entry) : '0;``
      - ``assign pair_onehot = ingress_table_pair ? ({{(N+1){1'b0}}, 1'b1} << ingress_table_pair_entry) : '0;``
      - control
@@ -338,15 +338,15 @@ its own.
      - killed
    * - M16
      - ingress
-     - ``ingress/sfl_req_table.sv:141``
-     - ``line_match[j] = valid_q[j] && !done_onehot[j] && store_table_line_hit[j];``
-     - ``line_match[j] = valid_q[j] || !done_onehot[j] && store_table_line_hit[j];``
+     - ``ingress/sfl_req_table.sv:185``
+     - ``line_match[j] = valid_q[j] && !done_onehot[j] && !fresh_onehot[j] && store_table_line_hit[j];``
+     - ``line_match[j] = valid_q[j] || !done_onehot[j] && !fresh_onehot[j] && store_table_line_hit[j];``
      - control
      - ``ingress/tb_sfl_ingress``
      - killed
    * - M17
      - ingress
-     - ``ingress/sfl_req_table.sv:154``
+     - ``ingress/sfl_req_table.sv:211``
      - ``order_d.line_dep[i][j] = 1'b0;``
      - ``order_d.line_dep[i][j] = 1'b1;``
      - control

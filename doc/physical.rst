@@ -306,8 +306,9 @@ These ports have less than 100 ps inside their part under the present budgets:
 The data array's hit response was combinational from the RAM macros through a
 way group, the read part's select and ECC decode into the response unit, and
 left those parts -1.0 ps and +1.4 ps. The read part now registers the
-response in P6, so the response leaves the data array from a flop and the
-idle read-hit latency is 11 cycles (``top/perf_read_hit_latency``). The
+response in P6, so the response leaves the data array from a flop. With the
+request table's registered line matches as well, the idle read-hit latency is
+12 cycles (``top/perf_read_hit_latency``). The
 target lists now hold the write-data read valid in a flop of their own,
 loaded from the next state of the fill engine's room bit, so the room bit no
 longer passes through the part to ``mshr_ingress_wdb_read``.

@@ -14,6 +14,8 @@ module sfl_req_table_wait_chk
     input mesh_req_t                                         ingress_table_req,
     input logic                                              ingress_table_accept_data,
     input req_index_t                                        table_ingress_accept_index,
+    input logic         [ReqEntries-1:0]                     store_table_line_hit,
+    input logic         [ReqEntries-1:0]                     table_fresh,
     input logic                                              ingress_table_pair,
     input req_index_t                                        ingress_table_pair_entry,
     input logic         [ReqEntries-1:0]                     table_pick_taken,
@@ -83,6 +85,7 @@ module sfl_req_table_wait_chk
   logic [N-1:0][N-1:0] older_q;  // older_q[i][j]: entry j held the line of entry i when i arrived
   logic [N-1:0][N-1:0] older_d;
   line_addr_t [N-1:0] addr_q;
+  logic [N-1:0] fresh_q;  // accepted in the previous cycle
   view_t view_q;
   late_outcome_t late_q;
   req_outcome_t outcome;
@@ -159,6 +162,7 @@ module sfl_req_table_wait_chk
     if (!rst_n) begin
       wait_q <= '0;
       older_q <= '0;
+      fresh_q <= '0;
       lack_mshr_q <= '0;
       lack_wb_q <= '0;
       view_q <= '0;
@@ -166,6 +170,7 @@ module sfl_req_table_wait_chk
     end else begin
       wait_q <= wait_d;
       older_q <= older_d;
+      fresh_q <= accept_onehot;
       lack_mshr_q <= lack_mshr_d;
       lack_wb_q <= lack_wb_d;
       view_q.init_done <= maint_ingress_init_done;
@@ -186,6 +191,7 @@ module sfl_req_table_wait_chk
   end
 
   // EXPECTED READY VECTOR
+  // A new entry is not ready in the cycle after its acceptance.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       set_busy[i] = 1'b0;
@@ -194,7 +200,8 @@ module sfl_req_table_wait_chk
             table_lock_set[j] == table_lock_set[i])
           set_busy[i] = 1'b1;
       end
-      expect_ready[i] = view_q.init_done && table_issue_valid[i] && !view_q.in_flight[i] &&
+      expect_ready[i] = view_q.init_done && table_issue_valid[i] && !fresh_q[i] &&
+          !view_q.in_flight[i] &&
           wait_q[i].has_data && !wait_q[i].asleep && older_q[i] == '0 && !set_busy[i] &&
           !lock_table_block[i];
     end
@@ -204,7 +211,8 @@ module sfl_req_table_wait_chk
   // Each entry's sleep, write data and line order match the shadow, and its same-set row holds
   // exactly the other live entries of its set. These make the ready rule inductive. The table
   // enters a pick into its entry one cycle late, so the in-flight bit is read with the pick
-  // register.
+  // register. It also writes a new entry's line order one cycle late, from the store's
+  // registered compare, which until then holds that order over the entries still live.
   table_entry_t [N-1:0] entry;
   logic         [N-1:0] entry_wait_ok;
   logic         [N-1:0] entry_line_ok;
@@ -220,7 +228,13 @@ module sfl_req_table_wait_chk
           entry[i].data_ready == wait_q[i].has_data &&
           (!wait_q[i].asleep || (entry[i].wait_kind == wait_q[i].wait_kind &&
                                  entry[i].wait_index == wait_q[i].wait_index));
-      entry_line_ok[i] = table_line_dep[i] == older_q[i] && (older_q[i] & ~table_issue_valid) == '0;
+      if (fresh_q[i]) begin
+        entry_line_ok[i] = table_line_dep[i] == '0 &&
+            (store_table_line_hit & table_issue_valid & ~fresh_q) == older_q[i];
+      end else begin
+        entry_line_ok[i] = table_line_dep[i] == older_q[i];
+      end
+      entry_line_ok[i] &= (older_q[i] & ~table_issue_valid) == '0;
       entry_set_ok[i] = 1'b1;
       for (int j = 0; j < N; j++) begin
         if (table_same_set[i][j] != (j != i && table_issue_valid[i] && table_issue_valid[j] &&
@@ -231,6 +245,7 @@ module sfl_req_table_wait_chk
   end
 
   assign flight_ok = in_flight == view_q.in_flight && (in_flight & ~table_issue_valid) == '0 &&
+      table_fresh == fresh_q &&
       (table_ready & ~(table_issue_valid & ~in_flight)) == '0;
 
 `ifdef SFL_FORMAL
@@ -380,6 +395,8 @@ bind sfl_req_table sfl_req_table_wait_chk #(
     .ingress_table_req         (ingress_table_req),
     .ingress_table_accept_data (ingress_table_accept_data),
     .table_ingress_accept_index(table_ingress_accept_index),
+    .store_table_line_hit      (store_table_line_hit),
+    .table_fresh               (fresh_onehot),
     .ingress_table_pair        (ingress_table_pair),
     .ingress_table_pair_entry  (ingress_table_pair_entry),
     .table_pick_taken          (picked_d),

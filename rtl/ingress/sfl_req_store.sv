@@ -10,7 +10,7 @@ module sfl_req_store
     input logic ingress_store_accept,
     input mesh_req_t ingress_store_req,
     input req_index_t table_store_accept_index,
-    output logic [ReqEntries-1:0] store_table_line_hit,  // stored line equals the new request's
+    output logic [ReqEntries-1:0] store_table_line_hit,  // of the request accepted the cycle before
     // WRITE-DATA PAIRING
     input logic ingress_store_pair,
     input req_index_t ingress_store_pair_entry,
@@ -23,6 +23,8 @@ module sfl_req_store
   localparam int unsigned N = ReqEntries;
 
   mesh_req_t         req_q                                                   [N];
+  logic      [N-1:0] line_hit;
+  logic      [N-1:0] line_hit_q;
   logic      [N-1:0] accept_onehot;
   logic      [N-1:0] pair_onehot;
   logic      [N-1:0] read_q;  // one-hot copy of the grant register's request
@@ -43,13 +45,22 @@ module sfl_req_store
       end
     end
 
-    assign store_table_line_hit[i] = req_q[i].addr == ingress_store_req.addr;
+    assign line_hit[i] = req_q[i].addr == ingress_store_req.addr;
   end
+
+  // LINE MATCHES
+  // The compare is registered here, after the slice port and the mesh side, so the table builds
+  // the new entry's line order from a flop in the cycle after the acceptance.
+  always_ff @(posedge clk) begin
+    if (ingress_store_accept) line_hit_q <= line_hit;
+  end
+
+  assign store_table_line_hit = line_hit_q;
 
   // GRANTED ENTRY
   // The store loads the table's pick with the grant register's enable, so the P0 read starts from
   // a register of its own and does not cross from the issue slot.
-  assign read_d  = pipe_ingress_hold ? '0 : table_store_pick;
+  assign read_d = pipe_ingress_hold ? '0 : table_store_pick;
 
   assign read_en = !pipe_stall;
 

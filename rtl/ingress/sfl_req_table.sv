@@ -16,7 +16,7 @@ module sfl_req_table
     input logic ingress_table_accept_data,  // its flit pairs this cycle
     output logic table_ingress_space,
     output req_index_t table_ingress_accept_index,
-    input logic [ReqEntries-1:0] store_table_line_hit,
+    input logic [ReqEntries-1:0] store_table_line_hit,  // registered, for the previous acceptance
     // WRITE-DATA PAIRING
     input logic ingress_table_pair,
     input req_index_t ingress_table_pair_entry,
@@ -60,6 +60,11 @@ module sfl_req_table
   } outcome_reg_t;
 
   typedef struct packed {
+    logic       valid;  // accepted last cycle, line order not yet written
+    req_index_t entry;
+  } fresh_t;
+
+  typedef struct packed {
     logic       valid;
     req_index_t entry;
     logic       lack_mshr;  // retried for lack of an MSHR
@@ -70,14 +75,19 @@ module sfl_req_table
   outcome_reg_t         outcome_d;
   logic                 outcome_en;
   entry_t       [N-1:0] entry_q;
+  entry_t       [N-1:0] entry_keep;
   entry_t       [N-1:0] entry_d;
   logic         [N-1:0] entry_en;
   logic         [N-1:0] ready_q;
   logic         [N-1:0] ready_d;
   logic         [N-1:0] woken;
   order_t               order_q;
+  order_t               order_keep;
   order_t               order_d;
   logic                 order_en;
+  fresh_t               fresh_q;
+  fresh_t               fresh_d;
+  logic                 fresh_en;
   set_t                 set_q           [N];
 
   logic         [N-1:0] valid_q;
@@ -94,6 +104,7 @@ module sfl_req_table
   logic         [N-1:0] done_onehot;
   logic         [N-1:0] retry_onehot;
   logic         [N-1:0] pair_onehot;
+  logic         [N-1:0] fresh_onehot;
   logic         [N-1:0] line_match;
   logic         [N-1:0] set_match;
   logic                 retry_woken;
@@ -150,36 +161,61 @@ module sfl_req_table
       ? ({{(N-1){1'b0}}, 1'b1} << outcome_q.result.entry) : '0;
   assign retry_onehot = (outcome_q.result.valid && outcome_q.result.outcome.retry)
       ? ({{(N-1){1'b0}}, 1'b1} << outcome_q.result.entry) : '0;
+  assign fresh_onehot = fresh_q.valid ? ({{(N - 1) {1'b0}}, 1'b1} << fresh_q.entry) : '0;
+
+  // NEW ENTRY OF LAST CYCLE
+  // The store registers its line compare, so the new entry's line order is written one cycle
+  // after its acceptance, and the entry is not ready until the cycle after that.
+  assign fresh_d.valid = ingress_table_accept;
+  assign fresh_d.entry = table_ingress_accept_index;
+  assign fresh_en = ingress_table_accept || fresh_q.valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fresh_q <= '0;
+    else if (fresh_en) fresh_q <= fresh_d;
+  end
 
   // ACCEPTANCE COMPARES
+  // An entry live now was live in the acceptance cycle, apart from the new entry itself, and one
+  // that left in that cycle is no longer live. Both cycles' departures are therefore excluded.
   assign accept_set = line_set(ingress_table_req.addr);
 
   always_comb begin
     for (int j = 0; j < N; j++) begin
-      line_match[j] = valid_q[j] && !done_onehot[j] && store_table_line_hit[j];
+      line_match[j] = valid_q[j] && !done_onehot[j] && !fresh_onehot[j] && store_table_line_hit[j];
       set_match[j]  = valid_q[j] && !done_onehot[j] && (set_q[j] == accept_set);
     end
   end
 
   // ORDER MATRICES
+  // The ready vector is formed from the matrices before the acceptance. A new entry's column is
+  // clear, so it changes no other entry's readiness.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       for (int j = 0; j < N; j++) begin
+        if (fresh_onehot[i]) order_keep.line_dep[i][j] = line_match[j];
+        else order_keep.line_dep[i][j] = order_q.line_dep[i][j] && !done_onehot[j];
+        order_keep.same_set[i][j] = order_q.same_set[i][j] && !done_onehot[j] && !done_onehot[i];
+      end
+    end
+  end
+
+  always_comb begin
+    order_d = order_keep;
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
         if (accept_onehot[i]) begin
-          order_d.line_dep[i][j] = line_match[j];
+          order_d.line_dep[i][j] = 1'b0;
           order_d.same_set[i][j] = set_match[j];
         end else if (accept_onehot[j]) begin
           order_d.line_dep[i][j] = 1'b0;
           order_d.same_set[i][j] = set_match[i];
-        end else begin
-          order_d.line_dep[i][j] = order_q.line_dep[i][j] && !done_onehot[j];
-          order_d.same_set[i][j] = order_q.same_set[i][j] && !done_onehot[j] && !done_onehot[i];
         end
       end
     end
   end
 
-  assign order_en = ingress_table_accept || (done_onehot != '0);
+  assign order_en = ingress_table_accept || fresh_q.valid || (done_onehot != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) order_q <= '0;
@@ -203,35 +239,36 @@ module sfl_req_table
   always_comb begin
     for (int i = 0; i < N; i++) begin
       logic set_busy;
-      entry_d[i] = entry_q[i];
+      entry_keep[i] = entry_q[i];
+      if (done_onehot[i]) entry_keep[i].valid = 1'b0;
+      if (pair_onehot[i]) entry_keep[i].data_ready = 1'b1;
+      entry_keep[i].in_flight = in_flight_d[i];
 
+      // An event in the P3 cycle or the one after counts, so the entry never sleeps through it.
+      if (retry_onehot[i]) begin
+        entry_keep[i].waiting = !retry_woken;
+        entry_keep[i].wait_kind = outcome_q.result.outcome.wait_kind;
+        entry_keep[i].wait_index = outcome_q.result.outcome.wait_index;
+      end else if (woken[i]) begin
+        entry_keep[i].waiting = 1'b0;
+      end
+
+      entry_d[i] = entry_keep[i];
       if (accept_onehot[i]) begin
         entry_d[i].valid = 1'b1;
         entry_d[i].data_ready = !ingress_table_req.has_data || ingress_table_accept_data;
         entry_d[i].waiting = 1'b0;
         entry_d[i].wait_kind = WAIT_NONE;
         entry_d[i].wait_index = '0;
-      end else if (done_onehot[i]) begin
-        entry_d[i].valid = 1'b0;
-      end
-
-      if (pair_onehot[i] && !accept_onehot[i]) entry_d[i].data_ready = 1'b1;
-      entry_d[i].in_flight = in_flight_d[i];
-
-      // An event in the P3 cycle or the one after counts, so the entry never sleeps through it.
-      if (retry_onehot[i]) begin
-        entry_d[i].waiting = !retry_woken;
-        entry_d[i].wait_kind = outcome_q.result.outcome.wait_kind;
-        entry_d[i].wait_index = outcome_q.result.outcome.wait_index;
-      end else if (woken[i]) begin
-        entry_d[i].waiting = 1'b0;
       end
 
       // READY VECTOR
-      set_busy = |(order_d.same_set[i] & in_flight_view);
-      ready_d[i] = maint_ingress_init_done && entry_d[i].valid && !in_flight_view[i]
-          && entry_d[i].data_ready && !entry_d[i].waiting && (order_d.line_dep[i] == '0)
-          && !set_busy;
+      // The acceptance stays off this path. The new entry is not live before it, so it is not
+      // ready in the next cycle.
+      set_busy = |(order_keep.same_set[i] & in_flight_view);
+      ready_d[i] = maint_ingress_init_done && entry_keep[i].valid && !in_flight_view[i]
+          && entry_keep[i].data_ready && !entry_keep[i].waiting
+          && (order_keep.line_dep[i] == '0) && !set_busy;
     end
   end
 

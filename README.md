@@ -106,9 +106,9 @@ earlier RTL, and each such row says which.
 | --- | --- | --- | --- |
 | hit throughput, four requesters, random addresses, two reads per write, 4,096 lines resident | 0.95 requests per cycle | 0.992 | `make test` (`top/perf_hit_throughput`) |
 | the same with every way of every set resident | 0.95 requests per cycle | 1.000 | `make test` (`top/perf_hit_throughput`) |
-| idle read-hit latency, acceptance to first data beat | 14 cycles | 11 cycles | `make test` (`top/perf_read_hit_latency`) |
+| idle read-hit latency, acceptance to first data beat | 14 cycles | 12 cycles | `make test` (`top/perf_read_hit_latency`) |
 | streaming misses at a 120-cycle round trip, clean victims | 30 bytes per cycle | 30.26 | `make test` (`top/perf_stream_miss`) |
-| the same with dirty victims | 30 bytes per cycle | 30.95 | `make test` (`top/perf_stream_dirty`) |
+| the same with dirty victims | 30 bytes per cycle | 30.83 | `make test` (`top/perf_stream_dirty`) |
 | configuration commit, accepted requests lost per commit | 4 | 0.0 | `make test` (`top/perf_commit_bubbles`) |
 | the same counted as responses lost per commit | 4 | 4.0 | `make test` (`top/perf_commit_bubbles`) |
 | way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,418 | `make test` (`top/perf_way_disable`) |
