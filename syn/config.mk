@@ -94,7 +94,10 @@ export TNS_END_PERCENT = 100
 # The tag pipeline's reset net reaches every stage register, and after
 # extraction its slews passed the 320 ps limit by up to 35% where repair had met
 # it on the global-route estimate, so that unit's repairs aim 40% under it.
+# The request table's reset net passed it by up to 84% (588 ps), and a net
+# repaired to 50% under the limit stays below it at that ratio.
 SFL_SLEW_MARGIN_sfl_tag_pipe = 40
+SFL_SLEW_MARGIN_sfl_req_table = 50
 ifneq ($(SFL_SLEW_MARGIN_$(SFL_TOP)),)
 export SLEW_MARGIN = $(SFL_SLEW_MARGIN_$(SFL_TOP))
 endif
