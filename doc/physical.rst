@@ -182,8 +182,8 @@ gives each port of the part the tightest budget over its instances.
    ``sfl_mshr``, ``sfl_fill_engine``, "13,634", 0,
    ``sfl_mshr``, ``sfl_mshr_read_queue``, "17,101", 0,
    ``sfl_mshr``, ``sfl_mshr_targets``, 719, 4,
-   ``sfl_ingress``, ``sfl_req_table``, "32,918", 0, "25, all fit (tightest: the store's P0 request into the issue slot, +163 ps)"
-   ``sfl_ingress``, ``sfl_req_store``, "12,966", 0,
+   ``sfl_ingress``, ``sfl_req_table``, "34,900", 0, "25, all fit (tightest: the store's P0 request into the issue slot, +180 ps)"
+   ``sfl_ingress``, ``sfl_req_store``, "13,088", 0,
    ``sfl_ingress``, ``sfl_ingress_mesh``, "12,322", 0,
    ``sfl_ingress``, ``sfl_ingress_issue``, 397, 0,
    ``sfl_ingress``, ``sfl_maint_lock``, "2,583", 0,
@@ -208,8 +208,8 @@ The parts are:
   when it did before (Microarchitecture, MSHRs and fills).
 - Ingress: the request table (entry state, order matrices, retry waits, the
   ready vector, the oldest-ready pick with its pick register, and the
-  starvation holds), the request store (the stored requests, their line
-  compare at acceptance and the P0 read), the mesh side (pending-write queue,
+  starvation holds), the request store (the stored requests, their registered
+  line compare at acceptance and the P0 read), the mesh side (pending-write queue,
   flit pairing, credit returns and error events), the issue slot (the grant
   register), the maintenance lock with the slot share, and the write-data
   buffer. The table makes the pick from its own registers and the lock's, so
@@ -261,8 +261,8 @@ inside it, over its input, output and through paths, from
    ``sfl_fill_engine``, "13,634", 0, 73 / 77, "2,321 / 3,144", "pass at the default margin", "+60.4, ``data_mshr_fill_ready`` to ``mshr_axi_read_rsp_ready``"
    ``sfl_mshr_read_queue``, "17,101", 0, 76 / 80, "133 / 3,280", pass, "+212.6, ``pipe_mshr_cmd_p3``"
    ``sfl_mshr_targets``, 719, 4, 69 / 73, "311 / 2,988", "pass at 25% with a 4 um halo, at 40% and 2 um all 4 macros had their pins on a channel or edge without a row", "+100.4, ``fill_target_read_en_f0``"
-   ``sfl_req_table``, "32,918", 0, 115 / 119, "784 / 4,912", "pass, older RTL", "+54.3, ``store_table_line_hit``"
-   ``sfl_req_store``, "12,966", 0, , , not run, "+55.3, ``ingress_store_req`` to ``store_table_line_hit``"
+   ``sfl_req_table``, "34,900", 0, 115 / 119, "784 / 4,912", "pass, older RTL", "+118.8, ``table_pipe_starve``"
+   ``sfl_req_store``, "13,088", 0, , , not run, "+88.4, ``store_issue_req_p0``"
    ``sfl_ingress_mesh``, "12,322", 0, 64 / 68, "1,553 / 2,760", pass, "+54.6, ``mesh_req_addr`` to ``mesh_table_req``"
    ``sfl_ingress_issue``, 397, 0, 45 / 50, "432 / 2,000", "pass, older RTL", "+77.1, ``store_issue_req_p0`` to ``ingress_pipe_op_p0``"
    ``sfl_maint_lock``, "2,583", 0, 27 / 31, "464 / 1,236", "pass, older RTL", "+19.4, ``pipe_stall`` to ``ingress_maint_op_taken``"
@@ -286,9 +286,7 @@ These ports have less than 100 ps inside their part under the present budgets:
 
 - ``sfl_fill_engine``: ``data_mshr_fill_ready`` to
   ``mshr_axi_read_rsp_ready`` (+60.4 ps).
-- ``sfl_req_table``: ``store_table_line_hit`` (+54.3 ps).
-- ``sfl_req_store``: ``ingress_store_req`` to ``store_table_line_hit``
-  (+55.3 ps) and ``store_issue_req_p0`` (+77.0 ps).
+- ``sfl_req_store``: ``store_issue_req_p0`` (+88.4 ps).
 - ``sfl_ingress_mesh``: ``mesh_req_addr`` to ``mesh_table_req`` (+54.6 ps).
 - ``sfl_ingress_issue``: ``store_issue_req_p0`` to ``ingress_pipe_op_p0``
   (+77.1 ps).
@@ -346,12 +344,15 @@ unit on it still has 50 ps to spare under them, on its own paths and on every
 combinational path through it. Only new bits and bits whose units no longer
 fit are split again, so an RTL change moves the budgets of the changed units
 and of the boundaries they no longer meet, and a layout of an unchanged unit
-stays valid. ``PORT_BUDGET_FLAGS=--fresh`` splits every bit again. The table
-ends with the number of bits kept. In the present budgets the 64 ahead-mask
-bits of the starvation hold were split against the present timing and the
-other 8,446 unit boundary bits kept theirs. Among the ingress parts, 14 bits
-on the mesh side's accept and request and the store's line matches were split
-again, because the request table no longer met them with 50 ps to spare.
+stays valid. ``PORT_BUDGET_FLAGS=--fresh`` splits every bit again, and
+``--fresh-ports <buses>`` splits the named buses again, for a boundary that
+has gained a register on one side and whose kept budgets still describe the
+combinational path. The table ends with the number of bits kept. In the
+present budgets the 64 ahead-mask bits of the starvation hold were split
+against the present timing and the other 8,446 unit boundary bits kept
+theirs. Among the ingress parts, the 32 bits of the store's line matches were
+split again with ``--fresh-ports store_table_line_hit`` after the store began
+to register them, and the other 1,257 bits between parts kept their budgets.
 
 The SDC counts the budget bits it applies. Under ``make pnr``
 (``SFL_BUDGET_CHECK=strict``) a bit that is not a port of the design, or a
@@ -438,6 +439,7 @@ Pipeline, Stalls and bypasses, MSHRs and fills, and Maintenance):
    "tag pipeline P1 register, stash override, predictor row read", "The response unit loads its own copy of the opcode and partition from P0 with the pipeline's enable", "+734 / +1,034 at the override"
    "P5 response, response queue RAM macros", "Each response queue registers the push at its input and writes its RAM a cycle later", "+233 / +333"
    "maintenance retry, sampler P3 access, response unit slot release", "Each is registered at the receiving unit", "all fit"
+   "mesh request, request store line compare, request table ready vector", "The store registers its line matches, and the table writes a new entry's line order in the next cycle and forms its ready vector without the acceptance", "+1,182 / +1,282 at the line matches, between parts"
 
 With unit-level synthesis and 100 ps of route at each crossing, all 100
 boundaries fit 1,876 ps (``make pnr-budgets``, which writes the whole table to
@@ -583,15 +585,23 @@ placed net from the port to the four ways' macros takes 616 ps with a 219 ps
 slew. The bank selects need a registered boundary between the access part and
 the way groups.
 
-``sfl_req_table`` misses on the present RTL and budgets in its first
-attempt. It is routed with no DRC violation, and misses WC setup by 55.3 ps
-(TNS -7,690.4 ps) on 37 paths into its ready vector (``ready_q``). The worst
-start at the store's line matches (``store_table_line_hit``), whose budget
-leaves the part 426 ps after the slice port, the mesh side and the store's
-compare, and the next at the mesh side's accept (``ingress_table_accept``,
--35.9 ps). The line matches need a registered boundary between the store and
-the table. It also has 182 max slew violations after extraction, 176 of them
-on the reset net (up to 588 ps against 320 ps).
+``sfl_req_table`` misses in its first attempt, on the RTL and budgets before
+the store registered its line matches. It is routed with no DRC violation,
+and misses WC setup by 55.3 ps (TNS -7,690.4 ps) on 37 paths into its ready
+vector (``ready_q``). The worst start at the store's line matches
+(``store_table_line_hit``), whose budget left the part 426 ps after the slice
+port, the mesh side and the store's compare, and the next at the mesh side's
+accept (``ingress_table_accept``, -35.9 ps). It also has 182 max slew
+violations after extraction, 176 of them on the reset net (up to 588 ps
+against 320 ps). The store now registers the line matches, and the table
+forms its ready vector without the acceptance (Microarchitecture, Ingress).
+In synthesis under the present budgets the part has +590.5 ps inside it on the
+line matches and +129.9 ps on the accept, against +54.3 ps and +59.9 ps
+before, and its least time left at a port is +118.8 ps. Its repairs aim 50%
+under the slew limit (``SFL_SLEW_MARGIN_sfl_req_table``), so a net whose
+slew grows after extraction as much as the reset net's did (to 84% over the
+limit that repair had met) still meets it. The part has not been laid out
+again.
 
 The other parts of the four units over 40,000 cells (the request store, the
 mesh side, the MSHR table and read queue, the read part and both AXI parts)

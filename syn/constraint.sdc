@@ -2598,19 +2598,15 @@ dict set part_port_budgets sfl_req_store {
   {output 1390 store_issue_req_p0 {37-39 42 46 48 50}}
   {output 1395 store_issue_req_p0 {36 44 47 49}}
   {output 1400 store_issue_req_p0 {35 40 43 45}}
-  {output 575 store_table_line_hit {15}}
-  {output 595 store_table_line_hit {7 11}}
-  {output 610 store_table_line_hit {27}}
-  {output 615 store_table_line_hit {2}}
-  {output 625 store_table_line_hit {10}}
-  {output 635 store_table_line_hit {1 8}}
-  {output 640 store_table_line_hit {21}}
-  {output 650 store_table_line_hit {9 18 23-24 29-31}}
-  {output 655 store_table_line_hit {4 13 16-17 25 28}}
-  {output 660 store_table_line_hit {5 19-20 26}}
-  {output 665 store_table_line_hit {0 6 12}}
-  {output 670 store_table_line_hit {14 22}}
-  {output 675 store_table_line_hit {3}}
+  {output 1135 store_table_line_hit {21 31}}
+  {output 1140 store_table_line_hit {26}}
+  {output 1145 store_table_line_hit {0 6 16}}
+  {output 1150 store_table_line_hit {1-2 4 8 10-11 13 15 19 22 27}}
+  {output 1155 store_table_line_hit {5 7 14 17 24-25 28}}
+  {output 1160 store_table_line_hit {3 18}}
+  {output 1165 store_table_line_hit {9 12 20 23}}
+  {output 1175 store_table_line_hit {30}}
+  {output 1180 store_table_line_hit {29}}
   {input 940 table_store_accept_index {3}}
   {input 960 table_store_accept_index {2 4}}
   {input 1060 table_store_accept_index {0}}
@@ -2673,19 +2669,15 @@ dict set part_port_budgets sfl_req_table {
   {input 1490 pipe_ingress_outcome_p3 {10}}
   {input 1520 pipe_ingress_outcome_p3 {9}}
   {input 1015 pipe_stall {}}
-  {input 1310 store_table_line_hit {3 14 22}}
-  {input 1315 store_table_line_hit {0 6 12}}
-  {input 1320 store_table_line_hit {5 20 26}}
-  {input 1325 store_table_line_hit {4 13 16 19 25 28}}
-  {input 1330 store_table_line_hit {9 17-18 24 29-31}}
-  {input 1335 store_table_line_hit {23}}
-  {input 1340 store_table_line_hit {21}}
-  {input 1345 store_table_line_hit {1 8}}
-  {input 1355 store_table_line_hit {10}}
-  {input 1365 store_table_line_hit {2}}
-  {input 1375 store_table_line_hit {27}}
-  {input 1385 store_table_line_hit {7 11}}
-  {input 1410 store_table_line_hit {15}}
+  {input 800 store_table_line_hit {29}}
+  {input 805 store_table_line_hit {30}}
+  {input 815 store_table_line_hit {9 12 20}}
+  {input 820 store_table_line_hit {3 18 23}}
+  {input 825 store_table_line_hit {5 7 14 17 24-25 28}}
+  {input 830 store_table_line_hit {1-2 4 8 10-11 15 19 22 27}}
+  {input 835 store_table_line_hit {0 6 13 16}}
+  {input 840 store_table_line_hit {26}}
+  {input 845 store_table_line_hit {21 31}}
   {output 820 table_credit_free {}}
   {output 900 table_ingress_accept_index {1}}
   {output 920 table_ingress_accept_index {0}}

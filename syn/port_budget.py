@@ -156,6 +156,9 @@ def main():
                         help="split every bit afresh instead of keeping the splits that still fit")
     parser.add_argument("--keep-margin", type=float, default=50.0,
                         help="least time a unit must have to spare on a bit that keeps its split, ps")
+    parser.add_argument("--fresh-ports", default="",
+                        help="comma-separated port buses split afresh, for a boundary whose timing "
+                             "changed in kind (a register added on one side)")
     args = parser.parse_args()
     if bool(args.parent) != bool(args.parts):
         parser.error("--parent and --parts go together")
@@ -380,8 +383,11 @@ def main():
         budget = old.get(unit_of[path], {}).get(split_bit(name))
         return budget[1] if budget is not None and budget[0] == direction else None
 
+    fresh_buses = {bus for bus in args.fresh_ports.split(",") if bus}
     kept = {}  # node to its output delay and the input delay at each receiver
     for node in nodes:
+        if {split_bit(name)[0] for _, name in list(drivers[node]) + list(receivers[node])} & fresh_buses:
+            continue
         output = old_budget(*drivers[node][0], "output")
         inputs = [old_budget(path, name, "input") for path, name in receivers[node]]
         if output is not None and None not in inputs and PERIOD - output + args.route <= min(inputs):
