@@ -504,7 +504,7 @@ where it was laid out before they were regenerated.
    ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL, budgets one change older (``ingress_table_accept`` has 85 ps more inside the part since)"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
    ``sfl_tag_pipe``, "38,166", 30, "13,008", 42, -77.5, +12.5, +95.7, +6.0, 0, 0, "MISS, present budgets, RTL before the commit's counter enables, third attempt, WC setup and 244 max slew violations on the reset net"
-   ``sfl_req_table``, "36,626", 0, "4,757", 44, -55.3, +48.9, +169.0, +26.3, 0, 0, "MISS, present RTL and budgets, first attempt, WC setup and 182 max slew violations"
+   ``sfl_req_table``, "36,626", 0, "4,757", 44, -55.3, +48.9, +169.0, +26.3, 0, 0, "MISS, first attempt, on the RTL and budgets before the store registered its line matches, WC setup and 182 max slew violations"
    ``sfl_data_way_group``, , 12, "27,804", 42, -447.3, , , , , , "MISS, two attempts on present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route"
 
 Every layout of the present RTL ran with the port delays referenced to a
