@@ -503,7 +503,7 @@ where it was laid out before they were regenerated.
    ``sfl_data_access``, "6,283", 0, 804, 51, +26.6, +16.9, +143.1, +8.2, 0, 0, "PASS, present RTL and budgets"
    ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL, budgets one change older (``ingress_table_accept`` has 85 ps more inside the part since)"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
-   ``sfl_tag_pipe``, "38,166", 30, "13,008", 42, -77.5, +12.5, +95.7, +6.0, 0, 0, "MISS, present budgets, RTL before the commit's counter enables, third attempt, WC setup and 244 max slew violations on the reset net"
+   ``sfl_tag_pipe``, "37,646", 30, "13,010", 42, -61.7, +23.6, +84.2, +11.4, 0, 0, "MISS, present RTL and budgets, fourth attempt, WC setup and 6 max slew violations"
    ``sfl_req_table``, "36,626", 0, "4,757", 44, -55.3, +48.9, +169.0, +26.3, 0, 0, "MISS, first attempt, on the RTL and budgets before the store registered its line matches, WC setup and 182 max slew violations"
    ``sfl_data_way_group``, , 12, "27,804", 42, -447.3, , , , , , "MISS, two attempts on present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route"
 
@@ -556,23 +556,28 @@ Passing units
 Misses and unfinished layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``sfl_tag_pipe`` misses on the present budgets, in its third attempt, on the
-RTL before the commit gathered its counter valids into enables (the same
-function, in 327.7 ps rather than 367.9 ps from the victim in synthesis).
-It is routed with no DRC violation, but misses WC setup by 77.5 ps (TNS
--1,269.3 ps) on 87 paths from ``victim_pipe_result_p3[4]`` through the P3
-commit to the partition update (``pipe_part_update_p3``) and the MSHR and data
-commands, and by 47.8 ps on two from the starvation hold input
-(``ingress_pipe_starve``) to the partition update. The budgets leave 456 ps inside the unit on that path, and the routed
-path takes 533 ps (368 ps in synthesis), of which about 100 ps is the wire
-from the input pin and the load of the output pin. It also has 244 max slew
-violations after extraction, all on the reset net (the asynchronous reset pins
-of the stage registers, up to 432 ps against the 320 ps limit), which
-``repair_design`` had cleared on the global-route estimate. The first two
-attempts, on older RTL, stopped in detailed routing and missed WC setup by
-40.2 ps after global route on the path from the write-back buffer's free
-entries to the partition update, which unit synthesis of the present RTL
-gives 431 ps and the present layout meets.
+``sfl_tag_pipe`` misses on the present RTL and budgets after four attempts,
+two of them on the present RTL. Its best layout, the row above, is routed
+with no DRC violation and misses WC setup by 61.7 ps (TNS -945.8 ps) on 47
+endpoints from the victim result (``victim_pipe_result_p3``) and 11 from the
+starvation hold input (``ingress_pipe_starve``, -32.0 ps), through the P3
+commit to the MSHR command (-61.7 ps), the partition update (-59.9 ps) and the
+data command (-34.8 ps). Six max slew violations remain. The victim result
+arrives 505 ps into the cycle and the commands leave 915 ps or more before its
+end, so about 456 ps are left for the commit, which takes 330 to 370 ps in
+synthesis and over 500 ps once placed and routed, about 100 ps of that in the
+wires from the input pin and to the output pins. The victim selector's P3
+result, the commit and its three receivers share one cycle, so these paths
+need a registered boundary, such as a registered victim result with the
+commit a stage later.
+
+The attempt before it, on the RTL before the commit gathered its counter
+valids into enables (the same function) and before the unit's repairs aimed
+40% under the slew limit, missed by 77.5 ps on the same paths, with 244 max
+slew violations on the reset net. The first two attempts, on older RTL,
+stopped in detailed routing and missed by 40.2 ps after global route on the
+path from the write-back buffer's free entries to the partition update, which
+the present layout meets.
 
 ``sfl_data_way_group`` misses after two attempts on the present RTL and
 budgets, both run alone. Detailed routing was stopped by the kernel for lack

@@ -159,7 +159,7 @@ The verdicts at both sizes are these.
      - PASS, 95.9%
    * - stream over resident, at most +2% against SRRIP
      - all
-     - PASS, -1.19%
+     - PASS, -1.20%
      - PASS, +0.00%
    * - stream over resident, at most +2% against SRRIP
      - half2

@@ -113,7 +113,7 @@ earlier RTL, and each such row says which.
 | the same counted as responses lost per commit | 4 | 4.0 | `make test` (`top/perf_commit_bubbles`) |
 | way flush-and-disable at 50% load, a third of the lines dirty | 10,000 cycles | 4,418 | `make test` (`top/perf_way_disable`) |
 | learned policy, share of the LRU-to-MIN miss gap closed, cyclic set at 1.25 times capacity, 256 sets | at least 50% | 95.5% (95.7% in the second half) | `make quality` |
-| learned against SRRIP misses, stream over a resident set, 256 sets | at most +2% | -1.19% (+0.00% in the second half) | `make quality` |
+| learned against SRRIP misses, stream over a resident set, 256 sets | at most +2% | -1.20% (+0.00% in the second half) | `make quality` |
 | the same two targets at 2,048 sets, all seven families run | at least 50%, at most +2% | 95.6% (95.9% in the second half), and +0.00% in both windows against the model's and the RTL's SRRIP (older RTL, also before the AXI master's R index queue, the APB setup-phase fix and the commit drain's enable) | `make quality-full` |
 | RTL line and branch coverage | 90% | 99.1% of line points, 99.2% of branch points | `make coverage` |
 | test-plan cover points | all | 94 of 94 hit | `make coverage` |
@@ -121,7 +121,7 @@ earlier RTL, and each such row says which.
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 100 of 100 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +304 ps (MSHR file), +106 ps (data array) and +180 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
-| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 13 tops pass on the present RTL and budgets: every top with macros that has a layout (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the victim selector, the error record, the maintenance unit and the data array access and write parts. The maintenance lock passes on the present RTL under budgets that have since given one of its inputs 85 ps more, 2 more pass on older RTL or budgets, `sfl_tag_pipe` misses by 77.5 ps on the RTL before the commit's counter enables, `sfl_data_way_group` misses on the present RTL (its detailed routing needs over 24 GB, and it is 447.3 ps short after global route), `sfl_req_table` misses by 55.3 ps on the RTL before the store registered its line matches, and 7 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
+| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 13 tops pass on the present RTL and budgets: every top with macros that has a layout (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the victim selector, the error record, the maintenance unit and the data array access and write parts. The maintenance lock passes on the present RTL under budgets that have since given one of its inputs 85 ps more, 2 more pass on older RTL or budgets, `sfl_tag_pipe` misses by 61.7 ps on the present RTL after four attempts, `sfl_data_way_group` misses on the present RTL (its detailed routing needs over 24 GB, and it is 447.3 ps short after global route), `sfl_req_table` misses by 55.3 ps on the RTL before the store registered its line matches, and 7 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
 | whole 256-set slice from its 14 unit netlists (362,593 cells, 153 macros), the ingress and tag pipeline netlists one change older than the present RTL (before the starvation holds' ahead masks and the tag pipeline's retry register), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,398 checks in 5,657 cycles | `make gls-traffic-slice` |
 | the same test on the 256-set RTL in Verilator, with the bound checkers, on the RTL before the registered write-data read of the MSHR file and the starvation holds | pass | pass, the same counts, 70,409 checks in 5,662 cycles | `make gls-traffic-rtl` |
 | whole 256-set slice from the same 14 unit netlists, with the ingress and tag pipeline one change older, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
@@ -130,9 +130,9 @@ earlier RTL, and each such row says which.
 | top-level cases with the data array and MSHR file as gates (130,961 cells, 52 macros), and with the ingress and tag pipeline as gates (86,921 cells, 40 macros), on the netlists of the row above | pass | pass, `reads` and `dirty_victims` with the same figures, and `secondary_misses` (537 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | top-level cases with the data array, MSHR file or ingress alone as gates, and with the tag pipeline alone, older RTL, before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with each of the three, `secondary_misses` with the tag pipeline (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI on 8 cores (`JOBS=5`, beside the tag pipeline's layout in detailed routing) | half an hour | 37.5 minutes (2,252 s), 112 minutes of CPU time, every target passed (145 tests with 120 top-level cases, 21 proofs), so about 56 minutes on 2 cores of its own by its CPU time (estimate); the four older-request sweeps added after that run pass when run alone at 2,048 and 256 sets | `.ci/run` |
+| CI on 8 cores (`JOBS=5`, beside the tag pipeline's layout in detailed routing) | half an hour | 27.3 minutes (1,641 s), 93 minutes of CPU time, every target passed (149 tests with 124 top-level cases, 21 proofs), so about 47 minutes on 2 cores of its own by its CPU time (estimate) | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 151.7 minutes (9,099 s), 175 minutes of CPU time, every target passed (120 tests with 95 top-level cases, 21 proofs), run beside a layout and a full-size synthesis that shared its two cores and left it 1.16 of them, so the wall time is an upper bound, and about 88 minutes on 2 cores of its own by its CPU time (estimate) (older tree, before the registered P1 lookups, the request store and the lookup and quota cases) | `.ci/run` |
-| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,306 MB on 8 cores, 1,189 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,393 MB on 8 cores, 1,189 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in (`pipe.m` 17.4 million
 states in 259 s, with the request outcome applied one cycle after P3), and each of the five variants with a
@@ -172,7 +172,7 @@ taken with a flop reference (`entry_p3[0]`), because their RTL synthesized again
 | `sfl_data_access` (data array part) | 6,283 | 0 | 804 | 51% | +26.6 | +16.9 | +143.1 | +8.2 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_maint_lock` (ingress part) | 3,159 | 0 | 386 | 46% | +62.3 | +47.7 | +294.7 | +29.1 | 0 | 0 | pass, present RTL, budgets one change older (`ingress_table_accept` has 85 ps more inside the part since) |
 | `sfl_ingress_issue` (ingress part) | 540 | 0 | 66 | 50% | +97.2 | +12.5 | +107.7 | +6.0 | 0 | 0 | pass, present RTL and budgets, after a miss on older RTL |
-| `sfl_tag_pipe` | 38,166 | 30 | 13,008 | 42% | -77.5 | +12.5 | +95.7 | +6.0 | 0 | 0 | miss on the present budgets and the RTL before the commit's counter enables, third attempt (the first two, on older RTL, stopped in detailed routing at -40.2 ps after global route): WC setup from the victim result through the commit to the partition update, and 244 max slew violations on the reset net |
+| `sfl_tag_pipe` | 37,646 | 30 | 13,010 | 42% | -61.7 | +23.6 | +84.2 | +11.4 | 0 | 0 | miss on the present RTL and budgets after four attempts, two on older RTL (best there -40.2 ps after global route, stopped in detailed routing) and two on the present RTL (-77.5 ps before the commit's counter enables and the slew margin, then this row): WC setup from the victim result and the starvation hold through the P3 commit to the MSHR, data and partition commands, and 6 max slew violations |
 | `sfl_data_way_group` (data array part) | | 12 | 27,804 | 42% | -447.3 | | | | | | miss after two attempts on the present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route |
 | `sfl_req_table` (ingress part) | 36,626 | 0 | 4,757 | 44% | -55.3 | +48.9 | +169.0 | +26.3 | 0 | 0 | miss on the RTL and budgets before the store registered its line matches, first attempt: WC setup from the store's line matches and the mesh side's accept into the ready vector, and 182 max slew violations, 176 of them on the reset net |
 | `sfl_mshr_table`, `sfl_mshr_read_queue`, `sfl_req_store`, `sfl_ingress_mesh`, `sfl_data_read`, `sfl_axi_reader`, `sfl_axi_writer` | | | | | | | | | | | not laid out; the four units over 40,000 cells are laid out as parts |
@@ -184,7 +184,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
 - Two passing tops (`sfl_partition_ctrl`, `sfl_regs`) were laid out on older RTL or budgets and have not been laid out again, and `sfl_maint_lock` under budgets that have since loosened one input (Unit layouts).
 - `sfl_data_way_group` missed after two attempts on the present RTL: its detailed routing was stopped for lack of memory at 24.4 GB on eight threads and on four, and after global route it is 447.3 ps short from the access part's bank selects to a macro's chip enable, which needs a registered boundary between the access part and the way groups (Physical design, Misses and unfinished layouts).
-- `sfl_tag_pipe` misses on the present budgets and the RTL before the commit's counter enables (its third attempt, the first two on older RTL) by 77.5 ps of WC setup on the 87 paths from the victim result (`victim_pipe_result_p3`) through the P3 commit to the partition update and the MSHR and data commands, which take 533 ps inside the unit against the 456 ps its budgets leave (368 ps in synthesis), and with 244 max slew violations on its reset net after extraction (Physical design, Misses and unfinished layouts).
+- `sfl_tag_pipe` misses on the present RTL and budgets after four attempts, at best by 61.7 ps of WC setup on the paths from the victim result (`victim_pipe_result_p3`, 47 endpoints) and the starvation hold (11) through the P3 commit to the MSHR, data and partition commands, with 6 max slew violations left. The victim selector's P3 result, the commit and the three receivers share one cycle, so these paths need a registered boundary, such as a registered victim result with the commit a stage later (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - `sfl_req_table` missed by 55.3 ps of WC setup on 37 paths into its ready vector from the store's line matches (`store_table_line_hit`) and from the mesh side's accept, with 182 max slew violations after extraction, 176 on its reset net, on the RTL before the store registered its line matches. The part now has +590.5 ps inside it on the line matches and +129.9 ps on the accept in synthesis under the regenerated budgets, and its repairs aim 50% under the slew limit, but it has not been laid out again (Physical design, Misses and unfinished layouts).
 - Seven parts of the four units over 40,000 cells have no layout (Physical design, Misses and unfinished layouts).
@@ -195,7 +195,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 4,100 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
-- CI on 2 cores took 151.7 minutes, past the two-hour limit, on an older tree beside a layout and a full-size synthesis that left it 1.16 of its two cores. The present tree has not been run on 2 cores, and its CPU time gives about 56 minutes there (estimate), while the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
+- CI on 2 cores took 151.7 minutes, past the two-hour limit, on an older tree beside a layout and a full-size synthesis that left it 1.16 of its two cores. The present tree has not been run on 2 cores, and its CPU time gives about 47 minutes there (estimate), while the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
 - The pipeline model and its starvation variant take 259 s and 212 s of the five-minute limit that `make model` sets, so a busy host can time them out (Protocol model, Runs).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
