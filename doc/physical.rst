@@ -741,16 +741,17 @@ Netlists
 In the newest set the ingress and tag pipeline netlists were synthesized by
 the netlist rule from the present RTL. The other twelve were synthesized from
 the RTL before the ahead masks of the starvation holds, the tag pipeline's
-retry register and the reformed miss counters of its P3 commit. For those
+retry register, the tag commit's reformed counters and the registered line
+matches of the request store. For those
 twelve units that RTL differs from the present only in the package's
 starvation hold type, which none of them uses. The digest covers the whole
 package, so the netlist rule will synthesize them again at their next use.
-The set holds 366,885 standard cells and 153 macros. Every unit passes its
+The set holds 367,671 standard cells and 153 macros. Every unit passes its
 reset check on it, 111 fields (1,606 bits) and 29,415 checks, 265 per field.
 
 The whole-slice runs (``gls-reset-slice`` and ``gls-traffic-slice``) were not
 repeated, so they used the same twelve netlists with ingress (55,923 cells)
-and tag pipeline (32,820) netlists one change older than the present RTL,
+and tag pipeline (32,820) netlists older than the present RTL,
 362,593 cells in all. The previous set, of the RTL before the MSHR target
 lists registered their write-data read and before the starvation holds,
 differs from that in the ingress, tag pipeline and MSHR file only, and the
@@ -761,8 +762,8 @@ P2.
    :header: "Unit", "Cells", "Macros", "Reset from X (``make gls-reset``)"
    :widths: 24, 12, 10, 54
 
-   ``sfl_ingress``, "59,337", 10, "PASS, 9 fields (84 bits), 2,385 checks"
-   ``sfl_tag_pipe``, "33,698", 30, "PASS, 18 fields, 4,770 checks"
+   ``sfl_ingress``, "61,333", 10, "PASS, 9 fields (84 bits), 2,385 checks"
+   ``sfl_tag_pipe``, "32,488", 30, "PASS, 18 fields, 4,770 checks"
    ``sfl_victim_sel``, "8,492", 0, "PASS, 3 fields, 795 checks"
    ``sfl_partition_ctrl``, "12,888", 0, "PASS, 2 fields (768 bits), 530 checks"
    ``sfl_data_array``, "67,710", 48, "PASS, 7 fields, 1,855 checks"
@@ -790,8 +791,8 @@ Runs
 
    ``make gls-reset``, newest, "PASS, 14 of 14 units (table above), the ingress and tag pipeline run again with ``GLS_UNITS`` on their present netlists"
    ``make gls-reset-probe``, newest, "PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``, ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim selector's ``found`` and the partition occupancy), each as an X of the probed field before the first clock edge. The ingress probe was run again on its present netlist with ``GLS_PROBES``, and so was a probe of ``ingress_pipe_starve``, whose lowest bit is the write-back hold's first ahead bit. Both were caught"
-   ``make gls-reset-slice``, "newest, with the ingress and tag pipeline one change older", "PASS, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
-   ``make gls-traffic-slice``, "newest, with the ingress and tag pipeline one change older", "PASS, 180 requests sent, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, where at least 16 are required) and 73 AXI reads, the 88 lines matched in memory after a clean of 4,160 cycles, 70,398 checks in 5,657 cycles"
+   ``make gls-reset-slice``, "newest, with older ingress and tag pipeline netlists", "PASS, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
+   ``make gls-traffic-slice``, "newest, with older ingress and tag pipeline netlists", "PASS, 180 requests sent, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, where at least 16 are required) and 73 AXI reads, the 88 lines matched in memory after a clean of 4,160 cycles, 70,398 checks in 5,657 cycles"
    ``make gls-traffic-rtl``, "none (the RTL of the previous set)", "PASS, the same counts, a clean of 4,161 cycles, 70,409 checks in 5,662 cycles"
    "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (142,999 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", previous, "PASS. ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 890 lines, in 10,527 cycles. ``dirty_victims`` checked 1,004 reads and 1,796 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,237 cycles"
    "``make gls-top GLS_UNITS=""sfl_data_array sfl_mshr""``, ``GLS_CASES=""reads dirty_victims""``", previous, "PASS, both units as gates together (130,961 cells, 52 macros), the figures of the 10-unit run"

@@ -122,9 +122,9 @@ earlier RTL, and each such row says which.
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 100 of 100 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +304 ps (MSHR file), +106 ps (data array) and +180 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
 | unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 13 tops pass on the present RTL and budgets: every top with macros that has a layout (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the victim selector, the error record, the maintenance unit and the data array access and write parts. The maintenance lock passes on the present RTL under budgets that have since given one of its inputs 85 ps more, 2 more pass on older RTL or budgets, `sfl_tag_pipe` misses by 61.7 ps on the present RTL after four attempts, `sfl_data_way_group` misses on the present RTL (its detailed routing needs over 24 GB, and it is 447.3 ps short after global route), `sfl_req_table` misses by 55.3 ps on the RTL before the store registered its line matches, and 7 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
-| whole 256-set slice from its 14 unit netlists (362,593 cells, 153 macros), the ingress and tag pipeline netlists one change older than the present RTL (before the starvation holds' ahead masks and the tag pipeline's retry register), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,398 checks in 5,657 cycles | `make gls-traffic-slice` |
+| whole 256-set slice from its 14 unit netlists (362,593 cells, 153 macros), the ingress and tag pipeline netlists older than the present RTL (before the starvation holds' ahead masks, the tag pipeline's retry register and the request store's registered line matches), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,398 checks in 5,657 cycles | `make gls-traffic-slice` |
 | the same test on the 256-set RTL in Verilator, with the bound checkers, on the RTL before the registered write-data read of the MSHR file and the starvation holds | pass | pass, the same counts, 70,409 checks in 5,662 cycles | `make gls-traffic-rtl` |
-| whole 256-set slice from the same 14 unit netlists, with the ingress and tag pipeline one change older, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| whole 256-set slice from the same 14 unit netlists, with the ingress and tag pipeline older than the present RTL, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
 | each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, `sfl_ingress` and `sfl_tag_pipe` on netlists of the present RTL and the other 12 on netlists of RTL unchanged since for those units but for a package type they do not use, 111 fields, 29,415 checks, and 7 of 7 reset probes caught on their own fields, of which the ingress probe was run again on the present ingress netlist, with a probe of its starvation holds, and both were caught | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with the 10 smaller units as gates (142,999 cells, 61 macros), netlists of the RTL before the registered write-data read and the starvation holds | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
 | top-level cases with the data array and MSHR file as gates (130,961 cells, 52 macros), and with the ingress and tag pipeline as gates (86,921 cells, 40 macros), on the netlists of the row above | pass | pass, `reads` and `dirty_victims` with the same figures, and `secondary_misses` (537 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
