@@ -438,13 +438,9 @@ same line valid, so hit, join and clean writes do not count as installs.
 ECC repair writes are not checked.
 
 The top-level harness is built with this list in ``make test``, and every
-case of the last CI run (104 top-level cases, on the RTL before the request
-table took the pick and the starvation holds) passes with all checkers on. On
-the present RTL 39 of them have been run, and they pass: every issue-pick and
-soak case, ``perf_hit_throughput``, ``perf_read_hit_latency``,
-``perf_commit_bubbles``, every case on maintenance, quotas, retries, credits
-or starvation, ``reads``, ``dirty_victims`` and ``secondary_misses``. The
-harness fails a case on any assertion message, so none of these rules fired.
+case of the last CI run (124 top-level cases, on the present RTL) passes with
+all checkers on. The harness fails a case on any assertion message, so none
+of these rules fired.
 
 Harness rules
 -------------

@@ -341,9 +341,9 @@ and Gate-level simulation), Formal proofs (Not proved), Replacement quality
 (Known issues) and Test plan (Soak). For integration the main ones are these:
 
 - The slice has not been laid out whole. Units are laid out one at a time at
-  256 sets, three of them miss timing, and the four units over 40,000 cells
-  are laid out as parts, most of which have no layout yet (Physical design,
-  Layouts).
+  256 sets. One unit and two parts miss timing, and the four units over
+  40,000 cells are laid out as parts, most of which have no layout yet
+  (Physical design, Layouts).
 - The full-size synthesis was run on older RTL (Physical design, Full-size
   synthesis).
 - The whole slice as gates has run one directed traffic test in Icarus but

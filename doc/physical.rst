@@ -16,11 +16,13 @@ which gives its size and the port timing used for its budgets. Cell counts
 include the macros, and areas are those of the synthesized netlist. The rows
 of the AXI master, MSHR file and data array were synthesized before each was
 divided into parts, which moved their logic into modules without changing it.
-The ingress and tag pipeline rows are of the present RTL. The newest
-gate-level netlists (Gate-level simulation) differ from these counts by at
-most about 500 cells per unit, except the data array (67,710) and the
-response unit (12,568), whose rows here were synthesized before the one-hot
-P5 selects and the response unit's registered inputs.
+The ingress and tag pipeline rows are of the RTL before the store registered
+its line matches and the commit gathered its counter valids into enables. The
+newest gate-level netlists (Gate-level simulation) differ from these counts by
+at most about 500 cells per unit, except the ingress (61,333), the tag
+pipeline (32,488), the data array (67,710) and the response unit (12,568),
+whose rows here were synthesized before those changes, the one-hot P5 selects
+and the response unit's registered inputs.
 
 .. csv-table::
    :header: "Unit", "Cells", "Macros", "Area (um2)", "Laid out"
@@ -350,9 +352,11 @@ has gained a register on one side and whose kept budgets still describe the
 combinational path. The table ends with the number of bits kept. In the
 present budgets the 64 ahead-mask bits of the starvation hold were split
 against the present timing and the other 8,446 unit boundary bits kept
-theirs. Among the ingress parts, the 32 bits of the store's line matches were
-split again with ``--fresh-ports store_table_line_hit`` after the store began
-to register them, and the other 1,257 bits between parts kept their budgets.
+theirs. Among the ingress parts, the mesh side's accept and request bits were
+split again because the request table no longer met them with 50 ps to
+spare, and the 32 bits of the store's line matches with ``--fresh-ports
+store_table_line_hit``, because the store registers them. The other bits
+between parts kept their budgets.
 
 The SDC counts the budget bits it applies. Under ``make pnr``
 (``SFL_BUDGET_CHECK=strict``) a bit that is not a port of the design, or a
@@ -449,7 +453,9 @@ partition update between the victim selector and the tag pipeline (+229 ps
 each). With no route (``syn/port_budget.py --route 0``) every boundary has at
 least +237 ps. The present ``syn/constraint.sdc`` comes from
 ``syn/port_budget.py`` on port timing from ``make budget-unit-<unit>`` of
-every unit and part on the present RTL.
+every unit and part, that of the tag pipeline and of the whole ingress from
+the RTL before the commit's counter enables and the store's registered line
+matches.
 
 These figures come from each unit synthesized alone at 256 sets. Unit
 synthesis moves a path by up to about 100 ps from one netlist of nearly the
@@ -504,7 +510,7 @@ where it was laid out before they were regenerated.
    ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL, budgets one change older (``ingress_table_accept`` has 85 ps more inside the part since)"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
    ``sfl_tag_pipe``, "37,646", 30, "13,010", 42, -61.7, +23.6, +84.2, +11.4, 0, 0, "MISS, present RTL and budgets, fourth attempt, WC setup and 6 max slew violations"
-   ``sfl_req_table``, "36,626", 0, "4,757", 44, -55.3, +48.9, +169.0, +26.3, 0, 0, "MISS, first attempt, on the RTL and budgets before the store registered its line matches, WC setup and 182 max slew violations"
+   ``sfl_req_table``, "36,626", 0, "4,757", 44, -55.3, +48.9, +169.0, +26.3, 0, 0, "FAIL, first attempt, on the RTL and budgets before the store registered its line matches, WC setup and 182 max slew violations"
    ``sfl_data_way_group``, , 12, "27,804", 42, -447.3, , , , , , "MISS, two attempts on present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route"
 
 Every layout of the present RTL ran with the port delays referenced to a
@@ -512,10 +518,7 @@ flop's clock pin, and its summary names the pin. The layouts marked older were
 made before that rule, when the reference was the first clock pin that
 ``all_registers`` returned. The tops of ``sfl_partition_ctrl`` and
 ``sfl_regs`` hold no macro, so their reference was a flop's clock pin too.
-The -40.2 ps of the two older ``sfl_tag_pipe`` attempts were also taken with
-a flop reference (``entry_p3[0]``), because their RTL synthesized again with
-the present tools gives the 32,689 cells of their netlist and puts its 30
-macro clock pins last in ``all_registers``. Older
+Older
 budgets means the unit or part has been laid out on its present RTL but under
 budgets made before the last regeneration, and older RTL that its sources have
 changed since.
@@ -556,10 +559,10 @@ Passing units
 Misses and unfinished layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``sfl_tag_pipe`` misses on the present RTL and budgets after four attempts,
-two of them on the present RTL. Its best layout, the row above, is routed
-with no DRC violation and misses WC setup by 61.7 ps (TNS -945.8 ps) on 47
-endpoints from the victim result (``victim_pipe_result_p3``) and 11 from the
+``sfl_tag_pipe`` misses after four attempts, the last and the only one on the
+present RTL and budgets. That layout, the row above, is routed with no DRC
+violation and misses WC setup by 61.7 ps (TNS -945.8 ps) on 47 endpoints
+from the victim result (``victim_pipe_result_p3``) and 11 from the
 starvation hold input (``ingress_pipe_starve``, -32.0 ps), through the P3
 commit to the MSHR command (-61.7 ps), the partition update (-59.9 ps) and the
 data command (-34.8 ps). Six max slew violations remain. The victim result
@@ -569,15 +572,10 @@ synthesis and over 500 ps once placed and routed, about 100 ps of that in the
 wires from the input pin and to the output pins. The victim selector's P3
 result, the commit and its three receivers share one cycle, so these paths
 need a registered boundary, such as a registered victim result with the
-commit a stage later.
-
-The attempt before it, on the RTL before the commit gathered its counter
-valids into enables (the same function) and before the unit's repairs aimed
-40% under the slew limit, missed by 77.5 ps on the same paths, with 244 max
-slew violations on the reset net. The first two attempts, on older RTL,
-stopped in detailed routing and missed by 40.2 ps after global route on the
-path from the write-back buffer's free entries to the partition update, which
-the present layout meets.
+commit a stage later. Its first three attempts, on older RTL, missed on the
+same commit paths (-77.5 ps) or, at -40.2 ps after global route, on the
+write-back buffer's free entries into the partition update, which the present
+layout meets.
 
 ``sfl_data_way_group`` misses after two attempts on the present RTL and
 budgets, both run alone. Detailed routing was stopped by the kernel for lack
@@ -590,7 +588,7 @@ placed net from the port to the four ways' macros takes 616 ps with a 219 ps
 slew. The bank selects need a registered boundary between the access part and
 the way groups.
 
-``sfl_req_table`` misses in its first attempt, on the RTL and budgets before
+``sfl_req_table`` failed its first attempt, on the RTL and budgets before
 the store registered its line matches. It is routed with no DRC violation,
 and misses WC setup by 55.3 ps (TNS -7,690.4 ps) on 37 paths into its ready
 vector (``ready_q``). The worst start at the store's line matches
@@ -598,11 +596,11 @@ vector (``ready_q``). The worst start at the store's line matches
 port, the mesh side and the store's compare, and the next at the mesh side's
 accept (``ingress_table_accept``, -35.9 ps). It also has 182 max slew
 violations after extraction, 176 of them on the reset net (up to 588 ps
-against 320 ps). The store now registers the line matches, and the table
-forms its ready vector without the acceptance (Microarchitecture, Ingress).
-In synthesis under the present budgets the part has +590.5 ps inside it on the
-line matches and +129.9 ps on the accept, against +54.3 ps and +59.9 ps
-before, and its least time left at a port is +118.8 ps. Its repairs aim 50%
+against 320 ps). The store registers the line matches, and the table forms
+its ready vector without the acceptance (Microarchitecture, Ingress). In
+synthesis under the present budgets the part has +590.5 ps inside it on the
+line matches and +129.9 ps on the accept, and its least time left at a port
+is +118.8 ps. Its repairs aim 50%
 under the slew limit (``SFL_SLEW_MARGIN_sfl_req_table``), so a net whose
 slew grows after extraction as much as the reset net's did (to 84% over the
 limit that repair had met) still meets it. The part has not been laid out
@@ -841,7 +839,8 @@ Not run or not covered
   reset is seen only when its X reaches one. On an earlier tag pipeline
   netlist, tying off the reset of the flop nearest to
   ``pipe_data_cmd_p3.valid`` left that field known behind reset flops, and the
-  check passed. On the present tag pipeline netlist it also passed with the
+  check passed. On the tag pipeline netlist of the RTL before the commit's
+counter enables it also passed with the
   reset of the commit drain flop behind ``pipe_ingress_hold`` tied off, and
   with those of the 34 flops of the retry register tied off by hand, because
   with every input at zero their X never reaches a listed field. That

@@ -2658,6 +2658,8 @@ Tag pipeline (``sfl_tag_pipe_cov``):
 - ``cov_pipe_etr_decay_floor``: access count wraps in a set with a line at -8
 - ``cov_pipe_retry_hit_slot``, ``cov_pipe_retry_tracker``: retry causes
 - ``cov_pipe_starve_mshr``, ``cov_pipe_starve_wb``: the starvation reservation taken
+- ``cov_pipe_starve_retry_mshr``, ``cov_pipe_starve_retry_wb``: an op commits while the entry
+  that retried for lack of the class in the cycle before keeps it
 - ``cov_pipe_maint_retry``: a maintenance operation retried
 - ``cov_pipe_commit_ack``: a commit acknowledged
 
