@@ -510,7 +510,7 @@ where it was laid out before they were regenerated.
    ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL, budgets one change older (``ingress_table_accept`` has 85 ps more inside the part since)"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
    ``sfl_tag_pipe``, "37,646", 30, "13,010", 42, -61.7, +23.6, +84.2, +11.4, 0, 0, "MISS, present RTL and budgets, fourth attempt, WC setup and 6 max slew violations"
-   ``sfl_req_table``, "36,626", 0, "4,757", 44, -55.3, +48.9, +169.0, +26.3, 0, 0, "FAIL, first attempt, on the RTL and budgets before the store registered its line matches, WC setup and 182 max slew violations"
+   ``sfl_req_table``, "39,557", 0, "5,182", 45, -26.9, +50.8, +167.1, +26.0, 0, 0, "MISS, present RTL and budgets, second attempt, WC setup from ``ingress_table_accept``"
    ``sfl_data_way_group``, , 12, "27,804", 42, -447.3, , , , , , "MISS, two attempts on present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route"
 
 Every layout of the present RTL ran with the port delays referenced to a
@@ -587,6 +587,8 @@ budget leaves the part about 350 ps after the access part's decode, and the
 placed net from the port to the four ways' macros takes 616 ps with a 219 ps
 slew. The bank selects need a registered boundary between the access part and
 the way groups.
+
+``sfl_req_table`` misses on the present RTL and budgets after two attempts. The second, the row above, is routed with no DRC or slew violation and misses WC setup by 26.9 ps (TNS -229.1 ps) on 28 endpoints from the mesh side's accept (``ingress_table_accept``), which needs a registered boundary between the mesh side and the table. The first, before the store registered its line matches, failed by 55.3 ps.
 
 ``sfl_req_table`` failed its first attempt, on the RTL and budgets before
 the store registered its line matches. It is routed with no DRC violation,
