@@ -2,11 +2,12 @@ Physical design
 ===============
 
 The slice is synthesized and timed whole at full size (``make synth``), and
-laid out unit by unit at 256 sets (``make pnr PNR_TOP=<unit>``). The 256-set
-slice has about 360,000 cells, the sum of the unit table below, and does not
-route within the time a machine is held. Every run uses the stock OpenROAD
-flow with ``syn/config.mk`` and ``syn/constraint.sdc``, at 1,876 ps, with the
-WC and BC corners of the ASAP7 PDK.
+laid out unit by unit at 256 sets, with the four units over 40,000 cells laid
+out as their parts (``make pnr``). The 256-set slice has about 360,000 cells,
+the sum of the unit table below, and does not route within the time a machine
+is held. Every run uses the stock OpenROAD flow with ``syn/config.mk`` and
+``syn/constraint.sdc``, at 1,876 ps, with the WC and BC corners of the ASAP7
+PDK.
 
 Units
 -----
@@ -465,6 +466,33 @@ full-size synthesis optimizes across unit boundaries, so its slack
 
 Layouts
 -------
+
+Plain ``make pnr`` lays out the slice as 26 tops at 256 sets, one after
+another. Each unit under 40,000 cells is one top, and each of the four larger
+units is replaced by its parts (``SFL_PARTS_<unit>`` in ``syn/syn.mk``), so
+the logic of every unit lies in exactly one layout. The way group is laid out
+once for its four instances. Every top runs the stock flow with the same
+``syn/config.mk`` and ``syn/constraint.sdc``. The target prints the tops and
+a rough guide to the run time before it starts. It has not been run as one
+command, and the layouts below were each run alone.
+
+- Every layout runs to its end, whether or not an earlier one failed.
+- ``make pnr-table`` then tabulates exactly those 26 tops.
+- ``make gls-reset-slice`` and ``make gls-traffic-slice`` run last, on the
+  256-set unit netlists (Gate-level simulation).
+- The target fails when a layout stops, when its summary is missing or does
+  not read PASS, when the table fails a top, or when either gate-level check
+  fails. Each of these steps runs whatever the others gave.
+
+``make pnr PNR_TOP=<top>`` lays out one top through the target ``pnr-top``,
+which plain ``make pnr`` calls for each of its tops. A top has a work folder
+(``build/syn/pnr/<top>``) and a report folder
+(``build/syn/reports/pnr/<top>``) of its own, so several tops can be laid
+out side by side, each by its own ``make pnr PNR_TOP=<top>``. The whole slice
+is laid out only when it is named (``PNR_TOP=sfl_slice``). Only ``PNR_TOP``
+on the command line names a top, so a variable left in the environment cannot
+narrow plain ``make pnr`` to one layout. The reset synchronizer of
+``sfl_slice`` (two flops) belongs to no unit and is in no layout.
 
 ``syn/pnr_check.tcl`` extracts the parasitics of the routed layout and writes
 the sign-off reports: ``summary.txt`` (the figures of the table below, the

@@ -11,15 +11,17 @@ SYN_UNITS ?= sfl_ingress sfl_tag_pipe sfl_victim_sel sfl_partition_ctrl sfl_data
 	sfl_regs sfl_err_rec
 SYN_UNIT_JOBS ?= 4
 
-# Layout top and build size
-PNR_TOP ?= sfl_slice
+# Layout size, and one top to lay out alone. Only PNR_TOP on the command line
+# names that top, so a variable left in the environment cannot narrow plain
+# make pnr to one layout.
+PNR_TOP =
 PNR_SET_BITS ?= 8
 
 # config folder, work folder, top, set-index bits
 syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1)/config.mk \
 	WORK_HOME=$(2) SFL_TOP=$(3) SFL_SET_BITS=$(4)
 
-.PHONY: synth synth-units pnr pnr-retime pnr-units pnr-table pnr-budgets pnr-part-budgets syn-tools
+.PHONY: synth synth-units pnr pnr-top pnr-retime pnr-units pnr-table pnr-budgets pnr-part-budgets syn-tools
 
 comma := ,
 
@@ -110,10 +112,16 @@ synth-units: syn-tools
 # The stock flow to detailed route, then extraction and both corners in
 # OpenROAD. Each top runs from an empty work folder on its own snapshot of
 # rtl/ and syn/, so the tree can change while it runs, and logs only to its
-# pnr.log, so it can be started in the background.
+# pnr.log, so it can be started in the background. Work and report folders
+# are per top, so several tops can run side by side.
 PNR_WORK = $(SYN_BUILD)/pnr/$(PNR_TOP)
 
-pnr: syn-tools
+# The work folder of an empty or listed PNR_TOP would be the folder of every
+# layout, so the recipe stops before it removes anything
+pnr_one_top = $(if $(filter 1,$(words $(PNR_TOP))),,$(error PNR_TOP must name exactly one top))
+
+pnr-top: syn-tools
+	$(pnr_one_top)
 	@rm -rf $(PNR_WORK) $(SYN_REPORTS)/pnr/$(PNR_TOP)
 	@mkdir -p $(PNR_WORK)/src $(SYN_REPORTS)/pnr/$(PNR_TOP)
 	@cp -rp rtl $(SYN_DIR) $(PNR_WORK)/src/
@@ -130,6 +138,46 @@ pnr: syn-tools
 	@cat $(SYN_REPORTS)/pnr/$(PNR_TOP)/summary.txt
 	@grep -q '^result *PASS' $(SYN_REPORTS)/pnr/$(PNR_TOP)/summary.txt
 
+# WHOLE SLICE
+# Plain make pnr lays out every unit under 40,000 cells whole and each of the
+# four larger units as its parts, so each gate of a unit is in one layout.
+# The sub-makes are not marked recursive, so make -n pnr prints the plan and
+# runs nothing. The layout table and the gate-level checks run whatever the
+# layouts gave, and the target fails when any of them fails.
+PNR_SLICE_TOPS = $(foreach unit,$(SYN_UNITS),$(or $(SFL_PARTS_$(unit)),$(unit)))
+PNR_SLICE_CHECKS = gls-reset-slice gls-traffic-slice
+pnr_make = $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST))
+
+ifeq ($(strip $(PNR_TOP)),)
+pnr: syn-tools
+	@echo "pnr: $(words $(PNR_SLICE_TOPS)) tops at $(PNR_SET_BITS) set-index bits, one after another:"
+	@echo "  $(PNR_SLICE_TOPS)"
+	@echo "pnr: then make pnr-table on these tops, and make $(PNR_SLICE_CHECKS)"
+	@echo "pnr: a rough guide from Physical design: a unit over 40,000 cells needs several hours from"
+	@echo "  floorplan to sign-off, which is why the large units run as parts, so expect many hours in all."
+	@echo "  Detailed routing needed 13 GB for sfl_wbb and ran out of memory at 24.4 GB for"
+	@echo "  sfl_data_way_group. gls-traffic-slice took 19 minutes."
+	@failed=; checks=; \
+	for top in $(PNR_SLICE_TOPS); do \
+	  $(pnr_make) pnr-top PNR_TOP=$$top || failed="$$failed $$top"; \
+	done; \
+	$(pnr_make) pnr-table PNR_REPORTS=$(SYN_REPORTS)/pnr PNR_TABLE_TOPS="$(PNR_SLICE_TOPS)" \
+	  && table=PASS || table=FAIL; \
+	for check in $(PNR_SLICE_CHECKS); do \
+	  if $(pnr_make) $$check; then checks="$$checks PASS:$$check"; else checks="$$checks FAIL:$$check"; fi; \
+	done; \
+	echo "pnr: $$(( $(words $(PNR_SLICE_TOPS)) - $$(echo $$failed | wc -w) )) of $(words $(PNR_SLICE_TOPS)) layouts pass$${failed:+, failed:$$failed}"; \
+	echo "pnr: layout table $$table"; \
+	for check in $$checks; do echo "pnr: $${check#*:} $${check%%:*}"; done; \
+	if [ -z "$$failed" ] && [ $$table = PASS ] && ! echo "$$checks" | grep -q FAIL; then \
+	  echo "PASS pnr"; \
+	else \
+	  echo "FAIL pnr"; exit 1; \
+	fi
+else
+pnr: pnr-top
+endif
+
 # RE-TIMING
 # The sign-off check of a routed layout again, under the present
 # constraint.sdc, for budgets regenerated after the layout. The present tree
@@ -141,6 +189,7 @@ PNR_RESULTS = $(PNR_WORK)/results/asap7/$(PNR_TOP)/base
 PNR_RETIME_REPORTS = $(SYN_REPORTS)/pnr/$(PNR_TOP).retime
 
 pnr-retime: syn-tools
+	$(pnr_one_top)
 	@test -f $(PNR_RESULTS)/5_route.odb || { echo "ERROR: $(PNR_TOP) has no routed layout in $(PNR_WORK)"; exit 1; }
 	@rm -rf $(PNR_RETIME_REPORTS) $(PNR_WORK)/retime_syn
 	@$(call syn_flow,$(SYN_DIR),$(PNR_WORK)/retime_syn,$(PNR_TOP),$(PNR_SET_BITS)) synth \
@@ -167,7 +216,7 @@ PNR_UNITS ?= $(SYN_UNITS)
 
 pnr-units: syn-tools
 	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr PNR_TOP=$$unit || true; \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-top PNR_TOP=$$unit || true; \
 	done
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) pnr-table PNR_TABLE_TOPS="$(PNR_UNITS)"
 

@@ -87,11 +87,20 @@ make -j$JOBS -k --output-sync=target mutants test coverage formal quality formal
 | `make quality-full` | the quality families on the 2,048-set RTL with traces scaled to it (outside CI) |
 | `make model` | the Murphi models (outside CI, needs the Debian package `rumur`) |
 | `make synth` | full-size synthesis and slow-corner timing with the OpenROAD flow (outside CI) |
-| `make pnr PNR_TOP=<unit>`, `make pnr-units`, `make pnr-table` | layout of one unit or a list of units at 256 sets to route and sign-off, and the table of their results (outside CI) |
+| `make pnr` | every unit of the slice laid out at 256 sets to route and sign-off, those over 40,000 cells as their parts, one after another, then the layout table of those tops, `make gls-reset-slice` and `make gls-traffic-slice`, failing when any layout or check fails (outside CI) |
+| `make pnr PNR_TOP=<top>`, `make pnr-units`, `make pnr-table` | layout of one unit or part, or of a list of units, at 256 sets to route and sign-off, and the table of their results (outside CI) |
 | `make pnr-budgets` | per-unit port budgets from each unit's synthesized port timing, into `syn/constraint.sdc` (outside CI) |
 | `make pnr-part-budgets PNR_PARENT=<unit>` | port budgets of the parts of a large unit, each laid out with `make pnr PNR_TOP=<part>` (outside CI) |
 | `make gls`, `make gls-top GLS_UNITS="<units>"`, `make gls-reset`, `make gls-reset-slice`, `make gls-reset-probe`, `make gls-unit GLS_UNIT=<unit>` | gate-level runs on the 256-set unit netlists: top-level cases with the named units as gates, each unit's and the whole slice's reset from X in Icarus, the reset probes, or a unit test (outside CI) |
 | `make gls-traffic-slice`, `make gls-traffic-rtl` | a directed test of writes with dirty victims, reads and a whole-slice clean through the mesh, AXI and APB ports of the whole 256-set slice, built from its 14 unit netlists in Icarus or from the RTL in Verilator (outside CI) |
+
+`make pnr` covers the slice in 26 layouts at 256 sets, all from `syn/config.mk` and `syn/constraint.sdc`. Each unit
+under 40,000 cells is laid out whole, and each of the four larger units (`sfl_ingress`, `sfl_mshr`, `sfl_data_array`
+and `sfl_axi_master`) as its parts, so the logic of every unit lies in exactly one layout (Physical design, Units
+over 40,000 cells). Every layout runs to its end, and one that stops, or whose summary is missing or does not read
+PASS, fails the target. The gate-level checks then run on the 256-set unit netlists: one directed test through the
+whole slice, and its reset from X with every control output known. `make pnr PNR_TOP=<top>` lays out one top, and
+the whole slice only when it is named (`PNR_TOP=sfl_slice`) (Physical design, Layouts).
 
 Tools: Verilator 5.052, slang, Verible, Yosys with `read_slang`, SymbiYosys with bitwuzla and ABC, GNU make,
 g++, Python 3, and ccache from Debian when it is installed. The gate-level runs also need Icarus Verilog, and
