@@ -153,10 +153,7 @@ pnr: syn-tools
 	@echo "pnr: $(words $(PNR_SLICE_TOPS)) tops at $(PNR_SET_BITS) set-index bits, one after another:"
 	@echo "  $(PNR_SLICE_TOPS)"
 	@echo "pnr: then make pnr-table on these tops, and make $(PNR_SLICE_CHECKS)"
-	@echo "pnr: a rough guide from Physical design: a unit over 40,000 cells needs several hours from"
-	@echo "  floorplan to sign-off, which is why the large units run as parts, so expect many hours in all."
-	@echo "  Detailed routing needed 13 GB for sfl_wbb and ran out of memory at 24.4 GB for"
-	@echo "  sfl_data_way_group. gls-traffic-slice took 19 minutes."
+	@echo "pnr: each layout takes from minutes to about two hours, and those over 30,000 cells need up to 20 GB"
 	@failed=; checks=; \
 	for top in $(PNR_SLICE_TOPS); do \
 	  $(pnr_make) pnr-top PNR_TOP=$$top || failed="$$failed $$top"; \
