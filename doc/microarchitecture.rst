@@ -355,7 +355,10 @@ marks are kept in the slots, and each hold names the entry of the first
 marked slot of its class, found from the slots as the outcome register
 updates them. With each hold the table registers an ahead mask with one bit
 per entry, set for every live entry older than the holder, or for every live
-entry when no entry of the class is marked.
+entry when no entry of the class is marked. A new entry is the youngest and
+carries no mark, so the holders and ahead masks are found from the slots as
+they stand before the acceptance, and the new entry's own bit is set beside
+them when its class has no holder.
 
 Because the table marks an entry from its outcome register, the hold names a
 newly marked entry only two cycles after its P3. The tag pipeline covers the
@@ -479,6 +482,15 @@ store, and the table forms its ready vector from the entry state and order
 matrices as they stand before the acceptance, which is exact because the new
 entry is not ready in the next cycle and its column of each matrix is
 still clear.
+
+Inside the table the acceptance drives only short logic into the registers
+that the new entry needs at once: its entry state and set, its row and column
+of the same-set matrix, its age slot, its bit of each ahead mask and the fresh
+register. The order matrices are enabled on free space rather than on the
+acceptance, because without an acceptance they load their own value, and each
+age slot has an enable of its own. The pick's age order takes the new entry
+from the fresh register one cycle after its acceptance, which is still a cycle
+before the entry can be ready.
 
 MSHRs and fills
 ---------------

@@ -538,7 +538,7 @@ where it was laid out before they were regenerated.
    ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL, budgets one change older (``ingress_table_accept`` has 85 ps more inside the part since)"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
    ``sfl_tag_pipe``, "37,646", 30, "13,010", 42, -61.7, +23.6, +84.2, +11.4, 0, 0, "MISS, present RTL and budgets, fourth attempt, WC setup and 6 max slew violations"
-   ``sfl_req_table``, "39,557", 0, "5,182", 45, -26.9, +50.8, +167.1, +26.0, 0, 0, "MISS, present RTL and budgets, second attempt, WC setup from ``ingress_table_accept``"
+   ``sfl_req_table``, "39,557", 0, "5,182", 45, -26.9, +50.8, +167.1, +26.0, 0, 0, "MISS, older RTL (before the acceptance came off the starvation chains, the matrix enable and the age order) and present budgets, second attempt, WC setup from ``ingress_table_accept``"
    ``sfl_data_way_group``, , 12, "27,804", 42, -447.3, , , , , , "MISS, two attempts on present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route"
 
 Every layout of the present RTL ran with the port delays referenced to a
@@ -616,7 +616,22 @@ placed net from the port to the four ways' macros takes 616 ps with a 219 ps
 slew. The bank selects need a registered boundary between the access part and
 the way groups.
 
-``sfl_req_table`` misses on the present RTL and budgets after two attempts. The second, the row above, is routed with no DRC or slew violation and misses WC setup by 26.9 ps (TNS -229.1 ps) on 28 endpoints from the mesh side's accept (``ingress_table_accept``), which needs a registered boundary between the mesh side and the table. The first, before the store registered its line matches, failed by 55.3 ps.
+``sfl_req_table`` missed after two attempts under the present budgets. The second, the row above, is routed with no DRC or slew violation and misses WC setup by 26.9 ps (TNS -229.1 ps) on 28 endpoints from the mesh side's accept (``ingress_table_accept``). The first, before the store registered its line matches, failed by 55.3 ps.
+
+In the second attempt's RTL the accept reached the starvation holds through the
+32-deep search of the age slots, and it reached the enables of the 2,048 order
+matrix flops and the 1,024 flops of the pick's age order through a chain of
+buffers. The table now takes the new entry's ahead bits beside the search,
+enables the order matrices on free space, gives each age slot its own enable
+and enters the new entry into the pick's age order from the fresh register
+(Microarchitecture, Ingress). The part's behaviour at its ports is
+unchanged. We synthesized the part at 256 sets through the flow (as
+``make budget-unit-sfl_req_table PNR_SET_BITS=8`` does) and timed the netlist
+with ``syn/sta_report.tcl`` under the present ``syn/constraint.sdc``. Its worst
+path from the accept went from +129.9 ps (into ``table_pipe_starve``, 21
+cells) to +348.4 ps (into ``order_q``, 17 cells), and the part's worst slack
+went from +118.8 ps to +123.1 ps, both on ``table_pipe_starve`` from its flops
+to the port. The part has not been laid out on the present RTL.
 
 ``sfl_req_table`` failed its first attempt, on the RTL and budgets before
 the store registered its line matches. It is routed with no DRC violation,
@@ -627,10 +642,10 @@ port, the mesh side and the store's compare, and the next at the mesh side's
 accept (``ingress_table_accept``, -35.9 ps). It also has 182 max slew
 violations after extraction, 176 of them on the reset net (up to 588 ps
 against 320 ps). The store registers the line matches, and the table forms
-its ready vector without the acceptance (Microarchitecture, Ingress). In
-synthesis under the present budgets the part has +590.5 ps inside it on the
-line matches and +129.9 ps on the accept, and its least time left at a port
-is +118.8 ps. Its repairs aim 50%
+its ready vector without the acceptance (Microarchitecture, Ingress). On the
+RTL of the second attempt, synthesis under the present budgets gave the part
++590.5 ps inside it on the line matches and +129.9 ps on the accept, and its
+least time left at a port was +118.8 ps. Its repairs aim 50%
 under the slew limit (``SFL_SLEW_MARGIN_sfl_req_table``), so a net whose
 slew grows after extraction as much as the reset net's did (to 84% over the
 limit that repair had met) still meets it. The part has not been laid out

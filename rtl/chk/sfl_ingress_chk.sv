@@ -21,6 +21,8 @@ module sfl_ingress_chk
     input logic         [ReqEntries-1:0] table_ready,
     input logic         [ReqEntries-1:0] table_pick_raw,            // before the stall and hold
     input logic         [ReqEntries-1:0] table_picked,
+    input req_index_t                    table_accept_index,
+    input logic         [ReqEntries-1:0] table_age_live,            // the pick's age order
     input logic         [ReqEntries-1:0] lock_block,
     input logic         [ReqEntries-1:0] lock_block_stages,
     input logic         [ReqEntries-1:0] store_read,
@@ -67,6 +69,7 @@ module sfl_ingress_chk
   logic                  sets_distinct;
   logic  [        N-1:0] issue_pick;
   logic  [        N-1:0] issue_pick_q;
+  logic  [        N-1:0] accept_last_q;
 
   // PICK AS THE GRANT TAKES IT
   assign issue_pick = (pipe_stall || pipe_ingress_hold) ? '0 : table_pick_raw;
@@ -74,6 +77,12 @@ module sfl_ingress_chk
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) issue_pick_q <= '0;
     else issue_pick_q <= issue_pick;
+  end
+
+  // ACCEPTANCE OF THE PREVIOUS CYCLE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) accept_last_q <= '0;
+    else accept_last_q <= req_accept ? ({{(N - 1) {1'b0}}, 1'b1} << table_accept_index) : '0;
   end
 
   // MODEL OF THE WINDOW FROM P0 TO P3
@@ -207,6 +216,14 @@ module sfl_ingress_chk
   assert property (@(posedge clk) disable iff (!rst_n) sets_distinct)
   else $error("sfl_ingress: two operations of one set between pick and P3");
 
+  // The age order takes a new entry a cycle after its acceptance, before it can be ready
+  assert property (@(posedge clk) disable iff (!rst_n)
+      table_age_live == (table_valid & ~accept_last_q))
+  else $error("sfl_ingress: age order differs from the entries accepted before the last cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (table_ready & accept_last_q) == '0)
+  else $error("sfl_ingress: entry ready in the cycle after its acceptance");
+
   // COPIES OF THE PICK AND THE BLOCK
   assert property (@(posedge clk) disable iff (!rst_n) table_picked == issue_pick_q)
   else $error("sfl_ingress: the table's pick register differs from the grant");
@@ -321,6 +338,8 @@ bind sfl_ingress sfl_ingress_chk u_sfl_ingress_chk (
     .table_ready             (table_ready & ~lock_block),
     .table_pick_raw          (table_pick),
     .table_picked            (table_picked),
+    .table_accept_index      (table_accept_index),
+    .table_age_live          (u_table.u_pick.ready_live),
     .lock_block              (lock_block),
     .lock_block_stages       (u_lock.stage_block),
     .store_read              (u_store.read_q),

@@ -215,7 +215,10 @@ module sfl_req_table
     end
   end
 
-  assign order_en = ingress_table_accept || fresh_q.valid || (done_onehot != '0);
+  // The acceptance is left off the enable, because it arrives late and would reach every flop of
+  // both matrices. Without an acceptance, fresh entry or departure the matrices load their own
+  // value, so an enable on free space loads the same state.
+  assign order_en = table_ingress_space || fresh_q.valid || (done_onehot != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) order_q <= '0;
@@ -309,8 +312,9 @@ module sfl_req_table
 
   // AGE SLOTS
   age_slot_t    [N-1:0] age_q;
+  age_slot_t    [N-1:0] age_keep;  // before the acceptance
   age_slot_t    [N-1:0] age_d;
-  logic                 age_en;
+  logic         [N-1:0] age_en;
   logic         [N-1:0] slot_match;
   logic         [N-1:0] slot_leave;
   logic         [N-1:0] slot_shift;
@@ -322,6 +326,7 @@ module sfl_req_table
   logic         [N-1:0] ahead_wb;
   starve_hold_t         starve_q;
   starve_hold_t         starve_d;
+  logic                 starve_en;
 
   // The live entries sit in acceptance order, oldest in slot 0. A leaving entry's slot is closed
   // up by moving every younger slot down one, and a new entry takes the first free slot.
@@ -350,12 +355,14 @@ module sfl_req_table
   // as soon as the holder commits, also to an entry that sleeps.
   always_comb begin
     for (int k = 0; k < N; k++) begin
-      if (slot_shift[k]) age_d[k] = (k == N - 1) ? '0 : age_q[k+1];
-      else age_d[k] = age_q[k];
+      if (slot_shift[k]) age_keep[k] = (k == N - 1) ? '0 : age_q[k+1];
+      else age_keep[k] = age_q[k];
       if (slot_match[k] && retry_onehot != '0) begin
-        if (outcome_q.result.outcome.wait_kind == WAIT_ANY_MSHR) age_d[k].lack_mshr = 1'b1;
-        if (outcome_q.result.outcome.wait_kind == WAIT_ANY_WB) age_d[k].lack_wb = 1'b1;
+        if (outcome_q.result.outcome.wait_kind == WAIT_ANY_MSHR) age_keep[k].lack_mshr = 1'b1;
+        if (outcome_q.result.outcome.wait_kind == WAIT_ANY_WB) age_keep[k].lack_wb = 1'b1;
       end
+
+      age_d[k] = age_keep[k];
       if (slot_append[k]) begin
         age_d[k] = '0;
         age_d[k].valid = 1'b1;
@@ -364,53 +371,64 @@ module sfl_req_table
     end
   end
 
-  assign age_en = ingress_table_accept || outcome_q.result.valid;
-
+  // The chains run over the slots before the acceptance. A new entry lands behind every live
+  // entry with no mark, so it never changes a holder.
   always_comb begin
     logic seen_mshr;
     logic seen_wb;
     seen_mshr = 1'b0;
     seen_wb   = 1'b0;
     for (int k = 0; k < N; k++) begin
-      first_mshr[k] = age_d[k].lack_mshr && !seen_mshr;
-      first_wb[k] = age_d[k].lack_wb && !seen_wb;
-      seen_mshr = seen_mshr || age_d[k].lack_mshr;
-      seen_wb = seen_wb || age_d[k].lack_wb;
-      ahead_mshr[k] = age_d[k].valid && !seen_mshr;
-      ahead_wb[k] = age_d[k].valid && !seen_wb;
+      first_mshr[k] = age_keep[k].lack_mshr && !seen_mshr;
+      first_wb[k] = age_keep[k].lack_wb && !seen_wb;
+      seen_mshr = seen_mshr || age_keep[k].lack_mshr;
+      seen_wb = seen_wb || age_keep[k].lack_wb;
+      ahead_mshr[k] = age_keep[k].valid && !seen_mshr;
+      ahead_wb[k] = age_keep[k].valid && !seen_wb;
     end
   end
 
   // Each hold also carries, by entry, the live entries older than its holder, so that the tag
   // pipeline can keep an entry freed in the cycle after a retry for the retried entry when that
-  // entry is older than the holder (Microarchitecture, Starvation rule).
+  // entry is older than the holder (Microarchitecture, Starvation rule). The new entry is the
+  // youngest, so its bit is set beside the chains, and only for a class with no holder.
   always_comb begin
     starve_d = '0;
     starve_d.mshr.valid = first_mshr != '0;
     starve_d.wb.valid = first_wb != '0;
     for (int k = 0; k < N; k++) begin
-      if (first_mshr[k]) starve_d.mshr.entry |= age_d[k].entry;
-      if (first_wb[k]) starve_d.wb.entry |= age_d[k].entry;
-      if (ahead_mshr[k]) starve_d.mshr.ahead[age_d[k].entry] = 1'b1;
-      if (ahead_wb[k]) starve_d.wb.ahead[age_d[k].entry] = 1'b1;
+      if (first_mshr[k]) starve_d.mshr.entry |= age_keep[k].entry;
+      if (first_wb[k]) starve_d.wb.entry |= age_keep[k].entry;
+      if (ahead_mshr[k]) starve_d.mshr.ahead[age_keep[k].entry] = 1'b1;
+      if (ahead_wb[k]) starve_d.wb.ahead[age_keep[k].entry] = 1'b1;
+    end
+    if (!starve_d.mshr.valid) starve_d.mshr.ahead |= accept_onehot;
+    if (!starve_d.wb.valid) starve_d.wb.ahead |= accept_onehot;
+  end
+
+  // Each slot has its own enable, so the acceptance reaches only the slot that it fills.
+  for (genvar k = 0; k < N; k++) begin : g_age
+    assign age_en[k] = outcome_q.result.valid || slot_append[k];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) age_q[k] <= '0;
+      else if (age_en[k]) age_q[k] <= age_d[k];
     end
   end
 
+  assign starve_en = ingress_table_accept || outcome_q.result.valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_q    <= '0;
-      starve_q <= '0;
-    end else if (age_en) begin
-      age_q    <= age_d;
-      starve_q <= starve_d;
-    end
+    if (!rst_n) starve_q <= '0;
+    else if (starve_en) starve_q <= starve_d;
   end
 
   // PICK
   // The pick and the pick register that it loads stay in this part, so the loop through the age
   // order never leaves it. The lock's inputs come from its registers: its block, whether a held
   // operation wins the slot, and that operation's set match, which is compared with the pick
-  // register here.
+  // register here. A new entry joins the age order from the fresh register, a cycle after its
+  // acceptance and still a cycle before it can be ready.
   assign ready_pick = ready_free & ~lock_table_block;
   assign maint_wins = lock_table_maint_wins && ((lock_table_maint_match & picked_q) == '0);
 
@@ -419,8 +437,8 @@ module sfl_req_table
       .rst_n            (rst_n),
       .pipe_stall       (pipe_stall),
       .pipe_ingress_hold(pipe_ingress_hold),
-      .alloc            (ingress_table_accept),
-      .alloc_index      (table_ingress_accept_index),
+      .alloc            (fresh_q.valid),
+      .alloc_index      (fresh_q.entry),
       .free             (done_onehot),
       .ready            (ready_pick),
       .maint_wins       (maint_wins),

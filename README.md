@@ -130,7 +130,7 @@ earlier RTL, and each such row says which.
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 100 of 100 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +304 ps (MSHR file), +106 ps (data array) and +180 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
-| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 13 tops pass on the present RTL and budgets: the six tops with macros that pass (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the victim selector, the error record, the maintenance unit and the data array access and write parts. The maintenance lock passes on the present RTL under budgets that have since given one of its inputs 85 ps more, 2 more pass on older RTL or budgets, `sfl_tag_pipe` misses by 61.7 ps on the present RTL in its fourth attempt, `sfl_data_way_group` misses on the present RTL (its detailed routing needs over 24 GB, and it is 447.3 ps short after global route), `sfl_req_table` misses by 26.9 ps on the present RTL after two attempts, and 7 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
+| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 13 tops pass on the present RTL and budgets: the six tops with macros that pass (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the victim selector, the error record, the maintenance unit and the data array access and write parts. The maintenance lock passes on the present RTL under budgets that have since given one of its inputs 85 ps more, 2 more pass on older RTL or budgets, `sfl_tag_pipe` misses by 61.7 ps on the present RTL in its fourth attempt, `sfl_data_way_group` misses on the present RTL (its detailed routing needs over 24 GB, and it is 447.3 ps short after global route), `sfl_req_table` misses by 26.9 ps after two attempts on RTL before the acceptance came off its long chains, and 7 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
 | whole 256-set slice from its 14 unit netlists (362,593 cells, 153 macros), the ingress and tag pipeline netlists older than the present RTL (before the starvation holds' ahead masks, the tag pipeline's retry register and the request store's registered line matches), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,398 checks in 5,657 cycles | `make gls-traffic-slice` |
 | the same test on the 256-set RTL in Verilator, with the bound checkers, on the RTL before the registered write-data read of the MSHR file and the starvation holds | pass | pass, the same counts, 70,409 checks in 5,662 cycles | `make gls-traffic-rtl` |
 | whole 256-set slice from the same 14 unit netlists, with the ingress and tag pipeline older than the present RTL, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
@@ -181,7 +181,7 @@ macros, so their reference was a flop as well.
 | `sfl_ingress_issue` (ingress part) | 540 | 0 | 66 | 50% | +97.2 | +12.5 | +107.7 | +6.0 | 0 | 0 | pass, present RTL and budgets, after a miss on older RTL |
 | `sfl_tag_pipe` | 37,646 | 30 | 13,010 | 42% | -61.7 | +23.6 | +84.2 | +11.4 | 0 | 0 | miss on the present RTL and budgets, fourth attempt and the first on the present RTL: WC setup from the victim result and the starvation hold through the P3 commit to the MSHR, data and partition commands, and 6 max slew violations |
 | `sfl_data_way_group` (data array part) | | 12 | 27,804 | 42% | -447.3 | | | | | | miss after two attempts on the present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route |
-| `sfl_req_table` (ingress part) | 39,557 | 0 | 5,182 | 45% | -26.9 | +50.8 | +167.1 | +26.0 | 0 | 0 | miss on the present RTL and budgets, second attempt (the first, before the store registered its line matches, failed by 55.3 ps): WC setup from the mesh side's accept (`ingress_table_accept`, 28 endpoints), no slew violation |
+| `sfl_req_table` (ingress part) | 39,557 | 0 | 5,182 | 45% | -26.9 | +50.8 | +167.1 | +26.0 | 0 | 0 | miss on older RTL (before the acceptance came off the starvation chains, the matrix enable and the age order) and the present budgets, second attempt (the first, before the store registered its line matches, failed by 55.3 ps): WC setup from the mesh side's accept (`ingress_table_accept`, 28 endpoints), no slew violation |
 | `sfl_mshr_table`, `sfl_mshr_read_queue`, `sfl_req_store`, `sfl_ingress_mesh`, `sfl_data_read`, `sfl_axi_reader`, `sfl_axi_writer` | | | | | | | | | | | not laid out; the four units over 40,000 cells are laid out as parts |
 
 ## Known issues
@@ -193,7 +193,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - `sfl_data_way_group` missed after two attempts on the present RTL: its detailed routing was stopped for lack of memory at 24.4 GB on eight threads and on four, and after global route it is 447.3 ps short from the access part's bank selects to a macro's chip enable, which needs a registered boundary between the access part and the way groups (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` misses by 61.7 ps of WC setup on the present RTL and budgets, in its fourth attempt, on the paths from the victim result (`victim_pipe_result_p3`, 47 endpoints) and the starvation hold (11) through the P3 commit to the MSHR, data and partition commands, with 6 max slew violations left. The victim selector's P3 result, the commit and the three receivers share one cycle, so these paths need a registered boundary, such as a registered victim result with the commit a stage later (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
-- `sfl_req_table` misses on the present RTL and budgets after two attempts, at best by 26.9 ps of WC setup on 28 endpoints from the mesh side's accept (`ingress_table_accept`). The store's registered line matches cleared the first attempt's worst paths and its repairs cleared the reset net's slews, so the accept needs a registered boundary between the mesh side and the table as well (Physical design, Misses and unfinished layouts).
+- `sfl_req_table` missed after two attempts under the present budgets, at best by 26.9 ps of WC setup on 28 endpoints from the mesh side's accept (`ingress_table_accept`). The table has since taken the acceptance off the starvation holds' search, the order matrices' enable and the pick's age order, which gives the accept paths +348.4 ps in synthesis against +129.9 ps before, but the part has not been laid out on that RTL (Physical design, Misses and unfinished layouts).
 - Seven parts of the four units over 40,000 cells have no layout (Physical design, Misses and unfinished layouts).
 - Nine parts and `sfl_regs` have ports with less than 100 ps inside them under the present budgets, the least +19.4 ps in the maintenance lock from `pipe_stall` to `ingress_maint_op_taken`, and the issue slot once missed its layout on a path with over 150 ps inside it in synthesis before the pick moved into the request table, so the part margins of `make pnr-part-budgets` do not settle a layout (Physical design, Units over 40,000 cells).
 - The full-size synthesis (+139.8 ps) is of RTL several changes older than the present (the registered P1 lookups, the request store, the registered part boundaries, the request table's own pick and the starvation holds), and its `check_setup` report was not read, because a run takes about three and a half hours and needs memory that the layouts held (Physical design, Full-size synthesis).
