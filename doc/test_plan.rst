@@ -217,6 +217,20 @@ Corner cases
      - ``top/starve_older_mshr_line``, ``top/starve_older_mshr_wdata``,
        ``top/starve_older_tracker_line``, ``top/starve_older_tracker_wdata``
      - none of its own
+   * - ten waiters of one class freed one entry at a time, each entry freed
+       0 to 11 cycles after the previous waiter's AXI request, beside
+       acceptances in most cycles
+     - ``top/retime_chain_mshr``, ``top/retime_chain_tracker``
+     - none of its own
+   * - way masks changed every 40 to 160 cycles while misses need dirty
+       victims, with quotas at their edges and a way flush-and-disable
+     - ``top/retime_commit_victims``
+     - ``cov_commit_removes_reserved_way``, ``cov_part_max_by_forward``,
+       ``cov_part_min_by_forward``
+   * - write hits, held writes, fills and reads of their own lines in one way
+       bank at full rate
+     - ``top/retime_bank_same_way``
+     - ``cov_data_stall_req``, ``cov_ingress_fill_port_stall``
 
 Re-timed chains
 ~~~~~~~~~~~~~~~
@@ -868,6 +882,151 @@ the freed entry for O for up to 8 cycles while B1 could have used it. The
 interface allows that, because O is older. The four cases give the same
 split with Verilator start-up seeds 2 and 3, and on the 256-set build, where
 they take 87,710, 84,032, 87,073 and 359,513 cycles.
+
+Acceptance, P3 commit and bank selects
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in ``dv/top/sfl_top_retime_cases.cpp`` drive the three boundaries
+that are being registered for layout: the request table's acceptance from
+the mesh side, the victim result with the P3 commit, and the data array's
+bank selects. None of them may change what the ports show, so each case
+keeps the slice busy at the boundary and judges a rule that a result one
+cycle early or late would break. Every read is checked by the data checker,
+and every case ends with the whole-slice clean, the memory comparison and
+the occupancy check, with the bound checkers on.
+
+- ``top/retime_chain_mshr`` and ``top/retime_chain_tracker`` hold all 64
+  MSHRs with read misses, or all 64 tracker entries with write-throughs of
+  partition 5 (way mask 0), with their R beats or B responses kept in memory.
+  Ten waiters W1 to W10 of the class are accepted in consecutive cycles and
+  retry. Hits to 48 resident lines are then offered in 95% of the cycles,
+  and 12 younger requests of the class arrive at a rate of 0.04. Memory
+  keeps the waiters' and the younger requests' beats or responses too, so
+  the only entries that free are the holders we release. The first holder
+  is released at once and each next one d cycles after the AR or AW of the
+  waiter before, for d = 0 to 11. Once W1 to Wi-1 have their AXI requests,
+  Wi is the oldest request waiting for the class, so the one freed entry
+  must be its (Data and ordering). The next AXI request of the class must
+  therefore be Wi's, within 2,000 cycles, and no other may come before the
+  next release. The case also fails unless all 120 releases were judged and
+  a request was accepted in at least a quarter of the cycles after each AXI
+  request of a waiter and before the next release.
+- ``top/retime_accept_churn`` sends requests to 4 cached lines and to 8
+  lines used by partition 5 alone, whose reads bypass and whose writes go
+  through, so each such request waits for the bypass read or tracker entry
+  of the one before. Misses to 2,140 background lines, 640 of them crowded
+  into 16 sets, run with up to 96 outstanding, so fetches and dirty victims
+  run short of MSHRs and entries. Memory answers in 200 to 400 cycles, with
+  AWREADY at 0.5 and WREADY at 0.4. In alternate spells a response credit is
+  withheld with a probability of 0.9, and in one spell in three a write-data
+  flit is delayed with a probability of 0.6, so hit-response slots run out,
+  the table fills and drains, and writes pair in their acceptance cycle or
+  later. The
+  case fails unless the mesh found no request credit in a tenth of the
+  cycles and at least 2,000 reads were checked.
+- ``top/retime_commit_victims`` fills 192 sets with dirty lines of
+  partition 0 and sends misses of partition 1 into them, each to a line
+  never used before, so every line of partition 1 in the cache was placed
+  by one known request. A commit 40 to 160 cycles apart gives partition 1 a
+  new mask of 3 to 8 ways, a new policy mode and bypass enable, sets
+  ``QUOTA.MAX`` of partition 2 to its occupancy less 2 to plus 3 and
+  ``QUOTA.MIN`` of partition 3 to its occupancy less 1 to plus 2 (the
+  maximum is 0xFFFF in one commit in eight). Misses of partition 2 into 96
+  sets holding 6 of its lines each, and of partition 4 into 48 sets full of
+  partition 3, run beside them. Memory answers in 100 to 300 cycles
+  with WREADY at 0.3, and a ``WAY_DISABLE`` of a random way runs after the
+  20th commit and a ``WAY_ENABLE`` 6,000 cycles after it is done.
+- ``top/retime_bank_same_way`` places 96 lines in way 3 and 32 in way 4 of
+  the same sets through the masks of partitions 1 and 2, with SRRIP forced,
+  and sends 24,000 hits to them at full rate, so the P7 writes meet the P4
+  reads of later hits in their bank and are held. A third of the writes is
+  followed at once by a read of its own line, and in one spell in four every
+  hit is a partial write. Misses of partition 1 into other sets, three
+  requests to each line (a read or partial write, then two partial writes),
+  fill way 3 beside them, so the fill port and the write-data buffer port
+  wait. In spells a response credit is withheld with a probability of 0.6
+  and a flit delayed with a probability of 0.5.
+
+In ``top/retime_commit_victims`` a line placed by partition 1 is found
+through the backdoor when its response arrives, and is judged as follows.
+
+- Its way must lie in the union of the masks from the configuration in force
+  at acceptance to the last one committed before the response. A request
+  accepted while ``COMMIT_PENDING`` may still read 1 counts from the
+  configuration before (Configuration and commit). The owner must be
+  partition 1.
+- A request accepted after the ``WAY_DISABLE`` write and answered before
+  the ``WAY_ENABLE`` write must not use the way. Once the disable is done,
+  no set may hold a valid line in the way, which is scanned after every
+  commit until the enable.
+- Within one configuration, ``OCCUPANCY`` of partition 2 may not rise above
+  its maximum or above the previous reading, whichever is higher, and that
+  of partition 3 may not fall below its minimum or the previous reading,
+  whichever is lower, while no walk runs (Eligibility).
+
+In ``top/retime_bank_same_way`` the reference model then takes the hits in
+acceptance order, which is exact because every request to the resident
+lines hits and a hit sets the SRRIP age to 0 in any order. Every resident
+line's tag, dirty bit, owner and stored data must match the model through
+the backdoor, and 48 single misses into the resident sets follow, each
+against the model's response, AXI read and write-back.
+
+Builds of the case file that freed two holders at each release, judged each
+placement by the mask at acceptance alone, or left every 50th write out of
+the model failed the chain, commit and bank cases, so those checks can fail.
+These builds are not committed.
+
+Results at seed 1 on the 2,048-set build, each case run by ``make test
+UNITS=none TOP_TESTS=1`` with ``TOP_RESULTS`` naming its result, so with
+coverage. The cover points are counts from the same runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Case
+     - Result
+     - Notes
+   * - ``top/retime_chain_mshr``
+     - pass
+     - all 120 releases gave the entry to the oldest waiter, its AR at most
+       21 cycles after the R handshake. 376 acceptances in the 660 cycles
+       after a waiter's AR, 67 younger misses. ``cov_pipe_starve_retry_mshr``
+       hit 12 times. 41,428 cycles.
+   * - ``top/retime_chain_tracker``
+     - pass
+     - the same for write-throughs, the AW at most 16 cycles after the B
+       handshake, 214 acceptances in 660 cycles, 60 younger write-throughs,
+       ``cov_pipe_starve_retry_wb`` hit 12 times. 40,936 cycles.
+   * - ``top/retime_accept_churn``
+     - pass
+     - 11,500 requests in 39,281 cycles, no request credit in 28,980 of
+       them, 5,867 reads and 5,633 completions checked. Retries for a
+       hit-response slot 560 times and for a tracker entry 220 times, every
+       MSHR busy in 34 cycles. 76,516 cycles.
+   * - ``top/retime_commit_victims``
+     - pass
+     - 238 commits, 6,377 placements judged (2,117 outside the mask in force
+       at acceptance), 621 lines not found, 1,526 placements judged against
+       the disabled way and 38 scans of it, 13,345 AXI writes checked.
+       ``cov_commit_removes_reserved_way`` hit 225 times,
+       ``cov_part_max_by_forward`` 41 and ``cov_part_min_by_forward`` 49.
+       79,115 cycles.
+   * - ``top/retime_bank_same_way``
+     - pass
+     - 24,000 hits in 53,351 cycles, 1,532 fetches, 10,356 reads checked,
+       all 128 resident lines and 48 single misses as the model gives.
+       ``cov_data_stall_req`` hit 832 times and
+       ``cov_ingress_fill_port_stall`` 69. 94,642 cycles.
+
+The five cases give the same results with Verilator start-up seed 2, and
+pass with ``--traffic-seed`` 1, 2 and 3. For ``top/retime_commit_victims``
+the seeds 2 and 3 ran before the status checks after ``WAY_ENABLE`` were
+added. Each case takes 10 to 30 seconds with coverage.
+
+The ports do not show when a hold passes or a write is held, so the chain
+cases anchor each release at the previous waiter's AXI request, and the bank
+case relies on the cover points above for its stalls.
 
 ECC and poison
 --------------
