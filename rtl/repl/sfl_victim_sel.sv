@@ -1,4 +1,4 @@
-// Victim choice: eligibility and one order over the ways in P2, a one-hot pick in P3.
+// Victim choice: eligibility, one order over the ways and a one-hot pick in P2, registered for P3.
 module sfl_victim_sel
   import sfl_pkg::*;
 (
@@ -26,7 +26,7 @@ module sfl_victim_sel
     way_mask_t        eligible;
     logic [Pairs-1:0] ahead;         // per pair i < j: way i is taken ahead of way j
     rrpv_t [Ways-1:0] age;           // SRRIP aging if the way is taken
-  } stage_t;
+  } order_t;
 
   // Position of the pair (low, high), low < high, in the upper triangle of the order matrix.
   function automatic int unsigned pair_index(int unsigned low, int unsigned high);
@@ -59,13 +59,23 @@ module sfl_victim_sel
   rank_key_t                  rank_key_p2           [Ways];
   logic           [Pairs-1:0] ranks_above_p2;
 
-  stage_t                     stage_d;
-  stage_t                     stage_q;
-  logic                       stage_en;
+  // P3 REGISTER
+  typedef struct packed {
+    logic             found;
+    logic             victim_valid;
+    logic             bypass;
+    way_mask_t        pick;
+    rrpv_t [Ways-1:0] age;
+  } result_stage_t;
 
-  way_mask_t                  pick_p3;
-  way_t                       pick_way_p3;
-  rrpv_t                      pick_age_p3;
+  order_t        order_p2;
+  way_mask_t     pick_p2;
+
+  result_stage_t result_d;
+  result_stage_t result_q;
+  logic          result_en;
+  way_t          pick_way_p3;
+  rrpv_t         pick_age_p3;
 
   assign req_p2 = pipe_victim_req_p2;
 
@@ -73,7 +83,7 @@ module sfl_victim_sel
   // The quota flags must include the change the P3 operation commits in this cycle, so two
   // back-to-back misses cannot both take the last line above a minimum. The partition controller
   // sends its compares for every step from registers, and each owner's step is decoded here from
-  // the update. The path from the P3 decision thus runs into this stage register alone, and not
+  // the update. The path from the P3 decision thus runs into the result register alone, and not
   // on through the partition controller.
   function automatic quota_step_t step_of(part_t part);
     return quota_step(
@@ -145,70 +155,83 @@ module sfl_victim_sel
     end
   end
 
-  // STAGE P2 TO P3
+  // ORDER
   // The classes and ranks are folded here into one order over all 16 ways: class first, then
-  // rank, then the lower way. Ineligible ways come last, so P3 only looks for the way that
-  // comes before every other, and the late quota flags stop at this register.
+  // rank, then the lower way. Ineligible ways come last, so the pick only looks for the way
+  // that comes before every other.
   always_comb begin
-    stage_d.found        = found_p2;
-    stage_d.victim_valid = found_p2 && !invalid_any_p2;
-    stage_d.bypass       = req_p2.valid && (!found_p2 || predicted_bypass_p2);
-    stage_d.eligible     = eligible_p2;
+    order_p2.found        = found_p2;
+    order_p2.victim_valid = found_p2 && !invalid_any_p2;
+    order_p2.bypass       = req_p2.valid && (!found_p2 || predicted_bypass_p2);
+    order_p2.eligible     = eligible_p2;
     for (int unsigned i = 0; i < Ways; i++) begin
       for (int unsigned j = i + 1; j < Ways; j++) begin
         if (invalid_p2[i] || invalid_p2[j]) begin
-          stage_d.ahead[pair_index(i, j)] = invalid_p2[i];
+          order_p2.ahead[pair_index(i, j)] = invalid_p2[i];
         end else if (preferred_p2[i] || preferred_p2[j]) begin
-          stage_d.ahead[pair_index(i, j)] = !preferred_p2[j] ||
+          order_p2.ahead[pair_index(i, j)] = !preferred_p2[j] ||
               (preferred_p2[i] && ranks_above_p2[pair_index(i, j)]);
         end else if (rest_p2[i] || rest_p2[j]) begin
-          stage_d.ahead[pair_index(i, j)] = !rest_p2[j] ||
+          order_p2.ahead[pair_index(i, j)] = !rest_p2[j] ||
               (rest_p2[i] && ranks_above_p2[pair_index(i, j)]);
         end else begin
-          stage_d.ahead[pair_index(i, j)] = 1'b1;
+          order_p2.ahead[pair_index(i, j)] = 1'b1;
         end
       end
       // an invalid way and every way outside SRRIP age nothing
-      stage_d.age[i] = (!req_p2.learned && req_p2.way_valid[i]) ? RrpvMax - req_p2.repl[i].rrpv
+      order_p2.age[i] = (!req_p2.learned && req_p2.way_valid[i]) ? RrpvMax - req_p2.repl[i].rrpv
           : '0;
     end
-  end
-
-  assign stage_en = !pipe_stall;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stage_q <= '0;
-    else if (stage_en) stage_q <= stage_d;
   end
 
   // PICK
   // The victim is the eligible way that comes before every other way.
   always_comb begin
     for (int unsigned w = 0; w < Ways; w++) begin
-      pick_p3[w] = stage_q.eligible[w];
+      pick_p2[w] = order_p2.eligible[w];
       for (int unsigned j = 0; j < Ways; j++) begin
-        if (j < w) pick_p3[w] = pick_p3[w] & !stage_q.ahead[pair_index(j, w)];
-        else if (j > w) pick_p3[w] = pick_p3[w] & stage_q.ahead[pair_index(w, j)];
+        if (j < w) pick_p2[w] = pick_p2[w] & !order_p2.ahead[pair_index(j, w)];
+        else if (j > w) pick_p2[w] = pick_p2[w] & order_p2.ahead[pair_index(w, j)];
       end
     end
   end
 
+  // STAGE P2 TO P3
+  // The one-hot pick and the flags leave from this register, so the tag pipeline's commit
+  // starts from a flop. The way index and the SRRIP aging are read later in P3, so they are
+  // formed after the register to keep them off the path from the quota flags.
+  always_comb begin
+    result_d.found        = order_p2.found;
+    result_d.victim_valid = order_p2.victim_valid;
+    result_d.bypass       = order_p2.bypass;
+    result_d.pick         = pick_p2;
+    result_d.age          = order_p2.age;
+  end
+
+  assign result_en = !pipe_stall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) result_q <= '0;
+    else if (result_en) result_q <= result_d;
+  end
+
+  // WAY AND AGE OF THE PICK
   always_comb begin
     pick_way_p3 = '0;
     pick_age_p3 = '0;
     for (int unsigned w = 0; w < Ways; w++) begin
-      pick_way_p3 = pick_way_p3 | (pick_p3[w] ? way_t'(w) : '0);
-      pick_age_p3 = pick_age_p3 | (pick_p3[w] ? stage_q.age[w] : '0);
+      pick_way_p3 = pick_way_p3 | (result_q.pick[w] ? way_t'(w) : '0);
+      pick_age_p3 = pick_age_p3 | (result_q.pick[w] ? result_q.age[w] : '0);
     end
   end
 
   // RESULT
   always_comb begin
-    victim_pipe_result_p3.found        = stage_q.found;
+    victim_pipe_result_p3.found        = result_q.found;
     victim_pipe_result_p3.way          = pick_way_p3;
-    victim_pipe_result_p3.way_onehot   = pick_p3;
-    victim_pipe_result_p3.victim_valid = stage_q.victim_valid;
-    victim_pipe_result_p3.bypass       = stage_q.bypass;
+    victim_pipe_result_p3.way_onehot   = result_q.pick;
+    victim_pipe_result_p3.victim_valid = result_q.victim_valid;
+    victim_pipe_result_p3.bypass       = result_q.bypass;
     victim_pipe_result_p3.srrip_age    = pick_age_p3;
   end
 
