@@ -266,7 +266,7 @@ its own.
      - killed
    * - M07
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:363``
+     - ``tag_pipe/sfl_tag_commit.sv:367``
      - ``retry = 1'b1;``
      - ``retry = 1'b0;``
      - control
@@ -314,7 +314,7 @@ its own.
      - killed
    * - M13
      - tag_pipe
-     - ``tag_pipe/sfl_tag_commit.sv:372``
+     - ``tag_pipe/sfl_tag_commit.sv:375``
      - ``to_writeback = 1'b1;``
      - ``to_writeback = 1'b0;``
      - control

@@ -19,6 +19,7 @@ module sfl_tag_pipe_chk
     input logic                           mesh_p3,
     input way_mask_t                      match_p3,
     input way_mask_t                      excluded_p3,
+    input victim_result_t                 victim_pipe_result_p3,
     input req_outcome_t                   pipe_ingress_outcome_p3,
     input maint_outcome_t                 pipe_maint_outcome_p3,
     input mshr_cmd_t                      pipe_mshr_cmd_p3,
@@ -94,6 +95,12 @@ module sfl_tag_pipe_chk
   else $error("sfl_tag_pipe: data to a write-back entry that was not reserved");
 
   // ALLOCATION
+  // The commit takes the victim's state by the one-hot and its line by the way index.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    commit_fire_p3 && victim_pipe_result_p3.found |->
+      victim_pipe_result_p3.way_onehot == way_mask_t'(1) << victim_pipe_result_p3.way)
+  else $error("sfl_tag_pipe: victim one-hot and way index differ");
+
   assert property (@(posedge clk) disable iff (!rst_n)
     pipe_mshr_cmd_p3.valid && pipe_mshr_cmd_p3.allocate && !pipe_mshr_cmd_p3.bypass |->
       !excluded_p3[pipe_mshr_cmd_p3.way])
@@ -134,6 +141,7 @@ bind sfl_tag_pipe sfl_tag_pipe_chk u_sfl_tag_pipe_chk (
     .mesh_p3                 (stage_p3_q.base.base.op.valid && !stage_p3_q.base.base.op.is_maint),
     .match_p3                (stage_p3_q.base.match),
     .excluded_p3             (~stage_p3_q.base.checked | stage_p3_q.base.mshr.reserved_ways),
+    .victim_pipe_result_p3   (victim_pipe_result_p3),
     .pipe_ingress_outcome_p3 (pipe_ingress_outcome_p3),
     .pipe_maint_outcome_p3   (pipe_maint_outcome_p3),
     .pipe_mshr_cmd_p3        (pipe_mshr_cmd_p3),

@@ -68,13 +68,14 @@ module sfl_tag_commit
 
   // VICTIM
   // The victim arrives one-hot, and its state is taken through AND-OR selects so that
-  // no way index is encoded and decoded again on the path from the rank matrix.
+  // no way index is encoded and decoded again. Its line address is selected by a decode of
+  // the way index instead, because 34 more loads on each one-hot bit would buffer it ahead
+  // of the counters.
   way_t      victim_way;
   way_mask_t victim_onehot;
   logic      victim_alloc;
   logic      victim_counted;
   logic      victim_dirty;
-  tag_t      victim_tag;
   part_t     victim_part;
 
   assign victim_way    = victim_pipe_result_p3.way;
@@ -83,11 +84,16 @@ module sfl_tag_commit
   assign victim_counted = (victim_onehot & prep.way_counted) != '0;
   assign victim_dirty  = (victim_onehot & prep.way_dirty) != '0;
 
+  way_mask_t  victim_decoded;
+  line_addr_t victim_line;
+
+  assign victim_decoded = way_mask_t'(1) << victim_way;
+
   always_comb begin
-    victim_tag  = '0;
+    victim_line = '0;
     victim_part = '0;
     for (int w = 0; w < Ways; w++) begin
-      victim_tag  = victim_tag | (victim_onehot[w] ? s2.word[w].tag : '0);
+      victim_line = victim_line | (victim_decoded[w] ? line_from_tag(s2.word[w].tag, s1.set) : '0);
       victim_part = victim_part | (victim_onehot[w] ? s2.word[w].partition : '0);
     end
   end
@@ -108,6 +114,8 @@ module sfl_tag_commit
   logic      wb_short_resv;
   logic      wb_keep;
   wb_ready_t wb_ready;
+  logic      mshr_free_one;
+  logic      mshr_free_two;
   logic      mshr_ok;
   logic      wb_ready_short;  // the flag that applies under a short reservation
   logic      wb_ready_full;  // the flag that applies otherwise
@@ -128,7 +136,9 @@ module sfl_tag_commit
                          (starve_state.wb.valid && !(mesh && op.entry == starve_state.wb.entry));
   assign wb_keep = mesh && maint_busy_p3;
   assign wb_ready = wbb_pipe_free.ready;
-  assign mshr_ok = mshr_pipe_free_count > (MshrBits + 1)'(mshr_short_resv);
+  assign mshr_free_one = mshr_pipe_free_count != '0;
+  assign mshr_free_two = mshr_pipe_free_count > (MshrBits + 1)'(1);
+  assign mshr_ok = mshr_short_resv ? mshr_free_two : mshr_free_one;
   assign wb_ready_short = wb_keep ? wb_ready.keep_reserve : wb_ready.reserve;
   assign wb_ready_full = wb_keep ? wb_ready.keep : wb_ready.any;
   assign wb_ok = wb_short_resv ? wb_ready_short : wb_ready_full;
@@ -142,7 +152,6 @@ module sfl_tag_commit
   logic              mshr_join;
   logic              mshr_bypass;
   logic              wb_take;
-  line_addr_t        wb_addr;
   logic              read_line;
   logic              use_wdb;
   logic              merge;
@@ -212,7 +221,6 @@ module sfl_tag_commit
     mshr_join = 1'b0;
     mshr_bypass = 1'b0;
     wb_take = 1'b0;
-    wb_addr = op.req.addr;
     read_line = 1'b0;
     use_wdb = 1'b0;
     merge = 1'b0;
@@ -287,12 +295,29 @@ module sfl_tag_commit
 
       end else begin
         // MISS
-        // The install and its replacement-state row are formed ahead of the resource
-        // checks, which gate only their enables.
+        // The install, its commands and its replacement-state row are formed ahead of the
+        // resource checks, which gate only the valid bits and the reservations.
         need_mshr = kind.read || (kind.write_partial && victim_alloc);
         need_wb = victim_alloc ? victim_dirty : !kind.read;
         repl_kind = victim_alloc ? REPL_INSTALL : REPL_ACCESS;
         repl_onehot = victim_onehot;
+        mshr_bypass = kind.read && !victim_alloc;
+        respond = is_write;
+        if (victim_alloc) begin
+          // INSTALL IN THE VICTIM WAY
+          data_way = victim_way;
+          read_line = victim_dirty;
+          to_writeback = victim_dirty;
+          if (kind.write_full || kind.stash) begin
+            use_wdb = 1'b1;
+            write_line = 1'b1;
+          end
+        end else if (is_write) begin
+          // WRITE-THROUGH
+          use_wdb = 1'b1;
+          to_writeback = 1'b1;
+          write_through = 1'b1;
+        end
         if (need_mshr && !mshr_ok) begin
           retry = 1'b1;
           wait_kind = WAIT_ANY_MSHR;
@@ -302,28 +327,7 @@ module sfl_tag_commit
         end else begin
           done = 1'b1;
           mshr_alloc = need_mshr;
-          mshr_bypass = kind.read && !victim_alloc;
-          respond = is_write;
-          if (victim_alloc) begin
-            // INSTALL IN THE VICTIM WAY
-            data_way = victim_way;
-            if (victim_dirty) begin
-              wb_take = 1'b1;
-              wb_addr = line_from_tag(victim_tag, s1.set);
-              read_line = 1'b1;
-              to_writeback = 1'b1;
-            end
-            if (kind.write_full || kind.stash) begin
-              use_wdb = 1'b1;
-              write_line = 1'b1;
-            end
-          end else if (is_write) begin
-            // WRITE-THROUGH
-            wb_take = 1'b1;
-            use_wdb = 1'b1;
-            to_writeback = 1'b1;
-            write_through = 1'b1;
-          end
+          wb_take = need_wb;
         end
       end
 
@@ -367,7 +371,6 @@ module sfl_tag_commit
               found = 1'b1;
               if (need_wb) begin
                 wb_take = 1'b1;
-                wb_addr = line_from_tag(maint_word.tag, s1.set);
                 read_line = 1'b1;
                 to_writeback = 1'b1;
               end
@@ -457,11 +460,13 @@ module sfl_tag_commit
   assign commit_init_p3 = commit_fire_p3 && maint && op.maint.kind == MOP_INIT;
 
   // MSHR COMMAND
+  // A command joins exactly when the op hit an MSHR at P1, so the kind and index are
+  // selected by that hit and only the valid bit waits for the resource checks.
   always_comb begin
     pipe_mshr_cmd_p3 = '0;
     pipe_mshr_cmd_p3.valid = commit_fire_p3 && (mshr_alloc || mshr_join);
-    pipe_mshr_cmd_p3.allocate = mshr_alloc;
-    pipe_mshr_cmd_p3.index = mshr_alloc ? mshr_pipe_free_index : s2.mshr.index;
+    pipe_mshr_cmd_p3.allocate = !s2.mshr.hit;
+    pipe_mshr_cmd_p3.index = s2.mshr.hit ? s2.mshr.index : mshr_pipe_free_index;
     pipe_mshr_cmd_p3.addr = op.req.addr;
     pipe_mshr_cmd_p3.set = s1.set;
     pipe_mshr_cmd_p3.way = victim_way;
@@ -470,6 +475,23 @@ module sfl_tag_commit
     pipe_mshr_cmd_p3.target.txn_id = op.req.txn_id;
     pipe_mshr_cmd_p3.target.wdb_index = op.req.wdb_index;
   end
+
+  // LINE OF THE DATA WAY
+  // The victim's line and the line of a way known since P2 are selected apart and joined last
+  // by a select that does not wait for the victim, so the way index drives one select of whole
+  // line addresses. A dirty victim and a line to clean are both the data way's line, so the
+  // write-back address takes the same two lines. A receiver reads either address only with its
+  // valid bit.
+  way_t       known_way;
+  line_addr_t known_line;
+  logic       victim_line_sel;
+  line_addr_t wb_addr;
+
+  assign known_way = !maint ? hit_way : op.maint.kind == MOP_SCRUB ? op.maint.way :
+                     op.maint.kind == MOP_INIT ? hit_way : maint_way;
+  assign known_line = line_from_tag(s2.word[known_way].tag, s1.set);
+  assign victim_line_sel = miss_branch && victim_alloc;
+  assign wb_addr = victim_line_sel ? victim_line : write_through ? op.req.addr : known_line;
 
   // WRITE-BACK RESERVATION
   always_comb begin
@@ -488,7 +510,7 @@ module sfl_tag_commit
                              (read_line || use_wdb || respond || scrub || write_line);
     pipe_data_cmd_p3.set = s1.set;
     pipe_data_cmd_p3.way = data_way;
-    pipe_data_cmd_p3.addr = line_from_tag(s2.word[data_way].tag, s1.set);
+    pipe_data_cmd_p3.addr = victim_line_sel ? victim_line : known_line;
     pipe_data_cmd_p3.read_line = read_line;
     pipe_data_cmd_p3.use_wdb = use_wdb;
     pipe_data_cmd_p3.wdb_index = op.req.wdb_index;
