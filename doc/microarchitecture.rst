@@ -148,12 +148,13 @@ only for the requests and operations of its own set.
    * - P2
      - policy and leader set (``sfl_tag_resolve``), predictor row decoded,
        eligibility classes from the forwarded quota flags and the pairwise rank
-       matrix folded into one order over the 16 ways, bypass prediction, MSHR
-       join check of the entry found in P1, the parts of the P3 decision that
-       do not need the victim (``sfl_tag_prepare``), registered
+       matrix folded into one order over the 16 ways, one-hot victim pick,
+       bypass prediction, MSHR join check of the entry found in P1, the parts
+       of the P3 decision that do not need the victim (``sfl_tag_prepare``),
+       registered
    * - P3
-     - one-hot victim pick from the registered order, registered join check,
-       resource check and reservation, decision
+     - registered victim and join check, resource check and reservation,
+       decision
        (``sfl_tag_commit``), tag and replacement-state writes, counter and
        sampler updates, outcome back to ingress or maintenance, hit-response
        slot released unless the operation responds
@@ -187,8 +188,18 @@ state is not reduced to one bit on the way to the write mask. The tag RAM write
 enable is the OR of the way selects, so a miss that retries with no repair to
 make does not enable the RAM.
 
-The victim's found and bypass flags come straight from the victim selector's
-P2 register, and its one-hot way from a 16-input AND of registered order bits.
+The victim's found and bypass flags and its one-hot way come straight from the
+victim selector's P2 register, and its way index and SRRIP aging are formed
+from that register in P3.
+
+The commit forms its MSHR, data and write-back commands ahead of the resource
+checks, which gate only the valid bits and the reservations. The MSHR command
+allocates exactly when the operation found no MSHR at P1, so its kind and index
+do not wait for the checks either. The victim's line is selected by a decode of
+its way index rather than by the one-hot, which keeps the one-hot's loads to
+the selects on the path into the counters. The data command's line and the
+write-back address share that select, joined with the line of a way known since
+P2 by a select that does not wait for the victim.
 
 The write tracker CAM and the stash override answer in P1, but neither reads
 the tag pipeline's P1 register. The tag pipeline sends the P0 values it is
@@ -728,11 +739,12 @@ III-B.
   maximum. Then the rest. Ranking applies within a class.
 - Ranking. P2 builds a pairwise rank matrix over the 16 ways and folds the
   classes into it, which gives one order over all 16 ways: class, then rank,
-  then the lower way, with ineligible ways last. P2 registers that order
-  (one bit per pair of ways), the eligible mask and the found, valid-victim
-  and bypass flags. P3 only picks the eligible way that comes ahead of every
-  other, a 16-input AND per way, because the P3 result is on a one-cycle path
-  through the tag pipeline's decision and back into P2's quota flags.
+  then the lower way, with ineligible ways last. P2 then picks the eligible
+  way that comes ahead of every other, a 16-input AND per way, and registers
+  the one-hot pick, the found, valid-victim and bypass flags and the SRRIP
+  aging of every way, so the tag pipeline's commit starts from a flop. The
+  pick is still on the one-cycle path from the P3 decision back into P2's
+  quota flags, but in P2 it overlaps the class and order logic.
 - SRRIP ranks by largest RRPV and inserts at 2. A hit sets 0. When SRRIP picks
   a valid victim, the other valid lines age by three minus the victim's RRPV
   in the same write.

@@ -437,7 +437,7 @@ Pipeline, Stalls and bypasses, MSHRs and fills, and Maintenance):
    "data array stall request, ``pipe_stall``, ingress maintenance grant, maintenance unit", "The maintenance unit registers ``ingress_maint_op_taken`` and presents the next operation from a two-entry skid", "+547 / +747"
    "``pipe_stall``, data array write-data buffer read, ingress grant, fill engine, ``axi_rready``", "The data array asks for the buffer port and counts P4 against the fill port whenever P4 holds an operation, stalled or not, and the ingress serves the fill engine in its own stall cycle", "+425 / +725 at the grant, +336 / +536 at the stall request"
    "tag pipeline outcome, ingress wake-up lookup, request-table ready registers", "The request table registers the outcome and applies it one cycle after P3, counting the wait events of both cycles", "+675 / +775"
-   "victim selector P3 result, tag pipeline, partition controller", "The victim selector registers its order in P2", "+234 / +434"
+   "victim selector P3 result, tag pipeline, partition controller", "The victim selector picks in P2 and registers the one-hot pick, so its P3 result leaves a flop", "+234 / +434, RTL before the registered pick"
    "write-back buffer free entries, tag pipeline commit decision, P3 partition update", "The write-back buffer registers its free counts against each floor of the decision as four ready flags, and the tag pipeline forms the miss and the occupancy updates from the resource checks alone, apart from the decision chain", "+234 / +389 at the update"
    "P5 write-back data, write-back buffer RAM macros", "The write-back buffer registers the data at its input and writes its RAM in P6", "+202 / +302"
    "tag pipeline P1 register, write tracker CAM, tag pipeline P2 register", "The write-back buffer loads its own copy of the lookup from P0 with the pipeline's enable", "+630 / +730 at the lookup result"
@@ -529,7 +529,7 @@ where it was laid out before they were regenerated.
    ``sfl_mshr_targets``, "1,496", 4, "1,295", 27, +56.5, +39.1, +138.5, +6.6, 0, 0, "PASS, present RTL and budgets (second attempt)"
    ``sfl_fill_engine``, "15,781", 0, "2,361", 45, +48.6, +72.4, +173.9, +29.1, 0, 0, "PASS, present RTL and budgets, second attempt"
    ``sfl_err_rec``, "6,230", 0, 807, 48, +93.9, +26.0, +424.9, +27.5, 0, 0, "PASS, present RTL and budgets"
-   ``sfl_victim_sel``, "8,851", 0, 929, 42, +5.9, +37.7, +186.3, +33.1, 0, 0, "PASS, present RTL and budgets"
+   ``sfl_victim_sel``, "8,851", 0, 929, 42, +5.9, +37.7, +186.3, +33.1, 0, 0, "PASS, present budgets, RTL before the registered pick"
    ``sfl_maint``, "10,091", 0, "1,386", 43, +65.3, +30.0, +179.5, +29.1, 0, 0, "PASS, present RTL and budgets"
    ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, "PASS, older budgets"
    ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, "PASS, older RTL and budgets"
@@ -537,7 +537,7 @@ where it was laid out before they were regenerated.
    ``sfl_data_access``, "6,283", 0, 804, 51, +26.6, +16.9, +143.1, +8.2, 0, 0, "PASS, present RTL and budgets"
    ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL, budgets one change older (``ingress_table_accept`` has 85 ps more inside the part since)"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
-   ``sfl_tag_pipe``, "37,646", 30, "13,010", 42, -61.7, +23.6, +84.2, +11.4, 0, 0, "MISS, present RTL and budgets, fourth attempt, WC setup and 6 max slew violations"
+   ``sfl_tag_pipe``, "37,646", 30, "13,010", 42, -61.7, +23.6, +84.2, +11.4, 0, 0, "MISS, present budgets, fourth attempt, RTL before the registered victim pick and the commit's early commands, WC setup and 6 max slew violations"
    ``sfl_req_table``, "39,557", 0, "5,182", 45, -26.9, +50.8, +167.1, +26.0, 0, 0, "MISS, older RTL (before the acceptance came off the starvation chains, the matrix enable and the age order) and present budgets, second attempt, WC setup from ``ingress_table_accept``"
    ``sfl_data_way_group``, , 12, "27,804", 42, -447.3, , , , , , "MISS, two attempts on present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route"
 
@@ -575,7 +575,8 @@ Passing units
   now leaves the unit with +88.3 ps of WC setup, and its tightest path is the
   AXI master's write ready into the request register (+31.0 ps). Its detailed
   routing needed 13 GB.
-- The victim selector's tightest paths are the result output (+5.9 ps),
+- On the RTL before its registered pick, the victim selector's tightest
+  paths are the result output (+5.9 ps),
   ``pipe_victim_req_p2`` (+9.9 ps) and ``pipe_part_update_p3`` (+21.9 ps).
   Its register-to-register paths have 1,624.6 ps to spare.
 - The partition controller's tightest path is the occupancy update into its
@@ -587,8 +588,9 @@ Passing units
 Misses and unfinished layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``sfl_tag_pipe`` misses after four attempts, the last and the only one on the
-present RTL and budgets. That layout, the row above, is routed with no DRC
+``sfl_tag_pipe`` misses after four attempts, the last under the present
+budgets on the RTL before the registered victim pick. That layout, the row
+above, is routed with no DRC
 violation and misses WC setup by 61.7 ps (TNS -945.8 ps) on 47 endpoints
 from the victim result (``victim_pipe_result_p3``) and 11 from the
 starvation hold input (``ingress_pipe_starve``, -32.0 ps), through the P3
@@ -597,13 +599,40 @@ data command (-34.8 ps). Six max slew violations remain. The victim result
 arrives 505 ps into the cycle and the commands leave 915 ps or more before its
 end, so about 456 ps are left for the commit, which takes 330 to 370 ps in
 synthesis and over 500 ps once placed and routed, about 100 ps of that in the
-wires from the input pin and to the output pins. The victim selector's P3
-result, the commit and its three receivers share one cycle, so these paths
-need a registered boundary, such as a registered victim result with the
-commit a stage later. Its first three attempts, on older RTL, missed on the
-same commit paths (-77.5 ps) or, at -40.2 ps after global route, on the
-write-back buffer's free entries into the partition update, which the present
-layout meets.
+wires from the input pin and to the output pins. Its first three attempts,
+on older RTL, missed on the same commit paths (-77.5 ps) or, at -40.2 ps after
+global route, on the write-back buffer's free entries into the partition
+update, which that layout meets.
+
+Since that layout the victim selector picks the victim in P2 and registers
+the one-hot pick, and the commit forms its commands ahead of the resource
+checks and selects the victim's line by the way index (Microarchitecture,
+Pipeline and Replacement). We synthesized both units at 256 sets with the
+flow's ``synth`` target and timed them as ``syn/sta_report.tcl`` does under
+the present ``syn/constraint.sdc``. The results are below, in ps, worst path
+of each group. Neither unit has been laid out again.
+
+.. csv-table::
+   :header: "Paths", "RTL before", "Present RTL"
+   :widths: 60, 20, 20
+
+   "victim result to the MSHR command", +110.8, +251.5
+   "victim result to the data command", +269.9, +265.8
+   "victim result to the partition update", +68.9, +164.6
+   "victim result to the write-back reservation", +181.4, +45.8
+   "starvation hold to the partition update", +104.3, +97.9
+   "starvation hold to the MSHR command", +188.4, +284.6
+   "victim selector, worst path (from the partition update into its P2 register)", +59.5, +52.3
+
+The budgets of ``victim_pipe_result_p3`` still describe the old pick. The
+one-hot pick now leaves the victim selector about 160 ps after the clock, 90
+to 180 ps earlier than before, and the way index about 240 ps after it, 170
+ps earlier, so these bits must be split again
+(``PORT_BUDGET_FLAGS=--fresh-ports victim_pipe_result_p3``) before the next
+layout of either unit. The starvation hold's paths into the
+partition update still have less than 200 ps, and the occupancy update stays on a
+one-cycle loop from the victim selector's register through the commit back
+into the victim selector's P2.
 
 ``sfl_data_way_group`` misses after two attempts on the present RTL and
 budgets, both run alone. Detailed routing was stopped by the kernel for lack
@@ -782,12 +811,14 @@ Netlists
 ~~~~~~~~
 
 In the newest set the ingress and tag pipeline netlists were synthesized by
-the netlist rule from the present RTL. The other twelve were synthesized from
+the netlist rule from the RTL before the registered victim pick, which for the
+ingress is the present RTL. The other twelve were synthesized from
 the RTL before the ahead masks of the starvation holds, the tag pipeline's
 retry register, the tag commit's reformed counters and the registered line
-matches of the request store. For those
-twelve units that RTL differs from the present only in the package's
-starvation hold type, which none of them uses. The digest covers the whole
+matches of the request store. For eleven of
+those units that RTL differs from the present only in the package's
+starvation hold type, which none of them uses, and the victim selector has
+since registered its pick. The digest covers the whole
 package, so the netlist rule will synthesize them again at their next use.
 The set holds 367,671 standard cells and 153 macros. Every unit passes its
 reset check on it, 111 fields (1,606 bits) and 29,415 checks, 265 per field.

@@ -130,11 +130,11 @@ earlier RTL, and each such row says which.
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 100 of 100 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +304 ps (MSHR file), +106 ps (data array) and +180 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
-| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 13 tops pass on the present RTL and budgets: the six tops with macros that pass (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the victim selector, the error record, the maintenance unit and the data array access and write parts. The maintenance lock passes on the present RTL under budgets that have since given one of its inputs 85 ps more, 2 more pass on older RTL or budgets, `sfl_tag_pipe` misses by 61.7 ps on the present RTL in its fourth attempt, `sfl_data_way_group` misses on the present RTL (its detailed routing needs over 24 GB, and it is 447.3 ps short after global route), `sfl_req_table` misses by 26.9 ps after two attempts on RTL before the acceptance came off its long chains, and 7 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
+| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 12 tops pass on the present RTL and budgets: the six tops with macros that pass (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the error record, the maintenance unit and the data array access and write parts. The maintenance lock passes on the present RTL under budgets that have since given one of its inputs 85 ps more, 3 more pass on older RTL or budgets (the victim selector's before it registered its pick), `sfl_tag_pipe` misses by 61.7 ps in its fourth attempt, on the RTL before the registered victim pick and the commit's early commands, `sfl_data_way_group` misses on the present RTL (its detailed routing needs over 24 GB, and it is 447.3 ps short after global route), `sfl_req_table` misses by 26.9 ps after two attempts on RTL before the acceptance came off its long chains, and 7 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
 | whole 256-set slice from its 14 unit netlists (362,593 cells, 153 macros), the ingress and tag pipeline netlists older than the present RTL (before the starvation holds' ahead masks, the tag pipeline's retry register and the request store's registered line matches), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,398 checks in 5,657 cycles | `make gls-traffic-slice` |
 | the same test on the 256-set RTL in Verilator, with the bound checkers, on the RTL before the registered write-data read of the MSHR file and the starvation holds | pass | pass, the same counts, 70,409 checks in 5,662 cycles | `make gls-traffic-rtl` |
 | whole 256-set slice from the same 14 unit netlists, with the ingress and tag pipeline older than the present RTL, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, `sfl_ingress` and `sfl_tag_pipe` on netlists of the present RTL and the other 12 on netlists of RTL unchanged since for those units but for a package type they do not use, 111 fields, 29,415 checks, and 7 of 7 reset probes caught on their own fields, of which the ingress probe was run again on the present ingress netlist, with a probe of its starvation holds, and both were caught | `make gls-reset`, `make gls-reset-probe` |
+| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, `sfl_ingress` on a netlist of the present RTL, `sfl_tag_pipe` and `sfl_victim_sel` on netlists of the RTL before the registered victim pick and the commit's early commands, and the other 11 on netlists of RTL unchanged since for those units but for a package type they do not use, 111 fields, 29,415 checks, and 7 of 7 reset probes caught on their own fields, of which the ingress probe was run again on the present ingress netlist, with a probe of its starvation holds, and both were caught | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with the 10 smaller units as gates (142,999 cells, 61 macros), netlists of the RTL before the registered write-data read and the starvation holds | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
 | top-level cases with the data array and MSHR file as gates (130,961 cells, 52 macros), and with the ingress and tag pipeline as gates (86,921 cells, 40 macros), on the netlists of the row above | pass | pass, `reads` and `dirty_victims` with the same figures, and `secondary_misses` (537 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | top-level cases with the data array, MSHR file or ingress alone as gates, and with the tag pipeline alone, older RTL, before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with each of the three, `secondary_misses` with the tag pipeline (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
@@ -171,7 +171,7 @@ macros, so their reference was a flop as well.
 | `sfl_mshr_targets` (MSHR part) | 1,496 | 4 | 1,295 | 27% | +56.5 | +39.1 | +138.5 | +6.6 | 0 | 0 | pass, present RTL and budgets, second attempt |
 | `sfl_fill_engine` (MSHR part) | 15,781 | 0 | 2,361 | 45% | +48.6 | +72.4 | +173.9 | +29.1 | 0 | 0 | pass, present RTL and budgets, second attempt (the first misses by 13.2 ps under them) |
 | `sfl_err_rec` | 6,230 | 0 | 807 | 48% | +93.9 | +26.0 | +424.9 | +27.5 | 0 | 0 | pass, present RTL and budgets |
-| `sfl_victim_sel` | 8,851 | 0 | 929 | 42% | +5.9 | +37.7 | +186.3 | +33.1 | 0 | 0 | pass, present RTL and budgets |
+| `sfl_victim_sel` | 8,851 | 0 | 929 | 42% | +5.9 | +37.7 | +186.3 | +33.1 | 0 | 0 | pass, present budgets, RTL before the registered pick |
 | `sfl_maint` | 10,091 | 0 | 1,386 | 43% | +65.3 | +30.0 | +179.5 | +29.1 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass, older budgets |
 | `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, older RTL and budgets (before the APB setup-phase fix) |
@@ -179,7 +179,7 @@ macros, so their reference was a flop as well.
 | `sfl_data_access` (data array part) | 6,283 | 0 | 804 | 51% | +26.6 | +16.9 | +143.1 | +8.2 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_maint_lock` (ingress part) | 3,159 | 0 | 386 | 46% | +62.3 | +47.7 | +294.7 | +29.1 | 0 | 0 | pass, present RTL, budgets one change older (`ingress_table_accept` has 85 ps more inside the part since) |
 | `sfl_ingress_issue` (ingress part) | 540 | 0 | 66 | 50% | +97.2 | +12.5 | +107.7 | +6.0 | 0 | 0 | pass, present RTL and budgets, after a miss on older RTL |
-| `sfl_tag_pipe` | 37,646 | 30 | 13,010 | 42% | -61.7 | +23.6 | +84.2 | +11.4 | 0 | 0 | miss on the present RTL and budgets, fourth attempt and the first on the present RTL: WC setup from the victim result and the starvation hold through the P3 commit to the MSHR, data and partition commands, and 6 max slew violations |
+| `sfl_tag_pipe` | 37,646 | 30 | 13,010 | 42% | -61.7 | +23.6 | +84.2 | +11.4 | 0 | 0 | miss under the present budgets, fourth attempt, on the RTL before the registered victim pick and the commit's early commands: WC setup from the victim result and the starvation hold through the P3 commit to the MSHR, data and partition commands, and 6 max slew violations |
 | `sfl_data_way_group` (data array part) | | 12 | 27,804 | 42% | -447.3 | | | | | | miss after two attempts on the present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route |
 | `sfl_req_table` (ingress part) | 39,557 | 0 | 5,182 | 45% | -26.9 | +50.8 | +167.1 | +26.0 | 0 | 0 | miss on older RTL (before the acceptance came off the starvation chains, the matrix enable and the age order) and the present budgets, second attempt (the first, before the store registered its line matches, failed by 55.3 ps): WC setup from the mesh side's accept (`ingress_table_accept`, 28 endpoints), no slew violation |
 | `sfl_mshr_table`, `sfl_mshr_read_queue`, `sfl_req_store`, `sfl_ingress_mesh`, `sfl_data_read`, `sfl_axi_reader`, `sfl_axi_writer` | | | | | | | | | | | not laid out; the four units over 40,000 cells are laid out as parts |
@@ -189,9 +189,9 @@ macros, so their reference was a flop as well.
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
-- Two passing tops (`sfl_partition_ctrl`, `sfl_regs`) were laid out on older RTL or budgets and have not been laid out again, and `sfl_maint_lock` under budgets that have since loosened one input (Unit layouts).
+- Three passing tops (`sfl_partition_ctrl`, `sfl_regs`, `sfl_victim_sel`) were laid out on older RTL or budgets and have not been laid out again, and `sfl_maint_lock` under budgets that have since loosened one input (Unit layouts).
 - `sfl_data_way_group` missed after two attempts on the present RTL: its detailed routing was stopped for lack of memory at 24.4 GB on eight threads and on four, and after global route it is 447.3 ps short from the access part's bank selects to a macro's chip enable, which needs a registered boundary between the access part and the way groups (Physical design, Misses and unfinished layouts).
-- `sfl_tag_pipe` misses by 61.7 ps of WC setup on the present RTL and budgets, in its fourth attempt, on the paths from the victim result (`victim_pipe_result_p3`, 47 endpoints) and the starvation hold (11) through the P3 commit to the MSHR, data and partition commands, with 6 max slew violations left. The victim selector's P3 result, the commit and the three receivers share one cycle, so these paths need a registered boundary, such as a registered victim result with the commit a stage later (Physical design, Misses and unfinished layouts).
+- `sfl_tag_pipe` missed by 61.7 ps of WC setup in its fourth attempt, on the paths from the victim result (`victim_pipe_result_p3`, 47 endpoints) and the starvation hold (11) through the P3 commit to the MSHR, data and partition commands, with 6 max slew violations left. The victim selector now registers its one-hot pick and the commit forms its commands ahead of the resource checks, but neither unit has been laid out again and the victim result's budgets have not been split again. Under the present budgets the synthesized commit still has less than 200 ps on its paths into the partition update and the write-back address, and the update stays on a one-cycle loop back into the victim selector's P2 (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
 - `sfl_req_table` missed after two attempts under the present budgets, at best by 26.9 ps of WC setup on 28 endpoints from the mesh side's accept (`ingress_table_accept`). The table has since taken the acceptance off the starvation holds' search, the order matrices' enable and the pick's age order, which gives the accept paths +348.4 ps in synthesis against +129.9 ps before, but the part has not been laid out on that RTL (Physical design, Misses and unfinished layouts).
 - Seven parts of the four units over 40,000 cells have no layout (Physical design, Misses and unfinished layouts).
