@@ -1653,27 +1653,16 @@ set unit_port_budgets {
     {input 945 rsp_pipe_partition_p1 {2}}
     {input 965 rsp_pipe_partition_p1 {3}}
     {input 665 rsp_pipe_slot_available {}}
-    {input 370 victim_pipe_result_p3 {2}}
-    {input 380 victim_pipe_result_p3 {24}}
-    {input 445 victim_pipe_result_p3 {12}}
-    {input 450 victim_pipe_result_p3 {16}}
-    {input 455 victim_pipe_result_p3 {17}}
-    {input 460 victim_pipe_result_p3 {15}}
-    {input 465 victim_pipe_result_p3 {19}}
-    {input 470 victim_pipe_result_p3 {18}}
-    {input 475 victim_pipe_result_p3 {5 14}}
-    {input 485 victim_pipe_result_p3 {6}}
-    {input 490 victim_pipe_result_p3 {9-10 13}}
-    {input 495 victim_pipe_result_p3 {11}}
-    {input 500 victim_pipe_result_p3 {8}}
-    {input 505 victim_pipe_result_p3 {4}}
-    {input 510 victim_pipe_result_p3 {7}}
-    {input 755 victim_pipe_result_p3 {22}}
-    {input 765 victim_pipe_result_p3 {20}}
-    {input 770 victim_pipe_result_p3 {21 23}}
-    {input 970 victim_pipe_result_p3 {1}}
-    {input 975 victim_pipe_result_p3 {0}}
-    {input 1060 victim_pipe_result_p3 {3}}
+    {input 415 victim_pipe_result_p3 {4 14}}
+    {input 420 victim_pipe_result_p3 {2 5 9-10 12 16-17 19}}
+    {input 425 victim_pipe_result_p3 {13}}
+    {input 435 victim_pipe_result_p3 {6-8 11 15 24}}
+    {input 440 victim_pipe_result_p3 {18}}
+    {input 580 victim_pipe_result_p3 {21}}
+    {input 590 victim_pipe_result_p3 {22}}
+    {input 595 victim_pipe_result_p3 {20 23}}
+    {input 875 victim_pipe_result_p3 {0-1}}
+    {input 1065 victim_pipe_result_p3 {3}}
     {input 510 wake {3-4 19-20 35-36 51-52}}
     {input 515 wake {12 28 44 60}}
     {input 520 wake {6-8 15-16 22-24 29 31-32 38-40 47-48 54-56 63-64}}
@@ -1884,26 +1873,17 @@ set unit_port_budgets {
     {input 1055 pipe_victim_req_p2 {197}}
     {input 1330 pipe_victim_req_p2 {196}}
     {input 1365 pipe_victim_req_p2 {195}}
-    {output 920 victim_pipe_result_p3 {3}}
-    {output 1005 victim_pipe_result_p3 {0}}
-    {output 1010 victim_pipe_result_p3 {1}}
-    {output 1210 victim_pipe_result_p3 {21 23}}
-    {output 1215 victim_pipe_result_p3 {20}}
-    {output 1225 victim_pipe_result_p3 {22}}
-    {output 1475 victim_pipe_result_p3 {7}}
-    {output 1480 victim_pipe_result_p3 {4 8}}
-    {output 1485 victim_pipe_result_p3 {11}}
-    {output 1490 victim_pipe_result_p3 {9-10 13}}
-    {output 1500 victim_pipe_result_p3 {6}}
-    {output 1505 victim_pipe_result_p3 {5}}
-    {output 1510 victim_pipe_result_p3 {14}}
-    {output 1515 victim_pipe_result_p3 {18}}
-    {output 1520 victim_pipe_result_p3 {15 19}}
-    {output 1525 victim_pipe_result_p3 {17}}
-    {output 1530 victim_pipe_result_p3 {16}}
-    {output 1535 victim_pipe_result_p3 {12}}
-    {output 1600 victim_pipe_result_p3 {24}}
-    {output 1610 victim_pipe_result_p3 {2}}
+    {output 915 victim_pipe_result_p3 {3}}
+    {output 1105 victim_pipe_result_p3 {0-1}}
+    {output 1385 victim_pipe_result_p3 {20 23}}
+    {output 1395 victim_pipe_result_p3 {22}}
+    {output 1400 victim_pipe_result_p3 {21}}
+    {output 1540 victim_pipe_result_p3 {18}}
+    {output 1545 victim_pipe_result_p3 {6-7 11 15}}
+    {output 1550 victim_pipe_result_p3 {8 24}}
+    {output 1555 victim_pipe_result_p3 {13}}
+    {output 1560 victim_pipe_result_p3 {2 5 9-10 16-17 19}}
+    {output 1565 victim_pipe_result_p3 {4 12 14}}
   }
   sfl_wbb {
     {input 1150 axi_wbb_write_req_ready {}}
