@@ -167,7 +167,7 @@ undecided after 3.5 minutes of solver CPU. The tasks are:
   RAM, with its own index and tracker index, and the send slot holds a filled
   entry under that entry's tracker index. The environment's record of entries
   that wait for data equals the busy entries without data, less the one whose
-  data sits in the input register.
+  data sits in the data array's P6 register, which the harness models.
 * ``wbb__slots``: every slot of the queue window holds a queued entry that
   recorded that slot.
 * ``wbb__tracker``: the offered tracker entry is idle whenever any is idle, the

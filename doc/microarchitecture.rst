@@ -163,9 +163,8 @@ only for the requests and operations of its own set.
        or scrub, write-data buffer read
    * - P5
      - SECDED decode and correction, byte merge of write data, hit response
-       registered in the data array, victim or write-through data into the
-       write-back buffer's input register, write-data buffer entry freed, data
-       error event
+       and victim or write-through data registered in the data array,
+       write-data buffer entry freed, data error event
    * - P6
      - SECDED encode of the line to be written, hit response into the
        hit-response queue's input register, write-back RAM write
@@ -656,9 +655,12 @@ Write-backs and the write tracker
 A dirty victim is evicted only when its write-back entry and a tracker entry
 are reserved in the same P3. That closes the deadlock in which fills wait for
 write-back space held by lines that wait for fills. The victim is read in P4
-and corrected in P5. The write-back buffer registers it at its input and
-writes it into the entry's RAM word in P6, because the data RAM macros lie at
-the die edges, too far from the port for a P5 input. The entry joins the send
+and corrected in P5. The data array's read part registers it at the end of P5
+and sends it from that register as ``data_wbb_data_p6``, and the write-back
+buffer writes it into the entry's RAM word in P6 straight from its input. The
+data RAM macros lie at the die edges, too far from the port for a P5 input,
+and the path from the data macros through the decoder ends inside the read
+part. The entry joins the send
 queue in the same cycle as the RAM write, so a W beat never reads the RAM
 ahead of its data, and the write request is valid at the earliest three
 cycles after P5. Entries are sent in the order their data arrived, and an
@@ -1030,7 +1032,7 @@ them, so every part of it can be laid out on its own:
 - ``sfl_data_way_group`` holds four ways, its own P5 selects and the select
   among its four words.
 - ``sfl_data_read`` holds the P5 register, the group select, the decoder, the
-  byte merge, the write-back and error outputs, the P6 hit-response register
+  byte merge, the error output, the P6 hit-response and write-back registers
   and the P6 registers of the line to write.
 - ``sfl_data_write`` encodes the P6 line into the P7 word, which goes to the
   ways and to the held-write register.
@@ -1059,11 +1061,13 @@ from the stall, the P7 and held writes and the fill port, and the fill address
 and word come from the fill port's inputs. Every other signal between the
 parts leaves a register.
 
-The read part registers the hit response at the end of P5, and the data array
-sends it from that register as ``data_rsp_push_p6``. The path from the macros
-through both read selects and the decoder therefore ends inside the read part.
-The register follows the P6 line registers: its valid is reset and loads while
-a response is in P5 or P6, and its data loads only with a response. The
+The read part registers the hit response and the write-back data at the end of
+P5, and the data array sends them from those registers as ``data_rsp_push_p6``
+and ``data_wbb_data_p6``. The path from the macros through both read selects
+and the decoder therefore ends inside the read part. Each register follows the
+P6 line registers: its valid is reset and loads while its output is valid in P5
+or P6, and its data loads only with a valid output. The write-back buffer
+keeps no input register of its own and writes its RAM in P6 from this one. The
 response unit keeps its own input register ahead of the queue RAM write, so a
 hit response reaches the mesh port one cycle later than a P5 push did. The
 hit-response slot is held from P0 to the pop either way, so the extra stage

@@ -306,7 +306,7 @@ its own.
      - killed
    * - M12
      - data_array
-     - ``data/sfl_data_read.sv:209``
+     - ``data/sfl_data_read.sv:254``
      - ``if (!rst_n) stage_p6_q <= '0;``
      - ``if (rst_n) stage_p6_q <= '0;``
      - control

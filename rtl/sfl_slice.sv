@@ -172,7 +172,7 @@ module sfl_slice
   // DATA, FILL AND WRITE-BACK PATHS
   logic                                                      data_rsp_push_valid_p6;
   rsp_t                                                      data_rsp_push_p6;
-  wb_data_t                                                  data_wbb_data_p5;
+  wb_data_t                                                  data_wbb_data_p6;
   fill_write_t                                               mshr_data_fill;
   logic                                                      data_mshr_fill_ready;
   logic                                                      mshr_rsp_fill_push_valid;
@@ -342,7 +342,7 @@ module sfl_slice
       .data_ingress_wdb_free_p5(data_ingress_wdb_free_p5),
       .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
       .data_rsp_push_p6        (data_rsp_push_p6),
-      .data_wbb_data_p5        (data_wbb_data_p5),
+      .data_wbb_data_p6        (data_wbb_data_p6),
       .mshr_data_fill          (mshr_data_fill),
       .data_mshr_fill_ready    (data_mshr_fill_ready),
       .data_err_event          (err_events[ErrSrcData])
@@ -389,7 +389,7 @@ module sfl_slice
       .wbb_pipe_lookup_p1     (wbb_pipe_lookup_p1),
       .wbb_pipe_free          (wbb_pipe_free),
       .pipe_wbb_alloc_p3      (pipe_wbb_alloc_p3),
-      .data_wbb_data_p5       (data_wbb_data_p5),
+      .data_wbb_data_p6       (data_wbb_data_p6),
       .wbb_axi_write_req_valid(wbb_axi_write_req_valid),
       .wbb_axi_write_req      (wbb_axi_write_req),
       .axi_wbb_write_req_ready(axi_wbb_write_req_ready),

@@ -24,7 +24,10 @@ module sfl_wbb_fv
   tracker_lookup_t                      wbb_pipe_lookup_p1;
   wbb_free_t                            wbb_pipe_free;
   wb_alloc_t                            pipe_wbb_alloc_p3;
-  wb_data_t                             data_wbb_data_p5;
+  wb_data_t                             data_writeback_p5;
+  logic                                 data_wbb_valid_p6_q;
+  wb_data_t                             data_wbb_payload_p6_q;
+  wb_data_t                             data_wbb_data_p6;
   logic                                 wbb_axi_write_req_valid;
   axi_write_req_t                       wbb_axi_write_req;
   logic            [TrackerEntries-1:0] wbb_tracker_busy;
@@ -45,9 +48,24 @@ module sfl_wbb_fv
     pipe_wbb_alloc_p3.wb_index = wbb_pipe_free.wb_index;
     pipe_wbb_alloc_p3.tracker = wbb_pipe_free.tracker_index;
     pipe_wbb_alloc_p3.addr = alloc_addr;
-    data_wbb_data_p5 = '0;
-    data_wbb_data_p5.valid = data_valid;
-    data_wbb_data_p5.wb_index = data_wb_index;
+    data_writeback_p5 = '0;
+    data_writeback_p5.valid = data_valid;
+    data_writeback_p5.wb_index = data_wb_index;
+  end
+
+  // DATA ARRAY P6 REGISTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) data_wbb_valid_p6_q <= 1'b0;
+    else if (data_valid || data_wbb_valid_p6_q) data_wbb_valid_p6_q <= data_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid) data_wbb_payload_p6_q <= data_writeback_p5;
+  end
+
+  always_comb begin
+    data_wbb_data_p6 = data_wbb_payload_p6_q;
+    data_wbb_data_p6.valid = data_wbb_valid_p6_q;
   end
 
   sfl_wbb u_dut (
@@ -58,7 +76,7 @@ module sfl_wbb_fv
       .wbb_pipe_lookup_p1     (wbb_pipe_lookup_p1),
       .wbb_pipe_free          (wbb_pipe_free),
       .pipe_wbb_alloc_p3      (pipe_wbb_alloc_p3),
-      .data_wbb_data_p5       (data_wbb_data_p5),
+      .data_wbb_data_p6       (data_wbb_data_p6),
       .wbb_axi_write_req_valid(wbb_axi_write_req_valid),
       .wbb_axi_write_req      (wbb_axi_write_req),
       .axi_wbb_write_req_ready(axi_wbb_write_req_ready),
@@ -96,8 +114,8 @@ module sfl_wbb_fv
 
   // HELPER INVARIANTS
   // The environment records agree with the checker's shadow, so the induction step sees data and
-  // B responses only for entries that can take them. An entry whose data sits in the input
-  // register is neither waiting nor filled.
+  // B responses only for entries that can take them. An entry whose data sits in the data
+  // array's P6 register is neither waiting nor filled.
   logic [WbEntries-1:0] staged;
   logic [WbEntries-1:0] unfilled;
   logic                 waiting_ok;
@@ -106,7 +124,7 @@ module sfl_wbb_fv
 
   always_comb begin
     staged = '0;
-    staged[u_dut.write_p6_q.wb_index] = u_dut.write_p6_valid_q;
+    staged[data_wbb_data_p6.wb_index] = data_wbb_data_p6.valid;
   end
 
   assign unfilled = u_dut.wb_busy & ~u_dut.u_sfl_wbb_life_chk.shadow_q.filled;

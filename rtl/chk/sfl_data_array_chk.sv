@@ -16,7 +16,7 @@ module sfl_data_array_chk
     input wdb_ref_t                                  data_ingress_wdb_free_p5,
     input logic                                      data_rsp_push_valid_p6,
     input rsp_t                                      data_rsp_push_p6,
-    input wb_data_t                                  data_wbb_data_p5,
+    input wb_data_t                                  data_wbb_data_p6,
     input fill_write_t                               mshr_data_fill,
     input logic                                      data_mshr_fill_ready,
     input err_event_t                                data_err_event,
@@ -184,7 +184,7 @@ module sfl_data_array_chk
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {
         data_rsp_push_valid_p6,
-        data_wbb_data_p5.valid,
+        data_wbb_data_p6.valid,
         data_ingress_wdb_free_p5.valid,
         data_err_event.valid
       }
@@ -203,6 +203,18 @@ module sfl_data_array_chk
   ))
   else $error("sfl_data_array: P6 response header is not the P5 header");
 
+  // P6 WRITE-BACK DATA
+  assert property (@(posedge clk) disable iff (!rst_n) data_wbb_data_p6.valid == $past(
+      stage_p5_q.valid && stage_p5_q.to_writeback
+  ))
+  else $error("sfl_data_array: P6 write-back data is not the P5 write-back of the previous cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   data_wbb_data_p6.valid |-> data_wbb_data_p6.wb_index == $past(
+      stage_p5_q.wb_index
+  ))
+  else $error("sfl_data_array: P6 write-back index is not the P5 index");
+
 endmodule
 
 bind sfl_data_array sfl_data_array_chk #(
@@ -218,7 +230,7 @@ bind sfl_data_array sfl_data_array_chk #(
     .data_ingress_wdb_free_p5(data_ingress_wdb_free_p5),
     .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
     .data_rsp_push_p6        (data_rsp_push_p6),
-    .data_wbb_data_p5        (data_wbb_data_p5),
+    .data_wbb_data_p6        (data_wbb_data_p6),
     .mshr_data_fill          (mshr_data_fill),
     .data_mshr_fill_ready    (data_mshr_fill_ready),
     .data_err_event          (data_err_event),

@@ -14,7 +14,7 @@ module sfl_wbb_chk
     input tracker_lookup_t                      wbb_pipe_lookup_p1,
     input wbb_free_t                            wbb_pipe_free,
     input wb_alloc_t                            pipe_wbb_alloc_p3,
-    input wb_data_t                             data_wbb_data_p5,
+    input wb_data_t                             data_wbb_data_p6,
     input logic                                 wbb_axi_write_req_valid,
     input axi_write_req_t                       wbb_axi_write_req,
     input logic                                 axi_wbb_write_req_ready,
@@ -73,8 +73,8 @@ module sfl_wbb_chk
   endfunction
 
   // SHADOW STATE
-  // Data taken at P5 and data in the RAM per write-back entry, and AW plus W done per tracker
-  // entry. The line, strobe and poison taken at P5 are kept to check the W beat.
+  // Data taken at P6 and data in the RAM per write-back entry, and AW plus W done per tracker
+  // entry. The line, strobe and poison taken at P6 are kept to check the W beat.
   logic [WbEntries-1:0] wb_filled;
   logic [WbEntries-1:0] wb_written;
   logic [TrackerEntries-1:0] tracker_issued;
@@ -91,7 +91,7 @@ module sfl_wbb_chk
       wb_written     <= '0;
       tracker_issued <= '0;
     end else begin
-      if (data_wbb_data_p5.valid) wb_filled[data_wbb_data_p5.wb_index] <= 1'b1;
+      if (data_wbb_data_p6.valid) wb_filled[data_wbb_data_p6.wb_index] <= 1'b1;
       if (write_p6_valid) wb_written[write_p6_wb_index] <= 1'b1;
       if (send_done) begin
         wb_filled[send_wb_index] <= 1'b0;
@@ -103,10 +103,10 @@ module sfl_wbb_chk
   end
 
   always_ff @(posedge clk) begin
-    if (data_wbb_data_p5.valid) begin
-      wb_data[data_wbb_data_p5.wb_index]   <= data_wbb_data_p5.data;
-      wb_strobe[data_wbb_data_p5.wb_index] <= data_wbb_data_p5.byte_en;
-      wb_poison[data_wbb_data_p5.wb_index] <= data_wbb_data_p5.poison;
+    if (data_wbb_data_p6.valid) begin
+      wb_data[data_wbb_data_p6.wb_index]   <= data_wbb_data_p6.data;
+      wb_strobe[data_wbb_data_p6.wb_index] <= data_wbb_data_p6.byte_en;
+      wb_poison[data_wbb_data_p6.wb_index] <= data_wbb_data_p6.poison;
     end
   end
 
@@ -137,27 +137,23 @@ module sfl_wbb_chk
   assert property (@(posedge clk) disable iff (!rst_n) pipe_wbb_alloc_p3.valid |-> !alloc_line_live)
   else $error("sfl_wbb: second write of a line while the first waits for B");
 
-  // DATA AT P5
+  // DATA AT P6
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_wbb_data_p5.valid |-> wb_busy[data_wbb_data_p5.wb_index] &&
-      !wb_filled[data_wbb_data_p5.wb_index])
+      data_wbb_data_p6.valid |-> wb_busy[data_wbb_data_p6.wb_index] &&
+      !wb_filled[data_wbb_data_p6.wb_index])
   else $error("sfl_wbb: data for an entry not waiting for data");
 
   // RAM WRITE AT P6
   assert property (@(posedge clk) disable iff (!rst_n)
-      data_wbb_data_p5.valid |=> write_p6_valid && write_p6_wb_index == $past(
-      data_wbb_data_p5.wb_index
-  ))
-  else $error("sfl_wbb: P5 data not written to the RAM in the next cycle");
+      data_wbb_data_p6.valid |-> write_p6_valid &&
+      write_p6_wb_index == data_wbb_data_p6.wb_index)
+  else $error("sfl_wbb: P6 data not written to the RAM in its cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) write_p6_valid |-> $past(
-      data_wbb_data_p5.valid
-  ))
-  else $error("sfl_wbb: RAM write without P5 data");
+  assert property (@(posedge clk) disable iff (!rst_n) write_p6_valid |-> data_wbb_data_p6.valid)
+  else $error("sfl_wbb: RAM write without P6 data");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      write_p6_valid |-> wb_busy[write_p6_wb_index] && wb_filled[write_p6_wb_index] &&
-      !wb_written[write_p6_wb_index])
+      write_p6_valid |-> wb_busy[write_p6_wb_index] && !wb_written[write_p6_wb_index])
   else $error("sfl_wbb: RAM write for an entry not waiting for it");
 
   // The W beat reads the RAM only after the write of its entry, never in the same cycle.
@@ -185,7 +181,7 @@ module sfl_wbb_chk
       send_valid |-> wbb_axi_write_req.data == wb_data[send_wb_index] &&
       wbb_axi_write_req.strobe == wb_strobe[send_wb_index] &&
       wbb_axi_write_req.poison == wb_poison[send_wb_index])
-  else $error("sfl_wbb: W beat does not carry the data taken at P5");
+  else $error("sfl_wbb: W beat does not carry the data taken at P6");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       axi_wbb_write_rsp_valid |-> wbb_tracker_busy[axi_wbb_write_rsp.tag] &&
@@ -197,7 +193,7 @@ module sfl_wbb_chk
   else $error("sfl_wbb: data in a free entry");
 
   assert property (@(posedge clk) disable iff (!rst_n) (wb_written & ~wb_filled) == '0)
-  else $error("sfl_wbb: RAM written for an entry without P5 data");
+  else $error("sfl_wbb: RAM written for an entry without P6 data");
 
   assert property (@(posedge clk) disable iff (!rst_n) (tracker_issued & ~wbb_tracker_busy) == '0)
   else $error("sfl_wbb: issued tracker entry not live");
@@ -297,7 +293,7 @@ bind sfl_wbb sfl_wbb_chk u_sfl_wbb_chk (
     .wbb_pipe_lookup_p1     (wbb_pipe_lookup_p1),
     .wbb_pipe_free          (wbb_pipe_free),
     .pipe_wbb_alloc_p3      (pipe_wbb_alloc_p3),
-    .data_wbb_data_p5       (data_wbb_data_p5),
+    .data_wbb_data_p6       (data_wbb_data_p6),
     .wbb_axi_write_req_valid(wbb_axi_write_req_valid),
     .wbb_axi_write_req      (wbb_axi_write_req),
     .axi_wbb_write_req_ready(axi_wbb_write_req_ready),
@@ -315,6 +311,6 @@ bind sfl_wbb sfl_wbb_chk u_sfl_wbb_chk (
     .send_wb_index          (send_q.wb_index),
     .send_launch            (send_launch),
     .send_head_wb_index     (send_head.wb_index),
-    .write_p6_valid         (write_p6_valid_q),
-    .write_p6_wb_index      (write_p6_q.wb_index)
+    .write_p6_valid         (fill),
+    .write_p6_wb_index      (write_p6.wb_index)
 );

@@ -19,7 +19,7 @@ module sfl_data_array
     // HIT RESPONSES AND WRITE-BACK DATA
     output logic     data_rsp_push_valid_p6,
     output rsp_t     data_rsp_push_p6,
-    output wb_data_t data_wbb_data_p5,
+    output wb_data_t data_wbb_data_p6,
 
     // FILLS
     input  fill_write_t mshr_data_fill,
@@ -101,7 +101,7 @@ module sfl_data_array
       .data_ingress_wdb_free_p5(data_ingress_wdb_free_p5),
       .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
       .data_rsp_push_p6        (data_rsp_push_p6),
-      .data_wbb_data_p5        (data_wbb_data_p5),
+      .data_wbb_data_p6        (data_wbb_data_p6),
       .data_err_event          (data_err_event),
       .read_access_stage_p6    (read_access_stage_p6),
       .read_write_valid_p6     (read_write_valid_p6),

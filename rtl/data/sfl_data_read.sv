@@ -22,7 +22,7 @@ module sfl_data_read
     // HIT RESPONSES AND WRITE-BACK DATA
     output logic     data_rsp_push_valid_p6,
     output rsp_t     data_rsp_push_p6,
-    output wb_data_t data_wbb_data_p5,
+    output wb_data_t data_wbb_data_p6,
 
     // ERRORS
     output err_event_t data_err_event,
@@ -174,17 +174,28 @@ module sfl_data_read
   end
 
   // P5 WRITE-BACK DATA
+  typedef struct packed {
+    wb_index_t  wb_index;
+    line_data_t data;
+    byte_en_t   byte_en;
+    poison_t    poison;
+  } writeback_word_t;
+
+  logic            writeback_valid_p5;
+  writeback_word_t writeback_p5;
+
+  assign writeback_valid_p5 = stage_p5_q.valid && stage_p5_q.to_writeback;
+
   always_comb begin
-    data_wbb_data_p5.valid    = stage_p5_q.valid && stage_p5_q.to_writeback;
-    data_wbb_data_p5.wb_index = stage_p5_q.wb_index;
+    writeback_p5.wb_index = stage_p5_q.wb_index;
     if (stage_p5_q.write_through) begin
-      data_wbb_data_p5.data    = wdb_p5.data;
-      data_wbb_data_p5.byte_en = wdb_p5.byte_en;
-      data_wbb_data_p5.poison  = wdb_p5.poison & wdb_granule_used_p5;
+      writeback_p5.data    = wdb_p5.data;
+      writeback_p5.byte_en = wdb_p5.byte_en;
+      writeback_p5.poison  = wdb_p5.poison & wdb_granule_used_p5;
     end else begin
-      data_wbb_data_p5.data    = line_fixed_p5;
-      data_wbb_data_p5.byte_en = '1;
-      data_wbb_data_p5.poison  = line_poison_p5;
+      writeback_p5.data    = line_fixed_p5;
+      writeback_p5.byte_en = '1;
+      writeback_p5.poison  = line_poison_p5;
     end
   end
 
@@ -269,5 +280,28 @@ module sfl_data_read
 
   assign data_rsp_push_valid_p6 = rsp_valid_p6_q;
   assign data_rsp_push_p6       = rsp_p6_q;
+
+  // P6 WRITE-BACK DATA
+  // The write-back data is registered like the response, so the decode path ends in this part
+  // and the write-back buffer writes its RAM straight from these flops.
+  logic            writeback_valid_p6_q;
+  writeback_word_t writeback_p6_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) writeback_valid_p6_q <= 1'b0;
+    else if (writeback_valid_p5 || writeback_valid_p6_q) writeback_valid_p6_q <= writeback_valid_p5;
+  end
+
+  always_ff @(posedge clk) begin
+    if (writeback_valid_p5) writeback_p6_q <= writeback_p5;
+  end
+
+  always_comb begin
+    data_wbb_data_p6.valid    = writeback_valid_p6_q;
+    data_wbb_data_p6.wb_index = writeback_p6_q.wb_index;
+    data_wbb_data_p6.data     = writeback_p6_q.data;
+    data_wbb_data_p6.byte_en  = writeback_p6_q.byte_en;
+    data_wbb_data_p6.poison   = writeback_p6_q.poison;
+  end
 
 endmodule

@@ -14,7 +14,7 @@ module sfl_wbb
     input  wb_alloc_t       pipe_wbb_alloc_p3,
 
     // DATA PATH
-    input wb_data_t data_wbb_data_p5,
+    input wb_data_t data_wbb_data_p6,
 
     // AXI MASTER
     output logic           wbb_axi_write_req_valid,
@@ -110,8 +110,7 @@ module sfl_wbb
   endfunction
 
   // EVENTS OF THIS CYCLE
-  logic write_p6_valid_q;
-  wb_write_t write_p6_q;
+  wb_write_t write_p6;
   wb_entry_t [WbEntries-1:0] wb_q;
   wb_vector_t wb_busy;
   tracker_index_t [WbEntries-1:0] wb_tracker;
@@ -124,7 +123,7 @@ module sfl_wbb
   logic write_rsp;
 
   assign alloc = pipe_wbb_alloc_p3.valid;
-  assign fill = write_p6_valid_q;
+  assign fill = data_wbb_data_p6.valid;
   assign send_done = send_q.valid && axi_wbb_write_req_ready;
   assign write_rsp = axi_wbb_write_rsp_valid;
 
@@ -262,25 +261,14 @@ module sfl_wbb
   assign wbb_pipe_free = free_q;
   assign wbb_any_free  = free_q.ready.any;
 
-  // INPUT REGISTER
-  // The write data is registered here because the data RAM macros lie at the die edges, too far
-  // for a P5 input. The send queue takes the entry in the RAM write cycle, so a W beat never reads
-  // the RAM ahead of its data.
-  wb_write_t write_p6_d;
-
-  assign write_p6_d.wb_index    = data_wbb_data_p5.wb_index;
-  assign write_p6_d.word.data   = data_wbb_data_p5.data;
-  assign write_p6_d.word.strobe = data_wbb_data_p5.byte_en;
-  assign write_p6_d.word.poison = data_wbb_data_p5.poison;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) write_p6_valid_q <= 1'b0;
-    else if (data_wbb_data_p5.valid || write_p6_valid_q) write_p6_valid_q <= data_wbb_data_p5.valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (data_wbb_data_p5.valid) write_p6_q <= write_p6_d;
-  end
+  // P6 WRITE
+  // The data array registers the write data in P6, because the data RAM macros lie at the die
+  // edges, too far for a P5 input. The send queue takes the entry in the RAM write cycle, so a W
+  // beat never reads the RAM ahead of its data.
+  assign write_p6.wb_index    = data_wbb_data_p6.wb_index;
+  assign write_p6.word.data   = data_wbb_data_p6.data;
+  assign write_p6.word.strobe = data_wbb_data_p6.byte_en;
+  assign write_p6.word.poison = data_wbb_data_p6.poison;
 
   // DATA RAM
   wb_word_t wb_rdata;
@@ -296,9 +284,9 @@ module sfl_wbb
       .rd_addr(send_head.wb_index),
       .rd_data(wb_rdata),
       .wr_en  (fill),
-      .wr_addr(write_p6_q.wb_index),
+      .wr_addr(write_p6.wb_index),
       .wr_mask({WbDataBits{1'b1}}),
-      .wr_data(write_p6_q.word)
+      .wr_data(write_p6.word)
   );
 
   // SEND ORDER
@@ -309,8 +297,8 @@ module sfl_wbb
   logic send_queue_empty;
   logic [SendCountBits-1:0] send_queue_count;
 
-  assign send_push_data.wb_index = write_p6_q.wb_index;
-  assign send_push_data.tracker = wb_tracker[write_p6_q.wb_index];
+  assign send_push_data.wb_index = write_p6.wb_index;
+  assign send_push_data.tracker = wb_tracker[write_p6.wb_index];
   assign send_head = send_ref_t'(send_pop_data);
 
   sfl_fifo #(

@@ -48,7 +48,7 @@ module tb_sfl_data_array;
   wdb_ref_t    data_ingress_wdb_free_p5;
   logic        data_rsp_push_valid_p6;
   rsp_t        data_rsp_push_p6;
-  wb_data_t    data_wbb_data_p5;
+  wb_data_t    data_wbb_data_p6;
   fill_write_t mshr_data_fill;
   logic        data_mshr_fill_ready;
   err_event_t  data_err_event;
@@ -64,7 +64,7 @@ module tb_sfl_data_array;
       .data_ingress_wdb_free_p5(data_ingress_wdb_free_p5),
       .data_rsp_push_valid_p6  (data_rsp_push_valid_p6),
       .data_rsp_push_p6        (data_rsp_push_p6),
-      .data_wbb_data_p5        (data_wbb_data_p5),
+      .data_wbb_data_p6        (data_wbb_data_p6),
       .mshr_data_fill          (mshr_data_fill),
       .data_mshr_fill_ready    (data_mshr_fill_ready),
       .data_err_event          (data_err_event)
@@ -674,16 +674,18 @@ module tb_sfl_data_array;
     wdb_read_index   = data_ingress_wdb_read_p4.index;
 
     // P5 OUTPUTS
-    check(data_wbb_data_p5.valid == (track_p5.valid && track_p5.wb_valid), "write-back valid");
-    if (track_p5.valid && track_p5.wb_valid) begin
-      check(data_wbb_data_p5 == track_p5.wb, $sformatf(
-            "write-back data set %0h way %0d", track_p5.cmd.set, track_p5.cmd.way));
-    end
     check(data_ingress_wdb_free_p5.valid == (track_p5.valid && track_p5.cmd.free_wdb),
           "write-data buffer free valid");
     if (track_p5.valid && track_p5.cmd.free_wdb) begin
       check(data_ingress_wdb_free_p5.index == track_p5.cmd.wdb_index, "write-data buffer free");
       wdb_busy[track_p5.cmd.wdb_index] = 1'b0;
+    end
+
+    // WRITE-BACK DATA, REGISTERED AFTER P5
+    check(data_wbb_data_p6.valid == (track_p6.valid && track_p6.wb_valid), "write-back valid");
+    if (track_p6.valid && track_p6.wb_valid) begin
+      check(data_wbb_data_p6 == track_p6.wb, $sformatf(
+            "write-back data set %0h way %0d", track_p6.cmd.set, track_p6.cmd.way));
     end
 
     // RESPONSE, REGISTERED AFTER P5

@@ -38,7 +38,8 @@ module tb_sfl_wbb;
   tracker_lookup_t wbb_pipe_lookup_p1;
   wbb_free_t wbb_pipe_free;
   wb_alloc_t pipe_wbb_alloc_p3;
-  wb_data_t data_wbb_data_p5;
+  wb_data_t data_writeback_p5;
+  wb_data_t data_wbb_data_p6;
   logic wbb_axi_write_req_valid;
   axi_write_req_t wbb_axi_write_req;
   logic axi_wbb_write_req_ready;
@@ -57,7 +58,7 @@ module tb_sfl_wbb;
       .wbb_pipe_lookup_p1     (wbb_pipe_lookup_p1),
       .wbb_pipe_free          (wbb_pipe_free),
       .pipe_wbb_alloc_p3      (pipe_wbb_alloc_p3),
-      .data_wbb_data_p5       (data_wbb_data_p5),
+      .data_wbb_data_p6       (data_wbb_data_p6),
       .wbb_axi_write_req_valid(wbb_axi_write_req_valid),
       .wbb_axi_write_req      (wbb_axi_write_req),
       .axi_wbb_write_req_ready(axi_wbb_write_req_ready),
@@ -72,6 +73,28 @@ module tb_sfl_wbb;
   // CLOCK
   initial clk = 1'b0;
   always #5 clk = ~clk;
+
+  // DATA ARRAY P6 REGISTER
+  // The stimulus is the data array's P5 write-back data, and the unit takes it from the P6
+  // register, which is modelled here as the data array builds it.
+  logic     data_wbb_valid_p6_q;
+  wb_data_t data_wbb_payload_p6_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) data_wbb_valid_p6_q <= 1'b0;
+    else if (data_writeback_p5.valid || data_wbb_valid_p6_q) begin
+      data_wbb_valid_p6_q <= data_writeback_p5.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_writeback_p5.valid) data_wbb_payload_p6_q <= data_writeback_p5;
+  end
+
+  always_comb begin
+    data_wbb_data_p6 = data_wbb_payload_p6_q;
+    data_wbb_data_p6.valid = data_wbb_valid_p6_q;
+  end
 
   // MODEL STATE
   int errors;
@@ -233,16 +256,16 @@ module tb_sfl_wbb;
     end
 
     // data at P5, in allocation order, at least two cycles after P3
-    data_wbb_data_p5 = '0;
+    data_writeback_p5 = '0;
     if (fill_queue.size() > 0 && fill_queue[0].due <= cycle && $urandom_range(
             0, 99
         ) < fill_pct) begin
       wb_index = fill_queue[0].wb_index;
-      data_wbb_data_p5.valid = 1'b1;
-      data_wbb_data_p5.wb_index = wb_index_t'(wb_index);
-      data_wbb_data_p5.data = random_line();
-      data_wbb_data_p5.byte_en = ($urandom_range(0, 2) == 0) ? {$urandom, $urandom} : '1;
-      data_wbb_data_p5.poison = poison_t'($urandom);
+      data_writeback_p5.valid = 1'b1;
+      data_writeback_p5.wb_index = wb_index_t'(wb_index);
+      data_writeback_p5.data = random_line();
+      data_writeback_p5.byte_en = ($urandom_range(0, 2) == 0) ? {$urandom, $urandom} : '1;
+      data_writeback_p5.poison = poison_t'($urandom);
     end
 
     // lookup at P0, of a live line, a freed line or a new one, held in P1 by a stall
@@ -316,22 +339,22 @@ module tb_sfl_wbb;
     end
 
     // data at the earliest P5
-    data_wbb_data_p5 = '0;
+    data_writeback_p5 = '0;
     if (fill_queue.size() > 0 && fill_queue[0].due <= cycle) begin
-      data_wbb_data_p5.valid = 1'b1;
-      data_wbb_data_p5.wb_index = wb_index_t'(fill_queue[0].wb_index);
-      data_wbb_data_p5.data = random_line();
-      data_wbb_data_p5.byte_en = {$urandom, $urandom};
-      data_wbb_data_p5.poison = poison_t'($urandom);
+      data_writeback_p5.valid = 1'b1;
+      data_writeback_p5.wb_index = wb_index_t'(fill_queue[0].wb_index);
+      data_writeback_p5.data = random_line();
+      data_writeback_p5.byte_en = {$urandom, $urandom};
+      data_writeback_p5.poison = poison_t'($urandom);
     end
 
     // P0 lookup of a line filled lookup_after - 1 cycles ago, so that it compares in P1
     // lookup_after cycles after its P5
     pipe_stall = 1'b0;
     pipe_wbb_lookup_p0 = '0;
-    if (lookup_after == 1 && data_wbb_data_p5.valid) begin
+    if (lookup_after == 1 && data_writeback_p5.valid) begin
       pipe_wbb_lookup_p0.valid = 1'b1;
-      pipe_wbb_lookup_p0.addr  = wb_expect[data_wbb_data_p5.wb_index].addr;
+      pipe_wbb_lookup_p0.addr  = wb_expect[data_writeback_p5.wb_index].addr;
       directed_lookups++;
     end
     foreach (fill_log[k]) begin
@@ -444,14 +467,14 @@ module tb_sfl_wbb;
     end
 
     // data at P5
-    if (data_wbb_data_p5.valid) begin
+    if (data_writeback_p5.valid) begin
       int wb_index;
-      wb_index = int'(data_wbb_data_p5.wb_index);
+      wb_index = int'(data_writeback_p5.wb_index);
       void'(fill_queue.pop_front());
       wb_filled[wb_index] = 1'b1;
-      wb_expect[wb_index].data = data_wbb_data_p5.data;
-      wb_expect[wb_index].strobe = data_wbb_data_p5.byte_en;
-      wb_expect[wb_index].poison = data_wbb_data_p5.poison;
+      wb_expect[wb_index].data = data_writeback_p5.data;
+      wb_expect[wb_index].strobe = data_writeback_p5.byte_en;
+      wb_expect[wb_index].poison = data_writeback_p5.poison;
       send_order.push_back(wb_index);
       fill_cycle[wb_index] = cycle;
       fill_log.push_back('{at: cycle, addr: wb_expect[wb_index].addr});
@@ -532,7 +555,7 @@ module tb_sfl_wbb;
     b_queue.delete();
     last_fill_due = 0;
     pipe_wbb_alloc_p3 = '0;
-    data_wbb_data_p5 = '0;
+    data_writeback_p5 = '0;
     pipe_stall = 1'b0;
     pipe_wbb_lookup_p0 = '0;
     lookup_p1 = '0;
