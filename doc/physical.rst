@@ -439,7 +439,7 @@ Pipeline, Stalls and bypasses, MSHRs and fills, and Maintenance):
    "tag pipeline outcome, ingress wake-up lookup, request-table ready registers", "The request table registers the outcome and applies it one cycle after P3, counting the wait events of both cycles", "+675 / +775"
    "victim selector P3 result, tag pipeline, partition controller", "The victim selector picks in P2 and registers the one-hot pick, so its P3 result leaves a flop", "+234 / +434, RTL before the registered pick"
    "write-back buffer free entries, tag pipeline commit decision, P3 partition update", "The write-back buffer registers its free counts against each floor of the decision as four ready flags, and the tag pipeline forms the miss and the occupancy updates from the resource checks alone, apart from the decision chain", "+234 / +389 at the update"
-   "P5 write-back data, write-back buffer RAM macros", "The write-back buffer registers the data at its input and writes its RAM in P6", "+202 / +302"
+   "P5 write-back data, write-back buffer RAM macros", "The data array's read part registers the data at the end of P5, and the write-back buffer writes its RAM from that register in P6", "+927 / +1,027 between the read part and the write-back buffer (``make budget-unit-sfl_data_read`` and ``make budget-unit-sfl_wbb``, budgets not regenerated)"
    "tag pipeline P1 register, write tracker CAM, tag pipeline P2 register", "The write-back buffer loads its own copy of the lookup from P0 with the pipeline's enable", "+630 / +730 at the lookup result"
    "tag pipeline P1 register, stash override, predictor row read", "The response unit loads its own copy of the opcode and partition from P0 with the pipeline's enable", "+734 / +1,034 at the override"
    "P5 response, response queue RAM macros", "Each response queue registers the push at its input and writes its RAM a cycle later", "+233 / +333"
