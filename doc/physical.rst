@@ -19,9 +19,10 @@ of the AXI master, MSHR file and data array were synthesized before each was
 divided into parts, which moved their logic into modules without changing it.
 The ingress and tag pipeline rows are of the RTL before the store registered
 its line matches and the commit gathered its counter valids into enables. The
-newest gate-level netlists (Gate-level simulation) differ from these counts by
-at most about 500 cells per unit, except the ingress (61,333), the tag
-pipeline (32,488), the data array (67,710) and the response unit (12,568),
+present gate-level netlists (Gate-level simulation) differ from these counts by
+at most about 500 cells per unit, except the ingress (61,900), the tag
+pipeline (32,252), the data array (69,925), the write-back buffer (23,416)
+and the response unit (12,568),
 whose rows here were synthesized before those changes, the one-hot P5 selects
 and the response unit's registered inputs.
 
@@ -298,8 +299,6 @@ These ports have less than 100 ps inside their part under the present budgets:
 - ``sfl_wdb``: ``ingress_pipe_stall_req`` (+87.3 ps).
 - ``sfl_data_way_group``: ``access_group_select`` (+49.3 ps) and
   ``group_read_word_p5`` (+74.0 ps).
-- ``sfl_data_read``: ``group_read_word_p5`` to ``data_wbb_data_p5``
-  (+70.6 ps).
 - ``sfl_data_access``: ``pipe_stall`` to ``access_way_select`` (+53.1 ps).
 - ``sfl_regs``: ``apb_pstrb``, ``apb_pwrite``, ``apb_psel`` and
   ``apb_penable`` to ``regs_err_ctrl`` (+64.3 ps to +78.3 ps).
@@ -316,7 +315,11 @@ longer passes through the part to ``mshr_ingress_wdb_read``.
 The issue slot once missed its layout on a path that had over 150 ps inside
 the part in synthesis, before the pick moved into the request table, so these
 margins do not settle a layout.
-``sfl_regs`` passed its layout with the same +64.3 ps on its error controls.
+``sfl_regs`` passes its layout with +3.2 ps on the same APB inputs to its
+error controls (``apb_psel`` to ``regs_err_ctrl``), a path that had +64.3 ps
+in synthesis. The read part's through path from ``group_read_word_p5`` to
+the write-back data (+70.6 ps in synthesis) missed its first layout, and the
+read part now registers the write-back data (Misses and unfinished layouts).
 
 Port budgets
 ------------
@@ -474,7 +477,9 @@ the logic of every unit lies in exactly one layout. The way group is laid out
 once for its four instances. Every top runs the stock flow with the same
 ``syn/config.mk`` and ``syn/constraint.sdc``. The target prints the tops and
 a rough guide to the run time before it starts. It has not been run as one
-command, and the layouts below were each run alone.
+command. The layouts below were each run by ``make pnr PNR_TOP=<top>``, at
+most two at a time, and plain ``make pnr`` fails today on the misses and the
+parts without a layout (Misses and unfinished layouts).
 
 - Every layout runs to its end, whether or not an earlier one failed.
 - ``make pnr-table`` then tabulates exactly those 26 tops.
@@ -524,29 +529,30 @@ where it was laid out before they were regenerated.
    ``sfl_predictor``, "3,623", 16, "4,862", 41, +9.7, +67.4, +173.2, +17.0, 0, 0, "PASS, present RTL and budgets"
    ``sfl_stash_rsp``, "17,612", 18, "7,394", 27, +123.0, +28.6, +257.4, +1.9, 0, 0, "PASS, present RTL and budgets, after two misses on older RTL"
    ``sfl_sampler``, "12,548", 17, "6,331", 26, +30.5, +28.2, +260.0, +17.1, 0, 0, "PASS, present RTL and budgets"
-   ``sfl_wbb``, "27,714", 10, "6,839", 42, +31.0, +31.9, +154.9, +10.2, 0, 0, "PASS, present RTL and budgets, after two misses on older RTL"
+   ``sfl_wbb``, "27,714", 10, "6,839", 42, +31.0, +31.9, +154.9, +10.2, 0, 0, "PASS, older RTL (before its input register moved into the read part)"
    ``sfl_wdb``, "2,523", 10, "3,113", 27, +63.8, +43.0, +182.1, +8.3, 0, 0, "PASS, present RTL and budgets"
    ``sfl_mshr_targets``, "1,496", 4, "1,295", 27, +56.5, +39.1, +138.5, +6.6, 0, 0, "PASS, present RTL and budgets (second attempt)"
    ``sfl_fill_engine``, "15,781", 0, "2,361", 45, +48.6, +72.4, +173.9, +29.1, 0, 0, "PASS, present RTL and budgets, second attempt"
    ``sfl_err_rec``, "6,230", 0, 807, 48, +93.9, +26.0, +424.9, +27.5, 0, 0, "PASS, present RTL and budgets"
-   ``sfl_victim_sel``, "8,851", 0, 929, 42, +5.9, +37.7, +186.3, +33.1, 0, 0, "PASS, present budgets, RTL before the registered pick"
+   ``sfl_victim_sel``, "8,735", 0, 907, 42, +5.2, +55.1, +216.1, +30.8, 0, 0, "PASS, present RTL and budgets"
    ``sfl_maint``, "10,091", 0, "1,386", 43, +65.3, +30.0, +179.5, +29.1, 0, 0, "PASS, present RTL and budgets"
-   ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, "PASS, older budgets"
-   ``sfl_regs``, "16,182", 0, "1,883", 47, +10.9, +42.4, +165.4, +27.8, 0, 0, "PASS, older RTL and budgets"
+   ``sfl_partition_ctrl``, "15,538", 0, "1,823", 46, +31.9, +37.7, +299.4, +21.8, 0, 0, "PASS, present RTL, older budgets"
+   ``sfl_regs``, "16,079", 0, "1,877", 47, +3.2, +27.4, +160.6, +26.2, 0, 0, "PASS, present RTL and budgets"
    ``sfl_data_write``, "4,042", 0, 600, 48, +335.5, +86.7, +627.6, +27.9, 0, 0, "PASS, present RTL and budgets"
    ``sfl_data_access``, "6,283", 0, 804, 51, +26.6, +16.9, +143.1, +8.2, 0, 0, "PASS, present RTL and budgets"
-   ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL, budgets one change older (``ingress_table_accept`` has 85 ps more inside the part since)"
+   ``sfl_data_read``, "18,715", 0, "2,426", 48, +5.3, +66.1, +490.7, +26.6, 0, 0, "PASS, present RTL and budgets, second attempt"
+   ``sfl_maint_lock``, "3,159", 0, 386, 46, +62.3, +47.7, +294.7, +29.1, 0, 0, "PASS, present RTL and budgets"
    ``sfl_ingress_issue``, 540, 0, 66, 50, +97.2, +12.5, +107.7, +6.0, 0, 0, "PASS, present RTL and budgets, after a miss on older RTL"
-   ``sfl_tag_pipe``, "37,646", 30, "13,010", 42, -61.7, +23.6, +84.2, +11.4, 0, 0, "MISS, present budgets, fourth attempt, RTL before the registered victim pick and the commit's early commands, WC setup and 6 max slew violations"
-   ``sfl_req_table``, "39,557", 0, "5,182", 45, -26.9, +50.8, +167.1, +26.0, 0, 0, "MISS, older RTL (before the acceptance came off the starvation chains, the matrix enable and the age order) and present budgets, second attempt, WC setup from ``ingress_table_accept``"
+   ``sfl_ingress_mesh``, "11,589", 0, "1,649", 41, +24.5, +12.5, +63.3, +6.0, 0, 0, "PASS, present RTL and budgets"
+   ``sfl_req_table``, "39,112", 0, "5,158", 44, +56.0, +37.8, +161.9, +31.4, 0, 0, "PASS, present RTL and budgets, third attempt"
+   ``sfl_tag_pipe``, "37,380", 30, "13,007", 42, -23.4, +12.5, +92.6, +0.6, 0, 0, "MISS, present RTL and budgets, fifth attempt, WC setup and 3 max slew violations"
    ``sfl_data_way_group``, , 12, "27,804", 42, -447.3, , , , , , "MISS, two attempts on present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route"
 
 Every layout of the present RTL ran with the port delays referenced to a
 flop's clock pin, and its summary names the pin. The layouts marked older were
 made before that rule, when the reference was the first clock pin that
-``all_registers`` returned. The tops of ``sfl_partition_ctrl`` and
-``sfl_regs`` hold no macro, so their reference was a flop's clock pin too.
-Older
+``all_registers`` returned. The top of ``sfl_partition_ctrl`` holds no
+macro, so its reference was a flop's clock pin too. Older
 budgets means the unit or part has been laid out on its present RTL but under
 budgets made before the last regeneration, and older RTL that its sources have
 changed since.
@@ -570,15 +576,20 @@ Passing units
 - The response unit passes after two misses on older RTL, now that it registers its slot
   release, its P1 request and its queue write data. Its tightest slack is
   +1.9 ps of BC hold, and its detailed routing needed 11 GB.
-- The write-back buffer passes after two misses on older RTL, now that it loads its own
+- On the RTL before its input register moved into the read part, the
+  write-back buffer passes after two misses on older RTL, now that it loads its own
   copy of the P1 lookup from P0 and registers its ready flags. The lookup
   now leaves the unit with +88.3 ps of WC setup, and its tightest path is the
   AXI master's write ready into the request register (+31.0 ps). Its detailed
   routing needed 13 GB.
-- On the RTL before its registered pick, the victim selector's tightest
-  paths are the result output (+5.9 ps),
-  ``pipe_victim_req_p2`` (+9.9 ps) and ``pipe_part_update_p3`` (+21.9 ps).
-  Its register-to-register paths have 1,624.6 ps to spare.
+- The victim selector passes with its registered pick by +5.2 ps of WC
+  setup, on the occupancy update (``pipe_part_update_p3``) into its pick
+  register, the quota loop through the tag pipeline's commit.
+- The request table passes in its third attempt, the first on the RTL that
+  takes the acceptance off its long chains (below), by +56.0 ps of WC setup,
+  with no slew violation. Its detailed routing needed 13.3 GB.
+- The mesh side passes by +24.5 ps of WC setup and the maintenance lock by
+  +62.3 ps. ``sfl_regs`` passes by +3.2 ps on the present RTL.
 - The partition controller's tightest path is the occupancy update into its
   counters (``pipe_part_update_p3[46]``, +31.9 ps), with 718.8 ps to spare
   between registers.
@@ -588,29 +599,26 @@ Passing units
 Misses and unfinished layouts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``sfl_tag_pipe`` misses after four attempts, the last under the present
-budgets on the RTL before the registered victim pick. That layout, the row
-above, is routed with no DRC
-violation and misses WC setup by 61.7 ps (TNS -945.8 ps) on 47 endpoints
-from the victim result (``victim_pipe_result_p3``) and 11 from the
-starvation hold input (``ingress_pipe_starve``, -32.0 ps), through the P3
-commit to the MSHR command (-61.7 ps), the partition update (-59.9 ps) and the
-data command (-34.8 ps). Six max slew violations remain. The victim result
-arrives 505 ps into the cycle and the commands leave 915 ps or more before its
-end, so about 456 ps are left for the commit, which takes 330 to 370 ps in
-synthesis and over 500 ps once placed and routed, about 100 ps of that in the
-wires from the input pin and to the output pins. Its first three attempts,
-on older RTL, missed on the same commit paths (-77.5 ps) or, at -40.2 ps after
-global route, on the write-back buffer's free entries into the partition
-update, which that layout meets.
+``sfl_tag_pipe`` misses after five attempts, the last on the present RTL and
+budgets. That layout, the row above, is routed with no DRC violation and
+misses WC setup by 23.4 ps (TNS -70.3 ps) on 8 endpoints, all from the way
+index of the victim result (``victim_pipe_result_p3[20:23]``) through the P3
+commit's line select to the write-back address (``pipe_wbb_alloc_p3``). Three
+max slew violations remain. Its fourth attempt, on the RTL before the
+registered victim pick and the commit's early commands, missed by 61.7 ps on
+47 endpoints from the victim result and 11 from the starvation hold, into the
+MSHR command, the partition update and the data command, and the first three,
+on older RTL, missed on the same commit paths (-77.5 ps) or, at -40.2 ps
+after global route, on the write-back buffer's free entries into the
+partition update.
 
-Since that layout the victim selector picks the victim in P2 and registers
-the one-hot pick, and the commit forms its commands ahead of the resource
-checks and selects the victim's line by the way index (Microarchitecture,
-Pipeline and Replacement). We synthesized both units at 256 sets with the
-flow's ``synth`` target and timed them as ``syn/sta_report.tcl`` does under
-the present ``syn/constraint.sdc``. The results are below, in ps, worst path
-of each group. Neither unit has been laid out again.
+The victim selector now picks the victim in P2 and registers the one-hot
+pick, and the commit forms its commands ahead of the resource checks and
+selects the victim's line by the way index (Microarchitecture, Pipeline and
+Replacement). The victim result's budgets were split again for the
+registered pick. We synthesized both units at 256 sets with the flow's
+``synth`` target and timed them as ``syn/sta_report.tcl`` does, before the
+regenerated budgets. The results are below, in ps, worst path of each group.
 
 .. csv-table::
    :header: "Paths", "RTL before", "Present RTL"
@@ -624,15 +632,13 @@ of each group. Neither unit has been laid out again.
    "starvation hold to the MSHR command", +188.4, +284.6
    "victim selector, worst path (from the partition update into its P2 register)", +59.5, +52.3
 
-The budgets of ``victim_pipe_result_p3`` still describe the old pick. The
-one-hot pick now leaves the victim selector about 160 ps after the clock, 90
-to 180 ps earlier than before, and the way index about 240 ps after it, 170
-ps earlier, so these bits must be split again
-(``PORT_BUDGET_FLAGS=--fresh-ports victim_pipe_result_p3``) before the next
-layout of either unit. The starvation hold's paths into the
-partition update still have less than 200 ps, and the occupancy update stays on a
-one-cycle loop from the victim selector's register through the commit back
-into the victim selector's P2.
+The write-back reservation's figure was timed against the way index's old
+budget, and its paths are the ones that still fail after layout. The victim
+result, the commit and the write-back buffer's reservation share one cycle,
+so these paths need a registered boundary, such as a write-back address formed
+from a registered way index. The occupancy update also stays on a one-cycle
+loop from the victim selector's register through the commit back into the
+victim selector's P2.
 
 ``sfl_data_way_group`` misses after two attempts on the present RTL and
 budgets, both run alone. Detailed routing was stopped by the kernel for lack
@@ -642,47 +648,42 @@ be routed on a 24 GB host. After global route it misses WC setup by 447.3 ps
 from ``access_group_select`` to a macro's chip enable (``ce_in``): the
 budget leaves the part about 350 ps after the access part's decode, and the
 placed net from the port to the four ways' macros takes 616 ps with a 219 ps
-slew. The bank selects need a registered boundary between the access part and
-the way groups.
+slew. Runs to clock tree and global route of other floorplans (macros placed
+by word slice, the stall applied inside each way) left it 90 to 120 ps short,
+on the fill address and word into the macros and on the macros' read word to
+the P5 output, whose budgets together leave too little for the wires of a
+part this size. The part needs a registered boundary for the bank selects and
+the fill port between the access part and the way groups.
 
-``sfl_req_table`` missed after two attempts under the present budgets. The second, the row above, is routed with no DRC or slew violation and misses WC setup by 26.9 ps (TNS -229.1 ps) on 28 endpoints from the mesh side's accept (``ingress_table_accept``). The first, before the store registered its line matches, failed by 55.3 ps.
+``sfl_data_read`` failed its first attempt, on the RTL before it registered
+the write-back data, by 9.9 ps of WC setup (TNS -68.4 ps) on 15 endpoints of
+the through path from the way groups' P5 word (``group_read_word_p5``)
+through the group select and the ECC decode to the write-back data output.
+The write-back buffer registered that data at once, so the register now sits
+in the read part, which hands the buffer ``data_wbb_data_p6`` from flops, and
+the buffer writes the same values in the same cycle as before
+(Microarchitecture, Write-backs and the write tracker). In synthesis the
+part's worst path went from +70.6 ps to +164.9 ps. The second attempt passes
+by +5.3 ps, on the P5 word into the P6 line register.
 
-In the second attempt's RTL the accept reached the starvation holds through the
-32-deep search of the age slots, and it reached the enables of the 2,048 order
-matrix flops and the 1,024 flops of the pick's age order through a chain of
-buffers. The table now takes the new entry's ahead bits beside the search,
-enables the order matrices on free space, gives each age slot its own enable
-and enters the new entry into the pick's age order from the fresh register
-(Microarchitecture, Ingress). The part's behaviour at its ports is
-unchanged. We synthesized the part at 256 sets through the flow (as
-``make budget-unit-sfl_req_table PNR_SET_BITS=8`` does) and timed the netlist
-with ``syn/sta_report.tcl`` under the present ``syn/constraint.sdc``. Its worst
-path from the accept went from +129.9 ps (into ``table_pipe_starve``, 21
-cells) to +348.4 ps (into ``order_q``, 17 cells), and the part's worst slack
-went from +118.8 ps to +123.1 ps, both on ``table_pipe_starve`` from its flops
-to the port. The part has not been laid out on the present RTL.
+``sfl_req_table`` failed its first two attempts on older RTL. The second
+missed WC setup by 26.9 ps (TNS -229.1 ps) on 28 endpoints from the mesh
+side's accept (``ingress_table_accept``), which reached the starvation holds
+through the 32-deep search of the age slots, and the enables of the 2,048
+order matrix flops and the 1,024 flops of the pick's age order through a
+chain of buffers. The table now takes the new entry's ahead bits beside the
+search, enables the order matrices on free space, gives each age slot its own
+enable and enters the new entry into the pick's age order from the fresh
+register (Microarchitecture, Ingress), with the same behaviour at its ports.
+In synthesis under the present budgets its worst path from the accept went
+from +129.9 ps to +348.4 ps, and the third attempt passes. The first
+attempt, before the store registered its line matches, missed by 55.3 ps on
+the line matches into the ready vector, with 176 max slew violations on the
+reset net, which the part's slew margin (``SFL_SLEW_MARGIN_sfl_req_table``)
+now keeps under the limit.
 
-``sfl_req_table`` failed its first attempt, on the RTL and budgets before
-the store registered its line matches. It is routed with no DRC violation,
-and misses WC setup by 55.3 ps (TNS -7,690.4 ps) on 37 paths into its ready
-vector (``ready_q``). The worst start at the store's line matches
-(``store_table_line_hit``), whose budget left the part 426 ps after the slice
-port, the mesh side and the store's compare, and the next at the mesh side's
-accept (``ingress_table_accept``, -35.9 ps). It also has 182 max slew
-violations after extraction, 176 of them on the reset net (up to 588 ps
-against 320 ps). The store registers the line matches, and the table forms
-its ready vector without the acceptance (Microarchitecture, Ingress). On the
-RTL of the second attempt, synthesis under the present budgets gave the part
-+590.5 ps inside it on the line matches and +129.9 ps on the accept, and its
-least time left at a port was +118.8 ps. Its repairs aim 50%
-under the slew limit (``SFL_SLEW_MARGIN_sfl_req_table``), so a net whose
-slew grows after extraction as much as the reset net's did (to 84% over the
-limit that repair had met) still meets it. The part has not been laid out
-again.
-
-The other parts of the four units over 40,000 cells (the request store, the
-mesh side, the MSHR table and read queue, the read part and both AXI parts)
-have no layout yet.
+The MSHR table and read queue, the request store and both AXI parts have no
+layout yet.
 
 Full-size synthesis
 -------------------
@@ -810,39 +811,32 @@ elaboration of the unit by name, direction and width.
 Netlists
 ~~~~~~~~
 
-In the newest set the ingress and tag pipeline netlists were synthesized by
-the netlist rule from the RTL before the registered victim pick, which for the
-ingress is the present RTL. The other twelve were synthesized from
-the RTL before the ahead masks of the starvation holds, the tag pipeline's
-retry register, the tag commit's reformed counters and the registered line
-matches of the request store. For eleven of
-those units that RTL differs from the present only in the package's
-starvation hold type, which none of them uses, and the victim selector has
-since registered its pick. The digest covers the whole
-package, so the netlist rule will synthesize them again at their next use.
-The set holds 367,671 standard cells and 153 macros. Every unit passes its
-reset check on it, 111 fields (1,606 bits) and 29,415 checks, 265 per field.
-
-The whole-slice runs (``gls-reset-slice`` and ``gls-traffic-slice``) were not
-repeated, so they used the same twelve netlists with ingress (55,923 cells)
-and tag pipeline (32,820) netlists older than the present RTL,
-362,593 cells in all. The previous set, of the RTL before the MSHR target
-lists registered their write-data read and before the starvation holds,
-differs from that in the ingress, tag pipeline and MSHR file only, and the
-older set carries the RTL before the victim selector registered its order in
-P2.
+The present set was synthesized by the netlist rule at 256 sets. The
+ingress, tag pipeline, victim selector, data array and write-back buffer
+netlists are of the present RTL, and the other nine were synthesized from
+earlier trees whose sources for those units, with the package, equal the
+present ones, as their digests show. The set holds 367,952 standard cells
+and 153 macros, and the whole-slice runs (``gls-reset-slice`` and
+``gls-traffic-slice``) use it. The five units of the present RTL passed their reset check on this set. The
+other nine passed it on netlists synthesized from the same sources in an
+earlier build, 111 fields (1,606 bits) and 29,415 checks in all. The previous set, of the
+RTL before the MSHR target lists registered their write-data read and before
+the starvation holds, differs from the present one in the ingress, tag
+pipeline, victim selector, data array, write-back buffer and MSHR file, and
+the older set carries the RTL before the victim selector registered its order
+in P2.
 
 .. csv-table::
    :header: "Unit", "Cells", "Macros", "Reset from X (``make gls-reset``)"
    :widths: 24, 12, 10, 54
 
-   ``sfl_ingress``, "61,333", 10, "PASS, 9 fields (84 bits), 2,385 checks"
-   ``sfl_tag_pipe``, "32,488", 30, "PASS, 18 fields, 4,770 checks"
-   ``sfl_victim_sel``, "8,492", 0, "PASS, 3 fields, 795 checks"
+   ``sfl_ingress``, "61,900", 10, "PASS, 9 fields (84 bits), 2,385 checks"
+   ``sfl_tag_pipe``, "32,252", 30, "PASS, 18 fields, 4,770 checks"
+   ``sfl_victim_sel``, "8,400", 0, "PASS, 3 fields, 795 checks"
    ``sfl_partition_ctrl``, "12,888", 0, "PASS, 2 fields (768 bits), 530 checks"
-   ``sfl_data_array``, "67,710", 48, "PASS, 7 fields, 1,855 checks"
+   ``sfl_data_array``, "69,925", 48, "PASS, 7 fields, 1,855 checks"
    ``sfl_mshr``, "63,141", 4, "PASS, 11 fields (80 bits), 2,915 checks"
-   ``sfl_wbb``, "25,589", 10, "PASS, 8 fields (208 bits), 2,120 checks"
+   ``sfl_wbb``, "23,416", 10, "PASS, 8 fields (208 bits), 2,120 checks"
    ``sfl_axi_master``, "43,390", 0, "PASS, 12 fields, 3,180 checks"
    ``sfl_predictor``, "1,874", 16, "PASS, 5 fields, 1,325 checks"
    ``sfl_sampler``, "11,805", 17, "PASS, 3 fields (34 bits), 795 checks"
@@ -863,10 +857,10 @@ Runs
    :header: "Run", "Netlists", "Result"
    :widths: 36, 12, 52
 
-   ``make gls-reset``, newest, "PASS, 14 of 14 units (table above), the ingress and tag pipeline run again with ``GLS_UNITS`` on their present netlists"
-   ``make gls-reset-probe``, newest, "PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``, ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim selector's ``found`` and the partition occupancy), each as an X of the probed field before the first clock edge. The ingress probe was run again on its present netlist with ``GLS_PROBES``, and so was a probe of ``ingress_pipe_starve``, whose lowest bit is the write-back hold's first ahead bit. Both were caught"
-   ``make gls-reset-slice``, "newest, with older ingress and tag pipeline netlists", "PASS, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
-   ``make gls-traffic-slice``, "newest, with older ingress and tag pipeline netlists", "PASS, 180 requests sent, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, where at least 16 are required) and 73 AXI reads, the 88 lines matched in memory after a clean of 4,160 cycles, 70,398 checks in 5,657 cycles"
+   ``make gls-reset``, present, "PASS, 14 of 14 units (table above), the five units of the present RTL run with ``GLS_UNITS`` on the present set"
+   ``make gls-reset-probe``, previous, "PASS, 7 of 7 probes caught (``slice_irq``, ``slice_req_credit``, ``axi_arvalid``, ``slice_rsp_valid``, ``apb_pready``, the victim selector's ``found`` and the partition occupancy), each as an X of the probed field before the first clock edge. The ingress probe was run again with ``GLS_PROBES`` on an ingress netlist of the RTL before the acceptance came off the request table's long chains, and so was a probe of ``ingress_pipe_starve``, whose lowest bit is the write-back hold's first ahead bit. Both were caught"
+   ``make gls-reset-slice``, present, "PASS, the 11 control outputs known in each of 1,417 cycles and low in reset, 32 request and 32 write-data credits back, the first 1,028 cycles after the release"
+   ``make gls-traffic-slice``, present, "PASS, 180 requests sent, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, where at least 16 are required) and 73 AXI reads, the 88 lines matched in memory after a clean of 4,160 cycles, 70,397 checks in 5,657 cycles"
    ``make gls-traffic-rtl``, "none (the RTL of the previous set)", "PASS, the same counts, a clean of 4,161 cycles, 70,409 checks in 5,662 cycles"
    "``make gls-top`` with the 10 units of ``GLS_TOP_DEFAULT`` (142,999 cells, 61 macros), ``GLS_CASES=""reads dirty_victims""``", previous, "PASS. ``reads`` checked 3,200 reads against the harness's memory, compared a whole-slice clean of 4,160 cycles with memory and matched the occupancy of 890 lines, in 10,527 cycles. ``dirty_victims`` checked 1,004 reads and 1,796 completions, compared 240 write-backs and then the whole-slice clean with memory, and matched the occupancy of 240 lines, in 13,237 cycles"
    "``make gls-top GLS_UNITS=""sfl_data_array sfl_mshr""``, ``GLS_CASES=""reads dirty_victims""``", previous, "PASS, both units as gates together (130,961 cells, 52 macros), the figures of the 10-unit run"
@@ -876,7 +870,7 @@ Runs
    "``make gls-top GLS_UNITS=all``, ``secondary_misses``", older, "not finished in two attempts (below)"
 
 The ``gls-top`` runs and the victim selector's unit test were not repeated on
-the newest set. ``make gls`` as one command was not run, because its parts
+the present set. ``make gls`` as one command was not run, because its parts
 were run one by one. ``make gls-traffic-slice`` took 19 minutes, and ``make
 gls-reset-slice`` and ``make gls-traffic-slice`` each held 4.1 GB.
 

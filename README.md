@@ -130,18 +130,18 @@ earlier RTL, and each such row says which.
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 100 of 100 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +304 ps (MSHR file), +106 ps (data array) and +180 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
-| unit and part layouts at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 12 tops pass on the present RTL and budgets: the six tops with macros that pass (`sfl_predictor`, `sfl_stash_rsp`, `sfl_sampler`, `sfl_wbb`, `sfl_wdb`, `sfl_mshr_targets`), `sfl_stash_rsp`, `sfl_wbb` and `sfl_mshr_targets` after earlier misses, the MSHR fill engine, the ingress issue slot, the error record, the maintenance unit and the data array access and write parts. The maintenance lock passes on the present RTL under budgets that have since given one of its inputs 85 ps more, 3 more pass on older RTL or budgets (the victim selector's before it registered its pick), `sfl_tag_pipe` misses by 61.7 ps in its fourth attempt, on the RTL before the registered victim pick and the commit's early commands, `sfl_data_way_group` misses on the present RTL (its detailed routing needs over 24 GB, and it is 447.3 ps short after global route), `sfl_req_table` misses by 26.9 ps after two attempts on RTL before the acceptance came off its long chains, and 7 parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>`, `make pnr-retime PNR_TOP=<top>` |
-| whole 256-set slice from its 14 unit netlists (362,593 cells, 153 macros), the ingress and tag pipeline netlists older than the present RTL (before the starvation holds' ahead masks, the tag pipeline's retry register and the request store's registered line matches), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,398 checks in 5,657 cycles | `make gls-traffic-slice` |
+| the 26 unit and part layouts of `make pnr` at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 17 of 26 tops pass on the present RTL and budgets, among them `sfl_req_table` in its third attempt and `sfl_data_read` in its second. `sfl_partition_ctrl` passes under older budgets and `sfl_wbb` on older RTL. `sfl_tag_pipe` misses by 23.4 ps on the present RTL in its fifth attempt, `sfl_data_way_group` misses (its detailed routing needs over 24 GB, and it is 447.3 ps short after global route), and five parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>` |
+| whole 256-set slice from its 14 unit netlists of the present RTL (367,952 cells, 153 macros), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,397 checks in 5,657 cycles | `make gls-traffic-slice` |
 | the same test on the 256-set RTL in Verilator, with the bound checkers, on the RTL before the registered write-data read of the MSHR file and the starvation holds | pass | pass, the same counts, 70,409 checks in 5,662 cycles | `make gls-traffic-rtl` |
-| whole 256-set slice from the same 14 unit netlists, with the ingress and tag pipeline older than the present RTL, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, `sfl_ingress` on a netlist of the present RTL, `sfl_tag_pipe` and `sfl_victim_sel` on netlists of the RTL before the registered victim pick and the commit's early commands, and the other 11 on netlists of RTL unchanged since for those units but for a package type they do not use, 111 fields, 29,415 checks, and 7 of 7 reset probes caught on their own fields, of which the ingress probe was run again on the present ingress netlist, with a probe of its starvation holds, and both were caught | `make gls-reset`, `make gls-reset-probe` |
+| whole 256-set slice from the same 14 unit netlists, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
+| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, the ingress, tag pipeline, victim selector, data array and write-back buffer on netlists of the present RTL and the other 9 on netlists of the same sources from an earlier build, 111 fields, 29,415 checks, and 7 of 7 reset probes caught on their own fields on an earlier set of netlists | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with the 10 smaller units as gates (142,999 cells, 61 macros), netlists of the RTL before the registered write-data read and the starvation holds | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
 | top-level cases with the data array and MSHR file as gates (130,961 cells, 52 macros), and with the ingress and tag pipeline as gates (86,921 cells, 40 macros), on the netlists of the row above | pass | pass, `reads` and `dirty_victims` with the same figures, and `secondary_misses` (537 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | top-level cases with the data array, MSHR file or ingress alone as gates, and with the tag pipeline alone, older RTL, before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with each of the three, `secondary_misses` with the tag pipeline (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI on 8 cores (`JOBS=5`, beside the tag pipeline's layout in detailed routing) | half an hour | 27.3 minutes (1,641 s), 93 minutes of CPU time, every target passed (149 tests with 124 top-level cases, 21 proofs), so about 47 minutes on 2 cores of its own by its CPU time (estimate) | `.ci/run` |
+| CI on 8 cores (`JOBS=4`, beside two unit layouts in detailed routing and the whole-slice gate-level runs) | half an hour | 61.2 minutes (3,672 s), 136 minutes of CPU time, every target passed (154 tests with 129 top-level cases, 21 proofs), so about 68 minutes on 2 cores of its own by its CPU time (estimate), and 27.3 minutes with `JOBS=5` beside one layout on an older tree (93 minutes of CPU time) | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 151.7 minutes (9,099 s), 175 minutes of CPU time, every target passed (120 tests with 95 top-level cases, 21 proofs), run beside a layout and a full-size synthesis that shared its two cores and left it 1.16 of them, so the wall time is an upper bound, and about 88 minutes on 2 cores of its own by its CPU time (estimate) (older tree, before the registered P1 lookups, the request store and the lookup and quota cases) | `.ci/run` |
-| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,393 MB on 8 cores, 1,189 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,372 MB on 8 cores, 1,189 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in (`pipe.m` 17.4 million
 states in 259 s, with the request outcome applied one cycle after P3), and each of the five variants with a
@@ -154,55 +154,56 @@ Gate-level simulation).
 
 ### Unit layouts
 
-The latest layout of each unit and part from `make pnr PNR_TOP=<top>` at 256 sets, 1,876 ps, WC and BC
-corners (Physical design, Layouts). Slacks are in ps and area in um2. Every layout of the present RTL has its
-port delays referenced to a flop's clock pin and is timed under the present budgets, by `make pnr-retime` where
-it was laid out before they were regenerated, except the maintenance lock, one of whose inputs has had 85 ps
-more since. The older rows of `sfl_partition_ctrl` and `sfl_regs` have no
-macros, so their reference was a flop as well.
+The latest layout of each of the 26 tops of `make pnr`, from `make pnr PNR_TOP=<top>` at 256 sets, 1,876 ps,
+WC and BC corners (Physical design, Layouts). Slacks are in ps and area in um2. Every layout of the present RTL
+has its port delays referenced to a flop's clock pin and is timed under the present budgets. The older row of
+`sfl_partition_ctrl` has no macros, so its reference was a flop as well.
 
 | top | cells | macros | area | util. | WC setup | WC hold | BC setup | BC hold | DRC | unrouted | result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `sfl_predictor` | 3,623 | 16 | 4,862 | 41% | +9.7 | +67.4 | +173.2 | +17.0 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_stash_rsp` | 17,612 | 18 | 7,394 | 27% | +123.0 | +28.6 | +257.4 | +1.9 | 0 | 0 | pass, present RTL and budgets, after two misses on older RTL |
 | `sfl_sampler` | 12,548 | 17 | 6,331 | 26% | +30.5 | +28.2 | +260.0 | +17.1 | 0 | 0 | pass, present RTL and budgets |
-| `sfl_wbb` | 27,714 | 10 | 6,839 | 42% | +31.0 | +31.9 | +154.9 | +10.2 | 0 | 0 | pass, present RTL and budgets, after two misses on older RTL |
+| `sfl_wbb` | 27,714 | 10 | 6,839 | 42% | +31.0 | +31.9 | +154.9 | +10.2 | 0 | 0 | pass on older RTL (before its input register moved into the data array's read part), not laid out again |
 | `sfl_wdb` (ingress part) | 2,523 | 10 | 3,113 | 27% | +63.8 | +43.0 | +182.1 | +8.3 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_mshr_targets` (MSHR part) | 1,496 | 4 | 1,295 | 27% | +56.5 | +39.1 | +138.5 | +6.6 | 0 | 0 | pass, present RTL and budgets, second attempt |
 | `sfl_fill_engine` (MSHR part) | 15,781 | 0 | 2,361 | 45% | +48.6 | +72.4 | +173.9 | +29.1 | 0 | 0 | pass, present RTL and budgets, second attempt (the first misses by 13.2 ps under them) |
 | `sfl_err_rec` | 6,230 | 0 | 807 | 48% | +93.9 | +26.0 | +424.9 | +27.5 | 0 | 0 | pass, present RTL and budgets |
-| `sfl_victim_sel` | 8,851 | 0 | 929 | 42% | +5.9 | +37.7 | +186.3 | +33.1 | 0 | 0 | pass, present budgets, RTL before the registered pick |
+| `sfl_victim_sel` | 8,735 | 0 | 907 | 42% | +5.2 | +55.1 | +216.1 | +30.8 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_maint` | 10,091 | 0 | 1,386 | 43% | +65.3 | +30.0 | +179.5 | +29.1 | 0 | 0 | pass, present RTL and budgets |
-| `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass, older budgets |
-| `sfl_regs` | 16,182 | 0 | 1,883 | 47% | +10.9 | +42.4 | +165.4 | +27.8 | 0 | 0 | pass, older RTL and budgets (before the APB setup-phase fix) |
+| `sfl_partition_ctrl` | 15,538 | 0 | 1,823 | 46% | +31.9 | +37.7 | +299.4 | +21.8 | 0 | 0 | pass, present RTL, older budgets |
+| `sfl_regs` | 16,079 | 0 | 1,877 | 47% | +3.2 | +27.4 | +160.6 | +26.2 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_data_write` (data array part) | 4,042 | 0 | 600 | 48% | +335.5 | +86.7 | +627.6 | +27.9 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_data_access` (data array part) | 6,283 | 0 | 804 | 51% | +26.6 | +16.9 | +143.1 | +8.2 | 0 | 0 | pass, present RTL and budgets |
-| `sfl_maint_lock` (ingress part) | 3,159 | 0 | 386 | 46% | +62.3 | +47.7 | +294.7 | +29.1 | 0 | 0 | pass, present RTL, budgets one change older (`ingress_table_accept` has 85 ps more inside the part since) |
+| `sfl_data_read` (data array part) | 18,715 | 0 | 2,426 | 48% | +5.3 | +66.1 | +490.7 | +26.6 | 0 | 0 | pass, present RTL and budgets, second attempt (the first, on older RTL, missed by 9.9 ps) |
+| `sfl_maint_lock` (ingress part) | 3,159 | 0 | 386 | 46% | +62.3 | +47.7 | +294.7 | +29.1 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_ingress_issue` (ingress part) | 540 | 0 | 66 | 50% | +97.2 | +12.5 | +107.7 | +6.0 | 0 | 0 | pass, present RTL and budgets, after a miss on older RTL |
-| `sfl_tag_pipe` | 37,646 | 30 | 13,010 | 42% | -61.7 | +23.6 | +84.2 | +11.4 | 0 | 0 | miss under the present budgets, fourth attempt, on the RTL before the registered victim pick and the commit's early commands: WC setup from the victim result and the starvation hold through the P3 commit to the MSHR, data and partition commands, and 6 max slew violations |
+| `sfl_ingress_mesh` (ingress part) | 11,589 | 0 | 1,649 | 41% | +24.5 | +12.5 | +63.3 | +6.0 | 0 | 0 | pass, present RTL and budgets |
+| `sfl_req_table` (ingress part) | 39,112 | 0 | 5,158 | 44% | +56.0 | +37.8 | +161.9 | +31.4 | 0 | 0 | pass, present RTL and budgets, third attempt (the first two, on older RTL, missed by 55.3 ps and 26.9 ps) |
+| `sfl_tag_pipe` | 37,380 | 30 | 13,007 | 42% | -23.4 | +12.5 | +92.6 | +0.6 | 0 | 0 | miss, present RTL and budgets, fifth attempt (the fourth, on older RTL, missed by 61.7 ps): WC setup on 8 endpoints from the victim's way index to the write-back address, and 3 max slew violations |
 | `sfl_data_way_group` (data array part) | | 12 | 27,804 | 42% | -447.3 | | | | | | miss after two attempts on the present RTL and budgets, both stopped for lack of memory in detailed routing at 24.4 GB, WC setup after global route |
-| `sfl_req_table` (ingress part) | 39,557 | 0 | 5,182 | 45% | -26.9 | +50.8 | +167.1 | +26.0 | 0 | 0 | miss on older RTL (before the acceptance came off the starvation chains, the matrix enable and the age order) and the present budgets, second attempt (the first, before the store registered its line matches, failed by 55.3 ps): WC setup from the mesh side's accept (`ingress_table_accept`, 28 endpoints), no slew violation |
-| `sfl_mshr_table`, `sfl_mshr_read_queue`, `sfl_req_store`, `sfl_ingress_mesh`, `sfl_data_read`, `sfl_axi_reader`, `sfl_axi_writer` | | | | | | | | | | | not laid out; the four units over 40,000 cells are laid out as parts |
+| `sfl_mshr_table`, `sfl_mshr_read_queue`, `sfl_req_store`, `sfl_axi_reader`, `sfl_axi_writer` | | | | | | | | | | | not laid out |
 
 ## Known issues
 
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
-- Three passing tops (`sfl_partition_ctrl`, `sfl_regs`, `sfl_victim_sel`) were laid out on older RTL or budgets and have not been laid out again, and `sfl_maint_lock` under budgets that have since loosened one input (Unit layouts).
+- `sfl_partition_ctrl` passed its layout under budgets older than the present ones, and `sfl_wbb` on the RTL before its input register moved into the data array's read part, and neither has been laid out again (Unit layouts).
+- Plain `make pnr` fails today: `sfl_tag_pipe` and `sfl_data_way_group` miss and five parts have no layout (Unit layouts).
 - `sfl_data_way_group` missed after two attempts on the present RTL: its detailed routing was stopped for lack of memory at 24.4 GB on eight threads and on four, and after global route it is 447.3 ps short from the access part's bank selects to a macro's chip enable, which needs a registered boundary between the access part and the way groups (Physical design, Misses and unfinished layouts).
-- `sfl_tag_pipe` missed by 61.7 ps of WC setup in its fourth attempt, on the paths from the victim result (`victim_pipe_result_p3`, 47 endpoints) and the starvation hold (11) through the P3 commit to the MSHR, data and partition commands, with 6 max slew violations left. The victim selector now registers its one-hot pick and the commit forms its commands ahead of the resource checks, but neither unit has been laid out again and the victim result's budgets have not been split again. Under the present budgets the synthesized commit still has less than 200 ps on its paths into the partition update and the write-back address, and the update stays on a one-cycle loop back into the victim selector's P2 (Physical design, Misses and unfinished layouts).
+- `sfl_tag_pipe` misses by 23.4 ps of WC setup on the present RTL and budgets in its fifth attempt, on 8 paths from the victim's way index (`victim_pipe_result_p3`) through the P3 commit to the write-back address (`pipe_wbb_alloc_p3`), with 3 max slew violations. The victim selector now registers its pick and the commit forms its commands ahead of the resource checks, which took the miss from 61.7 ps, but the victim result, the commit and the write-back buffer still share one cycle, so these paths need a registered boundary (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
-- `sfl_req_table` missed after two attempts under the present budgets, at best by 26.9 ps of WC setup on 28 endpoints from the mesh side's accept (`ingress_table_accept`). The table has since taken the acceptance off the starvation holds' search, the order matrices' enable and the pick's age order, which gives the accept paths +348.4 ps in synthesis against +129.9 ps before, but the part has not been laid out on that RTL (Physical design, Misses and unfinished layouts).
-- Seven parts of the four units over 40,000 cells have no layout (Physical design, Misses and unfinished layouts).
-- Nine parts and `sfl_regs` have ports with less than 100 ps inside them under the present budgets, the least +19.4 ps in the maintenance lock from `pipe_stall` to `ingress_maint_op_taken`, and the issue slot once missed its layout on a path with over 150 ps inside it in synthesis before the pick moved into the request table, so the part margins of `make pnr-part-budgets` do not settle a layout (Physical design, Units over 40,000 cells).
-- The full-size synthesis (+139.8 ps) is of RTL several changes older than the present (the registered P1 lookups, the request store, the registered part boundaries, the request table's own pick and the starvation holds), and its `check_setup` report was not read, because a run takes about three and a half hours and needs memory that the layouts held (Physical design, Full-size synthesis).
+- Five parts (`sfl_mshr_table`, `sfl_mshr_read_queue`, `sfl_req_store`, `sfl_axi_reader` and `sfl_axi_writer`) have no layout yet, because the host runs at most two layouts at once within its memory and the tops with misses were laid out first (Physical design, Misses and unfinished layouts).
+- The reset synchronizer of `sfl_slice` (two flops) belongs to no unit, so it is in no layout (Physical design, Layouts).
+- Eight parts and `sfl_regs` have ports with less than 100 ps inside them under the present budgets, the least +19.4 ps in the maintenance lock from `pipe_stall` to `ingress_maint_op_taken`, and the issue slot once missed its layout on a path with over 150 ps inside it in synthesis before the pick moved into the request table, so the part margins of `make pnr-part-budgets` do not settle a layout (Physical design, Units over 40,000 cells).
+- The full-size synthesis (+139.8 ps) is of RTL several changes older than the present (the registered P1 lookups, the request store, the registered part boundaries, the request table's own pick, the starvation holds, the acceptance taken off the table's long chains, the registered victim pick, the commit's early commands and the registered write-back data), and its `check_setup` report was not read, because a run needs memory that the layouts held (Physical design, Full-size synthesis).
 - The worst full-size path (+139.8 ps, from `axi_rid` into the read ID pool's next-ID register) lies within 10% of the period under the 560 ps budget that the slice gives its AXI inputs, so it depends on the interconnect leaving the slice at least that much of the cycle (Physical design, Full-size synthesis).
-- The gate-level top-level runs and the victim selector's gate-level unit test are of netlists of the RTL before the MSHR target lists registered their write-data read and before the starvation holds, which differ from the present netlists in the MSHR file, ingress and tag pipeline (Physical design, Gate-level simulation).
+- The gate-level top-level runs and the victim selector's gate-level unit test are of netlists of the RTL before the MSHR target lists registered their write-data read and before the starvation holds, which differ from the present netlists in the MSHR file, ingress, tag pipeline, victim selector, data array and write-back buffer (Physical design, Gate-level simulation).
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 4,100 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
-- CI on 2 cores took 151.7 minutes, past the two-hour limit, on an older tree beside a layout and a full-size synthesis that left it 1.16 of its two cores. The present tree has not been run on 2 cores, and its CPU time gives about 47 minutes there (estimate), while the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
+- CI on 2 cores took 151.7 minutes, past the two-hour limit, on an older tree beside a layout and a full-size synthesis that left it 1.16 of its two cores. The present tree has not been run on 2 cores, and its CPU time gives about 68 minutes there (estimate), while the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
 - The pipeline model and its starvation variant take 259 s and 212 s of the five-minute limit that `make model` sets, so a busy host can time them out (Protocol model, Runs).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
