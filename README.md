@@ -209,6 +209,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
 - That a retried entry is issued again is not proved, because only its sleep and readiness rule is proved, not that its named event comes or that the order rules release it (Formal proofs, Not proved).
 - That each starvation hold names the oldest entry that retried for lack of its class is checked in simulation only, and the pipeline model does not model the holds' choice of entry (Formal proofs, Protocol model).
+- The request table sets a new entry's ahead bits beside the holds' search and enables each age slot on its own, which relies on the live slots being packed from slot 0 and free slots carrying no mark. Only the simulation checker covers those two facts, not the table's proof (Microarchitecture, Ingress).
 - A unit's port delays are referenced to one of its flops, so each port budget also carries the skew between that flop's clock and that of the flop the port path meets, up to about 80 ps in the response unit after CTS (Physical design, Port budgets).
 - The SDC sets no clock uncertainty, derate or clock transition, and the RAM macros have typical-corner timing only, used at WC and BC, so several slacks of a few picoseconds carry no margin for jitter or variation (Integration, Constraints).
 - Four proofs took over 900 s of wall-clock time on a host at a load of 30 to 50, so the default time-out can fail them on a loaded host (Formal proofs, Running).
