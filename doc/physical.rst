@@ -529,7 +529,7 @@ where it was laid out before they were regenerated.
    ``sfl_predictor``, "3,623", 16, "4,862", 41, +9.7, +67.4, +173.2, +17.0, 0, 0, "PASS, present RTL and budgets"
    ``sfl_stash_rsp``, "17,612", 18, "7,394", 27, +123.0, +28.6, +257.4, +1.9, 0, 0, "PASS, present RTL and budgets, after two misses on older RTL"
    ``sfl_sampler``, "12,548", 17, "6,331", 26, +30.5, +28.2, +260.0, +17.1, 0, 0, "PASS, present RTL and budgets"
-   ``sfl_wbb``, "27,714", 10, "6,839", 42, +31.0, +31.9, +154.9, +10.2, 0, 0, "PASS, older RTL (before its input register moved into the read part)"
+   ``sfl_wbb``, "25,212", 10, "6,371", 42, +1.4, +33.6, +186.0, -0.3, 0, 0, "MISS, present RTL and budgets, first attempt on them, BC hold and 27 max slew violations"
    ``sfl_wdb``, "2,523", 10, "3,113", 27, +63.8, +43.0, +182.1, +8.3, 0, 0, "PASS, present RTL and budgets"
    ``sfl_mshr_targets``, "1,496", 4, "1,295", 27, +56.5, +39.1, +138.5, +6.6, 0, 0, "PASS, present RTL and budgets (second attempt)"
    ``sfl_fill_engine``, "15,781", 0, "2,361", 45, +48.6, +72.4, +173.9, +29.1, 0, 0, "PASS, present RTL and budgets, second attempt"
@@ -577,11 +577,12 @@ Passing units
   release, its P1 request and its queue write data. Its tightest slack is
   +1.9 ps of BC hold, and its detailed routing needed 11 GB.
 - On the RTL before its input register moved into the read part, the
-  write-back buffer passes after two misses on older RTL, now that it loads its own
-  copy of the P1 lookup from P0 and registers its ready flags. The lookup
-  now leaves the unit with +88.3 ps of WC setup, and its tightest path is the
-  AXI master's write ready into the request register (+31.0 ps). Its detailed
-  routing needed 13 GB.
+  write-back buffer passed (+31.0 ps of WC setup) after two misses on older
+  RTL, once it loaded its own copy of the P1 lookup from P0 and registered
+  its ready flags. The lookup then left the unit with +88.3 ps of WC setup,
+  and its tightest path was the AXI master's write ready into the request
+  register (+31.0 ps). Its detailed routing needed 13 GB, and 12.1 GB on the
+  present RTL (Misses and unfinished layouts).
 - The victim selector passes with its registered pick by +5.2 ps of WC
   setup, on the occupancy update (``pipe_part_update_p3``) into its pick
   register, the quota loop through the tag pipeline's commit.
@@ -665,6 +666,16 @@ the buffer writes the same values in the same cycle as before
 (Microarchitecture, Write-backs and the write tracker). In synthesis the
 part's worst path went from +70.6 ps to +164.9 ps. The second attempt passes
 by +5.3 ps, on the P5 word into the P6 line register.
+
+``sfl_wbb`` misses in its first attempt on the present RTL and budgets, the
+row above. Its register of the read part's write-back data moved into the
+read part (above), so the buffer writes its RAM macros from the port
+``data_wbb_data_p6``, whose minimum delay is 35 ps. The macros' clock arrives
+after the registers' at BC (Clock tree), and after hold repair one path into
+a macro's write data misses BC hold by 0.3 ps. The layout also has 27 max
+slew violations after extraction, which the previous layout, on the RTL
+before the move, did not have. Its WC setup passes by +1.4 ps, on the AXI
+master's write ready into the free entries. It has not been laid out again.
 
 ``sfl_req_table`` failed its first two attempts on older RTL. The second
 missed WC setup by 26.9 ps (TNS -229.1 ps) on 28 endpoints from the mesh
