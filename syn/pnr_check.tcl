@@ -103,6 +103,9 @@ if { $::env(DESIGN_NAME) != "sfl_slice" \
 # ELECTRICAL RULES
 set slew_violations [sta::max_slew_violation_count]
 set capacitance_violations [sta::max_capacitance_violation_count]
+sta::redirect_file_begin $reports/electrical.txt
+report_check_types -max_slew -max_capacitance -violators -digits 1
+sta::redirect_file_end
 foreach {count name} [list $slew_violations slew $capacitance_violations capacitance] {
   if { $count > 0 } {
     lappend failures "$count max $name violations"
