@@ -3,7 +3,7 @@ Physical design
 
 The slice is synthesized and timed whole at full size (``make synth``), and
 laid out unit by unit at 256 sets, with the four units over 40,000 cells laid
-out as their parts (``make pnr``). The 256-set slice has about 360,000 cells,
+out as their parts (``make pnr``). The 256-set slice has about 370,000 cells,
 the sum of the unit table below, and does not route within the time a machine
 is held. Every run uses the stock OpenROAD flow with ``syn/config.mk`` and
 ``syn/constraint.sdc``, at 1,876 ps, with the WC and BC corners of the ASAP7
@@ -80,18 +80,18 @@ engine, the data array's access and read parts and the MSHR table (Units over
 
 The flow sources ``syn/pre_place.tcl`` inside a procedure, so the file sets
 ``::sta_recovery_removal_checks_enabled`` by its global name to turn the
-recovery and removal checks off before placement. The layouts in the table of
-Layouts were made with a plain ``set``, which left those checks on until
-``repair_design``. A floorplan of ``sfl_ingress_issue`` with them on reports
--1,454 ps of recovery slack on the unbuffered reset net, and RSZ-0062 from
-the floorplan's timing repair. With them off its worst slack is +40.1 ps, on a
-path from ``table_issue_read_req`` to ``ingress_pipe_op_p0``.
+recovery and removal checks off before placement. A plain ``set`` would leave
+those checks on until ``repair_design``. A floorplan of ``sfl_ingress_issue``
+with them on reported -1,454 ps of recovery slack on the unbuffered reset net,
+and RSZ-0062 from the floorplan's timing repair, and with them off its worst
+slack was +40.1 ps (older RTL, before the pick moved into the request table).
 
 In the slice both ends of a combinational path through a unit face the same
 neighbour, but laid out alone the path can cross the die twice.
-``syn/pre_place.tcl`` places the buses of such a path as one pin group on one
-edge (``pin_groups``), so far only the write-back buffer's P1 lookup, whose
-58 pins then lie within 5.5 um of one another.
+``syn/pre_place.tcl`` can place the buses of such a path as one pin group on
+one edge (``pin_groups``). No unit has such a path across its ports now. The
+only group left is the write-back buffer's P1 lookup answer
+(``wbb_pipe_lookup_p1``, 7 pins), which its layouts were made with.
 
 Clock tree
 ~~~~~~~~~~
@@ -186,14 +186,14 @@ gives each port of the part the tightest budget over its instances.
    ``sfl_mshr``, ``sfl_fill_engine``, "13,634", 0,
    ``sfl_mshr``, ``sfl_mshr_read_queue``, "17,101", 0,
    ``sfl_mshr``, ``sfl_mshr_targets``, 719, 4,
-   ``sfl_ingress``, ``sfl_req_table``, "34,900", 0, "25, all fit (tightest: the store's P0 request into the issue slot, +180 ps)"
+   ``sfl_ingress``, ``sfl_req_table``, "34,900 (older RTL)", 0, "25, all fit (tightest: the store's P0 request into the issue slot, +180 ps)"
    ``sfl_ingress``, ``sfl_req_store``, "13,088", 0,
    ``sfl_ingress``, ``sfl_ingress_mesh``, "12,322", 0,
    ``sfl_ingress``, ``sfl_ingress_issue``, 397, 0,
    ``sfl_ingress``, ``sfl_maint_lock``, "2,583", 0,
    ``sfl_ingress``, ``sfl_wdb``, 420, 10,
    ``sfl_data_array``, "``sfl_data_way_group``, 4 instances", "11,962", 12, "14, all fit (tightest: the access part's bank selects into the way groups, +106 ps)"
-   ``sfl_data_array``, ``sfl_data_read``, "11,700", 0,
+   ``sfl_data_array``, ``sfl_data_read``, "14,323", 0,
    ``sfl_data_array``, ``sfl_data_access``, "4,220", 0,
    ``sfl_data_array``, ``sfl_data_write``, "2,987", 0,
    ``sfl_axi_master``, ``sfl_axi_reader``, "28,171", 0, "none, the two sides share no signal"
@@ -246,13 +246,13 @@ passes when every step ends without an error, every pin is placed and every
 macro has at least one cell row beside its pins. Every budget bit of the SDC
 matched a port in every run.
 
-Cells are those of the synthesized netlist of the present RTL, core and die
-are square, and pins are counted against the slots that pin placement finds on
-M4 and M5. The floorplans of the fill engine, the target lists, the read part
-and the way group are of the present RTL. The others are of the RTL before the
-parts' boundaries were registered, and those of the request table, the issue
-slot and the maintenance lock of a request table that still held the stored
-requests. The last column gives the least time that the part's budgets leave
+Cells are those of the synthesized netlist, of the present RTL unless the row
+says older RTL, core and die are square, and pins are counted against the
+slots that pin placement finds on M4 and M5. The floorplans of the fill
+engine, the target lists, the read part and the way group are of the present
+RTL. The others are of the RTL before the parts' boundaries were registered,
+and those of the request table, the issue slot and the maintenance lock of a
+request table that still held the stored requests. The last column gives the least time that the part's budgets leave
 inside it, over its input, output and through paths, from
 ``syn/port_margin.py`` on the port timing that the present
 ``syn/constraint.sdc`` was generated from.
@@ -265,14 +265,14 @@ inside it, over its input, output and through paths, from
    ``sfl_fill_engine``, "13,634", 0, 73 / 77, "2,321 / 3,144", "pass at the default margin", "+60.4, ``data_mshr_fill_ready`` to ``mshr_axi_read_rsp_ready``"
    ``sfl_mshr_read_queue``, "17,101", 0, 76 / 80, "133 / 3,280", pass, "+212.6, ``pipe_mshr_cmd_p3``"
    ``sfl_mshr_targets``, 719, 4, 69 / 73, "311 / 2,988", "pass at 25% with a 4 um halo, at 40% and 2 um all 4 macros had their pins on a channel or edge without a row", "+100.4, ``fill_target_read_en_f0``"
-   ``sfl_req_table``, "34,900", 0, 115 / 119, "784 / 4,912", "pass, older RTL", "+118.8, ``table_pipe_starve``"
+   ``sfl_req_table``, "34,900", 0, 115 / 119, "784 / 4,912", "pass, older RTL", "+118.8, ``table_pipe_starve`` (older RTL, before the acceptance came off the table's long chains)"
    ``sfl_req_store``, "13,088", 0, , , not run, "+88.4, ``store_issue_req_p0``"
    ``sfl_ingress_mesh``, "12,322", 0, 64 / 68, "1,553 / 2,760", pass, "+54.6, ``mesh_req_addr`` to ``mesh_table_req``"
    ``sfl_ingress_issue``, 397, 0, 45 / 50, "432 / 2,000", "pass, older RTL", "+77.1, ``store_issue_req_p0`` to ``ingress_pipe_op_p0``"
    ``sfl_maint_lock``, "2,583", 0, 27 / 31, "464 / 1,236", "pass, older RTL", "+19.4, ``pipe_stall`` to ``ingress_maint_op_taken``"
    ``sfl_wdb``, 420, 10, 107 / 111, "1,237 / 4,560", "pass at 25% with a 4 um halo, at 40% and 2 um all 10 macros had their pins on a channel or edge without a row", "+87.3, ``ingress_pipe_stall_req``"
    ``sfl_data_way_group``, "11,962", 12, 257 / 261, "2,372 / 10,796", "pass with a 4 um halo", "+49.3, ``access_group_select``"
-   ``sfl_data_read``, "11,700", 0, 61 / 147, "4,734 / 6,044", "pass with a 43 um margin", "+70.6, ``group_read_word_p5`` to ``data_wbb_data_p5``"
+   ``sfl_data_read``, "14,323", 0, 71 / 157, "4,734 / 6,492", "pass with a 43 um margin", "+164.9, ``group_read_word_p5``"
    ``sfl_data_access``, "4,220", 0, 40 / 80, "2,573 / 3,264", "pass with a 20 um margin, PPL-0024 at the default (1,764 slots), older RTL", "+53.1, ``pipe_stall`` to ``access_way_select``"
    ``sfl_data_write``, "2,987", 0, 36 / 40, "1,124 / 1,596", "pass, older RTL", "+576.9, ``read_write_line_p6``"
    ``sfl_axi_reader``, "28,171", 0, 102 / 106, "1,285 / 4,340", pass, "+134.1, ``mshr_axi_read_rsp_ready``"
@@ -282,9 +282,10 @@ inside it, over its input, output and through paths, from
 
 The floorplans found no PDN, MPL or TAP error. With the default margin, pin
 placement stopped on the parts whose pins outnumber the slots (PPL-0024). The
-fill engine no longer needs its 55 um margin, and the read part's margin came
-down from 135 um to 43 um, because the boundaries that carried the whole MSHR
-table and sixteen way words moved.
+fill engine's 2,321 pins would fit the default margin, but it is still drawn
+inside the 55 um margin that its layout was made with, and the read part's
+margin came down from 135 um to 43 um, because the boundaries that carried the
+whole MSHR table and sixteen way words moved.
 
 These ports have less than 100 ps inside their part under the present budgets:
 
@@ -318,8 +319,9 @@ margins do not settle a layout.
 ``sfl_regs`` passes its layout with +3.2 ps on the same APB inputs to its
 error controls (``apb_psel`` to ``regs_err_ctrl``), a path that had +64.3 ps
 in synthesis. The read part's through path from ``group_read_word_p5`` to
-the write-back data (+70.6 ps in synthesis) missed its first layout, and the
-read part now registers the write-back data (Misses and unfinished layouts).
+the write-back data had +70.6 ps in synthesis and missed its first layout, so
+the read part now registers the write-back data (Misses and unfinished
+layouts).
 
 Port budgets
 ------------
@@ -353,10 +355,13 @@ and of the boundaries they no longer meet, and a layout of an unchanged unit
 stays valid. ``PORT_BUDGET_FLAGS=--fresh`` splits every bit again, and
 ``--fresh-ports <buses>`` splits the named buses again, for a boundary that
 has gained a register on one side and whose kept budgets still describe the
-combinational path. The table ends with the number of bits kept. In the
-present budgets the 64 ahead-mask bits of the starvation hold were split
-against the present timing and the other 8,446 unit boundary bits kept
-theirs. Among the ingress parts, the mesh side's accept and request bits were
+combinational path. The table ends with the number of bits kept. The present
+budgets split three buses against the port timing of their units' present
+RTL: the 64 ahead-mask bits of the starvation hold, the 25 bits of the
+victim's way index and pick (``victim_pipe_result_p3``), after the victim
+selector registered its pick, and the 590 bits of the write-back data
+(``data_wbb_data_p6``), after the read part took over its register. Every
+other unit boundary bit kept its budget. Among the ingress parts, the mesh side's accept and request bits were
 split again because the request table no longer met them with 50 ps to
 spare, and the 32 bits of the store's line matches with ``--fresh-ports
 store_table_line_hit``, because the store registers them. The other bits
@@ -370,8 +375,7 @@ netlists are synthesized before the budgets of new RTL exist.
 
 ``syn/port_budget.py`` checks that every combinational path whose two boundary
 bits fit gets at least its own delay between its splits before rounding, and
-stops otherwise. The present budgets meet this on all 18,165 such paths. It
-writes ``syn/constraint.sdc`` and the boundary table only when every boundary
+stops otherwise, so every budget it writes meets this. It writes ``syn/constraint.sdc`` and the boundary table only when every boundary
 fits. Otherwise it prints the table and stops, and the SDC is left as it was.
 
 The spare time of a chain is shared among all of its parts, rather than split
@@ -414,7 +418,8 @@ Combinational boundaries
 
 Many boundaries are combinational on both sides. The MSHR file's lookup
 returns to the tag pipeline in the same cycle, and the victim selector's P3
-result feeds the tag pipeline's commit. The write tracker's lookup and the
+result, which leaves a flop of the victim selector, is combinational into
+the tag pipeline's commit. The write tracker's lookup and the
 stash override also answer in P1, but each starts from its own unit's copy of
 the P1 request (Microarchitecture, Pipeline). We had three
 choices for them:
@@ -442,7 +447,7 @@ Pipeline, Stalls and bypasses, MSHRs and fills, and Maintenance):
    "tag pipeline outcome, ingress wake-up lookup, request-table ready registers", "The request table registers the outcome and applies it one cycle after P3, counting the wait events of both cycles", "+675 / +775"
    "victim selector P3 result, tag pipeline, partition controller", "The victim selector picks in P2 and registers the one-hot pick, so its P3 result leaves a flop", "+234 / +434, RTL before the registered pick"
    "write-back buffer free entries, tag pipeline commit decision, P3 partition update", "The write-back buffer registers its free counts against each floor of the decision as four ready flags, and the tag pipeline forms the miss and the occupancy updates from the resource checks alone, apart from the decision chain", "+234 / +389 at the update"
-   "P5 write-back data, write-back buffer RAM macros", "The data array's read part registers the data at the end of P5, and the write-back buffer writes its RAM from that register in P6", "+927 / +1,027 between the read part and the write-back buffer (``make budget-unit-sfl_data_read`` and ``make budget-unit-sfl_wbb``, budgets not regenerated)"
+   "P5 write-back data, write-back buffer RAM macros", "The data array's read part registers the data at the end of P5, and the write-back buffer writes its RAM from that register in P6", "+927 / +1,027 between the read part and the write-back buffer"
    "tag pipeline P1 register, write tracker CAM, tag pipeline P2 register", "The write-back buffer loads its own copy of the lookup from P0 with the pipeline's enable", "+630 / +730 at the lookup result"
    "tag pipeline P1 register, stash override, predictor row read", "The response unit loads its own copy of the opcode and partition from P0 with the pipeline's enable", "+734 / +1,034 at the override"
    "P5 response, response queue RAM macros", "Each response queue registers the push at its input and writes its RAM a cycle later", "+233 / +333"
@@ -451,15 +456,15 @@ Pipeline, Stalls and bypasses, MSHRs and fills, and Maintenance):
 
 With unit-level synthesis and 100 ps of route at each crossing, all 100
 boundaries fit 1,876 ps (``make pnr-budgets``, which writes the whole table to
-``build/syn/budget/boundaries.txt``). The tightest are the register block's
+``build/syn/budget/boundaries.txt``). The tightest were the register block's
 error controls into the error record (+137 ps) and the victim result and
 partition update between the victim selector and the tag pipeline (+229 ps
-each). With no route (``syn/port_budget.py --route 0``) every boundary has at
-least +237 ps. The present ``syn/constraint.sdc`` comes from
-``syn/port_budget.py`` on port timing from ``make budget-unit-<unit>`` of
-every unit and part, that of the tag pipeline and of the whole ingress from
-the RTL before the commit's counter enables and the store's registered line
-matches.
+each), and with no route (``syn/port_budget.py --route 0``) every boundary had
+at least +237 ps (older RTL, before the registered victim pick and the read
+part's write-back data register). The present ``syn/constraint.sdc`` comes
+from ``syn/port_budget.py`` on port timing from ``make budget-unit-<unit>`` of
+every unit and part, with the buses above split again on the timing of their
+units' present RTL.
 
 These figures come from each unit synthesized alone at 256 sets. Unit
 synthesis moves a path by up to about 100 ps from one netlist of nearly the
@@ -708,7 +713,8 @@ without a delay). The report ``check_setup.txt`` must hold exactly the line
 ``check_setup: clean``, so a missing or empty report fails as well.
 
 The run below is of the RTL with the registered join and maintenance-grant
-chains, the registered write-back data and request outcome, the one-hot P5
+chains, the write-back buffer's own input register, the registered request
+outcome, the one-hot P5
 selects of the data array and the large units divided into parts, before the
 write-back buffer and the response unit registered their P1 lookups and before
 the request store was split from the request table. It took 3 hours 45

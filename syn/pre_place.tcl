@@ -10,9 +10,10 @@ sfl_check_reference_pins [expr { $::env(DESIGN_NAME) != "sfl_slice" }]
 # PIN GROUPS
 # Both ends of a combinational path through a unit face the same neighbour in
 # the slice, so their buses are placed as one group on one edge. Spread around
-# the die, such a path would cross it twice.
+# the die, such a path would cross it twice. The write-back buffer's lookup no
+# longer passes through it, and its layouts were made with the answer grouped.
 set pin_groups {
-  sfl_wbb {pipe_wbb_lookup_p1 wbb_pipe_lookup_p1}
+  sfl_wbb {wbb_pipe_lookup_p1}
 }
 set block [ord::get_db_block]
 set design [$block getName]
@@ -23,11 +24,12 @@ set design [$block getName]
 # and M5 spare. The margins are set here because an edit of config.mk makes
 # every netlist digest stale.
 set core_margins {}
-# Its 6,535 pins fill 85% of the 7,720 slots that this margin gives.
+# Sized for 6,535 pins. Its 2,321 pins would fit the default margin, and its
+# layout was made with this one.
 dict set core_margins sfl_fill_engine 55
 # Its 2,573 pins outnumber the 1,764 slots of the default margin.
 dict set core_margins sfl_data_access 20
-# Its 4,734 pins fill 78% of the 6,044 slots that this margin gives.
+# Its 4,734 pins fill 73% of the 6,492 slots that this margin gives.
 dict set core_margins sfl_data_read 43
 # Its 4,672 pins outnumber the 4,352 slots of the default margin.
 dict set core_margins sfl_mshr_table 18

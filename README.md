@@ -188,7 +188,7 @@ has its port delays referenced to a flop's clock pin and is timed under the pres
 
 Open items, each with its reason. `dv/known_issues.txt` lists the tests that fail today and stay in the suite.
 
-- Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 360,000 cells (Physical design, Units).
+- Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 370,000 cells (Physical design, Units).
 - `sfl_partition_ctrl` passed its layout under budgets older than the present ones and has not been laid out again (Unit layouts).
 - Plain `make pnr` fails today: `sfl_tag_pipe`, `sfl_wbb` and `sfl_data_way_group` miss and five parts have no layout (Unit layouts).
 - `sfl_wbb` misses on the present RTL and budgets in its first attempt on them, by 0.3 ps of BC hold on one path from the input `data_wbb_data_p6` into a RAM macro's write data, with 27 max slew violations. Its input register moved into the data array's read part, so the write data now reaches the macros from the port, and the macros' clock arrives after the registers' at BC (Physical design, Misses and unfinished layouts).
@@ -198,12 +198,12 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - Five parts (`sfl_mshr_table`, `sfl_mshr_read_queue`, `sfl_req_store`, `sfl_axi_reader` and `sfl_axi_writer`) have no layout yet, because the host runs at most two layouts at once within its memory and the tops with misses were laid out first (Physical design, Misses and unfinished layouts).
 - The reset synchronizer of `sfl_slice` (two flops) belongs to no unit, so it is in no layout (Physical design, Layouts).
 - Eight parts and `sfl_regs` have ports with less than 100 ps inside them under the present budgets, the least +19.4 ps in the maintenance lock from `pipe_stall` to `ingress_maint_op_taken`, and the issue slot once missed its layout on a path with over 150 ps inside it in synthesis before the pick moved into the request table, so the part margins of `make pnr-part-budgets` do not settle a layout (Physical design, Units over 40,000 cells).
-- The full-size synthesis (+139.8 ps) is of RTL several changes older than the present (the registered P1 lookups, the request store, the registered part boundaries, the request table's own pick, the starvation holds, the acceptance taken off the table's long chains, the registered victim pick, the commit's early commands and the registered write-back data), and its `check_setup` report was not read, because a run needs memory that the layouts held (Physical design, Full-size synthesis).
+- The full-size synthesis (+139.8 ps) is of RTL several changes older than the present (the registered P1 lookups, the request store, the registered part boundaries, the request table's own pick, the starvation holds, the acceptance taken off the table's long chains, the registered victim pick, the commit's early commands and the read part's write-back data register), and its `check_setup` report was not read, because a run needs memory that the layouts held (Physical design, Full-size synthesis).
 - The worst full-size path (+139.8 ps, from `axi_rid` into the read ID pool's next-ID register) lies within 10% of the period under the 560 ps budget that the slice gives its AXI inputs, so it depends on the interconnect leaving the slice at least that much of the cycle (Physical design, Full-size synthesis).
 - The gate-level top-level runs and the victim selector's gate-level unit test are of netlists of the RTL before the MSHR target lists registered their write-data read and before the starvation holds, which differ from the present netlists in the MSHR file, ingress, tag pipeline, victim selector, data array and write-back buffer (Physical design, Gate-level simulation).
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
-- The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 4,100 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
+- The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 4,300 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
 - CI on 2 cores took 151.7 minutes, past the two-hour limit, on an older tree beside a layout and a full-size synthesis that left it 1.16 of its two cores. The present tree has not been run on 2 cores, and its CPU time gives about 68 minutes there (estimate), while the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
 - The pipeline model and its starvation variant take 259 s and 212 s of the five-minute limit that `make model` sets, so a busy host can time them out (Protocol model, Runs).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
