@@ -99,19 +99,19 @@ export TNS_END_PERCENT = 100
 SFL_SLEW_MARGIN_sfl_tag_pipe = 40
 SFL_SLEW_MARGIN_sfl_req_table = 50
 # The write-back buffer writes its ten RAM macros straight from the port
-# data_wbb_data_p6, so about 600 port nets run to macro pins, and after
-# extraction its layout had 27 max slew violations.
+# data_wbb_data_p6. With repair aimed at the limit itself, its layout had 27
+# max slew violations after extraction.
 SFL_SLEW_MARGIN_sfl_wbb = 40
 ifneq ($(SFL_SLEW_MARGIN_$(SFL_TOP)),)
 export SLEW_MARGIN = $(SFL_SLEW_MARGIN_$(SFL_TOP))
 endif
 
 # REPAIR MARGINS
-# The same port nets meet the macros' write pins, whose clock arrives after
-# the reference flop's at BC, so hold repair brings each of them to about
-# zero, and after extraction one was 0.3 ps short. Its WC setup passed by
-# 1.4 ps, on the AXI write ready into the free entries. That unit's repairs
-# aim 10 ps over zero for hold and for setup.
+# The write-back buffer's macro write pins take their clock after the
+# reference flop's at BC, so hold repair brings each path from
+# data_wbb_data_p6 to about zero, and extraction took one of them 0.3 ps
+# below it. Its WC setup passed by 1.4 ps. That unit's repairs aim 10 ps over
+# zero for hold and for setup.
 SFL_REPAIR_MARGIN_sfl_wbb = 10
 ifneq ($(SFL_REPAIR_MARGIN_$(SFL_TOP)),)
 export HOLD_SLACK_MARGIN = $(SFL_REPAIR_MARGIN_$(SFL_TOP))
