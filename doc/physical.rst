@@ -506,8 +506,10 @@ narrow plain ``make pnr`` to one layout. The reset synchronizer of
 
 ``syn/pnr_check.tcl`` extracts the parasitics of the routed layout and writes
 the sign-off reports: ``summary.txt`` (the figures of the table below, the
-port delay reference and the max slew and capacitance violations), the 50
-worst setup and hold endpoints at each corner, and ``setup_by_boundary.txt``,
+port delay reference and the max slew and capacitance violations),
+``electrical.txt`` (each pin over a max slew or capacitance limit, empty
+when there is none), the 50 worst setup and hold endpoints at each corner,
+and ``setup_by_boundary.txt``,
 which gives the worst path and failing endpoint count of the
 register-to-register paths and of every port bus, to tell a failed port
 budget from a failure in the unit's own logic. An earlier attempt of a top is
@@ -534,7 +536,7 @@ where it was laid out before they were regenerated.
    ``sfl_predictor``, "3,623", 16, "4,862", 41, +9.7, +67.4, +173.2, +17.0, 0, 0, "PASS, present RTL and budgets"
    ``sfl_stash_rsp``, "17,612", 18, "7,394", 27, +123.0, +28.6, +257.4, +1.9, 0, 0, "PASS, present RTL and budgets, after two misses on older RTL"
    ``sfl_sampler``, "12,548", 17, "6,331", 26, +30.5, +28.2, +260.0, +17.1, 0, 0, "PASS, present RTL and budgets"
-   ``sfl_wbb``, "25,212", 10, "6,371", 42, +1.4, +33.6, +186.0, -0.3, 0, 0, "MISS, present RTL and budgets, first attempt on them, BC hold and 27 max slew violations"
+   ``sfl_wbb``, "25,655", 10, "6,425", 42, +19.3, +26.4, +184.1, +5.8, 0, 0, "PASS, present RTL and budgets, second attempt on them, with its repair margins"
    ``sfl_wdb``, "2,523", 10, "3,113", 27, +63.8, +43.0, +182.1, +8.3, 0, 0, "PASS, present RTL and budgets"
    ``sfl_mshr_targets``, "1,496", 4, "1,295", 27, +56.5, +39.1, +138.5, +6.6, 0, 0, "PASS, present RTL and budgets (second attempt)"
    ``sfl_fill_engine``, "15,781", 0, "2,361", 45, +48.6, +72.4, +173.9, +29.1, 0, 0, "PASS, present RTL and budgets, second attempt"
@@ -570,8 +572,9 @@ write-back buffer +23.1 ps, the sampler +245.0 ps of BC setup and the fill
 engine passed with +43.8 ps. Under the present budgets that first layout of
 the fill engine misses WC setup by 13.2 ps on 22 endpoints from
 ``data_mshr_fill_ready``, so it was laid out again on them, and the second
-layout is the row above. The other five pass under the present budgets as
-they are. The target lists' first attempt, on the RTL before they
+layout is the row above. The write-back buffer's RTL has changed since, and
+it was laid out again on the present RTL and budgets (Passing units). The
+other four pass under the present budgets as they are. The target lists' first attempt, on the RTL before they
 registered the write-data read valid, missed WC setup by 8.8 ps on the fill
 engine's room bit through the part to ``mshr_ingress_wdb_read``.
 
@@ -581,13 +584,25 @@ Passing units
 - The response unit passes after two misses on older RTL, now that it registers its slot
   release, its P1 request and its queue write data. Its tightest slack is
   +1.9 ps of BC hold, and its detailed routing needed 11 GB.
-- On the RTL before its input register moved into the read part, the
-  write-back buffer passed (+31.0 ps of WC setup) after two misses on older
-  RTL, once it loaded its own copy of the P1 lookup from P0 and registered
-  its ready flags. The lookup then left the unit with +88.3 ps of WC setup,
-  and its tightest path was the AXI master's write ready into the request
-  register (+31.0 ps). Its detailed routing needed 13 GB, and 12.1 GB on the
-  present RTL (Misses and unfinished layouts).
+- The write-back buffer passes in its second attempt on the present RTL and
+  budgets. It writes its ten RAM macros straight from the port
+  ``data_wbb_data_p6``, whose minimum delay is 35 ps, and the macros' clock
+  arrives after the reference flop's at BC (Clock tree), so every path from
+  that port into a macro's write pins needs hold repair. Its first attempt,
+  with the flow's repair aimed at zero slack and at the slew limit itself,
+  missed BC hold by 0.3 ps on one such path after extraction and had 27 max
+  slew violations. ``syn/config.mk`` gives the unit a slew margin of 40%
+  (``SFL_SLEW_MARGIN_sfl_wbb``) and a hold and setup margin of 10 ps
+  (``SFL_REPAIR_MARGIN_sfl_wbb``) for its repairs. After global route the
+  hold repair found 162 endpoints under that margin, the worst at -20.1 ps
+  into a macro's write data, and inserted 282 hold buffers.
+- That layout passes by +19.3 ps of WC setup, on the tag pipeline's
+  write-back address (``pipe_wbb_alloc_p3``) into the tracker address
+  registers, and by +5.8 ps of BC hold, on ``data_wbb_data_p6`` into a
+  macro's write data, with no slew or capacitance violation. Its detailed
+  routing needed 12.2 GB. It was laid out at commit 4f47f1c, whose ``rtl/``
+  and ``syn/`` differ from the present ones only in comments and in a
+  pin-group name that matched no port.
 - The victim selector passes with its registered pick by +5.2 ps of WC
   setup, on the occupancy update (``pipe_part_update_p3``) into its pick
   register, the quota loop through the tag pipeline's commit.
@@ -671,16 +686,6 @@ the buffer writes the same values in the same cycle as before
 (Microarchitecture, Write-backs and the write tracker). In synthesis the
 part's worst path went from +70.6 ps to +164.9 ps. The second attempt passes
 by +5.3 ps, on the P5 word into the P6 line register.
-
-``sfl_wbb`` misses in its first attempt on the present RTL and budgets, the
-row above. Its register of the read part's write-back data moved into the
-read part (above), so the buffer writes its RAM macros from the port
-``data_wbb_data_p6``, whose minimum delay is 35 ps. The macros' clock arrives
-after the registers' at BC (Clock tree), and after hold repair one path into
-a macro's write data misses BC hold by 0.3 ps. The layout also has 27 max
-slew violations after extraction, which the previous layout, on the RTL
-before the move, did not have. Its WC setup passes by +1.4 ps, on the AXI
-master's write ready into the free entries. It has not been laid out again.
 
 ``sfl_req_table`` failed its first two attempts on older RTL. The second
 missed WC setup by 26.9 ps (TNS -229.1 ps) on 28 endpoints from the mesh

@@ -130,7 +130,7 @@ earlier RTL, and each such row says which.
 | slow-corner setup slack at 1,876 ps, full size, after synthesis | 0 ps or more | +139.8 ps, no failing endpoint, +307.7 ps between registers, 875,474 cells and 683 macros of 874,824 um2, worst path from the `axi_rid` input under its 560 ps budget into the read ID pool's next-ID register, 30 cells (older RTL, before the registered P1 lookups of the write-back buffer and response unit and the request store) | `make synth` |
 | unit boundaries at 256 sets, each unit synthesized alone, 100 ps of route at each crossing | fit 1,876 ps | 100 of 100 fit, the tightest with +137 ps (+237 ps or more with no route) | `make pnr-budgets` |
 | boundaries between the parts of the four units over 40,000 cells, 100 ps of route at each crossing | fit 1,876 ps | 48 of 48 fit, the tightest with +304 ps (MSHR file), +106 ps (data array) and +180 ps (ingress), the AXI master's two parts share no signal | `make pnr-part-budgets PNR_PARENT=<unit>` |
-| the 26 unit and part layouts of `make pnr` at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 17 of 26 tops pass on the present RTL and budgets, among them `sfl_req_table` in its third attempt and `sfl_data_read` in its second. `sfl_partition_ctrl` passes under older budgets. `sfl_tag_pipe` misses by 23.4 ps on the present RTL in its fifth attempt, `sfl_wbb` misses by 0.3 ps of BC hold with 27 max slew violations in its first attempt on the present RTL, `sfl_data_way_group` misses (its detailed routing needs over 24 GB, and it is 447.3 ps short after global route), and five parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>` |
+| the 26 unit and part layouts of `make pnr` at 256 sets to sign-off, setup and hold slack at WC and BC, router DRC violations, port delays referenced to a flop | 0 ps or more, none | 18 of 26 tops pass on the present RTL and budgets, among them `sfl_req_table` in its third attempt, `sfl_data_read` in its second and `sfl_wbb` in its second on the present RTL, with its repair margins. `sfl_partition_ctrl` passes under older budgets. `sfl_tag_pipe` misses by 23.4 ps on the present RTL in its fifth attempt, `sfl_data_way_group` misses (its detailed routing needs over 24 GB, and it is 447.3 ps short after global route), and five parts have no layout (Unit layouts, below) | `make pnr PNR_TOP=<top>` |
 | whole 256-set slice from its 14 unit netlists of the present RTL (367,952 cells, 153 macros), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,397 checks in 5,657 cycles | `make gls-traffic-slice` |
 | the same test on the 256-set RTL in Verilator, with the bound checkers, on the RTL before the registered write-data read of the MSHR file and the starvation holds | pass | pass, the same counts, 70,409 checks in 5,662 cycles | `make gls-traffic-rtl` |
 | whole 256-set slice from the same 14 unit netlists, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
@@ -164,7 +164,7 @@ has its port delays referenced to a flop's clock pin and is timed under the pres
 | `sfl_predictor` | 3,623 | 16 | 4,862 | 41% | +9.7 | +67.4 | +173.2 | +17.0 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_stash_rsp` | 17,612 | 18 | 7,394 | 27% | +123.0 | +28.6 | +257.4 | +1.9 | 0 | 0 | pass, present RTL and budgets, after two misses on older RTL |
 | `sfl_sampler` | 12,548 | 17 | 6,331 | 26% | +30.5 | +28.2 | +260.0 | +17.1 | 0 | 0 | pass, present RTL and budgets |
-| `sfl_wbb` | 25,212 | 10 | 6,371 | 42% | +1.4 | +33.6 | +186.0 | -0.3 | 0 | 0 | miss, present RTL and budgets, first attempt on them (it passed by +31.0 ps on the RTL before its input register moved into the read part): BC hold on 1 endpoint from `data_wbb_data_p6` into a RAM macro's write data, and 27 max slew violations |
+| `sfl_wbb` | 25,655 | 10 | 6,425 | 42% | +19.3 | +26.4 | +184.1 | +5.8 | 0 | 0 | pass, present RTL and budgets, second attempt on them, with its repair margins (the first missed BC hold by 0.3 ps with 27 max slew violations), laid out at 4f47f1c, whose `rtl/` and `syn/` differ from the present ones only in comments and a pin-group name that matched no port |
 | `sfl_wdb` (ingress part) | 2,523 | 10 | 3,113 | 27% | +63.8 | +43.0 | +182.1 | +8.3 | 0 | 0 | pass, present RTL and budgets |
 | `sfl_mshr_targets` (MSHR part) | 1,496 | 4 | 1,295 | 27% | +56.5 | +39.1 | +138.5 | +6.6 | 0 | 0 | pass, present RTL and budgets, second attempt |
 | `sfl_fill_engine` (MSHR part) | 15,781 | 0 | 2,361 | 45% | +48.6 | +72.4 | +173.9 | +29.1 | 0 | 0 | pass, present RTL and budgets, second attempt (the first misses by 13.2 ps under them) |
@@ -190,8 +190,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 
 - Layout is done unit by unit at 256 sets with per-unit port budgets, because the 256-set slice has about 370,000 cells (Physical design, Units).
 - `sfl_partition_ctrl` passed its layout under budgets older than the present ones and has not been laid out again (Unit layouts).
-- Plain `make pnr` fails today: `sfl_tag_pipe`, `sfl_wbb` and `sfl_data_way_group` miss and five parts have no layout (Unit layouts).
-- `sfl_wbb` misses on the present RTL and budgets in its first attempt on them, by 0.3 ps of BC hold on one path from the input `data_wbb_data_p6` into a RAM macro's write data, with 27 max slew violations. Its input register moved into the data array's read part, so the write data now reaches the macros from the port, and the macros' clock arrives after the registers' at BC (Physical design, Misses and unfinished layouts).
+- Plain `make pnr` fails today: `sfl_tag_pipe` and `sfl_data_way_group` miss and five parts have no layout (Unit layouts).
 - `sfl_data_way_group` missed after two attempts on the present RTL: its detailed routing was stopped for lack of memory at 24.4 GB on eight threads and on four, and after global route it is 447.3 ps short from the access part's bank selects to a macro's chip enable, which needs a registered boundary between the access part and the way groups (Physical design, Misses and unfinished layouts).
 - `sfl_tag_pipe` misses by 23.4 ps of WC setup on the present RTL and budgets in its fifth attempt, on 8 paths from the victim's way index (`victim_pipe_result_p3`) through the P3 commit to the write-back address (`pipe_wbb_alloc_p3`), with 3 max slew violations. The victim selector now registers its pick and the commit forms its commands ahead of the resource checks, which took the miss from 61.7 ps, but the victim result, the commit and the write-back buffer still share one cycle, so these paths need a registered boundary (Physical design, Misses and unfinished layouts).
 - The four units over 40,000 cells have not been laid out whole, because each needs several hours from floorplan to sign-off (Physical design, Units over 40,000 cells).
