@@ -508,7 +508,9 @@ narrow plain ``make pnr`` to one layout. The reset synchronizer of
 the sign-off reports: ``summary.txt`` (the figures of the table below, the
 port delay reference and the max slew and capacitance violations),
 ``electrical.txt`` (each pin over a max slew or capacitance limit, empty
-when there is none), the 50 worst setup and hold endpoints at each corner,
+when there is none, and written only for the write-back buffer's present
+layout among those in the table, the others giving the counts alone), the 50
+worst setup and hold endpoints at each corner,
 and ``setup_by_boundary.txt``,
 which gives the worst path and failing endpoint count of the
 register-to-register paths and of every port bus, to tell a failed port
