@@ -382,7 +382,7 @@ The spare time of a chain is shared among all of its parts, rather than split
 at the middle of each boundary, because a middle split leaves a unit's
 combinational path in mid-chain with no margin however much the chain has.
 The response unit's second layout and the write-back buffer's first global
-route failed on such paths (Misses and unfinished layouts).
+route failed on such paths, both on older RTL.
 
 Minimum delays are 35 ps on both sides of a unit boundary. A receiver assumes
 its earliest input is a flop's clock-to-output with no logic, so every driver
@@ -589,8 +589,9 @@ Passing units
 - The write-back buffer passes in its second attempt on the present RTL and
   budgets. It writes its ten RAM macros straight from the port
   ``data_wbb_data_p6``, whose minimum delay is 35 ps, and the macros' clock
-  arrives after the reference flop's at BC (Clock tree), so every path from
-  that port into a macro's write pins needs hold repair. Its first attempt,
+  arrives after the reference flop's at BC (Clock tree), so its paths from
+  that port into a macro's write pins lie near zero hold slack. Its first
+  attempt,
   with the flow's repair aimed at zero slack and at the slew limit itself,
   missed BC hold by 0.3 ps on one such path after extraction and had 27 max
   slew violations. ``syn/config.mk`` gives the unit a slew margin of 40%

@@ -99,7 +99,7 @@ export TNS_END_PERCENT = 100
 SFL_SLEW_MARGIN_sfl_tag_pipe = 40
 SFL_SLEW_MARGIN_sfl_req_table = 50
 # The write-back buffer writes its ten RAM macros straight from the port
-# data_wbb_data_p6. With repair aimed at the limit itself, its layout had 27
+# data_wbb_data_p6. Its layout with repair aimed at the limit itself had 27
 # max slew violations after extraction.
 SFL_SLEW_MARGIN_sfl_wbb = 40
 ifneq ($(SFL_SLEW_MARGIN_$(SFL_TOP)),)
@@ -108,9 +108,9 @@ endif
 
 # REPAIR MARGINS
 # The write-back buffer's macro write pins take their clock after the
-# reference flop's at BC, so hold repair brings each path from
-# data_wbb_data_p6 to about zero, and extraction took one of them 0.3 ps
-# below it. Its WC setup passed by 1.4 ps. That unit's repairs aim 10 ps over
+# reference flop's at BC, so hold repair works on paths from
+# data_wbb_data_p6. With no margin, extraction took one of them 0.3 ps below
+# zero, and WC setup passed by 1.4 ps. That unit's repairs aim 10 ps over
 # zero for hold and for setup.
 SFL_REPAIR_MARGIN_sfl_wbb = 10
 ifneq ($(SFL_REPAIR_MARGIN_$(SFL_TOP)),)
