@@ -157,16 +157,15 @@ process it started (``/usr/bin/time``).
    :header: "Run", "Wall time", "CPU time", "Build folder peak", "Result"
    :widths: 22, 14, 14, 12, 38
 
-   "8 cores, ``JOBS=4``", "61 minutes 12 seconds (3,672 s)", "136 minutes (130 user, 7 system)", "1,372 MB", "every target passed: 154 tests (129 top-level cases), both quality targets, 99.1% of line and 99.2% of branch points, 94 of 94 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
+   "8 cores, ``JOBS=4``", "35 minutes 33 seconds (2,133 s)", "142 minutes (134 user, 7 system)", "1,355 MB", "every target passed: 154 tests (129 top-level cases), both quality targets, 99.1% of line and 99.2% of branch points, 94 of 94 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
    "8 cores, ``JOBS=5``, older tree", "27 minutes 21 seconds (1,641 s)", "93 minutes (87 user, 6 system)", "1,393 MB", "every target passed: 149 tests (124 top-level cases), both quality targets, 99.1% of line and 99.2% of branch points, 94 of 94 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
    "8 cores, ``JOBS=8``, older tree", "26 minutes 11 seconds (1,572 s)", "146 minutes (139 user, 7 system)", "1,430 MB", "every target passed: 129 tests (104 top-level cases), both quality targets, 99.0% of line and 99.2% of branch points, 92 of 92 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
    "2 cores, ``JOBS=2``, ``taskset -c 6,7``, older tree", "151 minutes 39 seconds (9,099 s)", "175 minutes (167 user, 8 system)", "1,189 MB", "every target passed: 120 tests (95 top-level cases), both quality targets, 99.0% of line and 99.1% of branch points, 92 of 92 cover points, 21 proofs, 9 formal-sim tests, 29 mutants killed, 2 proved equivalent, 1 waived"
 
-The first run is of the present RTL and tests, with ``JOBS=4`` beside two
-unit layouts in detailed routing and the whole-slice gate-level runs, which
-held the higher priority for its first 40 minutes, so its wall time is an
-upper bound. Its CPU time over two gives about 68 minutes on a 2-core machine
-of its own, which is an estimate. The second run is of the tree before the
+The first run is of the present RTL and tests, with ``JOBS=4`` beside the
+synthesis of the 14 gate-level netlists and the gate-level runs, so its wall
+time is an upper bound. Its CPU time over two gives about 71 minutes on a
+2-core machine of its own, which is an estimate. The second run is of the tree before the
 acceptance came off the request table's long chains, the registered victim
 pick, the commit's early commands, the registered write-back data and the
 boundary cases, with ``JOBS=5`` beside the tag pipeline's layout in detailed

@@ -134,14 +134,14 @@ earlier RTL, and each such row says which.
 | whole 256-set slice from its 14 unit netlists of the present RTL (367,952 cells, 153 macros), started from X in Icarus: full-line writes of 20 lines into each of four sets, partial writes, a read of each of the 88 lines and a whole-slice clean | pass | pass, 88 reads and 92 completions checked, 88 AXI writes (66 before the clean, at least 16 required) and 73 AXI reads, the 88 lines matched in memory after the clean, 70,397 checks in 5,657 cycles | `make gls-traffic-slice` |
 | the same test on the 256-set RTL in Verilator, with the bound checkers, on the RTL before the registered write-data read of the MSHR file and the starvation holds | pass | pass, the same counts, 70,409 checks in 5,662 cycles | `make gls-traffic-rtl` |
 | whole 256-set slice from the same 14 unit netlists, reset from X in Icarus | control outputs known and low in reset, 32 and 32 credits | pass, 11 outputs known in each of 1,417 cycles, 32 and 32 credits | `make gls-reset-slice` |
-| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass, the ingress, tag pipeline, victim selector, data array and write-back buffer on netlists of the present RTL and the other 9 on netlists of the same sources from an earlier build, 111 fields, 29,415 checks, and 7 of 7 reset probes caught on their own fields on an earlier set of netlists | `make gls-reset`, `make gls-reset-probe` |
+| each unit netlist at 256 sets, reset from X in Icarus | listed control fields known and at their reset values | 14 of 14 units pass on the netlists of the present tree, 111 fields, 29,415 checks, and 7 of 7 reset probes caught on their own fields on an earlier set of netlists | `make gls-reset`, `make gls-reset-probe` |
 | top-level cases with the 10 smaller units as gates (142,999 cells, 61 macros), netlists of the RTL before the registered write-data read and the starvation holds | pass | pass, `reads` (3,200 reads) and `dirty_victims` (1,004 reads, 1,796 completions, 240 write-backs), memory compared after a whole-slice clean and occupancy matched | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"`, `make gls` |
 | top-level cases with the data array and MSHR file as gates (130,961 cells, 52 macros), and with the ingress and tag pipeline as gates (86,921 cells, 40 macros), on the netlists of the row above | pass | pass, `reads` and `dirty_victims` with the same figures, and `secondary_misses` (537 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | top-level cases with the data array, MSHR file or ingress alone as gates, and with the tag pipeline alone, older RTL, before the victim selector registered its order in P2 | pass | pass, `reads` and `dirty_victims` with each of the three, `secondary_misses` with the tag pipeline (533 requests checked) | `make gls-top GLS_UNITS="<units>" GLS_CASES="<cases>"` |
 | gate-level unit test of the victim selector on its 8,492-cell netlist | pass | pass, 40,041 checks | `make gls-unit GLS_UNIT=victim_sel` |
-| CI on 8 cores (`JOBS=4`, beside two unit layouts in detailed routing and the whole-slice gate-level runs) | half an hour | 61.2 minutes (3,672 s), 136 minutes of CPU time, every target passed (154 tests with 129 top-level cases, 21 proofs), so about 68 minutes on 2 cores of its own by its CPU time (estimate), and 27.3 minutes with `JOBS=5` beside one layout on an older tree (93 minutes of CPU time) | `.ci/run` |
+| CI on 8 cores (`JOBS=4`, beside the synthesis of the gate-level netlists and the gate-level runs, on a tree that differs from the present one only in comments of `syn/config.mk` and in documents) | half an hour | 35.6 minutes (2,133 s), 142 minutes of CPU time, every target passed (154 tests with 129 top-level cases, 21 proofs), so about 71 minutes on 2 cores of its own by its CPU time (estimate), and 27.3 minutes with `JOBS=5` beside one layout on an older tree (93 minutes of CPU time) | `.ci/run` |
 | CI on 2 cores (`JOBS=2`, `taskset -c 6,7`) | well inside two hours | 151.7 minutes (9,099 s), 175 minutes of CPU time, every target passed (120 tests with 95 top-level cases, 21 proofs), run beside a layout and a full-size synthesis that shared its two cores and left it 1.16 of them, so the wall time is an upper bound, and about 88 minutes on 2 cores of its own by its CPU time (estimate) (older tree, before the registered P1 lookups, the request store and the lookup and quota cases) | `.ci/run` |
-| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,372 MB on 8 cores, 1,189 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
+| CI build folder at its peak, sampled every 30 s | under 3 GB | 1,355 MB on 8 cores, 1,189 MB on 2 cores (older tree), no precompiled header or object left | `.ci/run` |
 
 `make model` (outside CI) finds no error in either Murphi model with every fix in (`pipe.m` 17.4 million
 states in 259 s, with the request outcome applied one cycle after P3), and each of the five variants with a
@@ -203,7 +203,7 @@ Open items, each with its reason. `dv/known_issues.txt` lists the tests that fai
 - The whole slice in gates has run only the one directed traffic test in Icarus, because the flat Verilator build of the top-level harness with every unit as gates did not finish Verilating in two attempts and its hierarchical build ran out of memory. In the harness at most two of the ingress, tag pipeline, data array and MSHR file have run as gates at once, and the runs of each of them alone are of netlists older than the present RTL (Physical design, Gate-level simulation).
 - A run with the tag pipeline as gates can only use `secondary_misses`, because the harness cannot read the tags from gates (Physical design, Gate-level simulation).
 - The build and check scripts (Python, Tcl, shell and make files outside `rtl/`) come to about 4,300 lines, because they hold the checks' own logic: the mutant runner with its job sharing, the budget split and the gate-level netlist checks.
-- CI on 2 cores took 151.7 minutes, past the two-hour limit, on an older tree beside a layout and a full-size synthesis that left it 1.16 of its two cores. The present tree has not been run on 2 cores, and its CPU time gives about 68 minutes there (estimate), while the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
+- CI on 2 cores took 151.7 minutes, past the two-hour limit, on an older tree beside a layout and a full-size synthesis that left it 1.16 of its two cores. The present tree has not been run on 2 cores, and its CPU time gives about 71 minutes there (estimate), while the CPU time of much the same tests has varied by a third between runs (Continuous integration, Run time).
 - The pipeline model and its starvation variant take 259 s and 212 s of the five-minute limit that `make model` sets, so a busy host can time them out (Protocol model, Runs).
 - The ingress ordering rules are proved only to 10 steps, which never fill the request table, because an 11th step doubles the CPU time and a 1-induction of the set interlock was not decided (Formal proofs, Not proved).
 - The ownership proof on the tag pipeline cut assumes that bounded set interlock, so it cannot exclude two tracker entries for one line, which only the slice checker covers in simulation (Formal proofs, Exclusive ownership across units).
