@@ -591,10 +591,9 @@ Passing units
   ``data_wbb_data_p6``, whose minimum delay is 35 ps, and the macros' clock
   arrives after the reference flop's at BC (Clock tree), so its paths from
   that port into a macro's write pins lie near zero hold slack. Its first
-  attempt,
-  with the flow's repair aimed at zero slack and at the slew limit itself,
-  missed BC hold by 0.3 ps on one such path after extraction and had 27 max
-  slew violations. ``syn/config.mk`` gives the unit a slew margin of 40%
+  attempt, with the flow's repair aimed at zero slack and at the slew limit
+  itself, missed BC hold by 0.3 ps on one such path after extraction and had
+  27 max slew violations. ``syn/config.mk`` gives the unit a slew margin of 40%
   (``SFL_SLEW_MARGIN_sfl_wbb``) and a hold and setup margin of 10 ps
   (``SFL_REPAIR_MARGIN_sfl_wbb``) for its repairs. After global route the
   hold repair found 162 endpoints under that margin, the worst at -20.1 ps
